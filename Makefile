@@ -1,0 +1,52 @@
+# Vergennes-HN build, lint and test entry points
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+# Set count of the reduced build used for layout
+SET_W_PNR ?= 6
+
+RTL_F := rtl/vh_home.f
+CHK_F := rtl/vh_chk.f
+VLT_WARN := rtl/lint.vlt
+
+.PHONY: all lint lint-verilator lint-slang lint-format test elab model mutants synth pnr clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	verilator --lint-only -Wall -Irtl/include $(VLT_WARN) -f $(RTL_F) --top-module vh_home
+	verilator --lint-only -Wall -Irtl/include $(VLT_WARN) -f $(RTL_F) --top-module vh_home -GSET_W=$(SET_W_PNR)
+
+lint-slang:
+	slang -q -Irtl/include -f $(RTL_F) --top vh_home
+	slang -q -Irtl/include -f $(RTL_F) --top vh_home -G SET_W=$(SET_W_PNR)
+	slang -q -Irtl/include -f $(RTL_F) -f $(CHK_F) --top vh_home
+
+lint-format:
+	verible-verilog-format --verify $$(git ls-files 'rtl/*.v' 'rtl/*.sv' 'dv/*.v' 'dv/*.sv')
+
+test:
+	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+model:
+	python3 scripts/run_models.py --build $(BUILD)/model
+
+mutants:
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr SET_W=$(SET_W_PNR)
+
+clean:
+	rm -rf $(BUILD)

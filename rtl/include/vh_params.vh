@@ -1,0 +1,134 @@
+// Included inside module bodies, so it carries no include guard
+
+// Nodes
+localparam VH_NODE_W = 7;
+localparam VH_CORE_N = 32;
+localparam VH_IO_N = 8;
+localparam VH_RQ_N = 40;
+localparam VH_RQ_W = 6;
+localparam VH_CORE_W = 5;
+localparam VH_IO_BASE = 32;
+
+// Transaction identifiers
+localparam VH_TXN_W = 8;
+localparam VH_TRK_N = 64;
+localparam VH_TRK_W = 6;
+localparam VH_GEN_W = 2;
+localparam VH_BI_N = 8;
+localparam VH_BI_W = 3;
+// Home ID is {bi, gen, idx}; bi marks a back-invalidation entry
+localparam VH_HTID_W = 9;
+localparam VH_HTID_BI_BIT = 8;
+localparam VH_HTID_GEN_LSB = 6;
+
+// Line buffers: one per tracker, then one per back-invalidation entry
+localparam VH_BUF_N = 72;
+localparam VH_BUF_W = 7;
+localparam VH_BUF_BI_BASE = 64;
+
+// QoS
+localparam VH_QOS_N = 4;
+localparam VH_QOS_W = 2;
+
+// Addresses
+localparam VH_PA_W = 48;
+localparam VH_LINE_W = 42;
+localparam VH_LINE_LSB = 6;
+localparam VH_SLICE_W = 5;
+// Slice-local line address PA[47:11]; PA[10:6] is rebuilt from the slice index
+localparam VH_SLA_W = 37;
+localparam VH_SLA_LSB = 11;
+localparam VH_WAY_N = 16;
+localparam VH_WAY_W = 4;
+localparam VH_SET_W_FULL = 10;
+
+// Data
+localparam VH_BEAT_W = 256;
+localparam VH_BE_W = 32;
+localparam VH_CHUNK_N = 4;
+localparam VH_CHUNK_W = 64;
+localparam VH_PSN_W = 4;
+localparam VH_ECC_W = 8;
+// 64 data + poison under one code
+localparam VH_CHUNK_CW = 73;
+// 64 data + poison + 8 strobes under one code
+localparam VH_BCHUNK_CW = 81;
+localparam VH_BEAT_CW = 292;
+localparam VH_BBEAT_CW = 324;
+
+// Memory interface
+localparam VH_AXI_ID_W = 6;
+localparam VH_AXI_RD_N = 48;
+localparam VH_AXI_WR_N = 32;
+localparam VH_AXI_USER_W = 4;
+
+// APB
+localparam VH_APB_AW = 12;
+localparam VH_APB_DW = 32;
+
+// Link
+localparam VH_ING_DEPTH = 8;
+localparam VH_EGR_CRD_MAX = 15;
+
+// Snoop filter states
+localparam VH_SF_I = 2'd0;
+localparam VH_SF_S = 2'd1;
+localparam VH_SF_U = 2'd2;
+localparam VH_SF_O = 2'd3;
+
+// Directory op kinds
+localparam VH_OPK_W = 3;
+localparam VH_OPK_REQ = 3'd0;
+localparam VH_OPK_BIA = 3'd1;
+localparam VH_OPK_SCRUB = 3'd2;
+localparam VH_OPK_INIT = 3'd3;
+localparam VH_OPK_BERR = 3'd4;
+
+// Array write commands at P4
+localparam VH_AOP_W = 2;
+localparam VH_AOP_NOP = 2'd0;
+localparam VH_AOP_UPD = 2'd1;
+localparam VH_AOP_ALLOC = 2'd2;
+localparam VH_AOP_INV = 2'd3;
+
+// Data destinations
+localparam VH_DST_W = 2;
+localparam VH_DST_EGR = 2'd0;
+localparam VH_DST_BUF = 2'd1;
+localparam VH_DST_WQ = 2'd2;
+
+// RAS event classes
+localparam VH_EV_W = 5;
+localparam VH_EV_N = 32;
+localparam VH_EV_UNKNOWN_OPC = 5'd0;
+localparam VH_EV_BAD_SIZE = 5'd1;
+localparam VH_EV_WRONG_SLICE = 5'd2;
+localparam VH_EV_BAD_SRC_KIND = 5'd3;
+localparam VH_EV_BAD_NODE = 5'd4;
+localparam VH_EV_NO_CREDIT = 5'd5;
+localparam VH_EV_SNP_IN = 5'd6;
+localparam VH_EV_RSP_STRAY = 5'd7;
+localparam VH_EV_ACK_STRAY = 5'd8;
+localparam VH_EV_DAT_STRAY = 5'd9;
+localparam VH_EV_TRK_TIMEOUT = 5'd10;
+localparam VH_EV_WB_UNLISTED = 5'd11;
+localparam VH_EV_LATE_GRANT = 5'd12;
+localparam VH_EV_GRANT_RECLAIM = 5'd13;
+localparam VH_EV_SF_CE = 5'd14;
+localparam VH_EV_SF_UE_STATE = 5'd15;
+localparam VH_EV_SF_UE_TAG = 5'd16;
+localparam VH_EV_LLT_CE = 5'd17;
+localparam VH_EV_LLT_UE = 5'd18;
+localparam VH_EV_LLD_CE = 5'd19;
+localparam VH_EV_LLD_UE = 5'd20;
+localparam VH_EV_AXI_RERR = 5'd21;
+localparam VH_EV_AXI_BERR = 5'd22;
+localparam VH_EV_AXI_LATE = 5'd23;
+localparam VH_EV_BUF_CE = 5'd24;
+localparam VH_EV_BUF_UE = 5'd25;
+localparam VH_EV_BI_TIMEOUT = 5'd26;
+localparam VH_EV_WQ_ECC = 5'd27;
+localparam VH_EV_REPL_ECC = 5'd28;
+localparam VH_EV_UNCONTAINED = 5'd29;
+localparam VH_EV_INFO_W = 16;
+

@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Build and run every unit test and every top-level test, then print one summary line."""
+import argparse
+import concurrent.futures as cf
+import os
+import pathlib
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+VFLAGS = ["--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+          "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial", "unique"]
+
+
+def sh(cmd, log, timeout):
+    with open(log, "w") as out:
+        try:
+            proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+            return proc.returncode
+        except subprocess.TimeoutExpired:
+            out.write("\nTIMEOUT after %d s\n" % timeout)
+            return 124
+
+
+def build(name, top, flists, build_dir, jobs):
+    obj = build_dir / name
+    obj.mkdir(parents=True, exist_ok=True)
+    cmd = ["verilator"] + VFLAGS + sum((["-f", f] for f in flists), [])
+    cmd += ["--top-module", top, "-Mdir", str(obj), "-j", str(jobs)]
+    rc = sh(cmd, obj / "build.log", 1200)
+    return rc == 0, obj / ("V" + top), obj / "build.log"
+
+
+def run(binary, args, log, timeout):
+    rc = sh([str(binary)] + args + ["+verilator+rand+reset+2"], log, timeout)
+    text = pathlib.Path(log).read_text(errors="replace")
+    passed = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    return passed
+
+
+def known_issues():
+    path = ROOT / "dv/tests/known_issues.txt"
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build", default="build")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--only", default="", help="comma-separated test names")
+    opts = ap.parse_args()
+    build_dir = (ROOT / opts.build / "test").resolve()
+    workers = max(1, opts.jobs // 2)
+    only = set(filter(None, opts.only.split(",")))
+
+    # Unit tests: one build each
+    units = sorted(p.parent.name for p in ROOT.glob("dv/unit/*/files.f"))
+    jobs = {}
+    results = {}
+    with cf.ThreadPoolExecutor(max_workers=workers) as pool:
+        for unit in units:
+            name = "unit_" + unit
+            if only and name not in only:
+                continue
+            jobs[name] = pool.submit(build, name, "tb_" + unit,
+                                     ["dv/unit/%s/files.f" % unit], build_dir, 2)
+        top = None
+        if (ROOT / "dv/tb/tb.f").exists():
+            top = pool.submit(build, "tb_top", "tb_top",
+                              ["rtl/vh_home.f", "rtl/vh_chk.f", "dv/tb/tb.f"], build_dir, 2)
+
+        runs = {}
+        for name, fut in jobs.items():
+            ok, binary, log = fut.result()
+            if not ok:
+                results[name] = "build failed (%s)" % log.relative_to(ROOT)
+                continue
+            runs[name] = pool.submit(run, binary, [], build_dir / name / "run.log", 600)
+
+        if top is not None:
+            ok, binary, log = top.result()
+            for line in (ROOT / "dv/tests/list.txt").read_text().splitlines():
+                fields = line.split()
+                if not fields or fields[0].startswith("#"):
+                    continue
+                name, seed, extra = fields[0], fields[1], fields[2:]
+                if only and name not in only:
+                    continue
+                if not ok:
+                    results[name] = "build failed (%s)" % log.relative_to(ROOT)
+                    continue
+                runs[name] = pool.submit(run, binary, ["+test=" + name, "+seed=" + seed] + extra,
+                                         build_dir / ("run_" + name + ".log"), 900)
+        for name, fut in runs.items():
+            results[name] = None if fut.result() else "failed"
+
+    known = known_issues()
+    passed = failed = 0
+    known_failed = []
+    for name in sorted(results):
+        verdict = results[name]
+        if verdict is None:
+            passed += 1
+            print("PASS  " + name)
+        elif name in known:
+            known_failed.append(name)
+            print("KNOWN %s: %s (%s)" % (name, verdict, known[name]))
+        else:
+            failed += 1
+            print("FAIL  %s: %s" % (name, verdict))
+    for name in known:
+        if name in results and results[name] is None:
+            print("NOTE  %s is listed as a known issue but passed" % name)
+    if known_failed:
+        print("%d known failures, listed in README: %s" % (len(known_failed), " ".join(known_failed)))
+    if not results:
+        print("no test was found")
+        failed += 1
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
