@@ -9,7 +9,6 @@ SET_W_PNR ?= 6
 
 RTL_F := rtl/vh_home.f
 CHK_F := rtl/vh_chk.f
-VLT_WARN := rtl/lint.vlt
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab model mutants synth pnr clean
 
@@ -18,8 +17,8 @@ all: lint test elab
 lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
-	verilator --lint-only -Wall -Irtl/include $(VLT_WARN) -f $(RTL_F) --top-module vh_home
-	verilator --lint-only -Wall -Irtl/include $(VLT_WARN) -f $(RTL_F) --top-module vh_home -GSET_W=$(SET_W_PNR)
+	verilator --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module vh_home
+	verilator --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module vh_home -GSET_W=$(SET_W_PNR)
 
 lint-slang:
 	slang -q -Irtl/include -f $(RTL_F) --top vh_home
@@ -27,7 +26,9 @@ lint-slang:
 	slang -q -Irtl/include -f $(RTL_F) -f $(CHK_F) --top vh_home
 
 lint-format:
-	verible-verilog-format --verify $$(git ls-files 'rtl/*.v' 'rtl/*.sv' 'dv/*.v' 'dv/*.sv')
+	@fail=0; for f in $$(git ls-files 'rtl/*.v' 'rtl/*.sv' 'dv/*.v' 'dv/*.sv'); do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; fail=1; }; \
+	done; exit $$fail
 
 test:
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)

@@ -5,7 +5,10 @@ module vh_rst_sync (
     output wire rst_sync_n
 );
 
+  // The flops assert asynchronously and release synchronously, as a reset synchronizer must
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] rst_sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_async_n) begin
     if (!rst_async_n) rst_sync_q <= 2'b00;

@@ -1,4 +1,6 @@
 // Included inside module bodies after vh_params.vh, so it carries no include guard
+// Every module includes all definitions and uses only some of them
+/* verilator lint_off UNUSEDPARAM */
 
 // REQ flit
 localparam VH_REQ_OPC_LSB = 0;
@@ -119,3 +121,4 @@ localparam VH_ERR_DERR = 2'd3;
 
 // Size field is log2 of the byte count
 localparam VH_SIZE_LINE = 3'd6;
+/* verilator lint_on UNUSEDPARAM */

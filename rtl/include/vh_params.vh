@@ -1,4 +1,6 @@
 // Included inside module bodies, so it carries no include guard
+// Every module includes all definitions and uses only some of them
+/* verilator lint_off UNUSEDPARAM */
 
 // Nodes
 localparam VH_NODE_W = 7;
@@ -131,4 +133,4 @@ localparam VH_EV_WQ_ECC = 5'd27;
 localparam VH_EV_REPL_ECC = 5'd28;
 localparam VH_EV_UNCONTAINED = 5'd29;
 localparam VH_EV_INFO_W = 16;
-
+/* verilator lint_on UNUSEDPARAM */

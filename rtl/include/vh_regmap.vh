@@ -1,4 +1,6 @@
 // Included inside module bodies, so it carries no include guard
+// Every module includes all definitions and uses only some of them
+/* verilator lint_off UNUSEDPARAM */
 
 localparam VH_REG_ID = 12'h000;
 localparam VH_REG_STRAP = 12'h004;
@@ -49,3 +51,4 @@ localparam VH_PERF_AXI_WR = 8;
 localparam VH_PERF_SF_EVICT = 9;
 localparam VH_PERF_TRK_BUSY = 10;
 localparam VH_PERF_CYCLES = 11;
+/* verilator lint_on UNUSEDPARAM */

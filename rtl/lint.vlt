@@ -1,1 +1,0 @@
-`verilator_config

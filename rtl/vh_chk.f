@@ -1,0 +1,16 @@
+rtl/chk/vh_amo_chk.sv
+rtl/chk/vh_arb_chk.sv
+rtl/chk/vh_cmp_chk.sv
+rtl/chk/vh_dbuf_chk.sv
+rtl/chk/vh_egr_chk.sv
+rtl/chk/vh_excl_chk.sv
+rtl/chk/vh_fifo_chk.sv
+rtl/chk/vh_ing_chk.sv
+rtl/chk/vh_lld_chk.sv
+rtl/chk/vh_llt_chk.sv
+rtl/chk/vh_mem_chk.sv
+rtl/chk/vh_ras_chk.sv
+rtl/chk/vh_regs_chk.sv
+rtl/chk/vh_sf_chk.sv
+rtl/chk/vh_snp_chk.sv
+rtl/chk/vh_trk_chk.sv

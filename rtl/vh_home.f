@@ -1,0 +1,33 @@
++incdir+rtl/include
+rtl/amo/vh_amo.v
+rtl/arb/vh_arb.v
+rtl/cmp/vh_cmp.v
+rtl/common/vh_ffs.v
+rtl/common/vh_fifo.v
+rtl/common/vh_ram_1p.v
+rtl/common/vh_ram_1r1w.v
+rtl/common/vh_rr_arb.v
+rtl/common/vh_rst_sync.v
+rtl/common/vh_secded_dec.v
+rtl/common/vh_secded_enc.v
+rtl/dbuf/vh_dbuf.v
+rtl/egr/vh_egr.v
+rtl/egr/vh_egr_chan.v
+rtl/excl/vh_excl.v
+rtl/ing/vh_ing.v
+rtl/ing/vh_ing_crd.v
+rtl/lld/vh_lld.v
+rtl/llt/vh_llt.v
+rtl/mem/vh_mem.v
+rtl/mem/vh_mem_wq.v
+rtl/ras/vh_ras.v
+rtl/regs/vh_regs.v
+rtl/sf/vh_sf.v
+rtl/sf/vh_sf_bi.v
+rtl/snp/vh_snp.v
+rtl/trk/vh_dir_dec.v
+rtl/trk/vh_trk.v
+rtl/trk/vh_trk_cam.v
+rtl/trk/vh_trk_p0.v
+rtl/trk/vh_trk_seq.v
+rtl/vh_home.v

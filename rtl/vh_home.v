@@ -1,0 +1,1400 @@
+// Vergennes-HN home node slice. Requests enter through the mesh ingress, are accepted
+// by the arbiter into a tracker, and make one or two passes down the directory pipeline,
+// which reads the snoop filter and LLC tags of one set together and launches snoops,
+// data-array reads and memory reads. Data moves on its own path (LLC data array, line
+// buffers, AXI) and leaves through the completion generator and mesh egress.
+module vh_home #(
+    parameter SET_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Straps
+    input wire [6:0] strap_node_id,
+    input wire [4:0] strap_slice_idx,
+
+    // Mesh in
+    input  wire         req_in_valid,
+    input  wire [ 80:0] req_in_flit,
+    output wire         req_in_crd,
+    input  wire         snp_in_valid,
+    input  wire [ 83:0] snp_in_flit,
+    output wire         snp_in_crd,
+    input  wire         rsp_in_valid,
+    input  wire [ 45:0] rsp_in_flit,
+    output wire         rsp_in_crd,
+    input  wire         dat_in_valid,
+    input  wire [333:0] dat_in_flit,
+    output wire         dat_in_crd,
+
+    // Mesh out
+    output wire         snp_out_valid,
+    output wire [ 83:0] snp_out_flit,
+    input  wire         snp_out_crd,
+    output wire         rsp_out_valid,
+    output wire [ 45:0] rsp_out_flit,
+    input  wire         rsp_out_crd,
+    output wire         dat_out_valid,
+    output wire [333:0] dat_out_flit,
+    input  wire         dat_out_crd,
+
+    // AXI4 master
+    output wire [  5:0] axi_awid,
+    output wire [ 47:0] axi_awaddr,
+    output wire [  7:0] axi_awlen,
+    output wire [  2:0] axi_awsize,
+    output wire [  1:0] axi_awburst,
+    output wire         axi_awvalid,
+    input  wire         axi_awready,
+    output wire [255:0] axi_wdata,
+    output wire [ 31:0] axi_wstrb,
+    output wire         axi_wlast,
+    output wire [  3:0] axi_wuser,
+    output wire         axi_wvalid,
+    input  wire         axi_wready,
+    input  wire [  5:0] axi_bid,
+    input  wire [  1:0] axi_bresp,
+    input  wire         axi_bvalid,
+    output wire         axi_bready,
+    output wire [  5:0] axi_arid,
+    output wire [ 47:0] axi_araddr,
+    output wire [  7:0] axi_arlen,
+    output wire [  2:0] axi_arsize,
+    output wire [  1:0] axi_arburst,
+    output wire         axi_arvalid,
+    input  wire         axi_arready,
+    input  wire [  5:0] axi_rid,
+    input  wire [255:0] axi_rdata,
+    input  wire [  1:0] axi_rresp,
+    input  wire         axi_rlast,
+    input  wire [  3:0] axi_ruser,
+    input  wire         axi_rvalid,
+    output wire         axi_rready,
+
+    // APB4 slave
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [11:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    input  wire [ 2:0] apb_pprot,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pready,
+    output wire        apb_pslverr,
+
+    output wire irq
+);
+
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  `include "vh_regmap.vh"
+
+  wire home_rst_n;
+
+  vh_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_async_n(rst_n),
+      .rst_sync_n(home_rst_n)
+  );
+
+  // Configuration
+  wire [        15:0] cfg_tick_div;
+  wire [         3:0] cfg_timeout;
+  wire [         6:0] cfg_pf_thresh;
+  wire [        27:0] cfg_qos_share;
+  wire [        15:0] cfg_grant_reclaim;
+  wire [         7:0] cfg_qos_aging;
+  wire                cfg_scrub_en;
+  wire [        15:0] cfg_scrub_interval;
+  wire [         3:0] cfg_bi_timeout;
+
+  // Ingress
+  wire                ing_req_valid;
+  wire [VH_REQ_W-1:0] ing_req_flit;
+  wire                ing_err_valid;
+  wire [         4:0] ing_err_opc;
+  wire [         6:0] ing_err_src;
+  wire [         7:0] ing_err_txnid;
+  wire                ing_rsp_valid;
+  wire [VH_RSP_W-1:0] ing_rsp_flit;
+  wire                ing_dat_valid;
+  wire [VH_DAT_W-1:0] ing_dat_flit;
+
+  // Arbiter
+  wire                arb_ing_req_ready;
+  wire                arb_trk_alloc_valid;
+  wire [         5:0] arb_trk_alloc_idx;
+  wire [VH_REQ_W-1:0] arb_trk_alloc_flit;
+  wire                arb_cmp_rsp_valid;
+  wire [         3:0] arb_cmp_rsp_opc;
+  wire [         6:0] arb_cmp_rsp_tgt;
+  wire [         7:0] arb_cmp_rsp_txnid;
+  wire [         1:0] arb_cmp_rsp_qos;
+  wire                arb_perf_accept;
+  wire                arb_perf_retry;
+  wire                arb_perf_decline;
+
+  // Egress
+  wire                egr_snp_ready;
+  wire                egr_cmp_rsp_ready;
+  wire                egr_cmp_dat_ready;
+  wire                egr_perf_dat;
+
+  // Tracker and directory control
+  wire                dir_init_done;
+  wire                trk_tick;
+  wire                trk_arb_free_valid;
+  wire [         5:0] trk_arb_free_idx;
+  wire                dir_p1_valid;
+  wire [VH_OPK_W-1:0] dir_p1_kind;
+  wire [        36:0] dir_p1_sla;
+  wire [         6:0] dir_p1_src;
+  wire [        15:0] dir_p2_pin_sf;
+  wire [        15:0] dir_p2_pin_llt;
+  wire                dir_p4_valid;
+  wire [VH_OPK_W-1:0] dir_p4_kind;
+  wire [        36:0] dir_p4_sla;
+  wire [         2:0] dir_p4_bi;
+  wire [         1:0] dir_p4_sf_op;
+  wire [         1:0] dir_p4_sf_state;
+  wire [         4:0] dir_p4_sf_owner;
+  wire [        31:0] dir_p4_sf_sharers;
+  wire [         1:0] dir_p4_llt_op;
+  wire                dir_p4_llt_dirty;
+  wire                dir_p4_snp_valid;
+  wire [         8:0] dir_p4_snp_htid;
+  wire [         3:0] dir_p4_snp_opc;
+  wire [        41:0] dir_p4_snp_line;
+  wire [        31:0] dir_p4_snp_vec;
+  wire [         6:0] dir_p4_snp_fwd_node;
+  wire [         7:0] dir_p4_snp_fwd_txnid;
+  wire                dir_p4_lld_rd_valid;
+  wire [   SET_W-1:0] dir_p4_lld_rd_set;
+  wire [         3:0] dir_p4_lld_rd_way;
+  wire [         5:0] dir_p4_lld_rd_trk;
+  wire [         1:0] dir_p4_lld_rd_dst;
+  wire                dir_p4_lld_rd_dirty;
+  wire                dir_p4_lld_wr_valid;
+  wire [   SET_W-1:0] dir_p4_lld_wr_set;
+  wire [         3:0] dir_p4_lld_wr_way;
+  wire [         6:0] dir_p4_lld_wr_buf;
+  wire                dir_p4_lld_wr_wq;
+  wire                dir_p4_wq_valid;
+  wire [        41:0] dir_p4_wq_line;
+  wire                dir_p4_wq_src_llc;
+  wire [   SET_W-1:0] dir_p4_wq_set;
+  wire [         3:0] dir_p4_wq_way;
+  wire [         6:0] dir_p4_wq_buf;
+  wire                dir_p4_wq_notify;
+  wire [         5:0] dir_p4_wq_trk;
+  wire                dir_p4_mem_rd_valid;
+  wire [        41:0] dir_p4_mem_rd_line;
+  wire [         5:0] dir_p4_mem_rd_trk;
+  wire [         1:0] dir_p4_mem_rd_dst;
+  wire                dir_p4_excl_set_valid;
+  wire [         5:0] dir_p4_excl_set_rq;
+  wire                dir_p4_excl_clr_valid;
+  wire                dir_p4_wbpend_dec_valid;
+  wire [         4:0] dir_p4_wbpend_dec_node;
+  wire                trk_cmp_rsp_valid;
+  wire [         3:0] trk_cmp_rsp_opc;
+  wire [         6:0] trk_cmp_rsp_tgt;
+  wire [         7:0] trk_cmp_rsp_txnid;
+  wire [         8:0] trk_cmp_rsp_htid;
+  wire [         2:0] trk_cmp_rsp_resp;
+  wire [         1:0] trk_cmp_rsp_err;
+  wire                trk_cmp_hdr_valid;
+  wire [         5:0] trk_cmp_hdr_trk;
+  wire [         6:0] trk_cmp_hdr_tgt;
+  wire [         7:0] trk_cmp_hdr_txnid;
+  wire [         8:0] trk_cmp_hdr_htid;
+  wire [         2:0] trk_cmp_hdr_resp;
+  wire [         1:0] trk_cmp_hdr_err;
+  wire                trk_cmp_dat_valid;
+  wire [         5:0] trk_cmp_dat_trk;
+  wire                trk_cmp_dat_src;
+  wire                trk_cmp_dat_poison;
+  wire                trk_dbuf_arm_valid;
+  wire [         5:0] trk_dbuf_arm_trk;
+  wire [         1:0] trk_dbuf_arm_gen;
+  wire [         1:0] trk_dbuf_arm_kind;
+  wire                trk_dbuf_clr_valid;
+  wire [         5:0] trk_dbuf_clr_trk;
+  wire                trk_amo_valid;
+  wire [         5:0] trk_amo_trk;
+  wire [         4:0] trk_amo_opc;
+  wire [         2:0] trk_amo_size;
+  wire [         5:0] trk_amo_offset;
+  wire                trk_mem_detach_valid;
+  wire [         5:0] trk_mem_detach_trk;
+  wire                trk_snp_abort_valid;
+  wire [         5:0] trk_snp_abort_trk;
+  wire                trk_sf_p0_gnt;
+  wire                trk_ras_p0_gnt;
+  wire                trk_mem_p0_gnt;
+  wire                trk_perf_llc_hit;
+  wire                trk_perf_llc_miss;
+  wire [         6:0] trk_perf_busy;
+
+  // Snoop filter
+  wire                sf_p3_hit;
+  wire [         3:0] sf_p3_way;
+  wire [         1:0] sf_p3_state;
+  wire [         4:0] sf_p3_owner;
+  wire [        31:0] sf_p3_sharers;
+  wire                sf_p3_alloc_ok;
+  wire                sf_p3_victim_valid;
+  wire                sf_p3_bi_hit;
+  wire                sf_p3_bi_full;
+  wire                sf_p3_replay;
+  wire                sf_snp_job_valid;
+  wire [         2:0] sf_snp_job_bi;
+  wire [         1:0] sf_snp_job_gen;
+  wire [        41:0] sf_snp_job_line;
+  wire [        31:0] sf_snp_job_vec;
+  wire                sf_snp_abort_valid;
+  wire [         2:0] sf_snp_abort_bi;
+  wire                sf_dbuf_arm_valid;
+  wire [         2:0] sf_dbuf_arm_bi;
+  wire [         1:0] sf_dbuf_arm_gen;
+  wire                sf_p0_req_valid;
+  wire [         2:0] sf_p0_req_bi;
+  wire [        36:0] sf_p0_req_sla;
+  wire                sf_perf_evict;
+
+  // LLC tags
+  wire                llt_p3_hit;
+  wire [         3:0] llt_p3_way;
+  wire                llt_p3_dirty;
+  wire                llt_p3_alloc_ok;
+  wire                llt_p3_victim_valid;
+  wire                llt_p3_victim_dirty;
+  wire [        36:0] llt_p3_victim_sla;
+  wire                llt_p3_replay;
+
+  // Snoop engine
+  wire                snp_egr_valid;
+  wire [VH_SNP_W-1:0] snp_egr_flit;
+  wire                snp_sf_job_ready;
+  wire                snp_trk_done_valid;
+  wire [         5:0] snp_trk_done_trk;
+  wire [        31:0] snp_trk_done_keep_vec;
+  wire                snp_trk_done_owner_valid;
+  wire [         4:0] snp_trk_done_owner;
+  wire                snp_trk_done_owner_dirty;
+  wire                snp_trk_done_fwd;
+  wire                snp_trk_done_dhome;
+  wire                snp_trk_done_pdirty;
+  wire [        31:0] snp_trk_done_unanswered;
+  wire                snp_sf_done_valid;
+  wire [         2:0] snp_sf_done_bi;
+  wire                snp_sf_done_dhome;
+  wire                snp_sf_done_pdirty;
+  wire [        31:0] snp_sf_done_unanswered;
+  wire [        31:0] snp_wbpend_nz;
+  wire                snp_perf_sent;
+
+  // Exclusive monitors
+  wire                excl_p3_ok;
+
+  // LLC data
+  wire                lld_p3_busy;
+  wire                lld_rtn_valid;
+  wire [         1:0] lld_rtn_dst;
+  wire [         6:0] lld_rtn_idx;
+  wire                lld_rtn_beat;
+  wire                lld_rtn_last;
+  wire [       255:0] lld_rtn_data;
+  wire [         3:0] lld_rtn_poison;
+  wire                lld_cmp_book_valid;
+  wire                lld_trk_rd_done_valid;
+  wire [         5:0] lld_trk_rd_done_trk;
+  wire                lld_trk_rd_done_refetch;
+  wire                lld_wr_done_valid;
+  wire [         6:0] lld_wr_done_buf;
+  wire                lld_dbuf_rd_valid;
+  wire [         6:0] lld_dbuf_rd_buf;
+  wire                lld_dbuf_rd_beat;
+
+  // Memory interface
+  wire                mem_p3_wq_full;
+  wire [         4:0] mem_wq_slot_next;
+  wire                mem_rtn_valid;
+  wire [         1:0] mem_rtn_dst;
+  wire [         5:0] mem_rtn_trk;
+  wire                mem_rtn_beat;
+  wire                mem_rtn_last;
+  wire [       255:0] mem_rtn_data;
+  wire [         3:0] mem_rtn_poison;
+  wire                mem_trk_rd_done_valid;
+  wire [         5:0] mem_trk_rd_done_trk;
+  wire                mem_trk_rd_done_poison;
+  wire                mem_trk_wr_done_valid;
+  wire [         5:0] mem_trk_wr_done_trk;
+  wire                mem_trk_wr_done_err;
+  wire                mem_trk_rd_dirty_valid;
+  wire [         5:0] mem_trk_rd_dirty_trk;
+  wire                mem_dbuf_rd_valid;
+  wire [         6:0] mem_dbuf_rd_buf;
+  wire                mem_dbuf_rd_beat;
+  wire                mem_p0_req_valid;
+  wire [         4:0] mem_p0_req_slot;
+  wire [        36:0] mem_p0_req_sla;
+  wire                mem_perf_rd;
+  wire                mem_perf_wr;
+
+  // Line buffers, completions, ALU
+  wire                dbuf_trk_done_valid;
+  wire [         5:0] dbuf_trk_done_trk;
+  wire                dbuf_trk_done_inval;
+  wire                dbuf_trk_done_pdirty;
+  wire                dbuf_trk_done_poison;
+  wire                dbuf_sf_done_valid;
+  wire [         2:0] dbuf_sf_done_bi;
+  wire                dbuf_sf_done_pdirty;
+  wire                dbuf_mem_rtn_ready;
+  wire                dbuf_lld_rd_ready;
+  wire                dbuf_mem_rd_ready;
+  wire [       255:0] dbuf_rd_data;
+  wire [        31:0] dbuf_rd_be;
+  wire [         3:0] dbuf_rd_poison;
+  wire                dbuf_lld_rd_rvalid;
+  wire                dbuf_mem_rd_rvalid;
+  wire                amo_trk_done_valid;
+  wire [         5:0] amo_trk_done_trk;
+  wire                amo_trk_done_poison;
+  wire                amo_trk_done_wrote;
+  wire                cmp_egr_rsp_valid;
+  wire [VH_RSP_W-1:0] cmp_egr_rsp_flit;
+  wire                cmp_egr_dat_valid;
+  wire [VH_DAT_W-1:0] cmp_egr_dat_flit;
+  wire                cmp_ing_err_ready;
+  wire                cmp_arb_rsp_ready;
+  wire                cmp_trk_rsp_ready;
+  wire                cmp_trk_dat_ready;
+  wire                cmp_lld_book_ready;
+  wire                cmp_mem_rtn_ready;
+  wire                cmp_trk_sent_valid;
+  wire [         5:0] cmp_trk_sent_trk;
+
+  // RAS
+  wire                ras_p0_req_valid;
+  wire [   SET_W-1:0] ras_p0_req_set;
+
+  // RAS register window
+  wire                       reg_ras_valid;
+  wire                       reg_ras_write;
+  wire [               11:0] reg_ras_addr;
+  wire [               31:0] reg_ras_wdata;
+  wire [                3:0] reg_ras_wstrb;
+  wire [               31:0] ras_reg_rdata;
+  wire                       ras_reg_err;
+
+  // Error events, one port per source unit
+  wire                ing_ev_valid;
+  wire [ VH_EV_W-1:0] ing_ev_class;
+  wire [        47:0] ing_ev_addr;
+  wire [         6:0] ing_ev_node;
+  wire [        15:0] ing_ev_info;
+  wire [ VH_EV_N-1:0] ing_ev_cnt;
+  wire                arb_ev_valid;
+  wire [ VH_EV_W-1:0] arb_ev_class;
+  wire [        47:0] arb_ev_addr;
+  wire [         6:0] arb_ev_node;
+  wire [        15:0] arb_ev_info;
+  wire [ VH_EV_N-1:0] arb_ev_cnt;
+  wire                trk_ev_valid;
+  wire [ VH_EV_W-1:0] trk_ev_class;
+  wire [        47:0] trk_ev_addr;
+  wire [         6:0] trk_ev_node;
+  wire [        15:0] trk_ev_info;
+  wire [ VH_EV_N-1:0] trk_ev_cnt;
+  wire                sf_ev_valid;
+  wire [ VH_EV_W-1:0] sf_ev_class;
+  wire [        47:0] sf_ev_addr;
+  wire [         6:0] sf_ev_node;
+  wire [        15:0] sf_ev_info;
+  wire [ VH_EV_N-1:0] sf_ev_cnt;
+  wire                llt_ev_valid;
+  wire [ VH_EV_W-1:0] llt_ev_class;
+  wire [        47:0] llt_ev_addr;
+  wire [         6:0] llt_ev_node;
+  wire [        15:0] llt_ev_info;
+  wire [ VH_EV_N-1:0] llt_ev_cnt;
+  wire                snp_ev_valid;
+  wire [ VH_EV_W-1:0] snp_ev_class;
+  wire [        47:0] snp_ev_addr;
+  wire [         6:0] snp_ev_node;
+  wire [        15:0] snp_ev_info;
+  wire [ VH_EV_N-1:0] snp_ev_cnt;
+  wire                lld_ev_valid;
+  wire [ VH_EV_W-1:0] lld_ev_class;
+  wire [        47:0] lld_ev_addr;
+  wire [         6:0] lld_ev_node;
+  wire [        15:0] lld_ev_info;
+  wire [ VH_EV_N-1:0] lld_ev_cnt;
+  wire                mem_ev_valid;
+  wire [ VH_EV_W-1:0] mem_ev_class;
+  wire [        47:0] mem_ev_addr;
+  wire [         6:0] mem_ev_node;
+  wire [        15:0] mem_ev_info;
+  wire [ VH_EV_N-1:0] mem_ev_cnt;
+  wire                dbuf_ev_valid;
+  wire [ VH_EV_W-1:0] dbuf_ev_class;
+  wire [        47:0] dbuf_ev_addr;
+  wire [         6:0] dbuf_ev_node;
+  wire [        15:0] dbuf_ev_info;
+  wire [ VH_EV_N-1:0] dbuf_ev_cnt;
+
+  // Units
+  // Unit-internal links
+  wire [VH_CHUNK_W-1:0] amo_cmp_rd_data;
+  wire  amo_cmp_rd_poison;
+  wire  amo_cmp_rd_rvalid;
+  wire  amo_dbuf_rd_beat;
+  wire [VH_TRK_W-1:0] amo_dbuf_rd_trk;
+  wire  amo_dbuf_rd_valid;
+  wire  amo_dbuf_wr_beat;
+  wire [VH_BEAT_W-1:0] amo_dbuf_wr_data;
+  wire [VH_PSN_W-1:0] amo_dbuf_wr_poison;
+  wire [VH_TRK_W-1:0] amo_dbuf_wr_trk;
+  wire  amo_dbuf_wr_valid;
+  wire [VH_TRK_W-1:0] cmp_amo_rd_trk;
+  wire  cmp_amo_rd_valid;
+  wire  cmp_dbuf_rd_beat;
+  wire [VH_TRK_W-1:0] cmp_dbuf_rd_trk;
+  wire  cmp_dbuf_rd_valid;
+  wire [2*VH_CHUNK_W-1:0] dbuf_amo_opnd_data;
+  wire [1:0] dbuf_amo_opnd_poison;
+  wire  dbuf_amo_rd_ready;
+  wire  dbuf_amo_rd_rvalid;
+  wire  dbuf_amo_wr_ready;
+  wire  dbuf_cmp_rd_ready;
+  wire  dbuf_cmp_rd_rvalid;
+  wire  lld_cmp_unbook_valid;
+  wire  lld_mem_rd_beat;
+  wire [4:0] lld_mem_rd_slot;
+  wire  lld_mem_rd_valid;
+  wire [VH_BEAT_W-1:0] mem_lld_rd_data;
+  wire [VH_PSN_W-1:0] mem_lld_rd_poison;
+  wire  mem_lld_rd_ready;
+  wire  mem_lld_rd_rvalid;
+
+  vh_ing u_ing (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .strap_node_id(strap_node_id),
+      .strap_slice_idx(strap_slice_idx),
+      .req_in_valid(req_in_valid),
+      .req_in_flit(req_in_flit),
+      .req_in_crd(req_in_crd),
+      .snp_in_valid(snp_in_valid),
+      .snp_in_flit(snp_in_flit),
+      .snp_in_crd(snp_in_crd),
+      .rsp_in_valid(rsp_in_valid),
+      .rsp_in_flit(rsp_in_flit),
+      .rsp_in_crd(rsp_in_crd),
+      .dat_in_valid(dat_in_valid),
+      .dat_in_flit(dat_in_flit),
+      .dat_in_crd(dat_in_crd),
+      .dir_init_done(dir_init_done),
+      .arb_ing_req_ready(arb_ing_req_ready),
+      .cmp_ing_err_ready(cmp_ing_err_ready),
+      .ing_req_valid(ing_req_valid),
+      .ing_req_flit(ing_req_flit),
+      .ing_err_valid(ing_err_valid),
+      .ing_err_opc(ing_err_opc),
+      .ing_err_src(ing_err_src),
+      .ing_err_txnid(ing_err_txnid),
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_flit(ing_rsp_flit),
+      .ing_dat_valid(ing_dat_valid),
+      .ing_dat_flit(ing_dat_flit),
+      .ing_ev_valid(ing_ev_valid),
+      .ing_ev_class(ing_ev_class),
+      .ing_ev_addr(ing_ev_addr),
+      .ing_ev_node(ing_ev_node),
+      .ing_ev_info(ing_ev_info),
+      .ing_ev_cnt(ing_ev_cnt)
+  );
+
+  vh_egr u_egr (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .snp_egr_valid(snp_egr_valid),
+      .snp_egr_flit(snp_egr_flit),
+      .egr_snp_ready(egr_snp_ready),
+      .cmp_egr_rsp_valid(cmp_egr_rsp_valid),
+      .cmp_egr_rsp_flit(cmp_egr_rsp_flit),
+      .egr_cmp_rsp_ready(egr_cmp_rsp_ready),
+      .cmp_egr_dat_valid(cmp_egr_dat_valid),
+      .cmp_egr_dat_flit(cmp_egr_dat_flit),
+      .egr_cmp_dat_ready(egr_cmp_dat_ready),
+      .snp_out_valid(snp_out_valid),
+      .snp_out_flit(snp_out_flit),
+      .snp_out_crd(snp_out_crd),
+      .rsp_out_valid(rsp_out_valid),
+      .rsp_out_flit(rsp_out_flit),
+      .rsp_out_crd(rsp_out_crd),
+      .dat_out_valid(dat_out_valid),
+      .dat_out_flit(dat_out_flit),
+      .dat_out_crd(dat_out_crd),
+      .egr_perf_dat(egr_perf_dat)
+  );
+
+  vh_arb u_arb (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .ing_req_valid(ing_req_valid),
+      .ing_req_flit(ing_req_flit),
+      .arb_ing_req_ready(arb_ing_req_ready),
+      .trk_arb_free_valid(trk_arb_free_valid),
+      .trk_arb_free_idx(trk_arb_free_idx),
+      .cfg_pf_thresh(cfg_pf_thresh),
+      .cfg_qos_share(cfg_qos_share),
+      .cfg_grant_reclaim(cfg_grant_reclaim),
+      .cfg_qos_aging(cfg_qos_aging),
+      .rsp_out_valid(rsp_out_valid),
+      .rsp_out_flit(rsp_out_flit),
+      .cmp_arb_rsp_ready(cmp_arb_rsp_ready),
+      .dir_init_done(dir_init_done),
+      .arb_trk_alloc_valid(arb_trk_alloc_valid),
+      .arb_trk_alloc_idx(arb_trk_alloc_idx),
+      .arb_trk_alloc_flit(arb_trk_alloc_flit),
+      .arb_cmp_rsp_valid(arb_cmp_rsp_valid),
+      .arb_cmp_rsp_opc(arb_cmp_rsp_opc),
+      .arb_cmp_rsp_tgt(arb_cmp_rsp_tgt),
+      .arb_cmp_rsp_txnid(arb_cmp_rsp_txnid),
+      .arb_cmp_rsp_qos(arb_cmp_rsp_qos),
+      .arb_ev_valid(arb_ev_valid),
+      .arb_ev_class(arb_ev_class),
+      .arb_ev_addr(arb_ev_addr),
+      .arb_ev_node(arb_ev_node),
+      .arb_ev_info(arb_ev_info),
+      .arb_ev_cnt(arb_ev_cnt),
+      .arb_perf_accept(arb_perf_accept),
+      .arb_perf_retry(arb_perf_retry),
+      .arb_perf_decline(arb_perf_decline)
+  );
+
+  vh_trk #(
+      .SET_W(SET_W)
+  ) u_trk (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .strap_slice_idx(strap_slice_idx),
+      .arb_trk_alloc_valid(arb_trk_alloc_valid),
+      .arb_trk_alloc_idx(arb_trk_alloc_idx),
+      .arb_trk_alloc_flit(arb_trk_alloc_flit),
+      .trk_arb_free_valid(trk_arb_free_valid),
+      .trk_arb_free_idx(trk_arb_free_idx),
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_flit(ing_rsp_flit),
+      .sf_p3_hit(sf_p3_hit),
+      .sf_p3_way(sf_p3_way),
+      .sf_p3_state(sf_p3_state),
+      .sf_p3_owner(sf_p3_owner),
+      .sf_p3_sharers(sf_p3_sharers),
+      .sf_p3_alloc_ok(sf_p3_alloc_ok),
+      .sf_p3_victim_valid(sf_p3_victim_valid),
+      .sf_p3_bi_hit(sf_p3_bi_hit),
+      .sf_p3_bi_full(sf_p3_bi_full),
+      .sf_p3_replay(sf_p3_replay),
+      .llt_p3_hit(llt_p3_hit),
+      .llt_p3_way(llt_p3_way),
+      .llt_p3_dirty(llt_p3_dirty),
+      .llt_p3_alloc_ok(llt_p3_alloc_ok),
+      .llt_p3_victim_valid(llt_p3_victim_valid),
+      .llt_p3_victim_dirty(llt_p3_victim_dirty),
+      .llt_p3_victim_sla(llt_p3_victim_sla),
+      .llt_p3_replay(llt_p3_replay),
+      .excl_p3_ok(excl_p3_ok),
+      .mem_p3_wq_full(mem_p3_wq_full),
+      .lld_p3_busy(lld_p3_busy),
+      .snp_trk_done_valid(snp_trk_done_valid),
+      .snp_trk_done_trk(snp_trk_done_trk),
+      .snp_trk_done_keep_vec(snp_trk_done_keep_vec),
+      .snp_trk_done_owner_valid(snp_trk_done_owner_valid),
+      .snp_trk_done_owner(snp_trk_done_owner),
+      .snp_trk_done_owner_dirty(snp_trk_done_owner_dirty),
+      .snp_trk_done_fwd(snp_trk_done_fwd),
+      .snp_trk_done_dhome(snp_trk_done_dhome),
+      .snp_trk_done_pdirty(snp_trk_done_pdirty),
+      .snp_trk_done_unanswered(snp_trk_done_unanswered),
+      .dbuf_trk_done_valid(dbuf_trk_done_valid),
+      .dbuf_trk_done_trk(dbuf_trk_done_trk),
+      .dbuf_trk_done_inval(dbuf_trk_done_inval),
+      .dbuf_trk_done_pdirty(dbuf_trk_done_pdirty),
+      .dbuf_trk_done_poison(dbuf_trk_done_poison),
+      .lld_trk_rd_done_valid(lld_trk_rd_done_valid),
+      .lld_trk_rd_done_trk(lld_trk_rd_done_trk),
+      .lld_trk_rd_done_refetch(lld_trk_rd_done_refetch),
+      .lld_wr_done_valid(lld_wr_done_valid),
+      .lld_wr_done_buf(lld_wr_done_buf),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
+      .mem_trk_rd_done_poison(mem_trk_rd_done_poison),
+      .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
+      .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
+      .mem_trk_wr_done_err(mem_trk_wr_done_err),
+      .mem_trk_rd_dirty_valid(mem_trk_rd_dirty_valid),
+      .mem_trk_rd_dirty_trk(mem_trk_rd_dirty_trk),
+      .amo_trk_done_valid(amo_trk_done_valid),
+      .amo_trk_done_trk(amo_trk_done_trk),
+      .amo_trk_done_poison(amo_trk_done_poison),
+      .amo_trk_done_wrote(amo_trk_done_wrote),
+      .cmp_trk_sent_valid(cmp_trk_sent_valid),
+      .cmp_trk_sent_trk(cmp_trk_sent_trk),
+      .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
+      .cmp_trk_dat_ready(cmp_trk_dat_ready),
+      .sf_p0_req_valid(sf_p0_req_valid),
+      .sf_p0_req_bi(sf_p0_req_bi),
+      .sf_p0_req_sla(sf_p0_req_sla),
+      .ras_p0_req_valid(ras_p0_req_valid),
+      .ras_p0_req_set(ras_p0_req_set),
+      .mem_p0_req_valid(mem_p0_req_valid),
+      .mem_p0_req_slot(mem_p0_req_slot),
+      .mem_p0_req_sla(mem_p0_req_sla),
+      .trk_sf_p0_gnt(trk_sf_p0_gnt),
+      .trk_ras_p0_gnt(trk_ras_p0_gnt),
+      .trk_mem_p0_gnt(trk_mem_p0_gnt),
+      .snp_wbpend_nz(snp_wbpend_nz),
+      .cfg_tick_div(cfg_tick_div),
+      .cfg_timeout(cfg_timeout),
+      .dir_init_done(dir_init_done),
+      .trk_tick(trk_tick),
+      .dir_p1_valid(dir_p1_valid),
+      .dir_p1_kind(dir_p1_kind),
+      .dir_p1_sla(dir_p1_sla),
+      .dir_p1_src(dir_p1_src),
+      .dir_p2_pin_sf(dir_p2_pin_sf),
+      .dir_p2_pin_llt(dir_p2_pin_llt),
+      .dir_p4_valid(dir_p4_valid),
+      .dir_p4_kind(dir_p4_kind),
+      .dir_p4_sla(dir_p4_sla),
+      .dir_p4_bi(dir_p4_bi),
+      .dir_p4_sf_op(dir_p4_sf_op),
+      .dir_p4_sf_state(dir_p4_sf_state),
+      .dir_p4_sf_owner(dir_p4_sf_owner),
+      .dir_p4_sf_sharers(dir_p4_sf_sharers),
+      .dir_p4_llt_op(dir_p4_llt_op),
+      .dir_p4_llt_dirty(dir_p4_llt_dirty),
+      .dir_p4_snp_valid(dir_p4_snp_valid),
+      .dir_p4_snp_htid(dir_p4_snp_htid),
+      .dir_p4_snp_opc(dir_p4_snp_opc),
+      .dir_p4_snp_line(dir_p4_snp_line),
+      .dir_p4_snp_vec(dir_p4_snp_vec),
+      .dir_p4_snp_fwd_node(dir_p4_snp_fwd_node),
+      .dir_p4_snp_fwd_txnid(dir_p4_snp_fwd_txnid),
+      .dir_p4_lld_rd_valid(dir_p4_lld_rd_valid),
+      .dir_p4_lld_rd_set(dir_p4_lld_rd_set),
+      .dir_p4_lld_rd_way(dir_p4_lld_rd_way),
+      .dir_p4_lld_rd_trk(dir_p4_lld_rd_trk),
+      .dir_p4_lld_rd_dst(dir_p4_lld_rd_dst),
+      .dir_p4_lld_rd_dirty(dir_p4_lld_rd_dirty),
+      .dir_p4_lld_wr_valid(dir_p4_lld_wr_valid),
+      .dir_p4_lld_wr_set(dir_p4_lld_wr_set),
+      .dir_p4_lld_wr_way(dir_p4_lld_wr_way),
+      .dir_p4_lld_wr_buf(dir_p4_lld_wr_buf),
+      .dir_p4_lld_wr_wq(dir_p4_lld_wr_wq),
+      .dir_p4_wq_valid(dir_p4_wq_valid),
+      .dir_p4_wq_line(dir_p4_wq_line),
+      .dir_p4_wq_src_llc(dir_p4_wq_src_llc),
+      .dir_p4_wq_set(dir_p4_wq_set),
+      .dir_p4_wq_way(dir_p4_wq_way),
+      .dir_p4_wq_buf(dir_p4_wq_buf),
+      .dir_p4_wq_notify(dir_p4_wq_notify),
+      .dir_p4_wq_trk(dir_p4_wq_trk),
+      .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
+      .dir_p4_mem_rd_line(dir_p4_mem_rd_line),
+      .dir_p4_mem_rd_trk(dir_p4_mem_rd_trk),
+      .dir_p4_mem_rd_dst(dir_p4_mem_rd_dst),
+      .dir_p4_excl_set_valid(dir_p4_excl_set_valid),
+      .dir_p4_excl_set_rq(dir_p4_excl_set_rq),
+      .dir_p4_excl_clr_valid(dir_p4_excl_clr_valid),
+      .dir_p4_wbpend_dec_valid(dir_p4_wbpend_dec_valid),
+      .dir_p4_wbpend_dec_node(dir_p4_wbpend_dec_node),
+      .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
+      .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
+      .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),
+      .trk_cmp_rsp_txnid(trk_cmp_rsp_txnid),
+      .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
+      .trk_cmp_rsp_resp(trk_cmp_rsp_resp),
+      .trk_cmp_rsp_err(trk_cmp_rsp_err),
+      .trk_cmp_hdr_valid(trk_cmp_hdr_valid),
+      .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
+      .trk_cmp_hdr_tgt(trk_cmp_hdr_tgt),
+      .trk_cmp_hdr_txnid(trk_cmp_hdr_txnid),
+      .trk_cmp_hdr_htid(trk_cmp_hdr_htid),
+      .trk_cmp_hdr_resp(trk_cmp_hdr_resp),
+      .trk_cmp_hdr_err(trk_cmp_hdr_err),
+      .trk_cmp_dat_valid(trk_cmp_dat_valid),
+      .trk_cmp_dat_trk(trk_cmp_dat_trk),
+      .trk_cmp_dat_src(trk_cmp_dat_src),
+      .trk_cmp_dat_poison(trk_cmp_dat_poison),
+      .trk_dbuf_arm_valid(trk_dbuf_arm_valid),
+      .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
+      .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
+      .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
+      .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
+      .trk_amo_valid(trk_amo_valid),
+      .trk_amo_trk(trk_amo_trk),
+      .trk_amo_opc(trk_amo_opc),
+      .trk_amo_size(trk_amo_size),
+      .trk_amo_offset(trk_amo_offset),
+      .trk_mem_detach_valid(trk_mem_detach_valid),
+      .trk_mem_detach_trk(trk_mem_detach_trk),
+      .trk_snp_abort_valid(trk_snp_abort_valid),
+      .trk_snp_abort_trk(trk_snp_abort_trk),
+      .trk_ev_valid(trk_ev_valid),
+      .trk_ev_class(trk_ev_class),
+      .trk_ev_addr(trk_ev_addr),
+      .trk_ev_node(trk_ev_node),
+      .trk_ev_info(trk_ev_info),
+      .trk_ev_cnt(trk_ev_cnt),
+      .trk_perf_llc_hit(trk_perf_llc_hit),
+      .trk_perf_llc_miss(trk_perf_llc_miss),
+      .trk_perf_busy(trk_perf_busy)
+  );
+
+  vh_sf #(
+      .SET_W(SET_W)
+  ) u_sf (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .strap_slice_idx(strap_slice_idx),
+      .trk_tick(trk_tick),
+      .cfg_bi_timeout(cfg_bi_timeout),
+      .dir_p1_valid(dir_p1_valid),
+      .dir_p1_kind(dir_p1_kind),
+      .dir_p1_sla(dir_p1_sla),
+      .dir_p2_pin_sf(dir_p2_pin_sf),
+      .sf_p3_hit(sf_p3_hit),
+      .sf_p3_way(sf_p3_way),
+      .sf_p3_state(sf_p3_state),
+      .sf_p3_owner(sf_p3_owner),
+      .sf_p3_sharers(sf_p3_sharers),
+      .sf_p3_alloc_ok(sf_p3_alloc_ok),
+      .sf_p3_victim_valid(sf_p3_victim_valid),
+      .sf_p3_bi_hit(sf_p3_bi_hit),
+      .sf_p3_bi_full(sf_p3_bi_full),
+      .sf_p3_replay(sf_p3_replay),
+      .dir_p4_valid(dir_p4_valid),
+      .dir_p4_kind(dir_p4_kind),
+      .dir_p4_sla(dir_p4_sla),
+      .dir_p4_bi(dir_p4_bi),
+      .dir_p4_sf_op(dir_p4_sf_op),
+      .dir_p4_sf_state(dir_p4_sf_state),
+      .dir_p4_sf_owner(dir_p4_sf_owner),
+      .dir_p4_sf_sharers(dir_p4_sf_sharers),
+      .sf_snp_job_valid(sf_snp_job_valid),
+      .sf_snp_job_bi(sf_snp_job_bi),
+      .sf_snp_job_gen(sf_snp_job_gen),
+      .sf_snp_job_line(sf_snp_job_line),
+      .sf_snp_job_vec(sf_snp_job_vec),
+      .snp_sf_job_ready(snp_sf_job_ready),
+      .sf_snp_abort_valid(sf_snp_abort_valid),
+      .sf_snp_abort_bi(sf_snp_abort_bi),
+      .snp_sf_done_valid(snp_sf_done_valid),
+      .snp_sf_done_bi(snp_sf_done_bi),
+      .snp_sf_done_dhome(snp_sf_done_dhome),
+      .snp_sf_done_pdirty(snp_sf_done_pdirty),
+      .snp_sf_done_unanswered(snp_sf_done_unanswered),
+      .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
+      .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
+      .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .dbuf_sf_done_valid(dbuf_sf_done_valid),
+      .dbuf_sf_done_bi(dbuf_sf_done_bi),
+      .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
+      .lld_wr_done_valid(lld_wr_done_valid),
+      .lld_wr_done_buf(lld_wr_done_buf),
+      .sf_p0_req_valid(sf_p0_req_valid),
+      .sf_p0_req_bi(sf_p0_req_bi),
+      .sf_p0_req_sla(sf_p0_req_sla),
+      .trk_sf_p0_gnt(trk_sf_p0_gnt),
+      .sf_ev_valid(sf_ev_valid),
+      .sf_ev_class(sf_ev_class),
+      .sf_ev_addr(sf_ev_addr),
+      .sf_ev_node(sf_ev_node),
+      .sf_ev_info(sf_ev_info),
+      .sf_ev_cnt(sf_ev_cnt),
+      .sf_perf_evict(sf_perf_evict)
+  );
+
+  vh_llt #(
+      .SET_W(SET_W)
+  ) u_llt (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .dir_p1_valid(dir_p1_valid),
+      .dir_p1_kind(dir_p1_kind),
+      .dir_p1_sla(dir_p1_sla),
+      .dir_p2_pin_llt(dir_p2_pin_llt),
+      .llt_p3_hit(llt_p3_hit),
+      .llt_p3_way(llt_p3_way),
+      .llt_p3_dirty(llt_p3_dirty),
+      .llt_p3_alloc_ok(llt_p3_alloc_ok),
+      .llt_p3_victim_valid(llt_p3_victim_valid),
+      .llt_p3_victim_dirty(llt_p3_victim_dirty),
+      .llt_p3_victim_sla(llt_p3_victim_sla),
+      .llt_p3_replay(llt_p3_replay),
+      .dir_p4_valid(dir_p4_valid),
+      .dir_p4_kind(dir_p4_kind),
+      .dir_p4_sla(dir_p4_sla),
+      .dir_p4_llt_op(dir_p4_llt_op),
+      .dir_p4_llt_dirty(dir_p4_llt_dirty),
+      .llt_ev_valid(llt_ev_valid),
+      .llt_ev_class(llt_ev_class),
+      .llt_ev_addr(llt_ev_addr),
+      .llt_ev_node(llt_ev_node),
+      .llt_ev_info(llt_ev_info),
+      .llt_ev_cnt(llt_ev_cnt)
+  );
+
+  vh_snp u_snp (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .strap_node_id(strap_node_id),
+      .dir_p4_snp_valid(dir_p4_snp_valid),
+      .dir_p4_snp_htid(dir_p4_snp_htid),
+      .dir_p4_snp_opc(dir_p4_snp_opc),
+      .dir_p4_snp_line(dir_p4_snp_line),
+      .dir_p4_snp_vec(dir_p4_snp_vec),
+      .dir_p4_snp_fwd_node(dir_p4_snp_fwd_node),
+      .dir_p4_snp_fwd_txnid(dir_p4_snp_fwd_txnid),
+      .sf_snp_job_valid(sf_snp_job_valid),
+      .sf_snp_job_bi(sf_snp_job_bi),
+      .sf_snp_job_gen(sf_snp_job_gen),
+      .sf_snp_job_line(sf_snp_job_line),
+      .sf_snp_job_vec(sf_snp_job_vec),
+      .snp_sf_job_ready(snp_sf_job_ready),
+      .sf_snp_abort_valid(sf_snp_abort_valid),
+      .sf_snp_abort_bi(sf_snp_abort_bi),
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_flit(ing_rsp_flit),
+      .trk_snp_abort_valid(trk_snp_abort_valid),
+      .trk_snp_abort_trk(trk_snp_abort_trk),
+      .dir_p4_wbpend_dec_valid(dir_p4_wbpend_dec_valid),
+      .dir_p4_wbpend_dec_node(dir_p4_wbpend_dec_node),
+      .snp_egr_valid(snp_egr_valid),
+      .snp_egr_flit(snp_egr_flit),
+      .egr_snp_ready(egr_snp_ready),
+      .snp_trk_done_valid(snp_trk_done_valid),
+      .snp_trk_done_trk(snp_trk_done_trk),
+      .snp_trk_done_keep_vec(snp_trk_done_keep_vec),
+      .snp_trk_done_owner_valid(snp_trk_done_owner_valid),
+      .snp_trk_done_owner(snp_trk_done_owner),
+      .snp_trk_done_owner_dirty(snp_trk_done_owner_dirty),
+      .snp_trk_done_fwd(snp_trk_done_fwd),
+      .snp_trk_done_dhome(snp_trk_done_dhome),
+      .snp_trk_done_pdirty(snp_trk_done_pdirty),
+      .snp_trk_done_unanswered(snp_trk_done_unanswered),
+      .snp_sf_done_valid(snp_sf_done_valid),
+      .snp_sf_done_bi(snp_sf_done_bi),
+      .snp_sf_done_dhome(snp_sf_done_dhome),
+      .snp_sf_done_pdirty(snp_sf_done_pdirty),
+      .snp_sf_done_unanswered(snp_sf_done_unanswered),
+      .snp_wbpend_nz(snp_wbpend_nz),
+      .snp_ev_valid(snp_ev_valid),
+      .snp_ev_class(snp_ev_class),
+      .snp_ev_addr(snp_ev_addr),
+      .snp_ev_node(snp_ev_node),
+      .snp_ev_info(snp_ev_info),
+      .snp_ev_cnt(snp_ev_cnt),
+      .snp_perf_sent(snp_perf_sent)
+  );
+
+  vh_excl u_excl (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .dir_p1_valid(dir_p1_valid),
+      .dir_p1_sla(dir_p1_sla),
+      .dir_p1_src(dir_p1_src),
+      .dir_p4_valid(dir_p4_valid),
+      .dir_p4_sla(dir_p4_sla),
+      .dir_p4_excl_set_valid(dir_p4_excl_set_valid),
+      .dir_p4_excl_set_rq(dir_p4_excl_set_rq),
+      .dir_p4_excl_clr_valid(dir_p4_excl_clr_valid),
+      .excl_p3_ok(excl_p3_ok)
+  );
+
+  vh_lld #(
+      .SET_W(SET_W)
+  ) u_lld (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .dir_p4_lld_rd_valid(dir_p4_lld_rd_valid),
+      .dir_p4_lld_rd_set(dir_p4_lld_rd_set),
+      .dir_p4_lld_rd_way(dir_p4_lld_rd_way),
+      .dir_p4_lld_rd_trk(dir_p4_lld_rd_trk),
+      .dir_p4_lld_rd_dst(dir_p4_lld_rd_dst),
+      .dir_p4_lld_rd_dirty(dir_p4_lld_rd_dirty),
+      .dir_p4_lld_wr_valid(dir_p4_lld_wr_valid),
+      .dir_p4_lld_wr_set(dir_p4_lld_wr_set),
+      .dir_p4_lld_wr_way(dir_p4_lld_wr_way),
+      .dir_p4_lld_wr_buf(dir_p4_lld_wr_buf),
+      .dir_p4_lld_wr_wq(dir_p4_lld_wr_wq),
+      .dir_p4_wq_valid(dir_p4_wq_valid),
+      .dir_p4_wq_line(dir_p4_wq_line),
+      .dir_p4_wq_src_llc(dir_p4_wq_src_llc),
+      .dir_p4_wq_set(dir_p4_wq_set),
+      .dir_p4_wq_way(dir_p4_wq_way),
+      .dir_p4_wq_buf(dir_p4_wq_buf),
+      .dir_p4_wq_notify(dir_p4_wq_notify),
+      .dir_p4_wq_trk(dir_p4_wq_trk),
+      .mem_wq_slot_next(mem_wq_slot_next),
+      .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_be(dbuf_rd_be),
+      .dbuf_rd_poison(dbuf_rd_poison),
+      .dbuf_lld_rd_rvalid(dbuf_lld_rd_rvalid),
+      .cmp_lld_book_ready(cmp_lld_book_ready),
+      .mem_lld_rd_ready(mem_lld_rd_ready),
+      .mem_lld_rd_rvalid(mem_lld_rd_rvalid),
+      .mem_lld_rd_data(mem_lld_rd_data),
+      .mem_lld_rd_poison(mem_lld_rd_poison),
+      .lld_p3_busy(lld_p3_busy),
+      .lld_rtn_valid(lld_rtn_valid),
+      .lld_rtn_dst(lld_rtn_dst),
+      .lld_rtn_idx(lld_rtn_idx),
+      .lld_rtn_beat(lld_rtn_beat),
+      .lld_rtn_last(lld_rtn_last),
+      .lld_rtn_data(lld_rtn_data),
+      .lld_rtn_poison(lld_rtn_poison),
+      .lld_cmp_book_valid(lld_cmp_book_valid),
+      .lld_cmp_unbook_valid(lld_cmp_unbook_valid),
+      .lld_trk_rd_done_valid(lld_trk_rd_done_valid),
+      .lld_trk_rd_done_trk(lld_trk_rd_done_trk),
+      .lld_trk_rd_done_refetch(lld_trk_rd_done_refetch),
+      .lld_wr_done_valid(lld_wr_done_valid),
+      .lld_wr_done_buf(lld_wr_done_buf),
+      .lld_dbuf_rd_valid(lld_dbuf_rd_valid),
+      .lld_dbuf_rd_buf(lld_dbuf_rd_buf),
+      .lld_dbuf_rd_beat(lld_dbuf_rd_beat),
+      .lld_mem_rd_valid(lld_mem_rd_valid),
+      .lld_mem_rd_slot(lld_mem_rd_slot),
+      .lld_mem_rd_beat(lld_mem_rd_beat),
+      .lld_ev_valid(lld_ev_valid),
+      .lld_ev_class(lld_ev_class),
+      .lld_ev_addr(lld_ev_addr),
+      .lld_ev_node(lld_ev_node),
+      .lld_ev_info(lld_ev_info),
+      .lld_ev_cnt(lld_ev_cnt)
+  );
+
+  vh_mem #(
+      .SET_W(SET_W)
+  ) u_mem (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .strap_slice_idx(strap_slice_idx),
+      .dir_init_done(dir_init_done),
+      .axi_awid(axi_awid),
+      .axi_awaddr(axi_awaddr),
+      .axi_awlen(axi_awlen),
+      .axi_awsize(axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_wdata(axi_wdata),
+      .axi_wstrb(axi_wstrb),
+      .axi_wlast(axi_wlast),
+      .axi_wuser(axi_wuser),
+      .axi_wvalid(axi_wvalid),
+      .axi_wready(axi_wready),
+      .axi_bid(axi_bid),
+      .axi_bresp(axi_bresp),
+      .axi_bvalid(axi_bvalid),
+      .axi_bready(axi_bready),
+      .axi_arid(axi_arid),
+      .axi_araddr(axi_araddr),
+      .axi_arlen(axi_arlen),
+      .axi_arsize(axi_arsize),
+      .axi_arburst(axi_arburst),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_rid(axi_rid),
+      .axi_rdata(axi_rdata),
+      .axi_rresp(axi_rresp),
+      .axi_rlast(axi_rlast),
+      .axi_ruser(axi_ruser),
+      .axi_rvalid(axi_rvalid),
+      .axi_rready(axi_rready),
+      .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
+      .dir_p4_mem_rd_line(dir_p4_mem_rd_line),
+      .dir_p4_mem_rd_trk(dir_p4_mem_rd_trk),
+      .dir_p4_mem_rd_dst(dir_p4_mem_rd_dst),
+      .dir_p4_wq_valid(dir_p4_wq_valid),
+      .dir_p4_wq_line(dir_p4_wq_line),
+      .dir_p4_wq_src_llc(dir_p4_wq_src_llc),
+      .dir_p4_wq_set(dir_p4_wq_set),
+      .dir_p4_wq_way(dir_p4_wq_way),
+      .dir_p4_wq_buf(dir_p4_wq_buf),
+      .dir_p4_wq_notify(dir_p4_wq_notify),
+      .dir_p4_wq_trk(dir_p4_wq_trk),
+      .lld_rtn_valid(lld_rtn_valid),
+      .lld_rtn_dst(lld_rtn_dst),
+      .lld_rtn_idx(lld_rtn_idx),
+      .lld_rtn_beat(lld_rtn_beat),
+      .lld_rtn_last(lld_rtn_last),
+      .lld_rtn_data(lld_rtn_data),
+      .lld_rtn_poison(lld_rtn_poison),
+      .trk_mem_detach_valid(trk_mem_detach_valid),
+      .trk_mem_detach_trk(trk_mem_detach_trk),
+      .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_be(dbuf_rd_be),
+      .dbuf_rd_poison(dbuf_rd_poison),
+      .dbuf_mem_rd_rvalid(dbuf_mem_rd_rvalid),
+      .dbuf_mem_rtn_ready(dbuf_mem_rtn_ready),
+      .cmp_mem_rtn_ready(cmp_mem_rtn_ready),
+      .trk_mem_p0_gnt(trk_mem_p0_gnt),
+      .lld_mem_rd_valid(lld_mem_rd_valid),
+      .lld_mem_rd_slot(lld_mem_rd_slot),
+      .lld_mem_rd_beat(lld_mem_rd_beat),
+      .mem_lld_rd_ready(mem_lld_rd_ready),
+      .mem_lld_rd_rvalid(mem_lld_rd_rvalid),
+      .mem_lld_rd_data(mem_lld_rd_data),
+      .mem_lld_rd_poison(mem_lld_rd_poison),
+      .mem_p3_wq_full(mem_p3_wq_full),
+      .mem_wq_slot_next(mem_wq_slot_next),
+      .mem_rtn_valid(mem_rtn_valid),
+      .mem_rtn_dst(mem_rtn_dst),
+      .mem_rtn_trk(mem_rtn_trk),
+      .mem_rtn_beat(mem_rtn_beat),
+      .mem_rtn_last(mem_rtn_last),
+      .mem_rtn_data(mem_rtn_data),
+      .mem_rtn_poison(mem_rtn_poison),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
+      .mem_trk_rd_done_poison(mem_trk_rd_done_poison),
+      .mem_trk_rd_dirty_valid(mem_trk_rd_dirty_valid),
+      .mem_trk_rd_dirty_trk(mem_trk_rd_dirty_trk),
+      .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
+      .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
+      .mem_trk_wr_done_err(mem_trk_wr_done_err),
+      .mem_dbuf_rd_valid(mem_dbuf_rd_valid),
+      .mem_dbuf_rd_buf(mem_dbuf_rd_buf),
+      .mem_dbuf_rd_beat(mem_dbuf_rd_beat),
+      .mem_p0_req_valid(mem_p0_req_valid),
+      .mem_p0_req_slot(mem_p0_req_slot),
+      .mem_p0_req_sla(mem_p0_req_sla),
+      .mem_ev_valid(mem_ev_valid),
+      .mem_ev_class(mem_ev_class),
+      .mem_ev_addr(mem_ev_addr),
+      .mem_ev_node(mem_ev_node),
+      .mem_ev_info(mem_ev_info),
+      .mem_ev_cnt(mem_ev_cnt),
+      .mem_perf_rd(mem_perf_rd),
+      .mem_perf_wr(mem_perf_wr)
+  );
+
+  vh_dbuf u_dbuf (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .ing_dat_valid(ing_dat_valid),
+      .ing_dat_flit(ing_dat_flit),
+      .trk_dbuf_arm_valid(trk_dbuf_arm_valid),
+      .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
+      .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
+      .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
+      .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
+      .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
+      .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
+      .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .lld_rtn_valid(lld_rtn_valid),
+      .lld_rtn_dst(lld_rtn_dst),
+      .lld_rtn_idx(lld_rtn_idx),
+      .lld_rtn_beat(lld_rtn_beat),
+      .lld_rtn_last(lld_rtn_last),
+      .lld_rtn_data(lld_rtn_data),
+      .lld_rtn_poison(lld_rtn_poison),
+      .mem_rtn_valid(mem_rtn_valid),
+      .mem_rtn_dst(mem_rtn_dst),
+      .mem_rtn_trk(mem_rtn_trk),
+      .mem_rtn_beat(mem_rtn_beat),
+      .mem_rtn_last(mem_rtn_last),
+      .mem_rtn_data(mem_rtn_data),
+      .mem_rtn_poison(mem_rtn_poison),
+      .lld_dbuf_rd_valid(lld_dbuf_rd_valid),
+      .lld_dbuf_rd_buf(lld_dbuf_rd_buf),
+      .lld_dbuf_rd_beat(lld_dbuf_rd_beat),
+      .mem_dbuf_rd_valid(mem_dbuf_rd_valid),
+      .mem_dbuf_rd_buf(mem_dbuf_rd_buf),
+      .mem_dbuf_rd_beat(mem_dbuf_rd_beat),
+      .cmp_dbuf_rd_valid(cmp_dbuf_rd_valid),
+      .cmp_dbuf_rd_trk(cmp_dbuf_rd_trk),
+      .cmp_dbuf_rd_beat(cmp_dbuf_rd_beat),
+      .amo_dbuf_rd_valid(amo_dbuf_rd_valid),
+      .amo_dbuf_rd_trk(amo_dbuf_rd_trk),
+      .amo_dbuf_rd_beat(amo_dbuf_rd_beat),
+      .amo_dbuf_wr_valid(amo_dbuf_wr_valid),
+      .amo_dbuf_wr_trk(amo_dbuf_wr_trk),
+      .amo_dbuf_wr_beat(amo_dbuf_wr_beat),
+      .amo_dbuf_wr_data(amo_dbuf_wr_data),
+      .amo_dbuf_wr_poison(amo_dbuf_wr_poison),
+      .dbuf_trk_done_valid(dbuf_trk_done_valid),
+      .dbuf_trk_done_trk(dbuf_trk_done_trk),
+      .dbuf_trk_done_inval(dbuf_trk_done_inval),
+      .dbuf_trk_done_pdirty(dbuf_trk_done_pdirty),
+      .dbuf_trk_done_poison(dbuf_trk_done_poison),
+      .dbuf_sf_done_valid(dbuf_sf_done_valid),
+      .dbuf_sf_done_bi(dbuf_sf_done_bi),
+      .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
+      .dbuf_mem_rtn_ready(dbuf_mem_rtn_ready),
+      .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
+      .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
+      .dbuf_cmp_rd_ready(dbuf_cmp_rd_ready),
+      .dbuf_amo_rd_ready(dbuf_amo_rd_ready),
+      .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_be(dbuf_rd_be),
+      .dbuf_rd_poison(dbuf_rd_poison),
+      .dbuf_lld_rd_rvalid(dbuf_lld_rd_rvalid),
+      .dbuf_mem_rd_rvalid(dbuf_mem_rd_rvalid),
+      .dbuf_cmp_rd_rvalid(dbuf_cmp_rd_rvalid),
+      .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid),
+      .dbuf_amo_opnd_data(dbuf_amo_opnd_data),
+      .dbuf_amo_opnd_poison(dbuf_amo_opnd_poison),
+      .dbuf_ev_valid(dbuf_ev_valid),
+      .dbuf_ev_class(dbuf_ev_class),
+      .dbuf_ev_addr(dbuf_ev_addr),
+      .dbuf_ev_node(dbuf_ev_node),
+      .dbuf_ev_info(dbuf_ev_info),
+      .dbuf_ev_cnt(dbuf_ev_cnt)
+  );
+
+  vh_cmp u_cmp (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .strap_node_id(strap_node_id),
+      .ing_err_valid(ing_err_valid),
+      .ing_err_opc(ing_err_opc),
+      .ing_err_src(ing_err_src),
+      .ing_err_txnid(ing_err_txnid),
+      .arb_cmp_rsp_valid(arb_cmp_rsp_valid),
+      .arb_cmp_rsp_opc(arb_cmp_rsp_opc),
+      .arb_cmp_rsp_tgt(arb_cmp_rsp_tgt),
+      .arb_cmp_rsp_txnid(arb_cmp_rsp_txnid),
+      .arb_cmp_rsp_qos(arb_cmp_rsp_qos),
+      .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
+      .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
+      .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),
+      .trk_cmp_rsp_txnid(trk_cmp_rsp_txnid),
+      .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
+      .trk_cmp_rsp_resp(trk_cmp_rsp_resp),
+      .trk_cmp_rsp_err(trk_cmp_rsp_err),
+      .trk_cmp_hdr_valid(trk_cmp_hdr_valid),
+      .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
+      .trk_cmp_hdr_tgt(trk_cmp_hdr_tgt),
+      .trk_cmp_hdr_txnid(trk_cmp_hdr_txnid),
+      .trk_cmp_hdr_htid(trk_cmp_hdr_htid),
+      .trk_cmp_hdr_resp(trk_cmp_hdr_resp),
+      .trk_cmp_hdr_err(trk_cmp_hdr_err),
+      .trk_cmp_dat_valid(trk_cmp_dat_valid),
+      .trk_cmp_dat_trk(trk_cmp_dat_trk),
+      .trk_cmp_dat_src(trk_cmp_dat_src),
+      .trk_cmp_dat_poison(trk_cmp_dat_poison),
+      .lld_rtn_valid(lld_rtn_valid),
+      .lld_rtn_dst(lld_rtn_dst),
+      .lld_rtn_idx(lld_rtn_idx),
+      .lld_rtn_beat(lld_rtn_beat),
+      .lld_rtn_last(lld_rtn_last),
+      .lld_rtn_data(lld_rtn_data),
+      .lld_rtn_poison(lld_rtn_poison),
+      .lld_cmp_book_valid(lld_cmp_book_valid),
+      .lld_cmp_unbook_valid(lld_cmp_unbook_valid),
+      .mem_rtn_valid(mem_rtn_valid),
+      .mem_rtn_dst(mem_rtn_dst),
+      .mem_rtn_trk(mem_rtn_trk),
+      .mem_rtn_beat(mem_rtn_beat),
+      .mem_rtn_last(mem_rtn_last),
+      .mem_rtn_data(mem_rtn_data),
+      .mem_rtn_poison(mem_rtn_poison),
+      .egr_cmp_rsp_ready(egr_cmp_rsp_ready),
+      .egr_cmp_dat_ready(egr_cmp_dat_ready),
+      .dbuf_cmp_rd_ready(dbuf_cmp_rd_ready),
+      .dbuf_cmp_rd_rvalid(dbuf_cmp_rd_rvalid),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_poison(dbuf_rd_poison),
+      .amo_cmp_rd_rvalid(amo_cmp_rd_rvalid),
+      .amo_cmp_rd_data(amo_cmp_rd_data),
+      .amo_cmp_rd_poison(amo_cmp_rd_poison),
+      .cmp_egr_rsp_valid(cmp_egr_rsp_valid),
+      .cmp_egr_rsp_flit(cmp_egr_rsp_flit),
+      .cmp_egr_dat_valid(cmp_egr_dat_valid),
+      .cmp_egr_dat_flit(cmp_egr_dat_flit),
+      .cmp_ing_err_ready(cmp_ing_err_ready),
+      .cmp_arb_rsp_ready(cmp_arb_rsp_ready),
+      .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
+      .cmp_trk_dat_ready(cmp_trk_dat_ready),
+      .cmp_lld_book_ready(cmp_lld_book_ready),
+      .cmp_mem_rtn_ready(cmp_mem_rtn_ready),
+      .cmp_trk_sent_valid(cmp_trk_sent_valid),
+      .cmp_trk_sent_trk(cmp_trk_sent_trk),
+      .cmp_dbuf_rd_valid(cmp_dbuf_rd_valid),
+      .cmp_dbuf_rd_trk(cmp_dbuf_rd_trk),
+      .cmp_dbuf_rd_beat(cmp_dbuf_rd_beat),
+      .cmp_amo_rd_valid(cmp_amo_rd_valid),
+      .cmp_amo_rd_trk(cmp_amo_rd_trk)
+  );
+
+  vh_amo u_amo (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .trk_amo_valid(trk_amo_valid),
+      .trk_amo_trk(trk_amo_trk),
+      .trk_amo_opc(trk_amo_opc),
+      .trk_amo_size(trk_amo_size),
+      .trk_amo_offset(trk_amo_offset),
+      .amo_trk_done_valid(amo_trk_done_valid),
+      .amo_trk_done_trk(amo_trk_done_trk),
+      .amo_trk_done_poison(amo_trk_done_poison),
+      .amo_trk_done_wrote(amo_trk_done_wrote),
+      .amo_dbuf_rd_valid(amo_dbuf_rd_valid),
+      .amo_dbuf_rd_trk(amo_dbuf_rd_trk),
+      .amo_dbuf_rd_beat(amo_dbuf_rd_beat),
+      .dbuf_amo_rd_ready(dbuf_amo_rd_ready),
+      .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_poison(dbuf_rd_poison),
+      .dbuf_amo_opnd_data(dbuf_amo_opnd_data),
+      .dbuf_amo_opnd_poison(dbuf_amo_opnd_poison),
+      .amo_dbuf_wr_valid(amo_dbuf_wr_valid),
+      .amo_dbuf_wr_trk(amo_dbuf_wr_trk),
+      .amo_dbuf_wr_beat(amo_dbuf_wr_beat),
+      .amo_dbuf_wr_data(amo_dbuf_wr_data),
+      .amo_dbuf_wr_poison(amo_dbuf_wr_poison),
+      .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
+      .cmp_amo_rd_valid(cmp_amo_rd_valid),
+      .cmp_amo_rd_trk(cmp_amo_rd_trk),
+      .amo_cmp_rd_rvalid(amo_cmp_rd_rvalid),
+      .amo_cmp_rd_data(amo_cmp_rd_data),
+      .amo_cmp_rd_poison(amo_cmp_rd_poison)
+  );
+
+  vh_ras #(
+      .SET_W(SET_W)
+  ) u_ras (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .ing_ev_valid(ing_ev_valid),
+      .ing_ev_class(ing_ev_class),
+      .ing_ev_addr(ing_ev_addr),
+      .ing_ev_node(ing_ev_node),
+      .ing_ev_info(ing_ev_info),
+      .ing_ev_cnt(ing_ev_cnt),
+      .arb_ev_valid(arb_ev_valid),
+      .arb_ev_class(arb_ev_class),
+      .arb_ev_addr(arb_ev_addr),
+      .arb_ev_node(arb_ev_node),
+      .arb_ev_info(arb_ev_info),
+      .arb_ev_cnt(arb_ev_cnt),
+      .trk_ev_valid(trk_ev_valid),
+      .trk_ev_class(trk_ev_class),
+      .trk_ev_addr(trk_ev_addr),
+      .trk_ev_node(trk_ev_node),
+      .trk_ev_info(trk_ev_info),
+      .trk_ev_cnt(trk_ev_cnt),
+      .sf_ev_valid(sf_ev_valid),
+      .sf_ev_class(sf_ev_class),
+      .sf_ev_addr(sf_ev_addr),
+      .sf_ev_node(sf_ev_node),
+      .sf_ev_info(sf_ev_info),
+      .sf_ev_cnt(sf_ev_cnt),
+      .llt_ev_valid(llt_ev_valid),
+      .llt_ev_class(llt_ev_class),
+      .llt_ev_addr(llt_ev_addr),
+      .llt_ev_node(llt_ev_node),
+      .llt_ev_info(llt_ev_info),
+      .llt_ev_cnt(llt_ev_cnt),
+      .snp_ev_valid(snp_ev_valid),
+      .snp_ev_class(snp_ev_class),
+      .snp_ev_addr(snp_ev_addr),
+      .snp_ev_node(snp_ev_node),
+      .snp_ev_info(snp_ev_info),
+      .snp_ev_cnt(snp_ev_cnt),
+      .lld_ev_valid(lld_ev_valid),
+      .lld_ev_class(lld_ev_class),
+      .lld_ev_addr(lld_ev_addr),
+      .lld_ev_node(lld_ev_node),
+      .lld_ev_info(lld_ev_info),
+      .lld_ev_cnt(lld_ev_cnt),
+      .mem_ev_valid(mem_ev_valid),
+      .mem_ev_class(mem_ev_class),
+      .mem_ev_addr(mem_ev_addr),
+      .mem_ev_node(mem_ev_node),
+      .mem_ev_info(mem_ev_info),
+      .mem_ev_cnt(mem_ev_cnt),
+      .dbuf_ev_valid(dbuf_ev_valid),
+      .dbuf_ev_class(dbuf_ev_class),
+      .dbuf_ev_addr(dbuf_ev_addr),
+      .dbuf_ev_node(dbuf_ev_node),
+      .dbuf_ev_info(dbuf_ev_info),
+      .dbuf_ev_cnt(dbuf_ev_cnt),
+      .dir_init_done(dir_init_done),
+      .cfg_scrub_en(cfg_scrub_en),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .ras_p0_req_valid(ras_p0_req_valid),
+      .ras_p0_req_set(ras_p0_req_set),
+      .trk_ras_p0_gnt(trk_ras_p0_gnt),
+      .reg_ras_valid(reg_ras_valid),
+      .reg_ras_write(reg_ras_write),
+      .reg_ras_addr(reg_ras_addr),
+      .reg_ras_wdata(reg_ras_wdata),
+      .reg_ras_wstrb(reg_ras_wstrb),
+      .ras_reg_rdata(ras_reg_rdata),
+      .ras_reg_err(ras_reg_err),
+      .irq(irq)
+  );
+
+  vh_regs u_regs (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .strap_node_id(strap_node_id),
+      .strap_slice_idx(strap_slice_idx),
+      .dir_init_done(dir_init_done),
+      .arb_perf_accept(arb_perf_accept),
+      .arb_perf_retry(arb_perf_retry),
+      .arb_perf_decline(arb_perf_decline),
+      .trk_perf_llc_hit(trk_perf_llc_hit),
+      .trk_perf_llc_miss(trk_perf_llc_miss),
+      .snp_perf_sent(snp_perf_sent),
+      .egr_perf_dat(egr_perf_dat),
+      .mem_perf_rd(mem_perf_rd),
+      .mem_perf_wr(mem_perf_wr),
+      .sf_perf_evict(sf_perf_evict),
+      .trk_perf_busy(trk_perf_busy),
+      .reg_ras_valid(reg_ras_valid),
+      .reg_ras_write(reg_ras_write),
+      .reg_ras_addr(reg_ras_addr),
+      .reg_ras_wdata(reg_ras_wdata),
+      .reg_ras_wstrb(reg_ras_wstrb),
+      .ras_reg_rdata(ras_reg_rdata),
+      .ras_reg_err(ras_reg_err),
+      .cfg_tick_div(cfg_tick_div),
+      .cfg_timeout(cfg_timeout),
+      .cfg_pf_thresh(cfg_pf_thresh),
+      .cfg_qos_share(cfg_qos_share),
+      .cfg_grant_reclaim(cfg_grant_reclaim),
+      .cfg_qos_aging(cfg_qos_aging),
+      .cfg_scrub_en(cfg_scrub_en),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .cfg_bi_timeout(cfg_bi_timeout)
+  );
+
+
+endmodule
