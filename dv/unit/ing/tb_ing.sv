@@ -1,0 +1,725 @@
+// Mesh port unit testbench: ingress credits, request filter and pass-through channels, and
+// egress credit counters
+module tb_ing;
+
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  `include "vh_func.vh"
+
+  localparam logic [6:0] NODE_ID = 7'd72;
+  localparam logic [4:0] SLICE = 5'd13;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic rst_n;
+  logic req_in_valid, snp_in_valid, rsp_in_valid, dat_in_valid;
+  logic [VH_REQ_W-1:0] req_in_flit;
+  logic [VH_SNP_W-1:0] snp_in_flit;
+  logic [VH_RSP_W-1:0] rsp_in_flit;
+  logic [VH_DAT_W-1:0] dat_in_flit;
+  wire req_in_crd, snp_in_crd, rsp_in_crd, dat_in_crd;
+  logic dir_init_done;
+  logic arb_ing_req_ready;
+  logic cmp_ing_err_ready;
+  wire ing_req_valid;
+  wire [VH_REQ_W-1:0] ing_req_flit;
+  wire ing_err_valid;
+  wire [4:0] ing_err_opc;
+  wire [6:0] ing_err_src;
+  wire [7:0] ing_err_txnid;
+  wire ing_rsp_valid;
+  wire [VH_RSP_W-1:0] ing_rsp_flit;
+  wire ing_dat_valid;
+  wire [VH_DAT_W-1:0] ing_dat_flit;
+  wire ing_ev_valid;
+  wire [VH_EV_W-1:0] ing_ev_class;
+  wire [VH_PA_W-1:0] ing_ev_addr;
+  wire [VH_NODE_W-1:0] ing_ev_node;
+  wire [VH_EV_INFO_W-1:0] ing_ev_info;
+  wire [VH_EV_N-1:0] ing_ev_cnt;
+
+  vh_ing dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_node_id(NODE_ID),
+      .strap_slice_idx(SLICE),
+      .req_in_valid(req_in_valid),
+      .req_in_flit(req_in_flit),
+      .req_in_crd(req_in_crd),
+      .snp_in_valid(snp_in_valid),
+      .snp_in_flit(snp_in_flit),
+      .snp_in_crd(snp_in_crd),
+      .rsp_in_valid(rsp_in_valid),
+      .rsp_in_flit(rsp_in_flit),
+      .rsp_in_crd(rsp_in_crd),
+      .dat_in_valid(dat_in_valid),
+      .dat_in_flit(dat_in_flit),
+      .dat_in_crd(dat_in_crd),
+      .dir_init_done(dir_init_done),
+      .arb_ing_req_ready(arb_ing_req_ready),
+      .cmp_ing_err_ready(cmp_ing_err_ready),
+      .ing_req_valid(ing_req_valid),
+      .ing_req_flit(ing_req_flit),
+      .ing_err_valid(ing_err_valid),
+      .ing_err_opc(ing_err_opc),
+      .ing_err_src(ing_err_src),
+      .ing_err_txnid(ing_err_txnid),
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_flit(ing_rsp_flit),
+      .ing_dat_valid(ing_dat_valid),
+      .ing_dat_flit(ing_dat_flit),
+      .ing_ev_valid(ing_ev_valid),
+      .ing_ev_class(ing_ev_class),
+      .ing_ev_addr(ing_ev_addr),
+      .ing_ev_node(ing_ev_node),
+      .ing_ev_info(ing_ev_info),
+      .ing_ev_cnt(ing_ev_cnt)
+  );
+
+  // Egress side of the mesh port
+  wire snp_egr_valid, rsp_egr_valid, dat_egr_valid;
+  wire [VH_SNP_W-1:0] snp_egr_flit;
+  wire [VH_RSP_W-1:0] rsp_egr_flit;
+  wire [VH_DAT_W-1:0] dat_egr_flit;
+  wire egr_snp_ready, egr_rsp_ready, egr_dat_ready;
+  wire snp_out_valid, rsp_out_valid, dat_out_valid;
+  wire [VH_SNP_W-1:0] snp_out_flit;
+  wire [VH_RSP_W-1:0] rsp_out_flit;
+  wire [VH_DAT_W-1:0] dat_out_flit;
+  wire snp_out_crd, rsp_out_crd, dat_out_crd;
+  wire  egr_perf_dat;
+  logic egr_enable = 1'b0;
+  int   snp_room = 4;
+  int   rsp_room = 6;
+  int   dat_room = 8;
+  int snp_errors, rsp_errors, dat_errors;
+  int snp_pending, rsp_pending, dat_pending;
+  int dat_received;
+  int perf_dat_seen;
+
+  vh_egr u_egr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .snp_egr_valid(snp_egr_valid),
+      .snp_egr_flit(snp_egr_flit),
+      .egr_snp_ready(egr_snp_ready),
+      .cmp_egr_rsp_valid(rsp_egr_valid),
+      .cmp_egr_rsp_flit(rsp_egr_flit),
+      .egr_cmp_rsp_ready(egr_rsp_ready),
+      .cmp_egr_dat_valid(dat_egr_valid),
+      .cmp_egr_dat_flit(dat_egr_flit),
+      .egr_cmp_dat_ready(egr_dat_ready),
+      .snp_out_valid(snp_out_valid),
+      .snp_out_flit(snp_out_flit),
+      .snp_out_crd(snp_out_crd),
+      .rsp_out_valid(rsp_out_valid),
+      .rsp_out_flit(rsp_out_flit),
+      .rsp_out_crd(rsp_out_crd),
+      .dat_out_valid(dat_out_valid),
+      .dat_out_flit(dat_out_flit),
+      .dat_out_crd(dat_out_crd),
+      .egr_perf_dat(egr_perf_dat)
+  );
+
+  tb_egr_port #(
+      .W(VH_SNP_W)
+  ) u_snp_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(egr_enable),
+      .mesh_room(snp_room),
+      .prod_valid(snp_egr_valid),
+      .prod_flit(snp_egr_flit),
+      .prod_ready(egr_snp_ready),
+      .out_valid(snp_out_valid),
+      .out_flit(snp_out_flit),
+      .out_crd(snp_out_crd),
+      .errors(snp_errors),
+      .pending(snp_pending),
+      .received()
+  );
+
+  tb_egr_port #(
+      .W(VH_RSP_W)
+  ) u_rsp_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(egr_enable),
+      .mesh_room(rsp_room),
+      .prod_valid(rsp_egr_valid),
+      .prod_flit(rsp_egr_flit),
+      .prod_ready(egr_rsp_ready),
+      .out_valid(rsp_out_valid),
+      .out_flit(rsp_out_flit),
+      .out_crd(rsp_out_crd),
+      .errors(rsp_errors),
+      .pending(rsp_pending),
+      .received()
+  );
+
+  tb_egr_port #(
+      .W(VH_DAT_W)
+  ) u_dat_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(egr_enable),
+      .mesh_room(dat_room),
+      .prod_valid(dat_egr_valid),
+      .prod_flit(dat_egr_flit),
+      .prod_ready(egr_dat_ready),
+      .out_valid(dat_out_valid),
+      .out_flit(dat_out_flit),
+      .out_crd(dat_out_crd),
+      .errors(dat_errors),
+      .pending(dat_pending),
+      .received(dat_received)
+  );
+
+  always @(posedge clk) if (rst_n && egr_perf_dat) perf_dat_seen++;
+
+  int errors = 0;
+  longint cycle = 0;
+  string test_name = "none";
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR [%s] cycle %0d: %s", test_name, cycle, msg);
+    if (errors >= 10) begin
+      $display("TEST FAILED: %s", msg);
+      $fatal(1);
+    end
+  endtask
+
+  // Request classification, written from the protocol tables
+  typedef enum int {
+    R_GOOD,
+    R_ERR,
+    R_DROP
+  } req_kind_e;
+
+  function automatic bit line_op(input int opc);
+    case (opc)
+      'h00, 'h01, 'h02, 'h03, 'h04, 'h05, 'h06, 'h07, 'h09, 'h0b, 'h0c, 'h0d: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit atomic_op(input int opc);
+    return opc >= 'h10 && opc <= 'h16;
+  endfunction
+
+  function automatic bit io_allowed(input int opc);
+    case (opc)
+      'h06, 'h07, 'h08, 'h09, 'h0a: return 1;
+      default: return atomic_op(opc);
+    endcase
+  endfunction
+
+  function automatic bit core_allowed(input int opc);
+    case (opc)
+      'h08, 'h09, 'h0a: return 0;
+      default: return line_op(opc) || atomic_op(opc);
+    endcase
+  endfunction
+
+  function automatic int slice_of(input logic [47:0] pa);
+    logic [4:0] h;
+    h = pa[10:6];
+    for (int b = 11; b < 48; b += 5) begin
+      for (int k = 0; k < 5; k++) if (b + k < 48) h[k] ^= pa[b+k];
+    end
+    return int'(h);
+  endfunction
+
+  function automatic void classify(input logic [VH_REQ_W-1:0] f, output req_kind_e kind,
+                                   output int ev_class);
+    int opc, src, size;
+    logic [47:0] pa;
+    bit known, size_ok;
+    opc = f[VH_REQ_OPC_LSB+:5];
+    src = f[VH_REQ_SRC_LSB+:7];
+    size = f[VH_REQ_SIZE_LSB+:3];
+    pa = f[VH_REQ_ADDR_LSB+:48];
+    known = line_op(opc) || atomic_op(opc) || opc == 'h08 || opc == 'h0a;
+    if (line_op(opc)) size_ok = size == 6 && pa[5:0] == 0;
+    else if (opc == 'h08 || opc == 'h0a) size_ok = size <= 6 && (pa[5:0] % (1 << size)) == 0;
+    else size_ok = (size == 2 || size == 3) && (pa[5:0] % (1 << size)) == 0;
+    kind = R_ERR;
+    if (src >= 40) begin
+      kind = R_DROP;
+      ev_class = VH_EV_BAD_NODE;
+    end else if (!known) ev_class = VH_EV_UNKNOWN_OPC;
+    else if (!size_ok) ev_class = VH_EV_BAD_SIZE;
+    else if (slice_of(pa) != SLICE) ev_class = VH_EV_WRONG_SLICE;
+    else if (src < 32 ? !core_allowed(opc) : !io_allowed(opc)) ev_class = VH_EV_BAD_SRC_KIND;
+    else begin
+      kind = R_GOOD;
+      ev_class = -1;
+    end
+  endfunction
+
+  // Request generator; most requests are well formed
+  function automatic logic [VH_REQ_W-1:0] random_req();
+    logic [VH_REQ_W-1:0] f;
+    int opc, src, size, r;
+    logic [47:0] pa;
+    logic [36:0] sla;
+    f   = {$urandom(), $urandom(), $urandom()};
+    r   = $urandom_range(99, 0);
+    src = (r < 3) ? $urandom_range(127, 40) : $urandom_range(39, 0);
+    if ($urandom_range(99, 0) < 5) opc = $urandom_range(31, 0);
+    else if (src >= 32) begin
+      int io_ops[12] = '{'h06, 'h07, 'h08, 'h09, 'h0a, 'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16};
+      opc = io_ops[$urandom_range(11, 0)];
+    end else begin
+      int core_ops[18] = '{
+          'h00,
+          'h01,
+          'h02,
+          'h03,
+          'h04,
+          'h05,
+          'h06,
+          'h07,
+          'h0b,
+          'h0c,
+          'h0d,
+          'h10,
+          'h11,
+          'h12,
+          'h13,
+          'h14,
+          'h15,
+          'h16
+      };
+      opc = core_ops[$urandom_range(17, 0)];
+    end
+    if (atomic_op(opc)) size = $urandom_range(3, 2);
+    else if (opc == 'h08 || opc == 'h0a) size = $urandom_range(6, 0);
+    else size = 6;
+    sla = {$urandom(), $urandom()};
+    pa = {sla, 5'd0, 6'd0};
+    pa[10:6] = 5'(slice_of(pa) ^ SLICE);
+    pa[5:0] = ($urandom_range(7, 0) << size) & 6'h3f;
+    if ($urandom_range(99, 0) < 4) size = $urandom_range(7, 0);
+    if ($urandom_range(99, 0) < 4) pa[10:6] ^= 5'($urandom_range(31, 1));
+    f[VH_REQ_OPC_LSB+:5]   = opc[4:0];
+    f[VH_REQ_SRC_LSB+:7]   = src[6:0];
+    f[VH_REQ_SIZE_LSB+:3]  = size[2:0];
+    f[VH_REQ_ADDR_LSB+:48] = pa;
+    return f;
+  endfunction
+
+  // Sender credit counters
+  int crd_req, crd_snp, crd_rsp, crd_dat;
+  int nocrd_debt = 0;
+  int nocrd_now;
+  int pulses_req, pulses_snp, pulses_rsp, pulses_dat;
+  int send_pct = 50;
+  int nocrd_pct = 0;
+  int arb_ready_pct = 100;
+  int cmp_ready_pct = 100;
+  bit traffic_on = 1'b0;
+  logic [VH_REQ_W-1:0] directed_q[$];
+
+  // Expected outputs
+  logic [VH_REQ_W-1:0] exp_req_q[$];
+  logic [19:0] exp_err_q[$];
+  logic [VH_RSP_W-1:0] exp_rsp_q[$];
+  logic [VH_DAT_W-1:0] exp_dat_q[$];
+  int exp_cnt[VH_EV_N];
+  int got_cnt[VH_EV_N];
+  int n_req_sent;
+  int n_req_out;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_in_valid <= 1'b0;
+      snp_in_valid <= 1'b0;
+      rsp_in_valid <= 1'b0;
+      dat_in_valid <= 1'b0;
+      crd_req = 0;
+      crd_snp = 0;
+      crd_rsp = 0;
+      crd_dat = 0;
+    end else begin
+      bit nocrd_used;
+      nocrd_used = 1'b0;
+      nocrd_debt = (nocrd_debt + nocrd_now > 0) ? nocrd_debt + nocrd_now - 1 : 0;
+      nocrd_now  = 0;
+      if (req_in_crd) begin
+        crd_req++;
+        pulses_req++;
+      end
+      if (snp_in_crd) begin
+        crd_snp++;
+        pulses_snp++;
+      end
+      if (rsp_in_crd) begin
+        crd_rsp++;
+        pulses_rsp++;
+      end
+      if (dat_in_crd) begin
+        crd_dat++;
+        pulses_dat++;
+      end
+      req_in_valid <= 1'b0;
+      snp_in_valid <= 1'b0;
+      rsp_in_valid <= 1'b0;
+      dat_in_valid <= 1'b0;
+      if (directed_q.size() > 0) begin
+        req_in_valid <= 1'b1;
+        req_in_flit  <= directed_q.pop_front();
+      end else if (traffic_on) begin
+        // Extra flits without credit in one cycle are counted later, so keep bursts short
+        if ($urandom_range(99, 0) < send_pct) begin
+          logic [VH_REQ_W-1:0] f;
+          req_kind_e kind;
+          int evc;
+          f = random_req();
+          if (crd_req > 0) begin
+            crd_req--;
+            classify(f, kind, evc);
+            if (kind == R_GOOD) exp_req_q.push_back(f);
+            else if (kind == R_ERR)
+              exp_err_q.push_back({f[VH_REQ_OPC_LSB+:5], f[VH_REQ_SRC_LSB+:7], f[VH_REQ_TXN_LSB+:8]
+                                  });
+            if (evc >= 0) exp_cnt[evc]++;
+            n_req_sent++;
+            req_in_valid <= 1'b1;
+            req_in_flit  <= f;
+          end else if ($urandom_range(99, 0) < nocrd_pct) begin
+            exp_cnt[VH_EV_NO_CREDIT]++;
+            nocrd_used = 1'b1;
+            nocrd_now++;
+            req_in_valid <= 1'b1;
+            req_in_flit  <= f;
+          end
+        end
+        if ($urandom_range(99, 0) < send_pct / 4) begin
+          if (crd_snp > 0) begin
+            crd_snp--;
+            exp_cnt[VH_EV_SNP_IN]++;
+            snp_in_valid <= 1'b1;
+            snp_in_flit  <= {$urandom(), $urandom(), $urandom()};
+          end else if ((!nocrd_used || nocrd_debt < 4) && $urandom_range(99, 0) < nocrd_pct) begin
+            exp_cnt[VH_EV_NO_CREDIT]++;
+            nocrd_used = 1'b1;
+            nocrd_now++;
+            snp_in_valid <= 1'b1;
+            snp_in_flit  <= {$urandom(), $urandom(), $urandom()};
+          end
+        end
+        if ($urandom_range(99, 0) < send_pct) begin
+          logic [VH_RSP_W-1:0] f;
+          f = {$urandom(), $urandom()};
+          if (crd_rsp > 0) begin
+            crd_rsp--;
+            exp_rsp_q.push_back(f);
+            rsp_in_valid <= 1'b1;
+            rsp_in_flit  <= f;
+          end else if ((!nocrd_used || nocrd_debt < 4) && $urandom_range(99, 0) < nocrd_pct) begin
+            exp_cnt[VH_EV_NO_CREDIT]++;
+            nocrd_used = 1'b1;
+            nocrd_now++;
+            rsp_in_valid <= 1'b1;
+            rsp_in_flit  <= f;
+          end
+        end
+        if ($urandom_range(99, 0) < send_pct) begin
+          logic [VH_DAT_W-1:0] f;
+          for (int w = 0; w < VH_DAT_W; w += 32) f[w+:32] = $urandom();
+          if (crd_dat > 0) begin
+            crd_dat--;
+            exp_dat_q.push_back(f);
+            dat_in_valid <= 1'b1;
+            dat_in_flit  <= f;
+          end else if ((!nocrd_used || nocrd_debt < 4) && $urandom_range(99, 0) < nocrd_pct) begin
+            exp_cnt[VH_EV_NO_CREDIT]++;
+            nocrd_used = 1'b1;
+            nocrd_now++;
+            dat_in_valid <= 1'b1;
+            dat_in_flit  <= f;
+          end
+        end
+      end
+    end
+  end
+
+  // Consumers and output checks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arb_ing_req_ready <= 1'b0;
+      cmp_ing_err_ready <= 1'b0;
+    end else begin
+      if (ing_req_valid && arb_ing_req_ready) begin
+        n_req_out++;
+        if (exp_req_q.size() == 0) fail("unexpected request to the arbiter");
+        else if (ing_req_flit !== exp_req_q.pop_front()) fail("request to the arbiter differs");
+      end
+      if (ing_err_valid && cmp_ing_err_ready) begin
+        if (exp_err_q.size() == 0) fail("unexpected error completion request");
+        else if ({ing_err_opc, ing_err_src, ing_err_txnid} !== exp_err_q.pop_front())
+          fail("error completion request differs");
+      end
+      if (ing_rsp_valid) begin
+        if (exp_rsp_q.size() == 0) fail("unexpected RSP flit");
+        else if (ing_rsp_flit !== exp_rsp_q.pop_front()) fail("RSP flit differs");
+      end
+      if (ing_dat_valid) begin
+        if (exp_dat_q.size() == 0) fail("unexpected DAT flit");
+        else if (ing_dat_flit !== exp_dat_q.pop_front()) fail("DAT flit differs");
+      end
+      for (int c = 0; c < VH_EV_N; c++) if (ing_ev_cnt[c]) got_cnt[c]++;
+      if (ing_ev_valid && !ing_ev_cnt[ing_ev_class]) fail("logged event has no count pulse");
+      arb_ing_req_ready <= ($urandom_range(99, 0) < arb_ready_pct);
+      cmp_ing_err_ready <= ($urandom_range(99, 0) < cmp_ready_pct);
+    end
+  end
+
+  task automatic reset_dut();
+    traffic_on = 0;
+    rst_n <= 1'b0;
+    dir_init_done <= 1'b0;
+    @(posedge clk);
+    exp_req_q.delete();
+    exp_err_q.delete();
+    exp_rsp_q.delete();
+    exp_dat_q.delete();
+    foreach (exp_cnt[c]) begin
+      exp_cnt[c] = 0;
+      got_cnt[c] = 0;
+    end
+    pulses_req = 0;
+    pulses_snp = 0;
+    pulses_rsp = 0;
+    pulses_dat = 0;
+    n_req_sent = 0;
+    n_req_out  = 0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic drain_and_check();
+    traffic_on = 0;
+    arb_ready_pct = 100;
+    cmp_ready_pct = 100;
+    repeat (60) @(posedge clk);
+    if (exp_req_q.size() != 0)
+      fail($sformatf("%0d requests never reached the arbiter", exp_req_q.size()));
+    if (exp_err_q.size() != 0)
+      fail($sformatf("%0d malformed requests never reported", exp_err_q.size()));
+    if (exp_rsp_q.size() != 0 || exp_dat_q.size() != 0) fail("RSP or DAT flits lost");
+    if (crd_req != 8 || crd_snp != 8 || crd_rsp != 8 || crd_dat != 8)
+      fail($sformatf(
+           "sender credits %0d %0d %0d %0d after drain", crd_req, crd_snp, crd_rsp, crd_dat));
+    foreach (exp_cnt[c])
+      if (exp_cnt[c] != got_cnt[c])
+        fail($sformatf("event class %0d counted %0d, expected %0d", c, got_cnt[c], exp_cnt[c]));
+    $display(
+        "[%s] requests %0d, events %0d no-credit %0d bad-node %0d unknown %0d size %0d slice %0d kind %0d",
+        test_name, n_req_sent, got_cnt.sum(), got_cnt[VH_EV_NO_CREDIT], got_cnt[VH_EV_BAD_NODE],
+        got_cnt[VH_EV_UNKNOWN_OPC], got_cnt[VH_EV_BAD_SIZE], got_cnt[VH_EV_WRONG_SLICE],
+        got_cnt[VH_EV_BAD_SRC_KIND]);
+  endtask
+
+  // Credits before and after init, and the unloaded latency
+  task automatic test_init_latency();
+    logic [VH_REQ_W-1:0] f;
+    req_kind_e kind;
+    int evc;
+    longint t0;
+    test_name = "init_latency";
+    reset_dut();
+    repeat (20) @(posedge clk);
+    if (pulses_req + pulses_snp + pulses_rsp + pulses_dat != 0) fail("credit returned before init");
+    // A flit before init has no credit and is dropped
+    directed_q.push_back(random_req());
+    exp_cnt[VH_EV_NO_CREDIT]++;
+    repeat (2) @(posedge clk);
+    dir_init_done <= 1'b1;
+    repeat (20) @(posedge clk);
+    if (pulses_req != 8 || pulses_snp != 8 || pulses_rsp != 8 || pulses_dat != 8)
+      fail($sformatf(
+           "initial credits %0d %0d %0d %0d", pulses_req, pulses_snp, pulses_rsp, pulses_dat));
+    do begin
+      f = random_req();
+      classify(f, kind, evc);
+    end while (kind != R_GOOD);
+    exp_req_q.push_back(f);
+    crd_req--;
+    directed_q.push_back(f);
+    @(posedge clk);
+    t0 = cycle;
+    while (!ing_req_valid && cycle - t0 < 20) @(posedge clk);
+    if (cycle - t0 != 2) fail($sformatf("request latency %0d cycles", cycle - t0));
+    drain_and_check();
+  endtask
+
+  task automatic test_random(input string name, input int send, input int nocrd, input int arb_rdy,
+                             input int cmp_rdy, input int cycles);
+    test_name = name;
+    reset_dut();
+    repeat (2) @(posedge clk);
+    dir_init_done <= 1'b1;
+    send_pct = send;
+    nocrd_pct = nocrd;
+    arb_ready_pct = arb_rdy;
+    cmp_ready_pct = cmp_rdy;
+    repeat (12) @(posedge clk);
+    traffic_on = 1;
+    repeat (cycles) @(posedge clk);
+    drain_and_check();
+  endtask
+
+  // Reset in the middle of traffic, then a request in the first cycle after init
+  task automatic test_reset_mid();
+    test_random("reset_mid_a", 60, 5, 60, 60, 500);
+    traffic_on = 1;
+    repeat (37) @(posedge clk);
+    test_random("reset_mid_b", 60, 5, 70, 50, 1500);
+  endtask
+
+  // Egress credit counters, with receivers that hand out fewer and more credits than the
+  // counter holds
+  task automatic test_egress(input int snp, input int rsp, input int dat, input int cycles);
+    test_name = $sformatf("egress_%0d_%0d_%0d", snp, rsp, dat);
+    reset_dut();
+    snp_room = snp;
+    rsp_room = rsp;
+    dat_room = dat;
+    perf_dat_seen = 0;
+    repeat (40) @(posedge clk);
+    egr_enable = 1'b1;
+    repeat (cycles) @(posedge clk);
+    egr_enable = 1'b0;
+    repeat (80) @(posedge clk);
+    if (snp_pending + rsp_pending + dat_pending != 0)
+      fail($sformatf("flits stuck in egress: %0d %0d %0d", snp_pending, rsp_pending, dat_pending));
+    if (perf_dat_seen != dat_received) fail("DAT performance pulses differ from flits sent");
+    $display("[%s] DAT flits %0d", test_name, dat_received);
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    rst_n = 1'b0;
+    dir_init_done = 1'b0;
+    req_in_valid = 1'b0;
+    snp_in_valid = 1'b0;
+    rsp_in_valid = 1'b0;
+    dat_in_valid = 1'b0;
+    test_init_latency();
+    test_random("full_rate", 100, 0, 100, 100, 3000);
+    test_random("backpressure", 80, 10, 40, 30, 5000);
+    test_random("no_credit", 90, 40, 20, 20, 3000);
+    test_reset_mid();
+    test_egress(4, 6, 8, 3000);
+    test_egress(15, 1, 22, 3000);
+    errors += snp_errors + rsp_errors + dat_errors;
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  initial begin
+    #2_000_000;
+    $display("TEST FAILED: timeout");
+    $fatal(1);
+  end
+
+endmodule
+
+// One egress channel: producer, mesh receiver with its own buffers, and the checks
+module tb_egr_port #(
+    parameter int W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input int mesh_room,
+    output logic prod_valid,
+    output logic [W-1:0] prod_flit,
+    input logic prod_ready,
+    input logic out_valid,
+    input logic [W-1:0] out_flit,
+    output logic out_crd,
+    output int errors,
+    output int pending,
+    output int received
+);
+
+  logic [W-1:0] expect_q[$];
+  int to_give;
+  int buffered;
+  int held;
+  int counter;
+  bit started;
+
+  assign pending = expect_q.size();
+
+  task automatic port_fail(input string msg);
+    errors++;
+    $display("ERROR [egress W=%0d] %s", W, msg);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prod_valid <= 1'b0;
+      out_crd <= 1'b0;
+      expect_q.delete();
+      buffered = 0;
+      held = 0;
+      counter = 0;
+      started = 0;
+      received = 0;
+    end else begin
+      bit send;
+      send = prod_valid && prod_ready;
+      if (!started) begin
+        to_give = mesh_room;
+        started = 1;
+      end
+
+      // Ready follows a saturating credit count
+      if (prod_ready !== (counter != 0))
+        port_fail($sformatf("ready %0b with %0d credits", prod_ready, counter));
+      if (prod_valid && counter != 0 && !prod_ready) port_fail("bubble with credits left");
+      if (out_crd && !send) counter = (counter == 15) ? 15 : counter + 1;
+      else if (send && !out_crd) counter--;
+
+      // Receiver side
+      if (out_valid) begin
+        received++;
+        if (held == 0) port_fail("flit sent without a credit");
+        else held--;
+        buffered++;
+        if (expect_q.size() == 0) port_fail("unexpected flit");
+        else if (out_flit !== expect_q.pop_front()) port_fail("flit differs or out of order");
+      end
+      if (buffered > 0 && $urandom_range(2, 0) == 0) begin
+        buffered--;
+        to_give++;
+      end
+      out_crd <= 1'b0;
+      if (to_give > 0 && $urandom_range(3, 0) != 0) begin
+        out_crd <= 1'b1;
+        to_give--;
+        held++;
+      end
+
+      // Producer holds a flit until it is taken
+      if (send) expect_q.push_back(prod_flit);
+      if (!(prod_valid && !prod_ready)) begin
+        prod_valid <= enable && ($urandom_range(3, 0) != 0);
+        for (int w = 0; w < W; w += 32) prod_flit[w+:32] <= $urandom();
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,172 @@
+// Ingress checks: credit conservation, buffer bounds and output handshakes
+
+// The credit checker binds to the credit submodule, so it shares this file
+/* verilator lint_off DECLFILENAME */
+module vh_ing_crd_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       crd_started,
+    input wire       crd_arrive,
+    input wire       crd_accept,
+    input wire       crd_release,
+    input wire       crd_pulse,
+    input wire [3:0] crd_owed,
+    input wire [3:0] crd_given
+);
+
+  a_quiet_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !crd_started |-> !crd_pulse && !crd_accept);
+
+  a_accept_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) crd_accept |-> crd_arrive && (crd_given != 4'd0));
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ({1'b0, crd_owed} + {1'b0, crd_given}
+                                                         + {4'd0, crd_pulse}) <= 5'd8);
+
+  a_no_release_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !crd_started |-> !crd_release);
+
+  c_no_credit_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) crd_started && crd_arrive && !crd_accept);
+
+endmodule
+
+bind vh_ing_crd vh_ing_crd_chk u_chk (.*);
+/* verilator lint_on DECLFILENAME */
+
+module vh_ing_chk (
+    clk,
+    rst_n,
+    dir_init_done,
+    req_in_crd,
+    snp_in_crd,
+    rsp_in_crd,
+    dat_in_crd,
+    req_accept,
+    req_buf_ready,
+    req_buf_level,
+    arb_ing_req_ready,
+    cmp_ing_err_ready,
+    ing_req_valid,
+    ing_req_flit,
+    ing_err_valid,
+    ing_err_opc,
+    ing_err_src,
+    ing_err_txnid,
+    ing_ev_valid,
+    ing_ev_class,
+    ing_ev_cnt,
+    req_owed,
+    req_given,
+    req_started,
+    snp_owed,
+    snp_given,
+    rsp_owed,
+    rsp_given,
+    dat_owed,
+    dat_given
+);
+
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire dir_init_done;
+  input wire req_in_crd;
+  input wire snp_in_crd;
+  input wire rsp_in_crd;
+  input wire dat_in_crd;
+  input wire req_accept;
+  input wire req_buf_ready;
+  input wire [3:0] req_buf_level;
+  input wire arb_ing_req_ready;
+  input wire cmp_ing_err_ready;
+  input wire ing_req_valid;
+  input wire [VH_REQ_W-1:0] ing_req_flit;
+  input wire ing_err_valid;
+  input wire [4:0] ing_err_opc;
+  input wire [6:0] ing_err_src;
+  input wire [7:0] ing_err_txnid;
+  input wire ing_ev_valid;
+  input wire [VH_EV_W-1:0] ing_ev_class;
+  input wire [VH_EV_N-1:0] ing_ev_cnt;
+  input wire [3:0] req_owed;
+  input wire [3:0] req_given;
+  input wire req_started;
+  input wire [3:0] snp_owed;
+  input wire [3:0] snp_given;
+  input wire [3:0] rsp_owed;
+  input wire [3:0] rsp_given;
+  input wire [3:0] dat_owed;
+  input wire [3:0] dat_given;
+
+  // Every credit is owed, on the wire, held by the sender or spent on a buffered flit
+  a_req_conserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_started |-> ({1'b0, req_owed} + {4'd0, req_in_crd} + {1'b0, req_given}
+                       + {1'b0, req_buf_level}) == 5'd8);
+
+  a_snp_conserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_started |-> ({1'b0, snp_owed} + {4'd0, snp_in_crd} + {1'b0, snp_given}) == 5'd8);
+
+  a_rsp_conserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_started |-> ({1'b0, rsp_owed} + {4'd0, rsp_in_crd} + {1'b0, rsp_given}) == 5'd8);
+
+  a_dat_conserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_started |-> ({1'b0, dat_owed} + {4'd0, dat_in_crd} + {1'b0, dat_given}) == 5'd8);
+
+  a_no_credit_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dir_init_done |=> !req_in_crd && !snp_in_crd && !rsp_in_crd && !dat_in_crd);
+
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) req_accept |-> req_buf_ready);
+
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_req_valid && !arb_ing_req_ready |=> ing_req_valid && $stable(
+      ing_req_flit
+  ));
+
+  a_err_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_err_valid && !cmp_ing_err_ready |=>
+      ing_err_valid && $stable(
+      {ing_err_opc, ing_err_src, ing_err_txnid}
+  ));
+
+  a_req_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_req_valid |-> ing_req_flit[VH_REQ_SRC_LSB+:VH_NODE_W] < VH_RQ_N);
+
+  a_err_node :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_err_valid |-> ing_err_src < VH_RQ_N);
+
+  a_event_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_ev_valid |-> ing_ev_cnt[ing_ev_class]);
+
+  c_req_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) ing_req_valid && !arb_ing_req_ready);
+
+  c_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) req_buf_level == 4'd8);
+
+endmodule
+
+bind vh_ing vh_ing_chk u_chk (
+    .*,
+    .req_owed(u_req_crd.crd_owed),
+    .req_given(u_req_crd.crd_given),
+    .req_started(u_req_crd.crd_started),
+    .snp_owed(u_snp_crd.crd_owed),
+    .snp_given(u_snp_crd.crd_given),
+    .rsp_owed(u_rsp_crd.crd_owed),
+    .rsp_given(u_rsp_crd.crd_given),
+    .dat_owed(u_dat_crd.crd_owed),
+    .dat_given(u_dat_crd.crd_given)
+);

@@ -1,0 +1,401 @@
+// Mesh ingress: link credits, the request buffer, request decode and the malformed-request
+// filter. Well-formed requests go to the arbiter and malformed ones from a real requester to
+// the completion generator, both through output registers. RSP and DAT flits pass through
+// one register with no backpressure, and inbound snoops are only logged.
+module vh_ing (
+    clk,
+    rst_n,
+    strap_node_id,
+    strap_slice_idx,
+    req_in_valid,
+    req_in_flit,
+    req_in_crd,
+    snp_in_valid,
+    snp_in_flit,
+    snp_in_crd,
+    rsp_in_valid,
+    rsp_in_flit,
+    rsp_in_crd,
+    dat_in_valid,
+    dat_in_flit,
+    dat_in_crd,
+    dir_init_done,
+    arb_ing_req_ready,
+    cmp_ing_err_ready,
+    ing_req_valid,
+    ing_req_flit,
+    ing_err_valid,
+    ing_err_opc,
+    ing_err_src,
+    ing_err_txnid,
+    ing_rsp_valid,
+    ing_rsp_flit,
+    ing_dat_valid,
+    ing_dat_flit,
+    ing_ev_valid,
+    ing_ev_class,
+    ing_ev_addr,
+    ing_ev_node,
+    ing_ev_info,
+    ing_ev_cnt
+);
+
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  `include "vh_func.vh"
+
+  input wire clk;
+  input wire rst_n;
+  // The target field of inbound flits is not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VH_NODE_W-1:0] strap_node_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [VH_SLICE_W-1:0] strap_slice_idx;
+  input wire req_in_valid;
+  input wire [VH_REQ_W-1:0] req_in_flit;
+  output wire req_in_crd;
+  input wire snp_in_valid;
+  // Inbound snoops are dropped, so only the fields for the log are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VH_SNP_W-1:0] snp_in_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire snp_in_crd;
+  input wire rsp_in_valid;
+  input wire [VH_RSP_W-1:0] rsp_in_flit;
+  output wire rsp_in_crd;
+  input wire dat_in_valid;
+  input wire [VH_DAT_W-1:0] dat_in_flit;
+  output wire dat_in_crd;
+  input wire dir_init_done;
+  input wire arb_ing_req_ready;
+  input wire cmp_ing_err_ready;
+  output reg ing_req_valid;
+  output reg [VH_REQ_W-1:0] ing_req_flit;
+  output reg ing_err_valid;
+  output reg [VH_REQ_OPC_W-1:0] ing_err_opc;
+  output reg [VH_NODE_W-1:0] ing_err_src;
+  output reg [VH_TXN_W-1:0] ing_err_txnid;
+  output reg ing_rsp_valid;
+  output reg [VH_RSP_W-1:0] ing_rsp_flit;
+  output reg ing_dat_valid;
+  output reg [VH_DAT_W-1:0] ing_dat_flit;
+  output reg ing_ev_valid;
+  output reg [VH_EV_W-1:0] ing_ev_class;
+  output reg [VH_PA_W-1:0] ing_ev_addr;
+  output reg [VH_NODE_W-1:0] ing_ev_node;
+  output reg [VH_EV_INFO_W-1:0] ing_ev_info;
+  output reg [VH_EV_N-1:0] ing_ev_cnt;
+
+  // Channel numbers in event info
+  localparam [1:0] CHAN_REQ = 2'd0;
+  localparam [1:0] CHAN_SNP = 2'd1;
+  localparam [1:0] CHAN_RSP = 2'd2;
+  localparam [1:0] CHAN_DAT = 2'd3;
+
+  localparam FIFO_AW = $clog2(VH_ING_DEPTH);
+  localparam [VH_NODE_W-1:0] RQ_LIMIT = VH_RQ_N[VH_NODE_W-1:0];
+  localparam [VH_NODE_W-1:0] IO_BASE = VH_IO_BASE[VH_NODE_W-1:0];
+
+  // Link credits
+  wire req_accept;
+  wire snp_accept;
+  wire rsp_accept;
+  wire dat_accept;
+  wire req_pop;
+
+  vh_ing_crd u_req_crd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .crd_init_done(dir_init_done),
+      .crd_arrive(req_in_valid),
+      .crd_accept(req_accept),
+      .crd_release(req_pop),
+      .crd_pulse(req_in_crd)
+  );
+
+  vh_ing_crd u_snp_crd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .crd_init_done(dir_init_done),
+      .crd_arrive(snp_in_valid),
+      .crd_accept(snp_accept),
+      .crd_release(snp_accept),
+      .crd_pulse(snp_in_crd)
+  );
+
+  vh_ing_crd u_rsp_crd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .crd_init_done(dir_init_done),
+      .crd_arrive(rsp_in_valid),
+      .crd_accept(rsp_accept),
+      .crd_release(rsp_accept),
+      .crd_pulse(rsp_in_crd)
+  );
+
+  vh_ing_crd u_dat_crd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .crd_init_done(dir_init_done),
+      .crd_arrive(dat_in_valid),
+      .crd_accept(dat_accept),
+      .crd_release(dat_accept),
+      .crd_pulse(dat_in_crd)
+  );
+
+  // Request buffer
+  wire req_buf_valid;
+  wire [VH_REQ_W-1:0] req_buf_flit;
+  // Credits bound the buffer, so the ready and the level are only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire req_buf_ready;
+  wire [FIFO_AW:0] req_buf_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vh_fifo #(
+      .W(VH_REQ_W),
+      .DEPTH(VH_ING_DEPTH)
+  ) u_req_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(req_accept),
+      .fifo_in_ready(req_buf_ready),
+      .fifo_in_data(req_in_flit),
+      .fifo_out_valid(req_buf_valid),
+      .fifo_out_ready(req_pop),
+      .fifo_out_data(req_buf_flit),
+      .fifo_level(req_buf_level)
+  );
+
+  // Request fields
+  wire [VH_REQ_OPC_W-1:0] dec_opc = req_buf_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
+  wire [VH_NODE_W-1:0] dec_src = req_buf_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
+  wire [VH_TXN_W-1:0] dec_txnid = req_buf_flit[VH_REQ_TXN_LSB+:VH_TXN_W];
+  wire [VH_REQ_SIZE_W-1:0] dec_size = req_buf_flit[VH_REQ_SIZE_LSB+:VH_REQ_SIZE_W];
+  wire [VH_PA_W-1:0] dec_addr = req_buf_flit[VH_REQ_ADDR_LSB+:VH_PA_W];
+
+  // Opcode groups
+  wire dec_line_op = (dec_opc <= VH_REQ_PREFETCH) && (dec_opc != VH_REQ_RD_NOSNP) &&
+      (dec_opc != VH_REQ_WR_NOSNP_PTL);
+  wire dec_sized_op = (dec_opc == VH_REQ_RD_NOSNP) || (dec_opc == VH_REQ_WR_NOSNP_PTL);
+  wire dec_atomic = (dec_opc >= VH_REQ_ATOM_ADD) && (dec_opc <= VH_REQ_ATOM_UMAX);
+  wire dec_known = dec_line_op || dec_sized_op || dec_atomic;
+  wire dec_nosnp = dec_sized_op || (dec_opc == VH_REQ_WR_NOSNP_FULL);
+  wire dec_io_op = dec_nosnp || dec_atomic || (dec_opc == VH_REQ_CLEAN_SHARED) ||
+      (dec_opc == VH_REQ_MAKE_INVALID);
+
+  // Size and alignment
+  wire [5:0] dec_align_mask = ~(6'h3f << dec_size);
+  wire dec_aligned = ((dec_addr[5:0] & dec_align_mask) == 6'h00);
+  wire dec_size_ok = dec_line_op ? ((dec_size == VH_SIZE_LINE) && (dec_addr[5:0] == 6'h00)) :
+      dec_sized_op ? ((dec_size <= VH_SIZE_LINE) && dec_aligned) :
+      (((dec_size == 3'd2) || (dec_size == 3'd3)) && dec_aligned);
+
+  // Slice hash
+  wire [VH_SLICE_W-1:0] dec_slice = dec_addr[VH_LINE_LSB+:VH_SLICE_W] ^ vh_fold_sla(
+      dec_addr[VH_SLA_LSB+:VH_SLA_W]
+  );
+  wire dec_slice_ok = (dec_slice == strap_slice_idx);
+
+  // Source checks
+  wire dec_node_ok = (dec_src < RQ_LIMIT);
+  wire dec_is_io = (dec_src >= IO_BASE);
+  wire dec_kind_ok = dec_is_io ? dec_io_op : !dec_nosnp;
+
+  // Malformed classes in order of precedence
+  reg dec_bad;
+  reg [VH_EV_W-1:0] dec_class;
+  always @* begin
+    dec_bad   = 1'b1;
+    dec_class = VH_EV_UNKNOWN_OPC;
+    if (!dec_known) dec_class = VH_EV_UNKNOWN_OPC;
+    else if (!dec_size_ok) dec_class = VH_EV_BAD_SIZE;
+    else if (!dec_slice_ok) dec_class = VH_EV_WRONG_SLICE;
+    else if (!dec_kind_ok) dec_class = VH_EV_BAD_SRC_KIND;
+    else dec_bad = 1'b0;
+  end
+
+  wire dec_drop = !dec_node_ok;
+  wire dec_err = dec_node_ok && dec_bad;
+  wire dec_good = dec_node_ok && !dec_bad;
+
+  // Request and error output registers
+  wire req_slot_free = !ing_req_valid || arb_ing_req_ready;
+  wire err_slot_free = !ing_err_valid || cmp_ing_err_ready;
+
+  assign req_pop = req_buf_valid && (dec_drop || (dec_good && req_slot_free) ||
+      (dec_err && err_slot_free));
+
+  wire req_load = req_pop && dec_good;
+  wire err_load = req_pop && dec_err;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ing_req_valid <= 1'b0;
+    else if (req_load) ing_req_valid <= 1'b1;
+    else if (arb_ing_req_ready) ing_req_valid <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (req_load) ing_req_flit <= req_buf_flit;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ing_err_valid <= 1'b0;
+    else if (err_load) ing_err_valid <= 1'b1;
+    else if (cmp_ing_err_ready) ing_err_valid <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (err_load) begin
+      ing_err_opc   <= dec_opc;
+      ing_err_src   <= dec_src;
+      ing_err_txnid <= dec_txnid;
+    end
+  end
+
+  // Response and data pass-through
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_rsp_valid <= 1'b0;
+      ing_dat_valid <= 1'b0;
+    end else begin
+      ing_rsp_valid <= rsp_accept;
+      ing_dat_valid <= dat_accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_accept) ing_rsp_flit <= rsp_in_flit;
+    if (dat_accept) ing_dat_flit <= dat_in_flit;
+  end
+
+  // Event candidates
+  wire ev_req_dec = req_pop && !dec_good;
+  wire ev_req_nocrd = req_in_valid && !req_accept;
+  wire ev_snp_nocrd = snp_in_valid && !snp_accept;
+  wire ev_rsp_nocrd = rsp_in_valid && !rsp_accept;
+  wire ev_dat_nocrd = dat_in_valid && !dat_accept;
+
+  wire [VH_EV_W-1:0] ev_req_class = dec_drop ? VH_EV_BAD_NODE : dec_class;
+
+  wire [VH_PA_W-1:0] snp_in_addr = {snp_in_flit[VH_SNP_LINE_LSB+:VH_LINE_W], {VH_LINE_LSB{1'b0}}};
+
+  function [VH_EV_INFO_W-1:0] ev_info_of;
+    input [1:0] chan;
+    input [4:0] opc;
+    input [7:0] txnid;
+    begin
+      ev_info_of = {chan, 1'b0, opc, txnid};
+    end
+  endfunction
+
+  // Event log candidate, one per cycle; the decoded request goes first
+  reg ev_valid_next;
+  reg [VH_EV_W-1:0] ev_class_next;
+  reg [VH_PA_W-1:0] ev_addr_next;
+  reg [VH_NODE_W-1:0] ev_node_next;
+  reg [VH_EV_INFO_W-1:0] ev_info_next;
+  always @* begin
+    ev_valid_next = 1'b1;
+    ev_class_next = VH_EV_NO_CREDIT;
+    ev_addr_next  = {VH_PA_W{1'b0}};
+    ev_node_next  = {VH_NODE_W{1'b0}};
+    ev_info_next  = {VH_EV_INFO_W{1'b0}};
+    if (ev_req_dec) begin
+      ev_class_next = ev_req_class;
+      ev_addr_next  = dec_addr;
+      ev_node_next  = dec_src;
+      ev_info_next  = ev_info_of(CHAN_REQ, dec_opc, dec_txnid);
+    end else if (ev_req_nocrd) begin
+      ev_addr_next = req_in_flit[VH_REQ_ADDR_LSB+:VH_PA_W];
+      ev_node_next = req_in_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
+      ev_info_next = ev_info_of(CHAN_REQ, req_in_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W],
+                                req_in_flit[VH_REQ_TXN_LSB+:VH_TXN_W]);
+    end else if (ev_snp_nocrd) begin
+      ev_addr_next = snp_in_addr;
+      ev_node_next = snp_in_flit[VH_SNP_SRC_LSB+:VH_NODE_W];
+      ev_info_next = ev_info_of(
+        CHAN_SNP,
+        {
+          1'b0, snp_in_flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W]
+        },
+        snp_in_flit[VH_SNP_HTID_LSB+:VH_TXN_W]
+      );
+    end else if (ev_rsp_nocrd) begin
+      ev_node_next = rsp_in_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
+      ev_info_next = ev_info_of(
+        CHAN_RSP,
+        {
+          1'b0, rsp_in_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W]
+        },
+        rsp_in_flit[VH_RSP_TXN_LSB+:VH_TXN_W]
+      );
+    end else if (ev_dat_nocrd) begin
+      ev_node_next = dat_in_flit[VH_DAT_SRC_LSB+:VH_NODE_W];
+      ev_info_next = ev_info_of(
+        CHAN_DAT,
+        {
+          2'b00, dat_in_flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W]
+        },
+        dat_in_flit[VH_DAT_TXN_LSB+:VH_TXN_W]
+      );
+    end else if (snp_accept) begin
+      ev_class_next = VH_EV_SNP_IN;
+      ev_addr_next = snp_in_addr;
+      ev_node_next = snp_in_flit[VH_SNP_SRC_LSB+:VH_NODE_W];
+      ev_info_next = ev_info_of(
+        CHAN_SNP,
+        {
+          1'b0, snp_in_flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W]
+        },
+        snp_in_flit[VH_SNP_HTID_LSB+:VH_TXN_W]
+      );
+    end else begin
+      ev_valid_next = 1'b0;
+    end
+  end
+
+  // Flits without credit can arrive on all four channels in one cycle, but the count port
+  // carries one pulse per class. The extra ones wait in a small backlog and are counted in
+  // the following cycles; only a long burst on several channels can overflow it.
+  localparam NOCRD_W = 3;
+  reg [NOCRD_W-1:0] nocrd_backlog;
+  wire [NOCRD_W:0] nocrd_total = {1'b0, nocrd_backlog} + {3'b000, ev_req_nocrd} +
+      {3'b000, ev_snp_nocrd} + {3'b000, ev_rsp_nocrd} + {3'b000, ev_dat_nocrd};
+  wire nocrd_pulse = (nocrd_total != {(NOCRD_W + 1) {1'b0}});
+  wire [NOCRD_W:0] nocrd_left = nocrd_total - {{NOCRD_W{1'b0}}, nocrd_pulse};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) nocrd_backlog <= {NOCRD_W{1'b0}};
+    else if (nocrd_left[NOCRD_W]) nocrd_backlog <= {NOCRD_W{1'b1}};
+    else nocrd_backlog <= nocrd_left[NOCRD_W-1:0];
+  end
+
+  reg [VH_EV_N-1:0] ev_cnt_next;
+  always @* begin
+    ev_cnt_next = {VH_EV_N{1'b0}};
+    if (ev_req_dec) ev_cnt_next[ev_req_class] = 1'b1;
+    if (nocrd_pulse) ev_cnt_next[VH_EV_NO_CREDIT] = 1'b1;
+    if (snp_accept) ev_cnt_next[VH_EV_SNP_IN] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_ev_valid <= 1'b0;
+      ing_ev_cnt   <= {VH_EV_N{1'b0}};
+    end else begin
+      ing_ev_valid <= ev_valid_next;
+      ing_ev_cnt   <= ev_cnt_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ev_valid_next) begin
+      ing_ev_class <= ev_class_next;
+      ing_ev_addr  <= ev_addr_next;
+      ing_ev_node  <= ev_node_next;
+      ing_ev_info  <= ev_info_next;
+    end
+  end
+
+endmodule
