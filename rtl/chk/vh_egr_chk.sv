@@ -1,0 +1,55 @@
+// Egress channel checks: credit counter and producer handshake
+module vh_egr_chk #(
+    parameter W = 8
+) (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         chan_in_valid,
+    input wire         chan_in_ready,
+    input wire [W-1:0] chan_in_flit,
+    input wire         chan_out_valid,
+    input wire         chan_out_crd,
+    input wire [  3:0] chan_crd
+);
+
+  wire chan_send = chan_in_valid && chan_in_ready;
+
+  a_send_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_send |-> (chan_crd != 4'd0));
+
+  a_ready_is_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_in_ready == (chan_crd != 4'd0));
+
+  a_credit_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (chan_crd == (($past(
+      chan_crd
+  ) == 4'd15 && $past(
+      chan_out_crd
+  ) && !$past(
+      chan_send
+  )) ? 4'd15 : $past(
+      chan_crd
+  ) + ($past(
+      chan_out_crd
+  ) ? 4'd1 : 4'd0) - ($past(
+      chan_send
+  ) ? 4'd1 : 4'd0))));
+
+  a_out_follows_send :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (chan_out_valid == $past(chan_send)));
+
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_in_valid && !chan_in_ready |=> chan_in_valid && $stable(
+      chan_in_flit
+  ));
+
+  c_credit_full :
+  cover property (@(posedge clk) disable iff (!rst_n) chan_crd == 4'd15 && chan_out_crd);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) chan_send ##1 chan_send ##1 chan_send);
+
+endmodule
+
+bind vh_egr_chan vh_egr_chk #(.W(W)) u_chk (.*);

@@ -1,0 +1,46 @@
+// One egress channel: credit counter and output register
+module vh_egr_chan #(
+    parameter W = 8
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         chan_in_valid,
+    output wire         chan_in_ready,
+    input  wire [W-1:0] chan_in_flit,
+    output reg          chan_out_valid,
+    output reg  [W-1:0] chan_out_flit,
+    input  wire         chan_out_crd
+);
+
+  `include "vh_params.vh"
+
+  localparam CRD_W = 4;
+  localparam [CRD_W-1:0] CRD_MAX = VH_EGR_CRD_MAX[CRD_W-1:0];
+
+  reg  [CRD_W-1:0] chan_crd;
+  wire             chan_send = chan_in_valid && chan_in_ready;
+
+  assign chan_in_ready = (chan_crd != {CRD_W{1'b0}});
+
+  // Credit counter
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_crd <= {CRD_W{1'b0}};
+    end else if (chan_out_crd && !chan_send) begin
+      if (chan_crd != CRD_MAX) chan_crd <= chan_crd + 1'b1;
+    end else if (chan_send && !chan_out_crd) begin
+      chan_crd <= chan_crd - 1'b1;
+    end
+  end
+
+  // Output register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chan_out_valid <= 1'b0;
+    else chan_out_valid <= chan_send;
+  end
+
+  always @(posedge clk) begin
+    if (chan_send) chan_out_flit <= chan_in_flit;
+  end
+
+endmodule
