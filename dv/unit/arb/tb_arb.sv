@@ -1,0 +1,843 @@
+// Request arbiter unit testbench with a cycle-level reference model
+module tb_arb;
+
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+
+  // Figures of the specification that the model needs
+  localparam int GRANT_SLOTS = 16;
+  localparam int PEND_DEPTH = 128;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic rst_n;
+  logic ing_req_valid;
+  logic [VH_REQ_W-1:0] ing_req_flit;
+  wire arb_ing_req_ready;
+  logic trk_arb_free_valid;
+  logic [VH_TRK_W-1:0] trk_arb_free_idx;
+  logic [6:0] cfg_pf_thresh;
+  logic [27:0] cfg_qos_share;
+  logic [15:0] cfg_grant_reclaim;
+  logic [7:0] cfg_qos_aging;
+  logic rsp_out_valid;
+  logic [VH_RSP_W-1:0] rsp_out_flit;
+  logic cmp_arb_rsp_ready;
+  logic dir_init_done;
+  wire arb_trk_alloc_valid;
+  wire [VH_TRK_W-1:0] arb_trk_alloc_idx;
+  wire [VH_REQ_W-1:0] arb_trk_alloc_flit;
+  wire arb_cmp_rsp_valid;
+  wire [3:0] arb_cmp_rsp_opc;
+  wire [6:0] arb_cmp_rsp_tgt;
+  wire [7:0] arb_cmp_rsp_txnid;
+  wire [1:0] arb_cmp_rsp_qos;
+  wire arb_ev_valid;
+  wire [VH_EV_W-1:0] arb_ev_class;
+  wire [VH_PA_W-1:0] arb_ev_addr;
+  wire [VH_NODE_W-1:0] arb_ev_node;
+  wire [VH_EV_INFO_W-1:0] arb_ev_info;
+  wire [VH_EV_N-1:0] arb_ev_cnt;
+  wire arb_perf_accept;
+  wire arb_perf_retry;
+  wire arb_perf_decline;
+
+  vh_arb dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing_req_valid(ing_req_valid),
+      .ing_req_flit(ing_req_flit),
+      .arb_ing_req_ready(arb_ing_req_ready),
+      .trk_arb_free_valid(trk_arb_free_valid),
+      .trk_arb_free_idx(trk_arb_free_idx),
+      .cfg_pf_thresh(cfg_pf_thresh),
+      .cfg_qos_share(cfg_qos_share),
+      .cfg_grant_reclaim(cfg_grant_reclaim),
+      .cfg_qos_aging(cfg_qos_aging),
+      .rsp_out_valid(rsp_out_valid),
+      .rsp_out_flit(rsp_out_flit),
+      .cmp_arb_rsp_ready(cmp_arb_rsp_ready),
+      .dir_init_done(dir_init_done),
+      .arb_trk_alloc_valid(arb_trk_alloc_valid),
+      .arb_trk_alloc_idx(arb_trk_alloc_idx),
+      .arb_trk_alloc_flit(arb_trk_alloc_flit),
+      .arb_cmp_rsp_valid(arb_cmp_rsp_valid),
+      .arb_cmp_rsp_opc(arb_cmp_rsp_opc),
+      .arb_cmp_rsp_tgt(arb_cmp_rsp_tgt),
+      .arb_cmp_rsp_txnid(arb_cmp_rsp_txnid),
+      .arb_cmp_rsp_qos(arb_cmp_rsp_qos),
+      .arb_ev_valid(arb_ev_valid),
+      .arb_ev_class(arb_ev_class),
+      .arb_ev_addr(arb_ev_addr),
+      .arb_ev_node(arb_ev_node),
+      .arb_ev_info(arb_ev_info),
+      .arb_ev_cnt(arb_ev_cnt),
+      .arb_perf_accept(arb_perf_accept),
+      .arb_perf_retry(arb_perf_retry),
+      .arb_perf_decline(arb_perf_decline)
+  );
+
+  // Failure reporting
+  int errors = 0;
+  bit trace = 1'b0;
+  longint cycle = 0;
+  string test_name = "none";
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR [%s] cycle %0d: %s", test_name, cycle, msg);
+    if (errors >= 10) begin
+      $display("TEST FAILED: %s", msg);
+      $fatal(1);
+    end
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Test knobs
+  int req_rate = 0;  // percent chance of a new request per cycle
+  int pf_rate = 0;  // percent of new requests that are prefetches
+  int qos_mask = 4'hf;
+  int life_min = 4;
+  int life_max = 40;
+  bit trk_hold = 1'b0;
+  int cmp_ready_pct = 100;
+  int egr_pct = 100;
+  bit egr_stall = 1'b0;
+  int resend_min = 2;
+  int resend_max = 10;
+
+  function automatic logic [VH_REQ_W-1:0] make_req(input int opc, input int src, input int txn,
+                                                   input int qos, input bit credited,
+                                                   input logic [VH_PA_W-1:0] addr);
+    logic [VH_REQ_W-1:0] f;
+    f = '0;
+    f[VH_REQ_OPC_LSB+:VH_REQ_OPC_W] = opc[4:0];
+    f[VH_REQ_SRC_LSB+:VH_NODE_W] = src[6:0];
+    f[VH_REQ_TGT_LSB+:VH_NODE_W] = 7'd64;
+    f[VH_REQ_TXN_LSB+:VH_TXN_W] = txn[7:0];
+    f[VH_REQ_QOS_LSB+:VH_QOS_W] = qos[1:0];
+    f[VH_REQ_CRD_BIT] = credited;
+    f[VH_REQ_SIZE_LSB+:VH_REQ_SIZE_W] = VH_SIZE_LINE;
+    f[VH_REQ_ADDR_LSB+:VH_PA_W] = addr;
+    return f;
+  endfunction
+
+  // Requester side
+  logic [VH_REQ_W-1:0] in_q[$];
+  logic [VH_REQ_W-1:0] retried[VH_RQ_N][VH_QOS_N][$];
+  typedef struct {
+    logic [VH_REQ_W-1:0] flit;
+    longint due;
+  } resend_t;
+  resend_t resend_q[$];
+  int txn_next[VH_RQ_N];
+  int outstanding = 0;
+  int n_issued = 0;
+  int n_accepted = 0;
+  int n_declined = 0;
+  int n_retry_seen = 0;
+  int n_grant_seen = 0;
+  int n_late = 0;
+  int n_reclaim = 0;
+  int grant_order[$];
+
+  task automatic issue(input int opc, input int src, input int qos);
+    logic [VH_PA_W-1:0] addr;
+    addr = {$urandom(), $urandom()} & 48'hffff_ffff_ffc0;
+    in_q.push_back(make_req(opc, src, txn_next[src], qos, 1'b0, addr));
+    txn_next[src] = (txn_next[src] + 1) % 256;
+    outstanding++;
+    n_issued++;
+  endtask
+
+  function automatic int pick_qos();
+    int q;
+    do q = $urandom_range(3, 0); while (!qos_mask[q]);
+    return q;
+  endfunction
+
+  // Ingress driver and traffic source
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ing_req_valid <= 1'b0;
+    end else begin
+      bit busy;
+      busy = ing_req_valid && !arb_ing_req_ready;
+      if (req_rate > 0 && $urandom_range(99, 0) < req_rate && in_q.size() < 16)
+        issue(($urandom_range(99, 0) < pf_rate) ? VH_REQ_PREFETCH : VH_REQ_RD_SHARED,
+              $urandom_range(VH_RQ_N - 1, 0), pick_qos());
+      for (int i = 0; i < resend_q.size(); i++) begin
+        if (resend_q[i].due <= cycle) begin
+          in_q.push_back(resend_q[i].flit);
+          resend_q.delete(i);
+          break;
+        end
+      end
+      if (!busy) begin
+        if (in_q.size() > 0 && $urandom_range(3, 0) != 0) begin
+          ing_req_valid <= 1'b1;
+          ing_req_flit  <= in_q.pop_front();
+        end else begin
+          ing_req_valid <= 1'b0;
+          ing_req_flit  <= {$urandom(), $urandom(), $urandom()};
+        end
+      end
+    end
+  end
+
+  // Completion generator and response egress
+  typedef struct {
+    logic [VH_RSP_W-1:0] flit;
+    longint due;
+  } egr_t;
+  egr_t egr_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_arb_rsp_ready <= 1'b0;
+      rsp_out_valid <= 1'b0;
+      egr_q.delete();
+    end else begin
+      if (arb_cmp_rsp_valid && cmp_arb_rsp_ready) begin
+        egr_t e;
+        e.flit = '0;
+        e.flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] = arb_cmp_rsp_opc;
+        e.flit[VH_RSP_SRC_LSB+:VH_NODE_W] = 7'd64;
+        e.flit[VH_RSP_TGT_LSB+:VH_NODE_W] = arb_cmp_rsp_tgt;
+        e.flit[VH_RSP_TXN_LSB+:VH_TXN_W] = arb_cmp_rsp_txnid;
+        e.flit[VH_RSP_QOS_LSB+:VH_QOS_W] = arb_cmp_rsp_qos;
+        e.due = cycle + 2;
+        egr_q.push_back(e);
+      end
+      cmp_arb_rsp_ready <= ($urandom_range(99, 0) < cmp_ready_pct);
+
+      rsp_out_valid <= 1'b0;
+      if (!egr_stall && egr_q.size() > 0 && egr_q[0].due <= cycle && $urandom_range(
+              99, 0
+          ) < egr_pct) begin
+        rsp_out_valid <= 1'b1;
+        rsp_out_flit  <= egr_q.pop_front().flit;
+      end else if ($urandom_range(7, 0) == 0) begin
+        // Other traffic on the response channel
+        logic [VH_RSP_W-1:0] other;
+        other = {$urandom(), $urandom()};
+        other[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] = VH_RSP_COMP;
+        rsp_out_valid <= 1'b1;
+        rsp_out_flit  <= other;
+      end
+    end
+  end
+
+  // Requesters react to responses on the port
+  always @(posedge clk) begin
+    if (rst_n && rsp_out_valid) begin
+      int opc;
+      int rq;
+      int q;
+      opc = rsp_out_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
+      rq  = rsp_out_flit[VH_RSP_TGT_LSB+:VH_NODE_W];
+      q   = rsp_out_flit[VH_RSP_QOS_LSB+:VH_QOS_W];
+      if (opc == VH_RSP_RETRY_ACK) begin
+        logic [VH_REQ_W-1:0] f;
+        f = '0;
+        n_retry_seen++;
+        // Rebuild the request from its sender's record
+        for (int i = 0; i < sent_log[rq].size(); i++) begin
+          if (sent_log[rq][i][VH_REQ_TXN_LSB+:VH_TXN_W] == rsp_out_flit[VH_RSP_TXN_LSB+:VH_TXN_W]) begin
+            f = sent_log[rq][i];
+            sent_log[rq].delete(i);
+            break;
+          end
+        end
+        if (f == '0)
+          fail($sformatf(
+               "RetryAck for unknown txn %0d of %0d", rsp_out_flit[VH_RSP_TXN_LSB+:VH_TXN_W], rq));
+        else retried[rq][q].push_back(f);
+      end else if (opc == VH_RSP_PCRD_GRANT) begin
+        n_grant_seen++;
+        grant_order.push_back(rq);
+        if (retried[rq][q].size() > 0) begin
+          resend_t r;
+          r.flit = retried[rq][q].pop_front();
+          r.flit[VH_REQ_CRD_BIT] = 1'b1;
+          r.due = cycle + $urandom_range(resend_max, resend_min);
+          resend_q.push_back(r);
+        end
+      end else if (opc == VH_RSP_DECLINED) begin
+        for (int i = 0; i < sent_log[rq].size(); i++) begin
+          if (sent_log[rq][i][VH_REQ_TXN_LSB+:VH_TXN_W] == rsp_out_flit[VH_RSP_TXN_LSB+:VH_TXN_W]) begin
+            sent_log[rq].delete(i);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Requests taken by the arbiter and waiting for an answer
+  logic [VH_REQ_W-1:0] sent_log[VH_RQ_N][$];
+  always @(posedge clk) begin
+    if (rst_n && ing_req_valid && arb_ing_req_ready)
+      sent_log[ing_req_flit[VH_REQ_SRC_LSB+:VH_RQ_W]].push_back(ing_req_flit);
+  end
+
+  // Tracker unit
+  int trk_life[VH_TRK_N];
+  bit trk_busy[VH_TRK_N];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_arb_free_valid <= 1'b0;
+      foreach (trk_busy[i]) begin
+        trk_busy[i] = 1'b0;
+        trk_life[i] = 0;
+      end
+    end else begin
+      int start;
+      bit freed;
+      if (trk_arb_free_valid) trk_busy[trk_arb_free_idx] = 1'b0;
+      if (arb_trk_alloc_valid) begin
+        if (trk_busy[arb_trk_alloc_idx])
+          fail($sformatf("tracker %0d allocated twice", arb_trk_alloc_idx));
+        trk_busy[arb_trk_alloc_idx] = 1'b1;
+        trk_life[arb_trk_alloc_idx] = $urandom_range(life_max, life_min);
+      end
+      foreach (trk_life[i]) if (trk_busy[i] && trk_life[i] > 0) trk_life[i]--;
+      trk_arb_free_valid <= 1'b0;
+      freed = 1'b0;
+      start = $urandom_range(VH_TRK_N - 1, 0);
+      if (!trk_hold) begin
+        for (int k = 0; k < VH_TRK_N && !freed; k++) begin
+          int t;
+          t = (start + k) % VH_TRK_N;
+          if (trk_busy[t] && trk_life[t] == 0 && !(trk_arb_free_valid && trk_arb_free_idx == t)) begin
+            trk_arb_free_valid <= 1'b1;
+            trk_arb_free_idx   <= t[VH_TRK_W-1:0];
+            freed = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Release exactly one held tracker, for directed tests
+  task automatic release_one();
+    for (int t = 0; t < VH_TRK_N; t++) begin
+      if (trk_busy[t] && trk_life[t] > 0) begin
+        trk_life[t] = 0;
+        return;
+      end
+    end
+  endtask
+
+  // Reference model
+  int free_m;
+  int held_m[VH_QOS_N];
+  int age_m[VH_QOS_N];
+  int pend_m[VH_QOS_N][$];
+  int trk_class_m[VH_TRK_N];
+  typedef struct {
+    int rq;
+    int qos;
+    bit sent;
+    longint ts;
+  } grant_t;
+  grant_t gr_m[$];
+  bit amb_m[VH_RQ_N][VH_QOS_N];
+
+  bit exp_alloc;
+  logic [VH_REQ_W-1:0] exp_alloc_flit;
+  bit exp_rsp;
+  int exp_rsp_opc, exp_rsp_tgt, exp_rsp_txn, exp_rsp_qos;
+  bit exp_late, exp_accept, exp_retry, exp_decline;
+  logic [VH_REQ_W-1:0] exp_late_flit;
+  bit prev_rsp_valid, prev_rsp_ready;
+
+  task automatic model_reset();
+    free_m = VH_TRK_N;
+    foreach (held_m[c]) begin
+      held_m[c] = 0;
+      age_m[c]  = 0;
+      pend_m[c].delete();
+    end
+    gr_m.delete();
+    foreach (amb_m[r, c]) amb_m[r][c] = 1'b0;
+    exp_alloc = 0;
+    exp_rsp = 0;
+    exp_late = 0;
+    exp_accept = 0;
+    exp_retry = 0;
+    exp_decline = 0;
+    prev_rsp_valid = 0;
+    prev_rsp_ready = 0;
+  endtask
+
+  function automatic int share_of(input int c);
+    return int'(cfg_qos_share[c*7+:7]);
+  endfunction
+
+  function automatic int key_count(input int rq, input int q);
+    int n;
+    n = 0;
+    foreach (gr_m[i]) if (gr_m[i].rq == rq && gr_m[i].qos == q) n++;
+    return n;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      int shared_size, shared_used, sum;
+      bit own [VH_QOS_N];
+      bit elig[VH_QOS_N];
+      bit aged[VH_QOS_N];
+      bit any_aged, any_elig, any_pend, shared_room, rsp_free, gfire;
+      int gclass;
+      int free0;
+      int pend0  [VH_QOS_N];
+      int hit0;
+
+      // Outputs that show the previous cycle's decisions
+      if (arb_trk_alloc_valid !== exp_alloc)
+        fail($sformatf("alloc valid %0b, model %0b", arb_trk_alloc_valid, exp_alloc));
+      else if (exp_alloc && arb_trk_alloc_flit !== exp_alloc_flit)
+        fail("allocated request differs");
+      if (arb_trk_alloc_valid)
+        trk_class_m[arb_trk_alloc_idx] = int'(arb_trk_alloc_flit[VH_REQ_QOS_LSB+:VH_QOS_W]);
+      begin
+        bit loaded;
+        loaded = arb_cmp_rsp_valid && (!prev_rsp_valid || prev_rsp_ready);
+        if (loaded !== exp_rsp) fail($sformatf("response load %0b, model %0b", loaded, exp_rsp));
+        else if (loaded && (arb_cmp_rsp_opc != exp_rsp_opc || arb_cmp_rsp_tgt != exp_rsp_tgt ||
+                            arb_cmp_rsp_txnid != exp_rsp_txn || arb_cmp_rsp_qos != exp_rsp_qos))
+          fail($sformatf(
+               "response opc %0d tgt %0d txn %0d qos %0d, model opc %0d tgt %0d txn %0d qos %0d",
+               arb_cmp_rsp_opc,
+               arb_cmp_rsp_tgt,
+               arb_cmp_rsp_txnid,
+               arb_cmp_rsp_qos,
+               exp_rsp_opc,
+               exp_rsp_tgt,
+               exp_rsp_txn,
+               exp_rsp_qos
+               ));
+      end
+      if (arb_perf_accept !== exp_accept || arb_perf_retry !== exp_retry || arb_perf_decline !== exp_decline)
+        fail("performance pulses differ from the model");
+      if (exp_late && !(arb_ev_valid && arb_ev_class == VH_EV_LATE_GRANT))
+        fail("late grant not logged");
+      else if (exp_late && (arb_ev_node != exp_late_flit[VH_REQ_SRC_LSB+:VH_NODE_W] ||
+                            arb_ev_addr != exp_late_flit[VH_REQ_ADDR_LSB+:VH_PA_W]))
+        fail("late grant logged with the wrong node or address");
+      if (arb_ev_cnt[VH_EV_LATE_GRANT] !== exp_late) fail("late grant count pulse differs");
+      if (exp_late) n_late++;
+      if (exp_accept) begin
+        n_accepted++;
+        outstanding--;
+      end
+      if (exp_decline) begin
+        n_declined++;
+        outstanding--;
+      end
+
+      // Reclaims are checked against the grants the model knows to have expired
+      if (arb_ev_cnt[VH_EV_GRANT_RECLAIM] !== (arb_ev_valid && arb_ev_class == VH_EV_GRANT_RECLAIM))
+        fail("reclaim count pulse differs from the log");
+      if (arb_ev_valid && arb_ev_class == VH_EV_GRANT_RECLAIM) begin
+        int rq, q, best;
+        rq = arb_ev_node;
+        q = arb_ev_info[15:14];
+        best = -1;
+        foreach (gr_m[i])
+        if (gr_m[i].rq == rq && gr_m[i].qos == q && gr_m[i].sent &&
+              gr_m[i].ts + cfg_grant_reclaim + 1 <= cycle - 1 && (best < 0 || gr_m[i].ts < gr_m[best].ts))
+          best = i;
+        if (best < 0)
+          fail($sformatf("reclaim of requester %0d class %0d with no expired grant", rq, q));
+        else begin
+          if (trace) $display("%0d model: reclaim %0d/%0d", cycle, rq, q);
+          gr_m.delete(best);
+          free_m++;
+          held_m[q]--;
+          n_reclaim++;
+          if (key_count(rq, q) == 0) amb_m[rq][q] = 1'b0;
+        end
+      end
+      foreach (gr_m[i])
+      if (gr_m[i].sent && !amb_m[gr_m[i].rq][gr_m[i].qos] &&
+            cycle > gr_m[i].ts + cfg_grant_reclaim + 24 + gr_m.size())
+        fail($sformatf("grant of requester %0d not reclaimed", gr_m[i].rq));
+
+      // Class state
+      sum = 0;
+      shared_used = 0;
+      any_pend = 0;
+      for (int c = 0; c < VH_QOS_N; c++) begin
+        sum += share_of(c);
+        own[c] = held_m[c] < share_of(c);
+        if (!own[c]) shared_used += held_m[c] - share_of(c);
+        if (pend_m[c].size() > 0) any_pend = 1;
+      end
+      shared_size = (sum >= VH_TRK_N) ? 0 : VH_TRK_N - sum;
+      shared_room = shared_used < shared_size;
+      any_aged = 0;
+      any_elig = 0;
+      for (int c = 0; c < VH_QOS_N; c++) begin
+        elig[c] = pend_m[c].size() > 0 && free_m > 0 && (own[c] || shared_room);
+        aged[c] = elig[c] && age_m[c] >= cfg_qos_aging;
+        any_aged |= aged[c];
+        any_elig |= elig[c];
+      end
+      gclass = 0;
+      for (int c = 0; c < VH_QOS_N; c++) if (any_aged ? aged[c] : elig[c]) gclass = c;
+      rsp_free = !arb_cmp_rsp_valid || cmp_arb_rsp_ready;
+      gfire = any_elig && gr_m.size() < GRANT_SLOTS && rsp_free;
+      free0 = free_m;
+      for (int c = 0; c < VH_QOS_N; c++) pend0[c] = pend_m[c].size();
+      hit0 = key_count(int'(ing_req_flit[VH_REQ_SRC_LSB+:VH_NODE_W]),
+                       int'(ing_req_flit[VH_REQ_QOS_LSB+:VH_QOS_W]));
+
+      exp_alloc = 0;
+      exp_rsp = 0;
+      exp_late = 0;
+      exp_accept = 0;
+      exp_retry = 0;
+      exp_decline = 0;
+
+      // Grant
+      if (gfire) begin
+        grant_t g;
+        g.rq   = pend_m[gclass].pop_front();
+        g.qos  = gclass;
+        g.sent = 0;
+        g.ts   = 0;
+        gr_m.push_back(g);
+        if (trace) $display("%0d model: grant %0d/%0d", cycle, g.rq, gclass);
+        exp_rsp = 1;
+        exp_rsp_opc = VH_RSP_PCRD_GRANT;
+        exp_rsp_tgt = g.rq;
+        exp_rsp_txn = 0;
+        exp_rsp_qos = gclass;
+        free_m--;
+        held_m[gclass]++;
+        for (int c = 0; c < VH_QOS_N; c++) begin
+          if (c == gclass) age_m[c] = 0;
+          else if (elig[c] && gclass > c && age_m[c] < 255) age_m[c]++;
+        end
+      end
+
+      // Request
+      if (ing_req_valid) begin
+        int src, q, opc, txn, hit, pick;
+        bit crd, uses_grant, pfdec, class_ok, trk_ok, new_ok, reply_ok, ready_m;
+        src = ing_req_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
+        q = ing_req_flit[VH_REQ_QOS_LSB+:VH_QOS_W];
+        opc = ing_req_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
+        txn = ing_req_flit[VH_REQ_TXN_LSB+:VH_TXN_W];
+        crd = ing_req_flit[VH_REQ_CRD_BIT];
+        hit = hit0;
+        uses_grant = crd && hit > 0;
+        pfdec = opc == VH_REQ_PREFETCH && free0 < cfg_pf_thresh;
+        class_ok = pend0[q] == 0 && (own[q] || (shared_room && !any_pend));
+        trk_ok = (free0 > 0) && (!gfire || free0 >= 2);
+        new_ok = class_ok && trk_ok;
+        reply_ok = rsp_free && !gfire;
+        if (!dir_init_done) ready_m = 0;
+        else if (uses_grant) ready_m = 1;
+        else if (pfdec) ready_m = reply_ok;
+        else if (new_ok) ready_m = 1;
+        else ready_m = reply_ok && pend0[q] < PEND_DEPTH;
+        if (arb_ing_req_ready !== ready_m) begin
+          fail($sformatf("ready %0b, model %0b", arb_ing_req_ready, ready_m));
+          $display(
+              "  src %0d qos %0d opc %0d crd %0b hit %0d pfdec %0b class_ok %0b trk_ok %0b gfire %0b free %0d",
+              src, q, opc, crd, hit, pfdec, class_ok, trk_ok, gfire, free_m);
+          $display("  held %0d %0d %0d %0d pend %0d %0d %0d %0d grants %0d shared_room %0b",
+                   held_m[0], held_m[1], held_m[2], held_m[3], pend_m[0].size(), pend_m[1].size(),
+                   pend_m[2].size(), pend_m[3].size(), gr_m.size(), shared_room);
+        end
+        if (ready_m) begin
+          exp_late = crd && !uses_grant;
+          exp_late_flit = ing_req_flit;
+          if (uses_grant) begin
+            int nsent;
+            nsent = 0;
+            pick  = -1;
+            foreach (gr_m[i]) if (gr_m[i].rq == src && gr_m[i].qos == q && gr_m[i].sent) nsent++;
+            // The design's choice among several sent grants is not visible, so keep the oldest
+            foreach (gr_m[i])
+            if (gr_m[i].rq == src && gr_m[i].qos == q && (nsent == 0 || gr_m[i].sent))
+              if (pick < 0 || (nsent > 0 && gr_m[i].ts > gr_m[pick].ts)) pick = i;
+            if (nsent > 1) amb_m[src][q] = 1'b1;
+            if (trace)
+              $display("%0d model: use %0d/%0d pick %0d of %0d", cycle, src, q, pick, gr_m.size());
+            gr_m.delete(pick);
+            if (key_count(src, q) == 0) amb_m[src][q] = 1'b0;
+            exp_alloc = 1;
+            exp_alloc_flit = ing_req_flit;
+            exp_accept = 1;
+          end else if (pfdec) begin
+            exp_rsp = 1;
+            exp_rsp_opc = VH_RSP_DECLINED;
+            exp_rsp_tgt = src;
+            exp_rsp_txn = txn;
+            exp_rsp_qos = q;
+            exp_decline = 1;
+          end else if (new_ok) begin
+            exp_alloc = 1;
+            exp_alloc_flit = ing_req_flit;
+            exp_accept = 1;
+            free_m--;
+            held_m[q]++;
+          end else begin
+            exp_rsp = 1;
+            exp_rsp_opc = VH_RSP_RETRY_ACK;
+            exp_rsp_tgt = src;
+            exp_rsp_txn = txn;
+            exp_rsp_qos = q;
+            exp_retry = 1;
+            pend_m[q].push_back(src);
+          end
+        end
+      end
+
+      // Tracker returns and grants leaving egress
+      if (trk_arb_free_valid) begin
+        free_m++;
+        held_m[trk_class_m[trk_arb_free_idx]]--;
+      end
+      if (rsp_out_valid && rsp_out_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_PCRD_GRANT) begin
+        int rq, q;
+        rq = rsp_out_flit[VH_RSP_TGT_LSB+:VH_NODE_W];
+        q  = rsp_out_flit[VH_RSP_QOS_LSB+:VH_QOS_W];
+        foreach (gr_m[i]) begin
+          if (gr_m[i].rq == rq && gr_m[i].qos == q && !gr_m[i].sent) begin
+            gr_m[i].sent = 1;
+            gr_m[i].ts   = cycle;
+            break;
+          end
+        end
+      end
+
+      prev_rsp_valid = arb_cmp_rsp_valid;
+      prev_rsp_ready = cmp_arb_rsp_ready;
+    end
+  end
+
+  // Test sequencing
+  task automatic start_test(input string name, input logic [27:0] share, input int aging,
+                            input int reclaim, input int pf_thresh);
+    test_name = name;
+    rst_n <= 1'b0;
+    dir_init_done <= 1'b0;
+    req_rate  = 0;
+    trk_hold  = 0;
+    egr_stall = 0;
+    cfg_qos_share <= share;
+    cfg_qos_aging <= aging[7:0];
+    cfg_grant_reclaim <= reclaim[15:0];
+    cfg_pf_thresh <= pf_thresh[6:0];
+    // Requester state is cleared once the reset is in, so nothing in flight refills it
+    @(posedge clk);
+    in_q.delete();
+    resend_q.delete();
+    foreach (retried[r, c]) retried[r][c].delete();
+    foreach (sent_log[r]) sent_log[r].delete();
+    foreach (txn_next[r]) txn_next[r] = 0;
+    grant_order.delete();
+    outstanding = 0;
+    n_issued = 0;
+    n_accepted = 0;
+    n_declined = 0;
+    n_retry_seen = 0;
+    n_grant_seen = 0;
+    n_late = 0;
+    n_reclaim = 0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    dir_init_done <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic drain(input int limit);
+    int waited;
+    waited = 0;
+    req_rate = 0;
+    trk_hold = 0;
+    egr_stall = 0;
+    while ((outstanding > 0 || in_q.size() > 0 || resend_q.size() > 0 || free_m != VH_TRK_N) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (outstanding != 0) fail($sformatf("%0d requests never completed", outstanding));
+    if (free_m != VH_TRK_N)
+      fail($sformatf("model holds %0d trackers after drain", VH_TRK_N - free_m));
+    repeat (4) @(posedge clk);
+    if (dut.free_cnt != VH_TRK_N)
+      fail($sformatf("design free count %0d after drain", dut.free_cnt));
+    $display(
+        "[%s] issued %0d accepted %0d declined %0d retries %0d grants %0d late %0d reclaimed %0d",
+        test_name, n_issued, n_accepted, n_declined, n_retry_seen, n_grant_seen, n_late, n_reclaim);
+  endtask
+
+  // Forty requesters retried at once, then granted in the order they were retried
+  task automatic test_retry_forty();
+    int order[$];
+    start_test("retry_forty", 28'h0, 16, 16'h1000, 0);
+    life_min = 1;
+    life_max = 1;
+    trk_hold = 1;
+    for (int i = 0; i < VH_TRK_N; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 0);
+    wait (n_accepted == VH_TRK_N);
+    for (int i = 0; i < VH_RQ_N; i++) order.push_back(i);
+    order.shuffle();
+    foreach (order[i]) issue(VH_REQ_RD_UNIQUE, order[i], 0);
+    wait (n_retry_seen == VH_RQ_N);
+    repeat (20) @(posedge clk);
+    if (n_accepted != VH_TRK_N) fail("a request was accepted while every tracker was busy");
+    for (int i = 0; i < VH_RQ_N; i++) begin
+      release_one();
+      repeat ($urandom_range(6, 1)) @(posedge clk);
+    end
+    trk_hold = 0;
+    drain(20000);
+    if (grant_order.size() != VH_RQ_N)
+      fail($sformatf("%0d grants for 40 retried requests", grant_order.size()));
+    foreach (order[i])
+      if (i < grant_order.size() && grant_order[i] != order[i])
+        fail($sformatf(
+             "grant %0d went to requester %0d, retried order says %0d", i, grant_order[i], order[i]
+             ));
+  endtask
+
+  // Grants reclaimed while the response channel has no credit, then late credited resends
+  task automatic test_reclaim();
+    start_test("reclaim", 28'h0, 16, 30, 0);
+    life_min = 1;
+    life_max = 1;
+    trk_hold = 1;
+    for (int i = 0; i < VH_TRK_N; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, i % 4);
+    wait (n_accepted == VH_TRK_N);
+    for (int i = 0; i < 12; i++) issue(VH_REQ_RD_SHARED, i, i % 4);
+    wait (n_retry_seen == 12);
+    egr_stall = 1;
+    for (int i = 0; i < 6; i++) release_one();
+    trk_hold = 0;
+    life_min = 200;
+    life_max = 200;
+    repeat (100) @(posedge clk);
+    resend_min = 80;
+    resend_max = 120;
+    egr_stall  = 0;
+    drain(20000);
+    resend_min = 2;
+    resend_max = 10;
+    if (n_reclaim == 0) fail("no grant was reclaimed");
+    if (n_late == 0) fail("no late grant was seen");
+  endtask
+
+  // Prefetch declined when few trackers are free
+  task automatic test_prefetch();
+    start_test("prefetch", {7'd4, 7'd4, 7'd4, 7'd4}, 16, 16'h1000, 8);
+    life_min = 1;
+    life_max = 1;
+    trk_hold = 1;
+    for (int i = 0; i < 58; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, i % 4);
+    wait (n_accepted == 58);
+    for (int i = 0; i < 8; i++) issue(VH_REQ_PREFETCH, i, i % 4);
+    wait (n_declined == 8);
+    drain(20000);
+  endtask
+
+  // More retried requests of one class than the pending queue holds
+  task automatic test_overflow();
+    start_test("overflow", 28'h0, 16, 16'h1000, 0);
+    life_min = 1;
+    life_max = 1;
+    trk_hold = 1;
+    for (int i = 0; i < VH_TRK_N; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 1);
+    wait (n_accepted == VH_TRK_N);
+    for (int i = 0; i < PEND_DEPTH + 24; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 2);
+    wait (n_retry_seen == PEND_DEPTH);
+    repeat (50) @(posedge clk);
+    if (n_retry_seen != PEND_DEPTH) fail("a request was retried past the pending queue depth");
+    trk_hold = 0;
+    life_min = 5;
+    life_max = 30;
+    drain(50000);
+  endtask
+
+  // Mixed random traffic with backpressure
+  task automatic test_random(input string name, input logic [27:0] share, input int aging,
+                             input int reclaim, input int rate, input int lmin, input int lmax,
+                             input int cycles);
+    start_test(name, share, aging, reclaim, 6);
+    req_rate = rate;
+    pf_rate = 10;
+    life_min = lmin;
+    life_max = lmax;
+    cmp_ready_pct = 70;
+    egr_pct = 80;
+    repeat (cycles) @(posedge clk);
+    drain(50000);
+    cmp_ready_pct = 100;
+    egr_pct = 100;
+    pf_rate = 0;
+  endtask
+
+  // Reset in the middle of random traffic, then random traffic again
+  task automatic test_reset_mid();
+    start_test("reset_mid", {7'd8, 7'd8, 7'd8, 7'd8}, 4, 100, 6);
+    req_rate = 80;
+    pf_rate = 10;
+    life_min = 40;
+    life_max = 200;
+    cmp_ready_pct = 70;
+    repeat (1500 + $urandom_range(200, 0)) @(posedge clk);
+    test_random("after_reset", {7'd8, 7'd8, 7'd8, 7'd8}, 4, 100, 80, 40, 200, 2000);
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    trace = $test$plusargs("trace");
+    rst_n = 1'b0;
+    dir_init_done = 1'b0;
+    ing_req_valid = 1'b0;
+    trk_arb_free_valid = 1'b0;
+    trk_arb_free_idx = '0;
+    rsp_out_valid = 1'b0;
+    rsp_out_flit = '0;
+    cmp_arb_rsp_ready = 1'b0;
+    cfg_qos_share = {4{7'd8}};
+    cfg_qos_aging = 8'd16;
+    cfg_grant_reclaim = 16'h1000;
+    cfg_pf_thresh = 7'd8;
+
+    test_retry_forty();
+    test_prefetch();
+    test_reclaim();
+    test_overflow();
+    test_reset_mid();
+    test_random("random_shares", {7'd8, 7'd8, 7'd8, 7'd8}, 4, 200, 60, 20, 200, 6000);
+    test_random("random_shared", {7'd0, 7'd0, 7'd0, 7'd0}, 2, 60, 80, 40, 300, 6000);
+    test_random("random_overcommit", {7'd20, 7'd20, 7'd20, 7'd20}, 3, 300, 70, 60, 250, 4000);
+    test_random("random_strict", {7'd2, 7'd4, 7'd8, 7'd16}, 0, 400, 50, 100, 300, 4000);
+
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  initial begin
+    #50_000_000;
+    $display("TEST FAILED: timeout");
+    $fatal(1);
+  end
+
+endmodule

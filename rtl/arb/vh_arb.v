@@ -1,0 +1,584 @@
+// Request arbiter: accepts a request into a free tracker, answers RetryAck or Declined, and
+// later hands out PCrdGrants with a tracker held for each. Each QoS class is guaranteed its
+// configured share of the 64 trackers and the rest are shared. Retried requests queue per
+// class in decline order, and a freed tracker goes to the highest class unless a lower one
+// has aged past the configured number of grants.
+module vh_arb (
+    clk,
+    rst_n,
+    ing_req_valid,
+    ing_req_flit,
+    arb_ing_req_ready,
+    trk_arb_free_valid,
+    trk_arb_free_idx,
+    cfg_pf_thresh,
+    cfg_qos_share,
+    cfg_grant_reclaim,
+    cfg_qos_aging,
+    rsp_out_valid,
+    rsp_out_flit,
+    cmp_arb_rsp_ready,
+    dir_init_done,
+    arb_trk_alloc_valid,
+    arb_trk_alloc_idx,
+    arb_trk_alloc_flit,
+    arb_cmp_rsp_valid,
+    arb_cmp_rsp_opc,
+    arb_cmp_rsp_tgt,
+    arb_cmp_rsp_txnid,
+    arb_cmp_rsp_qos,
+    arb_ev_valid,
+    arb_ev_class,
+    arb_ev_addr,
+    arb_ev_node,
+    arb_ev_info,
+    arb_ev_cnt,
+    arb_perf_accept,
+    arb_perf_retry,
+    arb_perf_decline
+);
+
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+
+  localparam CNT_W = VH_TRK_W + 1;
+  localparam SHARE_W = 7;
+  localparam [CNT_W-1:0] TRK_TOTAL = VH_TRK_N[CNT_W-1:0];
+
+  // Grant slots; a slot lives from PCrdGrant to the credited resend or the reclaim
+  localparam SLOT_N = 16;
+  localparam SLOT_W = 4;
+  localparam TIMER_W = 16;
+
+  // Retried requests per class awaiting a grant. The depth covers 32 cores with four retried
+  // requests each; beyond that a retry would lose its place, so the request input stalls.
+  localparam PEND_DEPTH = 128;
+  localparam PEND_AW = 7;
+
+  localparam AGE_W = 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ing_req_valid;
+  input wire [VH_REQ_W-1:0] ing_req_flit;
+  output wire arb_ing_req_ready;
+  input wire trk_arb_free_valid;
+  input wire [VH_TRK_W-1:0] trk_arb_free_idx;
+  input wire [SHARE_W-1:0] cfg_pf_thresh;
+  input wire [VH_QOS_N*SHARE_W-1:0] cfg_qos_share;
+  input wire [TIMER_W-1:0] cfg_grant_reclaim;
+  input wire [AGE_W-1:0] cfg_qos_aging;
+  input wire rsp_out_valid;
+  // Only the opcode, target and class of outgoing responses are watched
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VH_RSP_W-1:0] rsp_out_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire cmp_arb_rsp_ready;
+  input wire dir_init_done;
+  output reg arb_trk_alloc_valid;
+  output reg [VH_TRK_W-1:0] arb_trk_alloc_idx;
+  output reg [VH_REQ_W-1:0] arb_trk_alloc_flit;
+  output reg arb_cmp_rsp_valid;
+  output reg [VH_RSP_OPC_W-1:0] arb_cmp_rsp_opc;
+  output reg [VH_NODE_W-1:0] arb_cmp_rsp_tgt;
+  output reg [VH_TXN_W-1:0] arb_cmp_rsp_txnid;
+  output reg [VH_QOS_W-1:0] arb_cmp_rsp_qos;
+  output reg arb_ev_valid;
+  output reg [VH_EV_W-1:0] arb_ev_class;
+  output reg [VH_PA_W-1:0] arb_ev_addr;
+  output reg [VH_NODE_W-1:0] arb_ev_node;
+  output reg [VH_EV_INFO_W-1:0] arb_ev_info;
+  output reg [VH_EV_N-1:0] arb_ev_cnt;
+  output reg arb_perf_accept;
+  output reg arb_perf_retry;
+  output reg arb_perf_decline;
+
+  genvar gc;
+
+  // Request fields
+  wire [VH_REQ_OPC_W-1:0] req_opc = ing_req_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
+  wire [VH_NODE_W-1:0] req_src = ing_req_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
+  wire [VH_RQ_W-1:0] req_rq = req_src[VH_RQ_W-1:0];
+  wire [VH_TXN_W-1:0] req_txnid = ing_req_flit[VH_REQ_TXN_LSB+:VH_TXN_W];
+  wire [VH_QOS_W-1:0] req_qos = ing_req_flit[VH_REQ_QOS_LSB+:VH_QOS_W];
+  wire req_credited = ing_req_flit[VH_REQ_CRD_BIT];
+  wire [VH_PA_W-1:0] req_addr = ing_req_flit[VH_REQ_ADDR_LSB+:VH_PA_W];
+
+  // Free list
+  reg [VH_TRK_N-1:0] free_vec;
+  reg [CNT_W-1:0] free_cnt;
+  reg [VH_QOS_W-1:0] trk_class[0:VH_TRK_N-1];
+
+  wire [VH_TRK_N-1:0] free_low_onehot;
+  wire [VH_TRK_W-1:0] free_low_idx;
+  wire free_any;
+  wire [VH_TRK_N-1:0] free_rev_onehot;
+  wire [VH_TRK_W-1:0] free_rev_idx;
+  // The low search already says whether any tracker is free
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire free_rev_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [VH_TRK_N-1:0] free_rev;
+
+  always @* begin : b_free_rev
+    integer i;
+    for (i = 0; i < VH_TRK_N; i = i + 1) free_rev[i] = free_vec[VH_TRK_N-1-i];
+  end
+
+  vh_ffs #(
+      .N(VH_TRK_N)
+  ) u_free_low (
+      .ffs_in(free_vec),
+      .ffs_onehot(free_low_onehot),
+      .ffs_idx(free_low_idx),
+      .ffs_any(free_any)
+  );
+
+  vh_ffs #(
+      .N(VH_TRK_N)
+  ) u_free_high (
+      .ffs_in(free_rev),
+      .ffs_onehot(free_rev_onehot),
+      .ffs_idx(free_rev_idx),
+      .ffs_any(free_rev_any)
+  );
+
+  // New requests take the lowest free tracker and grants the highest, so both can go in one cycle
+  wire [VH_TRK_W-1:0] free_high_idx = ~free_rev_idx;
+  wire free_two = (free_cnt > {{(CNT_W - 1) {1'b0}}, 1'b1});
+
+  // Class accounting. The room flags and the shared pool use are registered to keep the share
+  // arithmetic off the request path. Every class count moves by -2 to +2 in a cycle, so we
+  // work out the next flags for each step from the registers and pick one with the late step.
+  localparam STEP_N = 5;
+  localparam [2:0] STEP_ZERO = 3'd2;
+
+  reg [CNT_W-1:0] held_cnt[0:VH_QOS_N-1];
+  reg [CNT_W-1:0] shared_size;
+  reg [VH_QOS_N-1:0] own_room;
+  reg [CNT_W+1:0] shared_used;
+  reg [SHARE_W+1:0] share_sum;
+  reg [STEP_N-1:0] room_step[0:VH_QOS_N-1];
+  reg [CNT_W-1:0] over_step[0:VH_QOS_N*STEP_N-1];
+
+  always @* begin : b_class_steps
+    integer i;
+    integer k;
+    reg [CNT_W+1:0] held_try;
+    reg [CNT_W+1:0] share_ext;
+    share_sum = {(SHARE_W + 2) {1'b0}};
+    for (i = 0; i < VH_QOS_N; i = i + 1) begin
+      share_ext = {2'b00, cfg_qos_share[i*SHARE_W+:SHARE_W]};
+      share_sum = share_sum + share_ext;
+      for (k = 0; k < STEP_N; k = k + 1) begin
+        held_try = {2'b00, held_cnt[i]} + k[CNT_W+1:0] - {{(CNT_W - 1) {1'b0}}, STEP_ZERO};
+        // A step below zero cannot happen, so it only needs a harmless value
+        if (held_try[CNT_W+1] || (held_try < share_ext)) begin
+          room_step[i][k] = 1'b1;
+          over_step[i*STEP_N+k] = {CNT_W{1'b0}};
+        end else begin
+          room_step[i][k] = 1'b0;
+          over_step[i*STEP_N+k] = held_try[CNT_W-1:0] - share_ext[CNT_W-1:0];
+        end
+      end
+    end
+  end
+
+  wire shared_room = (shared_used < {2'b00, shared_size});
+
+  // Shared pool size follows the share register a cycle late
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) shared_size <= {CNT_W{1'b0}};
+    else if (share_sum >= {2'b00, TRK_TOTAL}) shared_size <= {CNT_W{1'b0}};
+    else shared_size <= TRK_TOTAL - share_sum[CNT_W-1:0];
+  end
+
+  // Pending grant queues
+  wire [VH_QOS_N-1:0] pend_valid;
+  wire [VH_QOS_N-1:0] pend_ready;
+  wire [VH_QOS_N-1:0] pend_push;
+  wire [VH_QOS_N-1:0] pend_pop;
+  wire [VH_RQ_W-1:0] pend_head[0:VH_QOS_N-1];
+  // Queue levels are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PEND_AW:0] pend_level[0:VH_QOS_N-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_pend
+      vh_fifo #(
+          .W(VH_RQ_W),
+          .DEPTH(PEND_DEPTH)
+      ) u_pend (
+          .clk(clk),
+          .rst_n(rst_n),
+          .fifo_in_valid(pend_push[gc]),
+          .fifo_in_ready(pend_ready[gc]),
+          .fifo_in_data(req_rq),
+          .fifo_out_valid(pend_valid[gc]),
+          .fifo_out_ready(pend_pop[gc]),
+          .fifo_out_data(pend_head[gc]),
+          .fifo_level(pend_level[gc])
+      );
+    end
+  endgenerate
+
+  wire pend_any = |pend_valid;
+
+  // Grant slots
+  reg [SLOT_N-1:0] slot_live;
+  reg [SLOT_N-1:0] slot_sent;
+  reg [VH_RQ_W-1:0] slot_rq[0:SLOT_N-1];
+  reg [VH_QOS_W-1:0] slot_qos[0:SLOT_N-1];
+  reg [VH_TRK_W-1:0] slot_trk[0:SLOT_N-1];
+  reg [TIMER_W-1:0] slot_timer[0:SLOT_N-1];
+
+  wire [SLOT_N-1:0] slot_new_onehot;
+  wire [SLOT_W-1:0] slot_new_idx;
+  wire slot_free_any;
+
+  vh_ffs #(
+      .N(SLOT_N)
+  ) u_slot_new (
+      .ffs_in(~slot_live),
+      .ffs_onehot(slot_new_onehot),
+      .ffs_idx(slot_new_idx),
+      .ffs_any(slot_free_any)
+  );
+
+  // Grant class choice
+  reg [AGE_W-1:0] age_cnt[0:VH_QOS_N-1];
+  reg [VH_QOS_N-1:0] grant_ok;
+  reg [VH_QOS_N-1:0] grant_aged;
+
+  always @* begin : b_grant_ok
+    integer i;
+    for (i = 0; i < VH_QOS_N; i = i + 1) begin
+      grant_ok[i]   = pend_valid[i] && free_any && (own_room[i] || shared_room);
+      grant_aged[i] = grant_ok[i] && (age_cnt[i] >= cfg_qos_aging);
+    end
+  end
+
+  wire [VH_QOS_N-1:0] grant_pool = (|grant_aged) ? grant_aged : grant_ok;
+  reg  [VH_QOS_W-1:0] grant_class;
+
+  always @* begin : b_grant_class
+    integer i;
+    grant_class = {VH_QOS_W{1'b0}};
+    for (i = 0; i < VH_QOS_N; i = i + 1) if (grant_pool[i]) grant_class = i[VH_QOS_W-1:0];
+  end
+
+  wire rsp_slot_free = !arb_cmp_rsp_valid || cmp_arb_rsp_ready;
+  wire grant_fire = (|grant_ok) && slot_free_any && rsp_slot_free;
+  wire [VH_RQ_W-1:0] grant_rq = pend_head[grant_class];
+
+  // Live grant lookup for a credited request; a grant already sent is used first
+  reg [SLOT_N-1:0] use_match;
+  always @* begin : b_use_match
+    integer i;
+    for (i = 0; i < SLOT_N; i = i + 1)
+    use_match[i] = slot_live[i] && (slot_rq[i] == req_rq) && (slot_qos[i] == req_qos);
+  end
+
+  wire [SLOT_N-1:0] use_sent = use_match & slot_sent;
+  wire [SLOT_N-1:0] use_pool = (|use_sent) ? use_sent : use_match;
+  wire [SLOT_N-1:0] use_onehot;
+  wire [SLOT_W-1:0] use_slot;
+  wire use_hit;
+
+  vh_ffs #(
+      .N(SLOT_N)
+  ) u_use (
+      .ffs_in(use_pool),
+      .ffs_onehot(use_onehot),
+      .ffs_idx(use_slot),
+      .ffs_any(use_hit)
+  );
+
+  // Request decision. A new request queues behind earlier retries of its class, and takes a
+  // shared tracker only while no class waits for a grant, so a retried request is never
+  // overtaken. A grant has the response register first, and a request that needs a reply waits.
+  wire req_use = req_credited && use_hit;
+  wire req_pf_decline = (req_opc == VH_REQ_PREFETCH) && (free_cnt < cfg_pf_thresh);
+  wire req_class_ok = !pend_valid[req_qos] && (own_room[req_qos] || (shared_room && !pend_any));
+  wire req_trk_ok = free_any && (!grant_fire || free_two);
+  wire req_new_ok = req_class_ok && req_trk_ok;
+  wire req_reply_ok = rsp_slot_free && !grant_fire;
+
+  reg  req_ready;
+  always @* begin
+    if (!dir_init_done) req_ready = 1'b0;
+    else if (req_use) req_ready = 1'b1;
+    else if (req_pf_decline) req_ready = req_reply_ok;
+    else if (req_new_ok) req_ready = 1'b1;
+    else req_ready = req_reply_ok && pend_ready[req_qos];
+  end
+
+  assign arb_ing_req_ready = req_ready;
+
+  wire req_take = ing_req_valid && req_ready;
+  wire take_use = req_take && req_use;
+  wire take_decline = req_take && !req_use && req_pf_decline;
+  wire take_new = req_take && !req_use && !req_pf_decline && req_new_ok;
+  wire take_retry = req_take && !req_use && !req_pf_decline && !req_new_ok;
+  wire take_late = req_take && req_credited && !use_hit;
+
+  generate
+    for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_pend_ctl
+      assign pend_push[gc] = take_retry && (req_qos == gc);
+      assign pend_pop[gc]  = grant_fire && (grant_class == gc);
+    end
+  endgenerate
+
+  // Reclaim of expired grants; one per cycle, and not in a cycle that logs a late grant
+  reg [SLOT_N-1:0] slot_expired;
+  always @* begin : b_expired
+    integer i;
+    for (i = 0; i < SLOT_N; i = i + 1)
+    slot_expired[i] = slot_live[i] && slot_sent[i] && (slot_timer[i] == {TIMER_W{1'b0}});
+  end
+
+  wire [SLOT_N-1:0] use_mask = take_use ? use_onehot : {SLOT_N{1'b0}};
+  wire [SLOT_N-1:0] recl_onehot;
+  wire [SLOT_W-1:0] recl_slot;
+  wire recl_any;
+
+  vh_ffs #(
+      .N(SLOT_N)
+  ) u_recl (
+      .ffs_in(slot_expired & ~use_mask),
+      .ffs_onehot(recl_onehot),
+      .ffs_idx(recl_slot),
+      .ffs_any(recl_any)
+  );
+
+  wire recl_fire = recl_any && !take_late;
+  wire [VH_TRK_W-1:0] recl_trk = slot_trk[recl_slot];
+  wire [VH_QOS_W-1:0] recl_qos = slot_qos[recl_slot];
+
+  // PCrdGrant leaving egress starts the timer of one unsent slot of that requester and class
+  wire [VH_RSP_OPC_W-1:0] obs_opc = rsp_out_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
+  wire [VH_NODE_W-1:0] obs_tgt = rsp_out_flit[VH_RSP_TGT_LSB+:VH_NODE_W];
+  wire [VH_QOS_W-1:0] obs_qos = rsp_out_flit[VH_RSP_QOS_LSB+:VH_QOS_W];
+  wire obs_grant = rsp_out_valid && (obs_opc == VH_RSP_PCRD_GRANT);
+
+  reg [SLOT_N-1:0] obs_match;
+  always @* begin : b_obs_match
+    integer i;
+    for (i = 0; i < SLOT_N; i = i + 1)
+    obs_match[i] = obs_grant && slot_live[i] && !slot_sent[i] && !use_mask[i] &&
+        ({1'b0, slot_rq[i]} == obs_tgt) && (slot_qos[i] == obs_qos);
+  end
+
+  wire [SLOT_N-1:0] obs_onehot;
+  // Only the one-hot form of this search is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_W-1:0] obs_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire obs_any;
+
+  vh_ffs #(
+      .N(SLOT_N)
+  ) u_obs (
+      .ffs_in(obs_match),
+      .ffs_onehot(obs_onehot),
+      .ffs_idx(obs_slot),
+      .ffs_any(obs_any)
+  );
+
+  // Free list update
+  wire [VH_QOS_W-1:0] free_class = trk_class[trk_arb_free_idx];
+  wire [CNT_W-1:0] free_inc = {{(CNT_W - 1) {1'b0}}, trk_arb_free_valid} +
+      {{(CNT_W - 1) {1'b0}}, recl_fire};
+  wire [CNT_W-1:0] free_dec = {{(CNT_W - 1) {1'b0}}, take_new} + {{(CNT_W - 1) {1'b0}}, grant_fire};
+
+  reg [VH_TRK_N-1:0] free_high_onehot;
+  always @* begin : b_free_high
+    integer i;
+    for (i = 0; i < VH_TRK_N; i = i + 1) free_high_onehot[i] = free_rev_onehot[VH_TRK_N-1-i];
+  end
+
+  wire [VH_TRK_N-1:0] free_take = (take_new ? free_low_onehot : {VH_TRK_N{1'b0}}) |
+      (grant_fire ? free_high_onehot : {VH_TRK_N{1'b0}});
+  wire [VH_TRK_N-1:0] free_give = (trk_arb_free_valid ? ({{(VH_TRK_N - 1) {1'b0}}, 1'b1} << trk_arb_free_idx) :
+      {VH_TRK_N{1'b0}}) | (recl_fire ? ({{(VH_TRK_N - 1) {1'b0}}, 1'b1} << recl_trk) : {VH_TRK_N{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_vec <= {VH_TRK_N{1'b1}};
+      free_cnt <= TRK_TOTAL;
+    end else begin
+      free_vec <= (free_vec & ~free_take) | free_give;
+      free_cnt <= free_cnt + free_inc - free_dec;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_trk_class
+    integer i;
+    if (!rst_n) begin
+      for (i = 0; i < VH_TRK_N; i = i + 1) trk_class[i] <= {VH_QOS_W{1'b0}};
+    end else begin
+      if (take_new) trk_class[free_low_idx] <= req_qos;
+      if (grant_fire) trk_class[free_high_idx] <= grant_class;
+    end
+  end
+
+  reg [2:0] held_step[0:VH_QOS_N-1];
+  reg [VH_QOS_N-1:0] own_room_next;
+  reg [CNT_W+1:0] shared_used_next;
+
+  always @* begin : b_held_step
+    integer i;
+    reg [4:0] pick;
+    shared_used_next = {(CNT_W + 2) {1'b0}};
+    for (i = 0; i < VH_QOS_N; i = i + 1) begin
+      held_step[i] = STEP_ZERO
+          + {2'b00, take_new && (req_qos == i[VH_QOS_W-1:0])}
+          + {2'b00, grant_fire && (grant_class == i[VH_QOS_W-1:0])}
+          - {2'b00, trk_arb_free_valid && (free_class == i[VH_QOS_W-1:0])}
+          - {2'b00, recl_fire && (recl_qos == i[VH_QOS_W-1:0])};
+      own_room_next[i] = room_step[i][held_step[i]];
+      pick = i[4:0] * STEP_N[4:0] + {2'b00, held_step[i]};
+      shared_used_next = shared_used_next + {2'b00, over_step[pick]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_held
+    integer i;
+    if (!rst_n) begin
+      for (i = 0; i < VH_QOS_N; i = i + 1) held_cnt[i] <= {CNT_W{1'b0}};
+      own_room    <= {VH_QOS_N{1'b0}};
+      shared_used <= {(CNT_W + 2) {1'b0}};
+    end else begin
+      for (i = 0; i < VH_QOS_N; i = i + 1)
+      held_cnt[i] <= held_cnt[i] + {{(CNT_W - 3) {1'b0}}, held_step[i]} -
+          {{(CNT_W - 3) {1'b0}}, STEP_ZERO};
+      own_room    <= own_room_next;
+      shared_used <= shared_used_next;
+    end
+  end
+
+  // Aging counts grants that went to a higher class while this class could have taken one
+  always @(posedge clk or negedge rst_n) begin : b_age
+    integer i;
+    if (!rst_n) begin
+      for (i = 0; i < VH_QOS_N; i = i + 1) age_cnt[i] <= {AGE_W{1'b0}};
+    end else if (grant_fire) begin
+      for (i = 0; i < VH_QOS_N; i = i + 1) begin
+        if (grant_class == i[VH_QOS_W-1:0]) age_cnt[i] <= {AGE_W{1'b0}};
+        else if (grant_ok[i] && (grant_class > i[VH_QOS_W-1:0]) && (age_cnt[i] != {AGE_W{1'b1}}))
+          age_cnt[i] <= age_cnt[i] + 1'b1;
+      end
+    end
+  end
+
+  // Grant slot update
+  always @(posedge clk or negedge rst_n) begin : b_slot_state
+    integer i;
+    if (!rst_n) begin
+      slot_live <= {SLOT_N{1'b0}};
+      slot_sent <= {SLOT_N{1'b0}};
+    end else begin
+      for (i = 0; i < SLOT_N; i = i + 1) begin
+        if (grant_fire && slot_new_onehot[i]) begin
+          slot_live[i] <= 1'b1;
+          slot_sent[i] <= 1'b0;
+        end else if (use_mask[i] || (recl_fire && recl_onehot[i])) begin
+          slot_live[i] <= 1'b0;
+          slot_sent[i] <= 1'b0;
+        end else if (obs_any && obs_onehot[i]) begin
+          slot_sent[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_fire) begin
+      slot_rq[slot_new_idx]  <= grant_rq;
+      slot_qos[slot_new_idx] <= grant_class;
+      slot_trk[slot_new_idx] <= free_high_idx;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_slot_timer
+    integer i;
+    if (!rst_n) begin
+      for (i = 0; i < SLOT_N; i = i + 1) slot_timer[i] <= {TIMER_W{1'b0}};
+    end else begin
+      for (i = 0; i < SLOT_N; i = i + 1) begin
+        if (obs_any && obs_onehot[i]) slot_timer[i] <= cfg_grant_reclaim;
+        else if (slot_sent[i] && (slot_timer[i] != {TIMER_W{1'b0}}))
+          slot_timer[i] <= slot_timer[i] - 1'b1;
+      end
+    end
+  end
+
+  // Tracker allocation
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arb_trk_alloc_valid <= 1'b0;
+    else arb_trk_alloc_valid <= take_use || take_new;
+  end
+
+  always @(posedge clk) begin
+    if (take_use || take_new) begin
+      arb_trk_alloc_idx  <= take_use ? slot_trk[use_slot] : free_low_idx;
+      arb_trk_alloc_flit <= ing_req_flit;
+    end
+  end
+
+  // Responses to the completion generator
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arb_cmp_rsp_valid <= 1'b0;
+    else if (grant_fire || take_retry || take_decline) arb_cmp_rsp_valid <= 1'b1;
+    else if (cmp_arb_rsp_ready) arb_cmp_rsp_valid <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (grant_fire) begin
+      arb_cmp_rsp_opc   <= VH_RSP_PCRD_GRANT;
+      arb_cmp_rsp_tgt   <= {1'b0, grant_rq};
+      arb_cmp_rsp_txnid <= {VH_TXN_W{1'b0}};
+      arb_cmp_rsp_qos   <= grant_class;
+    end else if (take_retry || take_decline) begin
+      arb_cmp_rsp_opc   <= take_retry ? VH_RSP_RETRY_ACK : VH_RSP_DECLINED;
+      arb_cmp_rsp_tgt   <= req_src;
+      arb_cmp_rsp_txnid <= req_txnid;
+      arb_cmp_rsp_qos   <= req_qos;
+    end
+  end
+
+  // Events and counters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_ev_valid     <= 1'b0;
+      arb_ev_cnt       <= {VH_EV_N{1'b0}};
+      arb_perf_accept  <= 1'b0;
+      arb_perf_retry   <= 1'b0;
+      arb_perf_decline <= 1'b0;
+    end else begin
+      arb_ev_valid                    <= take_late || recl_fire;
+      arb_ev_cnt                      <= {VH_EV_N{1'b0}};
+      arb_ev_cnt[VH_EV_LATE_GRANT]    <= take_late;
+      arb_ev_cnt[VH_EV_GRANT_RECLAIM] <= recl_fire;
+      arb_perf_accept                 <= take_use || take_new;
+      arb_perf_retry                  <= take_retry;
+      arb_perf_decline                <= take_decline;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_late) begin
+      arb_ev_class <= VH_EV_LATE_GRANT;
+      arb_ev_addr  <= req_addr;
+      arb_ev_node  <= req_src;
+      arb_ev_info  <= {req_qos, 1'b0, req_opc, req_txnid};
+    end else if (recl_fire) begin
+      arb_ev_class <= VH_EV_GRANT_RECLAIM;
+      arb_ev_addr  <= {VH_PA_W{1'b0}};
+      arb_ev_node  <= {1'b0, slot_rq[recl_slot]};
+      arb_ev_info  <= {recl_qos, 8'h00, recl_trk};
+    end
+  end
+
+endmodule

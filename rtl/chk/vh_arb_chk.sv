@@ -1,0 +1,190 @@
+// Arbiter checks: handshakes, the tracker free list and grant bookkeeping
+module vh_arb_chk (
+    clk,
+    rst_n,
+    ing_req_valid,
+    ing_req_flit,
+    arb_ing_req_ready,
+    trk_arb_free_valid,
+    trk_arb_free_idx,
+    cmp_arb_rsp_ready,
+    dir_init_done,
+    arb_trk_alloc_valid,
+    arb_trk_alloc_idx,
+    arb_cmp_rsp_valid,
+    arb_cmp_rsp_opc,
+    arb_cmp_rsp_tgt,
+    arb_cmp_rsp_txnid,
+    arb_cmp_rsp_qos,
+    arb_ev_valid,
+    arb_ev_class,
+    arb_ev_cnt,
+    free_vec,
+    free_cnt,
+    held_cnt,
+    slot_live,
+    slot_trk,
+    pend_push,
+    pend_ready,
+    cfg_qos_share,
+    own_room,
+    shared_used
+);
+
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+
+  localparam SLOT_N = 16;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ing_req_valid;
+  input wire [VH_REQ_W-1:0] ing_req_flit;
+  input wire arb_ing_req_ready;
+  input wire trk_arb_free_valid;
+  input wire [VH_TRK_W-1:0] trk_arb_free_idx;
+  input wire cmp_arb_rsp_ready;
+  input wire dir_init_done;
+  input wire arb_trk_alloc_valid;
+  input wire [VH_TRK_W-1:0] arb_trk_alloc_idx;
+  input wire arb_cmp_rsp_valid;
+  input wire [VH_RSP_OPC_W-1:0] arb_cmp_rsp_opc;
+  input wire [VH_NODE_W-1:0] arb_cmp_rsp_tgt;
+  input wire [VH_TXN_W-1:0] arb_cmp_rsp_txnid;
+  input wire [VH_QOS_W-1:0] arb_cmp_rsp_qos;
+  input wire arb_ev_valid;
+  input wire [VH_EV_W-1:0] arb_ev_class;
+  input wire [VH_EV_N-1:0] arb_ev_cnt;
+  input wire [VH_TRK_N-1:0] free_vec;
+  input wire [VH_TRK_W:0] free_cnt;
+  input wire [VH_TRK_W:0] held_cnt[0:VH_QOS_N-1];
+  input wire [SLOT_N-1:0] slot_live;
+  input wire [VH_TRK_W-1:0] slot_trk[0:SLOT_N-1];
+  input wire [VH_QOS_N-1:0] pend_push;
+  input wire [VH_QOS_N-1:0] pend_ready;
+  input wire [VH_QOS_N*7-1:0] cfg_qos_share;
+  input wire [VH_QOS_N-1:0] own_room;
+  input wire [VH_TRK_W+2:0] shared_used;
+
+  // Trackers owned by the tracker unit, as seen at the ports
+  reg [VH_TRK_N-1:0] trk_busy;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) trk_busy <= {VH_TRK_N{1'b0}};
+    else begin
+      if (arb_trk_alloc_valid) trk_busy[arb_trk_alloc_idx] <= 1'b1;
+      if (trk_arb_free_valid) trk_busy[trk_arb_free_idx] <= 1'b0;
+    end
+  end
+
+  reg [VH_TRK_N-1:0] slot_held;
+  reg [VH_TRK_W+1:0] held_sum;
+  integer i;
+  integer j;
+  reg slot_clash;
+  reg [VH_QOS_N-1:0] room_direct;
+  reg [VH_TRK_W+2:0] over_direct;
+  always @* begin
+    over_direct = '0;
+    for (j = 0; j < VH_QOS_N; j = j + 1) begin
+      room_direct[j] = held_cnt[j] < cfg_qos_share[j*7+:7];
+      if (!room_direct[j]) over_direct = over_direct + {2'b00, held_cnt[j] - cfg_qos_share[j*7+:7]};
+    end
+  end
+
+  always @* begin
+    slot_held  = {VH_TRK_N{1'b0}};
+    slot_clash = 1'b0;
+    for (i = 0; i < SLOT_N; i = i + 1) begin
+      if (slot_live[i]) begin
+        if (slot_held[slot_trk[i]]) slot_clash = 1'b1;
+        slot_held[slot_trk[i]] = 1'b1;
+      end
+    end
+    held_sum = {(VH_TRK_W + 2) {1'b0}};
+    for (j = 0; j < VH_QOS_N; j = j + 1) held_sum = held_sum + {1'b0, held_cnt[j]};
+  end
+
+  // Handshakes
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_req_valid && !arb_ing_req_ready |=> ing_req_valid && $stable(
+      ing_req_flit
+  ));
+
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_cmp_rsp_valid && !cmp_arb_rsp_ready |=>
+      arb_cmp_rsp_valid && $stable(
+      {arb_cmp_rsp_opc, arb_cmp_rsp_tgt, arb_cmp_rsp_txnid, arb_cmp_rsp_qos}
+  ));
+
+  a_rsp_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_cmp_rsp_valid |-> (arb_cmp_rsp_opc == VH_RSP_RETRY_ACK) ||
+      (arb_cmp_rsp_opc == VH_RSP_PCRD_GRANT) || (arb_cmp_rsp_opc == VH_RSP_DECLINED));
+
+  a_rsp_target :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_cmp_rsp_valid |-> arb_cmp_rsp_tgt < VH_RQ_N);
+
+  a_quiet_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !dir_init_done |-> !arb_ing_req_ready);
+
+  // Free list
+  a_alloc_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_trk_alloc_valid |-> !trk_busy[arb_trk_alloc_idx] && !free_vec[arb_trk_alloc_idx]);
+
+  a_free_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_arb_free_valid |-> trk_busy[trk_arb_free_idx] || (arb_trk_alloc_valid && arb_trk_alloc_idx == trk_arb_free_idx));
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(free_vec) == free_cnt);
+
+  a_free_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_vec & (trk_busy | slot_held)) == {VH_TRK_N{1'b0}});
+
+  a_conserve :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      free_vec
+  ) + $countones(
+      trk_busy
+  ) + $countones(
+      slot_live
+  ) + (arb_trk_alloc_valid ? 1 : 0) == VH_TRK_N);
+
+  a_class_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) held_sum + {1'b0, free_cnt} == VH_TRK_N);
+
+  // The registered room flags match the class counts once the shares are steady
+  a_room_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 $stable(
+      cfg_qos_share
+  ) |-> own_room == room_direct && shared_used == over_direct);
+
+  // Grants
+  a_grant_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_clash);
+
+  a_grant_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_held & trk_busy) == {VH_TRK_N{1'b0}});
+
+  a_pending_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (pend_push & ~pend_ready) == {VH_QOS_N{1'b0}});
+
+  a_event_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_ev_valid |-> arb_ev_cnt[arb_ev_class]);
+
+  c_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      arb_cmp_rsp_valid && arb_cmp_rsp_opc == VH_RSP_RETRY_ACK);
+
+  c_grants_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &slot_live);
+
+  c_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) free_cnt == 0);
+
+endmodule
+
+bind vh_arb vh_arb_chk u_chk (.*);
