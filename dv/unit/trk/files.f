@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/common/vh_rr_arb.v
+rtl/trk/vh_trk_cam.v
+rtl/trk/vh_trk_p0.v
+rtl/trk/vh_trk_seq.v
+rtl/trk/vh_dir_dec.v
+rtl/trk/vh_trk.v
+rtl/chk/vh_trk_chk.sv
+dv/unit/trk/tb_trk.sv

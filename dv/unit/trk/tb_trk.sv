@@ -1,0 +1,1344 @@
+// Tracker unit testbench with behavioral SF, LLC, snoop, data, memory and completion units
+module tb_trk;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  `include "vh_func.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SET_W = 2;
+  localparam SETS = 1 << SET_W;
+  // Only two ways per set are used, so victims and pins matter
+  localparam WAYS = 2;
+  localparam LINES = 12;
+  localparam N = 64;
+  localparam TICK_DIV = 64;
+  localparam TIMEOUT = 3;
+  localparam [4:0] SLICE = 5'd9;
+
+  bit clk = 0;
+  bit rst_n = 0;
+  always #5 clk = ~clk;
+
+  int unsigned seed;
+  int unsigned cycle = 0;
+  int errors = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  // DUT inputs
+  logic             arb_trk_alloc_valid = 0;
+  logic [      5:0] arb_trk_alloc_idx = 0;
+  logic [     80:0] arb_trk_alloc_flit = 0;
+  logic             ing_rsp_valid = 0;
+  logic [     45:0] ing_rsp_flit = 0;
+  logic             sf_p3_hit;
+  logic [      3:0] sf_p3_way;
+  logic [      1:0] sf_p3_state;
+  logic [      4:0] sf_p3_owner;
+  logic [     31:0] sf_p3_sharers;
+  logic             sf_p3_alloc_ok;
+  logic             sf_p3_victim_valid;
+  logic             sf_p3_bi_hit;
+  logic             sf_p3_bi_full;
+  logic             sf_p3_replay;
+  logic             llt_p3_hit;
+  logic [      3:0] llt_p3_way;
+  logic             llt_p3_dirty;
+  logic             llt_p3_alloc_ok;
+  logic             llt_p3_victim_valid;
+  logic             llt_p3_victim_dirty;
+  logic [     36:0] llt_p3_victim_sla;
+  logic             llt_p3_replay;
+  logic             excl_p3_ok;
+  logic             mem_p3_wq_full;
+  logic             lld_p3_busy;
+  logic             snp_trk_done_valid = 0;
+  logic [      5:0] snp_trk_done_trk = 0;
+  logic [     31:0] snp_trk_done_keep_vec = 0;
+  logic             snp_trk_done_owner_valid = 0;
+  logic [      4:0] snp_trk_done_owner = 0;
+  logic             snp_trk_done_owner_dirty = 0;
+  logic             snp_trk_done_fwd = 0;
+  logic             snp_trk_done_dhome = 0;
+  logic             snp_trk_done_pdirty = 0;
+  logic [     31:0] snp_trk_done_unanswered = 0;
+  logic             dbuf_trk_done_valid = 0;
+  logic [      5:0] dbuf_trk_done_trk = 0;
+  logic             dbuf_trk_done_inval = 0;
+  logic             dbuf_trk_done_pdirty = 0;
+  logic             dbuf_trk_done_poison = 0;
+  logic             mem_trk_rd_done_poison = 0;
+  logic             mem_trk_wr_done_err = 0;
+  logic             amo_trk_done_poison = 0;
+  logic             amo_trk_done_wrote = 1;
+  logic             lld_trk_rd_done_valid = 0;
+  logic [      5:0] lld_trk_rd_done_trk = 0;
+  logic             lld_trk_rd_done_refetch = 0;
+  logic             lld_wr_done_valid = 0;
+  logic [      6:0] lld_wr_done_buf = 0;
+  logic             mem_trk_rd_done_valid = 0;
+  logic [      5:0] mem_trk_rd_done_trk = 0;
+  logic             mem_trk_wr_done_valid = 0;
+  logic [      5:0] mem_trk_wr_done_trk = 0;
+  logic             mem_trk_rd_dirty_valid = 0;
+  logic [      5:0] mem_trk_rd_dirty_trk = 0;
+  logic             amo_trk_done_valid = 0;
+  logic [      5:0] amo_trk_done_trk = 0;
+  logic             cmp_trk_sent_valid = 0;
+  logic [      5:0] cmp_trk_sent_trk = 0;
+  logic             cmp_trk_rsp_ready = 0;
+  logic             cmp_trk_dat_ready = 0;
+  logic             sf_p0_req_valid = 0;
+  logic [      2:0] sf_p0_req_bi = 0;
+  logic [     36:0] sf_p0_req_sla = 0;
+  logic             ras_p0_req_valid = 0;
+  logic [SET_W-1:0] ras_p0_req_set = 0;
+  logic             mem_p0_req_valid = 0;
+  logic [      4:0] mem_p0_req_slot = 0;
+  logic [     36:0] mem_p0_req_sla = 0;
+  logic [     31:0] snp_wbpend_nz = 0;
+
+  // DUT outputs
+  wire              trk_arb_free_valid;
+  wire  [      5:0] trk_arb_free_idx;
+  wire              trk_sf_p0_gnt;
+  wire              trk_ras_p0_gnt;
+  wire              trk_mem_p0_gnt;
+  wire              dir_init_done;
+  wire              trk_tick;
+  wire              dir_p1_valid;
+  wire  [      2:0] dir_p1_kind;
+  wire  [     36:0] dir_p1_sla;
+  wire  [      6:0] dir_p1_src;
+  wire  [     15:0] dir_p2_pin_sf;
+  wire  [     15:0] dir_p2_pin_llt;
+  wire              dir_p4_valid;
+  wire  [      2:0] dir_p4_kind;
+  wire  [     36:0] dir_p4_sla;
+  wire  [      2:0] dir_p4_bi;
+  wire  [      1:0] dir_p4_sf_op;
+  wire  [      1:0] dir_p4_sf_state;
+  wire  [      4:0] dir_p4_sf_owner;
+  wire  [     31:0] dir_p4_sf_sharers;
+  wire  [      1:0] dir_p4_llt_op;
+  wire              dir_p4_llt_dirty;
+  wire              dir_p4_snp_valid;
+  wire  [      8:0] dir_p4_snp_htid;
+  wire  [      3:0] dir_p4_snp_opc;
+  wire  [     41:0] dir_p4_snp_line;
+  wire  [     31:0] dir_p4_snp_vec;
+  wire  [      6:0] dir_p4_snp_fwd_node;
+  wire  [      7:0] dir_p4_snp_fwd_txnid;
+  wire              dir_p4_lld_rd_valid;
+  wire  [SET_W-1:0] dir_p4_lld_rd_set;
+  wire  [      3:0] dir_p4_lld_rd_way;
+  wire  [      5:0] dir_p4_lld_rd_trk;
+  wire  [      1:0] dir_p4_lld_rd_dst;
+  wire              dir_p4_lld_rd_dirty;
+  wire              dir_p4_lld_wr_valid;
+  wire  [SET_W-1:0] dir_p4_lld_wr_set;
+  wire  [      3:0] dir_p4_lld_wr_way;
+  wire  [      6:0] dir_p4_lld_wr_buf;
+  wire              dir_p4_lld_wr_wq;
+  wire              dir_p4_wq_valid;
+  wire  [     41:0] dir_p4_wq_line;
+  wire              dir_p4_wq_src_llc;
+  wire  [SET_W-1:0] dir_p4_wq_set;
+  wire  [      3:0] dir_p4_wq_way;
+  wire  [      6:0] dir_p4_wq_buf;
+  wire              dir_p4_wq_notify;
+  wire  [      5:0] dir_p4_wq_trk;
+  wire              dir_p4_mem_rd_valid;
+  wire  [     41:0] dir_p4_mem_rd_line;
+  wire  [      5:0] dir_p4_mem_rd_trk;
+  wire  [      1:0] dir_p4_mem_rd_dst;
+  wire              dir_p4_excl_set_valid;
+  wire  [      5:0] dir_p4_excl_set_rq;
+  wire              dir_p4_excl_clr_valid;
+  wire              dir_p4_wbpend_dec_valid;
+  wire  [      4:0] dir_p4_wbpend_dec_node;
+  wire              trk_cmp_rsp_valid;
+  wire  [      3:0] trk_cmp_rsp_opc;
+  wire  [      6:0] trk_cmp_rsp_tgt;
+  wire  [      7:0] trk_cmp_rsp_txnid;
+  wire  [      8:0] trk_cmp_rsp_htid;
+  wire  [      2:0] trk_cmp_rsp_resp;
+  wire  [      1:0] trk_cmp_rsp_err;
+  wire              trk_cmp_hdr_valid;
+  wire  [      5:0] trk_cmp_hdr_trk;
+  wire  [      6:0] trk_cmp_hdr_tgt;
+  wire  [      7:0] trk_cmp_hdr_txnid;
+  wire  [      8:0] trk_cmp_hdr_htid;
+  wire  [      2:0] trk_cmp_hdr_resp;
+  wire  [      1:0] trk_cmp_hdr_err;
+  wire              trk_cmp_dat_valid;
+  wire  [      5:0] trk_cmp_dat_trk;
+  wire              trk_cmp_dat_src;
+  wire              trk_cmp_dat_poison;
+  wire              trk_dbuf_arm_valid;
+  wire  [      5:0] trk_dbuf_arm_trk;
+  wire  [      1:0] trk_dbuf_arm_gen;
+  wire  [      1:0] trk_dbuf_arm_kind;
+  wire              trk_dbuf_clr_valid;
+  wire  [      5:0] trk_dbuf_clr_trk;
+  wire              trk_amo_valid;
+  wire  [      5:0] trk_amo_trk;
+  wire  [      4:0] trk_amo_opc;
+  wire  [      2:0] trk_amo_size;
+  wire  [      5:0] trk_amo_offset;
+  wire              trk_mem_detach_valid;
+  wire  [      5:0] trk_mem_detach_trk;
+  wire              trk_snp_abort_valid;
+  wire  [      5:0] trk_snp_abort_trk;
+  wire              trk_ev_valid;
+  wire  [      4:0] trk_ev_class;
+  wire  [     47:0] trk_ev_addr;
+  wire  [      6:0] trk_ev_node;
+  wire  [     15:0] trk_ev_info;
+  wire  [     31:0] trk_ev_cnt;
+  wire              trk_perf_llc_hit;
+  wire              trk_perf_llc_miss;
+  wire  [      6:0] trk_perf_busy;
+
+  vh_trk #(
+      .SET_W(SET_W)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_idx(SLICE),
+      .cfg_tick_div(16'(TICK_DIV)),
+      .cfg_timeout(4'(TIMEOUT)),
+      .*
+  );
+
+  // Behavioral SF and LLC tag arrays
+  bit        sf_v   [SETS][WAYS];
+  bit [36:0] sf_tag [SETS][WAYS];
+  bit [ 1:0] sf_st  [SETS][WAYS];
+  bit [ 4:0] sf_own [SETS][WAYS];
+  bit [31:0] sf_sh  [SETS][WAYS];
+  bit        llc_v  [SETS][WAYS];
+  bit [36:0] llc_tag[SETS][WAYS];
+  bit        llc_d  [SETS][WAYS];
+
+  // Lookup pipeline mirror; replays are drawn when the op enters P1
+  typedef struct {
+    bit        valid;
+    bit [2:0]  kind;
+    bit [36:0] sla;
+    bit [5:0]  idx;
+    bit        sf_replay;
+    bit        llt_replay;
+    bit        bi_hit;
+    bit        wq_full;
+    bit        lld_busy;
+    bit        excl_ok;
+  } op_t;
+  op_t p2_op, p3_op, p4_op;
+  bit [15:0] pin_sf_p3, pin_llt_p3;
+
+  // P3 lookup results, also kept for the P4 write
+  typedef struct {
+    bit        sf_hit;
+    int        sf_way;
+    bit        sf_ok;
+    bit        sf_vict;
+    bit        llc_hit;
+    int        llc_way;
+    bit        llc_ok;
+    bit        llc_vict;
+    bit        llc_vict_d;
+    bit [36:0] llc_vict_sla;
+  } look_t;
+  look_t p3_look, p4_look;
+  bit [1:0] p4_sst;
+  bit [4:0] p4_sown;
+  bit [31:0] p4_ssh;
+  bit p4_ld;
+
+  function automatic look_t lookup(input bit [36:0] sla, input bit [15:0] psf,
+                                   input bit [15:0] pllt);
+    look_t l;
+    int s = int'(sla[SET_W-1:0]);
+    l = '{default: 0};
+    l.sf_way = -1;
+    l.llc_way = -1;
+    for (int w = 0; w < WAYS; w++) begin
+      if (sf_v[s][w] && sf_tag[s][w] == sla) begin
+        l.sf_hit = 1;
+        l.sf_way = w;
+      end
+      if (llc_v[s][w] && llc_tag[s][w] == sla) begin
+        l.llc_hit = 1;
+        l.llc_way = w;
+      end
+    end
+    if (!l.sf_hit) begin
+      for (int w = WAYS - 1; w >= 0; w--) if (!psf[w] && sf_v[s][w]) l.sf_way = w;
+      for (int w = WAYS - 1; w >= 0; w--) if (!psf[w] && !sf_v[s][w]) l.sf_way = w;
+      l.sf_ok   = (l.sf_way >= 0);
+      l.sf_vict = l.sf_ok && sf_v[s][l.sf_way];
+    end else l.sf_ok = 1;
+    if (!l.llc_hit) begin
+      for (int w = WAYS - 1; w >= 0; w--) if (!pllt[w] && llc_v[s][w]) l.llc_way = w;
+      for (int w = WAYS - 1; w >= 0; w--) if (!pllt[w] && !llc_v[s][w]) l.llc_way = w;
+      l.llc_ok   = (l.llc_way >= 0);
+      l.llc_vict = l.llc_ok && llc_v[s][l.llc_way];
+      if (l.llc_vict) begin
+        l.llc_vict_d   = llc_d[s][l.llc_way];
+        l.llc_vict_sla = llc_tag[s][l.llc_way];
+      end
+    end else l.llc_ok = 1;
+    return l;
+  endfunction
+
+  always_comb begin
+    int s;
+    p3_look = lookup(p3_op.sla, pin_sf_p3, pin_llt_p3);
+    s = int'(p3_op.sla[SET_W-1:0]);
+    sf_p3_hit = p3_look.sf_hit;
+    sf_p3_way = (p3_look.sf_way >= 0) ? 4'(p3_look.sf_way) : 4'd15;
+    sf_p3_state = p3_look.sf_hit ? sf_st[s][p3_look.sf_way] : VH_SF_I;
+    sf_p3_owner = p3_look.sf_hit ? sf_own[s][p3_look.sf_way] : 5'd0;
+    sf_p3_sharers = p3_look.sf_hit ? sf_sh[s][p3_look.sf_way] : 32'd0;
+    sf_p3_alloc_ok = p3_look.sf_ok;
+    sf_p3_victim_valid = p3_look.sf_vict;
+    sf_p3_bi_hit = p3_op.bi_hit;
+    sf_p3_bi_full = 1'b0;
+    sf_p3_replay = p3_op.sf_replay;
+    llt_p3_hit = p3_look.llc_hit;
+    llt_p3_way = (p3_look.llc_way >= 0) ? 4'(p3_look.llc_way) : 4'd15;
+    llt_p3_dirty = p3_look.llc_hit ? llc_d[s][p3_look.llc_way] : 1'b0;
+    llt_p3_alloc_ok = p3_look.llc_ok;
+    llt_p3_victim_valid = p3_look.llc_vict;
+    llt_p3_victim_dirty = p3_look.llc_vict_d;
+    llt_p3_victim_sla = p3_look.llc_vict_sla;
+    llt_p3_replay = p3_op.llt_replay;
+    excl_p3_ok = p3_op.excl_ok;
+    mem_p3_wq_full = p3_op.wq_full;
+    lld_p3_busy = p3_op.lld_busy;
+  end
+
+  // Tracker model
+  bit        t_busy     [N];
+  bit [ 1:0] t_gen      [N];
+  bit [ 4:0] t_opc      [N];
+  bit [ 6:0] t_src      [N];
+  bit [36:0] t_sla      [N];
+  bit        t_ack_req  [N];
+  bit        t_ack_sent [N];
+  bit        t_loss     [N];
+  bit        t_tmo      [N];
+  int        t_rsp      [N];
+  int        t_cdat     [N];
+  bit        t_psf_v    [N];
+  bit [ 3:0] t_psf_w    [N];
+  bit        t_pllt_v   [N];
+  bit [ 3:0] t_pllt_w   [N];
+  bit [ 2:0] t_hdr      [N];
+  bit        t_rd_dirty [N];
+  bit        t_inval    [N];
+  bit        t_wrloss   [N];
+  int        t_npass    [N];
+  bit        t_overtaken[N];
+  int        line_q     [bit [36:0]][$];
+  int        free_pool  [$];
+
+  // Scheduled answers
+  typedef struct {
+    int unsigned due;
+    int          kind;
+    int          idx;
+    bit [31:0]   vec;
+    bit          flag;
+    bit          flag2;
+  } ev_t;
+  ev_t sched[$];
+  localparam K_SNP = 0, K_DBUF = 1, K_LRD = 2, K_LWR = 3, K_MRD = 4, K_MWR = 5, K_AMO = 6,
+      K_SENT = 7, K_ACK = 8, K_RDD = 9;
+
+  function automatic void add(input int unsigned delay, input int kind, input int idx,
+                              input bit [31:0] vec = 0, input bit flag = 0, input bit flag2 = 0);
+    ev_t e;
+    e.due   = cycle + delay;
+    e.kind  = kind;
+    e.idx   = idx;
+    e.vec   = vec;
+    e.flag  = flag;
+    e.flag2 = flag2;
+    sched.push_back(e);
+  endfunction
+
+  function automatic bit chance(input int pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  // Pending snoop answers kept for an abort; armed SnpData per tracker
+  bit        snp_lost [N];
+  bit [31:0] snp_vec  [N];
+  bit        dat_armed[N];
+  bit [ 1:0] dat_kind [N];
+
+  // Counters
+  int n_alloc = 0, n_free = 0, n_tmo_ev = 0, n_stray_inj = 0, n_stray_ev = 0;
+  int n_loss = 0, n_bia_req = 0, n_bia_done = 0, n_berr_req = 0, n_berr_done = 0;
+  int n_replay_inj = 0, n_pass = 0, n_victim_wb = 0, n_pin_checks = 0;
+  int lat_first = -1;
+  bit directed = 1;
+  bit gen_on = 0;
+  int loss_pct = 0;
+  int max_step = 0;
+  int unsigned last_line_free = 0;
+  bit [36:0] chain_line;
+  bit chain_mode = 0;
+  int chain_steps = 0;
+  int unsigned alloc_cycle;
+
+  bit bia_pending[8];
+  bit berr_pending[32];
+
+  function automatic bit [36:0] line_sla(input int n);
+    // three lines per set
+    return {32'(n / SETS + 1), 5'(0)} | 37'(n % SETS);
+  endfunction
+
+  function automatic bit needs_ack(input bit [4:0] opc);
+    return opc == VH_REQ_RD_SHARED || opc == VH_REQ_RD_UNIQUE || opc == VH_REQ_UPGRADE ||
+        opc == VH_REQ_EXCL_LOAD || opc == VH_REQ_EXCL_STORE || opc == VH_REQ_PREFETCH;
+  endfunction
+
+  function automatic bit [80:0] make_flit(input bit [4:0] opc, input bit [6:0] src,
+                                          input bit [36:0] sla, input bit [2:0] size,
+                                          input bit [5:0] off);
+    bit [80:0] f = '0;
+    bit [47:0] pa = {sla, 5'd0, off};
+    f[VH_REQ_OPC_LSB+:5]   = opc;
+    f[VH_REQ_SRC_LSB+:7]   = src;
+    f[VH_REQ_TXN_LSB+:8]   = 8'($urandom);
+    f[VH_REQ_SIZE_LSB+:3]  = size;
+    f[VH_REQ_ADDR_LSB+:48] = pa;
+    return f;
+  endfunction
+
+  // Random request, a core or an I/O agent depending on the opcode
+  task automatic pick_req(output bit [4:0] opc, output bit [6:0] src, output bit [2:0] size);
+    int r = $urandom % 100;
+    size = 3'd6;
+    src  = 7'($urandom % 8);
+    if (r < 18) opc = VH_REQ_RD_SHARED;
+    else if (r < 28) opc = VH_REQ_RD_UNIQUE;
+    else if (r < 34) opc = VH_REQ_UPGRADE;
+    else if (r < 42) opc = VH_REQ_WB_DIRTY;
+    else if (r < 46) opc = VH_REQ_WB_CLEAN;
+    else if (r < 50) opc = VH_REQ_EVICT;
+    else if (r < 53) opc = VH_REQ_CLEAN_SHARED;
+    else if (r < 56) opc = VH_REQ_MAKE_INVALID;
+    else if (r < 60) opc = VH_REQ_EXCL_LOAD;
+    else if (r < 63) opc = VH_REQ_EXCL_STORE;
+    else if (r < 66) opc = VH_REQ_PREFETCH;
+    else if (r < 74) begin
+      opc = VH_REQ_RD_NOSNP;
+      src = 7'(32 + $urandom % 2);
+    end else if (r < 80) begin
+      opc = VH_REQ_WR_NOSNP_FULL;
+      src = 7'(32 + $urandom % 2);
+    end else if (r < 86) begin
+      opc  = VH_REQ_WR_NOSNP_PTL;
+      src  = 7'(32 + $urandom % 2);
+      size = 3'($urandom % 7);
+    end else begin
+      opc  = 5'(VH_REQ_ATOM_ADD + $urandom % 7);
+      size = chance(50) ? 3'd2 : 3'd3;
+      if (chance(30)) src = 7'(32 + $urandom % 2);
+    end
+  endtask
+
+  // Expected pin mask of a set from the model
+  function automatic bit [15:0] model_pin(input int s, input bit sf);
+    bit [15:0] m = 0;
+    for (int t = 0; t < N; t++) begin
+      if (!t_busy[t] || int'(t_sla[t][SET_W-1:0]) != s) continue;
+      if (sf && t_psf_v[t]) m[t_psf_w[t]] = 1;
+      if (!sf && t_pllt_v[t]) m[t_pllt_w[t]] = 1;
+    end
+    return m;
+  endfunction
+
+  // Decision table for a tracker's first written pass, from the SF and LLC state it saw
+  function automatic void check_first(input int t, input bit second);
+    bit [4:0] opc = t_opc[t];
+    bit [6:0] src = t_src[t];
+    bit core = src < 32;
+    bit [31:0] rb = core ? (32'd1 << src[4:0]) : 32'd0;
+    bit hit = p4_look.sf_hit;
+    bit [31:0] hold = hit ? p4_ssh : 32'd0;
+    bit [31:0] oth = hold & ~rb;
+    bit own_oth = hit && (p4_sst == VH_SF_U || p4_sst == VH_SF_O) && !(core && p4_sown == src[4:0]);
+    bit lh = p4_look.llc_hit;
+    bit ld = lh && p4_ld;
+    bit listed = (hold & rb) != 0;
+    string who = $sformatf("tracker %0d op %0h", t, opc);
+    case (opc)
+      VH_REQ_RD_SHARED, VH_REQ_EXCL_LOAD, VH_REQ_PREFETCH: begin
+        if (own_oth) begin
+          if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_SHARED_FWD &&
+                dir_p4_snp_vec == (32'd1 << p4_sown) && dir_p4_snp_fwd_node == src))
+            fail({who, ": no forwarding snoop to the owner"});
+        end else if (oth != 0 && !lh) begin
+          if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_SHARED_FWD && $countones(
+                  dir_p4_snp_vec
+              ) == 1 && (dir_p4_snp_vec & ~oth) == 0))
+            fail({who, ": no forwarding snoop to a sharer"});
+        end else if (lh) begin
+          if (!(dir_p4_lld_rd_valid && dir_p4_lld_rd_dst == VH_DST_EGR && !dir_p4_mem_rd_valid &&
+                trk_cmp_hdr_valid && trk_cmp_hdr_resp == VH_ST_SC && !dir_p4_snp_valid))
+            fail({who, ": LLC hit not read shared to the requester"});
+          if (!(dir_p4_sf_op != VH_AOP_NOP && dir_p4_sf_state == VH_SF_S &&
+                dir_p4_sf_sharers == (hold | rb)))
+            fail({who, ": requester not added as sharer"});
+        end else begin
+          if (!(dir_p4_mem_rd_valid && dir_p4_mem_rd_dst == VH_DST_EGR && trk_cmp_hdr_valid &&
+                trk_cmp_hdr_resp == VH_ST_UC))
+            fail({who, ": miss not read unique from memory"});
+          if (!(dir_p4_sf_state == VH_SF_U && dir_p4_sf_owner == src[4:0] &&
+                dir_p4_sf_sharers == rb))
+            fail({who, ": requester not made owner"});
+        end
+        if ((opc == VH_REQ_EXCL_LOAD) != dir_p4_excl_set_valid) fail({who, ": monitor set"});
+      end
+      VH_REQ_RD_UNIQUE: begin
+        if (!dir_p4_excl_clr_valid) fail({who, ": monitors not cleared"});
+        if (oth != 0) begin
+          if (own_oth && oth == (32'd1 << p4_sown)) begin
+            if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_UNIQUE_FWD))
+              fail({who, ": no SnpUniqueFwd"});
+          end else if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_UNIQUE &&
+                         dir_p4_snp_vec == oth))
+            fail({who, ": other holders not invalidated"});
+          if (dir_p4_lld_rd_valid || dir_p4_mem_rd_valid) fail({who, ": data before the answers"});
+        end else if (lh) begin
+          if (!(dir_p4_lld_rd_valid && trk_cmp_hdr_valid &&
+                trk_cmp_hdr_resp == (ld ? VH_ST_UD : VH_ST_UC) && dir_p4_llt_op == VH_AOP_INV))
+            fail({who, ": LLC copy not passed and dropped"});
+        end else if (!(dir_p4_mem_rd_valid && trk_cmp_hdr_valid && trk_cmp_hdr_resp == VH_ST_UC))
+          fail({who, ": miss not read from memory"});
+      end
+      VH_REQ_RD_NOSNP: begin
+        if (own_oth) begin
+          if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_ONCE)) fail({who, ": no SnpOnce"});
+        end else if (!((lh ? dir_p4_lld_rd_valid : dir_p4_mem_rd_valid) && trk_cmp_hdr_valid &&
+                       trk_cmp_hdr_resp == VH_ST_I))
+          fail({who, ": data not read for the agent"});
+        if (dir_p4_sf_op != VH_AOP_NOP) fail({who, ": SF changed"});
+      end
+      VH_REQ_MAKE_INVALID: begin
+        if (hold != 0 && !(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_MAKE_INVALID &&
+                           dir_p4_snp_vec == hold))
+          fail({who, ": holders not invalidated"});
+        if (lh && dir_p4_llt_op != VH_AOP_INV) fail({who, ": LLC copy kept"});
+      end
+      VH_REQ_CLEAN_SHARED: begin
+        if (hit && (p4_sst == VH_SF_U || p4_sst == VH_SF_O)) begin
+          if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_CLEAN_SHARED &&
+                dir_p4_snp_vec == (32'd1 << p4_sown)))
+            fail({who, ": no SnpCleanShared"});
+        end else if (ld && !(dir_p4_wq_valid && dir_p4_wq_src_llc && dir_p4_wq_notify))
+          fail({who, ": dirty LLC copy not written"});
+      end
+      VH_REQ_UPGRADE: begin
+        if (!dir_p4_excl_clr_valid) fail({who, ": monitors not cleared"});
+        if (listed && oth != 0) begin
+          if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_MAKE_INVALID && dir_p4_snp_vec == oth))
+            fail({who, ": other holders not invalidated"});
+        end else if (listed) begin
+          if (dir_p4_snp_valid || !(dir_p4_sf_state == VH_SF_U && dir_p4_sf_sharers == rb))
+            fail({who, ": listed requester not made owner"});
+          if (lh && dir_p4_llt_op != VH_AOP_INV) fail({who, ": LLC copy kept"});
+        end else if (oth == 0 && !(lh ? dir_p4_lld_rd_valid : dir_p4_mem_rd_valid))
+          fail({who, ": unlisted requester not given data"});
+      end
+      VH_REQ_EVICT, VH_REQ_WB_DIRTY, VH_REQ_WB_CLEAN: begin
+        if (opc != VH_REQ_EVICT && !second) begin
+          if (dir_p4_sf_op != VH_AOP_NOP || dir_p4_llt_op != VH_AOP_NOP || dir_p4_lld_wr_valid)
+            fail({who, ": state changed before the data"});
+        end else if (!listed) begin
+          if (!trk_ev_cnt[VH_EV_WB_UNLISTED]) fail({who, ": unlisted writer not logged"});
+          if (dir_p4_lld_wr_valid || dir_p4_sf_op != VH_AOP_NOP)
+            fail({who, ": unlisted writer changed state"});
+        end else if (!(opc != VH_REQ_EVICT && t_wrloss[t])) begin
+          if ((dir_p4_sf_op == VH_AOP_NOP) ||
+              (dir_p4_sf_op != VH_AOP_INV && (dir_p4_sf_sharers & rb) != 0))
+            fail({who, ": writer still listed"});
+          if (opc == VH_REQ_WB_DIRTY && !t_inval[t] &&
+              !(dir_p4_lld_wr_valid && dir_p4_llt_dirty && dir_p4_llt_op != VH_AOP_NOP))
+            fail({who, ": dirty data not kept in the LLC"});
+          if ((t_inval[t] || opc == VH_REQ_EVICT) && dir_p4_lld_wr_valid)
+            fail({who, ": dropped data written"});
+          if (opc == VH_REQ_WB_CLEAN && lh && dir_p4_lld_wr_valid)
+            fail({who, ": clean hit rewritten"});
+        end
+      end
+      VH_REQ_WR_NOSNP_FULL, VH_REQ_WR_NOSNP_PTL: begin
+        if (t_wrloss[t]) begin
+          if (dir_p4_snp_valid || dir_p4_lld_wr_valid || dir_p4_wq_valid)
+            fail({who, ": missing data written"});
+        end else if (hold != 0) begin
+          if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_UNIQUE && dir_p4_snp_vec == hold))
+            fail({who, ": holders not invalidated"});
+        end else if (opc == VH_REQ_WR_NOSNP_FULL) begin
+          if (!(lh ? (dir_p4_lld_wr_valid && dir_p4_llt_dirty) :
+                     (dir_p4_wq_valid && !dir_p4_wq_src_llc && dir_p4_wq_notify)))
+            fail({who, ": full write not placed"});
+        end else if (!(lh ? (dir_p4_lld_rd_valid && dir_p4_lld_rd_dst == VH_DST_BUF) :
+                            (dir_p4_mem_rd_valid && dir_p4_mem_rd_dst == VH_DST_BUF)))
+          fail({who, ": partial write not merged"});
+      end
+      default: begin
+        if (opc >= VH_REQ_ATOM_ADD && !t_wrloss[t]) begin
+          if (hold != 0 && !(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_UNIQUE &&
+                             dir_p4_snp_vec == hold))
+            fail({who, ": copies not invalidated"});
+          if (!(hit && (p4_sst == VH_SF_U || p4_sst == VH_SF_O)) &&
+              !(lh ? (dir_p4_lld_rd_valid && dir_p4_lld_rd_dst == VH_DST_BUF) :
+                     (dir_p4_mem_rd_valid && dir_p4_mem_rd_dst == VH_DST_BUF)))
+            fail({who, ": line not read for the ALU"});
+        end
+      end
+    endcase
+  endfunction
+
+  // Everything the testbench drives or remembers goes back to idle in reset
+  function automatic void model_reset();
+    sched.delete();
+    req_q.delete();
+    line_q.delete();
+    free_pool.delete();
+    for (int t = 0; t < N; t++) begin
+      t_busy[t] = 0;
+      t_gen[t] = 0;
+      t_psf_v[t] = 0;
+      t_pllt_v[t] = 0;
+      dat_armed[t] = 0;
+      snp_lost[t] = 0;
+      free_pool.push_back(t);
+    end
+    for (int b = 0; b < 8; b++) bia_pending[b] = 0;
+    for (int b = 0; b < 32; b++) berr_pending[b] = 0;
+    for (int st = 0; st < SETS; st++)
+    for (int w = 0; w < WAYS; w++) begin
+      sf_v[st][w]  = 0;
+      llc_v[st][w] = 0;
+    end
+    p2_op = '{default: 0};
+    p3_op = '{default: 0};
+    p4_op = '{default: 0};
+  endfunction
+
+  // Main clocked model
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ing_rsp_valid <= 0;
+      snp_trk_done_valid <= 0;
+      dbuf_trk_done_valid <= 0;
+      lld_trk_rd_done_valid <= 0;
+      lld_wr_done_valid <= 0;
+      mem_trk_rd_done_valid <= 0;
+      mem_trk_wr_done_valid <= 0;
+      mem_trk_rd_dirty_valid <= 0;
+      amo_trk_done_valid <= 0;
+      cmp_trk_sent_valid <= 0;
+      sf_p0_req_valid <= 0;
+      mem_p0_req_valid <= 0;
+      ras_p0_req_valid <= 0;
+    end else begin
+      cycle <= cycle + 1;
+
+      // default pulses
+      if (arb_trk_alloc_valid) alloc_cycle = cycle;
+      ing_rsp_valid <= 0;
+      snp_trk_done_valid <= 0;
+      dbuf_trk_done_valid <= 0;
+      lld_trk_rd_done_valid <= 0;
+      lld_wr_done_valid <= 0;
+      mem_trk_rd_done_valid <= 0;
+      mem_trk_wr_done_valid <= 0;
+      mem_trk_rd_dirty_valid <= 0;
+      amo_trk_done_valid <= 0;
+      cmp_trk_sent_valid <= 0;
+      cmp_trk_rsp_ready <= chance(75);
+      cmp_trk_dat_ready <= chance(75);
+
+      // Pin export for the op now in P2
+      if (p2_op.valid && dir_init_done) begin
+        bit [15:0] es, el;
+        es = model_pin(int'(p2_op.sla[SET_W-1:0]), 1);
+        el = model_pin(int'(p2_op.sla[SET_W-1:0]), 0);
+        n_pin_checks++;
+        if (es != dir_p2_pin_sf) fail($sformatf("SF pins %h, model %h", dir_p2_pin_sf, es));
+        if (el != dir_p2_pin_llt) fail($sformatf("LLC pins %h, model %h", dir_p2_pin_llt, el));
+      end
+
+      // Frees
+      if (trk_arb_free_valid) begin
+        automatic int t = int'(trk_arb_free_idx);
+        n_free++;
+        if (!t_busy[t]) fail($sformatf("free of idle tracker %0d", t));
+        else begin
+          begin
+            automatic int found = -1;
+            foreach (line_q[t_sla[t]][k]) if (line_q[t_sla[t]][k] == t) found = k;
+            if (found < 0) fail($sformatf("tracker %0d freed but never queued", t));
+            else line_q[t_sla[t]].delete(found);
+          end
+          if (t_rd_dirty[t]) fail($sformatf("tracker %0d header never made dirty", t));
+          if ((t_opc[t] == VH_REQ_WB_DIRTY || t_opc[t] == VH_REQ_WB_CLEAN ||
+               t_opc[t] == VH_REQ_WR_NOSNP_FULL || t_opc[t] == VH_REQ_WR_NOSNP_PTL ||
+               t_opc[t] == VH_REQ_EVICT || t_opc[t] == VH_REQ_CLEAN_SHARED ||
+               t_opc[t] == VH_REQ_MAKE_INVALID) && t_rsp[t] != 1)
+            fail($sformatf("tracker %0d op %0h sent %0d responses", t, t_opc[t], t_rsp[t]));
+          if (t_opc[t] >= VH_REQ_ATOM_ADD && (t_rsp[t] != 1 || t_cdat[t] != 1))
+            fail($sformatf("atomic %0d sent %0d responses, %0d data", t, t_rsp[t], t_cdat[t]));
+          if (chain_mode && t_sla[t] == chain_line) begin
+            if (last_line_free != 0 && int'(cycle - last_line_free) > max_step)
+              max_step = int'(cycle - last_line_free);
+            last_line_free = cycle;
+            chain_steps++;
+          end
+          t_busy[t] = 0;
+          t_gen[t] = t_gen[t] + 1;
+          t_psf_v[t] = 0;
+          t_pllt_v[t] = 0;
+          dat_armed[t] = 0;
+          free_pool.push_back(t);
+        end
+      end
+
+      // P1: once a younger tracker of a line has passed, no older one may pass again
+      if (dir_p1_valid && dir_p1_kind == VH_OPK_REQ) begin
+        automatic int t = int'(dut.u_p0.p1_idx);
+        n_pass++;
+        if (!t_busy[t]) fail($sformatf("pass of free tracker %0d", t));
+        else begin
+          if (dir_p1_sla != t_sla[t]) fail($sformatf("tracker %0d pass with wrong line", t));
+          if (t_overtaken[t])
+            fail($sformatf("tracker %0d passes after a younger tracker of its line", t));
+          foreach (line_q[t_sla[t]][k]) begin
+            if (line_q[t_sla[t]][k] == t) break;
+            t_overtaken[line_q[t_sla[t]][k]] = 1;
+          end
+          if (dir_p1_src != t_src[t]) fail("P1 source");
+        end
+        if (lat_first < 0 && directed) lat_first = int'(cycle - alloc_cycle);
+      end
+
+      // P4: apply writes and check commands
+      if (p4_op.valid) begin
+        automatic int s = int'(p4_op.sla[SET_W-1:0]);
+        automatic
+        bit
+        expect_replay = (p4_op.kind == VH_OPK_REQ) &&
+            (p4_op.sf_replay || p4_op.llt_replay || p4_op.bi_hit);
+        if (p4_op.kind == VH_OPK_BIA || p4_op.kind == VH_OPK_BERR) expect_replay = p4_op.llt_replay;
+        if (expect_replay && dir_p4_valid) fail("replayed op wrote at P4");
+        if (dir_p4_valid) begin
+          if (dir_p4_sla != p4_op.sla) fail("P4 line");
+          if (dir_p4_kind != p4_op.kind) fail("P4 kind");
+          case (dir_p4_sf_op)
+            VH_AOP_UPD: begin
+              if (!p4_look.sf_hit) fail("SF UPD without hit");
+              else begin
+                sf_st[s][p4_look.sf_way]  = dir_p4_sf_state;
+                sf_own[s][p4_look.sf_way] = dir_p4_sf_owner;
+                sf_sh[s][p4_look.sf_way]  = dir_p4_sf_sharers;
+              end
+            end
+            VH_AOP_ALLOC: begin
+              if (p4_look.sf_hit || !p4_look.sf_ok) fail("SF ALLOC on hit or without way");
+              else begin
+                sf_v[s][p4_look.sf_way]   = 1;
+                sf_tag[s][p4_look.sf_way] = p4_op.sla;
+                sf_st[s][p4_look.sf_way]  = dir_p4_sf_state;
+                sf_own[s][p4_look.sf_way] = dir_p4_sf_owner;
+                sf_sh[s][p4_look.sf_way]  = dir_p4_sf_sharers;
+              end
+            end
+            VH_AOP_INV: begin
+              if (!p4_look.sf_hit) fail("SF INV without hit");
+              else sf_v[s][p4_look.sf_way] = 0;
+            end
+            default: ;
+          endcase
+          case (dir_p4_llt_op)
+            VH_AOP_UPD: begin
+              if (!p4_look.llc_hit) fail("LLC UPD without hit");
+              else llc_d[s][p4_look.llc_way] = dir_p4_llt_dirty;
+            end
+            VH_AOP_ALLOC: begin
+              if (p4_look.llc_hit || !p4_look.llc_ok) fail("LLC ALLOC on hit or without way");
+              else begin
+                automatic bit vwb = p4_look.llc_vict && p4_look.llc_vict_d;
+                if (vwb) begin
+                  n_victim_wb++;
+                  if (!(dir_p4_wq_valid && dir_p4_wq_src_llc && dir_p4_wq_line == vh_line_of_sla(
+                          p4_look.llc_vict_sla, SLICE
+                      ) && dir_p4_wq_way == 4'(p4_look.llc_way)))
+                    fail("dirty LLC victim not written to memory");
+                end
+                llc_v[s][p4_look.llc_way]   = 1;
+                llc_tag[s][p4_look.llc_way] = p4_op.sla;
+                llc_d[s][p4_look.llc_way]   = dir_p4_llt_dirty;
+              end
+            end
+            VH_AOP_INV: begin
+              if (!p4_look.llc_hit) fail("LLC INV without hit");
+              else llc_v[s][p4_look.llc_way] = 0;
+            end
+            default: ;
+          endcase
+          if (dir_p4_kind == VH_OPK_REQ) begin
+            automatic int t = int'(p4_op.idx);
+            if (t_npass[t] == 0) check_first(t, 0);
+            else if (t_npass[t] == 1 && (t_opc[t] == VH_REQ_WB_DIRTY || t_opc[t] == VH_REQ_WB_CLEAN))
+              check_first(t, 1);
+            t_npass[t]++;
+            // Pins from this pass
+            if (dir_p4_sf_op == VH_AOP_UPD || dir_p4_sf_op == VH_AOP_ALLOC ||
+                (dir_p4_sf_op == VH_AOP_NOP && p4_look.sf_hit)) begin
+              t_psf_v[t] = 1;
+              t_psf_w[t] = 4'(p4_look.sf_way);
+            end else if (dir_p4_sf_op == VH_AOP_INV) t_psf_v[t] = 0;
+            if (dir_p4_llt_op == VH_AOP_UPD || dir_p4_llt_op == VH_AOP_ALLOC ||
+                (dir_p4_llt_op == VH_AOP_NOP && p4_look.llc_hit)) begin
+              t_pllt_v[t] = 1;
+              t_pllt_w[t] = 4'(p4_look.llc_way);
+            end else if (dir_p4_llt_op == VH_AOP_INV) t_pllt_v[t] = 0;
+          end
+          if (dir_p4_kind == VH_OPK_BIA) begin
+            if (!(dir_p4_lld_wr_valid && dir_p4_lld_wr_buf == 7'(64 + dir_p4_bi) &&
+                  !dir_p4_lld_wr_wq && dir_p4_llt_dirty))
+              fail("back-invalidation pass without its dirty fill");
+            if (bia_pending[dir_p4_bi]) n_bia_done++;
+            bia_pending[dir_p4_bi] = 0;
+          end
+          if (dir_p4_kind == VH_OPK_BERR) begin
+            if (!(dir_p4_lld_wr_valid && dir_p4_lld_wr_wq && dir_p4_llt_dirty))
+              fail("restore pass without its fill");
+            else begin
+              if (berr_pending[dir_p4_lld_wr_buf[4:0]]) n_berr_done++;
+              berr_pending[dir_p4_lld_wr_buf[4:0]] = 0;
+            end
+          end
+        end
+      end
+
+      // Data buffer arms
+      if (trk_dbuf_arm_valid) begin
+        automatic int t = int'(trk_dbuf_arm_trk);
+        if (trk_dbuf_arm_gen != t_gen[t]) fail("arm generation");
+        dat_kind[t]  = trk_dbuf_arm_kind;
+        dat_armed[t] = trk_dbuf_arm_kind != 2'd0;
+        if (trk_dbuf_arm_kind == 2'd1 || trk_dbuf_arm_kind == 2'd2) begin
+          if (chance(loss_pct)) begin
+            t_wrloss[t] = 1;
+            t_loss[t]   = 1;
+            n_loss++;
+          end else add(6 + $urandom % 25, K_DBUF, t);
+        end
+      end
+
+      // Snoops
+      if (dir_p4_snp_valid) begin
+        automatic int t = int'(dir_p4_snp_htid[5:0]);
+        automatic
+        bit
+        fwd_snp = dir_p4_snp_opc == VH_SNP_SHARED_FWD || dir_p4_snp_opc == VH_SNP_UNIQUE_FWD;
+        automatic bit fwd = fwd_snp && chance(75);
+        automatic
+        bit
+        dhome = !fwd && dir_p4_snp_opc != VH_SNP_MAKE_INVALID && chance(
+            30
+        ) && dat_armed[t];
+        if (dir_p4_snp_htid[7:6] != t_gen[t]) fail("snoop generation");
+        if (dir_p4_snp_line != {t_sla[t], 5'd0}) fail("snoop line");
+        snp_vec[t] = dir_p4_snp_vec;
+        if (chance(loss_pct)) begin
+          snp_lost[t] = 1;
+          t_loss[t]   = 1;
+          n_loss++;
+        end else begin
+          automatic int d = 4 + $urandom % 30;
+          add(d, K_SNP, t, chance(10) ? dir_p4_snp_vec : 32'd0, fwd, dhome);
+          if (dhome) add(d + 4 - $urandom % 8, K_DBUF, t);
+          if (fwd && t_ack_req[t]) begin
+            add(d + 2 + $urandom % 10, K_ACK, t, 32'(t_gen[t]));
+            t_ack_sent[t] = 1;
+          end
+        end
+      end
+      if (trk_snp_abort_valid) begin
+        automatic int t = int'(trk_snp_abort_trk);
+        if (!snp_lost[t]) fail($sformatf("snoop abort of tracker %0d without a lost answer", t));
+        snp_lost[t] = 0;
+        add(2, K_SNP, t, snp_vec[t], 0, 0);
+      end
+
+      // Data array and memory
+      if (dir_p4_lld_rd_valid) begin
+        automatic bit refetch = !dir_p4_lld_rd_dirty && chance(4);
+        add(5, K_LRD, int'(dir_p4_lld_rd_trk), 0, refetch);
+        if (dir_p4_lld_rd_dst == VH_DST_EGR && !refetch) add(7, K_SENT, int'(dir_p4_lld_rd_trk));
+      end
+      if (dir_p4_lld_wr_valid) add(4, K_LWR, int'(dir_p4_lld_wr_buf));
+      if (dir_p4_mem_rd_valid) begin
+        automatic int t = int'(dir_p4_mem_rd_trk);
+        if (chance(loss_pct)) begin
+          t_loss[t] = 1;
+          n_loss++;
+          // A lost read to the requester comes back as poisoned data from the buffer
+        end else begin
+          automatic int d = 8 + $urandom % 25;
+          automatic bit rdd = dir_p4_mem_rd_dst == VH_DST_EGR && chance(10);
+          if (rdd) add(d - 3, K_RDD, t);
+          add(d, K_MRD, t);
+          if (dir_p4_mem_rd_dst == VH_DST_EGR) add(d + 2, K_SENT, t);
+        end
+      end
+      if (dir_p4_wq_valid && dir_p4_wq_notify) add(10 + $urandom % 20, K_MWR, int'(dir_p4_wq_trk));
+      if (trk_amo_valid) add(3, K_AMO, int'(trk_amo_trk));
+
+      // Completions
+      if (trk_cmp_rsp_valid && cmp_trk_rsp_ready) begin
+        automatic int t = int'(trk_cmp_rsp_htid[5:0]);
+        t_rsp[t]++;
+        if (trk_cmp_rsp_htid[7:6] != t_gen[t]) fail("response generation");
+        if (trk_cmp_rsp_tgt != t_src[t]) fail("response target");
+        if (trk_cmp_rsp_opc == VH_RSP_COMP && t_ack_req[t] && !t_ack_sent[t]) begin
+          add(3 + $urandom % 10, K_ACK, t, 32'(t_gen[t]));
+          t_ack_sent[t] = 1;
+        end
+      end
+      if (trk_cmp_hdr_valid) begin
+        automatic int t = int'(trk_cmp_hdr_trk);
+        if (trk_cmp_hdr_htid != {1'b0, t_gen[t], 6'(t)}) fail("header home ID");
+        if (trk_cmp_hdr_resp == VH_ST_UD) t_rd_dirty[t] = 0;
+        t_hdr[t] = trk_cmp_hdr_resp;
+      end
+      if (trk_cmp_dat_valid && cmp_trk_dat_ready) begin
+        t_cdat[int'(trk_cmp_dat_trk)]++;
+        add(2, K_SENT, int'(trk_cmp_dat_trk));
+      end
+      if (trk_mem_detach_valid) begin
+        if (!t_loss[trk_mem_detach_trk]) fail("memory detach without a lost read");
+      end
+
+      // Events
+      if (trk_ev_cnt[VH_EV_TRK_TIMEOUT]) n_tmo_ev++;
+      if (trk_ev_cnt[VH_EV_ACK_STRAY]) n_stray_ev++;
+      if (trk_ev_valid && trk_ev_class == VH_EV_TRK_TIMEOUT) begin
+        automatic int t = int'(trk_ev_info[5:0]);
+        t_tmo[t] = 1;
+        if (!t_loss[t]) fail($sformatf("timeout of tracker %0d that lost nothing", t));
+      end
+
+      // Side passes
+      if (trk_sf_p0_gnt) begin
+        bia_pending[sf_p0_req_bi] = 1;
+        sf_p0_req_valid <= 0;
+      end
+      if (trk_mem_p0_gnt) begin
+        berr_pending[mem_p0_req_slot] = 1;
+        mem_p0_req_valid <= 0;
+      end
+      if (trk_ras_p0_gnt) ras_p0_req_valid <= 0;
+      if (gen_on && !sf_p0_req_valid && chance(1)) begin
+        automatic int b = $urandom % 8;
+        if (!bia_pending[b]) begin
+          sf_p0_req_valid <= 1;
+          sf_p0_req_bi <= 3'(b);
+          sf_p0_req_sla <= line_sla($urandom % LINES);
+          n_bia_req++;
+        end
+      end
+      if (gen_on && !mem_p0_req_valid && chance(1)) begin
+        automatic int b = $urandom % 32;
+        if (!berr_pending[b]) begin
+          mem_p0_req_valid <= 1;
+          mem_p0_req_slot  <= 5'(b);
+          mem_p0_req_sla   <= line_sla($urandom % LINES);
+          n_berr_req++;
+        end
+      end
+      if (gen_on && !ras_p0_req_valid && chance(2)) begin
+        ras_p0_req_valid <= 1;
+        ras_p0_req_set   <= SET_W'($urandom);
+      end
+
+      // Due answers, one per port per cycle
+      begin
+        bit used[10];
+        for (int k = 0; k < 10; k++) used[k] = 0;
+        for (int i = 0; i < sched.size(); i++) begin
+          automatic ev_t e = sched[i];
+          if (e.due > cycle || used[e.kind]) continue;
+          used[e.kind] = 1;
+          case (e.kind)
+            K_SNP: begin
+              snp_trk_done_valid <= 1;
+              snp_trk_done_trk <= 6'(e.idx);
+              snp_trk_done_keep_vec <= e.vec;
+              snp_trk_done_unanswered <= e.vec;
+              snp_trk_done_owner_valid <= chance(20);
+              snp_trk_done_owner <= 5'($urandom % 8);
+              snp_trk_done_owner_dirty <= chance(50);
+              snp_trk_done_fwd <= e.flag;
+              snp_trk_done_dhome <= e.flag2;
+              snp_trk_done_pdirty <= chance(50);
+            end
+            K_DBUF: begin
+              if (dat_armed[e.idx]) begin
+                automatic bit inv = chance(10);
+                dbuf_trk_done_valid <= 1;
+                dbuf_trk_done_trk   <= 6'(e.idx);
+                dbuf_trk_done_inval <= inv;
+                if (dat_kind[e.idx] == 2'd1) t_inval[e.idx] = inv;
+                dat_armed[e.idx] = 0;
+              end
+            end
+            K_LRD: begin
+              lld_trk_rd_done_valid <= 1;
+              lld_trk_rd_done_trk <= 6'(e.idx);
+              lld_trk_rd_done_refetch <= e.flag;
+            end
+            K_LWR: begin
+              lld_wr_done_valid <= 1;
+              lld_wr_done_buf   <= 7'(e.idx);
+            end
+            K_MRD: begin
+              mem_trk_rd_done_valid <= 1;
+              mem_trk_rd_done_trk   <= 6'(e.idx);
+            end
+            K_MWR: begin
+              mem_trk_wr_done_valid <= 1;
+              mem_trk_wr_done_trk   <= 6'(e.idx);
+            end
+            K_AMO: begin
+              amo_trk_done_valid <= 1;
+              amo_trk_done_trk   <= 6'(e.idx);
+            end
+            K_SENT: begin
+              cmp_trk_sent_valid <= 1;
+              cmp_trk_sent_trk   <= 6'(e.idx);
+              if (t_ack_req[e.idx] && !t_ack_sent[e.idx]) begin
+                t_ack_sent[e.idx] = 1;
+                if (chance(loss_pct)) begin
+                  t_loss[e.idx] = 1;
+                  n_loss++;
+                end else add(2 + $urandom % 15, K_ACK, e.idx, 32'(t_gen[e.idx]));
+              end
+            end
+            K_ACK: begin
+              ing_rsp_valid <= 1;
+              ing_rsp_flit <= '0;
+              ing_rsp_flit[VH_RSP_OPC_LSB+:4] <= VH_RSP_COMP_ACK;
+              ing_rsp_flit[VH_RSP_SRC_LSB+:7] <= t_src[e.idx];
+              ing_rsp_flit[VH_RSP_HTID_LSB+:9] <= e.flag ? {1'b0, t_gen[e.idx] + 2'd1, 6'(e.idx)} :
+                  {1'b0, e.vec[1:0], 6'(e.idx)};
+            end
+            K_RDD: begin
+              mem_trk_rd_dirty_valid <= 1;
+              mem_trk_rd_dirty_trk   <= 6'(e.idx);
+              if (t_hdr[e.idx] == VH_ST_UC) t_rd_dirty[e.idx] = 1;
+            end
+            default: ;
+          endcase
+          sched.delete(i);
+          i--;
+        end
+      end
+
+      // Stray CompAck for a tracker with the wrong generation
+      if (gen_on && chance(1)) begin
+        automatic int t = $urandom % N;
+        if (!t_busy[t]) begin
+          add(1, K_ACK, t, 0, 1);
+          n_stray_inj++;
+        end
+      end
+
+      // Mirror of the lookup pipeline
+      p4_op <= p3_op;
+      p4_look <= p3_look;
+      p4_sst <= sf_p3_state;
+      p4_sown <= sf_p3_owner;
+      p4_ssh <= sf_p3_sharers;
+      p4_ld <= llt_p3_dirty;
+      p3_op <= p2_op;
+      pin_sf_p3 <= dir_p2_pin_sf;
+      pin_llt_p3 <= dir_p2_pin_llt;
+      begin
+        op_t o;
+        o = '{default: 0};
+        o.valid = dir_p1_valid;
+        o.kind = dir_p1_kind;
+        o.sla = dir_p1_sla;
+        o.idx = dut.u_p0.p1_idx;
+        if (gen_on && dir_p1_kind != VH_OPK_INIT && dir_p1_kind != VH_OPK_SCRUB) begin
+          o.sf_replay = chance(2);
+          o.llt_replay = chance(2);
+          o.bi_hit = chance(1);
+          o.wq_full = chance(4);
+          o.lld_busy = chance(4);
+          if (o.sf_replay || o.llt_replay || o.bi_hit) n_replay_inj++;
+        end
+        o.excl_ok = chance(50);
+        p2_op <= o;
+      end
+    end
+  end
+
+  // Optional trace of the tracker ports
+  bit trace;
+  initial trace = $test$plusargs("trace");
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (arb_trk_alloc_valid)
+        $display(
+            "%0d alloc %0d opc %0h src %0d sla %h",
+            cycle,
+            arb_trk_alloc_idx,
+            arb_trk_alloc_flit[4:0],
+            arb_trk_alloc_flit[11:5],
+            arb_trk_alloc_flit[80:44]
+        );
+      if (dir_p1_valid && dir_p1_kind != VH_OPK_INIT)
+        $display("%0d P1 kind %0d idx %0d sla %h", cycle, dir_p1_kind, dut.u_p0.p1_idx, dir_p1_sla);
+      if (dir_p4_valid && dir_p4_kind != VH_OPK_INIT)
+        $display(
+            "%0d P4 sf %0d llt %0d snp %0b lrd %0b lwr %0b wq %0b mrd %0b",
+            cycle,
+            dir_p4_sf_op,
+            dir_p4_llt_op,
+            dir_p4_snp_valid,
+            dir_p4_lld_rd_valid,
+            dir_p4_lld_wr_valid,
+            dir_p4_wq_valid,
+            dir_p4_mem_rd_valid
+        );
+      if (trk_cmp_rsp_valid && cmp_trk_rsp_ready)
+        $display(
+            "%0d rsp opc %0d htid %h tgt %0d",
+            cycle,
+            trk_cmp_rsp_opc,
+            trk_cmp_rsp_htid,
+            trk_cmp_rsp_tgt
+        );
+      if (trk_cmp_hdr_valid)
+        $display("%0d hdr trk %0d resp %0d", cycle, trk_cmp_hdr_trk, trk_cmp_hdr_resp);
+      if (trk_arb_free_valid) $display("%0d free %0d", cycle, trk_arb_free_idx);
+      if (lld_trk_rd_done_valid) $display("%0d lld rd done %0d", cycle, lld_trk_rd_done_trk);
+      if (cmp_trk_sent_valid) $display("%0d sent %0d", cycle, cmp_trk_sent_trk);
+      if (ing_rsp_valid) $display("%0d ack htid %h", cycle, ing_rsp_flit[34:26]);
+      if (trk_ev_valid) $display("%0d event %0d info %h", cycle, trk_ev_class, trk_ev_info);
+    end
+  end
+
+  // Requests wait here until a tracker is free; the clocked block drives one per cycle
+  typedef struct {
+    bit        idle;
+    bit [4:0]  opc;
+    bit [6:0]  src;
+    bit [36:0] sla;
+    bit [2:0]  size;
+  } req_t;
+  req_t req_q[$];
+
+  function automatic void alloc_req(input bit [4:0] opc, input bit [6:0] src, input bit [36:0] sla,
+                                    input bit [2:0] size, input bit idle = 0);
+    req_t r;
+    r.idle = idle;
+    r.opc  = opc;
+    r.src  = src;
+    r.sla  = sla;
+    r.size = size;
+    req_q.push_back(r);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) arb_trk_alloc_valid <= 0;
+    else begin
+      arb_trk_alloc_valid <= 0;
+      if (req_q.size() > 0 && (req_q[0].idle || free_pool.size() > 0)) begin
+        automatic req_t r = req_q.pop_front();
+        if (!r.idle) begin
+          automatic int t = free_pool.pop_front();
+          t_busy[t] = 1;
+          t_opc[t] = r.opc;
+          t_src[t] = r.src;
+          t_sla[t] = r.sla;
+          t_ack_req[t] = needs_ack(r.opc);
+          t_ack_sent[t] = 0;
+          t_loss[t] = 0;
+          t_tmo[t] = 0;
+          t_rsp[t] = 0;
+          t_cdat[t] = 0;
+          t_hdr[t] = 0;
+          t_rd_dirty[t] = 0;
+          t_inval[t] = 0;
+          t_wrloss[t] = 0;
+          t_npass[t] = 0;
+          t_overtaken[t] = 0;
+          snp_lost[t] = 0;
+          line_q[r.sla].push_back(t);
+          arb_trk_alloc_valid <= 1;
+          arb_trk_alloc_idx <= 6'(t);
+          arb_trk_alloc_flit <= make_flit(
+              r.opc,
+              r.src,
+              r.sla,
+              r.size,
+              (r.size < 6) ? 6'(($urandom % 64) & ~((1 << r.size) - 1)) : 6'd0
+          );
+          n_alloc++;
+        end
+      end
+    end
+  end
+
+  task automatic drain(input int limit);
+    int w = 0;
+    while (w < limit) begin
+      bit any = 0;
+      for (int t = 0; t < N; t++) any |= t_busy[t];
+      if (!any && req_q.size() == 0 && dut.ent_live == 64'd0) break;
+      @(posedge clk);
+      w++;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int t = 0; t < N; t++) free_pool.push_back(t);
+    repeat (3) @(posedge clk);
+    rst_n = 1;
+    wait (dir_init_done);
+    repeat (2) @(posedge clk);
+
+    // Unloaded read that hits the LLC: pass issue the cycle after allocation
+    llc_v[1][0]   = 1;
+    llc_tag[1][0] = line_sla(1);
+    llc_d[1][0]   = 0;
+    alloc_req(VH_REQ_RD_SHARED, 7'd3, line_sla(1), 3'd6);
+    drain(500);
+    if (lat_first != 1) fail($sformatf("bypass took %0d cycles from allocation to P1", lat_first));
+    directed = 0;
+
+    // Atomic chain on one LLC line without sharers
+    chain_mode = 1;
+    chain_line = line_sla(5);
+    llc_v[1][1] = 1;
+    llc_tag[1][1] = line_sla(5);
+    for (int i = 0; i < 16; i++) alloc_req(5'(VH_REQ_ATOM_ADD + i % 7), 7'(i), line_sla(5), 3'd3);
+    drain(5000);
+    chain_mode = 0;
+    $display("atomic chain: %0d steps, longest step %0d cycles", chain_steps, max_step);
+
+    // Random traffic with losses, replays and side passes
+    gen_on   = 1;
+    loss_pct = 2;
+    for (int i = 0; i < 3000; i++) begin
+      bit [4:0] opc;
+      bit [6:0] src;
+      bit [2:0] size;
+      pick_req(opc, src, size);
+      alloc_req(opc, src, line_sla($urandom % LINES), size);
+      if (chance(40)) alloc_req(0, 0, 0, 0, 1);
+    end
+    while (req_q.size() > 0) @(posedge clk);
+    gen_on = 0;
+    drain(40000);
+    if (n_alloc != n_free) fail($sformatf("%0d allocations, %0d frees", n_alloc, n_free));
+    if (n_stray_ev != n_stray_inj)
+      fail($sformatf("%0d stray acks injected, %0d logged", n_stray_inj, n_stray_ev));
+
+    // Reset in the middle of traffic, then traffic again
+    gen_on = 1;
+    for (int i = 0; i < 300; i++) begin
+      bit [4:0] opc;
+      bit [6:0] src;
+      bit [2:0] size;
+      pick_req(opc, src, size);
+      alloc_req(opc, src, line_sla($urandom % LINES), size);
+    end
+    repeat (150) @(posedge clk);
+    gen_on = 0;
+    #1 rst_n = 0;
+    model_reset();
+    repeat (4) @(posedge clk);
+    if (dir_init_done || trk_arb_free_valid || trk_cmp_rsp_valid || trk_cmp_dat_valid ||
+        dir_p4_valid || trk_dbuf_arm_valid || dut.ent_live != 64'd0)
+      fail("outputs active in reset");
+    #1 rst_n = 1;
+    while (!dir_init_done) begin
+      @(posedge clk);
+      if (trk_arb_free_valid || trk_cmp_rsp_valid || (dir_p1_valid && dir_p1_kind != VH_OPK_INIT))
+        fail("activity before the arrays are initialized");
+    end
+    n_alloc = 0;
+    n_free = 0;
+    n_stray_inj = 0;
+    n_stray_ev = 0;
+    n_bia_req = 0;
+    n_bia_done = 0;
+    n_berr_req = 0;
+    n_berr_done = 0;
+    gen_on = 1;
+    for (int i = 0; i < 500; i++) begin
+      bit [4:0] opc;
+      bit [6:0] src;
+      bit [2:0] size;
+      pick_req(opc, src, size);
+      alloc_req(opc, src, line_sla($urandom % LINES), size);
+    end
+    while (req_q.size() > 0) @(posedge clk);
+    gen_on = 0;
+    drain(40000);
+
+    // Final checks
+    for (int t = 0; t < N; t++) begin
+      if (t_busy[t]) fail($sformatf("tracker %0d never freed (op %0h)", t, t_opc[t]));
+    end
+    if (dut.ent_live != 64'd0) fail("live trackers after drain");
+    if (n_alloc != n_free) fail($sformatf("%0d allocations, %0d frees", n_alloc, n_free));
+    if (n_stray_ev != n_stray_inj)
+      fail($sformatf("%0d stray acks injected, %0d logged", n_stray_inj, n_stray_ev));
+    if (n_bia_done != n_bia_req) fail($sformatf("BI passes %0d of %0d", n_bia_done, n_bia_req));
+    if (n_berr_done != n_berr_req)
+      fail($sformatf("restore passes %0d of %0d", n_berr_done, n_berr_req));
+    if (n_tmo_ev == 0) fail("no timeout seen");
+    if (n_victim_wb == 0) fail("no dirty victim seen");
+    $display("allocs %0d passes %0d pin checks %0d losses %0d timeouts %0d strays %0d replays %0d",
+             n_alloc, n_pass, n_pin_checks, n_loss, n_tmo_ev, n_stray_ev, n_replay_inj);
+    $display("victim writes %0d, back-invalidation passes %0d, restore passes %0d", n_victim_wb,
+             n_bia_done, n_berr_done);
+    if (n_bia_req == 0 || n_berr_req == 0) fail("no side passes requested");
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "tb_trk");
+    end
+    $finish;
+  end
+
+  initial begin
+    #20000000;
+    $display("TEST FAILED: watchdog");
+    $fatal(1, "tb_trk watchdog");
+  end
+
+endmodule

@@ -1,0 +1,240 @@
+// Tracker checks: line ownership, chains, set interlock, pins, handshakes and lifetime
+module vh_trk_chk #(
+    parameter SET_W = 10,
+    parameter MAX_LIFE = 4000000
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire       arb_trk_alloc_valid,
+    input wire [5:0] arb_trk_alloc_idx,
+    input wire       trk_arb_free_valid,
+    input wire [5:0] trk_arb_free_idx,
+
+    input wire [     63:0] ent_live,
+    input wire [     63:0] ent_owned,
+    input wire [64*37-1:0] ent_sla_flat,
+    input wire [     63:0] cam_wait,
+    input wire [     36:0] alloc_sla,
+    input wire             alloc_match,
+    input wire             wake_valid,
+    input wire [      5:0] wake_idx,
+    input wire             leave_valid,
+    input wire [      5:0] leave_idx,
+
+    input wire        dir_p1_valid,
+    input wire [36:0] dir_p1_sla,
+    input wire        p2_valid,
+    input wire [36:0] p2_sla,
+    input wire        p3_valid,
+    input wire [36:0] p3_sla,
+    input wire        p4_valid,
+    input wire [36:0] p4_sla,
+
+    input wire        d_write,
+    input wire [ 1:0] d_sf_op,
+    input wire [ 1:0] d_llt_op,
+    input wire [ 3:0] sf_p3_way,
+    input wire [ 3:0] llt_p3_way,
+    input wire [15:0] dir_p2_pin_sf,
+    input wire [15:0] dir_p2_pin_llt,
+
+    input wire       dir_p4_valid,
+    input wire       dir_p4_snp_valid,
+    input wire       dir_p4_lld_rd_valid,
+    input wire       dir_p4_lld_wr_valid,
+    input wire       dir_p4_wq_valid,
+    input wire       dir_p4_mem_rd_valid,
+    input wire [1:0] dir_p4_sf_op,
+    input wire [1:0] dir_p4_llt_op,
+
+    input wire       trk_cmp_rsp_valid,
+    input wire       cmp_trk_rsp_ready,
+    input wire [3:0] trk_cmp_rsp_opc,
+    input wire [8:0] trk_cmp_rsp_htid,
+    input wire       trk_cmp_dat_valid,
+    input wire       cmp_trk_dat_ready,
+    input wire [5:0] trk_cmp_dat_trk,
+    input wire       dir_init_done
+);
+
+  localparam N = 64;
+  localparam [1:0] AOP_ALLOC = 2'd2;
+
+  // One owner per line, chain order and lifetime. Ownership is checked when an entry becomes
+  // owner, at allocation without an older match or when its predecessor hands the line on.
+  reg     [31:0] cycle;
+  reg     [31:0] stamp                                                              [0:N-1];
+  reg     [23:0] life                                                               [0:N-1];
+  reg            two_owners;
+  reg            bad_chain;
+  reg            too_old;
+  wire           new_owner = (arb_trk_alloc_valid && !alloc_match) || wake_valid;
+  wire    [ 5:0] owner_idx = wake_valid ? wake_idx : arb_trk_alloc_idx;
+  wire    [36:0] owner_sla = wake_valid ? ent_sla_flat[wake_idx*37+:37] : alloc_sla;
+  integer        i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 32'd0;
+      for (i = 0; i < N; i = i + 1) begin
+        stamp[i] <= 32'd0;
+        life[i]  <= 24'd0;
+      end
+    end else begin
+      cycle <= cycle + 1;
+      for (i = 0; i < N; i = i + 1) life[i] <= ent_live[i] ? life[i] + 1 : 24'd0;
+      if (arb_trk_alloc_valid) stamp[arb_trk_alloc_idx] <= cycle;
+    end
+  end
+
+  always @* begin
+    two_owners = 1'b0;
+    bad_chain  = 1'b0;
+    too_old    = 1'b0;
+    for (i = 0; i < N; i = i + 1) begin
+      if (life[i] > MAX_LIFE) too_old = 1'b1;
+      if (new_owner && ent_owned[i] && !cam_wait[i] && (i[5:0] != owner_idx) &&
+          !(leave_valid && (leave_idx == i[5:0])) && (ent_sla_flat[i*37+:37] == owner_sla))
+        two_owners = 1'b1;
+      if (wake_valid && ent_owned[i] && cam_wait[i] && (i[5:0] != wake_idx) &&
+          (ent_sla_flat[i*37+:37] == owner_sla) && (stamp[i] < stamp[wake_idx]))
+        bad_chain = 1'b1;
+    end
+  end
+
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_owners);
+
+  a_chain_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_chain);
+
+  a_wake_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wake_valid |-> (ent_owned[wake_idx] && cam_wait[wake_idx]));
+
+  // Only the owner of a line hands it on
+  a_leave_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leave_valid |-> (ent_owned[leave_idx] && !cam_wait[leave_idx]));
+
+  a_entry_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) !too_old);
+
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_trk_alloc_valid |-> !ent_live[arb_trk_alloc_idx]);
+
+  a_alloc_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_trk_alloc_valid |-> dir_init_done);
+
+  a_free_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_arb_free_valid |-> !ent_live[trk_arb_free_idx]);
+
+  // Set interlock: the ops in P1 to P4 touch four different sets
+  wire [SET_W-1:0] s1 = dir_p1_sla[SET_W-1:0];
+  wire [SET_W-1:0] s2 = p2_sla[SET_W-1:0];
+  wire [SET_W-1:0] s3 = p3_sla[SET_W-1:0];
+  wire [SET_W-1:0] s4 = p4_sla[SET_W-1:0];
+  wire same_set = (dir_p1_valid && p2_valid && (s1 == s2)) ||
+      (dir_p1_valid && p3_valid && (s1 == s3)) || (dir_p1_valid && p4_valid && (s1 == s4)) ||
+      (p2_valid && p3_valid && (s2 == s3)) || (p2_valid && p4_valid && (s2 == s4)) ||
+      (p3_valid && p4_valid && (s3 == s4));
+
+  a_set_interlock :
+  assert property (@(posedge clk) disable iff (!rst_n) !same_set);
+
+  // A pinned way is never the victim of an allocation
+  reg [15:0] pin_sf_p3;
+  reg [15:0] pin_llt_p3;
+  always @(posedge clk) begin
+    pin_sf_p3  <= dir_p2_pin_sf;
+    pin_llt_p3 <= dir_p2_pin_llt;
+  end
+
+  a_sf_pin_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d_write && (d_sf_op == AOP_ALLOC)) |-> !pin_sf_p3[sf_p3_way]);
+
+  a_llt_pin_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d_write && (d_llt_op == AOP_ALLOC)) |-> !pin_llt_p3[llt_p3_way]);
+
+  // P4 commands only with a written op
+  a_p4_cmd_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dir_p4_snp_valid || dir_p4_lld_rd_valid || dir_p4_lld_wr_valid || dir_p4_wq_valid ||
+       dir_p4_mem_rd_valid || (dir_p4_sf_op != 2'd0) || (dir_p4_llt_op != 2'd0))
+      |-> dir_p4_valid);
+
+  // Completion handshakes hold until taken
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_cmp_rsp_valid && !cmp_trk_rsp_ready) |=>
+      (trk_cmp_rsp_valid && $stable(
+      trk_cmp_rsp_opc
+  ) && $stable(
+      trk_cmp_rsp_htid
+  )));
+
+  a_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_cmp_dat_valid && !cmp_trk_dat_ready) |=>
+      (trk_cmp_dat_valid && $stable(
+      trk_cmp_dat_trk
+  )));
+
+endmodule
+
+bind vh_trk vh_trk_chk #(
+    .SET_W(SET_W)
+) u_vh_trk_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .arb_trk_alloc_valid(arb_trk_alloc_valid),
+    .arb_trk_alloc_idx(arb_trk_alloc_idx),
+    .trk_arb_free_valid(trk_arb_free_valid),
+    .trk_arb_free_idx(trk_arb_free_idx),
+    .ent_live(ent_live),
+    .ent_owned(ent_owned),
+    .ent_sla_flat(ent_sla_flat),
+    .cam_wait(cam_wait),
+    .alloc_sla(alloc_sla),
+    .alloc_match(alloc_match),
+    .wake_valid(wake_valid),
+    .wake_idx(wake_idx),
+    .leave_valid(leave_valid),
+    .leave_idx(leave_idx),
+    .dir_p1_valid(dir_p1_valid),
+    .dir_p1_sla(dir_p1_sla),
+    .p2_valid(p2_valid),
+    .p2_sla(p2_sla),
+    .p3_valid(p3_valid),
+    .p3_sla(p3_sla),
+    .p4_valid(p4_valid),
+    .p4_sla(p4_sla),
+    .d_write(d_write),
+    .d_sf_op(d_sf_op),
+    .d_llt_op(d_llt_op),
+    .sf_p3_way(sf_p3_way),
+    .llt_p3_way(llt_p3_way),
+    .dir_p2_pin_sf(dir_p2_pin_sf),
+    .dir_p2_pin_llt(dir_p2_pin_llt),
+    .dir_p4_valid(dir_p4_valid),
+    .dir_p4_snp_valid(dir_p4_snp_valid),
+    .dir_p4_lld_rd_valid(dir_p4_lld_rd_valid),
+    .dir_p4_lld_wr_valid(dir_p4_lld_wr_valid),
+    .dir_p4_wq_valid(dir_p4_wq_valid),
+    .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
+    .dir_p4_sf_op(dir_p4_sf_op),
+    .dir_p4_llt_op(dir_p4_llt_op),
+    .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
+    .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
+    .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
+    .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
+    .trk_cmp_dat_valid(trk_cmp_dat_valid),
+    .cmp_trk_dat_ready(cmp_trk_dat_ready),
+    .trk_cmp_dat_trk(trk_cmp_dat_trk),
+    .dir_init_done(dir_init_done)
+);

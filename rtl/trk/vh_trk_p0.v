@@ -1,0 +1,300 @@
+// Directory pipeline issue stage and the op registers of P1 to P4.
+// One op enters P1 per cycle, chosen from the init engine, back-invalidation and B-error
+// restore passes, tracker passes, the new-request bypass and scrub passes. An op is held
+// while an op to its set is in P1 to P4. Side ops replayed at P3 are kept here and retried,
+// because their requesters drop a request once it is granted.
+module vh_trk_p0 #(
+    parameter SET_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // tracker passes
+    input wire [     63:0] ent_ready,
+    input wire [64*37-1:0] ent_sla_flat,
+    input wire [ 64*7-1:0] ent_src_flat,
+
+    // new request bypass
+    input wire        byp_valid,
+    input wire [ 5:0] byp_idx,
+    input wire [36:0] byp_sla,
+    input wire [ 6:0] byp_src,
+
+    // side passes
+    input  wire             sf_p0_req_valid,
+    input  wire [      2:0] sf_p0_req_bi,
+    input  wire [     36:0] sf_p0_req_sla,
+    input  wire             ras_p0_req_valid,
+    input  wire [SET_W-1:0] ras_p0_req_set,
+    input  wire             mem_p0_req_valid,
+    input  wire [      4:0] mem_p0_req_slot,
+    input  wire [     36:0] mem_p0_req_sla,
+    output wire             trk_sf_p0_gnt,
+    output wire             trk_ras_p0_gnt,
+    output wire             trk_mem_p0_gnt,
+
+    // decision outcome for the op in P3
+    input wire p3_replay,
+
+    output wire       issue_valid,
+    output wire [5:0] issue_idx,
+    output wire       byp_take,
+
+    output reg        dir_p1_valid,
+    output reg [ 2:0] dir_p1_kind,
+    output reg [36:0] dir_p1_sla,
+    output reg [ 6:0] dir_p1_src,
+    output reg [ 5:0] p1_idx,
+    output reg        p2_valid,
+    output reg [ 2:0] p2_kind,
+    output reg [ 5:0] p2_idx,
+    output reg [36:0] p2_sla,
+    output reg        p3_valid,
+    output reg [ 2:0] p3_kind,
+    output reg [ 5:0] p3_idx,
+    output reg [36:0] p3_sla,
+    output reg        p4_valid,
+    output reg [ 2:0] p4_kind,
+    output reg [36:0] p4_sla,
+    output reg        dir_init_done
+);
+
+  // The shared include files define names for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = 64;
+  localparam [SET_W-1:0] SET_LAST = {SET_W{1'b1}};
+  localparam [2:0] SIDE_BACKOFF = 3'd7;
+  localparam [5:0] SCRUB_URGENT = 6'd63;
+
+  // Set interlock
+  wire [SET_W-1:0] p1_set = dir_p1_sla[SET_W-1:0];
+  wire [SET_W-1:0] p2_set = p2_sla[SET_W-1:0];
+  wire [SET_W-1:0] p3_set = p3_sla[SET_W-1:0];
+  wire [SET_W-1:0] p4_set = p4_sla[SET_W-1:0];
+
+  function busy_set;
+    input [SET_W-1:0] set;
+    begin
+      busy_set = (dir_p1_valid && (p1_set == set)) || (p2_valid && (p2_set == set)) ||
+          (p3_valid && (p3_set == set)) || (p4_valid && (p4_set == set));
+    end
+  endfunction
+
+  reg [N-1:0] ent_open;
+  integer i;
+  always @* begin
+    for (i = 0; i < N; i = i + 1)
+    ent_open[i] = ent_ready[i] && !busy_set(ent_sla_flat[i*37+:SET_W]);
+  end
+
+  // Held side passes
+  reg bia_out;
+  reg bia_held;
+  reg [2:0] bia_bi;
+  reg [36:0] bia_sla;
+  reg [2:0] bia_wait;
+  reg berr_out;
+  reg berr_held;
+  reg [4:0] berr_slot;
+  reg [36:0] berr_sla;
+  reg [2:0] berr_wait;
+  reg [5:0] scrub_age;
+  reg [SET_W-1:0] init_set;
+  reg init_run;
+
+  wire bia_go = bia_held && (bia_wait == 3'd0) && !busy_set(bia_sla[SET_W-1:0]);
+  wire berr_go = berr_held && (berr_wait == 3'd0) && !busy_set(berr_sla[SET_W-1:0]);
+  wire sf_go = sf_p0_req_valid && !bia_out && !busy_set(sf_p0_req_sla[SET_W-1:0]);
+  wire mem_go = mem_p0_req_valid && !berr_out && !busy_set(mem_p0_req_sla[SET_W-1:0]);
+  wire scrub_go = ras_p0_req_valid && !busy_set(ras_p0_req_set);
+  wire byp_go = byp_valid && !busy_set(byp_sla[SET_W-1:0]);
+
+  wire [N-1:0] pool_gnt;
+  wire [5:0] pool_idx;
+  wire pool_any;
+
+  // Choice, highest first
+  wire sel_init = init_run;
+  wire sel_bia = !sel_init && dir_init_done && bia_go;
+  wire sel_berr = !sel_init && dir_init_done && !bia_go && berr_go;
+  wire side_any = bia_go || berr_go;
+  wire sel_sf = dir_init_done && !side_any && sf_go;
+  wire sel_mem = dir_init_done && !side_any && !sf_go && mem_go;
+  wire side_req = side_any || sf_go || mem_go;
+  wire scrub_urgent = scrub_go && (scrub_age == SCRUB_URGENT);
+  wire sel_scrub_hi = dir_init_done && !side_req && scrub_urgent;
+  wire sel_pool = dir_init_done && !side_req && !scrub_urgent && pool_any;
+  wire sel_byp = dir_init_done && !side_req && !scrub_urgent && !pool_any && byp_go;
+  wire sel_scrub = sel_scrub_hi ||
+      (dir_init_done && !side_req && !scrub_urgent && !pool_any && !byp_go && scrub_go);
+
+  vh_rr_arb #(
+      .N(N)
+  ) u_pool_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(ent_open),
+      .arb_take(sel_pool),
+      .arb_gnt(pool_gnt),
+      .arb_gnt_idx(pool_idx),
+      .arb_any(pool_any)
+  );
+
+  assign issue_valid = sel_pool;
+  assign issue_idx = pool_idx;
+  assign byp_take = sel_byp;
+  assign trk_sf_p0_gnt = sel_sf;
+  assign trk_mem_p0_gnt = sel_mem;
+  assign trk_ras_p0_gnt = sel_scrub;
+
+  reg        sel_valid;
+  reg [ 2:0] sel_kind;
+  reg [ 5:0] sel_idx;
+  reg [36:0] sel_sla;
+  reg [ 6:0] sel_src;
+  always @* begin
+    sel_valid = 1'b1;
+    sel_kind  = VH_OPK_REQ;
+    sel_idx   = 6'd0;
+    sel_sla   = 37'd0;
+    sel_src   = 7'd0;
+    if (sel_init) begin
+      sel_kind = VH_OPK_INIT;
+      sel_sla[SET_W-1:0] = init_set;
+    end else if (sel_bia) begin
+      sel_kind = VH_OPK_BIA;
+      sel_idx  = {3'd0, bia_bi};
+      sel_sla  = bia_sla;
+    end else if (sel_berr) begin
+      sel_kind = VH_OPK_BERR;
+      sel_idx  = {1'b0, berr_slot};
+      sel_sla  = berr_sla;
+    end else if (sel_sf) begin
+      sel_kind = VH_OPK_BIA;
+      sel_idx  = {3'd0, sf_p0_req_bi};
+      sel_sla  = sf_p0_req_sla;
+    end else if (sel_mem) begin
+      sel_kind = VH_OPK_BERR;
+      sel_idx  = {1'b0, mem_p0_req_slot};
+      sel_sla  = mem_p0_req_sla;
+    end else if (sel_pool) begin
+      sel_idx = pool_idx;
+      sel_sla = ent_sla_flat[pool_idx*37+:37];
+      sel_src = ent_src_flat[pool_idx*7+:7];
+    end else if (sel_byp) begin
+      sel_idx = byp_idx;
+      sel_sla = byp_sla;
+      sel_src = byp_src;
+    end else if (sel_scrub) begin
+      sel_kind = VH_OPK_SCRUB;
+      sel_sla[SET_W-1:0] = ras_p0_req_set;
+    end else begin
+      sel_valid = 1'b0;
+    end
+  end
+
+  // Op registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_p1_valid <= 1'b0;
+      p2_valid <= 1'b0;
+      p3_valid <= 1'b0;
+      p4_valid <= 1'b0;
+    end else begin
+      dir_p1_valid <= sel_valid;
+      p2_valid <= dir_p1_valid;
+      p3_valid <= p2_valid;
+      p4_valid <= p3_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    dir_p1_kind <= sel_kind;
+    dir_p1_sla <= sel_sla;
+    dir_p1_src <= sel_src;
+    p1_idx <= sel_idx;
+    p2_kind <= dir_p1_kind;
+    p2_idx <= p1_idx;
+    p2_sla <= dir_p1_sla;
+    p3_kind <= p2_kind;
+    p3_idx <= p2_idx;
+    p3_sla <= p2_sla;
+    p4_kind <= p3_kind;
+    p4_sla <= p3_sla;
+  end
+
+  // Init engine writes every set once after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_run <= 1'b1;
+      init_set <= {SET_W{1'b0}};
+      dir_init_done <= 1'b0;
+    end else begin
+      if (init_run) begin
+        init_set <= init_set + 1'b1;
+        if (init_set == SET_LAST) init_run <= 1'b0;
+      end
+      if (p4_valid && (p4_kind == VH_OPK_INIT) && (p4_sla[SET_W-1:0] == SET_LAST))
+        dir_init_done <= 1'b1;
+    end
+  end
+
+  // Side passes: one of each kind in flight, a replay is kept and retried after a pause
+  wire p3_bia = p3_valid && (p3_kind == VH_OPK_BIA);
+  wire p3_berr = p3_valid && (p3_kind == VH_OPK_BERR);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bia_out   <= 1'b0;
+      bia_held  <= 1'b0;
+      bia_wait  <= 3'd0;
+      berr_out  <= 1'b0;
+      berr_held <= 1'b0;
+      berr_wait <= 3'd0;
+      scrub_age <= 6'd0;
+    end else begin
+      if (sel_sf) bia_out <= 1'b1;
+      if (sel_bia) bia_held <= 1'b0;
+      if (bia_wait != 3'd0) bia_wait <= bia_wait - 1'b1;
+      if (p3_bia) begin
+        if (p3_replay) begin
+          bia_held <= 1'b1;
+          bia_wait <= SIDE_BACKOFF;
+        end else begin
+          bia_out <= 1'b0;
+        end
+      end
+
+      if (sel_mem) berr_out <= 1'b1;
+      if (sel_berr) berr_held <= 1'b0;
+      if (berr_wait != 3'd0) berr_wait <= berr_wait - 1'b1;
+      if (p3_berr) begin
+        if (p3_replay) begin
+          berr_held <= 1'b1;
+          berr_wait <= SIDE_BACKOFF;
+        end else begin
+          berr_out <= 1'b0;
+        end
+      end
+
+      if (!ras_p0_req_valid || sel_scrub) scrub_age <= 6'd0;
+      else if (scrub_age != SCRUB_URGENT) scrub_age <= scrub_age + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p3_bia && p3_replay) begin
+      bia_bi  <= p3_idx[2:0];
+      bia_sla <= p3_sla;
+    end
+    if (p3_berr && p3_replay) begin
+      berr_slot <= p3_idx[4:0];
+      berr_sla  <= p3_sla;
+    end
+  end
+
+  wire unused_ok = &{1'b0, pool_gnt, 1'b0};
+
+endmodule

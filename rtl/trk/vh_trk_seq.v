@@ -1,0 +1,1003 @@
+// Tracker entries: request fields, waits, timeouts and everything a tracker sends by itself.
+// An entry records which answers it still waits for and whether it needs another pass. The
+// directory decision sets both at the end of P3, and answers from the other units clear
+// them. An entry frees once it needs no pass, waits for nothing and has nothing left to send.
+module vh_trk_seq #(
+    parameter SET_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // allocation
+    input wire        alloc_valid,
+    input wire [ 5:0] alloc_idx,
+    input wire [ 4:0] alloc_opc,
+    input wire [ 6:0] alloc_src,
+    input wire [ 7:0] alloc_txnid,
+    input wire [ 2:0] alloc_size,
+    input wire [47:0] alloc_addr,
+    input wire        alloc_byp,
+    input wire [63:0] cam_wait,
+    input wire        wake_valid,
+    input wire [ 5:0] wake_idx,
+
+    // issue from the pool
+    input wire       issue_valid,
+    input wire [5:0] issue_idx,
+
+    output wire [     63:0] ent_ready,
+    output wire [     63:0] ent_live,
+    output wire [     63:0] ent_owned,
+    output wire [64*37-1:0] ent_sla_flat,
+    output wire [ 64*7-1:0] ent_src_flat,
+
+    // view of one entry for the op in P2
+    input  wire [ 5:0] view_idx,
+    output wire [ 4:0] v_opc,
+    output wire [ 6:0] v_src,
+    output wire [ 7:0] v_txnid,
+    output wire [47:0] v_addr,
+    output wire [ 1:0] v_gen,
+    output wire [ 1:0] v_step,
+    output wire        v_m_fwd,
+    output wire        v_m_ru,
+    output wire [ 4:0] v_snp_tgt,
+    output wire [31:0] v_keep,
+    output wire        v_own_v,
+    output wire [ 4:0] v_own,
+    output wire        v_own_d,
+    output wire        v_fwd,
+    output wire        v_dhome,
+    output wire        v_pdirty,
+    output wire        v_d_inval,
+    output wire        v_d_missing,
+    output wire        v_rd_missing,
+    output wire        v_rd_buf,
+    output wire        v_amo_wrote,
+    output wire [ 2:0] v_hdr_resp,
+    output wire [ 1:0] v_hdr_err,
+
+    // decision for the request op in P3
+    input wire       upd_valid,
+    input wire [5:0] upd_idx,
+    input wire       upd_replay,
+    input wire       upd_park,
+    input wire [1:0] u_step,
+    input wire       u_pass,
+    input wire       u_w_snp,
+    input wire       u_w_rd,
+    input wire       u_rd_mem,
+    input wire       u_rd_buf,
+    input wire       u_w_wr,
+    input wire       u_wr_mem,
+    input wire       u_w_ack,
+    input wire       u_w_sent,
+    input wire       u_amo,
+    input wire       u_cdat,
+    input wire       u_cdat_src,
+    input wire       u_cdat_poison,
+    input wire       u_rsp,
+    input wire       u_rsp_end,
+    input wire [3:0] u_rsp_opc,
+    input wire [2:0] u_rsp_resp,
+    input wire [1:0] u_rsp_err,
+    input wire       u_m_fwd,
+    input wire       u_m_ru,
+    input wire [4:0] u_snp_tgt,
+    input wire [1:0] u_pin_sf,
+    input wire [1:0] u_pin_llt,
+    input wire [3:0] sf_p3_way,
+    input wire [3:0] llt_p3_way,
+    input wire       d_arm_snp,
+    input wire       d_arm_wr,
+    input wire       d_hdr_valid,
+    input wire [2:0] d_hdr_resp,
+    input wire [1:0] d_hdr_err,
+
+    // pinned ways for the op in P1, registered into P2
+    input  wire             p1_valid,
+    input  wire [SET_W-1:0] p1_set,
+    output reg  [     15:0] dir_p2_pin_sf,
+    output reg  [     15:0] dir_p2_pin_llt,
+
+    // answers
+    input wire        ing_rsp_valid,
+    input wire [45:0] ing_rsp_flit,
+    input wire        snp_trk_done_valid,
+    input wire [ 5:0] snp_trk_done_trk,
+    input wire [31:0] snp_trk_done_keep_vec,
+    input wire        snp_trk_done_owner_valid,
+    input wire [ 4:0] snp_trk_done_owner,
+    input wire        snp_trk_done_owner_dirty,
+    input wire        snp_trk_done_fwd,
+    input wire        snp_trk_done_dhome,
+    input wire        snp_trk_done_pdirty,
+    input wire        dbuf_trk_done_valid,
+    input wire [ 5:0] dbuf_trk_done_trk,
+    input wire        dbuf_trk_done_inval,
+    input wire        lld_trk_rd_done_valid,
+    input wire [ 5:0] lld_trk_rd_done_trk,
+    input wire        lld_trk_rd_done_refetch,
+    input wire        lld_wr_done_valid,
+    input wire [ 6:0] lld_wr_done_buf,
+    input wire        mem_trk_rd_done_valid,
+    input wire [ 5:0] mem_trk_rd_done_trk,
+    input wire        mem_trk_wr_done_valid,
+    input wire [ 5:0] mem_trk_wr_done_trk,
+    input wire        mem_trk_wr_done_err,
+    input wire        mem_trk_rd_dirty_valid,
+    input wire [ 5:0] mem_trk_rd_dirty_trk,
+    input wire        amo_trk_done_valid,
+    input wire [ 5:0] amo_trk_done_trk,
+    input wire        amo_trk_done_wrote,
+    input wire        cmp_trk_sent_valid,
+    input wire [ 5:0] cmp_trk_sent_trk,
+    input wire        cmp_trk_rsp_ready,
+    input wire        cmp_trk_dat_ready,
+    input wire [15:0] cfg_tick_div,
+    input wire [ 3:0] cfg_timeout,
+
+    // free
+    output wire       leave_valid,
+    output wire [5:0] leave_idx,
+    output reg        trk_arb_free_valid,
+    output reg  [5:0] trk_arb_free_idx,
+
+    // sent by the tracker itself
+    output reg       trk_cmp_rsp_valid,
+    output reg [3:0] trk_cmp_rsp_opc,
+    output reg [6:0] trk_cmp_rsp_tgt,
+    output reg [7:0] trk_cmp_rsp_txnid,
+    output reg [8:0] trk_cmp_rsp_htid,
+    output reg [2:0] trk_cmp_rsp_resp,
+    output reg [1:0] trk_cmp_rsp_err,
+    output reg       trk_cmp_hdr_valid,
+    output reg [5:0] trk_cmp_hdr_trk,
+    output reg [6:0] trk_cmp_hdr_tgt,
+    output reg [7:0] trk_cmp_hdr_txnid,
+    output reg [8:0] trk_cmp_hdr_htid,
+    output reg [2:0] trk_cmp_hdr_resp,
+    output reg [1:0] trk_cmp_hdr_err,
+    output reg       trk_cmp_dat_valid,
+    output reg [5:0] trk_cmp_dat_trk,
+    output reg       trk_cmp_dat_src,
+    output reg       trk_cmp_dat_poison,
+    output reg       trk_dbuf_arm_valid,
+    output reg [5:0] trk_dbuf_arm_trk,
+    output reg [1:0] trk_dbuf_arm_gen,
+    output reg [1:0] trk_dbuf_arm_kind,
+    output reg       trk_dbuf_clr_valid,
+    output reg [5:0] trk_dbuf_clr_trk,
+    output reg       trk_amo_valid,
+    output reg [5:0] trk_amo_trk,
+    output reg [4:0] trk_amo_opc,
+    output reg [2:0] trk_amo_size,
+    output reg [5:0] trk_amo_offset,
+    output reg       trk_mem_detach_valid,
+    output reg [5:0] trk_mem_detach_trk,
+    output reg       trk_snp_abort_valid,
+    output reg [5:0] trk_snp_abort_trk,
+    output reg       trk_tick,
+
+    // events
+    output wire        ev_ack_stray,
+    output wire [ 6:0] ev_ack_node,
+    output wire [ 8:0] ev_ack_htid,
+    output wire        ev_tmo,
+    output wire [ 5:0] ev_tmo_idx,
+    output wire [47:0] ev_tmo_addr,
+    output wire [ 6:0] ev_tmo_node,
+    output reg  [ 6:0] trk_perf_busy
+);
+
+  // The shared include files define names for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = 64;
+  localparam [1:0] STEP_LOOKUP = 2'd0;
+  localparam [1:0] STEP_FINAL = 2'd2;
+  localparam [1:0] STEP_REFETCH = 2'd3;
+  localparam [1:0] PIN_SET = 2'd1;
+  localparam [1:0] PIN_CLEAR = 2'd2;
+  localparam [1:0] ARM_NONE = 2'd0;
+  localparam [1:0] ARM_WR_LINE = 2'd1;
+  localparam [1:0] ARM_WR_OPND = 2'd2;
+  localparam [1:0] ARM_SNP_LINE = 2'd3;
+  localparam [4:0] PARK_WAIT = 5'd31;
+
+  // Request fields
+  reg [4:0] e_opc[0:N-1];
+  reg [6:0] e_src[0:N-1];
+  reg [7:0] e_txnid[0:N-1];
+  reg [2:0] e_size[0:N-1];
+  reg [47:0] e_addr[0:N-1];
+
+  // Progress
+  reg [N-1:0] e_valid;
+  reg [1:0] e_gen[0:N-1];
+  reg [1:0] e_step[0:N-1];
+  reg [N-1:0] e_need_pass;
+  reg [N-1:0] e_in_pipe;
+  reg [N-1:0] e_released;
+  reg [4:0] e_backoff[0:N-1];
+  reg [1:0] e_rpcnt[0:N-1];
+
+  // Waits
+  reg [N-1:0] e_w_snp;
+  reg [N-1:0] e_dat_wait;
+  reg [N-1:0] e_w_rd;
+  reg [N-1:0] e_rd_mem;
+  reg [N-1:0] e_rd_buf;
+  reg [N-1:0] e_w_wr;
+  reg [N-1:0] e_wr_mem;
+  reg [N-1:0] e_w_ack;
+  reg [N-1:0] e_w_amo;
+  reg [N-1:0] e_w_sent;
+
+  // Pending sends
+  reg [N-1:0] e_amo_pend;
+  reg [N-1:0] e_cdat_pend;
+  reg [N-1:0] e_cdat_src;
+  reg [N-1:0] e_cdat_poison;
+  reg [N-1:0] e_rsp_pend;
+  reg [N-1:0] e_rsp_end;
+  reg [3:0] e_rsp_opc[0:N-1];
+  reg [2:0] e_rsp_resp[0:N-1];
+  reg [1:0] e_rsp_err[0:N-1];
+  reg [N-1:0] e_arm_req;
+  reg [1:0] e_arm_kind[0:N-1];
+  reg [N-1:0] e_hdr_rw;
+  reg [2:0] e_hdr_resp[0:N-1];
+  reg [1:0] e_hdr_err[0:N-1];
+
+  // Results kept for later passes
+  reg [N-1:0] e_m_fwd;
+  reg [N-1:0] e_m_ru;
+  reg [4:0] e_snp_tgt[0:N-1];
+  reg [31:0] e_keep[0:N-1];
+  reg [N-1:0] e_own_v;
+  reg [4:0] e_own[0:N-1];
+  reg [N-1:0] e_own_d;
+  reg [N-1:0] e_fwd;
+  reg [N-1:0] e_dhome;
+  reg [N-1:0] e_pdirty;
+  reg [N-1:0] e_d_inval;
+  reg [N-1:0] e_d_missing;
+  reg [N-1:0] e_rd_missing;
+  reg [N-1:0] e_amo_wrote;
+  reg [N-1:0] e_wr_err;
+
+  // Pins and timeout
+  reg [N-1:0] e_psf_v;
+  reg [3:0] e_psf_way[0:N-1];
+  reg [N-1:0] e_pllt_v;
+  reg [3:0] e_pllt_way[0:N-1];
+  reg [3:0] e_tmo_cnt[0:N-1];
+  reg [N-1:0] e_tmo_pend;
+
+  // Request class at allocation
+  wire alloc_wns = (alloc_opc == VH_REQ_WR_NOSNP_FULL) || (alloc_opc == VH_REQ_WR_NOSNP_PTL);
+  wire alloc_amo = (alloc_opc >= VH_REQ_ATOM_ADD) && (alloc_opc <= VH_REQ_ATOM_UMAX);
+
+  // CompAck match
+  wire ack_in = ing_rsp_valid && (ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_COMP_ACK);
+  wire [8:0] ack_htid = ing_rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+  wire [5:0] ack_idx = ack_htid[5:0];
+  wire        ack_hit = ack_in && !ack_htid[VH_HTID_BI_BIT] && e_valid[ack_idx] &&
+      (e_gen[ack_idx] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_w_ack[ack_idx];
+  assign ev_ack_stray = ack_in && !ack_hit;
+  assign ev_ack_node  = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
+  assign ev_ack_htid  = ack_htid;
+
+  // Tick prescaler
+  reg  [15:0] tick_cnt;
+  wire        tick_now = ({1'b0, tick_cnt} + 17'd1) >= {1'b0, cfg_tick_div};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_cnt <= 16'd0;
+      trk_tick <= 1'b0;
+    end else begin
+      tick_cnt <= tick_now ? 16'd0 : tick_cnt + 1'b1;
+      trk_tick <= tick_now;
+    end
+  end
+
+  // Entry terms
+  reg [5:0] rsp_out_idx;
+  reg [N-1:0] blk;
+  reg [N-1:0] ready;
+  reg [N-1:0] amo_cand;
+  reg [N-1:0] rsp_cand;
+  reg [N-1:0] free_cand;
+  reg [N-1:0] leave_cand;
+  reg [N-1:0] outside;
+  integer i;
+  // Answers arriving now count at once on the atomic chain path: a woken successor may
+  // issue, a read may start the ALU and a finished write may free in the same cycle.
+  reg [N-1:0] rd_now;
+  reg [N-1:0] wr_now;
+  reg [N-1:0] amo_now;
+  reg [N-1:0] blk_now;
+  reg [N-1:0] wait_now;
+  always @* begin
+    for (i = 0; i < N; i = i + 1) begin
+      rd_now[i] = e_w_rd[i] && !((lld_trk_rd_done_valid && (lld_trk_rd_done_trk == i[5:0]) &&
+          !e_rd_mem[i] && !lld_trk_rd_done_refetch) || (mem_trk_rd_done_valid &&
+          (mem_trk_rd_done_trk == i[5:0]) && e_rd_mem[i]));
+      wr_now[i] = e_w_wr[i] && !((lld_wr_done_valid && !lld_wr_done_buf[6] &&
+          (lld_wr_done_buf[5:0] == i[5:0]) && !e_wr_mem[i]) || (mem_trk_wr_done_valid &&
+          (mem_trk_wr_done_trk == i[5:0]) && e_wr_mem[i]));
+      amo_now[i] = amo_trk_done_valid && (amo_trk_done_trk == i[5:0]) && e_w_amo[i];
+      wait_now[i] = cam_wait[i] && !(wake_valid && (wake_idx == i[5:0]));
+      blk[i] = e_w_snp[i] || e_dat_wait[i] || e_w_rd[i] || e_w_amo[i] || e_arm_req[i];
+      blk_now[i] = e_w_snp[i] || e_dat_wait[i] || rd_now[i] || e_w_amo[i] || e_arm_req[i];
+      ready[i] = e_valid[i] && !wait_now[i] && !e_in_pipe[i] &&
+          (e_backoff[i] == 5'd0) && !e_tmo_pend[i] &&
+          ((e_need_pass[i] && !blk[i]) || (amo_now[i] && !e_w_snp[i] && !e_dat_wait[i] &&
+          !e_w_rd[i] && !e_arm_req[i]));
+      amo_cand[i] = e_valid[i] && e_amo_pend[i] && !blk_now[i] && !e_need_pass[i] &&
+          !e_in_pipe[i] && !e_tmo_pend[i];
+      rsp_cand[i] = e_rsp_pend[i] && !e_arm_req[i];
+      outside[i] = e_w_snp[i] || e_dat_wait[i] || e_w_ack[i] || (e_w_rd[i] && e_rd_mem[i]) ||
+          (e_w_wr[i] && e_wr_mem[i]);
+      // The line passes to the successor once only array writes and sends remain, because
+      // the data array keeps the order of its commands per bank.
+      leave_cand[i] = e_valid[i] && !e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
+          !e_in_pipe[i] && !blk[i] && !e_w_ack[i] && !(e_w_wr[i] && e_wr_mem[i]) &&
+          !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rw[i] && !e_tmo_pend[i] &&
+          (e_backoff[i] == 5'd0);
+      free_cand[i] = e_valid[i] && e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
+          !e_in_pipe[i] && !blk[i] && !wr_now[i] && !e_w_ack[i] && !e_w_sent[i] &&
+          !e_amo_pend[i] && !e_cdat_pend[i] && !e_rsp_pend[i] && !e_rsp_end[i] &&
+          !e_hdr_rw[i] && !e_tmo_pend[i] && (e_backoff[i] == 5'd0) &&
+          !(trk_cmp_rsp_valid && (rsp_out_idx == i[5:0]));
+    end
+  end
+
+  // Any answer for an entry restarts its timeout count
+  reg [N-1:0] prog;
+  always @* begin
+    prog = {N{1'b0}};
+    if (snp_trk_done_valid) prog[snp_trk_done_trk] = 1'b1;
+    if (dbuf_trk_done_valid) prog[dbuf_trk_done_trk] = 1'b1;
+    if (mem_trk_rd_done_valid) prog[mem_trk_rd_done_trk] = 1'b1;
+    if (mem_trk_wr_done_valid) prog[mem_trk_wr_done_trk] = 1'b1;
+    if (cmp_trk_sent_valid) prog[cmp_trk_sent_trk] = 1'b1;
+    if (ack_hit) prog[ack_idx] = 1'b1;
+  end
+
+  assign ent_ready = ready;
+  assign ent_live  = e_valid;
+  assign ent_owned = e_valid & ~e_released;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_flat
+      assign ent_sla_flat[gi*37+:37] = e_addr[gi][47:11];
+      assign ent_src_flat[gi*7+:7]   = e_src[gi];
+    end
+  endgenerate
+
+  // One pick per cycle for each kind of send
+  wire [N-1:0] free_gnt;
+  wire         free_any;
+  wire [  5:0] free_pick;
+  wire [N-1:0] leave_gnt;
+  wire         leave_any;
+  wire [  5:0] leave_pick;
+  wire [N-1:0] rsp_gnt;
+  wire         rsp_any;
+  wire [  5:0] rsp_pick;
+  wire [N-1:0] dat_gnt;
+  wire         dat_any;
+  wire [  5:0] dat_pick;
+  wire [N-1:0] amo_gnt;
+  wire         amo_any;
+  wire [  5:0] amo_pick;
+  wire [N-1:0] arm_gnt;
+  wire         arm_any;
+  wire [  5:0] arm_pick;
+  wire [N-1:0] hrw_gnt;
+  wire         hrw_any;
+  wire [  5:0] hrw_pick;
+  wire [N-1:0] tmo_gnt;
+  wire         tmo_any;
+  wire [  5:0] tmo_pick;
+
+  wire         rsp_load = rsp_any && (!trk_cmp_rsp_valid || cmp_trk_rsp_ready);
+  wire         dat_load = dat_any && (!trk_cmp_dat_valid || cmp_trk_dat_ready);
+  wire         p3_ok = upd_valid && !upd_replay;
+  wire         p3_arm = p3_ok && (d_arm_snp || d_arm_wr);
+  wire         p3_hdr = p3_ok && d_hdr_valid;
+  wire         arm_take = arm_any && !p3_arm;
+  wire         hrw_take = hrw_any && !p3_hdr;
+
+  vh_rr_arb #(
+      .N(N)
+  ) u_free_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(free_cand),
+      .arb_take(1'b1),
+      .arb_gnt(free_gnt),
+      .arb_gnt_idx(free_pick),
+      .arb_any(free_any)
+  );
+
+  vh_rr_arb #(
+      .N(N)
+  ) u_leave_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(leave_cand),
+      .arb_take(1'b1),
+      .arb_gnt(leave_gnt),
+      .arb_gnt_idx(leave_pick),
+      .arb_any(leave_any)
+  );
+
+  vh_rr_arb #(
+      .N(N)
+  ) u_rsp_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(rsp_cand),
+      .arb_take(rsp_load),
+      .arb_gnt(rsp_gnt),
+      .arb_gnt_idx(rsp_pick),
+      .arb_any(rsp_any)
+  );
+
+  vh_rr_arb #(
+      .N(N)
+  ) u_dat_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(e_cdat_pend),
+      .arb_take(dat_load),
+      .arb_gnt(dat_gnt),
+      .arb_gnt_idx(dat_pick),
+      .arb_any(dat_any)
+  );
+
+  vh_rr_arb #(
+      .N(N)
+  ) u_amo_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(amo_cand),
+      .arb_take(1'b1),
+      .arb_gnt(amo_gnt),
+      .arb_gnt_idx(amo_pick),
+      .arb_any(amo_any)
+  );
+
+  vh_rr_arb #(
+      .N(N)
+  ) u_arm_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(e_arm_req),
+      .arb_take(arm_take),
+      .arb_gnt(arm_gnt),
+      .arb_gnt_idx(arm_pick),
+      .arb_any(arm_any)
+  );
+
+  vh_rr_arb #(
+      .N(N)
+  ) u_hrw_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(e_hdr_rw),
+      .arb_take(hrw_take),
+      .arb_gnt(hrw_gnt),
+      .arb_gnt_idx(hrw_pick),
+      .arb_any(hrw_any)
+  );
+
+  vh_rr_arb #(
+      .N(N)
+  ) u_tmo_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(e_tmo_pend & ~prog),
+      .arb_take(1'b1),
+      .arb_gnt(tmo_gnt),
+      .arb_gnt_idx(tmo_pick),
+      .arb_any(tmo_any)
+  );
+
+  assign leave_valid = leave_any;
+  assign leave_idx   = leave_pick;
+  wire amo_skip = e_rd_missing[amo_pick];
+
+  assign ev_tmo = tmo_any;
+  assign ev_tmo_idx = tmo_pick;
+  assign ev_tmo_addr = e_addr[tmo_pick];
+  assign ev_tmo_node = e_src[tmo_pick];
+
+  // Request fields are written once per transaction
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      e_opc[alloc_idx]   <= alloc_opc;
+      e_src[alloc_idx]   <= alloc_src;
+      e_txnid[alloc_idx] <= alloc_txnid;
+      e_size[alloc_idx]  <= alloc_size;
+      e_addr[alloc_idx]  <= alloc_addr;
+    end
+  end
+
+  // Entry state
+  integer e;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_valid <= {N{1'b0}};
+      e_need_pass <= {N{1'b0}};
+      e_in_pipe <= {N{1'b0}};
+      e_released <= {N{1'b0}};
+      e_w_snp <= {N{1'b0}};
+      e_dat_wait <= {N{1'b0}};
+      e_w_rd <= {N{1'b0}};
+      e_rd_mem <= {N{1'b0}};
+      e_rd_buf <= {N{1'b0}};
+      e_w_wr <= {N{1'b0}};
+      e_wr_mem <= {N{1'b0}};
+      e_w_ack <= {N{1'b0}};
+      e_w_amo <= {N{1'b0}};
+      e_w_sent <= {N{1'b0}};
+      e_amo_pend <= {N{1'b0}};
+      e_cdat_pend <= {N{1'b0}};
+      e_cdat_src <= {N{1'b0}};
+      e_cdat_poison <= {N{1'b0}};
+      e_rsp_pend <= {N{1'b0}};
+      e_rsp_end <= {N{1'b0}};
+      e_arm_req <= {N{1'b0}};
+      e_hdr_rw <= {N{1'b0}};
+      e_m_fwd <= {N{1'b0}};
+      e_m_ru <= {N{1'b0}};
+      e_own_v <= {N{1'b0}};
+      e_own_d <= {N{1'b0}};
+      e_fwd <= {N{1'b0}};
+      e_dhome <= {N{1'b0}};
+      e_pdirty <= {N{1'b0}};
+      e_d_inval <= {N{1'b0}};
+      e_d_missing <= {N{1'b0}};
+      e_rd_missing <= {N{1'b0}};
+      e_amo_wrote <= {N{1'b0}};
+      e_wr_err <= {N{1'b0}};
+      e_psf_v <= {N{1'b0}};
+      e_pllt_v <= {N{1'b0}};
+      e_tmo_pend <= {N{1'b0}};
+      for (e = 0; e < N; e = e + 1) begin
+        e_gen[e] <= 2'd0;
+        e_step[e] <= STEP_LOOKUP;
+        e_backoff[e] <= 5'd0;
+        e_rpcnt[e] <= 2'd0;
+        e_rsp_opc[e] <= VH_RSP_COMP;
+        e_rsp_resp[e] <= VH_ST_I;
+        e_rsp_err[e] <= VH_ERR_OK;
+        e_arm_kind[e] <= ARM_NONE;
+        e_hdr_resp[e] <= VH_ST_I;
+        e_hdr_err[e] <= VH_ERR_OK;
+        e_snp_tgt[e] <= 5'd0;
+        e_keep[e] <= 32'd0;
+        e_own[e] <= 5'd0;
+        e_psf_way[e] <= 4'd0;
+        e_pllt_way[e] <= 4'd0;
+        e_tmo_cnt[e] <= 4'd0;
+      end
+    end else begin
+      for (e = 0; e < N; e = e + 1) begin
+        if (alloc_valid && (alloc_idx == e[5:0])) begin
+          // New transaction. I/O writes and atomics take their data while they wait in the chain.
+          e_valid[e] <= 1'b1;
+          e_step[e] <= STEP_LOOKUP;
+          e_need_pass[e] <= !alloc_byp;
+          e_in_pipe[e] <= alloc_byp;
+          e_released[e] <= 1'b0;
+          e_backoff[e] <= 5'd0;
+          e_rpcnt[e] <= 2'd0;
+          e_w_snp[e] <= 1'b0;
+          e_dat_wait[e] <= alloc_wns || alloc_amo;
+          e_w_rd[e] <= 1'b0;
+          e_rd_mem[e] <= 1'b0;
+          e_rd_buf[e] <= 1'b0;
+          e_w_wr[e] <= 1'b0;
+          e_wr_mem[e] <= 1'b0;
+          e_w_ack[e] <= 1'b0;
+          e_w_amo[e] <= 1'b0;
+          e_w_sent[e] <= 1'b0;
+          e_amo_pend[e] <= 1'b0;
+          e_cdat_pend[e] <= 1'b0;
+          e_rsp_pend[e] <= alloc_wns || alloc_amo;
+          e_rsp_end[e] <= 1'b0;
+          e_rsp_opc[e] <= alloc_amo ? VH_RSP_DBID : VH_RSP_COMP_DBID;
+          e_rsp_resp[e] <= VH_ST_I;
+          e_rsp_err[e] <= VH_ERR_OK;
+          e_arm_req[e] <= alloc_wns || alloc_amo;
+          e_arm_kind[e] <= alloc_amo ? ARM_WR_OPND : ARM_WR_LINE;
+          e_hdr_rw[e] <= 1'b0;
+          e_hdr_resp[e] <= VH_ST_I;
+          e_hdr_err[e] <= VH_ERR_OK;
+          e_m_fwd[e] <= 1'b0;
+          e_m_ru[e] <= 1'b0;
+          e_keep[e] <= 32'd0;
+          e_own_v[e] <= 1'b0;
+          e_own_d[e] <= 1'b0;
+          e_fwd[e] <= 1'b0;
+          e_dhome[e] <= 1'b0;
+          e_pdirty[e] <= 1'b0;
+          e_d_inval[e] <= 1'b0;
+          e_d_missing[e] <= 1'b0;
+          e_rd_missing[e] <= 1'b0;
+          e_amo_wrote[e] <= 1'b0;
+          e_wr_err[e] <= 1'b0;
+          e_psf_v[e] <= 1'b0;
+          e_pllt_v[e] <= 1'b0;
+          e_tmo_cnt[e] <= 4'd0;
+          e_tmo_pend[e] <= 1'b0;
+        end else if (e_valid[e]) begin
+          if (issue_valid && (issue_idx == e[5:0])) begin
+            e_in_pipe[e]   <= 1'b1;
+            e_need_pass[e] <= 1'b0;
+          end
+
+          if (e_backoff[e] != 5'd0) e_backoff[e] <= e_backoff[e] - 1'b1;
+
+          // Decision at the end of P3
+          if (upd_valid && (upd_idx == e[5:0])) begin
+            e_in_pipe[e] <= 1'b0;
+            if (upd_replay) begin
+              e_need_pass[e] <= 1'b1;
+              e_rpcnt[e] <= (e_rpcnt[e] == 2'd3) ? 2'd3 : e_rpcnt[e] + 1'b1;
+              if (upd_park) e_backoff[e] <= PARK_WAIT;
+              else
+                case (e_rpcnt[e])
+                  2'd0: e_backoff[e] <= 5'd3;
+                  2'd1: e_backoff[e] <= 5'd7;
+                  2'd2: e_backoff[e] <= 5'd15;
+                  default: e_backoff[e] <= 5'd31;
+                endcase
+            end else begin
+              e_rpcnt[e] <= 2'd0;
+              e_step[e] <= u_step;
+              e_need_pass[e] <= u_pass;
+              e_m_fwd[e] <= u_m_fwd;
+              e_m_ru[e] <= u_m_ru;
+              e_snp_tgt[e] <= u_snp_tgt;
+              if (u_w_snp) e_w_snp[e] <= 1'b1;
+              if (d_arm_snp || d_arm_wr) e_dat_wait[e] <= 1'b1;
+              if (u_w_rd) begin
+                e_w_rd[e]   <= 1'b1;
+                e_rd_mem[e] <= u_rd_mem;
+                e_rd_buf[e] <= u_rd_buf;
+              end
+              if (u_w_wr) begin
+                e_w_wr[e]   <= 1'b1;
+                e_wr_mem[e] <= u_wr_mem;
+              end
+              if (u_w_ack) e_w_ack[e] <= 1'b1;
+              if (u_w_sent) e_w_sent[e] <= 1'b1;
+              if (u_amo) e_amo_pend[e] <= 1'b1;
+              if (u_cdat) begin
+                e_cdat_pend[e] <= 1'b1;
+                e_cdat_src[e] <= u_cdat_src;
+                e_cdat_poison[e] <= u_cdat_poison;
+              end
+              if (u_rsp || u_rsp_end) begin
+                e_rsp_pend[e] <= u_rsp;
+                e_rsp_end[e]  <= u_rsp_end;
+                e_rsp_opc[e]  <= u_rsp_opc;
+                e_rsp_resp[e] <= u_rsp_resp;
+                e_rsp_err[e]  <= u_rsp_err;
+              end
+              if (d_hdr_valid) begin
+                e_hdr_resp[e] <= d_hdr_resp;
+                e_hdr_err[e]  <= d_hdr_err;
+              end
+              if (u_pin_sf == PIN_SET) begin
+                e_psf_v[e]   <= 1'b1;
+                e_psf_way[e] <= sf_p3_way;
+              end else if (u_pin_sf == PIN_CLEAR) begin
+                e_psf_v[e] <= 1'b0;
+              end
+              if (u_pin_llt == PIN_SET) begin
+                e_pllt_v[e]   <= 1'b1;
+                e_pllt_way[e] <= llt_p3_way;
+              end else if (u_pin_llt == PIN_CLEAR) begin
+                e_pllt_v[e] <= 1'b0;
+              end
+            end
+          end
+
+          // Answers
+          if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && e_w_snp[e]) begin
+            e_w_snp[e] <= 1'b0;
+            e_keep[e] <= snp_trk_done_keep_vec;
+            e_own_v[e] <= snp_trk_done_owner_valid;
+            e_own[e] <= snp_trk_done_owner;
+            e_own_d[e] <= snp_trk_done_owner_dirty;
+            e_fwd[e] <= snp_trk_done_fwd;
+            e_dhome[e] <= snp_trk_done_dhome;
+            e_pdirty[e] <= snp_trk_done_pdirty;
+            if (e_dat_wait[e] && !snp_trk_done_dhome) begin
+              e_dat_wait[e] <= 1'b0;
+              e_arm_req[e]  <= 1'b1;
+              e_arm_kind[e] <= ARM_NONE;
+            end
+          end
+          if (dbuf_trk_done_valid && (dbuf_trk_done_trk == e[5:0]) && e_dat_wait[e]) begin
+            e_dat_wait[e] <= 1'b0;
+            e_d_inval[e]  <= dbuf_trk_done_inval;
+          end
+          if (lld_trk_rd_done_valid && (lld_trk_rd_done_trk == e[5:0]) && e_w_rd[e] &&
+              !e_rd_mem[e]) begin
+            e_w_rd[e] <= 1'b0;
+            if (lld_trk_rd_done_refetch) begin
+              e_need_pass[e] <= 1'b1;
+              e_step[e] <= STEP_REFETCH;
+            end
+          end
+          if (mem_trk_rd_done_valid && (mem_trk_rd_done_trk == e[5:0]) && e_w_rd[e] &&
+              e_rd_mem[e]) begin
+            e_w_rd[e] <= 1'b0;
+          end
+          if (lld_wr_done_valid && !lld_wr_done_buf[6] && (lld_wr_done_buf[5:0] == e[5:0]) &&
+              e_w_wr[e] && !e_wr_mem[e]) begin
+            e_w_wr[e] <= 1'b0;
+          end
+          if (mem_trk_wr_done_valid && (mem_trk_wr_done_trk == e[5:0]) && e_w_wr[e] &&
+              e_wr_mem[e]) begin
+            e_w_wr[e] <= 1'b0;
+            if (mem_trk_wr_done_err) e_wr_err[e] <= 1'b1;
+          end
+          if (amo_trk_done_valid && (amo_trk_done_trk == e[5:0]) && e_w_amo[e]) begin
+            e_w_amo[e] <= 1'b0;
+            e_amo_wrote[e] <= amo_trk_done_wrote;
+            e_cdat_pend[e] <= 1'b1;
+            e_cdat_src[e] <= 1'b1;
+            e_cdat_poison[e] <= 1'b0;
+            e_w_sent[e] <= 1'b1;
+            e_need_pass[e] <= !(issue_valid && (issue_idx == e[5:0]));
+            e_step[e] <= STEP_FINAL;
+          end
+          if (cmp_trk_sent_valid && (cmp_trk_sent_trk == e[5:0])) e_w_sent[e] <= 1'b0;
+          if (ack_hit && (ack_idx == e[5:0])) e_w_ack[e] <= 1'b0;
+          if (mem_trk_rd_dirty_valid && (mem_trk_rd_dirty_trk == e[5:0]) &&
+              (e_hdr_resp[e] == VH_ST_UC)) begin
+            e_hdr_rw[e]   <= 1'b1;
+            e_hdr_resp[e] <= VH_ST_UD;
+          end
+
+          // A completion held for a memory write goes out once the write is done
+          if (e_rsp_end[e] && !e_w_wr[e] && !blk[e]) begin
+            e_rsp_end[e]  <= 1'b0;
+            e_rsp_pend[e] <= 1'b1;
+            if (e_wr_err[e]) e_rsp_err[e] <= VH_ERR_DERR;
+          end
+
+          // Sends
+          if (rsp_load && (rsp_pick == e[5:0])) e_rsp_pend[e] <= 1'b0;
+          if (dat_load && (dat_pick == e[5:0])) e_cdat_pend[e] <= 1'b0;
+          if (arm_take && (arm_pick == e[5:0])) e_arm_req[e] <= 1'b0;
+          if (hrw_take && (hrw_pick == e[5:0])) e_hdr_rw[e] <= 1'b0;
+          if (amo_any && (amo_pick == e[5:0])) begin
+            e_amo_pend[e] <= 1'b0;
+            if (amo_skip) begin
+              // The line never came, so the old value goes back poisoned and nothing is written
+              e_cdat_pend[e] <= 1'b1;
+              e_cdat_src[e] <= 1'b1;
+              e_cdat_poison[e] <= 1'b1;
+              e_w_sent[e] <= 1'b1;
+              e_need_pass[e] <= 1'b1;
+              e_step[e] <= STEP_FINAL;
+            end else begin
+              e_w_amo[e] <= 1'b1;
+            end
+          end
+
+          // Timeout count runs only while an outside agent owes an answer, from the last one
+          if (!outside[e] || prog[e]) e_tmo_cnt[e] <= 4'd0;
+          else if (tick_now && !e_tmo_pend[e]) begin
+            if ({1'b0, e_tmo_cnt[e]} + 5'd1 >= {1'b0, cfg_timeout}) e_tmo_pend[e] <= 1'b1;
+            else e_tmo_cnt[e] <= e_tmo_cnt[e] + 1'b1;
+          end
+
+          // An answer shows the agent is alive, so a pending timeout is dropped
+          if (prog[e]) e_tmo_pend[e] <= 1'b0;
+
+          // Close whatever is outstanding
+          if (tmo_any && (tmo_pick == e[5:0])) begin
+            e_tmo_pend[e] <= 1'b0;
+            e_tmo_cnt[e]  <= 4'd0;
+            // A requester that still gets data will still acknowledge it
+            if (!(e_w_snp[e] || e_dat_wait[e] || (e_w_rd[e] && e_rd_mem[e]))) e_w_ack[e] <= 1'b0;
+            if (e_dat_wait[e]) begin
+              e_dat_wait[e]  <= 1'b0;
+              e_d_missing[e] <= 1'b1;
+              e_arm_req[e]   <= 1'b1;
+              e_arm_kind[e]  <= ARM_NONE;
+            end
+            if (e_w_rd[e] && e_rd_mem[e]) begin
+              e_w_rd[e] <= 1'b0;
+              e_rd_missing[e] <= 1'b1;
+              if (!e_rd_buf[e]) begin
+                e_cdat_pend[e] <= 1'b1;
+                e_cdat_src[e] <= 1'b0;
+                e_cdat_poison[e] <= 1'b1;
+              end
+            end
+            if (e_w_wr[e] && e_wr_mem[e]) e_w_wr[e] <= 1'b0;
+          end
+
+          if (leave_any && (leave_pick == e[5:0])) e_released[e] <= 1'b1;
+          if (free_any && (free_pick == e[5:0])) begin
+            e_valid[e] <= 1'b0;
+            e_gen[e] <= e_gen[e] + 1'b1;
+            e_psf_v[e] <= 1'b0;
+            e_pllt_v[e] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  function [6:0] busy_count;
+    input [N-1:0] vec;
+    integer b;
+    begin
+      busy_count = 7'd0;
+      for (b = 0; b < N; b = b + 1) busy_count = busy_count + {6'd0, vec[b]};
+    end
+  endfunction
+
+  wire [6:0] busy_now = busy_count(e_valid);
+
+  // Outbound registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_cmp_rsp_valid <= 1'b0;
+      trk_cmp_dat_valid <= 1'b0;
+      trk_cmp_hdr_valid <= 1'b0;
+      trk_dbuf_arm_valid <= 1'b0;
+      trk_dbuf_clr_valid <= 1'b0;
+      trk_amo_valid <= 1'b0;
+      trk_mem_detach_valid <= 1'b0;
+      trk_snp_abort_valid <= 1'b0;
+      trk_arb_free_valid <= 1'b0;
+      trk_perf_busy <= 7'd0;
+    end else begin
+      if (rsp_load) trk_cmp_rsp_valid <= 1'b1;
+      else if (cmp_trk_rsp_ready) trk_cmp_rsp_valid <= 1'b0;
+      if (dat_load) trk_cmp_dat_valid <= 1'b1;
+      else if (cmp_trk_dat_ready) trk_cmp_dat_valid <= 1'b0;
+      trk_cmp_hdr_valid <= p3_hdr || hrw_take;
+      trk_dbuf_arm_valid <= p3_arm || arm_take;
+      trk_dbuf_clr_valid <= alloc_valid;
+      trk_amo_valid <= amo_any && !amo_skip;
+      trk_mem_detach_valid <= tmo_any && e_w_rd[tmo_pick] && e_rd_mem[tmo_pick];
+      trk_snp_abort_valid <= tmo_any && e_w_snp[tmo_pick];
+      trk_arb_free_valid <= free_any;
+      trk_perf_busy <= busy_now;
+    end
+  end
+
+
+
+  always @(posedge clk) begin
+    if (rsp_load) begin
+      rsp_out_idx       <= rsp_pick;
+      trk_cmp_rsp_opc   <= e_rsp_opc[rsp_pick];
+      trk_cmp_rsp_tgt   <= e_src[rsp_pick];
+      trk_cmp_rsp_txnid <= e_txnid[rsp_pick];
+      trk_cmp_rsp_htid  <= {1'b0, e_gen[rsp_pick], rsp_pick};
+      trk_cmp_rsp_resp  <= e_rsp_resp[rsp_pick];
+      trk_cmp_rsp_err   <= e_rsp_err[rsp_pick];
+    end
+    if (dat_load) begin
+      trk_cmp_dat_trk    <= dat_pick;
+      trk_cmp_dat_src    <= e_cdat_src[dat_pick];
+      trk_cmp_dat_poison <= e_cdat_poison[dat_pick];
+    end
+    if (p3_hdr) begin
+      trk_cmp_hdr_trk   <= upd_idx;
+      trk_cmp_hdr_tgt   <= e_src[upd_idx];
+      trk_cmp_hdr_txnid <= e_txnid[upd_idx];
+      trk_cmp_hdr_htid  <= {1'b0, e_gen[upd_idx], upd_idx};
+      trk_cmp_hdr_resp  <= d_hdr_resp;
+      trk_cmp_hdr_err   <= d_hdr_err;
+    end else begin
+      trk_cmp_hdr_trk   <= hrw_pick;
+      trk_cmp_hdr_tgt   <= e_src[hrw_pick];
+      trk_cmp_hdr_txnid <= e_txnid[hrw_pick];
+      trk_cmp_hdr_htid  <= {1'b0, e_gen[hrw_pick], hrw_pick};
+      trk_cmp_hdr_resp  <= e_hdr_resp[hrw_pick];
+      trk_cmp_hdr_err   <= e_hdr_err[hrw_pick];
+    end
+    if (p3_arm) begin
+      trk_dbuf_arm_trk  <= upd_idx;
+      trk_dbuf_arm_gen  <= e_gen[upd_idx];
+      trk_dbuf_arm_kind <= d_arm_wr ? ARM_WR_LINE : ARM_SNP_LINE;
+    end else begin
+      trk_dbuf_arm_trk  <= arm_pick;
+      trk_dbuf_arm_gen  <= e_gen[arm_pick];
+      trk_dbuf_arm_kind <= e_arm_kind[arm_pick];
+    end
+    trk_dbuf_clr_trk   <= alloc_idx;
+    trk_amo_trk        <= amo_pick;
+    trk_amo_opc        <= e_opc[amo_pick];
+    trk_amo_size       <= e_size[amo_pick];
+    trk_amo_offset     <= e_addr[amo_pick][5:0];
+    trk_mem_detach_trk <= tmo_pick;
+    trk_snp_abort_trk  <= tmo_pick;
+    trk_arb_free_idx   <= free_pick;
+  end
+
+  // Pinned ways of live trackers in the set now in P1
+  reg [15:0] pin_sf_p1;
+  reg [15:0] pin_llt_p1;
+  always @* begin
+    pin_sf_p1  = 16'd0;
+    pin_llt_p1 = 16'd0;
+    for (i = 0; i < N; i = i + 1) begin
+      if (e_valid[i] && (e_addr[i][11+:SET_W] == p1_set)) begin
+        if (e_psf_v[i]) pin_sf_p1 = pin_sf_p1 | (16'd1 << e_psf_way[i]);
+        if (e_pllt_v[i]) pin_llt_p1 = pin_llt_p1 | (16'd1 << e_pllt_way[i]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_p2_pin_sf  <= 16'd0;
+      dir_p2_pin_llt <= 16'd0;
+    end else begin
+      dir_p2_pin_sf  <= p1_valid ? pin_sf_p1 : 16'd0;
+      dir_p2_pin_llt <= p1_valid ? pin_llt_p1 : 16'd0;
+    end
+  end
+
+  // View for the op in P2
+  assign v_opc = e_opc[view_idx];
+  assign v_src = e_src[view_idx];
+  assign v_txnid = e_txnid[view_idx];
+  assign v_addr = e_addr[view_idx];
+  assign v_gen = e_gen[view_idx];
+  assign v_step = e_step[view_idx];
+  assign v_m_fwd = e_m_fwd[view_idx];
+  assign v_m_ru = e_m_ru[view_idx];
+  assign v_snp_tgt = e_snp_tgt[view_idx];
+  assign v_keep = e_keep[view_idx];
+  assign v_own_v = e_own_v[view_idx];
+  assign v_own = e_own[view_idx];
+  assign v_own_d = e_own_d[view_idx];
+  assign v_fwd = e_fwd[view_idx];
+  assign v_dhome = e_dhome[view_idx];
+  assign v_pdirty = e_pdirty[view_idx];
+  assign v_d_inval = e_d_inval[view_idx];
+  assign v_d_missing = e_d_missing[view_idx];
+  assign v_rd_missing = e_rd_missing[view_idx];
+  assign v_rd_buf = e_rd_buf[view_idx];
+  assign v_amo_wrote = e_amo_wrote[view_idx];
+  assign v_hdr_resp = e_hdr_resp[view_idx];
+  assign v_hdr_err = e_hdr_err[view_idx];
+
+  wire unused_ok = &{
+    1'b0,
+    free_gnt,
+    leave_gnt,
+    rsp_gnt,
+    dat_gnt,
+    amo_gnt,
+    arm_gnt,
+    hrw_gnt,
+    tmo_gnt,
+    ing_rsp_flit,
+    1'b0
+  };
+
+endmodule
