@@ -1,0 +1,1237 @@
+// Snoop filter unit testbench
+module tb_sf;
+
+  `include "vh_params.vh"
+
+  localparam SET_W = 4;
+  localparam TAG_W = VH_SLA_W - SET_W;
+  localparam SETS = 1 << SET_W;
+  localparam WAYS = 16;
+  localparam TAG_POOL = 24;
+  localparam RANDOM_OPS = 5000;
+  localparam [4:0] SLICE = 5'd9;
+
+  function automatic int secded_cw(int dw);
+    int r = 1;
+    while ((1 << r) < dw + r + 1) r++;
+    return r + 1;
+  endfunction
+
+  localparam TD_W = TAG_W + 1;
+  localparam TW_W = TD_W + secded_cw(TD_W);
+  localparam SD_W = 39;
+  localparam SW_W = SD_W + secded_cw(SD_W);
+  localparam PD_W = 15;
+
+  // Snoop engine behaviour
+  localparam MODE_ANSWER = 0;
+  localparam MODE_HOLD = 1;
+  localparam MODE_TIMEOUT = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic        trk_tick;
+  logic [ 3:0] cfg_bi_timeout;
+  logic        dir_p1_valid;
+  logic [ 2:0] dir_p1_kind;
+  logic [36:0] dir_p1_sla;
+  logic [15:0] dir_p2_pin_sf;
+  wire         sf_p3_hit;
+  wire  [ 3:0] sf_p3_way;
+  wire  [ 1:0] sf_p3_state;
+  wire  [ 4:0] sf_p3_owner;
+  wire  [31:0] sf_p3_sharers;
+  wire         sf_p3_alloc_ok;
+  wire         sf_p3_victim_valid;
+  wire         sf_p3_bi_hit;
+  wire         sf_p3_bi_full;
+  wire         sf_p3_replay;
+  logic        dir_p4_valid;
+  logic [ 2:0] dir_p4_kind;
+  logic [36:0] dir_p4_sla;
+  logic [ 2:0] dir_p4_bi;
+  logic [ 1:0] dir_p4_sf_op;
+  logic [ 1:0] dir_p4_sf_state;
+  logic [ 4:0] dir_p4_sf_owner;
+  logic [31:0] dir_p4_sf_sharers;
+  wire         sf_snp_job_valid;
+  wire  [ 2:0] sf_snp_job_bi;
+  wire  [ 1:0] sf_snp_job_gen;
+  wire  [41:0] sf_snp_job_line;
+  wire  [31:0] sf_snp_job_vec;
+  logic        snp_sf_job_ready;
+  wire         sf_snp_abort_valid;
+  wire  [ 2:0] sf_snp_abort_bi;
+  logic        snp_sf_done_valid;
+  logic [ 2:0] snp_sf_done_bi;
+  logic        snp_sf_done_dhome;
+  logic        snp_sf_done_pdirty;
+  logic [31:0] snp_sf_done_unanswered;
+  wire         sf_dbuf_arm_valid;
+  wire  [ 2:0] sf_dbuf_arm_bi;
+  wire  [ 1:0] sf_dbuf_arm_gen;
+  logic        dbuf_sf_done_valid;
+  logic [ 2:0] dbuf_sf_done_bi;
+  logic        dbuf_sf_done_pdirty;
+  logic        lld_wr_done_valid;
+  logic [ 6:0] lld_wr_done_buf;
+  wire         sf_p0_req_valid;
+  wire  [ 2:0] sf_p0_req_bi;
+  wire  [36:0] sf_p0_req_sla;
+  logic        trk_sf_p0_gnt;
+  wire         sf_ev_valid;
+  wire  [ 4:0] sf_ev_class;
+  wire  [47:0] sf_ev_addr;
+  wire  [ 6:0] sf_ev_node;
+  wire  [15:0] sf_ev_info;
+  wire  [31:0] sf_ev_cnt;
+  wire         sf_perf_evict;
+
+  vh_sf #(
+      .SET_W(SET_W)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_idx(SLICE),
+      .trk_tick(trk_tick),
+      .cfg_bi_timeout(cfg_bi_timeout),
+      .dir_p1_valid(dir_p1_valid),
+      .dir_p1_kind(dir_p1_kind),
+      .dir_p1_sla(dir_p1_sla),
+      .dir_p2_pin_sf(dir_p2_pin_sf),
+      .sf_p3_hit(sf_p3_hit),
+      .sf_p3_way(sf_p3_way),
+      .sf_p3_state(sf_p3_state),
+      .sf_p3_owner(sf_p3_owner),
+      .sf_p3_sharers(sf_p3_sharers),
+      .sf_p3_alloc_ok(sf_p3_alloc_ok),
+      .sf_p3_victim_valid(sf_p3_victim_valid),
+      .sf_p3_bi_hit(sf_p3_bi_hit),
+      .sf_p3_bi_full(sf_p3_bi_full),
+      .sf_p3_replay(sf_p3_replay),
+      .dir_p4_valid(dir_p4_valid),
+      .dir_p4_kind(dir_p4_kind),
+      .dir_p4_sla(dir_p4_sla),
+      .dir_p4_bi(dir_p4_bi),
+      .dir_p4_sf_op(dir_p4_sf_op),
+      .dir_p4_sf_state(dir_p4_sf_state),
+      .dir_p4_sf_owner(dir_p4_sf_owner),
+      .dir_p4_sf_sharers(dir_p4_sf_sharers),
+      .sf_snp_job_valid(sf_snp_job_valid),
+      .sf_snp_job_bi(sf_snp_job_bi),
+      .sf_snp_job_gen(sf_snp_job_gen),
+      .sf_snp_job_line(sf_snp_job_line),
+      .sf_snp_job_vec(sf_snp_job_vec),
+      .snp_sf_job_ready(snp_sf_job_ready),
+      .sf_snp_abort_valid(sf_snp_abort_valid),
+      .sf_snp_abort_bi(sf_snp_abort_bi),
+      .snp_sf_done_valid(snp_sf_done_valid),
+      .snp_sf_done_bi(snp_sf_done_bi),
+      .snp_sf_done_dhome(snp_sf_done_dhome),
+      .snp_sf_done_pdirty(snp_sf_done_pdirty),
+      .snp_sf_done_unanswered(snp_sf_done_unanswered),
+      .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
+      .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
+      .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .dbuf_sf_done_valid(dbuf_sf_done_valid),
+      .dbuf_sf_done_bi(dbuf_sf_done_bi),
+      .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
+      .lld_wr_done_valid(lld_wr_done_valid),
+      .lld_wr_done_buf(lld_wr_done_buf),
+      .sf_p0_req_valid(sf_p0_req_valid),
+      .sf_p0_req_bi(sf_p0_req_bi),
+      .sf_p0_req_sla(sf_p0_req_sla),
+      .trk_sf_p0_gnt(trk_sf_p0_gnt),
+      .sf_ev_valid(sf_ev_valid),
+      .sf_ev_class(sf_ev_class),
+      .sf_ev_addr(sf_ev_addr),
+      .sf_ev_node(sf_ev_node),
+      .sf_ev_info(sf_ev_info),
+      .sf_ev_cnt(sf_ev_cnt),
+      .sf_perf_evict(sf_perf_evict)
+  );
+
+  // Reference model of the filter
+  bit             m_valid  [SETS] [WAYS];
+  bit [TAG_W-1:0] m_tag    [SETS] [WAYS];
+  bit [      1:0] m_state  [SETS] [WAYS];
+  bit [      4:0] m_owner  [SETS] [WAYS];
+  bit [     31:0] m_sharers[SETS] [WAYS];
+  bit [ PD_W-1:0] m_plru   [SETS];
+
+  // Reference model of the back-invalidation buffer
+  localparam PH_INSERTED = 0;
+  localparam PH_SNOOPING = 1;
+  localparam PH_DONE = 2;
+  localparam PH_PASS = 3;
+  localparam PH_FILL = 4;
+  localparam PH_RETIRING = 5;
+  localparam PH_HOLD = 6;
+
+  typedef struct {
+    bit [36:0] sla;
+    bit [31:0] vec;
+    int bi;
+    int gen;
+    int phase;
+    bit snp_done;
+    bit dhome;
+    bit data_done;
+    bit reinstall;
+    bit [31:0] keep;
+    int retire_at;
+    int mode;
+    int ins_cyc;
+  } bient_t;
+
+  bient_t bim[$];
+
+  // Pipeline slots: index 1 is P1, 4 is P4
+  typedef struct {
+    bit valid;
+    bit [2:0] kind;
+    bit [36:0] sla;
+    bit [15:0] pin;
+    bit [2:0] bi;
+    bit [1:0] op;
+    bit [1:0] state;
+    bit [4:0] owner;
+    bit [31:0] sharers;
+    bit replayed;
+    bit exp_replay;
+    bit check_replay;
+    bit ins;
+    bit [36:0] ins_sla;
+    bit [31:0] ins_vec;
+    int way;
+    bit reinstall;
+    int re_bi;
+    bit quiet;
+  } op_t;
+
+  op_t slot[1:4];
+  op_t pending[$];
+
+  // Scheduled completions
+  typedef struct {
+    int at;
+    int bi;
+    bit dhome;
+    bit [31:0] unanswered;
+  } snp_done_t;
+  typedef struct {
+    int at;
+    int bi;
+  } simple_t;
+
+  snp_done_t snp_q[$];
+  simple_t dbuf_q[$];
+  simple_t lld_q[$];
+
+  int cyc = 0;
+  int errors = 0;
+  int checked = 0;
+  int snp_mode = MODE_ANSWER;
+  int data_pct = 50;
+  bit [31:0] timeout_keep = 32'd0;
+  bit timeout_dhome = 0;
+  bit timeout_no_data = 0;
+  int tick_period = 0;
+  int ev_count[32];
+  int ev_expect[32];
+  int hits = 0;
+  int victims = 0;
+  int class_picks[4];
+  int bi_full_seen = 0;
+  int bi_hit_seen = 0;
+  int bia_passes = 0;
+  int jobs = 0;
+  int aborts = 0;
+  bit [36:0] last_job_sla;
+  bit [31:0] last_job_vec;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR %0t: %s", $time, msg);
+    if (errors > 10) begin
+      $display("TEST FAILED: %s", msg);
+      $fatal(1);
+    end
+  endtask
+
+  // Holders counted with the owner
+  function automatic bit [31:0] m_holders(int set, int way);
+    bit [31:0] h = m_sharers[set][way];
+    if (m_state[set][way] == VH_SF_U || m_state[set][way] == VH_SF_O) h[m_owner[set][way]] = 1'b1;
+    return h;
+  endfunction
+
+  function automatic int m_class(int set, int way);
+    int n = $countones(m_holders(set, way));
+    if (n == 0) return 0;
+    if (n == 1) return 1;
+    if (n <= 3) return 2;
+    return 3;
+  endfunction
+
+  function automatic int m_hit_way(bit [36:0] sla);
+    int set = int'(sla[SET_W-1:0]);
+    for (int w = 0; w < WAYS; w++) if (m_valid[set][w] && m_tag[set][w] == sla[36:SET_W]) return w;
+    return -1;
+  endfunction
+
+  // Pseudo-LRU as a heap of nodes: 1 sends the victim search to the upper half
+  function automatic int m_plru_walk(bit [PD_W-1:0] tree, bit [15:0] cand);
+    int node = 0;
+    int lo = 0;
+    int size = 16;
+    while (size > 1) begin
+      int half = size / 2;
+      bit upper = tree[node];
+      bit [15:0] upper_mask = ((16'd1 << half) - 1) << (lo + half);
+      bit [15:0] lower_mask = ((16'd1 << half) - 1) << lo;
+      if (upper && (cand & upper_mask) == 0) upper = 0;
+      else if (!upper && (cand & lower_mask) == 0) upper = 1;
+      if (upper) begin
+        lo   = lo + half;
+        node = 2 * node + 2;
+      end else node = 2 * node + 1;
+      size = half;
+    end
+    return lo;
+  endfunction
+
+  function automatic bit [PD_W-1:0] m_plru_use(bit [PD_W-1:0] tree, int way);
+    int node = 0;
+    int lo = 0;
+    int size = 16;
+    while (size > 1) begin
+      int half = size / 2;
+      bit upper = way >= lo + half;
+      tree[node] = !upper;
+      if (upper) begin
+        lo   = lo + half;
+        node = 2 * node + 2;
+      end else node = 2 * node + 1;
+      size = half;
+    end
+    return tree;
+  endfunction
+
+  function automatic int m_victim(int set, bit [15:0] pin);
+    bit [15:0] cand = 0;
+    for (int w = 0; w < WAYS; w++) if (!pin[w] && !m_valid[set][w]) return w;
+    for (int c = 0; c < 4; c++) begin
+      for (int w = 0; w < WAYS; w++) cand[w] = !pin[w] && m_class(set, w) == c;
+      if (cand != 0) return m_plru_walk(m_plru[set], cand);
+    end
+    return -1;
+  endfunction
+
+  // Back-invalidation model queries
+  function automatic int bim_live();
+    int n = 0;
+    foreach (bim[i]) if (bim[i].phase != PH_RETIRING) n++;
+    return n;
+  endfunction
+
+  function automatic int bim_find_bi(int bi);
+    foreach (bim[i]) if (bim[i].bi == bi && bim[i].phase != PH_RETIRING) return i;
+    return -1;
+  endfunction
+
+  function automatic int bim_match(bit [36:0] sla, bit live_only);
+    foreach (bim[i]) if (bim[i].sla == sla && (!live_only || bim[i].phase != PH_RETIRING)) return i;
+    return -1;
+  endfunction
+
+  // Entry whose unanswered cores go back into the filter with the next op in its set
+  function automatic int bim_reinstall(int set);
+    foreach (bim[i])
+    if (bim[i].reinstall && int'(bim[i].sla[SET_W-1:0]) == set &&
+          (bim[i].phase == PH_DONE || bim[i].phase == PH_PASS || bim[i].phase == PH_FILL ||
+           bim[i].phase == PH_HOLD))
+      return i;
+    return -1;
+  endfunction
+
+  // Predicts a reinstall carried by this op; returns 1 when it happens
+  function automatic bit plan_reinstall(inout op_t op, input int set);
+    int ri = bim_reinstall(set);
+    int vw = m_victim(set, op.pin);
+    if (ri < 0 || vw < 0) return 0;
+    if (m_valid[set][vw] && sf_p3_bi_full) return 0;
+    op.reinstall = 1;
+    op.re_bi = bim[ri].bi;
+    op.way = vw;
+    if (m_valid[set][vw]) begin
+      op.ins = 1;
+      op.ins_sla = {m_tag[set][vw], SET_W'(set)};
+      op.ins_vec = m_holders(set, vw);
+    end
+    return 1;
+  endfunction
+
+  // Puts the unanswered cores back: one becomes the owner in U, several give O
+  task automatic do_reinstall(op_t op);
+    int i = bim_find_bi(op.re_bi);
+    int set = int'(op.sla[SET_W-1:0]);
+    bit [31:0] keep;
+    bit [31:0] others;
+    int owner = 0;
+    if (i < 0) begin
+      fail("reinstall for an entry the model does not hold");
+      return;
+    end
+    keep = bim[i].keep;
+    while (!keep[owner]) owner++;
+    others = keep & ~(32'd1 << owner);
+    m_valid[set][op.way] = 1;
+    m_tag[set][op.way] = bim[i].sla[36:SET_W];
+    m_state[set][op.way] = others == 0 ? VH_SF_U : VH_SF_O;
+    m_owner[set][op.way] = owner[4:0];
+    m_sharers[set][op.way] = others;
+    m_plru[set] = m_plru_use(m_plru[set], op.way);
+    bim[i].reinstall = 0;
+    if (bim[i].phase == PH_HOLD) bim_retire(i);
+  endtask
+
+  function automatic bient_t bim_new(bit [36:0] sla, bit [31:0] vec);
+    bient_t e = '{default: 0};
+    e.sla = sla;
+    e.vec = vec;
+    e.bi = -1;
+    e.mode = snp_mode;
+    e.phase = PH_INSERTED;
+    e.ins_cyc = cyc;
+    return e;
+  endfunction
+
+  function automatic void bim_retire(int i);
+    bim[i].phase = PH_RETIRING;
+    bim[i].retire_at = cyc + 3;
+  endfunction
+
+  // Random new state for an update or allocation
+  task automatic random_state(inout op_t op);
+    int k;
+    op.sharers = 0;
+    op.owner   = 5'($urandom_range(0, 31));
+    case ($urandom_range(
+        0, 2
+    ))
+      0: op.state = VH_SF_S;
+      1: op.state = VH_SF_U;
+      default: op.state = VH_SF_O;
+    endcase
+    if (op.state != VH_SF_U) begin
+      case ($urandom_range(
+          0, 3
+      ))
+        0: k = 1;
+        1: k = $urandom_range(1, 3);
+        2: k = $urandom_range(2, 6);
+        default: k = $urandom_range(1, 32);
+      endcase
+      for (int n = 0; n < k; n++) op.sharers[$urandom_range(0, 31)] = 1'b1;
+      if (op.state == VH_SF_O) op.sharers[op.owner] = 1'b0;
+    end
+  endtask
+
+  // P3 check of a request and the tracker decision
+  task automatic check_p3(inout op_t op);
+    int set = int'(op.sla[SET_W-1:0]);
+    int hw = m_hit_way(op.sla);
+    int vw = m_victim(set, op.pin);
+    bit alloc_ok = op.pin != 16'hffff;
+    bit victim_valid = hw < 0 && alloc_ok && m_valid[set][vw];
+    bit p4_ins = slot[4].valid && slot[4].ins;
+    int live = bim_live() + (p4_ins ? 1 : 0);
+    int all = bim.size() + (p4_ins ? 1 : 0);
+    bit in_bi_live = bim_match(op.sla, 1) >= 0 || (p4_ins && slot[4].ins_sla == op.sla);
+    bit in_bi_any = bim_match(op.sla, 0) >= 0 || (p4_ins && slot[4].ins_sla == op.sla);
+
+    if (op.kind == VH_OPK_INIT) return;
+    checked++;
+
+    // Buffer flags are timing-loose while entries retire
+    if (sf_p3_bi_full && all < VH_BI_N) fail($sformatf("bi_full with %0d entries", all));
+    if (!sf_p3_bi_full && live >= VH_BI_N) fail("bi_full missing");
+    if (sf_p3_bi_hit && !in_bi_any) fail("bi_hit for a line not in the buffer");
+    if (!sf_p3_bi_hit && in_bi_live) fail("bi_hit missing");
+    if (sf_p3_bi_full) bi_full_seen++;
+    if (sf_p3_bi_hit) bi_hit_seen++;
+
+    if (op.check_replay && sf_p3_replay !== op.exp_replay)
+      fail($sformatf("replay %b expected %b", sf_p3_replay, op.exp_replay));
+    op.replayed = sf_p3_replay;
+    op.op = VH_AOP_NOP;
+    if (plan_reinstall(op, set)) begin
+      if (!sf_p3_replay) fail("request carrying a reinstall not replayed");
+      return;
+    end
+    if (sf_p3_replay) return;
+
+    if (sf_p3_hit !== (hw >= 0)) fail($sformatf("hit %b expected way %0d", sf_p3_hit, hw));
+    if (sf_p3_alloc_ok !== alloc_ok) fail("alloc_ok");
+    if (hw >= 0) begin
+      if (sf_p3_way !== hw[3:0]) fail("hit way");
+      if (sf_p3_state !== m_state[set][hw] || sf_p3_owner !== m_owner[set][hw] ||
+          sf_p3_sharers !== m_sharers[set][hw])
+        fail($sformatf(
+             "hit state %0d/%0d/%h expected %0d/%0d/%h",
+             sf_p3_state,
+             sf_p3_owner,
+             sf_p3_sharers,
+             m_state[set][hw],
+             m_owner[set][hw],
+             m_sharers[set][hw]
+             ));
+      if (sf_p3_victim_valid) fail("victim on hit");
+    end else if (alloc_ok) begin
+      if (sf_p3_way !== vw[3:0])
+        fail($sformatf("victim way %0d expected %0d set %0d", sf_p3_way, vw, set));
+      if (sf_p3_victim_valid !== victim_valid) fail("victim valid");
+    end else if (sf_p3_victim_valid) fail("victim with every way pinned");
+
+    if (op.kind != VH_OPK_REQ) return;
+
+    // Tracker decision
+    if (sf_p3_bi_hit) return;
+    if (hw >= 0) begin
+      hits++;
+      op.way = hw;
+      if (op.quiet) return;
+      case ($urandom_range(
+          0, 9
+      ))
+        0, 1, 2: op.op = VH_AOP_NOP;
+        3: op.op = VH_AOP_INV;
+        4: begin
+          op.op = VH_AOP_UPD;
+          op.state = VH_SF_I;
+          op.owner = 0;
+          op.sharers = 0;
+        end
+        default: begin
+          op.op = VH_AOP_UPD;
+          random_state(op);
+        end
+      endcase
+    end else if (alloc_ok && (!victim_valid || !sf_p3_bi_full)) begin
+      op.way = vw;
+      op.op  = VH_AOP_ALLOC;
+      random_state(op);
+      if (victim_valid) begin
+        victims++;
+        class_picks[m_class(set, vw)]++;
+        op.ins = 1;
+        op.ins_sla = {m_tag[set][vw], SET_W'(set)};
+        op.ins_vec = m_holders(set, vw);
+      end
+    end
+  endtask
+
+  // P3 check of a BIA pass
+  task automatic check_bia(inout op_t op);
+    int i = bim_find_bi(op.bi);
+    int set = int'(op.sla[SET_W-1:0]);
+    op.replayed = sf_p3_replay;
+    if (i < 0) begin
+      fail("BIA pass for an entry the model does not hold");
+      return;
+    end
+    if (!sf_p3_bi_hit) fail("BIA pass line not seen in the buffer");
+    if (sf_p3_replay) fail("BIA pass replayed");
+    void'(plan_reinstall(op, set));
+  endtask
+
+  // Model update at P4
+  task automatic apply_p4(op_t op);
+    int set = int'(op.sla[SET_W-1:0]);
+    int i;
+    if (op.kind == VH_OPK_INIT) begin
+      for (int w = 0; w < WAYS; w++) begin
+        m_valid[set][w]   = 0;
+        m_state[set][w]   = 0;
+        m_owner[set][w]   = 0;
+        m_sharers[set][w] = 0;
+      end
+      m_plru[set] = 0;
+      return;
+    end
+
+    if (op.ins) bim.push_back(bim_new(op.ins_sla, op.ins_vec));
+
+    if (op.reinstall) do_reinstall(op);
+
+    if (op.kind == VH_OPK_BIA) begin
+      bia_passes++;
+      i = bim_find_bi(op.bi);
+      if (i < 0) return;
+      bim[i].phase = PH_FILL;
+      lld_q.push_back('{at: cyc + $urandom_range(1, 6), bi: op.bi});
+      return;
+    end
+
+    if (op.replayed) return;
+    case (op.op)
+      VH_AOP_NOP:
+      if (op.way >= 0 && m_hit_way(op.sla) >= 0) m_plru[set] = m_plru_use(m_plru[set], op.way);
+      VH_AOP_UPD: begin
+        if (op.state == VH_SF_I) begin
+          m_valid[set][op.way]   = 0;
+          m_state[set][op.way]   = 0;
+          m_owner[set][op.way]   = 0;
+          m_sharers[set][op.way] = 0;
+        end else begin
+          m_state[set][op.way]   = op.state;
+          m_owner[set][op.way]   = op.owner;
+          m_sharers[set][op.way] = op.sharers;
+        end
+        m_plru[set] = m_plru_use(m_plru[set], op.way);
+      end
+      VH_AOP_INV: begin
+        m_valid[set][op.way]   = 0;
+        m_state[set][op.way]   = 0;
+        m_owner[set][op.way]   = 0;
+        m_sharers[set][op.way] = 0;
+      end
+      VH_AOP_ALLOC: begin
+        m_valid[set][op.way] = 1;
+        m_tag[set][op.way] = op.sla[36:SET_W];
+        m_state[set][op.way] = op.state;
+        m_owner[set][op.way] = op.owner;
+        m_sharers[set][op.way] = op.sharers;
+        m_plru[set] = m_plru_use(m_plru[set], op.way);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Snoop engine, line buffers and tracker side of the buffer
+  task automatic drive_env();
+    snp_sf_done_valid = 0;
+    dbuf_sf_done_valid = 0;
+    lld_wr_done_valid = 0;
+    trk_sf_p0_gnt = 0;
+    snp_sf_job_ready = ($urandom_range(0, 3) != 0);
+    trk_tick = (tick_period > 0) && (cyc % tick_period == 0);
+
+    foreach (snp_q[k]) begin
+      if (snp_q[k].at <= cyc) begin
+        int i = bim_find_bi(snp_q[k].bi);
+        snp_sf_done_valid = 1;
+        snp_sf_done_bi = 3'(snp_q[k].bi);
+        snp_sf_done_dhome = snp_q[k].dhome;
+        snp_sf_done_pdirty = snp_q[k].dhome;
+        snp_sf_done_unanswered = snp_q[k].unanswered;
+        if (i >= 0) begin
+          bim[i].snp_done = 1;
+          bim[i].dhome = snp_q[k].dhome;
+          bim[i].keep = snp_q[k].unanswered;
+          bim[i].reinstall = snp_q[k].unanswered != 0;
+        end
+        snp_q.delete(k);
+        break;
+      end
+    end
+
+    foreach (dbuf_q[k]) begin
+      if (dbuf_q[k].at <= cyc) begin
+        int i = bim_find_bi(dbuf_q[k].bi);
+        dbuf_sf_done_valid = 1;
+        dbuf_sf_done_bi = 3'(dbuf_q[k].bi);
+        dbuf_sf_done_pdirty = 1;
+        if (i >= 0) bim[i].data_done = 1;
+        dbuf_q.delete(k);
+        break;
+      end
+    end
+
+    foreach (lld_q[k]) begin
+      if (lld_q[k].at <= cyc) begin
+        int i = bim_find_bi(lld_q[k].bi);
+        lld_wr_done_valid = 1;
+        lld_wr_done_buf   = 7'(VH_BUF_BI_BASE + lld_q[k].bi);
+        if (i < 0) fail("fill done for an entry the model does not hold");
+        else if (bim[i].reinstall) bim[i].phase = PH_HOLD;
+        else bim_retire(i);
+        lld_q.delete(k);
+        break;
+      end
+    end
+
+    // Completion seen: the entry either wants a pass or retires
+    foreach (bim[i]) begin
+      if (bim[i].phase == PH_SNOOPING && bim[i].snp_done && (!bim[i].dhome || bim[i].data_done)) begin
+        if (bim[i].data_done) bim[i].phase = PH_DONE;
+        else if (bim[i].reinstall) bim[i].phase = PH_HOLD;
+        else bim_retire(i);
+      end
+    end
+
+    if (sf_p0_req_valid && $urandom_range(0, 1) == 1) trk_sf_p0_gnt = 1;
+  endtask
+
+  task automatic sample_env();
+    int i;
+    // Job accepted at this edge
+    if (sf_snp_job_valid && snp_sf_job_ready) begin
+      bit [36:0] sla = sf_snp_job_line[41:5];
+      jobs++;
+      i = bim_match(sla, 1);
+      if (sf_snp_job_line[4:0] !== (SLICE ^ fold(sla))) fail("job line low bits");
+      if (i < 0) fail($sformatf("job for line %h not in the model", sla));
+      else begin
+        if (bim[i].bi != int'(sf_snp_job_bi)) fail("job index");
+        if (bim[i].gen != int'(sf_snp_job_gen)) fail("job generation");
+        if (bim[i].vec !== sf_snp_job_vec)
+          fail($sformatf("job vec %h expected %h", sf_snp_job_vec, bim[i].vec));
+        if (bim[i].phase != PH_INSERTED) fail("job twice");
+        bim[i].phase = PH_SNOOPING;
+        last_job_sla = sla;
+        last_job_vec = sf_snp_job_vec;
+        if (bim[i].mode == MODE_ANSWER) begin
+          bit dhome = $urandom_range(0, 99) < data_pct;
+          int at = cyc + $urandom_range(1, 12);
+          snp_q.push_back('{at: at, bi: int'(sf_snp_job_bi), dhome: dhome, unanswered: 0});
+          if (dhome)
+            dbuf_q.push_back('{at: at + $urandom_range(0, 8) - 4, bi: int'(sf_snp_job_bi)});
+        end
+      end
+    end
+
+    // Abort after a timeout
+    if (sf_snp_abort_valid) begin
+      aborts++;
+      i = bim_find_bi(int'(sf_snp_abort_bi));
+      if (i < 0) fail("abort for an entry the model does not hold");
+      else begin
+        if (bim[i].mode != MODE_TIMEOUT) fail("abort for an entry that was answered");
+        snp_q.push_back('{at: cyc + 2, bi: bim[i].bi, dhome: timeout_dhome,
+                        unanswered: timeout_keep & bim[i].vec});
+        if (timeout_dhome && !timeout_no_data) dbuf_q.push_back('{at: cyc + 3, bi: bim[i].bi});
+      end
+    end
+
+    // Arm names the entry of the previous insert
+    if (sf_dbuf_arm_valid) begin
+      int found = 0;
+      foreach (bim[k]) begin
+        if (bim[k].bi < 0 && bim[k].ins_cyc == cyc - 1) begin
+          if (bim_find_bi(int'(sf_dbuf_arm_bi)) >= 0) fail("arm of a busy entry");
+          bim[k].bi  = int'(sf_dbuf_arm_bi);
+          bim[k].gen = int'(sf_dbuf_arm_gen);
+          found++;
+        end
+      end
+      if (found != 1) fail($sformatf("arm matched %0d inserts", found));
+    end else begin
+      foreach (bim[k]) if (bim[k].bi < 0 && bim[k].ins_cyc < cyc) fail("insert without arm");
+    end
+
+    // Pass granted: the tracker sends it straight down the pipeline
+    if (sf_p0_req_valid && trk_sf_p0_gnt) begin
+      op_t op = '{default: 0};
+      i = bim_find_bi(int'(sf_p0_req_bi));
+      if (i < 0) fail("pass request for an entry the model does not hold");
+      else begin
+        if (bim[i].phase != PH_DONE) fail($sformatf("pass request in phase %0d", bim[i].phase));
+        if (bim[i].sla !== sf_p0_req_sla) fail("pass request line");
+        bim[i].phase = PH_PASS;
+      end
+      op.valid = 1;
+      op.kind = VH_OPK_BIA;
+      op.sla = sf_p0_req_sla;
+      op.bi = sf_p0_req_bi;
+      op.way = -1;
+      pending.push_front(op);
+    end
+
+    // Retired entries leave the model
+    for (int k = bim.size() - 1; k >= 0; k--)
+      if (bim[k].phase == PH_RETIRING && bim[k].retire_at <= cyc) bim.delete(k);
+  endtask
+
+  function automatic bit [4:0] fold(bit [36:0] sla);
+    bit [39:0] padded = {3'd0, sla};
+    bit [ 4:0] f = 0;
+    for (int k = 0; k < 8; k++) f ^= padded[k*5+:5];
+    return f;
+  endfunction
+
+  // One clock of the pipeline and its environment, run from a single process
+  bit running = 0;
+
+  always @(posedge clk) begin
+    if (running) begin
+      #1;
+      cycle();
+    end
+  end
+
+  // Tests wait here while the clock process does the work
+  task automatic step();
+    @(posedge clk);
+    #3;
+  endtask
+
+  task automatic cycle();
+    op_t cur;
+    cyc++;
+    slot[4] = slot[3];
+    slot[3] = slot[2];
+    slot[2] = slot[1];
+    slot[1] = '{default: 0};
+    if (pending.size() > 0) begin
+      bit [SET_W-1:0] s = pending[0].sla[SET_W-1:0];
+      bit busy = 0;
+      for (int i = 2; i <= 4; i++) if (slot[i].valid && slot[i].sla[SET_W-1:0] == s) busy = 1;
+      if (!busy) slot[1] = pending.pop_front();
+    end
+
+    dir_p1_valid = slot[1].valid;
+    dir_p1_kind = slot[1].kind;
+    dir_p1_sla = slot[1].sla;
+    dir_p2_pin_sf = slot[2].valid ? slot[2].pin : 16'd0;
+    dir_p4_valid = slot[4].valid;
+    dir_p4_kind = slot[4].kind;
+    dir_p4_sla = slot[4].sla;
+    dir_p4_bi = slot[4].bi;
+    dir_p4_sf_op = slot[4].valid ? slot[4].op : VH_AOP_NOP;
+    dir_p4_sf_state = slot[4].state;
+    dir_p4_sf_owner = slot[4].owner;
+    dir_p4_sf_sharers = slot[4].sharers;
+    drive_env();
+    #1;
+    if (slot[3].valid) begin
+      cur = slot[3];
+      if (cur.kind == VH_OPK_BIA) check_bia(cur);
+      else check_p3(cur);
+      slot[3] = cur;
+    end
+    if (slot[4].valid) apply_p4(slot[4]);
+    sample_env();
+  endtask
+
+  task automatic drain_pipe();
+    while (pending.size() > 0 || slot[1].valid || slot[2].valid || slot[3].valid || slot[4].valid)
+      step();
+    repeat (3) step();
+  endtask
+
+  task automatic drain_all();
+    int guard = 0;
+    drain_pipe();
+    while ((bim.size() > 0 || pending.size() > 0 || snp_q.size() > 0 || dbuf_q.size() > 0 ||
+            lld_q.size() > 0) && guard < 3000) begin
+      step();
+      guard++;
+    end
+    drain_pipe();
+    foreach (bim[k])
+      $display(
+          "left: sla %h vec %h bi %0d phase %0d snp %b dhome %b data %b re %b keep %h dut state %0d",
+          bim[k].sla,
+          bim[k].vec,
+          bim[k].bi,
+          bim[k].phase,
+          bim[k].snp_done,
+          bim[k].dhome,
+          bim[k].data_done,
+          bim[k].reinstall,
+          bim[k].keep,
+          dut.u_bi.ent_state[bim[k].bi]
+      );
+    if (bim.size() > 0) fail($sformatf("buffer did not drain, %0d entries left", bim.size()));
+    if (dut.u_bi.ent_busy != 0) fail("DUT buffer still busy after drain");
+  endtask
+
+  function automatic op_t make_op(bit [2:0] kind, bit [36:0] sla, bit [15:0] pin);
+    op_t op = '{default: 0};
+    op.valid = 1;
+    op.kind  = kind;
+    op.sla   = sla;
+    op.pin   = pin;
+    op.way   = -1;
+    return op;
+  endfunction
+
+  function automatic bit [36:0] pool_sla(int set, int idx);
+    return {TAG_W'(idx * 104729 + 11), SET_W'(set)};
+  endfunction
+
+  task automatic expect_replay(bit [36:0] sla, bit replay);
+    op_t op = make_op(VH_OPK_REQ, sla, 16'd0);
+    op.check_replay = 1;
+    op.exp_replay = replay;
+    op.quiet = 1;
+    pending.push_back(op);
+    drain_pipe();
+  endtask
+
+  // Event monitor
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < 32; c++) if (sf_ev_cnt[c]) ev_count[c]++;
+      if (sf_ev_valid && !sf_ev_cnt[sf_ev_class]) fail("logged class not counted");
+    end
+  end
+
+  task automatic check_events(string where);
+    for (int c = 0; c < 32; c++)
+      if (ev_count[c] != ev_expect[c])
+        fail($sformatf(
+             "%s: event class %0d seen %0d expected %0d", where, c, ev_count[c], ev_expect[c]));
+  endtask
+
+  // Error injection into the RAM models
+  task automatic flip_tag(int copy, int set, int way, int bit_idx);
+    int pos = (way % 8) * TW_W + bit_idx;
+    case ({
+      copy[0], way >= 8
+    })
+      2'b00:   dut.g_tag_bank[0].u_tag_a.mem[set][pos] = ~dut.g_tag_bank[0].u_tag_a.mem[set][pos];
+      2'b01:   dut.g_tag_bank[1].u_tag_a.mem[set][pos] = ~dut.g_tag_bank[1].u_tag_a.mem[set][pos];
+      2'b10:   dut.g_tag_bank[0].u_tag_b.mem[set][pos] = ~dut.g_tag_bank[0].u_tag_b.mem[set][pos];
+      default: dut.g_tag_bank[1].u_tag_b.mem[set][pos] = ~dut.g_tag_bank[1].u_tag_b.mem[set][pos];
+    endcase
+  endtask
+
+  function automatic bit [TW_W-1:0] read_tag(int copy, int set, int way);
+    int pos = (way % 8) * TW_W;
+    case ({
+      copy[0], way >= 8
+    })
+      2'b00:   return dut.g_tag_bank[0].u_tag_a.mem[set][pos+:TW_W];
+      2'b01:   return dut.g_tag_bank[1].u_tag_a.mem[set][pos+:TW_W];
+      2'b10:   return dut.g_tag_bank[0].u_tag_b.mem[set][pos+:TW_W];
+      default: return dut.g_tag_bank[1].u_tag_b.mem[set][pos+:TW_W];
+    endcase
+  endfunction
+
+  task automatic flip_state(int set, int way, int bit_idx);
+    int pos = (way % 4) * SW_W + bit_idx;
+    case (way / 4)
+      0: dut.g_state_bank[0].u_state.mem[set][pos] = ~dut.g_state_bank[0].u_state.mem[set][pos];
+      1: dut.g_state_bank[1].u_state.mem[set][pos] = ~dut.g_state_bank[1].u_state.mem[set][pos];
+      2: dut.g_state_bank[2].u_state.mem[set][pos] = ~dut.g_state_bank[2].u_state.mem[set][pos];
+      default:
+      dut.g_state_bank[3].u_state.mem[set][pos] = ~dut.g_state_bank[3].u_state.mem[set][pos];
+    endcase
+  endtask
+
+  task automatic flip_plru(int set, int bit_idx);
+    dut.u_plru.mem[set][bit_idx] = ~dut.u_plru.mem[set][bit_idx];
+  endtask
+
+  function automatic int valid_way(int set, int skip);
+    for (int w = 0; w < WAYS; w++) if (m_valid[set][w] && w != skip) return w;
+    return -1;
+  endfunction
+
+  function automatic bit [36:0] way_sla(int set, int way);
+    return {m_tag[set][way], SET_W'(set)};
+  endfunction
+
+  // Miss into a full set, forcing a victim
+  task automatic force_victim(int set, int salt);
+    op_t op = make_op(VH_OPK_REQ, pool_sla(set, 5000 + salt), 16'd0);
+    pending.push_back(op);
+    drain_pipe();
+  endtask
+
+  function automatic int valid_count(int set);
+    int n = 0;
+    for (int w = 0; w < WAYS; w++) n += int'(m_valid[set][w]);
+    return n;
+  endfunction
+
+  task automatic fill_set(int set);
+    int salt = 7000;
+    while (valid_count(
+        set
+    ) < WAYS) begin
+      op_t op = make_op(VH_OPK_REQ, pool_sla(set, salt++), 16'd0);
+      pending.push_back(op);
+      drain_pipe();
+    end
+  endtask
+
+  initial begin
+    repeat (600000) @(posedge clk);
+    $display("TEST FAILED: watchdog");
+    $fatal(1);
+  end
+
+  initial begin
+    int set;
+    int way;
+    int w2;
+    bit [TW_W-1:0] saved_word;
+    bit [36:0] line;
+    bit [31:0] holders;
+
+    trk_tick = 0;
+    cfg_bi_timeout = 4'hf;
+    dir_p1_valid = 0;
+    dir_p1_kind = 0;
+    dir_p1_sla = 0;
+    dir_p2_pin_sf = 0;
+    dir_p4_valid = 0;
+    dir_p4_kind = 0;
+    dir_p4_sla = 0;
+    dir_p4_bi = 0;
+    dir_p4_sf_op = 0;
+    dir_p4_sf_state = 0;
+    dir_p4_sf_owner = 0;
+    dir_p4_sf_sharers = 0;
+    snp_sf_job_ready = 0;
+    snp_sf_done_valid = 0;
+    snp_sf_done_bi = 0;
+    snp_sf_done_dhome = 0;
+    snp_sf_done_pdirty = 0;
+    snp_sf_done_unanswered = 0;
+    dbuf_sf_done_valid = 0;
+    dbuf_sf_done_bi = 0;
+    dbuf_sf_done_pdirty = 0;
+    lld_wr_done_valid = 0;
+    lld_wr_done_buf = 0;
+    trk_sf_p0_gnt = 0;
+    for (int i = 1; i <= 4; i++) slot[i] = '{default: 0};
+    void'($urandom(32'd4242));
+    repeat (3) @(posedge clk);
+    rst_n   = 1;
+    running = 1;
+
+    // Initialization
+    for (int s = 0; s < SETS; s++)
+    pending.push_back(make_op(VH_OPK_INIT, {TAG_W'(0), SET_W'(s)}, 0));
+    drain_pipe();
+    check_events("init");
+
+    // Random traffic with pins, victims and back-invalidations
+    for (int n = 0; n < RANDOM_OPS; n++) begin
+      automatic int s = $urandom_range(0, SETS - 1);
+      automatic bit [15:0] pin = 0;
+      case ($urandom_range(
+          0, 11
+      ))
+        0: pin = 16'hffff;
+        1, 2, 3: for (int w = 0; w < WAYS; w++) pin[w] = ($urandom_range(0, 3) == 0);
+        4: pin = 16'hffff & ~(16'd1 << $urandom_range(0, 15));
+        default: pin = 0;
+      endcase
+      pending.push_back(make_op(VH_OPK_REQ, pool_sla(s, $urandom_range(0, TAG_POOL - 1)), pin));
+      if ($urandom_range(0, 2) == 0) step();
+    end
+    drain_all();
+    check_events("random");
+    $display("random: %0d ops checked, %0d hits, %0d victims, classes %0d/%0d/%0d/%0d", checked,
+             hits, victims, class_picks[0], class_picks[1], class_picks[2], class_picks[3]);
+    $display("random: %0d jobs, %0d BIA passes, bi_full seen %0d, bi_hit seen %0d", jobs,
+             bia_passes, bi_full_seen, bi_hit_seen);
+    if (victims < 200 || class_picks[1] < 10 || class_picks[3] < 10 || bia_passes < 20 ||
+        bi_full_seen < 5 || bi_hit_seen < 5)
+      fail("random traffic too thin");
+
+    // Eight held back-invalidations fill the buffer
+    snp_mode = MODE_HOLD;
+    fill_set(2);
+    for (int k = 0; k < VH_BI_N; k++) force_victim(2, k);
+    repeat (4) step();
+    if (bim_live() != VH_BI_N) fail($sformatf("model holds %0d entries", bim_live()));
+    pending.push_back(make_op(VH_OPK_REQ, pool_sla(2, 6000), 16'd0));
+    drain_pipe();
+    if (!dut.sf_p3_bi_full) fail("buffer not full");
+
+    // A lost state word waits for a free entry
+    set = 3;
+    fill_set(set);
+    way = valid_way(set, -1);
+    line = way_sla(set, way);
+    holders = m_holders(set, way);
+    flip_state(set, way, 4);
+    flip_state(set, way, 20);
+    expect_replay(line, 1);
+    check_events("state UE with a full buffer");
+
+    // Release the held entries
+    snp_mode = MODE_ANSWER;
+    foreach (bim[k]) begin
+      if (bim[k].phase == PH_SNOOPING && bim[k].mode == MODE_HOLD)
+        snp_q.push_back('{at: cyc + k + 1, bi: bim[k].bi, dhome: 0, unanswered: 0});
+      bim[k].mode = MODE_ANSWER;
+    end
+    drain_all();
+
+    // Now the lost state word becomes an all-core back-invalidation and the way is freed
+    begin
+      automatic op_t op = make_op(VH_OPK_REQ, line, 16'd0);
+      op.check_replay = 1;
+      op.exp_replay = 1;
+      op.ins = 1;
+      op.ins_sla = line;
+      op.ins_vec = 32'hffff_ffff;
+      pending.push_back(op);
+      drain_pipe();
+    end
+    ev_expect[VH_EV_SF_UE_STATE]++;
+    check_events("state UE recovered");
+    repeat (4) step();
+    if (last_job_sla !== line || last_job_vec !== 32'hffff_ffff) fail("all-core job missing");
+    m_valid[set][way]   = 0;
+    m_state[set][way]   = 0;
+    m_owner[set][way]   = 0;
+    m_sharers[set][way] = 0;
+    drain_all();
+    pending.push_back(make_op(VH_OPK_REQ, line, 16'd0));
+    drain_all();
+
+    // Correctable tag error in copy A
+    set = 4;
+    fill_set(set);
+    way = valid_way(set, -1);
+    saved_word = read_tag(0, set, way);
+    flip_tag(0, set, way, 3);
+    expect_replay(way_sla(set, way), 0);
+    ev_expect[VH_EV_SF_CE]++;
+    check_events("tag CE");
+    if (read_tag(0, set, way) !== saved_word) fail("tag CE not written back");
+
+    // Copy A lost, rebuilt from copy B
+    flip_tag(0, set, way, 1);
+    flip_tag(0, set, way, 6);
+    expect_replay(way_sla(set, way), 0);
+    ev_expect[VH_EV_SF_CE]++;
+    check_events("tag copy rebuilt");
+    if (read_tag(0, set, way) !== saved_word) fail("tag copy not rebuilt");
+
+    // Both copies lost: the way is invalidated and the error is uncontained
+    w2 = valid_way(set, way);
+    flip_tag(0, set, w2, 2);
+    flip_tag(0, set, w2, 9);
+    flip_tag(1, set, w2, 4);
+    flip_tag(1, set, w2, 11);
+    expect_replay(way_sla(set, way), 1);
+    ev_expect[VH_EV_SF_UE_TAG]++;
+    ev_expect[VH_EV_UNCONTAINED]++;
+    check_events("tag UE");
+    m_valid[set][w2]   = 0;
+    m_state[set][w2]   = 0;
+    m_owner[set][w2]   = 0;
+    m_sharers[set][w2] = 0;
+    expect_replay(way_sla(set, way), 0);
+
+    // Correctable state word and pseudo-LRU errors
+    flip_state(set, way, 33);
+    expect_replay(way_sla(set, way), 0);
+    ev_expect[VH_EV_SF_CE]++;
+    check_events("state CE");
+    flip_plru(set, 2);
+    expect_replay(way_sla(set, way), 0);
+    ev_expect[VH_EV_REPL_ECC]++;
+    check_events("plru CE");
+    drain_all();
+
+    // Timed-out back-invalidation without data: the entry holds until an op in the set puts the
+    // unanswered cores back, and that request is replayed
+    cfg_bi_timeout = 4'd1;
+    tick_period = 10;
+    snp_mode = MODE_TIMEOUT;
+    set = 5;
+    fill_set(set);
+    timeout_dhome = 0;
+    timeout_keep = 32'hffff_ffff;
+    aborts = 0;
+    force_victim(set, 100);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    holders = bim[bim.size()-1].vec;
+    repeat (80) step();
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("timeout without data");
+    if (aborts != 1) fail("no abort after timeout");
+    if (bim.size() != 1 || bim[0].phase != PH_HOLD) fail("timed-out entry not holding");
+    expect_replay(line, 1);
+    if (m_hit_way(line) < 0) fail("reinstalled line missing from the model");
+    else if (m_holders(set, m_hit_way(line)) !== holders) fail("reinstalled holders");
+    expect_replay(line, 0);
+    drain_all();
+
+    // Timed-out back-invalidation with dirty data from one core and another core silent: the
+    // BIA pass that fills the LLC also carries the reinstall
+    snp_mode = MODE_TIMEOUT;
+    set = 6;
+    fill_set(set);
+    timeout_dhome = 1;
+    aborts = 0;
+    force_victim(set, 200);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    holders = bim[bim.size()-1].vec;
+    timeout_keep = holders & ~(holders - 32'd1);
+    drain_all();
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("timeout with data");
+    if (aborts != 1) fail("no abort after timeout");
+    tick_period = 0;
+    if (m_hit_way(line) < 0) fail("reinstalled line missing from the model");
+    else if (m_holders(set, m_hit_way(line)) !== timeout_keep) fail("reinstalled holders");
+    expect_replay(line, 0);
+    drain_all();
+
+    // Data promised home never arrives: the second timeout gives up on it and logs the loss
+    tick_period = 10;
+    snp_mode = MODE_TIMEOUT;
+    set = 7;
+    fill_set(set);
+    timeout_dhome = 1;
+    timeout_no_data = 1;
+    timeout_keep = 32'hffff_ffff;
+    aborts = 0;
+    force_victim(set, 300);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    holders = bim[bim.size()-1].vec;
+    bim[bim.size()-1].dhome = 1;
+    repeat (120) step();
+    ev_expect[VH_EV_BI_TIMEOUT] += 2;
+    ev_expect[VH_EV_UNCONTAINED]++;
+    check_events("timeout with lost data");
+    if (bim.size() != 1 || bim[0].phase != PH_SNOOPING) fail("entry with lost data");
+    else begin
+      bim[0].data_done = 0;
+      bim[0].phase = PH_HOLD;
+    end
+    expect_replay(line, 1);
+    if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
+      fail("reinstall after lost data");
+    drain_all();
+    tick_period = 0;
+    timeout_no_data = 0;
+
+    // More traffic after the errors
+    for (int n = 0; n < 1500; n++) begin
+      pending.push_back(
+          make_op(
+          VH_OPK_REQ, pool_sla($urandom_range(0, SETS - 1), $urandom_range(0, TAG_POOL - 1)), 16'd0
+          ));
+      if ($urandom_range(0, 1) == 0) step();
+    end
+    drain_all();
+    check_events("final");
+
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d mismatches", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

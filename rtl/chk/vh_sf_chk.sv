@@ -1,0 +1,224 @@
+// Snoop filter and back-invalidation buffer checks
+module vh_sf_chk #(
+    parameter SET_W = 10
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire [15:0] dir_p2_pin_sf,
+    input wire        dir_p4_valid,
+    input wire [36:0] dir_p4_sla,
+    input wire [ 1:0] dir_p4_sf_op,
+    input wire        sf_p3_hit,
+    input wire [ 3:0] sf_p3_way,
+    input wire        sf_p3_alloc_ok,
+    input wire        sf_p3_victim_valid,
+    input wire        p3_valid,
+    input wire [15:0] p3_hitv,
+    input wire        p4_valid,
+    input wire [36:0] p4_sla,
+    input wire [ 3:0] p4_way,
+    input wire        p4_op_live,
+    input wire        p4_re,
+    input wire [ 3:0] p4_re_way,
+    input wire        ram_we,
+    input wire        p4_rec,
+    input wire        ins_re,
+    input wire        ins_alloc,
+    input wire        sf_snp_job_valid,
+    input wire        snp_sf_job_ready,
+    input wire [ 2:0] sf_snp_job_bi,
+    input wire [ 1:0] sf_snp_job_gen,
+    input wire [41:0] sf_snp_job_line,
+    input wire [31:0] sf_snp_job_vec,
+    input wire        sf_p0_req_valid,
+    input wire [ 2:0] sf_p0_req_bi,
+    input wire [36:0] sf_p0_req_sla,
+    input wire        trk_sf_p0_gnt
+);
+
+  localparam [1:0] AOP_ALLOC = 2'd2;
+
+  // Pins of the op now in P3 and P4
+  reg [15:0] pin_p3;
+  reg [15:0] pin_p4;
+
+  always @(posedge clk) begin
+    pin_p3 <= dir_p2_pin_sf;
+    pin_p4 <= pin_p3;
+  end
+
+  // Array writes
+  a_write_at_p4 :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> p4_valid);
+
+  a_p4_same_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_p4_valid |-> (p4_valid && dir_p4_sla[SET_W-1:0] == p4_sla[SET_W-1:0]));
+
+  a_hit_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) p3_valid |-> $onehot0(p3_hitv));
+
+  // Pinned ways
+  a_p3_victim_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p3_valid && !sf_p3_hit && sf_p3_alloc_ok) |-> !pin_p3[sf_p3_way]);
+
+  a_p3_victim_needs_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_p3_victim_valid |-> sf_p3_alloc_ok);
+
+  a_alloc_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p4_op_live && dir_p4_sf_op == AOP_ALLOC) |-> !pin_p4[p4_way]);
+
+  a_reinstall_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n) p4_re |-> !pin_p4[p4_re_way]);
+
+  // One back-invalidation insert per cycle
+  a_one_insert :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({p4_rec, ins_re, ins_alloc}));
+
+  // Handshakes
+  a_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sf_snp_job_valid && !snp_sf_job_ready) |=> (sf_snp_job_valid && $stable(
+      sf_snp_job_bi
+  ) && $stable(
+      sf_snp_job_gen
+  ) && $stable(
+      sf_snp_job_line
+  ) && $stable(
+      sf_snp_job_vec
+  )));
+
+  a_job_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_snp_job_valid |-> (sf_snp_job_vec != 32'd0));
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sf_p0_req_valid && !trk_sf_p0_gnt) |=> (sf_p0_req_valid && $stable(
+      sf_p0_req_bi
+  ) && $stable(
+      sf_p0_req_sla
+  )));
+
+endmodule
+
+// Entry occupancy and generation checks
+module vh_sf_bi_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire [ 7:0] ent_busy,
+    input wire [15:0] ent_gen,
+    input wire        bi_ins_valid,
+    input wire [ 2:0] bi_ins_idx,
+    input wire        sf_snp_job_valid,
+    input wire [ 2:0] sf_snp_job_bi,
+    input wire        sf_p0_req_valid,
+    input wire [ 2:0] sf_p0_req_bi,
+    input wire        sf_dbuf_arm_valid,
+    input wire [ 2:0] sf_dbuf_arm_bi,
+    input wire [ 1:0] sf_dbuf_arm_gen
+);
+
+  a_insert_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bi_ins_valid |-> !ent_busy[bi_ins_idx]);
+
+  a_job_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_snp_job_valid |-> ent_busy[sf_snp_job_bi]);
+
+  a_req_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_p0_req_valid |-> ent_busy[sf_p0_req_bi]);
+
+  a_arm_after_insert :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_dbuf_arm_valid |-> ($past(
+      bi_ins_valid
+  ) && $past(
+      bi_ins_idx
+  ) == sf_dbuf_arm_bi && ent_gen[sf_dbuf_arm_bi*2+:2] == sf_dbuf_arm_gen));
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < 8; gi = gi + 1) begin : g_ent
+      a_take_by_insert :
+      assert property (@(posedge clk) disable iff (!rst_n) (!$past(
+          ent_busy[gi]
+      ) && ent_busy[gi]) |-> ($past(
+          bi_ins_valid
+      ) && $past(
+          bi_ins_idx
+      ) == gi));
+
+      a_gen_on_free :
+      assert property (@(posedge clk) disable iff (!rst_n) ($past(
+          ent_busy[gi]
+      ) && !ent_busy[gi]) |-> (ent_gen[gi*2+:2] == $past(
+          ent_gen[gi*2+:2]
+      ) + 2'd1));
+
+      a_gen_stable :
+      assert property (@(posedge clk) disable iff (!rst_n) !($past(
+          ent_busy[gi]
+      ) && !ent_busy[gi]) |-> (ent_gen[gi*2+:2] == $past(
+          ent_gen[gi*2+:2]
+      )));
+    end
+  endgenerate
+
+endmodule
+
+bind vh_sf vh_sf_chk #(
+    .SET_W(SET_W)
+) u_vh_sf_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dir_p2_pin_sf(dir_p2_pin_sf),
+    .dir_p4_valid(dir_p4_valid),
+    .dir_p4_sla(dir_p4_sla),
+    .dir_p4_sf_op(dir_p4_sf_op),
+    .sf_p3_hit(sf_p3_hit),
+    .sf_p3_way(sf_p3_way),
+    .sf_p3_alloc_ok(sf_p3_alloc_ok),
+    .sf_p3_victim_valid(sf_p3_victim_valid),
+    .p3_valid(p3_valid),
+    .p3_hitv(p3_hitv),
+    .p4_valid(p4_valid),
+    .p4_sla(p4_sla),
+    .p4_way(p4_way),
+    .p4_op_live(p4_op_live),
+    .p4_re(p4_re),
+    .p4_re_way(p4_re_way),
+    .ram_we(ram_we),
+    .p4_rec(p4_rec),
+    .ins_re(ins_re),
+    .ins_alloc(ins_alloc),
+    .sf_snp_job_valid(sf_snp_job_valid),
+    .snp_sf_job_ready(snp_sf_job_ready),
+    .sf_snp_job_bi(sf_snp_job_bi),
+    .sf_snp_job_gen(sf_snp_job_gen),
+    .sf_snp_job_line(sf_snp_job_line),
+    .sf_snp_job_vec(sf_snp_job_vec),
+    .sf_p0_req_valid(sf_p0_req_valid),
+    .sf_p0_req_bi(sf_p0_req_bi),
+    .sf_p0_req_sla(sf_p0_req_sla),
+    .trk_sf_p0_gnt(trk_sf_p0_gnt)
+);
+
+bind vh_sf_bi vh_sf_bi_chk u_vh_sf_bi_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ent_busy(ent_busy),
+    .ent_gen({
+      ent_gen[7], ent_gen[6], ent_gen[5], ent_gen[4], ent_gen[3], ent_gen[2], ent_gen[1], ent_gen[0]
+    }),
+    .bi_ins_valid(bi_ins_valid),
+    .bi_ins_idx(bi_ins_idx),
+    .sf_snp_job_valid(sf_snp_job_valid),
+    .sf_snp_job_bi(sf_snp_job_bi),
+    .sf_p0_req_valid(sf_p0_req_valid),
+    .sf_p0_req_bi(sf_p0_req_bi),
+    .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
+    .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
+    .sf_dbuf_arm_gen(sf_dbuf_arm_gen)
+);

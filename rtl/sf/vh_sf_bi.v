@@ -1,0 +1,385 @@
+// Back-invalidation buffer of the snoop filter.
+// Each of the eight entries holds a line that has left the filter (an eviction victim or a way
+// with an uncorrectable state word) until every listed core has been invalidated. An entry sends
+// one SnpCleanInvalid job, collects the snoop and data completions, asks for a BIA pass when dirty
+// data came home, and retires on the fill of its line buffer. An entry that times out aborts its
+// job and stays until an op in its set has put the unanswered cores back into the filter.
+module vh_sf_bi #(
+    parameter SET_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [4:0] strap_slice_idx,
+    input wire       trk_tick,
+    input wire [3:0] cfg_bi_timeout,
+
+    // P3 lookup
+    input  wire [      36:0] bi_look_sla,
+    input  wire              bi_look_re_ok,
+    output wire              bi_look_hit,
+    output wire              bi_look_free_any,
+    output wire [       2:0] bi_look_free_idx,
+    output wire              bi_look_reinstall,
+    output wire [       2:0] bi_look_reinstall_idx,
+    output wire [      31:0] bi_look_reinstall_vec,
+    output wire [36-SET_W:0] bi_look_reinstall_tag,
+
+    // P4 insert
+    input wire        bi_ins_valid,
+    input wire [ 2:0] bi_ins_idx,
+    input wire [36:0] bi_ins_sla,
+    input wire [31:0] bi_ins_vec,
+
+    // P4 of a BIA pass, and a reinstall done by any op
+    input wire       bi_pass_valid,
+    input wire [2:0] bi_pass_idx,
+    input wire       bi_re_done,
+    input wire [2:0] bi_re_idx,
+
+    // Snoop engine
+    output wire        sf_snp_job_valid,
+    output wire [ 2:0] sf_snp_job_bi,
+    output wire [ 1:0] sf_snp_job_gen,
+    output wire [41:0] sf_snp_job_line,
+    output wire [31:0] sf_snp_job_vec,
+    input  wire        snp_sf_job_ready,
+    output reg         sf_snp_abort_valid,
+    output reg  [ 2:0] sf_snp_abort_bi,
+    input  wire        snp_sf_done_valid,
+    input  wire [ 2:0] snp_sf_done_bi,
+    input  wire        snp_sf_done_dhome,
+    input  wire        snp_sf_done_pdirty,
+    input  wire [31:0] snp_sf_done_unanswered,
+
+    // Line buffers
+    output reg        sf_dbuf_arm_valid,
+    output reg  [2:0] sf_dbuf_arm_bi,
+    output reg  [1:0] sf_dbuf_arm_gen,
+    input  wire       dbuf_sf_done_valid,
+    input  wire [2:0] dbuf_sf_done_bi,
+    input  wire       dbuf_sf_done_pdirty,
+    input  wire       lld_wr_done_valid,
+    input  wire [6:0] lld_wr_done_buf,
+
+    // Pipeline pass requests
+    output wire        sf_p0_req_valid,
+    output wire [ 2:0] sf_p0_req_bi,
+    output wire [36:0] sf_p0_req_sla,
+    input  wire        trk_sf_p0_gnt,
+
+    // Timeout events
+    output wire        bi_ev_timeout,
+    output wire        bi_ev_lost,
+    output wire [ 2:0] bi_ev_idx,
+    output wire [41:0] bi_ev_line
+);
+
+  // The shared include files define names for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_func.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  function [2:0] first_of8;
+    input [7:0] vec;
+    integer n;
+    begin
+      first_of8 = 3'd0;
+      for (n = 7; n >= 0; n = n - 1) if (vec[n]) first_of8 = n[2:0];
+    end
+  endfunction
+
+  localparam [6:0] BUF_BI_BASE = VH_BUF_BI_BASE;
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_FREE = 3'd0;
+  localparam [ST_W-1:0] ST_SEND = 3'd1;
+  localparam [ST_W-1:0] ST_WAIT = 3'd2;
+  localparam [ST_W-1:0] ST_REQ = 3'd3;
+  localparam [ST_W-1:0] ST_PASS = 3'd4;
+  localparam [ST_W-1:0] ST_FILL = 3'd5;
+  localparam [ST_W-1:0] ST_HOLD = 3'd6;
+
+  // Entry state
+  reg  [     ST_W-1:0] ent_state           [0:VH_BI_N-1];
+  reg  [ VH_GEN_W-1:0] ent_gen             [0:VH_BI_N-1];
+  reg  [ VH_SLA_W-1:0] ent_sla             [0:VH_BI_N-1];
+  reg  [VH_CORE_N-1:0] ent_vec             [0:VH_BI_N-1];
+  reg  [VH_CORE_N-1:0] ent_keep            [0:VH_BI_N-1];
+  reg  [  VH_BI_N-1:0] ent_snp_done;
+  reg  [  VH_BI_N-1:0] ent_dhome;
+  reg  [  VH_BI_N-1:0] ent_data_done;
+  reg  [  VH_BI_N-1:0] ent_dirty;
+  reg  [  VH_BI_N-1:0] ent_expired;
+  reg  [  VH_BI_N-1:0] ent_lost;
+  reg  [  VH_BI_N-1:0] ent_abort_pend;
+  reg  [  VH_BI_N-1:0] ent_reinstall;
+  reg  [          3:0] ent_timer           [0:VH_BI_N-1];
+
+  wire [  VH_BI_N-1:0] ent_busy;
+  wire [  VH_BI_N-1:0] ent_send;
+  wire [  VH_BI_N-1:0] ent_req;
+  wire [  VH_BI_N-1:0] ent_match;
+  wire [  VH_BI_N-1:0] ent_reinstall_match;
+  wire [  VH_BI_N-1:0] ent_expire;
+  wire [  VH_BI_N-1:0] ent_complete;
+  wire [  VH_BI_N-1:0] ent_has_data;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < VH_BI_N; gi = gi + 1) begin : g_flags
+      assign ent_busy[gi] = ent_state[gi] != ST_FREE;
+      assign ent_send[gi] = ent_state[gi] == ST_SEND;
+      assign ent_req[gi] = ent_state[gi] == ST_REQ;
+      assign ent_match[gi] = ent_busy[gi] && (ent_sla[gi] == bi_look_sla);
+      assign ent_reinstall_match[gi] = bi_look_re_ok && ent_reinstall[gi] &&
+          (ent_sla[gi][SET_W-1:0] == bi_look_sla[SET_W-1:0]) && (ent_state[gi] == ST_REQ ||
+          ent_state[gi] == ST_PASS || ent_state[gi] == ST_FILL || ent_state[gi] == ST_HOLD);
+      // The timer runs twice at most: once for the snoop responses, and once more for data that
+      // a snoopee promised home
+      assign ent_expire[gi] = (ent_state[gi] == ST_WAIT) && trk_tick &&
+          (ent_timer[gi] == cfg_bi_timeout) &&
+          (ent_snp_done[gi] ? !ent_lost[gi] : !ent_expired[gi]);
+      assign ent_has_data[gi] = ent_dhome[gi] && ent_data_done[gi] && ent_dirty[gi];
+      assign ent_complete[gi] = (ent_state[gi] == ST_WAIT) && ent_snp_done[gi] &&
+          (!ent_dhome[gi] || ent_data_done[gi] || ent_lost[gi]);
+    end
+  endgenerate
+
+  // P3 lookup, counting the insert now in P4
+  wire [VH_BI_N-1:0] ins_onehot = bi_ins_valid ? (8'd1 << bi_ins_idx) : 8'd0;
+  wire [VH_BI_N-1:0] free_vec = ~ent_busy & ~ins_onehot;
+
+  assign bi_look_hit = (|ent_match) || (bi_ins_valid && (bi_ins_sla == bi_look_sla));
+
+  assign bi_look_free_idx = first_of8(free_vec);
+  assign bi_look_free_any = |(free_vec);
+
+  assign bi_look_reinstall_idx = first_of8(ent_reinstall_match);
+  assign bi_look_reinstall = |(ent_reinstall_match);
+
+  assign bi_look_reinstall_vec = ent_keep[bi_look_reinstall_idx];
+  assign bi_look_reinstall_tag = ent_sla[bi_look_reinstall_idx][36:SET_W];
+
+  // Snoop job, held until taken
+  reg                job_lock;
+  reg  [        2:0] job_idx;
+  wire [VH_BI_N-1:0] send_cand = ent_send & ~(job_lock ? (8'd1 << job_idx) : 8'd0);
+  wire [        2:0] send_idx = first_of8(send_cand);
+  wire               send_any = |send_cand;
+
+  wire               job_take = job_lock && snp_sf_job_ready;
+
+  assign sf_snp_job_valid = job_lock;
+  assign sf_snp_job_bi = job_idx;
+  assign sf_snp_job_gen = ent_gen[job_idx];
+  assign sf_snp_job_line = vh_line_of_sla(ent_sla[job_idx], strap_slice_idx);
+  assign sf_snp_job_vec = ent_vec[job_idx];
+
+  // The entry is only locked once its vector is known to be nonzero, so an empty job never
+  // reaches the snoop engine.
+  wire send_pick = send_any && (ent_vec[send_idx] != {VH_CORE_N{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_lock <= 1'b0;
+      job_idx  <= 3'd0;
+    end else if (!job_lock || job_take) begin
+      job_lock <= send_pick;
+      job_idx  <= send_idx;
+    end
+  end
+
+  // Pass request, held until granted
+  reg        req_lock;
+  reg  [2:0] req_idx;
+  wire [2:0] req_pick_idx;
+  wire       req_any;
+
+  assign req_pick_idx = first_of8(ent_req);
+  assign req_any = |(ent_req);
+
+  wire req_take = req_lock && trk_sf_p0_gnt;
+
+  assign sf_p0_req_valid = req_lock;
+  assign sf_p0_req_bi = req_idx;
+  assign sf_p0_req_sla = ent_sla[req_idx];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_lock <= 1'b0;
+      req_idx  <= 3'd0;
+    end else if (req_take) begin
+      req_lock <= 1'b0;
+    end else if (!req_lock && req_any) begin
+      req_lock <= 1'b1;
+      req_idx  <= req_pick_idx;
+    end
+  end
+
+  // Abort, one per cycle
+  wire [2:0] abort_idx;
+  wire abort_any;
+
+  assign abort_idx = first_of8(ent_abort_pend);
+  assign abort_any = |(ent_abort_pend);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_snp_abort_valid <= 1'b0;
+      sf_snp_abort_bi <= 3'd0;
+    end else begin
+      sf_snp_abort_valid <= abort_any;
+      sf_snp_abort_bi <= abort_idx;
+    end
+  end
+
+  // Line buffer arm, the cycle after the insert
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_dbuf_arm_valid <= 1'b0;
+      sf_dbuf_arm_bi <= 3'd0;
+      sf_dbuf_arm_gen <= 2'd0;
+    end else begin
+      sf_dbuf_arm_valid <= bi_ins_valid;
+      sf_dbuf_arm_bi <= bi_ins_idx;
+      sf_dbuf_arm_gen <= ent_gen[bi_ins_idx];
+    end
+  end
+
+  // Timeout events
+  wire [2:0] expire_idx;
+  wire expire_any;
+
+  assign expire_idx = first_of8(ent_expire);
+  assign expire_any = |(ent_expire);
+
+  // Data is lost when the snoopee promised it home and it never came
+  assign bi_ev_timeout = expire_any;
+  assign bi_ev_lost = expire_any && ent_snp_done[expire_idx];
+  assign bi_ev_idx = expire_idx;
+  assign bi_ev_line = vh_line_of_sla(ent_sla[expire_idx], strap_slice_idx);
+
+  // Entries
+  integer k;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < VH_BI_N; k = k + 1) begin
+        ent_state[k] <= ST_FREE;
+        ent_gen[k]   <= {VH_GEN_W{1'b0}};
+        ent_timer[k] <= 4'd0;
+      end
+      ent_snp_done   <= {VH_BI_N{1'b0}};
+      ent_dhome      <= {VH_BI_N{1'b0}};
+      ent_data_done  <= {VH_BI_N{1'b0}};
+      ent_dirty      <= {VH_BI_N{1'b0}};
+      ent_expired    <= {VH_BI_N{1'b0}};
+      ent_lost       <= {VH_BI_N{1'b0}};
+      ent_abort_pend <= {VH_BI_N{1'b0}};
+      ent_reinstall  <= {VH_BI_N{1'b0}};
+    end else begin
+      for (k = 0; k < VH_BI_N; k = k + 1) begin
+        case (ent_state[k])
+          ST_FREE: begin
+            if (bi_ins_valid && bi_ins_idx == k[2:0]) begin
+              ent_state[k]      <= ST_SEND;
+              ent_timer[k]      <= 4'd0;
+              ent_snp_done[k]   <= 1'b0;
+              ent_dhome[k]      <= 1'b0;
+              ent_data_done[k]  <= 1'b0;
+              ent_dirty[k]      <= 1'b0;
+              ent_expired[k]    <= 1'b0;
+              ent_lost[k]       <= 1'b0;
+              ent_abort_pend[k] <= 1'b0;
+              ent_reinstall[k]  <= 1'b0;
+            end
+          end
+
+          ST_SEND: begin
+            if (ent_vec[k] == {VH_CORE_N{1'b0}}) begin
+              ent_state[k] <= ST_FREE;
+              ent_gen[k]   <= ent_gen[k] + 2'd1;
+            end else if (job_take && job_idx == k[2:0]) begin
+              ent_state[k] <= ST_WAIT;
+            end
+          end
+
+          ST_WAIT: begin
+            if (trk_tick && (ent_snp_done[k] || !ent_expired[k]))
+              ent_timer[k] <= ent_timer[k] + 4'd1;
+            if (ent_expire[k]) begin
+              if (ent_snp_done[k]) begin
+                ent_lost[k] <= 1'b1;
+              end else begin
+                ent_expired[k] <= 1'b1;
+                if (!(snp_sf_done_valid && snp_sf_done_bi == k[2:0])) ent_abort_pend[k] <= 1'b1;
+              end
+            end
+            if (snp_sf_done_valid && snp_sf_done_bi == k[2:0]) begin
+              ent_timer[k]    <= 4'd0;
+              ent_snp_done[k] <= 1'b1;
+              ent_dhome[k]    <= snp_sf_done_dhome;
+              if (snp_sf_done_pdirty) ent_dirty[k] <= 1'b1;
+            end
+            if (dbuf_sf_done_valid && dbuf_sf_done_bi == k[2:0]) begin
+              ent_data_done[k] <= 1'b1;
+              if (dbuf_sf_done_pdirty) ent_dirty[k] <= 1'b1;
+            end
+            if (ent_complete[k]) begin
+              ent_reinstall[k] <= ent_expired[k] && (ent_keep[k] != {VH_CORE_N{1'b0}});
+              if (ent_has_data[k]) begin
+                ent_state[k] <= ST_REQ;
+              end else if (ent_expired[k] && ent_keep[k] != {VH_CORE_N{1'b0}}) begin
+                ent_state[k] <= ST_HOLD;
+              end else begin
+                ent_state[k] <= ST_FREE;
+                ent_gen[k]   <= ent_gen[k] + 2'd1;
+              end
+            end
+          end
+
+          ST_REQ: begin
+            if (req_take && req_idx == k[2:0]) ent_state[k] <= ST_PASS;
+          end
+
+          ST_PASS: begin
+            if (bi_pass_valid && bi_pass_idx == k[2:0]) ent_state[k] <= ST_FILL;
+          end
+
+          ST_FILL: begin
+            if (lld_wr_done_valid && lld_wr_done_buf == {BUF_BI_BASE[6:3], k[2:0]}) begin
+              if (ent_reinstall[k] && !(bi_re_done && bi_re_idx == k[2:0])) begin
+                ent_state[k] <= ST_HOLD;
+              end else begin
+                ent_state[k] <= ST_FREE;
+                ent_gen[k]   <= ent_gen[k] + 2'd1;
+              end
+            end
+          end
+
+          ST_HOLD: begin
+            if (bi_re_done && bi_re_idx == k[2:0]) begin
+              ent_state[k] <= ST_FREE;
+              ent_gen[k]   <= ent_gen[k] + 2'd1;
+            end
+          end
+
+          default: ent_state[k] <= ST_FREE;
+        endcase
+
+        if (abort_any && abort_idx == k[2:0]) ent_abort_pend[k] <= 1'b0;
+        if (bi_re_done && bi_re_idx == k[2:0]) ent_reinstall[k] <= 1'b0;
+      end
+    end
+  end
+
+  // Entry payload
+  always @(posedge clk) begin
+    if (bi_ins_valid) begin
+      ent_sla[bi_ins_idx] <= bi_ins_sla;
+      ent_vec[bi_ins_idx] <= bi_ins_vec;
+    end
+    if (snp_sf_done_valid) ent_keep[snp_sf_done_bi] <= snp_sf_done_unanswered;
+  end
+
+endmodule
