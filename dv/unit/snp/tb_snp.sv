@@ -1,0 +1,615 @@
+// Snoop engine unit test against a job-level model of the snoop protocol
+module tb_snp;
+
+  localparam SLOT_N = 72;
+  localparam TRK_N = 64;
+  localparam CYCLES = 20000;
+  localparam [6:0] HOME_NODE = 7'd72;
+
+  localparam [3:0] RSP_SNP_RESP = 4'h1;
+  localparam [3:0] RSP_COMP_ACK = 4'h2;
+  localparam [3:0] SNP_CLEAN_INVALID = 4'h7;
+  localparam [4:0] EV_RSP_STRAY = 5'd7;
+  localparam [2:0] ST_I = 3'd0, ST_SC = 3'd1, ST_UC = 3'd2, ST_UD = 3'd3, ST_SD = 3'd4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic        dir_p4_snp_valid = 1'b0;
+  logic [ 8:0] dir_p4_snp_htid = '0;
+  logic [ 3:0] dir_p4_snp_opc = '0;
+  logic [41:0] dir_p4_snp_line = '0;
+  logic [31:0] dir_p4_snp_vec = '0;
+  logic [ 6:0] dir_p4_snp_fwd_node = '0;
+  logic [ 7:0] dir_p4_snp_fwd_txnid = '0;
+  logic        sf_snp_job_valid = 1'b0;
+  logic [ 2:0] sf_snp_job_bi = '0;
+  logic [ 1:0] sf_snp_job_gen = '0;
+  logic [41:0] sf_snp_job_line = '0;
+  logic [31:0] sf_snp_job_vec = '0;
+  logic        snp_sf_job_ready;
+  logic        sf_snp_abort_valid = 1'b0;
+  logic [ 2:0] sf_snp_abort_bi = '0;
+  logic        ing_rsp_valid = 1'b0;
+  logic [45:0] ing_rsp_flit = '0;
+  logic        trk_snp_abort_valid = 1'b0;
+  logic [ 5:0] trk_snp_abort_trk = '0;
+  logic        dir_p4_wbpend_dec_valid = 1'b0;
+  logic [ 4:0] dir_p4_wbpend_dec_node = '0;
+  logic        snp_egr_valid;
+  logic [83:0] snp_egr_flit;
+  logic        egr_snp_ready = 1'b0;
+  logic        snp_trk_done_valid;
+  logic [ 5:0] snp_trk_done_trk;
+  logic [31:0] snp_trk_done_keep_vec;
+  logic        snp_trk_done_owner_valid;
+  logic [ 4:0] snp_trk_done_owner;
+  logic        snp_trk_done_owner_dirty;
+  logic        snp_trk_done_fwd;
+  logic        snp_trk_done_dhome;
+  logic        snp_trk_done_pdirty;
+  logic [31:0] snp_trk_done_unanswered;
+  logic        snp_sf_done_valid;
+  logic [ 2:0] snp_sf_done_bi;
+  logic        snp_sf_done_dhome;
+  logic        snp_sf_done_pdirty;
+  logic [31:0] snp_sf_done_unanswered;
+  logic [31:0] snp_wbpend_nz;
+  logic        snp_ev_valid;
+  logic [ 4:0] snp_ev_class;
+  logic [47:0] snp_ev_addr;
+  logic [ 6:0] snp_ev_node;
+  logic [15:0] snp_ev_info;
+  logic [31:0] snp_ev_cnt;
+  logic        snp_perf_sent;
+
+  vh_snp u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .strap_node_id           (HOME_NODE),
+      .dir_p4_snp_valid        (dir_p4_snp_valid),
+      .dir_p4_snp_htid         (dir_p4_snp_htid),
+      .dir_p4_snp_opc          (dir_p4_snp_opc),
+      .dir_p4_snp_line         (dir_p4_snp_line),
+      .dir_p4_snp_vec          (dir_p4_snp_vec),
+      .dir_p4_snp_fwd_node     (dir_p4_snp_fwd_node),
+      .dir_p4_snp_fwd_txnid    (dir_p4_snp_fwd_txnid),
+      .sf_snp_job_valid        (sf_snp_job_valid),
+      .sf_snp_job_bi           (sf_snp_job_bi),
+      .sf_snp_job_gen          (sf_snp_job_gen),
+      .sf_snp_job_line         (sf_snp_job_line),
+      .sf_snp_job_vec          (sf_snp_job_vec),
+      .snp_sf_job_ready        (snp_sf_job_ready),
+      .sf_snp_abort_valid      (sf_snp_abort_valid),
+      .sf_snp_abort_bi         (sf_snp_abort_bi),
+      .ing_rsp_valid           (ing_rsp_valid),
+      .ing_rsp_flit            (ing_rsp_flit),
+      .trk_snp_abort_valid     (trk_snp_abort_valid),
+      .trk_snp_abort_trk       (trk_snp_abort_trk),
+      .dir_p4_wbpend_dec_valid (dir_p4_wbpend_dec_valid),
+      .dir_p4_wbpend_dec_node  (dir_p4_wbpend_dec_node),
+      .snp_egr_valid           (snp_egr_valid),
+      .snp_egr_flit            (snp_egr_flit),
+      .egr_snp_ready           (egr_snp_ready),
+      .snp_trk_done_valid      (snp_trk_done_valid),
+      .snp_trk_done_trk        (snp_trk_done_trk),
+      .snp_trk_done_keep_vec   (snp_trk_done_keep_vec),
+      .snp_trk_done_owner_valid(snp_trk_done_owner_valid),
+      .snp_trk_done_owner      (snp_trk_done_owner),
+      .snp_trk_done_owner_dirty(snp_trk_done_owner_dirty),
+      .snp_trk_done_fwd        (snp_trk_done_fwd),
+      .snp_trk_done_dhome      (snp_trk_done_dhome),
+      .snp_trk_done_pdirty     (snp_trk_done_pdirty),
+      .snp_trk_done_unanswered (snp_trk_done_unanswered),
+      .snp_sf_done_valid       (snp_sf_done_valid),
+      .snp_sf_done_bi          (snp_sf_done_bi),
+      .snp_sf_done_dhome       (snp_sf_done_dhome),
+      .snp_sf_done_pdirty      (snp_sf_done_pdirty),
+      .snp_sf_done_unanswered  (snp_sf_done_unanswered),
+      .snp_wbpend_nz           (snp_wbpend_nz),
+      .snp_ev_valid            (snp_ev_valid),
+      .snp_ev_class            (snp_ev_class),
+      .snp_ev_addr             (snp_ev_addr),
+      .snp_ev_node             (snp_ev_node),
+      .snp_ev_info             (snp_ev_info),
+      .snp_ev_cnt              (snp_ev_cnt),
+      .snp_perf_sent           (snp_perf_sent)
+  );
+
+  // Job model, one per slot, plus the previous job of the slot for late snoops
+  typedef struct {
+    bit        open;         // started, not yet reported
+    bit        finished;     // all answered or aborted
+    bit        aborted;
+    bit [1:0]  gen;
+    bit [3:0]  opc;
+    bit [41:0] line;
+    bit [6:0]  fwd_node;
+    bit [7:0]  fwd_txnid;
+    bit [31:0] targets;
+    bit [31:0] sent;
+    bit [31:0] answered;
+    bit [31:0] keep;
+    int        owner_plan;
+    bit        owner_valid;
+    bit [4:0]  owner;
+    bit        owner_dirty;
+    bit        fwd;
+    bit        dhome;
+    bit        pdirty;
+  } job_t;
+
+  job_t job[SLOT_N];
+  job_t prev[SLOT_N];
+  int idle_until[SLOT_N];
+
+  // Responses waiting to be delivered
+  typedef struct {
+    int        due;
+    bit [45:0] flit;
+  } rsp_t;
+  rsp_t pending[$];
+
+  int wbpend[32];
+  int inc_core;
+  int dir_slot;
+  bit sf_taken = 1'b0;
+  int errors = 0;
+  int cycle = 0;
+  int stray_expected = 0;
+  int stray_seen = 0;
+  int counted = 0;
+  int jobs_done = 0;
+  int aborts = 0;
+  int flits = 0;
+  bit stray_now;
+  bit stray_last = 1'b0;
+  bit [6:0] stray_node_last;
+  bit sent_last = 1'b0;
+
+  // Directed checks
+  int fanout_first = -1;
+  int fanout_last = -1;
+  int fanout_count = 0;
+  int alt_prev = -1;
+  int alt_breaks = 0;
+  int alt_count = 0;
+  int phase = 0;
+
+  function automatic void fail(string msg);
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  function automatic bit [8:0] htid_of(int s, bit [1:0] gen);
+    if (s < TRK_N) return {1'b0, gen, 6'(s)};
+    return {1'b1, gen, 3'b000, 3'(s - TRK_N)};
+  endfunction
+
+  function automatic bit [45:0] make_rsp(bit [3:0] opc, bit [6:0] src, bit [8:0] htid,
+                                         bit [2:0] state, bit fwd, bit dhome, bit pdirty,
+                                         bit wbpend);
+    bit [45:0] f = '0;
+    f[3:0] = opc;
+    f[10:4] = src;
+    f[17:11] = HOME_NODE;
+    f[25:18] = 8'($urandom);
+    f[34:26] = htid;
+    f[37:35] = state;
+    f[40] = fwd;
+    f[41] = dhome;
+    f[42] = pdirty;
+    f[43] = wbpend;
+    f[45:44] = 2'($urandom);
+    return f;
+  endfunction
+
+  // Answer of one snoopee, respecting the single owner of the job
+  function automatic bit [45:0] answer(int s, int node);
+    bit [2:0] state;
+    bit fwd, dhome, pdirty, wbpend;
+    int r = $urandom_range(0, 99);
+    if (node == job[s].owner_plan) begin
+      state  = (r < 33) ? ST_UC : (r < 66) ? ST_UD : ST_SD;
+      fwd    = $urandom_range(0, 1);
+      pdirty = (state != ST_UC);
+    end else begin
+      state  = (r < 60) ? ST_I : ST_SC;
+      fwd    = (r % 7) == 0;
+      pdirty = (r % 5) == 0;
+    end
+    dhome  = $urandom_range(0, 3) == 0;
+    wbpend = $urandom_range(0, 7) == 0;
+    return make_rsp(
+        RSP_SNP_RESP, 7'(node), htid_of(s, job[s].gen), state, fwd, dhome, pdirty, wbpend
+    );
+  endfunction
+
+  // Model of one response arriving at the next edge, returning 1 for a stray
+  function automatic bit model_rsp(bit [45:0] f);
+    bit [3:0] opc = f[3:0];
+    bit [6:0] src = f[10:4];
+    bit [8:0] htid = f[34:26];
+    bit [2:0] state = f[37:35];
+    int s;
+    if (opc != RSP_SNP_RESP) return 1'b0;
+    if (htid[8]) begin
+      if (htid[5:3] != 3'b000) return 1'b1;
+      s = TRK_N + htid[2:0];
+    end else s = htid[5:0];
+    if (!job[s].open || job[s].finished || job[s].gen != htid[7:6]) return 1'b1;
+    if (src >= 32) return 1'b1;
+    if (!job[s].sent[src] || job[s].answered[src]) return 1'b1;
+    job[s].answered[src] = 1'b1;
+    if (state != ST_I || f[43]) job[s].keep[src] = 1'b1;
+    if (state == ST_UC || state == ST_UD || state == ST_SD) begin
+      job[s].owner_valid = 1'b1;
+      job[s].owner = src[4:0];
+      job[s].owner_dirty = (state != ST_UC);
+    end
+    job[s].fwd |= f[40];
+    job[s].dhome |= f[41];
+    job[s].pdirty |= f[42];
+    if (s >= TRK_N && f[43]) inc_core = src;
+    counted++;
+    return 1'b0;
+  endfunction
+
+  function automatic void model_finish_check(int s);
+    if (job[s].open && !job[s].finished && job[s].answered == job[s].targets)
+      job[s].finished = 1'b1;
+  endfunction
+
+  function automatic void start_job(int s, bit [31:0] vec);
+    if ($test$plusargs("trace")) $display("%0d start %0d vec %h", cycle, s, vec);
+    prev[s] = job[s];
+    job[s] = '{default: 0};
+    job[s].open = 1'b1;
+    job[s].gen = prev[s].gen + 2'd1;
+    job[s].targets = vec;
+    job[s].line = {$urandom, $urandom};
+    job[s].opc = (s < TRK_N) ? 4'($urandom_range(1, 6)) : SNP_CLEAN_INVALID;
+    job[s].fwd_node = (s < TRK_N) ? 7'($urandom_range(0, 39)) : 7'd0;
+    job[s].fwd_txnid = (s < TRK_N) ? 8'($urandom) : 8'd0;
+    job[s].owner_plan = ($urandom_range(0, 2) == 0) ? -1 : $urandom_range(0, 31);
+    job[s].finished = (vec == 0);
+  endfunction
+
+  function automatic bit [31:0] random_vec();
+    int r = $urandom_range(0, 9);
+    if (r == 0) return '0;
+    if (r == 1) return 32'hffff_ffff;
+    if (r < 5) return 32'(1) << $urandom_range(0, 31);
+    return $urandom & $urandom;
+  endfunction
+
+  // Check a snoop leaving egress against the job that owns its home ID
+  function automatic void check_flit(bit [83:0] f);
+    bit [3:0] opc = f[3:0];
+    bit [6:0] src = f[10:4];
+    bit [6:0] tgt = f[17:11];
+    bit [8:0] htid = f[26:18];
+    int s;
+    bit old;
+    flits++;
+    if ($test$plusargs("trace")) $display("%0d flit htid %h tgt %0d", cycle, htid, tgt);
+    if (src != HOME_NODE) fail("snoop src is not the home");
+    if (tgt >= 32) fail("snoop target is not a core");
+    if (htid[8]) begin
+      if (htid[5:3] != 0) fail("bad back-invalidation home ID");
+      s = TRK_N + htid[2:0];
+    end else s = htid[5:0];
+    // A snoop picked before its job was aborted may leave after the report
+    old = !(job[s].gen == htid[7:6] && (job[s].open || job[s].aborted));
+    if (old) begin
+      if (!(prev[s].aborted && prev[s].gen == htid[7:6] && prev[s].targets[tgt] &&
+            !prev[s].sent[tgt]))
+        fail($sformatf("snoop for no job: htid %h tgt %0d", htid, tgt));
+      prev[s].sent[tgt] = 1'b1;
+      return;
+    end
+    if (!job[s].open && !job[s].aborted) fail("snoop after the report");
+    if (!job[s].targets[tgt[4:0]]) fail($sformatf("snoop to untargeted node %0d", tgt));
+    if (job[s].sent[tgt[4:0]]) fail($sformatf("second snoop to node %0d", tgt));
+    if (opc != job[s].opc) fail("snoop opcode");
+    if (f[68:27] != job[s].line) fail("snoop line");
+    if (f[75:69] != job[s].fwd_node) fail("snoop fwd node");
+    if (f[83:76] != job[s].fwd_txnid) fail("snoop fwd txnid");
+    job[s].sent[tgt[4:0]] = 1'b1;
+    if (!job[s].aborted) begin
+      rsp_t r;
+      r.due  = cycle + $urandom_range(1, 24);
+      r.flit = answer(s, tgt);
+      pending.push_back(r);
+    end
+    if (phase == 0 && s == 5) begin
+      if (fanout_first < 0) fanout_first = cycle;
+      fanout_last = cycle;
+      fanout_count++;
+    end
+    if (phase == 1) begin
+      if (alt_prev == s) alt_breaks++;
+      alt_prev = s;
+      alt_count++;
+    end
+  endfunction
+
+  function automatic void check_trk_done();
+    int s = snp_trk_done_trk;
+    bit [31:0] unanswered;
+    if ($test$plusargs("trace")) $display("%0d trk done %0d", cycle, s);
+    if (!job[s].open || !job[s].finished) begin
+      fail($sformatf("tracker %0d done before its job finished", s));
+      return;
+    end
+    unanswered = job[s].targets & ~job[s].answered;
+    if (snp_trk_done_unanswered != unanswered) fail($sformatf("trk %0d unanswered", s));
+    if (snp_trk_done_keep_vec != (job[s].keep | unanswered)) fail($sformatf("trk %0d keep", s));
+    if (snp_trk_done_owner_valid != job[s].owner_valid) fail($sformatf("trk %0d owner valid", s));
+    if (job[s].owner_valid && (snp_trk_done_owner != job[s].owner ||
+                               snp_trk_done_owner_dirty != job[s].owner_dirty))
+      fail($sformatf("trk %0d owner", s));
+    if (snp_trk_done_fwd != job[s].fwd) fail($sformatf("trk %0d fwd", s));
+    if (snp_trk_done_dhome != job[s].dhome) fail($sformatf("trk %0d dhome", s));
+    if (snp_trk_done_pdirty != job[s].pdirty) fail($sformatf("trk %0d pdirty", s));
+    if (!job[s].aborted && job[s].sent != job[s].targets) fail("finished with unsent snoops");
+    job[s].open   = 1'b0;
+    idle_until[s] = cycle + $urandom_range(1, 30);
+    jobs_done++;
+  endfunction
+
+  function automatic void check_sf_done();
+    int s = TRK_N + snp_sf_done_bi;
+    bit [31:0] unanswered;
+    if (!job[s].open || !job[s].finished) begin
+      fail($sformatf("bi %0d done before its job finished", snp_sf_done_bi));
+      return;
+    end
+    unanswered = job[s].targets & ~job[s].answered;
+    if (snp_sf_done_unanswered != unanswered) fail("bi unanswered");
+    if (snp_sf_done_dhome != job[s].dhome) fail("bi dhome");
+    if (snp_sf_done_pdirty != job[s].pdirty) fail("bi pdirty");
+    job[s].open   = 1'b0;
+    idle_until[s] = cycle + $urandom_range(1, 30);
+    jobs_done++;
+  endfunction
+
+  // One stray of a random kind, or a CompAck that the engine must ignore
+  function automatic bit [45:0] make_stray();
+    int s = $urandom_range(0, SLOT_N - 1);
+    int kind = $urandom_range(0, 5);
+    bit [31:0] outside = ~job[s].targets;
+    bit [1:0] gen = job[s].gen;
+    int node = $urandom_range(0, 31);
+    case (kind)
+      0: gen = gen + 2'd1 + 2'($urandom_range(0, 2));
+      1: begin
+        if (outside != 0) while (!outside[node]) node = $urandom_range(0, 31);
+        else gen = gen + 2'd1;
+      end
+      2: node = $urandom_range(32, 127);
+      3: begin
+        if (job[s].answered != 0) while (!job[s].answered[node]) node = $urandom_range(0, 31);
+        else gen = gen + 2'd2;
+      end
+      4:
+      return make_rsp(
+          RSP_SNP_RESP,
+          7'(node),
+          {
+            1'b1, gen, 3'($urandom_range(1, 7)), 3'($urandom)
+          },
+          ST_I,
+          0,
+          0,
+          0,
+          0
+      );
+      default: return make_rsp(RSP_COMP_ACK, 7'(node), htid_of(s, gen), ST_I, 0, 0, 0, 0);
+    endcase
+    return make_rsp(
+        RSP_SNP_RESP,
+        7'(node),
+        htid_of(
+            s, gen
+        ),
+        3'($urandom_range(
+            0, 4
+        )),
+        0,
+        0,
+        0,
+        $urandom_range(
+            0, 1)
+    );
+  endfunction
+
+  initial begin
+    for (int s = 0; s < SLOT_N; s++) begin
+      job[s] = '{default: 0};
+      prev[s] = '{default: 0};
+      job[s].gen = 2'($urandom);
+      idle_until[s] = 0;
+    end
+    for (int n = 0; n < 32; n++) wbpend[n] = 0;
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+
+      // Outputs of the last edge
+      if (snp_trk_done_valid) check_trk_done();
+      if (snp_sf_done_valid) check_sf_done();
+      if (snp_ev_valid != stray_last) fail("stray event missing or extra");
+      if (snp_ev_valid) begin
+        stray_seen++;
+        if (snp_ev_class != EV_RSP_STRAY || snp_ev_node != stray_node_last)
+          fail("stray event fields");
+        if (snp_ev_cnt != (32'(1) << EV_RSP_STRAY)) fail("stray count pulse");
+      end else if (snp_ev_cnt != 0) fail("count pulse without event");
+      if (snp_perf_sent != sent_last) fail("perf pulse");
+      for (int n = 0; n < 32; n++)
+      if (snp_wbpend_nz[n] != (wbpend[n] != 0)) fail($sformatf("wbpend nz of core %0d", n));
+
+      // Phase control: fan-out, then interleave, then random traffic
+      if (phase == 0 && cycle == 60) phase = 1;
+      if (phase == 1 && cycle == 160) phase = 2;
+      if (phase == 2 && cycle == CYCLES - 1500) phase = 3;
+
+      // Inputs for the next edge
+      dir_p4_snp_valid = 1'b0;
+      trk_snp_abort_valid = 1'b0;
+      sf_snp_abort_valid = 1'b0;
+      ing_rsp_valid = 1'b0;
+      dir_p4_wbpend_dec_valid = 1'b0;
+      egr_snp_ready = (phase != 2) ? 1'b1 : ($urandom_range(0, 99) < 75);
+
+      dir_slot = -1;
+      if (phase == 0 && cycle == 2) begin
+        dir_slot = 5;
+        start_job(5, 32'h7fff_ffff);
+        job[5].owner_plan = -1;
+      end else if (phase == 1 && cycle == 62) begin
+        dir_slot = 6;
+        start_job(6, 32'h0000_ffff);
+      end else if (phase == 2 && $urandom_range(0, 99) < 6) begin
+        automatic int s = $urandom_range(0, TRK_N - 1);
+        if (!job[s].open && cycle >= idle_until[s]) begin
+          dir_slot = s;
+          start_job(s, random_vec());
+        end
+      end
+      dir_p4_snp_valid = (dir_slot >= 0);
+      if (dir_p4_snp_valid) begin
+        dir_p4_snp_htid = htid_of(dir_slot, job[dir_slot].gen);
+        dir_p4_snp_opc = job[dir_slot].opc;
+        dir_p4_snp_line = job[dir_slot].line;
+        dir_p4_snp_vec = job[dir_slot].targets;
+        dir_p4_snp_fwd_node = job[dir_slot].fwd_node;
+        dir_p4_snp_fwd_txnid = job[dir_slot].fwd_txnid;
+      end
+
+      // Back-invalidation job: held until accepted
+      if (sf_taken) sf_snp_job_valid = 1'b0;
+      sf_taken = 1'b0;
+      if (!sf_snp_job_valid) begin
+        automatic int b = -1;
+        if (phase == 1 && cycle == 62) b = 1;
+        else if (phase == 2 && $urandom_range(0, 99) < 2) b = $urandom_range(0, 7);
+        if (b >= 0 && !job[TRK_N+b].open && cycle >= idle_until[TRK_N+b]) begin
+          sf_snp_job_valid = 1'b1;
+          sf_snp_job_bi = 3'(b);
+          sf_snp_job_gen = job[TRK_N+b].gen + 2'd1;
+          sf_snp_job_line = {$urandom, $urandom};
+          sf_snp_job_vec = (phase == 1) ? 32'hffff_0000 : random_vec();
+        end
+      end
+
+      // Aborts
+      if (phase == 2 && $urandom_range(0, 99) < 3) begin
+        automatic int s = $urandom_range(0, TRK_N - 1);
+        trk_snp_abort_valid = (s != dir_slot);
+        trk_snp_abort_trk   = 6'(s);
+      end
+      if (phase == 2 && $urandom_range(0, 99) < 2) begin
+        sf_snp_abort_bi = 3'($urandom);
+        sf_snp_abort_valid = !(sf_snp_job_valid && sf_snp_job_bi == sf_snp_abort_bi);
+      end
+      if ($urandom_range(0, 99) < 10) begin
+        dir_p4_wbpend_dec_valid = 1'b1;
+        dir_p4_wbpend_dec_node  = 5'($urandom);
+      end
+
+      // One response: the oldest due answer, else sometimes a stray
+      begin
+        automatic int pick = -1;
+        for (int i = 0; i < pending.size(); i++)
+        if (pending[i].due <= cycle) begin
+          pick = i;
+          break;
+        end
+        if (pick >= 0 && $urandom_range(0, 99) < 85) begin
+          ing_rsp_valid = 1'b1;
+          ing_rsp_flit  = pending[pick].flit;
+          pending.delete(pick);
+        end else if (phase == 2 && $urandom_range(0, 99) < 5) begin
+          ing_rsp_valid = 1'b1;
+          ing_rsp_flit  = make_stray();
+        end else ing_rsp_flit = 46'($urandom);
+      end
+
+      #1;
+
+      // Model of the coming edge: egress, job accept, response, then aborts
+      sent_last = snp_egr_valid && egr_snp_ready;
+      if (snp_egr_valid && egr_snp_ready) check_flit(snp_egr_flit);
+      if (sf_snp_job_valid && snp_sf_job_ready) begin
+        automatic int s = TRK_N + sf_snp_job_bi;
+        start_job(s, sf_snp_job_vec);
+        job[s].gen = sf_snp_job_gen;
+        job[s].line = sf_snp_job_line;
+        sf_taken = 1'b1;
+      end
+      stray_now = 1'b0;
+      inc_core  = -1;
+      if (ing_rsp_valid) stray_now = model_rsp(ing_rsp_flit);
+      if (stray_now) stray_expected++;
+      stray_last = stray_now;
+      stray_node_last = ing_rsp_flit[10:4];
+      for (int s = 0; s < SLOT_N; s++) model_finish_check(s);
+      if (trk_snp_abort_valid) begin
+        automatic int s = trk_snp_abort_trk;
+        if (job[s].open && !job[s].finished) begin
+          if ($test$plusargs("trace")) $display("%0d abort %0d", cycle, s);
+          job[s].finished = 1'b1;
+          job[s].aborted  = 1'b1;
+          aborts++;
+        end
+      end
+      if (sf_snp_abort_valid) begin
+        automatic int s = TRK_N + sf_snp_abort_bi;
+        if (job[s].open && !job[s].finished) begin
+          if ($test$plusargs("trace")) $display("%0d abort %0d", cycle, s);
+          job[s].finished = 1'b1;
+          job[s].aborted  = 1'b1;
+          aborts++;
+        end
+      end
+      // An increment and a decrement of one core in one cycle cancel
+      if (!(inc_core >= 0 && dir_p4_wbpend_dec_valid && inc_core == dir_p4_wbpend_dec_node)) begin
+        if (inc_core >= 0 && wbpend[inc_core] < 15) wbpend[inc_core]++;
+        if (dir_p4_wbpend_dec_valid && wbpend[dir_p4_wbpend_dec_node] > 0)
+          wbpend[dir_p4_wbpend_dec_node]--;
+      end
+    end
+
+    // Drain: stop new work and deliver every answer
+    @(negedge clk);
+    if (fanout_count != 31 || fanout_last - fanout_first != 30)
+      fail($sformatf(
+           "fan-out of 31 snoops took %0d cycles for %0d flits",
+           fanout_last - fanout_first + 1,
+           fanout_count
+           ));
+    if (alt_count < 32 || alt_breaks != 0)
+      fail($sformatf("interleave: %0d flits, %0d repeats", alt_count, alt_breaks));
+    if (stray_seen != stray_expected) fail("stray totals");
+    if (pending.size() != 0) fail("answers left undelivered");
+    for (int s = 0; s < SLOT_N; s++) if (job[s].open) fail($sformatf("slot %0d never reported", s));
+    if (sf_snp_job_valid) fail("back-invalidation job never accepted");
+
+    $display("snoops %0d, responses counted %0d, strays %0d, jobs reported %0d, aborts %0d", flits,
+             counted, stray_seen, jobs_done, aborts);
+    if (errors == 0 && jobs_done > 500 && counted > 2000) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

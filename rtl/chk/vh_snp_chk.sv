@@ -1,0 +1,146 @@
+// Snoop engine checks: egress and job handshakes, one live job per slot, each target
+// answered at most once, and each job reported exactly once
+module vh_snp_chk (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        dir_p4_snp_valid,
+    input wire [ 8:0] dir_p4_snp_htid,
+    input wire [31:0] dir_p4_snp_vec,
+    input wire        sf_snp_job_valid,
+    input wire [ 2:0] sf_snp_job_bi,
+    input wire [ 1:0] sf_snp_job_gen,
+    input wire [41:0] sf_snp_job_line,
+    input wire [31:0] sf_snp_job_vec,
+    input wire        snp_sf_job_ready,
+    input wire        snp_egr_valid,
+    input wire [83:0] snp_egr_flit,
+    input wire        egr_snp_ready,
+    input wire        snp_trk_done_valid,
+    input wire [ 5:0] snp_trk_done_trk,
+    input wire        snp_sf_done_valid,
+    input wire [ 2:0] snp_sf_done_bi,
+
+    // Internal state
+    input wire [     71:0] slot_live,
+    input wire [     71:0] slot_aborted,
+    input wire [72*32-1:0] slot_send,
+    input wire [72*32-1:0] slot_wait,
+    input wire [     71:0] slot_report,
+    input wire             rsp_take,
+    input wire [      6:0] rsp_slot,
+    input wire [      6:0] rsp_src
+);
+
+  localparam SLOT_N = 72;
+  localparam TRK_N = 64;
+
+  // Handshakes
+  a_egr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_egr_valid && !egr_snp_ready |=> snp_egr_valid && $stable(
+      snp_egr_flit
+  ));
+
+  a_sf_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_snp_job_valid && !snp_sf_job_ready |=> sf_snp_job_valid
+      && $stable(
+      {sf_snp_job_bi, sf_snp_job_gen, sf_snp_job_line, sf_snp_job_vec}
+  ));
+
+  a_dir_job_bi_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_p4_snp_valid |-> !dir_p4_snp_htid[8]);
+
+  // A tracker starts a job only when its previous one has been reported
+  a_dir_job_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_p4_snp_valid |-> !slot_live[dir_p4_snp_htid[5:0]] || slot_report[dir_p4_snp_htid[5:0]]);
+
+  a_rsp_core :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> rsp_src < 7'd32);
+
+  // Shadow of started jobs, their targets and the answers counted
+  logic [SLOT_N-1:0] open_job;
+  logic [SLOT_N*32-1:0] target;
+  logic [SLOT_N*32-1:0] answered;
+  logic [SLOT_N-1:0] start;
+
+  always_comb begin
+    start = '0;
+    if (dir_p4_snp_valid) start[dir_p4_snp_htid[5:0]] = 1'b1;
+    if (sf_snp_job_valid && snp_sf_job_ready) start[TRK_N+sf_snp_job_bi] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_job <= '0;
+    end else begin
+      for (int s = 0; s < SLOT_N; s++) begin
+        if (start[s]) begin
+          open_job[s] <= 1'b1;
+          answered[s*32+:32] <= '0;
+          target[s*32+:32] <= (s < TRK_N) ? dir_p4_snp_vec : sf_snp_job_vec;
+        end else begin
+          if (slot_report[s]) open_job[s] <= 1'b0;
+          if (rsp_take && rsp_slot == s) answered[s*32+rsp_src[4:0]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_rsp_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_take |-> open_job[rsp_slot] && target[rsp_slot*32+rsp_src[4:0]]
+      && !answered[rsp_slot*32+rsp_src[4:0]]);
+
+  a_trk_done_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |slot_report[TRK_N-1:0] |=> snp_trk_done_valid);
+
+  a_sf_done_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |slot_report[SLOT_N-1:TRK_N] |=> snp_sf_done_valid);
+
+  a_trk_done_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_report[TRK_N-1:0]));
+
+  a_sf_done_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_report[SLOT_N-1:TRK_N]));
+
+  genvar s;
+  generate
+    for (s = 0; s < SLOT_N; s = s + 1) begin : g_slot
+      a_send_wait_disjoint :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (slot_send[s*32+:32] & slot_wait[s*32+:32]) == '0);
+
+      a_live_shadow :
+      assert property (@(posedge clk) disable iff (!rst_n) slot_live[s] == open_job[s]);
+
+      // Reported exactly once, and only when every target answered unless aborted
+      a_report_complete :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_report[s] && !slot_aborted[s] |-> answered[s*32+:32] == target[s*32+:32]);
+
+      a_report_live :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_report[s] |-> slot_live[s] ##1 (!slot_live[s] || $past(
+          start[s]
+      )));
+
+      if (s < TRK_N) begin : g_trk
+        a_trk_done_idx :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            slot_report[s] |=> snp_trk_done_trk == s);
+      end else begin : g_bi
+        a_sf_done_idx :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            slot_report[s] |=> snp_sf_done_bi == s - TRK_N);
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind vh_snp vh_snp_chk u_chk (.*);

@@ -1,0 +1,503 @@
+// Snoop engine. Every tracker and every back-invalidation entry owns one job slot, which
+// holds the snoops still to send and the answers still awaited. We send one snoop per
+// cycle, rotating over the slots that have one to send, fold each SnpResp into its slot,
+// and report a job when nothing is awaited or when its owner aborts it.
+module vh_snp (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [6:0] strap_node_id,
+
+    // Tracker jobs at P4
+    input wire        dir_p4_snp_valid,
+    // The back-invalidation bit of a tracker job is always 0
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [ 8:0] dir_p4_snp_htid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ 3:0] dir_p4_snp_opc,
+    input wire [41:0] dir_p4_snp_line,
+    input wire [31:0] dir_p4_snp_vec,
+    input wire [ 6:0] dir_p4_snp_fwd_node,
+    input wire [ 7:0] dir_p4_snp_fwd_txnid,
+
+    // Back-invalidation jobs
+    input  wire        sf_snp_job_valid,
+    input  wire [ 2:0] sf_snp_job_bi,
+    input  wire [ 1:0] sf_snp_job_gen,
+    input  wire [41:0] sf_snp_job_line,
+    input  wire [31:0] sf_snp_job_vec,
+    output wire        snp_sf_job_ready,
+    input  wire        sf_snp_abort_valid,
+    input  wire [ 2:0] sf_snp_abort_bi,
+
+    // Responses
+    input wire        ing_rsp_valid,
+    input wire [45:0] ing_rsp_flit,
+
+    // Tracker abort and writeback-pending release
+    input wire       trk_snp_abort_valid,
+    input wire [5:0] trk_snp_abort_trk,
+    input wire       dir_p4_wbpend_dec_valid,
+    input wire [4:0] dir_p4_wbpend_dec_node,
+
+    // Egress
+    output wire        snp_egr_valid,
+    output wire [83:0] snp_egr_flit,
+    input  wire        egr_snp_ready,
+
+    // Tracker completion
+    output reg        snp_trk_done_valid,
+    output reg [ 5:0] snp_trk_done_trk,
+    output reg [31:0] snp_trk_done_keep_vec,
+    output reg        snp_trk_done_owner_valid,
+    output reg [ 4:0] snp_trk_done_owner,
+    output reg        snp_trk_done_owner_dirty,
+    output reg        snp_trk_done_fwd,
+    output reg        snp_trk_done_dhome,
+    output reg        snp_trk_done_pdirty,
+    output reg [31:0] snp_trk_done_unanswered,
+
+    // Back-invalidation completion
+    output reg        snp_sf_done_valid,
+    output reg [ 2:0] snp_sf_done_bi,
+    output reg        snp_sf_done_dhome,
+    output reg        snp_sf_done_pdirty,
+    output reg [31:0] snp_sf_done_unanswered,
+
+    output wire [31:0] snp_wbpend_nz,
+
+    // RAS event port
+    output reg         snp_ev_valid,
+    output reg  [ 4:0] snp_ev_class,
+    output wire [47:0] snp_ev_addr,
+    output reg  [ 6:0] snp_ev_node,
+    output reg  [15:0] snp_ev_info,
+    output reg  [31:0] snp_ev_cnt,
+
+    output reg snp_perf_sent
+);
+
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+
+  localparam SLOT_N = VH_TRK_N + VH_BI_N;
+  localparam SLOT_W = 7;
+  localparam VEC_W = VH_CORE_N;
+  localparam PAYLOAD_W = VH_SNP_OPC_W + VH_LINE_W + VH_NODE_W + VH_TXN_W;
+  localparam WBPEND_W = 4;
+  localparam [WBPEND_W-1:0] WBPEND_MAX = {WBPEND_W{1'b1}};
+  localparam [SLOT_N-1:0] TRK_SLOTS = {{VH_BI_N{1'b0}}, {VH_TRK_N{1'b1}}};
+
+  // Slot state, flattened by slot
+  reg [SLOT_N-1:0] slot_live;
+  reg [SLOT_N-1:0] slot_aborted;
+  reg [SLOT_N*VH_GEN_W-1:0] slot_gen;
+  reg [SLOT_N*VEC_W-1:0] slot_send;
+  reg [SLOT_N*VEC_W-1:0] slot_wait;
+  reg [SLOT_N*VEC_W-1:0] slot_keep;
+  reg [SLOT_N-1:0] slot_owner_valid;
+  reg [SLOT_N*VH_CORE_W-1:0] slot_owner;
+  reg [SLOT_N-1:0] slot_owner_dirty;
+  reg [SLOT_N-1:0] slot_fwd;
+  reg [SLOT_N-1:0] slot_dhome;
+  reg [SLOT_N-1:0] slot_pdirty;
+
+  // Selected slot fields
+  reg [VEC_W-1:0] rsp_wait;
+  reg rsp_slot_match;
+  reg [VEC_W-1:0] trk_rpt_send;
+  reg [VEC_W-1:0] trk_rpt_wait;
+  reg [VEC_W-1:0] trk_rpt_keep;
+  reg [VH_CORE_W-1:0] trk_rpt_owner;
+  reg [VEC_W-1:0] bi_rpt_send;
+  reg [VEC_W-1:0] bi_rpt_wait;
+
+  wire [SLOT_N-1:0] slot_sendable;
+  wire [SLOT_N-1:0] slot_done;
+
+  // Job starts
+  wire sf_job_take;
+  reg [VH_BI_N*VH_LINE_W-1:0] bi_line;
+
+  wire [VH_BI_N-1:0] bi_live = slot_live[SLOT_N-1:VH_TRK_N];
+  wire [VH_BI_N-1:0] sf_job_onehot = {{(VH_BI_N - 1) {1'b0}}, 1'b1} << sf_snp_job_bi;
+  wire [VH_BI_N-1:0] sf_abort_onehot = {{(VH_BI_N - 1) {1'b0}}, sf_snp_abort_valid} <<
+      sf_snp_abort_bi;
+  wire [VH_TRK_N-1:0] dir_job_onehot = {{(VH_TRK_N - 1) {1'b0}}, dir_p4_snp_valid} <<
+      dir_p4_snp_htid[VH_TRK_W-1:0];
+  wire [VH_TRK_N-1:0] trk_abort_onehot = {{(VH_TRK_N - 1) {1'b0}}, trk_snp_abort_valid} <<
+      trk_snp_abort_trk;
+
+  assign snp_sf_job_ready = !bi_live[sf_snp_job_bi];
+  assign sf_job_take = sf_snp_job_valid && snp_sf_job_ready;
+
+  // Tracker job payload, read when a snoop of the job is picked
+  wire                 payload_re;
+  wire [PAYLOAD_W-1:0] payload_rdata;
+
+  // Send pick
+  wire                 s1_ready;
+  wire                 send_take;
+  wire [   SLOT_N-1:0] send_onehot;
+  wire [   SLOT_W-1:0] send_slot;
+  wire                 send_any;
+  reg  [    VEC_W-1:0] send_vec;
+  reg  [ VH_GEN_W-1:0] send_gen;
+  reg  [VH_LINE_W-1:0] send_bi_line;
+  wire [    VEC_W-1:0] send_bit;
+  wire [VH_CORE_W-1:0] send_target;
+
+  reg                  s1_valid;
+  reg  [   SLOT_W-1:0] s1_slot;
+  reg  [VH_CORE_W-1:0] s1_target;
+  reg  [ VH_GEN_W-1:0] s1_gen;
+  reg  [VH_LINE_W-1:0] s1_bi_line;
+
+  vh_rr_arb #(
+      .N (SLOT_N),
+      .IW(SLOT_W)
+  ) u_send_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .arb_req    (slot_sendable),
+      .arb_take   (send_take),
+      .arb_gnt    (send_onehot),
+      .arb_gnt_idx(send_slot),
+      .arb_any    (send_any)
+  );
+
+  assign s1_ready  = !s1_valid || egr_snp_ready;
+  assign send_take = send_any && s1_ready;
+
+  // The arbiter only offers slots with a snoop to send, so the vector is never empty
+  /* verilator lint_off PINCONNECTEMPTY */
+  vh_ffs #(
+      .N (VEC_W),
+      .IW(VH_CORE_W)
+  ) u_send_ffs (
+      .ffs_in    (send_vec),
+      .ffs_onehot(send_bit),
+      .ffs_idx   (send_target),
+      .ffs_any   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign payload_re = send_take && !send_slot[SLOT_W-1];
+
+  vh_ram_1r1w #(
+      .DEPTH(VH_TRK_N),
+      .WIDTH(PAYLOAD_W)
+  ) u_payload (
+      .clk      (clk),
+      .ram_re   (payload_re),
+      .ram_raddr(send_slot[VH_TRK_W-1:0]),
+      .ram_rdata(payload_rdata),
+      .ram_we   (dir_p4_snp_valid),
+      .ram_waddr(dir_p4_snp_htid[VH_TRK_W-1:0]),
+      .ram_wdata({dir_p4_snp_opc, dir_p4_snp_line, dir_p4_snp_fwd_node, dir_p4_snp_fwd_txnid})
+  );
+
+  // Back-invalidation lines
+  integer b;
+  always @(posedge clk) begin
+    for (b = 0; b < VH_BI_N; b = b + 1)
+    if (sf_job_take && sf_snp_job_bi == b[VH_BI_W-1:0])
+      bi_line[b*VH_LINE_W+:VH_LINE_W] <= sf_snp_job_line;
+  end
+
+  // Egress stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s1_valid <= 1'b0;
+    else if (s1_ready) s1_valid <= send_take;
+  end
+
+  always @(posedge clk) begin
+    if (send_take) begin
+      s1_slot    <= send_slot;
+      s1_target  <= send_target;
+      s1_gen     <= send_gen;
+      s1_bi_line <= send_bi_line;
+    end
+  end
+
+  wire                    s1_bi = s1_slot[SLOT_W-1];
+  wire [VH_SNP_OPC_W-1:0] s1_opc;
+  wire [   VH_LINE_W-1:0] s1_line;
+  wire [   VH_NODE_W-1:0] s1_fwd_node;
+  wire [    VH_TXN_W-1:0] s1_fwd_txnid;
+  wire [   VH_HTID_W-1:0] s1_htid;
+
+  assign s1_opc = s1_bi ? VH_SNP_CLEAN_INVALID : payload_rdata[PAYLOAD_W-1-:VH_SNP_OPC_W];
+  assign s1_line = s1_bi ? s1_bi_line : payload_rdata[VH_NODE_W+VH_TXN_W+:VH_LINE_W];
+  assign s1_fwd_node = s1_bi ? {VH_NODE_W{1'b0}} : payload_rdata[VH_TXN_W+:VH_NODE_W];
+  assign s1_fwd_txnid = s1_bi ? {VH_TXN_W{1'b0}} : payload_rdata[0+:VH_TXN_W];
+  assign s1_htid = s1_bi ? {1'b1, s1_gen, 3'b000, s1_slot[VH_BI_W-1:0]} :
+      {1'b0, s1_gen, s1_slot[VH_TRK_W-1:0]};
+
+  assign snp_egr_valid = s1_valid;
+  assign snp_egr_flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W] = s1_opc;
+  assign snp_egr_flit[VH_SNP_SRC_LSB+:VH_NODE_W] = strap_node_id;
+  assign snp_egr_flit[VH_SNP_TGT_LSB+:VH_NODE_W] = {{(VH_NODE_W - VH_CORE_W) {1'b0}}, s1_target};
+  assign snp_egr_flit[VH_SNP_HTID_LSB+:VH_HTID_W] = s1_htid;
+  assign snp_egr_flit[VH_SNP_LINE_LSB+:VH_LINE_W] = s1_line;
+  assign snp_egr_flit[VH_SNP_FWDN_LSB+:VH_NODE_W] = s1_fwd_node;
+  assign snp_egr_flit[VH_SNP_FWDT_LSB+:VH_TXN_W] = s1_fwd_txnid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snp_perf_sent <= 1'b0;
+    else snp_perf_sent <= s1_valid && egr_snp_ready;
+  end
+
+  // Response decode
+  wire [VH_RSP_OPC_W-1:0] rsp_opc = ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
+  wire [VH_NODE_W-1:0] rsp_src = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
+  wire [VH_HTID_W-1:0] rsp_htid = ing_rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+  wire [2:0] rsp_state = ing_rsp_flit[VH_RSP_RESP_LSB+:3];
+  wire rsp_fwd = ing_rsp_flit[VH_RSP_FWD_BIT];
+  wire rsp_dhome = ing_rsp_flit[VH_RSP_DHOME_BIT];
+  wire rsp_pdirty = ing_rsp_flit[VH_RSP_PDIRTY_BIT];
+  wire rsp_wbpend = ing_rsp_flit[VH_RSP_WBPEND_BIT];
+
+  wire rsp_snoop = ing_rsp_valid && rsp_opc == VH_RSP_SNP_RESP;
+  wire rsp_is_bi = rsp_htid[VH_HTID_BI_BIT];
+  wire [VH_GEN_W-1:0] rsp_gen = rsp_htid[VH_HTID_GEN_LSB+:VH_GEN_W];
+  wire rsp_idx_ok = !rsp_is_bi || rsp_htid[VH_TRK_W-1:VH_BI_W] == 3'b000;
+  wire [      SLOT_W-1:0] rsp_slot = rsp_is_bi ? {1'b1, 3'b000, rsp_htid[VH_BI_W-1:0]} :
+      {1'b0, rsp_htid[VH_TRK_W-1:0]};
+  wire [SLOT_N-1:0] rsp_slot_onehot = {{(SLOT_N - 1) {1'b0}}, 1'b1} << rsp_slot;
+  wire rsp_core = rsp_src[VH_NODE_W-1:VH_CORE_W] == 2'b00;
+  wire [VEC_W-1:0] rsp_bit = {{(VEC_W - 1) {1'b0}}, 1'b1} << rsp_src[VH_CORE_W-1:0];
+
+  wire rsp_job = rsp_idx_ok && rsp_slot_match;
+  wire rsp_awaited = rsp_core && |(rsp_wait & rsp_bit);
+  wire rsp_take = rsp_snoop && rsp_job && rsp_awaited;
+  wire rsp_stray = rsp_snoop && !(rsp_job && rsp_awaited);
+
+  wire rsp_keep = rsp_state != VH_ST_I || rsp_wbpend;
+  wire rsp_owner = rsp_state == VH_ST_UC || rsp_state == VH_ST_UD || rsp_state == VH_ST_SD;
+  wire rsp_owner_dirty = rsp_state == VH_ST_UD || rsp_state == VH_ST_SD;
+
+  // Stray log
+  assign snp_ev_addr = {VH_PA_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_ev_valid <= 1'b0;
+      snp_ev_cnt   <= {VH_EV_N{1'b0}};
+    end else begin
+      snp_ev_valid <= rsp_stray;
+      snp_ev_cnt   <= {{(VH_EV_N - 1) {1'b0}}, rsp_stray} << VH_EV_RSP_STRAY;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_stray) begin
+      snp_ev_class <= VH_EV_RSP_STRAY;
+      snp_ev_node  <= rsp_src;
+      snp_ev_info  <= {6'd0, rsp_job, rsp_htid};
+    end
+  end
+
+  // Completion pick
+  wire trk_rpt_any;
+  wire [VH_TRK_N-1:0] trk_rpt_onehot;
+  wire [VH_TRK_W-1:0] trk_rpt_idx;
+  wire bi_rpt_any;
+  wire [VH_BI_N-1:0] bi_rpt_onehot;
+  wire [VH_BI_W-1:0] bi_rpt_idx;
+  wire [SLOT_N-1:0] slot_report = {
+    bi_rpt_onehot & {VH_BI_N{bi_rpt_any}}, trk_rpt_onehot & {VH_TRK_N{trk_rpt_any}}
+  };
+
+  vh_rr_arb #(
+      .N (VH_TRK_N),
+      .IW(VH_TRK_W)
+  ) u_trk_rpt_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .arb_req    (slot_done[VH_TRK_N-1:0]),
+      .arb_take   (trk_rpt_any),
+      .arb_gnt    (trk_rpt_onehot),
+      .arb_gnt_idx(trk_rpt_idx),
+      .arb_any    (trk_rpt_any)
+  );
+
+  vh_rr_arb #(
+      .N (VH_BI_N),
+      .IW(VH_BI_W)
+  ) u_bi_rpt_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .arb_req    (slot_done[SLOT_N-1:VH_TRK_N]),
+      .arb_take   (bi_rpt_any),
+      .arb_gnt    (bi_rpt_onehot),
+      .arb_gnt_idx(bi_rpt_idx),
+      .arb_any    (bi_rpt_any)
+  );
+
+  wire [VEC_W-1:0] trk_rpt_unanswered = trk_rpt_send | trk_rpt_wait;
+  wire [VEC_W-1:0] bi_rpt_unanswered = bi_rpt_send | bi_rpt_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_trk_done_valid <= 1'b0;
+      snp_sf_done_valid  <= 1'b0;
+    end else begin
+      snp_trk_done_valid <= trk_rpt_any;
+      snp_sf_done_valid  <= bi_rpt_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_rpt_any) begin
+      snp_trk_done_trk         <= trk_rpt_idx;
+      snp_trk_done_keep_vec    <= trk_rpt_keep | trk_rpt_unanswered;
+      snp_trk_done_owner_valid <= |(slot_owner_valid & slot_report & TRK_SLOTS);
+      snp_trk_done_owner       <= trk_rpt_owner;
+      snp_trk_done_owner_dirty <= |(slot_owner_dirty & slot_report & TRK_SLOTS);
+      snp_trk_done_fwd         <= |(slot_fwd & slot_report & TRK_SLOTS);
+      snp_trk_done_dhome       <= |(slot_dhome & slot_report & TRK_SLOTS);
+      snp_trk_done_pdirty      <= |(slot_pdirty & slot_report & TRK_SLOTS);
+      snp_trk_done_unanswered  <= trk_rpt_unanswered;
+    end
+    if (bi_rpt_any) begin
+      snp_sf_done_bi         <= bi_rpt_idx;
+      snp_sf_done_dhome      <= |(slot_dhome & slot_report & ~TRK_SLOTS);
+      snp_sf_done_pdirty     <= |(slot_pdirty & slot_report & ~TRK_SLOTS);
+      snp_sf_done_unanswered <= bi_rpt_unanswered;
+    end
+  end
+
+  // Slot fields for the send pick, the response and the reports, as AND-OR muxes
+  integer k;
+  always @* begin
+    send_vec = {VEC_W{1'b0}};
+    send_gen = {VH_GEN_W{1'b0}};
+    send_bi_line = {VH_LINE_W{1'b0}};
+    rsp_wait = {VEC_W{1'b0}};
+    rsp_slot_match = 1'b0;
+    trk_rpt_send = {VEC_W{1'b0}};
+    trk_rpt_wait = {VEC_W{1'b0}};
+    trk_rpt_keep = {VEC_W{1'b0}};
+    trk_rpt_owner = {VH_CORE_W{1'b0}};
+    bi_rpt_send = {VEC_W{1'b0}};
+    bi_rpt_wait = {VEC_W{1'b0}};
+    for (k = 0; k < SLOT_N; k = k + 1) begin
+      send_vec = send_vec | (slot_send[k*VEC_W+:VEC_W] & {VEC_W{send_onehot[k]}});
+      send_gen = send_gen | (slot_gen[k*VH_GEN_W+:VH_GEN_W] & {VH_GEN_W{send_onehot[k]}});
+      rsp_wait = rsp_wait | (slot_wait[k*VEC_W+:VEC_W] & {VEC_W{rsp_slot_onehot[k]}});
+      rsp_slot_match = rsp_slot_match | (rsp_slot_onehot[k] && slot_live[k] && !slot_aborted[k]
+          && slot_gen[k*VH_GEN_W+:VH_GEN_W] == rsp_gen);
+      if (k < VH_TRK_N) begin
+        trk_rpt_send = trk_rpt_send | (slot_send[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        trk_rpt_wait = trk_rpt_wait | (slot_wait[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        trk_rpt_keep = trk_rpt_keep | (slot_keep[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        trk_rpt_owner = trk_rpt_owner |
+            (slot_owner[k*VH_CORE_W+:VH_CORE_W] & {VH_CORE_W{slot_report[k]}});
+      end else begin
+        send_bi_line = send_bi_line |
+            (bi_line[(k-VH_TRK_N)*VH_LINE_W+:VH_LINE_W] & {VH_LINE_W{send_onehot[k]}});
+        bi_rpt_send = bi_rpt_send | (slot_send[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        bi_rpt_wait = bi_rpt_wait | (slot_wait[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+      end
+    end
+  end
+
+  // Per-slot state
+  genvar s;
+  generate
+    for (s = 0; s < SLOT_N; s = s + 1) begin : g_slot
+      localparam IS_BI = (s >= VH_TRK_N);
+
+      wire start;
+      wire [VEC_W-1:0] job_vec;
+      wire [VH_GEN_W-1:0] job_gen;
+      wire abort;
+
+      if (IS_BI) begin : g_bi
+        assign start   = sf_job_take && sf_job_onehot[s-VH_TRK_N];
+        assign job_vec = sf_snp_job_vec;
+        assign job_gen = sf_snp_job_gen;
+        assign abort   = sf_abort_onehot[s-VH_TRK_N];
+      end else begin : g_trk
+        assign start   = dir_job_onehot[s];
+        assign job_vec = dir_p4_snp_vec;
+        assign job_gen = dir_p4_snp_htid[VH_HTID_GEN_LSB+:VH_GEN_W];
+        assign abort   = trk_abort_onehot[s];
+      end
+
+      wire picked = send_take && send_onehot[s];
+      wire answered = rsp_take && rsp_slot_onehot[s];
+      wire [VEC_W-1:0] send_q = slot_send[s*VEC_W+:VEC_W];
+      wire [VEC_W-1:0] wait_q = slot_wait[s*VEC_W+:VEC_W];
+
+      assign slot_sendable[s] = slot_live[s] && !slot_aborted[s] && |send_q;
+      assign slot_done[s] = slot_live[s] && (slot_aborted[s] || (~|send_q && ~|wait_q));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_live[s] <= 1'b0;
+          slot_aborted[s] <= 1'b0;
+          slot_send[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_wait[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+        end else if (start) begin
+          slot_live[s] <= 1'b1;
+          slot_aborted[s] <= 1'b0;
+          slot_send[s*VEC_W+:VEC_W] <= job_vec;
+          slot_wait[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+        end else begin
+          if (slot_report[s]) slot_live[s] <= 1'b0;
+          if (abort && slot_live[s]) slot_aborted[s] <= 1'b1;
+          if (picked) slot_send[s*VEC_W+:VEC_W] <= send_q & ~send_bit;
+          slot_wait[s*VEC_W+:VEC_W] <= (wait_q | (picked ? send_bit : {VEC_W{1'b0}})) &
+              ~(answered ? rsp_bit : {VEC_W{1'b0}});
+        end
+      end
+
+      always @(posedge clk) begin
+        if (start) begin
+          slot_gen[s*VH_GEN_W+:VH_GEN_W] <= job_gen;
+          slot_keep[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_owner_valid[s] <= 1'b0;
+          slot_owner_dirty[s] <= 1'b0;
+          slot_fwd[s] <= 1'b0;
+          slot_dhome[s] <= 1'b0;
+          slot_pdirty[s] <= 1'b0;
+        end else if (answered) begin
+          if (rsp_keep) slot_keep[s*VEC_W+:VEC_W] <= slot_keep[s*VEC_W+:VEC_W] | rsp_bit;
+          if (rsp_owner) begin
+            slot_owner_valid[s] <= 1'b1;
+            slot_owner[s*VH_CORE_W+:VH_CORE_W] <= rsp_src[VH_CORE_W-1:0];
+            slot_owner_dirty[s] <= rsp_owner_dirty;
+          end
+          if (rsp_fwd) slot_fwd[s] <= 1'b1;
+          if (rsp_dhome) slot_dhome[s] <= 1'b1;
+          if (rsp_pdirty) slot_pdirty[s] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // Writeback-pending answers to back-invalidations, per core
+  reg [VH_CORE_N*WBPEND_W-1:0] wbpend_count;
+
+  genvar c;
+  generate
+    for (c = 0; c < VH_CORE_N; c = c + 1) begin : g_wbpend
+      wire [WBPEND_W-1:0] count_q = wbpend_count[c*WBPEND_W+:WBPEND_W];
+      wire inc = rsp_take && rsp_is_bi && rsp_wbpend && rsp_src[VH_CORE_W-1:0] == c;
+      wire dec = dir_p4_wbpend_dec_valid && dir_p4_wbpend_dec_node == c;
+
+      assign snp_wbpend_nz[c] = |count_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) wbpend_count[c*WBPEND_W+:WBPEND_W] <= {WBPEND_W{1'b0}};
+        else if (inc && !dec && count_q != WBPEND_MAX)
+          wbpend_count[c*WBPEND_W+:WBPEND_W] <= count_q + 1'b1;
+        else if (dec && !inc && count_q != {WBPEND_W{1'b0}})
+          wbpend_count[c*WBPEND_W+:WBPEND_W] <= count_q - 1'b1;
+      end
+    end
+  endgenerate
+
+endmodule
