@@ -1,0 +1,577 @@
+// Unit testbench for the LLC data array
+module tb_lld;
+
+  localparam SET_W = 4;
+  localparam SET_N = 1 << SET_W;
+  localparam [1:0] DST_EGR = 2'd0;
+  localparam [1:0] DST_BUF = 2'd1;
+  localparam [1:0] DST_WQ = 2'd2;
+  localparam EV_LLD_CE = 19;
+  localparam EV_LLD_UE = 20;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // Stimulus
+  reg dir_p4_lld_rd_valid = 0;
+  reg [SET_W-1:0] dir_p4_lld_rd_set = 0;
+  reg [3:0] dir_p4_lld_rd_way = 0;
+  reg [5:0] dir_p4_lld_rd_trk = 0;
+  reg [1:0] dir_p4_lld_rd_dst = 0;
+  reg dir_p4_lld_rd_dirty = 0;
+  reg dir_p4_lld_wr_valid = 0;
+  reg [SET_W-1:0] dir_p4_lld_wr_set = 0;
+  reg [3:0] dir_p4_lld_wr_way = 0;
+  reg [6:0] dir_p4_lld_wr_buf = 0;
+  reg dir_p4_lld_wr_wq = 0;
+  reg dir_p4_wq_valid = 0;
+  reg [41:0] dir_p4_wq_line = 0;
+  reg dir_p4_wq_src_llc = 0;
+  reg [SET_W-1:0] dir_p4_wq_set = 0;
+  reg [3:0] dir_p4_wq_way = 0;
+  reg [6:0] dir_p4_wq_buf = 0;
+  reg dir_p4_wq_notify = 0;
+  reg [5:0] dir_p4_wq_trk = 0;
+  reg [4:0] mem_wq_slot_next = 0;
+  reg dbuf_lld_rd_ready = 0;
+  reg [255:0] dbuf_rd_data = 0;
+  reg [31:0] dbuf_rd_be = 0;
+  reg [3:0] dbuf_rd_poison = 0;
+  reg dbuf_lld_rd_rvalid = 0;
+  reg cmp_lld_book_ready = 0;
+  reg mem_lld_rd_ready = 0;
+  reg mem_lld_rd_rvalid = 0;
+  reg [255:0] mem_lld_rd_data = 0;
+  reg [3:0] mem_lld_rd_poison = 0;
+
+  wire lld_p3_busy;
+  wire lld_rtn_valid;
+  wire [1:0] lld_rtn_dst;
+  wire [6:0] lld_rtn_idx;
+  wire lld_rtn_beat;
+  wire lld_rtn_last;
+  wire [255:0] lld_rtn_data;
+  wire [3:0] lld_rtn_poison;
+  wire lld_cmp_book_valid;
+  wire lld_cmp_unbook_valid;
+  wire lld_trk_rd_done_valid;
+  wire [5:0] lld_trk_rd_done_trk;
+  wire lld_trk_rd_done_refetch;
+  wire lld_wr_done_valid;
+  wire [6:0] lld_wr_done_buf;
+  wire lld_dbuf_rd_valid;
+  wire [6:0] lld_dbuf_rd_buf;
+  wire lld_dbuf_rd_beat;
+  wire lld_mem_rd_valid;
+  wire [4:0] lld_mem_rd_slot;
+  wire lld_mem_rd_beat;
+  wire lld_ev_valid;
+  wire [4:0] lld_ev_class;
+  wire [47:0] lld_ev_addr;
+  wire [6:0] lld_ev_node;
+  wire [15:0] lld_ev_info;
+  wire [31:0] lld_ev_cnt;
+
+  vh_lld #(
+      .SET_W(SET_W)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dir_p4_lld_rd_valid(dir_p4_lld_rd_valid),
+      .dir_p4_lld_rd_set(dir_p4_lld_rd_set),
+      .dir_p4_lld_rd_way(dir_p4_lld_rd_way),
+      .dir_p4_lld_rd_trk(dir_p4_lld_rd_trk),
+      .dir_p4_lld_rd_dst(dir_p4_lld_rd_dst),
+      .dir_p4_lld_rd_dirty(dir_p4_lld_rd_dirty),
+      .dir_p4_lld_wr_valid(dir_p4_lld_wr_valid),
+      .dir_p4_lld_wr_set(dir_p4_lld_wr_set),
+      .dir_p4_lld_wr_way(dir_p4_lld_wr_way),
+      .dir_p4_lld_wr_buf(dir_p4_lld_wr_buf),
+      .dir_p4_lld_wr_wq(dir_p4_lld_wr_wq),
+      .dir_p4_wq_valid(dir_p4_wq_valid),
+      .dir_p4_wq_line(dir_p4_wq_line),
+      .dir_p4_wq_src_llc(dir_p4_wq_src_llc),
+      .dir_p4_wq_set(dir_p4_wq_set),
+      .dir_p4_wq_way(dir_p4_wq_way),
+      .dir_p4_wq_buf(dir_p4_wq_buf),
+      .dir_p4_wq_notify(dir_p4_wq_notify),
+      .dir_p4_wq_trk(dir_p4_wq_trk),
+      .mem_wq_slot_next(mem_wq_slot_next),
+      .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_be(dbuf_rd_be),
+      .dbuf_rd_poison(dbuf_rd_poison),
+      .dbuf_lld_rd_rvalid(dbuf_lld_rd_rvalid),
+      .cmp_lld_book_ready(cmp_lld_book_ready),
+      .mem_lld_rd_ready(mem_lld_rd_ready),
+      .mem_lld_rd_rvalid(mem_lld_rd_rvalid),
+      .mem_lld_rd_data(mem_lld_rd_data),
+      .mem_lld_rd_poison(mem_lld_rd_poison),
+      .lld_p3_busy(lld_p3_busy),
+      .lld_rtn_valid(lld_rtn_valid),
+      .lld_rtn_dst(lld_rtn_dst),
+      .lld_rtn_idx(lld_rtn_idx),
+      .lld_rtn_beat(lld_rtn_beat),
+      .lld_rtn_last(lld_rtn_last),
+      .lld_rtn_data(lld_rtn_data),
+      .lld_rtn_poison(lld_rtn_poison),
+      .lld_cmp_book_valid(lld_cmp_book_valid),
+      .lld_cmp_unbook_valid(lld_cmp_unbook_valid),
+      .lld_trk_rd_done_valid(lld_trk_rd_done_valid),
+      .lld_trk_rd_done_trk(lld_trk_rd_done_trk),
+      .lld_trk_rd_done_refetch(lld_trk_rd_done_refetch),
+      .lld_wr_done_valid(lld_wr_done_valid),
+      .lld_wr_done_buf(lld_wr_done_buf),
+      .lld_dbuf_rd_valid(lld_dbuf_rd_valid),
+      .lld_dbuf_rd_buf(lld_dbuf_rd_buf),
+      .lld_dbuf_rd_beat(lld_dbuf_rd_beat),
+      .lld_mem_rd_valid(lld_mem_rd_valid),
+      .lld_mem_rd_slot(lld_mem_rd_slot),
+      .lld_mem_rd_beat(lld_mem_rd_beat),
+      .lld_ev_valid(lld_ev_valid),
+      .lld_ev_class(lld_ev_class),
+      .lld_ev_addr(lld_ev_addr),
+      .lld_ev_node(lld_ev_node),
+      .lld_ev_info(lld_ev_info),
+      .lld_ev_cnt(lld_ev_cnt)
+  );
+
+  // Reference model of the array contents and of the sources
+  reg [255:0] model_data[0:SET_N-1][0:15][0:1];
+  reg [3:0] model_psn[0:SET_N-1][0:15][0:1];
+  reg [255:0] buf_data[0:71][0:1];
+  reg [3:0] buf_psn[0:71][0:1];
+  reg [255:0] slot_data[0:31][0:1];
+  bit buf_busy[0:71];
+  bit slot_busy[0:31];
+  bit trk_busy[0:63];
+  bit model_known[0:SET_N-1][0:15];
+  int fill_cyc[0:SET_N-1][0:15];
+  int resets_done = 0;
+  int set_last[0:SET_N-1];
+
+  // Expected returns, keyed by destination and index
+  typedef struct {
+    reg [255:0] data[2];
+    reg [3:0] psn[2];
+    reg [3:0] mask[2];
+    bit refetch;
+    bit known;
+    int issued;
+  } exp_t;
+  exp_t exp_tab[int];
+
+  int cyc = 0;
+  int errors = 0;
+  int reads_done = 0;
+  int fills_done = 0;
+  int booked = 0;
+  int ce_seen = 0;
+  int ue_seen = 0;
+  int unbook_seen = 0;
+  bit lat_check = 0;
+  int lat_issue = 0;
+  int lat_seen = -1;
+
+  function automatic int key(input [1:0] dst, input [6:0] idx);
+    key = dst * 256 + idx;
+  endfunction
+
+  task automatic fail(input string msg);
+    $display("ERROR at cycle %0d: %s", cyc, msg);
+    errors++;
+  endtask
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+  end
+
+  // Line buffer read port
+  reg dq1_valid = 0;
+  reg [6:0] dq1_buf;
+  reg dq1_beat;
+  always @(posedge clk) begin
+    dbuf_lld_rd_ready <= ($urandom % 4) != 0;
+    dq1_valid <= lld_dbuf_rd_valid && dbuf_lld_rd_ready;
+    dq1_buf <= lld_dbuf_rd_buf;
+    dq1_beat <= lld_dbuf_rd_beat;
+    dbuf_lld_rd_rvalid <= dq1_valid;
+    dbuf_rd_data <= dq1_valid ? buf_data[dq1_buf][dq1_beat] : {8{32'hdead_beef}};
+    dbuf_rd_poison <= dq1_valid ? buf_psn[dq1_buf][dq1_beat] : 4'hx;
+    dbuf_rd_be <= '1;
+  end
+
+  // Write-queue read port for restore fills
+  reg mq1_valid = 0;
+  reg [4:0] mq1_slot;
+  reg mq1_beat;
+  always @(posedge clk) begin
+    mem_lld_rd_ready <= ($urandom % 3) != 0;
+    mq1_valid <= lld_mem_rd_valid && mem_lld_rd_ready;
+    mq1_slot <= lld_mem_rd_slot;
+    mq1_beat <= lld_mem_rd_beat;
+    mem_lld_rd_rvalid <= mq1_valid;
+    mem_lld_rd_data <= mq1_valid ? slot_data[mq1_slot][mq1_beat] : {8{32'hdead_beef}};
+    mem_lld_rd_poison <= 4'hf;
+    // The slot is reusable once its last beat has been read out
+    if (mq1_valid && mq1_beat) slot_busy[mq1_slot] = 0;
+  end
+
+  // Egress bookings
+  always @(posedge clk) begin
+    booked = booked + (lld_cmp_book_valid ? 2 : 0) - (lld_cmp_unbook_valid ? 2 : 0)
+        - ((lld_rtn_valid && lld_rtn_dst == DST_EGR) ? 1 : 0);
+    cmp_lld_book_ready <= (booked <= 4) && (lat_check || (($urandom % 5) != 0));
+    if (lld_cmp_unbook_valid) unbook_seen++;
+  end
+
+  // Return checks
+  always @(posedge clk) begin
+    if (rst_n && lld_rtn_valid) begin
+      int k;
+      k = key(lld_rtn_dst, lld_rtn_idx);
+      if (!exp_tab.exists(k))
+        fail($sformatf("unexpected return dst %0d idx %0d", lld_rtn_dst, lld_rtn_idx));
+      else begin
+        if (exp_tab[k].refetch) fail("beat of a refetched line was sent");
+        if (((lld_rtn_data ^ exp_tab[k].data[lld_rtn_beat]) & mask_bits(
+                exp_tab[k].mask[lld_rtn_beat]
+            )) != 0)
+          fail($sformatf(
+               "data mismatch dst %0d idx %0d beat %0d", lld_rtn_dst, lld_rtn_idx, lld_rtn_beat));
+        if (exp_tab[k].known && lld_rtn_poison != exp_tab[k].psn[lld_rtn_beat])
+          fail($sformatf(
+               "poison mismatch dst %0d idx %0d beat %0d: %h vs %h",
+               lld_rtn_dst,
+               lld_rtn_idx,
+               lld_rtn_beat,
+               lld_rtn_poison,
+               exp_tab[k].psn[lld_rtn_beat]
+               ));
+        if (lld_rtn_last != lld_rtn_beat) fail("last flag");
+        if (lat_check && lld_rtn_dst == DST_EGR && !lld_rtn_beat && lat_seen < 0) lat_seen = cyc;
+        if (lld_rtn_beat && lld_rtn_dst == DST_WQ) begin
+          exp_tab.delete(k);
+          slot_busy[lld_rtn_idx[4:0]] = 0;
+          reads_done++;
+        end
+      end
+    end
+    if (rst_n && lld_trk_rd_done_valid) begin
+      int k;
+      k = key(DST_EGR, {1'b0, lld_trk_rd_done_trk});
+      if (!exp_tab.exists(k)) k = key(DST_BUF, {1'b0, lld_trk_rd_done_trk});
+      if (!exp_tab.exists(k)) fail("done for a tracker with no read");
+      else begin
+        if (lld_trk_rd_done_refetch != exp_tab[k].refetch) fail("refetch flag");
+        exp_tab.delete(k);
+        trk_busy[lld_trk_rd_done_trk] = 0;
+        reads_done++;
+      end
+    end
+    if (rst_n && lld_wr_done_valid) begin
+      if (!buf_busy[lld_wr_done_buf]) fail("fill done for an idle buffer");
+      buf_busy[lld_wr_done_buf] = 0;
+      fills_done++;
+    end
+    if (rst_n && lld_ev_cnt[EV_LLD_CE]) ce_seen++;
+    if (rst_n && lld_ev_cnt[EV_LLD_UE]) ue_seen++;
+  end
+
+  function automatic [255:0] mask_bits(input [3:0] m);
+    for (int c = 0; c < 4; c++) mask_bits[c*64+:64] = m[c] ? 64'hffff_ffff_ffff_ffff : 64'h0;
+  endfunction
+
+  // One directory op at P4: optional read, victim read and fill, all on one set
+  task automatic clear_p4();
+    dir_p4_lld_rd_valid <= 0;
+    dir_p4_lld_wr_valid <= 0;
+    dir_p4_wq_valid <= 0;
+  endtask
+
+  function automatic int pick_free_trk();
+    int t;
+    for (int n = 0; n < 8; n++) begin
+      t = $urandom % 64;
+      if (!trk_busy[t]) return t;
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_free_buf();
+    int b;
+    for (int n = 0; n < 8; n++) begin
+      b = $urandom % 72;
+      if (!buf_busy[b]) return b;
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_free_slot();
+    int s;
+    for (int n = 0; n < 8; n++) begin
+      s = $urandom % 32;
+      if (!slot_busy[s]) return s;
+    end
+    return -1;
+  endfunction
+
+  task automatic issue_read(input int set, input int way, input int trk, input [1:0] dst,
+                            input bit dirty, input bit refetch, input [3:0] bad0, input [3:0] bad1);
+    int   k;
+    exp_t e;
+    k = key(dst, trk[6:0]);
+    e.data[0] = model_data[set][way][0];
+    e.data[1] = model_data[set][way][1];
+    e.psn[0] = model_psn[set][way][0] | bad0;
+    e.psn[1] = model_psn[set][way][1] | bad1;
+    e.known = model_known[set][way];
+    e.mask[0] = e.known ? ~bad0 : 4'h0;
+    e.mask[1] = e.known ? ~bad1 : 4'h0;
+    e.refetch = refetch;
+    e.issued = cyc + 1;
+    exp_tab[k] = e;
+    trk_busy[trk] = 1;
+    dir_p4_lld_rd_valid <= 1;
+    dir_p4_lld_rd_set   <= set[SET_W-1:0];
+    dir_p4_lld_rd_way   <= way[3:0];
+    dir_p4_lld_rd_trk   <= trk[5:0];
+    dir_p4_lld_rd_dst   <= dst;
+    dir_p4_lld_rd_dirty <= dirty;
+  endtask
+
+  task automatic random_op();
+    int set;
+    int way;
+    int kind;
+    int trk;
+    int slot;
+    int fslot;
+    int bufi;
+    bit use_wq;
+    set = $urandom % SET_N;
+    if (cyc - set_last[set] < 4 || lld_p3_busy) begin
+      clear_p4();
+      return;
+    end
+    kind = $urandom % 8;
+    way = $urandom % 16;
+    set_last[set] = cyc + 1;
+    clear_p4();
+
+    // Read for a tracker
+    if (kind <= 3) begin
+      trk = pick_free_trk();
+      if (trk >= 0)
+        issue_read(set, way, trk, ($urandom % 2) ? DST_EGR : DST_BUF, $urandom % 2, 0, 0, 0);
+    end
+
+    // Victim read into the write queue, then a fill of the same way
+    if (kind >= 3) begin
+      if (kind >= 5) begin
+        slot = pick_free_slot();
+        if (slot >= 0) begin
+          exp_t e;
+          e.data[0] = model_data[set][way][0];
+          e.data[1] = model_data[set][way][1];
+          e.psn[0] = model_psn[set][way][0];
+          e.psn[1] = model_psn[set][way][1];
+          e.known = model_known[set][way];
+          e.mask[0] = e.known ? 4'hf : 4'h0;
+          e.mask[1] = e.known ? 4'hf : 4'h0;
+          e.refetch = 0;
+          e.issued = cyc + 1;
+          exp_tab[key(DST_WQ, slot[6:0])] = e;
+          slot_busy[slot] = 1;
+          dir_p4_wq_valid <= 1;
+          dir_p4_wq_src_llc <= 1;
+          dir_p4_wq_set <= set[SET_W-1:0];
+          dir_p4_wq_way <= way[3:0];
+          dir_p4_wq_line <= {$urandom, $urandom};
+          mem_wq_slot_next <= slot[4:0];
+        end
+      end
+      use_wq = ($urandom % 6) == 0;
+      if (use_wq) begin
+        fslot = pick_free_slot();
+        if (fslot >= 0) begin
+          slot_busy[fslot] = 1;
+          fill_cyc[set][way] = cyc;
+          model_known[set][way] = 1;
+          for (int b = 0; b < 2; b++) begin
+            slot_data[fslot][b] = {8{$urandom}};
+            model_data[set][way][b] = slot_data[fslot][b];
+            model_psn[set][way][b] = 4'hf;
+          end
+          dir_p4_lld_wr_valid <= 1;
+          dir_p4_lld_wr_set <= set[SET_W-1:0];
+          dir_p4_lld_wr_way <= way[3:0];
+          dir_p4_lld_wr_buf <= {2'b00, fslot[4:0]};
+          dir_p4_lld_wr_wq <= 1;
+        end
+      end else begin
+        bufi = pick_free_buf();
+        if (bufi >= 0) begin
+          buf_busy[bufi] = 1;
+          fill_cyc[set][way] = cyc;
+          model_known[set][way] = 1;
+          for (int b = 0; b < 2; b++) begin
+            buf_data[bufi][b] = {
+              $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+            };
+            buf_psn[bufi][b] = (($urandom % 4) == 0) ? 4'($urandom) : 4'h0;
+            model_data[set][way][b] = buf_data[bufi][b];
+            model_psn[set][way][b] = buf_psn[bufi][b];
+          end
+          dir_p4_lld_wr_valid <= 1;
+          dir_p4_lld_wr_set <= set[SET_W-1:0];
+          dir_p4_lld_wr_way <= way[3:0];
+          dir_p4_lld_wr_buf <= bufi[6:0];
+          dir_p4_lld_wr_wq <= 0;
+        end
+      end
+    end
+  endtask
+
+  // Reset under traffic: outputs stay quiet, lines whose fill was cut off are unknown, and the
+  // first cycle after reset already carries a command
+  task automatic mid_reset();
+    clear_p4();
+    rst_n <= 0;
+    for (int n = 0; n < 4; n++) begin
+      @(posedge clk);
+      if (n > 0 && (lld_rtn_valid || lld_dbuf_rd_valid || lld_mem_rd_valid || lld_cmp_book_valid
+          || lld_wr_done_valid || lld_trk_rd_done_valid || lld_ev_valid || lld_p3_busy))
+        fail("output active during reset");
+    end
+    // Any fill of the last few hundred cycles may have been cut off
+    for (int st = 0; st < SET_N; st++)
+      for (int w = 0; w < 16; w++) if (cyc - fill_cyc[st][w] < 300) model_known[st][w] = 0;
+    for (int b = 0; b < 72; b++) buf_busy[b] = 0;
+    for (int sl = 0; sl < 32; sl++) slot_busy[sl] = 0;
+    for (int t = 0; t < 64; t++) trk_busy[t] = 0;
+    exp_tab.delete();
+    booked = 0;
+    rst_n <= 1;
+    resets_done++;
+  endtask
+
+  task automatic wait_idle();
+    int n;
+    n = 0;
+    while ((exp_tab.size() != 0 || dut.q_count_max != 0) && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    repeat (6) @(posedge clk);
+    if (exp_tab.size() != 0) fail($sformatf("%0d reads never completed", exp_tab.size()));
+  endtask
+
+  // Flip bits of one stored beat, at (set, way, beat), chunk and bit positions given
+  task automatic flip(input int set, input int way, input int beat, input int pos);
+    int bank;
+    int addr;
+    bank = set % 4;
+    addr = ((set / 4) * 16 + way) * 2 + beat;
+    case (bank)
+      0: dut.g_bank[0].u_ram.mem[addr][pos] = !dut.g_bank[0].u_ram.mem[addr][pos];
+      1: dut.g_bank[1].u_ram.mem[addr][pos] = !dut.g_bank[1].u_ram.mem[addr][pos];
+      2: dut.g_bank[2].u_ram.mem[addr][pos] = !dut.g_bank[2].u_ram.mem[addr][pos];
+      default: dut.g_bank[3].u_ram.mem[addr][pos] = !dut.g_bank[3].u_ram.mem[addr][pos];
+    endcase
+  endtask
+
+  task automatic single_read(input int set, input int way, input [1:0] dst, input bit dirty,
+                             input bit refetch, input [3:0] bad0, input [3:0] bad1);
+    @(posedge clk);
+    issue_read(set, way, 5, dst, dirty, refetch, bad0, bad1);
+    @(posedge clk);
+    clear_p4();
+    wait_idle();
+  endtask
+
+  initial begin
+    for (int s = 0; s < SET_N; s++) begin
+      set_last[s] = -10;
+      for (int w = 0; w < 16; w++) begin
+        model_known[s][w] = 1;
+        fill_cyc[s][w] = -1000;
+      end
+      for (int w = 0; w < 16; w++)
+      for (int b = 0; b < 2; b++) begin
+        model_data[s][w][b] = '0;
+        model_psn[s][w][b]  = '0;
+      end
+    end
+    for (int s = 0; s < SET_N; s++)
+    for (int w = 0; w < 16; w++)
+    for (int b = 0; b < 2; b++) begin
+      dut.g_bank[0].u_ram.mem[((s/4)*16+w)*2+b] = '0;
+      dut.g_bank[1].u_ram.mem[((s/4)*16+w)*2+b] = '0;
+      dut.g_bank[2].u_ram.mem[((s/4)*16+w)*2+b] = '0;
+      dut.g_bank[3].u_ram.mem[((s/4)*16+w)*2+b] = '0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1;
+    repeat (3) @(posedge clk);
+
+    // Random traffic with a reset in the middle
+    for (int i = 0; i < 6000; i++) begin
+      @(posedge clk);
+      if (i == 3000) mid_reset();
+      random_op();
+    end
+    @(posedge clk);
+    clear_p4();
+    wait_idle();
+    $display("random phase: %0d reads, %0d buffer fills", reads_done, fills_done);
+    if (reads_done < 1000) fail("too few reads completed");
+    if (resets_done != 1) fail("reset under traffic did not run");
+
+    // Idle latency: P4 read in cycle t gives beat 0 on the bus in cycle t + 3
+    lat_check = 1;
+    repeat (2) @(posedge clk);
+    issue_read(6, 3, 9, DST_EGR, 0, 0, 0, 0);
+    lat_issue = cyc + 1;
+    @(posedge clk);
+    clear_p4();
+    wait_idle();
+    lat_check = 0;
+    $display("idle read latency %0d cycles", lat_seen - lat_issue);
+    if (lat_seen - lat_issue != 3)
+      fail($sformatf("idle latency %0d, expected 3", lat_seen - lat_issue));
+
+    // Single-bit error is corrected
+    flip(5, 2, 0, 73 + 17);
+    single_read(5, 2, DST_BUF, 0, 0, 0, 0);
+    if (ce_seen != 1) fail($sformatf("expected one corrected event, saw %0d", ce_seen));
+
+    // Double-bit error in a clean line: nothing is sent, the tracker refetches
+    flip(9, 7, 1, 2 * 73 + 3);
+    flip(9, 7, 1, 2 * 73 + 40);
+    single_read(9, 7, DST_EGR, 0, 1, 0, 0);
+    if (ue_seen != 1) fail("expected one uncorrectable event");
+    if (unbook_seen != 1) fail("egress booking not released");
+    if (booked != 0) fail($sformatf("bookings left: %0d", booked));
+
+    // The same error in a dirty line poisons only that chunk
+    single_read(9, 7, DST_BUF, 1, 0, 4'b0000, 4'b0100);
+    if (ue_seen != 2) fail("expected a second uncorrectable event");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "tb_lld");
+    end
+  end
+
+  initial begin
+    #2000000;
+    $display("TEST FAILED: timeout");
+    $fatal(1, "tb_lld timeout");
+  end
+
+endmodule

@@ -1,0 +1,128 @@
+// LLC data array checks
+module vh_lld_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire lld_rtn_valid,
+    input wire [1:0] lld_rtn_dst,
+    input wire [6:0] lld_rtn_idx,
+    input wire lld_rtn_beat,
+    input wire lld_rtn_last,
+    input wire lld_cmp_book_valid,
+    input wire lld_cmp_unbook_valid,
+    input wire cmp_lld_book_ready,
+    input wire lld_trk_rd_done_valid,
+    input wire lld_dbuf_rd_valid,
+    input wire [6:0] lld_dbuf_rd_buf,
+    input wire lld_dbuf_rd_beat,
+    input wire dbuf_lld_rd_ready,
+    input wire dbuf_lld_rd_rvalid,
+    input wire lld_mem_rd_valid,
+    input wire [4:0] lld_mem_rd_slot,
+    input wire lld_mem_rd_beat,
+    input wire mem_lld_rd_ready,
+    input wire mem_lld_rd_rvalid,
+    input wire start_valid,
+    input wire [1:0] start_bank,
+    input wire rd1_valid,
+    input wire [1:0] rd1_bank,
+    input wire fill_write_valid,
+    input wire [1:0] fill_write_bank,
+    input wire [4:0] q_count_max
+);
+
+  localparam [1:0] DST_EGR = 2'd0;
+  localparam [1:0] DST_WQ = 2'd2;
+  localparam Q_DEPTH = 16;
+
+  // Bank port use
+  a_bank_one_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(start_valid && rd1_valid)
+      && !(start_valid && fill_write_valid && (start_bank == fill_write_bank))
+      && !(rd1_valid && fill_write_valid && (rd1_bank == fill_write_bank)));
+
+  a_beat1_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid |=> rd1_valid && (rd1_bank == $past(
+      start_bank
+  )));
+
+  // Queues
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) q_count_max <= Q_DEPTH);
+
+  // Return bus: beat 1 right after beat 0, same destination
+  a_rtn_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lld_rtn_valid && !lld_rtn_beat) |=> lld_rtn_valid && lld_rtn_beat
+          && (lld_rtn_idx == $past(
+      lld_rtn_idx
+  )) && (lld_rtn_dst == $past(
+      lld_rtn_dst
+  )));
+
+  a_rtn_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lld_rtn_valid |-> (lld_rtn_last == lld_rtn_beat));
+
+  a_rtn_beat1_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) (lld_rtn_valid && lld_rtn_beat) |-> $past(
+      lld_rtn_valid && !lld_rtn_beat
+  ));
+
+  // Egress bookings
+  a_book_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) lld_cmp_book_valid |-> cmp_lld_book_ready);
+
+  integer booked;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) booked <= 0;
+    else
+      booked <= booked + (lld_cmp_book_valid ? 2 : 0)
+          - ((lld_rtn_valid && (lld_rtn_dst == DST_EGR)) ? 1 : 0) - (lld_cmp_unbook_valid ? 2 : 0);
+  end
+
+  a_egr_booked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lld_rtn_valid && (lld_rtn_dst == DST_EGR)) |-> (booked > 0));
+
+  a_booked_sane :
+  assert property (@(posedge clk) disable iff (!rst_n) (booked >= 0) && (booked <= 8));
+
+  a_done_not_wq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lld_trk_rd_done_valid |-> !(lld_rtn_valid && (lld_rtn_dst == DST_WQ)));
+
+  // Fill source reads: stable until taken, data two cycles later
+  a_dbuf_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lld_dbuf_rd_valid && !dbuf_lld_rd_ready) |=> lld_dbuf_rd_valid
+          && $stable(
+      lld_dbuf_rd_buf
+  ) && $stable(
+      lld_dbuf_rd_beat
+  ));
+
+  a_mem_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lld_mem_rd_valid && !mem_lld_rd_ready) |=> lld_mem_rd_valid
+          && $stable(
+      lld_mem_rd_slot
+  ) && $stable(
+      lld_mem_rd_beat
+  ));
+
+  a_dbuf_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lld_dbuf_rd_valid && dbuf_lld_rd_ready) |-> ##2 dbuf_lld_rd_rvalid);
+
+  a_mem_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lld_mem_rd_valid && mem_lld_rd_ready) |-> ##2 mem_lld_rd_rvalid);
+
+  a_one_fill_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lld_dbuf_rd_valid && lld_mem_rd_valid));
+
+endmodule
+
+bind vh_lld vh_lld_chk u_chk (.*);

@@ -1,0 +1,643 @@
+// The LLC data array has four one-port banks picked by set[1:0], each holding one 292-bit beat
+// per address with every 64-bit chunk and its poison bit under one SECDED code. P4 commands go
+// into per-bank queues that keep their order, and one scheduler starts at most one read beat
+// per cycle onto the shared return bus. Both beats of a line are checked before beat 0 is
+// sent, so a clean line with an uncorrectable chunk can be dropped and refetched.
+module vh_lld (
+    clk,
+    rst_n,
+    dir_p4_lld_rd_valid,
+    dir_p4_lld_rd_set,
+    dir_p4_lld_rd_way,
+    dir_p4_lld_rd_trk,
+    dir_p4_lld_rd_dst,
+    dir_p4_lld_rd_dirty,
+    dir_p4_lld_wr_valid,
+    dir_p4_lld_wr_set,
+    dir_p4_lld_wr_way,
+    dir_p4_lld_wr_buf,
+    dir_p4_lld_wr_wq,
+    dir_p4_wq_valid,
+    dir_p4_wq_line,
+    dir_p4_wq_src_llc,
+    dir_p4_wq_set,
+    dir_p4_wq_way,
+    dir_p4_wq_buf,
+    dir_p4_wq_notify,
+    dir_p4_wq_trk,
+    mem_wq_slot_next,
+    dbuf_lld_rd_ready,
+    dbuf_rd_data,
+    dbuf_rd_be,
+    dbuf_rd_poison,
+    dbuf_lld_rd_rvalid,
+    cmp_lld_book_ready,
+    mem_lld_rd_ready,
+    mem_lld_rd_rvalid,
+    mem_lld_rd_data,
+    mem_lld_rd_poison,
+    lld_p3_busy,
+    lld_rtn_valid,
+    lld_rtn_dst,
+    lld_rtn_idx,
+    lld_rtn_beat,
+    lld_rtn_last,
+    lld_rtn_data,
+    lld_rtn_poison,
+    lld_cmp_book_valid,
+    lld_cmp_unbook_valid,
+    lld_trk_rd_done_valid,
+    lld_trk_rd_done_trk,
+    lld_trk_rd_done_refetch,
+    lld_wr_done_valid,
+    lld_wr_done_buf,
+    lld_dbuf_rd_valid,
+    lld_dbuf_rd_buf,
+    lld_dbuf_rd_beat,
+    lld_mem_rd_valid,
+    lld_mem_rd_slot,
+    lld_mem_rd_beat,
+    lld_ev_valid,
+    lld_ev_class,
+    lld_ev_addr,
+    lld_ev_node,
+    lld_ev_info,
+    lld_ev_cnt
+);
+
+  parameter SET_W = 10;
+
+  // Shared definitions, not all of them are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire dir_p4_lld_rd_valid;
+  input wire [SET_W-1:0] dir_p4_lld_rd_set;
+  input wire [VH_WAY_W-1:0] dir_p4_lld_rd_way;
+  input wire [VH_TRK_W-1:0] dir_p4_lld_rd_trk;
+  input wire [VH_DST_W-1:0] dir_p4_lld_rd_dst;
+  input wire dir_p4_lld_rd_dirty;
+  input wire dir_p4_lld_wr_valid;
+  input wire [SET_W-1:0] dir_p4_lld_wr_set;
+  input wire [VH_WAY_W-1:0] dir_p4_lld_wr_way;
+  input wire [VH_BUF_W-1:0] dir_p4_lld_wr_buf;
+  input wire dir_p4_lld_wr_wq;
+  input wire dir_p4_wq_valid;
+  // Only the way reads of the write queue matter here, and mem keeps the rest
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VH_LINE_W-1:0] dir_p4_wq_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire dir_p4_wq_src_llc;
+  input wire [SET_W-1:0] dir_p4_wq_set;
+  input wire [VH_WAY_W-1:0] dir_p4_wq_way;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VH_BUF_W-1:0] dir_p4_wq_buf;
+  input wire dir_p4_wq_notify;
+  input wire [VH_TRK_W-1:0] dir_p4_wq_trk;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [4:0] mem_wq_slot_next;
+  input wire dbuf_lld_rd_ready;
+  input wire [VH_BEAT_W-1:0] dbuf_rd_data;
+  // A fill always writes the whole line, so the buffer strobes are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VH_BE_W-1:0] dbuf_rd_be;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [VH_PSN_W-1:0] dbuf_rd_poison;
+  // Return timing is fixed at two cycles, so the valid flags are only checked by assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire dbuf_lld_rd_rvalid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire cmp_lld_book_ready;
+  input wire mem_lld_rd_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire mem_lld_rd_rvalid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [VH_BEAT_W-1:0] mem_lld_rd_data;
+  input wire [VH_PSN_W-1:0] mem_lld_rd_poison;
+  output reg lld_p3_busy;
+  output reg lld_rtn_valid;
+  output reg [VH_DST_W-1:0] lld_rtn_dst;
+  output reg [VH_BUF_W-1:0] lld_rtn_idx;
+  output reg lld_rtn_beat;
+  output reg lld_rtn_last;
+  output reg [VH_BEAT_W-1:0] lld_rtn_data;
+  output reg [VH_PSN_W-1:0] lld_rtn_poison;
+  output wire lld_cmp_book_valid;
+  output reg lld_cmp_unbook_valid;
+  output reg lld_trk_rd_done_valid;
+  output reg [VH_TRK_W-1:0] lld_trk_rd_done_trk;
+  output reg lld_trk_rd_done_refetch;
+  output reg lld_wr_done_valid;
+  output reg [VH_BUF_W-1:0] lld_wr_done_buf;
+  output wire lld_dbuf_rd_valid;
+  output wire [VH_BUF_W-1:0] lld_dbuf_rd_buf;
+  output wire lld_dbuf_rd_beat;
+  output wire lld_mem_rd_valid;
+  output wire [4:0] lld_mem_rd_slot;
+  output wire lld_mem_rd_beat;
+  output reg lld_ev_valid;
+  output reg [VH_EV_W-1:0] lld_ev_class;
+  output reg [VH_PA_W-1:0] lld_ev_addr;
+  output reg [VH_NODE_W-1:0] lld_ev_node;
+  output reg [VH_EV_INFO_W-1:0] lld_ev_info;
+  output reg [VH_EV_N-1:0] lld_ev_cnt;
+
+  localparam BANK_N = 4;
+  localparam BANK_W = 2;
+  // Row inside a bank is {set >> 2, way} and the beat is the lowest address bit
+  localparam ROW_W = SET_W - BANK_W + VH_WAY_W;
+  localparam ADDR_W = ROW_W + 1;
+  localparam BANK_DEPTH = 1 << ADDR_W;
+
+  // Queue entry {fill, row, dst, idx, flag}, where flag is a read's dirty bit or a fill's
+  // write-queue source
+  localparam Q_DEPTH = 16;
+  localparam Q_AW = 4;
+  localparam QE_W = 1 + ROW_W + VH_DST_W + VH_BUF_W + 1;
+  localparam QE_FLAG = 0;
+  localparam QE_IDX_LSB = 1;
+  localparam QE_DST_LSB = QE_IDX_LSB + VH_BUF_W;
+  localparam QE_ROW_LSB = QE_DST_LSB + VH_DST_W;
+  localparam QE_FILL = QE_ROW_LSB + ROW_W;
+  // Two P4 ops of up to three commands each can land before a replay takes effect
+  localparam [Q_AW:0] Q_BUSY_AT = Q_DEPTH - 6;
+
+  // P4 commands as queue entries
+  wire [BANK_W-1:0] rd_bank = dir_p4_lld_rd_set[BANK_W-1:0];
+  wire [BANK_W-1:0] vr_bank = dir_p4_wq_set[BANK_W-1:0];
+  wire [BANK_W-1:0] wr_bank = dir_p4_lld_wr_set[BANK_W-1:0];
+  wire vr_valid = dir_p4_wq_valid && dir_p4_wq_src_llc;
+
+  wire [QE_W-1:0] rd_entry = {
+    1'b0,
+    dir_p4_lld_rd_set[SET_W-1:BANK_W],
+    dir_p4_lld_rd_way,
+    dir_p4_lld_rd_dst,
+    1'b0,
+    dir_p4_lld_rd_trk,
+    dir_p4_lld_rd_dirty
+  };
+  // A victim read for the write queue is always handled as dirty, so a bad chunk is poisoned
+  wire [QE_W-1:0] vr_entry = {
+    1'b0, dir_p4_wq_set[SET_W-1:BANK_W], dir_p4_wq_way, VH_DST_WQ, 2'b00, mem_wq_slot_next, 1'b1
+  };
+  wire [QE_W-1:0] wr_entry = {
+    1'b1,
+    dir_p4_lld_wr_set[SET_W-1:BANK_W],
+    dir_p4_lld_wr_way,
+    VH_DST_BUF,
+    dir_p4_lld_wr_buf,
+    dir_p4_lld_wr_wq
+  };
+
+  // Bank queues
+  reg [QE_W-1:0] q_mem[0:BANK_N*Q_DEPTH-1];
+  reg [Q_AW-1:0] q_wptr[0:BANK_N-1];
+  reg [Q_AW-1:0] q_rptr[0:BANK_N-1];
+  reg [Q_AW:0] q_count[0:BANK_N-1];
+  reg [BANK_N-1:0] q_push_rd;
+  reg [BANK_N-1:0] q_push_vr;
+  reg [BANK_N-1:0] q_push_wr;
+  reg [BANK_N-1:0] q_pop;
+  reg [QE_W-1:0] q_head[0:BANK_N-1];
+  reg [BANK_N-1:0] q_nonempty;
+
+  // Read scheduler and pipeline state
+  wire bypass_start;
+  wire queue_start;
+  wire [BANK_W-1:0] queue_pick;
+  reg rd1_valid;
+  reg [BANK_W-1:0] rd1_bank;
+  reg [ROW_W-1:0] rd1_row;
+
+  // Fill engine state
+  reg [BANK_N-1:0] fill_fetch;
+  reg [BANK_W-1:0] fill_write_bank;
+  reg [ADDR_W-1:0] fill_write_addr;
+  reg fill_write_valid;
+  reg [VH_BEAT_CW-1:0] fill_write_data;
+  reg fill_write_last;
+
+  always @* begin : bank_heads
+    integer b;
+    for (b = 0; b < BANK_N; b = b + 1) begin
+      q_head[b] = q_mem[{b[BANK_W-1:0], q_rptr[b]}];
+      q_nonempty[b] = (q_count[b] != {(Q_AW + 1) {1'b0}});
+      q_push_rd[b] = dir_p4_lld_rd_valid && (rd_bank == b[BANK_W-1:0]) && !bypass_start;
+      q_push_vr[b] = vr_valid && (vr_bank == b[BANK_W-1:0]);
+      q_push_wr[b] = dir_p4_lld_wr_valid && (wr_bank == b[BANK_W-1:0]);
+      q_pop[b] = (queue_start && (queue_pick == b[BANK_W-1:0]))
+          || (fill_write_valid && fill_write_last && (fill_write_bank == b[BANK_W-1:0]));
+    end
+  end
+
+  // Same-cycle order inside a bank: read, then victim read, then fill
+  reg [Q_AW:0] q_count_next[0:BANK_N-1];
+  reg [Q_AW:0] q_count_max;
+  always @* begin : count_next
+    integer b;
+    q_count_max = {(Q_AW + 1) {1'b0}};
+    for (b = 0; b < BANK_N; b = b + 1) begin
+      q_count_next[b] = q_count[b] + {{Q_AW{1'b0}}, q_push_rd[b]} + {{Q_AW{1'b0}}, q_push_vr[b]}
+          + {{Q_AW{1'b0}}, q_push_wr[b]} - {{Q_AW{1'b0}}, q_pop[b]};
+      if (q_count_next[b] > q_count_max) q_count_max = q_count_next[b];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : queue_regs
+    integer b;
+    if (!rst_n) begin
+      for (b = 0; b < BANK_N; b = b + 1) begin
+        q_wptr[b]  <= {Q_AW{1'b0}};
+        q_rptr[b]  <= {Q_AW{1'b0}};
+        q_count[b] <= {(Q_AW + 1) {1'b0}};
+      end
+      lld_p3_busy <= 1'b0;
+    end else begin
+      for (b = 0; b < BANK_N; b = b + 1) begin
+        q_wptr[b] <= q_wptr[b] + {{(Q_AW - 1) {1'b0}}, q_push_rd[b]}
+            + {{(Q_AW - 1) {1'b0}}, q_push_vr[b]} + {{(Q_AW - 1) {1'b0}}, q_push_wr[b]};
+        if (q_pop[b]) q_rptr[b] <= q_rptr[b] + 1'b1;
+        q_count[b] <= q_count_next[b];
+      end
+      lld_p3_busy <= (q_count_max > Q_BUSY_AT);
+    end
+  end
+
+  reg [Q_AW-1:0] q_slot_vr[0:BANK_N-1];
+  reg [Q_AW-1:0] q_slot_wr[0:BANK_N-1];
+  always @* begin : push_slots
+    integer b;
+    for (b = 0; b < BANK_N; b = b + 1) begin
+      q_slot_vr[b] = q_wptr[b] + {{(Q_AW - 1) {1'b0}}, q_push_rd[b]};
+      q_slot_wr[b] = q_slot_vr[b] + {{(Q_AW - 1) {1'b0}}, q_push_vr[b]};
+    end
+  end
+
+  always @(posedge clk) begin : queue_writes
+    integer b;
+    for (b = 0; b < BANK_N; b = b + 1) begin
+      if (q_push_rd[b]) q_mem[{b[BANK_W-1:0], q_wptr[b]}] <= rd_entry;
+      if (q_push_vr[b]) q_mem[{b[BANK_W-1:0], q_slot_vr[b]}] <= vr_entry;
+      if (q_push_wr[b]) q_mem[{b[BANK_W-1:0], q_slot_wr[b]}] <= wr_entry;
+    end
+  end
+
+  // Read start choice
+  // A line read holds the return bus for two cycles, so no read starts while beat 1 of the
+  // previous one is read.
+  wire start_free = !rd1_valid;
+  reg [BANK_N-1:0] head_read_ok;
+  always @* begin : read_ready
+    integer b;
+    for (b = 0; b < BANK_N; b = b + 1) begin
+      head_read_ok[b] = q_nonempty[b] && !q_head[b][QE_FILL] && (
+          (q_head[b][QE_DST_LSB+:VH_DST_W] != VH_DST_EGR) || cmp_lld_book_ready);
+    end
+  end
+
+  // The arbiters' one-hot grants are not needed, only their indices
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BANK_N-1:0] read_gnt;
+  wire [BANK_N-1:0] fill_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire read_any;
+  vh_rr_arb #(
+      .N(BANK_N)
+  ) u_read_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(head_read_ok),
+      .arb_take(start_free),
+      .arb_gnt(read_gnt),
+      .arb_gnt_idx(queue_pick),
+      .arb_any(read_any)
+  );
+
+  assign queue_start = start_free && read_any;
+
+  // An idle bank takes the P4 read straight from the pipeline register, a cycle ahead of the
+  // queue, which pays for the cycle spent checking both beats.
+  assign bypass_start = start_free && !read_any && dir_p4_lld_rd_valid && !q_nonempty[rd_bank]
+      && ((dir_p4_lld_rd_dst != VH_DST_EGR) || cmp_lld_book_ready);
+
+  wire start_valid = queue_start || bypass_start;
+  wire [QE_W-1:0] start_entry = queue_start ? q_head[queue_pick] : rd_entry;
+  wire [BANK_W-1:0] start_bank = queue_start ? queue_pick : rd_bank;
+  wire [ROW_W-1:0] start_row = start_entry[QE_ROW_LSB+:ROW_W];
+
+  assign lld_cmp_book_valid = start_valid && (start_entry[QE_DST_LSB+:VH_DST_W] == VH_DST_EGR);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd1_valid <= 1'b0;
+    else rd1_valid <= start_valid;
+  end
+
+  always @(posedge clk) begin
+    if (start_valid) begin
+      rd1_bank <= start_bank;
+      rd1_row  <= start_row;
+    end
+  end
+
+  // Fill engine
+  // One fill at a time fetches its two beats from the line buffer or the write queue. The
+  // request is locked once shown, so it stays stable until taken.
+  reg fetch_lock;
+  reg [BANK_W-1:0] fetch_lock_bank;
+  reg fetch_lock_beat;
+  reg [BANK_N-1:0] fill_cand;
+  always @* begin : fill_ready
+    integer b;
+    for (b = 0; b < BANK_N; b = b + 1) begin
+      fill_cand[b] = q_nonempty[b] && q_head[b][QE_FILL] && !fill_fetch[b];
+    end
+  end
+
+  wire [BANK_W-1:0] fill_pick_idx;
+  wire fill_any;
+  vh_rr_arb #(
+      .N(BANK_N)
+  ) u_fill_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(fill_cand),
+      .arb_take(!fetch_lock),
+      .arb_gnt(fill_gnt),
+      .arb_gnt_idx(fill_pick_idx),
+      .arb_any(fill_any)
+  );
+
+  wire fetch_valid = fetch_lock || fill_any;
+  wire [BANK_W-1:0] fetch_bank = fetch_lock ? fetch_lock_bank : fill_pick_idx;
+  wire fetch_beat = fetch_lock && fetch_lock_beat;
+  wire [QE_W-1:0] fetch_entry = q_head[fetch_bank];
+  wire fetch_from_wq = fetch_entry[QE_FLAG];
+  wire [VH_BUF_W-1:0] fetch_buf = fetch_entry[QE_IDX_LSB+:VH_BUF_W];
+  wire fetch_take = fetch_valid && (fetch_from_wq ? mem_lld_rd_ready : dbuf_lld_rd_ready);
+
+  assign lld_dbuf_rd_valid = fetch_valid && !fetch_from_wq;
+  assign lld_dbuf_rd_buf   = fetch_buf;
+  assign lld_dbuf_rd_beat  = fetch_beat;
+  assign lld_mem_rd_valid  = fetch_valid && fetch_from_wq;
+  assign lld_mem_rd_slot   = fetch_buf[4:0];
+  assign lld_mem_rd_beat   = fetch_beat;
+
+  always @(posedge clk or negedge rst_n) begin : fetch_regs
+    integer b;
+    if (!rst_n) begin
+      fetch_lock <= 1'b0;
+      fetch_lock_bank <= {BANK_W{1'b0}};
+      fetch_lock_beat <= 1'b0;
+      for (b = 0; b < BANK_N; b = b + 1) fill_fetch[b] <= 1'b0;
+    end else begin
+      if (fetch_valid && !(fetch_take && fetch_beat)) begin
+        fetch_lock <= 1'b1;
+        fetch_lock_bank <= fetch_bank;
+        fetch_lock_beat <= fetch_beat || fetch_take;
+      end else if (fetch_take) begin
+        fetch_lock <= 1'b0;
+      end
+      for (b = 0; b < BANK_N; b = b + 1) begin
+        if (fetch_valid && !fetch_lock && (fill_pick_idx == b[BANK_W-1:0])) fill_fetch[b] <= 1'b1;
+        else if (fill_write_valid && fill_write_last && (fill_write_bank == b[BANK_W-1:0]))
+          fill_fetch[b] <= 1'b0;
+      end
+    end
+  end
+
+  // Fill data returns two cycles after the request is taken
+  reg [1:0] fret_valid;
+  reg [BANK_W-1:0] fret_bank[0:1];
+  reg [ADDR_W-1:0] fret_addr[0:1];
+  reg [1:0] fret_wq;
+  reg [VH_BUF_W-1:0] fret_buf[0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fret_valid <= 2'b00;
+      fill_write_valid <= 1'b0;
+      lld_wr_done_valid <= 1'b0;
+    end else begin
+      fret_valid <= {fret_valid[0], fetch_take};
+      fill_write_valid <= fret_valid[1];
+      lld_wr_done_valid <= fret_valid[1] && fret_addr[1][0] && !fret_wq[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    fret_bank[0] <= fetch_bank;
+    fret_addr[0] <= {fetch_entry[QE_ROW_LSB+:ROW_W], fetch_beat};
+    fret_wq[0] <= fetch_from_wq;
+    fret_buf[0] <= fetch_buf;
+    fret_bank[1] <= fret_bank[0];
+    fret_addr[1] <= fret_addr[0];
+    fret_wq[1] <= fret_wq[0];
+    fret_buf[1] <= fret_buf[0];
+    lld_wr_done_buf <= fret_buf[1];
+  end
+
+  // Fill encode
+  wire [ VH_BEAT_W-1:0] fill_data = fret_wq[1] ? mem_lld_rd_data : dbuf_rd_data;
+  wire [  VH_PSN_W-1:0] fill_poison = fret_wq[1] ? mem_lld_rd_poison : dbuf_rd_poison;
+  wire [VH_BEAT_CW-1:0] fill_coded;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < VH_CHUNK_N; gc = gc + 1) begin : g_enc
+      wire [VH_ECC_W-1:0] check;
+      vh_secded_enc #(
+          .DW(VH_CHUNK_W + 1),
+          .CW(VH_ECC_W)
+      ) u_enc (
+          .enc_data_i ({fill_poison[gc], fill_data[gc*VH_CHUNK_W+:VH_CHUNK_W]}),
+          .enc_check_o(check)
+      );
+      assign fill_coded[gc*VH_CHUNK_CW+:VH_CHUNK_CW] = {
+        check, fill_poison[gc], fill_data[gc*VH_CHUNK_W+:VH_CHUNK_W]
+      };
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    fill_write_bank <= fret_bank[1];
+    fill_write_addr <= fret_addr[1];
+    fill_write_data <= fill_coded;
+    fill_write_last <= fret_addr[1][0];
+  end
+
+  // Banks
+  // At most one of read start, beat 1 read and fill write touches a bank in a cycle.
+  wire [VH_BEAT_CW-1:0] bank_rdata[0:BANK_N-1];
+  genvar gb;
+  generate
+    for (gb = 0; gb < BANK_N; gb = gb + 1) begin : g_bank
+      wire do_start = start_valid && (start_bank == gb);
+      wire do_beat1 = rd1_valid && (rd1_bank == gb);
+      wire do_write = fill_write_valid && (fill_write_bank == gb);
+      wire [ADDR_W-1:0] addr = do_write ? fill_write_addr :
+          do_start ? {start_row, 1'b0} : {rd1_row, 1'b1};
+      vh_ram_1p #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(VH_BEAT_CW)
+      ) u_ram (
+          .clk(clk),
+          .ram_en(do_start || do_beat1 || do_write),
+          .ram_we(do_write),
+          .ram_addr(addr),
+          .ram_wdata(fill_write_data),
+          .ram_rdata(bank_rdata[gb])
+      );
+    end
+  endgenerate
+
+  // Stage A holds the raw beat at the RAM output
+  reg a_valid;
+  reg a_beat;
+  reg [BANK_W-1:0] a_bank;
+  reg [QE_W-1:0] a_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) a_valid <= 1'b0;
+    else a_valid <= start_valid || rd1_valid;
+  end
+
+  always @(posedge clk) begin
+    if (start_valid) begin
+      a_beat  <= 1'b0;
+      a_bank  <= start_bank;
+      a_entry <= start_entry;
+    end else if (rd1_valid) begin
+      a_beat <= 1'b1;
+    end
+  end
+
+  // Decode
+  wire [VH_BEAT_CW-1:0] a_raw = bank_rdata[a_bank];
+  wire [VH_BEAT_W-1:0] a_data;
+  wire [VH_PSN_W-1:0] a_poison_raw;
+  wire [VH_CHUNK_N-1:0] a_ce;
+  wire [VH_CHUNK_N-1:0] a_ue;
+  wire [VH_ECC_W-1:0] a_syn[0:VH_CHUNK_N-1];
+
+  generate
+    for (gc = 0; gc < VH_CHUNK_N; gc = gc + 1) begin : g_dec
+      wire [VH_CHUNK_CW-1:0] chunk = a_raw[gc*VH_CHUNK_CW+:VH_CHUNK_CW];
+      wire [VH_CHUNK_W:0] fixed;
+      vh_secded_dec #(
+          .DW(VH_CHUNK_W + 1),
+          .CW(VH_ECC_W)
+      ) u_dec (
+          .dec_data_i(chunk[VH_CHUNK_W:0]),
+          .dec_check_i(chunk[VH_CHUNK_CW-1:VH_CHUNK_W+1]),
+          .dec_data_o(fixed),
+          .dec_ce_o(a_ce[gc]),
+          .dec_ue_o(a_ue[gc]),
+          .dec_syndrome_o(a_syn[gc])
+      );
+      assign a_data[gc*VH_CHUNK_W+:VH_CHUNK_W] = fixed[VH_CHUNK_W-1:0];
+      assign a_poison_raw[gc] = fixed[VH_CHUNK_W];
+    end
+  endgenerate
+
+  // Stage D holds the corrected beat
+  reg d_valid;
+  reg d_beat;
+  reg [QE_W-1:0] d_entry;
+  reg [VH_BEAT_W-1:0] d_data;
+  reg [VH_PSN_W-1:0] d_poison;
+  reg d_ue;
+  reg d_drop;
+
+  wire a_any_ue = |a_ue;
+  // Only a clean line read for a tracker is dropped, since victim reads are always dirty
+  wire d_clean = !d_entry[QE_FLAG];
+  wire line_refetch = d_valid && !d_beat && d_clean && (d_ue || a_any_ue);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid <= 1'b0;
+      d_drop  <= 1'b0;
+    end else begin
+      d_valid <= a_valid;
+      if (d_valid && !d_beat) d_drop <= line_refetch;
+    end
+  end
+
+  always @(posedge clk) begin
+    d_beat   <= a_beat;
+    d_entry  <= a_entry;
+    d_data   <= a_data;
+    d_poison <= a_poison_raw | a_ue;
+    d_ue     <= a_any_ue;
+  end
+
+  // Return bus
+  wire d_send = d_valid && (d_beat ? !d_drop : !line_refetch);
+  wire [VH_DST_W-1:0] d_dst = d_entry[QE_DST_LSB+:VH_DST_W];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lld_rtn_valid <= 1'b0;
+      lld_cmp_unbook_valid <= 1'b0;
+      lld_trk_rd_done_valid <= 1'b0;
+    end else begin
+      lld_rtn_valid <= d_send;
+      lld_cmp_unbook_valid <= line_refetch && (d_dst == VH_DST_EGR);
+      lld_trk_rd_done_valid <= d_valid && d_beat && (d_dst != VH_DST_WQ);
+    end
+  end
+
+  always @(posedge clk) begin
+    lld_rtn_dst <= d_dst;
+    lld_rtn_idx <= d_entry[QE_IDX_LSB+:VH_BUF_W];
+    lld_rtn_beat <= d_beat;
+    lld_rtn_last <= d_beat;
+    lld_rtn_data <= d_data;
+    lld_rtn_poison <= d_poison;
+    lld_trk_rd_done_trk <= d_entry[QE_IDX_LSB+:VH_TRK_W];
+    lld_trk_rd_done_refetch <= d_drop;
+  end
+
+  // Error events
+  reg [1:0] ev_chunk;
+  reg ev_chunk_found;
+  always @* begin : event_chunk
+    integer k;
+    ev_chunk = 2'd0;
+    ev_chunk_found = 1'b0;
+    for (k = 0; k < VH_CHUNK_N; k = k + 1) begin
+      if (!ev_chunk_found && (a_any_ue ? a_ue[k] : a_ce[k])) begin
+        ev_chunk = k[1:0];
+        ev_chunk_found = 1'b1;
+      end
+    end
+  end
+
+  wire ev_ce = a_valid && (|a_ce);
+  wire ev_ue = a_valid && a_any_ue;
+  wire [SET_W-1:0] a_set = {a_entry[QE_ROW_LSB+VH_WAY_W+:SET_W-BANK_W], a_bank};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lld_ev_valid <= 1'b0;
+      lld_ev_cnt   <= {VH_EV_N{1'b0}};
+    end else begin
+      lld_ev_valid <= ev_ce || ev_ue;
+      lld_ev_cnt <= {VH_EV_N{1'b0}};
+      lld_ev_cnt[VH_EV_LLD_CE] <= ev_ce;
+      lld_ev_cnt[VH_EV_LLD_UE] <= ev_ue;
+    end
+  end
+
+  always @(posedge clk) begin
+    lld_ev_class <= ev_ue ? VH_EV_LLD_UE : VH_EV_LLD_CE;
+    lld_ev_addr  <= {{(VH_PA_W - VH_SLA_LSB - SET_W) {1'b0}}, a_set, {VH_SLA_LSB{1'b0}}};
+    lld_ev_node  <= {VH_NODE_W{1'b0}};
+    lld_ev_info  <= {a_entry[QE_ROW_LSB+:VH_WAY_W], 1'b0, a_beat, ev_chunk, a_syn[ev_chunk]};
+  end
+
+endmodule
