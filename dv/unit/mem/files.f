@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/common/vh_ffs.v
+rtl/common/vh_fifo.v
+rtl/common/vh_ram_1r1w.v
+rtl/common/vh_rr_arb.v
+rtl/common/vh_secded_enc.v
+rtl/common/vh_secded_dec.v
+rtl/mem/vh_mem_wq.v
+rtl/mem/vh_mem.v
+rtl/chk/vh_fifo_chk.sv
+rtl/chk/vh_mem_chk.sv
+dv/unit/mem/tb_mem.sv

@@ -1,0 +1,280 @@
+// Memory interface checks: AXI handshakes, outstanding limits, IDs and line ordering
+module vh_mem_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire [5:0] axi_awid,
+    input wire [47:0] axi_awaddr,
+    input wire [7:0] axi_awlen,
+    input wire [2:0] axi_awsize,
+    input wire [1:0] axi_awburst,
+    input wire axi_awvalid,
+    input wire axi_awready,
+    input wire [255:0] axi_wdata,
+    input wire [31:0] axi_wstrb,
+    input wire axi_wlast,
+    input wire [3:0] axi_wuser,
+    input wire axi_wvalid,
+    input wire axi_wready,
+    input wire [5:0] axi_bid,
+    input wire axi_bvalid,
+    input wire axi_bready,
+    input wire [5:0] axi_arid,
+    input wire [47:0] axi_araddr,
+    input wire [7:0] axi_arlen,
+    input wire [2:0] axi_arsize,
+    input wire [1:0] axi_arburst,
+    input wire axi_arvalid,
+    input wire axi_arready,
+    input wire [5:0] axi_rid,
+    input wire axi_rlast,
+    input wire axi_rvalid,
+    input wire axi_rready,
+    input wire dir_p4_mem_rd_valid,
+    input wire [41:0] dir_p4_mem_rd_line,
+    input wire [5:0] dir_p4_mem_rd_trk,
+    input wire dir_p4_wq_valid,
+    input wire [41:0] dir_p4_wq_line,
+    input wire [4:0] mem_wq_slot_next,
+    input wire mem_rtn_valid,
+    input wire [1:0] mem_rtn_dst,
+    input wire [5:0] mem_rtn_trk,
+    input wire mem_rtn_beat,
+    input wire [255:0] mem_rtn_data,
+    input wire cmp_mem_rtn_ready,
+    input wire dbuf_mem_rtn_ready,
+    input wire trk_mem_detach_valid,
+    input wire [5:0] trk_mem_detach_trk,
+    input wire mem_trk_rd_dirty_valid,
+    input wire [5:0] mem_trk_rd_dirty_trk,
+    input wire mem_dbuf_rd_valid,
+    input wire [6:0] mem_dbuf_rd_buf,
+    input wire mem_dbuf_rd_beat,
+    input wire dbuf_mem_rd_ready,
+    input wire dbuf_mem_rd_rvalid,
+    input wire ar_issue,
+    input wire [5:0] ar_pick,
+    input wire mem_p3_wq_full,
+    input wire lld_rtn_valid,
+    input wire [1:0] lld_rtn_dst,
+    input wire [6:0] lld_rtn_idx,
+    input wire lld_mem_rd_valid,
+    input wire [4:0] lld_mem_rd_slot,
+    input wire [31:0] wq_free_next,
+    input wire [31:0] wq_wr_match,
+    input wire [31:0] wq_rd_match,
+    input wire [31:0] wq_src_llc
+);
+
+  localparam RD_N = 48;
+  localparam WR_N = 32;
+  localparam [1:0] DST_EGR = 2'd0;
+
+  wire ar_hs = axi_arvalid && axi_arready;
+  wire aw_hs = axi_awvalid && axi_awready;
+  wire w_hs = axi_wvalid && axi_wready;
+  wire b_hs = axi_bvalid && axi_bready;
+  wire r_hs = axi_rvalid && axi_rready;
+
+  // Handshakes hold still while waiting
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_arvalid && !axi_arready) |=> axi_arvalid && $stable(
+      axi_arid
+  ) && $stable(
+      axi_araddr
+  ));
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_awvalid && !axi_awready) |=> axi_awvalid && $stable(
+      axi_awid
+  ) && $stable(
+      axi_awaddr
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_wvalid && !axi_wready) |=> axi_wvalid && $stable(
+      axi_wdata
+  ) && $stable(
+      axi_wlast
+  ) && $stable(
+      axi_wuser
+  ));
+
+  // A detach may withdraw a beat that is waiting, since that beat is never delivered
+  a_rtn_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mem_rtn_valid && !((mem_rtn_dst == DST_EGR) ? cmp_mem_rtn_ready : dbuf_mem_rtn_ready)
+          && !(trk_mem_detach_valid && (trk_mem_detach_trk == mem_rtn_trk)))
+      |=> mem_rtn_valid && $stable(
+      mem_rtn_trk
+  ) && $stable(
+      mem_rtn_beat
+  ) && $stable(
+      mem_rtn_data
+  ));
+
+  a_dbuf_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mem_dbuf_rd_valid && !dbuf_mem_rd_ready) |=> mem_dbuf_rd_valid
+          && $stable(
+      mem_dbuf_rd_buf
+  ) && $stable(
+      mem_dbuf_rd_beat
+  ));
+
+  a_dbuf_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mem_dbuf_rd_valid && dbuf_mem_rd_ready) |-> ##2 dbuf_mem_rd_rvalid);
+
+  // Every transfer is one line
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid |-> (axi_arlen == 8'd1) && (axi_arsize == 3'd5) && (axi_arburst == 2'b01)
+          && (axi_araddr[5:0] == 6'd0));
+
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_awvalid |-> (axi_awlen == 8'd1) && (axi_awsize == 3'd5) && (axi_awburst == 2'b01)
+          && (axi_awaddr[5:0] == 6'd0));
+
+  a_wstrb_full :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid |-> (&axi_wstrb));
+
+  // IDs in flight
+  reg [RD_N-1:0] rd_live;
+  reg [WR_N-1:0] wr_live;
+  integer w_owed;
+  integer w_beat;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_live <= '0;
+      wr_live <= '0;
+      w_owed  <= 0;
+      w_beat  <= 0;
+    end else begin
+      if (r_hs && axi_rlast && (axi_rid < RD_N)) rd_live[axi_rid] <= 1'b0;
+      if (ar_hs) rd_live[axi_arid] <= 1'b1;
+      if (b_hs && (axi_bid < WR_N)) wr_live[axi_bid[4:0]] <= 1'b0;
+      if (aw_hs) wr_live[axi_awid[4:0]] <= 1'b1;
+      w_owed <= w_owed + (aw_hs ? 2 : 0) - (w_hs ? 1 : 0);
+      if (w_hs) w_beat <= axi_wlast ? 0 : w_beat + 1;
+    end
+  end
+
+  a_arid_range :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid |-> (axi_arid < RD_N));
+
+  a_awid_range :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid |-> (axi_awid < WR_N));
+
+  a_arid_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> !rd_live[axi_arid]);
+
+  a_awid_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> !wr_live[axi_awid[4:0]]);
+
+  a_rd_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(rd_live) <= RD_N);
+
+  a_wr_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(wr_live) <= WR_N);
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_hs |-> (w_owed > 0));
+
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n) w_hs |-> (axi_wlast == (w_beat == 1)));
+
+  // Ordering by line: nothing goes on AXI while an older write of its line waits for B
+  reg [41:0] wq_line[0:WR_N-1];
+  reg [WR_N-1:0] wq_open;
+  longint wq_age[0:WR_N-1];
+  reg [41:0] rd_line[0:63];
+  longint rd_age[0:63];
+  longint now;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_open <= '0;
+      now <= 0;
+    end else begin
+      now <= now + 1;
+      if (b_hs && (axi_bid < WR_N)) wq_open[axi_bid[4:0]] <= 1'b0;
+      if (dir_p4_wq_valid) begin
+        wq_open[mem_wq_slot_next] <= 1'b1;
+        wq_line[mem_wq_slot_next] <= dir_p4_wq_line;
+        wq_age[mem_wq_slot_next]  <= now;
+      end
+      if (dir_p4_mem_rd_valid) begin
+        rd_line[dir_p4_mem_rd_trk] <= dir_p4_mem_rd_line;
+        rd_age[dir_p4_mem_rd_trk]  <= now;
+      end
+    end
+  end
+
+  function automatic bit older_write_open(input [41:0] line, input longint age, input int self);
+    older_write_open = 1'b0;
+    for (int j = 0; j < WR_N; j++)
+    if ((j != self) && wq_open[j] && (wq_line[j] == line) && (wq_age[j] <= age))
+      older_write_open = 1'b1;
+  endfunction
+
+  a_raw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_issue |-> !older_write_open(
+      rd_line[ar_pick], rd_age[ar_pick], -1
+  ));
+
+  a_waw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> !older_write_open(
+      wq_line[axi_awid[4:0]], wq_age[axi_awid[4:0]] - 1, int'(axi_awid)
+  ));
+
+  // Dirty notice comes at least two cycles ahead of the served data
+  a_dirty_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_trk_rd_dirty_valid |=> !(mem_rtn_valid && (mem_rtn_trk == $past(
+      mem_trk_rd_dirty_trk
+  ))));
+
+  // Write-queue slots
+  localparam [1:0] DST_WQ = 2'd2;
+  reg [WR_N-1:0] free_now;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_now <= '1;
+    else free_now <= wq_free_next;
+  end
+
+  a_slot_next_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_p4_wq_valid |-> free_now[mem_wq_slot_next]);
+
+  a_full_conservative :
+  assert property (@(posedge clk) disable iff (!rst_n) !mem_p3_wq_full |-> ($countones(
+      free_now
+  ) >= 2));
+
+  a_one_tail_wr :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wq_wr_match));
+
+  a_one_tail_rd :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wq_rd_match));
+
+  a_rtn_to_llc_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lld_rtn_valid && (lld_rtn_dst == DST_WQ)) |->
+          (lld_rtn_idx[6:5] == 2'b00) && !free_now[lld_rtn_idx[4:0]] && wq_src_llc[lld_rtn_idx[4:0]]);
+
+  a_restore_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lld_mem_rd_valid |-> !free_now[lld_mem_rd_slot]);
+
+endmodule
+
+bind vh_mem vh_mem_chk u_chk (
+    .*,
+    .wq_free_next(u_wq.free_next),
+    .wq_wr_match (u_wq.wr_match),
+    .wq_rd_match (u_wq.rd_match),
+    .wq_src_llc  (u_wq.wq_src_llc)
+);

@@ -1,0 +1,747 @@
+// The memory interface is an AXI4 master with 48 read slots and the 32-slot write queue. Each
+// tracker has at most one memory read waiting here. It goes out on AR once no older
+// unacknowledged write of its line is left, and its beats go to the egress or a line buffer as
+// the sink takes them. A read held on a write that fails is answered from that write's data
+// with every chunk poisoned, after the tracker has been told to mark the line dirty.
+module vh_mem (
+    clk,
+    rst_n,
+    strap_slice_idx,
+    dir_init_done,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wuser,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_ruser,
+    axi_rvalid,
+    axi_rready,
+    dir_p4_mem_rd_valid,
+    dir_p4_mem_rd_line,
+    dir_p4_mem_rd_trk,
+    dir_p4_mem_rd_dst,
+    dir_p4_wq_valid,
+    dir_p4_wq_line,
+    dir_p4_wq_src_llc,
+    dir_p4_wq_set,
+    dir_p4_wq_way,
+    dir_p4_wq_buf,
+    dir_p4_wq_notify,
+    dir_p4_wq_trk,
+    lld_rtn_valid,
+    lld_rtn_dst,
+    lld_rtn_idx,
+    lld_rtn_beat,
+    lld_rtn_last,
+    lld_rtn_data,
+    lld_rtn_poison,
+    trk_mem_detach_valid,
+    trk_mem_detach_trk,
+    dbuf_mem_rd_ready,
+    dbuf_rd_data,
+    dbuf_rd_be,
+    dbuf_rd_poison,
+    dbuf_mem_rd_rvalid,
+    dbuf_mem_rtn_ready,
+    cmp_mem_rtn_ready,
+    trk_mem_p0_gnt,
+    lld_mem_rd_valid,
+    lld_mem_rd_slot,
+    lld_mem_rd_beat,
+    mem_lld_rd_ready,
+    mem_lld_rd_rvalid,
+    mem_lld_rd_data,
+    mem_lld_rd_poison,
+    mem_p3_wq_full,
+    mem_wq_slot_next,
+    mem_rtn_valid,
+    mem_rtn_dst,
+    mem_rtn_trk,
+    mem_rtn_beat,
+    mem_rtn_last,
+    mem_rtn_data,
+    mem_rtn_poison,
+    mem_trk_rd_done_valid,
+    mem_trk_rd_done_trk,
+    mem_trk_rd_done_poison,
+    mem_trk_rd_dirty_valid,
+    mem_trk_rd_dirty_trk,
+    mem_trk_wr_done_valid,
+    mem_trk_wr_done_trk,
+    mem_trk_wr_done_err,
+    mem_dbuf_rd_valid,
+    mem_dbuf_rd_buf,
+    mem_dbuf_rd_beat,
+    mem_p0_req_valid,
+    mem_p0_req_slot,
+    mem_p0_req_sla,
+    mem_ev_valid,
+    mem_ev_class,
+    mem_ev_addr,
+    mem_ev_node,
+    mem_ev_info,
+    mem_ev_cnt,
+    mem_perf_rd,
+    mem_perf_wr
+);
+
+  parameter SET_W = 10;
+
+  // Shared definitions, not all of them are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  `include "vh_func.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WQ_N = VH_AXI_WR_N;
+  localparam WQ_W = 5;
+  localparam RS_N = VH_AXI_RD_N;
+  localparam RS_W = VH_AXI_ID_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [VH_SLICE_W-1:0] strap_slice_idx;
+  input wire dir_init_done;
+  output wire [VH_AXI_ID_W-1:0] axi_awid;
+  output wire [VH_PA_W-1:0] axi_awaddr;
+  output wire [7:0] axi_awlen;
+  output wire [2:0] axi_awsize;
+  output wire [1:0] axi_awburst;
+  output wire axi_awvalid;
+  input wire axi_awready;
+  output wire [VH_BEAT_W-1:0] axi_wdata;
+  output wire [VH_BE_W-1:0] axi_wstrb;
+  output wire axi_wlast;
+  output wire [VH_AXI_USER_W-1:0] axi_wuser;
+  output wire axi_wvalid;
+  input wire axi_wready;
+  input wire [VH_AXI_ID_W-1:0] axi_bid;
+  input wire [1:0] axi_bresp;
+  input wire axi_bvalid;
+  output wire axi_bready;
+  output reg [VH_AXI_ID_W-1:0] axi_arid;
+  output reg [VH_PA_W-1:0] axi_araddr;
+  output wire [7:0] axi_arlen;
+  output wire [2:0] axi_arsize;
+  output wire [1:0] axi_arburst;
+  output reg axi_arvalid;
+  input wire axi_arready;
+  input wire [VH_AXI_ID_W-1:0] axi_rid;
+  input wire [VH_BEAT_W-1:0] axi_rdata;
+  input wire [1:0] axi_rresp;
+  input wire axi_rlast;
+  input wire [VH_AXI_USER_W-1:0] axi_ruser;
+  input wire axi_rvalid;
+  output wire axi_rready;
+  input wire dir_p4_mem_rd_valid;
+  // Lines are kept by their slice-local part, which is unique inside the slice
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VH_LINE_W-1:0] dir_p4_mem_rd_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [VH_TRK_W-1:0] dir_p4_mem_rd_trk;
+  input wire [VH_DST_W-1:0] dir_p4_mem_rd_dst;
+  input wire dir_p4_wq_valid;
+  input wire [VH_LINE_W-1:0] dir_p4_wq_line;
+  input wire dir_p4_wq_src_llc;
+  // The data array reads the way itself, so set and way are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SET_W-1:0] dir_p4_wq_set;
+  input wire [VH_WAY_W-1:0] dir_p4_wq_way;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [VH_BUF_W-1:0] dir_p4_wq_buf;
+  input wire dir_p4_wq_notify;
+  input wire [VH_TRK_W-1:0] dir_p4_wq_trk;
+  input wire lld_rtn_valid;
+  input wire [VH_DST_W-1:0] lld_rtn_dst;
+  input wire [VH_BUF_W-1:0] lld_rtn_idx;
+  input wire lld_rtn_beat;
+  // Write-queue returns always come as two beats in order, so the last flag is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire lld_rtn_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [VH_BEAT_W-1:0] lld_rtn_data;
+  input wire [VH_PSN_W-1:0] lld_rtn_poison;
+  input wire trk_mem_detach_valid;
+  input wire [VH_TRK_W-1:0] trk_mem_detach_trk;
+  input wire dbuf_mem_rd_ready;
+  input wire [VH_BEAT_W-1:0] dbuf_rd_data;
+  // Memory writes carry whole lines, and the return timing is fixed at two cycles
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VH_BE_W-1:0] dbuf_rd_be;
+  input wire dbuf_mem_rd_rvalid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [VH_PSN_W-1:0] dbuf_rd_poison;
+  input wire dbuf_mem_rtn_ready;
+  input wire cmp_mem_rtn_ready;
+  input wire trk_mem_p0_gnt;
+  input wire lld_mem_rd_valid;
+  input wire [WQ_W-1:0] lld_mem_rd_slot;
+  input wire lld_mem_rd_beat;
+  output wire mem_lld_rd_ready;
+  output wire mem_lld_rd_rvalid;
+  output wire [VH_BEAT_W-1:0] mem_lld_rd_data;
+  output wire [VH_PSN_W-1:0] mem_lld_rd_poison;
+  output wire mem_p3_wq_full;
+  output wire [WQ_W-1:0] mem_wq_slot_next;
+  output wire mem_rtn_valid;
+  output wire [VH_DST_W-1:0] mem_rtn_dst;
+  output wire [VH_TRK_W-1:0] mem_rtn_trk;
+  output wire mem_rtn_beat;
+  output wire mem_rtn_last;
+  output wire [VH_BEAT_W-1:0] mem_rtn_data;
+  output wire [VH_PSN_W-1:0] mem_rtn_poison;
+  output reg mem_trk_rd_done_valid;
+  output reg [VH_TRK_W-1:0] mem_trk_rd_done_trk;
+  output reg mem_trk_rd_done_poison;
+  output wire mem_trk_rd_dirty_valid;
+  output wire [VH_TRK_W-1:0] mem_trk_rd_dirty_trk;
+  output wire mem_trk_wr_done_valid;
+  output wire [VH_TRK_W-1:0] mem_trk_wr_done_trk;
+  output wire mem_trk_wr_done_err;
+  output wire mem_dbuf_rd_valid;
+  output wire [VH_BUF_W-1:0] mem_dbuf_rd_buf;
+  output wire mem_dbuf_rd_beat;
+  output wire mem_p0_req_valid;
+  output wire [WQ_W-1:0] mem_p0_req_slot;
+  output wire [VH_SLA_W-1:0] mem_p0_req_sla;
+  output reg mem_ev_valid;
+  output reg [VH_EV_W-1:0] mem_ev_class;
+  output reg [VH_PA_W-1:0] mem_ev_addr;
+  output reg [VH_NODE_W-1:0] mem_ev_node;
+  output reg [VH_EV_INFO_W-1:0] mem_ev_info;
+  output reg [VH_EV_N-1:0] mem_ev_cnt;
+  output reg mem_perf_rd;
+  output wire mem_perf_wr;
+
+  // Serve engine states
+  localparam [2:0] SV_IDLE = 3'd0;
+  localparam [2:0] SV_NOTE = 3'd1;
+  localparam [2:0] SV_GAP = 3'd2;
+  localparam [2:0] SV_ISSUE = 3'd3;
+  localparam [2:0] SV_FLY = 3'd4;
+
+  localparam RTN_W = VH_DST_W + VH_TRK_W + 1 + VH_PSN_W + VH_BEAT_W;
+
+  // Write queue
+  wire [WQ_N-1:0] rdq_hold_vec;
+  wire srv_rd_valid;
+  reg [WQ_W-1:0] srv_slot;
+  reg srv_beat;
+  wire srv_note_valid;
+  wire srv_rd_ready;
+  wire srv_rdata_valid;
+  wire [VH_BEAT_W-1:0] srv_rdata;
+  wire wq_rd_hold;
+  wire wq_rd_serve;
+  wire [WQ_W-1:0] wq_rd_slot;
+  wire wq_b_valid;
+  wire [WQ_W-1:0] wq_b_slot;
+  wire wq_b_err;
+  wire wq_ev_valid;
+  wire [VH_EV_W-1:0] wq_ev_class;
+  wire [VH_PA_W-1:0] wq_ev_addr;
+  wire [VH_EV_INFO_W-1:0] wq_ev_info;
+  wire [VH_EV_N-1:0] wq_ev_cnt;
+
+  vh_mem_wq u_wq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_idx(strap_slice_idx),
+      .dir_init_done(dir_init_done),
+      .axi_awid(axi_awid),
+      .axi_awaddr(axi_awaddr),
+      .axi_awlen(axi_awlen),
+      .axi_awsize(axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_wdata(axi_wdata),
+      .axi_wstrb(axi_wstrb),
+      .axi_wlast(axi_wlast),
+      .axi_wuser(axi_wuser),
+      .axi_wvalid(axi_wvalid),
+      .axi_wready(axi_wready),
+      .axi_bid(axi_bid),
+      .axi_bresp(axi_bresp),
+      .axi_bvalid(axi_bvalid),
+      .axi_bready(axi_bready),
+      .dir_p4_wq_valid(dir_p4_wq_valid),
+      .dir_p4_wq_line(dir_p4_wq_line),
+      .dir_p4_wq_src_llc(dir_p4_wq_src_llc),
+      .dir_p4_wq_buf(dir_p4_wq_buf),
+      .dir_p4_wq_notify(dir_p4_wq_notify),
+      .dir_p4_wq_trk(dir_p4_wq_trk),
+      .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
+      .dir_p4_mem_rd_line(dir_p4_mem_rd_line),
+      .lld_rtn_valid(lld_rtn_valid),
+      .lld_rtn_dst(lld_rtn_dst),
+      .lld_rtn_idx(lld_rtn_idx),
+      .lld_rtn_beat(lld_rtn_beat),
+      .lld_rtn_data(lld_rtn_data),
+      .lld_rtn_poison(lld_rtn_poison),
+      .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_poison(dbuf_rd_poison),
+      .trk_mem_p0_gnt(trk_mem_p0_gnt),
+      .lld_mem_rd_valid(lld_mem_rd_valid),
+      .lld_mem_rd_slot(lld_mem_rd_slot),
+      .lld_mem_rd_beat(lld_mem_rd_beat),
+      .rdq_hold_vec(rdq_hold_vec),
+      .srv_rd_valid(srv_rd_valid),
+      .srv_rd_slot(srv_slot),
+      .srv_rd_beat(srv_beat),
+      .srv_note_valid(srv_note_valid),
+      .srv_note_slot(srv_slot),
+      .mem_p3_wq_full(mem_p3_wq_full),
+      .mem_wq_slot_next(mem_wq_slot_next),
+      .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
+      .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
+      .mem_trk_wr_done_err(mem_trk_wr_done_err),
+      .mem_dbuf_rd_valid(mem_dbuf_rd_valid),
+      .mem_dbuf_rd_buf(mem_dbuf_rd_buf),
+      .mem_dbuf_rd_beat(mem_dbuf_rd_beat),
+      .mem_p0_req_valid(mem_p0_req_valid),
+      .mem_p0_req_slot(mem_p0_req_slot),
+      .mem_p0_req_sla(mem_p0_req_sla),
+      .mem_lld_rd_ready(mem_lld_rd_ready),
+      .mem_lld_rd_rvalid(mem_lld_rd_rvalid),
+      .mem_lld_rd_data(mem_lld_rd_data),
+      .mem_lld_rd_poison(mem_lld_rd_poison),
+      .srv_rd_ready(srv_rd_ready),
+      .srv_rdata_valid(srv_rdata_valid),
+      .srv_rdata(srv_rdata),
+      .wq_rd_hold(wq_rd_hold),
+      .wq_rd_serve(wq_rd_serve),
+      .wq_rd_slot(wq_rd_slot),
+      .wq_b_valid(wq_b_valid),
+      .wq_b_slot(wq_b_slot),
+      .wq_b_err(wq_b_err),
+      .wq_ev_valid(wq_ev_valid),
+      .wq_ev_class(wq_ev_class),
+      .wq_ev_addr(wq_ev_addr),
+      .wq_ev_info(wq_ev_info),
+      .wq_ev_cnt(wq_ev_cnt),
+      .wq_perf_wr(mem_perf_wr)
+  );
+
+  // Read requests, one per tracker
+  reg [VH_TRK_N-1:0] rq_valid;
+  reg [VH_TRK_N-1:0] rq_hold;
+  reg [VH_TRK_N-1:0] rq_serve;
+  reg [VH_SLA_W-1:0] rq_sla[0:VH_TRK_N-1];
+  reg [VH_DST_W-1:0] rq_dst[0:VH_TRK_N-1];
+  reg [WQ_W-1:0] rq_slot[0:VH_TRK_N-1];
+
+  // A B in the same cycle settles a hold that the lookup has just reported
+  wire new_b_hit = wq_b_valid && (wq_b_slot == wq_rd_slot);
+  wire new_hold = wq_rd_hold && !new_b_hit;
+  wire new_serve = wq_rd_serve || (wq_rd_hold && new_b_hit && wq_b_err);
+
+  // Read slots
+  reg [RS_N-1:0] rs_busy;
+  reg [RS_N-1:0] rs_detached;
+  reg [RS_N-1:0] rs_beat;
+  reg [VH_TRK_W-1:0] rs_trk[0:RS_N-1];
+  reg [VH_DST_W-1:0] rs_dst[0:RS_N-1];
+  reg [VH_SLA_W-1:0] rs_sla[0:RS_N-1];
+
+  // AR choice
+  reg [VH_TRK_N-1:0] ar_cand;
+  always @* begin : ar_ready
+    integer t;
+    for (t = 0; t < VH_TRK_N; t = t + 1) ar_cand[t] = rq_valid[t] && !rq_hold[t] && !rq_serve[t];
+  end
+
+  // Only the arbiter and search indices are used, not their one-hot forms
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RS_N-1:0] rs_free_hot;
+  wire [VH_TRK_N-1:0] ar_gnt;
+  wire [VH_TRK_N-1:0] srv_hot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RS_W-1:0] rs_free_idx;
+  wire rs_free_any;
+  vh_ffs #(
+      .N (RS_N),
+      .IW(RS_W)
+  ) u_rs_free (
+      .ffs_in(~rs_busy),
+      .ffs_onehot(rs_free_hot),
+      .ffs_idx(rs_free_idx),
+      .ffs_any(rs_free_any)
+  );
+
+  wire ar_load = !axi_arvalid || axi_arready;
+  wire [VH_TRK_W-1:0] ar_pick;
+  wire ar_any;
+  vh_rr_arb #(
+      .N(VH_TRK_N)
+  ) u_ar_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(ar_cand),
+      .arb_take(ar_load && rs_free_any),
+      .arb_gnt(ar_gnt),
+      .arb_gnt_idx(ar_pick),
+      .arb_any(ar_any)
+  );
+  wire ar_issue = ar_load && rs_free_any && ar_any;
+  wire [VH_LINE_W-1:0] ar_line = vh_line_of_sla(rq_sla[ar_pick], strap_slice_idx);
+
+  assign axi_arlen   = 8'd1;
+  assign axi_arsize  = 3'd5;
+  assign axi_arburst = 2'b01;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_arvalid <= 1'b0;
+      mem_perf_rd <= 1'b0;
+    end else begin
+      if (ar_load) axi_arvalid <= ar_issue;
+      mem_perf_rd <= axi_arvalid && axi_arready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_issue) begin
+      axi_arid   <= rs_free_idx;
+      axi_araddr <= {ar_line, {VH_LINE_LSB{1'b0}}};
+    end
+  end
+
+  // Serve engine
+  reg [2:0] srv_state;
+  reg [VH_TRK_W-1:0] srv_trk;
+  reg [VH_DST_W-1:0] srv_dst;
+  reg srv_drop;
+  reg [VH_TRK_N-1:0] srv_cand;
+  always @* begin : serve_ready
+    integer t;
+    for (t = 0; t < VH_TRK_N; t = t + 1) srv_cand[t] = rq_valid[t] && rq_serve[t];
+  end
+
+  wire [VH_TRK_W-1:0] srv_pick;
+  wire srv_any;
+  vh_ffs #(
+      .N(VH_TRK_N)
+  ) u_srv_pick (
+      .ffs_in(srv_cand),
+      .ffs_onehot(srv_hot),
+      .ffs_idx(srv_pick),
+      .ffs_any(srv_any)
+  );
+
+  wire srv_start = (srv_state == SV_IDLE) && srv_any;
+  wire srv_block = (srv_state == SV_ISSUE) || (srv_state == SV_FLY);
+
+  // Return FIFO
+  wire rtn_in_valid;
+  wire rtn_in_ready;
+  wire [RTN_W-1:0] rtn_in;
+  wire rtn_out_valid;
+  wire rtn_out_ready;
+  wire [RTN_W-1:0] rtn_out;
+  wire [1:0] rtn_level;
+
+  // The serve read waits for an empty FIFO, and R stays blocked until its beat is in
+  assign srv_rd_valid = (srv_state == SV_ISSUE) && (rtn_level == 2'd0);
+  wire srv_issue = srv_rd_valid && srv_rd_ready;
+  assign srv_note_valid = (srv_state == SV_NOTE);
+  assign mem_trk_rd_dirty_valid = (srv_state == SV_NOTE) && !srv_drop;
+  assign mem_trk_rd_dirty_trk = srv_trk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srv_state <= SV_IDLE;
+      srv_drop  <= 1'b0;
+      srv_beat  <= 1'b0;
+      srv_trk   <= {VH_TRK_W{1'b0}};
+      srv_dst   <= VH_DST_EGR;
+      srv_slot  <= {WQ_W{1'b0}};
+    end else begin
+      case (srv_state)
+        SV_IDLE:
+        if (srv_any) begin
+          srv_state <= SV_NOTE;
+          srv_drop  <= trk_mem_detach_valid && (trk_mem_detach_trk == srv_pick);
+          srv_beat  <= 1'b0;
+          srv_trk   <= srv_pick;
+          srv_dst   <= rq_dst[srv_pick];
+          srv_slot  <= rq_slot[srv_pick];
+        end
+        SV_NOTE:  srv_state <= SV_GAP;
+        SV_GAP:   srv_state <= SV_ISSUE;
+        SV_ISSUE: if (srv_issue) srv_state <= SV_FLY;
+        SV_FLY:
+        if (srv_rdata_valid) begin
+          srv_beat  <= 1'b1;
+          srv_state <= srv_beat ? SV_IDLE : SV_ISSUE;
+        end
+        default:  srv_state <= SV_IDLE;
+      endcase
+      if ((srv_state != SV_IDLE) && trk_mem_detach_valid && (trk_mem_detach_trk == srv_trk))
+        srv_drop <= 1'b1;
+    end
+  end
+
+  // Slots that reads are waiting on
+  reg [WQ_N-1:0] hold_vec;
+  always @* begin : hold_slots
+    integer t;
+    integer w;
+    hold_vec = {WQ_N{1'b0}};
+    for (t = 0; t < VH_TRK_N; t = t + 1) begin
+      for (w = 0; w < WQ_N; w = w + 1) begin
+        if (rq_valid[t] && (rq_hold[t] || rq_serve[t]) && (rq_slot[t] == w[WQ_W-1:0]))
+          hold_vec[w] = 1'b1;
+      end
+    end
+    if (srv_state != SV_IDLE) hold_vec[srv_slot] = 1'b1;
+  end
+  assign rdq_hold_vec = hold_vec;
+
+  // Request table update
+  always @(posedge clk or negedge rst_n) begin : request_regs
+    integer t;
+    if (!rst_n) begin
+      for (t = 0; t < VH_TRK_N; t = t + 1) begin
+        rq_valid[t] <= 1'b0;
+        rq_hold[t]  <= 1'b0;
+        rq_serve[t] <= 1'b0;
+      end
+    end else begin
+      for (t = 0; t < VH_TRK_N; t = t + 1) begin
+        if (rq_valid[t] && rq_hold[t] && wq_b_valid && (rq_slot[t] == wq_b_slot)) begin
+          rq_hold[t] <= 1'b0;
+          if (wq_b_err) rq_serve[t] <= 1'b1;
+        end
+        if ((ar_issue && (ar_pick == t[VH_TRK_W-1:0]))
+            || (srv_start && (srv_pick == t[VH_TRK_W-1:0]))
+            || (trk_mem_detach_valid && (trk_mem_detach_trk == t[VH_TRK_W-1:0])))
+          rq_valid[t] <= 1'b0;
+        if (dir_p4_mem_rd_valid && (dir_p4_mem_rd_trk == t[VH_TRK_W-1:0])) begin
+          rq_valid[t] <= 1'b1;
+          rq_hold[t]  <= new_hold;
+          rq_serve[t] <= new_serve;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dir_p4_mem_rd_valid) begin
+      rq_sla[dir_p4_mem_rd_trk]  <= dir_p4_mem_rd_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
+      rq_dst[dir_p4_mem_rd_trk]  <= dir_p4_mem_rd_dst;
+      rq_slot[dir_p4_mem_rd_trk] <= wq_rd_slot;
+    end
+  end
+
+  // R channel
+  wire r_known = (axi_rid < RS_N[RS_W-1:0]) && rs_busy[axi_rid];
+  wire r_drop = !r_known || rs_detached[axi_rid];
+  reg  r_ready_en;
+  reg  init_seen;
+  // RREADY is only raised while a read is out, so it stays low through initialization
+  assign axi_rready = r_ready_en && (|rs_busy) && !srv_block && (r_drop || rtn_in_ready);
+  wire r_take = axi_rvalid && axi_rready;
+  wire r_err = axi_rresp[1];
+  wire [VH_PSN_W-1:0] r_poison = axi_ruser | {VH_PSN_W{r_err}};
+
+  always @(posedge clk or negedge rst_n) begin : slot_regs
+    integer t;
+    if (!rst_n) begin
+      for (t = 0; t < RS_N; t = t + 1) begin
+        rs_busy[t] <= 1'b0;
+        rs_detached[t] <= 1'b0;
+        rs_beat[t] <= 1'b0;
+      end
+      r_ready_en <= 1'b0;
+      init_seen  <= 1'b0;
+    end else begin
+      init_seen  <= dir_init_done;
+      r_ready_en <= init_seen;
+      for (t = 0; t < RS_N; t = t + 1) begin
+        if (rs_busy[t] && trk_mem_detach_valid && (rs_trk[t] == trk_mem_detach_trk))
+          rs_detached[t] <= 1'b1;
+        if (r_take && r_known && (axi_rid == t[RS_W-1:0])) begin
+          rs_beat[t] <= 1'b1;
+          if (axi_rlast) rs_busy[t] <= 1'b0;
+        end
+        if (ar_issue && (rs_free_idx == t[RS_W-1:0])) begin
+          rs_busy[t] <= 1'b1;
+          rs_beat[t] <= 1'b0;
+          rs_detached[t] <= trk_mem_detach_valid && (trk_mem_detach_trk == ar_pick);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_issue) begin
+      rs_trk[rs_free_idx] <= ar_pick;
+      rs_dst[rs_free_idx] <= rq_dst[ar_pick];
+      rs_sla[rs_free_idx] <= rq_sla[ar_pick];
+    end
+  end
+
+  // Return FIFO input from a serve beat or an R beat
+  wire srv_push = (srv_state == SV_FLY) && srv_rdata_valid && !srv_drop;
+  wire r_push = r_take && !r_drop;
+  assign rtn_in_valid = srv_push || r_push;
+  assign rtn_in = srv_push ? {srv_dst, srv_trk, srv_beat, {VH_PSN_W{1'b1}}, srv_rdata}
+                           : {rs_dst[axi_rid], rs_trk[axi_rid], rs_beat[axi_rid], r_poison, axi_rdata};
+
+  // Two-entry return queue. An entry whose tracker detaches is marked and later dropped at the
+  // head, so a reused tracker never sees beats of its old read.
+  reg [1:0] rtn_full;
+  reg [1:0] rtn_drop;
+  reg [RTN_W-1:0] rtn_data[0:1];
+  wire [VH_TRK_W-1:0] rtn_in_trk = rtn_in[VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
+  wire [VH_TRK_W-1:0] rtn_trk1 = rtn_data[1][VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
+  wire detach_in = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_in_trk);
+  wire detach_0 = trk_mem_detach_valid && (trk_mem_detach_trk == mem_rtn_trk);
+  wire detach_1 = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_trk1);
+
+  assign rtn_in_ready = !rtn_full[1];
+  assign rtn_level = {1'b0, rtn_full[0]} + {1'b0, rtn_full[1]};
+  assign rtn_out = rtn_data[0];
+  assign rtn_out_valid = rtn_full[0] && !rtn_drop[0];
+  wire rtn_leave = rtn_full[0] && (rtn_drop[0] || rtn_out_ready);
+  wire rtn_push = rtn_in_valid && rtn_in_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtn_full <= 2'b00;
+      rtn_drop <= 2'b00;
+    end else begin
+      if (rtn_leave) begin
+        rtn_full[0] <= rtn_full[1] || rtn_push;
+        rtn_drop[0] <= rtn_full[1] ? (rtn_drop[1] || detach_1) : detach_in;
+        rtn_full[1] <= rtn_full[1] && rtn_push;
+        rtn_drop[1] <= detach_in;
+      end else begin
+        rtn_drop[0] <= rtn_drop[0] || detach_0;
+        if (rtn_push && !rtn_full[0]) begin
+          rtn_full[0] <= 1'b1;
+          rtn_drop[0] <= detach_in;
+        end else if (rtn_push) begin
+          rtn_full[1] <= 1'b1;
+          rtn_drop[1] <= detach_in;
+        end else begin
+          rtn_drop[1] <= rtn_drop[1] || detach_1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rtn_leave) begin
+      rtn_data[0] <= rtn_full[1] ? rtn_data[1] : rtn_in;
+      rtn_data[1] <= rtn_in;
+    end else if (rtn_push && !rtn_full[0]) begin
+      rtn_data[0] <= rtn_in;
+    end else if (rtn_push) begin
+      rtn_data[1] <= rtn_in;
+    end
+  end
+
+  assign mem_rtn_valid = rtn_out_valid;
+  assign mem_rtn_data = rtn_out[VH_BEAT_W-1:0];
+  assign mem_rtn_poison = rtn_out[VH_BEAT_W+:VH_PSN_W];
+  assign mem_rtn_beat = rtn_out[VH_BEAT_W+VH_PSN_W];
+  assign mem_rtn_last = mem_rtn_beat;
+  assign mem_rtn_trk = rtn_out[VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
+  assign mem_rtn_dst = rtn_out[RTN_W-1-:VH_DST_W];
+  assign rtn_out_ready = (mem_rtn_dst == VH_DST_EGR) ? cmp_mem_rtn_ready : dbuf_mem_rtn_ready;
+  wire rtn_pop = rtn_out_valid && rtn_out_ready;
+
+  // Read completion once both beats are delivered
+  reg [VH_TRK_N-1:0] rd_poison_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_poison_seen <= {VH_TRK_N{1'b0}};
+      mem_trk_rd_done_valid <= 1'b0;
+    end else begin
+      if (rtn_pop && !mem_rtn_beat) rd_poison_seen[mem_rtn_trk] <= |mem_rtn_poison;
+      mem_trk_rd_done_valid <= rtn_pop && mem_rtn_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    mem_trk_rd_done_trk <= mem_rtn_trk;
+    mem_trk_rd_done_poison <= rd_poison_seen[mem_rtn_trk] || (|mem_rtn_poison);
+  end
+
+  // Events
+  // An uncontained event follows each B error one cycle later, so both get logged.
+  wire ev_rerr = r_take && r_err;
+  wire ev_late = r_take && r_drop && (axi_rlast || !r_known);
+  wire [VH_PA_W-1:0] r_addr = r_known ? {vh_line_of_sla(
+      rs_sla[axi_rid], strap_slice_idx
+  ), {VH_LINE_LSB{1'b0}}} : {VH_PA_W{1'b0}};
+  wire [VH_TRK_W-1:0] r_trk = r_known ? rs_trk[axi_rid] : {VH_TRK_W{1'b0}};
+  wire [VH_EV_INFO_W-1:0] r_info = {r_trk, axi_rid, axi_rresp, axi_rlast, 1'b0};
+  reg unc_pending;
+  reg [VH_PA_W-1:0] unc_addr;
+  reg [VH_EV_INFO_W-1:0] unc_info;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unc_pending  <= 1'b0;
+      mem_ev_valid <= 1'b0;
+      mem_ev_cnt   <= {VH_EV_N{1'b0}};
+    end else begin
+      unc_pending <= wq_ev_cnt[VH_EV_AXI_BERR];
+      mem_ev_valid <= unc_pending || wq_ev_valid || ev_rerr || ev_late;
+      mem_ev_cnt <= wq_ev_cnt;
+      mem_ev_cnt[VH_EV_UNCONTAINED] <= unc_pending;
+      mem_ev_cnt[VH_EV_AXI_RERR] <= ev_rerr;
+      mem_ev_cnt[VH_EV_AXI_LATE] <= ev_late;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wq_ev_cnt[VH_EV_AXI_BERR]) begin
+      unc_addr <= wq_ev_addr;
+      unc_info <= wq_ev_info;
+    end
+    mem_ev_node <= {VH_NODE_W{1'b0}};
+    if (unc_pending) begin
+      mem_ev_class <= VH_EV_UNCONTAINED;
+      mem_ev_addr  <= unc_addr;
+      mem_ev_info  <= unc_info;
+    end else if (wq_ev_valid) begin
+      mem_ev_class <= wq_ev_class;
+      mem_ev_addr  <= wq_ev_addr;
+      mem_ev_info  <= wq_ev_info;
+    end else begin
+      mem_ev_class <= ev_rerr ? VH_EV_AXI_RERR : VH_EV_AXI_LATE;
+      mem_ev_addr  <= r_addr;
+      mem_ev_info  <= r_info;
+    end
+  end
+
+endmodule

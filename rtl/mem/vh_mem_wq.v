@@ -1,0 +1,756 @@
+// The memory write queue has 32 line slots, each one AXI write with the slot number as its
+// ID. A write waits for the B of an older write to the same line, and reads of a line with an
+// unacknowledged write are told which slot to wait for. A slot whose B returns an error keeps
+// its data, which either answers the reads held on it or goes back into the LLC through a
+// restore pass.
+module vh_mem_wq (
+    clk,
+    rst_n,
+    strap_slice_idx,
+    dir_init_done,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wuser,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    dir_p4_wq_valid,
+    dir_p4_wq_line,
+    dir_p4_wq_src_llc,
+    dir_p4_wq_buf,
+    dir_p4_wq_notify,
+    dir_p4_wq_trk,
+    dir_p4_mem_rd_valid,
+    dir_p4_mem_rd_line,
+    lld_rtn_valid,
+    lld_rtn_dst,
+    lld_rtn_idx,
+    lld_rtn_beat,
+    lld_rtn_data,
+    lld_rtn_poison,
+    dbuf_mem_rd_ready,
+    dbuf_rd_data,
+    dbuf_rd_poison,
+    trk_mem_p0_gnt,
+    lld_mem_rd_valid,
+    lld_mem_rd_slot,
+    lld_mem_rd_beat,
+    rdq_hold_vec,
+    srv_rd_valid,
+    srv_rd_slot,
+    srv_rd_beat,
+    srv_note_valid,
+    srv_note_slot,
+    mem_p3_wq_full,
+    mem_wq_slot_next,
+    mem_trk_wr_done_valid,
+    mem_trk_wr_done_trk,
+    mem_trk_wr_done_err,
+    mem_dbuf_rd_valid,
+    mem_dbuf_rd_buf,
+    mem_dbuf_rd_beat,
+    mem_p0_req_valid,
+    mem_p0_req_slot,
+    mem_p0_req_sla,
+    mem_lld_rd_ready,
+    mem_lld_rd_rvalid,
+    mem_lld_rd_data,
+    mem_lld_rd_poison,
+    srv_rd_ready,
+    srv_rdata_valid,
+    srv_rdata,
+    wq_rd_hold,
+    wq_rd_serve,
+    wq_rd_slot,
+    wq_b_valid,
+    wq_b_slot,
+    wq_b_err,
+    wq_ev_valid,
+    wq_ev_class,
+    wq_ev_addr,
+    wq_ev_info,
+    wq_ev_cnt,
+    wq_perf_wr
+);
+
+  // Shared definitions, not all of them are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  `include "vh_func.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SLOT_N = VH_AXI_WR_N;
+  localparam SLOT_W = 5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [VH_SLICE_W-1:0] strap_slice_idx;
+  input wire dir_init_done;
+  output reg [VH_AXI_ID_W-1:0] axi_awid;
+  output reg [VH_PA_W-1:0] axi_awaddr;
+  output wire [7:0] axi_awlen;
+  output wire [2:0] axi_awsize;
+  output wire [1:0] axi_awburst;
+  output reg axi_awvalid;
+  input wire axi_awready;
+  output wire [VH_BEAT_W-1:0] axi_wdata;
+  output wire [VH_BE_W-1:0] axi_wstrb;
+  output wire axi_wlast;
+  output wire [VH_AXI_USER_W-1:0] axi_wuser;
+  output wire axi_wvalid;
+  input wire axi_wready;
+  input wire [VH_AXI_ID_W-1:0] axi_bid;
+  input wire [1:0] axi_bresp;
+  input wire axi_bvalid;
+  output reg axi_bready;
+  input wire dir_p4_wq_valid;
+  // Lines are matched by their slice-local part, which is unique inside the slice
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VH_LINE_W-1:0] dir_p4_wq_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire dir_p4_wq_src_llc;
+  input wire [VH_BUF_W-1:0] dir_p4_wq_buf;
+  input wire dir_p4_wq_notify;
+  input wire [VH_TRK_W-1:0] dir_p4_wq_trk;
+  input wire dir_p4_mem_rd_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VH_LINE_W-1:0] dir_p4_mem_rd_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire lld_rtn_valid;
+  input wire [VH_DST_W-1:0] lld_rtn_dst;
+  // Write-queue returns name a slot in the low bits of the index
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VH_BUF_W-1:0] lld_rtn_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire lld_rtn_beat;
+  input wire [VH_BEAT_W-1:0] lld_rtn_data;
+  input wire [VH_PSN_W-1:0] lld_rtn_poison;
+  input wire dbuf_mem_rd_ready;
+  input wire [VH_BEAT_W-1:0] dbuf_rd_data;
+  input wire [VH_PSN_W-1:0] dbuf_rd_poison;
+  input wire trk_mem_p0_gnt;
+  input wire lld_mem_rd_valid;
+  input wire [SLOT_W-1:0] lld_mem_rd_slot;
+  input wire lld_mem_rd_beat;
+  input wire [SLOT_N-1:0] rdq_hold_vec;
+  input wire srv_rd_valid;
+  input wire [SLOT_W-1:0] srv_rd_slot;
+  input wire srv_rd_beat;
+  input wire srv_note_valid;
+  input wire [SLOT_W-1:0] srv_note_slot;
+  output reg mem_p3_wq_full;
+  output reg [SLOT_W-1:0] mem_wq_slot_next;
+  output reg mem_trk_wr_done_valid;
+  output reg [VH_TRK_W-1:0] mem_trk_wr_done_trk;
+  output reg mem_trk_wr_done_err;
+  output wire mem_dbuf_rd_valid;
+  output wire [VH_BUF_W-1:0] mem_dbuf_rd_buf;
+  output wire mem_dbuf_rd_beat;
+  output wire mem_p0_req_valid;
+  output wire [SLOT_W-1:0] mem_p0_req_slot;
+  output wire [VH_SLA_W-1:0] mem_p0_req_sla;
+  output wire mem_lld_rd_ready;
+  output reg mem_lld_rd_rvalid;
+  output reg [VH_BEAT_W-1:0] mem_lld_rd_data;
+  output wire [VH_PSN_W-1:0] mem_lld_rd_poison;
+  output wire srv_rd_ready;
+  output reg srv_rdata_valid;
+  output wire [VH_BEAT_W-1:0] srv_rdata;
+  output wire wq_rd_hold;
+  output wire wq_rd_serve;
+  output wire [SLOT_W-1:0] wq_rd_slot;
+  output wire wq_b_valid;
+  output wire [SLOT_W-1:0] wq_b_slot;
+  output wire wq_b_err;
+  output reg wq_ev_valid;
+  output reg [VH_EV_W-1:0] wq_ev_class;
+  output reg [VH_PA_W-1:0] wq_ev_addr;
+  output reg [VH_EV_INFO_W-1:0] wq_ev_info;
+  output reg [VH_EV_N-1:0] wq_ev_cnt;
+  output reg wq_perf_wr;
+
+  // Slot states
+  localparam [2:0] ST_FREE = 3'd0;
+  localparam [2:0] ST_WAIT = 3'd1;
+  localparam [2:0] ST_AXI = 3'd2;
+  localparam [2:0] ST_SERVE = 3'd3;
+  localparam [2:0] ST_REQ = 3'd4;
+  localparam [2:0] ST_GNT = 3'd5;
+
+  localparam W_FIFO_DEPTH = 4;
+  localparam W_FIFO_AW = 2;
+  localparam W_FIFO_W = VH_BEAT_W + VH_PSN_W + 1;
+
+  // RAM read users
+  localparam [1:0] RU_W = 2'd0;
+  localparam [1:0] RU_LLD = 2'd1;
+  localparam [1:0] RU_SRV = 2'd2;
+
+  // Slot table
+  reg [2:0] wq_state[0:SLOT_N-1];
+  reg [VH_SLA_W-1:0] wq_sla[0:SLOT_N-1];
+  reg [VH_BUF_W-1:0] wq_buf[0:SLOT_N-1];
+  reg [VH_TRK_W-1:0] wq_trk[0:SLOT_N-1];
+  reg [SLOT_W-1:0] wq_hold_slot[0:SLOT_N-1];
+  reg [1:0] wq_beats[0:SLOT_N-1];
+  reg [SLOT_N-1:0] wq_src_llc;
+  reg [SLOT_N-1:0] wq_notify;
+  reg [SLOT_N-1:0] wq_tail;
+  reg [SLOT_N-1:0] wq_hold;
+  reg [SLOT_N-1:0] wq_served;
+
+  // P4 line lookups
+  wire [VH_SLA_W-1:0] wr_sla = dir_p4_wq_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
+  wire [VH_SLA_W-1:0] rd_sla = dir_p4_mem_rd_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
+  reg [SLOT_N-1:0] wr_match;
+  reg [SLOT_N-1:0] rd_match;
+  always @* begin : line_match
+    integer s;
+    for (s = 0; s < SLOT_N; s = s + 1) begin
+      wr_match[s] = dir_p4_wq_valid && (wq_state[s] != ST_FREE) && wq_tail[s] && (wq_sla[s] == wr_sla);
+      rd_match[s] = dir_p4_mem_rd_valid && (wq_state[s] != ST_FREE) && wq_tail[s]
+          && (wq_sla[s] == rd_sla);
+    end
+  end
+
+  wire [SLOT_N-1:0] wr_match_hot;
+  wire [SLOT_W-1:0] wr_match_slot;
+  wire wr_match_any;
+  vh_ffs #(
+      .N(SLOT_N)
+  ) u_wr_match (
+      .ffs_in(wr_match),
+      .ffs_onehot(wr_match_hot),
+      .ffs_idx(wr_match_slot),
+      .ffs_any(wr_match_any)
+  );
+
+  wire [SLOT_N-1:0] rd_match_hot;
+  wire [SLOT_W-1:0] rd_match_slot;
+  wire rd_match_any;
+  vh_ffs #(
+      .N(SLOT_N)
+  ) u_rd_match (
+      .ffs_in(rd_match),
+      .ffs_onehot(rd_match_hot),
+      .ffs_idx(rd_match_slot),
+      .ffs_any(rd_match_any)
+  );
+
+  // B response
+  // A B for an ID that has no write on AXI is dropped
+  assign wq_b_valid = axi_bvalid && axi_bready && !axi_bid[VH_AXI_ID_W-1]
+      && (wq_state[axi_bid[SLOT_W-1:0]] == ST_AXI);
+  assign wq_b_slot = axi_bid[SLOT_W-1:0];
+  assign wq_b_err = axi_bresp[1];
+
+  // Restore request, held on one slot until granted
+  reg req_shown;
+  reg init_seen;
+  reg [SLOT_W-1:0] req_slot;
+  wire req_hit = (rd_match_any && (rd_match_slot == req_slot))
+      || (wr_match_any && (wr_match_slot == req_slot));
+  assign mem_p0_req_valid = req_shown && (wq_state[req_slot] == ST_REQ) && !req_hit;
+  assign mem_p0_req_slot  = req_slot;
+  assign mem_p0_req_sla   = wq_sla[req_slot];
+  wire req_gnt = mem_p0_req_valid && trk_mem_p0_gnt;
+
+  // Read lookup result
+  // A write and a read of one line in the same P4 cycle come from one op, and the write is
+  // taken as the older of the two.
+  wire rd_same_p4 = dir_p4_wq_valid && dir_p4_mem_rd_valid && (wr_sla == rd_sla);
+  wire [2:0] rd_match_state = wq_state[rd_match_slot];
+  wire rd_on_pending = rd_match_any && ((rd_match_state == ST_WAIT) || (rd_match_state == ST_AXI));
+  // A restore pass can be replayed after its grant, so a read may still reach a granted slot.
+  // It gets the poisoned data too rather than the stale memory copy.
+  wire rd_on_failed = rd_match_any && ((rd_match_state == ST_SERVE) || (rd_match_state == ST_REQ)
+      || (rd_match_state == ST_GNT));
+  assign wq_rd_hold  = dir_p4_mem_rd_valid && (rd_same_p4 || rd_on_pending);
+  assign wq_rd_serve = dir_p4_mem_rd_valid && !rd_same_p4 && rd_on_failed;
+  assign wq_rd_slot  = rd_same_p4 ? mem_wq_slot_next : rd_match_slot;
+
+  wire [2:0] wr_match_state = wq_state[wr_match_slot];
+  wire wr_on_pending = wr_match_any && ((wr_match_state == ST_WAIT) || (wr_match_state == ST_AXI))
+      && !(wq_b_valid && (wq_b_slot == wr_match_slot));
+
+  // Reads held this cycle count as holders when the B decides what a failed slot does
+  reg [SLOT_N-1:0] hold_now;
+  always @* begin
+    hold_now = rdq_hold_vec;
+    if (wq_rd_hold || wq_rd_serve) hold_now[wq_rd_slot] = 1'b1;
+  end
+
+  // AW choice
+  reg [SLOT_N-1:0] aw_cand;
+  always @* begin : aw_ready
+    integer s;
+    for (s = 0; s < SLOT_N; s = s + 1) begin
+      aw_cand[s] = (wq_state[s] == ST_WAIT) && !wq_hold[s] && (!wq_src_llc[s] || (wq_beats[s] == 2'd2));
+    end
+  end
+
+  wire aw_load = !axi_awvalid || axi_awready;
+  // Only the arbiter and search indices are used, not their one-hot forms
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_N-1:0] aw_gnt;
+  wire [SLOT_N-1:0] req_hot;
+  wire free_any;
+  wire wo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOT_W-1:0] aw_pick;
+  wire aw_any;
+  vh_rr_arb #(
+      .N(SLOT_N)
+  ) u_aw_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(aw_cand),
+      .arb_take(aw_load),
+      .arb_gnt(aw_gnt),
+      .arb_gnt_idx(aw_pick),
+      .arb_any(aw_any)
+  );
+  wire aw_issue = aw_load && aw_any;
+  wire [VH_LINE_W-1:0] aw_line = vh_line_of_sla(wq_sla[aw_pick], strap_slice_idx);
+
+  // Slot next state
+  reg [2:0] state_next[0:SLOT_N-1];
+  reg [SLOT_N-1:0] tail_next;
+  reg [SLOT_N-1:0] hold_next;
+  reg [SLOT_N-1:0] served_next;
+  reg [SLOT_N-1:0] free_next;
+  reg [SLOT_N-1:0] axi_next;
+  wire new_valid = dir_p4_wq_valid;
+  wire [SLOT_W-1:0] new_slot = mem_wq_slot_next;
+  wire lld_last_read = lld_mem_rd_valid && lld_mem_rd_beat;
+
+  always @* begin : slot_next_state
+    integer s;
+    for (s = 0; s < SLOT_N; s = s + 1) begin
+      state_next[s]  = wq_state[s];
+      tail_next[s]   = wq_tail[s];
+      hold_next[s]   = wq_hold[s];
+      served_next[s] = wq_served[s] || (srv_note_valid && (srv_note_slot == s[SLOT_W-1:0]));
+
+      // A B releases writes that wait on it, whatever its response
+      if (wq_b_valid && (wq_hold_slot[s] == wq_b_slot)) hold_next[s] = 1'b0;
+
+      case (wq_state[s])
+        ST_WAIT: if (aw_issue && (aw_pick == s[SLOT_W-1:0])) state_next[s] = ST_AXI;
+        ST_AXI:
+        if (wq_b_valid && (wq_b_slot == s[SLOT_W-1:0])) begin
+          if (!wq_b_err) state_next[s] = ST_FREE;
+          else if (hold_now[s]) state_next[s] = ST_SERVE;
+          else if (wq_tail[s] && !wr_match_hot[s]) state_next[s] = ST_REQ;
+          else state_next[s] = ST_FREE;
+        end
+        ST_SERVE:
+        if (!hold_now[s]) begin
+          if (wq_served[s] || !wq_tail[s] || wr_match_hot[s]) state_next[s] = ST_FREE;
+          else state_next[s] = ST_REQ;
+        end
+        ST_REQ:
+        if (req_gnt && (req_slot == s[SLOT_W-1:0])) state_next[s] = ST_GNT;
+        else if (rd_match_hot[s] && !rd_same_p4) state_next[s] = ST_SERVE;
+        else if (wr_match_hot[s]) state_next[s] = ST_FREE;
+        ST_GNT:
+        if (lld_last_read && (lld_mem_rd_slot == s[SLOT_W-1:0])) begin
+          state_next[s]  = hold_now[s] ? ST_SERVE : ST_FREE;
+          served_next[s] = 1'b1;
+        end
+        default: ;
+      endcase
+
+      // A newer write of the line takes over as its tail
+      if (wr_match_hot[s]) tail_next[s] = 1'b0;
+      if (state_next[s] == ST_FREE) tail_next[s] = 1'b0;
+
+      if (new_valid && (new_slot == s[SLOT_W-1:0])) begin
+        state_next[s]  = ST_WAIT;
+        tail_next[s]   = 1'b1;
+        hold_next[s]   = wr_on_pending;
+        served_next[s] = 1'b0;
+      end
+      free_next[s] = (state_next[s] == ST_FREE);
+      axi_next[s]  = (state_next[s] == ST_AXI);
+    end
+  end
+
+  // Next free slot, and full while fewer than two are left
+  wire [SLOT_N-1:0] free_hot;
+  wire [SLOT_W-1:0] free_first;
+  vh_ffs #(
+      .N(SLOT_N)
+  ) u_free (
+      .ffs_in(free_next),
+      .ffs_onehot(free_hot),
+      .ffs_idx(free_first),
+      .ffs_any(free_any)
+  );
+  wire free_two = |(free_next & ~free_hot);
+
+  // Next restore request to show
+  reg [SLOT_N-1:0] req_vec_next;
+  always @* begin : restore_ready
+    integer s;
+    for (s = 0; s < SLOT_N; s = s + 1) req_vec_next[s] = (state_next[s] == ST_REQ);
+  end
+  wire [SLOT_W-1:0] req_first;
+  wire req_any;
+  vh_ffs #(
+      .N(SLOT_N)
+  ) u_req (
+      .ffs_in(req_vec_next),
+      .ffs_onehot(req_hot),
+      .ffs_idx(req_first),
+      .ffs_any(req_any)
+  );
+  wire req_keep = req_shown && (state_next[req_slot] == ST_REQ);
+
+  always @(posedge clk or negedge rst_n) begin : slot_regs
+    integer s;
+    if (!rst_n) begin
+      for (s = 0; s < SLOT_N; s = s + 1) begin
+        wq_state[s] <= ST_FREE;
+        wq_beats[s] <= 2'd0;
+        wq_hold_slot[s] <= {SLOT_W{1'b0}};
+      end
+      wq_tail <= {SLOT_N{1'b0}};
+      wq_hold <= {SLOT_N{1'b0}};
+      wq_served <= {SLOT_N{1'b0}};
+      wq_src_llc <= {SLOT_N{1'b0}};
+      wq_notify <= {SLOT_N{1'b0}};
+      mem_wq_slot_next <= {SLOT_W{1'b0}};
+      mem_p3_wq_full <= 1'b1;
+      req_shown <= 1'b0;
+      req_slot <= {SLOT_W{1'b0}};
+      axi_bready <= 1'b0;
+      init_seen <= 1'b0;
+    end else begin
+      for (s = 0; s < SLOT_N; s = s + 1) begin
+        wq_state[s] <= state_next[s];
+        if (new_valid && (new_slot == s[SLOT_W-1:0])) begin
+          wq_beats[s] <= 2'd0;
+          wq_hold_slot[s] <= wr_match_slot;
+        end else if (lld_rtn_valid && (lld_rtn_dst == VH_DST_WQ) && (lld_rtn_idx[SLOT_W-1:0] == s[SLOT_W-1:0])) begin
+          wq_beats[s] <= wq_beats[s] + 2'd1;
+        end
+      end
+      wq_tail   <= tail_next;
+      wq_hold   <= hold_next;
+      wq_served <= served_next;
+      if (new_valid) begin
+        wq_src_llc[new_slot] <= dir_p4_wq_src_llc;
+        wq_notify[new_slot]  <= dir_p4_wq_notify;
+      end
+      mem_wq_slot_next <= free_first;
+      mem_p3_wq_full   <= !free_two;
+      if (!req_keep) begin
+        req_shown <= req_any;
+        req_slot  <= req_first;
+      end
+      // BREADY is only raised while a write is out, so it stays low through initialization
+      init_seen  <= dir_init_done;
+      axi_bready <= init_seen && (|axi_next);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (new_valid) begin
+      wq_sla[new_slot] <= wr_sla;
+      wq_buf[new_slot] <= dir_p4_wq_buf;
+      wq_trk[new_slot] <= dir_p4_wq_trk;
+    end
+  end
+
+  // Write completion to the tracker
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mem_trk_wr_done_valid <= 1'b0;
+    else mem_trk_wr_done_valid <= wq_b_valid && wq_notify[wq_b_slot];
+  end
+
+  always @(posedge clk) begin
+    mem_trk_wr_done_trk <= wq_trk[wq_b_slot];
+    mem_trk_wr_done_err <= wq_b_err;
+  end
+
+  // AW channel
+  assign axi_awlen   = 8'd1;
+  assign axi_awsize  = 3'd5;
+  assign axi_awburst = 2'b01;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_awvalid <= 1'b0;
+      wq_perf_wr  <= 1'b0;
+    end else begin
+      if (aw_load) axi_awvalid <= aw_any;
+      wq_perf_wr <= axi_awvalid && axi_awready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_issue) begin
+      axi_awid   <= {{(VH_AXI_ID_W - SLOT_W) {1'b0}}, aw_pick};
+      axi_awaddr <= {aw_line, {VH_LINE_LSB{1'b0}}};
+    end
+  end
+
+  // W order follows the AW handshakes
+  wire wo_valid;
+  wire wo_ready;
+  wire [SLOT_W-1:0] wo_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_W:0] wo_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  vh_fifo #(
+      .W(SLOT_W),
+      .DEPTH(SLOT_N)
+  ) u_w_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(axi_awvalid && axi_awready),
+      .fifo_in_ready(wo_in_ready),
+      .fifo_in_data(axi_awid[SLOT_W-1:0]),
+      .fifo_out_valid(wo_valid),
+      .fifo_out_ready(wo_ready),
+      .fifo_out_data(wo_slot),
+      .fifo_level(wo_level)
+  );
+
+  // W data fetch, one beat per cycle from the data RAM or the line buffer
+  reg w_beat;
+  reg [1:0] w_fly;
+  wire [W_FIFO_AW:0] w_level;
+  wire [W_FIFO_AW:0] w_room = W_FIFO_DEPTH[W_FIFO_AW:0] - w_level - {{W_FIFO_AW{1'b0}}, w_fly[0]}
+      - {{W_FIFO_AW{1'b0}}, w_fly[1]};
+  wire w_want = wo_valid && (w_room != {(W_FIFO_AW + 1) {1'b0}});
+  wire w_from_ram = wq_src_llc[wo_slot];
+  wire ram_free_for_w = !lld_mem_rd_valid && !srv_rd_valid;
+  wire w_issue = w_want && (w_from_ram ? ram_free_for_w : dbuf_mem_rd_ready);
+  assign wo_ready = w_issue && w_beat;
+
+  assign mem_dbuf_rd_valid = w_want && !w_from_ram;
+  assign mem_dbuf_rd_buf = wq_buf[wo_slot];
+  assign mem_dbuf_rd_beat = w_beat;
+
+  // Data RAM
+  wire ram_re = lld_mem_rd_valid || srv_rd_valid || (w_issue && w_from_ram);
+  wire [SLOT_W-1:0] ram_rslot = lld_mem_rd_valid ? lld_mem_rd_slot : srv_rd_valid ? srv_rd_slot : wo_slot;
+  wire ram_rbeat = lld_mem_rd_valid ? lld_mem_rd_beat : srv_rd_valid ? srv_rd_beat : w_beat;
+  wire [1:0] ram_user = lld_mem_rd_valid ? RU_LLD : srv_rd_valid ? RU_SRV : RU_W;
+  assign mem_lld_rd_ready = 1'b1;
+  assign srv_rd_ready = !lld_mem_rd_valid;
+
+  wire ram_we = lld_rtn_valid && (lld_rtn_dst == VH_DST_WQ);
+  wire [VH_BEAT_CW-1:0] ram_wdata;
+  wire [VH_BEAT_CW-1:0] ram_rdata;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < VH_CHUNK_N; gc = gc + 1) begin : g_enc
+      wire [VH_ECC_W-1:0] check;
+      vh_secded_enc #(
+          .DW(VH_CHUNK_W + 1),
+          .CW(VH_ECC_W)
+      ) u_enc (
+          .enc_data_i ({lld_rtn_poison[gc], lld_rtn_data[gc*VH_CHUNK_W+:VH_CHUNK_W]}),
+          .enc_check_o(check)
+      );
+      assign ram_wdata[gc*VH_CHUNK_CW+:VH_CHUNK_CW] = {
+        check, lld_rtn_poison[gc], lld_rtn_data[gc*VH_CHUNK_W+:VH_CHUNK_W]
+      };
+    end
+  endgenerate
+
+  vh_ram_1r1w #(
+      .DEPTH(2 * SLOT_N),
+      .WIDTH(VH_BEAT_CW)
+  ) u_data (
+      .clk(clk),
+      .ram_re(ram_re),
+      .ram_raddr({ram_rslot, ram_rbeat}),
+      .ram_rdata(ram_rdata),
+      .ram_we(ram_we),
+      .ram_waddr({lld_rtn_idx[SLOT_W-1:0], lld_rtn_beat}),
+      .ram_wdata(ram_wdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_beat <= 1'b0;
+      w_fly  <= 2'b00;
+    end else begin
+      if (w_issue) w_beat <= !w_beat;
+      w_fly <= {w_fly[0], w_issue};
+    end
+  end
+
+  // Stage 1 tags go with the RAM output and stage 2 tags with the registered result
+  reg r1_valid;
+  reg [1:0] r1_user;
+  reg r1_keep;
+  reg r1_beat;
+  reg [SLOT_W-1:0] r1_slot;
+  reg r1_dbuf;
+  reg r2_valid;
+  reg [1:0] r2_user;
+  reg r2_beat;
+  reg r2_dbuf;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid <= 1'b0;
+      r1_dbuf  <= 1'b0;
+      r2_valid <= 1'b0;
+      r2_dbuf  <= 1'b0;
+    end else begin
+      r1_valid <= ram_re;
+      r1_dbuf  <= w_issue && !w_from_ram;
+      r2_valid <= r1_valid;
+      r2_dbuf  <= r1_dbuf;
+    end
+  end
+
+  // A failed write whose data came from a line buffer has no copy here, so it is answered
+  // with zero data; every chunk is poisoned either way.
+  always @(posedge clk) begin
+    r1_user <= ram_user;
+    r1_keep <= wq_src_llc[ram_rslot];
+    r1_beat <= (w_issue && !w_from_ram) ? w_beat : ram_rbeat;
+    r1_slot <= ram_rslot;
+    r2_user <= r1_user;
+    r2_beat <= r1_beat;
+  end
+
+  // Decode
+  wire [VH_BEAT_W-1:0] dec_data;
+  wire [VH_PSN_W-1:0] dec_poison;
+  wire [VH_CHUNK_N-1:0] dec_ce;
+  wire [VH_CHUNK_N-1:0] dec_ue;
+  wire [VH_ECC_W-1:0] dec_syn[0:VH_CHUNK_N-1];
+
+  generate
+    for (gc = 0; gc < VH_CHUNK_N; gc = gc + 1) begin : g_dec
+      wire [VH_CHUNK_CW-1:0] chunk = ram_rdata[gc*VH_CHUNK_CW+:VH_CHUNK_CW];
+      wire [VH_CHUNK_W:0] fixed;
+      vh_secded_dec #(
+          .DW(VH_CHUNK_W + 1),
+          .CW(VH_ECC_W)
+      ) u_dec (
+          .dec_data_i(chunk[VH_CHUNK_W:0]),
+          .dec_check_i(chunk[VH_CHUNK_CW-1:VH_CHUNK_W+1]),
+          .dec_data_o(fixed),
+          .dec_ce_o(dec_ce[gc]),
+          .dec_ue_o(dec_ue[gc]),
+          .dec_syndrome_o(dec_syn[gc])
+      );
+      assign dec_data[gc*VH_CHUNK_W+:VH_CHUNK_W] = fixed[VH_CHUNK_W-1:0];
+      assign dec_poison[gc] = fixed[VH_CHUNK_W] || dec_ue[gc];
+    end
+  endgenerate
+
+  reg [VH_BEAT_W-1:0] r2_data;
+  reg [ VH_PSN_W-1:0] r2_poison;
+  always @(posedge clk) begin
+    r2_data   <= r1_keep ? dec_data : {VH_BEAT_W{1'b0}};
+    r2_poison <= dec_poison;
+  end
+
+  // Restore and serve reads are returned with every chunk poisoned
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_lld_rd_rvalid <= 1'b0;
+      srv_rdata_valid   <= 1'b0;
+    end else begin
+      mem_lld_rd_rvalid <= r1_valid && (r1_user == RU_LLD);
+      srv_rdata_valid   <= r1_valid && (r1_user == RU_SRV);
+    end
+  end
+
+  always @(posedge clk) mem_lld_rd_data <= r1_keep ? dec_data : {VH_BEAT_W{1'b0}};
+  assign mem_lld_rd_poison = {VH_PSN_W{1'b1}};
+  assign srv_rdata = r2_data;
+
+  // W FIFO
+  wire w_push_ram = r2_valid && (r2_user == RU_W);
+  wire w_push = w_push_ram || r2_dbuf;
+  wire [W_FIFO_W-1:0] w_in = w_push_ram ? {r2_beat, r2_poison, r2_data}
+                                        : {r2_beat, dbuf_rd_poison, dbuf_rd_data};
+  wire [W_FIFO_W-1:0] w_out;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire w_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  vh_fifo #(
+      .W(W_FIFO_W),
+      .DEPTH(W_FIFO_DEPTH)
+  ) u_w_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(w_push),
+      .fifo_in_ready(w_in_ready),
+      .fifo_in_data(w_in),
+      .fifo_out_valid(axi_wvalid),
+      .fifo_out_ready(axi_wready),
+      .fifo_out_data(w_out),
+      .fifo_level(w_level)
+  );
+
+  assign axi_wdata = w_out[VH_BEAT_W-1:0];
+  assign axi_wuser = w_out[VH_BEAT_W+:VH_PSN_W];
+  assign axi_wlast = w_out[W_FIFO_W-1];
+  assign axi_wstrb = {VH_BE_W{1'b1}};
+
+  // Events, B errors ahead of data RAM errors
+  wire r1_check = r1_valid && r1_keep;
+  wire ev_ecc = r1_check && ((|dec_ce) || (|dec_ue));
+  reg [1:0] ev_chunk;
+  reg ev_chunk_found;
+  always @* begin : event_chunk
+    integer k;
+    ev_chunk = 2'd0;
+    ev_chunk_found = 1'b0;
+    for (k = 0; k < VH_CHUNK_N; k = k + 1) begin
+      if (!ev_chunk_found && (dec_ce[k] || dec_ue[k])) begin
+        ev_chunk = k[1:0];
+        ev_chunk_found = 1'b1;
+      end
+    end
+  end
+
+  wire ev_berr = wq_b_valid && wq_b_err;
+  wire [SLOT_W-1:0] ev_slot = ev_berr ? wq_b_slot : r1_slot;
+  wire [VH_LINE_W-1:0] ev_line = vh_line_of_sla(wq_sla[ev_slot], strap_slice_idx);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_ev_valid <= 1'b0;
+      wq_ev_cnt   <= {VH_EV_N{1'b0}};
+    end else begin
+      wq_ev_valid <= ev_berr || ev_ecc;
+      wq_ev_cnt <= {VH_EV_N{1'b0}};
+      wq_ev_cnt[VH_EV_AXI_BERR] <= ev_berr;
+      wq_ev_cnt[VH_EV_WQ_ECC] <= ev_ecc;
+    end
+  end
+
+  always @(posedge clk) begin
+    wq_ev_class <= ev_berr ? VH_EV_AXI_BERR : VH_EV_WQ_ECC;
+    wq_ev_addr <= {ev_line, {VH_LINE_LSB{1'b0}}};
+    wq_ev_info <= ev_berr ? {{(VH_EV_INFO_W - SLOT_W - 2) {1'b0}}, axi_bresp, wq_b_slot}
+        : {ev_slot, |dec_ue, ev_chunk, dec_syn[ev_chunk]};
+  end
+
+endmodule
