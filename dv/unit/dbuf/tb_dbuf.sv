@@ -1,0 +1,1274 @@
+// Line buffer and completion generator testbench
+module tb_dbuf;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam logic [6:0] HOME_ID = 7'd70;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+  logic rst_n;
+  int   cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Stimulus
+  logic ing_dat_valid;
+  logic [VH_DAT_W-1:0] ing_dat_flit;
+  logic trk_dbuf_arm_valid;
+  logic [5:0] trk_dbuf_arm_trk;
+  logic [1:0] trk_dbuf_arm_gen;
+  logic [1:0] trk_dbuf_arm_kind;
+  logic trk_dbuf_clr_valid;
+  logic [5:0] trk_dbuf_clr_trk;
+  logic sf_dbuf_arm_valid;
+  logic [2:0] sf_dbuf_arm_bi;
+  logic [1:0] sf_dbuf_arm_gen;
+  logic lld_rtn_valid;
+  logic [1:0] lld_rtn_dst;
+  logic [6:0] lld_rtn_idx;
+  logic lld_rtn_beat;
+  logic lld_rtn_last;
+  logic [255:0] lld_rtn_data;
+  logic [3:0] lld_rtn_poison;
+  logic lld_cmp_book_valid;
+  logic lld_cmp_unbook_valid;
+  logic mem_rtn_valid;
+  logic [1:0] mem_rtn_dst;
+  logic [5:0] mem_rtn_trk;
+  logic mem_rtn_beat;
+  logic mem_rtn_last;
+  logic [255:0] mem_rtn_data;
+  logic [3:0] mem_rtn_poison;
+  logic lld_dbuf_rd_valid;
+  logic [6:0] lld_dbuf_rd_buf;
+  logic lld_dbuf_rd_beat;
+  logic mem_dbuf_rd_valid;
+  logic [6:0] mem_dbuf_rd_buf;
+  logic mem_dbuf_rd_beat;
+  logic ing_err_valid;
+  logic [4:0] ing_err_opc;
+  logic [6:0] ing_err_src;
+  logic [7:0] ing_err_txnid;
+  logic arb_cmp_rsp_valid;
+  logic [3:0] arb_cmp_rsp_opc;
+  logic [6:0] arb_cmp_rsp_tgt;
+  logic [7:0] arb_cmp_rsp_txnid;
+  logic [1:0] arb_cmp_rsp_qos;
+  logic trk_cmp_rsp_valid;
+  logic [3:0] trk_cmp_rsp_opc;
+  logic [6:0] trk_cmp_rsp_tgt;
+  logic [7:0] trk_cmp_rsp_txnid;
+  logic [8:0] trk_cmp_rsp_htid;
+  logic [2:0] trk_cmp_rsp_resp;
+  logic [1:0] trk_cmp_rsp_err;
+  logic trk_cmp_hdr_valid;
+  logic [5:0] trk_cmp_hdr_trk;
+  logic [6:0] trk_cmp_hdr_tgt;
+  logic [7:0] trk_cmp_hdr_txnid;
+  logic [8:0] trk_cmp_hdr_htid;
+  logic [2:0] trk_cmp_hdr_resp;
+  logic [1:0] trk_cmp_hdr_err;
+  logic trk_cmp_dat_valid;
+  logic [5:0] trk_cmp_dat_trk;
+  logic trk_cmp_dat_src;
+  logic trk_cmp_dat_poison;
+  logic egr_cmp_rsp_ready;
+  logic egr_cmp_dat_ready;
+
+  wire dbuf_trk_done_valid;
+  wire [5:0] dbuf_trk_done_trk;
+  wire dbuf_trk_done_inval;
+  wire dbuf_trk_done_pdirty;
+  wire dbuf_trk_done_poison;
+  wire dbuf_sf_done_valid;
+  wire [2:0] dbuf_sf_done_bi;
+  wire dbuf_sf_done_pdirty;
+  wire dbuf_mem_rtn_ready;
+  wire dbuf_lld_rd_ready;
+  wire dbuf_mem_rd_ready;
+  wire dbuf_cmp_rd_ready;
+  wire dbuf_lld_rd_rvalid;
+  wire dbuf_mem_rd_rvalid;
+  wire dbuf_cmp_rd_rvalid;
+  wire [255:0] dbuf_rd_data;
+  wire [31:0] dbuf_rd_be;
+  wire [3:0] dbuf_rd_poison;
+  wire dbuf_ev_valid;
+  wire [VH_EV_W-1:0] dbuf_ev_class;
+  wire [VH_EV_N-1:0] dbuf_ev_cnt;
+  wire cmp_dbuf_rd_valid;
+  wire [5:0] cmp_dbuf_rd_trk;
+  wire cmp_dbuf_rd_beat;
+  wire cmp_egr_rsp_valid;
+  wire [VH_RSP_W-1:0] cmp_egr_rsp_flit;
+  wire cmp_egr_dat_valid;
+  wire [VH_DAT_W-1:0] cmp_egr_dat_flit;
+  wire cmp_ing_err_ready;
+  wire cmp_arb_rsp_ready;
+  wire cmp_trk_rsp_ready;
+  wire cmp_trk_dat_ready;
+  wire cmp_lld_book_ready;
+  wire cmp_mem_rtn_ready;
+  wire cmp_trk_sent_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] cmp_trk_sent_trk;
+  wire [VH_PA_W-1:0] dbuf_ev_addr;
+  wire [VH_NODE_W-1:0] dbuf_ev_node;
+  wire [VH_EV_INFO_W-1:0] dbuf_ev_info;
+  wire dbuf_amo_rd_ready;
+  wire dbuf_amo_rd_rvalid;
+  wire dbuf_amo_wr_ready;
+  wire [127:0] dbuf_amo_opnd_data;
+  wire [1:0] dbuf_amo_opnd_poison;
+  wire cmp_amo_rd_valid;
+  wire [5:0] cmp_amo_rd_trk;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vh_dbuf u_dbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing_dat_valid(ing_dat_valid),
+      .ing_dat_flit(ing_dat_flit),
+      .trk_dbuf_arm_valid(trk_dbuf_arm_valid),
+      .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
+      .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
+      .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
+      .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
+      .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
+      .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
+      .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .lld_rtn_valid(lld_rtn_valid),
+      .lld_rtn_dst(lld_rtn_dst),
+      .lld_rtn_idx(lld_rtn_idx),
+      .lld_rtn_beat(lld_rtn_beat),
+      .lld_rtn_last(lld_rtn_last),
+      .lld_rtn_data(lld_rtn_data),
+      .lld_rtn_poison(lld_rtn_poison),
+      .mem_rtn_valid(mem_rtn_valid),
+      .mem_rtn_dst(mem_rtn_dst),
+      .mem_rtn_trk(mem_rtn_trk),
+      .mem_rtn_beat(mem_rtn_beat),
+      .mem_rtn_last(mem_rtn_last),
+      .mem_rtn_data(mem_rtn_data),
+      .mem_rtn_poison(mem_rtn_poison),
+      .lld_dbuf_rd_valid(lld_dbuf_rd_valid),
+      .lld_dbuf_rd_buf(lld_dbuf_rd_buf),
+      .lld_dbuf_rd_beat(lld_dbuf_rd_beat),
+      .mem_dbuf_rd_valid(mem_dbuf_rd_valid),
+      .mem_dbuf_rd_buf(mem_dbuf_rd_buf),
+      .mem_dbuf_rd_beat(mem_dbuf_rd_beat),
+      .cmp_dbuf_rd_valid(cmp_dbuf_rd_valid),
+      .cmp_dbuf_rd_trk(cmp_dbuf_rd_trk),
+      .cmp_dbuf_rd_beat(cmp_dbuf_rd_beat),
+      .amo_dbuf_rd_valid(1'b0),
+      .amo_dbuf_rd_trk(6'd0),
+      .amo_dbuf_rd_beat(1'b0),
+      .amo_dbuf_wr_valid(1'b0),
+      .amo_dbuf_wr_trk(6'd0),
+      .amo_dbuf_wr_beat(1'b0),
+      .amo_dbuf_wr_data(256'd0),
+      .amo_dbuf_wr_poison(4'd0),
+      .dbuf_trk_done_valid(dbuf_trk_done_valid),
+      .dbuf_trk_done_trk(dbuf_trk_done_trk),
+      .dbuf_trk_done_inval(dbuf_trk_done_inval),
+      .dbuf_trk_done_pdirty(dbuf_trk_done_pdirty),
+      .dbuf_trk_done_poison(dbuf_trk_done_poison),
+      .dbuf_sf_done_valid(dbuf_sf_done_valid),
+      .dbuf_sf_done_bi(dbuf_sf_done_bi),
+      .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
+      .dbuf_mem_rtn_ready(dbuf_mem_rtn_ready),
+      .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
+      .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
+      .dbuf_cmp_rd_ready(dbuf_cmp_rd_ready),
+      .dbuf_amo_rd_ready(dbuf_amo_rd_ready),
+      .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_be(dbuf_rd_be),
+      .dbuf_rd_poison(dbuf_rd_poison),
+      .dbuf_lld_rd_rvalid(dbuf_lld_rd_rvalid),
+      .dbuf_mem_rd_rvalid(dbuf_mem_rd_rvalid),
+      .dbuf_cmp_rd_rvalid(dbuf_cmp_rd_rvalid),
+      .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid),
+      .dbuf_amo_opnd_data(dbuf_amo_opnd_data),
+      .dbuf_amo_opnd_poison(dbuf_amo_opnd_poison),
+      .dbuf_ev_valid(dbuf_ev_valid),
+      .dbuf_ev_class(dbuf_ev_class),
+      .dbuf_ev_addr(dbuf_ev_addr),
+      .dbuf_ev_node(dbuf_ev_node),
+      .dbuf_ev_info(dbuf_ev_info),
+      .dbuf_ev_cnt(dbuf_ev_cnt)
+  );
+
+  vh_cmp u_cmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_node_id(HOME_ID),
+      .ing_err_valid(ing_err_valid),
+      .ing_err_opc(ing_err_opc),
+      .ing_err_src(ing_err_src),
+      .ing_err_txnid(ing_err_txnid),
+      .arb_cmp_rsp_valid(arb_cmp_rsp_valid),
+      .arb_cmp_rsp_opc(arb_cmp_rsp_opc),
+      .arb_cmp_rsp_tgt(arb_cmp_rsp_tgt),
+      .arb_cmp_rsp_txnid(arb_cmp_rsp_txnid),
+      .arb_cmp_rsp_qos(arb_cmp_rsp_qos),
+      .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
+      .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
+      .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),
+      .trk_cmp_rsp_txnid(trk_cmp_rsp_txnid),
+      .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
+      .trk_cmp_rsp_resp(trk_cmp_rsp_resp),
+      .trk_cmp_rsp_err(trk_cmp_rsp_err),
+      .trk_cmp_hdr_valid(trk_cmp_hdr_valid),
+      .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
+      .trk_cmp_hdr_tgt(trk_cmp_hdr_tgt),
+      .trk_cmp_hdr_txnid(trk_cmp_hdr_txnid),
+      .trk_cmp_hdr_htid(trk_cmp_hdr_htid),
+      .trk_cmp_hdr_resp(trk_cmp_hdr_resp),
+      .trk_cmp_hdr_err(trk_cmp_hdr_err),
+      .trk_cmp_dat_valid(trk_cmp_dat_valid),
+      .trk_cmp_dat_trk(trk_cmp_dat_trk),
+      .trk_cmp_dat_src(trk_cmp_dat_src),
+      .trk_cmp_dat_poison(trk_cmp_dat_poison),
+      .lld_rtn_valid(lld_rtn_valid),
+      .lld_rtn_dst(lld_rtn_dst),
+      .lld_rtn_idx(lld_rtn_idx),
+      .lld_rtn_beat(lld_rtn_beat),
+      .lld_rtn_last(lld_rtn_last),
+      .lld_rtn_data(lld_rtn_data),
+      .lld_rtn_poison(lld_rtn_poison),
+      .lld_cmp_book_valid(lld_cmp_book_valid),
+      .lld_cmp_unbook_valid(lld_cmp_unbook_valid),
+      .mem_rtn_valid(mem_rtn_valid),
+      .mem_rtn_dst(mem_rtn_dst),
+      .mem_rtn_trk(mem_rtn_trk),
+      .mem_rtn_beat(mem_rtn_beat),
+      .mem_rtn_last(mem_rtn_last),
+      .mem_rtn_data(mem_rtn_data),
+      .mem_rtn_poison(mem_rtn_poison),
+      .egr_cmp_rsp_ready(egr_cmp_rsp_ready),
+      .egr_cmp_dat_ready(egr_cmp_dat_ready),
+      .dbuf_cmp_rd_ready(dbuf_cmp_rd_ready),
+      .dbuf_cmp_rd_rvalid(dbuf_cmp_rd_rvalid),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_poison(dbuf_rd_poison),
+      .amo_cmp_rd_rvalid(1'b0),
+      .amo_cmp_rd_data(64'd0),
+      .amo_cmp_rd_poison(1'b0),
+      .cmp_egr_rsp_valid(cmp_egr_rsp_valid),
+      .cmp_egr_rsp_flit(cmp_egr_rsp_flit),
+      .cmp_egr_dat_valid(cmp_egr_dat_valid),
+      .cmp_egr_dat_flit(cmp_egr_dat_flit),
+      .cmp_ing_err_ready(cmp_ing_err_ready),
+      .cmp_arb_rsp_ready(cmp_arb_rsp_ready),
+      .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
+      .cmp_trk_dat_ready(cmp_trk_dat_ready),
+      .cmp_lld_book_ready(cmp_lld_book_ready),
+      .cmp_mem_rtn_ready(cmp_mem_rtn_ready),
+      .cmp_trk_sent_valid(cmp_trk_sent_valid),
+      .cmp_trk_sent_trk(cmp_trk_sent_trk),
+      .cmp_dbuf_rd_valid(cmp_dbuf_rd_valid),
+      .cmp_dbuf_rd_trk(cmp_dbuf_rd_trk),
+      .cmp_dbuf_rd_beat(cmp_dbuf_rd_beat),
+      .cmp_amo_rd_valid(cmp_amo_rd_valid),
+      .cmp_amo_rd_trk(cmp_amo_rd_trk)
+  );
+
+  // Reference model of one buffer beat
+  typedef struct {
+    bit wr;
+    logic [255:0] wr_data;
+    logic [31:0] wr_be;
+    logic [3:0] wr_psn;
+    bit fill;
+    logic [255:0] fill_data;
+    logic [3:0] fill_psn;
+  } beat_model_t;
+
+  beat_model_t model[72][2];
+
+  function automatic void expect_beat(input beat_model_t m, output logic [255:0] d,
+                                      output logic [31:0] be, output logic [3:0] p);
+    for (int y = 0; y < 32; y++) begin
+      if (m.wr && m.wr_be[y]) d[y*8+:8] = m.wr_data[y*8+:8];
+      else if (m.fill) d[y*8+:8] = m.fill_data[y*8+:8];
+      else d[y*8+:8] = 8'h00;
+    end
+    be = m.fill ? '1 : (m.wr ? m.wr_be : '0);
+    for (int c = 0; c < 4; c++) begin
+      if (m.wr && (&m.wr_be[c*8+:8])) p[c] = m.wr_psn[c];
+      else p[c] = (m.fill & m.fill_psn[c]) | (m.wr & m.wr_psn[c]);
+    end
+  endfunction
+
+  task automatic fail(input string why);
+    $display("TEST FAILED: %s", why);
+    $fatal(1);
+  endtask
+
+  // Monitors
+  int done_cnt[64];
+  logic [2:0] done_fq[64][$];
+  logic [2:0] last_flags[64];
+  int sf_done_cnt[8];
+  logic sf_done_pdirty[8];
+  int strays;
+  int ce_events;
+  int ue_events;
+  int sent_cnt;
+  logic [VH_DAT_W-1:0] dat_q[$];
+  int dat_cycle_q[$];
+  logic [VH_RSP_W-1:0] rsp_q[$];
+  int lld_egr_cycle;
+
+  // Placement corners reached
+  int cov_two_writes;
+  int cov_ing_wait;
+  int cov_mem_wait;
+  int cov_fill_dropped;
+  int cov_merge_read;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dbuf.wr_en == 2'b11) cov_two_writes++;
+      if (u_dbuf.iq_valid && !u_dbuf.iq_pop) cov_ing_wait++;
+      if (u_dbuf.mq_valid && !u_dbuf.mq_pop) cov_mem_wait++;
+      if ((u_dbuf.place_drop & 4'b0101) != 0) cov_fill_dropped++;
+      if (u_dbuf.r1_valid && u_dbuf.use_wr && u_dbuf.use_fill) cov_merge_read++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dbuf_trk_done_valid) begin
+        done_cnt[dbuf_trk_done_trk]++;
+        done_fq[dbuf_trk_done_trk].push_back(
+            {dbuf_trk_done_inval, dbuf_trk_done_pdirty, dbuf_trk_done_poison});
+      end
+      if (dbuf_sf_done_valid) begin
+        sf_done_cnt[dbuf_sf_done_bi]++;
+        sf_done_pdirty[dbuf_sf_done_bi] = dbuf_sf_done_pdirty;
+      end
+      if (dbuf_ev_cnt[VH_EV_DAT_STRAY]) strays++;
+      if (dbuf_ev_cnt[VH_EV_BUF_CE]) ce_events++;
+      if (dbuf_ev_cnt[VH_EV_BUF_UE]) ue_events++;
+      if (dbuf_ev_valid && dbuf_ev_cnt[dbuf_ev_class] !== 1'b1) fail("logged class not counted");
+      if (cmp_egr_dat_valid && egr_cmp_dat_ready) begin
+        dat_q.push_back(cmp_egr_dat_flit);
+        dat_cycle_q.push_back(cycle);
+      end
+      if (cmp_egr_rsp_valid && egr_cmp_rsp_ready) rsp_q.push_back(cmp_egr_rsp_flit);
+      if (cmp_trk_sent_valid) sent_cnt++;
+      if (lld_rtn_valid && lld_rtn_dst == VH_DST_EGR && lld_egr_cycle < 0) lld_egr_cycle = cycle;
+    end
+  end
+
+  // Inbound DAT, LLC and memory drivers
+  typedef struct {
+    logic [1:0] dst;
+    logic [6:0] idx;
+    logic beat;
+    logic [255:0] data;
+    logic [3:0] psn;
+  } rtn_t;
+
+  mailbox #(logic [VH_DAT_W-1:0]) in_mb = new();
+  mailbox #(rtn_t) lld_mb = new();
+  mailbox #(rtn_t) mem_mb = new();
+  int lld_driven[72];
+  int mem_driven[72];
+  int in_driven;
+
+  always @(negedge clk) begin
+    logic [VH_DAT_W-1:0] f;
+    if (in_mb.try_get(f)) begin
+      ing_dat_valid <= 1'b1;
+      ing_dat_flit  <= f;
+      in_driven++;
+    end else ing_dat_valid <= 1'b0;
+  end
+
+  always @(negedge clk) begin
+    rtn_t r;
+    if (lld_mb.try_get(r)) begin
+      lld_rtn_valid  <= 1'b1;
+      lld_rtn_dst    <= r.dst;
+      lld_rtn_idx    <= r.idx;
+      lld_rtn_beat   <= r.beat;
+      lld_rtn_last   <= r.beat;
+      lld_rtn_data   <= r.data;
+      lld_rtn_poison <= r.psn;
+      lld_driven[r.idx]++;
+    end else lld_rtn_valid <= 1'b0;
+  end
+
+  initial begin
+    rtn_t r;
+    mem_rtn_valid = 1'b0;
+    forever begin
+      mem_mb.get(r);
+      @(negedge clk);
+      mem_rtn_valid  = 1'b1;
+      mem_rtn_dst    = r.dst;
+      mem_rtn_trk    = r.idx[5:0];
+      mem_rtn_beat   = r.beat;
+      mem_rtn_last   = r.beat;
+      mem_rtn_data   = r.data;
+      mem_rtn_poison = r.psn;
+      @(posedge clk);
+      while (!((r.dst == VH_DST_BUF) ? dbuf_mem_rtn_ready : cmp_mem_rtn_ready)) @(posedge clk);
+      mem_driven[r.idx]++;
+      @(negedge clk);
+      mem_rtn_valid = 1'b0;
+    end
+  end
+
+  // Control pulses share one process at a time
+  semaphore ctl_sem = new(1);
+  semaphore lld_rd_sem = new(1);
+  semaphore mem_rd_sem = new(1);
+  semaphore cmp_sem = new(1);
+
+  task automatic ctl_clr(input int trk);
+    ctl_sem.get(1);
+    @(negedge clk);
+    trk_dbuf_clr_valid = 1'b1;
+    trk_dbuf_clr_trk   = trk[5:0];
+    @(negedge clk);
+    trk_dbuf_clr_valid = 1'b0;
+    ctl_sem.put(1);
+    model[trk][0].wr   = 0;
+    model[trk][0].fill = 0;
+    model[trk][1].wr   = 0;
+    model[trk][1].fill = 0;
+  endtask
+
+  task automatic ctl_arm(input int trk, input logic [1:0] gen, input logic [1:0] kind);
+    ctl_sem.get(1);
+    @(negedge clk);
+    trk_dbuf_arm_valid = 1'b1;
+    trk_dbuf_arm_trk   = trk[5:0];
+    trk_dbuf_arm_gen   = gen;
+    trk_dbuf_arm_kind  = kind;
+    @(negedge clk);
+    trk_dbuf_arm_valid = 1'b0;
+    ctl_sem.put(1);
+  endtask
+
+  function automatic logic [VH_DAT_W-1:0] dat_flit(
+      input logic [2:0] opc, input logic [8:0] htid, input bit beat, input logic [31:0] be,
+      input logic [3:0] psn, input logic [255:0] data, input bit inval, input bit pdirty);
+    logic [VH_DAT_W-1:0] f;
+    f = '0;
+    f[VH_DAT_OPC_LSB+:VH_DAT_OPC_W] = opc;
+    f[VH_DAT_SRC_LSB+:7] = 7'($urandom_range(0, 39));
+    f[VH_DAT_TGT_LSB+:7] = HOME_ID;
+    f[VH_DAT_HTID_LSB+:9] = htid;
+    f[VH_DAT_INVAL_BIT] = inval;
+    f[VH_DAT_PDIRTY_BIT] = pdirty;
+    f[VH_DAT_BEAT_BIT] = beat;
+    f[VH_DAT_BE_LSB+:32] = be;
+    f[VH_DAT_PSN_LSB+:4] = psn;
+    f[VH_DAT_DATA_LSB+:256] = data;
+    return f;
+  endfunction
+
+  function automatic logic [255:0] rand_beat();
+    logic [255:0] d;
+    for (int w = 0; w < 8; w++) d[w*32+:32] = $urandom();
+    return d;
+  endfunction
+
+  function automatic logic [3:0] rand_psn();
+    return ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'd0;
+  endfunction
+
+  function automatic logic [31:0] rand_be();
+    logic [31:0] be;
+    int pick = $urandom_range(0, 9);
+    if (pick < 3) return '1;
+    if (pick == 3) return '0;
+    be = $urandom();
+    for (int c = 0; c < 4; c++) if ($urandom_range(0, 2) == 0) be[c*8+:8] = 8'hff;
+    return be;
+  endfunction
+
+  // A fill of both beats from the LLC or memory, then time to land
+  task automatic do_fill(input int trk);
+    rtn_t r;
+    bit   from_mem = ($urandom_range(0, 1) == 1);
+    int   base = from_mem ? mem_driven[trk] : lld_driven[trk];
+    int   order = $urandom_range(0, 1);
+    for (int i = 0; i < 2; i++) begin
+      r.dst                        = VH_DST_BUF;
+      r.idx                        = 7'(trk);
+      r.beat                       = 1'(i ^ order);
+      r.data                       = rand_beat();
+      r.psn                        = rand_psn();
+      model[trk][r.beat].fill      = 1;
+      model[trk][r.beat].fill_data = r.data;
+      model[trk][r.beat].fill_psn  = r.psn;
+      if (from_mem) mem_mb.put(r);
+      else lld_mb.put(r);
+    end
+    while ((from_mem ? mem_driven[trk] : lld_driven[trk]) < base + 2) @(posedge clk);
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic wait_done(input int trk, input int prior);
+    int guard = 0;
+    while (done_fq[trk].size() == 0) begin
+      @(posedge clk);
+      if (++guard > 200) fail($sformatf("no done for buffer %0d", trk));
+    end
+    if (done_cnt[trk] <= prior) fail("done count");
+    last_flags[trk] = done_fq[trk].pop_front();
+  endtask
+
+  task automatic read_port(input int port, input int buf_idx, input int beat,
+                           output logic [255:0] d, output logic [31:0] be, output logic [3:0] p);
+    int guard = 0;
+    if (port == 0) begin
+      lld_rd_sem.get(1);
+      @(negedge clk);
+      lld_dbuf_rd_valid = 1'b1;
+      lld_dbuf_rd_buf   = 7'(buf_idx);
+      lld_dbuf_rd_beat  = 1'(beat);
+      @(posedge clk);
+      while (!dbuf_lld_rd_ready) @(posedge clk);
+      @(negedge clk);
+      lld_dbuf_rd_valid = 1'b0;
+      @(posedge clk);
+      if (dbuf_lld_rd_rvalid) fail("read data one cycle early");
+      @(posedge clk);
+      if (!dbuf_lld_rd_rvalid) fail("LLC read latency");
+      d  = dbuf_rd_data;
+      be = dbuf_rd_be;
+      p  = dbuf_rd_poison;
+      lld_rd_sem.put(1);
+    end else begin
+      mem_rd_sem.get(1);
+      @(negedge clk);
+      mem_dbuf_rd_valid = 1'b1;
+      mem_dbuf_rd_buf   = 7'(buf_idx);
+      mem_dbuf_rd_beat  = 1'(beat);
+      @(posedge clk);
+      while (!dbuf_mem_rd_ready) @(posedge clk);
+      @(negedge clk);
+      mem_dbuf_rd_valid = 1'b0;
+      @(posedge clk);
+      if (dbuf_mem_rd_rvalid) fail("read data one cycle early");
+      @(posedge clk);
+      if (!dbuf_mem_rd_rvalid) fail("memory read latency");
+      d  = dbuf_rd_data;
+      be = dbuf_rd_be;
+      p  = dbuf_rd_poison;
+      mem_rd_sem.put(1);
+    end
+  endtask
+
+  task automatic write_hdr(input int trk, input logic [6:0] tgt, input logic [7:0] txnid,
+                           input logic [8:0] htid, input logic [2:0] resp);
+    @(negedge clk);
+    trk_cmp_hdr_valid = 1'b1;
+    trk_cmp_hdr_trk   = trk[5:0];
+    trk_cmp_hdr_tgt   = tgt;
+    trk_cmp_hdr_txnid = txnid;
+    trk_cmp_hdr_htid  = htid;
+    trk_cmp_hdr_resp  = resp;
+    trk_cmp_hdr_err   = VH_ERR_OK;
+    @(negedge clk);
+    trk_cmp_hdr_valid = 1'b0;
+  endtask
+
+  task automatic pop_dat(output logic [VH_DAT_W-1:0] f, output int at);
+    int guard = 0;
+    while (dat_q.size() == 0) begin
+      @(posedge clk);
+      if (++guard > 200) fail("no DAT flit");
+    end
+    f  = dat_q.pop_front();
+    at = dat_cycle_q.pop_front();
+  endtask
+
+  task automatic check_flit(input logic [VH_DAT_W-1:0] f, input logic [6:0] tgt,
+                            input logic [7:0] txnid, input logic [8:0] htid, input logic [2:0] resp,
+                            input logic [1:0] err, input bit beat, input logic [255:0] data,
+                            input logic [3:0] psn, input string what);
+    if (f[VH_DAT_OPC_LSB+:VH_DAT_OPC_W] !== VH_DAT_COMP_DATA) fail({what, ": opcode"});
+    if (f[VH_DAT_SRC_LSB+:7] !== HOME_ID) fail({what, ": source"});
+    if (f[VH_DAT_TGT_LSB+:7] !== tgt) fail({what, ": target"});
+    if (f[VH_DAT_TXN_LSB+:8] !== txnid) fail({what, ": txnid"});
+    if (f[VH_DAT_HTID_LSB+:9] !== htid) fail({what, ": htid"});
+    if (f[VH_DAT_RESP_LSB+:3] !== resp) fail({what, ": resp"});
+    if (f[VH_DAT_ERR_LSB+:2] !== err) fail({what, ": err"});
+    if (f[VH_DAT_BEAT_BIT] !== beat) fail({what, ": beat"});
+    if (f[VH_DAT_BE_LSB+:32] !== '1) fail({what, ": byte enables"});
+    if (f[VH_DAT_PSN_LSB+:4] !== psn) fail({what, ": poison"});
+    if (f[VH_DAT_DATA_LSB+:256] !== data) fail({what, ": data"});
+  endtask
+
+  // Read a buffer through the completion generator and check both beats
+  task automatic check_by_cmp(input int trk);
+    logic [255:0] d[2];
+    logic [31:0] be;
+    logic [3:0] p[2];
+    logic [VH_DAT_W-1:0] f;
+    logic [7:0] txnid = 8'($urandom());
+    int at;
+    int guard = 0;
+    cmp_sem.get(1);
+    for (int b = 0; b < 2; b++) expect_beat(model[trk][b], d[b], be, p[b]);
+    write_hdr(trk, 7'd12, txnid, {1'b0, 2'd1, trk[5:0]}, VH_ST_UD);
+    @(negedge clk);
+    trk_cmp_dat_valid  = 1'b1;
+    trk_cmp_dat_trk    = trk[5:0];
+    trk_cmp_dat_src    = 1'b0;
+    trk_cmp_dat_poison = 1'b0;
+    @(posedge clk);
+    while (!cmp_trk_dat_ready) @(posedge clk);
+    @(negedge clk);
+    trk_cmp_dat_valid = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      pop_dat(f, at);
+      check_flit(f, 7'd12, txnid, {1'b0, 2'd1, trk[5:0]}, VH_ST_UD, VH_ERR_OK, b[0], d[b], p[b],
+                 $sformatf("buffer %0d beat %0d by CompData", trk, b));
+    end
+    cmp_sem.put(1);
+  endtask
+
+  task automatic check_buffer(input int buf_idx);
+    logic [255:0] d, wd;
+    logic [31:0] be, wbe;
+    logic [3:0] p, wp;
+    int port;
+    if (buf_idx < 64 && $urandom_range(0, 2) == 0) begin
+      check_by_cmp(buf_idx);
+      return;
+    end
+    for (int b = 0; b < 2; b++) begin
+      port = $urandom_range(0, 1);
+      expect_beat(model[buf_idx][b], wd, wbe, wp);
+      read_port(port, buf_idx, b, d, be, p);
+      if (d !== wd || be !== wbe || p !== wp) begin
+        $display("buffer %0d beat %0d model wr=%0d be=%h fill=%0d", buf_idx, b,
+                 model[buf_idx][b].wr, model[buf_idx][b].wr_be, model[buf_idx][b].fill);
+        $display("  got  %h %h %h", d, be, p);
+        $display("  want %h %h %h", wd, wbe, wp);
+        fail("buffer contents");
+      end
+    end
+  endtask
+
+  int exp_strays;
+
+  // One random transaction on a tracker buffer
+  task automatic random_txn(input int trk);
+    logic [1:0] gen = 2'($urandom());
+    int mode = $urandom_range(0, 5);
+    int prior;
+    logic [VH_DAT_W-1:0] beats[2];
+    bit inval_any, pdirty_any, psn_any;
+    bit fill_before, fill_during, fill_after, snp_after, snp_with;
+    logic [VH_DAT_W-1:0] snp_beats[2];
+    bit snp_pdirty;
+    int order;
+
+    ctl_clr(trk);
+    if (mode <= 3) begin
+      fill_before = ($urandom_range(0, 2) == 0);
+      fill_during = !fill_before && ($urandom_range(0, 1) == 0);
+      fill_after  = !fill_before && !fill_during && ($urandom_range(0, 1) == 0);
+      snp_after   = ($urandom_range(0, 3) == 0);
+      if (fill_before) do_fill(trk);
+      snp_with = !fill_before && !fill_during && ($urandom_range(0, 2) == 0);
+      ctl_arm(trk, gen, 2'd1);
+      if (snp_with) begin
+        ctl_arm(trk, gen, 2'd3);
+        snp_pdirty = ($urandom_range(0, 1) == 0);
+        for (int b = 0; b < 2; b++) begin
+          logic [255:0] data = rand_beat();
+          logic [  3:0] psn = rand_psn();
+          model[trk][b].fill = 1;
+          model[trk][b].fill_data = data;
+          model[trk][b].fill_psn = psn;
+          snp_beats[b] = dat_flit(VH_DAT_SNP_DATA, {1'b0, gen, trk[5:0]}, b[0], '1, psn, data, 1'b0,
+                                  snp_pdirty);
+        end
+      end
+      inval_any  = 0;
+      pdirty_any = 0;
+      psn_any    = 0;
+      for (int b = 0; b < 2; b++) begin
+        logic [31:0] be = rand_be();
+        logic [3:0] psn = rand_psn();
+        logic [255:0] data = rand_beat();
+        bit inval = ($urandom_range(0, 9) == 0);
+        bit pdirty = ($urandom_range(0, 1) == 0);
+        beats[b] =
+            dat_flit(VH_DAT_WR_DATA, {1'b0, gen, trk[5:0]}, b[0], be, psn, data, inval, pdirty);
+        model[trk][b].wr = 1;
+        model[trk][b].wr_data = data;
+        model[trk][b].wr_be = be;
+        model[trk][b].wr_psn = psn;
+        inval_any |= inval;
+        pdirty_any |= pdirty;
+        psn_any |= (|psn);
+      end
+      prior = done_cnt[trk];
+      order = $urandom_range(0, 1);
+      // Forks are kept out of this task because it runs in several threads at once
+      if ($urandom_range(0, 4) == 0) begin
+        in_mb.put(
+            dat_flit(
+            VH_DAT_WR_DATA, {1'b0, gen + 2'd1, trk[5:0]}, 1'b0, '1, 4'd0, rand_beat(), 1'b0, 1'b0));
+        exp_strays++;
+      end
+      in_mb.put(beats[order]);
+      if (snp_with) in_mb.put(snp_beats[1]);
+      in_mb.put(beats[1-order]);
+      if (snp_with) in_mb.put(snp_beats[0]);
+      if (fill_during) do_fill(trk);
+      if (snp_with) begin
+        // Both arms finish; the WrData one completes first because its last beat leads
+        wait_done(trk, prior);
+        if (last_flags[trk] !== {inval_any, pdirty_any, psn_any}) fail("WrData done flags");
+        wait_done(trk, prior + 1);
+        if (last_flags[trk] !== {
+              1'b0,
+              snp_pdirty,
+              |{snp_beats[0][VH_DAT_PSN_LSB+:4], snp_beats[1][VH_DAT_PSN_LSB+:4]}
+            })
+          fail("SnpData done flags");
+      end else begin
+        wait_done(trk, prior);
+        if (last_flags[trk] !== {inval_any, pdirty_any, psn_any}) fail("done flags");
+      end
+      if ($urandom_range(0, 5) == 0) begin
+        in_mb.put(beats[$urandom_range(0, 1)]);
+        exp_strays++;
+      end
+      repeat (8) @(posedge clk);
+      if (fill_after) do_fill(trk);
+      if (snp_after) begin
+        ctl_arm(trk, gen, 2'd3);
+        prior = done_cnt[trk];
+        for (int b = 0; b < 2; b++) begin
+          logic [255:0] data = rand_beat();
+          logic [  3:0] psn = rand_psn();
+          model[trk][b].fill      = 1;
+          model[trk][b].fill_data = data;
+          model[trk][b].fill_psn  = psn;
+          in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b0, gen, trk[5:0]}, b[0], '1, psn, data, 1'b0, 1'b1
+                    ));
+        end
+        wait_done(trk, prior);
+        if (last_flags[trk][1] !== 1'b1) fail("snoop data pdirty");
+      end
+    end else if (mode == 4) begin
+      ctl_arm(trk, gen, 2'd3);
+      prior = done_cnt[trk];
+      pdirty_any = ($urandom_range(0, 1) == 0);
+      for (int b = 0; b < 2; b++) begin
+        logic [255:0] data = rand_beat();
+        logic [  3:0] psn = rand_psn();
+        model[trk][b].fill = 1;
+        model[trk][b].fill_data = data;
+        model[trk][b].fill_psn = psn;
+        beats[b] =
+            dat_flit(VH_DAT_SNP_DATA, {1'b0, gen, trk[5:0]}, b[0], '1, psn, data, 1'b0, pdirty_any);
+      end
+      in_mb.put(beats[1]);
+      in_mb.put(beats[0]);
+      wait_done(trk, prior);
+      if (last_flags[trk][1] !== pdirty_any) fail("snoop data pdirty flag");
+    end else begin
+      do_fill(trk);
+    end
+    repeat (8) @(posedge clk);
+    if (done_fq[trk].size() != 0) fail("extra done pulse");
+    check_buffer(trk);
+  endtask
+
+  task automatic idle_inputs();
+    trk_dbuf_arm_valid   = 1'b0;
+    trk_dbuf_clr_valid   = 1'b0;
+    sf_dbuf_arm_valid    = 1'b0;
+    lld_cmp_book_valid   = 1'b0;
+    lld_cmp_unbook_valid = 1'b0;
+    lld_dbuf_rd_valid    = 1'b0;
+    mem_dbuf_rd_valid    = 1'b0;
+    ing_err_valid        = 1'b0;
+    arb_cmp_rsp_valid    = 1'b0;
+    trk_cmp_rsp_valid    = 1'b0;
+    trk_cmp_hdr_valid    = 1'b0;
+    trk_cmp_dat_valid    = 1'b0;
+    egr_cmp_rsp_ready    = 1'b1;
+    egr_cmp_dat_ready    = 1'b1;
+  endtask
+
+  // Directed stray and back-invalidation cases
+  task automatic directed_dbuf();
+    logic [255:0] d, wd;
+    logic [31:0] be, wbe;
+    logic [3:0] p, wp;
+    int prior;
+    logic [255:0] data0 = rand_beat();
+    logic [255:0] data1 = rand_beat();
+
+    // No arm
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd3}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+    exp_strays++;
+    repeat (4) @(posedge clk);
+    ctl_clr(3);
+    ctl_arm(3, 2'd1, 2'd1);
+    prior = done_cnt[3];
+    // Wrong opcode, stale generation, then a duplicate beat
+    in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b0, 2'd1, 6'd3}, 1'b0, '1, 4'd0, data1, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd2, 6'd3}, 1'b0, '1, 4'd0, data1, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd3}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd3}, 1'b0, '1, 4'd0, data1, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd3}, 1'b1, '1, 4'd2, data1, 1'b0, 1'b1));
+    exp_strays += 3;
+    wait_done(3, prior);
+    if (last_flags[3] !== 3'b011) fail("directed done flags");
+    model[3][0] = '{1, data0, '1, 4'd0, 0, '0, 4'd0};
+    model[3][1] = '{1, data1, '1, 4'd2, 0, '0, 4'd0};
+    repeat (6) @(posedge clk);
+    check_buffer(3);
+
+    // Operand arm takes beat 0 only
+    ctl_clr(4);
+    ctl_arm(4, 2'd0, 2'd2);
+    prior = done_cnt[4];
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd0, 6'd4}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd0, 6'd4}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+    exp_strays++;
+    wait_done(4, prior);
+
+    // Back-invalidation entry 2
+    @(negedge clk);
+    sf_dbuf_arm_valid = 1'b1;
+    sf_dbuf_arm_bi    = 3'd2;
+    sf_dbuf_arm_gen   = 2'd3;
+    @(negedge clk);
+    sf_dbuf_arm_valid = 1'b0;
+    in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b1, 2'd3, 6'd10}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b1));
+    in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b1, 2'd3, 6'd2}, 1'b1, '1, 4'd8, data1, 1'b0, 1'b1));
+    in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b1, 2'd3, 6'd2}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+    exp_strays++;
+    repeat (10) @(posedge clk);
+    if (sf_done_cnt[2] != 1 || sf_done_pdirty[2] !== 1'b1) fail("back-invalidation done");
+    model[66][0] = '{0, '0, '0, 4'd0, 1, data0, 4'd0};
+    model[66][1] = '{0, '0, '0, 4'd0, 1, data1, 4'd8};
+    check_buffer(66);
+    if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
+
+    // A single-bit upset is corrected, a double one poisons its chunk
+    ctl_clr(9);
+    do_fill(9);
+    begin
+      int addr = 9 * 2;
+      int half = u_dbuf.bs_fill_half[addr];
+      if (half == 0) u_dbuf.g_half[0].u_ram.mem[addr][17] ^= 1'b1;
+      else u_dbuf.g_half[1].u_ram.mem[addr][17] ^= 1'b1;
+      expect_beat(model[9][0], wd, wbe, wp);
+      read_port(0, 9, 0, d, be, p);
+      if (d !== wd || p !== wp) fail("single-bit upset not corrected");
+      repeat (2) @(posedge clk);
+      if (ce_events != 1) fail("corrected error not logged");
+      if (half == 0) begin
+        u_dbuf.g_half[0].u_ram.mem[addr][2*81+5] ^= 1'b1;
+        u_dbuf.g_half[0].u_ram.mem[addr][2*81+40] ^= 1'b1;
+      end else begin
+        u_dbuf.g_half[1].u_ram.mem[addr][2*81+5] ^= 1'b1;
+        u_dbuf.g_half[1].u_ram.mem[addr][2*81+40] ^= 1'b1;
+      end
+      read_port(1, 9, 0, d, be, p);
+      if (p[2] !== 1'b1) fail("uncorrectable chunk not poisoned");
+      if (d[63:0] !== wd[63:0] || p[0] !== wp[0]) fail("good chunk damaged");
+      repeat (2) @(posedge clk);
+      if (ue_events != 1) fail("uncorrectable error not logged");
+    end
+  endtask
+
+  // Completion generator cases
+  task automatic directed_cmp();
+    logic [VH_DAT_W-1:0] f;
+    logic [255:0] data[8];
+    logic [3:0] psn[8];
+    int at, at_prev;
+    int sent_before;
+    int counts[3];
+    int guard;
+
+    // Unloaded LLC return reaches egress the next cycle
+    write_hdr(5, 7'd21, 8'h34, {1'b0, 2'd2, 6'd5}, VH_ST_UC);
+    @(negedge clk);
+    lld_cmp_book_valid = 1'b1;
+    @(negedge clk);
+    lld_cmp_book_valid = 1'b0;
+    lld_egr_cycle = -1;
+    data[0] = rand_beat();
+    data[1] = rand_beat();
+    lld_mb.put('{VH_DST_EGR, 7'd5, 1'b0, data[0], 4'd0});
+    lld_mb.put('{VH_DST_EGR, 7'd5, 1'b1, data[1], 4'd4});
+    sent_before = sent_cnt;
+    pop_dat(f, at);
+    if (at != lld_egr_cycle + 1)
+      fail($sformatf("LLC to egress took %0d cycles", at - lld_egr_cycle));
+    check_flit(f, 7'd21, 8'h34, {1'b0, 2'd2, 6'd5}, VH_ST_UC, VH_ERR_OK, 1'b0, data[0], 4'd0,
+               "LLC beat 0");
+    pop_dat(f, at);
+    check_flit(f, 7'd21, 8'h34, {1'b0, 2'd2, 6'd5}, VH_ST_UC, VH_ERR_OK, 1'b1, data[1], 4'd4,
+               "LLC beat 1");
+    repeat (3) @(posedge clk);
+    if (sent_cnt != sent_before + 1) fail("sent pulse for LLC line");
+
+    // A line dropped for refetch hands its booking back
+    @(negedge clk);
+    lld_cmp_book_valid = 1'b1;
+    @(negedge clk);
+    lld_cmp_book_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    lld_cmp_unbook_valid = 1'b1;
+    @(negedge clk);
+    lld_cmp_unbook_valid = 1'b0;
+
+    // Bookings fill the queue while egress is stalled
+    egr_cmp_dat_ready = 1'b0;
+    for (int l = 0; l < 4; l++) write_hdr(10 + l, 7'(l), 8'(l), {1'b0, 2'd0, 6'(10 + l)}, VH_ST_SC);
+    for (int l = 0; l < 4; l++) begin
+      @(posedge clk);
+      if (!cmp_lld_book_ready) fail("booking refused with room");
+      @(negedge clk);
+      lld_cmp_book_valid = 1'b1;
+      @(negedge clk);
+      lld_cmp_book_valid = 1'b0;
+    end
+    @(posedge clk);
+    if (cmp_lld_book_ready) fail("booking allowed beyond the queue");
+    for (int l = 0; l < 4; l++) begin
+      for (int b = 0; b < 2; b++) begin
+        data[l*2+b] = rand_beat();
+        psn[l*2+b]  = rand_psn();
+        lld_mb.put('{VH_DST_EGR, 7'(10 + l), 1'(b), data[l*2+b], psn[l*2+b]});
+      end
+    end
+    repeat (20) @(posedge clk);
+    // Seven beats queued and one in the output register leave room for one beat only
+    if (cmp_lld_book_ready) fail("booking allowed with room for one beat");
+    @(negedge clk);
+    egr_cmp_dat_ready = 1'b1;
+    for (int l = 0; l < 4; l++) begin
+      for (int b = 0; b < 2; b++) begin
+        pop_dat(f, at);
+        check_flit(f, 7'(l), 8'(l), {1'b0, 2'd0, 6'(10 + l)}, VH_ST_SC, VH_ERR_OK, 1'(b),
+                   data[l*2+b], psn[l*2+b], "queued LLC beat");
+      end
+    end
+    @(posedge clk);
+    if (!cmp_lld_book_ready) fail("bookings not returned");
+
+    // Lines are granted in turn, so a long LLC queue does not hold back the others
+    egr_cmp_dat_ready = 1'b0;
+    write_hdr(20, 7'd40, 8'h80, {1'b0, 2'd0, 6'd20}, VH_ST_SC);
+    write_hdr(21, 7'd41, 8'h81, {1'b0, 2'd0, 6'd21}, VH_ST_SC);
+    write_hdr(22, 7'd42, 8'h82, {1'b0, 2'd0, 6'd22}, VH_ST_UC);
+    for (int l = 0; l < 3; l++) begin
+      @(negedge clk);
+      lld_cmp_book_valid = 1'b1;
+      @(negedge clk);
+      lld_cmp_book_valid = 1'b0;
+      for (int b = 0; b < 2; b++) lld_mb.put('{VH_DST_EGR, 7'd20, 1'(b), rand_beat(), 4'd0});
+    end
+    mem_mb.put('{VH_DST_EGR, 7'd21, 1'b0, rand_beat(), 4'd0});
+    mem_mb.put('{VH_DST_EGR, 7'd21, 1'b1, rand_beat(), 4'd0});
+    @(negedge clk);
+    trk_cmp_dat_valid  = 1'b1;
+    trk_cmp_dat_trk    = 6'd22;
+    trk_cmp_dat_src    = 1'b0;
+    trk_cmp_dat_poison = 1'b1;
+    @(posedge clk);
+    while (!cmp_trk_dat_ready) @(posedge clk);
+    @(negedge clk);
+    trk_cmp_dat_valid = 1'b0;
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    egr_cmp_dat_ready = 1'b1;
+    begin
+      int llc_lines = 0;
+      int others = 0;
+      for (int i = 0; i < 10; i++) begin
+        pop_dat(f, at);
+        if (f[VH_DAT_BEAT_BIT] == 1'b0) begin
+          if (f[VH_DAT_TXN_LSB+:8] == 8'h80) llc_lines++;
+          else if (llc_lines < 3) others++;
+        end
+      end
+      if (others != 2) fail("LLC lines starve the other sources");
+    end
+
+    // Malformed read, atomic and writeback
+    @(negedge clk);
+    ing_err_valid = 1'b1;
+    ing_err_opc   = VH_REQ_RD_SHARED;
+    ing_err_src   = 7'd17;
+    ing_err_txnid = 8'h5a;
+    @(posedge clk);
+    while (!cmp_ing_err_ready) @(posedge clk);
+    @(negedge clk);
+    ing_err_opc   = VH_REQ_ATOM_CAS;
+    ing_err_src   = 7'd33;
+    ing_err_txnid = 8'h11;
+    @(posedge clk);
+    while (!cmp_ing_err_ready) @(posedge clk);
+    @(negedge clk);
+    ing_err_opc   = VH_REQ_WB_DIRTY;
+    ing_err_src   = 7'd2;
+    ing_err_txnid = 8'h77;
+    @(posedge clk);
+    while (!cmp_ing_err_ready) @(posedge clk);
+    @(negedge clk);
+    ing_err_valid = 1'b0;
+    pop_dat(f, at_prev);
+    check_flit(f, 7'd17, 8'h5a, 9'd0, VH_ST_I, VH_ERR_DERR, 1'b0, '0, 4'hf, "error read beat 0");
+    pop_dat(f, at);
+    check_flit(f, 7'd17, 8'h5a, 9'd0, VH_ST_I, VH_ERR_DERR, 1'b1, '0, 4'hf, "error read beat 1");
+    if (at != at_prev + 1) fail("error CompData beats not back to back");
+    pop_dat(f, at);
+    check_flit(f, 7'd33, 8'h11, 9'd0, VH_ST_I, VH_ERR_DERR, 1'b0, '0, 4'hf, "error atomic");
+    guard = 0;
+    while (rsp_q.size() == 0) begin
+      @(posedge clk);
+      if (++guard > 20) fail("no error Comp");
+    end
+    begin
+      logic [VH_RSP_W-1:0] r = rsp_q.pop_front();
+      if (r[VH_RSP_OPC_LSB+:4] !== VH_RSP_COMP || r[VH_RSP_TGT_LSB+:7] !== 7'd2 ||
+          r[VH_RSP_TXN_LSB+:8] !== 8'h77 || r[VH_RSP_ERR_LSB+:2] !== VH_ERR_DERR ||
+          r[VH_RSP_SRC_LSB+:7] !== HOME_ID || r[VH_RSP_HTID_LSB+:9] !== 9'd0)
+        fail("error Comp fields");
+    end
+
+    // Three RSP sources held together share the channel
+    @(negedge clk);
+    ing_err_valid     = 1'b1;
+    ing_err_opc       = VH_REQ_EVICT;
+    ing_err_src       = 7'd1;
+    ing_err_txnid     = 8'd1;
+    arb_cmp_rsp_valid = 1'b1;
+    arb_cmp_rsp_opc   = VH_RSP_RETRY_ACK;
+    arb_cmp_rsp_tgt   = 7'd4;
+    arb_cmp_rsp_txnid = 8'd9;
+    arb_cmp_rsp_qos   = 2'd3;
+    trk_cmp_rsp_valid = 1'b1;
+    trk_cmp_rsp_opc   = VH_RSP_COMP_DBID;
+    trk_cmp_rsp_tgt   = 7'd8;
+    trk_cmp_rsp_txnid = 8'd3;
+    trk_cmp_rsp_htid  = 9'h45;
+    trk_cmp_rsp_resp  = VH_ST_I;
+    trk_cmp_rsp_err   = VH_ERR_OK;
+    rsp_q.delete();
+    begin
+      bit stop = 0;
+      fork
+        begin
+          for (int i = 0; i < 90; i++) begin
+            @(negedge clk);
+            egr_cmp_rsp_ready = ($urandom_range(0, 2) != 0);
+          end
+          @(negedge clk);
+          egr_cmp_rsp_ready = 1'b1;
+          stop = 1;
+        end
+        begin
+          do @(posedge clk); while (!(stop && ing_err_valid && cmp_ing_err_ready));
+          @(negedge clk);
+          ing_err_valid = 1'b0;
+        end
+        begin
+          do @(posedge clk); while (!(stop && arb_cmp_rsp_valid && cmp_arb_rsp_ready));
+          @(negedge clk);
+          arb_cmp_rsp_valid = 1'b0;
+        end
+        begin
+          do @(posedge clk); while (!(stop && trk_cmp_rsp_valid && cmp_trk_rsp_ready));
+          @(negedge clk);
+          trk_cmp_rsp_valid = 1'b0;
+        end
+      join
+    end
+    repeat (3) @(posedge clk);
+    counts = '{0, 0, 0};
+    foreach (rsp_q[i]) begin
+      case (rsp_q[i][VH_RSP_OPC_LSB+:4])
+        VH_RSP_COMP: counts[0]++;
+        VH_RSP_RETRY_ACK: begin
+          counts[1]++;
+          if (rsp_q[i][VH_RSP_QOS_LSB+:2] !== 2'd3) fail("RetryAck qos");
+        end
+        VH_RSP_COMP_DBID: begin
+          counts[2]++;
+          if (rsp_q[i][VH_RSP_HTID_LSB+:9] !== 9'h45) fail("CompDBIDResp htid");
+        end
+        default: fail("unexpected RSP opcode");
+      endcase
+    end
+    if (counts[0] < 15 || counts[1] < 15 || counts[2] < 15 ||
+        counts[0] + counts[1] + counts[2] < 50)
+      fail($sformatf("RSP sharing %0d %0d %0d", counts[0], counts[1], counts[2]));
+
+    // Memory stream, forced poison, and three sources at once
+    write_hdr(6, 7'd30, 8'h66, {1'b0, 2'd3, 6'd6}, VH_ST_UC);
+    write_hdr(7, 7'd31, 8'h67, {1'b0, 2'd3, 6'd7}, VH_ST_SC);
+    write_hdr(8, 7'd32, 8'h68, {1'b0, 2'd3, 6'd8}, VH_ST_I);
+    ctl_clr(8);
+    do_fill(8);
+    for (int i = 0; i < 4; i++) data[i] = rand_beat();
+    sent_before = sent_cnt;
+    @(negedge clk);
+    lld_cmp_book_valid = 1'b1;
+    @(negedge clk);
+    lld_cmp_book_valid = 1'b0;
+    fork
+      begin
+        mem_mb.put('{VH_DST_EGR, 7'd6, 1'b0, data[0], 4'd1});
+        mem_mb.put('{VH_DST_EGR, 7'd6, 1'b1, data[1], 4'd0});
+      end
+      begin
+        lld_mb.put('{VH_DST_EGR, 7'd7, 1'b0, data[2], 4'd0});
+        repeat (2) @(posedge clk);
+        lld_mb.put('{VH_DST_EGR, 7'd7, 1'b1, data[3], 4'd0});
+      end
+      begin
+        @(negedge clk);
+        trk_cmp_dat_valid  = 1'b1;
+        trk_cmp_dat_trk    = 6'd8;
+        trk_cmp_dat_src    = 1'b0;
+        trk_cmp_dat_poison = 1'b0;
+        @(posedge clk);
+        while (!cmp_trk_dat_ready) @(posedge clk);
+        @(negedge clk);
+        trk_cmp_dat_valid = 1'b0;
+      end
+    join
+    begin
+      logic [VH_DAT_W-1:0] fl[6];
+      int seen7 = 0, seen8 = 0, seen6 = 0;
+      logic [255:0] d8  [2];
+      logic [ 31:0] be8;
+      logic [  3:0] p8  [2];
+      for (int b = 0; b < 2; b++) expect_beat(model[8][b], d8[b], be8, p8[b]);
+      for (int i = 0; i < 6; i++) pop_dat(fl[i], at);
+      for (int i = 0; i < 6; i++) begin
+        case (fl[i][VH_DAT_TXN_LSB+:8])
+          8'h66: begin
+            check_flit(fl[i], 7'd30, 8'h66, {1'b0, 2'd3, 6'd6}, VH_ST_UC, VH_ERR_OK, 1'(seen6),
+                       data[seen6], seen6 ? 4'd0 : 4'd1, "memory beat");
+            seen6++;
+          end
+          8'h67: begin
+            check_flit(fl[i], 7'd31, 8'h67, {1'b0, 2'd3, 6'd7}, VH_ST_SC, VH_ERR_OK, 1'(seen7),
+                       data[2+seen7], 4'd0, "LLC beat");
+            if (seen7 == 0 && (i == 5 || fl[i+1][VH_DAT_TXN_LSB+:8] !== 8'h67))
+              fail("LLC line split");
+            seen7++;
+          end
+          8'h68: begin
+            check_flit(fl[i], 7'd32, 8'h68, {1'b0, 2'd3, 6'd8}, VH_ST_I, VH_ERR_OK, 1'(seen8),
+                       d8[seen8], p8[seen8], "buffer beat");
+            if (seen8 == 0 && (i == 5 || fl[i+1][VH_DAT_TXN_LSB+:8] !== 8'h68))
+              fail("buffer line split");
+            seen8++;
+          end
+          default: fail("unexpected CompData");
+        endcase
+      end
+    end
+    repeat (3) @(posedge clk);
+    if (sent_cnt != sent_before + 3) fail("sent pulses for three lines");
+
+    // Timeout CompData, its header written in the same cycle
+    @(negedge clk);
+    trk_cmp_hdr_valid  = 1'b1;
+    trk_cmp_hdr_trk    = 6'd6;
+    trk_cmp_hdr_tgt    = 7'd30;
+    trk_cmp_hdr_txnid  = 8'h99;
+    trk_cmp_hdr_htid   = {1'b0, 2'd1, 6'd6};
+    trk_cmp_hdr_resp   = VH_ST_UD;
+    trk_cmp_hdr_err    = VH_ERR_OK;
+    trk_cmp_dat_valid  = 1'b1;
+    trk_cmp_dat_trk    = 6'd6;
+    trk_cmp_dat_src    = 1'b0;
+    trk_cmp_dat_poison = 1'b1;
+    @(posedge clk);
+    if (!cmp_trk_dat_ready) fail("CompData job not idle");
+    @(negedge clk);
+    trk_cmp_hdr_valid = 1'b0;
+    trk_cmp_dat_valid = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      pop_dat(f, at);
+      check_flit(f, 7'd30, 8'h99, {1'b0, 2'd1, 6'd6}, VH_ST_UD, VH_ERR_OK, 1'(b), '0, 4'hf,
+                 "forced poison");
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    strays = 0;
+    exp_strays = 0;
+    ce_events = 0;
+    ue_events = 0;
+    sent_cnt = 0;
+    idle_inputs();
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    directed_dbuf();
+    directed_cmp();
+
+    // Random transactions on eight trackers at a time, with egress backpressure
+    fork
+      begin
+        repeat (8000) begin
+          @(negedge clk);
+          egr_cmp_dat_ready = ($urandom_range(0, 3) != 0);
+        end
+        egr_cmp_dat_ready = 1'b1;
+      end
+    join_none
+    for (int t = 0; t < 8; t++) begin
+      fork
+        automatic int thread = t;
+        begin
+          for (int i = 0; i < 80; i++) random_txn(16 + thread + 8 * (i % 6));
+        end
+      join_none
+    end
+    wait fork;
+    repeat (10) @(posedge clk);
+    if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
+    // The second upset read also carries the first, still uncorrected, single-bit error
+    if (ce_events != 2 || ue_events != 1) fail("unexpected ECC events");
+    $display(
+        "two writes %0d, inbound waits %0d, memory waits %0d, fills dropped %0d, merged reads %0d",
+        cov_two_writes, cov_ing_wait, cov_mem_wait, cov_fill_dropped, cov_merge_read);
+    if (cov_two_writes == 0 || cov_fill_dropped == 0 || cov_merge_read == 0)
+      fail("placement corners not reached");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    fail("timeout");
+  end
+
+endmodule

@@ -1,0 +1,196 @@
+// Line buffer checks
+module vh_dbuf_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [3:0] place,
+    input wire [3:0] place_drop,
+    input wire [3:0] place_half,
+    input wire       lr_valid,
+    input wire       in_accept,
+    input wire       iq_in_ready,
+    input wire [6:0] in_buf,
+    input wire       in_is_snp,
+    input wire       trk_dbuf_arm_valid,
+    input wire [5:0] trk_dbuf_arm_trk,
+    input wire [1:0] trk_dbuf_arm_kind,
+    input wire       trk_dbuf_clr_valid,
+    input wire [5:0] trk_dbuf_clr_trk,
+    input wire       sf_dbuf_arm_valid,
+    input wire [2:0] sf_dbuf_arm_bi,
+    input wire       dbuf_trk_done_valid,
+    input wire [5:0] dbuf_trk_done_trk,
+    input wire       dbuf_sf_done_valid,
+    input wire [2:0] dbuf_sf_done_bi,
+    input wire       lld_dbuf_rd_valid,
+    input wire       dbuf_lld_rd_ready,
+    input wire       dbuf_lld_rd_rvalid,
+    input wire       mem_dbuf_rd_valid,
+    input wire       dbuf_mem_rd_ready,
+    input wire       dbuf_mem_rd_rvalid,
+    input wire       cmp_dbuf_rd_valid,
+    input wire       dbuf_cmp_rd_ready,
+    input wire       dbuf_cmp_rd_rvalid,
+    input wire       amo_dbuf_rd_valid,
+    input wire       dbuf_amo_rd_ready,
+    input wire       dbuf_amo_rd_rvalid,
+    input wire       amo_dbuf_wr_valid,
+    input wire       dbuf_amo_wr_ready,
+    input wire [1:0] mq_level
+);
+
+  // One write per half and cycle
+  wire [3:0] on_half0 = place & ~place_drop & ~place_half;
+  wire [3:0] on_half1 = place & ~place_drop & place_half;
+
+  a_half0_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(on_half0));
+
+  a_half1_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(on_half1));
+
+  // Booked LLC returns and inbound DAT are never refused
+  a_lld_rtn_written :
+  assert property (@(posedge clk) disable iff (!rst_n) lr_valid |-> place[0]);
+
+  a_ing_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_accept |-> iq_in_ready);
+
+  a_mem_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n) mq_level <= 2);
+
+  // Armed beat counts per arm, kept apart from the design's own state
+  reg [1:0] exp_wr[0:71];
+  reg [1:0] got_wr[0:71];
+  reg [1:0] exp_snp[0:71];
+  reg [1:0] got_snp[0:71];
+  wire [6:0] arm_buf = {1'b0, trk_dbuf_arm_trk};
+  wire [6:0] clr_buf = {1'b0, trk_dbuf_clr_trk};
+  wire [6:0] bi_buf = 7'd64 + {4'd0, sf_dbuf_arm_bi};
+  integer b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (b = 0; b < 72; b = b + 1) begin
+        exp_wr[b]  <= 2'd0;
+        got_wr[b]  <= 2'd0;
+        exp_snp[b] <= 2'd0;
+        got_snp[b] <= 2'd0;
+      end
+    end else begin
+      if (in_accept && !in_is_snp) got_wr[in_buf] <= got_wr[in_buf] + 2'd1;
+      if (in_accept && in_is_snp) got_snp[in_buf] <= got_snp[in_buf] + 2'd1;
+      if (trk_dbuf_clr_valid) begin
+        exp_wr[clr_buf]  <= 2'd0;
+        exp_snp[clr_buf] <= 2'd0;
+      end
+      if (trk_dbuf_arm_valid) begin
+        case (trk_dbuf_arm_kind)
+          2'd0: begin
+            exp_wr[arm_buf]  <= 2'd0;
+            exp_snp[arm_buf] <= 2'd0;
+          end
+          2'd3: begin
+            exp_snp[arm_buf] <= 2'd2;
+            got_snp[arm_buf] <= 2'd0;
+          end
+          default: begin
+            exp_wr[arm_buf] <= (trk_dbuf_arm_kind == 2'd2) ? 2'd1 : 2'd2;
+            got_wr[arm_buf] <= 2'd0;
+          end
+        endcase
+      end
+      if (sf_dbuf_arm_valid) begin
+        exp_wr[bi_buf]  <= 2'd0;
+        exp_snp[bi_buf] <= 2'd2;
+        got_snp[bi_buf] <= 2'd0;
+      end
+    end
+  end
+
+  a_beats_within_arm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_accept |-> (in_is_snp ? got_snp[in_buf] < exp_snp[in_buf] : got_wr[in_buf] < exp_wr[in_buf]));
+
+  a_trk_done_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dbuf_trk_done_valid |->
+      (exp_wr[{1'b0, dbuf_trk_done_trk}] != 2'd0 &&
+       got_wr[{1'b0, dbuf_trk_done_trk}] == exp_wr[{1'b0, dbuf_trk_done_trk}]) ||
+      (exp_snp[{1'b0, dbuf_trk_done_trk}] != 2'd0 &&
+       got_snp[{1'b0, dbuf_trk_done_trk}] == exp_snp[{1'b0, dbuf_trk_done_trk}]));
+
+  a_sf_done_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dbuf_sf_done_valid |-> got_snp[7'd64+{4'd0, dbuf_sf_done_bi}] == 2'd2);
+
+  // Shared read port, fixed two-cycle latency
+  a_read_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {dbuf_lld_rd_ready, dbuf_mem_rd_ready, dbuf_cmp_rd_ready, dbuf_amo_rd_ready}
+  ));
+
+  a_lld_rd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lld_dbuf_rd_valid && dbuf_lld_rd_ready |-> ##2 dbuf_lld_rd_rvalid);
+
+  a_mem_rd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_dbuf_rd_valid && dbuf_mem_rd_ready |-> ##2 dbuf_mem_rd_rvalid);
+
+  a_cmp_rd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_dbuf_rd_valid && dbuf_cmp_rd_ready |-> ##2 dbuf_cmp_rd_rvalid);
+
+  a_amo_rd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_dbuf_rd_valid && dbuf_amo_rd_ready |-> ##2 dbuf_amo_rd_rvalid);
+
+  a_lld_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) dbuf_lld_rd_ready |-> lld_dbuf_rd_valid);
+
+  a_mem_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) dbuf_mem_rd_ready |-> mem_dbuf_rd_valid);
+
+  a_alu_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) dbuf_amo_wr_ready |-> amo_dbuf_wr_valid);
+
+endmodule
+
+bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .place(place),
+    .place_drop(place_drop),
+    .place_half(place_half),
+    .lr_valid(lr_valid),
+    .in_accept(in_accept),
+    .iq_in_ready(iq_in_ready),
+    .in_buf(in_buf),
+    .in_is_snp(in_is_snp),
+    .trk_dbuf_arm_valid(trk_dbuf_arm_valid),
+    .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
+    .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+    .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
+    .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
+    .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
+    .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
+    .dbuf_trk_done_valid(dbuf_trk_done_valid),
+    .dbuf_trk_done_trk(dbuf_trk_done_trk),
+    .dbuf_sf_done_valid(dbuf_sf_done_valid),
+    .dbuf_sf_done_bi(dbuf_sf_done_bi),
+    .lld_dbuf_rd_valid(lld_dbuf_rd_valid),
+    .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
+    .dbuf_lld_rd_rvalid(dbuf_lld_rd_rvalid),
+    .mem_dbuf_rd_valid(mem_dbuf_rd_valid),
+    .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
+    .dbuf_mem_rd_rvalid(dbuf_mem_rd_rvalid),
+    .cmp_dbuf_rd_valid(cmp_dbuf_rd_valid),
+    .dbuf_cmp_rd_ready(dbuf_cmp_rd_ready),
+    .dbuf_cmp_rd_rvalid(dbuf_cmp_rd_rvalid),
+    .amo_dbuf_rd_valid(amo_dbuf_rd_valid),
+    .dbuf_amo_rd_ready(dbuf_amo_rd_ready),
+    .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid),
+    .amo_dbuf_wr_valid(amo_dbuf_wr_valid),
+    .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
+    .mq_level(mq_level)
+);
