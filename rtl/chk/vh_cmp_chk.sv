@@ -1,0 +1,155 @@
+// Completion generator checks
+module vh_cmp_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         cmp_egr_rsp_valid,
+    input wire [ 45:0] cmp_egr_rsp_flit,
+    input wire         egr_cmp_rsp_ready,
+    input wire         cmp_egr_dat_valid,
+    input wire [333:0] cmp_egr_dat_flit,
+    input wire         egr_cmp_dat_ready,
+    input wire         trk_cmp_hdr_valid,
+    input wire [  5:0] trk_cmp_hdr_trk,
+    input wire         trk_cmp_dat_valid,
+    input wire [  5:0] trk_cmp_dat_trk,
+    input wire         cmp_trk_dat_ready,
+    input wire         trk_cmp_rsp_valid,
+    input wire         cmp_trk_rsp_ready,
+    input wire         arb_cmp_rsp_valid,
+    input wire         cmp_arb_rsp_ready,
+    input wire         ing_err_valid,
+    input wire         cmp_ing_err_ready,
+    input wire         lld_egr,
+    input wire [  5:0] lld_rtn_idx,
+    input wire         lld_cmp_book_valid,
+    input wire         lld_cmp_unbook_valid,
+    input wire         cmp_lld_book_ready,
+    input wire         mem_egr,
+    input wire [  5:0] mem_rtn_trk,
+    input wire         cmp_mem_rtn_ready,
+    input wire         cmp_trk_sent_valid,
+    input wire [  5:0] cmp_trk_sent_trk,
+    input wire [  3:0] booked,
+    input wire [  3:0] dq_level,
+    input wire         dq_push,
+    input wire         dq_in_ready,
+    input wire         locked,
+    input wire [  1:0] lock_src,
+    input wire         dat_load,
+    input wire [  1:0] sel
+);
+
+  // Egress handshakes hold their flit
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_egr_rsp_valid && !egr_cmp_rsp_ready |=> cmp_egr_rsp_valid && $stable(
+      cmp_egr_rsp_flit
+  ));
+
+  a_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_egr_dat_valid && !egr_cmp_dat_ready |=> cmp_egr_dat_valid && $stable(
+      cmp_egr_dat_flit
+  ));
+
+  // Producers hold their requests until taken
+  a_trk_rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_cmp_rsp_valid && !cmp_trk_rsp_ready |=> trk_cmp_rsp_valid);
+
+  a_arb_rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_cmp_rsp_valid && !cmp_arb_rsp_ready |=> arb_cmp_rsp_valid);
+
+  a_ing_err_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_err_valid && !cmp_ing_err_ready |=> ing_err_valid);
+
+  a_trk_dat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_cmp_dat_valid && !cmp_trk_dat_ready |=> trk_cmp_dat_valid);
+
+  // A tracker's header is written no later than its data arrives and stays until the data has left
+  reg [63:0] hdr_live;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hdr_live <= 64'd0;
+    else begin
+      if (cmp_trk_sent_valid) hdr_live[cmp_trk_sent_trk] <= 1'b0;
+      if (trk_cmp_hdr_valid) hdr_live[trk_cmp_hdr_trk] <= 1'b1;
+    end
+  end
+
+  wire [63:0] hdr_seen = hdr_live | (trk_cmp_hdr_valid ? (64'd1 << trk_cmp_hdr_trk) : 64'd0);
+
+  a_hdr_before_lld :
+  assert property (@(posedge clk) disable iff (!rst_n) lld_egr |-> hdr_seen[lld_rtn_idx]);
+
+  a_hdr_before_mem :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_egr && cmp_mem_rtn_ready |-> hdr_seen[mem_rtn_trk]);
+
+  a_hdr_before_trk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_cmp_dat_valid && cmp_trk_dat_ready |-> hdr_seen[trk_cmp_dat_trk]);
+
+  // Bookings
+  a_book_only_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) lld_cmp_book_valid |-> cmp_lld_book_ready);
+
+  a_unbook_booked :
+  assert property (@(posedge clk) disable iff (!rst_n) lld_cmp_unbook_valid |-> booked >= 4'd2);
+
+  a_lld_beat_booked :
+  assert property (@(posedge clk) disable iff (!rst_n) lld_egr |-> booked != 4'd0);
+
+  a_queue_within_bookings :
+  assert property (@(posedge clk) disable iff (!rst_n) (booked + dq_level) <= 5'd8);
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_push |-> dq_in_ready);
+
+  // A line, once started, is finished before any other source loads
+  a_line_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) locked && dat_load |-> sel == lock_src);
+
+endmodule
+
+bind vh_cmp vh_cmp_chk u_vh_cmp_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmp_egr_rsp_valid(cmp_egr_rsp_valid),
+    .cmp_egr_rsp_flit(cmp_egr_rsp_flit),
+    .egr_cmp_rsp_ready(egr_cmp_rsp_ready),
+    .cmp_egr_dat_valid(cmp_egr_dat_valid),
+    .cmp_egr_dat_flit(cmp_egr_dat_flit),
+    .egr_cmp_dat_ready(egr_cmp_dat_ready),
+    .trk_cmp_hdr_valid(trk_cmp_hdr_valid),
+    .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
+    .trk_cmp_dat_valid(trk_cmp_dat_valid),
+    .trk_cmp_dat_trk(trk_cmp_dat_trk),
+    .cmp_trk_dat_ready(cmp_trk_dat_ready),
+    .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
+    .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
+    .arb_cmp_rsp_valid(arb_cmp_rsp_valid),
+    .cmp_arb_rsp_ready(cmp_arb_rsp_ready),
+    .ing_err_valid(ing_err_valid),
+    .cmp_ing_err_ready(cmp_ing_err_ready),
+    .lld_egr(lld_egr),
+    .lld_rtn_idx(lld_rtn_idx[5:0]),
+    .lld_cmp_book_valid(lld_cmp_book_valid),
+    .lld_cmp_unbook_valid(lld_cmp_unbook_valid),
+    .cmp_lld_book_ready(cmp_lld_book_ready),
+    .mem_egr(mem_egr),
+    .mem_rtn_trk(mem_rtn_trk),
+    .cmp_mem_rtn_ready(cmp_mem_rtn_ready),
+    .cmp_trk_sent_valid(cmp_trk_sent_valid),
+    .cmp_trk_sent_trk(cmp_trk_sent_trk),
+    .booked(booked),
+    .dq_level(dq_level),
+    .dq_push(dq_push),
+    .dq_in_ready(dq_in_ready),
+    .locked(locked),
+    .lock_src(lock_src),
+    .dat_load(dat_load),
+    .sel(sel)
+);
