@@ -1,0 +1,265 @@
+// APB4 register file. Every transfer takes one wait state: the first access cycle performs
+// the write or samples the read data, and PREADY rises in the next. Offsets 0x100 to 0x2ff
+// belong to the RAS unit, which answers in that same second cycle. Unmapped or misaligned
+// offsets return PSLVERR, and writes to read-only registers are ignored.
+module vh_regs (
+    input wire clk,
+    input wire rst_n,
+
+    // APB4 slave
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [11:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    // Protection attributes do not change any access
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 2:0] apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [31:0] apb_prdata,
+    output wire        apb_pready,
+    output wire        apb_pslverr,
+
+    input wire [6:0] strap_node_id,
+    input wire [4:0] strap_slice_idx,
+    input wire       dir_init_done,
+
+    // Performance pulses
+    input wire       arb_perf_accept,
+    input wire       arb_perf_retry,
+    input wire       arb_perf_decline,
+    input wire       trk_perf_llc_hit,
+    input wire       trk_perf_llc_miss,
+    input wire       snp_perf_sent,
+    input wire       egr_perf_dat,
+    input wire       mem_perf_rd,
+    input wire       mem_perf_wr,
+    input wire       sf_perf_evict,
+    input wire [6:0] trk_perf_busy,
+
+    // RAS register window
+    output wire        reg_ras_valid,
+    output wire        reg_ras_write,
+    output wire [11:0] reg_ras_addr,
+    output wire [31:0] reg_ras_wdata,
+    output wire [ 3:0] reg_ras_wstrb,
+    input  wire [31:0] ras_reg_rdata,
+    input  wire        ras_reg_err,
+
+    // Configuration
+    output wire [15:0] cfg_tick_div,
+    output wire [ 3:0] cfg_timeout,
+    output wire [ 6:0] cfg_pf_thresh,
+    output wire [27:0] cfg_qos_share,
+    output wire [15:0] cfg_grant_reclaim,
+    output wire [ 7:0] cfg_qos_aging,
+    output wire        cfg_scrub_en,
+    output wire [15:0] cfg_scrub_interval,
+    output wire [ 3:0] cfg_bi_timeout
+);
+
+  `include "vh_params.vh"
+  `include "vh_regmap.vh"
+
+  localparam CNT_W = 32;
+  localparam QOS_FIELD_W = 7;
+  localparam QOS_LANE_W = 8;
+  localparam [11:0] RAS_FIRST = 12'h100;
+  localparam [11:0] RAS_LAST = 12'h2ff;
+
+  // Field positions
+  localparam TIMEOUT_LSB = 16;
+  localparam SCRUB_INTERVAL_LSB = 16;
+  localparam STRAP_SLICE_LSB = 8;
+
+  // Access phase
+  reg         apb_ack;
+  reg         ack_ras;
+  reg         ack_err;
+  reg  [31:0] ack_rdata;
+
+  wire        access = apb_psel && apb_penable && !apb_ack;
+  wire        in_ras = apb_paddr >= RAS_FIRST && apb_paddr <= RAS_LAST;
+  wire        write = access && apb_pwrite && !in_ras;
+  wire [31:0] wmask = {{8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}};
+
+  assign reg_ras_valid = access && in_ras;
+  assign reg_ras_write = apb_pwrite;
+  assign reg_ras_addr  = apb_paddr;
+  assign reg_ras_wdata = apb_pwdata;
+  assign reg_ras_wstrb = apb_pstrb;
+
+  // PREADY is gated with the reset as well, so it is low from the first reset cycle even
+  // when the acknowledge flop has not yet seen a reset edge
+  assign apb_pready    = apb_ack && rst_n;
+  assign apb_prdata    = ack_ras ? ras_reg_rdata : ack_rdata;
+  assign apb_pslverr   = apb_ack && (ack_ras ? ras_reg_err : ack_err);
+
+  // Configuration registers
+  reg [31:0] trk_timeout_reg;
+  reg [31:0] pf_thresh_reg;
+  reg [31:0] qos_share_reg;
+  reg [31:0] grant_reclaim_reg;
+  reg [31:0] qos_aging_reg;
+  reg [31:0] scrub_ctrl_reg;
+  reg [31:0] bi_timeout_reg;
+
+  localparam [31:0] TRK_TIMEOUT_MASK = 32'h000f_ffff;
+  localparam [31:0] PF_THRESH_MASK = 32'h0000_007f;
+  localparam [31:0] QOS_SHARE_MASK = 32'h7f7f_7f7f;
+  localparam [31:0] GRANT_RECLAIM_MASK = 32'h0000_ffff;
+  localparam [31:0] QOS_AGING_MASK = 32'h0000_00ff;
+  localparam [31:0] SCRUB_CTRL_MASK = 32'hffff_0001;
+  localparam [31:0] BI_TIMEOUT_MASK = 32'h0000_000f;
+
+  localparam [31:0] TRK_TIMEOUT_RESET = {12'd0, VH_RST_TIMEOUT, VH_RST_TICK_DIV};
+  localparam [31:0] PF_THRESH_RESET = {25'd0, VH_RST_PF_THRESH};
+  localparam [31:0] QOS_SHARE_RESET = {4{1'b0, VH_RST_QOS_SHARE}};
+  localparam [31:0] GRANT_RECLAIM_RESET = {16'd0, VH_RST_GRANT_RECLAIM};
+  localparam [31:0] QOS_AGING_RESET = {24'd0, VH_RST_QOS_AGING};
+  localparam [31:0] SCRUB_CTRL_RESET = {VH_RST_SCRUB_INTERVAL, 16'd0};
+  localparam [31:0] BI_TIMEOUT_RESET = {28'd0, VH_RST_BI_TIMEOUT};
+
+  function [31:0] merge;
+    input [31:0] old;
+    input [31:0] data;
+    input [31:0] strobe;
+    input [31:0] field;
+    begin
+      merge = ((old & ~strobe) | (data & strobe)) & field;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_timeout_reg   <= TRK_TIMEOUT_RESET;
+      pf_thresh_reg     <= PF_THRESH_RESET;
+      qos_share_reg     <= QOS_SHARE_RESET;
+      grant_reclaim_reg <= GRANT_RECLAIM_RESET;
+      qos_aging_reg     <= QOS_AGING_RESET;
+      scrub_ctrl_reg    <= SCRUB_CTRL_RESET;
+      bi_timeout_reg    <= BI_TIMEOUT_RESET;
+    end else if (write) begin
+      case (apb_paddr)
+        VH_REG_TRK_TIMEOUT:
+        trk_timeout_reg <= merge(trk_timeout_reg, apb_pwdata, wmask, TRK_TIMEOUT_MASK);
+        VH_REG_PF_THRESH: pf_thresh_reg <= merge(pf_thresh_reg, apb_pwdata, wmask, PF_THRESH_MASK);
+        VH_REG_QOS_SHARE: qos_share_reg <= merge(qos_share_reg, apb_pwdata, wmask, QOS_SHARE_MASK);
+        VH_REG_GRANT_RECLAIM:
+        grant_reclaim_reg <= merge(grant_reclaim_reg, apb_pwdata, wmask, GRANT_RECLAIM_MASK);
+        VH_REG_QOS_AGING: qos_aging_reg <= merge(qos_aging_reg, apb_pwdata, wmask, QOS_AGING_MASK);
+        VH_REG_SCRUB_CTRL:
+        scrub_ctrl_reg <= merge(scrub_ctrl_reg, apb_pwdata, wmask, SCRUB_CTRL_MASK);
+        VH_REG_BI_TIMEOUT:
+        bi_timeout_reg <= merge(bi_timeout_reg, apb_pwdata, wmask, BI_TIMEOUT_MASK);
+        default: ;
+      endcase
+    end
+  end
+
+  assign cfg_tick_div = trk_timeout_reg[15:0];
+  assign cfg_timeout = trk_timeout_reg[TIMEOUT_LSB+:4];
+  assign cfg_pf_thresh = pf_thresh_reg[QOS_FIELD_W-1:0];
+  assign cfg_qos_share = {
+    qos_share_reg[3*QOS_LANE_W+:QOS_FIELD_W],
+    qos_share_reg[2*QOS_LANE_W+:QOS_FIELD_W],
+    qos_share_reg[1*QOS_LANE_W+:QOS_FIELD_W],
+    qos_share_reg[0+:QOS_FIELD_W]
+  };
+  assign cfg_grant_reclaim = grant_reclaim_reg[15:0];
+  assign cfg_qos_aging = qos_aging_reg[7:0];
+  assign cfg_scrub_en = scrub_ctrl_reg[0];
+  assign cfg_scrub_interval = scrub_ctrl_reg[SCRUB_INTERVAL_LSB+:16];
+  assign cfg_bi_timeout = bi_timeout_reg[3:0];
+
+  // Performance counters
+  wire [VH_PERF_N*CNT_W-1:0] perf_inc;
+  reg  [VH_PERF_N*CNT_W-1:0] perf_cnt;
+
+  assign perf_inc[VH_PERF_REQ_ACCEPT*CNT_W+:CNT_W] = {31'd0, arb_perf_accept};
+  assign perf_inc[VH_PERF_RETRY*CNT_W+:CNT_W] = {31'd0, arb_perf_retry};
+  assign perf_inc[VH_PERF_DECLINE*CNT_W+:CNT_W] = {31'd0, arb_perf_decline};
+  assign perf_inc[VH_PERF_LLC_HIT*CNT_W+:CNT_W] = {31'd0, trk_perf_llc_hit};
+  assign perf_inc[VH_PERF_LLC_MISS*CNT_W+:CNT_W] = {31'd0, trk_perf_llc_miss};
+  assign perf_inc[VH_PERF_SNP_SENT*CNT_W+:CNT_W] = {31'd0, snp_perf_sent};
+  assign perf_inc[VH_PERF_DAT_OUT*CNT_W+:CNT_W] = {31'd0, egr_perf_dat};
+  assign perf_inc[VH_PERF_AXI_RD*CNT_W+:CNT_W] = {31'd0, mem_perf_rd};
+  assign perf_inc[VH_PERF_AXI_WR*CNT_W+:CNT_W] = {31'd0, mem_perf_wr};
+  assign perf_inc[VH_PERF_SF_EVICT*CNT_W+:CNT_W] = {31'd0, sf_perf_evict};
+  assign perf_inc[VH_PERF_TRK_BUSY*CNT_W+:CNT_W] = {25'd0, trk_perf_busy};
+  assign perf_inc[VH_PERF_CYCLES*CNT_W+:CNT_W] = 32'd1;
+
+  wire hit_perf = apb_paddr >= VH_REG_PERF_BASE &&
+      apb_paddr < VH_REG_PERF_BASE + 4 * VH_PERF_N && apb_paddr[1:0] == 2'b00;
+  wire [3:0] perf_sel = apb_paddr[5:2];
+
+  // A write clears the counter, and the increment of that cycle still counts
+  genvar p;
+  generate
+    for (p = 0; p < VH_PERF_N; p = p + 1) begin : g_perf
+      wire clear = write && hit_perf && perf_sel == p;
+      wire [CNT_W-1:0] base = clear ? {CNT_W{1'b0}} : perf_cnt[p*CNT_W+:CNT_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) perf_cnt[p*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+        else perf_cnt[p*CNT_W+:CNT_W] <= base + perf_inc[p*CNT_W+:CNT_W];
+      end
+    end
+  endgenerate
+
+  // Read decode
+  reg     [     31:0] rdata;
+  reg                 mapped;
+  reg     [CNT_W-1:0] perf_pick;
+
+  integer             r;
+  always @* begin
+    perf_pick = {CNT_W{1'b0}};
+    for (r = 0; r < VH_PERF_N; r = r + 1)
+    perf_pick = perf_pick | (perf_cnt[r*CNT_W+:CNT_W] & {CNT_W{perf_sel == r[3:0]}});
+  end
+
+  always @* begin
+    rdata  = 32'd0;
+    mapped = 1'b1;
+    case (apb_paddr)
+      VH_REG_ID: rdata = VH_ID_VALUE;
+      VH_REG_STRAP: begin
+        rdata[6:0] = strap_node_id;
+        rdata[STRAP_SLICE_LSB+:5] = strap_slice_idx;
+      end
+      VH_REG_STATUS: rdata[0] = dir_init_done;
+      VH_REG_TRK_TIMEOUT: rdata = trk_timeout_reg;
+      VH_REG_PF_THRESH: rdata = pf_thresh_reg;
+      VH_REG_QOS_SHARE: rdata = qos_share_reg;
+      VH_REG_GRANT_RECLAIM: rdata = grant_reclaim_reg;
+      VH_REG_QOS_AGING: rdata = qos_aging_reg;
+      VH_REG_SCRUB_CTRL: rdata = scrub_ctrl_reg;
+      VH_REG_BI_TIMEOUT: rdata = bi_timeout_reg;
+      default: begin
+        mapped = hit_perf;
+        if (hit_perf) rdata = perf_pick;
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_ack <= 1'b0;
+      ack_ras <= 1'b0;
+      ack_err <= 1'b0;
+    end else begin
+      apb_ack <= access;
+      if (access) begin
+        ack_ras <= in_ras;
+        ack_err <= !in_ras && !mapped;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (access) ack_rdata <= (apb_pwrite || !mapped) ? 32'd0 : rdata;
+  end
+
+endmodule
