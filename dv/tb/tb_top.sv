@@ -1,0 +1,180 @@
+// Top level: clock, slice, reference monitor and the test program
+module tb_top;
+  import vh_tb_pkg::*;
+
+  localparam int SET_W = 10;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  vh_tb_if tif (.clk(clk));
+
+  vh_home #(
+      .SET_W(SET_W)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(tif.rst_n),
+      .strap_node_id(tif.strap_node_id),
+      .strap_slice_idx(tif.strap_slice_idx),
+      .req_in_valid(tif.req_in_valid),
+      .req_in_flit(tif.req_in_flit),
+      .snp_in_valid(tif.snp_in_valid),
+      .snp_in_flit(tif.snp_in_flit),
+      .rsp_in_valid(tif.rsp_in_valid),
+      .rsp_in_flit(tif.rsp_in_flit),
+      .dat_in_valid(tif.dat_in_valid),
+      .dat_in_flit(tif.dat_in_flit),
+      .snp_out_crd(tif.snp_out_crd),
+      .rsp_out_crd(tif.rsp_out_crd),
+      .dat_out_crd(tif.dat_out_crd),
+      .axi_awready(tif.axi_awready),
+      .axi_wready(tif.axi_wready),
+      .axi_bid(tif.axi_bid),
+      .axi_bresp(tif.axi_bresp),
+      .axi_bvalid(tif.axi_bvalid),
+      .axi_arready(tif.axi_arready),
+      .axi_rid(tif.axi_rid),
+      .axi_rdata(tif.axi_rdata),
+      .axi_rresp(tif.axi_rresp),
+      .axi_rlast(tif.axi_rlast),
+      .axi_ruser(tif.axi_ruser),
+      .axi_rvalid(tif.axi_rvalid),
+      .apb_psel(tif.apb_psel),
+      .apb_penable(tif.apb_penable),
+      .apb_pwrite(tif.apb_pwrite),
+      .apb_paddr(tif.apb_paddr),
+      .apb_pwdata(tif.apb_pwdata),
+      .apb_pstrb(tif.apb_pstrb),
+      .apb_pprot(tif.apb_pprot),
+      .req_in_crd(tif.req_in_crd),
+      .snp_in_crd(tif.snp_in_crd),
+      .rsp_in_crd(tif.rsp_in_crd),
+      .dat_in_crd(tif.dat_in_crd),
+      .snp_out_valid(tif.snp_out_valid),
+      .snp_out_flit(tif.snp_out_flit),
+      .rsp_out_valid(tif.rsp_out_valid),
+      .rsp_out_flit(tif.rsp_out_flit),
+      .dat_out_valid(tif.dat_out_valid),
+      .dat_out_flit(tif.dat_out_flit),
+      .axi_awid(tif.axi_awid),
+      .axi_awaddr(tif.axi_awaddr),
+      .axi_awlen(tif.axi_awlen),
+      .axi_awsize(tif.axi_awsize),
+      .axi_awburst(tif.axi_awburst),
+      .axi_awvalid(tif.axi_awvalid),
+      .axi_wdata(tif.axi_wdata),
+      .axi_wstrb(tif.axi_wstrb),
+      .axi_wlast(tif.axi_wlast),
+      .axi_wuser(tif.axi_wuser),
+      .axi_wvalid(tif.axi_wvalid),
+      .axi_bready(tif.axi_bready),
+      .axi_arid(tif.axi_arid),
+      .axi_araddr(tif.axi_araddr),
+      .axi_arlen(tif.axi_arlen),
+      .axi_arsize(tif.axi_arsize),
+      .axi_arburst(tif.axi_arburst),
+      .axi_arvalid(tif.axi_arvalid),
+      .axi_rready(tif.axi_rready),
+      .apb_prdata(tif.apb_prdata),
+      .apb_pready(tif.apb_pready),
+      .apb_pslverr(tif.apb_pslverr),
+      .irq(tif.irq)
+  );
+
+  vh_ref_mon u_ref (
+      .clk(clk),
+      .rst_n(tif.rst_n),
+      .strap_node_id(tif.strap_node_id),
+      .strap_slice_idx(tif.strap_slice_idx),
+      .req_in_valid(tif.req_in_valid),
+      .req_in_flit(tif.req_in_flit),
+      .snp_in_valid(tif.snp_in_valid),
+      .snp_in_flit(tif.snp_in_flit),
+      .rsp_in_valid(tif.rsp_in_valid),
+      .rsp_in_flit(tif.rsp_in_flit),
+      .dat_in_valid(tif.dat_in_valid),
+      .dat_in_flit(tif.dat_in_flit),
+      .snp_out_crd(tif.snp_out_crd),
+      .rsp_out_crd(tif.rsp_out_crd),
+      .dat_out_crd(tif.dat_out_crd),
+      .axi_awready(tif.axi_awready),
+      .axi_wready(tif.axi_wready),
+      .axi_bid(tif.axi_bid),
+      .axi_bresp(tif.axi_bresp),
+      .axi_bvalid(tif.axi_bvalid),
+      .axi_arready(tif.axi_arready),
+      .axi_rid(tif.axi_rid),
+      .axi_rdata(tif.axi_rdata),
+      .axi_rresp(tif.axi_rresp),
+      .axi_rlast(tif.axi_rlast),
+      .axi_ruser(tif.axi_ruser),
+      .axi_rvalid(tif.axi_rvalid),
+      .apb_psel(tif.apb_psel),
+      .apb_penable(tif.apb_penable),
+      .apb_pwrite(tif.apb_pwrite),
+      .apb_paddr(tif.apb_paddr),
+      .apb_pwdata(tif.apb_pwdata),
+      .apb_pstrb(tif.apb_pstrb),
+      .apb_pprot(tif.apb_pprot),
+      .req_in_crd(tif.req_in_crd),
+      .snp_in_crd(tif.snp_in_crd),
+      .rsp_in_crd(tif.rsp_in_crd),
+      .dat_in_crd(tif.dat_in_crd),
+      .snp_out_valid(tif.snp_out_valid),
+      .snp_out_flit(tif.snp_out_flit),
+      .rsp_out_valid(tif.rsp_out_valid),
+      .rsp_out_flit(tif.rsp_out_flit),
+      .dat_out_valid(tif.dat_out_valid),
+      .dat_out_flit(tif.dat_out_flit),
+      .axi_awid(tif.axi_awid),
+      .axi_awaddr(tif.axi_awaddr),
+      .axi_awlen(tif.axi_awlen),
+      .axi_awsize(tif.axi_awsize),
+      .axi_awburst(tif.axi_awburst),
+      .axi_awvalid(tif.axi_awvalid),
+      .axi_wdata(tif.axi_wdata),
+      .axi_wstrb(tif.axi_wstrb),
+      .axi_wlast(tif.axi_wlast),
+      .axi_wuser(tif.axi_wuser),
+      .axi_wvalid(tif.axi_wvalid),
+      .axi_bready(tif.axi_bready),
+      .axi_arid(tif.axi_arid),
+      .axi_araddr(tif.axi_araddr),
+      .axi_arlen(tif.axi_arlen),
+      .axi_arsize(tif.axi_arsize),
+      .axi_arburst(tif.axi_arburst),
+      .axi_arvalid(tif.axi_arvalid),
+      .axi_rready(tif.axi_rready),
+      .apb_prdata(tif.apb_prdata),
+      .apb_pready(tif.apb_pready),
+      .apb_pslverr(tif.apb_pslverr),
+      .irq(tif.irq),
+      .ref_errors(tif.ref_errors),
+      .ref_checked(tif.ref_checked)
+  );
+
+  vh_tb_env   env;
+  vh_tb_tests tests;
+
+  initial begin
+    string name;
+    int seed;
+    if (!$value$plusargs("test=%s", name)) name = "rs_miss";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    env = new(tif, 64'(seed), name);
+
+    // Give the asynchronous reset a falling edge even when every flop starts random
+    tif.rst_n = 1'b1;
+    #1 tif.rst_n = 1'b0;
+    tif.strap_node_id   = env.home_id;
+    tif.strap_slice_idx = env.slice;
+    env.mesh.drive_idle();
+    env.mem.drive_idle();
+    env.apb.drive(0, 0);
+    tests = new(env);
+    fork
+      env.run();
+    join_none
+    tests.run(name);
+  end
+endmodule

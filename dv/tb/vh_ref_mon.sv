@@ -1,0 +1,1301 @@
+// Transaction-level reference monitor of one home slice, watching its ports only
+// The monitor takes every slice port with the slice's own names, and decodes whole
+// flits, so some ports and fields are left unread on purpose.
+/* verilator lint_off UNUSEDSIGNAL */
+module vh_ref_mon (
+    input logic clk,
+    input logic rst_n,
+    input logic [6:0] strap_node_id,
+    input logic [4:0] strap_slice_idx,
+
+    input logic         req_in_valid,
+    input logic [ 80:0] req_in_flit,
+    input logic         req_in_crd,
+    input logic         snp_in_valid,
+    input logic [ 83:0] snp_in_flit,
+    input logic         snp_in_crd,
+    input logic         rsp_in_valid,
+    input logic [ 45:0] rsp_in_flit,
+    input logic         rsp_in_crd,
+    input logic         dat_in_valid,
+    input logic [333:0] dat_in_flit,
+    input logic         dat_in_crd,
+
+    input logic         snp_out_valid,
+    input logic [ 83:0] snp_out_flit,
+    input logic         snp_out_crd,
+    input logic         rsp_out_valid,
+    input logic [ 45:0] rsp_out_flit,
+    input logic         rsp_out_crd,
+    input logic         dat_out_valid,
+    input logic [333:0] dat_out_flit,
+    input logic         dat_out_crd,
+
+    input logic [  5:0] axi_awid,
+    input logic [ 47:0] axi_awaddr,
+    input logic [  7:0] axi_awlen,
+    input logic [  2:0] axi_awsize,
+    input logic [  1:0] axi_awburst,
+    input logic         axi_awvalid,
+    input logic         axi_awready,
+    input logic [255:0] axi_wdata,
+    input logic [ 31:0] axi_wstrb,
+    input logic         axi_wlast,
+    input logic [  3:0] axi_wuser,
+    input logic         axi_wvalid,
+    input logic         axi_wready,
+    input logic [  5:0] axi_bid,
+    input logic [  1:0] axi_bresp,
+    input logic         axi_bvalid,
+    input logic         axi_bready,
+    input logic [  5:0] axi_arid,
+    input logic [ 47:0] axi_araddr,
+    input logic [  7:0] axi_arlen,
+    input logic [  2:0] axi_arsize,
+    input logic [  1:0] axi_arburst,
+    input logic         axi_arvalid,
+    input logic         axi_arready,
+    input logic [  5:0] axi_rid,
+    input logic [255:0] axi_rdata,
+    input logic [  1:0] axi_rresp,
+    input logic         axi_rlast,
+    input logic [  3:0] axi_ruser,
+    input logic         axi_rvalid,
+    input logic         axi_rready,
+
+    input logic        apb_psel,
+    input logic        apb_penable,
+    input logic        apb_pwrite,
+    input logic [11:0] apb_paddr,
+    input logic [31:0] apb_pwdata,
+    input logic [ 3:0] apb_pstrb,
+    input logic [ 2:0] apb_pprot,
+    input logic [31:0] apb_prdata,
+    input logic        apb_pready,
+    input logic        apb_pslverr,
+    input logic        irq,
+
+    output logic [31:0] ref_errors,
+    output logic [31:0] ref_checked
+);
+
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  `include "vh_func.vh"
+
+  typedef logic [VH_LINE_W-1:0] line_t;
+
+  // Request kinds as the directory sees them
+  typedef enum {
+    K_READ,
+    K_READ_UNIQUE,
+    K_UPGRADE,
+    K_WRITEBACK,
+    K_EVICT,
+    K_CLEAN_SHARED,
+    K_MAKE_INVALID,
+    K_READ_NOSNP,
+    K_WRITE_NOSNP,
+    K_EXCL_STORE,
+    K_ATOMIC,
+    K_MALFORMED
+  } kind_e;
+
+  typedef struct {
+    int unsigned serial;
+    logic [6:0] src;
+    logic [7:0] txnid;
+    logic [4:0] opc;
+    logic [1:0] qos;
+    logic [2:0] size;
+    logic [47:0] addr;
+    line_t line;
+    kind_e kind;
+    bit retried;
+    bit overtaken;
+    bit responded;
+    bit [1:0] data_beats;
+    bit [1:0] data_needed;
+    bit need_ack;
+    bit acked;
+    bit need_wrdata;
+    bit [1:0] wr_beats;
+    bit [1:0] wr_needed;
+    logic [8:0] htid;
+    bit htid_valid;
+    logic [2:0] granted;
+    logic [511:0] wr_data;
+    logic [63:0] wr_be;
+    logic [7:0] wr_psn;
+    logic [511:0] rsp_data;
+    logic [7:0] rsp_psn;
+    logic [3:0] fwd_opc;
+  } req_t;
+
+  // Directory view of one line, a superset of what the slice may list
+  typedef struct {
+    logic [31:0] listed;
+    logic [31:0] kept;
+    int owner;
+    bit value_known;
+    logic [511:0] value;
+    logic [7:0] psn;
+    bit active;
+    logic [8:0] active_htid;
+    int unsigned active_serial;
+  } line_rec_t;
+
+  typedef struct {
+    logic [8:0] htid;
+    logic [6:0] tgt;
+    logic [3:0] opc;
+    line_t line;
+    logic [6:0] fwd_node;
+    logic [7:0] fwd_txnid;
+    bit answered;
+    bit data_due;
+    bit [1:0] data_beats;
+    logic [511:0] data;
+    logic [7:0] psn;
+    bit pdirty;
+  } snoop_t;
+
+  typedef struct {
+    logic [5:0] id;
+    line_t line;
+    bit data_done;
+    bit [1:0] beats;
+    logic [511:0] data;
+    logic [7:0] psn;
+  } axi_wr_t;
+
+  typedef logic [511:0] value_q_t[$];
+
+  req_t reqs[$];
+  line_rec_t lines[line_t];
+  value_q_t history[line_t];
+  req_t deferred[line_t];
+  logic [63:0] atomic_expect[int unsigned];
+  bit atomic_poison[int unsigned];
+  int unsigned error_count;
+  int unsigned check_count;
+  snoop_t snoops[$];
+  axi_wr_t writes[$];
+  line_t read_line[int];
+  int unsigned pending_grants[int];
+  int unsigned live_grants[int];
+  int unsigned wbpend_count[int];
+  int unsigned serial_next;
+  int unsigned crd_in[4];
+  int unsigned crd_out[3];
+
+  // Reporting
+
+  assign ref_errors  = error_count;
+  assign ref_checked = check_count;
+
+  // +ref_trace prints every message the monitor takes
+  bit trace;
+  initial trace = $test$plusargs("ref_trace");
+
+  function automatic void note(string what);
+    if (trace) $display("%t vh_ref_mon: %s", $time, what);
+  endfunction
+
+  function automatic void fail(string what);
+    error_count++;
+    $error("vh_ref_mon: %s", what);
+  endfunction
+
+  function automatic void pass();
+    check_count++;
+  endfunction
+
+  function automatic void expect_eq(bit ok, string what);
+    if (ok) pass();
+    else fail(what);
+  endfunction
+
+  // Field helpers
+
+  function automatic bit is_core(logic [6:0] node);
+    return node < VH_CORE_N;
+  endfunction
+
+  function automatic bit is_io(logic [6:0] node);
+    return node >= VH_IO_BASE && node < VH_RQ_N;
+  endfunction
+
+  function automatic line_rec_t new_line();
+    line_rec_t rec;
+    rec.listed = '0;
+    rec.kept = '0;
+    rec.owner = -1;
+    rec.value_known = 0;
+    rec.value = '0;
+    rec.psn = '0;
+    rec.active = 0;
+    rec.active_htid = '0;
+    rec.active_serial = 0;
+    return rec;
+  endfunction
+
+  function automatic void touch(line_t line);
+    if (!lines.exists(line)) lines[line] = new_line();
+  endfunction
+
+  function automatic void set_value(line_t line, logic [511:0] value, logic [7:0] psn);
+    touch(line);
+    history[line].push_back(value);
+    if (history[line].size() > 6) void'(history[line].pop_front());
+    lines[line].value = value;
+    lines[line].psn = psn;
+    lines[line].value_known = 1;
+  endfunction
+
+  function automatic bit line_request(logic [4:0] opc);
+    return opc inside {VH_REQ_RD_SHARED, VH_REQ_RD_UNIQUE, VH_REQ_UPGRADE, VH_REQ_WB_DIRTY,
+                       VH_REQ_WB_CLEAN, VH_REQ_EVICT, VH_REQ_CLEAN_SHARED,
+                       VH_REQ_MAKE_INVALID, VH_REQ_EXCL_LOAD, VH_REQ_EXCL_STORE,
+                       VH_REQ_PREFETCH, VH_REQ_WR_NOSNP_FULL};
+  endfunction
+
+  function automatic bit is_atomic(logic [4:0] opc);
+    return opc >= VH_REQ_ATOM_ADD && opc <= VH_REQ_ATOM_UMAX;
+  endfunction
+
+  function automatic bit known_opcode(logic [4:0] opc);
+    return opc <= VH_REQ_PREFETCH || is_atomic(opc);
+  endfunction
+
+  function automatic bit io_allowed(logic [4:0] opc);
+    return opc inside {VH_REQ_RD_NOSNP, VH_REQ_WR_NOSNP_FULL, VH_REQ_WR_NOSNP_PTL,
+                       VH_REQ_CLEAN_SHARED, VH_REQ_MAKE_INVALID} || is_atomic(opc);
+  endfunction
+
+  function automatic bit core_allowed(logic [4:0] opc);
+    return !(opc inside {VH_REQ_RD_NOSNP, VH_REQ_WR_NOSNP_FULL, VH_REQ_WR_NOSNP_PTL});
+  endfunction
+
+  function automatic bit size_ok(logic [4:0] opc, logic [2:0] size, logic [47:0] addr);
+    logic [47:0] mask;
+    mask = (48'd1 << size) - 48'd1;
+    if (line_request(opc)) return size == VH_SIZE_LINE && addr[5:0] == 6'd0;
+    if (opc == VH_REQ_RD_NOSNP || opc == VH_REQ_WR_NOSNP_PTL)
+      return size <= VH_SIZE_LINE && (addr & mask) == 48'd0;
+    if (is_atomic(opc)) return (size == 3'd2 || size == 3'd3) && (addr & mask) == 48'd0;
+    return 1;
+  endfunction
+
+  function automatic bit in_slice(logic [47:0] addr);
+    return (addr[10:6] ^ vh_fold_sla(addr[47:11])) == strap_slice_idx;
+  endfunction
+
+  function automatic kind_e kind_of(logic [4:0] opc);
+    case (opc)
+      VH_REQ_RD_SHARED, VH_REQ_EXCL_LOAD, VH_REQ_PREFETCH: return K_READ;
+      VH_REQ_RD_UNIQUE: return K_READ_UNIQUE;
+      VH_REQ_UPGRADE: return K_UPGRADE;
+      VH_REQ_WB_DIRTY, VH_REQ_WB_CLEAN: return K_WRITEBACK;
+      VH_REQ_EVICT: return K_EVICT;
+      VH_REQ_CLEAN_SHARED: return K_CLEAN_SHARED;
+      VH_REQ_MAKE_INVALID: return K_MAKE_INVALID;
+      VH_REQ_RD_NOSNP: return K_READ_NOSNP;
+      VH_REQ_WR_NOSNP_FULL, VH_REQ_WR_NOSNP_PTL: return K_WRITE_NOSNP;
+      VH_REQ_EXCL_STORE: return K_EXCL_STORE;
+      default: return K_ATOMIC;
+    endcase
+  endfunction
+
+  function automatic int find_req(logic [6:0] src, logic [7:0] txnid);
+    foreach (reqs[i]) if (reqs[i].src == src && reqs[i].txnid == txnid) return i;
+    return -1;
+  endfunction
+
+  function automatic int find_req_htid(logic [6:0] src, logic [8:0] htid);
+    foreach (reqs[i])
+    if (reqs[i].src == src && reqs[i].htid_valid && reqs[i].htid == htid) return i;
+    return -1;
+  endfunction
+
+  function automatic int find_snoop(logic [6:0] tgt, logic [8:0] htid);
+    foreach (snoops[i]) if (snoops[i].tgt == tgt && snoops[i].htid == htid) return i;
+    return -1;
+  endfunction
+
+  // Atomic ALU on one operand width
+  function automatic logic [63:0] atomic_result(logic [4:0] opc, logic [2:0] size, logic [63:0] old,
+                                                logic [63:0] operand, logic [63:0] compare);
+    logic [63:0] mask;
+    logic [63:0] a;
+    logic [63:0] b;
+    logic signed [63:0] sa;
+    logic signed [63:0] sb;
+    mask = (size == 3'd3) ? '1 : 64'h0000_0000_ffff_ffff;
+    a = old & mask;
+    b = operand & mask;
+    sa = (size == 3'd3) ? a : {{32{a[31]}}, a[31:0]};
+    sb = (size == 3'd3) ? b : {{32{b[31]}}, b[31:0]};
+    case (opc)
+      VH_REQ_ATOM_ADD: return (a + b) & mask;
+      VH_REQ_ATOM_SWAP: return b;
+      VH_REQ_ATOM_CAS: return (a == (compare & mask)) ? b : a;
+      VH_REQ_ATOM_SMIN: return (sa < sb) ? a : b;
+      VH_REQ_ATOM_SMAX: return (sa > sb) ? a : b;
+      VH_REQ_ATOM_UMIN: return (a < b) ? a : b;
+      default: return (a > b) ? a : b;
+    endcase
+  endfunction
+
+  // Completion order: an accepted request must not be overtaken on its line
+
+  function automatic void first_response(int idx);
+    line_t line;
+    line = reqs[idx].line;
+    if (reqs[idx].responded) return;
+    reqs[idx].responded = 1;
+    if (reqs[idx].overtaken)
+      fail($sformatf(
+           "request src %0d txnid %0d was overtaken by a later one on line %h",
+           reqs[idx].src,
+           reqs[idx].txnid,
+           line
+           ));
+    else pass();
+    foreach (reqs[i])
+    if (i != idx && reqs[i].line == line && reqs[i].kind != K_MALFORMED
+          && reqs[i].serial < reqs[idx].serial && !reqs[i].retried && !reqs[i].responded)
+      reqs[i].overtaken = 1;
+  endfunction
+
+  function automatic void start_on_line(int idx, logic [8:0] htid);
+    line_t line;
+    line = reqs[idx].line;
+    touch(line);
+    // A snoop seen first leaves the transaction unnamed until its completion shows the HTID
+    if (lines[line].active && lines[line].active_serial != reqs[idx].serial
+        && !(lines[line].active_serial == 0 && lines[line].active_htid == htid))
+      fail($sformatf(
+           "line %h served for src %0d before the previous request finished", line, reqs[idx].src));
+    else pass();
+    lines[line].active = 1;
+    lines[line].active_htid = htid;
+    lines[line].active_serial = reqs[idx].serial;
+  endfunction
+
+  function automatic void retire_if_done(int idx);
+    line_t line;
+    if (!reqs[idx].responded) return;
+    if (reqs[idx].data_beats != reqs[idx].data_needed) return;
+    if (reqs[idx].need_ack && !reqs[idx].acked) return;
+    if (reqs[idx].need_wrdata && reqs[idx].wr_beats != reqs[idx].wr_needed) return;
+    line = reqs[idx].line;
+    if (lines.exists(line) && lines[line].active_serial == reqs[idx].serial) begin
+      lines[line].active = 0;
+      lines[line].kept   = '0;
+    end
+    reqs.delete(idx);
+  endfunction
+
+  // Requests arriving
+
+  function automatic void take_request(logic [80:0] flit);
+    req_t req;
+    int   key;
+    req.serial = serial_next;
+    serial_next++;
+    req.opc = flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
+    req.src = flit[VH_REQ_SRC_LSB+:VH_NODE_W];
+    req.txnid = flit[VH_REQ_TXN_LSB+:VH_TXN_W];
+    req.qos = flit[VH_REQ_QOS_LSB+:VH_QOS_W];
+    req.size = flit[VH_REQ_SIZE_LSB+:VH_REQ_SIZE_W];
+    req.addr = flit[VH_REQ_ADDR_LSB+:VH_PA_W];
+    req.line = req.addr[47:6];
+    req.retried = 0;
+    req.overtaken = 0;
+    req.responded = 0;
+    req.data_beats = 0;
+    req.data_needed = 0;
+    req.need_ack = 0;
+    req.acked = 0;
+    req.need_wrdata = 0;
+    req.wr_beats = 0;
+    req.wr_needed = 0;
+    req.htid = '0;
+    req.htid_valid = 0;
+    req.granted = VH_ST_I;
+    req.wr_data = '0;
+    req.wr_be = '0;
+    req.wr_psn = '0;
+    req.rsp_data = '0;
+    req.rsp_psn = '0;
+    req.fwd_opc = '0;
+
+    note($sformatf(
+         "REQ opc %0h src %0d txnid %0d addr %h credited %0d",
+         req.opc,
+         req.src,
+         req.txnid,
+         req.addr,
+         flit[VH_REQ_CRD_BIT]
+         ));
+
+    // A source outside the requesters is dropped with no answer
+    if (req.src >= VH_RQ_N) return;
+
+    if (!known_opcode(
+            req.opc
+        ) || !size_ok(
+            req.opc, req.size, req.addr
+        ) || !in_slice(
+            req.addr
+        ) || (is_core(
+            req.src
+        ) && !core_allowed(
+            req.opc
+        )) || (is_io(
+            req.src
+        ) && !io_allowed(
+            req.opc
+        ))) begin
+      req.kind = K_MALFORMED;
+    end else begin
+      req.kind = kind_of(req.opc);
+    end
+
+    // Using a grant is legal even when none is live; the slice then treats it as new
+    if (flit[VH_REQ_CRD_BIT] && req.kind != K_MALFORMED) begin
+      key = int'(req.src) * 4 + int'(req.qos);
+      if (live_grants.exists(key) && live_grants[key] > 0) live_grants[key]--;
+    end
+
+    if (find_req(req.src, req.txnid) >= 0)
+      fail($sformatf("txnid %0d of node %0d reused while outstanding", req.txnid, req.src));
+    reqs.push_back(req);
+  endfunction
+
+  // Responses leaving on RSP
+
+  function automatic void take_rsp_out(logic [45:0] flit);
+    logic [3:0] opc;
+    logic [6:0] tgt;
+    logic [7:0] txnid;
+    logic [8:0] htid;
+    logic [2:0] resp;
+    logic [1:0] err;
+    logic [1:0] qos;
+    int idx;
+    int key;
+    opc   = flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
+    tgt   = flit[VH_RSP_TGT_LSB+:VH_NODE_W];
+    txnid = flit[VH_RSP_TXN_LSB+:VH_TXN_W];
+    htid  = flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+    resp  = flit[VH_RSP_RESP_LSB+:3];
+    err   = flit[VH_RSP_ERR_LSB+:2];
+    qos   = flit[VH_RSP_QOS_LSB+:VH_QOS_W];
+    note($sformatf(
+         "RSP out opc %0d tgt %0d txnid %0d htid %h resp %0d err %0d",
+         opc,
+         tgt,
+         txnid,
+         htid,
+         resp,
+         err
+         ));
+    expect_eq(flit[VH_RSP_SRC_LSB+:VH_NODE_W] == strap_node_id, "RSP src is not this slice");
+
+    if (opc == VH_RSP_PCRD_GRANT) begin
+      key = int'(tgt) * 4 + int'(qos);
+      if (!pending_grants.exists(key) || pending_grants[key] == 0)
+        fail($sformatf("PCrdGrant to node %0d class %0d with no retried request", tgt, qos));
+      else begin
+        pending_grants[key]--;
+        live_grants[key] = live_grants.exists(key) ? live_grants[key] + 1 : 1;
+        pass();
+      end
+      return;
+    end
+
+    idx = find_req(tgt, txnid);
+    if (idx < 0) begin
+      fail($sformatf("RSP opcode %0d to node %0d txnid %0d matches no request", opc, tgt, txnid));
+      return;
+    end
+
+    if (opc == VH_RSP_RETRY_ACK || opc == VH_RSP_DECLINED) begin
+      if (reqs[idx].kind == K_MALFORMED || reqs[idx].responded)
+        fail($sformatf(
+             "%s to a request that may not get one",
+             opc == VH_RSP_RETRY_ACK ? "RetryAck" : "Declined"
+             ));
+      else if (opc == VH_RSP_DECLINED && reqs[idx].opc != VH_REQ_PREFETCH)
+        fail("Declined to a request other than PrefetchRead");
+      else if (opc == VH_RSP_RETRY_ACK && qos != reqs[idx].qos)
+        fail("RetryAck carries a class other than the request's");
+      else begin
+        pass();
+        if (opc == VH_RSP_RETRY_ACK) begin
+          key = int'(tgt) * 4 + int'(qos);
+          pending_grants[key] = pending_grants.exists(key) ? pending_grants[key] + 1 : 1;
+        end
+      end
+      // The request was not accepted, so it no longer counts for line order
+      reqs[idx].retried = 1;
+      reqs.delete(idx);
+      return;
+    end
+
+    // Error completion of a malformed request
+    if (reqs[idx].kind == K_MALFORMED) begin
+      expect_eq(
+          opc == VH_RSP_COMP && err == VH_ERR_DERR && resp == VH_ST_I && htid == 9'd0
+                && !(reqs[idx].opc inside {VH_REQ_RD_SHARED, VH_REQ_RD_UNIQUE,
+                     VH_REQ_RD_NOSNP, VH_REQ_EXCL_LOAD, VH_REQ_PREFETCH}
+                     && known_opcode(
+          reqs[idx].opc)) && !is_atomic(reqs[idx].opc),
+          "malformed request answered other than by the specification's Comp DERR");
+      reqs.delete(idx);
+      return;
+    end
+
+    expect_eq(!htid[VH_HTID_BI_BIT], "completion carries a back-invalidation HTID");
+    case (reqs[idx].kind)
+      K_UPGRADE, K_EXCL_STORE: begin
+        if (opc != VH_RSP_COMP) fail("Upgrade or ExclStore answered with the wrong RSP opcode");
+        else if (reqs[idx].kind == K_EXCL_STORE && err == VH_ERR_EXFAIL) pass();
+        else if (!(resp inside {VH_ST_UC, VH_ST_UD}))
+          fail($sformatf("Upgrade Comp grants state %0d", resp));
+        else if (reqs[idx].kind == K_EXCL_STORE && err != VH_ERR_EXOK)
+          fail("successful ExclStore Comp without EXOK");
+        else if (reqs[idx].kind == K_UPGRADE && err != VH_ERR_OK)
+          fail("Upgrade Comp with an error");
+        else begin
+          pass();
+          grant_unique(idx);
+        end
+        reqs[idx].need_ack = 1;
+      end
+      K_WRITEBACK, K_WRITE_NOSNP: begin
+        expect_eq(opc == VH_RSP_COMP_DBID && err == VH_ERR_OK,
+                  "writeback answered other than by CompDBIDResp");
+        reqs[idx].need_wrdata = 1;
+        reqs[idx].wr_needed   = 2;
+        if (reqs[idx].kind == K_WRITEBACK) drop_listing(reqs[idx].line, reqs[idx].src);
+      end
+      K_ATOMIC: begin
+        expect_eq(opc == VH_RSP_DBID, "atomic answered other than by DBIDResp");
+        reqs[idx].need_wrdata = 1;
+        reqs[idx].wr_needed   = 1;
+        reqs[idx].data_needed = 1;
+      end
+      K_EVICT, K_CLEAN_SHARED, K_MAKE_INVALID: begin
+        expect_eq(opc == VH_RSP_COMP && err == VH_ERR_OK, "Comp expected");
+        if (reqs[idx].kind == K_EVICT) begin
+          // An Evict leaves a clean copy behind, so the last value is still current
+          touch(reqs[idx].line);
+          if (lines[reqs[idx].line].owner == int'(reqs[idx].src) && history.exists(
+                  reqs[idx].line
+              ) && history[reqs[idx].line].size() != 0)
+            lines[reqs[idx].line].value_known = 1;
+          drop_listing(reqs[idx].line, reqs[idx].src);
+        end
+        if (reqs[idx].kind == K_MAKE_INVALID) begin
+          touch(reqs[idx].line);
+          expect_eq(lines[reqs[idx].line].listed == '0,
+                    "MakeInvalid completed while a core may hold the line");
+          lines[reqs[idx].line].value_known = 0;
+        end
+      end
+      default: fail($sformatf("RSP opcode %0d to a request that expects data", opc));
+    endcase
+
+    reqs[idx].htid = htid;
+    reqs[idx].htid_valid = 1;
+    start_on_line(idx, htid);
+    first_response(idx);
+    retire_if_done(idx);
+  endfunction
+
+  function automatic void drop_listing(line_t line, logic [6:0] node);
+    touch(line);
+    if (node < VH_CORE_N) lines[line].listed[node[4:0]] = 1'b0;
+    if (lines[line].owner == int'(node)) lines[line].owner = -1;
+  endfunction
+
+  // Unique grant: every other copy must already have been removed
+  function automatic void grant_unique(int idx);
+    line_t line;
+    logic [31:0] others;
+    line = reqs[idx].line;
+    touch(line);
+    others = lines[line].listed & ~lines[line].kept;
+    if (reqs[idx].src < VH_CORE_N) others[reqs[idx].src[4:0]] = 1'b0;
+    if (others != '0)
+      fail($sformatf("unique grant on line %h while cores %h may still hold it", line, others));
+    else pass();
+    lines[line].listed = lines[line].kept;
+    if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
+    lines[line].owner = int'(reqs[idx].src);
+  endfunction
+
+  // Data leaving on DAT
+
+  function automatic void take_dat_out(logic [333:0] flit);
+    logic [6:0] tgt;
+    logic [7:0] txnid;
+    logic [8:0] htid;
+    logic [2:0] resp;
+    logic [1:0] err;
+    bit beat;
+    logic [3:0] psn;
+    logic [255:0] data;
+    int idx;
+    tgt   = flit[VH_DAT_TGT_LSB+:VH_NODE_W];
+    txnid = flit[VH_DAT_TXN_LSB+:VH_TXN_W];
+    htid  = flit[VH_DAT_HTID_LSB+:VH_HTID_W];
+    resp  = flit[VH_DAT_RESP_LSB+:3];
+    err   = flit[VH_DAT_ERR_LSB+:2];
+    beat  = flit[VH_DAT_BEAT_BIT];
+    psn   = flit[VH_DAT_PSN_LSB+:VH_PSN_W];
+    data  = flit[VH_DAT_DATA_LSB+:VH_BEAT_W];
+    note($sformatf(
+         "DAT out tgt %0d txnid %0d htid %h resp %0d err %0d beat %0d psn %h",
+         tgt,
+         txnid,
+         htid,
+         resp,
+         err,
+         beat,
+         psn
+         ));
+    expect_eq(flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W] == VH_DAT_COMP_DATA,
+              "DAT leaving the slice is not CompData");
+    expect_eq(flit[VH_DAT_SRC_LSB+:VH_NODE_W] == strap_node_id, "DAT src is not this slice");
+
+    idx = find_req(tgt, txnid);
+    if (idx < 0) begin
+      fail($sformatf("CompData to node %0d txnid %0d matches no request", tgt, txnid));
+      return;
+    end
+
+    if (reqs[idx].kind == K_MALFORMED) begin
+      expect_eq(
+          resp == VH_ST_I && err == VH_ERR_DERR && psn == 4'hf && data == '0
+                && htid == 9'd0 && known_opcode(
+          reqs[idx].opc
+          ) && (reqs[idx].opc inside {VH_REQ_RD_SHARED, VH_REQ_RD_UNIQUE, VH_REQ_RD_NOSNP,
+                                      VH_REQ_EXCL_LOAD, VH_REQ_PREFETCH} || (is_atomic(
+          reqs[idx].opc) && !beat)),
+          "malformed request answered other than by the specification's CompData DERR");
+      reqs[idx].data_needed = is_atomic(reqs[idx].opc) ? 2'd1 : 2'd2;
+      reqs[idx].data_beats++;
+      reqs[idx].responded = 1;
+      if (reqs[idx].data_beats >= reqs[idx].data_needed) reqs.delete(idx);
+      return;
+    end
+
+    expect_eq(!htid[VH_HTID_BI_BIT], "CompData carries a back-invalidation HTID");
+    if (reqs[idx].data_beats != 0 && reqs[idx].htid_valid && reqs[idx].htid != htid)
+      fail("CompData beats of one request carry different HTIDs");
+
+    // Granted state and error field per request
+    case (reqs[idx].kind)
+      K_READ: begin
+        expect_eq(resp inside {VH_ST_SC, VH_ST_UC}, $sformatf("read granted state %0d", resp));
+        expect_eq(err == ((reqs[idx].opc == VH_REQ_EXCL_LOAD) ? VH_ERR_EXOK : VH_ERR_OK),
+                  "read CompData error field");
+        reqs[idx].need_ack = 1;
+        reqs[idx].data_needed = 2;
+      end
+      K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE: begin
+        expect_eq(resp inside {VH_ST_UC, VH_ST_UD}, $sformatf("unique read granted %0d", resp));
+        expect_eq(err == ((reqs[idx].kind == K_EXCL_STORE) ? VH_ERR_EXOK : VH_ERR_OK),
+                  "unique CompData error field");
+        reqs[idx].need_ack = 1;
+        reqs[idx].data_needed = 2;
+      end
+      K_READ_NOSNP: begin
+        expect_eq(resp == VH_ST_I && err == VH_ERR_OK, "ReadNoSnp CompData resp or error");
+        reqs[idx].data_needed = 2;
+      end
+      K_ATOMIC: begin
+        expect_eq(resp == VH_ST_I && !beat, "atomic CompData is not one beat 0 with resp I");
+        reqs[idx].data_needed = 1;
+      end
+      default: begin
+        fail("CompData to a request that expects none");
+        return;
+      end
+    endcase
+
+    if (reqs[idx].data_beats >= reqs[idx].data_needed) begin
+      fail("more CompData beats than the request expects");
+      return;
+    end
+    if (beat) begin
+      reqs[idx].rsp_data[511:256] = data;
+      reqs[idx].rsp_psn[7:4] = psn;
+    end else begin
+      reqs[idx].rsp_data[255:0] = data;
+      reqs[idx].rsp_psn[3:0] = psn;
+    end
+    reqs[idx].data_beats++;
+    reqs[idx].granted = resp;
+
+    if (reqs[idx].data_beats == 1) begin
+      reqs[idx].htid = htid;
+      reqs[idx].htid_valid = 1;
+      if (reqs[idx].kind != K_ATOMIC) begin
+        start_on_line(idx, htid);
+        first_response(idx);
+      end
+    end
+    if (reqs[idx].data_beats == reqs[idx].data_needed) data_complete(idx);
+    retire_if_done(idx);
+  endfunction
+
+  // Check a completed CompData against the line value
+  function automatic void data_complete(int idx);
+    line_t line;
+    logic [511:0] expect_data;
+    logic [7:0] expect_psn;
+    logic [511:0] got;
+    logic [7:0] got_psn;
+    line = reqs[idx].line;
+    touch(line);
+    got = reqs[idx].rsp_data;
+    got_psn = reqs[idx].rsp_psn;
+
+    if (reqs[idx].kind == K_ATOMIC) begin
+      check_atomic(idx);
+      return;
+    end
+
+    if (lines[line].value_known) begin
+      expect_data = lines[line].value;
+      expect_psn  = lines[line].psn;
+      // Poison may be added by an error but never dropped
+      if ((expect_psn & ~got_psn) != '0)
+        fail($sformatf("CompData on line %h dropped poison %h", line, expect_psn));
+      else pass();
+      for (int c = 0; c < 8; c++)
+      if (!got_psn[c] && got[c*64+:64] !== expect_data[c*64+:64])
+        fail($sformatf(
+             "CompData on line %h chunk %0d is %h, expected %h",
+             line,
+             c,
+             got[c*64+:64],
+             expect_data[c*64+:64]
+             ));
+      else pass();
+    end else if (got_psn == '0) begin
+      set_value(line, got, got_psn);
+    end
+
+    if (reqs[idx].kind == K_READ) begin
+      if (reqs[idx].granted == VH_ST_UC) grant_unique(idx);
+      else if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
+    end else if (reqs[idx].kind inside {K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE}) begin
+      grant_unique(idx);
+    end
+
+    // A unique owner may now write without telling the home
+    if (reqs[idx].granted inside {VH_ST_UC, VH_ST_UD}) lines[line].value_known = 0;
+  endfunction
+
+  // Snoops leaving
+
+  function automatic bit snoop_called_for(line_t line, logic [3:0] opc);
+    foreach (reqs[i]) begin
+      if (reqs[i].line != line || reqs[i].kind == K_MALFORMED) continue;
+      case (opc)
+        VH_SNP_UNIQUE:
+        if (reqs[i].kind inside {K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE, K_WRITE_NOSNP, K_ATOMIC})
+          return 1;
+        VH_SNP_MAKE_INVALID:
+        if (reqs[i].kind inside {K_UPGRADE, K_EXCL_STORE, K_MAKE_INVALID}) return 1;
+        VH_SNP_CLEAN_SHARED: if (reqs[i].kind == K_CLEAN_SHARED) return 1;
+        VH_SNP_ONCE: if (reqs[i].kind == K_READ_NOSNP) return 1;
+        default: ;
+      endcase
+    end
+    return 0;
+  endfunction
+
+  function automatic void take_snp_out(logic [83:0] flit);
+    snoop_t snp;
+    line_t line;
+    int idx;
+    bit overtook;
+    snp.opc = flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W];
+    snp.tgt = flit[VH_SNP_TGT_LSB+:VH_NODE_W];
+    snp.htid = flit[VH_SNP_HTID_LSB+:VH_HTID_W];
+    snp.line = flit[VH_SNP_LINE_LSB+:VH_LINE_W];
+    snp.fwd_node = flit[VH_SNP_FWDN_LSB+:VH_NODE_W];
+    snp.fwd_txnid = flit[VH_SNP_FWDT_LSB+:VH_TXN_W];
+    snp.answered = 0;
+    snp.data_due = 0;
+    snp.data_beats = 0;
+    snp.data = '0;
+    snp.psn = '0;
+    snp.pdirty = 0;
+    line = snp.line;
+    touch(line);
+
+    note($sformatf(
+         "SNP out opc %0d tgt %0d htid %h line %h fwd %0d/%0d",
+         snp.opc,
+         snp.tgt,
+         snp.htid,
+         snp.line,
+         snp.fwd_node,
+         snp.fwd_txnid
+         ));
+    expect_eq(flit[VH_SNP_SRC_LSB+:VH_NODE_W] == strap_node_id, "SNP src is not this slice");
+    expect_eq(snp.tgt < VH_CORE_N, $sformatf("snoop to node %0d, which is not a core", snp.tgt));
+    expect_eq(snp.opc >= VH_SNP_SHARED_FWD && snp.opc <= VH_SNP_CLEAN_INVALID, $sformatf(
+              "unknown snoop opcode %0d", snp.opc));
+    expect_eq(snp.htid[VH_HTID_BI_BIT] == (snp.opc == VH_SNP_CLEAN_INVALID),
+              "snoop HTID kind does not match its opcode");
+    if (find_snoop(snp.tgt, snp.htid) >= 0) fail("second snoop with one HTID to one core");
+
+    if (snp.opc == VH_SNP_CLEAN_INVALID) begin
+      // Back-invalidation never meets a live transaction on its line
+      expect_eq(!lines[line].active, $sformatf("back-invalidation of busy line %h", line));
+    end else begin
+      overtook = lines[line].active && lines[line].active_htid != snp.htid;
+      if (overtook) begin
+        fail($sformatf("snoop on line %h overtook the previous transaction's end", line));
+        lines[line].active = 0;
+      end else pass();
+      if (snp.tgt < VH_CORE_N)
+        expect_eq(lines[line].listed[snp.tgt[4:0]], $sformatf(
+                  "snoop to core %0d, which cannot hold line %h", snp.tgt, line));
+      if (snp.opc == VH_SNP_SHARED_FWD || snp.opc == VH_SNP_UNIQUE_FWD) begin
+        idx = find_req(snp.fwd_node, snp.fwd_txnid);
+        if (idx < 0) fail("forwarding snoop names no outstanding request");
+        else begin
+          expect_eq(reqs[idx].line == line, "forwarding snoop for another line than its request");
+          expect_eq(snp.fwd_node != snp.tgt, "forwarding snoop to the requester itself");
+          if (snp.opc == VH_SNP_SHARED_FWD)
+            expect_eq(reqs[idx].kind == K_READ, "SnpSharedFwd for a request that is no read");
+          else
+            expect_eq(reqs[idx].kind inside {K_READ_UNIQUE, K_UPGRADE},
+                      "SnpUniqueFwd for a request other than ReadUnique or Upgrade");
+          reqs[idx].htid = snp.htid;
+          reqs[idx].htid_valid = 1;
+          reqs[idx].fwd_opc = snp.opc;
+          start_on_line(idx, snp.htid);
+          first_response(idx);
+        end
+      end else begin
+        expect_eq(snoop_called_for(line, snp.opc), $sformatf(
+                  "snoop opcode %0d on line %h that no outstanding request calls for", snp.opc, line
+                  ));
+      end
+      if (!lines[line].active && !(snp.opc == VH_SNP_SHARED_FWD || snp.opc == VH_SNP_UNIQUE_FWD)) begin
+        lines[line].active = 1;
+        lines[line].active_htid = snp.htid;
+        lines[line].active_serial = 0;
+      end
+    end
+    snoops.push_back(snp);
+  endfunction
+
+  // Inbound snoop responses and acknowledgements
+
+  function automatic void take_rsp_in(logic [45:0] flit);
+    logic [3:0] opc;
+    logic [6:0] src;
+    logic [8:0] htid;
+    logic [2:0] resp;
+    int idx;
+    int sidx;
+    line_t line;
+    opc  = flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
+    src  = flit[VH_RSP_SRC_LSB+:VH_NODE_W];
+    htid = flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+    resp = flit[VH_RSP_RESP_LSB+:3];
+    note($sformatf(
+         "RSP in opc %0d src %0d htid %h resp %0d flags %b",
+         opc,
+         src,
+         htid,
+         resp,
+         flit[VH_RSP_WBPEND_BIT:VH_RSP_FWD_BIT]
+         ));
+
+    if (opc == VH_RSP_COMP_ACK) begin
+      idx = find_req_htid(src, htid);
+      if (idx >= 0 && !reqs[idx].acked) begin
+        reqs[idx].acked = 1;
+        reqs[idx].need_ack = 1;
+
+        // Data forwarded by a snoopee never crosses the slice's ports
+        if (reqs[idx].data_beats == 0 && reqs[idx].fwd_opc != 0) begin
+          line = reqs[idx].line;
+          touch(line);
+          if (src < VH_CORE_N) lines[line].listed[src[4:0]] = 1'b1;
+          if (reqs[idx].fwd_opc == VH_SNP_UNIQUE_FWD) begin
+            lines[line].owner = int'(src);
+            lines[line].value_known = 0;
+          end
+        end
+        retire_if_done(idx);
+      end
+      return;
+    end
+
+    if (opc != VH_RSP_SNP_RESP) return;
+    sidx = find_snoop(src, htid);
+    if (sidx < 0 || snoops[sidx].answered) return;
+    snoops[sidx].answered = 1;
+    line = snoops[sidx].line;
+    touch(line);
+
+    // A clean owner that gave up or shared the line never wrote it
+    if (lines[line].owner == int'(src) && !flit[VH_RSP_DHOME_BIT] && !flit[VH_RSP_PDIRTY_BIT]
+        && (resp == VH_ST_SC || (resp == VH_ST_I && !flit[VH_RSP_FWD_BIT]))
+        && history.exists(
+            line
+        ) && history[line].size() != 0)
+      lines[line].value_known = 1;
+
+    // Directory update from the snoopee's final state
+    if (resp == VH_ST_I) begin
+      if (src < VH_CORE_N) begin
+        if (flit[VH_RSP_WBPEND_BIT] && snoops[sidx].opc != VH_SNP_CLEAN_INVALID)
+          lines[line].kept[src[4:0]] = 1'b1;
+        else lines[line].listed[src[4:0]] = 1'b0;
+        if (flit[VH_RSP_WBPEND_BIT] && snoops[sidx].opc == VH_SNP_CLEAN_INVALID)
+          wbpend_count[int'(src)] = wbpend_count.exists(
+              int'(src)
+          ) ? wbpend_count[int'(src)] + 1 : 1;
+      end
+      if (lines[line].owner == int'(src)) lines[line].owner = -1;
+    end else if (resp == VH_ST_SD || resp == VH_ST_UC || resp == VH_ST_UD) begin
+      lines[line].owner = int'(src);
+    end else if (lines[line].owner == int'(src)) begin
+      lines[line].owner = -1;
+    end
+
+    // Forwarded data goes to the requester, which is then listed
+    if (flit[VH_RSP_FWD_BIT]) begin
+      idx = find_req(snoops[sidx].fwd_node, snoops[sidx].fwd_txnid);
+      if (idx >= 0) begin
+        reqs[idx].need_ack = 1;
+        if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
+        if (snoops[sidx].opc == VH_SNP_UNIQUE_FWD) begin
+          lines[line].owner = int'(reqs[idx].src);
+          lines[line].value_known = 0;
+        end
+      end
+    end
+
+    snoops[sidx].data_due = flit[VH_RSP_DHOME_BIT];
+    if (!snoops[sidx].data_due || snoops[sidx].data_beats == 2) snoops.delete(sidx);
+    try_apply(line);
+  endfunction
+
+  // Inbound data: writeback data, atomic operands and snoop data
+
+  function automatic void take_dat_in(logic [333:0] flit);
+    logic [2:0] opc;
+    logic [6:0] src;
+    logic [8:0] htid;
+    bit beat;
+    int idx;
+    int sidx;
+    line_t line;
+    opc  = flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W];
+    src  = flit[VH_DAT_SRC_LSB+:VH_NODE_W];
+    htid = flit[VH_DAT_HTID_LSB+:VH_HTID_W];
+    beat = flit[VH_DAT_BEAT_BIT];
+    note($sformatf("DAT in opc %0d src %0d htid %h beat %0d", opc, src, htid, beat));
+
+    if (opc == VH_DAT_WR_DATA) begin
+      idx = find_req_htid(src, htid);
+      if (idx < 0 || !reqs[idx].need_wrdata || reqs[idx].wr_beats >= reqs[idx].wr_needed) return;
+      if (beat) begin
+        reqs[idx].wr_data[511:256] = flit[VH_DAT_DATA_LSB+:VH_BEAT_W];
+        reqs[idx].wr_be[63:32] = flit[VH_DAT_BE_LSB+:VH_BE_W];
+        reqs[idx].wr_psn[7:4] = flit[VH_DAT_PSN_LSB+:VH_PSN_W];
+      end else begin
+        reqs[idx].wr_data[255:0] = flit[VH_DAT_DATA_LSB+:VH_BEAT_W];
+        reqs[idx].wr_be[31:0] = flit[VH_DAT_BE_LSB+:VH_BE_W];
+        reqs[idx].wr_psn[3:0] = flit[VH_DAT_PSN_LSB+:VH_PSN_W];
+      end
+      reqs[idx].wr_beats++;
+      if (reqs[idx].wr_beats == reqs[idx].wr_needed) write_complete(idx, flit[VH_DAT_INVAL_BIT]);
+      retire_if_done(idx);
+      return;
+    end
+
+    if (opc == VH_DAT_SNP_DATA) begin
+      sidx = find_snoop(src, htid);
+      if (sidx < 0 || snoops[sidx].data_beats >= 2) return;
+      if (beat) begin
+        snoops[sidx].data[511:256] = flit[VH_DAT_DATA_LSB+:VH_BEAT_W];
+        snoops[sidx].psn[7:4] = flit[VH_DAT_PSN_LSB+:VH_PSN_W];
+      end else begin
+        snoops[sidx].data[255:0] = flit[VH_DAT_DATA_LSB+:VH_BEAT_W];
+        snoops[sidx].psn[3:0] = flit[VH_DAT_PSN_LSB+:VH_PSN_W];
+      end
+      snoops[sidx].data_beats++;
+      if (snoops[sidx].data_beats == 2) begin
+        line = snoops[sidx].line;
+        set_value(line, snoops[sidx].data, snoops[sidx].psn);
+        if (snoops[sidx].answered) snoops.delete(sidx);
+        try_apply(line);
+      end
+    end
+  endfunction
+
+  function automatic void write_complete(int idx, bit inval);
+    line_t line;
+    line = reqs[idx].line;
+    touch(line);
+
+    case (reqs[idx].kind)
+      K_WRITEBACK: begin
+        // Unlisted writers with a back-invalidation race count down here
+        if (wbpend_count.exists(int'(reqs[idx].src)) && wbpend_count[int'(reqs[idx].src)] > 0)
+          wbpend_count[int'(reqs[idx].src)]--;
+        if (!inval && reqs[idx].opc == VH_REQ_WB_DIRTY)
+          set_value(line, reqs[idx].wr_data, reqs[idx].wr_psn);
+        else if (!inval && !lines[line].value_known && lines[line].owner == -1)
+          set_value(line, reqs[idx].wr_data, reqs[idx].wr_psn);
+      end
+      K_WRITE_NOSNP, K_ATOMIC: begin
+        // The write lands once every snoop of the line has been answered
+        deferred[line] = reqs[idx];
+        try_apply(line);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic bit line_snoop_busy(line_t line);
+    foreach (snoops[i]) if (snoops[i].line == line) return 1;
+    return 0;
+  endfunction
+
+  function automatic void try_apply(line_t line);
+    if (deferred.exists(line) && !line_snoop_busy(line)) begin
+      apply_write(deferred[line]);
+      deferred.delete(line);
+    end
+  endfunction
+
+  // I/O write or atomic on the line value
+  function automatic void apply_write(req_t req);
+    line_t line;
+    logic [511:0] merged;
+    logic [7:0] psn;
+    int unsigned offset;
+    logic [63:0] old_value;
+    logic [63:0] new_value;
+    line = req.line;
+    touch(line);
+    expect_eq((lines[line].listed & ~lines[line].kept) == '0, $sformatf(
+              "write to line %h while a core may still hold it", line));
+    lines[line].listed = lines[line].kept;
+    lines[line].owner  = -1;
+
+    if (req.kind == K_WRITE_NOSNP) begin
+      if (req.opc == VH_REQ_WR_NOSNP_FULL || req.wr_be == '1) begin
+        set_value(line, req.wr_data, req.wr_psn);
+      end else if (lines[line].value_known) begin
+        merged = lines[line].value;
+        psn = lines[line].psn;
+        for (int b = 0; b < 64; b++) if (req.wr_be[b]) merged[b*8+:8] = req.wr_data[b*8+:8];
+        for (int c = 0; c < 8; c++) if (req.wr_be[c*8+:8] == 8'hff) psn[c] = req.wr_psn[c];
+        set_value(line, merged, psn);
+      end
+      return;
+    end
+
+    if (!lines[line].value_known) return;
+    offset = int'(req.addr[5:3]);
+    old_value = lines[line].value[offset*64+:64];
+    if (req.size == 3'd2 && req.addr[2]) old_value = {32'd0, old_value[63:32]};
+    new_value = atomic_result(req.opc, req.size, old_value, req.wr_data[63:0], req.wr_data[127:64]);
+    if (!lines[line].psn[offset]) begin
+      merged = lines[line].value;
+      if (req.size == 3'd3) merged[offset*64+:64] = new_value;
+      else if (req.addr[2]) merged[offset*64+32+:32] = new_value[31:0];
+      else merged[offset*64+:32] = new_value[31:0];
+      set_value(line, merged, lines[line].psn);
+    end
+    atomic_expect[req.serial] = (req.size == 3'd3) ? old_value : {32'd0, old_value[31:0]};
+    atomic_poison[req.serial] = lines[line].psn[offset];
+  endfunction
+
+  // Atomic CompData is checked once its operand has been folded in
+  function automatic void check_atomic(int idx);
+    int unsigned key;
+    key = reqs[idx].serial;
+    if (!atomic_expect.exists(key)) return;
+    if (atomic_poison[key]) expect_eq(reqs[idx].rsp_psn[0], "atomic old value lost its poison");
+    else
+      expect_eq(reqs[idx].rsp_psn[0] || reqs[idx].rsp_data[255:0] == {192'd0, atomic_expect[key]},
+                $sformatf(
+                "atomic returned %h, expected %h", reqs[idx].rsp_data[63:0], atomic_expect[key]));
+    atomic_expect.delete(key);
+    atomic_poison.delete(key);
+  endfunction
+
+  // Memory port
+
+  function automatic void take_aw();
+    axi_wr_t wr;
+    note($sformatf("AW id %0d addr %h", axi_awid, axi_awaddr));
+    expect_eq(
+        axi_awlen == 8'd1 && axi_awsize == 3'd5 && axi_awburst == 2'd1
+              && axi_awaddr[5:0] == 6'd0 && axi_awid < VH_AXI_WR_N,
+        "AXI write is not one aligned 64-byte INCR burst with a write-queue ID");
+    foreach (writes[i]) begin
+      if (writes[i].id == axi_awid) fail($sformatf("AXI write ID %0d reused before B", axi_awid));
+      if (writes[i].line == axi_awaddr[47:6])
+        fail($sformatf("AXI write to line %h while an earlier write has no B", axi_awaddr[47:6]));
+    end
+    wr.id = axi_awid;
+    wr.line = axi_awaddr[47:6];
+    wr.data_done = 0;
+    wr.beats = 0;
+    wr.data = '0;
+    wr.psn = '0;
+    writes.push_back(wr);
+  endfunction
+
+  function automatic void take_w();
+    bit found;
+    bit known;
+    found = 0;
+    expect_eq(axi_wstrb == '1, "AXI WSTRB is not all ones");
+    foreach (writes[i]) begin
+      if (!found && !writes[i].data_done) begin
+        found = 1;
+        if (writes[i].beats == 0) begin
+          writes[i].data[255:0] = axi_wdata;
+          writes[i].psn[3:0] = axi_wuser;
+        end else begin
+          writes[i].data[511:256] = axi_wdata;
+          writes[i].psn[7:4] = axi_wuser;
+        end
+        writes[i].beats++;
+        expect_eq(axi_wlast == (writes[i].beats == 2), "AXI WLAST on the wrong beat");
+        if (writes[i].beats == 2) begin
+          writes[i].data_done = 1;
+          // Memory only ever receives a value the line has held
+          if (history.exists(writes[i].line) && history[writes[i].line].size() != 0) begin
+            known = 0;
+            foreach (history[writes[i].line][h])
+            if (history[writes[i].line][h] == writes[i].data) known = 1;
+            expect_eq(known, $sformatf(
+                      "AXI write of line %h carries a value it never held", writes[i].line));
+          end
+        end
+      end
+    end
+    if (!found) fail("AXI W beat before its AW");
+  endfunction
+
+  function automatic void take_b();
+    bit found;
+    found = 0;
+    foreach (writes[i])
+    if (!found && writes[i].id == axi_bid) begin
+      found = 1;
+      writes.delete(i);
+      break;
+    end
+    if (!found) fail($sformatf("AXI B for ID %0d with no write outstanding", axi_bid));
+  endfunction
+
+  function automatic void take_ar();
+    note($sformatf("AR id %0d addr %h", axi_arid, axi_araddr));
+    expect_eq(
+        axi_arlen == 8'd1 && axi_arsize == 3'd5 && axi_arburst == 2'd1
+              && axi_araddr[5:0] == 6'd0 && axi_arid < VH_AXI_RD_N,
+        "AXI read is not one aligned 64-byte INCR burst with a read-slot ID");
+    if (read_line.exists(int'(axi_arid)))
+      fail($sformatf("AXI read ID %0d reused before RLAST", axi_arid));
+    foreach (writes[i])
+    if (writes[i].line == axi_araddr[47:6])
+      fail($sformatf("AXI read of line %h while a write to it has no B", axi_araddr[47:6]));
+    read_line[int'(axi_arid)] = axi_araddr[47:6];
+  endfunction
+
+  function automatic void take_r();
+    if (!read_line.exists(int'(axi_rid))) fail($sformatf("AXI R for ID %0d with no read", axi_rid));
+    else if (axi_rlast) read_line.delete(int'(axi_rid));
+  endfunction
+
+  function automatic int unsigned sat_credit(int unsigned count, logic pulse, logic used);
+    int next;
+    next = int'(count) + int'(pulse) - int'(used);
+    if (next < 0) return 0;
+    return (next > VH_EGR_CRD_MAX) ? VH_EGR_CRD_MAX : next;
+  endfunction
+
+  // Per-cycle sampling
+
+  // The model state is plain testbench data updated in order within the cycle
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_count = 0;
+      check_count = 0;
+      reqs.delete();
+      lines.delete();
+      history.delete();
+      deferred.delete();
+      snoops.delete();
+      writes.delete();
+      read_line.delete();
+      pending_grants.delete();
+      live_grants.delete();
+      wbpend_count.delete();
+      atomic_expect.delete();
+      atomic_poison.delete();
+      serial_next = 1;
+      for (int c = 0; c < 4; c++) crd_in[c] = 0;
+      for (int c = 0; c < 3; c++) crd_out[c] = 0;
+    end else begin
+      // Inbound flits count only while the sender holds a credit
+      if (req_in_valid && crd_in[0] > 0) take_request(req_in_flit);
+      if (rsp_in_valid && crd_in[2] > 0) take_rsp_in(rsp_in_flit);
+      if (dat_in_valid && crd_in[3] > 0) take_dat_in(dat_in_flit);
+      crd_in[0] = crd_in[0] + req_in_crd - (req_in_valid && crd_in[0] > 0);
+      crd_in[1] = crd_in[1] + snp_in_crd - (snp_in_valid && crd_in[1] > 0);
+      crd_in[2] = crd_in[2] + rsp_in_crd - (rsp_in_valid && crd_in[2] > 0);
+      crd_in[3] = crd_in[3] + dat_in_crd - (dat_in_valid && crd_in[3] > 0);
+      if (crd_in[0] > VH_ING_DEPTH || crd_in[1] > VH_ING_DEPTH || crd_in[2] > VH_ING_DEPTH
+          || crd_in[3] > VH_ING_DEPTH)
+        fail("slice gave more inbound credits than its buffer holds");
+
+      // Outbound flits need a credit from the mesh
+      if (snp_out_valid && crd_out[0] == 0) fail("SNP flit sent without a credit");
+      if (rsp_out_valid && crd_out[1] == 0) fail("RSP flit sent without a credit");
+      if (dat_out_valid && crd_out[2] == 0) fail("DAT flit sent without a credit");
+      crd_out[0] = sat_credit(crd_out[0], snp_out_crd, snp_out_valid);
+      crd_out[1] = sat_credit(crd_out[1], rsp_out_crd, rsp_out_valid);
+      crd_out[2] = sat_credit(crd_out[2], dat_out_crd, dat_out_valid);
+
+      if (snp_out_valid) take_snp_out(snp_out_flit);
+      if (rsp_out_valid) take_rsp_out(rsp_out_flit);
+      if (dat_out_valid) take_dat_out(dat_out_flit);
+
+      if (axi_awvalid && axi_awready) take_aw();
+      if (axi_wvalid && axi_wready) take_w();
+      if (axi_bvalid && axi_bready) take_b();
+      if (axi_arvalid && axi_arready) take_ar();
+      if (axi_rvalid && axi_rready) take_r();
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,212 @@
+// Global memory-value checker and single-writer checker
+class vh_tb_version;
+  ldata_t d;
+  lpsn_t  p;
+  longint from;
+  longint upto;
+endclass
+
+class vh_tb_history;
+  vh_tb_version v[$];
+  bit open;
+  longint open_since;
+endclass
+
+class vh_tb_check;
+  vh_tb_env env;
+
+  vh_tb_history hist[line_t];
+
+  typedef struct {
+    line_t line;
+    ldata_t d;
+    lpsn_t p;
+    longint t0;
+    longint t1;
+    int node;
+    string what;
+  } read_t;
+
+  read_t deferred[$];
+  int holders[line_t];
+  int uniq[line_t];
+  int owners[line_t];
+  int reads_checked;
+  int writes_seen;
+
+  function new(vh_tb_env env);
+    this.env = env;
+  endfunction
+
+  function vh_tb_history get(line_t line);
+    if (!hist.exists(line)) begin
+      vh_tb_history h = new();
+      vh_tb_version v = new();
+      env.mem.peek(line, v.d, v.p);
+      // A read error poisons every chunk of the line
+      if (env.mem.rerr.exists(line)) v.p = '1;
+      v.from = 0;
+      v.upto = FOREVER;
+      h.v.push_back(v);
+      hist[line] = h;
+    end
+    return hist[line];
+  endfunction
+
+  function ldata_t current(line_t line);
+    vh_tb_history h = get(line);
+    return h.v[h.v.size()-1].d;
+  endfunction
+
+  function lpsn_t current_psn(line_t line);
+    vh_tb_history h = get(line);
+    return h.v[h.v.size()-1].p;
+  endfunction
+
+  // A write by a core holding the line unique takes effect at once
+  function void core_write(line_t line, ldata_t d, lpsn_t p);
+    vh_tb_history h = get(line);
+    vh_tb_version v = new();
+    h.v[h.v.size()-1].upto = env.now;
+    v.d = d;
+    v.p = p;
+    v.from = env.now;
+    v.upto = FOREVER;
+    h.v.push_back(v);
+    writes_seen++;
+  endfunction
+
+  // Writes done by the slice (I/O writes, atomics) are known to have happened
+  // only when a later completion proves it, so the new value may show from the
+  // issue time and the old one upto the proof.
+  function void home_begin(line_t line);
+    vh_tb_history h = get(line);
+    if (h.open) env.fail($sformatf("testbench issued overlapping home writes to %h", line));
+    h.open = 1;
+    h.open_since = env.now;
+  endfunction
+
+  function void home_end(line_t line, ldata_t d, lpsn_t p, longint t_issue);
+    vh_tb_history h = get(line);
+    vh_tb_version v = new();
+    h.v[h.v.size()-1].upto = env.now;
+    v.d = d;
+    v.p = p;
+    v.from = t_issue;
+    v.upto = FOREVER;
+    h.v.push_back(v);
+    h.open = 0;
+    writes_seen++;
+  endfunction
+
+  function void home_abort(line_t line);
+    vh_tb_history h = get(line);
+    h.open = 0;
+  endfunction
+
+  function bit same(vh_tb_version v, ldata_t d, lpsn_t p);
+    if (v.p != p) return 0;
+    for (int c = 0; c < 8; c++) if (!p[c] && v.d[c*64+:64] != d[c*64+:64]) return 0;
+    return 1;
+  endfunction
+
+  function bit match(read_t r);
+    vh_tb_history h = get(r.line);
+    for (int i = h.v.size() - 1; i >= 0; i--) begin
+      if (h.v[i].upto < r.t0) break;
+      if (h.v[i].from <= r.t1 && same(h.v[i], r.d, r.p)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void read(line_t line, ldata_t d, lpsn_t p, longint t0, int node, string what);
+    read_t r;
+    r.line = line;
+    r.d = d;
+    r.p = p;
+    r.t0 = t0;
+    r.t1 = env.now;
+    r.node = node;
+    r.what = what;
+    if (match(r)) reads_checked++;
+    else if (get(line).open) deferred.push_back(r);
+    else report(r);
+  endfunction
+
+  function void report(read_t r);
+    vh_tb_history h = get(r.line);
+    vh_tb_version v = h.v[h.v.size()-1];
+    for (int c = 0; c < 8; c++)
+    if (v.d[c*64+:64] != r.d[c*64+:64] || v.p[c] != r.p[c]) begin
+      env.fail($sformatf(
+               "stale data: node %0d %s line %h chunk %0d read %h psn %b, latest %h psn %b",
+               r.node,
+               r.what,
+               r.line,
+               c,
+               r.d[c*64+:64],
+               r.p,
+               v.d[c*64+:64],
+               v.p
+               ));
+      return;
+    end
+    env.fail(
+        $sformatf(
+        "stale data: node %0d %s line %h matches no version in its window", r.node, r.what, r.line
+        ));
+  endfunction
+
+  function void check_deferred();
+    foreach (deferred[i]) begin
+      if (match(deferred[i])) reads_checked++;
+      else report(deferred[i]);
+    end
+    deferred.delete();
+  endfunction
+
+  // One writer or many readers per line over the cache models
+  function void set_state(int node, line_t line, bit [2:0] old_st, bit [2:0] new_st);
+    if (old_st == new_st) return;
+    if (!holders.exists(line)) begin
+      holders[line] = 0;
+      uniq[line] = 0;
+      owners[line] = 0;
+    end
+    if (old_st != VH_ST_I) begin
+      holders[line]--;
+      if (is_unique(old_st)) uniq[line]--;
+      if (old_st == VH_ST_SD) owners[line]--;
+    end
+    if (new_st != VH_ST_I) begin
+      holders[line]++;
+      if (is_unique(new_st)) uniq[line]++;
+      if (new_st == VH_ST_SD) owners[line]++;
+    end
+    if (uniq[line] > 1 || (uniq[line] == 1 && holders[line] > 1) || owners[line] > 1)
+      env.fail($sformatf(
+               "single writer broken on line %h: node %0d went %s, %0d holders, %0d unique, %0d owners",
+               line,
+               node,
+               st_name(
+                   new_st
+               ),
+               holders[line],
+               uniq[line],
+               owners[line]
+               ));
+    if (holders[line] == 0) begin
+      holders.delete(line);
+      uniq.delete(line);
+      owners.delete(line);
+    end
+  endfunction
+
+  function void reset();
+    check_deferred();
+    hist.delete();
+    holders.delete();
+    uniq.delete();
+    owners.delete();
+  endfunction
+endclass

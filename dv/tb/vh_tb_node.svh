@@ -1,0 +1,639 @@
+// Requester model: a MOESI private L2 for nodes 0 to 31, a plain agent for I/O nodes
+class vh_tb_line_q;
+  line_t q[$];
+endclass
+
+class vh_tb_node;
+  vh_tb_env env;
+  int id;
+  bit is_core;
+
+  // Private cache
+  vh_tb_cline lines[line_t];
+  vh_tb_line_q members[int];
+  int l2_sets;
+  int l2_ways;
+
+  // Outstanding work
+  vh_tb_txn txns[int];
+  vh_tb_txn line_txn[line_t];
+  vh_tb_wb wbs[line_t];
+  vh_tb_txn_q grant_wait[4];
+  snp_t snpq[$];
+  longint snp_due[$];
+  int next_txn;
+
+  // Knobs
+  int snp_delay_min;
+  int snp_delay_max;
+  bit [1:0] qos;
+  int max_out;
+
+  // Counters
+  int snp_seen[8];
+  int retry_count;
+  int grant_count;
+  int decline_count;
+  int done_count;
+  int lines_received;
+
+  function new(vh_tb_env env, int id);
+    this.env = env;
+    this.id = id;
+    is_core = id < VH_CORE_N;
+    l2_sets = 1024;
+    l2_ways = 8;
+    snp_delay_min = 0;
+    snp_delay_max = 4;
+    max_out = 4;
+    for (int c = 0; c < 4; c++) grant_wait[c] = new();
+  endfunction
+
+  function void reset();
+    lines.delete();
+    members.delete();
+    txns.delete();
+    line_txn.delete();
+    wbs.delete();
+    for (int c = 0; c < 4; c++) grant_wait[c].q.delete();
+    snpq.delete();
+    snp_due.delete();
+  endfunction
+
+  // Queries
+  function bit [2:0] state(line_t line);
+    return lines.exists(line) ? lines[line].st : VH_ST_I;
+  endfunction
+
+  function bit busy(line_t line);
+    return line_txn.exists(line) || wbs.exists(line);
+  endfunction
+
+  function int outstanding();
+    return txns.num();
+  endfunction
+
+  function bit idle();
+    return txns.num() == 0 && wbs.num() == 0 && snpq.size() == 0;
+  endfunction
+
+  function int l2_set(line_t line);
+    return int'(line[19:0]) % l2_sets;
+  endfunction
+
+  // Request issue
+  function vh_tb_txn request(bit [4:0] opc, bit [47:0] addr, bit [2:0] size);
+    vh_tb_txn t = new(id, opc, addr, size);
+    int tid = -1;
+    for (int k = 0; k < 256; k++) begin
+      int c = (next_txn + k) % 256;
+      if (!txns.exists(c)) begin
+        tid = c;
+        break;
+      end
+    end
+    if (tid < 0) env.fail($sformatf("node %0d ran out of transaction IDs", id));
+    next_txn = (tid + 1) % 256;
+    t.txnid = 8'(tid);
+    t.qos = qos;
+    t.t_issue = env.now;
+    txns[tid] = t;
+    if (is_core) line_txn[t.line] = t;
+    send_req(t);
+    return t;
+  endfunction
+
+  function void send_req(vh_tb_txn t);
+    req_t r;
+    r.opc = t.opc;
+    r.src = 7'(id);
+    r.tgt = env.home_id;
+    r.txnid = t.txnid;
+    r.qos = t.qos;
+    r.credited = t.credited;
+    r.size = t.size;
+    r.addr = t.addr;
+    t.t_send = env.now;
+    env.mesh.send(CH_REQ, id, fbits_t'(req_pack(r)));
+  endfunction
+
+  function vh_tb_txn read_shared(line_t line);
+    return request(VH_REQ_RD_SHARED, addr_of(line), VH_SIZE_LINE);
+  endfunction
+
+  function vh_tb_txn read_unique(line_t line);
+    return request(VH_REQ_RD_UNIQUE, addr_of(line), VH_SIZE_LINE);
+  endfunction
+
+  function vh_tb_txn upgrade(line_t line);
+    return request(VH_REQ_UPGRADE, addr_of(line), VH_SIZE_LINE);
+  endfunction
+
+  function vh_tb_txn prefetch(line_t line);
+    return request(VH_REQ_PREFETCH, addr_of(line), VH_SIZE_LINE);
+  endfunction
+
+  function vh_tb_txn read_nosnp(bit [47:0] addr, bit [2:0] size);
+    return request(VH_REQ_RD_NOSNP, addr, size);
+  endfunction
+
+  function vh_tb_txn clean_shared(line_t line);
+    return request(VH_REQ_CLEAN_SHARED, addr_of(line), VH_SIZE_LINE);
+  endfunction
+
+  function vh_tb_txn write_nosnp(bit [47:0] addr, bit [2:0] size, ldata_t d, lbe_t be);
+    vh_tb_txn t;
+    bit full = (size == VH_SIZE_LINE) && (be == '1);
+    t = request(full ? VH_REQ_WR_NOSNP_FULL : VH_REQ_WR_NOSNP_PTL, addr, size);
+    t.wdata = d;
+    t.wbe = be;
+    t.wpsn = '0;
+    return t;
+  endfunction
+
+  function vh_tb_txn atomic(bit [4:0] opc, bit [47:0] addr, bit [2:0] size, bit [63:0] operand,
+                            bit [63:0] compare);
+    vh_tb_txn t = request(opc, addr, size);
+    t.operand = operand;
+    t.compare = compare;
+    return t;
+  endfunction
+
+  // Local stores need the line unique
+  function void write_local(line_t line);
+    vh_tb_cline cl;
+    int word;
+    if (!lines.exists(line) || !is_unique(lines[line].st))
+      env.fail($sformatf("node %0d local write to %h in state %s", id, line, st_name(state(line))));
+    cl = lines[line];
+    word = env.rng.range(0, 7);
+    cl.data[word*64+:64] = {8'hc0, 8'(id), env.stamp};
+    env.stamp++;
+    cl.psn[word] = 0;
+    set_line_state(line, VH_ST_UD);
+    env.chk.core_write(line, cl.data, cl.psn);
+  endfunction
+
+  function void set_line_state(line_t line, bit [2:0] st);
+    bit [2:0] old_st = lines[line].st;
+    lines[line].st = st;
+    env.chk.set_state(id, line, old_st, st);
+  endfunction
+
+  function void install(line_t line, bit [2:0] st, ldata_t d, lpsn_t p);
+    vh_tb_cline cl;
+    if (!lines.exists(line)) begin
+      int set = l2_set(line);
+      if (!members.exists(set)) members[set] = new();
+      if (members[set].q.size() >= l2_ways) make_room(set);
+      cl = new();
+      cl.st = VH_ST_I;
+      lines[line] = cl;
+      members[set].q.push_back(line);
+    end
+    cl = lines[line];
+    cl.data = d;
+    cl.psn = p;
+    set_line_state(line, st);
+    lines_received++;
+  endfunction
+
+  function void make_room(int set);
+    line_t cand[$];
+    foreach (members[set].q[i]) if (!busy(members[set].q[i])) cand.push_back(members[set].q[i]);
+    if (cand.size() == 0) return;
+    evict_line(cand[env.rng.range(0, cand.size()-1)], env.rng.chance(50) ? WB_CLEAN : WB_EVICT);
+  endfunction
+
+  function void drop_line(line_t line);
+    int set = l2_set(line);
+    if (!lines.exists(line)) return;
+    set_line_state(line, VH_ST_I);
+    lines.delete(line);
+    foreach (members[set].q[i])
+    if (members[set].q[i] == line) begin
+      members[set].q.delete(i);
+      break;
+    end
+  endfunction
+
+  // Clean copies may be dropped without telling the home
+  function void silent_drop(line_t line);
+    if (lines.exists(line) && is_dirty(lines[line].st))
+      env.fail($sformatf("testbench dropped dirty line %h silently", line));
+    drop_line(line);
+  endfunction
+
+  // Start a writeback; a dirty line always goes as WriteBackDirty
+  function vh_tb_txn evict_line(line_t line, int pref);
+    vh_tb_wb wb = new();
+    vh_tb_cline cl = lines[line];
+    bit [4:0] opc;
+    if (busy(line)) env.fail($sformatf("testbench evicts busy line %h", line));
+    wb.st   = cl.st;
+    wb.data = cl.data;
+    wb.psn  = cl.psn;
+    if (is_dirty(cl.st)) wb.kind = WB_DIRTY;
+    else wb.kind = (pref == WB_EVICT) ? WB_EVICT : WB_CLEAN;
+    wb.has_data = (wb.kind != WB_EVICT);
+    drop_line(line);
+    wbs[line] = wb;
+    opc = (wb.kind == WB_DIRTY) ? VH_REQ_WB_DIRTY :
+          (wb.kind == WB_CLEAN) ? VH_REQ_WB_CLEAN : VH_REQ_EVICT;
+    wb.txn = request(opc, addr_of(line), VH_SIZE_LINE);
+    return wb.txn;
+  endfunction
+
+  function void complete(vh_tb_txn t);
+    t.done   = 1;
+    t.t_done = env.now;
+    txns.delete(int'(t.txnid));
+    if (line_txn.exists(t.line) && line_txn[t.line] == t) line_txn.delete(t.line);
+    done_count++;
+    env.on_done(t);
+  endfunction
+
+  function void send_ack(vh_tb_txn t);
+    rsp_t r = '{default: 0};
+    r.opc   = VH_RSP_COMP_ACK;
+    r.src   = 7'(id);
+    r.tgt   = env.home_id;
+    r.txnid = t.txnid;
+    r.htid  = t.htid;
+    env.mesh.send(CH_RSP, id, fbits_t'(rsp_pack(r)));
+  endfunction
+
+  function void send_wrdata(vh_tb_txn t, ldata_t d, lbe_t be, lpsn_t p, bit inval, int beats);
+    for (int b = 0; b < beats; b++) begin
+      dat_t w = '{default: 0};
+      w.opc = VH_DAT_WR_DATA;
+      w.src = 7'(id);
+      w.tgt = env.home_id;
+      w.txnid = t.txnid;
+      w.htid = t.htid;
+      w.inval = inval;
+      w.beat = b[0];
+      w.be = be[b*32+:32];
+      w.psn = p[b*4+:4];
+      w.data = d[b*256+:256];
+      env.mesh.send(CH_DAT, id, dat_pack(w));
+    end
+  endfunction
+
+  function vh_tb_txn find(bit [7:0] txnid, string what);
+    if (!txns.exists(int'(txnid))) begin
+      env.fail($sformatf("node %0d got %s for txnid %0d with nothing outstanding", id, what, txnid
+               ));
+      return null;
+    end
+    return txns[int'(txnid)];
+  endfunction
+
+  // Responses from the slice
+  function void receive_rsp(rsp_t r);
+    vh_tb_txn t;
+    if (r.opc == VH_RSP_PCRD_GRANT) begin
+      grant_count++;
+      if (grant_wait[r.qos].q.size() == 0) begin
+        env.fail($sformatf("node %0d got PCrdGrant class %0d with no retried request", id, r.qos));
+        return;
+      end
+      t = grant_wait[r.qos].q.pop_front();
+      t.wait_grant = 0;
+      t.credited = 1;
+      send_req(t);
+      return;
+    end
+    t = find(r.txnid, $sformatf("RSP opcode %0d", r.opc));
+    if (t == null) return;
+    if (t.wait_grant)
+      env.fail($sformatf("%s: RSP %0d while waiting for a grant", t.describe(), r.opc));
+    case (r.opc)
+      VH_RSP_RETRY_ACK: begin
+        if (t.credited) env.fail($sformatf("%s: credited resend got RetryAck", t.describe()));
+        if (r.qos != t.qos) env.fail($sformatf("%s: RetryAck class %0d", t.describe(), r.qos));
+        retry_count++;
+        t.retries++;
+        t.wait_grant = 1;
+        grant_wait[r.qos].q.push_back(t);
+      end
+      VH_RSP_DECLINED: begin
+        if (t.opc != VH_REQ_PREFETCH) env.fail($sformatf("%s: Declined", t.describe()));
+        decline_count++;
+        t.declined = 1;
+        complete(t);
+      end
+      VH_RSP_COMP: handle_comp(t, r);
+      VH_RSP_COMP_DBID, VH_RSP_DBID: handle_dbid(t, r);
+      default: env.fail($sformatf("%s: unexpected RSP opcode %0d", t.describe(), r.opc));
+    endcase
+  endfunction
+
+  function void handle_comp(vh_tb_txn t, rsp_t r);
+    t.got_comp = 1;
+    t.htid = r.htid;
+    t.resp = r.resp;
+    t.err = r.err;
+    if (r.err == VH_ERR_DERR) begin
+      if (!t.expect_err) env.fail($sformatf("%s: Comp with DERR", t.describe()));
+      if (t.opc == VH_REQ_EVICT || t.opc == VH_REQ_WB_DIRTY || t.opc == VH_REQ_WB_CLEAN)
+        wbs.delete(t.line);
+      complete(t);
+      return;
+    end
+    case (t.opc)
+      VH_REQ_UPGRADE, VH_REQ_EXCL_STORE: begin
+        if (t.opc == VH_REQ_EXCL_STORE && r.err == VH_ERR_EXFAIL) begin
+          send_ack(t);
+          complete(t);
+          return;
+        end
+        if (t.opc == VH_REQ_EXCL_STORE && r.err != VH_ERR_EXOK)
+          env.fail($sformatf("%s: Comp err %0d", t.describe(), r.err));
+        if (t.opc == VH_REQ_UPGRADE && r.err != VH_ERR_OK)
+          env.fail($sformatf("%s: Comp err %0d", t.describe(), r.err));
+        if (!lines.exists(t.line))
+          env.fail($sformatf("%s: Comp although the copy was invalidated", t.describe()));
+        else if (!is_unique(r.resp))
+          env.fail($sformatf("%s: Comp grants %s", t.describe(), st_name(r.resp)));
+        else begin
+          if (r.resp == VH_ST_UC && is_dirty(lines[t.line].st))
+            env.fail($sformatf("%s: Comp UC for a line held dirty", t.describe()));
+          set_line_state(t.line, r.resp);
+        end
+        send_ack(t);
+        complete(t);
+      end
+      VH_REQ_EVICT: begin
+        if (r.err != VH_ERR_OK) env.fail($sformatf("%s: Comp err %0d", t.describe(), r.err));
+        wbs.delete(t.line);
+        complete(t);
+      end
+      VH_REQ_CLEAN_SHARED, VH_REQ_MAKE_INVALID: begin
+        if (r.err != VH_ERR_OK) env.fail($sformatf("%s: Comp err %0d", t.describe(), r.err));
+        complete(t);
+      end
+      default: env.fail($sformatf("%s: unexpected Comp", t.describe()));
+    endcase
+  endfunction
+
+  function void handle_dbid(vh_tb_txn t, rsp_t r);
+    bit is_wb = (t.opc == VH_REQ_WB_DIRTY || t.opc == VH_REQ_WB_CLEAN);
+    bit is_wns = (t.opc == VH_REQ_WR_NOSNP_FULL || t.opc == VH_REQ_WR_NOSNP_PTL);
+    t.htid = r.htid;
+    t.got_dbid = 1;
+    if (r.opc == VH_RSP_COMP_DBID && is_wb) begin
+      vh_tb_wb wb = wbs[t.line];
+      send_wrdata(t, wb.data, '1, wb.psn, wb.inval, 2);
+      wbs.delete(t.line);
+      complete(t);
+    end else if (r.opc == VH_RSP_COMP_DBID && is_wns) begin
+      send_wrdata(t, t.wdata, t.wbe, t.wpsn, 0, 2);
+      complete(t);
+    end else if (r.opc == VH_RSP_DBID && is_atomic(t.opc)) begin
+      ldata_t d = '0;
+      lbe_t be = '0;
+      int n = 1 << t.size;
+      d[63:0]   = t.operand;
+      d[127:64] = t.compare;
+      for (int i = 0; i < n; i++) be[i] = 1;
+      if (t.opc == VH_REQ_ATOM_CAS) for (int i = 0; i < n; i++) be[8+i] = 1;
+      send_wrdata(t, d, be, '0, 0, 1);
+    end else env.fail($sformatf("%s: unexpected RSP opcode %0d", t.describe(), r.opc));
+  endfunction
+
+  // Data from the slice or forwarded by a peer
+  function void receive_dat(dat_t d, bit from_peer);
+    vh_tb_txn t;
+    bit one_beat;
+    if (d.opc != VH_DAT_COMP_DATA) begin
+      env.fail($sformatf("node %0d got DAT opcode %0d", id, d.opc));
+      return;
+    end
+    t = find(d.txnid, "CompData");
+    if (t == null) return;
+    if (t.wait_grant) env.fail($sformatf("%s: CompData while waiting for a grant", t.describe()));
+    one_beat = is_atomic(t.opc);
+    if (one_beat && d.beat != 0) env.fail($sformatf("%s: atomic CompData beat 1", t.describe()));
+    if (t.beats[d.beat]) env.fail($sformatf("%s: CompData beat %0d twice", t.describe(), d.beat));
+    if (t.beats == 0) begin
+      t.htid = d.htid;
+      t.resp = d.resp;
+      t.err = d.err;
+      t.t_first_data = env.now;
+      t.data_src = d.src;
+    end else if (t.htid != d.htid || t.resp != d.resp || t.err != d.err)
+      env.fail($sformatf("%s: CompData beats disagree", t.describe()));
+    t.beats[d.beat] = 1;
+    t.data[d.beat*256+:256] = d.data;
+    t.psn[d.beat*4+:4] = d.psn;
+    if (one_beat || t.beats == 2'b11) finish_data(t);
+  endfunction
+
+  function void finish_data(vh_tb_txn t);
+    if (t.err == VH_ERR_DERR && t.expect_err) begin
+      complete(t);
+      return;
+    end
+    case (t.opc)
+      VH_REQ_RD_SHARED, VH_REQ_PREFETCH, VH_REQ_EXCL_LOAD: begin
+        bit [1:0] want = (t.opc == VH_REQ_EXCL_LOAD) ? VH_ERR_EXOK : VH_ERR_OK;
+        // A forwarding snoopee cannot know the request was exclusive
+        bit peer = t.data_src != int'(env.home_id);
+        if (t.err != want && !(peer && t.err == VH_ERR_OK))
+          env.fail($sformatf("%s: CompData err %0d", t.describe(), t.err));
+        if (t.resp != VH_ST_SC && t.resp != VH_ST_UC)
+          env.fail($sformatf("%s: CompData grants %s", t.describe(), st_name(t.resp)));
+        if (lines.exists(t.line)) env.fail($sformatf("%s: line already held", t.describe()));
+        env.chk.read(t.line, t.data, t.psn, t.t_issue, id, opc_name(t.opc));
+        install(t.line, t.resp, t.data, t.psn);
+        send_ack(t);
+        complete(t);
+      end
+      VH_REQ_RD_UNIQUE, VH_REQ_UPGRADE, VH_REQ_EXCL_STORE: begin
+        bit [1:0] want = (t.opc == VH_REQ_EXCL_STORE) ? VH_ERR_EXOK : VH_ERR_OK;
+        bit peer = t.data_src != int'(env.home_id);
+        if (t.err != want && !(peer && t.err == VH_ERR_OK))
+          env.fail($sformatf("%s: CompData err %0d", t.describe(), t.err));
+        if (!is_unique(t.resp))
+          env.fail($sformatf("%s: CompData grants %s", t.describe(), st_name(t.resp)));
+        if (lines.exists(t.line))
+          env.fail($sformatf(
+                   "%s: CompData although the line is still held in %s",
+                   t.describe(),
+                   st_name(
+                       lines[t.line].st
+                   )
+                   ));
+        env.chk.read(t.line, t.data, t.psn, t.t_issue, id, opc_name(t.opc));
+        install(t.line, t.resp, t.data, t.psn);
+        send_ack(t);
+        complete(t);
+      end
+      VH_REQ_RD_NOSNP: begin
+        if (t.err != VH_ERR_OK || t.resp != VH_ST_I)
+          env.fail($sformatf("%s: CompData err %0d resp %s", t.describe(), t.err, st_name(t.resp)));
+        env.chk.read(t.line, t.data, t.psn, t.t_issue, id, opc_name(t.opc));
+        if (t.readback && (t.data != t.expect_data || t.psn != t.expect_psn))
+          env.fail($sformatf("%s: read-back after own write returned other data", t.describe()));
+        complete(t);
+      end
+      default: begin
+        if (is_atomic(t.opc)) begin
+          if (t.err != VH_ERR_OK || t.resp != VH_ST_I)
+            env.fail($sformatf("%s: CompData err %0d resp %s", t.describe(), t.err, st_name(t.resp)
+                     ));
+          if (!t.got_dbid) env.fail($sformatf("%s: CompData before DBIDResp", t.describe()));
+          complete(t);
+        end else env.fail($sformatf("%s: unexpected CompData", t.describe()));
+      end
+    endcase
+  endfunction
+
+  // Snoops wait a random time, in arrival order
+  function void receive_snp(snp_t s);
+    if (!is_core) env.fail($sformatf("snoop to I/O node %0d", id));
+    snpq.push_back(s);
+    snp_due.push_back(env.now + env.rng.range(snp_delay_min, snp_delay_max));
+  endfunction
+
+  function void step();
+    if (snpq.size() > 0 && snp_due[0] <= env.now) begin
+      snp_t s = snpq.pop_front();
+      void'(snp_due.pop_front());
+      if (snpq.size() > 0 && snp_due[0] < env.now) snp_due[0] = env.now;
+      serve_snoop(s);
+    end
+  endfunction
+
+  function void send_to(int tgt, bit [2:0] opc, snp_t s, bit [2:0] resp, bit pdirty, ldata_t d,
+                        lpsn_t p);
+    for (int b = 0; b < 2; b++) begin
+      dat_t w = '{default: 0};
+      w.opc = opc;
+      w.src = 7'(id);
+      w.tgt = 7'(tgt);
+      w.txnid = (opc == VH_DAT_COMP_DATA) ? s.fwd_txnid : 8'h0;
+      w.htid = s.htid;
+      w.resp = resp;
+      w.pdirty = pdirty;
+      w.beat = b[0];
+      w.be = '1;
+      w.psn = p[b*4+:4];
+      w.data = d[b*256+:256];
+      if (opc == VH_DAT_COMP_DATA) env.mesh.send_p2p(id, tgt, dat_pack(w));
+      else env.mesh.send(CH_DAT, id, dat_pack(w));
+    end
+  endfunction
+
+  function void serve_snoop(snp_t s);
+    rsp_t r = '{default: 0};
+    line_t line = s.line;
+    bit [2:0] st = state(line);
+    bit dirty = is_dirty(st);
+    r.opc  = VH_RSP_SNP_RESP;
+    r.src  = 7'(id);
+    r.tgt  = env.home_id;
+    r.htid = s.htid;
+    snp_seen[s.opc[2:0]]++;
+    if ((s.opc == VH_SNP_SHARED_FWD || s.opc == VH_SNP_UNIQUE_FWD) &&
+        (s.fwd_node >= VH_RQ_N || s.fwd_node == id))
+      env.fail($sformatf("forwarding snoop to node %0d names requester %0d", id, s.fwd_node));
+
+    if (wbs.exists(line)) begin
+      // Served from the writeback buffer; the snoop cancels the writeback data
+      vh_tb_wb wb = wbs[line];
+      bit has = wb.has_data && !wb.inval;
+      bit wdirty = is_dirty(wb.st);
+      r.resp   = VH_ST_I;
+      r.wbpend = 1;
+      case (s.opc)
+        VH_SNP_SHARED_FWD:
+        if (has) begin
+          send_to(s.fwd_node, VH_DAT_COMP_DATA, s, VH_ST_SC, 0, wb.data, wb.psn);
+          r.fwd = 1;
+          if (wdirty) begin
+            send_to(env.home_id, VH_DAT_SNP_DATA, s, VH_ST_I, 1, wb.data, wb.psn);
+            r.dhome  = 1;
+            r.pdirty = 1;
+          end
+          wb.inval = 1;
+        end
+        VH_SNP_UNIQUE_FWD:
+        if (has) begin
+          send_to(s.fwd_node, VH_DAT_COMP_DATA, s, wdirty ? VH_ST_UD : VH_ST_UC, 0, wb.data,
+                  wb.psn);
+          r.fwd = 1;
+          r.pdirty = wdirty;
+          wb.inval = 1;
+        end
+        VH_SNP_UNIQUE, VH_SNP_CLEAN_INVALID, VH_SNP_CLEAN_SHARED:
+        if (has) begin
+          if (wdirty) begin
+            send_to(env.home_id, VH_DAT_SNP_DATA, s, VH_ST_I, 1, wb.data, wb.psn);
+            r.dhome  = 1;
+            r.pdirty = 1;
+          end
+          wb.inval = 1;
+        end
+        VH_SNP_MAKE_INVALID: if (has) wb.inval = 1;
+        VH_SNP_ONCE:
+        if (has && wdirty) begin
+          // The writeback still carries the dirty data, so it stays valid
+          send_to(env.home_id, VH_DAT_SNP_DATA, s, VH_ST_I, 0, wb.data, wb.psn);
+          r.dhome = 1;
+        end
+        default: env.fail($sformatf("node %0d got snoop opcode %0d", id, s.opc));
+      endcase
+    end else begin
+      vh_tb_cline cl = lines.exists(line) ? lines[line] : null;
+      r.resp = st;
+      case (s.opc)
+        VH_SNP_SHARED_FWD:
+        if (st != VH_ST_I) begin
+          send_to(s.fwd_node, VH_DAT_COMP_DATA, s, VH_ST_SC, 0, cl.data, cl.psn);
+          r.fwd  = 1;
+          r.resp = dirty ? VH_ST_SD : VH_ST_SC;
+          set_line_state(line, r.resp);
+        end
+        VH_SNP_UNIQUE_FWD:
+        if (st != VH_ST_I) begin
+          send_to(s.fwd_node, VH_DAT_COMP_DATA, s, dirty ? VH_ST_UD : VH_ST_UC, 0, cl.data, cl.psn);
+          r.fwd = 1;
+          r.pdirty = dirty;
+          r.resp = VH_ST_I;
+          drop_line(line);
+        end
+        VH_SNP_UNIQUE, VH_SNP_CLEAN_INVALID:
+        if (st != VH_ST_I) begin
+          if (dirty) begin
+            send_to(env.home_id, VH_DAT_SNP_DATA, s, VH_ST_I, 1, cl.data, cl.psn);
+            r.dhome  = 1;
+            r.pdirty = 1;
+          end
+          r.resp = VH_ST_I;
+          drop_line(line);
+        end
+        VH_SNP_CLEAN_SHARED:
+        if (dirty) begin
+          send_to(env.home_id, VH_DAT_SNP_DATA, s, VH_ST_I, 1, cl.data, cl.psn);
+          r.dhome  = 1;
+          r.pdirty = 1;
+          r.resp   = (st == VH_ST_UD) ? VH_ST_UC : VH_ST_SC;
+          set_line_state(line, r.resp);
+        end
+        VH_SNP_MAKE_INVALID: begin
+          r.resp = VH_ST_I;
+          drop_line(line);
+        end
+        VH_SNP_ONCE:
+        if (dirty) begin
+          send_to(env.home_id, VH_DAT_SNP_DATA, s, VH_ST_I, 0, cl.data, cl.psn);
+          r.dhome = 1;
+        end
+        default: env.fail($sformatf("node %0d got snoop opcode %0d", id, s.opc));
+      endcase
+    end
+    env.mesh.send(CH_RSP, id, fbits_t'(rsp_pack(r)));
+  endfunction
+endclass

@@ -1,0 +1,749 @@
+// Top-level tests, chosen with +test=<name>
+class vh_tb_tests;
+  vh_tb_env  env;
+  vh_tb_node nd  [VH_RQ_N];
+
+  function new(vh_tb_env env);
+    this.env = env;
+    foreach (nd[n]) nd[n] = env.nodes[n];
+  endfunction
+
+  function void expect_that(bit cond, string msg);
+    if (!cond) env.fail(msg);
+  endfunction
+
+  function void expect_grant(vh_tb_txn t, bit [2:0] st, string what);
+    if (t.resp != st)
+      env.fail($sformatf("%s: granted %s, expected %s", what, st_name(t.resp), st_name(st)));
+  endfunction
+
+  function void expect_src(vh_tb_txn t, int src, string what);
+    if (t.data_src != src)
+      env.fail($sformatf("%s: data came from node %0d, expected %0d", what, t.data_src, src));
+  endfunction
+
+  function int rd_count(line_t line);
+    return env.mem.rd_count.exists(line) ? env.mem.rd_count[line] : 0;
+  endfunction
+
+  function int wr_count(line_t line);
+    return env.mem.wr_count.exists(line) ? env.mem.wr_count[line] : 0;
+  endfunction
+
+  task start();
+    env.reset_slice(8);
+    env.wait_init();
+  endtask
+
+  task settle();
+    while (!env.models_idle()) @(posedge env.vif.clk);
+    env.cycles(20);
+  endtask
+
+  task run_op(vh_tb_txn t);
+    env.wait_done(t);
+  endtask
+
+  // Common setups
+  task own_dirty(int n, line_t line);
+    vh_tb_txn t = nd[n].read_unique(line);
+    env.wait_done(t);
+    nd[n].write_local(line);
+  endtask
+
+  task own_clean(int n, line_t line);
+    vh_tb_txn t = nd[n].read_shared(line);
+    env.wait_done(t);
+    expect_grant(t, VH_ST_UC, "ReadShared of an unshared line");
+  endtask
+
+  task writeback(int n, line_t line, int kind);
+    vh_tb_txn t = nd[n].evict_line(line, kind);
+    env.wait_done(t);
+  endtask
+
+  task read_expect(int n, line_t line, bit [2:0] st, int src, string what);
+    vh_tb_txn t = nd[n].read_shared(line);
+    env.wait_done(t);
+    if (st != 3'd7) expect_grant(t, st, what);
+    if (src >= 0) expect_src(t, src, what);
+  endtask
+
+  task run(string name);
+    // Named variants of the random test share one body
+    if (name.len() > 6 && name.substr(0, 6) == "random_") name = "random";
+    case (name)
+      "rs_miss": t_rs_miss();
+      "rs_llc_hit": t_rs_llc_hit();
+      "rs_owner": t_rs_owner();
+      "rs_sharer_fwd": t_rs_sharer_fwd();
+      "ru_31_sharers": t_ru_31_sharers();
+      "upgrade": t_upgrade();
+      "upgrade_race": t_upgrade_race();
+      "wb_llc": t_wb_llc();
+      "prefetch": t_prefetch();
+      "wb_cross_snoop": t_wb_cross_snoop();
+      "bi_victim_req": t_bi_victim_req();
+      "fill_full_set": t_fill_full_set();
+      "wb_dirty_clean": t_wb_dirty_clean();
+      "bank_mix": t_bank_mix();
+      "retry40": t_retry40();
+      "random": t_random();
+      "reset_mid": t_reset_mid();
+      "io_write_shared": t_io_write_shared();
+      "atomic_modified": t_atomic_modified();
+      "poison_wb": t_poison_wb();
+      "lat_llc_hit": t_lat_llc_hit();
+      "bw_llc_hit": t_bw_llc_hit();
+      default: env.fail($sformatf("no test called %s", name));
+    endcase
+  endtask
+
+  // ReadShared that misses everywhere gets E from memory
+  task t_rs_miss();
+    vh_tb_txn t;
+    line_t x = env.line_at(5, 1);
+    start();
+    t = nd[3].read_shared(x);
+    env.wait_done(t);
+    expect_grant(t, VH_ST_UC, "ReadShared miss");
+    expect_src(t, env.home_id, "ReadShared miss");
+    expect_that(rd_count(x) == 1, "ReadShared miss did not read memory once");
+    t = nd[4].read_shared(env.line_at(6, 1));
+    env.wait_done(t);
+    expect_grant(t, VH_ST_UC, "second ReadShared miss");
+    env.finish();
+  endtask
+
+  // Lines placed in the LLC by writebacks are read back as SC without memory
+  task t_rs_llc_hit();
+    line_t x = env.line_at(17, 2);
+    line_t y = env.line_at(18, 2);
+    int reads;
+    start();
+    own_dirty(0, x);
+    writeback(0, x, WB_DIRTY);
+    own_clean(2, y);
+    writeback(2, y, WB_CLEAN);
+    settle();
+    reads = rd_count(x) + rd_count(y);
+    read_expect(1, x, VH_ST_SC, env.home_id, "ReadShared LLC hit on a dirty line");
+    read_expect(3, y, VH_ST_SC, env.home_id, "ReadShared LLC hit on a clean line");
+    read_expect(4, x, VH_ST_SC, env.home_id, "ReadShared LLC hit with a sharer");
+    expect_that(rd_count(x) + rd_count(y) == reads, "LLC hit read memory");
+    env.finish();
+  endtask
+
+  // An owner forwards: M goes to SD, E goes to SC
+  task t_rs_owner();
+    line_t x = env.line_at(33, 3);
+    line_t y = env.line_at(34, 3);
+    start();
+    own_dirty(0, x);
+    read_expect(1, x, VH_ST_SC, 0, "ReadShared with an M owner");
+    expect_that(nd[0].state(x) == VH_ST_SD, "M owner did not go to SD");
+    read_expect(2, x, VH_ST_SC, 0, "ReadShared with an O owner");
+    own_clean(5, y);
+    read_expect(6, y, VH_ST_SC, 5, "ReadShared with an E owner");
+    expect_that(nd[5].state(y) == VH_ST_SC, "E owner did not go to SC");
+    env.finish();
+  endtask
+
+  // Sharers only and LLC miss: the lowest sharer forwards, or the home
+  // reads memory when that sharer has dropped its copy
+  task t_rs_sharer_fwd();
+    line_t x = env.line_at(40, 4);
+    line_t y = env.line_at(41, 4);
+    int prior;
+    int snoops;
+    start();
+    own_clean(7, x);
+    read_expect(3, x, VH_ST_SC, 7, "second reader");
+    read_expect(9, x, VH_ST_SC, 3, "ReadShared with sharers, LLC miss");
+
+    own_clean(12, y);
+    read_expect(10, y, VH_ST_SC, 12, "second reader");
+    nd[10].silent_drop(y);
+    prior  = rd_count(y);
+    snoops = nd[10].snp_seen[VH_SNP_SHARED_FWD];
+    read_expect(14, y, VH_ST_SC, env.home_id, "ReadShared whose forwarding sharer lost the line");
+    expect_that(nd[10].snp_seen[VH_SNP_SHARED_FWD] == snoops + 1,
+                "lowest sharer was not sent SnpSharedFwd");
+    expect_that(rd_count(y) == prior + 1, "fallback did not read memory");
+    env.finish();
+  endtask
+
+  // ReadUnique against 31 sharers
+  task t_ru_31_sharers();
+    line_t x = env.line_at(77, 5);
+    vh_tb_txn t;
+    vh_tb_txn ts[$];
+    start();
+    own_clean(1, x);
+    for (int n = 2; n < VH_CORE_N; n++) ts.push_back(nd[n].read_shared(x));
+    env.wait_all(ts);
+    for (int n = 1; n < VH_CORE_N; n++)
+      expect_that(nd[n].state(x) == VH_ST_SC, $sformatf("core %0d is not a sharer", n));
+    t = nd[0].read_unique(x);
+    env.wait_done(t);
+    expect_that(is_unique(t.resp), "ReadUnique not granted unique");
+    for (int n = 1; n < VH_CORE_N; n++) begin
+      expect_that(nd[n].state(x) == VH_ST_I, $sformatf("core %0d kept its copy", n));
+      expect_that(nd[n].snp_seen[VH_SNP_UNIQUE] == 1, $sformatf(
+                  "core %0d saw %0d SnpUnique", n, nd[n].snp_seen[VH_SNP_UNIQUE]));
+    end
+    nd[0].write_local(x);
+    read_expect(20, x, VH_ST_SC, 0, "read after ReadUnique");
+    env.finish();
+  endtask
+
+  // Upgrade from S: the other sharer gets SnpMakeInvalid
+  task t_upgrade();
+    line_t x = env.line_at(90, 6);
+    line_t y = env.line_at(91, 6);
+    vh_tb_txn t;
+    start();
+    own_clean(0, x);
+    read_expect(1, x, VH_ST_SC, 0, "sharer setup");
+    t = nd[1].upgrade(x);
+    env.wait_done(t);
+    expect_that(t.got_comp, "Upgrade from a listed sharer got CompData");
+    expect_grant(t, VH_ST_UC, "Upgrade of a clean line");
+    expect_that(nd[0].state(x) == VH_ST_I, "other sharer kept its copy");
+    expect_that(nd[0].snp_seen[VH_SNP_MAKE_INVALID] == 1, "no SnpMakeInvalid");
+    nd[1].write_local(x);
+    read_expect(2, x, VH_ST_SC, 1, "read after Upgrade");
+
+    // Upgrade from O passes dirtiness
+    own_dirty(3, y);
+    read_expect(4, y, VH_ST_SC, 3, "sharer setup");
+    t = nd[3].upgrade(y);
+    env.wait_done(t);
+    expect_grant(t, VH_ST_UD, "Upgrade from SD");
+    nd[3].write_local(y);
+    read_expect(5, y, VH_ST_SC, 3, "read after Upgrade from SD");
+    env.finish();
+  endtask
+
+  // Two sharers upgrade together; the loser gets data as for ReadUnique
+  task t_upgrade_race();
+    start();
+    for (int k = 0; k < 8; k++) begin
+      line_t x = env.line_at(100 + k, 7);
+      int a = 2 * k;
+      int b = 2 * k + 1;
+      vh_tb_txn ta;
+      vh_tb_txn tb;
+      own_clean(a, x);
+      read_expect(b, x, VH_ST_SC, a, "sharer setup");
+      ta = nd[a].upgrade(x);
+      env.cycles(k % 3);
+      tb = nd[b].upgrade(x);
+      env.wait_done(ta);
+      if (is_unique(nd[a].state(x))) nd[a].write_local(x);
+      env.wait_done(tb);
+      expect_that(ta.got_comp != tb.got_comp, $sformatf(
+                  "line %h: Comp count %0d for two racing Upgrades", x, ta.got_comp + tb.got_comp));
+      nd[b].write_local(x);
+      read_expect(20 + k, x, VH_ST_SC, b, "read after the race");
+    end
+    env.finish();
+  endtask
+
+  // Writebacks fill the LLC; dirty victims go to memory and come back
+  task t_wb_llc();
+    line_t x = env.line_at(200, 8);
+    line_t y = env.line_at(201, 8);
+    line_t z = env.line_at(202, 8);
+    line_t fill[$];
+    int prior;
+    start();
+    own_dirty(0, x);
+    writeback(0, x, WB_DIRTY);
+    own_clean(2, y);
+    writeback(2, y, WB_CLEAN);
+    own_clean(4, z);
+    writeback(4, z, WB_EVICT);
+    settle();
+    prior = rd_count(x) + rd_count(y);
+    read_expect(1, x, VH_ST_SC, env.home_id, "read after WriteBackDirty");
+    read_expect(3, y, VH_ST_SC, env.home_id, "read after WriteBackClean");
+    expect_that(rd_count(x) + rd_count(y) == prior, "written-back lines were read from memory");
+    prior = rd_count(z);
+    read_expect(5, z, VH_ST_UC, env.home_id, "read after Evict");
+    expect_that(rd_count(z) == prior + 1, "evicted line not read from memory");
+
+    // Twenty dirty lines through one LLC set push dirty victims to memory
+    for (int k = 0; k < 20; k++) fill.push_back(env.line_at(300, 40 + k));
+    foreach (fill[k]) begin
+      own_dirty(6, fill[k]);
+      writeback(6, fill[k], WB_DIRTY);
+    end
+    settle();
+    foreach (fill[k]) read_expect(7, fill[k], -1, -1, "re-read of a set's lines");
+    begin
+      int written = 0;
+      foreach (fill[k]) if (wr_count(fill[k]) > 0) written++;
+      expect_that(written >= 4, $sformatf("%0d of 20 lines in one set reached memory", written));
+    end
+    env.finish();
+  endtask
+
+  // Prefetch is accepted while trackers are plentiful and declined near the end
+  task t_prefetch();
+    vh_tb_txn t;
+    vh_tb_txn fill[$];
+    int declined = 0;
+    start();
+    t = nd[0].prefetch(env.line_at(400, 9));
+    env.wait_done(t);
+    expect_that(!t.declined, "prefetch declined on an idle slice");
+    expect_that(t.beats == 2'b11, "prefetch got no data");
+
+    // Take every tracker with slow memory reads, then prefetch
+    env.apb_write(12'(VH_REG_QOS_SHARE), 32'h0);
+    env.mem.rd_lat_min = 1500;
+    env.mem.rd_lat_max = 1500;
+    for (int k = 0; k < 60; k++)
+      fill.push_back(nd[k%VH_CORE_N].read_shared(env.line_at(410 + k, 9)));
+    env.cycles(200);
+    for (int n = 0; n < 8; n++) begin
+      t = nd[n].prefetch(env.line_at(500 + n, 9));
+      env.cycles(4);
+    end
+    env.cycles(100);
+    for (int n = 0; n < 8; n++) declined += nd[n].decline_count;
+    expect_that(declined >= 4, $sformatf(
+                "only %0d of 8 prefetches declined with 60 trackers busy", declined));
+    env.mem.rd_lat_min = 8;
+    env.mem.rd_lat_max = 40;
+    env.wait_all(fill);
+    env.finish();
+  endtask
+
+  // A writeback whose line is snooped prior the writeback is accepted
+  task t_wb_cross_snoop();
+    vh_tb_txn tr;
+    vh_tb_txn tw;
+    start();
+    for (int k = 0; k < 6; k++) begin
+      line_t x = env.line_at(600 + k, 10);
+      line_t y = env.line_at(610 + k, 10);
+      line_t z = env.line_at(620 + k, 10);
+
+      // Dirty writeback against SnpSharedFwd
+      own_dirty(0, x);
+      tr = nd[1].read_shared(x);
+      env.cycles(k / 2);
+      tw = nd[0].evict_line(x, WB_DIRTY);
+      env.wait_done(tr);
+      env.wait_done(tw);
+      settle();
+      read_expect(2, x, VH_ST_SC, -1, "read after a crossing dirty writeback");
+
+      // Evict against SnpSharedFwd: the home supplies the data
+      own_clean(3, y);
+      tr = nd[4].read_shared(y);
+      env.cycles(k / 2);
+      tw = nd[3].evict_line(y, WB_EVICT);
+      env.wait_done(tr);
+      env.wait_done(tw);
+      expect_that(tr.resp == VH_ST_SC || tr.resp == VH_ST_UC, "read crossing an Evict");
+
+      // Clean writeback against SnpUniqueFwd
+      own_clean(5, z);
+      tr = nd[6].read_unique(z);
+      env.cycles(k / 2);
+      tw = nd[5].evict_line(z, WB_CLEAN);
+      env.wait_done(tr);
+      env.wait_done(tw);
+      nd[6].write_local(z);
+      settle();
+      read_expect(7, z, VH_ST_SC, 6, "read after a crossing clean writeback");
+    end
+    env.finish();
+  endtask
+
+  // An SF eviction whose back-invalidation meets requests from the victim core
+  task t_bi_victim_req();
+    start();
+    for (int k = 0; k < 6; k++) begin
+      int set = 700 + k;
+      line_t held[$];
+      vh_tb_txn t;
+      vh_tb_txn ts[$];
+      for (int w = 0; w < VH_WAY_N; w++) held.push_back(env.line_at(set, 20 + w));
+      foreach (held[w]) begin
+        if (w % 2 == 0) own_dirty(0, held[w]);
+        else own_clean(0, held[w]);
+      end
+      settle();
+
+      // A miss in the full set takes a victim while core 0 works on every line
+      t = nd[1].read_shared(env.line_at(set, 60));
+      env.cycles(k * 3);
+      foreach (held[w]) begin
+        if (nd[0].state(held[w]) == VH_ST_UD) ts.push_back(nd[0].evict_line(held[w], WB_DIRTY));
+        else if (nd[0].state(held[w]) == VH_ST_UC) begin
+          nd[0].silent_drop(held[w]);
+          ts.push_back(nd[0].read_shared(held[w]));
+        end
+      end
+      env.wait_done(t);
+      env.wait_all(ts);
+      settle();
+      foreach (held[w]) begin
+        t = nd[2].read_shared(held[w]);
+        env.wait_done(t);
+      end
+    end
+    env.finish();
+  endtask
+
+  // A fill still in flight keeps its SF way while misses fill the set
+  task t_fill_full_set();
+    vh_tb_txn first;
+    vh_tb_txn ts[$];
+    int set = 800;
+    line_t x = env.line_at(set, 90);
+    start();
+    env.mem.rd_lat_min = 400;
+    env.mem.rd_lat_max = 400;
+    first = nd[0].read_shared(x);
+    env.cycles(20);
+    env.mem.rd_lat_min = 10;
+    env.mem.rd_lat_max = 60;
+    for (int k = 0; k < 24; k++) ts.push_back(nd[1+k%30].read_shared(env.line_at(set, 100 + k)));
+    env.wait_done(first);
+    expect_grant(first, VH_ST_UC, "slow fill");
+    nd[0].write_local(x);
+    env.wait_all(ts);
+    settle();
+    read_expect(31, x, VH_ST_SC, 0, "read of the slow-filled line");
+    env.finish();
+  endtask
+
+  // Dirty writeback, then a clean writeback of the same line, then eviction
+  task t_wb_dirty_clean();
+    line_t x = env.line_at(900, 11);
+    start();
+    own_dirty(0, x);
+    read_expect(1, x, VH_ST_SC, 0, "sharer setup");
+    writeback(0, x, WB_DIRTY);
+    writeback(1, x, WB_CLEAN);
+    settle();
+    // Enough dirty lines through the set to age the hit line out under RRIP
+    for (int k = 0; k < 64; k++) begin
+      line_t f = env.line_at(900, 12 + k);
+      own_dirty(2, f);
+      writeback(2, f, WB_DIRTY);
+    end
+    settle();
+    read_expect(3, x, -1, -1, "re-read after eviction");
+    expect_that(wr_count(x) >= 1, "line never left the LLC, so the case was not reached");
+    env.finish();
+  endtask
+
+  // Random traffic on few sets mixes LLC hits, writebacks, victims and atomics
+  task t_bank_mix();
+    start();
+    env.gen.build(4, 64, 16, 8, 8);
+    env.gen.w_core = '{30, 30, 15, 15, 10, 0};
+    env.gen.w_io   = '{30, 30, 40};
+    foreach (nd[n]) begin
+      nd[n].l2_sets = 4;
+      nd[n].l2_ways = 4;
+      nd[n].max_out = 4;
+      env.gen.rate_pct[n] = 20;
+    end
+    env.gen.enable = 1;
+    env.cycles(6000);
+    env.finish();
+  endtask
+
+  // Every requester is retried at once, then granted
+  task t_retry40();
+    vh_tb_txn fill[$];
+    vh_tb_txn late[$];
+    start();
+    env.mem.rd_lat_min = 1200;
+    env.mem.rd_lat_max = 1400;
+    for (int k = 0; k < 64; k++) fill.push_back(nd[k%VH_CORE_N].read_shared(env.line_at(1000, k)));
+    env.cycles(150);
+    env.mem.rd_lat_min = 20;
+    env.mem.rd_lat_max = 200;
+    for (int n = 0; n < VH_RQ_N; n++) begin
+      line_t l = env.line_at(1001, n);
+      if (n < VH_CORE_N) late.push_back(nd[n].read_shared(l));
+      else late.push_back(nd[n].read_nosnp(addr_of(l), VH_SIZE_LINE));
+    end
+    env.cycles(100);
+    foreach (late[n])
+      expect_that(late[n].retries > 0 || late[n].wait_grant, $sformatf(
+                  "requester %0d was not retried with every tracker busy", n));
+    env.wait_all(late);
+    env.wait_all(fill);
+    foreach (late[n])
+      expect_that(late[n].credited, $sformatf("requester %0d finished without a grant", n));
+    env.finish();
+  endtask
+
+  // Random mixed traffic with backpressure everywhere
+  task t_random();
+    int sets = 64;
+    int len = 20000;
+    void'($value$plusargs("sets=%d", sets));
+    void'($value$plusargs("cycles=%d", len));
+    if (!$test$plusargs("nobp")) begin
+      env.mesh.limit = '{4, 6, 8};
+      env.mesh.ret_delay_max = 6;
+    end
+    start();
+    env.gen.build(sets, 256, 32, 16, 16);
+    foreach (nd[n]) begin
+      nd[n].l2_sets = 16;
+      nd[n].l2_ways = 4;
+      nd[n].max_out = 4;
+      nd[n].snp_delay_max = 12;
+      nd[n].qos = 2'(env.rng.range(0, 3));
+      env.gen.rate_pct[n] = 8;
+    end
+    if (!$test$plusargs("nobp")) begin
+      env.mesh.send_stall_pct = 10;
+      env.mesh.send_delay_max = 3;
+      env.mesh.hold_pct = 1;
+      env.mem.ready_pct = 70;
+      env.mem.gap_pct = 20;
+    end
+    env.mem.rd_lat_max = 120;
+    env.mem.wr_lat_max = 120;
+    env.gen.enable = 1;
+    env.cycles(len);
+    env.finish();
+  endtask
+
+  // Reset in the middle of traffic, then a request and an APB access at once
+  task t_reset_mid();
+    bit [31:0] id;
+    bit err;
+    vh_tb_txn t;
+    int tag;
+    env.strict_init = !$test$plusargs("lax_init");
+    start();
+    env.gen.build(64, 128, 16, 8, 8);
+    foreach (nd[n]) begin
+      nd[n].l2_sets = 16;
+      nd[n].l2_ways = 4;
+      env.gen.rate_pct[n] = 10;
+    end
+    env.gen.enable = 1;
+    env.cycles(3000);
+    env.reset_slice(16);
+    tag = env.apb.push(0, 12'(VH_REG_ID), 0);
+    t   = nd[5].read_shared(env.line_at(1010, 3));
+    while (env.apb.done_tag < tag) @(posedge env.vif.clk);
+    expect_that(env.apb.last_rdata == VH_ID_VALUE && !env.apb.last_err, $sformatf(
+                "first APB read after reset returned %h", env.apb.last_rdata));
+    env.wait_done(t);
+    expect_grant(t, VH_ST_UC, "first request after reset");
+    env.gen.enable = 1;
+    env.cycles(3000);
+    env.apb_read(12'(VH_REG_STATUS), id, err);
+    expect_that(id[0], "STATUS.init_done low after initialization");
+    env.finish();
+  endtask
+
+  // I/O write with its expected result; the read-back closes it
+  task io_write(int n, line_t line, int off, bit [2:0] size);
+    vh_tb_txn t;
+    vh_tb_txn rb;
+    ldata_t d;
+    ldata_t cur;
+    lpsn_t p;
+    lbe_t be = '0;
+    for (int i = 0; i < 16; i++) d[i*32+:32] = 32'(env.rng.next());
+    for (int i = 0; i < (1 << size); i++) be[off+i] = 1;
+    env.chk.home_begin(line);
+    t = nd[n].write_nosnp(addr_of(line) | 48'(off), size, d, be);
+    t.home_write = 1;
+    cur = env.chk.current(line);
+    p = env.chk.current_psn(line);
+    for (int i = 0; i < 64; i++) if (be[i]) cur[i*8+:8] = d[i*8+:8];
+    for (int c = 0; c < 8; c++) if (be[c*8+:8] == 8'hff) p[c] = 0;
+    t.expect_data = cur;
+    t.expect_psn  = p;
+    env.wait_done(t);
+    settle();
+  endtask
+
+  // I/O full and partial writes invalidate every cached copy
+  task t_io_write_shared();
+    line_t x = env.line_at(1030, 14);
+    line_t y = env.line_at(1031, 14);
+    start();
+    own_clean(0, x);
+    read_expect(1, x, VH_ST_SC, 0, "sharer setup");
+    read_expect(2, x, VH_ST_SC, -1, "sharer setup");
+    io_write(32, x, 0, VH_SIZE_LINE);
+    for (int n = 0; n < 3; n++)
+      expect_that(nd[n].state(x) == VH_ST_I, $sformatf("core %0d kept a copy over an I/O write", n
+                  ));
+    read_expect(3, x, -1, -1, "read after a full I/O write");
+
+    own_dirty(4, y);
+    io_write(33, y, 8, 3);
+    expect_that(nd[4].state(y) == VH_ST_I, "dirty owner kept its copy over an I/O write");
+    io_write(33, y, 20, 2);
+    read_expect(5, y, -1, -1, "read after partial I/O writes");
+    env.finish();
+  endtask
+
+  // Atomic on a line held Modified in a core
+  task t_atomic_modified();
+    start();
+    for (int k = 0; k < 4; k++) begin
+      line_t z = env.line_at(1040 + k, 15);
+      vh_tb_txn t;
+      own_dirty(7, z);
+      env.chk.home_begin(z);
+      t = nd[34+k].atomic(
+          5'(VH_REQ_ATOM_ADD + k),
+          addr_of(
+              z
+          ) | 48'(8 * k),
+          k % 2 ? 3'd2 : 3'd3,
+          64'h0123_4567_89ab_cdef + 64'(k),
+          64'h0
+      );
+      t.home_write = 1;
+      env.wait_done(t);
+      expect_that(nd[7].state(z) == VH_ST_I, "M owner kept its copy over an atomic");
+      read_expect(8, z, -1, -1, "read after the atomic");
+    end
+    env.finish();
+  endtask
+
+  // Poisoned memory data is forwarded to a core, written back and read again
+  task t_poison_wb();
+    line_t x = env.line_at(1050, 16);
+    vh_tb_txn t;
+    int prior;
+    start();
+    env.mem.rerr[x] = 1;
+    void'(env.chk.get(x));
+    t = nd[0].read_shared(x);
+    env.wait_done(t);
+    expect_that(t.psn == 8'hff, $sformatf("read error returned poison %b", t.psn));
+    env.mem.rerr.delete(x);
+    nd[0].write_local(x);
+    read_expect(1, x, VH_ST_SC, 0, "read of a poisoned dirty line");
+    writeback(0, x, WB_DIRTY);
+    writeback(1, x, WB_EVICT);
+    settle();
+
+    // CleanShared pushes the dirty LLC copy to memory, MakeInvalid drops it
+    t = nd[32].clean_shared(x);
+    env.wait_done(t);
+    expect_that(wr_count(x) >= 1, "CleanShared of a dirty LLC line wrote no memory");
+    expect_that(
+        env.mem.psn.exists(x) && env.mem.psn[x] == env.chk.current_psn(x), $sformatf(
+        "memory holds poison %b for the line, expected %b", env.mem.psn[x], env.chk.current_psn(x)
+        ));
+    t = nd[32].request(VH_REQ_MAKE_INVALID, addr_of(x), VH_SIZE_LINE);
+    env.wait_done(t);
+    prior = rd_count(x);
+    read_expect(3, x, VH_ST_UC, env.home_id, "re-read of a poisoned line from memory");
+    expect_that(rd_count(x) == prior + 1, "re-read did not come from memory");
+    env.finish();
+  endtask
+
+  // Figure: unloaded LLC-hit read, REQ flit in to first DAT flit out
+  task t_lat_llc_hit();
+    longint worst = 0;
+    int prior;
+    start();
+    for (int k = 0; k < 8; k++) begin
+      line_t x = env.line_at(1020 + k, 13);
+      vh_tb_txn t;
+      longint lat;
+      own_dirty(0, x);
+      writeback(0, x, WB_DIRTY);
+      settle();
+      env.cycles(50);
+      prior = rd_count(x);
+      t = nd[1+k].read_shared(x);
+      env.wait_done(t);
+      expect_grant(t, VH_ST_SC, "LLC-hit read");
+      expect_that(rd_count(x) == prior, "LLC-hit read went to memory");
+      expect_src(t, env.home_id, "LLC-hit read");
+      lat = t.t_first_data - env.req_time[(1+k)*256+int'(t.txnid)];
+      env.note($sformatf("LLC-hit latency %0d", lat));
+      if (lat > worst) worst = lat;
+    end
+    $display("FIGURE llc_hit_latency %0d cycles target <= 14", worst);
+    expect_that(worst <= 14, $sformatf("LLC-hit latency %0d cycles over the target of 14", worst));
+    env.finish();
+  endtask
+
+  // Figure: 32 cores reading LLC-resident lines at random
+  task t_bw_llc_hit();
+    line_t pool[$];
+    int window = 20000;
+    int lines0;
+    int lines1;
+    int outstanding = 1;
+    int finished;
+    int reads0;
+    longint t_end;
+    real rate;
+    void'($value$plusargs("outstanding=%d", outstanding));
+    start();
+    for (int k = 0; k < 1024; k++) pool.push_back(env.line_at(k, 40));
+    foreach (nd[n]) nd[n].max_out = 4;
+
+    // Warm-up: every line goes into the LLC through a dirty writeback
+    // The run loop is a child of this process too, so count the workers
+    // instead of waiting for every fork.
+    finished = 0;
+    for (int c = 0; c < VH_CORE_N; c++) begin
+      fork
+        automatic int core = c;
+        begin
+          for (int k = core; k < pool.size(); k += VH_CORE_N) begin
+            vh_tb_txn t = nd[core].read_unique(pool[k]);
+            env.wait_done(t);
+            nd[core].write_local(pool[k]);
+            t = nd[core].evict_line(pool[k], WB_DIRTY);
+          end
+          finished++;
+        end
+      join_none
+    end
+    while (finished < VH_CORE_N) @(posedge env.vif.clk);
+    env.note("warm-up done");
+    settle();
+
+    // Measurement
+    reads0 = env.mem.rd_total;
+    lines0 = 0;
+    foreach (nd[n]) lines0 += nd[n].lines_received;
+    t_end = env.now + window;
+    while (env.now < t_end) begin
+      for (int n = 0; n < VH_CORE_N; n++)
+      while (nd[n].outstanding() < outstanding) begin
+        line_t l = pool[env.rng.range(0, pool.size()-1)];
+        if (nd[n].state(l) == VH_ST_I && !nd[n].busy(l)) void'(nd[n].read_shared(l));
+      end
+      @(posedge env.vif.clk);
+    end
+    lines1 = 0;
+    foreach (nd[n]) lines1 += nd[n].lines_received;
+    rate = real'(lines1 - lines0) / real'(window);
+    expect_that(env.mem.rd_total == reads0, $sformatf(
+                "%0d memory reads during the LLC-hit window", env.mem.rd_total - reads0));
+    $display("FIGURE llc_hit_throughput %0.3f lines/cycle target >= 0.45", rate);
+    expect_that(rate >= 0.45, $sformatf("LLC-hit throughput %0.3f lines per cycle under 0.45", rate
+                ));
+    env.finish();
+  endtask
+endclass
