@@ -1,0 +1,1281 @@
+-- Message protocol of one home slice with three caches on one line
+
+const
+  CORE_COUNT: 3;
+  COUNT_MAX: 1;
+
+  -- Requests in flight at once; the third cache only holds and answers snoops
+  PENDING_MAX: 2;
+
+  -- Protocol choices that a counterexample run can flip back
+  INVAL_ON_ANY_LOSS: true;
+  UNIQUE_GRANT_CLEARS_MONITORS: true;
+  EXCL_STORE_NEVER_FORWARDS: true;
+
+type
+  Core: scalarset(CORE_COUNT);
+  CacheState: enum { C_I, C_SC, C_UC, C_UD, C_SD };
+  ReqOp: enum { OP_RS, OP_RU, OP_UPG, OP_EL, OP_ES, OP_WBD, OP_WBC, OP_EVICT };
+  SfState: enum { SF_I, SF_S, SF_U, SF_O };
+  SnpOp: enum { SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_UNIQUE, SNP_MAKE_INVALID, SNP_CLEAN_INVALID };
+  ErrField: enum { ERR_OK, ERR_EXOK, ERR_EXFAIL };
+  RspOp: enum { RSP_COMP, RSP_COMP_DBID };
+  UpRspOp: enum { UP_SNP_RESP, UP_COMP_ACK };
+  UpDatOp: enum { DAT_SNP, DAT_WR };
+  TrkPhase: enum { T_IDLE, T_WAIT, T_ACTIVE };
+  TrkPath: enum { P_READ, P_UNIQUE_DATA, P_UNIQUE_COMP, P_FAIL, P_WB };
+  Count: 0..COUNT_MAX;
+
+  -- Messages, one slot per kind and core
+  ReqMsg: record
+    valid: boolean;
+    op: ReqOp;
+    credited: boolean;
+  end;
+
+  SnpMsg: record
+    valid: boolean;
+    op: SnpOp;
+    bi: boolean;
+    fwd: Core;
+  end;
+
+  RspMsg: record
+    valid: boolean;
+    op: RspOp;
+    resp: CacheState;
+    err: ErrField;
+  end;
+
+  CompDataMsg: record
+    valid: boolean;
+    resp: CacheState;
+    err: ErrField;
+    data: boolean;
+  end;
+
+  UpRspMsg: record
+    valid: boolean;
+    op: UpRspOp;
+    resp: CacheState;
+    fwd: boolean;
+    dhome: boolean;
+    pdirty: boolean;
+    wbpend: boolean;
+    bi: boolean;
+  end;
+
+  UpDatMsg: record
+    valid: boolean;
+    op: UpDatOp;
+    data: boolean;
+    pdirty: boolean;
+    inval: boolean;
+    bi: boolean;
+  end;
+
+  CacheRec: record
+    st: CacheState;
+    data: boolean;
+    pending: boolean;
+    op: ReqOp;
+    retried: boolean;
+    granted: boolean;
+    wbinval: boolean;
+    excl_ready: boolean;
+    broken: boolean;
+  end;
+
+  TrkRec: record
+    phase: TrkPhase;
+    op: ReqOp;
+    src: Core;
+    path: TrkPath;
+    target: array [Core] of boolean;
+    waiting: array [Core] of boolean;
+    data_wait: array [Core] of boolean;
+    data_early: array [Core] of boolean;
+    keep: array [Core] of boolean;
+    forwarded: boolean;
+    new_owner_valid: boolean;
+    new_owner: Core;
+    was_owner: boolean;
+    granted_unique: boolean;
+    buf_valid: boolean;
+    buf_data: boolean;
+    buf_dirty: boolean;
+    responded: boolean;
+    need_ack: boolean;
+    acked: boolean;
+    wr_wait: boolean;
+    wr_got: boolean;
+    wr_inval: boolean;
+    wr_data: boolean;
+    unlisted: boolean;
+  end;
+
+  BiRec: record
+    busy: boolean;
+    target: array [Core] of boolean;
+    waiting: array [Core] of boolean;
+    data_wait: array [Core] of boolean;
+    data_early: array [Core] of boolean;
+    buf_valid: boolean;
+    buf_data: boolean;
+  end;
+
+var
+  cache: array [Core] of CacheRec;
+
+  req_ch: array [Core] of ReqMsg;
+  snp_ch: array [Core] of SnpMsg;
+  rsp_ch: array [Core] of RspMsg;
+  retry_ch: array [Core] of boolean;
+  grant_ch: array [Core] of boolean;
+  dat_ch: array [Core] of CompDataMsg;
+  up_rsp_ch: array [Core] of UpRspMsg;
+  up_dat_ch: array [Core] of UpDatMsg;
+
+  sf_state: SfState;
+  sf_owner: Core;
+  sf_list: array [Core] of boolean;
+  llc_valid: boolean;
+  llc_dirty: boolean;
+  llc_data: boolean;
+  mem_data: boolean;
+  monitor: array [Core] of boolean;
+  wbpend_count: array [Core] of Count;
+
+  trk: TrkRec;
+  reserved: boolean;
+  reserved_for: Core;
+  retry_wait: array [Core] of boolean;
+  bi: BiRec;
+
+-- Data is tracked as current (true) or stale (false) rather than as a value
+
+-- Helpers
+
+function PendingCount(): 0..CORE_COUNT;
+var n: 0..CORE_COUNT;
+begin
+  n := 0;
+  for c: Core do
+    if cache[c].pending then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+procedure StaleAllBut(w: Core);
+begin
+  for c: Core do
+    if c != w & !isundefined(cache[c].data) then cache[c].data := false; endif;
+    if dat_ch[c].valid then dat_ch[c].data := false; endif;
+    if up_dat_ch[c].valid then
+      if !isundefined(up_dat_ch[c].data) then up_dat_ch[c].data := false; endif;
+    endif;
+  endfor;
+  if llc_valid then llc_data := false; endif;
+  mem_data := false;
+  if trk.phase != T_IDLE then
+    if !isundefined(trk.buf_data) then trk.buf_data := false; endif;
+    if !isundefined(trk.wr_data) then trk.wr_data := false; endif;
+  endif;
+  if bi.busy & bi.buf_valid then bi.buf_data := false; endif;
+end;
+
+function IsDirty(s: CacheState): boolean;
+begin
+  return s = C_UD | s = C_SD;
+end;
+
+function IsUnique(s: CacheState): boolean;
+begin
+  return s = C_UC | s = C_UD;
+end;
+
+function HasOwner(): boolean;
+begin
+  return sf_state = SF_U | sf_state = SF_O;
+end;
+
+function AnyRetryWaiting(): boolean;
+begin
+  return exists c: Core do retry_wait[c] endexists;
+end;
+
+function OthersListed(src: Core): boolean;
+begin
+  return exists c: Core do c != src & sf_list[c] endexists;
+end;
+
+function OnlyOther(src: Core; o: Core): boolean;
+begin
+  return forall c: Core do c = src | c = o | !sf_list[c] endforall;
+end;
+
+function TrkSnoopsDone(): boolean;
+begin
+  return forall c: Core do !trk.waiting[c] & !trk.data_wait[c] & !trk.data_early[c] endforall;
+end;
+
+function BiSnoopsDone(): boolean;
+begin
+  return forall c: Core do !bi.waiting[c] & !bi.data_wait[c] & !bi.data_early[c] endforall;
+end;
+
+function NeedsSharerChoice(): boolean;
+begin
+  return trk.phase = T_WAIT
+       & (trk.op = OP_RS | trk.op = OP_EL)
+       & sf_state = SF_S
+       & !llc_valid
+       & OthersListed(trk.src);
+end;
+
+function DirtySomewhere(): boolean;
+begin
+  if llc_valid & llc_dirty then return true; endif;
+  if trk.phase = T_ACTIVE then
+    if trk.buf_dirty | trk.was_owner then return true; endif;
+    if trk.wr_got & trk.op = OP_WBD & !trk.wr_inval & !trk.unlisted then return true; endif;
+  endif;
+  for c: Core do
+    if IsDirty(cache[c].st) then return true; endif;
+    if dat_ch[c].valid then
+      if dat_ch[c].resp = C_UD then return true; endif;
+    endif;
+    if rsp_ch[c].valid then
+      if rsp_ch[c].op = RSP_COMP & rsp_ch[c].resp = C_UD then return true; endif;
+    endif;
+    if up_dat_ch[c].valid then
+      if up_dat_ch[c].op = DAT_SNP & up_dat_ch[c].pdirty then return true; endif;
+      if up_dat_ch[c].op = DAT_WR & !up_dat_ch[c].inval then return true; endif;
+    endif;
+    if cache[c].pending then
+      if cache[c].op = OP_WBD & !cache[c].wbinval then return true; endif;
+    endif;
+  endfor;
+  if bi.busy & bi.buf_valid then return true; endif;
+  return false;
+end;
+
+function ExclBusy(): boolean;
+begin
+  for d: Core do
+    if cache[d].excl_ready then return true; endif;
+    if cache[d].pending then
+      if cache[d].op = OP_EL then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- Sending
+
+procedure SendTrkSnoop(c: Core; op: SnpOp);
+begin
+  assert !snp_ch[c].valid "snoop slot already in use";
+  snp_ch[c].valid := true;
+  snp_ch[c].op := op;
+  snp_ch[c].bi := false;
+  if op = SNP_SHARED_FWD | op = SNP_UNIQUE_FWD then
+    snp_ch[c].fwd := trk.src;
+  endif;
+  trk.target[c] := true;
+  trk.waiting[c] := true;
+end;
+
+procedure SendCompData(c: Core; resp: CacheState; err: ErrField; data: boolean);
+begin
+  assert !dat_ch[c].valid "data slot already in use";
+  dat_ch[c].valid := true;
+  dat_ch[c].resp := resp;
+  dat_ch[c].err := err;
+  dat_ch[c].data := data;
+end;
+
+procedure SendRsp(c: Core; op: RspOp; resp: CacheState; err: ErrField);
+begin
+  assert !rsp_ch[c].valid "response slot already in use";
+  rsp_ch[c].valid := true;
+  rsp_ch[c].op := op;
+  rsp_ch[c].resp := resp;
+  rsp_ch[c].err := err;
+end;
+
+procedure SendUpRsp(c: Core; resp: CacheState; fwd: boolean; dhome: boolean;
+                    pdirty: boolean; wbpend: boolean; is_bi: boolean);
+begin
+  assert !up_rsp_ch[c].valid "upstream response slot already in use";
+  up_rsp_ch[c].valid := true;
+  up_rsp_ch[c].op := UP_SNP_RESP;
+  up_rsp_ch[c].resp := resp;
+  up_rsp_ch[c].fwd := fwd;
+  up_rsp_ch[c].dhome := dhome;
+  up_rsp_ch[c].pdirty := pdirty;
+  up_rsp_ch[c].wbpend := wbpend;
+  up_rsp_ch[c].bi := is_bi;
+end;
+
+procedure SendSnpData(c: Core; data: boolean; is_bi: boolean);
+begin
+  assert !up_dat_ch[c].valid "upstream data slot already in use";
+  up_dat_ch[c].valid := true;
+  up_dat_ch[c].op := DAT_SNP;
+  up_dat_ch[c].data := data;
+  up_dat_ch[c].pdirty := true;
+  up_dat_ch[c].bi := is_bi;
+end;
+
+procedure ClearMonitors();
+begin
+  for c: Core do
+    monitor[c] := false;
+  endfor;
+end;
+
+procedure ClearOtherMonitors(src: Core);
+begin
+  for c: Core do
+    if c != src then monitor[c] := false; endif;
+  endfor;
+end;
+
+procedure FreeTracker();
+begin
+  undefine trk;
+  trk.phase := T_IDLE;
+end;
+
+procedure StartTracker(c: Core; op: ReqOp);
+begin
+  undefine trk;
+  trk.phase := T_WAIT;
+  trk.op := op;
+  trk.src := c;
+  for d: Core do
+    trk.target[d] := false;
+    trk.waiting[d] := false;
+    trk.data_wait[d] := false;
+    trk.data_early[d] := false;
+    trk.keep[d] := false;
+  endfor;
+  trk.forwarded := false;
+  trk.new_owner_valid := false;
+  trk.was_owner := false;
+  trk.granted_unique := false;
+  trk.buf_valid := false;
+  trk.buf_dirty := false;
+  trk.responded := false;
+  trk.need_ack := false;
+  trk.acked := false;
+  trk.wr_wait := false;
+  trk.wr_got := false;
+  trk.unlisted := false;
+end;
+
+procedure Resend(c: Core);
+begin
+  assert !req_ch[c].valid "request slot already in use";
+  req_ch[c].valid := true;
+  req_ch[c].op := cache[c].op;
+  req_ch[c].credited := true;
+  cache[c].retried := false;
+  cache[c].granted := false;
+end;
+
+-- Home decisions
+
+procedure UniqueLookup();
+var src: Core;
+begin
+  src := trk.src;
+  trk.path := P_UNIQUE_DATA;
+  trk.need_ack := true;
+  ClearMonitors();
+
+  -- LLC copy moves into the line buffer and the way is dropped
+  if llc_valid then
+    trk.buf_valid := true;
+    trk.buf_data := llc_data;
+    trk.buf_dirty := llc_dirty;
+    llc_valid := false;
+    undefine llc_dirty;
+    undefine llc_data;
+  endif;
+
+  -- A forwarded CompData cannot carry EXOK, so ExclStore takes the data home
+  if HasOwner() & sf_owner != src & OnlyOther(src, sf_owner)
+     & !(EXCL_STORE_NEVER_FORWARDS & trk.op = OP_ES) then
+    SendTrkSnoop(sf_owner, SNP_UNIQUE_FWD);
+  else
+    for c: Core do
+      if c != src & sf_list[c] then SendTrkSnoop(c, SNP_UNIQUE); endif;
+    endfor;
+  endif;
+end;
+
+procedure UpgradeLookup();
+var src: Core;
+begin
+  src := trk.src;
+  trk.path := P_UNIQUE_COMP;
+  trk.need_ack := true;
+  trk.was_owner := HasOwner() & sf_owner = src;
+  ClearMonitors();
+
+  -- The upgrader's copy matches an O owner's, so only the dirtiness has to pass
+  trk.buf_dirty := sf_state = SF_O;
+  if llc_valid then
+    trk.buf_dirty := trk.buf_dirty | llc_dirty;
+    llc_valid := false;
+    undefine llc_dirty;
+    undefine llc_data;
+  endif;
+
+  for c: Core do
+    if c != src & sf_list[c] then SendTrkSnoop(c, SNP_MAKE_INVALID); endif;
+  endfor;
+end;
+
+procedure TryRespond();
+var src: Core;
+var data: boolean;
+var err: ErrField;
+var resp: CacheState;
+begin
+  if trk.phase = T_ACTIVE & !trk.responded & TrkSnoopsDone() then
+    src := trk.src;
+    trk.responded := true;
+    if trk.op = OP_ES then err := ERR_EXOK; else err := ERR_OK; endif;
+    switch trk.path
+    case P_READ:
+      if !trk.forwarded then
+        if trk.op = OP_EL then err := ERR_EXOK; endif;
+        if trk.buf_valid then
+          data := trk.buf_data;
+        elsif llc_valid then
+          data := llc_data;
+        else
+          data := mem_data;
+        endif;
+        SendCompData(src, C_SC, err, data);
+      endif;
+    case P_UNIQUE_DATA:
+      if !trk.forwarded then
+        if trk.buf_valid then data := trk.buf_data; else data := mem_data; endif;
+        if trk.buf_dirty then resp := C_UD; else resp := C_UC; endif;
+        SendCompData(src, resp, err, data);
+      endif;
+    case P_UNIQUE_COMP:
+      if trk.buf_dirty | trk.was_owner then resp := C_UD; else resp := C_UC; endif;
+      SendRsp(src, RSP_COMP, resp, err);
+    else
+    endswitch;
+  endif;
+end;
+
+procedure Lookup(choice: Core);
+var src: Core;
+var err: ErrField;
+var from_sharer: boolean;
+begin
+  src := trk.src;
+  from_sharer := NeedsSharerChoice();
+  trk.phase := T_ACTIVE;
+
+  switch trk.op
+  case OP_RS, OP_EL:
+    trk.path := P_READ;
+    trk.need_ack := true;
+    if trk.op = OP_EL then
+      monitor[src] := true;
+      err := ERR_EXOK;
+    else
+      err := ERR_OK;
+    endif;
+    if HasOwner() then
+      assert sf_owner != src "read from the listed owner";
+      SendTrkSnoop(sf_owner, SNP_SHARED_FWD);
+    elsif from_sharer then
+      SendTrkSnoop(choice, SNP_SHARED_FWD);
+    elsif llc_valid then
+      SendCompData(src, C_SC, err, llc_data);
+      trk.responded := true;
+    else
+      SendCompData(src, C_UC, err, mem_data);
+      trk.responded := true;
+      trk.granted_unique := true;
+      if UNIQUE_GRANT_CLEARS_MONITORS then ClearOtherMonitors(src); endif;
+    endif;
+
+  case OP_RU:
+    UniqueLookup();
+
+  case OP_UPG:
+    if sf_list[src] then UpgradeLookup(); else UniqueLookup(); endif;
+
+  case OP_ES:
+    if !monitor[src] then
+      trk.path := P_FAIL;
+      trk.need_ack := true;
+      trk.responded := true;
+      SendRsp(src, RSP_COMP, C_I, ERR_EXFAIL);
+    elsif sf_list[src] then
+      UpgradeLookup();
+    else
+      UniqueLookup();
+    endif;
+
+  case OP_WBD, OP_WBC, OP_EVICT:
+    trk.path := P_WB;
+    trk.responded := true;
+    if !sf_list[src] then
+      assert wbpend_count[src] > 0 "writeback from an unlisted core with no answered back-invalidation";
+      trk.unlisted := true;
+      wbpend_count[src] := wbpend_count[src] - 1;
+    endif;
+    if trk.op = OP_EVICT then
+      SendRsp(src, RSP_COMP, C_I, ERR_OK);
+    else
+      trk.wr_wait := true;
+      SendRsp(src, RSP_COMP_DBID, C_I, ERR_OK);
+    endif;
+  endswitch;
+
+  TryRespond();
+end;
+
+procedure FinishRead();
+var src: Core;
+begin
+  src := trk.src;
+  for c: Core do
+    if trk.target[c] & !trk.keep[c] then sf_list[c] := false; endif;
+  endfor;
+  sf_list[src] := true;
+  if trk.new_owner_valid then
+    sf_state := SF_O;
+    sf_owner := trk.new_owner;
+  elsif trk.granted_unique then
+    sf_state := SF_U;
+    sf_owner := src;
+  else
+    sf_state := SF_S;
+    undefine sf_owner;
+  endif;
+
+  -- Dirty data sent home by a snoopee that kept no copy
+  if trk.buf_valid & trk.buf_dirty then
+    assert !llc_valid "dirty data home while the LLC holds the line";
+    llc_valid := true;
+    llc_dirty := true;
+    llc_data := trk.buf_data;
+  endif;
+end;
+
+procedure FinishUnique();
+var src: Core;
+begin
+  src := trk.src;
+  for c: Core do
+    sf_list[c] := (c = src) | (trk.target[c] & trk.keep[c]);
+  endfor;
+  sf_state := SF_U;
+  sf_owner := src;
+end;
+
+procedure FinishWriteback();
+var src: Core;
+begin
+  src := trk.src;
+  sf_list[src] := false;
+  if HasOwner() then
+    if sf_owner = src then
+      undefine sf_owner;
+      sf_state := SF_S;
+    endif;
+  endif;
+  if !(exists c: Core do sf_list[c] endexists) then
+    sf_state := SF_I;
+    undefine sf_owner;
+  endif;
+
+  if trk.op != OP_EVICT & !trk.unlisted & !trk.wr_inval then
+    if trk.op = OP_WBD then
+      llc_valid := true;
+      llc_dirty := true;
+      llc_data := trk.wr_data;
+    elsif !llc_valid & !HasOwner() then
+      llc_valid := true;
+      llc_dirty := false;
+      llc_data := trk.wr_data;
+    endif;
+  endif;
+end;
+
+-- Cache side of a snoop
+
+procedure CacheSnoop(c: Core);
+var op: SnpOp;
+var is_bi: boolean;
+var r: Core;
+var st: CacheState;
+var wb_data: boolean;
+var wb_evict: boolean;
+var fwd_resp: CacheState;
+begin
+  op := snp_ch[c].op;
+  is_bi := snp_ch[c].bi;
+  if op = SNP_SHARED_FWD | op = SNP_UNIQUE_FWD then r := snp_ch[c].fwd; endif;
+  undefine snp_ch[c];
+  snp_ch[c].valid := false;
+  st := cache[c].st;
+  wb_data := false;
+  wb_evict := false;
+  if cache[c].pending then
+    wb_data := cache[c].op = OP_WBD | cache[c].op = OP_WBC;
+    wb_evict := cache[c].op = OP_EVICT;
+  endif;
+
+  if wb_data & st != C_I then
+    -- Writeback pending with the data still here: give it up and mark the writeback
+    switch op
+    case SNP_SHARED_FWD:
+      SendCompData(r, C_SC, ERR_OK, cache[c].data);
+      if IsDirty(st) then SendSnpData(c, cache[c].data, is_bi); endif;
+      SendUpRsp(c, C_I, true, IsDirty(st), IsDirty(st), true, is_bi);
+      cache[c].wbinval := true;
+    case SNP_UNIQUE_FWD:
+      if IsDirty(st) then fwd_resp := C_UD; else fwd_resp := C_UC; endif;
+      SendCompData(r, fwd_resp, ERR_OK, cache[c].data);
+      SendUpRsp(c, C_I, true, false, IsDirty(st), true, is_bi);
+      cache[c].wbinval := true;
+    case SNP_UNIQUE, SNP_CLEAN_INVALID:
+      if IsDirty(st) then SendSnpData(c, cache[c].data, is_bi); endif;
+      SendUpRsp(c, C_I, false, IsDirty(st), IsDirty(st), true, is_bi);
+      cache[c].wbinval := IsDirty(st) | INVAL_ON_ANY_LOSS;
+    case SNP_MAKE_INVALID:
+      SendUpRsp(c, C_I, false, false, false, true, is_bi);
+      cache[c].wbinval := INVAL_ON_ANY_LOSS;
+    endswitch;
+    cache[c].st := C_I;
+    if cache[c].wbinval then undefine cache[c].data; endif;
+
+  elsif wb_data | wb_evict then
+    -- Already gave the line up to an earlier snoop
+    SendUpRsp(c, C_I, false, false, false, true, is_bi);
+
+  elsif st = C_I then
+    SendUpRsp(c, C_I, false, false, false, false, is_bi);
+
+  else
+    switch op
+    case SNP_SHARED_FWD:
+      SendCompData(r, C_SC, ERR_OK, cache[c].data);
+      if IsDirty(st) then
+        cache[c].st := C_SD;
+      else
+        cache[c].st := C_SC;
+      endif;
+      SendUpRsp(c, cache[c].st, true, false, false, false, is_bi);
+    case SNP_UNIQUE_FWD:
+      if IsDirty(st) then fwd_resp := C_UD; else fwd_resp := C_UC; endif;
+      SendCompData(r, fwd_resp, ERR_OK, cache[c].data);
+      SendUpRsp(c, C_I, true, false, IsDirty(st), false, is_bi);
+      cache[c].st := C_I;
+      undefine cache[c].data;
+    case SNP_UNIQUE, SNP_CLEAN_INVALID:
+      if IsDirty(st) then SendSnpData(c, cache[c].data, is_bi); endif;
+      SendUpRsp(c, C_I, false, IsDirty(st), IsDirty(st), false, is_bi);
+      cache[c].st := C_I;
+      undefine cache[c].data;
+    case SNP_MAKE_INVALID:
+      SendUpRsp(c, C_I, false, false, false, false, is_bi);
+      cache[c].st := C_I;
+      undefine cache[c].data;
+    endswitch;
+  endif;
+end;
+
+procedure Issue(c: Core; op: ReqOp);
+begin
+  assert !req_ch[c].valid "request slot already in use";
+  assert PendingCount() < PENDING_MAX "too many requests in flight";
+  cache[c].pending := true;
+  cache[c].op := op;
+  cache[c].retried := false;
+  cache[c].granted := false;
+  cache[c].wbinval := false;
+  req_ch[c].valid := true;
+  req_ch[c].op := op;
+  req_ch[c].credited := false;
+end;
+
+procedure CompleteExclusive(c: Core);
+begin
+  undefine cache[c].broken;
+  cache[c].excl_ready := false;
+end;
+
+procedure RequestDone(c: Core);
+begin
+  cache[c].pending := false;
+  undefine cache[c].op;
+  undefine cache[c].retried;
+  undefine cache[c].granted;
+  undefine cache[c].wbinval;
+end;
+
+procedure SendCompAck(c: Core);
+begin
+  assert !up_rsp_ch[c].valid "upstream response slot already in use";
+  up_rsp_ch[c].valid := true;
+  up_rsp_ch[c].op := UP_COMP_ACK;
+end;
+
+function MessageInFlight(): boolean;
+begin
+  return exists c: Core do
+           req_ch[c].valid | snp_ch[c].valid | rsp_ch[c].valid | retry_ch[c] | grant_ch[c]
+           | dat_ch[c].valid | up_rsp_ch[c].valid | up_dat_ch[c].valid
+         endexists;
+end;
+
+function HomeCanStep(): boolean;
+begin
+  return (trk.phase = T_IDLE & !reserved & AnyRetryWaiting())
+       | (trk.phase = T_WAIT & !bi.busy)
+       | (trk.phase = T_ACTIVE & trk.responded & TrkSnoopsDone()
+          & (!trk.need_ack | trk.acked) & (!trk.wr_wait | trk.wr_got))
+       | (bi.busy & BiSnoopsDone());
+end;
+
+function Quiescent(): boolean;
+begin
+  return trk.phase = T_IDLE & !bi.busy & !reserved
+       & forall c: Core do
+           !cache[c].pending & !req_ch[c].valid & !snp_ch[c].valid & !rsp_ch[c].valid
+           & !retry_ch[c] & !grant_ch[c] & !dat_ch[c].valid & !up_rsp_ch[c].valid
+           & !up_dat_ch[c].valid
+         endforall;
+end;
+
+-- Start
+
+startstate
+begin
+  mem_data := true;
+  for c: Core do
+    undefine cache[c];
+    cache[c].st := C_I;
+    cache[c].pending := false;
+    cache[c].excl_ready := false;
+    undefine req_ch[c];
+    req_ch[c].valid := false;
+    undefine snp_ch[c];
+    snp_ch[c].valid := false;
+    undefine rsp_ch[c];
+    rsp_ch[c].valid := false;
+    retry_ch[c] := false;
+    grant_ch[c] := false;
+    undefine dat_ch[c];
+    dat_ch[c].valid := false;
+    undefine up_rsp_ch[c];
+    up_rsp_ch[c].valid := false;
+    undefine up_dat_ch[c];
+    up_dat_ch[c].valid := false;
+    sf_list[c] := false;
+    monitor[c] := false;
+    wbpend_count[c] := 0;
+    retry_wait[c] := false;
+  endfor;
+  sf_state := SF_I;
+  undefine sf_owner;
+  llc_valid := false;
+  undefine llc_dirty;
+  undefine llc_data;
+  FreeTracker();
+  reserved := false;
+  undefine reserved_for;
+  undefine bi;
+  bi.busy := false;
+end;
+
+-- Cache rules
+
+ruleset c: Core do
+
+  rule "cache issues ReadShared"
+    !cache[c].pending & PendingCount() < PENDING_MAX & cache[c].st = C_I & !req_ch[c].valid
+  ==>
+  begin
+    Issue(c, OP_RS);
+  end;
+
+  rule "cache issues ReadUnique"
+    !cache[c].pending & PendingCount() < PENDING_MAX & cache[c].st = C_I & !req_ch[c].valid
+  ==>
+  begin
+    Issue(c, OP_RU);
+  end;
+
+  -- One exclusive pair at a time, racing ordinary stores
+  rule "cache issues ExclLoad"
+    !cache[c].pending & PendingCount() < PENDING_MAX & cache[c].st = C_I & !req_ch[c].valid
+    & !ExclBusy()
+  ==>
+  begin
+    Issue(c, OP_EL);
+  end;
+
+  rule "cache issues ExclStore"
+    !cache[c].pending & PendingCount() < PENDING_MAX & cache[c].excl_ready
+    & (cache[c].st = C_I | cache[c].st = C_SC) & !req_ch[c].valid
+  ==>
+  begin
+    Issue(c, OP_ES);
+  end;
+
+  rule "cache issues Upgrade"
+    !cache[c].pending & PendingCount() < PENDING_MAX & (cache[c].st = C_SC | cache[c].st = C_SD) & !req_ch[c].valid
+  ==>
+  begin
+    Issue(c, OP_UPG);
+  end;
+
+  rule "cache issues WriteBackDirty"
+    !cache[c].pending & PendingCount() < PENDING_MAX & IsDirty(cache[c].st) & !req_ch[c].valid
+  ==>
+  begin
+    Issue(c, OP_WBD);
+  end;
+
+  rule "cache issues WriteBackClean"
+    !cache[c].pending & PendingCount() < PENDING_MAX
+    & (cache[c].st = C_UC | cache[c].st = C_SC) & !req_ch[c].valid
+  ==>
+  begin
+    Issue(c, OP_WBC);
+  end;
+
+  rule "cache issues Evict"
+    !cache[c].pending & PendingCount() < PENDING_MAX & (cache[c].st = C_SC | cache[c].st = C_UC) & !req_ch[c].valid
+  ==>
+  begin
+    Issue(c, OP_EVICT);
+    cache[c].st := C_I;
+    undefine cache[c].data;
+  end;
+
+  -- One store per unique grant keeps the state space finite
+  rule "cache stores"
+    cache[c].st = C_UC & !cache[c].pending
+  ==>
+  begin
+    cache[c].st := C_UD;
+    StaleAllBut(c);
+    cache[c].data := true;
+    for d: Core do
+      if d != c & cache[d].excl_ready then cache[d].broken := true; endif;
+    endfor;
+  end;
+
+  rule "cache receives RetryAck"
+    retry_ch[c]
+  ==>
+  begin
+    retry_ch[c] := false;
+    if !cache[c].pending then error "unexpected RetryAck"; endif;
+    if cache[c].retried then error "second RetryAck"; endif;
+    cache[c].retried := true;
+    if cache[c].granted then Resend(c); endif;
+  end;
+
+  rule "cache receives PCrdGrant"
+    grant_ch[c]
+  ==>
+  begin
+    grant_ch[c] := false;
+    if !cache[c].pending then error "unexpected PCrdGrant"; endif;
+    if cache[c].granted then error "second PCrdGrant"; endif;
+    cache[c].granted := true;
+    if cache[c].retried then Resend(c); endif;
+  end;
+
+  rule "cache receives a snoop"
+    snp_ch[c].valid
+  ==>
+  begin
+    CacheSnoop(c);
+  end;
+
+  rule "cache receives CompData"
+    dat_ch[c].valid
+  ==>
+  var resp: CacheState;
+  var err: ErrField;
+  var data: boolean;
+  begin
+    resp := dat_ch[c].resp;
+    err := dat_ch[c].err;
+    data := dat_ch[c].data;
+    undefine dat_ch[c];
+    dat_ch[c].valid := false;
+    if !cache[c].pending then error "unexpected CompData"; endif;
+    if cache[c].retried | cache[c].granted then error "CompData for a retried request"; endif;
+    assert data "read returned a stale value";
+    switch cache[c].op
+    case OP_RS, OP_EL:
+      if cache[c].st != C_I then error "CompData for a read while holding the line"; endif;
+      if resp != C_SC & resp != C_UC then error "read granted a state it may not"; endif;
+      if cache[c].op = OP_EL then
+        cache[c].excl_ready := true;
+        cache[c].broken := false;
+      endif;
+    case OP_RU, OP_UPG:
+      if !IsUnique(resp) then error "unique request granted a shared state"; endif;
+      if cache[c].st = C_SD & resp != C_UD then error "dirty upgrader granted a clean state"; endif;
+    case OP_ES:
+      if !IsUnique(resp) | err != ERR_EXOK then error "exclusive store data without EXOK"; endif;
+      assert !cache[c].broken "exclusive store succeeded after another store";
+      CompleteExclusive(c);
+    else
+      error "CompData for a writeback";
+    endswitch;
+    cache[c].st := resp;
+    cache[c].data := data;
+    RequestDone(c);
+    SendCompAck(c);
+  end;
+
+  rule "cache receives Comp or CompDBIDResp"
+    rsp_ch[c].valid
+  ==>
+  var op: RspOp;
+  var resp: CacheState;
+  var err: ErrField;
+  begin
+    op := rsp_ch[c].op;
+    resp := rsp_ch[c].resp;
+    err := rsp_ch[c].err;
+    undefine rsp_ch[c];
+    rsp_ch[c].valid := false;
+    if !cache[c].pending then error "unexpected Comp"; endif;
+    if cache[c].retried | cache[c].granted then error "Comp for a retried request"; endif;
+
+    switch cache[c].op
+    case OP_EVICT:
+      if op != RSP_COMP then error "Evict answered with CompDBIDResp"; endif;
+      RequestDone(c);
+
+    case OP_WBD, OP_WBC:
+      if op != RSP_COMP_DBID then error "writeback answered with Comp"; endif;
+      assert !up_dat_ch[c].valid "upstream data slot already in use";
+      up_dat_ch[c].valid := true;
+      up_dat_ch[c].op := DAT_WR;
+      up_dat_ch[c].inval := cache[c].wbinval;
+      if !cache[c].wbinval then up_dat_ch[c].data := cache[c].data; endif;
+      up_dat_ch[c].bi := false;
+      cache[c].st := C_I;
+      undefine cache[c].data;
+      RequestDone(c);
+
+    case OP_UPG, OP_ES:
+      if op != RSP_COMP then error "upgrade answered with CompDBIDResp"; endif;
+      if cache[c].op = OP_ES & err = ERR_EXFAIL then
+        CompleteExclusive(c);
+      else
+        if cache[c].st = C_I then error "Comp for an upgrade whose copy was lost"; endif;
+        if !IsUnique(resp) then error "upgrade granted a shared state"; endif;
+        if cache[c].st = C_SD & resp != C_UD then error "dirty upgrader granted a clean state"; endif;
+        if cache[c].op = OP_ES then
+          if err != ERR_EXOK then error "exclusive store Comp without EXOK"; endif;
+          assert !cache[c].broken "exclusive store succeeded after another store";
+          CompleteExclusive(c);
+        endif;
+        cache[c].st := resp;
+      endif;
+      RequestDone(c);
+      SendCompAck(c);
+
+    else
+      error "Comp for a read";
+    endswitch;
+  end;
+
+endruleset;
+
+-- Home: request arbitration and credit grants
+
+ruleset c: Core do
+
+  rule "home receives a request"
+    req_ch[c].valid
+  ==>
+  var op: ReqOp;
+  var credited: boolean;
+  begin
+    op := req_ch[c].op;
+    credited := req_ch[c].credited;
+    undefine req_ch[c];
+    req_ch[c].valid := false;
+    if credited then
+      if !reserved | reserved_for != c | trk.phase != T_IDLE then
+        error "credited request without a held tracker";
+      endif;
+      reserved := false;
+      undefine reserved_for;
+      StartTracker(c, op);
+    elsif trk.phase = T_IDLE & !reserved & !AnyRetryWaiting() then
+      StartTracker(c, op);
+    else
+      assert !retry_ch[c] "RetryAck slot already in use";
+      retry_ch[c] := true;
+      retry_wait[c] := true;
+    endif;
+  end;
+
+  rule "home grants a credit"
+    trk.phase = T_IDLE & !reserved & retry_wait[c]
+  ==>
+  begin
+    assert !grant_ch[c] "PCrdGrant slot already in use";
+    grant_ch[c] := true;
+    retry_wait[c] := false;
+    reserved := true;
+    reserved_for := c;
+  end;
+
+endruleset;
+
+-- Home: tracker
+
+rule "tracker looks up the line"
+  trk.phase = T_WAIT & !bi.busy & !NeedsSharerChoice()
+==>
+begin
+  Lookup(trk.src);
+end;
+
+ruleset x: Core do
+  rule "tracker looks up the line and picks a sharer to forward"
+    trk.phase = T_WAIT & !bi.busy & NeedsSharerChoice() & sf_list[x] & x != trk.src
+  ==>
+  begin
+    Lookup(x);
+  end;
+endruleset;
+
+ruleset c: Core do
+
+  rule "home receives SnpResp or CompAck"
+    up_rsp_ch[c].valid
+  ==>
+  var msg: UpRspMsg;
+  begin
+    msg := up_rsp_ch[c];
+    undefine up_rsp_ch[c];
+    up_rsp_ch[c].valid := false;
+
+    if msg.op = UP_COMP_ACK then
+      if trk.phase != T_ACTIVE then error "CompAck with no tracker"; endif;
+      if trk.src != c | !trk.need_ack | trk.acked then error "unexpected CompAck"; endif;
+      trk.acked := true;
+
+    elsif msg.bi then
+      if !bi.busy then error "SnpResp for an idle back-invalidation entry"; endif;
+      if !bi.waiting[c] then error "SnpResp from a node the entry did not snoop"; endif;
+      if msg.fwd | msg.resp != C_I then error "back-invalidation answered with a copy kept"; endif;
+      bi.waiting[c] := false;
+      if msg.dhome then
+        if bi.data_early[c] then bi.data_early[c] := false; else bi.data_wait[c] := true; endif;
+      elsif bi.data_early[c] then
+        error "snoop data without dhome";
+      endif;
+      if msg.wbpend then
+        assert wbpend_count[c] < COUNT_MAX "writeback-pending count overflow";
+        wbpend_count[c] := wbpend_count[c] + 1;
+      endif;
+
+    else
+      if trk.phase != T_ACTIVE then error "SnpResp with no tracker"; endif;
+      if !trk.waiting[c] then error "SnpResp from a node the tracker did not snoop"; endif;
+      trk.waiting[c] := false;
+      if msg.dhome then
+        if trk.data_early[c] then trk.data_early[c] := false; else trk.data_wait[c] := true; endif;
+      elsif trk.data_early[c] then
+        error "snoop data without dhome";
+      endif;
+      trk.keep[c] := msg.resp != C_I | msg.wbpend;
+      if msg.fwd then trk.forwarded := true; endif;
+      if msg.resp = C_SD then
+        trk.new_owner_valid := true;
+        trk.new_owner := c;
+      endif;
+      TryRespond();
+    endif;
+  end;
+
+  rule "home receives SnpData or WrData"
+    up_dat_ch[c].valid
+  ==>
+  var msg: UpDatMsg;
+  begin
+    msg := up_dat_ch[c];
+    undefine up_dat_ch[c];
+    up_dat_ch[c].valid := false;
+
+    if msg.op = DAT_WR then
+      if trk.phase != T_ACTIVE then error "WrData with no tracker"; endif;
+      if trk.src != c | !trk.wr_wait | trk.wr_got then error "unexpected WrData"; endif;
+      trk.wr_got := true;
+      trk.wr_inval := msg.inval;
+      if !msg.inval then trk.wr_data := msg.data; endif;
+
+    elsif msg.bi then
+      if !bi.busy then error "snoop data for an idle back-invalidation entry"; endif;
+      if bi.data_wait[c] then
+        bi.data_wait[c] := false;
+      elsif bi.waiting[c] & !bi.data_early[c] then
+        bi.data_early[c] := true;
+      else
+        error "unexpected snoop data for the back-invalidation entry";
+      endif;
+      bi.buf_valid := true;
+      bi.buf_data := msg.data;
+
+    else
+      if trk.phase != T_ACTIVE then error "snoop data with no tracker"; endif;
+      if trk.data_wait[c] then
+        trk.data_wait[c] := false;
+      elsif trk.waiting[c] & !trk.data_early[c] then
+        trk.data_early[c] := true;
+      else
+        error "unexpected snoop data for the tracker";
+      endif;
+      trk.buf_valid := true;
+      trk.buf_data := msg.data;
+      trk.buf_dirty := trk.buf_dirty | msg.pdirty;
+      TryRespond();
+    endif;
+  end;
+
+endruleset;
+
+rule "tracker finishes"
+  trk.phase = T_ACTIVE & trk.responded & TrkSnoopsDone()
+  & (!trk.need_ack | trk.acked) & (!trk.wr_wait | trk.wr_got)
+==>
+begin
+  switch trk.path
+  case P_READ:
+    FinishRead();
+  case P_UNIQUE_DATA, P_UNIQUE_COMP:
+    FinishUnique();
+  case P_WB:
+    FinishWriteback();
+  else
+  endswitch;
+  FreeTracker();
+end;
+
+-- Home: snoop filter eviction and back-invalidation
+
+rule "snoop filter evicts the line"
+  sf_state != SF_I & !bi.busy & trk.phase != T_ACTIVE
+==>
+begin
+  undefine bi;
+  bi.busy := true;
+  bi.buf_valid := false;
+  for c: Core do
+    bi.target[c] := sf_list[c];
+    bi.waiting[c] := sf_list[c];
+    bi.data_wait[c] := false;
+    bi.data_early[c] := false;
+    if sf_list[c] then
+      assert !snp_ch[c].valid "snoop slot already in use";
+      snp_ch[c].valid := true;
+      snp_ch[c].op := SNP_CLEAN_INVALID;
+      snp_ch[c].bi := true;
+    endif;
+    sf_list[c] := false;
+  endfor;
+  sf_state := SF_I;
+  undefine sf_owner;
+end;
+
+rule "back-invalidation entry retires"
+  bi.busy & BiSnoopsDone()
+==>
+begin
+  -- Dirty data goes into the LLC through its own pipeline pass
+  if bi.buf_valid then
+    assert !llc_valid "back-invalidation data while the LLC holds the line";
+    llc_valid := true;
+    llc_dirty := true;
+    llc_data := bi.buf_data;
+  endif;
+  undefine bi;
+  bi.busy := false;
+end;
+
+rule "LLC evicts the line"
+  llc_valid & trk.phase != T_ACTIVE
+==>
+begin
+  if llc_dirty then mem_data := llc_data; endif;
+  llc_valid := false;
+  undefine llc_dirty;
+  undefine llc_data;
+end;
+
+-- Properties
+
+invariant "single writer or many readers"
+  forall c: Core do
+    IsUnique(cache[c].st) ->
+      forall d: Core do d = c | cache[d].st = C_I endforall
+  endforall;
+
+invariant "at most one dirty owner"
+  forall c: Core do
+    forall d: Core do
+      (IsDirty(cache[c].st) & IsDirty(cache[d].st)) -> c = d
+    endforall
+  endforall;
+
+invariant "every valid copy holds the latest value"
+  forall c: Core do
+    cache[c].st != C_I -> cache[c].data
+  endforall;
+
+invariant "snoop filter lists every copy"
+  forall c: Core do
+    cache[c].st != C_I ->
+      (sf_list[c] | (bi.busy & bi.target[c]) | (trk.phase = T_ACTIVE & trk.src = c))
+  endforall;
+
+invariant "snoop filter owner matches a unique or dirty copy"
+  forall c: Core do
+    (IsUnique(cache[c].st) | cache[c].st = C_SD) ->
+      ((HasOwner() & sf_owner = c) | (bi.busy & bi.target[c])
+       | (trk.phase = T_ACTIVE & trk.src = c))
+  endforall;
+
+invariant "LLC copy is current"
+  llc_valid -> llc_data;
+
+invariant "no unique or dirty core copy beside an LLC copy"
+  llc_valid -> forall c: Core do cache[c].st = C_I | cache[c].st = C_SC endforall;
+
+invariant "memory is current when nothing is dirty"
+  !DirtySomewhere() -> mem_data;
+
+
+-- Free-running caches keep rumur's own deadlock check from firing, so a stuck
+-- transaction is caught here: pending work needs a message or a home step.
+invariant "no stuck transaction"
+  Quiescent() | MessageInFlight() | HomeCanStep();
