@@ -109,7 +109,7 @@ def main():
         verdict = results[name]
         if verdict is None:
             passed += 1
-            print("PASS  " + name)
+            print("PASS  " + name, flush=True)
         elif name in known:
             known_failed.append(name)
             print("KNOWN %s: %s (%s)" % (name, verdict, known[name]))

@@ -1,0 +1,192 @@
+Vergennes-HN architecture
+=========================
+
+A slice is the home of every line whose address hashes to it. It keeps a precise snoop
+filter for the lines held in the 32 private L2 caches, a 1 MB victim-style LLC slice,
+and 64 transaction trackers that serialize all work on a line. A request enters through
+the mesh ingress, is accepted or retried by the request arbiter, waits in a per-line
+chain until it owns its line, and then makes one or more passes down the directory
+pipeline. A pass reads the snoop filter and LLC tags of one set together, decides what
+happens next, writes the new state and launches the snoops, data-array reads and memory
+reads in the same cycle. Data moves on its own path (LLC data array, line buffers, AXI)
+and never through the pipeline.
+
+The slice runs on one clock (400 MHz on ASAP7) with one asynchronous active-low reset,
+released through a synchronizer. The specification of the ports and registers is the
+interface document; this document explains how the slice meets it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Unit
+     - Module
+     - Job
+   * - Mesh ingress
+     - ``vh_ing``
+     - Per-channel 8-flit buffers and credit return, REQ decode, the malformed-request
+       filter
+   * - Mesh egress
+     - ``vh_egr``
+     - Per-channel credit counters and output registers
+   * - Request arbiter
+     - ``vh_arb``
+     - Accept or retry, QoS shares, pending grants, PCrdGrant order, prefetch decline;
+       owns the tracker free list
+   * - Transaction tracker
+     - ``vh_trk``
+     - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
+       decision table, waits, timeouts and completions
+   * - Snoop filter
+     - ``vh_sf``
+     - SF arrays with SECDED (tag word kept twice), pseudo-LRU preferring few sharers,
+       back-invalidation buffer
+   * - LLC tags
+     - ``vh_llt``
+     - Tag array with SECDED, RRIP, hit and victim choice
+   * - Snoop engine
+     - ``vh_snp``
+     - Snoop fan-out one flit per cycle, per-job response vectors, WriteBack-pending counts
+   * - Exclusive monitors
+     - ``vh_excl``
+     - One monitor per requester
+   * - LLC data
+     - ``vh_lld``
+     - Four one-port banks, SECDED per 64-bit chunk, per-bank queues, one shared return
+       bus
+   * - Memory interface
+     - ``vh_mem``
+     - 48 AXI read slots, 32-line write queue, read-after-write and write-after-write
+       holds, memory-to-requester streaming, AXI errors to poison
+   * - Line buffers
+     - ``vh_dbuf``
+     - One line buffer per tracker and per back-invalidation entry, two write ports, byte
+       strobes for partial writes, atomic operand store
+   * - Completions
+     - ``vh_cmp``
+     - Builds every outbound RSP and DAT flit; data egress FIFO
+   * - Atomic ALU
+     - ``vh_amo``
+     - Two-stage 32/64-bit ALU on a line buffer
+   * - RAS
+     - ``vh_ras``
+     - Event counters, first error, 8-entry log, scrubber, interrupt
+   * - Registers
+     - ``vh_regs``
+     - APB4 register file, configuration, performance counters
+
+Identifiers and addresses
+-------------------------
+
+Inside the slice a line is named by PA[47:11] (the slice-local address), because PA[10:6]
+follows from the slice index and the hash. The set index is PA[20:11] and the tag
+PA[47:21]. The LLC data bank is PA[12:11], the two low set bits. The home transaction ID
+carries a bit that tells a tracker from a back-invalidation entry, a 2-bit generation and
+the index, so any response names its buffer and is checked against the generation.
+
+Directory pipeline
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - P0
+     - Issue one op per cycle: a new request (bypass), chain wake-ups, second passes,
+       replays, back-invalidation allocation passes, scrub passes, B-error restore
+       passes and, after reset, one init op per set. The set interlock holds an op while
+       an op of the same set is in P1 to P4.
+   * - P1
+     - Read the whole row of the SF, LLC tag, pseudo-LRU and RRIP arrays (1R1W macros).
+       The tracker computes the mask of ways pinned in that set.
+   * - P2
+     - SECDED decode and tag compare on all 16 ways of both arrays, a 2-bit sharer class
+       per SF way and a syndrome flag.
+   * - P3
+     - Hit way, victim way, back-invalidation buffer check, and the decision table, which
+       either replays the op or produces every command of the pass.
+   * - P4
+     - Write the rows, move an SF victim into the back-invalidation buffer, and hand the
+       commands to the snoop engine, LLC data, memory interface, exclusive monitors and
+       completion generator.
+
+Because the interlock keeps two ops of one set out of P1 to P4 together, every read sees
+every earlier write, and rows can be written whole (the macros have no write mask). A
+way is pinned from its tracker's first pass until the tracker frees, and neither
+replacement policy may pick a pinned way, so a line whose data is still on its way to a
+requester is never back-invalidated. An op replays, and never waits in the pipeline,
+when its line is in the back-invalidation buffer, when every candidate way is pinned, or
+when the back-invalidation buffer, the write queue or a data-array queue is full.
+
+Data path
+---------
+
+The LLC data array has four one-port banks. A beat is four chunks of 64 bits, each coded
+with its poison bit under one 8-bit SECDED code (292 bits). A line read takes two cycles
+on its bank, which matches the one flit per cycle of DAT egress. All banks share one
+return bus, and the bank scheduler starts at most one beat per cycle and books the
+destination (data egress FIFO, line buffer or write queue) when it starts the read. A
+read for egress starts only when the FIFO has room for both beats, so the two beats of a
+line leave back to back.
+
+Each line buffer holds two beats in two 1R1W halves, and a per-beat bit says which half
+is current, which gives two write ports. Port A takes inbound DAT and memory returns,
+port B takes LLC returns and ALU results. Inbound DAT is never refused. Memory returns can
+be held through RREADY. A partial write leaves byte strobes, and later fills of the
+buffer write only the bytes not yet written.
+
+Latency budget
+--------------
+
+The unloaded LLC-hit read with no sharers is budgeted at 12 cycles from REQ flit in to
+first DAT flit out, against the specification's 14.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 0
+     - REQ flit at the port
+   * - 1 to 2
+     - ingress buffer, decode and filter
+   * - 3
+     - accept and tracker allocation
+   * - 4 to 7
+     - P1 to P4 (new request bypasses P0 arbitration)
+   * - 8 to 10
+     - bank read and SECDED correction
+   * - 11
+     - DAT flit built
+   * - 12
+     - egress register, flit at the port
+
+Throughput
+----------
+
+The DAT egress ceiling is 0.5 lines per cycle, so the 0.45 lines per cycle target needs
+egress 90% busy with no bubble between lines. The pipeline needs 0.45 ops per cycle (one
+pass per hit) and about 16 trackers in use at an occupancy near 35 cycles.
+
+Atomic contention
+-----------------
+
+The chain serializes atomics on one line. Each step, from one tracker freeing to its
+successor freeing with the line in the LLC and no sharers, must take at most 20 cycles,
+and a chain is at most 64 deep (1,280 cycles). Declined requests are granted in the
+order they were declined, so a core's later retried requests do not fall behind every
+other core's.
+
+Flow control
+------------
+
+Every inbound RSP and DAT flit is consumed at once by a tracker, the back-invalidation
+buffer or the drop path, and a REQ flit is accepted, retried or rejected, so ingress
+never waits on internal state except for short completion-queue backpressure. Trackers
+never need another tracker. Back-invalidations and victims use their own buffers, which
+drain through snoop responses and AXI, and those never depend on new requests.

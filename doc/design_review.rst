@@ -1,0 +1,181 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had no part in it and
+were given only the requirements and the plan. They worked concrete cases through it and
+kept only faults they could show. A second review of the plan added six cases. Every row
+below names the test or run that covers it, and says "not yet run" until that test
+passes. Test names refer to the test plan in the verification document.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Core 3 misses everywhere and is written into the SF as owner while its memory data
+       is still on the way. A miss in the same full SF set picks that line as victim and
+       back-invalidates core 3, which holds nothing yet. The fill then lands and core 3
+       writes an unlisted line, so core 9 later reads stale memory.
+     - data corruption
+     - A way is pinned from its tracker's lookup until the tracker frees, and a pinned way
+       is never a victim.
+     - ``sf_full_fill_in_flight``; pipeline model; ``unit_sf``
+   * - 2
+     - A request for line V passes the back-invalidation check at dispatch, waits at P0
+       behind the set interlock while the op ahead moves V into the back-invalidation
+       buffer, then misses V and reads memory while V's dirty copy is still being
+       recalled.
+     - data corruption, two writers
+     - The back-invalidation buffer is checked in P3, after the interlock, including the
+       entry being inserted in P4; a match replays the op.
+     - ``bi_meets_victim_request``; pipeline model
+   * - 3
+     - Owner A in M sends WriteBackDirty while B's forwarding snoop is ahead of it. A
+       forwards and answers WriteBack-pending, its later writeback data is marked invalid
+       and dropped, and the only dirty copy is lost. In the clean variant an owner in E
+       has sent Evict, the forwarding snoop finds nothing and B waits for ever.
+     - lost write, hang
+     - A dirty snoopee that does not keep O also sends its data home with pass-dirty and
+       the slice allocates it dirty in the LLC. A forwarding snoop answered without
+       forwarding makes the slice supply the data.
+     - ``wb_cross_snoop_dirty``, ``wb_cross_snoop_evict``; message model
+   * - 4
+     - Two cores share V and an I/O agent writes V with WriteNoSnp. Only a dirty owner was
+       snooped, so both cores keep stale copies.
+     - stale data
+     - WriteNoSnp invalidates every listed holder and the SF entry ends I.
+     - ``io_write_shared_line``
+   * - 5
+     - A dirty LLC victim is written with AWID 3, then a WriteNoSnp to the same line misses
+       and is written with AWID 4. AXI may complete them in either order and leave the
+       older data in memory.
+     - lost write
+     - A write to a line with an unacknowledged write-queue entry waits for that entry's B,
+       as a read does.
+     - ``victim_then_io_write``
+   * - 6
+     - A in O and B in S. A writes back and the LLC holds V dirty. B's WriteBackClean hits
+       and rewrites the way clean, so V is later dropped as a clean victim.
+     - lost write
+     - On a writeback hit the new dirty bit is the old one OR the writeback's, and a clean
+       writeback that hits writes nothing.
+     - ``wb_dirty_then_clean``; ``unit_llt``
+   * - 7
+     - Tracker 5 times out on memory and is reused. Its new read has the same AXI ID, so the
+       old read's beats are taken as the new line, and the abandoned read pushes the slice
+       past 48 outstanding reads.
+     - wrong data, limit exceeded
+     - The AXI read ID is a read slot that retires only on RLAST. A timed-out tracker
+       detaches and late beats are dropped and logged.
+     - ``mem_timeout_reuse``; AXI outstanding assertions
+   * - 8
+     - A grant's reclaim timer expires while its PCrdGrant still waits for egress credit, so
+       the legal credited resend meets "credited without a grant" and gets poisoned data.
+     - poison on good traffic
+     - The reclaim timer starts when PCrdGrant leaves egress, and a credited request with no
+       live grant is handled as a new request and logged as a late grant.
+     - ``grant_reclaim_no_credit``; ``unit_arb``
+   * - 9
+     - A dirty victim's AXI write gets SLVERR, the slot frees, and a later read returns the
+       old memory value as good data.
+     - stale data, lost poison
+     - On a B error the line goes back into the LLC dirty and fully poisoned (see second
+       review case 1 for held reads).
+     - ``axi_berr_victim``
+   * - 10
+     - Poison bits and strobes were stored outside SECDED, so one upset clears a poison bit.
+     - silent corruption
+     - Each 64-bit chunk is coded together with its poison bit, and in the line buffers also
+       with its 8 strobes.
+     - ``unit_secded``; ``poison_bit_upset``
+   * - 11
+     - P3 had to correct 16 state words, count 32-bit vectors, find a minimum over 16 ways,
+       merge pseudo-LRU and pins, and feed the decision table, about 2.75 to 3.6 ns against
+       2.5 ns.
+     - misses 400 MHz
+     - The sharer class and the syndrome flag are computed in P2, so P3 picks among 2-bit
+       classes.
+     - ``make synth`` (P3 paths with their slack); not yet run
+   * - 12
+     - Two banks return beats in one cycle into one buffer, or a bank return meets an
+       inbound DAT beat that must be taken at once.
+     - lost data, blocked ingress
+     - One shared read-return bus with the destination booked at launch, and two write
+       ports on the line buffers.
+     - Bound assertion on the buffer ports; ``random_mixed``
+   * - 13
+     - Deep atomic chains: 64 trackers on one line plus retried requests, while the budget
+       assumed a chain of 32.
+     - misses 3,000 cycles
+     - A per-step budget of 20 cycles, chains of at most 64, grants in decline order.
+     - ``atomic_contention_1``, ``_2``, ``_4``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A dirty LLC victim is being written to memory and a ReadShared of the same line is
+       held behind it. B returns SLVERR. The plan puts the poisoned line back into the LLC
+       but also releases the held read, which fetches the old value without poison and
+       grants E while the LLC holds the line dirty.
+     - stale data, broken invariant
+     - On a B error, held reads are answered from the slot's data with every chunk poisoned
+       and dirtiness passed (UD). The line goes back into the LLC only when no read or write
+       of it is held.
+     - ``axi_berr_held_read``
+   * - S2
+     - A double-bit error hits the SF tag word of a line held M by core 3. The way is
+       invalidated without a snoop, core 7 then gets the line from memory, and two cores
+       can write it.
+     - two writers
+     - The SF tag word is stored twice in separate macros, each with SECDED. With one copy
+       bad, the address is taken from the other and the line is back-invalidated from every
+       core.
+     - ``sf_tag_double_error``; ``unit_sf``
+   * - S3
+     - A back-invalidation whose snoop response is lost never retires. Requests for the line
+       wait for ever, and after eight such losses every SF miss that needs a victim replays
+       for ever.
+     - hang
+     - Each back-invalidation entry has a timeout. On expiry it is logged and the unanswered
+       cores stay listed for the line in the SF.
+     - ``bi_lost_response``; ``unit_sf``
+   * - S4
+     - A partial I/O write to a line found only in memory, with chunk 0 poisoned, had
+       nothing to merge with and would overwrite the other bytes or clear the poison.
+     - data corruption, lost poison
+     - A partial write that misses everywhere reads the line from memory, merges the bytes
+       and the poison in the tracker's buffer, and writes the full line.
+     - ``io_partial_write_miss_poison``
+   * - S5
+     - With four atomics per core, round-robin grants let the last core's last request wait
+       about 3,520 cycles, because each core gets one grant per 32.
+     - misses 3,000 cycles
+     - Within a QoS class, declined requests are granted in the order they were declined.
+     - ``atomic_contention_4``; ``unit_arb``
+   * - S6
+     - Core 2 sends WriteBackDirty, then its SF way is evicted and core 2 answers the
+       back-invalidation with WriteBack-pending. The writeback later finds core 2 unlisted
+       and is logged as a violation, although the race is legal.
+     - false error log
+     - The slice counts WriteBack-pending answers to back-invalidations per core. An
+       unlisted writeback or Evict from a core with a nonzero count completes normally,
+       drops its data and decrements the count.
+     - ``wb_cross_back_invalidation``; message model

@@ -1,0 +1,179 @@
+Verification plan
+=================
+
+The slice is checked at three levels. Protocol models under rumur check the message
+protocol and the directory pipeline before and beside the RTL. Unit testbenches cover
+the three hardest units (tracker, snoop filter, LLC tags) and the atomic ALU. The
+top-level testbench drives ``vh_home`` through its ports only, with behavioral models of
+every outside device, a transaction-level reference model and global checkers. Expected
+values always come from a model, never from the design.
+
+Top-level testbench
+-------------------
+
+The testbench is plain SystemVerilog (classes, mailboxes and modules) and is built once
+by Verilator for every test; the test is chosen with ``+test=<name>`` and ``+seed=<n>``.
+It contains:
+
+- a mesh model with link credits, random credit-return delay and backpressure on every
+  outbound channel;
+- 32 MOESI private-cache models with real L2 state, random evictions (clean writeback,
+  dirty writeback, Evict), random snoop-response delays, retry handling and a writeback
+  buffer that answers crossing snoops with WriteBack-pending;
+- 8 I/O agents for non-caching reads and writes and atomics, and a misbehaving agent that
+  injects malformed messages;
+- an AXI4 memory model with random latency, reordering across IDs, SLVERR and DECERR
+  injection and poison kept per chunk;
+- the reference monitor, which watches every port and checks every completion and snoop
+  against the specification;
+- a global memory-value checker (every value read is the latest value written in the
+  order the slice established) and a single-writer checker over the cache models;
+- a cycle watchdog in every test and a drain check at the end (credits returned, no AXI
+  transfer outstanding, every request completed).
+
+Tests are listed in ``dv/tests/list.txt`` with their seeds. ``make test`` runs all of them
+and the unit tests and prints one summary line.
+
+Directed tests
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it shows
+   * - ``rd_shared_miss``
+     - ReadShared that misses everywhere is served from memory and granted UC
+   * - ``rd_shared_llc_hit``
+     - ReadShared that hits the LLC is granted SC and the LLC keeps the line
+   * - ``rd_shared_owner``
+     - Forwarding from an owner, M to SD and E to SC
+   * - ``rd_shared_sharer_fwd``
+     - Forwarding from a sharer on an LLC miss, and the fallback when the sharer has lost
+       the line
+   * - ``rd_unique_fanout``
+     - ReadUnique of a line held by 31 cores
+   * - ``upgrade``, ``upgrade_race``
+     - Upgrade, and two upgrades meeting on one line
+   * - ``writebacks``
+     - Dirty and clean writebacks and Evict, LLC allocation, dirty victims to memory
+   * - ``prefetch``
+     - Prefetch accepted, and declined below the threshold
+   * - ``wb_cross_snoop_dirty``, ``wb_cross_snoop_evict``
+     - A writeback crossing a snoop to the same line (required corner case)
+   * - ``bi_meets_victim_request``
+     - An SF eviction whose back-invalidation meets a pending request from the victim
+       core, in the same cycle window as the victim choice (required corner case)
+   * - ``atomic_modified``
+     - An atomic to a line held Modified in a core (required corner case)
+   * - ``retry_40``
+     - 40 requesters retried at once, then all granted (required corner case)
+   * - ``poison_fwd_wb``
+     - Poisoned memory data forwarded to a core and written back (required corner case)
+   * - ``sf_full_fill_in_flight``
+     - A fill in flight on a line whose SF set is forced full
+   * - ``wb_dirty_then_clean``
+     - Dirty then clean writeback of one line, then eviction and re-read
+   * - ``bank_return_mix``
+     - Concurrent bank returns into one buffer, mixing hits and victims
+   * - ``io_write_shared_line``, ``io_partial_write_miss_poison``
+     - I/O full and partial writes against cached copies, and a partial write that misses
+       everywhere over a poisoned chunk
+   * - ``victim_then_io_write``
+     - Victim write then I/O write to one line with the memory reordering across IDs
+   * - ``axi_berr_victim``, ``axi_berr_held_read``
+     - B error on a victim write, with and without a held read
+   * - ``mem_timeout_reuse``
+     - Memory slower than the tracker timeout, followed by reuse of the tracker
+   * - ``grant_reclaim_no_credit``
+     - RSP egress credits withheld while grants are pending, with a short reclaim time
+   * - ``sf_tag_double_error``, ``bi_lost_response``, ``wb_cross_back_invalidation``,
+       ``poison_bit_upset``
+     - Second-review and ECC cases
+   * - ``malformed_mix``
+     - Two agents inject one malformed message per 100 while the others run well-formed
+       traffic; every injection is logged in its class and all trackers are free at drain
+   * - ``reset_mid_traffic``
+     - Reset in mid-traffic; no port accepts a transfer during reset and initialization,
+       then a request and an APB access in the first cycle each is allowed
+
+Random tests and measured figures
+---------------------------------
+
+``random_mixed`` runs the traffic generator on fixed seeds (shared instruction streams
+replayed by many cores, private data, true and false sharing, atomic contention) with
+backpressure on every channel, starting from random initial state.
+
+The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - Target
+   * - ``lat_llc_hit``
+     - Unloaded LLC-hit read, REQ flit in to first DAT flit out
+     - at most 14 cycles
+   * - ``bw_llc_hit``
+     - 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles after warm-up
+     - at least 0.45 lines per cycle
+   * - ``atomic_contention_1``, ``_2``, ``_4``
+     - All 32 cores doing atomics on one line with 1, 2 and 4 outstanding each
+     - every request within 3,000 cycles
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scope
+   * - ``unit_trk``
+     - Tracker CAM, wait chains in acceptance order, pin lifetimes, timeouts
+   * - ``unit_sf``
+     - Allocation, victim choice and pins, back-invalidation buffer and its timeout, ECC
+       correction and recovery
+   * - ``unit_llt``
+     - RRIP, allocation, dirty merge, ECC
+   * - ``unit_amo``
+     - Every atomic operation and size at boundary values against an independent model
+   * - ``unit_arb``
+     - Accept, retry, grant order, decline, reclaim and late grants
+
+Assertions
+----------
+
+Bound SystemVerilog checkers sit beside every unit (``rtl/chk``) and are on in every
+simulation. They cover every valid/ready handshake and FIFO, the link-credit counters,
+AXI stability and the outstanding limits, the tracker invariants (one owner per line,
+chain order, no reuse of a live entry, set interlock), pinned ways never chosen as
+victims, and at most one write per line-buffer port per cycle.
+
+Protocol models
+---------------
+
+``make model`` runs two Murphi models under rumur, outside CI. The message model has one
+home, three caches and one line, with retry and credit grants, back-invalidation,
+writebacks and evicts crossing snoops, forwarding with its fallback, upgrades from a lost
+copy and the exclusive pair. A message that a state does not expect is an error. The
+pipeline model steps the directory pipeline cycle by cycle with its set interlock,
+pinned ways, chains, back-invalidation buffer and write-queue holds. Both check single
+writer or many readers, data values, per-line order and deadlock.
+
+Mutants
+-------
+
+Thirty one-line RTL faults are drawn once by ``scripts/mutants.py draw`` across the
+units, half of them in control logic, and kept in ``dv/mutants/table.tsv`` with the old
+text, the new text and the test that must catch each. These are deliberate test bugs,
+applied only to a copy of the tree. A unit's rows run in CI once that unit's own test
+passes on the unchanged design.
+
+Not yet in place
+----------------
+
+Coverage, formal proofs and the full mutant run join CI once every unit runs at the top
+level.
