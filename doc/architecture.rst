@@ -26,22 +26,22 @@ Units
      - Module
      - Job
    * - Mesh ingress
-     - ``vh_ing``
-     - Per-channel 8-flit buffers and credit return, REQ decode, the malformed-request
+     - ``vh_ing``, ``vh_ing_crd``
+     - Per-channel credit return, the 8-flit REQ buffer, REQ decode, the malformed-request
        filter
    * - Mesh egress
-     - ``vh_egr``
+     - ``vh_egr``, ``vh_egr_chan``
      - Per-channel credit counters and output registers
    * - Request arbiter
      - ``vh_arb``
      - Accept or retry, QoS shares, pending grants, PCrdGrant order, prefetch decline;
        owns the tracker free list
    * - Transaction tracker
-     - ``vh_trk``
+     - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_dir_dec``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table, waits, timeouts and completions
    * - Snoop filter
-     - ``vh_sf``
+     - ``vh_sf``, ``vh_sf_way``, ``vh_sf_bi``
      - SF arrays with SECDED (tag word kept twice), pseudo-LRU preferring few sharers,
        back-invalidation buffer
    * - LLC tags
@@ -58,7 +58,7 @@ Units
      - Four one-port banks, SECDED per 64-bit chunk, per-bank queues, one shared return
        bus
    * - Memory interface
-     - ``vh_mem``
+     - ``vh_mem``, ``vh_mem_wq``
      - 48 AXI read slots, 32-line write queue, read-after-write and write-after-write
        holds, memory-to-requester streaming, AXI errors to poison
    * - Line buffers
@@ -73,7 +73,8 @@ Units
      - Two-stage 32/64-bit ALU on a line buffer
    * - RAS
      - ``vh_ras``
-     - Event counters, first error, 8-entry log, scrubber, interrupt
+     - Event counters, first error, 8-entry log, interrupt, and a scrubber that walks the
+       SF and LLC tag sets through scrub passes (the LLC data is not scrubbed)
    * - Registers
      - ``vh_regs``
      - APB4 register file, configuration, performance counters
@@ -115,13 +116,34 @@ Directory pipeline
        commands to the snoop engine, LLC data, memory interface, exclusive monitors and
        completion generator.
 
+P0 picks one op per cycle in a fixed order: init ops, back-invalidation allocation and
+B-error restore passes (a replayed one first), tracker passes from the pool in round-robin
+order, the new-request bypass and scrub passes. A scrub pass that has waited 63 cycles
+moves ahead of tracker passes. A new request bypasses P0 only when its line has no older
+tracker, and WriteNoSnp and atomics never bypass, because they first wait for their data.
+
 Because the interlock keeps two ops of one set out of P1 to P4 together, every read sees
 every earlier write, and rows can be written whole (the macros have no write mask). A
 way is pinned from its tracker's first pass until the tracker frees, and neither
 replacement policy may pick a pinned way, so a line whose data is still on its way to a
-requester is never back-invalidated. An op replays, and never waits in the pipeline,
-when its line is in the back-invalidation buffer, when every candidate way is pinned, or
-when the back-invalidation buffer, the write queue or a data-array queue is full.
+requester is never back-invalidated.
+
+A tracker makes up to three passes. The lookup pass decides and launches the snoops and
+reads. A commit pass follows when the outcome depends on snoop answers or write data
+(forwarding snoops, invalidations before a write, writebacks, CleanShared), and a final
+pass writes the line after a partial-write fill or an atomic. A clean LLC line with an
+uncorrectable chunk adds a refetch pass that drops the way and reads memory.
+
+An op replays, and never waits in the pipeline, when its line is in the back-invalidation
+buffer, when every candidate way is pinned, when the back-invalidation buffer is full,
+when fewer than two write-queue slots are free, when a data-array queue is busy, or while
+the SF or LLC tags recover from an uncorrectable word. A replayed tracker backs off 3, 7,
+15 and then 31 cycles on successive replays, and 31 cycles at once when its line is in the
+back-invalidation buffer. A replayed side pass retries after 7 cycles.
+
+A tracker hands its line to the next tracker in the chain once only array writes and
+sends remain, because the data array keeps the order of its commands per bank. It frees
+itself when nothing is left.
 
 Data path
 ---------
@@ -134,11 +156,16 @@ destination (data egress FIFO, line buffer or write queue) when it starts the re
 read for egress starts only when the FIFO has room for both beats, so the two beats of a
 line leave back to back.
 
-Each line buffer holds two beats in two 1R1W halves, and a per-beat bit says which half
-is current, which gives two write ports. Port A takes inbound DAT and memory returns,
-port B takes LLC returns and ALU results. Inbound DAT is never refused. Memory returns can
-be held through RREADY. A partial write leaves byte strobes, and later fills of the
-buffer write only the bytes not yet written.
+Each line buffer (64 for trackers, 8 for back-invalidation entries) holds two beats in
+two 1R1W halves, so two writes can land per cycle. Writer data with its byte strobes and
+fill data of a beat live in opposite halves, and a read merges them byte by byte, so a
+partial write never needs a read-modify-write. Inbound DAT and LLC returns are never
+refused. Memory returns (held through RREADY) and ALU writes wait when both halves are
+taken. A fill's poison survives only in chunks that the writer did not fully cover.
+
+The data array checks both beats of a line before it sends beat 0, so a clean line with
+an uncorrectable chunk can be dropped before anything leaves and the tracker refetches it
+from memory.
 
 Latency budget
 --------------
@@ -176,8 +203,10 @@ pass per hit) and about 16 trackers in use at an occupancy near 35 cycles.
 Atomic contention
 -----------------
 
-The chain serializes atomics on one line. Each step, from one tracker freeing to its
-successor freeing with the line in the LLC and no sharers, must take at most 20 cycles,
+The chain serializes atomics on one line. An atomic takes its operand while it waits in
+the chain, so its step is one lookup pass, one LLC read, the two-stage ALU and the final
+pass. Each step, from one tracker handing the line on to its successor doing the same with
+the line in the LLC and no sharers, must take at most 20 cycles,
 and a chain is at most 64 deep (1,280 cycles). Declined requests are granted in the
 order they were declined, so a core's later retried requests do not fall behind every
 other core's.
@@ -190,3 +219,7 @@ buffer or the drop path, and a REQ flit is accepted, retried or rejected, so ing
 never waits on internal state except for short completion-queue backpressure. Trackers
 never need another tracker. Back-invalidations and victims use their own buffers, which
 drain through snoop responses and AXI, and those never depend on new requests.
+
+The arbiter keeps retried requesters in one 128-entry queue per QoS class and holds at
+most 16 outstanding grants. A full queue stalls the REQ path instead of dropping a retry,
+because a requester whose retry was lost would wait for a grant that never comes.

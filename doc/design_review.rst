@@ -27,7 +27,7 @@ First review
      - data corruption
      - A way is pinned from its tracker's lookup until the tracker frees, and a pinned way
        is never a victim.
-     - ``sf_full_fill_in_flight``; pipeline model; ``unit_sf``
+     - ``fill_full_set``; pipeline model; ``unit_sf``
    * - 2
      - A request for line V passes the back-invalidation check at dispatch, waits at P0
        behind the set interlock while the op ahead moves V into the back-invalidation
@@ -36,7 +36,7 @@ First review
      - data corruption, two writers
      - The back-invalidation buffer is checked in P3, after the interlock, including the
        entry being inserted in P4; a match replays the op.
-     - ``bi_meets_victim_request``; pipeline model
+     - ``bi_victim_req``; pipeline model
    * - 3
      - Owner A in M sends WriteBackDirty while B's forwarding snoop is ahead of it. A
        forwards and answers WriteBack-pending, its later writeback data is marked invalid
@@ -46,13 +46,13 @@ First review
      - A dirty snoopee that does not keep O also sends its data home with pass-dirty and
        the slice allocates it dirty in the LLC. A forwarding snoop answered without
        forwarding makes the slice supply the data.
-     - ``wb_cross_snoop_dirty``, ``wb_cross_snoop_evict``; message model
+     - ``wb_cross_snoop``; message model
    * - 4
      - Two cores share V and an I/O agent writes V with WriteNoSnp. Only a dirty owner was
        snooped, so both cores keep stale copies.
      - stale data
      - WriteNoSnp invalidates every listed holder and the SF entry ends I.
-     - ``io_write_shared_line``
+     - ``io_write_shared``
    * - 5
      - A dirty LLC victim is written with AWID 3, then a WriteNoSnp to the same line misses
        and is written with AWID 4. AXI may complete them in either order and leave the
@@ -67,7 +67,7 @@ First review
      - lost write
      - On a writeback hit the new dirty bit is the old one OR the writeback's, and a clean
        writeback that hits writes nothing.
-     - ``wb_dirty_then_clean``; ``unit_llt``
+     - ``wb_dirty_clean``; ``unit_llt``
    * - 7
      - Tracker 5 times out on memory and is reused. Its new read has the same AXI ID, so the
        old read's beats are taken as the new line, and the abandoned read pushes the slice
@@ -110,7 +110,7 @@ First review
      - lost data, blocked ingress
      - One shared read-return bus with the destination booked at launch, and two write
        ports on the line buffers.
-     - Bound assertion on the buffer ports; ``random_mixed``
+     - Bound assertion on the buffer ports; ``bank_mix``, ``random_sets4``
    * - 13
      - Deep atomic chains: 64 trackers on one line plus retried requests, while the budget
        assumed a chain of 32.
@@ -146,8 +146,8 @@ Second review
        can write it.
      - two writers
      - The SF tag word is stored twice in separate macros, each with SECDED. With one copy
-       bad, the address is taken from the other and the line is back-invalidated from every
-       core.
+       bad, the tag is rebuilt from the other, so the entry and its sharers stay intact. Only
+       when both copies are bad is the way lost, which is logged as uncontained.
      - ``sf_tag_double_error``; ``unit_sf``
    * - S3
      - A back-invalidation whose snoop response is lost never retires. Requests for the line

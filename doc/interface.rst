@@ -103,11 +103,16 @@ Every mesh channel is credited. A sender may send one flit per credit it holds, 
 valid flit is transferred in every cycle in which ``*_valid`` is high. There is no ready
 signal.
 
-Inbound, the slice holds an 8-flit buffer per channel. After reset and array
-initialization it pulses ``*_in_crd`` once per cycle until it has given 8 credits on each
-channel, and afterwards it returns one credit for each flit that leaves its buffer. A
-flit that arrives while the sender holds no credit from the slice is dropped before the
-buffer and logged (class ``NO_CREDIT``). The sender's credit count is unchanged by it.
+Inbound, the slice gives 8 credits per channel. After reset and array initialization it
+pulses ``*_in_crd`` once per cycle until the sender holds 8 credits on each channel, and
+afterwards it returns one credit for each flit it releases. A credit may be used from the
+cycle after its pulse. RSP, DAT and SNP flits are released as soon as they arrive. REQ
+flits wait in an 8-entry buffer and are released one at a time, once decoded and once the
+previous request has been taken by the arbiter or the error path. The arbiter keeps a
+request waiting while its reply register is busy or while the request's class already has
+128 retried requests queued, and REQ credits then stop returning. A flit that arrives
+while the sender holds no credit from the slice is dropped and logged (class
+``NO_CREDIT``), and the sender's credit count is unchanged by it.
 
 Outbound, the slice keeps a counter per channel of the credits the mesh has returned
 (saturating at 15, zero after reset) and sends a flit only when the counter is nonzero.
@@ -383,9 +388,22 @@ the old value in its low bytes, zero elsewhere, and poison bit 0 set when the ta
 chunk was poisoned. Data of a ReadNoSnp and of a ReadShared always cover the whole line.
 
 CompAck follows every CompData or Comp for ReadShared, ReadUnique, Upgrade, ExclLoad,
-ExclStore and PrefetchRead, and it carries the htid of that completion. The slice keeps
-the line's tracker until the CompAck arrives, so a later snoop for the line cannot reach
-the requester ahead of its data.
+ExclStore and PrefetchRead, a failed ExclStore included, and it carries the htid of that
+completion. The slice keeps the line's tracker until the CompAck arrives, so a later snoop
+for the line cannot reach the requester ahead of its data.
+
+The write responses are sent at different points. WriteBackDirty and WriteBackClean get
+CompDBIDResp only after they have reached the head of their line's chain and passed the
+directory, so a writeback never receives it while a back-invalidation of its line is in
+progress. WriteNoSnpFull and WriteNoSnpPtl get CompDBIDResp, and atomics DBIDResp, as soon
+as a tracker is allocated, while earlier requests to the line may still be running. The
+slice takes their data while they wait. The CompDBIDResp of a WriteNoSnp is its
+completion, and every request to the line accepted after it sees the written data.
+
+The err field of a CompData or Comp sent by the slice for ExclLoad, or for an ExclStore that
+succeeds, is EXOK. A snoop does not say that the request was exclusive, so a CompData that
+a snoopee forwards for an ExclLoad carries err OK, and the monitor is set all the same. An
+ExclStore is never served by forwarding.
 
 Coherence
 ---------
@@ -413,52 +431,73 @@ does not hold it). "Others" are the listed cores other than the requester.
    * - Request
      - Outcome
    * - ReadShared, ExclLoad, PrefetchRead
-     - Owner in U or O: SnpSharedFwd to the owner, which forwards CompData SC to the
-       requester and keeps SD or SC. Sharers only, LLC hit, or nothing listed and LLC
-       hit: CompData SC from the LLC, and the LLC keeps the line. Sharers only and LLC
-       miss: SnpSharedFwd to the lowest-numbered sharer. Nothing listed and LLC miss:
-       CompData UC streamed from memory, and the requester becomes the owner.
+     - Owner in U or O other than the requester: SnpSharedFwd to the owner, which forwards
+       CompData SC and keeps SD or SC. Other sharers and an LLC miss: SnpSharedFwd to the
+       lowest-numbered other sharer. LLC hit otherwise: CompData SC from the LLC, and the
+       LLC keeps the line. Nothing listed and LLC miss: CompData UC streamed from memory,
+       and the requester becomes the owner. The requester is added to the sharers. After a
+       forwarding snoop the line is O when the snoopee answered SD and S otherwise. When
+       the snoopee does not forward, the slice sends CompData SC from data sent home or
+       from the LLC, else from memory, granting UC (and making the requester the owner)
+       when no other core remains listed and SC otherwise.
    * - ReadUnique
      - The owner is the one other holder: SnpUniqueFwd to it, and it forwards CompData UC
-       (UD if it held dirty data). Otherwise every other holder gets SnpUnique, dirty data
-       comes home, and the CompData (UD if any copy was dirty, else UC) is sent by the
-       home from the returned data, the LLC or memory, after every SnpResp is in. The LLC
-       copy is dropped. The requester becomes the owner.
+       (UD if it held dirty data). Data that it also sends home is dropped. Otherwise
+       every other holder gets SnpUnique, and the slice sends the CompData after every
+       SnpResp is in, from data sent home (UD if dirty), else from the LLC (UD if the LLC
+       copy was dirty, else UC), else from memory (UC). The LLC copy is dropped. The
+       requester becomes the owner in U.
    * - Upgrade
-     - Requester listed: every other holder gets SnpMakeInvalid, the LLC copy is dropped,
-       and Comp grants UD if the line was O or the LLC copy was dirty, else UC. Requester
-       not listed (its copy was invalidated meanwhile): handled as ReadUnique.
+     - Requester listed, other holders present: SnpMakeInvalid to every other holder, then
+       Comp after every SnpResp. Requester listed alone: Comp at once. Comp grants UD if the
+       line was O or the LLC copy was dirty, else UC, and the LLC copy is dropped. Requester
+       not listed (its copy was invalidated meanwhile): handled as ReadUnique, including
+       SnpUniqueFwd.
    * - ExclStore
-     - The requester's exclusive monitor is set and holds the line: as Upgrade, with err
-       EXOK. Otherwise Comp with err EXFAIL and no change of state.
+     - The requester's exclusive monitor is set and holds the line when the request first
+       passes the directory: as Upgrade, with err EXOK. When the requester is not listed,
+       it is handled as ReadUnique except that the owner is never asked to forward, so the
+       slice itself sends the CompData with EXOK. Otherwise Comp with err EXFAIL, resp SC
+       if the requester is listed and I if not, and no change of state.
    * - WriteBackDirty
-     - CompDBIDResp, then WrData. The writer is removed from the SF. The data is written
-       into the LLC dirty (allocated on a miss). Data marked inval is dropped.
+     - CompDBIDResp, then WrData. The writer is removed from the sharers. When it was the
+       owner the line becomes S, and the entry is freed when nobody remains. The data is
+       written into the LLC dirty, allocated on a miss. Data marked inval is dropped.
    * - WriteBackClean
-     - CompDBIDResp, then WrData. The writer is removed from the SF. On an LLC hit nothing
-       is written and the dirty bit is kept. On a miss the line is allocated clean only
-       when no owner remains.
+     - As WriteBackDirty, but an LLC hit only refreshes replacement state and keeps the
+       dirty bit, and on a miss the line is allocated clean only when no other owner
+       remains.
    * - Evict
-     - Comp. The writer is removed from the SF.
+     - Comp, sent when the request passes the directory. The writer is removed as above.
    * - CleanShared
-     - A listed owner gets SnpCleanShared, and its dirty data is written to memory. A dirty
-       LLC copy is written to memory and becomes clean. Comp follows the AXI write
-       response.
+     - Owner in U or O: SnpCleanShared to it. Dirty data it sends home is written to
+       memory, and the owner stays listed (O if it answered SD, U if UC, S otherwise).
+       No owner and a dirty LLC copy: the LLC line is written to memory and marked clean.
+       Comp follows the AXI write response when something was written, and at once
+       otherwise. Comp carries err DERR when that write got an error response.
    * - MakeInvalid
-     - Every listed core gets SnpMakeInvalid, the LLC copy is dropped, the SF entry ends I,
-       then Comp.
+     - Every listed core, the requester included, gets SnpMakeInvalid, then Comp. The LLC
+       copy is dropped without a memory write, even when dirty.
    * - ReadNoSnp
-     - A listed owner gets SnpOnce. Dirty data returned by it is sent. Otherwise the LLC
-       copy, or memory. No state changes. CompData resp I.
+     - Owner in U or O: SnpOnce to it, and dirty data it sends home is returned. Otherwise,
+       or when the owner sends nothing, the LLC copy, else memory. No state changes and the
+       LLC keeps the line. CompData resp I, always the whole line.
    * - WriteNoSnpFull, WriteNoSnpPtl
-     - Every listed core gets SnpUnique and the SF entry ends I. A partial write is merged
-       in the tracker's buffer over the line from a dirty snoopee, the LLC or memory (a
-       line found nowhere else is read from memory). The full line is written to the LLC
-       on a hit (dirty) and to memory on a miss.
+     - Every listed core gets SnpUnique. A full write, or a partial write merged over dirty
+       data sent home, is written to the LLC dirty on a hit and to memory on a miss. A
+       partial write with no dirty data home first fills its unwritten bytes from the LLC
+       (hit) or from memory (miss) and then writes the whole line back to the same place.
    * - Atomics
-     - Every listed core gets SnpUnique with dirty data home, and the SF entry ends I. The
-       operation runs on the line, which is then allocated dirty in the LLC. The old value
-       returns in CompData.
+     - Every listed core, the requester included, gets SnpUnique. With an owner the slice
+       waits for the SnpResp and any dirty data, otherwise it reads the line from the LLC or
+       memory at once and waits for every SnpResp before the ALU starts. The ALU runs on the line and CompData returns the old value. The
+       line is written into the LLC dirty (allocated on a miss) when the operation wrote it
+       or dirty data came home. A compare-and-swap that does not match, or a poisoned target
+       chunk, writes nothing, and a line read from memory is then not allocated.
+
+In every row that snoops, a snoopee that answers with a state other than I, or with wbpend
+set, or that never answers before the tracker timeout, stays listed, and the line is S
+when no owner remains. An entry with nobody listed is freed.
 
 When a writeback, clean writeback or Evict comes from a core the SF does not list, it is
 a legal race only if a back-invalidation of that line was answered by that core with
@@ -497,8 +536,11 @@ resp = the granted state. The requester then sends CompAck to the home with that
      - Back-invalidation. Goes to I. Dirty data is sent home with pdirty set.
 
 A core with a writeback of the line outstanding answers with wbpend set. If it still has
-the data, it serves the snoop from its writeback buffer, and when the snoop takes the data
-(forwarded or sent home) it later sends that writeback's data with inval set. Because a
+the data, it serves the snoop from its writeback buffer. When the snoop leaves it in I
+(every snoop except SnpOnce), it later sends that writeback's data with inval set, even
+if the snoop took no data. For example, a core in SD with WriteBackDirty pending that
+receives SnpMakeInvalid for another core's Upgrade must not let its stale writeback fill
+the LLC beside the new UD copy. Because a
 dirty snoopee with a pending writeback will not keep the line in O, it also sends the
 data home with pdirty set when it forwards, and the slice allocates that data dirty in
 the LLC. A core whose Evict is pending answers I with wbpend set and no data. When a
@@ -528,16 +570,19 @@ which two requests or a request and an internal action meet on one line or resou
      - The first accepted wins and gets Comp. Its SnpMakeInvalid removes the other copy,
        so the second is no longer listed and receives CompData as for ReadUnique.
    * - Exclusive pair against a write
-     - ExclLoad sets the requester's monitor. ReadUnique, Upgrade, a successful
+     - Each of the 40 requesters has one monitor, which holds one line. ExclLoad sets the
+       requester's monitor to its line. A read granted UC, ReadUnique, Upgrade, a successful
        ExclStore, WriteNoSnp, MakeInvalid and atomics to the line clear every monitor on
-       it when they pass the directory. ExclStore succeeds only if its monitor is still
-       set when it passes the directory.
+       it when they pass the directory (an ExclLoad granted UC sets its own again).
+       ExclStore succeeds only if its monitor is still set when it passes the directory.
    * - Back-invalidation against a request from the victim core
      - A request for a line that is being back-invalidated waits until the
        back-invalidation has finished, and then sees the line as absent from the SF
        (and usually present in the LLC with the returned dirty data).
    * - I/O write against cached copies
-     - Every copy is invalidated before the write completes.
+     - Every listed copy is invalidated before the line is written, although the
+       CompDBIDResp may leave earlier. A request to the line accepted after the write is
+       served after both.
    * - Victim write against a later read or write
      - A memory read or write of a line with an earlier write to memory still waiting for
        its response waits for that response.
@@ -547,42 +592,104 @@ which two requests or a request and an internal action meet on one line or resou
 Retry and credit grants
 -----------------------
 
-The arbiter accepts a request when its QoS class may take a free tracker. Each class has
-a guaranteed share of the 64 trackers (``QOS_SHARE``) and the trackers outside the
-guaranteed shares are used by any class. A request that cannot be accepted gets
-RetryAck with its qos, and the slice records one pending grant for that requester and
-class. When a tracker frees and grants are pending, the slice chooses the class (highest
-first, but a lower class with pending grants is served after ``QOS_AGING`` grants to
-higher classes), and within the class the earliest declined request. It holds the tracker
-and sends PCrdGrant with that class to the requester. The requester resends one of its
-retried requests of that class with the credited bit set, and that request is accepted
-into the held tracker.
+Each QoS class c has a guaranteed share of the 64 trackers (``QOS_SHARE`` field c), and the
+trackers beyond the sum of the shares form a shared pool. A tracker counts against its
+class from acceptance, or from its PCrdGrant, until it frees. A request is accepted when a
+tracker is free, its class has no retried request waiting for a grant, and either the
+class is below its share or the shared pool has room while no class at all has retried
+requests waiting. Otherwise it gets RetryAck with its qos, and the slice queues the
+requester in its class. Each class queue holds 128 entries.
 
-A grant that is not used within ``GRANT_RECLAIM`` cycles after its PCrdGrant left the
-slice is reclaimed and logged (``GRANT_RECLAIM``). A credited request that finds no live
-grant is handled as a new request and logged (``LATE_GRANT``).
+When a tracker is free and a class with queued requesters is below its share or finds
+room in the shared pool, the slice sends PCrdGrant with that class to the requester at the
+head of the class queue, and holds a tracker for it. The highest such class is served,
+except that a class passed over for ``QOS_AGING`` grants to higher classes is served
+first (the count saturates at 255 and restarts when the class gets a grant). Within a class
+requesters are granted in the order in which they were retried, one grant per RetryAck. At
+most 16 grants are outstanding, and a grant and a new acceptance in one cycle need two free
+trackers.
 
-A PrefetchRead is answered Declined, which is final, when fewer free trackers remain than
-``PF_THRESH``.
+RetryAck, PCrdGrant and Declined carry the class in qos and htid 0. RetryAck and Declined
+carry the request's txnid, and PCrdGrant carries txnid 0. In every outbound RSP flit a
+field that the message does not use is 0.
+
+The requester resends one of its retried requests of that class with the credited bit set.
+A credited request from a requester holding a live grant of its class is always accepted,
+into the held tracker. A grant that is not used within ``GRANT_RECLAIM`` cycles after its
+PCrdGrant left the slice is reclaimed and logged (``GRANT_RECLAIM``), and its tracker is
+freed. A credited request that finds no live grant is handled as a new request and logged
+(``LATE_GRANT``).
+
+A PrefetchRead without a live grant is answered Declined, which is final, when fewer than
+``PF_THRESH`` trackers are free (trackers held for grants do not count as free). No
+request is accepted before array initialization has finished.
+
+Tracker timeout
+---------------
+
+A tracker that waits on an outside agent is closed by its timeout. The waits that count
+are the SnpResps of its snoops, data into its buffer (WrData or SnpData), a memory read, a
+memory write response and a CompAck. A prescaler ticks once every ``tick_div`` cycles of
+``TRK_TIMEOUT`` (0 acts as 1). Each tracker counts ticks while it waits on an outside agent,
+and its count restarts at every answer it gets (snoop job complete, data complete, memory
+read or write complete, its CompData sent, CompAck) and whenever it waits on nothing
+outside. The timeout fires on the ``limit``-th tick (0 acts as 1), so between
+(limit - 1) x tick_div + 1 and limit x tick_div cycles after the last answer. An answer
+that arrives before the timeout is acted on cancels it.
+
+A timeout closes everything outstanding at once and is logged (``TRK_TIMEOUT``). The count
+then restarts, so each later wait gets its own limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outstanding
+     - Closed as
+   * - SnpResps
+     - The snoop job ends. Every core that has not answered stays listed
+   * - WrData, SnpData
+     - The data is missing. A read sends CompData with data 0 and every poison bit set.
+       An atomic returns one CompData beat of that form and writes nothing. A writeback
+       or I/O write writes the line with every missing chunk poisoned, and a writeback
+       still removes its writer from the SF
+   * - Memory read streamed to the requester
+     - CompData with data 0 and every poison bit set. The AXI read keeps its slot until
+       RLAST, and its late beats are dropped and logged (``AXI_LATE``)
+   * - Memory read into the buffer
+     - As missing data
+   * - Memory write response
+     - The tracker stops waiting. The write itself completes on AXI
+   * - CompAck
+     - The tracker frees, unless the requester still expects data, in which case the
+       CompAck is still awaited
+
+Note that the CompAck wait starts when the directory decides to send the data, so time
+that the CompData spends waiting for DAT link credit counts towards the timeout.
 
 Completion bound
 ----------------
 
 The slice serializes requests to one line, so a request's completion time depends on its
-place in the line's chain. Every accepted request completes within
-(n + 1) x (3 x (T + 1) x D + 512) cycles of its acceptance, where n is the number of
-earlier accepted requests to the same line still in the slice, T is the ``TRK_TIMEOUT``
-limit and D its tick divider. The term 3 x (T + 1) x D covers the three phases in which a
-tracker can wait on an outside agent (snoop responses, data, CompAck), each of which is
-closed by the tracker timeout. With the reset values and all agents answering promptly
-the step is far shorter: with all 32 cores doing atomics on one line each request
-completes within 3,000 cycles.
+place in the line's chain. With memory answering every AXI request and the mesh returning
+link credits, every accepted request completes within
+(n + 1) x (4 x (T + 1) x D + 2 x (B + 1) x D + 512) cycles of its acceptance. Here n is the
+number of earlier accepted requests to the same line still in the slice, T the
+``TRK_TIMEOUT`` limit, D its tick divider and B the ``BI_TIMEOUT`` limit. The factor 4 is
+the longest sequence of outside waits of one request, a partial write with sharers that
+misses everywhere: its WrData, the SnpResps, a memory read (or SnpData) and the memory
+write response, each closed by the tracker timeout. The term 2 x (B + 1) x D covers a
+wait behind a back-invalidation of the line, whose own timeout runs once for the SnpResps
+and once more for data promised home. With the reset values and all agents answering
+promptly the step is far shorter, and with all 32 cores doing atomics on one line each
+request completes within 3,000 cycles.
 
 Malformed and unexpected input
 ------------------------------
 
 Every malformed or unexpected input has a defined outcome, is logged with its class, and
-leaks no tracker, credit or buffer.
+leaks no tracker, credit or buffer. A REQ flit from a node above 39 is dropped. Otherwise
+its checks apply in the order of the table, and the first that fails gives the class.
 
 .. list-table::
    :header-rows: 1
@@ -623,8 +730,7 @@ leaks no tracker, credit or buffer.
      - Dropped
      - ``DAT_STRAY``
    * - Missing data beat, SnpResp, CompAck or memory response
-     - Closed by the tracker timeout: missing data is sent poisoned, an unanswered
-       snoopee stays listed
+     - Closed by the tracker timeout (see `Tracker timeout`_)
      - ``TRK_TIMEOUT``
    * - Writeback or Evict from a core the SF does not list, no back-invalidation race
      - Completed, data dropped
@@ -636,7 +742,14 @@ leaks no tracker, credit or buffer.
 The error completion of a malformed ReadShared, ReadUnique, ReadNoSnp, ExclLoad or
 PrefetchRead is CompData (two beats, resp I, err DERR, every poison bit set, data 0) with
 no CompAck expected. For an atomic it is one CompData beat of the same form. For every
-other request it is Comp with err DERR.
+other request it is Comp with err DERR. Every error completion carries htid 0 and the
+request's txnid.
+
+A SnpResp is a stray when its htid names no running snoop job (a tracker or
+back-invalidation entry that is free, or a stale generation), when its source is not a
+core that the job still waits for, or when that core has already answered. A CompAck is
+a stray when its htid names no tracker waiting for one. A DAT beat is a stray when it
+matches no armed buffer, carries a stale generation or exceeds the expected beat count.
 
 Errors, ECC and poison
 ----------------------
@@ -661,9 +774,12 @@ its poison bit.
        back-invalidation to every core returns any dirty data to the LLC, then the way
        is freed
      - ``SF_UE_STATE``
-   * - SF tag word uncorrectable
-     - The tag is kept in two copies. The good copy is used and the line is recovered as
-       above. If both copies are bad the way is invalidated and the error is uncontained
+   * - One copy of an SF tag word uncorrectable
+     - The tag is kept in two copies, and the bad copy is rebuilt from the good one
+     - ``SF_CE``
+   * - Both copies of an SF tag word uncorrectable
+     - The way is invalidated without a snoop, and the error is also logged as
+       uncontained (``UNCONTAINED``)
      - ``SF_UE_TAG``
    * - LLC tag uncorrectable
      - The way is invalidated. Uncontained if it may have been dirty
@@ -678,8 +794,15 @@ its poison bit.
    * - AXI error on B
      - A read of that line held behind the write gets the written data with every chunk
        poisoned and dirtiness passed (UD). If no read or write of the line is held, the
-       line is put back into the LLC dirty with every chunk poisoned. Uncontained
+       line is put back into the LLC dirty with every chunk poisoned. A newer write of
+       the line replaces it. Also logged as uncontained
      - ``AXI_BERR``
+   * - Back-invalidation not answered within ``BI_TIMEOUT``
+     - The snoop job ends. The line goes back into the SF with the cores that did not
+       answer listed, through the next directory pass in its set. The lowest-numbered of
+       them is the owner, in U when it is alone and in O otherwise. When a snoopee promised
+       dirty data home and it never came, the error is also logged as uncontained
+     - ``BI_TIMEOUT``
    * - Poisoned chunk under a partial write
      - The poison is cleared only for a chunk that the write covers completely
      - 
@@ -693,33 +816,58 @@ Memory port
 Every AXI transfer moves one line: AxLEN 1 (two beats), AxSIZE 5, AxBURST INCR, and a
 64-byte aligned address built from the line address. WSTRB is all ones. The read ID is
 the read slot (0 to 47) and the write ID is the write-queue slot (0 to 31), so at most 48
-reads and 32 writes are outstanding. ARUSER is unused. WUSER and RUSER carry the four
+reads and 32 writes are outstanding. The W beats of a write are sent after its AW
+handshake, in AW order and never interleaved. ARUSER is unused. WUSER and RUSER carry the four
 poison bits of the beat. A read or a write to a line with an earlier write still waiting
-for its B response is held until that response. A read whose tracker timed out keeps its
-slot until RLAST, and its beats are dropped and logged (``AXI_LATE``).
+for its B response is held until that response, whatever the response. RREADY and BREADY
+are high only while a read or write is outstanding. A B whose ID names no outstanding
+write is dropped. A read whose tracker timed out keeps its slot until RLAST, and its beats
+are dropped and logged (``AXI_LATE``).
 
 Reset and initialization
 ------------------------
 
-``rst_n`` resets the whole slice. While it is low, and until array initialization has
+``rst_n`` resets the whole slice. It is asserted inside the slice at once and released
+two clock edges after it rises. While it is low, and until array initialization has
 finished, no port accepts a transfer: no link credit is given, AXI valids and readies are
-low, and ``apb_pready`` is low while ``rst_n`` is low. Initialization writes every set of
-the SF and LLC tag arrays invalid, one set per cycle (1,024 cycles), and then the inbound
-link credits are advertised. The APB port is usable from the first cycle after reset and
-``STATUS.init_done`` tells when requests can be sent. A reset loses all coherence state,
+low, and ``apb_pready`` is low from the cycle in which ``rst_n`` falls. Initialization
+writes every set of the SF and LLC tag arrays invalid, one set per cycle (1,024 cycles),
+and then the inbound link credits are advertised. An APB access may start in the first
+cycle after ``rst_n`` rises, and it completes once the internal reset has been released,
+with extra wait states. ``STATUS.init_done`` tells when requests can be sent. A reset loses all coherence state,
 so the private caches and the memory path must be reset together with the slice.
 
 Registers
 ---------
 
-Registers are 32 bits wide at 4-byte aligned offsets. RW registers honor PSTRB. A read of
-an unmapped offset returns 0 with PSLVERR, and a write to it or to a read-only register
-is ignored with PSLVERR. Every configuration register takes effect in the cycle after
-the write.
+Registers are 32 bits wide at 4-byte aligned offsets. Every APB transfer takes one wait
+state: PREADY rises in the second cycle of the access phase. A write takes effect at the
+end of the first access cycle, so a configuration change applies from the cycle in which
+PREADY is high. Reserved bits read 0 and ignore writes. PPROT is ignored.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 20 12 58
+   :widths: 12 88
+
+   * - Access
+     - Meaning
+   * - RO
+     - Read only. A write is ignored, without PSLVERR
+   * - RW
+     - Read and write. Each byte is written only when its PSTRB bit is set
+   * - W1C
+     - A 1 written in a byte enabled by PSTRB clears that bit. A bit set by an event in the
+       same cycle stays set
+   * - WC
+     - Any write, whatever its data and PSTRB, clears the whole register. An event in the
+       same cycle is counted after the clear
+
+A read or write of an offset that is not in the table, or that is not 4-byte aligned,
+completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
 
    * - Offset
      - Name
@@ -740,8 +888,7 @@ the write.
    * - 0x010
      - TRK_TIMEOUT
      - RW
-     - tick_div [15:0] = 0x0400, limit [19:16] = 0xF. A tracker waiting on an outside
-       agent times out after limit ticks of tick_div cycles
+     - tick_div [15:0] = 0x0400, limit [19:16] = 0xF (see `Tracker timeout`_)
    * - 0x014
      - PF_THRESH
      - RW
@@ -761,15 +908,15 @@ the write.
    * - 0x024
      - SCRUB_CTRL
      - RW
-     - enable [0] = 0, interval [31:16] = 0x0100 cycles between scrub passes
+     - enable [0] = 0, interval [31:16] = 0x0100
    * - 0x028
      - BI_TIMEOUT
      - RW
-     - limit [3:0] = 0xF ticks of TRK_TIMEOUT.tick_div for a back-invalidation
+     - limit [3:0] = 0xF, in ticks of the ``TRK_TIMEOUT`` prescaler
    * - 0x100
      - RAS_STATUS
      - W1C
-     - One sticky bit per event class (bit = class number)
+     - One sticky bit per event class (bit = class number), reset 0
    * - 0x104
      - RAS_IRQ_EN
      - RW
@@ -777,34 +924,120 @@ the write.
    * - 0x108
      - RAS_FIRST_INFO
      - RO
-     - class [4:0], node [14:8], valid [31] of the first error since the last clear
+     - class [4:0], node [14:8], valid [31] of the first logged event since the last clear
    * - 0x10C, 0x110
      - RAS_FIRST_ADDR_LO, _HI
      - RO
-     - PA[31:0], PA[47:32]
+     - PA[31:0], and PA[47:32] in [15:0]
    * - 0x114
      - RAS_FIRST_SYN
      - RO
-     - info [15:0] (syndrome, way or beat)
+     - info [15:0] of the event
    * - 0x118
      - RAS_LOG_CTRL
-     - RW
-     - count [3:0] RO, overflow [8] RO; writing 1 to [31] clears the log and the first
-       error
+     - RO, W1C
+     - count [3:0] and overflow [8] read only. Writing 1 to [31] empties the log, the
+       first event and overflow
    * - 0x120 + 16 x i
      - RAS_LOG[i], i = 0 to 7
      - RO
-     - Four words as RAS_FIRST_INFO, _ADDR_LO, _ADDR_HI, _SYN
+     - Four words as RAS_FIRST_INFO, _ADDR_LO, _ADDR_HI, _SYN. An entry at or past the
+       count reads 0
    * - 0x200 + 4 x c
      - ERR_CNT[c], c = 0 to 31
-     - RW
-     - Saturating count of class c; a write clears it
+     - WC
+     - Count of class c, saturating at 0xFFFFFFFF
    * - 0x300 + 4 x k
      - PERF[k], k = 0 to 11
-     - RW
-     - 0 requests accepted, 1 RetryAck, 2 Declined, 3 LLC hits, 4 LLC misses, 5 snoops
-       sent, 6 DAT flits sent, 7 AXI reads, 8 AXI writes, 9 SF evictions, 10 tracker busy
-       cycles (sum of busy trackers), 11 cycles. Wrapping; a write clears it
+     - WC
+     - 0 requests accepted (credited resends included), 1 RetryAck, 2 Declined, 3 LLC
+       hits, 4 LLC misses, 5 snoops sent, 6 DAT flits sent, 7 AXI reads, 8 AXI writes,
+       9 SF evictions, 10 tracker busy cycles (sum of busy trackers), 11 cycles. Wrapping
+
+LLC hits and misses are counted once per ReadShared, ExclLoad, PrefetchRead, ReadUnique,
+Upgrade handled as ReadUnique, ReadNoSnp and atomic, when it first passes the directory.
+
+Every event of a class adds one to ERR_CNT of that class and sets its RAS_STATUS bit a few
+cycles after the event, and events of one class from several units in one cycle are all
+counted. ``irq`` is high one cycle after any bit of RAS_STATUS AND RAS_IRQ_EN is set. Each source unit offers
+at most one event per cycle to the log, and the log takes one per cycle, in the order snoop
+filter, LLC tags, LLC data, memory interface, line buffers, tracker, snoop engine,
+arbiter, ingress. Events not taken are only counted. The log keeps the first eight taken
+events after a clear, and a taken event that finds it full sets overflow. RAS_FIRST
+holds the first taken event after a clear. An event taken in the cycle of a clear is kept
+as the first entry.
+
+.. list-table:: Log record contents
+   :header-rows: 1
+   :widths: 34 16 14 36
+
+   * - Class
+     - Address
+     - Node
+     - Info [15:0]
+   * - ``UNKNOWN_OPC``, ``BAD_SIZE``, ``WRONG_SLICE``, ``BAD_SRC_KIND``, ``BAD_NODE``,
+       ``NO_CREDIT``, ``SNP_IN``
+     - request or snoop address, else 0
+     - source
+     - channel [15:14] (0 REQ, 1 SNP, 2 RSP, 3 DAT), opcode [12:8], txnid [7:0] (the
+       htid for SNP)
+   * - ``RSP_STRAY``
+     - 0
+     - source
+     - job found [9], htid [8:0]
+   * - ``ACK_STRAY``
+     - 0
+     - source
+     - htid [8:0]
+   * - ``DAT_STRAY``
+     - 0
+     - source
+     - opcode [15:13], beat [12], htid [8:0]
+   * - ``TRK_TIMEOUT``
+     - request address
+     - requester
+     - tracker [5:0]
+   * - ``WB_UNLISTED``
+     - request address
+     - requester
+     - opcode [10:6], tracker [5:0]
+   * - ``LATE_GRANT``
+     - request address
+     - requester
+     - qos [15:14], opcode [12:8], txnid [7:0]
+   * - ``GRANT_RECLAIM``
+     - 0
+     - requester
+     - qos [15:14], tracker [5:0]
+   * - ``SF_CE``, ``SF_UE_STATE``, ``SF_UE_TAG``, ``LLT_CE``, ``LLT_UE``, ``REPL_ECC``
+     - set only (PA[20:11])
+     - 0
+     - syndrome [15:8], word [6:4], way [3:0]
+   * - ``LLD_CE``, ``LLD_UE``
+     - set only
+     - 0
+     - way [15:12], beat [10], chunk [9:8], syndrome [7:0]
+   * - ``AXI_RERR``, ``AXI_LATE``
+     - line address
+     - 0
+     - tracker [15:10], RID [9:4], RRESP [3:2], RLAST [1]
+   * - ``AXI_BERR``, and the ``UNCONTAINED`` entry that follows it
+     - line address
+     - 0
+     - BRESP [6:5], write slot [4:0]
+   * - ``WQ_ECC``
+     - line address
+     - 0
+     - write slot [15:11], uncorrectable [10], chunk [9:8], syndrome [7:0]
+   * - ``BI_TIMEOUT``
+     - line address
+     - 0
+     - entry [2:0]
+
+The scrubber runs while ``SCRUB_CTRL.enable`` is set and initialization has finished. It
+waits ``interval`` cycles, asks for one scrub pass of the next set of the SF and LLC tag
+arrays, and starts waiting again once the pass is issued. Sets are scrubbed in order and
+the walk wraps. Clearing enable restarts the wait.
 
 The event classes, in RAS_STATUS bit order, are: 0 ``UNKNOWN_OPC``, 1 ``BAD_SIZE``,
 2 ``WRONG_SLICE``, 3 ``BAD_SRC_KIND``, 4 ``BAD_NODE``, 5 ``NO_CREDIT``, 6 ``SNP_IN``,
@@ -812,7 +1045,7 @@ The event classes, in RAS_STATUS bit order, are: 0 ``UNKNOWN_OPC``, 1 ``BAD_SIZE
 12 ``LATE_GRANT``, 13 ``GRANT_RECLAIM``, 14 ``SF_CE``, 15 ``SF_UE_STATE``, 16 ``SF_UE_TAG``,
 17 ``LLT_CE``, 18 ``LLT_UE``, 19 ``LLD_CE``, 20 ``LLD_UE``, 21 ``AXI_RERR``, 22 ``AXI_BERR``,
 23 ``AXI_LATE``, 24 ``BUF_CE``, 25 ``BUF_UE``, 26 ``BI_TIMEOUT``, 27 ``WQ_ECC``,
-28 ``REPL_ECC``, 29 ``UNCONTAINED``.
+28 ``REPL_ECC``, 29 ``UNCONTAINED``. Classes 30 and 31 are never raised.
 
 Targets
 -------

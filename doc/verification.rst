@@ -3,7 +3,7 @@ Verification plan
 
 The slice is checked at three levels. Protocol models under rumur check the message
 protocol and the directory pipeline before and beside the RTL. Unit testbenches cover
-the three hardest units (tracker, snoop filter, LLC tags) and the atomic ALU. The
+ten units, the hardest being the tracker, the snoop filter and the memory interface. The
 top-level testbench drives ``vh_home`` through its ports only, with behavioral models of
 every outside device, a transaction-level reference model and global checkers. Expected
 values always come from a model, never from the design.
@@ -20,8 +20,7 @@ It contains:
 - 32 MOESI private-cache models with real L2 state, random evictions (clean writeback,
   dirty writeback, Evict), random snoop-response delays, retry handling and a writeback
   buffer that answers crossing snoops with WriteBack-pending;
-- 8 I/O agents for non-caching reads and writes and atomics, and a misbehaving agent that
-  injects malformed messages;
+- 8 I/O agents for non-caching reads and writes and atomics;
 - an AXI4 memory model with random latency, reordering across IDs, SLVERR and DECERR
   injection and poison kept per chunk;
 - the reference monitor, which watches every port and checks every completion and snoop
@@ -43,67 +42,56 @@ Directed tests
 
    * - Test
      - What it shows
-   * - ``rd_shared_miss``
+   * - ``rs_miss``
      - ReadShared that misses everywhere is served from memory and granted UC
-   * - ``rd_shared_llc_hit``
+   * - ``rs_llc_hit``
      - ReadShared that hits the LLC is granted SC and the LLC keeps the line
-   * - ``rd_shared_owner``
+   * - ``rs_owner``
      - Forwarding from an owner, M to SD and E to SC
-   * - ``rd_shared_sharer_fwd``
+   * - ``rs_sharer_fwd``
      - Forwarding from a sharer on an LLC miss, and the fallback when the sharer has lost
        the line
-   * - ``rd_unique_fanout``
+   * - ``ru_31_sharers``
      - ReadUnique of a line held by 31 cores
    * - ``upgrade``, ``upgrade_race``
      - Upgrade, and two upgrades meeting on one line
-   * - ``writebacks``
+   * - ``wb_llc``
      - Dirty and clean writebacks and Evict, LLC allocation, dirty victims to memory
    * - ``prefetch``
      - Prefetch accepted, and declined below the threshold
-   * - ``wb_cross_snoop_dirty``, ``wb_cross_snoop_evict``
-     - A writeback crossing a snoop to the same line (required corner case)
-   * - ``bi_meets_victim_request``
-     - An SF eviction whose back-invalidation meets a pending request from the victim
-       core, in the same cycle window as the victim choice (required corner case)
+   * - ``wb_cross_snoop``
+     - A writeback crossing a snoop to the same line (required corner case): a dirty
+       writeback and an Evict against SnpSharedFwd, and a clean writeback against
+       SnpUniqueFwd
+   * - ``bi_victim_req``
+     - An SF eviction whose back-invalidation meets pending requests from the victim core
+       (required corner case)
    * - ``atomic_modified``
      - An atomic to a line held Modified in a core (required corner case)
-   * - ``retry_40``
+   * - ``retry40``
      - 40 requesters retried at once, then all granted (required corner case)
-   * - ``poison_fwd_wb``
+   * - ``poison_wb``
      - Poisoned memory data forwarded to a core and written back (required corner case)
-   * - ``sf_full_fill_in_flight``
-     - A fill in flight on a line whose SF set is forced full
-   * - ``wb_dirty_then_clean``
+   * - ``fill_full_set``
+     - A fill in flight keeps its SF way while misses fill the same set
+   * - ``wb_dirty_clean``
      - Dirty then clean writeback of one line, then eviction and re-read
-   * - ``bank_return_mix``
-     - Concurrent bank returns into one buffer, mixing hits and victims
-   * - ``io_write_shared_line``, ``io_partial_write_miss_poison``
-     - I/O full and partial writes against cached copies, and a partial write that misses
-       everywhere over a poisoned chunk
-   * - ``victim_then_io_write``
-     - Victim write then I/O write to one line with the memory reordering across IDs
-   * - ``axi_berr_victim``, ``axi_berr_held_read``
-     - B error on a victim write, with and without a held read
-   * - ``mem_timeout_reuse``
-     - Memory slower than the tracker timeout, followed by reuse of the tracker
-   * - ``grant_reclaim_no_credit``
-     - RSP egress credits withheld while grants are pending, with a short reclaim time
-   * - ``sf_tag_double_error``, ``bi_lost_response``, ``wb_cross_back_invalidation``,
-       ``poison_bit_upset``
-     - Second-review and ECC cases
-   * - ``malformed_mix``
-     - Two agents inject one malformed message per 100 while the others run well-formed
-       traffic; every injection is logged in its class and all trackers are free at drain
-   * - ``reset_mid_traffic``
+   * - ``bank_mix``
+     - Concurrent bank returns into the line buffers, mixing hits, writebacks and victims
+   * - ``io_write_shared``
+     - I/O full and partial writes to lines held by several cores, then core reads
+   * - ``reset_mid``
      - Reset in mid-traffic; no port accepts a transfer during reset and initialization,
        then a request and an APB access in the first cycle each is allowed
 
 Random tests and measured figures
 ---------------------------------
 
-``random_mixed`` runs the traffic generator on fixed seeds (shared instruction streams
-replayed by many cores, private data, true and false sharing, atomic contention) with
-backpressure on every channel, starting from random initial state.
+``random_sets4``, ``random_sets16``, ``random_sets64`` and ``random_sets1024`` run the
+traffic generator (shared instruction streams replayed by many cores, private data, true
+and false sharing, atomic contention) with backpressure on every channel, starting from
+random initial state. Each uses its own seed and confines the traffic to the given number
+of sets, so that the small ones force SF and LLC victims and back-invalidations.
 
 The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
 
@@ -119,12 +107,52 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
    * - ``bw_llc_hit``
      - 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles after warm-up
      - at least 0.45 lines per cycle
+
+Not yet written
+---------------
+
+These tests are planned and have no code yet. The misbehaving agent that injects
+malformed messages at the top level is not yet written either, so the malformed-input
+classes are so far checked only by ``unit_ing``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it will show
+   * - ``io_partial_write_miss_poison``
+     - A partial I/O write that misses everywhere over a poisoned chunk keeps the poison of
+       the chunks it does not fully cover
+   * - ``victim_then_io_write``
+     - Victim write then I/O write to one line with the memory reordering across IDs
+   * - ``axi_berr_victim``, ``axi_berr_held_read``
+     - B error on a victim write, with and without a held read (UC and SC grants)
+   * - ``mem_timeout_reuse``
+     - Memory slower than the tracker timeout, followed by reuse of the tracker
+   * - ``grant_reclaim_no_credit``
+     - RSP egress credits withheld while grants are pending, with a short reclaim time
+   * - ``sf_tag_double_error``, ``bi_lost_response``, ``wb_cross_back_invalidation``,
+       ``poison_bit_upset``
+     - Second-review and ECC cases
+   * - ``malformed_mix``
+     - Two agents inject one malformed message per 100 while the others run well-formed
+       traffic; every injection is logged in its class and all trackers are free at drain
+   * - ``missing_write_data``
+     - WrData and SnpData withheld on writebacks and I/O writes under a short tracker
+       timeout; the line is written with the missing chunks poisoned
    * - ``atomic_contention_1``, ``_2``, ``_4``
-     - All 32 cores doing atomics on one line with 1, 2 and 4 outstanding each
-     - every request within 3,000 cycles
+     - All 32 cores doing atomics on one line with 1, 2 and 4 outstanding each, every
+       request within 3,000 cycles
+   * - ``registers``
+     - Every register's reset value, access type, PSTRB handling and PSLVERR case, the
+       write-to-clear counters and the log order
 
 Unit tests
 ----------
+
+Each unit test is a self-checking testbench in ``dv/unit/<unit>`` with its own model,
+built and run by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -132,12 +160,28 @@ Unit tests
    * - Test
      - Scope
    * - ``unit_trk``
-     - Tracker CAM, wait chains in acceptance order, pin lifetimes, timeouts
+     - Tracker with behavioral SF, LLC, snoop, data, memory and completion units:
+       decision table, CAM, wait chains in acceptance order, pin lifetimes, replays,
+       timeouts
    * - ``unit_sf``
-     - Allocation, victim choice and pins, back-invalidation buffer and its timeout, ECC
-       correction and recovery
+     - Allocation, victim choice and pins, back-invalidation buffer, its timeout and
+       reinstall, ECC correction and recovery
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC
+   * - ``unit_lld``
+     - Bank queues, victim read before fill, bookings on the shared return bus, ECC
+   * - ``unit_snp``
+     - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
+       job-level model
+   * - ``unit_mem``
+     - AXI read slots and write queue, holds on unacknowledged writes, B-error serve and
+       restore, reset under traffic
+   * - ``unit_dbuf``
+     - Line buffers and the completion generator: both write ports, strobes and poison
+       merging, strays
+   * - ``unit_ing``
+     - Ingress and egress: link credits before and after initialization, the request
+       filter and its classes, pass-through channels, reset in mid-traffic
    * - ``unit_amo``
      - Every atomic operation and size at boundary values against an independent model
    * - ``unit_arb``
