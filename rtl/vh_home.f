@@ -11,6 +11,7 @@ rtl/common/vh_rst_sync.v
 rtl/common/vh_secded_dec.v
 rtl/common/vh_secded_enc.v
 rtl/dbuf/vh_dbuf.v
+rtl/dbuf/vh_dbuf_merge.v
 rtl/egr/vh_egr.v
 rtl/egr/vh_egr_chan.v
 rtl/excl/vh_excl.v

@@ -712,9 +712,9 @@ module tb_sf;
       if (i < 0) fail("abort for an entry the model does not hold");
       else begin
         if (bim[i].mode != MODE_TIMEOUT) fail("abort for an entry that was answered");
-        snp_q.push_back('{at: cyc + 2, bi: bim[i].bi, dhome: timeout_dhome,
+        snp_q.push_back('{at: cyc + 25, bi: bim[i].bi, dhome: timeout_dhome,
                         unanswered: timeout_keep & bim[i].vec});
-        if (timeout_dhome && !timeout_no_data) dbuf_q.push_back('{at: cyc + 3, bi: bim[i].bi});
+        if (timeout_dhome && !timeout_no_data) dbuf_q.push_back('{at: cyc + 26, bi: bim[i].bi});
       end
     end
 
