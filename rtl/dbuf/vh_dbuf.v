@@ -729,72 +729,28 @@ module vh_dbuf (
     r1_fill_half <= bs_fill_half[rd_addr];
   end
 
-  // Correct both halves
-  wire [CWORD_W-1:0] dec_word[0:1][0:VH_CHUNK_N-1];
-  wire [VH_CHUNK_N-1:0] dec_ce[0:1];
-  wire [VH_CHUNK_N-1:0] dec_ue[0:1];
-
-  generate
-    for (gh = 0; gh < 2; gh = gh + 1) begin : g_rhalf
-      for (gc = 0; gc < VH_CHUNK_N; gc = gc + 1) begin : g_dec
-        // Syndromes are not logged by the buffers
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [VH_ECC_W-1:0] syndrome;
-        /* verilator lint_on UNUSEDSIGNAL */
-        vh_secded_dec #(
-            .DW(CWORD_W),
-            .CW(VH_ECC_W)
-        ) u_dec (
-            .dec_data_i    (ram_rcode[gh][gc*CCODE_W+:CWORD_W]),
-            .dec_check_i   (ram_rcode[gh][gc*CCODE_W+CWORD_W+:VH_ECC_W]),
-            .dec_data_o    (dec_word[gh][gc]),
-            .dec_ce_o      (dec_ce[gh][gc]),
-            .dec_ue_o      (dec_ue[gh][gc]),
-            .dec_syndrome_o(syndrome)
-        );
-      end
-    end
-  endgenerate
-
-  // Merge writer bytes over fill bytes
+  // Correct and merge
   wire use_wr = r1_wr;
   wire use_fill = r1_fill && !(r1_wr && r1_wr_full);
-  reg [VH_BEAT_W-1:0] mg_data;
-  reg [VH_BE_W-1:0] mg_be;
-  reg [VH_PSN_W-1:0] mg_poison;
-  reg [VH_CHUNK_N-1:0] mg_ce;
-  reg [VH_CHUNK_N-1:0] mg_ue;
-  reg [CWORD_W-1:0] w_word;
-  reg [CWORD_W-1:0] f_word;
-  reg [BYTE_N-1:0] strb;
-  reg covered;
-  reg f_used;
-  integer c;
-  integer y;
+  wire [VH_BEAT_W-1:0] mg_data;
+  wire [VH_BE_W-1:0] mg_be;
+  wire [VH_PSN_W-1:0] mg_poison;
+  wire [VH_CHUNK_N-1:0] mg_ce;
+  wire [VH_CHUNK_N-1:0] mg_ue;
 
-  always @* begin
-    mg_data   = {VH_BEAT_W{1'b0}};
-    mg_be     = {VH_BE_W{1'b0}};
-    mg_poison = {VH_PSN_W{1'b0}};
-    mg_ce     = {VH_CHUNK_N{1'b0}};
-    mg_ue     = {VH_CHUNK_N{1'b0}};
-    for (c = 0; c < VH_CHUNK_N; c = c + 1) begin
-      w_word = dec_word[r1_wr_half][c];
-      f_word = dec_word[r1_fill_half][c];
-      strb = use_wr ? w_word[VH_CHUNK_W+1+:BYTE_N] : {BYTE_N{1'b0}};
-      covered = &strb;
-      f_used = use_fill && !covered;
-      for (y = 0; y < BYTE_N; y = y + 1) begin
-        if (strb[y]) mg_data[c*VH_CHUNK_W+y*8+:8] = w_word[y*8+:8];
-        else if (use_fill) mg_data[c*VH_CHUNK_W+y*8+:8] = f_word[y*8+:8];
-      end
-      mg_be[c*BYTE_N+:BYTE_N] = use_fill ? {BYTE_N{1'b1}} : strb;
-      mg_ce[c] = (use_wr && dec_ce[r1_wr_half][c]) || (f_used && dec_ce[r1_fill_half][c]);
-      mg_ue[c] = (use_wr && dec_ue[r1_wr_half][c]) || (f_used && dec_ue[r1_fill_half][c]);
-      // A chunk the writer covered whole takes the writer's poison alone
-      mg_poison[c] = mg_ue[c] || (use_wr && w_word[VH_CHUNK_W]) || (f_used && f_word[VH_CHUNK_W]);
-    end
-  end
+  vh_dbuf_merge u_merge (
+      .mg_code0(ram_rcode[0]),
+      .mg_code1(ram_rcode[1]),
+      .mg_use_wr(use_wr),
+      .mg_wr_half(r1_wr_half),
+      .mg_use_fill(use_fill),
+      .mg_fill_half(r1_fill_half),
+      .mg_data(mg_data),
+      .mg_be(mg_be),
+      .mg_poison(mg_poison),
+      .mg_ce(mg_ce),
+      .mg_ue(mg_ue)
+  );
 
   // Operand correction
   wire [OWORD_W-1:0] op_word[0:1];

@@ -6,6 +6,7 @@ rtl/common/vh_secded_enc.v
 rtl/common/vh_secded_dec.v
 rtl/chk/vh_fifo_chk.sv
 rtl/dbuf/vh_dbuf.v
+rtl/dbuf/vh_dbuf_merge.v
 rtl/chk/vh_dbuf_chk.sv
 rtl/amo/vh_amo.v
 rtl/chk/vh_amo_chk.sv

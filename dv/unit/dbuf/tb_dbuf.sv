@@ -331,10 +331,12 @@ module tb_dbuf;
   int cov_mem_wait;
   int cov_fill_dropped;
   int cov_merge_read;
+  int max_iq;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dbuf.wr_en == 2'b11) cov_two_writes++;
+      if (int'(u_dbuf.iq_level) > max_iq) max_iq = int'(u_dbuf.iq_level);
       if (u_dbuf.iq_valid && !u_dbuf.iq_pop) cov_ing_wait++;
       if (u_dbuf.mq_valid && !u_dbuf.mq_pop) cov_mem_wait++;
       if ((u_dbuf.place_drop & 4'b0101) != 0) cov_fill_dropped++;
@@ -1234,7 +1236,7 @@ module tb_dbuf;
     directed_dbuf();
     directed_cmp();
 
-    // Random transactions on eight trackers at a time, with egress backpressure
+    // Random transactions on sixteen trackers at a time, with egress backpressure
     fork
       begin
         repeat (8000) begin
@@ -1244,11 +1246,11 @@ module tb_dbuf;
         egr_cmp_dat_ready = 1'b1;
       end
     join_none
-    for (int t = 0; t < 8; t++) begin
+    for (int t = 0; t < 16; t++) begin
       fork
         automatic int thread = t;
         begin
-          for (int i = 0; i < 80; i++) random_txn(16 + thread + 8 * (i % 6));
+          for (int i = 0; i < 80; i++) random_txn(16 + thread + 16 * (i % 3));
         end
       join_none
     end
@@ -1262,6 +1264,7 @@ module tb_dbuf;
         cov_two_writes, cov_ing_wait, cov_mem_wait, cov_fill_dropped, cov_merge_read);
     if (cov_two_writes == 0 || cov_fill_dropped == 0 || cov_merge_read == 0)
       fail("placement corners not reached");
+    $display("max inbound queue %0d", max_iq);
     $display("TEST PASSED");
     $finish;
   end
