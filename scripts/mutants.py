@@ -129,9 +129,11 @@ def one(row, build):
     copy_tree(tree)
     target = tree / path
     lines = target.read_text().splitlines(keepends=True)
-    index = int(number) - 1
-    if index >= len(lines) or old not in lines[index]:
+    # Edits elsewhere move lines, so the row is found by its text nearest the drawn number
+    hits = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == old]
+    if not hits:
         return ident, "line gone"
+    index = min(hits, key=lambda i: abs(i + 1 - int(number)))
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
     verdict = run_test(tree, test, build / (ident + ".log"))
