@@ -251,7 +251,6 @@ module vh_mem (
   wire srv_rd_valid;
   reg [WQ_W-1:0] srv_slot;
   reg srv_beat;
-  wire srv_note_valid;
   wire srv_rd_ready;
   wire srv_rdata_valid;
   wire [VH_BEAT_W-1:0] srv_rdata;
@@ -314,8 +313,6 @@ module vh_mem (
       .srv_rd_valid(srv_rd_valid),
       .srv_rd_slot(srv_slot),
       .srv_rd_beat(srv_beat),
-      .srv_note_valid(srv_note_valid),
-      .srv_note_slot(srv_slot),
       .mem_p3_wq_full(mem_p3_wq_full),
       .mem_wq_slot_next(mem_wq_slot_next),
       .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
@@ -469,9 +466,8 @@ module vh_mem (
   // The serve read waits for an empty FIFO, and R stays blocked until its beat is in
   assign srv_rd_valid = (srv_state == SV_ISSUE) && (rtn_level == 2'd0);
   wire srv_issue = srv_rd_valid && srv_rd_ready;
-  assign srv_note_valid = (srv_state == SV_NOTE);
   assign mem_trk_rd_dirty_valid = (srv_state == SV_NOTE) && !srv_drop;
-  assign mem_trk_rd_dirty_trk = srv_trk;
+  assign mem_trk_rd_dirty_trk   = srv_trk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -562,10 +558,9 @@ module vh_mem (
   // R channel
   wire r_known = (axi_rid < RS_N[RS_W-1:0]) && rs_busy[axi_rid];
   wire r_drop = !r_known || rs_detached[axi_rid];
-  reg  r_ready_en;
-  reg  init_seen;
-  // RREADY is only raised while a read is out, so it stays low through initialization
-  assign axi_rready = r_ready_en && (|rs_busy) && !srv_block && (r_drop || rtn_in_ready);
+  // RREADY is raised only after initialization and while a read is out
+  reg  r_open;
+  assign axi_rready = r_open && (|rs_busy) && !srv_block && (r_drop || rtn_in_ready);
   wire r_take = axi_rvalid && axi_rready;
   wire r_err = axi_rresp[1];
   wire [VH_PSN_W-1:0] r_poison = axi_ruser | {VH_PSN_W{r_err}};
@@ -578,11 +573,9 @@ module vh_mem (
         rs_detached[t] <= 1'b0;
         rs_beat[t] <= 1'b0;
       end
-      r_ready_en <= 1'b0;
-      init_seen  <= 1'b0;
+      r_open <= 1'b0;
     end else begin
-      init_seen  <= dir_init_done;
-      r_ready_en <= init_seen;
+      r_open <= dir_init_done;
       for (t = 0; t < RS_N; t = t + 1) begin
         if (rs_busy[t] && trk_mem_detach_valid && (rs_trk[t] == trk_mem_detach_trk))
           rs_detached[t] <= 1'b1;

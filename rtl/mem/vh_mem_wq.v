@@ -50,8 +50,6 @@ module vh_mem_wq (
     srv_rd_valid,
     srv_rd_slot,
     srv_rd_beat,
-    srv_note_valid,
-    srv_note_slot,
     mem_p3_wq_full,
     mem_wq_slot_next,
     mem_trk_wr_done_valid,
@@ -148,8 +146,6 @@ module vh_mem_wq (
   input wire srv_rd_valid;
   input wire [SLOT_W-1:0] srv_rd_slot;
   input wire srv_rd_beat;
-  input wire srv_note_valid;
-  input wire [SLOT_W-1:0] srv_note_slot;
   output reg mem_p3_wq_full;
   output reg [SLOT_W-1:0] mem_wq_slot_next;
   output reg mem_trk_wr_done_valid;
@@ -209,7 +205,7 @@ module vh_mem_wq (
   reg [SLOT_N-1:0] wq_notify;
   reg [SLOT_N-1:0] wq_tail;
   reg [SLOT_N-1:0] wq_hold;
-  reg [SLOT_N-1:0] wq_served;
+  reg [SLOT_N-1:0] wq_restored;
 
   // P4 line lookups
   wire [VH_SLA_W-1:0] wr_sla = dir_p4_wq_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
@@ -258,10 +254,8 @@ module vh_mem_wq (
 
   // Restore request, held on one slot until granted
   reg req_shown;
-  reg init_seen;
   reg [SLOT_W-1:0] req_slot;
-  wire req_hit = (rd_match_any && (rd_match_slot == req_slot))
-      || (wr_match_any && (wr_match_slot == req_slot));
+  wire req_hit = rd_match[req_slot] || wr_match[req_slot];
   assign mem_p0_req_valid = req_shown && (wq_state[req_slot] == ST_REQ) && !req_hit;
   assign mem_p0_req_slot  = req_slot;
   assign mem_p0_req_sla   = wq_sla[req_slot];
@@ -329,7 +323,7 @@ module vh_mem_wq (
   reg [2:0] state_next[0:SLOT_N-1];
   reg [SLOT_N-1:0] tail_next;
   reg [SLOT_N-1:0] hold_next;
-  reg [SLOT_N-1:0] served_next;
+  reg [SLOT_N-1:0] restored_next;
   reg [SLOT_N-1:0] free_next;
   reg [SLOT_N-1:0] axi_next;
   wire new_valid = dir_p4_wq_valid;
@@ -339,10 +333,10 @@ module vh_mem_wq (
   always @* begin : slot_next_state
     integer s;
     for (s = 0; s < SLOT_N; s = s + 1) begin
-      state_next[s]  = wq_state[s];
-      tail_next[s]   = wq_tail[s];
-      hold_next[s]   = wq_hold[s];
-      served_next[s] = wq_served[s] || (srv_note_valid && (srv_note_slot == s[SLOT_W-1:0]));
+      state_next[s] = wq_state[s];
+      tail_next[s] = wq_tail[s];
+      hold_next[s] = wq_hold[s];
+      restored_next[s] = wq_restored[s];
 
       // A B releases writes that wait on it, whatever its response
       if (wq_b_valid && (wq_hold_slot[s] == wq_b_slot)) hold_next[s] = 1'b0;
@@ -356,9 +350,12 @@ module vh_mem_wq (
           else if (wq_tail[s] && !wr_match_hot[s]) state_next[s] = ST_REQ;
           else state_next[s] = ST_FREE;
         end
+        // A served reader may have been granted a shared copy, which cannot carry the dirty
+        // line, so the line still goes back into the LLC unless a restore has already run
+        // or a newer write replaces it.
         ST_SERVE:
         if (!hold_now[s]) begin
-          if (wq_served[s] || !wq_tail[s] || wr_match_hot[s]) state_next[s] = ST_FREE;
+          if (wq_restored[s] || !wq_tail[s] || wr_match_hot[s]) state_next[s] = ST_FREE;
           else state_next[s] = ST_REQ;
         end
         ST_REQ:
@@ -367,8 +364,8 @@ module vh_mem_wq (
         else if (wr_match_hot[s]) state_next[s] = ST_FREE;
         ST_GNT:
         if (lld_last_read && (lld_mem_rd_slot == s[SLOT_W-1:0])) begin
-          state_next[s]  = hold_now[s] ? ST_SERVE : ST_FREE;
-          served_next[s] = 1'b1;
+          state_next[s] = hold_now[s] ? ST_SERVE : ST_FREE;
+          restored_next[s] = 1'b1;
         end
         default: ;
       endcase
@@ -378,10 +375,10 @@ module vh_mem_wq (
       if (state_next[s] == ST_FREE) tail_next[s] = 1'b0;
 
       if (new_valid && (new_slot == s[SLOT_W-1:0])) begin
-        state_next[s]  = ST_WAIT;
-        tail_next[s]   = 1'b1;
-        hold_next[s]   = wr_on_pending;
-        served_next[s] = 1'b0;
+        state_next[s] = ST_WAIT;
+        tail_next[s] = 1'b1;
+        hold_next[s] = wr_on_pending;
+        restored_next[s] = 1'b0;
       end
       free_next[s] = (state_next[s] == ST_FREE);
       axi_next[s]  = (state_next[s] == ST_AXI);
@@ -429,7 +426,7 @@ module vh_mem_wq (
       end
       wq_tail <= {SLOT_N{1'b0}};
       wq_hold <= {SLOT_N{1'b0}};
-      wq_served <= {SLOT_N{1'b0}};
+      wq_restored <= {SLOT_N{1'b0}};
       wq_src_llc <= {SLOT_N{1'b0}};
       wq_notify <= {SLOT_N{1'b0}};
       mem_wq_slot_next <= {SLOT_W{1'b0}};
@@ -437,7 +434,6 @@ module vh_mem_wq (
       req_shown <= 1'b0;
       req_slot <= {SLOT_W{1'b0}};
       axi_bready <= 1'b0;
-      init_seen <= 1'b0;
     end else begin
       for (s = 0; s < SLOT_N; s = s + 1) begin
         wq_state[s] <= state_next[s];
@@ -448,9 +444,9 @@ module vh_mem_wq (
           wq_beats[s] <= wq_beats[s] + 2'd1;
         end
       end
-      wq_tail   <= tail_next;
-      wq_hold   <= hold_next;
-      wq_served <= served_next;
+      wq_tail <= tail_next;
+      wq_hold <= hold_next;
+      wq_restored <= restored_next;
       if (new_valid) begin
         wq_src_llc[new_slot] <= dir_p4_wq_src_llc;
         wq_notify[new_slot]  <= dir_p4_wq_notify;
@@ -461,9 +457,8 @@ module vh_mem_wq (
         req_shown <= req_any;
         req_slot  <= req_first;
       end
-      // BREADY is only raised while a write is out, so it stays low through initialization
-      init_seen  <= dir_init_done;
-      axi_bready <= init_seen && (|axi_next);
+      // BREADY is raised only after initialization and while a write is out
+      axi_bready <= dir_init_done && (|axi_next);
     end
   end
 

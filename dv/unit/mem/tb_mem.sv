@@ -14,7 +14,6 @@ module tb_mem;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
-  reg dir_init_done = 1'b0;
   always #5 clk = !clk;
 
   // DUT ports
@@ -123,7 +122,7 @@ module tb_mem;
       .clk(clk),
       .rst_n(rst_n),
       .strap_slice_idx(SLICE),
-      .dir_init_done(dir_init_done),
+      .dir_init_done(rst_n),
       .axi_awid(axi_awid),
       .axi_awaddr(axi_awaddr),
       .axi_awlen(axi_awlen),
@@ -271,6 +270,8 @@ module tb_mem;
   bit line_retired[longint];
   bit line_reading[longint];
   int line_restore_at[longint];
+  bit served_wid[int];
+  bit restored_wid[int];
 
   typedef struct {
     reg [41:0] line;
@@ -563,7 +564,10 @@ module tb_mem;
         if (rrec[t].beats != 2) fail("read done before both beats");
         if (mem_trk_rd_done_poison != rrec[t].psn_any) fail("read done poison flag");
         // A served requester now owns the only copy, so memory is never read for it again
-        if (rrec[t].dirty_cyc >= 0) retire(rrec[t].line);
+        if (rrec[t].dirty_cyc >= 0) begin
+          retire(rrec[t].line);
+          served_wid[rrec[t].wid] = 1;
+        end
         line_reading.delete(rrec[t].line);
         rrec.delete(t);
         trk_busy[t] = 0;
@@ -614,6 +618,7 @@ module tb_mem;
       if (mem_p0_req_sla != wrec[slot_rec[rs_slot]].line[41:5]) fail("restore line");
       // The pass puts the line back into the LLC at its P4, after which memory is not read
       line_restore_at[wrec[slot_rec[rs_slot]].line] = cyc + 4;
+      restored_wid[slot_rec[rs_slot]] = 1;
       if (wrec[slot_rec[rs_slot]].status != 2) fail("restore of a write that did not fail");
       n_restore++;
     end
@@ -685,7 +690,6 @@ module tb_mem;
     dir_p4_wq_valid <= 0;
     trk_mem_detach_valid <= 0;
     rst_n <= 0;
-    dir_init_done <= 0;
     for (int n = 0; n < 5; n++) begin
       @(posedge clk);
       if (n > 0 && (axi_arvalid || axi_awvalid || axi_wvalid || axi_bready || axi_rready
@@ -719,6 +723,7 @@ module tb_mem;
         foreach (wrec[i]) wrec[i].trk = -1;
         for (int i = 0; i < 32; i++) slot_rec[i] = -1;
         line_reading.delete();
+        served_wid.delete();
       end
       // Events still in the pipeline when reset hits are lost, so the counts restart here
       if (n == 4) begin
@@ -730,17 +735,15 @@ module tb_mem;
     end
     rst_n <= 1;
     resets_done++;
-    init_wait();
+    quiet_after_reset();
   endtask
 
-  // Arrays take a while to initialize after reset, and AXI stays closed until then
-  task automatic init_wait();
-    dir_init_done <= 0;
+  // AXI readies stay low after reset while nothing is outstanding
+  task automatic quiet_after_reset();
     for (int n = 0; n < 12; n++) begin
       @(posedge clk);
-      if (n > 0 && (axi_rready || axi_bready)) fail("AXI ready before initialization");
+      if (n > 0 && (axi_rready || axi_bready)) fail("AXI ready with nothing outstanding");
     end
-    dir_init_done <= 1;
   endtask
 
   task automatic issue_cycle(input int rd_pct, input int wr_pct);
@@ -865,7 +868,7 @@ module tb_mem;
     for (int i = 0; i < LINE_POOL; i++) sla_pool[i] = {$urandom, $urandom};
     repeat (3) @(posedge clk);
     rst_n <= 1;
-    init_wait();
+    quiet_after_reset();
     repeat (3) @(posedge clk);
 
     for (int i = 0; i < 8000; i++) begin
@@ -897,6 +900,10 @@ module tb_mem;
     if (open_writes != 0) fail($sformatf("%0d writes never acknowledged", open_writes));
     foreach (wrec[i])
     if (wrec[i].notify && wrec[i].trk >= 0) fail($sformatf("write %0d never reported done", i));
+    // A served line goes back into the LLC too, since the reader may hold it shared
+    foreach (served_wid[w])
+    if (line_last_write[wrec[w].line] == w && !restored_wid.exists(w))
+      fail($sformatf("served write %0d was never restored", w));
     if (ev_berr != n_berr) fail("B error events");
     if (ev_unc != n_berr) fail("uncontained events");
     if (ev_rerr != n_rerr) fail("R error events");
