@@ -39,6 +39,15 @@ module vh_trk_chk #(
     input wire [15:0] dir_p2_pin_sf,
     input wire [15:0] dir_p2_pin_llt,
 
+    input wire [2:0] p3_kind,
+    input wire [4:0] p3_opc,
+    input wire       d_hdr_valid,
+    input wire [2:0] d_hdr_resp,
+    input wire       d_snp_valid,
+    input wire [3:0] d_snp_opc,
+    input wire       d_excl_set,
+    input wire       d_excl_clr,
+
     input wire       dir_p4_valid,
     input wire       dir_p4_snp_valid,
     input wire       dir_p4_lld_rd_valid,
@@ -57,6 +66,11 @@ module vh_trk_chk #(
     input wire [5:0] trk_cmp_dat_trk,
     input wire       dir_init_done
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam N = 64;
   localparam [1:0] AOP_ALLOC = 2'd2;
@@ -168,6 +182,24 @@ module vh_trk_chk #(
        dir_p4_mem_rd_valid || (dir_p4_sf_op != 2'd0) || (dir_p4_llt_op != 2'd0))
       |-> dir_p4_valid);
 
+  // Exclusive monitors against unique grants
+  wire p3_req = p3_kind == VH_OPK_REQ;
+  wire p3_read = p3_req && ((p3_opc == VH_REQ_RD_SHARED) || (p3_opc == VH_REQ_EXCL_LOAD) ||
+      (p3_opc == VH_REQ_PREFETCH));
+
+  a_unique_read_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d_write && p3_read && d_hdr_valid && (d_hdr_resp == VH_ST_UC)) |-> d_excl_clr);
+
+  a_excl_load_keeps_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d_write && p3_req && (p3_opc == VH_REQ_EXCL_LOAD) && d_excl_clr) |-> d_excl_set);
+
+  a_excl_store_not_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d_write && p3_req && (p3_opc == VH_REQ_EXCL_STORE) && d_snp_valid)
+      |-> (d_snp_opc != VH_SNP_UNIQUE_FWD));
+
   // Completion handshakes hold until taken
   a_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -221,6 +253,14 @@ bind vh_trk vh_trk_chk #(
     .llt_p3_way(llt_p3_way),
     .dir_p2_pin_sf(dir_p2_pin_sf),
     .dir_p2_pin_llt(dir_p2_pin_llt),
+    .p3_kind(p3_kind),
+    .p3_opc(p3_opc),
+    .d_hdr_valid(d_hdr_valid),
+    .d_hdr_resp(d_hdr_resp),
+    .d_snp_valid(d_snp_valid),
+    .d_snp_opc(d_snp_opc),
+    .d_excl_set(d_excl_set),
+    .d_excl_clr(d_excl_clr),
     .dir_p4_valid(dir_p4_valid),
     .dir_p4_snp_valid(dir_p4_snp_valid),
     .dir_p4_lld_rd_valid(dir_p4_lld_rd_valid),

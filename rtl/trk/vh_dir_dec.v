@@ -327,6 +327,8 @@ module vh_dir_dec (
             ns_sh = sf_sh | rq_bit;
             lw_touch = 1'b1;
           end else begin
+            // A unique clean grant can be written silently, so every monitor on the line goes
+            d_excl_clr = 1'b1;
             d_mrd_valid = 1'b1;
             u_w_rd = 1'b1;
             u_rd_mem = 1'b1;
@@ -355,8 +357,12 @@ module vh_dir_dec (
             supply = 1'b1;
             sup_resp_mem = sole ? VH_ST_UC : VH_ST_SC;
             if (!e_dhome && !llc_hit && sole) begin
-              ns_state = VH_SF_U;
-              ns_owner = rq_core;
+              ns_state   = VH_SF_U;
+              ns_owner   = rq_core;
+              // Same as a unique grant at lookup. The clear drops the requester's own monitor
+              // too, so an ExclLoad sets it again in the same command.
+              d_excl_clr = 1'b1;
+              d_excl_set = (e_opc == VH_REQ_EXCL_LOAD);
             end
           end
         end
@@ -364,7 +370,8 @@ module vh_dir_dec (
         if (e_step == STEP_LOOKUP) begin
           d_excl_clr = 1'b1;
           u_m_ru = 1'b1;
-          if (owner_other && (others == owner_bit)) begin
+          // A forwarded CompData cannot carry EXOK, so an ExclStore always gets its data here
+          if (owner_other && (others == owner_bit) && (e_opc != VH_REQ_EXCL_STORE)) begin
             d_snp_valid = 1'b1;
             d_snp_opc = VH_SNP_UNIQUE_FWD;
             d_snp_vec = owner_bit;
@@ -450,13 +457,14 @@ module vh_dir_dec (
         if (!rq_listed) begin
           if (is_core && snp_wbpend_nz[rq_core]) d_wbpend_dec = 1'b1;
           else d_ev_unlisted = 1'b1;
-        end else if (!(op_wb && e_d_missing)) begin
+        end else begin
+          // The writer has let the line go even when its data never came
           ns_wr = 1'b1;
           ns_sh = sf_sh & ~rq_bit;
           ns_owner = sf_p3_owner;
           // A kept node leaving does not change another owner's state
           ns_state = owner_is_rq ? VH_SF_S : sf_st;
-          if (op_wb && !e_d_inval) begin
+          if (op_wb && !e_d_inval && !e_d_missing) begin
             if (e_opc == VH_REQ_WB_DIRTY) begin
               lw_wr = 1'b1;
               lw_dirty = 1'b1;

@@ -343,17 +343,29 @@ module vh_trk_seq #(
       rsp_cand[i] = e_rsp_pend[i] && !e_arm_req[i];
       outside[i] = e_w_snp[i] || e_dat_wait[i] || e_w_ack[i] || (e_w_rd[i] && e_rd_mem[i]) ||
           (e_w_wr[i] && e_wr_mem[i]);
-      // The line passes to the successor once only array writes and sends remain, because
-      // the data array keeps the order of its commands per bank.
-      leave_cand[i] = e_valid[i] && !e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
-          !e_in_pipe[i] && !blk[i] && !e_w_ack[i] && !(e_w_wr[i] && e_wr_mem[i]) &&
-          !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rw[i] && !e_tmo_pend[i] &&
-          (e_backoff[i] == 5'd0);
       free_cand[i] = e_valid[i] && e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !blk[i] && !wr_now[i] && !e_w_ack[i] && !e_w_sent[i] &&
           !e_amo_pend[i] && !e_cdat_pend[i] && !e_rsp_pend[i] && !e_rsp_end[i] &&
           !e_hdr_rw[i] && !e_tmo_pend[i] && (e_backoff[i] == 5'd0) &&
           !(trk_cmp_rsp_valid && (rsp_out_idx == i[5:0]));
+    end
+  end
+
+  // The line passes to the successor once only array writes remain, because the data array
+  // keeps the order of its commands per bank. The completion must be out first, or the
+  // successor's snoops and responses could overtake it at the ports. An atomic only waits
+  // until cmp has taken its CompData: cmp serves line-buffer jobs in order, and waiting for
+  // the flit itself would lengthen every step of an atomic chain. This block is kept apart
+  // from the one above, which reads the wake-up that this choice drives.
+  reg amo_ent;
+  always @* begin
+    for (i = 0; i < N; i = i + 1) begin
+      amo_ent = (e_opc[i] >= VH_REQ_ATOM_ADD) && (e_opc[i] <= VH_REQ_ATOM_UMAX);
+      leave_cand[i] = e_valid[i] && !e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
+          !e_in_pipe[i] && !blk[i] && !e_w_ack[i] && !(e_w_wr[i] && e_wr_mem[i]) &&
+          !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rw[i] && !e_tmo_pend[i] &&
+          (!e_w_sent[i] || amo_ent) && !e_cdat_pend[i] && !e_rsp_pend[i] &&
+          !(trk_cmp_rsp_valid && (rsp_out_idx == i[5:0])) && (e_backoff[i] == 5'd0);
     end
   end
 

@@ -346,6 +346,12 @@ module tb_trk;
   bit        t_wrloss   [N];
   int        t_npass    [N];
   bit        t_overtaken[N];
+  bit        t_snooped  [N];
+  bit [31:0] t_snp_tgt  [N];
+  bit        t_a_fwd    [N];
+  bit        t_a_dhome  [N];
+  bit        t_a_own_v  [N];
+  bit [31:0] t_a_keep   [N];
   int        line_q     [bit [36:0]][$];
   int        free_pool  [$];
 
@@ -510,6 +516,8 @@ module tb_trk;
             fail({who, ": requester not made owner"});
         end
         if ((opc == VH_REQ_EXCL_LOAD) != dir_p4_excl_set_valid) fail({who, ": monitor set"});
+        if (dir_p4_excl_clr_valid != (!own_oth && oth == 0 && !lh))
+          fail({who, ": monitors cleared other than for a unique grant"});
       end
       VH_REQ_RD_UNIQUE: begin
         if (!dir_p4_excl_clr_valid) fail({who, ": monitors not cleared"});
@@ -562,6 +570,29 @@ module tb_trk;
         end else if (oth == 0 && !(lh ? dir_p4_lld_rd_valid : dir_p4_mem_rd_valid))
           fail({who, ": unlisted requester not given data"});
       end
+      VH_REQ_EXCL_STORE: begin
+        if (!p4_op.excl_ok) begin
+          if (dir_p4_snp_valid || dir_p4_excl_clr_valid || dir_p4_sf_op != VH_AOP_NOP ||
+              dir_p4_llt_op != VH_AOP_NOP || dir_p4_lld_rd_valid || dir_p4_mem_rd_valid)
+            fail({who, ": failed store changed state"});
+        end else begin
+          if (!dir_p4_excl_clr_valid) fail({who, ": monitors not cleared"});
+          if (listed && oth != 0) begin
+            if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_MAKE_INVALID &&
+                  dir_p4_snp_vec == oth))
+              fail({who, ": other holders not invalidated"});
+          end else if (listed) begin
+            if (dir_p4_snp_valid || !(dir_p4_sf_state == VH_SF_U && dir_p4_sf_sharers == rb))
+              fail({who, ": listed requester not made owner"});
+          end else if (oth != 0) begin
+            // Never forwarded, the home sends the data with EXOK
+            if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_UNIQUE && dir_p4_snp_vec == oth))
+              fail({who, ": unlisted store not served by invalidation"});
+          end else if (!((lh ? dir_p4_lld_rd_valid : dir_p4_mem_rd_valid) && trk_cmp_hdr_valid &&
+                         trk_cmp_hdr_err == VH_ERR_EXOK))
+            fail({who, ": unlisted store not given data with EXOK"});
+        end
+      end
       VH_REQ_EVICT, VH_REQ_WB_DIRTY, VH_REQ_WB_CLEAN: begin
         if (opc != VH_REQ_EVICT && !second) begin
           if (dir_p4_sf_op != VH_AOP_NOP || dir_p4_llt_op != VH_AOP_NOP || dir_p4_lld_wr_valid)
@@ -570,7 +601,12 @@ module tb_trk;
           if (!trk_ev_cnt[VH_EV_WB_UNLISTED]) fail({who, ": unlisted writer not logged"});
           if (dir_p4_lld_wr_valid || dir_p4_sf_op != VH_AOP_NOP)
             fail({who, ": unlisted writer changed state"});
-        end else if (!(opc != VH_REQ_EVICT && t_wrloss[t])) begin
+        end else if (opc != VH_REQ_EVICT && t_wrloss[t]) begin
+          if ((dir_p4_sf_op == VH_AOP_NOP) ||
+              (dir_p4_sf_op != VH_AOP_INV && (dir_p4_sf_sharers & rb) != 0))
+            fail({who, ": writer with missing data still listed"});
+          if (dir_p4_lld_wr_valid) fail({who, ": missing data written"});
+        end else begin
           if ((dir_p4_sf_op == VH_AOP_NOP) ||
               (dir_p4_sf_op != VH_AOP_INV && (dir_p4_sf_sharers & rb) != 0))
             fail({who, ": writer still listed"});
@@ -610,6 +646,24 @@ module tb_trk;
         end
       end
     endcase
+  endfunction
+
+  // Commit of a read after its forwarding snoop: the home supplies the line when nobody
+  // forwarded, unique only when memory is the source and no other copy remains
+  function automatic void check_read_commit(input int t);
+    bit [6:0] src = t_src[t];
+    bit [31:0] rb = (src < 32) ? (32'd1 << src[4:0]) : 32'd0;
+    bit [31:0] hold = p4_look.sf_hit ? p4_ssh : 32'd0;
+    bit [31:0] rest = ((hold & ~t_snp_tgt[t]) | t_a_keep[t]) & ~rb;
+    bit uc = !t_a_fwd[t] && !t_a_dhome[t] && !p4_look.llc_hit && rest == 0 && !t_a_own_v[t];
+    string who = $sformatf("tracker %0d read commit", t);
+    if (dir_p4_excl_clr_valid != uc) fail({who, ": monitor clear"});
+    if (dir_p4_excl_set_valid != (uc && t_opc[t] == VH_REQ_EXCL_LOAD)) fail({who, ": monitor set"});
+    if (t_a_fwd[t]) begin
+      if (trk_cmp_hdr_valid && trk_cmp_hdr_trk == 6'(t)) fail({who, ": data after forwarding"});
+    end else if (!(trk_cmp_hdr_valid && trk_cmp_hdr_trk == 6'(t) &&
+                   trk_cmp_hdr_resp == (uc ? VH_ST_UC : VH_ST_SC)))
+      fail({who, ": granted state"});
   endfunction
 
   // Everything the testbench drives or remembers goes back to idle in reset
@@ -803,6 +857,9 @@ module tb_trk;
           if (dir_p4_kind == VH_OPK_REQ) begin
             automatic int t = int'(p4_op.idx);
             if (t_npass[t] == 0) check_first(t, 0);
+            else if (t_npass[t] == 1 && t_snooped[t] && (t_opc[t] == VH_REQ_RD_SHARED ||
+                     t_opc[t] == VH_REQ_EXCL_LOAD || t_opc[t] == VH_REQ_PREFETCH))
+              check_read_commit(t);
             else if (t_npass[t] == 1 && (t_opc[t] == VH_REQ_WB_DIRTY || t_opc[t] == VH_REQ_WB_CLEAN))
               check_first(t, 1);
             t_npass[t]++;
@@ -865,7 +922,9 @@ module tb_trk;
         ) && dat_armed[t];
         if (dir_p4_snp_htid[7:6] != t_gen[t]) fail("snoop generation");
         if (dir_p4_snp_line != {t_sla[t], 5'd0}) fail("snoop line");
-        snp_vec[t] = dir_p4_snp_vec;
+        snp_vec[t]   = dir_p4_snp_vec;
+        t_snooped[t] = 1;
+        t_snp_tgt[t] = dir_p4_snp_vec;
         if (chance(loss_pct)) begin
           snp_lost[t] = 1;
           t_loss[t]   = 1;
@@ -988,11 +1047,15 @@ module tb_trk;
           used[e.kind] = 1;
           case (e.kind)
             K_SNP: begin
+              t_a_fwd[e.idx]   = e.flag;
+              t_a_dhome[e.idx] = e.flag2;
+              t_a_keep[e.idx]  = e.vec;
+              t_a_own_v[e.idx] = chance(20);
               snp_trk_done_valid <= 1;
               snp_trk_done_trk <= 6'(e.idx);
               snp_trk_done_keep_vec <= e.vec;
               snp_trk_done_unanswered <= e.vec;
-              snp_trk_done_owner_valid <= chance(20);
+              snp_trk_done_owner_valid <= t_a_own_v[e.idx];
               snp_trk_done_owner <= 5'($urandom % 8);
               snp_trk_done_owner_dirty <= chance(50);
               snp_trk_done_fwd <= e.flag;
@@ -1192,6 +1255,7 @@ module tb_trk;
           t_wrloss[t] = 0;
           t_npass[t] = 0;
           t_overtaken[t] = 0;
+          t_snooped[t] = 0;
           snp_lost[t] = 0;
           line_q[r.sla].push_back(t);
           arb_trk_alloc_valid <= 1;
