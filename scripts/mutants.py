@@ -149,9 +149,15 @@ def run(build, jobs):
     build.mkdir(parents=True, exist_ok=True)
 
     # A row joins only when its test passes on the unchanged design
-    clean = {}
-    for test in sorted({r[7] for r in rows}):
-        clean[test] = run_test(ROOT, test, build / ("clean_" + test + ".log")) == "pass"
+    tests = sorted({r[7] for r in rows})
+    log = build / "clean.log"
+    with open(log, "w") as out:
+        subprocess.run([sys.executable, "scripts/run_tests.py", "--build", "build", "--jobs",
+                        str(jobs), "--only", ",".join(tests)], cwd=ROOT, stdout=out,
+                       stderr=subprocess.STDOUT, timeout=3600)
+    passed = {line.split()[1] for line in log.read_text().splitlines()
+              if line.startswith("PASS ")}
+    clean = {t: t in passed for t in tests}
     active = [r for r in rows if clean[r[7]]]
     for r in rows:
         if not clean[r[7]]:
