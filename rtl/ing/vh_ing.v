@@ -356,12 +356,14 @@ module vh_ing (
   end
 
   // Flits without credit can arrive on all four channels in one cycle, but the count port
-  // carries one pulse per class. The extra ones wait in a small backlog and are counted in
-  // the following cycles; only a long burst on several channels can overflow it.
-  localparam NOCRD_W = 3;
+  // carries one pulse per class. The extra ones wait in a backlog and are counted in the
+  // following cycles. At 16 bits it only saturates after about 21,800 cycles of flits
+  // without credit on all four channels at once.
+  localparam NOCRD_W = 16;
   reg [NOCRD_W-1:0] nocrd_backlog;
-  wire [NOCRD_W:0] nocrd_total = {1'b0, nocrd_backlog} + {3'b000, ev_req_nocrd} +
-      {3'b000, ev_snp_nocrd} + {3'b000, ev_rsp_nocrd} + {3'b000, ev_dat_nocrd};
+  wire [NOCRD_W:0] nocrd_total = {1'b0, nocrd_backlog} + {{NOCRD_W{1'b0}}, ev_req_nocrd} +
+      {{NOCRD_W{1'b0}}, ev_snp_nocrd} + {{NOCRD_W{1'b0}}, ev_rsp_nocrd} +
+      {{NOCRD_W{1'b0}}, ev_dat_nocrd};
   wire nocrd_pulse = (nocrd_total != {(NOCRD_W + 1) {1'b0}});
   wire [NOCRD_W:0] nocrd_left = nocrd_total - {{NOCRD_W{1'b0}}, nocrd_pulse};
 

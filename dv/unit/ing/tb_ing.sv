@@ -315,6 +315,7 @@ module tb_ing;
   // Sender credit counters
   int crd_req, crd_snp, crd_rsp, crd_dat;
   int nocrd_debt = 0;
+  int burst_cycles = 0;
   int nocrd_now;
   int pulses_req, pulses_snp, pulses_rsp, pulses_dat;
   int send_pct = 50;
@@ -344,6 +345,8 @@ module tb_ing;
       crd_snp = 0;
       crd_rsp = 0;
       crd_dat = 0;
+      nocrd_debt = 0;
+      nocrd_now = 0;
     end else begin
       bit nocrd_used;
       nocrd_used = 1'b0;
@@ -369,11 +372,23 @@ module tb_ing;
       snp_in_valid <= 1'b0;
       rsp_in_valid <= 1'b0;
       dat_in_valid <= 1'b0;
-      if (directed_q.size() > 0) begin
+      if (burst_cycles > 0) begin
+        // Every channel at once, with no credit given out yet
+        burst_cycles--;
+        exp_cnt[VH_EV_NO_CREDIT] += 4;
+        nocrd_now += 4;
+        req_in_valid <= 1'b1;
+        req_in_flit  <= random_req();
+        snp_in_valid <= 1'b1;
+        snp_in_flit  <= {$urandom(), $urandom(), $urandom()};
+        rsp_in_valid <= 1'b1;
+        rsp_in_flit  <= {$urandom(), $urandom()};
+        dat_in_valid <= 1'b1;
+        dat_in_flit  <= {11{$urandom()}};
+      end else if (directed_q.size() > 0) begin
         req_in_valid <= 1'b1;
         req_in_flit  <= directed_q.pop_front();
       end else if (traffic_on) begin
-        // Extra flits without credit in one cycle are counted later, so keep bursts short
         if ($urandom_range(99, 0) < send_pct) begin
           logic [VH_REQ_W-1:0] f;
           req_kind_e kind;
@@ -404,7 +419,7 @@ module tb_ing;
             exp_cnt[VH_EV_SNP_IN]++;
             snp_in_valid <= 1'b1;
             snp_in_flit  <= {$urandom(), $urandom(), $urandom()};
-          end else if ((!nocrd_used || nocrd_debt < 4) && $urandom_range(99, 0) < nocrd_pct) begin
+          end else if ($urandom_range(99, 0) < nocrd_pct) begin
             exp_cnt[VH_EV_NO_CREDIT]++;
             nocrd_used = 1'b1;
             nocrd_now++;
@@ -420,7 +435,7 @@ module tb_ing;
             exp_rsp_q.push_back(f);
             rsp_in_valid <= 1'b1;
             rsp_in_flit  <= f;
-          end else if ((!nocrd_used || nocrd_debt < 4) && $urandom_range(99, 0) < nocrd_pct) begin
+          end else if ($urandom_range(99, 0) < nocrd_pct) begin
             exp_cnt[VH_EV_NO_CREDIT]++;
             nocrd_used = 1'b1;
             nocrd_now++;
@@ -436,7 +451,7 @@ module tb_ing;
             exp_dat_q.push_back(f);
             dat_in_valid <= 1'b1;
             dat_in_flit  <= f;
-          end else if ((!nocrd_used || nocrd_debt < 4) && $urandom_range(99, 0) < nocrd_pct) begin
+          end else if ($urandom_range(99, 0) < nocrd_pct) begin
             exp_cnt[VH_EV_NO_CREDIT]++;
             nocrd_used = 1'b1;
             nocrd_now++;
@@ -506,7 +521,7 @@ module tb_ing;
     traffic_on = 0;
     arb_ready_pct = 100;
     cmp_ready_pct = 100;
-    repeat (60) @(posedge clk);
+    repeat (60 + nocrd_debt) @(posedge clk);
     if (exp_req_q.size() != 0)
       fail($sformatf("%0d requests never reached the arbiter", exp_req_q.size()));
     if (exp_err_q.size() != 0)
@@ -555,6 +570,18 @@ module tb_ing;
     t0 = cycle;
     while (!ing_req_valid && cycle - t0 < 20) @(posedge clk);
     if (cycle - t0 != 2) fail($sformatf("request latency %0d cycles", cycle - t0));
+    drain_and_check();
+  endtask
+
+  // Flits without credit on all four channels for many cycles; each one is counted
+  task automatic test_nocrd_burst();
+    test_name = "nocrd_burst";
+    reset_dut();
+    repeat (4) @(posedge clk);
+    burst_cycles = 300;
+    wait (burst_cycles == 0);
+    dir_init_done <= 1'b1;
+    repeat (20) @(posedge clk);
     drain_and_check();
   endtask
 
@@ -616,6 +643,7 @@ module tb_ing;
     test_random("backpressure", 80, 10, 40, 30, 5000);
     test_random("no_credit", 90, 40, 20, 20, 3000);
     test_reset_mid();
+    test_nocrd_burst();
     test_egress(4, 6, 8, 3000);
     test_egress(15, 1, 22, 3000);
     errors += snp_errors + rsp_errors + dat_errors;
