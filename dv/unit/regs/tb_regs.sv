@@ -1,0 +1,469 @@
+// Register file and RAS unit test against a reference model of the register map
+module tb_regs;
+
+  localparam SRC_N = 9;
+  localparam [31:0] ID_VALUE = 32'h5648_0001;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // APB
+  logic        apb_psel = 1'b0;
+  logic        apb_penable = 1'b0;
+  logic        apb_pwrite = 1'b0;
+  logic [11:0] apb_paddr = '0;
+  logic [31:0] apb_pwdata = '0;
+  logic [ 3:0] apb_pstrb = '0;
+  logic [ 2:0] apb_pprot = '0;
+  wire  [31:0] apb_prdata;
+  wire         apb_pready;
+  wire         apb_pslverr;
+
+  logic [ 6:0] strap_node_id = 7'd77;
+  logic [ 4:0] strap_slice_idx = 5'd19;
+  logic        dir_init_done = 1'b0;
+
+  // Performance pulses
+  logic        arb_perf_accept = 1'b0;
+  logic        arb_perf_retry = 1'b0;
+  logic        arb_perf_decline = 1'b0;
+  logic        trk_perf_llc_hit = 1'b0;
+  logic        trk_perf_llc_miss = 1'b0;
+  logic        snp_perf_sent = 1'b0;
+  logic        egr_perf_dat = 1'b0;
+  logic        mem_perf_rd = 1'b0;
+  logic        mem_perf_wr = 1'b0;
+  logic        sf_perf_evict = 1'b0;
+  logic [ 6:0] trk_perf_busy = '0;
+
+  // Register window and configuration
+  wire         reg_ras_valid;
+  wire         reg_ras_write;
+  wire  [11:0] reg_ras_addr;
+  wire  [31:0] reg_ras_wdata;
+  wire  [ 3:0] reg_ras_wstrb;
+  wire  [31:0] ras_reg_rdata;
+  wire         ras_reg_err;
+  wire  [15:0] cfg_tick_div;
+  wire  [ 3:0] cfg_timeout;
+  wire  [ 6:0] cfg_pf_thresh;
+  wire  [27:0] cfg_qos_share;
+  wire  [15:0] cfg_grant_reclaim;
+  wire  [ 7:0] cfg_qos_aging;
+  wire         cfg_scrub_en;
+  wire  [15:0] cfg_scrub_interval;
+  wire  [ 3:0] cfg_bi_timeout;
+
+  // Event sources in port order: ing, arb, trk, sf, llt, snp, lld, mem, dbuf
+  logic        ev_valid                 [SRC_N];
+  logic [ 4:0] ev_class                 [SRC_N];
+  logic [47:0] ev_addr                  [SRC_N];
+  logic [ 6:0] ev_node                  [SRC_N];
+  logic [15:0] ev_info                  [SRC_N];
+  logic [31:0] ev_cnt                   [SRC_N];
+
+  wire         ras_p0_req_valid;
+  wire  [ 9:0] ras_p0_req_set;
+  logic        trk_ras_p0_gnt = 1'b0;
+  wire         irq;
+
+  vh_regs u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .strap_node_id(strap_node_id),
+      .strap_slice_idx(strap_slice_idx),
+      .dir_init_done(dir_init_done),
+      .arb_perf_accept(arb_perf_accept),
+      .arb_perf_retry(arb_perf_retry),
+      .arb_perf_decline(arb_perf_decline),
+      .trk_perf_llc_hit(trk_perf_llc_hit),
+      .trk_perf_llc_miss(trk_perf_llc_miss),
+      .snp_perf_sent(snp_perf_sent),
+      .egr_perf_dat(egr_perf_dat),
+      .mem_perf_rd(mem_perf_rd),
+      .mem_perf_wr(mem_perf_wr),
+      .sf_perf_evict(sf_perf_evict),
+      .trk_perf_busy(trk_perf_busy),
+      .reg_ras_valid(reg_ras_valid),
+      .reg_ras_write(reg_ras_write),
+      .reg_ras_addr(reg_ras_addr),
+      .reg_ras_wdata(reg_ras_wdata),
+      .reg_ras_wstrb(reg_ras_wstrb),
+      .ras_reg_rdata(ras_reg_rdata),
+      .ras_reg_err(ras_reg_err),
+      .cfg_tick_div(cfg_tick_div),
+      .cfg_timeout(cfg_timeout),
+      .cfg_pf_thresh(cfg_pf_thresh),
+      .cfg_qos_share(cfg_qos_share),
+      .cfg_grant_reclaim(cfg_grant_reclaim),
+      .cfg_qos_aging(cfg_qos_aging),
+      .cfg_scrub_en(cfg_scrub_en),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .cfg_bi_timeout(cfg_bi_timeout)
+  );
+
+  vh_ras u_ras (
+      .ing_ev_valid(ev_valid[0]),
+      .ing_ev_class(ev_class[0]),
+      .ing_ev_addr(ev_addr[0]),
+      .ing_ev_node(ev_node[0]),
+      .ing_ev_info(ev_info[0]),
+      .ing_ev_cnt(ev_cnt[0]),
+      .arb_ev_valid(ev_valid[1]),
+      .arb_ev_class(ev_class[1]),
+      .arb_ev_addr(ev_addr[1]),
+      .arb_ev_node(ev_node[1]),
+      .arb_ev_info(ev_info[1]),
+      .arb_ev_cnt(ev_cnt[1]),
+      .trk_ev_valid(ev_valid[2]),
+      .trk_ev_class(ev_class[2]),
+      .trk_ev_addr(ev_addr[2]),
+      .trk_ev_node(ev_node[2]),
+      .trk_ev_info(ev_info[2]),
+      .trk_ev_cnt(ev_cnt[2]),
+      .sf_ev_valid(ev_valid[3]),
+      .sf_ev_class(ev_class[3]),
+      .sf_ev_addr(ev_addr[3]),
+      .sf_ev_node(ev_node[3]),
+      .sf_ev_info(ev_info[3]),
+      .sf_ev_cnt(ev_cnt[3]),
+      .llt_ev_valid(ev_valid[4]),
+      .llt_ev_class(ev_class[4]),
+      .llt_ev_addr(ev_addr[4]),
+      .llt_ev_node(ev_node[4]),
+      .llt_ev_info(ev_info[4]),
+      .llt_ev_cnt(ev_cnt[4]),
+      .snp_ev_valid(ev_valid[5]),
+      .snp_ev_class(ev_class[5]),
+      .snp_ev_addr(ev_addr[5]),
+      .snp_ev_node(ev_node[5]),
+      .snp_ev_info(ev_info[5]),
+      .snp_ev_cnt(ev_cnt[5]),
+      .lld_ev_valid(ev_valid[6]),
+      .lld_ev_class(ev_class[6]),
+      .lld_ev_addr(ev_addr[6]),
+      .lld_ev_node(ev_node[6]),
+      .lld_ev_info(ev_info[6]),
+      .lld_ev_cnt(ev_cnt[6]),
+      .mem_ev_valid(ev_valid[7]),
+      .mem_ev_class(ev_class[7]),
+      .mem_ev_addr(ev_addr[7]),
+      .mem_ev_node(ev_node[7]),
+      .mem_ev_info(ev_info[7]),
+      .mem_ev_cnt(ev_cnt[7]),
+      .dbuf_ev_valid(ev_valid[8]),
+      .dbuf_ev_class(ev_class[8]),
+      .dbuf_ev_addr(ev_addr[8]),
+      .dbuf_ev_node(ev_node[8]),
+      .dbuf_ev_info(ev_info[8]),
+      .dbuf_ev_cnt(ev_cnt[8]),
+      .clk(clk),
+      .rst_n(rst_n),
+      .dir_init_done(dir_init_done),
+      .cfg_scrub_en(cfg_scrub_en),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .ras_p0_req_valid(ras_p0_req_valid),
+      .ras_p0_req_set(ras_p0_req_set),
+      .trk_ras_p0_gnt(trk_ras_p0_gnt),
+      .reg_ras_valid(reg_ras_valid),
+      .reg_ras_write(reg_ras_write),
+      .reg_ras_addr(reg_ras_addr),
+      .reg_ras_wdata(reg_ras_wdata),
+      .reg_ras_wstrb(reg_ras_wstrb),
+      .ras_reg_rdata(ras_reg_rdata),
+      .ras_reg_err(ras_reg_err),
+      .irq(irq)
+  );
+
+  int errors = 0;
+
+  task automatic check(string what, logic [31:0] got, logic [31:0] expected);
+    if (got !== expected) begin
+      errors++;
+      $display("ERROR %s: got %h expected %h", what, got, expected);
+    end
+  endtask
+
+  // One APB transfer; the register file must answer after exactly one wait state
+  task automatic transfer(input bit write, input [11:0] addr, input [31:0] data, input [3:0] strobe,
+                          output [31:0] rdata, output bit slverr);
+    int waits = 0;
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = data;
+    apb_pstrb = write ? strobe : 4'h0;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    forever begin
+      #1;
+      if (apb_pready) break;
+      waits++;
+      @(negedge clk);
+    end
+    rdata  = apb_prdata;
+    slverr = apb_pslverr;
+    if (waits != 1) begin
+      errors++;
+      $display("ERROR %0d wait states at %h", waits, addr);
+    end
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic read_check(input [11:0] addr, input [31:0] expected, input bit error = 1'b0);
+    logic [31:0] data;
+    bit slverr;
+    transfer(1'b0, addr, '0, 4'h0, data, slverr);
+    check($sformatf("read %h", addr), data, expected);
+    check($sformatf("PSLVERR of read %h", addr), slverr, error);
+  endtask
+
+  task automatic write(input [11:0] addr, input [31:0] data, input [3:0] strobe = 4'hf,
+                       input bit error = 1'b0);
+    logic [31:0] rdata;
+    bit slverr;
+    transfer(1'b1, addr, data, strobe, rdata, slverr);
+    check($sformatf("PSLVERR of write %h", addr), slverr, error);
+  endtask
+
+  // Reference RAS state; a record is {class, node, addr, info}
+  int unsigned err_count[32];
+  bit [31:0] status = '0;
+  bit first_valid = 1'b0;
+  logic [75:0] first_record;
+  logic [75:0] log_queue[$];
+  bit overflow = 1'b0;
+  int log_order[SRC_N] = '{3, 4, 6, 7, 8, 2, 5, 1, 0};
+
+  task automatic inject(int cycles, bit [31:0] classes);
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      for (int u = 0; u < SRC_N; u++) begin
+        ev_valid[u] = $urandom_range(0, 3) == 0;
+        ev_class[u] = 5'($urandom);
+        while (!classes[ev_class[u]]) ev_class[u] = 5'($urandom);
+        ev_addr[u] = {$urandom, $urandom};
+        ev_node[u] = 7'($urandom);
+        ev_info[u] = 16'($urandom);
+        ev_cnt[u]  = ev_valid[u] ? (32'd1 << ev_class[u]) : '0;
+        if ($urandom_range(0, 3) == 0) ev_cnt[u][$urandom_range(0, 31)] = 1'b1;
+        ev_cnt[u] &= classes;
+        for (int c = 0; c < 32; c++)
+        if (ev_cnt[u][c]) begin
+          if (err_count[c] != 32'hffff_ffff) err_count[c]++;
+          status[c] = 1'b1;
+        end
+      end
+      for (int p = 0; p < SRC_N; p++)
+      if (ev_valid[log_order[p]]) begin
+        automatic int u = log_order[p];
+        automatic logic [75:0] record = {ev_class[u], ev_node[u], ev_addr[u], ev_info[u]};
+        if (!first_valid) begin
+          first_valid  = 1'b1;
+          first_record = record;
+        end
+        if (log_queue.size() < 8) log_queue.push_back(record);
+        else overflow = 1'b1;
+        break;
+      end
+    end
+    @(negedge clk);
+    for (int u = 0; u < SRC_N; u++) begin
+      ev_valid[u] = 1'b0;
+      ev_cnt[u]   = '0;
+    end
+    repeat (3) @(negedge clk);
+  endtask
+
+  function automatic logic [31:0] info_word(logic [75:0] record);
+    return {1'b1, 16'd0, record[70:64], 3'd0, record[75:71]};
+  endfunction
+
+  task automatic check_ras();
+    read_check(12'h100, status);
+    for (int c = 0; c < 32; c++) read_check(12'h200 + 12'(4 * c), err_count[c]);
+    read_check(12'h108, first_valid ? info_word(first_record) : '0);
+    read_check(12'h10c, first_valid ? first_record[47:16] : '0);
+    read_check(12'h110, first_valid ? {16'd0, first_record[63:48]} : '0);
+    read_check(12'h114, first_valid ? {16'd0, first_record[15:0]} : '0);
+    read_check(12'h118, {23'd0, overflow, 4'd0, 4'(log_queue.size())});
+    for (int e = 0; e < 8; e++) begin
+      automatic bit present = e < log_queue.size();
+      automatic logic [75:0] record = present ? log_queue[e] : '0;
+      automatic logic [11:0] base = 12'h120 + 12'(16 * e);
+      read_check(base, present ? info_word(record) : '0);
+      read_check(base + 12'h4, present ? record[47:16] : '0);
+      read_check(base + 12'h8, present ? {16'd0, record[63:48]} : '0);
+      read_check(base + 12'hc, present ? {16'd0, record[15:0]} : '0);
+    end
+  endtask
+
+  initial begin
+    for (int u = 0; u < SRC_N; u++) begin
+      ev_valid[u] = 1'b0;
+      ev_cnt[u]   = '0;
+      ev_class[u] = '0;
+      ev_addr[u]  = '0;
+      ev_node[u]  = '0;
+      ev_info[u]  = '0;
+    end
+
+    // No answer while in reset
+    apb_psel = 1'b1;
+    repeat (2) @(negedge clk);
+    apb_penable = 1'b1;
+    repeat (3) @(negedge clk);
+    check("PREADY in reset", apb_pready, 1'b0);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Identification and reset values, the first access right after reset
+    read_check(12'h000, ID_VALUE);
+    read_check(12'h004, {19'd0, 5'd19, 1'b0, 7'd77});
+    read_check(12'h008, 32'd0);
+    dir_init_done = 1'b1;
+    read_check(12'h008, 32'd1);
+    read_check(12'h010, 32'h000f_0400);
+    read_check(12'h014, 32'd8);
+    read_check(12'h018, 32'h0808_0808);
+    read_check(12'h01c, 32'h0000_1000);
+    read_check(12'h020, 32'd16);
+    read_check(12'h024, 32'h0100_0000);
+    read_check(12'h028, 32'd15);
+    check("cfg_tick_div", cfg_tick_div, 16'h0400);
+    check("cfg_timeout", cfg_timeout, 4'hf);
+    check("cfg_qos_share", cfg_qos_share, {7'd8, 7'd8, 7'd8, 7'd8});
+    check("cfg_scrub_interval", cfg_scrub_interval, 16'h0100);
+
+    // Read-only writes are ignored, unmapped and misaligned offsets fail
+    write(12'h000, 32'h0);
+    read_check(12'h000, ID_VALUE);
+    read_check(12'h00c, 32'd0, 1'b1);
+    write(12'h00c, 32'd1, 4'hf, 1'b1);
+    read_check(12'h02c, 32'd0, 1'b1);
+    read_check(12'h011, 32'd0, 1'b1);
+    read_check(12'h0fc, 32'd0, 1'b1);
+    read_check(12'h11c, 32'd0, 1'b1);
+    read_check(12'h1a0, 32'd0, 1'b1);
+    read_check(12'h280, 32'd0, 1'b1);
+    read_check(12'h330, 32'd0, 1'b1);
+    read_check(12'hffc, 32'd0, 1'b1);
+    read_check(12'h201, 32'd0, 1'b1);
+
+    // Byte strobes
+    write(12'h018, 32'hffff_ffff, 4'b0101);
+    read_check(12'h018, 32'h087f_087f);
+    check("cfg_qos_share after strobes", cfg_qos_share, {7'd8, 7'h7f, 7'd8, 7'h7f});
+    write(12'h010, 32'h1234_5678, 4'b0100);
+    read_check(12'h010, 32'h0004_0400);
+    check("cfg_timeout after strobes", cfg_timeout, 4'd4);
+    write(12'h024, 32'habcd_0003);
+    read_check(12'h024, 32'habcd_0001);
+    check("cfg_scrub_interval", cfg_scrub_interval, 16'habcd);
+    check("cfg_scrub_en", cfg_scrub_en, 1'b1);
+    write(12'h024, 32'h0);
+
+    // Performance counters
+    for (int i = 0; i < 12; i++) write(12'h300 + 12'(4 * i), 32'd0);
+    @(negedge clk);
+    repeat (10) begin
+      arb_perf_accept = 1'b1;
+      trk_perf_busy = 7'd5;
+      mem_perf_wr = 1'b1;
+      @(negedge clk);
+      arb_perf_accept = 1'b0;
+      trk_perf_busy = 7'd0;
+      mem_perf_wr = 1'b0;
+      @(negedge clk);
+    end
+    read_check(12'h300, 32'd10);
+    read_check(12'h328, 32'd50);
+    read_check(12'h320, 32'd10);
+    read_check(12'h304, 32'd0);
+
+    // Counters, status, first event and log
+    for (int c = 0; c < 32; c++) err_count[c] = 0;
+    check_ras();
+    inject(3, 32'hffff_ffff);
+    check_ras();
+    inject(40, 32'hffff_ffff);
+    check_ras();
+    check("irq while disabled", irq, 1'b0);
+
+    // Interrupt enable and write-one-to-clear status
+    write(12'h104, 32'h0000_0080);
+    repeat (2) @(negedge clk);
+    check("irq enabled", irq, status[7]);
+    write(12'h100, status & 32'h0000_ff00, 4'b0010);
+    status &= ~32'h0000_ff00;
+    read_check(12'h100, status);
+    write(12'h100, 32'hffff_ffff, 4'b0001);
+    status &= ~32'h0000_00ff;
+    read_check(12'h100, status);
+    repeat (2) @(negedge clk);
+    check("irq after clear", irq, 1'b0);
+
+    // Log clear and counter clear
+    write(12'h118, 32'h8000_0000);
+    first_valid = 1'b0;
+    log_queue.delete();
+    overflow = 1'b0;
+    write(12'h208, 32'd0);
+    err_count[2] = 0;
+    check_ras();
+    inject(5, 32'h0000_0f00);
+    check_ras();
+
+    // Scrubber walks consecutive sets at about the programmed interval
+    write(12'h024, 32'h0004_0001);
+    begin
+      int grants = 0;
+      int last = -1;
+      for (int c = 0; c < 200; c++) begin
+        @(negedge clk);
+        trk_ras_p0_gnt = ras_p0_req_valid && ($urandom_range(0, 1) == 0);
+        if (trk_ras_p0_gnt) begin
+          if (last >= 0 && ras_p0_req_set != 10'(last + 1)) begin
+            errors++;
+            $display("ERROR scrub set %0d after %0d", ras_p0_req_set, last);
+          end
+          last = ras_p0_req_set;
+          grants++;
+        end
+      end
+      trk_ras_p0_gnt = 1'b0;
+      if (grants < 20 || grants > 45) begin
+        errors++;
+        $display("ERROR %0d scrub passes in 200 cycles", grants);
+      end
+    end
+    write(12'h024, 32'd0);
+    repeat (5) @(negedge clk);
+    check("scrub request after disable", ras_p0_req_valid, 1'b0);
+
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
