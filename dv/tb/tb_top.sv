@@ -1,4 +1,4 @@
-// Top level: clock, slice, reference monitor and the test program
+// Top level with the clock, the slice, the reference monitor and the test program
 module tb_top;
   import vh_tb_pkg::*;
 
@@ -81,8 +81,14 @@ module tb_top;
       .irq(tif.irq)
   );
 
+  // With +noref the monitor sees no clock edge, so it neither checks nor stops the run
+  logic ref_on = 1'b1;
+  logic ref_clk;
+  assign ref_clk = clk & ref_on;
+  initial ref_on = !$test$plusargs("noref");
+
   vh_ref_mon u_ref (
-      .clk(clk),
+      .clk(ref_clk),
       .rst_n(tif.rst_n),
       .strap_node_id(tif.strap_node_id),
       .strap_slice_idx(tif.strap_slice_idx),

@@ -112,6 +112,8 @@ module vh_ref_mon (
     line_t line;
     kind_e kind;
     bit retried;
+    bit closed;
+    bit dbid_sent;
     bit overtaken;
     bit responded;
     bit [1:0] data_beats;
@@ -121,6 +123,7 @@ module vh_ref_mon (
     bit need_wrdata;
     bit [1:0] wr_beats;
     bit [1:0] wr_needed;
+    bit [1:0] wr_got;
     logic [8:0] htid;
     bit htid_valid;
     logic [2:0] granted;
@@ -174,20 +177,20 @@ module vh_ref_mon (
   req_t reqs[$];
   line_rec_t lines[line_t];
   value_q_t history[line_t];
-  req_t deferred[line_t];
-  logic [63:0] atomic_expect[int unsigned];
-  bit atomic_poison[int unsigned];
-  int unsigned error_count;
-  int unsigned check_count;
+  int unsigned error_count = 0;
+  int unsigned check_count = 0;
   snoop_t snoops[$];
   axi_wr_t writes[$];
   line_t read_line[int];
+  int unsigned read_beat[int];
+  logic [7:0] read_psn[line_t];
   int unsigned pending_grants[int];
   int unsigned live_grants[int];
   int unsigned wbpend_count[int];
   int unsigned serial_next;
   int unsigned crd_in[4];
   int unsigned crd_out[3];
+  bit init_wait;
 
   // Reporting
 
@@ -204,7 +207,7 @@ module vh_ref_mon (
 
   function automatic void fail(string what);
     error_count++;
-    $error("vh_ref_mon: %s", what);
+    $display("%t REF-ERROR vh_ref_mon: %s", $time, what);
   endfunction
 
   function automatic void pass();
@@ -307,14 +310,32 @@ module vh_ref_mon (
     endcase
   endfunction
 
+  // An I/O write whose data has gone out is over for its requester, which may reuse the
+  // txnid, while the write itself still waits for its turn on the line
+  function automatic bit requester_done(int i);
+    return reqs[i].kind == K_WRITE_NOSNP && reqs[i].dbid_sent
+        && reqs[i].wr_beats == reqs[i].wr_needed;
+  endfunction
+
   function automatic int find_req(logic [6:0] src, logic [7:0] txnid);
-    foreach (reqs[i]) if (reqs[i].src == src && reqs[i].txnid == txnid) return i;
+    foreach (reqs[i])
+    if (!reqs[i].closed && !requester_done(i) && reqs[i].src == src && reqs[i].txnid == txnid)
+      return i;
     return -1;
   endfunction
 
   function automatic int find_req_htid(logic [6:0] src, logic [8:0] htid);
     foreach (reqs[i])
-    if (reqs[i].src == src && reqs[i].htid_valid && reqs[i].htid == htid) return i;
+    if (!reqs[i].closed && reqs[i].src == src && reqs[i].htid_valid && reqs[i].htid == htid)
+      return i;
+    return -1;
+  endfunction
+
+  function automatic int find_line_htid(line_t line, logic [8:0] htid);
+    foreach (reqs[i])
+    if (!reqs[i].closed && reqs[i].kind != K_MALFORMED && reqs[i].line == line
+        && reqs[i].htid_valid && reqs[i].htid == htid)
+      return i;
     return -1;
   endfunction
 
@@ -363,15 +384,120 @@ module vh_ref_mon (
            ));
     else pass();
     foreach (reqs[i])
-    if (i != idx && reqs[i].line == line && reqs[i].kind != K_MALFORMED
-          && reqs[i].serial < reqs[idx].serial && !reqs[i].retried && !reqs[i].responded)
+    if (i != idx && !reqs[i].closed && reqs[i].line == line && reqs[i].kind != K_MALFORMED
+          && reqs[i].serial < reqs[idx].serial
+          && !reqs[i].retried && !reqs[i].responded)
       reqs[i].overtaken = 1;
+  endfunction
+
+  function automatic void close_req(int idx);
+    line_t line;
+    line = reqs[idx].line;
+    reqs[idx].closed = 1;
+    if (lines.exists(line) && lines[line].active && lines[line].active_serial == reqs[idx].serial)
+    begin
+      lines[line].active = 0;
+      lines[line].kept   = '0;
+    end
+  endfunction
+
+  // I/O write taking effect
+  // The write is invisible at the ports when it lands in the LLC, so it is applied when the
+  // next transaction on the line shows up or when memory receives the written line.
+  function automatic void settle_write(int idx);
+    line_t line;
+    logic [511:0] data;
+    logic [63:0] be;
+    logic [7:0] psn;
+    logic [511:0] merged;
+    logic [7:0] merged_psn;
+    line = reqs[idx].line;
+    touch(line);
+
+    // Missing beats are written poisoned, as after a tracker timeout
+    data = reqs[idx].wr_data;
+    be = reqs[idx].wr_be;
+    psn = reqs[idx].wr_psn;
+    for (int b = 0; b < 2; b++)
+    if (!reqs[idx].wr_got[b]) begin
+      data[b*256+:256] = '0;
+      be[b*32+:32] = '1;
+      psn[b*4+:4] = 4'hf;
+    end
+
+    foreach (snoops[i])
+    if (snoops[i].line == line && snoops[i].htid == reqs[idx].htid
+          && (!snoops[i].answered || snoops[i].data_due))
+      fail($sformatf(
+           "I/O write on line %h took effect before its snoop to core %0d was answered",
+           line,
+           snoops[i].tgt
+           ));
+    expect_eq((lines[line].listed & ~lines[line].kept) == '0, $sformatf(
+              "I/O write to line %h while cores %h may still hold it",
+              line,
+              lines[line].listed & ~lines[line].kept
+              ));
+    lines[line].listed = lines[line].kept;
+    lines[line].owner  = -1;
+
+    if (reqs[idx].opc == VH_REQ_WR_NOSNP_FULL || be == '1) begin
+      set_value(line, data, psn);
+    end else if (lines[line].value_known) begin
+      merged = lines[line].value;
+      merged_psn = lines[line].psn;
+      for (int b = 0; b < 64; b++) if (be[b]) merged[b*8+:8] = data[b*8+:8];
+      for (int c = 0; c < 8; c++) if (be[c*8+:8] == 8'hff) merged_psn[c] = psn[c];
+      set_value(line, merged, merged_psn);
+    end
+    close_req(idx);
+  endfunction
+
+  // A writeback whose data is still missing when the line moves on was closed by the
+  // tracker timeout, which writes the missing chunks poisoned
+  function automatic void close_timed_out(line_t line);
+    logic [511:0] data;
+    logic [7:0] psn;
+    foreach (reqs[i]) begin
+      if (reqs[i].closed || reqs[i].kind != K_WRITEBACK || reqs[i].line != line
+          || !reqs[i].responded || reqs[i].wr_beats == reqs[i].wr_needed)
+        continue;
+      data = reqs[i].wr_data;
+      psn  = reqs[i].wr_psn;
+      for (int b = 0; b < 2; b++)
+      if (!reqs[i].wr_got[b]) begin
+        data[b*256+:256] = '0;
+        psn[b*4+:4] = 4'hf;
+      end
+      note($sformatf("writeback src %0d txnid %0d taken as timed out", reqs[i].src, reqs[i].txnid));
+      set_value(line, data, psn);
+      close_req(i);
+    end
+  endfunction
+
+  // Every accepted I/O write ahead of a transaction in line order has taken effect
+  function automatic void settle_line(line_t line, int unsigned serial);
+    foreach (reqs[i])
+    if (!reqs[i].closed && reqs[i].kind == K_WRITE_NOSNP && reqs[i].dbid_sent
+          && reqs[i].line == line && reqs[i].serial < serial)
+      settle_write(i);
   endfunction
 
   function automatic void start_on_line(int idx, logic [8:0] htid);
     line_t line;
     line = reqs[idx].line;
     touch(line);
+    if (reqs[idx].htid_valid && reqs[idx].htid != htid
+        && reqs[idx].kind inside {K_READ, K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE})
+      fail($sformatf(
+           "completion to src %0d txnid %0d carries HTID %h, its snoops carried %h",
+           reqs[idx].src,
+           reqs[idx].txnid,
+           htid,
+           reqs[idx].htid
+           ));
+    settle_line(line, reqs[idx].serial);
+    close_timed_out(line);
     // A snoop seen first leaves the transaction unnamed until its completion shows the HTID
     if (lines[line].active && lines[line].active_serial != reqs[idx].serial
         && !(lines[line].active_serial == 0 && lines[line].active_htid == htid))
@@ -384,17 +510,19 @@ module vh_ref_mon (
   endfunction
 
   function automatic void retire_if_done(int idx);
-    line_t line;
-    if (!reqs[idx].responded) return;
+    if (reqs[idx].closed || !reqs[idx].responded) return;
+    if (reqs[idx].kind == K_WRITE_NOSNP) return;
     if (reqs[idx].data_beats != reqs[idx].data_needed) return;
     if (reqs[idx].need_ack && !reqs[idx].acked) return;
-    if (reqs[idx].need_wrdata && reqs[idx].wr_beats != reqs[idx].wr_needed) return;
-    line = reqs[idx].line;
-    if (lines.exists(line) && lines[line].active_serial == reqs[idx].serial) begin
-      lines[line].active = 0;
-      lines[line].kept   = '0;
-    end
-    reqs.delete(idx);
+    if (reqs[idx].kind != K_ATOMIC && reqs[idx].need_wrdata
+        && reqs[idx].wr_beats != reqs[idx].wr_needed)
+      return;
+    close_req(idx);
+  endfunction
+
+  // Closed requests leave the queue once per cycle, so no index is held across a delete
+  function automatic void sweep();
+    for (int i = reqs.size() - 1; i >= 0; i--) if (reqs[i].closed) reqs.delete(i);
   endfunction
 
   // Requests arriving
@@ -412,6 +540,8 @@ module vh_ref_mon (
     req.addr = flit[VH_REQ_ADDR_LSB+:VH_PA_W];
     req.line = req.addr[47:6];
     req.retried = 0;
+    req.closed = 0;
+    req.dbid_sent = 0;
     req.overtaken = 0;
     req.responded = 0;
     req.data_beats = 0;
@@ -421,6 +551,7 @@ module vh_ref_mon (
     req.need_wrdata = 0;
     req.wr_beats = 0;
     req.wr_needed = 0;
+    req.wr_got = '0;
     req.htid = '0;
     req.htid_valid = 0;
     req.granted = VH_ST_I;
@@ -463,7 +594,7 @@ module vh_ref_mon (
       req.kind = kind_of(req.opc);
     end
 
-    // Using a grant is legal even when none is live; the slice then treats it as new
+    // A credited resend without a live grant is legal, and the slice treats it as new
     if (flit[VH_REQ_CRD_BIT] && req.kind != K_MALFORMED) begin
       key = int'(req.src) * 4 + int'(req.qos);
       if (live_grants.exists(key) && live_grants[key] > 0) live_grants[key]--;
@@ -559,6 +690,37 @@ module vh_ref_mon (
     end
 
     expect_eq(!htid[VH_HTID_BI_BIT], "completion carries a back-invalidation HTID");
+
+    // I/O writes and atomics get their DBID as soon as a tracker is allocated, so it says
+    // nothing about their place on the line
+    if (reqs[idx].kind inside {K_WRITE_NOSNP, K_ATOMIC}) begin
+      if (reqs[idx].dbid_sent) fail("second DBID response to one request");
+      else if (reqs[idx].kind == K_WRITE_NOSNP)
+        expect_eq(opc == VH_RSP_COMP_DBID && err == VH_ERR_OK,
+                  "I/O write answered other than by CompDBIDResp");
+      else expect_eq(opc == VH_RSP_DBID && err == VH_ERR_OK, "atomic answered other than by DBIDResp");
+      // The CompDBIDResp of an I/O write is its completion, so it may pass earlier requests
+      // but no later one may pass it
+      if (reqs[idx].kind == K_WRITE_NOSNP) begin
+        if (reqs[idx].overtaken)
+          fail($sformatf(
+               "I/O write src %0d txnid %0d was overtaken by a later one on line %h",
+               reqs[idx].src,
+               reqs[idx].txnid,
+               reqs[idx].line
+               ));
+        else pass();
+        reqs[idx].responded = 1;
+      end
+      reqs[idx].dbid_sent = 1;
+      reqs[idx].htid = htid;
+      reqs[idx].htid_valid = 1;
+      reqs[idx].need_wrdata = 1;
+      reqs[idx].wr_needed = (reqs[idx].kind == K_ATOMIC) ? 2'd1 : 2'd2;
+      if (reqs[idx].kind == K_ATOMIC) reqs[idx].data_needed = 1;
+      return;
+    end
+
     case (reqs[idx].kind)
       K_UPGRADE, K_EXCL_STORE: begin
         if (opc != VH_RSP_COMP) fail("Upgrade or ExclStore answered with the wrong RSP opcode");
@@ -575,18 +737,12 @@ module vh_ref_mon (
         end
         reqs[idx].need_ack = 1;
       end
-      K_WRITEBACK, K_WRITE_NOSNP: begin
+      K_WRITEBACK: begin
         expect_eq(opc == VH_RSP_COMP_DBID && err == VH_ERR_OK,
                   "writeback answered other than by CompDBIDResp");
         reqs[idx].need_wrdata = 1;
         reqs[idx].wr_needed   = 2;
-        if (reqs[idx].kind == K_WRITEBACK) drop_listing(reqs[idx].line, reqs[idx].src);
-      end
-      K_ATOMIC: begin
-        expect_eq(opc == VH_RSP_DBID, "atomic answered other than by DBIDResp");
-        reqs[idx].need_wrdata = 1;
-        reqs[idx].wr_needed   = 1;
-        reqs[idx].data_needed = 1;
+        drop_listing(reqs[idx].line, reqs[idx].src);
       end
       K_EVICT, K_CLEAN_SHARED, K_MAKE_INVALID: begin
         expect_eq(opc == VH_RSP_COMP && err == VH_ERR_OK, "Comp expected");
@@ -609,9 +765,9 @@ module vh_ref_mon (
       default: fail($sformatf("RSP opcode %0d to a request that expects data", opc));
     endcase
 
+    start_on_line(idx, htid);
     reqs[idx].htid = htid;
     reqs[idx].htid_valid = 1;
-    start_on_line(idx, htid);
     first_response(idx);
     retire_if_done(idx);
   endfunction
@@ -701,7 +857,9 @@ module vh_ref_mon (
     // Granted state and error field per request
     case (reqs[idx].kind)
       K_READ: begin
-        expect_eq(resp inside {VH_ST_SC, VH_ST_UC}, $sformatf("read granted state %0d", resp));
+        // UD only for a read held behind a write that got a B error, with every chunk poisoned
+        expect_eq(resp inside {VH_ST_SC, VH_ST_UC} || (resp == VH_ST_UD && psn == 4'hf),
+                  $sformatf("read granted state %0d with poison %h", resp, psn));
         expect_eq(err == ((reqs[idx].opc == VH_REQ_EXCL_LOAD) ? VH_ERR_EXOK : VH_ERR_OK),
                   "read CompData error field");
         reqs[idx].need_ack = 1;
@@ -743,12 +901,10 @@ module vh_ref_mon (
     reqs[idx].granted = resp;
 
     if (reqs[idx].data_beats == 1) begin
+      start_on_line(idx, htid);
       reqs[idx].htid = htid;
       reqs[idx].htid_valid = 1;
-      if (reqs[idx].kind != K_ATOMIC) begin
-        start_on_line(idx, htid);
-        first_response(idx);
-      end
+      first_response(idx);
     end
     if (reqs[idx].data_beats == reqs[idx].data_needed) data_complete(idx);
     retire_if_done(idx);
@@ -788,12 +944,15 @@ module vh_ref_mon (
              expect_data[c*64+:64]
              ));
       else pass();
-    end else if (got_psn == '0) begin
-      set_value(line, got, got_psn);
+    end else begin
+      if (read_psn.exists(line) && (read_psn[line] & ~got_psn) != '0)
+        fail($sformatf("CompData on line %h dropped poison %h from memory", line, read_psn[line]));
+      if (got_psn == '0) set_value(line, got, got_psn);
     end
+    if (read_psn.exists(line)) read_psn.delete(line);
 
     if (reqs[idx].kind == K_READ) begin
-      if (reqs[idx].granted == VH_ST_UC) grant_unique(idx);
+      if (reqs[idx].granted inside {VH_ST_UC, VH_ST_UD}) grant_unique(idx);
       else if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
     end else if (reqs[idx].kind inside {K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE}) begin
       grant_unique(idx);
@@ -805,28 +964,42 @@ module vh_ref_mon (
 
   // Snoops leaving
 
-  function automatic bit snoop_called_for(line_t line, logic [3:0] opc);
-    foreach (reqs[i]) begin
-      if (reqs[i].line != line || reqs[i].kind == K_MALFORMED) continue;
-      case (opc)
-        VH_SNP_UNIQUE:
-        if (reqs[i].kind inside {K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE, K_WRITE_NOSNP, K_ATOMIC})
-          return 1;
-        VH_SNP_MAKE_INVALID:
-        if (reqs[i].kind inside {K_UPGRADE, K_EXCL_STORE, K_MAKE_INVALID}) return 1;
-        VH_SNP_CLEAN_SHARED: if (reqs[i].kind == K_CLEAN_SHARED) return 1;
-        VH_SNP_ONCE: if (reqs[i].kind == K_READ_NOSNP) return 1;
-        default: ;
-      endcase
-    end
+  function automatic bit htid_snooping(line_t line, logic [8:0] htid);
+    foreach (snoops[i])
+    if (snoops[i].line == line && snoops[i].htid == htid
+          && (!snoops[i].answered || snoops[i].data_due))
+      return 1;
     return 0;
+  endfunction
+
+  function automatic bit snoop_calls(kind_e kind, logic [3:0] opc);
+    case (opc)
+      VH_SNP_UNIQUE: return kind inside {K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE, K_WRITE_NOSNP,
+                                         K_ATOMIC};
+      VH_SNP_MAKE_INVALID: return kind inside {K_UPGRADE, K_EXCL_STORE, K_MAKE_INVALID};
+      VH_SNP_CLEAN_SHARED: return kind == K_CLEAN_SHARED;
+      VH_SNP_ONCE: return kind == K_READ_NOSNP;
+      default: return 0;
+    endcase
+  endfunction
+
+  // A non-forwarding snoop names its transaction only by HTID. One not seen before belongs
+  // to the oldest request on the line that is still unnamed and calls for that snoop.
+  function automatic int snoop_owner(line_t line, logic [3:0] opc, logic [8:0] htid);
+    int idx;
+    idx = find_line_htid(line, htid);
+    if (idx >= 0) return snoop_calls(reqs[idx].kind, opc) ? idx : -1;
+    foreach (reqs[i])
+    if (!reqs[i].closed && reqs[i].line == line && reqs[i].kind != K_MALFORMED
+          && !reqs[i].htid_valid && !reqs[i].responded && snoop_calls(reqs[i].kind, opc))
+      return i;
+    return -1;
   endfunction
 
   function automatic void take_snp_out(logic [83:0] flit);
     snoop_t snp;
     line_t line;
     int idx;
-    bit overtook;
     snp.opc = flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W];
     snp.tgt = flit[VH_SNP_TGT_LSB+:VH_NODE_W];
     snp.htid = flit[VH_SNP_HTID_LSB+:VH_HTID_W];
@@ -860,17 +1033,15 @@ module vh_ref_mon (
     if (find_snoop(snp.tgt, snp.htid) >= 0) fail("second snoop with one HTID to one core");
 
     if (snp.opc == VH_SNP_CLEAN_INVALID) begin
-      // Back-invalidation never meets a live transaction on its line
+      // Back-invalidation never meets a live transaction on its line. I/O writes whose data
+      // and snoops are all in are over, though the model has not applied them yet.
+      foreach (reqs[i])
+      if (!reqs[i].closed && reqs[i].kind == K_WRITE_NOSNP && reqs[i].line == line
+            && reqs[i].dbid_sent && reqs[i].wr_got == 2'b11 && !htid_snooping(line, reqs[i].htid))
+        settle_write(i);
+      close_timed_out(line);
       expect_eq(!lines[line].active, $sformatf("back-invalidation of busy line %h", line));
     end else begin
-      overtook = lines[line].active && lines[line].active_htid != snp.htid;
-      if (overtook) begin
-        fail($sformatf("snoop on line %h overtook the previous transaction's end", line));
-        lines[line].active = 0;
-      end else pass();
-      if (snp.tgt < VH_CORE_N)
-        expect_eq(lines[line].listed[snp.tgt[4:0]], $sformatf(
-                  "snoop to core %0d, which cannot hold line %h", snp.tgt, line));
       if (snp.opc == VH_SNP_SHARED_FWD || snp.opc == VH_SNP_UNIQUE_FWD) begin
         idx = find_req(snp.fwd_node, snp.fwd_txnid);
         if (idx < 0) fail("forwarding snoop names no outstanding request");
@@ -882,22 +1053,26 @@ module vh_ref_mon (
           else
             expect_eq(reqs[idx].kind inside {K_READ_UNIQUE, K_UPGRADE},
                       "SnpUniqueFwd for a request other than ReadUnique or Upgrade");
-          reqs[idx].htid = snp.htid;
-          reqs[idx].htid_valid = 1;
           reqs[idx].fwd_opc = snp.opc;
           start_on_line(idx, snp.htid);
+          reqs[idx].htid = snp.htid;
+          reqs[idx].htid_valid = 1;
           first_response(idx);
         end
       end else begin
-        expect_eq(snoop_called_for(line, snp.opc), $sformatf(
-                  "snoop opcode %0d on line %h that no outstanding request calls for", snp.opc, line
-                  ));
+        idx = snoop_owner(line, snp.opc, snp.htid);
+        if (idx < 0) begin
+          fail($sformatf(
+               "snoop opcode %0d on line %h that no outstanding request calls for", snp.opc, line));
+        end else begin
+          start_on_line(idx, snp.htid);
+          reqs[idx].htid = snp.htid;
+          reqs[idx].htid_valid = 1;
+        end
       end
-      if (!lines[line].active && !(snp.opc == VH_SNP_SHARED_FWD || snp.opc == VH_SNP_UNIQUE_FWD)) begin
-        lines[line].active = 1;
-        lines[line].active_htid = snp.htid;
-        lines[line].active_serial = 0;
-      end
+      if (snp.tgt < VH_CORE_N)
+        expect_eq(lines[line].listed[snp.tgt[4:0]], $sformatf(
+                  "snoop to core %0d, which cannot hold line %h", snp.tgt, line));
     end
     snoops.push_back(snp);
   endfunction
@@ -994,7 +1169,6 @@ module vh_ref_mon (
 
     snoops[sidx].data_due = flit[VH_RSP_DHOME_BIT];
     if (!snoops[sidx].data_due || snoops[sidx].data_beats == 2) snoops.delete(sidx);
-    try_apply(line);
   endfunction
 
   // Inbound data: writeback data, atomic operands and snoop data
@@ -1016,6 +1190,9 @@ module vh_ref_mon (
     if (opc == VH_DAT_WR_DATA) begin
       idx = find_req_htid(src, htid);
       if (idx < 0 || !reqs[idx].need_wrdata || reqs[idx].wr_beats >= reqs[idx].wr_needed) return;
+      if (reqs[idx].kind == K_ATOMIC && reqs[idx].responded) return;
+      if (reqs[idx].wr_got[beat]) return;
+      reqs[idx].wr_got[beat] = 1'b1;
       if (beat) begin
         reqs[idx].wr_data[511:256] = flit[VH_DAT_DATA_LSB+:VH_BEAT_W];
         reqs[idx].wr_be[63:32] = flit[VH_DAT_BE_LSB+:VH_BE_W];
@@ -1046,7 +1223,6 @@ module vh_ref_mon (
         line = snoops[sidx].line;
         set_value(line, snoops[sidx].data, snoops[sidx].psn);
         if (snoops[sidx].answered) snoops.delete(sidx);
-        try_apply(line);
       end
     end
   endfunction
@@ -1066,83 +1242,66 @@ module vh_ref_mon (
         else if (!inval && !lines[line].value_known && lines[line].owner == -1)
           set_value(line, reqs[idx].wr_data, reqs[idx].wr_psn);
       end
-      K_WRITE_NOSNP, K_ATOMIC: begin
-        // The write lands once every snoop of the line has been answered
-        deferred[line] = reqs[idx];
-        try_apply(line);
-      end
       default: ;
     endcase
   endfunction
 
-  function automatic bit line_snoop_busy(line_t line);
-    foreach (snoops[i]) if (snoops[i].line == line) return 1;
-    return 0;
-  endfunction
-
-  function automatic void try_apply(line_t line);
-    if (deferred.exists(line) && !line_snoop_busy(line)) begin
-      apply_write(deferred[line]);
-      deferred.delete(line);
-    end
-  endfunction
-
-  // I/O write or atomic on the line value
-  function automatic void apply_write(req_t req);
+  // Atomic ALU on the line as it stands when the CompData leaves, which is the atomic's
+  // place in line order
+  function automatic void check_atomic(int idx);
     line_t line;
-    logic [511:0] merged;
-    logic [7:0] psn;
     int unsigned offset;
     logic [63:0] old_value;
     logic [63:0] new_value;
-    line = req.line;
+    logic [63:0] expect_old;
+    logic [511:0] merged;
+    line = reqs[idx].line;
     touch(line);
     expect_eq((lines[line].listed & ~lines[line].kept) == '0, $sformatf(
-              "write to line %h while a core may still hold it", line));
+              "atomic ran on line %h while cores %h may still hold it",
+              line,
+              lines[line].listed & ~lines[line].kept
+              ));
     lines[line].listed = lines[line].kept;
     lines[line].owner  = -1;
 
-    if (req.kind == K_WRITE_NOSNP) begin
-      if (req.opc == VH_REQ_WR_NOSNP_FULL || req.wr_be == '1) begin
-        set_value(line, req.wr_data, req.wr_psn);
-      end else if (lines[line].value_known) begin
-        merged = lines[line].value;
-        psn = lines[line].psn;
-        for (int b = 0; b < 64; b++) if (req.wr_be[b]) merged[b*8+:8] = req.wr_data[b*8+:8];
-        for (int c = 0; c < 8; c++) if (req.wr_be[c*8+:8] == 8'hff) psn[c] = req.wr_psn[c];
-        set_value(line, merged, psn);
-      end
+    // An operand that never arrived was closed by the tracker timeout
+    if (!reqs[idx].wr_got[0]) begin
+      expect_eq(reqs[idx].rsp_psn[3:0] == 4'hf && reqs[idx].rsp_data[255:0] == '0,
+                "atomic without its operand returned other than poisoned zero data");
+      return;
+    end
+    if (!lines[line].value_known) return;
+
+    offset = int'(reqs[idx].addr[5:3]);
+    old_value = lines[line].value[offset*64+:64];
+    if (reqs[idx].size == 3'd2 && reqs[idx].addr[2]) old_value = {32'd0, old_value[63:32]};
+    expect_old = (reqs[idx].size == 3'd3) ? old_value : {32'd0, old_value[31:0]};
+
+    if (lines[line].psn[offset]) begin
+      expect_eq(reqs[idx].rsp_psn[0], "atomic old value lost its poison");
       return;
     end
 
-    if (!lines[line].value_known) return;
-    offset = int'(req.addr[5:3]);
-    old_value = lines[line].value[offset*64+:64];
-    if (req.size == 3'd2 && req.addr[2]) old_value = {32'd0, old_value[63:32]};
-    new_value = atomic_result(req.opc, req.size, old_value, req.wr_data[63:0], req.wr_data[127:64]);
-    if (!lines[line].psn[offset]) begin
-      merged = lines[line].value;
-      if (req.size == 3'd3) merged[offset*64+:64] = new_value;
-      else if (req.addr[2]) merged[offset*64+32+:32] = new_value[31:0];
-      else merged[offset*64+:32] = new_value[31:0];
-      set_value(line, merged, lines[line].psn);
+    // Poison added by an error on the way means nothing was written
+    if (reqs[idx].rsp_psn[0]) begin
+      lines[line].value_known = 0;
+      return;
     end
-    atomic_expect[req.serial] = (req.size == 3'd3) ? old_value : {32'd0, old_value[31:0]};
-    atomic_poison[req.serial] = lines[line].psn[offset];
-  endfunction
+    expect_eq(reqs[idx].rsp_data[255:0] == {192'd0, expect_old}, $sformatf(
+              "atomic on line %h returned %h, expected %h",
+              line,
+              reqs[idx].rsp_data[63:0],
+              expect_old
+              ));
 
-  // Atomic CompData is checked once its operand has been folded in
-  function automatic void check_atomic(int idx);
-    int unsigned key;
-    key = reqs[idx].serial;
-    if (!atomic_expect.exists(key)) return;
-    if (atomic_poison[key]) expect_eq(reqs[idx].rsp_psn[0], "atomic old value lost its poison");
-    else
-      expect_eq(reqs[idx].rsp_psn[0] || reqs[idx].rsp_data[255:0] == {192'd0, atomic_expect[key]},
-                $sformatf(
-                "atomic returned %h, expected %h", reqs[idx].rsp_data[63:0], atomic_expect[key]));
-    atomic_expect.delete(key);
-    atomic_poison.delete(key);
+    new_value = atomic_result(reqs[idx].opc, reqs[idx].size, old_value, reqs[idx].wr_data[63:0],
+                              reqs[idx].wr_data[127:64]);
+    merged = lines[line].value;
+    if (reqs[idx].size == 3'd3) merged[offset*64+:64] = new_value;
+    else if (reqs[idx].addr[2]) merged[offset*64+32+:32] = new_value[31:0];
+    else merged[offset*64+:32] = new_value[31:0];
+    if (merged != lines[line].value) set_value(line, merged, lines[line].psn);
   endfunction
 
   // Memory port
@@ -1168,6 +1327,27 @@ module vh_ref_mon (
     writes.push_back(wr);
   endfunction
 
+  // An I/O write that misses the LLC lands in memory, which shows its place in line order
+  function automatic bit memory_write_settles(line_t line, logic [511:0] data);
+    logic [511:0] value;
+    foreach (reqs[i]) begin
+      if (reqs[i].closed || reqs[i].kind != K_WRITE_NOSNP || reqs[i].line != line
+          || !reqs[i].dbid_sent || reqs[i].wr_got != 2'b11)
+        continue;
+      touch(line);
+      value = lines[line].value;
+      for (int b = 0; b < 64; b++) begin
+        if (reqs[i].wr_be[b]) value[b*8+:8] = reqs[i].wr_data[b*8+:8];
+        else if (!lines[line].value_known) value[b*8+:8] = data[b*8+:8];
+      end
+      if (value == data) begin
+        settle_line(line, reqs[i].serial + 1);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic void take_w();
     bit found;
     bit known;
@@ -1187,14 +1367,16 @@ module vh_ref_mon (
         expect_eq(axi_wlast == (writes[i].beats == 2), "AXI WLAST on the wrong beat");
         if (writes[i].beats == 2) begin
           writes[i].data_done = 1;
-          // Memory only ever receives a value the line has held
-          if (history.exists(writes[i].line) && history[writes[i].line].size() != 0) begin
-            known = 0;
+          // Memory only ever receives a value the line has held, or the line of an I/O
+          // write that lands in memory now
+          known = 0;
+          if (history.exists(writes[i].line))
             foreach (history[writes[i].line][h])
             if (history[writes[i].line][h] == writes[i].data) known = 1;
-            expect_eq(known, $sformatf(
-                      "AXI write of line %h carries a value it never held", writes[i].line));
-          end
+          if (!known) known = memory_write_settles(writes[i].line, writes[i].data);
+          if (!known && history.exists(writes[i].line) && history[writes[i].line].size() != 0)
+            fail($sformatf("AXI write of line %h carries a value it never held", writes[i].line));
+          else pass();
         end
       end
     end
@@ -1225,11 +1407,26 @@ module vh_ref_mon (
     if (writes[i].line == axi_araddr[47:6])
       fail($sformatf("AXI read of line %h while a write to it has no B", axi_araddr[47:6]));
     read_line[int'(axi_arid)] = axi_araddr[47:6];
+    read_beat[int'(axi_arid)] = 0;
   endfunction
 
+  // Poison that memory returned, kept for the next read of the line that the slice serves
   function automatic void take_r();
-    if (!read_line.exists(int'(axi_rid))) fail($sformatf("AXI R for ID %0d with no read", axi_rid));
-    else if (axi_rlast) read_line.delete(int'(axi_rid));
+    line_t line;
+    logic [3:0] psn;
+    if (!read_line.exists(int'(axi_rid))) begin
+      fail($sformatf("AXI R for ID %0d with no read", axi_rid));
+      return;
+    end
+    line = read_line[int'(axi_rid)];
+    psn  = (axi_rresp[1]) ? 4'hf : axi_ruser;
+    if (read_beat[int'(axi_rid)] == 0) read_psn[line] = {4'h0, psn};
+    else if (read_psn.exists(line)) read_psn[line][7:4] = psn;
+    read_beat[int'(axi_rid)]++;
+    if (axi_rlast) begin
+      read_line.delete(int'(axi_rid));
+      read_beat.delete(int'(axi_rid));
+    end
   endfunction
 
   function automatic int unsigned sat_credit(int unsigned count, logic pulse, logic used);
@@ -1243,26 +1440,56 @@ module vh_ref_mon (
 
   // The model state is plain testbench data updated in order within the cycle
   /* verilator lint_off BLKSEQ */
-  always @(posedge clk or negedge rst_n) begin
+  // A reset loses every transaction, so the model restarts empty and keeps only its counts
+  function automatic void drop_state();
+    reqs.delete();
+    lines.delete();
+    history.delete();
+    snoops.delete();
+    writes.delete();
+    read_line.delete();
+    read_beat.delete();
+    read_psn.delete();
+    pending_grants.delete();
+    live_grants.delete();
+    wbpend_count.delete();
+    serial_next = 1;
+    for (int c = 0; c < 4; c++) crd_in[c] = 0;
+    for (int c = 0; c < 3; c++) crd_out[c] = 0;
+    init_wait = 1;
+  endfunction
+
+  // No port may accept or start a transfer in reset or before array initialization ends
+  function automatic void check_quiet();
+    if (!rst_n && (req_in_crd || snp_in_crd || rsp_in_crd || dat_in_crd))
+      fail("link credit given while rst_n is low");
+    if (snp_out_valid || rsp_out_valid || dat_out_valid)
+      fail("mesh flit sent during reset or array initialization");
+    if (axi_awvalid || axi_wvalid || axi_arvalid || axi_bready || axi_rready)
+      fail($sformatf(
+           "AXI AW/W/AR valid %b%b%b or B/R ready %b%b during reset or array initialization",
+           axi_awvalid,
+           axi_wvalid,
+           axi_arvalid,
+           axi_bready,
+           axi_rready
+           ));
+    if (!rst_n && apb_pready) fail("apb_pready high while rst_n is low");
+  endfunction
+
+  initial drop_state();
+
+  // Sampled on the clock alone, so the reset is seen at the first edge with rst_n low
+  always @(posedge clk) begin
     if (!rst_n) begin
-      error_count = 0;
-      check_count = 0;
-      reqs.delete();
-      lines.delete();
-      history.delete();
-      deferred.delete();
-      snoops.delete();
-      writes.delete();
-      read_line.delete();
-      pending_grants.delete();
-      live_grants.delete();
-      wbpend_count.delete();
-      atomic_expect.delete();
-      atomic_poison.delete();
-      serial_next = 1;
-      for (int c = 0; c < 4; c++) crd_in[c] = 0;
-      for (int c = 0; c < 3; c++) crd_out[c] = 0;
+      check_quiet();
+      drop_state();
     end else begin
+      if (init_wait) begin
+        if (req_in_crd || snp_in_crd || rsp_in_crd || dat_in_crd) init_wait = 0;
+        else check_quiet();
+      end
+
       // Inbound flits count only while the sender holds a credit
       if (req_in_valid && crd_in[0] > 0) take_request(req_in_flit);
       if (rsp_in_valid && crd_in[2] > 0) take_rsp_in(rsp_in_flit);
@@ -1283,15 +1510,18 @@ module vh_ref_mon (
       crd_out[1] = sat_credit(crd_out[1], rsp_out_crd, rsp_out_valid);
       crd_out[2] = sat_credit(crd_out[2], dat_out_crd, dat_out_valid);
 
-      if (snp_out_valid) take_snp_out(snp_out_flit);
+      // Completions go before snoops because a request without CompAck frees its tracker
+      // with its last message, and the next transaction on the line may snoop in that cycle
       if (rsp_out_valid) take_rsp_out(rsp_out_flit);
       if (dat_out_valid) take_dat_out(dat_out_flit);
+      if (snp_out_valid) take_snp_out(snp_out_flit);
 
       if (axi_awvalid && axi_awready) take_aw();
       if (axi_wvalid && axi_wready) take_w();
       if (axi_bvalid && axi_bready) take_b();
       if (axi_arvalid && axi_arready) take_ar();
       if (axi_rvalid && axi_rready) take_r();
+      sweep();
     end
   end
 

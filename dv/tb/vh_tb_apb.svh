@@ -34,12 +34,12 @@ class vh_tb_apb;
     done_tag = next_tag - 1;
   endfunction
 
-  function int push(bit wr, bit [11:0] addr, bit [31:0] wdata);
+  function int push(bit wr, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb = 4'hf);
     op_t o;
     o.wr = wr;
     o.addr = addr;
     o.wdata = wdata;
-    o.strb = 4'hf;
+    o.strb = wr ? strb : 4'h0;
     o.tag = next_tag++;
     q.push_back(o);
     return o.tag;

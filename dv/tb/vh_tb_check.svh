@@ -3,7 +3,7 @@ class vh_tb_version;
   ldata_t d;
   lpsn_t  p;
   longint from;
-  longint upto;
+  longint ends;
 endclass
 
 class vh_tb_history;
@@ -46,7 +46,7 @@ class vh_tb_check;
       // A read error poisons every chunk of the line
       if (env.mem.rerr.exists(line)) v.p = '1;
       v.from = 0;
-      v.upto = FOREVER;
+      v.ends = FOREVER;
       h.v.push_back(v);
       hist[line] = h;
     end
@@ -67,18 +67,18 @@ class vh_tb_check;
   function void core_write(line_t line, ldata_t d, lpsn_t p);
     vh_tb_history h = get(line);
     vh_tb_version v = new();
-    h.v[h.v.size()-1].upto = env.now;
+    h.v[h.v.size()-1].ends = env.now;
     v.d = d;
     v.p = p;
     v.from = env.now;
-    v.upto = FOREVER;
+    v.ends = FOREVER;
     h.v.push_back(v);
     writes_seen++;
   endfunction
 
   // Writes done by the slice (I/O writes, atomics) are known to have happened
   // only when a later completion proves it, so the new value may show from the
-  // issue time and the old one upto the proof.
+  // issue time and the old one until the proof.
   function void home_begin(line_t line);
     vh_tb_history h = get(line);
     if (h.open) env.fail($sformatf("testbench issued overlapping home writes to %h", line));
@@ -89,11 +89,11 @@ class vh_tb_check;
   function void home_end(line_t line, ldata_t d, lpsn_t p, longint t_issue);
     vh_tb_history h = get(line);
     vh_tb_version v = new();
-    h.v[h.v.size()-1].upto = env.now;
+    h.v[h.v.size()-1].ends = env.now;
     v.d = d;
     v.p = p;
     v.from = t_issue;
-    v.upto = FOREVER;
+    v.ends = FOREVER;
     h.v.push_back(v);
     h.open = 0;
     writes_seen++;
@@ -113,7 +113,7 @@ class vh_tb_check;
   function bit match(read_t r);
     vh_tb_history h = get(r.line);
     for (int i = h.v.size() - 1; i >= 0; i--) begin
-      if (h.v[i].upto < r.t0) break;
+      if (h.v[i].ends < r.t0) break;
       if (h.v[i].from <= r.t1 && same(h.v[i], r.d, r.p)) return 1;
     end
     return 0;
@@ -157,10 +157,11 @@ class vh_tb_check;
         ));
   endfunction
 
-  function void check_deferred();
+  // A reset cuts open home writes short, so reads of their lines cannot be judged
+  function void check_deferred(bit at_reset = 0);
     foreach (deferred[i]) begin
       if (match(deferred[i])) reads_checked++;
-      else report(deferred[i]);
+      else if (!(at_reset && get(deferred[i].line).open)) report(deferred[i]);
     end
     deferred.delete();
   endfunction
@@ -203,7 +204,7 @@ class vh_tb_check;
   endfunction
 
   function void reset();
-    check_deferred();
+    check_deferred(1);
     hist.delete();
     holders.delete();
     uniq.delete();

@@ -1,4 +1,4 @@
-// Environment: owns the models and runs them once per clock
+// Environment that owns the models and runs them once per clock
 class vh_tb_env;
   virtual vh_tb_if vif;
   vh_tb_rng rng;
@@ -29,6 +29,9 @@ class vh_tb_env;
 
   // REQ send times, for latency figures
   longint req_time[int];
+
+  // Malformed and unexpected messages sent, by event class
+  int injected[VH_EV_N];
 
   function new(virtual vh_tb_if vif, bit [63:0] seed, string test_name);
     this.vif = vif;
@@ -144,13 +147,17 @@ class vh_tb_env;
   function void note_req_sent(flit_t f);
     req_t r = req_unpack(f.bits[VH_REQ_W-1:0]);
     req_time[int'(r.src)*256+int'(r.txnid)] = now;
+    if (r.src < VH_RQ_N && nodes[r.src].txns.exists(int'(r.txnid))) begin
+      vh_tb_txn t = nodes[r.src].txns[int'(r.txnid)];
+      if (t.t_wire < 0) t.t_wire = now;
+    end
   endfunction
 
   function void on_done(vh_tb_txn t);
     gen.on_done(t);
   endfunction
 
-  // One clock: drive at the falling edge, sample just after
+  // Drive at the falling edge, sample just after
   task run();
     forever begin
       @(negedge vif.clk);
@@ -245,10 +252,28 @@ class vh_tb_env;
     err  = apb.last_err;
   endtask
 
-  task apb_write(bit [11:0] addr, bit [31:0] data);
-    int tag = apb.push(1, addr, data);
+  task apb_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
+    int tag = apb.push(1, addr, data, strb);
     while (apb.done_tag < tag) @(posedge vif.clk);
   endtask
+
+  task apb_write_resp(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, output bit [31:0] rdata,
+                      output bit err);
+    int tag = apb.push(1, addr, data, strb);
+    while (apb.done_tag < tag) @(posedge vif.clk);
+    rdata = apb.last_rdata;
+    err   = apb.last_err;
+  endtask
+
+  task reg_read(bit [11:0] addr, output bit [31:0] data);
+    bit err;
+    apb_read(addr, data, err);
+    if (err) fail($sformatf("APB read of %h returned PSLVERR", addr));
+  endtask
+
+  function bit [11:0] err_cnt_addr(int c);
+    return 12'(VH_REG_ERR_CNT_BASE + 4 * c);
+  endfunction
 
   function bit models_idle();
     foreach (nodes[n]) if (!nodes[n].idle()) return 0;

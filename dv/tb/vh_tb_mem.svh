@@ -6,6 +6,10 @@ class vh_tb_mem;
   lpsn_t psn[line_t];
   bit rerr[line_t];
   bit berr[line_t];
+  bit [1:0] rerr_code;
+  int berr_seen;
+  int berr_budget;
+  line_t berr_pending;
 
   int rd_lat_min;
   int rd_lat_max;
@@ -85,6 +89,8 @@ class vh_tb_mem;
     wr_lat_max = 40;
     ready_pct = 100;
     gap_pct = 0;
+    rerr_code = 2'b10;
+    berr_budget = -1;
     reset();
   endfunction
 
@@ -143,7 +149,7 @@ class vh_tb_mem;
     env.vif.axi_rid = r_active ? VH_AXI_ID_W'(r_cur.id) : '0;
     env.vif.axi_rdata = r_active ? r_cur.d[r_beat*256+:256] : '0;
     env.vif.axi_ruser = r_active ? r_cur.p[r_beat*4+:4] : '0;
-    env.vif.axi_rresp = (r_active && r_cur.err) ? 2'b10 : 2'b00;
+    env.vif.axi_rresp = (r_active && r_cur.err) ? rerr_code : 2'b00;
     env.vif.axi_rlast = r_active && (r_beat == 1);
 
     // Write responses in any order
@@ -266,7 +272,9 @@ class vh_tb_mem;
       b.d = {w1.d, w0.d};
       b.s = {w1.s, w0.s};
       b.p = {w1.u, w0.u};
-      b.err = berr.exists(a.line);
+      b.err = berr.exists(a.line) && berr_budget != 0;
+      if (b.err && berr_budget > 0) berr_budget--;
+      if (b.err) berr_pending = a.line;
       b.due = env.now + env.rng.range(wr_lat_min, wr_lat_max);
       bq.push_back(b);
     end
@@ -284,7 +292,7 @@ class vh_tb_mem;
       end else r_beat = 1;
     end
 
-    // Write response handshake; the write becomes visible here
+    // The write becomes visible at its response
     if (b_active && env.vif.axi_bready) begin
       if (env.trace)
         $display(
@@ -296,7 +304,8 @@ class vh_tb_mem;
       wr_total++;
       if (wr_count.exists(b_cur.line)) wr_count[b_cur.line]++;
       else wr_count[b_cur.line] = 1;
-      if (!b_cur.err) begin
+      if (b_cur.err) berr_seen++;
+      else begin
         ldata_t d;
         lpsn_t  p;
         peek(b_cur.line, d, p);

@@ -1,4 +1,4 @@
-// Mesh link model: credited channels to and from the slice, core-to-core data
+// Mesh link model with credited channels and core-to-core data
 class vh_tb_mesh;
   vh_tb_env env;
 
@@ -9,6 +9,11 @@ class vh_tb_mesh;
   int send_stall_pct;
   int send_delay_max;
   int sent[4];
+  int src_sent[64];
+
+  // One flit per channel to send while the slice has given no credit
+  bit nocrd_armed[4];
+  fbits_t nocrd_bits[4];
 
   // From the slice: credits the slice holds, and credits we still owe it
   int held[3];
@@ -71,6 +76,7 @@ class vh_tb_mesh;
     f.bits = bits;
     f.due = due;
     inq[ch].q.push_back(f);
+    src_sent[src_slot(src)]++;
   endfunction
 
   // Core-to-core data (forwarded CompData)
@@ -113,6 +119,16 @@ class vh_tb_mesh;
           pick = i;
           break;
         end
+      if (nocrd_armed[c] && crd[c] == 0) begin
+        flit_t f;
+        f.bits = nocrd_bits[c];
+        nocrd_armed[c] = 0;
+        env.injected[VH_EV_NO_CREDIT]++;
+        inq[c].q.push_front(f);
+        pick = 0;
+        // The slice must drop this flit, so it costs no credit here
+        crd[c]++;
+      end
       case (c)
         CH_REQ: begin
           env.vif.req_in_valid = (pick >= 0);

@@ -28,6 +28,8 @@ class vh_tb_node;
   int snp_delay_max;
   bit [1:0] qos;
   int max_out;
+  int dup_snp_resp;
+  int extra_beat_next;
 
   // Counters
   int snp_seen[8];
@@ -85,15 +87,16 @@ class vh_tb_node;
   function vh_tb_txn request(bit [4:0] opc, bit [47:0] addr, bit [2:0] size);
     vh_tb_txn t = new(id, opc, addr, size);
     int tid = -1;
-    for (int k = 0; k < 256; k++) begin
-      int c = (next_txn + k) % 256;
+    // IDs 254 and 255 are kept for raw flits that must never be answered
+    for (int k = 0; k < 254; k++) begin
+      int c = (next_txn + k) % 254;
       if (!txns.exists(c)) begin
         tid = c;
         break;
       end
     end
     if (tid < 0) env.fail($sformatf("node %0d ran out of transaction IDs", id));
-    next_txn = (tid + 1) % 256;
+    next_txn = (tid + 1) % 254;
     t.txnid = 8'(tid);
     t.qos = qos;
     t.t_issue = env.now;
@@ -255,16 +258,27 @@ class vh_tb_node;
 
   function void send_ack(vh_tb_txn t);
     rsp_t r = '{default: 0};
+    if (t.no_ack) return;
     r.opc   = VH_RSP_COMP_ACK;
     r.src   = 7'(id);
     r.tgt   = env.home_id;
     r.txnid = t.txnid;
     r.htid  = t.htid;
     env.mesh.send(CH_RSP, id, fbits_t'(rsp_pack(r)));
+    if (t.dup_ack) begin
+      env.mesh.send(CH_RSP, id, fbits_t'(rsp_pack(r)));
+      env.injected[VH_EV_ACK_STRAY]++;
+    end
   endfunction
 
   function void send_wrdata(vh_tb_txn t, ldata_t d, lbe_t be, lpsn_t p, bit inval, int beats);
-    for (int b = 0; b < beats; b++) begin
+    if (t.no_data) return;
+    if (extra_beat_next > 0) begin
+      extra_beat_next--;
+      t.extra_beat = 1;
+    end
+    if (t.extra_beat) env.injected[VH_EV_DAT_STRAY]++;
+    for (int b = 0; b < beats + t.extra_beat; b++) begin
       dat_t w = '{default: 0};
       w.opc = VH_DAT_WR_DATA;
       w.src = 7'(id);
@@ -273,9 +287,9 @@ class vh_tb_node;
       w.htid = t.htid;
       w.inval = inval;
       w.beat = b[0];
-      w.be = be[b*32+:32];
-      w.psn = p[b*4+:4];
-      w.data = d[b*256+:256];
+      w.be = be[b[0]*32+:32];
+      w.psn = p[b[0]*4+:4];
+      w.data = d[b[0]*256+:256];
       env.mesh.send(CH_DAT, id, dat_pack(w));
     end
   endfunction
@@ -432,6 +446,23 @@ class vh_tb_node;
 
   function void finish_data(vh_tb_txn t);
     if (t.err == VH_ERR_DERR && t.expect_err) begin
+      if (t.resp != VH_ST_I || t.data != '0 || t.psn != (is_atomic(t.opc) ? 8'h0f : 8'hff))
+        env.fail($sformatf("%s: error CompData resp %s psn %b data not zero %0d", t.describe(),
+                           st_name(t.resp), t.psn, t.data != '0));
+      complete(t);
+      return;
+    end
+    if (t.expect_err) env.fail($sformatf("%s: CompData err %0d, expected DERR", t.describe(), t.err));
+
+    // A read closed by the tracker timeout returns zeros, all poisoned
+    if (t.expect_poison) begin
+      if (t.data != '0 || t.psn != 8'hff)
+        env.fail($sformatf("%s: timed-out read returned psn %b", t.describe(), t.psn));
+      if (t.opc != VH_REQ_RD_NOSNP) begin
+        if (lines.exists(t.line)) env.fail($sformatf("%s: line already held", t.describe()));
+        install(t.line, (t.resp == VH_ST_I) ? VH_ST_SC : t.resp, t.data, t.psn);
+        send_ack(t);
+      end
       complete(t);
       return;
     end
@@ -442,7 +473,7 @@ class vh_tb_node;
         bit peer = t.data_src != int'(env.home_id);
         if (t.err != want && !(peer && t.err == VH_ERR_OK))
           env.fail($sformatf("%s: CompData err %0d", t.describe(), t.err));
-        if (t.resp != VH_ST_SC && t.resp != VH_ST_UC)
+        if (t.resp != VH_ST_SC && t.resp != VH_ST_UC && !(t.allow_ud && t.resp == VH_ST_UD))
           env.fail($sformatf("%s: CompData grants %s", t.describe(), st_name(t.resp)));
         if (lines.exists(t.line)) env.fail($sformatf("%s: line already held", t.describe()));
         env.chk.read(t.line, t.data, t.psn, t.t_issue, id, opc_name(t.opc));
@@ -474,8 +505,14 @@ class vh_tb_node;
         if (t.err != VH_ERR_OK || t.resp != VH_ST_I)
           env.fail($sformatf("%s: CompData err %0d resp %s", t.describe(), t.err, st_name(t.resp)));
         env.chk.read(t.line, t.data, t.psn, t.t_issue, id, opc_name(t.opc));
-        if (t.readback && (t.data != t.expect_data || t.psn != t.expect_psn))
-          env.fail($sformatf("%s: read-back after own write returned other data", t.describe()));
+        if (t.readback) begin
+          bit differ = t.psn != t.expect_psn;
+          // Poisoned chunks carry no defined data
+          for (int c = 0; c < 8; c++)
+          if (!t.psn[c] && t.data[c*64+:64] != t.expect_data[c*64+:64]) differ = 1;
+          if (differ)
+            env.fail($sformatf("%s: read-back after own write returned other data", t.describe()));
+        end
         complete(t);
       end
       default: begin
@@ -541,7 +578,8 @@ class vh_tb_node;
       env.fail($sformatf("forwarding snoop to node %0d names requester %0d", id, s.fwd_node));
 
     if (wbs.exists(line)) begin
-      // Served from the writeback buffer; the snoop cancels the writeback data
+      // Served from the writeback buffer. Every snoop but SnpOnce leaves the line invalid,
+      // so the writeback data must then go out with inval set, taken or not.
       vh_tb_wb wb = wbs[line];
       bit has = wb.has_data && !wb.inval;
       bit wdirty = is_dirty(wb.st);
@@ -635,5 +673,10 @@ class vh_tb_node;
       endcase
     end
     env.mesh.send(CH_RSP, id, fbits_t'(rsp_pack(r)));
+    if (dup_snp_resp > 0) begin
+      dup_snp_resp--;
+      env.mesh.send(CH_RSP, id, fbits_t'(rsp_pack(r)));
+      env.injected[VH_EV_RSP_STRAY]++;
+    end
   endfunction
 endclass

@@ -95,6 +95,18 @@ class vh_tb_tests;
       "poison_wb": t_poison_wb();
       "lat_llc_hit": t_lat_llc_hit();
       "bw_llc_hit": t_bw_llc_hit();
+      "atomic_contention_1": t_atomic_contention(1);
+      "atomic_contention_2": t_atomic_contention(2);
+      "atomic_contention_4": t_atomic_contention(4);
+      "malformed_mix": t_malformed_mix(1);
+      "malformed_mix_qos0": t_malformed_mix(0);
+      "axi_rerr": t_axi_rerr();
+      "axi_berr_victim": t_axi_berr();
+      "mem_timeout_reuse": t_mem_timeout_reuse();
+      "missing_write_data": t_missing_write_data();
+      "excl_pair": t_excl_pair();
+      "io_partial_write_miss_poison": t_io_partial_write_miss_poison();
+      "registers": t_registers();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -746,4 +758,7 @@ class vh_tb_tests;
                 ));
     env.finish();
   endtask
+
+  `include "vh_tb_tests_ras.svh"
+  `include "vh_tb_tests_load.svh"
 endclass

@@ -30,6 +30,7 @@ class vh_tb_txn;
   // Bookkeeping
   longint t_issue;
   longint t_send;
+  longint t_wire;
   longint t_accept;
   longint t_first_data;
   longint t_done;
@@ -44,6 +45,14 @@ class vh_tb_txn;
   ldata_t expect_data;
   lpsn_t expect_psn;
 
+  // Misbehavior and error expectations
+  bit no_data;
+  bit no_ack;
+  bit dup_ack;
+  bit extra_beat;
+  bit expect_poison;
+  bit allow_ud;
+
   function new(int node, bit [4:0] opc, bit [47:0] addr, bit [2:0] size);
     this.node = node;
     this.opc = opc;
@@ -51,6 +60,7 @@ class vh_tb_txn;
     this.line = addr[47:6];
     this.size = size;
     this.data_src = -1;
+    this.t_wire = -1;
   endfunction
 
   function string describe();
