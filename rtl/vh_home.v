@@ -99,387 +99,415 @@ module vh_home #(
   );
 
   // Configuration
-  wire [            15:0] cfg_tick_div;
-  wire [             3:0] cfg_timeout;
-  wire [             6:0] cfg_pf_thresh;
-  wire [            27:0] cfg_qos_share;
-  wire [            15:0] cfg_grant_reclaim;
-  wire [             7:0] cfg_qos_aging;
-  wire                    cfg_scrub_en;
-  wire [            15:0] cfg_scrub_interval;
-  wire [             3:0] cfg_bi_timeout;
+  wire [        15:0] cfg_tick_div;
+  wire [         3:0] cfg_timeout;
+  wire [         6:0] cfg_pf_thresh;
+  wire [        27:0] cfg_qos_share;
+  wire [        15:0] cfg_grant_reclaim;
+  wire [         7:0] cfg_qos_aging;
+  wire                cfg_scrub_en;
+  wire [        15:0] cfg_scrub_interval;
+  wire [         3:0] cfg_bi_timeout;
 
   // Ingress
-  wire                    ing_req_valid;
-  wire [    VH_REQ_W-1:0] ing_req_flit;
-  wire                    ing_err_valid;
-  wire [             4:0] ing_err_opc;
-  wire [             6:0] ing_err_src;
-  wire [             7:0] ing_err_txnid;
-  wire                    ing_rsp_valid;
-  wire [    VH_RSP_W-1:0] ing_rsp_flit;
-  wire                    ing_dat_valid;
-  wire [    VH_DAT_W-1:0] ing_dat_flit;
+  wire                ing_req_valid;
+  wire [VH_REQ_W-1:0] ing_req_flit;
+  wire                ing_err_valid;
+  wire [         4:0] ing_err_opc;
+  wire [         6:0] ing_err_src;
+  wire [         7:0] ing_err_txnid;
+  wire                ing_rsp_valid;
+  wire [VH_RSP_W-1:0] ing_rsp_flit;
+  wire                ing_dat_valid;
+  wire [VH_DAT_W-1:0] ing_dat_flit;
 
   // Arbiter
-  wire                    arb_ing_req_ready;
-  wire                    arb_trk_alloc_valid;
-  wire [             5:0] arb_trk_alloc_idx;
-  wire [    VH_REQ_W-1:0] arb_trk_alloc_flit;
-  wire                    arb_cmp_rsp_valid;
-  wire [             3:0] arb_cmp_rsp_opc;
-  wire [             6:0] arb_cmp_rsp_tgt;
-  wire [             7:0] arb_cmp_rsp_txnid;
-  wire [             1:0] arb_cmp_rsp_qos;
-  wire                    arb_perf_accept;
-  wire                    arb_perf_retry;
-  wire                    arb_perf_decline;
+  wire                arb_ing_req_ready;
+  wire                arb_trk_alloc_valid;
+  wire [         5:0] arb_trk_alloc_idx;
+  wire [VH_REQ_W-1:0] arb_trk_alloc_flit;
+  wire                arb_cmp_rsp_valid;
+  wire [         3:0] arb_cmp_rsp_opc;
+  wire [         6:0] arb_cmp_rsp_tgt;
+  wire [         7:0] arb_cmp_rsp_txnid;
+  wire [         1:0] arb_cmp_rsp_qos;
+  wire                arb_perf_accept;
+  wire                arb_perf_retry;
+  wire                arb_perf_decline;
 
   // Egress
-  wire                    egr_snp_ready;
-  wire                    egr_cmp_rsp_ready;
-  wire                    egr_cmp_dat_ready;
-  wire                    egr_perf_dat;
+  wire                egr_snp_ready;
+  wire                egr_cmp_rsp_ready;
+  wire                egr_cmp_dat_ready;
+  wire                egr_perf_dat;
 
   // Tracker and directory control
-  wire                    dir_init_done;
-  wire                    trk_tick;
-  wire                    trk_arb_free_valid;
-  wire [             5:0] trk_arb_free_idx;
-  wire                    dir_p1_valid;
-  wire [    VH_OPK_W-1:0] dir_p1_kind;
-  wire [            36:0] dir_p1_sla;
-  wire [             6:0] dir_p1_src;
-  wire [            15:0] dir_p2_pin_sf;
-  wire [            15:0] dir_p2_pin_llt;
-  wire                    dir_p4_valid;
-  wire [    VH_OPK_W-1:0] dir_p4_kind;
-  wire [            36:0] dir_p4_sla;
-  wire [             2:0] dir_p4_bi;
-  wire [             1:0] dir_p4_sf_op;
-  wire [             1:0] dir_p4_sf_state;
-  wire [             4:0] dir_p4_sf_owner;
-  wire [            31:0] dir_p4_sf_sharers;
-  wire [             1:0] dir_p4_llt_op;
-  wire                    dir_p4_llt_dirty;
-  wire                    dir_p4_snp_valid;
-  wire [             8:0] dir_p4_snp_htid;
-  wire [             3:0] dir_p4_snp_opc;
-  wire [            41:0] dir_p4_snp_line;
-  wire [            31:0] dir_p4_snp_vec;
-  wire [             6:0] dir_p4_snp_fwd_node;
-  wire [             7:0] dir_p4_snp_fwd_txnid;
-  wire                    dir_p4_lld_rd_valid;
-  wire [       SET_W-1:0] dir_p4_lld_rd_set;
-  wire [             3:0] dir_p4_lld_rd_way;
-  wire [             5:0] dir_p4_lld_rd_trk;
-  wire [             1:0] dir_p4_lld_rd_dst;
-  wire                    dir_p4_lld_rd_dirty;
-  wire                    dir_p4_lld_wr_valid;
-  wire [       SET_W-1:0] dir_p4_lld_wr_set;
-  wire [             3:0] dir_p4_lld_wr_way;
-  wire [             6:0] dir_p4_lld_wr_buf;
-  wire                    dir_p4_lld_wr_wq;
-  wire                    dir_p4_wq_valid;
-  wire [            41:0] dir_p4_wq_line;
-  wire                    dir_p4_wq_src_llc;
-  wire [       SET_W-1:0] dir_p4_wq_set;
-  wire [             3:0] dir_p4_wq_way;
-  wire [             6:0] dir_p4_wq_buf;
-  wire                    dir_p4_wq_notify;
-  wire [             5:0] dir_p4_wq_trk;
-  wire                    dir_p4_mem_rd_valid;
-  wire [            41:0] dir_p4_mem_rd_line;
-  wire [             5:0] dir_p4_mem_rd_trk;
-  wire [             1:0] dir_p4_mem_rd_dst;
-  wire                    dir_p4_excl_set_valid;
-  wire [             5:0] dir_p4_excl_set_rq;
-  wire                    dir_p4_excl_clr_valid;
-  wire                    dir_p4_wbpend_dec_valid;
-  wire [             4:0] dir_p4_wbpend_dec_node;
-  wire                    trk_cmp_rsp_valid;
-  wire [             3:0] trk_cmp_rsp_opc;
-  wire [             6:0] trk_cmp_rsp_tgt;
-  wire [             7:0] trk_cmp_rsp_txnid;
-  wire [             8:0] trk_cmp_rsp_htid;
-  wire [             2:0] trk_cmp_rsp_resp;
-  wire [             1:0] trk_cmp_rsp_err;
-  wire                    trk_cmp_hdr_valid;
-  wire [             5:0] trk_cmp_hdr_trk;
-  wire [             6:0] trk_cmp_hdr_tgt;
-  wire [             7:0] trk_cmp_hdr_txnid;
-  wire [             8:0] trk_cmp_hdr_htid;
-  wire [             2:0] trk_cmp_hdr_resp;
-  wire [             1:0] trk_cmp_hdr_err;
-  wire                    trk_cmp_dat_valid;
-  wire [             5:0] trk_cmp_dat_trk;
-  wire                    trk_cmp_dat_src;
-  wire                    trk_cmp_dat_poison;
-  wire                    trk_dbuf_arm_valid;
-  wire [             5:0] trk_dbuf_arm_trk;
-  wire [             1:0] trk_dbuf_arm_gen;
-  wire [             1:0] trk_dbuf_arm_kind;
-  wire                    trk_dbuf_clr_valid;
-  wire [             5:0] trk_dbuf_clr_trk;
-  wire                    trk_amo_valid;
-  wire [             5:0] trk_amo_trk;
-  wire [             4:0] trk_amo_opc;
-  wire [             2:0] trk_amo_size;
-  wire [             5:0] trk_amo_offset;
-  wire                    trk_mem_detach_valid;
-  wire [             5:0] trk_mem_detach_trk;
-  wire                    trk_snp_abort_valid;
-  wire [             5:0] trk_snp_abort_trk;
-  wire                    trk_sf_p0_gnt;
-  wire                    trk_ras_p0_gnt;
-  wire                    trk_mem_p0_gnt;
-  wire                    trk_perf_llc_hit;
-  wire                    trk_perf_llc_miss;
-  wire [             6:0] trk_perf_busy;
+  wire                dir_init_done;
+  wire                trk_tick;
+  wire                trk_arb_free_valid;
+  wire [         5:0] trk_arb_free_idx;
+  wire                dir_p1_valid;
+  wire [VH_OPK_W-1:0] dir_p1_kind;
+  wire [        36:0] dir_p1_sla;
+  wire [         6:0] dir_p1_src;
+  wire [        15:0] dir_p2_pin_sf;
+  wire [        15:0] dir_p2_pin_llt;
+  wire                dir_p4_valid;
+  wire [VH_OPK_W-1:0] dir_p4_kind;
+  wire [        36:0] dir_p4_sla;
+  wire [         2:0] dir_p4_bi;
+  wire [         1:0] dir_p4_sf_op;
+  wire [         1:0] dir_p4_sf_state;
+  wire [         4:0] dir_p4_sf_owner;
+  wire [        31:0] dir_p4_sf_sharers;
+  wire [         1:0] dir_p4_llt_op;
+  wire                dir_p4_llt_dirty;
+  wire                dir_p4_snp_valid;
+  wire [         8:0] dir_p4_snp_htid;
+  wire [         3:0] dir_p4_snp_opc;
+  wire [        41:0] dir_p4_snp_line;
+  wire [        31:0] dir_p4_snp_vec;
+  wire [         6:0] dir_p4_snp_fwd_node;
+  wire [         7:0] dir_p4_snp_fwd_txnid;
+  wire                dir_p4_lld_rd_valid;
+  wire [   SET_W-1:0] dir_p4_lld_rd_set;
+  wire [         3:0] dir_p4_lld_rd_way;
+  wire [         5:0] dir_p4_lld_rd_trk;
+  wire [         1:0] dir_p4_lld_rd_dst;
+  wire                dir_p4_lld_rd_dirty;
+  wire                dir_p4_lld_wr_valid;
+  wire [   SET_W-1:0] dir_p4_lld_wr_set;
+  wire [         3:0] dir_p4_lld_wr_way;
+  wire [         6:0] dir_p4_lld_wr_buf;
+  wire                dir_p4_lld_wr_wq;
+  wire                dir_p4_wq_valid;
+  wire [        41:0] dir_p4_wq_line;
+  wire                dir_p4_wq_src_llc;
+  wire [   SET_W-1:0] dir_p4_wq_set;
+  wire [         3:0] dir_p4_wq_way;
+  wire [         6:0] dir_p4_wq_buf;
+  wire                dir_p4_wq_notify;
+  wire [         5:0] dir_p4_wq_trk;
+  wire                dir_p4_mem_rd_valid;
+  wire [        41:0] dir_p4_mem_rd_line;
+  wire [         5:0] dir_p4_mem_rd_trk;
+  wire [         1:0] dir_p4_mem_rd_dst;
+  wire                dir_p4_excl_set_valid;
+  wire [         5:0] dir_p4_excl_set_rq;
+  wire                dir_p4_excl_clr_valid;
+  wire                dir_p4_wbpend_dec_valid;
+  wire [         4:0] dir_p4_wbpend_dec_node;
+  wire                trk_cmp_rsp_valid;
+  wire [         3:0] trk_cmp_rsp_opc;
+  wire [         6:0] trk_cmp_rsp_tgt;
+  wire [         7:0] trk_cmp_rsp_txnid;
+  wire [         8:0] trk_cmp_rsp_htid;
+  wire [         2:0] trk_cmp_rsp_resp;
+  wire [         1:0] trk_cmp_rsp_err;
+  wire                trk_cmp_hdr_valid;
+  wire [         5:0] trk_cmp_hdr_trk;
+  wire [         6:0] trk_cmp_hdr_tgt;
+  wire [         7:0] trk_cmp_hdr_txnid;
+  wire [         8:0] trk_cmp_hdr_htid;
+  wire [         2:0] trk_cmp_hdr_resp;
+  wire [         1:0] trk_cmp_hdr_err;
+  wire                trk_cmp_dat_valid;
+  wire [         5:0] trk_cmp_dat_trk;
+  wire                trk_cmp_dat_src;
+  wire                trk_cmp_dat_poison;
+  wire                trk_dbuf_arm_valid;
+  wire [         5:0] trk_dbuf_arm_trk;
+  wire [         1:0] trk_dbuf_arm_gen;
+  wire [         1:0] trk_dbuf_arm_kind;
+  wire                trk_dbuf_clr_valid;
+  wire [         5:0] trk_dbuf_clr_trk;
+  wire                trk_amo_valid;
+  wire [         5:0] trk_amo_trk;
+  wire [         4:0] trk_amo_opc;
+  wire [         2:0] trk_amo_size;
+  wire [         5:0] trk_amo_offset;
+  wire                trk_mem_detach_valid;
+  wire [         5:0] trk_mem_detach_trk;
+  wire                trk_snp_abort_valid;
+  wire [         5:0] trk_snp_abort_trk;
+  wire                trk_sf_p0_gnt;
+  wire                trk_ras_p0_gnt;
+  wire                trk_mem_p0_gnt;
+  wire                trk_perf_llc_hit;
+  wire                trk_perf_llc_miss;
+  wire [         6:0] trk_perf_busy;
 
   // Snoop filter
-  wire                    sf_p3_hit;
-  wire [             3:0] sf_p3_way;
-  wire [             1:0] sf_p3_state;
-  wire [             4:0] sf_p3_owner;
-  wire [            31:0] sf_p3_sharers;
-  wire                    sf_p3_alloc_ok;
-  wire                    sf_p3_victim_valid;
-  wire                    sf_p3_bi_hit;
-  wire                    sf_p3_bi_full;
-  wire                    sf_p3_replay;
-  wire                    sf_snp_job_valid;
-  wire [             2:0] sf_snp_job_bi;
-  wire [             1:0] sf_snp_job_gen;
-  wire [            41:0] sf_snp_job_line;
-  wire [            31:0] sf_snp_job_vec;
-  wire                    sf_snp_abort_valid;
-  wire [             2:0] sf_snp_abort_bi;
-  wire                    sf_dbuf_arm_valid;
-  wire [             2:0] sf_dbuf_arm_bi;
-  wire [             1:0] sf_dbuf_arm_gen;
-  wire                    sf_p0_req_valid;
-  wire [             2:0] sf_p0_req_bi;
-  wire [            36:0] sf_p0_req_sla;
-  wire                    sf_perf_evict;
+  wire                sf_p3_hit;
+  wire [         3:0] sf_p3_way;
+  wire [         1:0] sf_p3_state;
+  wire [         4:0] sf_p3_owner;
+  wire [        31:0] sf_p3_sharers;
+  wire                sf_p3_alloc_ok;
+  wire                sf_p3_victim_valid;
+  wire                sf_p3_bi_hit;
+  wire                sf_p3_bi_full;
+  wire                sf_p3_replay;
+  wire                sf_snp_job_valid;
+  wire [         2:0] sf_snp_job_bi;
+  wire [         1:0] sf_snp_job_gen;
+  wire [        41:0] sf_snp_job_line;
+  wire [        31:0] sf_snp_job_vec;
+  wire                sf_snp_abort_valid;
+  wire [         2:0] sf_snp_abort_bi;
+  wire                sf_dbuf_arm_valid;
+  wire [         2:0] sf_dbuf_arm_bi;
+  wire [         1:0] sf_dbuf_arm_gen;
+  wire                sf_p0_req_valid;
+  wire [         2:0] sf_p0_req_bi;
+  wire [        36:0] sf_p0_req_sla;
+  wire                sf_perf_evict;
 
   // LLC tags
-  wire                    llt_p3_hit;
-  wire [             3:0] llt_p3_way;
-  wire                    llt_p3_dirty;
-  wire                    llt_p3_alloc_ok;
-  wire                    llt_p3_victim_valid;
-  wire                    llt_p3_victim_dirty;
-  wire [            36:0] llt_p3_victim_sla;
-  wire                    llt_p3_replay;
+  wire                llt_p3_hit;
+  wire [         3:0] llt_p3_way;
+  wire                llt_p3_dirty;
+  wire                llt_p3_alloc_ok;
+  wire                llt_p3_victim_valid;
+  wire                llt_p3_victim_dirty;
+  wire [        36:0] llt_p3_victim_sla;
+  wire                llt_p3_replay;
 
   // Snoop engine
-  wire                    snp_egr_valid;
-  wire [    VH_SNP_W-1:0] snp_egr_flit;
-  wire                    snp_sf_job_ready;
-  wire                    snp_trk_done_valid;
-  wire [             5:0] snp_trk_done_trk;
-  wire [            31:0] snp_trk_done_keep_vec;
-  wire                    snp_trk_done_owner_valid;
-  wire [             4:0] snp_trk_done_owner;
-  wire                    snp_trk_done_owner_dirty;
-  wire                    snp_trk_done_fwd;
-  wire                    snp_trk_done_dhome;
-  wire                    snp_trk_done_pdirty;
-  wire [            31:0] snp_trk_done_unanswered;
-  wire                    snp_sf_done_valid;
-  wire [             2:0] snp_sf_done_bi;
-  wire                    snp_sf_done_dhome;
-  wire                    snp_sf_done_pdirty;
-  wire [            31:0] snp_sf_done_unanswered;
-  wire [            31:0] snp_wbpend_nz;
-  wire                    snp_perf_sent;
+  wire                snp_egr_valid;
+  wire [VH_SNP_W-1:0] snp_egr_flit;
+  wire                snp_sf_job_ready;
+  wire                snp_trk_done_valid;
+  wire [         5:0] snp_trk_done_trk;
+  wire [        31:0] snp_trk_done_keep_vec;
+  wire                snp_trk_done_owner_valid;
+  wire [         4:0] snp_trk_done_owner;
+  wire                snp_trk_done_owner_dirty;
+  wire                snp_trk_done_fwd;
+  wire                snp_trk_done_dhome;
+  wire                snp_trk_done_pdirty;
+  wire [        31:0] snp_trk_done_unanswered;
+  wire                snp_sf_done_valid;
+  wire [         2:0] snp_sf_done_bi;
+  wire                snp_sf_done_dhome;
+  wire                snp_sf_done_pdirty;
+  wire [        31:0] snp_sf_done_unanswered;
+  wire [        31:0] snp_wbpend_nz;
+  wire                snp_perf_sent;
 
   // Exclusive monitors
-  wire                    excl_p3_ok;
+  wire                excl_p3_ok;
 
   // LLC data
-  wire                    lld_p3_busy;
-  wire                    lld_rtn_valid;
-  wire [             1:0] lld_rtn_dst;
-  wire [             6:0] lld_rtn_idx;
-  wire                    lld_rtn_beat;
-  wire                    lld_rtn_last;
-  wire [           255:0] lld_rtn_data;
-  wire [             3:0] lld_rtn_poison;
-  wire                    lld_cmp_book_valid;
-  wire                    lld_trk_rd_done_valid;
-  wire [             5:0] lld_trk_rd_done_trk;
-  wire                    lld_trk_rd_done_refetch;
-  wire                    lld_wr_done_valid;
-  wire [             6:0] lld_wr_done_buf;
-  wire                    lld_dbuf_rd_valid;
-  wire [             6:0] lld_dbuf_rd_buf;
-  wire                    lld_dbuf_rd_beat;
+  wire                lld_p3_busy;
+  wire                lld_rtn_valid;
+  wire [         1:0] lld_rtn_dst;
+  wire [         6:0] lld_rtn_idx;
+  wire                lld_rtn_beat;
+  wire                lld_rtn_last;
+  wire [       255:0] lld_rtn_data;
+  wire [         3:0] lld_rtn_poison;
+  wire                lld_cmp_book_valid;
+  wire                lld_trk_rd_done_valid;
+  wire [         5:0] lld_trk_rd_done_trk;
+  wire                lld_trk_rd_done_refetch;
+  wire                lld_wr_done_valid;
+  wire [         6:0] lld_wr_done_buf;
+  wire                lld_dbuf_rd_valid;
+  wire [         6:0] lld_dbuf_rd_buf;
+  wire                lld_dbuf_rd_beat;
 
   // Memory interface
-  wire                    mem_p3_wq_full;
-  wire [             4:0] mem_wq_slot_next;
-  wire                    mem_rtn_valid;
-  wire [             1:0] mem_rtn_dst;
-  wire [             5:0] mem_rtn_trk;
-  wire                    mem_rtn_beat;
-  wire                    mem_rtn_last;
-  wire [           255:0] mem_rtn_data;
-  wire [             3:0] mem_rtn_poison;
-  wire                    mem_trk_rd_done_valid;
-  wire [             5:0] mem_trk_rd_done_trk;
-  wire                    mem_trk_rd_done_poison;
-  wire                    mem_trk_wr_done_valid;
-  wire [             5:0] mem_trk_wr_done_trk;
-  wire                    mem_trk_wr_done_err;
-  wire                    mem_trk_rd_dirty_valid;
-  wire [             5:0] mem_trk_rd_dirty_trk;
-  wire                    mem_dbuf_rd_valid;
-  wire [             6:0] mem_dbuf_rd_buf;
-  wire                    mem_dbuf_rd_beat;
-  wire                    mem_p0_req_valid;
-  wire [             4:0] mem_p0_req_slot;
-  wire [            36:0] mem_p0_req_sla;
-  wire                    mem_perf_rd;
-  wire                    mem_perf_wr;
+  wire                mem_p3_wq_full;
+  wire [         4:0] mem_wq_slot_next;
+  wire                mem_rtn_valid;
+  wire [         1:0] mem_rtn_dst;
+  wire [         5:0] mem_rtn_trk;
+  wire                mem_rtn_beat;
+  wire                mem_rtn_last;
+  wire [       255:0] mem_rtn_data;
+  wire [         3:0] mem_rtn_poison;
+  wire                mem_trk_rd_done_valid;
+  wire [         5:0] mem_trk_rd_done_trk;
+  wire                mem_trk_rd_done_poison;
+  wire                mem_trk_wr_done_valid;
+  wire [         5:0] mem_trk_wr_done_trk;
+  wire                mem_trk_wr_done_err;
+  wire                mem_trk_rd_dirty_valid;
+  wire [         5:0] mem_trk_rd_dirty_trk;
+  wire                mem_dbuf_rd_valid;
+  wire [         6:0] mem_dbuf_rd_buf;
+  wire                mem_dbuf_rd_beat;
+  wire                mem_p0_req_valid;
+  wire [         4:0] mem_p0_req_slot;
+  wire [        36:0] mem_p0_req_sla;
+  wire                mem_perf_rd;
+  wire                mem_perf_wr;
 
   // Line buffers, completions, ALU
-  wire                    dbuf_trk_done_valid;
-  wire [             5:0] dbuf_trk_done_trk;
-  wire                    dbuf_trk_done_inval;
-  wire                    dbuf_trk_done_pdirty;
-  wire                    dbuf_trk_done_poison;
-  wire                    dbuf_sf_done_valid;
-  wire [             2:0] dbuf_sf_done_bi;
-  wire                    dbuf_sf_done_pdirty;
-  wire                    dbuf_mem_rtn_ready;
-  wire                    dbuf_lld_rd_ready;
-  wire                    dbuf_mem_rd_ready;
-  wire [           255:0] dbuf_rd_data;
-  wire [            31:0] dbuf_rd_be;
-  wire [             3:0] dbuf_rd_poison;
-  wire                    dbuf_lld_rd_rvalid;
-  wire                    dbuf_mem_rd_rvalid;
-  wire                    amo_trk_done_valid;
-  wire [             5:0] amo_trk_done_trk;
-  wire                    amo_trk_done_poison;
-  wire                    amo_trk_done_wrote;
-  wire                    cmp_egr_rsp_valid;
-  wire [    VH_RSP_W-1:0] cmp_egr_rsp_flit;
-  wire                    cmp_egr_dat_valid;
-  wire [    VH_DAT_W-1:0] cmp_egr_dat_flit;
-  wire                    cmp_ing_err_ready;
-  wire                    cmp_arb_rsp_ready;
-  wire                    cmp_trk_rsp_ready;
-  wire                    cmp_trk_dat_ready;
-  wire                    cmp_lld_book_ready;
-  wire                    cmp_mem_rtn_ready;
-  wire                    cmp_trk_sent_valid;
-  wire [             5:0] cmp_trk_sent_trk;
+  wire                dbuf_trk_done_valid;
+  wire [         5:0] dbuf_trk_done_trk;
+  wire                dbuf_trk_done_inval;
+  wire                dbuf_trk_done_pdirty;
+  wire                dbuf_trk_done_poison;
+  wire                dbuf_sf_done_valid;
+  wire [         2:0] dbuf_sf_done_bi;
+  wire                dbuf_sf_done_pdirty;
+  wire                dbuf_mem_rtn_ready;
+  wire                dbuf_lld_rd_ready;
+  wire                dbuf_mem_rd_ready;
+  wire [       255:0] dbuf_rd_data;
+  wire [        31:0] dbuf_rd_be;
+  wire [         3:0] dbuf_rd_poison;
+  wire                dbuf_lld_rd_rvalid;
+  wire                dbuf_mem_rd_rvalid;
+  wire                amo_trk_done_valid;
+  wire [         5:0] amo_trk_done_trk;
+  wire                amo_trk_done_poison;
+  wire                amo_trk_done_wrote;
+  wire                cmp_egr_rsp_valid;
+  wire [VH_RSP_W-1:0] cmp_egr_rsp_flit;
+  wire                cmp_egr_dat_valid;
+  wire [VH_DAT_W-1:0] cmp_egr_dat_flit;
+  wire                cmp_ing_err_ready;
+  wire                cmp_arb_rsp_ready;
+  wire                cmp_trk_rsp_ready;
+  wire                cmp_trk_dat_ready;
+  wire                cmp_lld_book_ready;
+  wire                cmp_mem_rtn_ready;
+  wire                cmp_trk_sent_valid;
+  wire [         5:0] cmp_trk_sent_trk;
 
   // RAS
-  wire                    ras_p0_req_valid;
-  wire [       SET_W-1:0] ras_p0_req_set;
+  wire                ras_p0_req_valid;
+  wire [   SET_W-1:0] ras_p0_req_set;
 
   // RAS register window
-  wire                    reg_ras_valid;
-  wire                    reg_ras_write;
-  wire [            11:0] reg_ras_addr;
-  wire [            31:0] reg_ras_wdata;
-  wire [             3:0] reg_ras_wstrb;
-  wire [            31:0] ras_reg_rdata;
-  wire                    ras_reg_err;
+  wire                reg_ras_valid;
+  wire                reg_ras_write;
+  wire [        11:0] reg_ras_addr;
+  wire [        31:0] reg_ras_wdata;
+  wire [         3:0] reg_ras_wstrb;
+  wire [        31:0] ras_reg_rdata;
+  wire                ras_reg_err;
 
   // Error events, one port per source unit
-  wire                    ing_ev_valid;
-  wire [     VH_EV_W-1:0] ing_ev_class;
-  wire [            47:0] ing_ev_addr;
-  wire [             6:0] ing_ev_node;
-  wire [            15:0] ing_ev_info;
-  wire [     VH_EV_N-1:0] ing_ev_cnt;
-  wire                    arb_ev_valid;
-  wire [     VH_EV_W-1:0] arb_ev_class;
-  wire [            47:0] arb_ev_addr;
-  wire [             6:0] arb_ev_node;
-  wire [            15:0] arb_ev_info;
-  wire [     VH_EV_N-1:0] arb_ev_cnt;
-  wire                    trk_ev_valid;
-  wire [     VH_EV_W-1:0] trk_ev_class;
-  wire [            47:0] trk_ev_addr;
-  wire [             6:0] trk_ev_node;
-  wire [            15:0] trk_ev_info;
-  wire [     VH_EV_N-1:0] trk_ev_cnt;
-  wire                    sf_ev_valid;
-  wire [     VH_EV_W-1:0] sf_ev_class;
-  wire [            47:0] sf_ev_addr;
-  wire [             6:0] sf_ev_node;
-  wire [            15:0] sf_ev_info;
-  wire [     VH_EV_N-1:0] sf_ev_cnt;
-  wire                    llt_ev_valid;
-  wire [     VH_EV_W-1:0] llt_ev_class;
-  wire [            47:0] llt_ev_addr;
-  wire [             6:0] llt_ev_node;
-  wire [            15:0] llt_ev_info;
-  wire [     VH_EV_N-1:0] llt_ev_cnt;
-  wire                    snp_ev_valid;
-  wire [     VH_EV_W-1:0] snp_ev_class;
-  wire [            47:0] snp_ev_addr;
-  wire [             6:0] snp_ev_node;
-  wire [            15:0] snp_ev_info;
-  wire [     VH_EV_N-1:0] snp_ev_cnt;
-  wire                    lld_ev_valid;
-  wire [     VH_EV_W-1:0] lld_ev_class;
-  wire [            47:0] lld_ev_addr;
-  wire [             6:0] lld_ev_node;
-  wire [            15:0] lld_ev_info;
-  wire [     VH_EV_N-1:0] lld_ev_cnt;
-  wire                    mem_ev_valid;
-  wire [     VH_EV_W-1:0] mem_ev_class;
-  wire [            47:0] mem_ev_addr;
-  wire [             6:0] mem_ev_node;
-  wire [            15:0] mem_ev_info;
-  wire [     VH_EV_N-1:0] mem_ev_cnt;
-  wire                    dbuf_ev_valid;
-  wire [     VH_EV_W-1:0] dbuf_ev_class;
-  wire [            47:0] dbuf_ev_addr;
-  wire [             6:0] dbuf_ev_node;
-  wire [            15:0] dbuf_ev_info;
-  wire [     VH_EV_N-1:0] dbuf_ev_cnt;
+  wire                ing_ev_valid;
+  wire [ VH_EV_W-1:0] ing_ev_class;
+  wire [        47:0] ing_ev_addr;
+  wire [         6:0] ing_ev_node;
+  wire [        15:0] ing_ev_info;
+  wire [ VH_EV_N-1:0] ing_ev_cnt;
+  wire                arb_ev_valid;
+  wire [ VH_EV_W-1:0] arb_ev_class;
+  wire [        47:0] arb_ev_addr;
+  wire [         6:0] arb_ev_node;
+  wire [        15:0] arb_ev_info;
+  wire [ VH_EV_N-1:0] arb_ev_cnt;
+  wire                trk_ev_valid;
+  wire [ VH_EV_W-1:0] trk_ev_class;
+  wire [        47:0] trk_ev_addr;
+  wire [         6:0] trk_ev_node;
+  wire [        15:0] trk_ev_info;
+  wire [ VH_EV_N-1:0] trk_ev_cnt;
+  wire                sf_ev_valid;
+  wire [ VH_EV_W-1:0] sf_ev_class;
+  wire [        47:0] sf_ev_addr;
+  wire [         6:0] sf_ev_node;
+  wire [        15:0] sf_ev_info;
+  wire [ VH_EV_N-1:0] sf_ev_cnt;
+  wire                llt_ev_valid;
+  wire [ VH_EV_W-1:0] llt_ev_class;
+  wire [        47:0] llt_ev_addr;
+  wire [         6:0] llt_ev_node;
+  wire [        15:0] llt_ev_info;
+  wire [ VH_EV_N-1:0] llt_ev_cnt;
+  wire                snp_ev_valid;
+  wire [ VH_EV_W-1:0] snp_ev_class;
+  wire [        47:0] snp_ev_addr;
+  wire [         6:0] snp_ev_node;
+  wire [        15:0] snp_ev_info;
+  wire [ VH_EV_N-1:0] snp_ev_cnt;
+  wire                lld_ev_valid;
+  wire [ VH_EV_W-1:0] lld_ev_class;
+  wire [        47:0] lld_ev_addr;
+  wire [         6:0] lld_ev_node;
+  wire [        15:0] lld_ev_info;
+  wire [ VH_EV_N-1:0] lld_ev_cnt;
+  wire                mem_ev_valid;
+  wire [ VH_EV_W-1:0] mem_ev_class;
+  wire [        47:0] mem_ev_addr;
+  wire [         6:0] mem_ev_node;
+  wire [        15:0] mem_ev_info;
+  wire [ VH_EV_N-1:0] mem_ev_cnt;
+  wire                dbuf_ev_valid;
+  wire [ VH_EV_W-1:0] dbuf_ev_class;
+  wire [        47:0] dbuf_ev_addr;
+  wire [         6:0] dbuf_ev_node;
+  wire [        15:0] dbuf_ev_info;
+  wire [ VH_EV_N-1:0] dbuf_ev_cnt;
+
+  // Port handshakes held low in reset, so no port accepts a transfer before the logic behind it is out of reset
+  wire                ing_req_in_crd;
+  wire                ing_snp_in_crd;
+  wire                ing_rsp_in_crd;
+  wire                ing_dat_in_crd;
+  wire                egr_snp_out_valid;
+  wire                egr_rsp_out_valid;
+  wire                egr_dat_out_valid;
+  wire                mem_axi_awvalid;
+  wire                mem_axi_wvalid;
+  wire                mem_axi_bready;
+  wire                mem_axi_arvalid;
+  wire                mem_axi_rready;
+  wire                regs_apb_pready;
+  assign req_in_crd = ing_req_in_crd & home_rst_n;
+  assign snp_in_crd = ing_snp_in_crd & home_rst_n;
+  assign rsp_in_crd = ing_rsp_in_crd & home_rst_n;
+  assign dat_in_crd = ing_dat_in_crd & home_rst_n;
+  assign snp_out_valid = egr_snp_out_valid & home_rst_n;
+  assign rsp_out_valid = egr_rsp_out_valid & home_rst_n;
+  assign dat_out_valid = egr_dat_out_valid & home_rst_n;
+  assign axi_awvalid = mem_axi_awvalid & home_rst_n;
+  assign axi_wvalid = mem_axi_wvalid & home_rst_n;
+  assign axi_bready = mem_axi_bready & home_rst_n;
+  assign axi_arvalid = mem_axi_arvalid & home_rst_n;
+  assign axi_rready = mem_axi_rready & home_rst_n;
+  assign apb_pready = regs_apb_pready & home_rst_n;
 
   // Units
   // Unit-internal links
-  wire [  VH_CHUNK_W-1:0] amo_cmp_rd_data;
-  wire                    amo_cmp_rd_poison;
-  wire                    amo_cmp_rd_rvalid;
-  wire                    amo_dbuf_rd_beat;
-  wire [    VH_TRK_W-1:0] amo_dbuf_rd_trk;
-  wire                    amo_dbuf_rd_valid;
-  wire                    amo_dbuf_wr_beat;
-  wire [   VH_BEAT_W-1:0] amo_dbuf_wr_data;
-  wire [    VH_PSN_W-1:0] amo_dbuf_wr_poison;
-  wire [    VH_TRK_W-1:0] amo_dbuf_wr_trk;
-  wire                    amo_dbuf_wr_valid;
-  wire [    VH_TRK_W-1:0] cmp_amo_rd_trk;
-  wire                    cmp_amo_rd_valid;
-  wire                    cmp_dbuf_rd_beat;
-  wire [    VH_TRK_W-1:0] cmp_dbuf_rd_trk;
-  wire                    cmp_dbuf_rd_valid;
+  wire [VH_CHUNK_W-1:0] amo_cmp_rd_data;
+  wire amo_cmp_rd_poison;
+  wire amo_cmp_rd_rvalid;
+  wire amo_dbuf_rd_beat;
+  wire [VH_TRK_W-1:0] amo_dbuf_rd_trk;
+  wire amo_dbuf_rd_valid;
+  wire amo_dbuf_wr_beat;
+  wire [VH_BEAT_W-1:0] amo_dbuf_wr_data;
+  wire [VH_PSN_W-1:0] amo_dbuf_wr_poison;
+  wire [VH_TRK_W-1:0] amo_dbuf_wr_trk;
+  wire amo_dbuf_wr_valid;
+  wire [VH_TRK_W-1:0] cmp_amo_rd_trk;
+  wire cmp_amo_rd_valid;
+  wire cmp_dbuf_rd_beat;
+  wire [VH_TRK_W-1:0] cmp_dbuf_rd_trk;
+  wire cmp_dbuf_rd_valid;
   wire [2*VH_CHUNK_W-1:0] dbuf_amo_opnd_data;
-  wire [             1:0] dbuf_amo_opnd_poison;
-  wire                    dbuf_amo_rd_ready;
-  wire                    dbuf_amo_rd_rvalid;
-  wire                    dbuf_amo_wr_ready;
-  wire                    dbuf_cmp_rd_ready;
-  wire                    dbuf_cmp_rd_rvalid;
-  wire                    lld_cmp_unbook_valid;
-  wire                    lld_mem_rd_beat;
-  wire [             4:0] lld_mem_rd_slot;
-  wire                    lld_mem_rd_valid;
-  wire [   VH_BEAT_W-1:0] mem_lld_rd_data;
-  wire [    VH_PSN_W-1:0] mem_lld_rd_poison;
-  wire                    mem_lld_rd_ready;
-  wire                    mem_lld_rd_rvalid;
+  wire [1:0] dbuf_amo_opnd_poison;
+  wire dbuf_amo_rd_ready;
+  wire dbuf_amo_rd_rvalid;
+  wire dbuf_amo_wr_ready;
+  wire dbuf_cmp_rd_ready;
+  wire dbuf_cmp_rd_rvalid;
+  wire lld_cmp_unbook_valid;
+  wire lld_mem_rd_beat;
+  wire [4:0] lld_mem_rd_slot;
+  wire lld_mem_rd_valid;
+  wire [VH_BEAT_W-1:0] mem_lld_rd_data;
+  wire [VH_PSN_W-1:0] mem_lld_rd_poison;
+  wire mem_lld_rd_ready;
+  wire mem_lld_rd_rvalid;
 
   vh_ing u_ing (
       .clk(clk),
@@ -488,16 +516,16 @@ module vh_home #(
       .strap_slice_idx(strap_slice_idx),
       .req_in_valid(req_in_valid),
       .req_in_flit(req_in_flit),
-      .req_in_crd(req_in_crd),
+      .req_in_crd(ing_req_in_crd),
       .snp_in_valid(snp_in_valid),
       .snp_in_flit(snp_in_flit),
-      .snp_in_crd(snp_in_crd),
+      .snp_in_crd(ing_snp_in_crd),
       .rsp_in_valid(rsp_in_valid),
       .rsp_in_flit(rsp_in_flit),
-      .rsp_in_crd(rsp_in_crd),
+      .rsp_in_crd(ing_rsp_in_crd),
       .dat_in_valid(dat_in_valid),
       .dat_in_flit(dat_in_flit),
-      .dat_in_crd(dat_in_crd),
+      .dat_in_crd(ing_dat_in_crd),
       .dir_init_done(dir_init_done),
       .arb_ing_req_ready(arb_ing_req_ready),
       .cmp_ing_err_ready(cmp_ing_err_ready),
@@ -531,13 +559,13 @@ module vh_home #(
       .cmp_egr_dat_valid(cmp_egr_dat_valid),
       .cmp_egr_dat_flit(cmp_egr_dat_flit),
       .egr_cmp_dat_ready(egr_cmp_dat_ready),
-      .snp_out_valid(snp_out_valid),
+      .snp_out_valid(egr_snp_out_valid),
       .snp_out_flit(snp_out_flit),
       .snp_out_crd(snp_out_crd),
-      .rsp_out_valid(rsp_out_valid),
+      .rsp_out_valid(egr_rsp_out_valid),
       .rsp_out_flit(rsp_out_flit),
       .rsp_out_crd(rsp_out_crd),
-      .dat_out_valid(dat_out_valid),
+      .dat_out_valid(egr_dat_out_valid),
       .dat_out_flit(dat_out_flit),
       .dat_out_crd(dat_out_crd),
       .egr_perf_dat(egr_perf_dat)
@@ -555,7 +583,7 @@ module vh_home #(
       .cfg_qos_share(cfg_qos_share),
       .cfg_grant_reclaim(cfg_grant_reclaim),
       .cfg_qos_aging(cfg_qos_aging),
-      .rsp_out_valid(rsp_out_valid),
+      .rsp_out_valid(egr_rsp_out_valid),
       .rsp_out_flit(rsp_out_flit),
       .cmp_arb_rsp_ready(cmp_arb_rsp_ready),
       .dir_init_done(dir_init_done),
@@ -996,24 +1024,24 @@ module vh_home #(
       .axi_awlen(axi_awlen),
       .axi_awsize(axi_awsize),
       .axi_awburst(axi_awburst),
-      .axi_awvalid(axi_awvalid),
+      .axi_awvalid(mem_axi_awvalid),
       .axi_awready(axi_awready),
       .axi_wdata(axi_wdata),
       .axi_wstrb(axi_wstrb),
       .axi_wlast(axi_wlast),
       .axi_wuser(axi_wuser),
-      .axi_wvalid(axi_wvalid),
+      .axi_wvalid(mem_axi_wvalid),
       .axi_wready(axi_wready),
       .axi_bid(axi_bid),
       .axi_bresp(axi_bresp),
       .axi_bvalid(axi_bvalid),
-      .axi_bready(axi_bready),
+      .axi_bready(mem_axi_bready),
       .axi_arid(axi_arid),
       .axi_araddr(axi_araddr),
       .axi_arlen(axi_arlen),
       .axi_arsize(axi_arsize),
       .axi_arburst(axi_arburst),
-      .axi_arvalid(axi_arvalid),
+      .axi_arvalid(mem_axi_arvalid),
       .axi_arready(axi_arready),
       .axi_rid(axi_rid),
       .axi_rdata(axi_rdata),
@@ -1021,7 +1049,7 @@ module vh_home #(
       .axi_rlast(axi_rlast),
       .axi_ruser(axi_ruser),
       .axi_rvalid(axi_rvalid),
-      .axi_rready(axi_rready),
+      .axi_rready(mem_axi_rready),
       .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
       .dir_p4_mem_rd_line(dir_p4_mem_rd_line),
       .dir_p4_mem_rd_trk(dir_p4_mem_rd_trk),
@@ -1362,7 +1390,7 @@ module vh_home #(
       .apb_pstrb(apb_pstrb),
       .apb_pprot(apb_pprot),
       .apb_prdata(apb_prdata),
-      .apb_pready(apb_pready),
+      .apb_pready(regs_apb_pready),
       .apb_pslverr(apb_pslverr),
       .strap_node_id(strap_node_id),
       .strap_slice_idx(strap_slice_idx),
