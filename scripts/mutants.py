@@ -150,13 +150,19 @@ def run(build, jobs):
 
     # A row joins only when its test passes on the unchanged design
     tests = sorted({r[7] for r in rows})
-    log = build / "clean.log"
-    with open(log, "w") as out:
-        subprocess.run([sys.executable, "scripts/run_tests.py", "--build", "build", "--jobs",
-                        str(jobs), "--only", ",".join(tests)], cwd=ROOT, stdout=out,
-                       stderr=subprocess.STDOUT, timeout=3600)
-    passed = {line.split()[1] for line in log.read_text().splitlines()
-              if line.startswith("PASS ")}
+    # Reuse the verdicts of a full test run in this tree when there is one
+    results = ROOT / "build/test/results.txt"
+    if results.exists():
+        passed = {line.split()[0] for line in results.read_text().splitlines()
+                  if line.endswith(" pass")}
+    else:
+        log = build / "clean.log"
+        with open(log, "w") as out:
+            subprocess.run([sys.executable, "scripts/run_tests.py", "--build", "build",
+                            "--jobs", str(jobs), "--only", ",".join(tests)], cwd=ROOT,
+                           stdout=out, stderr=subprocess.STDOUT, timeout=3600)
+        passed = {line.split()[1] for line in log.read_text().splitlines()
+                  if line.startswith("PASS ")}
     clean = {t: t in passed for t in tests}
     active = [r for r in rows if clean[r[7]]]
     for r in rows:

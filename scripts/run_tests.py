@@ -124,7 +124,12 @@ def main():
     if not results:
         print("no test was found")
         failed += 1
-    print("%d passed, %d failed" % (passed, failed))
+    summary = "%d passed, %d failed" % (passed, failed)
+    with open(build_dir / "results.txt", "w") as out:
+        for name in sorted(results):
+            out.write("%s %s\n" % (name, "pass" if results[name] is None else "fail"))
+        out.write(summary + "\n")
+    print(summary)
     return 1 if failed else 0
 
 
