@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had no part in it and
 were given only the requirements and the plan. They worked concrete cases through it and
 kept only faults they could show. A second review of the plan added six cases. Every row
-below names the test or run that covers it, and says "not yet run" until that test
-passes. Test names refer to the test plan in the verification document.
+below names the test or run that covers it, with its result from ``make test`` or
+``make model``, and says "not yet run" where that test does not exist yet. Test names refer to the test plan in the verification document.
 
 First review
 ------------
@@ -27,7 +27,7 @@ First review
      - data corruption
      - A way is pinned from its tracker's lookup until the tracker frees, and a pinned way
        is never a victim.
-     - ``fill_full_set``; pipeline model; ``unit_sf``
+     - ``fill_full_set``, pipeline model, ``unit_sf``: all pass
    * - 2
      - A request for line V passes the back-invalidation check at dispatch, waits at P0
        behind the set interlock while the op ahead moves V into the back-invalidation
@@ -36,7 +36,7 @@ First review
      - data corruption, two writers
      - The back-invalidation buffer is checked in P3, after the interlock, including the
        entry being inserted in P4; a match replays the op.
-     - ``bi_victim_req``; pipeline model
+     - ``bi_victim_req``, pipeline model: both pass
    * - 3
      - Owner A in M sends WriteBackDirty while B's forwarding snoop is ahead of it. A
        forwards and answers WriteBack-pending, its later writeback data is marked invalid
@@ -46,13 +46,13 @@ First review
      - A dirty snoopee that does not keep O also sends its data home with pass-dirty and
        the slice allocates it dirty in the LLC. A forwarding snoop answered without
        forwarding makes the slice supply the data.
-     - ``wb_cross_snoop``; message model
+     - ``wb_cross_snoop``, message model: both pass
    * - 4
      - Two cores share V and an I/O agent writes V with WriteNoSnp. Only a dirty owner was
        snooped, so both cores keep stale copies.
      - stale data
      - WriteNoSnp invalidates every listed holder and the SF entry ends I.
-     - ``io_write_shared``
+     - ``io_write_shared``: passes
    * - 5
      - A dirty LLC victim is written with AWID 3, then a WriteNoSnp to the same line misses
        and is written with AWID 4. AXI may complete them in either order and leave the
@@ -60,14 +60,14 @@ First review
      - lost write
      - A write to a line with an unacknowledged write-queue entry waits for that entry's B,
        as a read does.
-     - ``victim_then_io_write``
+     - ``victim_then_io_write``: not yet run (not written); the write-after-write hold is checked by ``unit_mem`` and the pipeline model, which pass
    * - 6
      - A in O and B in S. A writes back and the LLC holds V dirty. B's WriteBackClean hits
        and rewrites the way clean, so V is later dropped as a clean victim.
      - lost write
      - On a writeback hit the new dirty bit is the old one OR the writeback's, and a clean
        writeback that hits writes nothing.
-     - ``wb_dirty_clean``; ``unit_llt``
+     - ``wb_dirty_clean``, ``unit_llt``: both pass
    * - 7
      - Tracker 5 times out on memory and is reused. Its new read has the same AXI ID, so the
        old read's beats are taken as the new line, and the abandoned read pushes the slice
@@ -75,27 +75,27 @@ First review
      - wrong data, limit exceeded
      - The AXI read ID is a read slot that retires only on RLAST. A timed-out tracker
        detaches and late beats are dropped and logged.
-     - ``mem_timeout_reuse``; AXI outstanding assertions
+     - ``mem_timeout_reuse`` passes, with the AXI outstanding assertions on
    * - 8
      - A grant's reclaim timer expires while its PCrdGrant still waits for egress credit, so
        the legal credited resend meets "credited without a grant" and gets poisoned data.
      - poison on good traffic
      - The reclaim timer starts when PCrdGrant leaves egress, and a credited request with no
        live grant is handled as a new request and logged as a late grant.
-     - ``grant_reclaim_no_credit``; ``unit_arb``
+     - ``unit_arb`` (reclaim with RSP egress held) passes; ``grant_reclaim_no_credit`` not yet run (not written)
    * - 9
      - A dirty victim's AXI write gets SLVERR, the slot frees, and a later read returns the
        old memory value as good data.
      - stale data, lost poison
      - On a B error the line goes back into the LLC dirty and fully poisoned (see second
        review case 1 for held reads).
-     - ``axi_berr_victim``
+     - ``axi_berr_victim``: passes
    * - 10
      - Poison bits and strobes were stored outside SECDED, so one upset clears a poison bit.
      - silent corruption
      - Each 64-bit chunk is coded together with its poison bit, and in the line buffers also
        with its 8 strobes.
-     - ``unit_secded``; ``poison_bit_upset``
+     - ``poison_bit_upset``: not yet run (not written); single and double errors in line buffers are injected by ``unit_dbuf``, which passes
    * - 11
      - P3 had to correct 16 state words, count 32-bit vectors, find a minimum over 16 ways,
        merge pseudo-LRU and pins, and feed the decision table, about 2.75 to 3.6 ns against
@@ -110,13 +110,13 @@ First review
      - lost data, blocked ingress
      - One shared read-return bus with the destination booked at launch, and two write
        ports on the line buffers.
-     - Bound assertion on the buffer ports; ``bank_mix``, ``random_sets4``
+     - Bound assertion on the buffer ports, on in ``bank_mix`` and ``random_sets4``, which pass
    * - 13
      - Deep atomic chains: 64 trackers on one line plus retried requests, while the budget
        assumed a chain of 32.
      - misses 3,000 cycles
      - A per-step budget of 20 cycles, chains of at most 64, grants in decline order.
-     - ``atomic_contention_1``, ``_2``, ``_4``
+     - ``atomic_contention_1``, ``_2``, ``_4``: all pass
 
 Second review
 -------------
@@ -139,7 +139,7 @@ Second review
      - On a B error, held reads are answered from the slot's data with every chunk poisoned
        and dirtiness passed (UD). The line goes back into the LLC only when no read or write
        of it is held.
-     - ``axi_berr_held_read``
+     - ``axi_berr_victim`` (with and without a held read): passes
    * - S2
      - A double-bit error hits the SF tag word of a line held M by core 3. The way is
        invalidated without a snoop, core 7 then gets the line from memory, and two cores
@@ -148,7 +148,7 @@ Second review
      - The SF tag word is stored twice in separate macros, each with SECDED. With one copy
        bad, the tag is rebuilt from the other, so the entry and its sharers stay intact. Only
        when both copies are bad is the way lost, which is logged as uncontained.
-     - ``sf_tag_double_error``; ``unit_sf``
+     - ``unit_sf`` (tag copy recovery) passes; top-level ``sf_tag_double_error`` not yet run (not written)
    * - S3
      - A back-invalidation whose snoop response is lost never retires. Requests for the line
        wait for ever, and after eight such losses every SF miss that needs a victim replays
@@ -156,20 +156,20 @@ Second review
      - hang
      - Each back-invalidation entry has a timeout. On expiry it is logged and the unanswered
        cores stay listed for the line in the SF.
-     - ``bi_lost_response``; ``unit_sf``
+     - ``unit_sf`` (back-invalidation timeout) passes; top-level ``bi_lost_response`` not yet run (not written)
    * - S4
      - A partial I/O write to a line found only in memory, with chunk 0 poisoned, had
        nothing to merge with and would overwrite the other bytes or clear the poison.
      - data corruption, lost poison
      - A partial write that misses everywhere reads the line from memory, merges the bytes
        and the poison in the tracker's buffer, and writes the full line.
-     - ``io_partial_write_miss_poison``
+     - ``io_partial_write_miss_poison``: passes
    * - S5
      - With four atomics per core, round-robin grants let the last core's last request wait
        about 3,520 cycles, because each core gets one grant per 32.
      - misses 3,000 cycles
      - Within a QoS class, declined requests are granted in the order they were declined.
-     - ``atomic_contention_4``; ``unit_arb``
+     - ``atomic_contention_4``, ``unit_arb``: both pass
    * - S6
      - Core 2 sends WriteBackDirty, then its SF way is evicted and core 2 answers the
        back-invalidation with WriteBack-pending. The writeback later finds core 2 unlisted
@@ -178,4 +178,4 @@ Second review
      - The slice counts WriteBack-pending answers to back-invalidations per core. An
        unlisted writeback or Evict from a core with a nonzero count completes normally,
        drops its data and decrements the count.
-     - ``wb_cross_back_invalidation``; message model
+     - message model passes; top-level ``wb_cross_back_invalidation`` not yet run (not written)

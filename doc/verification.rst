@@ -108,45 +108,50 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
      - 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles after warm-up
      - at least 0.45 lines per cycle
 
-Not yet written
----------------
-
-These tests are planned and have no code yet. The misbehaving agent that injects
-malformed messages at the top level is not yet written either, so the malformed-input
-classes are so far checked only by ``unit_ing``.
+Error, robustness and target tests
+----------------------------------
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Test
-     - What it will show
-   * - ``io_partial_write_miss_poison``
-     - A partial I/O write that misses everywhere over a poisoned chunk keeps the poison of
-       the chunks it does not fully cover
-   * - ``victim_then_io_write``
-     - Victim write then I/O write to one line with the memory reordering across IDs
-   * - ``axi_berr_victim``, ``axi_berr_held_read``
-     - B error on a victim write, with and without a held read (UC and SC grants)
-   * - ``mem_timeout_reuse``
-     - Memory slower than the tracker timeout, followed by reuse of the tracker
-   * - ``grant_reclaim_no_credit``
-     - RSP egress credits withheld while grants are pending, with a short reclaim time
-   * - ``sf_tag_double_error``, ``bi_lost_response``, ``wb_cross_back_invalidation``,
-       ``poison_bit_upset``
-     - Second-review and ECC cases
-   * - ``malformed_mix``
-     - Two agents inject one malformed message per 100 while the others run well-formed
-       traffic; every injection is logged in its class and all trackers are free at drain
-   * - ``missing_write_data``
-     - WrData and SnpData withheld on writebacks and I/O writes under a short tracker
-       timeout; the line is written with the missing chunks poisoned
+     - What it shows
    * - ``atomic_contention_1``, ``_2``, ``_4``
-     - All 32 cores doing atomics on one line with 1, 2 and 4 outstanding each, every
-       request within 3,000 cycles
+     - All 32 cores doing atomics on one line with 1, 2 and 4 outstanding each; every
+       request completes within 3,000 cycles of its first send, and the final value
+       matches the ALU model
+   * - ``malformed_mix``, ``malformed_mix_qos0``
+     - Two agents (core 31 and I/O agent 39) inject one malformed message per 100 while
+       the others run well-formed traffic. Every injection is counted once in its class,
+       well-formed traffic completes with correct data, and at drain the tracker-busy
+       counter stands still and 64 fresh requests are accepted without RetryAck. The
+       second test puts every node in QoS class 0
+   * - ``axi_rerr``
+     - SLVERR and DECERR on R deliver poison
+   * - ``axi_berr_victim``
+     - B error on a victim write, with and without a held read
+   * - ``mem_timeout_reuse``
+     - Memory slower than the tracker timeout, then reuse of the tracker; late beats are
+       dropped and logged
+   * - ``missing_write_data``
+     - WrData and CompAck withheld under a short tracker timeout; the line is written
+       with the missing chunks poisoned
+   * - ``excl_pair``
+     - ExclLoad and ExclStore, succeeding and failing against a competing write
+   * - ``io_partial_write_miss_poison``
+     - A partial I/O write that misses everywhere over a poisoned chunk keeps the poison
+       of the chunks it does not fully cover
    * - ``registers``
-     - Every register's reset value, access type, PSTRB handling and PSLVERR case, the
-       write-to-clear counters and the log order
+     - Reset values, access types, PSTRB handling, PSLVERR cases, write-one-to-clear
+       status and the interrupt enable
+
+The misbehaving agents inject flits without credit on the REQ channel only, because the
+slice frees SNP, RSP and DAT buffer entries as soon as a flit arrives, so a sender cannot
+run out of those credits while traffic runs. The following planned tests are not written
+yet: ``victim_then_io_write``, ``grant_reclaim_no_credit``, ``sf_tag_double_error``,
+``bi_lost_response``, ``wb_cross_back_invalidation`` and ``poison_bit_upset``, and a
+missing SnpData under the tracker timeout.
 
 Unit tests
 ----------
@@ -186,6 +191,11 @@ built and run by ``make test``.
      - Every atomic operation and size at boundary values against an independent model
    * - ``unit_arb``
      - Accept, retry, grant order, decline, reclaim and late grants
+   * - ``unit_excl``
+     - Exclusive monitors against reference monitors, with the P4 bypass
+   * - ``unit_regs``
+     - Register file with the RAS unit: reset values, strobes, PSLVERR, counters, status,
+       interrupt, first-event record, log and overflow, scrubber requests
 
 Assertions
 ----------
@@ -206,6 +216,72 @@ copy and the exclusive pair. A message that a state does not expect is an error.
 pipeline model steps the directory pipeline cycle by cycle with its set interlock,
 pinned ways, chains, back-invalidation buffer and write-queue holds. Both check single
 writer or many readers, data values, per-line order and deadlock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Time (8-core machine)
+     - Result
+   * - message (``model/vh_msg.m``)
+     - 3,384,548
+     - 152 s
+     - no error
+   * - pipeline (``model/vh_pipe.m``)
+     - 940,180
+     - 13 s
+     - no error
+
+The message model is cut down to one line, one tracker and one back-invalidation entry,
+with at most two requests in flight (the third cache only holds and answers). It leaves
+out I/O requests, atomics, CleanShared, MakeInvalid, prefetch decline, QoS, timeouts,
+errors, poison and malformed input, treats snoop fan-out and the two data beats as single
+steps, and abstracts data to a current or stale bit. The pipeline model has two cores and
+one I/O writer, three lines in two sets with one SF and one LLC way each, two trackers,
+one back-invalidation entry and two write-queue slots. It runs unique reads and full I/O
+writes only, and leaves out sharers, writebacks, partial writes, replacement, ECC, scrub
+and B-error passes. A four-line version (two sets that can both evict) also passes, in
+21 million states and 451 s, which is too slow for ``make model``. On a 2-core machine the
+message model may run past five minutes.
+
+Each rule below was switched off in a variant run and the checker found the
+counterexample shown. The rules are in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Rule
+     - Counterexample without it
+     - Test
+   * - An ExclStore from a core that is no longer listed is never served by forwarding
+     - A forwarded CompData cannot carry EXOK, so the core cannot tell whether its store
+       succeeded
+     - ``unit_trk`` (decision check); top level not yet run
+   * - A read granted UC clears every other monitor on the line
+     - After a back-invalidation empties the SF, another core gets UC and stores silently,
+       and a stale ExclStore then succeeds
+     - ``unit_trk``; top level not yet run
+   * - A pending writeback met by any snoop that leaves the core in I is sent with inval
+     - A stale WriteBackDirty fills the LLC dirty beside the upgrader's UD copy
+     - ``upgrade_race``, ``random_sets4`` (cache models follow the rule)
+   * - Pins held until the tracker frees
+     - A fill in flight loses its SF way and the core holds an unlisted line
+     - ``fill_full_set``
+   * - Back-invalidation buffer checked in P3
+     - An I/O write passes a dispatch-time check and lands while a core still holds the
+       line
+     - ``bi_victim_req``
+   * - Read-after-write and write-after-write holds
+     - A read gets stale memory; two writes land out of order
+     - ``unit_mem``; ``victim_then_io_write`` not yet run
+   * - Set interlock
+     - The second of two same-set reads misses the first's P4 write
+     - ``unit_trk``, ``fill_full_set``
+   * - BI-full flag counts the P4 insert
+     - Two victims in one cycle overflow the buffer
+     - ``unit_sf``
 
 Mutants
 -------
