@@ -7,13 +7,28 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_FILES = $(shell sed -n 's|^rtl/|$(PROJECT_ROOT)/rtl/|p' $(PROJECT_ROOT)/rtl/vh_home.f)
 export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl/include
+export VERILOG_DEFINES = -D VH_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = SET_W $(SET_W)
 export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 
-# Arrays are not yet mapped to macros: memories past the flow's limit are cut to one row
-export SYNTH_MOCK_LARGE_MEMORIES = 1
+# Map each unit on its own with the area script, because ABC on the flat slice,
+# or with the speed script, runs for hours
+export SYNTH_HIERARCHICAL = 1
+export ABC_AREA = 1
 
+# RAM macros behind vh_ram_1p and vh_ram_1r1w
+MACROS = fakeram_256x128 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Setup at the slow corner, hold at both
 export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5
+export MACRO_PLACE_HALO = 2 2
 export ADDER_MAP_FILE :=

@@ -187,7 +187,7 @@ module vh_cmp (
 
   // A header written in the same cycle as its lookup is forwarded, so a late rewrite (dirty
   // memory data) still reaches the first beat.
-  function [HDR_W-1:0] hdr_of;
+  function automatic [HDR_W-1:0] hdr_of;
     input [VH_TRK_W-1:0] trk;
     begin
       hdr_of = (trk_cmp_hdr_valid && trk_cmp_hdr_trk == trk) ? hdr_new : hdr_tab[trk];
@@ -220,7 +220,7 @@ module vh_cmp (
       .arb_any(rsp_any)
   );
 
-  function [VH_RSP_W-1:0] rsp_flit;
+  function automatic [VH_RSP_W-1:0] rsp_flit;
     input [VH_RSP_OPC_W-1:0] opc;
     input [VH_NODE_W-1:0] src;
     input [VH_NODE_W-1:0] tgt;

@@ -10,7 +10,7 @@ module tb_lld;
   localparam EV_LLD_UE = 20;
 
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg rst_n = 1'b1;
   always #5 clk = !clk;
 
   // Stimulus
@@ -512,6 +512,10 @@ module tb_lld;
       dut.g_bank[2].u_ram.mem[((s/4)*16+w)*2+b] = '0;
       dut.g_bank[3].u_ram.mem[((s/4)*16+w)*2+b] = '0;
     end
+
+    // Every flop starts random, so the asynchronous reset needs a falling edge before the first
+    // clock. Otherwise a fill write left valid at power-up lands in a bank at that clock.
+    #1 rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1;
     repeat (3) @(posedge clk);

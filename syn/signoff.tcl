@@ -1,0 +1,58 @@
+# Checks on the routed design; the run fails if any of them does not hold
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set failures {}
+
+# Routing complete
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+puts "unrouted nets: $unrouted"
+if { $unrouted > 0 } {
+  lappend failures "$unrouted nets are not routed"
+}
+
+# Router DRC
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+set violations 0
+if { [file exists $drc_file] } {
+  set channel [open $drc_file]
+  set violations [regexp -all {violation type} [read $channel]]
+  close $channel
+}
+puts "router DRC violations: $violations"
+if { $violations > 0 } {
+  lappend failures "$violations router DRC violations"
+}
+
+# Setup and hold over both corners
+report_worst_slack -max
+report_worst_slack -min
+report_tns -max
+report_tns -min
+report_checks -path_delay max -group_path_count 10 -format summary
+report_checks -path_delay min -group_path_count 10 -format summary
+if { [sta::worst_slack -max] < 0 } {
+  lappend failures "negative setup slack"
+}
+if { [sta::worst_slack -min] < 0 } {
+  lappend failures "negative hold slack"
+}
+
+if { [llength $failures] > 0 } {
+  puts "PNR FAILED: [join $failures {, }]"
+  exit 1
+}
+puts "PNR PASSED"
