@@ -292,6 +292,29 @@ text, the new text and the test that must catch each. These are deliberate test 
 applied only to a copy of the tree. A unit's rows run in CI once that unit's own test
 passes on the unchanged design.
 
+Cover points
+------------
+
+These are the functional cover points the coverage run will collect. None is collected
+yet (see below).
+
+- every request opcode against every SF state (I, S, U, O) and LLC hit or miss, and for
+  Upgrade and ExclStore whether the requester is still listed;
+- every snoop opcode sent, and every snoop response combination (final state, fwd, dhome,
+  pdirty, wbpend), including a forwarding snoop answered without forwarding;
+- every replay cause (back-invalidation hit, SF or LLC recovery, all ways pinned,
+  back-invalidation buffer full, write queue full, data-array queue busy);
+- back-invalidation entries: snoop data returned or not, timeout, reinstall of unanswered
+  cores, WriteBack-pending counted and consumed;
+- tracker chain depth from 1 to 64 on one line, and 64 trackers busy;
+- RetryAck in each QoS class, PCrdGrant after aging, grant reclaim, late grant, prefetch
+  Declined;
+- every RAS event class, log overflow, and the interrupt;
+- AXI: 48 reads and 32 writes outstanding, read and write holds, R and B errors, late
+  beats after a detach;
+- ECC: correctable and uncorrectable errors in each array, and a poisoned chunk under a
+  partial write and under an atomic.
+
 Not yet in place
 ----------------
 
