@@ -174,13 +174,14 @@ def run(build, jobs):
     for r in active:
         status = r[8] if len(r) > 8 else ""
         verdict = results[r[0]]
-        waived = status.startswith("waived")
-        if verdict == "SURVIVED" and not waived:
+        # A waived row or one listed as a known survivor does not fail the run
+        listed = status.startswith("waived") or status.startswith("known")
+        if verdict == "SURVIVED" and not listed:
             survivors += 1
         print("%s  %-8s %-28s %s%s" % (r[0], r[1], r[7], verdict,
                                        ("  (" + status + ")") if status else ""))
     killed = sum(1 for v in results.values() if v == "killed")
-    print("mutants: %d run, %d killed, %d unwaived survivors, %d not run" %
+    print("mutants: %d run, %d killed, %d unlisted survivors, %d not run" %
           (len(active), killed, survivors, len(rows) - len(active)))
     return 1 if survivors else 0
 

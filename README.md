@@ -64,6 +64,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle | at least 0.45 | `make test` (`bw_llc_hit`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 684 / 1,343 / 2,687 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
+| Mutants | 20 of 30 killed | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 3,384,548 states, pipeline model 940,180 states, no error | no error | `make model` |
 
 SYNTH_ROW
@@ -103,8 +104,11 @@ found by review, with its reason.
   tracker timeout closes the transaction but the line is not written with the missing
   chunks poisoned, so a later read returns the old data without poison. The same holds
   for back-invalidation snoop data that never comes (logged as uncontained only).
-- Mutants that survive their unit test are listed with status `known` in
-  `dv/mutants/table.tsv`; none has been proved equivalent yet.
+- Ten of the 30 mutants in `dv/mutants/table.tsv` survive their unit test (`make
+  mutants`: 20 killed). They are marked `known` in the table's status column, and none
+  has been given a new check or proved equivalent yet. Most change a reset value or an
+  idle-cycle default; one (M27) drops the snoop-data arm in the decision table and
+  survives `unit_trk`, whose line-buffer stand-in does not check arming.
 - Timing at 400 MHz has not been measured: `make synth` maps every array to ASAP7 macros
   and synthesizes the full-size design (634,998 cells, 713,802 um2 at the last run), but
   no run has yet finished with a timing report.
