@@ -394,8 +394,9 @@ module vh_ref_mon (
     line_t line;
     line = reqs[idx].line;
     reqs[idx].closed = 1;
-    if (lines.exists(line) && lines[line].active && lines[line].active_serial == reqs[idx].serial)
-    begin
+    if (lines.exists(
+            line
+        ) && lines[line].active && lines[line].active_serial == reqs[idx].serial) begin
       lines[line].active = 0;
       lines[line].kept   = '0;
     end
@@ -416,8 +417,8 @@ module vh_ref_mon (
 
     // Missing beats are written poisoned, as after a tracker timeout
     data = reqs[idx].wr_data;
-    be = reqs[idx].wr_be;
-    psn = reqs[idx].wr_psn;
+    be   = reqs[idx].wr_be;
+    psn  = reqs[idx].wr_psn;
     for (int b = 0; b < 2; b++)
     if (!reqs[idx].wr_got[b]) begin
       data[b*256+:256] = '0;
@@ -457,7 +458,7 @@ module vh_ref_mon (
   // tracker timeout, which writes the missing chunks poisoned
   function automatic void close_timed_out(line_t line);
     logic [511:0] data;
-    logic [7:0] psn;
+    logic [  7:0] psn;
     foreach (reqs[i]) begin
       if (reqs[i].closed || reqs[i].kind != K_WRITEBACK || reqs[i].line != line
           || !reqs[i].responded || reqs[i].wr_beats == reqs[i].wr_needed)
@@ -698,7 +699,8 @@ module vh_ref_mon (
       else if (reqs[idx].kind == K_WRITE_NOSNP)
         expect_eq(opc == VH_RSP_COMP_DBID && err == VH_ERR_OK,
                   "I/O write answered other than by CompDBIDResp");
-      else expect_eq(opc == VH_RSP_DBID && err == VH_ERR_OK, "atomic answered other than by DBIDResp");
+      else
+        expect_eq(opc == VH_RSP_DBID && err == VH_ERR_OK, "atomic answered other than by DBIDResp");
       // The CompDBIDResp of an I/O write is its completion, so it may pass earlier requests
       // but no later one may pass it
       if (reqs[idx].kind == K_WRITE_NOSNP) begin
@@ -858,8 +860,8 @@ module vh_ref_mon (
     case (reqs[idx].kind)
       K_READ: begin
         // UD only for a read held behind a write that got a B error, with every chunk poisoned
-        expect_eq(resp inside {VH_ST_SC, VH_ST_UC} || (resp == VH_ST_UD && psn == 4'hf),
-                  $sformatf("read granted state %0d with poison %h", resp, psn));
+        expect_eq(resp inside {VH_ST_SC, VH_ST_UC} || (resp == VH_ST_UD && psn == 4'hf), $sformatf(
+                  "read granted state %0d with poison %h", resp, psn));
         expect_eq(err == ((reqs[idx].opc == VH_REQ_EXCL_LOAD) ? VH_ERR_EXOK : VH_ERR_OK),
                   "read CompData error field");
         reqs[idx].need_ack = 1;
@@ -974,8 +976,8 @@ module vh_ref_mon (
 
   function automatic bit snoop_calls(kind_e kind, logic [3:0] opc);
     case (opc)
-      VH_SNP_UNIQUE: return kind inside {K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE, K_WRITE_NOSNP,
-                                         K_ATOMIC};
+      VH_SNP_UNIQUE:
+      return kind inside {K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE, K_WRITE_NOSNP, K_ATOMIC};
       VH_SNP_MAKE_INVALID: return kind inside {K_UPGRADE, K_EXCL_STORE, K_MAKE_INVALID};
       VH_SNP_CLEAN_SHARED: return kind == K_CLEAN_SHARED;
       VH_SNP_ONCE: return kind == K_READ_NOSNP;
@@ -991,7 +993,9 @@ module vh_ref_mon (
     if (idx >= 0) return snoop_calls(reqs[idx].kind, opc) ? idx : -1;
     foreach (reqs[i])
     if (!reqs[i].closed && reqs[i].line == line && reqs[i].kind != K_MALFORMED
-          && !reqs[i].htid_valid && !reqs[i].responded && snoop_calls(reqs[i].kind, opc))
+          && !reqs[i].htid_valid && !reqs[i].responded && snoop_calls(
+            reqs[i].kind, opc
+        ))
       return i;
     return -1;
   endfunction
@@ -1037,7 +1041,9 @@ module vh_ref_mon (
       // and snoops are all in are over, though the model has not applied them yet.
       foreach (reqs[i])
       if (!reqs[i].closed && reqs[i].kind == K_WRITE_NOSNP && reqs[i].line == line
-            && reqs[i].dbid_sent && reqs[i].wr_got == 2'b11 && !htid_snooping(line, reqs[i].htid))
+            && reqs[i].dbid_sent && reqs[i].wr_got == 2'b11 && !htid_snooping(
+              line, reqs[i].htid
+          ))
         settle_write(i);
       close_timed_out(line);
       expect_eq(!lines[line].active, $sformatf("back-invalidation of busy line %h", line));
@@ -1288,12 +1294,9 @@ module vh_ref_mon (
       lines[line].value_known = 0;
       return;
     end
-    expect_eq(reqs[idx].rsp_data[255:0] == {192'd0, expect_old}, $sformatf(
-              "atomic on line %h returned %h, expected %h",
-              line,
-              reqs[idx].rsp_data[63:0],
-              expect_old
-              ));
+    expect_eq(
+        reqs[idx].rsp_data[255:0] == {192'd0, expect_old}, $sformatf(
+        "atomic on line %h returned %h, expected %h", line, reqs[idx].rsp_data[63:0], expect_old));
 
     new_value = atomic_result(reqs[idx].opc, reqs[idx].size, old_value, reqs[idx].wr_data[63:0],
                               reqs[idx].wr_data[127:64]);
