@@ -67,7 +67,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Mutants | 20 of 30 killed | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 3,384,548 states, pipeline model 940,180 states, no error | no error | `make model` |
 
-SYNTH_ROW
+The 400 MHz timing on ASAP7 has not been measured yet (see the known issues).
 
 ## Build and test
 
@@ -110,8 +110,9 @@ found by review, with its reason.
   idle-cycle default; one (M27) drops the snoop-data arm in the decision table and
   survives `unit_trk`, whose line-buffer stand-in does not check arming.
 - Timing at 400 MHz has not been measured: `make synth` maps every array to ASAP7 macros
-  and synthesizes the full-size design (634,998 cells, 713,802 um2 at the last run), but
-  no run has yet finished with a timing report.
+  and synthesizes the full-size design, but no run has yet finished with a timing report.
+  A Yosys count from a run that stopped on a since-fixed error gave 634,998 cells and
+  713,802 um2, most of it macros.
 - `make pnr` is written but has not completed. With the arrays in macros the logic hardly
   shrinks with `SET_W` (about 600,000 cells at `SET_W=6`), which is far beyond what the
   flow routes here, so layout needs to go unit by unit.
