@@ -109,8 +109,7 @@ afterwards it returns one credit for each flit it releases. A credit may be used
 cycle after its pulse. RSP, DAT and SNP flits are released as soon as they arrive. REQ
 flits wait in an 8-entry buffer and are released one at a time, once decoded and once the
 previous request has been taken by the arbiter or the error path. The arbiter keeps a
-request waiting while its reply register is busy or while the request's class already has
-128 retried requests queued, and REQ credits then stop returning. A flit that arrives
+request waiting while its reply register is busy, and REQ credits then stop returning. A flit that arrives
 while the sender holds no credit from the slice is dropped and logged (class
 ``NO_CREDIT``), and the sender's credit count is unchanged by it.
 
@@ -593,21 +592,35 @@ Retry and credit grants
 -----------------------
 
 Each QoS class c has a guaranteed share of the 64 trackers (``QOS_SHARE`` field c), and the
-trackers beyond the sum of the shares form a shared pool. A tracker counts against its
-class from acceptance, or from its PCrdGrant, until it frees. A request is accepted when a
-tracker is free, its class has no retried request waiting for a grant, and either the
-class is below its share or the shared pool has room while no class at all has retried
-requests waiting. Otherwise it gets RetryAck with its qos, and the slice queues the
-requester in its class. Each class queue holds 128 entries.
+trackers beyond the sum of the shares form a shared pool. The pool holds 64 minus the sum of
+the shares, but never fewer than one tracker. A tracker counts against its class from
+acceptance, or from its PCrdGrant, until it frees, and a class that holds more trackers than
+its share takes the difference from the pool. A request is accepted when a tracker is free,
+no requester is owed a grant in its class, and either the class is below its share or the
+pool has room while no requester is owed a grant in any class. Otherwise it gets RetryAck
+with its qos, and its requester is owed one more grant in that class.
 
-When a tracker is free and a class with queued requesters is below its share or finds
-room in the shared pool, the slice sends PCrdGrant with that class to the requester at the
-head of the class queue, and holds a tracker for it. The highest such class is served,
-except that a class passed over for ``QOS_AGING`` grants to higher classes is served
-first (the count saturates at 255 and restarts when the class gets a grant). Within a class
-requesters are granted in the order in which they were retried, one grant per RetryAck. At
-most 16 grants are outstanding, and a grant and a new acceptance in one cycle need two free
-trackers.
+The slice keeps a count of owed grants for every requester and class. A RetryAck adds one
+to the count and a PCrdGrant takes one away. A requester has one request outstanding per
+txnid, so a count never exceeds 256, and a RetryAck that would take it past 256 is not
+counted. Recording a retry never makes the REQ path wait.
+
+When a tracker is free and a class with owed grants is below its share or finds room in the
+pool, the slice sends PCrdGrant with that class and holds a tracker for it. The highest such
+class is served, except that a class passed over for ``QOS_AGING`` grants to higher classes
+is served first (the count saturates at 255 and restarts when the class gets a grant). With
+``QOS_AGING`` at 0 every class counts as passed over, so the highest class is always served.
+At most 16 grants are outstanding, and a grant and a new acceptance in one cycle need two
+free trackers. A grant goes out before a RetryAck or Declined, which wait for the next cycle
+in which no grant is sent.
+
+Within a class the grants go round robin by node number. A grant goes to the first
+requester with a nonzero count after the requester that the class granted last, counting
+upward and wrapping from node 39 to node 0. After reset every class starts from node 0. For
+example, if requesters 3, 9 and 20 are each owed two grants in class 1 and the last grant of
+class 1 went to node 9, the next six grants of class 1 go to 20, 3, 9, 20, 3 and 9. A
+requester therefore waits for at most one grant to each other requester of its class,
+however many requests they have retried.
 
 RetryAck, PCrdGrant and Declined carry the class in qos and htid 0. RetryAck and Declined
 carry the request's txnid, and PCrdGrant carries txnid 0. In every outbound RSP flit a
@@ -617,8 +630,10 @@ The requester resends one of its retried requests of that class with the credite
 A credited request from a requester holding a live grant of its class is always accepted,
 into the held tracker. A grant that is not used within ``GRANT_RECLAIM`` cycles after its
 PCrdGrant left the slice is reclaimed and logged (``GRANT_RECLAIM``), and its tracker is
-freed. A credited request that finds no live grant is handled as a new request and logged
-(``LATE_GRANT``).
+freed. At most one grant is reclaimed per cycle, and none in a cycle that logs a late grant.
+A credited request that arrives in the cycle in which its grant would be reclaimed takes the
+grant, and the grant is not reclaimed. A credited request that finds no live grant is
+handled as a new request and logged (``LATE_GRANT``).
 
 A PrefetchRead without a live grant is answered Declined, which is final, when fewer than
 ``PF_THRESH`` trackers are free (trackers held for grants do not count as free). No
@@ -896,7 +911,9 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
    * - 0x018
      - QOS_SHARE
      - RW
-     - guaranteed trackers of class 0 [6:0], 1 [14:8], 2 [22:16], 3 [30:24], each 8
+     - guaranteed trackers of class 0 [6:0], 1 [14:8], 2 [22:16], 3 [30:24], each 8. The
+       shares may add up to more than 64, and the shared pool then keeps one tracker (see
+       `Retry and credit grants`_)
    * - 0x01C
      - GRANT_RECLAIM
      - RW

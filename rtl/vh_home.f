@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/amo/vh_amo.v
 rtl/arb/vh_arb.v
+rtl/arb/vh_arb_owed.v
 rtl/cmp/vh_cmp.v
 rtl/common/vh_ffs.v
 rtl/common/vh_fifo.v

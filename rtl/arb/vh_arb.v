@@ -1,8 +1,8 @@
 // Request arbiter: accepts a request into a free tracker, answers RetryAck or Declined, and
 // later hands out PCrdGrants with a tracker held for each. Each QoS class is guaranteed its
-// configured share of the 64 trackers and the rest are shared. Retried requests queue per
-// class in decline order, and a freed tracker goes to the highest class unless a lower one
-// has aged past the configured number of grants.
+// configured share of the 64 trackers and the rest are shared. Every RetryAck adds a grant
+// owed to its requester and class, and a freed tracker goes to the highest class owed one
+// unless a lower class has aged past the configured number of grants.
 module vh_arb (
     clk,
     rst_n,
@@ -50,11 +50,6 @@ module vh_arb (
   localparam SLOT_W = 4;
   localparam TIMER_W = 16;
 
-  // Retried requests per class awaiting a grant. The depth covers 32 cores with four retried
-  // requests each; beyond that a retry would lose its place, so the request input stalls.
-  localparam PEND_DEPTH = 128;
-  localparam PEND_AW = 7;
-
   localparam AGE_W = 8;
 
   input wire clk;
@@ -92,8 +87,6 @@ module vh_arb (
   output reg arb_perf_accept;
   output reg arb_perf_retry;
   output reg arb_perf_decline;
-
-  genvar gc;
 
   // Request fields
   wire [VH_REQ_OPC_W-1:0] req_opc = ing_req_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
@@ -186,43 +179,17 @@ module vh_arb (
 
   wire shared_room = (shared_used < {2'b00, shared_size});
 
-  // Shared pool size follows the share register a cycle late
+  // Shared pool size follows the share register a cycle late. The pool keeps at least one
+  // tracker even when the shares add up to 64 or more, so a class with share 0 still moves.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) shared_size <= {CNT_W{1'b0}};
-    else if (share_sum >= {2'b00, TRK_TOTAL}) shared_size <= {CNT_W{1'b0}};
+    else if (share_sum >= {2'b00, TRK_TOTAL} - 1'b1) shared_size <= {{(CNT_W - 1) {1'b0}}, 1'b1};
     else shared_size <= TRK_TOTAL - share_sum[CNT_W-1:0];
   end
 
-  // Pending grant queues
+  // Grants owed to retried requesters
   wire [VH_QOS_N-1:0] pend_valid;
-  wire [VH_QOS_N-1:0] pend_ready;
-  wire [VH_QOS_N-1:0] pend_push;
-  wire [VH_QOS_N-1:0] pend_pop;
-  wire [VH_RQ_W-1:0] pend_head[0:VH_QOS_N-1];
-  // Queue levels are not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PEND_AW:0] pend_level[0:VH_QOS_N-1];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  generate
-    for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_pend
-      vh_fifo #(
-          .W(VH_RQ_W),
-          .DEPTH(PEND_DEPTH)
-      ) u_pend (
-          .clk(clk),
-          .rst_n(rst_n),
-          .fifo_in_valid(pend_push[gc]),
-          .fifo_in_ready(pend_ready[gc]),
-          .fifo_in_data(req_rq),
-          .fifo_out_valid(pend_valid[gc]),
-          .fifo_out_ready(pend_pop[gc]),
-          .fifo_out_data(pend_head[gc]),
-          .fifo_level(pend_level[gc])
-      );
-    end
-  endgenerate
-
+  wire [VH_QOS_N*VH_RQ_W-1:0] pend_pick;
   wire pend_any = |pend_valid;
 
   // Grant slots
@@ -270,7 +237,7 @@ module vh_arb (
 
   wire rsp_slot_free = !arb_cmp_rsp_valid || cmp_arb_rsp_ready;
   wire grant_fire = (|grant_ok) && slot_free_any && rsp_slot_free;
-  wire [VH_RQ_W-1:0] grant_rq = pend_head[grant_class];
+  wire [VH_RQ_W-1:0] grant_rq = pend_pick[grant_class*VH_RQ_W+:VH_RQ_W];
 
   // Live grant lookup for a credited request; a grant already sent is used first
   reg [SLOT_N-1:0] use_match;
@@ -311,7 +278,7 @@ module vh_arb (
     else if (req_use) req_ready = 1'b1;
     else if (req_pf_decline) req_ready = req_reply_ok;
     else if (req_new_ok) req_ready = 1'b1;
-    else req_ready = req_reply_ok && pend_ready[req_qos];
+    else req_ready = req_reply_ok;
   end
 
   assign arb_ing_req_ready = req_ready;
@@ -323,12 +290,17 @@ module vh_arb (
   wire take_retry = req_take && !req_use && !req_pf_decline && !req_new_ok;
   wire take_late = req_take && req_credited && !use_hit;
 
-  generate
-    for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_pend_ctl
-      assign pend_push[gc] = take_retry && (req_qos == gc);
-      assign pend_pop[gc]  = grant_fire && (grant_class == gc);
-    end
-  endgenerate
+  vh_arb_owed u_owed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .owed_add_valid(take_retry),
+      .owed_add_class(req_qos),
+      .owed_add_rq(req_rq),
+      .owed_take_valid(grant_fire),
+      .owed_take_class(grant_class),
+      .owed_class_any(pend_valid),
+      .owed_pick(pend_pick)
+  );
 
   // Reclaim of expired grants; one per cycle, and not in a cycle that logs a late grant
   reg [SLOT_N-1:0] slot_expired;

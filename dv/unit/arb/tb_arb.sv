@@ -6,7 +6,6 @@ module tb_arb;
 
   // Figures of the specification that the model needs
   localparam int GRANT_SLOTS = 16;
-  localparam int PEND_DEPTH = 128;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -141,7 +140,26 @@ module tb_arb;
   int n_grant_seen = 0;
   int n_late = 0;
   int n_reclaim = 0;
+  int n_race = 0;
+  int n_accepted_class[VH_QOS_N];
+  int stall_run = 0;
+  int stall_max = 0;
+  longint crd_taken[VH_RQ_N][VH_QOS_N];
   int grant_order[$];
+
+  // Longest wait of a request at the arbiter input
+  always @(posedge clk) begin
+    if (rst_n && dir_init_done && ing_req_valid && !arb_ing_req_ready) begin
+      stall_run++;
+      if (stall_run > stall_max) stall_max = stall_run;
+    end else stall_run = 0;
+  end
+
+  // Cycle of the last credited request taken from each requester and class
+  always @(posedge clk) begin
+    if (rst_n && ing_req_valid && arb_ing_req_ready && ing_req_flit[VH_REQ_CRD_BIT])
+      crd_taken[ing_req_flit[VH_REQ_SRC_LSB+:VH_RQ_W]][ing_req_flit[VH_REQ_QOS_LSB+:VH_QOS_W]] = cycle;
+  end
 
   task automatic issue(input int opc, input int src, input int qos);
     logic [VH_PA_W-1:0] addr;
@@ -335,13 +353,15 @@ module tb_arb;
   int free_m;
   int held_m[VH_QOS_N];
   int age_m[VH_QOS_N];
-  int pend_m[VH_QOS_N][$];
+  int owed_m[VH_QOS_N][VH_RQ_N];
+  int last_m[VH_QOS_N];
   int trk_class_m[VH_TRK_N];
   typedef struct {
     int rq;
     int qos;
     bit sent;
     longint ts;
+    int late0;
   } grant_t;
   grant_t gr_m[$];
   bit amb_m[VH_RQ_N][VH_QOS_N];
@@ -359,7 +379,8 @@ module tb_arb;
     foreach (held_m[c]) begin
       held_m[c] = 0;
       age_m[c]  = 0;
-      pend_m[c].delete();
+      last_m[c] = VH_RQ_N - 1;
+      foreach (owed_m[c][r]) owed_m[c][r] = 0;
     end
     gr_m.delete();
     foreach (amb_m[r, c]) amb_m[r][c] = 1'b0;
@@ -375,6 +396,23 @@ module tb_arb;
 
   function automatic int share_of(input int c);
     return int'(cfg_qos_share[c*7+:7]);
+  endfunction
+
+  // Grants owed in a class, and the requester that the next one goes to
+  function automatic int owed_total(input int c);
+    int n;
+    n = 0;
+    foreach (owed_m[c][r]) n += owed_m[c][r];
+    return n;
+  endfunction
+
+  function automatic int owed_next(input int c);
+    for (int k = 1; k <= VH_RQ_N; k++) begin
+      int r;
+      r = (last_m[c] + k) % VH_RQ_N;
+      if (owed_m[c][r] > 0) return r;
+    end
+    return -1;
   endfunction
 
   function automatic int key_count(input int rq, input int q);
@@ -434,6 +472,7 @@ module tb_arb;
       if (exp_late) n_late++;
       if (exp_accept) begin
         n_accepted++;
+        n_accepted_class[exp_alloc_flit[VH_REQ_QOS_LSB+:VH_QOS_W]]++;
         outstanding--;
       end
       if (exp_decline) begin
@@ -461,12 +500,14 @@ module tb_arb;
           free_m++;
           held_m[q]--;
           n_reclaim++;
+          if (crd_taken[rq][q] >= cycle - 2 && crd_taken[rq][q] <= cycle) n_race++;
           if (key_count(rq, q) == 0) amb_m[rq][q] = 1'b0;
         end
       end
+      // A cycle that logs a late grant reclaims nothing, so each one adds to the deadline
       foreach (gr_m[i])
       if (gr_m[i].sent && !amb_m[gr_m[i].rq][gr_m[i].qos] &&
-            cycle > gr_m[i].ts + cfg_grant_reclaim + 24 + gr_m.size())
+            cycle > gr_m[i].ts + cfg_grant_reclaim + 24 + gr_m.size() + n_late - gr_m[i].late0)
         fail($sformatf("grant of requester %0d not reclaimed", gr_m[i].rq));
 
       // Class state
@@ -477,14 +518,14 @@ module tb_arb;
         sum += share_of(c);
         own[c] = held_m[c] < share_of(c);
         if (!own[c]) shared_used += held_m[c] - share_of(c);
-        if (pend_m[c].size() > 0) any_pend = 1;
+        if (owed_total(c) > 0) any_pend = 1;
       end
-      shared_size = (sum >= VH_TRK_N) ? 0 : VH_TRK_N - sum;
+      shared_size = (sum >= VH_TRK_N - 1) ? 1 : VH_TRK_N - sum;
       shared_room = shared_used < shared_size;
       any_aged = 0;
       any_elig = 0;
       for (int c = 0; c < VH_QOS_N; c++) begin
-        elig[c] = pend_m[c].size() > 0 && free_m > 0 && (own[c] || shared_room);
+        elig[c] = owed_total(c) > 0 && free_m > 0 && (own[c] || shared_room);
         aged[c] = elig[c] && age_m[c] >= cfg_qos_aging;
         any_aged |= aged[c];
         any_elig |= elig[c];
@@ -494,7 +535,7 @@ module tb_arb;
       rsp_free = !arb_cmp_rsp_valid || cmp_arb_rsp_ready;
       gfire = any_elig && gr_m.size() < GRANT_SLOTS && rsp_free;
       free0 = free_m;
-      for (int c = 0; c < VH_QOS_N; c++) pend0[c] = pend_m[c].size();
+      for (int c = 0; c < VH_QOS_N; c++) pend0[c] = owed_total(c);
       hit0 = key_count(int'(ing_req_flit[VH_REQ_SRC_LSB+:VH_NODE_W]),
                        int'(ing_req_flit[VH_REQ_QOS_LSB+:VH_QOS_W]));
 
@@ -508,10 +549,13 @@ module tb_arb;
       // Grant
       if (gfire) begin
         grant_t g;
-        g.rq   = pend_m[gclass].pop_front();
-        g.qos  = gclass;
+        g.rq = owed_next(gclass);
+        owed_m[gclass][g.rq]--;
+        last_m[gclass] = g.rq;
+        g.qos = gclass;
         g.sent = 0;
-        g.ts   = 0;
+        g.ts = 0;
+        g.late0 = 0;
         gr_m.push_back(g);
         if (trace) $display("%0d model: grant %0d/%0d", cycle, g.rq, gclass);
         exp_rsp = 1;
@@ -547,15 +591,15 @@ module tb_arb;
         else if (uses_grant) ready_m = 1;
         else if (pfdec) ready_m = reply_ok;
         else if (new_ok) ready_m = 1;
-        else ready_m = reply_ok && pend0[q] < PEND_DEPTH;
+        else ready_m = reply_ok;
         if (arb_ing_req_ready !== ready_m) begin
           fail($sformatf("ready %0b, model %0b", arb_ing_req_ready, ready_m));
           $display(
               "  src %0d qos %0d opc %0d crd %0b hit %0d pfdec %0b class_ok %0b trk_ok %0b gfire %0b free %0d",
               src, q, opc, crd, hit, pfdec, class_ok, trk_ok, gfire, free_m);
-          $display("  held %0d %0d %0d %0d pend %0d %0d %0d %0d grants %0d shared_room %0b",
-                   held_m[0], held_m[1], held_m[2], held_m[3], pend_m[0].size(), pend_m[1].size(),
-                   pend_m[2].size(), pend_m[3].size(), gr_m.size(), shared_room);
+          $display("  held %0d %0d %0d %0d owed %0d %0d %0d %0d grants %0d shared_room %0b",
+                   held_m[0], held_m[1], held_m[2], held_m[3], pend0[0], pend0[1], pend0[2],
+                   pend0[3], gr_m.size(), shared_room);
         end
         if (ready_m) begin
           exp_late = crd && !uses_grant;
@@ -597,7 +641,7 @@ module tb_arb;
             exp_rsp_txn = txn;
             exp_rsp_qos = q;
             exp_retry = 1;
-            pend_m[q].push_back(src);
+            owed_m[q][src]++;
           end
         end
       end
@@ -613,8 +657,9 @@ module tb_arb;
         q  = rsp_out_flit[VH_RSP_QOS_LSB+:VH_QOS_W];
         foreach (gr_m[i]) begin
           if (gr_m[i].rq == rq && gr_m[i].qos == q && !gr_m[i].sent) begin
-            gr_m[i].sent = 1;
-            gr_m[i].ts   = cycle;
+            gr_m[i].sent  = 1;
+            gr_m[i].ts    = cycle;
+            gr_m[i].late0 = n_late;
             break;
           end
         end
@@ -654,6 +699,10 @@ module tb_arb;
     n_grant_seen = 0;
     n_late = 0;
     n_reclaim = 0;
+    n_race = 0;
+    foreach (n_accepted_class[c]) n_accepted_class[c] = 0;
+    stall_max = 0;
+    foreach (crd_taken[r, c]) crd_taken[r][c] = -10;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -672,8 +721,21 @@ module tb_arb;
       waited++;
     end
     if (outstanding != 0) fail($sformatf("%0d requests never completed", outstanding));
-    if (free_m != VH_TRK_N)
+    if (free_m != VH_TRK_N) begin
       fail($sformatf("model holds %0d trackers after drain", VH_TRK_N - free_m));
+      foreach (gr_m[i])
+      $display(
+          "  grant to %0d class %0d sent %0b at %0d",
+          gr_m[i].rq,
+          gr_m[i].qos,
+          gr_m[i].sent,
+          gr_m[i].ts
+      );
+      foreach (owed_m[c]) $display("  class %0d held %0d owed %0d", c, held_m[c], owed_total(c));
+      foreach (trk_busy[t])
+      if (trk_busy[t]) $display("  tracker %0d busy, life %0d", t, trk_life[t]);
+      $display("  design slots %h sent %h", dut.slot_live, dut.slot_sent);
+    end
     repeat (4) @(posedge clk);
     if (dut.free_cnt != VH_TRK_N)
       fail($sformatf("design free count %0d after drain", dut.free_cnt));
@@ -705,10 +767,10 @@ module tb_arb;
     drain(20000);
     if (grant_order.size() != VH_RQ_N)
       fail($sformatf("%0d grants for 40 retried requests", grant_order.size()));
-    foreach (order[i])
-      if (i < grant_order.size() && grant_order[i] != order[i])
-        fail($sformatf(
-             "grant %0d went to requester %0d, retried order says %0d", i, grant_order[i], order[i]
+    // Round robin by node number from node 0, whatever the order of the retries
+    foreach (grant_order[i])
+      if (grant_order[i] != i)
+        fail($sformatf("grant %0d went to requester %0d, round robin says %0d", i, grant_order[i], i
              ));
   endtask
 
@@ -751,22 +813,67 @@ module tb_arb;
     drain(20000);
   endtask
 
-  // More retried requests of one class than the pending queue holds
-  task automatic test_overflow();
-    start_test("overflow", 28'h0, 16, 16'h1000, 0);
+  // Every requester in one class with several retried requests each. The input must never
+  // wait for more than the run of grants that can hold the reply register.
+  task automatic test_one_class(input string name, input int per);
+    start_test(name, 28'h0, 16, 16'h1000, 0);
     life_min = 1;
     life_max = 1;
     trk_hold = 1;
-    for (int i = 0; i < VH_TRK_N; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 1);
+    for (int i = 0; i < VH_TRK_N; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 0);
     wait (n_accepted == VH_TRK_N);
-    for (int i = 0; i < PEND_DEPTH + 24; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 2);
-    wait (n_retry_seen == PEND_DEPTH);
-    repeat (50) @(posedge clk);
-    if (n_retry_seen != PEND_DEPTH) fail("a request was retried past the pending queue depth");
+    for (int k = 0; k < per; k++) for (int i = 0; i < VH_RQ_N; i++) issue(VH_REQ_RD_SHARED, i, 0);
+    wait (n_retry_seen == VH_RQ_N * per);
+    if (stall_max > GRANT_SLOTS + 4)
+      fail($sformatf("a request waited %0d cycles at the input", stall_max));
     trk_hold = 0;
     life_min = 5;
-    life_max = 30;
+    life_max = 60;
+    drain(100000);
+    if (n_grant_seen != VH_RQ_N * per)
+      fail($sformatf("%0d grants for %0d retried requests", n_grant_seen, VH_RQ_N * per));
+    if (stall_max > GRANT_SLOTS + 4)
+      fail($sformatf("a request waited %0d cycles at the input", stall_max));
+  endtask
+
+  // One requester retried with every transaction ID in one class, next to a second one
+  task automatic test_deep_owed();
+    start_test("deep_owed", 28'h0, 16, 16'h1000, 0);
+    life_min = 1;
+    life_max = 1;
+    trk_hold = 1;
+    for (int i = 0; i < VH_TRK_N; i++) issue(VH_REQ_RD_SHARED, 10 + i % 20, 1);
+    wait (n_accepted == VH_TRK_N);
+    for (int i = 0; i < 256; i++) issue(VH_REQ_RD_SHARED, 7, 1);
+    for (int i = 0; i < 3; i++) issue(VH_REQ_RD_SHARED, 33, 1);
+    wait (n_retry_seen == 259);
+    trk_hold = 0;
+    life_min = 5;
+    life_max = 40;
+    drain(100000);
+    if (n_grant_seen != 259) fail($sformatf("%0d grants for 259 retried requests", n_grant_seen));
+  endtask
+
+  // Grant reclaim close to the credited resend, so some resends meet the reclaim
+  task automatic test_reclaim_race();
+    start_test("reclaim_race", {7'd4, 7'd4, 7'd4, 7'd4}, 4, 20, 6);
+    req_rate   = 80;
+    life_min   = 60;
+    life_max   = 250;
+    resend_min = 16;
+    resend_max = 30;
+    repeat (8000) @(posedge clk);
     drain(50000);
+    resend_min = 2;
+    resend_max = 10;
+    if (n_reclaim == 0 || n_late == 0) fail("no grant was reclaimed before its resend");
+    if (n_race == 0) fail("no reclaim met a credited resend");
+    $display("[%s] reclaims within a cycle of a credited resend %0d", test_name, n_race);
+  endtask
+
+  task automatic check_every_class();
+    for (int c = 0; c < VH_QOS_N; c++)
+      if (n_accepted_class[c] == 0) fail($sformatf("class %0d never had a request accepted", c));
   endtask
 
   // Mixed random traffic with backpressure
@@ -819,12 +926,25 @@ module tb_arb;
     test_retry_forty();
     test_prefetch();
     test_reclaim();
-    test_overflow();
+    test_one_class("one_class_4", 4);
+    test_one_class("one_class_16", 16);
+    test_deep_owed();
+    test_reclaim_race();
     test_reset_mid();
     test_random("random_shares", {7'd8, 7'd8, 7'd8, 7'd8}, 4, 200, 60, 20, 200, 6000);
     test_random("random_shared", {7'd0, 7'd0, 7'd0, 7'd0}, 2, 60, 80, 40, 300, 6000);
     test_random("random_overcommit", {7'd20, 7'd20, 7'd20, 7'd20}, 3, 300, 70, 60, 250, 4000);
     test_random("random_strict", {7'd2, 7'd4, 7'd8, 7'd16}, 0, 400, 50, 100, 300, 4000);
+    // Shares at their extremes. A class with share 0 then has only the one-tracker pool, so
+    // the traffic is light enough to drain, and every class must have been served.
+    test_random("random_all_low", {7'd0, 7'd0, 7'd0, 7'd64}, 4, 300, 20, 4, 40, 3000);
+    check_every_class();
+    test_random("random_all_high", {7'd64, 7'd0, 7'd0, 7'd0}, 4, 300, 20, 4, 40, 3000);
+    check_every_class();
+    test_random("random_over_64", {7'd127, 7'd127, 7'd127, 7'd127}, 3, 300, 70, 40, 250, 4000);
+    check_every_class();
+    test_random("random_over_zero", {7'd40, 7'd0, 7'd30, 7'd20}, 3, 300, 20, 4, 40, 3000);
+    check_every_class();
 
     if (errors == 0) $display("TEST PASSED");
     else begin
