@@ -189,7 +189,7 @@ module vh_arb (
 
   // Grants owed to retried requesters
   wire [VH_QOS_N-1:0] pend_valid;
-  wire [VH_QOS_N*VH_RQ_W-1:0] pend_pick;
+  wire [VH_RQ_W-1:0] grant_rq;
   wire pend_any = |pend_valid;
 
   // Grant slots
@@ -237,7 +237,6 @@ module vh_arb (
 
   wire rsp_slot_free = !arb_cmp_rsp_valid || cmp_arb_rsp_ready;
   wire grant_fire = (|grant_ok) && slot_free_any && rsp_slot_free;
-  wire [VH_RQ_W-1:0] grant_rq = pend_pick[grant_class*VH_RQ_W+:VH_RQ_W];
 
   // Live grant lookup for a credited request; a grant already sent is used first
   reg [SLOT_N-1:0] use_match;
@@ -299,7 +298,7 @@ module vh_arb (
       .owed_take_valid(grant_fire),
       .owed_take_class(grant_class),
       .owed_class_any(pend_valid),
-      .owed_pick(pend_pick)
+      .owed_take_rq(grant_rq)
   );
 
   // Reclaim of expired grants; one per cycle, and not in a cycle that logs a late grant

@@ -11,13 +11,13 @@ module vh_arb_owed (
     owed_take_valid,
     owed_take_class,
     owed_class_any,
-    owed_pick
+    owed_take_rq
 );
 
   `include "vh_params.vh"
 
-  localparam ENT_N = VH_QOS_N * VH_RQ_N;
   localparam EXTRA_W = VH_TXN_W;
+  localparam ROW_W = VH_RQ_N * EXTRA_W;
   localparam [VH_RQ_W-1:0] RQ_LAST = VH_RQ_N - 1;
 
   input wire clk;
@@ -28,80 +28,70 @@ module vh_arb_owed (
   input wire owed_take_valid;
   input wire [VH_QOS_W-1:0] owed_take_class;
   output wire [VH_QOS_N-1:0] owed_class_any;
-  output wire [VH_QOS_N*VH_RQ_W-1:0] owed_pick;
+  output wire [VH_RQ_W-1:0] owed_take_rq;
 
   genvar gc;
 
-  reg [ENT_N-1:0] owed_live;
-  reg [EXTRA_W-1:0] owed_extra[0:ENT_N-1];
-  reg [VH_RQ_W-1:0] owed_last[0:VH_QOS_N-1];
+  // One row per class
+  reg [VH_RQ_N-1:0] owed_live [0:VH_QOS_N-1];
+  reg [  ROW_W-1:0] owed_extra[0:VH_QOS_N-1];
+  reg [VH_RQ_W-1:0] owed_last [0:VH_QOS_N-1];
 
-  // Next requester of each class
   generate
-    for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_pick
-      wire [VH_RQ_N-1:0] class_live = owed_live[gc*VH_RQ_N+:VH_RQ_N];
-      reg [VH_RQ_N-1:0] class_after;
-      // Only the index and the any flag of these searches are used
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [VH_RQ_N-1:0] after_onehot;
-      wire [VH_RQ_N-1:0] wrap_onehot;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [VH_RQ_W-1:0] after_idx;
-      wire [VH_RQ_W-1:0] wrap_idx;
-      wire after_any;
-
-      always @* begin : b_after
-        integer r;
-        for (r = 0; r < VH_RQ_N; r = r + 1)
-        class_after[r] = class_live[r] && (r[VH_RQ_W-1:0] > owed_last[gc]);
-      end
-
-      vh_ffs #(
-          .N(VH_RQ_N)
-      ) u_after (
-          .ffs_in(class_after),
-          .ffs_onehot(after_onehot),
-          .ffs_idx(after_idx),
-          .ffs_any(after_any)
-      );
-
-      vh_ffs #(
-          .N(VH_RQ_N)
-      ) u_wrap (
-          .ffs_in(class_live),
-          .ffs_onehot(wrap_onehot),
-          .ffs_idx(wrap_idx),
-          .ffs_any(owed_class_any[gc])
-      );
-
-      assign owed_pick[gc*VH_RQ_W+:VH_RQ_W] = after_any ? after_idx : wrap_idx;
+    for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_any
+      assign owed_class_any[gc] = |owed_live[gc];
     end
   endgenerate
+
+  // Next requester of the class offered for a grant
+  wire [VH_RQ_N-1:0] take_live = owed_live[owed_take_class];
+  wire [VH_RQ_W-1:0] take_last = owed_last[owed_take_class];
+  reg  [VH_RQ_N-1:0] take_after;
+
+  always @* begin : b_after
+    integer r;
+    for (r = 0; r < VH_RQ_N; r = r + 1)
+    take_after[r] = take_live[r] && (r[VH_RQ_W-1:0] > take_last);
+  end
+
+  // Only the index and the any flag of these searches are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VH_RQ_N-1:0] after_onehot;
+  wire [VH_RQ_N-1:0] wrap_onehot;
+  wire wrap_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [VH_RQ_W-1:0] after_idx;
+  wire [VH_RQ_W-1:0] wrap_idx;
+  wire after_any;
+
+  vh_ffs #(
+      .N(VH_RQ_N)
+  ) u_after (
+      .ffs_in(take_after),
+      .ffs_onehot(after_onehot),
+      .ffs_idx(after_idx),
+      .ffs_any(after_any)
+  );
+
+  vh_ffs #(
+      .N(VH_RQ_N)
+  ) u_wrap (
+      .ffs_in(take_live),
+      .ffs_onehot(wrap_onehot),
+      .ffs_idx(wrap_idx),
+      .ffs_any(wrap_any)
+  );
+
+  assign owed_take_rq = after_any ? after_idx : wrap_idx;
 
   // Entry of this cycle's update
   wire op_valid = owed_add_valid || owed_take_valid;
   wire [VH_QOS_W-1:0] op_class = owed_add_valid ? owed_add_class : owed_take_class;
-  wire [VH_RQ_W-1:0] op_rq = owed_add_valid ? owed_add_rq :
-      owed_pick[owed_take_class*VH_RQ_W+:VH_RQ_W];
-
-  reg [ENT_N-1:0] op_sel;
-  reg op_live;
-  reg [EXTRA_W-1:0] op_extra;
-
-  always @* begin : b_op_read
-    integer c;
-    integer r;
-    op_live  = 1'b0;
-    op_extra = {EXTRA_W{1'b0}};
-    for (c = 0; c < VH_QOS_N; c = c + 1) begin
-      for (r = 0; r < VH_RQ_N; r = r + 1) begin
-        op_sel[c*VH_RQ_N+r] = op_valid && (op_class == c[VH_QOS_W-1:0]) &&
-            (op_rq == r[VH_RQ_W-1:0]);
-        op_live = op_live | (owed_live[c*VH_RQ_N+r] & op_sel[c*VH_RQ_N+r]);
-        op_extra = op_extra | (owed_extra[c*VH_RQ_N+r] & {EXTRA_W{op_sel[c*VH_RQ_N+r]}});
-      end
-    end
-  end
+  wire [VH_RQ_W-1:0] op_rq = owed_add_valid ? owed_add_rq : owed_take_rq;
+  wire [VH_RQ_N-1:0] op_row_live = owed_live[op_class];
+  wire [ROW_W-1:0] op_row_extra = owed_extra[op_class];
+  wire op_live = op_row_live[op_rq];
+  wire [EXTRA_W-1:0] op_extra = op_row_extra[op_rq*EXTRA_W+:EXTRA_W];
 
   // A count past 256 needs more transaction IDs than a requester has, so it saturates
   reg op_live_next;
@@ -120,15 +110,20 @@ module vh_arb_owed (
   end
 
   always @(posedge clk or negedge rst_n) begin : b_owed
-    integer e;
+    integer c;
+    integer r;
     if (!rst_n) begin
-      owed_live <= {ENT_N{1'b0}};
-      for (e = 0; e < ENT_N; e = e + 1) owed_extra[e] <= {EXTRA_W{1'b0}};
+      for (c = 0; c < VH_QOS_N; c = c + 1) begin
+        owed_live[c]  <= {VH_RQ_N{1'b0}};
+        owed_extra[c] <= {ROW_W{1'b0}};
+      end
     end else begin
-      for (e = 0; e < ENT_N; e = e + 1) begin
-        if (op_sel[e]) begin
-          owed_live[e]  <= op_live_next;
-          owed_extra[e] <= op_extra_next;
+      for (c = 0; c < VH_QOS_N; c = c + 1) begin
+        for (r = 0; r < VH_RQ_N; r = r + 1) begin
+          if (op_valid && (op_class == c[VH_QOS_W-1:0]) && (op_rq == r[VH_RQ_W-1:0])) begin
+            owed_live[c][r] <= op_live_next;
+            owed_extra[c][r*EXTRA_W+:EXTRA_W] <= op_extra_next;
+          end
         end
       end
     end
@@ -139,7 +134,7 @@ module vh_arb_owed (
     if (!rst_n) begin
       for (c = 0; c < VH_QOS_N; c = c + 1) owed_last[c] <= RQ_LAST;
     end else if (owed_take_valid && !owed_add_valid) begin
-      owed_last[owed_take_class] <= op_rq;
+      owed_last[owed_take_class] <= owed_take_rq;
     end
   end
 
