@@ -157,21 +157,24 @@ module vh_arb (
   always @* begin : b_class_steps
     integer i;
     integer k;
-    reg [CNT_W+1:0] held_try;
     reg [CNT_W+1:0] share_ext;
+    reg [CNT_W+1:0] over_base;
+    reg [CNT_W+1:0] over_try;
     share_sum = {(SHARE_W + 2) {1'b0}};
     for (i = 0; i < VH_QOS_N; i = i + 1) begin
       share_ext = {2'b00, cfg_qos_share[i*SHARE_W+:SHARE_W]};
       share_sum = share_sum + share_ext;
+      // Count past the share at the lowest step; each step up adds one, and a negative
+      // result means the class is still below its share
+      over_base = {2'b00, held_cnt[i]} - share_ext - {{(CNT_W - 1) {1'b0}}, STEP_ZERO};
       for (k = 0; k < STEP_N; k = k + 1) begin
-        held_try = {2'b00, held_cnt[i]} + k[CNT_W+1:0] - {{(CNT_W - 1) {1'b0}}, STEP_ZERO};
-        // A step below zero cannot happen, so it only needs a harmless value
-        if (held_try[CNT_W+1] || (held_try < share_ext)) begin
+        over_try = over_base + k[CNT_W+1:0];
+        if (over_try[CNT_W+1]) begin
           room_step[i][k] = 1'b1;
           over_step[i*STEP_N+k] = {CNT_W{1'b0}};
         end else begin
           room_step[i][k] = 1'b0;
-          over_step[i*STEP_N+k] = held_try[CNT_W-1:0] - share_ext[CNT_W-1:0];
+          over_step[i*STEP_N+k] = over_try[CNT_W-1:0];
         end
       end
     end
