@@ -201,7 +201,9 @@ module vh_arb (
   reg [VH_RQ_W-1:0] slot_rq[0:SLOT_N-1];
   reg [VH_QOS_W-1:0] slot_qos[0:SLOT_N-1];
   reg [VH_TRK_W-1:0] slot_trk[0:SLOT_N-1];
-  reg [TIMER_W-1:0] slot_timer[0:SLOT_N-1];
+  reg [TIMER_W-1:0] slot_due[0:SLOT_N-1];
+  reg [SLOT_N-1:0] slot_lapsed;
+  reg [TIMER_W-1:0] recl_now;
 
   wire [SLOT_N-1:0] slot_new_onehot;
   wire [SLOT_W-1:0] slot_new_idx;
@@ -309,7 +311,7 @@ module vh_arb (
   always @* begin : b_expired
     integer i;
     for (i = 0; i < SLOT_N; i = i + 1)
-    slot_expired[i] = slot_live[i] && slot_sent[i] && (slot_timer[i] == {TIMER_W{1'b0}});
+    slot_expired[i] = slot_live[i] && slot_sent[i] && (slot_lapsed[i] || (slot_due[i] == recl_now));
   end
 
   wire [SLOT_N-1:0] use_mask = take_use ? use_onehot : {SLOT_N{1'b0}};
@@ -475,17 +477,30 @@ module vh_arb (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin : b_slot_timer
+  // Reclaim deadlines against one free-running count. A deadline is at most 65,536 cycles
+  // ahead, so the count cannot wrap past it, and the lapsed flag holds a reclaim that waits.
+  wire [TIMER_W-1:0] recl_due = recl_now + cfg_grant_reclaim + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) recl_now <= {TIMER_W{1'b0}};
+    else recl_now <= recl_now + 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_slot_lapsed
     integer i;
     if (!rst_n) begin
-      for (i = 0; i < SLOT_N; i = i + 1) slot_timer[i] <= {TIMER_W{1'b0}};
+      slot_lapsed <= {SLOT_N{1'b0}};
     end else begin
       for (i = 0; i < SLOT_N; i = i + 1) begin
-        if (obs_any && obs_onehot[i]) slot_timer[i] <= cfg_grant_reclaim;
-        else if (slot_sent[i] && (slot_timer[i] != {TIMER_W{1'b0}}))
-          slot_timer[i] <= slot_timer[i] - 1'b1;
+        if (obs_any && obs_onehot[i]) slot_lapsed[i] <= 1'b0;
+        else if (slot_sent[i] && (slot_due[i] == recl_now)) slot_lapsed[i] <= 1'b1;
       end
     end
+  end
+
+  always @(posedge clk) begin : b_slot_due
+    integer i;
+    for (i = 0; i < SLOT_N; i = i + 1) if (obs_any && obs_onehot[i]) slot_due[i] <= recl_due;
   end
 
   // Tracker allocation
