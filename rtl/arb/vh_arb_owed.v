@@ -1,7 +1,8 @@
 // Grants owed to retried requesters: one count per requester and class, kept as a live bit
-// and the count less one. Within a class the grants go round robin by node number, starting
-// after the requester granted last. A retry and a grant never come in the same cycle because
-// both need the reply register, so we make one update per cycle through one shared adder.
+// and the count less one, and per class the order of the requesters owed a grant. A requester
+// joins the back of its class order at its first RetryAck, and after a grant it goes to the
+// back again while it is still owed one. A retry and a grant never come in the same cycle
+// because both need the reply register, so we make one update per cycle.
 module vh_arb_owed (
     clk,
     rst_n,
@@ -18,6 +19,7 @@ module vh_arb_owed (
 
   localparam EXTRA_W = VH_TXN_W;
   localparam ROW_W = VH_RQ_N * EXTRA_W;
+  localparam ORDER_W = VH_RQ_N * VH_RQ_W;
   localparam [VH_RQ_W-1:0] RQ_LAST = VH_RQ_N - 1;
 
   input wire clk;
@@ -32,10 +34,12 @@ module vh_arb_owed (
 
   genvar gc;
 
-  // One row per class
+  // One row per class. A class order holds each requester at most once, so it cannot fill.
   reg [VH_RQ_N-1:0] owed_live [0:VH_QOS_N-1];
   reg [  ROW_W-1:0] owed_extra[0:VH_QOS_N-1];
-  reg [VH_RQ_W-1:0] owed_last [0:VH_QOS_N-1];
+  reg [ORDER_W-1:0] owed_order[0:VH_QOS_N-1];
+  reg [VH_RQ_W-1:0] owed_head [0:VH_QOS_N-1];
+  reg [VH_RQ_W-1:0] owed_tail [0:VH_QOS_N-1];
 
   generate
     for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_any
@@ -43,46 +47,17 @@ module vh_arb_owed (
     end
   endgenerate
 
-  // Next requester of the class offered for a grant
-  wire [VH_RQ_N-1:0] take_live = owed_live[owed_take_class];
-  wire [VH_RQ_W-1:0] take_last = owed_last[owed_take_class];
-  reg  [VH_RQ_N-1:0] take_after;
+  function [VH_RQ_W-1:0] ptr_inc;
+    input [VH_RQ_W-1:0] ptr;
+    begin
+      ptr_inc = (ptr == RQ_LAST) ? {VH_RQ_W{1'b0}} : ptr + 1'b1;
+    end
+  endfunction
 
-  always @* begin : b_after
-    integer r;
-    for (r = 0; r < VH_RQ_N; r = r + 1)
-    take_after[r] = take_live[r] && (r[VH_RQ_W-1:0] > take_last);
-  end
-
-  // Only the index and the any flag of these searches are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [VH_RQ_N-1:0] after_onehot;
-  wire [VH_RQ_N-1:0] wrap_onehot;
-  wire wrap_any;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [VH_RQ_W-1:0] after_idx;
-  wire [VH_RQ_W-1:0] wrap_idx;
-  wire after_any;
-
-  vh_ffs #(
-      .N(VH_RQ_N)
-  ) u_after (
-      .ffs_in(take_after),
-      .ffs_onehot(after_onehot),
-      .ffs_idx(after_idx),
-      .ffs_any(after_any)
-  );
-
-  vh_ffs #(
-      .N(VH_RQ_N)
-  ) u_wrap (
-      .ffs_in(take_live),
-      .ffs_onehot(wrap_onehot),
-      .ffs_idx(wrap_idx),
-      .ffs_any(wrap_any)
-  );
-
-  assign owed_take_rq = after_any ? after_idx : wrap_idx;
+  // Front of the class offered for a grant
+  wire [ORDER_W-1:0] take_order = owed_order[owed_take_class];
+  wire [VH_RQ_W-1:0] take_head = owed_head[owed_take_class];
+  assign owed_take_rq = take_order[take_head*VH_RQ_W+:VH_RQ_W];
 
   // Entry of this cycle's update
   wire op_valid = owed_add_valid || owed_take_valid;
@@ -129,12 +104,32 @@ module vh_arb_owed (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin : b_last
+  // A new requester or one still owed after its grant goes to the back of the order
+  wire order_pop = owed_take_valid && !owed_add_valid;
+  wire order_push = owed_add_valid ? !op_live : (owed_take_valid && op_live_next);
+  wire [VH_RQ_W-1:0] push_tail = owed_tail[op_class];
+
+  always @(posedge clk or negedge rst_n) begin : b_order_ptr
     integer c;
     if (!rst_n) begin
-      for (c = 0; c < VH_QOS_N; c = c + 1) owed_last[c] <= RQ_LAST;
-    end else if (owed_take_valid && !owed_add_valid) begin
-      owed_last[owed_take_class] <= owed_take_rq;
+      for (c = 0; c < VH_QOS_N; c = c + 1) begin
+        owed_head[c] <= {VH_RQ_W{1'b0}};
+        owed_tail[c] <= {VH_RQ_W{1'b0}};
+      end
+    end else begin
+      if (order_pop) owed_head[op_class] <= ptr_inc(owed_head[op_class]);
+      if (order_push) owed_tail[op_class] <= ptr_inc(push_tail);
+    end
+  end
+
+  always @(posedge clk) begin : b_order
+    integer c;
+    integer k;
+    for (c = 0; c < VH_QOS_N; c = c + 1) begin
+      for (k = 0; k < VH_RQ_N; k = k + 1) begin
+        if (order_push && (op_class == c[VH_QOS_W-1:0]) && (push_tail == k[VH_RQ_W-1:0]))
+          owed_order[c][k*VH_RQ_W+:VH_RQ_W] <= op_rq;
+      end
     end
   end
 

@@ -354,7 +354,7 @@ module tb_arb;
   int held_m[VH_QOS_N];
   int age_m[VH_QOS_N];
   int owed_m[VH_QOS_N][VH_RQ_N];
-  int last_m[VH_QOS_N];
+  int order_m[VH_QOS_N][$];
   int trk_class_m[VH_TRK_N];
   typedef struct {
     int rq;
@@ -379,7 +379,7 @@ module tb_arb;
     foreach (held_m[c]) begin
       held_m[c] = 0;
       age_m[c]  = 0;
-      last_m[c] = VH_RQ_N - 1;
+      order_m[c].delete();
       foreach (owed_m[c][r]) owed_m[c][r] = 0;
     end
     gr_m.delete();
@@ -398,21 +398,12 @@ module tb_arb;
     return int'(cfg_qos_share[c*7+:7]);
   endfunction
 
-  // Grants owed in a class, and the requester that the next one goes to
+  // Grants owed in a class
   function automatic int owed_total(input int c);
     int n;
     n = 0;
     foreach (owed_m[c][r]) n += owed_m[c][r];
     return n;
-  endfunction
-
-  function automatic int owed_next(input int c);
-    for (int k = 1; k <= VH_RQ_N; k++) begin
-      int r;
-      r = (last_m[c] + k) % VH_RQ_N;
-      if (owed_m[c][r] > 0) return r;
-    end
-    return -1;
   endfunction
 
   function automatic int key_count(input int rq, input int q);
@@ -549,9 +540,9 @@ module tb_arb;
       // Grant
       if (gfire) begin
         grant_t g;
-        g.rq = owed_next(gclass);
+        g.rq = order_m[gclass].pop_front();
         owed_m[gclass][g.rq]--;
-        last_m[gclass] = g.rq;
+        if (owed_m[gclass][g.rq] > 0) order_m[gclass].push_back(g.rq);
         g.qos = gclass;
         g.sent = 0;
         g.ts = 0;
@@ -641,6 +632,7 @@ module tb_arb;
             exp_rsp_txn = txn;
             exp_rsp_qos = q;
             exp_retry = 1;
+            if (owed_m[q][src] == 0) order_m[q].push_back(src);
             owed_m[q][src]++;
           end
         end
@@ -767,10 +759,10 @@ module tb_arb;
     drain(20000);
     if (grant_order.size() != VH_RQ_N)
       fail($sformatf("%0d grants for 40 retried requests", grant_order.size()));
-    // Round robin by node number from node 0, whatever the order of the retries
-    foreach (grant_order[i])
-      if (grant_order[i] != i)
-        fail($sformatf("grant %0d went to requester %0d, round robin says %0d", i, grant_order[i], i
+    foreach (order[i])
+      if (i < grant_order.size() && grant_order[i] != order[i])
+        fail($sformatf(
+             "grant %0d went to requester %0d, retried order says %0d", i, grant_order[i], order[i]
              ));
   endtask
 
