@@ -598,7 +598,9 @@ acceptance, or from its PCrdGrant, until it frees, and a class that holds more t
 its share takes the difference from the pool. A request is accepted when a tracker is free,
 no requester is owed a grant in its class, and either the class is below its share or the
 pool has room while no requester is owed a grant in any class. Otherwise it gets RetryAck
-with its qos, and its requester is owed one more grant in that class.
+with its qos, and its requester is owed one more grant in that class. When the shares add up
+to 63 or more, a class with share 0 is served only from the one pool tracker, and a class
+below its share may wait for trackers of other classes to free.
 
 The slice keeps a count of owed grants for every requester and class. A RetryAck adds one
 to the count and a PCrdGrant takes one away. A requester has one request outstanding per
@@ -614,13 +616,14 @@ At most 16 grants are outstanding, and a grant and a new acceptance in one cycle
 free trackers. A grant goes out before a RetryAck or Declined, which wait for the next cycle
 in which no grant is sent.
 
-Within a class the grants go round robin by node number. A grant goes to the first
-requester with a nonzero count after the requester that the class granted last, counting
-upward and wrapping from node 39 to node 0. After reset every class starts from node 0. For
-example, if requesters 3, 9 and 20 are each owed two grants in class 1 and the last grant of
-class 1 went to node 9, the next six grants of class 1 go to 20, 3, 9, 20, 3 and 9. A
-requester therefore waits for at most one grant to each other requester of its class,
-however many requests they have retried.
+Within a class the requesters are granted in the order of their first retry. Each class
+keeps an order of the requesters it owes grants, holding each requester at most once. A
+RetryAck to a requester whose count was 0 puts it at the back of the order. A PCrdGrant goes
+to the requester at the front, which then moves to the back if it is still owed a grant and
+leaves the order otherwise. For example, if requester 9 is retried twice and then requesters
+3 and 20 once each, all in class 1, the grants of class 1 go to 9, 3, 20 and 9. A requester
+therefore waits for at most one grant to each requester ahead of it, however many requests
+they have retried.
 
 RetryAck, PCrdGrant and Declined carry the class in qos and htid 0. RetryAck and Declined
 carry the request's txnid, and PCrdGrant carries txnid 0. In every outbound RSP flit a
