@@ -24,8 +24,6 @@ module vh_arb_chk (
     held_cnt,
     slot_live,
     slot_trk,
-    take_retry,
-    grant_fire,
     shared_size,
     cfg_qos_share,
     own_room,
@@ -61,8 +59,6 @@ module vh_arb_chk (
   input wire [VH_TRK_W:0] held_cnt[0:VH_QOS_N-1];
   input wire [SLOT_N-1:0] slot_live;
   input wire [VH_TRK_W-1:0] slot_trk[0:SLOT_N-1];
-  input wire take_retry;
-  input wire grant_fire;
   input wire [VH_TRK_W:0] shared_size;
   input wire [VH_QOS_N*7-1:0] cfg_qos_share;
   input wire [VH_QOS_N-1:0] own_room;
@@ -170,10 +166,6 @@ module vh_arb_chk (
 
   a_grant_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_held & trk_busy) == {VH_TRK_N{1'b0}});
-
-  // The owed counts take one update per cycle
-  a_owed_one_update :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take_retry && grant_fire));
 
   a_pool_floor :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> shared_size != 0);

@@ -141,11 +141,13 @@ module tb_arb;
   int n_late = 0;
   int n_reclaim = 0;
   int n_race = 0;
+  int age_top = 0;
   int n_accepted_class[VH_QOS_N];
   int stall_run = 0;
   int stall_max = 0;
   longint crd_taken[VH_RQ_N][VH_QOS_N];
   int grant_order[$];
+  int grant_class_log[$];
 
   // Longest wait of a request at the arbiter input
   always @(posedge clk) begin
@@ -276,6 +278,7 @@ module tb_arb;
       end else if (opc == VH_RSP_PCRD_GRANT) begin
         n_grant_seen++;
         grant_order.push_back(rq);
+        grant_class_log.push_back(q);
         if (retried[rq][q].size() > 0) begin
           resend_t r;
           r.flit = retried[rq][q].pop_front();
@@ -559,6 +562,7 @@ module tb_arb;
         for (int c = 0; c < VH_QOS_N; c++) begin
           if (c == gclass) age_m[c] = 0;
           else if (elig[c] && gclass > c && age_m[c] < 255) age_m[c]++;
+          if (age_m[c] > age_top) age_top = age_m[c];
         end
       end
 
@@ -683,6 +687,7 @@ module tb_arb;
     foreach (sent_log[r]) sent_log[r].delete();
     foreach (txn_next[r]) txn_next[r] = 0;
     grant_order.delete();
+    grant_class_log.delete();
     outstanding = 0;
     n_issued = 0;
     n_accepted = 0;
@@ -692,6 +697,7 @@ module tb_arb;
     n_late = 0;
     n_reclaim = 0;
     n_race = 0;
+    age_top = 0;
     foreach (n_accepted_class[c]) n_accepted_class[c] = 0;
     stall_max = 0;
     foreach (crd_taken[r, c]) crd_taken[r][c] = -10;
@@ -863,6 +869,30 @@ module tb_arb;
     $display("[%s] reclaims within a cycle of a credited resend %0d", test_name, n_race);
   endtask
 
+  // Aging at its largest: one class 0 request waits behind 300 retried class 3 requests
+  task automatic test_aging_max();
+    int first;
+    start_test("aging_max", 28'h0, 255, 16'h1000, 0);
+    life_min = 1;
+    life_max = 1;
+    trk_hold = 1;
+    for (int i = 0; i < VH_TRK_N; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 3);
+    wait (n_accepted == VH_TRK_N);
+    issue(VH_REQ_RD_SHARED, 0, 0);
+    wait (n_retry_seen == 1);
+    for (int i = 0; i < 300; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 3);
+    wait (n_retry_seen == 301);
+    trk_hold = 0;
+    life_min = 5;
+    life_max = 30;
+    drain(50000);
+    first = -1;
+    foreach (grant_class_log[i]) if (first < 0 && grant_class_log[i] == 0) first = i;
+    if (first != 255)
+      fail($sformatf("the class 0 grant came after %0d class 3 grants, not 255", first));
+    if (age_top != 255) fail($sformatf("the passed-over count reached only %0d", age_top));
+  endtask
+
   task automatic check_every_class();
     for (int c = 0; c < VH_QOS_N; c++)
       if (n_accepted_class[c] == 0) fail($sformatf("class %0d never had a request accepted", c));
@@ -935,6 +965,7 @@ module tb_arb;
     check_every_class();
     test_random("random_over_64", {7'd127, 7'd127, 7'd127, 7'd127}, 3, 300, 70, 40, 250, 4000);
     check_every_class();
+    test_aging_max();
     test_random("random_over_zero", {7'd40, 7'd0, 7'd30, 7'd20}, 3, 300, 20, 4, 40, 3000);
     check_every_class();
 
