@@ -1,8 +1,8 @@
-// Grants owed to retried requesters: one count per requester and class, kept as a live bit
-// and the count less one, and per class the order of the requesters owed a grant. A requester
-// joins the back of its class order at its first RetryAck, and after a grant it goes to the
-// back again while it is still owed one. A retry and a grant never come in the same cycle
-// because both need the reply register, so we make one update per cycle.
+// Grants owed to retried requesters. Each class queues up to 64 retries in the order they
+// came, and further retries only add to an overflow count per requester, kept as a live bit
+// and the count less one. While a class has any overflow, its new retries go there too, so
+// the queue drains first and the overflow is then granted round robin by node number.
+// A retry and a grant never come in the same cycle because both need the reply register.
 module vh_arb_owed (
     clk,
     rst_n,
@@ -17,10 +17,13 @@ module vh_arb_owed (
 
   `include "vh_params.vh"
 
+  localparam QUEUE_N = 64;
+  localparam QUEUE_AW = 6;
+  localparam QUEUE_W = QUEUE_N * VH_RQ_W;
   localparam EXTRA_W = VH_TXN_W;
   localparam ROW_W = VH_RQ_N * EXTRA_W;
-  localparam ORDER_W = VH_RQ_N * VH_RQ_W;
   localparam [VH_RQ_W-1:0] RQ_LAST = VH_RQ_N - 1;
+  localparam [QUEUE_AW:0] QUEUE_FULL = QUEUE_N;
 
   input wire clk;
   input wire rst_n;
@@ -34,35 +37,116 @@ module vh_arb_owed (
 
   genvar gc;
 
-  // One row per class. A class order holds each requester at most once, so it cannot fill.
-  reg [VH_RQ_N-1:0] owed_live [0:VH_QOS_N-1];
-  reg [  ROW_W-1:0] owed_extra[0:VH_QOS_N-1];
-  reg [ORDER_W-1:0] owed_order[0:VH_QOS_N-1];
-  reg [VH_RQ_W-1:0] owed_head [0:VH_QOS_N-1];
-  reg [VH_RQ_W-1:0] owed_tail [0:VH_QOS_N-1];
+  // Queues and overflow, one row per class
+  reg [QUEUE_W-1:0] owed_queue[0:VH_QOS_N-1];
+  reg [QUEUE_AW-1:0] owed_head[0:VH_QOS_N-1];
+  reg [QUEUE_AW-1:0] owed_tail[0:VH_QOS_N-1];
+  reg [QUEUE_AW:0] owed_level[0:VH_QOS_N-1];
+  reg [VH_RQ_N-1:0] owed_live[0:VH_QOS_N-1];
+  reg [ROW_W-1:0] owed_extra[0:VH_QOS_N-1];
+  reg [VH_RQ_W-1:0] owed_last[0:VH_QOS_N-1];
+
+  wire [VH_QOS_N-1:0] queue_any;
+  wire [VH_QOS_N-1:0] over_any;
 
   generate
     for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_any
-      assign owed_class_any[gc] = |owed_live[gc];
+      assign queue_any[gc] = (owed_level[gc] != {(QUEUE_AW + 1) {1'b0}});
+      assign over_any[gc] = |owed_live[gc];
+      assign owed_class_any[gc] = queue_any[gc] || over_any[gc];
     end
   endgenerate
 
-  function [VH_RQ_W-1:0] ptr_inc;
-    input [VH_RQ_W-1:0] ptr;
-    begin
-      ptr_inc = (ptr == RQ_LAST) ? {VH_RQ_W{1'b0}} : ptr + 1'b1;
+  // Front of the queue of the class offered for a grant
+  wire [QUEUE_W-1:0] take_queue = owed_queue[owed_take_class];
+  wire [QUEUE_AW-1:0] take_head = owed_head[owed_take_class];
+  wire [VH_RQ_W-1:0] queue_rq = take_queue[take_head*VH_RQ_W+:VH_RQ_W];
+  wire take_queued = queue_any[owed_take_class];
+
+  // Next overflow requester of that class, after the one granted last
+  wire [VH_RQ_N-1:0] take_live = owed_live[owed_take_class];
+  wire [VH_RQ_W-1:0] take_last = owed_last[owed_take_class];
+  reg [VH_RQ_N-1:0] take_after;
+
+  always @* begin : b_after
+    integer r;
+    for (r = 0; r < VH_RQ_N; r = r + 1)
+    take_after[r] = take_live[r] && (r[VH_RQ_W-1:0] > take_last);
+  end
+
+  // Only the index and the any flag of these searches are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VH_RQ_N-1:0] after_onehot;
+  wire [VH_RQ_N-1:0] wrap_onehot;
+  wire wrap_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [VH_RQ_W-1:0] after_idx;
+  wire [VH_RQ_W-1:0] wrap_idx;
+  wire after_any;
+
+  vh_ffs #(
+      .N(VH_RQ_N)
+  ) u_after (
+      .ffs_in(take_after),
+      .ffs_onehot(after_onehot),
+      .ffs_idx(after_idx),
+      .ffs_any(after_any)
+  );
+
+  vh_ffs #(
+      .N(VH_RQ_N)
+  ) u_wrap (
+      .ffs_in(take_live),
+      .ffs_onehot(wrap_onehot),
+      .ffs_idx(wrap_idx),
+      .ffs_any(wrap_any)
+  );
+
+  wire [VH_RQ_W-1:0] over_rq = after_any ? after_idx : wrap_idx;
+  assign owed_take_rq = take_queued ? queue_rq : over_rq;
+
+  // Where this cycle's retry or grant goes
+  wire add_queue = owed_add_valid && (owed_level[owed_add_class] != QUEUE_FULL) &&
+      !over_any[owed_add_class];
+  wire take_queue_pop = owed_take_valid && !owed_add_valid && take_queued;
+  wire take_over = owed_take_valid && !owed_add_valid && !take_queued;
+  wire over_valid = (owed_add_valid && !add_queue) || take_over;
+
+  // Queue update
+  always @(posedge clk or negedge rst_n) begin : b_queue_ptr
+    integer c;
+    if (!rst_n) begin
+      for (c = 0; c < VH_QOS_N; c = c + 1) begin
+        owed_head[c]  <= {QUEUE_AW{1'b0}};
+        owed_tail[c]  <= {QUEUE_AW{1'b0}};
+        owed_level[c] <= {(QUEUE_AW + 1) {1'b0}};
+      end
+    end else begin
+      if (add_queue) begin
+        owed_tail[owed_add_class]  <= owed_tail[owed_add_class] + 1'b1;
+        owed_level[owed_add_class] <= owed_level[owed_add_class] + 1'b1;
+      end
+      if (take_queue_pop) begin
+        owed_head[owed_take_class]  <= take_head + 1'b1;
+        owed_level[owed_take_class] <= owed_level[owed_take_class] - 1'b1;
+      end
     end
-  endfunction
+  end
 
-  // Front of the class offered for a grant
-  wire [ORDER_W-1:0] take_order = owed_order[owed_take_class];
-  wire [VH_RQ_W-1:0] take_head = owed_head[owed_take_class];
-  assign owed_take_rq = take_order[take_head*VH_RQ_W+:VH_RQ_W];
+  always @(posedge clk) begin : b_queue
+    integer c;
+    integer k;
+    for (c = 0; c < VH_QOS_N; c = c + 1) begin
+      for (k = 0; k < QUEUE_N; k = k + 1) begin
+        if (add_queue && (owed_add_class == c[VH_QOS_W-1:0]) && (owed_tail[c] == k[QUEUE_AW-1:0]))
+          owed_queue[c][k*VH_RQ_W+:VH_RQ_W] <= owed_add_rq;
+      end
+    end
+  end
 
-  // Entry of this cycle's update
-  wire op_valid = owed_add_valid || owed_take_valid;
+  // Overflow count update
   wire [VH_QOS_W-1:0] op_class = owed_add_valid ? owed_add_class : owed_take_class;
-  wire [VH_RQ_W-1:0] op_rq = owed_add_valid ? owed_add_rq : owed_take_rq;
+  wire [VH_RQ_W-1:0] op_rq = owed_add_valid ? owed_add_rq : over_rq;
   wire [VH_RQ_N-1:0] op_row_live = owed_live[op_class];
   wire [ROW_W-1:0] op_row_extra = owed_extra[op_class];
   wire op_live = op_row_live[op_rq];
@@ -84,7 +168,7 @@ module vh_arb_owed (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin : b_owed
+  always @(posedge clk or negedge rst_n) begin : b_over
     integer c;
     integer r;
     if (!rst_n) begin
@@ -95,7 +179,7 @@ module vh_arb_owed (
     end else begin
       for (c = 0; c < VH_QOS_N; c = c + 1) begin
         for (r = 0; r < VH_RQ_N; r = r + 1) begin
-          if (op_valid && (op_class == c[VH_QOS_W-1:0]) && (op_rq == r[VH_RQ_W-1:0])) begin
+          if (over_valid && (op_class == c[VH_QOS_W-1:0]) && (op_rq == r[VH_RQ_W-1:0])) begin
             owed_live[c][r] <= op_live_next;
             owed_extra[c][r*EXTRA_W+:EXTRA_W] <= op_extra_next;
           end
@@ -104,32 +188,12 @@ module vh_arb_owed (
     end
   end
 
-  // A new requester or one still owed after its grant goes to the back of the order
-  wire order_pop = owed_take_valid && !owed_add_valid;
-  wire order_push = owed_add_valid ? !op_live : (owed_take_valid && op_live_next);
-  wire [VH_RQ_W-1:0] push_tail = owed_tail[op_class];
-
-  always @(posedge clk or negedge rst_n) begin : b_order_ptr
+  always @(posedge clk or negedge rst_n) begin : b_last
     integer c;
     if (!rst_n) begin
-      for (c = 0; c < VH_QOS_N; c = c + 1) begin
-        owed_head[c] <= {VH_RQ_W{1'b0}};
-        owed_tail[c] <= {VH_RQ_W{1'b0}};
-      end
-    end else begin
-      if (order_pop) owed_head[op_class] <= ptr_inc(owed_head[op_class]);
-      if (order_push) owed_tail[op_class] <= ptr_inc(push_tail);
-    end
-  end
-
-  always @(posedge clk) begin : b_order
-    integer c;
-    integer k;
-    for (c = 0; c < VH_QOS_N; c = c + 1) begin
-      for (k = 0; k < VH_RQ_N; k = k + 1) begin
-        if (order_push && (op_class == c[VH_QOS_W-1:0]) && (push_tail == k[VH_RQ_W-1:0]))
-          owed_order[c][k*VH_RQ_W+:VH_RQ_W] <= op_rq;
-      end
+      for (c = 0; c < VH_QOS_N; c = c + 1) owed_last[c] <= RQ_LAST;
+    end else if (take_over) begin
+      owed_last[owed_take_class] <= over_rq;
     end
   end
 

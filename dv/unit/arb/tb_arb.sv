@@ -6,6 +6,7 @@ module tb_arb;
 
   // Figures of the specification that the model needs
   localparam int GRANT_SLOTS = 16;
+  localparam int QUEUE_N = 64;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -356,8 +357,9 @@ module tb_arb;
   int free_m;
   int held_m[VH_QOS_N];
   int age_m[VH_QOS_N];
-  int owed_m[VH_QOS_N][VH_RQ_N];
-  int order_m[VH_QOS_N][$];
+  int queue_m[VH_QOS_N][$];
+  int over_m[VH_QOS_N][VH_RQ_N];
+  int last_m[VH_QOS_N];
   int trk_class_m[VH_TRK_N];
   typedef struct {
     int rq;
@@ -382,8 +384,9 @@ module tb_arb;
     foreach (held_m[c]) begin
       held_m[c] = 0;
       age_m[c]  = 0;
-      order_m[c].delete();
-      foreach (owed_m[c][r]) owed_m[c][r] = 0;
+      queue_m[c].delete();
+      last_m[c] = VH_RQ_N - 1;
+      foreach (over_m[c][r]) over_m[c][r] = 0;
     end
     gr_m.delete();
     foreach (amb_m[r, c]) amb_m[r][c] = 1'b0;
@@ -402,11 +405,15 @@ module tb_arb;
   endfunction
 
   // Grants owed in a class
-  function automatic int owed_total(input int c);
+  function automatic int over_total(input int c);
     int n;
     n = 0;
-    foreach (owed_m[c][r]) n += owed_m[c][r];
+    foreach (over_m[c][r]) n += over_m[c][r];
     return n;
+  endfunction
+
+  function automatic int owed_total(input int c);
+    return queue_m[c].size() + over_total(c);
   endfunction
 
   function automatic int key_count(input int rq, input int q);
@@ -543,9 +550,15 @@ module tb_arb;
       // Grant
       if (gfire) begin
         grant_t g;
-        g.rq = order_m[gclass].pop_front();
-        owed_m[gclass][g.rq]--;
-        if (owed_m[gclass][g.rq] > 0) order_m[gclass].push_back(g.rq);
+        if (queue_m[gclass].size() > 0) g.rq = queue_m[gclass].pop_front();
+        else begin
+          for (int k = 1; k <= VH_RQ_N; k++) begin
+            g.rq = (last_m[gclass] + k) % VH_RQ_N;
+            if (over_m[gclass][g.rq] > 0) break;
+          end
+          over_m[gclass][g.rq]--;
+          last_m[gclass] = g.rq;
+        end
         g.qos = gclass;
         g.sent = 0;
         g.ts = 0;
@@ -636,8 +649,8 @@ module tb_arb;
             exp_rsp_txn = txn;
             exp_rsp_qos = q;
             exp_retry = 1;
-            if (owed_m[q][src] == 0) order_m[q].push_back(src);
-            owed_m[q][src]++;
+            if (queue_m[q].size() < QUEUE_N && over_total(q) == 0) queue_m[q].push_back(src);
+            else over_m[q][src]++;
           end
         end
       end
@@ -729,7 +742,7 @@ module tb_arb;
           gr_m[i].sent,
           gr_m[i].ts
       );
-      foreach (owed_m[c]) $display("  class %0d held %0d owed %0d", c, held_m[c], owed_total(c));
+      foreach (queue_m[c]) $display("  class %0d held %0d owed %0d", c, held_m[c], owed_total(c));
       foreach (trk_busy[t])
       if (trk_busy[t]) $display("  tracker %0d busy, life %0d", t, trk_life[t]);
       $display("  design slots %h sent %h", dut.slot_live, dut.slot_sent);
