@@ -602,10 +602,12 @@ with its qos, and its requester is owed one more grant in that class. When the s
 to 63 or more, a class with share 0 is served only from the one pool tracker, and a class
 below its share may wait for trackers of other classes to free.
 
-The slice keeps a count of owed grants for every requester and class. A RetryAck adds one
-to the count and a PCrdGrant takes one away. A requester has one request outstanding per
-txnid, so a count never exceeds 256, and a RetryAck that would take it past 256 is not
-counted. Recording a retry never makes the REQ path wait.
+Each class records its retries in two places. A queue holds up to 64 retries, one entry per
+RetryAck, in the order they were sent. A RetryAck joins the back of the queue when the queue
+has room and the class has no overflow. Otherwise it adds one to the overflow count of its
+requester in that class. A requester has one request outstanding per txnid, so an overflow
+count never exceeds 256, and a RetryAck that would take it past 256 is not counted.
+Recording a retry never makes the REQ path wait.
 
 When a tracker is free and a class with owed grants is below its share or finds room in the
 pool, the slice sends PCrdGrant with that class and holds a tracker for it. The highest such
@@ -616,14 +618,18 @@ At most 16 grants are outstanding, and a grant and a new acceptance in one cycle
 free trackers. A grant goes out before a RetryAck or Declined, which wait for the next cycle
 in which no grant is sent.
 
-Within a class the requesters are granted in the order of their first retry. Each class
-keeps an order of the requesters it owes grants, holding each requester at most once. A
-RetryAck to a requester whose count was 0 puts it at the back of the order. A PCrdGrant goes
-to the requester at the front, which then moves to the back if it is still owed a grant and
-leaves the order otherwise. For example, if requester 9 is retried twice and then requesters
-3 and 20 once each, all in class 1, the grants of class 1 go to 9, 3, 20 and 9. A requester
-therefore waits for at most one grant to each requester ahead of it, however many requests
-they have retried.
+Within a class a PCrdGrant goes to the requester at the front of the queue, which leaves
+the queue. When the queue is empty it goes round robin by node number to a requester with
+a nonzero overflow count, taking one from it: the first such requester after the one that
+the class granted from overflow last, counting upward and wrapping from node 39 to node 0.
+After reset the count starts from node 0. For example, if class 1 has an empty queue and
+requesters 3, 9 and 20 each have an overflow count of 2, and its last overflow grant went
+to node 9, the next six grants of class 1 go to 20, 3, 9, 20, 3 and 9.
+
+Because new retries go to overflow while any overflow remains, the queue drains before the
+overflow is served, and every retried request is granted in bounded time. With 32 cores
+and four requests outstanding each, at most 64 requests wait for grants, so they are
+granted exactly in the order they were retried.
 
 RetryAck, PCrdGrant and Declined carry the class in qos and htid 0. RetryAck and Declined
 carry the request's txnid, and PCrdGrant carries txnid 0. In every outbound RSP flit a
