@@ -627,9 +627,9 @@ requesters 3, 9 and 20 each have an overflow count of 2, and its last overflow g
 to node 9, the next six grants of class 1 go to 20, 3, 9, 20, 3 and 9.
 
 Because new retries go to overflow while any overflow remains, the queue drains before the
-overflow is served, and every retried request is granted in bounded time. With 32 cores
-and four requests outstanding each, at most 64 requests wait for grants, so they are
-granted exactly in the order they were retried.
+overflow is served, and every retried request is granted in bounded time. While no more
+than 64 retried requests of a class wait at once, the overflow stays empty and the grants of
+the class follow the retry order exactly.
 
 RetryAck, PCrdGrant and Declined carry the class in qos and htid 0. RetryAck and Declined
 carry the request's txnid, and PCrdGrant carries txnid 0. In every outbound RSP flit a
