@@ -1,4 +1,4 @@
-// Grants owed to retried requesters. Each class queues up to 64 retries in the order they
+// Grants owed to retried requesters. Each class queues up to 128 retries in the order they
 // came, and further retries only add to an overflow count per requester, kept as a live bit
 // and the count less one. While a class has any overflow, its new retries go there too, so
 // the queue drains first and the overflow is then granted round robin by node number.
@@ -17,8 +17,8 @@ module vh_arb_owed (
 
   `include "vh_params.vh"
 
-  localparam QUEUE_N = 64;
-  localparam QUEUE_AW = 6;
+  localparam QUEUE_N = 128;
+  localparam QUEUE_AW = 7;
   localparam QUEUE_W = QUEUE_N * VH_RQ_W;
   localparam EXTRA_W = VH_TXN_W;
   localparam ROW_W = VH_RQ_N * EXTRA_W;

@@ -17,8 +17,8 @@ module vh_arb_owed_chk (
 
   `include "vh_params.vh"
 
-  localparam QUEUE_N = 64;
-  localparam QUEUE_AW = 6;
+  localparam QUEUE_N = 128;
+  localparam QUEUE_AW = 7;
 
   input wire clk;
   input wire rst_n;

@@ -6,7 +6,7 @@ module tb_arb;
 
   // Figures of the specification that the model needs
   localparam int GRANT_SLOTS = 16;
-  localparam int QUEUE_N = 64;
+  localparam int QUEUE_N = 128;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
