@@ -602,7 +602,7 @@ with its qos, and its requester is owed one more grant in that class. When the s
 to 63 or more, a class with share 0 is served only from the one pool tracker, and a class
 below its share may wait for trackers of other classes to free.
 
-Each class records its retries in two places. A queue holds up to 64 retries, one entry per
+Each class records its retries in two places. A queue holds up to 128 retries, one entry per
 RetryAck, in the order they were sent. A RetryAck joins the back of the queue when the queue
 has room and the class has no overflow. Otherwise it adds one to the overflow count of its
 requester in that class. A requester has one request outstanding per txnid, so an overflow
@@ -628,7 +628,7 @@ to node 9, the next six grants of class 1 go to 20, 3, 9, 20, 3 and 9.
 
 Because new retries go to overflow while any overflow remains, the queue drains before the
 overflow is served, and every retried request is granted in bounded time. While no more
-than 64 retried requests of a class wait at once, the overflow stays empty and the grants of
+than 128 retried requests of a class wait at once, the overflow stays empty and the grants of
 the class follow the retry order exactly.
 
 RetryAck, PCrdGrant and Declined carry the class in qos and htid 0. RetryAck and Declined
