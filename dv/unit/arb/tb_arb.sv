@@ -143,6 +143,7 @@ module tb_arb;
   int n_reclaim = 0;
   int n_race = 0;
   int age_top = 0;
+  bit over_seen = 1'b0;
   int n_accepted_class[VH_QOS_N];
   int stall_run = 0;
   int stall_max = 0;
@@ -650,7 +651,10 @@ module tb_arb;
             exp_rsp_qos = q;
             exp_retry = 1;
             if (queue_m[q].size() < QUEUE_N && over_total(q) == 0) queue_m[q].push_back(src);
-            else over_m[q][src]++;
+            else begin
+              over_m[q][src]++;
+              over_seen = 1'b1;
+            end
           end
         end
       end
@@ -711,6 +715,7 @@ module tb_arb;
     n_reclaim = 0;
     n_race = 0;
     age_top = 0;
+    over_seen = 1'b0;
     foreach (n_accepted_class[c]) n_accepted_class[c] = 0;
     stall_max = 0;
     foreach (crd_taken[r, c]) crd_taken[r][c] = -10;
@@ -979,6 +984,11 @@ module tb_arb;
     test_random("random_over_64", {7'd127, 7'd127, 7'd127, 7'd127}, 3, 300, 70, 40, 250, 4000);
     check_every_class();
     test_aging_max();
+    // Every request in class 0 with long lives, so retries pass the queue into overflow
+    qos_mask = 4'h1;
+    test_random("random_one_class", {7'd8, 7'd8, 7'd8, 7'd8}, 4, 300, 90, 200, 400, 4000);
+    qos_mask = 4'hf;
+    if (!over_seen) fail("no retry went to overflow in random traffic");
     test_random("random_over_zero", {7'd40, 7'd0, 7'd30, 7'd20}, 3, 300, 20, 4, 40, 3000);
     check_every_class();
 
