@@ -258,7 +258,13 @@ module vh_home #(
   wire                sf_dbuf_arm_valid;
   wire [         2:0] sf_dbuf_arm_bi;
   wire [         1:0] sf_dbuf_arm_gen;
+  // Line buffer close, connected to the line buffers at merge
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                sf_dbuf_close_valid;
+  wire [ VH_BI_W-1:0] sf_dbuf_close_bi;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                sf_p0_req_valid;
+  wire [VH_OPK_W-1:0] sf_p0_req_kind;
   wire [         2:0] sf_p0_req_bi;
   wire [        36:0] sf_p0_req_sla;
   wire                sf_perf_evict;
@@ -677,6 +683,7 @@ module vh_home #(
       .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
       .cmp_trk_dat_ready(cmp_trk_dat_ready),
       .sf_p0_req_valid(sf_p0_req_valid),
+      .sf_p0_req_kind(sf_p0_req_kind),
       .sf_p0_req_bi(sf_p0_req_bi),
       .sf_p0_req_sla(sf_p0_req_sla),
       .ras_p0_req_valid(ras_p0_req_valid),
@@ -833,12 +840,15 @@ module vh_home #(
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .sf_dbuf_close_valid(sf_dbuf_close_valid),
+      .sf_dbuf_close_bi(sf_dbuf_close_bi),
       .dbuf_sf_done_valid(dbuf_sf_done_valid),
       .dbuf_sf_done_bi(dbuf_sf_done_bi),
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
       .lld_wr_done_valid(lld_wr_done_valid),
       .lld_wr_done_buf(lld_wr_done_buf),
       .sf_p0_req_valid(sf_p0_req_valid),
+      .sf_p0_req_kind(sf_p0_req_kind),
       .sf_p0_req_bi(sf_p0_req_bi),
       .sf_p0_req_sla(sf_p0_req_sla),
       .trk_sf_p0_gnt(trk_sf_p0_gnt),

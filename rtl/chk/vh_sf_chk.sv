@@ -31,6 +31,7 @@ module vh_sf_chk #(
     input wire [41:0] sf_snp_job_line,
     input wire [31:0] sf_snp_job_vec,
     input wire        sf_p0_req_valid,
+    input wire [ 2:0] sf_p0_req_kind,
     input wire [ 2:0] sf_p0_req_bi,
     input wire [36:0] sf_p0_req_sla,
     input wire        trk_sf_p0_gnt
@@ -97,6 +98,8 @@ module vh_sf_chk #(
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sf_p0_req_valid && !trk_sf_p0_gnt) |=> (sf_p0_req_valid && $stable(
+      sf_p0_req_kind
+  ) && $stable(
       sf_p0_req_bi
   ) && $stable(
       sf_p0_req_sla
@@ -109,27 +112,56 @@ module vh_sf_bi_chk (
     input wire        clk,
     input wire        rst_n,
     input wire [ 7:0] ent_busy,
+    input wire [ 7:0] ent_idle,
+    input wire [ 7:0] ent_close_pend,
     input wire [15:0] ent_gen,
     input wire        bi_ins_valid,
     input wire [ 2:0] bi_ins_idx,
+    input wire        bi_re_done,
+    input wire [ 2:0] bi_re_idx,
     input wire        sf_snp_job_valid,
     input wire [ 2:0] sf_snp_job_bi,
     input wire        sf_p0_req_valid,
+    input wire [ 2:0] sf_p0_req_kind,
     input wire [ 2:0] sf_p0_req_bi,
+    input wire        sf_dbuf_close_valid,
+    input wire [ 2:0] sf_dbuf_close_bi,
     input wire        sf_dbuf_arm_valid,
     input wire [ 2:0] sf_dbuf_arm_bi,
     input wire [ 1:0] sf_dbuf_arm_gen
 );
 
+  localparam [2:0] OPK_BIA = 3'd1;
+  localparam [2:0] OPK_BIR = 3'd5;
+
+  // An insert takes a free entry, or the idle entry whose reinstall is done in the same cycle
+  wire recycle = bi_ins_valid && ent_busy[bi_ins_idx];
+
   a_insert_free :
-  assert property (@(posedge clk) disable iff (!rst_n) bi_ins_valid |-> !ent_busy[bi_ins_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recycle |-> (ent_idle[bi_ins_idx] && bi_re_done && bi_re_idx == bi_ins_idx));
 
   a_job_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       sf_snp_job_valid |-> ent_busy[sf_snp_job_bi]);
 
+  // A reinstall request may outlive its entry when another op in the set does the reinstall
   a_req_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) sf_p0_req_valid |-> ent_busy[sf_p0_req_bi]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sf_p0_req_valid && sf_p0_req_kind == OPK_BIA) |-> ent_busy[sf_p0_req_bi]);
+
+  a_req_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_p0_req_valid |-> (sf_p0_req_kind == OPK_BIA || sf_p0_req_kind == OPK_BIR));
+
+  // Close pulses, one per closed buffer
+  a_close_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_dbuf_close_valid |-> ent_busy[sf_dbuf_close_bi]);
+
+  a_close_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_dbuf_close_valid |-> !ent_close_pend[sf_dbuf_close_bi]);
 
   a_arm_after_insert :
   assert property (@(posedge clk) disable iff (!rst_n) sf_dbuf_arm_valid |-> ($past(
@@ -150,17 +182,23 @@ module vh_sf_bi_chk (
           bi_ins_idx
       ) == gi));
 
+      reg was_busy;
+      reg was_recycled;
+
+      always @(posedge clk) begin
+        was_busy <= ent_busy[gi];
+        was_recycled <= recycle && (bi_ins_idx == gi);
+      end
+
+      wire step = (was_busy && !ent_busy[gi]) || was_recycled;
+
       a_gen_on_free :
-      assert property (@(posedge clk) disable iff (!rst_n) ($past(
-          ent_busy[gi]
-      ) && !ent_busy[gi]) |-> (ent_gen[gi*2+:2] == $past(
+      assert property (@(posedge clk) disable iff (!rst_n) step |-> (ent_gen[gi*2+:2] == $past(
           ent_gen[gi*2+:2]
       ) + 2'd1));
 
       a_gen_stable :
-      assert property (@(posedge clk) disable iff (!rst_n) !($past(
-          ent_busy[gi]
-      ) && !ent_busy[gi]) |-> (ent_gen[gi*2+:2] == $past(
+      assert property (@(posedge clk) disable iff (!rst_n) !step |-> (ent_gen[gi*2+:2] == $past(
           ent_gen[gi*2+:2]
       )));
     end
@@ -200,6 +238,7 @@ bind vh_sf vh_sf_chk #(
     .sf_snp_job_line(sf_snp_job_line),
     .sf_snp_job_vec(sf_snp_job_vec),
     .sf_p0_req_valid(sf_p0_req_valid),
+    .sf_p0_req_kind(sf_p0_req_kind),
     .sf_p0_req_bi(sf_p0_req_bi),
     .sf_p0_req_sla(sf_p0_req_sla),
     .trk_sf_p0_gnt(trk_sf_p0_gnt)
@@ -209,15 +248,22 @@ bind vh_sf_bi vh_sf_bi_chk u_vh_sf_bi_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ent_busy(ent_busy),
+    .ent_idle(ent_idle),
+    .ent_close_pend(ent_close_pend),
     .ent_gen({
       ent_gen[7], ent_gen[6], ent_gen[5], ent_gen[4], ent_gen[3], ent_gen[2], ent_gen[1], ent_gen[0]
     }),
     .bi_ins_valid(bi_ins_valid),
     .bi_ins_idx(bi_ins_idx),
+    .bi_re_done(bi_re_done),
+    .bi_re_idx(bi_re_idx),
     .sf_snp_job_valid(sf_snp_job_valid),
     .sf_snp_job_bi(sf_snp_job_bi),
     .sf_p0_req_valid(sf_p0_req_valid),
+    .sf_p0_req_kind(sf_p0_req_kind),
     .sf_p0_req_bi(sf_p0_req_bi),
+    .sf_dbuf_close_valid(sf_dbuf_close_valid),
+    .sf_dbuf_close_bi(sf_dbuf_close_bi),
     .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
     .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
     .sf_dbuf_arm_gen(sf_dbuf_arm_gen)

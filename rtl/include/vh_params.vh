@@ -85,6 +85,7 @@ localparam VH_OPK_BIA = 3'd1;
 localparam VH_OPK_SCRUB = 3'd2;
 localparam VH_OPK_INIT = 3'd3;
 localparam VH_OPK_BERR = 3'd4;
+localparam VH_OPK_BIR = 3'd5;
 
 // Array write commands at P4
 localparam VH_AOP_W = 2;

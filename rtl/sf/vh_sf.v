@@ -63,14 +63,17 @@ module vh_sf #(
     output wire       sf_dbuf_arm_valid,
     output wire [2:0] sf_dbuf_arm_bi,
     output wire [1:0] sf_dbuf_arm_gen,
+    output wire       sf_dbuf_close_valid,
+    output wire [2:0] sf_dbuf_close_bi,
     input  wire       dbuf_sf_done_valid,
     input  wire [2:0] dbuf_sf_done_bi,
     input  wire       dbuf_sf_done_pdirty,
     input  wire       lld_wr_done_valid,
     input  wire [6:0] lld_wr_done_buf,
 
-    // BIA pass requests
+    // BIA and reinstall pass requests
     output wire        sf_p0_req_valid,
+    output wire [ 2:0] sf_p0_req_kind,
     output wire [ 2:0] sf_p0_req_bi,
     output wire [36:0] sf_p0_req_sla,
     input  wire        trk_sf_p0_gnt,
@@ -531,6 +534,7 @@ module vh_sf #(
   wire bi_look_free_any;
   wire [2:0] bi_look_free_idx;
   wire bi_look_reinstall;
+  wire bi_look_reinstall_own;
   wire [2:0] bi_look_reinstall_idx;
   wire [31:0] bi_look_reinstall_vec;
   wire [TAG_W-1:0] bi_look_reinstall_tag;
@@ -547,9 +551,12 @@ module vh_sf #(
 
   // P3 reinstall of the cores a timed-out back-invalidation left unanswered. Any op in the line's
   // set can carry it because the set interlock makes that op the only one touching the row. A
-  // request is replayed, since its own decision was made on the row before the reinstall.
+  // request is replayed, since its own decision was made on the row before the reinstall. An
+  // entry with nothing else left hands its own slot to the victim, so a full buffer cannot hold
+  // the reinstall up.
   wire p3_re_try = bi_look_reinstall && !p3_recover;
-  wire p3_re_do = p3_re_try && p3_alloc_ok && (!p3_alloc_victim || bi_look_free_any);
+  wire p3_re_own = p3_re_try && bi_look_reinstall_own;
+  wire p3_re_do = p3_re_try && p3_alloc_ok && (!p3_alloc_victim || bi_look_free_any || p3_re_own);
   wire p3_replay = p3_recover || (p3_re_do && p3_kind == VH_OPK_REQ);
 
   assign sf_p3_hit = p3_valid && p3_hit_any;
@@ -634,7 +641,7 @@ module vh_sf #(
     p4_re_tag <= bi_look_reinstall_tag;
     p4_re_way <= p3_alloc_way;
     p4_re_victim <= p3_alloc_victim;
-    p4_bi_idx <= bi_look_free_idx;
+    p4_bi_idx <= p3_re_own ? bi_look_reinstall_idx : bi_look_free_idx;
     p4_ev_way <= p3_ev_way;
     p4_ev_word <= p3_ev_word;
     p4_ev_syn <= p3_ev_syn;
@@ -791,6 +798,7 @@ module vh_sf #(
   wire [2:0] bi_ev_idx;
   wire [41:0] bi_ev_line;
   wire bi_pass_valid = dir_p4_valid && (dir_p4_kind == VH_OPK_BIA);
+  wire bi_repass_valid = dir_p4_valid && (dir_p4_kind == VH_OPK_BIR);
 
   vh_sf_bi #(
       .SET_W(SET_W)
@@ -806,6 +814,7 @@ module vh_sf #(
       .bi_look_free_any(bi_look_free_any),
       .bi_look_free_idx(bi_look_free_idx),
       .bi_look_reinstall(bi_look_reinstall),
+      .bi_look_reinstall_own(bi_look_reinstall_own),
       .bi_look_reinstall_idx(bi_look_reinstall_idx),
       .bi_look_reinstall_vec(bi_look_reinstall_vec),
       .bi_look_reinstall_tag(bi_look_reinstall_tag),
@@ -814,6 +823,7 @@ module vh_sf #(
       .bi_ins_sla(bi_ins_sla),
       .bi_ins_vec(bi_ins_vec),
       .bi_pass_valid(bi_pass_valid),
+      .bi_repass_valid(bi_repass_valid),
       .bi_pass_idx(dir_p4_bi),
       .bi_re_done(p4_re),
       .bi_re_idx(p4_re_idx),
@@ -833,12 +843,15 @@ module vh_sf #(
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .sf_dbuf_close_valid(sf_dbuf_close_valid),
+      .sf_dbuf_close_bi(sf_dbuf_close_bi),
       .dbuf_sf_done_valid(dbuf_sf_done_valid),
       .dbuf_sf_done_bi(dbuf_sf_done_bi),
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
       .lld_wr_done_valid(lld_wr_done_valid),
       .lld_wr_done_buf(lld_wr_done_buf),
       .sf_p0_req_valid(sf_p0_req_valid),
+      .sf_p0_req_kind(sf_p0_req_kind),
       .sf_p0_req_bi(sf_p0_req_bi),
       .sf_p0_req_sla(sf_p0_req_sla),
       .trk_sf_p0_gnt(trk_sf_p0_gnt),

@@ -3,7 +3,8 @@
 // with an uncorrectable state word) until every listed core has been invalidated. An entry sends
 // one SnpCleanInvalid job, collects the snoop and data completions, asks for a BIA pass when dirty
 // data came home, and retires on the fill of its line buffer. An entry that times out aborts its
-// job and stays until an op in its set has put the unanswered cores back into the filter.
+// job, closes a line buffer still missing data, and puts the unanswered cores back into the filter
+// with a pass of its own unless another op in its set does it first.
 module vh_sf_bi #(
     parameter SET_W = 10
 ) (
@@ -21,6 +22,7 @@ module vh_sf_bi #(
     output wire              bi_look_free_any,
     output wire [       2:0] bi_look_free_idx,
     output wire              bi_look_reinstall,
+    output wire              bi_look_reinstall_own,
     output wire [       2:0] bi_look_reinstall_idx,
     output wire [      31:0] bi_look_reinstall_vec,
     output wire [36-SET_W:0] bi_look_reinstall_tag,
@@ -31,8 +33,9 @@ module vh_sf_bi #(
     input wire [36:0] bi_ins_sla,
     input wire [31:0] bi_ins_vec,
 
-    // P4 of a BIA pass, and a reinstall done by any op
+    // P4 of a BIA or reinstall pass, and a reinstall done by any op
     input wire       bi_pass_valid,
+    input wire       bi_repass_valid,
     input wire [2:0] bi_pass_idx,
     input wire       bi_re_done,
     input wire [2:0] bi_re_idx,
@@ -56,6 +59,8 @@ module vh_sf_bi #(
     output reg        sf_dbuf_arm_valid,
     output reg  [2:0] sf_dbuf_arm_bi,
     output reg  [1:0] sf_dbuf_arm_gen,
+    output reg        sf_dbuf_close_valid,
+    output reg  [2:0] sf_dbuf_close_bi,
     input  wire       dbuf_sf_done_valid,
     input  wire [2:0] dbuf_sf_done_bi,
     input  wire       dbuf_sf_done_pdirty,
@@ -64,6 +69,7 @@ module vh_sf_bi #(
 
     // Pipeline pass requests
     output wire        sf_p0_req_valid,
+    output reg  [ 2:0] sf_p0_req_kind,
     output wire [ 2:0] sf_p0_req_bi,
     output wire [36:0] sf_p0_req_sla,
     input  wire        trk_sf_p0_gnt,
@@ -99,6 +105,7 @@ module vh_sf_bi #(
   localparam [ST_W-1:0] ST_PASS = 3'd4;
   localparam [ST_W-1:0] ST_FILL = 3'd5;
   localparam [ST_W-1:0] ST_HOLD = 3'd6;
+  localparam [ST_W-1:0] ST_REPASS = 3'd7;
 
   // Entry state
   reg  [     ST_W-1:0] ent_state           [0:VH_BI_N-1];
@@ -113,17 +120,21 @@ module vh_sf_bi #(
   reg  [  VH_BI_N-1:0] ent_expired;
   reg  [  VH_BI_N-1:0] ent_lost;
   reg  [  VH_BI_N-1:0] ent_abort_pend;
+  reg  [  VH_BI_N-1:0] ent_close_pend;
   reg  [  VH_BI_N-1:0] ent_reinstall;
   reg  [          3:0] ent_timer           [0:VH_BI_N-1];
 
   wire [  VH_BI_N-1:0] ent_busy;
   wire [  VH_BI_N-1:0] ent_send;
   wire [  VH_BI_N-1:0] ent_req;
+  wire [  VH_BI_N-1:0] ent_hold;
+  wire [  VH_BI_N-1:0] ent_idle;
   wire [  VH_BI_N-1:0] ent_match;
   wire [  VH_BI_N-1:0] ent_reinstall_match;
   wire [  VH_BI_N-1:0] ent_expire;
   wire [  VH_BI_N-1:0] ent_complete;
   wire [  VH_BI_N-1:0] ent_has_data;
+  wire [  VH_BI_N-1:0] ent_data_now;
 
   genvar gi;
   generate
@@ -131,24 +142,32 @@ module vh_sf_bi #(
       assign ent_busy[gi] = ent_state[gi] != ST_FREE;
       assign ent_send[gi] = ent_state[gi] == ST_SEND;
       assign ent_req[gi] = ent_state[gi] == ST_REQ;
+      assign ent_hold[gi] = ent_state[gi] == ST_HOLD;
+      // Nothing but the reinstall is left, so the entry may take its own victim
+      assign ent_idle[gi] = ent_state[gi] == ST_HOLD || ent_state[gi] == ST_REPASS;
       assign ent_match[gi] = ent_busy[gi] && (ent_sla[gi] == bi_look_sla);
       assign ent_reinstall_match[gi] = bi_look_re_ok && ent_reinstall[gi] &&
           (ent_sla[gi][SET_W-1:0] == bi_look_sla[SET_W-1:0]) && (ent_state[gi] == ST_REQ ||
-          ent_state[gi] == ST_PASS || ent_state[gi] == ST_FILL || ent_state[gi] == ST_HOLD);
+          ent_state[gi] == ST_PASS || ent_state[gi] == ST_FILL || ent_idle[gi]);
+      assign ent_data_now[gi] = dbuf_sf_done_valid && (dbuf_sf_done_bi == gi);
       // The timer runs twice at most: once for the snoop responses, and once more for data that
       // a snoopee promised home
       assign ent_expire[gi] = (ent_state[gi] == ST_WAIT) && trk_tick &&
           (ent_timer[gi] == cfg_bi_timeout) &&
-          (ent_snp_done[gi] ? !ent_lost[gi] : !ent_expired[gi]);
+          (ent_snp_done[gi] ? (!ent_lost[gi] && !ent_data_now[gi]) : !ent_expired[gi]);
       assign ent_has_data[gi] = ent_dhome[gi] && ent_data_done[gi] && ent_dirty[gi];
       assign ent_complete[gi] = (ent_state[gi] == ST_WAIT) && ent_snp_done[gi] &&
-          (!ent_dhome[gi] || ent_data_done[gi] || ent_lost[gi]);
+          (!ent_dhome[gi] || ent_data_done[gi]);
     end
   endgenerate
 
-  // P3 lookup, counting the insert now in P4
+  // P3 lookup, counting the insert now in P4. An entry named by a waiting pass request keeps its
+  // line until the grant, so it is not handed out again before then.
+  reg                req_lock;
+  reg  [        2:0] req_idx;
   wire [VH_BI_N-1:0] ins_onehot = bi_ins_valid ? (8'd1 << bi_ins_idx) : 8'd0;
-  wire [VH_BI_N-1:0] free_vec = ~ent_busy & ~ins_onehot;
+  wire [VH_BI_N-1:0] req_onehot = req_lock ? (8'd1 << req_idx) : 8'd0;
+  wire [VH_BI_N-1:0] free_vec = ~ent_busy & ~ins_onehot & ~req_onehot;
 
   assign bi_look_hit = (|ent_match) || (bi_ins_valid && (bi_ins_sla == bi_look_sla));
 
@@ -157,6 +176,8 @@ module vh_sf_bi #(
 
   assign bi_look_reinstall_idx = first_of8(ent_reinstall_match);
   assign bi_look_reinstall = |(ent_reinstall_match);
+  assign bi_look_reinstall_own = ent_idle[bi_look_reinstall_idx] &&
+      !req_onehot[bi_look_reinstall_idx];
 
   assign bi_look_reinstall_vec = ent_keep[bi_look_reinstall_idx];
   assign bi_look_reinstall_tag = ent_sla[bi_look_reinstall_idx][36:SET_W];
@@ -190,14 +211,14 @@ module vh_sf_bi #(
     end
   end
 
-  // Pass request, held until granted
-  reg        req_lock;
-  reg  [2:0] req_idx;
-  wire [2:0] req_pick_idx;
-  wire       req_any;
+  // Pass request, held until granted. An entry with data home asks for a BIA pass that fills the
+  // LLC, a holding entry for a reinstall pass.
+  wire [VH_BI_N-1:0] req_cand = ent_req | ent_hold;
+  wire [        2:0] req_pick_idx;
+  wire               req_any;
 
-  assign req_pick_idx = first_of8(ent_req);
-  assign req_any = |(ent_req);
+  assign req_pick_idx = first_of8(req_cand);
+  assign req_any = |(req_cand);
 
   wire req_take = req_lock && trk_sf_p0_gnt;
 
@@ -208,12 +229,14 @@ module vh_sf_bi #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_lock <= 1'b0;
-      req_idx  <= 3'd0;
+      req_idx <= 3'd0;
+      sf_p0_req_kind <= VH_OPK_BIA;
     end else if (req_take) begin
       req_lock <= 1'b0;
     end else if (!req_lock && req_any) begin
       req_lock <= 1'b1;
-      req_idx  <= req_pick_idx;
+      req_idx <= req_pick_idx;
+      sf_p0_req_kind <= ent_req[req_pick_idx] ? VH_OPK_BIA : VH_OPK_BIR;
     end
   end
 
@@ -234,7 +257,25 @@ module vh_sf_bi #(
     end
   end
 
-  // Line buffer arm, the cycle after the insert
+  // Close of a line buffer still missing data, one per cycle
+  wire [2:0] close_idx;
+  wire close_any;
+
+  assign close_idx = first_of8(ent_close_pend);
+  assign close_any = |(ent_close_pend);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_dbuf_close_valid <= 1'b0;
+      sf_dbuf_close_bi <= 3'd0;
+    end else begin
+      sf_dbuf_close_valid <= close_any;
+      sf_dbuf_close_bi <= close_idx;
+    end
+  end
+
+  // Line buffer arm, the cycle after the insert. An entry that takes its own victim steps its
+  // generation in the insert cycle, so the arm carries the stepped value.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sf_dbuf_arm_valid <= 1'b0;
@@ -243,7 +284,7 @@ module vh_sf_bi #(
     end else begin
       sf_dbuf_arm_valid <= bi_ins_valid;
       sf_dbuf_arm_bi <= bi_ins_idx;
-      sf_dbuf_arm_gen <= ent_gen[bi_ins_idx];
+      sf_dbuf_arm_gen <= ent_gen[bi_ins_idx] + {1'b0, ent_busy[bi_ins_idx]};
     end
   end
 
@@ -276,23 +317,13 @@ module vh_sf_bi #(
       ent_expired    <= {VH_BI_N{1'b0}};
       ent_lost       <= {VH_BI_N{1'b0}};
       ent_abort_pend <= {VH_BI_N{1'b0}};
+      ent_close_pend <= {VH_BI_N{1'b0}};
       ent_reinstall  <= {VH_BI_N{1'b0}};
     end else begin
       for (k = 0; k < VH_BI_N; k = k + 1) begin
         case (ent_state[k])
           ST_FREE: begin
-            if (bi_ins_valid && bi_ins_idx == k[2:0]) begin
-              ent_state[k]      <= ST_SEND;
-              ent_timer[k]      <= 4'd0;
-              ent_snp_done[k]   <= 1'b0;
-              ent_dhome[k]      <= 1'b0;
-              ent_data_done[k]  <= 1'b0;
-              ent_dirty[k]      <= 1'b0;
-              ent_expired[k]    <= 1'b0;
-              ent_lost[k]       <= 1'b0;
-              ent_abort_pend[k] <= 1'b0;
-              ent_reinstall[k]  <= 1'b0;
-            end
+            if (bi_ins_valid && bi_ins_idx == k[2:0]) ent_state[k] <= ST_SEND;
           end
 
           ST_SEND: begin
@@ -310,6 +341,7 @@ module vh_sf_bi #(
             if (ent_expire[k]) begin
               if (ent_snp_done[k]) begin
                 ent_lost[k] <= 1'b1;
+                ent_close_pend[k] <= 1'b1;
               end else begin
                 ent_expired[k] <= 1'b1;
                 if (!(snp_sf_done_valid && snp_sf_done_bi == k[2:0])) ent_abort_pend[k] <= 1'b1;
@@ -321,7 +353,7 @@ module vh_sf_bi #(
               ent_dhome[k]    <= snp_sf_done_dhome;
               if (snp_sf_done_pdirty) ent_dirty[k] <= 1'b1;
             end
-            if (dbuf_sf_done_valid && dbuf_sf_done_bi == k[2:0]) begin
+            if (ent_data_now[k]) begin
               ent_data_done[k] <= 1'b1;
               if (dbuf_sf_done_pdirty) ent_dirty[k] <= 1'b1;
             end
@@ -357,17 +389,36 @@ module vh_sf_bi #(
             end
           end
 
-          ST_HOLD: begin
+          // Another op in the set may do the reinstall while the entry waits for its own pass. A
+          // pass that finds the reinstall still to do sends the entry back to ask again.
+          ST_HOLD, ST_REPASS: begin
             if (bi_re_done && bi_re_idx == k[2:0]) begin
-              ent_state[k] <= ST_FREE;
+              ent_state[k] <= (bi_ins_valid && bi_ins_idx == k[2:0]) ? ST_SEND : ST_FREE;
               ent_gen[k]   <= ent_gen[k] + 2'd1;
+            end else if (ent_state[k] == ST_HOLD) begin
+              if (req_take && req_idx == k[2:0]) ent_state[k] <= ST_REPASS;
+            end else if (bi_repass_valid && bi_pass_idx == k[2:0]) begin
+              ent_state[k] <= ST_HOLD;
             end
           end
 
           default: ent_state[k] <= ST_FREE;
         endcase
 
+        if (bi_ins_valid && bi_ins_idx == k[2:0]) begin
+          ent_timer[k]      <= 4'd0;
+          ent_snp_done[k]   <= 1'b0;
+          ent_dhome[k]      <= 1'b0;
+          ent_data_done[k]  <= 1'b0;
+          ent_dirty[k]      <= 1'b0;
+          ent_expired[k]    <= 1'b0;
+          ent_lost[k]       <= 1'b0;
+          ent_abort_pend[k] <= 1'b0;
+          ent_close_pend[k] <= 1'b0;
+          ent_reinstall[k]  <= 1'b0;
+        end
         if (abort_any && abort_idx == k[2:0]) ent_abort_pend[k] <= 1'b0;
+        if ((close_any && close_idx == k[2:0]) || ent_data_now[k]) ent_close_pend[k] <= 1'b0;
         if (bi_re_done && bi_re_idx == k[2:0]) ent_reinstall[k] <= 1'b0;
       end
     end

@@ -85,6 +85,7 @@ module vh_trk #(
 
     // side passes
     input  wire             sf_p0_req_valid,
+    input  wire [      2:0] sf_p0_req_kind,
     input  wire [      2:0] sf_p0_req_bi,
     input  wire [     36:0] sf_p0_req_sla,
     input  wire             ras_p0_req_valid,
@@ -282,6 +283,7 @@ module vh_trk #(
       .byp_sla(alloc_sla),
       .byp_src(alloc_src),
       .sf_p0_req_valid(sf_p0_req_valid),
+      .sf_p0_req_kind(sf_p0_req_kind),
       .sf_p0_req_bi(sf_p0_req_bi),
       .sf_p0_req_sla(sf_p0_req_sla),
       .ras_p0_req_valid(ras_p0_req_valid),

@@ -22,6 +22,7 @@ module vh_trk_p0 #(
 
     // side passes
     input  wire             sf_p0_req_valid,
+    input  wire [      2:0] sf_p0_req_kind,
     input  wire [      2:0] sf_p0_req_bi,
     input  wire [     36:0] sf_p0_req_sla,
     input  wire             ras_p0_req_valid,
@@ -173,7 +174,7 @@ module vh_trk_p0 #(
       sel_idx  = {1'b0, berr_slot};
       sel_sla  = berr_sla;
     end else if (sel_sf) begin
-      sel_kind = VH_OPK_BIA;
+      sel_kind = sf_p0_req_kind;
       sel_idx  = {3'd0, sf_p0_req_bi};
       sel_sla  = sf_p0_req_sla;
     end else if (sel_mem) begin
@@ -243,7 +244,7 @@ module vh_trk_p0 #(
   end
 
   // Side passes: one of each kind in flight, a replay is kept and retried after a pause
-  wire p3_bia = p3_valid && (p3_kind == VH_OPK_BIA);
+  wire p3_bia = p3_valid && ((p3_kind == VH_OPK_BIA) || (p3_kind == VH_OPK_BIR));
   wire p3_berr = p3_valid && (p3_kind == VH_OPK_BERR);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

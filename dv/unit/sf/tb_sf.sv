@@ -10,6 +10,8 @@ module tb_sf;
   localparam TAG_POOL = 24;
   localparam RANDOM_OPS = 5000;
   localparam [4:0] SLICE = 5'd9;
+  // Cycles from a back-invalidation timeout to the free of an entry with nothing else to wait for
+  localparam BI_FREE_BOUND = 32;
 
   function automatic int secded_cw(int dw);
     int r = 1;
@@ -73,12 +75,15 @@ module tb_sf;
   wire         sf_dbuf_arm_valid;
   wire  [ 2:0] sf_dbuf_arm_bi;
   wire  [ 1:0] sf_dbuf_arm_gen;
+  wire         sf_dbuf_close_valid;
+  wire  [ 2:0] sf_dbuf_close_bi;
   logic        dbuf_sf_done_valid;
   logic [ 2:0] dbuf_sf_done_bi;
   logic        dbuf_sf_done_pdirty;
   logic        lld_wr_done_valid;
   logic [ 6:0] lld_wr_done_buf;
   wire         sf_p0_req_valid;
+  wire  [ 2:0] sf_p0_req_kind;
   wire  [ 2:0] sf_p0_req_bi;
   wire  [36:0] sf_p0_req_sla;
   logic        trk_sf_p0_gnt;
@@ -136,12 +141,15 @@ module tb_sf;
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .sf_dbuf_close_valid(sf_dbuf_close_valid),
+      .sf_dbuf_close_bi(sf_dbuf_close_bi),
       .dbuf_sf_done_valid(dbuf_sf_done_valid),
       .dbuf_sf_done_bi(dbuf_sf_done_bi),
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
       .lld_wr_done_valid(lld_wr_done_valid),
       .lld_wr_done_buf(lld_wr_done_buf),
       .sf_p0_req_valid(sf_p0_req_valid),
+      .sf_p0_req_kind(sf_p0_req_kind),
       .sf_p0_req_bi(sf_p0_req_bi),
       .sf_p0_req_sla(sf_p0_req_sla),
       .trk_sf_p0_gnt(trk_sf_p0_gnt),
@@ -170,6 +178,7 @@ module tb_sf;
   localparam PH_FILL = 4;
   localparam PH_RETIRING = 5;
   localparam PH_HOLD = 6;
+  localparam PH_REPASS = 7;
 
   typedef struct {
     bit [36:0] sla;
@@ -209,6 +218,7 @@ module tb_sf;
     int way;
     bit reinstall;
     int re_bi;
+    bit re_own;
     bit quiet;
   } op_t;
 
@@ -230,6 +240,7 @@ module tb_sf;
   snp_done_t snp_q[$];
   simple_t dbuf_q[$];
   simple_t lld_q[$];
+  simple_t close_q[$];
 
   int cyc = 0;
   int errors = 0;
@@ -250,6 +261,13 @@ module tb_sf;
   int bia_passes = 0;
   int jobs = 0;
   int aborts = 0;
+  int closes = 0;
+  int reinstalls = 0;
+  int reinstall_passes = 0;
+  bit [36:0] watch_sla = 0;
+  int watch_bia = 0;
+  int abort_delay = 25;
+  bit gnt_block = 0;
   bit [36:0] last_job_sla;
   bit [31:0] last_job_vec;
 
@@ -349,13 +367,22 @@ module tb_sf;
   endfunction
 
   // Entry whose unanswered cores go back into the filter with the next op in its set
+  // The lowest-numbered entry goes first
   function automatic int bim_reinstall(int set);
+    int pick = -1;
     foreach (bim[i])
     if (bim[i].reinstall && int'(bim[i].sla[SET_W-1:0]) == set &&
           (bim[i].phase == PH_DONE || bim[i].phase == PH_PASS || bim[i].phase == PH_FILL ||
-           bim[i].phase == PH_HOLD))
-      return i;
-    return -1;
+           bim_idle(
+            i
+        )) && (pick < 0 || bim[i].bi < bim[pick].bi))
+      pick = i;
+    return pick;
+  endfunction
+
+  // Only the reinstall is left
+  function automatic bit bim_idle(int i);
+    return bim[i].phase == PH_HOLD || bim[i].phase == PH_REPASS;
   endfunction
 
   // Predicts a reinstall carried by this op; returns 1 when it happens
@@ -363,7 +390,7 @@ module tb_sf;
     int ri = bim_reinstall(set);
     int vw = m_victim(set, op.pin);
     if (ri < 0 || vw < 0) return 0;
-    if (m_valid[set][vw] && sf_p3_bi_full) return 0;
+    if (m_valid[set][vw] && sf_p3_bi_full && !bim_idle(ri)) return 0;
     op.reinstall = 1;
     op.re_bi = bim[ri].bi;
     op.way = vw;
@@ -371,6 +398,7 @@ module tb_sf;
       op.ins = 1;
       op.ins_sla = {m_tag[set][vw], SET_W'(set)};
       op.ins_vec = m_holders(set, vw);
+      op.re_own = bim_idle(ri);
     end
     return 1;
   endfunction
@@ -396,7 +424,8 @@ module tb_sf;
     m_sharers[set][op.way] = others;
     m_plru[set] = m_plru_use(m_plru[set], op.way);
     bim[i].reinstall = 0;
-    if (bim[i].phase == PH_HOLD) bim_retire(i);
+    reinstalls++;
+    if (bim_idle(i)) bim_retire(i);
   endtask
 
   function automatic bient_t bim_new(bit [36:0] sla, bit [31:0] vec);
@@ -449,8 +478,9 @@ module tb_sf;
     bit alloc_ok = op.pin != 16'hffff;
     bit victim_valid = hw < 0 && alloc_ok && m_valid[set][vw];
     bit p4_ins = slot[4].valid && slot[4].ins;
-    int live = bim_live() + (p4_ins ? 1 : 0);
-    int all = bim.size() + (p4_ins ? 1 : 0);
+    bit p4_add = p4_ins && !slot[4].re_own;
+    int live = bim_live() + (p4_add ? 1 : 0);
+    int all = bim.size() + (p4_add ? 1 : 0);
     bit in_bi_live = bim_match(op.sla, 1) >= 0 || (p4_ins && slot[4].ins_sla == op.sla);
     bit in_bi_any = bim_match(op.sla, 0) >= 0 || (p4_ins && slot[4].ins_sla == op.sla);
 
@@ -549,6 +579,14 @@ module tb_sf;
     void'(plan_reinstall(op, set));
   endtask
 
+  // P3 check of a reinstall pass, which may find its entry already done
+  task automatic check_bir(inout op_t op);
+    int set = int'(op.sla[SET_W-1:0]);
+    op.replayed = sf_p3_replay;
+    if (sf_p3_replay) fail("reinstall pass replayed");
+    void'(plan_reinstall(op, set));
+  endtask
+
   // Model update at P4
   task automatic apply_p4(op_t op);
     int set = int'(op.sla[SET_W-1:0]);
@@ -568,8 +606,15 @@ module tb_sf;
 
     if (op.reinstall) do_reinstall(op);
 
+    if (op.kind == VH_OPK_BIR) begin
+      i = bim_find_bi(op.bi);
+      if (i >= 0 && bim[i].phase == PH_REPASS) bim[i].phase = PH_HOLD;
+      return;
+    end
+
     if (op.kind == VH_OPK_BIA) begin
       bia_passes++;
+      if (op.sla == watch_sla) watch_bia++;
       i = bim_find_bi(op.bi);
       if (i < 0) return;
       bim[i].phase = PH_FILL;
@@ -652,6 +697,21 @@ module tb_sf;
       end
     end
 
+    // A closed buffer reports done with its missing chunks poisoned and no dirtiness of its own
+    if (!dbuf_sf_done_valid) begin
+      foreach (close_q[k]) begin
+        if (close_q[k].at <= cyc) begin
+          int i = bim_find_bi(close_q[k].bi);
+          dbuf_sf_done_valid = 1;
+          dbuf_sf_done_bi = 3'(close_q[k].bi);
+          dbuf_sf_done_pdirty = 0;
+          if (i >= 0) bim[i].data_done = 1;
+          close_q.delete(k);
+          break;
+        end
+      end
+    end
+
     foreach (lld_q[k]) begin
       if (lld_q[k].at <= cyc) begin
         int i = bim_find_bi(lld_q[k].bi);
@@ -674,7 +734,7 @@ module tb_sf;
       end
     end
 
-    if (sf_p0_req_valid && $urandom_range(0, 1) == 1) trk_sf_p0_gnt = 1;
+    if (sf_p0_req_valid && !gnt_block && $urandom_range(0, 1) == 1) trk_sf_p0_gnt = 1;
   endtask
 
   task automatic sample_env();
@@ -712,9 +772,23 @@ module tb_sf;
       if (i < 0) fail("abort for an entry the model does not hold");
       else begin
         if (bim[i].mode != MODE_TIMEOUT) fail("abort for an entry that was answered");
-        snp_q.push_back('{at: cyc + 25, bi: bim[i].bi, dhome: timeout_dhome,
+        snp_q.push_back('{at: cyc + abort_delay, bi: bim[i].bi, dhome: timeout_dhome,
                         unanswered: timeout_keep & bim[i].vec});
-        if (timeout_dhome && !timeout_no_data) dbuf_q.push_back('{at: cyc + 26, bi: bim[i].bi});
+        if (timeout_dhome && !timeout_no_data)
+          dbuf_q.push_back('{at: cyc + abort_delay + 1, bi: bim[i].bi});
+      end
+    end
+
+    // Close of a buffer still missing data
+    if (sf_dbuf_close_valid) begin
+      closes++;
+      i = bim_find_bi(int'(sf_dbuf_close_bi));
+      if (i < 0) fail("close for an entry the model does not hold");
+      else begin
+        if (!bim[i].snp_done || !bim[i].dhome || bim[i].data_done)
+          fail("close for an entry not missing data");
+        foreach (dbuf_q[k]) if (dbuf_q[k].bi == bim[i].bi) fail("close with data on its way");
+        close_q.push_back('{at: cyc + $urandom_range(1, 4), bi: bim[i].bi});
       end
     end
 
@@ -738,14 +812,24 @@ module tb_sf;
     if (sf_p0_req_valid && trk_sf_p0_gnt) begin
       op_t op = '{default: 0};
       i = bim_find_bi(int'(sf_p0_req_bi));
-      if (i < 0) fail("pass request for an entry the model does not hold");
-      else begin
+      if (sf_p0_req_kind == VH_OPK_BIR) begin
+        // The entry may have been reinstalled by another op while its request waited
+        reinstall_passes++;
+        if (i >= 0 && bim[i].phase == PH_HOLD) begin
+          if (bim[i].sla !== sf_p0_req_sla) fail("reinstall request line");
+          bim[i].phase = PH_REPASS;
+        end
+      end else if (sf_p0_req_kind != VH_OPK_BIA) begin
+        fail($sformatf("pass request of kind %0d", sf_p0_req_kind));
+      end else if (i < 0) begin
+        fail("pass request for an entry the model does not hold");
+      end else begin
         if (bim[i].phase != PH_DONE) fail($sformatf("pass request in phase %0d", bim[i].phase));
         if (bim[i].sla !== sf_p0_req_sla) fail("pass request line");
         bim[i].phase = PH_PASS;
       end
       op.valid = 1;
-      op.kind = VH_OPK_BIA;
+      op.kind = sf_p0_req_kind;
       op.sla = sf_p0_req_sla;
       op.bi = sf_p0_req_bi;
       op.way = -1;
@@ -811,6 +895,7 @@ module tb_sf;
     if (slot[3].valid) begin
       cur = slot[3];
       if (cur.kind == VH_OPK_BIA) check_bia(cur);
+      else if (cur.kind == VH_OPK_BIR) check_bir(cur);
       else check_p3(cur);
       slot[3] = cur;
     end
@@ -828,7 +913,7 @@ module tb_sf;
     int guard = 0;
     drain_pipe();
     while ((bim.size() > 0 || pending.size() > 0 || snp_q.size() > 0 || dbuf_q.size() > 0 ||
-            lld_q.size() > 0) && guard < 3000) begin
+            lld_q.size() > 0 || close_q.size() > 0) && guard < 3000) begin
       step();
       guard++;
     end
@@ -881,6 +966,28 @@ module tb_sf;
       if (sf_ev_valid && !sf_ev_cnt[sf_ev_class]) fail("logged class not counted");
     end
   end
+
+  // Cycle of the last logged back-invalidation timeout
+  int last_timeout_cyc = 0;
+  always @(posedge clk) if (rst_n && sf_ev_cnt[VH_EV_BI_TIMEOUT]) last_timeout_cyc = cyc;
+
+  // Waits for a DUT entry to free and, when asked, checks the bound from its timeout
+  // Waits for a DUT entry to free, or to be taken again by the victim of its own reinstall, and
+  // when asked checks the bound from its timeout
+  task automatic wait_free(int bi, bit bounded);
+    int n = 0;
+    bit [1:0] gen = dut.u_bi.ent_gen[bi];
+    while (dut.u_bi.ent_gen[bi] == gen && n < 2000) begin
+      step();
+      n++;
+    end
+    if (dut.u_bi.ent_gen[bi] == gen) fail("entry never freed");
+    else if (bounded && cyc - last_timeout_cyc > BI_FREE_BOUND)
+      fail($sformatf("entry freed %0d cycles after its timeout", cyc - last_timeout_cyc));
+    else if (bounded)
+      $display("reinstall: entry freed %0d cycles after its timeout", cyc - last_timeout_cyc);
+    drain_pipe();
+  endtask
 
   task automatic check_events(string where);
     for (int c = 0; c < 32; c++)
@@ -1138,8 +1245,8 @@ module tb_sf;
     check_events("plru CE");
     drain_all();
 
-    // Timed-out back-invalidation without data: the entry holds until an op in the set puts the
-    // unanswered cores back, and that request is replayed
+    // Timed-out back-invalidation without data, set otherwise idle: the entry puts the unanswered
+    // cores back with a pass of its own and frees within the bound
     cfg_bi_timeout = 4'd1;
     tick_period = 10;
     snp_mode = MODE_TIMEOUT;
@@ -1148,20 +1255,78 @@ module tb_sf;
     timeout_dhome = 0;
     timeout_keep = 32'hffff_ffff;
     aborts = 0;
+    abort_delay = 2;
     force_victim(set, 100);
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
     holders = bim[bim.size()-1].vec;
-    repeat (80) step();
+    wait_free(bim[bim.size()-1].bi, 1);
     ev_expect[VH_EV_BI_TIMEOUT]++;
     check_events("timeout without data");
     if (aborts != 1) fail("no abort after timeout");
-    if (bim.size() != 1 || bim[0].phase != PH_HOLD) fail("timed-out entry not holding");
-    expect_replay(line, 1);
+    if (reinstall_passes == 0) fail("no reinstall pass");
     if (m_hit_way(line) < 0) fail("reinstalled line missing from the model");
     else if (m_holders(set, m_hit_way(line)) !== holders) fail("reinstalled holders");
     expect_replay(line, 0);
     drain_all();
+
+    // The same with the pass held back: a request in the set carries the reinstall and is
+    // replayed, and the pass that follows finds nothing left to do
+    snp_mode = MODE_TIMEOUT;
+    set = 10;
+    fill_set(set);
+    gnt_block = 1;
+    force_victim(set, 400);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    holders = bim[bim.size()-1].vec;
+    way = bim[bim.size()-1].bi;
+    for (int n = 0; n < 400 && !(sf_p0_req_valid && sf_p0_req_kind == VH_OPK_BIR); n++) step();
+    if (!sf_p0_req_valid) fail("no reinstall request");
+    expect_replay(line, 1);
+    if (dut.u_bi.ent_busy[way] || !sf_p0_req_valid) fail("entry not freed under its request");
+    gnt_block = 0;
+    drain_all();
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("reinstall by a request");
+    if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
+      fail("reinstall by a request");
+    expect_replay(line, 0);
+
+    // A holding entry in a full buffer hands its own slot to the victim of its reinstall
+    snp_mode = MODE_TIMEOUT;
+    set = 11;
+    fill_set(set);
+    gnt_block = 1;
+    force_victim(set, 500);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    holders = bim[bim.size()-1].vec;
+    way = bim[bim.size()-1].bi;
+    for (int n = 0; n < 400 && !(sf_p0_req_valid && sf_p0_req_kind == VH_OPK_BIR); n++) step();
+    tick_period = 0;
+    snp_mode = MODE_HOLD;
+    fill_set(12);
+    for (int k = 0; k < VH_BI_N - 1; k++) force_victim(12, 600 + k);
+    repeat (4) step();
+    if (dut.u_bi.ent_busy != 8'hff) fail("buffer not full for the own-slot case");
+    snp_mode  = MODE_ANSWER;
+    gnt_block = 0;
+    for (int n = 0; n < 40 && (bim_find_bi(way) < 0 || bim[bim_find_bi(way)].sla == line); n++)
+    step();
+    if (bim_find_bi(way) < 0 || bim[bim_find_bi(way)].sla == line)
+      fail("victim did not take the holding entry");
+    if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
+      fail("reinstall into a full buffer");
+    foreach (bim[k]) begin
+      if (bim[k].phase == PH_SNOOPING && bim[k].mode == MODE_HOLD)
+        snp_q.push_back('{at: cyc + k + 1, bi: bim[k].bi, dhome: 0, unanswered: 0});
+      bim[k].mode = MODE_ANSWER;
+    end
+    drain_all();
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("reinstall into a full buffer");
+    tick_period = 10;
 
     // Timed-out back-invalidation with dirty data from one core and another core silent: the
     // BIA pass that fills the LLC also carries the reinstall
@@ -1185,7 +1350,8 @@ module tb_sf;
     expect_replay(line, 0);
     drain_all();
 
-    // Data promised home never arrives: the second timeout gives up on it and logs the loss
+    // Data promised home never arrives: the second timeout closes the line buffer, which fills the
+    // missing chunks poisoned, and the line goes to the LLC before the reinstall
     tick_period = 10;
     snp_mode = MODE_TIMEOUT;
     set = 7;
@@ -1194,26 +1360,24 @@ module tb_sf;
     timeout_no_data = 1;
     timeout_keep = 32'hffff_ffff;
     aborts = 0;
+    closes = 0;
     force_victim(set, 300);
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
+    watch_sla = line;
+    watch_bia = 0;
     holders = bim[bim.size()-1].vec;
-    bim[bim.size()-1].dhome = 1;
-    repeat (120) step();
+    drain_all();
     ev_expect[VH_EV_BI_TIMEOUT] += 2;
     ev_expect[VH_EV_UNCONTAINED]++;
     check_events("timeout with lost data");
-    if (bim.size() != 1 || bim[0].phase != PH_SNOOPING) fail("entry with lost data");
-    else begin
-      bim[0].data_done = 0;
-      bim[0].phase = PH_HOLD;
-    end
-    expect_replay(line, 1);
+    if (closes != 1) fail($sformatf("%0d closes for one lost line", closes));
+    if (watch_bia != 1) fail($sformatf("closed line written to the LLC %0d times", watch_bia));
     if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
       fail("reinstall after lost data");
-    drain_all();
     tick_period = 0;
     timeout_no_data = 0;
+    abort_delay = 25;
 
     // More traffic after the errors
     for (int n = 0; n < 1500; n++) begin

@@ -94,6 +94,7 @@ module tb_trk;
   logic             cmp_trk_rsp_ready = 0;
   logic             cmp_trk_dat_ready = 0;
   logic             sf_p0_req_valid = 0;
+  logic [      2:0] sf_p0_req_kind = VH_OPK_BIA;
   logic [      2:0] sf_p0_req_bi = 0;
   logic [     36:0] sf_p0_req_sla = 0;
   logic             ras_p0_req_valid = 0;
