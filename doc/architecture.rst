@@ -99,8 +99,8 @@ Directory pipeline
      - Work
    * - P0
      - Issue one op per cycle: a new request (bypass), chain wake-ups, second passes,
-       replays, back-invalidation allocation passes, scrub passes, B-error restore
-       passes and, after reset, one init op per set. The set interlock holds an op while
+       replays, back-invalidation allocation and reinstall passes, scrub passes, B-error
+       restore passes and, after reset, one init op per set. The set interlock holds an op while
        an op of the same set is in P1 to P4.
    * - P1
      - Read the whole row of the SF, LLC tag, pseudo-LRU and RRIP arrays (1R1W macros).
@@ -144,6 +144,31 @@ back-invalidation buffer. A replayed side pass retries after 7 cycles.
 A tracker hands its line to the next tracker in the chain once only array writes and
 sends remain, because the data array keeps the order of its commands per bank. It frees
 itself when nothing is left.
+
+Back-invalidation
+-----------------
+
+An SF victim, or a way whose state word was lost, moves into one of the eight entries of
+the back-invalidation buffer. The entry sends one SnpCleanInvalid job to every listed core
+and waits for the job to end and for any data a core sends home. Dirty data then goes into
+the LLC through a BIA pass, and the entry frees once the LLC data array reports the write.
+
+The entry's timer covers the SnpResps first. When it runs out, the job is aborted and the
+cores that did not answer must go back into the SF. Any op in the line's set can carry
+that reinstall, because the set interlock makes it the only op on the row, and a request
+that carries it is replayed. With no traffic in the set the entry asks P0 for a reinstall
+pass (kind BIR) through the same request port as its BIA pass. A BIR pass writes nothing
+outside the SF. A reinstall that needs an SF victim normally needs a free entry, but an
+entry with nothing else to do gives its own slot to the victim in the same cycle, so a full
+buffer cannot hold the reinstall up. An entry named by a waiting pass request is not handed
+out again before the grant, because the request carries the entry's line.
+
+If a core promised data home and it has not arrived when the timer runs out a second time,
+the SF pulses ``sf_dbuf_close_valid`` with the entry in ``sf_dbuf_close_bi``. The line
+buffer fills every missing chunk with 0 and sets its poison, and answers with its usual
+``dbuf_sf_done_valid``. The entry then carries on as if the data had arrived. The line
+buffer must ignore a close for a buffer that has already reported done, because the data
+can complete in the cycle the close is sent.
 
 Data path
 ---------

@@ -684,6 +684,12 @@ and once more for data promised home. With the reset values and all agents answe
 promptly the step is far shorter, and with all 32 cores doing atomics on one line each
 request completes within 3,000 cycles.
 
+A back-invalidation entry that has nothing left to do after its timeout but put the
+unanswered cores back into the SF frees at most 32 cycles after the timeout fires (the
+cycle before its ``BI_TIMEOUT`` event is counted). This holds when no other op uses its set
+and no other back-invalidation entry or B-error restore is waiting for the directory
+pipeline.
+
 Malformed and unexpected input
 ------------------------------
 
@@ -799,9 +805,12 @@ its poison bit.
      - ``AXI_BERR``
    * - Back-invalidation not answered within ``BI_TIMEOUT``
      - The snoop job ends. The line goes back into the SF with the cores that did not
-       answer listed, through the next directory pass in its set. The lowest-numbered of
-       them is the owner, in U when it is alone and in O otherwise. When a snoopee promised
-       dirty data home and it never came, the error is also logged as uncontained
+       answer listed, through a directory pass that the entry asks for itself unless an
+       op in its set gets there first. The lowest-numbered of them is the owner, in U when
+       it is alone and in O otherwise. Data that a snoopee promised home and that is still
+       missing when the timeout runs out a second time is completed with every missing
+       chunk poisoned, and a dirty line then goes into the LLC. That case is also logged as
+       uncontained
      - ``BI_TIMEOUT``
    * - Poisoned chunk under a partial write
      - The poison is cleared only for a chunk that the write covers completely
