@@ -14,6 +14,8 @@ module vh_sf_chk #(
     input wire        sf_p3_victim_valid,
     input wire        p3_valid,
     input wire [15:0] p3_hitv,
+    input wire [15:0] p3_state_ue,
+    input wire [15:0] p3_tag_ue,
     input wire        p4_valid,
     input wire [36:0] p4_sla,
     input wire [ 3:0] p4_way,
@@ -58,6 +60,11 @@ module vh_sf_chk #(
 
   a_hit_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) p3_valid |-> $onehot0(p3_hitv));
+
+  // Several P3 outputs are not qualified by p3_valid, so a bubble must carry no hit or lost word
+  a_p3_bubble_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !p3_valid |-> (p3_hitv == 16'd0 && p3_state_ue == 16'd0 && p3_tag_ue == 16'd0));
 
   // Pinned ways
   a_p3_victim_unpinned :
@@ -221,6 +228,8 @@ bind vh_sf vh_sf_chk #(
     .sf_p3_victim_valid(sf_p3_victim_valid),
     .p3_valid(p3_valid),
     .p3_hitv(p3_hitv),
+    .p3_state_ue(p3_state_ue),
+    .p3_tag_ue(p3_tag_ue),
     .p4_valid(p4_valid),
     .p4_sla(p4_sla),
     .p4_way(p4_way),

@@ -189,6 +189,8 @@ module tb_sf;
     bit snp_done;
     bit dhome;
     bit data_done;
+    bit clean;
+    bit dirty;
     bit reinstall;
     bit [31:0] keep;
     int retire_at;
@@ -267,6 +269,8 @@ module tb_sf;
   bit [36:0] watch_sla = 0;
   int watch_bia = 0;
   int abort_delay = 25;
+  int clean_pct = 0;
+  int clean_seen = 0;
   bit gnt_block = 0;
   bit [36:0] last_job_sla;
   bit [31:0] last_job_vec;
@@ -672,9 +676,10 @@ module tb_sf;
         snp_sf_done_valid = 1;
         snp_sf_done_bi = 3'(snp_q[k].bi);
         snp_sf_done_dhome = snp_q[k].dhome;
-        snp_sf_done_pdirty = snp_q[k].dhome;
+        snp_sf_done_pdirty = snp_q[k].dhome && !(i >= 0 && bim[i].clean);
         snp_sf_done_unanswered = snp_q[k].unanswered;
         if (i >= 0) begin
+          bim[i].dirty |= snp_sf_done_pdirty;
           bim[i].snp_done = 1;
           bim[i].dhome = snp_q[k].dhome;
           bim[i].keep = snp_q[k].unanswered;
@@ -690,8 +695,11 @@ module tb_sf;
         int i = bim_find_bi(dbuf_q[k].bi);
         dbuf_sf_done_valid = 1;
         dbuf_sf_done_bi = 3'(dbuf_q[k].bi);
-        dbuf_sf_done_pdirty = 1;
-        if (i >= 0) bim[i].data_done = 1;
+        dbuf_sf_done_pdirty = !(i >= 0 && bim[i].clean);
+        if (i >= 0) begin
+          bim[i].data_done = 1;
+          bim[i].dirty |= dbuf_sf_done_pdirty;
+        end
         dbuf_q.delete(k);
         break;
       end
@@ -725,10 +733,10 @@ module tb_sf;
       end
     end
 
-    // Completion seen: the entry either wants a pass or retires
+    // Completion seen: the entry either wants a pass for dirty data or retires
     foreach (bim[i]) begin
       if (bim[i].phase == PH_SNOOPING && bim[i].snp_done && (!bim[i].dhome || bim[i].data_done)) begin
-        if (bim[i].data_done) bim[i].phase = PH_DONE;
+        if (bim[i].data_done && bim[i].dirty) bim[i].phase = PH_DONE;
         else if (bim[i].reinstall) bim[i].phase = PH_HOLD;
         else bim_retire(i);
       end
@@ -758,6 +766,9 @@ module tb_sf;
         if (bim[i].mode == MODE_ANSWER) begin
           bit dhome = $urandom_range(0, 99) < data_pct;
           int at = cyc + $urandom_range(1, 12);
+          // Some cores send clean data home, which needs no pass
+          bim[i].clean = dhome && (clean_pct > 0) && ($urandom_range(0, 99) < clean_pct);
+          if (bim[i].clean) clean_seen++;
           snp_q.push_back('{at: at, bi: int'(sf_snp_job_bi), dhome: dhome, unanswered: 0});
           if (dhome)
             dbuf_q.push_back('{at: at + $urandom_range(0, 8) - 4, bi: int'(sf_snp_job_bi)});
@@ -1379,7 +1390,9 @@ module tb_sf;
     timeout_no_data = 0;
     abort_delay = 25;
 
-    // More traffic after the errors
+    // More traffic after the errors, with some clean data sent home
+    clean_pct = 30;
+    clean_seen = 0;
     for (int n = 0; n < 1500; n++) begin
       pending.push_back(
           make_op(
@@ -1389,6 +1402,7 @@ module tb_sf;
     end
     drain_all();
     check_events("final");
+    if (clean_seen < 20) fail($sformatf("only %0d clean lines sent home", clean_seen));
 
     if (errors == 0) $display("TEST PASSED");
     else begin
