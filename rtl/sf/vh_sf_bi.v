@@ -111,8 +111,8 @@ module vh_sf_bi #(
   reg  [     ST_W-1:0] ent_state           [0:VH_BI_N-1];
   reg  [ VH_GEN_W-1:0] ent_gen             [0:VH_BI_N-1];
   reg  [ VH_SLA_W-1:0] ent_sla             [0:VH_BI_N-1];
+  // Cores to snoop until the job ends, then the cores that did not answer
   reg  [VH_CORE_N-1:0] ent_vec             [0:VH_BI_N-1];
-  reg  [VH_CORE_N-1:0] ent_keep            [0:VH_BI_N-1];
   reg  [  VH_BI_N-1:0] ent_snp_done;
   reg  [  VH_BI_N-1:0] ent_dhome;
   reg  [  VH_BI_N-1:0] ent_data_done;
@@ -179,7 +179,7 @@ module vh_sf_bi #(
   assign bi_look_reinstall_own = ent_idle[bi_look_reinstall_idx] &&
       !req_onehot[bi_look_reinstall_idx];
 
-  assign bi_look_reinstall_vec = ent_keep[bi_look_reinstall_idx];
+  assign bi_look_reinstall_vec = ent_vec[bi_look_reinstall_idx];
   assign bi_look_reinstall_tag = ent_sla[bi_look_reinstall_idx][36:SET_W];
 
   // Snoop job, held until taken
@@ -358,10 +358,10 @@ module vh_sf_bi #(
               if (dbuf_sf_done_pdirty) ent_dirty[k] <= 1'b1;
             end
             if (ent_complete[k]) begin
-              ent_reinstall[k] <= ent_expired[k] && (ent_keep[k] != {VH_CORE_N{1'b0}});
+              ent_reinstall[k] <= ent_expired[k] && (ent_vec[k] != {VH_CORE_N{1'b0}});
               if (ent_has_data[k]) begin
                 ent_state[k] <= ST_REQ;
-              end else if (ent_expired[k] && ent_keep[k] != {VH_CORE_N{1'b0}}) begin
+              end else if (ent_expired[k] && ent_vec[k] != {VH_CORE_N{1'b0}}) begin
                 ent_state[k] <= ST_HOLD;
               end else begin
                 ent_state[k] <= ST_FREE;
@@ -430,7 +430,7 @@ module vh_sf_bi #(
       ent_sla[bi_ins_idx] <= bi_ins_sla;
       ent_vec[bi_ins_idx] <= bi_ins_vec;
     end
-    if (snp_sf_done_valid) ent_keep[snp_sf_done_bi] <= snp_sf_done_unanswered;
+    if (snp_sf_done_valid) ent_vec[snp_sf_done_bi] <= snp_sf_done_unanswered;
   end
 
 endmodule
