@@ -41,12 +41,13 @@ Units
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table, waits, timeouts and completions
    * - Snoop filter
-     - ``vh_sf``, ``vh_sf_way``, ``vh_sf_bi``
-     - SF arrays with SECDED (tag word kept twice), pseudo-LRU preferring few sharers,
-       back-invalidation buffer
+     - ``vh_sf``, ``vh_sf_way``, ``vh_sf_row``, ``vh_sf_bi``
+     - SF arrays with SECDED (tag word kept twice), per-way P2 decode, P4 row write,
+       pseudo-LRU preferring few sharers, back-invalidation buffer
    * - LLC tags
      - ``vh_llt``
-     - Tag array with SECDED, RRIP, hit and victim choice
+     - Tag array with SECDED, RRIP, hit and victim choice. The tag decode and compare of a
+       way (``vh_tag_dec``) is shared with the SF
    * - Snoop engine
      - ``vh_snp``
      - Snoop fan-out one flit per cycle, per-job response vectors, WriteBack-pending counts

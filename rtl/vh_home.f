@@ -10,6 +10,7 @@ rtl/common/vh_rr_arb.v
 rtl/common/vh_rst_sync.v
 rtl/common/vh_secded_dec.v
 rtl/common/vh_secded_enc.v
+rtl/common/vh_tag_dec.v
 rtl/dbuf/vh_dbuf.v
 rtl/dbuf/vh_dbuf_merge.v
 rtl/egr/vh_egr.v
@@ -25,6 +26,8 @@ rtl/ras/vh_ras.v
 rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v
 rtl/sf/vh_sf_bi.v
+rtl/sf/vh_sf_row.v
+rtl/sf/vh_sf_way.v
 rtl/snp/vh_snp.v
 rtl/trk/vh_dir_dec.v
 rtl/trk/vh_trk.v

@@ -164,23 +164,27 @@ module vh_llt #(
       wire t_ce;
       wire t_ue;
       wire [TC_W-1:0] t_syn;
+      wire t_match;
 
-      vh_secded_dec #(
+      vh_tag_dec #(
+          .TAG_W(TAG_W),
           .DW(TD_W),
-          .CW(TC_W)
+          .CW(TC_W),
+          .VALID_BIT(TD_VALID)
       ) u_dec_tag (
-          .dec_data_i(ram_tag_rdata[gi*TW_W+:TD_W]),
-          .dec_check_i(ram_tag_rdata[gi*TW_W+TD_W+:TC_W]),
-          .dec_data_o(t_data),
-          .dec_ce_o(t_ce),
-          .dec_ue_o(t_ue),
-          .dec_syndrome_o(t_syn)
+          .tag_word(ram_tag_rdata[gi*TW_W+:TW_W]),
+          .tag_look(p2_sla[36:SET_W]),
+          .tag_data(t_data),
+          .tag_ce(t_ce),
+          .tag_ue(t_ue),
+          .tag_syndrome(t_syn),
+          .tag_match(t_match)
       );
 
       wire lost = p2_check && t_ue;
 
       assign p2_tagw[gi*TD_W+:TD_W] = lost ? {TD_W{1'b0}} : t_data;
-      assign p2_hitv[gi] = !lost && t_data[TD_VALID] && (t_data[TAG_W-1:0] == p2_sla[36:SET_W]);
+      assign p2_hitv[gi] = !lost && t_match;
       assign p2_ce[gi] = p2_check && t_ce;
       assign p2_ue[gi] = lost;
       // A lost word counts as possibly dirty when its raw dirty bit reads set

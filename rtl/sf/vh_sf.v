@@ -150,30 +150,8 @@ module vh_sf #(
   localparam ST_BANKS = WAYS / ST_BANK_WAYS;
 
   // Event info word fields
-  localparam [2:0] EW_TAG_A = 3'd0;
-  localparam [2:0] EW_TAG_B = 3'd1;
-  localparam [2:0] EW_STATE = 3'd2;
   localparam [2:0] EW_PLRU = 3'd3;
   localparam [2:0] EW_BI = 3'd4;
-
-  // Sharer class: 0, 1, 2 to 3, 4 or more holders
-  function [1:0] holder_class;
-    input [SD_W-1:0] word;
-    reg [VH_CORE_N-1:0] holders;
-    integer n;
-    integer c;
-    begin
-      holders = word[VH_CORE_N-1:0];
-      if (word[SD_ST_LSB+:2] == VH_SF_U || word[SD_ST_LSB+:2] == VH_SF_O)
-        holders[word[SD_OWN_LSB+:VH_CORE_W]] = 1'b1;
-      c = 0;
-      for (n = 0; n < VH_CORE_N; n = n + 1) c = c + {31'd0, holders[n]};
-      if (c == 0) holder_class = 2'd0;
-      else if (c == 1) holder_class = 2'd1;
-      else if (c < 4) holder_class = 2'd2;
-      else holder_class = 2'd3;
-    end
-  endfunction
 
   // Every core that may hold the line, owner included
   function [VH_CORE_N-1:0] holder_vec;
@@ -206,19 +184,6 @@ module vh_sf #(
         prefix = {prefix[2:0], go};
       end
       plru_pick = prefix;
-    end
-  endfunction
-
-  // Point every node on the way's path away from it
-  function [PD_W-1:0] plru_touch;
-    input [PD_W-1:0] tree;
-    input [3:0] way;
-    begin
-      plru_touch = tree;
-      plru_touch[0] = !way[3];
-      plru_touch[4'd1+{3'd0, way[3]}] = !way[2];
-      plru_touch[4'd3+{2'd0, way[3:2]}] = !way[1];
-      plru_touch[4'd7+{1'd0, way[3:1]}] = !way[0];
     end
   endfunction
 
@@ -327,73 +292,30 @@ module vh_sf #(
 
   generate
     for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_way
-      wire [TD_W-1:0] a_data;
-      wire a_ce;
-      wire a_ue;
-      wire [TC_W-1:0] a_syn;
-      wire [TD_W-1:0] b_data;
-      wire b_ce;
-      wire b_ue;
-      wire [TC_W-1:0] b_syn;
-      wire [SD_W-1:0] s_data;
-      wire s_ce;
-      wire s_ue;
-      wire [SC_W-1:0] s_syn;
-
-      vh_secded_dec #(
-          .DW(TD_W),
-          .CW(TC_W)
-      ) u_dec_tag_a (
-          .dec_data_i(ram_tag_a_rdata[gi*TW_W+:TD_W]),
-          .dec_check_i(ram_tag_a_rdata[gi*TW_W+TD_W+:TC_W]),
-          .dec_data_o(a_data),
-          .dec_ce_o(a_ce),
-          .dec_ue_o(a_ue),
-          .dec_syndrome_o(a_syn)
+      vh_sf_way #(
+          .TAG_W(TAG_W),
+          .TC_W (TC_W),
+          .SD_W (SD_W),
+          .SC_W (SC_W)
+      ) u_way (
+          .way_tag_a(ram_tag_a_rdata[gi*TW_W+:TW_W]),
+          .way_tag_b(ram_tag_b_rdata[gi*TW_W+:TW_W]),
+          .way_state(ram_state_rdata[gi*SW_W+:SW_W]),
+          .way_look_tag(p2_sla[36:SET_W]),
+          .way_check(p2_check),
+          .way_tagw(p2_tagw[gi*TD_W+:TD_W]),
+          .way_statew(p2_statew[gi*SD_W+:SD_W]),
+          .way_hit(p2_hitv[gi]),
+          .way_class(p2_class[gi*2+:2]),
+          .way_tag_fix(p2_tag_fix[gi]),
+          .way_tag_ue(p2_tag_ue[gi]),
+          .way_state_ce(p2_state_ce[gi]),
+          .way_state_ue_valid(p2_state_ue_valid[gi]),
+          .way_state_ue_free(p2_state_ue_free[gi]),
+          .way_err(p2_err[gi]),
+          .way_err_word(p2_err_word[gi*3+:3]),
+          .way_err_syn(p2_err_syn[gi*8+:8])
       );
-
-      vh_secded_dec #(
-          .DW(TD_W),
-          .CW(TC_W)
-      ) u_dec_tag_b (
-          .dec_data_i(ram_tag_b_rdata[gi*TW_W+:TD_W]),
-          .dec_check_i(ram_tag_b_rdata[gi*TW_W+TD_W+:TC_W]),
-          .dec_data_o(b_data),
-          .dec_ce_o(b_ce),
-          .dec_ue_o(b_ue),
-          .dec_syndrome_o(b_syn)
-      );
-
-      vh_secded_dec #(
-          .DW(SD_W),
-          .CW(SC_W)
-      ) u_dec_state (
-          .dec_data_i(ram_state_rdata[gi*SW_W+:SD_W]),
-          .dec_check_i(ram_state_rdata[gi*SW_W+SD_W+:SC_W]),
-          .dec_data_o(s_data),
-          .dec_ce_o(s_ce),
-          .dec_ue_o(s_ue),
-          .dec_syndrome_o(s_syn)
-      );
-
-      wire tag_lost = p2_check && a_ue && b_ue;
-      wire [TD_W-1:0] tag_use = a_ue ? b_data : a_data;
-      wire way_valid = tag_use[TAG_W] && !tag_lost;
-      wire state_lost = p2_check && s_ue;
-
-      assign p2_tagw[gi*TD_W+:TD_W] = {way_valid, tag_use[TAG_W-1:0]};
-      assign p2_statew[gi*SD_W+:SD_W] = state_lost ? {SD_W{1'b0}} : s_data;
-      assign p2_hitv[gi] = way_valid && !state_lost && (tag_use[TAG_W-1:0] == p2_sla[36:SET_W]);
-      assign p2_class[gi*2+:2] = holder_class(s_data);
-      assign p2_tag_fix[gi] = p2_check && (a_ce || b_ce || a_ue || b_ue) && !tag_lost;
-      assign p2_tag_ue[gi] = tag_lost;
-      assign p2_state_ce[gi] = p2_check && s_ce;
-      assign p2_state_ue_valid[gi] = state_lost && way_valid;
-      assign p2_state_ue_free[gi] = state_lost && !way_valid && !tag_lost;
-      assign p2_err[gi] = p2_check && (a_ce || a_ue || b_ce || b_ue || s_ce || s_ue);
-      assign p2_err_word[gi*3+:3] = (a_ce || a_ue) ? EW_TAG_A : (b_ce || b_ue) ? EW_TAG_B : EW_STATE;
-      assign p2_err_syn[gi*8+:8] = (a_ce || a_ue) ? {{(8 - TC_W) {1'b0}}, a_syn} :
-          (b_ce || b_ue) ? {{(8 - TC_W) {1'b0}}, b_syn} : {{(8 - SC_W) {1'b0}}, s_syn};
     end
   endgenerate
 
@@ -684,113 +606,46 @@ module vh_sf #(
   wire [36:0] bi_ins_sla = p4_rec ? {p4_rec_tag, p4_set} : {p4_ins_tag, p4_set};
   wire [31:0] bi_ins_vec = p4_rec ? {VH_CORE_N{1'b1}} : holder_vec(p4_ins_statew);
 
-  // Row update
-  reg [WAYS*TD_W-1:0] row_tagw;
-  reg [WAYS*SD_W-1:0] row_statew;
-  reg [TD_W-1:0] way_t;
-  reg [SD_W-1:0] way_s;
-  integer w;
-
-  always @* begin
-    for (w = 0; w < WAYS; w = w + 1) begin
-      way_t = p4_tagw[w*TD_W+:TD_W];
-      way_s = p4_statew[w*SD_W+:SD_W];
-
-      if (p4_init) begin
-        way_t = {TD_W{1'b0}};
-        way_s = {SD_W{1'b0}};
-      end else if (p4_recover) begin
-        if (p4_tag_ue[w] || (p4_rec && p4_rec_way == w[3:0])) begin
-          way_t = {TD_W{1'b0}};
-          way_s = {SD_W{1'b0}};
-        end
-      end else if (p4_re) begin
-        if (p4_re_way == w[3:0]) begin
-          way_t = {1'b1, p4_re_tag};
-          way_s = re_new_state;
-        end
-      end else if (p4_way == w[3:0]) begin
-        case (p4_op)
-          VH_AOP_UPD: begin
-            if (p4_hit) begin
-              way_s = p4_new_state;
-              if (dir_p4_sf_state == VH_SF_I) begin
-                way_t = {1'b0, way_t[TAG_W-1:0]};
-                way_s = {SD_W{1'b0}};
-              end
-            end
-          end
-          VH_AOP_ALLOC: begin
-            way_t = {dir_p4_sf_state != VH_SF_I, p4_new_tag};
-            way_s = (dir_p4_sf_state == VH_SF_I) ? {SD_W{1'b0}} : p4_new_state;
-          end
-          VH_AOP_INV: begin
-            if (p4_hit) begin
-              way_t = {1'b0, way_t[TAG_W-1:0]};
-              way_s = {SD_W{1'b0}};
-            end
-          end
-          default: ;
-        endcase
-      end
-
-      row_tagw[w*TD_W+:TD_W]   = way_t;
-      row_statew[w*SD_W+:SD_W] = way_s;
-    end
-  end
-
+  // Row write
   wire p4_touch = p4_re || (p4_op == VH_AOP_ALLOC) ||
       (p4_op_live && (dir_p4_kind == VH_OPK_REQ) && p4_hit && (p4_op != VH_AOP_INV));
-  wire [PD_W-1:0] row_plru = p4_init ? {PD_W{1'b0}} : p4_touch ? plru_touch(
-      p4_plru, p4_ins_way
-  ) : p4_plru;
 
   assign ram_we = p4_valid && (p4_init || p4_fix || p4_recover || p4_re || p4_touch ||
       (p4_op != VH_AOP_NOP));
   assign ram_waddr = p4_set;
 
-  generate
-    for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_enc
-      wire [TC_W-1:0] t_chk;
-      wire [SC_W-1:0] s_chk;
-
-      vh_secded_enc #(
-          .DW(TD_W),
-          .CW(TC_W)
-      ) u_enc_tag (
-          .enc_data_i (row_tagw[gi*TD_W+:TD_W]),
-          .enc_check_o(t_chk)
-      );
-
-      vh_secded_enc #(
-          .DW(SD_W),
-          .CW(SC_W)
-      ) u_enc_state (
-          .enc_data_i (row_statew[gi*SD_W+:SD_W]),
-          .enc_check_o(s_chk)
-      );
-
-      assign ram_tag_wdata[gi*TW_W+:TW_W] = {t_chk, row_tagw[gi*TD_W+:TD_W]};
-      // A lost state word not recovered in this pass is written back with two check bits
-      // flipped, so it stays uncorrectable instead of reading as a clean invalid state.
-      wire [SC_W-1:0] s_spoil = (p4_state_bad[gi] && !p4_init) ? {{(SC_W - 2) {1'b0}}, 2'b11} :
-          {SC_W{1'b0}};
-
-      assign ram_state_wdata[gi*SW_W+:SW_W] = {s_chk ^ s_spoil, row_statew[gi*SD_W+:SD_W]};
-    end
-  endgenerate
-
-  wire [PC_W-1:0] plru_chk;
-
-  vh_secded_enc #(
-      .DW(PD_W),
-      .CW(PC_W)
-  ) u_enc_plru (
-      .enc_data_i (row_plru),
-      .enc_check_o(plru_chk)
+  vh_sf_row #(
+      .TAG_W(TAG_W),
+      .TC_W (TC_W),
+      .SD_W (SD_W),
+      .SC_W (SC_W),
+      .WAYS (WAYS),
+      .PC_W (PC_W)
+  ) u_row (
+      .row_init(p4_init),
+      .row_recover(p4_recover),
+      .row_tag_ue(p4_tag_ue),
+      .row_rec(p4_rec),
+      .row_rec_way(p4_rec_way),
+      .row_state_bad(p4_state_bad),
+      .row_re(p4_re),
+      .row_re_way(p4_re_way),
+      .row_re_tag(p4_re_tag),
+      .row_re_state(re_new_state),
+      .row_way(p4_way),
+      .row_op(p4_op),
+      .row_hit(p4_hit),
+      .row_new_tag(p4_new_tag),
+      .row_new_state(p4_new_state),
+      .row_touch(p4_touch),
+      .row_touch_way(p4_ins_way),
+      .row_tagw(p4_tagw),
+      .row_statew(p4_statew),
+      .row_plru(p4_plru),
+      .ram_tag_wdata(ram_tag_wdata),
+      .ram_state_wdata(ram_state_wdata),
+      .ram_plru_wdata(ram_plru_wdata)
   );
-
-  assign ram_plru_wdata = {plru_chk, row_plru};
 
   // Back-invalidation buffer
   wire bi_ev_timeout;
