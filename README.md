@@ -102,8 +102,10 @@ found by review, with its reason.
   their grants are reclaimed.
 - `missing_write_data` fails. When a writeback's or I/O write's WrData never comes, the
   tracker timeout closes the transaction but the line is not written with the missing
-  chunks poisoned, so a later read returns the old data without poison. The same holds
-  for back-invalidation snoop data that never comes (logged as uncontained only).
+  chunks poisoned, so a later read returns the old data without poison.
+- Back-invalidation snoop data that never comes is closed through `sf_dbuf_close_valid`,
+  but the line buffers do not take the close yet (the wires end in `vh_home`), so such an
+  entry waits for a done report that never comes and stays busy.
 - Ten of the 30 mutants in `dv/mutants/table.tsv` survive their unit test (`make
   mutants`: 20 killed). They are marked `known` in the table's status column, and none
   has been given a new check or proved equivalent yet. Most change a reset value or an
@@ -124,8 +126,6 @@ found by review, with its reason.
   with share 0 then never gets one.
 - An inbound RSP flit with an opcode other than SnpResp and CompAck is dropped without a
   log entry.
-- A back-invalidation entry that has to put unanswered cores back into the SF waits for
-  the next op in its set, so with no traffic in that set it holds the entry.
 - The atomic ALU runs one operation at a time (about 7 cycles each).
 - Planned top-level tests not written yet: `victim_then_io_write`,
   `grant_reclaim_no_credit`, `sf_tag_double_error`, `bi_lost_response`,
