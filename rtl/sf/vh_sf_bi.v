@@ -212,8 +212,10 @@ module vh_sf_bi #(
   end
 
   // Pass request, held until granted. An entry with data home asks for a BIA pass that fills the
-  // LLC, a holding entry for a reinstall pass.
-  wire [VH_BI_N-1:0] req_cand = ent_req | ent_hold;
+  // LLC, a holding entry for a reinstall pass. Data passes go first, so a reinstall that keeps
+  // failing on a set full of pinned ways cannot hold them up.
+  wire               req_data = |ent_req;
+  wire [VH_BI_N-1:0] req_cand = req_data ? ent_req : ent_hold;
   wire [        2:0] req_pick_idx;
   wire               req_any;
 
@@ -236,7 +238,7 @@ module vh_sf_bi #(
     end else if (!req_lock && req_any) begin
       req_lock <= 1'b1;
       req_idx <= req_pick_idx;
-      sf_p0_req_kind <= ent_req[req_pick_idx] ? VH_OPK_BIA : VH_OPK_BIR;
+      sf_p0_req_kind <= req_data ? VH_OPK_BIA : VH_OPK_BIR;
     end
   end
 
