@@ -685,10 +685,9 @@ promptly the step is far shorter, and with all 32 cores doing atomics on one lin
 request completes within 3,000 cycles.
 
 A back-invalidation entry that has nothing left to do after its timeout but put the
-unanswered cores back into the SF frees at most 32 cycles after the timeout fires (the
-cycle before its ``BI_TIMEOUT`` event is counted). This holds when no other op uses its set
-and no other back-invalidation entry or B-error restore is waiting for the directory
-pipeline.
+unanswered cores back into the SF frees at most 32 cycles after the timeout fires. This
+holds when no other op uses its set and no other back-invalidation entry or B-error
+restore is waiting for the directory pipeline.
 
 Malformed and unexpected input
 ------------------------------
