@@ -169,8 +169,9 @@ built and run by ``make test``.
        decision table, CAM, wait chains in acceptance order, pin lifetimes, replays,
        timeouts
    * - ``unit_sf``
-     - Allocation, victim choice and pins, back-invalidation buffer, its timeout and
-       reinstall, ECC correction and recovery
+     - Allocation, victim choice and pins, back-invalidation buffer, its timeout, the
+       reinstall pass with the set idle and its free bound, the close of a line buffer
+       missing data, clean data sent home, ECC correction and recovery
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC
    * - ``unit_lld``
