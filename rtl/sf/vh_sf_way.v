@@ -64,12 +64,16 @@ module vh_sf_way #(
   wire a_ce;
   wire a_ue;
   wire [TC_W-1:0] a_syn;
-  wire a_match;
   wire [TD_W-1:0] b_data;
   wire b_ce;
   wire b_ue;
   wire [TC_W-1:0] b_syn;
+  // The chosen copy is compared once below, so the per-copy compares are left unused and
+  // synthesis drops them
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire a_match;
   wire b_match;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SD_W-1:0] s_data;
   wire s_ce;
   wire s_ue;
@@ -124,7 +128,7 @@ module vh_sf_way #(
 
   assign way_tagw = {way_valid, tag_use[TAG_W-1:0]};
   assign way_statew = state_lost ? {SD_W{1'b0}} : s_data;
-  assign way_hit = (a_ue ? b_match : a_match) && !tag_lost && !state_lost;
+  assign way_hit = way_valid && !state_lost && (tag_use[TAG_W-1:0] == way_look_tag);
   assign way_class = holder_class(s_data);
   assign way_tag_fix = way_check && (a_ce || b_ce || a_ue || b_ue) && !tag_lost;
   assign way_tag_ue = tag_lost;
