@@ -159,8 +159,95 @@ module tb_top;
       .ref_checked(tif.ref_checked)
   );
 
-  vh_tb_env   env;
+  // Every hierarchical path into the slice's arrays is here
+  class vh_tb_backdoor_top extends vh_tb_backdoor;
+    virtual function void ref_forget(line_t line);
+      u_ref.forget_holders(line);
+    endfunction
+
+    virtual function int width(int ram);
+      case (ram)
+        BD_LLT: return $bits(u_dut.u_llt.g_tag_bank[0].u_tag.mem[0]);
+        BD_SF_TAG_A, BD_SF_TAG_B: return $bits(u_dut.u_sf.g_tag_bank[0].u_tag_a.mem[0]);
+        BD_SF_STATE: return $bits(u_dut.u_sf.g_state_bank[0].u_state.mem[0]);
+        default: return $bits(u_dut.u_lld.g_bank[0].u_ram.mem[0]);
+      endcase
+    endfunction
+
+    virtual function bd_word_t peek(int ram, int bank, int index);
+      bd_word_t w = '0;
+      case (ram)
+        BD_LLT:
+        case (bank)
+          0: w = bd_word_t'(u_dut.u_llt.g_tag_bank[0].u_tag.mem[index]);
+          default: w = bd_word_t'(u_dut.u_llt.g_tag_bank[1].u_tag.mem[index]);
+        endcase
+        BD_SF_TAG_A:
+        case (bank)
+          0: w = bd_word_t'(u_dut.u_sf.g_tag_bank[0].u_tag_a.mem[index]);
+          default: w = bd_word_t'(u_dut.u_sf.g_tag_bank[1].u_tag_a.mem[index]);
+        endcase
+        BD_SF_TAG_B:
+        case (bank)
+          0: w = bd_word_t'(u_dut.u_sf.g_tag_bank[0].u_tag_b.mem[index]);
+          default: w = bd_word_t'(u_dut.u_sf.g_tag_bank[1].u_tag_b.mem[index]);
+        endcase
+        BD_SF_STATE:
+        case (bank)
+          0: w = bd_word_t'(u_dut.u_sf.g_state_bank[0].u_state.mem[index]);
+          1: w = bd_word_t'(u_dut.u_sf.g_state_bank[1].u_state.mem[index]);
+          2: w = bd_word_t'(u_dut.u_sf.g_state_bank[2].u_state.mem[index]);
+          default: w = bd_word_t'(u_dut.u_sf.g_state_bank[3].u_state.mem[index]);
+        endcase
+        default:
+        case (bank)
+          0: w = bd_word_t'(u_dut.u_lld.g_bank[0].u_ram.mem[index]);
+          1: w = bd_word_t'(u_dut.u_lld.g_bank[1].u_ram.mem[index]);
+          2: w = bd_word_t'(u_dut.u_lld.g_bank[2].u_ram.mem[index]);
+          default: w = bd_word_t'(u_dut.u_lld.g_bank[3].u_ram.mem[index]);
+        endcase
+      endcase
+      return w;
+    endfunction
+
+    virtual function void poke(int ram, int bank, int index, bd_word_t w);
+      case (ram)
+        BD_LLT:
+        case (bank)
+          0: u_dut.u_llt.g_tag_bank[0].u_tag.mem[index] = w[287:0];
+          default: u_dut.u_llt.g_tag_bank[1].u_tag.mem[index] = w[287:0];
+        endcase
+        BD_SF_TAG_A:
+        case (bank)
+          0: u_dut.u_sf.g_tag_bank[0].u_tag_a.mem[index] = w;
+          default: u_dut.u_sf.g_tag_bank[1].u_tag_a.mem[index] = w;
+        endcase
+        BD_SF_TAG_B:
+        case (bank)
+          0: u_dut.u_sf.g_tag_bank[0].u_tag_b.mem[index] = w;
+          default: u_dut.u_sf.g_tag_bank[1].u_tag_b.mem[index] = w;
+        endcase
+        BD_SF_STATE:
+        case (bank)
+          0: u_dut.u_sf.g_state_bank[0].u_state.mem[index] = w;
+          1: u_dut.u_sf.g_state_bank[1].u_state.mem[index] = w;
+          2: u_dut.u_sf.g_state_bank[2].u_state.mem[index] = w;
+          default: u_dut.u_sf.g_state_bank[3].u_state.mem[index] = w;
+        endcase
+        default:
+        case (bank)
+          0: u_dut.u_lld.g_bank[0].u_ram.mem[index] = w[291:0];
+          1: u_dut.u_lld.g_bank[1].u_ram.mem[index] = w[291:0];
+          2: u_dut.u_lld.g_bank[2].u_ram.mem[index] = w[291:0];
+          default: u_dut.u_lld.g_bank[3].u_ram.mem[index] = w[291:0];
+        endcase
+      endcase
+    endfunction
+  endclass
+
+  vh_tb_env env;
   vh_tb_tests tests;
+  vh_tb_backdoor_top backdoor;
 
   initial begin
     string name;
@@ -168,6 +255,8 @@ module tb_top;
     if (!$value$plusargs("test=%s", name)) name = "rs_miss";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     env = new(tif, 64'(seed), name);
+    backdoor = new();
+    env.arrays.bd = backdoor;
 
     // Give the asynchronous reset a falling edge even when every flop starts random
     tif.rst_n = 1'b1;

@@ -31,6 +31,10 @@ class vh_tb_check;
   int holders[line_t];
   int uniq[line_t];
   int owners[line_t];
+  int dirty_cores[line_t];
+
+  // Count a dirty LLC copy as a holder too, read through the backdoor every cycle
+  bit llc_holder;
   int reads_checked;
   int writes_seen;
 
@@ -196,6 +200,10 @@ class vh_tb_check;
                uniq[line],
                owners[line]
                ));
+    if (is_dirty(old_st) && dirty_cores.exists(line) && --dirty_cores[line] == 0)
+      dirty_cores.delete(line);
+    if (is_dirty(new_st)) dirty_cores[line] = dirty_cores.exists(line) ? dirty_cores[line] + 1 : 1;
+    if (llc_holder) check_llc_dirty();
     if (holders[line] == 0) begin
       holders.delete(line);
       uniq.delete(line);
@@ -203,8 +211,19 @@ class vh_tb_check;
     end
   endfunction
 
+  function void check_llc_dirty();
+    foreach (dirty_cores[line])
+    if (env.arrays.llc_dirty(line))
+      env.fail($sformatf(
+               "single writer broken on line %h: dirty in the LLC and in %0d cores",
+               line,
+               dirty_cores[line]
+               ));
+  endfunction
+
   function void reset();
     check_deferred(1);
+    dirty_cores.delete();
     hist.delete();
     holders.delete();
     uniq.delete();

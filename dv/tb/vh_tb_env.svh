@@ -6,6 +6,7 @@ class vh_tb_env;
   vh_tb_mem mem;
   vh_tb_apb apb;
   vh_tb_check chk;
+  vh_tb_arrays arrays;
   vh_tb_traffic gen;
   vh_tb_node nodes[VH_RQ_N];
 
@@ -45,6 +46,7 @@ class vh_tb_env;
     mem = new(this);
     apb = new(this);
     chk = new(this);
+    arrays = new(this);
     gen = new(this);
     for (int n = 0; n < VH_RQ_N; n++) nodes[n] = new(this, n);
     verbose = $test$plusargs("verbose");
@@ -207,6 +209,7 @@ class vh_tb_env;
     mesh.observe();
     mem.observe();
     apb.observe();
+    if (chk.llc_holder) chk.check_llc_dirty();
     if (now > watchdog) fail({"watchdog; still busy:", busy_summary()});
   endfunction
 

@@ -349,6 +349,7 @@ package vh_tb_pkg;
   typedef class vh_tb_env;
 
   `include "vh_tb_txn.svh"
+  `include "vh_tb_arrays.svh"
   `include "vh_tb_mesh.svh"
   `include "vh_tb_mem.svh"
   `include "vh_tb_apb.svh"
