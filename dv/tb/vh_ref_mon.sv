@@ -774,6 +774,15 @@ module vh_ref_mon (
     retire_if_done(idx);
   endfunction
 
+  // A line that the slice may lose without a snoop, by an injected error, is forgotten here
+  // when the test says so
+  function automatic void forget_holders(line_t line);
+    touch(line);
+    lines[line].listed = '0;
+    lines[line].kept   = '0;
+    lines[line].owner  = -1;
+  endfunction
+
   function automatic void drop_listing(line_t line, logic [6:0] node);
     touch(line);
     if (node < VH_CORE_N) lines[line].listed[node[4:0]] = 1'b0;
@@ -1263,6 +1272,15 @@ module vh_ref_mon (
     logic [511:0] merged;
     line = reqs[idx].line;
     touch(line);
+
+    // An operand that never arrived was closed by the tracker timeout. Nothing is written,
+    // so the atomic may end without having snooped the line.
+    if (!reqs[idx].wr_got[0]) begin
+      expect_eq(reqs[idx].rsp_psn[3:0] == 4'hf && reqs[idx].rsp_data[255:0] == '0,
+                "atomic without its operand returned other than poisoned zero data");
+      return;
+    end
+
     expect_eq((lines[line].listed & ~lines[line].kept) == '0, $sformatf(
               "atomic ran on line %h while cores %h may still hold it",
               line,
@@ -1270,13 +1288,6 @@ module vh_ref_mon (
               ));
     lines[line].listed = lines[line].kept;
     lines[line].owner  = -1;
-
-    // An operand that never arrived was closed by the tracker timeout
-    if (!reqs[idx].wr_got[0]) begin
-      expect_eq(reqs[idx].rsp_psn[3:0] == 4'hf && reqs[idx].rsp_data[255:0] == '0,
-                "atomic without its operand returned other than poisoned zero data");
-      return;
-    end
     if (!lines[line].value_known) return;
 
     offset = int'(reqs[idx].addr[5:3]);

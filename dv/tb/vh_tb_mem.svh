@@ -70,6 +70,7 @@ class vh_tb_mem;
   int wr_count[line_t];
   int rd_total;
   int wr_total;
+  line_t aw_lines[$];
 
   // Previous-cycle request channel state for the stability rule
   bit ar_wait;
@@ -250,6 +251,7 @@ class vh_tb_mem;
       if (wr_out > wr_out_peak) wr_out_peak = wr_out;
       if (wr_out > VH_AXI_WR_N) env.fail($sformatf("%0d AXI writes outstanding", wr_out));
       awq.push_back(a);
+      aw_lines.push_back(a.line);
       if (env.trace) $display("[%0d] axi AW id %0d line %h", env.now, a.id, a.line);
     end
     if (wv && env.vif.axi_wready) begin

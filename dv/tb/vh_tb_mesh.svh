@@ -14,6 +14,8 @@ class vh_tb_mesh;
   // One flit per channel to send while the slice has given no credit
   bit nocrd_armed[4];
   fbits_t nocrd_bits[4];
+  // Send it in the cycle of a credit pulse, before that credit may be used
+  bit nocrd_on_pulse[4];
 
   // From the slice: credits the slice holds, and credits we still owe it
   int held[3];
@@ -119,7 +121,7 @@ class vh_tb_mesh;
           pick = i;
           break;
         end
-      if (nocrd_armed[c] && crd[c] == 0) begin
+      if (nocrd_armed[c] && crd[c] == 0 && (!nocrd_on_pulse[c] || pulse_in(c))) begin
         flit_t f;
         f.bits = nocrd_bits[c];
         nocrd_armed[c] = 0;
@@ -183,6 +185,15 @@ class vh_tb_mesh;
         env.nodes[f.tgt].receive_dat(dat_unpack(f.bits), 1);
       end else i++;
     end
+  endfunction
+
+  function bit pulse_in(int c);
+    case (c)
+      CH_REQ:  return env.vif.req_in_crd;
+      CH_SNP:  return env.vif.snp_in_crd;
+      CH_RSP:  return env.vif.rsp_in_crd;
+      default: return env.vif.dat_in_crd;
+    endcase
   endfunction
 
   function void drive_idle();

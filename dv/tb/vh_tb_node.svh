@@ -30,6 +30,27 @@ class vh_tb_node;
   int max_out;
   int dup_snp_resp;
   int extra_beat_next;
+  bit extra_beat_flip;
+
+  // Snoop misbehavior: data home cut to the beats in the mask, a dirty forwarding snoop
+  // answered with data home only, a back-invalidation never answered
+  int snp_data_left;
+  bit [1:0] snp_data_mask;
+  int no_fwd_next;
+  int lose_bi_next;
+  bit hold_grants;
+  vh_tb_txn held_grants[$];
+
+  // What the misbehavior hit
+  line_t cut_line;
+  ldata_t cut_data;
+  lpsn_t cut_psn;
+  int cut_count;
+  int wbpend_sent;
+  snp_t lost_bi;
+  longint lost_bi_at;
+  snp_t bi_seen[$];
+  longint bi_seen_at[$];
 
   // Counters
   int snp_seen[8];
@@ -290,6 +311,10 @@ class vh_tb_node;
       w.be = be[b[0]*32+:32];
       w.psn = p[b[0]*4+:4];
       w.data = d[b[0]*256+:256];
+      if (b >= beats && extra_beat_flip) begin
+        w.data = ~w.data;
+        w.be   = '1;
+      end
       env.mesh.send(CH_DAT, id, dat_pack(w));
     end
   endfunction
@@ -315,7 +340,8 @@ class vh_tb_node;
       t = grant_wait[r.qos].q.pop_front();
       t.wait_grant = 0;
       t.credited = 1;
-      send_req(t);
+      if (hold_grants) held_grants.push_back(t);
+      else send_req(t);
       return;
     end
     t = find(r.txnid, $sformatf("RSP opcode %0d", r.opc));
@@ -447,18 +473,30 @@ class vh_tb_node;
   function void finish_data(vh_tb_txn t);
     if (t.err == VH_ERR_DERR && t.expect_err) begin
       if (t.resp != VH_ST_I || t.data != '0 || t.psn != (is_atomic(t.opc) ? 8'h0f : 8'hff))
-        env.fail($sformatf("%s: error CompData resp %s psn %b data not zero %0d", t.describe(),
-                           st_name(t.resp), t.psn, t.data != '0));
+        env.fail($sformatf(
+                 "%s: error CompData resp %s psn %b data not zero %0d",
+                 t.describe(),
+                 st_name(
+                     t.resp
+                 ),
+                 t.psn,
+                 t.data != '0
+                 ));
       complete(t);
       return;
     end
-    if (t.expect_err) env.fail($sformatf("%s: CompData err %0d, expected DERR", t.describe(), t.err));
+    if (t.expect_err)
+      env.fail($sformatf("%s: CompData err %0d, expected DERR", t.describe(), t.err));
 
     // A read closed by the tracker timeout returns zeros, all poisoned
     if (t.expect_poison) begin
-      if (t.data != '0 || t.psn != 8'hff)
-        env.fail($sformatf("%s: timed-out read returned psn %b", t.describe(), t.psn));
-      if (t.opc != VH_REQ_RD_NOSNP) begin
+      lpsn_t want = is_atomic(t.opc) ? 8'h0f : 8'hff;
+      if (t.data != '0 || t.psn != want)
+        env.fail(
+            $sformatf(
+            "%s: timed-out read returned psn %b, data zero %0d", t.describe(), t.psn, t.data == '0
+            ));
+      if (t.opc != VH_REQ_RD_NOSNP && !is_atomic(t.opc)) begin
         if (lines.exists(t.line)) env.fail($sformatf("%s: line already held", t.describe()));
         install(t.line, (t.resp == VH_ST_I) ? VH_ST_SC : t.resp, t.data, t.psn);
         send_ack(t);
@@ -530,6 +568,16 @@ class vh_tb_node;
   // Snoops wait a random time, in arrival order
   function void receive_snp(snp_t s);
     if (!is_core) env.fail($sformatf("snoop to I/O node %0d", id));
+    if (s.opc == VH_SNP_CLEAN_INVALID) begin
+      bi_seen.push_back(s);
+      bi_seen_at.push_back(env.now);
+      if (lose_bi_next > 0) begin
+        lose_bi_next--;
+        lost_bi = s;
+        lost_bi_at = env.now;
+        return;
+      end
+    end
     snpq.push_back(s);
     snp_due.push_back(env.now + env.rng.range(snp_delay_min, snp_delay_max));
   endfunction
@@ -545,8 +593,17 @@ class vh_tb_node;
 
   function void send_to(int tgt, bit [2:0] opc, snp_t s, bit [2:0] resp, bit pdirty, ldata_t d,
                         lpsn_t p);
+    bit cut = (opc == VH_DAT_SNP_DATA) && snp_data_left > 0;
+    if (cut) begin
+      snp_data_left--;
+      cut_line = s.line;
+      cut_data = d;
+      cut_psn  = p;
+      cut_count++;
+    end
     for (int b = 0; b < 2; b++) begin
       dat_t w = '{default: 0};
+      if (cut && !snp_data_mask[b]) continue;
       w.opc = opc;
       w.src = 7'(id);
       w.tgt = 7'(tgt);
@@ -585,6 +642,7 @@ class vh_tb_node;
       bit wdirty = is_dirty(wb.st);
       r.resp   = VH_ST_I;
       r.wbpend = 1;
+      wbpend_sent++;
       case (s.opc)
         VH_SNP_SHARED_FWD:
         if (has) begin
@@ -628,7 +686,14 @@ class vh_tb_node;
       r.resp = st;
       case (s.opc)
         VH_SNP_SHARED_FWD:
-        if (st != VH_ST_I) begin
+        if (dirty && no_fwd_next > 0) begin
+          no_fwd_next--;
+          send_to(env.home_id, VH_DAT_SNP_DATA, s, VH_ST_I, 1, cl.data, cl.psn);
+          r.dhome  = 1;
+          r.pdirty = 1;
+          r.resp   = VH_ST_I;
+          drop_line(line);
+        end else if (st != VH_ST_I) begin
           send_to(s.fwd_node, VH_DAT_COMP_DATA, s, VH_ST_SC, 0, cl.data, cl.psn);
           r.fwd  = 1;
           r.resp = dirty ? VH_ST_SD : VH_ST_SC;
