@@ -93,8 +93,10 @@ class vh_tb_tests;
       "io_write_shared": t_io_write_shared();
       "atomic_modified": t_atomic_modified();
       "poison_wb": t_poison_wb();
-      "lat_llc_hit": t_lat_llc_hit();
-      "bw_llc_hit": t_bw_llc_hit();
+      "lat_llc_hit": t_lat_llc_hit(0);
+      "bw_llc_hit": t_bw_llc_hit(0);
+      "lat_llc_hit_scrub": t_lat_llc_hit(1);
+      "bw_llc_hit_scrub": t_bw_llc_hit(1);
       "atomic_contention_1": t_atomic_contention(1);
       "atomic_contention_2": t_atomic_contention(2);
       "atomic_contention_4": t_atomic_contention(4);
@@ -107,6 +109,24 @@ class vh_tb_tests;
       "excl_pair": t_excl_pair();
       "io_partial_write_miss_poison": t_io_partial_write_miss_poison();
       "registers": t_registers();
+      "atomic_then_mixed": t_atomic_then_mixed();
+      "retry_qos0_4": t_retry_qos0_4();
+      "retry_mixed_extreme": t_retry_mixed_extreme();
+      "missing_snoop_data_bi": t_missing_snoop_data_bi();
+      "missing_snoop_data_fwd": t_missing_snoop_data_fwd();
+      "missing_atomic_operand": t_missing_atomic_operand();
+      "extra_beats": t_extra_beats();
+      "axi_berr_held_read": t_axi_berr_held_read();
+      "bi_lost_response": t_bi_lost_response();
+      "rsp_unknown_opcode": t_rsp_unknown_opcode();
+      "no_credit_snp_rsp_dat": t_no_credit_snp_rsp_dat();
+      "victim_then_io_write": t_victim_then_io_write();
+      "grant_reclaim_no_credit": t_grant_reclaim_no_credit();
+      "sf_tag_double_error": t_sf_tag_double_error();
+      "wb_cross_back_invalidation": t_wb_cross_back_invalidation();
+      "poison_bit_upset": t_poison_bit_upset();
+      "atomic_distinct": t_atomic_distinct();
+      "scrub_errors": t_scrub_errors();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -670,10 +690,13 @@ class vh_tb_tests;
   endtask
 
   // Figure: unloaded LLC-hit read, REQ flit in to first DAT flit out
-  task t_lat_llc_hit();
+  task t_lat_llc_hit(bit scrub);
     longint worst = 0;
     int prior;
+    string tag = scrub ? "_scrub" : "";
     start();
+    // Scrubbing at its fastest, interval 0
+    if (scrub) env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0001);
     for (int k = 0; k < 8; k++) begin
       line_t x = env.line_at(1020 + k, 13);
       vh_tb_txn t;
@@ -692,13 +715,13 @@ class vh_tb_tests;
       env.note($sformatf("LLC-hit latency %0d", lat));
       if (lat > worst) worst = lat;
     end
-    $display("FIGURE llc_hit_latency %0d cycles target <= 14", worst);
+    $display("FIGURE llc_hit_latency%s %0d cycles target <= 14", tag, worst);
     expect_that(worst <= 14, $sformatf("LLC-hit latency %0d cycles over the target of 14", worst));
     env.finish();
   endtask
 
   // Figure: 32 cores reading LLC-resident lines at random
-  task t_bw_llc_hit();
+  task t_bw_llc_hit(bit scrub);
     line_t pool[$];
     int window = 20000;
     int lines0;
@@ -708,8 +731,10 @@ class vh_tb_tests;
     int reads0;
     longint t_end;
     real rate;
+    string tag = scrub ? "_scrub" : "";
     void'($value$plusargs("outstanding=%d", outstanding));
     start();
+    if (scrub) env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0001);
     for (int k = 0; k < 1024; k++) pool.push_back(env.line_at(k, 40));
     foreach (nd[n]) nd[n].max_out = 4;
 
@@ -753,7 +778,7 @@ class vh_tb_tests;
     rate = real'(lines1 - lines0) / real'(window);
     expect_that(env.mem.rd_total == reads0, $sformatf(
                 "%0d memory reads during the LLC-hit window", env.mem.rd_total - reads0));
-    $display("FIGURE llc_hit_throughput %0.3f lines/cycle target >= 0.45", rate);
+    $display("FIGURE llc_hit_throughput%s %0.3f lines/cycle target >= 0.45", tag, rate);
     expect_that(rate >= 0.45, $sformatf("LLC-hit throughput %0.3f lines per cycle under 0.45", rate
                 ));
     env.finish();
@@ -761,4 +786,6 @@ class vh_tb_tests;
 
   `include "vh_tb_tests_ras.svh"
   `include "vh_tb_tests_load.svh"
+  `include "vh_tb_tests_flow.svh"
+  `include "vh_tb_tests_fault.svh"
 endclass
