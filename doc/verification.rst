@@ -83,6 +83,19 @@ Directed tests
    * - ``reset_mid``
      - Reset in mid-traffic; no port accepts a transfer during reset and initialization,
        then a request and an APB access in the first cycle each is allowed
+   * - ``atomic_then_mixed``
+     - An atomic followed in the next three cycles by a ReadNoSnp, a ReadShared and a
+       WriteNoSnp to its line from three other nodes, with the line in memory, dirty in
+       the LLC or Modified in a core. The two reads get their data after the atomic's and
+       in that order, both see the atomic's result, and a later read sees the write
+   * - ``victim_then_io_write``
+     - A dirty LLC victim whose memory write is slow, followed at once by an I/O write and
+       a read of the line; once with a full write and once with a partial write that must
+       merge over the victim data. Memory ends with the I/O write
+   * - ``wb_cross_back_invalidation``
+     - Core 0 writes back all 16 lines of a full SF set while a miss in the set
+       back-invalidates one of them, so the writeback crosses the SnpCleanInvalid. No
+       ``WB_UNLISTED`` is logged and every line reads back its last value
 
 Random tests and measured figures
 ---------------------------------
@@ -107,6 +120,13 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
    * - ``bw_llc_hit``
      - 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles after warm-up
      - at least 0.45 lines per cycle
+   * - ``lat_llc_hit_scrub``, ``bw_llc_hit_scrub``
+     - As above, with the scrubber enabled at interval 0
+     - as above
+   * - ``atomic_distinct``
+     - Atomic throughput: every core keeps an AtomicAdd in flight on each of its four
+       LLC-resident lines for 6,000 cycles, in operations per cycle
+     - none yet
 
 Error, robustness and target tests
 ----------------------------------
@@ -145,13 +165,101 @@ Error, robustness and target tests
    * - ``registers``
      - Reset values, access types, PSTRB handling, PSLVERR cases, write-one-to-clear
        status and the interrupt enable
+   * - ``retry_qos0_4``
+     - All 40 requesters in QoS class 0 keep four reads in flight against slow memory, 480
+       in all. Every request completes, every RetryAck is followed by one PCrdGrant, no
+       credited resend is retried, and no grant is reclaimed or late
+   * - ``retry_mixed_extreme``
+     - The same with the requesters spread over the four classes, under three settings of
+       ``QOS_SHARE``: class 3 holding all 64 trackers, shares adding up to 110, and class 0
+       with share 0. The checks hold whatever the share rule is, and the test prints the
+       requests, retries and worst latency per class for the rule to be checked against
+   * - ``grant_reclaim_no_credit``
+     - A requester holds its PCrdGrant without resending. The grant is reclaimed and logged
+       after ``GRANT_RECLAIM`` cycles, its tracker frees, and the credited resend that
+       follows is accepted as a new request and logged ``LATE_GRANT``
+   * - ``missing_snoop_data_bi``
+     - A back-invalidation whose snoopee sends only the first of its two SnpData beats. At
+       ``BI_TIMEOUT`` the line goes into the LLC with the four chunks of the missing beat
+       poisoned, a later read sees that, and ``BI_TIMEOUT`` and ``UNCONTAINED`` are logged
+   * - ``missing_snoop_data_fwd``
+     - A Modified owner answers SnpSharedFwd with data home promised and never sends it. The
+       requester gets CompData with data 0 and every poison bit set at the tracker timeout
+   * - ``missing_atomic_operand``
+     - Atomics whose WrData never comes, on an LLC line from an I/O agent and on a memory
+       line from a core, return one CompData beat of zeros with poison set and write
+       nothing, which a following atomic and reads check
+   * - ``extra_beats``
+     - A third WrData beat with other data, a beat for an I/O write that already has its
+       line while it waits behind a slow read, and beats for a tracker closed by a CompAck
+       timeout, sent again once a new write holds that tracker with all 64 busy. Each is
+       logged ``DAT_STRAY`` and every write reads back its own data
+   * - ``axi_berr_held_read``
+     - A B error on a victim write with a read held behind it, with the LLC's dirty copy
+       counted by the single-writer checker, so the test fails if the line is dirty in the
+       LLC and in a core at once
+   * - ``bi_lost_response``
+     - A back-invalidation whose SnpResp never comes, with its set idle afterwards. Within
+       ``BI_TIMEOUT`` plus 1,000 cycles its entry is free again, which eight simultaneous
+       back-invalidations held by slow answers show by using all eight entries, and a later
+       read of the line snoops the core that never answered
+   * - ``rsp_unknown_opcode``
+     - Twelve RSP flits with opcodes 0, 9, 12 and 15 are each logged ``UNKNOWN_OPC`` with
+       channel RSP, and snoops and CompAcks still flow afterwards
+   * - ``no_credit_snp_rsp_dat``
+     - A flit on the SNP, RSP or DAT channel in the cycle of the first credit pulse after
+       initialization, one channel per reset. Each is logged ``NO_CREDIT`` once and nothing
+       else, and every credit comes home after traffic
+   * - ``sf_tag_double_error``
+     - Two bits flipped in both copies of an SF tag way. The next lookup drops the way
+       without a snoop and logs ``SF_UE_TAG`` and ``UNCONTAINED``
+   * - ``poison_bit_upset``
+     - The poison bit of an LLC data chunk flipped, on a clean chunk and on a poisoned one.
+       Each is a correctable error, corrected on read and counted once
+   * - ``scrub_errors``
+     - Single and double bit errors in the SF tags, LLC tags and LLC data, found by the
+       scrubber at interval 64. Corrected values are written back, counts, log records and
+       ``irq`` are checked, a clean line with bad data or a bad tag is read again from
+       memory, and a dirty line with a bad chunk keeps it poisoned up to memory. I/O writes
+       to one line go on while the walk passes its set
 
-The misbehaving agents inject flits without credit on the REQ channel only, because the
-slice frees SNP, RSP and DAT buffer entries as soon as a flit arrives, so a sender cannot
-run out of those credits while traffic runs. The following planned tests are not written
-yet: ``victim_then_io_write``, ``grant_reclaim_no_credit``, ``sf_tag_double_error``,
-``bi_lost_response``, ``wb_cross_back_invalidation`` and ``poison_bit_upset``, and a
-missing SnpData under the tracker timeout.
+A flit without credit can be sent on the REQ channel under load, because requests wait in
+the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
+there ``no_credit_snp_rsp_dat`` sends the flit in the cycle of the first credit pulse,
+before that credit may be used.
+
+Backdoor
+--------
+
+Tests that inject array errors or look at the LLC state use the simulation arrays of the
+RAM wrappers. Every hierarchical path into the slice is in one class in ``tb_top``, and
+the package reaches it through ``vh_tb_arrays``, which knows the field layout. The line
+address gives set PA[20:11] and tag PA[47:21].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Word
+     - Layout
+   * - LLC tags
+     - ``u_llt.g_tag_bank[way / 8].u_tag.mem[set]``
+     - 36 bits per way, {check[6:0], dirty, valid, tag[26:0]}
+   * - SF tags
+     - ``u_sf.g_tag_bank[way / 8].u_tag_a.mem[set]`` and ``u_tag_b``
+     - eight ways per word, the width divided evenly
+   * - SF state
+     - ``u_sf.g_state_bank[way / 4].u_state.mem[set]``
+     - four ways per word
+   * - LLC data
+     - ``u_lld.g_bank[set % 4].u_ram.mem[{set[9:2], way, beat}]``
+     - four 73-bit chunks per beat, {check[7:0], poison, data[63:0]}
+
+A flipped bit anywhere in a way's field is a correctable error, and two flipped bits an
+uncorrectable one. The SF tag layout inside a way is not used: the way of a line is found
+by filling an empty set and seeing which field changed. With ``chk.llc_holder`` set, the
+single-writer checker reads the LLC tags every cycle and fails when a line is dirty in the
+LLC and in a core at once.
 
 Unit tests
 ----------
@@ -275,7 +383,7 @@ counterexample shown. The rules are in the specification.
      - ``bi_victim_req``
    * - Read-after-write and write-after-write holds
      - A read gets stale memory; two writes land out of order
-     - ``unit_mem``; ``victim_then_io_write`` not yet run
+     - ``unit_mem``, ``victim_then_io_write``
    * - Set interlock
      - The second of two same-set reads misses the first's P4 write
      - ``unit_trk``, ``fill_full_set``
