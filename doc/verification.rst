@@ -86,8 +86,11 @@ Directed tests
    * - ``atomic_then_mixed``
      - An atomic followed in the next three cycles by a ReadNoSnp, a ReadShared and a
        WriteNoSnp to its line from three other nodes, with the line in memory, dirty in
-       the LLC or Modified in a core. The two reads get their data after the atomic's and
-       in that order, both see the atomic's result, and a later read sees the write
+       the LLC or Modified in a core, then again with the DAT credits used up first, and
+       last with compare-and-swaps that do not match on lines from memory. The two reads
+       get their data after the atomic's and in that order, both see the atomic's result,
+       and a later read sees the write. The reference monitor checks the same order for
+       every line in every test
    * - ``victim_then_io_write``
      - A dirty LLC victim whose memory write is slow, followed at once by an I/O write and
        a read of the line; once with a full write and once with a partial write that must
@@ -166,13 +169,14 @@ Error, robustness and target tests
      - Reset values, access types, PSTRB handling, PSLVERR cases, write-one-to-clear
        status and the interrupt enable
    * - ``retry_qos0_4``
-     - All 40 requesters in QoS class 0 keep four reads in flight against slow memory, 480
-       in all. Every request completes, every RetryAck is followed by one PCrdGrant, no
-       credited resend is retried, and no grant is reclaimed or late
+     - All 40 requesters in QoS class 0 keep six reads in flight against slow memory, 480
+       in all, so more than 128 requesters wait in the class queue. Every request
+       completes, every RetryAck is followed by one PCrdGrant, no credited resend is
+       retried, and no grant is reclaimed or late
    * - ``retry_mixed_extreme``
      - The same with the requesters spread over the four classes, under three settings of
-       ``QOS_SHARE``: class 3 holding all 64 trackers, shares adding up to 110, and class 0
-       with share 0. The checks hold whatever the share rule is, and the test prints the
+       ``QOS_SHARE``: class 0 with share 0, shares adding up to 110, and class 3 holding all
+       64 trackers. The checks hold whatever the share rule is, and the test prints the
        requests, retries and worst latency per class for the rule to be checked against
    * - ``grant_reclaim_no_credit``
      - A requester holds its PCrdGrant without resending. The grant is reclaimed and logged
@@ -186,9 +190,11 @@ Error, robustness and target tests
      - A Modified owner answers SnpSharedFwd with data home promised and never sends it. The
        requester gets CompData with data 0 and every poison bit set at the tracker timeout
    * - ``missing_atomic_operand``
-     - Atomics whose WrData never comes, on an LLC line from an I/O agent and on a memory
-       line from a core, return one CompData beat of zeros with poison set and write
-       nothing, which a following atomic and reads check
+     - Atomics whose WrData never comes, on an LLC line from an I/O agent, on a memory
+       line from a core and on a line Modified in a core, return one CompData beat of zeros
+       with poison set and write nothing, which a following atomic and reads check. The
+       slice may end such an atomic without snooping the line, and the reference monitor
+       accepts that
    * - ``extra_beats``
      - A third WrData beat with other data, a beat for an I/O write that already has its
        line while it waits behind a slow read, and beats for a tracker closed by a CompAck

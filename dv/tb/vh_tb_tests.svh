@@ -1,7 +1,10 @@
 // Top-level tests, chosen with +test=<name>
 class vh_tb_tests;
-  vh_tb_env  env;
-  vh_tb_node nd  [VH_RQ_N];
+  vh_tb_env env;
+  vh_tb_node nd[VH_RQ_N];
+
+  // Requests of the load tests, kept here rather than passed by reference
+  vh_tb_txn load[$];
 
   function new(vh_tb_env env);
     this.env = env;

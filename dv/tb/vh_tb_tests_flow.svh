@@ -32,8 +32,12 @@
         VH_REQ_ATOM_UMAX
     };
     start();
-    for (int k = 0; k < 12; k++) begin
+    for (int k = 0; k < 16; k++) begin
       line_t z = env.line_at(120 + k, 17);
+      // The last four are compare-and-swaps that do not match on lines from memory, which
+      // are then not allocated, so the reads after them go to memory again
+      bit miss_cas = k >= 12;
+      bit [4:0] opc = miss_cas ? VH_REQ_ATOM_CAS : opcs[k%6];
       bit [2:0] size = (k % 2) ? 3'd2 : 3'd3;
       int n = 1 << size;
       int off = 8 * (k % 4);
@@ -53,7 +57,7 @@
       vh_tb_txn filler[$];
 
       // Memory, a dirty LLC copy, or M in a core
-      case (k % 3)
+      case (miss_cas ? 0 : k % 3)
         0: ;
         1: begin
           own_dirty(10, z);
@@ -68,7 +72,8 @@
       for (int i = 0; i < 16; i++) wd[i*32+:32] = 32'(env.rng.next());
       operand = env.rng.next();
       compare = get_bytes(init, off, n);
-      newv = atomic_apply(opcs[k%6], size, get_bytes(init, off, n), operand, compare);
+      if (miss_cas) compare = ~compare;
+      newv = atomic_apply(opc, size, get_bytes(init, off, n), operand, compare);
       atomic_d = init;
       for (int i = 0; i < n; i++) atomic_d[(off+i)*8+:8] = newv[i*8+:8];
 
@@ -82,7 +87,7 @@
 
       // Four requesters in consecutive cycles, accepted in this order
       env.chk.home_begin(z);
-      a  = nd[34].atomic(opcs[k%6], addr_of(z) | 48'(off), size, operand, compare);
+      a  = nd[34].atomic(opc, addr_of(z) | 48'(off), size, operand, compare);
       rn = nd[35].read_nosnp(addr_of(z), VH_SIZE_LINE);
       rs = nd[4+k].read_shared(z);
       wr = nd[36].write_nosnp(addr_of(z), VH_SIZE_LINE, wd, '1);
@@ -146,7 +151,7 @@
 
   // Requests of every requester kept topped up to a depth; returns once all are issued or
   // the limit has passed
-  task issue_reads(int depth, int per_node, int tag, int limit, ref vh_tb_txn all[$]);
+  task issue_reads(int depth, int per_node, int tag, int limit);
     int issued[VH_RQ_N];
     longint start_at = env.now;
     foreach (issued[n]) issued[n] = 0;
@@ -156,8 +161,8 @@
         while (nd[n].outstanding() < depth && issued[n] < per_node) begin
           int k = n * per_node + issued[n];
           line_t l = env.line_at(k % 1024, tag + k / 1024);
-          if (n < VH_CORE_N) all.push_back(nd[n].read_shared(l));
-          else all.push_back(nd[n].read_nosnp(addr_of(l), VH_SIZE_LINE));
+          if (n < VH_CORE_N) load.push_back(nd[n].read_shared(l));
+          else load.push_back(nd[n].read_nosnp(addr_of(l), VH_SIZE_LINE));
           issued[n]++;
         end
         if (issued[n] < per_node) more = 1;
@@ -168,28 +173,28 @@
   endtask
 
   // Every request issued and completed within the limit, and every RetryAck got its grant
-  task expect_all_served(vh_tb_txn all[$], int count, int limit, string what);
+  task expect_all_served(int count, int limit, string what);
     longint start_at = env.now;
     int retries = 0;
-    expect_that(all.size() == count, $sformatf(
+    expect_that(load.size() == count, $sformatf(
                 "%s: only %0d of %0d requests could be issued, the rest waited behind them",
                 what,
-                all.size(),
+                load.size(),
                 count
                 ));
     while (env.now - start_at < limit) begin
       bit busy = 0;
-      foreach (all[i]) if (!all[i].done) busy = 1;
+      foreach (load[i]) if (!load[i].done) busy = 1;
       if (!busy) break;
       @(posedge env.vif.clk);
     end
-    foreach (all[i])
-      expect_that(all[i].done, $sformatf(
+    foreach (load[i])
+      expect_that(load[i].done, $sformatf(
                   "%s: %s not done %0d cycles after the last issue%s",
                   what,
-                  all[i].describe(),
+                  load[i].describe(),
                   limit,
-                  all[i].wait_grant ? ", still waiting for a grant" : ""
+                  load[i].wait_grant ? ", still waiting for a grant" : ""
                   ));
     foreach (nd[n]) begin
       expect_that(nd[n].grant_count == nd[n].retry_count, $sformatf(
@@ -206,15 +211,15 @@
   endtask
 
   // Worst time from first send to completion, per QoS class
-  function void report_classes(vh_tb_txn all[$], string what);
+  function void report_classes(string what);
     longint worst[4] = '{0, 0, 0, 0};
     int count[4] = '{0, 0, 0, 0};
     int retried[4] = '{0, 0, 0, 0};
-    foreach (all[i]) begin
-      longint lat = all[i].t_done - all[i].t_wire;
-      count[all[i].qos]++;
-      if (all[i].retries > 0) retried[all[i].qos]++;
-      if (lat > worst[all[i].qos]) worst[all[i].qos] = lat;
+    foreach (load[i]) begin
+      longint lat = load[i].t_done - load[i].t_wire;
+      count[load[i].qos]++;
+      if (load[i].retries > 0) retried[load[i].qos]++;
+      if (lat > worst[load[i].qos]) worst[load[i].qos] = lat;
     end
     for (int c = 0; c < 4; c++)
     if (count[c] > 0)
@@ -230,7 +235,6 @@
 
   // All 40 requesters in class 0 with at least four requests each in flight
   task t_retry_qos0_4();
-    vh_tb_txn all[$];
     start();
     env.mem.rd_lat_min = 300;
     env.mem.rd_lat_max = 600;
@@ -239,9 +243,9 @@
       nd[n].l2_ways = 1000;
     end
     // Six in flight each leave more than 128 requesters retried in the class
-    issue_reads(6, 12, 90, 40000, all);
-    expect_all_served(all, 480, 40000, "class 0 at depth 6");
-    report_classes(all, "class 0 at depth 6");
+    issue_reads(6, 12, 90, 40000);
+    expect_all_served(480, 40000, "class 0 at depth 6");
+    report_classes("class 0 at depth 6");
     expect_count(VH_EV_GRANT_RECLAIM, 0, "class 0 at depth 6");
     expect_count(VH_EV_LATE_GRANT, 0, "class 0 at depth 6");
     env.mem.rd_lat_min = 8;
@@ -251,26 +255,42 @@
 
   // Mixed classes with the tracker shares at their extremes
   task t_retry_mixed_extreme();
-    bit [31:0] shares[3] = '{32'h4000_0000, 32'h0a14_2828, 32'h1414_1400};
-    string names[3] = '{"class 3 holds all 64", "shares add up to 110", "class 0 has share 0"};
+    bit [31:0] share;
+    string what;
     start();
     foreach (nd[n]) begin
       nd[n].qos = 2'(n % 4);
       nd[n].l2_ways = 1000;
     end
-    foreach (shares[p]) begin
-      vh_tb_txn all[$];
+    // The setting that starves classes under the present rule goes last. The names are not
+    // kept in an array of strings, which the simulator frees twice across the waits.
+    for (int p = 0; p < 3; p++) begin
+      case (p)
+        0: begin
+          share = 32'h1414_1400;
+          what  = "class 0 has share 0";
+        end
+        1: begin
+          share = 32'h0a14_2828;
+          what  = "shares add up to 110";
+        end
+        default: begin
+          share = 32'h4000_0000;
+          what  = "class 3 holds all 64";
+        end
+      endcase
+      load.delete();
       settle();
-      env.apb_write(VH_REG_QOS_SHARE, shares[p]);
+      env.apb_write(VH_REG_QOS_SHARE, share);
       env.mem.rd_lat_min = 200;
       env.mem.rd_lat_max = 400;
-      issue_reads(4, 6, 100 + p, 30000, all);
-      expect_all_served(all, 240, 30000, names[p]);
+      issue_reads(4, 6, 100 + p, 30000);
+      expect_all_served(240, 30000, what);
       // The per-class figures are printed so that the share rule can be checked on them
       // once the specification settles it
-      report_classes(all, names[p]);
-      expect_count(VH_EV_GRANT_RECLAIM, 0, names[p]);
-      expect_count(VH_EV_LATE_GRANT, 0, names[p]);
+      report_classes(what);
+      expect_count(VH_EV_GRANT_RECLAIM, 0, what);
+      expect_count(VH_EV_LATE_GRANT, 0, what);
     end
     env.mem.rd_lat_min = 8;
     env.mem.rd_lat_max = 40;
