@@ -86,8 +86,9 @@ Directed tests
    * - ``atomic_then_mixed``
      - An atomic followed in the next three cycles by a ReadNoSnp, a ReadShared and a
        WriteNoSnp to its line from three other nodes, with the line in memory, dirty in
-       the LLC or Modified in a core, then again with the DAT credits used up first, and
-       last with compare-and-swaps that do not match on lines from memory. The two reads
+       the LLC or Modified in a core, then again with the DAT credits used up first, with
+       compare-and-swaps that do not match on lines from memory, and with 24 reads of other
+       lines sent just ahead to keep the DAT channel busy. The two reads
        get their data after the atomic's and in that order, both see the atomic's result,
        and a later read sees the write. The reference monitor checks the same order for
        every line in every test

@@ -32,11 +32,19 @@
         VH_REQ_ATOM_UMAX
     };
     start();
-    for (int k = 0; k < 16; k++) begin
-      line_t z = env.line_at(120 + k, 17);
-      // The last four are compare-and-swaps that do not match on lines from memory, which
+
+    // LLC lines for the reads that keep the DAT channel busy in the last round
+    for (int i = 0; i < 24; i++) begin
+      own_dirty(3, env.line_at(150 + i, 17));
+      writeback(3, env.line_at(150 + i, 17), WB_DIRTY);
+    end
+    settle();
+
+    for (int k = 0; k < 24; k++) begin
+      line_t z = env.line_at(120 + k, 18);
+      // Rounds 12 to 15 are compare-and-swaps that do not match on lines from memory, which
       // are then not allocated, so the reads after them go to memory again
-      bit miss_cas = k >= 12;
+      bit miss_cas = k >= 12 && k < 16;
       bit [4:0] opc = miss_cas ? VH_REQ_ATOM_CAS : opcs[k%6];
       bit [2:0] size = (k % 2) ? 3'd2 : 3'd3;
       int n = 1 << size;
@@ -77,8 +85,12 @@
       atomic_d = init;
       for (int i = 0; i < n; i++) atomic_d[(off+i)*8+:8] = newv[i*8+:8];
 
-      // In the second half the DAT credits run out first, so completions queue in the slice
-      if (k >= 6) begin
+      // Then the DAT credits run out first, so completions queue in the slice, and last the
+      // channel is kept busy by reads of other lines sent just ahead of the four
+      if (k >= 16)
+        for (int i = 0; i < 24; i++)
+        filler.push_back(nd[37+i%3].read_nosnp(addr_of(env.line_at(150 + i, 17)), VH_SIZE_LINE));
+      else if (k >= 6) begin
         env.mesh.hold_until[OUT_DAT] = env.now + 300;
         for (int i = 0; i < 8; i++)
         filler.push_back(nd[37+i%3].read_nosnp(addr_of(env.line_at(140 + i, 17)), VH_SIZE_LINE));
@@ -137,7 +149,7 @@
       env.chk.home_end(z, atomic_d, init_p, a.t_issue);
       env.chk.home_begin(z);
       env.chk.home_end(z, wd, '0, wr.t_issue);
-      t = nd[16+k].read_shared(z);
+      t = nd[(16+k)%32].read_shared(z);
       env.wait_done(t);
       expect_that(t.data == wd && t.psn == 0, $sformatf(
                   "line %h: read after the WriteNoSnp returned %h..., expected %h...",
