@@ -688,8 +688,11 @@ Malformed and unexpected input
 ------------------------------
 
 Every malformed or unexpected input has a defined outcome, is logged with its class, and
-leaks no tracker, credit or buffer. A REQ flit from a node above 39 is dropped. Otherwise
-its checks apply in the order of the table, and the first that fails gives the class.
+leaks no tracker, credit or buffer. A flit without a credit is dropped before anything else
+is checked. A REQ, RSP or DAT flit from a node above 39 is dropped next. The remaining
+checks of a REQ flit apply in the order of the table, and the first that fails gives the
+class. An RSP or DAT flit is checked for its opcode, then for the kind of its source, and
+then against the transaction that its htid names.
 
 .. list-table::
    :header-rows: 1
@@ -698,7 +701,7 @@ its checks apply in the order of the table, and the first that fails gives the c
    * - Input
      - Outcome
      - Class
-   * - Unknown opcode
+   * - Unknown REQ opcode
      - Comp with err DERR
      - ``UNKNOWN_OPC``
    * - Bad size or alignment
@@ -710,9 +713,12 @@ its checks apply in the order of the table, and the first that fails gives the c
    * - Opcode not allowed for the source kind
      - Error completion
      - ``BAD_SRC_KIND``
-   * - REQ from a node that is not a requester
+   * - REQ, RSP or DAT flit from a node that is not a requester
      - Dropped, no response
      - ``BAD_NODE``
+   * - RSP opcode other than SnpResp and CompAck, DAT opcode other than WrData and SnpData
+     - Dropped
+     - ``UNKNOWN_OPC``
    * - Flit without a credit, any channel
      - Dropped before the buffer
      - ``NO_CREDIT``
@@ -723,10 +729,11 @@ its checks apply in the order of the table, and the first that fails gives the c
        generation
      - Dropped
      - ``RSP_STRAY``
-   * - CompAck not expected
+   * - CompAck not expected, or from an I/O agent
      - Dropped
      - ``ACK_STRAY``
-   * - Data beat not expected, stale, or beyond the expected count
+   * - Data beat not expected, stale, or beyond the expected count, or SnpData from an I/O
+       agent
      - Dropped
      - ``DAT_STRAY``
    * - Missing data beat, SnpResp, CompAck or memory response
@@ -748,8 +755,10 @@ request's txnid.
 A SnpResp is a stray when its htid names no running snoop job (a tracker or
 back-invalidation entry that is free, or a stale generation), when its source is not a
 core that the job still waits for, or when that core has already answered. A CompAck is
-a stray when its htid names no tracker waiting for one. A DAT beat is a stray when it
-matches no armed buffer, carries a stale generation or exceeds the expected beat count.
+a stray when its htid names no tracker waiting for one. Only core requests expect a
+CompAck, so one from an I/O agent is a stray whatever its htid. A DAT beat is a stray when
+it matches no armed buffer, carries a stale generation or exceeds the expected beat count.
+SnpData from an I/O agent is a stray as well, because only cores are snooped.
 
 Errors, ECC and poison
 ----------------------
@@ -979,8 +988,8 @@ as the first entry.
        ``NO_CREDIT``, ``SNP_IN``
      - request or snoop address, else 0
      - source
-     - channel [15:14] (0 REQ, 1 SNP, 2 RSP, 3 DAT), opcode [12:8], txnid [7:0] (the
-       htid for SNP)
+     - channel [15:14] (0 REQ, 1 SNP, 2 RSP, 3 DAT), opcode [12:8], and txnid [7:0] for
+       REQ or htid [7:0] for the other channels
    * - ``RSP_STRAY``
      - 0
      - source

@@ -54,6 +54,10 @@ module vh_ing_chk (
     ing_err_opc,
     ing_err_src,
     ing_err_txnid,
+    ing_rsp_valid,
+    ing_rsp_flit,
+    ing_dat_valid,
+    ing_dat_flit,
     ing_ev_valid,
     ing_ev_class,
     ing_ev_cnt,
@@ -89,6 +93,10 @@ module vh_ing_chk (
   input wire [4:0] ing_err_opc;
   input wire [6:0] ing_err_src;
   input wire [7:0] ing_err_txnid;
+  input wire ing_rsp_valid;
+  input wire [VH_RSP_W-1:0] ing_rsp_flit;
+  input wire ing_dat_valid;
+  input wire [VH_DAT_W-1:0] ing_dat_flit;
   input wire ing_ev_valid;
   input wire [VH_EV_W-1:0] ing_ev_class;
   input wire [VH_EV_N-1:0] ing_ev_cnt;
@@ -146,6 +154,22 @@ module vh_ing_chk (
 
   a_err_node :
   assert property (@(posedge clk) disable iff (!rst_n) ing_err_valid |-> ing_err_src < VH_RQ_N);
+
+  // Only inbound opcodes from requesters pass, and only cores send CompAck and SnpData
+  wire [3:0] rsp_opc = ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
+  wire [6:0] rsp_src = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
+  wire [2:0] dat_opc = ing_dat_flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W];
+  wire [6:0] dat_src = ing_dat_flit[VH_DAT_SRC_LSB+:VH_NODE_W];
+
+  a_rsp_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_rsp_valid |-> (rsp_opc == VH_RSP_SNP_RESP && rsp_src < VH_RQ_N) ||
+      (rsp_opc == VH_RSP_COMP_ACK && rsp_src < VH_IO_BASE));
+
+  a_dat_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_dat_valid |-> (dat_opc == VH_DAT_WR_DATA && dat_src < VH_RQ_N) ||
+      (dat_opc == VH_DAT_SNP_DATA && dat_src < VH_IO_BASE));
 
   a_event_counted :
   assert property (@(posedge clk) disable iff (!rst_n) ing_ev_valid |-> ing_ev_cnt[ing_ev_class]);

@@ -1,7 +1,8 @@
-// Mesh ingress: link credits, the request buffer, request decode and the malformed-request
+// Mesh ingress: link credits, the request buffer, request decode and the malformed-input
 // filter. Well-formed requests go to the arbiter and malformed ones from a real requester to
 // the completion generator, both through output registers. RSP and DAT flits pass through
-// one register with no backpressure, and inbound snoops are only logged.
+// one register with no backpressure once their source and opcode are checked, and inbound
+// snoops are only logged.
 module vh_ing (
     clk,
     rst_n,
@@ -253,20 +254,46 @@ module vh_ing (
     end
   end
 
+  // Response and data source and opcode checks
+  wire [VH_RSP_OPC_W-1:0] rsp_opc = rsp_in_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
+  wire [VH_NODE_W-1:0] rsp_src = rsp_in_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
+  wire rsp_node_ok = (rsp_src < RQ_LIMIT);
+  wire rsp_is_ack = (rsp_opc == VH_RSP_COMP_ACK);
+  wire rsp_opc_ok = (rsp_opc == VH_RSP_SNP_RESP) || rsp_is_ack;
+  // Only core requests expect a CompAck, so one from an I/O agent is a stray
+  wire rsp_kind_ok = !(rsp_is_ack && (rsp_src >= IO_BASE));
+  wire rsp_good = rsp_node_ok && rsp_opc_ok && rsp_kind_ok;
+  wire [VH_EV_W-1:0] rsp_class = !rsp_node_ok ? VH_EV_BAD_NODE :
+      !rsp_opc_ok ? VH_EV_UNKNOWN_OPC : VH_EV_ACK_STRAY;
+
+  wire [VH_DAT_OPC_W-1:0] dat_opc = dat_in_flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W];
+  wire [VH_NODE_W-1:0] dat_src = dat_in_flit[VH_DAT_SRC_LSB+:VH_NODE_W];
+  wire dat_node_ok = (dat_src < RQ_LIMIT);
+  wire dat_is_snp = (dat_opc == VH_DAT_SNP_DATA);
+  wire dat_opc_ok = (dat_opc == VH_DAT_WR_DATA) || dat_is_snp;
+  // Only cores are snooped, so SnpData from an I/O agent is a stray
+  wire dat_kind_ok = !(dat_is_snp && (dat_src >= IO_BASE));
+  wire dat_good = dat_node_ok && dat_opc_ok && dat_kind_ok;
+  wire [VH_EV_W-1:0] dat_class = !dat_node_ok ? VH_EV_BAD_NODE :
+      !dat_opc_ok ? VH_EV_UNKNOWN_OPC : VH_EV_DAT_STRAY;
+
+  wire rsp_pass = rsp_accept && rsp_good;
+  wire dat_pass = dat_accept && dat_good;
+
   // Response and data pass-through
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_rsp_valid <= 1'b0;
       ing_dat_valid <= 1'b0;
     end else begin
-      ing_rsp_valid <= rsp_accept;
-      ing_dat_valid <= dat_accept;
+      ing_rsp_valid <= rsp_pass;
+      ing_dat_valid <= dat_pass;
     end
   end
 
   always @(posedge clk) begin
-    if (rsp_accept) ing_rsp_flit <= rsp_in_flit;
-    if (dat_accept) ing_dat_flit <= dat_in_flit;
+    if (rsp_pass) ing_rsp_flit <= rsp_in_flit;
+    if (dat_pass) ing_dat_flit <= dat_in_flit;
   end
 
   // Event candidates
@@ -275,19 +302,34 @@ module vh_ing (
   wire ev_snp_nocrd = snp_in_valid && !snp_accept;
   wire ev_rsp_nocrd = rsp_in_valid && !rsp_accept;
   wire ev_dat_nocrd = dat_in_valid && !dat_accept;
+  wire ev_rsp_bad = rsp_accept && !rsp_good;
+  wire ev_dat_bad = dat_accept && !dat_good;
 
   wire [VH_EV_W-1:0] ev_req_class = dec_drop ? VH_EV_BAD_NODE : dec_class;
 
   wire [VH_PA_W-1:0] snp_in_addr = {snp_in_flit[VH_SNP_LINE_LSB+:VH_LINE_W], {VH_LINE_LSB{1'b0}}};
+  wire [VH_HTID_W-1:0] rsp_htid = rsp_in_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+  wire [VH_HTID_W-1:0] dat_htid = dat_in_flit[VH_DAT_HTID_LSB+:VH_HTID_W];
 
+  // Channel records carry the txnid of a request and the low htid bits of the other channels
   function [VH_EV_INFO_W-1:0] ev_info_of;
     input [1:0] chan;
     input [4:0] opc;
-    input [7:0] txnid;
+    input [7:0] id;
     begin
-      ev_info_of = {chan, 1'b0, opc, txnid};
+      ev_info_of = {chan, 1'b0, opc, id};
     end
   endfunction
+
+  wire [VH_EV_INFO_W-1:0] snp_info = ev_info_of(
+      CHAN_SNP, {1'b0, snp_in_flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W]}, snp_in_flit[VH_SNP_HTID_LSB+:8]
+  );
+  wire [VH_EV_INFO_W-1:0] rsp_chan_info = ev_info_of(CHAN_RSP, {1'b0, rsp_opc}, rsp_htid[7:0]);
+  wire [VH_EV_INFO_W-1:0] dat_chan_info = ev_info_of(CHAN_DAT, {2'b00, dat_opc}, dat_htid[7:0]);
+  wire [VH_EV_INFO_W-1:0] rsp_bad_info = (rsp_class == VH_EV_ACK_STRAY) ?
+      {{(VH_EV_INFO_W - VH_HTID_W) {1'b0}}, rsp_htid} : rsp_chan_info;
+  wire [VH_EV_INFO_W-1:0] dat_bad_info = (dat_class == VH_EV_DAT_STRAY) ?
+      {dat_opc, dat_in_flit[VH_DAT_BEAT_BIT], 3'b000, dat_htid} : dat_chan_info;
 
   // Event log candidate, one per cycle; the decoded request goes first
   reg ev_valid_next;
@@ -314,71 +356,99 @@ module vh_ing (
     end else if (ev_snp_nocrd) begin
       ev_addr_next = snp_in_addr;
       ev_node_next = snp_in_flit[VH_SNP_SRC_LSB+:VH_NODE_W];
-      ev_info_next = ev_info_of(
-        CHAN_SNP,
-        {
-          1'b0, snp_in_flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W]
-        },
-        snp_in_flit[VH_SNP_HTID_LSB+:VH_TXN_W]
-      );
+      ev_info_next = snp_info;
     end else if (ev_rsp_nocrd) begin
-      ev_node_next = rsp_in_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
-      ev_info_next = ev_info_of(
-        CHAN_RSP,
-        {
-          1'b0, rsp_in_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W]
-        },
-        rsp_in_flit[VH_RSP_TXN_LSB+:VH_TXN_W]
-      );
+      ev_node_next = rsp_src;
+      ev_info_next = rsp_chan_info;
     end else if (ev_dat_nocrd) begin
-      ev_node_next = dat_in_flit[VH_DAT_SRC_LSB+:VH_NODE_W];
-      ev_info_next = ev_info_of(
-        CHAN_DAT,
-        {
-          2'b00, dat_in_flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W]
-        },
-        dat_in_flit[VH_DAT_TXN_LSB+:VH_TXN_W]
-      );
+      ev_node_next = dat_src;
+      ev_info_next = dat_chan_info;
+    end else if (ev_rsp_bad) begin
+      ev_class_next = rsp_class;
+      ev_node_next  = rsp_src;
+      ev_info_next  = rsp_bad_info;
+    end else if (ev_dat_bad) begin
+      ev_class_next = dat_class;
+      ev_node_next  = dat_src;
+      ev_info_next  = dat_bad_info;
     end else if (snp_accept) begin
       ev_class_next = VH_EV_SNP_IN;
-      ev_addr_next = snp_in_addr;
-      ev_node_next = snp_in_flit[VH_SNP_SRC_LSB+:VH_NODE_W];
-      ev_info_next = ev_info_of(
-        CHAN_SNP,
-        {
-          1'b0, snp_in_flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W]
-        },
-        snp_in_flit[VH_SNP_HTID_LSB+:VH_TXN_W]
-      );
+      ev_addr_next  = snp_in_addr;
+      ev_node_next  = snp_in_flit[VH_SNP_SRC_LSB+:VH_NODE_W];
+      ev_info_next  = snp_info;
     end else begin
       ev_valid_next = 1'b0;
     end
   end
 
-  // Flits without credit can arrive on all four channels in one cycle, but the count port
-  // carries one pulse per class. The extra ones wait in a backlog and are counted in the
-  // following cycles. At 16 bits it only saturates after about 21,800 cycles of flits
-  // without credit on all four channels at once.
-  localparam NOCRD_W = 16;
-  reg [NOCRD_W-1:0] nocrd_backlog;
-  wire [NOCRD_W:0] nocrd_total = {1'b0, nocrd_backlog} + {{NOCRD_W{1'b0}}, ev_req_nocrd} +
-      {{NOCRD_W{1'b0}}, ev_snp_nocrd} + {{NOCRD_W{1'b0}}, ev_rsp_nocrd} +
-      {{NOCRD_W{1'b0}}, ev_dat_nocrd};
-  wire nocrd_pulse = (nocrd_total != {(NOCRD_W + 1) {1'b0}});
-  wire [NOCRD_W:0] nocrd_left = nocrd_total - {{NOCRD_W{1'b0}}, nocrd_pulse};
+  // Events per class this cycle. NO_CREDIT can come from all four channels at once, and
+  // UNKNOWN_OPC and BAD_NODE from REQ, RSP and DAT.
+  localparam SHARED_N = 3;
+  localparam ADD_W = 3;
+  localparam [SHARED_N*VH_EV_W-1:0] SHARED_CLASS = {
+    VH_EV_BAD_NODE, VH_EV_UNKNOWN_OPC, VH_EV_NO_CREDIT
+  };
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) nocrd_backlog <= {NOCRD_W{1'b0}};
-    else if (nocrd_left[NOCRD_W]) nocrd_backlog <= {NOCRD_W{1'b1}};
-    else nocrd_backlog <= nocrd_left[NOCRD_W-1:0];
-  end
+  function [ADD_W-1:0] ones4;
+    input a;
+    input b;
+    input c;
+    input d;
+    begin
+      ones4 = {2'b00, a} + {2'b00, b} + {2'b00, c} + {2'b00, d};
+    end
+  endfunction
+
+  wire [SHARED_N*ADD_W-1:0] shared_add;
+  assign shared_add[0+:ADD_W] = ones4(ev_req_nocrd, ev_snp_nocrd, ev_rsp_nocrd, ev_dat_nocrd);
+  assign shared_add[ADD_W+:ADD_W] = ones4(
+      ev_req_dec && (ev_req_class == VH_EV_UNKNOWN_OPC),
+      ev_rsp_bad && (rsp_class == VH_EV_UNKNOWN_OPC),
+      ev_dat_bad && (dat_class == VH_EV_UNKNOWN_OPC),
+      1'b0
+  );
+  assign shared_add[2*ADD_W+:ADD_W] = ones4(
+      ev_req_dec && (ev_req_class == VH_EV_BAD_NODE),
+      ev_rsp_bad && (rsp_class == VH_EV_BAD_NODE),
+      ev_dat_bad && (dat_class == VH_EV_BAD_NODE),
+      1'b0
+  );
+
+  // The count port carries one pulse per class and cycle, so the extra events of a shared
+  // class wait in a backlog and are counted in the following cycles. At 16 bits a backlog
+  // only saturates after about 21,800 cycles of three extra events in every cycle.
+  localparam BACKLOG_W = 16;
+  wire [SHARED_N-1:0] shared_pulse;
+
+  genvar g;
+  generate
+    for (g = 0; g < SHARED_N; g = g + 1) begin : g_shared
+      reg [BACKLOG_W-1:0] backlog;
+      wire [BACKLOG_W:0] total = {1'b0, backlog} +
+          {{(BACKLOG_W + 1 - ADD_W) {1'b0}}, shared_add[g*ADD_W+:ADD_W]};
+      wire pulse = (total != {(BACKLOG_W + 1) {1'b0}});
+      wire [BACKLOG_W:0] left = total - {{BACKLOG_W{1'b0}}, pulse};
+
+      assign shared_pulse[g] = pulse;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) backlog <= {BACKLOG_W{1'b0}};
+        else if (left[BACKLOG_W]) backlog <= {BACKLOG_W{1'b1}};
+        else backlog <= left[BACKLOG_W-1:0];
+      end
+    end
+  endgenerate
 
   reg [VH_EV_N-1:0] ev_cnt_next;
+  integer k;
   always @* begin
     ev_cnt_next = {VH_EV_N{1'b0}};
     if (ev_req_dec) ev_cnt_next[ev_req_class] = 1'b1;
-    if (nocrd_pulse) ev_cnt_next[VH_EV_NO_CREDIT] = 1'b1;
+    if (ev_rsp_bad) ev_cnt_next[rsp_class] = 1'b1;
+    if (ev_dat_bad) ev_cnt_next[dat_class] = 1'b1;
     if (snp_accept) ev_cnt_next[VH_EV_SNP_IN] = 1'b1;
+    for (k = 0; k < SHARED_N; k = k + 1)
+    ev_cnt_next[SHARED_CLASS[k*VH_EV_W+:VH_EV_W]] = shared_pulse[k];
   end
 
   always @(posedge clk or negedge rst_n) begin

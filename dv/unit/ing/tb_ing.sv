@@ -312,6 +312,49 @@ module tb_ing;
     return f;
   endfunction
 
+  // Response and data flits; most are well formed
+  function automatic logic [VH_RSP_W-1:0] random_rsp();
+    logic [VH_RSP_W-1:0] f;
+    int r, src;
+    f = {$urandom(), $urandom()};
+    r = $urandom_range(99, 0);
+    f[VH_RSP_OPC_LSB+:4] = (r < 45) ? 4'h1 : (r < 90) ? 4'h2 : 4'($urandom_range(15, 0));
+    src = ($urandom_range(99, 0) < 4) ? $urandom_range(127, 40) : $urandom_range(39, 0);
+    f[VH_RSP_SRC_LSB+:7] = src[6:0];
+    return f;
+  endfunction
+
+  function automatic logic [VH_DAT_W-1:0] random_dat();
+    logic [VH_DAT_W-1:0] f;
+    int r, src;
+    for (int w = 0; w < VH_DAT_W; w += 32) f[w+:32] = $urandom();
+    r = $urandom_range(99, 0);
+    f[VH_DAT_OPC_LSB+:3] = (r < 45) ? 3'h2 : (r < 90) ? 3'h3 : 3'($urandom_range(7, 0));
+    src = ($urandom_range(99, 0) < 4) ? $urandom_range(127, 40) : $urandom_range(39, 0);
+    f[VH_DAT_SRC_LSB+:7] = src[6:0];
+    return f;
+  endfunction
+
+  // Inbound RSP: SnpResp and CompAck from requesters, and CompAck only from cores
+  function automatic int rsp_class_of(input logic [VH_RSP_W-1:0] f);
+    int opc = f[VH_RSP_OPC_LSB+:4];
+    int src = f[VH_RSP_SRC_LSB+:7];
+    if (src >= 40) return VH_EV_BAD_NODE;
+    if (opc != 1 && opc != 2) return VH_EV_UNKNOWN_OPC;
+    if (opc == 2 && src >= 32) return VH_EV_ACK_STRAY;
+    return -1;
+  endfunction
+
+  // Inbound DAT: WrData from requesters and SnpData only from cores
+  function automatic int dat_class_of(input logic [VH_DAT_W-1:0] f);
+    int opc = f[VH_DAT_OPC_LSB+:3];
+    int src = f[VH_DAT_SRC_LSB+:7];
+    if (src >= 40) return VH_EV_BAD_NODE;
+    if (opc != 2 && opc != 3) return VH_EV_UNKNOWN_OPC;
+    if (opc == 3 && src >= 32) return VH_EV_DAT_STRAY;
+    return -1;
+  endfunction
+
   // Sender credit counters
   int crd_req, crd_snp, crd_rsp, crd_dat;
   int nocrd_debt = 0;
@@ -324,6 +367,11 @@ module tb_ing;
   int cmp_ready_pct = 100;
   bit traffic_on = 1'b0;
   logic [VH_REQ_W-1:0] directed_q[$];
+  // Single flits of the other channels for directed checks
+  bit one_snp, one_rsp, one_dat;
+  logic [VH_SNP_W-1:0] one_snp_flit;
+  logic [VH_RSP_W-1:0] one_rsp_flit;
+  logic [VH_DAT_W-1:0] one_dat_flit;
 
   // Expected outputs
   logic [VH_REQ_W-1:0] exp_req_q[$];
@@ -334,6 +382,10 @@ module tb_ing;
   int got_cnt[VH_EV_N];
   int n_req_sent;
   int n_req_out;
+  bit unknown_backlog_seen;
+  always @(posedge clk) if (dut.g_shared[1].backlog > 1) unknown_backlog_seen = 1'b1;
+  logic [VH_EV_W+VH_NODE_W+VH_EV_INFO_W-1:0] rec_q[$];
+  logic [VH_PA_W-1:0] rec_addr_q[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -385,9 +437,30 @@ module tb_ing;
         rsp_in_flit  <= {$urandom(), $urandom()};
         dat_in_valid <= 1'b1;
         dat_in_flit  <= {11{$urandom()}};
-      end else if (directed_q.size() > 0) begin
-        req_in_valid <= 1'b1;
-        req_in_flit  <= directed_q.pop_front();
+      end else if (directed_q.size() > 0 || one_snp || one_rsp || one_dat) begin
+        // Directed flits are sent whatever the credit, and the test sets the expectations
+        if (directed_q.size() > 0) begin
+          req_in_valid <= 1'b1;
+          req_in_flit  <= directed_q.pop_front();
+        end
+        if (one_snp) begin
+          if (crd_snp > 0) crd_snp--;
+          snp_in_valid <= 1'b1;
+          snp_in_flit  <= one_snp_flit;
+          one_snp = 1'b0;
+        end
+        if (one_rsp) begin
+          if (crd_rsp > 0) crd_rsp--;
+          rsp_in_valid <= 1'b1;
+          rsp_in_flit  <= one_rsp_flit;
+          one_rsp = 1'b0;
+        end
+        if (one_dat) begin
+          if (crd_dat > 0) crd_dat--;
+          dat_in_valid <= 1'b1;
+          dat_in_flit  <= one_dat_flit;
+          one_dat = 1'b0;
+        end
       end else if (traffic_on) begin
         if ($urandom_range(99, 0) < send_pct) begin
           logic [VH_REQ_W-1:0] f;
@@ -429,10 +502,13 @@ module tb_ing;
         end
         if ($urandom_range(99, 0) < send_pct) begin
           logic [VH_RSP_W-1:0] f;
-          f = {$urandom(), $urandom()};
+          int c;
+          f = random_rsp();
           if (crd_rsp > 0) begin
             crd_rsp--;
-            exp_rsp_q.push_back(f);
+            c = rsp_class_of(f);
+            if (c < 0) exp_rsp_q.push_back(f);
+            else exp_cnt[c]++;
             rsp_in_valid <= 1'b1;
             rsp_in_flit  <= f;
           end else if ($urandom_range(99, 0) < nocrd_pct) begin
@@ -445,10 +521,13 @@ module tb_ing;
         end
         if ($urandom_range(99, 0) < send_pct) begin
           logic [VH_DAT_W-1:0] f;
-          for (int w = 0; w < VH_DAT_W; w += 32) f[w+:32] = $urandom();
+          int c;
+          f = random_dat();
           if (crd_dat > 0) begin
             crd_dat--;
-            exp_dat_q.push_back(f);
+            c = dat_class_of(f);
+            if (c < 0) exp_dat_q.push_back(f);
+            else exp_cnt[c]++;
             dat_in_valid <= 1'b1;
             dat_in_flit  <= f;
           end else if ($urandom_range(99, 0) < nocrd_pct) begin
@@ -488,6 +567,10 @@ module tb_ing;
         else if (ing_dat_flit !== exp_dat_q.pop_front()) fail("DAT flit differs");
       end
       for (int c = 0; c < VH_EV_N; c++) if (ing_ev_cnt[c]) got_cnt[c]++;
+      if (ing_ev_valid) begin
+        rec_q.push_back({ing_ev_class, ing_ev_node, ing_ev_info});
+        rec_addr_q.push_back(ing_ev_addr);
+      end
       if (ing_ev_valid && !ing_ev_cnt[ing_ev_class]) fail("logged event has no count pulse");
       arb_ing_req_ready <= ($urandom_range(99, 0) < arb_ready_pct);
       cmp_ing_err_ready <= ($urandom_range(99, 0) < cmp_ready_pct);
@@ -503,6 +586,8 @@ module tb_ing;
     exp_err_q.delete();
     exp_rsp_q.delete();
     exp_dat_q.delete();
+    rec_q.delete();
+    rec_addr_q.delete();
     foreach (exp_cnt[c]) begin
       exp_cnt[c] = 0;
       got_cnt[c] = 0;
@@ -534,10 +619,10 @@ module tb_ing;
       if (exp_cnt[c] != got_cnt[c])
         fail($sformatf("event class %0d counted %0d, expected %0d", c, got_cnt[c], exp_cnt[c]));
     $display(
-        "[%s] requests %0d, events %0d no-credit %0d bad-node %0d unknown %0d size %0d slice %0d kind %0d",
+        "[%s] requests %0d, events %0d no-credit %0d bad-node %0d unknown %0d size %0d slice %0d kind %0d ack %0d dat %0d",
         test_name, n_req_sent, got_cnt.sum(), got_cnt[VH_EV_NO_CREDIT], got_cnt[VH_EV_BAD_NODE],
         got_cnt[VH_EV_UNKNOWN_OPC], got_cnt[VH_EV_BAD_SIZE], got_cnt[VH_EV_WRONG_SLICE],
-        got_cnt[VH_EV_BAD_SRC_KIND]);
+        got_cnt[VH_EV_BAD_SRC_KIND], got_cnt[VH_EV_ACK_STRAY], got_cnt[VH_EV_DAT_STRAY]);
   endtask
 
   // Credits before and after init, and the unloaded latency
@@ -570,6 +655,166 @@ module tb_ing;
     t0 = cycle;
     while (!ing_req_valid && cycle - t0 < 20) @(posedge clk);
     if (cycle - t0 != 2) fail($sformatf("request latency %0d cycles", cycle - t0));
+    drain_and_check();
+  endtask
+
+  // Expected record of one inbound flit; channel records carry htid[7:0] except for REQ
+  function automatic logic [VH_EV_W+VH_NODE_W+VH_EV_INFO_W-1:0] chan_rec(
+      input int cls, input int chan, input int node, input int opc, input int id);
+    return {5'(cls), 7'(node), 2'(chan), 1'b0, 5'(opc), 8'(id)};
+  endfunction
+
+  task automatic expect_record(input logic [VH_EV_W+VH_NODE_W+VH_EV_INFO_W-1:0] rec,
+                               input string what);
+    repeat (4) @(posedge clk);
+    if (rec_q.size() != 1) fail($sformatf("%s: %0d records logged", what, rec_q.size()));
+    else if (rec_q[0] !== rec) fail($sformatf("%s: record %h, expected %h", what, rec_q[0], rec));
+    rec_q.delete();
+    rec_addr_q.delete();
+  endtask
+
+  // One flit on the SNP, RSP and DAT channel each before any credit is given, then every
+  // malformed RSP and DAT case of the specification one at a time with its record
+  task automatic test_inbound_checks();
+    logic [VH_SNP_W-1:0] sf;
+    logic [VH_RSP_W-1:0] rf;
+    logic [VH_DAT_W-1:0] df;
+    test_name = "inbound_checks";
+    reset_dut();
+    repeat (4) @(posedge clk);
+
+    sf = {$urandom(), $urandom(), $urandom()};
+    sf[VH_SNP_SRC_LSB+:7] = 7'd12;
+    one_snp_flit = sf;
+    one_snp = 1'b1;
+    exp_cnt[VH_EV_NO_CREDIT]++;
+    expect_record(
+        {5'(VH_EV_NO_CREDIT), 7'd12, 2'd1, 1'b0, 1'b0, sf[VH_SNP_OPC_LSB+:4], sf[VH_SNP_HTID_LSB+:8]
+        }, "SNP without credit");
+    if (rec_addr_q.size() != 0) fail("record queue not emptied");
+
+    rf = random_rsp();
+    rf[VH_RSP_SRC_LSB+:7] = 7'd3;
+    rf[VH_RSP_OPC_LSB+:4] = 4'h1;
+    one_rsp_flit = rf;
+    one_rsp = 1'b1;
+    exp_cnt[VH_EV_NO_CREDIT]++;
+    expect_record(chan_rec(VH_EV_NO_CREDIT, 2, 3, 1, rf[VH_RSP_HTID_LSB+:8]), "RSP without credit");
+
+    df = random_dat();
+    df[VH_DAT_SRC_LSB+:7] = 7'd35;
+    df[VH_DAT_OPC_LSB+:3] = 3'h2;
+    one_dat_flit = df;
+    one_dat = 1'b1;
+    exp_cnt[VH_EV_NO_CREDIT]++;
+    expect_record(chan_rec(VH_EV_NO_CREDIT, 3, 35, 2, df[VH_DAT_HTID_LSB+:8]),
+                  "DAT without credit");
+
+    // The sender still gets exactly 8 credits per channel
+    dir_init_done <= 1'b1;
+    repeat (20) @(posedge clk);
+    if (pulses_snp != 8 || pulses_rsp != 8 || pulses_dat != 8)
+      fail($sformatf("credits after drops %0d %0d %0d", pulses_snp, pulses_rsp, pulses_dat));
+
+    // RSP from a node above 39, unknown opcodes, and CompAck from an I/O agent
+    for (int k = 0; k < 4; k++) begin
+      int src = (k == 0) ? 40 : (k == 1) ? 127 : (k == 2) ? 5 : 36;
+      int opc = (k == 0) ? 2 : (k == 1) ? 1 : (k == 2) ? 3 + 6 * ($urandom() % 2) : 2;
+      int cls = (k < 2) ? VH_EV_BAD_NODE : (k == 2) ? VH_EV_UNKNOWN_OPC : VH_EV_ACK_STRAY;
+      rf = random_rsp();
+      rf[VH_RSP_SRC_LSB+:7] = 7'(src);
+      rf[VH_RSP_OPC_LSB+:4] = 4'(opc);
+      one_rsp_flit = rf;
+      one_rsp = 1'b1;
+      exp_cnt[cls]++;
+      if (cls == VH_EV_ACK_STRAY)
+        expect_record({5'(cls), 7'(src), 7'd0, rf[VH_RSP_HTID_LSB+:9]}, "CompAck from I/O");
+      else
+        expect_record(chan_rec(cls, 2, src, opc, rf[VH_RSP_HTID_LSB+:8]), $sformatf(
+                      "RSP case %0d", k));
+    end
+    rf = random_rsp();
+    rf[VH_RSP_SRC_LSB+:7] = 7'd0;
+    rf[VH_RSP_OPC_LSB+:4] = 4'h0;
+    one_rsp_flit = rf;
+    one_rsp = 1'b1;
+    exp_cnt[VH_EV_UNKNOWN_OPC]++;
+    expect_record(chan_rec(VH_EV_UNKNOWN_OPC, 2, 0, 0, rf[VH_RSP_HTID_LSB+:8]), "RSP opcode 0");
+
+    // A SnpResp from an I/O agent passes; the snoop engine calls it a stray
+    rf = random_rsp();
+    rf[VH_RSP_SRC_LSB+:7] = 7'd39;
+    rf[VH_RSP_OPC_LSB+:4] = 4'h1;
+    one_rsp_flit = rf;
+    one_rsp = 1'b1;
+    exp_rsp_q.push_back(rf);
+    repeat (4) @(posedge clk);
+    if (rec_q.size() != 0) fail("SnpResp from an I/O agent logged by the ingress");
+
+    // DAT from a node above 39, every opcode that is not inbound, and SnpData from I/O
+    for (int opc = 0; opc < 8; opc++) begin
+      if (opc == 2 || opc == 3) continue;
+      df = random_dat();
+      df[VH_DAT_SRC_LSB+:7] = 7'($urandom_range(39, 0));
+      df[VH_DAT_OPC_LSB+:3] = 3'(opc);
+      one_dat_flit = df;
+      one_dat = 1'b1;
+      exp_cnt[VH_EV_UNKNOWN_OPC]++;
+      expect_record(chan_rec(
+                    VH_EV_UNKNOWN_OPC, 3, df[VH_DAT_SRC_LSB+:7], opc, df[VH_DAT_HTID_LSB+:8]),
+                    $sformatf("DAT opcode %0d", opc));
+    end
+    df = random_dat();
+    df[VH_DAT_SRC_LSB+:7] = 7'd64;
+    df[VH_DAT_OPC_LSB+:3] = 3'h3;
+    one_dat_flit = df;
+    one_dat = 1'b1;
+    exp_cnt[VH_EV_BAD_NODE]++;
+    expect_record(chan_rec(VH_EV_BAD_NODE, 3, 64, 3, df[VH_DAT_HTID_LSB+:8]), "DAT from node 64");
+    df = random_dat();
+    df[VH_DAT_SRC_LSB+:7] = 7'd33;
+    df[VH_DAT_OPC_LSB+:3] = 3'h3;
+    one_dat_flit = df;
+    one_dat = 1'b1;
+    exp_cnt[VH_EV_DAT_STRAY]++;
+    expect_record(
+        {5'(VH_EV_DAT_STRAY), 7'd33, 3'h3, df[VH_DAT_BEAT_BIT], 3'd0, df[VH_DAT_HTID_LSB+:9]},
+        "SnpData from I/O");
+    df = random_dat();
+    df[VH_DAT_SRC_LSB+:7] = 7'd33;
+    df[VH_DAT_OPC_LSB+:3] = 3'h2;
+    one_dat_flit = df;
+    one_dat = 1'b1;
+    exp_dat_q.push_back(df);
+    repeat (4) @(posedge clk);
+    if (rec_q.size() != 0) fail("WrData from an I/O agent logged");
+
+    // Unknown opcodes on REQ, RSP and DAT in one cycle are all counted
+    begin
+      logic [VH_REQ_W-1:0] qf;
+      qf = random_req();
+      qf[VH_REQ_OPC_LSB+:5] = 5'h1f;
+      qf[VH_REQ_SRC_LSB+:7] = 7'd4;
+      exp_err_q.push_back({qf[VH_REQ_OPC_LSB+:5], qf[VH_REQ_SRC_LSB+:7], qf[VH_REQ_TXN_LSB+:8]});
+      crd_req--;
+      directed_q.push_back(qf);
+      // The request is decoded one cycle after the others arrive
+      unknown_backlog_seen = 1'b0;
+      @(posedge clk);
+      rf = random_rsp();
+      rf[VH_RSP_SRC_LSB+:7] = 7'd4;
+      rf[VH_RSP_OPC_LSB+:4] = 4'hf;
+      one_rsp_flit = rf;
+      one_rsp = 1'b1;
+      df = random_dat();
+      df[VH_DAT_SRC_LSB+:7] = 7'd4;
+      df[VH_DAT_OPC_LSB+:3] = 3'h7;
+      one_dat_flit = df;
+      one_dat = 1'b1;
+      exp_cnt[VH_EV_UNKNOWN_OPC] += 3;
+    end
+    repeat (6) @(posedge clk);
+    if (!unknown_backlog_seen) fail("three unknown opcodes did not meet in one cycle");
     drain_and_check();
   endtask
 
@@ -638,7 +883,11 @@ module tb_ing;
     snp_in_valid = 1'b0;
     rsp_in_valid = 1'b0;
     dat_in_valid = 1'b0;
+    one_snp = 1'b0;
+    one_rsp = 1'b0;
+    one_dat = 1'b0;
     test_init_latency();
+    test_inbound_checks();
     test_random("full_rate", 100, 0, 100, 100, 3000);
     test_random("backpressure", 80, 10, 40, 30, 5000);
     test_random("no_credit", 90, 40, 20, 20, 3000);

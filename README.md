@@ -43,7 +43,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 
 | Feature | Checked by |
 |---|---|
-| Four credited mesh channels, REQ decode and the malformed-request filter with per-class logging | `unit_ing`, `malformed_mix` |
+| Four credited mesh channels, REQ decode and the malformed-input filter with per-class logging | `unit_ing`, `malformed_mix` |
 | Request arbiter: per-class tracker shares, RetryAck and PCrdGrant in decline order, aging across four QoS classes, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `prefetch` |
 | 64 trackers with an address CAM, per-line wait chains, pinned ways, timeouts, and the directory pipeline with its set interlock and replays | `unit_trk`, `fill_full_set`, `bi_victim_req`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
@@ -122,15 +122,13 @@ found by review, with its reason.
   places hold the line dirty (both copies poisoned).
 - Shares in `QOS_SHARE` that add up to more than 64 leave no shared trackers, and a class
   with share 0 then never gets one.
-- An inbound RSP flit with an opcode other than SnpResp and CompAck is dropped without a
-  log entry.
 - A back-invalidation entry that has to put unanswered cores back into the SF waits for
   the next op in its set, so with no traffic in that set it holds the entry.
 - The atomic ALU runs one operation at a time (about 7 cycles each).
 - Planned top-level tests not written yet: `victim_then_io_write`,
   `grant_reclaim_no_credit`, `sf_tag_double_error`, `bi_lost_response`,
   `wb_cross_back_invalidation`, `poison_bit_upset`, and flits without credit on the SNP,
-  RSP and DAT channels.
+  RSP and DAT channels (these are covered by `unit_ing` only).
 - Coverage, formal proofs and the full mutant run are not in CI yet. `.ci/run` takes about
   half an hour on 8 cores, against the ten-minute aim, mostly for Verilator builds.
 - `vh_trk_seq`, `vh_trk`, `vh_sf` and `vh_dbuf` are past the 600-line size at which a
