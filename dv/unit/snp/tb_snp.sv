@@ -376,6 +376,13 @@ module tb_snp;
     jobs_done++;
   endfunction
 
+  // No valid output while in reset or before the first edge out of it
+  function automatic void check_quiet(string when);
+    if (snp_trk_done_valid || snp_sf_done_valid || snp_egr_valid || snp_ev_valid ||
+        snp_ev_cnt != 0 || snp_perf_sent)
+      fail($sformatf("valid output %s", when));
+  endfunction
+
   // One stray of a random kind, or a CompAck that the engine must ignore
   function automatic bit [45:0] make_stray();
     int s = $urandom_range(0, SLOT_N - 1);
@@ -435,8 +442,10 @@ module tb_snp;
     end
     for (int n = 0; n < 32; n++) wbpend[n] = 0;
 
-    repeat (3) @(negedge clk);
+    repeat (3) @(negedge clk) check_quiet("during reset");
     rst_n = 1'b1;
+    // The first edge after reset samples the reset values
+    #1 check_quiet("at the first edge after reset");
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
