@@ -70,7 +70,7 @@ Units
      - Builds every outbound RSP and DAT flit; data egress FIFO
    * - Atomic ALU
      - ``vh_amo``
-     - Two-stage 32/64-bit ALU on a line buffer
+     - Pipelined 32/64-bit ALU on the line buffers, one operation started per cycle
    * - RAS
      - ``vh_ras``
      - Event counters, first error, 8-entry log, interrupt, and a scrubber that walks the

@@ -8,17 +8,35 @@ module vh_amo_chk (
     input wire [  2:0] trk_amo_size,
     input wire [  2:0] trk_amo_offset,
     input wire [ 63:0] op_pending,
-    input wire [  1:0] amo_state,
-    input wire [  5:0] cur_trk,
+    input wire         p1_valid,
+    input wire [  5:0] p1_trk,
+    input wire         q1_valid,
+    input wire [  5:0] q1_trk,
+    input wire         q2_valid,
+    input wire [  5:0] q2_trk,
+    input wire         s1_valid,
+    input wire [  5:0] s1_trk,
+    input wire         s2_valid,
+    input wire [  5:0] s2_trk,
+    input wire         s2_done,
+    input wire         replay,
     input wire         amo_trk_done_valid,
     input wire [  5:0] amo_trk_done_trk,
     input wire         amo_trk_done_wrote,
+    input wire         amo_dbuf_rd_valid,
+    input wire         dbuf_amo_rd_ready,
     input wire         amo_dbuf_wr_valid,
     input wire [255:0] amo_dbuf_wr_data,
+    input wire [  5:0] amo_dbuf_wr_trk,
     input wire         dbuf_amo_wr_ready,
     input wire         s2_tgt_poison,
     input wire         dbuf_amo_rd_rvalid
 );
+
+  function automatic bit in_flight(input bit [5:0] trk);
+    return (p1_valid && p1_trk == trk) || (q1_valid && q1_trk == trk) ||
+        (q2_valid && q2_trk == trk) || (s1_valid && s1_trk == trk) || (s2_valid && s2_trk == trk);
+  endfunction
 
   // Requests are well formed and never posted twice
   a_opc_atomic :
@@ -32,7 +50,14 @@ module vh_amo_chk (
 
   a_no_double_post :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_amo_valid |-> !op_pending[trk_amo_trk] && !(amo_state != 2'd0 && cur_trk == trk_amo_trk));
+      trk_amo_valid |-> !op_pending[trk_amo_trk] && !in_flight(
+      trk_amo_trk
+  ));
+
+  // A tracker is pending or in exactly one stage, never both
+  a_one_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid |-> !op_pending[s1_trk] && !(s2_valid && s2_trk == s1_trk));
 
   // A poisoned target is never written
   a_no_write_poisoned :
@@ -41,21 +66,39 @@ module vh_amo_chk (
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       amo_dbuf_wr_valid && !dbuf_amo_wr_ready |=> amo_dbuf_wr_valid && $stable(
-      amo_dbuf_wr_data
+      {amo_dbuf_wr_trk, amo_dbuf_wr_data}
   ));
 
-  // Returns only while waiting for one; one done per operation
+  // The buffer answers exactly two cycles after it takes a read
   a_rvalid_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) dbuf_amo_rd_rvalid |-> amo_state == 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) dbuf_amo_rd_rvalid == q2_valid);
 
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_dbuf_rd_valid && dbuf_amo_rd_ready |=> ##1 dbuf_amo_rd_rvalid);
+
+  // Replays happen only behind a held write
+  a_replay_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay |-> amo_dbuf_wr_valid && !dbuf_amo_wr_ready);
+
+  // One done per operation, from the last stage
   a_done_after_op :
   assert property (@(posedge clk) disable iff (!rst_n) amo_trk_done_valid |-> $past(
-      amo_state
-  ) == 2'd3 && amo_trk_done_trk == cur_trk);
+      s2_done
+  ) && amo_trk_done_trk == $past(
+      s2_trk
+  ));
 
   a_wrote_means_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      amo_trk_done_valid && amo_trk_done_wrote |-> !s2_tgt_poison);
+      s2_done && amo_dbuf_wr_valid |-> !s2_tgt_poison);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_done && s1_valid && q2_valid && q1_valid);
+
+  c_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) replay);
 
 endmodule
 
@@ -68,13 +111,26 @@ bind vh_amo vh_amo_chk u_vh_amo_chk (
     .trk_amo_size(trk_amo_size),
     .trk_amo_offset(trk_amo_offset[2:0]),
     .op_pending(op_pending),
-    .amo_state(amo_state),
-    .cur_trk(cur_trk),
+    .p1_valid(p1_valid),
+    .p1_trk(p1_trk),
+    .q1_valid(q1_valid),
+    .q1_trk(q1_trk),
+    .q2_valid(q2_valid),
+    .q2_trk(q2_trk),
+    .s1_valid(s1_valid),
+    .s1_trk(s1_trk),
+    .s2_valid(s2_valid),
+    .s2_trk(s2_trk),
+    .s2_done(s2_done),
+    .replay(replay),
     .amo_trk_done_valid(amo_trk_done_valid),
     .amo_trk_done_trk(amo_trk_done_trk),
     .amo_trk_done_wrote(amo_trk_done_wrote),
+    .amo_dbuf_rd_valid(amo_dbuf_rd_valid),
+    .dbuf_amo_rd_ready(dbuf_amo_rd_ready),
     .amo_dbuf_wr_valid(amo_dbuf_wr_valid),
     .amo_dbuf_wr_data(amo_dbuf_wr_data),
+    .amo_dbuf_wr_trk(amo_dbuf_wr_trk),
     .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
     .s2_tgt_poison(s2_tgt_poison),
     .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid)

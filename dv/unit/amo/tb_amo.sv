@@ -479,64 +479,77 @@ module tb_amo;
     {poison, data} = rd_seen.pop_front();
   endtask
 
-  // One atomic from operand to CompData, checked against the model
-  task automatic run_case(input int trk, input logic [4:0] opc, input bit wide,
-                          input logic [5:0] offset, input logic [63:0] old_value,
-                          input logic [63:0] operand, input logic [63:0] compare,
-                          input bit tgt_poison, input bit opnd_poison);
+  // One atomic case: the line, the operation and what the model expects of it
+  typedef struct {
+    int trk;
+    logic [4:0] opc;
+    bit wide;
+    logic [5:0] offset;
+    logic [1:0] gen;
     logic [511:0] line;
     logic [7:0] poison;
-    logic [1:0] gen;
+    bit tgt_poison;
+    bit opnd_poison;
+    amo_result_t exp;
+    bit exp_write;
+  } amo_case_t;
+
+  // Operand into the buffer and the line filled, ready for the ALU
+  task automatic prepare_case(input int trk, input logic [4:0] opc, input bit wide,
+                              input logic [5:0] offset, input logic [63:0] old_value,
+                              input logic [63:0] operand, input logic [63:0] compare,
+                              input bit tgt_poison, input bit opnd_poison, output amo_case_t cs);
     logic [63:0] chunk;
     int tgt_chunk;
-    amo_result_t exp;
-    logic [255:0] beat_data;
-    logic [3:0] beat_poison;
-    logic [VH_DAT_W-1:0] flit;
-    bit exp_write;
-    int guard;
-
-    gen = 2'($urandom());
-    for (int w = 0; w < 16; w++) line[w*32+:32] = $urandom();
-    poison = 8'($urandom()) & 8'($urandom());
+    cs.trk = trk;
+    cs.opc = opc;
+    cs.wide = wide;
+    cs.offset = offset;
+    cs.tgt_poison = tgt_poison;
+    cs.opnd_poison = opnd_poison;
+    cs.gen = 2'($urandom());
+    for (int w = 0; w < 16; w++) cs.line[w*32+:32] = $urandom();
+    cs.poison = 8'($urandom()) & 8'($urandom());
     tgt_chunk = int'(offset[5:3]);
-    chunk = line[tgt_chunk*64+:64];
+    chunk = cs.line[tgt_chunk*64+:64];
     if (wide) chunk = old_value;
     else if (offset[2]) chunk[63:32] = old_value[31:0];
     else chunk[31:0] = old_value[31:0];
-    line[tgt_chunk*64+:64] = chunk;
-    poison[tgt_chunk] = tgt_poison;
+    cs.line[tgt_chunk*64+:64] = chunk;
+    cs.poison[tgt_chunk] = tgt_poison;
 
-    exp = model_amo(opc, wide, offset[2:0], chunk, operand, compare);
-    exp_write = exp.write && !tgt_poison;
+    cs.exp = model_amo(opc, wide, offset[2:0], chunk, operand, compare);
+    cs.exp_write = cs.exp.write && !tgt_poison;
 
-    send_operand(trk, gen, operand, compare, {1'b0, opnd_poison});
+    send_operand(trk, cs.gen, operand, compare, {1'b0, opnd_poison});
     wait_buf_done(trk);
-    fill_line(trk, line, poison, $urandom_range(0, 1) == 1);
+    fill_line(trk, cs.line, cs.poison, $urandom_range(0, 1) == 1);
+  endtask
 
+  // Post the operation for the edge after the next one
+  task automatic post_case(input amo_case_t cs);
     @(negedge clk);
     trk_amo_valid  = 1'b1;
-    trk_amo_trk    = trk[5:0];
-    trk_amo_opc    = opc;
-    trk_amo_size   = wide ? 3'd3 : 3'd2;
-    trk_amo_offset = offset;
-    @(negedge clk);
-    trk_amo_valid = 1'b0;
-    guard = 0;
-    while (!(amo_trk_done_valid && amo_trk_done_trk == trk[5:0])) begin
-      @(posedge clk);
-      if (++guard > 60) fail("no ALU done");
-    end
-    if (amo_trk_done_poison !== tgt_poison) fail("ALU done poison");
-    if (amo_trk_done_wrote !== exp_write) fail("ALU done wrote");
+    trk_amo_trk    = cs.trk[5:0];
+    trk_amo_opc    = cs.opc;
+    trk_amo_size   = cs.wide ? 3'd3 : 3'd2;
+    trk_amo_offset = cs.offset;
+  endtask
 
-    // Old value through the completion generator
+  // Old value through the completion generator, then the line left in the buffer
+  task automatic check_case(input amo_case_t cs);
+    logic [VH_DAT_W-1:0] flit;
+    logic [255:0] beat_data;
+    logic [3:0] beat_poison;
+    int trk;
+    int guard;
+    trk = cs.trk;
     @(negedge clk);
     trk_cmp_hdr_valid = 1'b1;
     trk_cmp_hdr_trk   = trk[5:0];
     trk_cmp_hdr_tgt   = 7'd33;
     trk_cmp_hdr_txnid = 8'(trk + 5);
-    trk_cmp_hdr_htid  = {1'b0, gen, trk[5:0]};
+    trk_cmp_hdr_htid  = {1'b0, cs.gen, trk[5:0]};
     trk_cmp_hdr_resp  = VH_ST_I;
     trk_cmp_hdr_err   = VH_ERR_OK;
     @(negedge clk);
@@ -559,33 +572,186 @@ module tb_amo;
     if (flit[VH_DAT_SRC_LSB+:7] !== HOME_ID) fail("CompData source");
     if (flit[VH_DAT_TGT_LSB+:7] !== 7'd33) fail("CompData target");
     if (flit[VH_DAT_TXN_LSB+:8] !== 8'(trk + 5)) fail("CompData txnid");
-    if (flit[VH_DAT_HTID_LSB+:9] !== {1'b0, gen, trk[5:0]}) fail("CompData htid");
+    if (flit[VH_DAT_HTID_LSB+:9] !== {1'b0, cs.gen, trk[5:0]}) fail("CompData htid");
     if (flit[VH_DAT_RESP_LSB+:3] !== VH_ST_I) fail("CompData resp");
     if (flit[VH_DAT_BEAT_BIT] !== 1'b0) fail("CompData beat");
-    if (flit[VH_DAT_DATA_LSB+:256] !== {192'd0, exp.old}) begin
-      $display("opc %h wide %0d offset %0d old %h operand %h: got %h want %h", opc, wide, offset,
-               old_value, operand, flit[VH_DAT_DATA_LSB+:64], exp.old);
+    if (flit[VH_DAT_DATA_LSB+:256] !== {192'd0, cs.exp.old}) begin
+      $display("trk %0d opc %h wide %0d offset %0d: got %h want %h", trk, cs.opc, cs.wide,
+               cs.offset, flit[VH_DAT_DATA_LSB+:64], cs.exp.old);
       fail("CompData old value");
     end
-    if (flit[VH_DAT_PSN_LSB+:4] !== {3'd0, tgt_poison}) fail("CompData poison");
+    if (flit[VH_DAT_PSN_LSB+:4] !== {3'd0, cs.tgt_poison}) fail("CompData poison");
 
-    // Line left in the buffer
     for (int beat = 0; beat < 2; beat++) begin
       logic [255:0] want_data;
       logic [  3:0] want_poison;
-      want_data   = line[beat*256+:256];
-      want_poison = poison[beat*4+:4];
-      if (exp_write && offset[5] == beat[0]) begin
-        want_data[offset[4:3]*64+:64] = exp.chunk;
-        want_poison[offset[4:3]] = opnd_poison;
+      want_data   = cs.line[beat*256+:256];
+      want_poison = cs.poison[beat*4+:4];
+      if (cs.exp_write && cs.offset[5] == beat[0]) begin
+        want_data[cs.offset[4:3]*64+:64] = cs.exp.chunk;
+        want_poison[cs.offset[4:3]] = cs.opnd_poison;
       end
       read_beat(trk, beat, beat_data, beat_poison);
       if (beat_data !== want_data || beat_poison !== want_poison) begin
-        $display("opc %h wide %0d offset %0d beat %0d: got %h/%h want %h/%h", opc, wide, offset,
-                 beat, beat_data, beat_poison, want_data, want_poison);
+        $display("trk %0d opc %h wide %0d offset %0d beat %0d: got %h/%h want %h/%h", trk, cs.opc,
+                 cs.wide, cs.offset, beat, beat_data, beat_poison, want_data, want_poison);
         fail("buffer line after the atomic");
       end
     end
+  endtask
+
+  // One atomic from operand to CompData, checked against the model
+  task automatic run_case(input int trk, input logic [4:0] opc, input bit wide,
+                          input logic [5:0] offset, input logic [63:0] old_value,
+                          input logic [63:0] operand, input logic [63:0] compare,
+                          input bit tgt_poison, input bit opnd_poison);
+    amo_case_t cs;
+    int guard;
+    prepare_case(trk, opc, wide, offset, old_value, operand, compare, tgt_poison, opnd_poison, cs);
+    post_case(cs);
+    @(negedge clk);
+    trk_amo_valid = 1'b0;
+    guard = 0;
+    while (!(amo_trk_done_valid && amo_trk_done_trk == trk[5:0])) begin
+      @(posedge clk);
+      if (++guard > 60) fail("no ALU done");
+    end
+    if (amo_trk_done_poison !== cs.tgt_poison) fail("ALU done poison");
+    if (amo_trk_done_wrote !== cs.exp_write) fail("ALU done wrote");
+    check_case(cs);
+  endtask
+
+  // Traffic from other writers and readers on buffers 48 to 63, which the cases never use.
+  // LLC and memory fills in one cycle take both write halves, so the ALU write waits, and
+  // memory reads compete with the ALU for the read port.
+  bit bp_on = 1'b0;
+  bit mem_rtn_taken;
+  bit mem_rd_taken;
+  int bp_reads;
+
+  always @(posedge clk) begin
+    mem_rtn_taken <= mem_rtn_valid && dbuf_mem_rtn_ready;
+    mem_rd_taken  <= mem_dbuf_rd_valid && dbuf_mem_rd_ready;
+  end
+
+  always @(negedge clk) begin
+    if (bp_on) begin
+      lld_rtn_valid  = ($urandom_range(0, 99) < 60);
+      lld_rtn_dst    = VH_DST_BUF;
+      lld_rtn_idx    = 7'($urandom_range(48, 63));
+      lld_rtn_beat   = 1'($urandom());
+      lld_rtn_last   = lld_rtn_beat;
+      lld_rtn_data   = {8{$urandom()}};
+      lld_rtn_poison = 4'd0;
+      if (!mem_rtn_valid || mem_rtn_taken) begin
+        mem_rtn_valid  = ($urandom_range(0, 99) < 60);
+        mem_rtn_dst    = VH_DST_BUF;
+        mem_rtn_trk    = 6'($urandom_range(48, 63));
+        mem_rtn_beat   = 1'($urandom());
+        mem_rtn_last   = mem_rtn_beat;
+        mem_rtn_data   = {8{$urandom()}};
+        mem_rtn_poison = 4'd0;
+      end
+      if (mem_rd_taken) bp_reads++;
+      if (!mem_dbuf_rd_valid || mem_rd_taken) begin
+        mem_dbuf_rd_valid = ($urandom_range(0, 99) < 40);
+        mem_dbuf_rd_buf   = 7'($urandom_range(48, 63));
+        mem_dbuf_rd_beat  = 1'($urandom());
+      end
+    end
+  end
+
+  int replays;
+  int wr_waits;
+  always @(posedge clk) begin
+    if (rst_n && u_amo.replay) replays++;
+    if (rst_n && amo_dbuf_wr_valid && !dbuf_amo_wr_ready) wr_waits++;
+  end
+
+  // Operations on n different trackers and lines posted on consecutive cycles. Each done is
+  // checked against the model, then each old value and line. Without backpressure the ALU
+  // must start one operation per cycle.
+  task automatic test_back_to_back(input int n, input bit bp);
+    amo_case_t cs[$];
+    int done_seen[64];
+    int guard;
+    int ndone;
+    longint t_post;
+    longint t_last;
+    longint cyc;
+    for (int i = 0; i < n; i++) begin
+      amo_case_t one;
+      int o;
+      bit w;
+      logic [63:0] a, b, c;
+      logic [5:0] offset;
+      o = $urandom_range(0, 6);
+      w = $urandom_range(0, 1) == 1;
+      a = {$urandom(), $urandom()};
+      b = {$urandom(), $urandom()};
+      c = ($urandom_range(0, 1) == 1) ? a : {$urandom(), $urandom()};
+      offset = w ? 6'($urandom_range(0, 7) * 8) : 6'($urandom_range(0, 15) * 4);
+      prepare_case(i, ops[o], w, offset, a, b, c, $urandom_range(0, 9) == 0, $urandom_range(0, 9
+                   ) == 0, one);
+      cs.push_back(one);
+      done_seen[i] = 0;
+    end
+    replays  = 0;
+    wr_waits = 0;
+    bp_reads = 0;
+    bp_on    = bp;
+    repeat (3) @(negedge clk);
+
+    cyc = 0;
+    t_post = -1;
+    t_last = 0;
+    ndone = 0;
+    fork
+      begin
+        foreach (cs[i]) post_case(cs[i]);
+        @(negedge clk);
+        trk_amo_valid = 1'b0;
+      end
+      begin
+        guard = 0;
+        while (ndone < n) begin
+          @(posedge clk);
+          cyc++;
+          if (trk_amo_valid && t_post < 0) t_post = cyc;
+          if (amo_trk_done_valid) begin
+            int t = amo_trk_done_trk;
+            if (t >= n) fail($sformatf("done for tracker %0d, which posted nothing", t));
+            else begin
+              if (done_seen[t]++ != 0) fail($sformatf("second done for tracker %0d", t));
+              if (amo_trk_done_poison !== cs[t].tgt_poison) fail("ALU done poison");
+              if (amo_trk_done_wrote !== cs[t].exp_write) fail("ALU done wrote");
+            end
+            ndone++;
+            t_last = cyc;
+          end
+          if (++guard > 40 * n + 200) fail("back-to-back operations never all done");
+        end
+      end
+    join
+
+    bp_on = 1'b0;
+    @(negedge clk);
+    lld_rtn_valid = 1'b0;
+    mem_dbuf_rd_valid = 1'b0;
+    while (mem_rtn_valid && !mem_rtn_taken) @(negedge clk);
+    mem_rtn_valid = 1'b0;
+    repeat (8) @(negedge clk);
+    rd_seen.delete();
+
+    $display(
+        "back to back, %0d operations, backpressure %0d: first post to last done %0d cycles, %0d replays, %0d write waits, %0d competing reads",
+        n, bp, t_last - t_post + 1, replays, wr_waits, bp_reads);
+    if (!bp && t_last - t_post + 1 > n + 10)
+      fail($sformatf("%0d operations took %0d cycles", n, t_last - t_post + 1));
+    if (bp && (replays == 0 || wr_waits == 0 || bp_reads == 0))
+      fail("backpressure did not reach the ALU");
+    foreach (cs[i]) check_case(cs[i]);
+    cases += n;
   endtask
 
   // Boundary values
@@ -686,6 +852,11 @@ module tb_amo;
         end
       end
     end
+
+    // Many operations in flight at once
+    test_back_to_back(40, 1'b0);
+    test_back_to_back(40, 1'b1);
+    test_back_to_back(24, 1'b1);
 
     if (sent_count != cases) fail("CompData sent count");
     if (stray_count != 0) fail("stray data logged");

@@ -124,7 +124,6 @@ found by review, with its reason.
   with share 0 then never gets one.
 - A back-invalidation entry that has to put unanswered cores back into the SF waits for
   the next op in its set, so with no traffic in that set it holds the entry.
-- The atomic ALU runs one operation at a time (about 7 cycles each).
 - Planned top-level tests not written yet: `victim_then_io_write`,
   `grant_reclaim_no_credit`, `sf_tag_double_error`, `bi_lost_response`,
   `wb_cross_back_invalidation`, `poison_bit_upset`, and flits without credit on the SNP,
