@@ -49,7 +49,8 @@ Units
      - Tag array with SECDED, RRIP, hit and victim choice
    * - Snoop engine
      - ``vh_snp``
-     - Snoop fan-out one flit per cycle, per-job response vectors, WriteBack-pending counts
+     - Snoop fan-out one flit per cycle, per-job unanswered and sent vectors, one payload
+       RAM for all jobs, WriteBack-pending counts
    * - Exclusive monitors
      - ``vh_excl``
      - One monitor per requester

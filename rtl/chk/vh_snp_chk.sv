@@ -24,8 +24,7 @@ module vh_snp_chk (
     // Internal state
     input wire [     71:0] slot_live,
     input wire [     71:0] slot_aborted,
-    input wire [72*32-1:0] slot_send,
-    input wire [72*32-1:0] slot_wait,
+    input wire [72*32-1:0] slot_unans,
     input wire [     71:0] slot_report,
     input wire             rsp_take,
     input wire [      6:0] rsp_slot,
@@ -111,9 +110,10 @@ module vh_snp_chk (
   genvar s;
   generate
     for (s = 0; s < SLOT_N; s = s + 1) begin : g_slot
-      a_send_wait_disjoint :
+      // Unanswered cores are exactly the targets that have not answered
+      a_unanswered_shadow :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (slot_send[s*32+:32] & slot_wait[s*32+:32]) == '0);
+          slot_live[s] |-> slot_unans[s*32+:32] == (target[s*32+:32] & ~answered[s*32+:32]));
 
       a_live_shadow :
       assert property (@(posedge clk) disable iff (!rst_n) slot_live[s] == open_job[s]);

@@ -1,7 +1,8 @@
 // Snoop engine. Every tracker and every back-invalidation entry owns one job slot, which
-// holds the snoops still to send and the answers still awaited. We send one snoop per
-// cycle, rotating over the slots that have one to send, fold each SnpResp into its slot,
-// and report a job when nothing is awaited or when its owner aborts it.
+// holds two bits per core: unanswered, and sent (or, once answered, kept listed). We send
+// one snoop per cycle, rotating over the slots that have one to send, fold each SnpResp
+// into its slot, and report a job when nothing is unanswered or when its owner aborts it.
+// The snoop payload of every slot lives in one RAM that is read when a snoop is picked.
 module vh_snp (
     input wire clk,
     input wire rst_n,
@@ -82,6 +83,7 @@ module vh_snp (
 
   localparam SLOT_N = VH_TRK_N + VH_BI_N;
   localparam SLOT_W = 7;
+  localparam [SLOT_W-1:0] BI_BASE = VH_TRK_N[SLOT_W-1:0];
   localparam VEC_W = VH_CORE_N;
   localparam PAYLOAD_W = VH_SNP_OPC_W + VH_LINE_W + VH_NODE_W + VH_TXN_W;
   localparam WBPEND_W = 4;
@@ -92,9 +94,10 @@ module vh_snp (
   reg [SLOT_N-1:0] slot_live;
   reg [SLOT_N-1:0] slot_aborted;
   reg [SLOT_N*VH_GEN_W-1:0] slot_gen;
-  reg [SLOT_N*VEC_W-1:0] slot_send;
-  reg [SLOT_N*VEC_W-1:0] slot_wait;
-  reg [SLOT_N*VEC_W-1:0] slot_keep;
+  // A core is to be sent when unanswered and not sent, awaited when unanswered and sent,
+  // and kept listed when answered with the sent bit left set
+  reg [SLOT_N*VEC_W-1:0] slot_unans;
+  reg [SLOT_N*VEC_W-1:0] slot_sent;
   reg [SLOT_N-1:0] slot_owner_valid;
   reg [SLOT_N*VH_CORE_W-1:0] slot_owner;
   reg [SLOT_N-1:0] slot_owner_dirty;
@@ -105,19 +108,16 @@ module vh_snp (
   // Selected slot fields
   reg [VEC_W-1:0] rsp_wait;
   reg rsp_slot_match;
-  reg [VEC_W-1:0] trk_rpt_send;
-  reg [VEC_W-1:0] trk_rpt_wait;
-  reg [VEC_W-1:0] trk_rpt_keep;
+  reg [VEC_W-1:0] trk_rpt_unans;
+  reg [VEC_W-1:0] trk_rpt_sent;
   reg [VH_CORE_W-1:0] trk_rpt_owner;
-  reg [VEC_W-1:0] bi_rpt_send;
-  reg [VEC_W-1:0] bi_rpt_wait;
+  reg [VEC_W-1:0] bi_rpt_unans;
 
   wire [SLOT_N-1:0] slot_sendable;
   wire [SLOT_N-1:0] slot_done;
 
   // Job starts
   wire sf_job_take;
-  reg [VH_BI_N*VH_LINE_W-1:0] bi_line;
 
   wire [VH_BI_N-1:0] bi_live = slot_live[SLOT_N-1:VH_TRK_N];
   wire [VH_BI_N-1:0] sf_job_onehot = {{(VH_BI_N - 1) {1'b0}}, 1'b1} << sf_snp_job_bi;
@@ -128,11 +128,11 @@ module vh_snp (
   wire [VH_TRK_N-1:0] trk_abort_onehot = {{(VH_TRK_N - 1) {1'b0}}, trk_snp_abort_valid} <<
       trk_snp_abort_trk;
 
-  assign snp_sf_job_ready = !bi_live[sf_snp_job_bi];
+  // A tracker job takes the payload RAM write port first, and the back-invalidation job waits
+  assign snp_sf_job_ready = !bi_live[sf_snp_job_bi] && !dir_p4_snp_valid;
   assign sf_job_take = sf_snp_job_valid && snp_sf_job_ready;
 
-  // Tracker job payload, read when a snoop of the job is picked
-  wire                 payload_re;
+  // Job payload, read when a snoop of the job is picked
   wire [PAYLOAD_W-1:0] payload_rdata;
 
   // Send pick
@@ -143,7 +143,6 @@ module vh_snp (
   wire                 send_any;
   reg  [    VEC_W-1:0] send_vec;
   reg  [ VH_GEN_W-1:0] send_gen;
-  reg  [VH_LINE_W-1:0] send_bi_line;
   wire [    VEC_W-1:0] send_bit;
   wire [VH_CORE_W-1:0] send_target;
 
@@ -151,7 +150,6 @@ module vh_snp (
   reg  [   SLOT_W-1:0] s1_slot;
   reg  [VH_CORE_W-1:0] s1_target;
   reg  [ VH_GEN_W-1:0] s1_gen;
-  reg  [VH_LINE_W-1:0] s1_bi_line;
 
   vh_rr_arb #(
       .N (SLOT_N),
@@ -182,28 +180,24 @@ module vh_snp (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign payload_re = send_take && !send_slot[SLOT_W-1];
+  wire [SLOT_W-1:0] payload_waddr = dir_p4_snp_valid ? {1'b0, dir_p4_snp_htid[VH_TRK_W-1:0]} :
+      BI_BASE + {{(SLOT_W - VH_BI_W) {1'b0}}, sf_snp_job_bi};
+  wire [PAYLOAD_W-1:0] payload_wdata = dir_p4_snp_valid ?
+      {dir_p4_snp_opc, dir_p4_snp_line, dir_p4_snp_fwd_node, dir_p4_snp_fwd_txnid} :
+      {VH_SNP_CLEAN_INVALID, sf_snp_job_line, {(VH_NODE_W + VH_TXN_W) {1'b0}}};
 
   vh_ram_1r1w #(
-      .DEPTH(VH_TRK_N),
+      .DEPTH(SLOT_N),
       .WIDTH(PAYLOAD_W)
   ) u_payload (
       .clk      (clk),
-      .ram_re   (payload_re),
-      .ram_raddr(send_slot[VH_TRK_W-1:0]),
+      .ram_re   (send_take),
+      .ram_raddr(send_slot),
       .ram_rdata(payload_rdata),
-      .ram_we   (dir_p4_snp_valid),
-      .ram_waddr(dir_p4_snp_htid[VH_TRK_W-1:0]),
-      .ram_wdata({dir_p4_snp_opc, dir_p4_snp_line, dir_p4_snp_fwd_node, dir_p4_snp_fwd_txnid})
+      .ram_we   (dir_p4_snp_valid || sf_job_take),
+      .ram_waddr(payload_waddr),
+      .ram_wdata(payload_wdata)
   );
-
-  // Back-invalidation lines
-  integer b;
-  always @(posedge clk) begin
-    for (b = 0; b < VH_BI_N; b = b + 1)
-    if (sf_job_take && sf_snp_job_bi == b[VH_BI_W-1:0])
-      bi_line[b*VH_LINE_W+:VH_LINE_W] <= sf_snp_job_line;
-  end
 
   // Egress stage
   always @(posedge clk or negedge rst_n) begin
@@ -213,10 +207,9 @@ module vh_snp (
 
   always @(posedge clk) begin
     if (send_take) begin
-      s1_slot    <= send_slot;
-      s1_target  <= send_target;
-      s1_gen     <= send_gen;
-      s1_bi_line <= send_bi_line;
+      s1_slot   <= send_slot;
+      s1_target <= send_target;
+      s1_gen    <= send_gen;
     end
   end
 
@@ -227,10 +220,10 @@ module vh_snp (
   wire [    VH_TXN_W-1:0] s1_fwd_txnid;
   wire [   VH_HTID_W-1:0] s1_htid;
 
-  assign s1_opc = s1_bi ? VH_SNP_CLEAN_INVALID : payload_rdata[PAYLOAD_W-1-:VH_SNP_OPC_W];
-  assign s1_line = s1_bi ? s1_bi_line : payload_rdata[VH_NODE_W+VH_TXN_W+:VH_LINE_W];
-  assign s1_fwd_node = s1_bi ? {VH_NODE_W{1'b0}} : payload_rdata[VH_TXN_W+:VH_NODE_W];
-  assign s1_fwd_txnid = s1_bi ? {VH_TXN_W{1'b0}} : payload_rdata[0+:VH_TXN_W];
+  assign s1_opc = payload_rdata[PAYLOAD_W-1-:VH_SNP_OPC_W];
+  assign s1_line = payload_rdata[VH_NODE_W+VH_TXN_W+:VH_LINE_W];
+  assign s1_fwd_node = payload_rdata[VH_TXN_W+:VH_NODE_W];
+  assign s1_fwd_txnid = payload_rdata[0+:VH_TXN_W];
   assign s1_htid = s1_bi ? {1'b1, s1_gen, 3'b000, s1_slot[VH_BI_W-1:0]} :
       {1'b0, s1_gen, s1_slot[VH_TRK_W-1:0]};
 
@@ -335,8 +328,6 @@ module vh_snp (
       .arb_any    (bi_rpt_any)
   );
 
-  wire [VEC_W-1:0] trk_rpt_unanswered = trk_rpt_send | trk_rpt_wait;
-  wire [VEC_W-1:0] bi_rpt_unanswered = bi_rpt_send | bi_rpt_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,20 +342,20 @@ module vh_snp (
   always @(posedge clk) begin
     if (trk_rpt_any) begin
       snp_trk_done_trk         <= trk_rpt_idx;
-      snp_trk_done_keep_vec    <= trk_rpt_keep | trk_rpt_unanswered;
+      snp_trk_done_keep_vec    <= trk_rpt_unans | trk_rpt_sent;
       snp_trk_done_owner_valid <= |(slot_owner_valid & slot_report & TRK_SLOTS);
       snp_trk_done_owner       <= trk_rpt_owner;
       snp_trk_done_owner_dirty <= |(slot_owner_dirty & slot_report & TRK_SLOTS);
       snp_trk_done_fwd         <= |(slot_fwd & slot_report & TRK_SLOTS);
       snp_trk_done_dhome       <= |(slot_dhome & slot_report & TRK_SLOTS);
       snp_trk_done_pdirty      <= |(slot_pdirty & slot_report & TRK_SLOTS);
-      snp_trk_done_unanswered  <= trk_rpt_unanswered;
+      snp_trk_done_unanswered  <= trk_rpt_unans;
     end
     if (bi_rpt_any) begin
       snp_sf_done_bi         <= bi_rpt_idx;
       snp_sf_done_dhome      <= |(slot_dhome & slot_report & ~TRK_SLOTS);
       snp_sf_done_pdirty     <= |(slot_pdirty & slot_report & ~TRK_SLOTS);
-      snp_sf_done_unanswered <= bi_rpt_unanswered;
+      snp_sf_done_unanswered <= bi_rpt_unans;
     end
   end
 
@@ -373,32 +364,27 @@ module vh_snp (
   always @* begin
     send_vec = {VEC_W{1'b0}};
     send_gen = {VH_GEN_W{1'b0}};
-    send_bi_line = {VH_LINE_W{1'b0}};
     rsp_wait = {VEC_W{1'b0}};
     rsp_slot_match = 1'b0;
-    trk_rpt_send = {VEC_W{1'b0}};
-    trk_rpt_wait = {VEC_W{1'b0}};
-    trk_rpt_keep = {VEC_W{1'b0}};
+    trk_rpt_unans = {VEC_W{1'b0}};
+    trk_rpt_sent = {VEC_W{1'b0}};
     trk_rpt_owner = {VH_CORE_W{1'b0}};
-    bi_rpt_send = {VEC_W{1'b0}};
-    bi_rpt_wait = {VEC_W{1'b0}};
+    bi_rpt_unans = {VEC_W{1'b0}};
     for (k = 0; k < SLOT_N; k = k + 1) begin
-      send_vec = send_vec | (slot_send[k*VEC_W+:VEC_W] & {VEC_W{send_onehot[k]}});
+      send_vec = send_vec | (slot_unans[k*VEC_W+:VEC_W] & ~slot_sent[k*VEC_W+:VEC_W] &
+          {VEC_W{send_onehot[k]}});
       send_gen = send_gen | (slot_gen[k*VH_GEN_W+:VH_GEN_W] & {VH_GEN_W{send_onehot[k]}});
-      rsp_wait = rsp_wait | (slot_wait[k*VEC_W+:VEC_W] & {VEC_W{rsp_slot_onehot[k]}});
+      rsp_wait = rsp_wait | (slot_unans[k*VEC_W+:VEC_W] & slot_sent[k*VEC_W+:VEC_W] &
+          {VEC_W{rsp_slot_onehot[k]}});
       rsp_slot_match = rsp_slot_match | (rsp_slot_onehot[k] && slot_live[k] && !slot_aborted[k]
           && slot_gen[k*VH_GEN_W+:VH_GEN_W] == rsp_gen);
       if (k < VH_TRK_N) begin
-        trk_rpt_send = trk_rpt_send | (slot_send[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
-        trk_rpt_wait = trk_rpt_wait | (slot_wait[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
-        trk_rpt_keep = trk_rpt_keep | (slot_keep[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        trk_rpt_unans = trk_rpt_unans | (slot_unans[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        trk_rpt_sent = trk_rpt_sent | (slot_sent[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
         trk_rpt_owner = trk_rpt_owner |
             (slot_owner[k*VH_CORE_W+:VH_CORE_W] & {VH_CORE_W{slot_report[k]}});
       end else begin
-        send_bi_line = send_bi_line |
-            (bi_line[(k-VH_TRK_N)*VH_LINE_W+:VH_LINE_W] & {VH_LINE_W{send_onehot[k]}});
-        bi_rpt_send = bi_rpt_send | (slot_send[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
-        bi_rpt_wait = bi_rpt_wait | (slot_wait[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        bi_rpt_unans = bi_rpt_unans | (slot_unans[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
       end
     end
   end
@@ -428,43 +414,43 @@ module vh_snp (
 
       wire picked = send_take && send_onehot[s];
       wire answered = rsp_take && rsp_slot_onehot[s];
-      wire [VEC_W-1:0] send_q = slot_send[s*VEC_W+:VEC_W];
-      wire [VEC_W-1:0] wait_q = slot_wait[s*VEC_W+:VEC_W];
+      wire [VEC_W-1:0] unans_q = slot_unans[s*VEC_W+:VEC_W];
+      wire [VEC_W-1:0] sent_q = slot_sent[s*VEC_W+:VEC_W];
+      wire [VEC_W-1:0] sent_set = picked ? send_bit : {VEC_W{1'b0}};
+      wire [VEC_W-1:0] answer_bit = answered ? rsp_bit : {VEC_W{1'b0}};
+      wire [VEC_W-1:0] sent_clr = rsp_keep ? {VEC_W{1'b0}} : answer_bit;
 
-      assign slot_sendable[s] = slot_live[s] && !slot_aborted[s] && |send_q;
-      assign slot_done[s] = slot_live[s] && (slot_aborted[s] || (~|send_q && ~|wait_q));
+      assign slot_sendable[s] = slot_live[s] && !slot_aborted[s] && |(unans_q & ~sent_q);
+      assign slot_done[s] = slot_live[s] && (slot_aborted[s] || ~|unans_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           slot_live[s] <= 1'b0;
           slot_aborted[s] <= 1'b0;
-          slot_send[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
-          slot_wait[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_unans[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
         end else if (start) begin
           slot_live[s] <= 1'b1;
           slot_aborted[s] <= 1'b0;
-          slot_send[s*VEC_W+:VEC_W] <= job_vec;
-          slot_wait[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_unans[s*VEC_W+:VEC_W] <= job_vec;
+          slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
         end else begin
           if (slot_report[s]) slot_live[s] <= 1'b0;
           if (abort && slot_live[s]) slot_aborted[s] <= 1'b1;
-          if (picked) slot_send[s*VEC_W+:VEC_W] <= send_q & ~send_bit;
-          slot_wait[s*VEC_W+:VEC_W] <= (wait_q | (picked ? send_bit : {VEC_W{1'b0}})) &
-              ~(answered ? rsp_bit : {VEC_W{1'b0}});
+          slot_unans[s*VEC_W+:VEC_W] <= unans_q & ~answer_bit;
+          slot_sent[s*VEC_W+:VEC_W]  <= (sent_q | sent_set) & ~sent_clr;
         end
       end
 
       always @(posedge clk) begin
         if (start) begin
           slot_gen[s*VH_GEN_W+:VH_GEN_W] <= job_gen;
-          slot_keep[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
           slot_owner_valid[s] <= 1'b0;
           slot_owner_dirty[s] <= 1'b0;
           slot_fwd[s] <= 1'b0;
           slot_dhome[s] <= 1'b0;
           slot_pdirty[s] <= 1'b0;
         end else if (answered) begin
-          if (rsp_keep) slot_keep[s*VEC_W+:VEC_W] <= slot_keep[s*VEC_W+:VEC_W] | rsp_bit;
           if (rsp_owner) begin
             slot_owner_valid[s] <= 1'b1;
             slot_owner[s*VH_CORE_W+:VH_CORE_W] <= rsp_src[VH_CORE_W-1:0];
