@@ -164,6 +164,14 @@ partial write never needs a read-modify-write. Inbound DAT and LLC returns are n
 refused. Memory returns (held through RREADY) and ALU writes wait when both halves are
 taken. A fill's poison survives only in chunks that the writer did not fully cover.
 
+The atomic ALU is a pipeline that starts one operation per cycle. A pending operation is
+picked in round-robin order and its fields are read from a small RAM, the target beat and
+the operand are read from the line buffer, the target word is aligned, and one stage then
+does the add and both compares side by side and merges the result into the beat. When the
+buffer holds off the write, the last stage waits and the operation behind it goes back to
+pending and is read again later. Nothing else writes a buffer while its atomic runs, so a
+second read finds the same data.
+
 The data array checks both beats of a line before it sends beat 0, so a clean line with
 an uncorrectable chunk can be dropped before anything leaves and the tracker refetches it
 from memory.

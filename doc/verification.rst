@@ -177,7 +177,7 @@ built and run by ``make test``.
      - Bank queues, victim read before fill, bookings on the shared return bus, ECC
    * - ``unit_snp``
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
-       job-level model
+       job-level model, and quiet outputs in reset and at the first edge after it
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve and
        restore, reset under traffic
@@ -186,9 +186,13 @@ built and run by ``make test``.
        merging, strays
    * - ``unit_ing``
      - Ingress and egress: link credits before and after initialization, the request
-       filter and its classes, pass-through channels, reset in mid-traffic
+       filter and its classes, the source and opcode checks of RSP and DAT flits with their
+       log records, a flit without credit on each channel, several events of one class in
+       one cycle, reset in mid-traffic
    * - ``unit_amo``
-     - Every atomic operation and size at boundary values against an independent model
+     - Every atomic operation and size at boundary values against an independent model, and
+       40 operations on different trackers posted on consecutive cycles, with and without
+       competing writes and reads on the line buffer ports
    * - ``unit_arb``
      - Accept, retry, grant order, decline, reclaim and late grants
    * - ``unit_excl``
