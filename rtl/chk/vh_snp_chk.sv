@@ -25,6 +25,8 @@ module vh_snp_chk (
     input wire [     71:0] slot_live,
     input wire [     71:0] slot_aborted,
     input wire [72*32-1:0] slot_unans,
+    input wire [72*32-1:0] slot_sent,
+    input wire [     71:0] slot_to_send,
     input wire [     71:0] slot_report,
     input wire             rsp_take,
     input wire [      6:0] rsp_slot,
@@ -114,6 +116,11 @@ module vh_snp_chk (
       a_unanswered_shadow :
       assert property (@(posedge clk) disable iff (!rst_n)
           slot_live[s] |-> slot_unans[s*32+:32] == (target[s*32+:32] & ~answered[s*32+:32]));
+
+      // The to-send flag follows the vectors
+      a_to_send :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_live[s] |-> slot_to_send[s] == |(slot_unans[s*32+:32] & ~slot_sent[s*32+:32]));
 
       a_live_shadow :
       assert property (@(posedge clk) disable iff (!rst_n) slot_live[s] == open_job[s]);

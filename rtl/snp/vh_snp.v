@@ -93,6 +93,8 @@ module vh_snp (
   // Slot state, flattened by slot
   reg [SLOT_N-1:0] slot_live;
   reg [SLOT_N-1:0] slot_aborted;
+  // Some core still to be sent, kept beside the vectors so the pick needs no wide OR per slot
+  reg [SLOT_N-1:0] slot_to_send;
   reg [SLOT_N*VH_GEN_W-1:0] slot_gen;
   // A core is to be sent when unanswered and not sent, awaited when unanswered and sent,
   // and kept listed when answered with the sent bit left set
@@ -389,6 +391,11 @@ module vh_snp (
     end
   end
 
+  // Whether a job has anything to send, at its start and after each pick
+  wire sf_job_any = |sf_snp_job_vec;
+  wire dir_job_any = |dir_p4_snp_vec;
+  wire send_more = |(send_vec & ~send_bit);
+
   // Per-slot state
   genvar s;
   generate
@@ -397,17 +404,20 @@ module vh_snp (
 
       wire start;
       wire [VEC_W-1:0] job_vec;
+      wire job_any;
       wire [VH_GEN_W-1:0] job_gen;
       wire abort;
 
       if (IS_BI) begin : g_bi
         assign start   = sf_job_take && sf_job_onehot[s-VH_TRK_N];
         assign job_vec = sf_snp_job_vec;
+        assign job_any = sf_job_any;
         assign job_gen = sf_snp_job_gen;
         assign abort   = sf_abort_onehot[s-VH_TRK_N];
       end else begin : g_trk
         assign start   = dir_job_onehot[s];
         assign job_vec = dir_p4_snp_vec;
+        assign job_any = dir_job_any;
         assign job_gen = dir_p4_snp_htid[VH_HTID_GEN_LSB+:VH_GEN_W];
         assign abort   = trk_abort_onehot[s];
       end
@@ -420,7 +430,7 @@ module vh_snp (
       wire [VEC_W-1:0] answer_bit = answered ? rsp_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] sent_clr = rsp_keep ? {VEC_W{1'b0}} : answer_bit;
 
-      assign slot_sendable[s] = slot_live[s] && !slot_aborted[s] && |(unans_q & ~sent_q);
+      assign slot_sendable[s] = slot_live[s] && !slot_aborted[s] && slot_to_send[s];
       assign slot_done[s] = slot_live[s] && (slot_aborted[s] || ~|unans_q);
 
       always @(posedge clk or negedge rst_n) begin
@@ -429,14 +439,17 @@ module vh_snp (
           slot_aborted[s] <= 1'b0;
           slot_unans[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
           slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_to_send[s] <= 1'b0;
         end else if (start) begin
           slot_live[s] <= 1'b1;
           slot_aborted[s] <= 1'b0;
           slot_unans[s*VEC_W+:VEC_W] <= job_vec;
           slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_to_send[s] <= job_any;
         end else begin
           if (slot_report[s]) slot_live[s] <= 1'b0;
           if (abort && slot_live[s]) slot_aborted[s] <= 1'b1;
+          if (picked) slot_to_send[s] <= send_more;
           slot_unans[s*VEC_W+:VEC_W] <= unans_q & ~answer_bit;
           slot_sent[s*VEC_W+:VEC_W]  <= (sent_q | sent_set) & ~sent_clr;
         end
