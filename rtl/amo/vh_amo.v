@@ -1,7 +1,7 @@
-// Far atomic ALU. The tracker posts one operation per tracker, and we start one pending
-// operation per cycle in round-robin order: read its fields, read the target beat and the
-// operand from the line buffer, align, compute, and write the beat back through the
-// buffer's second write port. A write that meets backpressure holds the last stage, and
+// Far atomic ALU. The tracker posts one operation per tracker, and we start one operation
+// per cycle, a new one at once when nothing is pending and otherwise the pending ones in
+// round-robin order: read the target beat and the operand from the line buffer, align,
+// compute, and write the beat back through the buffer's second write port. A write that meets backpressure holds the last stage, and
 // the operations behind it are sent back to pending and read again later, which is safe
 // because nothing else writes a buffer while its atomic runs.
 module vh_amo (
@@ -79,10 +79,13 @@ module vh_amo (
 
   // Pending operations
   reg [VH_TRK_N-1:0] op_pending;
+  // The target beat is needed in the cycle of the pick, before the field RAM can answer
+  reg [VH_TRK_N-1:0] op_beat;
   wire [VH_TRK_N-1:0] pick_gnt;
   wire [VH_TRK_W-1:0] pick_idx;
   wire pick_any;
   wire pick_take;
+  wire hold;
   wire replay;
   reg [VH_TRK_W-1:0] s1_trk;
 
@@ -98,7 +101,18 @@ module vh_amo (
       .arb_any(pick_any)
   );
 
-  wire [VH_TRK_N-1:0] post_onehot = {{(VH_TRK_N - 1) {1'b0}}, trk_amo_valid} << trk_amo_trk;
+  // A new operation goes straight to the line buffer when nothing is pending. No new read
+  // starts while the write stage is held, because it would only be replayed.
+  wire bypass = trk_amo_valid && !pick_any;
+  assign amo_dbuf_rd_valid = (pick_any || trk_amo_valid) && !hold;
+  assign amo_dbuf_rd_trk   = pick_any ? pick_idx : trk_amo_trk;
+  assign amo_dbuf_rd_beat  = pick_any ? op_beat[pick_idx] : trk_amo_offset[5];
+  wire read_take = amo_dbuf_rd_valid && dbuf_amo_rd_ready;
+  assign pick_take = read_take && pick_any;
+  wire bypass_take = read_take && bypass;
+
+  wire [VH_TRK_N-1:0] post_onehot = {{(VH_TRK_N - 1) {1'b0}}, trk_amo_valid && !bypass_take} <<
+      trk_amo_trk;
   wire [VH_TRK_N-1:0] replay_onehot = {{(VH_TRK_N - 1) {1'b0}}, replay} << s1_trk;
 
   always @(posedge clk or negedge rst_n) begin
@@ -107,7 +121,14 @@ module vh_amo (
       op_pending <= (op_pending & ~(pick_gnt &{VH_TRK_N{pick_take}})) | post_onehot | replay_onehot;
   end
 
-  // Field store, read when an operation is picked
+  always @(posedge clk) begin
+    if (trk_amo_valid) op_beat[trk_amo_trk] <= trk_amo_offset[5];
+  end
+
+  // Field store, read when a pending operation is picked
+  wire [FIELD_W-1:0] post_fields = {
+    trk_amo_opc[OPC_W-1:0], trk_amo_size == 3'd3, trk_amo_offset[5:2]
+  };
   wire [FIELD_W-1:0] field_rdata;
 
   vh_ram_1r1w #(
@@ -120,51 +141,35 @@ module vh_amo (
       .ram_rdata(field_rdata),
       .ram_we(trk_amo_valid),
       .ram_waddr(trk_amo_trk),
-      .ram_wdata({trk_amo_opc[OPC_W-1:0], trk_amo_size == 3'd3, trk_amo_offset[5:2]})
+      .ram_wdata(post_fields)
   );
-
-  // Stage P1: ask the line buffer for the target beat
-  reg p1_valid;
-  reg [VH_TRK_W-1:0] p1_trk;
-  wire hold;
-  wire p1_go = amo_dbuf_rd_valid && dbuf_amo_rd_ready;
-
-  // No new read starts while the write stage is held, because it would only be replayed
-  assign amo_dbuf_rd_valid = p1_valid && !hold;
-  assign amo_dbuf_rd_trk = p1_trk;
-  assign amo_dbuf_rd_beat = field_rdata[WORD_W-1];
-  assign pick_take = pick_any && (!p1_valid || p1_go);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) p1_valid <= 1'b0;
-    else if (!p1_valid || p1_go) p1_valid <= pick_take;
-  end
-
-  always @(posedge clk) begin
-    if (pick_take) p1_trk <= pick_idx;
-  end
 
   // Stages Q1 and Q2: the buffer answers two cycles after it takes the read
   reg q1_valid;
   reg q2_valid;
   reg [VH_TRK_W-1:0] q1_trk;
   reg [VH_TRK_W-1:0] q2_trk;
-  reg [FIELD_W-1:0] q1_fields;
+  reg q1_bypass;
+  reg [FIELD_W-1:0] q1_post_fields;
   reg [FIELD_W-1:0] q2_fields;
+  wire [FIELD_W-1:0] q1_fields = q1_bypass ? q1_post_fields : field_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q1_valid <= 1'b0;
       q2_valid <= 1'b0;
     end else begin
-      q1_valid <= p1_go;
+      q1_valid <= read_take;
       q2_valid <= q1_valid;
     end
   end
 
   always @(posedge clk) begin
-    q1_trk    <= p1_trk;
-    q1_fields <= field_rdata;
+    if (read_take) begin
+      q1_trk         <= amo_dbuf_rd_trk;
+      q1_bypass      <= bypass;
+      q1_post_fields <= post_fields;
+    end
     q2_trk    <= q1_trk;
     q2_fields <= q1_fields;
   end

@@ -8,8 +8,6 @@ module vh_amo_chk (
     input wire [  2:0] trk_amo_size,
     input wire [  2:0] trk_amo_offset,
     input wire [ 63:0] op_pending,
-    input wire         p1_valid,
-    input wire [  5:0] p1_trk,
     input wire         q1_valid,
     input wire [  5:0] q1_trk,
     input wire         q2_valid,
@@ -34,7 +32,7 @@ module vh_amo_chk (
 );
 
   function automatic bit in_flight(input bit [5:0] trk);
-    return (p1_valid && p1_trk == trk) || (q1_valid && q1_trk == trk) ||
+    return (q1_valid && q1_trk == trk) ||
         (q2_valid && q2_trk == trk) || (s1_valid && s1_trk == trk) || (s2_valid && s2_trk == trk);
   endfunction
 
@@ -111,8 +109,6 @@ bind vh_amo vh_amo_chk u_vh_amo_chk (
     .trk_amo_size(trk_amo_size),
     .trk_amo_offset(trk_amo_offset[2:0]),
     .op_pending(op_pending),
-    .p1_valid(p1_valid),
-    .p1_trk(p1_trk),
     .q1_valid(q1_valid),
     .q1_trk(q1_trk),
     .q2_valid(q2_valid),

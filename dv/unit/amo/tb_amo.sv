@@ -600,6 +600,9 @@ module tb_amo;
     end
   endtask
 
+  // Cycles from a lone operation's post to its done
+  localparam int LONE_LATENCY = 5;
+
   // One atomic from operand to CompData, checked against the model
   task automatic run_case(input int trk, input logic [4:0] opc, input bit wide,
                           input logic [5:0] offset, input logic [63:0] old_value,
@@ -616,6 +619,9 @@ module tb_amo;
       @(posedge clk);
       if (++guard > 60) fail("no ALU done");
     end
+    // Atomics on one line run one after another, so the contention target rests on this
+    if (guard > LONE_LATENCY)
+      fail($sformatf("a lone operation took %0d cycles from post to done", guard));
     if (amo_trk_done_poison !== cs.tgt_poison) fail("ALU done poison");
     if (amo_trk_done_wrote !== cs.exp_write) fail("ALU done wrote");
     check_case(cs);
