@@ -104,11 +104,17 @@ found by review, with its reason.
   tracker timeout closes the transaction but the line is not written with the missing
   chunks poisoned, so a later read returns the old data without poison. The same holds
   for back-invalidation snoop data that never comes (logged as uncontained only).
-- Ten of the 30 mutants in `dv/mutants/table.tsv` survive their unit test (`make
-  mutants`: 20 killed). They are marked `known` in the table's status column, and none
-  has been given a new check or proved equivalent yet. Most change a reset value or an
-  idle-cycle default; one (M27) drops the snoop-data arm in the decision table and
-  survives `unit_trk`, whose line-buffer stand-in does not check arming.
+- Ten of the 30 mutants in `dv/mutants/table.tsv` survived their unit test in the last
+  full `make mutants` run (20 killed). Since then `unit_snp` checks that no output is
+  valid in reset or at the first edge after it, which kills M13 when that row is run
+  alone. The other nine are marked `known` in the table's status column and have not been
+  given a new check or proved equivalent yet. Most change a reset value or an idle-cycle
+  default; one (M27) drops the snoop-data arm in the decision table and survives
+  `unit_trk`, whose line-buffer stand-in does not check arming.
+- A CompAck is matched to its tracker by htid only, so one from a core other than the
+  requester is taken as the requester's, and WrData is not checked against the writer's
+  node either. A SnpResp whose resp field holds an undefined state (5 to 7) is taken as a
+  state other than I.
 - Timing at 400 MHz has not been measured: `make synth` maps every array to ASAP7 macros
   and synthesizes the full-size design, but no run has yet finished with a timing report.
   A Yosys count from a run that stopped on a since-fixed error gave 634,998 cells and
