@@ -1,7 +1,7 @@
-// Far atomic ALU. The tracker posts one operation per tracker, and we start one operation
-// per cycle, a new one at once when nothing is pending and otherwise the pending ones in
-// round-robin order: read the target beat and the operand from the line buffer, align,
-// compute, and write the beat back through the buffer's second write port. A write that meets backpressure holds the last stage, and
+// Far atomic ALU. The tracker posts one operation per tracker, and we start one pending
+// operation per cycle in round-robin order: read the target beat and the operand from the
+// line buffer, align, compute, and write the beat back through the buffer's second write
+// port. A write that meets backpressure holds the last stage, and
 // the operations behind it are sent back to pending and read again later, which is safe
 // because nothing else writes a buffer while its atomic runs.
 module vh_amo (
@@ -101,18 +101,15 @@ module vh_amo (
       .arb_any(pick_any)
   );
 
-  // A new operation goes straight to the line buffer when nothing is pending. No new read
-  // starts while the write stage is held, because it would only be replayed.
-  wire bypass = trk_amo_valid && !pick_any;
-  assign amo_dbuf_rd_valid = (pick_any || trk_amo_valid) && !hold;
-  assign amo_dbuf_rd_trk   = pick_any ? pick_idx : trk_amo_trk;
-  assign amo_dbuf_rd_beat  = pick_any ? op_beat[pick_idx] : trk_amo_offset[5];
-  wire read_take = amo_dbuf_rd_valid && dbuf_amo_rd_ready;
-  assign pick_take = read_take && pick_any;
-  wire bypass_take = read_take && bypass;
+  // The buffer read waits a cycle after the post, because the tracker may post in the cycle
+  // in which the last fill beat is written. No new read starts while the write stage is
+  // held, because it would only be replayed.
+  assign amo_dbuf_rd_valid = pick_any && !hold;
+  assign amo_dbuf_rd_trk = pick_idx;
+  assign amo_dbuf_rd_beat = op_beat[pick_idx];
+  assign pick_take = amo_dbuf_rd_valid && dbuf_amo_rd_ready;
 
-  wire [VH_TRK_N-1:0] post_onehot = {{(VH_TRK_N - 1) {1'b0}}, trk_amo_valid && !bypass_take} <<
-      trk_amo_trk;
+  wire [VH_TRK_N-1:0] post_onehot = {{(VH_TRK_N - 1) {1'b0}}, trk_amo_valid} << trk_amo_trk;
   wire [VH_TRK_N-1:0] replay_onehot = {{(VH_TRK_N - 1) {1'b0}}, replay} << s1_trk;
 
   always @(posedge clk or negedge rst_n) begin
@@ -149,29 +146,22 @@ module vh_amo (
   reg q2_valid;
   reg [VH_TRK_W-1:0] q1_trk;
   reg [VH_TRK_W-1:0] q2_trk;
-  reg q1_bypass;
-  reg [FIELD_W-1:0] q1_post_fields;
   reg [FIELD_W-1:0] q2_fields;
-  wire [FIELD_W-1:0] q1_fields = q1_bypass ? q1_post_fields : field_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q1_valid <= 1'b0;
       q2_valid <= 1'b0;
     end else begin
-      q1_valid <= read_take;
+      q1_valid <= pick_take;
       q2_valid <= q1_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (read_take) begin
-      q1_trk         <= amo_dbuf_rd_trk;
-      q1_bypass      <= bypass;
-      q1_post_fields <= post_fields;
-    end
+    if (pick_take) q1_trk <= pick_idx;
     q2_trk    <= q1_trk;
-    q2_fields <= q1_fields;
+    q2_fields <= field_rdata;
   end
 
   // Stage S1: align the target word and the operands
