@@ -111,6 +111,9 @@ found by review, with its reason.
   given a new check or proved equivalent yet. Most change a reset value or an idle-cycle
   default; one (M27) drops the snoop-data arm in the decision table and survives
   `unit_trk`, whose line-buffer stand-in does not check arming.
+- A memory fill is reported done when its last beat enters the line buffer's memory queue,
+  and an atomic's buffer read starts one cycle after the tracker posts it. If that beat
+  waits in the queue for more than a cycle, nothing holds the read until it is written.
 - A CompAck is matched to its tracker by htid only, so one from a core other than the
   requester is taken as the requester's, and WrData is not checked against the writer's
   node either. A SnpResp whose resp field holds an undefined state (5 to 7) is taken as a
