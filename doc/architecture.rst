@@ -50,7 +50,8 @@ Units
        way (``vh_tag_dec``) is shared with the SF
    * - Snoop engine
      - ``vh_snp``
-     - Snoop fan-out one flit per cycle, per-job response vectors, WriteBack-pending counts
+     - Snoop fan-out one flit per cycle, per-job unanswered and sent vectors, one payload
+       RAM for all jobs, WriteBack-pending counts
    * - Exclusive monitors
      - ``vh_excl``
      - One monitor per requester
@@ -71,7 +72,7 @@ Units
      - Builds every outbound RSP and DAT flit; data egress FIFO
    * - Atomic ALU
      - ``vh_amo``
-     - Two-stage 32/64-bit ALU on a line buffer
+     - Pipelined 32/64-bit ALU on the line buffers, one operation started per cycle
    * - RAS
      - ``vh_ras``
      - Event counters, first error, 8-entry log, interrupt, and a scrubber that walks the
@@ -188,6 +189,14 @@ fill data of a beat live in opposite halves, and a read merges them byte by byte
 partial write never needs a read-modify-write. Inbound DAT and LLC returns are never
 refused. Memory returns (held through RREADY) and ALU writes wait when both halves are
 taken. A fill's poison survives only in chunks that the writer did not fully cover.
+
+The atomic ALU is a pipeline that starts one operation per cycle. A pending operation is
+picked in round-robin order and its fields are read from a small RAM, the target beat and
+the operand are read from the line buffer, the target word is aligned, and one stage then
+does the add and both compares side by side and merges the result into the beat. When the
+buffer holds off the write, the last stage waits and the operation behind it goes back to
+pending and is read again later. Nothing else writes a buffer while its atomic runs, so a
+second read finds the same data.
 
 The data array checks both beats of a line before it sends beat 0, so a clean line with
 an uncorrectable chunk can be dropped before anything leaves and the tracker refetches it
