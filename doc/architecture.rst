@@ -141,9 +141,13 @@ the SF or LLC tags recover from an uncorrectable word. A replayed tracker backs 
 15 and then 31 cycles on successive replays, and 31 cycles at once when its line is in the
 back-invalidation buffer. A replayed side pass retries after 7 cycles.
 
-A tracker hands its line to the next tracker in the chain once only array writes and
-sends remain, because the data array keeps the order of its commands per bank. It frees
-itself when nothing is left.
+A tracker hands its line to the next tracker in the chain once only array writes remain
+and its completion has left for egress. The array writes can stay behind because the data
+array keeps the order of its commands per bank. The completion cannot, because RSP and DAT
+have their own link credits, and a successor's snoop or CompData could reach the mesh ahead
+of a completion that waits for credit. The completion generator reports each tracker RSP
+flit and the last beat of each CompData when egress takes it, and the tracker counts the
+report in the cycle it arrives. A tracker frees itself when nothing is left.
 
 Data path
 ---------
@@ -162,6 +166,16 @@ fill data of a beat live in opposite halves, and a read merges them byte by byte
 partial write never needs a read-modify-write. Inbound DAT and LLC returns are never
 refused. Memory returns (held through RREADY) and ALU writes wait when both halves are
 taken. A fill's poison survives only in chunks that the writer did not fully cover.
+
+When the tracker timeout ends a wait for WrData or SnpData, the tracker closes the arm
+instead of dropping it. The line buffer then fills every chunk that the sender has not fully
+delivered with zeros, full byte strobes and poison, takes no more beats for that arm and
+reports done as usual, with poison set. A close that finds every beat of the arm already
+received changes nothing, and the arm reports done exactly once either way. The tracker goes
+on as if the data had arrived, so a writeback or an I/O write puts the line away poisoned
+where data was missing, and a writeback still removes its writer from the SF. A read or an
+atomic whose data was closed sends CompData with data 0 and every poison bit set, and the
+atomic writes nothing.
 
 The data array checks both beats of a line before it sends beat 0, so a clean line with
 an uncorrectable chunk can be dropped before anything leaves and the tracker refetches it

@@ -221,6 +221,11 @@ module vh_home #(
   wire [         1:0] trk_dbuf_arm_kind;
   wire                trk_dbuf_clr_valid;
   wire [         5:0] trk_dbuf_clr_trk;
+  // Waived until the line buffers take the close: without that port nothing reads it yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                trk_dbuf_close_valid;
+  wire [         5:0] trk_dbuf_close_trk;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                trk_amo_valid;
   wire [         5:0] trk_amo_trk;
   wire [         4:0] trk_amo_opc;
@@ -377,6 +382,8 @@ module vh_home #(
   wire                cmp_mem_rtn_ready;
   wire                cmp_trk_sent_valid;
   wire [         5:0] cmp_trk_sent_trk;
+  wire                cmp_trk_rsp_sent_valid;
+  wire [         5:0] cmp_trk_rsp_sent_trk;
 
   // RAS
   wire                ras_p0_req_valid;
@@ -674,6 +681,8 @@ module vh_home #(
       .amo_trk_done_wrote(amo_trk_done_wrote),
       .cmp_trk_sent_valid(cmp_trk_sent_valid),
       .cmp_trk_sent_trk(cmp_trk_sent_trk),
+      .cmp_trk_rsp_sent_valid(cmp_trk_rsp_sent_valid),
+      .cmp_trk_rsp_sent_trk(cmp_trk_rsp_sent_trk),
       .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
       .cmp_trk_dat_ready(cmp_trk_dat_ready),
       .sf_p0_req_valid(sf_p0_req_valid),
@@ -767,6 +776,8 @@ module vh_home #(
       .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
       .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
       .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
+      .trk_dbuf_close_valid(trk_dbuf_close_valid),
+      .trk_dbuf_close_trk(trk_dbuf_close_trk),
       .trk_amo_valid(trk_amo_valid),
       .trk_amo_trk(trk_amo_trk),
       .trk_amo_opc(trk_amo_opc),
@@ -1263,6 +1274,8 @@ module vh_home #(
       .cmp_mem_rtn_ready(cmp_mem_rtn_ready),
       .cmp_trk_sent_valid(cmp_trk_sent_valid),
       .cmp_trk_sent_trk(cmp_trk_sent_trk),
+      .cmp_trk_rsp_sent_valid(cmp_trk_rsp_sent_valid),
+      .cmp_trk_rsp_sent_trk(cmp_trk_rsp_sent_trk),
       .cmp_dbuf_rd_valid(cmp_dbuf_rd_valid),
       .cmp_dbuf_rd_trk(cmp_dbuf_rd_trk),
       .cmp_dbuf_rd_beat(cmp_dbuf_rd_beat),

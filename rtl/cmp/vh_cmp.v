@@ -70,6 +70,8 @@ module vh_cmp (
     cmp_mem_rtn_ready,
     cmp_trk_sent_valid,
     cmp_trk_sent_trk,
+    cmp_trk_rsp_sent_valid,
+    cmp_trk_rsp_sent_trk,
     cmp_dbuf_rd_valid,
     cmp_dbuf_rd_trk,
     cmp_dbuf_rd_beat,
@@ -150,6 +152,8 @@ module vh_cmp (
   output wire cmp_mem_rtn_ready;
   output reg cmp_trk_sent_valid;
   output reg [VH_TRK_W-1:0] cmp_trk_sent_trk;
+  output reg cmp_trk_rsp_sent_valid;
+  output reg [VH_TRK_W-1:0] cmp_trk_rsp_sent_trk;
   output wire cmp_dbuf_rd_valid;
   output wire [VH_TRK_W-1:0] cmp_dbuf_rd_trk;
   output wire cmp_dbuf_rd_beat;
@@ -292,6 +296,23 @@ module vh_cmp (
 
   assign cmp_arb_rsp_ready = rsp_or_free && rsp_gnt[1];
   assign cmp_trk_rsp_ready = rsp_or_free && rsp_gnt[2];
+
+  // Tracker flits report when egress takes them, so a tracker hands its line on only then
+  reg rsp_or_trk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_or_trk <= 1'b0;
+      cmp_trk_rsp_sent_valid <= 1'b0;
+    end else begin
+      if (rsp_or_free) rsp_or_trk <= rsp_any && rsp_gnt[2];
+      cmp_trk_rsp_sent_valid <= cmp_egr_rsp_valid && egr_cmp_rsp_ready && rsp_or_trk;
+    end
+  end
+
+  always @(posedge clk) begin
+    cmp_trk_rsp_sent_trk <= cmp_egr_rsp_flit[VH_RSP_HTID_LSB+:VH_TRK_W];
+  end
 
   // Error CompData job
   reg err_busy;

@@ -458,13 +458,13 @@ module vh_dir_dec (
           if (is_core && snp_wbpend_nz[rq_core]) d_wbpend_dec = 1'b1;
           else d_ev_unlisted = 1'b1;
         end else begin
-          // The writer has let the line go even when its data never came
+          // Data that never came was filled poisoned by the buffer and is written like any other
           ns_wr = 1'b1;
           ns_sh = sf_sh & ~rq_bit;
           ns_owner = sf_p3_owner;
           // A kept node leaving does not change another owner's state
           ns_state = owner_is_rq ? VH_SF_S : sf_st;
-          if (op_wb && !e_d_inval && !e_d_missing) begin
+          if (op_wb && !e_d_inval) begin
             if (e_opc == VH_REQ_WB_DIRTY) begin
               lw_wr = 1'b1;
               lw_dirty = 1'b1;
@@ -553,19 +553,17 @@ module vh_dir_dec (
         end
       end else if (op_wns) begin
         if (e_step == STEP_LOOKUP) begin
-          if (!e_d_missing) begin
-            d_excl_clr = 1'b1;
-            if (sf_sh != 32'd0) begin
-              d_snp_valid = 1'b1;
-              d_snp_opc = VH_SNP_UNIQUE;
-              d_snp_vec = sf_sh;
-              d_arm_snp = 1'b1;
-              u_w_snp = 1'b1;
-              u_pass = 1'b1;
-              u_step = STEP_COMMIT;
-            end else begin
-              wcommit = 1'b1;
-            end
+          d_excl_clr = 1'b1;
+          if (sf_sh != 32'd0) begin
+            d_snp_valid = 1'b1;
+            d_snp_opc = VH_SNP_UNIQUE;
+            d_snp_vec = sf_sh;
+            d_arm_snp = 1'b1;
+            u_w_snp = 1'b1;
+            u_pass = 1'b1;
+            u_step = STEP_COMMIT;
+          end else begin
+            wcommit = 1'b1;
           end
         end else if (e_step == STEP_COMMIT) begin
           wcommit = 1'b1;
@@ -639,7 +637,8 @@ module vh_dir_dec (
         ns_wr = 1'b1;
         ns_sh = e_keep;
         ns_state = VH_SF_S;
-        if ((e_opc == VH_REQ_WR_NOSNP_FULL) || dat_ok) begin
+        // Dirty data home, even filled poisoned after a timeout, covers every unwritten byte
+        if ((e_opc == VH_REQ_WR_NOSNP_FULL) || e_dhome) begin
           if (llc_hit) begin
             lw_wr = 1'b1;
             lw_dirty = 1'b1;

@@ -132,6 +132,8 @@ module vh_trk_seq #(
     input wire        amo_trk_done_wrote,
     input wire        cmp_trk_sent_valid,
     input wire [ 5:0] cmp_trk_sent_trk,
+    input wire        cmp_trk_rsp_sent_valid,
+    input wire [ 5:0] cmp_trk_rsp_sent_trk,
     input wire        cmp_trk_rsp_ready,
     input wire        cmp_trk_dat_ready,
     input wire [15:0] cfg_tick_div,
@@ -168,6 +170,8 @@ module vh_trk_seq #(
     output reg [1:0] trk_dbuf_arm_kind,
     output reg       trk_dbuf_clr_valid,
     output reg [5:0] trk_dbuf_clr_trk,
+    output reg       trk_dbuf_close_valid,
+    output reg [5:0] trk_dbuf_close_trk,
     output reg       trk_amo_valid,
     output reg [5:0] trk_amo_trk,
     output reg [4:0] trk_amo_opc,
@@ -228,6 +232,7 @@ module vh_trk_seq #(
   // Waits
   reg [N-1:0] e_w_snp;
   reg [N-1:0] e_dat_wait;
+  reg [N-1:0] e_closing;
   reg [N-1:0] e_w_rd;
   reg [N-1:0] e_rd_mem;
   reg [N-1:0] e_rd_buf;
@@ -236,6 +241,7 @@ module vh_trk_seq #(
   reg [N-1:0] e_w_ack;
   reg [N-1:0] e_w_amo;
   reg [N-1:0] e_w_sent;
+  reg [N-1:0] e_w_rsp_sent;
 
   // Pending sends
   reg [N-1:0] e_amo_pend;
@@ -249,6 +255,7 @@ module vh_trk_seq #(
   reg [1:0] e_rsp_err[0:N-1];
   reg [N-1:0] e_arm_req;
   reg [1:0] e_arm_kind[0:N-1];
+  reg [N-1:0] e_close_req;
   reg [N-1:0] e_hdr_rw;
   reg [2:0] e_hdr_resp[0:N-1];
   reg [1:0] e_hdr_err[0:N-1];
@@ -306,7 +313,6 @@ module vh_trk_seq #(
   end
 
   // Entry terms
-  reg [5:0] rsp_out_idx;
   reg [N-1:0] blk;
   reg [N-1:0] ready;
   reg [N-1:0] amo_cand;
@@ -341,31 +347,30 @@ module vh_trk_seq #(
       amo_cand[i] = e_valid[i] && e_amo_pend[i] && !blk_now[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !e_tmo_pend[i];
       rsp_cand[i] = e_rsp_pend[i] && !e_arm_req[i];
-      outside[i] = e_w_snp[i] || e_dat_wait[i] || e_w_ack[i] || (e_w_rd[i] && e_rd_mem[i]) ||
-          (e_w_wr[i] && e_wr_mem[i]);
+      outside[i] = e_w_snp[i] || (e_dat_wait[i] && !e_closing[i]) || e_w_ack[i] ||
+          (e_w_rd[i] && e_rd_mem[i]) || (e_w_wr[i] && e_wr_mem[i]);
       free_cand[i] = e_valid[i] && e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !blk[i] && !wr_now[i] && !e_w_ack[i] && !e_w_sent[i] &&
           !e_amo_pend[i] && !e_cdat_pend[i] && !e_rsp_pend[i] && !e_rsp_end[i] &&
-          !e_hdr_rw[i] && !e_tmo_pend[i] && (e_backoff[i] == 5'd0) &&
-          !(trk_cmp_rsp_valid && (rsp_out_idx == i[5:0]));
+          !e_hdr_rw[i] && !e_tmo_pend[i] && (e_backoff[i] == 5'd0) && !e_w_rsp_sent[i];
     end
   end
 
   // The line passes to the successor once only array writes remain, because the data array
-  // keeps the order of its commands per bank. The completion must be out first, or the
-  // successor's snoops and responses could overtake it at the ports. An atomic only waits
-  // until cmp has taken its CompData: cmp serves line-buffer jobs in order, and waiting for
-  // the flit itself would lengthen every step of an atomic chain. This block is kept apart
-  // from the one above, which reads the wake-up that this choice drives.
-  reg amo_ent;
+  // keeps the order of its commands per bank. The completion flit must have left for egress
+  // first, on its own channel, or the successor's snoops and completions could pass it at the
+  // ports. A report of the flit leaving counts in its own cycle, which keeps an atomic chain
+  // step short. This block is kept apart from the one above, which reads the wake-up that it
+  // drives.
+  reg [N-1:0] sent_now;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
-      amo_ent = (e_opc[i] >= VH_REQ_ATOM_ADD) && (e_opc[i] <= VH_REQ_ATOM_UMAX);
+      sent_now[i] = !(e_w_sent[i] && !(cmp_trk_sent_valid && (cmp_trk_sent_trk == i[5:0]))) &&
+          !(e_w_rsp_sent[i] && !(cmp_trk_rsp_sent_valid && (cmp_trk_rsp_sent_trk == i[5:0])));
       leave_cand[i] = e_valid[i] && !e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !blk[i] && !e_w_ack[i] && !(e_w_wr[i] && e_wr_mem[i]) &&
-          !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rw[i] && !e_tmo_pend[i] &&
-          (!e_w_sent[i] || amo_ent) && !e_cdat_pend[i] && !e_rsp_pend[i] &&
-          !(trk_cmp_rsp_valid && (rsp_out_idx == i[5:0])) && (e_backoff[i] == 5'd0);
+          !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rw[i] && !e_tmo_pend[i] && sent_now[i] &&
+          !e_cdat_pend[i] && !e_rsp_pend[i] && (e_backoff[i] == 5'd0);
     end
   end
 
@@ -418,6 +423,9 @@ module vh_trk_seq #(
   wire [N-1:0] tmo_gnt;
   wire         tmo_any;
   wire [  5:0] tmo_pick;
+  wire [N-1:0] close_gnt;
+  wire         close_any;
+  wire [  5:0] close_pick;
 
   wire         rsp_load = rsp_any && (!trk_cmp_rsp_valid || cmp_trk_rsp_ready);
   wire         dat_load = dat_any && (!trk_cmp_dat_valid || cmp_trk_dat_ready);
@@ -468,7 +476,7 @@ module vh_trk_seq #(
   ) u_dat_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .arb_req(e_cdat_pend),
+      .arb_req(e_cdat_pend | amo_now),
       .arb_take(dat_load),
       .arb_gnt(dat_gnt),
       .arb_gnt_idx(dat_pick),
@@ -523,6 +531,19 @@ module vh_trk_seq #(
       .arb_any(tmo_any)
   );
 
+  // A close waits for the arm it ends
+  vh_rr_arb #(
+      .N(N)
+  ) u_close_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_req(e_close_req & ~e_arm_req),
+      .arb_take(1'b1),
+      .arb_gnt(close_gnt),
+      .arb_gnt_idx(close_pick),
+      .arb_any(close_any)
+  );
+
   assign leave_valid = leave_any;
   assign leave_idx   = leave_pick;
   wire amo_skip = e_rd_missing[amo_pick];
@@ -553,6 +574,7 @@ module vh_trk_seq #(
       e_released <= {N{1'b0}};
       e_w_snp <= {N{1'b0}};
       e_dat_wait <= {N{1'b0}};
+      e_closing <= {N{1'b0}};
       e_w_rd <= {N{1'b0}};
       e_rd_mem <= {N{1'b0}};
       e_rd_buf <= {N{1'b0}};
@@ -561,6 +583,7 @@ module vh_trk_seq #(
       e_w_ack <= {N{1'b0}};
       e_w_amo <= {N{1'b0}};
       e_w_sent <= {N{1'b0}};
+      e_w_rsp_sent <= {N{1'b0}};
       e_amo_pend <= {N{1'b0}};
       e_cdat_pend <= {N{1'b0}};
       e_cdat_src <= {N{1'b0}};
@@ -568,6 +591,7 @@ module vh_trk_seq #(
       e_rsp_pend <= {N{1'b0}};
       e_rsp_end <= {N{1'b0}};
       e_arm_req <= {N{1'b0}};
+      e_close_req <= {N{1'b0}};
       e_hdr_rw <= {N{1'b0}};
       e_m_fwd <= {N{1'b0}};
       e_m_ru <= {N{1'b0}};
@@ -615,6 +639,8 @@ module vh_trk_seq #(
           e_rpcnt[e] <= 2'd0;
           e_w_snp[e] <= 1'b0;
           e_dat_wait[e] <= alloc_wns || alloc_amo;
+          e_closing[e] <= 1'b0;
+          e_close_req[e] <= 1'b0;
           e_w_rd[e] <= 1'b0;
           e_rd_mem[e] <= 1'b0;
           e_rd_buf[e] <= 1'b0;
@@ -623,6 +649,7 @@ module vh_trk_seq #(
           e_w_ack[e] <= 1'b0;
           e_w_amo[e] <= 1'b0;
           e_w_sent[e] <= 1'b0;
+          e_w_rsp_sent[e] <= 1'b0;
           e_amo_pend[e] <= 1'b0;
           e_cdat_pend[e] <= 1'b0;
           e_rsp_pend[e] <= alloc_wns || alloc_amo;
@@ -736,15 +763,17 @@ module vh_trk_seq #(
             e_fwd[e] <= snp_trk_done_fwd;
             e_dhome[e] <= snp_trk_done_dhome;
             e_pdirty[e] <= snp_trk_done_pdirty;
-            if (e_dat_wait[e] && !snp_trk_done_dhome) begin
+            if (e_dat_wait[e] && !e_closing[e] && !snp_trk_done_dhome) begin
               e_dat_wait[e] <= 1'b0;
               e_arm_req[e]  <= 1'b1;
               e_arm_kind[e] <= ARM_NONE;
             end
           end
           if (dbuf_trk_done_valid && (dbuf_trk_done_trk == e[5:0]) && e_dat_wait[e]) begin
-            e_dat_wait[e] <= 1'b0;
-            e_d_inval[e]  <= dbuf_trk_done_inval;
+            e_dat_wait[e]  <= 1'b0;
+            e_closing[e]   <= 1'b0;
+            e_close_req[e] <= 1'b0;
+            e_d_inval[e]   <= dbuf_trk_done_inval;
           end
           if (lld_trk_rd_done_valid && (lld_trk_rd_done_trk == e[5:0]) && e_w_rd[e] &&
               !e_rd_mem[e]) begin
@@ -778,6 +807,7 @@ module vh_trk_seq #(
             e_step[e] <= STEP_FINAL;
           end
           if (cmp_trk_sent_valid && (cmp_trk_sent_trk == e[5:0])) e_w_sent[e] <= 1'b0;
+          if (cmp_trk_rsp_sent_valid && (cmp_trk_rsp_sent_trk == e[5:0])) e_w_rsp_sent[e] <= 1'b0;
           if (ack_hit && (ack_idx == e[5:0])) e_w_ack[e] <= 1'b0;
           if (mem_trk_rd_dirty_valid && (mem_trk_rd_dirty_trk == e[5:0]) &&
               (e_hdr_resp[e] == VH_ST_UC)) begin
@@ -793,9 +823,13 @@ module vh_trk_seq #(
           end
 
           // Sends
-          if (rsp_load && (rsp_pick == e[5:0])) e_rsp_pend[e] <= 1'b0;
+          if (rsp_load && (rsp_pick == e[5:0])) begin
+            e_rsp_pend[e]   <= 1'b0;
+            e_w_rsp_sent[e] <= 1'b1;
+          end
           if (dat_load && (dat_pick == e[5:0])) e_cdat_pend[e] <= 1'b0;
           if (arm_take && (arm_pick == e[5:0])) e_arm_req[e] <= 1'b0;
+          if (close_any && (close_pick == e[5:0])) e_close_req[e] <= 1'b0;
           if (hrw_take && (hrw_pick == e[5:0])) e_hdr_rw[e] <= 1'b0;
           if (amo_any && (amo_pick == e[5:0])) begin
             e_amo_pend[e] <= 1'b0;
@@ -828,11 +862,12 @@ module vh_trk_seq #(
             e_tmo_cnt[e]  <= 4'd0;
             // A requester that still gets data will still acknowledge it
             if (!(e_w_snp[e] || e_dat_wait[e] || (e_w_rd[e] && e_rd_mem[e]))) e_w_ack[e] <= 1'b0;
-            if (e_dat_wait[e]) begin
-              e_dat_wait[e]  <= 1'b0;
+            // The buffer fills what never came with poisoned zeros and then reports done, so the
+            // tracker goes on as if the data had arrived
+            if (e_dat_wait[e] && !e_closing[e]) begin
+              e_closing[e]   <= 1'b1;
+              e_close_req[e] <= 1'b1;
               e_d_missing[e] <= 1'b1;
-              e_arm_req[e]   <= 1'b1;
-              e_arm_kind[e]  <= ARM_NONE;
             end
             if (e_w_rd[e] && e_rd_mem[e]) begin
               e_w_rd[e] <= 1'b0;
@@ -877,6 +912,7 @@ module vh_trk_seq #(
       trk_cmp_hdr_valid <= 1'b0;
       trk_dbuf_arm_valid <= 1'b0;
       trk_dbuf_clr_valid <= 1'b0;
+      trk_dbuf_close_valid <= 1'b0;
       trk_amo_valid <= 1'b0;
       trk_mem_detach_valid <= 1'b0;
       trk_snp_abort_valid <= 1'b0;
@@ -890,6 +926,7 @@ module vh_trk_seq #(
       trk_cmp_hdr_valid <= p3_hdr || hrw_take;
       trk_dbuf_arm_valid <= p3_arm || arm_take;
       trk_dbuf_clr_valid <= alloc_valid;
+      trk_dbuf_close_valid <= close_any;
       trk_amo_valid <= amo_any && !amo_skip;
       trk_mem_detach_valid <= tmo_any && e_w_rd[tmo_pick] && e_rd_mem[tmo_pick];
       trk_snp_abort_valid <= tmo_any && e_w_snp[tmo_pick];
@@ -902,7 +939,6 @@ module vh_trk_seq #(
 
   always @(posedge clk) begin
     if (rsp_load) begin
-      rsp_out_idx       <= rsp_pick;
       trk_cmp_rsp_opc   <= e_rsp_opc[rsp_pick];
       trk_cmp_rsp_tgt   <= e_src[rsp_pick];
       trk_cmp_rsp_txnid <= e_txnid[rsp_pick];
@@ -912,8 +948,8 @@ module vh_trk_seq #(
     end
     if (dat_load) begin
       trk_cmp_dat_trk    <= dat_pick;
-      trk_cmp_dat_src    <= e_cdat_src[dat_pick];
-      trk_cmp_dat_poison <= e_cdat_poison[dat_pick];
+      trk_cmp_dat_src    <= e_cdat_src[dat_pick] || amo_now[dat_pick];
+      trk_cmp_dat_poison <= e_cdat_poison[dat_pick] && !amo_now[dat_pick];
     end
     if (p3_hdr) begin
       trk_cmp_hdr_trk   <= upd_idx;
@@ -940,6 +976,7 @@ module vh_trk_seq #(
       trk_dbuf_arm_kind <= e_arm_kind[arm_pick];
     end
     trk_dbuf_clr_trk   <= alloc_idx;
+    trk_dbuf_close_trk <= close_pick;
     trk_amo_trk        <= amo_pick;
     trk_amo_opc        <= e_opc[amo_pick];
     trk_amo_size       <= e_size[amo_pick];
@@ -1008,6 +1045,7 @@ module vh_trk_seq #(
     arm_gnt,
     hrw_gnt,
     tmo_gnt,
+    close_gnt,
     ing_rsp_flit,
     1'b0
   };

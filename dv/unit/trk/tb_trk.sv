@@ -91,6 +91,8 @@ module tb_trk;
   logic [      5:0] amo_trk_done_trk = 0;
   logic             cmp_trk_sent_valid = 0;
   logic [      5:0] cmp_trk_sent_trk = 0;
+  logic             cmp_trk_rsp_sent_valid = 0;
+  logic [      5:0] cmp_trk_rsp_sent_trk = 0;
   logic             cmp_trk_rsp_ready = 0;
   logic             cmp_trk_dat_ready = 0;
   logic             sf_p0_req_valid = 0;
@@ -186,6 +188,8 @@ module tb_trk;
   wire  [      1:0] trk_dbuf_arm_kind;
   wire              trk_dbuf_clr_valid;
   wire  [      5:0] trk_dbuf_clr_trk;
+  wire              trk_dbuf_close_valid;
+  wire  [      5:0] trk_dbuf_close_trk;
   wire              trk_amo_valid;
   wire  [      5:0] trk_amo_trk;
   wire  [      4:0] trk_amo_opc;
@@ -346,6 +350,7 @@ module tb_trk;
   bit        t_wrloss   [N];
   int        t_npass    [N];
   bit        t_overtaken[N];
+  bit        t_done     [N];
   bit        t_snooped  [N];
   bit [31:0] t_snp_tgt  [N];
   bit        t_a_fwd    [N];
@@ -366,7 +371,10 @@ module tb_trk;
   } ev_t;
   ev_t sched[$];
   localparam K_SNP = 0, K_DBUF = 1, K_LRD = 2, K_LWR = 3, K_MRD = 4, K_MWR = 5, K_AMO = 6,
-      K_SENT = 7, K_ACK = 8, K_RDD = 9;
+      K_SENT = 7, K_ACK = 8, K_RDD = 9, K_RSENT = 10, K_NUM = 11;
+
+  // RSP flits leave the completion stand-in in the order it took them
+  int unsigned rsp_sent_due = 0;
 
   function automatic void add(input int unsigned delay, input int kind, input int idx,
                               input bit [31:0] vec = 0, input bit flag = 0, input bit flag2 = 0);
@@ -385,10 +393,26 @@ module tb_trk;
   endfunction
 
   // Pending snoop answers kept for an abort; armed SnpData per tracker
-  bit        snp_lost [N];
-  bit [31:0] snp_vec  [N];
-  bit        dat_armed[N];
-  bit [ 1:0] dat_kind [N];
+  bit        snp_lost       [N];
+  bit [31:0] snp_vec        [N];
+  bit        dat_armed      [N];
+  bit [ 1:0] dat_kind       [N];
+  bit        wr_arm_due     [N];
+  bit        snp_dat_lost   [N];
+  bit        closed         [N];
+  int        wb_arm_now;
+  bit        last_alloc;
+  bit [ 5:0] last_alloc_idx;
+  localparam [1:0] ARM_NONE = 2'd0, ARM_WR_LINE = 2'd1, ARM_WR_OPND = 2'd2, ARM_SNP_LINE = 2'd3;
+
+  // SnpData can come home for every snoop but SnpMakeInvalid, except that an atomic without an
+  // owner only invalidates clean copies
+  function automatic bit data_may_come(input int t, input bit [3:0] snp_opc);
+    bit owner = p4_look.sf_hit && (p4_sst == VH_SF_U || p4_sst == VH_SF_O);
+    if (snp_opc == VH_SNP_MAKE_INVALID) return 0;
+    if (t_opc[t] >= VH_REQ_ATOM_ADD && !owner) return 0;
+    return 1;
+  endfunction
 
   // Counters
   int n_alloc = 0, n_free = 0, n_tmo_ev = 0, n_stray_inj = 0, n_stray_ev = 0;
@@ -473,6 +497,28 @@ module tb_trk;
       if (!sf && t_pllt_v[t]) m[t_pllt_w[t]] = 1;
     end
     return m;
+  endfunction
+
+  // Completion order on a line: the first completion flit of a tracker leaves only after every
+  // older tracker of the line has sent its own. An I/O write completes with its CompDBIDResp,
+  // which may pass older trackers.
+  function automatic void completion_out(input int t);
+    bit io_write = t_opc[t] == VH_REQ_WR_NOSNP_FULL || t_opc[t] == VH_REQ_WR_NOSNP_PTL;
+    if (!t_busy[t] || t_done[t]) return;
+    t_done[t] = 1;
+    if (io_write) return;
+    foreach (line_q[t_sla[t]][k]) begin
+      automatic int older = line_q[t_sla[t]][k];
+      if (older == t) break;
+      if (!t_done[older])
+        fail($sformatf(
+             "tracker %0d (op %0h) completes before older tracker %0d (op %0h)",
+             t,
+             t_opc[t],
+             older,
+             t_opc[older]
+             ));
+    end
   endfunction
 
   // Decision table for a tracker's first written pass, from the SF and LLC state it saw
@@ -601,11 +647,6 @@ module tb_trk;
           if (!trk_ev_cnt[VH_EV_WB_UNLISTED]) fail({who, ": unlisted writer not logged"});
           if (dir_p4_lld_wr_valid || dir_p4_sf_op != VH_AOP_NOP)
             fail({who, ": unlisted writer changed state"});
-        end else if (opc != VH_REQ_EVICT && t_wrloss[t]) begin
-          if ((dir_p4_sf_op == VH_AOP_NOP) ||
-              (dir_p4_sf_op != VH_AOP_INV && (dir_p4_sf_sharers & rb) != 0))
-            fail({who, ": writer with missing data still listed"});
-          if (dir_p4_lld_wr_valid) fail({who, ": missing data written"});
         end else begin
           if ((dir_p4_sf_op == VH_AOP_NOP) ||
               (dir_p4_sf_op != VH_AOP_INV && (dir_p4_sf_sharers & rb) != 0))
@@ -620,10 +661,7 @@ module tb_trk;
         end
       end
       VH_REQ_WR_NOSNP_FULL, VH_REQ_WR_NOSNP_PTL: begin
-        if (t_wrloss[t]) begin
-          if (dir_p4_snp_valid || dir_p4_lld_wr_valid || dir_p4_wq_valid)
-            fail({who, ": missing data written"});
-        end else if (hold != 0) begin
+        if (hold != 0) begin
           if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_UNIQUE && dir_p4_snp_vec == hold))
             fail({who, ": holders not invalidated"});
         end else if (opc == VH_REQ_WR_NOSNP_FULL) begin
@@ -635,7 +673,11 @@ module tb_trk;
           fail({who, ": partial write not merged"});
       end
       default: begin
-        if (opc >= VH_REQ_ATOM_ADD && !t_wrloss[t]) begin
+        if (opc >= VH_REQ_ATOM_ADD && t_wrloss[t]) begin
+          if (dir_p4_snp_valid || dir_p4_lld_wr_valid || dir_p4_wq_valid || dir_p4_lld_rd_valid ||
+              dir_p4_mem_rd_valid || dir_p4_sf_op != VH_AOP_NOP || dir_p4_llt_op != VH_AOP_NOP)
+            fail({who, ": atomic without its operand touched the line"});
+        end else if (opc >= VH_REQ_ATOM_ADD) begin
           if (hold != 0 && !(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_UNIQUE &&
                              dir_p4_snp_vec == hold))
             fail({who, ": copies not invalidated"});
@@ -669,6 +711,7 @@ module tb_trk;
   // Everything the testbench drives or remembers goes back to idle in reset
   function automatic void model_reset();
     sched.delete();
+    rsp_sent_due = 0;
     req_q.delete();
     line_q.delete();
     free_pool.delete();
@@ -678,6 +721,8 @@ module tb_trk;
       t_psf_v[t] = 0;
       t_pllt_v[t] = 0;
       dat_armed[t] = 0;
+      wr_arm_due[t] = 0;
+      closed[t] = 0;
       snp_lost[t] = 0;
       free_pool.push_back(t);
     end
@@ -696,6 +741,7 @@ module tb_trk;
   // Main clocked model
   always @(posedge clk) begin
     if (!rst_n) begin
+      last_alloc = 0;
       ing_rsp_valid <= 0;
       snp_trk_done_valid <= 0;
       dbuf_trk_done_valid <= 0;
@@ -706,6 +752,7 @@ module tb_trk;
       mem_trk_rd_dirty_valid <= 0;
       amo_trk_done_valid <= 0;
       cmp_trk_sent_valid <= 0;
+      cmp_trk_rsp_sent_valid <= 0;
       sf_p0_req_valid <= 0;
       mem_p0_req_valid <= 0;
       ras_p0_req_valid <= 0;
@@ -717,13 +764,15 @@ module tb_trk;
       ing_rsp_valid <= 0;
       snp_trk_done_valid <= 0;
       dbuf_trk_done_valid <= 0;
+      dbuf_trk_done_poison <= 0;
       lld_trk_rd_done_valid <= 0;
       lld_wr_done_valid <= 0;
       mem_trk_rd_done_valid <= 0;
-      mem_trk_wr_done_valid <= 0;
       mem_trk_rd_dirty_valid <= 0;
+      mem_trk_wr_done_valid <= 0;
       amo_trk_done_valid <= 0;
       cmp_trk_sent_valid <= 0;
+      cmp_trk_rsp_sent_valid <= 0;
       cmp_trk_rsp_ready <= chance(75);
       cmp_trk_dat_ready <= chance(75);
 
@@ -763,6 +812,8 @@ module tb_trk;
             last_line_free = cycle;
             chain_steps++;
           end
+          if (dat_armed[t]) fail($sformatf("tracker %0d freed with its buffer armed", t));
+          if (wr_arm_due[t]) fail($sformatf("tracker %0d freed without its WrData arm", t));
           t_busy[t] = 0;
           t_gen[t] = t_gen[t] + 1;
           t_psf_v[t] = 0;
@@ -791,6 +842,7 @@ module tb_trk;
       end
 
       // P4: apply writes and check commands
+      wb_arm_now = -1;
       if (p4_op.valid) begin
         automatic int s = int'(p4_op.sla[SET_W-1:0]);
         automatic
@@ -856,7 +908,10 @@ module tb_trk;
           endcase
           if (dir_p4_kind == VH_OPK_REQ) begin
             automatic int t = int'(p4_op.idx);
-            if (t_npass[t] == 0) check_first(t, 0);
+            if (t_npass[t] == 0) begin
+              check_first(t, 0);
+              if (t_opc[t] == VH_REQ_WB_DIRTY || t_opc[t] == VH_REQ_WB_CLEAN) wb_arm_now = t;
+            end
             else if (t_npass[t] == 1 && t_snooped[t] && (t_opc[t] == VH_REQ_RD_SHARED ||
                      t_opc[t] == VH_REQ_EXCL_LOAD || t_opc[t] == VH_REQ_PREFETCH))
               check_read_commit(t);
@@ -893,12 +948,38 @@ module tb_trk;
         end
       end
 
-      // Data buffer arms
+      // Data buffer arms, each checked against what the tracker should be expecting
+      if (trk_dbuf_clr_valid != last_alloc || (last_alloc && trk_dbuf_clr_trk != last_alloc_idx))
+        fail("buffer clear does not follow its allocation");
+      last_alloc = arb_trk_alloc_valid;
+      last_alloc_idx = arb_trk_alloc_idx;
       if (trk_dbuf_arm_valid) begin
         automatic int t = int'(trk_dbuf_arm_trk);
+        automatic bit atomic = t_opc[t] >= VH_REQ_ATOM_ADD;
+        if (!t_busy[t]) fail($sformatf("arm of free tracker %0d", t));
         if (trk_dbuf_arm_gen != t_gen[t]) fail("arm generation");
-        dat_kind[t]  = trk_dbuf_arm_kind;
-        dat_armed[t] = trk_dbuf_arm_kind != 2'd0;
+        case (trk_dbuf_arm_kind)
+          ARM_WR_LINE, ARM_WR_OPND: begin
+            if (!(wr_arm_due[t] || wb_arm_now == t))
+              fail($sformatf("tracker %0d (op %0h) arms WrData it never asked for", t, t_opc[t]));
+            else if ((trk_dbuf_arm_kind == ARM_WR_OPND) != atomic)
+              fail($sformatf("tracker %0d (op %0h) arms the wrong WrData kind", t, t_opc[t]));
+            if (dat_armed[t]) fail($sformatf("tracker %0d arms WrData over an open arm", t));
+            wr_arm_due[t] = 0;
+          end
+          ARM_SNP_LINE: begin
+            if (!(dir_p4_snp_valid && int'(dir_p4_snp_htid[5:0]) == t))
+              fail($sformatf("tracker %0d arms SnpData without a snoop", t));
+            if (dat_armed[t]) fail($sformatf("tracker %0d arms SnpData over an open arm", t));
+          end
+          default: begin
+            if (!(dat_armed[t] && dat_kind[t] == ARM_SNP_LINE && !t_a_dhome[t]))
+              fail($sformatf("tracker %0d disarms other than after a snoop without data", t));
+          end
+        endcase
+        dat_kind[t] = trk_dbuf_arm_kind;
+        dat_armed[t] = trk_dbuf_arm_kind != ARM_NONE;
+        closed[t] = 0;
         if (trk_dbuf_arm_kind == 2'd1 || trk_dbuf_arm_kind == 2'd2) begin
           if (chance(loss_pct)) begin
             t_wrloss[t] = 1;
@@ -915,15 +996,22 @@ module tb_trk;
         bit
         fwd_snp = dir_p4_snp_opc == VH_SNP_SHARED_FWD || dir_p4_snp_opc == VH_SNP_UNIQUE_FWD;
         automatic bit fwd = fwd_snp && chance(75);
-        automatic
-        bit
-        dhome = !fwd && dir_p4_snp_opc != VH_SNP_MAKE_INVALID && chance(
-            30
-        ) && dat_armed[t];
+        automatic bit may_come = data_may_come(t, dir_p4_snp_opc);
+        automatic bit dhome = !fwd && may_come && chance(30);
+        if (may_come != (trk_dbuf_arm_valid && int'(trk_dbuf_arm_trk) == t &&
+                         trk_dbuf_arm_kind == ARM_SNP_LINE))
+          fail($sformatf(
+               "tracker %0d (op %0h) snoop %0h %s its buffer",
+               t,
+               t_opc[t],
+               dir_p4_snp_opc,
+               may_come ? "without arming" : "arms"
+               ));
         if (dir_p4_snp_htid[7:6] != t_gen[t]) fail("snoop generation");
         if (dir_p4_snp_line != {t_sla[t], 5'd0}) fail("snoop line");
         snp_vec[t]   = dir_p4_snp_vec;
         t_snooped[t] = 1;
+        if (fwd_snp) completion_out(t);
         t_snp_tgt[t] = dir_p4_snp_vec;
         if (chance(loss_pct)) begin
           snp_lost[t] = 1;
@@ -932,7 +1020,11 @@ module tb_trk;
         end else begin
           automatic int d = 4 + $urandom % 30;
           add(d, K_SNP, t, chance(10) ? dir_p4_snp_vec : 32'd0, fwd, dhome);
-          if (dhome) add(d + 4 - $urandom % 8, K_DBUF, t);
+          if (dhome && chance(loss_pct)) begin
+            snp_dat_lost[t] = 1;
+            t_loss[t] = 1;
+            n_loss++;
+          end else if (dhome) add(d + 4 - $urandom % 8, K_DBUF, t);
           if (fwd && t_ack_req[t]) begin
             add(d + 2 + $urandom % 10, K_ACK, t, 32'(t_gen[t]));
             t_ack_sent[t] = 1;
@@ -976,6 +1068,8 @@ module tb_trk;
         t_rsp[t]++;
         if (trk_cmp_rsp_htid[7:6] != t_gen[t]) fail("response generation");
         if (trk_cmp_rsp_tgt != t_src[t]) fail("response target");
+        rsp_sent_due = (rsp_sent_due > cycle) ? rsp_sent_due + 1 : cycle + 1 + $urandom % 8;
+        add(rsp_sent_due - cycle, K_RSENT, t);
         if (trk_cmp_rsp_opc == VH_RSP_COMP && t_ack_req[t] && !t_ack_sent[t]) begin
           add(3 + $urandom % 10, K_ACK, t, 32'(t_gen[t]));
           t_ack_sent[t] = 1;
@@ -988,8 +1082,19 @@ module tb_trk;
         t_hdr[t] = trk_cmp_hdr_resp;
       end
       if (trk_cmp_dat_valid && cmp_trk_dat_ready) begin
+        automatic int t = int'(trk_cmp_dat_trk);
+        if ((snp_dat_lost[t] || (t_wrloss[t] && t_opc[t] >= VH_REQ_ATOM_ADD)) &&
+            !trk_cmp_dat_poison)
+          fail($sformatf("tracker %0d sends CompData without poison after its data was lost", t));
         t_cdat[int'(trk_cmp_dat_trk)]++;
-        add(2, K_SENT, int'(trk_cmp_dat_trk));
+        add(2 + $urandom % 16, K_SENT, int'(trk_cmp_dat_trk));
+      end
+      if (trk_dbuf_close_valid) begin
+        automatic int t = int'(trk_dbuf_close_trk);
+        if (!(t_busy[t] && dat_armed[t] && t_loss[t] && t_tmo[t] && !closed[t]))
+          fail($sformatf("close of tracker %0d without an armed buffer that lost its data", t));
+        closed[t] = 1;
+        add(2 + $urandom % 6, K_DBUF, t, 0, 1);
       end
       if (trk_mem_detach_valid) begin
         if (!t_loss[trk_mem_detach_trk]) fail("memory detach without a lost read");
@@ -1039,8 +1144,8 @@ module tb_trk;
 
       // Due answers, one per port per cycle
       begin
-        bit used[10];
-        for (int k = 0; k < 10; k++) used[k] = 0;
+        bit used[K_NUM];
+        for (int k = 0; k < K_NUM; k++) used[k] = 0;
         for (int i = 0; i < sched.size(); i++) begin
           automatic ev_t e = sched[i];
           if (e.due > cycle || used[e.kind]) continue;
@@ -1063,11 +1168,13 @@ module tb_trk;
               snp_trk_done_pdirty <= chance(50);
             end
             K_DBUF: begin
+              // A closed buffer reports done with the missing chunks poisoned
               if (dat_armed[e.idx]) begin
-                automatic bit inv = chance(10);
+                automatic bit inv = !e.flag && chance(10);
                 dbuf_trk_done_valid <= 1;
-                dbuf_trk_done_trk   <= 6'(e.idx);
+                dbuf_trk_done_trk <= 6'(e.idx);
                 dbuf_trk_done_inval <= inv;
+                dbuf_trk_done_poison <= e.flag;
                 if (dat_kind[e.idx] == 2'd1) t_inval[e.idx] = inv;
                 dat_armed[e.idx] = 0;
               end
@@ -1096,6 +1203,7 @@ module tb_trk;
             K_SENT: begin
               cmp_trk_sent_valid <= 1;
               cmp_trk_sent_trk   <= 6'(e.idx);
+              completion_out(e.idx);
               if (t_ack_req[e.idx] && !t_ack_sent[e.idx]) begin
                 t_ack_sent[e.idx] = 1;
                 if (chance(loss_pct)) begin
@@ -1111,6 +1219,11 @@ module tb_trk;
               ing_rsp_flit[VH_RSP_SRC_LSB+:7] <= t_src[e.idx];
               ing_rsp_flit[VH_RSP_HTID_LSB+:9] <= e.flag ? {1'b0, t_gen[e.idx] + 2'd1, 6'(e.idx)} :
                   {1'b0, e.vec[1:0], 6'(e.idx)};
+            end
+            K_RSENT: begin
+              cmp_trk_rsp_sent_valid <= 1;
+              cmp_trk_rsp_sent_trk   <= 6'(e.idx);
+              if (t_opc[e.idx] < VH_REQ_ATOM_ADD) completion_out(e.idx);
             end
             K_RDD: begin
               mem_trk_rd_dirty_valid <= 1;
@@ -1253,8 +1366,13 @@ module tb_trk;
           t_rd_dirty[t] = 0;
           t_inval[t] = 0;
           t_wrloss[t] = 0;
+          snp_dat_lost[t] = 0;
+          closed[t] = 0;
+          wr_arm_due[t] = r.opc == VH_REQ_WR_NOSNP_FULL || r.opc == VH_REQ_WR_NOSNP_PTL ||
+              r.opc >= VH_REQ_ATOM_ADD;
           t_npass[t] = 0;
           t_overtaken[t] = 0;
+          t_done[t] = 0;
           t_snooped[t] = 0;
           snp_lost[t] = 0;
           line_q[r.sla].push_back(t);

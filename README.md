@@ -95,15 +95,15 @@ in the SF, LLC tags and LLC data, every other figure unchanged).
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- `malformed_mix_qos0` fails. A ReadNoSnp accepted after an atomic to the same line can
-  get its CompData before the atomic's, because a tracker hands its line to the next one
-  once the completion generator has taken its CompData. With every node in QoS class 0,
-  credited resends can also wait behind a full class retry queue (128 entries) until
-  their grants are reclaimed.
-- `missing_write_data` fails. When a writeback's or I/O write's WrData never comes, the
-  tracker timeout closes the transaction but the line is not written with the missing
-  chunks poisoned, so a later read returns the old data without poison. The same holds
-  for back-invalidation snoop data that never comes (logged as uncontained only).
+- `malformed_mix_qos0` is listed as failing. With every node in QoS class 0, credited
+  resends can wait behind a full class retry queue (128 entries) until their grants are
+  reclaimed. The reference monitor can also credit an I/O write's WrData to an earlier write
+  from the same source whose HTID the tracker has since reused, and then expects the line
+  poisoned. Per-line completion order, its earlier cause, now holds.
+- `missing_write_data` fails until the line buffers answer the tracker's close. When WrData
+  or SnpData never comes, the tracker timeout closes the arm, and the tracker waits for the
+  line buffer to fill the missing chunks poisoned and report done. Back-invalidation snoop
+  data that never comes is still not written poisoned (logged as uncontained only).
 - Ten of the 30 mutants in `dv/mutants/table.tsv` survive their unit test (`make
   mutants`: 20 killed). They are marked `known` in the table's status column, and none
   has been given a new check or proved equivalent yet. Most change a reset value or an
