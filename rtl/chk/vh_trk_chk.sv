@@ -41,6 +41,8 @@ module vh_trk_chk #(
 
     input wire [2:0] p3_kind,
     input wire [4:0] p3_opc,
+    input wire       p3_m_fwd,
+    input wire       p3_m_ru,
     input wire       d_hdr_valid,
     input wire [2:0] d_hdr_resp,
     input wire       d_snp_valid,
@@ -195,6 +197,18 @@ module vh_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (d_write && p3_req && (p3_opc == VH_REQ_EXCL_LOAD) && d_excl_clr) |-> d_excl_set);
 
+  // Marks from the lookup belong only to requests that can be forwarded or handled as ReadUnique
+  wire p3_unique = (p3_opc == VH_REQ_RD_UNIQUE) || (p3_opc == VH_REQ_UPGRADE) ||
+      (p3_opc == VH_REQ_EXCL_STORE);
+
+  a_ru_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p3_valid && p3_req && p3_m_ru) |-> p3_unique);
+
+  a_fwd_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p3_valid && p3_req && p3_m_fwd) |-> (p3_read || p3_unique));
+
   a_excl_store_not_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
       (d_write && p3_req && (p3_opc == VH_REQ_EXCL_STORE) && d_snp_valid)
@@ -255,6 +269,8 @@ bind vh_trk vh_trk_chk #(
     .dir_p2_pin_llt(dir_p2_pin_llt),
     .p3_kind(p3_kind),
     .p3_opc(p3_opc),
+    .p3_m_fwd(p3_m_fwd),
+    .p3_m_ru(p3_m_ru),
     .d_hdr_valid(d_hdr_valid),
     .d_hdr_resp(d_hdr_resp),
     .d_snp_valid(d_snp_valid),

@@ -6,4 +6,5 @@ rtl/trk/vh_trk_seq.v
 rtl/trk/vh_dir_dec.v
 rtl/trk/vh_trk.v
 rtl/chk/vh_trk_chk.sv
+rtl/chk/vh_trk_seq_chk.sv
 dv/unit/trk/tb_trk.sv

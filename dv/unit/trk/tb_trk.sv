@@ -418,6 +418,7 @@ module tb_trk;
   int n_alloc = 0, n_free = 0, n_tmo_ev = 0, n_stray_inj = 0, n_stray_ev = 0;
   int n_loss = 0, n_bia_req = 0, n_bia_done = 0, n_berr_req = 0, n_berr_done = 0;
   int n_replay_inj = 0, n_pass = 0, n_victim_wb = 0, n_pin_checks = 0;
+  int n_close_wr = 0, n_close_snp = 0;
   int lat_first = -1;
   bit directed = 1;
   bit gen_on = 0;
@@ -1094,6 +1095,8 @@ module tb_trk;
         if (!(t_busy[t] && dat_armed[t] && t_loss[t] && t_tmo[t] && !closed[t]))
           fail($sformatf("close of tracker %0d without an armed buffer that lost its data", t));
         closed[t] = 1;
+        if (dat_kind[t] == ARM_SNP_LINE) n_close_snp++;
+        else n_close_wr++;
         add(2 + $urandom % 6, K_DBUF, t, 0, 1);
       end
       if (trk_mem_detach_valid) begin
@@ -1503,11 +1506,13 @@ module tb_trk;
     if (n_berr_done != n_berr_req)
       fail($sformatf("restore passes %0d of %0d", n_berr_done, n_berr_req));
     if (n_tmo_ev == 0) fail("no timeout seen");
+    if (n_close_wr == 0 || n_close_snp == 0) fail("no close of WrData and of SnpData seen");
     if (n_victim_wb == 0) fail("no dirty victim seen");
     $display("allocs %0d passes %0d pin checks %0d losses %0d timeouts %0d strays %0d replays %0d",
              n_alloc, n_pass, n_pin_checks, n_loss, n_tmo_ev, n_stray_ev, n_replay_inj);
     $display("victim writes %0d, back-invalidation passes %0d, restore passes %0d", n_victim_wb,
              n_bia_done, n_berr_done);
+    $display("closes of WrData %0d, of SnpData %0d", n_close_wr, n_close_snp);
     if (n_bia_req == 0 || n_berr_req == 0) fail("no side passes requested");
     if (errors == 0) $display("TEST PASSED");
     else begin
