@@ -6,22 +6,22 @@ module vh_trk_seq_chk (
     input wire [63:0] e_valid,
     input wire [63:0] e_need_pass,
     input wire [63:0] e_in_pipe,
-    input wire [63:0] e_w_snp,
+    input wire [63:0] e_wait_snp,
     input wire [63:0] e_dat_wait,
     input wire [63:0] e_closing,
-    input wire [63:0] e_w_rd,
-    input wire [63:0] e_w_wr,
-    input wire [63:0] e_w_ack,
-    input wire [63:0] e_w_amo,
-    input wire [63:0] e_w_sent,
-    input wire [63:0] e_w_rsp_sent,
+    input wire [63:0] e_wait_rd,
+    input wire [63:0] e_wait_wr,
+    input wire [63:0] e_wait_ack,
+    input wire [63:0] e_wait_amo,
+    input wire [63:0] e_wait_sent,
+    input wire [63:0] e_wait_rsp_sent,
     input wire [63:0] e_amo_pend,
     input wire [63:0] e_cdat_pend,
     input wire [63:0] e_rsp_pend,
     input wire [63:0] e_rsp_end,
     input wire [63:0] e_arm_req,
     input wire [63:0] e_close_req,
-    input wire [63:0] e_hdr_rw,
+    input wire [63:0] e_hdr_rewrite,
     input wire [63:0] e_tmo_pend,
 
     input wire       trk_dbuf_arm_valid,
@@ -31,9 +31,10 @@ module vh_trk_seq_chk (
 );
 
   // Every wait and every pending send of an entry ends before it frees
-  wire [63:0] busy = e_need_pass | e_in_pipe | e_w_snp | e_dat_wait | e_closing | e_w_rd |
-      e_w_wr | e_w_ack | e_w_amo | e_w_sent | e_w_rsp_sent | e_amo_pend | e_cdat_pend |
-      e_rsp_pend | e_rsp_end | e_arm_req | e_close_req | e_hdr_rw | e_tmo_pend;
+  wire [63:0] busy = e_need_pass | e_in_pipe | e_wait_snp | e_dat_wait | e_closing |
+      e_wait_rd | e_wait_wr | e_wait_ack | e_wait_amo | e_wait_sent | e_wait_rsp_sent |
+      e_amo_pend | e_cdat_pend | e_rsp_pend | e_rsp_end | e_arm_req | e_close_req |
+      e_hdr_rewrite | e_tmo_pend;
 
   a_free_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (busy & ~e_valid) == 64'd0);
@@ -56,22 +57,22 @@ bind vh_trk_seq vh_trk_seq_chk u_vh_trk_seq_chk (
     .e_valid(e_valid),
     .e_need_pass(e_need_pass),
     .e_in_pipe(e_in_pipe),
-    .e_w_snp(e_w_snp),
+    .e_wait_snp(e_wait_snp),
     .e_dat_wait(e_dat_wait),
     .e_closing(e_closing),
-    .e_w_rd(e_w_rd),
-    .e_w_wr(e_w_wr),
-    .e_w_ack(e_w_ack),
-    .e_w_amo(e_w_amo),
-    .e_w_sent(e_w_sent),
-    .e_w_rsp_sent(e_w_rsp_sent),
+    .e_wait_rd(e_wait_rd),
+    .e_wait_wr(e_wait_wr),
+    .e_wait_ack(e_wait_ack),
+    .e_wait_amo(e_wait_amo),
+    .e_wait_sent(e_wait_sent),
+    .e_wait_rsp_sent(e_wait_rsp_sent),
     .e_amo_pend(e_amo_pend),
     .e_cdat_pend(e_cdat_pend),
     .e_rsp_pend(e_rsp_pend),
     .e_rsp_end(e_rsp_end),
     .e_arm_req(e_arm_req),
     .e_close_req(e_close_req),
-    .e_hdr_rw(e_hdr_rw),
+    .e_hdr_rewrite(e_hdr_rewrite),
     .e_tmo_pend(e_tmo_pend),
     .trk_dbuf_arm_valid(trk_dbuf_arm_valid),
     .trk_dbuf_arm_trk(trk_dbuf_arm_trk),

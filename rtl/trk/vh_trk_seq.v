@@ -227,21 +227,21 @@ module vh_trk_seq #(
   reg [N-1:0] e_in_pipe;
   reg [N-1:0] e_released;
   reg [4:0] e_backoff[0:N-1];
-  reg [1:0] e_rpcnt[0:N-1];
+  reg [1:0] e_replay_cnt[0:N-1];
 
   // Waits
-  reg [N-1:0] e_w_snp;
+  reg [N-1:0] e_wait_snp;
   reg [N-1:0] e_dat_wait;
   reg [N-1:0] e_closing;
-  reg [N-1:0] e_w_rd;
+  reg [N-1:0] e_wait_rd;
   reg [N-1:0] e_rd_mem;
   reg [N-1:0] e_rd_buf;
-  reg [N-1:0] e_w_wr;
+  reg [N-1:0] e_wait_wr;
   reg [N-1:0] e_wr_mem;
-  reg [N-1:0] e_w_ack;
-  reg [N-1:0] e_w_amo;
-  reg [N-1:0] e_w_sent;
-  reg [N-1:0] e_w_rsp_sent;
+  reg [N-1:0] e_wait_ack;
+  reg [N-1:0] e_wait_amo;
+  reg [N-1:0] e_wait_sent;
+  reg [N-1:0] e_wait_rsp_sent;
 
   // Pending sends
   reg [N-1:0] e_amo_pend;
@@ -256,7 +256,7 @@ module vh_trk_seq #(
   reg [N-1:0] e_arm_req;
   reg [1:0] e_arm_kind[0:N-1];
   reg [N-1:0] e_close_req;
-  reg [N-1:0] e_hdr_rw;
+  reg [N-1:0] e_hdr_rewrite;
   reg [2:0] e_hdr_resp[0:N-1];
   reg [1:0] e_hdr_err[0:N-1];
 
@@ -278,10 +278,10 @@ module vh_trk_seq #(
   reg [N-1:0] e_wr_err;
 
   // Pins and timeout
-  reg [N-1:0] e_psf_v;
-  reg [3:0] e_psf_way[0:N-1];
-  reg [N-1:0] e_pllt_v;
-  reg [3:0] e_pllt_way[0:N-1];
+  reg [N-1:0] e_pin_sf_valid;
+  reg [3:0] e_pin_sf_way[0:N-1];
+  reg [N-1:0] e_pin_llt_valid;
+  reg [3:0] e_pin_llt_way[0:N-1];
   reg [3:0] e_tmo_cnt[0:N-1];
   reg [N-1:0] e_tmo_pend;
 
@@ -294,7 +294,7 @@ module vh_trk_seq #(
   wire [8:0] ack_htid = ing_rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
   wire [5:0] ack_idx = ack_htid[5:0];
   wire        ack_hit = ack_in && !ack_htid[VH_HTID_BI_BIT] && e_valid[ack_idx] &&
-      (e_gen[ack_idx] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_w_ack[ack_idx];
+      (e_gen[ack_idx] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_wait_ack[ack_idx];
   assign ev_ack_stray = ack_in && !ack_hit;
   assign ev_ack_node  = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
   assign ev_ack_htid  = ack_htid;
@@ -313,7 +313,7 @@ module vh_trk_seq #(
   end
 
   // Entry terms
-  reg [N-1:0] blk;
+  reg [N-1:0] blocked;
   reg [N-1:0] ready;
   reg [N-1:0] amo_cand;
   reg [N-1:0] rsp_cand;
@@ -326,33 +326,33 @@ module vh_trk_seq #(
   reg [N-1:0] rd_now;
   reg [N-1:0] wr_now;
   reg [N-1:0] amo_now;
-  reg [N-1:0] blk_now;
+  reg [N-1:0] blocked_now;
   reg [N-1:0] wait_now;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
-      rd_now[i] = e_w_rd[i] && !((lld_trk_rd_done_valid && (lld_trk_rd_done_trk == i[5:0]) &&
+      rd_now[i] = e_wait_rd[i] && !((lld_trk_rd_done_valid && (lld_trk_rd_done_trk == i[5:0]) &&
           !e_rd_mem[i] && !lld_trk_rd_done_refetch) || (mem_trk_rd_done_valid &&
           (mem_trk_rd_done_trk == i[5:0]) && e_rd_mem[i]));
-      wr_now[i] = e_w_wr[i] && !((lld_wr_done_valid && !lld_wr_done_buf[6] &&
+      wr_now[i] = e_wait_wr[i] && !((lld_wr_done_valid && !lld_wr_done_buf[6] &&
           (lld_wr_done_buf[5:0] == i[5:0]) && !e_wr_mem[i]) || (mem_trk_wr_done_valid &&
           (mem_trk_wr_done_trk == i[5:0]) && e_wr_mem[i]));
-      amo_now[i] = amo_trk_done_valid && (amo_trk_done_trk == i[5:0]) && e_w_amo[i];
+      amo_now[i] = amo_trk_done_valid && (amo_trk_done_trk == i[5:0]) && e_wait_amo[i];
       wait_now[i] = cam_wait[i] && !(wake_valid && (wake_idx == i[5:0]));
-      blk[i] = e_w_snp[i] || e_dat_wait[i] || e_w_rd[i] || e_w_amo[i] || e_arm_req[i];
-      blk_now[i] = e_w_snp[i] || e_dat_wait[i] || rd_now[i] || e_w_amo[i] || e_arm_req[i];
+      blocked[i] = e_wait_snp[i] || e_dat_wait[i] || e_wait_rd[i] || e_wait_amo[i] || e_arm_req[i];
+      blocked_now[i] = e_wait_snp[i] || e_dat_wait[i] || rd_now[i] || e_wait_amo[i] || e_arm_req[i];
       ready[i] = e_valid[i] && !wait_now[i] && !e_in_pipe[i] &&
           (e_backoff[i] == 5'd0) && !e_tmo_pend[i] &&
-          ((e_need_pass[i] && !blk[i]) || (amo_now[i] && !e_w_snp[i] && !e_dat_wait[i] &&
-          !e_w_rd[i] && !e_arm_req[i]));
-      amo_cand[i] = e_valid[i] && e_amo_pend[i] && !blk_now[i] && !e_need_pass[i] &&
+          ((e_need_pass[i] && !blocked[i]) || (amo_now[i] && !e_wait_snp[i] && !e_dat_wait[i] &&
+          !e_wait_rd[i] && !e_arm_req[i]));
+      amo_cand[i] = e_valid[i] && e_amo_pend[i] && !blocked_now[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !e_tmo_pend[i];
       rsp_cand[i] = e_rsp_pend[i] && !e_arm_req[i];
-      outside[i] = e_w_snp[i] || (e_dat_wait[i] && !e_closing[i]) || e_w_ack[i] ||
-          (e_w_rd[i] && e_rd_mem[i]) || (e_w_wr[i] && e_wr_mem[i]);
+      outside[i] = e_wait_snp[i] || (e_dat_wait[i] && !e_closing[i]) || e_wait_ack[i] ||
+          (e_wait_rd[i] && e_rd_mem[i]) || (e_wait_wr[i] && e_wr_mem[i]);
       free_cand[i] = e_valid[i] && e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
-          !e_in_pipe[i] && !blk[i] && !wr_now[i] && !e_w_ack[i] && !e_w_sent[i] &&
+          !e_in_pipe[i] && !blocked[i] && !wr_now[i] && !e_wait_ack[i] && !e_wait_sent[i] &&
           !e_amo_pend[i] && !e_cdat_pend[i] && !e_rsp_pend[i] && !e_rsp_end[i] &&
-          !e_hdr_rw[i] && !e_tmo_pend[i] && (e_backoff[i] == 5'd0) && !e_w_rsp_sent[i];
+          !e_hdr_rewrite[i] && !e_tmo_pend[i] && (e_backoff[i] == 5'd0) && !e_wait_rsp_sent[i];
     end
   end
 
@@ -365,25 +365,25 @@ module vh_trk_seq #(
   reg [N-1:0] sent_now;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
-      sent_now[i] = !(e_w_sent[i] && !(cmp_trk_sent_valid && (cmp_trk_sent_trk == i[5:0]))) &&
-          !(e_w_rsp_sent[i] && !(cmp_trk_rsp_sent_valid && (cmp_trk_rsp_sent_trk == i[5:0])));
+      sent_now[i] = !(e_wait_sent[i] && !(cmp_trk_sent_valid && (cmp_trk_sent_trk == i[5:0]))) &&
+          !(e_wait_rsp_sent[i] && !(cmp_trk_rsp_sent_valid && (cmp_trk_rsp_sent_trk == i[5:0])));
       leave_cand[i] = e_valid[i] && !e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
-          !e_in_pipe[i] && !blk[i] && !e_w_ack[i] && !(e_w_wr[i] && e_wr_mem[i]) &&
-          !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rw[i] && !e_tmo_pend[i] && sent_now[i] &&
+          !e_in_pipe[i] && !blocked[i] && !e_wait_ack[i] && !(e_wait_wr[i] && e_wr_mem[i]) &&
+          !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rewrite[i] && !e_tmo_pend[i] && sent_now[i] &&
           !e_cdat_pend[i] && !e_rsp_pend[i] && (e_backoff[i] == 5'd0);
     end
   end
 
   // Any answer for an entry restarts its timeout count
-  reg [N-1:0] prog;
+  reg [N-1:0] answered;
   always @* begin
-    prog = {N{1'b0}};
-    if (snp_trk_done_valid) prog[snp_trk_done_trk] = 1'b1;
-    if (dbuf_trk_done_valid) prog[dbuf_trk_done_trk] = 1'b1;
-    if (mem_trk_rd_done_valid) prog[mem_trk_rd_done_trk] = 1'b1;
-    if (mem_trk_wr_done_valid) prog[mem_trk_wr_done_trk] = 1'b1;
-    if (cmp_trk_sent_valid) prog[cmp_trk_sent_trk] = 1'b1;
-    if (ack_hit) prog[ack_idx] = 1'b1;
+    answered = {N{1'b0}};
+    if (snp_trk_done_valid) answered[snp_trk_done_trk] = 1'b1;
+    if (dbuf_trk_done_valid) answered[dbuf_trk_done_trk] = 1'b1;
+    if (mem_trk_rd_done_valid) answered[mem_trk_rd_done_trk] = 1'b1;
+    if (mem_trk_wr_done_valid) answered[mem_trk_wr_done_trk] = 1'b1;
+    if (cmp_trk_sent_valid) answered[cmp_trk_sent_trk] = 1'b1;
+    if (ack_hit) answered[ack_idx] = 1'b1;
   end
 
   assign ent_ready = ready;
@@ -417,9 +417,9 @@ module vh_trk_seq #(
   wire [N-1:0] arm_gnt;
   wire         arm_any;
   wire [  5:0] arm_pick;
-  wire [N-1:0] hrw_gnt;
-  wire         hrw_any;
-  wire [  5:0] hrw_pick;
+  wire [N-1:0] rewrite_gnt;
+  wire         rewrite_any;
+  wire [  5:0] rewrite_pick;
   wire [N-1:0] tmo_gnt;
   wire         tmo_any;
   wire [  5:0] tmo_pick;
@@ -433,7 +433,7 @@ module vh_trk_seq #(
   wire         p3_arm = p3_ok && (d_arm_snp || d_arm_wr);
   wire         p3_hdr = p3_ok && d_hdr_valid;
   wire         arm_take = arm_any && !p3_arm;
-  wire         hrw_take = hrw_any && !p3_hdr;
+  wire         rewrite_take = rewrite_any && !p3_hdr;
 
   vh_rr_arb #(
       .N(N)
@@ -509,14 +509,14 @@ module vh_trk_seq #(
 
   vh_rr_arb #(
       .N(N)
-  ) u_hrw_arb (
+  ) u_rewrite_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .arb_req(e_hdr_rw),
-      .arb_take(hrw_take),
-      .arb_gnt(hrw_gnt),
-      .arb_gnt_idx(hrw_pick),
-      .arb_any(hrw_any)
+      .arb_req(e_hdr_rewrite),
+      .arb_take(rewrite_take),
+      .arb_gnt(rewrite_gnt),
+      .arb_gnt_idx(rewrite_pick),
+      .arb_any(rewrite_any)
   );
 
   vh_rr_arb #(
@@ -524,7 +524,7 @@ module vh_trk_seq #(
   ) u_tmo_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .arb_req(e_tmo_pend & ~prog),
+      .arb_req(e_tmo_pend & ~answered),
       .arb_take(1'b1),
       .arb_gnt(tmo_gnt),
       .arb_gnt_idx(tmo_pick),
@@ -572,18 +572,18 @@ module vh_trk_seq #(
       e_need_pass <= {N{1'b0}};
       e_in_pipe <= {N{1'b0}};
       e_released <= {N{1'b0}};
-      e_w_snp <= {N{1'b0}};
+      e_wait_snp <= {N{1'b0}};
       e_dat_wait <= {N{1'b0}};
       e_closing <= {N{1'b0}};
-      e_w_rd <= {N{1'b0}};
+      e_wait_rd <= {N{1'b0}};
       e_rd_mem <= {N{1'b0}};
       e_rd_buf <= {N{1'b0}};
-      e_w_wr <= {N{1'b0}};
+      e_wait_wr <= {N{1'b0}};
       e_wr_mem <= {N{1'b0}};
-      e_w_ack <= {N{1'b0}};
-      e_w_amo <= {N{1'b0}};
-      e_w_sent <= {N{1'b0}};
-      e_w_rsp_sent <= {N{1'b0}};
+      e_wait_ack <= {N{1'b0}};
+      e_wait_amo <= {N{1'b0}};
+      e_wait_sent <= {N{1'b0}};
+      e_wait_rsp_sent <= {N{1'b0}};
       e_amo_pend <= {N{1'b0}};
       e_cdat_pend <= {N{1'b0}};
       e_cdat_src <= {N{1'b0}};
@@ -592,7 +592,7 @@ module vh_trk_seq #(
       e_rsp_end <= {N{1'b0}};
       e_arm_req <= {N{1'b0}};
       e_close_req <= {N{1'b0}};
-      e_hdr_rw <= {N{1'b0}};
+      e_hdr_rewrite <= {N{1'b0}};
       e_m_fwd <= {N{1'b0}};
       e_m_ru <= {N{1'b0}};
       e_own_v <= {N{1'b0}};
@@ -605,14 +605,14 @@ module vh_trk_seq #(
       e_rd_missing <= {N{1'b0}};
       e_amo_wrote <= {N{1'b0}};
       e_wr_err <= {N{1'b0}};
-      e_psf_v <= {N{1'b0}};
-      e_pllt_v <= {N{1'b0}};
+      e_pin_sf_valid <= {N{1'b0}};
+      e_pin_llt_valid <= {N{1'b0}};
       e_tmo_pend <= {N{1'b0}};
       for (e = 0; e < N; e = e + 1) begin
         e_gen[e] <= 2'd0;
         e_step[e] <= STEP_LOOKUP;
         e_backoff[e] <= 5'd0;
-        e_rpcnt[e] <= 2'd0;
+        e_replay_cnt[e] <= 2'd0;
         e_rsp_opc[e] <= VH_RSP_COMP;
         e_rsp_resp[e] <= VH_ST_I;
         e_rsp_err[e] <= VH_ERR_OK;
@@ -622,8 +622,8 @@ module vh_trk_seq #(
         e_snp_tgt[e] <= 5'd0;
         e_keep[e] <= 32'd0;
         e_own[e] <= 5'd0;
-        e_psf_way[e] <= 4'd0;
-        e_pllt_way[e] <= 4'd0;
+        e_pin_sf_way[e] <= 4'd0;
+        e_pin_llt_way[e] <= 4'd0;
         e_tmo_cnt[e] <= 4'd0;
       end
     end else begin
@@ -636,20 +636,20 @@ module vh_trk_seq #(
           e_in_pipe[e] <= alloc_byp;
           e_released[e] <= 1'b0;
           e_backoff[e] <= 5'd0;
-          e_rpcnt[e] <= 2'd0;
-          e_w_snp[e] <= 1'b0;
+          e_replay_cnt[e] <= 2'd0;
+          e_wait_snp[e] <= 1'b0;
           e_dat_wait[e] <= alloc_wns || alloc_amo;
           e_closing[e] <= 1'b0;
           e_close_req[e] <= 1'b0;
-          e_w_rd[e] <= 1'b0;
+          e_wait_rd[e] <= 1'b0;
           e_rd_mem[e] <= 1'b0;
           e_rd_buf[e] <= 1'b0;
-          e_w_wr[e] <= 1'b0;
+          e_wait_wr[e] <= 1'b0;
           e_wr_mem[e] <= 1'b0;
-          e_w_ack[e] <= 1'b0;
-          e_w_amo[e] <= 1'b0;
-          e_w_sent[e] <= 1'b0;
-          e_w_rsp_sent[e] <= 1'b0;
+          e_wait_ack[e] <= 1'b0;
+          e_wait_amo[e] <= 1'b0;
+          e_wait_sent[e] <= 1'b0;
+          e_wait_rsp_sent[e] <= 1'b0;
           e_amo_pend[e] <= 1'b0;
           e_cdat_pend[e] <= 1'b0;
           e_rsp_pend[e] <= alloc_wns || alloc_amo;
@@ -659,7 +659,7 @@ module vh_trk_seq #(
           e_rsp_err[e] <= VH_ERR_OK;
           e_arm_req[e] <= alloc_wns || alloc_amo;
           e_arm_kind[e] <= alloc_amo ? ARM_WR_OPND : ARM_WR_LINE;
-          e_hdr_rw[e] <= 1'b0;
+          e_hdr_rewrite[e] <= 1'b0;
           e_hdr_resp[e] <= VH_ST_I;
           e_hdr_err[e] <= VH_ERR_OK;
           e_m_fwd[e] <= 1'b0;
@@ -675,8 +675,8 @@ module vh_trk_seq #(
           e_rd_missing[e] <= 1'b0;
           e_amo_wrote[e] <= 1'b0;
           e_wr_err[e] <= 1'b0;
-          e_psf_v[e] <= 1'b0;
-          e_pllt_v[e] <= 1'b0;
+          e_pin_sf_valid[e] <= 1'b0;
+          e_pin_llt_valid[e] <= 1'b0;
           e_tmo_cnt[e] <= 4'd0;
           e_tmo_pend[e] <= 1'b0;
         end else if (e_valid[e]) begin
@@ -691,36 +691,36 @@ module vh_trk_seq #(
           if (upd_valid && (upd_idx == e[5:0])) begin
             e_in_pipe[e] <= 1'b0;
             if (upd_replay) begin
-              e_need_pass[e] <= 1'b1;
-              e_rpcnt[e] <= (e_rpcnt[e] == 2'd3) ? 2'd3 : e_rpcnt[e] + 1'b1;
+              e_need_pass[e]  <= 1'b1;
+              e_replay_cnt[e] <= (e_replay_cnt[e] == 2'd3) ? 2'd3 : e_replay_cnt[e] + 1'b1;
               if (upd_park) e_backoff[e] <= PARK_WAIT;
               else
-                case (e_rpcnt[e])
+                case (e_replay_cnt[e])
                   2'd0: e_backoff[e] <= 5'd3;
                   2'd1: e_backoff[e] <= 5'd7;
                   2'd2: e_backoff[e] <= 5'd15;
                   default: e_backoff[e] <= 5'd31;
                 endcase
             end else begin
-              e_rpcnt[e] <= 2'd0;
+              e_replay_cnt[e] <= 2'd0;
               e_step[e] <= u_step;
               e_need_pass[e] <= u_pass;
               e_m_fwd[e] <= u_m_fwd;
               e_m_ru[e] <= u_m_ru;
               e_snp_tgt[e] <= u_snp_tgt;
-              if (u_w_snp) e_w_snp[e] <= 1'b1;
+              if (u_w_snp) e_wait_snp[e] <= 1'b1;
               if (d_arm_snp || d_arm_wr) e_dat_wait[e] <= 1'b1;
               if (u_w_rd) begin
-                e_w_rd[e]   <= 1'b1;
-                e_rd_mem[e] <= u_rd_mem;
-                e_rd_buf[e] <= u_rd_buf;
+                e_wait_rd[e] <= 1'b1;
+                e_rd_mem[e]  <= u_rd_mem;
+                e_rd_buf[e]  <= u_rd_buf;
               end
               if (u_w_wr) begin
-                e_w_wr[e]   <= 1'b1;
-                e_wr_mem[e] <= u_wr_mem;
+                e_wait_wr[e] <= 1'b1;
+                e_wr_mem[e]  <= u_wr_mem;
               end
-              if (u_w_ack) e_w_ack[e] <= 1'b1;
-              if (u_w_sent) e_w_sent[e] <= 1'b1;
+              if (u_w_ack) e_wait_ack[e] <= 1'b1;
+              if (u_w_sent) e_wait_sent[e] <= 1'b1;
               if (u_amo) e_amo_pend[e] <= 1'b1;
               if (u_cdat) begin
                 e_cdat_pend[e] <= 1'b1;
@@ -739,23 +739,23 @@ module vh_trk_seq #(
                 e_hdr_err[e]  <= d_hdr_err;
               end
               if (u_pin_sf == PIN_SET) begin
-                e_psf_v[e]   <= 1'b1;
-                e_psf_way[e] <= sf_p3_way;
+                e_pin_sf_valid[e] <= 1'b1;
+                e_pin_sf_way[e]   <= sf_p3_way;
               end else if (u_pin_sf == PIN_CLEAR) begin
-                e_psf_v[e] <= 1'b0;
+                e_pin_sf_valid[e] <= 1'b0;
               end
               if (u_pin_llt == PIN_SET) begin
-                e_pllt_v[e]   <= 1'b1;
-                e_pllt_way[e] <= llt_p3_way;
+                e_pin_llt_valid[e] <= 1'b1;
+                e_pin_llt_way[e]   <= llt_p3_way;
               end else if (u_pin_llt == PIN_CLEAR) begin
-                e_pllt_v[e] <= 1'b0;
+                e_pin_llt_valid[e] <= 1'b0;
               end
             end
           end
 
           // Answers
-          if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && e_w_snp[e]) begin
-            e_w_snp[e] <= 1'b0;
+          if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && e_wait_snp[e]) begin
+            e_wait_snp[e] <= 1'b0;
             e_keep[e] <= snp_trk_done_keep_vec;
             e_own_v[e] <= snp_trk_done_owner_valid;
             e_own[e] <= snp_trk_done_owner;
@@ -775,48 +775,49 @@ module vh_trk_seq #(
             e_close_req[e] <= 1'b0;
             e_d_inval[e]   <= dbuf_trk_done_inval;
           end
-          if (lld_trk_rd_done_valid && (lld_trk_rd_done_trk == e[5:0]) && e_w_rd[e] &&
+          if (lld_trk_rd_done_valid && (lld_trk_rd_done_trk == e[5:0]) && e_wait_rd[e] &&
               !e_rd_mem[e]) begin
-            e_w_rd[e] <= 1'b0;
+            e_wait_rd[e] <= 1'b0;
             if (lld_trk_rd_done_refetch) begin
               e_need_pass[e] <= 1'b1;
               e_step[e] <= STEP_REFETCH;
             end
           end
-          if (mem_trk_rd_done_valid && (mem_trk_rd_done_trk == e[5:0]) && e_w_rd[e] &&
+          if (mem_trk_rd_done_valid && (mem_trk_rd_done_trk == e[5:0]) && e_wait_rd[e] &&
               e_rd_mem[e]) begin
-            e_w_rd[e] <= 1'b0;
+            e_wait_rd[e] <= 1'b0;
           end
           if (lld_wr_done_valid && !lld_wr_done_buf[6] && (lld_wr_done_buf[5:0] == e[5:0]) &&
-              e_w_wr[e] && !e_wr_mem[e]) begin
-            e_w_wr[e] <= 1'b0;
+              e_wait_wr[e] && !e_wr_mem[e]) begin
+            e_wait_wr[e] <= 1'b0;
           end
-          if (mem_trk_wr_done_valid && (mem_trk_wr_done_trk == e[5:0]) && e_w_wr[e] &&
+          if (mem_trk_wr_done_valid && (mem_trk_wr_done_trk == e[5:0]) && e_wait_wr[e] &&
               e_wr_mem[e]) begin
-            e_w_wr[e] <= 1'b0;
+            e_wait_wr[e] <= 1'b0;
             if (mem_trk_wr_done_err) e_wr_err[e] <= 1'b1;
           end
-          if (amo_trk_done_valid && (amo_trk_done_trk == e[5:0]) && e_w_amo[e]) begin
-            e_w_amo[e] <= 1'b0;
+          if (amo_trk_done_valid && (amo_trk_done_trk == e[5:0]) && e_wait_amo[e]) begin
+            e_wait_amo[e] <= 1'b0;
             e_amo_wrote[e] <= amo_trk_done_wrote;
             e_cdat_pend[e] <= 1'b1;
             e_cdat_src[e] <= 1'b1;
             e_cdat_poison[e] <= 1'b0;
-            e_w_sent[e] <= 1'b1;
+            e_wait_sent[e] <= 1'b1;
             e_need_pass[e] <= !(issue_valid && (issue_idx == e[5:0]));
             e_step[e] <= STEP_FINAL;
           end
-          if (cmp_trk_sent_valid && (cmp_trk_sent_trk == e[5:0])) e_w_sent[e] <= 1'b0;
-          if (cmp_trk_rsp_sent_valid && (cmp_trk_rsp_sent_trk == e[5:0])) e_w_rsp_sent[e] <= 1'b0;
-          if (ack_hit && (ack_idx == e[5:0])) e_w_ack[e] <= 1'b0;
+          if (cmp_trk_sent_valid && (cmp_trk_sent_trk == e[5:0])) e_wait_sent[e] <= 1'b0;
+          if (cmp_trk_rsp_sent_valid && (cmp_trk_rsp_sent_trk == e[5:0]))
+            e_wait_rsp_sent[e] <= 1'b0;
+          if (ack_hit && (ack_idx == e[5:0])) e_wait_ack[e] <= 1'b0;
           if (mem_trk_rd_dirty_valid && (mem_trk_rd_dirty_trk == e[5:0]) &&
               (e_hdr_resp[e] == VH_ST_UC)) begin
-            e_hdr_rw[e]   <= 1'b1;
+            e_hdr_rewrite[e] <= 1'b1;
             e_hdr_resp[e] <= VH_ST_UD;
           end
 
           // A completion held for a memory write goes out once the write is done
-          if (e_rsp_end[e] && !e_w_wr[e] && !blk[e]) begin
+          if (e_rsp_end[e] && !e_wait_wr[e] && !blocked[e]) begin
             e_rsp_end[e]  <= 1'b0;
             e_rsp_pend[e] <= 1'b1;
             if (e_wr_err[e]) e_rsp_err[e] <= VH_ERR_DERR;
@@ -824,13 +825,13 @@ module vh_trk_seq #(
 
           // Sends
           if (rsp_load && (rsp_pick == e[5:0])) begin
-            e_rsp_pend[e]   <= 1'b0;
-            e_w_rsp_sent[e] <= 1'b1;
+            e_rsp_pend[e] <= 1'b0;
+            e_wait_rsp_sent[e] <= 1'b1;
           end
           if (dat_load && (dat_pick == e[5:0])) e_cdat_pend[e] <= 1'b0;
           if (arm_take && (arm_pick == e[5:0])) e_arm_req[e] <= 1'b0;
           if (close_any && (close_pick == e[5:0])) e_close_req[e] <= 1'b0;
-          if (hrw_take && (hrw_pick == e[5:0])) e_hdr_rw[e] <= 1'b0;
+          if (rewrite_take && (rewrite_pick == e[5:0])) e_hdr_rewrite[e] <= 1'b0;
           if (amo_any && (amo_pick == e[5:0])) begin
             e_amo_pend[e] <= 1'b0;
             if (amo_skip) begin
@@ -838,30 +839,31 @@ module vh_trk_seq #(
               e_cdat_pend[e] <= 1'b1;
               e_cdat_src[e] <= 1'b1;
               e_cdat_poison[e] <= 1'b1;
-              e_w_sent[e] <= 1'b1;
+              e_wait_sent[e] <= 1'b1;
               e_need_pass[e] <= 1'b1;
               e_step[e] <= STEP_FINAL;
             end else begin
-              e_w_amo[e] <= 1'b1;
+              e_wait_amo[e] <= 1'b1;
             end
           end
 
           // Timeout count runs only while an outside agent owes an answer, from the last one
-          if (!outside[e] || prog[e]) e_tmo_cnt[e] <= 4'd0;
+          if (!outside[e] || answered[e]) e_tmo_cnt[e] <= 4'd0;
           else if (tick_now && !e_tmo_pend[e]) begin
             if ({1'b0, e_tmo_cnt[e]} + 5'd1 >= {1'b0, cfg_timeout}) e_tmo_pend[e] <= 1'b1;
             else e_tmo_cnt[e] <= e_tmo_cnt[e] + 1'b1;
           end
 
           // An answer shows the agent is alive, so a pending timeout is dropped
-          if (prog[e]) e_tmo_pend[e] <= 1'b0;
+          if (answered[e]) e_tmo_pend[e] <= 1'b0;
 
           // Close whatever is outstanding
           if (tmo_any && (tmo_pick == e[5:0])) begin
             e_tmo_pend[e] <= 1'b0;
             e_tmo_cnt[e]  <= 4'd0;
             // A requester that still gets data will still acknowledge it
-            if (!(e_w_snp[e] || e_dat_wait[e] || (e_w_rd[e] && e_rd_mem[e]))) e_w_ack[e] <= 1'b0;
+            if (!(e_wait_snp[e] || e_dat_wait[e] || (e_wait_rd[e] && e_rd_mem[e])))
+              e_wait_ack[e] <= 1'b0;
             // The buffer fills what never came with poisoned zeros and then reports done, so the
             // tracker goes on as if the data had arrived
             if (e_dat_wait[e] && !e_closing[e]) begin
@@ -869,8 +871,8 @@ module vh_trk_seq #(
               e_close_req[e] <= 1'b1;
               e_d_missing[e] <= 1'b1;
             end
-            if (e_w_rd[e] && e_rd_mem[e]) begin
-              e_w_rd[e] <= 1'b0;
+            if (e_wait_rd[e] && e_rd_mem[e]) begin
+              e_wait_rd[e] <= 1'b0;
               e_rd_missing[e] <= 1'b1;
               if (!e_rd_buf[e]) begin
                 e_cdat_pend[e] <= 1'b1;
@@ -878,15 +880,15 @@ module vh_trk_seq #(
                 e_cdat_poison[e] <= 1'b1;
               end
             end
-            if (e_w_wr[e] && e_wr_mem[e]) e_w_wr[e] <= 1'b0;
+            if (e_wait_wr[e] && e_wr_mem[e]) e_wait_wr[e] <= 1'b0;
           end
 
           if (leave_any && (leave_pick == e[5:0])) e_released[e] <= 1'b1;
           if (free_any && (free_pick == e[5:0])) begin
             e_valid[e] <= 1'b0;
             e_gen[e] <= e_gen[e] + 1'b1;
-            e_psf_v[e] <= 1'b0;
-            e_pllt_v[e] <= 1'b0;
+            e_pin_sf_valid[e] <= 1'b0;
+            e_pin_llt_valid[e] <= 1'b0;
           end
         end
       end
@@ -923,13 +925,13 @@ module vh_trk_seq #(
       else if (cmp_trk_rsp_ready) trk_cmp_rsp_valid <= 1'b0;
       if (dat_load) trk_cmp_dat_valid <= 1'b1;
       else if (cmp_trk_dat_ready) trk_cmp_dat_valid <= 1'b0;
-      trk_cmp_hdr_valid <= p3_hdr || hrw_take;
+      trk_cmp_hdr_valid <= p3_hdr || rewrite_take;
       trk_dbuf_arm_valid <= p3_arm || arm_take;
       trk_dbuf_clr_valid <= alloc_valid;
       trk_dbuf_close_valid <= close_any;
       trk_amo_valid <= amo_any && !amo_skip;
-      trk_mem_detach_valid <= tmo_any && e_w_rd[tmo_pick] && e_rd_mem[tmo_pick];
-      trk_snp_abort_valid <= tmo_any && e_w_snp[tmo_pick];
+      trk_mem_detach_valid <= tmo_any && e_wait_rd[tmo_pick] && e_rd_mem[tmo_pick];
+      trk_snp_abort_valid <= tmo_any && e_wait_snp[tmo_pick];
       trk_arb_free_valid <= free_any;
       trk_perf_busy <= busy_now;
     end
@@ -959,12 +961,12 @@ module vh_trk_seq #(
       trk_cmp_hdr_resp  <= d_hdr_resp;
       trk_cmp_hdr_err   <= d_hdr_err;
     end else begin
-      trk_cmp_hdr_trk   <= hrw_pick;
-      trk_cmp_hdr_tgt   <= e_src[hrw_pick];
-      trk_cmp_hdr_txnid <= e_txnid[hrw_pick];
-      trk_cmp_hdr_htid  <= {1'b0, e_gen[hrw_pick], hrw_pick};
-      trk_cmp_hdr_resp  <= e_hdr_resp[hrw_pick];
-      trk_cmp_hdr_err   <= e_hdr_err[hrw_pick];
+      trk_cmp_hdr_trk   <= rewrite_pick;
+      trk_cmp_hdr_tgt   <= e_src[rewrite_pick];
+      trk_cmp_hdr_txnid <= e_txnid[rewrite_pick];
+      trk_cmp_hdr_htid  <= {1'b0, e_gen[rewrite_pick], rewrite_pick};
+      trk_cmp_hdr_resp  <= e_hdr_resp[rewrite_pick];
+      trk_cmp_hdr_err   <= e_hdr_err[rewrite_pick];
     end
     if (p3_arm) begin
       trk_dbuf_arm_trk  <= upd_idx;
@@ -994,8 +996,8 @@ module vh_trk_seq #(
     pin_llt_p1 = 16'd0;
     for (i = 0; i < N; i = i + 1) begin
       if (e_valid[i] && (e_addr[i][11+:SET_W] == p1_set)) begin
-        if (e_psf_v[i]) pin_sf_p1 = pin_sf_p1 | (16'd1 << e_psf_way[i]);
-        if (e_pllt_v[i]) pin_llt_p1 = pin_llt_p1 | (16'd1 << e_pllt_way[i]);
+        if (e_pin_sf_valid[i]) pin_sf_p1 = pin_sf_p1 | (16'd1 << e_pin_sf_way[i]);
+        if (e_pin_llt_valid[i]) pin_llt_p1 = pin_llt_p1 | (16'd1 << e_pin_llt_way[i]);
       end
     end
   end
@@ -1043,7 +1045,7 @@ module vh_trk_seq #(
     dat_gnt,
     amo_gnt,
     arm_gnt,
-    hrw_gnt,
+    rewrite_gnt,
     tmo_gnt,
     close_gnt,
     ing_rsp_flit,
