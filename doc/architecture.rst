@@ -219,9 +219,11 @@ Atomic contention
 
 The chain serializes atomics on one line. An atomic takes its operand while it waits in
 the chain, so its step is one lookup pass, one LLC read, the two-stage ALU and the final
-pass. Each step, from one tracker handing the line on to its successor doing the same with
-the line in the LLC and no sharers, must take at most 20 cycles,
-and a chain is at most 64 deep (1,280 cycles). Declined requests are granted in the
+pass, and it ends when the CompData beat with the old value has left for egress. The
+tracker asks for that CompData in the cycle the ALU reports done, so the beat usually
+leaves a cycle or two after the final pass. Each step, from one tracker handing the line on
+to its successor doing the same with the line in the LLC and no sharers, must take at most
+20 cycles, and a chain is at most 64 deep (1,280 cycles). Declined requests are granted in the
 order they were declined, so a core's later retried requests do not fall behind every
 other core's.
 

@@ -774,8 +774,8 @@ module tb_trk;
       amo_trk_done_valid <= 0;
       cmp_trk_sent_valid <= 0;
       cmp_trk_rsp_sent_valid <= 0;
-      cmp_trk_rsp_ready <= chance(75);
-      cmp_trk_dat_ready <= chance(75);
+      cmp_trk_rsp_ready <= chain_mode || chance(75);
+      cmp_trk_dat_ready <= chain_mode || chance(75);
 
       // Pin export for the op now in P2
       if (p2_op.valid && dir_init_done) begin
@@ -1069,7 +1069,8 @@ module tb_trk;
         t_rsp[t]++;
         if (trk_cmp_rsp_htid[7:6] != t_gen[t]) fail("response generation");
         if (trk_cmp_rsp_tgt != t_src[t]) fail("response target");
-        rsp_sent_due = (rsp_sent_due > cycle) ? rsp_sent_due + 1 : cycle + 1 + $urandom % 8;
+        rsp_sent_due = (rsp_sent_due > cycle) ? rsp_sent_due + 1 :
+            cycle + 1 + (chain_mode ? 0 : $urandom % 8);
         add(rsp_sent_due - cycle, K_RSENT, t);
         if (trk_cmp_rsp_opc == VH_RSP_COMP && t_ack_req[t] && !t_ack_sent[t]) begin
           add(3 + $urandom % 10, K_ACK, t, 32'(t_gen[t]));
@@ -1088,7 +1089,8 @@ module tb_trk;
             !trk_cmp_dat_poison)
           fail($sformatf("tracker %0d sends CompData without poison after its data was lost", t));
         t_cdat[int'(trk_cmp_dat_trk)]++;
-        add(2 + $urandom % 16, K_SENT, int'(trk_cmp_dat_trk));
+        // The atomic chain measures a step against an unloaded completion path
+        add(chain_mode ? 2 : 2 + $urandom % 16, K_SENT, int'(trk_cmp_dat_trk));
       end
       if (trk_dbuf_close_valid) begin
         automatic int t = int'(trk_dbuf_close_trk);
@@ -1432,6 +1434,7 @@ module tb_trk;
     drain(5000);
     chain_mode = 0;
     $display("atomic chain: %0d steps, longest step %0d cycles", chain_steps, max_step);
+    if (chain_steps != 16) fail($sformatf("atomic chain took %0d steps of 16", chain_steps));
 
     // Random traffic with losses, replays and side passes
     gen_on   = 1;

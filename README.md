@@ -62,9 +62,9 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 |---|---|---|---|
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 12 cycles | at most 14 | `make test` (`lat_llc_hit`) |
 | 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle | at least 0.45 | `make test` (`bw_llc_hit`) |
-| 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 684 / 1,343 / 2,687 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
+| 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 714 / 1,407 / 2,815 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Mutants | 20 of 30 killed | 30 of 30, at most two waived | `make mutants` |
+| Mutants | 23 of 30 killed | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 3,384,548 states, pipeline model 940,180 states, no error | no error | `make model` |
 
 The 400 MHz timing on ASAP7 has not been measured yet (see the known issues).
@@ -104,11 +104,10 @@ found by review, with its reason.
   or SnpData never comes, the tracker timeout closes the arm, and the tracker waits for the
   line buffer to fill the missing chunks poisoned and report done. Back-invalidation snoop
   data that never comes is still not written poisoned (logged as uncontained only).
-- Ten of the 30 mutants in `dv/mutants/table.tsv` survive their unit test (`make
-  mutants`: 20 killed). They are marked `known` in the table's status column, and none
-  has been given a new check or proved equivalent yet. Most change a reset value or an
-  idle-cycle default; one (M27) drops the snoop-data arm in the decision table and
-  survives `unit_trk`, whose line-buffer stand-in does not check arming.
+- Seven of the 30 mutants in `dv/mutants/table.tsv` survive their unit test (23 killed in
+  the last runs of the rows). They are marked `known` in the table's status column, and
+  none has been given a new check or proved equivalent yet. Most change a reset value or an
+  idle-cycle default.
 - Timing at 400 MHz has not been measured: `make synth` maps every array to ASAP7 macros
   and synthesizes the full-size design, but no run has yet finished with a timing report.
   A Yosys count from a run that stopped on a since-fixed error gave 634,998 cells and
