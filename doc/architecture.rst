@@ -163,6 +163,18 @@ partial write never needs a read-modify-write. Inbound DAT and LLC returns are n
 refused. Memory returns (held through RREADY) and ALU writes wait when both halves are
 taken. A fill's poison survives only in chunks that the writer did not fully cover.
 
+Each buffer is armed by its owner for WrData (a line or an atomic operand) and for SnpData,
+and an inbound beat is accepted only when its HTID names an armed buffer with the same
+generation and its beat is still expected. Accepted beats can wait in the inbound queue,
+so a beat is checked once more against the buffer's arm when it is written, and dropped and
+logged (``DAT_STRAY``) if the tracker was freed or armed again meanwhile. When a wait times
+out, the tracker (or the back-invalidation buffer) closes the buffer. Every beat that the
+writer has not sent then reads as data 0 with full byte strobes and every chunk poisoned,
+the arm takes no further beats, and the usual done report follows with poison set once the
+beats queued ahead of the close have been written. Missing SnpData is marked as fill data,
+so the writer's bytes still win over it. A beat that arrives in the same cycle as the close
+is kept, and a close of a buffer with nothing outstanding does nothing.
+
 The data array checks both beats of a line before it sends beat 0, so a clean line with
 an uncorrectable chunk can be dropped before anything leaves and the tracker refetches it
 from memory.

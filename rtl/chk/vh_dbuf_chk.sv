@@ -1,41 +1,47 @@
 // Line buffer checks
 module vh_dbuf_chk (
-    input wire       clk,
-    input wire       rst_n,
-    input wire [3:0] place,
-    input wire [3:0] place_drop,
-    input wire [3:0] place_half,
-    input wire       lr_valid,
-    input wire       in_accept,
-    input wire       iq_in_ready,
-    input wire [6:0] in_buf,
-    input wire       in_is_snp,
-    input wire       trk_dbuf_arm_valid,
-    input wire [5:0] trk_dbuf_arm_trk,
-    input wire [1:0] trk_dbuf_arm_kind,
-    input wire       trk_dbuf_clr_valid,
-    input wire [5:0] trk_dbuf_clr_trk,
-    input wire       sf_dbuf_arm_valid,
-    input wire [2:0] sf_dbuf_arm_bi,
-    input wire       dbuf_trk_done_valid,
-    input wire [5:0] dbuf_trk_done_trk,
-    input wire       dbuf_sf_done_valid,
-    input wire [2:0] dbuf_sf_done_bi,
-    input wire       lld_dbuf_rd_valid,
-    input wire       dbuf_lld_rd_ready,
-    input wire       dbuf_lld_rd_rvalid,
-    input wire       mem_dbuf_rd_valid,
-    input wire       dbuf_mem_rd_ready,
-    input wire       dbuf_mem_rd_rvalid,
-    input wire       cmp_dbuf_rd_valid,
-    input wire       dbuf_cmp_rd_ready,
-    input wire       dbuf_cmp_rd_rvalid,
-    input wire       amo_dbuf_rd_valid,
-    input wire       dbuf_amo_rd_ready,
-    input wire       dbuf_amo_rd_rvalid,
-    input wire       amo_dbuf_wr_valid,
-    input wire       dbuf_amo_wr_ready,
-    input wire [1:0] mq_level
+    input wire         clk,
+    input wire         rst_n,
+    input wire [  3:0] place,
+    input wire [  3:0] place_drop,
+    input wire [  3:0] place_half,
+    input wire         lr_valid,
+    input wire         in_accept,
+    input wire         iq_in_ready,
+    input wire [  6:0] in_buf,
+    input wire         in_is_snp,
+    input wire         trk_dbuf_arm_valid,
+    input wire [  5:0] trk_dbuf_arm_trk,
+    input wire [  1:0] trk_dbuf_arm_kind,
+    input wire         trk_dbuf_clr_valid,
+    input wire [  5:0] trk_dbuf_clr_trk,
+    input wire         sf_dbuf_arm_valid,
+    input wire [  2:0] sf_dbuf_arm_bi,
+    input wire         dbuf_trk_done_valid,
+    input wire [  5:0] dbuf_trk_done_trk,
+    input wire         dbuf_sf_done_valid,
+    input wire [  2:0] dbuf_sf_done_bi,
+    input wire         lld_dbuf_rd_valid,
+    input wire         dbuf_lld_rd_ready,
+    input wire         dbuf_lld_rd_rvalid,
+    input wire         mem_dbuf_rd_valid,
+    input wire         dbuf_mem_rd_ready,
+    input wire         dbuf_mem_rd_rvalid,
+    input wire         cmp_dbuf_rd_valid,
+    input wire         dbuf_cmp_rd_ready,
+    input wire         dbuf_cmp_rd_rvalid,
+    input wire         amo_dbuf_rd_valid,
+    input wire         dbuf_amo_rd_ready,
+    input wire         dbuf_amo_rd_rvalid,
+    input wire         amo_dbuf_wr_valid,
+    input wire         dbuf_amo_wr_ready,
+    input wire [  1:0] mq_level,
+    input wire         trk_dbuf_close_valid,
+    input wire [  5:0] trk_dbuf_close_trk,
+    input wire         sf_dbuf_close_valid,
+    input wire [  2:0] sf_dbuf_close_bi,
+    input wire [143:0] bs_wr,
+    input wire [143:0] bs_wr_full
 );
 
   // One write per half and cycle
@@ -66,6 +72,8 @@ module vh_dbuf_chk (
   wire [6:0] arm_buf = {1'b0, trk_dbuf_arm_trk};
   wire [6:0] clr_buf = {1'b0, trk_dbuf_clr_trk};
   wire [6:0] bi_buf = 7'd64 + {4'd0, sf_dbuf_arm_bi};
+  wire [6:0] close_buf = {1'b0, trk_dbuf_close_trk};
+  wire [6:0] bi_close_buf = 7'd64 + {4'd0, sf_dbuf_close_bi};
   integer b;
 
   always @(posedge clk or negedge rst_n) begin
@@ -79,6 +87,12 @@ module vh_dbuf_chk (
     end else begin
       if (in_accept && !in_is_snp) got_wr[in_buf] <= got_wr[in_buf] + 2'd1;
       if (in_accept && in_is_snp) got_snp[in_buf] <= got_snp[in_buf] + 2'd1;
+      // A closed arm counts as complete and takes no more beats
+      if (trk_dbuf_close_valid) begin
+        got_wr[close_buf]  <= exp_wr[close_buf];
+        got_snp[close_buf] <= exp_snp[close_buf];
+      end
+      if (sf_dbuf_close_valid) got_snp[bi_close_buf] <= exp_snp[bi_close_buf];
       if (trk_dbuf_clr_valid) begin
         exp_wr[clr_buf]  <= 2'd0;
         exp_snp[clr_buf] <= 2'd0;
@@ -122,6 +136,10 @@ module vh_dbuf_chk (
   a_sf_done_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
       dbuf_sf_done_valid |-> got_snp[7'd64+{4'd0, dbuf_sf_done_bi}] == 2'd2);
+
+  // A full writer beat implies a writer beat
+  a_full_needs_wr :
+  assert property (@(posedge clk) disable iff (!rst_n) (bs_wr_full & ~bs_wr) == 144'd0);
 
   // Shared read port, fixed two-cycle latency
   a_read_one_grant :
@@ -192,5 +210,11 @@ bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
     .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid),
     .amo_dbuf_wr_valid(amo_dbuf_wr_valid),
     .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
-    .mq_level(mq_level)
+    .mq_level(mq_level),
+    .trk_dbuf_close_valid(trk_dbuf_close_valid),
+    .trk_dbuf_close_trk(trk_dbuf_close_trk),
+    .sf_dbuf_close_valid(sf_dbuf_close_valid),
+    .sf_dbuf_close_bi(sf_dbuf_close_bi),
+    .bs_wr(bs_wr),
+    .bs_wr_full(bs_wr_full)
 );

@@ -17,6 +17,10 @@ module vh_dbuf (
     sf_dbuf_arm_valid,
     sf_dbuf_arm_bi,
     sf_dbuf_arm_gen,
+    trk_dbuf_close_valid,
+    trk_dbuf_close_trk,
+    sf_dbuf_close_valid,
+    sf_dbuf_close_bi,
     lld_rtn_valid,
     lld_rtn_dst,
     lld_rtn_idx,
@@ -98,6 +102,10 @@ module vh_dbuf (
   input wire sf_dbuf_arm_valid;
   input wire [VH_BI_W-1:0] sf_dbuf_arm_bi;
   input wire [VH_GEN_W-1:0] sf_dbuf_arm_gen;
+  input wire trk_dbuf_close_valid;
+  input wire [VH_TRK_W-1:0] trk_dbuf_close_trk;
+  input wire sf_dbuf_close_valid;
+  input wire [VH_BI_W-1:0] sf_dbuf_close_bi;
   input wire lld_rtn_valid;
   input wire [VH_DST_W-1:0] lld_rtn_dst;
   input wire [VH_BUF_W-1:0] lld_rtn_idx;
@@ -243,7 +251,42 @@ module vh_dbuf (
   wire [VH_BUF_W-1:0] sf_arm_buf = VH_BUF_BI_BASE[VH_BUF_W-1:0] + {4'd0, sf_dbuf_arm_bi};
   wire trk_arm_wr = (trk_dbuf_arm_kind == ARM_WR_LINE) || (trk_dbuf_arm_kind == ARM_WR_OPND);
   wire trk_arm_snp = (trk_dbuf_arm_kind == ARM_SNP_LINE);
-  wire trk_disarm = (trk_dbuf_arm_kind == ARM_NONE);
+
+  // Buffers whose WrData or SnpData arm is replaced or dropped this cycle
+  wire [VH_BUF_N-1:0] buf_one = {{(VH_BUF_N - 1) {1'b0}}, 1'b1};
+  wire [VH_BUF_N-1:0] trk_arm_dec = trk_dbuf_arm_valid ? (buf_one << trk_arm_buf) : {VH_BUF_N{1'b0}};
+  wire [VH_BUF_N-1:0] clr_dec = (trk_dbuf_clr_valid ? (buf_one << trk_clr_buf) : {VH_BUF_N{1'b0}}) |
+      (sf_dbuf_arm_valid ? (buf_one << sf_arm_buf) : {VH_BUF_N{1'b0}});
+  wire [VH_BUF_N-1:0] wr_reset = clr_dec | (trk_arm_snp ? {VH_BUF_N{1'b0}} : trk_arm_dec);
+  wire [VH_BUF_N-1:0] snp_reset = clr_dec | (trk_arm_wr ? {VH_BUF_N{1'b0}} : trk_arm_dec);
+
+  // Close. Every beat the writer has not sent is marked missing and the arm stops taking
+  // beats. A beat accepted in the close cycle counts as received.
+  wire [VH_BUF_W-1:0] trk_close_buf = {1'b0, trk_dbuf_close_trk};
+  wire [VH_BUF_W-1:0] sf_close_buf = VH_BUF_BI_BASE[VH_BUF_W-1:0] + {4'd0, sf_dbuf_close_bi};
+  wire [1:0] in_beat_got = in_accept ? in_beat_bit : 2'b00;
+
+  wire [1:0] cw_kind = wa_kind[trk_close_buf];
+  wire [1:0] cw_rcv = wa_rcv[trk_close_buf] |
+      ((in_is_wr && in_buf == trk_close_buf) ? in_beat_got : 2'b00);
+  wire [1:0] cw_expect = (cw_kind == ARM_WR_OPND) ? 2'b01 : 2'b11;
+  wire [1:0] cw_miss = (cw_kind == ARM_NONE) ? 2'b00 : (cw_expect & ~cw_rcv);
+  wire cw_close = trk_dbuf_close_valid && (cw_miss != 2'b00) && !wr_reset[trk_close_buf];
+  wire cw_line = (cw_kind == ARM_WR_LINE);
+
+  wire [1:0] cs_rcv = sa_rcv[trk_close_buf] |
+      ((in_is_snp && in_buf == trk_close_buf) ? in_beat_got : 2'b00);
+  wire [1:0] cs_miss = sa_on[trk_close_buf] ? ~cs_rcv : 2'b00;
+  wire cs_close = trk_dbuf_close_valid && (cs_miss != 2'b00) && !snp_reset[trk_close_buf];
+
+  wire [1:0] bc_rcv = sa_rcv[sf_close_buf] |
+      ((in_is_snp && in_buf == sf_close_buf) ? in_beat_got : 2'b00);
+  wire [1:0] bc_miss = sa_on[sf_close_buf] ? ~bc_rcv : 2'b00;
+  wire bc_close = sf_dbuf_close_valid && (bc_miss != 2'b00) && !snp_reset[sf_close_buf];
+
+  wire [VH_BUF_N-1:0] wr_close = cw_close ? (buf_one << trk_close_buf) : {VH_BUF_N{1'b0}};
+  wire [VH_BUF_N-1:0] snp_close = (cs_close ? (buf_one << trk_close_buf) : {VH_BUF_N{1'b0}}) |
+      (bc_close ? (buf_one << sf_close_buf) : {VH_BUF_N{1'b0}});
 
   integer b;
   always @(posedge clk or negedge rst_n) begin
@@ -271,15 +314,16 @@ module vh_dbuf (
           wa_inval[b]  <= 1'b0;
           wa_pdirty[b] <= 1'b0;
           wa_poison[b] <= 1'b0;
-        end else if ((trk_dbuf_arm_valid && trk_arm_buf == b[VH_BUF_W-1:0] && trk_disarm) ||
-                     (trk_dbuf_clr_valid && trk_clr_buf == b[VH_BUF_W-1:0]) ||
-                     (sf_dbuf_arm_valid && sf_arm_buf == b[VH_BUF_W-1:0])) begin
+        end else if (wr_reset[b]) begin
           wa_kind[b] <= ARM_NONE;
         end else if (in_accept && in_is_wr && in_buf == b[VH_BUF_W-1:0]) begin
-          wa_rcv[b]    <= wa_rcv[b] | in_beat_bit;
+          wa_rcv[b]    <= wa_rcv[b] | in_beat_bit | (wr_close[b] ? cw_miss : 2'b00);
           wa_inval[b]  <= wa_inval[b] | in_inval;
           wa_pdirty[b] <= wa_pdirty[b] | in_pdirty;
-          wa_poison[b] <= wa_poison[b] | (|in_poison);
+          wa_poison[b] <= wa_poison[b] | (|in_poison) | wr_close[b];
+        end else if (wr_close[b]) begin
+          wa_rcv[b]    <= wa_rcv[b] | cw_miss;
+          wa_poison[b] <= 1'b1;
         end
 
         // SnpData arm
@@ -291,20 +335,22 @@ module vh_dbuf (
           sa_rcv[b] <= 2'b00;
           sa_pdirty[b] <= 1'b0;
           sa_poison[b] <= 1'b0;
-        end else if ((trk_dbuf_arm_valid && trk_arm_buf == b[VH_BUF_W-1:0] && trk_disarm) ||
-                     (trk_dbuf_clr_valid && trk_clr_buf == b[VH_BUF_W-1:0])) begin
+        end else if (snp_reset[b]) begin
           sa_on[b] <= 1'b0;
         end else if (in_accept && in_is_snp && in_buf == b[VH_BUF_W-1:0]) begin
-          sa_rcv[b]    <= sa_rcv[b] | in_beat_bit;
+          sa_rcv[b]    <= snp_close[b] ? 2'b11 : (sa_rcv[b] | in_beat_bit);
           sa_pdirty[b] <= sa_pdirty[b] | in_pdirty;
-          sa_poison[b] <= sa_poison[b] | (|in_poison);
+          sa_poison[b] <= sa_poison[b] | (|in_poison) | snp_close[b];
+        end else if (snp_close[b]) begin
+          sa_rcv[b]    <= 2'b11;
+          sa_poison[b] <= 1'b1;
         end
       end
     end
   end
 
   // Inbound queue; it only fills when both halves are taken by constrained writes
-  localparam IQ_W = 1 + 2 + BA_W + VH_PSN_W + VH_BE_W + VH_BEAT_W;
+  localparam IQ_W = VH_NODE_W + VH_GEN_W + 1 + 2 + BA_W + VH_PSN_W + VH_BE_W + VH_BEAT_W;
   localparam IQ_DEPTH = 8;
 
   // Ready and levels are watched by the bound checker only
@@ -325,7 +371,9 @@ module vh_dbuf (
       .rst_n(rst_n),
       .fifo_in_valid(in_accept),
       .fifo_in_ready(iq_in_ready),
-      .fifo_in_data({in_last, in_wkind, in_buf, in_beat, in_poison, in_be, in_data}),
+      .fifo_in_data({
+        in_src, in_gen, in_last, in_wkind, in_buf, in_beat, in_poison, in_be, in_data
+      }),
       .fifo_out_valid(iq_valid),
       .fifo_out_ready(iq_pop),
       .fifo_out_data(iq_head),
@@ -337,8 +385,21 @@ module vh_dbuf (
   wire [VH_PSN_W-1:0] iq_poison = iq_head[VH_BEAT_W+VH_BE_W+:VH_PSN_W];
   wire [BA_W-1:0] iq_addr = iq_head[VH_BEAT_W+VH_BE_W+VH_PSN_W+:BA_W];
   wire [1:0] iq_wkind = iq_head[VH_BEAT_W+VH_BE_W+VH_PSN_W+BA_W+:2];
-  wire iq_last = iq_head[IQ_W-1];
+  wire iq_last = iq_head[VH_BEAT_W+VH_BE_W+VH_PSN_W+BA_W+2];
+  wire [VH_GEN_W-1:0] iq_gen = iq_head[VH_BEAT_W+VH_BE_W+VH_PSN_W+BA_W+3+:VH_GEN_W];
+  wire [VH_NODE_W-1:0] iq_src = iq_head[IQ_W-1-:VH_NODE_W];
   wire iq_snp = (iq_wkind == WK_FILL);
+  wire [VH_BUF_W-1:0] iq_buf = iq_addr[BA_W-1:1];
+  wire [1:0] iq_beat_bit = iq_addr[0] ? 2'b10 : 2'b01;
+
+  // A queued beat is written only while its arm is still the one that took it. The arm can be
+  // replaced while the beat waits, and the new owner must never see it.
+  wire iq_arm_kept = iq_snp ?
+      (sa_on[iq_buf] && (sa_gen[iq_buf] == iq_gen) && ((sa_rcv[iq_buf] & iq_beat_bit) != 2'b00) &&
+       !snp_reset[iq_buf]) :
+      ((wa_kind[iq_buf] == ((iq_wkind == WK_OPND) ? ARM_WR_OPND : ARM_WR_LINE)) &&
+       (wa_gen[iq_buf] == iq_gen) && ((wa_rcv[iq_buf] & iq_beat_bit) != 2'b00) &&
+       !wr_reset[iq_buf]);
 
   // Memory returns wait here; RREADY follows the free space
   localparam MQ_W = BA_W + VH_PSN_W + VH_BEAT_W;
@@ -432,6 +493,9 @@ module vh_dbuf (
     cand_pref[C_ALU]   = 1'b1;
   end
 
+  // Only a queued beat can go stale
+  wire [CAND_N-1:0] cand_live = {1'b1, 1'b1, iq_arm_kept, 1'b1};
+
   // Placement. Writer data must avoid the half holding fill data and the other way round;
   // a fill over a fully written beat is dropped. Lower-priority writes wait for a free half.
   reg [CAND_N-1:0] need_fixed;
@@ -458,6 +522,10 @@ module vh_dbuf (
         WK_OPND: need_drop[q] = 1'b1;
         default: ;
       endcase
+      if (!cand_live[q]) begin
+        need_drop[q]  = 1'b1;
+        need_fixed[q] = 1'b0;
+      end
     end
   end
 
@@ -524,6 +592,13 @@ module vh_dbuf (
   assign mq_pop            = place[C_MEM];
   assign dbuf_amo_wr_ready = place[C_ALU];
 
+  // Beats marked missing by a close
+  wire [BEAT_N-1:0] close_wr_beat = (cw_close && cw_line) ?
+      ({{(BEAT_N - 2) {1'b0}}, cw_miss} << {trk_close_buf, 1'b0}) : {BEAT_N{1'b0}};
+  wire [BEAT_N-1:0] close_fill_beat =
+      (cs_close ? ({{(BEAT_N - 2) {1'b0}}, cs_miss} << {trk_close_buf, 1'b0}) : {BEAT_N{1'b0}}) |
+      (bc_close ? ({{(BEAT_N - 2) {1'b0}}, bc_miss} << {sf_close_buf, 1'b0}) : {BEAT_N{1'b0}});
+
   // Beat state update; a clear goes first so that a write of the new transaction wins
   integer e;
   integer m;
@@ -536,13 +611,14 @@ module vh_dbuf (
       bs_fill_half <= {BEAT_N{1'b0}};
     end else begin
       for (e = 0; e < BEAT_N; e = e + 1) begin
-        if ((trk_dbuf_clr_valid && trk_clr_buf == e[BA_W-1:1]) ||
-            (sf_dbuf_arm_valid && sf_arm_buf == e[BA_W-1:1])) begin
-          bs_wr[e]   <= 1'b0;
-          bs_fill[e] <= 1'b0;
+        if (clr_dec[e>>1]) begin
+          bs_wr[e]      <= 1'b0;
+          bs_wr_full[e] <= 1'b0;
+          bs_fill[e]    <= 1'b0;
         end
         for (m = 0; m < CAND_N; m = m + 1) begin
-          if (place[m] && cand_kind[m] != WK_OPND && cand_addr[m] == e[BA_W-1:0]) begin
+          if (place[m] && cand_live[m] && cand_kind[m] != WK_OPND &&
+              cand_addr[m] == e[BA_W-1:0]) begin
             case (cand_kind[m])
               WK_WRITER: begin
                 bs_wr[e]      <= 1'b1;
@@ -555,13 +631,46 @@ module vh_dbuf (
               end
               default: begin
                 bs_wr[e]        <= 1'b0;
+                bs_wr_full[e]   <= 1'b0;
                 bs_fill[e]      <= 1'b1;
                 bs_fill_half[e] <= place_half[m];
               end
             endcase
           end
         end
+        if (close_wr_beat[e]) begin
+          bs_wr[e]      <= 1'b1;
+          bs_wr_full[e] <= 1'b1;
+        end
+        if (close_fill_beat[e]) bs_fill[e] <= 1'b1;
       end
+    end
+  end
+
+  // Beats closed as missing read as data 0 with every chunk poisoned, until real data lands
+  reg [BEAT_N-1:0] bs_wr_psn;
+  reg [BEAT_N-1:0] bs_fill_psn;
+  reg [BEAT_N-1:0] wr_landed;
+  reg [BEAT_N-1:0] fill_landed;
+  integer w;
+
+  always @* begin
+    wr_landed   = {BEAT_N{1'b0}};
+    fill_landed = {BEAT_N{1'b0}};
+    for (w = 0; w < CAND_N; w = w + 1) begin
+      if (place[w] && cand_live[w] && cand_kind[w] == WK_WRITER) wr_landed[cand_addr[w]] = 1'b1;
+      if (place[w] && cand_live[w] && (cand_kind[w] == WK_FILL || cand_kind[w] == WK_ALU))
+        fill_landed[cand_addr[w]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bs_wr_psn   <= {BEAT_N{1'b0}};
+      bs_fill_psn <= {BEAT_N{1'b0}};
+    end else begin
+      bs_wr_psn   <= (bs_wr_psn & ~wr_landed) | close_wr_beat;
+      bs_fill_psn <= (bs_fill_psn & ~fill_landed) | close_fill_beat;
     end
   end
 
@@ -670,7 +779,18 @@ module vh_dbuf (
   // Operand store, written from the inbound queue
   wire [2*OCODE_W-1:0] op_wcode;
   wire [2*OCODE_W-1:0] op_rcode;
-  wire op_we = place[C_ING] && (iq_wkind == WK_OPND);
+  wire op_we = place[C_ING] && iq_arm_kept && (iq_wkind == WK_OPND);
+
+  // An operand closed as missing reads poisoned until one is written
+  wire [VH_TRK_N-1:0] trk_one = {{(VH_TRK_N - 1) {1'b0}}, 1'b1};
+  reg [VH_TRK_N-1:0] op_psn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) op_psn <= {VH_TRK_N{1'b0}};
+    else
+      op_psn <= (op_psn & ~(op_we ? (trk_one << iq_addr[VH_TRK_W:1]) : {VH_TRK_N{1'b0}})) |
+          ((cw_close && cw_kind == ARM_WR_OPND) ? (trk_one << trk_dbuf_close_trk) : {VH_TRK_N{1'b0}});
+  end
 
   generate
     for (gc = 0; gc < 2; gc = gc + 1) begin : g_op_enc
@@ -709,6 +829,9 @@ module vh_dbuf (
   reg r1_wr_full;
   reg r1_fill;
   reg r1_fill_half;
+  reg r1_wr_psn;
+  reg r1_fill_psn;
+  reg r1_op_psn;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -727,6 +850,9 @@ module vh_dbuf (
     r1_wr_full   <= bs_wr_full[rd_addr];
     r1_fill      <= bs_fill[rd_addr];
     r1_fill_half <= bs_fill_half[rd_addr];
+    r1_wr_psn    <= bs_wr_psn[rd_addr];
+    r1_fill_psn  <= bs_fill_psn[rd_addr];
+    r1_op_psn    <= op_psn[amo_dbuf_rd_trk];
   end
 
   // Correct and merge
@@ -745,6 +871,8 @@ module vh_dbuf (
       .mg_wr_half(r1_wr_half),
       .mg_use_fill(use_fill),
       .mg_fill_half(r1_fill_half),
+      .mg_wr_psn(r1_wr_psn),
+      .mg_fill_psn(r1_fill_psn),
       .mg_data(mg_data),
       .mg_be(mg_be),
       .mg_poison(mg_poison),
@@ -792,32 +920,75 @@ module vh_dbuf (
   end
 
   always @(posedge clk) begin
-    dbuf_rd_data         <= mg_data;
-    dbuf_rd_be           <= mg_be;
-    dbuf_rd_poison       <= mg_poison;
-    dbuf_amo_opnd_data   <= {op_word[1][VH_CHUNK_W-1:0], op_word[0][VH_CHUNK_W-1:0]};
-    dbuf_amo_opnd_poison <= {op_word[1][VH_CHUNK_W] | op_ue[1], op_word[0][VH_CHUNK_W] | op_ue[0]};
+    dbuf_rd_data <= mg_data;
+    dbuf_rd_be <= mg_be;
+    dbuf_rd_poison <= mg_poison;
+    dbuf_amo_opnd_data <= {op_word[1][VH_CHUNK_W-1:0], op_word[0][VH_CHUNK_W-1:0]};
+    dbuf_amo_opnd_poison <= {
+      op_word[1][VH_CHUNK_W] | op_ue[1] | r1_op_psn, op_word[0][VH_CHUNK_W] | op_ue[0] | r1_op_psn
+    };
   end
 
-  // Done, one per completed arm; at most one armed beat is written per cycle
-  wire done_fire = place[C_ING] && iq_last;
-  wire [VH_BUF_W-1:0] done_buf = iq_addr[BA_W-1:1];
+  // Done, one per completed arm. Closed arms report once every beat queued ahead of the close
+  // has been written, in cycles without a beat report.
+  wire done_fire = place[C_ING] && iq_arm_kept && iq_last;
+  wire any_close = cw_close || cs_close || bc_close;
+  reg [VH_TRK_N-1:0] cw_pend;
+  reg [VH_BUF_N-1:0] cs_pend;
+  reg [3:0] fence;
+
+  wire [VH_TRK_N+VH_BUF_N-1:0] pend_onehot;
+  wire [7:0] pend_idx;
+  wire pend_any;
+
+  vh_ffs #(
+      .N(VH_TRK_N + VH_BUF_N)
+  ) u_pend_pick (
+      .ffs_in({cs_pend, cw_pend}),
+      .ffs_onehot(pend_onehot),
+      .ffs_idx(pend_idx),
+      .ffs_any(pend_any)
+  );
+
+  wire close_fire = pend_any && (fence == 4'd0) && !done_fire;
+  wire close_snp = (pend_idx >= VH_TRK_N);
+  wire [VH_BUF_W-1:0] close_buf = close_snp ? pend_idx[VH_BUF_W-1:0] - VH_TRK_N[VH_BUF_W-1:0] :
+      pend_idx[VH_BUF_W-1:0];
+  wire [VH_TRK_N+VH_BUF_N-1:0] pend_taken = close_fire ? pend_onehot : {(VH_TRK_N + VH_BUF_N) {1'b0}};
+  wire [3:0] iq_level_next = iq_level + {3'd0, in_accept} - {3'd0, iq_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_pend <= {VH_TRK_N{1'b0}};
+      cs_pend <= {VH_BUF_N{1'b0}};
+      fence   <= 4'd0;
+    end else begin
+      cw_pend <= (cw_pend & ~pend_taken[VH_TRK_N-1:0] & ~wr_reset[VH_TRK_N-1:0]) |
+          wr_close[VH_TRK_N-1:0];
+      cs_pend <= (cs_pend & ~pend_taken[VH_TRK_N+:VH_BUF_N] & ~snp_reset) | snp_close;
+      if (any_close) fence <= iq_level_next;
+      else if (iq_pop && fence != 4'd0) fence <= fence - 4'd1;
+    end
+  end
+
+  wire [VH_BUF_W-1:0] done_buf = done_fire ? iq_buf : close_buf;
+  wire done_snp = done_fire ? iq_snp : close_snp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dbuf_trk_done_valid <= 1'b0;
       dbuf_sf_done_valid  <= 1'b0;
     end else begin
-      dbuf_trk_done_valid <= done_fire && !done_buf[VH_BUF_W-1];
-      dbuf_sf_done_valid  <= done_fire && done_buf[VH_BUF_W-1];
+      dbuf_trk_done_valid <= (done_fire || close_fire) && !done_buf[VH_BUF_W-1];
+      dbuf_sf_done_valid  <= (done_fire || close_fire) && done_buf[VH_BUF_W-1];
     end
   end
 
   always @(posedge clk) begin
     dbuf_trk_done_trk    <= done_buf[VH_TRK_W-1:0];
-    dbuf_trk_done_inval  <= !iq_snp && wa_inval[done_buf];
-    dbuf_trk_done_pdirty <= iq_snp ? sa_pdirty[done_buf] : wa_pdirty[done_buf];
-    dbuf_trk_done_poison <= iq_snp ? sa_poison[done_buf] : wa_poison[done_buf];
+    dbuf_trk_done_inval  <= !done_snp && wa_inval[done_buf];
+    dbuf_trk_done_pdirty <= done_snp ? sa_pdirty[done_buf] : wa_pdirty[done_buf];
+    dbuf_trk_done_poison <= done_snp ? sa_poison[done_buf] : wa_poison[done_buf];
     dbuf_sf_done_bi      <= done_buf[VH_BI_W-1:0];
     dbuf_sf_done_pdirty  <= sa_pdirty[done_buf];
   end
@@ -829,16 +1000,42 @@ module vh_dbuf (
   wire [VH_CHUNK_N-1:0] ev_ue_mask = mg_ue | {2'b00, r1_op_read ? op_ue : 2'b00};
   wire [VH_CHUNK_N-1:0] ev_ce_mask = mg_ce | {2'b00, r1_op_read ? op_ce : 2'b00};
 
+  // A queued beat dropped for a replaced arm is logged in the next cycle without an inbound
+  // stray, so both are counted
+  wire late_drop = place[C_ING] && !iq_arm_kept;
+  reg late_hold;
+  reg [VH_NODE_W-1:0] late_node;
+  reg [VH_EV_INFO_W-1:0] late_info;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) late_hold <= 1'b0;
+    else late_hold <= late_drop || (late_hold && in_stray);
+  end
+
+  always @(posedge clk) begin
+    if (late_drop) begin
+      late_node <= iq_src;
+      late_info <= {
+        iq_snp ? VH_DAT_SNP_DATA : VH_DAT_WR_DATA,
+        iq_addr[0],
+        3'd0,
+        iq_buf[VH_BUF_W-1],
+        iq_gen,
+        iq_buf[VH_BUF_W-1] ? {3'd0, iq_buf[VH_BI_W-1:0]} : iq_buf[VH_TRK_W-1:0]
+      };
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dbuf_ev_valid <= 1'b0;
       dbuf_ev_cnt   <= {VH_EV_N{1'b0}};
     end else begin
-      dbuf_ev_valid                <= ev_ue || ev_ce || in_stray;
+      dbuf_ev_valid                <= ev_ue || ev_ce || in_stray || late_hold;
       dbuf_ev_cnt                  <= {VH_EV_N{1'b0}};
       dbuf_ev_cnt[VH_EV_BUF_UE]    <= ev_ue;
       dbuf_ev_cnt[VH_EV_BUF_CE]    <= ev_ce;
-      dbuf_ev_cnt[VH_EV_DAT_STRAY] <= in_stray;
+      dbuf_ev_cnt[VH_EV_DAT_STRAY] <= in_stray || late_hold;
     end
   end
 
@@ -852,6 +1049,10 @@ module vh_dbuf (
       dbuf_ev_class <= VH_EV_DAT_STRAY;
       dbuf_ev_node  <= in_src;
       dbuf_ev_info  <= {in_opc, in_beat, 3'd0, in_htid};
+    end else if (late_hold) begin
+      dbuf_ev_class <= VH_EV_DAT_STRAY;
+      dbuf_ev_node  <= late_node;
+      dbuf_ev_info  <= late_info;
     end else begin
       dbuf_ev_class <= VH_EV_BUF_CE;
       dbuf_ev_node  <= {VH_NODE_W{1'b0}};

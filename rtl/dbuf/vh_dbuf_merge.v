@@ -8,6 +8,8 @@ module vh_dbuf_merge (
     mg_wr_half,
     mg_use_fill,
     mg_fill_half,
+    mg_wr_psn,
+    mg_fill_psn,
     mg_data,
     mg_be,
     mg_poison,
@@ -21,6 +23,8 @@ module vh_dbuf_merge (
   localparam BYTE_N = VH_CHUNK_W / 8;
   localparam CWORD_W = VH_CHUNK_W + 1 + BYTE_N;
   localparam CCODE_W = CWORD_W + VH_ECC_W;
+  // A beat closed as missing: every strobe, poison, data 0
+  localparam [CWORD_W-1:0] MISSING_WORD = {{BYTE_N{1'b1}}, 1'b1, {VH_CHUNK_W{1'b0}}};
 
   input wire [VH_BBEAT_CW-1:0] mg_code0;
   input wire [VH_BBEAT_CW-1:0] mg_code1;
@@ -28,6 +32,8 @@ module vh_dbuf_merge (
   input wire mg_wr_half;
   input wire mg_use_fill;
   input wire mg_fill_half;
+  input wire mg_wr_psn;
+  input wire mg_fill_psn;
   output reg [VH_BEAT_W-1:0] mg_data;
   output reg [VH_BE_W-1:0] mg_be;
   output reg [VH_PSN_W-1:0] mg_poison;
@@ -89,8 +95,8 @@ module vh_dbuf_merge (
     f_used    = 1'b0;
     y         = 0;
     for (c = 0; c < VH_CHUNK_N; c = c + 1) begin
-      w_word = dec_word[mg_wr_half][c];
-      f_word = dec_word[mg_fill_half][c];
+      w_word = mg_wr_psn ? MISSING_WORD : dec_word[mg_wr_half][c];
+      f_word = mg_fill_psn ? MISSING_WORD : dec_word[mg_fill_half][c];
       strb = mg_use_wr ? w_word[VH_CHUNK_W+1+:BYTE_N] : {BYTE_N{1'b0}};
       covered = &strb;
       f_used = mg_use_fill && !covered;
@@ -99,8 +105,10 @@ module vh_dbuf_merge (
         else if (mg_use_fill) mg_data[c*VH_CHUNK_W+y*8+:8] = f_word[y*8+:8];
       end
       mg_be[c*BYTE_N+:BYTE_N] = mg_use_fill ? {BYTE_N{1'b1}} : strb;
-      mg_ce[c] = (mg_use_wr && dec_ce[mg_wr_half][c]) || (f_used && dec_ce[mg_fill_half][c]);
-      mg_ue[c] = (mg_use_wr && dec_ue[mg_wr_half][c]) || (f_used && dec_ue[mg_fill_half][c]);
+      mg_ce[c] = (mg_use_wr && !mg_wr_psn && dec_ce[mg_wr_half][c]) ||
+          (f_used && !mg_fill_psn && dec_ce[mg_fill_half][c]);
+      mg_ue[c] = (mg_use_wr && !mg_wr_psn && dec_ue[mg_wr_half][c]) ||
+          (f_used && !mg_fill_psn && dec_ue[mg_fill_half][c]);
       mg_poison[c] = mg_ue[c] || (mg_use_wr && w_word[VH_CHUNK_W]) ||
           (f_used && f_word[VH_CHUNK_W]);
     end

@@ -26,6 +26,10 @@ module tb_dbuf;
   logic sf_dbuf_arm_valid;
   logic [2:0] sf_dbuf_arm_bi;
   logic [1:0] sf_dbuf_arm_gen;
+  logic trk_dbuf_close_valid;
+  logic [5:0] trk_dbuf_close_trk;
+  logic sf_dbuf_close_valid;
+  logic [2:0] sf_dbuf_close_bi;
   logic lld_rtn_valid;
   logic [1:0] lld_rtn_dst;
   logic [6:0] lld_rtn_idx;
@@ -141,6 +145,10 @@ module tb_dbuf;
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .trk_dbuf_close_valid(trk_dbuf_close_valid),
+      .trk_dbuf_close_trk(trk_dbuf_close_trk),
+      .sf_dbuf_close_valid(sf_dbuf_close_valid),
+      .sf_dbuf_close_bi(sf_dbuf_close_bi),
       .lld_rtn_valid(lld_rtn_valid),
       .lld_rtn_dst(lld_rtn_dst),
       .lld_rtn_idx(lld_rtn_idx),
@@ -800,6 +808,8 @@ module tb_dbuf;
     trk_dbuf_arm_valid   = 1'b0;
     trk_dbuf_clr_valid   = 1'b0;
     sf_dbuf_arm_valid    = 1'b0;
+    trk_dbuf_close_valid = 1'b0;
+    sf_dbuf_close_valid  = 1'b0;
     lld_cmp_book_valid   = 1'b0;
     lld_cmp_unbook_valid = 1'b0;
     lld_dbuf_rd_valid    = 1'b0;
@@ -896,6 +906,271 @@ module tb_dbuf;
       repeat (2) @(posedge clk);
       if (ue_events != 1) fail("uncorrectable error not logged");
     end
+  endtask
+
+  task automatic ctl_close(input int trk);
+    ctl_sem.get(1);
+    @(negedge clk);
+    trk_dbuf_close_valid = 1'b1;
+    trk_dbuf_close_trk   = trk[5:0];
+    @(negedge clk);
+    trk_dbuf_close_valid = 1'b0;
+    ctl_sem.put(1);
+  endtask
+
+  // Expected contents of a beat the writer never sent, as writer data or as snoop data
+  task automatic model_missing_wr(input int buf_idx, input int beat);
+    model[buf_idx][beat].wr      = 1;
+    model[buf_idx][beat].wr_data = '0;
+    model[buf_idx][beat].wr_be   = '1;
+    model[buf_idx][beat].wr_psn  = 4'hf;
+  endtask
+
+  task automatic model_missing_fill(input int buf_idx, input int beat);
+    model[buf_idx][beat].fill      = 1;
+    model[buf_idx][beat].fill_data = '0;
+    model[buf_idx][beat].fill_psn  = 4'hf;
+  endtask
+
+  task automatic expect_no_done(input int trk, input int cycles);
+    repeat (cycles) @(posedge clk);
+    if (done_fq[trk].size() != 0) fail($sformatf("unexpected done for buffer %0d", trk));
+  endtask
+
+  // Close of a buffer whose writer did not send everything
+  task automatic directed_close();
+    int prior;
+    logic [255:0] data0 = rand_beat();
+    logic [255:0] data1 = rand_beat();
+    logic [31:0] be;
+
+    // WrData missing beat 1; a beat after the close is a stray
+    ctl_clr(24);
+    ctl_arm(24, 2'd2, 2'd1);
+    prior = done_cnt[24];
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd2, 6'd24}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b1));
+    model[24][0] = '{1, data0, '1, 4'd0, 0, '0, 4'd0};
+    repeat (6) @(posedge clk);
+    if (done_fq[24].size() != 0) fail("done before the line is complete");
+    ctl_close(24);
+    model_missing_wr(24, 1);
+    wait_done(24, prior);
+    if (last_flags[24] !== 3'b011) fail("close done flags, one beat missing");
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd2, 6'd24}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b0));
+    exp_strays++;
+    expect_no_done(24, 8);
+    check_buffer(24);
+    // A later LLC fill stays under the poisoned writer beat
+    do_fill(24);
+    check_buffer(24);
+
+    // WrData missing both beats, over an earlier fill
+    ctl_clr(25);
+    do_fill(25);
+    ctl_arm(25, 2'd0, 2'd1);
+    prior = done_cnt[25];
+    ctl_close(25);
+    model_missing_wr(25, 0);
+    model_missing_wr(25, 1);
+    wait_done(25, prior);
+    if (last_flags[25] !== 3'b001) fail("close done flags, both beats missing");
+    expect_no_done(25, 8);
+    check_buffer(25);
+
+    // Partial write: beat 0 with some strobes arrives, beat 1 never does, then the fill
+    ctl_clr(26);
+    ctl_arm(26, 2'd1, 2'd1);
+    prior = done_cnt[26];
+    be = 32'h00ff_f00f;
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd26}, 1'b0, be, 4'd2, data0, 1'b0, 1'b0));
+    model[26][0] = '{1, data0, be, 4'd2, 0, '0, 4'd0};
+    repeat (4) @(posedge clk);
+    ctl_close(26);
+    model_missing_wr(26, 1);
+    wait_done(26, prior);
+    if (last_flags[26] !== 3'b001) fail("close done flags, partial write");
+    do_fill(26);
+    check_buffer(26);
+
+    // A close in the cycle of the last beat: the beat counts, and one done reports it
+    ctl_clr(27);
+    ctl_arm(27, 2'd3, 2'd1);
+    prior = done_cnt[27];
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd3, 6'd27}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+    model[27][0] = '{1, data0, '1, 4'd0, 0, '0, 4'd0};
+    model[27][1] = '{1, data1, '1, 4'd0, 0, '0, 4'd0};
+    repeat (6) @(posedge clk);
+    ctl_sem.get(1);
+    @(posedge clk);
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd3, 6'd27}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b0));
+    @(negedge clk);
+    trk_dbuf_close_valid = 1'b1;
+    trk_dbuf_close_trk   = 6'd27;
+    @(posedge clk);
+    if (!(ing_dat_valid && trk_dbuf_close_valid)) fail("close and last beat not in one cycle");
+    @(negedge clk);
+    trk_dbuf_close_valid = 1'b0;
+    ctl_sem.put(1);
+    wait_done(27, prior);
+    if (last_flags[27] !== 3'b000) fail("done flags, close racing the last beat");
+    expect_no_done(27, 10);
+    check_buffer(27);
+
+    // A close in the cycle of beat 0: beat 0 is kept, beat 1 is closed as missing
+    ctl_clr(28);
+    ctl_arm(28, 2'd1, 2'd1);
+    prior = done_cnt[28];
+    ctl_sem.get(1);
+    @(posedge clk);
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd28}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+    @(negedge clk);
+    trk_dbuf_close_valid = 1'b1;
+    trk_dbuf_close_trk   = 6'd28;
+    @(posedge clk);
+    if (!(ing_dat_valid && trk_dbuf_close_valid)) fail("close and first beat not in one cycle");
+    @(negedge clk);
+    trk_dbuf_close_valid = 1'b0;
+    ctl_sem.put(1);
+    model[28][0] = '{1, data0, '1, 4'd0, 0, '0, 4'd0};
+    model_missing_wr(28, 1);
+    wait_done(28, prior);
+    if (last_flags[28] !== 3'b001) fail("done flags, close racing the first beat");
+    expect_no_done(28, 10);
+    check_buffer(28);
+
+    // A close of a buffer that is not armed, or whose line is complete, does nothing
+    ctl_clr(29);
+    do_fill(29);
+    ctl_close(29);
+    expect_no_done(29, 10);
+    check_buffer(29);
+    ctl_close(27);
+    expect_no_done(27, 10);
+    check_buffer(27);
+
+    // SnpData missing beat 0 under a partial WrData line
+    ctl_clr(30);
+    ctl_arm(30, 2'd2, 2'd1);
+    ctl_arm(30, 2'd2, 2'd3);
+    prior = done_cnt[30];
+    in_mb.put(dat_flit(
+              VH_DAT_WR_DATA, {1'b0, 2'd2, 6'd30}, 1'b0, 32'h0000_00ff, 4'd0, data0, 1'b0, 1'b0));
+    in_mb.put(dat_flit(
+              VH_DAT_WR_DATA, {1'b0, 2'd2, 6'd30}, 1'b1, 32'hff00_0000, 4'd0, data1, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b0, 2'd2, 6'd30}, 1'b1, '1, 4'd0, data0, 1'b0, 1'b1));
+    model[30][0] = '{1, data0, 32'h0000_00ff, 4'd0, 0, '0, 4'd0};
+    model[30][1] = '{1, data1, 32'hff00_0000, 4'd0, 1, data0, 4'd0};
+    wait_done(30, prior);
+    if (last_flags[30] !== 3'b000) fail("WrData done beside a snoop arm");
+    repeat (4) @(posedge clk);
+    ctl_close(30);
+    model_missing_fill(30, 0);
+    wait_done(30, prior + 1);
+    if (last_flags[30] !== 3'b011) fail("close done flags, SnpData");
+    expect_no_done(30, 8);
+    check_buffer(30);
+
+    // Operand never sent
+    ctl_clr(31);
+    ctl_arm(31, 2'd0, 2'd2);
+    prior = done_cnt[31];
+    ctl_close(31);
+    wait_done(31, prior);
+    if (last_flags[31] !== 3'b001) fail("close done flags, operand");
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd0, 6'd31}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+    exp_strays++;
+    expect_no_done(31, 8);
+
+    // Back-invalidation entry 5 gets one beat of two
+    @(negedge clk);
+    sf_dbuf_arm_valid = 1'b1;
+    sf_dbuf_arm_bi    = 3'd5;
+    sf_dbuf_arm_gen   = 2'd1;
+    @(negedge clk);
+    sf_dbuf_arm_valid = 1'b0;
+    in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b1, 2'd1, 6'd5}, 1'b1, '1, 4'd4, data1, 1'b0, 1'b1));
+    model[69][0] = '{0, '0, '0, 4'd0, 0, '0, 4'd0};
+    model[69][1] = '{0, '0, '0, 4'd0, 1, data1, 4'd4};
+    model_missing_fill(69, 0);
+    repeat (6) @(posedge clk);
+    if (sf_done_cnt[5] != 0) fail("back-invalidation done before close");
+    @(negedge clk);
+    sf_dbuf_close_valid = 1'b1;
+    sf_dbuf_close_bi    = 3'd5;
+    @(negedge clk);
+    sf_dbuf_close_valid = 1'b0;
+    repeat (6) @(posedge clk);
+    if (sf_done_cnt[5] != 1 || sf_done_pdirty[5] !== 1'b1) fail("back-invalidation close done");
+    check_buffer(69);
+    @(negedge clk);
+    sf_dbuf_close_valid = 1'b1;
+    @(negedge clk);
+    sf_dbuf_close_valid = 1'b0;
+    repeat (6) @(posedge clk);
+    if (sf_done_cnt[5] != 1) fail("second back-invalidation close answered");
+    if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
+  endtask
+
+  // Beats that must never land: a third beat, a beat after the line is complete, a beat for a
+  // freed tracker, and a queued beat whose tracker is freed and taken again while it waits
+  task automatic directed_extra_beats();
+    int prior;
+    logic [255:0] data0 = rand_beat();
+    logic [255:0] data1 = rand_beat();
+    logic [255:0] other = rand_beat();
+
+    ctl_clr(32);
+    ctl_arm(32, 2'd1, 2'd1);
+    prior = done_cnt[32];
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd32}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd32}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd32}, 1'b1, '1, 4'd0, other, 1'b0, 1'b0));
+    exp_strays++;
+    model[32][0] = '{1, data0, '1, 4'd0, 0, '0, 4'd0};
+    model[32][1] = '{1, data1, '1, 4'd0, 0, '0, 4'd0};
+    wait_done(32, prior);
+    repeat (6) @(posedge clk);
+    // Line already complete
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd32}, 1'b0, '1, 4'd0, other, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b0, 2'd1, 6'd32}, 1'b0, '1, 4'd0, other, 1'b0, 1'b0));
+    exp_strays += 2;
+    expect_no_done(32, 8);
+    check_buffer(32);
+    // Tracker freed and taken again: the old generation is a stray
+    ctl_clr(32);
+    ctl_arm(32, 2'd2, 2'd1);
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd32}, 1'b0, '1, 4'd0, other, 1'b0, 1'b0));
+    exp_strays++;
+    expect_no_done(32, 8);
+    do_fill(32);
+    check_buffer(32);
+    if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
+
+    // Buffer 40 holds a partial writer beat and buffer 42 a fill beat in the same half, so a
+    // stream of LLC fills into buffer 40 holds WrData for buffer 42 in the inbound queue
+    ctl_clr(40);
+    ctl_clr(42);
+    ctl_arm(40, 2'd0, 2'd1);
+    in_mb.put(dat_flit(
+              VH_DAT_WR_DATA, {1'b0, 2'd0, 6'd40}, 1'b0, 32'h0000_ffff, 4'd0, data0, 1'b0, 1'b0));
+    repeat (6) @(posedge clk);
+    do_fill(42);
+    if (u_dbuf.bs_wr_half[80] !== u_dbuf.bs_fill_half[84]) fail("queue race setup: halves");
+    ctl_arm(42, 2'd1, 2'd1);
+    prior = done_cnt[42];
+    for (int i = 0; i < 20; i++) lld_mb.put('{VH_DST_BUF, 7'd40, 1'b0, rand_beat(), 4'd0});
+    repeat (4) @(posedge clk);
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd42}, 1'b0, '1, 4'd0, other, 1'b0, 1'b0));
+    repeat (3) @(posedge clk);
+    if (!(u_dbuf.iq_valid && !u_dbuf.iq_pop)) fail("queue race setup: beat not held");
+    ctl_clr(42);
+    ctl_arm(42, 2'd2, 2'd1);
+    exp_strays++;
+    repeat (30) @(posedge clk);
+    if (done_fq[42].size() != 0) fail("stale queued beat completed the new owner's line");
+    do_fill(42);
+    check_buffer(42);
+    if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
   endtask
 
   // Completion generator cases
@@ -1234,6 +1509,8 @@ module tb_dbuf;
     repeat (3) @(posedge clk);
 
     directed_dbuf();
+    directed_close();
+    directed_extra_beats();
     directed_cmp();
 
     // Random transactions on sixteen trackers at a time, with egress backpressure
