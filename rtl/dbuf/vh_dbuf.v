@@ -200,6 +200,43 @@ module vh_dbuf (
   localparam C_MEM = 2;
   localparam C_ALU = 3;
 
+  // One-hot decoders of buffer and beat addresses, built from two small decoders each
+  function automatic [VH_BUF_N-1:0] buf_dec;
+    input [VH_BUF_W-1:0] idx;
+    reg [7:0] low;
+    reg [15:0] high;
+    integer k;
+    begin
+      low  = 8'd1 << idx[2:0];
+      high = 16'd1 << idx[VH_BUF_W-1:3];
+      for (k = 0; k < VH_BUF_N; k = k + 1) buf_dec[k] = low[k&7] & high[k>>3];
+    end
+  endfunction
+
+  function automatic [VH_TRK_N-1:0] trk_dec;
+    input [VH_TRK_W-1:0] idx;
+    reg [7:0] low;
+    reg [7:0] high;
+    integer k;
+    begin
+      low  = 8'd1 << idx[2:0];
+      high = 8'd1 << idx[VH_TRK_W-1:3];
+      for (k = 0; k < VH_TRK_N; k = k + 1) trk_dec[k] = low[k&7] & high[k>>3];
+    end
+  endfunction
+
+  function automatic [2*VH_BUF_N-1:0] beat_dec;
+    input [VH_BUF_W:0] addr;
+    reg [15:0] low;
+    reg [15:0] high;
+    integer k;
+    begin
+      low  = 16'd1 << addr[3:0];
+      high = 16'd1 << addr[VH_BUF_W:4];
+      for (k = 0; k < 2 * VH_BUF_N; k = k + 1) beat_dec[k] = low[k&15] & high[k>>4];
+    end
+  endfunction
+
   // Inbound DAT decode
   wire [VH_DAT_OPC_W-1:0] in_opc = ing_dat_flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W];
   wire [VH_HTID_W-1:0] in_htid = ing_dat_flit[VH_DAT_HTID_LSB+:VH_HTID_W];
@@ -253,10 +290,12 @@ module vh_dbuf (
   wire trk_arm_snp = (trk_dbuf_arm_kind == ARM_SNP_LINE);
 
   // Buffers whose WrData or SnpData arm is replaced or dropped this cycle
-  wire [VH_BUF_N-1:0] buf_one = {{(VH_BUF_N - 1) {1'b0}}, 1'b1};
-  wire [VH_BUF_N-1:0] trk_arm_dec = trk_dbuf_arm_valid ? (buf_one << trk_arm_buf) : {VH_BUF_N{1'b0}};
-  wire [VH_BUF_N-1:0] clr_dec = (trk_dbuf_clr_valid ? (buf_one << trk_clr_buf) : {VH_BUF_N{1'b0}}) |
-      (sf_dbuf_arm_valid ? (buf_one << sf_arm_buf) : {VH_BUF_N{1'b0}});
+  wire [VH_BUF_N-1:0] trk_arm_dec = trk_dbuf_arm_valid ? buf_dec(trk_arm_buf) : {VH_BUF_N{1'b0}};
+  wire [VH_BUF_N-1:0] sf_arm_dec = sf_dbuf_arm_valid ? buf_dec(sf_arm_buf) : {VH_BUF_N{1'b0}};
+  wire [VH_BUF_N-1:0] clr_dec = (trk_dbuf_clr_valid ? buf_dec(
+      trk_clr_buf
+  ) : {VH_BUF_N{1'b0}}) | sf_arm_dec;
+  wire [VH_BUF_N-1:0] in_dec = in_accept ? buf_dec(in_buf) : {VH_BUF_N{1'b0}};
   wire [VH_BUF_N-1:0] wr_reset = clr_dec | (trk_arm_snp ? {VH_BUF_N{1'b0}} : trk_arm_dec);
   wire [VH_BUF_N-1:0] snp_reset = clr_dec | (trk_arm_wr ? {VH_BUF_N{1'b0}} : trk_arm_dec);
 
@@ -284,9 +323,11 @@ module vh_dbuf (
   wire [1:0] bc_miss = sa_on[sf_close_buf] ? ~bc_rcv : 2'b00;
   wire bc_close = sf_dbuf_close_valid && (bc_miss != 2'b00) && !snp_reset[sf_close_buf];
 
-  wire [VH_BUF_N-1:0] wr_close = cw_close ? (buf_one << trk_close_buf) : {VH_BUF_N{1'b0}};
-  wire [VH_BUF_N-1:0] snp_close = (cs_close ? (buf_one << trk_close_buf) : {VH_BUF_N{1'b0}}) |
-      (bc_close ? (buf_one << sf_close_buf) : {VH_BUF_N{1'b0}});
+  wire [VH_BUF_N-1:0] trk_close_dec = buf_dec(trk_close_buf);
+  wire [VH_BUF_N-1:0] sf_close_dec = buf_dec(sf_close_buf);
+  wire [VH_BUF_N-1:0] wr_close = cw_close ? trk_close_dec : {VH_BUF_N{1'b0}};
+  wire [VH_BUF_N-1:0] snp_close = (cs_close ? trk_close_dec : {VH_BUF_N{1'b0}}) |
+      (bc_close ? sf_close_dec : {VH_BUF_N{1'b0}});
 
   integer b;
   always @(posedge clk or negedge rst_n) begin
@@ -307,7 +348,7 @@ module vh_dbuf (
     end else begin
       for (b = 0; b < VH_BUF_N; b = b + 1) begin
         // WrData arm
-        if (trk_dbuf_arm_valid && trk_arm_buf == b[VH_BUF_W-1:0] && trk_arm_wr) begin
+        if (trk_arm_dec[b] && trk_arm_wr) begin
           wa_kind[b]   <= trk_dbuf_arm_kind;
           wa_gen[b]    <= trk_dbuf_arm_gen;
           wa_rcv[b]    <= 2'b00;
@@ -316,7 +357,7 @@ module vh_dbuf (
           wa_poison[b] <= 1'b0;
         end else if (wr_reset[b]) begin
           wa_kind[b] <= ARM_NONE;
-        end else if (in_accept && in_is_wr && in_buf == b[VH_BUF_W-1:0]) begin
+        end else if (in_dec[b] && in_is_wr) begin
           wa_rcv[b]    <= wa_rcv[b] | in_beat_bit | (wr_close[b] ? cw_miss : 2'b00);
           wa_inval[b]  <= wa_inval[b] | in_inval;
           wa_pdirty[b] <= wa_pdirty[b] | in_pdirty;
@@ -327,17 +368,15 @@ module vh_dbuf (
         end
 
         // SnpData arm
-        if ((trk_dbuf_arm_valid && trk_arm_buf == b[VH_BUF_W-1:0] && trk_arm_snp) ||
-            (sf_dbuf_arm_valid && sf_arm_buf == b[VH_BUF_W-1:0])) begin
+        if ((trk_arm_dec[b] && trk_arm_snp) || sf_arm_dec[b]) begin
           sa_on[b] <= 1'b1;
-          sa_gen[b]    <= sf_dbuf_arm_valid && sf_arm_buf == b[VH_BUF_W-1:0] ?
-              sf_dbuf_arm_gen : trk_dbuf_arm_gen;
+          sa_gen[b] <= sf_arm_dec[b] ? sf_dbuf_arm_gen : trk_dbuf_arm_gen;
           sa_rcv[b] <= 2'b00;
           sa_pdirty[b] <= 1'b0;
           sa_poison[b] <= 1'b0;
         end else if (snp_reset[b]) begin
           sa_on[b] <= 1'b0;
-        end else if (in_accept && in_is_snp && in_buf == b[VH_BUF_W-1:0]) begin
+        end else if (in_dec[b] && in_is_snp) begin
           sa_rcv[b]    <= snp_close[b] ? 2'b11 : (sa_rcv[b] | in_beat_bit);
           sa_pdirty[b] <= sa_pdirty[b] | in_pdirty;
           sa_poison[b] <= sa_poison[b] | (|in_poison) | snp_close[b];
@@ -593,11 +632,29 @@ module vh_dbuf (
   assign dbuf_amo_wr_ready = place[C_ALU];
 
   // Beats marked missing by a close
-  wire [BEAT_N-1:0] close_wr_beat = (cw_close && cw_line) ?
-      ({{(BEAT_N - 2) {1'b0}}, cw_miss} << {trk_close_buf, 1'b0}) : {BEAT_N{1'b0}};
-  wire [BEAT_N-1:0] close_fill_beat =
-      (cs_close ? ({{(BEAT_N - 2) {1'b0}}, cs_miss} << {trk_close_buf, 1'b0}) : {BEAT_N{1'b0}}) |
-      (bc_close ? ({{(BEAT_N - 2) {1'b0}}, bc_miss} << {sf_close_buf, 1'b0}) : {BEAT_N{1'b0}});
+  reg [BEAT_N-1:0] close_wr_beat;
+  reg [BEAT_N-1:0] close_fill_beat;
+  integer cb;
+
+  always @* begin
+    for (cb = 0; cb < BEAT_N; cb = cb + 1) begin
+      close_wr_beat[cb] = wr_close[cb>>1] && cw_line && cw_miss[cb&1];
+      close_fill_beat[cb] = snp_close[cb>>1] && ((cb < 2 * VH_BUF_BI_BASE) ? cs_miss[cb&1] :
+          bc_miss[cb&1]);
+    end
+  end
+
+  // Landing beats of the placed writes
+  wire [BEAT_N-1:0] cand_dec[0:CAND_N-1];
+
+  genvar gd;
+  generate
+    for (gd = 0; gd < CAND_N; gd = gd + 1) begin : g_cand_dec
+      assign cand_dec[gd] = (place[gd] && cand_live[gd] && cand_kind[gd] != WK_OPND) ? beat_dec(
+          cand_addr[gd]
+      ) : {BEAT_N{1'b0}};
+    end
+  endgenerate
 
   // Beat state update; a clear goes first so that a write of the new transaction wins
   integer e;
@@ -617,8 +674,7 @@ module vh_dbuf (
           bs_fill[e]    <= 1'b0;
         end
         for (m = 0; m < CAND_N; m = m + 1) begin
-          if (place[m] && cand_live[m] && cand_kind[m] != WK_OPND &&
-              cand_addr[m] == e[BA_W-1:0]) begin
+          if (cand_dec[m][e]) begin
             case (cand_kind[m])
               WK_WRITER: begin
                 bs_wr[e]      <= 1'b1;
@@ -658,9 +714,8 @@ module vh_dbuf (
     wr_landed   = {BEAT_N{1'b0}};
     fill_landed = {BEAT_N{1'b0}};
     for (w = 0; w < CAND_N; w = w + 1) begin
-      if (place[w] && cand_live[w] && cand_kind[w] == WK_WRITER) wr_landed[cand_addr[w]] = 1'b1;
-      if (place[w] && cand_live[w] && (cand_kind[w] == WK_FILL || cand_kind[w] == WK_ALU))
-        fill_landed[cand_addr[w]] = 1'b1;
+      if (cand_kind[w] == WK_WRITER) wr_landed = wr_landed | cand_dec[w];
+      else fill_landed = fill_landed | cand_dec[w];
     end
   end
 
@@ -782,14 +837,16 @@ module vh_dbuf (
   wire op_we = place[C_ING] && iq_arm_kept && (iq_wkind == WK_OPND);
 
   // An operand closed as missing reads poisoned until one is written
-  wire [VH_TRK_N-1:0] trk_one = {{(VH_TRK_N - 1) {1'b0}}, 1'b1};
+  wire [VH_TRK_N-1:0] op_written = op_we ? trk_dec(iq_buf[VH_TRK_W-1:0]) : {VH_TRK_N{1'b0}};
+  wire op_closed = cw_kind == ARM_WR_OPND;
   reg [VH_TRK_N-1:0] op_psn;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) op_psn <= {VH_TRK_N{1'b0}};
     else
-      op_psn <= (op_psn & ~(op_we ? (trk_one << iq_addr[VH_TRK_W:1]) : {VH_TRK_N{1'b0}})) |
-          ((cw_close && cw_kind == ARM_WR_OPND) ? (trk_one << trk_dbuf_close_trk) : {VH_TRK_N{1'b0}});
+      op_psn <= (op_psn & ~op_written[VH_TRK_N-1:0]) | ((cw_close && op_closed) ? trk_dec(
+          trk_dbuf_close_trk
+      ) : {VH_TRK_N{1'b0}});
   end
 
   generate
