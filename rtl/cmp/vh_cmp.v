@@ -141,7 +141,7 @@ module vh_cmp (
   output reg cmp_egr_rsp_valid;
   output reg [VH_RSP_W-1:0] cmp_egr_rsp_flit;
   output reg cmp_egr_dat_valid;
-  output reg [VH_DAT_W-1:0] cmp_egr_dat_flit;
+  output wire [VH_DAT_W-1:0] cmp_egr_dat_flit;
   output wire cmp_ing_err_ready;
   output wire cmp_arb_rsp_ready;
   output wire cmp_trk_rsp_ready;
@@ -158,8 +158,8 @@ module vh_cmp (
 
   // Header: {tgt, txnid, htid, resp, err}
   localparam HDR_W = VH_NODE_W + VH_TXN_W + VH_HTID_W + 3 + 2;
-  // Egress beat: {trk, last, header, beat, poison, data}
-  localparam ENT_W = VH_TRK_W + 1 + HDR_W + 1 + VH_PSN_W + VH_BEAT_W;
+  // Egress beat: {trk, last, beat, poison, data}
+  localparam ENT_W = VH_TRK_W + 1 + 1 + VH_PSN_W + VH_BEAT_W;
   localparam DQ_DEPTH = 8;
   localparam DQ_AW = 3;
 
@@ -175,24 +175,27 @@ module vh_cmp (
   localparam J_WAIT = 2'd2;
   localparam J_SEND = 2'd3;
 
-  // Header table
-  reg [HDR_W-1:0] hdr_tab[0:VH_TRK_N-1];
+  // Header table. It is read when a beat is loaded into the output register, and the header
+  // half of the flit comes straight from the read port.
   wire [HDR_W-1:0] hdr_new = {
     trk_cmp_hdr_tgt, trk_cmp_hdr_txnid, trk_cmp_hdr_htid, trk_cmp_hdr_resp, trk_cmp_hdr_err
   };
+  wire hdr_rd;
+  wire [VH_TRK_W-1:0] hdr_rd_trk;
+  wire [HDR_W-1:0] hdr_rdata;
 
-  always @(posedge clk) begin
-    if (trk_cmp_hdr_valid) hdr_tab[trk_cmp_hdr_trk] <= hdr_new;
-  end
-
-  // A header written in the same cycle as its lookup is forwarded, so a late rewrite (dirty
-  // memory data) still reaches the first beat.
-  function automatic [HDR_W-1:0] hdr_of;
-    input [VH_TRK_W-1:0] trk;
-    begin
-      hdr_of = (trk_cmp_hdr_valid && trk_cmp_hdr_trk == trk) ? hdr_new : hdr_tab[trk];
-    end
-  endfunction
+  vh_ram_1r1w #(
+      .DEPTH(VH_TRK_N),
+      .WIDTH(HDR_W)
+  ) u_hdr_ram (
+      .clk(clk),
+      .ram_re(hdr_rd),
+      .ram_raddr(hdr_rd_trk),
+      .ram_rdata(hdr_rdata),
+      .ram_we(trk_cmp_hdr_valid),
+      .ram_waddr(trk_cmp_hdr_trk),
+      .ram_wdata(hdr_new)
+  );
 
   // Malformed requests: reads and atomics get error CompData, the rest a Comp
   wire err_is_read = (ing_err_opc == VH_REQ_RD_SHARED) || (ing_err_opc == VH_REQ_RD_UNIQUE) ||
@@ -342,7 +345,6 @@ module vh_cmp (
   wire [ENT_W-1:0] sel_ent = src_ent[sel];
   wire [VH_TRK_W-1:0] ent_trk = sel_ent[ENT_W-1-:VH_TRK_W];
   wire ent_last = sel_ent[ENT_W-1-VH_TRK_W];
-  wire [HDR_W-1:0] ent_hdr = sel_ent[VH_BEAT_W+VH_PSN_W+1+:HDR_W];
   wire ent_beat = sel_ent[VH_BEAT_W+VH_PSN_W];
   wire [VH_PSN_W-1:0] ent_poison = sel_ent[VH_BEAT_W+:VH_PSN_W];
   wire [VH_BEAT_W-1:0] ent_data = sel_ent[VH_BEAT_W-1:0];
@@ -362,21 +364,16 @@ module vh_cmp (
     end
   end
 
-  wire [VH_DAT_W-1:0] dat_next;
-  assign dat_next[VH_DAT_OPC_LSB+:VH_DAT_OPC_W] = VH_DAT_COMP_DATA;
-  assign dat_next[VH_DAT_SRC_LSB+:VH_NODE_W] = strap_node_id;
-  assign dat_next[VH_DAT_TGT_LSB+:VH_NODE_W] = ent_hdr[HDR_W-1-:VH_NODE_W];
-  assign dat_next[VH_DAT_TXN_LSB+:VH_TXN_W] = ent_hdr[HDR_W-1-VH_NODE_W-:VH_TXN_W];
-  assign dat_next[VH_DAT_HTID_LSB+:VH_HTID_W] = ent_hdr[5+:VH_HTID_W];
-  assign dat_next[VH_DAT_RESP_LSB+:3] = ent_hdr[2+:3];
-  assign dat_next[VH_DAT_ERR_LSB+:2] = ent_hdr[1:0];
-  assign dat_next[VH_DAT_INVAL_BIT] = 1'b0;
-  assign dat_next[VH_DAT_PDIRTY_BIT] = 1'b0;
-  assign dat_next[VH_DAT_BEAT_BIT] = ent_beat;
-  assign dat_next[VH_DAT_BE_LSB+:VH_BE_W] = {VH_BE_W{1'b1}};
-  assign dat_next[VH_DAT_PSN_LSB+:VH_PSN_W] = ent_poison;
-  assign dat_next[VH_DAT_DATA_LSB+:VH_BEAT_W] = ent_data;
+  // A header written in the cycle of its read is taken from the write, so a late rewrite (dirty
+  // memory data) still reaches the first beat. Error completions carry their own header.
+  assign hdr_rd = dat_load;
+  assign hdr_rd_trk = ent_trk;
+  wire hdr_fwd = trk_cmp_hdr_valid && (trk_cmp_hdr_trk == ent_trk);
+  wire [HDR_W-1:0] err_hdr = {err_tgt, err_txnid, {VH_HTID_W{1'b0}}, VH_ST_I, VH_ERR_DERR};
 
+  reg [VH_DAT_W-1:0] dat_or_flit;
+  reg [HDR_W-1:0] dat_or_hdr;
+  reg dat_or_own_hdr;
   reg dat_or_sent;
   reg [VH_TRK_W-1:0] dat_or_trk;
 
@@ -392,10 +389,33 @@ module vh_cmp (
 
   always @(posedge clk) begin
     if (dat_load) begin
-      cmp_egr_dat_flit <= dat_next;
-      dat_or_trk       <= ent_trk;
+      dat_or_flit                               <= {VH_DAT_W{1'b0}};
+      dat_or_flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W] <= VH_DAT_COMP_DATA;
+      dat_or_flit[VH_DAT_SRC_LSB+:VH_NODE_W]    <= strap_node_id;
+      dat_or_flit[VH_DAT_BEAT_BIT]              <= ent_beat;
+      dat_or_flit[VH_DAT_BE_LSB+:VH_BE_W]       <= {VH_BE_W{1'b1}};
+      dat_or_flit[VH_DAT_PSN_LSB+:VH_PSN_W]     <= ent_poison;
+      dat_or_flit[VH_DAT_DATA_LSB+:VH_BEAT_W]   <= ent_data;
+      dat_or_hdr                                <= (sel == S_ERR) ? err_hdr : hdr_new;
+      dat_or_own_hdr                            <= (sel == S_ERR) || hdr_fwd;
+      dat_or_trk                                <= ent_trk;
     end
   end
+
+  wire [HDR_W-1:0] out_hdr = dat_or_own_hdr ? dat_or_hdr : hdr_rdata;
+
+  reg [VH_DAT_W-1:0] dat_out;
+
+  always @* begin
+    dat_out                             = dat_or_flit;
+    dat_out[VH_DAT_TGT_LSB+:VH_NODE_W]  = out_hdr[HDR_W-1-:VH_NODE_W];
+    dat_out[VH_DAT_TXN_LSB+:VH_TXN_W]   = out_hdr[HDR_W-1-VH_NODE_W-:VH_TXN_W];
+    dat_out[VH_DAT_HTID_LSB+:VH_HTID_W] = out_hdr[5+:VH_HTID_W];
+    dat_out[VH_DAT_RESP_LSB+:3]         = out_hdr[2+:3];
+    dat_out[VH_DAT_ERR_LSB+:2]          = out_hdr[1:0];
+  end
+
+  assign cmp_egr_dat_flit = dat_out;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cmp_trk_sent_valid <= 1'b0;
@@ -409,9 +429,7 @@ module vh_cmp (
   // LLC beats: bypass when the queue is empty, otherwise queue in arrival order
   wire lld_egr = lld_rtn_valid && (lld_rtn_dst == VH_DST_EGR);
   wire [VH_TRK_W-1:0] lld_trk = lld_rtn_idx[VH_TRK_W-1:0];
-  wire [ENT_W-1:0] lld_ent = {
-    lld_trk, lld_rtn_last, hdr_of(lld_trk), lld_rtn_beat, lld_rtn_poison, lld_rtn_data
-  };
+  wire [ENT_W-1:0] lld_ent = {lld_trk, lld_rtn_last, lld_rtn_beat, lld_rtn_poison, lld_rtn_data};
   wire dq_valid;
   wire [ENT_W-1:0] dq_head;
   wire [DQ_AW:0] dq_level;
@@ -457,7 +475,6 @@ module vh_cmp (
   reg [1:0] job_state;
   reg [VH_TRK_W-1:0] job_trk;
   reg job_src;
-  reg [HDR_W-1:0] job_hdr;
   reg job_rd_beat;
   reg job_rt_beat;
   reg job_tx_beat;
@@ -517,7 +534,6 @@ module vh_cmp (
     if (job_take) begin
       job_trk <= trk_cmp_dat_trk;
       job_src <= trk_cmp_dat_src;
-      job_hdr <= hdr_of(trk_cmp_dat_trk);
       if (trk_cmp_dat_poison) begin
         land_data[0]   <= {VH_BEAT_W{1'b0}};
         land_data[1]   <= {VH_BEAT_W{1'b0}};
@@ -563,15 +579,12 @@ module vh_cmp (
     src_ent[S_LLD] = dq_valid ? dq_head : lld_ent;
 
     src_valid[S_MEM] = mem_egr;
-    src_ent[S_MEM] = {
-      mem_rtn_trk, mem_rtn_last, hdr_of(mem_rtn_trk), mem_rtn_beat, mem_rtn_poison, mem_rtn_data
-    };
+    src_ent[S_MEM] = {mem_rtn_trk, mem_rtn_last, mem_rtn_beat, mem_rtn_poison, mem_rtn_data};
 
     src_valid[S_TRK] = (job_state == J_SEND);
     src_ent[S_TRK] = {
       job_trk,
       !job_two || job_tx_beat,
-      job_hdr,
       job_tx_beat,
       land_poison[job_tx_beat],
       land_data[job_tx_beat]
@@ -579,16 +592,7 @@ module vh_cmp (
 
     src_valid[S_ERR] = err_busy;
     src_ent[S_ERR] = {
-      {VH_TRK_W{1'b0}},
-      !err_two || err_beat,
-      err_tgt,
-      err_txnid,
-      {VH_HTID_W{1'b0}},
-      VH_ST_I,
-      VH_ERR_DERR,
-      err_beat,
-      {VH_PSN_W{1'b1}},
-      {VH_BEAT_W{1'b0}}
+      {VH_TRK_W{1'b0}}, !err_two || err_beat, err_beat, {VH_PSN_W{1'b1}}, {VH_BEAT_W{1'b0}}
     };
   end
 
