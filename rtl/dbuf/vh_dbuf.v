@@ -486,6 +486,9 @@ module vh_dbuf (
   reg [BEAT_N-1:0] bs_wr_full;
   reg [BEAT_N-1:0] bs_fill;
   reg [BEAT_N-1:0] bs_fill_half;
+  // Beats closed as missing read as data 0 with every chunk poisoned, until real data lands
+  reg [BEAT_N-1:0] bs_wr_psn;
+  reg [BEAT_N-1:0] bs_fill_psn;
 
   // Candidate table. A free write prefers the half picked by its beat address, so the
   // writer halves of different buffers spread over both halves and their later fills rarely
@@ -666,6 +669,8 @@ module vh_dbuf (
       bs_wr_full   <= {BEAT_N{1'b0}};
       bs_fill      <= {BEAT_N{1'b0}};
       bs_fill_half <= {BEAT_N{1'b0}};
+      bs_wr_psn    <= {BEAT_N{1'b0}};
+      bs_fill_psn  <= {BEAT_N{1'b0}};
     end else begin
       for (e = 0; e < BEAT_N; e = e + 1) begin
         if (clr_dec[e>>1]) begin
@@ -678,11 +683,13 @@ module vh_dbuf (
             case (cand_kind[m])
               WK_WRITER: begin
                 bs_wr[e]      <= 1'b1;
+                bs_wr_psn[e]  <= 1'b0;
                 bs_wr_half[e] <= place_half[m];
                 bs_wr_full[e] <= &cand_strb[m];
               end
               WK_FILL: begin
-                bs_fill[e] <= 1'b1;
+                bs_fill[e]     <= 1'b1;
+                bs_fill_psn[e] <= 1'b0;
                 if (!place_drop[m]) bs_fill_half[e] <= place_half[m];
               end
               default: begin
@@ -690,6 +697,7 @@ module vh_dbuf (
                 bs_wr_full[e]   <= 1'b0;
                 bs_fill[e]      <= 1'b1;
                 bs_fill_half[e] <= place_half[m];
+                bs_fill_psn[e]  <= 1'b0;
               end
             endcase
           end
@@ -697,35 +705,13 @@ module vh_dbuf (
         if (close_wr_beat[e]) begin
           bs_wr[e]      <= 1'b1;
           bs_wr_full[e] <= 1'b1;
+          bs_wr_psn[e]  <= 1'b1;
         end
-        if (close_fill_beat[e]) bs_fill[e] <= 1'b1;
+        if (close_fill_beat[e]) begin
+          bs_fill[e]     <= 1'b1;
+          bs_fill_psn[e] <= 1'b1;
+        end
       end
-    end
-  end
-
-  // Beats closed as missing read as data 0 with every chunk poisoned, until real data lands
-  reg [BEAT_N-1:0] bs_wr_psn;
-  reg [BEAT_N-1:0] bs_fill_psn;
-  reg [BEAT_N-1:0] wr_landed;
-  reg [BEAT_N-1:0] fill_landed;
-  integer w;
-
-  always @* begin
-    wr_landed   = {BEAT_N{1'b0}};
-    fill_landed = {BEAT_N{1'b0}};
-    for (w = 0; w < CAND_N; w = w + 1) begin
-      if (cand_kind[w] == WK_WRITER) wr_landed = wr_landed | cand_dec[w];
-      else fill_landed = fill_landed | cand_dec[w];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bs_wr_psn   <= {BEAT_N{1'b0}};
-      bs_fill_psn <= {BEAT_N{1'b0}};
-    end else begin
-      bs_wr_psn   <= (bs_wr_psn & ~wr_landed) | close_wr_beat;
-      bs_fill_psn <= (bs_fill_psn & ~fill_landed) | close_fill_beat;
     end
   end
 
@@ -994,24 +980,57 @@ module vh_dbuf (
   reg [VH_BUF_N-1:0] cs_pend;
   reg [3:0] fence;
 
-  wire [VH_TRK_N+VH_BUF_N-1:0] pend_onehot;
-  wire [7:0] pend_idx;
+  // Pending reports are picked in two levels, a group of eight and a bit within it
+  localparam PEND_N = VH_TRK_N + VH_BUF_N;
+  localparam GRP_N = PEND_N / 8;
+  wire [PEND_N-1:0] pend = {cs_pend, cw_pend};
+  reg [GRP_N-1:0] grp_any;
+  integer g;
+
+  always @* begin
+    for (g = 0; g < GRP_N; g = g + 1) grp_any[g] = |pend[g*8+:8];
+  end
+
+  wire [GRP_N-1:0] grp_onehot;
+  wire [4:0] grp_idx;
   wire pend_any;
+  wire [7:0] bit_onehot;
+  wire [2:0] bit_idx;
+  // The picked group always has a bit set
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire bit_any;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   vh_ffs #(
-      .N(VH_TRK_N + VH_BUF_N)
-  ) u_pend_pick (
-      .ffs_in({cs_pend, cw_pend}),
-      .ffs_onehot(pend_onehot),
-      .ffs_idx(pend_idx),
+      .N(GRP_N)
+  ) u_grp_pick (
+      .ffs_in(grp_any),
+      .ffs_onehot(grp_onehot),
+      .ffs_idx(grp_idx),
       .ffs_any(pend_any)
   );
+
+  vh_ffs #(
+      .N(8)
+  ) u_bit_pick (
+      .ffs_in(pend[{grp_idx, 3'b000}+:8]),
+      .ffs_onehot(bit_onehot),
+      .ffs_idx(bit_idx),
+      .ffs_any(bit_any)
+  );
+
+  wire [7:0] pend_idx = {grp_idx, bit_idx};
+  reg [PEND_N-1:0] pend_onehot;
+
+  always @* begin
+    for (g = 0; g < PEND_N; g = g + 1) pend_onehot[g] = grp_onehot[g>>3] && bit_onehot[g&7];
+  end
 
   wire close_fire = pend_any && (fence == 4'd0) && !done_fire;
   wire close_snp = (pend_idx >= VH_TRK_N);
   wire [VH_BUF_W-1:0] close_buf = close_snp ? pend_idx[VH_BUF_W-1:0] - VH_TRK_N[VH_BUF_W-1:0] :
       pend_idx[VH_BUF_W-1:0];
-  wire [VH_TRK_N+VH_BUF_N-1:0] pend_taken = close_fire ? pend_onehot : {(VH_TRK_N + VH_BUF_N) {1'b0}};
+  wire [PEND_N-1:0] pend_taken = close_fire ? pend_onehot : {PEND_N{1'b0}};
   wire [3:0] iq_level_next = iq_level + {3'd0, in_accept} - {3'd0, iq_pop};
 
   always @(posedge clk or negedge rst_n) begin
