@@ -2,9 +2,9 @@
 module vh_dbuf_chk (
     input wire         clk,
     input wire         rst_n,
-    input wire [  3:0] place,
-    input wire [  3:0] place_drop,
-    input wire [  3:0] place_half,
+    input wire [  2:0] place,
+    input wire [  2:0] place_drop,
+    input wire [  2:0] place_half,
     input wire         lr_valid,
     input wire         in_accept,
     input wire         iq_in_ready,
@@ -45,8 +45,8 @@ module vh_dbuf_chk (
 );
 
   // One write per half and cycle
-  wire [3:0] on_half0 = place & ~place_drop & ~place_half;
-  wire [3:0] on_half1 = place & ~place_drop & place_half;
+  wire [2:0] on_half0 = place & ~place_drop & ~place_half;
+  wire [2:0] on_half1 = place & ~place_drop & place_half;
 
   a_half0_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(on_half0));

@@ -193,12 +193,12 @@ module vh_dbuf (
   localparam WK_OPND = 2'd2;
   localparam WK_ALU = 2'd3;
 
-  // Write candidates, highest priority first
-  localparam CAND_N = 4;
+  // Write candidates, highest priority first. Memory returns and ALU writes share the last
+  // one, and an ALU write waits while a memory return is queued.
+  localparam CAND_N = 3;
   localparam C_LLD = 0;
   localparam C_ING = 1;
   localparam C_MEM = 2;
-  localparam C_ALU = 3;
 
   // One-hot decoders of buffer and beat addresses, built from two small decoders each
   function automatic [VH_BUF_N-1:0] buf_dec;
@@ -518,25 +518,25 @@ module vh_dbuf (
     cand_strb[C_ING]   = (iq_wkind == WK_WRITER) ? iq_be : {VH_BE_W{1'b0}};
     cand_pref[C_ING]   = iq_addr[1] ^ iq_addr[0];
 
-    cand_valid[C_MEM]  = mq_valid;
-    cand_addr[C_MEM]   = mq_head[VH_BEAT_W+VH_PSN_W+:BA_W];
-    cand_kind[C_MEM]   = WK_FILL;
-    cand_data[C_MEM]   = mq_head[VH_BEAT_W-1:0];
-    cand_poison[C_MEM] = mq_head[VH_BEAT_W+:VH_PSN_W];
+    cand_valid[C_MEM]  = mq_valid || amo_dbuf_wr_valid;
     cand_strb[C_MEM]   = {VH_BE_W{1'b0}};
-    cand_pref[C_MEM]   = mq_head[VH_BEAT_W+VH_PSN_W+1] ^ mq_head[VH_BEAT_W+VH_PSN_W];
-
-    cand_valid[C_ALU]  = amo_dbuf_wr_valid;
-    cand_addr[C_ALU]   = {1'b0, amo_dbuf_wr_trk, amo_dbuf_wr_beat};
-    cand_kind[C_ALU]   = WK_ALU;
-    cand_data[C_ALU]   = amo_dbuf_wr_data;
-    cand_poison[C_ALU] = amo_dbuf_wr_poison;
-    cand_strb[C_ALU]   = {VH_BE_W{1'b0}};
-    cand_pref[C_ALU]   = 1'b1;
+    if (mq_valid) begin
+      cand_addr[C_MEM]   = mq_head[VH_BEAT_W+VH_PSN_W+:BA_W];
+      cand_kind[C_MEM]   = WK_FILL;
+      cand_data[C_MEM]   = mq_head[VH_BEAT_W-1:0];
+      cand_poison[C_MEM] = mq_head[VH_BEAT_W+:VH_PSN_W];
+      cand_pref[C_MEM]   = mq_head[VH_BEAT_W+VH_PSN_W+1] ^ mq_head[VH_BEAT_W+VH_PSN_W];
+    end else begin
+      cand_addr[C_MEM]   = {1'b0, amo_dbuf_wr_trk, amo_dbuf_wr_beat};
+      cand_kind[C_MEM]   = WK_ALU;
+      cand_data[C_MEM]   = amo_dbuf_wr_data;
+      cand_poison[C_MEM] = amo_dbuf_wr_poison;
+      cand_pref[C_MEM]   = 1'b1;
+    end
   end
 
   // Only a queued beat can go stale
-  wire [CAND_N-1:0] cand_live = {1'b1, 1'b1, iq_arm_kept, 1'b1};
+  wire [CAND_N-1:0] cand_live = {1'b1, iq_arm_kept, 1'b1};
 
   // Placement. Writer data must avoid the half holding fill data and the other way round;
   // a fill over a fully written beat is dropped. Lower-priority writes wait for a free half.
@@ -631,8 +631,8 @@ module vh_dbuf (
   end
 
   assign iq_pop            = place[C_ING];
-  assign mq_pop            = place[C_MEM];
-  assign dbuf_amo_wr_ready = place[C_ALU];
+  assign mq_pop            = place[C_MEM] && mq_valid;
+  assign dbuf_amo_wr_ready = place[C_MEM] && !mq_valid;
 
   // Beats marked missing by a close
   reg [BEAT_N-1:0] close_wr_beat;

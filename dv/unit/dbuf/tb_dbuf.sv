@@ -347,7 +347,7 @@ module tb_dbuf;
       if (int'(u_dbuf.iq_level) > max_iq) max_iq = int'(u_dbuf.iq_level);
       if (u_dbuf.iq_valid && !u_dbuf.iq_pop) cov_ing_wait++;
       if (u_dbuf.mq_valid && !u_dbuf.mq_pop) cov_mem_wait++;
-      if ((u_dbuf.place_drop & 4'b0101) != 0) cov_fill_dropped++;
+      if ((u_dbuf.place_drop & 3'b101) != 0) cov_fill_dropped++;
       if (u_dbuf.r1_valid && u_dbuf.use_wr && u_dbuf.use_fill) cov_merge_read++;
     end
   end
