@@ -160,8 +160,9 @@ Each line buffer (64 for trackers, 8 for back-invalidation entries) holds two be
 two 1R1W halves, so two writes can land per cycle. Writer data with its byte strobes and
 fill data of a beat live in opposite halves, and a read merges them byte by byte, so a
 partial write never needs a read-modify-write. Inbound DAT and LLC returns are never
-refused. Memory returns (held through RREADY) and ALU writes wait when both halves are
-taken. A fill's poison survives only in chunks that the writer did not fully cover.
+refused. Memory returns (held through RREADY) and ALU writes share one write slot, in which
+a queued memory return goes first, and they wait when both halves are taken. A fill's
+poison survives only in chunks that the writer did not fully cover.
 
 Each buffer is armed by its owner for WrData (a line or an atomic operand) and for SnpData,
 and an inbound beat is accepted only when its HTID names an armed buffer with the same
