@@ -191,8 +191,21 @@ Each line buffer (64 for trackers, 8 for back-invalidation entries) holds two be
 two 1R1W halves, so two writes can land per cycle. Writer data with its byte strobes and
 fill data of a beat live in opposite halves, and a read merges them byte by byte, so a
 partial write never needs a read-modify-write. Inbound DAT and LLC returns are never
-refused. Memory returns (held through RREADY) and ALU writes wait when both halves are
-taken. A fill's poison survives only in chunks that the writer did not fully cover.
+refused. Memory returns (held through RREADY) and ALU writes share one write slot, in which
+a queued memory return goes first, and they wait when both halves are taken. A fill's
+poison survives only in chunks that the writer did not fully cover.
+
+Each buffer is armed by its owner for WrData (a line or an atomic operand) and for SnpData,
+and an inbound beat is accepted only when its HTID names an armed buffer with the same
+generation and its beat is still expected. Accepted beats can wait in the inbound queue,
+so a beat is checked once more against the buffer's arm when it is written, and dropped and
+logged (``DAT_STRAY``) if the tracker was freed or armed again meanwhile. When a wait times
+out, the tracker (or the back-invalidation buffer) closes the buffer. Every beat that the
+writer has not sent then reads as data 0 with full byte strobes and every chunk poisoned,
+the arm takes no further beats, and the usual done report follows with poison set once the
+beats queued ahead of the close have been written. Missing SnpData is marked as fill data,
+so the writer's bytes still win over it. A beat that arrives in the same cycle as the close
+is kept, and a close of a buffer with nothing outstanding does nothing.
 
 The atomic ALU is a pipeline that starts one operation per cycle. A pending operation is
 picked in round-robin order and its fields are read from a small RAM, the target beat and

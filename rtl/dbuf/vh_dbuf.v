@@ -17,6 +17,10 @@ module vh_dbuf (
     sf_dbuf_arm_valid,
     sf_dbuf_arm_bi,
     sf_dbuf_arm_gen,
+    trk_dbuf_close_valid,
+    trk_dbuf_close_trk,
+    sf_dbuf_close_valid,
+    sf_dbuf_close_bi,
     lld_rtn_valid,
     lld_rtn_dst,
     lld_rtn_idx,
@@ -98,6 +102,10 @@ module vh_dbuf (
   input wire sf_dbuf_arm_valid;
   input wire [VH_BI_W-1:0] sf_dbuf_arm_bi;
   input wire [VH_GEN_W-1:0] sf_dbuf_arm_gen;
+  input wire trk_dbuf_close_valid;
+  input wire [VH_TRK_W-1:0] trk_dbuf_close_trk;
+  input wire sf_dbuf_close_valid;
+  input wire [VH_BI_W-1:0] sf_dbuf_close_bi;
   input wire lld_rtn_valid;
   input wire [VH_DST_W-1:0] lld_rtn_dst;
   input wire [VH_BUF_W-1:0] lld_rtn_idx;
@@ -185,12 +193,49 @@ module vh_dbuf (
   localparam WK_OPND = 2'd2;
   localparam WK_ALU = 2'd3;
 
-  // Write candidates, highest priority first
-  localparam CAND_N = 4;
+  // Write candidates, highest priority first. Memory returns and ALU writes share the last
+  // one, and an ALU write waits while a memory return is queued.
+  localparam CAND_N = 3;
   localparam C_LLD = 0;
   localparam C_ING = 1;
   localparam C_MEM = 2;
-  localparam C_ALU = 3;
+
+  // One-hot decoders of buffer and beat addresses, built from two small decoders each
+  function automatic [VH_BUF_N-1:0] buf_dec;
+    input [VH_BUF_W-1:0] idx;
+    reg [7:0] low;
+    reg [15:0] high;
+    integer k;
+    begin
+      low  = 8'd1 << idx[2:0];
+      high = 16'd1 << idx[VH_BUF_W-1:3];
+      for (k = 0; k < VH_BUF_N; k = k + 1) buf_dec[k] = low[k&7] & high[k>>3];
+    end
+  endfunction
+
+  function automatic [VH_TRK_N-1:0] trk_dec;
+    input [VH_TRK_W-1:0] idx;
+    reg [7:0] low;
+    reg [7:0] high;
+    integer k;
+    begin
+      low  = 8'd1 << idx[2:0];
+      high = 8'd1 << idx[VH_TRK_W-1:3];
+      for (k = 0; k < VH_TRK_N; k = k + 1) trk_dec[k] = low[k&7] & high[k>>3];
+    end
+  endfunction
+
+  function automatic [2*VH_BUF_N-1:0] beat_dec;
+    input [VH_BUF_W:0] addr;
+    reg [15:0] low;
+    reg [15:0] high;
+    integer k;
+    begin
+      low  = 16'd1 << addr[3:0];
+      high = 16'd1 << addr[VH_BUF_W:4];
+      for (k = 0; k < 2 * VH_BUF_N; k = k + 1) beat_dec[k] = low[k&15] & high[k>>4];
+    end
+  endfunction
 
   // Inbound DAT decode
   wire [VH_DAT_OPC_W-1:0] in_opc = ing_dat_flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W];
@@ -243,7 +288,46 @@ module vh_dbuf (
   wire [VH_BUF_W-1:0] sf_arm_buf = VH_BUF_BI_BASE[VH_BUF_W-1:0] + {4'd0, sf_dbuf_arm_bi};
   wire trk_arm_wr = (trk_dbuf_arm_kind == ARM_WR_LINE) || (trk_dbuf_arm_kind == ARM_WR_OPND);
   wire trk_arm_snp = (trk_dbuf_arm_kind == ARM_SNP_LINE);
-  wire trk_disarm = (trk_dbuf_arm_kind == ARM_NONE);
+
+  // Buffers whose WrData or SnpData arm is replaced or dropped this cycle
+  wire [VH_BUF_N-1:0] trk_arm_dec = trk_dbuf_arm_valid ? buf_dec(trk_arm_buf) : {VH_BUF_N{1'b0}};
+  wire [VH_BUF_N-1:0] sf_arm_dec = sf_dbuf_arm_valid ? buf_dec(sf_arm_buf) : {VH_BUF_N{1'b0}};
+  wire [VH_BUF_N-1:0] clr_dec = (trk_dbuf_clr_valid ? buf_dec(
+      trk_clr_buf
+  ) : {VH_BUF_N{1'b0}}) | sf_arm_dec;
+  wire [VH_BUF_N-1:0] in_dec = in_accept ? buf_dec(in_buf) : {VH_BUF_N{1'b0}};
+  wire [VH_BUF_N-1:0] wr_reset = clr_dec | (trk_arm_snp ? {VH_BUF_N{1'b0}} : trk_arm_dec);
+  wire [VH_BUF_N-1:0] snp_reset = clr_dec | (trk_arm_wr ? {VH_BUF_N{1'b0}} : trk_arm_dec);
+
+  // Close. Every beat the writer has not sent is marked missing and the arm stops taking
+  // beats. A beat accepted in the close cycle counts as received.
+  wire [VH_BUF_W-1:0] trk_close_buf = {1'b0, trk_dbuf_close_trk};
+  wire [VH_BUF_W-1:0] sf_close_buf = VH_BUF_BI_BASE[VH_BUF_W-1:0] + {4'd0, sf_dbuf_close_bi};
+  wire [1:0] in_beat_got = in_accept ? in_beat_bit : 2'b00;
+
+  wire [1:0] cw_kind = wa_kind[trk_close_buf];
+  wire [1:0] cw_rcv = wa_rcv[trk_close_buf] |
+      ((in_is_wr && in_buf == trk_close_buf) ? in_beat_got : 2'b00);
+  wire [1:0] cw_expect = (cw_kind == ARM_WR_OPND) ? 2'b01 : 2'b11;
+  wire [1:0] cw_miss = (cw_kind == ARM_NONE) ? 2'b00 : (cw_expect & ~cw_rcv);
+  wire cw_close = trk_dbuf_close_valid && (cw_miss != 2'b00) && !wr_reset[trk_close_buf];
+  wire cw_line = (cw_kind == ARM_WR_LINE);
+
+  wire [1:0] cs_rcv = sa_rcv[trk_close_buf] |
+      ((in_is_snp && in_buf == trk_close_buf) ? in_beat_got : 2'b00);
+  wire [1:0] cs_miss = sa_on[trk_close_buf] ? ~cs_rcv : 2'b00;
+  wire cs_close = trk_dbuf_close_valid && (cs_miss != 2'b00) && !snp_reset[trk_close_buf];
+
+  wire [1:0] bc_rcv = sa_rcv[sf_close_buf] |
+      ((in_is_snp && in_buf == sf_close_buf) ? in_beat_got : 2'b00);
+  wire [1:0] bc_miss = sa_on[sf_close_buf] ? ~bc_rcv : 2'b00;
+  wire bc_close = sf_dbuf_close_valid && (bc_miss != 2'b00) && !snp_reset[sf_close_buf];
+
+  wire [VH_BUF_N-1:0] trk_close_dec = buf_dec(trk_close_buf);
+  wire [VH_BUF_N-1:0] sf_close_dec = buf_dec(sf_close_buf);
+  wire [VH_BUF_N-1:0] wr_close = cw_close ? trk_close_dec : {VH_BUF_N{1'b0}};
+  wire [VH_BUF_N-1:0] snp_close = (cs_close ? trk_close_dec : {VH_BUF_N{1'b0}}) |
+      (bc_close ? sf_close_dec : {VH_BUF_N{1'b0}});
 
   integer b;
   always @(posedge clk or negedge rst_n) begin
@@ -264,47 +348,48 @@ module vh_dbuf (
     end else begin
       for (b = 0; b < VH_BUF_N; b = b + 1) begin
         // WrData arm
-        if (trk_dbuf_arm_valid && trk_arm_buf == b[VH_BUF_W-1:0] && trk_arm_wr) begin
+        if (trk_arm_dec[b] && trk_arm_wr) begin
           wa_kind[b]   <= trk_dbuf_arm_kind;
           wa_gen[b]    <= trk_dbuf_arm_gen;
           wa_rcv[b]    <= 2'b00;
           wa_inval[b]  <= 1'b0;
           wa_pdirty[b] <= 1'b0;
           wa_poison[b] <= 1'b0;
-        end else if ((trk_dbuf_arm_valid && trk_arm_buf == b[VH_BUF_W-1:0] && trk_disarm) ||
-                     (trk_dbuf_clr_valid && trk_clr_buf == b[VH_BUF_W-1:0]) ||
-                     (sf_dbuf_arm_valid && sf_arm_buf == b[VH_BUF_W-1:0])) begin
+        end else if (wr_reset[b]) begin
           wa_kind[b] <= ARM_NONE;
-        end else if (in_accept && in_is_wr && in_buf == b[VH_BUF_W-1:0]) begin
-          wa_rcv[b]    <= wa_rcv[b] | in_beat_bit;
+        end else if (in_dec[b] && in_is_wr) begin
+          wa_rcv[b]    <= wa_rcv[b] | in_beat_bit | (wr_close[b] ? cw_miss : 2'b00);
           wa_inval[b]  <= wa_inval[b] | in_inval;
           wa_pdirty[b] <= wa_pdirty[b] | in_pdirty;
-          wa_poison[b] <= wa_poison[b] | (|in_poison);
+          wa_poison[b] <= wa_poison[b] | (|in_poison) | wr_close[b];
+        end else if (wr_close[b]) begin
+          wa_rcv[b]    <= wa_rcv[b] | cw_miss;
+          wa_poison[b] <= 1'b1;
         end
 
         // SnpData arm
-        if ((trk_dbuf_arm_valid && trk_arm_buf == b[VH_BUF_W-1:0] && trk_arm_snp) ||
-            (sf_dbuf_arm_valid && sf_arm_buf == b[VH_BUF_W-1:0])) begin
+        if ((trk_arm_dec[b] && trk_arm_snp) || sf_arm_dec[b]) begin
           sa_on[b] <= 1'b1;
-          sa_gen[b]    <= sf_dbuf_arm_valid && sf_arm_buf == b[VH_BUF_W-1:0] ?
-              sf_dbuf_arm_gen : trk_dbuf_arm_gen;
+          sa_gen[b] <= sf_arm_dec[b] ? sf_dbuf_arm_gen : trk_dbuf_arm_gen;
           sa_rcv[b] <= 2'b00;
           sa_pdirty[b] <= 1'b0;
           sa_poison[b] <= 1'b0;
-        end else if ((trk_dbuf_arm_valid && trk_arm_buf == b[VH_BUF_W-1:0] && trk_disarm) ||
-                     (trk_dbuf_clr_valid && trk_clr_buf == b[VH_BUF_W-1:0])) begin
+        end else if (snp_reset[b]) begin
           sa_on[b] <= 1'b0;
-        end else if (in_accept && in_is_snp && in_buf == b[VH_BUF_W-1:0]) begin
-          sa_rcv[b]    <= sa_rcv[b] | in_beat_bit;
+        end else if (in_dec[b] && in_is_snp) begin
+          sa_rcv[b]    <= snp_close[b] ? 2'b11 : (sa_rcv[b] | in_beat_bit);
           sa_pdirty[b] <= sa_pdirty[b] | in_pdirty;
-          sa_poison[b] <= sa_poison[b] | (|in_poison);
+          sa_poison[b] <= sa_poison[b] | (|in_poison) | snp_close[b];
+        end else if (snp_close[b]) begin
+          sa_rcv[b]    <= 2'b11;
+          sa_poison[b] <= 1'b1;
         end
       end
     end
   end
 
   // Inbound queue; it only fills when both halves are taken by constrained writes
-  localparam IQ_W = 1 + 2 + BA_W + VH_PSN_W + VH_BE_W + VH_BEAT_W;
+  localparam IQ_W = VH_NODE_W + VH_GEN_W + 1 + 2 + BA_W + VH_PSN_W + VH_BE_W + VH_BEAT_W;
   localparam IQ_DEPTH = 8;
 
   // Ready and levels are watched by the bound checker only
@@ -325,7 +410,9 @@ module vh_dbuf (
       .rst_n(rst_n),
       .fifo_in_valid(in_accept),
       .fifo_in_ready(iq_in_ready),
-      .fifo_in_data({in_last, in_wkind, in_buf, in_beat, in_poison, in_be, in_data}),
+      .fifo_in_data({
+        in_src, in_gen, in_last, in_wkind, in_buf, in_beat, in_poison, in_be, in_data
+      }),
       .fifo_out_valid(iq_valid),
       .fifo_out_ready(iq_pop),
       .fifo_out_data(iq_head),
@@ -337,8 +424,21 @@ module vh_dbuf (
   wire [VH_PSN_W-1:0] iq_poison = iq_head[VH_BEAT_W+VH_BE_W+:VH_PSN_W];
   wire [BA_W-1:0] iq_addr = iq_head[VH_BEAT_W+VH_BE_W+VH_PSN_W+:BA_W];
   wire [1:0] iq_wkind = iq_head[VH_BEAT_W+VH_BE_W+VH_PSN_W+BA_W+:2];
-  wire iq_last = iq_head[IQ_W-1];
+  wire iq_last = iq_head[VH_BEAT_W+VH_BE_W+VH_PSN_W+BA_W+2];
+  wire [VH_GEN_W-1:0] iq_gen = iq_head[VH_BEAT_W+VH_BE_W+VH_PSN_W+BA_W+3+:VH_GEN_W];
+  wire [VH_NODE_W-1:0] iq_src = iq_head[IQ_W-1-:VH_NODE_W];
   wire iq_snp = (iq_wkind == WK_FILL);
+  wire [VH_BUF_W-1:0] iq_buf = iq_addr[BA_W-1:1];
+  wire [1:0] iq_beat_bit = iq_addr[0] ? 2'b10 : 2'b01;
+
+  // A queued beat is written only while its arm is still the one that took it. The arm can be
+  // replaced while the beat waits, and the new owner must never see it.
+  wire iq_arm_kept = iq_snp ?
+      (sa_on[iq_buf] && (sa_gen[iq_buf] == iq_gen) && ((sa_rcv[iq_buf] & iq_beat_bit) != 2'b00) &&
+       !snp_reset[iq_buf]) :
+      ((wa_kind[iq_buf] == ((iq_wkind == WK_OPND) ? ARM_WR_OPND : ARM_WR_LINE)) &&
+       (wa_gen[iq_buf] == iq_gen) && ((wa_rcv[iq_buf] & iq_beat_bit) != 2'b00) &&
+       !wr_reset[iq_buf]);
 
   // Memory returns wait here; RREADY follows the free space
   localparam MQ_W = BA_W + VH_PSN_W + VH_BEAT_W;
@@ -386,6 +486,9 @@ module vh_dbuf (
   reg [BEAT_N-1:0] bs_wr_full;
   reg [BEAT_N-1:0] bs_fill;
   reg [BEAT_N-1:0] bs_fill_half;
+  // Beats closed as missing read as data 0 with every chunk poisoned, until real data lands
+  reg [BEAT_N-1:0] bs_wr_psn;
+  reg [BEAT_N-1:0] bs_fill_psn;
 
   // Candidate table. A free write prefers the half picked by its beat address, so the
   // writer halves of different buffers spread over both halves and their later fills rarely
@@ -415,22 +518,25 @@ module vh_dbuf (
     cand_strb[C_ING]   = (iq_wkind == WK_WRITER) ? iq_be : {VH_BE_W{1'b0}};
     cand_pref[C_ING]   = iq_addr[1] ^ iq_addr[0];
 
-    cand_valid[C_MEM]  = mq_valid;
-    cand_addr[C_MEM]   = mq_head[VH_BEAT_W+VH_PSN_W+:BA_W];
-    cand_kind[C_MEM]   = WK_FILL;
-    cand_data[C_MEM]   = mq_head[VH_BEAT_W-1:0];
-    cand_poison[C_MEM] = mq_head[VH_BEAT_W+:VH_PSN_W];
+    cand_valid[C_MEM]  = mq_valid || amo_dbuf_wr_valid;
     cand_strb[C_MEM]   = {VH_BE_W{1'b0}};
-    cand_pref[C_MEM]   = mq_head[VH_BEAT_W+VH_PSN_W+1] ^ mq_head[VH_BEAT_W+VH_PSN_W];
-
-    cand_valid[C_ALU]  = amo_dbuf_wr_valid;
-    cand_addr[C_ALU]   = {1'b0, amo_dbuf_wr_trk, amo_dbuf_wr_beat};
-    cand_kind[C_ALU]   = WK_ALU;
-    cand_data[C_ALU]   = amo_dbuf_wr_data;
-    cand_poison[C_ALU] = amo_dbuf_wr_poison;
-    cand_strb[C_ALU]   = {VH_BE_W{1'b0}};
-    cand_pref[C_ALU]   = 1'b1;
+    if (mq_valid) begin
+      cand_addr[C_MEM]   = mq_head[VH_BEAT_W+VH_PSN_W+:BA_W];
+      cand_kind[C_MEM]   = WK_FILL;
+      cand_data[C_MEM]   = mq_head[VH_BEAT_W-1:0];
+      cand_poison[C_MEM] = mq_head[VH_BEAT_W+:VH_PSN_W];
+      cand_pref[C_MEM]   = mq_head[VH_BEAT_W+VH_PSN_W+1] ^ mq_head[VH_BEAT_W+VH_PSN_W];
+    end else begin
+      cand_addr[C_MEM]   = {1'b0, amo_dbuf_wr_trk, amo_dbuf_wr_beat};
+      cand_kind[C_MEM]   = WK_ALU;
+      cand_data[C_MEM]   = amo_dbuf_wr_data;
+      cand_poison[C_MEM] = amo_dbuf_wr_poison;
+      cand_pref[C_MEM]   = 1'b1;
+    end
   end
+
+  // Only a queued beat can go stale
+  wire [CAND_N-1:0] cand_live = {1'b1, iq_arm_kept, 1'b1};
 
   // Placement. Writer data must avoid the half holding fill data and the other way round;
   // a fill over a fully written beat is dropped. Lower-priority writes wait for a free half.
@@ -458,6 +564,10 @@ module vh_dbuf (
         WK_OPND: need_drop[q] = 1'b1;
         default: ;
       endcase
+      if (!cand_live[q]) begin
+        need_drop[q]  = 1'b1;
+        need_fixed[q] = 1'b0;
+      end
     end
   end
 
@@ -521,8 +631,33 @@ module vh_dbuf (
   end
 
   assign iq_pop            = place[C_ING];
-  assign mq_pop            = place[C_MEM];
-  assign dbuf_amo_wr_ready = place[C_ALU];
+  assign mq_pop            = place[C_MEM] && mq_valid;
+  assign dbuf_amo_wr_ready = place[C_MEM] && !mq_valid;
+
+  // Beats marked missing by a close
+  reg [BEAT_N-1:0] close_wr_beat;
+  reg [BEAT_N-1:0] close_fill_beat;
+  integer cb;
+
+  always @* begin
+    for (cb = 0; cb < BEAT_N; cb = cb + 1) begin
+      close_wr_beat[cb] = wr_close[cb>>1] && cw_line && cw_miss[cb&1];
+      close_fill_beat[cb] = snp_close[cb>>1] && ((cb < 2 * VH_BUF_BI_BASE) ? cs_miss[cb&1] :
+          bc_miss[cb&1]);
+    end
+  end
+
+  // Landing beats of the placed writes
+  wire [BEAT_N-1:0] cand_dec[0:CAND_N-1];
+
+  genvar gd;
+  generate
+    for (gd = 0; gd < CAND_N; gd = gd + 1) begin : g_cand_dec
+      assign cand_dec[gd] = (place[gd] && cand_live[gd] && cand_kind[gd] != WK_OPND) ? beat_dec(
+          cand_addr[gd]
+      ) : {BEAT_N{1'b0}};
+    end
+  endgenerate
 
   // Beat state update; a clear goes first so that a write of the new transaction wins
   integer e;
@@ -534,32 +669,47 @@ module vh_dbuf (
       bs_wr_full   <= {BEAT_N{1'b0}};
       bs_fill      <= {BEAT_N{1'b0}};
       bs_fill_half <= {BEAT_N{1'b0}};
+      bs_wr_psn    <= {BEAT_N{1'b0}};
+      bs_fill_psn  <= {BEAT_N{1'b0}};
     end else begin
       for (e = 0; e < BEAT_N; e = e + 1) begin
-        if ((trk_dbuf_clr_valid && trk_clr_buf == e[BA_W-1:1]) ||
-            (sf_dbuf_arm_valid && sf_arm_buf == e[BA_W-1:1])) begin
-          bs_wr[e]   <= 1'b0;
-          bs_fill[e] <= 1'b0;
+        if (clr_dec[e>>1]) begin
+          bs_wr[e]      <= 1'b0;
+          bs_wr_full[e] <= 1'b0;
+          bs_fill[e]    <= 1'b0;
         end
         for (m = 0; m < CAND_N; m = m + 1) begin
-          if (place[m] && cand_kind[m] != WK_OPND && cand_addr[m] == e[BA_W-1:0]) begin
+          if (cand_dec[m][e]) begin
             case (cand_kind[m])
               WK_WRITER: begin
                 bs_wr[e]      <= 1'b1;
+                bs_wr_psn[e]  <= 1'b0;
                 bs_wr_half[e] <= place_half[m];
                 bs_wr_full[e] <= &cand_strb[m];
               end
               WK_FILL: begin
-                bs_fill[e] <= 1'b1;
+                bs_fill[e]     <= 1'b1;
+                bs_fill_psn[e] <= 1'b0;
                 if (!place_drop[m]) bs_fill_half[e] <= place_half[m];
               end
               default: begin
                 bs_wr[e]        <= 1'b0;
+                bs_wr_full[e]   <= 1'b0;
                 bs_fill[e]      <= 1'b1;
                 bs_fill_half[e] <= place_half[m];
+                bs_fill_psn[e]  <= 1'b0;
               end
             endcase
           end
+        end
+        if (close_wr_beat[e]) begin
+          bs_wr[e]      <= 1'b1;
+          bs_wr_full[e] <= 1'b1;
+          bs_wr_psn[e]  <= 1'b1;
+        end
+        if (close_fill_beat[e]) begin
+          bs_fill[e]     <= 1'b1;
+          bs_fill_psn[e] <= 1'b1;
         end
       end
     end
@@ -670,7 +820,20 @@ module vh_dbuf (
   // Operand store, written from the inbound queue
   wire [2*OCODE_W-1:0] op_wcode;
   wire [2*OCODE_W-1:0] op_rcode;
-  wire op_we = place[C_ING] && (iq_wkind == WK_OPND);
+  wire op_we = place[C_ING] && iq_arm_kept && (iq_wkind == WK_OPND);
+
+  // An operand closed as missing reads poisoned until one is written
+  wire [VH_TRK_N-1:0] op_written = op_we ? trk_dec(iq_buf[VH_TRK_W-1:0]) : {VH_TRK_N{1'b0}};
+  wire op_closed = cw_kind == ARM_WR_OPND;
+  reg [VH_TRK_N-1:0] op_psn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) op_psn <= {VH_TRK_N{1'b0}};
+    else
+      op_psn <= (op_psn & ~op_written[VH_TRK_N-1:0]) | ((cw_close && op_closed) ? trk_dec(
+          trk_dbuf_close_trk
+      ) : {VH_TRK_N{1'b0}});
+  end
 
   generate
     for (gc = 0; gc < 2; gc = gc + 1) begin : g_op_enc
@@ -709,6 +872,9 @@ module vh_dbuf (
   reg r1_wr_full;
   reg r1_fill;
   reg r1_fill_half;
+  reg r1_wr_psn;
+  reg r1_fill_psn;
+  reg r1_op_psn;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -727,6 +893,9 @@ module vh_dbuf (
     r1_wr_full   <= bs_wr_full[rd_addr];
     r1_fill      <= bs_fill[rd_addr];
     r1_fill_half <= bs_fill_half[rd_addr];
+    r1_wr_psn    <= bs_wr_psn[rd_addr];
+    r1_fill_psn  <= bs_fill_psn[rd_addr];
+    r1_op_psn    <= op_psn[amo_dbuf_rd_trk];
   end
 
   // Correct and merge
@@ -745,6 +914,8 @@ module vh_dbuf (
       .mg_wr_half(r1_wr_half),
       .mg_use_fill(use_fill),
       .mg_fill_half(r1_fill_half),
+      .mg_wr_psn(r1_wr_psn),
+      .mg_fill_psn(r1_fill_psn),
       .mg_data(mg_data),
       .mg_be(mg_be),
       .mg_poison(mg_poison),
@@ -792,32 +963,108 @@ module vh_dbuf (
   end
 
   always @(posedge clk) begin
-    dbuf_rd_data         <= mg_data;
-    dbuf_rd_be           <= mg_be;
-    dbuf_rd_poison       <= mg_poison;
-    dbuf_amo_opnd_data   <= {op_word[1][VH_CHUNK_W-1:0], op_word[0][VH_CHUNK_W-1:0]};
-    dbuf_amo_opnd_poison <= {op_word[1][VH_CHUNK_W] | op_ue[1], op_word[0][VH_CHUNK_W] | op_ue[0]};
+    dbuf_rd_data <= mg_data;
+    dbuf_rd_be <= mg_be;
+    dbuf_rd_poison <= mg_poison;
+    dbuf_amo_opnd_data <= {op_word[1][VH_CHUNK_W-1:0], op_word[0][VH_CHUNK_W-1:0]};
+    dbuf_amo_opnd_poison <= {
+      op_word[1][VH_CHUNK_W] | op_ue[1] | r1_op_psn, op_word[0][VH_CHUNK_W] | op_ue[0] | r1_op_psn
+    };
   end
 
-  // Done, one per completed arm; at most one armed beat is written per cycle
-  wire done_fire = place[C_ING] && iq_last;
-  wire [VH_BUF_W-1:0] done_buf = iq_addr[BA_W-1:1];
+  // Done, one per completed arm. Closed arms report once every beat queued ahead of the close
+  // has been written, in cycles without a beat report.
+  wire done_fire = place[C_ING] && iq_arm_kept && iq_last;
+  wire any_close = cw_close || cs_close || bc_close;
+  reg [VH_TRK_N-1:0] cw_pend;
+  reg [VH_BUF_N-1:0] cs_pend;
+  reg [3:0] fence;
+
+  // Pending reports are picked in two levels, a group of eight and a bit within it
+  localparam PEND_N = VH_TRK_N + VH_BUF_N;
+  localparam GRP_N = PEND_N / 8;
+  wire [PEND_N-1:0] pend = {cs_pend, cw_pend};
+  reg [GRP_N-1:0] grp_any;
+  integer g;
+
+  always @* begin
+    for (g = 0; g < GRP_N; g = g + 1) grp_any[g] = |pend[g*8+:8];
+  end
+
+  wire [GRP_N-1:0] grp_onehot;
+  wire [4:0] grp_idx;
+  wire pend_any;
+  wire [7:0] bit_onehot;
+  wire [2:0] bit_idx;
+  // The picked group always has a bit set
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire bit_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vh_ffs #(
+      .N(GRP_N)
+  ) u_grp_pick (
+      .ffs_in(grp_any),
+      .ffs_onehot(grp_onehot),
+      .ffs_idx(grp_idx),
+      .ffs_any(pend_any)
+  );
+
+  vh_ffs #(
+      .N(8)
+  ) u_bit_pick (
+      .ffs_in(pend[{grp_idx, 3'b000}+:8]),
+      .ffs_onehot(bit_onehot),
+      .ffs_idx(bit_idx),
+      .ffs_any(bit_any)
+  );
+
+  wire [7:0] pend_idx = {grp_idx, bit_idx};
+  reg [PEND_N-1:0] pend_onehot;
+
+  always @* begin
+    for (g = 0; g < PEND_N; g = g + 1) pend_onehot[g] = grp_onehot[g>>3] && bit_onehot[g&7];
+  end
+
+  wire close_fire = pend_any && (fence == 4'd0) && !done_fire;
+  wire close_snp = (pend_idx >= VH_TRK_N);
+  wire [VH_BUF_W-1:0] close_buf = close_snp ? pend_idx[VH_BUF_W-1:0] - VH_TRK_N[VH_BUF_W-1:0] :
+      pend_idx[VH_BUF_W-1:0];
+  wire [PEND_N-1:0] pend_taken = close_fire ? pend_onehot : {PEND_N{1'b0}};
+  wire [3:0] iq_level_next = iq_level + {3'd0, in_accept} - {3'd0, iq_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_pend <= {VH_TRK_N{1'b0}};
+      cs_pend <= {VH_BUF_N{1'b0}};
+      fence   <= 4'd0;
+    end else begin
+      cw_pend <= (cw_pend & ~pend_taken[VH_TRK_N-1:0] & ~wr_reset[VH_TRK_N-1:0]) |
+          wr_close[VH_TRK_N-1:0];
+      cs_pend <= (cs_pend & ~pend_taken[VH_TRK_N+:VH_BUF_N] & ~snp_reset) | snp_close;
+      if (any_close) fence <= iq_level_next;
+      else if (iq_pop && fence != 4'd0) fence <= fence - 4'd1;
+    end
+  end
+
+  wire [VH_BUF_W-1:0] done_buf = done_fire ? iq_buf : close_buf;
+  wire done_snp = done_fire ? iq_snp : close_snp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dbuf_trk_done_valid <= 1'b0;
       dbuf_sf_done_valid  <= 1'b0;
     end else begin
-      dbuf_trk_done_valid <= done_fire && !done_buf[VH_BUF_W-1];
-      dbuf_sf_done_valid  <= done_fire && done_buf[VH_BUF_W-1];
+      dbuf_trk_done_valid <= (done_fire || close_fire) && !done_buf[VH_BUF_W-1];
+      dbuf_sf_done_valid  <= (done_fire || close_fire) && done_buf[VH_BUF_W-1];
     end
   end
 
   always @(posedge clk) begin
     dbuf_trk_done_trk    <= done_buf[VH_TRK_W-1:0];
-    dbuf_trk_done_inval  <= !iq_snp && wa_inval[done_buf];
-    dbuf_trk_done_pdirty <= iq_snp ? sa_pdirty[done_buf] : wa_pdirty[done_buf];
-    dbuf_trk_done_poison <= iq_snp ? sa_poison[done_buf] : wa_poison[done_buf];
+    dbuf_trk_done_inval  <= !done_snp && wa_inval[done_buf];
+    dbuf_trk_done_pdirty <= done_snp ? sa_pdirty[done_buf] : wa_pdirty[done_buf];
+    dbuf_trk_done_poison <= done_snp ? sa_poison[done_buf] : wa_poison[done_buf];
     dbuf_sf_done_bi      <= done_buf[VH_BI_W-1:0];
     dbuf_sf_done_pdirty  <= sa_pdirty[done_buf];
   end
@@ -829,16 +1076,42 @@ module vh_dbuf (
   wire [VH_CHUNK_N-1:0] ev_ue_mask = mg_ue | {2'b00, r1_op_read ? op_ue : 2'b00};
   wire [VH_CHUNK_N-1:0] ev_ce_mask = mg_ce | {2'b00, r1_op_read ? op_ce : 2'b00};
 
+  // A queued beat dropped for a replaced arm is logged in the next cycle without an inbound
+  // stray, so both are counted
+  wire late_drop = place[C_ING] && !iq_arm_kept;
+  reg late_hold;
+  reg [VH_NODE_W-1:0] late_node;
+  reg [VH_EV_INFO_W-1:0] late_info;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) late_hold <= 1'b0;
+    else late_hold <= late_drop || (late_hold && in_stray);
+  end
+
+  always @(posedge clk) begin
+    if (late_drop) begin
+      late_node <= iq_src;
+      late_info <= {
+        iq_snp ? VH_DAT_SNP_DATA : VH_DAT_WR_DATA,
+        iq_addr[0],
+        3'd0,
+        iq_buf[VH_BUF_W-1],
+        iq_gen,
+        iq_buf[VH_BUF_W-1] ? {3'd0, iq_buf[VH_BI_W-1:0]} : iq_buf[VH_TRK_W-1:0]
+      };
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dbuf_ev_valid <= 1'b0;
       dbuf_ev_cnt   <= {VH_EV_N{1'b0}};
     end else begin
-      dbuf_ev_valid                <= ev_ue || ev_ce || in_stray;
+      dbuf_ev_valid                <= ev_ue || ev_ce || in_stray || late_hold;
       dbuf_ev_cnt                  <= {VH_EV_N{1'b0}};
       dbuf_ev_cnt[VH_EV_BUF_UE]    <= ev_ue;
       dbuf_ev_cnt[VH_EV_BUF_CE]    <= ev_ce;
-      dbuf_ev_cnt[VH_EV_DAT_STRAY] <= in_stray;
+      dbuf_ev_cnt[VH_EV_DAT_STRAY] <= in_stray || late_hold;
     end
   end
 
@@ -852,6 +1125,10 @@ module vh_dbuf (
       dbuf_ev_class <= VH_EV_DAT_STRAY;
       dbuf_ev_node  <= in_src;
       dbuf_ev_info  <= {in_opc, in_beat, 3'd0, in_htid};
+    end else if (late_hold) begin
+      dbuf_ev_class <= VH_EV_DAT_STRAY;
+      dbuf_ev_node  <= late_node;
+      dbuf_ev_info  <= late_info;
     end else begin
       dbuf_ev_class <= VH_EV_BUF_CE;
       dbuf_ev_node  <= {VH_NODE_W{1'b0}};
