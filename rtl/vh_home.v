@@ -221,11 +221,8 @@ module vh_home #(
   wire [         1:0] trk_dbuf_arm_kind;
   wire                trk_dbuf_clr_valid;
   wire [         5:0] trk_dbuf_clr_trk;
-  // Waived until the line buffers take the close: without that port nothing reads it yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                trk_dbuf_close_valid;
   wire [         5:0] trk_dbuf_close_trk;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                trk_amo_valid;
   wire [         5:0] trk_amo_trk;
   wire [         4:0] trk_amo_opc;
@@ -263,11 +260,8 @@ module vh_home #(
   wire                sf_dbuf_arm_valid;
   wire [         2:0] sf_dbuf_arm_bi;
   wire [         1:0] sf_dbuf_arm_gen;
-  // Line buffer close, connected to the line buffers at merge
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                sf_dbuf_close_valid;
   wire [ VH_BI_W-1:0] sf_dbuf_close_bi;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                sf_p0_req_valid;
   wire [VH_OPK_W-1:0] sf_p0_req_kind;
   wire [         2:0] sf_p0_req_bi;
@@ -1154,10 +1148,10 @@ module vh_home #(
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
-      .trk_dbuf_close_valid(1'b0),
-      .trk_dbuf_close_trk({VH_TRK_W{1'b0}}),
-      .sf_dbuf_close_valid(1'b0),
-      .sf_dbuf_close_bi({VH_BI_W{1'b0}}),
+      .trk_dbuf_close_valid(trk_dbuf_close_valid),
+      .trk_dbuf_close_trk(trk_dbuf_close_trk),
+      .sf_dbuf_close_valid(sf_dbuf_close_valid),
+      .sf_dbuf_close_bi(sf_dbuf_close_bi),
       .lld_rtn_valid(lld_rtn_valid),
       .lld_rtn_dst(lld_rtn_dst),
       .lld_rtn_idx(lld_rtn_idx),
