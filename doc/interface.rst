@@ -792,10 +792,9 @@ its poison bit.
      - Every chunk of the beat is poisoned
      - ``AXI_RERR``
    * - AXI error on B
-     - A read of that line held behind the write gets the written data with every chunk
-       poisoned and dirtiness passed (UD). If no read or write of the line is held, the
-       line is put back into the LLC dirty with every chunk poisoned. A newer write of
-       the line replaces it. Also logged as uncontained
+     - The line keeps exactly one dirty copy, with every chunk poisoned (see
+       `Memory port`_). A read of that line held behind the write gets the written data
+       with every chunk poisoned. Also logged as uncontained
      - ``AXI_BERR``
    * - Back-invalidation not answered within ``BI_TIMEOUT``
      - The snoop job ends. The line goes back into the SF with the cores that did not
@@ -823,6 +822,32 @@ for its B response is held until that response, whatever the response. RREADY an
 are high only while a read or write is outstanding. A B whose ID names no outstanding
 write is dropped. A read whose tracker timed out keeps its slot until RLAST, and its beats
 are dropped and logged (``AXI_LATE``).
+
+A write whose B carries SLVERR or DECERR keeps its data in the write queue, and the line
+then has a single dirty owner, chosen as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Situation
+     - Owner of the dirty line
+   * - A read held behind the write was granted UC (ReadShared, ExclLoad or PrefetchRead
+       with no other sharer, ReadUnique, Upgrade handled as ReadUnique)
+     - The requester. Its CompData carries resp UD and every poison bit set, and the line
+       is not put back into the LLC
+   * - Any other held read (a shared grant, ReadNoSnp, or a read for a partial write or an
+       atomic), or no read held
+     - The LLC. Once no read is held, the line is put back into the LLC dirty with every
+       chunk poisoned. The held read gets its granted state with every poison bit set
+   * - A newer write of the line is accepted before the line is put back
+     - The newer write, which replaces the failed line
+
+For example, a core whose ReadUnique waits behind a failed victim write receives UD
+poisoned data and becomes the owner in the SF, and a later ReadShared from another core
+snoops it. Only one held read can take the line. When the pass that puts the line back into
+the LLC has already been issued, a read that arrives then finds the LLC as the owner and
+gets its granted state.
 
 Reset and initialization
 ------------------------

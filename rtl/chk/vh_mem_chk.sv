@@ -62,7 +62,12 @@ module vh_mem_chk (
     input wire [31:0] wq_free_next,
     input wire [31:0] wq_wr_match,
     input wire [31:0] wq_rd_match,
-    input wire [31:0] wq_src_llc
+    input wire [31:0] wq_src_llc,
+    input wire [63:0] rq_valid,
+    input wire [63:0] rq_hold,
+    input wire [63:0] rq_serve,
+    input wire wq_req_shown,
+    input wire wq_req_live
 );
 
   localparam RD_N = 48;
@@ -265,6 +270,13 @@ module vh_mem_chk (
       (lld_rtn_valid && (lld_rtn_dst == DST_WQ)) |->
           (lld_rtn_idx[6:5] == 2'b00) && !free_now[lld_rtn_idx[4:0]] && wq_src_llc[lld_rtn_idx[4:0]]);
 
+  // Request flags are cleared with the entry, and a shown restore names a waiting slot
+  a_rq_flags_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ((rq_hold | rq_serve) & ~rq_valid) == '0);
+
+  a_req_shown_live :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_req_shown |-> wq_req_live);
+
   a_restore_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       lld_mem_rd_valid |-> !free_now[lld_mem_rd_slot]);
@@ -276,5 +288,7 @@ bind vh_mem vh_mem_chk u_chk (
     .wq_free_next(u_wq.free_next),
     .wq_wr_match (u_wq.wr_match),
     .wq_rd_match (u_wq.rd_match),
-    .wq_src_llc  (u_wq.wq_src_llc)
+    .wq_src_llc  (u_wq.wq_src_llc),
+    .wq_req_shown(u_wq.req_shown),
+    .wq_req_live (u_wq.req_live)
 );

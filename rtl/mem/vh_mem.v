@@ -2,7 +2,8 @@
 // tracker has at most one memory read waiting here. It goes out on AR once no older
 // unacknowledged write of its line is left, and its beats go to the egress or a line buffer as
 // the sink takes them. A read held on a write that fails is answered from that write's data
-// with every chunk poisoned, after the tracker has been told to mark the line dirty.
+// with every chunk poisoned. When the read was granted UC, the tracker is first told to mark
+// it dirty, and the requester then owns the line instead of the LLC.
 module vh_mem (
     clk,
     rst_n,
@@ -43,6 +44,9 @@ module vh_mem (
     dir_p4_mem_rd_line,
     dir_p4_mem_rd_trk,
     dir_p4_mem_rd_dst,
+    trk_cmp_hdr_valid,
+    trk_cmp_hdr_trk,
+    trk_cmp_hdr_resp,
     dir_p4_wq_valid,
     dir_p4_wq_line,
     dir_p4_wq_src_llc,
@@ -164,6 +168,9 @@ module vh_mem (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [VH_TRK_W-1:0] dir_p4_mem_rd_trk;
   input wire [VH_DST_W-1:0] dir_p4_mem_rd_dst;
+  input wire trk_cmp_hdr_valid;
+  input wire [VH_TRK_W-1:0] trk_cmp_hdr_trk;
+  input wire [2:0] trk_cmp_hdr_resp;
   input wire dir_p4_wq_valid;
   input wire [VH_LINE_W-1:0] dir_p4_wq_line;
   input wire dir_p4_wq_src_llc;
@@ -252,6 +259,8 @@ module vh_mem (
   reg [WQ_W-1:0] srv_slot;
   reg srv_beat;
   wire srv_rd_ready;
+  wire srv_take;
+  wire srv_take_ok;
   wire srv_rdata_valid;
   wire [VH_BEAT_W-1:0] srv_rdata;
   wire wq_rd_hold;
@@ -313,6 +322,7 @@ module vh_mem (
       .srv_rd_valid(srv_rd_valid),
       .srv_rd_slot(srv_slot),
       .srv_rd_beat(srv_beat),
+      .srv_take_valid(srv_take),
       .mem_p3_wq_full(mem_p3_wq_full),
       .mem_wq_slot_next(mem_wq_slot_next),
       .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
@@ -329,6 +339,7 @@ module vh_mem (
       .mem_lld_rd_data(mem_lld_rd_data),
       .mem_lld_rd_poison(mem_lld_rd_poison),
       .srv_rd_ready(srv_rd_ready),
+      .srv_take_ok(srv_take_ok),
       .srv_rdata_valid(srv_rdata_valid),
       .srv_rdata(srv_rdata),
       .wq_rd_hold(wq_rd_hold),
@@ -349,6 +360,7 @@ module vh_mem (
   reg [VH_TRK_N-1:0] rq_valid;
   reg [VH_TRK_N-1:0] rq_hold;
   reg [VH_TRK_N-1:0] rq_serve;
+  reg [VH_TRK_N-1:0] rq_own;
   reg [VH_SLA_W-1:0] rq_sla[0:VH_TRK_N-1];
   reg [VH_DST_W-1:0] rq_dst[0:VH_TRK_N-1];
   reg [WQ_W-1:0] rq_slot[0:VH_TRK_N-1];
@@ -357,6 +369,11 @@ module vh_mem (
   wire new_b_hit = wq_b_valid && (wq_b_slot == wq_rd_slot);
   wire new_hold = wq_rd_hold && !new_b_hit;
   wire new_serve = wq_rd_serve || (wq_rd_hold && new_b_hit && wq_b_err);
+
+  // The header of a read's pass leaves the tracker in its P4 cycle. Only a read granted UC to
+  // the egress can take over a dirty line, the same test the tracker applies to the notice.
+  wire new_own = (dir_p4_mem_rd_dst == VH_DST_EGR) && trk_cmp_hdr_valid
+      && (trk_cmp_hdr_trk == dir_p4_mem_rd_trk) && (trk_cmp_hdr_resp == VH_ST_UC);
 
   // Read slots
   reg [RS_N-1:0] rs_busy;
@@ -434,6 +451,7 @@ module vh_mem (
   reg [VH_TRK_W-1:0] srv_trk;
   reg [VH_DST_W-1:0] srv_dst;
   reg srv_drop;
+  reg srv_own;
   reg [VH_TRK_N-1:0] srv_cand;
   always @* begin : serve_ready
     integer t;
@@ -466,13 +484,18 @@ module vh_mem (
   // The serve read waits for an empty FIFO, and R stays blocked until its beat is in
   assign srv_rd_valid = (srv_state == SV_ISSUE) && (rtn_level == 2'd0);
   wire srv_issue = srv_rd_valid && srv_rd_ready;
-  assign mem_trk_rd_dirty_valid = (srv_state == SV_NOTE) && !srv_drop;
-  assign mem_trk_rd_dirty_trk   = srv_trk;
+  // The reader takes the dirty line unless the write queue has already started putting it back
+  // into the LLC or has given it to an earlier reader
+  wire srv_detach_now = trk_mem_detach_valid && (trk_mem_detach_trk == srv_trk);
+  assign srv_take = (srv_state == SV_NOTE) && !srv_drop && !srv_detach_now && srv_own && srv_take_ok;
+  assign mem_trk_rd_dirty_valid = srv_take;
+  assign mem_trk_rd_dirty_trk = srv_trk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       srv_state <= SV_IDLE;
       srv_drop  <= 1'b0;
+      srv_own   <= 1'b0;
       srv_beat  <= 1'b0;
       srv_trk   <= {VH_TRK_W{1'b0}};
       srv_dst   <= VH_DST_EGR;
@@ -483,6 +506,7 @@ module vh_mem (
         if (srv_any) begin
           srv_state <= SV_NOTE;
           srv_drop  <= trk_mem_detach_valid && (trk_mem_detach_trk == srv_pick);
+          srv_own   <= rq_own[srv_pick];
           srv_beat  <= 1'b0;
           srv_trk   <= srv_pick;
           srv_dst   <= rq_dst[srv_pick];
@@ -527,6 +551,7 @@ module vh_mem (
         rq_valid[t] <= 1'b0;
         rq_hold[t]  <= 1'b0;
         rq_serve[t] <= 1'b0;
+        rq_own[t]   <= 1'b0;
       end
     end else begin
       for (t = 0; t < VH_TRK_N; t = t + 1) begin
@@ -536,12 +561,16 @@ module vh_mem (
         end
         if ((ar_issue && (ar_pick == t[VH_TRK_W-1:0]))
             || (srv_start && (srv_pick == t[VH_TRK_W-1:0]))
-            || (trk_mem_detach_valid && (trk_mem_detach_trk == t[VH_TRK_W-1:0])))
+            || (trk_mem_detach_valid && (trk_mem_detach_trk == t[VH_TRK_W-1:0]))) begin
           rq_valid[t] <= 1'b0;
+          rq_hold[t]  <= 1'b0;
+          rq_serve[t] <= 1'b0;
+        end
         if (dir_p4_mem_rd_valid && (dir_p4_mem_rd_trk == t[VH_TRK_W-1:0])) begin
           rq_valid[t] <= 1'b1;
           rq_hold[t]  <= new_hold;
           rq_serve[t] <= new_serve;
+          rq_own[t]   <= new_own;
         end
       end
     end

@@ -1,8 +1,8 @@
 // The memory write queue has 32 line slots, each one AXI write with the slot number as its
 // ID. A write waits for the B of an older write to the same line, and reads of a line with an
 // unacknowledged write are told which slot to wait for. A slot whose B returns an error keeps
-// its data, which either answers the reads held on it or goes back into the LLC through a
-// restore pass.
+// its data, which answers the reads held on it. The failed line then has one owner: a reader
+// granted UC takes it dirty, and otherwise it goes back into the LLC through a restore pass.
 module vh_mem_wq (
     clk,
     rst_n,
@@ -50,6 +50,7 @@ module vh_mem_wq (
     srv_rd_valid,
     srv_rd_slot,
     srv_rd_beat,
+    srv_take_valid,
     mem_p3_wq_full,
     mem_wq_slot_next,
     mem_trk_wr_done_valid,
@@ -66,6 +67,7 @@ module vh_mem_wq (
     mem_lld_rd_data,
     mem_lld_rd_poison,
     srv_rd_ready,
+    srv_take_ok,
     srv_rdata_valid,
     srv_rdata,
     wq_rd_hold,
@@ -146,6 +148,7 @@ module vh_mem_wq (
   input wire srv_rd_valid;
   input wire [SLOT_W-1:0] srv_rd_slot;
   input wire srv_rd_beat;
+  input wire srv_take_valid;
   output reg mem_p3_wq_full;
   output reg [SLOT_W-1:0] mem_wq_slot_next;
   output reg mem_trk_wr_done_valid;
@@ -162,6 +165,7 @@ module vh_mem_wq (
   output reg [VH_BEAT_W-1:0] mem_lld_rd_data;
   output wire [VH_PSN_W-1:0] mem_lld_rd_poison;
   output wire srv_rd_ready;
+  output wire srv_take_ok;
   output reg srv_rdata_valid;
   output wire [VH_BEAT_W-1:0] srv_rdata;
   output wire wq_rd_hold;
@@ -206,6 +210,7 @@ module vh_mem_wq (
   reg [SLOT_N-1:0] wq_tail;
   reg [SLOT_N-1:0] wq_hold;
   reg [SLOT_N-1:0] wq_restored;
+  reg [SLOT_N-1:0] wq_passed;
 
   // P4 line lookups
   wire [VH_SLA_W-1:0] wr_sla = dir_p4_wq_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
@@ -256,7 +261,8 @@ module vh_mem_wq (
   reg req_shown;
   reg [SLOT_W-1:0] req_slot;
   wire req_hit = rd_match[req_slot] || wr_match[req_slot];
-  assign mem_p0_req_valid = req_shown && (wq_state[req_slot] == ST_REQ) && !req_hit;
+  wire req_live = (wq_state[req_slot] == ST_REQ);
+  assign mem_p0_req_valid = req_shown && req_live && !req_hit;
   assign mem_p0_req_slot  = req_slot;
   assign mem_p0_req_sla   = wq_sla[req_slot];
   wire req_gnt = mem_p0_req_valid && trk_mem_p0_gnt;
@@ -324,6 +330,7 @@ module vh_mem_wq (
   reg [SLOT_N-1:0] tail_next;
   reg [SLOT_N-1:0] hold_next;
   reg [SLOT_N-1:0] restored_next;
+  reg [SLOT_N-1:0] passed_next;
   reg [SLOT_N-1:0] free_next;
   reg [SLOT_N-1:0] axi_next;
   wire new_valid = dir_p4_wq_valid;
@@ -337,6 +344,7 @@ module vh_mem_wq (
       tail_next[s] = wq_tail[s];
       hold_next[s] = wq_hold[s];
       restored_next[s] = wq_restored[s];
+      passed_next[s] = wq_passed[s] || (srv_take_valid && (srv_rd_slot == s[SLOT_W-1:0]));
 
       // A B releases writes that wait on it, whatever its response
       if (wq_b_valid && (wq_hold_slot[s] == wq_b_slot)) hold_next[s] = 1'b0;
@@ -350,12 +358,13 @@ module vh_mem_wq (
           else if (wq_tail[s] && !wr_match_hot[s]) state_next[s] = ST_REQ;
           else state_next[s] = ST_FREE;
         end
-        // A served reader may have been granted a shared copy, which cannot carry the dirty
-        // line, so the line still goes back into the LLC unless a restore has already run
-        // or a newer write replaces it.
+        // A reader that was not granted UC cannot carry the dirty line, so the line still goes
+        // back into the LLC unless a reader took it, a restore has already run or a newer
+        // write replaces it.
         ST_SERVE:
         if (!hold_now[s]) begin
-          if (wq_restored[s] || !wq_tail[s] || wr_match_hot[s]) state_next[s] = ST_FREE;
+          if (wq_restored[s] || passed_next[s] || !wq_tail[s] || wr_match_hot[s])
+            state_next[s] = ST_FREE;
           else state_next[s] = ST_REQ;
         end
         ST_REQ:
@@ -379,6 +388,7 @@ module vh_mem_wq (
         tail_next[s] = 1'b1;
         hold_next[s] = wr_on_pending;
         restored_next[s] = 1'b0;
+        passed_next[s] = 1'b0;
       end
       free_next[s] = (state_next[s] == ST_FREE);
       axi_next[s]  = (state_next[s] == ST_AXI);
@@ -427,6 +437,7 @@ module vh_mem_wq (
       wq_tail <= {SLOT_N{1'b0}};
       wq_hold <= {SLOT_N{1'b0}};
       wq_restored <= {SLOT_N{1'b0}};
+      wq_passed <= {SLOT_N{1'b0}};
       wq_src_llc <= {SLOT_N{1'b0}};
       wq_notify <= {SLOT_N{1'b0}};
       mem_wq_slot_next <= {SLOT_W{1'b0}};
@@ -447,6 +458,7 @@ module vh_mem_wq (
       wq_tail <= tail_next;
       wq_hold <= hold_next;
       wq_restored <= restored_next;
+      wq_passed <= passed_next;
       if (new_valid) begin
         wq_src_llc[new_slot] <= dir_p4_wq_src_llc;
         wq_notify[new_slot]  <= dir_p4_wq_notify;
@@ -548,6 +560,10 @@ module vh_mem_wq (
   wire [1:0] ram_user = lld_mem_rd_valid ? RU_LLD : srv_rd_valid ? RU_SRV : RU_W;
   assign mem_lld_rd_ready = 1'b1;
   assign srv_rd_ready = !lld_mem_rd_valid;
+
+  // Once a restore pass is granted the LLC owns the line, and only one reader may take it
+  assign srv_take_ok = !wq_passed[srv_rd_slot] && !wq_restored[srv_rd_slot]
+      && (wq_state[srv_rd_slot] != ST_GNT);
 
   wire ram_we = lld_rtn_valid && (lld_rtn_dst == VH_DST_WQ);
   wire [VH_BEAT_CW-1:0] ram_wdata;

@@ -11,6 +11,9 @@ module tb_mem;
   localparam EV_AXI_LATE = 23;
   localparam EV_UNCONTAINED = 29;
   localparam LINE_POOL = 16;
+  localparam [2:0] ST_I = 3'd0;
+  localparam [2:0] ST_SC = 3'd1;
+  localparam [2:0] ST_UC = 3'd2;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -52,6 +55,9 @@ module tb_mem;
   reg [41:0] dir_p4_mem_rd_line = 0;
   reg [5:0] dir_p4_mem_rd_trk = 0;
   reg [1:0] dir_p4_mem_rd_dst = 0;
+  reg trk_cmp_hdr_valid = 0;
+  reg [5:0] trk_cmp_hdr_trk = 0;
+  reg [2:0] trk_cmp_hdr_resp = 0;
   reg dir_p4_wq_valid = 0;
   reg [41:0] dir_p4_wq_line = 0;
   reg dir_p4_wq_src_llc = 0;
@@ -158,6 +164,9 @@ module tb_mem;
       .dir_p4_mem_rd_line(dir_p4_mem_rd_line),
       .dir_p4_mem_rd_trk(dir_p4_mem_rd_trk),
       .dir_p4_mem_rd_dst(dir_p4_mem_rd_dst),
+      .trk_cmp_hdr_valid(trk_cmp_hdr_valid),
+      .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
+      .trk_cmp_hdr_resp(trk_cmp_hdr_resp),
       .dir_p4_wq_valid(dir_p4_wq_valid),
       .dir_p4_wq_line(dir_p4_wq_line),
       .dir_p4_wq_src_llc(dir_p4_wq_src_llc),
@@ -271,7 +280,9 @@ module tb_mem;
   bit line_reading[longint];
   int line_restore_at[longint];
   bit served_wid[int];
+  bit taken_wid[int];
   bit restored_wid[int];
+  int restore_cyc[int];
 
   typedef struct {
     reg [41:0] line;
@@ -281,6 +292,7 @@ module tb_mem;
     bit psn_any;
     int dirty_cyc;
     int issued;
+    bit uc;
   } rrec_t;
   rrec_t rrec[int];
   bit trk_busy[64];
@@ -295,6 +307,7 @@ module tb_mem;
   int n_berr = 0;
   int n_rerr = 0;
   int n_served = 0;
+  int n_taken = 0;
   int n_restore = 0;
   int n_detach = 0;
   int ev_berr = 0;
@@ -547,9 +560,15 @@ module tb_mem;
                ));
         if (mem_rtn_poison != ep)
           fail($sformatf("poison %h expected %h trk %0d", mem_rtn_poison, ep, t));
-        if (served && (r.dirty_cyc < 0 || cyc - r.dirty_cyc < 2))
-          fail("served data without dirty notice first");
-        if (!served && r.dirty_cyc >= 0) fail("dirty notice for a read from memory");
+        // Only a read granted UC to the egress takes the failed line, and not once its restore
+        // pass has been granted
+        if (served && take_expected(r)) begin
+          if (r.dirty_cyc < 0 || cyc - r.dirty_cyc < 2)
+            fail("served UC read without dirty notice first");
+        end else if (r.dirty_cyc >= 0) begin
+          fail($sformatf("dirty notice for trk %0d, which cannot take the line", t));
+        end
+        if (served) served_wid[r.wid] = 1;
         if (served && mem_rtn_beat == 0) n_served++;
         rrec[t].beats++;
         rrec[t].psn_any |= |mem_rtn_poison;
@@ -563,10 +582,12 @@ module tb_mem;
       end else begin
         if (rrec[t].beats != 2) fail("read done before both beats");
         if (mem_trk_rd_done_poison != rrec[t].psn_any) fail("read done poison flag");
-        // A served requester now owns the only copy, so memory is never read for it again
+        // A requester that took the line owns the only dirty copy, so memory is never read for
+        // it again
         if (rrec[t].dirty_cyc >= 0) begin
           retire(rrec[t].line);
-          served_wid[rrec[t].wid] = 1;
+          taken_wid[rrec[t].wid] = 1;
+          n_taken++;
         end
         line_reading.delete(rrec[t].line);
         rrec.delete(t);
@@ -619,6 +640,9 @@ module tb_mem;
       // The pass puts the line back into the LLC at its P4, after which memory is not read
       line_restore_at[wrec[slot_rec[rs_slot]].line] = cyc + 4;
       restored_wid[slot_rec[rs_slot]] = 1;
+      restore_cyc[slot_rec[rs_slot]] = cyc;
+      if (taken_wid.exists(slot_rec[rs_slot]) || taken_pending(slot_rec[rs_slot]))
+        fail("restore of a line that a reader took dirty");
       if (wrec[slot_rec[rs_slot]].status != 2) fail("restore of a write that did not fail");
       n_restore++;
     end
@@ -652,6 +676,16 @@ module tb_mem;
       void'(rs_check.pop_front());
     end
   end
+
+  function automatic bit take_expected(input rrec_t r);
+    if (r.wid < 0 || r.dst != DST_EGR || !r.uc) return 0;
+    return !(restore_cyc.exists(r.wid) && restore_cyc[r.wid] <= r.issued);
+  endfunction
+
+  function automatic bit taken_pending(input int wid);
+    foreach (rrec[t]) if (rrec[t].wid == wid && rrec[t].dirty_cyc >= 0) return 1;
+    return 0;
+  endfunction
 
   // A retired line now lives in a cache, so the pool gets a fresh line in its place
   function automatic void retire(input [41:0] line);
@@ -724,6 +758,7 @@ module tb_mem;
         for (int i = 0; i < 32; i++) slot_rec[i] = -1;
         line_reading.delete();
         served_wid.delete();
+        taken_wid.delete();
       end
       // Events still in the pipeline when reset hits are lost, so the counts restart here
       if (n == 4) begin
@@ -750,6 +785,11 @@ module tb_mem;
     dir_p4_mem_rd_valid <= 0;
     dir_p4_wq_valid <= 0;
     trk_mem_detach_valid <= 0;
+
+    // Headers of other passes, which must not make a read an owner
+    trk_cmp_hdr_valid <= ($urandom % 4) == 0;
+    trk_cmp_hdr_trk <= 6'($urandom);
+    trk_cmp_hdr_resp <= 3'($urandom);
 
     // Memory write into the next free slot
     if (($urandom % 100) < wr_pct && !mem_p3_wq_full) begin
@@ -832,6 +872,7 @@ module tb_mem;
         r.psn_any = 0;
         r.dirty_cyc = -1;
         r.issued = cyc;
+        r.uc = ($urandom % 3) != 0;
         rrec[t] = r;
         trk_busy[t] = 1;
         line_reading[line] = 1;
@@ -839,6 +880,10 @@ module tb_mem;
         dir_p4_mem_rd_line  <= line;
         dir_p4_mem_rd_trk   <= t[5:0];
         dir_p4_mem_rd_dst   <= r.dst;
+        // The pass's header goes out in its P4 cycle, except for reads into a buffer
+        trk_cmp_hdr_valid   <= (r.dst == DST_EGR) || (($urandom % 2) == 0);
+        trk_cmp_hdr_trk     <= t[5:0];
+        trk_cmp_hdr_resp    <= r.uc ? ST_UC : (($urandom % 2) ? ST_SC : ST_I);
       end
     end
 
@@ -892,23 +937,23 @@ module tb_mem;
     repeat (50) @(posedge clk);
 
     $display(
-        "reads %0d, writes %0d, B errors %0d, R errors %0d, served %0d, restores %0d, detaches %0d",
-        n_reads, n_writes, n_berr, n_rerr, n_served, n_restore, n_detach);
+        "reads %0d, writes %0d, B errors %0d, R errors %0d, served %0d, taken %0d, restores %0d, detaches %0d",
+        n_reads, n_writes, n_berr, n_rerr, n_served, n_taken, n_restore, n_detach);
     $display("events: BERR %0d, UNCONTAINED %0d, RERR %0d, LATE %0d", ev_berr, ev_unc, ev_rerr,
              ev_late);
     if (rrec.size() != 0) fail($sformatf("%0d reads never completed", rrec.size()));
     if (open_writes != 0) fail($sformatf("%0d writes never acknowledged", open_writes));
     foreach (wrec[i])
     if (wrec[i].notify && wrec[i].trk >= 0) fail($sformatf("write %0d never reported done", i));
-    // A served line goes back into the LLC too, since the reader may hold it shared
+    // A served line that no reader took goes back into the LLC
     foreach (served_wid[w])
-    if (line_last_write[wrec[w].line] == w && !restored_wid.exists(w))
-      fail($sformatf("served write %0d was never restored", w));
+    if (line_last_write[wrec[w].line] == w && !taken_wid.exists(w) && !restored_wid.exists(w))
+      fail($sformatf("served write %0d was neither taken nor restored", w));
     if (ev_berr != n_berr) fail("B error events");
     if (ev_unc != n_berr) fail("uncontained events");
     if (ev_rerr != n_rerr) fail("R error events");
     if (n_reads < 500 || n_writes < 500) fail("too little traffic");
-    if (n_served == 0 || n_restore == 0) fail("failed-write paths not exercised");
+    if (n_served == 0 || n_restore == 0 || n_taken == 0) fail("failed-write paths not exercised");
     if (resets_done != 1) fail("reset under traffic did not run");
 
     if (errors == 0) begin

@@ -64,7 +64,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle | at least 0.45 | `make test` (`bw_llc_hit`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 684 / 1,343 / 2,687 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Mutants | 20 of 30 killed | 30 of 30, at most two waived | `make mutants` |
+| Mutants | 22 of 30 killed | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 3,384,548 states, pipeline model 940,180 states, no error | no error | `make model` |
 
 The 400 MHz timing on ASAP7 has not been measured yet (see the known issues).
@@ -104,8 +104,8 @@ found by review, with its reason.
   tracker timeout closes the transaction but the line is not written with the missing
   chunks poisoned, so a later read returns the old data without poison. The same holds
   for back-invalidation snoop data that never comes (logged as uncontained only).
-- Ten of the 30 mutants in `dv/mutants/table.tsv` survive their unit test (`make
-  mutants`: 20 killed). They are marked `known` in the table's status column, and none
+- Eight of the 30 mutants in `dv/mutants/table.tsv` survive their unit test (`make
+  mutants`: 22 killed). They are marked `known` in the table's status column, and none
   has been given a new check or proved equivalent yet. Most change a reset value or an
   idle-cycle default; one (M27) drops the snoop-data arm in the decision table and
   survives `unit_trk`, whose line-buffer stand-in does not check arming.
@@ -117,9 +117,9 @@ found by review, with its reason.
   shrinks with `SET_W` (about 600,000 cells at `SET_W=6`), which is far beyond what the
   flow routes here, so layout needs to go unit by unit.
 - LLC data scrubbing is not built; the scrubber walks the SF and LLC tag sets only.
-- After a B error, a read held behind the failed write is answered UD with poisoned data
-  while the line is also put back into the LLC dirty and poisoned, so for a short time two
-  places hold the line dirty (both copies poisoned).
+- After a B error, a read granted UC that reaches the failed write only after the pass
+  putting the line back into the LLC has been issued (which needs that pass to have been
+  replayed) keeps its UC grant while the LLC holds the line dirty.
 - Shares in `QOS_SHARE` that add up to more than 64 leave no shared trackers, and a class
   with share 0 then never gets one.
 - An inbound RSP flit with an opcode other than SnpResp and CompAck is dropped without a
