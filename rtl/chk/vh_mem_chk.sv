@@ -67,7 +67,8 @@ module vh_mem_chk (
     input wire [63:0] rq_hold,
     input wire [63:0] rq_serve,
     input wire wq_req_shown,
-    input wire wq_req_live
+    input wire wq_req_live,
+    input wire row_any
 );
 
   localparam RD_N = 48;
@@ -276,6 +277,10 @@ module vh_mem_chk (
 
   a_req_shown_live :
   assert property (@(posedge clk) disable iff (!rst_n) wq_req_shown |-> wq_req_live);
+
+  // At most 64 requests and 48 slots hold address rows, so a row is always free
+  a_row_free :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_p4_mem_rd_valid |-> row_any);
 
   a_restore_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

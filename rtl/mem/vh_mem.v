@@ -125,6 +125,9 @@ module vh_mem (
   localparam WQ_W = 5;
   localparam RS_N = VH_AXI_RD_N;
   localparam RS_W = VH_AXI_ID_W;
+  // Address rows: one per waiting request and one per read slot is enough
+  localparam ROW_N = 128;
+  localparam ROW_W = 7;
 
   input wire clk;
   input wire rst_n;
@@ -148,7 +151,7 @@ module vh_mem (
   input wire axi_bvalid;
   output wire axi_bready;
   output reg [VH_AXI_ID_W-1:0] axi_arid;
-  output reg [VH_PA_W-1:0] axi_araddr;
+  output wire [VH_PA_W-1:0] axi_araddr;
   output wire [7:0] axi_arlen;
   output wire [2:0] axi_arsize;
   output wire [1:0] axi_arburst;
@@ -162,10 +165,7 @@ module vh_mem (
   input wire axi_rvalid;
   output wire axi_rready;
   input wire dir_p4_mem_rd_valid;
-  // Lines are kept by their slice-local part, which is unique inside the slice
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [VH_LINE_W-1:0] dir_p4_mem_rd_line;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [VH_TRK_W-1:0] dir_p4_mem_rd_trk;
   input wire [VH_DST_W-1:0] dir_p4_mem_rd_dst;
   input wire trk_cmp_hdr_valid;
@@ -356,12 +356,38 @@ module vh_mem (
       .wq_perf_wr(mem_perf_wr)
   );
 
+  // One-hot decodes built from two predecoded halves, which is far smaller than comparing
+  // the index against every constant
+  function [WQ_N-1:0] slot_hot;
+    input [WQ_W-1:0] slot;
+    reg [3:0] high;
+    reg [7:0] low;
+    integer w;
+    begin
+      high = 4'd1 << slot[4:3];
+      low  = 8'd1 << slot[2:0];
+      for (w = 0; w < WQ_N; w = w + 1) slot_hot[w] = high[w/8] && low[w%8];
+    end
+  endfunction
+
+  function [ROW_N-1:0] row_hot;
+    input [ROW_W-1:0] row;
+    reg [7:0] high;
+    reg [15:0] low;
+    integer r;
+    begin
+      high = 8'd1 << row[6:4];
+      low  = 16'd1 << row[3:0];
+      for (r = 0; r < ROW_N; r = r + 1) row_hot[r] = high[r/16] && low[r%16];
+    end
+  endfunction
+
   // Read requests, one per tracker
   reg [VH_TRK_N-1:0] rq_valid;
   reg [VH_TRK_N-1:0] rq_hold;
   reg [VH_TRK_N-1:0] rq_serve;
   reg [VH_TRK_N-1:0] rq_own;
-  reg [VH_SLA_W-1:0] rq_sla[0:VH_TRK_N-1];
+  reg [ROW_W-1:0] rq_row[0:VH_TRK_N-1];
   reg [VH_DST_W-1:0] rq_dst[0:VH_TRK_N-1];
   reg [WQ_W-1:0] rq_slot[0:VH_TRK_N-1];
 
@@ -381,7 +407,7 @@ module vh_mem (
   reg [RS_N-1:0] rs_beat;
   reg [VH_TRK_W-1:0] rs_trk[0:RS_N-1];
   reg [VH_DST_W-1:0] rs_dst[0:RS_N-1];
-  reg [VH_SLA_W-1:0] rs_sla[0:RS_N-1];
+  reg [ROW_W-1:0] rs_row[0:RS_N-1];
 
   // AR choice
   reg [VH_TRK_N-1:0] ar_cand;
@@ -423,7 +449,40 @@ module vh_mem (
       .arb_any(ar_any)
   );
   wire ar_issue = ar_load && rs_free_any && ar_any;
-  wire [VH_LINE_W-1:0] ar_line = vh_line_of_sla(rq_sla[ar_pick], strap_slice_idx);
+
+  // Address rows
+  // A read's line sits in a row from its P4 cycle until its slot sees RLAST, or until it is
+  // served or detached before AR. Two copies give AR and the R events a read port each. The
+  // AR copy is read only when AR loads, so its output holds ARADDR while ARVALID waits.
+  reg [ROW_N-1:0] row_free;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ROW_N-1:0] row_new_hot;
+  wire row_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ROW_W-1:0] row_new;
+  vh_ffs #(
+      .N (ROW_N),
+      .IW(ROW_W)
+  ) u_row_free (
+      .ffs_in(row_free),
+      .ffs_onehot(row_new_hot),
+      .ffs_idx(row_new),
+      .ffs_any(row_any)
+  );
+
+  wire [VH_LINE_W-1:0] ar_line;
+  vh_ram_1r1w #(
+      .DEPTH(ROW_N),
+      .WIDTH(VH_LINE_W)
+  ) u_ar_rows (
+      .clk(clk),
+      .ram_re(ar_issue),
+      .ram_raddr(rq_row[ar_pick]),
+      .ram_rdata(ar_line),
+      .ram_we(dir_p4_mem_rd_valid),
+      .ram_waddr(row_new),
+      .ram_wdata(dir_p4_mem_rd_line)
+  );
 
   assign axi_arlen   = 8'd1;
   assign axi_arsize  = 3'd5;
@@ -440,11 +499,9 @@ module vh_mem (
   end
 
   always @(posedge clk) begin
-    if (ar_issue) begin
-      axi_arid   <= rs_free_idx;
-      axi_araddr <= {ar_line, {VH_LINE_LSB{1'b0}}};
-    end
+    if (ar_issue) axi_arid <= rs_free_idx;
   end
+  assign axi_araddr = {ar_line, {VH_LINE_LSB{1'b0}}};
 
   // Serve engine
   reg [2:0] srv_state;
@@ -531,13 +588,9 @@ module vh_mem (
   reg [WQ_N-1:0] hold_vec;
   always @* begin : hold_slots
     integer t;
-    integer w;
     hold_vec = {WQ_N{1'b0}};
     for (t = 0; t < VH_TRK_N; t = t + 1) begin
-      for (w = 0; w < WQ_N; w = w + 1) begin
-        if (rq_valid[t] && (rq_hold[t] || rq_serve[t]) && (rq_slot[t] == w[WQ_W-1:0]))
-          hold_vec[w] = 1'b1;
-      end
+      if (rq_valid[t] && (rq_hold[t] || rq_serve[t])) hold_vec = hold_vec | slot_hot(rq_slot[t]);
     end
     if (srv_state != SV_IDLE) hold_vec[srv_slot] = 1'b1;
   end
@@ -578,7 +631,7 @@ module vh_mem (
 
   always @(posedge clk) begin
     if (dir_p4_mem_rd_valid) begin
-      rq_sla[dir_p4_mem_rd_trk]  <= dir_p4_mem_rd_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
+      rq_row[dir_p4_mem_rd_trk]  <= row_new;
       rq_dst[dir_p4_mem_rd_trk]  <= dir_p4_mem_rd_dst;
       rq_slot[dir_p4_mem_rd_trk] <= wq_rd_slot;
     end
@@ -625,7 +678,33 @@ module vh_mem (
     if (ar_issue) begin
       rs_trk[rs_free_idx] <= ar_pick;
       rs_dst[rs_free_idx] <= rq_dst[ar_pick];
-      rs_sla[rs_free_idx] <= rq_sla[ar_pick];
+      rs_row[rs_free_idx] <= rq_row[ar_pick];
+    end
+  end
+
+  // Row frees, from a request that is served or detached before AR, or a slot at RLAST
+  wire row_detach_free = trk_mem_detach_valid && rq_valid[trk_mem_detach_trk]
+      && !(ar_issue && (ar_pick == trk_mem_detach_trk));
+  wire row_replace_free = dir_p4_mem_rd_valid && rq_valid[dir_p4_mem_rd_trk]
+      && !(ar_issue && (ar_pick == dir_p4_mem_rd_trk));
+  wire row_last_free = r_take && r_known && axi_rlast;
+
+  wire [ROW_N-1:0] row_release = (srv_start ? row_hot(
+      rq_row[srv_pick]
+  ) : {ROW_N{1'b0}}) | (row_detach_free ? row_hot(
+      rq_row[trk_mem_detach_trk]
+  ) : {ROW_N{1'b0}}) | (row_replace_free ? row_hot(
+      rq_row[dir_p4_mem_rd_trk]
+  ) : {ROW_N{1'b0}}) | (row_last_free ? row_hot(
+      rs_row[axi_rid]
+  ) : {ROW_N{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_free <= {ROW_N{1'b1}};
+    end else begin
+      row_free <=
+          (row_free | row_release) & ~(dir_p4_mem_rd_valid ? row_hot(row_new) : {ROW_N{1'b0}});
     end
   end
 
@@ -719,13 +798,46 @@ module vh_mem (
 
   // Events
   // An uncontained event follows each B error one cycle later, so both get logged.
-  wire ev_rerr = r_take && r_err;
-  wire ev_late = r_take && r_drop && (axi_rlast || !r_known);
-  wire [VH_PA_W-1:0] r_addr = r_known ? {vh_line_of_sla(
-      rs_sla[axi_rid], strap_slice_idx
-  ), {VH_LINE_LSB{1'b0}}} : {VH_PA_W{1'b0}};
+  // R events wait one cycle for their line from the event copy of the address rows
   wire [VH_TRK_W-1:0] r_trk = r_known ? rs_trk[axi_rid] : {VH_TRK_W{1'b0}};
-  wire [VH_EV_INFO_W-1:0] r_info = {r_trk, axi_rid, axi_rresp, axi_rlast, 1'b0};
+  wire [VH_LINE_W-1:0] r1_line;
+  reg r1_rerr;
+  reg r1_late;
+  reg r1_known;
+  reg [VH_EV_INFO_W-1:0] r1_info;
+
+  vh_ram_1r1w #(
+      .DEPTH(ROW_N),
+      .WIDTH(VH_LINE_W)
+  ) u_ev_rows (
+      .clk(clk),
+      .ram_re(r_take && r_known),
+      .ram_raddr(rs_row[axi_rid]),
+      .ram_rdata(r1_line),
+      .ram_we(dir_p4_mem_rd_valid),
+      .ram_waddr(row_new),
+      .ram_wdata(dir_p4_mem_rd_line)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_rerr <= 1'b0;
+      r1_late <= 1'b0;
+    end else begin
+      r1_rerr <= r_take && r_err;
+      r1_late <= r_take && r_drop && (axi_rlast || !r_known);
+    end
+  end
+
+  always @(posedge clk) begin
+    r1_known <= r_known;
+    r1_info  <= {r_trk, axi_rid, axi_rresp, axi_rlast, 1'b0};
+  end
+
+  wire ev_rerr = r1_rerr;
+  wire ev_late = r1_late;
+  wire [VH_PA_W-1:0] r_addr = r1_known ? {r1_line, {VH_LINE_LSB{1'b0}}} : {VH_PA_W{1'b0}};
+  wire [VH_EV_INFO_W-1:0] r_info = r1_info;
   reg unc_pending;
   reg [VH_PA_W-1:0] unc_addr;
   reg [VH_EV_INFO_W-1:0] unc_info;

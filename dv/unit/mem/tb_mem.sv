@@ -617,6 +617,15 @@ module tb_mem;
     end
   end
 
+  // R error and late-beat events name the line of their read
+  reg [41:0] ar_line_of[64];
+  always @(posedge clk) begin
+    if (axi_arvalid && axi_arready) ar_line_of[axi_arid] <= axi_araddr[47:6];
+    if (rst_n && mem_ev_valid && ((mem_ev_class == 5'(EV_AXI_RERR))
+        || (mem_ev_class == 5'(EV_AXI_LATE))) && (mem_ev_addr[47:6] != ar_line_of[mem_ev_info[9:4]]))
+      fail($sformatf("R event address %h for RID %0d", mem_ev_addr, mem_ev_info[9:4]));
+  end
+
   // Restore passes: grant, then read the slot as the data array would
   reg gnt_en = 0;
   int rs_slot = -1;
