@@ -9,6 +9,8 @@ rtl/common/vh_ram_1r1w.v
 rtl/common/vh_rr_arb.v
 rtl/common/vh_rst_sync.v
 rtl/common/vh_secded_dec.v
+rtl/common/vh_secded_beat_dec.v
+rtl/common/vh_secded_beat_enc.v
 rtl/common/vh_secded_enc.v
 rtl/dbuf/vh_dbuf.v
 rtl/dbuf/vh_dbuf_merge.v

@@ -446,22 +446,11 @@ module vh_lld (
   wire [  VH_PSN_W-1:0] fill_poison = fret_wq[1] ? mem_lld_rd_poison : dbuf_rd_poison;
   wire [VH_BEAT_CW-1:0] fill_coded;
 
-  genvar gc;
-  generate
-    for (gc = 0; gc < VH_CHUNK_N; gc = gc + 1) begin : g_enc
-      wire [VH_ECC_W-1:0] check;
-      vh_secded_enc #(
-          .DW(VH_CHUNK_W + 1),
-          .CW(VH_ECC_W)
-      ) u_enc (
-          .enc_data_i ({fill_poison[gc], fill_data[gc*VH_CHUNK_W+:VH_CHUNK_W]}),
-          .enc_check_o(check)
-      );
-      assign fill_coded[gc*VH_CHUNK_CW+:VH_CHUNK_CW] = {
-        check, fill_poison[gc], fill_data[gc*VH_CHUNK_W+:VH_CHUNK_W]
-      };
-    end
-  endgenerate
+  vh_secded_beat_enc u_fill_enc (
+      .beat_data_i  (fill_data),
+      .beat_poison_i(fill_poison),
+      .beat_coded_o (fill_coded)
+  );
 
   always @(posedge clk) begin
     fill_write_bank <= fret_bank[1];
@@ -522,27 +511,16 @@ module vh_lld (
   wire [VH_PSN_W-1:0] a_poison_raw;
   wire [VH_CHUNK_N-1:0] a_ce;
   wire [VH_CHUNK_N-1:0] a_ue;
-  wire [VH_ECC_W-1:0] a_syn[0:VH_CHUNK_N-1];
+  wire [VH_CHUNK_N*VH_ECC_W-1:0] a_syn;
 
-  generate
-    for (gc = 0; gc < VH_CHUNK_N; gc = gc + 1) begin : g_dec
-      wire [VH_CHUNK_CW-1:0] chunk = a_raw[gc*VH_CHUNK_CW+:VH_CHUNK_CW];
-      wire [VH_CHUNK_W:0] fixed;
-      vh_secded_dec #(
-          .DW(VH_CHUNK_W + 1),
-          .CW(VH_ECC_W)
-      ) u_dec (
-          .dec_data_i(chunk[VH_CHUNK_W:0]),
-          .dec_check_i(chunk[VH_CHUNK_CW-1:VH_CHUNK_W+1]),
-          .dec_data_o(fixed),
-          .dec_ce_o(a_ce[gc]),
-          .dec_ue_o(a_ue[gc]),
-          .dec_syndrome_o(a_syn[gc])
-      );
-      assign a_data[gc*VH_CHUNK_W+:VH_CHUNK_W] = fixed[VH_CHUNK_W-1:0];
-      assign a_poison_raw[gc] = fixed[VH_CHUNK_W];
-    end
-  endgenerate
+  vh_secded_beat_dec u_dec (
+      .beat_coded_i(a_raw),
+      .beat_data_o(a_data),
+      .beat_poison_o(a_poison_raw),
+      .beat_ce_o(a_ce),
+      .beat_ue_o(a_ue),
+      .beat_syndrome_o(a_syn)
+  );
 
   // Stage D holds the corrected beat
   reg d_valid;
@@ -635,9 +613,11 @@ module vh_lld (
 
   always @(posedge clk) begin
     lld_ev_class <= ev_ue ? VH_EV_LLD_UE : VH_EV_LLD_CE;
-    lld_ev_addr  <= {{(VH_PA_W - VH_SLA_LSB - SET_W) {1'b0}}, a_set, {VH_SLA_LSB{1'b0}}};
-    lld_ev_node  <= {VH_NODE_W{1'b0}};
-    lld_ev_info  <= {a_entry[QE_ROW_LSB+:VH_WAY_W], 1'b0, a_beat, ev_chunk, a_syn[ev_chunk]};
+    lld_ev_addr <= {{(VH_PA_W - VH_SLA_LSB - SET_W) {1'b0}}, a_set, {VH_SLA_LSB{1'b0}}};
+    lld_ev_node <= {VH_NODE_W{1'b0}};
+    lld_ev_info <= {
+      a_entry[QE_ROW_LSB+:VH_WAY_W], 1'b0, a_beat, ev_chunk, a_syn[ev_chunk*VH_ECC_W+:VH_ECC_W]
+    };
   end
 
 endmodule

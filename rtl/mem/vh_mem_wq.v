@@ -569,22 +569,11 @@ module vh_mem_wq (
   wire [VH_BEAT_CW-1:0] ram_wdata;
   wire [VH_BEAT_CW-1:0] ram_rdata;
 
-  genvar gc;
-  generate
-    for (gc = 0; gc < VH_CHUNK_N; gc = gc + 1) begin : g_enc
-      wire [VH_ECC_W-1:0] check;
-      vh_secded_enc #(
-          .DW(VH_CHUNK_W + 1),
-          .CW(VH_ECC_W)
-      ) u_enc (
-          .enc_data_i ({lld_rtn_poison[gc], lld_rtn_data[gc*VH_CHUNK_W+:VH_CHUNK_W]}),
-          .enc_check_o(check)
-      );
-      assign ram_wdata[gc*VH_CHUNK_CW+:VH_CHUNK_CW] = {
-        check, lld_rtn_poison[gc], lld_rtn_data[gc*VH_CHUNK_W+:VH_CHUNK_W]
-      };
-    end
-  endgenerate
+  vh_secded_beat_enc u_enc (
+      .beat_data_i  (lld_rtn_data),
+      .beat_poison_i(lld_rtn_poison),
+      .beat_coded_o (ram_wdata)
+  );
 
   vh_ram_1r1w #(
       .DEPTH(2 * SLOT_N),
@@ -651,27 +640,18 @@ module vh_mem_wq (
   wire [VH_PSN_W-1:0] dec_poison;
   wire [VH_CHUNK_N-1:0] dec_ce;
   wire [VH_CHUNK_N-1:0] dec_ue;
-  wire [VH_ECC_W-1:0] dec_syn[0:VH_CHUNK_N-1];
+  wire [VH_PSN_W-1:0] dec_poison_raw;
+  wire [VH_CHUNK_N*VH_ECC_W-1:0] dec_syn;
 
-  generate
-    for (gc = 0; gc < VH_CHUNK_N; gc = gc + 1) begin : g_dec
-      wire [VH_CHUNK_CW-1:0] chunk = ram_rdata[gc*VH_CHUNK_CW+:VH_CHUNK_CW];
-      wire [VH_CHUNK_W:0] fixed;
-      vh_secded_dec #(
-          .DW(VH_CHUNK_W + 1),
-          .CW(VH_ECC_W)
-      ) u_dec (
-          .dec_data_i(chunk[VH_CHUNK_W:0]),
-          .dec_check_i(chunk[VH_CHUNK_CW-1:VH_CHUNK_W+1]),
-          .dec_data_o(fixed),
-          .dec_ce_o(dec_ce[gc]),
-          .dec_ue_o(dec_ue[gc]),
-          .dec_syndrome_o(dec_syn[gc])
-      );
-      assign dec_data[gc*VH_CHUNK_W+:VH_CHUNK_W] = fixed[VH_CHUNK_W-1:0];
-      assign dec_poison[gc] = fixed[VH_CHUNK_W] || dec_ue[gc];
-    end
-  endgenerate
+  vh_secded_beat_dec u_dec (
+      .beat_coded_i(ram_rdata),
+      .beat_data_o(dec_data),
+      .beat_poison_o(dec_poison_raw),
+      .beat_ce_o(dec_ce),
+      .beat_ue_o(dec_ue),
+      .beat_syndrome_o(dec_syn)
+  );
+  assign dec_poison = dec_poison_raw | dec_ue;
 
   reg [VH_BEAT_W-1:0] r2_data;
   reg [ VH_PSN_W-1:0] r2_poison;
@@ -761,7 +741,7 @@ module vh_mem_wq (
     wq_ev_class <= ev_berr ? VH_EV_AXI_BERR : VH_EV_WQ_ECC;
     wq_ev_addr <= {ev_line, {VH_LINE_LSB{1'b0}}};
     wq_ev_info <= ev_berr ? {{(VH_EV_INFO_W - SLOT_W - 2) {1'b0}}, axi_bresp, wq_b_slot}
-        : {ev_slot, |dec_ue, ev_chunk, dec_syn[ev_chunk]};
+        : {ev_slot, |dec_ue, ev_chunk, dec_syn[ev_chunk*VH_ECC_W+:VH_ECC_W]};
   end
 
 endmodule

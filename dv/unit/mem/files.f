@@ -5,6 +5,8 @@ rtl/common/vh_ram_1r1w.v
 rtl/common/vh_rr_arb.v
 rtl/common/vh_secded_enc.v
 rtl/common/vh_secded_dec.v
+rtl/common/vh_secded_beat_dec.v
+rtl/common/vh_secded_beat_enc.v
 rtl/mem/vh_mem_wq.v
 rtl/mem/vh_mem.v
 rtl/chk/vh_fifo_chk.sv
