@@ -23,6 +23,7 @@ rtl/lld/vh_lld.v
 rtl/llt/vh_llt.v
 rtl/mem/vh_mem.v
 rtl/mem/vh_mem_wq.v
+rtl/mem/vh_mem_rtn.v
 rtl/ras/vh_ras.v
 rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v

@@ -221,9 +221,9 @@ module vh_mem (
   output wire mem_rtn_last;
   output wire [VH_BEAT_W-1:0] mem_rtn_data;
   output wire [VH_PSN_W-1:0] mem_rtn_poison;
-  output reg mem_trk_rd_done_valid;
-  output reg [VH_TRK_W-1:0] mem_trk_rd_done_trk;
-  output reg mem_trk_rd_done_poison;
+  output wire mem_trk_rd_done_valid;
+  output wire [VH_TRK_W-1:0] mem_trk_rd_done_trk;
+  output wire mem_trk_rd_done_poison;
   output wire mem_trk_rd_dirty_valid;
   output wire [VH_TRK_W-1:0] mem_trk_rd_dirty_trk;
   output wire mem_trk_wr_done_valid;
@@ -533,9 +533,6 @@ module vh_mem (
   wire rtn_in_valid;
   wire rtn_in_ready;
   wire [RTN_W-1:0] rtn_in;
-  wire rtn_out_valid;
-  wire rtn_out_ready;
-  wire [RTN_W-1:0] rtn_out;
   wire [1:0] rtn_level;
 
   // The serve read waits for an empty FIFO, and R stays blocked until its beat is in
@@ -715,86 +712,28 @@ module vh_mem (
   assign rtn_in = srv_push ? {srv_dst, srv_trk, srv_beat, {VH_PSN_W{1'b1}}, srv_rdata}
                            : {rs_dst[axi_rid], rs_trk[axi_rid], rs_beat[axi_rid], r_poison, axi_rdata};
 
-  // Two-entry return queue. An entry whose tracker detaches is marked and later dropped at the
-  // head, so a reused tracker never sees beats of its old read.
-  reg [1:0] rtn_full;
-  reg [1:0] rtn_drop;
-  reg [RTN_W-1:0] rtn_data[0:1];
-  wire [VH_TRK_W-1:0] rtn_in_trk = rtn_in[VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
-  wire [VH_TRK_W-1:0] rtn_trk1 = rtn_data[1][VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
-  wire detach_in = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_in_trk);
-  wire detach_0 = trk_mem_detach_valid && (trk_mem_detach_trk == mem_rtn_trk);
-  wire detach_1 = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_trk1);
-
-  assign rtn_in_ready = !rtn_full[1];
-  assign rtn_level = {1'b0, rtn_full[0]} + {1'b0, rtn_full[1]};
-  assign rtn_out = rtn_data[0];
-  assign rtn_out_valid = rtn_full[0] && !rtn_drop[0];
-  wire rtn_leave = rtn_full[0] && (rtn_drop[0] || rtn_out_ready);
-  wire rtn_push = rtn_in_valid && rtn_in_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rtn_full <= 2'b00;
-      rtn_drop <= 2'b00;
-    end else begin
-      if (rtn_leave) begin
-        rtn_full[0] <= rtn_full[1] || rtn_push;
-        rtn_drop[0] <= rtn_full[1] ? (rtn_drop[1] || detach_1) : detach_in;
-        rtn_full[1] <= rtn_full[1] && rtn_push;
-        rtn_drop[1] <= detach_in;
-      end else begin
-        rtn_drop[0] <= rtn_drop[0] || detach_0;
-        if (rtn_push && !rtn_full[0]) begin
-          rtn_full[0] <= 1'b1;
-          rtn_drop[0] <= detach_in;
-        end else if (rtn_push) begin
-          rtn_full[1] <= 1'b1;
-          rtn_drop[1] <= detach_in;
-        end else begin
-          rtn_drop[1] <= rtn_drop[1] || detach_1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rtn_leave) begin
-      rtn_data[0] <= rtn_full[1] ? rtn_data[1] : rtn_in;
-      rtn_data[1] <= rtn_in;
-    end else if (rtn_push && !rtn_full[0]) begin
-      rtn_data[0] <= rtn_in;
-    end else if (rtn_push) begin
-      rtn_data[1] <= rtn_in;
-    end
-  end
-
-  assign mem_rtn_valid = rtn_out_valid;
-  assign mem_rtn_data = rtn_out[VH_BEAT_W-1:0];
-  assign mem_rtn_poison = rtn_out[VH_BEAT_W+:VH_PSN_W];
-  assign mem_rtn_beat = rtn_out[VH_BEAT_W+VH_PSN_W];
-  assign mem_rtn_last = mem_rtn_beat;
-  assign mem_rtn_trk = rtn_out[VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
-  assign mem_rtn_dst = rtn_out[RTN_W-1-:VH_DST_W];
-  assign rtn_out_ready = (mem_rtn_dst == VH_DST_EGR) ? cmp_mem_rtn_ready : dbuf_mem_rtn_ready;
-  wire rtn_pop = rtn_out_valid && rtn_out_ready;
-
-  // Read completion once both beats are delivered
-  reg [VH_TRK_N-1:0] rd_poison_seen;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_poison_seen <= {VH_TRK_N{1'b0}};
-      mem_trk_rd_done_valid <= 1'b0;
-    end else begin
-      if (rtn_pop && !mem_rtn_beat) rd_poison_seen[mem_rtn_trk] <= |mem_rtn_poison;
-      mem_trk_rd_done_valid <= rtn_pop && mem_rtn_beat;
-    end
-  end
-
-  always @(posedge clk) begin
-    mem_trk_rd_done_trk <= mem_rtn_trk;
-    mem_trk_rd_done_poison <= rd_poison_seen[mem_rtn_trk] || (|mem_rtn_poison);
-  end
+  vh_mem_rtn u_rtn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rtn_in_valid(rtn_in_valid),
+      .rtn_in(rtn_in),
+      .rtn_in_ready(rtn_in_ready),
+      .rtn_level(rtn_level),
+      .trk_mem_detach_valid(trk_mem_detach_valid),
+      .trk_mem_detach_trk(trk_mem_detach_trk),
+      .cmp_mem_rtn_ready(cmp_mem_rtn_ready),
+      .dbuf_mem_rtn_ready(dbuf_mem_rtn_ready),
+      .mem_rtn_valid(mem_rtn_valid),
+      .mem_rtn_dst(mem_rtn_dst),
+      .mem_rtn_trk(mem_rtn_trk),
+      .mem_rtn_beat(mem_rtn_beat),
+      .mem_rtn_last(mem_rtn_last),
+      .mem_rtn_data(mem_rtn_data),
+      .mem_rtn_poison(mem_rtn_poison),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
+      .mem_trk_rd_done_poison(mem_trk_rd_done_poison)
+  );
 
   // Events
   // An uncontained event follows each B error one cycle later, so both get logged.

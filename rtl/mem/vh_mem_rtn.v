@@ -1,0 +1,142 @@
+// Return queue of the memory interface: two entries from serve beats and R beats, in order
+// to the egress or a line buffer, and the read-done report once both beats have left. An
+// entry whose tracker detaches is marked and dropped at the head, so a reused tracker never
+// sees beats of its old read.
+module vh_mem_rtn (
+    clk,
+    rst_n,
+    rtn_in_valid,
+    rtn_in,
+    rtn_in_ready,
+    rtn_level,
+    trk_mem_detach_valid,
+    trk_mem_detach_trk,
+    cmp_mem_rtn_ready,
+    dbuf_mem_rtn_ready,
+    mem_rtn_valid,
+    mem_rtn_dst,
+    mem_rtn_trk,
+    mem_rtn_beat,
+    mem_rtn_last,
+    mem_rtn_data,
+    mem_rtn_poison,
+    mem_trk_rd_done_valid,
+    mem_trk_rd_done_trk,
+    mem_trk_rd_done_poison
+);
+
+  // Shared definitions, not all of them are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Entry {dst, trk, beat, poison, data}
+  localparam RTN_W = VH_DST_W + VH_TRK_W + 1 + VH_PSN_W + VH_BEAT_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire rtn_in_valid;
+  input wire [RTN_W-1:0] rtn_in;
+  output wire rtn_in_ready;
+  output wire [1:0] rtn_level;
+  input wire trk_mem_detach_valid;
+  input wire [VH_TRK_W-1:0] trk_mem_detach_trk;
+  input wire cmp_mem_rtn_ready;
+  input wire dbuf_mem_rtn_ready;
+  output wire mem_rtn_valid;
+  output wire [VH_DST_W-1:0] mem_rtn_dst;
+  output wire [VH_TRK_W-1:0] mem_rtn_trk;
+  output wire mem_rtn_beat;
+  output wire mem_rtn_last;
+  output wire [VH_BEAT_W-1:0] mem_rtn_data;
+  output wire [VH_PSN_W-1:0] mem_rtn_poison;
+  output reg mem_trk_rd_done_valid;
+  output reg [VH_TRK_W-1:0] mem_trk_rd_done_trk;
+  output reg mem_trk_rd_done_poison;
+
+  wire rtn_out_valid;
+  wire rtn_out_ready;
+  wire [RTN_W-1:0] rtn_out;
+
+  // Queue entries
+  reg [1:0] rtn_full;
+  reg [1:0] rtn_drop;
+  reg [RTN_W-1:0] rtn_data[0:1];
+  wire [VH_TRK_W-1:0] rtn_in_trk = rtn_in[VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
+  wire [VH_TRK_W-1:0] rtn_trk1 = rtn_data[1][VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
+  wire detach_in = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_in_trk);
+  wire detach_0 = trk_mem_detach_valid && (trk_mem_detach_trk == mem_rtn_trk);
+  wire detach_1 = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_trk1);
+
+  assign rtn_in_ready = !rtn_full[1];
+  assign rtn_level = {1'b0, rtn_full[0]} + {1'b0, rtn_full[1]};
+  assign rtn_out = rtn_data[0];
+  assign rtn_out_valid = rtn_full[0] && !rtn_drop[0];
+  wire rtn_leave = rtn_full[0] && (rtn_drop[0] || rtn_out_ready);
+  wire rtn_push = rtn_in_valid && rtn_in_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtn_full <= 2'b00;
+      rtn_drop <= 2'b00;
+    end else begin
+      if (rtn_leave) begin
+        rtn_full[0] <= rtn_full[1] || rtn_push;
+        rtn_drop[0] <= rtn_full[1] ? (rtn_drop[1] || detach_1) : detach_in;
+        rtn_full[1] <= rtn_full[1] && rtn_push;
+        rtn_drop[1] <= detach_in;
+      end else begin
+        rtn_drop[0] <= rtn_drop[0] || detach_0;
+        if (rtn_push && !rtn_full[0]) begin
+          rtn_full[0] <= 1'b1;
+          rtn_drop[0] <= detach_in;
+        end else if (rtn_push) begin
+          rtn_full[1] <= 1'b1;
+          rtn_drop[1] <= detach_in;
+        end else begin
+          rtn_drop[1] <= rtn_drop[1] || detach_1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rtn_leave) begin
+      rtn_data[0] <= rtn_full[1] ? rtn_data[1] : rtn_in;
+      rtn_data[1] <= rtn_in;
+    end else if (rtn_push && !rtn_full[0]) begin
+      rtn_data[0] <= rtn_in;
+    end else if (rtn_push) begin
+      rtn_data[1] <= rtn_in;
+    end
+  end
+
+  assign mem_rtn_valid = rtn_out_valid;
+  assign mem_rtn_data = rtn_out[VH_BEAT_W-1:0];
+  assign mem_rtn_poison = rtn_out[VH_BEAT_W+:VH_PSN_W];
+  assign mem_rtn_beat = rtn_out[VH_BEAT_W+VH_PSN_W];
+  assign mem_rtn_last = mem_rtn_beat;
+  assign mem_rtn_trk = rtn_out[VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
+  assign mem_rtn_dst = rtn_out[RTN_W-1-:VH_DST_W];
+  assign rtn_out_ready = (mem_rtn_dst == VH_DST_EGR) ? cmp_mem_rtn_ready : dbuf_mem_rtn_ready;
+  wire rtn_pop = rtn_out_valid && rtn_out_ready;
+
+  // Read completion once both beats are delivered
+  reg [VH_TRK_N-1:0] rd_poison_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_poison_seen <= {VH_TRK_N{1'b0}};
+      mem_trk_rd_done_valid <= 1'b0;
+    end else begin
+      if (rtn_pop && !mem_rtn_beat) rd_poison_seen[mem_rtn_trk] <= |mem_rtn_poison;
+      mem_trk_rd_done_valid <= rtn_pop && mem_rtn_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    mem_trk_rd_done_trk <= mem_rtn_trk;
+    mem_trk_rd_done_poison <= rd_poison_seen[mem_rtn_trk] || (|mem_rtn_poison);
+  end
+
+endmodule
