@@ -179,8 +179,9 @@ built and run by ``make test``.
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
        job-level model
    * - ``unit_mem``
-     - AXI read slots and write queue, holds on unacknowledged writes, B-error serve and
-       restore, reset under traffic
+     - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
+       exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,
+       reset under traffic
    * - ``unit_dbuf``
      - Line buffers and the completion generator: both write ports, strobes and poison
        merging, strays

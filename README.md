@@ -49,7 +49,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout | `unit_sf`, `bi_victim_req`, `random_sets4` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk | `unit_llt`, `unit_lld`, `rs_llc_hit` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore | `unit_mem`, `axi_rerr`, `axi_berr_victim` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, one dirty owner after a B error | `unit_mem`, `axi_rerr`, `axi_berr_victim` |
 | Line buffers with byte strobes and poison merging, completion generator | `unit_dbuf`, `io_partial_write_miss_poison` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
@@ -133,8 +133,8 @@ found by review, with its reason.
   RSP and DAT channels.
 - Coverage, formal proofs and the full mutant run are not in CI yet. `.ci/run` takes about
   half an hour on 8 cores, against the ten-minute aim, mostly for Verilator builds.
-- `vh_trk_seq`, `vh_trk`, `vh_sf` and `vh_dbuf` are past the 600-line size at which a
-  module should be split.
+- `vh_trk_seq`, `vh_trk`, `vh_sf`, `vh_dbuf`, `vh_mem`, `vh_mem_wq` and `vh_lld` are past
+  the 600-line size at which a module should be split.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built.
 - The message model ran in 152 s on 8 cores and may pass five minutes on a 2-core machine.
