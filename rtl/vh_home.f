@@ -22,6 +22,7 @@ rtl/ing/vh_ing_crd.v
 rtl/lld/vh_lld.v
 rtl/llt/vh_llt.v
 rtl/mem/vh_mem.v
+rtl/mem/vh_mem_wd.v
 rtl/mem/vh_mem_wq.v
 rtl/mem/vh_mem_rtn.v
 rtl/ras/vh_ras.v

@@ -161,12 +161,12 @@ module vh_mem_wq (
   output wire [SLOT_W-1:0] mem_p0_req_slot;
   output wire [VH_SLA_W-1:0] mem_p0_req_sla;
   output wire mem_lld_rd_ready;
-  output reg mem_lld_rd_rvalid;
-  output reg [VH_BEAT_W-1:0] mem_lld_rd_data;
+  output wire mem_lld_rd_rvalid;
+  output wire [VH_BEAT_W-1:0] mem_lld_rd_data;
   output wire [VH_PSN_W-1:0] mem_lld_rd_poison;
   output wire srv_rd_ready;
   output wire srv_take_ok;
-  output reg srv_rdata_valid;
+  output wire srv_rdata_valid;
   output wire [VH_BEAT_W-1:0] srv_rdata;
   output wire wq_rd_hold;
   output wire wq_rd_serve;
@@ -189,14 +189,6 @@ module vh_mem_wq (
   localparam [2:0] ST_REQ = 3'd4;
   localparam [2:0] ST_GNT = 3'd5;
 
-  localparam W_FIFO_DEPTH = 4;
-  localparam W_FIFO_AW = 2;
-  localparam W_FIFO_W = VH_BEAT_W + VH_PSN_W + 1;
-
-  // RAM read users
-  localparam [1:0] RU_W = 2'd0;
-  localparam [1:0] RU_LLD = 2'd1;
-  localparam [1:0] RU_SRV = 2'd2;
 
   // Slot table
   reg [2:0] wq_state[0:SLOT_N-1];
@@ -537,192 +529,68 @@ module vh_mem_wq (
       .fifo_level(wo_level)
   );
 
-  // W data fetch, one beat per cycle from the data RAM or the line buffer
-  reg w_beat;
-  reg [1:0] w_fly;
-  wire [W_FIFO_AW:0] w_level;
-  wire [W_FIFO_AW:0] w_room = W_FIFO_DEPTH[W_FIFO_AW:0] - w_level - {{W_FIFO_AW{1'b0}}, w_fly[0]}
-      - {{W_FIFO_AW{1'b0}}, w_fly[1]};
-  wire w_want = wo_valid && (w_room != {(W_FIFO_AW + 1) {1'b0}});
-  wire w_from_ram = wq_src_llc[wo_slot];
-  wire ram_free_for_w = !lld_mem_rd_valid && !srv_rd_valid;
-  wire w_issue = w_want && (w_from_ram ? ram_free_for_w : dbuf_mem_rd_ready);
-  assign wo_ready = w_issue && w_beat;
+  // W beats, data RAM and W FIFO
+  wire ecc_valid;
+  wire [SLOT_W-1:0] ecc_slot;
+  wire ecc_ue;
+  wire [1:0] ecc_chunk;
+  wire [VH_ECC_W-1:0] ecc_syndrome;
 
-  assign mem_dbuf_rd_valid = w_want && !w_from_ram;
-  assign mem_dbuf_rd_buf = wq_buf[wo_slot];
-  assign mem_dbuf_rd_beat = w_beat;
-
-  // Data RAM
-  wire ram_re = lld_mem_rd_valid || srv_rd_valid || (w_issue && w_from_ram);
-  wire [SLOT_W-1:0] ram_rslot = lld_mem_rd_valid ? lld_mem_rd_slot : srv_rd_valid ? srv_rd_slot : wo_slot;
-  wire ram_rbeat = lld_mem_rd_valid ? lld_mem_rd_beat : srv_rd_valid ? srv_rd_beat : w_beat;
-  wire [1:0] ram_user = lld_mem_rd_valid ? RU_LLD : srv_rd_valid ? RU_SRV : RU_W;
-  assign mem_lld_rd_ready = 1'b1;
-  assign srv_rd_ready = !lld_mem_rd_valid;
+  vh_mem_wd u_wd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wo_valid(wo_valid),
+      .wo_slot(wo_slot),
+      .wo_ready(wo_ready),
+      .w_from_ram(wq_src_llc[wo_slot]),
+      .w_buf(wq_buf[wo_slot]),
+      .wq_src_llc(wq_src_llc),
+      .axi_wdata(axi_wdata),
+      .axi_wstrb(axi_wstrb),
+      .axi_wlast(axi_wlast),
+      .axi_wuser(axi_wuser),
+      .axi_wvalid(axi_wvalid),
+      .axi_wready(axi_wready),
+      .lld_rtn_valid(lld_rtn_valid),
+      .lld_rtn_dst(lld_rtn_dst),
+      .lld_rtn_idx(lld_rtn_idx),
+      .lld_rtn_beat(lld_rtn_beat),
+      .lld_rtn_data(lld_rtn_data),
+      .lld_rtn_poison(lld_rtn_poison),
+      .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_poison(dbuf_rd_poison),
+      .lld_mem_rd_valid(lld_mem_rd_valid),
+      .lld_mem_rd_slot(lld_mem_rd_slot),
+      .lld_mem_rd_beat(lld_mem_rd_beat),
+      .srv_rd_valid(srv_rd_valid),
+      .srv_rd_slot(srv_rd_slot),
+      .srv_rd_beat(srv_rd_beat),
+      .mem_dbuf_rd_valid(mem_dbuf_rd_valid),
+      .mem_dbuf_rd_buf(mem_dbuf_rd_buf),
+      .mem_dbuf_rd_beat(mem_dbuf_rd_beat),
+      .mem_lld_rd_ready(mem_lld_rd_ready),
+      .mem_lld_rd_rvalid(mem_lld_rd_rvalid),
+      .mem_lld_rd_data(mem_lld_rd_data),
+      .mem_lld_rd_poison(mem_lld_rd_poison),
+      .srv_rd_ready(srv_rd_ready),
+      .srv_rdata_valid(srv_rdata_valid),
+      .srv_rdata(srv_rdata),
+      .ecc_valid(ecc_valid),
+      .ecc_slot(ecc_slot),
+      .ecc_ue(ecc_ue),
+      .ecc_chunk(ecc_chunk),
+      .ecc_syndrome(ecc_syndrome)
+  );
 
   // Once a restore pass is granted the LLC owns the line, and only one reader may take it
   assign srv_take_ok = !wq_passed[srv_rd_slot] && !wq_restored[srv_rd_slot]
       && (wq_state[srv_rd_slot] != ST_GNT);
 
-  wire ram_we = lld_rtn_valid && (lld_rtn_dst == VH_DST_WQ);
-  wire [VH_BEAT_CW-1:0] ram_wdata;
-  wire [VH_BEAT_CW-1:0] ram_rdata;
-
-  vh_secded_beat_enc u_enc (
-      .beat_data_i  (lld_rtn_data),
-      .beat_poison_i(lld_rtn_poison),
-      .beat_coded_o (ram_wdata)
-  );
-
-  vh_ram_1r1w #(
-      .DEPTH(2 * SLOT_N),
-      .WIDTH(VH_BEAT_CW)
-  ) u_data (
-      .clk(clk),
-      .ram_re(ram_re),
-      .ram_raddr({ram_rslot, ram_rbeat}),
-      .ram_rdata(ram_rdata),
-      .ram_we(ram_we),
-      .ram_waddr({lld_rtn_idx[SLOT_W-1:0], lld_rtn_beat}),
-      .ram_wdata(ram_wdata)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_beat <= 1'b0;
-      w_fly  <= 2'b00;
-    end else begin
-      if (w_issue) w_beat <= !w_beat;
-      w_fly <= {w_fly[0], w_issue};
-    end
-  end
-
-  // Stage 1 tags go with the RAM output and stage 2 tags with the registered result
-  reg r1_valid;
-  reg [1:0] r1_user;
-  reg r1_keep;
-  reg r1_beat;
-  reg [SLOT_W-1:0] r1_slot;
-  reg r1_dbuf;
-  reg r2_valid;
-  reg [1:0] r2_user;
-  reg r2_beat;
-  reg r2_dbuf;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r1_valid <= 1'b0;
-      r1_dbuf  <= 1'b0;
-      r2_valid <= 1'b0;
-      r2_dbuf  <= 1'b0;
-    end else begin
-      r1_valid <= ram_re;
-      r1_dbuf  <= w_issue && !w_from_ram;
-      r2_valid <= r1_valid;
-      r2_dbuf  <= r1_dbuf;
-    end
-  end
-
-  // A failed write whose data came from a line buffer has no copy here, so it is answered
-  // with zero data; every chunk is poisoned either way.
-  always @(posedge clk) begin
-    r1_user <= ram_user;
-    r1_keep <= wq_src_llc[ram_rslot];
-    r1_beat <= (w_issue && !w_from_ram) ? w_beat : ram_rbeat;
-    r1_slot <= ram_rslot;
-    r2_user <= r1_user;
-    r2_beat <= r1_beat;
-  end
-
-  // Decode
-  wire [VH_BEAT_W-1:0] dec_data;
-  wire [VH_PSN_W-1:0] dec_poison;
-  wire [VH_CHUNK_N-1:0] dec_ce;
-  wire [VH_CHUNK_N-1:0] dec_ue;
-  wire [VH_PSN_W-1:0] dec_poison_raw;
-  wire [VH_CHUNK_N*VH_ECC_W-1:0] dec_syn;
-
-  vh_secded_beat_dec u_dec (
-      .beat_coded_i(ram_rdata),
-      .beat_data_o(dec_data),
-      .beat_poison_o(dec_poison_raw),
-      .beat_ce_o(dec_ce),
-      .beat_ue_o(dec_ue),
-      .beat_syndrome_o(dec_syn)
-  );
-  assign dec_poison = dec_poison_raw | dec_ue;
-
-  reg [VH_BEAT_W-1:0] r2_data;
-  reg [ VH_PSN_W-1:0] r2_poison;
-  always @(posedge clk) begin
-    r2_data   <= r1_keep ? dec_data : {VH_BEAT_W{1'b0}};
-    r2_poison <= dec_poison;
-  end
-
-  // Restore and serve reads are returned with every chunk poisoned
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mem_lld_rd_rvalid <= 1'b0;
-      srv_rdata_valid   <= 1'b0;
-    end else begin
-      mem_lld_rd_rvalid <= r1_valid && (r1_user == RU_LLD);
-      srv_rdata_valid   <= r1_valid && (r1_user == RU_SRV);
-    end
-  end
-
-  always @(posedge clk) mem_lld_rd_data <= r1_keep ? dec_data : {VH_BEAT_W{1'b0}};
-  assign mem_lld_rd_poison = {VH_PSN_W{1'b1}};
-  assign srv_rdata = r2_data;
-
-  // W FIFO
-  wire w_push_ram = r2_valid && (r2_user == RU_W);
-  wire w_push = w_push_ram || r2_dbuf;
-  wire [W_FIFO_W-1:0] w_in = w_push_ram ? {r2_beat, r2_poison, r2_data}
-                                        : {r2_beat, dbuf_rd_poison, dbuf_rd_data};
-  wire [W_FIFO_W-1:0] w_out;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire w_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  vh_fifo #(
-      .W(W_FIFO_W),
-      .DEPTH(W_FIFO_DEPTH)
-  ) u_w_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_in_valid(w_push),
-      .fifo_in_ready(w_in_ready),
-      .fifo_in_data(w_in),
-      .fifo_out_valid(axi_wvalid),
-      .fifo_out_ready(axi_wready),
-      .fifo_out_data(w_out),
-      .fifo_level(w_level)
-  );
-
-  assign axi_wdata = w_out[VH_BEAT_W-1:0];
-  assign axi_wuser = w_out[VH_BEAT_W+:VH_PSN_W];
-  assign axi_wlast = w_out[W_FIFO_W-1];
-  assign axi_wstrb = {VH_BE_W{1'b1}};
-
   // Events, B errors ahead of data RAM errors
-  wire r1_check = r1_valid && r1_keep;
-  wire ev_ecc = r1_check && ((|dec_ce) || (|dec_ue));
-  reg [1:0] ev_chunk;
-  reg ev_chunk_found;
-  always @* begin : event_chunk
-    integer k;
-    ev_chunk = 2'd0;
-    ev_chunk_found = 1'b0;
-    for (k = 0; k < VH_CHUNK_N; k = k + 1) begin
-      if (!ev_chunk_found && (dec_ce[k] || dec_ue[k])) begin
-        ev_chunk = k[1:0];
-        ev_chunk_found = 1'b1;
-      end
-    end
-  end
-
   wire ev_berr = wq_b_valid && wq_b_err;
-  wire [SLOT_W-1:0] ev_slot = ev_berr ? wq_b_slot : r1_slot;
+  wire ev_ecc = ecc_valid;
+  wire [SLOT_W-1:0] ev_slot = ev_berr ? wq_b_slot : ecc_slot;
   wire [VH_LINE_W-1:0] ev_line = vh_line_of_sla(wq_sla[ev_slot], strap_slice_idx);
 
   always @(posedge clk or negedge rst_n) begin
@@ -741,7 +609,7 @@ module vh_mem_wq (
     wq_ev_class <= ev_berr ? VH_EV_AXI_BERR : VH_EV_WQ_ECC;
     wq_ev_addr <= {ev_line, {VH_LINE_LSB{1'b0}}};
     wq_ev_info <= ev_berr ? {{(VH_EV_INFO_W - SLOT_W - 2) {1'b0}}, axi_bresp, wq_b_slot}
-        : {ev_slot, |dec_ue, ev_chunk, dec_syn[ev_chunk*VH_ECC_W+:VH_ECC_W]};
+        : {ev_slot, ecc_ue, ecc_chunk, ecc_syndrome};
   end
 
 endmodule

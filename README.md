@@ -134,7 +134,7 @@ found by review, with its reason.
 - Coverage, formal proofs and the full mutant run are not in CI yet. `.ci/run` takes about
   half an hour on 8 cores, against the ten-minute aim, mostly for Verilator builds.
 - `vh_trk_seq`, `vh_trk`, `vh_sf`, `vh_dbuf`, `vh_mem`, `vh_mem_wq` and `vh_lld` are past
-  the 600-line size at which a module should be split.
+  the 600-line size at which a module should be split (`vh_mem_wq` and `vh_lld` only just).
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built.
 - The message model ran in 152 s on 8 cores and may pass five minutes on a 2-core machine.
