@@ -10,6 +10,8 @@ rtl/common/vh_ram_1r1w.v
 rtl/common/vh_rr_arb.v
 rtl/common/vh_rst_sync.v
 rtl/common/vh_secded_dec.v
+rtl/common/vh_secded_beat_dec.v
+rtl/common/vh_secded_beat_enc.v
 rtl/common/vh_secded_enc.v
 rtl/common/vh_tag_dec.v
 rtl/dbuf/vh_dbuf.v
@@ -22,7 +24,9 @@ rtl/ing/vh_ing_crd.v
 rtl/lld/vh_lld.v
 rtl/llt/vh_llt.v
 rtl/mem/vh_mem.v
+rtl/mem/vh_mem_wd.v
 rtl/mem/vh_mem_wq.v
+rtl/mem/vh_mem_rtn.v
 rtl/ras/vh_ras.v
 rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v

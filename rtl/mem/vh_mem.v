@@ -2,7 +2,8 @@
 // tracker has at most one memory read waiting here. It goes out on AR once no older
 // unacknowledged write of its line is left, and its beats go to the egress or a line buffer as
 // the sink takes them. A read held on a write that fails is answered from that write's data
-// with every chunk poisoned, after the tracker has been told to mark the line dirty.
+// with every chunk poisoned. When the read was granted UC, the tracker is first told to mark
+// it dirty, and the requester then owns the line instead of the LLC.
 module vh_mem (
     clk,
     rst_n,
@@ -43,6 +44,9 @@ module vh_mem (
     dir_p4_mem_rd_line,
     dir_p4_mem_rd_trk,
     dir_p4_mem_rd_dst,
+    trk_cmp_hdr_valid,
+    trk_cmp_hdr_trk,
+    trk_cmp_hdr_resp,
     dir_p4_wq_valid,
     dir_p4_wq_line,
     dir_p4_wq_src_llc,
@@ -121,6 +125,9 @@ module vh_mem (
   localparam WQ_W = 5;
   localparam RS_N = VH_AXI_RD_N;
   localparam RS_W = VH_AXI_ID_W;
+  // Address rows: one per waiting request and one per read slot is enough
+  localparam ROW_N = 128;
+  localparam ROW_W = 7;
 
   input wire clk;
   input wire rst_n;
@@ -144,7 +151,7 @@ module vh_mem (
   input wire axi_bvalid;
   output wire axi_bready;
   output reg [VH_AXI_ID_W-1:0] axi_arid;
-  output reg [VH_PA_W-1:0] axi_araddr;
+  output wire [VH_PA_W-1:0] axi_araddr;
   output wire [7:0] axi_arlen;
   output wire [2:0] axi_arsize;
   output wire [1:0] axi_arburst;
@@ -158,12 +165,12 @@ module vh_mem (
   input wire axi_rvalid;
   output wire axi_rready;
   input wire dir_p4_mem_rd_valid;
-  // Lines are kept by their slice-local part, which is unique inside the slice
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [VH_LINE_W-1:0] dir_p4_mem_rd_line;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [VH_TRK_W-1:0] dir_p4_mem_rd_trk;
   input wire [VH_DST_W-1:0] dir_p4_mem_rd_dst;
+  input wire trk_cmp_hdr_valid;
+  input wire [VH_TRK_W-1:0] trk_cmp_hdr_trk;
+  input wire [2:0] trk_cmp_hdr_resp;
   input wire dir_p4_wq_valid;
   input wire [VH_LINE_W-1:0] dir_p4_wq_line;
   input wire dir_p4_wq_src_llc;
@@ -214,9 +221,9 @@ module vh_mem (
   output wire mem_rtn_last;
   output wire [VH_BEAT_W-1:0] mem_rtn_data;
   output wire [VH_PSN_W-1:0] mem_rtn_poison;
-  output reg mem_trk_rd_done_valid;
-  output reg [VH_TRK_W-1:0] mem_trk_rd_done_trk;
-  output reg mem_trk_rd_done_poison;
+  output wire mem_trk_rd_done_valid;
+  output wire [VH_TRK_W-1:0] mem_trk_rd_done_trk;
+  output wire mem_trk_rd_done_poison;
   output wire mem_trk_rd_dirty_valid;
   output wire [VH_TRK_W-1:0] mem_trk_rd_dirty_trk;
   output wire mem_trk_wr_done_valid;
@@ -252,6 +259,8 @@ module vh_mem (
   reg [WQ_W-1:0] srv_slot;
   reg srv_beat;
   wire srv_rd_ready;
+  wire srv_take;
+  wire srv_take_ok;
   wire srv_rdata_valid;
   wire [VH_BEAT_W-1:0] srv_rdata;
   wire wq_rd_hold;
@@ -313,6 +322,7 @@ module vh_mem (
       .srv_rd_valid(srv_rd_valid),
       .srv_rd_slot(srv_slot),
       .srv_rd_beat(srv_beat),
+      .srv_take_valid(srv_take),
       .mem_p3_wq_full(mem_p3_wq_full),
       .mem_wq_slot_next(mem_wq_slot_next),
       .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
@@ -329,6 +339,7 @@ module vh_mem (
       .mem_lld_rd_data(mem_lld_rd_data),
       .mem_lld_rd_poison(mem_lld_rd_poison),
       .srv_rd_ready(srv_rd_ready),
+      .srv_take_ok(srv_take_ok),
       .srv_rdata_valid(srv_rdata_valid),
       .srv_rdata(srv_rdata),
       .wq_rd_hold(wq_rd_hold),
@@ -345,11 +356,38 @@ module vh_mem (
       .wq_perf_wr(mem_perf_wr)
   );
 
+  // One-hot decodes built from two predecoded halves, which is far smaller than comparing
+  // the index against every constant
+  function [WQ_N-1:0] slot_hot;
+    input [WQ_W-1:0] slot;
+    reg [3:0] high;
+    reg [7:0] low;
+    integer w;
+    begin
+      high = 4'd1 << slot[4:3];
+      low  = 8'd1 << slot[2:0];
+      for (w = 0; w < WQ_N; w = w + 1) slot_hot[w] = high[w/8] && low[w%8];
+    end
+  endfunction
+
+  function [ROW_N-1:0] row_hot;
+    input [ROW_W-1:0] row;
+    reg [7:0] high;
+    reg [15:0] low;
+    integer r;
+    begin
+      high = 8'd1 << row[6:4];
+      low  = 16'd1 << row[3:0];
+      for (r = 0; r < ROW_N; r = r + 1) row_hot[r] = high[r/16] && low[r%16];
+    end
+  endfunction
+
   // Read requests, one per tracker
   reg [VH_TRK_N-1:0] rq_valid;
   reg [VH_TRK_N-1:0] rq_hold;
   reg [VH_TRK_N-1:0] rq_serve;
-  reg [VH_SLA_W-1:0] rq_sla[0:VH_TRK_N-1];
+  reg [VH_TRK_N-1:0] rq_own;
+  reg [ROW_W-1:0] rq_row[0:VH_TRK_N-1];
   reg [VH_DST_W-1:0] rq_dst[0:VH_TRK_N-1];
   reg [WQ_W-1:0] rq_slot[0:VH_TRK_N-1];
 
@@ -358,13 +396,18 @@ module vh_mem (
   wire new_hold = wq_rd_hold && !new_b_hit;
   wire new_serve = wq_rd_serve || (wq_rd_hold && new_b_hit && wq_b_err);
 
+  // The header of a read's pass leaves the tracker in its P4 cycle. Only a read granted UC to
+  // the egress can take over a dirty line, the same test the tracker applies to the notice.
+  wire new_own = (dir_p4_mem_rd_dst == VH_DST_EGR) && trk_cmp_hdr_valid
+      && (trk_cmp_hdr_trk == dir_p4_mem_rd_trk) && (trk_cmp_hdr_resp == VH_ST_UC);
+
   // Read slots
   reg [RS_N-1:0] rs_busy;
   reg [RS_N-1:0] rs_detached;
   reg [RS_N-1:0] rs_beat;
   reg [VH_TRK_W-1:0] rs_trk[0:RS_N-1];
   reg [VH_DST_W-1:0] rs_dst[0:RS_N-1];
-  reg [VH_SLA_W-1:0] rs_sla[0:RS_N-1];
+  reg [ROW_W-1:0] rs_row[0:RS_N-1];
 
   // AR choice
   reg [VH_TRK_N-1:0] ar_cand;
@@ -406,7 +449,40 @@ module vh_mem (
       .arb_any(ar_any)
   );
   wire ar_issue = ar_load && rs_free_any && ar_any;
-  wire [VH_LINE_W-1:0] ar_line = vh_line_of_sla(rq_sla[ar_pick], strap_slice_idx);
+
+  // Address rows
+  // A read's line sits in a row from its P4 cycle until its slot sees RLAST, or until it is
+  // served or detached before AR. Two copies give AR and the R events a read port each. The
+  // AR copy is read only when AR loads, so its output holds ARADDR while ARVALID waits.
+  reg [ROW_N-1:0] row_free;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ROW_N-1:0] row_new_hot;
+  wire row_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ROW_W-1:0] row_new;
+  vh_ffs #(
+      .N (ROW_N),
+      .IW(ROW_W)
+  ) u_row_free (
+      .ffs_in(row_free),
+      .ffs_onehot(row_new_hot),
+      .ffs_idx(row_new),
+      .ffs_any(row_any)
+  );
+
+  wire [VH_LINE_W-1:0] ar_line;
+  vh_ram_1r1w #(
+      .DEPTH(ROW_N),
+      .WIDTH(VH_LINE_W)
+  ) u_ar_rows (
+      .clk(clk),
+      .ram_re(ar_issue),
+      .ram_raddr(rq_row[ar_pick]),
+      .ram_rdata(ar_line),
+      .ram_we(dir_p4_mem_rd_valid),
+      .ram_waddr(row_new),
+      .ram_wdata(dir_p4_mem_rd_line)
+  );
 
   assign axi_arlen   = 8'd1;
   assign axi_arsize  = 3'd5;
@@ -423,17 +499,16 @@ module vh_mem (
   end
 
   always @(posedge clk) begin
-    if (ar_issue) begin
-      axi_arid   <= rs_free_idx;
-      axi_araddr <= {ar_line, {VH_LINE_LSB{1'b0}}};
-    end
+    if (ar_issue) axi_arid <= rs_free_idx;
   end
+  assign axi_araddr = {ar_line, {VH_LINE_LSB{1'b0}}};
 
   // Serve engine
   reg [2:0] srv_state;
   reg [VH_TRK_W-1:0] srv_trk;
   reg [VH_DST_W-1:0] srv_dst;
   reg srv_drop;
+  reg srv_own;
   reg [VH_TRK_N-1:0] srv_cand;
   always @* begin : serve_ready
     integer t;
@@ -458,21 +533,23 @@ module vh_mem (
   wire rtn_in_valid;
   wire rtn_in_ready;
   wire [RTN_W-1:0] rtn_in;
-  wire rtn_out_valid;
-  wire rtn_out_ready;
-  wire [RTN_W-1:0] rtn_out;
   wire [1:0] rtn_level;
 
   // The serve read waits for an empty FIFO, and R stays blocked until its beat is in
   assign srv_rd_valid = (srv_state == SV_ISSUE) && (rtn_level == 2'd0);
   wire srv_issue = srv_rd_valid && srv_rd_ready;
-  assign mem_trk_rd_dirty_valid = (srv_state == SV_NOTE) && !srv_drop;
-  assign mem_trk_rd_dirty_trk   = srv_trk;
+  // The reader takes the dirty line unless the write queue has already started putting it back
+  // into the LLC or has given it to an earlier reader
+  wire srv_detach_now = trk_mem_detach_valid && (trk_mem_detach_trk == srv_trk);
+  assign srv_take = (srv_state == SV_NOTE) && !srv_drop && !srv_detach_now && srv_own && srv_take_ok;
+  assign mem_trk_rd_dirty_valid = srv_take;
+  assign mem_trk_rd_dirty_trk = srv_trk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       srv_state <= SV_IDLE;
       srv_drop  <= 1'b0;
+      srv_own   <= 1'b0;
       srv_beat  <= 1'b0;
       srv_trk   <= {VH_TRK_W{1'b0}};
       srv_dst   <= VH_DST_EGR;
@@ -483,6 +560,7 @@ module vh_mem (
         if (srv_any) begin
           srv_state <= SV_NOTE;
           srv_drop  <= trk_mem_detach_valid && (trk_mem_detach_trk == srv_pick);
+          srv_own   <= rq_own[srv_pick];
           srv_beat  <= 1'b0;
           srv_trk   <= srv_pick;
           srv_dst   <= rq_dst[srv_pick];
@@ -507,13 +585,9 @@ module vh_mem (
   reg [WQ_N-1:0] hold_vec;
   always @* begin : hold_slots
     integer t;
-    integer w;
     hold_vec = {WQ_N{1'b0}};
     for (t = 0; t < VH_TRK_N; t = t + 1) begin
-      for (w = 0; w < WQ_N; w = w + 1) begin
-        if (rq_valid[t] && (rq_hold[t] || rq_serve[t]) && (rq_slot[t] == w[WQ_W-1:0]))
-          hold_vec[w] = 1'b1;
-      end
+      if (rq_valid[t] && (rq_hold[t] || rq_serve[t])) hold_vec = hold_vec | slot_hot(rq_slot[t]);
     end
     if (srv_state != SV_IDLE) hold_vec[srv_slot] = 1'b1;
   end
@@ -527,6 +601,7 @@ module vh_mem (
         rq_valid[t] <= 1'b0;
         rq_hold[t]  <= 1'b0;
         rq_serve[t] <= 1'b0;
+        rq_own[t]   <= 1'b0;
       end
     end else begin
       for (t = 0; t < VH_TRK_N; t = t + 1) begin
@@ -536,12 +611,16 @@ module vh_mem (
         end
         if ((ar_issue && (ar_pick == t[VH_TRK_W-1:0]))
             || (srv_start && (srv_pick == t[VH_TRK_W-1:0]))
-            || (trk_mem_detach_valid && (trk_mem_detach_trk == t[VH_TRK_W-1:0])))
+            || (trk_mem_detach_valid && (trk_mem_detach_trk == t[VH_TRK_W-1:0]))) begin
           rq_valid[t] <= 1'b0;
+          rq_hold[t]  <= 1'b0;
+          rq_serve[t] <= 1'b0;
+        end
         if (dir_p4_mem_rd_valid && (dir_p4_mem_rd_trk == t[VH_TRK_W-1:0])) begin
           rq_valid[t] <= 1'b1;
           rq_hold[t]  <= new_hold;
           rq_serve[t] <= new_serve;
+          rq_own[t]   <= new_own;
         end
       end
     end
@@ -549,7 +628,7 @@ module vh_mem (
 
   always @(posedge clk) begin
     if (dir_p4_mem_rd_valid) begin
-      rq_sla[dir_p4_mem_rd_trk]  <= dir_p4_mem_rd_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
+      rq_row[dir_p4_mem_rd_trk]  <= row_new;
       rq_dst[dir_p4_mem_rd_trk]  <= dir_p4_mem_rd_dst;
       rq_slot[dir_p4_mem_rd_trk] <= wq_rd_slot;
     end
@@ -596,7 +675,33 @@ module vh_mem (
     if (ar_issue) begin
       rs_trk[rs_free_idx] <= ar_pick;
       rs_dst[rs_free_idx] <= rq_dst[ar_pick];
-      rs_sla[rs_free_idx] <= rq_sla[ar_pick];
+      rs_row[rs_free_idx] <= rq_row[ar_pick];
+    end
+  end
+
+  // Row frees, from a request that is served or detached before AR, or a slot at RLAST
+  wire row_detach_free = trk_mem_detach_valid && rq_valid[trk_mem_detach_trk]
+      && !(ar_issue && (ar_pick == trk_mem_detach_trk));
+  wire row_replace_free = dir_p4_mem_rd_valid && rq_valid[dir_p4_mem_rd_trk]
+      && !(ar_issue && (ar_pick == dir_p4_mem_rd_trk));
+  wire row_last_free = r_take && r_known && axi_rlast;
+
+  wire [ROW_N-1:0] row_release = (srv_start ? row_hot(
+      rq_row[srv_pick]
+  ) : {ROW_N{1'b0}}) | (row_detach_free ? row_hot(
+      rq_row[trk_mem_detach_trk]
+  ) : {ROW_N{1'b0}}) | (row_replace_free ? row_hot(
+      rq_row[dir_p4_mem_rd_trk]
+  ) : {ROW_N{1'b0}}) | (row_last_free ? row_hot(
+      rs_row[axi_rid]
+  ) : {ROW_N{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_free <= {ROW_N{1'b1}};
+    end else begin
+      row_free <=
+          (row_free | row_release) & ~(dir_p4_mem_rd_valid ? row_hot(row_new) : {ROW_N{1'b0}});
     end
   end
 
@@ -607,96 +712,71 @@ module vh_mem (
   assign rtn_in = srv_push ? {srv_dst, srv_trk, srv_beat, {VH_PSN_W{1'b1}}, srv_rdata}
                            : {rs_dst[axi_rid], rs_trk[axi_rid], rs_beat[axi_rid], r_poison, axi_rdata};
 
-  // Two-entry return queue. An entry whose tracker detaches is marked and later dropped at the
-  // head, so a reused tracker never sees beats of its old read.
-  reg [1:0] rtn_full;
-  reg [1:0] rtn_drop;
-  reg [RTN_W-1:0] rtn_data[0:1];
-  wire [VH_TRK_W-1:0] rtn_in_trk = rtn_in[VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
-  wire [VH_TRK_W-1:0] rtn_trk1 = rtn_data[1][VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
-  wire detach_in = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_in_trk);
-  wire detach_0 = trk_mem_detach_valid && (trk_mem_detach_trk == mem_rtn_trk);
-  wire detach_1 = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_trk1);
-
-  assign rtn_in_ready = !rtn_full[1];
-  assign rtn_level = {1'b0, rtn_full[0]} + {1'b0, rtn_full[1]};
-  assign rtn_out = rtn_data[0];
-  assign rtn_out_valid = rtn_full[0] && !rtn_drop[0];
-  wire rtn_leave = rtn_full[0] && (rtn_drop[0] || rtn_out_ready);
-  wire rtn_push = rtn_in_valid && rtn_in_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rtn_full <= 2'b00;
-      rtn_drop <= 2'b00;
-    end else begin
-      if (rtn_leave) begin
-        rtn_full[0] <= rtn_full[1] || rtn_push;
-        rtn_drop[0] <= rtn_full[1] ? (rtn_drop[1] || detach_1) : detach_in;
-        rtn_full[1] <= rtn_full[1] && rtn_push;
-        rtn_drop[1] <= detach_in;
-      end else begin
-        rtn_drop[0] <= rtn_drop[0] || detach_0;
-        if (rtn_push && !rtn_full[0]) begin
-          rtn_full[0] <= 1'b1;
-          rtn_drop[0] <= detach_in;
-        end else if (rtn_push) begin
-          rtn_full[1] <= 1'b1;
-          rtn_drop[1] <= detach_in;
-        end else begin
-          rtn_drop[1] <= rtn_drop[1] || detach_1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rtn_leave) begin
-      rtn_data[0] <= rtn_full[1] ? rtn_data[1] : rtn_in;
-      rtn_data[1] <= rtn_in;
-    end else if (rtn_push && !rtn_full[0]) begin
-      rtn_data[0] <= rtn_in;
-    end else if (rtn_push) begin
-      rtn_data[1] <= rtn_in;
-    end
-  end
-
-  assign mem_rtn_valid = rtn_out_valid;
-  assign mem_rtn_data = rtn_out[VH_BEAT_W-1:0];
-  assign mem_rtn_poison = rtn_out[VH_BEAT_W+:VH_PSN_W];
-  assign mem_rtn_beat = rtn_out[VH_BEAT_W+VH_PSN_W];
-  assign mem_rtn_last = mem_rtn_beat;
-  assign mem_rtn_trk = rtn_out[VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
-  assign mem_rtn_dst = rtn_out[RTN_W-1-:VH_DST_W];
-  assign rtn_out_ready = (mem_rtn_dst == VH_DST_EGR) ? cmp_mem_rtn_ready : dbuf_mem_rtn_ready;
-  wire rtn_pop = rtn_out_valid && rtn_out_ready;
-
-  // Read completion once both beats are delivered
-  reg [VH_TRK_N-1:0] rd_poison_seen;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_poison_seen <= {VH_TRK_N{1'b0}};
-      mem_trk_rd_done_valid <= 1'b0;
-    end else begin
-      if (rtn_pop && !mem_rtn_beat) rd_poison_seen[mem_rtn_trk] <= |mem_rtn_poison;
-      mem_trk_rd_done_valid <= rtn_pop && mem_rtn_beat;
-    end
-  end
-
-  always @(posedge clk) begin
-    mem_trk_rd_done_trk <= mem_rtn_trk;
-    mem_trk_rd_done_poison <= rd_poison_seen[mem_rtn_trk] || (|mem_rtn_poison);
-  end
+  vh_mem_rtn u_rtn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rtn_in_valid(rtn_in_valid),
+      .rtn_in(rtn_in),
+      .rtn_in_ready(rtn_in_ready),
+      .rtn_level(rtn_level),
+      .trk_mem_detach_valid(trk_mem_detach_valid),
+      .trk_mem_detach_trk(trk_mem_detach_trk),
+      .cmp_mem_rtn_ready(cmp_mem_rtn_ready),
+      .dbuf_mem_rtn_ready(dbuf_mem_rtn_ready),
+      .mem_rtn_valid(mem_rtn_valid),
+      .mem_rtn_dst(mem_rtn_dst),
+      .mem_rtn_trk(mem_rtn_trk),
+      .mem_rtn_beat(mem_rtn_beat),
+      .mem_rtn_last(mem_rtn_last),
+      .mem_rtn_data(mem_rtn_data),
+      .mem_rtn_poison(mem_rtn_poison),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
+      .mem_trk_rd_done_poison(mem_trk_rd_done_poison)
+  );
 
   // Events
   // An uncontained event follows each B error one cycle later, so both get logged.
-  wire ev_rerr = r_take && r_err;
-  wire ev_late = r_take && r_drop && (axi_rlast || !r_known);
-  wire [VH_PA_W-1:0] r_addr = r_known ? {vh_line_of_sla(
-      rs_sla[axi_rid], strap_slice_idx
-  ), {VH_LINE_LSB{1'b0}}} : {VH_PA_W{1'b0}};
+  // R events wait one cycle for their line from the event copy of the address rows
   wire [VH_TRK_W-1:0] r_trk = r_known ? rs_trk[axi_rid] : {VH_TRK_W{1'b0}};
-  wire [VH_EV_INFO_W-1:0] r_info = {r_trk, axi_rid, axi_rresp, axi_rlast, 1'b0};
+  wire [VH_LINE_W-1:0] r1_line;
+  reg r1_rerr;
+  reg r1_late;
+  reg r1_known;
+  reg [VH_EV_INFO_W-1:0] r1_info;
+
+  vh_ram_1r1w #(
+      .DEPTH(ROW_N),
+      .WIDTH(VH_LINE_W)
+  ) u_ev_rows (
+      .clk(clk),
+      .ram_re(r_take && r_known),
+      .ram_raddr(rs_row[axi_rid]),
+      .ram_rdata(r1_line),
+      .ram_we(dir_p4_mem_rd_valid),
+      .ram_waddr(row_new),
+      .ram_wdata(dir_p4_mem_rd_line)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_rerr <= 1'b0;
+      r1_late <= 1'b0;
+    end else begin
+      r1_rerr <= r_take && r_err;
+      r1_late <= r_take && r_drop && (axi_rlast || !r_known);
+    end
+  end
+
+  always @(posedge clk) begin
+    r1_known <= r_known;
+    r1_info  <= {r_trk, axi_rid, axi_rresp, axi_rlast, 1'b0};
+  end
+
+  wire ev_rerr = r1_rerr;
+  wire ev_late = r1_late;
+  wire [VH_PA_W-1:0] r_addr = r1_known ? {r1_line, {VH_LINE_LSB{1'b0}}} : {VH_PA_W{1'b0}};
+  wire [VH_EV_INFO_W-1:0] r_info = r1_info;
   reg unc_pending;
   reg [VH_PA_W-1:0] unc_addr;
   reg [VH_EV_INFO_W-1:0] unc_info;
