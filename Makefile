@@ -44,7 +44,7 @@ mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 synth:
-	$(MAKE) -C syn synth
+	$(MAKE) -C syn synth $(if $(UNIT),UNIT=$(UNIT))
 
 pnr:
 	$(MAKE) -C syn pnr SET_W=$(SET_W_PNR)

@@ -1,10 +1,11 @@
 # Synthesis and layout through the OpenROAD flow; run from the repository root as make synth or make pnr
 PROJECT_ROOT := $(abspath ..)
 SET_W ?= 10
-WORK ?= $(PROJECT_ROOT)/build/syn_$(SET_W)
+UNIT ?= vh_home
+WORK ?= $(PROJECT_ROOT)/build/syn/$(UNIT)_$(SET_W)
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk \
-  PROJECT_ROOT=$(PROJECT_ROOT) SET_W=$(SET_W) WORK_HOME=$(WORK) TMPDIR=/tmp
-REPORTS = $(WORK)/reports/asap7/vh_home/base
+  PROJECT_ROOT=$(PROJECT_ROOT) SET_W=$(SET_W) UNIT=$(UNIT) WORK_HOME=$(WORK) TMPDIR=/tmp
+REPORTS = $(WORK)/reports/asap7/$(UNIT)/base
 
 .PHONY: synth pnr
 

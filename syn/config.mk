@@ -1,14 +1,18 @@
 # OpenROAD flow configuration for Vergennes-HN on ASAP7
 export PLATFORM = asap7
-export DESIGN_NAME = vh_home
-export DESIGN_NICKNAME = vh_home
+# The slice, or one unit of it as top (make synth UNIT=vh_snp)
+UNIT ?= vh_home
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_FILES = $(shell sed -n 's|^rtl/|$(PROJECT_ROOT)/rtl/|p' $(PROJECT_ROOT)/rtl/vh_home.f)
 export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl/include
 export VERILOG_DEFINES = -D VH_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = SET_W $(SET_W)
+# Only units that have the set count take it
+UNIT_FILE = $(shell grep -lE '^module $(UNIT)\b' $(VERILOG_FILES))
+export VERILOG_TOP_PARAMS = $(if $(shell grep -lE 'parameter +SET_W\b' $(UNIT_FILE)),SET_W $(SET_W))
 export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 
 # Map each unit on its own with the area script, because ABC on the flat slice,

@@ -1,5 +1,5 @@
 # Vergennes-HN timing constraints (ASAP7 units are picoseconds)
-current_design vh_home
+current_design $::env(DESIGN_NAME)
 
 set clk_period 2500
 create_clock -name core_clock -period $clk_period [get_ports clk]
