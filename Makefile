@@ -4,6 +4,8 @@ export TMPDIR ?= /tmp
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
+# Compiled testbench objects, shared by the test and mutant builds
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 # Set count of the reduced build used for layout
 SET_W_PNR ?= 6
 

@@ -7,6 +7,7 @@ run:  applies each row to a copy of the tree and runs its test there.
 """
 import argparse
 import concurrent.futures as cf
+import os
 import pathlib
 import re
 import shutil
@@ -101,7 +102,7 @@ def draw(count, seed, test_for):
 
 
 def run_test(tree, test, log):
-    cmd = [sys.executable, "scripts/run_tests.py", "--build", "build", "--jobs", "2",
+    cmd = [sys.executable, "scripts/run_tests.py", "--build", "build", "--jobs", "1",
            "--only", test]
     with open(log, "w") as out:
         try:
@@ -147,6 +148,9 @@ def run(build, jobs):
         print("mutant table is empty")
         return 1
     build.mkdir(parents=True, exist_ok=True)
+    # Every mutant build shares the object cache of the test run, so only the files
+    # that the mutated line reaches are compiled again
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
 
     # A row joins only when its test passes on the unchanged design
     tests = sorted({r[7] for r in rows})
@@ -168,7 +172,7 @@ def run(build, jobs):
     for r in rows:
         if not clean[r[7]]:
             print("%s  not run: %s does not pass on the unchanged design" % (r[0], r[7]))
-    with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = dict(pool.map(lambda r: one(r, build), active))
     survivors = 0
     for r in active:

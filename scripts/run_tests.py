@@ -4,12 +4,22 @@ import argparse
 import concurrent.futures as cf
 import os
 import pathlib
+import shutil
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+# Small output files compiled one by one, so that a one-line RTL change (a mutant)
+# recompiles one file and ccache serves the rest
 VFLAGS = ["--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-          "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial", "unique"]
+          "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial", "unique",
+          "--output-split", "5000", "--output-groups", "0"]
+
+# C++ optimization: unit testbenches run for seconds, so they are compiled without it.
+# The top-level tests run for minutes of CPU in all and get -O1. The runtime library
+# uses one level everywhere so that it is compiled once and then taken from the cache.
+OPT_UNIT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+OPT_TOP = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 
 def sh(cmd, log, timeout):
@@ -23,11 +33,12 @@ def sh(cmd, log, timeout):
             return 124
 
 
-def build(name, top, flists, build_dir, jobs):
+def build(name, top, flists, build_dir, jobs, opt):
     obj = build_dir / name
     obj.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator"] + VFLAGS + sum((["-f", f] for f in flists), [])
     cmd += ["--top-module", top, "-Mdir", str(obj), "-j", str(jobs)]
+    cmd += ["-MAKEFLAGS", opt + (" OBJCACHE=ccache" if shutil.which("ccache") else "")]
     rc = sh(cmd, obj / "build.log", 1200)
     return rc == 0, obj / ("V" + top), obj / "build.log"
 
@@ -58,24 +69,31 @@ def main():
     ap.add_argument("--only", default="", help="comma-separated test names")
     opts = ap.parse_args()
     build_dir = (ROOT / opts.build / "test").resolve()
-    workers = max(1, opts.jobs // 2)
     only = set(filter(None, opts.only.split(",")))
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
 
-    # Unit tests: one build each
-    units = sorted(p.parent.name for p in ROOT.glob("dv/unit/*/files.f"))
+    top_tests = []
+    for line in (ROOT / "dv/tests/list.txt").read_text().splitlines():
+        fields = line.split()
+        if fields and not fields[0].startswith("#") and (not only or fields[0] in only):
+            top_tests.append(fields)
+    units = [p.parent.name for p in sorted(ROOT.glob("dv/unit/*/files.f"))
+             if not only or "unit_" + p.parent.name in only]
+
+    # The top-level build is the longest, so it starts first and compiles with as many
+    # jobs as there are workers, while the unit builds take one worker each
     jobs = {}
     results = {}
-    with cf.ThreadPoolExecutor(max_workers=workers) as pool:
-        for unit in units:
-            name = "unit_" + unit
-            if only and name not in only:
-                continue
-            jobs[name] = pool.submit(build, name, "tb_" + unit,
-                                     ["dv/unit/%s/files.f" % unit], build_dir, 2)
+    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         top = None
-        if (ROOT / "dv/tb/tb.f").exists():
+        if top_tests:
             top = pool.submit(build, "tb_top", "tb_top",
-                              ["rtl/vh_home.f", "rtl/vh_chk.f", "dv/tb/tb.f"], build_dir, 2)
+                              ["rtl/vh_home.f", "rtl/vh_chk.f", "dv/tb/tb.f"], build_dir,
+                              opts.jobs, OPT_TOP)
+        for unit in units:
+            jobs["unit_" + unit] = pool.submit(build, "unit_" + unit, "tb_" + unit,
+                                               ["dv/unit/%s/files.f" % unit], build_dir, 1,
+                                               OPT_UNIT)
 
         runs = {}
         for name, fut in jobs.items():
@@ -87,13 +105,8 @@ def main():
 
         if top is not None:
             ok, binary, log = top.result()
-            for line in (ROOT / "dv/tests/list.txt").read_text().splitlines():
-                fields = line.split()
-                if not fields or fields[0].startswith("#"):
-                    continue
+            for fields in top_tests:
                 name, seed, extra = fields[0], fields[1], fields[2:]
-                if only and name not in only:
-                    continue
                 if not ok:
                     results[name] = "build failed (%s)" % log.relative_to(ROOT)
                     continue
