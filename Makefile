@@ -6,8 +6,10 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 # Compiled testbench objects, shared by the test and mutant builds
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
-# Set count of the reduced build used for layout
+# Layout runs unit by unit at the reduced set count
 SET_W_PNR ?= 6
+PNR_UNITS ?= vh_ing vh_egr vh_arb vh_trk vh_sf vh_llt vh_snp vh_excl vh_lld vh_mem vh_dbuf \
+  vh_cmp vh_amo vh_ras vh_regs
 
 RTL_F := rtl/vh_home.f
 CHK_F := rtl/vh_chk.f
@@ -49,7 +51,9 @@ synth:
 	$(MAKE) -C syn synth $(if $(UNIT),UNIT=$(UNIT))
 
 pnr:
-	$(MAKE) -C syn pnr SET_W=$(SET_W_PNR)
+	@for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) -C syn pnr UNIT=$$unit SET_W=$(SET_W_PNR) || exit 1; \
+	done
 
 clean:
 	rm -rf $(BUILD)

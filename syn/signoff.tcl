@@ -26,15 +26,16 @@ if { $unrouted > 0 } {
 
 # Router DRC
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-set violations 0
 if { [file exists $drc_file] } {
   set channel [open $drc_file]
   set violations [regexp -all {violation type} [read $channel]]
   close $channel
-}
-puts "router DRC violations: $violations"
-if { $violations > 0 } {
-  lappend failures "$violations router DRC violations"
+  puts "router DRC violations: $violations"
+  if { $violations > 0 } {
+    lappend failures "$violations router DRC violations"
+  }
+} else {
+  lappend failures "no router DRC report"
 }
 
 # Setup and hold over both corners
