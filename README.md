@@ -81,14 +81,56 @@ OpenROAD flow with ASAP7 for `make synth`.
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | runs the mutant table `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy) for rows whose test passes |
 | `make model` | the two protocol models under rumur (outside CI) |
-| `make synth` | ASAP7 synthesis of the full-size design and its timing report (outside CI) |
+| `make synth` | ASAP7 synthesis of the full-size slice and its timing report (outside CI); `UNIT=vh_snp` synthesizes one unit as top |
+| `python3 syn/table.py` | tabulates cells, flip-flops, logic and macro area, worst setup slack and worst paths of every `make synth` run under `build/syn` |
+| `make pnr` | layout unit by unit at `SET_W=6` (outside CI); `UNIT=vh_snp` lays out one unit |
 | `.ci/run` | installs what it needs, then lint, elab, test and mutants |
 
 One top-level test runs as `build/test/tb_top/Vtb_top +test=<name> +seed=<n>` after
 `make test` has built it; `+trace` prints every flit.
 
-The layout build (`make pnr`) is meant to run at a reduced size with `SET_W=6` (64 sets
-in the SF, LLC tags and LLC data, every other figure unchanged).
+`make test` and `make mutants` use as many jobs as `nproc` reports (`JOBS=4` overrides
+it). The top-level testbench is built first, with every job, because it is the longest
+build, and the unit testbenches are built beside it. The C++ is compiled through ccache
+into `build/ccache`, in small files that are compiled one by one. The unit testbenches
+run for seconds and are compiled at `-O0`, the top-level testbench at `-O1`. Because of
+the cache, a mutant build recompiles only the files that its changed line reaches, which
+is usually one.
+
+### Synthesis
+
+`make synth` runs the OpenROAD flow for ASAP7 with `syn/config.mk` and
+`syn/constraint.sdc`. Every array over 4,096 bits is built from the fakeram and
+fakeregfile macros, and each unit is mapped on its own with the ABC area script. The
+timing report in `build/syn/<unit>_10/reports/asap7/<unit>/base/synth_timing.rpt` is
+taken at the slow corner against the 2,500 ps clock, before placement, so clock and
+reset nets are ideal and nets are not yet buffered. A flop that drives a few hundred
+loads therefore shows a delay of a nanosecond or more, which placement will mostly
+remove.
+
+With `UNIT=<module>` the unit is the top, and every one of its ports gets the same
+input or output delay as the ports of the slice (a quarter of the period). Each unit
+may thus use three quarters of the period for its half of a path to another unit, and
+two halves that both do so fail together although each unit meets timing alone. Such
+paths are seen only in the whole slice.
+
+### Layout
+
+The slice is laid out unit by unit, each unit with the configuration and constraints
+of `make synth`, at the reduced set count `SET_W=6` (64 sets in the SF, LLC tags and
+LLC data, every other figure unchanged). `make pnr` runs the units in turn and stops at
+the first that fails `syn/signoff.tcl`.
+
+One layout of the whole slice does not fit here, even at the reduced size. The set
+count shrinks the arrays but hardly the logic around them, and the logic alone is
+several hundred thousand cells, against about 40,000 cells that the flow can place
+and route on this machine in reasonable time. Most units are below that size. The
+largest, vh_snp and vh_sf, are about 78,000 and 77,000 cells each in `make synth
+UNIT=...`, so their layouts take the longest. The reduced set count is still used per
+unit because it cuts the number of macros in vh_sf, vh_llt and vh_lld, which keeps
+macro placement tractable. vh_home holds no registers of its
+own, only wiring and the reset gating of a few valid and credit outputs, so the units
+cover all of its sequential logic. The assembly of the laid-out units is not built.
 
 ## Known issues
 
