@@ -39,7 +39,7 @@ def build(name, top, flists, build_dir, jobs, opt):
     cmd = ["verilator"] + VFLAGS + sum((["-f", f] for f in flists), [])
     cmd += ["--top-module", top, "-Mdir", str(obj), "-j", str(jobs)]
     cmd += ["-MAKEFLAGS", opt + (" OBJCACHE=ccache" if shutil.which("ccache") else "")]
-    rc = sh(cmd, obj / "build.log", 1200)
+    rc = sh(cmd, obj / "build.log", 2400)
     return rc == 0, obj / ("V" + top), obj / "build.log"
 
 
