@@ -113,6 +113,8 @@ def run_test(tree, test, log):
     text = pathlib.Path(log).read_text(errors="replace")
     if "build failed" in text:
         return "build"
+    if "timed out" in text:
+        return "timeout"
     return "pass" if rc == 0 else "fail"
 
 

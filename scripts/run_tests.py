@@ -15,11 +15,11 @@ VFLAGS = ["--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint", 
           "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial", "unique",
           "--output-split", "5000", "--output-groups", "0"]
 
-# C++ optimization: unit testbenches run for seconds, so they are compiled without it.
-# The top-level tests run for minutes of CPU in all and get -O1. The runtime library
-# uses one level everywhere so that it is compiled once and then taken from the cache.
-OPT_UNIT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-OPT_TOP = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# C++ at -O1 compiles a quarter faster than the default -Os and runs as fast. We keep
+# it for the unit testbenches too, because at -O0 a hanging mutant took ten times longer
+# to reach the testbench watchdog. Set-up code runs once and gets -O0. The runtime
+# library uses one level everywhere, so it is compiled once and then taken from the cache.
+OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 
 def sh(cmd, log, timeout):
@@ -33,21 +33,23 @@ def sh(cmd, log, timeout):
             return 124
 
 
-def build(name, top, flists, build_dir, jobs, opt):
+def build(name, top, flists, build_dir, jobs):
     obj = build_dir / name
     obj.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator"] + VFLAGS + sum((["-f", f] for f in flists), [])
     cmd += ["--top-module", top, "-Mdir", str(obj), "-j", str(jobs)]
-    cmd += ["-MAKEFLAGS", opt + (" OBJCACHE=ccache" if shutil.which("ccache") else "")]
+    cmd += ["-MAKEFLAGS", OPT + (" OBJCACHE=ccache" if shutil.which("ccache") else "")]
     rc = sh(cmd, obj / "build.log", 2400)
     return rc == 0, obj / ("V" + top), obj / "build.log"
 
 
 def run(binary, args, log, timeout):
     rc = sh([str(binary)] + args + ["+verilator+rand+reset+2"], log, timeout)
+    if rc == 124:
+        return "timed out"
     text = pathlib.Path(log).read_text(errors="replace")
     passed = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    return passed
+    return None if passed else "failed"
 
 
 def known_issues():
@@ -89,11 +91,10 @@ def main():
         if top_tests:
             top = pool.submit(build, "tb_top", "tb_top",
                               ["rtl/vh_home.f", "rtl/vh_chk.f", "dv/tb/tb.f"], build_dir,
-                              opts.jobs, OPT_TOP)
+                              opts.jobs)
         for unit in units:
             jobs["unit_" + unit] = pool.submit(build, "unit_" + unit, "tb_" + unit,
-                                               ["dv/unit/%s/files.f" % unit], build_dir, 1,
-                                               OPT_UNIT)
+                                               ["dv/unit/%s/files.f" % unit], build_dir, 1)
 
         runs = {}
         for name, fut in jobs.items():
@@ -113,7 +114,7 @@ def main():
                 runs[name] = pool.submit(run, binary, ["+test=" + name, "+seed=" + seed] + extra,
                                          build_dir / ("run_" + name + ".log"), 900)
         for name, fut in runs.items():
-            results[name] = None if fut.result() else "failed"
+            results[name] = fut.result()
 
     known = known_issues()
     passed = failed = 0

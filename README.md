@@ -92,10 +92,10 @@ One top-level test runs as `build/test/tb_top/Vtb_top +test=<name> +seed=<n>` af
 `make test` and `make mutants` use as many jobs as `nproc` reports (`JOBS=4` overrides
 it). The top-level testbench is built first, with every job, because it is the longest
 build, and the unit testbenches are built beside it. The C++ is compiled through ccache
-into `build/ccache`, in small files that are compiled one by one. The unit testbenches
-run for seconds and are compiled at `-O0`, the top-level testbench at `-O1`. Because of
+into `build/ccache` at `-O1`, in small files that are compiled one by one. Because of
 the cache, a mutant build recompiles only the files that its changed line reaches, which
-is usually one.
+is usually one. A test that runs into the time limit of `scripts/run_tests.py` is
+reported as timed out, and a mutant whose test times out is not counted as killed.
 
 ### Synthesis
 
