@@ -54,7 +54,11 @@ def main():
     rows = []
     for report in reports:
         unit = report.parts[-3]
-        row = parse(report)
+        try:
+            row = parse(report)
+        except ValueError as error:
+            print(error)
+            return 1
         rows.append((unit, row))
         print("| %s | %d | %d | %.0f | %d | %.0f | %.0f | %s |" % (
             unit, row["cells"], row["flops"], row["area"], row["macros"], row["macro_area"],
