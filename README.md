@@ -173,8 +173,11 @@ found by review, with its reason.
   `grant_reclaim_no_credit`, `sf_tag_double_error`, `bi_lost_response`,
   `wb_cross_back_invalidation`, `poison_bit_upset`, and flits without credit on the SNP,
   RSP and DAT channels.
-- Coverage, formal proofs and the full mutant run are not in CI yet. `.ci/run` takes about
-  half an hour on 8 cores, against the ten-minute aim, mostly for Verilator builds.
+- Coverage, formal proofs and the full mutant run are not in CI yet. `.ci/run` took 25
+  minutes on two CPUs (`taskset -c 0,1 .ci/run` while other builds loaded the machine):
+  19 minutes for `make test`, with `make lint` and `make elab` running beside it, and 6
+  minutes for `make mutants`. It has not been timed on 8 cores of an idle machine, where
+  the aim is ten minutes.
 - `vh_trk_seq`, `vh_trk`, `vh_sf` and `vh_dbuf` are past the 600-line size at which a
   module should be split.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
