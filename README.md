@@ -121,16 +121,16 @@ of `make synth`, at the reduced set count `SET_W=6` (64 sets in the SF, LLC tags
 LLC data, every other figure unchanged). `make pnr` runs the units in turn and stops at
 the first that fails `syn/signoff.tcl`.
 
-One layout of the whole slice does not fit here, even at the reduced size. The set
-count shrinks the arrays but hardly the logic around them, and the logic alone is
-several hundred thousand cells, against about 40,000 cells that the flow can place
-and route on this machine in reasonable time. Nine of the fifteen units are below that
-size in `make synth UNIT=...`. The other six (vh_trk, vh_lld, vh_snp, vh_sf, vh_mem and
-vh_dbuf, from about 127,000 down to 49,000 cells) will take the longest. The reduced set count is still used per
-unit because it cuts the number of macros in vh_sf, vh_llt and vh_lld, which keeps
-macro placement tractable. vh_home holds no registers of its
-own, only wiring and the reset gating of a few valid and credit outputs, so the units
-cover all of its sequential logic. The assembly of the laid-out units is not built.
+One layout of the whole slice does not fit here, even at the reduced size. The set count
+shrinks the arrays but hardly the logic around them, and the logic alone is several
+hundred thousand cells, against about 40,000 cells that the flow can place and route on
+this machine in reasonable time. Nine of the fifteen units are below that size in `make
+synth UNIT=...`. The other six (vh_trk, vh_lld, vh_snp, vh_sf, vh_mem and vh_dbuf, from
+about 127,000 down to 49,000 cells) will take the longest. The reduced set count is
+still used per unit because it cuts the number of macros in vh_sf, vh_llt and vh_lld,
+which keeps macro placement tractable. vh_home holds no registers of its own, only
+wiring and the reset gating of a few valid and credit outputs, so the units cover all of
+its sequential logic. The assembly of the laid-out units is not built.
 
 ## Known issues
 
