@@ -155,9 +155,8 @@ found by review, with its reason.
   and synthesizes the full-size design, but no run has yet finished with a timing report.
   A Yosys count from a run that stopped on a since-fixed error gave 634,998 cells and
   713,802 um2, most of it macros.
-- `make pnr` is written but has not completed. With the arrays in macros the logic hardly
-  shrinks with `SET_W` (about 600,000 cells at `SET_W=6`), which is far beyond what the
-  flow routes here, so layout needs to go unit by unit.
+- `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
+  so no unit has a layout yet.
 - LLC data scrubbing is not built; the scrubber walks the SF and LLC tag sets only.
 - After a B error, a read held behind the failed write is answered UD with poisoned data
   while the line is also put back into the LLC dirty and poisoned, so for a short time two
