@@ -4,8 +4,12 @@ export TMPDIR ?= /tmp
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
-# Set count of the reduced build used for layout
+# Compiled testbench objects, shared by the test and mutant builds
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+# Layout runs unit by unit at the reduced set count
 SET_W_PNR ?= 6
+PNR_UNITS ?= vh_ing vh_egr vh_arb vh_trk vh_sf vh_llt vh_snp vh_excl vh_lld vh_mem vh_dbuf \
+  vh_cmp vh_amo vh_ras vh_regs
 
 RTL_F := rtl/vh_home.f
 CHK_F := rtl/vh_chk.f
@@ -44,10 +48,12 @@ mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 synth:
-	$(MAKE) -C syn synth
+	$(MAKE) -C syn synth $(if $(UNIT),UNIT=$(UNIT))
 
 pnr:
-	$(MAKE) -C syn pnr SET_W=$(SET_W_PNR)
+	@for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) -C syn pnr UNIT=$$unit SET_W=$(SET_W_PNR) || exit 1; \
+	done
 
 clean:
 	rm -rf $(BUILD)

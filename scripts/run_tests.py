@@ -4,12 +4,22 @@ import argparse
 import concurrent.futures as cf
 import os
 import pathlib
+import shutil
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+# Small output files compiled one by one, so that a one-line RTL change (a mutant)
+# recompiles one file and ccache serves the rest
 VFLAGS = ["--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-          "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial", "unique"]
+          "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial", "unique",
+          "--output-split", "5000", "--output-groups", "0"]
+
+# C++ at -O1 compiles a quarter faster than the default -Os and runs as fast. We keep
+# it for the unit testbenches too, because at -O0 a hanging mutant took ten times longer
+# to reach the testbench watchdog. Set-up code runs once and gets -O0. The runtime
+# library uses one level everywhere, so it is compiled once and then taken from the cache.
+OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 
 def sh(cmd, log, timeout):
@@ -28,15 +38,18 @@ def build(name, top, flists, build_dir, jobs):
     obj.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator"] + VFLAGS + sum((["-f", f] for f in flists), [])
     cmd += ["--top-module", top, "-Mdir", str(obj), "-j", str(jobs)]
-    rc = sh(cmd, obj / "build.log", 1200)
+    cmd += ["-MAKEFLAGS", OPT + (" OBJCACHE=ccache" if shutil.which("ccache") else "")]
+    rc = sh(cmd, obj / "build.log", 2400)
     return rc == 0, obj / ("V" + top), obj / "build.log"
 
 
 def run(binary, args, log, timeout):
     rc = sh([str(binary)] + args + ["+verilator+rand+reset+2"], log, timeout)
+    if rc == 124:
+        return "timed out"
     text = pathlib.Path(log).read_text(errors="replace")
     passed = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    return passed
+    return None if passed else "failed"
 
 
 def known_issues():
@@ -58,24 +71,30 @@ def main():
     ap.add_argument("--only", default="", help="comma-separated test names")
     opts = ap.parse_args()
     build_dir = (ROOT / opts.build / "test").resolve()
-    workers = max(1, opts.jobs // 2)
     only = set(filter(None, opts.only.split(",")))
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
 
-    # Unit tests: one build each
-    units = sorted(p.parent.name for p in ROOT.glob("dv/unit/*/files.f"))
+    top_tests = []
+    for line in (ROOT / "dv/tests/list.txt").read_text().splitlines():
+        fields = line.split()
+        if fields and not fields[0].startswith("#") and (not only or fields[0] in only):
+            top_tests.append(fields)
+    units = [p.parent.name for p in sorted(ROOT.glob("dv/unit/*/files.f"))
+             if not only or "unit_" + p.parent.name in only]
+
+    # The top-level build is the longest, so it starts first and compiles with as many
+    # jobs as there are workers, while the unit builds take one worker each
     jobs = {}
     results = {}
-    with cf.ThreadPoolExecutor(max_workers=workers) as pool:
-        for unit in units:
-            name = "unit_" + unit
-            if only and name not in only:
-                continue
-            jobs[name] = pool.submit(build, name, "tb_" + unit,
-                                     ["dv/unit/%s/files.f" % unit], build_dir, 2)
+    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         top = None
-        if (ROOT / "dv/tb/tb.f").exists():
+        if top_tests:
             top = pool.submit(build, "tb_top", "tb_top",
-                              ["rtl/vh_home.f", "rtl/vh_chk.f", "dv/tb/tb.f"], build_dir, 2)
+                              ["rtl/vh_home.f", "rtl/vh_chk.f", "dv/tb/tb.f"], build_dir,
+                              opts.jobs)
+        for unit in units:
+            jobs["unit_" + unit] = pool.submit(build, "unit_" + unit, "tb_" + unit,
+                                               ["dv/unit/%s/files.f" % unit], build_dir, 1)
 
         runs = {}
         for name, fut in jobs.items():
@@ -87,20 +106,15 @@ def main():
 
         if top is not None:
             ok, binary, log = top.result()
-            for line in (ROOT / "dv/tests/list.txt").read_text().splitlines():
-                fields = line.split()
-                if not fields or fields[0].startswith("#"):
-                    continue
+            for fields in top_tests:
                 name, seed, extra = fields[0], fields[1], fields[2:]
-                if only and name not in only:
-                    continue
                 if not ok:
                     results[name] = "build failed (%s)" % log.relative_to(ROOT)
                     continue
                 runs[name] = pool.submit(run, binary, ["+test=" + name, "+seed=" + seed] + extra,
                                          build_dir / ("run_" + name + ".log"), 900)
         for name, fut in runs.items():
-            results[name] = None if fut.result() else "failed"
+            results[name] = fut.result()
 
     known = known_issues()
     passed = failed = 0

@@ -81,14 +81,56 @@ OpenROAD flow with ASAP7 for `make synth`.
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | runs the mutant table `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy) for rows whose test passes |
 | `make model` | the two protocol models under rumur (outside CI) |
-| `make synth` | ASAP7 synthesis of the full-size design and its timing report (outside CI) |
+| `make synth` | ASAP7 synthesis of the full-size slice and its timing report (outside CI); `UNIT=vh_snp` synthesizes one unit as top |
+| `python3 syn/table.py` | tabulates cells, flip-flops, logic and macro area, worst setup slack and worst paths of every `make synth` run under `build/syn` |
+| `make pnr` | layout unit by unit at `SET_W=6` (outside CI); `UNIT=vh_snp` lays out one unit |
 | `.ci/run` | installs what it needs, then lint, elab, test and mutants |
 
 One top-level test runs as `build/test/tb_top/Vtb_top +test=<name> +seed=<n>` after
 `make test` has built it; `+trace` prints every flit.
 
-The layout build (`make pnr`) is meant to run at a reduced size with `SET_W=6` (64 sets
-in the SF, LLC tags and LLC data, every other figure unchanged).
+`make test` and `make mutants` use as many jobs as `nproc` reports (`JOBS=4` overrides
+it). The top-level testbench is built first, with every job, because it is the longest
+build, and the unit testbenches are built beside it. The C++ is compiled through ccache
+into `build/ccache` at `-O1`, in small files that are compiled one by one. Because of
+the cache, a mutant build recompiles only the files that its changed line reaches, which
+is usually one. A test that runs into the time limit of `scripts/run_tests.py` is
+reported as timed out, and a mutant whose test times out is not counted as killed.
+
+### Synthesis
+
+`make synth` runs the OpenROAD flow for ASAP7 with `syn/config.mk` and
+`syn/constraint.sdc`. Every array over 4,096 bits is built from the fakeram and
+fakeregfile macros, and each unit is mapped on its own with the ABC area script. The
+timing report in `build/syn/<unit>_10/reports/asap7/<unit>/base/synth_timing.rpt` is
+taken at the slow corner against the 2,500 ps clock, before placement, so clock and
+reset nets are ideal and nets are not yet buffered. A flop that drives a few hundred
+loads therefore shows a delay of a nanosecond or more, which placement will mostly
+remove.
+
+With `UNIT=<module>` the unit is the top, and every one of its ports gets the same
+input or output delay as the ports of the slice (a quarter of the period). Each unit
+may thus use three quarters of the period for its half of a path to another unit, and
+two halves that both do so fail together although each unit meets timing alone. Such
+paths are seen only in the whole slice.
+
+### Layout
+
+The slice is laid out unit by unit, each unit with the configuration and constraints
+of `make synth`, at the reduced set count `SET_W=6` (64 sets in the SF, LLC tags and
+LLC data, every other figure unchanged). `make pnr` runs the units in turn and stops at
+the first that fails `syn/signoff.tcl`.
+
+One layout of the whole slice does not fit here, even at the reduced size. The set count
+shrinks the arrays but hardly the logic around them, and the logic alone is several
+hundred thousand cells, against about 40,000 cells that the flow can place and route on
+this machine in reasonable time. Nine of the fifteen units are below that size in `make
+synth UNIT=...`. The other six (vh_trk, vh_lld, vh_snp, vh_sf, vh_mem and vh_dbuf, from
+about 127,000 down to 49,000 cells) will take the longest. The reduced set count is
+still used per unit because it cuts the number of macros in vh_sf, vh_llt and vh_lld,
+which keeps macro placement tractable. vh_home holds no registers of its own, only
+wiring and the reset gating of a few valid and credit outputs, so the units cover all of
+its sequential logic. The assembly of the laid-out units is not built.
 
 ## Known issues
 
@@ -115,9 +157,8 @@ found by review, with its reason.
   and synthesizes the full-size design, but no run has yet finished with a timing report.
   A Yosys count from a run that stopped on a since-fixed error gave 634,998 cells and
   713,802 um2, most of it macros.
-- `make pnr` is written but has not completed. With the arrays in macros the logic hardly
-  shrinks with `SET_W` (about 600,000 cells at `SET_W=6`), which is far beyond what the
-  flow routes here, so layout needs to go unit by unit.
+- `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
+  so no unit has a layout yet.
 - LLC data scrubbing is not built; the scrubber walks the SF and LLC tag sets only.
 - After a B error, a read held behind the failed write is answered UD with poisoned data
   while the line is also put back into the LLC dirty and poisoned, so for a short time two
@@ -131,8 +172,11 @@ found by review, with its reason.
   `grant_reclaim_no_credit`, `sf_tag_double_error`, `bi_lost_response`,
   `wb_cross_back_invalidation`, `poison_bit_upset`, and flits without credit on the SNP,
   RSP and DAT channels.
-- Coverage, formal proofs and the full mutant run are not in CI yet. `.ci/run` takes about
-  half an hour on 8 cores, against the ten-minute aim, mostly for Verilator builds.
+- Coverage, formal proofs and the full mutant run are not in CI yet. `.ci/run` took 25
+  minutes on two CPUs (`taskset -c 0,1 .ci/run` while other builds loaded the machine):
+  19 minutes for `make test`, with `make lint` and `make elab` running beside it, and 6
+  minutes for `make mutants`. It has not been timed on 8 cores of an idle machine, where
+  the aim is ten minutes.
 - `vh_trk_seq`, `vh_trk`, `vh_sf` and `vh_dbuf` are past the 600-line size at which a
   module should be split.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
