@@ -165,6 +165,10 @@ module tb_top;
       u_ref.forget_holders(line);
     endfunction
 
+    virtual function void ref_ack_withheld(line_t line);
+      u_ref.ack_withheld(line);
+    endfunction
+
     virtual function int width(int ram);
       case (ram)
         BD_LLT: return $bits(u_dut.u_llt.g_tag_bank[0].u_tag.mem[0]);

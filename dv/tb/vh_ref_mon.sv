@@ -476,6 +476,17 @@ module vh_ref_mon (
     end
   endfunction
 
+  // A test that withholds a CompAck says so once the tracker timeout has had time to fire,
+  // and the request then counts as finished
+  function automatic void ack_withheld(line_t line);
+    foreach (reqs[i])
+    if (!reqs[i].closed && reqs[i].line == line && reqs[i].responded && reqs[i].need_ack
+          && !reqs[i].acked && reqs[i].data_beats == reqs[i].data_needed) begin
+      note($sformatf("src %0d txnid %0d closed without its CompAck", reqs[i].src, reqs[i].txnid));
+      close_req(i);
+    end
+  endfunction
+
   // Every accepted I/O write ahead of a transaction in line order has taken effect
   function automatic void settle_line(line_t line, int unsigned serial);
     foreach (reqs[i])

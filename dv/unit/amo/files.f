@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/vh_ffs.v
 rtl/common/vh_fifo.v
 rtl/common/vh_rr_arb.v
 rtl/common/vh_ram_1r1w.v
