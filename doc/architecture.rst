@@ -285,6 +285,9 @@ never waits on internal state except for short completion-queue backpressure. Tr
 never need another tracker. Back-invalidations and victims use their own buffers, which
 drain through snoop responses and AXI, and those never depend on new requests.
 
-The arbiter keeps retried requesters in one 128-entry queue per QoS class and holds at
-most 16 outstanding grants. A full queue stalls the REQ path instead of dropping a retry,
-because a requester whose retry was lost would wait for a grant that never comes.
+The arbiter holds at most 16 outstanding grants. Each class keeps its retries in a
+128-entry queue in retry order, and once the queue is full, in a 9-bit overflow count per
+requester, which is granted round robin by node after the queue drains. A requester has at
+most 256 requests outstanding, so the count never saturates, and recording a retry never
+stalls the REQ path. A lost retry would leave its requester waiting for a grant that never
+comes, so none is ever dropped.
