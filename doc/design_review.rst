@@ -156,7 +156,7 @@ Second review
      - hang
      - Each back-invalidation entry has a timeout. On expiry it is logged and the unanswered
        cores stay listed for the line in the SF.
-     - ``unit_sf`` (back-invalidation timeout) passes; top-level ``bi_lost_response`` not yet run (not written)
+     - ``unit_sf`` (back-invalidation timeout), ``bi_lost_response``: both pass
    * - S4
      - A partial I/O write to a line found only in memory, with chunk 0 poisoned, had
        nothing to merge with and would overwrite the other bytes or clear the poison.
@@ -178,4 +178,67 @@ Second review
      - The slice counts WriteBack-pending answers to back-invalidations per core. An
        unlisted writeback or Evict from a core with a nonzero count completes normally,
        drops its data and decrements the count.
-     - message model passes; top-level ``wb_cross_back_invalidation`` not yet run (not written)
+     - message model, ``wb_cross_back_invalidation``: both pass
+
+Faults found in the built design
+--------------------------------
+
+These faults were found by tests and by reading the design once the slice ran end to
+end, not by a separate review. The fixes change the architecture in places (the hand-on
+rule, the retry overflow, the reinstall pass), and those changes have not yet had an
+independent review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - An atomic's CompData waits for DAT credit while the next tracker on the line,
+       already handed the line, sends a ReadNoSnp's CompData first.
+     - order broken
+     - A tracker hands its line on only once its completion flit has left for egress.
+     - ``malformed_mix_qos0``, ``atomic_then_mixed``, ``unit_trk``: all pass
+   * - B2
+     - Forty requesters in class 0 with several reads each fill the 128-entry class queue,
+       the REQ path stalls, and a credited resend waits behind it until its grant is
+       reclaimed.
+     - hang until reclaim
+     - Retries past the queue go to a per-requester overflow count, granted round robin
+       after the queue drains, so recording a retry never stalls.
+     - ``retry_qos0_4``, ``retry_mixed_extreme``, ``unit_arb``: all pass
+   * - B3
+     - A writeback, I/O write or back-invalidation whose data never comes is closed by the
+       timeout, but the line keeps its old value without poison.
+     - data corruption
+     - The timeout closes the buffer, which fills every missing chunk with poisoned zeros
+       and reports done, and the owner goes on as if the data had arrived.
+     - ``missing_write_data``, ``missing_snoop_data_bi``, ``unit_dbuf``: all pass
+   * - B4
+     - A DAT beat queued inside the line buffers lands in a buffer that was freed and
+       handed to a new tracker meanwhile.
+     - data corruption
+     - Queued beats are checked against the buffer's current arm when they are written.
+     - ``extra_beats``, ``unit_dbuf``: both pass
+   * - B5
+     - After a B error, a held read is answered UD while the line also goes back into the
+       LLC dirty.
+     - two dirty copies
+     - A held read granted UC takes the line, and the LLC restore is skipped; otherwise the
+       restore owns it.
+     - ``axi_berr_held_read``, ``unit_mem``: both pass
+   * - B6
+     - A back-invalidation entry whose core never answered waits for traffic in its set to
+       reinstall that core, so an idle set holds the entry.
+     - buffer held
+     - The entry asks P0 for its own reinstall pass.
+     - ``bi_lost_response``, ``unit_sf``: both pass
+   * - B7
+     - An RSP flit with an unknown opcode is dropped without a log entry.
+     - unlogged input
+     - Every inbound channel checks source and opcode and logs each drop in its class.
+     - ``rsp_unknown_opcode``, ``unit_ing``: both pass

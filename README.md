@@ -43,31 +43,38 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 
 | Feature | Checked by |
 |---|---|
-| Four credited mesh channels, REQ decode and the malformed-request filter with per-class logging | `unit_ing`, `malformed_mix` |
-| Request arbiter: per-class tracker shares, RetryAck and PCrdGrant in decline order, aging across four QoS classes, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `prefetch` |
-| 64 trackers with an address CAM, per-line wait chains, pinned ways, timeouts, and the directory pipeline with its set interlock and replays | `unit_trk`, `fill_full_set`, `bi_victim_req`, `mem_timeout_reuse` |
+| Four credited mesh channels, REQ decode and the malformed-input filter on every inbound channel with per-class logging | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat` |
+| Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `prefetch` |
+| 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned, and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout | `unit_sf`, `bi_victim_req`, `random_sets4` |
+| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk | `unit_llt`, `unit_lld`, `rs_llc_hit` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore | `unit_mem`, `axi_rerr`, `axi_berr_victim` |
-| Line buffers with byte strobes and poison merging, completion generator | `unit_dbuf`, `io_partial_write_miss_poison` |
-| Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `excl_pair` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore with one dirty owner | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read` |
+| Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped, completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats` |
+| Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF and LLC tags | `unit_regs`, `registers`, `malformed_mix` |
+| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF and LLC tags (the LLC data is not scrubbed) | `unit_regs`, `registers`, `malformed_mix` |
 | APB4 registers and performance counters | `unit_regs`, `registers` |
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Unloaded LLC-hit read, REQ flit in to first DAT flit out | 12 cycles | at most 14 | `make test` (`lat_llc_hit`) |
-| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle | at least 0.45 | `make test` (`bw_llc_hit`) |
-| 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 684 / 1,343 / 2,687 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
+| Unloaded LLC-hit read, REQ flit in to first DAT flit out | 12 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
+| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle, also with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
+| 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 714 / 1,407 / 2,815 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
+| Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Mutants | 20 of 30 killed | 30 of 30, at most two waived | `make mutants` |
+| Mutants | MUTANT_FIGURE | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 3,384,548 states, pipeline model 940,180 states, no error | no error | `make model` |
+| Full-size slice, ASAP7 cells | SYNTH_CELLS | none stated | `make synth` |
+| Full-size slice, area | SYNTH_AREA | none stated | `make synth` |
+| Worst setup slack at the slow corner, 2,500 ps clock, before placement | SYNTH_SLACK | 0 ps or more | `make synth` |
+| `.ci/run` wall time | CI_TIME | about ten minutes | `.ci/run` |
 
-The 400 MHz timing on ASAP7 has not been measured yet (see the known issues).
+The synthesis figures are taken before placement, where nets are not buffered (see
+Synthesis), so the slack figure says more about fan-out than about logic depth. The
+known issues list the paths.
 
 ## Build and test
 
@@ -137,48 +144,56 @@ its sequential logic. The assembly of the laid-out units is not built.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- `malformed_mix_qos0` fails. A ReadNoSnp accepted after an atomic to the same line can
-  get its CompData before the atomic's, because a tracker hands its line to the next one
-  once the completion generator has taken its CompData. With every node in QoS class 0,
-  credited resends can also wait behind a full class retry queue (128 entries) until
-  their grants are reclaimed.
-- `missing_write_data` fails. When a writeback's or I/O write's WrData never comes, the
-  tracker timeout closes the transaction but the line is not written with the missing
-  chunks poisoned, so a later read returns the old data without poison.
-- Back-invalidation snoop data that never comes is closed through `sf_dbuf_close_valid`,
-  but the line buffers do not take the close yet (the wires end in `vh_home`), so such an
-  entry waits for a done report that never comes and stays busy.
-- Ten of the 30 mutants in `dv/mutants/table.tsv` survive their unit test (`make
-  mutants`: 20 killed). They are marked `known` in the table's status column, and none
-  has been given a new check or proved equivalent yet. Most change a reset value or an
-  idle-cycle default; one (M27) drops the snoop-data arm in the decision table and
-  survives `unit_trk`, whose line-buffer stand-in does not check arming.
-- Timing at 400 MHz has not been measured: `make synth` maps every array to ASAP7 macros
-  and synthesizes the full-size design, but no run has yet finished with a timing report.
-  A Yosys count from a run that stopped on a since-fixed error gave 634,998 cells and
-  713,802 um2, most of it macros.
+- `scrub_errors` fails because LLC data scrubbing is not built. The scrubber walks the SF
+  and LLC tag sets only, so a correctable or uncorrectable error in the LLC data stays
+  until a demand read finds it. The SF and LLC tag parts of the test pass.
+- `poison_bit_upset` fails. A correctable LLC data error found by a demand read is
+  corrected in the data returned but not written back, so the next read counts it again.
+  The specification asks for the corrected value to be written back.
+- Timing at 400 MHz is not met. SYNTH_ISSUE
 - `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
   so no unit has a layout yet.
-- LLC data scrubbing is not built; the scrubber walks the SF and LLC tag sets only.
-- After a B error, a read held behind the failed write is answered UD with poisoned data
-  while the line is also put back into the LLC dirty and poisoned, so for a short time two
-  places hold the line dirty (both copies poisoned).
-- Shares in `QOS_SHARE` that add up to more than 64 leave no shared trackers, and a class
-  with share 0 then never gets one.
-- An inbound RSP flit with an opcode other than SnpResp and CompAck is dropped without a
-  log entry.
-- The atomic ALU runs one operation at a time (about 7 cycles each).
-- Planned top-level tests not written yet: `victim_then_io_write`,
-  `grant_reclaim_no_credit`, `sf_tag_double_error`, `bi_lost_response`,
-  `wb_cross_back_invalidation`, `poison_bit_upset`, and flits without credit on the SNP,
-  RSP and DAT channels.
-- Coverage, formal proofs and the full mutant run are not in CI yet. `.ci/run` took 25
-  minutes on two CPUs (`taskset -c 0,1 .ci/run` while other builds loaded the machine):
-  19 minutes for `make test`, with `make lint` and `make elab` running beside it, and 6
-  minutes for `make mutants`. It has not been timed on 8 cores of an idle machine, where
-  the aim is ten minutes.
-- `vh_trk_seq`, `vh_trk`, `vh_sf` and `vh_dbuf` are past the 600-line size at which a
-  module should be split.
+- The slice is far larger than its arrays need: about 636,000 ASAP7 cells of logic
+  around 770 macros (`make synth`). The largest are the tracker entries (vh_trk, about
+  127,000 cells in `make synth UNIT=vh_trk`), the row multiplexers of the LLC data macros
+  inside `vh_ram_1p`, vh_snp, vh_sf and vh_mem. Per-entry fields that are read at a known
+  stage are still in flip-flops in vh_trk, vh_snp and vh_cmp. The arbiter grew to keep its
+  exact retry order (about 22,000 generic gates against 19,000 before), and the line
+  buffers grew with the close and the write-time stale check.
+- A memory read into a line buffer (the fill of a partial write) that the tracker timeout
+  closes still writes nothing. The specification treats it as missing data, written
+  poisoned.
+- When a snoop and its data time out together, the line is written poisoned even if the
+  snoop engine later reports that no data was promised home.
+- If a B-error restore pass is replayed and a read granted UC reaches the failed write in
+  that gap, the core keeps a clean UC grant while the LLC holds the line dirty.
+- A memory fill is reported done when its last beat enters the line buffer's memory
+  queue, so an atomic's buffer read is not held if that beat waits in the queue for more
+  than a cycle.
+- A CompAck is matched to its tracker by htid only, so one from a core other than the
+  requester is taken as the requester's, and WrData is not checked against the writer's
+  node. A SnpResp whose resp field holds an undefined state (5 to 7) is taken as a state
+  other than I.
+- Several back-invalidation entries timing out on one tick are logged and counted as one
+  `BI_TIMEOUT`, and a reinstall whose set has every way pinned retries every few cycles,
+  taking P0 slots.
+- In the line buffers, a second stale beat dropped while an earlier drop waits to be
+  logged loses one count when strays arrive every cycle, and ALU writes wait while a
+  memory return is queued.
+- With `QOS_AGING` at 0 the highest class always wins, so a lower class can wait without
+  bound, and with the shares adding up to 63 or more every share-0 class is served through
+  one pool tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for
+  the worst such read).
+- The reference monitor does not know the tracker timeout, so a test that withholds a
+  CompAck closes that request in the monitor itself, and the time the slice holds the line
+  for the missing CompAck is not checked.
+- MUTANT_ISSUE
+- Coverage and formal proofs are not in CI yet.
+- `vh_trk_seq`, `vh_trk`, `vh_dir_dec`, `vh_dbuf`, `vh_mem` and `vh_sf` are past the
+  600-line size at which a module should be split (`vh_mem` and `vh_sf` mostly through
+  their port lists), and `vh_dir_dec` and the tracker ports still use short names such as
+  `u_w_rd` and `ns_sh`.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
-  been recomputed for the design as built.
+  been recomputed for the design as built, and the 20-cycle atomic chain step in the
+  architecture measures 21 cycles on one seed.
 - The message model ran in 152 s on 8 cores and may pass five minutes on a 2-core machine.
