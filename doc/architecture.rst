@@ -144,6 +144,14 @@ the SF or LLC tags recover from an uncorrectable word. A replayed tracker backs 
 15 and then 31 cycles on successive replays, and 31 cycles at once when its line is in the
 back-invalidation buffer. A replayed side pass retries after 7 cycles.
 
+The back-invalidation buffer check gives the same answer as a compare in P3, but we make
+the line compares a cycle early to keep them off the path to the SF output. While an op is in
+P2, its line is compared with every entry as it will be in P3 (an entry written in that
+cycle counts with its new line). A line can also move into the buffer in the very cycle
+the op is in P3, from the op ahead of it in P4, and such a request must replay too. For
+that case the op ahead compares the tag of every way of its row with the P2 line while it
+is in P3, and in P4 its insert selects the result for the way it moves out.
+
 A tracker hands its line to the next tracker in the chain once only array writes remain
 and its completion has left for egress. The array writes can stay behind because the data
 array keeps the order of its commands per bank. The completion cannot, because RSP and DAT

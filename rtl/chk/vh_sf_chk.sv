@@ -2,41 +2,41 @@
 module vh_sf_chk #(
     parameter SET_W = 10
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire [15:0] dir_p2_pin_sf,
-    input wire        dir_p4_valid,
-    input wire [36:0] dir_p4_sla,
-    input wire [ 1:0] dir_p4_sf_op,
-    input wire        sf_p3_hit,
-    input wire [ 3:0] sf_p3_way,
-    input wire        sf_p3_alloc_ok,
-    input wire        sf_p3_victim_valid,
-    input wire        p3_valid,
-    input wire [15:0] p3_hitv,
-    input wire [15:0] p3_state_ue,
-    input wire [15:0] p3_tag_ue,
-    input wire        p4_valid,
-    input wire [36:0] p4_sla,
-    input wire [ 3:0] p4_way,
-    input wire        p4_op_live,
-    input wire        p4_re,
-    input wire [ 3:0] p4_re_way,
-    input wire        ram_we,
-    input wire        p4_rec,
-    input wire        ins_re,
-    input wire        ins_alloc,
-    input wire        sf_snp_job_valid,
-    input wire        snp_sf_job_ready,
-    input wire [ 2:0] sf_snp_job_bi,
-    input wire [ 1:0] sf_snp_job_gen,
-    input wire [41:0] sf_snp_job_line,
-    input wire [31:0] sf_snp_job_vec,
-    input wire        sf_p0_req_valid,
-    input wire [ 2:0] sf_p0_req_kind,
-    input wire [ 2:0] sf_p0_req_bi,
-    input wire [36:0] sf_p0_req_sla,
-    input wire        trk_sf_p0_gnt
+    input wire             clk,
+    input wire             rst_n,
+    input wire [     15:0] dir_p2_pin_sf,
+    input wire             dir_p4_valid,
+    input wire [     36:0] dir_p4_sla,
+    input wire [      1:0] dir_p4_sf_op,
+    input wire             sf_p3_hit,
+    input wire [      3:0] sf_p3_way,
+    input wire             sf_p3_alloc_ok,
+    input wire             sf_p3_victim_valid,
+    input wire             p3_valid,
+    input wire [     15:0] p3_hitv,
+    input wire [     15:0] p3_state_ue,
+    input wire [     15:0] p3_tag_ue,
+    input wire             p4_valid,
+    input wire [SET_W-1:0] p4_set,
+    input wire [      3:0] p4_way,
+    input wire             p4_op_live,
+    input wire             p4_re,
+    input wire [      3:0] p4_re_way,
+    input wire             ram_we,
+    input wire             p4_rec,
+    input wire             ins_re,
+    input wire             ins_alloc,
+    input wire             sf_snp_job_valid,
+    input wire             snp_sf_job_ready,
+    input wire [      2:0] sf_snp_job_bi,
+    input wire [      1:0] sf_snp_job_gen,
+    input wire [     41:0] sf_snp_job_line,
+    input wire [     31:0] sf_snp_job_vec,
+    input wire             sf_p0_req_valid,
+    input wire [      2:0] sf_p0_req_kind,
+    input wire [      2:0] sf_p0_req_bi,
+    input wire [     36:0] sf_p0_req_sla,
+    input wire             trk_sf_p0_gnt
 );
 
   localparam [1:0] AOP_ALLOC = 2'd2;
@@ -56,7 +56,7 @@ module vh_sf_chk #(
 
   a_p4_same_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dir_p4_valid |-> (p4_valid && dir_p4_sla[SET_W-1:0] == p4_sla[SET_W-1:0]));
+      dir_p4_valid |-> (p4_valid && dir_p4_sla[SET_W-1:0] == p4_set));
 
   a_hit_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) p3_valid |-> $onehot0(p3_hitv));
@@ -231,7 +231,7 @@ bind vh_sf vh_sf_chk #(
     .p3_state_ue(p3_state_ue),
     .p3_tag_ue(p3_tag_ue),
     .p4_valid(p4_valid),
-    .p4_sla(p4_sla),
+    .p4_set(p4_set),
     .p4_way(p4_way),
     .p4_op_live(p4_op_live),
     .p4_re(p4_re),

@@ -348,7 +348,7 @@ module vh_sf #(
   // P3 registers
   reg                 p3_valid;
   reg [          2:0] p3_kind;
-  reg [         36:0] p3_sla;
+  reg [    SET_W-1:0] p3_set;
   reg [     WAYS-1:0] p3_pin;
   reg [     WAYS-1:0] p3_hitv;
   reg [     WAYS-1:0] p3_state_ue;
@@ -391,7 +391,7 @@ module vh_sf #(
   end
 
   always @(posedge clk) begin
-    p3_sla <= p2_sla;
+    p3_set <= p2_sla[SET_W-1:0];
     p3_pin <= dir_p2_pin_sf;
     p3_tagw <= p2_tagw;
     p3_statew <= p2_statew;
@@ -461,6 +461,16 @@ module vh_sf #(
   wire [31:0] bi_look_reinstall_vec;
   wire [TAG_W-1:0] bi_look_reinstall_tag;
 
+  // P3 compare of every way's tag against the op behind, for the buffer check of the insert this
+  // op may make in P4
+  wire [WAYS-1:0] p3_bi_way_eq;
+
+  generate
+    for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_bi_eq
+      assign p3_bi_way_eq[gi] = p3_tagw[gi*TD_W+:TAG_W] == p2_sla[36:SET_W];
+    end
+  endgenerate
+
   // P3 recovery: one lost state word per pass, any number of lost tags
   wire [3:0] p3_rec_way = first_of16(p3_state_ue);
   wire [WAYS-1:0] p3_rec_onehot = 16'd1 << p3_rec_way;
@@ -488,7 +498,6 @@ module vh_sf #(
   assign sf_p3_sharers = p3_hit_state[VH_CORE_N-1:0];
   assign sf_p3_alloc_ok = p3_alloc_ok;
   assign sf_p3_victim_valid = !p3_hit_any && p3_alloc_ok && p3_alloc_victim;
-  assign sf_p3_bi_hit = p3_valid && bi_look_hit;
   assign sf_p3_bi_full = !bi_look_free_any;
   assign sf_p3_replay = p3_replay;
 
@@ -517,10 +526,13 @@ module vh_sf #(
   reg [3:0] p4_ev_way;
   reg [2:0] p4_ev_word;
   reg [7:0] p4_ev_syn;
-  reg [36:0] p4_sla;
+  reg [SET_W-1:0] p4_set;
   reg [WAYS*TD_W-1:0] p4_tagw;
   reg [WAYS*SD_W-1:0] p4_statew;
   reg [PD_W-1:0] p4_plru;
+  reg [3:0] p4_bi_way;
+  reg [WAYS-1:0] p4_bi_way_eq;
+  reg p4_bi_set_eq;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -567,10 +579,13 @@ module vh_sf #(
     p4_ev_way <= p3_ev_way;
     p4_ev_word <= p3_ev_word;
     p4_ev_syn <= p3_ev_syn;
-    p4_sla <= p3_sla;
+    p4_set <= p3_set;
     p4_tagw <= p3_tagw;
     p4_statew <= p3_statew;
     p4_plru <= p3_plru;
+    p4_bi_way <= p3_rec_do ? p3_rec_way : p3_re_do ? p3_alloc_way : p3_way;
+    p4_bi_way_eq <= p3_bi_way_eq;
+    p4_bi_set_eq <= p3_set == p2_sla[SET_W-1:0];
   end
 
   // P4 command
@@ -578,11 +593,9 @@ module vh_sf #(
   wire p4_recover = p4_rec || (|p4_tag_ue);
   wire p4_op_live = p4_valid && dir_p4_valid && !p4_init && !p4_replay && !p4_re;
   wire [1:0] p4_op = p4_op_live ? dir_p4_sf_op : VH_AOP_NOP;
-  wire [SET_W-1:0] p4_set = p4_sla[SET_W-1:0];
   wire [TAG_W-1:0] p4_new_tag = dir_p4_sla[36:SET_W];
   wire [SD_W-1:0] p4_new_state = {dir_p4_sf_state, dir_p4_sf_owner, dir_p4_sf_sharers};
   wire [3:0] p4_ins_way = p4_re ? p4_re_way : p4_way;
-  wire [TAG_W-1:0] p4_ins_tag = p4_tagw[p4_ins_way*TD_W+:TAG_W];
   wire [SD_W-1:0] p4_ins_statew = p4_statew[p4_ins_way*SD_W+:SD_W];
   wire [TAG_W-1:0] p4_rec_tag = p4_tagw[p4_rec_way*TD_W+:TAG_W];
 
@@ -603,8 +616,12 @@ module vh_sf #(
   wire ins_alloc = (p4_op == VH_AOP_ALLOC) && p4_victim;
   wire ins_re = p4_re && p4_re_victim;
   wire bi_ins_valid = p4_rec || ins_re || ins_alloc;
-  wire [36:0] bi_ins_sla = p4_rec ? {p4_rec_tag, p4_set} : {p4_ins_tag, p4_set};
+  wire [TAG_W-1:0] bi_ins_tag = p4_tagw[p4_bi_way*TD_W+:TAG_W];
   wire [31:0] bi_ins_vec = p4_rec ? {VH_CORE_N{1'b1}} : holder_vec(p4_ins_statew);
+
+  // A request for the line moving into the buffer now must replay like one that finds it there
+  assign sf_p3_bi_hit = p3_valid && (bi_look_hit || (bi_ins_valid && p4_bi_set_eq &&
+      p4_bi_way_eq[p4_bi_way]));
 
   // Row write
   wire p4_touch = p4_re || (p4_op == VH_AOP_ALLOC) ||
@@ -663,7 +680,7 @@ module vh_sf #(
       .strap_slice_idx(strap_slice_idx),
       .trk_tick(trk_tick),
       .cfg_bi_timeout(cfg_bi_timeout),
-      .bi_look_sla(p3_sla),
+      .bi_look_p1_sla(dir_p1_sla),
       .bi_look_re_ok(p3_valid && (p3_kind != VH_OPK_INIT)),
       .bi_look_hit(bi_look_hit),
       .bi_look_free_any(bi_look_free_any),
@@ -675,7 +692,7 @@ module vh_sf #(
       .bi_look_reinstall_tag(bi_look_reinstall_tag),
       .bi_ins_valid(bi_ins_valid),
       .bi_ins_idx(p4_bi_idx),
-      .bi_ins_sla(bi_ins_sla),
+      .bi_ins_tag(bi_ins_tag),
       .bi_ins_vec(bi_ins_vec),
       .bi_pass_valid(bi_pass_valid),
       .bi_repass_valid(bi_repass_valid),
@@ -722,7 +739,7 @@ module vh_sf #(
   wire ev_ue_state = p4_rec || p4_ev_state_free;
   wire ev_ue_tag = |p4_tag_ue;
   wire ev_uncontained = ev_ue_tag || bi_ev_lost;
-  wire [47:0] ev_known_pa = {vh_line_of_sla(p4_rec ? bi_ins_sla : p4_sla, strap_slice_idx), 6'd0};
+  wire [47:0] ev_known_pa = {vh_line_of_sla({p4_rec_tag, p4_set}, strap_slice_idx), 6'd0};
   wire [47:0] ev_set_pa = {{TAG_W{1'b0}}, p4_set, 11'd0};
   wire [15:0] ev_ecc_info = {p4_ev_syn, 1'b0, p4_ev_word, p4_ev_way};
 

@@ -15,8 +15,8 @@ module vh_sf_bi #(
     input wire       trk_tick,
     input wire [3:0] cfg_bi_timeout,
 
-    // P3 lookup
-    input  wire [      36:0] bi_look_sla,
+    // Line of the op entering P2, and the P3 lookup
+    input  wire [      36:0] bi_look_p1_sla,
     input  wire              bi_look_re_ok,
     output wire              bi_look_hit,
     output wire              bi_look_free_any,
@@ -28,10 +28,10 @@ module vh_sf_bi #(
     output wire [36-SET_W:0] bi_look_reinstall_tag,
 
     // P4 insert
-    input wire        bi_ins_valid,
-    input wire [ 2:0] bi_ins_idx,
-    input wire [36:0] bi_ins_sla,
-    input wire [31:0] bi_ins_vec,
+    input wire              bi_ins_valid,
+    input wire [       2:0] bi_ins_idx,
+    input wire [36-SET_W:0] bi_ins_tag,
+    input wire [      31:0] bi_ins_vec,
 
     // P4 of a BIA or reinstall pass, and a reinstall done by any op
     input wire       bi_pass_valid,
@@ -136,6 +136,13 @@ module vh_sf_bi #(
   wire [  VH_BI_N-1:0] ent_has_data;
   wire [  VH_BI_N-1:0] ent_data_now;
 
+  // Lookup addresses, kept apart from the pipeline's own copies so the compares load nothing else
+  reg  [ VH_SLA_W-1:0] look_p2_sla;
+  reg  [    SET_W-1:0] look_p3_set;
+  reg  [    SET_W-1:0] look_p4_set;
+  reg  [  VH_BI_N-1:0] look_p3_match;
+  wire [ VH_SLA_W-1:0] ins_sla;
+
   genvar gi;
   generate
     for (gi = 0; gi < VH_BI_N; gi = gi + 1) begin : g_flags
@@ -145,9 +152,9 @@ module vh_sf_bi #(
       assign ent_hold[gi] = ent_state[gi] == ST_HOLD;
       // Nothing but the reinstall is left, so the entry may take its own victim
       assign ent_idle[gi] = ent_state[gi] == ST_HOLD || ent_state[gi] == ST_REPASS;
-      assign ent_match[gi] = ent_busy[gi] && (ent_sla[gi] == bi_look_sla);
+      assign ent_match[gi] = ent_busy[gi] && look_p3_match[gi];
       assign ent_reinstall_match[gi] = bi_look_re_ok && ent_reinstall[gi] &&
-          (ent_sla[gi][SET_W-1:0] == bi_look_sla[SET_W-1:0]) && (ent_state[gi] == ST_REQ ||
+          (ent_sla[gi][SET_W-1:0] == look_p3_set) && (ent_state[gi] == ST_REQ ||
           ent_state[gi] == ST_PASS || ent_state[gi] == ST_FILL || ent_idle[gi]);
       assign ent_data_now[gi] = dbuf_sf_done_valid && (dbuf_sf_done_bi == gi);
       // The timer runs twice at most: once for the snoop responses, and once more for data that
@@ -169,7 +176,29 @@ module vh_sf_bi #(
   wire [VH_BI_N-1:0] req_onehot = req_lock ? (8'd1 << req_idx) : 8'd0;
   wire [VH_BI_N-1:0] free_vec = ~ent_busy & ~ins_onehot & ~req_onehot;
 
-  assign bi_look_hit = (|ent_match) || (bi_ins_valid && (bi_ins_sla == bi_look_sla));
+  // The line compare is made in P2 against the entries as they will be in P3, to keep it off the
+  // hit output. An entry written in that cycle is compared with the line it takes. The entry
+  // inserted while the op is in P3 is checked by the caller.
+  assign bi_look_hit = |ent_match;
+  assign ins_sla = {bi_ins_tag, look_p4_set};
+
+  integer m;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_p3_match <= {VH_BI_N{1'b0}};
+    end else begin
+      for (m = 0; m < VH_BI_N; m = m + 1) begin
+        if (bi_ins_valid && bi_ins_idx == m[2:0]) look_p3_match[m] <= ins_sla == look_p2_sla;
+        else look_p3_match[m] <= ent_sla[m] == look_p2_sla;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    look_p2_sla <= bi_look_p1_sla;
+    look_p3_set <= look_p2_sla[SET_W-1:0];
+    look_p4_set <= look_p3_set;
+  end
 
   assign bi_look_free_idx = first_of8(free_vec);
   assign bi_look_free_any = |(free_vec);
@@ -301,7 +330,26 @@ module vh_sf_bi #(
   assign bi_ev_timeout = expire_any;
   assign bi_ev_lost = expire_any && ent_snp_done[expire_idx];
   assign bi_ev_idx = expire_idx;
-  assign bi_ev_line = vh_line_of_sla(ent_sla[expire_idx], strap_slice_idx);
+
+  // Event line through a one-hot select of lines folded per entry, to keep the fold off the path
+  // from the tick. It reads as zero when no entry expires.
+  wire [VH_BI_N-1:0] expire_first = ent_expire & ~(ent_expire - 8'd1);
+  reg [VH_SLA_W-1:0] expire_sla;
+  reg [VH_SLICE_W-1:0] expire_fold;
+
+  integer e;
+  always @* begin
+    expire_sla  = {VH_SLA_W{1'b0}};
+    expire_fold = {VH_SLICE_W{1'b0}};
+    for (e = 0; e < VH_BI_N; e = e + 1) begin
+      if (expire_first[e]) begin
+        expire_sla  = expire_sla | ent_sla[e];
+        expire_fold = expire_fold | vh_fold_sla(ent_sla[e]);
+      end
+    end
+  end
+
+  assign bi_ev_line = {expire_sla, strap_slice_idx ^ expire_fold};
 
   // Entries
   integer k;
@@ -429,7 +477,7 @@ module vh_sf_bi #(
   // Entry payload
   always @(posedge clk) begin
     if (bi_ins_valid) begin
-      ent_sla[bi_ins_idx] <= bi_ins_sla;
+      ent_sla[bi_ins_idx] <= ins_sla;
       ent_vec[bi_ins_idx] <= bi_ins_vec;
     end
     if (snp_sf_done_valid) ent_vec[snp_sf_done_bi] <= snp_sf_done_unanswered;
