@@ -527,6 +527,7 @@ module vh_sf #(
   reg [2:0] p4_ev_word;
   reg [7:0] p4_ev_syn;
   reg [SET_W-1:0] p4_set;
+  reg [SET_W-1:0] p4_ev_set;
   reg [WAYS*TD_W-1:0] p4_tagw;
   reg [WAYS*SD_W-1:0] p4_statew;
   reg [PD_W-1:0] p4_plru;
@@ -580,6 +581,9 @@ module vh_sf #(
     p4_ev_word <= p3_ev_word;
     p4_ev_syn <= p3_ev_syn;
     p4_set <= p3_set;
+    // The event log keeps its own set, away from the heavily loaded write address. Loading it
+    // only for a valid op also stops synthesis from merging it back into p4_set.
+    if (p3_valid) p4_ev_set <= p3_set;
     p4_tagw <= p3_tagw;
     p4_statew <= p3_statew;
     p4_plru <= p3_plru;
@@ -739,8 +743,8 @@ module vh_sf #(
   wire ev_ue_state = p4_rec || p4_ev_state_free;
   wire ev_ue_tag = |p4_tag_ue;
   wire ev_uncontained = ev_ue_tag || bi_ev_lost;
-  wire [47:0] ev_known_pa = {vh_line_of_sla({p4_rec_tag, p4_set}, strap_slice_idx), 6'd0};
-  wire [47:0] ev_set_pa = {{TAG_W{1'b0}}, p4_set, 11'd0};
+  wire [47:0] ev_known_pa = {vh_line_of_sla({p4_rec_tag, p4_ev_set}, strap_slice_idx), 6'd0};
+  wire [47:0] ev_set_pa = {{TAG_W{1'b0}}, p4_ev_set, 11'd0};
   wire [15:0] ev_ecc_info = {p4_ev_syn, 1'b0, p4_ev_word, p4_ev_way};
 
   always @(posedge clk or negedge rst_n) begin
