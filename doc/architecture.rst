@@ -188,6 +188,10 @@ destination (data egress FIFO, line buffer or write queue) when it starts the re
 read for egress starts only when the FIFO has room for both beats, so the two beats of a
 line leave back to back.
 
+The address, enable and write data of a bank are registered after its port mux, in one
+copy per group of eight macro rows, so that a flop drives the macro pins. This adds a
+cycle to every bank access but not to the bank occupancy.
+
 Each line buffer (64 for trackers, 8 for back-invalidation entries) holds two beats in
 two 1R1W halves, so two writes can land per cycle. Writer data with its byte strobes and
 fill data of a beat live in opposite halves, and a read merges them byte by byte, so a
@@ -233,7 +237,7 @@ from memory.
 Latency budget
 --------------
 
-The unloaded LLC-hit read with no sharers is budgeted at 12 cycles from REQ flit in to
+The unloaded LLC-hit read with no sharers is budgeted at 13 cycles from REQ flit in to
 first DAT flit out, against the specification's 14.
 
 .. list-table::
@@ -249,11 +253,11 @@ first DAT flit out, against the specification's 14.
      - accept and tracker allocation
    * - 4 to 7
      - P1 to P4 (new request bypasses P0 arbitration)
-   * - 8 to 10
-     - bank read and SECDED correction
-   * - 11
-     - DAT flit built
+   * - 8 to 11
+     - bank port register, bank read and SECDED correction
    * - 12
+     - DAT flit built
+   * - 13
      - egress register, flit at the port
 
 Throughput

@@ -1,10 +1,12 @@
-// Single-port RAM; read data one cycle after a read, nothing read on a write cycle
+// Single-port RAM; read data one cycle after a read (two with PORT_REG), nothing read on a write cycle
 module vh_ram_1p #(
     parameter DEPTH = 64,
     parameter WIDTH = 32,
+    parameter PORT_REG = 0,
     parameter AW = $clog2(DEPTH)
 ) (
     input  wire             clk,
+    input  wire             rst_n,
     input  wire             ram_en,
     input  wire             ram_we,
     input  wire [   AW-1:0] ram_addr,
@@ -30,14 +32,15 @@ module vh_ram_1p #(
       localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
       localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
       localparam ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+      // With PORT_REG, each group of macro rows has its own copy of the port registers to keep
+      // the load on every flop small
+      localparam GROUP_ROWS = 8;
+      localparam GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
 
       wire [        MACRO_AW-1:0] macro_addr;
       wire [           ROW_W-1:0] row_sel;
       reg  [           ROW_W-1:0] row_sel_q;
-      wire [COLS*MACRO_WIDTH-1:0] wdata_pad;
       wire [COLS*MACRO_WIDTH-1:0] rdata_row  [0:ROWS-1];
-
-      assign wdata_pad = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, ram_wdata};
 
       if (AW > MACRO_AW) begin : g_split
         assign macro_addr = ram_addr[MACRO_AW-1:0];
@@ -47,36 +50,135 @@ module vh_ram_1p #(
         assign row_sel = {ROW_W{1'b0}};
       end
 
+      // Macro pins per row
+      wire [ROWS-1:0] pin_ce;
+      wire [ROWS-1:0] pin_we;
+      wire [MACRO_AW-1:0] pin_addr[0:ROWS-1];
+      wire [WIDTH-1:0] pin_wdata[0:ROWS-1];
+      wire read_port;
+      wire [ROW_W-1:0] row_port;
+
+      genvar row, col;
+      if (PORT_REG) begin : g_port
+        reg [ROWS-1:0] ce_q;
+        reg [GROUPS-1:0] we_q;
+        reg [MACRO_AW-1:0] addr_q[0:GROUPS-1];
+        reg [WIDTH-1:0] wdata_q[0:GROUPS-1];
+        reg read_q;
+        reg [ROW_W-1:0] row_q;
+
+        always @(posedge clk or negedge rst_n) begin : port_ctrl
+          integer r;
+          integer g;
+          if (!rst_n) begin
+            ce_q   <= {ROWS{1'b0}};
+            we_q   <= {GROUPS{1'b0}};
+            read_q <= 1'b0;
+          end else begin
+            for (r = 0; r < ROWS; r = r + 1) ce_q[r] <= ram_en && (row_sel == r[ROW_W-1:0]);
+            for (g = 0; g < GROUPS; g = g + 1) we_q[g] <= ram_en && ram_we;
+            read_q <= ram_en && !ram_we;
+          end
+        end
+
+        always @(posedge clk) begin : port_data
+          integer g;
+          if (ram_en) begin
+            for (g = 0; g < GROUPS; g = g + 1) begin
+              addr_q[g] <= macro_addr;
+              if (ram_we) wdata_q[g] <= ram_wdata;
+            end
+            row_q <= row_sel;
+          end
+        end
+
+        for (row = 0; row < ROWS; row = row + 1) begin : g_pin
+          assign pin_ce[row] = ce_q[row];
+          assign pin_we[row] = we_q[row/GROUP_ROWS];
+          assign pin_addr[row] = addr_q[row/GROUP_ROWS];
+          assign pin_wdata[row] = wdata_q[row/GROUP_ROWS];
+        end
+        assign read_port = read_q;
+        assign row_port  = row_q;
+      end else begin : g_direct
+        for (row = 0; row < ROWS; row = row + 1) begin : g_pin
+          assign pin_ce[row] = ram_en && (row_sel == row);
+          assign pin_we[row] = ram_we;
+          assign pin_addr[row] = macro_addr;
+          assign pin_wdata[row] = ram_wdata;
+        end
+        assign read_port = ram_en && !ram_we;
+        assign row_port  = row_sel;
+      end
+
       // The macro output holds between reads, so only the row select is kept here
       always @(posedge clk) begin
-        if (ram_en && !ram_we) row_sel_q <= row_sel;
+        if (read_port) row_sel_q <= row_port;
       end
 
       always @(*) begin
         ram_rdata = rdata_row[row_sel_q][WIDTH-1:0];
       end
 
-      genvar row, col;
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        wire [COLS*MACRO_WIDTH-1:0] wdata_pad = {
+          {(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, pin_wdata[row]
+        };
         for (col = 0; col < COLS; col = col + 1) begin : g_col
           fakeram_256x128 u_macro (
               .clk    (clk),
-              .ce_in  (ram_en && row_sel == row),
-              .we_in  (ram_we),
-              .addr_in(macro_addr),
+              .ce_in  (pin_ce[row]),
+              .we_in  (pin_we[row]),
+              .addr_in(pin_addr[row]),
               .wd_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
       end
     end else begin : g_model
+      wire model_en;
+      wire model_we;
+      wire [AW-1:0] model_addr;
+      wire [WIDTH-1:0] model_wdata;
 
-      always @(posedge clk) begin
-        if (ram_en && ram_we) mem[ram_addr] <= ram_wdata;
+      if (PORT_REG) begin : g_port
+        reg en_q;
+        reg we_q;
+        reg [AW-1:0] addr_q;
+        reg [WIDTH-1:0] wdata_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            en_q <= 1'b0;
+            we_q <= 1'b0;
+          end else begin
+            en_q <= ram_en;
+            we_q <= ram_en && ram_we;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (ram_en) addr_q <= ram_addr;
+          if (ram_en && ram_we) wdata_q <= ram_wdata;
+        end
+
+        assign model_en = en_q;
+        assign model_we = we_q;
+        assign model_addr = addr_q;
+        assign model_wdata = wdata_q;
+      end else begin : g_direct
+        assign model_en = ram_en;
+        assign model_we = ram_we;
+        assign model_addr = ram_addr;
+        assign model_wdata = ram_wdata;
       end
 
       always @(posedge clk) begin
-        if (ram_en && !ram_we) ram_rdata <= mem[ram_addr];
+        if (model_en && model_we) mem[model_addr] <= model_wdata;
+      end
+
+      always @(posedge clk) begin
+        if (model_en && !model_we) ram_rdata <= mem[model_addr];
       end
     end
   endgenerate

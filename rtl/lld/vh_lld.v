@@ -460,8 +460,11 @@ module vh_lld (
   end
 
   // Banks
-  // At most one of read start, beat 1 read and fill write touches a bank in a cycle.
+  // The RAM wrapper registers each port after its mux (PORT_REG), so that flops drive the
+  // macro pins. Every bank access takes one cycle more.
   wire [VH_BEAT_CW-1:0] bank_rdata[0:BANK_N-1];
+
+  // At most one of read start, beat 1 read and fill write touches a bank in a cycle.
   genvar gb;
   generate
     for (gb = 0; gb < BANK_N; gb = gb + 1) begin : g_bank
@@ -470,11 +473,14 @@ module vh_lld (
       wire do_write = fill_write_valid && (fill_write_bank == gb);
       wire [ADDR_W-1:0] addr = do_write ? fill_write_addr :
           do_start ? {start_row, 1'b0} : {rd1_row, 1'b1};
+
       vh_ram_1p #(
           .DEPTH(BANK_DEPTH),
-          .WIDTH(VH_BEAT_CW)
+          .WIDTH(VH_BEAT_CW),
+          .PORT_REG(1)
       ) u_ram (
           .clk(clk),
+          .rst_n(rst_n),
           .ram_en(do_start || do_beat1 || do_write),
           .ram_we(do_write),
           .ram_addr(addr),
@@ -484,6 +490,27 @@ module vh_lld (
     end
   endgenerate
 
+  // Stage B holds the read while the bank is accessed
+  reg b_valid;
+  reg b_beat;
+  reg [BANK_W-1:0] b_bank;
+  reg [QE_W-1:0] b_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_valid <= 1'b0;
+    else b_valid <= start_valid || rd1_valid;
+  end
+
+  always @(posedge clk) begin
+    if (start_valid) begin
+      b_beat  <= 1'b0;
+      b_bank  <= start_bank;
+      b_entry <= start_entry;
+    end else if (rd1_valid) begin
+      b_beat <= 1'b1;
+    end
+  end
+
   // Stage A holds the raw beat at the RAM output
   reg a_valid;
   reg a_beat;
@@ -492,17 +519,13 @@ module vh_lld (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) a_valid <= 1'b0;
-    else a_valid <= start_valid || rd1_valid;
+    else a_valid <= b_valid;
   end
 
   always @(posedge clk) begin
-    if (start_valid) begin
-      a_beat  <= 1'b0;
-      a_bank  <= start_bank;
-      a_entry <= start_entry;
-    end else if (rd1_valid) begin
-      a_beat <= 1'b1;
-    end
+    a_beat  <= b_beat;
+    a_bank  <= b_bank;
+    a_entry <= b_entry;
   end
 
   // Decode

@@ -533,7 +533,7 @@ module tb_lld;
     if (reads_done < 1000) fail("too few reads completed");
     if (resets_done != 1) fail("reset under traffic did not run");
 
-    // Idle latency: P4 read in cycle t gives beat 0 on the bus in cycle t + 3
+    // Idle latency: P4 read in cycle t gives beat 0 on the bus in cycle t + 4
     lat_check = 1;
     repeat (2) @(posedge clk);
     issue_read(6, 3, 9, DST_EGR, 0, 0, 0, 0);
@@ -543,8 +543,8 @@ module tb_lld;
     wait_idle();
     lat_check = 0;
     $display("idle read latency %0d cycles", lat_seen - lat_issue);
-    if (lat_seen - lat_issue != 3)
-      fail($sformatf("idle latency %0d, expected 3", lat_seen - lat_issue));
+    if (lat_seen - lat_issue != 4)
+      fail($sformatf("idle latency %0d, expected 4", lat_seen - lat_issue));
 
     // Single-bit error is corrected
     flip(5, 2, 0, 73 + 17);

@@ -60,7 +60,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Unloaded LLC-hit read, REQ flit in to first DAT flit out | 12 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
+| Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
 | 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle, also with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 714 / 1,407 / 2,815 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
