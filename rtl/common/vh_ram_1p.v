@@ -33,7 +33,8 @@ module vh_ram_1p #(
       localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
       localparam ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
       // With PORT_REG, each group of macro rows has its own copy of the port registers to keep
-      // the load on every flop small
+      // the load on every flop small. A copy loads only for an access to its group, which also
+      // keeps synthesis from merging the copies back into one.
       localparam GROUP_ROWS = 8;
       localparam GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
 
@@ -66,6 +67,13 @@ module vh_ram_1p #(
         reg [WIDTH-1:0] wdata_q[0:GROUPS-1];
         reg read_q;
         reg [ROW_W-1:0] row_q;
+        reg [GROUPS-1:0] group_hit;
+
+        always @* begin : group_decode
+          integer g;
+          for (g = 0; g < GROUPS; g = g + 1)
+          group_hit[g] = ({{(32 - ROW_W) {1'b0}}, row_sel} / GROUP_ROWS) == g;
+        end
 
         always @(posedge clk or negedge rst_n) begin : port_ctrl
           integer r;
@@ -76,19 +84,19 @@ module vh_ram_1p #(
             read_q <= 1'b0;
           end else begin
             for (r = 0; r < ROWS; r = r + 1) ce_q[r] <= ram_en && (row_sel == r[ROW_W-1:0]);
-            for (g = 0; g < GROUPS; g = g + 1) we_q[g] <= ram_en && ram_we;
+            for (g = 0; g < GROUPS; g = g + 1) we_q[g] <= ram_en && ram_we && group_hit[g];
             read_q <= ram_en && !ram_we;
           end
         end
 
         always @(posedge clk) begin : port_data
           integer g;
-          if (ram_en) begin
-            for (g = 0; g < GROUPS; g = g + 1) begin
+          if (ram_en) row_q <= row_sel;
+          for (g = 0; g < GROUPS; g = g + 1) begin
+            if (ram_en && group_hit[g]) begin
               addr_q[g] <= macro_addr;
               if (ram_we) wdata_q[g] <= ram_wdata;
             end
-            row_q <= row_sel;
           end
         end
 
