@@ -192,6 +192,14 @@ The address, enable and write data of a bank are registered after its port mux, 
 copy per group of eight macro rows, so that a flop drives the macro pins. This adds a
 cycle to every bank access but not to the bank occupancy.
 
+A read that corrects a single-bit error writes the corrected beat back to its bank. The
+write-back waits in a one-entry register for a cycle in which no read or fill uses the
+bank, so it never delays either. A fill of the same row decided after the read holds newer
+data, so the write-back is dropped when such a fill is seen. A beat that also has an
+uncorrectable chunk is not written back, because the rewrite would hide that error. A
+second correction that finds the register still full is dropped, and its row is corrected
+by the next read.
+
 Each line buffer (64 for trackers, 8 for back-invalidation entries) holds two beats in
 two 1R1W halves, so two writes can land per cycle. Writer data with its byte strobes and
 fill data of a beat live in opposite halves, and a read merges them byte by byte, so a

@@ -27,6 +27,8 @@ module vh_lld_chk (
     input wire [1:0] rd1_bank,
     input wire fill_write_valid,
     input wire [1:0] fill_write_bank,
+    input wire fix_issue,
+    input wire [1:0] fix_bank,
     input wire [4:0] q_count_max
 );
 
@@ -40,6 +42,12 @@ module vh_lld_chk (
       !(start_valid && rd1_valid)
       && !(start_valid && fill_write_valid && (start_bank == fill_write_bank))
       && !(rd1_valid && fill_write_valid && (rd1_bank == fill_write_bank)));
+
+  a_fix_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fix_issue |-> !(start_valid && (start_bank == fix_bank))
+      && !(rd1_valid && (rd1_bank == fix_bank))
+      && !(fill_write_valid && (fill_write_bank == fix_bank)));
 
   a_beat1_follows :
   assert property (@(posedge clk) disable iff (!rst_n)

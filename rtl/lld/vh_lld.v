@@ -459,20 +459,43 @@ module vh_lld (
     fill_write_last <= fret_addr[1][0];
   end
 
+  // Correction write-back
+  // A beat with a corrected error and no uncorrectable chunk is written back to its bank in a
+  // cycle that no read or fill uses. The write-back is dropped if a fill writes the same row
+  // after the read, because the fill holds newer data.
+  reg fix_valid;
+  reg [BANK_W-1:0] fix_bank;
+  reg [ADDR_W-1:0] fix_addr;
+  reg [VH_BEAT_CW-1:0] fix_data;
+  reg [BANK_N-1:0] bank_busy;
+
+  always @* begin : busy_banks
+    integer b;
+    for (b = 0; b < BANK_N; b = b + 1) begin
+      bank_busy[b] = (start_valid && (start_bank == b[BANK_W-1:0]))
+          || (rd1_valid && (rd1_bank == b[BANK_W-1:0]))
+          || (fill_write_valid && (fill_write_bank == b[BANK_W-1:0]));
+    end
+  end
+
+  wire fix_issue = fix_valid && !bank_busy[fix_bank];
+
   // Banks
   // The RAM wrapper registers each port after its mux (PORT_REG), so that flops drive the
   // macro pins. Every bank access takes one cycle more.
   wire [VH_BEAT_CW-1:0] bank_rdata[0:BANK_N-1];
 
-  // At most one of read start, beat 1 read and fill write touches a bank in a cycle.
+  // At most one of read start, beat 1 read, fill write and write-back touches a bank in a
+  // cycle.
   genvar gb;
   generate
     for (gb = 0; gb < BANK_N; gb = gb + 1) begin : g_bank
       wire do_start = start_valid && (start_bank == gb);
       wire do_beat1 = rd1_valid && (rd1_bank == gb);
       wire do_write = fill_write_valid && (fill_write_bank == gb);
+      wire do_fix = fix_issue && (fix_bank == gb);
       wire [ADDR_W-1:0] addr = do_write ? fill_write_addr :
-          do_start ? {start_row, 1'b0} : {rd1_row, 1'b1};
+          do_start ? {start_row, 1'b0} : do_beat1 ? {rd1_row, 1'b1} : fix_addr;
 
       vh_ram_1p #(
           .DEPTH(BANK_DEPTH),
@@ -481,10 +504,10 @@ module vh_lld (
       ) u_ram (
           .clk(clk),
           .rst_n(rst_n),
-          .ram_en(do_start || do_beat1 || do_write),
-          .ram_we(do_write),
+          .ram_en(do_start || do_beat1 || do_write || do_fix),
+          .ram_we(do_write || do_fix),
           .ram_addr(addr),
-          .ram_wdata(fill_write_data),
+          .ram_wdata(do_write ? fill_write_data : fix_data),
           .ram_rdata(bank_rdata[gb])
       );
     end
@@ -548,6 +571,7 @@ module vh_lld (
   // Stage D holds the corrected beat
   reg d_valid;
   reg d_beat;
+  reg [BANK_W-1:0] d_bank;
   reg [QE_W-1:0] d_entry;
   reg [VH_BEAT_W-1:0] d_data;
   reg [VH_PSN_W-1:0] d_poison;
@@ -571,10 +595,62 @@ module vh_lld (
 
   always @(posedge clk) begin
     d_beat   <= a_beat;
+    d_bank   <= a_bank;
     d_entry  <= a_entry;
     d_data   <= a_data;
     d_poison <= a_poison_raw | a_ue;
     d_ue     <= a_any_ue;
+  end
+
+  // Write-back capture
+  // A fill decided once the read has left the port mux lands after the read, so every stage
+  // from B on, and the pending write-back, watches the fill writes.
+  wire b_filled = fill_write_valid && (fill_write_bank == b_bank)
+      && (fill_write_addr == {b_entry[QE_ROW_LSB+:ROW_W], b_beat});
+  wire a_filled = fill_write_valid && (fill_write_bank == a_bank)
+      && (fill_write_addr == {a_entry[QE_ROW_LSB+:ROW_W], a_beat});
+  wire d_filled = fill_write_valid && (fill_write_bank == d_bank)
+      && (fill_write_addr == {d_entry[QE_ROW_LSB+:ROW_W], d_beat});
+  wire fix_filled = fill_write_valid && (fill_write_bank == fix_bank)
+      && (fill_write_addr == fix_addr);
+  reg a_stale;
+  reg d_stale;
+  reg d_fix;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_stale <= 1'b0;
+      d_stale <= 1'b0;
+      d_fix   <= 1'b0;
+    end else begin
+      a_stale <= b_filled;
+      d_stale <= a_stale || a_filled;
+      d_fix   <= a_valid && (|a_ce) && !a_any_ue;
+    end
+  end
+
+  wire [VH_BEAT_CW-1:0] fix_coded;
+  vh_secded_beat_enc u_fix_enc (
+      .beat_data_i  (d_data),
+      .beat_poison_i(d_poison),
+      .beat_coded_o (fix_coded)
+  );
+
+  // A correction that finds an earlier one still waiting is dropped
+  wire fix_load = d_valid && d_fix && !d_stale && !d_filled && (!fix_valid || fix_issue);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fix_valid <= 1'b0;
+    else if (fix_load) fix_valid <= 1'b1;
+    else if (fix_issue || fix_filled) fix_valid <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (fix_load) begin
+      fix_bank <= d_bank;
+      fix_addr <= {d_entry[QE_ROW_LSB+:ROW_W], d_beat};
+      fix_data <= fix_coded;
+    end
   end
 
   // Return bus

@@ -491,6 +491,33 @@ module tb_lld;
     wait_idle();
   endtask
 
+  // Read of a line with a flipped bit, with a fill of the same way in the same op
+  task automatic read_then_fill(input int set, input int way, input int beat, input int pos);
+    int bufi;
+    flip(set, way, beat, pos);
+    @(posedge clk);
+    issue_read(set, way, 11, DST_BUF, 0, 0, 0, 0);
+    bufi = 40 + way;
+    buf_busy[bufi] = 1;
+    fill_cyc[set][way] = cyc;
+    for (int b = 0; b < 2; b++) begin
+      buf_data[bufi][b] = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+      buf_psn[bufi][b] = 4'h0;
+      model_data[set][way][b] = buf_data[bufi][b];
+      model_psn[set][way][b] = 4'h0;
+    end
+    dir_p4_lld_wr_valid <= 1;
+    dir_p4_lld_wr_set <= set[SET_W-1:0];
+    dir_p4_lld_wr_way <= way[3:0];
+    dir_p4_lld_wr_buf <= bufi[6:0];
+    dir_p4_lld_wr_wq <= 0;
+    @(posedge clk);
+    clear_p4();
+    wait_idle();
+  endtask
+
   initial begin
     for (int s = 0; s < SET_N; s++) begin
       set_last[s] = -10;
@@ -550,6 +577,17 @@ module tb_lld;
     flip(5, 2, 0, 73 + 17);
     single_read(5, 2, DST_BUF, 0, 0, 0, 0);
     if (ce_seen != 1) fail($sformatf("expected one corrected event, saw %0d", ce_seen));
+
+    // The corrected beat was written back, so a second read finds no error
+    single_read(5, 2, DST_BUF, 0, 0, 0, 0);
+    if (ce_seen != 1) fail($sformatf("corrected beat not written back, %0d events", ce_seen));
+
+    // A fill right behind the read must not be overwritten by the stale correction
+    for (int i = 0; i < 16; i++) begin
+      read_then_fill(2 + (i % 4), i, i % 2, (i % 4) * 73 + (5 * i) % 73);
+      single_read(2 + (i % 4), i, DST_BUF, 0, 0, 0, 0);
+      if (ce_seen != 2 + i) fail($sformatf("read %0d after a fill: %0d events", i, ce_seen));
+    end
 
     // Double-bit error in a clean line: nothing is sent, the tracker refetches
     flip(9, 7, 1, 2 * 73 + 3);

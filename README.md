@@ -147,9 +147,6 @@ found by review, with its reason.
 - `scrub_errors` fails because LLC data scrubbing is not built. The scrubber walks the SF
   and LLC tag sets only, so a correctable or uncorrectable error in the LLC data stays
   until a demand read finds it. The SF and LLC tag parts of the test pass.
-- `poison_bit_upset` fails. A correctable LLC data error found by a demand read is
-  corrected in the data returned but not written back, so the next read counts it again.
-  The specification asks for the corrected value to be written back.
 - Timing at 400 MHz is not met. SYNTH_ISSUE
 - `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
   so no unit has a layout yet.
