@@ -290,7 +290,8 @@ built and run by ``make test``.
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC
    * - ``unit_lld``
-     - Bank queues, victim read before fill, bookings on the shared return bus, ECC
+     - Bank queues, victim read before fill, bookings on the shared return bus, ECC,
+       write-back of corrected beats and its drop when a fill writes the row first
    * - ``unit_snp``
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
        job-level model, and quiet outputs in reset and at the first edge after it
