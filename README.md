@@ -60,7 +60,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Unloaded LLC-hit read, REQ flit in to first DAT flit out | 12 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
+| Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
 | 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle, also with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 714 / 1,407 / 2,815 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
@@ -147,9 +147,6 @@ found by review, with its reason.
 - `scrub_errors` fails because LLC data scrubbing is not built. The scrubber walks the SF
   and LLC tag sets only, so a correctable or uncorrectable error in the LLC data stays
   until a demand read finds it. The SF and LLC tag parts of the test pass.
-- `poison_bit_upset` fails. A correctable LLC data error found by a demand read is
-  corrected in the data returned but not written back, so the next read counts it again.
-  The specification asks for the corrected value to be written back.
 - Timing at 400 MHz is not met. SYNTH_ISSUE
 - `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
   so no unit has a layout yet.
