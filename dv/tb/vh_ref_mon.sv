@@ -324,11 +324,14 @@ module vh_ref_mon (
     return -1;
   endfunction
 
+  // The newest holder of an HTID is the live one, because the slice reuses an HTID only
+  // after its tracker frees, and an older request still open here was closed by a timeout
   function automatic int find_req_htid(logic [6:0] src, logic [8:0] htid);
+    int found = -1;
     foreach (reqs[i])
     if (!reqs[i].closed && reqs[i].src == src && reqs[i].htid_valid && reqs[i].htid == htid)
-      return i;
-    return -1;
+      found = i;
+    return found;
   endfunction
 
   function automatic int find_line_htid(line_t line, logic [8:0] htid);
