@@ -65,16 +65,18 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 714 / 1,407 / 2,815 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Mutants | MUTANT_FIGURE | 30 of 30, at most two waived | `make mutants` |
+| Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 3,384,548 states, pipeline model 940,180 states, no error | no error | `make model` |
-| Full-size slice, ASAP7 cells | SYNTH_CELLS | none stated | `make synth` |
-| Full-size slice, area | SYNTH_AREA | none stated | `make synth` |
-| Worst setup slack at the slow corner, 2,500 ps clock, before placement | SYNTH_SLACK | 0 ps or more | `make synth` |
-| `.ci/run` wall time | CI_TIME | about ten minutes | `.ci/run` |
+| Full-size slice, ASAP7 cells | 605,952, of them 58,691 flip-flops and 773 macros | none stated | `make synth` |
+| Full-size slice, area | 722,709 um2, of it 648,121 um2 in macros | none stated | `make synth` |
+| Worst setup slack at the slow corner, 2,500 ps clock, before placement | -60,212 ps, and -3,176 ps on the worst path that does not start at the reset synchronizer | 0 ps or more | `make synth` |
+| `.ci/run` wall time, 6 CPUs / 2 CPUs | 12 min 52 s / CI2_TIME | about ten minutes | `.ci/run` under `taskset` |
 
 The synthesis figures are taken before placement, where nets are not buffered (see
-Synthesis), so the slack figure says more about fan-out than about logic depth. The
-known issues list the paths.
+Synthesis), so the slack figure says more about fan-out than about logic depth. They were
+measured on the design before the last two timing changes (the LLC data bank port register
+and the early back-invalidation compare), which the per-unit runs in the known issues cover.
+The known issues list the paths.
 
 ## Build and test
 
@@ -147,7 +149,18 @@ found by review, with its reason.
 - `scrub_errors` fails because LLC data scrubbing is not built. The scrubber walks the SF
   and LLC tag sets only, so a correctable or uncorrectable error in the LLC data stays
   until a demand read finds it. The SF and LLC tag parts of the test pass.
-- Timing at 400 MHz is not met. SYNTH_ISSUE
+- Timing at 400 MHz is not met. In the full-size slice (`make synth`) the worst path runs
+  from the reset synchronizer through the reset gating of the port handshakes, with a
+  fan-out of about 19,000 that placement has not yet buffered. The worst other path
+  (-3,176 ps) starts at the P1 set address in `vh_trk_p0`, which drives the read address of
+  every SF and LLC tag macro, and ends in the P0 choice. Per unit (`make synth UNIT=...`):
+  vh_lld went from -2,823 ps to +701 ps with a registered bank port, vh_sf from -1,292 ps to
+  -745 ps with the early back-invalidation compare (the rest is the row writer, from
+  `dir_p4_valid` to the tag RAM write data), and vh_trk stays at -988 ps (from `ent_live`
+  through the P0 choice to `trk_ras_p0_gnt`). One attempt at a registered P0 pick made vh_trk
+  worse (-1,316 ps) and was not kept. The other units met 2,500 ps when they were last
+  synthesized on their own, before this round's changes to vh_arb, vh_dbuf, vh_cmp, vh_mem,
+  vh_snp, vh_amo and vh_ing, which have not been synthesized again.
 - `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
   so no unit has a layout yet.
 - The slice is far larger than its arrays need: about 636,000 ASAP7 cells of logic
@@ -184,7 +197,6 @@ found by review, with its reason.
 - The reference monitor does not know the tracker timeout, so a test that withholds a
   CompAck closes that request in the monitor itself, and the time the slice holds the line
   for the missing CompAck is not checked.
-- MUTANT_ISSUE
 - Coverage and formal proofs are not in CI yet.
 - `vh_trk_seq`, `vh_trk`, `vh_dir_dec`, `vh_dbuf`, `vh_mem` and `vh_sf` are past the
   600-line size at which a module should be split (`vh_mem` and `vh_sf` mostly through
