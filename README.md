@@ -70,13 +70,15 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Full-size slice, ASAP7 cells | 605,952, of them 58,691 flip-flops and 773 macros | none stated | `make synth` |
 | Full-size slice, area | 722,709 um2, of it 648,121 um2 in macros | none stated | `make synth` |
 | Worst setup slack at the slow corner, 2,500 ps clock, before placement | -60,212 ps, and -3,176 ps on the worst path that does not start at the reset synchronizer | 0 ps or more | `make synth` |
-| `.ci/run` wall time, 6 CPUs / 2 CPUs | 12 min 52 s / CI2_TIME | about ten minutes | `.ci/run` under `taskset` |
+| `.ci/run` wall time, 6 CPUs / 2 CPUs | 9 min 7 s / 19 min 42 s | about ten minutes | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
 The synthesis figures are taken before placement, where nets are not buffered (see
 Synthesis), so the slack figure says more about fan-out than about logic depth. They were
 measured on the design before the last two timing changes (the LLC data bank port register
 and the early back-invalidation compare), which the per-unit runs in the known issues cover.
-The known issues list the paths.
+The known issues list the paths. The two CI times were taken while other builds ran on the
+machine, and the 2-CPU run was made on the tree before the last LLC data, SF and reference
+monitor changes, which add no build or test steps.
 
 ## Build and test
 
