@@ -208,3 +208,5 @@ found by review, with its reason.
   been recomputed for the design as built, and the 20-cycle atomic chain step in the
   architecture measures 21 cycles on one seed.
 - The message model ran in 152 s on 8 cores and may pass five minutes on a 2-core machine.
+  The models were not run again after the hand-on rule, the retry overflow and the
+  back-invalidation reinstall pass changed, and neither models them yet.
