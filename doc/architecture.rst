@@ -42,8 +42,9 @@ Units
        decision table, waits, timeouts and completions
    * - Snoop filter
      - ``vh_sf``, ``vh_sf_way``, ``vh_sf_row``, ``vh_sf_bi``
-     - SF arrays with SECDED (tag word kept twice), per-way P2 decode, P4 row write,
-       pseudo-LRU preferring few sharers, back-invalidation buffer
+     - SF arrays with SECDED (tag word kept twice), per-way P2 decode, P4 row update
+       written from registers a cycle later, pseudo-LRU preferring few sharers,
+       back-invalidation buffer
    * - LLC tags
      - ``vh_llt``
      - Tag array with SECDED, RRIP, hit and victim choice. The tag decode and compare of a
@@ -126,7 +127,12 @@ moves ahead of tracker passes. A new request bypasses P0 only when its line has 
 tracker, and WriteNoSnp and atomics never bypass, because they first wait for their data.
 
 Because the interlock keeps two ops of one set out of P1 to P4 together, every read sees
-every earlier write, and rows can be written whole (the macros have no write mask). A
+every earlier write, and rows can be written whole (the macros have no write mask). The
+SF is the exception: it registers its new row at the end of P4 and writes it in the next
+cycle, because every write data bit drives a macro in each of the eight rows of both tag
+copies. An op of the same set can read the row in that very cycle and get the old row
+from the RAM, so the SF copies the row being written when the P1 set matches, and that
+op decodes the copy in P2 instead of the RAM output. A
 way is pinned from its tracker's first pass until the tracker frees, and neither
 replacement policy may pick a pinned way, so a line whose data is still on its way to a
 requester is never back-invalidated.

@@ -50,9 +50,9 @@ module vh_sf_chk #(
     pin_p4 <= pin_p3;
   end
 
-  // Array writes
-  a_write_at_p4 :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> p4_valid);
+  // Array writes, one cycle after P4
+  a_write_after_p4 :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> $past(p4_valid));
 
   a_p4_same_op :
   assert property (@(posedge clk) disable iff (!rst_n)

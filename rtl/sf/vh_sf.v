@@ -276,6 +276,32 @@ module vh_sf #(
 
   wire                 p2_check = p2_valid && (p2_kind != VH_OPK_INIT);
 
+  // The row is written in P5, in the cycle an op of the same set may already read it in P1, and
+  // the RAM then returns the old row. That op takes the written row from a copy made in P1.
+  reg                  p2_fwd;
+  reg  [WAYS*TW_W-1:0] p2_fwd_tag;
+  reg  [WAYS*SW_W-1:0] p2_fwd_state;
+  reg  [     PW_W-1:0] p2_fwd_plru;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_fwd <= 1'b0;
+    end else begin
+      p2_fwd <= dir_p1_valid && ram_we && (ram_waddr == dir_p1_sla[SET_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    p2_fwd_tag   <= ram_tag_wdata;
+    p2_fwd_state <= ram_state_wdata;
+    p2_fwd_plru  <= ram_plru_wdata;
+  end
+
+  wire [WAYS*TW_W-1:0] p2_tag_a_word = p2_fwd ? p2_fwd_tag : ram_tag_a_rdata;
+  wire [WAYS*TW_W-1:0] p2_tag_b_word = p2_fwd ? p2_fwd_tag : ram_tag_b_rdata;
+  wire [WAYS*SW_W-1:0] p2_state_word = p2_fwd ? p2_fwd_state : ram_state_rdata;
+  wire [     PW_W-1:0] p2_plru_word = p2_fwd ? p2_fwd_plru : ram_plru_rdata;
+
   // P2 decode and compare
   wire [WAYS*TD_W-1:0] p2_tagw;
   wire [WAYS*SD_W-1:0] p2_statew;
@@ -298,9 +324,9 @@ module vh_sf #(
           .SD_W (SD_W),
           .SC_W (SC_W)
       ) u_way (
-          .way_tag_a(ram_tag_a_rdata[gi*TW_W+:TW_W]),
-          .way_tag_b(ram_tag_b_rdata[gi*TW_W+:TW_W]),
-          .way_state(ram_state_rdata[gi*SW_W+:SW_W]),
+          .way_tag_a(p2_tag_a_word[gi*TW_W+:TW_W]),
+          .way_tag_b(p2_tag_b_word[gi*TW_W+:TW_W]),
+          .way_state(p2_state_word[gi*SW_W+:SW_W]),
           .way_look_tag(p2_sla[36:SET_W]),
           .way_check(p2_check),
           .way_tagw(p2_tagw[gi*TD_W+:TD_W]),
@@ -328,8 +354,8 @@ module vh_sf #(
       .DW(PD_W),
       .CW(PC_W)
   ) u_dec_plru (
-      .dec_data_i(ram_plru_rdata[PD_W-1:0]),
-      .dec_check_i(ram_plru_rdata[PW_W-1:PD_W]),
+      .dec_data_i(p2_plru_word[PD_W-1:0]),
+      .dec_check_i(p2_plru_word[PW_W-1:PD_W]),
       .dec_data_o(p2_plru_data),
       .dec_ce_o(p2_plru_ce_raw),
       .dec_ue_o(p2_plru_ue_raw),
@@ -507,7 +533,6 @@ module vh_sf #(
   reg p4_hit;
   reg [3:0] p4_way;
   reg p4_victim;
-  reg p4_replay;
   reg p4_rec;
   reg [3:0] p4_rec_way;
   reg [WAYS-1:0] p4_tag_ue;
@@ -534,6 +559,12 @@ module vh_sf #(
   reg [3:0] p4_bi_way;
   reg [WAYS-1:0] p4_bi_way_eq;
   reg p4_bi_set_eq;
+  reg p4_live_ok;
+  reg [WAYS-1:0] p4_target;
+
+  // The way a live command may change, decided here so that P4 only has to apply the command
+  wire p3_live_ok = p3_valid && (p3_kind != VH_OPK_INIT) && !p3_replay && !p3_re_do;
+  wire [WAYS-1:0] p3_way_onehot = 16'd1 << p3_way;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -541,7 +572,6 @@ module vh_sf #(
       p4_kind <= VH_OPK_REQ;
       p4_hit <= 1'b0;
       p4_victim <= 1'b0;
-      p4_replay <= 1'b0;
       p4_rec <= 1'b0;
       p4_tag_ue <= {WAYS{1'b0}};
       p4_state_bad <= {WAYS{1'b0}};
@@ -550,12 +580,13 @@ module vh_sf #(
       p4_ev_ce <= 1'b0;
       p4_ev_state_free <= 1'b0;
       p4_ev_plru <= 1'b0;
+      p4_live_ok <= 1'b0;
+      p4_target <= {WAYS{1'b0}};
     end else begin
       p4_valid <= p3_valid;
       p4_kind <= p3_kind;
       p4_hit <= p3_valid && p3_hit_any;
       p4_victim <= p3_valid && !p3_hit_any && p3_alloc_ok && p3_alloc_victim;
-      p4_replay <= p3_valid && p3_replay;
       p4_rec <= p3_rec_do;
       p4_tag_ue <= p3_valid ? p3_tag_ue : {WAYS{1'b0}};
       p4_state_bad <= p3_valid ? (p3_state_ue & ~(p3_rec_do ? p3_rec_onehot : {WAYS{1'b0}})) :
@@ -565,6 +596,8 @@ module vh_sf #(
       p4_ev_ce <= p3_valid && p3_ev_ce;
       p4_ev_state_free <= p3_valid && p3_ev_state_free;
       p4_ev_plru <= p3_valid && p3_ev_plru;
+      p4_live_ok <= p3_live_ok;
+      p4_target <= p3_live_ok ? p3_way_onehot : {WAYS{1'b0}};
     end
   end
 
@@ -595,7 +628,7 @@ module vh_sf #(
   // P4 command
   wire p4_init = p4_valid && (p4_kind == VH_OPK_INIT);
   wire p4_recover = p4_rec || (|p4_tag_ue);
-  wire p4_op_live = p4_valid && dir_p4_valid && !p4_init && !p4_replay && !p4_re;
+  wire p4_op_live = dir_p4_valid && p4_live_ok;
   wire [1:0] p4_op = p4_op_live ? dir_p4_sf_op : VH_AOP_NOP;
   wire [TAG_W-1:0] p4_new_tag = dir_p4_sla[36:SET_W];
   wire [SD_W-1:0] p4_new_state = {dir_p4_sf_state, dir_p4_sf_owner, dir_p4_sf_sharers};
@@ -630,10 +663,11 @@ module vh_sf #(
   // Row write
   wire p4_touch = p4_re || (p4_op == VH_AOP_ALLOC) ||
       (p4_op_live && (dir_p4_kind == VH_OPK_REQ) && p4_hit && (p4_op != VH_AOP_INV));
-
-  assign ram_we = p4_valid && (p4_init || p4_fix || p4_recover || p4_re || p4_touch ||
+  wire p4_we = p4_valid && (p4_init || p4_fix || p4_recover || p4_re || p4_touch ||
       (p4_op != VH_AOP_NOP));
-  assign ram_waddr = p4_set;
+  wire [WAYS*TW_W-1:0] p4_tag_wdata;
+  wire [WAYS*SW_W-1:0] p4_state_wdata;
+  wire [PW_W-1:0] p4_plru_wdata;
 
   vh_sf_row #(
       .TAG_W(TAG_W),
@@ -653,9 +687,10 @@ module vh_sf #(
       .row_re_way(p4_re_way),
       .row_re_tag(p4_re_tag),
       .row_re_state(re_new_state),
-      .row_way(p4_way),
-      .row_op(p4_op),
+      .row_target(p4_target),
       .row_hit(p4_hit),
+      .row_live(dir_p4_valid),
+      .row_op(dir_p4_sf_op),
       .row_new_tag(p4_new_tag),
       .row_new_state(p4_new_state),
       .row_touch(p4_touch),
@@ -663,10 +698,39 @@ module vh_sf #(
       .row_tagw(p4_tagw),
       .row_statew(p4_statew),
       .row_plru(p4_plru),
-      .ram_tag_wdata(ram_tag_wdata),
-      .ram_state_wdata(ram_state_wdata),
-      .ram_plru_wdata(ram_plru_wdata)
+      .row_tag_wdata(p4_tag_wdata),
+      .row_state_wdata(p4_state_wdata),
+      .row_plru_wdata(p4_plru_wdata)
   );
+
+  // P5 write, from registers because every write data bit drives a macro in each row of both tag
+  // copies
+  reg p5_we;
+  reg [SET_W-1:0] p5_set;
+  reg [WAYS*TW_W-1:0] p5_tag_wdata;
+  reg [WAYS*SW_W-1:0] p5_state_wdata;
+  reg [PW_W-1:0] p5_plru_wdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p5_we <= 1'b0;
+    end else begin
+      p5_we <= p4_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    p5_set <= p4_set;
+    p5_tag_wdata <= p4_tag_wdata;
+    p5_state_wdata <= p4_state_wdata;
+    p5_plru_wdata <= p4_plru_wdata;
+  end
+
+  assign ram_we = p5_we;
+  assign ram_waddr = p5_set;
+  assign ram_tag_wdata = p5_tag_wdata;
+  assign ram_state_wdata = p5_state_wdata;
+  assign ram_plru_wdata = p5_plru_wdata;
 
   // Back-invalidation buffer
   wire bi_ev_timeout;

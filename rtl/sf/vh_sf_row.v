@@ -1,6 +1,8 @@
 // Snoop filter P4 row: applies the pass's command, reinstall or recovery to the row read in P1
 // and codes every word for the whole-row write. Each way is rewritten from its P2 value, so a
-// pass also writes back every corrected word.
+// pass also writes back every corrected word. Everything that does not depend on the tracker's
+// P4 command is settled from registers first, and the command only picks between a way's base
+// word and the new or cleared word before the check bits are made.
 module vh_sf_row #(
     parameter TAG_W = 27,
     parameter TC_W  = 7,
@@ -19,9 +21,10 @@ module vh_sf_row #(
     input wire [               3:0] row_re_way,
     input wire [         TAG_W-1:0] row_re_tag,
     input wire [          SD_W-1:0] row_re_state,
-    input wire [               3:0] row_way,
-    input wire [               1:0] row_op,
+    input wire [          WAYS-1:0] row_target,
     input wire                      row_hit,
+    input wire                      row_live,
+    input wire [               1:0] row_op,
     input wire [         TAG_W-1:0] row_new_tag,
     input wire [          SD_W-1:0] row_new_state,
     input wire                      row_touch,
@@ -30,9 +33,9 @@ module vh_sf_row #(
     input wire [     WAYS*SD_W-1:0] row_statew,
     input wire [          WAYS-2:0] row_plru,
 
-    output wire [WAYS*(TAG_W+1+TC_W)-1:0] ram_tag_wdata,
-    output wire [   WAYS*(SD_W+SC_W)-1:0] ram_state_wdata,
-    output wire [        WAYS-1+PC_W-1:0] ram_plru_wdata
+    output wire [WAYS*(TAG_W+1+TC_W)-1:0] row_tag_wdata,
+    output wire [   WAYS*(SD_W+SC_W)-1:0] row_state_wdata,
+    output wire [        WAYS-1+PC_W-1:0] row_plru_wdata
 );
 
   // The shared include files define names for every unit
@@ -59,11 +62,9 @@ module vh_sf_row #(
     end
   endfunction
 
-  wire new_inv = row_new_state[SD_ST_LSB+:2] == VH_SF_I;
-
-  // Row update
-  reg [WAYS*TD_W-1:0] out_tagw;
-  reg [WAYS*SD_W-1:0] out_statew;
+  // Base row: init, recovery or reinstall, else the P2 row
+  reg [WAYS*TD_W-1:0] base_tagw;
+  reg [WAYS*SD_W-1:0] base_statew;
   reg [TD_W-1:0] way_t;
   reg [SD_W-1:0] way_s;
   integer w;
@@ -86,52 +87,47 @@ module vh_sf_row #(
           way_t = {1'b1, row_re_tag};
           way_s = row_re_state;
         end
-      end else if (row_way == w[3:0]) begin
-        case (row_op)
-          VH_AOP_UPD: begin
-            if (row_hit) begin
-              way_s = row_new_state;
-              if (new_inv) begin
-                way_t = {1'b0, way_t[TAG_W-1:0]};
-                way_s = {SD_W{1'b0}};
-              end
-            end
-          end
-          VH_AOP_ALLOC: begin
-            way_t = {!new_inv, row_new_tag};
-            way_s = new_inv ? {SD_W{1'b0}} : row_new_state;
-          end
-          VH_AOP_INV: begin
-            if (row_hit) begin
-              way_t = {1'b0, way_t[TAG_W-1:0]};
-              way_s = {SD_W{1'b0}};
-            end
-          end
-          default: ;
-        endcase
       end
 
-      out_tagw[w*TD_W+:TD_W]   = way_t;
-      out_statew[w*SD_W+:SD_W] = way_s;
+      base_tagw[w*TD_W+:TD_W]   = way_t;
+      base_statew[w*SD_W+:SD_W] = way_s;
     end
   end
 
-  wire [PD_W-1:0] out_plru = row_init ? {PD_W{1'b0}} : row_touch ? plru_touch(
-      row_plru, row_touch_way
-  ) : row_plru;
+  // Command decode, shared by every way
+  wire new_inv = row_new_state[SD_ST_LSB+:2] == VH_SF_I;
+  wire op_alloc = row_live && (row_op == VH_AOP_ALLOC);
+  wire op_clear = row_live && row_hit && ((row_op == VH_AOP_INV) || (row_op == VH_AOP_UPD &&
+      new_inv));
+  wire op_new_state = row_live && !new_inv && ((row_op == VH_AOP_ALLOC) || (row_op == VH_AOP_UPD &&
+      row_hit));
+  wire op_zero_state = op_clear || (op_alloc && new_inv);
 
-  // Check bits
+  wire [PD_W-1:0] base_plru = row_init ? {PD_W{1'b0}} : row_plru;
+  wire [PD_W-1:0] touched_plru = plru_touch(row_plru, row_touch_way);
+  wire [PD_W-1:0] out_plru = row_touch ? touched_plru : base_plru;
+
+  // Per-way select and check bits
   genvar gi;
   generate
     for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_enc
+      wire [TD_W-1:0] keep_t = base_tagw[gi*TD_W+:TD_W];
+      wire [SD_W-1:0] keep_s = base_statew[gi*SD_W+:SD_W];
+      wire [TD_W-1:0] out_t;
+      wire [SD_W-1:0] out_s;
       wire [TC_W-1:0] t_chk;
       wire [SC_W-1:0] s_chk;
+
+      assign out_t = (row_target[gi] && op_alloc) ? {!new_inv, row_new_tag} :
+          (row_target[gi] && op_clear) ? {1'b0, keep_t[TAG_W-1:0]} : keep_t;
+      assign out_s = (row_target[gi] && op_new_state) ? row_new_state :
+          (row_target[gi] && op_zero_state) ? {SD_W{1'b0}} : keep_s;
 
       vh_secded_enc #(
           .DW(TD_W),
           .CW(TC_W)
       ) u_enc_tag (
-          .enc_data_i (out_tagw[gi*TD_W+:TD_W]),
+          .enc_data_i (out_t),
           .enc_check_o(t_chk)
       );
 
@@ -139,17 +135,17 @@ module vh_sf_row #(
           .DW(SD_W),
           .CW(SC_W)
       ) u_enc_state (
-          .enc_data_i (out_statew[gi*SD_W+:SD_W]),
+          .enc_data_i (out_s),
           .enc_check_o(s_chk)
       );
 
-      assign ram_tag_wdata[gi*TW_W+:TW_W] = {t_chk, out_tagw[gi*TD_W+:TD_W]};
+      assign row_tag_wdata[gi*TW_W+:TW_W] = {t_chk, out_t};
       // A lost state word not recovered in this pass is written back with two check bits
       // flipped, so it stays uncorrectable instead of reading as a clean invalid state.
       wire [SC_W-1:0] s_spoil = (row_state_bad[gi] && !row_init) ? {{(SC_W - 2) {1'b0}}, 2'b11} :
           {SC_W{1'b0}};
 
-      assign ram_state_wdata[gi*SW_W+:SW_W] = {s_chk ^ s_spoil, out_statew[gi*SD_W+:SD_W]};
+      assign row_state_wdata[gi*SW_W+:SW_W] = {s_chk ^ s_spoil, out_s};
     end
   endgenerate
 
@@ -163,6 +159,6 @@ module vh_sf_row #(
       .enc_check_o(plru_chk)
   );
 
-  assign ram_plru_wdata = {plru_chk, out_plru};
+  assign row_plru_wdata = {plru_chk, out_plru};
 
 endmodule
