@@ -711,7 +711,10 @@ request completes within 3,000 cycles.
 A back-invalidation entry that has nothing left to do after its timeout but put the
 unanswered cores back into the SF frees at most 32 cycles after the timeout fires. This
 holds when no other op uses its set and no other back-invalidation entry or B-error
-restore is waiting for the directory pipeline.
+restore is waiting for the directory pipeline. When the entry's own reinstall pass can use
+no way of the set (every way pinned, for example) and reinstalls nothing, the entry waits
+before it asks for the next pass: 16 cycles after the first such pass, 32 after the
+second, 64 after the third and 128 after every later one.
 
 Malformed and unexpected input
 ------------------------------
@@ -841,7 +844,8 @@ its poison bit.
        it is alone and in O otherwise. Data that a snoopee promised home and that is still
        missing when the timeout runs out a second time is completed with every missing
        chunk poisoned, and a dirty line then goes into the LLC. That case is also logged as
-       uncontained
+       uncontained. Every timeout is counted and offered to the log on its own, one per
+       cycle, so entries that time out together are reported in turn, lowest entry first
      - ``BI_TIMEOUT``
    * - Poisoned chunk under a partial write
      - The poison is cleared only for a chunk that the write covers completely

@@ -739,6 +739,8 @@ module vh_sf #(
   wire [41:0] bi_ev_line;
   wire bi_pass_valid = dir_p4_valid && (dir_p4_kind == VH_OPK_BIA);
   wire bi_repass_valid = dir_p4_valid && (dir_p4_kind == VH_OPK_BIR);
+  // The SF's own uncorrectable errors take the log first, and timeouts wait for them
+  wire bi_ev_ready = !(p4_rec || p4_ev_state_free || (|p4_tag_ue));
 
   vh_sf_bi #(
       .SET_W(SET_W)
@@ -748,6 +750,7 @@ module vh_sf #(
       .strap_slice_idx(strap_slice_idx),
       .trk_tick(trk_tick),
       .cfg_bi_timeout(cfg_bi_timeout),
+      .bi_ev_ready(bi_ev_ready),
       .bi_look_p1_sla(dir_p1_sla),
       .bi_look_re_ok(p3_valid && (p3_kind != VH_OPK_INIT)),
       .bi_look_hit(bi_look_hit),

@@ -14,6 +14,7 @@ module vh_sf_bi #(
     input wire [4:0] strap_slice_idx,
     input wire       trk_tick,
     input wire [3:0] cfg_bi_timeout,
+    input wire       bi_ev_ready,
 
     // Line of the op entering P2, and the P3 lookup
     input  wire [      36:0] bi_look_p1_sla,
@@ -106,6 +107,21 @@ module vh_sf_bi #(
   localparam [ST_W-1:0] ST_FILL = 3'd5;
   localparam [ST_W-1:0] ST_HOLD = 3'd6;
   localparam [ST_W-1:0] ST_REPASS = 3'd7;
+  localparam BACKOFF_W = 7;
+  localparam [1:0] BACKOFF_LAST = 2'd3;
+
+  // Cycles a holding entry waits after its reinstall pass found no way to use
+  function [BACKOFF_W-1:0] backoff_len;
+    input [1:0] step;
+    begin
+      case (step)
+        2'd0: backoff_len = 7'd15;
+        2'd1: backoff_len = 7'd31;
+        2'd2: backoff_len = 7'd63;
+        default: backoff_len = 7'd127;
+      endcase
+    end
+  endfunction
 
   // Entry state
   reg  [     ST_W-1:0] ent_state           [0:VH_BI_N-1];
@@ -123,6 +139,12 @@ module vh_sf_bi #(
   reg  [  VH_BI_N-1:0] ent_close_pend;
   reg  [  VH_BI_N-1:0] ent_reinstall;
   reg  [          3:0] ent_timer           [0:VH_BI_N-1];
+  // Timeouts waiting for the log, the first for the snoop responses and the second for data
+  reg  [  VH_BI_N-1:0] ent_ev_first;
+  reg  [  VH_BI_N-1:0] ent_ev_lost;
+  // Wait before a reinstall pass is asked for again after one found no way to use
+  reg  [BACKOFF_W-1:0] ent_backoff         [0:VH_BI_N-1];
+  reg  [          1:0] ent_backoff_step    [0:VH_BI_N-1];
 
   wire [  VH_BI_N-1:0] ent_busy;
   wire [  VH_BI_N-1:0] ent_send;
@@ -135,6 +157,8 @@ module vh_sf_bi #(
   wire [  VH_BI_N-1:0] ent_complete;
   wire [  VH_BI_N-1:0] ent_has_data;
   wire [  VH_BI_N-1:0] ent_data_now;
+  wire [  VH_BI_N-1:0] ent_ev_pend;
+  wire [  VH_BI_N-1:0] ent_waiting;
 
   // Lookup addresses, kept apart from the pipeline's own copies so the compares load nothing else
   reg  [ VH_SLA_W-1:0] look_p2_sla;
@@ -165,16 +189,20 @@ module vh_sf_bi #(
       assign ent_has_data[gi] = ent_dhome[gi] && ent_data_done[gi] && ent_dirty[gi];
       assign ent_complete[gi] = (ent_state[gi] == ST_WAIT) && ent_snp_done[gi] &&
           (!ent_dhome[gi] || ent_data_done[gi]);
+      assign ent_waiting[gi] = ent_backoff[gi] != {BACKOFF_W{1'b0}};
     end
   endgenerate
 
+  assign ent_ev_pend = ent_ev_first | ent_ev_lost;
+
   // P3 lookup, counting the insert now in P4. An entry named by a waiting pass request keeps its
-  // line until the grant, so it is not handed out again before then.
+  // line until the grant, and an entry with a timeout still to log keeps it until the log takes
+  // it, so neither is handed out again before then.
   reg                req_lock;
   reg  [        2:0] req_idx;
   wire [VH_BI_N-1:0] ins_onehot = bi_ins_valid ? (8'd1 << bi_ins_idx) : 8'd0;
   wire [VH_BI_N-1:0] req_onehot = req_lock ? (8'd1 << req_idx) : 8'd0;
-  wire [VH_BI_N-1:0] free_vec = ~ent_busy & ~ins_onehot & ~req_onehot;
+  wire [VH_BI_N-1:0] free_vec = ~ent_busy & ~ins_onehot & ~req_onehot & ~ent_ev_pend;
 
   // The line compare is made in P2 against the entries as they will be in P3, to keep it off the
   // hit output. An entry written in that cycle is compared with the line it takes. The entry
@@ -206,7 +234,7 @@ module vh_sf_bi #(
   assign bi_look_reinstall_idx = first_of8(ent_reinstall_match);
   assign bi_look_reinstall = |(ent_reinstall_match);
   assign bi_look_reinstall_own = ent_idle[bi_look_reinstall_idx] &&
-      !req_onehot[bi_look_reinstall_idx];
+      !req_onehot[bi_look_reinstall_idx] && !ent_ev_pend[bi_look_reinstall_idx];
 
   assign bi_look_reinstall_vec = ent_vec[bi_look_reinstall_idx];
   assign bi_look_reinstall_tag = ent_sla[bi_look_reinstall_idx][36:SET_W];
@@ -241,10 +269,11 @@ module vh_sf_bi #(
   end
 
   // Pass request, held until granted. An entry with data home asks for a BIA pass that fills the
-  // LLC, a holding entry for a reinstall pass. Data passes go first, so a reinstall that keeps
-  // failing on a set full of pinned ways cannot hold them up.
+  // LLC, a holding entry for a reinstall pass. Data passes go first, and a holding entry whose
+  // last pass found every way pinned waits out its backoff, so a reinstall that keeps failing
+  // neither holds them up nor takes many P0 slots.
   wire               req_data = |ent_req;
-  wire [VH_BI_N-1:0] req_cand = req_data ? ent_req : ent_hold;
+  wire [VH_BI_N-1:0] req_cand = req_data ? ent_req : (ent_hold & ~ent_waiting);
   wire [        2:0] req_pick_idx;
   wire               req_any;
 
@@ -319,37 +348,39 @@ module vh_sf_bi #(
     end
   end
 
-  // Timeout events
-  wire [2:0] expire_idx;
-  wire expire_any;
+  // Timeout events, one per cycle in entry order, each entry's first timeout before its second.
+  // Data is lost when the snoopee promised it home and it never came.
+  wire [2:0] ev_idx;
+  wire ev_any;
 
-  assign expire_idx = first_of8(ent_expire);
-  assign expire_any = |(ent_expire);
+  assign ev_idx = first_of8(ent_ev_pend);
+  assign ev_any = |(ent_ev_pend);
 
-  // Data is lost when the snoopee promised it home and it never came
-  assign bi_ev_timeout = expire_any;
-  assign bi_ev_lost = expire_any && ent_snp_done[expire_idx];
-  assign bi_ev_idx = expire_idx;
+  wire ev_take = ev_any && bi_ev_ready;
 
-  // Event line through a one-hot select of lines folded per entry, to keep the fold off the path
-  // from the tick. It reads as zero when no entry expires.
-  wire [VH_BI_N-1:0] expire_first = ent_expire & ~(ent_expire - 8'd1);
-  reg [VH_SLA_W-1:0] expire_sla;
-  reg [VH_SLICE_W-1:0] expire_fold;
+  assign bi_ev_timeout = ev_take;
+  assign bi_ev_lost = ev_take && !ent_ev_first[ev_idx];
+  assign bi_ev_idx = ev_idx;
+
+  // Event line through a one-hot select of lines folded per entry. It reads as zero when no
+  // event is waiting.
+  wire [VH_BI_N-1:0] ev_onehot = ent_ev_pend & ~(ent_ev_pend - 8'd1);
+  reg [VH_SLA_W-1:0] ev_sla;
+  reg [VH_SLICE_W-1:0] ev_fold;
 
   integer e;
   always @* begin
-    expire_sla  = {VH_SLA_W{1'b0}};
-    expire_fold = {VH_SLICE_W{1'b0}};
+    ev_sla  = {VH_SLA_W{1'b0}};
+    ev_fold = {VH_SLICE_W{1'b0}};
     for (e = 0; e < VH_BI_N; e = e + 1) begin
-      if (expire_first[e]) begin
-        expire_sla  = expire_sla | ent_sla[e];
-        expire_fold = expire_fold | vh_fold_sla(ent_sla[e]);
+      if (ev_onehot[e]) begin
+        ev_sla  = ev_sla | ent_sla[e];
+        ev_fold = ev_fold | vh_fold_sla(ent_sla[e]);
       end
     end
   end
 
-  assign bi_ev_line = {expire_sla, strap_slice_idx ^ expire_fold};
+  assign bi_ev_line = {ev_sla, strap_slice_idx ^ ev_fold};
 
   // Entries
   integer k;
@@ -357,9 +388,13 @@ module vh_sf_bi #(
     if (!rst_n) begin
       for (k = 0; k < VH_BI_N; k = k + 1) begin
         ent_state[k] <= ST_FREE;
-        ent_gen[k]   <= {VH_GEN_W{1'b0}};
+        ent_gen[k] <= {VH_GEN_W{1'b0}};
         ent_timer[k] <= 4'd0;
+        ent_backoff[k] <= {BACKOFF_W{1'b0}};
+        ent_backoff_step[k] <= 2'd0;
       end
+      ent_ev_first   <= {VH_BI_N{1'b0}};
+      ent_ev_lost    <= {VH_BI_N{1'b0}};
       ent_snp_done   <= {VH_BI_N{1'b0}};
       ent_dhome      <= {VH_BI_N{1'b0}};
       ent_data_done  <= {VH_BI_N{1'b0}};
@@ -392,8 +427,10 @@ module vh_sf_bi #(
               if (ent_snp_done[k]) begin
                 ent_lost[k] <= 1'b1;
                 ent_close_pend[k] <= 1'b1;
+                ent_ev_lost[k] <= 1'b1;
               end else begin
-                ent_expired[k] <= 1'b1;
+                ent_expired[k]  <= 1'b1;
+                ent_ev_first[k] <= 1'b1;
                 if (!(snp_sf_done_valid && snp_sf_done_bi == k[2:0])) ent_abort_pend[k] <= 1'b1;
               end
             end
@@ -440,8 +477,10 @@ module vh_sf_bi #(
           end
 
           // Another op in the set may do the reinstall while the entry waits for its own pass. A
-          // pass that finds the reinstall still to do sends the entry back to ask again.
+          // pass that finds the reinstall still to do sends the entry back to ask again, after a
+          // backoff of 16, 32, 64 and then 128 cycles when the pass reinstalled nothing at all.
           ST_HOLD, ST_REPASS: begin
+            if (ent_waiting[k]) ent_backoff[k] <= ent_backoff[k] - 1'b1;
             if (bi_re_done && bi_re_idx == k[2:0]) begin
               ent_state[k] <= (bi_ins_valid && bi_ins_idx == k[2:0]) ? ST_SEND : ST_FREE;
               ent_gen[k]   <= ent_gen[k] + 2'd1;
@@ -449,6 +488,11 @@ module vh_sf_bi #(
               if (req_take && req_idx == k[2:0]) ent_state[k] <= ST_REPASS;
             end else if (bi_repass_valid && bi_pass_idx == k[2:0]) begin
               ent_state[k] <= ST_HOLD;
+              if (!bi_re_done) begin
+                ent_backoff[k] <= backoff_len(ent_backoff_step[k]);
+                if (ent_backoff_step[k] != BACKOFF_LAST)
+                  ent_backoff_step[k] <= ent_backoff_step[k] + 2'd1;
+              end
             end
           end
 
@@ -456,16 +500,22 @@ module vh_sf_bi #(
         endcase
 
         if (bi_ins_valid && bi_ins_idx == k[2:0]) begin
-          ent_timer[k]      <= 4'd0;
-          ent_snp_done[k]   <= 1'b0;
-          ent_dhome[k]      <= 1'b0;
-          ent_data_done[k]  <= 1'b0;
-          ent_dirty[k]      <= 1'b0;
-          ent_expired[k]    <= 1'b0;
-          ent_lost[k]       <= 1'b0;
-          ent_abort_pend[k] <= 1'b0;
-          ent_close_pend[k] <= 1'b0;
-          ent_reinstall[k]  <= 1'b0;
+          ent_timer[k]        <= 4'd0;
+          ent_snp_done[k]     <= 1'b0;
+          ent_dhome[k]        <= 1'b0;
+          ent_data_done[k]    <= 1'b0;
+          ent_dirty[k]        <= 1'b0;
+          ent_expired[k]      <= 1'b0;
+          ent_lost[k]         <= 1'b0;
+          ent_abort_pend[k]   <= 1'b0;
+          ent_close_pend[k]   <= 1'b0;
+          ent_reinstall[k]    <= 1'b0;
+          ent_backoff[k]      <= {BACKOFF_W{1'b0}};
+          ent_backoff_step[k] <= 2'd0;
+        end
+        if (ev_take && ev_idx == k[2:0]) begin
+          if (ent_ev_first[k]) ent_ev_first[k] <= 1'b0;
+          else ent_ev_lost[k] <= 1'b0;
         end
         if (abort_any && abort_idx == k[2:0]) ent_abort_pend[k] <= 1'b0;
         if ((close_any && close_idx == k[2:0]) || ent_data_now[k]) ent_close_pend[k] <= 1'b0;

@@ -272,6 +272,8 @@ module tb_sf;
   int clean_pct = 0;
   int clean_seen = 0;
   bit gnt_block = 0;
+  bit [15:0] bir_pin = 16'd0;
+  int bir_grants[$];
   bit [36:0] last_job_sla;
   bit [31:0] last_job_vec;
 
@@ -844,6 +846,10 @@ module tb_sf;
       op.sla = sf_p0_req_sla;
       op.bi = sf_p0_req_bi;
       op.way = -1;
+      if (sf_p0_req_kind == VH_OPK_BIR) begin
+        op.pin = bir_pin;
+        bir_grants.push_back(cyc);
+      end
       pending.push_front(op);
     end
 
@@ -977,6 +983,17 @@ module tb_sf;
       if (sf_ev_valid && !sf_ev_cnt[sf_ev_class]) fail("logged class not counted");
     end
   end
+
+  // Logged back-invalidation timeouts
+  typedef struct {
+    int bi;
+    bit [47:0] addr;
+  } bi_log_t;
+  bi_log_t bi_logged[$];
+
+  always @(posedge clk)
+    if (rst_n && sf_ev_valid && sf_ev_class == VH_EV_BI_TIMEOUT)
+      bi_logged.push_back('{bi: int'(sf_ev_info[2:0]), addr: sf_ev_addr});
 
   // Cycle of the last logged back-invalidation timeout
   int last_timeout_cyc = 0;
@@ -1390,9 +1407,94 @@ module tb_sf;
     timeout_no_data = 0;
     abort_delay = 25;
 
+    // Three back-invalidations time out on the same tick: each is counted and logged with its own
+    // entry and line
+    begin
+      automatic int want[$];
+      automatic bit [36:0] want_sla[$];
+      automatic int snooping = 0;
+      snp_mode = MODE_TIMEOUT;
+      timeout_dhome = 0;
+      timeout_keep = 32'd0;
+      abort_delay = 2;
+      for (int k = 0; k < 3; k++) fill_set(13 + k);
+      for (int k = 0; k < 3; k++)
+      pending.push_back(make_op(VH_OPK_REQ, pool_sla(13 + k, 800 + k), 16'd0));
+      drain_pipe();
+      snp_mode = MODE_ANSWER;
+      for (int n = 0; n < 200 && snooping < 3; n++) begin
+        step();
+        snooping = 0;
+        foreach (bim[i]) if (bim[i].mode == MODE_TIMEOUT && bim[i].phase == PH_SNOOPING) snooping++;
+      end
+      if (snooping != 3) fail($sformatf("%0d of 3 timing-out jobs sent", snooping));
+      foreach (bim[i]) begin
+        if (bim[i].mode == MODE_TIMEOUT) begin
+          want.push_back(bim[i].bi);
+          want_sla.push_back(bim[i].sla);
+        end
+      end
+      bi_logged.delete();
+      tick_period = 10;
+      drain_all();
+      tick_period = 0;
+      ev_expect[VH_EV_BI_TIMEOUT] += 3;
+      check_events("three timeouts on one tick");
+      if (bi_logged.size() != 3) fail($sformatf("%0d timeouts logged for 3", bi_logged.size()));
+      foreach (want[k]) begin
+        automatic int found = 0;
+        automatic bit [47:0] addr = {want_sla[k], SLICE ^ fold(want_sla[k]), 6'd0};
+        foreach (bi_logged[j]) if (bi_logged[j].bi == want[k] && bi_logged[j].addr == addr) found++;
+        if (found != 1) fail($sformatf("entry %0d logged %0d times", want[k], found));
+      end
+    end
+    abort_delay = 25;
+
+    // A reinstall pass that finds every way of its set pinned backs off before the entry asks
+    // again: at least 16, 32 and 64 cycles, then 128 cycles every time
+    begin
+      automatic int bi;
+      snp_mode = MODE_TIMEOUT;
+      set = 9;
+      fill_set(set);
+      timeout_dhome = 0;
+      timeout_keep = 32'hffff_ffff;
+      abort_delay = 2;
+      tick_period = 10;
+      bir_pin = 16'hffff;
+      force_victim(set, 900);
+      snp_mode = MODE_ANSWER;
+      line = bim[bim.size()-1].sla;
+      holders = bim[bim.size()-1].vec;
+      bi = bim[bim.size()-1].bi;
+      bir_grants.delete();
+      for (int n = 0; n < 400 && bir_grants.size() == 0; n++) step();
+      if (bir_grants.size() == 0) fail("no reinstall pass");
+      repeat (1000) step();
+      $display("pinned set: %0d reinstall passes in 1000 cycles", bir_grants.size() - 1);
+      if (bir_grants.size() > 13)
+        fail($sformatf("%0d reinstall passes in 1000 cycles", bir_grants.size() - 1));
+      for (int k = 1; k < bir_grants.size(); k++) begin
+        automatic int gap = bir_grants[k] - bir_grants[k-1];
+        automatic int least = k < 4 ? (8 << k) : 128;
+        if (gap < least)
+          fail($sformatf("reinstall pass %0d came %0d cycles after the last", k, gap));
+      end
+      bir_pin = 16'd0;
+      wait_free(bi, 0);
+      tick_period = 0;
+      ev_expect[VH_EV_BI_TIMEOUT]++;
+      check_events("reinstall into a pinned set");
+      if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
+        fail("reinstall after the pins cleared");
+      expect_replay(line, 0);
+      drain_all();
+    end
+    abort_delay = 25;
+
     // More traffic after the errors, with some clean data sent home
-    clean_pct = 30;
-    clean_seen = 0;
+    clean_pct   = 30;
+    clean_seen  = 0;
     for (int n = 0; n < 1500; n++) begin
       pending.push_back(
           make_op(
