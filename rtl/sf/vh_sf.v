@@ -279,6 +279,7 @@ module vh_sf #(
   // The row is written in P5, in the cycle an op of the same set may already read it in P1, and
   // the RAM then returns the old row. That op takes the written row from a copy made in P1.
   reg                  p2_fwd;
+  reg  [    SET_W-1:0] p5_fwd_set;
   reg  [WAYS*TW_W-1:0] p2_fwd_tag;
   reg  [WAYS*SW_W-1:0] p2_fwd_state;
   reg  [     PW_W-1:0] p2_fwd_plru;
@@ -287,7 +288,7 @@ module vh_sf #(
     if (!rst_n) begin
       p2_fwd <= 1'b0;
     end else begin
-      p2_fwd <= dir_p1_valid && ram_we && (ram_waddr == dir_p1_sla[SET_W-1:0]);
+      p2_fwd <= dir_p1_valid && ram_we && (p5_fwd_set == dir_p1_sla[SET_W-1:0]);
     end
   end
 
@@ -717,6 +718,12 @@ module vh_sf #(
     end else begin
       p5_we <= p4_we;
     end
+  end
+
+  // The forward compare has its own copy of the write set, away from the macro address pins.
+  // Loading it only for a write also stops synthesis from merging it back into p5_set.
+  always @(posedge clk) begin
+    if (p4_we) p5_fwd_set <= p4_set;
   end
 
   always @(posedge clk) begin
