@@ -41,10 +41,10 @@ Units
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table, waits, timeouts and completions
    * - Snoop filter
-     - ``vh_sf``, ``vh_sf_way``, ``vh_sf_row``, ``vh_sf_bi``
-     - SF arrays with SECDED (tag word kept twice), per-way P2 decode, P4 row update
-       written from registers a cycle later, pseudo-LRU preferring few sharers,
-       back-invalidation buffer
+     - ``vh_sf``, ``vh_sf_way``, ``vh_sf_pipe``, ``vh_sf_row``, ``vh_sf_bi``
+     - SF arrays with SECDED (tag word kept twice), per-way P2 decode, P3 choice and P4
+       row update (written from registers a cycle later), pseudo-LRU preferring few
+       sharers, back-invalidation buffer
    * - LLC tags
      - ``vh_llt``
      - Tag array with SECDED, RRIP, hit and victim choice. The tag decode and compare of a

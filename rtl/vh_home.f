@@ -32,6 +32,7 @@ rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v
 rtl/sf/vh_sf_bi.v
 rtl/sf/vh_sf_row.v
+rtl/sf/vh_sf_pipe.v
 rtl/sf/vh_sf_way.v
 rtl/snp/vh_snp.v
 rtl/trk/vh_dir_dec.v

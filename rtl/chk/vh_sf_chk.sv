@@ -1,5 +1,5 @@
-// Snoop filter and back-invalidation buffer checks
-module vh_sf_chk #(
+// Snoop filter pipeline checks
+module vh_sf_pipe_chk #(
     parameter SET_W = 10
 ) (
     input wire             clk,
@@ -22,21 +22,10 @@ module vh_sf_chk #(
     input wire             p4_op_live,
     input wire             p4_re,
     input wire [      3:0] p4_re_way,
-    input wire             ram_we,
+    input wire             pipe_p4_we,
     input wire             p4_rec,
     input wire             ins_re,
-    input wire             ins_alloc,
-    input wire             sf_snp_job_valid,
-    input wire             snp_sf_job_ready,
-    input wire [      2:0] sf_snp_job_bi,
-    input wire [      1:0] sf_snp_job_gen,
-    input wire [     41:0] sf_snp_job_line,
-    input wire [     31:0] sf_snp_job_vec,
-    input wire             sf_p0_req_valid,
-    input wire [      2:0] sf_p0_req_kind,
-    input wire [      2:0] sf_p0_req_bi,
-    input wire [     36:0] sf_p0_req_sla,
-    input wire             trk_sf_p0_gnt
+    input wire             ins_alloc
 );
 
   localparam [1:0] AOP_ALLOC = 2'd2;
@@ -50,9 +39,9 @@ module vh_sf_chk #(
     pin_p4 <= pin_p3;
   end
 
-  // Array writes, one cycle after P4
-  a_write_after_p4 :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> $past(p4_valid));
+  // Row writes, made in the cycle after P4
+  a_write_at_p4 :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_p4_we |-> p4_valid);
 
   a_p4_same_op :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -85,7 +74,25 @@ module vh_sf_chk #(
   a_one_insert :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({p4_rec, ins_re, ins_alloc}));
 
-  // Handshakes
+endmodule
+
+// Snoop filter handshakes
+module vh_sf_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        sf_snp_job_valid,
+    input wire        snp_sf_job_ready,
+    input wire [ 2:0] sf_snp_job_bi,
+    input wire [ 1:0] sf_snp_job_gen,
+    input wire [41:0] sf_snp_job_line,
+    input wire [31:0] sf_snp_job_vec,
+    input wire        sf_p0_req_valid,
+    input wire [ 2:0] sf_p0_req_kind,
+    input wire [ 2:0] sf_p0_req_bi,
+    input wire [36:0] sf_p0_req_sla,
+    input wire        trk_sf_p0_gnt
+);
+
   a_job_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sf_snp_job_valid && !snp_sf_job_ready) |=> (sf_snp_job_valid && $stable(
@@ -213,9 +220,9 @@ module vh_sf_bi_chk (
 
 endmodule
 
-bind vh_sf vh_sf_chk #(
+bind vh_sf_pipe vh_sf_pipe_chk #(
     .SET_W(SET_W)
-) u_vh_sf_chk (
+) u_vh_sf_pipe_chk (
     .clk(clk),
     .rst_n(rst_n),
     .dir_p2_pin_sf(dir_p2_pin_sf),
@@ -236,10 +243,15 @@ bind vh_sf vh_sf_chk #(
     .p4_op_live(p4_op_live),
     .p4_re(p4_re),
     .p4_re_way(p4_re_way),
-    .ram_we(ram_we),
+    .pipe_p4_we(pipe_p4_we),
     .p4_rec(p4_rec),
     .ins_re(ins_re),
-    .ins_alloc(ins_alloc),
+    .ins_alloc(ins_alloc)
+);
+
+bind vh_sf vh_sf_chk u_vh_sf_chk (
+    .clk(clk),
+    .rst_n(rst_n),
     .sf_snp_job_valid(sf_snp_job_valid),
     .snp_sf_job_ready(snp_sf_job_ready),
     .sf_snp_job_bi(sf_snp_job_bi),

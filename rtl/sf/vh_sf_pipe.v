@@ -1,0 +1,562 @@
+// Snoop filter P3 and P4 stages: picks the hit and allocation way from the decoded row,
+// decides recovery and reinstall passes with the back-invalidation buffer, and builds the P4
+// row and insert. The SF events are also raised here. The arrays, the P2 decode and the P5
+// write registers stay in vh_sf.
+module vh_sf_pipe #(
+    parameter SET_W = 10,
+    parameter TAG_W = 27,
+    parameter TC_W  = 7,
+    parameter SD_W  = 39,
+    parameter SC_W  = 7,
+    parameter WAYS  = 16,
+    parameter PC_W  = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [4:0] strap_slice_idx,
+
+    // Decoded row of the op in P2
+    input wire                      pipe_p2_valid,
+    input wire [               2:0] pipe_p2_kind,
+    input wire [              36:0] pipe_p2_sla,
+    input wire [          WAYS-1:0] dir_p2_pin_sf,
+    input wire [WAYS*(TAG_W+1)-1:0] pipe_p2_tagw,
+    input wire [     WAYS*SD_W-1:0] pipe_p2_statew,
+    input wire [          WAYS-1:0] pipe_p2_hitv,
+    input wire [        2*WAYS-1:0] pipe_p2_class,
+    input wire [          WAYS-1:0] pipe_p2_tag_fix,
+    input wire [          WAYS-1:0] pipe_p2_tag_ue,
+    input wire [          WAYS-1:0] pipe_p2_state_ce,
+    input wire [          WAYS-1:0] pipe_p2_state_ue_valid,
+    input wire [          WAYS-1:0] pipe_p2_state_ue_free,
+    input wire [          WAYS-2:0] pipe_p2_plru,
+    input wire                      pipe_p2_plru_ue,
+    input wire                      pipe_p2_plru_err,
+    input wire [          PC_W-1:0] pipe_p2_plru_syn,
+    input wire [          WAYS-1:0] pipe_p2_err,
+    input wire [        3*WAYS-1:0] pipe_p2_err_word,
+    input wire [        8*WAYS-1:0] pipe_p2_err_syn,
+
+    // P3
+    output wire        sf_p3_hit,
+    output wire [ 3:0] sf_p3_way,
+    output wire [ 1:0] sf_p3_state,
+    output wire [ 4:0] sf_p3_owner,
+    output wire [31:0] sf_p3_sharers,
+    output wire        sf_p3_alloc_ok,
+    output wire        sf_p3_victim_valid,
+    output wire        sf_p3_bi_hit,
+    output wire        sf_p3_bi_full,
+    output wire        sf_p3_replay,
+
+    // Back-invalidation buffer lookup, insert, reinstall and timeouts
+    input  wire             pipe_look_hit,
+    input  wire             pipe_look_free_any,
+    input  wire [      2:0] pipe_look_free_idx,
+    input  wire             pipe_look_reinstall,
+    input  wire             pipe_look_reinstall_own,
+    input  wire [      2:0] pipe_look_reinstall_idx,
+    input  wire [     31:0] pipe_look_reinstall_vec,
+    input  wire [TAG_W-1:0] pipe_look_reinstall_tag,
+    output wire             pipe_look_re_ok,
+    output wire             pipe_ins_valid,
+    output wire [      2:0] pipe_ins_idx,
+    output wire [TAG_W-1:0] pipe_ins_tag,
+    output wire [     31:0] pipe_ins_vec,
+    output wire             pipe_re_done,
+    output wire [      2:0] pipe_re_idx,
+    input  wire             pipe_bi_timeout,
+    input  wire             pipe_bi_lost,
+    input  wire [      2:0] pipe_bi_idx,
+    input  wire [     41:0] pipe_bi_line,
+    output wire             pipe_bi_ready,
+
+    // P4 command
+    input wire        dir_p4_valid,
+    input wire [ 2:0] dir_p4_kind,
+    // Only the tag of the P4 line is used, because the set comes from the unit's own P4 register
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [36:0] dir_p4_sla,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ 1:0] dir_p4_sf_op,
+    input wire [ 1:0] dir_p4_sf_state,
+    input wire [ 4:0] dir_p4_sf_owner,
+    input wire [31:0] dir_p4_sf_sharers,
+
+    // Row for the P5 write
+    output wire                           pipe_p4_we,
+    output wire [              SET_W-1:0] pipe_p4_set,
+    output wire [WAYS*(TAG_W+1+TC_W)-1:0] pipe_p4_tag_wdata,
+    output wire [   WAYS*(SD_W+SC_W)-1:0] pipe_p4_state_wdata,
+    output wire [        WAYS-1+PC_W-1:0] pipe_p4_plru_wdata,
+
+    // RAS and performance
+    output reg        sf_ev_valid,
+    output reg [ 4:0] sf_ev_class,
+    output reg [47:0] sf_ev_addr,
+    output reg [ 6:0] sf_ev_node,
+    output reg [15:0] sf_ev_info,
+    output reg [31:0] sf_ev_cnt,
+    output reg        sf_perf_evict
+);
+
+  // The shared include files define names for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_func.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  function [3:0] first_of16;
+    input [15:0] vec;
+    integer n;
+    begin
+      first_of16 = 4'd0;
+      for (n = 15; n >= 0; n = n - 1) if (vec[n]) first_of16 = n[3:0];
+    end
+  endfunction
+
+  function [4:0] first_of32;
+    input [31:0] vec;
+    integer n;
+    begin
+      first_of32 = 5'd0;
+      for (n = 31; n >= 0; n = n - 1) if (vec[n]) first_of32 = n[4:0];
+    end
+  endfunction
+
+  localparam TD_W = TAG_W + 1;
+  localparam SD_OWN_LSB = VH_CORE_N;
+  localparam SD_ST_LSB = VH_CORE_N + VH_CORE_W;
+  localparam PD_W = WAYS - 1;
+
+  // Event info word fields
+  localparam [2:0] EW_PLRU = 3'd3;
+  localparam [2:0] EW_BI = 3'd4;
+
+  // Every core that may hold the line, owner included
+  function [VH_CORE_N-1:0] holder_vec;
+    input [SD_W-1:0] word;
+    begin
+      holder_vec = word[VH_CORE_N-1:0];
+      if (word[SD_ST_LSB+:2] == VH_SF_U || word[SD_ST_LSB+:2] == VH_SF_O)
+        holder_vec[word[SD_OWN_LSB+:VH_CORE_W]] = 1'b1;
+    end
+  endfunction
+
+  // Tree walk toward the older side, turning away from subtrees with no candidate
+  function [3:0] plru_pick;
+    input [PD_W-1:0] tree;
+    input [WAYS-1:0] cand;
+    integer l;
+    integer span;
+    reg [3:0] node;
+    reg [3:0] prefix;
+    reg go;
+    reg [WAYS-1:0] sub;
+    begin
+      prefix = 4'd0;
+      for (l = 0; l < 4; l = l + 1) begin
+        node = ((4'd1 << l) - 4'd1) + prefix;
+        go   = tree[node];
+        span = 1 << (3 - l);
+        sub  = (cand >> ({prefix, go} * span)) & ((16'd1 << span) - 16'd1);
+        if (sub == {WAYS{1'b0}}) go = !go;
+        prefix = {prefix[2:0], go};
+      end
+      plru_pick = prefix;
+    end
+  endfunction
+
+  // First way with an error, for the log
+  wire [3:0] p2_err_way;
+  wire p2_err_any;
+
+  assign p2_err_way = first_of16(pipe_p2_err);
+  assign p2_err_any = |(pipe_p2_err);
+
+  genvar gi;
+
+  // P3 registers
+  reg                 p3_valid;
+  reg [          2:0] p3_kind;
+  reg [    SET_W-1:0] p3_set;
+  reg [     WAYS-1:0] p3_pin;
+  reg [     WAYS-1:0] p3_hitv;
+  reg [     WAYS-1:0] p3_state_ue;
+  reg [     WAYS-1:0] p3_tag_ue;
+  reg                 p3_fix;
+  reg                 p3_ev_ce;
+  reg                 p3_ev_state_free;
+  reg                 p3_ev_plru;
+  reg [          3:0] p3_ev_way;
+  reg [          2:0] p3_ev_word;
+  reg [          7:0] p3_ev_syn;
+
+  reg [WAYS*TD_W-1:0] p3_tagw;
+  reg [WAYS*SD_W-1:0] p3_statew;
+  reg [     PD_W-1:0] p3_plru;
+  reg [   2*WAYS-1:0] p3_class;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_valid <= 1'b0;
+      p3_kind <= VH_OPK_REQ;
+      p3_hitv <= {WAYS{1'b0}};
+      p3_state_ue <= {WAYS{1'b0}};
+      p3_tag_ue <= {WAYS{1'b0}};
+      p3_fix <= 1'b0;
+      p3_ev_ce <= 1'b0;
+      p3_ev_state_free <= 1'b0;
+      p3_ev_plru <= 1'b0;
+    end else begin
+      p3_valid <= pipe_p2_valid;
+      p3_kind <= pipe_p2_kind;
+      p3_hitv <= pipe_p2_valid ? pipe_p2_hitv : {WAYS{1'b0}};
+      p3_state_ue <= pipe_p2_state_ue_valid;
+      p3_tag_ue <= pipe_p2_tag_ue;
+      p3_fix <= (|pipe_p2_tag_fix) || (|pipe_p2_state_ce) || (|pipe_p2_state_ue_free) || pipe_p2_plru_err;
+      p3_ev_ce <= (|pipe_p2_tag_fix) || (|pipe_p2_state_ce);
+      p3_ev_state_free <= |pipe_p2_state_ue_free;
+      p3_ev_plru <= pipe_p2_plru_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    p3_set <= pipe_p2_sla[SET_W-1:0];
+    p3_pin <= dir_p2_pin_sf;
+    p3_tagw <= pipe_p2_tagw;
+    p3_statew <= pipe_p2_statew;
+    p3_plru <= pipe_p2_plru_ue ? {PD_W{1'b0}} : pipe_p2_plru;
+    p3_class <= pipe_p2_class;
+    if (p2_err_any) begin
+      p3_ev_way  <= p2_err_way;
+      p3_ev_word <= pipe_p2_err_word[p2_err_way*3+:3];
+      p3_ev_syn  <= pipe_p2_err_syn[p2_err_way*8+:8];
+    end else begin
+      p3_ev_way  <= 4'd0;
+      p3_ev_word <= EW_PLRU;
+      p3_ev_syn  <= {{(8 - PC_W) {1'b0}}, pipe_p2_plru_syn};
+    end
+  end
+
+  // P3 hit
+  wire [WAYS-1:0] p3_validv;
+  wire [3:0] p3_hit_way;
+  wire p3_hit_any;
+
+  generate
+    for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_valid
+      assign p3_validv[gi] = p3_tagw[gi*TD_W+TAG_W];
+    end
+  endgenerate
+
+  assign p3_hit_way = first_of16(p3_hitv);
+  assign p3_hit_any = |(p3_hitv);
+
+  // P3 allocation way: a free unpinned way, else the fewest holders with the pseudo-LRU as tiebreak
+  wire [WAYS-1:0] p3_free_cand = ~p3_validv & ~p3_pin;
+  wire [3:0] p3_free_way;
+  wire p3_free_any;
+  reg [WAYS-1:0] p3_class_cand;
+  reg [WAYS-1:0] p3_class_mask[0:3];
+
+  assign p3_free_way = first_of16(p3_free_cand);
+  assign p3_free_any = |(p3_free_cand);
+
+  integer cw;
+  integer cc;
+  always @* begin
+    for (cc = 0; cc < 4; cc = cc + 1) begin
+      for (cw = 0; cw < WAYS; cw = cw + 1)
+      p3_class_mask[cc][cw] = p3_validv[cw] && !p3_pin[cw] && (p3_class[cw*2+:2] == cc[1:0]);
+    end
+    if (|p3_class_mask[0]) p3_class_cand = p3_class_mask[0];
+    else if (|p3_class_mask[1]) p3_class_cand = p3_class_mask[1];
+    else if (|p3_class_mask[2]) p3_class_cand = p3_class_mask[2];
+    else p3_class_cand = p3_class_mask[3];
+  end
+
+  wire [3:0] p3_alloc_way = p3_free_any ? p3_free_way : plru_pick(p3_plru, p3_class_cand);
+  wire p3_alloc_ok = |(~p3_pin);
+  wire p3_alloc_victim = p3_validv[p3_alloc_way];
+  wire [3:0] p3_way = p3_hit_any ? p3_hit_way : p3_alloc_way;
+  wire [SD_W-1:0] p3_hit_state = p3_hit_any ? p3_statew[p3_hit_way*SD_W+:SD_W] : {SD_W{1'b0}};
+
+  // P3 compare of every way's tag against the op behind, for the buffer check of the insert this
+  // op may make in P4
+  wire [WAYS-1:0] p3_bi_way_eq;
+
+  generate
+    for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_bi_eq
+      assign p3_bi_way_eq[gi] = p3_tagw[gi*TD_W+:TAG_W] == pipe_p2_sla[36:SET_W];
+    end
+  endgenerate
+
+  // P3 recovery: one lost state word per pass, any number of lost tags
+  wire [3:0] p3_rec_way = first_of16(p3_state_ue);
+  wire [WAYS-1:0] p3_rec_onehot = 16'd1 << p3_rec_way;
+  wire p3_rec_any;
+
+  assign p3_rec_any = |(p3_state_ue);
+
+  wire p3_rec_do = p3_valid && p3_rec_any && pipe_look_free_any;
+  wire p3_recover = p3_valid && (p3_rec_any || (|p3_tag_ue));
+
+  // P3 reinstall of the cores a timed-out back-invalidation left unanswered. Any op in the line's
+  // set can carry it because the set interlock makes that op the only one touching the row. A
+  // request is replayed, since its own decision was made on the row before the reinstall. An
+  // entry with nothing else left hands its own slot to the victim, so a full buffer cannot hold
+  // the reinstall up.
+  wire p3_re_try = pipe_look_reinstall && !p3_recover;
+  wire p3_re_own = p3_re_try && pipe_look_reinstall_own;
+  wire p3_re_do = p3_re_try && p3_alloc_ok && (!p3_alloc_victim || pipe_look_free_any || p3_re_own);
+  wire p3_replay = p3_recover || (p3_re_do && p3_kind == VH_OPK_REQ);
+
+  assign sf_p3_hit = p3_valid && p3_hit_any;
+  assign sf_p3_way = p3_way;
+  assign sf_p3_state = p3_hit_state[SD_ST_LSB+:2];
+  assign sf_p3_owner = p3_hit_state[SD_OWN_LSB+:VH_CORE_W];
+  assign sf_p3_sharers = p3_hit_state[VH_CORE_N-1:0];
+  assign sf_p3_alloc_ok = p3_alloc_ok;
+  assign sf_p3_victim_valid = !p3_hit_any && p3_alloc_ok && p3_alloc_victim;
+  assign sf_p3_bi_full = !pipe_look_free_any;
+  assign sf_p3_replay = p3_replay;
+
+  // P4 registers
+  reg p4_valid;
+  reg [2:0] p4_kind;
+  reg p4_hit;
+  reg [3:0] p4_way;
+  reg p4_victim;
+  reg p4_rec;
+  reg [3:0] p4_rec_way;
+  reg [WAYS-1:0] p4_tag_ue;
+  reg [WAYS-1:0] p4_state_bad;
+  reg p4_fix;
+  reg p4_re;
+  reg [2:0] p4_re_idx;
+  reg [31:0] p4_re_vec;
+  reg [TAG_W-1:0] p4_re_tag;
+  reg [3:0] p4_re_way;
+  reg p4_re_victim;
+  reg [2:0] p4_bi_idx;
+  reg p4_ev_ce;
+  reg p4_ev_state_free;
+  reg p4_ev_plru;
+  reg [3:0] p4_ev_way;
+  reg [2:0] p4_ev_word;
+  reg [7:0] p4_ev_syn;
+  reg [SET_W-1:0] p4_set;
+  reg [SET_W-1:0] p4_ev_set;
+  reg [WAYS*TD_W-1:0] p4_tagw;
+  reg [WAYS*SD_W-1:0] p4_statew;
+  reg [PD_W-1:0] p4_plru;
+  reg [3:0] p4_bi_way;
+  reg [WAYS-1:0] p4_bi_way_eq;
+  reg p4_bi_set_eq;
+  reg p4_live_ok;
+  reg [WAYS-1:0] p4_target;
+
+  // The way a live command may change, decided here so that P4 only has to apply the command
+  wire p3_live_ok = p3_valid && (p3_kind != VH_OPK_INIT) && !p3_replay && !p3_re_do;
+  wire [WAYS-1:0] p3_way_onehot = 16'd1 << p3_way;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p4_valid <= 1'b0;
+      p4_kind <= VH_OPK_REQ;
+      p4_hit <= 1'b0;
+      p4_victim <= 1'b0;
+      p4_rec <= 1'b0;
+      p4_tag_ue <= {WAYS{1'b0}};
+      p4_state_bad <= {WAYS{1'b0}};
+      p4_fix <= 1'b0;
+      p4_re <= 1'b0;
+      p4_ev_ce <= 1'b0;
+      p4_ev_state_free <= 1'b0;
+      p4_ev_plru <= 1'b0;
+      p4_live_ok <= 1'b0;
+      p4_target <= {WAYS{1'b0}};
+    end else begin
+      p4_valid <= p3_valid;
+      p4_kind <= p3_kind;
+      p4_hit <= p3_valid && p3_hit_any;
+      p4_victim <= p3_valid && !p3_hit_any && p3_alloc_ok && p3_alloc_victim;
+      p4_rec <= p3_rec_do;
+      p4_tag_ue <= p3_valid ? p3_tag_ue : {WAYS{1'b0}};
+      p4_state_bad <= p3_valid ? (p3_state_ue & ~(p3_rec_do ? p3_rec_onehot : {WAYS{1'b0}})) :
+          {WAYS{1'b0}};
+      p4_fix <= p3_valid && p3_fix;
+      p4_re <= p3_re_do;
+      p4_ev_ce <= p3_valid && p3_ev_ce;
+      p4_ev_state_free <= p3_valid && p3_ev_state_free;
+      p4_ev_plru <= p3_valid && p3_ev_plru;
+      p4_live_ok <= p3_live_ok;
+      p4_target <= p3_live_ok ? p3_way_onehot : {WAYS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    p4_way <= p3_way;
+    p4_rec_way <= p3_rec_way;
+    p4_re_idx <= pipe_look_reinstall_idx;
+    p4_re_vec <= pipe_look_reinstall_vec;
+    p4_re_tag <= pipe_look_reinstall_tag;
+    p4_re_way <= p3_alloc_way;
+    p4_re_victim <= p3_alloc_victim;
+    p4_bi_idx <= p3_re_own ? pipe_look_reinstall_idx : pipe_look_free_idx;
+    p4_ev_way <= p3_ev_way;
+    p4_ev_word <= p3_ev_word;
+    p4_ev_syn <= p3_ev_syn;
+    p4_set <= p3_set;
+    // The event log keeps its own set, away from the heavily loaded write address. Loading it
+    // only for a valid op also stops synthesis from merging it back into p4_set.
+    if (p3_valid) p4_ev_set <= p3_set;
+    p4_tagw <= p3_tagw;
+    p4_statew <= p3_statew;
+    p4_plru <= p3_plru;
+    p4_bi_way <= p3_rec_do ? p3_rec_way : p3_re_do ? p3_alloc_way : p3_way;
+    p4_bi_way_eq <= p3_bi_way_eq;
+    p4_bi_set_eq <= p3_set == pipe_p2_sla[SET_W-1:0];
+  end
+
+  // P4 command
+  wire p4_init = p4_valid && (p4_kind == VH_OPK_INIT);
+  wire p4_recover = p4_rec || (|p4_tag_ue);
+  wire p4_op_live = dir_p4_valid && p4_live_ok;
+  wire [1:0] p4_op = p4_op_live ? dir_p4_sf_op : VH_AOP_NOP;
+  wire [TAG_W-1:0] p4_new_tag = dir_p4_sla[36:SET_W];
+  wire [SD_W-1:0] p4_new_state = {dir_p4_sf_state, dir_p4_sf_owner, dir_p4_sf_sharers};
+  wire [3:0] p4_ins_way = p4_re ? p4_re_way : p4_way;
+  wire [SD_W-1:0] p4_ins_statew = p4_statew[p4_ins_way*SD_W+:SD_W];
+  wire [TAG_W-1:0] p4_rec_tag = p4_tagw[p4_rec_way*TD_W+:TAG_W];
+
+  // Reinstalled line: one unanswered core becomes the owner in U, several keep the lowest as
+  // owner in O. Either way a later request snoops every one of them.
+  wire [VH_CORE_W-1:0] re_owner = first_of32(p4_re_vec);
+  wire [VH_CORE_N-1:0] re_owner_onehot = 32'd1 << re_owner;
+  wire re_owner_any = |p4_re_vec;
+
+  wire [VH_CORE_N-1:0] re_others = p4_re_vec & ~re_owner_onehot;
+  wire [SD_W-1:0] re_new_state = {
+    !re_owner_any ? VH_SF_I : (re_others == {VH_CORE_N{1'b0}}) ? VH_SF_U : VH_SF_O,
+    re_owner,
+    re_others
+  };
+
+  // Back-invalidation insert: lost state word, reinstall victim or allocation victim
+  wire ins_alloc = (p4_op == VH_AOP_ALLOC) && p4_victim;
+  wire ins_re = p4_re && p4_re_victim;
+  assign pipe_ins_valid = p4_rec || ins_re || ins_alloc;
+  assign pipe_ins_tag = p4_tagw[p4_bi_way*TD_W+:TAG_W];
+  assign pipe_ins_vec = p4_rec ? {VH_CORE_N{1'b1}} : holder_vec(p4_ins_statew);
+
+  // A request for the line moving into the buffer now must replay like one that finds it there
+  assign sf_p3_bi_hit = p3_valid && (pipe_look_hit || (pipe_ins_valid && p4_bi_set_eq &&
+      p4_bi_way_eq[p4_bi_way]));
+
+  // Row write
+  wire p4_touch = p4_re || (p4_op == VH_AOP_ALLOC) ||
+      (p4_op_live && (dir_p4_kind == VH_OPK_REQ) && p4_hit && (p4_op != VH_AOP_INV));
+  assign pipe_p4_we = p4_valid && (p4_init || p4_fix || p4_recover || p4_re || p4_touch ||
+      (p4_op != VH_AOP_NOP));
+
+  vh_sf_row #(
+      .TAG_W(TAG_W),
+      .TC_W (TC_W),
+      .SD_W (SD_W),
+      .SC_W (SC_W),
+      .WAYS (WAYS),
+      .PC_W (PC_W)
+  ) u_row (
+      .row_init(p4_init),
+      .row_recover(p4_recover),
+      .row_tag_ue(p4_tag_ue),
+      .row_rec(p4_rec),
+      .row_rec_way(p4_rec_way),
+      .row_state_bad(p4_state_bad),
+      .row_re(p4_re),
+      .row_re_way(p4_re_way),
+      .row_re_tag(p4_re_tag),
+      .row_re_state(re_new_state),
+      .row_target(p4_target),
+      .row_hit(p4_hit),
+      .row_live(dir_p4_valid),
+      .row_op(dir_p4_sf_op),
+      .row_new_tag(p4_new_tag),
+      .row_new_state(p4_new_state),
+      .row_touch(p4_touch),
+      .row_touch_way(p4_ins_way),
+      .row_tagw(p4_tagw),
+      .row_statew(p4_statew),
+      .row_plru(p4_plru),
+      .row_tag_wdata(pipe_p4_tag_wdata),
+      .row_state_wdata(pipe_p4_state_wdata),
+      .row_plru_wdata(pipe_p4_plru_wdata)
+  );
+
+  // Events
+  wire ev_ce = p4_ev_ce;
+  wire ev_plru = p4_ev_plru;
+  wire ev_ue_state = p4_rec || p4_ev_state_free;
+  wire ev_ue_tag = |p4_tag_ue;
+  wire ev_uncontained = ev_ue_tag || pipe_bi_lost;
+  wire [47:0] ev_known_pa = {vh_line_of_sla({p4_rec_tag, p4_ev_set}, strap_slice_idx), 6'd0};
+  wire [47:0] ev_set_pa = {{TAG_W{1'b0}}, p4_ev_set, 11'd0};
+  wire [15:0] ev_ecc_info = {p4_ev_syn, 1'b0, p4_ev_word, p4_ev_way};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_ev_valid <= 1'b0;
+      sf_ev_class <= 5'd0;
+      sf_ev_addr <= 48'd0;
+      sf_ev_node <= 7'd0;
+      sf_ev_info <= 16'd0;
+      sf_ev_cnt <= 32'd0;
+      sf_perf_evict <= 1'b0;
+    end else begin
+      sf_ev_cnt <= 32'd0;
+      sf_ev_cnt[VH_EV_SF_CE] <= ev_ce;
+      sf_ev_cnt[VH_EV_REPL_ECC] <= ev_plru;
+      sf_ev_cnt[VH_EV_SF_UE_STATE] <= ev_ue_state;
+      sf_ev_cnt[VH_EV_SF_UE_TAG] <= ev_ue_tag;
+      sf_ev_cnt[VH_EV_UNCONTAINED] <= ev_uncontained;
+      sf_ev_cnt[VH_EV_BI_TIMEOUT] <= pipe_bi_timeout;
+      sf_ev_valid <= ev_ce || ev_plru || ev_ue_state || ev_ue_tag || pipe_bi_timeout;
+      sf_ev_node <= 7'd0;
+      if (ev_ue_tag) begin
+        sf_ev_class <= VH_EV_SF_UE_TAG;
+        sf_ev_addr  <= ev_set_pa;
+        sf_ev_info  <= ev_ecc_info;
+      end else if (ev_ue_state) begin
+        sf_ev_class <= VH_EV_SF_UE_STATE;
+        sf_ev_addr  <= p4_rec ? ev_known_pa : ev_set_pa;
+        sf_ev_info  <= ev_ecc_info;
+      end else if (pipe_bi_timeout) begin
+        sf_ev_class <= VH_EV_BI_TIMEOUT;
+        sf_ev_addr  <= {pipe_bi_line, 6'd0};
+        sf_ev_info  <= {8'd0, 1'b0, EW_BI, 1'b0, pipe_bi_idx};
+      end else if (ev_ce) begin
+        sf_ev_class <= VH_EV_SF_CE;
+        sf_ev_addr  <= ev_set_pa;
+        sf_ev_info  <= ev_ecc_info;
+      end else begin
+        sf_ev_class <= VH_EV_REPL_ECC;
+        sf_ev_addr  <= ev_set_pa;
+        sf_ev_info  <= ev_ecc_info;
+      end
+      sf_perf_evict <= ins_alloc || ins_re;
+    end
+  end
+
+  // Outputs to the buffer and the P5 write
+  assign pipe_look_re_ok = p3_valid && (p3_kind != VH_OPK_INIT);
+  assign pipe_ins_idx = p4_bi_idx;
+  assign pipe_re_done = p4_re;
+  assign pipe_re_idx = p4_re_idx;
+  assign pipe_p4_set = p4_set;
+  // The SF's own uncorrectable errors take the log first, and timeouts wait for them
+  assign pipe_bi_ready = !(ev_ue_tag || ev_ue_state);
+
+endmodule
