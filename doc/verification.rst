@@ -284,9 +284,11 @@ built and run by ``make test``.
        decision table, CAM, wait chains in acceptance order, pin lifetimes, replays,
        timeouts
    * - ``unit_sf``
-     - Allocation, victim choice and pins, back-invalidation buffer, its timeout, the
-       reinstall pass with the set idle and its free bound, the close of a line buffer
-       missing data, clean data sent home, ECC correction and recovery
+     - Allocation, victim choice and pins, reads of a row in the cycle it is written,
+       back-invalidation buffer, its timeout (also several entries on one tick, each
+       counted and logged), the reinstall pass with the set idle and its free bound, its
+       backoff with every way pinned, the close of a line buffer missing data, clean data
+       sent home, ECC correction and recovery
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC
    * - ``unit_lld``

@@ -156,13 +156,14 @@ found by review, with its reason.
   fan-out of about 19,000 that placement has not yet buffered. The worst other path
   (-3,176 ps) starts at the P1 set address in `vh_trk_p0`, which drives the read address of
   every SF and LLC tag macro, and ends in the P0 choice. Per unit (`make synth UNIT=...`):
-  vh_lld went from -2,823 ps to +701 ps with a registered bank port, vh_sf from -1,292 ps to
-  -745 ps with the early back-invalidation compare (the rest is the row writer, from
-  `dir_p4_valid` to the tag RAM write data), and vh_trk stays at -988 ps (from `ent_live`
-  through the P0 choice to `trk_ras_p0_gnt`). One attempt at a registered P0 pick made vh_trk
-  worse (-1,316 ps) and was not kept. The other units met 2,500 ps when they were last
-  synthesized on their own, before this round's changes to vh_arb, vh_dbuf, vh_cmp, vh_mem,
-  vh_snp, vh_amo and vh_ing, which have not been synthesized again.
+  vh_lld went from -2,823 ps to +701 ps with a registered bank port, vh_sf from -745 ps to
+  +228 ps with the row written from registers a cycle after P4 (its worst path is now the
+  write set register driving the address pins of all 264 macros), and vh_trk stays at
+  -988 ps (from `ent_live` through the P0 choice to `trk_ras_p0_gnt`). One attempt at a
+  registered P0 pick made vh_trk worse (-1,316 ps) and was not kept. The other units met
+  2,500 ps when they were last synthesized on their own, before this round's changes to
+  vh_arb, vh_dbuf, vh_cmp, vh_mem, vh_snp, vh_amo and vh_ing, which have not been
+  synthesized again.
 - `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
   so no unit has a layout yet.
 - The slice is far larger than its arrays need: about 636,000 ASAP7 cells of logic
@@ -186,9 +187,6 @@ found by review, with its reason.
   requester is taken as the requester's, and WrData is not checked against the writer's
   node. A SnpResp whose resp field holds an undefined state (5 to 7) is taken as a state
   other than I.
-- Several back-invalidation entries timing out on one tick are logged and counted as one
-  `BI_TIMEOUT`, and a reinstall whose set has every way pinned retries every few cycles,
-  taking P0 slots.
 - In the line buffers, a second stale beat dropped while an earlier drop waits to be
   logged loses one count when strays arrive every cycle, and ALU writes wait while a
   memory return is queued.
@@ -200,10 +198,9 @@ found by review, with its reason.
   CompAck closes that request in the monitor itself, and the time the slice holds the line
   for the missing CompAck is not checked.
 - Coverage and formal proofs are not in CI yet.
-- `vh_trk_seq`, `vh_trk`, `vh_dir_dec`, `vh_dbuf`, `vh_mem` and `vh_sf` are past the
-  600-line size at which a module should be split (`vh_mem` and `vh_sf` mostly through
-  their port lists), and `vh_dir_dec` and the tracker ports still use short names such as
-  `u_w_rd` and `ns_sh`.
+- `vh_trk_seq`, `vh_trk`, `vh_dir_dec`, `vh_dbuf` and `vh_mem` are past the 600-line size
+  at which a module should be split (`vh_mem` mostly through its port list), and
+  `vh_dir_dec` and the tracker ports still use short names such as `u_w_rd` and `ns_sh`.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built, and the 20-cycle atomic chain step in the
   architecture measures 21 cycles on one seed.
