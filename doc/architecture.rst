@@ -179,7 +179,9 @@ cores that did not answer must go back into the SF. Any op in the line's set can
 that reinstall, because the set interlock makes it the only op on the row, and a request
 that carries it is replayed. With no traffic in the set the entry asks P0 for a reinstall
 pass (kind BIR) through the same request port as its BIA pass. A BIR pass writes nothing
-outside the SF. A reinstall that needs an SF victim normally needs a free entry, but an
+outside the SF. When the pass finds every way of the set pinned, the entry keeps holding
+and waits 16, 32, 64 and then 128 cycles before it asks again, so a set that stays pinned
+costs few P0 slots. A reinstall that needs an SF victim normally needs a free entry, but an
 entry with nothing else to do gives its own slot to the victim in the same cycle, so a full
 buffer cannot hold the reinstall up. An entry named by a waiting pass request is not handed
 out again before the grant, because the request carries the entry's line.
