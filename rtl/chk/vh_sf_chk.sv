@@ -128,6 +128,8 @@ module vh_sf_bi_chk (
     input wire [ 7:0] ent_busy,
     input wire [ 7:0] ent_idle,
     input wire [ 7:0] ent_close_pend,
+    input wire [ 7:0] ent_ev_pend,
+    input wire [ 7:0] ent_waiting,
     input wire [15:0] ent_gen,
     input wire        bi_ins_valid,
     input wire [ 2:0] bi_ins_idx,
@@ -154,6 +156,24 @@ module vh_sf_bi_chk (
   a_insert_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       recycle |-> (ent_idle[bi_ins_idx] && bi_re_done && bi_re_idx == bi_ins_idx));
+
+  // An entry keeps its line until its timeout has gone to the log
+  a_insert_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) bi_ins_valid |-> !ent_ev_pend[bi_ins_idx]);
+
+  // A reinstall request is never made during the entry's backoff
+  reg [7:0] waiting_last;
+  reg req_last;
+
+  always @(posedge clk) begin
+    waiting_last <= ent_waiting;
+    req_last <= sf_p0_req_valid;
+  end
+
+  a_req_after_backoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sf_p0_req_valid && !req_last && sf_p0_req_kind == OPK_BIR) |->
+      !waiting_last[sf_p0_req_bi]);
 
   a_job_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -271,6 +291,8 @@ bind vh_sf_bi vh_sf_bi_chk u_vh_sf_bi_chk (
     .ent_busy(ent_busy),
     .ent_idle(ent_idle),
     .ent_close_pend(ent_close_pend),
+    .ent_ev_pend(ent_ev_pend),
+    .ent_waiting(ent_waiting),
     .ent_gen({
       ent_gen[7], ent_gen[6], ent_gen[5], ent_gen[4], ent_gen[3], ent_gen[2], ent_gen[1], ent_gen[0]
     }),
