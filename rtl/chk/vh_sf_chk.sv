@@ -1,4 +1,4 @@
-// Snoop filter pipeline checks
+// Snoop filter checks
 module vh_sf_pipe_chk #(
     parameter SET_W = 10
 ) (
