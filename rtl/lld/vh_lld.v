@@ -3,148 +3,99 @@
 // into per-bank queues that keep their order, and one scheduler starts at most one read beat
 // per cycle onto the shared return bus. Both beats of a line are checked before beat 0 is
 // sent, so a clean line with an uncorrectable chunk can be dropped and refetched.
-module vh_lld (
-    clk,
-    rst_n,
-    dir_p4_lld_rd_valid,
-    dir_p4_lld_rd_set,
-    dir_p4_lld_rd_way,
-    dir_p4_lld_rd_trk,
-    dir_p4_lld_rd_dst,
-    dir_p4_lld_rd_dirty,
-    dir_p4_lld_wr_valid,
-    dir_p4_lld_wr_set,
-    dir_p4_lld_wr_way,
-    dir_p4_lld_wr_buf,
-    dir_p4_lld_wr_wq,
-    dir_p4_wq_valid,
-    dir_p4_wq_line,
-    dir_p4_wq_src_llc,
-    dir_p4_wq_set,
-    dir_p4_wq_way,
-    dir_p4_wq_buf,
-    dir_p4_wq_notify,
-    dir_p4_wq_trk,
-    mem_wq_slot_next,
-    dbuf_lld_rd_ready,
-    dbuf_rd_data,
-    dbuf_rd_be,
-    dbuf_rd_poison,
-    dbuf_lld_rd_rvalid,
-    cmp_lld_book_ready,
-    mem_lld_rd_ready,
-    mem_lld_rd_rvalid,
-    mem_lld_rd_data,
-    mem_lld_rd_poison,
-    lld_p3_busy,
-    lld_rtn_valid,
-    lld_rtn_dst,
-    lld_rtn_idx,
-    lld_rtn_beat,
-    lld_rtn_last,
-    lld_rtn_data,
-    lld_rtn_poison,
-    lld_cmp_book_valid,
-    lld_cmp_unbook_valid,
-    lld_trk_rd_done_valid,
-    lld_trk_rd_done_trk,
-    lld_trk_rd_done_refetch,
-    lld_wr_done_valid,
-    lld_wr_done_buf,
-    lld_dbuf_rd_valid,
-    lld_dbuf_rd_buf,
-    lld_dbuf_rd_beat,
-    lld_mem_rd_valid,
-    lld_mem_rd_slot,
-    lld_mem_rd_beat,
-    lld_ev_valid,
-    lld_ev_class,
-    lld_ev_addr,
-    lld_ev_node,
-    lld_ev_info,
-    lld_ev_cnt
-);
+module vh_lld #(
+    parameter SET_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
 
-  parameter SET_W = 10;
+    // P4 commands
+    input wire             dir_p4_lld_rd_valid,
+    input wire [SET_W-1:0] dir_p4_lld_rd_set,
+    input wire [      3:0] dir_p4_lld_rd_way,
+    input wire [      5:0] dir_p4_lld_rd_trk,
+    input wire [      1:0] dir_p4_lld_rd_dst,
+    input wire             dir_p4_lld_rd_dirty,
+    input wire             dir_p4_lld_wr_valid,
+    input wire [SET_W-1:0] dir_p4_lld_wr_set,
+    input wire [      3:0] dir_p4_lld_wr_way,
+    input wire [      6:0] dir_p4_lld_wr_buf,
+    input wire             dir_p4_lld_wr_wq,
+    input wire             dir_p4_wq_valid,
+    // Only the way reads of the write queue matter here, and mem keeps the rest
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [     41:0] dir_p4_wq_line,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire             dir_p4_wq_src_llc,
+    input wire [SET_W-1:0] dir_p4_wq_set,
+    input wire [      3:0] dir_p4_wq_way,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [      6:0] dir_p4_wq_buf,
+    input wire             dir_p4_wq_notify,
+    input wire [      5:0] dir_p4_wq_trk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [      4:0] mem_wq_slot_next,
+
+    // Fill sources
+    input wire         dbuf_lld_rd_ready,
+    input wire [255:0] dbuf_rd_data,
+    // A fill always writes the whole line, so the buffer strobes are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [ 31:0] dbuf_rd_be,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  3:0] dbuf_rd_poison,
+    // Return timing is fixed at two cycles, so the valid flags are only checked by assertions
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire         dbuf_lld_rd_rvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire         cmp_lld_book_ready,
+    input wire         mem_lld_rd_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire         mem_lld_rd_rvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [255:0] mem_lld_rd_data,
+    input wire [  3:0] mem_lld_rd_poison,
+
+    output reg lld_p3_busy,
+
+    // Return bus and reports
+    output reg          lld_rtn_valid,
+    output reg  [  1:0] lld_rtn_dst,
+    output reg  [  6:0] lld_rtn_idx,
+    output reg          lld_rtn_beat,
+    output reg          lld_rtn_last,
+    output reg  [255:0] lld_rtn_data,
+    output reg  [  3:0] lld_rtn_poison,
+    output wire         lld_cmp_book_valid,
+    output reg          lld_cmp_unbook_valid,
+    output reg          lld_trk_rd_done_valid,
+    output reg  [  5:0] lld_trk_rd_done_trk,
+    output reg          lld_trk_rd_done_refetch,
+    output reg          lld_wr_done_valid,
+    output reg  [  6:0] lld_wr_done_buf,
+
+    // Fill reads
+    output wire       lld_dbuf_rd_valid,
+    output wire [6:0] lld_dbuf_rd_buf,
+    output wire       lld_dbuf_rd_beat,
+    output wire       lld_mem_rd_valid,
+    output wire [4:0] lld_mem_rd_slot,
+    output wire       lld_mem_rd_beat,
+
+    // RAS
+    output reg        lld_ev_valid,
+    output reg [ 4:0] lld_ev_class,
+    output reg [47:0] lld_ev_addr,
+    output reg [ 6:0] lld_ev_node,
+    output reg [15:0] lld_ev_info,
+    output reg [31:0] lld_ev_cnt
+);
 
   // Shared definitions, not all of them are used here
   /* verilator lint_off UNUSEDPARAM */
   `include "vh_params.vh"
   `include "vh_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  input wire clk;
-  input wire rst_n;
-  input wire dir_p4_lld_rd_valid;
-  input wire [SET_W-1:0] dir_p4_lld_rd_set;
-  input wire [VH_WAY_W-1:0] dir_p4_lld_rd_way;
-  input wire [VH_TRK_W-1:0] dir_p4_lld_rd_trk;
-  input wire [VH_DST_W-1:0] dir_p4_lld_rd_dst;
-  input wire dir_p4_lld_rd_dirty;
-  input wire dir_p4_lld_wr_valid;
-  input wire [SET_W-1:0] dir_p4_lld_wr_set;
-  input wire [VH_WAY_W-1:0] dir_p4_lld_wr_way;
-  input wire [VH_BUF_W-1:0] dir_p4_lld_wr_buf;
-  input wire dir_p4_lld_wr_wq;
-  input wire dir_p4_wq_valid;
-  // Only the way reads of the write queue matter here, and mem keeps the rest
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_LINE_W-1:0] dir_p4_wq_line;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire dir_p4_wq_src_llc;
-  input wire [SET_W-1:0] dir_p4_wq_set;
-  input wire [VH_WAY_W-1:0] dir_p4_wq_way;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_BUF_W-1:0] dir_p4_wq_buf;
-  input wire dir_p4_wq_notify;
-  input wire [VH_TRK_W-1:0] dir_p4_wq_trk;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [4:0] mem_wq_slot_next;
-  input wire dbuf_lld_rd_ready;
-  input wire [VH_BEAT_W-1:0] dbuf_rd_data;
-  // A fill always writes the whole line, so the buffer strobes are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_BE_W-1:0] dbuf_rd_be;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [VH_PSN_W-1:0] dbuf_rd_poison;
-  // Return timing is fixed at two cycles, so the valid flags are only checked by assertions
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire dbuf_lld_rd_rvalid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire cmp_lld_book_ready;
-  input wire mem_lld_rd_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire mem_lld_rd_rvalid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [VH_BEAT_W-1:0] mem_lld_rd_data;
-  input wire [VH_PSN_W-1:0] mem_lld_rd_poison;
-  output reg lld_p3_busy;
-  output reg lld_rtn_valid;
-  output reg [VH_DST_W-1:0] lld_rtn_dst;
-  output reg [VH_BUF_W-1:0] lld_rtn_idx;
-  output reg lld_rtn_beat;
-  output reg lld_rtn_last;
-  output reg [VH_BEAT_W-1:0] lld_rtn_data;
-  output reg [VH_PSN_W-1:0] lld_rtn_poison;
-  output wire lld_cmp_book_valid;
-  output reg lld_cmp_unbook_valid;
-  output reg lld_trk_rd_done_valid;
-  output reg [VH_TRK_W-1:0] lld_trk_rd_done_trk;
-  output reg lld_trk_rd_done_refetch;
-  output reg lld_wr_done_valid;
-  output reg [VH_BUF_W-1:0] lld_wr_done_buf;
-  output wire lld_dbuf_rd_valid;
-  output wire [VH_BUF_W-1:0] lld_dbuf_rd_buf;
-  output wire lld_dbuf_rd_beat;
-  output wire lld_mem_rd_valid;
-  output wire [4:0] lld_mem_rd_slot;
-  output wire lld_mem_rd_beat;
-  output reg lld_ev_valid;
-  output reg [VH_EV_W-1:0] lld_ev_class;
-  output reg [VH_PA_W-1:0] lld_ev_addr;
-  output reg [VH_NODE_W-1:0] lld_ev_node;
-  output reg [VH_EV_INFO_W-1:0] lld_ev_info;
-  output reg [VH_EV_N-1:0] lld_ev_cnt;
 
   localparam BANK_N = 4;
   localparam BANK_W = 2;
