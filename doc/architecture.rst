@@ -56,7 +56,7 @@ Units
      - ``vh_excl``
      - One monitor per requester
    * - LLC data
-     - ``vh_lld``
+     - ``vh_lld``, ``vh_lld_rtn``
      - Four one-port banks, SECDED per 64-bit chunk, per-bank queues, one shared return
        bus
    * - Memory interface

@@ -22,6 +22,7 @@ rtl/excl/vh_excl.v
 rtl/ing/vh_ing.v
 rtl/ing/vh_ing_crd.v
 rtl/lld/vh_lld.v
+rtl/lld/vh_lld_rtn.v
 rtl/llt/vh_llt.v
 rtl/mem/vh_mem.v
 rtl/mem/vh_mem_wd.v

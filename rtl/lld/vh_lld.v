@@ -59,18 +59,18 @@ module vh_lld #(
     output reg lld_p3_busy,
 
     // Return bus and reports
-    output reg          lld_rtn_valid,
-    output reg  [  1:0] lld_rtn_dst,
-    output reg  [  6:0] lld_rtn_idx,
-    output reg          lld_rtn_beat,
-    output reg          lld_rtn_last,
-    output reg  [255:0] lld_rtn_data,
-    output reg  [  3:0] lld_rtn_poison,
+    output wire         lld_rtn_valid,
+    output wire [  1:0] lld_rtn_dst,
+    output wire [  6:0] lld_rtn_idx,
+    output wire         lld_rtn_beat,
+    output wire         lld_rtn_last,
+    output wire [255:0] lld_rtn_data,
+    output wire [  3:0] lld_rtn_poison,
     output wire         lld_cmp_book_valid,
-    output reg          lld_cmp_unbook_valid,
-    output reg          lld_trk_rd_done_valid,
-    output reg  [  5:0] lld_trk_rd_done_trk,
-    output reg          lld_trk_rd_done_refetch,
+    output wire         lld_cmp_unbook_valid,
+    output wire         lld_trk_rd_done_valid,
+    output wire [  5:0] lld_trk_rd_done_trk,
+    output wire         lld_trk_rd_done_refetch,
     output reg          lld_wr_done_valid,
     output reg  [  6:0] lld_wr_done_buf,
 
@@ -83,12 +83,12 @@ module vh_lld #(
     output wire       lld_mem_rd_beat,
 
     // RAS
-    output reg        lld_ev_valid,
-    output reg [ 4:0] lld_ev_class,
-    output reg [47:0] lld_ev_addr,
-    output reg [ 6:0] lld_ev_node,
-    output reg [15:0] lld_ev_info,
-    output reg [31:0] lld_ev_cnt
+    output wire        lld_ev_valid,
+    output wire [ 4:0] lld_ev_class,
+    output wire [47:0] lld_ev_addr,
+    output wire [ 6:0] lld_ev_node,
+    output wire [15:0] lld_ev_info,
+    output wire [31:0] lld_ev_cnt
 );
 
   // Shared definitions, not all of them are used here
@@ -414,10 +414,10 @@ module vh_lld #(
   // A beat with a corrected error and no uncorrectable chunk is written back to its bank in a
   // cycle that no read or fill uses. The write-back is dropped if a fill writes the same row
   // after the read, because the fill holds newer data.
-  reg fix_valid;
-  reg [BANK_W-1:0] fix_bank;
-  reg [ADDR_W-1:0] fix_addr;
-  reg [VH_BEAT_CW-1:0] fix_data;
+  wire fix_valid;
+  wire [BANK_W-1:0] fix_bank;
+  wire [ADDR_W-1:0] fix_addr;
+  wire [VH_BEAT_CW-1:0] fix_data;
   reg [BANK_N-1:0] bank_busy;
 
   always @* begin : busy_banks
@@ -434,7 +434,7 @@ module vh_lld #(
   // Banks
   // The RAM wrapper registers each port after its mux (PORT_REG), so that flops drive the
   // macro pins. Every bank access takes one cycle more.
-  wire [VH_BEAT_CW-1:0] bank_rdata[0:BANK_N-1];
+  wire [BANK_N*VH_BEAT_CW-1:0] bank_rdata;
 
   // At most one of read start, beat 1 read, fill write and write-back touches a bank in a
   // cycle.
@@ -459,215 +459,50 @@ module vh_lld #(
           .ram_we(do_write || do_fix),
           .ram_addr(addr),
           .ram_wdata(do_write ? fill_write_data : fix_data),
-          .ram_rdata(bank_rdata[gb])
+          .ram_rdata(bank_rdata[gb*VH_BEAT_CW+:VH_BEAT_CW])
       );
     end
   endgenerate
 
-  // Stage B holds the read while the bank is accessed
-  reg b_valid;
-  reg b_beat;
-  reg [BANK_W-1:0] b_bank;
-  reg [QE_W-1:0] b_entry;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) b_valid <= 1'b0;
-    else b_valid <= start_valid || rd1_valid;
-  end
-
-  always @(posedge clk) begin
-    if (start_valid) begin
-      b_beat  <= 1'b0;
-      b_bank  <= start_bank;
-      b_entry <= start_entry;
-    end else if (rd1_valid) begin
-      b_beat <= 1'b1;
-    end
-  end
-
-  // Stage A holds the raw beat at the RAM output
-  reg a_valid;
-  reg a_beat;
-  reg [BANK_W-1:0] a_bank;
-  reg [QE_W-1:0] a_entry;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) a_valid <= 1'b0;
-    else a_valid <= b_valid;
-  end
-
-  always @(posedge clk) begin
-    a_beat  <= b_beat;
-    a_bank  <= b_bank;
-    a_entry <= b_entry;
-  end
-
-  // Decode
-  wire [VH_BEAT_CW-1:0] a_raw = bank_rdata[a_bank];
-  wire [VH_BEAT_W-1:0] a_data;
-  wire [VH_PSN_W-1:0] a_poison_raw;
-  wire [VH_CHUNK_N-1:0] a_ce;
-  wire [VH_CHUNK_N-1:0] a_ue;
-  wire [VH_CHUNK_N*VH_ECC_W-1:0] a_syn;
-
-  vh_secded_beat_dec u_dec (
-      .beat_coded_i(a_raw),
-      .beat_data_o(a_data),
-      .beat_poison_o(a_poison_raw),
-      .beat_ce_o(a_ce),
-      .beat_ue_o(a_ue),
-      .beat_syndrome_o(a_syn)
+  // Read return
+  vh_lld_rtn #(
+      .SET_W(SET_W)
+  ) u_rtn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_start_valid(start_valid),
+      .rd_start_bank(start_bank),
+      .rd_start_row(start_row),
+      .rd_start_dst(start_entry[QE_DST_LSB+:VH_DST_W]),
+      .rd_start_idx(start_entry[QE_IDX_LSB+:VH_BUF_W]),
+      .rd_start_dirty(start_entry[QE_FLAG]),
+      .rd_beat1_valid(rd1_valid),
+      .bank_rdata(bank_rdata),
+      .fill_write_valid(fill_write_valid),
+      .fill_write_bank(fill_write_bank),
+      .fill_write_addr(fill_write_addr),
+      .fix_issue(fix_issue),
+      .fix_valid(fix_valid),
+      .fix_bank(fix_bank),
+      .fix_addr(fix_addr),
+      .fix_data(fix_data),
+      .lld_rtn_valid(lld_rtn_valid),
+      .lld_rtn_dst(lld_rtn_dst),
+      .lld_rtn_idx(lld_rtn_idx),
+      .lld_rtn_beat(lld_rtn_beat),
+      .lld_rtn_last(lld_rtn_last),
+      .lld_rtn_data(lld_rtn_data),
+      .lld_rtn_poison(lld_rtn_poison),
+      .lld_cmp_unbook_valid(lld_cmp_unbook_valid),
+      .lld_trk_rd_done_valid(lld_trk_rd_done_valid),
+      .lld_trk_rd_done_trk(lld_trk_rd_done_trk),
+      .lld_trk_rd_done_refetch(lld_trk_rd_done_refetch),
+      .lld_ev_valid(lld_ev_valid),
+      .lld_ev_class(lld_ev_class),
+      .lld_ev_addr(lld_ev_addr),
+      .lld_ev_node(lld_ev_node),
+      .lld_ev_info(lld_ev_info),
+      .lld_ev_cnt(lld_ev_cnt)
   );
-
-  // Stage D holds the corrected beat
-  reg d_valid;
-  reg d_beat;
-  reg [BANK_W-1:0] d_bank;
-  reg [QE_W-1:0] d_entry;
-  reg [VH_BEAT_W-1:0] d_data;
-  reg [VH_PSN_W-1:0] d_poison;
-  reg d_ue;
-  reg d_drop;
-
-  wire a_any_ue = |a_ue;
-  // Only a clean line read for a tracker is dropped, since victim reads are always dirty
-  wire d_clean = !d_entry[QE_FLAG];
-  wire line_refetch = d_valid && !d_beat && d_clean && (d_ue || a_any_ue);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d_valid <= 1'b0;
-      d_drop  <= 1'b0;
-    end else begin
-      d_valid <= a_valid;
-      if (d_valid && !d_beat) d_drop <= line_refetch;
-    end
-  end
-
-  always @(posedge clk) begin
-    d_beat   <= a_beat;
-    d_bank   <= a_bank;
-    d_entry  <= a_entry;
-    d_data   <= a_data;
-    d_poison <= a_poison_raw | a_ue;
-    d_ue     <= a_any_ue;
-  end
-
-  // Write-back capture
-  // A fill decided once the read has left the port mux lands after the read, so every stage
-  // from B on, and the pending write-back, watches the fill writes.
-  wire b_filled = fill_write_valid && (fill_write_bank == b_bank)
-      && (fill_write_addr == {b_entry[QE_ROW_LSB+:ROW_W], b_beat});
-  wire a_filled = fill_write_valid && (fill_write_bank == a_bank)
-      && (fill_write_addr == {a_entry[QE_ROW_LSB+:ROW_W], a_beat});
-  wire d_filled = fill_write_valid && (fill_write_bank == d_bank)
-      && (fill_write_addr == {d_entry[QE_ROW_LSB+:ROW_W], d_beat});
-  wire fix_filled = fill_write_valid && (fill_write_bank == fix_bank)
-      && (fill_write_addr == fix_addr);
-  reg a_stale;
-  reg d_stale;
-  reg d_fix;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_stale <= 1'b0;
-      d_stale <= 1'b0;
-      d_fix   <= 1'b0;
-    end else begin
-      a_stale <= b_filled;
-      d_stale <= a_stale || a_filled;
-      d_fix   <= a_valid && (|a_ce) && !a_any_ue;
-    end
-  end
-
-  wire [VH_BEAT_CW-1:0] fix_coded;
-  vh_secded_beat_enc u_fix_enc (
-      .beat_data_i  (d_data),
-      .beat_poison_i(d_poison),
-      .beat_coded_o (fix_coded)
-  );
-
-  // A correction that finds an earlier one still waiting is dropped
-  wire fix_load = d_valid && d_fix && !d_stale && !d_filled && (!fix_valid || fix_issue);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fix_valid <= 1'b0;
-    else if (fix_load) fix_valid <= 1'b1;
-    else if (fix_issue || fix_filled) fix_valid <= 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (fix_load) begin
-      fix_bank <= d_bank;
-      fix_addr <= {d_entry[QE_ROW_LSB+:ROW_W], d_beat};
-      fix_data <= fix_coded;
-    end
-  end
-
-  // Return bus
-  wire d_send = d_valid && (d_beat ? !d_drop : !line_refetch);
-  wire [VH_DST_W-1:0] d_dst = d_entry[QE_DST_LSB+:VH_DST_W];
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lld_rtn_valid <= 1'b0;
-      lld_cmp_unbook_valid <= 1'b0;
-      lld_trk_rd_done_valid <= 1'b0;
-    end else begin
-      lld_rtn_valid <= d_send;
-      lld_cmp_unbook_valid <= line_refetch && (d_dst == VH_DST_EGR);
-      lld_trk_rd_done_valid <= d_valid && d_beat && (d_dst != VH_DST_WQ);
-    end
-  end
-
-  always @(posedge clk) begin
-    lld_rtn_dst <= d_dst;
-    lld_rtn_idx <= d_entry[QE_IDX_LSB+:VH_BUF_W];
-    lld_rtn_beat <= d_beat;
-    lld_rtn_last <= d_beat;
-    lld_rtn_data <= d_data;
-    lld_rtn_poison <= d_poison;
-    lld_trk_rd_done_trk <= d_entry[QE_IDX_LSB+:VH_TRK_W];
-    lld_trk_rd_done_refetch <= d_drop;
-  end
-
-  // Error events
-  reg [1:0] ev_chunk;
-  reg ev_chunk_found;
-  always @* begin : event_chunk
-    integer k;
-    ev_chunk = 2'd0;
-    ev_chunk_found = 1'b0;
-    for (k = 0; k < VH_CHUNK_N; k = k + 1) begin
-      if (!ev_chunk_found && (a_any_ue ? a_ue[k] : a_ce[k])) begin
-        ev_chunk = k[1:0];
-        ev_chunk_found = 1'b1;
-      end
-    end
-  end
-
-  wire ev_ce = a_valid && (|a_ce);
-  wire ev_ue = a_valid && a_any_ue;
-  wire [SET_W-1:0] a_set = {a_entry[QE_ROW_LSB+VH_WAY_W+:SET_W-BANK_W], a_bank};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lld_ev_valid <= 1'b0;
-      lld_ev_cnt   <= {VH_EV_N{1'b0}};
-    end else begin
-      lld_ev_valid <= ev_ce || ev_ue;
-      lld_ev_cnt <= {VH_EV_N{1'b0}};
-      lld_ev_cnt[VH_EV_LLD_CE] <= ev_ce;
-      lld_ev_cnt[VH_EV_LLD_UE] <= ev_ue;
-    end
-  end
-
-  always @(posedge clk) begin
-    lld_ev_class <= ev_ue ? VH_EV_LLD_UE : VH_EV_LLD_CE;
-    lld_ev_addr <= {{(VH_PA_W - VH_SLA_LSB - SET_W) {1'b0}}, a_set, {VH_SLA_LSB{1'b0}}};
-    lld_ev_node <= {VH_NODE_W{1'b0}};
-    lld_ev_info <= {
-      a_entry[QE_ROW_LSB+:VH_WAY_W], 1'b0, a_beat, ev_chunk, a_syn[ev_chunk*VH_ECC_W+:VH_ECC_W]
-    };
-  end
 
 endmodule

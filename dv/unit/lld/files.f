@@ -6,5 +6,6 @@ rtl/common/vh_secded_dec.v
 rtl/common/vh_secded_beat_dec.v
 rtl/common/vh_secded_beat_enc.v
 rtl/lld/vh_lld.v
+rtl/lld/vh_lld_rtn.v
 rtl/chk/vh_lld_chk.sv
 dv/unit/lld/tb_lld.sv

@@ -1,0 +1,288 @@
+// Read-return path of the LLC data array. A read beat passes stage B while its bank is
+// accessed, stage A with the raw beat, and stage D with the corrected beat, and then goes onto
+// the shared return bus. A beat with a corrected error is kept in a one-entry register until
+// its bank has a free cycle to take the write-back. Error events are reported from stage A.
+module vh_lld_rtn #(
+    parameter SET_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Read starts, beat 0 with its entry and beat 1 a cycle later
+    input wire             rd_start_valid,
+    input wire [      1:0] rd_start_bank,
+    input wire [SET_W+1:0] rd_start_row,
+    input wire [      1:0] rd_start_dst,
+    input wire [      6:0] rd_start_idx,
+    input wire             rd_start_dirty,
+    input wire             rd_beat1_valid,
+
+    // Bank outputs, bank 0 in the low bits
+    input wire [4*292-1:0] bank_rdata,
+
+    // Fill writes, watched so that a stale correction is never written back
+    input wire             fill_write_valid,
+    input wire [      1:0] fill_write_bank,
+    input wire [SET_W+2:0] fill_write_addr,
+
+    // Correction write-back
+    input  wire             fix_issue,
+    output reg              fix_valid,
+    output reg  [      1:0] fix_bank,
+    output reg  [SET_W+2:0] fix_addr,
+    output reg  [    291:0] fix_data,
+
+    // Return bus and reports
+    output reg         lld_rtn_valid,
+    output reg [  1:0] lld_rtn_dst,
+    output reg [  6:0] lld_rtn_idx,
+    output reg         lld_rtn_beat,
+    output reg         lld_rtn_last,
+    output reg [255:0] lld_rtn_data,
+    output reg [  3:0] lld_rtn_poison,
+    output reg         lld_cmp_unbook_valid,
+    output reg         lld_trk_rd_done_valid,
+    output reg [  5:0] lld_trk_rd_done_trk,
+    output reg         lld_trk_rd_done_refetch,
+
+    // RAS
+    output reg        lld_ev_valid,
+    output reg [ 4:0] lld_ev_class,
+    output reg [47:0] lld_ev_addr,
+    output reg [ 6:0] lld_ev_node,
+    output reg [15:0] lld_ev_info,
+    output reg [31:0] lld_ev_cnt
+);
+
+  // Shared definitions, not all of them are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BANK_W = 2;
+  localparam ROW_W = SET_W - BANK_W + VH_WAY_W;
+
+  // Stage B holds the read while the bank is accessed
+  reg b_valid;
+  reg b_beat;
+  reg [BANK_W-1:0] b_bank;
+  reg [ROW_W-1:0] b_row;
+  reg [VH_DST_W-1:0] b_dst;
+  reg [VH_BUF_W-1:0] b_idx;
+  reg b_dirty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_valid <= 1'b0;
+    else b_valid <= rd_start_valid || rd_beat1_valid;
+  end
+
+  always @(posedge clk) begin
+    if (rd_start_valid) begin
+      b_beat  <= 1'b0;
+      b_bank  <= rd_start_bank;
+      b_row   <= rd_start_row;
+      b_dst   <= rd_start_dst;
+      b_idx   <= rd_start_idx;
+      b_dirty <= rd_start_dirty;
+    end else if (rd_beat1_valid) begin
+      b_beat <= 1'b1;
+    end
+  end
+
+  // Stage A holds the raw beat at the RAM output
+  reg a_valid;
+  reg a_beat;
+  reg [BANK_W-1:0] a_bank;
+  reg [ROW_W-1:0] a_row;
+  reg [VH_DST_W-1:0] a_dst;
+  reg [VH_BUF_W-1:0] a_idx;
+  reg a_dirty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) a_valid <= 1'b0;
+    else a_valid <= b_valid;
+  end
+
+  always @(posedge clk) begin
+    a_beat  <= b_beat;
+    a_bank  <= b_bank;
+    a_row   <= b_row;
+    a_dst   <= b_dst;
+    a_idx   <= b_idx;
+    a_dirty <= b_dirty;
+  end
+
+  // Decode
+  wire [VH_BEAT_CW-1:0] a_raw = bank_rdata[a_bank*VH_BEAT_CW+:VH_BEAT_CW];
+  wire [VH_BEAT_W-1:0] a_data;
+  wire [VH_PSN_W-1:0] a_poison_raw;
+  wire [VH_CHUNK_N-1:0] a_ce;
+  wire [VH_CHUNK_N-1:0] a_ue;
+  wire [VH_CHUNK_N*VH_ECC_W-1:0] a_syn;
+
+  vh_secded_beat_dec u_dec (
+      .beat_coded_i(a_raw),
+      .beat_data_o(a_data),
+      .beat_poison_o(a_poison_raw),
+      .beat_ce_o(a_ce),
+      .beat_ue_o(a_ue),
+      .beat_syndrome_o(a_syn)
+  );
+
+  // Stage D holds the corrected beat
+  reg d_valid;
+  reg d_beat;
+  reg [BANK_W-1:0] d_bank;
+  reg [ROW_W-1:0] d_row;
+  reg [VH_DST_W-1:0] d_dst;
+  reg [VH_BUF_W-1:0] d_idx;
+  reg d_dirty;
+  reg [VH_BEAT_W-1:0] d_data;
+  reg [VH_PSN_W-1:0] d_poison;
+  reg d_ue;
+  reg d_drop;
+
+  wire a_any_ue = |a_ue;
+  // Only a clean line read for a tracker is dropped, since victim reads are always dirty
+  wire line_refetch = d_valid && !d_beat && !d_dirty && (d_ue || a_any_ue);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid <= 1'b0;
+      d_drop  <= 1'b0;
+    end else begin
+      d_valid <= a_valid;
+      if (d_valid && !d_beat) d_drop <= line_refetch;
+    end
+  end
+
+  always @(posedge clk) begin
+    d_beat   <= a_beat;
+    d_bank   <= a_bank;
+    d_row    <= a_row;
+    d_dst    <= a_dst;
+    d_idx    <= a_idx;
+    d_dirty  <= a_dirty;
+    d_data   <= a_data;
+    d_poison <= a_poison_raw | a_ue;
+    d_ue     <= a_any_ue;
+  end
+
+  // Write-back capture
+  // A fill decided once the read has left the port mux lands after the read, so every stage
+  // from B on, and the pending write-back, watches the fill writes.
+  wire b_filled = fill_write_valid && (fill_write_bank == b_bank)
+      && (fill_write_addr == {b_row, b_beat});
+  wire a_filled = fill_write_valid && (fill_write_bank == a_bank)
+      && (fill_write_addr == {a_row, a_beat});
+  wire d_filled = fill_write_valid && (fill_write_bank == d_bank)
+      && (fill_write_addr == {d_row, d_beat});
+  wire fix_filled = fill_write_valid && (fill_write_bank == fix_bank)
+      && (fill_write_addr == fix_addr);
+  reg a_stale;
+  reg d_stale;
+  reg d_fix;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_stale <= 1'b0;
+      d_stale <= 1'b0;
+      d_fix   <= 1'b0;
+    end else begin
+      a_stale <= b_filled;
+      d_stale <= a_stale || a_filled;
+      d_fix   <= a_valid && (|a_ce) && !a_any_ue;
+    end
+  end
+
+  wire [VH_BEAT_CW-1:0] fix_coded;
+  vh_secded_beat_enc u_fix_enc (
+      .beat_data_i  (d_data),
+      .beat_poison_i(d_poison),
+      .beat_coded_o (fix_coded)
+  );
+
+  // A correction that finds an earlier one still waiting is dropped
+  wire fix_load = d_valid && d_fix && !d_stale && !d_filled && (!fix_valid || fix_issue);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fix_valid <= 1'b0;
+    else if (fix_load) fix_valid <= 1'b1;
+    else if (fix_issue || fix_filled) fix_valid <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (fix_load) begin
+      fix_bank <= d_bank;
+      fix_addr <= {d_row, d_beat};
+      fix_data <= fix_coded;
+    end
+  end
+
+  // Return bus
+  wire d_send = d_valid && (d_beat ? !d_drop : !line_refetch);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lld_rtn_valid <= 1'b0;
+      lld_cmp_unbook_valid <= 1'b0;
+      lld_trk_rd_done_valid <= 1'b0;
+    end else begin
+      lld_rtn_valid <= d_send;
+      lld_cmp_unbook_valid <= line_refetch && (d_dst == VH_DST_EGR);
+      lld_trk_rd_done_valid <= d_valid && d_beat && (d_dst != VH_DST_WQ);
+    end
+  end
+
+  always @(posedge clk) begin
+    lld_rtn_dst <= d_dst;
+    lld_rtn_idx <= d_idx;
+    lld_rtn_beat <= d_beat;
+    lld_rtn_last <= d_beat;
+    lld_rtn_data <= d_data;
+    lld_rtn_poison <= d_poison;
+    lld_trk_rd_done_trk <= d_idx[VH_TRK_W-1:0];
+    lld_trk_rd_done_refetch <= d_drop;
+  end
+
+  // Error events
+  reg [1:0] ev_chunk;
+  reg ev_chunk_found;
+  always @* begin : event_chunk
+    integer k;
+    ev_chunk = 2'd0;
+    ev_chunk_found = 1'b0;
+    for (k = 0; k < VH_CHUNK_N; k = k + 1) begin
+      if (!ev_chunk_found && (a_any_ue ? a_ue[k] : a_ce[k])) begin
+        ev_chunk = k[1:0];
+        ev_chunk_found = 1'b1;
+      end
+    end
+  end
+
+  wire ev_ce = a_valid && (|a_ce);
+  wire ev_ue = a_valid && a_any_ue;
+  wire [SET_W-1:0] a_set = {a_row[VH_WAY_W+:SET_W-BANK_W], a_bank};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lld_ev_valid <= 1'b0;
+      lld_ev_cnt   <= {VH_EV_N{1'b0}};
+    end else begin
+      lld_ev_valid <= ev_ce || ev_ue;
+      lld_ev_cnt <= {VH_EV_N{1'b0}};
+      lld_ev_cnt[VH_EV_LLD_CE] <= ev_ce;
+      lld_ev_cnt[VH_EV_LLD_UE] <= ev_ue;
+    end
+  end
+
+  always @(posedge clk) begin
+    lld_ev_class <= ev_ue ? VH_EV_LLD_UE : VH_EV_LLD_CE;
+    lld_ev_addr <= {{(VH_PA_W - VH_SLA_LSB - SET_W) {1'b0}}, a_set, {VH_SLA_LSB{1'b0}}};
+    lld_ev_node <= {VH_NODE_W{1'b0}};
+    lld_ev_info <= {
+      a_row[VH_WAY_W-1:0], 1'b0, a_beat, ev_chunk, a_syn[ev_chunk*VH_ECC_W+:VH_ECC_W]
+    };
+  end
+
+endmodule
