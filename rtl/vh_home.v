@@ -389,6 +389,15 @@ module vh_home #(
   wire                ras_p0_req_valid;
   wire [   SET_W-1:0] ras_p0_req_set;
 
+  // LLC data scrub
+  wire [        15:0] ras_llt_scrub_drop;
+  wire                llt_lld_scrub_valid;
+  wire [   SET_W-1:0] llt_lld_scrub_set;
+  wire [        15:0] llt_lld_scrub_ways;
+  wire [        15:0] llt_lld_scrub_dirty;
+  wire                lld_ras_scrub_done;
+  wire [        15:0] lld_ras_scrub_drop;
+
   // RAS register window
   wire                reg_ras_valid;
   wire                reg_ras_write;
@@ -888,6 +897,11 @@ module vh_home #(
       .dir_p4_sla(dir_p4_sla),
       .dir_p4_llt_op(dir_p4_llt_op),
       .dir_p4_llt_dirty(dir_p4_llt_dirty),
+      .ras_llt_scrub_drop(ras_llt_scrub_drop),
+      .llt_lld_scrub_valid(llt_lld_scrub_valid),
+      .llt_lld_scrub_set(llt_lld_scrub_set),
+      .llt_lld_scrub_ways(llt_lld_scrub_ways),
+      .llt_lld_scrub_dirty(llt_lld_scrub_dirty),
       .llt_ev_valid(llt_ev_valid),
       .llt_ev_class(llt_ev_class),
       .llt_ev_addr(llt_ev_addr),
@@ -988,6 +1002,10 @@ module vh_home #(
       .dir_p4_wq_notify(dir_p4_wq_notify),
       .dir_p4_wq_trk(dir_p4_wq_trk),
       .mem_wq_slot_next(mem_wq_slot_next),
+      .llt_lld_scrub_valid(llt_lld_scrub_valid),
+      .llt_lld_scrub_set(llt_lld_scrub_set),
+      .llt_lld_scrub_ways(llt_lld_scrub_ways),
+      .llt_lld_scrub_dirty(llt_lld_scrub_dirty),
       .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
       .dbuf_rd_data(dbuf_rd_data),
       .dbuf_rd_be(dbuf_rd_be),
@@ -1024,7 +1042,9 @@ module vh_home #(
       .lld_ev_addr(lld_ev_addr),
       .lld_ev_node(lld_ev_node),
       .lld_ev_info(lld_ev_info),
-      .lld_ev_cnt(lld_ev_cnt)
+      .lld_ev_cnt(lld_ev_cnt),
+      .lld_ras_scrub_done(lld_ras_scrub_done),
+      .lld_ras_scrub_drop(lld_ras_scrub_drop)
   );
 
   vh_mem #(
@@ -1393,6 +1413,9 @@ module vh_home #(
       .ras_p0_req_valid(ras_p0_req_valid),
       .ras_p0_req_set(ras_p0_req_set),
       .trk_ras_p0_gnt(trk_ras_p0_gnt),
+      .ras_llt_scrub_drop(ras_llt_scrub_drop),
+      .lld_ras_scrub_done(lld_ras_scrub_done),
+      .lld_ras_scrub_drop(lld_ras_scrub_drop),
       .reg_ras_valid(reg_ras_valid),
       .reg_ras_write(reg_ras_write),
       .reg_ras_addr(reg_ras_addr),

@@ -28,8 +28,14 @@ module vh_lld_chk (
     input wire fill_write_valid,
     input wire [1:0] fill_write_bank,
     input wire fix_issue,
+    input wire fix_valid,
     input wire [1:0] fix_bank,
-    input wire [4:0] q_count_max
+    input wire [4:0] q_count_max,
+    input wire [3:0] q_nonempty,
+    input wire scrub_start,
+    input wire [1:0] scrub_rd_bank,
+    input wire llt_lld_scrub_valid,
+    input wire lld_ras_scrub_done
 );
 
   localparam [1:0] DST_EGR = 2'd0;
@@ -41,13 +47,35 @@ module vh_lld_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(start_valid && rd1_valid)
       && !(start_valid && fill_write_valid && (start_bank == fill_write_bank))
-      && !(rd1_valid && fill_write_valid && (rd1_bank == fill_write_bank)));
+      && !(rd1_valid && fill_write_valid && (rd1_bank == fill_write_bank))
+      && !(scrub_start && (start_valid || rd1_valid))
+      && !(scrub_start && fill_write_valid && (scrub_rd_bank == fill_write_bank)));
 
   a_fix_free_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       fix_issue |-> !(start_valid && (start_bank == fix_bank))
       && !(rd1_valid && (rd1_bank == fix_bank))
+      && !(scrub_start && (scrub_rd_bank == fix_bank))
       && !(fill_write_valid && (fill_write_bank == fix_bank)));
+
+  // Scrub reads only on a bank with no demand access queued and with the write-back free
+  a_scrub_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_start |-> !q_nonempty[scrub_rd_bank] && !fix_valid);
+
+  // One scrub pass at a time, and each one ends exactly once
+  reg scrub_open;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_open <= 1'b0;
+    else if (llt_lld_scrub_valid) scrub_open <= 1'b1;
+    else if (lld_ras_scrub_done) scrub_open <= 1'b0;
+  end
+
+  a_scrub_one_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) llt_lld_scrub_valid |-> !scrub_open);
+
+  a_scrub_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) lld_ras_scrub_done |-> scrub_open);
 
   a_beat1_follows :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,7 +22,10 @@ module vh_llt_chk #(
     input wire             p4_hit,
     input wire [      3:0] p4_way,
     input wire             p4_op_live,
-    input wire             ram_we
+    input wire             ram_we,
+    input wire [     15:0] p4_scrub_drop,
+    input wire             p4_scrub,
+    input wire [     15:0] ras_llt_scrub_drop
 );
 
   localparam [1:0] AOP_ALLOC = 2'd2;
@@ -54,6 +57,11 @@ module vh_llt_chk #(
   a_alloc_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n)
       (p4_op_live && dir_p4_llt_op == AOP_ALLOC && !p4_hit) |-> !pin_p4[p4_way]);
+
+  // A scrub drop pass drops only unpinned ways that the RAS unit named
+  a_scrub_drop_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p4_scrub_drop != 16'd0) |-> p4_scrub && ((p4_scrub_drop & (pin_p4 | ~ras_llt_scrub_drop)) == 16'd0));
 
   a_victim_dirty_valid :
   assert property (@(posedge clk) disable iff (!rst_n) llt_p3_victim_dirty |-> llt_p3_victim_valid);
@@ -88,5 +96,8 @@ bind vh_llt vh_llt_chk #(
     .p4_hit(p4_hit),
     .p4_way(p4_way),
     .p4_op_live(p4_op_live),
-    .ram_we(ram_we)
+    .ram_we(ram_we),
+    .p4_scrub_drop(p4_scrub_drop),
+    .p4_scrub(p4_scrub),
+    .ras_llt_scrub_drop(ras_llt_scrub_drop)
 );

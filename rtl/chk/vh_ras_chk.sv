@@ -1,5 +1,5 @@
 // RAS checks: counters saturate, status and interrupt follow events, log bounds, and the
-// scrub request handshake
+// scrub request handshake with its side ports
 module vh_ras_chk #(
     parameter SET_W = 10
 ) (
@@ -11,6 +11,9 @@ module vh_ras_chk #(
     input wire             ras_p0_req_valid,
     input wire [SET_W-1:0] ras_p0_req_set,
     input wire             trk_ras_p0_gnt,
+    input wire [     15:0] ras_llt_scrub_drop,
+    input wire             lld_ras_scrub_done,
+    input wire [      1:0] scrub_state,
     input wire             reg_ras_valid,
     input wire             irq,
 
@@ -53,12 +56,36 @@ module vh_ras_chk #(
       ras_p0_req_set
   ));
 
-  a_scrub_next_set :
+  localparam [1:0] SCRUB_DATA = 2'd2;
+
+  // A granted pass keeps its set and drop mask until the data array reports its end
+  a_scrub_gnt_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ras_p0_req_valid && trk_ras_p0_gnt |=> !ras_p0_req_valid
-      && ras_p0_req_set == $past(
+      ras_p0_req_valid && trk_ras_p0_gnt |=> !ras_p0_req_valid && (scrub_state == SCRUB_DATA)
+      && $stable(
       ras_p0_req_set
-  ) + 1'b1);
+  ) && $stable(
+      ras_llt_scrub_drop
+  ));
+
+  a_scrub_data_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (scrub_state == SCRUB_DATA) && !lld_ras_scrub_done |=> !ras_p0_req_valid && $stable(
+      ras_p0_req_set
+  ) && $stable(
+      ras_llt_scrub_drop
+  ));
+
+  a_scrub_set_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (ras_p0_req_set == $past(
+      ras_p0_req_set
+  )) || (ras_p0_req_set == $past(
+      ras_p0_req_set
+  ) + 1'b1));
+
+  a_scrub_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lld_ras_scrub_done |-> (scrub_state == SCRUB_DATA));
 
   a_scrub_needs_init :
   assert property (@(posedge clk) disable iff (!rst_n) !dir_init_done |=> !ras_p0_req_valid);

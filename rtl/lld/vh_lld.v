@@ -2,7 +2,8 @@
 // per address with every 64-bit chunk and its poison bit under one SECDED code. P4 commands go
 // into per-bank queues that keep their order, and one scheduler starts at most one read beat
 // per cycle onto the shared return bus. Both beats of a line are checked before beat 0 is
-// sent, so a clean line with an uncorrectable chunk can be dropped and refetched.
+// sent, so a clean line with an uncorrectable chunk can be dropped and refetched. The scrub
+// engine reads the ways of one set in cycles that no demand access wants.
 module vh_lld #(
     parameter SET_W = 10
 ) (
@@ -35,6 +36,12 @@ module vh_lld #(
     input wire [      5:0] dir_p4_wq_trk,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [      4:0] mem_wq_slot_next,
+
+    // Scrub pass from the tag stage
+    input wire             llt_lld_scrub_valid,
+    input wire [SET_W-1:0] llt_lld_scrub_set,
+    input wire [     15:0] llt_lld_scrub_ways,
+    input wire [     15:0] llt_lld_scrub_dirty,
 
     // Fill sources
     input wire         dbuf_lld_rd_ready,
@@ -88,7 +95,9 @@ module vh_lld #(
     output wire [47:0] lld_ev_addr,
     output wire [ 6:0] lld_ev_node,
     output wire [15:0] lld_ev_info,
-    output wire [31:0] lld_ev_cnt
+    output wire [31:0] lld_ev_cnt,
+    output wire        lld_ras_scrub_done,
+    output wire [15:0] lld_ras_scrub_drop
 );
 
   // Shared definitions, not all of them are used here
@@ -410,14 +419,60 @@ module vh_lld #(
     fill_write_last <= fret_addr[1][0];
   end
 
-  // Correction write-back
-  // A beat with a corrected error and no uncorrectable chunk is written back to its bank in a
-  // cycle that no read or fill uses. The write-back is dropped if a fill writes the same row
-  // after the read, because the fill holds newer data.
+  // Correction write-back register, in the read-return path
   wire fix_valid;
   wire [BANK_W-1:0] fix_bank;
   wire [ADDR_W-1:0] fix_addr;
   wire [VH_BEAT_CW-1:0] fix_data;
+
+  // Scrub beat reads
+  // A scrub beat takes a bank only when no demand read or fill is queued for it and the read
+  // stages and the write-back register are empty, so it delays no demand access and its own
+  // write-back always finds the register free.
+  wire scrub_rd_valid;
+  wire [BANK_W-1:0] scrub_rd_bank;
+  wire [ROW_W-1:0] scrub_rd_row;
+  wire scrub_rd_beat;
+  wire scrub_rd_dirty;
+  wire rtn_busy;
+  wire scrub_start = scrub_rd_valid && !start_valid && !rd1_valid && !rtn_busy && !fix_valid
+      && !q_nonempty[scrub_rd_bank];
+  wire scrub_rtn_busy;
+  wire scrub_rtn_lost_valid;
+  wire [VH_WAY_W-1:0] scrub_rtn_lost_way;
+  wire [VH_WAY_N-1:0] scrub_written;
+
+  vh_lld_scrub #(
+      .SET_W(SET_W)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .llt_lld_scrub_valid(llt_lld_scrub_valid),
+      .llt_lld_scrub_set(llt_lld_scrub_set),
+      .llt_lld_scrub_ways(llt_lld_scrub_ways),
+      .llt_lld_scrub_dirty(llt_lld_scrub_dirty),
+      .dir_p4_lld_wr_valid(dir_p4_lld_wr_valid),
+      .dir_p4_lld_wr_set(dir_p4_lld_wr_set),
+      .dir_p4_lld_wr_way(dir_p4_lld_wr_way),
+      .scrub_rd_valid(scrub_rd_valid),
+      .scrub_rd_bank(scrub_rd_bank),
+      .scrub_rd_row(scrub_rd_row),
+      .scrub_rd_beat(scrub_rd_beat),
+      .scrub_rd_dirty(scrub_rd_dirty),
+      .scrub_rd_start(scrub_start),
+      .scrub_rtn_busy(scrub_rtn_busy),
+      .scrub_rtn_lost_valid(scrub_rtn_lost_valid),
+      .scrub_rtn_lost_way(scrub_rtn_lost_way),
+      .fix_valid(fix_valid),
+      .scrub_written(scrub_written),
+      .lld_ras_scrub_done(lld_ras_scrub_done),
+      .lld_ras_scrub_drop(lld_ras_scrub_drop)
+  );
+
+  // Correction write-back
+  // A beat with a corrected error and no uncorrectable chunk is written back to its bank in a
+  // cycle that no read or fill uses. The write-back is dropped if a fill writes the same row
+  // after the read, because the fill holds newer data.
   reg [BANK_N-1:0] bank_busy;
 
   always @* begin : busy_banks
@@ -425,6 +480,7 @@ module vh_lld #(
     for (b = 0; b < BANK_N; b = b + 1) begin
       bank_busy[b] = (start_valid && (start_bank == b[BANK_W-1:0]))
           || (rd1_valid && (rd1_bank == b[BANK_W-1:0]))
+          || (scrub_start && (scrub_rd_bank == b[BANK_W-1:0]))
           || (fill_write_valid && (fill_write_bank == b[BANK_W-1:0]));
     end
   end
@@ -436,17 +492,19 @@ module vh_lld #(
   // macro pins. Every bank access takes one cycle more.
   wire [BANK_N*VH_BEAT_CW-1:0] bank_rdata;
 
-  // At most one of read start, beat 1 read, fill write and write-back touches a bank in a
-  // cycle.
+  // At most one of read start, beat 1 read, scrub read, fill write and write-back touches a
+  // bank in a cycle.
   genvar gb;
   generate
     for (gb = 0; gb < BANK_N; gb = gb + 1) begin : g_bank
       wire do_start = start_valid && (start_bank == gb);
       wire do_beat1 = rd1_valid && (rd1_bank == gb);
       wire do_write = fill_write_valid && (fill_write_bank == gb);
+      wire do_scrub = scrub_start && (scrub_rd_bank == gb);
       wire do_fix = fix_issue && (fix_bank == gb);
       wire [ADDR_W-1:0] addr = do_write ? fill_write_addr :
-          do_start ? {start_row, 1'b0} : do_beat1 ? {rd1_row, 1'b1} : fix_addr;
+          do_start ? {start_row, 1'b0} : do_beat1 ? {rd1_row, 1'b1} :
+          do_scrub ? {scrub_rd_row, scrub_rd_beat} : fix_addr;
 
       vh_ram_1p #(
           .DEPTH(BANK_DEPTH),
@@ -455,7 +513,7 @@ module vh_lld #(
       ) u_ram (
           .clk(clk),
           .rst_n(rst_n),
-          .ram_en(do_start || do_beat1 || do_write || do_fix),
+          .ram_en(do_start || do_beat1 || do_scrub || do_write || do_fix),
           .ram_we(do_write || do_fix),
           .ram_addr(addr),
           .ram_wdata(do_write ? fill_write_data : fix_data),
@@ -477,6 +535,16 @@ module vh_lld #(
       .rd_start_idx(start_entry[QE_IDX_LSB+:VH_BUF_W]),
       .rd_start_dirty(start_entry[QE_FLAG]),
       .rd_beat1_valid(rd1_valid),
+      .rd_busy(rtn_busy),
+      .rd_scrub_valid(scrub_start),
+      .rd_scrub_bank(scrub_rd_bank),
+      .rd_scrub_row(scrub_rd_row),
+      .rd_scrub_beat(scrub_rd_beat),
+      .rd_scrub_dirty(scrub_rd_dirty),
+      .scrub_written(scrub_written),
+      .scrub_rtn_busy(scrub_rtn_busy),
+      .scrub_rtn_lost_valid(scrub_rtn_lost_valid),
+      .scrub_rtn_lost_way(scrub_rtn_lost_way),
       .bank_rdata(bank_rdata),
       .fill_write_valid(fill_write_valid),
       .fill_write_bank(fill_write_bank),

@@ -2,6 +2,7 @@
 // accessed, stage A with the raw beat, and stage D with the corrected beat, and then goes onto
 // the shared return bus. A beat with a corrected error is kept in a one-entry register until
 // its bank has a free cycle to take the write-back. Error events are reported from stage A.
+// Scrub beats take the same stages but never reach the bus.
 module vh_lld_rtn #(
     parameter SET_W = 10
 ) (
@@ -9,13 +10,25 @@ module vh_lld_rtn #(
     input wire rst_n,
 
     // Read starts, beat 0 with its entry and beat 1 a cycle later
-    input wire             rd_start_valid,
-    input wire [      1:0] rd_start_bank,
-    input wire [SET_W+1:0] rd_start_row,
-    input wire [      1:0] rd_start_dst,
-    input wire [      6:0] rd_start_idx,
-    input wire             rd_start_dirty,
-    input wire             rd_beat1_valid,
+    input  wire             rd_start_valid,
+    input  wire [      1:0] rd_start_bank,
+    input  wire [SET_W+1:0] rd_start_row,
+    input  wire [      1:0] rd_start_dst,
+    input  wire [      6:0] rd_start_idx,
+    input  wire             rd_start_dirty,
+    input  wire             rd_beat1_valid,
+    output wire             rd_busy,
+
+    // Scrub beat reads
+    input  wire             rd_scrub_valid,
+    input  wire [      1:0] rd_scrub_bank,
+    input  wire [SET_W+1:0] rd_scrub_row,
+    input  wire             rd_scrub_beat,
+    input  wire             rd_scrub_dirty,
+    input  wire [     15:0] scrub_written,
+    output wire             scrub_rtn_busy,
+    output wire             scrub_rtn_lost_valid,
+    output wire [      3:0] scrub_rtn_lost_way,
 
     // Bank outputs, bank 0 in the low bits
     input wire [4*292-1:0] bank_rdata,
@@ -62,6 +75,8 @@ module vh_lld_rtn #(
 
   localparam BANK_W = 2;
   localparam ROW_W = SET_W - BANK_W + VH_WAY_W;
+  // Destination code of a scrub beat, which has no receiver
+  localparam [VH_DST_W-1:0] DST_SCRUB = 2'd3;
 
   // Stage B holds the read while the bank is accessed
   reg b_valid;
@@ -74,7 +89,7 @@ module vh_lld_rtn #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) b_valid <= 1'b0;
-    else b_valid <= rd_start_valid || rd_beat1_valid;
+    else b_valid <= rd_start_valid || rd_beat1_valid || rd_scrub_valid;
   end
 
   always @(posedge clk) begin
@@ -87,6 +102,13 @@ module vh_lld_rtn #(
       b_dirty <= rd_start_dirty;
     end else if (rd_beat1_valid) begin
       b_beat <= 1'b1;
+    end else if (rd_scrub_valid) begin
+      b_beat  <= rd_scrub_beat;
+      b_bank  <= rd_scrub_bank;
+      b_row   <= rd_scrub_row;
+      b_dst   <= DST_SCRUB;
+      b_idx   <= {VH_BUF_W{1'b0}};
+      b_dirty <= rd_scrub_dirty;
     end
   end
 
@@ -144,8 +166,10 @@ module vh_lld_rtn #(
   reg d_drop;
 
   wire a_any_ue = |a_ue;
+  wire a_scrub = a_dst == DST_SCRUB;
+  wire d_scrub = d_dst == DST_SCRUB;
   // Only a clean line read for a tracker is dropped, since victim reads are always dirty
-  wire line_refetch = d_valid && !d_beat && !d_dirty && (d_ue || a_any_ue);
+  wire line_refetch = d_valid && !d_scrub && !d_beat && !d_dirty && (d_ue || a_any_ue);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,7 +216,7 @@ module vh_lld_rtn #(
     end else begin
       a_stale <= b_filled;
       d_stale <= a_stale || a_filled;
-      d_fix   <= a_valid && (|a_ce) && !a_any_ue;
+      d_fix   <= a_valid && (((|a_ce) && !a_any_ue) || (a_scrub && a_dirty && a_any_ue));
     end
   end
 
@@ -203,8 +227,10 @@ module vh_lld_rtn #(
       .beat_coded_o (fix_coded)
   );
 
-  // A correction that finds an earlier one still waiting is dropped
-  wire fix_load = d_valid && d_fix && !d_stale && !d_filled && (!fix_valid || fix_issue);
+  // A correction that finds an earlier one still waiting is dropped. A scrub beat finds the
+  // register empty, because the scrub reads only when nothing else is in these stages.
+  wire fix_load = d_valid && d_fix && !d_stale && !d_filled && !(d_scrub && scrub_written[d_row[3:0]])
+      && (!fix_valid || fix_issue);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) fix_valid <= 1'b0;
@@ -220,8 +246,15 @@ module vh_lld_rtn #(
     end
   end
 
+  // Scrub results
+  assign rd_busy = b_valid || a_valid || d_valid;
+  assign scrub_rtn_busy = (b_valid && (b_dst == DST_SCRUB)) || (a_valid && a_scrub)
+      || (d_valid && d_scrub);
+  assign scrub_rtn_lost_valid = d_valid && d_scrub && d_ue && !d_dirty;
+  assign scrub_rtn_lost_way = d_row[3:0];
+
   // Return bus
-  wire d_send = d_valid && (d_beat ? !d_drop : !line_refetch);
+  wire d_send = d_valid && !d_scrub && (d_beat ? !d_drop : !line_refetch);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lld_rtn_valid <= 1'b0;
@@ -230,7 +263,7 @@ module vh_lld_rtn #(
     end else begin
       lld_rtn_valid <= d_send;
       lld_cmp_unbook_valid <= line_refetch && (d_dst == VH_DST_EGR);
-      lld_trk_rd_done_valid <= d_valid && d_beat && (d_dst != VH_DST_WQ);
+      lld_trk_rd_done_valid <= d_valid && d_beat && ((d_dst == VH_DST_EGR) || (d_dst == VH_DST_BUF));
     end
   end
 

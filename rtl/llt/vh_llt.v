@@ -2,6 +2,8 @@
 // A directory op reads its whole set in P1, decodes and compares every way in P2, picks the hit
 // and the victim in P3 and writes the whole row back in P4. Victims are an invalid way, else an
 // unpinned way at the distant value 3; when none is there we age all unpinned ways in one step.
+// The P4 of a scrub pass hands the valid unpinned ways of its set to the data array and keeps
+// their tags, so that a second pass can drop a clean way whose data turned out uncorrectable.
 module vh_llt #(
     parameter SET_W = 10
 ) (
@@ -33,6 +35,13 @@ module vh_llt #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [ 1:0] dir_p4_llt_op,
     input wire        dir_p4_llt_dirty,
+
+    // Scrub: ways to drop, held by the RAS unit while its pass is in flight, and the data part
+    input  wire [     15:0] ras_llt_scrub_drop,
+    output reg              llt_lld_scrub_valid,
+    output reg  [SET_W-1:0] llt_lld_scrub_set,
+    output reg  [     15:0] llt_lld_scrub_ways,
+    output reg  [     15:0] llt_lld_scrub_dirty,
 
     // RAS
     output reg        llt_ev_valid,
@@ -210,26 +219,27 @@ module vh_llt #(
       .dec_syndrome_o(p2_rrip_syn)
   );
 
-  wire                 p2_rrip_err = p2_check && (p2_rrip_ce_raw || p2_rrip_ue_raw);
-  wire [     WAYS-1:0] p2_err = p2_ce | p2_ue;
-  wire [          3:0] p2_err_way = first_of16(p2_err);
+  wire                  p2_rrip_err = p2_check && (p2_rrip_ce_raw || p2_rrip_ue_raw);
+  wire [      WAYS-1:0] p2_err = p2_ce | p2_ue;
+  wire [           3:0] p2_err_way = first_of16(p2_err);
 
   // P3 registers
-  reg                  p3_valid;
-  reg  [          2:0] p3_kind;
-  reg  [    SET_W-1:0] p3_set;
-  reg  [     WAYS-1:0] p3_pin;
-  reg  [     WAYS-1:0] p3_hitv;
-  reg  [     WAYS-1:0] p3_ue;
-  reg                  p3_ue_dirty;
-  reg                  p3_fix;
-  reg                  p3_ev_ce;
-  reg                  p3_ev_rrip;
-  reg  [          3:0] p3_ev_way;
-  reg  [          2:0] p3_ev_word;
-  reg  [          7:0] p3_ev_syn;
-  reg  [WAYS*TD_W-1:0] p3_tagw;
-  reg  [     RD_W-1:0] p3_rrip;
+  reg                   p3_valid;
+  reg  [           2:0] p3_kind;
+  reg  [     SET_W-1:0] p3_set;
+  reg  [      WAYS-1:0] p3_pin;
+  reg  [      WAYS-1:0] p3_hitv;
+  reg  [      WAYS-1:0] p3_ue;
+  reg                   p3_ue_dirty;
+  reg                   p3_fix;
+  reg                   p3_ev_ce;
+  reg                   p3_ev_rrip;
+  reg  [           3:0] p3_ev_way;
+  reg  [           2:0] p3_ev_word;
+  reg  [           7:0] p3_ev_syn;
+  reg  [ WAYS*TD_W-1:0] p3_tagw;
+  reg  [      RD_W-1:0] p3_rrip;
+  reg  [WAYS*TAG_W-1:0] scrub_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,13 +282,20 @@ module vh_llt #(
   // P3 hit
   wire [WAYS-1:0] p3_validv;
   wire [WAYS-1:0] p3_dirtyv;
+  wire [WAYS-1:0] p3_scrub_same;
 
   generate
     for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_bits
       assign p3_validv[gi] = p3_tagw[gi*TD_W+TD_VALID];
       assign p3_dirtyv[gi] = p3_tagw[gi*TD_W+TD_DIRTY];
+      assign p3_scrub_same[gi] = p3_tagw[gi*TD_W+:TAG_W] == scrub_tag[gi*TAG_W+:TAG_W];
     end
   endgenerate
+
+  // Scrub drop check: same tag as in the first pass, still valid, clean and unpinned
+  wire p3_scrub = p3_valid && (p3_kind == VH_OPK_SCRUB);
+  wire [WAYS-1:0] p3_scrub_drop = {WAYS{p3_scrub}} & ras_llt_scrub_drop & p3_scrub_same
+      & p3_validv & ~p3_dirtyv & ~p3_pin;
 
   wire p3_hit_any = |p3_hitv;
   wire [3:0] p3_hit_way = first_of16(p3_hitv);
@@ -349,6 +366,8 @@ module vh_llt #(
   reg [WAYS*TD_W-1:0] p4_tagw;
   reg [     RD_W-1:0] p4_rrip;
   reg [     RD_W-1:0] p4_rrip_aged;
+  reg [     WAYS-1:0] p4_pin;
+  reg [     WAYS-1:0] p4_scrub_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,6 +381,7 @@ module vh_llt #(
       p4_fix <= 1'b0;
       p4_ev_ce <= 1'b0;
       p4_ev_rrip <= 1'b0;
+      p4_scrub_drop <= {WAYS{1'b0}};
     end else begin
       p4_valid <= p3_valid;
       p4_kind <= p3_kind;
@@ -373,6 +393,7 @@ module vh_llt #(
       p4_fix <= p3_valid && p3_fix;
       p4_ev_ce <= p3_valid && p3_ev_ce;
       p4_ev_rrip <= p3_valid && p3_ev_rrip;
+      p4_scrub_drop <= p3_scrub_drop;
     end
   end
 
@@ -385,6 +406,7 @@ module vh_llt #(
     p4_tagw <= p3_tagw;
     p4_rrip <= p3_rrip;
     p4_rrip_aged <= p3_rrip_aged;
+    p4_pin <= p3_pin;
   end
 
   // P4 command
@@ -408,7 +430,7 @@ module vh_llt #(
 
     for (w = 0; w < WAYS; w = w + 1) begin
       way_t = p4_tagw[w*TD_W+:TD_W];
-      if (p4_init || p4_ue[w]) begin
+      if (p4_init || p4_ue[w] || p4_scrub_drop[w]) begin
         way_t = {TD_W{1'b0}};
       end else if (p4_way == w[3:0]) begin
         case (p4_op)
@@ -428,7 +450,8 @@ module vh_llt #(
     end
   end
 
-  assign ram_we = p4_valid && (p4_init || p4_fix || p4_recover || p4_touch || (p4_op != VH_AOP_NOP));
+  assign ram_we = p4_valid && (p4_init || p4_fix || p4_recover || p4_touch || (p4_op != VH_AOP_NOP)
+      || (|p4_scrub_drop));
   assign ram_waddr = p4_set;
 
   generate
@@ -458,6 +481,37 @@ module vh_llt #(
   );
 
   assign ram_rrip_wdata = {rrip_chk, row_rrip};
+
+  // Scrub handover
+  // Every scrub pass hands over its set, so the data array reports the end of each pass. A
+  // drop pass hands over no ways, and only the first pass keeps the tags.
+  wire [WAYS-1:0] p4_validv;
+  wire [WAYS-1:0] p4_dirtyv;
+  wire [WAYS*TAG_W-1:0] p4_tags;
+
+  generate
+    for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_p4_bits
+      assign p4_validv[gi] = p4_tagw[gi*TD_W+TD_VALID];
+      assign p4_dirtyv[gi] = p4_tagw[gi*TD_W+TD_DIRTY];
+      assign p4_tags[gi*TAG_W+:TAG_W] = p4_tagw[gi*TD_W+:TAG_W];
+    end
+  endgenerate
+
+  wire p4_scrub = p4_valid && (p4_kind == VH_OPK_SCRUB);
+  wire p4_scrub_first = p4_scrub && (ras_llt_scrub_drop == {WAYS{1'b0}});
+  wire [WAYS-1:0] p4_scrub_ways = p4_validv & ~p4_pin;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) llt_lld_scrub_valid <= 1'b0;
+    else llt_lld_scrub_valid <= p4_scrub;
+  end
+
+  always @(posedge clk) begin
+    llt_lld_scrub_set   <= p4_set;
+    llt_lld_scrub_ways  <= p4_scrub_first ? p4_scrub_ways : {WAYS{1'b0}};
+    llt_lld_scrub_dirty <= p4_scrub_ways & p4_dirtyv;
+    if (p4_scrub_first) scrub_tag <= p4_tags;
+  end
 
   // Events. The unit has no slice index, so the address carries PA[47:11] of the set only.
   wire ev_ue = p4_recover;

@@ -2,7 +2,9 @@
 // per-class pulses into saturating counters and sticky status bits, and keep the first
 // logged event plus a log of the first eight after a clear. Only one log candidate per
 // cycle is taken, by fixed priority (sf, llt, lld, mem, dbuf, trk, snp, arb, ing). The
-// scrubber asks the tracker's P0 for one SCRUB pass per set at the configured interval.
+// scrubber asks the tracker's P0 for one SCRUB pass per set at the configured interval, waits
+// until the LLC data array has read the ways of that set, and asks for a second pass of the
+// same set when clean ways have to be dropped.
 module vh_ras #(
     parameter SET_W = 10
 ) (
@@ -72,6 +74,9 @@ module vh_ras #(
     output reg              ras_p0_req_valid,
     output reg  [SET_W-1:0] ras_p0_req_set,
     input  wire             trk_ras_p0_gnt,
+    output reg  [     15:0] ras_llt_scrub_drop,
+    input  wire             lld_ras_scrub_done,
+    input  wire [     15:0] lld_ras_scrub_drop,
 
     // Register access from vh_regs
     input  wire        reg_ras_valid,
@@ -350,24 +355,70 @@ module vh_ras #(
   end
 
   // Scrubber
+  // A pass holds its set and drop mask from the request until the data array reports the end
+  // of the pass. The interval timer runs from the grant of the first pass of a set.
+  localparam [1:0] SCRUB_WAIT = 2'd0;
+  localparam [1:0] SCRUB_ASK = 2'd1;
+  localparam [1:0] SCRUB_DATA = 2'd2;
+
+  reg [1:0] scrub_state;
   reg [15:0] scrub_timer;
   wire scrub_on = cfg_scrub_en && dir_init_done;
+  wire scrub_first = ras_llt_scrub_drop == 16'd0;
+  wire scrub_gnt = ras_p0_req_valid && trk_ras_p0_gnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ras_p0_req_valid <= 1'b0;
-      ras_p0_req_set   <= {SET_W{1'b0}};
-      scrub_timer      <= 16'd0;
-    end else if (ras_p0_req_valid && trk_ras_p0_gnt) begin
-      ras_p0_req_valid <= 1'b0;
-      ras_p0_req_set   <= ras_p0_req_set + 1'b1;
-      scrub_timer      <= cfg_scrub_interval;
-    end else if (!scrub_on) begin
-      ras_p0_req_valid <= 1'b0;
-      scrub_timer      <= cfg_scrub_interval;
-    end else if (!ras_p0_req_valid) begin
-      if (scrub_timer == 16'd0) ras_p0_req_valid <= 1'b1;
-      else scrub_timer <= scrub_timer - 1'b1;
+      scrub_timer <= 16'd0;
+    end else if (!scrub_on || (scrub_gnt && scrub_first)) begin
+      scrub_timer <= cfg_scrub_interval;
+    end else if (scrub_timer != 16'd0) begin
+      scrub_timer <= scrub_timer - 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_state        <= SCRUB_WAIT;
+      ras_p0_req_valid   <= 1'b0;
+      ras_p0_req_set     <= {SET_W{1'b0}};
+      ras_llt_scrub_drop <= 16'd0;
+    end else begin
+      case (scrub_state)
+        SCRUB_ASK: begin
+          if (scrub_gnt) begin
+            scrub_state <= SCRUB_DATA;
+            ras_p0_req_valid <= 1'b0;
+          end else if (!scrub_on) begin
+            // A drop pass not yet granted is given up, and the walk moves on
+            scrub_state <= SCRUB_WAIT;
+            ras_p0_req_valid <= 1'b0;
+            if (!scrub_first) begin
+              ras_p0_req_set <= ras_p0_req_set + 1'b1;
+              ras_llt_scrub_drop <= 16'd0;
+            end
+          end
+        end
+        SCRUB_DATA: begin
+          if (lld_ras_scrub_done) begin
+            if (scrub_first && scrub_on && (lld_ras_scrub_drop != 16'd0)) begin
+              scrub_state <= SCRUB_ASK;
+              ras_p0_req_valid <= 1'b1;
+              ras_llt_scrub_drop <= lld_ras_scrub_drop;
+            end else begin
+              scrub_state <= SCRUB_WAIT;
+              ras_p0_req_set <= ras_p0_req_set + 1'b1;
+              ras_llt_scrub_drop <= 16'd0;
+            end
+          end
+        end
+        default: begin
+          if (scrub_on && (scrub_timer == 16'd0)) begin
+            scrub_state <= SCRUB_ASK;
+            ras_p0_req_valid <= 1'b1;
+          end
+        end
+      endcase
     end
   end
 

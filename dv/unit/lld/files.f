@@ -7,5 +7,6 @@ rtl/common/vh_secded_beat_dec.v
 rtl/common/vh_secded_beat_enc.v
 rtl/lld/vh_lld.v
 rtl/lld/vh_lld_rtn.v
+rtl/lld/vh_lld_scrub.v
 rtl/chk/vh_lld_chk.sv
 dv/unit/lld/tb_lld.sv

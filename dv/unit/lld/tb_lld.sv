@@ -44,6 +44,10 @@ module tb_lld;
   reg mem_lld_rd_rvalid = 0;
   reg [255:0] mem_lld_rd_data = 0;
   reg [3:0] mem_lld_rd_poison = 0;
+  reg llt_lld_scrub_valid = 0;
+  reg [SET_W-1:0] llt_lld_scrub_set = 0;
+  reg [15:0] llt_lld_scrub_ways = 0;
+  reg [15:0] llt_lld_scrub_dirty = 0;
 
   wire lld_p3_busy;
   wire lld_rtn_valid;
@@ -72,6 +76,8 @@ module tb_lld;
   wire [6:0] lld_ev_node;
   wire [15:0] lld_ev_info;
   wire [31:0] lld_ev_cnt;
+  wire lld_ras_scrub_done;
+  wire [15:0] lld_ras_scrub_drop;
 
   vh_lld #(
       .SET_W(SET_W)
@@ -98,6 +104,10 @@ module tb_lld;
       .dir_p4_wq_notify(dir_p4_wq_notify),
       .dir_p4_wq_trk(dir_p4_wq_trk),
       .mem_wq_slot_next(mem_wq_slot_next),
+      .llt_lld_scrub_valid(llt_lld_scrub_valid),
+      .llt_lld_scrub_set(llt_lld_scrub_set),
+      .llt_lld_scrub_ways(llt_lld_scrub_ways),
+      .llt_lld_scrub_dirty(llt_lld_scrub_dirty),
       .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
       .dbuf_rd_data(dbuf_rd_data),
       .dbuf_rd_be(dbuf_rd_be),
@@ -134,7 +144,9 @@ module tb_lld;
       .lld_ev_addr(lld_ev_addr),
       .lld_ev_node(lld_ev_node),
       .lld_ev_info(lld_ev_info),
-      .lld_ev_cnt(lld_ev_cnt)
+      .lld_ev_cnt(lld_ev_cnt),
+      .lld_ras_scrub_done(lld_ras_scrub_done),
+      .lld_ras_scrub_drop(lld_ras_scrub_drop)
   );
 
   // Reference model of the array contents and of the sources
@@ -170,6 +182,9 @@ module tb_lld;
   int ce_seen = 0;
   int ue_seen = 0;
   int unbook_seen = 0;
+  bit scrub_open = 0;
+  int scrub_passes = 0;
+  reg [15:0] scrub_drop;
   bit lat_check = 0;
   int lat_issue = 0;
   int lat_seen = -1;
@@ -277,6 +292,12 @@ module tb_lld;
     end
     if (rst_n && lld_ev_cnt[EV_LLD_CE]) ce_seen++;
     if (rst_n && lld_ev_cnt[EV_LLD_UE]) ue_seen++;
+    if (rst_n && lld_ras_scrub_done) begin
+      if (!scrub_open) fail("scrub done with no pass open");
+      scrub_open = 0;
+      scrub_passes++;
+      scrub_drop = lld_ras_scrub_drop;
+    end
   end
 
   function automatic [255:0] mask_bits(input [3:0] m);
@@ -288,6 +309,26 @@ module tb_lld;
     dir_p4_lld_rd_valid <= 0;
     dir_p4_lld_wr_valid <= 0;
     dir_p4_wq_valid <= 0;
+    llt_lld_scrub_valid <= 0;
+  endtask
+
+  // Scrub pass handed over by the tag stage; no P4 op of the set may be in the same cycle
+  task automatic scrub_cmd(input int set, input [15:0] ways, input [15:0] dirty);
+    scrub_open = 1;
+    llt_lld_scrub_valid <= 1;
+    llt_lld_scrub_set   <= set[SET_W-1:0];
+    llt_lld_scrub_ways  <= ways;
+    llt_lld_scrub_dirty <= dirty;
+  endtask
+
+  task automatic scrub_wait();
+    int n;
+    n = 0;
+    while (scrub_open && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (scrub_open) fail("scrub pass never ended");
   endtask
 
   function automatic int pick_free_trk();
@@ -359,6 +400,12 @@ module tb_lld;
     way = $urandom % 16;
     set_last[set] = cyc + 1;
     clear_p4();
+
+    // A scrub pass instead of an op, with no error in the array it writes nothing back
+    if (!scrub_open && ($urandom % 40) == 0) begin
+      scrub_cmd(set, 16'($urandom), 16'($urandom));
+      return;
+    end
 
     // Read for a tracker
     if (kind <= 3) begin
@@ -442,7 +489,8 @@ module tb_lld;
     for (int n = 0; n < 4; n++) begin
       @(posedge clk);
       if (n > 0 && (lld_rtn_valid || lld_dbuf_rd_valid || lld_mem_rd_valid || lld_cmp_book_valid
-          || lld_wr_done_valid || lld_trk_rd_done_valid || lld_ev_valid || lld_p3_busy))
+          || lld_wr_done_valid || lld_trk_rd_done_valid || lld_ev_valid || lld_p3_busy
+          || lld_ras_scrub_done))
         fail("output active during reset");
     end
     // Any fill of the last few hundred cycles may have been cut off
@@ -452,6 +500,7 @@ module tb_lld;
     for (int sl = 0; sl < 32; sl++) slot_busy[sl] = 0;
     for (int t = 0; t < 64; t++) trk_busy[t] = 0;
     exp_tab.delete();
+    scrub_open = 0;
     booked = 0;
     rst_n <= 1;
     resets_done++;
@@ -481,6 +530,17 @@ module tb_lld;
       default: dut.g_bank[3].u_ram.mem[addr][pos] = !dut.g_bank[3].u_ram.mem[addr][pos];
     endcase
   endtask
+
+  function automatic [291:0] peek(input int set, input int way, input int beat);
+    int addr;
+    addr = ((set / 4) * 16 + way) * 2 + beat;
+    case (set % 4)
+      0: peek = dut.g_bank[0].u_ram.mem[addr];
+      1: peek = dut.g_bank[1].u_ram.mem[addr];
+      2: peek = dut.g_bank[2].u_ram.mem[addr];
+      default: peek = dut.g_bank[3].u_ram.mem[addr];
+    endcase
+  endfunction
 
   task automatic single_read(input int set, input int way, input [1:0] dst, input bit dirty,
                              input bit refetch, input [3:0] bad0, input [3:0] bad1);
@@ -556,7 +616,10 @@ module tb_lld;
     @(posedge clk);
     clear_p4();
     wait_idle();
-    $display("random phase: %0d reads, %0d buffer fills", reads_done, fills_done);
+    scrub_wait();
+    $display("random phase: %0d reads, %0d buffer fills, %0d scrub passes", reads_done, fills_done,
+             scrub_passes);
+    if (scrub_passes < 3) fail("too few scrub passes completed");
     if (reads_done < 1000) fail("too few reads completed");
     if (resets_done != 1) fail("reset under traffic did not run");
 
@@ -600,6 +663,119 @@ module tb_lld;
     // The same error in a dirty line poisons only that chunk
     single_read(9, 7, DST_BUF, 1, 0, 4'b0000, 4'b0100);
     if (ue_seen != 2) fail("expected a second uncorrectable event");
+
+    // Scrub, correctable error in a clean way: written back, counted, nothing to drop
+    begin
+      reg [291:0] saved;
+      int ce0;
+      int ue0;
+      ce0   = ce_seen;
+      ue0   = ue_seen;
+      saved = peek(5, 4, 1);
+      flip(5, 4, 1, 73 + 9);
+      @(posedge clk);
+      scrub_cmd(5, 16'h0050, 16'h0000);
+      @(posedge clk);
+      clear_p4();
+      scrub_wait();
+      repeat (4) @(posedge clk);
+      if (ce_seen != ce0 + 1) fail($sformatf("scrub CE: %0d events", ce_seen - ce0));
+      if (peek(5, 4, 1) !== saved) fail("scrub CE not written back");
+      if (scrub_drop != 0) fail("scrub CE asked for a drop");
+
+      // Uncorrectable chunk in a dirty way: rewritten poisoned with good check bits
+      flip(6, 1, 0, 2 * 73 + 4);
+      flip(6, 1, 0, 2 * 73 + 30);
+      @(posedge clk);
+      scrub_cmd(6, 16'h0003, 16'h0002);
+      @(posedge clk);
+      clear_p4();
+      scrub_wait();
+      repeat (4) @(posedge clk);
+      if (ue_seen != ue0 + 1) fail($sformatf("scrub dirty UE: %0d events", ue_seen - ue0));
+      if (scrub_drop != 0) fail("scrub dirty UE asked for a drop");
+      ue0 = ue_seen;
+      single_read(6, 1, DST_BUF, 1, 0, 4'b0100, 4'b0000);
+      if (ue_seen != ue0) fail("dirty UE chunk not rewritten with good check bits");
+
+      // Uncorrectable chunk in a clean way: reported for a drop, not rewritten
+      flip(7, 3, 1, 1 * 73 + 6);
+      flip(7, 3, 1, 1 * 73 + 60);
+      saved = peek(7, 3, 1);
+      @(posedge clk);
+      scrub_cmd(7, 16'h0108, 16'h0100);
+      @(posedge clk);
+      clear_p4();
+      scrub_wait();
+      repeat (4) @(posedge clk);
+      if (ue_seen != ue0 + 1) fail($sformatf("scrub clean UE: %0d events", ue_seen - ue0));
+      if (scrub_drop != 16'h0008) fail($sformatf("scrub clean UE drop %h", scrub_drop));
+      if (peek(7, 3, 1) !== saved) fail("clean UE line was rewritten");
+
+      // A demand fill right after the pass wins over the scrub of that way
+      flip(10, 2, 0, 0 * 73 + 11);
+      flip(10, 2, 0, 0 * 73 + 12);
+      @(posedge clk);
+      scrub_cmd(10, 16'h0004, 16'h0000);
+      @(posedge clk);
+      llt_lld_scrub_valid <= 0;
+      buf_busy[50] = 1;
+      fill_cyc[10][2] = cyc;
+      model_known[10][2] = 1;
+      for (int b = 0; b < 2; b++) begin
+        buf_data[50][b] = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
+        buf_psn[50][b] = 4'h0;
+        model_data[10][2][b] = buf_data[50][b];
+        model_psn[10][2][b] = 4'h0;
+      end
+      dir_p4_lld_wr_valid <= 1;
+      dir_p4_lld_wr_set <= 4'd10;
+      dir_p4_lld_wr_way <= 4'd2;
+      dir_p4_lld_wr_buf <= 7'd50;
+      dir_p4_lld_wr_wq <= 0;
+      @(posedge clk);
+      clear_p4();
+      scrub_wait();
+      wait_idle();
+      if (scrub_drop != 0) fail("way written after the pass was still reported for a drop");
+      ue0 = ue_seen;
+      single_read(10, 2, DST_BUF, 0, 0, 4'b0000, 4'b0000);
+      if (ue_seen != ue0) fail("scrub overwrote a demand fill");
+
+      // Demand reads keep their idle latency while a pass reads every way of their bank
+      lat_check = 1;
+      lat_seen  = -1;
+      @(posedge clk);
+      scrub_cmd(12, 16'hffff, 16'h00ff);
+      @(posedge clk);
+      clear_p4();
+      repeat (3) @(posedge clk);
+      issue_read(8, 5, 9, DST_EGR, 0, 0, 0, 0);
+      lat_issue = cyc + 1;
+      @(posedge clk);
+      clear_p4();
+      wait_idle();
+      lat_check = 0;
+      if (lat_seen - lat_issue != 4)
+        fail($sformatf("read latency %0d during a scrub pass, expected 4", lat_seen - lat_issue));
+      scrub_wait();
+
+      // Time of a pass of 16 ways on an idle array, from the handover to the end report
+      begin
+        int t0;
+        @(posedge clk);
+        scrub_cmd(13, 16'hffff, 16'h0000);
+        t0 = cyc + 1;
+        @(posedge clk);
+        clear_p4();
+        scrub_wait();
+        $display("idle scrub pass of 16 ways: %0d cycles", cyc - t0);
+        if (cyc - t0 > 8 * 16 + 4) fail($sformatf("idle scrub pass took %0d cycles", cyc - t0));
+      end
+      $display("scrub: %0d passes in all", scrub_passes);
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");

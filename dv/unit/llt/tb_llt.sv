@@ -48,6 +48,11 @@ module tb_llt;
   wire  [ 6:0] llt_ev_node;
   wire  [15:0] llt_ev_info;
   wire  [31:0] llt_ev_cnt;
+  logic [15:0] ras_llt_scrub_drop = 16'd0;
+  wire         llt_lld_scrub_valid;
+  wire  [ 3:0] llt_lld_scrub_set;
+  wire  [15:0] llt_lld_scrub_ways;
+  wire  [15:0] llt_lld_scrub_dirty;
 
   vh_llt #(
       .SET_W(SET_W)
@@ -71,6 +76,11 @@ module tb_llt;
       .dir_p4_sla(dir_p4_sla),
       .dir_p4_llt_op(dir_p4_llt_op),
       .dir_p4_llt_dirty(dir_p4_llt_dirty),
+      .ras_llt_scrub_drop(ras_llt_scrub_drop),
+      .llt_lld_scrub_valid(llt_lld_scrub_valid),
+      .llt_lld_scrub_set(llt_lld_scrub_set),
+      .llt_lld_scrub_ways(llt_lld_scrub_ways),
+      .llt_lld_scrub_dirty(llt_lld_scrub_dirty),
       .llt_ev_valid(llt_ev_valid),
       .llt_ev_class(llt_ev_class),
       .llt_ev_addr(llt_ev_addr),
@@ -96,6 +106,7 @@ module tb_llt;
     bit exp_replay;
     int exp_way;
     bit quiet;
+    bit forced;
   } op_t;
 
   op_t slot[1:4];
@@ -146,7 +157,7 @@ module tb_llt;
     int hw;
     int vw;
     int rounds;
-    if (op.kind == VH_OPK_INIT) begin
+    if (op.kind == VH_OPK_INIT || op.kind == VH_OPK_SCRUB) begin
       op.op = VH_AOP_NOP;
       return;
     end
@@ -168,7 +179,7 @@ module tb_llt;
       if (llt_p3_dirty !== m_dirty[set][hw]) fail("hit dirty");
       if (llt_p3_victim_valid !== 1'b0) fail("victim on hit");
       if (op.quiet) begin
-        op.op = VH_AOP_NOP;
+        if (!op.forced) op.op = VH_AOP_NOP;
         return;
       end
       // A hit reads, marks dirty with the merged value, or drops the line
@@ -198,8 +209,10 @@ module tb_llt;
         if (llt_p3_victim_sla !== {m_tag[set][vw], op.sla[SET_W-1:0]}) fail("victim sla");
       end
       op.exp_way = vw;
-      op.op = ($urandom_range(0, 7) == 0) ? VH_AOP_NOP : VH_AOP_ALLOC;
-      op.dirty = $urandom_range(0, 1) == 1;
+      if (!op.forced) begin
+        op.op = ($urandom_range(0, 7) == 0) ? VH_AOP_NOP : VH_AOP_ALLOC;
+        op.dirty = $urandom_range(0, 1) == 1;
+      end
     end
   endtask
 
@@ -308,6 +321,73 @@ module tb_llt;
   function automatic bit [36:0] pool_sla(int set, int idx);
     return {TAG_W'(idx * 7919 + 3), SET_W'(set)};
   endfunction
+
+  // Scrub handovers, one per scrub pass
+  int scrub_seen = 0;
+  bit [3:0] scrub_seen_set;
+  bit [15:0] scrub_seen_ways;
+  bit [15:0] scrub_seen_dirty;
+  always @(posedge clk) begin
+    if (rst_n && llt_lld_scrub_valid) begin
+      scrub_seen++;
+      scrub_seen_set   = llt_lld_scrub_set;
+      scrub_seen_ways  = llt_lld_scrub_ways;
+      scrub_seen_dirty = llt_lld_scrub_dirty;
+    end
+  end
+
+  // A scrub pass of one set; returns the ways that the model expects to be handed over
+  task automatic scrub_pass(int set, bit [15:0] pin, bit [15:0] drop);
+    int seen_before = scrub_seen;
+    bit [15:0] exp_ways = 0;
+    bit [15:0] exp_dirty = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (m_valid[set][w] && !pin[w]) exp_ways[w] = 1;
+      if (m_valid[set][w] && !pin[w] && m_dirty[set][w]) exp_dirty[w] = 1;
+    end
+    ras_llt_scrub_drop = drop;
+    pending.push_back(make_op(VH_OPK_SCRUB, {TAG_W'(0), SET_W'(set)}, pin));
+    drain();
+    step();
+    if (scrub_seen != seen_before + 1) fail("scrub pass not handed to the data array");
+    if (scrub_seen_set != 4'(set)) fail("scrub handover set");
+    if (drop == 16'd0) begin
+      if (scrub_seen_ways !== exp_ways)
+        fail($sformatf("scrub ways %h expected %h", scrub_seen_ways, exp_ways));
+      if (scrub_seen_dirty !== exp_dirty)
+        fail($sformatf("scrub dirty %h expected %h", scrub_seen_dirty, exp_dirty));
+    end else if (scrub_seen_ways !== 16'd0) fail("drop pass handed ways to the data array");
+    ras_llt_scrub_drop = 16'd0;
+  endtask
+
+  // Directed ops on one way for the scrub checks
+  task automatic scrub_upd(int set, int way, bit dirty);
+    op_t op = make_op(VH_OPK_REQ, {m_tag[set][way], SET_W'(set)}, 0);
+    op.quiet = 1;
+    op.forced = 1;
+    op.op = VH_AOP_UPD;
+    op.dirty = dirty;
+    pending.push_back(op);
+    drain();
+  endtask
+
+  task automatic scrub_inv(int set, int way);
+    op_t op = make_op(VH_OPK_REQ, {m_tag[set][way], SET_W'(set)}, 0);
+    op.quiet = 1;
+    op.forced = 1;
+    op.op = VH_AOP_INV;
+    pending.push_back(op);
+    drain();
+  endtask
+
+  task automatic scrub_alloc(int set, int way, bit [36:0] sla);
+    bit [15:0] pin = ~(16'd1 << way);
+    op_t op = make_op(VH_OPK_REQ, sla, pin);
+    op.forced = 1;
+    op.op = VH_AOP_ALLOC;
+    pending.push_back(op);
+    drain();
+  endtask
 
   // Event monitor
   always @(posedge clk) begin
@@ -474,6 +554,41 @@ module tb_llt;
     drain();
     ev_expect[VH_EV_REPL_ECC]++;
     check_events("rrip UE");
+
+    // Scrub: the first pass hands over the valid unpinned ways, and a drop pass drops only a
+    // clean unpinned way whose tag is unchanged since then
+    begin
+      int pick[4];
+      automatic int n = 0;
+      set = 11;
+      pending.push_back(make_op(VH_OPK_INIT, {TAG_W'(0), SET_W'(set)}, 0));
+      drain();
+      for (int k = 0; k < 6; k++) scrub_alloc(set, k, pool_sla(set, 2000 + k));
+      for (int w = 0; w < WAYS && n < 4; w++) if (m_valid[set][w]) pick[n++] = w;
+      if (n < 4) fail("scrub set too thin");
+      else begin
+        // pick[0] clean and dropped, pick[1] clean but pinned, pick[2] clean but reallocated,
+        // pick[3] dirty
+        scrub_upd(set, pick[0], 0);
+        scrub_upd(set, pick[1], 0);
+        scrub_upd(set, pick[2], 0);
+        scrub_upd(set, pick[3], 1);
+        scrub_pass(set, 16'd1 << pick[1], 16'd0);
+        scrub_inv(set, pick[2]);
+        scrub_alloc(set, pick[2], pool_sla(set, 2100));
+        scrub_pass(
+            set, 16'd1 << pick[1],
+            (16'd1 << pick[0]) | (16'd1 << pick[1]) | (16'd1 << pick[2]) | (16'd1 << pick[3]));
+        m_valid[set][pick[0]] = 0;
+        m_dirty[set][pick[0]] = 0;
+        for (int w = 0; w < WAYS; w++) begin
+          automatic bit [TW_W-1:0] word = read_tag(set, w);
+          if (word[TAG_W] !== m_valid[set][w])
+            fail($sformatf(
+                 "scrub drop pass: way %0d valid %b expected %b", w, word[TAG_W], m_valid[set][w]));
+        end
+      end
+    end
 
     // More traffic after the errors
     for (int n = 0; n < 1000; n++)

@@ -56,16 +56,19 @@ module tb_regs;
   wire  [ 3:0] cfg_bi_timeout;
 
   // Event sources in port order: ing, arb, trk, sf, llt, snp, lld, mem, dbuf
-  logic        ev_valid                 [SRC_N];
-  logic [ 4:0] ev_class                 [SRC_N];
-  logic [47:0] ev_addr                  [SRC_N];
-  logic [ 6:0] ev_node                  [SRC_N];
-  logic [15:0] ev_info                  [SRC_N];
-  logic [31:0] ev_cnt                   [SRC_N];
+  logic        ev_valid                   [SRC_N];
+  logic [ 4:0] ev_class                   [SRC_N];
+  logic [47:0] ev_addr                    [SRC_N];
+  logic [ 6:0] ev_node                    [SRC_N];
+  logic [15:0] ev_info                    [SRC_N];
+  logic [31:0] ev_cnt                     [SRC_N];
 
   wire         ras_p0_req_valid;
   wire  [ 9:0] ras_p0_req_set;
   logic        trk_ras_p0_gnt = 1'b0;
+  wire  [15:0] ras_llt_scrub_drop;
+  logic        lld_ras_scrub_done = 1'b0;
+  logic [15:0] lld_ras_scrub_drop = 16'd0;
   wire         irq;
 
   vh_regs u_regs (
@@ -176,6 +179,9 @@ module tb_regs;
       .ras_p0_req_valid(ras_p0_req_valid),
       .ras_p0_req_set(ras_p0_req_set),
       .trk_ras_p0_gnt(trk_ras_p0_gnt),
+      .ras_llt_scrub_drop(ras_llt_scrub_drop),
+      .lld_ras_scrub_done(lld_ras_scrub_done),
+      .lld_ras_scrub_drop(lld_ras_scrub_drop),
       .reg_ras_valid(reg_ras_valid),
       .reg_ras_write(reg_ras_write),
       .reg_ras_addr(reg_ras_addr),
@@ -431,27 +437,71 @@ module tb_regs;
     inject(5, 32'h0000_0f00);
     check_ras();
 
-    // Scrubber walks consecutive sets at about the programmed interval
+    // Scrubber walks consecutive sets at about the programmed interval. After each grant the
+    // data array reports the end of the pass a few cycles later, and clean ways to drop send a
+    // second pass of the same set with the drop mask.
     write(12'h024, 32'h0004_0001);
     begin
-      int grants = 0;
-      int last = -1;
-      for (int c = 0; c < 200; c++) begin
+      automatic int firsts = 0;
+      automatic int drops = 0;
+      automatic int last = -1;
+      automatic int wait_done = -1;
+      bit [15:0] pass_drop;
+      automatic bit [15:0] want_drop = 16'd0;
+      for (int c = 0; c < 300; c++) begin
         @(negedge clk);
-        trk_ras_p0_gnt = ras_p0_req_valid && ($urandom_range(0, 1) == 0);
-        if (trk_ras_p0_gnt) begin
-          if (last >= 0 && ras_p0_req_set != 10'(last + 1)) begin
+        lld_ras_scrub_done = 1'b0;
+        trk_ras_p0_gnt = 1'b0;
+        if (wait_done > 0) begin
+          if (ras_p0_req_valid) begin
             errors++;
-            $display("ERROR scrub set %0d after %0d", ras_p0_req_set, last);
+            $display("ERROR scrub request while a pass is in flight");
+          end
+          if (ras_llt_scrub_drop !== pass_drop) begin
+            errors++;
+            $display("ERROR scrub drop mask changed during a pass");
+          end
+          wait_done--;
+          if (wait_done == 0) begin
+            lld_ras_scrub_done = 1'b1;
+            lld_ras_scrub_drop = (pass_drop == 16'd0 && $urandom_range(0, 3) == 0) ?
+                16'($urandom_range(1, 16'hffff)) : 16'd0;
+            want_drop = lld_ras_scrub_drop;
+            wait_done = -1;
+          end
+        end else if (ras_p0_req_valid && ($urandom_range(0, 1) == 0)) begin
+          trk_ras_p0_gnt = 1'b1;
+          pass_drop = ras_llt_scrub_drop;
+          if (pass_drop !== want_drop) begin
+            errors++;
+            $display("ERROR scrub drop mask %h expected %h", pass_drop, want_drop);
+          end
+          if (pass_drop != 16'd0) begin
+            drops++;
+            if (ras_p0_req_set != 10'(last)) begin
+              errors++;
+              $display("ERROR drop pass of set %0d after set %0d", ras_p0_req_set, last);
+            end
+          end else begin
+            firsts++;
+            if (last >= 0 && ras_p0_req_set != 10'(last + 1)) begin
+              errors++;
+              $display("ERROR scrub set %0d after %0d", ras_p0_req_set, last);
+            end
           end
           last = ras_p0_req_set;
-          grants++;
+          want_drop = 16'd0;
+          wait_done = $urandom_range(1, 6);
         end
       end
+      @(negedge clk);
       trk_ras_p0_gnt = 1'b0;
-      if (grants < 20 || grants > 45) begin
+      lld_ras_scrub_done = wait_done > 0;
+      @(negedge clk);
+      lld_ras_scrub_done = 1'b0;
+      if (firsts < 15 || firsts > 60 || drops < 2) begin
         errors++;
-        $display("ERROR %0d scrub passes in 200 cycles", grants);
+        $display("ERROR %0d scrub passes and %0d drop passes in 300 cycles", firsts, drops);
       end
     end
     write(12'h024, 32'd0);
