@@ -56,9 +56,9 @@ Units
      - ``vh_excl``
      - One monitor per requester
    * - LLC data
-     - ``vh_lld``, ``vh_lld_rtn``
+     - ``vh_lld``, ``vh_lld_rtn``, ``vh_lld_scrub``
      - Four one-port banks, SECDED per 64-bit chunk, per-bank queues, one shared return
-       bus
+       bus, the data part of scrub passes
    * - Memory interface
      - ``vh_mem``, ``vh_mem_wq``, ``vh_mem_wd``, ``vh_mem_rtn``
      - 48 AXI read slots, 32-line write queue, read-after-write and write-after-write
@@ -77,7 +77,7 @@ Units
    * - RAS
      - ``vh_ras``
      - Event counters, first error, 8-entry log, interrupt, and a scrubber that walks the
-       SF and LLC tag sets through scrub passes (the LLC data is not scrubbed)
+       sets through scrub passes, covering the SF, the LLC tags and the LLC data
    * - Registers
      - ``vh_regs``
      - APB4 register file, configuration, performance counters
@@ -249,6 +249,36 @@ atomic writes nothing.
 The data array checks both beats of a line before it sends beat 0, so a clean line with
 an uncorrectable chunk can be dropped before anything leaves and the tracker refetches it
 from memory.
+
+Scrubbing
+---------
+
+The RAS unit asks P0 for one scrub pass (kind SCRUB) per set. The pass corrects the SF and
+LLC tag words of the set like any other op, and at P4 the tag stage hands the set to the
+data array with the mask of valid ways that no tracker has pinned and their dirty bits. The
+scrub engine in the data array then reads those ways one beat at a time through the normal
+read stages. A beat is started only when no demand read or fill is queued for its bank, no
+read is in the stages and the write-back register is empty. Demand reads therefore never
+wait for the scrubber, and the write-back of a scrub beat always finds the register free.
+A beat takes four cycles, so on an idle slice a set with 16 ways to read needs 128 cycles.
+The RAS unit asks for the next pass only once the engine reports the end of the current
+one, so at interval 0 the walk moves as fast as idle bank cycles allow.
+
+A scrub beat with a corrected error is written back like a demand read. A dirty line with
+an uncorrectable chunk is written back too, with that chunk's poison bit set and fresh check
+bits, so the line stays dirty and the poison travels with it to the next reader and to
+memory. A clean line with an uncorrectable chunk is reported to the RAS unit, which asks for
+a second pass of the same set with the mask of ways to drop. The tag stage keeps the tags
+of the first pass, and the second pass invalidates a way only if it still holds the same
+tag, is clean and is not pinned. Tags are written only under the set interlock, which is why
+the drop needs a pass of its own.
+
+The interlock is released when the first pass leaves P4, while its data reads are still
+to come. A fill, writeback, I/O write or B-error restore decided after that pass can
+rewrite a way of the set. The engine watches the P4 fill commands and marks every way of
+its set that one reaches. A marked way is not read any more, its write-back is dropped and
+it is not reported for a drop. A fill that lands in the bank after a scrub read is caught
+by the same row compare that protects demand write-backs.
 
 Latency budget
 --------------
