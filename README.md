@@ -53,7 +53,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped, completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF and LLC tags (the LLC data is not scrubbed) | `unit_regs`, `registers`, `malformed_mix` |
+| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors` |
 | APB4 registers and performance counters | `unit_regs`, `registers` |
 
 ## Measured results
@@ -148,9 +148,14 @@ its sequential logic. The assembly of the laid-out units is not built.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- `scrub_errors` fails because LLC data scrubbing is not built. The scrubber walks the SF
-  and LLC tag sets only, so a correctable or uncorrectable error in the LLC data stays
-  until a demand read finds it. The SF and LLC tag parts of the test pass.
+- `scrub_errors` fails on one check of the reference monitor, which wants every AXI write
+  to carry data that the line has held, also in poisoned chunks. The scrubber rewrites an
+  uncorrectable chunk of a dirty line poisoned with its data bits as read, because the
+  original bits are lost, so the later write of that line to memory cannot match. Every
+  check of the test itself passes. The monitor already skips poisoned chunks in CompData.
+- The data part of a scrub pass uses only cycles in which the LLC data read stages are
+  empty, so under sustained LLC-hit traffic it makes little progress and the walk stalls
+  until the traffic eases.
 - Timing at 400 MHz is not met. In the full-size slice (`make synth`) the worst path runs
   from the reset synchronizer through the reset gating of the port handshakes, with a
   fan-out of about 19,000 that placement has not yet buffered. The worst other path
