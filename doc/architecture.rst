@@ -255,30 +255,32 @@ Scrubbing
 
 The RAS unit asks P0 for one scrub pass (kind SCRUB) per set. The pass corrects the SF and
 LLC tag words of the set like any other op, and at P4 the tag stage hands the set to the
-data array with the mask of valid ways that no tracker has pinned and their dirty bits. The
-scrub engine in the data array then reads those ways one beat at a time through the normal
-read stages. A beat is started only when no demand read or fill is queued for its bank, no
-read is in the stages and the write-back register is empty. Demand reads therefore never
-wait for the scrubber, and the write-back of a scrub beat always finds the register free.
-A beat takes four cycles, so on an idle slice a set with 16 ways to read needs 128 cycles.
+data array with the mask of valid ways that no tracker has pinned and their dirty bits.
+The scrub engine in the data array then reads those ways one beat at a time through the
+normal read stages. A beat is started only in a cycle in which no demand read starts and
+no demand read or fill is queued for its bank, so demand accesses never wait for the
+scrubber. One scrub beat at a time is in the read stages, and it has a write-back register
+of its own, which it always finds free. A beat takes four cycles, so on an idle slice a
+set with 16 ways to read needs 128 cycles.
+
 The RAS unit asks for the next pass only once the engine reports the end of the current
 one, so at interval 0 the walk moves as fast as idle bank cycles allow.
 
-A scrub beat with a corrected error is written back like a demand read. A dirty line with
-an uncorrectable chunk is written back too, with that chunk's poison bit set and fresh check
-bits, so the line stays dirty and the poison travels with it to the next reader and to
-memory. A clean line with an uncorrectable chunk is reported to the RAS unit, which asks for
-a second pass of the same set with the mask of ways to drop. The tag stage keeps the tags
-of the first pass, and the second pass invalidates a way only if it still holds the same
-tag, is clean and is not pinned. Tags are written only under the set interlock, which is why
-the drop needs a pass of its own.
+A scrub beat with a corrected error is written back, in a free bank cycle like the write-
+back of a demand read. A dirty line with an uncorrectable chunk is written back too, with
+that chunk's poison bit set and fresh check bits, so the line stays dirty and the poison
+travels with it to the next reader and to memory. A clean line with an uncorrectable chunk
+is reported to the RAS unit, which asks for a second pass of the same set with the mask of
+ways to drop. The tag stage keeps the tags of the first pass, and the second pass
+invalidates a way only if it still holds the same tag, is clean and is not pinned. Tags
+are written only under the set interlock, which is why the drop needs a pass of its own.
 
-The interlock is released when the first pass leaves P4, while its data reads are still
-to come. A fill, writeback, I/O write or B-error restore decided after that pass can
-rewrite a way of the set. The engine watches the P4 fill commands and marks every way of
-its set that one reaches. A marked way is not read any more, its write-back is dropped and
-it is not reported for a drop. A fill that lands in the bank after a scrub read is caught
-by the same row compare that protects demand write-backs.
+The interlock is released when the first pass leaves P4, while its data reads are still to
+come. A fill, writeback, I/O write or B-error restore decided after that pass can rewrite
+a way of the set. The engine watches the P4 fill commands and marks every way of its set
+that one reaches. A marked way is not read any more, its write-back is dropped and it is
+not reported for a drop. A fill that lands in the bank after a scrub read is caught by the
+same row compare that protects demand write-backs.
 
 Latency budget
 --------------

@@ -28,7 +28,9 @@ module vh_lld_chk (
     input wire fill_write_valid,
     input wire [1:0] fill_write_bank,
     input wire fix_issue,
-    input wire fix_valid,
+    input wire scrub_fix_issue,
+    input wire scrub_fix_valid,
+    input wire [1:0] scrub_fix_bank,
     input wire [1:0] fix_bank,
     input wire [4:0] q_count_max,
     input wire [3:0] q_nonempty,
@@ -58,10 +60,21 @@ module vh_lld_chk (
       && !(scrub_start && (scrub_rd_bank == fix_bank))
       && !(fill_write_valid && (fill_write_bank == fix_bank)));
 
-  // Scrub reads only on a bank with no demand access queued and with the write-back free
+  a_scrub_fix_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_fix_issue |-> !(start_valid && (start_bank == scrub_fix_bank))
+      && !(rd1_valid && (rd1_bank == scrub_fix_bank))
+      && !(scrub_start && (scrub_rd_bank == scrub_fix_bank))
+      && !(fix_issue && (fix_bank == scrub_fix_bank))
+      && !(fill_write_valid && (fill_write_bank == scrub_fix_bank)));
+
+  // Scrub reads only on a bank with no demand access queued, one beat at a time
   a_scrub_lowest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_start |-> !q_nonempty[scrub_rd_bank] && !fix_valid);
+      scrub_start |-> !q_nonempty[scrub_rd_bank] && !scrub_fix_valid);
+
+  a_scrub_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_start |=> !scrub_start [* 3]);
 
   // One scrub pass at a time, and each one ends exactly once
   reg scrub_open;

@@ -61,7 +61,8 @@ module vh_llt_chk #(
   // A scrub drop pass drops only unpinned ways that the RAS unit named
   a_scrub_drop_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (p4_scrub_drop != 16'd0) |-> p4_scrub && ((p4_scrub_drop & (pin_p4 | ~ras_llt_scrub_drop)) == 16'd0));
+      (p4_scrub_drop != 16'd0) |-> p4_scrub
+      && ((p4_scrub_drop & (pin_p4 | ~ras_llt_scrub_drop)) == 16'd0));
 
   a_victim_dirty_valid :
   assert property (@(posedge clk) disable iff (!rst_n) llt_p3_victim_dirty |-> llt_p3_victim_valid);

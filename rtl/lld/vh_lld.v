@@ -426,18 +426,21 @@ module vh_lld #(
   wire [VH_BEAT_CW-1:0] fix_data;
 
   // Scrub beat reads
-  // A scrub beat takes a bank only when no demand read or fill is queued for it and the read
-  // stages and the write-back register are empty, so it delays no demand access and its own
-  // write-back always finds the register free.
+  // A scrub beat takes the start slot only when no demand read starts and no demand read or
+  // fill is queued for its bank, so it delays no demand access. One scrub beat at a time is in
+  // the read stages or waits for its write-back.
   wire scrub_rd_valid;
   wire [BANK_W-1:0] scrub_rd_bank;
   wire [ROW_W-1:0] scrub_rd_row;
   wire scrub_rd_beat;
   wire scrub_rd_dirty;
-  wire rtn_busy;
-  wire scrub_start = scrub_rd_valid && !start_valid && !rd1_valid && !rtn_busy && !fix_valid
-      && !q_nonempty[scrub_rd_bank];
   wire scrub_rtn_busy;
+  wire scrub_fix_valid;
+  wire [BANK_W-1:0] scrub_fix_bank;
+  wire [ADDR_W-1:0] scrub_fix_addr;
+  wire [VH_BEAT_CW-1:0] scrub_fix_data;
+  wire scrub_start = scrub_rd_valid && !start_valid && !rd1_valid && !scrub_rtn_busy
+      && !scrub_fix_valid && !q_nonempty[scrub_rd_bank];
   wire scrub_rtn_lost_valid;
   wire [VH_WAY_W-1:0] scrub_rtn_lost_way;
   wire [VH_WAY_N-1:0] scrub_written;
@@ -463,7 +466,7 @@ module vh_lld #(
       .scrub_rtn_busy(scrub_rtn_busy),
       .scrub_rtn_lost_valid(scrub_rtn_lost_valid),
       .scrub_rtn_lost_way(scrub_rtn_lost_way),
-      .fix_valid(fix_valid),
+      .scrub_fix_valid(scrub_fix_valid),
       .scrub_written(scrub_written),
       .lld_ras_scrub_done(lld_ras_scrub_done),
       .lld_ras_scrub_drop(lld_ras_scrub_drop)
@@ -486,6 +489,8 @@ module vh_lld #(
   end
 
   wire fix_issue = fix_valid && !bank_busy[fix_bank];
+  wire scrub_fix_issue = scrub_fix_valid && !bank_busy[scrub_fix_bank]
+      && !(fix_issue && (fix_bank == scrub_fix_bank));
 
   // Banks
   // The RAM wrapper registers each port after its mux (PORT_REG), so that flops drive the
@@ -502,9 +507,10 @@ module vh_lld #(
       wire do_write = fill_write_valid && (fill_write_bank == gb);
       wire do_scrub = scrub_start && (scrub_rd_bank == gb);
       wire do_fix = fix_issue && (fix_bank == gb);
+      wire do_scrub_fix = scrub_fix_issue && (scrub_fix_bank == gb);
       wire [ADDR_W-1:0] addr = do_write ? fill_write_addr :
           do_start ? {start_row, 1'b0} : do_beat1 ? {rd1_row, 1'b1} :
-          do_scrub ? {scrub_rd_row, scrub_rd_beat} : fix_addr;
+          do_scrub ? {scrub_rd_row, scrub_rd_beat} : do_fix ? fix_addr : scrub_fix_addr;
 
       vh_ram_1p #(
           .DEPTH(BANK_DEPTH),
@@ -513,10 +519,10 @@ module vh_lld #(
       ) u_ram (
           .clk(clk),
           .rst_n(rst_n),
-          .ram_en(do_start || do_beat1 || do_scrub || do_write || do_fix),
-          .ram_we(do_write || do_fix),
+          .ram_en(do_start || do_beat1 || do_scrub || do_write || do_fix || do_scrub_fix),
+          .ram_we(do_write || do_fix || do_scrub_fix),
           .ram_addr(addr),
-          .ram_wdata(do_write ? fill_write_data : fix_data),
+          .ram_wdata(do_write ? fill_write_data : do_fix ? fix_data : scrub_fix_data),
           .ram_rdata(bank_rdata[gb*VH_BEAT_CW+:VH_BEAT_CW])
       );
     end
@@ -535,7 +541,6 @@ module vh_lld #(
       .rd_start_idx(start_entry[QE_IDX_LSB+:VH_BUF_W]),
       .rd_start_dirty(start_entry[QE_FLAG]),
       .rd_beat1_valid(rd1_valid),
-      .rd_busy(rtn_busy),
       .rd_scrub_valid(scrub_start),
       .rd_scrub_bank(scrub_rd_bank),
       .rd_scrub_row(scrub_rd_row),
@@ -554,6 +559,11 @@ module vh_lld #(
       .fix_bank(fix_bank),
       .fix_addr(fix_addr),
       .fix_data(fix_data),
+      .scrub_fix_issue(scrub_fix_issue),
+      .scrub_fix_valid(scrub_fix_valid),
+      .scrub_fix_bank(scrub_fix_bank),
+      .scrub_fix_addr(scrub_fix_addr),
+      .scrub_fix_data(scrub_fix_data),
       .lld_rtn_valid(lld_rtn_valid),
       .lld_rtn_dst(lld_rtn_dst),
       .lld_rtn_idx(lld_rtn_idx),

@@ -2,7 +2,8 @@
 // accessed, stage A with the raw beat, and stage D with the corrected beat, and then goes onto
 // the shared return bus. A beat with a corrected error is kept in a one-entry register until
 // its bank has a free cycle to take the write-back. Error events are reported from stage A.
-// Scrub beats take the same stages but never reach the bus.
+// Scrub beats take the same stages but never reach the bus, and have a write-back register of
+// their own.
 module vh_lld_rtn #(
     parameter SET_W = 10
 ) (
@@ -10,14 +11,13 @@ module vh_lld_rtn #(
     input wire rst_n,
 
     // Read starts, beat 0 with its entry and beat 1 a cycle later
-    input  wire             rd_start_valid,
-    input  wire [      1:0] rd_start_bank,
-    input  wire [SET_W+1:0] rd_start_row,
-    input  wire [      1:0] rd_start_dst,
-    input  wire [      6:0] rd_start_idx,
-    input  wire             rd_start_dirty,
-    input  wire             rd_beat1_valid,
-    output wire             rd_busy,
+    input wire             rd_start_valid,
+    input wire [      1:0] rd_start_bank,
+    input wire [SET_W+1:0] rd_start_row,
+    input wire [      1:0] rd_start_dst,
+    input wire [      6:0] rd_start_idx,
+    input wire             rd_start_dirty,
+    input wire             rd_beat1_valid,
 
     // Scrub beat reads
     input  wire             rd_scrub_valid,
@@ -44,6 +44,11 @@ module vh_lld_rtn #(
     output reg  [      1:0] fix_bank,
     output reg  [SET_W+2:0] fix_addr,
     output reg  [    291:0] fix_data,
+    input  wire             scrub_fix_issue,
+    output reg              scrub_fix_valid,
+    output reg  [      1:0] scrub_fix_bank,
+    output reg  [SET_W+2:0] scrub_fix_addr,
+    output reg  [    291:0] scrub_fix_data,
 
     // Return bus and reports
     output reg         lld_rtn_valid,
@@ -204,19 +209,26 @@ module vh_lld_rtn #(
       && (fill_write_addr == {d_row, d_beat});
   wire fix_filled = fill_write_valid && (fill_write_bank == fix_bank)
       && (fill_write_addr == fix_addr);
+  wire scrub_fix_filled = fill_write_valid && (fill_write_bank == scrub_fix_bank)
+      && (fill_write_addr == scrub_fix_addr);
   reg a_stale;
   reg d_stale;
   reg d_fix;
+  reg d_scrub_fix;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_stale <= 1'b0;
       d_stale <= 1'b0;
-      d_fix   <= 1'b0;
+      d_fix <= 1'b0;
+      d_scrub_fix <= 1'b0;
     end else begin
       a_stale <= b_filled;
       d_stale <= a_stale || a_filled;
-      d_fix   <= a_valid && (((|a_ce) && !a_any_ue) || (a_scrub && a_dirty && a_any_ue));
+      d_fix <= a_valid && !a_scrub && (|a_ce) && !a_any_ue;
+      // A scrub beat of a dirty line is also written back when a chunk is uncorrectable, with
+      // that chunk poisoned
+      d_scrub_fix <= a_valid && a_scrub && (((|a_ce) && !a_any_ue) || (a_dirty && a_any_ue));
     end
   end
 
@@ -227,10 +239,8 @@ module vh_lld_rtn #(
       .beat_coded_o (fix_coded)
   );
 
-  // A correction that finds an earlier one still waiting is dropped. A scrub beat finds the
-  // register empty, because the scrub reads only when nothing else is in these stages.
-  wire fix_load = d_valid && d_fix && !d_stale && !d_filled && !(d_scrub && scrub_written[d_row[3:0]])
-      && (!fix_valid || fix_issue);
+  // A correction that finds an earlier one still waiting is dropped
+  wire fix_load = d_valid && d_fix && !d_stale && !d_filled && (!fix_valid || fix_issue);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) fix_valid <= 1'b0;
@@ -246,12 +256,31 @@ module vh_lld_rtn #(
     end
   end
 
+  // Scrub write-back
+  // The engine starts a beat only when this register is empty and no scrub beat is in the
+  // stages, so a load never finds it full. A way written since the pass is left alone.
+  wire scrub_fix_load = d_valid && d_scrub_fix && !d_stale && !d_filled
+      && !scrub_written[d_row[VH_WAY_W-1:0]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_fix_valid <= 1'b0;
+    else if (scrub_fix_load) scrub_fix_valid <= 1'b1;
+    else if (scrub_fix_issue || scrub_fix_filled) scrub_fix_valid <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (scrub_fix_load) begin
+      scrub_fix_bank <= d_bank;
+      scrub_fix_addr <= {d_row, d_beat};
+      scrub_fix_data <= fix_coded;
+    end
+  end
+
   // Scrub results
-  assign rd_busy = b_valid || a_valid || d_valid;
   assign scrub_rtn_busy = (b_valid && (b_dst == DST_SCRUB)) || (a_valid && a_scrub)
       || (d_valid && d_scrub);
   assign scrub_rtn_lost_valid = d_valid && d_scrub && d_ue && !d_dirty;
-  assign scrub_rtn_lost_way = d_row[3:0];
+  assign scrub_rtn_lost_way = d_row[VH_WAY_W-1:0];
 
   // Return bus
   wire d_send = d_valid && !d_scrub && (d_beat ? !d_drop : !line_refetch);
@@ -263,7 +292,7 @@ module vh_lld_rtn #(
     end else begin
       lld_rtn_valid <= d_send;
       lld_cmp_unbook_valid <= line_refetch && (d_dst == VH_DST_EGR);
-      lld_trk_rd_done_valid <= d_valid && d_beat && ((d_dst == VH_DST_EGR) || (d_dst == VH_DST_BUF));
+      lld_trk_rd_done_valid <= d_valid && d_beat && !d_scrub && (d_dst != VH_DST_WQ);
     end
   end
 

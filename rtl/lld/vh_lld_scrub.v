@@ -32,7 +32,7 @@ module vh_lld_scrub #(
     input  wire        scrub_rtn_busy,
     input  wire        scrub_rtn_lost_valid,
     input  wire [ 3:0] scrub_rtn_lost_way,
-    input  wire        fix_valid,
+    input  wire        scrub_fix_valid,
     output reg  [15:0] scrub_written,
 
     // End of the data part
@@ -41,7 +41,9 @@ module vh_lld_scrub #(
 );
 
   localparam WAY_N = 16;
+  localparam WAY_W = 4;
   localparam BEAT_N = 2 * WAY_N;
+  localparam BEAT_IDX_W = WAY_W + 1;
 
   reg scrub_active;
   reg [SET_W-1:0] scrub_set;
@@ -49,14 +51,14 @@ module vh_lld_scrub #(
   reg [WAY_N-1:0] scrub_dirty;
 
   // Next beat, lowest way first
-  reg [4:0] next_pick;
+  reg [BEAT_IDX_W-1:0] next_pick;
   always @* begin : pick_beat
     integer k;
-    next_pick = 5'd0;
-    for (k = BEAT_N - 1; k >= 0; k = k - 1) if (scrub_left[k]) next_pick = k[4:0];
+    next_pick = {BEAT_IDX_W{1'b0}};
+    for (k = BEAT_N - 1; k >= 0; k = k - 1) if (scrub_left[k]) next_pick = k[BEAT_IDX_W-1:0];
   end
 
-  wire [3:0] next_way = next_pick[4:1];
+  wire [WAY_W-1:0] next_way = next_pick[BEAT_IDX_W-1:1];
 
   assign scrub_rd_valid = scrub_active && (scrub_left != {BEAT_N{1'b0}});
   assign scrub_rd_bank  = scrub_set[1:0];
@@ -78,7 +80,10 @@ module vh_lld_scrub #(
 
   wire [BEAT_N-1:0] start_bit = scrub_rd_start ? ({{(BEAT_N - 1) {1'b0}}, 1'b1} << next_pick) :
       {BEAT_N{1'b0}};
-  wire finish = scrub_active && (scrub_left == {BEAT_N{1'b0}}) && !scrub_rtn_busy && !fix_valid;
+  wire lost_keep = scrub_rtn_lost_valid && !scrub_written[scrub_rtn_lost_way]
+      && !wr_way_bit[scrub_rtn_lost_way];
+  wire finish = scrub_active && (scrub_left == {BEAT_N{1'b0}}) && !scrub_rtn_busy
+      && !scrub_fix_valid;
 
   reg [BEAT_N-1:0] ways_beats;
   always @* begin : command_beats
@@ -107,8 +112,7 @@ module vh_lld_scrub #(
         if (finish) scrub_active <= 1'b0;
         scrub_left <= scrub_left & ~start_bit & ~wr_beat_bits;
         scrub_written <= scrub_written | wr_way_bit;
-        if (scrub_rtn_lost_valid && !scrub_written[scrub_rtn_lost_way] && !wr_way_bit[scrub_rtn_lost_way])
-          lld_ras_scrub_drop[scrub_rtn_lost_way] <= 1'b1;
+        if (lost_keep) lld_ras_scrub_drop[scrub_rtn_lost_way] <= 1'b1;
       end
     end
   end

@@ -153,9 +153,9 @@ found by review, with its reason.
   uncorrectable chunk of a dirty line poisoned with its data bits as read, because the
   original bits are lost, so the later write of that line to memory cannot match. Every
   check of the test itself passes. The monitor already skips poisoned chunks in CompData.
-- The data part of a scrub pass uses only cycles in which the LLC data read stages are
-  empty, so under sustained LLC-hit traffic it makes little progress and the walk stalls
-  until the traffic eases.
+- The data part of a scrub pass reads only in cycles that no demand read of the LLC data
+  takes, so with LLC-hit reads near the egress limit (as in `bw_llc_hit_scrub`) it makes
+  little progress and the walk waits until the traffic eases.
 - Timing at 400 MHz is not met. In the full-size slice (`make synth`) the worst path runs
   from the reset synchronizer through the reset gating of the port handshakes, with a
   fan-out of about 19,000 that placement has not yet buffered. The worst other path
