@@ -1103,20 +1103,23 @@ as the first entry.
      - entry [2:0]
 
 The scrubber runs while ``SCRUB_CTRL.enable`` is set and initialization has finished. It
-waits ``interval`` cycles, asks for one scrub pass of the next set, and starts waiting again
-once the pass is issued. A pass corrects the SF and LLC tag words of the set and then reads
-both beats of every valid LLC way of the set that no tracker holds. These data reads use
-only bank cycles that no demand read or write wants, and the next pass is not issued before
-the data reads of the previous one have finished, also at interval 0. On an idle slice the
-data reads of a pass end at most 8 x w + 16 cycles after the pass is issued, for w ways to
-read. A correctable chunk is written back corrected (``LLD_CE``). An uncorrectable chunk
-(``LLD_UE``) in a dirty line is rewritten with its poison bit set and its data bits as read,
-so the line stays dirty and the poison reaches the next reader and memory. A clean line with an uncorrectable chunk
-is dropped by a second pass of the same set, so the next access reads memory. That pass
-drops the way only if it still holds the same line, clean and not held by a tracker. A way
-that a request writes after the first pass is left to that write. Sets are scrubbed in order
-and the walk wraps. Clearing enable restarts the wait and gives up a second pass that has
-not been issued.
+waits ``interval`` cycles, asks for one scrub pass of the next set, and starts waiting
+again once the pass is issued. A pass corrects the SF and LLC tag words of the set and
+then reads both beats of every valid LLC way of the set that no tracker holds. These data
+reads use only bank cycles that no demand read or write wants, and the next pass is not
+issued before the data reads of the previous one have finished, also at interval 0. On an
+idle slice the data reads of a pass end at most 8 x w + 16 cycles after the pass is
+issued, for w ways to read. Sets are scrubbed in order and the walk wraps. Clearing enable
+restarts the wait.
+
+A correctable chunk found by these reads is written back corrected (``LLD_CE``). An
+uncorrectable chunk (``LLD_UE``) in a dirty line is rewritten with its poison bit set and
+its data bits as read, so the line stays dirty and the poison reaches the next reader and
+memory. A clean line with an uncorrectable chunk is dropped by a second pass of the same
+set, so the next access reads memory. That pass drops the way only if it still holds the
+same line, clean and not held by a tracker. A way that a request writes after the first
+pass is left to that write. A second pass not yet issued when enable is cleared is given
+up.
 
 The event classes, in RAS_STATUS bit order, are: 0 ``UNKNOWN_OPC``, 1 ``BAD_SIZE``,
 2 ``WRONG_SLICE``, 3 ``BAD_SRC_KIND``, 4 ``BAD_NODE``, 5 ``NO_CREDIT``, 6 ``SNP_IN``,
