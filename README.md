@@ -53,7 +53,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped, completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors` |
+| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix` |
 | APB4 registers and performance counters | `unit_regs`, `registers` |
 
 ## Measured results
