@@ -2,149 +2,109 @@
 // per address with every 64-bit chunk and its poison bit under one SECDED code. P4 commands go
 // into per-bank queues that keep their order, and one scheduler starts at most one read beat
 // per cycle onto the shared return bus. Both beats of a line are checked before beat 0 is
-// sent, so a clean line with an uncorrectable chunk can be dropped and refetched.
-module vh_lld (
-    clk,
-    rst_n,
-    dir_p4_lld_rd_valid,
-    dir_p4_lld_rd_set,
-    dir_p4_lld_rd_way,
-    dir_p4_lld_rd_trk,
-    dir_p4_lld_rd_dst,
-    dir_p4_lld_rd_dirty,
-    dir_p4_lld_wr_valid,
-    dir_p4_lld_wr_set,
-    dir_p4_lld_wr_way,
-    dir_p4_lld_wr_buf,
-    dir_p4_lld_wr_wq,
-    dir_p4_wq_valid,
-    dir_p4_wq_line,
-    dir_p4_wq_src_llc,
-    dir_p4_wq_set,
-    dir_p4_wq_way,
-    dir_p4_wq_buf,
-    dir_p4_wq_notify,
-    dir_p4_wq_trk,
-    mem_wq_slot_next,
-    dbuf_lld_rd_ready,
-    dbuf_rd_data,
-    dbuf_rd_be,
-    dbuf_rd_poison,
-    dbuf_lld_rd_rvalid,
-    cmp_lld_book_ready,
-    mem_lld_rd_ready,
-    mem_lld_rd_rvalid,
-    mem_lld_rd_data,
-    mem_lld_rd_poison,
-    lld_p3_busy,
-    lld_rtn_valid,
-    lld_rtn_dst,
-    lld_rtn_idx,
-    lld_rtn_beat,
-    lld_rtn_last,
-    lld_rtn_data,
-    lld_rtn_poison,
-    lld_cmp_book_valid,
-    lld_cmp_unbook_valid,
-    lld_trk_rd_done_valid,
-    lld_trk_rd_done_trk,
-    lld_trk_rd_done_refetch,
-    lld_wr_done_valid,
-    lld_wr_done_buf,
-    lld_dbuf_rd_valid,
-    lld_dbuf_rd_buf,
-    lld_dbuf_rd_beat,
-    lld_mem_rd_valid,
-    lld_mem_rd_slot,
-    lld_mem_rd_beat,
-    lld_ev_valid,
-    lld_ev_class,
-    lld_ev_addr,
-    lld_ev_node,
-    lld_ev_info,
-    lld_ev_cnt
-);
+// sent, so a clean line with an uncorrectable chunk can be dropped and refetched. The scrub
+// engine reads the ways of one set in cycles that no demand access wants.
+module vh_lld #(
+    parameter SET_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
 
-  parameter SET_W = 10;
+    // P4 commands
+    input wire             dir_p4_lld_rd_valid,
+    input wire [SET_W-1:0] dir_p4_lld_rd_set,
+    input wire [      3:0] dir_p4_lld_rd_way,
+    input wire [      5:0] dir_p4_lld_rd_trk,
+    input wire [      1:0] dir_p4_lld_rd_dst,
+    input wire             dir_p4_lld_rd_dirty,
+    input wire             dir_p4_lld_wr_valid,
+    input wire [SET_W-1:0] dir_p4_lld_wr_set,
+    input wire [      3:0] dir_p4_lld_wr_way,
+    input wire [      6:0] dir_p4_lld_wr_buf,
+    input wire             dir_p4_lld_wr_wq,
+    input wire             dir_p4_wq_valid,
+    // Only the way reads of the write queue matter here, and mem keeps the rest
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [     41:0] dir_p4_wq_line,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire             dir_p4_wq_src_llc,
+    input wire [SET_W-1:0] dir_p4_wq_set,
+    input wire [      3:0] dir_p4_wq_way,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [      6:0] dir_p4_wq_buf,
+    input wire             dir_p4_wq_notify,
+    input wire [      5:0] dir_p4_wq_trk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [      4:0] mem_wq_slot_next,
+
+    // Scrub pass from the tag stage
+    input wire             llt_lld_scrub_valid,
+    input wire [SET_W-1:0] llt_lld_scrub_set,
+    input wire [     15:0] llt_lld_scrub_ways,
+    input wire [     15:0] llt_lld_scrub_dirty,
+
+    // Fill sources
+    input wire         dbuf_lld_rd_ready,
+    input wire [255:0] dbuf_rd_data,
+    // A fill always writes the whole line, so the buffer strobes are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [ 31:0] dbuf_rd_be,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  3:0] dbuf_rd_poison,
+    // Return timing is fixed at two cycles, so the valid flags are only checked by assertions
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire         dbuf_lld_rd_rvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire         cmp_lld_book_ready,
+    input wire         mem_lld_rd_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire         mem_lld_rd_rvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [255:0] mem_lld_rd_data,
+    input wire [  3:0] mem_lld_rd_poison,
+
+    output reg lld_p3_busy,
+
+    // Return bus and reports
+    output wire         lld_rtn_valid,
+    output wire [  1:0] lld_rtn_dst,
+    output wire [  6:0] lld_rtn_idx,
+    output wire         lld_rtn_beat,
+    output wire         lld_rtn_last,
+    output wire [255:0] lld_rtn_data,
+    output wire [  3:0] lld_rtn_poison,
+    output wire         lld_cmp_book_valid,
+    output wire         lld_cmp_unbook_valid,
+    output wire         lld_trk_rd_done_valid,
+    output wire [  5:0] lld_trk_rd_done_trk,
+    output wire         lld_trk_rd_done_refetch,
+    output reg          lld_wr_done_valid,
+    output reg  [  6:0] lld_wr_done_buf,
+
+    // Fill reads
+    output wire       lld_dbuf_rd_valid,
+    output wire [6:0] lld_dbuf_rd_buf,
+    output wire       lld_dbuf_rd_beat,
+    output wire       lld_mem_rd_valid,
+    output wire [4:0] lld_mem_rd_slot,
+    output wire       lld_mem_rd_beat,
+
+    // RAS
+    output wire        lld_ev_valid,
+    output wire [ 4:0] lld_ev_class,
+    output wire [47:0] lld_ev_addr,
+    output wire [ 6:0] lld_ev_node,
+    output wire [15:0] lld_ev_info,
+    output wire [31:0] lld_ev_cnt,
+    output wire        lld_ras_scrub_done,
+    output wire [15:0] lld_ras_scrub_drop
+);
 
   // Shared definitions, not all of them are used here
   /* verilator lint_off UNUSEDPARAM */
   `include "vh_params.vh"
   `include "vh_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  input wire clk;
-  input wire rst_n;
-  input wire dir_p4_lld_rd_valid;
-  input wire [SET_W-1:0] dir_p4_lld_rd_set;
-  input wire [VH_WAY_W-1:0] dir_p4_lld_rd_way;
-  input wire [VH_TRK_W-1:0] dir_p4_lld_rd_trk;
-  input wire [VH_DST_W-1:0] dir_p4_lld_rd_dst;
-  input wire dir_p4_lld_rd_dirty;
-  input wire dir_p4_lld_wr_valid;
-  input wire [SET_W-1:0] dir_p4_lld_wr_set;
-  input wire [VH_WAY_W-1:0] dir_p4_lld_wr_way;
-  input wire [VH_BUF_W-1:0] dir_p4_lld_wr_buf;
-  input wire dir_p4_lld_wr_wq;
-  input wire dir_p4_wq_valid;
-  // Only the way reads of the write queue matter here, and mem keeps the rest
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_LINE_W-1:0] dir_p4_wq_line;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire dir_p4_wq_src_llc;
-  input wire [SET_W-1:0] dir_p4_wq_set;
-  input wire [VH_WAY_W-1:0] dir_p4_wq_way;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_BUF_W-1:0] dir_p4_wq_buf;
-  input wire dir_p4_wq_notify;
-  input wire [VH_TRK_W-1:0] dir_p4_wq_trk;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [4:0] mem_wq_slot_next;
-  input wire dbuf_lld_rd_ready;
-  input wire [VH_BEAT_W-1:0] dbuf_rd_data;
-  // A fill always writes the whole line, so the buffer strobes are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_BE_W-1:0] dbuf_rd_be;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [VH_PSN_W-1:0] dbuf_rd_poison;
-  // Return timing is fixed at two cycles, so the valid flags are only checked by assertions
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire dbuf_lld_rd_rvalid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire cmp_lld_book_ready;
-  input wire mem_lld_rd_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire mem_lld_rd_rvalid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [VH_BEAT_W-1:0] mem_lld_rd_data;
-  input wire [VH_PSN_W-1:0] mem_lld_rd_poison;
-  output reg lld_p3_busy;
-  output reg lld_rtn_valid;
-  output reg [VH_DST_W-1:0] lld_rtn_dst;
-  output reg [VH_BUF_W-1:0] lld_rtn_idx;
-  output reg lld_rtn_beat;
-  output reg lld_rtn_last;
-  output reg [VH_BEAT_W-1:0] lld_rtn_data;
-  output reg [VH_PSN_W-1:0] lld_rtn_poison;
-  output wire lld_cmp_book_valid;
-  output reg lld_cmp_unbook_valid;
-  output reg lld_trk_rd_done_valid;
-  output reg [VH_TRK_W-1:0] lld_trk_rd_done_trk;
-  output reg lld_trk_rd_done_refetch;
-  output reg lld_wr_done_valid;
-  output reg [VH_BUF_W-1:0] lld_wr_done_buf;
-  output wire lld_dbuf_rd_valid;
-  output wire [VH_BUF_W-1:0] lld_dbuf_rd_buf;
-  output wire lld_dbuf_rd_beat;
-  output wire lld_mem_rd_valid;
-  output wire [4:0] lld_mem_rd_slot;
-  output wire lld_mem_rd_beat;
-  output reg lld_ev_valid;
-  output reg [VH_EV_W-1:0] lld_ev_class;
-  output reg [VH_PA_W-1:0] lld_ev_addr;
-  output reg [VH_NODE_W-1:0] lld_ev_node;
-  output reg [VH_EV_INFO_W-1:0] lld_ev_info;
-  output reg [VH_EV_N-1:0] lld_ev_cnt;
 
   localparam BANK_N = 4;
   localparam BANK_W = 2;
@@ -459,14 +419,63 @@ module vh_lld (
     fill_write_last <= fret_addr[1][0];
   end
 
+  // Correction write-back register, in the read-return path
+  wire fix_valid;
+  wire [BANK_W-1:0] fix_bank;
+  wire [ADDR_W-1:0] fix_addr;
+  wire [VH_BEAT_CW-1:0] fix_data;
+
+  // Scrub beat reads
+  // A scrub beat takes the start slot only when no demand read starts and no demand read or
+  // fill is queued for its bank, so it delays no demand access. One scrub beat at a time is in
+  // the read stages or waits for its write-back.
+  wire scrub_rd_valid;
+  wire [BANK_W-1:0] scrub_rd_bank;
+  wire [ROW_W-1:0] scrub_rd_row;
+  wire scrub_rd_beat;
+  wire scrub_rd_dirty;
+  wire scrub_rtn_busy;
+  wire scrub_fix_valid;
+  wire [BANK_W-1:0] scrub_fix_bank;
+  wire [ADDR_W-1:0] scrub_fix_addr;
+  wire [VH_BEAT_CW-1:0] scrub_fix_data;
+  wire scrub_start = scrub_rd_valid && !start_valid && !rd1_valid && !scrub_rtn_busy
+      && !scrub_fix_valid && !q_nonempty[scrub_rd_bank];
+  wire scrub_rtn_lost_valid;
+  wire [VH_WAY_W-1:0] scrub_rtn_lost_way;
+  wire [VH_WAY_N-1:0] scrub_written;
+
+  vh_lld_scrub #(
+      .SET_W(SET_W)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .llt_lld_scrub_valid(llt_lld_scrub_valid),
+      .llt_lld_scrub_set(llt_lld_scrub_set),
+      .llt_lld_scrub_ways(llt_lld_scrub_ways),
+      .llt_lld_scrub_dirty(llt_lld_scrub_dirty),
+      .dir_p4_lld_wr_valid(dir_p4_lld_wr_valid),
+      .dir_p4_lld_wr_set(dir_p4_lld_wr_set),
+      .dir_p4_lld_wr_way(dir_p4_lld_wr_way),
+      .scrub_rd_valid(scrub_rd_valid),
+      .scrub_rd_bank(scrub_rd_bank),
+      .scrub_rd_row(scrub_rd_row),
+      .scrub_rd_beat(scrub_rd_beat),
+      .scrub_rd_dirty(scrub_rd_dirty),
+      .scrub_rd_start(scrub_start),
+      .scrub_rtn_busy(scrub_rtn_busy),
+      .scrub_rtn_lost_valid(scrub_rtn_lost_valid),
+      .scrub_rtn_lost_way(scrub_rtn_lost_way),
+      .scrub_fix_valid(scrub_fix_valid),
+      .scrub_written(scrub_written),
+      .lld_ras_scrub_done(lld_ras_scrub_done),
+      .lld_ras_scrub_drop(lld_ras_scrub_drop)
+  );
+
   // Correction write-back
   // A beat with a corrected error and no uncorrectable chunk is written back to its bank in a
   // cycle that no read or fill uses. The write-back is dropped if a fill writes the same row
   // after the read, because the fill holds newer data.
-  reg fix_valid;
-  reg [BANK_W-1:0] fix_bank;
-  reg [ADDR_W-1:0] fix_addr;
-  reg [VH_BEAT_CW-1:0] fix_data;
   reg [BANK_N-1:0] bank_busy;
 
   always @* begin : busy_banks
@@ -474,28 +483,34 @@ module vh_lld (
     for (b = 0; b < BANK_N; b = b + 1) begin
       bank_busy[b] = (start_valid && (start_bank == b[BANK_W-1:0]))
           || (rd1_valid && (rd1_bank == b[BANK_W-1:0]))
+          || (scrub_start && (scrub_rd_bank == b[BANK_W-1:0]))
           || (fill_write_valid && (fill_write_bank == b[BANK_W-1:0]));
     end
   end
 
   wire fix_issue = fix_valid && !bank_busy[fix_bank];
+  wire scrub_fix_issue = scrub_fix_valid && !bank_busy[scrub_fix_bank]
+      && !(fix_issue && (fix_bank == scrub_fix_bank));
 
   // Banks
   // The RAM wrapper registers each port after its mux (PORT_REG), so that flops drive the
   // macro pins. Every bank access takes one cycle more.
-  wire [VH_BEAT_CW-1:0] bank_rdata[0:BANK_N-1];
+  wire [BANK_N*VH_BEAT_CW-1:0] bank_rdata;
 
-  // At most one of read start, beat 1 read, fill write and write-back touches a bank in a
-  // cycle.
+  // At most one of read start, beat 1 read, scrub read, fill write and write-back touches a
+  // bank in a cycle.
   genvar gb;
   generate
     for (gb = 0; gb < BANK_N; gb = gb + 1) begin : g_bank
       wire do_start = start_valid && (start_bank == gb);
       wire do_beat1 = rd1_valid && (rd1_bank == gb);
       wire do_write = fill_write_valid && (fill_write_bank == gb);
+      wire do_scrub = scrub_start && (scrub_rd_bank == gb);
       wire do_fix = fix_issue && (fix_bank == gb);
+      wire do_scrub_fix = scrub_fix_issue && (scrub_fix_bank == gb);
       wire [ADDR_W-1:0] addr = do_write ? fill_write_addr :
-          do_start ? {start_row, 1'b0} : do_beat1 ? {rd1_row, 1'b1} : fix_addr;
+          do_start ? {start_row, 1'b0} : do_beat1 ? {rd1_row, 1'b1} :
+          do_scrub ? {scrub_rd_row, scrub_rd_beat} : do_fix ? fix_addr : scrub_fix_addr;
 
       vh_ram_1p #(
           .DEPTH(BANK_DEPTH),
@@ -504,219 +519,68 @@ module vh_lld (
       ) u_ram (
           .clk(clk),
           .rst_n(rst_n),
-          .ram_en(do_start || do_beat1 || do_write || do_fix),
-          .ram_we(do_write || do_fix),
+          .ram_en(do_start || do_beat1 || do_scrub || do_write || do_fix || do_scrub_fix),
+          .ram_we(do_write || do_fix || do_scrub_fix),
           .ram_addr(addr),
-          .ram_wdata(do_write ? fill_write_data : fix_data),
-          .ram_rdata(bank_rdata[gb])
+          .ram_wdata(do_write ? fill_write_data : do_fix ? fix_data : scrub_fix_data),
+          .ram_rdata(bank_rdata[gb*VH_BEAT_CW+:VH_BEAT_CW])
       );
     end
   endgenerate
 
-  // Stage B holds the read while the bank is accessed
-  reg b_valid;
-  reg b_beat;
-  reg [BANK_W-1:0] b_bank;
-  reg [QE_W-1:0] b_entry;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) b_valid <= 1'b0;
-    else b_valid <= start_valid || rd1_valid;
-  end
-
-  always @(posedge clk) begin
-    if (start_valid) begin
-      b_beat  <= 1'b0;
-      b_bank  <= start_bank;
-      b_entry <= start_entry;
-    end else if (rd1_valid) begin
-      b_beat <= 1'b1;
-    end
-  end
-
-  // Stage A holds the raw beat at the RAM output
-  reg a_valid;
-  reg a_beat;
-  reg [BANK_W-1:0] a_bank;
-  reg [QE_W-1:0] a_entry;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) a_valid <= 1'b0;
-    else a_valid <= b_valid;
-  end
-
-  always @(posedge clk) begin
-    a_beat  <= b_beat;
-    a_bank  <= b_bank;
-    a_entry <= b_entry;
-  end
-
-  // Decode
-  wire [VH_BEAT_CW-1:0] a_raw = bank_rdata[a_bank];
-  wire [VH_BEAT_W-1:0] a_data;
-  wire [VH_PSN_W-1:0] a_poison_raw;
-  wire [VH_CHUNK_N-1:0] a_ce;
-  wire [VH_CHUNK_N-1:0] a_ue;
-  wire [VH_CHUNK_N*VH_ECC_W-1:0] a_syn;
-
-  vh_secded_beat_dec u_dec (
-      .beat_coded_i(a_raw),
-      .beat_data_o(a_data),
-      .beat_poison_o(a_poison_raw),
-      .beat_ce_o(a_ce),
-      .beat_ue_o(a_ue),
-      .beat_syndrome_o(a_syn)
+  // Read return
+  vh_lld_rtn #(
+      .SET_W(SET_W)
+  ) u_rtn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_start_valid(start_valid),
+      .rd_start_bank(start_bank),
+      .rd_start_row(start_row),
+      .rd_start_dst(start_entry[QE_DST_LSB+:VH_DST_W]),
+      .rd_start_idx(start_entry[QE_IDX_LSB+:VH_BUF_W]),
+      .rd_start_dirty(start_entry[QE_FLAG]),
+      .rd_beat1_valid(rd1_valid),
+      .rd_scrub_valid(scrub_start),
+      .rd_scrub_bank(scrub_rd_bank),
+      .rd_scrub_row(scrub_rd_row),
+      .rd_scrub_beat(scrub_rd_beat),
+      .rd_scrub_dirty(scrub_rd_dirty),
+      .scrub_written(scrub_written),
+      .scrub_rtn_busy(scrub_rtn_busy),
+      .scrub_rtn_lost_valid(scrub_rtn_lost_valid),
+      .scrub_rtn_lost_way(scrub_rtn_lost_way),
+      .bank_rdata(bank_rdata),
+      .fill_write_valid(fill_write_valid),
+      .fill_write_bank(fill_write_bank),
+      .fill_write_addr(fill_write_addr),
+      .fix_issue(fix_issue),
+      .fix_valid(fix_valid),
+      .fix_bank(fix_bank),
+      .fix_addr(fix_addr),
+      .fix_data(fix_data),
+      .scrub_fix_issue(scrub_fix_issue),
+      .scrub_fix_valid(scrub_fix_valid),
+      .scrub_fix_bank(scrub_fix_bank),
+      .scrub_fix_addr(scrub_fix_addr),
+      .scrub_fix_data(scrub_fix_data),
+      .lld_rtn_valid(lld_rtn_valid),
+      .lld_rtn_dst(lld_rtn_dst),
+      .lld_rtn_idx(lld_rtn_idx),
+      .lld_rtn_beat(lld_rtn_beat),
+      .lld_rtn_last(lld_rtn_last),
+      .lld_rtn_data(lld_rtn_data),
+      .lld_rtn_poison(lld_rtn_poison),
+      .lld_cmp_unbook_valid(lld_cmp_unbook_valid),
+      .lld_trk_rd_done_valid(lld_trk_rd_done_valid),
+      .lld_trk_rd_done_trk(lld_trk_rd_done_trk),
+      .lld_trk_rd_done_refetch(lld_trk_rd_done_refetch),
+      .lld_ev_valid(lld_ev_valid),
+      .lld_ev_class(lld_ev_class),
+      .lld_ev_addr(lld_ev_addr),
+      .lld_ev_node(lld_ev_node),
+      .lld_ev_info(lld_ev_info),
+      .lld_ev_cnt(lld_ev_cnt)
   );
-
-  // Stage D holds the corrected beat
-  reg d_valid;
-  reg d_beat;
-  reg [BANK_W-1:0] d_bank;
-  reg [QE_W-1:0] d_entry;
-  reg [VH_BEAT_W-1:0] d_data;
-  reg [VH_PSN_W-1:0] d_poison;
-  reg d_ue;
-  reg d_drop;
-
-  wire a_any_ue = |a_ue;
-  // Only a clean line read for a tracker is dropped, since victim reads are always dirty
-  wire d_clean = !d_entry[QE_FLAG];
-  wire line_refetch = d_valid && !d_beat && d_clean && (d_ue || a_any_ue);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d_valid <= 1'b0;
-      d_drop  <= 1'b0;
-    end else begin
-      d_valid <= a_valid;
-      if (d_valid && !d_beat) d_drop <= line_refetch;
-    end
-  end
-
-  always @(posedge clk) begin
-    d_beat   <= a_beat;
-    d_bank   <= a_bank;
-    d_entry  <= a_entry;
-    d_data   <= a_data;
-    d_poison <= a_poison_raw | a_ue;
-    d_ue     <= a_any_ue;
-  end
-
-  // Write-back capture
-  // A fill decided once the read has left the port mux lands after the read, so every stage
-  // from B on, and the pending write-back, watches the fill writes.
-  wire b_filled = fill_write_valid && (fill_write_bank == b_bank)
-      && (fill_write_addr == {b_entry[QE_ROW_LSB+:ROW_W], b_beat});
-  wire a_filled = fill_write_valid && (fill_write_bank == a_bank)
-      && (fill_write_addr == {a_entry[QE_ROW_LSB+:ROW_W], a_beat});
-  wire d_filled = fill_write_valid && (fill_write_bank == d_bank)
-      && (fill_write_addr == {d_entry[QE_ROW_LSB+:ROW_W], d_beat});
-  wire fix_filled = fill_write_valid && (fill_write_bank == fix_bank)
-      && (fill_write_addr == fix_addr);
-  reg a_stale;
-  reg d_stale;
-  reg d_fix;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_stale <= 1'b0;
-      d_stale <= 1'b0;
-      d_fix   <= 1'b0;
-    end else begin
-      a_stale <= b_filled;
-      d_stale <= a_stale || a_filled;
-      d_fix   <= a_valid && (|a_ce) && !a_any_ue;
-    end
-  end
-
-  wire [VH_BEAT_CW-1:0] fix_coded;
-  vh_secded_beat_enc u_fix_enc (
-      .beat_data_i  (d_data),
-      .beat_poison_i(d_poison),
-      .beat_coded_o (fix_coded)
-  );
-
-  // A correction that finds an earlier one still waiting is dropped
-  wire fix_load = d_valid && d_fix && !d_stale && !d_filled && (!fix_valid || fix_issue);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fix_valid <= 1'b0;
-    else if (fix_load) fix_valid <= 1'b1;
-    else if (fix_issue || fix_filled) fix_valid <= 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (fix_load) begin
-      fix_bank <= d_bank;
-      fix_addr <= {d_entry[QE_ROW_LSB+:ROW_W], d_beat};
-      fix_data <= fix_coded;
-    end
-  end
-
-  // Return bus
-  wire d_send = d_valid && (d_beat ? !d_drop : !line_refetch);
-  wire [VH_DST_W-1:0] d_dst = d_entry[QE_DST_LSB+:VH_DST_W];
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lld_rtn_valid <= 1'b0;
-      lld_cmp_unbook_valid <= 1'b0;
-      lld_trk_rd_done_valid <= 1'b0;
-    end else begin
-      lld_rtn_valid <= d_send;
-      lld_cmp_unbook_valid <= line_refetch && (d_dst == VH_DST_EGR);
-      lld_trk_rd_done_valid <= d_valid && d_beat && (d_dst != VH_DST_WQ);
-    end
-  end
-
-  always @(posedge clk) begin
-    lld_rtn_dst <= d_dst;
-    lld_rtn_idx <= d_entry[QE_IDX_LSB+:VH_BUF_W];
-    lld_rtn_beat <= d_beat;
-    lld_rtn_last <= d_beat;
-    lld_rtn_data <= d_data;
-    lld_rtn_poison <= d_poison;
-    lld_trk_rd_done_trk <= d_entry[QE_IDX_LSB+:VH_TRK_W];
-    lld_trk_rd_done_refetch <= d_drop;
-  end
-
-  // Error events
-  reg [1:0] ev_chunk;
-  reg ev_chunk_found;
-  always @* begin : event_chunk
-    integer k;
-    ev_chunk = 2'd0;
-    ev_chunk_found = 1'b0;
-    for (k = 0; k < VH_CHUNK_N; k = k + 1) begin
-      if (!ev_chunk_found && (a_any_ue ? a_ue[k] : a_ce[k])) begin
-        ev_chunk = k[1:0];
-        ev_chunk_found = 1'b1;
-      end
-    end
-  end
-
-  wire ev_ce = a_valid && (|a_ce);
-  wire ev_ue = a_valid && a_any_ue;
-  wire [SET_W-1:0] a_set = {a_entry[QE_ROW_LSB+VH_WAY_W+:SET_W-BANK_W], a_bank};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lld_ev_valid <= 1'b0;
-      lld_ev_cnt   <= {VH_EV_N{1'b0}};
-    end else begin
-      lld_ev_valid <= ev_ce || ev_ue;
-      lld_ev_cnt <= {VH_EV_N{1'b0}};
-      lld_ev_cnt[VH_EV_LLD_CE] <= ev_ce;
-      lld_ev_cnt[VH_EV_LLD_UE] <= ev_ue;
-    end
-  end
-
-  always @(posedge clk) begin
-    lld_ev_class <= ev_ue ? VH_EV_LLD_UE : VH_EV_LLD_CE;
-    lld_ev_addr <= {{(VH_PA_W - VH_SLA_LSB - SET_W) {1'b0}}, a_set, {VH_SLA_LSB{1'b0}}};
-    lld_ev_node <= {VH_NODE_W{1'b0}};
-    lld_ev_info <= {
-      a_entry[QE_ROW_LSB+:VH_WAY_W], 1'b0, a_beat, ev_chunk, a_syn[ev_chunk*VH_ECC_W+:VH_ECC_W]
-    };
-  end
 
 endmodule
