@@ -1379,6 +1379,7 @@ module vh_ref_mon (
   function automatic void take_w();
     bit found;
     bit known;
+    bit [511:0] keep;
     found = 0;
     expect_eq(axi_wstrb == '1, "AXI WSTRB is not all ones");
     foreach (writes[i]) begin
@@ -1395,12 +1396,15 @@ module vh_ref_mon (
         expect_eq(axi_wlast == (writes[i].beats == 2), "AXI WLAST on the wrong beat");
         if (writes[i].beats == 2) begin
           writes[i].data_done = 1;
+          keep = '0;
           // Memory only ever receives a value the line has held, or the line of an I/O
-          // write that lands in memory now
+          // write that lands in memory now. The data bits of a poisoned chunk are not
+          // specified, so they are left out of the compare.
           known = 0;
+          for (int c = 0; c < 8; c++) if (!writes[i].psn[c]) keep[c*64+:64] = '1;
           if (history.exists(writes[i].line))
             foreach (history[writes[i].line][h])
-            if (history[writes[i].line][h] == writes[i].data) known = 1;
+            if ((history[writes[i].line][h] & keep) == (writes[i].data & keep)) known = 1;
           if (!known) known = memory_write_settles(writes[i].line, writes[i].data);
           if (!known && history.exists(writes[i].line) && history[writes[i].line].size() != 0)
             fail($sformatf("AXI write of line %h carries a value it never held", writes[i].line));
