@@ -148,11 +148,6 @@ its sequential logic. The assembly of the laid-out units is not built.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- `scrub_errors` fails on one check of the reference monitor, which wants every AXI write
-  to carry data that the line has held, also in poisoned chunks. The scrubber rewrites an
-  uncorrectable chunk of a dirty line poisoned with its data bits as read, because the
-  original bits are lost, so the later write of that line to memory cannot match. Every
-  check of the test itself passes. The monitor already skips poisoned chunks in CompData.
 - The data part of a scrub pass reads only in cycles that no demand read of the LLC data
   takes, so with LLC-hit reads near the egress limit (as in `bw_llc_hit_scrub`) it makes
   little progress and the walk waits until the traffic eases.
