@@ -101,10 +101,8 @@ module vh_amo (
       .arb_any(pick_any)
   );
 
-  // Memory reports a fill done when its last beat enters the buffer's queue, and the tracker
-  // can post in the next cycle, so the read starts a cycle after the post to let that beat
-  // land. No new read starts while the write stage is held, because it would only be
-  // replayed.
+  // The buffer holds a read whose beat still has a memory beat in its queue. No new read
+  // starts while the write stage is held, because it would only be replayed.
   assign amo_dbuf_rd_valid = pick_any && !hold;
   assign amo_dbuf_rd_trk = pick_idx;
   assign amo_dbuf_rd_beat = op_beat[pick_idx];

@@ -41,7 +41,13 @@ module vh_dbuf_chk (
     input wire         sf_dbuf_close_valid,
     input wire [  2:0] sf_dbuf_close_bi,
     input wire [143:0] bs_wr,
-    input wire [143:0] bs_wr_full
+    input wire [143:0] bs_wr_full,
+    input wire [  3:0] late_cnt,
+    input wire         rd_any,
+    input wire [  7:0] rd_addr,
+    input wire         mq_valid,
+    input wire [  7:0] mq_head_addr,
+    input wire [  7:0] mq_tail_addr
 );
 
   // One write per half and cycle
@@ -169,6 +175,16 @@ module vh_dbuf_chk (
   a_mem_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) dbuf_mem_rd_ready |-> mem_dbuf_rd_valid);
 
+  // A read never overtakes a memory beat of its beat still in the queue
+  a_read_behind_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_any |-> !(mq_valid && mq_head_addr == rd_addr) &&
+      !(mq_level == 2'd2 && mq_tail_addr == rd_addr));
+
+  // Stale drops waiting to be counted never pass the inbound queue depth
+  a_late_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) late_cnt <= 4'd8);
+
   a_alu_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) dbuf_amo_wr_ready |-> amo_dbuf_wr_valid);
 
@@ -216,5 +232,11 @@ bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
     .sf_dbuf_close_valid(sf_dbuf_close_valid),
     .sf_dbuf_close_bi(sf_dbuf_close_bi),
     .bs_wr(bs_wr),
-    .bs_wr_full(bs_wr_full)
+    .bs_wr_full(bs_wr_full),
+    .late_cnt(late_cnt),
+    .rd_any(rd_any),
+    .rd_addr(rd_addr),
+    .mq_valid(mq_valid),
+    .mq_head_addr(mq_head_addr),
+    .mq_tail_addr(mq_tail_addr)
 );

@@ -21,6 +21,11 @@ module vh_dbuf (
     trk_dbuf_close_trk,
     sf_dbuf_close_valid,
     sf_dbuf_close_bi,
+    dir_p4_mem_rd_valid,
+    dir_p4_mem_rd_trk,
+    dir_p4_mem_rd_dst,
+    trk_mem_detach_valid,
+    trk_mem_detach_trk,
     lld_rtn_valid,
     lld_rtn_dst,
     lld_rtn_idx,
@@ -106,6 +111,11 @@ module vh_dbuf (
   input wire [VH_TRK_W-1:0] trk_dbuf_close_trk;
   input wire sf_dbuf_close_valid;
   input wire [VH_BI_W-1:0] sf_dbuf_close_bi;
+  input wire dir_p4_mem_rd_valid;
+  input wire [VH_TRK_W-1:0] dir_p4_mem_rd_trk;
+  input wire [VH_DST_W-1:0] dir_p4_mem_rd_dst;
+  input wire trk_mem_detach_valid;
+  input wire [VH_TRK_W-1:0] trk_mem_detach_trk;
   input wire lld_rtn_valid;
   input wire [VH_DST_W-1:0] lld_rtn_dst;
   input wire [VH_BUF_W-1:0] lld_rtn_idx;
@@ -392,12 +402,12 @@ module vh_dbuf (
   localparam IQ_W = VH_NODE_W + VH_GEN_W + 1 + 2 + BA_W + VH_PSN_W + VH_BE_W + VH_BEAT_W;
   localparam IQ_DEPTH = 8;
 
-  // Ready and levels are watched by the bound checker only
+  // Ready is watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire iq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] iq_level;
   wire [1:0] mq_level;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire iq_valid;
   wire iq_pop;
   wire [IQ_W-1:0] iq_head;
@@ -440,13 +450,58 @@ module vh_dbuf (
        (wa_gen[iq_buf] == iq_gen) && ((wa_rcv[iq_buf] & iq_beat_bit) != 2'b00) &&
        !wr_reset[iq_buf]);
 
+  // Memory fill per tracker buffer: the beats of an issued fill not yet taken in. A close (the
+  // timeout's memory detach or a buffer close) marks them missing, and a memory beat whose bit
+  // is clear is late and dropped.
+  reg [1:0] mf_wait[0:VH_TRK_N-1];
+  wire mem_for_buf = mem_rtn_valid && (mem_rtn_dst == VH_DST_BUF);
+  wire [1:0] mem_beat_bit = mem_rtn_beat ? 2'b10 : 2'b01;
+  wire mem_live = (mf_wait[mem_rtn_trk] & mem_beat_bit) != 2'b00;
+  wire mem_take = mem_for_buf && mem_live && dbuf_mem_rtn_ready;
+  wire mem_late = mem_for_buf && !mem_live && dbuf_mem_rtn_ready;
+
+  wire [VH_TRK_N-1:0] mf_issue = (dir_p4_mem_rd_valid && (dir_p4_mem_rd_dst == VH_DST_BUF)) ?
+      trk_dec(
+      dir_p4_mem_rd_trk
+  ) : {VH_TRK_N{1'b0}};
+  wire [VH_TRK_N-1:0] mf_close = (trk_mem_detach_valid ? trk_dec(
+      trk_mem_detach_trk
+  ) : {VH_TRK_N{1'b0}}) | (trk_dbuf_close_valid ? trk_dec(
+      trk_dbuf_close_trk
+  ) : {VH_TRK_N{1'b0}});
+  wire [VH_TRK_N-1:0] mf_take = mem_take ? trk_dec(mem_rtn_trk) : {VH_TRK_N{1'b0}};
+
+  // A beat taken in the cycle of the close counts as delivered
+  reg [BEAT_N-1:0] close_mem_beat;
+  integer t;
+
+  always @* begin
+    close_mem_beat = {BEAT_N{1'b0}};
+    for (t = 0; t < VH_TRK_N; t = t + 1) begin
+      if (mf_close[t] && !clr_dec[t] && !mf_issue[t])
+        close_mem_beat[2*t+:2] = mf_wait[t] & ~(mf_take[t] ? mem_beat_bit : 2'b00);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < VH_TRK_N; t = t + 1) mf_wait[t] <= 2'b00;
+    end else begin
+      for (t = 0; t < VH_TRK_N; t = t + 1) begin
+        if (clr_dec[t] || (mf_close[t] && !mf_issue[t])) mf_wait[t] <= 2'b00;
+        else if (mf_issue[t]) mf_wait[t] <= 2'b11;
+        else if (mf_take[t]) mf_wait[t] <= mf_wait[t] & ~mem_beat_bit;
+      end
+    end
+  end
+
   // Memory returns wait here; RREADY follows the free space
   localparam MQ_W = BA_W + VH_PSN_W + VH_BEAT_W;
 
   wire mq_valid;
   wire mq_pop;
   wire [MQ_W-1:0] mq_head;
-  wire mem_push = mem_rtn_valid && (mem_rtn_dst == VH_DST_BUF);
+  wire mem_push = mem_for_buf && mem_live;
 
   vh_fifo #(
       .W(MQ_W),
@@ -462,6 +517,14 @@ module vh_dbuf (
       .fifo_out_data(mq_head),
       .fifo_level(mq_level)
   );
+
+  // The second queued beat is the last one taken in
+  wire [BA_W-1:0] mq_head_addr = mq_head[VH_BEAT_W+VH_PSN_W+:BA_W];
+  reg  [BA_W-1:0] mq_tail_addr;
+
+  always @(posedge clk) begin
+    if (mem_take) mq_tail_addr <= {1'b0, mem_rtn_trk, mem_rtn_beat};
+  end
 
   // LLC returns are booked, so they are registered and written the next cycle
   reg lr_valid;
@@ -521,7 +584,7 @@ module vh_dbuf (
     cand_valid[C_MEM]  = mq_valid || amo_dbuf_wr_valid;
     cand_strb[C_MEM]   = {VH_BE_W{1'b0}};
     if (mq_valid) begin
-      cand_addr[C_MEM]   = mq_head[VH_BEAT_W+VH_PSN_W+:BA_W];
+      cand_addr[C_MEM]   = mq_head_addr;
       cand_kind[C_MEM]   = WK_FILL;
       cand_data[C_MEM]   = mq_head[VH_BEAT_W-1:0];
       cand_poison[C_MEM] = mq_head[VH_BEAT_W+:VH_PSN_W];
@@ -642,8 +705,8 @@ module vh_dbuf (
   always @* begin
     for (cb = 0; cb < BEAT_N; cb = cb + 1) begin
       close_wr_beat[cb] = wr_close[cb>>1] && cw_line && cw_miss[cb&1];
-      close_fill_beat[cb] = snp_close[cb>>1] && ((cb < 2 * VH_BUF_BI_BASE) ? cs_miss[cb&1] :
-          bc_miss[cb&1]);
+      close_fill_beat[cb] = (snp_close[cb>>1] && ((cb < 2 * VH_BUF_BI_BASE) ? cs_miss[cb&1] :
+          bc_miss[cb&1])) || close_mem_beat[cb];
     end
   end
 
@@ -763,8 +826,29 @@ module vh_dbuf (
     end
   end
 
+  // Memory reports a fill done once its last beat is in the memory queue, so a read of a beat
+  // that still has a memory beat queued waits until that beat is written
+  wire [BA_W-1:0] lld_rd_addr = {lld_dbuf_rd_buf, lld_dbuf_rd_beat};
+  wire [BA_W-1:0] mem_rd_addr = {mem_dbuf_rd_buf, mem_dbuf_rd_beat};
+  wire [BA_W-1:0] cmp_rd_addr = {1'b0, cmp_dbuf_rd_trk, cmp_dbuf_rd_beat};
+  wire [BA_W-1:0] amo_rd_addr = {1'b0, amo_dbuf_rd_trk, amo_dbuf_rd_beat};
+  wire mq_two = (mq_level == 2'd2);
+  wire lld_rd_wait = (mq_valid && (mq_head_addr == lld_rd_addr)) ||
+      (mq_two && (mq_tail_addr == lld_rd_addr));
+  wire mem_rd_wait = (mq_valid && (mq_head_addr == mem_rd_addr)) ||
+      (mq_two && (mq_tail_addr == mem_rd_addr));
+  wire cmp_rd_wait = (mq_valid && (mq_head_addr == cmp_rd_addr)) ||
+      (mq_two && (mq_tail_addr == cmp_rd_addr));
+  wire amo_rd_wait = (mq_valid && (mq_head_addr == amo_rd_addr)) ||
+      (mq_two && (mq_tail_addr == amo_rd_addr));
+
   // Read port arbitration: LLC fills, memory writes, CompData, ALU
-  wire [3:0] rd_req = {amo_dbuf_rd_valid, cmp_dbuf_rd_valid, mem_dbuf_rd_valid, lld_dbuf_rd_valid};
+  wire [3:0] rd_req = {
+    amo_dbuf_rd_valid && !amo_rd_wait,
+    cmp_dbuf_rd_valid && !cmp_rd_wait,
+    mem_dbuf_rd_valid && !mem_rd_wait,
+    lld_dbuf_rd_valid && !lld_rd_wait
+  };
   wire [3:0] rd_gnt;
   wire [1:0] rd_gnt_idx;
   wire rd_any;
@@ -789,10 +873,10 @@ module vh_dbuf (
   reg [BA_W-1:0] rd_addr;
   always @* begin
     case (rd_gnt_idx)
-      2'd0: rd_addr = {lld_dbuf_rd_buf, lld_dbuf_rd_beat};
-      2'd1: rd_addr = {mem_dbuf_rd_buf, mem_dbuf_rd_beat};
-      2'd2: rd_addr = {1'b0, cmp_dbuf_rd_trk, cmp_dbuf_rd_beat};
-      default: rd_addr = {1'b0, amo_dbuf_rd_trk, amo_dbuf_rd_beat};
+      2'd0: rd_addr = lld_rd_addr;
+      2'd1: rd_addr = mem_rd_addr;
+      2'd2: rd_addr = cmp_rd_addr;
+      default: rd_addr = amo_rd_addr;
     endcase
   end
 
@@ -1076,20 +1160,33 @@ module vh_dbuf (
   wire [VH_CHUNK_N-1:0] ev_ue_mask = mg_ue | {2'b00, r1_op_read ? op_ue : 2'b00};
   wire [VH_CHUNK_N-1:0] ev_ce_mask = mg_ce | {2'b00, r1_op_read ? op_ce : 2'b00};
 
-  // A queued beat dropped for a replaced arm is logged in the next cycle without an inbound
-  // stray, so both are counted
+  // A queued beat dropped for a replaced arm is counted in a later cycle without an inbound
+  // stray. Such drops can come every cycle while strays do, so they are counted in a small
+  // counter, and the first of a run keeps its log record. The counter never passes the
+  // inbound queue depth, because every drop frees a queue entry that only a cycle without a
+  // stray can fill again.
+  localparam LATE_W = 4;
   wire late_drop = place[C_ING] && !iq_arm_kept;
-  reg late_hold;
+  reg [LATE_W-1:0] late_cnt;
+  reg late_rec;
   reg [VH_NODE_W-1:0] late_node;
   reg [VH_EV_INFO_W-1:0] late_info;
+  wire late_report = (late_cnt != {LATE_W{1'b0}}) && !in_stray;
+  wire late_log = late_report && late_rec;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) late_hold <= 1'b0;
-    else late_hold <= late_drop || (late_hold && in_stray);
+    if (!rst_n) begin
+      late_cnt <= {LATE_W{1'b0}};
+      late_rec <= 1'b0;
+    end else begin
+      late_cnt <= late_cnt + {{(LATE_W - 1) {1'b0}}, late_drop} -
+          {{(LATE_W - 1) {1'b0}}, late_report};
+      late_rec <= late_drop || (late_rec && !late_log);
+    end
   end
 
   always @(posedge clk) begin
-    if (late_drop) begin
+    if (late_drop && (late_log || !late_rec)) begin
       late_node <= iq_src;
       late_info <= {
         iq_snp ? VH_DAT_SNP_DATA : VH_DAT_WR_DATA,
@@ -1107,11 +1204,12 @@ module vh_dbuf (
       dbuf_ev_valid <= 1'b0;
       dbuf_ev_cnt   <= {VH_EV_N{1'b0}};
     end else begin
-      dbuf_ev_valid                <= ev_ue || ev_ce || in_stray || late_hold;
+      dbuf_ev_valid                <= ev_ue || ev_ce || in_stray || late_log || mem_late;
       dbuf_ev_cnt                  <= {VH_EV_N{1'b0}};
       dbuf_ev_cnt[VH_EV_BUF_UE]    <= ev_ue;
       dbuf_ev_cnt[VH_EV_BUF_CE]    <= ev_ce;
-      dbuf_ev_cnt[VH_EV_DAT_STRAY] <= in_stray || late_hold;
+      dbuf_ev_cnt[VH_EV_DAT_STRAY] <= in_stray || late_report;
+      dbuf_ev_cnt[VH_EV_AXI_LATE]  <= mem_late;
     end
   end
 
@@ -1125,10 +1223,15 @@ module vh_dbuf (
       dbuf_ev_class <= VH_EV_DAT_STRAY;
       dbuf_ev_node  <= in_src;
       dbuf_ev_info  <= {in_opc, in_beat, 3'd0, in_htid};
-    end else if (late_hold) begin
+    end else if (late_log) begin
       dbuf_ev_class <= VH_EV_DAT_STRAY;
       dbuf_ev_node  <= late_node;
       dbuf_ev_info  <= late_info;
+    end else if (mem_late) begin
+      // The buffers know neither the line nor the read slot of a late memory beat
+      dbuf_ev_class <= VH_EV_AXI_LATE;
+      dbuf_ev_node  <= {VH_NODE_W{1'b0}};
+      dbuf_ev_info  <= {mem_rtn_trk, 6'd0, 2'd0, mem_rtn_beat, 1'b0};
     end else begin
       dbuf_ev_class <= VH_EV_BUF_CE;
       dbuf_ev_node  <= {VH_NODE_W{1'b0}};

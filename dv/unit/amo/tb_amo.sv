@@ -28,6 +28,8 @@ module tb_amo;
   logic lld_rtn_last;
   logic [255:0] lld_rtn_data;
   logic [3:0] lld_rtn_poison;
+  logic dir_p4_mem_rd_valid;
+  logic [5:0] dir_p4_mem_rd_trk;
   logic mem_rtn_valid;
   logic [1:0] mem_rtn_dst;
   logic [5:0] mem_rtn_trk;
@@ -137,6 +139,15 @@ module tb_amo;
       .sf_dbuf_arm_valid(1'b0),
       .sf_dbuf_arm_bi(3'd0),
       .sf_dbuf_arm_gen(2'd0),
+      .trk_dbuf_close_valid(1'b0),
+      .trk_dbuf_close_trk(6'd0),
+      .sf_dbuf_close_valid(1'b0),
+      .sf_dbuf_close_bi(3'd0),
+      .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
+      .dir_p4_mem_rd_trk(dir_p4_mem_rd_trk),
+      .dir_p4_mem_rd_dst(VH_DST_BUF),
+      .trk_mem_detach_valid(1'b0),
+      .trk_mem_detach_trk(6'd0),
       .lld_rtn_valid(lld_rtn_valid),
       .lld_rtn_dst(lld_rtn_dst),
       .lld_rtn_idx(lld_rtn_idx),
@@ -381,21 +392,29 @@ module tb_amo;
   endtask
 
   task automatic idle_inputs();
-    ing_dat_valid      = 1'b0;
-    ing_dat_flit       = '0;
-    trk_dbuf_arm_valid = 1'b0;
-    trk_dbuf_clr_valid = 1'b0;
-    lld_rtn_valid      = 1'b0;
-    mem_rtn_valid      = 1'b0;
-    mem_dbuf_rd_valid  = 1'b0;
-    trk_amo_valid      = 1'b0;
-    trk_cmp_hdr_valid  = 1'b0;
-    trk_cmp_dat_valid  = 1'b0;
+    ing_dat_valid       = 1'b0;
+    ing_dat_flit        = '0;
+    trk_dbuf_arm_valid  = 1'b0;
+    trk_dbuf_clr_valid  = 1'b0;
+    lld_rtn_valid       = 1'b0;
+    mem_rtn_valid       = 1'b0;
+    dir_p4_mem_rd_valid = 1'b0;
+    mem_dbuf_rd_valid   = 1'b0;
+    trk_amo_valid       = 1'b0;
+    trk_cmp_hdr_valid   = 1'b0;
+    trk_cmp_dat_valid   = 1'b0;
   endtask
 
   // Fill a buffer line from the LLC or from memory
   task automatic fill_line(input int trk, input logic [511:0] line, input logic [7:0] poison,
                            input bit from_mem);
+    if (from_mem) begin
+      @(negedge clk);
+      dir_p4_mem_rd_valid = 1'b1;
+      dir_p4_mem_rd_trk   = trk[5:0];
+      @(negedge clk);
+      dir_p4_mem_rd_valid = 1'b0;
+    end
     for (int beat = 0; beat < 2; beat++) begin
       @(negedge clk);
       if (from_mem) begin
@@ -633,6 +652,8 @@ module tb_amo;
   bit bp_on = 1'b0;
   bit mem_rtn_taken;
   bit mem_rd_taken;
+  bit noise_valid = 1'b0;
+  logic [5:0] noise_trk;
   int bp_reads;
 
   always @(posedge clk) begin
@@ -649,14 +670,20 @@ module tb_amo;
       lld_rtn_last   = lld_rtn_beat;
       lld_rtn_data   = {8{$urandom()}};
       lld_rtn_poison = 4'd0;
+      // Each memory beat is issued as a read a cycle ahead, so that the buffer takes it
+      dir_p4_mem_rd_valid = 1'b0;
       if (!mem_rtn_valid || mem_rtn_taken) begin
-        mem_rtn_valid  = ($urandom_range(0, 99) < 60);
-        mem_rtn_dst    = VH_DST_BUF;
-        mem_rtn_trk    = 6'($urandom_range(48, 63));
-        mem_rtn_beat   = 1'($urandom());
-        mem_rtn_last   = mem_rtn_beat;
-        mem_rtn_data   = {8{$urandom()}};
-        mem_rtn_poison = 4'd0;
+        mem_rtn_valid       = noise_valid;
+        mem_rtn_dst         = VH_DST_BUF;
+        mem_rtn_trk         = noise_trk;
+        noise_valid         = ($urandom_range(0, 99) < 60);
+        noise_trk           = 6'($urandom_range(48, 63));
+        dir_p4_mem_rd_valid = noise_valid;
+        dir_p4_mem_rd_trk   = noise_trk;
+        mem_rtn_beat        = 1'($urandom());
+        mem_rtn_last        = mem_rtn_beat;
+        mem_rtn_data        = {8{$urandom()}};
+        mem_rtn_poison      = 4'd0;
       end
       if (mem_rd_taken) bp_reads++;
       if (!mem_dbuf_rd_valid || mem_rd_taken) begin
@@ -743,6 +770,8 @@ module tb_amo;
     bp_on = 1'b0;
     @(negedge clk);
     lld_rtn_valid = 1'b0;
+    dir_p4_mem_rd_valid = 1'b0;
+    noise_valid = 1'b0;
     mem_dbuf_rd_valid = 1'b0;
     while (mem_rtn_valid && !mem_rtn_taken) @(negedge clk);
     mem_rtn_valid = 1'b0;

@@ -30,6 +30,11 @@ module tb_dbuf;
   logic [5:0] trk_dbuf_close_trk;
   logic sf_dbuf_close_valid;
   logic [2:0] sf_dbuf_close_bi;
+  logic dir_p4_mem_rd_valid;
+  logic [5:0] dir_p4_mem_rd_trk;
+  logic [1:0] dir_p4_mem_rd_dst;
+  logic trk_mem_detach_valid;
+  logic [5:0] trk_mem_detach_trk;
   logic lld_rtn_valid;
   logic [1:0] lld_rtn_dst;
   logic [6:0] lld_rtn_idx;
@@ -149,6 +154,11 @@ module tb_dbuf;
       .trk_dbuf_close_trk(trk_dbuf_close_trk),
       .sf_dbuf_close_valid(sf_dbuf_close_valid),
       .sf_dbuf_close_bi(sf_dbuf_close_bi),
+      .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
+      .dir_p4_mem_rd_trk(dir_p4_mem_rd_trk),
+      .dir_p4_mem_rd_dst(dir_p4_mem_rd_dst),
+      .trk_mem_detach_valid(trk_mem_detach_valid),
+      .trk_mem_detach_trk(trk_mem_detach_trk),
       .lld_rtn_valid(lld_rtn_valid),
       .lld_rtn_dst(lld_rtn_dst),
       .lld_rtn_idx(lld_rtn_idx),
@@ -325,6 +335,7 @@ module tb_dbuf;
   int sf_done_cnt[8];
   logic sf_done_pdirty[8];
   int strays;
+  int late_beats;
   int ce_events;
   int ue_events;
   int sent_cnt;
@@ -364,6 +375,7 @@ module tb_dbuf;
         sf_done_pdirty[dbuf_sf_done_bi] = dbuf_sf_done_pdirty;
       end
       if (dbuf_ev_cnt[VH_EV_DAT_STRAY]) strays++;
+      if (dbuf_ev_cnt[VH_EV_AXI_LATE]) late_beats++;
       if (dbuf_ev_cnt[VH_EV_BUF_CE]) ce_events++;
       if (dbuf_ev_cnt[VH_EV_BUF_UE]) ue_events++;
       if (dbuf_ev_valid && dbuf_ev_cnt[dbuf_ev_class] !== 1'b1) fail("logged class not counted");
@@ -442,6 +454,29 @@ module tb_dbuf;
   semaphore lld_rd_sem = new(1);
   semaphore mem_rd_sem = new(1);
   semaphore cmp_sem = new(1);
+  semaphore issue_sem = new(1);
+
+  // Memory read into a tracker buffer, as the directory issues it
+  task automatic mem_issue(input int trk);
+    issue_sem.get(1);
+    @(negedge clk);
+    dir_p4_mem_rd_valid = 1'b1;
+    dir_p4_mem_rd_trk   = trk[5:0];
+    dir_p4_mem_rd_dst   = VH_DST_BUF;
+    @(negedge clk);
+    dir_p4_mem_rd_valid = 1'b0;
+    issue_sem.put(1);
+  endtask
+
+  task automatic mem_detach(input int trk);
+    issue_sem.get(1);
+    @(negedge clk);
+    trk_mem_detach_valid = 1'b1;
+    trk_mem_detach_trk   = trk[5:0];
+    @(negedge clk);
+    trk_mem_detach_valid = 1'b0;
+    issue_sem.put(1);
+  endtask
 
   task automatic ctl_clr(input int trk);
     ctl_sem.get(1);
@@ -513,6 +548,7 @@ module tb_dbuf;
     bit   from_mem = ($urandom_range(0, 1) == 1);
     int   base = from_mem ? mem_driven[trk] : lld_driven[trk];
     int   order = $urandom_range(0, 1);
+    if (from_mem) mem_issue(trk);
     for (int i = 0; i < 2; i++) begin
       r.dst                        = VH_DST_BUF;
       r.idx                        = 7'(trk);
@@ -810,6 +846,8 @@ module tb_dbuf;
     sf_dbuf_arm_valid    = 1'b0;
     trk_dbuf_close_valid = 1'b0;
     sf_dbuf_close_valid  = 1'b0;
+    dir_p4_mem_rd_valid  = 1'b0;
+    trk_mem_detach_valid = 1'b0;
     lld_cmp_book_valid   = 1'b0;
     lld_cmp_unbook_valid = 1'b0;
     lld_dbuf_rd_valid    = 1'b0;
@@ -1173,6 +1211,193 @@ module tb_dbuf;
     if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
   endtask
 
+  task automatic mem_put(input int trk, input bit beat, input logic [255:0] data,
+                         input logic [3:0] psn);
+    int base = mem_driven[trk];
+    mem_mb.put('{VH_DST_BUF, 7'(trk), beat, data, psn});
+    while (mem_driven[trk] == base) @(posedge clk);
+  endtask
+
+  // A memory fill closed by the timeout: every beat not yet taken in reads as poisoned fill, and
+  // a beat after the close is dropped and logged as late
+  task automatic directed_mem_close();
+    int prior;
+    int late_before = late_beats;
+    logic [255:0] data0 = rand_beat();
+    logic [255:0] data1 = rand_beat();
+    logic [255:0] fill0 = rand_beat();
+    logic [255:0] fill1 = rand_beat();
+    logic [31:0] be0 = 32'h0000_ff0f;
+    logic [31:0] be1 = 32'hffff_0000;
+
+    // Partial write whose fill brings beat 0 only, closed by the memory detach
+    ctl_clr(44);
+    ctl_arm(44, 2'd1, 2'd1);
+    prior = done_cnt[44];
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd44}, 1'b0, be0, 4'd0, data0, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd44}, 1'b1, be1, 4'd0, data1, 1'b0, 1'b0));
+    model[44][0] = '{1, data0, be0, 4'd0, 0, '0, 4'd0};
+    model[44][1] = '{1, data1, be1, 4'd0, 0, '0, 4'd0};
+    wait_done(44, prior);
+    mem_issue(44);
+    mem_put(44, 1'b0, fill0, 4'd4);
+    model[44][0].fill = 1;
+    model[44][0].fill_data = fill0;
+    model[44][0].fill_psn = 4'd4;
+    mem_detach(44);
+    model_missing_fill(44, 1);
+    repeat (4) @(posedge clk);
+    check_buffer(44);
+    mem_put(44, 1'b1, fill1, 4'd0);
+    repeat (4) @(posedge clk);
+    if (late_beats != late_before + 1) fail("late memory beat not logged");
+    check_buffer(44);
+
+    // A buffer close covers an outstanding memory fill too, and answers nothing without an arm
+    ctl_clr(45);
+    mem_issue(45);
+    ctl_close(45);
+    model_missing_fill(45, 0);
+    model_missing_fill(45, 1);
+    expect_no_done(45, 8);
+    check_buffer(45);
+    mem_put(45, 1'b1, fill1, 4'd0);
+    mem_put(45, 1'b0, fill0, 4'd0);
+    repeat (4) @(posedge clk);
+    if (late_beats != late_before + 3) fail("late memory beats after a close not logged");
+    check_buffer(45);
+
+    // A beat taken in the cycle of the detach is kept
+    ctl_clr(46);
+    mem_issue(46);
+    while (mem_mb.num() != 0 || mem_rtn_valid) @(posedge clk);
+    issue_sem.get(1);
+    @(negedge clk);
+    mem_rtn_valid        = 1'b1;
+    mem_rtn_dst          = VH_DST_BUF;
+    mem_rtn_trk          = 6'd46;
+    mem_rtn_beat         = 1'b1;
+    mem_rtn_last         = 1'b1;
+    mem_rtn_data         = fill1;
+    mem_rtn_poison       = 4'd2;
+    trk_mem_detach_valid = 1'b1;
+    trk_mem_detach_trk   = 6'd46;
+    @(posedge clk);
+    if (!dbuf_mem_rtn_ready) fail("memory queue full at the detach");
+    @(negedge clk);
+    mem_rtn_valid        = 1'b0;
+    trk_mem_detach_valid = 1'b0;
+    issue_sem.put(1);
+    model[46][1] = '{0, '0, '0, 4'd0, 1, fill1, 4'd2};
+    model_missing_fill(46, 0);
+    repeat (4) @(posedge clk);
+    if (late_beats != late_before + 3) fail("beat taken with the detach counted as late");
+    check_buffer(46);
+  endtask
+
+  // Buffers 40 and 46 hold writer bytes in half 0 of beat 0, so a stream of LLC fills into 40
+  // takes half 1, which the memory fill of 46 needs too, and that beat waits in the queue. A
+  // read of the beat meanwhile must wait for it.
+  int cov_rd_held;
+
+  always @(negedge clk) begin
+    if (rst_n && lld_dbuf_rd_valid && !dbuf_lld_rd_ready && u_dbuf.lld_rd_wait) cov_rd_held++;
+  end
+
+  task automatic directed_queued_read();
+    int prior40;
+    int prior46;
+    logic [255:0] d, wd;
+    logic [31:0] be, wbe;
+    logic [3:0] p, wp;
+    logic [255:0] data0 = rand_beat();
+    logic [255:0] data1 = rand_beat();
+    logic [255:0] fill0 = rand_beat();
+    logic [255:0] stream = rand_beat();
+    logic [ 31:0] be0 = 32'h0000_ffff;
+
+    ctl_clr(40);
+    ctl_clr(46);
+    ctl_arm(40, 2'd3, 2'd1);
+    ctl_arm(46, 2'd3, 2'd1);
+    prior40 = done_cnt[40];
+    prior46 = done_cnt[46];
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd3, 6'd40}, 1'b0, be0, 4'd0, data0, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd3, 6'd40}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd3, 6'd46}, 1'b0, be0, 4'd0, data0, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd3, 6'd46}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b0));
+    wait_done(40, prior40);
+    wait_done(46, prior46);
+    model[40][0] = '{1, data0, be0, 4'd0, 1, stream, 4'd0};
+    model[40][1] = '{1, data1, '1, 4'd0, 0, '0, 4'd0};
+    model[46][0] = '{1, data0, be0, 4'd0, 1, fill0, 4'd0};
+    model[46][1] = '{1, data1, '1, 4'd0, 0, '0, 4'd0};
+    if (u_dbuf.bs_wr_half[80] !== 1'b0 || u_dbuf.bs_wr_half[92] !== 1'b0)
+      fail("queued read setup: halves");
+
+    mem_issue(46);
+    for (int i = 0; i < 20; i++) lld_mb.put('{VH_DST_BUF, 7'd40, 1'b0, stream, 4'd0});
+    repeat (3) @(posedge clk);
+    mem_mb.put('{VH_DST_BUF, 7'd46, 1'b0, fill0, 4'd0});
+    while (!u_dbuf.mq_valid) @(posedge clk);
+    repeat (2) @(posedge clk);
+    if (!u_dbuf.mq_valid) fail("queued read setup: memory beat not held");
+    expect_beat(model[46][0], wd, wbe, wp);
+    read_port(0, 46, 0, d, be, p);
+    if (d !== wd || be !== wbe || p !== wp) fail("read overtook its queued memory beat");
+    if (cov_rd_held == 0) fail("read never held behind the memory queue");
+    while (lld_mb.num() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check_buffer(40);
+    check_buffer(46);
+  endtask
+
+  // Queued beats that go stale while strays arrive every cycle are each counted. The head of
+  // the inbound queue (beat 0 of buffer 42) waits behind a stream of LLC fills into buffer 40,
+  // the beats behind it go stale, and they are dropped on consecutive cycles once the stream
+  // ends, while strays keep coming.
+  task automatic directed_late_run();
+    logic [255:0] data0 = rand_beat();
+
+    ctl_clr(40);
+    ctl_clr(42);
+    ctl_clr(43);
+    ctl_clr(44);
+    ctl_arm(40, 2'd0, 2'd1);
+    in_mb.put(dat_flit(
+              VH_DAT_WR_DATA, {1'b0, 2'd0, 6'd40}, 1'b0, 32'h0000_ffff, 4'd0, data0, 1'b0, 1'b0));
+    repeat (6) @(posedge clk);
+    do_fill(42);
+    if (u_dbuf.bs_wr_half[80] !== u_dbuf.bs_fill_half[84]) fail("stale run setup: halves");
+    ctl_arm(42, 2'd1, 2'd1);
+    ctl_arm(43, 2'd1, 2'd1);
+    ctl_arm(44, 2'd1, 2'd1);
+    for (int i = 0; i < 40; i++) lld_mb.put('{VH_DST_BUF, 7'd40, 1'b0, rand_beat(), 4'd0});
+    repeat (4) @(posedge clk);
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd42}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+    for (int b = 0; b < 2; b++) begin
+      in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd43}, 1'(b), '1, 4'd0, data0, 1'b0, 1'b0));
+      in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd44}, 1'(b), '1, 4'd0, data0, 1'b0, 1'b0));
+    end
+    repeat (6) @(posedge clk);
+    if (u_dbuf.iq_level != 5) fail("stale run setup: beats not queued");
+    ctl_arm(43, 2'd2, 2'd1);
+    ctl_arm(44, 2'd2, 2'd1);
+    exp_strays += 4;
+    while (lld_mb.num() > 2) @(posedge clk);
+    for (int i = 0; i < 16; i++) begin
+      in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd0, 6'd50}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+      exp_strays++;
+    end
+    repeat (40) @(posedge clk);
+    if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
+    if (done_fq[43].size() != 0 || done_fq[44].size() != 0) fail("stale beats completed a line");
+    ctl_clr(40);
+    ctl_clr(42);
+    ctl_clr(43);
+    ctl_clr(44);
+  endtask
+
   // Completion generator cases
   task automatic directed_cmp();
     logic [VH_DAT_W-1:0] f;
@@ -1499,6 +1724,8 @@ module tb_dbuf;
     rst_n = 1'b0;
     cycle = 0;
     strays = 0;
+    late_beats = 0;
+    cov_rd_held = 0;
     exp_strays = 0;
     ce_events = 0;
     ue_events = 0;
@@ -1511,6 +1738,9 @@ module tb_dbuf;
     directed_dbuf();
     directed_close();
     directed_extra_beats();
+    directed_mem_close();
+    directed_queued_read();
+    directed_late_run();
     directed_cmp();
 
     // Random transactions on sixteen trackers at a time, with egress backpressure
@@ -1536,6 +1766,7 @@ module tb_dbuf;
     if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
     // The second upset read also carries the first, still uncorrected, single-bit error
     if (ce_events != 2 || ue_events != 1) fail("unexpected ECC events");
+    if (late_beats != 3) fail($sformatf("%0d late memory beats, expected 3", late_beats));
     $display(
         "two writes %0d, inbound waits %0d, memory waits %0d, fills dropped %0d, merged reads %0d",
         cov_two_writes, cov_ing_wait, cov_mem_wait, cov_fill_dropped, cov_merge_read);
