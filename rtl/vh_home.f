@@ -15,6 +15,9 @@ rtl/common/vh_secded_beat_enc.v
 rtl/common/vh_secded_enc.v
 rtl/common/vh_tag_dec.v
 rtl/dbuf/vh_dbuf.v
+rtl/dbuf/vh_dbuf_arm.v
+rtl/dbuf/vh_dbuf_place.v
+rtl/dbuf/vh_dbuf_read.v
 rtl/dbuf/vh_dbuf_merge.v
 rtl/egr/vh_egr.v
 rtl/egr/vh_egr_chan.v

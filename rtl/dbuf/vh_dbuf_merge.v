@@ -2,19 +2,19 @@
 // bytes. A chunk the writer covered whole keeps the writer's poison alone; any other chunk
 // carries the fill's poison ORed with the writer's, and an uncorrectable chunk is poisoned.
 module vh_dbuf_merge (
-    mg_code0,
-    mg_code1,
-    mg_use_wr,
-    mg_wr_half,
-    mg_use_fill,
-    mg_fill_half,
-    mg_wr_psn,
-    mg_fill_psn,
-    mg_data,
-    mg_be,
-    mg_poison,
-    mg_ce,
-    mg_ue
+    input  wire [323:0] mg_code0,
+    input  wire [323:0] mg_code1,
+    input  wire         mg_use_wr,
+    input  wire         mg_wr_half,
+    input  wire         mg_use_fill,
+    input  wire         mg_fill_half,
+    input  wire         mg_wr_psn,
+    input  wire         mg_fill_psn,
+    output reg  [255:0] mg_data,
+    output reg  [ 31:0] mg_be,
+    output reg  [  3:0] mg_poison,
+    output reg  [  3:0] mg_ce,
+    output reg  [  3:0] mg_ue
 );
 
   `include "vh_params.vh"
@@ -25,20 +25,6 @@ module vh_dbuf_merge (
   localparam CCODE_W = CWORD_W + VH_ECC_W;
   // A beat closed as missing: every strobe, poison, data 0
   localparam [CWORD_W-1:0] MISSING_WORD = {{BYTE_N{1'b1}}, 1'b1, {VH_CHUNK_W{1'b0}}};
-
-  input wire [VH_BBEAT_CW-1:0] mg_code0;
-  input wire [VH_BBEAT_CW-1:0] mg_code1;
-  input wire mg_use_wr;
-  input wire mg_wr_half;
-  input wire mg_use_fill;
-  input wire mg_fill_half;
-  input wire mg_wr_psn;
-  input wire mg_fill_psn;
-  output reg [VH_BEAT_W-1:0] mg_data;
-  output reg [VH_BE_W-1:0] mg_be;
-  output reg [VH_PSN_W-1:0] mg_poison;
-  output reg [VH_CHUNK_N-1:0] mg_ce;
-  output reg [VH_CHUNK_N-1:0] mg_ue;
 
   // Correct both halves
   wire [VH_BBEAT_CW-1:0] code[0:1];

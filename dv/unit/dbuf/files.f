@@ -7,6 +7,9 @@ rtl/common/vh_secded_enc.v
 rtl/common/vh_secded_dec.v
 rtl/chk/vh_fifo_chk.sv
 rtl/dbuf/vh_dbuf.v
+rtl/dbuf/vh_dbuf_arm.v
+rtl/dbuf/vh_dbuf_place.v
+rtl/dbuf/vh_dbuf_read.v
 rtl/dbuf/vh_dbuf_merge.v
 rtl/chk/vh_dbuf_chk.sv
 rtl/cmp/vh_cmp.v

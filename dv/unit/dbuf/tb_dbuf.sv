@@ -355,11 +355,11 @@ module tb_dbuf;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dbuf.wr_en == 2'b11) cov_two_writes++;
-      if (int'(u_dbuf.iq_level) > max_iq) max_iq = int'(u_dbuf.iq_level);
+      if (int'(u_dbuf.u_arm.iq_level) > max_iq) max_iq = int'(u_dbuf.u_arm.iq_level);
       if (u_dbuf.iq_valid && !u_dbuf.iq_pop) cov_ing_wait++;
-      if (u_dbuf.mq_valid && !u_dbuf.mq_pop) cov_mem_wait++;
-      if ((u_dbuf.place_drop & 3'b101) != 0) cov_fill_dropped++;
-      if (u_dbuf.r1_valid && u_dbuf.use_wr && u_dbuf.use_fill) cov_merge_read++;
+      if (u_dbuf.mq_valid && !u_dbuf.u_place.mq_pop) cov_mem_wait++;
+      if ((u_dbuf.u_place.place_drop & 3'b101) != 0) cov_fill_dropped++;
+      if (u_dbuf.u_read.r1_valid && u_dbuf.u_read.use_wr && u_dbuf.u_read.use_fill) cov_merge_read++;
     end
   end
 
@@ -924,19 +924,19 @@ module tb_dbuf;
     begin
       int addr = 9 * 2;
       int half = u_dbuf.bs_fill_half[addr];
-      if (half == 0) u_dbuf.g_half[0].u_ram.mem[addr][17] ^= 1'b1;
-      else u_dbuf.g_half[1].u_ram.mem[addr][17] ^= 1'b1;
+      if (half == 0) u_dbuf.u_read.g_half[0].u_ram.mem[addr][17] ^= 1'b1;
+      else u_dbuf.u_read.g_half[1].u_ram.mem[addr][17] ^= 1'b1;
       expect_beat(model[9][0], wd, wbe, wp);
       read_port(0, 9, 0, d, be, p);
       if (d !== wd || p !== wp) fail("single-bit upset not corrected");
       repeat (2) @(posedge clk);
       if (ce_events != 1) fail("corrected error not logged");
       if (half == 0) begin
-        u_dbuf.g_half[0].u_ram.mem[addr][2*81+5] ^= 1'b1;
-        u_dbuf.g_half[0].u_ram.mem[addr][2*81+40] ^= 1'b1;
+        u_dbuf.u_read.g_half[0].u_ram.mem[addr][2*81+5] ^= 1'b1;
+        u_dbuf.u_read.g_half[0].u_ram.mem[addr][2*81+40] ^= 1'b1;
       end else begin
-        u_dbuf.g_half[1].u_ram.mem[addr][2*81+5] ^= 1'b1;
-        u_dbuf.g_half[1].u_ram.mem[addr][2*81+40] ^= 1'b1;
+        u_dbuf.u_read.g_half[1].u_ram.mem[addr][2*81+5] ^= 1'b1;
+        u_dbuf.u_read.g_half[1].u_ram.mem[addr][2*81+40] ^= 1'b1;
       end
       read_port(1, 9, 0, d, be, p);
       if (p[2] !== 1'b1) fail("uncorrectable chunk not poisoned");
@@ -1301,7 +1301,7 @@ module tb_dbuf;
   int cov_rd_held;
 
   always @(negedge clk) begin
-    if (rst_n && lld_dbuf_rd_valid && !dbuf_lld_rd_ready && u_dbuf.lld_rd_wait) cov_rd_held++;
+    if (rst_n && lld_dbuf_rd_valid && !dbuf_lld_rd_ready && u_dbuf.u_read.lld_rd_wait) cov_rd_held++;
   end
 
   task automatic directed_queued_read();
@@ -1380,7 +1380,7 @@ module tb_dbuf;
       in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd44}, 1'(b), '1, 4'd0, data0, 1'b0, 1'b0));
     end
     repeat (6) @(posedge clk);
-    if (u_dbuf.iq_level != 5) fail("stale run setup: beats not queued");
+    if (u_dbuf.u_arm.iq_level != 5) fail("stale run setup: beats not queued");
     ctl_arm(43, 2'd2, 2'd1);
     ctl_arm(44, 2'd2, 2'd1);
     exp_strays += 4;

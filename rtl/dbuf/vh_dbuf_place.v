@@ -1,0 +1,442 @@
+// Write side of the line buffers. Each cycle up to three writes compete for the two halves:
+// a registered LLC return, the head of the inbound queue, and either a queued memory return or
+// an ALU write. Writer data must land in the half opposite the beat's fill data and the other
+// way round, so placement works out a half for each write in priority order, and the beat
+// state records where each kind of data lives.
+module vh_dbuf_place (
+    input wire clk,
+    input wire rst_n,
+
+    // Inbound queue head
+    input  wire         iq_valid,
+    input  wire [  7:0] iq_addr,
+    input  wire [  1:0] iq_wkind,
+    input  wire [255:0] iq_data,
+    input  wire [  3:0] iq_poison,
+    input  wire [ 31:0] iq_be,
+    input  wire         iq_arm_kept,
+    output wire         iq_pop,
+
+    // Clears and closes
+    input wire [ 71:0] clr_dec,
+    input wire [143:0] close_wr_beat,
+    input wire [143:0] close_fill_beat,
+    input wire         trk_dbuf_close_valid,
+    input wire [  5:0] trk_dbuf_close_trk,
+
+    // Memory reads into a buffer and their detach at a timeout
+    input wire       dir_p4_mem_rd_valid,
+    input wire [5:0] dir_p4_mem_rd_trk,
+    input wire [1:0] dir_p4_mem_rd_dst,
+    input wire       trk_mem_detach_valid,
+    input wire [5:0] trk_mem_detach_trk,
+
+    // LLC returns; beats carry their own beat number
+    input wire         lld_rtn_valid,
+    input wire [  1:0] lld_rtn_dst,
+    input wire [  6:0] lld_rtn_idx,
+    input wire         lld_rtn_beat,
+    input wire [255:0] lld_rtn_data,
+    input wire [  3:0] lld_rtn_poison,
+
+    // Memory returns
+    input  wire         mem_rtn_valid,
+    input  wire [  1:0] mem_rtn_dst,
+    input  wire [  5:0] mem_rtn_trk,
+    input  wire         mem_rtn_beat,
+    input  wire [255:0] mem_rtn_data,
+    input  wire [  3:0] mem_rtn_poison,
+    output wire         dbuf_mem_rtn_ready,
+    output wire         mem_late,
+
+    // ALU writes
+    input  wire         amo_dbuf_wr_valid,
+    input  wire [  5:0] amo_dbuf_wr_trk,
+    input  wire         amo_dbuf_wr_beat,
+    input  wire [255:0] amo_dbuf_wr_data,
+    input  wire [  3:0] amo_dbuf_wr_poison,
+    output wire         dbuf_amo_wr_ready,
+
+    // Write ports of the two halves
+    output reg [  1:0] wr_en,
+    output reg [ 15:0] wr_addr,
+    output reg [647:0] wr_code,
+
+    // Beat state, and the memory beats still queued
+    output reg  [143:0] bs_wr,
+    output reg  [143:0] bs_wr_half,
+    output reg  [143:0] bs_wr_full,
+    output reg  [143:0] bs_fill,
+    output reg  [143:0] bs_fill_half,
+    // A beat closed as missing reads as data 0 with every chunk poisoned until real data lands
+    output reg  [143:0] bs_wr_psn,
+    output reg  [143:0] bs_fill_psn,
+    output wire         mq_valid,
+    output wire [  1:0] mq_level,
+    output wire [  7:0] mq_head_addr,
+    output reg  [  7:0] mq_tail_addr
+);
+
+  // Shared definitions, not all of them are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  `include "vh_dbuf.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Write candidates, highest priority first. Memory returns and ALU writes share the last
+  // one, and an ALU write waits while a memory return is queued.
+  localparam CAND_N = 3;
+  localparam C_LLD = 0;
+  localparam C_ING = 1;
+  localparam C_MEM = 2;
+
+  // Memory fill per tracker buffer: the beats of an issued fill not yet taken in. A close (the
+  // timeout's memory detach or a buffer close) marks them missing, and a memory beat whose bit
+  // is clear is late and dropped.
+  reg [1:0] mf_wait[0:VH_TRK_N-1];
+  wire mem_for_buf = mem_rtn_valid && (mem_rtn_dst == VH_DST_BUF);
+  wire [1:0] mem_beat_bit = mem_rtn_beat ? 2'b10 : 2'b01;
+  wire mem_live = (mf_wait[mem_rtn_trk] & mem_beat_bit) != 2'b00;
+  wire mem_take = mem_for_buf && mem_live && dbuf_mem_rtn_ready;
+  assign mem_late = mem_for_buf && !mem_live && dbuf_mem_rtn_ready;
+
+  wire [VH_TRK_N-1:0] mf_issue = (dir_p4_mem_rd_valid && (dir_p4_mem_rd_dst == VH_DST_BUF)) ?
+      trk_dec(
+      dir_p4_mem_rd_trk
+  ) : {VH_TRK_N{1'b0}};
+  wire [VH_TRK_N-1:0] mf_close = (trk_mem_detach_valid ? trk_dec(
+      trk_mem_detach_trk
+  ) : {VH_TRK_N{1'b0}}) | (trk_dbuf_close_valid ? trk_dec(
+      trk_dbuf_close_trk
+  ) : {VH_TRK_N{1'b0}});
+  wire [VH_TRK_N-1:0] mf_take = mem_take ? trk_dec(mem_rtn_trk) : {VH_TRK_N{1'b0}};
+
+  // A beat taken in the cycle of the close counts as delivered
+  reg [BEAT_N-1:0] close_mem_beat;
+  integer t;
+
+  always @* begin
+    close_mem_beat = {BEAT_N{1'b0}};
+    for (t = 0; t < VH_TRK_N; t = t + 1) begin
+      if (mf_close[t] && !clr_dec[t] && !mf_issue[t])
+        close_mem_beat[2*t+:2] = mf_wait[t] & ~(mf_take[t] ? mem_beat_bit : 2'b00);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < VH_TRK_N; t = t + 1) mf_wait[t] <= 2'b00;
+    end else begin
+      for (t = 0; t < VH_TRK_N; t = t + 1) begin
+        if (clr_dec[t] || (mf_close[t] && !mf_issue[t])) mf_wait[t] <= 2'b00;
+        else if (mf_issue[t]) mf_wait[t] <= 2'b11;
+        else if (mf_take[t]) mf_wait[t] <= mf_wait[t] & ~mem_beat_bit;
+      end
+    end
+  end
+
+  // Memory returns wait here; RREADY follows the free space
+  localparam MQ_W = BA_W + VH_PSN_W + VH_BEAT_W;
+
+  wire mq_pop;
+  wire [MQ_W-1:0] mq_head;
+  wire mem_push = mem_for_buf && mem_live;
+
+  vh_fifo #(
+      .W(MQ_W),
+      .DEPTH(2)
+  ) u_mem_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(mem_push),
+      .fifo_in_ready(dbuf_mem_rtn_ready),
+      .fifo_in_data({1'b0, mem_rtn_trk, mem_rtn_beat, mem_rtn_poison, mem_rtn_data}),
+      .fifo_out_valid(mq_valid),
+      .fifo_out_ready(mq_pop),
+      .fifo_out_data(mq_head),
+      .fifo_level(mq_level)
+  );
+
+  // The second queued beat is the last one taken in
+  assign mq_head_addr = mq_head[VH_BEAT_W+VH_PSN_W+:BA_W];
+
+  always @(posedge clk) begin
+    if (mem_take) mq_tail_addr <= {1'b0, mem_rtn_trk, mem_rtn_beat};
+  end
+
+  // LLC returns are booked, so they are registered and written the next cycle
+  reg lr_valid;
+  reg [BA_W-1:0] lr_addr;
+  reg [VH_BEAT_W-1:0] lr_data;
+  reg [VH_PSN_W-1:0] lr_poison;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lr_valid <= 1'b0;
+    else lr_valid <= lld_rtn_valid && (lld_rtn_dst == VH_DST_BUF);
+  end
+
+  always @(posedge clk) begin
+    lr_addr   <= {lld_rtn_idx, lld_rtn_beat};
+    lr_data   <= lld_rtn_data;
+    lr_poison <= lld_rtn_poison;
+  end
+
+  // Candidate table. A free write prefers the half picked by its beat address, so the
+  // writer halves of different buffers spread over both halves and their later fills rarely
+  // compete for one.
+  reg [CAND_N-1:0] cand_valid;
+  reg [BA_W-1:0] cand_addr[0:CAND_N-1];
+  reg [1:0] cand_kind[0:CAND_N-1];
+  reg [VH_BEAT_W-1:0] cand_data[0:CAND_N-1];
+  reg [VH_PSN_W-1:0] cand_poison[0:CAND_N-1];
+  reg [VH_BE_W-1:0] cand_strb[0:CAND_N-1];
+  reg [CAND_N-1:0] cand_pref;
+
+  always @* begin
+    cand_valid[C_LLD]  = lr_valid;
+    cand_addr[C_LLD]   = lr_addr;
+    cand_kind[C_LLD]   = WK_FILL;
+    cand_data[C_LLD]   = lr_data;
+    cand_poison[C_LLD] = lr_poison;
+    cand_strb[C_LLD]   = {VH_BE_W{1'b0}};
+    cand_pref[C_LLD]   = lr_addr[1] ^ lr_addr[0];
+
+    cand_valid[C_ING]  = iq_valid;
+    cand_addr[C_ING]   = iq_addr;
+    cand_kind[C_ING]   = iq_wkind;
+    cand_data[C_ING]   = iq_data;
+    cand_poison[C_ING] = iq_poison;
+    cand_strb[C_ING]   = (iq_wkind == WK_WRITER) ? iq_be : {VH_BE_W{1'b0}};
+    cand_pref[C_ING]   = iq_addr[1] ^ iq_addr[0];
+
+    cand_valid[C_MEM]  = mq_valid || amo_dbuf_wr_valid;
+    cand_strb[C_MEM]   = {VH_BE_W{1'b0}};
+    if (mq_valid) begin
+      cand_addr[C_MEM]   = mq_head_addr;
+      cand_kind[C_MEM]   = WK_FILL;
+      cand_data[C_MEM]   = mq_head[VH_BEAT_W-1:0];
+      cand_poison[C_MEM] = mq_head[VH_BEAT_W+:VH_PSN_W];
+      cand_pref[C_MEM]   = mq_head[VH_BEAT_W+VH_PSN_W+1] ^ mq_head[VH_BEAT_W+VH_PSN_W];
+    end else begin
+      cand_addr[C_MEM]   = {1'b0, amo_dbuf_wr_trk, amo_dbuf_wr_beat};
+      cand_kind[C_MEM]   = WK_ALU;
+      cand_data[C_MEM]   = amo_dbuf_wr_data;
+      cand_poison[C_MEM] = amo_dbuf_wr_poison;
+      cand_pref[C_MEM]   = 1'b1;
+    end
+  end
+
+  // Only a queued beat can go stale
+  wire [CAND_N-1:0] cand_live = {1'b1, iq_arm_kept, 1'b1};
+
+  // Placement. Writer data must avoid the half holding fill data and the other way round;
+  // a fill over a fully written beat is dropped. Lower-priority writes wait for a free half.
+  reg [CAND_N-1:0] need_fixed;
+  reg [CAND_N-1:0] need_half;
+  reg [CAND_N-1:0] need_drop;
+  reg [CAND_N-1:0] pref;
+  integer q;
+
+  always @* begin
+    for (q = 0; q < CAND_N; q = q + 1) begin
+      need_fixed[q] = 1'b0;
+      need_half[q]  = 1'b0;
+      need_drop[q]  = 1'b0;
+      case (cand_kind[q])
+        WK_WRITER: begin
+          need_fixed[q] = bs_fill[cand_addr[q]];
+          need_half[q]  = !bs_fill_half[cand_addr[q]];
+        end
+        WK_FILL: begin
+          need_drop[q]  = bs_wr[cand_addr[q]] && bs_wr_full[cand_addr[q]];
+          need_fixed[q] = bs_wr[cand_addr[q]];
+          need_half[q]  = !bs_wr_half[cand_addr[q]];
+        end
+        WK_OPND: need_drop[q] = 1'b1;
+        default: ;
+      endcase
+      if (!cand_live[q]) begin
+        need_drop[q]  = 1'b1;
+        need_fixed[q] = 1'b0;
+      end
+    end
+  end
+
+  // A write free to take either half leaves the half that the next waiting write needs, or a
+  // steady LLC stream could starve a constrained inbound beat.
+  wire ing_fixed = cand_valid[C_ING] && need_fixed[C_ING] && !need_drop[C_ING];
+  wire mem_fixed = cand_valid[C_MEM] && need_fixed[C_MEM] && !need_drop[C_MEM];
+
+  always @* begin
+    pref = cand_pref;
+    if (ing_fixed) pref[C_LLD] = !need_half[C_ING];
+    else if (mem_fixed) pref[C_LLD] = !need_half[C_MEM];
+    if (mem_fixed) pref[C_ING] = !need_half[C_MEM];
+  end
+
+  reg [CAND_N-1:0] place;
+  reg [CAND_N-1:0] place_drop;
+  reg [CAND_N-1:0] place_half;
+  reg [1:0] half_used;
+  reg clash;
+  integer k;
+  integer j;
+
+  always @* begin
+    place      = {CAND_N{1'b0}};
+    place_drop = {CAND_N{1'b0}};
+    place_half = {CAND_N{1'b0}};
+    half_used  = 2'b00;
+    for (k = 0; k < CAND_N; k = k + 1) begin
+      // Two writes of one kind to one beat in a cycle would lose one of them
+      clash = 1'b0;
+      for (j = 0; j < k; j = j + 1) begin
+        if (place[j] && cand_kind[j] != WK_OPND && cand_kind[k] != WK_OPND &&
+            cand_addr[j] == cand_addr[k] &&
+            !((cand_kind[j] == WK_WRITER && cand_kind[k] == WK_FILL) ||
+              (cand_kind[j] == WK_FILL && cand_kind[k] == WK_WRITER)))
+          clash = 1'b1;
+      end
+
+      if (cand_valid[k] && !clash) begin
+        if (need_drop[k]) begin
+          place[k]      = 1'b1;
+          place_drop[k] = 1'b1;
+        end else if (need_fixed[k]) begin
+          if (!half_used[need_half[k]]) begin
+            place[k]                = 1'b1;
+            place_half[k]           = need_half[k];
+            half_used[need_half[k]] = 1'b1;
+          end
+        end else if (!half_used[pref[k]]) begin
+          place[k]           = 1'b1;
+          place_half[k]      = pref[k];
+          half_used[pref[k]] = 1'b1;
+        end else if (!half_used[!pref[k]]) begin
+          place[k]            = 1'b1;
+          place_half[k]       = !pref[k];
+          half_used[!pref[k]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign iq_pop            = place[C_ING];
+  assign mq_pop            = place[C_MEM] && mq_valid;
+  assign dbuf_amo_wr_ready = place[C_MEM] && !mq_valid;
+
+  // Landing beats of the placed writes
+  wire [BEAT_N-1:0] cand_dec[0:CAND_N-1];
+
+  genvar gd;
+  generate
+    for (gd = 0; gd < CAND_N; gd = gd + 1) begin : g_cand_dec
+      assign cand_dec[gd] = (place[gd] && cand_live[gd] && cand_kind[gd] != WK_OPND) ? beat_dec(
+          cand_addr[gd]
+      ) : {BEAT_N{1'b0}};
+    end
+  endgenerate
+
+  // Beat state update; a clear goes first so that a write of the new transaction wins
+  integer e;
+  integer m;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bs_wr        <= {BEAT_N{1'b0}};
+      bs_wr_half   <= {BEAT_N{1'b0}};
+      bs_wr_full   <= {BEAT_N{1'b0}};
+      bs_fill      <= {BEAT_N{1'b0}};
+      bs_fill_half <= {BEAT_N{1'b0}};
+      bs_wr_psn    <= {BEAT_N{1'b0}};
+      bs_fill_psn  <= {BEAT_N{1'b0}};
+    end else begin
+      for (e = 0; e < BEAT_N; e = e + 1) begin
+        if (clr_dec[e>>1]) begin
+          bs_wr[e]      <= 1'b0;
+          bs_wr_full[e] <= 1'b0;
+          bs_fill[e]    <= 1'b0;
+        end
+        for (m = 0; m < CAND_N; m = m + 1) begin
+          if (cand_dec[m][e]) begin
+            case (cand_kind[m])
+              WK_WRITER: begin
+                bs_wr[e]      <= 1'b1;
+                bs_wr_psn[e]  <= 1'b0;
+                bs_wr_half[e] <= place_half[m];
+                bs_wr_full[e] <= &cand_strb[m];
+              end
+              WK_FILL: begin
+                bs_fill[e]     <= 1'b1;
+                bs_fill_psn[e] <= 1'b0;
+                if (!place_drop[m]) bs_fill_half[e] <= place_half[m];
+              end
+              default: begin
+                bs_wr[e]        <= 1'b0;
+                bs_wr_full[e]   <= 1'b0;
+                bs_fill[e]      <= 1'b1;
+                bs_fill_half[e] <= place_half[m];
+                bs_fill_psn[e]  <= 1'b0;
+              end
+            endcase
+          end
+        end
+        if (close_wr_beat[e]) begin
+          bs_wr[e]      <= 1'b1;
+          bs_wr_full[e] <= 1'b1;
+          bs_wr_psn[e]  <= 1'b1;
+        end
+        if (close_fill_beat[e] || close_mem_beat[e]) begin
+          bs_fill[e]     <= 1'b1;
+          bs_fill_psn[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Every candidate is encoded while placement runs, so the code is off the select path
+  wire [VH_BBEAT_CW-1:0] cand_code[0:CAND_N-1];
+
+  genvar gk;
+  genvar gc;
+  generate
+    for (gk = 0; gk < CAND_N; gk = gk + 1) begin : g_cand
+      for (gc = 0; gc < VH_CHUNK_N; gc = gc + 1) begin : g_enc
+        wire [CWORD_W-1:0] word = {
+          cand_strb[gk][gc*BYTE_N+:BYTE_N],
+          cand_poison[gk][gc],
+          cand_data[gk][gc*VH_CHUNK_W+:VH_CHUNK_W]
+        };
+        wire [VH_ECC_W-1:0] check;
+        vh_secded_enc #(
+            .DW(CWORD_W),
+            .CW(VH_ECC_W)
+        ) u_enc (
+            .enc_data_i (word),
+            .enc_check_o(check)
+        );
+        assign cand_code[gk][gc*CCODE_W+:CCODE_W] = {check, word};
+      end
+    end
+  endgenerate
+
+  // Write ports, one per half
+  integer h;
+  integer n;
+
+  always @* begin
+    for (h = 0; h < 2; h = h + 1) begin
+      wr_en[h] = 1'b0;
+      wr_addr[h*BA_W+:BA_W] = {BA_W{1'b0}};
+      wr_code[h*VH_BBEAT_CW+:VH_BBEAT_CW] = {VH_BBEAT_CW{1'b0}};
+      for (n = 0; n < CAND_N; n = n + 1) begin
+        if (place[n] && !place_drop[n] && place_half[n] == h[0]) begin
+          wr_en[h] = 1'b1;
+          wr_addr[h*BA_W+:BA_W] = cand_addr[n];
+          wr_code[h*VH_BBEAT_CW+:VH_BBEAT_CW] = cand_code[n];
+        end
+      end
+    end
+  end
+
+endmodule
