@@ -65,7 +65,7 @@ Units
        holds, memory-to-requester streaming, AXI errors to poison, return queue. Read
        addresses are kept in 128-row RAMs shared by waiting requests and read slots
    * - Line buffers
-     - ``vh_dbuf``
+     - ``vh_dbuf``, ``vh_dbuf_arm``, ``vh_dbuf_place``, ``vh_dbuf_read``, ``vh_dbuf_merge``
      - One line buffer per tracker and per back-invalidation entry, two write ports, byte
        strobes for partial writes, atomic operand store
    * - Completions
@@ -220,13 +220,24 @@ Each buffer is armed by its owner for WrData (a line or an atomic operand) and f
 and an inbound beat is accepted only when its HTID names an armed buffer with the same
 generation and its beat is still expected. Accepted beats can wait in the inbound queue,
 so a beat is checked once more against the buffer's arm when it is written, and dropped and
-logged (``DAT_STRAY``) if the tracker was freed or armed again meanwhile. When a wait times
-out, the tracker (or the back-invalidation buffer) closes the buffer. Every beat that the
+logged (``DAT_STRAY``) if the tracker was freed or armed again meanwhile. Such a drop is
+reported in a later cycle without an inbound stray, so a run of them behind a stream of strays
+is counted in full, and the first of the run is logged. When a wait times out, the tracker (or the back-invalidation buffer) closes the buffer. Every beat that the
 writer has not sent then reads as data 0 with full byte strobes and every chunk poisoned,
 the arm takes no further beats, and the usual done report follows with poison set once the
 beats queued ahead of the close have been written. Missing SnpData is marked as fill data,
 so the writer's bytes still win over it. A beat that arrives in the same cycle as the close
 is kept, and a close of a buffer with nothing outstanding does nothing.
+
+A memory read into a buffer (the fill of a partial write, a refetch or an atomic's line) is
+recorded when the directory issues it in P4, and each beat is taken into the buffer's memory
+queue only while that read still expects it. Memory reports the read done once its last beat
+is in that queue, so a read of a beat whose memory beat is still queued waits until the beat
+has been written. When the tracker timeout ends the read, the tracker detaches it from the
+memory interface, and the buffer marks every beat not yet taken in as fill data 0 with every
+chunk poisoned, so the writer's bytes still win over it. A memory beat for a read that is no
+longer expected is dropped and logged (``AXI_LATE``). A buffer close from the tracker covers
+an outstanding memory read in the same way.
 
 The atomic ALU is a pipeline that starts one operation per cycle. A pending operation is
 picked in round-robin order and its fields are read from a small RAM, the target beat and

@@ -1086,9 +1086,10 @@ as the first entry.
      - 0
      - way [15:12], beat [10], chunk [9:8], syndrome [7:0]
    * - ``AXI_RERR``, ``AXI_LATE``
-     - line address
+     - line address, or 0 for a beat dropped by the line buffers
      - 0
-     - tracker [15:10], RID [9:4], RRESP [3:2], RLAST [1]
+     - tracker [15:10], RID [9:4], RRESP [3:2], RLAST [1]. RID and RRESP are 0 for a beat
+       dropped by the line buffers
    * - ``AXI_BERR``, and the ``UNCONTAINED`` entry that follows it
      - line address
      - 0

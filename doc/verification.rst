@@ -301,7 +301,9 @@ built and run by ``make test``.
        reset under traffic
    * - ``unit_dbuf``
      - Line buffers and the completion generator: both write ports, strobes and poison
-       merging, strays
+       merging, strays, closes of WrData, SnpData and memory fills, late memory beats, a
+       read held behind its queued memory beat, and stale drops counted while strays arrive
+       every cycle
    * - ``unit_ing``
      - Ingress and egress: link credits before and after initialization, the request
        filter and its classes, the source and opcode checks of RSP and DAT flits with their

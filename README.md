@@ -160,9 +160,11 @@ found by review, with its reason.
   -745 ps with the early back-invalidation compare (the rest is the row writer, from
   `dir_p4_valid` to the tag RAM write data), and vh_trk stays at -988 ps (from `ent_live`
   through the P0 choice to `trk_ras_p0_gnt`). One attempt at a registered P0 pick made vh_trk
-  worse (-1,316 ps) and was not kept. The other units met 2,500 ps when they were last
-  synthesized on their own, before this round's changes to vh_arb, vh_dbuf, vh_cmp, vh_mem,
-  vh_snp, vh_amo and vh_ing, which have not been synthesized again.
+  worse (-1,316 ps) and was not kept. vh_dbuf (+327 ps, 59,641 cells, 6,292 flip-flops) and
+  vh_amo (+635 ps, 11,456 cells, 1,548 flip-flops) meet 2,500 ps with this round's changes.
+  The other units met 2,500 ps when they were last synthesized on their own, before this
+  round's changes to vh_arb, vh_cmp, vh_mem, vh_snp and vh_ing, which have not been
+  synthesized again.
 - `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
   so no unit has a layout yet.
 - The slice is far larger than its arrays need: about 636,000 ASAP7 cells of logic
@@ -172,26 +174,22 @@ found by review, with its reason.
   stage are still in flip-flops in vh_trk, vh_snp and vh_cmp. The arbiter grew to keep its
   exact retry order (about 22,000 generic gates against 19,000 before), and the line
   buffers grew with the close and the write-time stale check.
-- A memory read into a line buffer (the fill of a partial write) that the tracker timeout
-  closes still writes nothing. The specification treats it as missing data, written
-  poisoned.
+- A partial write whose memory fill the tracker timeout closes still writes nothing. The line
+  buffer holds the missing beats poisoned, as the specification asks, but the final pass of
+  the tracker skips the write when its fill timed out (`vh_dir_dec`).
 - When a snoop and its data time out together, the line is written poisoned even if the
   snoop engine later reports that no data was promised home.
 - If a B-error restore pass is replayed and a read granted UC reaches the failed write in
   that gap, the core keeps a clean UC grant while the LLC holds the line dirty.
-- A memory fill is reported done when its last beat enters the line buffer's memory
-  queue, so an atomic's buffer read is not held if that beat waits in the queue for more
-  than a cycle.
 - A CompAck is matched to its tracker by htid only, so one from a core other than the
   requester is taken as the requester's, and WrData is not checked against the writer's
-  node. A SnpResp whose resp field holds an undefined state (5 to 7) is taken as a state
-  other than I.
+  node, because the buffer arms carry no node. A SnpResp whose resp field holds an undefined
+  state (5 to 7) is taken as a state other than I.
 - Several back-invalidation entries timing out on one tick are logged and counted as one
   `BI_TIMEOUT`, and a reinstall whose set has every way pinned retries every few cycles,
   taking P0 slots.
-- In the line buffers, a second stale beat dropped while an earlier drop waits to be
-  logged loses one count when strays arrive every cycle, and ALU writes wait while a
-  memory return is queued.
+- In the line buffers, ALU writes wait while a memory return is queued, and of several stale
+  beats dropped while strays arrive every cycle only the first is logged (all are counted).
 - With `QOS_AGING` at 0 the highest class always wins, so a lower class can wait without
   bound, and with the shares adding up to 63 or more every share-0 class is served through
   one pool tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for
@@ -200,10 +198,9 @@ found by review, with its reason.
   CompAck closes that request in the monitor itself, and the time the slice holds the line
   for the missing CompAck is not checked.
 - Coverage and formal proofs are not in CI yet.
-- `vh_trk_seq`, `vh_trk`, `vh_dir_dec`, `vh_dbuf`, `vh_mem` and `vh_sf` are past the
-  600-line size at which a module should be split (`vh_mem` and `vh_sf` mostly through
-  their port lists), and `vh_dir_dec` and the tracker ports still use short names such as
-  `u_w_rd` and `ns_sh`.
+- `vh_trk_seq`, `vh_trk`, `vh_dir_dec`, `vh_mem` and `vh_sf` are past the 600-line size at
+  which a module should be split (`vh_mem` and `vh_sf` mostly through their port lists), and
+  `vh_dir_dec` and the tracker ports still use short names such as `u_w_rd` and `ns_sh`.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built, and the 20-cycle atomic chain step in the
   architecture measures 21 cycles on one seed.
