@@ -359,7 +359,8 @@ module tb_dbuf;
       if (u_dbuf.iq_valid && !u_dbuf.iq_pop) cov_ing_wait++;
       if (u_dbuf.mq_valid && !u_dbuf.u_place.mq_pop) cov_mem_wait++;
       if ((u_dbuf.u_place.place_drop & 3'b101) != 0) cov_fill_dropped++;
-      if (u_dbuf.u_read.r1_valid && u_dbuf.u_read.use_wr && u_dbuf.u_read.use_fill) cov_merge_read++;
+      if (u_dbuf.u_read.r1_valid && u_dbuf.u_read.use_wr && u_dbuf.u_read.use_fill)
+        cov_merge_read++;
     end
   end
 
@@ -1301,7 +1302,8 @@ module tb_dbuf;
   int cov_rd_held;
 
   always @(negedge clk) begin
-    if (rst_n && lld_dbuf_rd_valid && !dbuf_lld_rd_ready && u_dbuf.u_read.lld_rd_wait) cov_rd_held++;
+    if (rst_n && lld_dbuf_rd_valid && !dbuf_lld_rd_ready && u_dbuf.u_read.lld_rd_wait)
+      cov_rd_held++;
   end
 
   task automatic directed_queued_read();
