@@ -101,15 +101,15 @@ module vh_dbuf_place (
   wire mem_take = mem_for_buf && mem_live && dbuf_mem_rtn_ready;
   assign mem_late = mem_for_buf && !mem_live && dbuf_mem_rtn_ready;
 
-  wire [VH_TRK_N-1:0] mf_issue = (dir_p4_mem_rd_valid && (dir_p4_mem_rd_dst == VH_DST_BUF)) ?
-      trk_dec(
-      dir_p4_mem_rd_trk
-  ) : {VH_TRK_N{1'b0}};
-  wire [VH_TRK_N-1:0] mf_close = (trk_mem_detach_valid ? trk_dec(
+  wire mf_issue_valid = dir_p4_mem_rd_valid && (dir_p4_mem_rd_dst == VH_DST_BUF);
+  wire [VH_TRK_N-1:0] mf_issue = mf_issue_valid ? trk_dec(dir_p4_mem_rd_trk) : {VH_TRK_N{1'b0}};
+  wire [VH_TRK_N-1:0] detach_dec = trk_mem_detach_valid ? trk_dec(
       trk_mem_detach_trk
-  ) : {VH_TRK_N{1'b0}}) | (trk_dbuf_close_valid ? trk_dec(
+  ) : {VH_TRK_N{1'b0}};
+  wire [VH_TRK_N-1:0] close_dec = trk_dbuf_close_valid ? trk_dec(
       trk_dbuf_close_trk
-  ) : {VH_TRK_N{1'b0}});
+  ) : {VH_TRK_N{1'b0}};
+  wire [VH_TRK_N-1:0] mf_close = detach_dec | close_dec;
   wire [VH_TRK_N-1:0] mf_take = mem_take ? trk_dec(mem_rtn_trk) : {VH_TRK_N{1'b0}};
 
   // A beat taken in the cycle of the close counts as delivered
