@@ -1,18 +1,14 @@
 // SECDED encode of one data beat, each 64-bit chunk coded together with its poison bit
 module vh_secded_beat_enc (
-    beat_data_i,
-    beat_poison_i,
-    beat_coded_o
+    input  wire [255:0] beat_data_i,
+    input  wire [  3:0] beat_poison_i,
+    output wire [291:0] beat_coded_o
 );
 
   // Shared definitions, not all of them are used here
   /* verilator lint_off UNUSEDPARAM */
   `include "vh_params.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  input wire [VH_BEAT_W-1:0] beat_data_i;
-  input wire [VH_PSN_W-1:0] beat_poison_i;
-  output wire [VH_BEAT_CW-1:0] beat_coded_o;
 
   genvar gc;
   generate
