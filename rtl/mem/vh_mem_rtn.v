@@ -3,26 +3,26 @@
 // entry whose tracker detaches is marked and dropped at the head, so a reused tracker never
 // sees beats of its old read.
 module vh_mem_rtn (
-    clk,
-    rst_n,
-    rtn_in_valid,
-    rtn_in,
-    rtn_in_ready,
-    rtn_level,
-    trk_mem_detach_valid,
-    trk_mem_detach_trk,
-    cmp_mem_rtn_ready,
-    dbuf_mem_rtn_ready,
-    mem_rtn_valid,
-    mem_rtn_dst,
-    mem_rtn_trk,
-    mem_rtn_beat,
-    mem_rtn_last,
-    mem_rtn_data,
-    mem_rtn_poison,
-    mem_trk_rd_done_valid,
-    mem_trk_rd_done_trk,
-    mem_trk_rd_done_poison
+    input wire clk,
+    input wire rst_n,
+    input wire rtn_in_valid,
+    input wire [268:0] rtn_in,
+    output wire rtn_in_ready,
+    output wire [1:0] rtn_level,
+    input wire trk_mem_detach_valid,
+    input wire [5:0] trk_mem_detach_trk,
+    input wire cmp_mem_rtn_ready,
+    input wire dbuf_mem_rtn_ready,
+    output wire mem_rtn_valid,
+    output wire [1:0] mem_rtn_dst,
+    output wire [5:0] mem_rtn_trk,
+    output wire mem_rtn_beat,
+    output wire mem_rtn_last,
+    output wire [255:0] mem_rtn_data,
+    output wire [3:0] mem_rtn_poison,
+    output reg mem_trk_rd_done_valid,
+    output reg [5:0] mem_trk_rd_done_trk,
+    output reg mem_trk_rd_done_poison
 );
 
   // Shared definitions, not all of them are used here
@@ -33,27 +33,6 @@ module vh_mem_rtn (
 
   // Entry {dst, trk, beat, poison, data}
   localparam RTN_W = VH_DST_W + VH_TRK_W + 1 + VH_PSN_W + VH_BEAT_W;
-
-  input wire clk;
-  input wire rst_n;
-  input wire rtn_in_valid;
-  input wire [RTN_W-1:0] rtn_in;
-  output wire rtn_in_ready;
-  output wire [1:0] rtn_level;
-  input wire trk_mem_detach_valid;
-  input wire [VH_TRK_W-1:0] trk_mem_detach_trk;
-  input wire cmp_mem_rtn_ready;
-  input wire dbuf_mem_rtn_ready;
-  output wire mem_rtn_valid;
-  output wire [VH_DST_W-1:0] mem_rtn_dst;
-  output wire [VH_TRK_W-1:0] mem_rtn_trk;
-  output wire mem_rtn_beat;
-  output wire mem_rtn_last;
-  output wire [VH_BEAT_W-1:0] mem_rtn_data;
-  output wire [VH_PSN_W-1:0] mem_rtn_poison;
-  output reg mem_trk_rd_done_valid;
-  output reg [VH_TRK_W-1:0] mem_trk_rd_done_trk;
-  output reg mem_trk_rd_done_poison;
 
   wire rtn_out_valid;
   wire rtn_out_ready;
