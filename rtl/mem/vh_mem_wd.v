@@ -2,50 +2,53 @@
 // fetch from that RAM or a line buffer at one beat per cycle, the decode, and the W FIFO. The
 // RAM also answers restore reads and serve reads, which go ahead of W fetches.
 module vh_mem_wd (
-    clk,
-    rst_n,
-    wo_valid,
-    wo_slot,
-    wo_ready,
-    w_from_ram,
-    w_buf,
-    wq_src_llc,
-    axi_wdata,
-    axi_wstrb,
-    axi_wlast,
-    axi_wuser,
-    axi_wvalid,
-    axi_wready,
-    lld_rtn_valid,
-    lld_rtn_dst,
-    lld_rtn_idx,
-    lld_rtn_beat,
-    lld_rtn_data,
-    lld_rtn_poison,
-    dbuf_mem_rd_ready,
-    dbuf_rd_data,
-    dbuf_rd_poison,
-    lld_mem_rd_valid,
-    lld_mem_rd_slot,
-    lld_mem_rd_beat,
-    srv_rd_valid,
-    srv_rd_slot,
-    srv_rd_beat,
-    mem_dbuf_rd_valid,
-    mem_dbuf_rd_buf,
-    mem_dbuf_rd_beat,
-    mem_lld_rd_ready,
-    mem_lld_rd_rvalid,
-    mem_lld_rd_data,
-    mem_lld_rd_poison,
-    srv_rd_ready,
-    srv_rdata_valid,
-    srv_rdata,
-    ecc_valid,
-    ecc_slot,
-    ecc_ue,
-    ecc_chunk,
-    ecc_syndrome
+    input wire clk,
+    input wire rst_n,
+    input wire wo_valid,
+    input wire [4:0] wo_slot,
+    output wire wo_ready,
+    input wire w_from_ram,
+    input wire [6:0] w_buf,
+    input wire [31:0] wq_src_llc,
+    output wire [255:0] axi_wdata,
+    output wire [31:0] axi_wstrb,
+    output wire axi_wlast,
+    output wire [3:0] axi_wuser,
+    output wire axi_wvalid,
+    input wire axi_wready,
+    input wire lld_rtn_valid,
+    input wire [1:0] lld_rtn_dst,
+    // Write-queue returns name a slot in the low bits of the index
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [6:0] lld_rtn_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire lld_rtn_beat,
+    input wire [255:0] lld_rtn_data,
+    input wire [3:0] lld_rtn_poison,
+    input wire dbuf_mem_rd_ready,
+    input wire [255:0] dbuf_rd_data,
+    input wire [3:0] dbuf_rd_poison,
+    input wire lld_mem_rd_valid,
+    input wire [4:0] lld_mem_rd_slot,
+    input wire lld_mem_rd_beat,
+    input wire srv_rd_valid,
+    input wire [4:0] srv_rd_slot,
+    input wire srv_rd_beat,
+    output wire mem_dbuf_rd_valid,
+    output wire [6:0] mem_dbuf_rd_buf,
+    output wire mem_dbuf_rd_beat,
+    output wire mem_lld_rd_ready,
+    output reg mem_lld_rd_rvalid,
+    output reg [255:0] mem_lld_rd_data,
+    output wire [3:0] mem_lld_rd_poison,
+    output wire srv_rd_ready,
+    output reg srv_rdata_valid,
+    output wire [255:0] srv_rdata,
+    output wire ecc_valid,
+    output wire [4:0] ecc_slot,
+    output wire ecc_ue,
+    output wire [1:0] ecc_chunk,
+    output wire [7:0] ecc_syndrome
 );
 
   // Shared definitions, not all of them are used here
@@ -65,54 +68,6 @@ module vh_mem_wd (
   localparam [1:0] RU_W = 2'd0;
   localparam [1:0] RU_LLD = 2'd1;
   localparam [1:0] RU_SRV = 2'd2;
-
-  input wire clk;
-  input wire rst_n;
-  input wire wo_valid;
-  input wire [SLOT_W-1:0] wo_slot;
-  output wire wo_ready;
-  input wire w_from_ram;
-  input wire [VH_BUF_W-1:0] w_buf;
-  input wire [SLOT_N-1:0] wq_src_llc;
-  output wire [VH_BEAT_W-1:0] axi_wdata;
-  output wire [VH_BE_W-1:0] axi_wstrb;
-  output wire axi_wlast;
-  output wire [VH_AXI_USER_W-1:0] axi_wuser;
-  output wire axi_wvalid;
-  input wire axi_wready;
-  input wire lld_rtn_valid;
-  input wire [VH_DST_W-1:0] lld_rtn_dst;
-  // Write-queue returns name a slot in the low bits of the index
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_BUF_W-1:0] lld_rtn_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire lld_rtn_beat;
-  input wire [VH_BEAT_W-1:0] lld_rtn_data;
-  input wire [VH_PSN_W-1:0] lld_rtn_poison;
-  input wire dbuf_mem_rd_ready;
-  input wire [VH_BEAT_W-1:0] dbuf_rd_data;
-  input wire [VH_PSN_W-1:0] dbuf_rd_poison;
-  input wire lld_mem_rd_valid;
-  input wire [SLOT_W-1:0] lld_mem_rd_slot;
-  input wire lld_mem_rd_beat;
-  input wire srv_rd_valid;
-  input wire [SLOT_W-1:0] srv_rd_slot;
-  input wire srv_rd_beat;
-  output wire mem_dbuf_rd_valid;
-  output wire [VH_BUF_W-1:0] mem_dbuf_rd_buf;
-  output wire mem_dbuf_rd_beat;
-  output wire mem_lld_rd_ready;
-  output reg mem_lld_rd_rvalid;
-  output reg [VH_BEAT_W-1:0] mem_lld_rd_data;
-  output wire [VH_PSN_W-1:0] mem_lld_rd_poison;
-  output wire srv_rd_ready;
-  output reg srv_rdata_valid;
-  output wire [VH_BEAT_W-1:0] srv_rdata;
-  output wire ecc_valid;
-  output wire [SLOT_W-1:0] ecc_slot;
-  output wire ecc_ue;
-  output wire [1:0] ecc_chunk;
-  output wire [VH_ECC_W-1:0] ecc_syndrome;
 
   // W data fetch, one beat per cycle from the data RAM or the line buffer
   reg w_beat;
@@ -136,7 +91,6 @@ module vh_mem_wd (
   wire [1:0] ram_user = lld_mem_rd_valid ? RU_LLD : srv_rd_valid ? RU_SRV : RU_W;
   assign mem_lld_rd_ready = 1'b1;
   assign srv_rd_ready = !lld_mem_rd_valid;
-
 
   wire ram_we = lld_rtn_valid && (lld_rtn_dst == VH_DST_WQ);
   wire [VH_BEAT_CW-1:0] ram_wdata;
