@@ -4,84 +4,92 @@
 // its data, which answers the reads held on it. The failed line then has one owner: a reader
 // granted UC takes it dirty, and otherwise it goes back into the LLC through a restore pass.
 module vh_mem_wq (
-    clk,
-    rst_n,
-    strap_slice_idx,
-    dir_init_done,
-    axi_awid,
-    axi_awaddr,
-    axi_awlen,
-    axi_awsize,
-    axi_awburst,
-    axi_awvalid,
-    axi_awready,
-    axi_wdata,
-    axi_wstrb,
-    axi_wlast,
-    axi_wuser,
-    axi_wvalid,
-    axi_wready,
-    axi_bid,
-    axi_bresp,
-    axi_bvalid,
-    axi_bready,
-    dir_p4_wq_valid,
-    dir_p4_wq_line,
-    dir_p4_wq_src_llc,
-    dir_p4_wq_buf,
-    dir_p4_wq_notify,
-    dir_p4_wq_trk,
-    dir_p4_mem_rd_valid,
-    dir_p4_mem_rd_line,
-    lld_rtn_valid,
-    lld_rtn_dst,
-    lld_rtn_idx,
-    lld_rtn_beat,
-    lld_rtn_data,
-    lld_rtn_poison,
-    dbuf_mem_rd_ready,
-    dbuf_rd_data,
-    dbuf_rd_poison,
-    trk_mem_p0_gnt,
-    lld_mem_rd_valid,
-    lld_mem_rd_slot,
-    lld_mem_rd_beat,
-    rdq_hold_vec,
-    srv_rd_valid,
-    srv_rd_slot,
-    srv_rd_beat,
-    srv_take_valid,
-    mem_p3_wq_full,
-    mem_wq_slot_next,
-    mem_trk_wr_done_valid,
-    mem_trk_wr_done_trk,
-    mem_trk_wr_done_err,
-    mem_dbuf_rd_valid,
-    mem_dbuf_rd_buf,
-    mem_dbuf_rd_beat,
-    mem_p0_req_valid,
-    mem_p0_req_slot,
-    mem_p0_req_sla,
-    mem_lld_rd_ready,
-    mem_lld_rd_rvalid,
-    mem_lld_rd_data,
-    mem_lld_rd_poison,
-    srv_rd_ready,
-    srv_take_ok,
-    srv_rdata_valid,
-    srv_rdata,
-    wq_rd_hold,
-    wq_rd_serve,
-    wq_rd_slot,
-    wq_b_valid,
-    wq_b_slot,
-    wq_b_err,
-    wq_ev_valid,
-    wq_ev_class,
-    wq_ev_addr,
-    wq_ev_info,
-    wq_ev_cnt,
-    wq_perf_wr
+    input wire clk,
+    input wire rst_n,
+    input wire [4:0] strap_slice_idx,
+    input wire dir_init_done,
+    output reg [5:0] axi_awid,
+    output reg [47:0] axi_awaddr,
+    output wire [7:0] axi_awlen,
+    output wire [2:0] axi_awsize,
+    output wire [1:0] axi_awburst,
+    output reg axi_awvalid,
+    input wire axi_awready,
+    output wire [255:0] axi_wdata,
+    output wire [31:0] axi_wstrb,
+    output wire axi_wlast,
+    output wire [3:0] axi_wuser,
+    output wire axi_wvalid,
+    input wire axi_wready,
+    input wire [5:0] axi_bid,
+    input wire [1:0] axi_bresp,
+    input wire axi_bvalid,
+    output reg axi_bready,
+    input wire dir_p4_wq_valid,
+    // Lines are matched by their slice-local part, which is unique inside the slice
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [41:0] dir_p4_wq_line,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire dir_p4_wq_src_llc,
+    input wire [6:0] dir_p4_wq_buf,
+    input wire dir_p4_wq_notify,
+    input wire [5:0] dir_p4_wq_trk,
+    input wire dir_p4_mem_rd_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [41:0] dir_p4_mem_rd_line,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire lld_rtn_valid,
+    input wire [1:0] lld_rtn_dst,
+    // Write-queue returns name a slot in the low bits of the index
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [6:0] lld_rtn_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire lld_rtn_beat,
+    input wire [255:0] lld_rtn_data,
+    input wire [3:0] lld_rtn_poison,
+    input wire dbuf_mem_rd_ready,
+    input wire [255:0] dbuf_rd_data,
+    input wire [3:0] dbuf_rd_poison,
+    input wire trk_mem_p0_gnt,
+    input wire lld_mem_rd_valid,
+    input wire [4:0] lld_mem_rd_slot,
+    input wire lld_mem_rd_beat,
+    input wire [31:0] rdq_hold_vec,
+    input wire srv_rd_valid,
+    input wire [4:0] srv_rd_slot,
+    input wire srv_rd_beat,
+    input wire srv_take_valid,
+    output reg mem_p3_wq_full,
+    output reg [4:0] mem_wq_slot_next,
+    output reg mem_trk_wr_done_valid,
+    output reg [5:0] mem_trk_wr_done_trk,
+    output reg mem_trk_wr_done_err,
+    output wire mem_dbuf_rd_valid,
+    output wire [6:0] mem_dbuf_rd_buf,
+    output wire mem_dbuf_rd_beat,
+    output wire mem_p0_req_valid,
+    output wire [4:0] mem_p0_req_slot,
+    output wire [36:0] mem_p0_req_sla,
+    output wire mem_lld_rd_ready,
+    output wire mem_lld_rd_rvalid,
+    output wire [255:0] mem_lld_rd_data,
+    output wire [3:0] mem_lld_rd_poison,
+    output wire srv_rd_ready,
+    output wire srv_take_ok,
+    output wire srv_rdata_valid,
+    output wire [255:0] srv_rdata,
+    output wire wq_rd_hold,
+    output wire wq_rd_serve,
+    output wire [4:0] wq_rd_slot,
+    output wire wq_b_valid,
+    output wire [4:0] wq_b_slot,
+    output wire wq_b_err,
+    output reg wq_ev_valid,
+    output reg [4:0] wq_ev_class,
+    output reg [47:0] wq_ev_addr,
+    output reg [15:0] wq_ev_info,
+    output reg [31:0] wq_ev_cnt,
+    output reg wq_perf_wr
 );
 
   // Shared definitions, not all of them are used here
@@ -94,93 +102,6 @@ module vh_mem_wq (
   localparam SLOT_N = VH_AXI_WR_N;
   localparam SLOT_W = 5;
 
-  input wire clk;
-  input wire rst_n;
-  input wire [VH_SLICE_W-1:0] strap_slice_idx;
-  input wire dir_init_done;
-  output reg [VH_AXI_ID_W-1:0] axi_awid;
-  output reg [VH_PA_W-1:0] axi_awaddr;
-  output wire [7:0] axi_awlen;
-  output wire [2:0] axi_awsize;
-  output wire [1:0] axi_awburst;
-  output reg axi_awvalid;
-  input wire axi_awready;
-  output wire [VH_BEAT_W-1:0] axi_wdata;
-  output wire [VH_BE_W-1:0] axi_wstrb;
-  output wire axi_wlast;
-  output wire [VH_AXI_USER_W-1:0] axi_wuser;
-  output wire axi_wvalid;
-  input wire axi_wready;
-  input wire [VH_AXI_ID_W-1:0] axi_bid;
-  input wire [1:0] axi_bresp;
-  input wire axi_bvalid;
-  output reg axi_bready;
-  input wire dir_p4_wq_valid;
-  // Lines are matched by their slice-local part, which is unique inside the slice
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_LINE_W-1:0] dir_p4_wq_line;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire dir_p4_wq_src_llc;
-  input wire [VH_BUF_W-1:0] dir_p4_wq_buf;
-  input wire dir_p4_wq_notify;
-  input wire [VH_TRK_W-1:0] dir_p4_wq_trk;
-  input wire dir_p4_mem_rd_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_LINE_W-1:0] dir_p4_mem_rd_line;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire lld_rtn_valid;
-  input wire [VH_DST_W-1:0] lld_rtn_dst;
-  // Write-queue returns name a slot in the low bits of the index
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_BUF_W-1:0] lld_rtn_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire lld_rtn_beat;
-  input wire [VH_BEAT_W-1:0] lld_rtn_data;
-  input wire [VH_PSN_W-1:0] lld_rtn_poison;
-  input wire dbuf_mem_rd_ready;
-  input wire [VH_BEAT_W-1:0] dbuf_rd_data;
-  input wire [VH_PSN_W-1:0] dbuf_rd_poison;
-  input wire trk_mem_p0_gnt;
-  input wire lld_mem_rd_valid;
-  input wire [SLOT_W-1:0] lld_mem_rd_slot;
-  input wire lld_mem_rd_beat;
-  input wire [SLOT_N-1:0] rdq_hold_vec;
-  input wire srv_rd_valid;
-  input wire [SLOT_W-1:0] srv_rd_slot;
-  input wire srv_rd_beat;
-  input wire srv_take_valid;
-  output reg mem_p3_wq_full;
-  output reg [SLOT_W-1:0] mem_wq_slot_next;
-  output reg mem_trk_wr_done_valid;
-  output reg [VH_TRK_W-1:0] mem_trk_wr_done_trk;
-  output reg mem_trk_wr_done_err;
-  output wire mem_dbuf_rd_valid;
-  output wire [VH_BUF_W-1:0] mem_dbuf_rd_buf;
-  output wire mem_dbuf_rd_beat;
-  output wire mem_p0_req_valid;
-  output wire [SLOT_W-1:0] mem_p0_req_slot;
-  output wire [VH_SLA_W-1:0] mem_p0_req_sla;
-  output wire mem_lld_rd_ready;
-  output wire mem_lld_rd_rvalid;
-  output wire [VH_BEAT_W-1:0] mem_lld_rd_data;
-  output wire [VH_PSN_W-1:0] mem_lld_rd_poison;
-  output wire srv_rd_ready;
-  output wire srv_take_ok;
-  output wire srv_rdata_valid;
-  output wire [VH_BEAT_W-1:0] srv_rdata;
-  output wire wq_rd_hold;
-  output wire wq_rd_serve;
-  output wire [SLOT_W-1:0] wq_rd_slot;
-  output wire wq_b_valid;
-  output wire [SLOT_W-1:0] wq_b_slot;
-  output wire wq_b_err;
-  output reg wq_ev_valid;
-  output reg [VH_EV_W-1:0] wq_ev_class;
-  output reg [VH_PA_W-1:0] wq_ev_addr;
-  output reg [VH_EV_INFO_W-1:0] wq_ev_info;
-  output reg [VH_EV_N-1:0] wq_ev_cnt;
-  output reg wq_perf_wr;
-
   // Slot states
   localparam [2:0] ST_FREE = 3'd0;
   localparam [2:0] ST_WAIT = 3'd1;
@@ -188,7 +109,6 @@ module vh_mem_wq (
   localparam [2:0] ST_SERVE = 3'd3;
   localparam [2:0] ST_REQ = 3'd4;
   localparam [2:0] ST_GNT = 3'd5;
-
 
   // Slot table
   reg [2:0] wq_state[0:SLOT_N-1];
