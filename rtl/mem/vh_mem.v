@@ -4,115 +4,124 @@
 // the sink takes them. A read held on a write that fails is answered from that write's data
 // with every chunk poisoned. When the read was granted UC, the tracker is first told to mark
 // it dirty, and the requester then owns the line instead of the LLC.
-module vh_mem (
-    clk,
-    rst_n,
-    strap_slice_idx,
-    dir_init_done,
-    axi_awid,
-    axi_awaddr,
-    axi_awlen,
-    axi_awsize,
-    axi_awburst,
-    axi_awvalid,
-    axi_awready,
-    axi_wdata,
-    axi_wstrb,
-    axi_wlast,
-    axi_wuser,
-    axi_wvalid,
-    axi_wready,
-    axi_bid,
-    axi_bresp,
-    axi_bvalid,
-    axi_bready,
-    axi_arid,
-    axi_araddr,
-    axi_arlen,
-    axi_arsize,
-    axi_arburst,
-    axi_arvalid,
-    axi_arready,
-    axi_rid,
-    axi_rdata,
-    axi_rresp,
-    axi_rlast,
-    axi_ruser,
-    axi_rvalid,
-    axi_rready,
-    dir_p4_mem_rd_valid,
-    dir_p4_mem_rd_line,
-    dir_p4_mem_rd_trk,
-    dir_p4_mem_rd_dst,
-    trk_cmp_hdr_valid,
-    trk_cmp_hdr_trk,
-    trk_cmp_hdr_resp,
-    dir_p4_wq_valid,
-    dir_p4_wq_line,
-    dir_p4_wq_src_llc,
-    dir_p4_wq_set,
-    dir_p4_wq_way,
-    dir_p4_wq_buf,
-    dir_p4_wq_notify,
-    dir_p4_wq_trk,
-    lld_rtn_valid,
-    lld_rtn_dst,
-    lld_rtn_idx,
-    lld_rtn_beat,
-    lld_rtn_last,
-    lld_rtn_data,
-    lld_rtn_poison,
-    trk_mem_detach_valid,
-    trk_mem_detach_trk,
-    dbuf_mem_rd_ready,
-    dbuf_rd_data,
-    dbuf_rd_be,
-    dbuf_rd_poison,
-    dbuf_mem_rd_rvalid,
-    dbuf_mem_rtn_ready,
-    cmp_mem_rtn_ready,
-    trk_mem_p0_gnt,
-    lld_mem_rd_valid,
-    lld_mem_rd_slot,
-    lld_mem_rd_beat,
-    mem_lld_rd_ready,
-    mem_lld_rd_rvalid,
-    mem_lld_rd_data,
-    mem_lld_rd_poison,
-    mem_p3_wq_full,
-    mem_wq_slot_next,
-    mem_rtn_valid,
-    mem_rtn_dst,
-    mem_rtn_trk,
-    mem_rtn_beat,
-    mem_rtn_last,
-    mem_rtn_data,
-    mem_rtn_poison,
-    mem_trk_rd_done_valid,
-    mem_trk_rd_done_trk,
-    mem_trk_rd_done_poison,
-    mem_trk_rd_dirty_valid,
-    mem_trk_rd_dirty_trk,
-    mem_trk_wr_done_valid,
-    mem_trk_wr_done_trk,
-    mem_trk_wr_done_err,
-    mem_dbuf_rd_valid,
-    mem_dbuf_rd_buf,
-    mem_dbuf_rd_beat,
-    mem_p0_req_valid,
-    mem_p0_req_slot,
-    mem_p0_req_sla,
-    mem_ev_valid,
-    mem_ev_class,
-    mem_ev_addr,
-    mem_ev_node,
-    mem_ev_info,
-    mem_ev_cnt,
-    mem_perf_rd,
-    mem_perf_wr
+module vh_mem #(
+    parameter SET_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [4:0] strap_slice_idx,
+    input wire dir_init_done,
+    output wire [5:0] axi_awid,
+    output wire [47:0] axi_awaddr,
+    output wire [7:0] axi_awlen,
+    output wire [2:0] axi_awsize,
+    output wire [1:0] axi_awburst,
+    output wire axi_awvalid,
+    input wire axi_awready,
+    output wire [255:0] axi_wdata,
+    output wire [31:0] axi_wstrb,
+    output wire axi_wlast,
+    output wire [3:0] axi_wuser,
+    output wire axi_wvalid,
+    input wire axi_wready,
+    input wire [5:0] axi_bid,
+    input wire [1:0] axi_bresp,
+    input wire axi_bvalid,
+    output wire axi_bready,
+    output reg [5:0] axi_arid,
+    output wire [47:0] axi_araddr,
+    output wire [7:0] axi_arlen,
+    output wire [2:0] axi_arsize,
+    output wire [1:0] axi_arburst,
+    output reg axi_arvalid,
+    input wire axi_arready,
+    input wire [5:0] axi_rid,
+    input wire [255:0] axi_rdata,
+    input wire [1:0] axi_rresp,
+    input wire axi_rlast,
+    input wire [3:0] axi_ruser,
+    input wire axi_rvalid,
+    output wire axi_rready,
+    input wire dir_p4_mem_rd_valid,
+    input wire [41:0] dir_p4_mem_rd_line,
+    input wire [5:0] dir_p4_mem_rd_trk,
+    input wire [1:0] dir_p4_mem_rd_dst,
+    input wire trk_cmp_hdr_valid,
+    input wire [5:0] trk_cmp_hdr_trk,
+    input wire [2:0] trk_cmp_hdr_resp,
+    input wire dir_p4_wq_valid,
+    input wire [41:0] dir_p4_wq_line,
+    input wire dir_p4_wq_src_llc,
+    // The data array reads the way itself, so set and way are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [SET_W-1:0] dir_p4_wq_set,
+    input wire [3:0] dir_p4_wq_way,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [6:0] dir_p4_wq_buf,
+    input wire dir_p4_wq_notify,
+    input wire [5:0] dir_p4_wq_trk,
+    input wire lld_rtn_valid,
+    input wire [1:0] lld_rtn_dst,
+    input wire [6:0] lld_rtn_idx,
+    input wire lld_rtn_beat,
+    // Write-queue returns always come as two beats in order, so the last flag is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire lld_rtn_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [255:0] lld_rtn_data,
+    input wire [3:0] lld_rtn_poison,
+    input wire trk_mem_detach_valid,
+    input wire [5:0] trk_mem_detach_trk,
+    input wire dbuf_mem_rd_ready,
+    input wire [255:0] dbuf_rd_data,
+    // Memory writes carry whole lines, and the return timing is fixed at two cycles
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [31:0] dbuf_rd_be,
+    input wire dbuf_mem_rd_rvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [3:0] dbuf_rd_poison,
+    input wire dbuf_mem_rtn_ready,
+    input wire cmp_mem_rtn_ready,
+    input wire trk_mem_p0_gnt,
+    input wire lld_mem_rd_valid,
+    input wire [4:0] lld_mem_rd_slot,
+    input wire lld_mem_rd_beat,
+    output wire mem_lld_rd_ready,
+    output wire mem_lld_rd_rvalid,
+    output wire [255:0] mem_lld_rd_data,
+    output wire [3:0] mem_lld_rd_poison,
+    output wire mem_p3_wq_full,
+    output wire [4:0] mem_wq_slot_next,
+    output wire mem_rtn_valid,
+    output wire [1:0] mem_rtn_dst,
+    output wire [5:0] mem_rtn_trk,
+    output wire mem_rtn_beat,
+    output wire mem_rtn_last,
+    output wire [255:0] mem_rtn_data,
+    output wire [3:0] mem_rtn_poison,
+    output wire mem_trk_rd_done_valid,
+    output wire [5:0] mem_trk_rd_done_trk,
+    output wire mem_trk_rd_done_poison,
+    output wire mem_trk_rd_dirty_valid,
+    output wire [5:0] mem_trk_rd_dirty_trk,
+    output wire mem_trk_wr_done_valid,
+    output wire [5:0] mem_trk_wr_done_trk,
+    output wire mem_trk_wr_done_err,
+    output wire mem_dbuf_rd_valid,
+    output wire [6:0] mem_dbuf_rd_buf,
+    output wire mem_dbuf_rd_beat,
+    output wire mem_p0_req_valid,
+    output wire [4:0] mem_p0_req_slot,
+    output wire [36:0] mem_p0_req_sla,
+    output reg mem_ev_valid,
+    output reg [4:0] mem_ev_class,
+    output reg [47:0] mem_ev_addr,
+    output reg [6:0] mem_ev_node,
+    output reg [15:0] mem_ev_info,
+    output reg [31:0] mem_ev_cnt,
+    output reg mem_perf_rd,
+    output wire mem_perf_wr
 );
-
-  parameter SET_W = 10;
 
   // Shared definitions, not all of them are used here
   /* verilator lint_off UNUSEDPARAM */
@@ -128,121 +137,6 @@ module vh_mem (
   // Address rows: one per waiting request and one per read slot is enough
   localparam ROW_N = 128;
   localparam ROW_W = 7;
-
-  input wire clk;
-  input wire rst_n;
-  input wire [VH_SLICE_W-1:0] strap_slice_idx;
-  input wire dir_init_done;
-  output wire [VH_AXI_ID_W-1:0] axi_awid;
-  output wire [VH_PA_W-1:0] axi_awaddr;
-  output wire [7:0] axi_awlen;
-  output wire [2:0] axi_awsize;
-  output wire [1:0] axi_awburst;
-  output wire axi_awvalid;
-  input wire axi_awready;
-  output wire [VH_BEAT_W-1:0] axi_wdata;
-  output wire [VH_BE_W-1:0] axi_wstrb;
-  output wire axi_wlast;
-  output wire [VH_AXI_USER_W-1:0] axi_wuser;
-  output wire axi_wvalid;
-  input wire axi_wready;
-  input wire [VH_AXI_ID_W-1:0] axi_bid;
-  input wire [1:0] axi_bresp;
-  input wire axi_bvalid;
-  output wire axi_bready;
-  output reg [VH_AXI_ID_W-1:0] axi_arid;
-  output wire [VH_PA_W-1:0] axi_araddr;
-  output wire [7:0] axi_arlen;
-  output wire [2:0] axi_arsize;
-  output wire [1:0] axi_arburst;
-  output reg axi_arvalid;
-  input wire axi_arready;
-  input wire [VH_AXI_ID_W-1:0] axi_rid;
-  input wire [VH_BEAT_W-1:0] axi_rdata;
-  input wire [1:0] axi_rresp;
-  input wire axi_rlast;
-  input wire [VH_AXI_USER_W-1:0] axi_ruser;
-  input wire axi_rvalid;
-  output wire axi_rready;
-  input wire dir_p4_mem_rd_valid;
-  input wire [VH_LINE_W-1:0] dir_p4_mem_rd_line;
-  input wire [VH_TRK_W-1:0] dir_p4_mem_rd_trk;
-  input wire [VH_DST_W-1:0] dir_p4_mem_rd_dst;
-  input wire trk_cmp_hdr_valid;
-  input wire [VH_TRK_W-1:0] trk_cmp_hdr_trk;
-  input wire [2:0] trk_cmp_hdr_resp;
-  input wire dir_p4_wq_valid;
-  input wire [VH_LINE_W-1:0] dir_p4_wq_line;
-  input wire dir_p4_wq_src_llc;
-  // The data array reads the way itself, so set and way are not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [SET_W-1:0] dir_p4_wq_set;
-  input wire [VH_WAY_W-1:0] dir_p4_wq_way;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [VH_BUF_W-1:0] dir_p4_wq_buf;
-  input wire dir_p4_wq_notify;
-  input wire [VH_TRK_W-1:0] dir_p4_wq_trk;
-  input wire lld_rtn_valid;
-  input wire [VH_DST_W-1:0] lld_rtn_dst;
-  input wire [VH_BUF_W-1:0] lld_rtn_idx;
-  input wire lld_rtn_beat;
-  // Write-queue returns always come as two beats in order, so the last flag is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire lld_rtn_last;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [VH_BEAT_W-1:0] lld_rtn_data;
-  input wire [VH_PSN_W-1:0] lld_rtn_poison;
-  input wire trk_mem_detach_valid;
-  input wire [VH_TRK_W-1:0] trk_mem_detach_trk;
-  input wire dbuf_mem_rd_ready;
-  input wire [VH_BEAT_W-1:0] dbuf_rd_data;
-  // Memory writes carry whole lines, and the return timing is fixed at two cycles
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_BE_W-1:0] dbuf_rd_be;
-  input wire dbuf_mem_rd_rvalid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [VH_PSN_W-1:0] dbuf_rd_poison;
-  input wire dbuf_mem_rtn_ready;
-  input wire cmp_mem_rtn_ready;
-  input wire trk_mem_p0_gnt;
-  input wire lld_mem_rd_valid;
-  input wire [WQ_W-1:0] lld_mem_rd_slot;
-  input wire lld_mem_rd_beat;
-  output wire mem_lld_rd_ready;
-  output wire mem_lld_rd_rvalid;
-  output wire [VH_BEAT_W-1:0] mem_lld_rd_data;
-  output wire [VH_PSN_W-1:0] mem_lld_rd_poison;
-  output wire mem_p3_wq_full;
-  output wire [WQ_W-1:0] mem_wq_slot_next;
-  output wire mem_rtn_valid;
-  output wire [VH_DST_W-1:0] mem_rtn_dst;
-  output wire [VH_TRK_W-1:0] mem_rtn_trk;
-  output wire mem_rtn_beat;
-  output wire mem_rtn_last;
-  output wire [VH_BEAT_W-1:0] mem_rtn_data;
-  output wire [VH_PSN_W-1:0] mem_rtn_poison;
-  output wire mem_trk_rd_done_valid;
-  output wire [VH_TRK_W-1:0] mem_trk_rd_done_trk;
-  output wire mem_trk_rd_done_poison;
-  output wire mem_trk_rd_dirty_valid;
-  output wire [VH_TRK_W-1:0] mem_trk_rd_dirty_trk;
-  output wire mem_trk_wr_done_valid;
-  output wire [VH_TRK_W-1:0] mem_trk_wr_done_trk;
-  output wire mem_trk_wr_done_err;
-  output wire mem_dbuf_rd_valid;
-  output wire [VH_BUF_W-1:0] mem_dbuf_rd_buf;
-  output wire mem_dbuf_rd_beat;
-  output wire mem_p0_req_valid;
-  output wire [WQ_W-1:0] mem_p0_req_slot;
-  output wire [VH_SLA_W-1:0] mem_p0_req_sla;
-  output reg mem_ev_valid;
-  output reg [VH_EV_W-1:0] mem_ev_class;
-  output reg [VH_PA_W-1:0] mem_ev_addr;
-  output reg [VH_NODE_W-1:0] mem_ev_node;
-  output reg [VH_EV_INFO_W-1:0] mem_ev_info;
-  output reg [VH_EV_N-1:0] mem_ev_cnt;
-  output reg mem_perf_rd;
-  output wire mem_perf_wr;
 
   // Serve engine states
   localparam [2:0] SV_IDLE = 3'd0;
