@@ -3,162 +3,87 @@
 // queue that an empty queue bypasses), from memory, from a line buffer or the atomic old
 // value, and from error completions; a line is granted whole, so its two beats leave together.
 module vh_cmp (
-    clk,
-    rst_n,
-    strap_node_id,
-    ing_err_valid,
-    ing_err_opc,
-    ing_err_src,
-    ing_err_txnid,
-    arb_cmp_rsp_valid,
-    arb_cmp_rsp_opc,
-    arb_cmp_rsp_tgt,
-    arb_cmp_rsp_txnid,
-    arb_cmp_rsp_qos,
-    trk_cmp_rsp_valid,
-    trk_cmp_rsp_opc,
-    trk_cmp_rsp_tgt,
-    trk_cmp_rsp_txnid,
-    trk_cmp_rsp_htid,
-    trk_cmp_rsp_resp,
-    trk_cmp_rsp_err,
-    trk_cmp_hdr_valid,
-    trk_cmp_hdr_trk,
-    trk_cmp_hdr_tgt,
-    trk_cmp_hdr_txnid,
-    trk_cmp_hdr_htid,
-    trk_cmp_hdr_resp,
-    trk_cmp_hdr_err,
-    trk_cmp_dat_valid,
-    trk_cmp_dat_trk,
-    trk_cmp_dat_src,
-    trk_cmp_dat_poison,
-    lld_rtn_valid,
-    lld_rtn_dst,
-    lld_rtn_idx,
-    lld_rtn_beat,
-    lld_rtn_last,
-    lld_rtn_data,
-    lld_rtn_poison,
-    lld_cmp_book_valid,
-    lld_cmp_unbook_valid,
-    mem_rtn_valid,
-    mem_rtn_dst,
-    mem_rtn_trk,
-    mem_rtn_beat,
-    mem_rtn_last,
-    mem_rtn_data,
-    mem_rtn_poison,
-    egr_cmp_rsp_ready,
-    egr_cmp_dat_ready,
-    dbuf_cmp_rd_ready,
-    dbuf_cmp_rd_rvalid,
-    dbuf_rd_data,
-    dbuf_rd_poison,
-    amo_cmp_rd_rvalid,
-    amo_cmp_rd_data,
-    amo_cmp_rd_poison,
-    cmp_egr_rsp_valid,
-    cmp_egr_rsp_flit,
-    cmp_egr_dat_valid,
-    cmp_egr_dat_flit,
-    cmp_ing_err_ready,
-    cmp_arb_rsp_ready,
-    cmp_trk_rsp_ready,
-    cmp_trk_dat_ready,
-    cmp_lld_book_ready,
-    cmp_mem_rtn_ready,
-    cmp_trk_sent_valid,
-    cmp_trk_sent_trk,
-    cmp_trk_rsp_sent_valid,
-    cmp_trk_rsp_sent_trk,
-    cmp_dbuf_rd_valid,
-    cmp_dbuf_rd_trk,
-    cmp_dbuf_rd_beat,
-    cmp_amo_rd_valid,
-    cmp_amo_rd_trk
+    input wire clk,
+    input wire rst_n,
+    input wire [6:0] strap_node_id,
+    input wire ing_err_valid,
+    input wire [4:0] ing_err_opc,
+    input wire [6:0] ing_err_src,
+    input wire [7:0] ing_err_txnid,
+    input wire arb_cmp_rsp_valid,
+    input wire [3:0] arb_cmp_rsp_opc,
+    input wire [6:0] arb_cmp_rsp_tgt,
+    input wire [7:0] arb_cmp_rsp_txnid,
+    input wire [1:0] arb_cmp_rsp_qos,
+    input wire trk_cmp_rsp_valid,
+    input wire [3:0] trk_cmp_rsp_opc,
+    input wire [6:0] trk_cmp_rsp_tgt,
+    input wire [7:0] trk_cmp_rsp_txnid,
+    input wire [8:0] trk_cmp_rsp_htid,
+    input wire [2:0] trk_cmp_rsp_resp,
+    input wire [1:0] trk_cmp_rsp_err,
+    input wire trk_cmp_hdr_valid,
+    input wire [5:0] trk_cmp_hdr_trk,
+    input wire [6:0] trk_cmp_hdr_tgt,
+    input wire [7:0] trk_cmp_hdr_txnid,
+    input wire [8:0] trk_cmp_hdr_htid,
+    input wire [2:0] trk_cmp_hdr_resp,
+    input wire [1:0] trk_cmp_hdr_err,
+    input wire trk_cmp_dat_valid,
+    input wire [5:0] trk_cmp_dat_trk,
+    input wire trk_cmp_dat_src,
+    input wire trk_cmp_dat_poison,
+    input wire lld_rtn_valid,
+    input wire [1:0] lld_rtn_dst,
+    // Returns to egress always name a tracker, so the top index bit is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [6:0] lld_rtn_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire lld_rtn_beat,
+    input wire lld_rtn_last,
+    input wire [255:0] lld_rtn_data,
+    input wire [3:0] lld_rtn_poison,
+    input wire lld_cmp_book_valid,
+    input wire lld_cmp_unbook_valid,
+    input wire mem_rtn_valid,
+    input wire [1:0] mem_rtn_dst,
+    input wire [5:0] mem_rtn_trk,
+    input wire mem_rtn_beat,
+    input wire mem_rtn_last,
+    input wire [255:0] mem_rtn_data,
+    input wire [3:0] mem_rtn_poison,
+    input wire egr_cmp_rsp_ready,
+    input wire egr_cmp_dat_ready,
+    input wire dbuf_cmp_rd_ready,
+    input wire dbuf_cmp_rd_rvalid,
+    input wire [255:0] dbuf_rd_data,
+    input wire [3:0] dbuf_rd_poison,
+    input wire amo_cmp_rd_rvalid,
+    input wire [63:0] amo_cmp_rd_data,
+    input wire amo_cmp_rd_poison,
+    output reg cmp_egr_rsp_valid,
+    output reg [45:0] cmp_egr_rsp_flit,
+    output reg cmp_egr_dat_valid,
+    output wire [333:0] cmp_egr_dat_flit,
+    output wire cmp_ing_err_ready,
+    output wire cmp_arb_rsp_ready,
+    output wire cmp_trk_rsp_ready,
+    output wire cmp_trk_dat_ready,
+    output wire cmp_lld_book_ready,
+    output wire cmp_mem_rtn_ready,
+    output reg cmp_trk_sent_valid,
+    output reg [5:0] cmp_trk_sent_trk,
+    output reg cmp_trk_rsp_sent_valid,
+    output reg [5:0] cmp_trk_rsp_sent_trk,
+    output wire cmp_dbuf_rd_valid,
+    output wire [5:0] cmp_dbuf_rd_trk,
+    output wire cmp_dbuf_rd_beat,
+    output wire cmp_amo_rd_valid,
+    output wire [5:0] cmp_amo_rd_trk
 );
 
   `include "vh_params.vh"
   `include "vh_flit.vh"
-
-  input wire clk;
-  input wire rst_n;
-  input wire [VH_NODE_W-1:0] strap_node_id;
-  input wire ing_err_valid;
-  input wire [VH_REQ_OPC_W-1:0] ing_err_opc;
-  input wire [VH_NODE_W-1:0] ing_err_src;
-  input wire [VH_TXN_W-1:0] ing_err_txnid;
-  input wire arb_cmp_rsp_valid;
-  input wire [VH_RSP_OPC_W-1:0] arb_cmp_rsp_opc;
-  input wire [VH_NODE_W-1:0] arb_cmp_rsp_tgt;
-  input wire [VH_TXN_W-1:0] arb_cmp_rsp_txnid;
-  input wire [VH_QOS_W-1:0] arb_cmp_rsp_qos;
-  input wire trk_cmp_rsp_valid;
-  input wire [VH_RSP_OPC_W-1:0] trk_cmp_rsp_opc;
-  input wire [VH_NODE_W-1:0] trk_cmp_rsp_tgt;
-  input wire [VH_TXN_W-1:0] trk_cmp_rsp_txnid;
-  input wire [VH_HTID_W-1:0] trk_cmp_rsp_htid;
-  input wire [2:0] trk_cmp_rsp_resp;
-  input wire [1:0] trk_cmp_rsp_err;
-  input wire trk_cmp_hdr_valid;
-  input wire [VH_TRK_W-1:0] trk_cmp_hdr_trk;
-  input wire [VH_NODE_W-1:0] trk_cmp_hdr_tgt;
-  input wire [VH_TXN_W-1:0] trk_cmp_hdr_txnid;
-  input wire [VH_HTID_W-1:0] trk_cmp_hdr_htid;
-  input wire [2:0] trk_cmp_hdr_resp;
-  input wire [1:0] trk_cmp_hdr_err;
-  input wire trk_cmp_dat_valid;
-  input wire [VH_TRK_W-1:0] trk_cmp_dat_trk;
-  input wire trk_cmp_dat_src;
-  input wire trk_cmp_dat_poison;
-  input wire lld_rtn_valid;
-  input wire [VH_DST_W-1:0] lld_rtn_dst;
-  // Returns to egress always name a tracker, so the top index bit is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_BUF_W-1:0] lld_rtn_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire lld_rtn_beat;
-  input wire lld_rtn_last;
-  input wire [VH_BEAT_W-1:0] lld_rtn_data;
-  input wire [VH_PSN_W-1:0] lld_rtn_poison;
-  input wire lld_cmp_book_valid;
-  input wire lld_cmp_unbook_valid;
-  input wire mem_rtn_valid;
-  input wire [VH_DST_W-1:0] mem_rtn_dst;
-  input wire [VH_TRK_W-1:0] mem_rtn_trk;
-  input wire mem_rtn_beat;
-  input wire mem_rtn_last;
-  input wire [VH_BEAT_W-1:0] mem_rtn_data;
-  input wire [VH_PSN_W-1:0] mem_rtn_poison;
-  input wire egr_cmp_rsp_ready;
-  input wire egr_cmp_dat_ready;
-  input wire dbuf_cmp_rd_ready;
-  input wire dbuf_cmp_rd_rvalid;
-  input wire [VH_BEAT_W-1:0] dbuf_rd_data;
-  input wire [VH_PSN_W-1:0] dbuf_rd_poison;
-  input wire amo_cmp_rd_rvalid;
-  input wire [VH_CHUNK_W-1:0] amo_cmp_rd_data;
-  input wire amo_cmp_rd_poison;
-  output reg cmp_egr_rsp_valid;
-  output reg [VH_RSP_W-1:0] cmp_egr_rsp_flit;
-  output reg cmp_egr_dat_valid;
-  output wire [VH_DAT_W-1:0] cmp_egr_dat_flit;
-  output wire cmp_ing_err_ready;
-  output wire cmp_arb_rsp_ready;
-  output wire cmp_trk_rsp_ready;
-  output wire cmp_trk_dat_ready;
-  output wire cmp_lld_book_ready;
-  output wire cmp_mem_rtn_ready;
-  output reg cmp_trk_sent_valid;
-  output reg [VH_TRK_W-1:0] cmp_trk_sent_trk;
-  output reg cmp_trk_rsp_sent_valid;
-  output reg [VH_TRK_W-1:0] cmp_trk_rsp_sent_trk;
-  output wire cmp_dbuf_rd_valid;
-  output wire [VH_TRK_W-1:0] cmp_dbuf_rd_trk;
-  output wire cmp_dbuf_rd_beat;
-  output wire cmp_amo_rd_valid;
-  output wire [VH_TRK_W-1:0] cmp_amo_rd_trk;
 
   // Header: {tgt, txnid, htid, resp, err}
   localparam HDR_W = VH_NODE_W + VH_TXN_W + VH_HTID_W + 3 + 2;
