@@ -4,15 +4,15 @@
 // the queue drains first and the overflow is then granted round robin by node number.
 // A retry and a grant never come in the same cycle because both need the reply register.
 module vh_arb_owed (
-    clk,
-    rst_n,
-    owed_add_valid,
-    owed_add_class,
-    owed_add_rq,
-    owed_take_valid,
-    owed_take_class,
-    owed_class_any,
-    owed_take_rq
+    input wire clk,
+    input wire rst_n,
+    input wire owed_add_valid,
+    input wire [1:0] owed_add_class,
+    input wire [5:0] owed_add_rq,
+    input wire owed_take_valid,
+    input wire [1:0] owed_take_class,
+    output wire [3:0] owed_class_any,
+    output wire [5:0] owed_take_rq
 );
 
   `include "vh_params.vh"
@@ -24,16 +24,6 @@ module vh_arb_owed (
   localparam ROW_W = VH_RQ_N * EXTRA_W;
   localparam [VH_RQ_W-1:0] RQ_LAST = VH_RQ_N - 1;
   localparam [QUEUE_AW:0] QUEUE_FULL = QUEUE_N;
-
-  input wire clk;
-  input wire rst_n;
-  input wire owed_add_valid;
-  input wire [VH_QOS_W-1:0] owed_add_class;
-  input wire [VH_RQ_W-1:0] owed_add_rq;
-  input wire owed_take_valid;
-  input wire [VH_QOS_W-1:0] owed_take_class;
-  output wire [VH_QOS_N-1:0] owed_class_any;
-  output wire [VH_RQ_W-1:0] owed_take_rq;
 
   genvar gc;
 
