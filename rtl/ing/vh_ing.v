@@ -4,88 +4,52 @@
 // one register with no backpressure once their source and opcode are checked, and inbound
 // snoops are only logged.
 module vh_ing (
-    clk,
-    rst_n,
-    strap_node_id,
-    strap_slice_idx,
-    req_in_valid,
-    req_in_flit,
-    req_in_crd,
-    snp_in_valid,
-    snp_in_flit,
-    snp_in_crd,
-    rsp_in_valid,
-    rsp_in_flit,
-    rsp_in_crd,
-    dat_in_valid,
-    dat_in_flit,
-    dat_in_crd,
-    dir_init_done,
-    arb_ing_req_ready,
-    cmp_ing_err_ready,
-    ing_req_valid,
-    ing_req_flit,
-    ing_err_valid,
-    ing_err_opc,
-    ing_err_src,
-    ing_err_txnid,
-    ing_rsp_valid,
-    ing_rsp_flit,
-    ing_dat_valid,
-    ing_dat_flit,
-    ing_ev_valid,
-    ing_ev_class,
-    ing_ev_addr,
-    ing_ev_node,
-    ing_ev_info,
-    ing_ev_cnt
+    input wire clk,
+    input wire rst_n,
+    // The target field of inbound flits is not checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [6:0] strap_node_id,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [4:0] strap_slice_idx,
+    input wire req_in_valid,
+    input wire [80:0] req_in_flit,
+    output wire req_in_crd,
+    input wire snp_in_valid,
+    // Inbound snoops are dropped, so only the fields for the log are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [83:0] snp_in_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire snp_in_crd,
+    input wire rsp_in_valid,
+    input wire [45:0] rsp_in_flit,
+    output wire rsp_in_crd,
+    input wire dat_in_valid,
+    input wire [333:0] dat_in_flit,
+    output wire dat_in_crd,
+    input wire dir_init_done,
+    input wire arb_ing_req_ready,
+    input wire cmp_ing_err_ready,
+    output reg ing_req_valid,
+    output reg [80:0] ing_req_flit,
+    output reg ing_err_valid,
+    output reg [4:0] ing_err_opc,
+    output reg [6:0] ing_err_src,
+    output reg [7:0] ing_err_txnid,
+    output reg ing_rsp_valid,
+    output reg [45:0] ing_rsp_flit,
+    output reg ing_dat_valid,
+    output reg [333:0] ing_dat_flit,
+    output reg ing_ev_valid,
+    output reg [4:0] ing_ev_class,
+    output reg [47:0] ing_ev_addr,
+    output reg [6:0] ing_ev_node,
+    output reg [15:0] ing_ev_info,
+    output reg [31:0] ing_ev_cnt
 );
 
   `include "vh_params.vh"
   `include "vh_flit.vh"
   `include "vh_func.vh"
-
-  input wire clk;
-  input wire rst_n;
-  // The target field of inbound flits is not checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_NODE_W-1:0] strap_node_id;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [VH_SLICE_W-1:0] strap_slice_idx;
-  input wire req_in_valid;
-  input wire [VH_REQ_W-1:0] req_in_flit;
-  output wire req_in_crd;
-  input wire snp_in_valid;
-  // Inbound snoops are dropped, so only the fields for the log are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VH_SNP_W-1:0] snp_in_flit;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output wire snp_in_crd;
-  input wire rsp_in_valid;
-  input wire [VH_RSP_W-1:0] rsp_in_flit;
-  output wire rsp_in_crd;
-  input wire dat_in_valid;
-  input wire [VH_DAT_W-1:0] dat_in_flit;
-  output wire dat_in_crd;
-  input wire dir_init_done;
-  input wire arb_ing_req_ready;
-  input wire cmp_ing_err_ready;
-  output reg ing_req_valid;
-  output reg [VH_REQ_W-1:0] ing_req_flit;
-  output reg ing_err_valid;
-  output reg [VH_REQ_OPC_W-1:0] ing_err_opc;
-  output reg [VH_NODE_W-1:0] ing_err_src;
-  output reg [VH_TXN_W-1:0] ing_err_txnid;
-  output reg ing_rsp_valid;
-  output reg [VH_RSP_W-1:0] ing_rsp_flit;
-  output reg ing_dat_valid;
-  output reg [VH_DAT_W-1:0] ing_dat_flit;
-  output reg ing_ev_valid;
-  output reg [VH_EV_W-1:0] ing_ev_class;
-  output reg [VH_PA_W-1:0] ing_ev_addr;
-  output reg [VH_NODE_W-1:0] ing_ev_node;
-  output reg [VH_EV_INFO_W-1:0] ing_ev_info;
-  output reg [VH_EV_N-1:0] ing_ev_cnt;
 
   // Channel numbers in event info
   localparam [1:0] CHAN_REQ = 2'd0;
