@@ -1,26 +1,18 @@
 // Link credits of one inbound channel
 module vh_ing_crd (
-    clk,
-    rst_n,
-    crd_init_done,
-    crd_arrive,
-    crd_accept,
-    crd_release,
-    crd_pulse
+    input  wire clk,
+    input  wire rst_n,
+    input  wire crd_init_done,
+    input  wire crd_arrive,
+    output wire crd_accept,
+    input  wire crd_release,
+    output reg  crd_pulse
 );
 
   `include "vh_params.vh"
 
   localparam CNT_W = 4;
   localparam [CNT_W-1:0] DEPTH = VH_ING_DEPTH[CNT_W-1:0];
-
-  input wire clk;
-  input wire rst_n;
-  input wire crd_init_done;
-  input wire crd_arrive;
-  output wire crd_accept;
-  input wire crd_release;
-  output reg crd_pulse;
 
   reg crd_started;
   reg [CNT_W-1:0] crd_owed;
