@@ -27,6 +27,7 @@ rtl/mem/vh_mem.v
 rtl/mem/vh_mem_wd.v
 rtl/mem/vh_mem_wq.v
 rtl/mem/vh_mem_rtn.v
+rtl/mem/vh_mem_ev.v
 rtl/ras/vh_ras.v
 rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v

@@ -113,12 +113,12 @@ module vh_mem #(
     output wire mem_p0_req_valid,
     output wire [4:0] mem_p0_req_slot,
     output wire [36:0] mem_p0_req_sla,
-    output reg mem_ev_valid,
-    output reg [4:0] mem_ev_class,
-    output reg [47:0] mem_ev_addr,
-    output reg [6:0] mem_ev_node,
-    output reg [15:0] mem_ev_info,
-    output reg [31:0] mem_ev_cnt,
+    output wire mem_ev_valid,
+    output wire [4:0] mem_ev_class,
+    output wire [47:0] mem_ev_addr,
+    output wire [6:0] mem_ev_node,
+    output wire [15:0] mem_ev_info,
+    output wire [31:0] mem_ev_cnt,
     output reg mem_perf_rd,
     output wire mem_perf_wr
 );
@@ -630,85 +630,33 @@ module vh_mem #(
   );
 
   // Events
-  // An uncontained event follows each B error one cycle later, so both get logged.
-  // R events wait one cycle for their line from the event copy of the address rows
   wire [VH_TRK_W-1:0] r_trk = r_known ? rs_trk[axi_rid] : {VH_TRK_W{1'b0}};
-  wire [VH_LINE_W-1:0] r1_line;
-  reg r1_rerr;
-  reg r1_late;
-  reg r1_known;
-  reg [VH_EV_INFO_W-1:0] r1_info;
 
-  vh_ram_1r1w #(
-      .DEPTH(ROW_N),
-      .WIDTH(VH_LINE_W)
-  ) u_ev_rows (
+  vh_mem_ev u_ev (
       .clk(clk),
-      .ram_re(r_take && r_known),
-      .ram_raddr(rs_row[axi_rid]),
-      .ram_rdata(r1_line),
-      .ram_we(dir_p4_mem_rd_valid),
-      .ram_waddr(row_new),
-      .ram_wdata(dir_p4_mem_rd_line)
+      .rst_n(rst_n),
+      .row_we(dir_p4_mem_rd_valid),
+      .row_waddr(row_new),
+      .row_wdata(dir_p4_mem_rd_line),
+      .r_take(r_take),
+      .r_known(r_known),
+      .r_drop(r_drop),
+      .r_row(rs_row[axi_rid]),
+      .r_trk(r_trk),
+      .axi_rid(axi_rid),
+      .axi_rresp(axi_rresp),
+      .axi_rlast(axi_rlast),
+      .wq_ev_valid(wq_ev_valid),
+      .wq_ev_class(wq_ev_class),
+      .wq_ev_addr(wq_ev_addr),
+      .wq_ev_info(wq_ev_info),
+      .wq_ev_cnt(wq_ev_cnt),
+      .mem_ev_valid(mem_ev_valid),
+      .mem_ev_class(mem_ev_class),
+      .mem_ev_addr(mem_ev_addr),
+      .mem_ev_node(mem_ev_node),
+      .mem_ev_info(mem_ev_info),
+      .mem_ev_cnt(mem_ev_cnt)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r1_rerr <= 1'b0;
-      r1_late <= 1'b0;
-    end else begin
-      r1_rerr <= r_take && r_err;
-      r1_late <= r_take && r_drop && (axi_rlast || !r_known);
-    end
-  end
-
-  always @(posedge clk) begin
-    r1_known <= r_known;
-    r1_info  <= {r_trk, axi_rid, axi_rresp, axi_rlast, 1'b0};
-  end
-
-  wire ev_rerr = r1_rerr;
-  wire ev_late = r1_late;
-  wire [VH_PA_W-1:0] r_addr = r1_known ? {r1_line, {VH_LINE_LSB{1'b0}}} : {VH_PA_W{1'b0}};
-  wire [VH_EV_INFO_W-1:0] r_info = r1_info;
-  reg unc_pending;
-  reg [VH_PA_W-1:0] unc_addr;
-  reg [VH_EV_INFO_W-1:0] unc_info;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unc_pending  <= 1'b0;
-      mem_ev_valid <= 1'b0;
-      mem_ev_cnt   <= {VH_EV_N{1'b0}};
-    end else begin
-      unc_pending <= wq_ev_cnt[VH_EV_AXI_BERR];
-      mem_ev_valid <= unc_pending || wq_ev_valid || ev_rerr || ev_late;
-      mem_ev_cnt <= wq_ev_cnt;
-      mem_ev_cnt[VH_EV_UNCONTAINED] <= unc_pending;
-      mem_ev_cnt[VH_EV_AXI_RERR] <= ev_rerr;
-      mem_ev_cnt[VH_EV_AXI_LATE] <= ev_late;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wq_ev_cnt[VH_EV_AXI_BERR]) begin
-      unc_addr <= wq_ev_addr;
-      unc_info <= wq_ev_info;
-    end
-    mem_ev_node <= {VH_NODE_W{1'b0}};
-    if (unc_pending) begin
-      mem_ev_class <= VH_EV_UNCONTAINED;
-      mem_ev_addr  <= unc_addr;
-      mem_ev_info  <= unc_info;
-    end else if (wq_ev_valid) begin
-      mem_ev_class <= wq_ev_class;
-      mem_ev_addr  <= wq_ev_addr;
-      mem_ev_info  <= wq_ev_info;
-    end else begin
-      mem_ev_class <= ev_rerr ? VH_EV_AXI_RERR : VH_EV_AXI_LATE;
-      mem_ev_addr  <= r_addr;
-      mem_ev_info  <= r_info;
-    end
-  end
 
 endmodule

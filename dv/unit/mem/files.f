@@ -10,6 +10,7 @@ rtl/common/vh_secded_beat_enc.v
 rtl/mem/vh_mem_wd.v
 rtl/mem/vh_mem_wq.v
 rtl/mem/vh_mem_rtn.v
+rtl/mem/vh_mem_ev.v
 rtl/mem/vh_mem.v
 rtl/chk/vh_fifo_chk.sv
 rtl/chk/vh_mem_chk.sv

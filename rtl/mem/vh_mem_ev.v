@@ -1,0 +1,117 @@
+// Error events of the memory interface. R errors and late beats are logged a cycle after the
+// beat, once the line has been read from our own copy of the address rows. An uncontained
+// event follows each B error one cycle later, so both get logged.
+module vh_mem_ev (
+    input wire clk,
+    input wire rst_n,
+    input wire row_we,
+    input wire [6:0] row_waddr,
+    input wire [41:0] row_wdata,
+    input wire r_take,
+    input wire r_known,
+    input wire r_drop,
+    input wire [6:0] r_row,
+    input wire [5:0] r_trk,
+    input wire [5:0] axi_rid,
+    input wire [1:0] axi_rresp,
+    input wire axi_rlast,
+    input wire wq_ev_valid,
+    input wire [4:0] wq_ev_class,
+    input wire [47:0] wq_ev_addr,
+    input wire [15:0] wq_ev_info,
+    input wire [31:0] wq_ev_cnt,
+    output reg mem_ev_valid,
+    output reg [4:0] mem_ev_class,
+    output reg [47:0] mem_ev_addr,
+    output reg [6:0] mem_ev_node,
+    output reg [15:0] mem_ev_info,
+    output reg [31:0] mem_ev_cnt
+);
+
+  // Shared definitions, not all of them are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ROW_N = 128;
+
+  // R events
+  wire [VH_LINE_W-1:0] r1_line;
+  reg r1_rerr;
+  reg r1_late;
+  reg r1_known;
+  reg [VH_EV_INFO_W-1:0] r1_info;
+
+  vh_ram_1r1w #(
+      .DEPTH(ROW_N),
+      .WIDTH(VH_LINE_W)
+  ) u_ev_rows (
+      .clk(clk),
+      .ram_re(r_take && r_known),
+      .ram_raddr(r_row),
+      .ram_rdata(r1_line),
+      .ram_we(row_we),
+      .ram_waddr(row_waddr),
+      .ram_wdata(row_wdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_rerr <= 1'b0;
+      r1_late <= 1'b0;
+    end else begin
+      r1_rerr <= r_take && axi_rresp[1];
+      r1_late <= r_take && r_drop && (axi_rlast || !r_known);
+    end
+  end
+
+  always @(posedge clk) begin
+    r1_known <= r_known;
+    r1_info  <= {r_trk, axi_rid, axi_rresp, axi_rlast, 1'b0};
+  end
+
+  wire [VH_PA_W-1:0] r1_addr = r1_known ? {r1_line, {VH_LINE_LSB{1'b0}}} : {VH_PA_W{1'b0}};
+
+  // Merge with the write queue
+  reg unc_pending;
+  reg [VH_PA_W-1:0] unc_addr;
+  reg [VH_EV_INFO_W-1:0] unc_info;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unc_pending  <= 1'b0;
+      mem_ev_valid <= 1'b0;
+      mem_ev_cnt   <= {VH_EV_N{1'b0}};
+    end else begin
+      unc_pending <= wq_ev_cnt[VH_EV_AXI_BERR];
+      mem_ev_valid <= unc_pending || wq_ev_valid || r1_rerr || r1_late;
+      mem_ev_cnt <= wq_ev_cnt;
+      mem_ev_cnt[VH_EV_UNCONTAINED] <= unc_pending;
+      mem_ev_cnt[VH_EV_AXI_RERR] <= r1_rerr;
+      mem_ev_cnt[VH_EV_AXI_LATE] <= r1_late;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wq_ev_cnt[VH_EV_AXI_BERR]) begin
+      unc_addr <= wq_ev_addr;
+      unc_info <= wq_ev_info;
+    end
+    mem_ev_node <= {VH_NODE_W{1'b0}};
+    if (unc_pending) begin
+      mem_ev_class <= VH_EV_UNCONTAINED;
+      mem_ev_addr  <= unc_addr;
+      mem_ev_info  <= unc_info;
+    end else if (wq_ev_valid) begin
+      mem_ev_class <= wq_ev_class;
+      mem_ev_addr  <= wq_ev_addr;
+      mem_ev_info  <= wq_ev_info;
+    end else begin
+      mem_ev_class <= r1_rerr ? VH_EV_AXI_RERR : VH_EV_AXI_LATE;
+      mem_ev_addr  <= r1_addr;
+      mem_ev_info  <= r1_info;
+    end
+  end
+
+endmodule
