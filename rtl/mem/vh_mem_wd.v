@@ -4,11 +4,11 @@
 module vh_mem_wd (
     input wire clk,
     input wire rst_n,
-    input wire wo_valid,
-    input wire [4:0] wo_slot,
-    output wire wo_ready,
-    input wire w_from_ram,
-    input wire [6:0] w_buf,
+    input wire order_valid,
+    input wire [4:0] order_slot,
+    output wire order_ready,
+    input wire order_from_ram,
+    input wire [6:0] order_buffer,
     input wire [31:0] wq_src_llc,
     output wire [255:0] axi_wdata,
     output wire [31:0] axi_wstrb,
@@ -31,9 +31,9 @@ module vh_mem_wd (
     input wire lld_mem_rd_valid,
     input wire [4:0] lld_mem_rd_slot,
     input wire lld_mem_rd_beat,
-    input wire srv_rd_valid,
-    input wire [4:0] srv_rd_slot,
-    input wire srv_rd_beat,
+    input wire serve_read_valid,
+    input wire [4:0] serve_read_slot,
+    input wire serve_read_beat,
     output wire mem_dbuf_rd_valid,
     output wire [6:0] mem_dbuf_rd_buf,
     output wire mem_dbuf_rd_beat,
@@ -41,9 +41,9 @@ module vh_mem_wd (
     output reg mem_lld_rd_rvalid,
     output reg [255:0] mem_lld_rd_data,
     output wire [3:0] mem_lld_rd_poison,
-    output wire srv_rd_ready,
-    output reg srv_rdata_valid,
-    output wire [255:0] srv_rdata,
+    output wire serve_read_ready,
+    output reg serve_rdata_valid,
+    output wire [255:0] serve_rdata,
     output wire ecc_valid,
     output wire [4:0] ecc_slot,
     output wire ecc_ue,
@@ -75,22 +75,22 @@ module vh_mem_wd (
   wire [W_FIFO_AW:0] w_level;
   wire [W_FIFO_AW:0] w_room = W_FIFO_DEPTH[W_FIFO_AW:0] - w_level - {{W_FIFO_AW{1'b0}}, w_fly[0]}
       - {{W_FIFO_AW{1'b0}}, w_fly[1]};
-  wire w_want = wo_valid && (w_room != {(W_FIFO_AW + 1) {1'b0}});
-  wire ram_free_for_w = !lld_mem_rd_valid && !srv_rd_valid;
-  wire w_issue = w_want && (w_from_ram ? ram_free_for_w : dbuf_mem_rd_ready);
-  assign wo_ready = w_issue && w_beat;
+  wire w_want = order_valid && (w_room != {(W_FIFO_AW + 1) {1'b0}});
+  wire ram_free_for_w = !lld_mem_rd_valid && !serve_read_valid;
+  wire w_issue = w_want && (order_from_ram ? ram_free_for_w : dbuf_mem_rd_ready);
+  assign order_ready = w_issue && w_beat;
 
-  assign mem_dbuf_rd_valid = w_want && !w_from_ram;
-  assign mem_dbuf_rd_buf = w_buf;
+  assign mem_dbuf_rd_valid = w_want && !order_from_ram;
+  assign mem_dbuf_rd_buf = order_buffer;
   assign mem_dbuf_rd_beat = w_beat;
 
   // Data RAM
-  wire ram_re = lld_mem_rd_valid || srv_rd_valid || (w_issue && w_from_ram);
-  wire [SLOT_W-1:0] ram_rslot = lld_mem_rd_valid ? lld_mem_rd_slot : srv_rd_valid ? srv_rd_slot : wo_slot;
-  wire ram_rbeat = lld_mem_rd_valid ? lld_mem_rd_beat : srv_rd_valid ? srv_rd_beat : w_beat;
-  wire [1:0] ram_user = lld_mem_rd_valid ? RU_LLD : srv_rd_valid ? RU_SRV : RU_W;
+  wire ram_re = lld_mem_rd_valid || serve_read_valid || (w_issue && order_from_ram);
+  wire [SLOT_W-1:0] ram_rslot = lld_mem_rd_valid ? lld_mem_rd_slot : serve_read_valid ? serve_read_slot : order_slot;
+  wire ram_rbeat = lld_mem_rd_valid ? lld_mem_rd_beat : serve_read_valid ? serve_read_beat : w_beat;
+  wire [1:0] ram_user = lld_mem_rd_valid ? RU_LLD : serve_read_valid ? RU_SRV : RU_W;
   assign mem_lld_rd_ready = 1'b1;
-  assign srv_rd_ready = !lld_mem_rd_valid;
+  assign serve_read_ready = !lld_mem_rd_valid;
 
   wire ram_we = lld_rtn_valid && (lld_rtn_dst == VH_DST_WQ);
   wire [VH_BEAT_CW-1:0] ram_wdata;
@@ -145,7 +145,7 @@ module vh_mem_wd (
       r2_dbuf  <= 1'b0;
     end else begin
       r1_valid <= ram_re;
-      r1_dbuf  <= w_issue && !w_from_ram;
+      r1_dbuf  <= w_issue && !order_from_ram;
       r2_valid <= r1_valid;
       r2_dbuf  <= r1_dbuf;
     end
@@ -156,7 +156,7 @@ module vh_mem_wd (
   always @(posedge clk) begin
     r1_user <= ram_user;
     r1_keep <= wq_src_llc[ram_rslot];
-    r1_beat <= (w_issue && !w_from_ram) ? w_beat : ram_rbeat;
+    r1_beat <= (w_issue && !order_from_ram) ? w_beat : ram_rbeat;
     r1_slot <= ram_rslot;
     r2_user <= r1_user;
     r2_beat <= r1_beat;
@@ -191,16 +191,16 @@ module vh_mem_wd (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_lld_rd_rvalid <= 1'b0;
-      srv_rdata_valid   <= 1'b0;
+      serve_rdata_valid <= 1'b0;
     end else begin
       mem_lld_rd_rvalid <= r1_valid && (r1_user == RU_LLD);
-      srv_rdata_valid   <= r1_valid && (r1_user == RU_SRV);
+      serve_rdata_valid <= r1_valid && (r1_user == RU_SRV);
     end
   end
 
   always @(posedge clk) mem_lld_rd_data <= r1_keep ? dec_data : {VH_BEAT_W{1'b0}};
   assign mem_lld_rd_poison = {VH_PSN_W{1'b1}};
-  assign srv_rdata = r2_data;
+  assign serve_rdata = r2_data;
 
   // W FIFO
   wire w_push_ram = r2_valid && (r2_user == RU_W);

@@ -54,11 +54,11 @@ module vh_mem_wq (
     input wire lld_mem_rd_valid,
     input wire [4:0] lld_mem_rd_slot,
     input wire lld_mem_rd_beat,
-    input wire [31:0] rdq_hold_vec,
-    input wire srv_rd_valid,
-    input wire [4:0] srv_rd_slot,
-    input wire srv_rd_beat,
-    input wire srv_take_valid,
+    input wire [31:0] read_hold_slots,
+    input wire serve_read_valid,
+    input wire [4:0] serve_read_slot,
+    input wire serve_read_beat,
+    input wire serve_take_valid,
     output reg mem_p3_wq_full,
     output reg [4:0] mem_wq_slot_next,
     output reg mem_trk_wr_done_valid,
@@ -74,10 +74,10 @@ module vh_mem_wq (
     output wire mem_lld_rd_rvalid,
     output wire [255:0] mem_lld_rd_data,
     output wire [3:0] mem_lld_rd_poison,
-    output wire srv_rd_ready,
-    output wire srv_take_ok,
-    output wire srv_rdata_valid,
-    output wire [255:0] srv_rdata,
+    output wire serve_read_ready,
+    output wire serve_take_ok,
+    output wire serve_rdata_valid,
+    output wire [255:0] serve_rdata,
     output wire wq_rd_hold,
     output wire wq_rd_serve,
     output wire [4:0] wq_rd_slot,
@@ -200,7 +200,7 @@ module vh_mem_wq (
   // Reads held this cycle count as holders when the B decides what a failed slot does
   reg [SLOT_N-1:0] hold_now;
   always @* begin
-    hold_now = rdq_hold_vec;
+    hold_now = read_hold_slots;
     if (wq_rd_hold || wq_rd_serve) hold_now[wq_rd_slot] = 1'b1;
   end
 
@@ -256,7 +256,7 @@ module vh_mem_wq (
       tail_next[s] = wq_tail[s];
       hold_next[s] = wq_hold[s];
       restored_next[s] = wq_restored[s];
-      passed_next[s] = wq_passed[s] || (srv_take_valid && (srv_rd_slot == s[SLOT_W-1:0]));
+      passed_next[s] = wq_passed[s] || (serve_take_valid && (serve_read_slot == s[SLOT_W-1:0]));
 
       // A B releases writes that wait on it, whatever its response
       if (wq_b_valid && (wq_hold_slot[s] == wq_b_slot)) hold_next[s] = 1'b0;
@@ -459,11 +459,11 @@ module vh_mem_wq (
   vh_mem_wd u_wd (
       .clk(clk),
       .rst_n(rst_n),
-      .wo_valid(wo_valid),
-      .wo_slot(wo_slot),
-      .wo_ready(wo_ready),
-      .w_from_ram(wq_src_llc[wo_slot]),
-      .w_buf(wq_buf[wo_slot]),
+      .order_valid(wo_valid),
+      .order_slot(wo_slot),
+      .order_ready(wo_ready),
+      .order_from_ram(wq_src_llc[wo_slot]),
+      .order_buffer(wq_buf[wo_slot]),
       .wq_src_llc(wq_src_llc),
       .axi_wdata(axi_wdata),
       .axi_wstrb(axi_wstrb),
@@ -483,9 +483,9 @@ module vh_mem_wq (
       .lld_mem_rd_valid(lld_mem_rd_valid),
       .lld_mem_rd_slot(lld_mem_rd_slot),
       .lld_mem_rd_beat(lld_mem_rd_beat),
-      .srv_rd_valid(srv_rd_valid),
-      .srv_rd_slot(srv_rd_slot),
-      .srv_rd_beat(srv_rd_beat),
+      .serve_read_valid(serve_read_valid),
+      .serve_read_slot(serve_read_slot),
+      .serve_read_beat(serve_read_beat),
       .mem_dbuf_rd_valid(mem_dbuf_rd_valid),
       .mem_dbuf_rd_buf(mem_dbuf_rd_buf),
       .mem_dbuf_rd_beat(mem_dbuf_rd_beat),
@@ -493,9 +493,9 @@ module vh_mem_wq (
       .mem_lld_rd_rvalid(mem_lld_rd_rvalid),
       .mem_lld_rd_data(mem_lld_rd_data),
       .mem_lld_rd_poison(mem_lld_rd_poison),
-      .srv_rd_ready(srv_rd_ready),
-      .srv_rdata_valid(srv_rdata_valid),
-      .srv_rdata(srv_rdata),
+      .serve_read_ready(serve_read_ready),
+      .serve_rdata_valid(serve_rdata_valid),
+      .serve_rdata(serve_rdata),
       .ecc_valid(ecc_valid),
       .ecc_slot(ecc_slot),
       .ecc_ue(ecc_ue),
@@ -504,8 +504,8 @@ module vh_mem_wq (
   );
 
   // Once a restore pass is granted the LLC owns the line, and only one reader may take it
-  assign srv_take_ok = !wq_passed[srv_rd_slot] && !wq_restored[srv_rd_slot]
-      && (wq_state[srv_rd_slot] != ST_GNT);
+  assign serve_take_ok = !wq_passed[serve_read_slot] && !wq_restored[serve_read_slot]
+      && (wq_state[serve_read_slot] != ST_GNT);
 
   // Events, B errors ahead of data RAM errors
   wire ev_berr = wq_b_valid && wq_b_err;
