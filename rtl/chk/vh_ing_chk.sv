@@ -5,30 +5,30 @@
 module vh_ing_crd_chk (
     input wire       clk,
     input wire       rst_n,
-    input wire       crd_started,
-    input wire       crd_arrive,
-    input wire       crd_accept,
-    input wire       crd_release,
-    input wire       crd_pulse,
-    input wire [3:0] crd_owed,
-    input wire [3:0] crd_given
+    input wire       credit_started,
+    input wire       credit_arrive,
+    input wire       credit_accept,
+    input wire       credit_release,
+    input wire       credit_pulse,
+    input wire [3:0] credit_owed,
+    input wire [3:0] credit_given
 );
 
   a_quiet_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !crd_started |-> !crd_pulse && !crd_accept);
+  assert property (@(posedge clk) disable iff (!rst_n) !credit_started |-> !credit_pulse && !credit_accept);
 
   a_accept_needs_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) crd_accept |-> crd_arrive && (crd_given != 4'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) credit_accept |-> credit_arrive && (credit_given != 4'd0));
 
   a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ({1'b0, crd_owed} + {1'b0, crd_given}
-                                                         + {4'd0, crd_pulse}) <= 5'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) ({1'b0, credit_owed} + {1'b0, credit_given}
+                                                         + {4'd0, credit_pulse}) <= 5'd8);
 
   a_no_release_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !crd_started |-> !crd_release);
+  assert property (@(posedge clk) disable iff (!rst_n) !credit_started |-> !credit_release);
 
   c_no_credit_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) crd_started && crd_arrive && !crd_accept);
+  cover property (@(posedge clk) disable iff (!rst_n) credit_started && credit_arrive && !credit_accept);
 
 endmodule
 
@@ -184,13 +184,13 @@ endmodule
 
 bind vh_ing vh_ing_chk u_chk (
     .*,
-    .req_owed(u_req_crd.crd_owed),
-    .req_given(u_req_crd.crd_given),
-    .req_started(u_req_crd.crd_started),
-    .snp_owed(u_snp_crd.crd_owed),
-    .snp_given(u_snp_crd.crd_given),
-    .rsp_owed(u_rsp_crd.crd_owed),
-    .rsp_given(u_rsp_crd.crd_given),
-    .dat_owed(u_dat_crd.crd_owed),
-    .dat_given(u_dat_crd.crd_given)
+    .req_owed(u_req_crd.credit_owed),
+    .req_given(u_req_crd.credit_given),
+    .req_started(u_req_crd.credit_started),
+    .snp_owed(u_snp_crd.credit_owed),
+    .snp_given(u_snp_crd.credit_given),
+    .rsp_owed(u_rsp_crd.credit_owed),
+    .rsp_given(u_rsp_crd.credit_given),
+    .dat_owed(u_dat_crd.credit_owed),
+    .dat_given(u_dat_crd.credit_given)
 );

@@ -71,41 +71,41 @@ module vh_ing (
   vh_ing_crd u_req_crd (
       .clk(clk),
       .rst_n(rst_n),
-      .crd_init_done(dir_init_done),
-      .crd_arrive(req_in_valid),
-      .crd_accept(req_accept),
-      .crd_release(req_pop),
-      .crd_pulse(req_in_crd)
+      .credit_init_done(dir_init_done),
+      .credit_arrive(req_in_valid),
+      .credit_accept(req_accept),
+      .credit_release(req_pop),
+      .credit_pulse(req_in_crd)
   );
 
   vh_ing_crd u_snp_crd (
       .clk(clk),
       .rst_n(rst_n),
-      .crd_init_done(dir_init_done),
-      .crd_arrive(snp_in_valid),
-      .crd_accept(snp_accept),
-      .crd_release(snp_accept),
-      .crd_pulse(snp_in_crd)
+      .credit_init_done(dir_init_done),
+      .credit_arrive(snp_in_valid),
+      .credit_accept(snp_accept),
+      .credit_release(snp_accept),
+      .credit_pulse(snp_in_crd)
   );
 
   vh_ing_crd u_rsp_crd (
       .clk(clk),
       .rst_n(rst_n),
-      .crd_init_done(dir_init_done),
-      .crd_arrive(rsp_in_valid),
-      .crd_accept(rsp_accept),
-      .crd_release(rsp_accept),
-      .crd_pulse(rsp_in_crd)
+      .credit_init_done(dir_init_done),
+      .credit_arrive(rsp_in_valid),
+      .credit_accept(rsp_accept),
+      .credit_release(rsp_accept),
+      .credit_pulse(rsp_in_crd)
   );
 
   vh_ing_crd u_dat_crd (
       .clk(clk),
       .rst_n(rst_n),
-      .crd_init_done(dir_init_done),
-      .crd_arrive(dat_in_valid),
-      .crd_accept(dat_accept),
-      .crd_release(dat_accept),
-      .crd_pulse(dat_in_crd)
+      .credit_init_done(dir_init_done),
+      .credit_arrive(dat_in_valid),
+      .credit_accept(dat_accept),
+      .credit_release(dat_accept),
+      .credit_pulse(dat_in_crd)
   );
 
   // Request buffer
