@@ -266,11 +266,11 @@ module vh_arb (
       .rst_n(rst_n),
       .owed_add_valid(take_retry),
       .owed_add_class(req_qos),
-      .owed_add_rq(req_rq),
+      .owed_add_requester(req_rq),
       .owed_take_valid(grant_fire),
       .owed_take_class(grant_class),
       .owed_class_any(pend_valid),
-      .owed_take_rq(grant_rq)
+      .owed_take_requester(grant_rq)
   );
 
   // Reclaim of expired grants; one per cycle, and not in a cycle that logs a late grant

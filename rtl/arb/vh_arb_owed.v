@@ -8,11 +8,11 @@ module vh_arb_owed (
     input wire rst_n,
     input wire owed_add_valid,
     input wire [1:0] owed_add_class,
-    input wire [5:0] owed_add_rq,
+    input wire [5:0] owed_add_requester,
     input wire owed_take_valid,
     input wire [1:0] owed_take_class,
     output wire [3:0] owed_class_any,
-    output wire [5:0] owed_take_rq
+    output wire [5:0] owed_take_requester
 );
 
   `include "vh_params.vh"
@@ -93,7 +93,7 @@ module vh_arb_owed (
   );
 
   wire [VH_RQ_W-1:0] over_rq = after_any ? after_idx : wrap_idx;
-  assign owed_take_rq = take_queued ? queue_rq : over_rq;
+  assign owed_take_requester = take_queued ? queue_rq : over_rq;
 
   // Where this cycle's retry or grant goes
   wire add_queue = owed_add_valid && (owed_level[owed_add_class] != QUEUE_FULL) &&
@@ -129,14 +129,14 @@ module vh_arb_owed (
     for (c = 0; c < VH_QOS_N; c = c + 1) begin
       for (k = 0; k < QUEUE_N; k = k + 1) begin
         if (add_queue && (owed_add_class == c[VH_QOS_W-1:0]) && (owed_tail[c] == k[QUEUE_AW-1:0]))
-          owed_queue[c][k*VH_RQ_W+:VH_RQ_W] <= owed_add_rq;
+          owed_queue[c][k*VH_RQ_W+:VH_RQ_W] <= owed_add_requester;
       end
     end
   end
 
   // Overflow count update
   wire [VH_QOS_W-1:0] op_class = owed_add_valid ? owed_add_class : owed_take_class;
-  wire [VH_RQ_W-1:0] op_rq = owed_add_valid ? owed_add_rq : over_rq;
+  wire [VH_RQ_W-1:0] op_rq = owed_add_valid ? owed_add_requester : over_rq;
   wire [VH_RQ_N-1:0] op_row_live = owed_live[op_class];
   wire [ROW_W-1:0] op_row_extra = owed_extra[op_class];
   wire op_live = op_row_live[op_rq];

@@ -6,7 +6,7 @@ module vh_arb_owed_chk (
     owed_take_valid,
     owed_take_class,
     owed_class_any,
-    owed_take_rq,
+    owed_take_requester,
     take_queued,
     owed_live,
     owed_head,
@@ -26,7 +26,7 @@ module vh_arb_owed_chk (
   input wire owed_take_valid;
   input wire [VH_QOS_W-1:0] owed_take_class;
   input wire [VH_QOS_N-1:0] owed_class_any;
-  input wire [VH_RQ_W-1:0] owed_take_rq;
+  input wire [VH_RQ_W-1:0] owed_take_requester;
   input wire take_queued;
   input wire [VH_RQ_N-1:0] owed_live[0:VH_QOS_N-1];
   input wire [QUEUE_AW-1:0] owed_head[0:VH_QOS_N-1];
@@ -49,7 +49,7 @@ module vh_arb_owed_chk (
   a_take_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
       owed_take_valid |-> owed_class_any[owed_take_class] &&
-      (take_queued || owed_live[owed_take_class][owed_take_rq]));
+      (take_queued || owed_live[owed_take_class][owed_take_requester]));
 
   a_queue_level :
   assert property (@(posedge clk) disable iff (!rst_n) &level_ok);
