@@ -720,8 +720,9 @@ Every malformed or unexpected input has a defined outcome, is logged with its cl
 leaks no tracker, credit or buffer. A flit without a credit is dropped before anything else
 is checked. A REQ, RSP or DAT flit from a node above 39 is dropped next. The remaining
 checks of a REQ flit apply in the order of the table, and the first that fails gives the
-class. An RSP or DAT flit is checked for its opcode, then for the kind of its source, and
-then against the transaction that its htid names.
+class. An RSP or DAT flit is checked for its opcode, then for the kind of its source, then
+(a SnpResp only) for a defined state in its resp field, and then against the transaction
+that its htid names.
 
 .. list-table::
    :header-rows: 1
@@ -758,6 +759,9 @@ then against the transaction that its htid names.
        generation
      - Dropped
      - ``RSP_STRAY``
+   * - SnpResp whose resp field holds an undefined state (5 to 7)
+     - Dropped
+     - ``RSP_STRAY``
    * - CompAck not expected, or from an I/O agent
      - Dropped
      - ``ACK_STRAY``
@@ -788,6 +792,12 @@ a stray when its htid names no tracker waiting for one. Only core requests expec
 CompAck, so one from an I/O agent is a stray whatever its htid. A DAT beat is a stray when
 it matches no armed buffer, carries a stale generation or exceeds the expected beat count.
 SnpData from an I/O agent is a stray as well, because only cores are snooped.
+
+A SnpResp with resp 5, 6 or 7 names no state, so the ingress drops it before the snoop
+engine sees it, and its snoop job keeps waiting for that core. If no good SnpResp follows,
+the tracker or back-invalidation timeout ends the job with the core still listed. That is
+the worst case and a safe one, because the SF may list a core that has lost the line but
+must never miss one that holds it.
 
 Errors, ECC and poison
 ----------------------
@@ -1052,7 +1062,7 @@ as the first entry.
    * - ``RSP_STRAY``
      - 0
      - source
-     - job found [9], htid [8:0]
+     - resp [12:10] for an undefined state (else 0), job found [9], htid [8:0]
    * - ``ACK_STRAY``
      - 0
      - source

@@ -304,8 +304,8 @@ built and run by ``make test``.
        merging, strays
    * - ``unit_ing``
      - Ingress and egress: link credits before and after initialization, the request
-       filter and its classes, the source and opcode checks of RSP and DAT flits with their
-       log records, a flit without credit on each channel, several events of one class in
+       filter and its classes, the source and opcode checks of RSP and DAT flits and the
+       SnpResp state check with their log records, a flit without credit on each channel, several events of one class in
        one cycle, reset in mid-traffic
    * - ``unit_amo``
      - Every atomic operation and size at boundary values against an independent model, and

@@ -222,13 +222,18 @@ module vh_ing (
   wire [VH_RSP_OPC_W-1:0] rsp_opc = rsp_in_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
   wire [VH_NODE_W-1:0] rsp_src = rsp_in_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
   wire rsp_node_ok = (rsp_src < RQ_LIMIT);
+  wire [2:0] rsp_resp = rsp_in_flit[VH_RSP_RESP_LSB+:3];
   wire rsp_is_ack = (rsp_opc == VH_RSP_COMP_ACK);
-  wire rsp_opc_ok = (rsp_opc == VH_RSP_SNP_RESP) || rsp_is_ack;
+  wire rsp_is_snp = (rsp_opc == VH_RSP_SNP_RESP);
+  wire rsp_opc_ok = rsp_is_snp || rsp_is_ack;
   // Only core requests expect a CompAck, so one from an I/O agent is a stray
   wire rsp_kind_ok = !(rsp_is_ack && (rsp_src >= IO_BASE));
-  wire rsp_good = rsp_node_ok && rsp_opc_ok && rsp_kind_ok;
+  // A SnpResp naming no defined state is dropped as a stray, so its job keeps waiting and the
+  // tracker timeout leaves the core listed if no good answer follows
+  wire rsp_resp_ok = !(rsp_is_snp && (rsp_resp > VH_ST_SD));
+  wire rsp_good = rsp_node_ok && rsp_opc_ok && rsp_kind_ok && rsp_resp_ok;
   wire [VH_EV_W-1:0] rsp_class = !rsp_node_ok ? VH_EV_BAD_NODE :
-      !rsp_opc_ok ? VH_EV_UNKNOWN_OPC : VH_EV_ACK_STRAY;
+      !rsp_opc_ok ? VH_EV_UNKNOWN_OPC : !rsp_kind_ok ? VH_EV_ACK_STRAY : VH_EV_RSP_STRAY;
 
   wire [VH_DAT_OPC_W-1:0] dat_opc = dat_in_flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W];
   wire [VH_NODE_W-1:0] dat_src = dat_in_flit[VH_DAT_SRC_LSB+:VH_NODE_W];
@@ -291,7 +296,8 @@ module vh_ing (
   wire [VH_EV_INFO_W-1:0] rsp_chan_info = ev_info_of(CHAN_RSP, {1'b0, rsp_opc}, rsp_htid[7:0]);
   wire [VH_EV_INFO_W-1:0] dat_chan_info = ev_info_of(CHAN_DAT, {2'b00, dat_opc}, dat_htid[7:0]);
   wire [VH_EV_INFO_W-1:0] rsp_bad_info = (rsp_class == VH_EV_ACK_STRAY) ?
-      {{(VH_EV_INFO_W - VH_HTID_W) {1'b0}}, rsp_htid} : rsp_chan_info;
+      {{(VH_EV_INFO_W - VH_HTID_W) {1'b0}}, rsp_htid} :
+      (rsp_class == VH_EV_RSP_STRAY) ? {3'b000, rsp_resp, 1'b0, rsp_htid} : rsp_chan_info;
   wire [VH_EV_INFO_W-1:0] dat_bad_info = (dat_class == VH_EV_DAT_STRAY) ?
       {dat_opc, dat_in_flit[VH_DAT_BEAT_BIT], 3'b000, dat_htid} : dat_chan_info;
 

@@ -342,6 +342,7 @@ module tb_ing;
     if (src >= 40) return VH_EV_BAD_NODE;
     if (opc != 1 && opc != 2) return VH_EV_UNKNOWN_OPC;
     if (opc == 2 && src >= 32) return VH_EV_ACK_STRAY;
+    if (opc == 1 && f[VH_RSP_RESP_LSB+:3] > 3'd4) return VH_EV_RSP_STRAY;
     return -1;
   endfunction
 
@@ -745,11 +746,31 @@ module tb_ing;
     rf = random_rsp();
     rf[VH_RSP_SRC_LSB+:7] = 7'd39;
     rf[VH_RSP_OPC_LSB+:4] = 4'h1;
+    rf[VH_RSP_RESP_LSB+:3] = 3'($urandom_range(4, 0));
     one_rsp_flit = rf;
     one_rsp = 1'b1;
     exp_rsp_q.push_back(rf);
     repeat (4) @(posedge clk);
     if (rec_q.size() != 0) fail("SnpResp from an I/O agent logged by the ingress");
+
+    // SnpResp states: SD passes, the undefined 5 to 7 are strays with the state in the record
+    for (int state = 4; state < 8; state++) begin
+      rf = random_rsp();
+      rf[VH_RSP_SRC_LSB+:7] = 7'd17;
+      rf[VH_RSP_OPC_LSB+:4] = 4'h1;
+      rf[VH_RSP_RESP_LSB+:3] = 3'(state);
+      one_rsp_flit = rf;
+      one_rsp = 1'b1;
+      if (state == 4) begin
+        exp_rsp_q.push_back(rf);
+        repeat (4) @(posedge clk);
+        if (rec_q.size() != 0) fail("SnpResp in SD logged by the ingress");
+      end else begin
+        exp_cnt[VH_EV_RSP_STRAY]++;
+        expect_record({5'(VH_EV_RSP_STRAY), 7'd17, 3'd0, 3'(state), 1'b0, rf[VH_RSP_HTID_LSB+:9]},
+                      $sformatf("SnpResp state %0d", state));
+      end
+    end
 
     // DAT from a node above 39, every opcode that is not inbound, and SnpData from I/O
     for (int opc = 0; opc < 8; opc++) begin

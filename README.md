@@ -184,8 +184,7 @@ found by review, with its reason.
   than a cycle.
 - A CompAck is matched to its tracker by htid only, so one from a core other than the
   requester is taken as the requester's, and WrData is not checked against the writer's
-  node. A SnpResp whose resp field holds an undefined state (5 to 7) is taken as a state
-  other than I.
+  node.
 - Several back-invalidation entries timing out on one tick are logged and counted as one
   `BI_TIMEOUT`, and a reinstall whose set has every way pinned retries every few cycles,
   taking P0 slots.
