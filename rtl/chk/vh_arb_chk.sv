@@ -1,68 +1,39 @@
 // Arbiter checks: handshakes, the tracker free list and grant bookkeeping
 module vh_arb_chk (
-    clk,
-    rst_n,
-    ing_req_valid,
-    ing_req_flit,
-    arb_ing_req_ready,
-    trk_arb_free_valid,
-    trk_arb_free_idx,
-    cmp_arb_rsp_ready,
-    dir_init_done,
-    arb_trk_alloc_valid,
-    arb_trk_alloc_idx,
-    arb_cmp_rsp_valid,
-    arb_cmp_rsp_opc,
-    arb_cmp_rsp_tgt,
-    arb_cmp_rsp_txnid,
-    arb_cmp_rsp_qos,
-    arb_ev_valid,
-    arb_ev_class,
-    arb_ev_cnt,
-    free_vec,
-    free_cnt,
-    held_cnt,
-    slot_live,
-    slot_trk,
-    shared_size,
-    cfg_qos_share,
-    own_room,
-    shared_used
+    input wire clk,
+    input wire rst_n,
+    input wire ing_req_valid,
+    input wire [80:0] ing_req_flit,
+    input wire arb_ing_req_ready,
+    input wire trk_arb_free_valid,
+    input wire [5:0] trk_arb_free_idx,
+    input wire cmp_arb_rsp_ready,
+    input wire dir_init_done,
+    input wire arb_trk_alloc_valid,
+    input wire [5:0] arb_trk_alloc_idx,
+    input wire arb_cmp_rsp_valid,
+    input wire [3:0] arb_cmp_rsp_opc,
+    input wire [6:0] arb_cmp_rsp_tgt,
+    input wire [7:0] arb_cmp_rsp_txnid,
+    input wire [1:0] arb_cmp_rsp_qos,
+    input wire arb_ev_valid,
+    input wire [4:0] arb_ev_class,
+    input wire [31:0] arb_ev_cnt,
+    input wire [63:0] free_vec,
+    input wire [6:0] free_cnt,
+    input wire [6:0] held_cnt[0:3],
+    input wire [15:0] slot_live,
+    input wire [5:0] slot_trk[0:15],
+    input wire [6:0] shared_size,
+    input wire [27:0] cfg_qos_share,
+    input wire [3:0] own_room,
+    input wire [8:0] shared_used
 );
 
   `include "vh_params.vh"
   `include "vh_flit.vh"
 
   localparam SLOT_N = 16;
-
-  input wire clk;
-  input wire rst_n;
-  input wire ing_req_valid;
-  input wire [VH_REQ_W-1:0] ing_req_flit;
-  input wire arb_ing_req_ready;
-  input wire trk_arb_free_valid;
-  input wire [VH_TRK_W-1:0] trk_arb_free_idx;
-  input wire cmp_arb_rsp_ready;
-  input wire dir_init_done;
-  input wire arb_trk_alloc_valid;
-  input wire [VH_TRK_W-1:0] arb_trk_alloc_idx;
-  input wire arb_cmp_rsp_valid;
-  input wire [VH_RSP_OPC_W-1:0] arb_cmp_rsp_opc;
-  input wire [VH_NODE_W-1:0] arb_cmp_rsp_tgt;
-  input wire [VH_TXN_W-1:0] arb_cmp_rsp_txnid;
-  input wire [VH_QOS_W-1:0] arb_cmp_rsp_qos;
-  input wire arb_ev_valid;
-  input wire [VH_EV_W-1:0] arb_ev_class;
-  input wire [VH_EV_N-1:0] arb_ev_cnt;
-  input wire [VH_TRK_N-1:0] free_vec;
-  input wire [VH_TRK_W:0] free_cnt;
-  input wire [VH_TRK_W:0] held_cnt[0:VH_QOS_N-1];
-  input wire [SLOT_N-1:0] slot_live;
-  input wire [VH_TRK_W-1:0] slot_trk[0:SLOT_N-1];
-  input wire [VH_TRK_W:0] shared_size;
-  input wire [VH_QOS_N*7-1:0] cfg_qos_share;
-  input wire [VH_QOS_N-1:0] own_room;
-  input wire [VH_TRK_W+2:0] shared_used;
 
   // Trackers owned by the tracker unit, as seen at the ports
   reg [VH_TRK_N-1:0] trk_busy;
