@@ -1,38 +1,24 @@
 // Owed-grant checks: one update per cycle, grants to owed requesters and queue levels
 module vh_arb_owed_chk (
-    clk,
-    rst_n,
-    owed_add_valid,
-    owed_take_valid,
-    owed_take_class,
-    owed_class_any,
-    owed_take_requester,
-    take_queued,
-    owed_live,
-    owed_head,
-    owed_tail,
-    owed_level,
-    over_any
+    input wire clk,
+    input wire rst_n,
+    input wire owed_add_valid,
+    input wire owed_take_valid,
+    input wire [1:0] owed_take_class,
+    input wire [3:0] owed_class_any,
+    input wire [5:0] owed_take_requester,
+    input wire take_queued,
+    input wire [39:0] owed_live[0:3],
+    input wire [6:0] owed_head[0:3],
+    input wire [6:0] owed_tail[0:3],
+    input wire [7:0] owed_level[0:3],
+    input wire [3:0] over_any
 );
 
   `include "vh_params.vh"
 
   localparam QUEUE_N = 128;
   localparam QUEUE_AW = 7;
-
-  input wire clk;
-  input wire rst_n;
-  input wire owed_add_valid;
-  input wire owed_take_valid;
-  input wire [VH_QOS_W-1:0] owed_take_class;
-  input wire [VH_QOS_N-1:0] owed_class_any;
-  input wire [VH_RQ_W-1:0] owed_take_requester;
-  input wire take_queued;
-  input wire [VH_RQ_N-1:0] owed_live[0:VH_QOS_N-1];
-  input wire [QUEUE_AW-1:0] owed_head[0:VH_QOS_N-1];
-  input wire [QUEUE_AW-1:0] owed_tail[0:VH_QOS_N-1];
-  input wire [QUEUE_AW:0] owed_level[0:VH_QOS_N-1];
-  input wire [VH_QOS_N-1:0] over_any;
 
   reg [VH_QOS_N-1:0] level_ok;
   integer c;
