@@ -36,79 +36,44 @@ bind vh_ing_crd vh_ing_crd_chk u_chk (.*);
 /* verilator lint_on DECLFILENAME */
 
 module vh_ing_chk (
-    clk,
-    rst_n,
-    dir_init_done,
-    req_in_crd,
-    snp_in_crd,
-    rsp_in_crd,
-    dat_in_crd,
-    req_accept,
-    req_buf_ready,
-    req_buf_level,
-    arb_ing_req_ready,
-    cmp_ing_err_ready,
-    ing_req_valid,
-    ing_req_flit,
-    ing_err_valid,
-    ing_err_opc,
-    ing_err_src,
-    ing_err_txnid,
-    ing_rsp_valid,
-    ing_rsp_flit,
-    ing_dat_valid,
-    ing_dat_flit,
-    ing_ev_valid,
-    ing_ev_class,
-    ing_ev_cnt,
-    req_owed,
-    req_given,
-    req_started,
-    snp_owed,
-    snp_given,
-    rsp_owed,
-    rsp_given,
-    dat_owed,
-    dat_given
+    input wire clk,
+    input wire rst_n,
+    input wire dir_init_done,
+    input wire req_in_crd,
+    input wire snp_in_crd,
+    input wire rsp_in_crd,
+    input wire dat_in_crd,
+    input wire req_accept,
+    input wire req_buf_ready,
+    input wire [3:0] req_buf_level,
+    input wire arb_ing_req_ready,
+    input wire cmp_ing_err_ready,
+    input wire ing_req_valid,
+    input wire [80:0] ing_req_flit,
+    input wire ing_err_valid,
+    input wire [4:0] ing_err_opc,
+    input wire [6:0] ing_err_src,
+    input wire [7:0] ing_err_txnid,
+    input wire ing_rsp_valid,
+    input wire [45:0] ing_rsp_flit,
+    input wire ing_dat_valid,
+    input wire [333:0] ing_dat_flit,
+    input wire ing_ev_valid,
+    input wire [4:0] ing_ev_class,
+    input wire [31:0] ing_ev_cnt,
+    input wire [3:0] req_owed,
+    input wire [3:0] req_given,
+    input wire req_started,
+    input wire [3:0] snp_owed,
+    input wire [3:0] snp_given,
+    input wire [3:0] rsp_owed,
+    input wire [3:0] rsp_given,
+    input wire [3:0] dat_owed,
+    input wire [3:0] dat_given
 );
 
   `include "vh_params.vh"
   `include "vh_flit.vh"
-
-  input wire clk;
-  input wire rst_n;
-  input wire dir_init_done;
-  input wire req_in_crd;
-  input wire snp_in_crd;
-  input wire rsp_in_crd;
-  input wire dat_in_crd;
-  input wire req_accept;
-  input wire req_buf_ready;
-  input wire [3:0] req_buf_level;
-  input wire arb_ing_req_ready;
-  input wire cmp_ing_err_ready;
-  input wire ing_req_valid;
-  input wire [VH_REQ_W-1:0] ing_req_flit;
-  input wire ing_err_valid;
-  input wire [4:0] ing_err_opc;
-  input wire [6:0] ing_err_src;
-  input wire [7:0] ing_err_txnid;
-  input wire ing_rsp_valid;
-  input wire [VH_RSP_W-1:0] ing_rsp_flit;
-  input wire ing_dat_valid;
-  input wire [VH_DAT_W-1:0] ing_dat_flit;
-  input wire ing_ev_valid;
-  input wire [VH_EV_W-1:0] ing_ev_class;
-  input wire [VH_EV_N-1:0] ing_ev_cnt;
-  input wire [3:0] req_owed;
-  input wire [3:0] req_given;
-  input wire req_started;
-  input wire [3:0] snp_owed;
-  input wire [3:0] snp_given;
-  input wire [3:0] rsp_owed;
-  input wire [3:0] rsp_given;
-  input wire [3:0] dat_owed;
-  input wire [3:0] dat_given;
 
   // Every credit is owed, on the wire, held by the sender or spent on a buffered flit
   a_req_conserve :
