@@ -131,6 +131,11 @@ module vh_ing_chk (
       ing_rsp_valid |-> (rsp_opc == VH_RSP_SNP_RESP && rsp_src < VH_RQ_N) ||
       (rsp_opc == VH_RSP_COMP_ACK && rsp_src < VH_IO_BASE));
 
+  a_snp_resp_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_rsp_valid && (rsp_opc == VH_RSP_SNP_RESP) |->
+      ing_rsp_flit[VH_RSP_RESP_LSB+:3] <= VH_ST_SD);
+
   a_dat_checked :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_dat_valid |-> (dat_opc == VH_DAT_WR_DATA && dat_src < VH_RQ_N) ||
