@@ -160,18 +160,25 @@ found by review, with its reason.
   -745 ps with the early back-invalidation compare (the rest is the row writer, from
   `dir_p4_valid` to the tag RAM write data), and vh_trk stays at -988 ps (from `ent_live`
   through the P0 choice to `trk_ras_p0_gnt`). One attempt at a registered P0 pick made vh_trk
-  worse (-1,316 ps) and was not kept. The other units met 2,500 ps when they were last
-  synthesized on their own, before this round's changes to vh_arb, vh_dbuf, vh_cmp, vh_mem,
-  vh_snp, vh_amo and vh_ing, which have not been synthesized again.
+  worse (-1,316 ps) and was not kept. vh_mem, vh_cmp, vh_arb and vh_ing were synthesized
+  again after this round's changes and meet 2,500 ps with +367, +832, +81 and +858 ps. The
+  arbiter has little margin. Its worst path runs from `cfg_qos_aging` through the granted
+  class and the overflow search of `vh_arb_owed` to the overflow counts. The other units
+  met 2,500 ps when they were last synthesized on their own, before this round's changes
+  to vh_dbuf, vh_snp and vh_amo, which have not been synthesized again.
 - `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
   so no unit has a layout yet.
 - The slice is far larger than its arrays need: about 636,000 ASAP7 cells of logic
   around 770 macros (`make synth`). The largest are the tracker entries (vh_trk, about
   127,000 cells in `make synth UNIT=vh_trk`), the row multiplexers of the LLC data macros
   inside `vh_ram_1p`, vh_snp, vh_sf and vh_mem. Per-entry fields that are read at a known
-  stage are still in flip-flops in vh_trk, vh_snp and vh_cmp. The arbiter grew to keep its
-  exact retry order (about 22,000 generic gates against 19,000 before), and the line
-  buffers grew with the close and the write-time stale check.
+  stage are still in flip-flops in vh_trk and vh_snp. The arrays left in flip-flops in
+  vh_cmp, vh_mem and vh_arb are either compared in parallel (the write-queue lines) or
+  below the 4,096 bits from which `vh_ram_1r1w` uses a macro (the CompData egress queue
+  with 2,144 bits, the retry queues with 3,072), so a RAM wrapper would not make them
+  smaller. The arbiter grew to keep its exact retry order (about 22,000 generic gates
+  against 19,000 before), and the line buffers grew with the close and the write-time
+  stale check.
 - A memory read into a line buffer (the fill of a partial write) that the tracker timeout
   closes still writes nothing. The specification treats it as missing data, written
   poisoned.
@@ -199,10 +206,9 @@ found by review, with its reason.
   CompAck closes that request in the monitor itself, and the time the slice holds the line
   for the missing CompAck is not checked.
 - Coverage and formal proofs are not in CI yet.
-- `vh_trk_seq`, `vh_trk`, `vh_dir_dec`, `vh_dbuf`, `vh_mem` and `vh_sf` are past the
-  600-line size at which a module should be split (`vh_mem` and `vh_sf` mostly through
-  their port lists), and `vh_dir_dec` and the tracker ports still use short names such as
-  `u_w_rd` and `ns_sh`.
+- `vh_trk_seq`, `vh_trk`, `vh_dir_dec`, `vh_dbuf` and `vh_sf` are past the 600-line size
+  at which a module should be split (`vh_sf` mostly through its port list), and
+  `vh_dir_dec` and the tracker ports still use short names such as `u_w_rd` and `ns_sh`.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built, and the 20-cycle atomic chain step in the
   architecture measures 21 cycles on one seed.
