@@ -4,20 +4,20 @@
 
 // REQ flit
 localparam VH_REQ_OPC_LSB = 0;
-localparam VH_REQ_OPC_W = 5;
+localparam VH_REQ_OPC_W = `VH_REQ_OPC_W;
 localparam VH_REQ_SRC_LSB = 5;
 localparam VH_REQ_TGT_LSB = 12;
 localparam VH_REQ_TXN_LSB = 19;
 localparam VH_REQ_QOS_LSB = 27;
 localparam VH_REQ_CRD_BIT = 29;
 localparam VH_REQ_SIZE_LSB = 30;
-localparam VH_REQ_SIZE_W = 3;
+localparam VH_REQ_SIZE_W = `VH_REQ_SIZE_W;
 localparam VH_REQ_ADDR_LSB = 33;
-localparam VH_REQ_W = 81;
+localparam VH_REQ_W = `VH_REQ_W;
 
 // RSP flit
 localparam VH_RSP_OPC_LSB = 0;
-localparam VH_RSP_OPC_W = 4;
+localparam VH_RSP_OPC_W = `VH_RSP_OPC_W;
 localparam VH_RSP_SRC_LSB = 4;
 localparam VH_RSP_TGT_LSB = 11;
 localparam VH_RSP_TXN_LSB = 18;
@@ -29,22 +29,22 @@ localparam VH_RSP_DHOME_BIT = 41;
 localparam VH_RSP_PDIRTY_BIT = 42;
 localparam VH_RSP_WBPEND_BIT = 43;
 localparam VH_RSP_QOS_LSB = 44;
-localparam VH_RSP_W = 46;
+localparam VH_RSP_W = `VH_RSP_W;
 
 // SNP flit
 localparam VH_SNP_OPC_LSB = 0;
-localparam VH_SNP_OPC_W = 4;
+localparam VH_SNP_OPC_W = `VH_SNP_OPC_W;
 localparam VH_SNP_SRC_LSB = 4;
 localparam VH_SNP_TGT_LSB = 11;
 localparam VH_SNP_HTID_LSB = 18;
 localparam VH_SNP_LINE_LSB = 27;
 localparam VH_SNP_FWDN_LSB = 69;
 localparam VH_SNP_FWDT_LSB = 76;
-localparam VH_SNP_W = 84;
+localparam VH_SNP_W = `VH_SNP_W;
 
 // DAT flit
 localparam VH_DAT_OPC_LSB = 0;
-localparam VH_DAT_OPC_W = 3;
+localparam VH_DAT_OPC_W = `VH_DAT_OPC_W;
 localparam VH_DAT_SRC_LSB = 3;
 localparam VH_DAT_TGT_LSB = 10;
 localparam VH_DAT_TXN_LSB = 17;
@@ -57,7 +57,7 @@ localparam VH_DAT_BEAT_BIT = 41;
 localparam VH_DAT_BE_LSB = 42;
 localparam VH_DAT_PSN_LSB = 74;
 localparam VH_DAT_DATA_LSB = 78;
-localparam VH_DAT_W = 334;
+localparam VH_DAT_W = `VH_DAT_W;
 
 // Request opcodes
 localparam VH_REQ_RD_SHARED = 5'h00;
@@ -107,17 +107,19 @@ localparam VH_SNP_ONCE = 4'h6;
 localparam VH_SNP_CLEAN_INVALID = 4'h7;
 
 // Cache states in resp fields
-localparam VH_ST_I = 3'd0;
-localparam VH_ST_SC = 3'd1;
-localparam VH_ST_UC = 3'd2;
-localparam VH_ST_UD = 3'd3;
-localparam VH_ST_SD = 3'd4;
+localparam VH_RESP_W = `VH_RESP_W;
+localparam [VH_RESP_W-1:0] VH_ST_I = 3'd0;
+localparam [VH_RESP_W-1:0] VH_ST_SC = 3'd1;
+localparam [VH_RESP_W-1:0] VH_ST_UC = 3'd2;
+localparam [VH_RESP_W-1:0] VH_ST_UD = 3'd3;
+localparam [VH_RESP_W-1:0] VH_ST_SD = 3'd4;
 
 // Error field
-localparam VH_ERR_OK = 2'd0;
-localparam VH_ERR_EXOK = 2'd1;
-localparam VH_ERR_EXFAIL = 2'd2;
-localparam VH_ERR_DERR = 2'd3;
+localparam VH_ERR_W = `VH_ERR_W;
+localparam [VH_ERR_W-1:0] VH_ERR_OK = 2'd0;
+localparam [VH_ERR_W-1:0] VH_ERR_EXOK = 2'd1;
+localparam [VH_ERR_W-1:0] VH_ERR_EXFAIL = 2'd2;
+localparam [VH_ERR_W-1:0] VH_ERR_DERR = 2'd3;
 
 // Size field is log2 of the byte count
 localparam VH_SIZE_LINE = 3'd6;
