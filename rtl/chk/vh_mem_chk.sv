@@ -1,79 +1,81 @@
 // Memory interface checks: AXI handshakes, outstanding limits, IDs and line ordering
+`include "vh_widths.vh"
+
 module vh_mem_chk (
     input wire clk,
     input wire rst_n,
-    input wire [5:0] axi_awid,
-    input wire [47:0] axi_awaddr,
-    input wire [7:0] axi_awlen,
-    input wire [2:0] axi_awsize,
-    input wire [1:0] axi_awburst,
+    input wire [`VH_AXI_ID_W-1:0] axi_awid,
+    input wire [`VH_PA_W-1:0] axi_awaddr,
+    input wire [`VH_AXI_LEN_W-1:0] axi_awlen,
+    input wire [`VH_AXI_SIZE_W-1:0] axi_awsize,
+    input wire [`VH_AXI_BURST_W-1:0] axi_awburst,
     input wire axi_awvalid,
     input wire axi_awready,
-    input wire [255:0] axi_wdata,
-    input wire [31:0] axi_wstrb,
+    input wire [`VH_BEAT_W-1:0] axi_wdata,
+    input wire [`VH_BE_W-1:0] axi_wstrb,
     input wire axi_wlast,
-    input wire [3:0] axi_wuser,
+    input wire [`VH_AXI_USER_W-1:0] axi_wuser,
     input wire axi_wvalid,
     input wire axi_wready,
-    input wire [5:0] axi_bid,
+    input wire [`VH_AXI_ID_W-1:0] axi_bid,
     input wire axi_bvalid,
     input wire axi_bready,
-    input wire [5:0] axi_arid,
-    input wire [47:0] axi_araddr,
-    input wire [7:0] axi_arlen,
-    input wire [2:0] axi_arsize,
-    input wire [1:0] axi_arburst,
+    input wire [`VH_AXI_ID_W-1:0] axi_arid,
+    input wire [`VH_PA_W-1:0] axi_araddr,
+    input wire [`VH_AXI_LEN_W-1:0] axi_arlen,
+    input wire [`VH_AXI_SIZE_W-1:0] axi_arsize,
+    input wire [`VH_AXI_BURST_W-1:0] axi_arburst,
     input wire axi_arvalid,
     input wire axi_arready,
-    input wire [5:0] axi_rid,
+    input wire [`VH_AXI_ID_W-1:0] axi_rid,
     input wire axi_rlast,
     input wire axi_rvalid,
     input wire axi_rready,
     input wire dir_p4_mem_rd_valid,
-    input wire [41:0] dir_p4_mem_rd_line,
-    input wire [5:0] dir_p4_mem_rd_trk,
+    input wire [`VH_LINE_W-1:0] dir_p4_mem_rd_line,
+    input wire [`VH_TRK_W-1:0] dir_p4_mem_rd_trk,
     input wire dir_p4_wq_valid,
-    input wire [41:0] dir_p4_wq_line,
-    input wire [4:0] mem_wq_slot_next,
+    input wire [`VH_LINE_W-1:0] dir_p4_wq_line,
+    input wire [`VH_WQ_SLOT_W-1:0] mem_wq_slot_next,
     input wire mem_rtn_valid,
-    input wire [1:0] mem_rtn_dst,
-    input wire [5:0] mem_rtn_trk,
+    input wire [`VH_DST_W-1:0] mem_rtn_dst,
+    input wire [`VH_TRK_W-1:0] mem_rtn_trk,
     input wire mem_rtn_beat,
-    input wire [255:0] mem_rtn_data,
+    input wire [`VH_BEAT_W-1:0] mem_rtn_data,
     input wire cmp_mem_rtn_ready,
     input wire dbuf_mem_rtn_ready,
     input wire trk_mem_detach_valid,
-    input wire [5:0] trk_mem_detach_trk,
+    input wire [`VH_TRK_W-1:0] trk_mem_detach_trk,
     input wire mem_trk_rd_dirty_valid,
-    input wire [5:0] mem_trk_rd_dirty_trk,
+    input wire [`VH_TRK_W-1:0] mem_trk_rd_dirty_trk,
     input wire mem_dbuf_rd_valid,
-    input wire [6:0] mem_dbuf_rd_buf,
+    input wire [`VH_BUF_W-1:0] mem_dbuf_rd_buf,
     input wire mem_dbuf_rd_beat,
     input wire dbuf_mem_rd_ready,
     input wire dbuf_mem_rd_rvalid,
     input wire ar_issue,
-    input wire [5:0] ar_pick,
+    input wire [`VH_TRK_W-1:0] ar_pick,
     input wire mem_p3_wq_full,
     input wire lld_rtn_valid,
-    input wire [1:0] lld_rtn_dst,
-    input wire [6:0] lld_rtn_idx,
+    input wire [`VH_DST_W-1:0] lld_rtn_dst,
+    input wire [`VH_BUF_W-1:0] lld_rtn_idx,
     input wire lld_mem_rd_valid,
-    input wire [4:0] lld_mem_rd_slot,
-    input wire [31:0] wq_free_next,
-    input wire [31:0] wq_wr_match,
-    input wire [31:0] wq_rd_match,
-    input wire [31:0] wq_src_llc,
-    input wire [63:0] rq_valid,
-    input wire [63:0] rq_hold,
-    input wire [63:0] rq_serve,
+    input wire [`VH_WQ_SLOT_W-1:0] lld_mem_rd_slot,
+    input wire [`VH_WQ_SLOT_N-1:0] wq_free_next,
+    input wire [`VH_WQ_SLOT_N-1:0] wq_wr_match,
+    input wire [`VH_WQ_SLOT_N-1:0] wq_rd_match,
+    input wire [`VH_WQ_SLOT_N-1:0] wq_src_llc,
+    input wire [`VH_TRK_N-1:0] rq_valid,
+    input wire [`VH_TRK_N-1:0] rq_hold,
+    input wire [`VH_TRK_N-1:0] rq_serve,
     input wire wq_req_shown,
     input wire wq_req_live,
     input wire row_any
 );
 
-  localparam RD_N = 48;
-  localparam WR_N = 32;
-  localparam [1:0] DST_EGR = 2'd0;
+  localparam RD_N = `VH_AXI_RD_N;
+  localparam WR_N = `VH_WQ_SLOT_N;
+  localparam [`VH_DST_W-1:0] DST_EGR = 2'd0;
 
   wire ar_hs = axi_arvalid && axi_arready;
   wire aw_hs = axi_awvalid && axi_awready;
@@ -194,11 +196,11 @@ module vh_mem_chk (
   assert property (@(posedge clk) disable iff (!rst_n) w_hs |-> (axi_wlast == (w_beat == 1)));
 
   // Ordering by line: nothing goes on AXI while an older write of its line waits for B
-  reg [41:0] wq_line[0:WR_N-1];
+  reg [`VH_LINE_W-1:0] wq_line[0:WR_N-1];
   reg [WR_N-1:0] wq_open;
   longint wq_age[0:WR_N-1];
-  reg [41:0] rd_line[0:63];
-  longint rd_age[0:63];
+  reg [`VH_LINE_W-1:0] rd_line[0:`VH_TRK_N-1];
+  longint rd_age[0:`VH_TRK_N-1];
   longint now;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +221,8 @@ module vh_mem_chk (
     end
   end
 
-  function automatic bit older_write_open(input [41:0] line, input longint age, input int self);
+  function automatic bit older_write_open(input [`VH_LINE_W-1:0] line, input longint age,
+                                          input int self);
     older_write_open = 1'b0;
     for (int j = 0; j < WR_N; j++)
     if ((j != self) && wq_open[j] && (wq_line[j] == line) && (wq_age[j] <= age))
@@ -244,7 +247,7 @@ module vh_mem_chk (
   ))));
 
   // Write-queue slots
-  localparam [1:0] DST_WQ = 2'd2;
+  localparam [`VH_DST_W-1:0] DST_WQ = 2'd2;
   reg [WR_N-1:0] free_now;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) free_now <= '1;

@@ -4,121 +4,123 @@
 // the sink takes them. A read held on a write that fails is answered from that write's data
 // with every chunk poisoned. When the read was granted UC, the tracker is first told to mark
 // it dirty, and the requester then owns the line instead of the LLC.
+`include "vh_widths.vh"
+
 module vh_mem #(
     parameter SET_W = 10
 ) (
     input wire clk,
     input wire rst_n,
-    input wire [4:0] strap_slice_idx,
+    input wire [`VH_SLICE_W-1:0] strap_slice_idx,
     input wire dir_init_done,
-    output wire [5:0] axi_awid,
-    output wire [47:0] axi_awaddr,
-    output wire [7:0] axi_awlen,
-    output wire [2:0] axi_awsize,
-    output wire [1:0] axi_awburst,
+    output wire [`VH_AXI_ID_W-1:0] axi_awid,
+    output wire [`VH_PA_W-1:0] axi_awaddr,
+    output wire [`VH_AXI_LEN_W-1:0] axi_awlen,
+    output wire [`VH_AXI_SIZE_W-1:0] axi_awsize,
+    output wire [`VH_AXI_BURST_W-1:0] axi_awburst,
     output wire axi_awvalid,
     input wire axi_awready,
-    output wire [255:0] axi_wdata,
-    output wire [31:0] axi_wstrb,
+    output wire [`VH_BEAT_W-1:0] axi_wdata,
+    output wire [`VH_BE_W-1:0] axi_wstrb,
     output wire axi_wlast,
-    output wire [3:0] axi_wuser,
+    output wire [`VH_AXI_USER_W-1:0] axi_wuser,
     output wire axi_wvalid,
     input wire axi_wready,
-    input wire [5:0] axi_bid,
-    input wire [1:0] axi_bresp,
+    input wire [`VH_AXI_ID_W-1:0] axi_bid,
+    input wire [`VH_AXI_RESP_W-1:0] axi_bresp,
     input wire axi_bvalid,
     output wire axi_bready,
-    output reg [5:0] axi_arid,
-    output wire [47:0] axi_araddr,
-    output wire [7:0] axi_arlen,
-    output wire [2:0] axi_arsize,
-    output wire [1:0] axi_arburst,
+    output reg [`VH_AXI_ID_W-1:0] axi_arid,
+    output wire [`VH_PA_W-1:0] axi_araddr,
+    output wire [`VH_AXI_LEN_W-1:0] axi_arlen,
+    output wire [`VH_AXI_SIZE_W-1:0] axi_arsize,
+    output wire [`VH_AXI_BURST_W-1:0] axi_arburst,
     output reg axi_arvalid,
     input wire axi_arready,
-    input wire [5:0] axi_rid,
-    input wire [255:0] axi_rdata,
-    input wire [1:0] axi_rresp,
+    input wire [`VH_AXI_ID_W-1:0] axi_rid,
+    input wire [`VH_BEAT_W-1:0] axi_rdata,
+    input wire [`VH_AXI_RESP_W-1:0] axi_rresp,
     input wire axi_rlast,
-    input wire [3:0] axi_ruser,
+    input wire [`VH_AXI_USER_W-1:0] axi_ruser,
     input wire axi_rvalid,
     output wire axi_rready,
     input wire dir_p4_mem_rd_valid,
-    input wire [41:0] dir_p4_mem_rd_line,
-    input wire [5:0] dir_p4_mem_rd_trk,
-    input wire [1:0] dir_p4_mem_rd_dst,
+    input wire [`VH_LINE_W-1:0] dir_p4_mem_rd_line,
+    input wire [`VH_TRK_W-1:0] dir_p4_mem_rd_trk,
+    input wire [`VH_DST_W-1:0] dir_p4_mem_rd_dst,
     input wire trk_cmp_hdr_valid,
-    input wire [5:0] trk_cmp_hdr_trk,
-    input wire [2:0] trk_cmp_hdr_resp,
+    input wire [`VH_TRK_W-1:0] trk_cmp_hdr_trk,
+    input wire [`VH_RESP_W-1:0] trk_cmp_hdr_resp,
     input wire dir_p4_wq_valid,
-    input wire [41:0] dir_p4_wq_line,
+    input wire [`VH_LINE_W-1:0] dir_p4_wq_line,
     input wire dir_p4_wq_src_llc,
     // The data array reads the way itself, so set and way are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [SET_W-1:0] dir_p4_wq_set,
-    input wire [3:0] dir_p4_wq_way,
+    input wire [`VH_WAY_W-1:0] dir_p4_wq_way,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [6:0] dir_p4_wq_buf,
+    input wire [`VH_BUF_W-1:0] dir_p4_wq_buf,
     input wire dir_p4_wq_notify,
-    input wire [5:0] dir_p4_wq_trk,
+    input wire [`VH_TRK_W-1:0] dir_p4_wq_trk,
     input wire lld_rtn_valid,
-    input wire [1:0] lld_rtn_dst,
-    input wire [6:0] lld_rtn_idx,
+    input wire [`VH_DST_W-1:0] lld_rtn_dst,
+    input wire [`VH_BUF_W-1:0] lld_rtn_idx,
     input wire lld_rtn_beat,
     // Write-queue returns always come as two beats in order, so the last flag is not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input wire lld_rtn_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [255:0] lld_rtn_data,
-    input wire [3:0] lld_rtn_poison,
+    input wire [`VH_BEAT_W-1:0] lld_rtn_data,
+    input wire [`VH_PSN_W-1:0] lld_rtn_poison,
     input wire trk_mem_detach_valid,
-    input wire [5:0] trk_mem_detach_trk,
+    input wire [`VH_TRK_W-1:0] trk_mem_detach_trk,
     input wire dbuf_mem_rd_ready,
-    input wire [255:0] dbuf_rd_data,
+    input wire [`VH_BEAT_W-1:0] dbuf_rd_data,
     // Memory writes carry whole lines, and the return timing is fixed at two cycles
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [31:0] dbuf_rd_be,
+    input wire [`VH_BE_W-1:0] dbuf_rd_be,
     input wire dbuf_mem_rd_rvalid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [3:0] dbuf_rd_poison,
+    input wire [`VH_PSN_W-1:0] dbuf_rd_poison,
     input wire dbuf_mem_rtn_ready,
     input wire cmp_mem_rtn_ready,
     input wire trk_mem_p0_gnt,
     input wire lld_mem_rd_valid,
-    input wire [4:0] lld_mem_rd_slot,
+    input wire [`VH_WQ_SLOT_W-1:0] lld_mem_rd_slot,
     input wire lld_mem_rd_beat,
     output wire mem_lld_rd_ready,
     output wire mem_lld_rd_rvalid,
-    output wire [255:0] mem_lld_rd_data,
-    output wire [3:0] mem_lld_rd_poison,
+    output wire [`VH_BEAT_W-1:0] mem_lld_rd_data,
+    output wire [`VH_PSN_W-1:0] mem_lld_rd_poison,
     output wire mem_p3_wq_full,
-    output wire [4:0] mem_wq_slot_next,
+    output wire [`VH_WQ_SLOT_W-1:0] mem_wq_slot_next,
     output wire mem_rtn_valid,
-    output wire [1:0] mem_rtn_dst,
-    output wire [5:0] mem_rtn_trk,
+    output wire [`VH_DST_W-1:0] mem_rtn_dst,
+    output wire [`VH_TRK_W-1:0] mem_rtn_trk,
     output wire mem_rtn_beat,
     output wire mem_rtn_last,
-    output wire [255:0] mem_rtn_data,
-    output wire [3:0] mem_rtn_poison,
+    output wire [`VH_BEAT_W-1:0] mem_rtn_data,
+    output wire [`VH_PSN_W-1:0] mem_rtn_poison,
     output wire mem_trk_rd_done_valid,
-    output wire [5:0] mem_trk_rd_done_trk,
+    output wire [`VH_TRK_W-1:0] mem_trk_rd_done_trk,
     output wire mem_trk_rd_done_poison,
     output wire mem_trk_rd_dirty_valid,
-    output wire [5:0] mem_trk_rd_dirty_trk,
+    output wire [`VH_TRK_W-1:0] mem_trk_rd_dirty_trk,
     output wire mem_trk_wr_done_valid,
-    output wire [5:0] mem_trk_wr_done_trk,
+    output wire [`VH_TRK_W-1:0] mem_trk_wr_done_trk,
     output wire mem_trk_wr_done_err,
     output wire mem_dbuf_rd_valid,
-    output wire [6:0] mem_dbuf_rd_buf,
+    output wire [`VH_BUF_W-1:0] mem_dbuf_rd_buf,
     output wire mem_dbuf_rd_beat,
     output wire mem_p0_req_valid,
-    output wire [4:0] mem_p0_req_slot,
-    output wire [36:0] mem_p0_req_sla,
+    output wire [`VH_WQ_SLOT_W-1:0] mem_p0_req_slot,
+    output wire [`VH_SLA_W-1:0] mem_p0_req_sla,
     output wire mem_ev_valid,
-    output wire [4:0] mem_ev_class,
-    output wire [47:0] mem_ev_addr,
-    output wire [6:0] mem_ev_node,
-    output wire [15:0] mem_ev_info,
-    output wire [31:0] mem_ev_cnt,
+    output wire [`VH_EV_W-1:0] mem_ev_class,
+    output wire [`VH_PA_W-1:0] mem_ev_addr,
+    output wire [`VH_NODE_W-1:0] mem_ev_node,
+    output wire [`VH_EV_INFO_W-1:0] mem_ev_info,
+    output wire [`VH_EV_N-1:0] mem_ev_cnt,
     output reg mem_perf_rd,
     output wire mem_perf_wr
 );
@@ -130,22 +132,20 @@ module vh_mem #(
   `include "vh_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam WQ_N = VH_AXI_WR_N;
-  localparam WQ_W = 5;
+  localparam WQ_N = VH_WQ_SLOT_N;
+  localparam WQ_W = VH_WQ_SLOT_W;
   localparam RS_N = VH_AXI_RD_N;
   localparam RS_W = VH_AXI_ID_W;
-  // Address rows: one per waiting request and one per read slot is enough
-  localparam ROW_N = 128;
-  localparam ROW_W = 7;
+  localparam ROW_N = VH_MEM_ROW_N;
+  localparam ROW_W = VH_MEM_ROW_W;
 
   // Serve engine states
-  localparam [2:0] SV_IDLE = 3'd0;
-  localparam [2:0] SV_NOTE = 3'd1;
-  localparam [2:0] SV_GAP = 3'd2;
-  localparam [2:0] SV_ISSUE = 3'd3;
-  localparam [2:0] SV_FLY = 3'd4;
-
-  localparam RTN_W = VH_DST_W + VH_TRK_W + 1 + VH_PSN_W + VH_BEAT_W;
+  localparam SV_STATE_W = 3;
+  localparam [SV_STATE_W-1:0] SV_IDLE = 3'd0;
+  localparam [SV_STATE_W-1:0] SV_NOTE = 3'd1;
+  localparam [SV_STATE_W-1:0] SV_GAP = 3'd2;
+  localparam [SV_STATE_W-1:0] SV_ISSUE = 3'd3;
+  localparam [SV_STATE_W-1:0] SV_FLY = 3'd4;
 
   // Write queue
   wire [WQ_N-1:0] rdq_hold_vec;
@@ -398,7 +398,7 @@ module vh_mem #(
   assign axi_araddr = {ar_line, {VH_LINE_LSB{1'b0}}};
 
   // Serve engine
-  reg [2:0] srv_state;
+  reg [SV_STATE_W-1:0] srv_state;
   reg [VH_TRK_W-1:0] srv_trk;
   reg [VH_DST_W-1:0] srv_dst;
   reg srv_drop;
@@ -426,11 +426,10 @@ module vh_mem #(
   // Return FIFO
   wire rtn_in_valid;
   wire rtn_in_ready;
-  wire [RTN_W-1:0] rtn_in;
-  wire [1:0] rtn_level;
+  wire rtn_empty;
 
   // The serve read waits for an empty FIFO, and R stays blocked until its beat is in
-  assign srv_rd_valid = (srv_state == SV_ISSUE) && (rtn_level == 2'd0);
+  assign srv_rd_valid = (srv_state == SV_ISSUE) && rtn_empty;
   wire srv_issue = srv_rd_valid && srv_rd_ready;
   // The reader takes the dirty line unless the write queue has already started putting it back
   // into the LLC or has given it to an earlier reader
@@ -603,16 +602,23 @@ module vh_mem #(
   wire srv_push = (srv_state == SV_FLY) && srv_rdata_valid && !srv_drop;
   wire r_push = r_take && !r_drop;
   assign rtn_in_valid = srv_push || r_push;
-  assign rtn_in = srv_push ? {srv_dst, srv_trk, srv_beat, {VH_PSN_W{1'b1}}, srv_rdata}
-                           : {rs_dst[axi_rid], rs_trk[axi_rid], rs_beat[axi_rid], r_poison, axi_rdata};
+  wire [VH_DST_W-1:0] rtn_in_dst = srv_push ? srv_dst : rs_dst[axi_rid];
+  wire [VH_TRK_W-1:0] rtn_in_trk = srv_push ? srv_trk : rs_trk[axi_rid];
+  wire rtn_in_beat = srv_push ? srv_beat : rs_beat[axi_rid];
+  wire [VH_PSN_W-1:0] rtn_in_poison = srv_push ? {VH_PSN_W{1'b1}} : r_poison;
+  wire [VH_BEAT_W-1:0] rtn_in_data = srv_push ? srv_rdata : axi_rdata;
 
   vh_mem_rtn u_rtn (
       .clk(clk),
       .rst_n(rst_n),
       .rtn_in_valid(rtn_in_valid),
-      .rtn_in(rtn_in),
+      .rtn_in_dst(rtn_in_dst),
+      .rtn_in_trk(rtn_in_trk),
+      .rtn_in_beat(rtn_in_beat),
+      .rtn_in_poison(rtn_in_poison),
+      .rtn_in_data(rtn_in_data),
       .rtn_in_ready(rtn_in_ready),
-      .rtn_level(rtn_level),
+      .rtn_empty(rtn_empty),
       .trk_mem_detach_valid(trk_mem_detach_valid),
       .trk_mem_detach_trk(trk_mem_detach_trk),
       .cmp_mem_rtn_ready(cmp_mem_rtn_ready),

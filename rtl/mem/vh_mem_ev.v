@@ -1,31 +1,33 @@
 // Error events of the memory interface. R errors and late beats are logged a cycle after the
 // beat, once the line has been read from our own copy of the address rows. An uncontained
 // event follows each B error one cycle later, so both get logged.
+`include "vh_widths.vh"
+
 module vh_mem_ev (
     input wire clk,
     input wire rst_n,
     input wire row_we,
-    input wire [6:0] row_waddr,
-    input wire [41:0] row_wdata,
+    input wire [`VH_MEM_ROW_W-1:0] row_waddr,
+    input wire [`VH_LINE_W-1:0] row_wdata,
     input wire r_take,
     input wire r_known,
     input wire r_drop,
-    input wire [6:0] r_row,
-    input wire [5:0] r_trk,
-    input wire [5:0] axi_rid,
-    input wire [1:0] axi_rresp,
+    input wire [`VH_MEM_ROW_W-1:0] r_row,
+    input wire [`VH_TRK_W-1:0] r_trk,
+    input wire [`VH_AXI_ID_W-1:0] axi_rid,
+    input wire [`VH_AXI_RESP_W-1:0] axi_rresp,
     input wire axi_rlast,
     input wire wq_ev_valid,
-    input wire [4:0] wq_ev_class,
-    input wire [47:0] wq_ev_addr,
-    input wire [15:0] wq_ev_info,
-    input wire [31:0] wq_ev_cnt,
+    input wire [`VH_EV_W-1:0] wq_ev_class,
+    input wire [`VH_PA_W-1:0] wq_ev_addr,
+    input wire [`VH_EV_INFO_W-1:0] wq_ev_info,
+    input wire [`VH_EV_N-1:0] wq_ev_cnt,
     output reg mem_ev_valid,
-    output reg [4:0] mem_ev_class,
-    output reg [47:0] mem_ev_addr,
-    output reg [6:0] mem_ev_node,
-    output reg [15:0] mem_ev_info,
-    output reg [31:0] mem_ev_cnt
+    output reg [`VH_EV_W-1:0] mem_ev_class,
+    output reg [`VH_PA_W-1:0] mem_ev_addr,
+    output reg [`VH_NODE_W-1:0] mem_ev_node,
+    output reg [`VH_EV_INFO_W-1:0] mem_ev_info,
+    output reg [`VH_EV_N-1:0] mem_ev_cnt
 );
 
   // Shared definitions, not all of them are used here
@@ -33,8 +35,6 @@ module vh_mem_ev (
   `include "vh_params.vh"
   `include "vh_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  localparam ROW_N = 128;
 
   // R events
   wire [VH_LINE_W-1:0] r1_line;
@@ -44,7 +44,7 @@ module vh_mem_ev (
   reg [VH_EV_INFO_W-1:0] r1_info;
 
   vh_ram_1r1w #(
-      .DEPTH(ROW_N),
+      .DEPTH(VH_MEM_ROW_N),
       .WIDTH(VH_LINE_W)
   ) u_ev_rows (
       .clk(clk),

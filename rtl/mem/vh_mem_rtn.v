@@ -2,26 +2,32 @@
 // to the egress or a line buffer, and the read-done report once both beats have left. An
 // entry whose tracker detaches is marked and dropped at the head, so a reused tracker never
 // sees beats of its old read.
+`include "vh_widths.vh"
+
 module vh_mem_rtn (
     input wire clk,
     input wire rst_n,
     input wire rtn_in_valid,
-    input wire [268:0] rtn_in,
+    input wire [`VH_DST_W-1:0] rtn_in_dst,
+    input wire [`VH_TRK_W-1:0] rtn_in_trk,
+    input wire rtn_in_beat,
+    input wire [`VH_PSN_W-1:0] rtn_in_poison,
+    input wire [`VH_BEAT_W-1:0] rtn_in_data,
     output wire rtn_in_ready,
-    output wire [1:0] rtn_level,
+    output wire rtn_empty,
     input wire trk_mem_detach_valid,
-    input wire [5:0] trk_mem_detach_trk,
+    input wire [`VH_TRK_W-1:0] trk_mem_detach_trk,
     input wire cmp_mem_rtn_ready,
     input wire dbuf_mem_rtn_ready,
     output wire mem_rtn_valid,
-    output wire [1:0] mem_rtn_dst,
-    output wire [5:0] mem_rtn_trk,
+    output wire [`VH_DST_W-1:0] mem_rtn_dst,
+    output wire [`VH_TRK_W-1:0] mem_rtn_trk,
     output wire mem_rtn_beat,
     output wire mem_rtn_last,
-    output wire [255:0] mem_rtn_data,
-    output wire [3:0] mem_rtn_poison,
+    output wire [`VH_BEAT_W-1:0] mem_rtn_data,
+    output wire [`VH_PSN_W-1:0] mem_rtn_poison,
     output reg mem_trk_rd_done_valid,
-    output reg [5:0] mem_trk_rd_done_trk,
+    output reg [`VH_TRK_W-1:0] mem_trk_rd_done_trk,
     output reg mem_trk_rd_done_poison
 );
 
@@ -42,14 +48,14 @@ module vh_mem_rtn (
   reg [1:0] rtn_full;
   reg [1:0] rtn_drop;
   reg [RTN_W-1:0] rtn_data[0:1];
-  wire [VH_TRK_W-1:0] rtn_in_trk = rtn_in[VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
+  wire [RTN_W-1:0] rtn_in = {rtn_in_dst, rtn_in_trk, rtn_in_beat, rtn_in_poison, rtn_in_data};
   wire [VH_TRK_W-1:0] rtn_trk1 = rtn_data[1][VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
   wire detach_in = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_in_trk);
   wire detach_0 = trk_mem_detach_valid && (trk_mem_detach_trk == mem_rtn_trk);
   wire detach_1 = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_trk1);
 
   assign rtn_in_ready = !rtn_full[1];
-  assign rtn_level = {1'b0, rtn_full[0]} + {1'b0, rtn_full[1]};
+  assign rtn_empty = !rtn_full[0] && !rtn_full[1];
   assign rtn_out = rtn_data[0];
   assign rtn_out_valid = rtn_full[0] && !rtn_drop[0];
   wire rtn_leave = rtn_full[0] && (rtn_drop[0] || rtn_out_ready);

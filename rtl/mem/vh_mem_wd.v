@@ -1,54 +1,56 @@
 // Data side of the memory write queue: the coded line RAM of LLC-sourced writes, the W beat
 // fetch from that RAM or a line buffer at one beat per cycle, the decode, and the W FIFO. The
 // RAM also answers restore reads and serve reads, which go ahead of W fetches.
+`include "vh_widths.vh"
+
 module vh_mem_wd (
     input wire clk,
     input wire rst_n,
     input wire order_valid,
-    input wire [4:0] order_slot,
+    input wire [`VH_WQ_SLOT_W-1:0] order_slot,
     output wire order_ready,
     input wire order_from_ram,
-    input wire [6:0] order_buffer,
-    input wire [31:0] wq_src_llc,
-    output wire [255:0] axi_wdata,
-    output wire [31:0] axi_wstrb,
+    input wire [`VH_BUF_W-1:0] order_buffer,
+    input wire [`VH_WQ_SLOT_N-1:0] wq_src_llc,
+    output wire [`VH_BEAT_W-1:0] axi_wdata,
+    output wire [`VH_BE_W-1:0] axi_wstrb,
     output wire axi_wlast,
-    output wire [3:0] axi_wuser,
+    output wire [`VH_AXI_USER_W-1:0] axi_wuser,
     output wire axi_wvalid,
     input wire axi_wready,
     input wire lld_rtn_valid,
-    input wire [1:0] lld_rtn_dst,
+    input wire [`VH_DST_W-1:0] lld_rtn_dst,
     // Write-queue returns name a slot in the low bits of the index
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [6:0] lld_rtn_idx,
+    input wire [`VH_BUF_W-1:0] lld_rtn_idx,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire lld_rtn_beat,
-    input wire [255:0] lld_rtn_data,
-    input wire [3:0] lld_rtn_poison,
+    input wire [`VH_BEAT_W-1:0] lld_rtn_data,
+    input wire [`VH_PSN_W-1:0] lld_rtn_poison,
     input wire dbuf_mem_rd_ready,
-    input wire [255:0] dbuf_rd_data,
-    input wire [3:0] dbuf_rd_poison,
+    input wire [`VH_BEAT_W-1:0] dbuf_rd_data,
+    input wire [`VH_PSN_W-1:0] dbuf_rd_poison,
     input wire lld_mem_rd_valid,
-    input wire [4:0] lld_mem_rd_slot,
+    input wire [`VH_WQ_SLOT_W-1:0] lld_mem_rd_slot,
     input wire lld_mem_rd_beat,
     input wire serve_read_valid,
-    input wire [4:0] serve_read_slot,
+    input wire [`VH_WQ_SLOT_W-1:0] serve_read_slot,
     input wire serve_read_beat,
     output wire mem_dbuf_rd_valid,
-    output wire [6:0] mem_dbuf_rd_buf,
+    output wire [`VH_BUF_W-1:0] mem_dbuf_rd_buf,
     output wire mem_dbuf_rd_beat,
     output wire mem_lld_rd_ready,
     output reg mem_lld_rd_rvalid,
-    output reg [255:0] mem_lld_rd_data,
-    output wire [3:0] mem_lld_rd_poison,
+    output reg [`VH_BEAT_W-1:0] mem_lld_rd_data,
+    output wire [`VH_PSN_W-1:0] mem_lld_rd_poison,
     output wire serve_read_ready,
     output reg serve_rdata_valid,
-    output wire [255:0] serve_rdata,
+    output wire [`VH_BEAT_W-1:0] serve_rdata,
     output wire ecc_valid,
-    output wire [4:0] ecc_slot,
+    output wire [`VH_WQ_SLOT_W-1:0] ecc_slot,
     output wire ecc_ue,
-    output wire [1:0] ecc_chunk,
-    output wire [7:0] ecc_syndrome
+    output wire [`VH_CHUNK_INDEX_W-1:0] ecc_chunk,
+    output wire [`VH_ECC_W-1:0] ecc_syndrome
 );
 
   // Shared definitions, not all of them are used here
@@ -57,17 +59,18 @@ module vh_mem_wd (
   `include "vh_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SLOT_N = VH_AXI_WR_N;
-  localparam SLOT_W = 5;
+  localparam SLOT_N = VH_WQ_SLOT_N;
+  localparam SLOT_W = VH_WQ_SLOT_W;
 
   localparam W_FIFO_DEPTH = 4;
   localparam W_FIFO_AW = 2;
   localparam W_FIFO_W = VH_BEAT_W + VH_PSN_W + 1;
 
   // RAM read users
-  localparam [1:0] RU_W = 2'd0;
-  localparam [1:0] RU_LLD = 2'd1;
-  localparam [1:0] RU_SRV = 2'd2;
+  localparam USER_W = 2;
+  localparam [USER_W-1:0] RU_W = 2'd0;
+  localparam [USER_W-1:0] RU_LLD = 2'd1;
+  localparam [USER_W-1:0] RU_SRV = 2'd2;
 
   // W data fetch, one beat per cycle from the data RAM or the line buffer
   reg w_beat;
@@ -88,7 +91,7 @@ module vh_mem_wd (
   wire ram_re = lld_mem_rd_valid || serve_read_valid || (w_issue && order_from_ram);
   wire [SLOT_W-1:0] ram_rslot = lld_mem_rd_valid ? lld_mem_rd_slot : serve_read_valid ? serve_read_slot : order_slot;
   wire ram_rbeat = lld_mem_rd_valid ? lld_mem_rd_beat : serve_read_valid ? serve_read_beat : w_beat;
-  wire [1:0] ram_user = lld_mem_rd_valid ? RU_LLD : serve_read_valid ? RU_SRV : RU_W;
+  wire [USER_W-1:0] ram_user = lld_mem_rd_valid ? RU_LLD : serve_read_valid ? RU_SRV : RU_W;
   assign mem_lld_rd_ready = 1'b1;
   assign serve_read_ready = !lld_mem_rd_valid;
 
@@ -127,13 +130,13 @@ module vh_mem_wd (
 
   // Stage 1 tags go with the RAM output and stage 2 tags with the registered result
   reg r1_valid;
-  reg [1:0] r1_user;
+  reg [USER_W-1:0] r1_user;
   reg r1_keep;
   reg r1_beat;
   reg [SLOT_W-1:0] r1_slot;
   reg r1_dbuf;
   reg r2_valid;
-  reg [1:0] r2_user;
+  reg [USER_W-1:0] r2_user;
   reg r2_beat;
   reg r2_dbuf;
 
@@ -236,15 +239,15 @@ module vh_mem_wd (
   assign ecc_slot = r1_slot;
   assign ecc_ue = |dec_ue;
 
-  reg [1:0] ev_chunk;
+  reg [VH_CHUNK_INDEX_W-1:0] ev_chunk;
   reg ev_chunk_found;
   always @* begin : event_chunk
     integer k;
-    ev_chunk = 2'd0;
+    ev_chunk = {VH_CHUNK_INDEX_W{1'b0}};
     ev_chunk_found = 1'b0;
     for (k = 0; k < VH_CHUNK_N; k = k + 1) begin
       if (!ev_chunk_found && (dec_ce[k] || dec_ue[k])) begin
-        ev_chunk = k[1:0];
+        ev_chunk = k[VH_CHUNK_INDEX_W-1:0];
         ev_chunk_found = 1'b1;
       end
     end

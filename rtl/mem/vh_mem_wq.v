@@ -3,92 +3,94 @@
 // unacknowledged write are told which slot to wait for. A slot whose B returns an error keeps
 // its data, which answers the reads held on it. The failed line then has one owner: a reader
 // granted UC takes it dirty, and otherwise it goes back into the LLC through a restore pass.
+`include "vh_widths.vh"
+
 module vh_mem_wq (
     input wire clk,
     input wire rst_n,
-    input wire [4:0] strap_slice_idx,
+    input wire [`VH_SLICE_W-1:0] strap_slice_idx,
     input wire dir_init_done,
-    output reg [5:0] axi_awid,
-    output reg [47:0] axi_awaddr,
-    output wire [7:0] axi_awlen,
-    output wire [2:0] axi_awsize,
-    output wire [1:0] axi_awburst,
+    output reg [`VH_AXI_ID_W-1:0] axi_awid,
+    output reg [`VH_PA_W-1:0] axi_awaddr,
+    output wire [`VH_AXI_LEN_W-1:0] axi_awlen,
+    output wire [`VH_AXI_SIZE_W-1:0] axi_awsize,
+    output wire [`VH_AXI_BURST_W-1:0] axi_awburst,
     output reg axi_awvalid,
     input wire axi_awready,
-    output wire [255:0] axi_wdata,
-    output wire [31:0] axi_wstrb,
+    output wire [`VH_BEAT_W-1:0] axi_wdata,
+    output wire [`VH_BE_W-1:0] axi_wstrb,
     output wire axi_wlast,
-    output wire [3:0] axi_wuser,
+    output wire [`VH_AXI_USER_W-1:0] axi_wuser,
     output wire axi_wvalid,
     input wire axi_wready,
-    input wire [5:0] axi_bid,
-    input wire [1:0] axi_bresp,
+    input wire [`VH_AXI_ID_W-1:0] axi_bid,
+    input wire [`VH_AXI_RESP_W-1:0] axi_bresp,
     input wire axi_bvalid,
     output reg axi_bready,
     input wire dir_p4_wq_valid,
     // Lines are matched by their slice-local part, which is unique inside the slice
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [41:0] dir_p4_wq_line,
+    input wire [`VH_LINE_W-1:0] dir_p4_wq_line,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire dir_p4_wq_src_llc,
-    input wire [6:0] dir_p4_wq_buf,
+    input wire [`VH_BUF_W-1:0] dir_p4_wq_buf,
     input wire dir_p4_wq_notify,
-    input wire [5:0] dir_p4_wq_trk,
+    input wire [`VH_TRK_W-1:0] dir_p4_wq_trk,
     input wire dir_p4_mem_rd_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [41:0] dir_p4_mem_rd_line,
+    input wire [`VH_LINE_W-1:0] dir_p4_mem_rd_line,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire lld_rtn_valid,
-    input wire [1:0] lld_rtn_dst,
+    input wire [`VH_DST_W-1:0] lld_rtn_dst,
     // Write-queue returns name a slot in the low bits of the index
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [6:0] lld_rtn_idx,
+    input wire [`VH_BUF_W-1:0] lld_rtn_idx,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire lld_rtn_beat,
-    input wire [255:0] lld_rtn_data,
-    input wire [3:0] lld_rtn_poison,
+    input wire [`VH_BEAT_W-1:0] lld_rtn_data,
+    input wire [`VH_PSN_W-1:0] lld_rtn_poison,
     input wire dbuf_mem_rd_ready,
-    input wire [255:0] dbuf_rd_data,
-    input wire [3:0] dbuf_rd_poison,
+    input wire [`VH_BEAT_W-1:0] dbuf_rd_data,
+    input wire [`VH_PSN_W-1:0] dbuf_rd_poison,
     input wire trk_mem_p0_gnt,
     input wire lld_mem_rd_valid,
-    input wire [4:0] lld_mem_rd_slot,
+    input wire [`VH_WQ_SLOT_W-1:0] lld_mem_rd_slot,
     input wire lld_mem_rd_beat,
-    input wire [31:0] read_hold_slots,
+    input wire [`VH_WQ_SLOT_N-1:0] read_hold_slots,
     input wire serve_read_valid,
-    input wire [4:0] serve_read_slot,
+    input wire [`VH_WQ_SLOT_W-1:0] serve_read_slot,
     input wire serve_read_beat,
     input wire serve_take_valid,
     output reg mem_p3_wq_full,
-    output reg [4:0] mem_wq_slot_next,
+    output reg [`VH_WQ_SLOT_W-1:0] mem_wq_slot_next,
     output reg mem_trk_wr_done_valid,
-    output reg [5:0] mem_trk_wr_done_trk,
+    output reg [`VH_TRK_W-1:0] mem_trk_wr_done_trk,
     output reg mem_trk_wr_done_err,
     output wire mem_dbuf_rd_valid,
-    output wire [6:0] mem_dbuf_rd_buf,
+    output wire [`VH_BUF_W-1:0] mem_dbuf_rd_buf,
     output wire mem_dbuf_rd_beat,
     output wire mem_p0_req_valid,
-    output wire [4:0] mem_p0_req_slot,
-    output wire [36:0] mem_p0_req_sla,
+    output wire [`VH_WQ_SLOT_W-1:0] mem_p0_req_slot,
+    output wire [`VH_SLA_W-1:0] mem_p0_req_sla,
     output wire mem_lld_rd_ready,
     output wire mem_lld_rd_rvalid,
-    output wire [255:0] mem_lld_rd_data,
-    output wire [3:0] mem_lld_rd_poison,
+    output wire [`VH_BEAT_W-1:0] mem_lld_rd_data,
+    output wire [`VH_PSN_W-1:0] mem_lld_rd_poison,
     output wire serve_read_ready,
     output wire serve_take_ok,
     output wire serve_rdata_valid,
-    output wire [255:0] serve_rdata,
+    output wire [`VH_BEAT_W-1:0] serve_rdata,
     output wire wq_rd_hold,
     output wire wq_rd_serve,
-    output wire [4:0] wq_rd_slot,
+    output wire [`VH_WQ_SLOT_W-1:0] wq_rd_slot,
     output wire wq_b_valid,
-    output wire [4:0] wq_b_slot,
+    output wire [`VH_WQ_SLOT_W-1:0] wq_b_slot,
     output wire wq_b_err,
     output reg wq_ev_valid,
-    output reg [4:0] wq_ev_class,
-    output reg [47:0] wq_ev_addr,
-    output reg [15:0] wq_ev_info,
-    output reg [31:0] wq_ev_cnt,
+    output reg [`VH_EV_W-1:0] wq_ev_class,
+    output reg [`VH_PA_W-1:0] wq_ev_addr,
+    output reg [`VH_EV_INFO_W-1:0] wq_ev_info,
+    output reg [`VH_EV_N-1:0] wq_ev_cnt,
     output reg wq_perf_wr
 );
 
@@ -99,19 +101,20 @@ module vh_mem_wq (
   `include "vh_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SLOT_N = VH_AXI_WR_N;
-  localparam SLOT_W = 5;
+  localparam SLOT_N = VH_WQ_SLOT_N;
+  localparam SLOT_W = VH_WQ_SLOT_W;
 
   // Slot states
-  localparam [2:0] ST_FREE = 3'd0;
-  localparam [2:0] ST_WAIT = 3'd1;
-  localparam [2:0] ST_AXI = 3'd2;
-  localparam [2:0] ST_SERVE = 3'd3;
-  localparam [2:0] ST_REQ = 3'd4;
-  localparam [2:0] ST_GNT = 3'd5;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_FREE = 3'd0;
+  localparam [STATE_W-1:0] ST_WAIT = 3'd1;
+  localparam [STATE_W-1:0] ST_AXI = 3'd2;
+  localparam [STATE_W-1:0] ST_SERVE = 3'd3;
+  localparam [STATE_W-1:0] ST_REQ = 3'd4;
+  localparam [STATE_W-1:0] ST_GNT = 3'd5;
 
   // Slot table
-  reg [2:0] wq_state[0:SLOT_N-1];
+  reg [STATE_W-1:0] wq_state[0:SLOT_N-1];
   reg [VH_SLA_W-1:0] wq_sla[0:SLOT_N-1];
   reg [VH_BUF_W-1:0] wq_buf[0:SLOT_N-1];
   reg [VH_TRK_W-1:0] wq_trk[0:SLOT_N-1];
@@ -183,7 +186,7 @@ module vh_mem_wq (
   // A write and a read of one line in the same P4 cycle come from one op, and the write is
   // taken as the older of the two.
   wire rd_same_p4 = dir_p4_wq_valid && dir_p4_mem_rd_valid && (wr_sla == rd_sla);
-  wire [2:0] rd_match_state = wq_state[rd_match_slot];
+  wire [STATE_W-1:0] rd_match_state = wq_state[rd_match_slot];
   wire rd_on_pending = rd_match_any && ((rd_match_state == ST_WAIT) || (rd_match_state == ST_AXI));
   // A restore pass can be replayed after its grant, so a read may still reach a granted slot.
   // It gets the poisoned data too rather than the stale memory copy.
@@ -193,7 +196,7 @@ module vh_mem_wq (
   assign wq_rd_serve = dir_p4_mem_rd_valid && !rd_same_p4 && rd_on_failed;
   assign wq_rd_slot  = rd_same_p4 ? mem_wq_slot_next : rd_match_slot;
 
-  wire [2:0] wr_match_state = wq_state[wr_match_slot];
+  wire [STATE_W-1:0] wr_match_state = wq_state[wr_match_slot];
   wire wr_on_pending = wr_match_any && ((wr_match_state == ST_WAIT) || (wr_match_state == ST_AXI))
       && !(wq_b_valid && (wq_b_slot == wr_match_slot));
 
@@ -238,7 +241,7 @@ module vh_mem_wq (
   wire [VH_LINE_W-1:0] aw_line = vh_line_of_sla(wq_sla[aw_pick], strap_slice_idx);
 
   // Slot next state
-  reg [2:0] state_next[0:SLOT_N-1];
+  reg [STATE_W-1:0] state_next[0:SLOT_N-1];
   reg [SLOT_N-1:0] tail_next;
   reg [SLOT_N-1:0] hold_next;
   reg [SLOT_N-1:0] restored_next;
