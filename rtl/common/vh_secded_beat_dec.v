@@ -1,11 +1,13 @@
 // SECDED decode of one coded beat; the poison output is the stored bit after correction
+`include "vh_widths.vh"
+
 module vh_secded_beat_dec (
-    input  wire [291:0] beat_coded_i,
-    output wire [255:0] beat_data_o,
-    output wire [  3:0] beat_poison_o,
-    output wire [  3:0] beat_ce_o,
-    output wire [  3:0] beat_ue_o,
-    output wire [ 31:0] beat_syndrome_o
+    input wire [`VH_BEAT_CW-1:0] beat_coded_i,
+    output wire [`VH_BEAT_W-1:0] beat_data_o,
+    output wire [`VH_PSN_W-1:0] beat_poison_o,
+    output wire [`VH_CHUNK_N-1:0] beat_ce_o,
+    output wire [`VH_CHUNK_N-1:0] beat_ue_o,
+    output wire [`VH_CHUNK_N*`VH_ECC_W-1:0] beat_syndrome_o
 );
 
   // Shared definitions, not all of them are used here

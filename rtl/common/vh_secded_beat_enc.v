@@ -1,8 +1,10 @@
 // SECDED encode of one data beat, each 64-bit chunk coded together with its poison bit
+`include "vh_widths.vh"
+
 module vh_secded_beat_enc (
-    input  wire [255:0] beat_data_i,
-    input  wire [  3:0] beat_poison_i,
-    output wire [291:0] beat_coded_o
+    input  wire [ `VH_BEAT_W-1:0] beat_data_i,
+    input  wire [  `VH_PSN_W-1:0] beat_poison_i,
+    output wire [`VH_BEAT_CW-1:0] beat_coded_o
 );
 
   // Shared definitions, not all of them are used here
