@@ -2,69 +2,71 @@
 // register in round-robin order. DAT beats come from the LLC (booked, through a small egress
 // queue that an empty queue bypasses), from memory, from a line buffer or the atomic old
 // value, and from error completions; a line is granted whole, so its two beats leave together.
+`include "vh_widths.vh"
+
 module vh_cmp (
     input wire clk,
     input wire rst_n,
-    input wire [6:0] strap_node_id,
+    input wire [`VH_NODE_W-1:0] strap_node_id,
     input wire ing_err_valid,
-    input wire [4:0] ing_err_opc,
-    input wire [6:0] ing_err_src,
-    input wire [7:0] ing_err_txnid,
+    input wire [`VH_REQ_OPC_W-1:0] ing_err_opc,
+    input wire [`VH_NODE_W-1:0] ing_err_src,
+    input wire [`VH_TXN_W-1:0] ing_err_txnid,
     input wire arb_cmp_rsp_valid,
-    input wire [3:0] arb_cmp_rsp_opc,
-    input wire [6:0] arb_cmp_rsp_tgt,
-    input wire [7:0] arb_cmp_rsp_txnid,
-    input wire [1:0] arb_cmp_rsp_qos,
+    input wire [`VH_RSP_OPC_W-1:0] arb_cmp_rsp_opc,
+    input wire [`VH_NODE_W-1:0] arb_cmp_rsp_tgt,
+    input wire [`VH_TXN_W-1:0] arb_cmp_rsp_txnid,
+    input wire [`VH_QOS_W-1:0] arb_cmp_rsp_qos,
     input wire trk_cmp_rsp_valid,
-    input wire [3:0] trk_cmp_rsp_opc,
-    input wire [6:0] trk_cmp_rsp_tgt,
-    input wire [7:0] trk_cmp_rsp_txnid,
-    input wire [8:0] trk_cmp_rsp_htid,
-    input wire [2:0] trk_cmp_rsp_resp,
-    input wire [1:0] trk_cmp_rsp_err,
+    input wire [`VH_RSP_OPC_W-1:0] trk_cmp_rsp_opc,
+    input wire [`VH_NODE_W-1:0] trk_cmp_rsp_tgt,
+    input wire [`VH_TXN_W-1:0] trk_cmp_rsp_txnid,
+    input wire [`VH_HTID_W-1:0] trk_cmp_rsp_htid,
+    input wire [`VH_RESP_W-1:0] trk_cmp_rsp_resp,
+    input wire [`VH_ERR_W-1:0] trk_cmp_rsp_err,
     input wire trk_cmp_hdr_valid,
-    input wire [5:0] trk_cmp_hdr_trk,
-    input wire [6:0] trk_cmp_hdr_tgt,
-    input wire [7:0] trk_cmp_hdr_txnid,
-    input wire [8:0] trk_cmp_hdr_htid,
-    input wire [2:0] trk_cmp_hdr_resp,
-    input wire [1:0] trk_cmp_hdr_err,
+    input wire [`VH_TRK_W-1:0] trk_cmp_hdr_trk,
+    input wire [`VH_NODE_W-1:0] trk_cmp_hdr_tgt,
+    input wire [`VH_TXN_W-1:0] trk_cmp_hdr_txnid,
+    input wire [`VH_HTID_W-1:0] trk_cmp_hdr_htid,
+    input wire [`VH_RESP_W-1:0] trk_cmp_hdr_resp,
+    input wire [`VH_ERR_W-1:0] trk_cmp_hdr_err,
     input wire trk_cmp_dat_valid,
-    input wire [5:0] trk_cmp_dat_trk,
+    input wire [`VH_TRK_W-1:0] trk_cmp_dat_trk,
     input wire trk_cmp_dat_src,
     input wire trk_cmp_dat_poison,
     input wire lld_rtn_valid,
-    input wire [1:0] lld_rtn_dst,
+    input wire [`VH_DST_W-1:0] lld_rtn_dst,
     // Returns to egress always name a tracker, so the top index bit is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [6:0] lld_rtn_idx,
+    input wire [`VH_BUF_W-1:0] lld_rtn_idx,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire lld_rtn_beat,
     input wire lld_rtn_last,
-    input wire [255:0] lld_rtn_data,
-    input wire [3:0] lld_rtn_poison,
+    input wire [`VH_BEAT_W-1:0] lld_rtn_data,
+    input wire [`VH_PSN_W-1:0] lld_rtn_poison,
     input wire lld_cmp_book_valid,
     input wire lld_cmp_unbook_valid,
     input wire mem_rtn_valid,
-    input wire [1:0] mem_rtn_dst,
-    input wire [5:0] mem_rtn_trk,
+    input wire [`VH_DST_W-1:0] mem_rtn_dst,
+    input wire [`VH_TRK_W-1:0] mem_rtn_trk,
     input wire mem_rtn_beat,
     input wire mem_rtn_last,
-    input wire [255:0] mem_rtn_data,
-    input wire [3:0] mem_rtn_poison,
+    input wire [`VH_BEAT_W-1:0] mem_rtn_data,
+    input wire [`VH_PSN_W-1:0] mem_rtn_poison,
     input wire egr_cmp_rsp_ready,
     input wire egr_cmp_dat_ready,
     input wire dbuf_cmp_rd_ready,
     input wire dbuf_cmp_rd_rvalid,
-    input wire [255:0] dbuf_rd_data,
-    input wire [3:0] dbuf_rd_poison,
+    input wire [`VH_BEAT_W-1:0] dbuf_rd_data,
+    input wire [`VH_PSN_W-1:0] dbuf_rd_poison,
     input wire amo_cmp_rd_rvalid,
-    input wire [63:0] amo_cmp_rd_data,
+    input wire [`VH_CHUNK_W-1:0] amo_cmp_rd_data,
     input wire amo_cmp_rd_poison,
     output reg cmp_egr_rsp_valid,
-    output reg [45:0] cmp_egr_rsp_flit,
+    output reg [`VH_RSP_W-1:0] cmp_egr_rsp_flit,
     output reg cmp_egr_dat_valid,
-    output wire [333:0] cmp_egr_dat_flit,
+    output wire [`VH_DAT_W-1:0] cmp_egr_dat_flit,
     output wire cmp_ing_err_ready,
     output wire cmp_arb_rsp_ready,
     output wire cmp_trk_rsp_ready,
@@ -72,21 +74,21 @@ module vh_cmp (
     output wire cmp_lld_book_ready,
     output wire cmp_mem_rtn_ready,
     output reg cmp_trk_sent_valid,
-    output reg [5:0] cmp_trk_sent_trk,
+    output reg [`VH_TRK_W-1:0] cmp_trk_sent_trk,
     output reg cmp_trk_rsp_sent_valid,
-    output reg [5:0] cmp_trk_rsp_sent_trk,
+    output reg [`VH_TRK_W-1:0] cmp_trk_rsp_sent_trk,
     output wire cmp_dbuf_rd_valid,
-    output wire [5:0] cmp_dbuf_rd_trk,
+    output wire [`VH_TRK_W-1:0] cmp_dbuf_rd_trk,
     output wire cmp_dbuf_rd_beat,
     output wire cmp_amo_rd_valid,
-    output wire [5:0] cmp_amo_rd_trk
+    output wire [`VH_TRK_W-1:0] cmp_amo_rd_trk
 );
 
   `include "vh_params.vh"
   `include "vh_flit.vh"
 
   // Header: {tgt, txnid, htid, resp, err}
-  localparam HDR_W = VH_NODE_W + VH_TXN_W + VH_HTID_W + 3 + 2;
+  localparam HDR_W = VH_NODE_W + VH_TXN_W + VH_HTID_W + VH_RESP_W + VH_ERR_W;
   // Egress beat: {trk, last, beat, poison, data}
   localparam ENT_W = VH_TRK_W + 1 + 1 + VH_PSN_W + VH_BEAT_W;
   localparam DQ_DEPTH = 8;
@@ -158,8 +160,8 @@ module vh_cmp (
     input [VH_NODE_W-1:0] tgt;
     input [VH_TXN_W-1:0] txnid;
     input [VH_HTID_W-1:0] htid;
-    input [2:0] resp;
-    input [1:0] err;
+    input [VH_RESP_W-1:0] resp;
+    input [VH_ERR_W-1:0] err;
     input [VH_QOS_W-1:0] qos;
     begin
       rsp_flit = {VH_RSP_W{1'b0}};
@@ -168,8 +170,8 @@ module vh_cmp (
       rsp_flit[VH_RSP_TGT_LSB+:VH_NODE_W] = tgt;
       rsp_flit[VH_RSP_TXN_LSB+:VH_TXN_W] = txnid;
       rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W] = htid;
-      rsp_flit[VH_RSP_RESP_LSB+:3] = resp;
-      rsp_flit[VH_RSP_ERR_LSB+:2] = err;
+      rsp_flit[VH_RSP_RESP_LSB+:VH_RESP_W] = resp;
+      rsp_flit[VH_RSP_ERR_LSB+:VH_ERR_W] = err;
       rsp_flit[VH_RSP_QOS_LSB+:VH_QOS_W] = qos;
     end
   endfunction
@@ -356,9 +358,9 @@ module vh_cmp (
     dat_out                             = dat_or_flit;
     dat_out[VH_DAT_TGT_LSB+:VH_NODE_W]  = out_hdr[HDR_W-1-:VH_NODE_W];
     dat_out[VH_DAT_TXN_LSB+:VH_TXN_W]   = out_hdr[HDR_W-1-VH_NODE_W-:VH_TXN_W];
-    dat_out[VH_DAT_HTID_LSB+:VH_HTID_W] = out_hdr[5+:VH_HTID_W];
-    dat_out[VH_DAT_RESP_LSB+:3]         = out_hdr[2+:3];
-    dat_out[VH_DAT_ERR_LSB+:2]          = out_hdr[1:0];
+    dat_out[VH_DAT_HTID_LSB+:VH_HTID_W] = out_hdr[VH_ERR_W+VH_RESP_W+:VH_HTID_W];
+    dat_out[VH_DAT_RESP_LSB+:VH_RESP_W] = out_hdr[VH_ERR_W+:VH_RESP_W];
+    dat_out[VH_DAT_ERR_LSB+:VH_ERR_W]   = out_hdr[VH_ERR_W-1:0];
   end
 
   assign cmp_egr_dat_flit = dat_out;
