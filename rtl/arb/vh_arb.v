@@ -3,39 +3,41 @@
 // configured share of the 64 trackers and the rest are shared. Every RetryAck adds a grant
 // owed to its requester and class, and a freed tracker goes to the highest class owed one
 // unless a lower class has aged past the configured number of grants.
+`include "vh_widths.vh"
+
 module vh_arb (
     input wire clk,
     input wire rst_n,
     input wire ing_req_valid,
-    input wire [80:0] ing_req_flit,
+    input wire [`VH_REQ_W-1:0] ing_req_flit,
     output wire arb_ing_req_ready,
     input wire trk_arb_free_valid,
-    input wire [5:0] trk_arb_free_idx,
-    input wire [6:0] cfg_pf_thresh,
-    input wire [27:0] cfg_qos_share,
-    input wire [15:0] cfg_grant_reclaim,
-    input wire [7:0] cfg_qos_aging,
+    input wire [`VH_TRK_W-1:0] trk_arb_free_idx,
+    input wire [`VH_PF_THRESH_W-1:0] cfg_pf_thresh,
+    input wire [`VH_QOS_N*`VH_QOS_SHARE_W-1:0] cfg_qos_share,
+    input wire [`VH_GRANT_RECLAIM_W-1:0] cfg_grant_reclaim,
+    input wire [`VH_QOS_AGING_W-1:0] cfg_qos_aging,
     input wire rsp_out_valid,
     // Only the opcode, target and class of outgoing responses are watched
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [45:0] rsp_out_flit,
+    input wire [`VH_RSP_W-1:0] rsp_out_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire cmp_arb_rsp_ready,
     input wire dir_init_done,
     output reg arb_trk_alloc_valid,
-    output reg [5:0] arb_trk_alloc_idx,
-    output reg [80:0] arb_trk_alloc_flit,
+    output reg [`VH_TRK_W-1:0] arb_trk_alloc_idx,
+    output reg [`VH_REQ_W-1:0] arb_trk_alloc_flit,
     output reg arb_cmp_rsp_valid,
-    output reg [3:0] arb_cmp_rsp_opc,
-    output reg [6:0] arb_cmp_rsp_tgt,
-    output reg [7:0] arb_cmp_rsp_txnid,
-    output reg [1:0] arb_cmp_rsp_qos,
+    output reg [`VH_RSP_OPC_W-1:0] arb_cmp_rsp_opc,
+    output reg [`VH_NODE_W-1:0] arb_cmp_rsp_tgt,
+    output reg [`VH_TXN_W-1:0] arb_cmp_rsp_txnid,
+    output reg [`VH_QOS_W-1:0] arb_cmp_rsp_qos,
     output reg arb_ev_valid,
-    output reg [4:0] arb_ev_class,
-    output reg [47:0] arb_ev_addr,
-    output reg [6:0] arb_ev_node,
-    output reg [15:0] arb_ev_info,
-    output reg [31:0] arb_ev_cnt,
+    output reg [`VH_EV_W-1:0] arb_ev_class,
+    output reg [`VH_PA_W-1:0] arb_ev_addr,
+    output reg [`VH_NODE_W-1:0] arb_ev_node,
+    output reg [`VH_EV_INFO_W-1:0] arb_ev_info,
+    output reg [`VH_EV_N-1:0] arb_ev_cnt,
     output reg arb_perf_accept,
     output reg arb_perf_retry,
     output reg arb_perf_decline
@@ -45,15 +47,15 @@ module vh_arb (
   `include "vh_flit.vh"
 
   localparam CNT_W = VH_TRK_W + 1;
-  localparam SHARE_W = 7;
+  localparam SHARE_W = VH_QOS_SHARE_W;
   localparam [CNT_W-1:0] TRK_TOTAL = VH_TRK_N[CNT_W-1:0];
 
   // Grant slots; a slot lives from PCrdGrant to the credited resend or the reclaim
   localparam SLOT_N = 16;
   localparam SLOT_W = 4;
-  localparam TIMER_W = 16;
+  localparam TIMER_W = VH_GRANT_RECLAIM_W;
 
-  localparam AGE_W = 8;
+  localparam AGE_W = VH_QOS_AGING_W;
 
   // Request fields
   wire [VH_REQ_OPC_W-1:0] req_opc = ing_req_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];

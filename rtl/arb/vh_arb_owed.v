@@ -3,16 +3,18 @@
 // and the count less one. While a class has any overflow, its new retries go there too, so
 // the queue drains first and the overflow is then granted round robin by node number.
 // A retry and a grant never come in the same cycle because both need the reply register.
+`include "vh_widths.vh"
+
 module vh_arb_owed (
     input wire clk,
     input wire rst_n,
     input wire owed_add_valid,
-    input wire [1:0] owed_add_class,
-    input wire [5:0] owed_add_requester,
+    input wire [`VH_QOS_W-1:0] owed_add_class,
+    input wire [`VH_RQ_W-1:0] owed_add_requester,
     input wire owed_take_valid,
-    input wire [1:0] owed_take_class,
-    output wire [3:0] owed_class_any,
-    output wire [5:0] owed_take_requester
+    input wire [`VH_QOS_W-1:0] owed_take_class,
+    output wire [`VH_QOS_N-1:0] owed_class_any,
+    output wire [`VH_RQ_W-1:0] owed_take_requester
 );
 
   `include "vh_params.vh"

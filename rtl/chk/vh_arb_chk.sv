@@ -1,33 +1,35 @@
 // Arbiter checks: handshakes, the tracker free list and grant bookkeeping
+`include "vh_widths.vh"
+
 module vh_arb_chk (
     input wire clk,
     input wire rst_n,
     input wire ing_req_valid,
-    input wire [80:0] ing_req_flit,
+    input wire [`VH_REQ_W-1:0] ing_req_flit,
     input wire arb_ing_req_ready,
     input wire trk_arb_free_valid,
-    input wire [5:0] trk_arb_free_idx,
+    input wire [`VH_TRK_W-1:0] trk_arb_free_idx,
     input wire cmp_arb_rsp_ready,
     input wire dir_init_done,
     input wire arb_trk_alloc_valid,
-    input wire [5:0] arb_trk_alloc_idx,
+    input wire [`VH_TRK_W-1:0] arb_trk_alloc_idx,
     input wire arb_cmp_rsp_valid,
-    input wire [3:0] arb_cmp_rsp_opc,
-    input wire [6:0] arb_cmp_rsp_tgt,
-    input wire [7:0] arb_cmp_rsp_txnid,
-    input wire [1:0] arb_cmp_rsp_qos,
+    input wire [`VH_RSP_OPC_W-1:0] arb_cmp_rsp_opc,
+    input wire [`VH_NODE_W-1:0] arb_cmp_rsp_tgt,
+    input wire [`VH_TXN_W-1:0] arb_cmp_rsp_txnid,
+    input wire [`VH_QOS_W-1:0] arb_cmp_rsp_qos,
     input wire arb_ev_valid,
-    input wire [4:0] arb_ev_class,
-    input wire [31:0] arb_ev_cnt,
-    input wire [63:0] free_vec,
-    input wire [6:0] free_cnt,
+    input wire [`VH_EV_W-1:0] arb_ev_class,
+    input wire [`VH_EV_N-1:0] arb_ev_cnt,
+    input wire [`VH_TRK_N-1:0] free_vec,
+    input wire [`VH_TRK_W+1-1:0] free_cnt,
     input wire [6:0] held_cnt[0:3],
     input wire [15:0] slot_live,
-    input wire [5:0] slot_trk[0:15],
-    input wire [6:0] shared_size,
-    input wire [27:0] cfg_qos_share,
-    input wire [3:0] own_room,
-    input wire [8:0] shared_used
+    input wire [`VH_TRK_W-1:0] slot_trk[0:15],
+    input wire [`VH_TRK_W+1-1:0] shared_size,
+    input wire [`VH_QOS_N*`VH_QOS_SHARE_W-1:0] cfg_qos_share,
+    input wire [`VH_QOS_N-1:0] own_room,
+    input wire [`VH_TRK_W+3-1:0] shared_used
 );
 
   `include "vh_params.vh"

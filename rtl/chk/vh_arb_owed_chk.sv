@@ -1,18 +1,20 @@
 // Owed-grant checks: one update per cycle, grants to owed requesters and queue levels
+`include "vh_widths.vh"
+
 module vh_arb_owed_chk (
     input wire clk,
     input wire rst_n,
     input wire owed_add_valid,
     input wire owed_take_valid,
-    input wire [1:0] owed_take_class,
-    input wire [3:0] owed_class_any,
-    input wire [5:0] owed_take_requester,
+    input wire [`VH_QOS_W-1:0] owed_take_class,
+    input wire [`VH_QOS_N-1:0] owed_class_any,
+    input wire [`VH_RQ_W-1:0] owed_take_requester,
     input wire take_queued,
     input wire [39:0] owed_live[0:3],
     input wire [6:0] owed_head[0:3],
     input wire [6:0] owed_tail[0:3],
     input wire [7:0] owed_level[0:3],
-    input wire [3:0] over_any
+    input wire [`VH_QOS_N-1:0] over_any
 );
 
   `include "vh_params.vh"
