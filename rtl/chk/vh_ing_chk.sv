@@ -2,6 +2,8 @@
 
 // The credit checker binds to the credit submodule, so it shares this file
 /* verilator lint_off DECLFILENAME */
+`include "vh_widths.vh"
+
 module vh_ing_crd_chk (
     input wire       clk,
     input wire       rst_n,
@@ -49,18 +51,18 @@ module vh_ing_chk (
     input wire arb_ing_req_ready,
     input wire cmp_ing_err_ready,
     input wire ing_req_valid,
-    input wire [80:0] ing_req_flit,
+    input wire [`VH_REQ_W-1:0] ing_req_flit,
     input wire ing_err_valid,
-    input wire [4:0] ing_err_opc,
-    input wire [6:0] ing_err_src,
-    input wire [7:0] ing_err_txnid,
+    input wire [`VH_REQ_OPC_W-1:0] ing_err_opc,
+    input wire [`VH_NODE_W-1:0] ing_err_src,
+    input wire [`VH_TXN_W-1:0] ing_err_txnid,
     input wire ing_rsp_valid,
-    input wire [45:0] ing_rsp_flit,
+    input wire [`VH_RSP_W-1:0] ing_rsp_flit,
     input wire ing_dat_valid,
-    input wire [333:0] ing_dat_flit,
+    input wire [`VH_DAT_W-1:0] ing_dat_flit,
     input wire ing_ev_valid,
-    input wire [4:0] ing_ev_class,
-    input wire [31:0] ing_ev_cnt,
+    input wire [`VH_EV_W-1:0] ing_ev_class,
+    input wire [`VH_EV_N-1:0] ing_ev_cnt,
     input wire [3:0] req_owed,
     input wire [3:0] req_given,
     input wire req_started,

@@ -3,48 +3,50 @@
 // the completion generator, both through output registers. RSP and DAT flits pass through
 // one register with no backpressure once their source and opcode are checked, and inbound
 // snoops are only logged.
+`include "vh_widths.vh"
+
 module vh_ing (
     input wire clk,
     input wire rst_n,
     // The target field of inbound flits is not checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [6:0] strap_node_id,
+    input wire [`VH_NODE_W-1:0] strap_node_id,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [4:0] strap_slice_idx,
+    input wire [`VH_SLICE_W-1:0] strap_slice_idx,
     input wire req_in_valid,
-    input wire [80:0] req_in_flit,
+    input wire [`VH_REQ_W-1:0] req_in_flit,
     output wire req_in_crd,
     input wire snp_in_valid,
     // Inbound snoops are dropped, so only the fields for the log are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [83:0] snp_in_flit,
+    input wire [`VH_SNP_W-1:0] snp_in_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire snp_in_crd,
     input wire rsp_in_valid,
-    input wire [45:0] rsp_in_flit,
+    input wire [`VH_RSP_W-1:0] rsp_in_flit,
     output wire rsp_in_crd,
     input wire dat_in_valid,
-    input wire [333:0] dat_in_flit,
+    input wire [`VH_DAT_W-1:0] dat_in_flit,
     output wire dat_in_crd,
     input wire dir_init_done,
     input wire arb_ing_req_ready,
     input wire cmp_ing_err_ready,
     output reg ing_req_valid,
-    output reg [80:0] ing_req_flit,
+    output reg [`VH_REQ_W-1:0] ing_req_flit,
     output reg ing_err_valid,
-    output reg [4:0] ing_err_opc,
-    output reg [6:0] ing_err_src,
-    output reg [7:0] ing_err_txnid,
+    output reg [`VH_REQ_OPC_W-1:0] ing_err_opc,
+    output reg [`VH_NODE_W-1:0] ing_err_src,
+    output reg [`VH_TXN_W-1:0] ing_err_txnid,
     output reg ing_rsp_valid,
-    output reg [45:0] ing_rsp_flit,
+    output reg [`VH_RSP_W-1:0] ing_rsp_flit,
     output reg ing_dat_valid,
-    output reg [333:0] ing_dat_flit,
+    output reg [`VH_DAT_W-1:0] ing_dat_flit,
     output reg ing_ev_valid,
-    output reg [4:0] ing_ev_class,
-    output reg [47:0] ing_ev_addr,
-    output reg [6:0] ing_ev_node,
-    output reg [15:0] ing_ev_info,
-    output reg [31:0] ing_ev_cnt
+    output reg [`VH_EV_W-1:0] ing_ev_class,
+    output reg [`VH_PA_W-1:0] ing_ev_addr,
+    output reg [`VH_NODE_W-1:0] ing_ev_node,
+    output reg [`VH_EV_INFO_W-1:0] ing_ev_info,
+    output reg [`VH_EV_N-1:0] ing_ev_cnt
 );
 
   `include "vh_params.vh"
@@ -222,7 +224,7 @@ module vh_ing (
   wire [VH_RSP_OPC_W-1:0] rsp_opc = rsp_in_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
   wire [VH_NODE_W-1:0] rsp_src = rsp_in_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
   wire rsp_node_ok = (rsp_src < RQ_LIMIT);
-  wire [2:0] rsp_resp = rsp_in_flit[VH_RSP_RESP_LSB+:3];
+  wire [VH_RESP_W-1:0] rsp_resp = rsp_in_flit[VH_RSP_RESP_LSB+:VH_RESP_W];
   wire rsp_is_ack = (rsp_opc == VH_RSP_COMP_ACK);
   wire rsp_is_snp = (rsp_opc == VH_RSP_SNP_RESP);
   wire rsp_opc_ok = rsp_is_snp || rsp_is_ack;
