@@ -65,9 +65,9 @@ module vh_mem_chk (
     input wire [`VH_WQ_SLOT_N-1:0] wq_wr_match,
     input wire [`VH_WQ_SLOT_N-1:0] wq_rd_match,
     input wire [`VH_WQ_SLOT_N-1:0] wq_src_llc,
-    input wire [`VH_TRK_N-1:0] rq_valid,
-    input wire [`VH_TRK_N-1:0] rq_hold,
-    input wire [`VH_TRK_N-1:0] rq_serve,
+    input wire [`VH_TRK_N-1:0] request_valid,
+    input wire [`VH_TRK_N-1:0] request_hold,
+    input wire [`VH_TRK_N-1:0] request_serve,
     input wire wq_req_shown,
     input wire wq_req_live,
     input wire row_any
@@ -276,7 +276,7 @@ module vh_mem_chk (
 
   // Request flags are cleared with the entry, and a shown restore names a waiting slot
   a_rq_flags_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) ((rq_hold | rq_serve) & ~rq_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) ((request_hold | request_serve) & ~request_valid) == '0);
 
   a_req_shown_live :
   assert property (@(posedge clk) disable iff (!rst_n) wq_req_shown |-> wq_req_live);

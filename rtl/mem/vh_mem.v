@@ -132,36 +132,32 @@ module vh_mem #(
   `include "vh_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam WQ_N = VH_WQ_SLOT_N;
-  localparam WQ_W = VH_WQ_SLOT_W;
-  localparam RS_N = VH_AXI_RD_N;
-  localparam RS_W = VH_AXI_ID_W;
-  localparam ROW_N = VH_MEM_ROW_N;
-  localparam ROW_W = VH_MEM_ROW_W;
+  localparam READ_SLOT_N = VH_AXI_RD_N;
+  localparam READ_SLOT_W = VH_AXI_ID_W;
 
   // Serve engine states
-  localparam SV_STATE_W = 3;
-  localparam [SV_STATE_W-1:0] SV_IDLE = 3'd0;
-  localparam [SV_STATE_W-1:0] SV_NOTE = 3'd1;
-  localparam [SV_STATE_W-1:0] SV_GAP = 3'd2;
-  localparam [SV_STATE_W-1:0] SV_ISSUE = 3'd3;
-  localparam [SV_STATE_W-1:0] SV_FLY = 3'd4;
+  localparam SERVE_STATE_W = 3;
+  localparam [SERVE_STATE_W-1:0] SERVE_IDLE = 3'd0;
+  localparam [SERVE_STATE_W-1:0] SERVE_NOTE = 3'd1;
+  localparam [SERVE_STATE_W-1:0] SERVE_GAP = 3'd2;
+  localparam [SERVE_STATE_W-1:0] SERVE_ISSUE = 3'd3;
+  localparam [SERVE_STATE_W-1:0] SERVE_FLY = 3'd4;
 
   // Write queue
-  wire [WQ_N-1:0] rdq_hold_vec;
-  wire srv_rd_valid;
-  reg [WQ_W-1:0] srv_slot;
-  reg srv_beat;
-  wire srv_rd_ready;
-  wire srv_take;
-  wire srv_take_ok;
-  wire srv_rdata_valid;
-  wire [VH_BEAT_W-1:0] srv_rdata;
-  wire wq_rd_hold;
-  wire wq_rd_serve;
-  wire [WQ_W-1:0] wq_rd_slot;
+  reg [VH_WQ_SLOT_N-1:0] read_hold_slots;
+  wire serve_read_valid;
+  reg [VH_WQ_SLOT_W-1:0] serve_slot;
+  reg serve_beat;
+  wire serve_read_ready;
+  wire serve_take;
+  wire serve_take_ok;
+  wire serve_rdata_valid;
+  wire [VH_BEAT_W-1:0] serve_rdata;
+  wire wq_read_hold;
+  wire wq_read_serve;
+  wire [VH_WQ_SLOT_W-1:0] wq_read_slot;
   wire wq_b_valid;
-  wire [WQ_W-1:0] wq_b_slot;
+  wire [VH_WQ_SLOT_W-1:0] wq_b_slot;
   wire wq_b_err;
   wire wq_ev_valid;
   wire [VH_EV_W-1:0] wq_ev_class;
@@ -212,11 +208,11 @@ module vh_mem #(
       .lld_mem_rd_valid(lld_mem_rd_valid),
       .lld_mem_rd_slot(lld_mem_rd_slot),
       .lld_mem_rd_beat(lld_mem_rd_beat),
-      .read_hold_slots(rdq_hold_vec),
-      .serve_read_valid(srv_rd_valid),
-      .serve_read_slot(srv_slot),
-      .serve_read_beat(srv_beat),
-      .serve_take_valid(srv_take),
+      .read_hold_slots(read_hold_slots),
+      .serve_read_valid(serve_read_valid),
+      .serve_read_slot(serve_slot),
+      .serve_read_beat(serve_beat),
+      .serve_take_valid(serve_take),
       .mem_p3_wq_full(mem_p3_wq_full),
       .mem_wq_slot_next(mem_wq_slot_next),
       .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
@@ -232,13 +228,13 @@ module vh_mem #(
       .mem_lld_rd_rvalid(mem_lld_rd_rvalid),
       .mem_lld_rd_data(mem_lld_rd_data),
       .mem_lld_rd_poison(mem_lld_rd_poison),
-      .serve_read_ready(srv_rd_ready),
-      .serve_take_ok(srv_take_ok),
-      .serve_rdata_valid(srv_rdata_valid),
-      .serve_rdata(srv_rdata),
-      .wq_rd_hold(wq_rd_hold),
-      .wq_rd_serve(wq_rd_serve),
-      .wq_rd_slot(wq_rd_slot),
+      .serve_read_ready(serve_read_ready),
+      .serve_take_ok(serve_take_ok),
+      .serve_rdata_valid(serve_rdata_valid),
+      .serve_rdata(serve_rdata),
+      .wq_read_hold(wq_read_hold),
+      .wq_read_serve(wq_read_serve),
+      .wq_read_slot(wq_read_slot),
       .wq_b_valid(wq_b_valid),
       .wq_b_slot(wq_b_slot),
       .wq_b_err(wq_b_err),
@@ -252,43 +248,43 @@ module vh_mem #(
 
   // One-hot decodes built from two predecoded halves, which is far smaller than comparing
   // the index against every constant
-  function [WQ_N-1:0] slot_hot;
-    input [WQ_W-1:0] slot;
+  function [VH_WQ_SLOT_N-1:0] slot_hot;
+    input [VH_WQ_SLOT_W-1:0] slot;
     reg [3:0] high;
     reg [7:0] low;
     integer w;
     begin
       high = 4'd1 << slot[4:3];
       low  = 8'd1 << slot[2:0];
-      for (w = 0; w < WQ_N; w = w + 1) slot_hot[w] = high[w/8] && low[w%8];
+      for (w = 0; w < VH_WQ_SLOT_N; w = w + 1) slot_hot[w] = high[w/8] && low[w%8];
     end
   endfunction
 
-  function [ROW_N-1:0] row_hot;
-    input [ROW_W-1:0] row;
+  function [VH_MEM_ROW_N-1:0] row_hot;
+    input [VH_MEM_ROW_W-1:0] row;
     reg [7:0] high;
     reg [15:0] low;
     integer r;
     begin
       high = 8'd1 << row[6:4];
       low  = 16'd1 << row[3:0];
-      for (r = 0; r < ROW_N; r = r + 1) row_hot[r] = high[r/16] && low[r%16];
+      for (r = 0; r < VH_MEM_ROW_N; r = r + 1) row_hot[r] = high[r/16] && low[r%16];
     end
   endfunction
 
   // Read requests, one per tracker
-  reg [VH_TRK_N-1:0] rq_valid;
-  reg [VH_TRK_N-1:0] rq_hold;
-  reg [VH_TRK_N-1:0] rq_serve;
-  reg [VH_TRK_N-1:0] rq_own;
-  reg [ROW_W-1:0] rq_row[0:VH_TRK_N-1];
-  reg [VH_DST_W-1:0] rq_dst[0:VH_TRK_N-1];
-  reg [WQ_W-1:0] rq_slot[0:VH_TRK_N-1];
+  reg [VH_TRK_N-1:0] request_valid;
+  reg [VH_TRK_N-1:0] request_hold;
+  reg [VH_TRK_N-1:0] request_serve;
+  reg [VH_TRK_N-1:0] request_own;
+  reg [VH_MEM_ROW_W-1:0] request_row[0:VH_TRK_N-1];
+  reg [VH_DST_W-1:0] request_dst[0:VH_TRK_N-1];
+  reg [VH_WQ_SLOT_W-1:0] request_slot[0:VH_TRK_N-1];
 
   // A B in the same cycle settles a hold that the lookup has just reported
-  wire new_b_hit = wq_b_valid && (wq_b_slot == wq_rd_slot);
-  wire new_hold = wq_rd_hold && !new_b_hit;
-  wire new_serve = wq_rd_serve || (wq_rd_hold && new_b_hit && wq_b_err);
+  wire new_b_hit = wq_b_valid && (wq_b_slot == wq_read_slot);
+  wire new_hold = wq_read_hold && !new_b_hit;
+  wire new_serve = wq_read_serve || (wq_read_hold && new_b_hit && wq_b_err);
 
   // The header of a read's pass leaves the tracker in its P4 cycle. Only a read granted UC to
   // the egress can take over a dirty line, the same test the tracker applies to the notice.
@@ -296,36 +292,37 @@ module vh_mem #(
       && (trk_cmp_hdr_trk == dir_p4_mem_rd_trk) && (trk_cmp_hdr_resp == VH_ST_UC);
 
   // Read slots
-  reg [RS_N-1:0] rs_busy;
-  reg [RS_N-1:0] rs_detached;
-  reg [RS_N-1:0] rs_beat;
-  reg [VH_TRK_W-1:0] rs_trk[0:RS_N-1];
-  reg [VH_DST_W-1:0] rs_dst[0:RS_N-1];
-  reg [ROW_W-1:0] rs_row[0:RS_N-1];
+  reg [READ_SLOT_N-1:0] read_slot_busy;
+  reg [READ_SLOT_N-1:0] read_slot_detached;
+  reg [READ_SLOT_N-1:0] read_slot_beat;
+  reg [VH_TRK_W-1:0] read_slot_trk[0:READ_SLOT_N-1];
+  reg [VH_DST_W-1:0] read_slot_dst[0:READ_SLOT_N-1];
+  reg [VH_MEM_ROW_W-1:0] read_slot_row[0:READ_SLOT_N-1];
 
   // AR choice
-  reg [VH_TRK_N-1:0] ar_cand;
+  reg [VH_TRK_N-1:0] ar_candidates;
   always @* begin : ar_ready
     integer t;
-    for (t = 0; t < VH_TRK_N; t = t + 1) ar_cand[t] = rq_valid[t] && !rq_hold[t] && !rq_serve[t];
+    for (t = 0; t < VH_TRK_N; t = t + 1)
+    ar_candidates[t] = request_valid[t] && !request_hold[t] && !request_serve[t];
   end
 
   // Only the arbiter and search indices are used, not their one-hot forms
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RS_N-1:0] rs_free_hot;
-  wire [VH_TRK_N-1:0] ar_gnt;
-  wire [VH_TRK_N-1:0] srv_hot;
+  wire [READ_SLOT_N-1:0] read_slot_free_hot;
+  wire [VH_TRK_N-1:0] ar_grant;
+  wire [VH_TRK_N-1:0] serve_hot;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [RS_W-1:0] rs_free_idx;
-  wire rs_free_any;
+  wire [READ_SLOT_W-1:0] read_slot_free_idx;
+  wire read_slot_free_any;
   vh_ffs #(
-      .N (RS_N),
-      .IW(RS_W)
-  ) u_rs_free (
-      .ffs_in(~rs_busy),
-      .ffs_onehot(rs_free_hot),
-      .ffs_idx(rs_free_idx),
-      .ffs_any(rs_free_any)
+      .N (READ_SLOT_N),
+      .IW(READ_SLOT_W)
+  ) u_read_slot_free (
+      .ffs_in(~read_slot_busy),
+      .ffs_onehot(read_slot_free_hot),
+      .ffs_idx(read_slot_free_idx),
+      .ffs_any(read_slot_free_any)
   );
 
   wire ar_load = !axi_arvalid || axi_arready;
@@ -336,27 +333,27 @@ module vh_mem #(
   ) u_ar_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .arb_req(ar_cand),
-      .arb_take(ar_load && rs_free_any),
-      .arb_gnt(ar_gnt),
+      .arb_req(ar_candidates),
+      .arb_take(ar_load && read_slot_free_any),
+      .arb_gnt(ar_grant),
       .arb_gnt_idx(ar_pick),
       .arb_any(ar_any)
   );
-  wire ar_issue = ar_load && rs_free_any && ar_any;
+  wire ar_issue = ar_load && read_slot_free_any && ar_any;
 
   // Address rows
   // A read's line sits in a row from its P4 cycle until its slot sees RLAST, or until it is
   // served or detached before AR. Two copies give AR and the R events a read port each. The
   // AR copy is read only when AR loads, so its output holds ARADDR while ARVALID waits.
-  reg [ROW_N-1:0] row_free;
+  reg [VH_MEM_ROW_N-1:0] row_free;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ROW_N-1:0] row_new_hot;
+  wire [VH_MEM_ROW_N-1:0] row_new_hot;
   wire row_any;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ROW_W-1:0] row_new;
+  wire [VH_MEM_ROW_W-1:0] row_new;
   vh_ffs #(
-      .N (ROW_N),
-      .IW(ROW_W)
+      .N (VH_MEM_ROW_N),
+      .IW(VH_MEM_ROW_W)
   ) u_row_free (
       .ffs_in(row_free),
       .ffs_onehot(row_new_hot),
@@ -366,12 +363,12 @@ module vh_mem #(
 
   wire [VH_LINE_W-1:0] ar_line;
   vh_ram_1r1w #(
-      .DEPTH(ROW_N),
+      .DEPTH(VH_MEM_ROW_N),
       .WIDTH(VH_LINE_W)
   ) u_ar_rows (
       .clk(clk),
       .ram_re(ar_issue),
-      .ram_raddr(rq_row[ar_pick]),
+      .ram_raddr(request_row[ar_pick]),
       .ram_rdata(ar_line),
       .ram_we(dir_p4_mem_rd_valid),
       .ram_waddr(row_new),
@@ -393,35 +390,35 @@ module vh_mem #(
   end
 
   always @(posedge clk) begin
-    if (ar_issue) axi_arid <= rs_free_idx;
+    if (ar_issue) axi_arid <= read_slot_free_idx;
   end
   assign axi_araddr = {ar_line, {VH_LINE_LSB{1'b0}}};
 
   // Serve engine
-  reg [SV_STATE_W-1:0] srv_state;
-  reg [VH_TRK_W-1:0] srv_trk;
-  reg [VH_DST_W-1:0] srv_dst;
-  reg srv_drop;
-  reg srv_own;
-  reg [VH_TRK_N-1:0] srv_cand;
+  reg [SERVE_STATE_W-1:0] serve_state;
+  reg [VH_TRK_W-1:0] serve_trk;
+  reg [VH_DST_W-1:0] serve_dst;
+  reg serve_drop;
+  reg serve_own;
+  reg [VH_TRK_N-1:0] serve_candidates;
   always @* begin : serve_ready
     integer t;
-    for (t = 0; t < VH_TRK_N; t = t + 1) srv_cand[t] = rq_valid[t] && rq_serve[t];
+    for (t = 0; t < VH_TRK_N; t = t + 1) serve_candidates[t] = request_valid[t] && request_serve[t];
   end
 
-  wire [VH_TRK_W-1:0] srv_pick;
-  wire srv_any;
+  wire [VH_TRK_W-1:0] serve_pick;
+  wire serve_any;
   vh_ffs #(
       .N(VH_TRK_N)
-  ) u_srv_pick (
-      .ffs_in(srv_cand),
-      .ffs_onehot(srv_hot),
-      .ffs_idx(srv_pick),
-      .ffs_any(srv_any)
+  ) u_serve_pick (
+      .ffs_in(serve_candidates),
+      .ffs_onehot(serve_hot),
+      .ffs_idx(serve_pick),
+      .ffs_any(serve_any)
   );
 
-  wire srv_start = (srv_state == SV_IDLE) && srv_any;
-  wire srv_block = (srv_state == SV_ISSUE) || (srv_state == SV_FLY);
+  wire serve_start = (serve_state == SERVE_IDLE) && serve_any;
+  wire serve_block = (serve_state == SERVE_ISSUE) || (serve_state == SERVE_FLY);
 
   // Return FIFO
   wire rtn_in_valid;
@@ -429,91 +426,90 @@ module vh_mem #(
   wire rtn_empty;
 
   // The serve read waits for an empty FIFO, and R stays blocked until its beat is in
-  assign srv_rd_valid = (srv_state == SV_ISSUE) && rtn_empty;
-  wire srv_issue = srv_rd_valid && srv_rd_ready;
+  assign serve_read_valid = (serve_state == SERVE_ISSUE) && rtn_empty;
+  wire serve_issue = serve_read_valid && serve_read_ready;
   // The reader takes the dirty line unless the write queue has already started putting it back
   // into the LLC or has given it to an earlier reader
-  wire srv_detach_now = trk_mem_detach_valid && (trk_mem_detach_trk == srv_trk);
-  assign srv_take = (srv_state == SV_NOTE) && !srv_drop && !srv_detach_now && srv_own && srv_take_ok;
-  assign mem_trk_rd_dirty_valid = srv_take;
-  assign mem_trk_rd_dirty_trk = srv_trk;
+  wire serve_detach_now = trk_mem_detach_valid && (trk_mem_detach_trk == serve_trk);
+  assign serve_take = (serve_state == SERVE_NOTE) && !serve_drop && !serve_detach_now && serve_own && serve_take_ok;
+  assign mem_trk_rd_dirty_valid = serve_take;
+  assign mem_trk_rd_dirty_trk = serve_trk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      srv_state <= SV_IDLE;
-      srv_drop  <= 1'b0;
-      srv_own   <= 1'b0;
-      srv_beat  <= 1'b0;
-      srv_trk   <= {VH_TRK_W{1'b0}};
-      srv_dst   <= VH_DST_EGR;
-      srv_slot  <= {WQ_W{1'b0}};
+      serve_state <= SERVE_IDLE;
+      serve_drop  <= 1'b0;
+      serve_own   <= 1'b0;
+      serve_beat  <= 1'b0;
+      serve_trk   <= {VH_TRK_W{1'b0}};
+      serve_dst   <= VH_DST_EGR;
+      serve_slot  <= {VH_WQ_SLOT_W{1'b0}};
     end else begin
-      case (srv_state)
-        SV_IDLE:
-        if (srv_any) begin
-          srv_state <= SV_NOTE;
-          srv_drop  <= trk_mem_detach_valid && (trk_mem_detach_trk == srv_pick);
-          srv_own   <= rq_own[srv_pick];
-          srv_beat  <= 1'b0;
-          srv_trk   <= srv_pick;
-          srv_dst   <= rq_dst[srv_pick];
-          srv_slot  <= rq_slot[srv_pick];
+      case (serve_state)
+        SERVE_IDLE:
+        if (serve_any) begin
+          serve_state <= SERVE_NOTE;
+          serve_drop  <= trk_mem_detach_valid && (trk_mem_detach_trk == serve_pick);
+          serve_own   <= request_own[serve_pick];
+          serve_beat  <= 1'b0;
+          serve_trk   <= serve_pick;
+          serve_dst   <= request_dst[serve_pick];
+          serve_slot  <= request_slot[serve_pick];
         end
-        SV_NOTE:  srv_state <= SV_GAP;
-        SV_GAP:   srv_state <= SV_ISSUE;
-        SV_ISSUE: if (srv_issue) srv_state <= SV_FLY;
-        SV_FLY:
-        if (srv_rdata_valid) begin
-          srv_beat  <= 1'b1;
-          srv_state <= srv_beat ? SV_IDLE : SV_ISSUE;
+        SERVE_NOTE: serve_state <= SERVE_GAP;
+        SERVE_GAP: serve_state <= SERVE_ISSUE;
+        SERVE_ISSUE: if (serve_issue) serve_state <= SERVE_FLY;
+        SERVE_FLY:
+        if (serve_rdata_valid) begin
+          serve_beat  <= 1'b1;
+          serve_state <= serve_beat ? SERVE_IDLE : SERVE_ISSUE;
         end
-        default:  srv_state <= SV_IDLE;
+        default: serve_state <= SERVE_IDLE;
       endcase
-      if ((srv_state != SV_IDLE) && trk_mem_detach_valid && (trk_mem_detach_trk == srv_trk))
-        srv_drop <= 1'b1;
+      if ((serve_state != SERVE_IDLE) && trk_mem_detach_valid && (trk_mem_detach_trk == serve_trk))
+        serve_drop <= 1'b1;
     end
   end
 
   // Slots that reads are waiting on
-  reg [WQ_N-1:0] hold_vec;
   always @* begin : hold_slots
     integer t;
-    hold_vec = {WQ_N{1'b0}};
+    read_hold_slots = {VH_WQ_SLOT_N{1'b0}};
     for (t = 0; t < VH_TRK_N; t = t + 1) begin
-      if (rq_valid[t] && (rq_hold[t] || rq_serve[t])) hold_vec = hold_vec | slot_hot(rq_slot[t]);
+      if (request_valid[t] && (request_hold[t] || request_serve[t]))
+        read_hold_slots = read_hold_slots | slot_hot(request_slot[t]);
     end
-    if (srv_state != SV_IDLE) hold_vec[srv_slot] = 1'b1;
+    if (serve_state != SERVE_IDLE) read_hold_slots[serve_slot] = 1'b1;
   end
-  assign rdq_hold_vec = hold_vec;
 
   // Request table update
   always @(posedge clk or negedge rst_n) begin : request_regs
     integer t;
     if (!rst_n) begin
       for (t = 0; t < VH_TRK_N; t = t + 1) begin
-        rq_valid[t] <= 1'b0;
-        rq_hold[t]  <= 1'b0;
-        rq_serve[t] <= 1'b0;
-        rq_own[t]   <= 1'b0;
+        request_valid[t] <= 1'b0;
+        request_hold[t]  <= 1'b0;
+        request_serve[t] <= 1'b0;
+        request_own[t]   <= 1'b0;
       end
     end else begin
       for (t = 0; t < VH_TRK_N; t = t + 1) begin
-        if (rq_valid[t] && rq_hold[t] && wq_b_valid && (rq_slot[t] == wq_b_slot)) begin
-          rq_hold[t] <= 1'b0;
-          if (wq_b_err) rq_serve[t] <= 1'b1;
+        if (request_valid[t] && request_hold[t] && wq_b_valid && (request_slot[t] == wq_b_slot)) begin
+          request_hold[t] <= 1'b0;
+          if (wq_b_err) request_serve[t] <= 1'b1;
         end
         if ((ar_issue && (ar_pick == t[VH_TRK_W-1:0]))
-            || (srv_start && (srv_pick == t[VH_TRK_W-1:0]))
+            || (serve_start && (serve_pick == t[VH_TRK_W-1:0]))
             || (trk_mem_detach_valid && (trk_mem_detach_trk == t[VH_TRK_W-1:0]))) begin
-          rq_valid[t] <= 1'b0;
-          rq_hold[t]  <= 1'b0;
-          rq_serve[t] <= 1'b0;
+          request_valid[t] <= 1'b0;
+          request_hold[t]  <= 1'b0;
+          request_serve[t] <= 1'b0;
         end
         if (dir_p4_mem_rd_valid && (dir_p4_mem_rd_trk == t[VH_TRK_W-1:0])) begin
-          rq_valid[t] <= 1'b1;
-          rq_hold[t]  <= new_hold;
-          rq_serve[t] <= new_serve;
-          rq_own[t]   <= new_own;
+          request_valid[t] <= 1'b1;
+          request_hold[t]  <= new_hold;
+          request_serve[t] <= new_serve;
+          request_own[t]   <= new_own;
         end
       end
     end
@@ -521,18 +517,18 @@ module vh_mem #(
 
   always @(posedge clk) begin
     if (dir_p4_mem_rd_valid) begin
-      rq_row[dir_p4_mem_rd_trk]  <= row_new;
-      rq_dst[dir_p4_mem_rd_trk]  <= dir_p4_mem_rd_dst;
-      rq_slot[dir_p4_mem_rd_trk] <= wq_rd_slot;
+      request_row[dir_p4_mem_rd_trk]  <= row_new;
+      request_dst[dir_p4_mem_rd_trk]  <= dir_p4_mem_rd_dst;
+      request_slot[dir_p4_mem_rd_trk] <= wq_read_slot;
     end
   end
 
   // R channel
-  wire r_known = (axi_rid < RS_N[RS_W-1:0]) && rs_busy[axi_rid];
-  wire r_drop = !r_known || rs_detached[axi_rid];
+  wire r_known = (axi_rid < READ_SLOT_N[READ_SLOT_W-1:0]) && read_slot_busy[axi_rid];
+  wire r_drop = !r_known || read_slot_detached[axi_rid];
   // RREADY is raised only after initialization and while a read is out
   reg  r_open;
-  assign axi_rready = r_open && (|rs_busy) && !srv_block && (r_drop || rtn_in_ready);
+  assign axi_rready = r_open && (|read_slot_busy) && !serve_block && (r_drop || rtn_in_ready);
   wire r_take = axi_rvalid && axi_rready;
   wire r_err = axi_rresp[1];
   wire [VH_PSN_W-1:0] r_poison = axi_ruser | {VH_PSN_W{r_err}};
@@ -540,25 +536,25 @@ module vh_mem #(
   always @(posedge clk or negedge rst_n) begin : slot_regs
     integer t;
     if (!rst_n) begin
-      for (t = 0; t < RS_N; t = t + 1) begin
-        rs_busy[t] <= 1'b0;
-        rs_detached[t] <= 1'b0;
-        rs_beat[t] <= 1'b0;
+      for (t = 0; t < READ_SLOT_N; t = t + 1) begin
+        read_slot_busy[t] <= 1'b0;
+        read_slot_detached[t] <= 1'b0;
+        read_slot_beat[t] <= 1'b0;
       end
       r_open <= 1'b0;
     end else begin
       r_open <= dir_init_done;
-      for (t = 0; t < RS_N; t = t + 1) begin
-        if (rs_busy[t] && trk_mem_detach_valid && (rs_trk[t] == trk_mem_detach_trk))
-          rs_detached[t] <= 1'b1;
-        if (r_take && r_known && (axi_rid == t[RS_W-1:0])) begin
-          rs_beat[t] <= 1'b1;
-          if (axi_rlast) rs_busy[t] <= 1'b0;
+      for (t = 0; t < READ_SLOT_N; t = t + 1) begin
+        if (read_slot_busy[t] && trk_mem_detach_valid && (read_slot_trk[t] == trk_mem_detach_trk))
+          read_slot_detached[t] <= 1'b1;
+        if (r_take && r_known && (axi_rid == t[READ_SLOT_W-1:0])) begin
+          read_slot_beat[t] <= 1'b1;
+          if (axi_rlast) read_slot_busy[t] <= 1'b0;
         end
-        if (ar_issue && (rs_free_idx == t[RS_W-1:0])) begin
-          rs_busy[t] <= 1'b1;
-          rs_beat[t] <= 1'b0;
-          rs_detached[t] <= trk_mem_detach_valid && (trk_mem_detach_trk == ar_pick);
+        if (ar_issue && (read_slot_free_idx == t[READ_SLOT_W-1:0])) begin
+          read_slot_busy[t] <= 1'b1;
+          read_slot_beat[t] <= 1'b0;
+          read_slot_detached[t] <= trk_mem_detach_valid && (trk_mem_detach_trk == ar_pick);
         end
       end
     end
@@ -566,47 +562,47 @@ module vh_mem #(
 
   always @(posedge clk) begin
     if (ar_issue) begin
-      rs_trk[rs_free_idx] <= ar_pick;
-      rs_dst[rs_free_idx] <= rq_dst[ar_pick];
-      rs_row[rs_free_idx] <= rq_row[ar_pick];
+      read_slot_trk[read_slot_free_idx] <= ar_pick;
+      read_slot_dst[read_slot_free_idx] <= request_dst[ar_pick];
+      read_slot_row[read_slot_free_idx] <= request_row[ar_pick];
     end
   end
 
   // Row frees, from a request that is served or detached before AR, or a slot at RLAST
-  wire row_detach_free = trk_mem_detach_valid && rq_valid[trk_mem_detach_trk]
+  wire row_detach_free = trk_mem_detach_valid && request_valid[trk_mem_detach_trk]
       && !(ar_issue && (ar_pick == trk_mem_detach_trk));
-  wire row_replace_free = dir_p4_mem_rd_valid && rq_valid[dir_p4_mem_rd_trk]
+  wire row_replace_free = dir_p4_mem_rd_valid && request_valid[dir_p4_mem_rd_trk]
       && !(ar_issue && (ar_pick == dir_p4_mem_rd_trk));
   wire row_last_free = r_take && r_known && axi_rlast;
 
-  wire [ROW_N-1:0] row_release = (srv_start ? row_hot(
-      rq_row[srv_pick]
-  ) : {ROW_N{1'b0}}) | (row_detach_free ? row_hot(
-      rq_row[trk_mem_detach_trk]
-  ) : {ROW_N{1'b0}}) | (row_replace_free ? row_hot(
-      rq_row[dir_p4_mem_rd_trk]
-  ) : {ROW_N{1'b0}}) | (row_last_free ? row_hot(
-      rs_row[axi_rid]
-  ) : {ROW_N{1'b0}});
+  wire [VH_MEM_ROW_N-1:0] row_release = (serve_start ? row_hot(
+      request_row[serve_pick]
+  ) : {VH_MEM_ROW_N{1'b0}}) | (row_detach_free ? row_hot(
+      request_row[trk_mem_detach_trk]
+  ) : {VH_MEM_ROW_N{1'b0}}) | (row_replace_free ? row_hot(
+      request_row[dir_p4_mem_rd_trk]
+  ) : {VH_MEM_ROW_N{1'b0}}) | (row_last_free ? row_hot(
+      read_slot_row[axi_rid]
+  ) : {VH_MEM_ROW_N{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_free <= {ROW_N{1'b1}};
+      row_free <= {VH_MEM_ROW_N{1'b1}};
     end else begin
-      row_free <=
-          (row_free | row_release) & ~(dir_p4_mem_rd_valid ? row_hot(row_new) : {ROW_N{1'b0}});
+      row_free <= (row_free |
+                   row_release) & ~(dir_p4_mem_rd_valid ? row_hot(row_new) : {VH_MEM_ROW_N{1'b0}});
     end
   end
 
   // Return FIFO input from a serve beat or an R beat
-  wire srv_push = (srv_state == SV_FLY) && srv_rdata_valid && !srv_drop;
+  wire serve_push = (serve_state == SERVE_FLY) && serve_rdata_valid && !serve_drop;
   wire r_push = r_take && !r_drop;
-  assign rtn_in_valid = srv_push || r_push;
-  wire [VH_DST_W-1:0] rtn_in_dst = srv_push ? srv_dst : rs_dst[axi_rid];
-  wire [VH_TRK_W-1:0] rtn_in_trk = srv_push ? srv_trk : rs_trk[axi_rid];
-  wire rtn_in_beat = srv_push ? srv_beat : rs_beat[axi_rid];
-  wire [VH_PSN_W-1:0] rtn_in_poison = srv_push ? {VH_PSN_W{1'b1}} : r_poison;
-  wire [VH_BEAT_W-1:0] rtn_in_data = srv_push ? srv_rdata : axi_rdata;
+  assign rtn_in_valid = serve_push || r_push;
+  wire [VH_DST_W-1:0] rtn_in_dst = serve_push ? serve_dst : read_slot_dst[axi_rid];
+  wire [VH_TRK_W-1:0] rtn_in_trk = serve_push ? serve_trk : read_slot_trk[axi_rid];
+  wire rtn_in_beat = serve_push ? serve_beat : read_slot_beat[axi_rid];
+  wire [VH_PSN_W-1:0] rtn_in_poison = serve_push ? {VH_PSN_W{1'b1}} : r_poison;
+  wire [VH_BEAT_W-1:0] rtn_in_data = serve_push ? serve_rdata : axi_rdata;
 
   vh_mem_rtn u_rtn (
       .clk(clk),
@@ -636,7 +632,7 @@ module vh_mem #(
   );
 
   // Events
-  wire [VH_TRK_W-1:0] r_trk = r_known ? rs_trk[axi_rid] : {VH_TRK_W{1'b0}};
+  wire [VH_TRK_W-1:0] r_trk = r_known ? read_slot_trk[axi_rid] : {VH_TRK_W{1'b0}};
 
   vh_mem_ev u_ev (
       .clk(clk),
@@ -647,7 +643,7 @@ module vh_mem #(
       .r_take(r_take),
       .r_known(r_known),
       .r_drop(r_drop),
-      .r_row(rs_row[axi_rid]),
+      .r_row(read_slot_row[axi_rid]),
       .r_trk(r_trk),
       .axi_rid(axi_rid),
       .axi_rresp(axi_rresp),

@@ -80,9 +80,9 @@ module vh_mem_wq (
     output wire serve_take_ok,
     output wire serve_rdata_valid,
     output wire [`VH_BEAT_W-1:0] serve_rdata,
-    output wire wq_rd_hold,
-    output wire wq_rd_serve,
-    output wire [`VH_WQ_SLOT_W-1:0] wq_rd_slot,
+    output wire wq_read_hold,
+    output wire wq_read_serve,
+    output wire [`VH_WQ_SLOT_W-1:0] wq_read_slot,
     output wire wq_b_valid,
     output wire [`VH_WQ_SLOT_W-1:0] wq_b_slot,
     output wire wq_b_err,
@@ -192,9 +192,9 @@ module vh_mem_wq (
   // It gets the poisoned data too rather than the stale memory copy.
   wire rd_on_failed = rd_match_any && ((rd_match_state == ST_SERVE) || (rd_match_state == ST_REQ)
       || (rd_match_state == ST_GNT));
-  assign wq_rd_hold  = dir_p4_mem_rd_valid && (rd_same_p4 || rd_on_pending);
-  assign wq_rd_serve = dir_p4_mem_rd_valid && !rd_same_p4 && rd_on_failed;
-  assign wq_rd_slot  = rd_same_p4 ? mem_wq_slot_next : rd_match_slot;
+  assign wq_read_hold  = dir_p4_mem_rd_valid && (rd_same_p4 || rd_on_pending);
+  assign wq_read_serve = dir_p4_mem_rd_valid && !rd_same_p4 && rd_on_failed;
+  assign wq_read_slot  = rd_same_p4 ? mem_wq_slot_next : rd_match_slot;
 
   wire [STATE_W-1:0] wr_match_state = wq_state[wr_match_slot];
   wire wr_on_pending = wr_match_any && ((wr_match_state == ST_WAIT) || (wr_match_state == ST_AXI))
@@ -204,7 +204,7 @@ module vh_mem_wq (
   reg [SLOT_N-1:0] hold_now;
   always @* begin
     hold_now = read_hold_slots;
-    if (wq_rd_hold || wq_rd_serve) hold_now[wq_rd_slot] = 1'b1;
+    if (wq_read_hold || wq_read_serve) hold_now[wq_read_slot] = 1'b1;
   end
 
   // AW choice
