@@ -294,9 +294,9 @@ endmodule
 bind vh_mem vh_mem_chk u_chk (
     .*,
     .wq_free_next(u_wq.free_next),
-    .wq_wr_match (u_wq.wr_match),
-    .wq_rd_match (u_wq.rd_match),
+    .wq_wr_match (u_wq.write_match),
+    .wq_rd_match (u_wq.read_match),
     .wq_src_llc  (u_wq.wq_src_llc),
-    .wq_req_shown(u_wq.req_shown),
-    .wq_req_live (u_wq.req_live)
+    .wq_req_shown(u_wq.restore_shown),
+    .wq_req_live (u_wq.restore_live)
 );

@@ -105,16 +105,16 @@ module vh_mem_wq (
   localparam SLOT_W = VH_WQ_SLOT_W;
 
   // Slot states
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] ST_FREE = 3'd0;
-  localparam [STATE_W-1:0] ST_WAIT = 3'd1;
-  localparam [STATE_W-1:0] ST_AXI = 3'd2;
-  localparam [STATE_W-1:0] ST_SERVE = 3'd3;
-  localparam [STATE_W-1:0] ST_REQ = 3'd4;
-  localparam [STATE_W-1:0] ST_GNT = 3'd5;
+  localparam SLOT_STATE_W = 3;
+  localparam [SLOT_STATE_W-1:0] SLOT_FREE = 3'd0;
+  localparam [SLOT_STATE_W-1:0] SLOT_WAIT = 3'd1;
+  localparam [SLOT_STATE_W-1:0] SLOT_AXI = 3'd2;
+  localparam [SLOT_STATE_W-1:0] SLOT_SERVE = 3'd3;
+  localparam [SLOT_STATE_W-1:0] SLOT_RESTORE = 3'd4;
+  localparam [SLOT_STATE_W-1:0] SLOT_GRANTED = 3'd5;
 
   // Slot table
-  reg [STATE_W-1:0] wq_state[0:SLOT_N-1];
+  reg [SLOT_STATE_W-1:0] wq_state[0:SLOT_N-1];
   reg [VH_SLA_W-1:0] wq_sla[0:SLOT_N-1];
   reg [VH_BUF_W-1:0] wq_buf[0:SLOT_N-1];
   reg [VH_TRK_W-1:0] wq_trk[0:SLOT_N-1];
@@ -128,77 +128,77 @@ module vh_mem_wq (
   reg [SLOT_N-1:0] wq_passed;
 
   // P4 line lookups
-  wire [VH_SLA_W-1:0] wr_sla = dir_p4_wq_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
-  wire [VH_SLA_W-1:0] rd_sla = dir_p4_mem_rd_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
-  reg [SLOT_N-1:0] wr_match;
-  reg [SLOT_N-1:0] rd_match;
+  wire [VH_SLA_W-1:0] write_sla = dir_p4_wq_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
+  wire [VH_SLA_W-1:0] read_sla = dir_p4_mem_rd_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
+  reg [SLOT_N-1:0] write_match;
+  reg [SLOT_N-1:0] read_match;
   always @* begin : line_match
     integer s;
     for (s = 0; s < SLOT_N; s = s + 1) begin
-      wr_match[s] = dir_p4_wq_valid && (wq_state[s] != ST_FREE) && wq_tail[s] && (wq_sla[s] == wr_sla);
-      rd_match[s] = dir_p4_mem_rd_valid && (wq_state[s] != ST_FREE) && wq_tail[s]
-          && (wq_sla[s] == rd_sla);
+      write_match[s] = dir_p4_wq_valid && (wq_state[s] != SLOT_FREE) && wq_tail[s] && (wq_sla[s] == write_sla);
+      read_match[s] = dir_p4_mem_rd_valid && (wq_state[s] != SLOT_FREE) && wq_tail[s]
+          && (wq_sla[s] == read_sla);
     end
   end
 
-  wire [SLOT_N-1:0] wr_match_hot;
-  wire [SLOT_W-1:0] wr_match_slot;
-  wire wr_match_any;
+  wire [SLOT_N-1:0] write_match_hot;
+  wire [SLOT_W-1:0] write_match_slot;
+  wire write_match_any;
   vh_ffs #(
       .N(SLOT_N)
-  ) u_wr_match (
-      .ffs_in(wr_match),
-      .ffs_onehot(wr_match_hot),
-      .ffs_idx(wr_match_slot),
-      .ffs_any(wr_match_any)
+  ) u_write_match (
+      .ffs_in(write_match),
+      .ffs_onehot(write_match_hot),
+      .ffs_idx(write_match_slot),
+      .ffs_any(write_match_any)
   );
 
-  wire [SLOT_N-1:0] rd_match_hot;
-  wire [SLOT_W-1:0] rd_match_slot;
-  wire rd_match_any;
+  wire [SLOT_N-1:0] read_match_hot;
+  wire [SLOT_W-1:0] read_match_slot;
+  wire read_match_any;
   vh_ffs #(
       .N(SLOT_N)
-  ) u_rd_match (
-      .ffs_in(rd_match),
-      .ffs_onehot(rd_match_hot),
-      .ffs_idx(rd_match_slot),
-      .ffs_any(rd_match_any)
+  ) u_read_match (
+      .ffs_in(read_match),
+      .ffs_onehot(read_match_hot),
+      .ffs_idx(read_match_slot),
+      .ffs_any(read_match_any)
   );
 
   // B response
   // A B for an ID that has no write on AXI is dropped
   assign wq_b_valid = axi_bvalid && axi_bready && !axi_bid[VH_AXI_ID_W-1]
-      && (wq_state[axi_bid[SLOT_W-1:0]] == ST_AXI);
+      && (wq_state[axi_bid[SLOT_W-1:0]] == SLOT_AXI);
   assign wq_b_slot = axi_bid[SLOT_W-1:0];
   assign wq_b_err = axi_bresp[1];
 
   // Restore request, held on one slot until granted
-  reg req_shown;
-  reg [SLOT_W-1:0] req_slot;
-  wire req_hit = rd_match[req_slot] || wr_match[req_slot];
-  wire req_live = (wq_state[req_slot] == ST_REQ);
-  assign mem_p0_req_valid = req_shown && req_live && !req_hit;
-  assign mem_p0_req_slot  = req_slot;
-  assign mem_p0_req_sla   = wq_sla[req_slot];
-  wire req_gnt = mem_p0_req_valid && trk_mem_p0_gnt;
+  reg restore_shown;
+  reg [SLOT_W-1:0] restore_slot;
+  wire restore_hit = read_match[restore_slot] || write_match[restore_slot];
+  wire restore_live = (wq_state[restore_slot] == SLOT_RESTORE);
+  assign mem_p0_req_valid = restore_shown && restore_live && !restore_hit;
+  assign mem_p0_req_slot  = restore_slot;
+  assign mem_p0_req_sla   = wq_sla[restore_slot];
+  wire restore_grant = mem_p0_req_valid && trk_mem_p0_gnt;
 
   // Read lookup result
   // A write and a read of one line in the same P4 cycle come from one op, and the write is
   // taken as the older of the two.
-  wire rd_same_p4 = dir_p4_wq_valid && dir_p4_mem_rd_valid && (wr_sla == rd_sla);
-  wire [STATE_W-1:0] rd_match_state = wq_state[rd_match_slot];
-  wire rd_on_pending = rd_match_any && ((rd_match_state == ST_WAIT) || (rd_match_state == ST_AXI));
+  wire read_same_p4 = dir_p4_wq_valid && dir_p4_mem_rd_valid && (write_sla == read_sla);
+  wire [SLOT_STATE_W-1:0] read_match_state = wq_state[read_match_slot];
+  wire read_on_pending = read_match_any && ((read_match_state == SLOT_WAIT) || (read_match_state == SLOT_AXI));
   // A restore pass can be replayed after its grant, so a read may still reach a granted slot.
   // It gets the poisoned data too rather than the stale memory copy.
-  wire rd_on_failed = rd_match_any && ((rd_match_state == ST_SERVE) || (rd_match_state == ST_REQ)
-      || (rd_match_state == ST_GNT));
-  assign wq_read_hold  = dir_p4_mem_rd_valid && (rd_same_p4 || rd_on_pending);
-  assign wq_read_serve = dir_p4_mem_rd_valid && !rd_same_p4 && rd_on_failed;
-  assign wq_read_slot  = rd_same_p4 ? mem_wq_slot_next : rd_match_slot;
+  wire read_on_failed = read_match_any && ((read_match_state == SLOT_SERVE) || (read_match_state == SLOT_RESTORE)
+      || (read_match_state == SLOT_GRANTED));
+  assign wq_read_hold  = dir_p4_mem_rd_valid && (read_same_p4 || read_on_pending);
+  assign wq_read_serve = dir_p4_mem_rd_valid && !read_same_p4 && read_on_failed;
+  assign wq_read_slot  = read_same_p4 ? mem_wq_slot_next : read_match_slot;
 
-  wire [STATE_W-1:0] wr_match_state = wq_state[wr_match_slot];
-  wire wr_on_pending = wr_match_any && ((wr_match_state == ST_WAIT) || (wr_match_state == ST_AXI))
-      && !(wq_b_valid && (wq_b_slot == wr_match_slot));
+  wire [SLOT_STATE_W-1:0] write_match_state = wq_state[write_match_slot];
+  wire write_on_pending = write_match_any && ((write_match_state == SLOT_WAIT) || (write_match_state == SLOT_AXI))
+      && !(wq_b_valid && (wq_b_slot == write_match_slot));
 
   // Reads held this cycle count as holders when the B decides what a failed slot does
   reg [SLOT_N-1:0] hold_now;
@@ -208,21 +208,21 @@ module vh_mem_wq (
   end
 
   // AW choice
-  reg [SLOT_N-1:0] aw_cand;
+  reg [SLOT_N-1:0] aw_candidates;
   always @* begin : aw_ready
     integer s;
     for (s = 0; s < SLOT_N; s = s + 1) begin
-      aw_cand[s] = (wq_state[s] == ST_WAIT) && !wq_hold[s] && (!wq_src_llc[s] || (wq_beats[s] == 2'd2));
+      aw_candidates[s] = (wq_state[s] == SLOT_WAIT) && !wq_hold[s] && (!wq_src_llc[s] || (wq_beats[s] == 2'd2));
     end
   end
 
   wire aw_load = !axi_awvalid || axi_awready;
   // Only the arbiter and search indices are used, not their one-hot forms
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SLOT_N-1:0] aw_gnt;
-  wire [SLOT_N-1:0] req_hot;
+  wire [SLOT_N-1:0] aw_grant;
+  wire [SLOT_N-1:0] restore_hot;
   wire free_any;
-  wire wo_in_ready;
+  wire write_order_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SLOT_W-1:0] aw_pick;
   wire aw_any;
@@ -231,9 +231,9 @@ module vh_mem_wq (
   ) u_aw_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .arb_req(aw_cand),
+      .arb_req(aw_candidates),
       .arb_take(aw_load),
-      .arb_gnt(aw_gnt),
+      .arb_gnt(aw_grant),
       .arb_gnt_idx(aw_pick),
       .arb_any(aw_any)
   );
@@ -241,7 +241,7 @@ module vh_mem_wq (
   wire [VH_LINE_W-1:0] aw_line = vh_line_of_sla(wq_sla[aw_pick], strap_slice_idx);
 
   // Slot next state
-  reg [STATE_W-1:0] state_next[0:SLOT_N-1];
+  reg [SLOT_STATE_W-1:0] state_next[0:SLOT_N-1];
   reg [SLOT_N-1:0] tail_next;
   reg [SLOT_N-1:0] hold_next;
   reg [SLOT_N-1:0] restored_next;
@@ -265,48 +265,48 @@ module vh_mem_wq (
       if (wq_b_valid && (wq_hold_slot[s] == wq_b_slot)) hold_next[s] = 1'b0;
 
       case (wq_state[s])
-        ST_WAIT: if (aw_issue && (aw_pick == s[SLOT_W-1:0])) state_next[s] = ST_AXI;
-        ST_AXI:
+        SLOT_WAIT: if (aw_issue && (aw_pick == s[SLOT_W-1:0])) state_next[s] = SLOT_AXI;
+        SLOT_AXI:
         if (wq_b_valid && (wq_b_slot == s[SLOT_W-1:0])) begin
-          if (!wq_b_err) state_next[s] = ST_FREE;
-          else if (hold_now[s]) state_next[s] = ST_SERVE;
-          else if (wq_tail[s] && !wr_match_hot[s]) state_next[s] = ST_REQ;
-          else state_next[s] = ST_FREE;
+          if (!wq_b_err) state_next[s] = SLOT_FREE;
+          else if (hold_now[s]) state_next[s] = SLOT_SERVE;
+          else if (wq_tail[s] && !write_match_hot[s]) state_next[s] = SLOT_RESTORE;
+          else state_next[s] = SLOT_FREE;
         end
         // A reader that was not granted UC cannot carry the dirty line, so the line still goes
         // back into the LLC unless a reader took it, a restore has already run or a newer
         // write replaces it.
-        ST_SERVE:
+        SLOT_SERVE:
         if (!hold_now[s]) begin
-          if (wq_restored[s] || passed_next[s] || !wq_tail[s] || wr_match_hot[s])
-            state_next[s] = ST_FREE;
-          else state_next[s] = ST_REQ;
+          if (wq_restored[s] || passed_next[s] || !wq_tail[s] || write_match_hot[s])
+            state_next[s] = SLOT_FREE;
+          else state_next[s] = SLOT_RESTORE;
         end
-        ST_REQ:
-        if (req_gnt && (req_slot == s[SLOT_W-1:0])) state_next[s] = ST_GNT;
-        else if (rd_match_hot[s] && !rd_same_p4) state_next[s] = ST_SERVE;
-        else if (wr_match_hot[s]) state_next[s] = ST_FREE;
-        ST_GNT:
+        SLOT_RESTORE:
+        if (restore_grant && (restore_slot == s[SLOT_W-1:0])) state_next[s] = SLOT_GRANTED;
+        else if (read_match_hot[s] && !read_same_p4) state_next[s] = SLOT_SERVE;
+        else if (write_match_hot[s]) state_next[s] = SLOT_FREE;
+        SLOT_GRANTED:
         if (lld_last_read && (lld_mem_rd_slot == s[SLOT_W-1:0])) begin
-          state_next[s] = hold_now[s] ? ST_SERVE : ST_FREE;
+          state_next[s] = hold_now[s] ? SLOT_SERVE : SLOT_FREE;
           restored_next[s] = 1'b1;
         end
         default: ;
       endcase
 
       // A newer write of the line takes over as its tail
-      if (wr_match_hot[s]) tail_next[s] = 1'b0;
-      if (state_next[s] == ST_FREE) tail_next[s] = 1'b0;
+      if (write_match_hot[s]) tail_next[s] = 1'b0;
+      if (state_next[s] == SLOT_FREE) tail_next[s] = 1'b0;
 
       if (new_valid && (new_slot == s[SLOT_W-1:0])) begin
-        state_next[s] = ST_WAIT;
+        state_next[s] = SLOT_WAIT;
         tail_next[s] = 1'b1;
-        hold_next[s] = wr_on_pending;
+        hold_next[s] = write_on_pending;
         restored_next[s] = 1'b0;
         passed_next[s] = 1'b0;
       end
-      free_next[s] = (state_next[s] == ST_FREE);
-      axi_next[s]  = (state_next[s] == ST_AXI);
+      free_next[s] = (state_next[s] == SLOT_FREE);
+      axi_next[s]  = (state_next[s] == SLOT_AXI);
     end
   end
 
@@ -324,28 +324,28 @@ module vh_mem_wq (
   wire free_two = |(free_next & ~free_hot);
 
   // Next restore request to show
-  reg [SLOT_N-1:0] req_vec_next;
+  reg [SLOT_N-1:0] restore_next;
   always @* begin : restore_ready
     integer s;
-    for (s = 0; s < SLOT_N; s = s + 1) req_vec_next[s] = (state_next[s] == ST_REQ);
+    for (s = 0; s < SLOT_N; s = s + 1) restore_next[s] = (state_next[s] == SLOT_RESTORE);
   end
-  wire [SLOT_W-1:0] req_first;
-  wire req_any;
+  wire [SLOT_W-1:0] restore_first;
+  wire restore_any;
   vh_ffs #(
       .N(SLOT_N)
-  ) u_req (
-      .ffs_in(req_vec_next),
-      .ffs_onehot(req_hot),
-      .ffs_idx(req_first),
-      .ffs_any(req_any)
+  ) u_restore (
+      .ffs_in(restore_next),
+      .ffs_onehot(restore_hot),
+      .ffs_idx(restore_first),
+      .ffs_any(restore_any)
   );
-  wire req_keep = req_shown && (state_next[req_slot] == ST_REQ);
+  wire restore_keep = restore_shown && (state_next[restore_slot] == SLOT_RESTORE);
 
   always @(posedge clk or negedge rst_n) begin : slot_regs
     integer s;
     if (!rst_n) begin
       for (s = 0; s < SLOT_N; s = s + 1) begin
-        wq_state[s] <= ST_FREE;
+        wq_state[s] <= SLOT_FREE;
         wq_beats[s] <= 2'd0;
         wq_hold_slot[s] <= {SLOT_W{1'b0}};
       end
@@ -357,15 +357,15 @@ module vh_mem_wq (
       wq_notify <= {SLOT_N{1'b0}};
       mem_wq_slot_next <= {SLOT_W{1'b0}};
       mem_p3_wq_full <= 1'b1;
-      req_shown <= 1'b0;
-      req_slot <= {SLOT_W{1'b0}};
+      restore_shown <= 1'b0;
+      restore_slot <= {SLOT_W{1'b0}};
       axi_bready <= 1'b0;
     end else begin
       for (s = 0; s < SLOT_N; s = s + 1) begin
         wq_state[s] <= state_next[s];
         if (new_valid && (new_slot == s[SLOT_W-1:0])) begin
           wq_beats[s] <= 2'd0;
-          wq_hold_slot[s] <= wr_match_slot;
+          wq_hold_slot[s] <= write_match_slot;
         end else if (lld_rtn_valid && (lld_rtn_dst == VH_DST_WQ) && (lld_rtn_idx[SLOT_W-1:0] == s[SLOT_W-1:0])) begin
           wq_beats[s] <= wq_beats[s] + 2'd1;
         end
@@ -380,9 +380,9 @@ module vh_mem_wq (
       end
       mem_wq_slot_next <= free_first;
       mem_p3_wq_full   <= !free_two;
-      if (!req_keep) begin
-        req_shown <= req_any;
-        req_slot  <= req_first;
+      if (!restore_keep) begin
+        restore_shown <= restore_any;
+        restore_slot  <= restore_first;
       end
       // BREADY is raised only after initialization and while a write is out
       axi_bready <= dir_init_done && (|axi_next);
@@ -391,7 +391,7 @@ module vh_mem_wq (
 
   always @(posedge clk) begin
     if (new_valid) begin
-      wq_sla[new_slot] <= wr_sla;
+      wq_sla[new_slot] <= write_sla;
       wq_buf[new_slot] <= dir_p4_wq_buf;
       wq_trk[new_slot] <= dir_p4_wq_trk;
     end
@@ -431,11 +431,11 @@ module vh_mem_wq (
   end
 
   // W order follows the AW handshakes
-  wire wo_valid;
-  wire wo_ready;
-  wire [SLOT_W-1:0] wo_slot;
+  wire write_order_valid;
+  wire write_order_ready;
+  wire [SLOT_W-1:0] write_order_slot;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SLOT_W:0] wo_level;
+  wire [SLOT_W:0] write_order_level;
   /* verilator lint_on UNUSEDSIGNAL */
   vh_fifo #(
       .W(SLOT_W),
@@ -444,12 +444,12 @@ module vh_mem_wq (
       .clk(clk),
       .rst_n(rst_n),
       .fifo_in_valid(axi_awvalid && axi_awready),
-      .fifo_in_ready(wo_in_ready),
+      .fifo_in_ready(write_order_in_ready),
       .fifo_in_data(axi_awid[SLOT_W-1:0]),
-      .fifo_out_valid(wo_valid),
-      .fifo_out_ready(wo_ready),
-      .fifo_out_data(wo_slot),
-      .fifo_level(wo_level)
+      .fifo_out_valid(write_order_valid),
+      .fifo_out_ready(write_order_ready),
+      .fifo_out_data(write_order_slot),
+      .fifo_level(write_order_level)
   );
 
   // W beats, data RAM and W FIFO
@@ -462,11 +462,11 @@ module vh_mem_wq (
   vh_mem_wd u_wd (
       .clk(clk),
       .rst_n(rst_n),
-      .order_valid(wo_valid),
-      .order_slot(wo_slot),
-      .order_ready(wo_ready),
-      .order_from_ram(wq_src_llc[wo_slot]),
-      .order_buffer(wq_buf[wo_slot]),
+      .order_valid(write_order_valid),
+      .order_slot(write_order_slot),
+      .order_ready(write_order_ready),
+      .order_from_ram(wq_src_llc[write_order_slot]),
+      .order_buffer(wq_buf[write_order_slot]),
       .wq_src_llc(wq_src_llc),
       .axi_wdata(axi_wdata),
       .axi_wstrb(axi_wstrb),
@@ -508,7 +508,7 @@ module vh_mem_wq (
 
   // Once a restore pass is granted the LLC owns the line, and only one reader may take it
   assign serve_take_ok = !wq_passed[serve_read_slot] && !wq_restored[serve_read_slot]
-      && (wq_state[serve_read_slot] != ST_GNT);
+      && (wq_state[serve_read_slot] != SLOT_GRANTED);
 
   // Events, B errors ahead of data RAM errors
   wire ev_berr = wq_b_valid && wq_b_err;
