@@ -67,20 +67,20 @@ module vh_mem_wd (
   localparam W_FIFO_W = VH_BEAT_W + VH_PSN_W + 1;
 
   // RAM read users
-  localparam USER_W = 2;
-  localparam [USER_W-1:0] RU_W = 2'd0;
-  localparam [USER_W-1:0] RU_LLD = 2'd1;
-  localparam [USER_W-1:0] RU_SRV = 2'd2;
+  localparam RAM_USER_W = 2;
+  localparam [RAM_USER_W-1:0] USER_WRITE = 2'd0;
+  localparam [RAM_USER_W-1:0] USER_RESTORE = 2'd1;
+  localparam [RAM_USER_W-1:0] USER_SERVE = 2'd2;
 
   // W data fetch, one beat per cycle from the data RAM or the line buffer
   reg w_beat;
-  reg [1:0] w_fly;
+  reg [1:0] w_in_flight;
   wire [W_FIFO_AW:0] w_level;
-  wire [W_FIFO_AW:0] w_room = W_FIFO_DEPTH[W_FIFO_AW:0] - w_level - {{W_FIFO_AW{1'b0}}, w_fly[0]}
-      - {{W_FIFO_AW{1'b0}}, w_fly[1]};
+  wire [W_FIFO_AW:0] w_room = W_FIFO_DEPTH[W_FIFO_AW:0] - w_level - {{W_FIFO_AW{1'b0}}, w_in_flight[0]}
+      - {{W_FIFO_AW{1'b0}}, w_in_flight[1]};
   wire w_want = order_valid && (w_room != {(W_FIFO_AW + 1) {1'b0}});
-  wire ram_free_for_w = !lld_mem_rd_valid && !serve_read_valid;
-  wire w_issue = w_want && (order_from_ram ? ram_free_for_w : dbuf_mem_rd_ready);
+  wire ram_free_for_write = !lld_mem_rd_valid && !serve_read_valid;
+  wire w_issue = w_want && (order_from_ram ? ram_free_for_write : dbuf_mem_rd_ready);
   assign order_ready = w_issue && w_beat;
 
   assign mem_dbuf_rd_valid = w_want && !order_from_ram;
@@ -91,7 +91,7 @@ module vh_mem_wd (
   wire ram_re = lld_mem_rd_valid || serve_read_valid || (w_issue && order_from_ram);
   wire [SLOT_W-1:0] ram_rslot = lld_mem_rd_valid ? lld_mem_rd_slot : serve_read_valid ? serve_read_slot : order_slot;
   wire ram_rbeat = lld_mem_rd_valid ? lld_mem_rd_beat : serve_read_valid ? serve_read_beat : w_beat;
-  wire [USER_W-1:0] ram_user = lld_mem_rd_valid ? RU_LLD : serve_read_valid ? RU_SRV : RU_W;
+  wire [RAM_USER_W-1:0] ram_user = lld_mem_rd_valid ? USER_RESTORE : serve_read_valid ? USER_SERVE : USER_WRITE;
   assign mem_lld_rd_ready = 1'b1;
   assign serve_read_ready = !lld_mem_rd_valid;
 
@@ -121,73 +121,73 @@ module vh_mem_wd (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_beat <= 1'b0;
-      w_fly  <= 2'b00;
+      w_in_flight <= 2'b00;
     end else begin
       if (w_issue) w_beat <= !w_beat;
-      w_fly <= {w_fly[0], w_issue};
+      w_in_flight <= {w_in_flight[0], w_issue};
     end
   end
 
   // Stage 1 tags go with the RAM output and stage 2 tags with the registered result
-  reg r1_valid;
-  reg [USER_W-1:0] r1_user;
-  reg r1_keep;
-  reg r1_beat;
-  reg [SLOT_W-1:0] r1_slot;
-  reg r1_dbuf;
-  reg r2_valid;
-  reg [USER_W-1:0] r2_user;
-  reg r2_beat;
-  reg r2_dbuf;
+  reg read_valid_s1;
+  reg [RAM_USER_W-1:0] read_user_s1;
+  reg read_keep_s1;
+  reg read_beat_s1;
+  reg [SLOT_W-1:0] read_slot_s1;
+  reg buffer_read_s1;
+  reg read_valid_s2;
+  reg [RAM_USER_W-1:0] read_user_s2;
+  reg read_beat_s2;
+  reg buffer_read_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1_valid <= 1'b0;
-      r1_dbuf  <= 1'b0;
-      r2_valid <= 1'b0;
-      r2_dbuf  <= 1'b0;
+      read_valid_s1  <= 1'b0;
+      buffer_read_s1 <= 1'b0;
+      read_valid_s2  <= 1'b0;
+      buffer_read_s2 <= 1'b0;
     end else begin
-      r1_valid <= ram_re;
-      r1_dbuf  <= w_issue && !order_from_ram;
-      r2_valid <= r1_valid;
-      r2_dbuf  <= r1_dbuf;
+      read_valid_s1  <= ram_re;
+      buffer_read_s1 <= w_issue && !order_from_ram;
+      read_valid_s2  <= read_valid_s1;
+      buffer_read_s2 <= buffer_read_s1;
     end
   end
 
   // A failed write whose data came from a line buffer has no copy here, so it is answered
   // with zero data; every chunk is poisoned either way.
   always @(posedge clk) begin
-    r1_user <= ram_user;
-    r1_keep <= wq_src_llc[ram_rslot];
-    r1_beat <= (w_issue && !order_from_ram) ? w_beat : ram_rbeat;
-    r1_slot <= ram_rslot;
-    r2_user <= r1_user;
-    r2_beat <= r1_beat;
+    read_user_s1 <= ram_user;
+    read_keep_s1 <= wq_src_llc[ram_rslot];
+    read_beat_s1 <= (w_issue && !order_from_ram) ? w_beat : ram_rbeat;
+    read_slot_s1 <= ram_rslot;
+    read_user_s2 <= read_user_s1;
+    read_beat_s2 <= read_beat_s1;
   end
 
   // Decode
-  wire [VH_BEAT_W-1:0] dec_data;
-  wire [VH_PSN_W-1:0] dec_poison;
-  wire [VH_CHUNK_N-1:0] dec_ce;
-  wire [VH_CHUNK_N-1:0] dec_ue;
-  wire [VH_PSN_W-1:0] dec_poison_raw;
-  wire [VH_CHUNK_N*VH_ECC_W-1:0] dec_syn;
+  wire [VH_BEAT_W-1:0] decode_data;
+  wire [VH_PSN_W-1:0] decode_poison;
+  wire [VH_CHUNK_N-1:0] decode_ce;
+  wire [VH_CHUNK_N-1:0] decode_ue;
+  wire [VH_PSN_W-1:0] decode_poison_stored;
+  wire [VH_CHUNK_N*VH_ECC_W-1:0] decode_syndrome;
 
   vh_secded_beat_dec u_dec (
       .beat_coded_i(ram_rdata),
-      .beat_data_o(dec_data),
-      .beat_poison_o(dec_poison_raw),
-      .beat_ce_o(dec_ce),
-      .beat_ue_o(dec_ue),
-      .beat_syndrome_o(dec_syn)
+      .beat_data_o(decode_data),
+      .beat_poison_o(decode_poison_stored),
+      .beat_ce_o(decode_ce),
+      .beat_ue_o(decode_ue),
+      .beat_syndrome_o(decode_syndrome)
   );
-  assign dec_poison = dec_poison_raw | dec_ue;
+  assign decode_poison = decode_poison_stored | decode_ue;
 
-  reg [VH_BEAT_W-1:0] r2_data;
-  reg [ VH_PSN_W-1:0] r2_poison;
+  reg [VH_BEAT_W-1:0] read_data_s2;
+  reg [ VH_PSN_W-1:0] read_poison_s2;
   always @(posedge clk) begin
-    r2_data   <= r1_keep ? dec_data : {VH_BEAT_W{1'b0}};
-    r2_poison <= dec_poison;
+    read_data_s2   <= read_keep_s1 ? decode_data : {VH_BEAT_W{1'b0}};
+    read_poison_s2 <= decode_poison;
   end
 
   // Restore and serve reads are returned with every chunk poisoned
@@ -196,21 +196,21 @@ module vh_mem_wd (
       mem_lld_rd_rvalid <= 1'b0;
       serve_rdata_valid <= 1'b0;
     end else begin
-      mem_lld_rd_rvalid <= r1_valid && (r1_user == RU_LLD);
-      serve_rdata_valid <= r1_valid && (r1_user == RU_SRV);
+      mem_lld_rd_rvalid <= read_valid_s1 && (read_user_s1 == USER_RESTORE);
+      serve_rdata_valid <= read_valid_s1 && (read_user_s1 == USER_SERVE);
     end
   end
 
-  always @(posedge clk) mem_lld_rd_data <= r1_keep ? dec_data : {VH_BEAT_W{1'b0}};
+  always @(posedge clk) mem_lld_rd_data <= read_keep_s1 ? decode_data : {VH_BEAT_W{1'b0}};
   assign mem_lld_rd_poison = {VH_PSN_W{1'b1}};
-  assign serve_rdata = r2_data;
+  assign serve_rdata = read_data_s2;
 
   // W FIFO
-  wire w_push_ram = r2_valid && (r2_user == RU_W);
-  wire w_push = w_push_ram || r2_dbuf;
-  wire [W_FIFO_W-1:0] w_in = w_push_ram ? {r2_beat, r2_poison, r2_data}
-                                        : {r2_beat, dbuf_rd_poison, dbuf_rd_data};
-  wire [W_FIFO_W-1:0] w_out;
+  wire w_push_from_ram = read_valid_s2 && (read_user_s2 == USER_WRITE);
+  wire w_push = w_push_from_ram || buffer_read_s2;
+  wire [W_FIFO_W-1:0] w_entry = w_push_from_ram ? {read_beat_s2, read_poison_s2, read_data_s2}
+                                        : {read_beat_s2, dbuf_rd_poison, dbuf_rd_data};
+  wire [W_FIFO_W-1:0] w_head;
   /* verilator lint_off UNUSEDSIGNAL */
   wire w_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -222,38 +222,38 @@ module vh_mem_wd (
       .rst_n(rst_n),
       .fifo_in_valid(w_push),
       .fifo_in_ready(w_in_ready),
-      .fifo_in_data(w_in),
+      .fifo_in_data(w_entry),
       .fifo_out_valid(axi_wvalid),
       .fifo_out_ready(axi_wready),
-      .fifo_out_data(w_out),
+      .fifo_out_data(w_head),
       .fifo_level(w_level)
   );
 
-  assign axi_wdata = w_out[VH_BEAT_W-1:0];
-  assign axi_wuser = w_out[VH_BEAT_W+:VH_PSN_W];
-  assign axi_wlast = w_out[W_FIFO_W-1];
+  assign axi_wdata = w_head[VH_BEAT_W-1:0];
+  assign axi_wuser = w_head[VH_BEAT_W+:VH_PSN_W];
+  assign axi_wlast = w_head[W_FIFO_W-1];
   assign axi_wstrb = {VH_BE_W{1'b1}};
 
   // Data RAM errors, reported with the first bad chunk
-  assign ecc_valid = r1_valid && r1_keep && ((|dec_ce) || (|dec_ue));
-  assign ecc_slot = r1_slot;
-  assign ecc_ue = |dec_ue;
+  assign ecc_valid = read_valid_s1 && read_keep_s1 && ((|decode_ce) || (|decode_ue));
+  assign ecc_slot = read_slot_s1;
+  assign ecc_ue = |decode_ue;
 
-  reg [VH_CHUNK_INDEX_W-1:0] ev_chunk;
-  reg ev_chunk_found;
-  always @* begin : event_chunk
+  reg [VH_CHUNK_INDEX_W-1:0] event_chunk;
+  reg event_chunk_found;
+  always @* begin : first_bad_chunk
     integer k;
-    ev_chunk = {VH_CHUNK_INDEX_W{1'b0}};
-    ev_chunk_found = 1'b0;
+    event_chunk = {VH_CHUNK_INDEX_W{1'b0}};
+    event_chunk_found = 1'b0;
     for (k = 0; k < VH_CHUNK_N; k = k + 1) begin
-      if (!ev_chunk_found && (dec_ce[k] || dec_ue[k])) begin
-        ev_chunk = k[VH_CHUNK_INDEX_W-1:0];
-        ev_chunk_found = 1'b1;
+      if (!event_chunk_found && (decode_ce[k] || decode_ue[k])) begin
+        event_chunk = k[VH_CHUNK_INDEX_W-1:0];
+        event_chunk_found = 1'b1;
       end
     end
   end
 
-  assign ecc_chunk = ev_chunk;
-  assign ecc_syndrome = dec_syn[ev_chunk*VH_ECC_W+:VH_ECC_W];
+  assign ecc_chunk = event_chunk;
+  assign ecc_syndrome = decode_syndrome[event_chunk*VH_ECC_W+:VH_ECC_W];
 
 endmodule
