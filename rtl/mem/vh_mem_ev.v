@@ -37,11 +37,11 @@ module vh_mem_ev (
   /* verilator lint_on UNUSEDPARAM */
 
   // R events
-  wire [VH_LINE_W-1:0] r1_line;
-  reg r1_rerr;
-  reg r1_late;
-  reg r1_known;
-  reg [VH_EV_INFO_W-1:0] r1_info;
+  wire [VH_LINE_W-1:0] r_line_s1;
+  reg r_error_s1;
+  reg r_late_s1;
+  reg r_known_s1;
+  reg [VH_EV_INFO_W-1:0] r_info_s1;
 
   vh_ram_1r1w #(
       .DEPTH(VH_MEM_ROW_N),
@@ -50,7 +50,7 @@ module vh_mem_ev (
       .clk(clk),
       .ram_re(r_take && r_known),
       .ram_raddr(r_row),
-      .ram_rdata(r1_line),
+      .ram_rdata(r_line_s1),
       .ram_we(row_we),
       .ram_waddr(row_waddr),
       .ram_wdata(row_wdata)
@@ -58,59 +58,59 @@ module vh_mem_ev (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1_rerr <= 1'b0;
-      r1_late <= 1'b0;
+      r_error_s1 <= 1'b0;
+      r_late_s1  <= 1'b0;
     end else begin
-      r1_rerr <= r_take && axi_rresp[1];
-      r1_late <= r_take && r_drop && (axi_rlast || !r_known);
+      r_error_s1 <= r_take && axi_rresp[1];
+      r_late_s1  <= r_take && r_drop && (axi_rlast || !r_known);
     end
   end
 
   always @(posedge clk) begin
-    r1_known <= r_known;
-    r1_info  <= {r_trk, axi_rid, axi_rresp, axi_rlast, 1'b0};
+    r_known_s1 <= r_known;
+    r_info_s1  <= {r_trk, axi_rid, axi_rresp, axi_rlast, 1'b0};
   end
 
-  wire [VH_PA_W-1:0] r1_addr = r1_known ? {r1_line, {VH_LINE_LSB{1'b0}}} : {VH_PA_W{1'b0}};
+  wire [VH_PA_W-1:0] r_addr_s1 = r_known_s1 ? {r_line_s1, {VH_LINE_LSB{1'b0}}} : {VH_PA_W{1'b0}};
 
   // Merge with the write queue
-  reg unc_pending;
-  reg [VH_PA_W-1:0] unc_addr;
-  reg [VH_EV_INFO_W-1:0] unc_info;
+  reg uncontained_pending;
+  reg [VH_PA_W-1:0] uncontained_addr;
+  reg [VH_EV_INFO_W-1:0] uncontained_info;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unc_pending  <= 1'b0;
+      uncontained_pending <= 1'b0;
       mem_ev_valid <= 1'b0;
-      mem_ev_cnt   <= {VH_EV_N{1'b0}};
+      mem_ev_cnt <= {VH_EV_N{1'b0}};
     end else begin
-      unc_pending <= wq_ev_cnt[VH_EV_AXI_BERR];
-      mem_ev_valid <= unc_pending || wq_ev_valid || r1_rerr || r1_late;
+      uncontained_pending <= wq_ev_cnt[VH_EV_AXI_BERR];
+      mem_ev_valid <= uncontained_pending || wq_ev_valid || r_error_s1 || r_late_s1;
       mem_ev_cnt <= wq_ev_cnt;
-      mem_ev_cnt[VH_EV_UNCONTAINED] <= unc_pending;
-      mem_ev_cnt[VH_EV_AXI_RERR] <= r1_rerr;
-      mem_ev_cnt[VH_EV_AXI_LATE] <= r1_late;
+      mem_ev_cnt[VH_EV_UNCONTAINED] <= uncontained_pending;
+      mem_ev_cnt[VH_EV_AXI_RERR] <= r_error_s1;
+      mem_ev_cnt[VH_EV_AXI_LATE] <= r_late_s1;
     end
   end
 
   always @(posedge clk) begin
     if (wq_ev_cnt[VH_EV_AXI_BERR]) begin
-      unc_addr <= wq_ev_addr;
-      unc_info <= wq_ev_info;
+      uncontained_addr <= wq_ev_addr;
+      uncontained_info <= wq_ev_info;
     end
     mem_ev_node <= {VH_NODE_W{1'b0}};
-    if (unc_pending) begin
+    if (uncontained_pending) begin
       mem_ev_class <= VH_EV_UNCONTAINED;
-      mem_ev_addr  <= unc_addr;
-      mem_ev_info  <= unc_info;
+      mem_ev_addr  <= uncontained_addr;
+      mem_ev_info  <= uncontained_info;
     end else if (wq_ev_valid) begin
       mem_ev_class <= wq_ev_class;
       mem_ev_addr  <= wq_ev_addr;
       mem_ev_info  <= wq_ev_info;
     end else begin
-      mem_ev_class <= r1_rerr ? VH_EV_AXI_RERR : VH_EV_AXI_LATE;
-      mem_ev_addr  <= r1_addr;
-      mem_ev_info  <= r1_info;
+      mem_ev_class <= r_error_s1 ? VH_EV_AXI_RERR : VH_EV_AXI_LATE;
+      mem_ev_addr  <= r_addr_s1;
+      mem_ev_info  <= r_info_s1;
     end
   end
 
