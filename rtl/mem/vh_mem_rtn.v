@@ -49,10 +49,10 @@ module vh_mem_rtn (
   reg [1:0] rtn_drop;
   reg [RTN_W-1:0] rtn_data[0:1];
   wire [RTN_W-1:0] rtn_in = {rtn_in_dst, rtn_in_trk, rtn_in_beat, rtn_in_poison, rtn_in_data};
-  wire [VH_TRK_W-1:0] rtn_trk1 = rtn_data[1][VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
+  wire [VH_TRK_W-1:0] rtn_second_trk = rtn_data[1][VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
   wire detach_in = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_in_trk);
-  wire detach_0 = trk_mem_detach_valid && (trk_mem_detach_trk == mem_rtn_trk);
-  wire detach_1 = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_trk1);
+  wire detach_head = trk_mem_detach_valid && (trk_mem_detach_trk == mem_rtn_trk);
+  wire detach_second = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_second_trk);
 
   assign rtn_in_ready = !rtn_full[1];
   assign rtn_empty = !rtn_full[0] && !rtn_full[1];
@@ -68,11 +68,11 @@ module vh_mem_rtn (
     end else begin
       if (rtn_leave) begin
         rtn_full[0] <= rtn_full[1] || rtn_push;
-        rtn_drop[0] <= rtn_full[1] ? (rtn_drop[1] || detach_1) : detach_in;
+        rtn_drop[0] <= rtn_full[1] ? (rtn_drop[1] || detach_second) : detach_in;
         rtn_full[1] <= rtn_full[1] && rtn_push;
         rtn_drop[1] <= detach_in;
       end else begin
-        rtn_drop[0] <= rtn_drop[0] || detach_0;
+        rtn_drop[0] <= rtn_drop[0] || detach_head;
         if (rtn_push && !rtn_full[0]) begin
           rtn_full[0] <= 1'b1;
           rtn_drop[0] <= detach_in;
@@ -80,7 +80,7 @@ module vh_mem_rtn (
           rtn_full[1] <= 1'b1;
           rtn_drop[1] <= detach_in;
         end else begin
-          rtn_drop[1] <= rtn_drop[1] || detach_1;
+          rtn_drop[1] <= rtn_drop[1] || detach_second;
         end
       end
     end
@@ -108,20 +108,20 @@ module vh_mem_rtn (
   wire rtn_pop = rtn_out_valid && rtn_out_ready;
 
   // Read completion once both beats are delivered
-  reg [VH_TRK_N-1:0] rd_poison_seen;
+  reg [VH_TRK_N-1:0] read_poison_seen;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_poison_seen <= {VH_TRK_N{1'b0}};
+      read_poison_seen <= {VH_TRK_N{1'b0}};
       mem_trk_rd_done_valid <= 1'b0;
     end else begin
-      if (rtn_pop && !mem_rtn_beat) rd_poison_seen[mem_rtn_trk] <= |mem_rtn_poison;
+      if (rtn_pop && !mem_rtn_beat) read_poison_seen[mem_rtn_trk] <= |mem_rtn_poison;
       mem_trk_rd_done_valid <= rtn_pop && mem_rtn_beat;
     end
   end
 
   always @(posedge clk) begin
     mem_trk_rd_done_trk <= mem_rtn_trk;
-    mem_trk_rd_done_poison <= rd_poison_seen[mem_rtn_trk] || (|mem_rtn_poison);
+    mem_trk_rd_done_poison <= read_poison_seen[mem_rtn_trk] || (|mem_rtn_poison);
   end
 
 endmodule
