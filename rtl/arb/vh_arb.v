@@ -46,9 +46,9 @@ module vh_arb (
   `include "vh_params.vh"
   `include "vh_flit.vh"
 
-  localparam CNT_W = VH_TRK_W + 1;
+  localparam COUNT_W = VH_TRK_W + 1;
   localparam SHARE_W = VH_QOS_SHARE_W;
-  localparam [CNT_W-1:0] TRK_TOTAL = VH_TRK_N[CNT_W-1:0];
+  localparam [COUNT_W-1:0] TRK_TOTAL = VH_TRK_N[COUNT_W-1:0];
 
   // Grant slots; a slot lives from PCrdGrant to the credited resend or the reclaim
   localparam SLOT_N = 16;
@@ -58,39 +58,39 @@ module vh_arb (
   localparam AGE_W = VH_QOS_AGING_W;
 
   // Request fields
-  wire [VH_REQ_OPC_W-1:0] req_opc = ing_req_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
-  wire [VH_NODE_W-1:0] req_src = ing_req_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
-  wire [VH_RQ_W-1:0] req_rq = req_src[VH_RQ_W-1:0];
-  wire [VH_TXN_W-1:0] req_txnid = ing_req_flit[VH_REQ_TXN_LSB+:VH_TXN_W];
-  wire [VH_QOS_W-1:0] req_qos = ing_req_flit[VH_REQ_QOS_LSB+:VH_QOS_W];
-  wire req_credited = ing_req_flit[VH_REQ_CRD_BIT];
-  wire [VH_PA_W-1:0] req_addr = ing_req_flit[VH_REQ_ADDR_LSB+:VH_PA_W];
+  wire [VH_REQ_OPC_W-1:0] request_opc = ing_req_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
+  wire [VH_NODE_W-1:0] request_src = ing_req_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
+  wire [VH_RQ_W-1:0] request_requester = request_src[VH_RQ_W-1:0];
+  wire [VH_TXN_W-1:0] request_txnid = ing_req_flit[VH_REQ_TXN_LSB+:VH_TXN_W];
+  wire [VH_QOS_W-1:0] request_qos = ing_req_flit[VH_REQ_QOS_LSB+:VH_QOS_W];
+  wire request_credited = ing_req_flit[VH_REQ_CRD_BIT];
+  wire [VH_PA_W-1:0] request_addr = ing_req_flit[VH_REQ_ADDR_LSB+:VH_PA_W];
 
   // Free list
-  reg [VH_TRK_N-1:0] free_vec;
-  reg [CNT_W-1:0] free_cnt;
+  reg [VH_TRK_N-1:0] free_trackers;
+  reg [COUNT_W-1:0] free_count;
   reg [VH_QOS_W-1:0] trk_class[0:VH_TRK_N-1];
 
   wire [VH_TRK_N-1:0] free_low_onehot;
   wire [VH_TRK_W-1:0] free_low_idx;
   wire free_any;
-  wire [VH_TRK_N-1:0] free_rev_onehot;
-  wire [VH_TRK_W-1:0] free_rev_idx;
+  wire [VH_TRK_N-1:0] free_reversed_onehot;
+  wire [VH_TRK_W-1:0] free_reversed_idx;
   // The low search already says whether any tracker is free
   /* verilator lint_off UNUSEDSIGNAL */
-  wire free_rev_any;
+  wire free_reversed_any;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [VH_TRK_N-1:0] free_rev;
+  reg [VH_TRK_N-1:0] free_reversed;
 
-  always @* begin : b_free_rev
+  always @* begin : b_free_reversed
     integer i;
-    for (i = 0; i < VH_TRK_N; i = i + 1) free_rev[i] = free_vec[VH_TRK_N-1-i];
+    for (i = 0; i < VH_TRK_N; i = i + 1) free_reversed[i] = free_trackers[VH_TRK_N-1-i];
   end
 
   vh_ffs #(
       .N(VH_TRK_N)
   ) u_free_low (
-      .ffs_in(free_vec),
+      .ffs_in(free_trackers),
       .ffs_onehot(free_low_onehot),
       .ffs_idx(free_low_idx),
       .ffs_any(free_any)
@@ -99,15 +99,15 @@ module vh_arb (
   vh_ffs #(
       .N(VH_TRK_N)
   ) u_free_high (
-      .ffs_in(free_rev),
-      .ffs_onehot(free_rev_onehot),
-      .ffs_idx(free_rev_idx),
-      .ffs_any(free_rev_any)
+      .ffs_in(free_reversed),
+      .ffs_onehot(free_reversed_onehot),
+      .ffs_idx(free_reversed_idx),
+      .ffs_any(free_reversed_any)
   );
 
   // New requests take the lowest free tracker and grants the highest, so both can go in one cycle
-  wire [VH_TRK_W-1:0] free_high_idx = ~free_rev_idx;
-  wire free_two = (free_cnt > {{(CNT_W - 1) {1'b0}}, 1'b1});
+  wire [VH_TRK_W-1:0] free_high_idx = ~free_reversed_idx;
+  wire free_two = (free_count > {{(COUNT_W - 1) {1'b0}}, 1'b1});
 
   // Class accounting. The room flags and the shared pool use are registered to keep the share
   // arithmetic off the request path. Every class count moves by -2 to +2 in a cycle, so we
@@ -115,35 +115,35 @@ module vh_arb (
   localparam STEP_N = 5;
   localparam [2:0] STEP_ZERO = 3'd2;
 
-  reg [CNT_W-1:0] held_cnt[0:VH_QOS_N-1];
-  reg [CNT_W-1:0] shared_size;
+  reg [COUNT_W-1:0] held_count[0:VH_QOS_N-1];
+  reg [COUNT_W-1:0] shared_size;
   reg [VH_QOS_N-1:0] own_room;
-  reg [CNT_W+1:0] shared_used;
+  reg [COUNT_W+1:0] shared_used;
   reg [SHARE_W+1:0] share_sum;
   reg [STEP_N-1:0] room_step[0:VH_QOS_N-1];
-  reg [CNT_W-1:0] over_step[0:VH_QOS_N*STEP_N-1];
+  reg [COUNT_W-1:0] over_step[0:VH_QOS_N*STEP_N-1];
 
   always @* begin : b_class_steps
     integer i;
     integer k;
-    reg [CNT_W+1:0] share_ext;
-    reg [CNT_W+1:0] over_base;
-    reg [CNT_W+1:0] over_try;
+    reg [COUNT_W+1:0] share_extended;
+    reg [COUNT_W+1:0] over_base;
+    reg [COUNT_W+1:0] over_try;
     share_sum = {(SHARE_W + 2) {1'b0}};
     for (i = 0; i < VH_QOS_N; i = i + 1) begin
-      share_ext = {2'b00, cfg_qos_share[i*SHARE_W+:SHARE_W]};
-      share_sum = share_sum + share_ext;
+      share_extended = {2'b00, cfg_qos_share[i*SHARE_W+:SHARE_W]};
+      share_sum = share_sum + share_extended;
       // Count past the share at the lowest step; each step up adds one, and a negative
       // result means the class is still below its share
-      over_base = {2'b00, held_cnt[i]} - share_ext - {{(CNT_W - 1) {1'b0}}, STEP_ZERO};
+      over_base = {2'b00, held_count[i]} - share_extended - {{(COUNT_W - 1) {1'b0}}, STEP_ZERO};
       for (k = 0; k < STEP_N; k = k + 1) begin
-        over_try = over_base + k[CNT_W+1:0];
-        if (over_try[CNT_W+1]) begin
+        over_try = over_base + k[COUNT_W+1:0];
+        if (over_try[COUNT_W+1]) begin
           room_step[i][k] = 1'b1;
-          over_step[i*STEP_N+k] = {CNT_W{1'b0}};
+          over_step[i*STEP_N+k] = {COUNT_W{1'b0}};
         end else begin
           room_step[i][k] = 1'b0;
-          over_step[i*STEP_N+k] = over_try[CNT_W-1:0];
+          over_step[i*STEP_N+k] = over_try[COUNT_W-1:0];
         end
       end
     end
@@ -154,25 +154,25 @@ module vh_arb (
   // Shared pool size follows the share register a cycle late. The pool keeps at least one
   // tracker even when the shares add up to 64 or more, so a class with share 0 still moves.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) shared_size <= {CNT_W{1'b0}};
-    else if (share_sum >= {2'b00, TRK_TOTAL} - 1'b1) shared_size <= {{(CNT_W - 1) {1'b0}}, 1'b1};
-    else shared_size <= TRK_TOTAL - share_sum[CNT_W-1:0];
+    if (!rst_n) shared_size <= {COUNT_W{1'b0}};
+    else if (share_sum >= {2'b00, TRK_TOTAL} - 1'b1) shared_size <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    else shared_size <= TRK_TOTAL - share_sum[COUNT_W-1:0];
   end
 
   // Grants owed to retried requesters
-  wire [VH_QOS_N-1:0] pend_valid;
-  wire [VH_RQ_W-1:0] grant_rq;
-  wire pend_any = |pend_valid;
+  wire [VH_QOS_N-1:0] pending_valid;
+  wire [VH_RQ_W-1:0] grant_requester;
+  wire pending_any = |pending_valid;
 
   // Grant slots
   reg [SLOT_N-1:0] slot_live;
   reg [SLOT_N-1:0] slot_sent;
-  reg [VH_RQ_W-1:0] slot_rq[0:SLOT_N-1];
+  reg [VH_RQ_W-1:0] slot_requester[0:SLOT_N-1];
   reg [VH_QOS_W-1:0] slot_qos[0:SLOT_N-1];
   reg [VH_TRK_W-1:0] slot_trk[0:SLOT_N-1];
   reg [TIMER_W-1:0] slot_due[0:SLOT_N-1];
   reg [SLOT_N-1:0] slot_lapsed;
-  reg [TIMER_W-1:0] recl_now;
+  reg [TIMER_W-1:0] reclaim_now;
 
   wire [SLOT_N-1:0] slot_new_onehot;
   wire [SLOT_W-1:0] slot_new_idx;
@@ -188,15 +188,15 @@ module vh_arb (
   );
 
   // Grant class choice
-  reg [AGE_W-1:0] age_cnt[0:VH_QOS_N-1];
+  reg [AGE_W-1:0] age_count[0:VH_QOS_N-1];
   reg [VH_QOS_N-1:0] grant_ok;
   reg [VH_QOS_N-1:0] grant_aged;
 
   always @* begin : b_grant_ok
     integer i;
     for (i = 0; i < VH_QOS_N; i = i + 1) begin
-      grant_ok[i]   = pend_valid[i] && free_any && (own_room[i] || shared_room);
-      grant_aged[i] = grant_ok[i] && (age_cnt[i] >= cfg_qos_aging);
+      grant_ok[i]   = pending_valid[i] && free_any && (own_room[i] || shared_room);
+      grant_aged[i] = grant_ok[i] && (age_count[i] >= cfg_qos_aging);
     end
   end
 
@@ -217,7 +217,7 @@ module vh_arb (
   always @* begin : b_use_match
     integer i;
     for (i = 0; i < SLOT_N; i = i + 1)
-    use_match[i] = slot_live[i] && (slot_rq[i] == req_rq) && (slot_qos[i] == req_qos);
+    use_match[i] = slot_live[i] && (slot_requester[i] == request_requester) && (slot_qos[i] == request_qos);
   end
 
   wire [SLOT_N-1:0] use_sent = use_match & slot_sent;
@@ -238,41 +238,41 @@ module vh_arb (
   // Request decision. A new request queues behind earlier retries of its class, and takes a
   // shared tracker only while no class waits for a grant, so a retried request is never
   // overtaken. A grant has the response register first, and a request that needs a reply waits.
-  wire req_use = req_credited && use_hit;
-  wire req_pf_decline = (req_opc == VH_REQ_PREFETCH) && (free_cnt < cfg_pf_thresh);
-  wire req_class_ok = !pend_valid[req_qos] && (own_room[req_qos] || (shared_room && !pend_any));
-  wire req_trk_ok = free_any && (!grant_fire || free_two);
-  wire req_new_ok = req_class_ok && req_trk_ok;
-  wire req_reply_ok = rsp_slot_free && !grant_fire;
+  wire request_use = request_credited && use_hit;
+  wire request_prefetch_decline = (request_opc == VH_REQ_PREFETCH) && (free_count < cfg_pf_thresh);
+  wire request_class_ok = !pending_valid[request_qos] && (own_room[request_qos] || (shared_room && !pending_any));
+  wire request_trk_ok = free_any && (!grant_fire || free_two);
+  wire request_new_ok = request_class_ok && request_trk_ok;
+  wire request_reply_ok = rsp_slot_free && !grant_fire;
 
-  reg  req_ready;
+  reg request_ready;
   always @* begin
-    if (!dir_init_done) req_ready = 1'b0;
-    else if (req_use) req_ready = 1'b1;
-    else if (req_pf_decline) req_ready = req_reply_ok;
-    else if (req_new_ok) req_ready = 1'b1;
-    else req_ready = req_reply_ok;
+    if (!dir_init_done) request_ready = 1'b0;
+    else if (request_use) request_ready = 1'b1;
+    else if (request_prefetch_decline) request_ready = request_reply_ok;
+    else if (request_new_ok) request_ready = 1'b1;
+    else request_ready = request_reply_ok;
   end
 
-  assign arb_ing_req_ready = req_ready;
+  assign arb_ing_req_ready = request_ready;
 
-  wire req_take = ing_req_valid && req_ready;
-  wire take_use = req_take && req_use;
-  wire take_decline = req_take && !req_use && req_pf_decline;
-  wire take_new = req_take && !req_use && !req_pf_decline && req_new_ok;
-  wire take_retry = req_take && !req_use && !req_pf_decline && !req_new_ok;
-  wire take_late = req_take && req_credited && !use_hit;
+  wire request_take = ing_req_valid && request_ready;
+  wire take_use = request_take && request_use;
+  wire take_decline = request_take && !request_use && request_prefetch_decline;
+  wire take_new = request_take && !request_use && !request_prefetch_decline && request_new_ok;
+  wire take_retry = request_take && !request_use && !request_prefetch_decline && !request_new_ok;
+  wire take_late = request_take && request_credited && !use_hit;
 
   vh_arb_owed u_owed (
       .clk(clk),
       .rst_n(rst_n),
       .owed_add_valid(take_retry),
-      .owed_add_class(req_qos),
-      .owed_add_requester(req_rq),
+      .owed_add_class(request_qos),
+      .owed_add_requester(request_requester),
       .owed_take_valid(grant_fire),
       .owed_take_class(grant_class),
-      .owed_class_any(pend_valid),
-      .owed_take_requester(grant_rq)
+      .owed_class_any(pending_valid),
+      .owed_take_requester(grant_requester)
   );
 
   // Reclaim of expired grants; one per cycle, and not in a cycle that logs a late grant
@@ -280,81 +280,81 @@ module vh_arb (
   always @* begin : b_expired
     integer i;
     for (i = 0; i < SLOT_N; i = i + 1)
-    slot_expired[i] = slot_live[i] && slot_sent[i] && (slot_lapsed[i] || (slot_due[i] == recl_now));
+    slot_expired[i] = slot_live[i] && slot_sent[i] && (slot_lapsed[i] || (slot_due[i] == reclaim_now));
   end
 
   wire [SLOT_N-1:0] use_mask = take_use ? use_onehot : {SLOT_N{1'b0}};
-  wire [SLOT_N-1:0] recl_onehot;
-  wire [SLOT_W-1:0] recl_slot;
-  wire recl_any;
+  wire [SLOT_N-1:0] reclaim_onehot;
+  wire [SLOT_W-1:0] reclaim_slot;
+  wire reclaim_any;
 
   vh_ffs #(
       .N(SLOT_N)
-  ) u_recl (
+  ) u_reclaim (
       .ffs_in(slot_expired & ~use_mask),
-      .ffs_onehot(recl_onehot),
-      .ffs_idx(recl_slot),
-      .ffs_any(recl_any)
+      .ffs_onehot(reclaim_onehot),
+      .ffs_idx(reclaim_slot),
+      .ffs_any(reclaim_any)
   );
 
-  wire recl_fire = recl_any && !take_late;
-  wire [VH_TRK_W-1:0] recl_trk = slot_trk[recl_slot];
-  wire [VH_QOS_W-1:0] recl_qos = slot_qos[recl_slot];
+  wire reclaim_fire = reclaim_any && !take_late;
+  wire [VH_TRK_W-1:0] reclaim_trk = slot_trk[reclaim_slot];
+  wire [VH_QOS_W-1:0] reclaim_qos = slot_qos[reclaim_slot];
 
   // PCrdGrant leaving egress starts the timer of one unsent slot of that requester and class
-  wire [VH_RSP_OPC_W-1:0] obs_opc = rsp_out_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
-  wire [VH_NODE_W-1:0] obs_tgt = rsp_out_flit[VH_RSP_TGT_LSB+:VH_NODE_W];
-  wire [VH_QOS_W-1:0] obs_qos = rsp_out_flit[VH_RSP_QOS_LSB+:VH_QOS_W];
-  wire obs_grant = rsp_out_valid && (obs_opc == VH_RSP_PCRD_GRANT);
+  wire [VH_RSP_OPC_W-1:0] observed_opc = rsp_out_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
+  wire [VH_NODE_W-1:0] observed_tgt = rsp_out_flit[VH_RSP_TGT_LSB+:VH_NODE_W];
+  wire [VH_QOS_W-1:0] observed_qos = rsp_out_flit[VH_RSP_QOS_LSB+:VH_QOS_W];
+  wire observed_grant = rsp_out_valid && (observed_opc == VH_RSP_PCRD_GRANT);
 
-  reg [SLOT_N-1:0] obs_match;
-  always @* begin : b_obs_match
+  reg [SLOT_N-1:0] observed_match;
+  always @* begin : b_observed_match
     integer i;
     for (i = 0; i < SLOT_N; i = i + 1)
-    obs_match[i] = obs_grant && slot_live[i] && !slot_sent[i] && !use_mask[i] &&
-        ({1'b0, slot_rq[i]} == obs_tgt) && (slot_qos[i] == obs_qos);
+    observed_match[i] = observed_grant && slot_live[i] && !slot_sent[i] && !use_mask[i] &&
+        ({1'b0, slot_requester[i]} == observed_tgt) && (slot_qos[i] == observed_qos);
   end
 
-  wire [SLOT_N-1:0] obs_onehot;
+  wire [SLOT_N-1:0] observed_onehot;
   // Only the one-hot form of this search is used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SLOT_W-1:0] obs_slot;
+  wire [SLOT_W-1:0] observed_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire obs_any;
+  wire observed_any;
 
   vh_ffs #(
       .N(SLOT_N)
-  ) u_obs (
-      .ffs_in(obs_match),
-      .ffs_onehot(obs_onehot),
-      .ffs_idx(obs_slot),
-      .ffs_any(obs_any)
+  ) u_observed (
+      .ffs_in(observed_match),
+      .ffs_onehot(observed_onehot),
+      .ffs_idx(observed_slot),
+      .ffs_any(observed_any)
   );
 
   // Free list update
   wire [VH_QOS_W-1:0] free_class = trk_class[trk_arb_free_idx];
-  wire [CNT_W-1:0] free_inc = {{(CNT_W - 1) {1'b0}}, trk_arb_free_valid} +
-      {{(CNT_W - 1) {1'b0}}, recl_fire};
-  wire [CNT_W-1:0] free_dec = {{(CNT_W - 1) {1'b0}}, take_new} + {{(CNT_W - 1) {1'b0}}, grant_fire};
+  wire [COUNT_W-1:0] free_increment = {{(COUNT_W - 1) {1'b0}}, trk_arb_free_valid} +
+      {{(COUNT_W - 1) {1'b0}}, reclaim_fire};
+  wire [COUNT_W-1:0] free_decrement = {{(COUNT_W - 1) {1'b0}}, take_new} + {{(COUNT_W - 1) {1'b0}}, grant_fire};
 
   reg [VH_TRK_N-1:0] free_high_onehot;
   always @* begin : b_free_high
     integer i;
-    for (i = 0; i < VH_TRK_N; i = i + 1) free_high_onehot[i] = free_rev_onehot[VH_TRK_N-1-i];
+    for (i = 0; i < VH_TRK_N; i = i + 1) free_high_onehot[i] = free_reversed_onehot[VH_TRK_N-1-i];
   end
 
   wire [VH_TRK_N-1:0] free_take = (take_new ? free_low_onehot : {VH_TRK_N{1'b0}}) |
       (grant_fire ? free_high_onehot : {VH_TRK_N{1'b0}});
   wire [VH_TRK_N-1:0] free_give = (trk_arb_free_valid ? ({{(VH_TRK_N - 1) {1'b0}}, 1'b1} << trk_arb_free_idx) :
-      {VH_TRK_N{1'b0}}) | (recl_fire ? ({{(VH_TRK_N - 1) {1'b0}}, 1'b1} << recl_trk) : {VH_TRK_N{1'b0}});
+      {VH_TRK_N{1'b0}}) | (reclaim_fire ? ({{(VH_TRK_N - 1) {1'b0}}, 1'b1} << reclaim_trk) : {VH_TRK_N{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_vec <= {VH_TRK_N{1'b1}};
-      free_cnt <= TRK_TOTAL;
+      free_trackers <= {VH_TRK_N{1'b1}};
+      free_count <= TRK_TOTAL;
     end else begin
-      free_vec <= (free_vec & ~free_take) | free_give;
-      free_cnt <= free_cnt + free_inc - free_dec;
+      free_trackers <= (free_trackers & ~free_take) | free_give;
+      free_count <= free_count + free_increment - free_decrement;
     end
   end
 
@@ -363,25 +363,25 @@ module vh_arb (
     if (!rst_n) begin
       for (i = 0; i < VH_TRK_N; i = i + 1) trk_class[i] <= {VH_QOS_W{1'b0}};
     end else begin
-      if (take_new) trk_class[free_low_idx] <= req_qos;
+      if (take_new) trk_class[free_low_idx] <= request_qos;
       if (grant_fire) trk_class[free_high_idx] <= grant_class;
     end
   end
 
   reg [2:0] held_step[0:VH_QOS_N-1];
   reg [VH_QOS_N-1:0] own_room_next;
-  reg [CNT_W+1:0] shared_used_next;
+  reg [COUNT_W+1:0] shared_used_next;
 
   always @* begin : b_held_step
     integer i;
     reg [4:0] pick;
-    shared_used_next = {(CNT_W + 2) {1'b0}};
+    shared_used_next = {(COUNT_W + 2) {1'b0}};
     for (i = 0; i < VH_QOS_N; i = i + 1) begin
       held_step[i] = STEP_ZERO
-          + {2'b00, take_new && (req_qos == i[VH_QOS_W-1:0])}
+          + {2'b00, take_new && (request_qos == i[VH_QOS_W-1:0])}
           + {2'b00, grant_fire && (grant_class == i[VH_QOS_W-1:0])}
           - {2'b00, trk_arb_free_valid && (free_class == i[VH_QOS_W-1:0])}
-          - {2'b00, recl_fire && (recl_qos == i[VH_QOS_W-1:0])};
+          - {2'b00, reclaim_fire && (reclaim_qos == i[VH_QOS_W-1:0])};
       own_room_next[i] = room_step[i][held_step[i]];
       pick = i[4:0] * STEP_N[4:0] + {2'b00, held_step[i]};
       shared_used_next = shared_used_next + {2'b00, over_step[pick]};
@@ -391,13 +391,13 @@ module vh_arb (
   always @(posedge clk or negedge rst_n) begin : b_held
     integer i;
     if (!rst_n) begin
-      for (i = 0; i < VH_QOS_N; i = i + 1) held_cnt[i] <= {CNT_W{1'b0}};
+      for (i = 0; i < VH_QOS_N; i = i + 1) held_count[i] <= {COUNT_W{1'b0}};
       own_room    <= {VH_QOS_N{1'b0}};
-      shared_used <= {(CNT_W + 2) {1'b0}};
+      shared_used <= {(COUNT_W + 2) {1'b0}};
     end else begin
       for (i = 0; i < VH_QOS_N; i = i + 1)
-      held_cnt[i] <= held_cnt[i] + {{(CNT_W - 3) {1'b0}}, held_step[i]} -
-          {{(CNT_W - 3) {1'b0}}, STEP_ZERO};
+      held_count[i] <= held_count[i] + {{(COUNT_W - 3) {1'b0}}, held_step[i]} -
+          {{(COUNT_W - 3) {1'b0}}, STEP_ZERO};
       own_room    <= own_room_next;
       shared_used <= shared_used_next;
     end
@@ -407,12 +407,12 @@ module vh_arb (
   always @(posedge clk or negedge rst_n) begin : b_age
     integer i;
     if (!rst_n) begin
-      for (i = 0; i < VH_QOS_N; i = i + 1) age_cnt[i] <= {AGE_W{1'b0}};
+      for (i = 0; i < VH_QOS_N; i = i + 1) age_count[i] <= {AGE_W{1'b0}};
     end else if (grant_fire) begin
       for (i = 0; i < VH_QOS_N; i = i + 1) begin
-        if (grant_class == i[VH_QOS_W-1:0]) age_cnt[i] <= {AGE_W{1'b0}};
-        else if (grant_ok[i] && (grant_class > i[VH_QOS_W-1:0]) && (age_cnt[i] != {AGE_W{1'b1}}))
-          age_cnt[i] <= age_cnt[i] + 1'b1;
+        if (grant_class == i[VH_QOS_W-1:0]) age_count[i] <= {AGE_W{1'b0}};
+        else if (grant_ok[i] && (grant_class > i[VH_QOS_W-1:0]) && (age_count[i] != {AGE_W{1'b1}}))
+          age_count[i] <= age_count[i] + 1'b1;
       end
     end
   end
@@ -428,10 +428,10 @@ module vh_arb (
         if (grant_fire && slot_new_onehot[i]) begin
           slot_live[i] <= 1'b1;
           slot_sent[i] <= 1'b0;
-        end else if (use_mask[i] || (recl_fire && recl_onehot[i])) begin
+        end else if (use_mask[i] || (reclaim_fire && reclaim_onehot[i])) begin
           slot_live[i] <= 1'b0;
           slot_sent[i] <= 1'b0;
-        end else if (obs_any && obs_onehot[i]) begin
+        end else if (observed_any && observed_onehot[i]) begin
           slot_sent[i] <= 1'b1;
         end
       end
@@ -440,7 +440,7 @@ module vh_arb (
 
   always @(posedge clk) begin
     if (grant_fire) begin
-      slot_rq[slot_new_idx]  <= grant_rq;
+      slot_requester[slot_new_idx] <= grant_requester;
       slot_qos[slot_new_idx] <= grant_class;
       slot_trk[slot_new_idx] <= free_high_idx;
     end
@@ -448,11 +448,11 @@ module vh_arb (
 
   // Reclaim deadlines against one free-running count. A deadline is at most 65,536 cycles
   // ahead, so the count cannot wrap past it, and the lapsed flag holds a reclaim that waits.
-  wire [TIMER_W-1:0] recl_due = recl_now + cfg_grant_reclaim + 1'b1;
+  wire [TIMER_W-1:0] reclaim_due = reclaim_now + cfg_grant_reclaim + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) recl_now <= {TIMER_W{1'b0}};
-    else recl_now <= recl_now + 1'b1;
+    if (!rst_n) reclaim_now <= {TIMER_W{1'b0}};
+    else reclaim_now <= reclaim_now + 1'b1;
   end
 
   always @(posedge clk or negedge rst_n) begin : b_slot_lapsed
@@ -461,15 +461,16 @@ module vh_arb (
       slot_lapsed <= {SLOT_N{1'b0}};
     end else begin
       for (i = 0; i < SLOT_N; i = i + 1) begin
-        if (obs_any && obs_onehot[i]) slot_lapsed[i] <= 1'b0;
-        else if (slot_sent[i] && (slot_due[i] == recl_now)) slot_lapsed[i] <= 1'b1;
+        if (observed_any && observed_onehot[i]) slot_lapsed[i] <= 1'b0;
+        else if (slot_sent[i] && (slot_due[i] == reclaim_now)) slot_lapsed[i] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin : b_slot_due
     integer i;
-    for (i = 0; i < SLOT_N; i = i + 1) if (obs_any && obs_onehot[i]) slot_due[i] <= recl_due;
+    for (i = 0; i < SLOT_N; i = i + 1)
+    if (observed_any && observed_onehot[i]) slot_due[i] <= reclaim_due;
   end
 
   // Tracker allocation
@@ -495,14 +496,14 @@ module vh_arb (
   always @(posedge clk) begin
     if (grant_fire) begin
       arb_cmp_rsp_opc   <= VH_RSP_PCRD_GRANT;
-      arb_cmp_rsp_tgt   <= {1'b0, grant_rq};
+      arb_cmp_rsp_tgt   <= {1'b0, grant_requester};
       arb_cmp_rsp_txnid <= {VH_TXN_W{1'b0}};
       arb_cmp_rsp_qos   <= grant_class;
     end else if (take_retry || take_decline) begin
       arb_cmp_rsp_opc   <= take_retry ? VH_RSP_RETRY_ACK : VH_RSP_DECLINED;
-      arb_cmp_rsp_tgt   <= req_src;
-      arb_cmp_rsp_txnid <= req_txnid;
-      arb_cmp_rsp_qos   <= req_qos;
+      arb_cmp_rsp_tgt   <= request_src;
+      arb_cmp_rsp_txnid <= request_txnid;
+      arb_cmp_rsp_qos   <= request_qos;
     end
   end
 
@@ -515,10 +516,10 @@ module vh_arb (
       arb_perf_retry   <= 1'b0;
       arb_perf_decline <= 1'b0;
     end else begin
-      arb_ev_valid                    <= take_late || recl_fire;
+      arb_ev_valid                    <= take_late || reclaim_fire;
       arb_ev_cnt                      <= {VH_EV_N{1'b0}};
       arb_ev_cnt[VH_EV_LATE_GRANT]    <= take_late;
-      arb_ev_cnt[VH_EV_GRANT_RECLAIM] <= recl_fire;
+      arb_ev_cnt[VH_EV_GRANT_RECLAIM] <= reclaim_fire;
       arb_perf_accept                 <= take_use || take_new;
       arb_perf_retry                  <= take_retry;
       arb_perf_decline                <= take_decline;
@@ -528,14 +529,14 @@ module vh_arb (
   always @(posedge clk) begin
     if (take_late) begin
       arb_ev_class <= VH_EV_LATE_GRANT;
-      arb_ev_addr  <= req_addr;
-      arb_ev_node  <= req_src;
-      arb_ev_info  <= {req_qos, 1'b0, req_opc, req_txnid};
-    end else if (recl_fire) begin
+      arb_ev_addr  <= request_addr;
+      arb_ev_node  <= request_src;
+      arb_ev_info  <= {request_qos, 1'b0, request_opc, request_txnid};
+    end else if (reclaim_fire) begin
       arb_ev_class <= VH_EV_GRANT_RECLAIM;
       arb_ev_addr  <= {VH_PA_W{1'b0}};
-      arb_ev_node  <= {1'b0, slot_rq[recl_slot]};
-      arb_ev_info  <= {recl_qos, 8'h00, recl_trk};
+      arb_ev_node  <= {1'b0, slot_requester[reclaim_slot]};
+      arb_ev_info  <= {reclaim_qos, 8'h00, reclaim_trk};
     end
   end
 

@@ -21,9 +21,9 @@ module vh_arb_chk (
     input wire arb_ev_valid,
     input wire [`VH_EV_W-1:0] arb_ev_class,
     input wire [`VH_EV_N-1:0] arb_ev_cnt,
-    input wire [`VH_TRK_N-1:0] free_vec,
-    input wire [`VH_TRK_W+1-1:0] free_cnt,
-    input wire [6:0] held_cnt[0:3],
+    input wire [`VH_TRK_N-1:0] free_trackers,
+    input wire [`VH_TRK_W+1-1:0] free_count,
+    input wire [6:0] held_count[0:3],
     input wire [15:0] slot_live,
     input wire [`VH_TRK_W-1:0] slot_trk[0:15],
     input wire [`VH_TRK_W+1-1:0] shared_size,
@@ -57,8 +57,9 @@ module vh_arb_chk (
   always @* begin
     over_direct = '0;
     for (j = 0; j < VH_QOS_N; j = j + 1) begin
-      room_direct[j] = held_cnt[j] < cfg_qos_share[j*7+:7];
-      if (!room_direct[j]) over_direct = over_direct + {2'b00, held_cnt[j] - cfg_qos_share[j*7+:7]};
+      room_direct[j] = held_count[j] < cfg_qos_share[j*7+:7];
+      if (!room_direct[j])
+        over_direct = over_direct + {2'b00, held_count[j] - cfg_qos_share[j*7+:7]};
     end
   end
 
@@ -72,7 +73,7 @@ module vh_arb_chk (
       end
     end
     held_sum = {(VH_TRK_W + 2) {1'b0}};
-    for (j = 0; j < VH_QOS_N; j = j + 1) held_sum = held_sum + {1'b0, held_cnt[j]};
+    for (j = 0; j < VH_QOS_N; j = j + 1) held_sum = held_sum + {1'b0, held_count[j]};
   end
 
   // Handshakes
@@ -103,21 +104,21 @@ module vh_arb_chk (
   // Free list
   a_alloc_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arb_trk_alloc_valid |-> !trk_busy[arb_trk_alloc_idx] && !free_vec[arb_trk_alloc_idx]);
+      arb_trk_alloc_valid |-> !trk_busy[arb_trk_alloc_idx] && !free_trackers[arb_trk_alloc_idx]);
 
   a_free_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_arb_free_valid |-> trk_busy[trk_arb_free_idx] || (arb_trk_alloc_valid && arb_trk_alloc_idx == trk_arb_free_idx));
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(free_vec) == free_cnt);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(free_trackers) == free_count);
 
   a_free_disjoint :
-  assert property (@(posedge clk) disable iff (!rst_n) (free_vec & (trk_busy | slot_held)) == {VH_TRK_N{1'b0}});
+  assert property (@(posedge clk) disable iff (!rst_n) (free_trackers & (trk_busy | slot_held)) == {VH_TRK_N{1'b0}});
 
   a_conserve :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      free_vec
+      free_trackers
   ) + $countones(
       trk_busy
   ) + $countones(
@@ -125,7 +126,7 @@ module vh_arb_chk (
   ) + (arb_trk_alloc_valid ? 1 : 0) == VH_TRK_N);
 
   a_class_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) held_sum + {1'b0, free_cnt} == VH_TRK_N);
+  assert property (@(posedge clk) disable iff (!rst_n) held_sum + {1'b0, free_count} == VH_TRK_N);
 
   // The registered room flags match the class counts once the shares are steady
   a_room_flags :
@@ -154,7 +155,7 @@ module vh_arb_chk (
   cover property (@(posedge clk) disable iff (!rst_n) &slot_live);
 
   c_all_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) free_cnt == 0);
+  cover property (@(posedge clk) disable iff (!rst_n) free_count == 0);
 
 endmodule
 

@@ -753,8 +753,8 @@ module tb_arb;
       $display("  design slots %h sent %h", dut.slot_live, dut.slot_sent);
     end
     repeat (4) @(posedge clk);
-    if (dut.free_cnt != VH_TRK_N)
-      fail($sformatf("design free count %0d after drain", dut.free_cnt));
+    if (dut.free_count != VH_TRK_N)
+      fail($sformatf("design free count %0d after drain", dut.free_count));
     $display(
         "[%s] issued %0d accepted %0d declined %0d retries %0d grants %0d late %0d reclaimed %0d",
         test_name, n_issued, n_accepted, n_declined, n_retry_seen, n_grant_seen, n_late, n_reclaim);
