@@ -24,7 +24,7 @@ module vh_arb_owed (
   localparam QUEUE_W = QUEUE_N * VH_RQ_W;
   localparam EXTRA_W = VH_TXN_W;
   localparam ROW_W = VH_RQ_N * EXTRA_W;
-  localparam [VH_RQ_W-1:0] RQ_LAST = VH_RQ_N - 1;
+  localparam [VH_RQ_W-1:0] REQUESTER_LAST = VH_RQ_N - 1;
   localparam [QUEUE_AW:0] QUEUE_FULL = QUEUE_N;
 
   genvar gc;
@@ -52,7 +52,7 @@ module vh_arb_owed (
   // Front of the queue of the class offered for a grant
   wire [QUEUE_W-1:0] take_queue = owed_queue[owed_take_class];
   wire [QUEUE_AW-1:0] take_head = owed_head[owed_take_class];
-  wire [VH_RQ_W-1:0] queue_rq = take_queue[take_head*VH_RQ_W+:VH_RQ_W];
+  wire [VH_RQ_W-1:0] queue_requester = take_queue[take_head*VH_RQ_W+:VH_RQ_W];
   wire take_queued = queue_any[owed_take_class];
 
   // Next overflow requester of that class, after the one granted last
@@ -94,8 +94,8 @@ module vh_arb_owed (
       .ffs_any(wrap_any)
   );
 
-  wire [VH_RQ_W-1:0] over_rq = after_any ? after_idx : wrap_idx;
-  assign owed_take_requester = take_queued ? queue_rq : over_rq;
+  wire [VH_RQ_W-1:0] over_requester = after_any ? after_idx : wrap_idx;
+  assign owed_take_requester = take_queued ? queue_requester : over_requester;
 
   // Where this cycle's retry or grant goes
   wire add_queue = owed_add_valid && (owed_level[owed_add_class] != QUEUE_FULL) &&
@@ -137,26 +137,26 @@ module vh_arb_owed (
   end
 
   // Overflow count update
-  wire [VH_QOS_W-1:0] op_class = owed_add_valid ? owed_add_class : owed_take_class;
-  wire [VH_RQ_W-1:0] op_rq = owed_add_valid ? owed_add_requester : over_rq;
-  wire [VH_RQ_N-1:0] op_row_live = owed_live[op_class];
-  wire [ROW_W-1:0] op_row_extra = owed_extra[op_class];
-  wire op_live = op_row_live[op_rq];
-  wire [EXTRA_W-1:0] op_extra = op_row_extra[op_rq*EXTRA_W+:EXTRA_W];
+  wire [VH_QOS_W-1:0] update_class = owed_add_valid ? owed_add_class : owed_take_class;
+  wire [VH_RQ_W-1:0] update_requester = owed_add_valid ? owed_add_requester : over_requester;
+  wire [VH_RQ_N-1:0] update_row_live = owed_live[update_class];
+  wire [ROW_W-1:0] update_row_extra = owed_extra[update_class];
+  wire update_live = update_row_live[update_requester];
+  wire [EXTRA_W-1:0] update_extra = update_row_extra[update_requester*EXTRA_W+:EXTRA_W];
 
   // A count past 256 needs more transaction IDs than a requester has, so it saturates
-  reg op_live_next;
-  reg [EXTRA_W-1:0] op_extra_next;
+  reg update_live_next;
+  reg [EXTRA_W-1:0] update_extra_next;
 
   always @* begin
     if (owed_add_valid) begin
-      op_live_next = 1'b1;
-      if (!op_live) op_extra_next = {EXTRA_W{1'b0}};
-      else if (op_extra == {EXTRA_W{1'b1}}) op_extra_next = op_extra;
-      else op_extra_next = op_extra + 1'b1;
+      update_live_next = 1'b1;
+      if (!update_live) update_extra_next = {EXTRA_W{1'b0}};
+      else if (update_extra == {EXTRA_W{1'b1}}) update_extra_next = update_extra;
+      else update_extra_next = update_extra + 1'b1;
     end else begin
-      op_live_next  = (op_extra != {EXTRA_W{1'b0}});
-      op_extra_next = op_live_next ? op_extra - 1'b1 : {EXTRA_W{1'b0}};
+      update_live_next  = (update_extra != {EXTRA_W{1'b0}});
+      update_extra_next = update_live_next ? update_extra - 1'b1 : {EXTRA_W{1'b0}};
     end
   end
 
@@ -171,9 +171,9 @@ module vh_arb_owed (
     end else begin
       for (c = 0; c < VH_QOS_N; c = c + 1) begin
         for (r = 0; r < VH_RQ_N; r = r + 1) begin
-          if (over_valid && (op_class == c[VH_QOS_W-1:0]) && (op_rq == r[VH_RQ_W-1:0])) begin
-            owed_live[c][r] <= op_live_next;
-            owed_extra[c][r*EXTRA_W+:EXTRA_W] <= op_extra_next;
+          if (over_valid && (update_class == c[VH_QOS_W-1:0]) && (update_requester == r[VH_RQ_W-1:0])) begin
+            owed_live[c][r] <= update_live_next;
+            owed_extra[c][r*EXTRA_W+:EXTRA_W] <= update_extra_next;
           end
         end
       end
@@ -183,9 +183,9 @@ module vh_arb_owed (
   always @(posedge clk or negedge rst_n) begin : b_last
     integer c;
     if (!rst_n) begin
-      for (c = 0; c < VH_QOS_N; c = c + 1) owed_last[c] <= RQ_LAST;
+      for (c = 0; c < VH_QOS_N; c = c + 1) owed_last[c] <= REQUESTER_LAST;
     end else if (take_over) begin
-      owed_last[owed_take_class] <= over_rq;
+      owed_last[owed_take_class] <= over_requester;
     end
   end
 
