@@ -54,13 +54,13 @@ module vh_ing (
   `include "vh_func.vh"
 
   // Channel numbers in event info
-  localparam [1:0] CHAN_REQ = 2'd0;
-  localparam [1:0] CHAN_SNP = 2'd1;
-  localparam [1:0] CHAN_RSP = 2'd2;
-  localparam [1:0] CHAN_DAT = 2'd3;
+  localparam [1:0] CHANNEL_REQ = 2'd0;
+  localparam [1:0] CHANNEL_SNP = 2'd1;
+  localparam [1:0] CHANNEL_RSP = 2'd2;
+  localparam [1:0] CHANNEL_DAT = 2'd3;
 
   localparam FIFO_AW = $clog2(VH_ING_DEPTH);
-  localparam [VH_NODE_W-1:0] RQ_LIMIT = VH_RQ_N[VH_NODE_W-1:0];
+  localparam [VH_NODE_W-1:0] REQUESTER_LIMIT = VH_RQ_N[VH_NODE_W-1:0];
   localparam [VH_NODE_W-1:0] IO_BASE = VH_IO_BASE[VH_NODE_W-1:0];
 
   // Link credits
@@ -135,66 +135,66 @@ module vh_ing (
   );
 
   // Request fields
-  wire [VH_REQ_OPC_W-1:0] dec_opc = req_buf_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
-  wire [VH_NODE_W-1:0] dec_src = req_buf_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
-  wire [VH_TXN_W-1:0] dec_txnid = req_buf_flit[VH_REQ_TXN_LSB+:VH_TXN_W];
-  wire [VH_REQ_SIZE_W-1:0] dec_size = req_buf_flit[VH_REQ_SIZE_LSB+:VH_REQ_SIZE_W];
-  wire [VH_PA_W-1:0] dec_addr = req_buf_flit[VH_REQ_ADDR_LSB+:VH_PA_W];
+  wire [VH_REQ_OPC_W-1:0] decode_opc = req_buf_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
+  wire [VH_NODE_W-1:0] decode_src = req_buf_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
+  wire [VH_TXN_W-1:0] decode_txnid = req_buf_flit[VH_REQ_TXN_LSB+:VH_TXN_W];
+  wire [VH_REQ_SIZE_W-1:0] decode_size = req_buf_flit[VH_REQ_SIZE_LSB+:VH_REQ_SIZE_W];
+  wire [VH_PA_W-1:0] decode_addr = req_buf_flit[VH_REQ_ADDR_LSB+:VH_PA_W];
 
   // Opcode groups
-  wire dec_line_op = (dec_opc <= VH_REQ_PREFETCH) && (dec_opc != VH_REQ_RD_NOSNP) &&
-      (dec_opc != VH_REQ_WR_NOSNP_PTL);
-  wire dec_sized_op = (dec_opc == VH_REQ_RD_NOSNP) || (dec_opc == VH_REQ_WR_NOSNP_PTL);
-  wire dec_atomic = (dec_opc >= VH_REQ_ATOM_ADD) && (dec_opc <= VH_REQ_ATOM_UMAX);
-  wire dec_known = dec_line_op || dec_sized_op || dec_atomic;
-  wire dec_nosnp = dec_sized_op || (dec_opc == VH_REQ_WR_NOSNP_FULL);
-  wire dec_io_op = dec_nosnp || dec_atomic || (dec_opc == VH_REQ_CLEAN_SHARED) ||
-      (dec_opc == VH_REQ_MAKE_INVALID);
+  wire decode_line_op = (decode_opc <= VH_REQ_PREFETCH) && (decode_opc != VH_REQ_RD_NOSNP) &&
+      (decode_opc != VH_REQ_WR_NOSNP_PTL);
+  wire decode_sized_op = (decode_opc == VH_REQ_RD_NOSNP) || (decode_opc == VH_REQ_WR_NOSNP_PTL);
+  wire decode_atomic = (decode_opc >= VH_REQ_ATOM_ADD) && (decode_opc <= VH_REQ_ATOM_UMAX);
+  wire decode_known = decode_line_op || decode_sized_op || decode_atomic;
+  wire decode_nosnp = decode_sized_op || (decode_opc == VH_REQ_WR_NOSNP_FULL);
+  wire decode_io_op = decode_nosnp || decode_atomic || (decode_opc == VH_REQ_CLEAN_SHARED) ||
+      (decode_opc == VH_REQ_MAKE_INVALID);
 
   // Size and alignment
-  wire [5:0] dec_align_mask = ~(6'h3f << dec_size);
-  wire dec_aligned = ((dec_addr[5:0] & dec_align_mask) == 6'h00);
-  wire dec_size_ok = dec_line_op ? ((dec_size == VH_SIZE_LINE) && (dec_addr[5:0] == 6'h00)) :
-      dec_sized_op ? ((dec_size <= VH_SIZE_LINE) && dec_aligned) :
-      (((dec_size == 3'd2) || (dec_size == 3'd3)) && dec_aligned);
+  wire [5:0] decode_align_mask = ~(6'h3f << decode_size);
+  wire decode_aligned = ((decode_addr[5:0] & decode_align_mask) == 6'h00);
+  wire decode_size_ok = decode_line_op ? ((decode_size == VH_SIZE_LINE) && (decode_addr[5:0] == 6'h00)) :
+      decode_sized_op ? ((decode_size <= VH_SIZE_LINE) && decode_aligned) :
+      (((decode_size == 3'd2) || (decode_size == 3'd3)) && decode_aligned);
 
   // Slice hash
-  wire [VH_SLICE_W-1:0] dec_slice = dec_addr[VH_LINE_LSB+:VH_SLICE_W] ^ vh_fold_sla(
-      dec_addr[VH_SLA_LSB+:VH_SLA_W]
+  wire [VH_SLICE_W-1:0] decode_slice = decode_addr[VH_LINE_LSB+:VH_SLICE_W] ^ vh_fold_sla(
+      decode_addr[VH_SLA_LSB+:VH_SLA_W]
   );
-  wire dec_slice_ok = (dec_slice == strap_slice_idx);
+  wire decode_slice_ok = (decode_slice == strap_slice_idx);
 
   // Source checks
-  wire dec_node_ok = (dec_src < RQ_LIMIT);
-  wire dec_is_io = (dec_src >= IO_BASE);
-  wire dec_kind_ok = dec_is_io ? dec_io_op : !dec_nosnp;
+  wire decode_node_ok = (decode_src < REQUESTER_LIMIT);
+  wire decode_is_io = (decode_src >= IO_BASE);
+  wire decode_kind_ok = decode_is_io ? decode_io_op : !decode_nosnp;
 
   // Malformed classes in order of precedence
-  reg dec_bad;
-  reg [VH_EV_W-1:0] dec_class;
+  reg decode_bad;
+  reg [VH_EV_W-1:0] decode_class;
   always @* begin
-    dec_bad   = 1'b1;
-    dec_class = VH_EV_UNKNOWN_OPC;
-    if (!dec_known) dec_class = VH_EV_UNKNOWN_OPC;
-    else if (!dec_size_ok) dec_class = VH_EV_BAD_SIZE;
-    else if (!dec_slice_ok) dec_class = VH_EV_WRONG_SLICE;
-    else if (!dec_kind_ok) dec_class = VH_EV_BAD_SRC_KIND;
-    else dec_bad = 1'b0;
+    decode_bad   = 1'b1;
+    decode_class = VH_EV_UNKNOWN_OPC;
+    if (!decode_known) decode_class = VH_EV_UNKNOWN_OPC;
+    else if (!decode_size_ok) decode_class = VH_EV_BAD_SIZE;
+    else if (!decode_slice_ok) decode_class = VH_EV_WRONG_SLICE;
+    else if (!decode_kind_ok) decode_class = VH_EV_BAD_SRC_KIND;
+    else decode_bad = 1'b0;
   end
 
-  wire dec_drop = !dec_node_ok;
-  wire dec_err = dec_node_ok && dec_bad;
-  wire dec_good = dec_node_ok && !dec_bad;
+  wire decode_drop = !decode_node_ok;
+  wire decode_err = decode_node_ok && decode_bad;
+  wire decode_good = decode_node_ok && !decode_bad;
 
   // Request and error output registers
   wire req_slot_free = !ing_req_valid || arb_ing_req_ready;
   wire err_slot_free = !ing_err_valid || cmp_ing_err_ready;
 
-  assign req_pop = req_buf_valid && (dec_drop || (dec_good && req_slot_free) ||
-      (dec_err && err_slot_free));
+  assign req_pop = req_buf_valid && (decode_drop || (decode_good && req_slot_free) ||
+      (decode_err && err_slot_free));
 
-  wire req_load = req_pop && dec_good;
-  wire err_load = req_pop && dec_err;
+  wire req_load = req_pop && decode_good;
+  wire err_load = req_pop && decode_err;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ing_req_valid <= 1'b0;
@@ -214,16 +214,16 @@ module vh_ing (
 
   always @(posedge clk) begin
     if (err_load) begin
-      ing_err_opc   <= dec_opc;
-      ing_err_src   <= dec_src;
-      ing_err_txnid <= dec_txnid;
+      ing_err_opc   <= decode_opc;
+      ing_err_src   <= decode_src;
+      ing_err_txnid <= decode_txnid;
     end
   end
 
   // Response and data source and opcode checks
   wire [VH_RSP_OPC_W-1:0] rsp_opc = rsp_in_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
   wire [VH_NODE_W-1:0] rsp_src = rsp_in_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
-  wire rsp_node_ok = (rsp_src < RQ_LIMIT);
+  wire rsp_node_ok = (rsp_src < REQUESTER_LIMIT);
   wire [VH_RESP_W-1:0] rsp_resp = rsp_in_flit[VH_RSP_RESP_LSB+:VH_RESP_W];
   wire rsp_is_ack = (rsp_opc == VH_RSP_COMP_ACK);
   wire rsp_is_snp = (rsp_opc == VH_RSP_SNP_RESP);
@@ -239,7 +239,7 @@ module vh_ing (
 
   wire [VH_DAT_OPC_W-1:0] dat_opc = dat_in_flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W];
   wire [VH_NODE_W-1:0] dat_src = dat_in_flit[VH_DAT_SRC_LSB+:VH_NODE_W];
-  wire dat_node_ok = (dat_src < RQ_LIMIT);
+  wire dat_node_ok = (dat_src < REQUESTER_LIMIT);
   wire dat_is_snp = (dat_opc == VH_DAT_SNP_DATA);
   wire dat_opc_ok = (dat_opc == VH_DAT_WR_DATA) || dat_is_snp;
   // Only cores are snooped, so SnpData from an I/O agent is a stray
@@ -268,15 +268,15 @@ module vh_ing (
   end
 
   // Event candidates
-  wire ev_req_dec = req_pop && !dec_good;
-  wire ev_req_nocrd = req_in_valid && !req_accept;
-  wire ev_snp_nocrd = snp_in_valid && !snp_accept;
-  wire ev_rsp_nocrd = rsp_in_valid && !rsp_accept;
-  wire ev_dat_nocrd = dat_in_valid && !dat_accept;
+  wire ev_req_dec = req_pop && !decode_good;
+  wire ev_req_no_credit = req_in_valid && !req_accept;
+  wire ev_snp_no_credit = snp_in_valid && !snp_accept;
+  wire ev_rsp_no_credit = rsp_in_valid && !rsp_accept;
+  wire ev_dat_no_credit = dat_in_valid && !dat_accept;
   wire ev_rsp_bad = rsp_accept && !rsp_good;
   wire ev_dat_bad = dat_accept && !dat_good;
 
-  wire [VH_EV_W-1:0] ev_req_class = dec_drop ? VH_EV_BAD_NODE : dec_class;
+  wire [VH_EV_W-1:0] ev_req_class = decode_drop ? VH_EV_BAD_NODE : decode_class;
 
   wire [VH_PA_W-1:0] snp_in_addr = {snp_in_flit[VH_SNP_LINE_LSB+:VH_LINE_W], {VH_LINE_LSB{1'b0}}};
   wire [VH_HTID_W-1:0] rsp_htid = rsp_in_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
@@ -284,24 +284,32 @@ module vh_ing (
 
   // Channel records carry the txnid of a request and the low htid bits of the other channels
   function [VH_EV_INFO_W-1:0] ev_info_of;
-    input [1:0] chan;
+    input [1:0] channel;
     input [4:0] opc;
     input [7:0] id;
     begin
-      ev_info_of = {chan, 1'b0, opc, id};
+      ev_info_of = {channel, 1'b0, opc, id};
     end
   endfunction
 
   wire [VH_EV_INFO_W-1:0] snp_info = ev_info_of(
-      CHAN_SNP, {1'b0, snp_in_flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W]}, snp_in_flit[VH_SNP_HTID_LSB+:8]
+      CHANNEL_SNP,
+      {
+        1'b0, snp_in_flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W]
+      },
+      snp_in_flit[VH_SNP_HTID_LSB+:8]
   );
-  wire [VH_EV_INFO_W-1:0] rsp_chan_info = ev_info_of(CHAN_RSP, {1'b0, rsp_opc}, rsp_htid[7:0]);
-  wire [VH_EV_INFO_W-1:0] dat_chan_info = ev_info_of(CHAN_DAT, {2'b00, dat_opc}, dat_htid[7:0]);
+  wire [VH_EV_INFO_W-1:0] rsp_channel_info = ev_info_of(
+      CHANNEL_RSP, {1'b0, rsp_opc}, rsp_htid[7:0]
+  );
+  wire [VH_EV_INFO_W-1:0] dat_channel_info = ev_info_of(
+      CHANNEL_DAT, {2'b00, dat_opc}, dat_htid[7:0]
+  );
   wire [VH_EV_INFO_W-1:0] rsp_bad_info = (rsp_class == VH_EV_ACK_STRAY) ?
       {{(VH_EV_INFO_W - VH_HTID_W) {1'b0}}, rsp_htid} :
-      (rsp_class == VH_EV_RSP_STRAY) ? {3'b000, rsp_resp, 1'b0, rsp_htid} : rsp_chan_info;
+      (rsp_class == VH_EV_RSP_STRAY) ? {3'b000, rsp_resp, 1'b0, rsp_htid} : rsp_channel_info;
   wire [VH_EV_INFO_W-1:0] dat_bad_info = (dat_class == VH_EV_DAT_STRAY) ?
-      {dat_opc, dat_in_flit[VH_DAT_BEAT_BIT], 3'b000, dat_htid} : dat_chan_info;
+      {dat_opc, dat_in_flit[VH_DAT_BEAT_BIT], 3'b000, dat_htid} : dat_channel_info;
 
   // Event log candidate, one per cycle; the decoded request goes first
   reg ev_valid_next;
@@ -317,24 +325,27 @@ module vh_ing (
     ev_info_next  = {VH_EV_INFO_W{1'b0}};
     if (ev_req_dec) begin
       ev_class_next = ev_req_class;
-      ev_addr_next  = dec_addr;
-      ev_node_next  = dec_src;
-      ev_info_next  = ev_info_of(CHAN_REQ, dec_opc, dec_txnid);
-    end else if (ev_req_nocrd) begin
+      ev_addr_next  = decode_addr;
+      ev_node_next  = decode_src;
+      ev_info_next  = ev_info_of(CHANNEL_REQ, decode_opc, decode_txnid);
+    end else if (ev_req_no_credit) begin
       ev_addr_next = req_in_flit[VH_REQ_ADDR_LSB+:VH_PA_W];
       ev_node_next = req_in_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
-      ev_info_next = ev_info_of(CHAN_REQ, req_in_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W],
-                                req_in_flit[VH_REQ_TXN_LSB+:VH_TXN_W]);
-    end else if (ev_snp_nocrd) begin
+      ev_info_next = ev_info_of(
+        CHANNEL_REQ,
+        req_in_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W],
+        req_in_flit[VH_REQ_TXN_LSB+:VH_TXN_W]
+      );
+    end else if (ev_snp_no_credit) begin
       ev_addr_next = snp_in_addr;
       ev_node_next = snp_in_flit[VH_SNP_SRC_LSB+:VH_NODE_W];
       ev_info_next = snp_info;
-    end else if (ev_rsp_nocrd) begin
+    end else if (ev_rsp_no_credit) begin
       ev_node_next = rsp_src;
-      ev_info_next = rsp_chan_info;
-    end else if (ev_dat_nocrd) begin
+      ev_info_next = rsp_channel_info;
+    end else if (ev_dat_no_credit) begin
       ev_node_next = dat_src;
-      ev_info_next = dat_chan_info;
+      ev_info_next = dat_channel_info;
     end else if (ev_rsp_bad) begin
       ev_class_next = rsp_class;
       ev_node_next  = rsp_src;
@@ -361,25 +372,27 @@ module vh_ing (
     VH_EV_BAD_NODE, VH_EV_UNKNOWN_OPC, VH_EV_NO_CREDIT
   };
 
-  function [ADD_W-1:0] ones4;
+  function [ADD_W-1:0] count_of_four;
     input a;
     input b;
     input c;
     input d;
     begin
-      ones4 = {2'b00, a} + {2'b00, b} + {2'b00, c} + {2'b00, d};
+      count_of_four = {2'b00, a} + {2'b00, b} + {2'b00, c} + {2'b00, d};
     end
   endfunction
 
   wire [SHARED_N*ADD_W-1:0] shared_add;
-  assign shared_add[0+:ADD_W] = ones4(ev_req_nocrd, ev_snp_nocrd, ev_rsp_nocrd, ev_dat_nocrd);
-  assign shared_add[ADD_W+:ADD_W] = ones4(
+  assign shared_add[0+:ADD_W] = count_of_four(
+      ev_req_no_credit, ev_snp_no_credit, ev_rsp_no_credit, ev_dat_no_credit
+  );
+  assign shared_add[ADD_W+:ADD_W] = count_of_four(
       ev_req_dec && (ev_req_class == VH_EV_UNKNOWN_OPC),
       ev_rsp_bad && (rsp_class == VH_EV_UNKNOWN_OPC),
       ev_dat_bad && (dat_class == VH_EV_UNKNOWN_OPC),
       1'b0
   );
-  assign shared_add[2*ADD_W+:ADD_W] = ones4(
+  assign shared_add[2*ADD_W+:ADD_W] = count_of_four(
       ev_req_dec && (ev_req_class == VH_EV_BAD_NODE),
       ev_rsp_bad && (rsp_class == VH_EV_BAD_NODE),
       ev_dat_bad && (dat_class == VH_EV_BAD_NODE),
@@ -411,16 +424,16 @@ module vh_ing (
     end
   endgenerate
 
-  reg [VH_EV_N-1:0] ev_cnt_next;
+  reg [VH_EV_N-1:0] ev_count_next;
   integer k;
   always @* begin
-    ev_cnt_next = {VH_EV_N{1'b0}};
-    if (ev_req_dec) ev_cnt_next[ev_req_class] = 1'b1;
-    if (ev_rsp_bad) ev_cnt_next[rsp_class] = 1'b1;
-    if (ev_dat_bad) ev_cnt_next[dat_class] = 1'b1;
-    if (snp_accept) ev_cnt_next[VH_EV_SNP_IN] = 1'b1;
+    ev_count_next = {VH_EV_N{1'b0}};
+    if (ev_req_dec) ev_count_next[ev_req_class] = 1'b1;
+    if (ev_rsp_bad) ev_count_next[rsp_class] = 1'b1;
+    if (ev_dat_bad) ev_count_next[dat_class] = 1'b1;
+    if (snp_accept) ev_count_next[VH_EV_SNP_IN] = 1'b1;
     for (k = 0; k < SHARED_N; k = k + 1)
-    ev_cnt_next[SHARED_CLASS[k*VH_EV_W+:VH_EV_W]] = shared_pulse[k];
+    ev_count_next[SHARED_CLASS[k*VH_EV_W+:VH_EV_W]] = shared_pulse[k];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -429,7 +442,7 @@ module vh_ing (
       ing_ev_cnt   <= {VH_EV_N{1'b0}};
     end else begin
       ing_ev_valid <= ev_valid_next;
-      ing_ev_cnt   <= ev_cnt_next;
+      ing_ev_cnt   <= ev_count_next;
     end
   end
 
