@@ -32,13 +32,13 @@ module vh_cmp_chk (
     input wire                 cmp_trk_sent_valid,
     input wire [`VH_TRK_W-1:0] cmp_trk_sent_trk,
     input wire [          3:0] booked,
-    input wire [          3:0] dq_level,
-    input wire                 dq_push,
-    input wire                 dq_in_ready,
+    input wire [          3:0] queue_level,
+    input wire                 queue_push,
+    input wire                 queue_in_ready,
     input wire                 locked,
-    input wire [          1:0] lock_src,
+    input wire [          1:0] locked_source,
     input wire                 dat_load,
-    input wire [          1:0] sel
+    input wire [          1:0] selected
 );
 
   // Egress handshakes hold their flit
@@ -105,14 +105,14 @@ module vh_cmp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) lld_egr |-> booked != 4'd0);
 
   a_queue_within_bookings :
-  assert property (@(posedge clk) disable iff (!rst_n) (booked + dq_level) <= 5'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) (booked + queue_level) <= 5'd8);
 
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) dq_push |-> dq_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_in_ready);
 
   // A line, once started, is finished before any other source loads
   a_line_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) locked && dat_load |-> sel == lock_src);
+  assert property (@(posedge clk) disable iff (!rst_n) locked && dat_load |-> selected == locked_source);
 
 endmodule
 
@@ -147,11 +147,11 @@ bind vh_cmp vh_cmp_chk u_vh_cmp_chk (
     .cmp_trk_sent_valid(cmp_trk_sent_valid),
     .cmp_trk_sent_trk(cmp_trk_sent_trk),
     .booked(booked),
-    .dq_level(dq_level),
-    .dq_push(dq_push),
-    .dq_in_ready(dq_in_ready),
+    .queue_level(queue_level),
+    .queue_push(queue_push),
+    .queue_in_ready(queue_in_ready),
     .locked(locked),
-    .lock_src(lock_src),
+    .locked_source(locked_source),
     .dat_load(dat_load),
-    .sel(sel)
+    .selected(selected)
 );

@@ -88,44 +88,47 @@ module vh_cmp (
   `include "vh_flit.vh"
 
   // Header: {tgt, txnid, htid, resp, err}
-  localparam HDR_W = VH_NODE_W + VH_TXN_W + VH_HTID_W + VH_RESP_W + VH_ERR_W;
+  localparam HEADER_W = VH_NODE_W + VH_TXN_W + VH_HTID_W + VH_RESP_W + VH_ERR_W;
   // Egress beat: {trk, last, beat, poison, data}
-  localparam ENT_W = VH_TRK_W + 1 + 1 + VH_PSN_W + VH_BEAT_W;
-  localparam DQ_DEPTH = 8;
-  localparam DQ_AW = 3;
+  localparam ENTRY_W = VH_TRK_W + 1 + 1 + VH_PSN_W + VH_BEAT_W;
+  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_AW = 3;
 
   // DAT sources
-  localparam S_LLD = 2'd0;
-  localparam S_MEM = 2'd1;
-  localparam S_TRK = 2'd2;
-  localparam S_ERR = 2'd3;
+  localparam SOURCE_N = 4;
+  localparam SOURCE_W = 2;
+  localparam [SOURCE_W-1:0] SOURCE_LLD = 2'd0;
+  localparam [SOURCE_W-1:0] SOURCE_MEM = 2'd1;
+  localparam [SOURCE_W-1:0] SOURCE_TRK = 2'd2;
+  localparam [SOURCE_W-1:0] SOURCE_ERR = 2'd3;
 
   // CompData job states
-  localparam J_IDLE = 2'd0;
-  localparam J_READ = 2'd1;
-  localparam J_WAIT = 2'd2;
-  localparam J_SEND = 2'd3;
+  localparam JOB_STATE_W = 2;
+  localparam [JOB_STATE_W-1:0] JOB_IDLE = 2'd0;
+  localparam [JOB_STATE_W-1:0] JOB_READ = 2'd1;
+  localparam [JOB_STATE_W-1:0] JOB_WAIT = 2'd2;
+  localparam [JOB_STATE_W-1:0] JOB_SEND = 2'd3;
 
   // Header table. It is read when a beat is loaded into the output register, and the header
   // half of the flit comes straight from the read port.
-  wire [HDR_W-1:0] hdr_new = {
+  wire [HEADER_W-1:0] header_new = {
     trk_cmp_hdr_tgt, trk_cmp_hdr_txnid, trk_cmp_hdr_htid, trk_cmp_hdr_resp, trk_cmp_hdr_err
   };
-  wire hdr_rd;
-  wire [VH_TRK_W-1:0] hdr_rd_trk;
-  wire [HDR_W-1:0] hdr_rdata;
+  wire header_read;
+  wire [VH_TRK_W-1:0] header_read_trk;
+  wire [HEADER_W-1:0] header_rdata;
 
   vh_ram_1r1w #(
       .DEPTH(VH_TRK_N),
-      .WIDTH(HDR_W)
-  ) u_hdr_ram (
+      .WIDTH(HEADER_W)
+  ) u_header_ram (
       .clk(clk),
-      .ram_re(hdr_rd),
-      .ram_raddr(hdr_rd_trk),
-      .ram_rdata(hdr_rdata),
+      .ram_re(header_read),
+      .ram_raddr(header_read_trk),
+      .ram_rdata(header_rdata),
       .ram_we(trk_cmp_hdr_valid),
       .ram_waddr(trk_cmp_hdr_trk),
-      .ram_wdata(hdr_new)
+      .ram_wdata(header_new)
   );
 
   // Malformed requests: reads and atomics get error CompData, the rest a Comp
@@ -136,10 +139,10 @@ module vh_cmp (
   wire err_is_dat = err_is_read || err_is_atomic;
 
   // RSP channel
-  wire rsp_or_free = !cmp_egr_rsp_valid || egr_cmp_rsp_ready;
-  wire [2:0] rsp_req = {trk_cmp_rsp_valid, arb_cmp_rsp_valid, ing_err_valid && !err_is_dat};
-  wire [2:0] rsp_gnt;
-  wire [1:0] rsp_gnt_idx;
+  wire rsp_out_free = !cmp_egr_rsp_valid || egr_cmp_rsp_ready;
+  wire [2:0] rsp_request = {trk_cmp_rsp_valid, arb_cmp_rsp_valid, ing_err_valid && !err_is_dat};
+  wire [2:0] rsp_grant;
+  wire [1:0] rsp_grant_idx;
   wire rsp_any;
 
   vh_rr_arb #(
@@ -147,10 +150,10 @@ module vh_cmp (
   ) u_rsp_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .arb_req(rsp_req),
-      .arb_take(rsp_or_free),
-      .arb_gnt(rsp_gnt),
-      .arb_gnt_idx(rsp_gnt_idx),
+      .arb_req(rsp_request),
+      .arb_take(rsp_out_free),
+      .arb_gnt(rsp_grant),
+      .arb_gnt_idx(rsp_grant_idx),
       .arb_any(rsp_any)
   );
 
@@ -178,7 +181,7 @@ module vh_cmp (
 
   reg [VH_RSP_W-1:0] rsp_next;
   always @* begin
-    case (rsp_gnt_idx)
+    case (rsp_grant_idx)
       2'd0:
       rsp_next = rsp_flit(
         VH_RSP_COMP,
@@ -217,26 +220,26 @@ module vh_cmp (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cmp_egr_rsp_valid <= 1'b0;
-    else if (rsp_or_free) cmp_egr_rsp_valid <= rsp_any;
+    else if (rsp_out_free) cmp_egr_rsp_valid <= rsp_any;
   end
 
   always @(posedge clk) begin
-    if (rsp_or_free && rsp_any) cmp_egr_rsp_flit <= rsp_next;
+    if (rsp_out_free && rsp_any) cmp_egr_rsp_flit <= rsp_next;
   end
 
-  assign cmp_arb_rsp_ready = rsp_or_free && rsp_gnt[1];
-  assign cmp_trk_rsp_ready = rsp_or_free && rsp_gnt[2];
+  assign cmp_arb_rsp_ready = rsp_out_free && rsp_grant[1];
+  assign cmp_trk_rsp_ready = rsp_out_free && rsp_grant[2];
 
   // Tracker flits report when egress takes them, so a tracker hands its line on only then
-  reg rsp_or_trk;
+  reg rsp_out_from_trk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_or_trk <= 1'b0;
+      rsp_out_from_trk <= 1'b0;
       cmp_trk_rsp_sent_valid <= 1'b0;
     end else begin
-      if (rsp_or_free) rsp_or_trk <= rsp_any && rsp_gnt[2];
-      cmp_trk_rsp_sent_valid <= cmp_egr_rsp_valid && egr_cmp_rsp_ready && rsp_or_trk;
+      if (rsp_out_free) rsp_out_from_trk <= rsp_any && rsp_grant[2];
+      cmp_trk_rsp_sent_valid <= cmp_egr_rsp_valid && egr_cmp_rsp_ready && rsp_out_from_trk;
     end
   end
 
@@ -252,226 +255,228 @@ module vh_cmp (
   reg [VH_TXN_W-1:0] err_txnid;
   wire err_take = ing_err_valid && err_is_dat && !err_busy;
 
-  assign cmp_ing_err_ready = err_is_dat ? !err_busy : (rsp_or_free && rsp_gnt[0]);
+  assign cmp_ing_err_ready = err_is_dat ? !err_busy : (rsp_out_free && rsp_grant[0]);
 
   // DAT output register and grant
-  wire dat_or_free = !cmp_egr_dat_valid || egr_cmp_dat_ready;
-  reg [3:0] src_valid;
-  reg [ENT_W-1:0] src_ent[0:3];
-  reg [1:0] sel;
-  reg sel_valid;
+  wire dat_out_free = !cmp_egr_dat_valid || egr_cmp_dat_ready;
+  reg [SOURCE_N-1:0] source_valid;
+  reg [ENTRY_W-1:0] source_entry[0:SOURCE_N-1];
+  reg [SOURCE_W-1:0] selected;
+  reg selected_valid;
   reg locked;
-  reg [1:0] lock_src;
-  reg mem_prio;
-  reg [1:0] rr_ptr;
-  reg [1:0] rr_cand;
+  reg [SOURCE_W-1:0] locked_source;
+  reg mem_priority;
+  reg [SOURCE_W-1:0] rr_ptr;
+  reg [SOURCE_W-1:0] rr_candidate;
   integer r;
 
   always @* begin
-    sel       = S_LLD;
-    sel_valid = 1'b0;
-    rr_cand   = rr_ptr;
-    r         = 0;
+    selected       = SOURCE_LLD;
+    selected_valid = 1'b0;
+    rr_candidate   = rr_ptr;
+    r              = 0;
     if (locked) begin
-      sel       = lock_src;
-      sel_valid = src_valid[lock_src];
-    end else if (mem_prio && src_valid[S_MEM]) begin
-      sel       = S_MEM;
-      sel_valid = 1'b1;
+      selected       = locked_source;
+      selected_valid = source_valid[locked_source];
+    end else if (mem_priority && source_valid[SOURCE_MEM]) begin
+      selected       = SOURCE_MEM;
+      selected_valid = 1'b1;
     end else begin
-      for (r = 3; r >= 0; r = r - 1) begin
-        rr_cand = rr_ptr + r[1:0];
-        if (src_valid[rr_cand]) begin
-          sel       = rr_cand;
-          sel_valid = 1'b1;
+      for (r = SOURCE_N - 1; r >= 0; r = r - 1) begin
+        rr_candidate = rr_ptr + r[SOURCE_W-1:0];
+        if (source_valid[rr_candidate]) begin
+          selected       = rr_candidate;
+          selected_valid = 1'b1;
         end
       end
     end
   end
 
-  wire dat_load = dat_or_free && sel_valid;
-  wire [ENT_W-1:0] sel_ent = src_ent[sel];
-  wire [VH_TRK_W-1:0] ent_trk = sel_ent[ENT_W-1-:VH_TRK_W];
-  wire ent_last = sel_ent[ENT_W-1-VH_TRK_W];
-  wire ent_beat = sel_ent[VH_BEAT_W+VH_PSN_W];
-  wire [VH_PSN_W-1:0] ent_poison = sel_ent[VH_BEAT_W+:VH_PSN_W];
-  wire [VH_BEAT_W-1:0] ent_data = sel_ent[VH_BEAT_W-1:0];
+  wire dat_load = dat_out_free && selected_valid;
+  wire [ENTRY_W-1:0] selected_entry = source_entry[selected];
+  wire [VH_TRK_W-1:0] entry_trk = selected_entry[ENTRY_W-1-:VH_TRK_W];
+  wire entry_last = selected_entry[ENTRY_W-1-VH_TRK_W];
+  wire entry_beat = selected_entry[VH_BEAT_W+VH_PSN_W];
+  wire [VH_PSN_W-1:0] entry_poison = selected_entry[VH_BEAT_W+:VH_PSN_W];
+  wire [VH_BEAT_W-1:0] entry_data = selected_entry[VH_BEAT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      locked   <= 1'b0;
-      lock_src <= S_LLD;
-      mem_prio <= 1'b0;
-      rr_ptr   <= 2'd0;
+      locked <= 1'b0;
+      locked_source <= SOURCE_LLD;
+      mem_priority <= 1'b0;
+      rr_ptr <= 2'd0;
     end else if (dat_load) begin
       // Memory beats are not locked because a detached read may never send its second beat
-      locked   <= !ent_last && (sel != S_MEM);
-      lock_src <= sel;
-      if (sel == S_MEM) mem_prio <= !ent_last;
-      if (!locked) rr_ptr <= sel + 2'd1;
+      locked <= !entry_last && (selected != SOURCE_MEM);
+      locked_source <= selected;
+      if (selected == SOURCE_MEM) mem_priority <= !entry_last;
+      if (!locked) rr_ptr <= selected + 2'd1;
     end
   end
 
   // A header written in the cycle of its read is taken from the write, so a late rewrite (dirty
   // memory data) still reaches the first beat. Error completions carry their own header.
-  assign hdr_rd = dat_load;
-  assign hdr_rd_trk = ent_trk;
-  wire hdr_fwd = trk_cmp_hdr_valid && (trk_cmp_hdr_trk == ent_trk);
-  wire [HDR_W-1:0] err_hdr = {err_tgt, err_txnid, {VH_HTID_W{1'b0}}, VH_ST_I, VH_ERR_DERR};
+  assign header_read = dat_load;
+  assign header_read_trk = entry_trk;
+  wire header_forward = trk_cmp_hdr_valid && (trk_cmp_hdr_trk == entry_trk);
+  wire [HEADER_W-1:0] err_header = {err_tgt, err_txnid, {VH_HTID_W{1'b0}}, VH_ST_I, VH_ERR_DERR};
 
-  reg [VH_DAT_W-1:0] dat_or_flit;
-  reg [HDR_W-1:0] dat_or_hdr;
-  reg dat_or_own_hdr;
-  reg dat_or_sent;
-  reg [VH_TRK_W-1:0] dat_or_trk;
+  reg [VH_DAT_W-1:0] dat_out_body;
+  reg [HEADER_W-1:0] dat_out_header;
+  reg dat_out_own_header;
+  reg dat_out_sent;
+  reg [VH_TRK_W-1:0] dat_out_trk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmp_egr_dat_valid <= 1'b0;
-      dat_or_sent       <= 1'b0;
-    end else if (dat_or_free) begin
-      cmp_egr_dat_valid <= sel_valid;
-      dat_or_sent       <= sel_valid && ent_last && (sel != S_ERR);
+      dat_out_sent      <= 1'b0;
+    end else if (dat_out_free) begin
+      cmp_egr_dat_valid <= selected_valid;
+      dat_out_sent      <= selected_valid && entry_last && (selected != SOURCE_ERR);
     end
   end
 
   always @(posedge clk) begin
     if (dat_load) begin
-      dat_or_flit                               <= {VH_DAT_W{1'b0}};
-      dat_or_flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W] <= VH_DAT_COMP_DATA;
-      dat_or_flit[VH_DAT_SRC_LSB+:VH_NODE_W]    <= strap_node_id;
-      dat_or_flit[VH_DAT_BEAT_BIT]              <= ent_beat;
-      dat_or_flit[VH_DAT_BE_LSB+:VH_BE_W]       <= {VH_BE_W{1'b1}};
-      dat_or_flit[VH_DAT_PSN_LSB+:VH_PSN_W]     <= ent_poison;
-      dat_or_flit[VH_DAT_DATA_LSB+:VH_BEAT_W]   <= ent_data;
-      dat_or_hdr                                <= (sel == S_ERR) ? err_hdr : hdr_new;
-      dat_or_own_hdr                            <= (sel == S_ERR) || hdr_fwd;
-      dat_or_trk                                <= ent_trk;
+      dat_out_body <= {VH_DAT_W{1'b0}};
+      dat_out_body[VH_DAT_OPC_LSB+:VH_DAT_OPC_W] <= VH_DAT_COMP_DATA;
+      dat_out_body[VH_DAT_SRC_LSB+:VH_NODE_W] <= strap_node_id;
+      dat_out_body[VH_DAT_BEAT_BIT] <= entry_beat;
+      dat_out_body[VH_DAT_BE_LSB+:VH_BE_W] <= {VH_BE_W{1'b1}};
+      dat_out_body[VH_DAT_PSN_LSB+:VH_PSN_W] <= entry_poison;
+      dat_out_body[VH_DAT_DATA_LSB+:VH_BEAT_W] <= entry_data;
+      dat_out_header <= (selected == SOURCE_ERR) ? err_header : header_new;
+      dat_out_own_header <= (selected == SOURCE_ERR) || header_forward;
+      dat_out_trk <= entry_trk;
     end
   end
 
-  wire [HDR_W-1:0] out_hdr = dat_or_own_hdr ? dat_or_hdr : hdr_rdata;
+  wire [HEADER_W-1:0] out_header = dat_out_own_header ? dat_out_header : header_rdata;
 
-  reg [VH_DAT_W-1:0] dat_out;
+  reg  [VH_DAT_W-1:0] dat_out_flit;
 
   always @* begin
-    dat_out                             = dat_or_flit;
-    dat_out[VH_DAT_TGT_LSB+:VH_NODE_W]  = out_hdr[HDR_W-1-:VH_NODE_W];
-    dat_out[VH_DAT_TXN_LSB+:VH_TXN_W]   = out_hdr[HDR_W-1-VH_NODE_W-:VH_TXN_W];
-    dat_out[VH_DAT_HTID_LSB+:VH_HTID_W] = out_hdr[VH_ERR_W+VH_RESP_W+:VH_HTID_W];
-    dat_out[VH_DAT_RESP_LSB+:VH_RESP_W] = out_hdr[VH_ERR_W+:VH_RESP_W];
-    dat_out[VH_DAT_ERR_LSB+:VH_ERR_W]   = out_hdr[VH_ERR_W-1:0];
+    dat_out_flit                             = dat_out_body;
+    dat_out_flit[VH_DAT_TGT_LSB+:VH_NODE_W]  = out_header[HEADER_W-1-:VH_NODE_W];
+    dat_out_flit[VH_DAT_TXN_LSB+:VH_TXN_W]   = out_header[HEADER_W-1-VH_NODE_W-:VH_TXN_W];
+    dat_out_flit[VH_DAT_HTID_LSB+:VH_HTID_W] = out_header[VH_ERR_W+VH_RESP_W+:VH_HTID_W];
+    dat_out_flit[VH_DAT_RESP_LSB+:VH_RESP_W] = out_header[VH_ERR_W+:VH_RESP_W];
+    dat_out_flit[VH_DAT_ERR_LSB+:VH_ERR_W]   = out_header[VH_ERR_W-1:0];
   end
 
-  assign cmp_egr_dat_flit = dat_out;
+  assign cmp_egr_dat_flit = dat_out_flit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cmp_trk_sent_valid <= 1'b0;
-    else cmp_trk_sent_valid <= cmp_egr_dat_valid && egr_cmp_dat_ready && dat_or_sent;
+    else cmp_trk_sent_valid <= cmp_egr_dat_valid && egr_cmp_dat_ready && dat_out_sent;
   end
 
   always @(posedge clk) begin
-    cmp_trk_sent_trk <= dat_or_trk;
+    cmp_trk_sent_trk <= dat_out_trk;
   end
 
   // LLC beats: bypass when the queue is empty, otherwise queue in arrival order
   wire lld_egr = lld_rtn_valid && (lld_rtn_dst == VH_DST_EGR);
   wire [VH_TRK_W-1:0] lld_trk = lld_rtn_idx[VH_TRK_W-1:0];
-  wire [ENT_W-1:0] lld_ent = {lld_trk, lld_rtn_last, lld_rtn_beat, lld_rtn_poison, lld_rtn_data};
-  wire dq_valid;
-  wire [ENT_W-1:0] dq_head;
-  wire [DQ_AW:0] dq_level;
+  wire [ENTRY_W-1:0] lld_entry = {
+    lld_trk, lld_rtn_last, lld_rtn_beat, lld_rtn_poison, lld_rtn_data
+  };
+  wire queue_valid;
+  wire [ENTRY_W-1:0] queue_head;
+  wire [QUEUE_AW:0] queue_level;
   // Bookings keep the queue from filling; the checker watches this ready
   /* verilator lint_off UNUSEDSIGNAL */
-  wire dq_in_ready;
+  wire queue_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire dq_pop = dat_load && (sel == S_LLD) && dq_valid;
-  wire dq_push = lld_egr && !(dat_load && (sel == S_LLD) && !dq_valid);
+  wire queue_pop = dat_load && (selected == SOURCE_LLD) && queue_valid;
+  wire queue_push = lld_egr && !(dat_load && (selected == SOURCE_LLD) && !queue_valid);
 
   vh_fifo #(
-      .W(ENT_W),
-      .DEPTH(DQ_DEPTH)
+      .W(ENTRY_W),
+      .DEPTH(QUEUE_DEPTH)
   ) u_egr_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .fifo_in_valid(dq_push),
-      .fifo_in_ready(dq_in_ready),
-      .fifo_in_data(lld_ent),
-      .fifo_out_valid(dq_valid),
-      .fifo_out_ready(dq_pop),
-      .fifo_out_data(dq_head),
-      .fifo_level(dq_level)
+      .fifo_in_valid(queue_push),
+      .fifo_in_ready(queue_in_ready),
+      .fifo_in_data(lld_entry),
+      .fifo_out_valid(queue_valid),
+      .fifo_out_ready(queue_pop),
+      .fifo_out_data(queue_head),
+      .fifo_level(queue_level)
   );
 
   // Bookings not yet arrived; a line dropped for refetch returns its two
-  reg  [DQ_AW:0] booked;
-  wire [DQ_AW:0] booked_add = lld_cmp_book_valid ? 4'd2 : 4'd0;
-  wire [DQ_AW:0] booked_sub = (lld_cmp_unbook_valid ? 4'd2 : 4'd0) + {{DQ_AW{1'b0}}, lld_egr};
+  reg [QUEUE_AW:0] booked;
+  wire [QUEUE_AW:0] booked_add = lld_cmp_book_valid ? 4'd2 : 4'd0;
+  wire [QUEUE_AW:0] booked_sub = (lld_cmp_unbook_valid ? 4'd2 : 4'd0) + {{QUEUE_AW{1'b0}}, lld_egr};
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) booked <= {(DQ_AW + 1) {1'b0}};
+    if (!rst_n) booked <= {(QUEUE_AW + 1) {1'b0}};
     else booked <= booked + booked_add - booked_sub;
   end
 
-  assign cmp_lld_book_ready = ({1'b0, dq_level} + {1'b0, booked}) <= (DQ_DEPTH - 2);
+  assign cmp_lld_book_ready = ({1'b0, queue_level} + {1'b0, booked}) <= (QUEUE_DEPTH - 2);
 
   // Memory beats
   wire mem_egr = mem_rtn_valid && (mem_rtn_dst == VH_DST_EGR);
-  assign cmp_mem_rtn_ready = dat_load && (sel == S_MEM);
+  assign cmp_mem_rtn_ready = dat_load && (selected == SOURCE_MEM);
 
   // CompData job from a line buffer or the old value
-  reg [1:0] job_state;
+  reg [JOB_STATE_W-1:0] job_state;
   reg [VH_TRK_W-1:0] job_trk;
-  reg job_src;
-  reg job_rd_beat;
-  reg job_rt_beat;
-  reg job_tx_beat;
-  reg [VH_BEAT_W-1:0] land_data[0:1];
-  reg [VH_PSN_W-1:0] land_poison[0:1];
-  wire job_take = trk_cmp_dat_valid && (job_state == J_IDLE);
-  wire job_two = !job_src;
+  reg job_source;
+  reg job_read_beat;
+  reg job_return_beat;
+  reg job_send_beat;
+  reg [VH_BEAT_W-1:0] landed_data[0:1];
+  reg [VH_PSN_W-1:0] landed_poison[0:1];
+  wire job_take = trk_cmp_dat_valid && (job_state == JOB_IDLE);
+  wire job_two = !job_source;
 
-  assign cmp_trk_dat_ready = (job_state == J_IDLE);
-  assign cmp_dbuf_rd_valid = (job_state == J_READ) && !job_src;
+  assign cmp_trk_dat_ready = (job_state == JOB_IDLE);
+  assign cmp_dbuf_rd_valid = (job_state == JOB_READ) && !job_source;
   assign cmp_dbuf_rd_trk = job_trk;
-  assign cmp_dbuf_rd_beat = job_rd_beat;
-  assign cmp_amo_rd_valid = (job_state == J_READ) && job_src;
+  assign cmp_dbuf_rd_beat = job_read_beat;
+  assign cmp_amo_rd_valid = (job_state == JOB_READ) && job_source;
   assign cmp_amo_rd_trk = job_trk;
 
-  wire job_rd_take = cmp_dbuf_rd_valid && dbuf_cmp_rd_ready;
-  wire job_rd_end = cmp_amo_rd_valid || (job_rd_take && job_rd_beat);
-  wire job_rtn = (dbuf_cmp_rd_rvalid && !job_src) || (amo_cmp_rd_rvalid && job_src);
-  wire job_rtn_end = job_rtn && (job_src || job_rt_beat);
-  wire job_tx = dat_load && (sel == S_TRK);
-  wire job_tx_end = job_tx && (!job_two || job_tx_beat);
+  wire job_read_take = cmp_dbuf_rd_valid && dbuf_cmp_rd_ready;
+  wire job_read_end = cmp_amo_rd_valid || (job_read_take && job_read_beat);
+  wire job_return = (dbuf_cmp_rd_rvalid && !job_source) || (amo_cmp_rd_rvalid && job_source);
+  wire job_return_end = job_return && (job_source || job_return_beat);
+  wire job_send = dat_load && (selected == SOURCE_TRK);
+  wire job_send_end = job_send && (!job_two || job_send_beat);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_state   <= J_IDLE;
-      job_rd_beat <= 1'b0;
-      job_rt_beat <= 1'b0;
-      job_tx_beat <= 1'b0;
+      job_state <= JOB_IDLE;
+      job_read_beat <= 1'b0;
+      job_return_beat <= 1'b0;
+      job_send_beat <= 1'b0;
     end else begin
       case (job_state)
-        J_IDLE:
+        JOB_IDLE:
         if (job_take) begin
-          job_state   <= trk_cmp_dat_poison ? J_SEND : J_READ;
-          job_rd_beat <= 1'b0;
-          job_rt_beat <= 1'b0;
-          job_tx_beat <= 1'b0;
+          job_state <= trk_cmp_dat_poison ? JOB_SEND : JOB_READ;
+          job_read_beat <= 1'b0;
+          job_return_beat <= 1'b0;
+          job_send_beat <= 1'b0;
         end
-        J_READ: begin
-          if (job_rd_take) job_rd_beat <= 1'b1;
-          if (job_rtn) job_rt_beat <= 1'b1;
-          if (job_rd_end) job_state <= J_WAIT;
+        JOB_READ: begin
+          if (job_read_take) job_read_beat <= 1'b1;
+          if (job_return) job_return_beat <= 1'b1;
+          if (job_read_end) job_state <= JOB_WAIT;
         end
-        J_WAIT: begin
-          if (job_rtn) job_rt_beat <= 1'b1;
-          if (job_rtn_end) job_state <= J_SEND;
+        JOB_WAIT: begin
+          if (job_return) job_return_beat <= 1'b1;
+          if (job_return_end) job_state <= JOB_SEND;
         end
         default: begin
-          if (job_tx) job_tx_beat <= 1'b1;
-          if (job_tx_end) job_state <= J_IDLE;
+          if (job_send) job_send_beat <= 1'b1;
+          if (job_send_end) job_state <= JOB_IDLE;
         end
       endcase
     end
@@ -481,20 +486,20 @@ module vh_cmp (
   always @(posedge clk) begin
     if (job_take) begin
       job_trk <= trk_cmp_dat_trk;
-      job_src <= trk_cmp_dat_src;
+      job_source <= trk_cmp_dat_src;
       if (trk_cmp_dat_poison) begin
-        land_data[0]   <= {VH_BEAT_W{1'b0}};
-        land_data[1]   <= {VH_BEAT_W{1'b0}};
-        land_poison[0] <= {VH_PSN_W{1'b1}};
-        land_poison[1] <= {VH_PSN_W{1'b1}};
+        landed_data[0]   <= {VH_BEAT_W{1'b0}};
+        landed_data[1]   <= {VH_BEAT_W{1'b0}};
+        landed_poison[0] <= {VH_PSN_W{1'b1}};
+        landed_poison[1] <= {VH_PSN_W{1'b1}};
       end
-    end else if (job_rtn && job_state != J_IDLE && job_state != J_SEND) begin
-      if (job_src) begin
-        land_data[0]   <= {{(VH_BEAT_W - VH_CHUNK_W) {1'b0}}, amo_cmp_rd_data};
-        land_poison[0] <= {{(VH_PSN_W - 1) {1'b0}}, amo_cmp_rd_poison};
+    end else if (job_return && job_state != JOB_IDLE && job_state != JOB_SEND) begin
+      if (job_source) begin
+        landed_data[0]   <= {{(VH_BEAT_W - VH_CHUNK_W) {1'b0}}, amo_cmp_rd_data};
+        landed_poison[0] <= {{(VH_PSN_W - 1) {1'b0}}, amo_cmp_rd_poison};
       end else begin
-        land_data[job_rt_beat]   <= dbuf_rd_data;
-        land_poison[job_rt_beat] <= dbuf_rd_poison;
+        landed_data[job_return_beat]   <= dbuf_rd_data;
+        landed_poison[job_return_beat] <= dbuf_rd_poison;
       end
     end
   end
@@ -507,7 +512,7 @@ module vh_cmp (
     end else if (err_take) begin
       err_busy <= 1'b1;
       err_beat <= 1'b0;
-    end else if (dat_load && sel == S_ERR) begin
+    end else if (dat_load && selected == SOURCE_ERR) begin
       err_beat <= 1'b1;
       if (!err_two || err_beat) err_busy <= 1'b0;
     end
@@ -523,23 +528,25 @@ module vh_cmp (
 
   // Source table
   always @* begin
-    src_valid[S_LLD] = dq_valid || lld_egr;
-    src_ent[S_LLD] = dq_valid ? dq_head : lld_ent;
+    source_valid[SOURCE_LLD] = queue_valid || lld_egr;
+    source_entry[SOURCE_LLD] = queue_valid ? queue_head : lld_entry;
 
-    src_valid[S_MEM] = mem_egr;
-    src_ent[S_MEM] = {mem_rtn_trk, mem_rtn_last, mem_rtn_beat, mem_rtn_poison, mem_rtn_data};
-
-    src_valid[S_TRK] = (job_state == J_SEND);
-    src_ent[S_TRK] = {
-      job_trk,
-      !job_two || job_tx_beat,
-      job_tx_beat,
-      land_poison[job_tx_beat],
-      land_data[job_tx_beat]
+    source_valid[SOURCE_MEM] = mem_egr;
+    source_entry[SOURCE_MEM] = {
+      mem_rtn_trk, mem_rtn_last, mem_rtn_beat, mem_rtn_poison, mem_rtn_data
     };
 
-    src_valid[S_ERR] = err_busy;
-    src_ent[S_ERR] = {
+    source_valid[SOURCE_TRK] = (job_state == JOB_SEND);
+    source_entry[SOURCE_TRK] = {
+      job_trk,
+      !job_two || job_send_beat,
+      job_send_beat,
+      landed_poison[job_send_beat],
+      landed_data[job_send_beat]
+    };
+
+    source_valid[SOURCE_ERR] = err_busy;
+    source_entry[SOURCE_ERR] = {
       {VH_TRK_W{1'b0}}, !err_two || err_beat, err_beat, {VH_PSN_W{1'b1}}, {VH_BEAT_W{1'b0}}
     };
   end
