@@ -82,6 +82,13 @@ Units
      - ``vh_regs``
      - APB4 register file, configuration, performance counters
 
+The sizes that port lists need are macros in ``rtl/include/vh_widths.vh``, and the
+localparams of ``vh_params.vh`` and ``vh_flit.vh`` take their values from them. Because
+those files are included inside module bodies, a port list cannot see their localparams,
+so a file whose ports need a size includes ``vh_widths.vh`` before its module line and
+writes the port as ``[`VH_BEAT_W-1:0]``. The header has an include guard, so it can be
+included by every file of a build.
+
 Identifiers and addresses
 -------------------------
 
