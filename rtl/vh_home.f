@@ -25,6 +25,7 @@ rtl/lld/vh_lld.v
 rtl/llt/vh_llt.v
 rtl/mem/vh_mem.v
 rtl/mem/vh_mem_wd.v
+rtl/mem/vh_mem_axi_addr.v
 rtl/mem/vh_mem_wq.v
 rtl/mem/vh_mem_rtn.v
 rtl/mem/vh_mem_ev.v

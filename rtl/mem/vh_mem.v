@@ -30,12 +30,12 @@ module vh_mem #(
     input wire [`VH_AXI_RESP_W-1:0] axi_bresp,
     input wire axi_bvalid,
     output wire axi_bready,
-    output reg [`VH_AXI_ID_W-1:0] axi_arid,
+    output wire [`VH_AXI_ID_W-1:0] axi_arid,
     output wire [`VH_PA_W-1:0] axi_araddr,
     output wire [`VH_AXI_LEN_W-1:0] axi_arlen,
     output wire [`VH_AXI_SIZE_W-1:0] axi_arsize,
     output wire [`VH_AXI_BURST_W-1:0] axi_arburst,
-    output reg axi_arvalid,
+    output wire axi_arvalid,
     input wire axi_arready,
     input wire [`VH_AXI_ID_W-1:0] axi_rid,
     input wire [`VH_BEAT_W-1:0] axi_rdata,
@@ -121,7 +121,7 @@ module vh_mem #(
     output wire [`VH_NODE_W-1:0] mem_ev_node,
     output wire [`VH_EV_INFO_W-1:0] mem_ev_info,
     output wire [`VH_EV_N-1:0] mem_ev_cnt,
-    output reg mem_perf_rd,
+    output wire mem_perf_rd,
     output wire mem_perf_wr
 );
 
@@ -325,7 +325,7 @@ module vh_mem #(
       .ffs_any(read_slot_free_any)
   );
 
-  wire ar_load = !axi_arvalid || axi_arready;
+  wire ar_load;
   wire [VH_TRK_W-1:0] ar_pick;
   wire ar_any;
   vh_rr_arb #(
@@ -375,23 +375,20 @@ module vh_mem #(
       .ram_wdata(dir_p4_mem_rd_line)
   );
 
-  assign axi_arlen   = 8'd1;
-  assign axi_arsize  = 3'd5;
-  assign axi_arburst = 2'b01;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axi_arvalid <= 1'b0;
-      mem_perf_rd <= 1'b0;
-    end else begin
-      if (ar_load) axi_arvalid <= ar_issue;
-      mem_perf_rd <= axi_arvalid && axi_arready;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_issue) axi_arid <= read_slot_free_idx;
-  end
+  vh_mem_axi_addr u_ar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .addr_load(ar_load),
+      .addr_issue(ar_issue),
+      .addr_id(read_slot_free_idx),
+      .axi_axvalid(axi_arvalid),
+      .axi_axready(axi_arready),
+      .axi_axid(axi_arid),
+      .axi_axlen(axi_arlen),
+      .axi_axsize(axi_arsize),
+      .axi_axburst(axi_arburst),
+      .addr_perf(mem_perf_rd)
+  );
   assign axi_araddr = {ar_line, {VH_LINE_LSB{1'b0}}};
 
   // Serve engine

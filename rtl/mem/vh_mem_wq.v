@@ -10,12 +10,12 @@ module vh_mem_wq (
     input wire rst_n,
     input wire [`VH_SLICE_W-1:0] strap_slice_idx,
     input wire dir_init_done,
-    output reg [`VH_AXI_ID_W-1:0] axi_awid,
+    output wire [`VH_AXI_ID_W-1:0] axi_awid,
     output reg [`VH_PA_W-1:0] axi_awaddr,
     output wire [`VH_AXI_LEN_W-1:0] axi_awlen,
     output wire [`VH_AXI_SIZE_W-1:0] axi_awsize,
     output wire [`VH_AXI_BURST_W-1:0] axi_awburst,
-    output reg axi_awvalid,
+    output wire axi_awvalid,
     input wire axi_awready,
     output wire [`VH_BEAT_W-1:0] axi_wdata,
     output wire [`VH_BE_W-1:0] axi_wstrb,
@@ -91,7 +91,7 @@ module vh_mem_wq (
     output reg [`VH_PA_W-1:0] wq_ev_addr,
     output reg [`VH_EV_INFO_W-1:0] wq_ev_info,
     output reg [`VH_EV_N-1:0] wq_ev_cnt,
-    output reg wq_perf_wr
+    output wire wq_perf_wr
 );
 
   // Shared definitions, not all of them are used here
@@ -216,7 +216,7 @@ module vh_mem_wq (
     end
   end
 
-  wire aw_load = !axi_awvalid || axi_awready;
+  wire aw_load;
   // Only the arbiter and search indices are used, not their one-hot forms
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_N-1:0] aw_grant;
@@ -409,25 +409,23 @@ module vh_mem_wq (
   end
 
   // AW channel
-  assign axi_awlen   = 8'd1;
-  assign axi_awsize  = 3'd5;
-  assign axi_awburst = 2'b01;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axi_awvalid <= 1'b0;
-      wq_perf_wr  <= 1'b0;
-    end else begin
-      if (aw_load) axi_awvalid <= aw_any;
-      wq_perf_wr <= axi_awvalid && axi_awready;
-    end
-  end
+  vh_mem_axi_addr u_aw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .addr_load(aw_load),
+      .addr_issue(aw_issue),
+      .addr_id({{(VH_AXI_ID_W - SLOT_W) {1'b0}}, aw_pick}),
+      .axi_axvalid(axi_awvalid),
+      .axi_axready(axi_awready),
+      .axi_axid(axi_awid),
+      .axi_axlen(axi_awlen),
+      .axi_axsize(axi_awsize),
+      .axi_axburst(axi_awburst),
+      .addr_perf(wq_perf_wr)
+  );
 
   always @(posedge clk) begin
-    if (aw_issue) begin
-      axi_awid   <= {{(VH_AXI_ID_W - SLOT_W) {1'b0}}, aw_pick};
-      axi_awaddr <= {aw_line, {VH_LINE_LSB{1'b0}}};
-    end
+    if (aw_issue) axi_awaddr <= {aw_line, {VH_LINE_LSB{1'b0}}};
   end
 
   // W order follows the AW handshakes

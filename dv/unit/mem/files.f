@@ -8,6 +8,7 @@ rtl/common/vh_secded_dec.v
 rtl/common/vh_secded_beat_dec.v
 rtl/common/vh_secded_beat_enc.v
 rtl/mem/vh_mem_wd.v
+rtl/mem/vh_mem_axi_addr.v
 rtl/mem/vh_mem_wq.v
 rtl/mem/vh_mem_rtn.v
 rtl/mem/vh_mem_ev.v
