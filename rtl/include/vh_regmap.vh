@@ -1,6 +1,7 @@
 // Included inside module bodies, so it carries no include guard
 // Every module includes all definitions and uses only some of them
 /* verilator lint_off UNUSEDPARAM */
+`include "vh_widths.vh"
 
 localparam VH_REG_ID = 12'h000;
 localparam VH_REG_STRAP = 12'h004;
@@ -30,10 +31,10 @@ localparam [31:0] VH_ID_VALUE = 32'h5648_0001;
 // Reset values
 localparam [15:0] VH_RST_TICK_DIV = 16'h0400;
 localparam [3:0] VH_RST_TIMEOUT = 4'hf;
-localparam [6:0] VH_RST_PF_THRESH = 7'd8;
-localparam [6:0] VH_RST_QOS_SHARE = 7'd8;
-localparam [15:0] VH_RST_GRANT_RECLAIM = 16'h1000;
-localparam [7:0] VH_RST_QOS_AGING = 8'd16;
+localparam [`VH_PF_THRESH_W-1:0] VH_RST_PF_THRESH = 7'd8;
+localparam [`VH_QOS_SHARE_W-1:0] VH_RST_QOS_SHARE = 7'd8;
+localparam [`VH_GRANT_RECLAIM_W-1:0] VH_RST_GRANT_RECLAIM = 16'h1000;
+localparam [`VH_QOS_AGING_W-1:0] VH_RST_QOS_AGING = 8'd16;
 localparam [15:0] VH_RST_SCRUB_INTERVAL = 16'h0100;
 localparam [3:0] VH_RST_BI_TIMEOUT = 4'hf;
 
