@@ -61,7 +61,7 @@ Units
      - Four one-port banks, SECDED per 64-bit chunk, per-bank queues, one shared return
        bus, the data part of scrub passes
    * - Memory interface
-     - ``vh_mem``, ``vh_mem_wq``, ``vh_mem_wd``, ``vh_mem_rtn``
+     - ``vh_mem``, ``vh_mem_wq``, ``vh_mem_wd``, ``vh_mem_rtn``, ``vh_mem_ev``, ``vh_mem_axi_addr``
      - 48 AXI read slots, 32-line write queue, read-after-write and write-after-write
        holds, memory-to-requester streaming, AXI errors to poison, return queue. Read
        addresses are kept in 128-row RAMs shared by waiting requests and read slots
@@ -82,6 +82,13 @@ Units
    * - Registers
      - ``vh_regs``
      - APB4 register file, configuration, performance counters
+
+The sizes that port lists need are macros in ``rtl/include/vh_widths.vh``, and the
+localparams of ``vh_params.vh`` and ``vh_flit.vh`` take their values from them. Because
+those files are included inside module bodies, a port list cannot see their localparams,
+so a file whose ports need a size includes ``vh_widths.vh`` before its module line and
+writes the port as ``[`VH_BEAT_W-1:0]``. The header has an include guard, so it can be
+included by every file of a build.
 
 Identifiers and addresses
 -------------------------

@@ -30,8 +30,10 @@ rtl/lld/vh_lld_scrub.v
 rtl/llt/vh_llt.v
 rtl/mem/vh_mem.v
 rtl/mem/vh_mem_wd.v
+rtl/mem/vh_mem_axi_addr.v
 rtl/mem/vh_mem_wq.v
 rtl/mem/vh_mem_rtn.v
+rtl/mem/vh_mem_ev.v
 rtl/ras/vh_ras.v
 rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v

@@ -1,42 +1,44 @@
 // Completion generator checks
+`include "vh_widths.vh"
+
 module vh_cmp_chk (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         cmp_egr_rsp_valid,
-    input wire [ 45:0] cmp_egr_rsp_flit,
-    input wire         egr_cmp_rsp_ready,
-    input wire         cmp_egr_dat_valid,
-    input wire [333:0] cmp_egr_dat_flit,
-    input wire         egr_cmp_dat_ready,
-    input wire         trk_cmp_hdr_valid,
-    input wire [  5:0] trk_cmp_hdr_trk,
-    input wire         trk_cmp_dat_valid,
-    input wire [  5:0] trk_cmp_dat_trk,
-    input wire         cmp_trk_dat_ready,
-    input wire         trk_cmp_rsp_valid,
-    input wire         cmp_trk_rsp_ready,
-    input wire         arb_cmp_rsp_valid,
-    input wire         cmp_arb_rsp_ready,
-    input wire         ing_err_valid,
-    input wire         cmp_ing_err_ready,
-    input wire         lld_egr,
-    input wire [  5:0] lld_rtn_idx,
-    input wire         lld_cmp_book_valid,
-    input wire         lld_cmp_unbook_valid,
-    input wire         cmp_lld_book_ready,
-    input wire         mem_egr,
-    input wire [  5:0] mem_rtn_trk,
-    input wire         cmp_mem_rtn_ready,
-    input wire         cmp_trk_sent_valid,
-    input wire [  5:0] cmp_trk_sent_trk,
-    input wire [  3:0] booked,
-    input wire [  3:0] dq_level,
-    input wire         dq_push,
-    input wire         dq_in_ready,
-    input wire         locked,
-    input wire [  1:0] lock_src,
-    input wire         dat_load,
-    input wire [  1:0] sel
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 cmp_egr_rsp_valid,
+    input wire [`VH_RSP_W-1:0] cmp_egr_rsp_flit,
+    input wire                 egr_cmp_rsp_ready,
+    input wire                 cmp_egr_dat_valid,
+    input wire [`VH_DAT_W-1:0] cmp_egr_dat_flit,
+    input wire                 egr_cmp_dat_ready,
+    input wire                 trk_cmp_hdr_valid,
+    input wire [`VH_TRK_W-1:0] trk_cmp_hdr_trk,
+    input wire                 trk_cmp_dat_valid,
+    input wire [`VH_TRK_W-1:0] trk_cmp_dat_trk,
+    input wire                 cmp_trk_dat_ready,
+    input wire                 trk_cmp_rsp_valid,
+    input wire                 cmp_trk_rsp_ready,
+    input wire                 arb_cmp_rsp_valid,
+    input wire                 cmp_arb_rsp_ready,
+    input wire                 ing_err_valid,
+    input wire                 cmp_ing_err_ready,
+    input wire                 lld_egr,
+    input wire [`VH_TRK_W-1:0] lld_rtn_idx,
+    input wire                 lld_cmp_book_valid,
+    input wire                 lld_cmp_unbook_valid,
+    input wire                 cmp_lld_book_ready,
+    input wire                 mem_egr,
+    input wire [`VH_TRK_W-1:0] mem_rtn_trk,
+    input wire                 cmp_mem_rtn_ready,
+    input wire                 cmp_trk_sent_valid,
+    input wire [`VH_TRK_W-1:0] cmp_trk_sent_trk,
+    input wire [          3:0] booked,
+    input wire [          3:0] queue_level,
+    input wire                 queue_push,
+    input wire                 queue_in_ready,
+    input wire                 locked,
+    input wire [          1:0] locked_source,
+    input wire                 dat_load,
+    input wire [          1:0] selected
 );
 
   // Egress handshakes hold their flit
@@ -103,14 +105,14 @@ module vh_cmp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) lld_egr |-> booked != 4'd0);
 
   a_queue_within_bookings :
-  assert property (@(posedge clk) disable iff (!rst_n) (booked + dq_level) <= 5'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) (booked + queue_level) <= 5'd8);
 
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) dq_push |-> dq_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_in_ready);
 
   // A line, once started, is finished before any other source loads
   a_line_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) locked && dat_load |-> sel == lock_src);
+  assert property (@(posedge clk) disable iff (!rst_n) locked && dat_load |-> selected == locked_source);
 
 endmodule
 
@@ -145,11 +147,11 @@ bind vh_cmp vh_cmp_chk u_vh_cmp_chk (
     .cmp_trk_sent_valid(cmp_trk_sent_valid),
     .cmp_trk_sent_trk(cmp_trk_sent_trk),
     .booked(booked),
-    .dq_level(dq_level),
-    .dq_push(dq_push),
-    .dq_in_ready(dq_in_ready),
+    .queue_level(queue_level),
+    .queue_push(queue_push),
+    .queue_in_ready(queue_in_ready),
     .locked(locked),
-    .lock_src(lock_src),
+    .locked_source(locked_source),
     .dat_load(dat_load),
-    .sel(sel)
+    .selected(selected)
 );
