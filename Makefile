@@ -14,7 +14,7 @@ PNR_UNITS ?= vh_ing vh_egr vh_arb vh_trk vh_sf vh_llt vh_snp vh_excl vh_lld vh_m
 RTL_F := rtl/vh_home.f
 CHK_F := rtl/vh_chk.f
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab model mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal model mutants synth pnr clean
 
 all: lint test elab
 
@@ -40,6 +40,9 @@ test:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+formal:
+	python3 scripts/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
 
 model:
 	python3 scripts/run_models.py --build $(BUILD)/model

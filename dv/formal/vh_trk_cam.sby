@@ -1,0 +1,15 @@
+[options]
+mode bmc
+depth 10
+timeout 300
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top vh_trk_cam_formal vh_trk_cam.v vh_trk_cam_formal.sv
+prep -top vh_trk_cam_formal
+
+[files]
+../../rtl/trk/vh_trk_cam.v
+vh_trk_cam_formal.sv
