@@ -45,7 +45,7 @@ formal:
 	python3 scripts/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
 
 model:
-	python3 scripts/run_models.py --build $(BUILD)/model
+	python3 scripts/run_models.py --build $(BUILD)/model --threads $(JOBS)
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)

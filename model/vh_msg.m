@@ -7,10 +7,18 @@ const
   -- Requests in flight at once; the third cache only holds and answers snoops
   PENDING_MAX: 2;
 
+  -- The class queue holds one retry, so the second retry at once goes to overflow
+  QUEUE_MAX: 1;
+  OVERFLOW_MAX: 1;
+
   -- Protocol choices that a counterexample run can flip back
   INVAL_ON_ANY_LOSS: true;
   UNIQUE_GRANT_CLEARS_MONITORS: true;
   EXCL_STORE_NEVER_FORWARDS: true;
+  BI_TIMEOUT_REINSTALLS: true;
+
+  -- Not in the specification: reinstall as sharers when the LLC holds or receives the line
+  REINSTALL_SHARED_BESIDE_LLC: false;
 
 type
   Core: scalarset(CORE_COUNT);
@@ -25,6 +33,9 @@ type
   TrkPhase: enum { T_IDLE, T_WAIT, T_ACTIVE };
   TrkPath: enum { P_READ, P_UNIQUE_DATA, P_UNIQUE_COMP, P_FAIL, P_WB };
   Count: 0..COUNT_MAX;
+  QueueIndex: 0..QUEUE_MAX - 1;
+  QueueLength: 0..QUEUE_MAX;
+  OverflowCount: 0..OVERFLOW_MAX;
 
   -- Messages, one slot per kind and core
   ReqMsg: record
@@ -122,6 +133,9 @@ type
     data_early: array [Core] of boolean;
     buf_valid: boolean;
     buf_data: boolean;
+    lost: array [Core] of boolean;
+    timed_out: boolean;
+    reinstall: array [Core] of boolean;
   end;
 
 var
@@ -149,7 +163,9 @@ var
   trk: TrkRec;
   reserved: boolean;
   reserved_for: Core;
-  retry_wait: array [Core] of boolean;
+  retry_queue: array [QueueIndex] of Core;
+  retry_queue_length: QueueLength;
+  retry_overflow: array [Core] of OverflowCount;
   bi: BiRec;
 
 -- Data is tracked as current (true) or stale (false) rather than as a value
@@ -199,9 +215,40 @@ begin
   return sf_state = SF_U | sf_state = SF_O;
 end;
 
+function AnyOverflow(): boolean;
+begin
+  return exists c: Core do retry_overflow[c] > 0 endexists;
+end;
+
 function AnyRetryWaiting(): boolean;
 begin
-  return exists c: Core do retry_wait[c] endexists;
+  return retry_queue_length > 0 | AnyOverflow();
+end;
+
+function InRetryQueue(c: Core): boolean;
+begin
+  return exists i: QueueIndex do i < retry_queue_length & retry_queue[i] = c endexists;
+end;
+
+-- A retry joins the queue while it has room and nothing has overflowed, so the queue
+-- drains before any overflow count is served
+procedure RecordRetry(c: Core);
+begin
+  if retry_queue_length < QUEUE_MAX & !AnyOverflow() then
+    retry_queue[retry_queue_length] := c;
+    retry_queue_length := retry_queue_length + 1;
+  else
+    assert retry_overflow[c] < OVERFLOW_MAX "overflow count past the outstanding limit";
+    retry_overflow[c] := retry_overflow[c] + 1;
+  endif;
+end;
+
+procedure SendGrant(c: Core);
+begin
+  assert !grant_ch[c] "PCrdGrant slot already in use";
+  grant_ch[c] := true;
+  reserved := true;
+  reserved_for := c;
 end;
 
 function OthersListed(src: Core): boolean;
@@ -222,6 +269,19 @@ end;
 function BiSnoopsDone(): boolean;
 begin
   return forall c: Core do !bi.waiting[c] & !bi.data_wait[c] & !bi.data_early[c] endforall;
+end;
+
+-- The timer runs out only on snoops that were lost, so no late answer races it
+function BiCanTimeOut(): boolean;
+begin
+  return bi.busy & !bi.timed_out
+       & (exists c: Core do bi.waiting[c] endexists)
+       & (forall c: Core do bi.waiting[c] -> bi.lost[c] endforall);
+end;
+
+function BiReinstallWaiting(): boolean;
+begin
+  return bi.busy & exists c: Core do bi.reinstall[c] endexists;
 end;
 
 function NeedsSharerChoice(): boolean;
@@ -749,7 +809,9 @@ begin
        | (trk.phase = T_WAIT & !bi.busy)
        | (trk.phase = T_ACTIVE & trk.responded & TrkSnoopsDone()
           & (!trk.need_ack | trk.acked) & (!trk.wr_wait | trk.wr_got))
-       | (bi.busy & BiSnoopsDone());
+       | (bi.busy & BiSnoopsDone() & !BiReinstallWaiting())
+       | BiCanTimeOut()
+       | BiReinstallWaiting();
 end;
 
 function Quiescent(): boolean;
@@ -789,8 +851,12 @@ begin
     sf_list[c] := false;
     monitor[c] := false;
     wbpend_count[c] := 0;
-    retry_wait[c] := false;
+    retry_overflow[c] := 0;
   endfor;
+  for i: QueueIndex do
+    undefine retry_queue[i];
+  endfor;
+  retry_queue_length := 0;
   sf_state := SF_I;
   undefine sf_owner;
   llc_valid := false;
@@ -1033,22 +1099,35 @@ ruleset c: Core do
     else
       assert !retry_ch[c] "RetryAck slot already in use";
       retry_ch[c] := true;
-      retry_wait[c] := true;
+      RecordRetry(c);
     endif;
   end;
 
-  rule "home grants a credit"
-    trk.phase = T_IDLE & !reserved & retry_wait[c]
+  -- Overflow is granted round robin by node number. The model takes any requester with a
+  -- count, because node order would break the symmetry of the caches.
+  rule "home grants a credit from the overflow"
+    trk.phase = T_IDLE & !reserved & retry_queue_length = 0 & retry_overflow[c] > 0
   ==>
   begin
-    assert !grant_ch[c] "PCrdGrant slot already in use";
-    grant_ch[c] := true;
-    retry_wait[c] := false;
-    reserved := true;
-    reserved_for := c;
+    retry_overflow[c] := retry_overflow[c] - 1;
+    SendGrant(c);
   end;
 
 endruleset;
+
+rule "home grants a credit to the front of the retry queue"
+  trk.phase = T_IDLE & !reserved & retry_queue_length > 0
+==>
+var c: Core;
+begin
+  c := retry_queue[0];
+  for i: QueueIndex do
+    if i + 1 < retry_queue_length then retry_queue[i] := retry_queue[i + 1]; endif;
+  endfor;
+  retry_queue_length := retry_queue_length - 1;
+  undefine retry_queue[retry_queue_length];
+  SendGrant(c);
+end;
 
 -- Home: tracker
 
@@ -1190,11 +1269,14 @@ begin
   undefine bi;
   bi.busy := true;
   bi.buf_valid := false;
+  bi.timed_out := false;
   for c: Core do
     bi.target[c] := sf_list[c];
     bi.waiting[c] := sf_list[c];
     bi.data_wait[c] := false;
     bi.data_early[c] := false;
+    bi.lost[c] := false;
+    bi.reinstall[c] := false;
     if sf_list[c] then
       assert !snp_ch[c].valid "snoop slot already in use";
       snp_ch[c].valid := true;
@@ -1207,8 +1289,57 @@ begin
   undefine sf_owner;
 end;
 
+-- A core that never gets its snoop keeps its copy, and at most one is lost per entry
+ruleset c: Core do
+  rule "a back-invalidation snoop is lost"
+    snp_ch[c].valid & snp_ch[c].bi & !(exists d: Core do bi.lost[d] endexists)
+  ==>
+  begin
+    undefine snp_ch[c];
+    snp_ch[c].valid := false;
+    bi.lost[c] := true;
+  end;
+endruleset;
+
+rule "back-invalidation entry times out"
+  BiCanTimeOut()
+==>
+begin
+  bi.timed_out := true;
+  for c: Core do
+    bi.reinstall[c] := bi.waiting[c] & BI_TIMEOUT_REINSTALLS;
+    bi.waiting[c] := false;
+  endfor;
+end;
+
+-- Reinstall pass: the entry asks for it itself, because requests to the line wait for
+-- the entry. The lowest-numbered core becomes the owner; the model takes any of them.
+ruleset x: Core do
+  rule "back-invalidation entry reinstalls the cores that did not answer"
+    BiReinstallWaiting() & bi.reinstall[x]
+  ==>
+  var count: 0..CORE_COUNT;
+  begin
+    assert sf_state = SF_I "reinstall while the snoop filter lists the line";
+    count := 0;
+    for c: Core do
+      if bi.reinstall[c] then
+        sf_list[c] := true;
+        bi.reinstall[c] := false;
+        count := count + 1;
+      endif;
+    endfor;
+    if REINSTALL_SHARED_BESIDE_LLC & (llc_valid | bi.buf_valid) then
+      sf_state := SF_S;
+    else
+      sf_owner := x;
+      if count = 1 then sf_state := SF_U; else sf_state := SF_O; endif;
+    endif;
+  end;
+endruleset;
+
 rule "back-invalidation entry retires"
-  bi.busy & BiSnoopsDone()
+  bi.busy & BiSnoopsDone() & !BiReinstallWaiting()
 ==>
 begin
   -- Dirty data goes into the LLC through its own pipeline pass
@@ -1273,6 +1404,13 @@ invariant "no unique or dirty core copy beside an LLC copy"
 
 invariant "memory is current when nothing is dirty"
   !DirtySomewhere() -> mem_data;
+
+invariant "every retry owed is recorded once"
+  forall c: Core do
+    (InRetryQueue(c) -> retry_overflow[c] = 0)
+    & ((cache[c].pending & (cache[c].retried | retry_ch[c]) & !cache[c].granted & !grant_ch[c])
+       -> (InRetryQueue(c) | retry_overflow[c] > 0))
+  endforall;
 
 
 -- Free-running caches keep rumur's own deadlock check from firing, so a stuck

@@ -13,6 +13,7 @@ const
   WAW_HOLD: true;
   SET_INTERLOCK: true;
   P3_SEES_P4: true;
+  HAND_ON_AFTER_EGRESS: true;
 
 type
   Core: scalarset(CORE_COUNT);
@@ -23,8 +24,9 @@ type
   Choice: 0..TRK_COUNT + 1;
 
   OpKind: enum { OPK_REQ, OPK_BIA };
-  TrkState: enum { TS_FREE, TS_CHAIN, TS_READY, TS_PARKED, TS_PIPE, TS_SNOOP, TS_MEM, TS_ACK };
-  SnoopKind: enum { SNP_NONE, SNP_TRK, SNP_BI };
+  TrkState: enum { TS_FREE, TS_CHAIN, TS_READY, TS_PARKED, TS_PIPE, TS_SNOOP, TS_MEM, TS_ACK,
+                    TS_EGRESS };
+  SnoopKind: enum { SNP_NONE, SNP_TRK, SNP_ONCE, SNP_BI };
   BiState: enum { BI_FREE, BI_SNOOP, BI_ALLOC, BI_PIPE };
 
   StageReg: record
@@ -65,10 +67,14 @@ type
   TrkRec: record
     state: TrkState;
     io: boolean;
+    read: boolean;
     core: Core;
     line: Line;
     second: boolean;
     pin_sf: boolean;
+    handed: boolean;
+    done: boolean;
+    older: array [Trk] of boolean;
   end;
 
   CoreRec: record
@@ -79,6 +85,7 @@ type
   RqRec: record
     pending: boolean;
     accepted: boolean;
+    read: boolean;
     line: Line;
   end;
 
@@ -114,6 +121,12 @@ type
     behind: boolean;
   end;
 
+  -- CompData built by the home waits here for DAT link credit, in order
+  EgressEntry: record
+    trk: Trk;
+    fresh: boolean;
+  end;
+
 var
   core: array [Core] of CoreRec;
   rq: array [Core] of RqRec;
@@ -130,6 +143,9 @@ var
   p4: P4Reg;
   snoop: array [Core] of array [Line] of SnoopKind;
   comp_data: array [Core] of CompDataMsg;
+  io_data: CompDataMsg;
+  egress: array [Trk] of EgressEntry;
+  egress_count: 0..TRK_COUNT;
 
 -- Helpers
 
@@ -243,22 +259,60 @@ begin
   endfor;
 end;
 
-procedure FreeTrk(t: Trk);
+procedure HandOn(t: Trk);
 var l: Line;
 begin
   l := trk[t].line;
-  undefine trk[t];
-  trk[t].state := TS_FREE;
+  trk[t].handed := true;
   for u: Trk do
     if trk[u].state = TS_CHAIN & trk[u].line = l then MakeReady(u); endif;
   endfor;
 end;
 
+procedure FreeTrk(t: Trk);
+begin
+  if !trk[t].handed then HandOn(t); endif;
+  undefine trk[t];
+  trk[t].state := TS_FREE;
+  for u: Trk do
+    if TrkLive(u) then trk[u].older[t] := false; endif;
+  endfor;
+end;
+
+-- A completion reaches the mesh after every earlier accepted request to its line
+procedure Completes(t: Trk);
+begin
+  for u: Trk do
+    if trk[t].older[u] & !trk[u].done then
+      error "completion overtook an earlier request to the line";
+    endif;
+  endfor;
+  trk[t].done := true;
+end;
+
+-- CompData forwarded by a snoopee reaches the requester directly
 procedure SendCompData(r: Core; fresh: boolean);
+var found: boolean;
 begin
   assert !comp_data[r].valid "CompData slot in use";
   comp_data[r].valid := true;
   comp_data[r].fresh := fresh;
+  found := false;
+  for t: Trk do
+    if TrkLive(t) & !trk[t].io & trk[t].core = r & !trk[t].done then
+      found := true;
+      Completes(t);
+    endif;
+  endfor;
+  assert found "CompData for no tracker";
+end;
+
+procedure QueueCompData(t: Trk; fresh: boolean);
+begin
+  assert egress_count < TRK_COUNT "egress overflow";
+  egress[egress_count].trk := t;
+  egress[egress_count].fresh := fresh;
+  egress_count := egress_count + 1;
 end;
 
 procedure ReadArrays(var reg: StageReg);
@@ -347,6 +401,17 @@ begin
       if llc_hit then d.llc_take := true; else d.mem_read := true; endif;
     endif;
 
+  elsif trk[reg.trk].read then
+    -- ReadNoSnp: SnpOnce to an owner, else the LLC copy, else memory, and no state change
+    if sf_hit then
+      d.snoop := true;
+      d.snoop_core := reg.sf_owner;
+    elsif llc_hit then
+      d.llc_take := true;
+    else
+      d.mem_read := true;
+    endif;
+
   elsif !trk[reg.trk].second & sf_hit then
     -- Full I/O write: invalidate the owner first
     d.snoop := true;
@@ -421,13 +486,23 @@ begin
   -- Launches
   if p4.snoop then
     assert snoop[p4.snoop_core][l] = SNP_NONE "snoop slot in use";
-    snoop[p4.snoop_core][l] := SNP_TRK;
+    if trk[t].io & trk[t].read then
+      snoop[p4.snoop_core][l] := SNP_ONCE;
+    else
+      snoop[p4.snoop_core][l] := SNP_TRK;
+    endif;
     trk[t].state := TS_SNOOP;
   elsif p4.llc_take then
-    SendCompData(trk[t].core, llc[s].fresh);
-    undefine llc[s];
-    llc[s].valid := false;
-    trk[t].state := TS_ACK;
+    QueueCompData(t, llc[s].fresh);
+    if trk[t].io & trk[t].read then
+      -- The LLC keeps the line, and only the completion is left
+      trk[t].state := TS_EGRESS;
+      if !HAND_ON_AFTER_EGRESS then HandOn(t); endif;
+    else
+      undefine llc[s];
+      llc[s].valid := false;
+      trk[t].state := TS_ACK;
+    endif;
   elsif p4.mem_read then
     trk[t].state := TS_MEM;
   else
@@ -461,6 +536,12 @@ begin
     undefine comp_data[c];
     comp_data[c].valid := false;
   endfor;
+  undefine io_data;
+  io_data.valid := false;
+  for t: Trk do
+    undefine egress[t];
+  endfor;
+  egress_count := 0;
   undefine io_rq;
   io_rq.pending := false;
   for t: Trk do
@@ -501,6 +582,7 @@ ruleset c: Core; l: Line do
   begin
     rq[c].pending := true;
     rq[c].accepted := false;
+    rq[c].read := true;
     rq[c].line := l;
   end;
 
@@ -522,6 +604,17 @@ rule "I/O agent writes a full line"
 begin
   io_rq.pending := true;
   io_rq.accepted := false;
+  io_rq.read := false;
+  io_rq.line := 0;
+end;
+
+rule "I/O agent reads a line"
+  !io_rq.pending
+==>
+begin
+  io_rq.pending := true;
+  io_rq.accepted := false;
+  io_rq.read := true;
   io_rq.line := 0;
 end;
 
@@ -529,10 +622,15 @@ end;
 
 procedure TakeRequest(t: Trk; l: Line);
 begin
-    trk[t].line := l;
-    trk[t].second := false;
-    trk[t].pin_sf := false;
-  if exists u: Trk do u != t & TrkLive(u) & trk[u].line = l endexists then
+  trk[t].line := l;
+  trk[t].second := false;
+  trk[t].pin_sf := false;
+  trk[t].handed := false;
+  trk[t].done := false;
+  for u: Trk do
+    trk[t].older[u] := u != t & TrkLive(u) & trk[u].line = l;
+  endfor;
+  if exists u: Trk do u != t & TrkLive(u) & trk[u].line = l & !trk[u].handed endexists then
     trk[t].state := TS_CHAIN;
   else
     MakeReady(t);
@@ -546,6 +644,7 @@ ruleset c: Core; t: Trk do
   begin
     rq[c].accepted := true;
     trk[t].io := false;
+    trk[t].read := true;
     trk[t].core := c;
     TakeRequest(t, rq[c].line);
   end;
@@ -558,7 +657,10 @@ ruleset t: Trk do
   begin
     io_rq.accepted := true;
     trk[t].io := true;
+    trk[t].read := io_rq.read;
     TakeRequest(t, io_rq.line);
+    -- A WriteNoSnp completes with the CompDBIDResp sent at allocation
+    if !io_rq.read then trk[t].done := true; endif;
   end;
 endruleset;
 
@@ -630,8 +732,10 @@ ruleset c: Core; l: Line do
   begin
     has_data := core[c].hold[l];
     if has_data then fresh := core[c].fresh[l]; endif;
-    core[c].hold[l] := false;
-    undefine core[c].fresh[l];
+    if snoop[c][l] != SNP_ONCE then
+      core[c].hold[l] := false;
+      undefine core[c].fresh[l];
+    endif;
 
     if snoop[c][l] = SNP_BI then
       if bi.state != BI_SNOOP | bi.line != l | bi.owner != c then
@@ -650,7 +754,16 @@ ruleset c: Core; l: Line do
       for t: Trk do
         if trk[t].state = TS_SNOOP & trk[t].line = l then
           found := true;
-          if trk[t].io then
+          if trk[t].io & trk[t].read then
+            -- SnpOnce: the owner's data comes home and goes out to the I/O agent
+            if has_data then
+              QueueCompData(t, fresh);
+              trk[t].state := TS_EGRESS;
+              if !HAND_ON_AFTER_EGRESS then HandOn(t); endif;
+            else
+              trk[t].state := TS_MEM;
+            endif;
+          elsif trk[t].io then
             trk[t].second := true;
             trk[t].state := TS_READY;
           elsif has_data then
@@ -675,10 +788,56 @@ ruleset t: Trk do
     trk[t].state = TS_MEM & (!RAW_HOLD | !WqPending(trk[t].line))
   ==>
   begin
-    SendCompData(trk[t].core, mem_fresh[trk[t].line]);
-    trk[t].state := TS_ACK;
+    QueueCompData(t, mem_fresh[trk[t].line]);
+    if trk[t].io then
+      trk[t].state := TS_EGRESS;
+      if !HAND_ON_AFTER_EGRESS then HandOn(t); endif;
+    else
+      trk[t].state := TS_ACK;
+    endif;
   end;
 endruleset;
+
+-- DAT egress sends the oldest CompData once the mesh returns a credit
+
+rule "DAT egress sends a CompData"
+  egress_count > 0
+==>
+var t: Trk;
+var fresh: boolean;
+begin
+  t := egress[0].trk;
+  fresh := egress[0].fresh;
+  for i: Trk do
+    if i + 1 < egress_count then egress[i] := egress[i + 1]; endif;
+  endfor;
+  egress_count := egress_count - 1;
+  undefine egress[egress_count];
+
+  Completes(t);
+  if trk[t].io then
+    assert !io_data.valid "I/O CompData slot in use";
+    io_data.valid := true;
+    io_data.fresh := fresh;
+    -- No CompAck follows a ReadNoSnp, so the tracker frees once its completion has left
+    FreeTrk(t);
+  else
+    assert !comp_data[trk[t].core].valid "CompData slot in use";
+    comp_data[trk[t].core].valid := true;
+    comp_data[trk[t].core].fresh := fresh;
+  endif;
+end;
+
+rule "I/O agent takes CompData"
+  io_data.valid
+==>
+begin
+  assert io_data.fresh "ReadNoSnp returned a stale value";
+  undefine io_data;
+  io_data.valid := false;
+  undefine io_rq;
+  io_rq.pending := false;
+end;
 
 ruleset w: WqSlot do
   rule "memory completes a write"
@@ -732,7 +891,7 @@ begin
        & (forall t: Trk do trk[t].state = TS_FREE endforall)
        & (forall w: WqSlot do !wq[w].valid endforall)
        & (forall c: Core do !rq[c].pending endforall)
-       & !io_rq.pending;
+       & !io_rq.pending & egress_count = 0 & !io_data.valid;
 end;
 
 
@@ -774,7 +933,8 @@ invariant "LLC copy is current and alone"
 invariant "one tracker owns a line"
   forall t: Trk do
     forall u: Trk do
-      (t != u & TrkLive(t) & TrkLive(u) & trk[t].line = trk[u].line)
+      (t != u & TrkLive(t) & TrkLive(u) & trk[t].line = trk[u].line
+       & !trk[t].handed & !trk[u].handed)
         -> (trk[t].state = TS_CHAIN | trk[u].state = TS_CHAIN)
     endforall
   endforall;
@@ -787,6 +947,8 @@ begin
   return PipeBusy()
        | (exists t: Trk do trk[t].state = TS_READY endexists)
        | bi.state = BI_ALLOC
+       | egress_count > 0
+       | io_data.valid
        | (exists c: Core do
             comp_data[c].valid
             | (rq[c].pending & !rq[c].accepted & exists t: Trk do trk[t].state = TS_FREE endexists)

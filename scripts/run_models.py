@@ -13,6 +13,7 @@ LIMIT_S = 300
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", default="build/model")
+    ap.add_argument("--threads", type=int, default=0, help="checker threads, 0 for every core")
     opts = ap.parse_args()
     out = (ROOT / opts.build).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -24,7 +25,8 @@ def main():
     for model in models:
         name = model.stem
         c_file, binary, log = out / (name + ".c"), out / name, out / (name + ".log")
-        steps = [["rumur", "--output", str(c_file), str(model)],
+        threads = ["--threads", str(opts.threads)] if opts.threads > 0 else []
+        steps = [["rumur"] + threads + ["--output", str(c_file), str(model)],
                  ["cc", "-O2", "-mcx16", "-o", str(binary), str(c_file), "-lpthread"]]
         ok = all(subprocess.run(s, cwd=ROOT).returncode == 0 for s in steps)
         start = time.time()
