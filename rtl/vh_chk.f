@@ -12,6 +12,7 @@ rtl/chk/vh_llt_chk.sv
 rtl/chk/vh_mem_chk.sv
 rtl/chk/vh_ras_chk.sv
 rtl/chk/vh_regs_chk.sv
+rtl/chk/vh_rr_arb_chk.sv
 rtl/chk/vh_sf_chk.sv
 rtl/chk/vh_snp_chk.sv
 rtl/chk/vh_trk_chk.sv

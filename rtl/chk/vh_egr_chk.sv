@@ -8,6 +8,7 @@ module vh_egr_chk #(
     input wire         chan_in_ready,
     input wire [W-1:0] chan_in_flit,
     input wire         chan_out_valid,
+    input wire [W-1:0] chan_out_flit,
     input wire         chan_out_crd,
     input wire [  3:0] chan_crd
 );
@@ -37,6 +38,11 @@ module vh_egr_chk #(
 
   a_out_follows_send :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 (chan_out_valid == $past(chan_send)));
+
+  a_out_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_send |=> chan_out_flit == $past(
+      chan_in_flit
+  ));
 
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
