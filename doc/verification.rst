@@ -328,44 +328,167 @@ AXI stability and the outstanding limits, the tracker invariants (one owner per 
 chain order, no reuse of a live entry, set interlock), pinned ways never chosen as
 victims, and at most one write per line-buffer port per cycle.
 
+Formal proofs
+-------------
+
+The proofs sit in ``dv/formal``, one SymbiYosys file per unit and a small wrapper beside
+it. Each wrapper instantiates the unit with its ports connected by name, drives it from
+an environment written as assumptions (a legal sender, a mesh with a fixed number of
+buffers, a tracker that allocates only free entries, the set interlock), and checks it
+against a reference model of its own. The properties are immediate assertions, and a few
+of them are helper invariants on the unit's state that make the induction go through.
+``make formal`` runs every task through ``scripts/run_formal.py``, prints one row per
+property and task with its mode, depth and result, and fails unless every row passes. An
+undecided induction, a timeout, a missing tool or a crash is a failure.
+
+Where the unit has parameters we prove it at small sizes, and otherwise at full size.
+Mode prove is k-induction with the depth given, or PDR (``abc pdr``), which needs no
+depth. The tracker CAM is the one bounded proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 22 18
+
+   * - Unit
+     - Proved
+     - Size
+     - Mode and depth
+   * - ``vh_fifo``
+     - Every word pushed comes out once and in order, the level follows the handshakes
+       and never passes the depth, ready and valid follow the level
+     - 3-bit words, depth 3 and 4
+     - prove, induction 6
+   * - ``vh_rr_arb``
+     - At most one grant, to a requester that asks. A requester that keeps asking is
+       passed over by at most N - 1 taken grants
+     - N = 3, 4 and 5
+     - prove, induction 4
+   * - ``vh_ing_crd``
+     - A flit sent on a credit is always taken and one sent without is dropped. The
+       credits owed, on the wire, held by the sender and in use add up to 8 after
+       initialization and 0 before it
+     - full size
+     - prove, induction 4
+   * - ``vh_egr_chan``
+     - Every flit taken leaves exactly once, a cycle later and unchanged. The counter,
+       the output register and the mesh's free and busy buffers add up to the mesh's
+       buffer count, so the mesh never overruns
+     - 3-bit flits, mesh with 15 and with 3 buffers
+     - prove, induction 4
+   * - ``vh_excl``
+     - The P3 answer for any one requester equals a reference monitor that every P4
+       command ahead of the op has updated, and it is never set for a node without a
+       monitor or without an op
+     - full size (40 monitors)
+     - prove, induction 10
+   * - ``vh_trk_cam``
+     - One owner per line, a waiting tracker always has an owner on its line, the match
+       output, and wake-ups go to waiting trackers in acceptance order
+     - 64 entries with 4 in use, lines that differ in one bit
+     - bmc, depth 10
+   * - ``vh_secded_beat_enc`` and ``_dec``
+     - Every single flipped bit of the 292-bit beat is corrected and flagged correctable
+       in its chunk. Two flips in one chunk are flagged uncorrectable and not correctable,
+       and two flips in different chunks are both corrected. Data and poison come back
+       unchanged wherever no chunk holds two flips
+     - full size, one task per chunk and per pair of chunks
+     - prove, PDR
+
+The tracker CAM has 64 entries and 37-bit lines whatever its use, and an induction proof
+would need the whole chain structure written as invariants. Depth 10 covers four trackers
+allocating, waiting, handing on and freeing on two lines. We checked each wrapper against a
+seeded fault in the unit (a wrong ready, an arbiter mask that keeps the last winner, one
+credit too few, an output valid taken without its credit, a missing term of the exclusive
+answer, the chain tail taken from any matching entry, a decoder that never flags
+uncorrectable), and each proof failed with a trace.
+
+``make formal`` took 181 s with two jobs on the shared 8-core machine. The ten SECDED
+tasks take about 15 to 25 s each, the exclusive monitors 46 s and the tracker CAM 70 s.
+
+These are not proved:
+
+- the retry order of ``vh_arb_owed`` and the grants of ``vh_arb``, because those files are
+  being reworked and the 128-entry queues of four classes are fixed in size;
+- the tracker CAM beyond depth 10, for the reason above;
+- anything above a single unit. The pipeline and the message protocol are covered by the
+  rumur models below, not by proofs of the RTL;
+- the SECDED pair has no bound checker, because it is combinational and has no handshake.
+  Every other formal property has a concurrent form in ``rtl/chk``: the FIFO order and
+  level (``vh_fifo_chk``), the egress flit and credit steps (``vh_egr_chk``), the inbound
+  credit sums (``vh_ing_chk``, per channel with the REQ buffer counted), the arbiter's single
+  grant and bounded wait (``vh_rr_arb_chk``), the exclusive answer (``vh_excl_chk``) and
+  the tracker's one owner and chain order (``vh_trk_chk``).
+
 Protocol models
 ---------------
 
-``make model`` runs two Murphi models under rumur, outside CI. The message model has one
-home, three caches and one line, with retry and credit grants, back-invalidation,
-writebacks and evicts crossing snoops, forwarding with its fallback, upgrades from a lost
-copy and the exclusive pair. A message that a state does not expect is an error. The
-pipeline model steps the directory pipeline cycle by cycle with its set interlock,
-pinned ways, chains, back-invalidation buffer and write-queue holds. Both check single
-writer or many readers, data values, per-line order and deadlock.
+``make model`` runs two Murphi models under rumur, outside CI, with as many checker
+threads as ``JOBS``. The message model has one home, three caches and one line, with retry
+and credit grants, back-invalidation, writebacks and evicts crossing snoops, forwarding
+with its fallback, upgrades from a lost copy and the exclusive pair. A message that a state
+does not expect is an error. The pipeline model steps the directory pipeline cycle by cycle
+with its set interlock, pinned ways, chains, back-invalidation buffer, write-queue holds
+and DAT egress. Both check single writer or many readers, data values, per-line order and
+deadlock.
+
+Three rules are modelled since the last runs:
+
+- Retries are recorded in a class queue of one entry, and a retry that finds the queue full
+  or any overflow waiting adds to its requester's overflow count. The queue is granted
+  first. Two requests in flight are enough to fill the queue and overflow. The model grants
+  from overflow to any requester with a count, because the order by node number would break
+  the symmetry of the caches, so the round-robin order itself is not checked.
+- A back-invalidation snoop can be lost. When every snoop still unanswered was lost, the
+  entry times out, puts those cores back into the SF through its own reinstall pass (owner
+  chosen among them, U when alone and O otherwise) and then retires. At most one snoop is
+  lost per entry, and a snoop is lost rather than delayed, so no late answer races the
+  timeout.
+- The pipeline model has an I/O ReadNoSnp (SnpOnce to an owner, else the LLC, else memory),
+  whose CompData waits in an in-order DAT egress queue with core CompData from the LLC and
+  memory. CompData forwarded by a snoopee goes to the requester directly. A tracker hands
+  its line on once its completion has left egress, and a checker fails when a completion
+  reaches the mesh before that of a request to the line accepted earlier.
 
 .. list-table::
    :header-rows: 1
 
    * - Model
      - States
-     - Time (8-core machine)
+     - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 3,384,548
-     - 152 s
-     - no error
+     - 2,241,069
+     - 56 s
+     - counterexample (below)
    * - pipeline (``model/vh_pipe.m``)
-     - 940,180
-     - 13 s
+     - 1,923,988
+     - 56 s
      - no error
+
+The message model fails "memory is current when nothing is dirty" with the reinstall as
+specified. Core 1 holds the line in M and core 2 gets it by forwarding, so core 1 is SD and
+core 2 SC. An SF eviction back-invalidates both, core 1 sends its dirty data home and the
+snoop to core 2 is lost. At the timeout core 2 is reinstalled as owner in U, alone, while
+the entry puts the dirty data into the LLC. A ReadUnique from core 0 then finds core 2 as
+the one other holder and sends it SnpUniqueFwd. Core 2 forwards its clean copy as UC, the
+dirty LLC copy is dropped, and memory is stale with no dirty copy anywhere. The rule is in
+the error table of the specification (back-invalidation not answered within
+``BI_TIMEOUT``). Reinstalling as sharers, with no owner, whenever the LLC holds the line
+dirty or the entry has dirty data home or promised, is one candidate. The model has it
+behind ``REINSTALL_SHARED_BESIDE_LLC``. With it set, a run found no error in the first 13.6
+million states but had not finished after 15 minutes on 2 threads, so the message model
+is now too large for ``make model`` and needs a further cut once the rule is settled.
 
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
-out I/O requests, atomics, CleanShared, MakeInvalid, prefetch decline, QoS, timeouts,
-errors, poison and malformed input, treats snoop fan-out and the two data beats as single
-steps, and abstracts data to a current or stale bit. The pipeline model has two cores and
-one I/O writer, three lines in two sets with one SF and one LLC way each, two trackers,
-one back-invalidation entry and two write-queue slots. It runs unique reads and full I/O
-writes only, and leaves out sharers, writebacks, partial writes, replacement, ECC, scrub
-and B-error passes. A four-line version (two sets that can both evict) also passes, in
-21 million states and 451 s, which is too slow for ``make model``. On a 2-core machine the
-message model may run past five minutes.
+out I/O requests, atomics, CleanShared, MakeInvalid, prefetch decline, QoS classes,
+timeouts other than the back-invalidation one, missing snoop data, errors, poison and
+malformed input, treats snoop fan-out and the two data beats as single steps, and
+abstracts data to a current or stale bit. The pipeline model has two cores and one I/O
+agent that writes or reads line 0, three lines in two sets with one SF and one LLC way
+each, two trackers, one back-invalidation entry and two write-queue slots. Cores run
+unique reads only, and it leaves out sharers, writebacks, partial writes, replacement,
+ECC, scrub, B-error passes, RSP and SNP egress and the retry path.
 
 Each rule below was switched off in a variant run and the checker found the
 counterexample shown. The rules are in the specification.
@@ -404,6 +527,14 @@ counterexample shown. The rules are in the specification.
    * - BI-full flag counts the P4 insert
      - Two victims in one cycle overflow the buffer
      - ``unit_sf``
+   * - A timed-out back-invalidation entry reinstalls the cores that did not answer
+     - A core whose snoop was lost still holds the line after the entry retires, and the
+       SF does not list it (message model)
+     - ``bi_lost_response``
+   * - A tracker hands its line on once its completion has left egress
+     - A ReadNoSnp's CompData waits for DAT credit while the next read of the line is
+       served by forwarding and completes first (pipeline model)
+     - none at the top level yet
 
 Mutants
 -------
@@ -440,5 +571,5 @@ yet (see below).
 Not yet in place
 ----------------
 
-Coverage, formal proofs and the full mutant run join CI once every unit runs at the top
-level.
+Coverage and the full mutant run join CI once every unit runs at the top level.
+``make formal`` is ready for CI, but ``.ci/run`` does not call it yet.
