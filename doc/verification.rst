@@ -457,13 +457,16 @@ Three rules are modelled since the last runs:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 2,241,069
-     - 56 s
+     - 1,728,535
+     - 45 s
      - counterexample (below)
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 56 s
+     - 40 s
      - no error
+
+The message model stops at its first error, so its state count changes from run to run
+with the order in which the two threads explore (2,241,069 states in another run).
 
 The message model fails "memory is current when nothing is dirty" with the reinstall as
 specified. Core 1 holds the line in M and core 2 gets it by forwarding, so core 1 is SD and
