@@ -51,7 +51,7 @@ module vh_fifo_chk #(
       fifo_out_valid |-> expect_data.size() != 0 && fifo_out_data == expect_data[0]);
 
   a_reference_level :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_level == expect_data.size());
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_level) == expect_data.size());
 
 endmodule
 
