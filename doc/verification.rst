@@ -479,8 +479,10 @@ the error table of the specification (back-invalidation not answered within
 ``BI_TIMEOUT``). Reinstalling as sharers, with no owner, whenever the LLC holds the line
 dirty or the entry has dirty data home or promised, is one candidate. The model has it
 behind ``REINSTALL_SHARED_BESIDE_LLC``. With it set, a run found no error in the first 13.6
-million states but had not finished after 15 minutes on 2 threads, so the message model
-is now too large for ``make model`` and needs a further cut once the rule is settled.
+million states but had not finished after 15 minutes on 2 threads. With it set and snoops
+lost only by cores that have no request pending, a run found no error in 14,337,412
+states in 441 s on 2 threads, on the machine shared with other builds. Either way the
+message model is now past five minutes and needs a further cut once the rule is settled.
 
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
