@@ -14,6 +14,9 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 VFLAGS = ["--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
           "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial", "unique",
           "--output-split", "5000", "--output-groups", "0"]
+# Line, branch and user coverage of the RTL in every build, written per test into
+# <build>/test/cov for `make coverage`; the control file leaves the testbenches out
+COVFLAGS = ["--coverage-line", "--coverage-user", "dv/cov/cov.vlt"]
 
 # C++ at -O1 compiles a quarter faster than the default -Os and runs as fast. We keep
 # it for the unit testbenches too, because at -O0 a hanging mutant took ten times longer
@@ -33,18 +36,21 @@ def sh(cmd, log, timeout):
             return 124
 
 
-def build(name, top, flists, build_dir, jobs):
+def build(name, top, flists, build_dir, jobs, coverage):
     obj = build_dir / name
     obj.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator"] + VFLAGS + sum((["-f", f] for f in flists), [])
+    cmd = ["verilator"] + VFLAGS + (COVFLAGS if coverage else [])
+    cmd += sum((["-f", f] for f in flists), [])
     cmd += ["--top-module", top, "-Mdir", str(obj), "-j", str(jobs)]
     cmd += ["-MAKEFLAGS", OPT + (" OBJCACHE=ccache" if shutil.which("ccache") else "")]
     rc = sh(cmd, obj / "build.log", 2400)
     return rc == 0, obj / ("V" + top), obj / "build.log"
 
 
-def run(binary, args, log, timeout):
-    rc = sh([str(binary)] + args + ["+verilator+rand+reset+2"], log, timeout)
+def run(binary, args, log, timeout, coverage):
+    coverage.unlink(missing_ok=True)
+    args = args + ["+verilator+rand+reset+2", "+verilator+coverage+file+" + str(coverage)]
+    rc = sh([str(binary)] + args, log, timeout)
     if rc == 124:
         return "timed out"
     text = pathlib.Path(log).read_text(errors="replace")
@@ -69,9 +75,13 @@ def main():
     ap.add_argument("--build", default="build")
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--only", default="", help="comma-separated test names")
+    ap.add_argument("--no-coverage", action="store_true",
+                    help="build without coverage; tests then write no coverage files")
     opts = ap.parse_args()
     build_dir = (ROOT / opts.build / "test").resolve()
     only = set(filter(None, opts.only.split(",")))
+    cov_dir = build_dir / "cov"
+    cov_dir.mkdir(parents=True, exist_ok=True)
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
 
     top_tests = []
@@ -91,10 +101,11 @@ def main():
         if top_tests:
             top = pool.submit(build, "tb_top", "tb_top",
                               ["rtl/vh_home.f", "rtl/vh_chk.f", "dv/tb/tb.f"], build_dir,
-                              opts.jobs)
+                              opts.jobs, not opts.no_coverage)
         for unit in units:
             jobs["unit_" + unit] = pool.submit(build, "unit_" + unit, "tb_" + unit,
-                                               ["dv/unit/%s/files.f" % unit], build_dir, 1)
+                                               ["dv/unit/%s/files.f" % unit], build_dir, 1,
+                                               not opts.no_coverage)
 
         runs = {}
         for name, fut in jobs.items():
@@ -102,7 +113,8 @@ def main():
             if not ok:
                 results[name] = "build failed (%s)" % log.relative_to(ROOT)
                 continue
-            runs[name] = pool.submit(run, binary, [], build_dir / name / "run.log", 600)
+            runs[name] = pool.submit(run, binary, [], build_dir / name / "run.log", 600,
+                                     cov_dir / (name + ".dat"))
 
         if top is not None:
             ok, binary, log = top.result()
@@ -112,7 +124,8 @@ def main():
                     results[name] = "build failed (%s)" % log.relative_to(ROOT)
                     continue
                 runs[name] = pool.submit(run, binary, ["+test=" + name, "+seed=" + seed] + extra,
-                                         build_dir / ("run_" + name + ".log"), 900)
+                                         build_dir / ("run_" + name + ".log"), 900,
+                                         cov_dir / (name + ".dat"))
         for name, fut in runs.items():
             results[name] = fut.result()
 
