@@ -14,7 +14,7 @@ PNR_UNITS ?= vh_ing vh_egr vh_arb vh_trk vh_sf vh_llt vh_snp vh_excl vh_lld vh_m
 RTL_F := rtl/vh_home.f
 CHK_F := rtl/vh_chk.f
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab model mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format test coverage elab model mutants synth pnr clean
 
 all: lint test elab
 
@@ -36,6 +36,10 @@ lint-format:
 
 test:
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+# Merges the coverage files that `make test` leaves and checks them against the targets
+coverage:
+	python3 scripts/coverage.py --build $(BUILD)
 
 elab:
 	mkdir -p $(BUILD)/elab
