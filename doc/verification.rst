@@ -229,6 +229,43 @@ Error, robustness and target tests
        ``irq`` are checked, a clean line with bad data or a bad tag is read again from
        memory, and a dirty line with a bad chunk keeps it poisoned up to memory. I/O writes
        to one line go on while the walk passes its set
+   * - ``scrub_demand_race``
+     - The scrubber at interval 0 while every node runs random traffic on four sets, with
+       an LLC data error put in every 50 cycles on a valid way of those sets: one bit on any
+       line, two bits on a clean one. After two more walks no injected error is left in the
+       array, ``LLD_CE`` and ``LLD_UE`` count no more errors than were put in and at least
+       one, nothing is uncontained, and every read matched the memory-value checker
+   * - ``fill_closed_by_timeout``
+     - Partial I/O writes that miss everywhere while memory answers after the tracker
+       timeout. Memory receives the line with every chunk that the write does not cover
+       completely poisoned, a read sees the same, and ``TRK_TIMEOUT`` and ``AXI_LATE`` are
+       logged
+   * - ``bi_timeout_multi``
+     - Four cores each ignore one back-invalidation, sent within a few cycles of each other
+       with a 4,096-cycle tick, so the entries time out on one tick. ``ERR_CNT[BI_TIMEOUT]``
+       is 4 and the log holds a ``BI_TIMEOUT`` record
+   * - ``compack_wrong_node``
+     - A CompAck carrying a reader's htid arrives from another core. It is logged
+       ``ACK_STRAY`` with that core as the node, a ReadUnique of the line waits, and the
+       reader's own CompAck then releases it without a stray or a timeout
+   * - ``sf_state_errors``
+     - One and two bits flipped in the SF state word of a held line. One bit is corrected
+       and counted ``SF_CE`` while the owner still forwards. Two bits log ``SF_UE_STATE``,
+       every core gets SnpCleanInvalid, the dirty owner's data reaches the LLC, and later
+       reads see it
+   * - ``buffer_queue_state_ecc``
+     - One bit flipped in every word of the LLC RRIP and SF PLRU state, of the write-queue
+       data while memory takes no AW or W, and of the line buffers while LLC hits wait
+       for DAT credits. ``REPL_ECC``, ``WQ_ECC`` and ``BUF_CE`` are counted, memory gets the
+       written line and every read its data. The word layout of these arrays is not in the
+       specification, so the test relies only on a single flipped bit being correctable
+   * - ``wb_unlisted``
+     - A WriteBackClean and an Evict from cores that the SF does not list complete, their
+       data is dropped, and each is logged ``WB_UNLISTED``
+   * - ``axi_write_limit``
+     - Forty full I/O writes to lines in no cache while memory takes 3,000 cycles per B
+       response. Exactly 32 AXI writes are outstanding at the peak, and every line reads
+       back its data
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
@@ -261,6 +298,10 @@ address gives set PA[20:11] and tag PA[47:21].
    * - LLC data
      - ``u_lld.g_bank[set % 4].u_ram.mem[{set[9:2], way, beat}]``
      - four 73-bit chunks per beat, {check[7:0], poison, data[63:0]}
+   * - Line buffers, write-queue data, LLC RRIP state, SF PLRU state
+     - ``u_dbuf.g_half[h].u_ram.mem``, ``u_mem.u_wq.u_wd.u_data.mem``,
+       ``u_llt.u_rrip.mem``, ``u_sf.u_plru.mem``
+     - not used: a test flips one bit in every word
 
 A flipped bit anywhere in a way's field is a correctable error, and two flipped bits an
 uncorrectable one. The SF tag layout inside a way is not used: the way of a line is found
@@ -417,28 +458,104 @@ passes on the unchanged design.
 Cover points
 ------------
 
-These are the functional cover points the coverage run will collect. None is collected
-yet (see below).
+The cover points are ``cover property`` statements in ``dv/cov/vh_cov_points.sv``, which
+sits in ``tb_top`` and sees only the slice ports, so each point is defined by what
+crosses them. An event class counts as raised when an APB read of ``RAS_STATUS`` shows
+its bit or a read of its ``ERR_CNT`` is nonzero. Every test reads ``RAS_STATUS`` and
+``RAS_LOG_CTRL`` once after its drain for this purpose. ``make coverage`` fails when
+any point below was never hit.
 
-- every request opcode against every SF state (I, S, U, O) and LLC hit or miss, and for
-  Upgrade and ExclStore whether the requester is still listed;
-- every snoop opcode sent, and every snoop response combination (final state, fwd, dhome,
-  pdirty, wbpend), including a forwarding snoop answered without forwarding;
-- every replay cause (back-invalidation hit, SF or LLC recovery, all ways pinned,
-  back-invalidation buffer full, write queue full, data-array queue busy);
-- back-invalidation entries: snoop data returned or not, timeout, reinstall of unanswered
-  cores, WriteBack-pending counted and consumed;
-- tracker chain depth from 1 to 64 on one line, and 64 trackers busy;
-- RetryAck in each QoS class, PCrdGrant after aging, grant reclaim, late grant, prefetch
-  Declined;
-- every RAS event class, log overflow, and the interrupt;
-- AXI: 48 reads and 32 writes outstanding, read and write holds, R and B errors, late
-  beats after a detach;
-- ECC: correctable and uncorrectable errors in each array, and a poisoned chunk under a
-  partial write and under an atomic.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover points
+     - Hit when
+   * - ``cp_req_read_shared``, ``cp_req_read_unique``, ``cp_req_upgrade``,
+       ``cp_req_writeback_dirty``, ``cp_req_writeback_clean``, ``cp_req_evict``,
+       ``cp_req_clean_shared``, ``cp_req_make_invalid``, ``cp_req_read_nosnp``,
+       ``cp_req_write_nosnp_full``, ``cp_req_write_nosnp_partial``,
+       ``cp_req_excl_load``, ``cp_req_excl_store``, ``cp_req_prefetch``
+     - A REQ flit with that opcode arrives
+   * - ``cp_req_atomic_add``, ``cp_req_atomic_swap``, ``cp_req_atomic_cas``,
+       ``cp_req_atomic_smin``, ``cp_req_atomic_smax``, ``cp_req_atomic_umin``,
+       ``cp_req_atomic_umax``
+     - A REQ flit with that atomic opcode arrives
+   * - ``cp_upgrade_listed``, ``cp_upgrade_unlisted``
+     - An Upgrade is answered with Comp, or with CompData because the requester was no
+       longer listed
+   * - ``cp_excl_store_pass``, ``cp_excl_store_fail``
+     - An ExclStore gets Comp with EXOK, or with EXFAIL
+   * - ``cp_atomic_poisoned``
+     - An atomic's CompData carries err OK and poison bit 0 (a poisoned target chunk)
+   * - ``cp_snp_shared_fwd``, ``cp_snp_unique_fwd``, ``cp_snp_unique``,
+       ``cp_snp_clean_shared``, ``cp_snp_make_invalid``, ``cp_snp_once``,
+       ``cp_snp_clean_invalid``
+     - A snoop with that opcode is sent
+   * - ``cp_snpresp_i``, ``cp_snpresp_sc``, ``cp_snpresp_uc``, ``cp_snpresp_sd``
+     - A SnpResp arrives with that final state
+   * - ``cp_snpresp_fwd``, ``cp_snpresp_dhome``, ``cp_snpresp_pdirty``,
+       ``cp_snpresp_wbpend``, ``cp_snpresp_fwd_and_home``
+     - A SnpResp arrives with fwd, dhome, pdirty or wbpend set, or with both fwd and
+       dhome
+   * - ``cp_fwd_snoop_not_forwarded``
+     - A SnpSharedFwd or SnpUniqueFwd is answered with fwd clear
+   * - ``cp_wrdata_inval``
+     - A WrData beat arrives with inval set
+   * - ``cp_retry_qos0``, ``cp_retry_qos1``, ``cp_retry_qos2``, ``cp_retry_qos3``
+     - RetryAck in that QoS class
+   * - ``cp_pcrd_grant``, ``cp_declined``
+     - PCrdGrant or Declined is sent
+   * - ``cp_comp_derr``, ``cp_compdata_derr``
+     - Comp or CompData with err DERR
+   * - ``cp_axi_reads_max``, ``cp_axi_writes_max``
+     - 48 AXI reads or 32 AXI writes outstanding at once
+   * - ``cp_axi_rerr``, ``cp_axi_berr``
+     - An R beat or a B response with SLVERR or DECERR
+   * - ``cp_ras_unknown_opc``, ``cp_ras_bad_size``, ``cp_ras_wrong_slice``,
+       ``cp_ras_bad_src_kind``, ``cp_ras_bad_node``, ``cp_ras_no_credit``,
+       ``cp_ras_snp_in``, ``cp_ras_rsp_stray``, ``cp_ras_ack_stray``,
+       ``cp_ras_dat_stray``, ``cp_ras_trk_timeout``, ``cp_ras_wb_unlisted``,
+       ``cp_ras_late_grant``, ``cp_ras_grant_reclaim``, ``cp_ras_sf_ce``,
+       ``cp_ras_sf_ue_state``, ``cp_ras_sf_ue_tag``, ``cp_ras_llt_ce``,
+       ``cp_ras_llt_ue``, ``cp_ras_lld_ce``, ``cp_ras_lld_ue``, ``cp_ras_axi_rerr``,
+       ``cp_ras_axi_berr``, ``cp_ras_axi_late``, ``cp_ras_buf_ce``, ``cp_ras_buf_ue``,
+       ``cp_ras_bi_timeout``, ``cp_ras_wq_ecc``, ``cp_ras_repl_ecc``,
+       ``cp_ras_uncontained``
+     - The event class is raised
+   * - ``cp_ras_log_overflow``, ``cp_irq``
+     - ``RAS_LOG_CTRL`` reads with overflow set, and ``irq`` is high
+
+Points that depend on state inside the slice are not collected at the top level, because
+the ports do not show it: the request opcode against the SF state and LLC hit or miss,
+replay causes, the back-invalidation entries' inner steps, tracker chain depth and 64
+busy trackers, and the read and write holds of the memory port. The unit testbenches
+check these cases against their own models, and the line and branch figures below show
+whether the RTL reached them.
+
+Coverage
+--------
+
+Every build made by ``scripts/run_tests.py`` has Verilator line and user coverage on,
+and every test writes its own data file to ``build/test/cov/<test>.dat``. The control
+file ``dv/cov/cov.vlt`` turns coverage off in the testbenches and checkers, so the
+counts are those of the RTL. ``make coverage`` (``scripts/coverage.py``) merges the
+files with ``verilator_coverage --write`` and prints a table of lines and branches hit
+per unit and in total. It fails when a test or unit test left no data file, when a line
+of the data cannot be parsed, when the total line or branch figure is under 90%, or when
+a cover point of the plan was never hit. ``--annotate`` also writes annotated sources to
+``build/cov/annotated``.
+
+A line counts as hit when any block that holds it ran, and a branch is each arm of an
+``if``, ``case`` item or ``?:`` that Verilator instruments. A module used in several
+places counts once, hit when any instance hit it.
+
+Lines and branches that no legal stimulus can reach are excluded in
+``dv/cov/exclude.tsv``, one row per line or range with the text of its first line and the
+reason. A row is found by its text nearest the given line number, so edits elsewhere in
+the file do not move it, and a row whose text is gone fails the run.
 
 Not yet in place
 ----------------
 
-Coverage, formal proofs and the full mutant run join CI once every unit runs at the top
-level.
+Formal proofs and the full mutant run are not in CI.

@@ -159,6 +159,11 @@ module tb_top;
       .ref_checked(tif.ref_checked)
   );
 
+  vh_cov_points u_cov (
+      .clk(clk),
+      .tif(tif)
+  );
+
   // Every hierarchical path into the slice's arrays is here
   class vh_tb_backdoor_top extends vh_tb_backdoor;
     virtual function void ref_forget(line_t line);

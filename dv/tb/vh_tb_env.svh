@@ -59,6 +59,7 @@ class vh_tb_env;
     if (failed) return;
     failed = 1;
     $display("TEST FAILED %s: %s (cycle %0d)", test_name, msg, now);
+    vh_cov_write();
     $fatal(1);
   endfunction
 
@@ -334,9 +335,14 @@ class vh_tb_env;
   endtask
 
   task finish();
+    bit [31:0] ras;
+    bit err;
     drain();
     chk.check_deferred();
     check_trackers_free();
+    // Read for the cover points, which see the classes raised through the APB port
+    apb_read(VH_REG_RAS_STATUS, ras, err);
+    apb_read(VH_REG_RAS_LOG_CTRL, ras, err);
     if (!noref) begin
       if (vif.ref_errors !== 32'd0)
         fail($sformatf("reference monitor reported %0d errors", vif.ref_errors));

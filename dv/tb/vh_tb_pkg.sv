@@ -14,6 +14,9 @@ package vh_tb_pkg;
 
   localparam longint FOREVER = 64'h7fff_ffff_ffff_ffff;
 
+  // A failing test still leaves its coverage file
+  import "DPI-C" function void vh_cov_write();
+
   // Inbound channels, TB to slice
   localparam int CH_REQ = 0;
   localparam int CH_SNP = 1;
