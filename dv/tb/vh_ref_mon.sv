@@ -1355,8 +1355,15 @@ module vh_ref_mon (
     writes.push_back(wr);
   endfunction
 
+  // Poisoned chunks carry no defined data: an uncorrectable chunk is rewritten poisoned with
+  // its data bits as read, so only the clean chunks of a memory write are compared
+  function automatic bit same_clean(logic [511:0] a, logic [511:0] b, logic [7:0] psn);
+    for (int c = 0; c < 8; c++) if (!psn[c] && a[c*64+:64] !== b[c*64+:64]) return 0;
+    return 1;
+  endfunction
+
   // An I/O write that misses the LLC lands in memory, which shows its place in line order
-  function automatic bit memory_write_settles(line_t line, logic [511:0] data);
+  function automatic bit memory_write_settles(line_t line, logic [511:0] data, logic [7:0] psn);
     logic [511:0] value;
     foreach (reqs[i]) begin
       if (reqs[i].closed || reqs[i].kind != K_WRITE_NOSNP || reqs[i].line != line
@@ -1368,7 +1375,7 @@ module vh_ref_mon (
         if (reqs[i].wr_be[b]) value[b*8+:8] = reqs[i].wr_data[b*8+:8];
         else if (!lines[line].value_known) value[b*8+:8] = data[b*8+:8];
       end
-      if (value == data) begin
+      if (same_clean(value, data, psn)) begin
         settle_line(line, reqs[i].serial + 1);
         return 1;
       end
@@ -1400,8 +1407,8 @@ module vh_ref_mon (
           known = 0;
           if (history.exists(writes[i].line))
             foreach (history[writes[i].line][h])
-            if (history[writes[i].line][h] == writes[i].data) known = 1;
-          if (!known) known = memory_write_settles(writes[i].line, writes[i].data);
+            if (same_clean(history[writes[i].line][h], writes[i].data, writes[i].psn)) known = 1;
+          if (!known) known = memory_write_settles(writes[i].line, writes[i].data, writes[i].psn);
           if (!known && history.exists(writes[i].line) && history[writes[i].line].size() != 0)
             fail($sformatf("AXI write of line %h carries a value it never held", writes[i].line));
           else pass();
