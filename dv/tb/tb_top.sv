@@ -176,6 +176,10 @@ module tb_top;
 
     virtual function int width(int ram);
       case (ram)
+        BD_BUF: return $bits(u_dut.u_dbuf.g_half[0].u_ram.mem[0]);
+        BD_WQ: return $bits(u_dut.u_mem.u_wq.u_wd.u_data.mem[0]);
+        BD_RRIP: return $bits(u_dut.u_llt.u_rrip.mem[0]);
+        BD_PLRU: return $bits(u_dut.u_sf.u_plru.mem[0]);
         BD_LLT: return $bits(u_dut.u_llt.g_tag_bank[0].u_tag.mem[0]);
         BD_SF_TAG_A, BD_SF_TAG_B: return $bits(u_dut.u_sf.g_tag_bank[0].u_tag_a.mem[0]);
         BD_SF_STATE: return $bits(u_dut.u_sf.g_state_bank[0].u_state.mem[0]);
@@ -183,9 +187,27 @@ module tb_top;
       endcase
     endfunction
 
+    virtual function int depth(int ram);
+      case (ram)
+        BD_BUF:  return $size(u_dut.u_dbuf.g_half[0].u_ram.mem);
+        BD_WQ:   return $size(u_dut.u_mem.u_wq.u_wd.u_data.mem);
+        BD_RRIP: return $size(u_dut.u_llt.u_rrip.mem);
+        BD_PLRU: return $size(u_dut.u_sf.u_plru.mem);
+        default: return $size(u_dut.u_llt.g_tag_bank[0].u_tag.mem);
+      endcase
+    endfunction
+
     virtual function bd_word_t peek(int ram, int bank, int index);
       bd_word_t w = '0;
       case (ram)
+        BD_BUF:
+        case (bank)
+          0: w = bd_word_t'(u_dut.u_dbuf.g_half[0].u_ram.mem[index]);
+          default: w = bd_word_t'(u_dut.u_dbuf.g_half[1].u_ram.mem[index]);
+        endcase
+        BD_WQ: w = bd_word_t'(u_dut.u_mem.u_wq.u_wd.u_data.mem[index]);
+        BD_RRIP: w = bd_word_t'(u_dut.u_llt.u_rrip.mem[index]);
+        BD_PLRU: w = bd_word_t'(u_dut.u_sf.u_plru.mem[index]);
         BD_LLT:
         case (bank)
           0: w = bd_word_t'(u_dut.u_llt.g_tag_bank[0].u_tag.mem[index]);
@@ -221,6 +243,19 @@ module tb_top;
 
     virtual function void poke(int ram, int bank, int index, bd_word_t w);
       case (ram)
+        BD_BUF:
+        case (bank)
+          0:
+          u_dut.u_dbuf.g_half[0].u_ram.mem[index] =
+              w[$bits(u_dut.u_dbuf.g_half[0].u_ram.mem[0])-1:0];
+          default:
+          u_dut.u_dbuf.g_half[1].u_ram.mem[index] =
+              w[$bits(u_dut.u_dbuf.g_half[1].u_ram.mem[0])-1:0];
+        endcase
+        BD_WQ:
+        u_dut.u_mem.u_wq.u_wd.u_data.mem[index] = w[$bits(u_dut.u_mem.u_wq.u_wd.u_data.mem[0])-1:0];
+        BD_RRIP: u_dut.u_llt.u_rrip.mem[index] = w[$bits(u_dut.u_llt.u_rrip.mem[0])-1:0];
+        BD_PLRU: u_dut.u_sf.u_plru.mem[index] = w[$bits(u_dut.u_sf.u_plru.mem[0])-1:0];
         BD_LLT:
         case (bank)
           0: u_dut.u_llt.g_tag_bank[0].u_tag.mem[index] = w[287:0];

@@ -6,6 +6,11 @@ localparam int BD_SF_TAG_A = 1;
 localparam int BD_SF_TAG_B = 2;
 localparam int BD_SF_STATE = 3;
 localparam int BD_LLD = 4;
+// Line buffer halves (bank 0 and 1), write-queue data, LLC RRIP state and SF PLRU state
+localparam int BD_BUF = 5;
+localparam int BD_WQ = 6;
+localparam int BD_RRIP = 7;
+localparam int BD_PLRU = 8;
 
 // LLC tag field of one way: {check[6:0], dirty, valid, tag[26:0]}
 localparam int LLT_FIELD_W = 36;
@@ -18,6 +23,7 @@ localparam int LLD_POISON_BIT = 64;
 // The hierarchy is known only in tb_top, which fills this in
 virtual class vh_tb_backdoor;
   pure virtual function int width(int ram);
+  pure virtual function int depth(int ram);
   pure virtual function bd_word_t peek(int ram, int bank, int index);
   pure virtual function void poke(int ram, int bank, int index, bd_word_t w);
   pure virtual function void ref_forget(line_t line);
@@ -85,6 +91,17 @@ class vh_tb_arrays;
 
   function void sf_flip(int copy, int set, int way, int pos);
     flip(copy ? BD_SF_TAG_B : BD_SF_TAG_A, way / 8, set, (way % 8) * sf_field_w() + pos);
+  endfunction
+
+  // One bit flipped in every word of an array whose layout the tests do not know
+  function void flip_every_word(int ram, int bank, int pos);
+    for (int i = 0; i < bd.depth(ram); i++) flip(ram, bank, i, pos);
+  endfunction
+
+  // SF state, four ways per word
+  function void sf_state_flip(int set, int way, int pos);
+    int fw = bd.width(BD_SF_STATE) / 4;
+    flip(BD_SF_STATE, way / 4, set, (way % 4) * fw + pos);
   endfunction
 
   // LLC data, four banks by set, 292 bits per beat

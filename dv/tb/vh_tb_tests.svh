@@ -130,6 +130,14 @@ class vh_tb_tests;
       "poison_bit_upset": t_poison_bit_upset();
       "atomic_distinct": t_atomic_distinct();
       "scrub_errors": t_scrub_errors();
+      "scrub_demand_race": t_scrub_demand_race();
+      "fill_closed_by_timeout": t_fill_closed_by_timeout();
+      "bi_timeout_multi": t_bi_timeout_multi();
+      "compack_wrong_node": t_compack_wrong_node();
+      "sf_state_errors": t_sf_state_errors();
+      "buffer_queue_state_ecc": t_buffer_queue_state_ecc();
+      "wb_unlisted": t_wb_unlisted();
+      "axi_write_limit": t_axi_write_limit();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -791,4 +799,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_load.svh"
   `include "vh_tb_tests_flow.svh"
   `include "vh_tb_tests_fault.svh"
+  `include "vh_tb_tests_race.svh"
 endclass
