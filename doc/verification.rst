@@ -253,19 +253,23 @@ Error, robustness and target tests
        and counted ``SF_CE`` while the owner still forwards. Two bits log ``SF_UE_STATE``,
        every core gets SnpCleanInvalid, the dirty owner's data reaches the LLC, and later
        reads see it
-   * - ``buffer_queue_state_ecc``
-     - One bit flipped in every word of the LLC RRIP and SF PLRU state, of the write-queue
-       data while memory takes no AW or W, and of the line buffers while LLC hits wait
-       for DAT credits. ``REPL_ECC``, ``WQ_ECC`` and ``BUF_CE`` are counted, memory gets the
-       written line and every read its data. The word layout of these arrays is not in the
+   * - ``repl_buffer_ecc``
+     - One bit flipped in every word of the LLC RRIP and SF PLRU state, and of the line
+       buffers while LLC hits wait for DAT credits. ``REPL_ECC`` and ``BUF_CE`` are
+       counted and every read gets its data. The word layout of these arrays is not in the
        specification, so the test relies only on a single flipped bit being correctable
+   * - ``write_queue_ecc``
+     - A full I/O write whose B response fails keeps its data in the write queue. One bit
+       is flipped in every word of the queue's data RAM while it waits, and the restore
+       into the LLC must count ``WQ_ECC``. A later read gets the line with every chunk
+       poisoned
    * - ``wb_unlisted``
      - A WriteBackClean and an Evict from cores that the SF does not list complete, their
        data is dropped, and each is logged ``WB_UNLISTED``
    * - ``axi_write_limit``
      - Forty full I/O writes to lines in no cache while memory takes 3,000 cycles per B
-       response. Exactly 32 AXI writes are outstanding at the peak, and every line reads
-       back its data
+       response. No more than 32 AXI writes are outstanding, the peak is printed, and
+       every line reads back its data
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so

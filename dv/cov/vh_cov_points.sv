@@ -138,6 +138,9 @@ module vh_cov_points (
   assign log_overflow = apb_read && tif.apb_paddr == VH_REG_RAS_LOG_CTRL && tif.apb_prdata[8];
 
   `define VH_CP(name, cond) name: cover property (@(posedge clk) (cond));
+  // The APB model takes a read as done when it sees PREADY after the falling edge, and a
+  // test may stop before the rising edge that ends the transfer, so these sample there
+  `define VH_CP_APB(name, cond) name: cover property (@(negedge clk) (cond));
 
   // Requests
   `VH_CP(cp_req_read_shared, req && req_opc == VH_REQ_RD_SHARED)
@@ -207,38 +210,39 @@ module vh_cov_points (
   `VH_CP(cp_axi_berr, tif.axi_bvalid && tif.axi_bready && tif.axi_bresp[1])
 
   // RAS event classes, seen in RAS_STATUS or ERR_CNT reads
-  `VH_CP(cp_ras_unknown_opc, class_seen[0])
-  `VH_CP(cp_ras_bad_size, class_seen[1])
-  `VH_CP(cp_ras_wrong_slice, class_seen[2])
-  `VH_CP(cp_ras_bad_src_kind, class_seen[3])
-  `VH_CP(cp_ras_bad_node, class_seen[4])
-  `VH_CP(cp_ras_no_credit, class_seen[5])
-  `VH_CP(cp_ras_snp_in, class_seen[6])
-  `VH_CP(cp_ras_rsp_stray, class_seen[7])
-  `VH_CP(cp_ras_ack_stray, class_seen[8])
-  `VH_CP(cp_ras_dat_stray, class_seen[9])
-  `VH_CP(cp_ras_trk_timeout, class_seen[10])
-  `VH_CP(cp_ras_wb_unlisted, class_seen[11])
-  `VH_CP(cp_ras_late_grant, class_seen[12])
-  `VH_CP(cp_ras_grant_reclaim, class_seen[13])
-  `VH_CP(cp_ras_sf_ce, class_seen[14])
-  `VH_CP(cp_ras_sf_ue_state, class_seen[15])
-  `VH_CP(cp_ras_sf_ue_tag, class_seen[16])
-  `VH_CP(cp_ras_llt_ce, class_seen[17])
-  `VH_CP(cp_ras_llt_ue, class_seen[18])
-  `VH_CP(cp_ras_lld_ce, class_seen[19])
-  `VH_CP(cp_ras_lld_ue, class_seen[20])
-  `VH_CP(cp_ras_axi_rerr, class_seen[21])
-  `VH_CP(cp_ras_axi_berr, class_seen[22])
-  `VH_CP(cp_ras_axi_late, class_seen[23])
-  `VH_CP(cp_ras_buf_ce, class_seen[24])
-  `VH_CP(cp_ras_buf_ue, class_seen[25])
-  `VH_CP(cp_ras_bi_timeout, class_seen[26])
-  `VH_CP(cp_ras_wq_ecc, class_seen[27])
-  `VH_CP(cp_ras_repl_ecc, class_seen[28])
-  `VH_CP(cp_ras_uncontained, class_seen[29])
-  `VH_CP(cp_ras_log_overflow, log_overflow)
+  `VH_CP_APB(cp_ras_unknown_opc, class_seen[0])
+  `VH_CP_APB(cp_ras_bad_size, class_seen[1])
+  `VH_CP_APB(cp_ras_wrong_slice, class_seen[2])
+  `VH_CP_APB(cp_ras_bad_src_kind, class_seen[3])
+  `VH_CP_APB(cp_ras_bad_node, class_seen[4])
+  `VH_CP_APB(cp_ras_no_credit, class_seen[5])
+  `VH_CP_APB(cp_ras_snp_in, class_seen[6])
+  `VH_CP_APB(cp_ras_rsp_stray, class_seen[7])
+  `VH_CP_APB(cp_ras_ack_stray, class_seen[8])
+  `VH_CP_APB(cp_ras_dat_stray, class_seen[9])
+  `VH_CP_APB(cp_ras_trk_timeout, class_seen[10])
+  `VH_CP_APB(cp_ras_wb_unlisted, class_seen[11])
+  `VH_CP_APB(cp_ras_late_grant, class_seen[12])
+  `VH_CP_APB(cp_ras_grant_reclaim, class_seen[13])
+  `VH_CP_APB(cp_ras_sf_ce, class_seen[14])
+  `VH_CP_APB(cp_ras_sf_ue_state, class_seen[15])
+  `VH_CP_APB(cp_ras_sf_ue_tag, class_seen[16])
+  `VH_CP_APB(cp_ras_llt_ce, class_seen[17])
+  `VH_CP_APB(cp_ras_llt_ue, class_seen[18])
+  `VH_CP_APB(cp_ras_lld_ce, class_seen[19])
+  `VH_CP_APB(cp_ras_lld_ue, class_seen[20])
+  `VH_CP_APB(cp_ras_axi_rerr, class_seen[21])
+  `VH_CP_APB(cp_ras_axi_berr, class_seen[22])
+  `VH_CP_APB(cp_ras_axi_late, class_seen[23])
+  `VH_CP_APB(cp_ras_buf_ce, class_seen[24])
+  `VH_CP_APB(cp_ras_buf_ue, class_seen[25])
+  `VH_CP_APB(cp_ras_bi_timeout, class_seen[26])
+  `VH_CP_APB(cp_ras_wq_ecc, class_seen[27])
+  `VH_CP_APB(cp_ras_repl_ecc, class_seen[28])
+  `VH_CP_APB(cp_ras_uncontained, class_seen[29])
+  `VH_CP_APB(cp_ras_log_overflow, log_overflow)
   `VH_CP(cp_irq, tif.rst_n && tif.irq)
 
   `undef VH_CP
+  `undef VH_CP_APB
 endmodule
