@@ -255,14 +255,20 @@ Error, robustness and target tests
        reads see it
    * - ``repl_buffer_ecc``
      - One bit flipped in every word of the LLC RRIP and SF PLRU state, and of the line
-       buffers while LLC hits wait for DAT credits. ``REPL_ECC`` and ``BUF_CE`` are
-       counted and every read gets its data. The word layout of these arrays is not in the
-       specification, so the test relies only on a single flipped bit being correctable
+       buffers while the data of an I/O write waits there behind a slow read of its line.
+       ``REPL_ECC`` and ``BUF_CE`` are counted, and the line reads back the written data.
+       The word layout of these arrays is not in the specification, so the test relies
+       only on a single flipped bit being correctable
    * - ``write_queue_ecc``
      - A full I/O write whose B response fails keeps its data in the write queue. One bit
        is flipped in every word of the queue's data RAM while it waits, and the restore
        into the LLC must count ``WQ_ECC``. A later read gets the line with every chunk
        poisoned
+   * - ``write_queue_ecc_held``
+     - A full I/O write that follows a slow dirty victim write of its line is held behind
+       that write's B response. One bit is flipped in every word of the write-queue data
+       RAM while it waits, and ``WQ_ECC`` must be counted when it goes out. The line reads
+       back the written data
    * - ``wb_unlisted``
      - A WriteBackClean and an Evict from cores that the SF does not list complete, their
        data is dropped, and each is logged ``WB_UNLISTED``
@@ -553,6 +559,13 @@ a cover point of the plan was never hit. ``--annotate`` also writes annotated so
 A line counts as hit when any block that holds it ran, and a branch is each arm of an
 ``if``, ``case`` item or ``?:`` that Verilator instruments. A module used in several
 places counts once, hit when any instance hit it.
+
+On the design of this tree the run reaches 99.3% of lines (3,674 of 3,701) and 98.9% of
+branches (1,343 of 1,358), and 85 of the 88 cover points. Not hit are
+``cp_axi_writes_max`` (``axi_write_limit`` reaches 31 writes outstanding, not 32),
+``cp_ras_buf_ue``, for which no test flips two bits in a line buffer, and
+``cp_ras_wq_ecc``, whose two tests fail (see ``dv/tests/known_issues.txt``). So
+``make coverage`` fails on the cover points until these are reached.
 
 Lines and branches that no legal stimulus can reach are excluded in
 ``dv/cov/exclude.tsv``, one row per line or range with the text of its first line and the

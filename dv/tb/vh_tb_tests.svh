@@ -137,6 +137,7 @@ class vh_tb_tests;
       "sf_state_errors": t_sf_state_errors();
       "repl_buffer_ecc": t_repl_buffer_ecc();
       "write_queue_ecc": t_write_queue_ecc();
+      "write_queue_ecc_held": t_write_queue_ecc_held();
       "wb_unlisted": t_wb_unlisted();
       "axi_write_limit": t_axi_write_limit();
       default: env.fail($sformatf("no test called %s", name));

@@ -325,9 +325,9 @@ endtask
 // tests do not know, so one bit is flipped in every word
 task t_repl_buffer_ecc();
   line_t x = env.line_at(920, 32);
-  line_t held[$];
+  line_t z = env.line_at(924, 32);
   vh_tb_txn t;
-  vh_tb_txn ts[$];
+  vh_tb_txn first;
   int count;
   int buf_ce_before;
   start();
@@ -344,22 +344,22 @@ task t_repl_buffer_ecc();
   read_count(VH_EV_REPL_ECC, count);
   expect_that(count >= 1, "replacement state errors were not counted");
 
-  // Line buffers: LLC hits wait for DAT credits with their data in the buffers
-  for (int k = 0; k < 12; k++) begin
-    line_t z = env.line_at(924 + k, 32);
-    held.push_back(z);
-    own_dirty(k, z);
-    writeback(k, z, WB_DIRTY);
-  end
-  settle();
+  // Line buffers: an I/O write gets its CompDBIDResp while a slow read holds the line,
+  // so its data waits in a line buffer
+  env.mem.rd_lat_min = 1500;
+  env.mem.rd_lat_max = 1500;
+  first = nd[0].read_shared(z);
+  env.cycles(50);
+  t = start_home_write(32, z, 0, VH_SIZE_LINE);
+  env.wait_done(t);
+  env.cycles(100);
   read_count(VH_EV_BUF_CE, buf_ce_before);
-  env.mesh.hold_until[OUT_DAT] = env.now + 100000;
-  foreach (held[k]) ts.push_back(nd[12+k].read_shared(held[k]));
-  env.cycles(300);
   env.arrays.flip_every_word(BD_BUF, 0, 0);
   env.arrays.flip_every_word(BD_BUF, 1, 0);
-  env.mesh.hold_until[OUT_DAT] = env.now;
-  env.wait_all(ts);
+  env.mem.rd_lat_min = 8;
+  env.mem.rd_lat_max = 40;
+  env.wait_done(first);
+  while (env.chk.get(z).open) @(posedge env.vif.clk);
   settle();
   expect_count_min(VH_EV_BUF_CE, buf_ce_before + 1, "line buffer words with one bit flipped");
   env.finish();
@@ -440,5 +440,35 @@ task t_write_queue_ecc();
   t = nd[3].read_shared(y);
   env.wait_done(t);
   expect_that(t.psn == 8'hff, $sformatf("line restored after a B error has poison %b", t.psn));
+  env.finish();
+endtask
+
+// An I/O write held behind a slow dirty victim write of its line waits in the write queue,
+// so a bit flipped in every word of the queue's data RAM then is found when it goes out
+task t_write_queue_ecc_held();
+  int set = 960;
+  int aw_seen;
+  line_t victim;
+  vh_tb_txn t;
+  start();
+  env.mem.wr_lat_min = 1500;
+  env.mem.wr_lat_max = 1500;
+  aw_seen = env.mem.aw_lines.size();
+  for (int k = 0; k < 40 && env.mem.aw_lines.size() == aw_seen; k++) begin
+    line_t l = env.line_at(set, 40 + k);
+    own_dirty(k % 8, l);
+    writeback(k % 8, l, WB_DIRTY);
+  end
+  expect_that(env.mem.aw_lines.size() > aw_seen, "no dirty LLC victim after 40 lines in one set");
+  victim = env.mem.aw_lines[aw_seen];
+  t = start_home_write(32, victim, 0, VH_SIZE_LINE);
+  env.wait_done(t);
+  env.cycles(200);
+  env.arrays.flip_every_word(BD_WQ, 0, 0);
+  env.mem.wr_lat_min = 8;
+  env.mem.wr_lat_max = 40;
+  while (env.chk.get(victim).open) @(posedge env.vif.clk);
+  settle();
+  expect_count_min(VH_EV_WQ_ECC, 1, "held write-queue data with one bit flipped");
   env.finish();
 endtask
