@@ -1355,8 +1355,15 @@ module vh_ref_mon (
     writes.push_back(wr);
   endfunction
 
+  // Poisoned chunks carry no defined data: an uncorrectable chunk is rewritten poisoned with
+  // its data bits as read, so only the clean chunks of a memory write are compared
+  function automatic bit same_clean(logic [511:0] a, logic [511:0] b, logic [7:0] psn);
+    for (int c = 0; c < 8; c++) if (!psn[c] && a[c*64+:64] !== b[c*64+:64]) return 0;
+    return 1;
+  endfunction
+
   // An I/O write that misses the LLC lands in memory, which shows its place in line order
-  function automatic bit memory_write_settles(line_t line, logic [511:0] data);
+  function automatic bit memory_write_settles(line_t line, logic [511:0] data, logic [7:0] psn);
     logic [511:0] value;
     foreach (reqs[i]) begin
       if (reqs[i].closed || reqs[i].kind != K_WRITE_NOSNP || reqs[i].line != line
@@ -1368,7 +1375,7 @@ module vh_ref_mon (
         if (reqs[i].wr_be[b]) value[b*8+:8] = reqs[i].wr_data[b*8+:8];
         else if (!lines[line].value_known) value[b*8+:8] = data[b*8+:8];
       end
-      if (value == data) begin
+      if (same_clean(value, data, psn)) begin
         settle_line(line, reqs[i].serial + 1);
         return 1;
       end
@@ -1379,7 +1386,6 @@ module vh_ref_mon (
   function automatic void take_w();
     bit found;
     bit known;
-    bit [511:0] keep;
     found = 0;
     expect_eq(axi_wstrb == '1, "AXI WSTRB is not all ones");
     foreach (writes[i]) begin
@@ -1396,16 +1402,13 @@ module vh_ref_mon (
         expect_eq(axi_wlast == (writes[i].beats == 2), "AXI WLAST on the wrong beat");
         if (writes[i].beats == 2) begin
           writes[i].data_done = 1;
-          keep = '0;
           // Memory only ever receives a value the line has held, or the line of an I/O
-          // write that lands in memory now. The data bits of a poisoned chunk are not
-          // specified, so they are left out of the compare.
+          // write that lands in memory now
           known = 0;
-          for (int c = 0; c < 8; c++) if (!writes[i].psn[c]) keep[c*64+:64] = '1;
           if (history.exists(writes[i].line))
             foreach (history[writes[i].line][h])
-            if ((history[writes[i].line][h] & keep) == (writes[i].data & keep)) known = 1;
-          if (!known) known = memory_write_settles(writes[i].line, writes[i].data);
+            if (same_clean(history[writes[i].line][h], writes[i].data, writes[i].psn)) known = 1;
+          if (!known) known = memory_write_settles(writes[i].line, writes[i].data, writes[i].psn);
           if (!known && history.exists(writes[i].line) && history[writes[i].line].size() != 0)
             fail($sformatf("AXI write of line %h carries a value it never held", writes[i].line));
           else pass();
