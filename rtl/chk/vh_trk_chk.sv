@@ -16,7 +16,7 @@ module vh_trk_chk #(
     input wire [64*37-1:0] ent_sla_flat,
     input wire [     63:0] cam_wait,
     input wire [     36:0] alloc_sla,
-    input wire             alloc_match,
+    input wire             alloc_wait,
     input wire             wake_valid,
     input wire [      5:0] wake_idx,
     input wire             leave_valid,
@@ -85,7 +85,7 @@ module vh_trk_chk #(
   reg            two_owners;
   reg            bad_chain;
   reg            too_old;
-  wire           new_owner = (arb_trk_alloc_valid && !alloc_match) || wake_valid;
+  wire           new_owner = (arb_trk_alloc_valid && !alloc_wait) || wake_valid;
   wire    [ 5:0] owner_idx = wake_valid ? wake_idx : arb_trk_alloc_idx;
   wire    [36:0] owner_sla = wake_valid ? ent_sla_flat[wake_idx*37+:37] : alloc_sla;
   integer        i;
@@ -247,7 +247,7 @@ bind vh_trk vh_trk_chk #(
     .ent_sla_flat(ent_sla_flat),
     .cam_wait(cam_wait),
     .alloc_sla(alloc_sla),
-    .alloc_match(alloc_match),
+    .alloc_wait(alloc_wait),
     .wake_valid(wake_valid),
     .wake_idx(wake_idx),
     .leave_valid(leave_valid),

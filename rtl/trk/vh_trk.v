@@ -229,12 +229,19 @@ module vh_trk #(
       ((alloc_opc >= VH_REQ_ATOM_ADD) && (alloc_opc <= VH_REQ_ATOM_UMAX));
 
   wire [63:0] ent_ready;
+  wire [63:0] ent_amo_ready;
+  wire [63:0] ent_wait_ready;
+  wire [63:0] ent_handoff_ready;
+  wire [63:0] cam_has_succ;
+  wire [5:0] handoff_succ;
+  wire handoff_valid;
   wire [63:0] ent_live;
   wire [63:0] ent_owned;
   wire [64*37-1:0] ent_sla_flat;
   wire [64*7-1:0] ent_src_flat;
   wire [63:0] cam_wait;
   wire alloc_match;
+  wire alloc_wait;
   wire wake_valid;
   wire [5:0] wake_idx;
   wire leave_valid;
@@ -254,7 +261,11 @@ module vh_trk #(
       .leave_valid(leave_valid),
       .leave_idx(leave_idx),
       .alloc_match(alloc_match),
+      .alloc_wait(alloc_wait),
       .cam_wait(cam_wait),
+      .cam_has_succ(cam_has_succ),
+      .cam_handoff_succ(handoff_succ),
+      .cam_handoff_idx(cmp_trk_sent_trk),
       .wake_valid(wake_valid),
       .wake_idx(wake_idx)
   );
@@ -282,6 +293,16 @@ module vh_trk #(
       .ent_ready(ent_ready),
       .ent_sla_flat(ent_sla_flat),
       .ent_src_flat(ent_src_flat),
+      .ent_amo_ready(ent_amo_ready),
+      .amo_done_valid(amo_trk_done_valid),
+      .amo_done_idx(amo_trk_done_trk),
+      .ent_wait_ready(ent_wait_ready),
+      .ent_handoff_ready(ent_handoff_ready),
+      .cam_has_succ(cam_has_succ),
+      .sent_valid(cmp_trk_sent_valid),
+      .sent_idx(cmp_trk_sent_trk),
+      .handoff_succ(handoff_succ),
+      .handoff_valid(handoff_valid),
       .byp_valid(arb_trk_alloc_valid && !alloc_match && !alloc_late),
       .byp_idx(arb_trk_alloc_idx),
       .byp_sla(alloc_sla),
@@ -589,11 +610,14 @@ module vh_trk #(
       .alloc_addr(alloc_addr),
       .alloc_byp(byp_take),
       .cam_wait(cam_wait),
-      .wake_valid(wake_valid),
-      .wake_idx(wake_idx),
       .issue_valid(issue_valid),
       .issue_idx(issue_idx),
       .ent_ready(ent_ready),
+      .ent_amo_ready(ent_amo_ready),
+      .ent_wait_ready(ent_wait_ready),
+      .ent_handoff_ready(ent_handoff_ready),
+      .handoff_valid(handoff_valid),
+      .handoff_idx(cmp_trk_sent_trk),
       .ent_live(ent_live),
       .ent_owned(ent_owned),
       .ent_sla_flat(ent_sla_flat),
@@ -861,6 +885,9 @@ module vh_trk #(
   wire unused_ok = &{
     1'b0,
     ent_live,
+    alloc_wait,
+    wake_valid,
+    wake_idx,
     arb_trk_alloc_flit[29:27],
     arb_trk_alloc_flit[18:12],
     snp_trk_done_unanswered,

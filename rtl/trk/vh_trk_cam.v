@@ -1,7 +1,7 @@
 // Tracker address CAM and per-line wait chains.
 // A new tracker compares its line with every live tracker. With a match it links behind the
 // chain tail and waits, otherwise it owns the line at once. When a tracker hands its line
-// on, its successor stops waiting in the same cycle and may issue in that cycle.
+// on, its successor stops waiting in the next cycle.
 module vh_trk_cam (
     input wire clk,
     input wire rst_n,
@@ -17,34 +17,43 @@ module vh_trk_cam (
     input wire [5:0] leave_idx,
 
     output wire        alloc_match,
+    output wire        alloc_wait,
     output reg  [63:0] cam_wait,
+    output reg  [63:0] cam_has_succ,
+    output wire [ 5:0] cam_handoff_succ,
+    input  wire [ 5:0] cam_handoff_idx,
     output wire        wake_valid,
     output wire [ 5:0] wake_idx
 );
 
   localparam N = 64;
 
-  reg     [ 63:0] cam_has_succ;
-  reg     [  5:0] succ         [0:N-1];
+  reg     [  5:0] succ      [0:N-1];
   reg     [N-1:0] match_vec;
+  reg     [N-1:0] link_vec;
   reg     [  5:0] tail_idx;
 
-  // Compare against every owning tracker except the one leaving now
+  // Compare against every owning tracker. The match stops the new-request bypass even when
+  // its only owner leaves now, which keeps the leave arbiter off the bypass path. The link
+  // leaves that owner out, so the new tracker then owns the line and waits in the pool.
   integer         i;
   always @* begin
     match_vec = {N{1'b0}};
+    link_vec  = {N{1'b0}};
     tail_idx  = 6'd0;
     for (i = 0; i < N; i = i + 1) begin
-      match_vec[i] = cam_live[i] && (cam_sla_flat[i*37+:37] == alloc_sla) &&
-          !(leave_valid && (leave_idx == i[5:0]));
-      if (match_vec[i] && !cam_has_succ[i]) tail_idx = i[5:0];
+      match_vec[i] = cam_live[i] && (cam_sla_flat[i*37+:37] == alloc_sla);
+      link_vec[i]  = match_vec[i] && !(leave_valid && (leave_idx == i[5:0]));
+      if (link_vec[i] && !cam_has_succ[i]) tail_idx = i[5:0];
     end
   end
 
   assign alloc_match = alloc_valid && (|match_vec);
+  assign alloc_wait = alloc_valid && (|link_vec);
 
   assign wake_valid = leave_valid && cam_has_succ[leave_idx];
   assign wake_idx = succ[leave_idx];
+  assign cam_handoff_succ = succ[cam_handoff_idx];
 
   // Chain links
   always @(posedge clk or negedge rst_n) begin
@@ -58,15 +67,15 @@ module vh_trk_cam (
         if (cam_has_succ[leave_idx]) cam_wait[succ[leave_idx]] <= 1'b0;
       end
       if (alloc_valid) begin
-        cam_wait[alloc_idx] <= |match_vec;
+        cam_wait[alloc_idx] <= |link_vec;
         cam_has_succ[alloc_idx] <= 1'b0;
-        if (|match_vec) cam_has_succ[tail_idx] <= 1'b1;
+        if (|link_vec) cam_has_succ[tail_idx] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (alloc_valid && (|match_vec)) succ[tail_idx] <= alloc_idx;
+    if (alloc_valid && (|link_vec)) succ[tail_idx] <= alloc_idx;
   end
 
 endmodule

@@ -2,7 +2,9 @@
 // One op enters P1 per cycle, chosen from the init engine, back-invalidation and B-error
 // restore passes, tracker passes, the new-request bypass and scrub passes. An op is held
 // while an op to its set is in P1 to P4. Side ops replayed at P3 are kept here and retried,
-// because their requesters drop a request once it is granted.
+// because their requesters drop a request once it is granted. Tracker passes come from
+// registered readiness only, except for two single-entry ports that keep the atomic chain
+// step short.
 module vh_trk_p0 #(
     parameter SET_W = 10
 ) (
@@ -13,6 +15,20 @@ module vh_trk_p0 #(
     input wire [     63:0] ent_ready,
     input wire [64*37-1:0] ent_sla_flat,
     input wire [ 64*7-1:0] ent_src_flat,
+
+    // final pass of an atomic in the cycle its ALU result arrives
+    input wire [63:0] ent_amo_ready,
+    input wire        amo_done_valid,
+    input wire [ 5:0] amo_done_idx,
+
+    // successor of a tracker whose last flit leaves now
+    input  wire [63:0] ent_wait_ready,
+    input  wire [63:0] ent_handoff_ready,
+    input  wire [63:0] cam_has_succ,
+    input  wire        sent_valid,
+    input  wire [ 5:0] sent_idx,
+    input  wire [ 5:0] handoff_succ,
+    output wire        handoff_valid,
 
     // new request bypass
     input wire        byp_valid,
@@ -70,26 +86,51 @@ module vh_trk_p0 #(
   localparam [2:0] SIDE_BACKOFF = 3'd7;
   localparam [5:0] SCRUB_URGENT = 6'd63;
 
-  // Set interlock
-  wire [SET_W-1:0] p1_set = dir_p1_sla[SET_W-1:0];
-  wire [SET_W-1:0] p2_set = p2_sla[SET_W-1:0];
-  wire [SET_W-1:0] p3_set = p3_sla[SET_W-1:0];
-  wire [SET_W-1:0] p4_set = p4_sla[SET_W-1:0];
+  // Set interlock. It compares against its own copies of the P1 to P4 ops, so that the huge
+  // fan-out of dir_p1_sla and dir_p1_valid to the SF and LLC tag macros stays off the P0
+  // choice. The copies differ from the originals (init ops are left out and a set is loaded
+  // only with a valid op) so that synthesis does not merge them back. Leaving init ops out
+  // is safe because nothing else issues before dir_init_done, which rises only after the
+  // last init op has left P4.
+  reg [      4:1] lock_valid;
+  reg [SET_W-1:0] lock_p1_set;
+  reg [SET_W-1:0] lock_p2_set;
+  reg [SET_W-1:0] lock_p3_set;
+  reg [SET_W-1:0] lock_p4_set;
 
   function busy_set;
     input [SET_W-1:0] set;
     begin
-      busy_set = (dir_p1_valid && (p1_set == set)) || (p2_valid && (p2_set == set)) ||
-          (p3_valid && (p3_set == set)) || (p4_valid && (p4_set == set));
+      busy_set = (lock_valid[1] && (lock_p1_set == set)) ||
+          (lock_valid[2] && (lock_p2_set == set)) || (lock_valid[3] && (lock_p3_set == set)) ||
+          (lock_valid[4] && (lock_p4_set == set));
     end
   endfunction
 
+  reg [N-1:0] ent_busy;
   reg [N-1:0] ent_open;
+  reg [N-1:0] amo_open;
   integer i;
   always @* begin
-    for (i = 0; i < N; i = i + 1)
-    ent_open[i] = ent_ready[i] && !busy_set(ent_sla_flat[i*37+:SET_W]);
+    for (i = 0; i < N; i = i + 1) begin
+      ent_busy[i] = busy_set(ent_sla_flat[i*37+:SET_W]);
+      ent_open[i] = ent_ready[i] && !ent_busy[i];
+      amo_open[i] = ent_amo_ready[i] && !ent_busy[i];
+    end
   end
+
+  wire amo_go = amo_done_valid && amo_open[amo_done_idx];
+  wire [36:0] amo_sla = ent_sla_flat[amo_done_idx*37+:37];
+  wire [6:0] amo_src = ent_src_flat[amo_done_idx*7+:7];
+
+  // A tracker whose only wait is the report of its last flit leaving hands its line on in
+  // the cycle the report arrives, and its successor issues in that cycle. The port starts
+  // from the report index so that the leave arbiter stays off the P0 choice.
+  wire succ_go = sent_valid && ent_handoff_ready[sent_idx] && cam_has_succ[sent_idx] &&
+      !ent_busy[sent_idx] && ent_wait_ready[handoff_succ];
+  wire [36:0] succ_sla = ent_sla_flat[handoff_succ*37+:37];
+  wire [6:0] succ_src = ent_src_flat[handoff_succ*7+:7];
+  assign handoff_valid = succ_go;
 
   // Held side passes
   reg bia_out;
@@ -127,25 +168,45 @@ module vh_trk_p0 #(
   wire side_req = side_any || sf_go || mem_go;
   wire scrub_urgent = scrub_go && (scrub_age == SCRUB_URGENT);
   wire sel_scrub_hi = dir_init_done && !side_req && scrub_urgent;
-  wire sel_pool = dir_init_done && !side_req && !scrub_urgent && pool_any;
-  wire sel_byp = dir_init_done && !side_req && !scrub_urgent && !pool_any && byp_go;
+  wire sel_amo = dir_init_done && !side_req && !scrub_urgent && amo_go;
+  wire sel_succ = dir_init_done && !side_req && !scrub_urgent && !amo_go && succ_go;
+  wire sel_pool = dir_init_done && !side_req && !scrub_urgent && !amo_go && !succ_go && pool_any;
+  wire tracker_any = amo_go || succ_go || pool_any;
+  wire sel_byp = dir_init_done && !side_req && !scrub_urgent && !tracker_any && byp_go;
   wire sel_scrub = sel_scrub_hi ||
-      (dir_init_done && !side_req && !scrub_urgent && !pool_any && !byp_go && scrub_go);
+      (dir_init_done && !side_req && !scrub_urgent && !tracker_any && !byp_go && scrub_go);
 
-  vh_rr_arb #(
-      .N(N)
-  ) u_pool_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(ent_open),
-      .arb_take(sel_pool),
-      .arb_gnt(pool_gnt),
-      .arb_gnt_idx(pool_idx),
-      .arb_any(pool_any)
-  );
+  // Pool arbiter. The index is an OR of the one-hot grant and the op fields are an AND-OR
+  // over it, because a priority encoder over 64 requests is too slow here.
+  reg [N-1:0] pool_mask;
+  wire [N-1:0] pool_req_high = ent_open & pool_mask;
+  wire [N-1:0] pool_src = (|pool_req_high) ? pool_req_high : ent_open;
+  assign pool_gnt = pool_src & ~(pool_src - 1'b1);
+  assign pool_any = |ent_open;
 
-  assign issue_valid = sel_pool;
-  assign issue_idx = pool_idx;
+  reg [5:0] pool_idx_or;
+  reg [36:0] pool_sla;
+  reg [6:0] pool_src_node;
+  integer k;
+  always @* begin
+    pool_idx_or = 6'd0;
+    pool_sla = 37'd0;
+    pool_src_node = 7'd0;
+    for (k = 0; k < N; k = k + 1) begin
+      pool_idx_or = pool_idx_or | ({6{pool_gnt[k]}} & k[5:0]);
+      pool_sla = pool_sla | ({37{pool_gnt[k]}} & ent_sla_flat[k*37+:37]);
+      pool_src_node = pool_src_node | ({7{pool_gnt[k]}} & ent_src_flat[k*7+:7]);
+    end
+  end
+  assign pool_idx = pool_idx_or;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pool_mask <= {N{1'b1}};
+    else if (sel_pool) pool_mask <= ~((pool_gnt << 1) - 1'b1);
+  end
+
+  assign issue_valid = sel_amo || sel_succ || sel_pool;
+  assign issue_idx = sel_amo ? amo_done_idx : sel_succ ? handoff_succ : pool_idx;
   assign byp_take = sel_byp;
   assign trk_sf_p0_gnt = sel_sf;
   assign trk_mem_p0_gnt = sel_mem;
@@ -181,10 +242,18 @@ module vh_trk_p0 #(
       sel_kind = VH_OPK_BERR;
       sel_idx  = {1'b0, mem_p0_req_slot};
       sel_sla  = mem_p0_req_sla;
+    end else if (sel_amo) begin
+      sel_idx = amo_done_idx;
+      sel_sla = amo_sla;
+      sel_src = amo_src;
+    end else if (sel_succ) begin
+      sel_idx = handoff_succ;
+      sel_sla = succ_sla;
+      sel_src = succ_src;
     end else if (sel_pool) begin
       sel_idx = pool_idx;
-      sel_sla = ent_sla_flat[pool_idx*37+:37];
-      sel_src = ent_src_flat[pool_idx*7+:7];
+      sel_sla = pool_sla;
+      sel_src = pool_src_node;
     end else if (sel_byp) begin
       sel_idx = byp_idx;
       sel_sla = byp_sla;
@@ -204,12 +273,21 @@ module vh_trk_p0 #(
       p2_valid <= 1'b0;
       p3_valid <= 1'b0;
       p4_valid <= 1'b0;
+      lock_valid <= 4'd0;
     end else begin
       dir_p1_valid <= sel_valid;
       p2_valid <= dir_p1_valid;
       p3_valid <= p2_valid;
       p4_valid <= p3_valid;
+      lock_valid <= {lock_valid[3:1], sel_valid && !sel_init};
     end
+  end
+
+  always @(posedge clk) begin
+    if (sel_valid) lock_p1_set <= sel_sla[SET_W-1:0];
+    if (lock_valid[1]) lock_p2_set <= lock_p1_set;
+    if (lock_valid[2]) lock_p3_set <= lock_p2_set;
+    if (lock_valid[3]) lock_p4_set <= lock_p3_set;
   end
 
   always @(posedge clk) begin
@@ -295,7 +373,5 @@ module vh_trk_p0 #(
       berr_sla  <= p3_sla;
     end
   end
-
-  wire unused_ok = &{1'b0, pool_gnt, 1'b0};
 
 endmodule

@@ -18,14 +18,17 @@ module vh_trk_seq #(
     input wire [47:0] alloc_addr,
     input wire        alloc_byp,
     input wire [63:0] cam_wait,
-    input wire        wake_valid,
-    input wire [ 5:0] wake_idx,
 
     // issue from the pool
     input wire       issue_valid,
     input wire [5:0] issue_idx,
 
     output wire [     63:0] ent_ready,
+    output wire [     63:0] ent_amo_ready,
+    output wire [     63:0] ent_wait_ready,
+    output wire [     63:0] ent_handoff_ready,
+    input  wire             handoff_valid,
+    input  wire [      5:0] handoff_idx,
     output wire [     63:0] ent_live,
     output wire [     63:0] ent_owned,
     output wire [64*37-1:0] ent_sla_flat,
@@ -315,19 +318,23 @@ module vh_trk_seq #(
   // Entry terms
   reg [N-1:0] blocked;
   reg [N-1:0] ready;
+  reg [N-1:0] amo_ready;
+  reg [N-1:0] wait_ready;
+  reg [N-1:0] handoff_ready;
   reg [N-1:0] amo_cand;
   reg [N-1:0] rsp_cand;
   reg [N-1:0] free_cand;
   reg [N-1:0] leave_cand;
   reg [N-1:0] outside;
   integer i;
-  // Answers arriving now count at once on the atomic chain path: a woken successor may
-  // issue, a read may start the ALU and a finished write may free in the same cycle.
+  // Answers arriving now count at once on the atomic chain path: a read may start the ALU
+  // and a finished write may free in the same cycle. The pool readiness is built from
+  // registers alone, because the P0 choice behind it fills the cycle. An atomic whose ALU
+  // result arrives now may still issue its final pass at once, through its own P0 port.
   reg [N-1:0] rd_now;
   reg [N-1:0] wr_now;
   reg [N-1:0] amo_now;
   reg [N-1:0] blocked_now;
-  reg [N-1:0] wait_now;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
       rd_now[i] = e_wait_rd[i] && !((lld_trk_rd_done_valid && (lld_trk_rd_done_trk == i[5:0]) &&
@@ -337,13 +344,15 @@ module vh_trk_seq #(
           (lld_wr_done_buf[5:0] == i[5:0]) && !e_wr_mem[i]) || (mem_trk_wr_done_valid &&
           (mem_trk_wr_done_trk == i[5:0]) && e_wr_mem[i]));
       amo_now[i] = amo_trk_done_valid && (amo_trk_done_trk == i[5:0]) && e_wait_amo[i];
-      wait_now[i] = cam_wait[i] && !(wake_valid && (wake_idx == i[5:0]));
       blocked[i] = e_wait_snp[i] || e_dat_wait[i] || e_wait_rd[i] || e_wait_amo[i] || e_arm_req[i];
       blocked_now[i] = e_wait_snp[i] || e_dat_wait[i] || rd_now[i] || e_wait_amo[i] || e_arm_req[i];
-      ready[i] = e_valid[i] && !wait_now[i] && !e_in_pipe[i] &&
-          (e_backoff[i] == 5'd0) && !e_tmo_pend[i] &&
-          ((e_need_pass[i] && !blocked[i]) || (amo_now[i] && !e_wait_snp[i] && !e_dat_wait[i] &&
-          !e_wait_rd[i] && !e_arm_req[i]));
+      ready[i] = e_valid[i] && !cam_wait[i] && !e_in_pipe[i] && (e_backoff[i] == 5'd0) &&
+          !e_tmo_pend[i] && e_need_pass[i] && !blocked[i];
+      wait_ready[i] = e_valid[i] && !e_in_pipe[i] && (e_backoff[i] == 5'd0) && !e_tmo_pend[i] &&
+          e_need_pass[i] && !blocked[i];
+      amo_ready[i] = e_valid[i] && !cam_wait[i] && !e_in_pipe[i] && (e_backoff[i] == 5'd0) &&
+          !e_tmo_pend[i] && e_wait_amo[i] && !e_wait_snp[i] && !e_dat_wait[i] && !e_wait_rd[i] &&
+          !e_arm_req[i];
       amo_cand[i] = e_valid[i] && e_amo_pend[i] && !blocked_now[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !e_tmo_pend[i];
       rsp_cand[i] = e_rsp_pend[i] && !e_arm_req[i];
@@ -360,8 +369,7 @@ module vh_trk_seq #(
   // keeps the order of its commands per bank. The completion flit must have left for egress
   // first, on its own channel, or the successor's snoops and completions could pass it at the
   // ports. A report of the flit leaving counts in its own cycle, which keeps an atomic chain
-  // step short. This block is kept apart from the one above, which reads the wake-up that it
-  // drives.
+  // step short.
   reg [N-1:0] sent_now;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
@@ -371,6 +379,11 @@ module vh_trk_seq #(
           !e_in_pipe[i] && !blocked[i] && !e_wait_ack[i] && !(e_wait_wr[i] && e_wr_mem[i]) &&
           !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rewrite[i] && !e_tmo_pend[i] && sent_now[i] &&
           !e_cdat_pend[i] && !e_rsp_pend[i] && (e_backoff[i] == 5'd0);
+      handoff_ready[i] = e_valid[i] && !e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
+          !e_in_pipe[i] && !blocked[i] && !e_wait_ack[i] && !(e_wait_wr[i] && e_wr_mem[i]) &&
+          !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rewrite[i] && !e_tmo_pend[i] &&
+          e_wait_sent[i] && !e_wait_rsp_sent[i] && !e_cdat_pend[i] && !e_rsp_pend[i] &&
+          (e_backoff[i] == 5'd0);
     end
   end
 
@@ -387,7 +400,10 @@ module vh_trk_seq #(
   end
 
   assign ent_ready = ready;
-  assign ent_live  = e_valid;
+  assign ent_amo_ready = amo_ready;
+  assign ent_wait_ready = wait_ready;
+  assign ent_handoff_ready = handoff_ready;
+  assign ent_live = e_valid;
   assign ent_owned = e_valid & ~e_released;
 
   genvar gi;
@@ -453,7 +469,7 @@ module vh_trk_seq #(
       .clk(clk),
       .rst_n(rst_n),
       .arb_req(leave_cand),
-      .arb_take(1'b1),
+      .arb_take(!handoff_valid),
       .arb_gnt(leave_gnt),
       .arb_gnt_idx(leave_pick),
       .arb_any(leave_any)
@@ -544,8 +560,9 @@ module vh_trk_seq #(
       .arb_any(close_any)
   );
 
-  assign leave_valid = leave_any;
-  assign leave_idx   = leave_pick;
+  // A hand-off whose successor issues now takes the leave slot
+  assign leave_valid = handoff_valid || leave_any;
+  assign leave_idx   = handoff_valid ? handoff_idx : leave_pick;
   wire amo_skip = e_rd_missing[amo_pick];
 
   assign ev_tmo = tmo_any;
@@ -883,7 +900,7 @@ module vh_trk_seq #(
             if (e_wait_wr[e] && e_wr_mem[e]) e_wait_wr[e] <= 1'b0;
           end
 
-          if (leave_any && (leave_pick == e[5:0])) e_released[e] <= 1'b1;
+          if (leave_valid && (leave_idx == e[5:0])) e_released[e] <= 1'b1;
           if (free_any && (free_pick == e[5:0])) begin
             e_valid[e] <= 1'b0;
             e_gen[e] <= e_gen[e] + 1'b1;
