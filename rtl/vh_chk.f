@@ -16,3 +16,4 @@ rtl/chk/vh_sf_chk.sv
 rtl/chk/vh_snp_chk.sv
 rtl/chk/vh_trk_chk.sv
 rtl/chk/vh_trk_seq_chk.sv
+rtl/chk/vh_trk_send_chk.sv

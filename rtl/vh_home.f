@@ -39,4 +39,6 @@ rtl/trk/vh_trk.v
 rtl/trk/vh_trk_cam.v
 rtl/trk/vh_trk_p0.v
 rtl/trk/vh_trk_seq.v
+rtl/trk/vh_trk_send.v
+rtl/trk/vh_trk_pin.v
 rtl/vh_home.v

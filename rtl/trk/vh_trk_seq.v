@@ -100,8 +100,8 @@ module vh_trk_seq #(
     // pinned ways for the op in P1, registered into P2
     input  wire             p1_valid,
     input  wire [SET_W-1:0] p1_set,
-    output reg  [     15:0] dir_p2_pin_sf,
-    output reg  [     15:0] dir_p2_pin_llt,
+    output wire [     15:0] dir_p2_pin_sf,
+    output wire [     15:0] dir_p2_pin_llt,
 
     // answers
     input wire        ing_rsp_valid,
@@ -145,46 +145,46 @@ module vh_trk_seq #(
     // free
     output wire       leave_valid,
     output wire [5:0] leave_idx,
-    output reg        trk_arb_free_valid,
-    output reg  [5:0] trk_arb_free_idx,
+    output wire       trk_arb_free_valid,
+    output wire [5:0] trk_arb_free_idx,
 
     // sent by the tracker itself
-    output reg       trk_cmp_rsp_valid,
-    output reg [3:0] trk_cmp_rsp_opc,
-    output reg [6:0] trk_cmp_rsp_tgt,
-    output reg [7:0] trk_cmp_rsp_txnid,
-    output reg [8:0] trk_cmp_rsp_htid,
-    output reg [2:0] trk_cmp_rsp_resp,
-    output reg [1:0] trk_cmp_rsp_err,
-    output reg       trk_cmp_hdr_valid,
-    output reg [5:0] trk_cmp_hdr_trk,
-    output reg [6:0] trk_cmp_hdr_tgt,
-    output reg [7:0] trk_cmp_hdr_txnid,
-    output reg [8:0] trk_cmp_hdr_htid,
-    output reg [2:0] trk_cmp_hdr_resp,
-    output reg [1:0] trk_cmp_hdr_err,
-    output reg       trk_cmp_dat_valid,
-    output reg [5:0] trk_cmp_dat_trk,
-    output reg       trk_cmp_dat_src,
-    output reg       trk_cmp_dat_poison,
-    output reg       trk_dbuf_arm_valid,
-    output reg [5:0] trk_dbuf_arm_trk,
-    output reg [1:0] trk_dbuf_arm_gen,
-    output reg [1:0] trk_dbuf_arm_kind,
-    output reg       trk_dbuf_clr_valid,
-    output reg [5:0] trk_dbuf_clr_trk,
-    output reg       trk_dbuf_close_valid,
-    output reg [5:0] trk_dbuf_close_trk,
-    output reg       trk_amo_valid,
-    output reg [5:0] trk_amo_trk,
-    output reg [4:0] trk_amo_opc,
-    output reg [2:0] trk_amo_size,
-    output reg [5:0] trk_amo_offset,
-    output reg       trk_mem_detach_valid,
-    output reg [5:0] trk_mem_detach_trk,
-    output reg       trk_snp_abort_valid,
-    output reg [5:0] trk_snp_abort_trk,
-    output reg       trk_tick,
+    output wire       trk_cmp_rsp_valid,
+    output wire [3:0] trk_cmp_rsp_opc,
+    output wire [6:0] trk_cmp_rsp_tgt,
+    output wire [7:0] trk_cmp_rsp_txnid,
+    output wire [8:0] trk_cmp_rsp_htid,
+    output wire [2:0] trk_cmp_rsp_resp,
+    output wire [1:0] trk_cmp_rsp_err,
+    output wire       trk_cmp_hdr_valid,
+    output wire [5:0] trk_cmp_hdr_trk,
+    output wire [6:0] trk_cmp_hdr_tgt,
+    output wire [7:0] trk_cmp_hdr_txnid,
+    output wire [8:0] trk_cmp_hdr_htid,
+    output wire [2:0] trk_cmp_hdr_resp,
+    output wire [1:0] trk_cmp_hdr_err,
+    output wire       trk_cmp_dat_valid,
+    output wire [5:0] trk_cmp_dat_trk,
+    output wire       trk_cmp_dat_src,
+    output wire       trk_cmp_dat_poison,
+    output wire       trk_dbuf_arm_valid,
+    output wire [5:0] trk_dbuf_arm_trk,
+    output wire [1:0] trk_dbuf_arm_gen,
+    output wire [1:0] trk_dbuf_arm_kind,
+    output wire       trk_dbuf_clr_valid,
+    output wire [5:0] trk_dbuf_clr_trk,
+    output wire       trk_dbuf_close_valid,
+    output wire [5:0] trk_dbuf_close_trk,
+    output wire       trk_amo_valid,
+    output wire [5:0] trk_amo_trk,
+    output wire [4:0] trk_amo_opc,
+    output wire [2:0] trk_amo_size,
+    output wire [5:0] trk_amo_offset,
+    output wire       trk_mem_detach_valid,
+    output wire [5:0] trk_mem_detach_trk,
+    output wire       trk_snp_abort_valid,
+    output wire [5:0] trk_snp_abort_trk,
+    output reg        trk_tick,
 
     // events
     output wire        ev_ack_stray,
@@ -194,7 +194,7 @@ module vh_trk_seq #(
     output wire [ 5:0] ev_tmo_idx,
     output wire [47:0] ev_tmo_addr,
     output wire [ 6:0] ev_tmo_node,
-    output reg  [ 6:0] trk_perf_busy
+    output wire [ 6:0] trk_perf_busy
 );
 
   // The shared include files define names for every unit
@@ -207,12 +207,9 @@ module vh_trk_seq #(
   localparam [1:0] STEP_LOOKUP = 2'd0;
   localparam [1:0] STEP_FINAL = 2'd2;
   localparam [1:0] STEP_REFETCH = 2'd3;
-  localparam [1:0] PIN_SET = 2'd1;
-  localparam [1:0] PIN_CLEAR = 2'd2;
   localparam [1:0] ARM_NONE = 2'd0;
   localparam [1:0] ARM_WR_LINE = 2'd1;
   localparam [1:0] ARM_WR_OPND = 2'd2;
-  localparam [1:0] ARM_SNP_LINE = 2'd3;
   localparam [4:0] PARK_WAIT = 5'd31;
 
   // Request fields
@@ -280,11 +277,7 @@ module vh_trk_seq #(
   reg [N-1:0] e_amo_wrote;
   reg [N-1:0] e_wr_err;
 
-  // Pins and timeout
-  reg [N-1:0] e_pin_sf_valid;
-  reg [3:0] e_pin_sf_way[0:N-1];
-  reg [N-1:0] e_pin_llt_valid;
-  reg [3:0] e_pin_llt_way[0:N-1];
+  // Timeout
   reg [3:0] e_tmo_cnt[0:N-1];
   reg [N-1:0] e_tmo_pend;
 
@@ -415,155 +408,155 @@ module vh_trk_seq #(
   endgenerate
 
   // One pick per cycle for each kind of send
-  wire [N-1:0] free_gnt;
-  wire         free_any;
-  wire [  5:0] free_pick;
-  wire [N-1:0] leave_gnt;
-  wire         leave_any;
-  wire [  5:0] leave_pick;
-  wire [N-1:0] rsp_gnt;
-  wire         rsp_any;
-  wire [  5:0] rsp_pick;
-  wire [N-1:0] dat_gnt;
-  wire         dat_any;
-  wire [  5:0] dat_pick;
-  wire [N-1:0] amo_gnt;
-  wire         amo_any;
-  wire [  5:0] amo_pick;
-  wire [N-1:0] arm_gnt;
-  wire         arm_any;
-  wire [  5:0] arm_pick;
-  wire [N-1:0] rewrite_gnt;
-  wire         rewrite_any;
-  wire [  5:0] rewrite_pick;
-  wire [N-1:0] tmo_gnt;
-  wire         tmo_any;
-  wire [  5:0] tmo_pick;
-  wire [N-1:0] close_gnt;
-  wire         close_any;
-  wire [  5:0] close_pick;
+  wire            free_any;
+  wire [     5:0] free_pick;
+  wire            rsp_load;
+  wire [     5:0] rsp_pick;
+  wire            dat_load;
+  wire [     5:0] dat_pick;
+  wire            amo_any;
+  wire [     5:0] amo_pick;
+  wire            amo_skip;
+  wire            arm_take;
+  wire [     5:0] arm_pick;
+  wire            rewrite_take;
+  wire [     5:0] rewrite_pick;
+  wire            tmo_any;
+  wire [     5:0] tmo_pick;
+  wire            close_any;
+  wire [     5:0] close_pick;
 
-  wire         rsp_load = rsp_any && (!trk_cmp_rsp_valid || cmp_trk_rsp_ready);
-  wire         dat_load = dat_any && (!trk_cmp_dat_valid || cmp_trk_dat_ready);
-  wire         p3_ok = upd_valid && !upd_replay;
-  wire         p3_arm = p3_ok && (d_arm_snp || d_arm_wr);
-  wire         p3_hdr = p3_ok && d_hdr_valid;
-  wire         arm_take = arm_any && !p3_arm;
-  wire         rewrite_take = rewrite_any && !p3_hdr;
+  wire [64*8-1:0] ent_txnid_flat;
+  wire [64*2-1:0] ent_gen_flat;
+  wire [64*5-1:0] ent_opc_flat;
+  wire [64*3-1:0] ent_size_flat;
+  wire [64*6-1:0] ent_offset_flat;
+  wire [64*4-1:0] ent_rsp_opc_flat;
+  wire [64*3-1:0] ent_rsp_resp_flat;
+  wire [64*2-1:0] ent_rsp_err_flat;
+  wire [64*3-1:0] ent_hdr_resp_flat;
+  wire [64*2-1:0] ent_hdr_err_flat;
+  wire [64*2-1:0] ent_arm_kind_flat;
 
-  vh_rr_arb #(
-      .N(N)
-  ) u_free_arb (
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_send_flat
+      assign ent_txnid_flat[gi*8+:8]    = e_txnid[gi];
+      assign ent_gen_flat[gi*2+:2]      = e_gen[gi];
+      assign ent_opc_flat[gi*5+:5]      = e_opc[gi];
+      assign ent_size_flat[gi*3+:3]     = e_size[gi];
+      assign ent_offset_flat[gi*6+:6]   = e_addr[gi][5:0];
+      assign ent_rsp_opc_flat[gi*4+:4]  = e_rsp_opc[gi];
+      assign ent_rsp_resp_flat[gi*3+:3] = e_rsp_resp[gi];
+      assign ent_rsp_err_flat[gi*2+:2]  = e_rsp_err[gi];
+      assign ent_hdr_resp_flat[gi*3+:3] = e_hdr_resp[gi];
+      assign ent_hdr_err_flat[gi*2+:2]  = e_hdr_err[gi];
+      assign ent_arm_kind_flat[gi*2+:2] = e_arm_kind[gi];
+    end
+  endgenerate
+
+  vh_trk_send u_send (
       .clk(clk),
       .rst_n(rst_n),
-      .arb_req(free_cand),
-      .arb_take(1'b1),
-      .arb_gnt(free_gnt),
-      .arb_gnt_idx(free_pick),
-      .arb_any(free_any)
+      .send_free_req(free_cand),
+      .send_leave_req(leave_cand),
+      .send_rsp_req(rsp_cand),
+      .send_dat_req(e_cdat_pend | amo_now),
+      .send_amo_req(amo_cand),
+      .send_arm_req(e_arm_req),
+      .send_rewrite_req(e_hdr_rewrite),
+      .send_timeout_req(e_tmo_pend & ~answered),
+      .send_close_req(e_close_req & ~e_arm_req),
+      .handoff_valid(handoff_valid),
+      .handoff_idx(handoff_idx),
+      .ent_src_flat(ent_src_flat),
+      .ent_txnid_flat(ent_txnid_flat),
+      .ent_gen_flat(ent_gen_flat),
+      .ent_opc_flat(ent_opc_flat),
+      .ent_size_flat(ent_size_flat),
+      .ent_offset_flat(ent_offset_flat),
+      .ent_rsp_opc_flat(ent_rsp_opc_flat),
+      .ent_rsp_resp_flat(ent_rsp_resp_flat),
+      .ent_rsp_err_flat(ent_rsp_err_flat),
+      .ent_hdr_resp_flat(ent_hdr_resp_flat),
+      .ent_hdr_err_flat(ent_hdr_err_flat),
+      .ent_arm_kind_flat(ent_arm_kind_flat),
+      .ent_cdat_src(e_cdat_src),
+      .ent_cdat_poison(e_cdat_poison),
+      .ent_amo_now(amo_now),
+      .ent_read_missing(e_rd_missing),
+      .ent_memory_read(e_wait_rd & e_rd_mem),
+      .ent_wait_snoop(e_wait_snp),
+      .ent_live(e_valid),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
+      .update_valid(upd_valid),
+      .update_replay(upd_replay),
+      .update_idx(upd_idx),
+      .decision_arm_snoop(d_arm_snp),
+      .decision_arm_write(d_arm_wr),
+      .decision_header_valid(d_hdr_valid),
+      .decision_header_resp(d_hdr_resp),
+      .decision_header_err(d_hdr_err),
+      .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
+      .cmp_trk_dat_ready(cmp_trk_dat_ready),
+      .free_valid(free_any),
+      .free_idx(free_pick),
+      .leave_valid(leave_valid),
+      .leave_idx(leave_idx),
+      .rsp_load(rsp_load),
+      .rsp_pick(rsp_pick),
+      .dat_load(dat_load),
+      .dat_pick(dat_pick),
+      .amo_valid(amo_any),
+      .amo_pick(amo_pick),
+      .amo_skip(amo_skip),
+      .arm_take(arm_take),
+      .arm_pick(arm_pick),
+      .rewrite_take(rewrite_take),
+      .rewrite_pick(rewrite_pick),
+      .timeout_valid(tmo_any),
+      .timeout_pick(tmo_pick),
+      .close_valid(close_any),
+      .close_pick(close_pick),
+      .trk_arb_free_valid(trk_arb_free_valid),
+      .trk_arb_free_idx(trk_arb_free_idx),
+      .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
+      .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
+      .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),
+      .trk_cmp_rsp_txnid(trk_cmp_rsp_txnid),
+      .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
+      .trk_cmp_rsp_resp(trk_cmp_rsp_resp),
+      .trk_cmp_rsp_err(trk_cmp_rsp_err),
+      .trk_cmp_hdr_valid(trk_cmp_hdr_valid),
+      .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
+      .trk_cmp_hdr_tgt(trk_cmp_hdr_tgt),
+      .trk_cmp_hdr_txnid(trk_cmp_hdr_txnid),
+      .trk_cmp_hdr_htid(trk_cmp_hdr_htid),
+      .trk_cmp_hdr_resp(trk_cmp_hdr_resp),
+      .trk_cmp_hdr_err(trk_cmp_hdr_err),
+      .trk_cmp_dat_valid(trk_cmp_dat_valid),
+      .trk_cmp_dat_trk(trk_cmp_dat_trk),
+      .trk_cmp_dat_src(trk_cmp_dat_src),
+      .trk_cmp_dat_poison(trk_cmp_dat_poison),
+      .trk_dbuf_arm_valid(trk_dbuf_arm_valid),
+      .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
+      .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
+      .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
+      .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
+      .trk_dbuf_close_valid(trk_dbuf_close_valid),
+      .trk_dbuf_close_trk(trk_dbuf_close_trk),
+      .trk_amo_valid(trk_amo_valid),
+      .trk_amo_trk(trk_amo_trk),
+      .trk_amo_opc(trk_amo_opc),
+      .trk_amo_size(trk_amo_size),
+      .trk_amo_offset(trk_amo_offset),
+      .trk_mem_detach_valid(trk_mem_detach_valid),
+      .trk_mem_detach_trk(trk_mem_detach_trk),
+      .trk_snp_abort_valid(trk_snp_abort_valid),
+      .trk_snp_abort_trk(trk_snp_abort_trk),
+      .trk_perf_busy(trk_perf_busy)
   );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_leave_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(leave_cand),
-      .arb_take(!handoff_valid),
-      .arb_gnt(leave_gnt),
-      .arb_gnt_idx(leave_pick),
-      .arb_any(leave_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_rsp_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(rsp_cand),
-      .arb_take(rsp_load),
-      .arb_gnt(rsp_gnt),
-      .arb_gnt_idx(rsp_pick),
-      .arb_any(rsp_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_dat_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(e_cdat_pend | amo_now),
-      .arb_take(dat_load),
-      .arb_gnt(dat_gnt),
-      .arb_gnt_idx(dat_pick),
-      .arb_any(dat_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_amo_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(amo_cand),
-      .arb_take(1'b1),
-      .arb_gnt(amo_gnt),
-      .arb_gnt_idx(amo_pick),
-      .arb_any(amo_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_arm_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(e_arm_req),
-      .arb_take(arm_take),
-      .arb_gnt(arm_gnt),
-      .arb_gnt_idx(arm_pick),
-      .arb_any(arm_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_rewrite_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(e_hdr_rewrite),
-      .arb_take(rewrite_take),
-      .arb_gnt(rewrite_gnt),
-      .arb_gnt_idx(rewrite_pick),
-      .arb_any(rewrite_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_tmo_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(e_tmo_pend & ~answered),
-      .arb_take(1'b1),
-      .arb_gnt(tmo_gnt),
-      .arb_gnt_idx(tmo_pick),
-      .arb_any(tmo_any)
-  );
-
-  // A close waits for the arm it ends
-  vh_rr_arb #(
-      .N(N)
-  ) u_close_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(e_close_req & ~e_arm_req),
-      .arb_take(1'b1),
-      .arb_gnt(close_gnt),
-      .arb_gnt_idx(close_pick),
-      .arb_any(close_any)
-  );
-
-  // A hand-off whose successor issues now takes the leave slot
-  assign leave_valid = handoff_valid || leave_any;
-  assign leave_idx   = handoff_valid ? handoff_idx : leave_pick;
-  wire amo_skip = e_rd_missing[amo_pick];
 
   assign ev_tmo = tmo_any;
   assign ev_tmo_idx = tmo_pick;
@@ -622,8 +615,6 @@ module vh_trk_seq #(
       e_rd_missing <= {N{1'b0}};
       e_amo_wrote <= {N{1'b0}};
       e_wr_err <= {N{1'b0}};
-      e_pin_sf_valid <= {N{1'b0}};
-      e_pin_llt_valid <= {N{1'b0}};
       e_tmo_pend <= {N{1'b0}};
       for (e = 0; e < N; e = e + 1) begin
         e_gen[e] <= 2'd0;
@@ -639,8 +630,6 @@ module vh_trk_seq #(
         e_snp_tgt[e] <= 5'd0;
         e_keep[e] <= 32'd0;
         e_own[e] <= 5'd0;
-        e_pin_sf_way[e] <= 4'd0;
-        e_pin_llt_way[e] <= 4'd0;
         e_tmo_cnt[e] <= 4'd0;
       end
     end else begin
@@ -692,8 +681,6 @@ module vh_trk_seq #(
           e_rd_missing[e] <= 1'b0;
           e_amo_wrote[e] <= 1'b0;
           e_wr_err[e] <= 1'b0;
-          e_pin_sf_valid[e] <= 1'b0;
-          e_pin_llt_valid[e] <= 1'b0;
           e_tmo_cnt[e] <= 4'd0;
           e_tmo_pend[e] <= 1'b0;
         end else if (e_valid[e]) begin
@@ -754,18 +741,6 @@ module vh_trk_seq #(
               if (d_hdr_valid) begin
                 e_hdr_resp[e] <= d_hdr_resp;
                 e_hdr_err[e]  <= d_hdr_err;
-              end
-              if (u_pin_sf == PIN_SET) begin
-                e_pin_sf_valid[e] <= 1'b1;
-                e_pin_sf_way[e]   <= sf_p3_way;
-              end else if (u_pin_sf == PIN_CLEAR) begin
-                e_pin_sf_valid[e] <= 1'b0;
-              end
-              if (u_pin_llt == PIN_SET) begin
-                e_pin_llt_valid[e] <= 1'b1;
-                e_pin_llt_way[e]   <= llt_p3_way;
-              end else if (u_pin_llt == PIN_CLEAR) begin
-                e_pin_llt_valid[e] <= 1'b0;
               end
             end
           end
@@ -903,131 +878,35 @@ module vh_trk_seq #(
           if (leave_valid && (leave_idx == e[5:0])) e_released[e] <= 1'b1;
           if (free_any && (free_pick == e[5:0])) begin
             e_valid[e] <= 1'b0;
-            e_gen[e] <= e_gen[e] + 1'b1;
-            e_pin_sf_valid[e] <= 1'b0;
-            e_pin_llt_valid[e] <= 1'b0;
+            e_gen[e]   <= e_gen[e] + 1'b1;
           end
         end
       end
     end
   end
 
-  function [6:0] busy_count;
-    input [N-1:0] vec;
-    integer b;
-    begin
-      busy_count = 7'd0;
-      for (b = 0; b < N; b = b + 1) busy_count = busy_count + {6'd0, vec[b]};
-    end
-  endfunction
-
-  wire [6:0] busy_now = busy_count(e_valid);
-
-  // Outbound registers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_cmp_rsp_valid <= 1'b0;
-      trk_cmp_dat_valid <= 1'b0;
-      trk_cmp_hdr_valid <= 1'b0;
-      trk_dbuf_arm_valid <= 1'b0;
-      trk_dbuf_clr_valid <= 1'b0;
-      trk_dbuf_close_valid <= 1'b0;
-      trk_amo_valid <= 1'b0;
-      trk_mem_detach_valid <= 1'b0;
-      trk_snp_abort_valid <= 1'b0;
-      trk_arb_free_valid <= 1'b0;
-      trk_perf_busy <= 7'd0;
-    end else begin
-      if (rsp_load) trk_cmp_rsp_valid <= 1'b1;
-      else if (cmp_trk_rsp_ready) trk_cmp_rsp_valid <= 1'b0;
-      if (dat_load) trk_cmp_dat_valid <= 1'b1;
-      else if (cmp_trk_dat_ready) trk_cmp_dat_valid <= 1'b0;
-      trk_cmp_hdr_valid <= p3_hdr || rewrite_take;
-      trk_dbuf_arm_valid <= p3_arm || arm_take;
-      trk_dbuf_clr_valid <= alloc_valid;
-      trk_dbuf_close_valid <= close_any;
-      trk_amo_valid <= amo_any && !amo_skip;
-      trk_mem_detach_valid <= tmo_any && e_wait_rd[tmo_pick] && e_rd_mem[tmo_pick];
-      trk_snp_abort_valid <= tmo_any && e_wait_snp[tmo_pick];
-      trk_arb_free_valid <= free_any;
-      trk_perf_busy <= busy_now;
-    end
-  end
-
-
-
-  always @(posedge clk) begin
-    if (rsp_load) begin
-      trk_cmp_rsp_opc   <= e_rsp_opc[rsp_pick];
-      trk_cmp_rsp_tgt   <= e_src[rsp_pick];
-      trk_cmp_rsp_txnid <= e_txnid[rsp_pick];
-      trk_cmp_rsp_htid  <= {1'b0, e_gen[rsp_pick], rsp_pick};
-      trk_cmp_rsp_resp  <= e_rsp_resp[rsp_pick];
-      trk_cmp_rsp_err   <= e_rsp_err[rsp_pick];
-    end
-    if (dat_load) begin
-      trk_cmp_dat_trk    <= dat_pick;
-      trk_cmp_dat_src    <= e_cdat_src[dat_pick] || amo_now[dat_pick];
-      trk_cmp_dat_poison <= e_cdat_poison[dat_pick] && !amo_now[dat_pick];
-    end
-    if (p3_hdr) begin
-      trk_cmp_hdr_trk   <= upd_idx;
-      trk_cmp_hdr_tgt   <= e_src[upd_idx];
-      trk_cmp_hdr_txnid <= e_txnid[upd_idx];
-      trk_cmp_hdr_htid  <= {1'b0, e_gen[upd_idx], upd_idx};
-      trk_cmp_hdr_resp  <= d_hdr_resp;
-      trk_cmp_hdr_err   <= d_hdr_err;
-    end else begin
-      trk_cmp_hdr_trk   <= rewrite_pick;
-      trk_cmp_hdr_tgt   <= e_src[rewrite_pick];
-      trk_cmp_hdr_txnid <= e_txnid[rewrite_pick];
-      trk_cmp_hdr_htid  <= {1'b0, e_gen[rewrite_pick], rewrite_pick};
-      trk_cmp_hdr_resp  <= e_hdr_resp[rewrite_pick];
-      trk_cmp_hdr_err   <= e_hdr_err[rewrite_pick];
-    end
-    if (p3_arm) begin
-      trk_dbuf_arm_trk  <= upd_idx;
-      trk_dbuf_arm_gen  <= e_gen[upd_idx];
-      trk_dbuf_arm_kind <= d_arm_wr ? ARM_WR_LINE : ARM_SNP_LINE;
-    end else begin
-      trk_dbuf_arm_trk  <= arm_pick;
-      trk_dbuf_arm_gen  <= e_gen[arm_pick];
-      trk_dbuf_arm_kind <= e_arm_kind[arm_pick];
-    end
-    trk_dbuf_clr_trk   <= alloc_idx;
-    trk_dbuf_close_trk <= close_pick;
-    trk_amo_trk        <= amo_pick;
-    trk_amo_opc        <= e_opc[amo_pick];
-    trk_amo_size       <= e_size[amo_pick];
-    trk_amo_offset     <= e_addr[amo_pick][5:0];
-    trk_mem_detach_trk <= tmo_pick;
-    trk_snp_abort_trk  <= tmo_pick;
-    trk_arb_free_idx   <= free_pick;
-  end
-
-  // Pinned ways of live trackers in the set now in P1
-  reg [15:0] pin_sf_p1;
-  reg [15:0] pin_llt_p1;
-  always @* begin
-    pin_sf_p1  = 16'd0;
-    pin_llt_p1 = 16'd0;
-    for (i = 0; i < N; i = i + 1) begin
-      if (e_valid[i] && (e_addr[i][11+:SET_W] == p1_set)) begin
-        if (e_pin_sf_valid[i]) pin_sf_p1 = pin_sf_p1 | (16'd1 << e_pin_sf_way[i]);
-        if (e_pin_llt_valid[i]) pin_llt_p1 = pin_llt_p1 | (16'd1 << e_pin_llt_way[i]);
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dir_p2_pin_sf  <= 16'd0;
-      dir_p2_pin_llt <= 16'd0;
-    end else begin
-      dir_p2_pin_sf  <= p1_valid ? pin_sf_p1 : 16'd0;
-      dir_p2_pin_llt <= p1_valid ? pin_llt_p1 : 16'd0;
-    end
-  end
+  vh_trk_pin #(
+      .SET_W(SET_W)
+  ) u_pin (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
+      .free_valid(free_any),
+      .free_idx(free_pick),
+      .update_valid(upd_valid && !upd_replay),
+      .update_idx(upd_idx),
+      .update_pin_sf(u_pin_sf),
+      .update_pin_llt(u_pin_llt),
+      .sf_p3_way(sf_p3_way),
+      .llt_p3_way(llt_p3_way),
+      .ent_live(e_valid),
+      .ent_sla_flat(ent_sla_flat),
+      .p1_valid(p1_valid),
+      .p1_set(p1_set),
+      .dir_p2_pin_sf(dir_p2_pin_sf),
+      .dir_p2_pin_llt(dir_p2_pin_llt)
+  );
 
   // View for the op in P2
   assign v_opc = e_opc[view_idx];
@@ -1054,19 +933,6 @@ module vh_trk_seq #(
   assign v_hdr_resp = e_hdr_resp[view_idx];
   assign v_hdr_err = e_hdr_err[view_idx];
 
-  wire unused_ok = &{
-    1'b0,
-    free_gnt,
-    leave_gnt,
-    rsp_gnt,
-    dat_gnt,
-    amo_gnt,
-    arm_gnt,
-    rewrite_gnt,
-    tmo_gnt,
-    close_gnt,
-    ing_rsp_flit,
-    1'b0
-  };
+  wire unused_ok = &{1'b0, ing_rsp_flit, 1'b0};
 
 endmodule

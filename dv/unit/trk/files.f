@@ -3,8 +3,11 @@ rtl/common/vh_rr_arb.v
 rtl/trk/vh_trk_cam.v
 rtl/trk/vh_trk_p0.v
 rtl/trk/vh_trk_seq.v
+rtl/trk/vh_trk_send.v
+rtl/trk/vh_trk_pin.v
 rtl/trk/vh_dir_dec.v
 rtl/trk/vh_trk.v
 rtl/chk/vh_trk_chk.sv
 rtl/chk/vh_trk_seq_chk.sv
+rtl/chk/vh_trk_send_chk.sv
 dv/unit/trk/tb_trk.sv
