@@ -31,24 +31,24 @@ module vh_trk_chk #(
     input wire        p4_valid,
     input wire [36:0] p4_sla,
 
-    input wire        d_write,
-    input wire [ 1:0] d_sf_op,
-    input wire [ 1:0] d_llt_op,
+    input wire        dec_p3_write,
+    input wire [ 1:0] dec_p3_sf_op,
+    input wire [ 1:0] dec_p3_llt_op,
     input wire [ 3:0] sf_p3_way,
     input wire [ 3:0] llt_p3_way,
     input wire [15:0] dir_p2_pin_sf,
     input wire [15:0] dir_p2_pin_llt,
 
     input wire [2:0] p3_kind,
-    input wire [4:0] p3_opc,
-    input wire       p3_m_fwd,
-    input wire       p3_m_ru,
-    input wire       d_hdr_valid,
-    input wire [2:0] d_hdr_resp,
-    input wire       d_snp_valid,
-    input wire [3:0] d_snp_opc,
-    input wire       d_excl_set,
-    input wire       d_excl_clr,
+    input wire [4:0] ent_p3_opcode,
+    input wire       ent_p3_mark_forward,
+    input wire       ent_p3_mark_read_unique,
+    input wire       dec_p3_header_valid,
+    input wire [2:0] dec_p3_header_state,
+    input wire       dec_p3_snoop_valid,
+    input wire [3:0] dec_p3_snoop_opcode,
+    input wire       dec_p3_excl_set,
+    input wire       dec_p3_excl_clear,
 
     input wire       dir_p4_valid,
     input wire       dir_p4_snp_valid,
@@ -171,11 +171,11 @@ module vh_trk_chk #(
 
   a_sf_pin_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (d_write && (d_sf_op == AOP_ALLOC)) |-> !pin_sf_p3[sf_p3_way]);
+      (dec_p3_write && (dec_p3_sf_op == AOP_ALLOC)) |-> !pin_sf_p3[sf_p3_way]);
 
   a_llt_pin_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (d_write && (d_llt_op == AOP_ALLOC)) |-> !pin_llt_p3[llt_p3_way]);
+      (dec_p3_write && (dec_p3_llt_op == AOP_ALLOC)) |-> !pin_llt_p3[llt_p3_way]);
 
   // P4 commands only with a written op
   a_p4_cmd_valid :
@@ -186,33 +186,33 @@ module vh_trk_chk #(
 
   // Exclusive monitors against unique grants
   wire p3_req = p3_kind == VH_OPK_REQ;
-  wire p3_read = p3_req && ((p3_opc == VH_REQ_RD_SHARED) || (p3_opc == VH_REQ_EXCL_LOAD) ||
-      (p3_opc == VH_REQ_PREFETCH));
+  wire p3_read = p3_req && ((ent_p3_opcode == VH_REQ_RD_SHARED) || (ent_p3_opcode == VH_REQ_EXCL_LOAD) ||
+      (ent_p3_opcode == VH_REQ_PREFETCH));
 
   a_unique_read_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (d_write && p3_read && d_hdr_valid && (d_hdr_resp == VH_ST_UC)) |-> d_excl_clr);
+      (dec_p3_write && p3_read && dec_p3_header_valid && (dec_p3_header_state == VH_ST_UC)) |-> dec_p3_excl_clear);
 
   a_excl_load_keeps_own :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (d_write && p3_req && (p3_opc == VH_REQ_EXCL_LOAD) && d_excl_clr) |-> d_excl_set);
+      (dec_p3_write && p3_req && (ent_p3_opcode == VH_REQ_EXCL_LOAD) && dec_p3_excl_clear) |-> dec_p3_excl_set);
 
   // Marks from the lookup belong only to requests that can be forwarded or handled as ReadUnique
-  wire p3_unique = (p3_opc == VH_REQ_RD_UNIQUE) || (p3_opc == VH_REQ_UPGRADE) ||
-      (p3_opc == VH_REQ_EXCL_STORE);
+  wire p3_unique = (ent_p3_opcode == VH_REQ_RD_UNIQUE) || (ent_p3_opcode == VH_REQ_UPGRADE) ||
+      (ent_p3_opcode == VH_REQ_EXCL_STORE);
 
   a_ru_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (p3_valid && p3_req && p3_m_ru) |-> p3_unique);
+      (p3_valid && p3_req && ent_p3_mark_read_unique) |-> p3_unique);
 
   a_fwd_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (p3_valid && p3_req && p3_m_fwd) |-> (p3_read || p3_unique));
+      (p3_valid && p3_req && ent_p3_mark_forward) |-> (p3_read || p3_unique));
 
   a_excl_store_not_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (d_write && p3_req && (p3_opc == VH_REQ_EXCL_STORE) && d_snp_valid)
-      |-> (d_snp_opc != VH_SNP_UNIQUE_FWD));
+      (dec_p3_write && p3_req && (ent_p3_opcode == VH_REQ_EXCL_STORE) && dec_p3_snoop_valid)
+      |-> (dec_p3_snoop_opcode != VH_SNP_UNIQUE_FWD));
 
   // Completion handshakes hold until taken
   a_rsp_hold :
@@ -260,23 +260,23 @@ bind vh_trk vh_trk_chk #(
     .p3_sla(p3_sla),
     .p4_valid(p4_valid),
     .p4_sla(p4_sla),
-    .d_write(d_write),
-    .d_sf_op(d_sf_op),
-    .d_llt_op(d_llt_op),
+    .dec_p3_write(dec_p3_write),
+    .dec_p3_sf_op(dec_p3_sf_op),
+    .dec_p3_llt_op(dec_p3_llt_op),
     .sf_p3_way(sf_p3_way),
     .llt_p3_way(llt_p3_way),
     .dir_p2_pin_sf(dir_p2_pin_sf),
     .dir_p2_pin_llt(dir_p2_pin_llt),
     .p3_kind(p3_kind),
-    .p3_opc(p3_opc),
-    .p3_m_fwd(p3_m_fwd),
-    .p3_m_ru(p3_m_ru),
-    .d_hdr_valid(d_hdr_valid),
-    .d_hdr_resp(d_hdr_resp),
-    .d_snp_valid(d_snp_valid),
-    .d_snp_opc(d_snp_opc),
-    .d_excl_set(d_excl_set),
-    .d_excl_clr(d_excl_clr),
+    .ent_p3_opcode(ent_p3_opcode),
+    .ent_p3_mark_forward(ent_p3_mark_forward),
+    .ent_p3_mark_read_unique(ent_p3_mark_read_unique),
+    .dec_p3_header_valid(dec_p3_header_valid),
+    .dec_p3_header_state(dec_p3_header_state),
+    .dec_p3_snoop_valid(dec_p3_snoop_valid),
+    .dec_p3_snoop_opcode(dec_p3_snoop_opcode),
+    .dec_p3_excl_set(dec_p3_excl_set),
+    .dec_p3_excl_clear(dec_p3_excl_clear),
     .dir_p4_valid(dir_p4_valid),
     .dir_p4_snp_valid(dir_p4_snp_valid),
     .dir_p4_lld_rd_valid(dir_p4_lld_rd_valid),

@@ -283,7 +283,7 @@ module vh_trk #(
   wire        p4_valid;
   wire [ 2:0] p4_kind;
   wire [36:0] p4_sla;
-  wire        d_replay;
+  wire        dec_p3_replay;
 
   vh_trk_p0 #(
       .SET_W(SET_W)
@@ -319,7 +319,7 @@ module vh_trk #(
       .trk_sf_p0_gnt(trk_sf_p0_gnt),
       .trk_ras_p0_gnt(trk_ras_p0_gnt),
       .trk_mem_p0_gnt(trk_mem_p0_gnt),
-      .p3_replay(d_replay),
+      .p3_replay(dec_p3_replay),
       .issue_valid(issue_valid),
       .issue_idx(issue_idx),
       .byp_take(byp_take),
@@ -343,139 +343,139 @@ module vh_trk #(
   );
 
   // Tracker view for the op in P2, registered into P3
-  wire [ 4:0] v_opc;
-  wire [ 6:0] v_src;
-  wire [ 7:0] v_txnid;
-  wire [47:0] v_addr;
-  wire [ 1:0] v_gen;
-  wire [ 1:0] v_step;
-  wire        v_m_fwd;
-  wire        v_m_ru;
-  wire [ 4:0] v_snp_tgt;
-  wire [31:0] v_keep;
-  wire        v_own_v;
-  wire [ 4:0] v_own;
-  wire        v_own_d;
-  wire        v_fwd;
-  wire        v_dhome;
-  wire        v_pdirty;
-  wire        v_d_inval;
-  wire        v_d_missing;
-  wire        v_rd_missing;
-  wire        v_rd_buf;
-  wire        v_amo_wrote;
-  wire [ 2:0] v_hdr_resp;
-  wire [ 1:0] v_hdr_err;
+  wire [ 4:0] ent_p2_opcode;
+  wire [ 6:0] ent_p2_source;
+  wire [ 7:0] ent_p2_txnid;
+  wire [47:0] ent_p2_address;
+  wire [ 1:0] ent_p2_generation;
+  wire [ 1:0] ent_p2_step;
+  wire        ent_p2_mark_forward;
+  wire        ent_p2_mark_read_unique;
+  wire [ 4:0] ent_p2_snoop_target;
+  wire [31:0] ent_p2_keep_sharers;
+  wire        ent_p2_owner_valid;
+  wire [ 4:0] ent_p2_owner;
+  wire        ent_p2_owner_dirty;
+  wire        ent_p2_forwarded;
+  wire        ent_p2_data_home;
+  wire        ent_p2_passed_dirty;
+  wire        ent_p2_data_invalid;
+  wire        ent_p2_data_missing;
+  wire        ent_p2_read_missing;
+  wire        ent_p2_read_buffer;
+  wire        ent_p2_atomic_wrote;
+  wire [ 2:0] ent_p2_header_state;
+  wire [ 1:0] ent_p2_header_error;
 
-  reg  [ 4:0] p3_opc;
-  reg  [ 6:0] p3_src;
-  reg  [ 7:0] p3_txnid;
-  reg  [47:0] p3_addr;
-  reg  [ 1:0] p3_gen;
-  reg  [ 1:0] p3_step;
-  reg         p3_m_fwd;
-  reg         p3_m_ru;
-  reg  [ 4:0] p3_snp_tgt;
-  reg  [31:0] p3_keep;
-  reg         p3_own_v;
-  reg  [ 4:0] p3_own;
-  reg         p3_own_d;
-  reg         p3_fwd;
-  reg         p3_dhome;
-  reg         p3_pdirty;
-  reg         p3_d_inval;
-  reg         p3_d_missing;
-  reg         p3_rd_missing;
-  reg         p3_rd_buf;
-  reg         p3_amo_wrote;
-  reg  [ 2:0] p3_hdr_resp;
-  reg  [ 1:0] p3_hdr_err;
+  reg  [ 4:0] ent_p3_opcode;
+  reg  [ 6:0] ent_p3_source;
+  reg  [ 7:0] ent_p3_txnid;
+  reg  [47:0] ent_p3_address;
+  reg  [ 1:0] ent_p3_generation;
+  reg  [ 1:0] ent_p3_step;
+  reg         ent_p3_mark_forward;
+  reg         ent_p3_mark_read_unique;
+  reg  [ 4:0] ent_p3_snoop_target;
+  reg  [31:0] ent_p3_keep_sharers;
+  reg         ent_p3_owner_valid;
+  reg  [ 4:0] ent_p3_owner;
+  reg         ent_p3_owner_dirty;
+  reg         ent_p3_forwarded;
+  reg         ent_p3_data_home;
+  reg         ent_p3_passed_dirty;
+  reg         ent_p3_data_invalid;
+  reg         ent_p3_data_missing;
+  reg         ent_p3_read_missing;
+  reg         ent_p3_read_buffer;
+  reg         ent_p3_atomic_wrote;
+  reg  [ 2:0] ent_p3_header_state;
+  reg  [ 1:0] ent_p3_header_error;
 
   always @(posedge clk) begin
-    p3_opc <= v_opc;
-    p3_src <= v_src;
-    p3_txnid <= v_txnid;
-    p3_addr <= v_addr;
-    p3_gen <= v_gen;
-    p3_step <= v_step;
-    p3_m_fwd <= v_m_fwd;
-    p3_m_ru <= v_m_ru;
-    p3_snp_tgt <= v_snp_tgt;
-    p3_keep <= v_keep;
-    p3_own_v <= v_own_v;
-    p3_own <= v_own;
-    p3_own_d <= v_own_d;
-    p3_fwd <= v_fwd;
-    p3_dhome <= v_dhome;
-    p3_pdirty <= v_pdirty;
-    p3_d_inval <= v_d_inval;
-    p3_d_missing <= v_d_missing;
-    p3_rd_missing <= v_rd_missing;
-    p3_rd_buf <= v_rd_buf;
-    p3_amo_wrote <= v_amo_wrote;
-    p3_hdr_resp <= v_hdr_resp;
-    p3_hdr_err <= v_hdr_err;
+    ent_p3_opcode <= ent_p2_opcode;
+    ent_p3_source <= ent_p2_source;
+    ent_p3_txnid <= ent_p2_txnid;
+    ent_p3_address <= ent_p2_address;
+    ent_p3_generation <= ent_p2_generation;
+    ent_p3_step <= ent_p2_step;
+    ent_p3_mark_forward <= ent_p2_mark_forward;
+    ent_p3_mark_read_unique <= ent_p2_mark_read_unique;
+    ent_p3_snoop_target <= ent_p2_snoop_target;
+    ent_p3_keep_sharers <= ent_p2_keep_sharers;
+    ent_p3_owner_valid <= ent_p2_owner_valid;
+    ent_p3_owner <= ent_p2_owner;
+    ent_p3_owner_dirty <= ent_p2_owner_dirty;
+    ent_p3_forwarded <= ent_p2_forwarded;
+    ent_p3_data_home <= ent_p2_data_home;
+    ent_p3_passed_dirty <= ent_p2_passed_dirty;
+    ent_p3_data_invalid <= ent_p2_data_invalid;
+    ent_p3_data_missing <= ent_p2_data_missing;
+    ent_p3_read_missing <= ent_p2_read_missing;
+    ent_p3_read_buffer <= ent_p2_read_buffer;
+    ent_p3_atomic_wrote <= ent_p2_atomic_wrote;
+    ent_p3_header_state <= ent_p2_header_state;
+    ent_p3_header_error <= ent_p2_header_error;
   end
 
   // Decision
-  wire        d_park;
-  wire        d_write;
-  wire [ 1:0] d_sf_op;
-  wire [ 1:0] d_sf_state;
-  wire [ 4:0] d_sf_owner;
-  wire [31:0] d_sf_sharers;
-  wire [ 1:0] d_llt_op;
-  wire        d_llt_dirty;
-  wire        d_snp_valid;
-  wire [ 3:0] d_snp_opc;
-  wire [31:0] d_snp_vec;
-  wire        d_lrd_valid;
-  wire [ 1:0] d_lrd_dst;
-  wire        d_lwr_valid;
-  wire [ 6:0] d_lwr_buf;
-  wire        d_lwr_wq;
-  wire        d_wq_valid;
-  wire [41:0] d_wq_line;
-  wire        d_wq_src_llc;
-  wire [ 6:0] d_wq_buf;
-  wire        d_wq_notify;
-  wire        d_mrd_valid;
-  wire [ 1:0] d_mrd_dst;
-  wire        d_excl_set;
-  wire        d_excl_clr;
-  wire        d_wbpend_dec;
-  wire        d_hdr_valid;
-  wire [ 2:0] d_hdr_resp;
-  wire [ 1:0] d_hdr_err;
-  wire        d_arm_snp;
-  wire        d_arm_wr;
-  wire        d_ev_unlisted;
-  wire        d_perf_hit;
-  wire        d_perf_miss;
-  wire [ 1:0] u_step;
-  wire        u_pass;
-  wire        u_w_snp;
-  wire        u_w_rd;
-  wire        u_rd_mem;
-  wire        u_rd_buf;
-  wire        u_w_wr;
-  wire        u_wr_mem;
-  wire        u_w_ack;
-  wire        u_w_sent;
-  wire        u_amo;
-  wire        u_cdat;
-  wire        u_cdat_src;
-  wire        u_cdat_poison;
-  wire        u_rsp;
-  wire        u_rsp_end;
-  wire [ 3:0] u_rsp_opc;
-  wire [ 2:0] u_rsp_resp;
-  wire [ 1:0] u_rsp_err;
-  wire        u_m_fwd;
-  wire        u_m_ru;
-  wire [ 4:0] u_snp_tgt;
-  wire [ 1:0] u_pin_sf;
-  wire [ 1:0] u_pin_llt;
+  wire        dec_p3_park;
+  wire        dec_p3_write;
+  wire [ 1:0] dec_p3_sf_op;
+  wire [ 1:0] dec_p3_sf_state;
+  wire [ 4:0] dec_p3_sf_owner;
+  wire [31:0] dec_p3_sf_sharers;
+  wire [ 1:0] dec_p3_llt_op;
+  wire        dec_p3_llt_dirty;
+  wire        dec_p3_snoop_valid;
+  wire [ 3:0] dec_p3_snoop_opcode;
+  wire [31:0] dec_p3_snoop_vector;
+  wire        dec_p3_llc_read_valid;
+  wire [ 1:0] dec_p3_llc_read_destination;
+  wire        dec_p3_llc_write_valid;
+  wire [ 6:0] dec_p3_llc_write_buffer;
+  wire        dec_p3_llc_write_queue;
+  wire        dec_p3_write_queue_valid;
+  wire [41:0] dec_p3_write_queue_line;
+  wire        dec_p3_write_queue_from_llc;
+  wire [ 6:0] dec_p3_write_queue_buffer;
+  wire        dec_p3_write_queue_notify;
+  wire        dec_p3_memory_read_valid;
+  wire [ 1:0] dec_p3_memory_read_destination;
+  wire        dec_p3_excl_set;
+  wire        dec_p3_excl_clear;
+  wire        dec_p3_writeback_pending_decrement;
+  wire        dec_p3_header_valid;
+  wire [ 2:0] dec_p3_header_state;
+  wire [ 1:0] dec_p3_header_error;
+  wire        dec_p3_arm_snoop;
+  wire        dec_p3_arm_write;
+  wire        dec_p3_event_unlisted;
+  wire        dec_p3_perf_hit;
+  wire        dec_p3_perf_miss;
+  wire [ 1:0] dec_p3_step;
+  wire        dec_p3_pass;
+  wire        dec_p3_wait_snoop;
+  wire        dec_p3_wait_read;
+  wire        dec_p3_read_memory;
+  wire        dec_p3_read_buffer;
+  wire        dec_p3_wait_write;
+  wire        dec_p3_write_memory;
+  wire        dec_p3_wait_ack;
+  wire        dec_p3_wait_sent;
+  wire        dec_p3_atomic;
+  wire        dec_p3_comp_data;
+  wire        dec_p3_comp_data_source;
+  wire        dec_p3_comp_data_poison;
+  wire        dec_p3_response;
+  wire        dec_p3_response_end;
+  wire [ 3:0] dec_p3_response_opcode;
+  wire [ 2:0] dec_p3_response_state;
+  wire [ 1:0] dec_p3_response_error;
+  wire        dec_p3_mark_forward;
+  wire        dec_p3_mark_read_unique;
+  wire [ 4:0] dec_p3_snoop_target;
+  wire [ 1:0] dec_p3_pin_sf;
+  wire [ 1:0] dec_p3_pin_llt;
 
   vh_dir_dec u_dec (
       .op_valid(p3_valid),
@@ -483,27 +483,27 @@ module vh_trk #(
       .op_idx(p3_idx),
       .op_sla(p3_sla),
       .strap_slice_idx(strap_slice_idx),
-      .e_opc(p3_opc),
-      .e_src(p3_src),
-      .e_addr(p3_addr),
-      .e_step(p3_step),
-      .e_m_fwd(p3_m_fwd),
-      .e_m_ru(p3_m_ru),
-      .e_snp_tgt(p3_snp_tgt),
-      .e_keep(p3_keep),
-      .e_own_v(p3_own_v),
-      .e_own(p3_own),
-      .e_own_d(p3_own_d),
-      .e_fwd(p3_fwd),
-      .e_dhome(p3_dhome),
-      .e_pdirty(p3_pdirty),
-      .e_d_inval(p3_d_inval),
-      .e_d_missing(p3_d_missing),
-      .e_rd_missing(p3_rd_missing),
-      .e_rd_buf(p3_rd_buf),
-      .e_amo_wrote(p3_amo_wrote),
-      .e_hdr_resp(p3_hdr_resp),
-      .e_hdr_err(p3_hdr_err),
+      .ent_p3_opcode(ent_p3_opcode),
+      .ent_p3_source(ent_p3_source),
+      .ent_p3_address(ent_p3_address),
+      .ent_p3_step(ent_p3_step),
+      .ent_p3_mark_forward(ent_p3_mark_forward),
+      .ent_p3_mark_read_unique(ent_p3_mark_read_unique),
+      .ent_p3_snoop_target(ent_p3_snoop_target),
+      .ent_p3_keep_sharers(ent_p3_keep_sharers),
+      .ent_p3_owner_valid(ent_p3_owner_valid),
+      .ent_p3_owner(ent_p3_owner),
+      .ent_p3_owner_dirty(ent_p3_owner_dirty),
+      .ent_p3_forwarded(ent_p3_forwarded),
+      .ent_p3_data_home(ent_p3_data_home),
+      .ent_p3_passed_dirty(ent_p3_passed_dirty),
+      .ent_p3_data_invalid(ent_p3_data_invalid),
+      .ent_p3_data_missing(ent_p3_data_missing),
+      .ent_p3_read_missing(ent_p3_read_missing),
+      .ent_p3_read_buffer(ent_p3_read_buffer),
+      .ent_p3_atomic_wrote(ent_p3_atomic_wrote),
+      .ent_p3_header_state(ent_p3_header_state),
+      .ent_p3_header_error(ent_p3_header_error),
       .sf_p3_hit(sf_p3_hit),
       .sf_p3_way(sf_p3_way),
       .sf_p3_state(sf_p3_state),
@@ -525,65 +525,65 @@ module vh_trk #(
       .mem_p3_wq_full(mem_p3_wq_full),
       .lld_p3_busy(lld_p3_busy),
       .snp_wbpend_nz(snp_wbpend_nz),
-      .d_replay(d_replay),
-      .d_park(d_park),
-      .d_write(d_write),
-      .d_sf_op(d_sf_op),
-      .d_sf_state(d_sf_state),
-      .d_sf_owner(d_sf_owner),
-      .d_sf_sharers(d_sf_sharers),
-      .d_llt_op(d_llt_op),
-      .d_llt_dirty(d_llt_dirty),
-      .d_snp_valid(d_snp_valid),
-      .d_snp_opc(d_snp_opc),
-      .d_snp_vec(d_snp_vec),
-      .d_lrd_valid(d_lrd_valid),
-      .d_lrd_dst(d_lrd_dst),
-      .d_lwr_valid(d_lwr_valid),
-      .d_lwr_buf(d_lwr_buf),
-      .d_lwr_wq(d_lwr_wq),
-      .d_wq_valid(d_wq_valid),
-      .d_wq_line(d_wq_line),
-      .d_wq_src_llc(d_wq_src_llc),
-      .d_wq_buf(d_wq_buf),
-      .d_wq_notify(d_wq_notify),
-      .d_mrd_valid(d_mrd_valid),
-      .d_mrd_dst(d_mrd_dst),
-      .d_excl_set(d_excl_set),
-      .d_excl_clr(d_excl_clr),
-      .d_wbpend_dec(d_wbpend_dec),
-      .d_hdr_valid(d_hdr_valid),
-      .d_hdr_resp(d_hdr_resp),
-      .d_hdr_err(d_hdr_err),
-      .d_arm_snp(d_arm_snp),
-      .d_arm_wr(d_arm_wr),
-      .d_ev_unlisted(d_ev_unlisted),
-      .d_perf_hit(d_perf_hit),
-      .d_perf_miss(d_perf_miss),
-      .u_step(u_step),
-      .u_pass(u_pass),
-      .u_w_snp(u_w_snp),
-      .u_w_rd(u_w_rd),
-      .u_rd_mem(u_rd_mem),
-      .u_rd_buf(u_rd_buf),
-      .u_w_wr(u_w_wr),
-      .u_wr_mem(u_wr_mem),
-      .u_w_ack(u_w_ack),
-      .u_w_sent(u_w_sent),
-      .u_amo(u_amo),
-      .u_cdat(u_cdat),
-      .u_cdat_src(u_cdat_src),
-      .u_cdat_poison(u_cdat_poison),
-      .u_rsp(u_rsp),
-      .u_rsp_end(u_rsp_end),
-      .u_rsp_opc(u_rsp_opc),
-      .u_rsp_resp(u_rsp_resp),
-      .u_rsp_err(u_rsp_err),
-      .u_m_fwd(u_m_fwd),
-      .u_m_ru(u_m_ru),
-      .u_snp_tgt(u_snp_tgt),
-      .u_pin_sf(u_pin_sf),
-      .u_pin_llt(u_pin_llt)
+      .dec_p3_replay(dec_p3_replay),
+      .dec_p3_park(dec_p3_park),
+      .dec_p3_write(dec_p3_write),
+      .dec_p3_sf_op(dec_p3_sf_op),
+      .dec_p3_sf_state(dec_p3_sf_state),
+      .dec_p3_sf_owner(dec_p3_sf_owner),
+      .dec_p3_sf_sharers(dec_p3_sf_sharers),
+      .dec_p3_llt_op(dec_p3_llt_op),
+      .dec_p3_llt_dirty(dec_p3_llt_dirty),
+      .dec_p3_snoop_valid(dec_p3_snoop_valid),
+      .dec_p3_snoop_opcode(dec_p3_snoop_opcode),
+      .dec_p3_snoop_vector(dec_p3_snoop_vector),
+      .dec_p3_llc_read_valid(dec_p3_llc_read_valid),
+      .dec_p3_llc_read_destination(dec_p3_llc_read_destination),
+      .dec_p3_llc_write_valid(dec_p3_llc_write_valid),
+      .dec_p3_llc_write_buffer(dec_p3_llc_write_buffer),
+      .dec_p3_llc_write_queue(dec_p3_llc_write_queue),
+      .dec_p3_write_queue_valid(dec_p3_write_queue_valid),
+      .dec_p3_write_queue_line(dec_p3_write_queue_line),
+      .dec_p3_write_queue_from_llc(dec_p3_write_queue_from_llc),
+      .dec_p3_write_queue_buffer(dec_p3_write_queue_buffer),
+      .dec_p3_write_queue_notify(dec_p3_write_queue_notify),
+      .dec_p3_memory_read_valid(dec_p3_memory_read_valid),
+      .dec_p3_memory_read_destination(dec_p3_memory_read_destination),
+      .dec_p3_excl_set(dec_p3_excl_set),
+      .dec_p3_excl_clear(dec_p3_excl_clear),
+      .dec_p3_writeback_pending_decrement(dec_p3_writeback_pending_decrement),
+      .dec_p3_header_valid(dec_p3_header_valid),
+      .dec_p3_header_state(dec_p3_header_state),
+      .dec_p3_header_error(dec_p3_header_error),
+      .dec_p3_arm_snoop(dec_p3_arm_snoop),
+      .dec_p3_arm_write(dec_p3_arm_write),
+      .dec_p3_event_unlisted(dec_p3_event_unlisted),
+      .dec_p3_perf_hit(dec_p3_perf_hit),
+      .dec_p3_perf_miss(dec_p3_perf_miss),
+      .dec_p3_step(dec_p3_step),
+      .dec_p3_pass(dec_p3_pass),
+      .dec_p3_wait_snoop(dec_p3_wait_snoop),
+      .dec_p3_wait_read(dec_p3_wait_read),
+      .dec_p3_read_memory(dec_p3_read_memory),
+      .dec_p3_read_buffer(dec_p3_read_buffer),
+      .dec_p3_wait_write(dec_p3_wait_write),
+      .dec_p3_write_memory(dec_p3_write_memory),
+      .dec_p3_wait_ack(dec_p3_wait_ack),
+      .dec_p3_wait_sent(dec_p3_wait_sent),
+      .dec_p3_atomic(dec_p3_atomic),
+      .dec_p3_comp_data(dec_p3_comp_data),
+      .dec_p3_comp_data_source(dec_p3_comp_data_source),
+      .dec_p3_comp_data_poison(dec_p3_comp_data_poison),
+      .dec_p3_response(dec_p3_response),
+      .dec_p3_response_end(dec_p3_response_end),
+      .dec_p3_response_opcode(dec_p3_response_opcode),
+      .dec_p3_response_state(dec_p3_response_state),
+      .dec_p3_response_error(dec_p3_response_error),
+      .dec_p3_mark_forward(dec_p3_mark_forward),
+      .dec_p3_mark_read_unique(dec_p3_mark_read_unique),
+      .dec_p3_snoop_target(dec_p3_snoop_target),
+      .dec_p3_pin_sf(dec_p3_pin_sf),
+      .dec_p3_pin_llt(dec_p3_pin_llt)
   );
 
   // Tracker entries
@@ -623,64 +623,64 @@ module vh_trk #(
       .ent_sla_flat(ent_sla_flat),
       .ent_src_flat(ent_src_flat),
       .view_idx(p2_idx),
-      .v_opc(v_opc),
-      .v_src(v_src),
-      .v_txnid(v_txnid),
-      .v_addr(v_addr),
-      .v_gen(v_gen),
-      .v_step(v_step),
-      .v_m_fwd(v_m_fwd),
-      .v_m_ru(v_m_ru),
-      .v_snp_tgt(v_snp_tgt),
-      .v_keep(v_keep),
-      .v_own_v(v_own_v),
-      .v_own(v_own),
-      .v_own_d(v_own_d),
-      .v_fwd(v_fwd),
-      .v_dhome(v_dhome),
-      .v_pdirty(v_pdirty),
-      .v_d_inval(v_d_inval),
-      .v_d_missing(v_d_missing),
-      .v_rd_missing(v_rd_missing),
-      .v_rd_buf(v_rd_buf),
-      .v_amo_wrote(v_amo_wrote),
-      .v_hdr_resp(v_hdr_resp),
-      .v_hdr_err(v_hdr_err),
+      .ent_p2_opcode(ent_p2_opcode),
+      .ent_p2_source(ent_p2_source),
+      .ent_p2_txnid(ent_p2_txnid),
+      .ent_p2_address(ent_p2_address),
+      .ent_p2_generation(ent_p2_generation),
+      .ent_p2_step(ent_p2_step),
+      .ent_p2_mark_forward(ent_p2_mark_forward),
+      .ent_p2_mark_read_unique(ent_p2_mark_read_unique),
+      .ent_p2_snoop_target(ent_p2_snoop_target),
+      .ent_p2_keep_sharers(ent_p2_keep_sharers),
+      .ent_p2_owner_valid(ent_p2_owner_valid),
+      .ent_p2_owner(ent_p2_owner),
+      .ent_p2_owner_dirty(ent_p2_owner_dirty),
+      .ent_p2_forwarded(ent_p2_forwarded),
+      .ent_p2_data_home(ent_p2_data_home),
+      .ent_p2_passed_dirty(ent_p2_passed_dirty),
+      .ent_p2_data_invalid(ent_p2_data_invalid),
+      .ent_p2_data_missing(ent_p2_data_missing),
+      .ent_p2_read_missing(ent_p2_read_missing),
+      .ent_p2_read_buffer(ent_p2_read_buffer),
+      .ent_p2_atomic_wrote(ent_p2_atomic_wrote),
+      .ent_p2_header_state(ent_p2_header_state),
+      .ent_p2_header_error(ent_p2_header_error),
       .upd_valid(p3_req),
       .upd_idx(p3_idx),
-      .upd_replay(d_replay),
-      .upd_park(d_park),
-      .u_step(u_step),
-      .u_pass(u_pass),
-      .u_w_snp(u_w_snp),
-      .u_w_rd(u_w_rd),
-      .u_rd_mem(u_rd_mem),
-      .u_rd_buf(u_rd_buf),
-      .u_w_wr(u_w_wr),
-      .u_wr_mem(u_wr_mem),
-      .u_w_ack(u_w_ack),
-      .u_w_sent(u_w_sent),
-      .u_amo(u_amo),
-      .u_cdat(u_cdat),
-      .u_cdat_src(u_cdat_src),
-      .u_cdat_poison(u_cdat_poison),
-      .u_rsp(u_rsp),
-      .u_rsp_end(u_rsp_end),
-      .u_rsp_opc(u_rsp_opc),
-      .u_rsp_resp(u_rsp_resp),
-      .u_rsp_err(u_rsp_err),
-      .u_m_fwd(u_m_fwd),
-      .u_m_ru(u_m_ru),
-      .u_snp_tgt(u_snp_tgt),
-      .u_pin_sf(u_pin_sf),
-      .u_pin_llt(u_pin_llt),
+      .upd_replay(dec_p3_replay),
+      .upd_park(dec_p3_park),
+      .dec_p3_step(dec_p3_step),
+      .dec_p3_pass(dec_p3_pass),
+      .dec_p3_wait_snoop(dec_p3_wait_snoop),
+      .dec_p3_wait_read(dec_p3_wait_read),
+      .dec_p3_read_memory(dec_p3_read_memory),
+      .dec_p3_read_buffer(dec_p3_read_buffer),
+      .dec_p3_wait_write(dec_p3_wait_write),
+      .dec_p3_write_memory(dec_p3_write_memory),
+      .dec_p3_wait_ack(dec_p3_wait_ack),
+      .dec_p3_wait_sent(dec_p3_wait_sent),
+      .dec_p3_atomic(dec_p3_atomic),
+      .dec_p3_comp_data(dec_p3_comp_data),
+      .dec_p3_comp_data_source(dec_p3_comp_data_source),
+      .dec_p3_comp_data_poison(dec_p3_comp_data_poison),
+      .dec_p3_response(dec_p3_response),
+      .dec_p3_response_end(dec_p3_response_end),
+      .dec_p3_response_opcode(dec_p3_response_opcode),
+      .dec_p3_response_state(dec_p3_response_state),
+      .dec_p3_response_error(dec_p3_response_error),
+      .dec_p3_mark_forward(dec_p3_mark_forward),
+      .dec_p3_mark_read_unique(dec_p3_mark_read_unique),
+      .dec_p3_snoop_target(dec_p3_snoop_target),
+      .dec_p3_pin_sf(dec_p3_pin_sf),
+      .dec_p3_pin_llt(dec_p3_pin_llt),
       .sf_p3_way(sf_p3_way),
       .llt_p3_way(llt_p3_way),
-      .d_arm_snp(d_arm_snp),
-      .d_arm_wr(d_arm_wr),
-      .d_hdr_valid(d_hdr_valid),
-      .d_hdr_resp(d_hdr_resp),
-      .d_hdr_err(d_hdr_err),
+      .dec_p3_arm_snoop(dec_p3_arm_snoop),
+      .dec_p3_arm_write(dec_p3_arm_write),
+      .dec_p3_header_valid(dec_p3_header_valid),
+      .dec_p3_header_state(dec_p3_header_state),
+      .dec_p3_header_error(dec_p3_header_error),
       .p1_valid(dir_p1_valid),
       .p1_set(dir_p1_sla[SET_W-1:0]),
       .dir_p2_pin_sf(dir_p2_pin_sf),
@@ -790,19 +790,19 @@ module vh_trk #(
       trk_perf_llc_hit <= 1'b0;
       trk_perf_llc_miss <= 1'b0;
     end else begin
-      dir_p4_valid <= d_write;
-      dir_p4_sf_op <= d_write ? d_sf_op : VH_AOP_NOP;
-      dir_p4_llt_op <= d_write ? d_llt_op : VH_AOP_NOP;
-      dir_p4_snp_valid <= d_write && d_snp_valid;
-      dir_p4_lld_rd_valid <= d_write && d_lrd_valid;
-      dir_p4_lld_wr_valid <= d_write && d_lwr_valid;
-      dir_p4_wq_valid <= d_write && d_wq_valid;
-      dir_p4_mem_rd_valid <= d_write && d_mrd_valid;
-      dir_p4_excl_set_valid <= d_write && d_excl_set;
-      dir_p4_excl_clr_valid <= d_write && d_excl_clr;
-      dir_p4_wbpend_dec_valid <= d_write && d_wbpend_dec;
-      trk_perf_llc_hit <= d_write && d_perf_hit;
-      trk_perf_llc_miss <= d_write && d_perf_miss;
+      dir_p4_valid <= dec_p3_write;
+      dir_p4_sf_op <= dec_p3_write ? dec_p3_sf_op : VH_AOP_NOP;
+      dir_p4_llt_op <= dec_p3_write ? dec_p3_llt_op : VH_AOP_NOP;
+      dir_p4_snp_valid <= dec_p3_write && dec_p3_snoop_valid;
+      dir_p4_lld_rd_valid <= dec_p3_write && dec_p3_llc_read_valid;
+      dir_p4_lld_wr_valid <= dec_p3_write && dec_p3_llc_write_valid;
+      dir_p4_wq_valid <= dec_p3_write && dec_p3_write_queue_valid;
+      dir_p4_mem_rd_valid <= dec_p3_write && dec_p3_memory_read_valid;
+      dir_p4_excl_set_valid <= dec_p3_write && dec_p3_excl_set;
+      dir_p4_excl_clr_valid <= dec_p3_write && dec_p3_excl_clear;
+      dir_p4_wbpend_dec_valid <= dec_p3_write && dec_p3_writeback_pending_decrement;
+      trk_perf_llc_hit <= dec_p3_write && dec_p3_perf_hit;
+      trk_perf_llc_miss <= dec_p3_write && dec_p3_perf_miss;
     end
   end
 
@@ -810,41 +810,41 @@ module vh_trk #(
     dir_p4_kind <= p3_kind;
     dir_p4_sla <= p3_sla;
     dir_p4_bi <= p3_idx[2:0];
-    dir_p4_sf_state <= d_sf_state;
-    dir_p4_sf_owner <= d_sf_owner;
-    dir_p4_sf_sharers <= d_sf_sharers;
-    dir_p4_llt_dirty <= d_llt_dirty;
-    dir_p4_snp_htid <= {1'b0, p3_gen, p3_idx};
-    dir_p4_snp_opc <= d_snp_opc;
-    dir_p4_snp_line <= p3_addr[47:6];
-    dir_p4_snp_vec <= d_snp_vec;
-    dir_p4_snp_fwd_node <= p3_src;
-    dir_p4_snp_fwd_txnid <= p3_txnid;
+    dir_p4_sf_state <= dec_p3_sf_state;
+    dir_p4_sf_owner <= dec_p3_sf_owner;
+    dir_p4_sf_sharers <= dec_p3_sf_sharers;
+    dir_p4_llt_dirty <= dec_p3_llt_dirty;
+    dir_p4_snp_htid <= {1'b0, ent_p3_generation, p3_idx};
+    dir_p4_snp_opc <= dec_p3_snoop_opcode;
+    dir_p4_snp_line <= ent_p3_address[47:6];
+    dir_p4_snp_vec <= dec_p3_snoop_vector;
+    dir_p4_snp_fwd_node <= ent_p3_source;
+    dir_p4_snp_fwd_txnid <= ent_p3_txnid;
     dir_p4_lld_rd_set <= p3_set;
     dir_p4_lld_rd_way <= llt_p3_way;
     dir_p4_lld_rd_trk <= p3_idx;
-    dir_p4_lld_rd_dst <= d_lrd_dst;
+    dir_p4_lld_rd_dst <= dec_p3_llc_read_destination;
     dir_p4_lld_rd_dirty <= llt_p3_hit && llt_p3_dirty;
     dir_p4_lld_wr_set <= p3_set;
     dir_p4_lld_wr_way <= llt_p3_way;
-    dir_p4_lld_wr_buf <= d_lwr_buf;
-    dir_p4_lld_wr_wq <= d_lwr_wq;
-    dir_p4_wq_line <= d_wq_line;
-    dir_p4_wq_src_llc <= d_wq_src_llc;
+    dir_p4_lld_wr_buf <= dec_p3_llc_write_buffer;
+    dir_p4_lld_wr_wq <= dec_p3_llc_write_queue;
+    dir_p4_wq_line <= dec_p3_write_queue_line;
+    dir_p4_wq_src_llc <= dec_p3_write_queue_from_llc;
     dir_p4_wq_set <= p3_set;
     dir_p4_wq_way <= llt_p3_way;
-    dir_p4_wq_buf <= d_wq_buf;
-    dir_p4_wq_notify <= d_wq_notify;
+    dir_p4_wq_buf <= dec_p3_write_queue_buffer;
+    dir_p4_wq_notify <= dec_p3_write_queue_notify;
     dir_p4_wq_trk <= p3_idx;
-    dir_p4_mem_rd_line <= p3_addr[47:6];
+    dir_p4_mem_rd_line <= ent_p3_address[47:6];
     dir_p4_mem_rd_trk <= p3_idx;
-    dir_p4_mem_rd_dst <= d_mrd_dst;
-    dir_p4_excl_set_rq <= p3_src[5:0];
-    dir_p4_wbpend_dec_node <= p3_src[4:0];
+    dir_p4_mem_rd_dst <= dec_p3_memory_read_destination;
+    dir_p4_excl_set_rq <= ent_p3_source[5:0];
+    dir_p4_wbpend_dec_node <= ent_p3_source[4:0];
   end
 
   // Events: one logged per cycle, every one counted
-  wire        ev_unl = d_write && d_ev_unlisted;
+  wire        ev_unl = dec_p3_write && dec_p3_event_unlisted;
   reg  [31:0] ev_bits;
   always @* begin
     ev_bits = 32'd0;
@@ -871,9 +871,9 @@ module vh_trk #(
       trk_ev_info  <= {10'd0, ev_tmo_idx};
     end else if (ev_unl) begin
       trk_ev_class <= VH_EV_WB_UNLISTED;
-      trk_ev_addr  <= p3_addr;
-      trk_ev_node  <= p3_src;
-      trk_ev_info  <= {5'd0, p3_opc, p3_idx};
+      trk_ev_addr  <= ent_p3_address;
+      trk_ev_node  <= ent_p3_source;
+      trk_ev_info  <= {5'd0, ent_p3_opcode, p3_idx};
     end else begin
       trk_ev_class <= VH_EV_ACK_STRAY;
       trk_ev_addr  <= 48'd0;

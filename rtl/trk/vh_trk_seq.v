@@ -36,66 +36,66 @@ module vh_trk_seq #(
 
     // view of one entry for the op in P2
     input  wire [ 5:0] view_idx,
-    output wire [ 4:0] v_opc,
-    output wire [ 6:0] v_src,
-    output wire [ 7:0] v_txnid,
-    output wire [47:0] v_addr,
-    output wire [ 1:0] v_gen,
-    output wire [ 1:0] v_step,
-    output wire        v_m_fwd,
-    output wire        v_m_ru,
-    output wire [ 4:0] v_snp_tgt,
-    output wire [31:0] v_keep,
-    output wire        v_own_v,
-    output wire [ 4:0] v_own,
-    output wire        v_own_d,
-    output wire        v_fwd,
-    output wire        v_dhome,
-    output wire        v_pdirty,
-    output wire        v_d_inval,
-    output wire        v_d_missing,
-    output wire        v_rd_missing,
-    output wire        v_rd_buf,
-    output wire        v_amo_wrote,
-    output wire [ 2:0] v_hdr_resp,
-    output wire [ 1:0] v_hdr_err,
+    output wire [ 4:0] ent_p2_opcode,
+    output wire [ 6:0] ent_p2_source,
+    output wire [ 7:0] ent_p2_txnid,
+    output wire [47:0] ent_p2_address,
+    output wire [ 1:0] ent_p2_generation,
+    output wire [ 1:0] ent_p2_step,
+    output wire        ent_p2_mark_forward,
+    output wire        ent_p2_mark_read_unique,
+    output wire [ 4:0] ent_p2_snoop_target,
+    output wire [31:0] ent_p2_keep_sharers,
+    output wire        ent_p2_owner_valid,
+    output wire [ 4:0] ent_p2_owner,
+    output wire        ent_p2_owner_dirty,
+    output wire        ent_p2_forwarded,
+    output wire        ent_p2_data_home,
+    output wire        ent_p2_passed_dirty,
+    output wire        ent_p2_data_invalid,
+    output wire        ent_p2_data_missing,
+    output wire        ent_p2_read_missing,
+    output wire        ent_p2_read_buffer,
+    output wire        ent_p2_atomic_wrote,
+    output wire [ 2:0] ent_p2_header_state,
+    output wire [ 1:0] ent_p2_header_error,
 
     // decision for the request op in P3
     input wire       upd_valid,
     input wire [5:0] upd_idx,
     input wire       upd_replay,
     input wire       upd_park,
-    input wire [1:0] u_step,
-    input wire       u_pass,
-    input wire       u_w_snp,
-    input wire       u_w_rd,
-    input wire       u_rd_mem,
-    input wire       u_rd_buf,
-    input wire       u_w_wr,
-    input wire       u_wr_mem,
-    input wire       u_w_ack,
-    input wire       u_w_sent,
-    input wire       u_amo,
-    input wire       u_cdat,
-    input wire       u_cdat_src,
-    input wire       u_cdat_poison,
-    input wire       u_rsp,
-    input wire       u_rsp_end,
-    input wire [3:0] u_rsp_opc,
-    input wire [2:0] u_rsp_resp,
-    input wire [1:0] u_rsp_err,
-    input wire       u_m_fwd,
-    input wire       u_m_ru,
-    input wire [4:0] u_snp_tgt,
-    input wire [1:0] u_pin_sf,
-    input wire [1:0] u_pin_llt,
+    input wire [1:0] dec_p3_step,
+    input wire       dec_p3_pass,
+    input wire       dec_p3_wait_snoop,
+    input wire       dec_p3_wait_read,
+    input wire       dec_p3_read_memory,
+    input wire       dec_p3_read_buffer,
+    input wire       dec_p3_wait_write,
+    input wire       dec_p3_write_memory,
+    input wire       dec_p3_wait_ack,
+    input wire       dec_p3_wait_sent,
+    input wire       dec_p3_atomic,
+    input wire       dec_p3_comp_data,
+    input wire       dec_p3_comp_data_source,
+    input wire       dec_p3_comp_data_poison,
+    input wire       dec_p3_response,
+    input wire       dec_p3_response_end,
+    input wire [3:0] dec_p3_response_opcode,
+    input wire [2:0] dec_p3_response_state,
+    input wire [1:0] dec_p3_response_error,
+    input wire       dec_p3_mark_forward,
+    input wire       dec_p3_mark_read_unique,
+    input wire [4:0] dec_p3_snoop_target,
+    input wire [1:0] dec_p3_pin_sf,
+    input wire [1:0] dec_p3_pin_llt,
     input wire [3:0] sf_p3_way,
     input wire [3:0] llt_p3_way,
-    input wire       d_arm_snp,
-    input wire       d_arm_wr,
-    input wire       d_hdr_valid,
-    input wire [2:0] d_hdr_resp,
-    input wire [1:0] d_hdr_err,
+    input wire       dec_p3_arm_snoop,
+    input wire       dec_p3_arm_write,
+    input wire       dec_p3_header_valid,
+    input wire [2:0] dec_p3_header_state,
+    input wire [1:0] dec_p3_header_error,
 
     // pinned ways for the op in P1, registered into P2
     input  wire             p1_valid,
@@ -261,19 +261,19 @@ module vh_trk_seq #(
   reg [1:0] e_hdr_err[0:N-1];
 
   // Results kept for later passes
-  reg [N-1:0] e_m_fwd;
-  reg [N-1:0] e_m_ru;
-  reg [4:0] e_snp_tgt[0:N-1];
+  reg [N-1:0] e_mark_forward;
+  reg [N-1:0] e_mark_read_unique;
+  reg [4:0] e_snoop_target[0:N-1];
   reg [31:0] e_keep[0:N-1];
-  reg [N-1:0] e_own_v;
-  reg [4:0] e_own[0:N-1];
-  reg [N-1:0] e_own_d;
+  reg [N-1:0] e_owner_valid;
+  reg [4:0] e_owner[0:N-1];
+  reg [N-1:0] e_owner_dirty;
   reg [N-1:0] e_fwd;
-  reg [N-1:0] e_dhome;
-  reg [N-1:0] e_pdirty;
-  reg [N-1:0] e_d_inval;
-  reg [N-1:0] e_d_missing;
-  reg [N-1:0] e_rd_missing;
+  reg [N-1:0] e_data_home;
+  reg [N-1:0] e_passed_dirty;
+  reg [N-1:0] e_data_invalid;
+  reg [N-1:0] e_data_missing;
+  reg [N-1:0] e_read_missing;
   reg [N-1:0] e_amo_wrote;
   reg [N-1:0] e_wr_err;
 
@@ -289,7 +289,7 @@ module vh_trk_seq #(
   wire ack_in = ing_rsp_valid && (ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_COMP_ACK);
   wire [8:0] ack_htid = ing_rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
   wire [5:0] ack_idx = ack_htid[5:0];
-  wire        ack_hit = ack_in && !ack_htid[VH_HTID_BI_BIT] && e_valid[ack_idx] &&
+  wire ack_hit = ack_in && !ack_htid[VH_HTID_BI_BIT] && e_valid[ack_idx] &&
       (e_gen[ack_idx] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_wait_ack[ack_idx];
   assign ev_ack_stray = ack_in && !ack_hit;
   assign ev_ack_node  = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
@@ -483,7 +483,7 @@ module vh_trk_seq #(
       .ent_cdat_src(e_cdat_src),
       .ent_cdat_poison(e_cdat_poison),
       .ent_amo_now(amo_now),
-      .ent_read_missing(e_rd_missing),
+      .ent_read_missing(e_read_missing),
       .ent_memory_read(e_wait_rd & e_rd_mem),
       .ent_wait_snoop(e_wait_snp),
       .ent_live(e_valid),
@@ -492,11 +492,11 @@ module vh_trk_seq #(
       .update_valid(upd_valid),
       .update_replay(upd_replay),
       .update_idx(upd_idx),
-      .decision_arm_snoop(d_arm_snp),
-      .decision_arm_write(d_arm_wr),
-      .decision_header_valid(d_hdr_valid),
-      .decision_header_resp(d_hdr_resp),
-      .decision_header_err(d_hdr_err),
+      .decision_arm_snoop(dec_p3_arm_snoop),
+      .decision_arm_write(dec_p3_arm_write),
+      .decision_header_valid(dec_p3_header_valid),
+      .decision_header_resp(dec_p3_header_state),
+      .decision_header_err(dec_p3_header_error),
       .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
       .cmp_trk_dat_ready(cmp_trk_dat_ready),
       .free_valid(free_any),
@@ -603,16 +603,16 @@ module vh_trk_seq #(
       e_arm_req <= {N{1'b0}};
       e_close_req <= {N{1'b0}};
       e_hdr_rewrite <= {N{1'b0}};
-      e_m_fwd <= {N{1'b0}};
-      e_m_ru <= {N{1'b0}};
-      e_own_v <= {N{1'b0}};
-      e_own_d <= {N{1'b0}};
+      e_mark_forward <= {N{1'b0}};
+      e_mark_read_unique <= {N{1'b0}};
+      e_owner_valid <= {N{1'b0}};
+      e_owner_dirty <= {N{1'b0}};
       e_fwd <= {N{1'b0}};
-      e_dhome <= {N{1'b0}};
-      e_pdirty <= {N{1'b0}};
-      e_d_inval <= {N{1'b0}};
-      e_d_missing <= {N{1'b0}};
-      e_rd_missing <= {N{1'b0}};
+      e_data_home <= {N{1'b0}};
+      e_passed_dirty <= {N{1'b0}};
+      e_data_invalid <= {N{1'b0}};
+      e_data_missing <= {N{1'b0}};
+      e_read_missing <= {N{1'b0}};
       e_amo_wrote <= {N{1'b0}};
       e_wr_err <= {N{1'b0}};
       e_tmo_pend <= {N{1'b0}};
@@ -627,9 +627,9 @@ module vh_trk_seq #(
         e_arm_kind[e] <= ARM_NONE;
         e_hdr_resp[e] <= VH_ST_I;
         e_hdr_err[e] <= VH_ERR_OK;
-        e_snp_tgt[e] <= 5'd0;
+        e_snoop_target[e] <= 5'd0;
         e_keep[e] <= 32'd0;
-        e_own[e] <= 5'd0;
+        e_owner[e] <= 5'd0;
         e_tmo_cnt[e] <= 4'd0;
       end
     end else begin
@@ -668,17 +668,17 @@ module vh_trk_seq #(
           e_hdr_rewrite[e] <= 1'b0;
           e_hdr_resp[e] <= VH_ST_I;
           e_hdr_err[e] <= VH_ERR_OK;
-          e_m_fwd[e] <= 1'b0;
-          e_m_ru[e] <= 1'b0;
+          e_mark_forward[e] <= 1'b0;
+          e_mark_read_unique[e] <= 1'b0;
           e_keep[e] <= 32'd0;
-          e_own_v[e] <= 1'b0;
-          e_own_d[e] <= 1'b0;
+          e_owner_valid[e] <= 1'b0;
+          e_owner_dirty[e] <= 1'b0;
           e_fwd[e] <= 1'b0;
-          e_dhome[e] <= 1'b0;
-          e_pdirty[e] <= 1'b0;
-          e_d_inval[e] <= 1'b0;
-          e_d_missing[e] <= 1'b0;
-          e_rd_missing[e] <= 1'b0;
+          e_data_home[e] <= 1'b0;
+          e_passed_dirty[e] <= 1'b0;
+          e_data_invalid[e] <= 1'b0;
+          e_data_missing[e] <= 1'b0;
+          e_read_missing[e] <= 1'b0;
           e_amo_wrote[e] <= 1'b0;
           e_wr_err[e] <= 1'b0;
           e_tmo_cnt[e] <= 4'd0;
@@ -707,40 +707,40 @@ module vh_trk_seq #(
                 endcase
             end else begin
               e_replay_cnt[e] <= 2'd0;
-              e_step[e] <= u_step;
-              e_need_pass[e] <= u_pass;
-              e_m_fwd[e] <= u_m_fwd;
-              e_m_ru[e] <= u_m_ru;
-              e_snp_tgt[e] <= u_snp_tgt;
-              if (u_w_snp) e_wait_snp[e] <= 1'b1;
-              if (d_arm_snp || d_arm_wr) e_dat_wait[e] <= 1'b1;
-              if (u_w_rd) begin
+              e_step[e] <= dec_p3_step;
+              e_need_pass[e] <= dec_p3_pass;
+              e_mark_forward[e] <= dec_p3_mark_forward;
+              e_mark_read_unique[e] <= dec_p3_mark_read_unique;
+              e_snoop_target[e] <= dec_p3_snoop_target;
+              if (dec_p3_wait_snoop) e_wait_snp[e] <= 1'b1;
+              if (dec_p3_arm_snoop || dec_p3_arm_write) e_dat_wait[e] <= 1'b1;
+              if (dec_p3_wait_read) begin
                 e_wait_rd[e] <= 1'b1;
-                e_rd_mem[e]  <= u_rd_mem;
-                e_rd_buf[e]  <= u_rd_buf;
+                e_rd_mem[e]  <= dec_p3_read_memory;
+                e_rd_buf[e]  <= dec_p3_read_buffer;
               end
-              if (u_w_wr) begin
+              if (dec_p3_wait_write) begin
                 e_wait_wr[e] <= 1'b1;
-                e_wr_mem[e]  <= u_wr_mem;
+                e_wr_mem[e]  <= dec_p3_write_memory;
               end
-              if (u_w_ack) e_wait_ack[e] <= 1'b1;
-              if (u_w_sent) e_wait_sent[e] <= 1'b1;
-              if (u_amo) e_amo_pend[e] <= 1'b1;
-              if (u_cdat) begin
+              if (dec_p3_wait_ack) e_wait_ack[e] <= 1'b1;
+              if (dec_p3_wait_sent) e_wait_sent[e] <= 1'b1;
+              if (dec_p3_atomic) e_amo_pend[e] <= 1'b1;
+              if (dec_p3_comp_data) begin
                 e_cdat_pend[e] <= 1'b1;
-                e_cdat_src[e] <= u_cdat_src;
-                e_cdat_poison[e] <= u_cdat_poison;
+                e_cdat_src[e] <= dec_p3_comp_data_source;
+                e_cdat_poison[e] <= dec_p3_comp_data_poison;
               end
-              if (u_rsp || u_rsp_end) begin
-                e_rsp_pend[e] <= u_rsp;
-                e_rsp_end[e]  <= u_rsp_end;
-                e_rsp_opc[e]  <= u_rsp_opc;
-                e_rsp_resp[e] <= u_rsp_resp;
-                e_rsp_err[e]  <= u_rsp_err;
+              if (dec_p3_response || dec_p3_response_end) begin
+                e_rsp_pend[e] <= dec_p3_response;
+                e_rsp_end[e]  <= dec_p3_response_end;
+                e_rsp_opc[e]  <= dec_p3_response_opcode;
+                e_rsp_resp[e] <= dec_p3_response_state;
+                e_rsp_err[e]  <= dec_p3_response_error;
               end
-              if (d_hdr_valid) begin
-                e_hdr_resp[e] <= d_hdr_resp;
-                e_hdr_err[e]  <= d_hdr_err;
+              if (dec_p3_header_valid) begin
+                e_hdr_resp[e] <= dec_p3_header_state;
+                e_hdr_err[e]  <= dec_p3_header_error;
               end
             end
           end
@@ -749,12 +749,12 @@ module vh_trk_seq #(
           if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && e_wait_snp[e]) begin
             e_wait_snp[e] <= 1'b0;
             e_keep[e] <= snp_trk_done_keep_vec;
-            e_own_v[e] <= snp_trk_done_owner_valid;
-            e_own[e] <= snp_trk_done_owner;
-            e_own_d[e] <= snp_trk_done_owner_dirty;
+            e_owner_valid[e] <= snp_trk_done_owner_valid;
+            e_owner[e] <= snp_trk_done_owner;
+            e_owner_dirty[e] <= snp_trk_done_owner_dirty;
             e_fwd[e] <= snp_trk_done_fwd;
-            e_dhome[e] <= snp_trk_done_dhome;
-            e_pdirty[e] <= snp_trk_done_pdirty;
+            e_data_home[e] <= snp_trk_done_dhome;
+            e_passed_dirty[e] <= snp_trk_done_pdirty;
             if (e_dat_wait[e] && !e_closing[e] && !snp_trk_done_dhome) begin
               e_dat_wait[e] <= 1'b0;
               e_arm_req[e]  <= 1'b1;
@@ -762,10 +762,10 @@ module vh_trk_seq #(
             end
           end
           if (dbuf_trk_done_valid && (dbuf_trk_done_trk == e[5:0]) && e_dat_wait[e]) begin
-            e_dat_wait[e]  <= 1'b0;
-            e_closing[e]   <= 1'b0;
+            e_dat_wait[e] <= 1'b0;
+            e_closing[e] <= 1'b0;
             e_close_req[e] <= 1'b0;
-            e_d_inval[e]   <= dbuf_trk_done_inval;
+            e_data_invalid[e] <= dbuf_trk_done_inval;
           end
           if (lld_trk_rd_done_valid && (lld_trk_rd_done_trk == e[5:0]) && e_wait_rd[e] &&
               !e_rd_mem[e]) begin
@@ -859,13 +859,13 @@ module vh_trk_seq #(
             // The buffer fills what never came with poisoned zeros and then reports done, so the
             // tracker goes on as if the data had arrived
             if (e_dat_wait[e] && !e_closing[e]) begin
-              e_closing[e]   <= 1'b1;
+              e_closing[e] <= 1'b1;
               e_close_req[e] <= 1'b1;
-              e_d_missing[e] <= 1'b1;
+              e_data_missing[e] <= 1'b1;
             end
             if (e_wait_rd[e] && e_rd_mem[e]) begin
               e_wait_rd[e] <= 1'b0;
-              e_rd_missing[e] <= 1'b1;
+              e_read_missing[e] <= 1'b1;
               if (!e_rd_buf[e]) begin
                 e_cdat_pend[e] <= 1'b1;
                 e_cdat_src[e] <= 1'b0;
@@ -896,8 +896,8 @@ module vh_trk_seq #(
       .free_idx(free_pick),
       .update_valid(upd_valid && !upd_replay),
       .update_idx(upd_idx),
-      .update_pin_sf(u_pin_sf),
-      .update_pin_llt(u_pin_llt),
+      .update_pin_sf(dec_p3_pin_sf),
+      .update_pin_llt(dec_p3_pin_llt),
       .sf_p3_way(sf_p3_way),
       .llt_p3_way(llt_p3_way),
       .ent_live(e_valid),
@@ -909,29 +909,29 @@ module vh_trk_seq #(
   );
 
   // View for the op in P2
-  assign v_opc = e_opc[view_idx];
-  assign v_src = e_src[view_idx];
-  assign v_txnid = e_txnid[view_idx];
-  assign v_addr = e_addr[view_idx];
-  assign v_gen = e_gen[view_idx];
-  assign v_step = e_step[view_idx];
-  assign v_m_fwd = e_m_fwd[view_idx];
-  assign v_m_ru = e_m_ru[view_idx];
-  assign v_snp_tgt = e_snp_tgt[view_idx];
-  assign v_keep = e_keep[view_idx];
-  assign v_own_v = e_own_v[view_idx];
-  assign v_own = e_own[view_idx];
-  assign v_own_d = e_own_d[view_idx];
-  assign v_fwd = e_fwd[view_idx];
-  assign v_dhome = e_dhome[view_idx];
-  assign v_pdirty = e_pdirty[view_idx];
-  assign v_d_inval = e_d_inval[view_idx];
-  assign v_d_missing = e_d_missing[view_idx];
-  assign v_rd_missing = e_rd_missing[view_idx];
-  assign v_rd_buf = e_rd_buf[view_idx];
-  assign v_amo_wrote = e_amo_wrote[view_idx];
-  assign v_hdr_resp = e_hdr_resp[view_idx];
-  assign v_hdr_err = e_hdr_err[view_idx];
+  assign ent_p2_opcode = e_opc[view_idx];
+  assign ent_p2_source = e_src[view_idx];
+  assign ent_p2_txnid = e_txnid[view_idx];
+  assign ent_p2_address = e_addr[view_idx];
+  assign ent_p2_generation = e_gen[view_idx];
+  assign ent_p2_step = e_step[view_idx];
+  assign ent_p2_mark_forward = e_mark_forward[view_idx];
+  assign ent_p2_mark_read_unique = e_mark_read_unique[view_idx];
+  assign ent_p2_snoop_target = e_snoop_target[view_idx];
+  assign ent_p2_keep_sharers = e_keep[view_idx];
+  assign ent_p2_owner_valid = e_owner_valid[view_idx];
+  assign ent_p2_owner = e_owner[view_idx];
+  assign ent_p2_owner_dirty = e_owner_dirty[view_idx];
+  assign ent_p2_forwarded = e_fwd[view_idx];
+  assign ent_p2_data_home = e_data_home[view_idx];
+  assign ent_p2_passed_dirty = e_passed_dirty[view_idx];
+  assign ent_p2_data_invalid = e_data_invalid[view_idx];
+  assign ent_p2_data_missing = e_data_missing[view_idx];
+  assign ent_p2_read_missing = e_read_missing[view_idx];
+  assign ent_p2_read_buffer = e_rd_buf[view_idx];
+  assign ent_p2_atomic_wrote = e_amo_wrote[view_idx];
+  assign ent_p2_header_state = e_hdr_resp[view_idx];
+  assign ent_p2_header_error = e_hdr_err[view_idx];
 
   wire unused_ok = &{1'b0, ing_rsp_flit, 1'b0};
 
