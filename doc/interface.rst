@@ -758,7 +758,7 @@ then against the transaction that its htid names.
        generation
      - Dropped
      - ``RSP_STRAY``
-   * - CompAck not expected, or from an I/O agent
+   * - CompAck not expected, from a node other than the requester, or from an I/O agent
      - Dropped
      - ``ACK_STRAY``
    * - Data beat not expected, stale, or beyond the expected count, or SnpData from an I/O
@@ -784,8 +784,9 @@ request's txnid.
 A SnpResp is a stray when its htid names no running snoop job (a tracker or
 back-invalidation entry that is free, or a stale generation), when its source is not a
 core that the job still waits for, or when that core has already answered. A CompAck is
-a stray when its htid names no tracker waiting for one. Only core requests expect a
-CompAck, so one from an I/O agent is a stray whatever its htid. A DAT beat is a stray when
+a stray when its htid names no tracker waiting for one, or when its source is not that
+tracker's requester. Only core requests expect a CompAck, so one from an I/O agent is a
+stray whatever its htid. A DAT beat is a stray when
 it matches no armed buffer, carries a stale generation or exceeds the expected beat count.
 SnpData from an I/O agent is a stray as well, because only cores are snooped.
 

@@ -285,14 +285,17 @@ module vh_trk_seq #(
   wire alloc_wns = (alloc_opc == VH_REQ_WR_NOSNP_FULL) || (alloc_opc == VH_REQ_WR_NOSNP_PTL);
   wire alloc_amo = (alloc_opc >= VH_REQ_ATOM_ADD) && (alloc_opc <= VH_REQ_ATOM_UMAX);
 
-  // CompAck match
+  // CompAck match. Only the tracker's own requester may end its CompAck wait, so an
+  // acknowledgement from any other node, an I/O agent included, is a stray.
   wire ack_in = ing_rsp_valid && (ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_COMP_ACK);
   wire [8:0] ack_htid = ing_rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+  wire [6:0] ack_node = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
   wire [5:0] ack_idx = ack_htid[5:0];
   wire ack_hit = ack_in && !ack_htid[VH_HTID_BI_BIT] && e_valid[ack_idx] &&
-      (e_gen[ack_idx] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_wait_ack[ack_idx];
+      (e_gen[ack_idx] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_wait_ack[ack_idx] &&
+      (e_src[ack_idx] == ack_node);
   assign ev_ack_stray = ack_in && !ack_hit;
-  assign ev_ack_node  = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
+  assign ev_ack_node  = ack_node;
   assign ev_ack_htid  = ack_htid;
 
   // Tick prescaler

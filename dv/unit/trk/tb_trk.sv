@@ -337,6 +337,7 @@ module tb_trk;
   bit [36:0] t_sla      [N];
   bit        t_ack_req  [N];
   bit        t_ack_sent [N];
+  bit        t_ack_got  [N];
   bit        t_loss     [N];
   bit        t_tmo      [N];
   int        t_rsp      [N];
@@ -816,6 +817,8 @@ module tb_trk;
           end
           if (dat_armed[t]) fail($sformatf("tracker %0d freed with its buffer armed", t));
           if (wr_arm_due[t]) fail($sformatf("tracker %0d freed without its WrData arm", t));
+          if (t_ack_sent[t] && !t_ack_got[t] && !t_loss[t] && !t_tmo[t])
+            fail($sformatf("tracker %0d freed before its requester's CompAck", t));
           t_busy[t] = 0;
           t_gen[t] = t_gen[t] + 1;
           t_psf_v[t] = 0;
@@ -1222,7 +1225,9 @@ module tb_trk;
               ing_rsp_valid <= 1;
               ing_rsp_flit <= '0;
               ing_rsp_flit[VH_RSP_OPC_LSB+:4] <= VH_RSP_COMP_ACK;
-              ing_rsp_flit[VH_RSP_SRC_LSB+:7] <= t_src[e.idx];
+              ing_rsp_flit[VH_RSP_SRC_LSB+:7] <= e.flag2 ? t_src[e.idx] ^ 7'd1 : t_src[e.idx];
+              if (!e.flag && !e.flag2 && t_busy[e.idx] && e.vec[1:0] == t_gen[e.idx])
+                t_ack_got[e.idx] = 1;
               ing_rsp_flit[VH_RSP_HTID_LSB+:9] <= e.flag ? {1'b0, t_gen[e.idx] + 2'd1, 6'(e.idx)} :
                   {1'b0, e.vec[1:0], 6'(e.idx)};
             end
@@ -1248,6 +1253,15 @@ module tb_trk;
         automatic int t = $urandom % N;
         if (!t_busy[t]) begin
           add(1, K_ACK, t, 0, 1);
+          n_stray_inj++;
+        end
+      end
+
+      // Stray CompAck with a live htid from a node other than the requester
+      if (gen_on && chance(1)) begin
+        automatic int t = $urandom % N;
+        if (t_busy[t] && t_ack_req[t]) begin
+          add(1, K_ACK, t, 32'(t_gen[t]), 0, 1);
           n_stray_inj++;
         end
       end
@@ -1364,6 +1378,7 @@ module tb_trk;
           t_sla[t] = r.sla;
           t_ack_req[t] = needs_ack(r.opc);
           t_ack_sent[t] = 0;
+          t_ack_got[t] = 0;
           t_loss[t] = 0;
           t_tmo[t] = 0;
           t_rsp[t] = 0;
