@@ -125,6 +125,14 @@ order, the new-request bypass and scrub passes. A scrub pass that has waited 63 
 moves ahead of tracker passes. A new request bypasses P0 only when its line has no older
 tracker, and WriteNoSnp and atomics never bypass, because they first wait for their data.
 
+The pool sees only readiness built from entry registers, because the choice behind it
+fills the cycle. Two ports of one entry each go ahead of the pool so that the atomic chain
+step keeps its length: the final pass of an atomic in the cycle its ALU result arrives,
+and the successor of a tracker whose last outstanding report (its CompData leaving) arrives
+in that cycle, which hands the line on at the same time. The set interlock compares with its
+own copies of the P1 to P4 sets, which keeps the fan-out of ``dir_p1_sla`` to the tag macros
+off the choice.
+
 Because the interlock keeps two ops of one set out of P1 to P4 together, every read sees
 every earlier write, and rows can be written whole (the macros have no write mask). A
 way is pinned from its tracker's first pass until the tracker frees, and neither

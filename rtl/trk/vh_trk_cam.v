@@ -30,26 +30,29 @@ module vh_trk_cam (
 
   reg     [  5:0] succ      [0:N-1];
   reg     [N-1:0] match_vec;
-  reg     [N-1:0] link_vec;
+  reg     [N-1:0] tail_vec;
   reg     [  5:0] tail_idx;
 
-  // Compare against every owning tracker. The match stops the new-request bypass even when
-  // its only owner leaves now, which keeps the leave arbiter off the bypass path. The link
-  // leaves that owner out, so the new tracker then owns the line and waits in the pool.
+  // Compare against every owning tracker. The owners of one line form one chain, so exactly
+  // one match has no successor, and its index is an OR rather than a priority search. The
+  // match stops the new-request bypass even when the chain's only tracker leaves now, which
+  // keeps the leave arbiter off the bypass path. The new tracker then owns the line at once
+  // and waits in the pool instead of linking.
   integer         i;
   always @* begin
     match_vec = {N{1'b0}};
-    link_vec  = {N{1'b0}};
+    tail_vec  = {N{1'b0}};
     tail_idx  = 6'd0;
     for (i = 0; i < N; i = i + 1) begin
       match_vec[i] = cam_live[i] && (cam_sla_flat[i*37+:37] == alloc_sla);
-      link_vec[i]  = match_vec[i] && !(leave_valid && (leave_idx == i[5:0]));
-      if (link_vec[i] && !cam_has_succ[i]) tail_idx = i[5:0];
+      tail_vec[i]  = match_vec[i] && !cam_has_succ[i];
+      tail_idx     = tail_idx | ({6{tail_vec[i]}} & i[5:0]);
     end
   end
 
+  wire link = (|match_vec) && !(leave_valid && (leave_idx == tail_idx));
   assign alloc_match = alloc_valid && (|match_vec);
-  assign alloc_wait = alloc_valid && (|link_vec);
+  assign alloc_wait = alloc_valid && link;
 
   assign wake_valid = leave_valid && cam_has_succ[leave_idx];
   assign wake_idx = succ[leave_idx];
@@ -67,15 +70,15 @@ module vh_trk_cam (
         if (cam_has_succ[leave_idx]) cam_wait[succ[leave_idx]] <= 1'b0;
       end
       if (alloc_valid) begin
-        cam_wait[alloc_idx] <= |link_vec;
+        cam_wait[alloc_idx] <= link;
         cam_has_succ[alloc_idx] <= 1'b0;
-        if (|link_vec) cam_has_succ[tail_idx] <= 1'b1;
+        if (link) cam_has_succ[tail_idx] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (alloc_valid && (|link_vec)) succ[tail_idx] <= alloc_idx;
+    if (alloc_valid && link) succ[tail_idx] <= alloc_idx;
   end
 
 endmodule

@@ -164,17 +164,26 @@ module vh_trk_send (
       .arb_any(free_any)
   );
 
-  vh_rr_arb #(
-      .N(N)
-  ) u_leave_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(send_leave_req),
-      .arb_take(!handoff_valid),
-      .arb_gnt(leave_gnt),
-      .arb_gnt_idx(leave_pick),
-      .arb_any(leave_any)
-  );
+  // The leave pick feeds the chain links in the CAM in the same cycle, so it uses an OR of
+  // the one-hot grant for its index instead of the priority encoder in vh_rr_arb.
+  reg  [N-1:0] leave_mask;
+  wire [N-1:0] leave_high = send_leave_req & leave_mask;
+  wire [N-1:0] leave_source = (|leave_high) ? leave_high : send_leave_req;
+  assign leave_gnt = leave_source & ~(leave_source - 1'b1);
+  assign leave_any = |send_leave_req;
+
+  reg [5:0] leave_pick_or;
+  integer k;
+  always @* begin
+    leave_pick_or = 6'd0;
+    for (k = 0; k < N; k = k + 1) leave_pick_or = leave_pick_or | ({6{leave_gnt[k]}} & k[5:0]);
+  end
+  assign leave_pick = leave_pick_or;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) leave_mask <= {N{1'b1}};
+    else if (!handoff_valid && leave_any) leave_mask <= ~((leave_gnt << 1) - 1'b1);
+  end
 
   vh_rr_arb #(
       .N(N)
@@ -368,7 +377,6 @@ module vh_trk_send (
   wire unused_ok = &{
     1'b0,
     free_gnt,
-    leave_gnt,
     rsp_gnt,
     dat_gnt,
     amo_gnt,

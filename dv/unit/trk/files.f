@@ -7,6 +7,7 @@ rtl/trk/vh_trk_send.v
 rtl/trk/vh_trk_pin.v
 rtl/trk/vh_dir_dec.v
 rtl/trk/vh_trk.v
+rtl/chk/vh_trk_cam_chk.sv
 rtl/chk/vh_trk_chk.sv
 rtl/chk/vh_trk_seq_chk.sv
 rtl/chk/vh_trk_send_chk.sv
