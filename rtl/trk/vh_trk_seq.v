@@ -291,9 +291,17 @@ module vh_trk_seq #(
   wire [8:0] ack_htid = ing_rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
   wire [6:0] ack_node = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
   wire [5:0] ack_idx = ack_htid[5:0];
-  wire ack_hit = ack_in && !ack_htid[VH_HTID_BI_BIT] && e_valid[ack_idx] &&
-      (e_gen[ack_idx] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_wait_ack[ack_idx] &&
-      (e_src[ack_idx] == ack_node);
+
+  // Matched per entry rather than through a mux on the htid, which keeps the answer that
+  // restarts the timeout count short
+  reg [N-1:0] ack_hit_vec;
+  integer a;
+  always @* begin
+    for (a = 0; a < N; a = a + 1)
+    ack_hit_vec[a] = ack_in && !ack_htid[VH_HTID_BI_BIT] && (ack_idx == a[5:0]) && e_valid[a] &&
+        (e_gen[a] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_wait_ack[a] && (e_src[a] == ack_node);
+  end
+  wire ack_hit = |ack_hit_vec;
   assign ev_ack_stray = ack_in && !ack_hit;
   assign ev_ack_node  = ack_node;
   assign ev_ack_htid  = ack_htid;
@@ -392,7 +400,7 @@ module vh_trk_seq #(
     if (mem_trk_rd_done_valid) answered[mem_trk_rd_done_trk] = 1'b1;
     if (mem_trk_wr_done_valid) answered[mem_trk_wr_done_trk] = 1'b1;
     if (cmp_trk_sent_valid) answered[cmp_trk_sent_trk] = 1'b1;
-    if (ack_hit) answered[ack_idx] = 1'b1;
+    answered = answered | ack_hit_vec;
   end
 
   assign ent_ready = ready;
@@ -804,7 +812,7 @@ module vh_trk_seq #(
           if (cmp_trk_sent_valid && (cmp_trk_sent_trk == e[5:0])) e_wait_sent[e] <= 1'b0;
           if (cmp_trk_rsp_sent_valid && (cmp_trk_rsp_sent_trk == e[5:0]))
             e_wait_rsp_sent[e] <= 1'b0;
-          if (ack_hit && (ack_idx == e[5:0])) e_wait_ack[e] <= 1'b0;
+          if (ack_hit_vec[e]) e_wait_ack[e] <= 1'b0;
           if (mem_trk_rd_dirty_valid && (mem_trk_rd_dirty_trk == e[5:0]) &&
               (e_hdr_resp[e] == VH_ST_UC)) begin
             e_hdr_rewrite[e] <= 1'b1;
