@@ -37,7 +37,8 @@ Units
      - Accept or retry, QoS shares, pending grants, PCrdGrant order, prefetch decline;
        owns the tracker free list
    * - Transaction tracker
-     - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_dir_dec``
+     - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_send``, ``vh_trk_pin``,
+       ``vh_dir_dec``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table, waits, timeouts and completions
    * - Snoop filter
@@ -132,6 +133,14 @@ B-error restore passes (a replayed one first), tracker passes from the pool in r
 order, the new-request bypass and scrub passes. A scrub pass that has waited 63 cycles
 moves ahead of tracker passes. A new request bypasses P0 only when its line has no older
 tracker, and WriteNoSnp and atomics never bypass, because they first wait for their data.
+
+The pool sees only readiness built from entry registers, because the choice behind it
+fills the cycle. Two ports of one entry each go ahead of the pool so that the atomic chain
+step keeps its length: the final pass of an atomic in the cycle its ALU result arrives,
+and the successor of a tracker whose last outstanding report (its CompData leaving) arrives
+in that cycle, which hands the line on at the same time. The set interlock compares with its
+own copies of the P1 to P4 sets, which keeps the fan-out of ``dir_p1_sla`` to the tag macros
+off the choice.
 
 Because the interlock keeps two ops of one set out of P1 to P4 together, every read sees
 every earlier write, and rows can be written whole (the macros have no write mask). The

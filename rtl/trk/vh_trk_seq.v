@@ -18,14 +18,17 @@ module vh_trk_seq #(
     input wire [47:0] alloc_addr,
     input wire        alloc_byp,
     input wire [63:0] cam_wait,
-    input wire        wake_valid,
-    input wire [ 5:0] wake_idx,
 
     // issue from the pool
     input wire       issue_valid,
     input wire [5:0] issue_idx,
 
     output wire [     63:0] ent_ready,
+    output wire [     63:0] ent_amo_ready,
+    output wire [     63:0] ent_wait_ready,
+    output wire [     63:0] ent_handoff_ready,
+    input  wire             handoff_valid,
+    input  wire [      5:0] handoff_idx,
     output wire [     63:0] ent_live,
     output wire [     63:0] ent_owned,
     output wire [64*37-1:0] ent_sla_flat,
@@ -33,72 +36,72 @@ module vh_trk_seq #(
 
     // view of one entry for the op in P2
     input  wire [ 5:0] view_idx,
-    output wire [ 4:0] v_opc,
-    output wire [ 6:0] v_src,
-    output wire [ 7:0] v_txnid,
-    output wire [47:0] v_addr,
-    output wire [ 1:0] v_gen,
-    output wire [ 1:0] v_step,
-    output wire        v_m_fwd,
-    output wire        v_m_ru,
-    output wire [ 4:0] v_snp_tgt,
-    output wire [31:0] v_keep,
-    output wire        v_own_v,
-    output wire [ 4:0] v_own,
-    output wire        v_own_d,
-    output wire        v_fwd,
-    output wire        v_dhome,
-    output wire        v_pdirty,
-    output wire        v_d_inval,
-    output wire        v_d_missing,
-    output wire        v_rd_missing,
-    output wire        v_rd_buf,
-    output wire        v_amo_wrote,
-    output wire [ 2:0] v_hdr_resp,
-    output wire [ 1:0] v_hdr_err,
+    output wire [ 4:0] ent_p2_opcode,
+    output wire [ 6:0] ent_p2_source,
+    output wire [ 7:0] ent_p2_txnid,
+    output wire [47:0] ent_p2_address,
+    output wire [ 1:0] ent_p2_generation,
+    output wire [ 1:0] ent_p2_step,
+    output wire        ent_p2_mark_forward,
+    output wire        ent_p2_mark_read_unique,
+    output wire [ 4:0] ent_p2_snoop_target,
+    output wire [31:0] ent_p2_keep_sharers,
+    output wire        ent_p2_owner_valid,
+    output wire [ 4:0] ent_p2_owner,
+    output wire        ent_p2_owner_dirty,
+    output wire        ent_p2_forwarded,
+    output wire        ent_p2_data_home,
+    output wire        ent_p2_passed_dirty,
+    output wire        ent_p2_data_invalid,
+    output wire        ent_p2_data_missing,
+    output wire        ent_p2_read_missing,
+    output wire        ent_p2_read_buffer,
+    output wire        ent_p2_atomic_wrote,
+    output wire [ 2:0] ent_p2_header_state,
+    output wire [ 1:0] ent_p2_header_error,
 
     // decision for the request op in P3
     input wire       upd_valid,
     input wire [5:0] upd_idx,
     input wire       upd_replay,
     input wire       upd_park,
-    input wire [1:0] u_step,
-    input wire       u_pass,
-    input wire       u_w_snp,
-    input wire       u_w_rd,
-    input wire       u_rd_mem,
-    input wire       u_rd_buf,
-    input wire       u_w_wr,
-    input wire       u_wr_mem,
-    input wire       u_w_ack,
-    input wire       u_w_sent,
-    input wire       u_amo,
-    input wire       u_cdat,
-    input wire       u_cdat_src,
-    input wire       u_cdat_poison,
-    input wire       u_rsp,
-    input wire       u_rsp_end,
-    input wire [3:0] u_rsp_opc,
-    input wire [2:0] u_rsp_resp,
-    input wire [1:0] u_rsp_err,
-    input wire       u_m_fwd,
-    input wire       u_m_ru,
-    input wire [4:0] u_snp_tgt,
-    input wire [1:0] u_pin_sf,
-    input wire [1:0] u_pin_llt,
+    input wire [1:0] dec_p3_step,
+    input wire       dec_p3_pass,
+    input wire       dec_p3_wait_snoop,
+    input wire       dec_p3_wait_read,
+    input wire       dec_p3_read_memory,
+    input wire       dec_p3_read_buffer,
+    input wire       dec_p3_wait_write,
+    input wire       dec_p3_write_memory,
+    input wire       dec_p3_wait_ack,
+    input wire       dec_p3_wait_sent,
+    input wire       dec_p3_atomic,
+    input wire       dec_p3_comp_data,
+    input wire       dec_p3_comp_data_source,
+    input wire       dec_p3_comp_data_poison,
+    input wire       dec_p3_response,
+    input wire       dec_p3_response_end,
+    input wire [3:0] dec_p3_response_opcode,
+    input wire [2:0] dec_p3_response_state,
+    input wire [1:0] dec_p3_response_error,
+    input wire       dec_p3_mark_forward,
+    input wire       dec_p3_mark_read_unique,
+    input wire [4:0] dec_p3_snoop_target,
+    input wire [1:0] dec_p3_pin_sf,
+    input wire [1:0] dec_p3_pin_llt,
     input wire [3:0] sf_p3_way,
     input wire [3:0] llt_p3_way,
-    input wire       d_arm_snp,
-    input wire       d_arm_wr,
-    input wire       d_hdr_valid,
-    input wire [2:0] d_hdr_resp,
-    input wire [1:0] d_hdr_err,
+    input wire       dec_p3_arm_snoop,
+    input wire       dec_p3_arm_write,
+    input wire       dec_p3_header_valid,
+    input wire [2:0] dec_p3_header_state,
+    input wire [1:0] dec_p3_header_error,
 
     // pinned ways for the op in P1, registered into P2
     input  wire             p1_valid,
     input  wire [SET_W-1:0] p1_set,
-    output reg  [     15:0] dir_p2_pin_sf,
-    output reg  [     15:0] dir_p2_pin_llt,
+    output wire [     15:0] dir_p2_pin_sf,
+    output wire [     15:0] dir_p2_pin_llt,
 
     // answers
     input wire        ing_rsp_valid,
@@ -142,46 +145,46 @@ module vh_trk_seq #(
     // free
     output wire       leave_valid,
     output wire [5:0] leave_idx,
-    output reg        trk_arb_free_valid,
-    output reg  [5:0] trk_arb_free_idx,
+    output wire       trk_arb_free_valid,
+    output wire [5:0] trk_arb_free_idx,
 
     // sent by the tracker itself
-    output reg       trk_cmp_rsp_valid,
-    output reg [3:0] trk_cmp_rsp_opc,
-    output reg [6:0] trk_cmp_rsp_tgt,
-    output reg [7:0] trk_cmp_rsp_txnid,
-    output reg [8:0] trk_cmp_rsp_htid,
-    output reg [2:0] trk_cmp_rsp_resp,
-    output reg [1:0] trk_cmp_rsp_err,
-    output reg       trk_cmp_hdr_valid,
-    output reg [5:0] trk_cmp_hdr_trk,
-    output reg [6:0] trk_cmp_hdr_tgt,
-    output reg [7:0] trk_cmp_hdr_txnid,
-    output reg [8:0] trk_cmp_hdr_htid,
-    output reg [2:0] trk_cmp_hdr_resp,
-    output reg [1:0] trk_cmp_hdr_err,
-    output reg       trk_cmp_dat_valid,
-    output reg [5:0] trk_cmp_dat_trk,
-    output reg       trk_cmp_dat_src,
-    output reg       trk_cmp_dat_poison,
-    output reg       trk_dbuf_arm_valid,
-    output reg [5:0] trk_dbuf_arm_trk,
-    output reg [1:0] trk_dbuf_arm_gen,
-    output reg [1:0] trk_dbuf_arm_kind,
-    output reg       trk_dbuf_clr_valid,
-    output reg [5:0] trk_dbuf_clr_trk,
-    output reg       trk_dbuf_close_valid,
-    output reg [5:0] trk_dbuf_close_trk,
-    output reg       trk_amo_valid,
-    output reg [5:0] trk_amo_trk,
-    output reg [4:0] trk_amo_opc,
-    output reg [2:0] trk_amo_size,
-    output reg [5:0] trk_amo_offset,
-    output reg       trk_mem_detach_valid,
-    output reg [5:0] trk_mem_detach_trk,
-    output reg       trk_snp_abort_valid,
-    output reg [5:0] trk_snp_abort_trk,
-    output reg       trk_tick,
+    output wire       trk_cmp_rsp_valid,
+    output wire [3:0] trk_cmp_rsp_opc,
+    output wire [6:0] trk_cmp_rsp_tgt,
+    output wire [7:0] trk_cmp_rsp_txnid,
+    output wire [8:0] trk_cmp_rsp_htid,
+    output wire [2:0] trk_cmp_rsp_resp,
+    output wire [1:0] trk_cmp_rsp_err,
+    output wire       trk_cmp_hdr_valid,
+    output wire [5:0] trk_cmp_hdr_trk,
+    output wire [6:0] trk_cmp_hdr_tgt,
+    output wire [7:0] trk_cmp_hdr_txnid,
+    output wire [8:0] trk_cmp_hdr_htid,
+    output wire [2:0] trk_cmp_hdr_resp,
+    output wire [1:0] trk_cmp_hdr_err,
+    output wire       trk_cmp_dat_valid,
+    output wire [5:0] trk_cmp_dat_trk,
+    output wire       trk_cmp_dat_src,
+    output wire       trk_cmp_dat_poison,
+    output wire       trk_dbuf_arm_valid,
+    output wire [5:0] trk_dbuf_arm_trk,
+    output wire [1:0] trk_dbuf_arm_gen,
+    output wire [1:0] trk_dbuf_arm_kind,
+    output wire       trk_dbuf_clr_valid,
+    output wire [5:0] trk_dbuf_clr_trk,
+    output wire       trk_dbuf_close_valid,
+    output wire [5:0] trk_dbuf_close_trk,
+    output wire       trk_amo_valid,
+    output wire [5:0] trk_amo_trk,
+    output wire [4:0] trk_amo_opc,
+    output wire [2:0] trk_amo_size,
+    output wire [5:0] trk_amo_offset,
+    output wire       trk_mem_detach_valid,
+    output wire [5:0] trk_mem_detach_trk,
+    output wire       trk_snp_abort_valid,
+    output wire [5:0] trk_snp_abort_trk,
+    output reg        trk_tick,
 
     // events
     output wire        ev_ack_stray,
@@ -191,7 +194,7 @@ module vh_trk_seq #(
     output wire [ 5:0] ev_tmo_idx,
     output wire [47:0] ev_tmo_addr,
     output wire [ 6:0] ev_tmo_node,
-    output reg  [ 6:0] trk_perf_busy
+    output wire [ 6:0] trk_perf_busy
 );
 
   // The shared include files define names for every unit
@@ -204,12 +207,9 @@ module vh_trk_seq #(
   localparam [1:0] STEP_LOOKUP = 2'd0;
   localparam [1:0] STEP_FINAL = 2'd2;
   localparam [1:0] STEP_REFETCH = 2'd3;
-  localparam [1:0] PIN_SET = 2'd1;
-  localparam [1:0] PIN_CLEAR = 2'd2;
   localparam [1:0] ARM_NONE = 2'd0;
   localparam [1:0] ARM_WR_LINE = 2'd1;
   localparam [1:0] ARM_WR_OPND = 2'd2;
-  localparam [1:0] ARM_SNP_LINE = 2'd3;
   localparam [4:0] PARK_WAIT = 5'd31;
 
   // Request fields
@@ -261,27 +261,23 @@ module vh_trk_seq #(
   reg [1:0] e_hdr_err[0:N-1];
 
   // Results kept for later passes
-  reg [N-1:0] e_m_fwd;
-  reg [N-1:0] e_m_ru;
-  reg [4:0] e_snp_tgt[0:N-1];
+  reg [N-1:0] e_mark_forward;
+  reg [N-1:0] e_mark_read_unique;
+  reg [4:0] e_snoop_target[0:N-1];
   reg [31:0] e_keep[0:N-1];
-  reg [N-1:0] e_own_v;
-  reg [4:0] e_own[0:N-1];
-  reg [N-1:0] e_own_d;
+  reg [N-1:0] e_owner_valid;
+  reg [4:0] e_owner[0:N-1];
+  reg [N-1:0] e_owner_dirty;
   reg [N-1:0] e_fwd;
-  reg [N-1:0] e_dhome;
-  reg [N-1:0] e_pdirty;
-  reg [N-1:0] e_d_inval;
-  reg [N-1:0] e_d_missing;
-  reg [N-1:0] e_rd_missing;
+  reg [N-1:0] e_data_home;
+  reg [N-1:0] e_passed_dirty;
+  reg [N-1:0] e_data_invalid;
+  reg [N-1:0] e_data_missing;
+  reg [N-1:0] e_read_missing;
   reg [N-1:0] e_amo_wrote;
   reg [N-1:0] e_wr_err;
 
-  // Pins and timeout
-  reg [N-1:0] e_pin_sf_valid;
-  reg [3:0] e_pin_sf_way[0:N-1];
-  reg [N-1:0] e_pin_llt_valid;
-  reg [3:0] e_pin_llt_way[0:N-1];
+  // Timeout
   reg [3:0] e_tmo_cnt[0:N-1];
   reg [N-1:0] e_tmo_pend;
 
@@ -289,14 +285,25 @@ module vh_trk_seq #(
   wire alloc_wns = (alloc_opc == VH_REQ_WR_NOSNP_FULL) || (alloc_opc == VH_REQ_WR_NOSNP_PTL);
   wire alloc_amo = (alloc_opc >= VH_REQ_ATOM_ADD) && (alloc_opc <= VH_REQ_ATOM_UMAX);
 
-  // CompAck match
+  // CompAck match. Only the tracker's own requester may end its CompAck wait, so an
+  // acknowledgement from any other node, an I/O agent included, is a stray.
   wire ack_in = ing_rsp_valid && (ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_COMP_ACK);
   wire [8:0] ack_htid = ing_rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+  wire [6:0] ack_node = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
   wire [5:0] ack_idx = ack_htid[5:0];
-  wire        ack_hit = ack_in && !ack_htid[VH_HTID_BI_BIT] && e_valid[ack_idx] &&
-      (e_gen[ack_idx] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_wait_ack[ack_idx];
+
+  // Matched per entry rather than through a mux on the htid, which keeps the answer that
+  // restarts the timeout count short
+  reg [N-1:0] ack_hit_vec;
+  integer a;
+  always @* begin
+    for (a = 0; a < N; a = a + 1)
+    ack_hit_vec[a] = ack_in && !ack_htid[VH_HTID_BI_BIT] && (ack_idx == a[5:0]) && e_valid[a] &&
+        (e_gen[a] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_wait_ack[a] && (e_src[a] == ack_node);
+  end
+  wire ack_hit = |ack_hit_vec;
   assign ev_ack_stray = ack_in && !ack_hit;
-  assign ev_ack_node  = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
+  assign ev_ack_node  = ack_node;
   assign ev_ack_htid  = ack_htid;
 
   // Tick prescaler
@@ -315,19 +322,23 @@ module vh_trk_seq #(
   // Entry terms
   reg [N-1:0] blocked;
   reg [N-1:0] ready;
+  reg [N-1:0] amo_ready;
+  reg [N-1:0] wait_ready;
+  reg [N-1:0] handoff_ready;
   reg [N-1:0] amo_cand;
   reg [N-1:0] rsp_cand;
   reg [N-1:0] free_cand;
   reg [N-1:0] leave_cand;
   reg [N-1:0] outside;
   integer i;
-  // Answers arriving now count at once on the atomic chain path: a woken successor may
-  // issue, a read may start the ALU and a finished write may free in the same cycle.
+  // Answers arriving now count at once on the atomic chain path: a read may start the ALU
+  // and a finished write may free in the same cycle. The pool readiness is built from
+  // registers alone, because the P0 choice behind it fills the cycle. An atomic whose ALU
+  // result arrives now may still issue its final pass at once, through its own P0 port.
   reg [N-1:0] rd_now;
   reg [N-1:0] wr_now;
   reg [N-1:0] amo_now;
   reg [N-1:0] blocked_now;
-  reg [N-1:0] wait_now;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
       rd_now[i] = e_wait_rd[i] && !((lld_trk_rd_done_valid && (lld_trk_rd_done_trk == i[5:0]) &&
@@ -337,13 +348,15 @@ module vh_trk_seq #(
           (lld_wr_done_buf[5:0] == i[5:0]) && !e_wr_mem[i]) || (mem_trk_wr_done_valid &&
           (mem_trk_wr_done_trk == i[5:0]) && e_wr_mem[i]));
       amo_now[i] = amo_trk_done_valid && (amo_trk_done_trk == i[5:0]) && e_wait_amo[i];
-      wait_now[i] = cam_wait[i] && !(wake_valid && (wake_idx == i[5:0]));
       blocked[i] = e_wait_snp[i] || e_dat_wait[i] || e_wait_rd[i] || e_wait_amo[i] || e_arm_req[i];
       blocked_now[i] = e_wait_snp[i] || e_dat_wait[i] || rd_now[i] || e_wait_amo[i] || e_arm_req[i];
-      ready[i] = e_valid[i] && !wait_now[i] && !e_in_pipe[i] &&
-          (e_backoff[i] == 5'd0) && !e_tmo_pend[i] &&
-          ((e_need_pass[i] && !blocked[i]) || (amo_now[i] && !e_wait_snp[i] && !e_dat_wait[i] &&
-          !e_wait_rd[i] && !e_arm_req[i]));
+      ready[i] = e_valid[i] && !cam_wait[i] && !e_in_pipe[i] && (e_backoff[i] == 5'd0) &&
+          !e_tmo_pend[i] && e_need_pass[i] && !blocked[i];
+      wait_ready[i] = e_valid[i] && !e_in_pipe[i] && (e_backoff[i] == 5'd0) && !e_tmo_pend[i] &&
+          e_need_pass[i] && !blocked[i];
+      amo_ready[i] = e_valid[i] && !cam_wait[i] && !e_in_pipe[i] && (e_backoff[i] == 5'd0) &&
+          !e_tmo_pend[i] && e_wait_amo[i] && !e_wait_snp[i] && !e_dat_wait[i] && !e_wait_rd[i] &&
+          !e_arm_req[i];
       amo_cand[i] = e_valid[i] && e_amo_pend[i] && !blocked_now[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !e_tmo_pend[i];
       rsp_cand[i] = e_rsp_pend[i] && !e_arm_req[i];
@@ -360,8 +373,7 @@ module vh_trk_seq #(
   // keeps the order of its commands per bank. The completion flit must have left for egress
   // first, on its own channel, or the successor's snoops and completions could pass it at the
   // ports. A report of the flit leaving counts in its own cycle, which keeps an atomic chain
-  // step short. This block is kept apart from the one above, which reads the wake-up that it
-  // drives.
+  // step short.
   reg [N-1:0] sent_now;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
@@ -371,6 +383,11 @@ module vh_trk_seq #(
           !e_in_pipe[i] && !blocked[i] && !e_wait_ack[i] && !(e_wait_wr[i] && e_wr_mem[i]) &&
           !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rewrite[i] && !e_tmo_pend[i] && sent_now[i] &&
           !e_cdat_pend[i] && !e_rsp_pend[i] && (e_backoff[i] == 5'd0);
+      handoff_ready[i] = e_valid[i] && !e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
+          !e_in_pipe[i] && !blocked[i] && !e_wait_ack[i] && !(e_wait_wr[i] && e_wr_mem[i]) &&
+          !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rewrite[i] && !e_tmo_pend[i] &&
+          e_wait_sent[i] && !e_wait_rsp_sent[i] && !e_cdat_pend[i] && !e_rsp_pend[i] &&
+          (e_backoff[i] == 5'd0);
     end
   end
 
@@ -383,11 +400,14 @@ module vh_trk_seq #(
     if (mem_trk_rd_done_valid) answered[mem_trk_rd_done_trk] = 1'b1;
     if (mem_trk_wr_done_valid) answered[mem_trk_wr_done_trk] = 1'b1;
     if (cmp_trk_sent_valid) answered[cmp_trk_sent_trk] = 1'b1;
-    if (ack_hit) answered[ack_idx] = 1'b1;
+    answered = answered | ack_hit_vec;
   end
 
   assign ent_ready = ready;
-  assign ent_live  = e_valid;
+  assign ent_amo_ready = amo_ready;
+  assign ent_wait_ready = wait_ready;
+  assign ent_handoff_ready = handoff_ready;
+  assign ent_live = e_valid;
   assign ent_owned = e_valid & ~e_released;
 
   genvar gi;
@@ -399,154 +419,155 @@ module vh_trk_seq #(
   endgenerate
 
   // One pick per cycle for each kind of send
-  wire [N-1:0] free_gnt;
-  wire         free_any;
-  wire [  5:0] free_pick;
-  wire [N-1:0] leave_gnt;
-  wire         leave_any;
-  wire [  5:0] leave_pick;
-  wire [N-1:0] rsp_gnt;
-  wire         rsp_any;
-  wire [  5:0] rsp_pick;
-  wire [N-1:0] dat_gnt;
-  wire         dat_any;
-  wire [  5:0] dat_pick;
-  wire [N-1:0] amo_gnt;
-  wire         amo_any;
-  wire [  5:0] amo_pick;
-  wire [N-1:0] arm_gnt;
-  wire         arm_any;
-  wire [  5:0] arm_pick;
-  wire [N-1:0] rewrite_gnt;
-  wire         rewrite_any;
-  wire [  5:0] rewrite_pick;
-  wire [N-1:0] tmo_gnt;
-  wire         tmo_any;
-  wire [  5:0] tmo_pick;
-  wire [N-1:0] close_gnt;
-  wire         close_any;
-  wire [  5:0] close_pick;
+  wire            free_any;
+  wire [     5:0] free_pick;
+  wire            rsp_load;
+  wire [     5:0] rsp_pick;
+  wire            dat_load;
+  wire [     5:0] dat_pick;
+  wire            amo_any;
+  wire [     5:0] amo_pick;
+  wire            amo_skip;
+  wire            arm_take;
+  wire [     5:0] arm_pick;
+  wire            rewrite_take;
+  wire [     5:0] rewrite_pick;
+  wire            tmo_any;
+  wire [     5:0] tmo_pick;
+  wire            close_any;
+  wire [     5:0] close_pick;
 
-  wire         rsp_load = rsp_any && (!trk_cmp_rsp_valid || cmp_trk_rsp_ready);
-  wire         dat_load = dat_any && (!trk_cmp_dat_valid || cmp_trk_dat_ready);
-  wire         p3_ok = upd_valid && !upd_replay;
-  wire         p3_arm = p3_ok && (d_arm_snp || d_arm_wr);
-  wire         p3_hdr = p3_ok && d_hdr_valid;
-  wire         arm_take = arm_any && !p3_arm;
-  wire         rewrite_take = rewrite_any && !p3_hdr;
+  wire [64*8-1:0] ent_txnid_flat;
+  wire [64*2-1:0] ent_gen_flat;
+  wire [64*5-1:0] ent_opc_flat;
+  wire [64*3-1:0] ent_size_flat;
+  wire [64*6-1:0] ent_offset_flat;
+  wire [64*4-1:0] ent_rsp_opc_flat;
+  wire [64*3-1:0] ent_rsp_resp_flat;
+  wire [64*2-1:0] ent_rsp_err_flat;
+  wire [64*3-1:0] ent_hdr_resp_flat;
+  wire [64*2-1:0] ent_hdr_err_flat;
+  wire [64*2-1:0] ent_arm_kind_flat;
 
-  vh_rr_arb #(
-      .N(N)
-  ) u_free_arb (
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_send_flat
+      assign ent_txnid_flat[gi*8+:8]    = e_txnid[gi];
+      assign ent_gen_flat[gi*2+:2]      = e_gen[gi];
+      assign ent_opc_flat[gi*5+:5]      = e_opc[gi];
+      assign ent_size_flat[gi*3+:3]     = e_size[gi];
+      assign ent_offset_flat[gi*6+:6]   = e_addr[gi][5:0];
+      assign ent_rsp_opc_flat[gi*4+:4]  = e_rsp_opc[gi];
+      assign ent_rsp_resp_flat[gi*3+:3] = e_rsp_resp[gi];
+      assign ent_rsp_err_flat[gi*2+:2]  = e_rsp_err[gi];
+      assign ent_hdr_resp_flat[gi*3+:3] = e_hdr_resp[gi];
+      assign ent_hdr_err_flat[gi*2+:2]  = e_hdr_err[gi];
+      assign ent_arm_kind_flat[gi*2+:2] = e_arm_kind[gi];
+    end
+  endgenerate
+
+  vh_trk_send u_send (
       .clk(clk),
       .rst_n(rst_n),
-      .arb_req(free_cand),
-      .arb_take(1'b1),
-      .arb_gnt(free_gnt),
-      .arb_gnt_idx(free_pick),
-      .arb_any(free_any)
+      .send_free_req(free_cand),
+      .send_leave_req(leave_cand),
+      .send_rsp_req(rsp_cand),
+      .send_dat_req(e_cdat_pend | amo_now),
+      .send_amo_req(amo_cand),
+      .send_arm_req(e_arm_req),
+      .send_rewrite_req(e_hdr_rewrite),
+      .send_timeout_req(e_tmo_pend & ~answered),
+      .send_close_req(e_close_req & ~e_arm_req),
+      .handoff_valid(handoff_valid),
+      .handoff_idx(handoff_idx),
+      .ent_src_flat(ent_src_flat),
+      .ent_txnid_flat(ent_txnid_flat),
+      .ent_gen_flat(ent_gen_flat),
+      .ent_opc_flat(ent_opc_flat),
+      .ent_size_flat(ent_size_flat),
+      .ent_offset_flat(ent_offset_flat),
+      .ent_rsp_opc_flat(ent_rsp_opc_flat),
+      .ent_rsp_resp_flat(ent_rsp_resp_flat),
+      .ent_rsp_err_flat(ent_rsp_err_flat),
+      .ent_hdr_resp_flat(ent_hdr_resp_flat),
+      .ent_hdr_err_flat(ent_hdr_err_flat),
+      .ent_arm_kind_flat(ent_arm_kind_flat),
+      .ent_cdat_src(e_cdat_src),
+      .ent_cdat_poison(e_cdat_poison),
+      .ent_amo_now(amo_now),
+      .ent_read_missing(e_read_missing),
+      .ent_memory_read(e_wait_rd & e_rd_mem),
+      .ent_wait_snoop(e_wait_snp),
+      .ent_live(e_valid),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
+      .update_valid(upd_valid),
+      .update_replay(upd_replay),
+      .update_idx(upd_idx),
+      .decision_arm_snoop(dec_p3_arm_snoop),
+      .decision_arm_write(dec_p3_arm_write),
+      .decision_header_valid(dec_p3_header_valid),
+      .decision_header_resp(dec_p3_header_state),
+      .decision_header_err(dec_p3_header_error),
+      .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
+      .cmp_trk_dat_ready(cmp_trk_dat_ready),
+      .free_valid(free_any),
+      .free_idx(free_pick),
+      .leave_valid(leave_valid),
+      .leave_idx(leave_idx),
+      .rsp_load(rsp_load),
+      .rsp_pick(rsp_pick),
+      .dat_load(dat_load),
+      .dat_pick(dat_pick),
+      .amo_valid(amo_any),
+      .amo_pick(amo_pick),
+      .amo_skip(amo_skip),
+      .arm_take(arm_take),
+      .arm_pick(arm_pick),
+      .rewrite_take(rewrite_take),
+      .rewrite_pick(rewrite_pick),
+      .timeout_valid(tmo_any),
+      .timeout_pick(tmo_pick),
+      .close_valid(close_any),
+      .close_pick(close_pick),
+      .trk_arb_free_valid(trk_arb_free_valid),
+      .trk_arb_free_idx(trk_arb_free_idx),
+      .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
+      .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
+      .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),
+      .trk_cmp_rsp_txnid(trk_cmp_rsp_txnid),
+      .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
+      .trk_cmp_rsp_resp(trk_cmp_rsp_resp),
+      .trk_cmp_rsp_err(trk_cmp_rsp_err),
+      .trk_cmp_hdr_valid(trk_cmp_hdr_valid),
+      .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
+      .trk_cmp_hdr_tgt(trk_cmp_hdr_tgt),
+      .trk_cmp_hdr_txnid(trk_cmp_hdr_txnid),
+      .trk_cmp_hdr_htid(trk_cmp_hdr_htid),
+      .trk_cmp_hdr_resp(trk_cmp_hdr_resp),
+      .trk_cmp_hdr_err(trk_cmp_hdr_err),
+      .trk_cmp_dat_valid(trk_cmp_dat_valid),
+      .trk_cmp_dat_trk(trk_cmp_dat_trk),
+      .trk_cmp_dat_src(trk_cmp_dat_src),
+      .trk_cmp_dat_poison(trk_cmp_dat_poison),
+      .trk_dbuf_arm_valid(trk_dbuf_arm_valid),
+      .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
+      .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
+      .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
+      .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
+      .trk_dbuf_close_valid(trk_dbuf_close_valid),
+      .trk_dbuf_close_trk(trk_dbuf_close_trk),
+      .trk_amo_valid(trk_amo_valid),
+      .trk_amo_trk(trk_amo_trk),
+      .trk_amo_opc(trk_amo_opc),
+      .trk_amo_size(trk_amo_size),
+      .trk_amo_offset(trk_amo_offset),
+      .trk_mem_detach_valid(trk_mem_detach_valid),
+      .trk_mem_detach_trk(trk_mem_detach_trk),
+      .trk_snp_abort_valid(trk_snp_abort_valid),
+      .trk_snp_abort_trk(trk_snp_abort_trk),
+      .trk_perf_busy(trk_perf_busy)
   );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_leave_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(leave_cand),
-      .arb_take(1'b1),
-      .arb_gnt(leave_gnt),
-      .arb_gnt_idx(leave_pick),
-      .arb_any(leave_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_rsp_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(rsp_cand),
-      .arb_take(rsp_load),
-      .arb_gnt(rsp_gnt),
-      .arb_gnt_idx(rsp_pick),
-      .arb_any(rsp_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_dat_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(e_cdat_pend | amo_now),
-      .arb_take(dat_load),
-      .arb_gnt(dat_gnt),
-      .arb_gnt_idx(dat_pick),
-      .arb_any(dat_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_amo_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(amo_cand),
-      .arb_take(1'b1),
-      .arb_gnt(amo_gnt),
-      .arb_gnt_idx(amo_pick),
-      .arb_any(amo_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_arm_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(e_arm_req),
-      .arb_take(arm_take),
-      .arb_gnt(arm_gnt),
-      .arb_gnt_idx(arm_pick),
-      .arb_any(arm_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_rewrite_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(e_hdr_rewrite),
-      .arb_take(rewrite_take),
-      .arb_gnt(rewrite_gnt),
-      .arb_gnt_idx(rewrite_pick),
-      .arb_any(rewrite_any)
-  );
-
-  vh_rr_arb #(
-      .N(N)
-  ) u_tmo_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(e_tmo_pend & ~answered),
-      .arb_take(1'b1),
-      .arb_gnt(tmo_gnt),
-      .arb_gnt_idx(tmo_pick),
-      .arb_any(tmo_any)
-  );
-
-  // A close waits for the arm it ends
-  vh_rr_arb #(
-      .N(N)
-  ) u_close_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arb_req(e_close_req & ~e_arm_req),
-      .arb_take(1'b1),
-      .arb_gnt(close_gnt),
-      .arb_gnt_idx(close_pick),
-      .arb_any(close_any)
-  );
-
-  assign leave_valid = leave_any;
-  assign leave_idx   = leave_pick;
-  wire amo_skip = e_rd_missing[amo_pick];
 
   assign ev_tmo = tmo_any;
   assign ev_tmo_idx = tmo_pick;
@@ -593,20 +614,18 @@ module vh_trk_seq #(
       e_arm_req <= {N{1'b0}};
       e_close_req <= {N{1'b0}};
       e_hdr_rewrite <= {N{1'b0}};
-      e_m_fwd <= {N{1'b0}};
-      e_m_ru <= {N{1'b0}};
-      e_own_v <= {N{1'b0}};
-      e_own_d <= {N{1'b0}};
+      e_mark_forward <= {N{1'b0}};
+      e_mark_read_unique <= {N{1'b0}};
+      e_owner_valid <= {N{1'b0}};
+      e_owner_dirty <= {N{1'b0}};
       e_fwd <= {N{1'b0}};
-      e_dhome <= {N{1'b0}};
-      e_pdirty <= {N{1'b0}};
-      e_d_inval <= {N{1'b0}};
-      e_d_missing <= {N{1'b0}};
-      e_rd_missing <= {N{1'b0}};
+      e_data_home <= {N{1'b0}};
+      e_passed_dirty <= {N{1'b0}};
+      e_data_invalid <= {N{1'b0}};
+      e_data_missing <= {N{1'b0}};
+      e_read_missing <= {N{1'b0}};
       e_amo_wrote <= {N{1'b0}};
       e_wr_err <= {N{1'b0}};
-      e_pin_sf_valid <= {N{1'b0}};
-      e_pin_llt_valid <= {N{1'b0}};
       e_tmo_pend <= {N{1'b0}};
       for (e = 0; e < N; e = e + 1) begin
         e_gen[e] <= 2'd0;
@@ -619,11 +638,9 @@ module vh_trk_seq #(
         e_arm_kind[e] <= ARM_NONE;
         e_hdr_resp[e] <= VH_ST_I;
         e_hdr_err[e] <= VH_ERR_OK;
-        e_snp_tgt[e] <= 5'd0;
+        e_snoop_target[e] <= 5'd0;
         e_keep[e] <= 32'd0;
-        e_own[e] <= 5'd0;
-        e_pin_sf_way[e] <= 4'd0;
-        e_pin_llt_way[e] <= 4'd0;
+        e_owner[e] <= 5'd0;
         e_tmo_cnt[e] <= 4'd0;
       end
     end else begin
@@ -662,21 +679,19 @@ module vh_trk_seq #(
           e_hdr_rewrite[e] <= 1'b0;
           e_hdr_resp[e] <= VH_ST_I;
           e_hdr_err[e] <= VH_ERR_OK;
-          e_m_fwd[e] <= 1'b0;
-          e_m_ru[e] <= 1'b0;
+          e_mark_forward[e] <= 1'b0;
+          e_mark_read_unique[e] <= 1'b0;
           e_keep[e] <= 32'd0;
-          e_own_v[e] <= 1'b0;
-          e_own_d[e] <= 1'b0;
+          e_owner_valid[e] <= 1'b0;
+          e_owner_dirty[e] <= 1'b0;
           e_fwd[e] <= 1'b0;
-          e_dhome[e] <= 1'b0;
-          e_pdirty[e] <= 1'b0;
-          e_d_inval[e] <= 1'b0;
-          e_d_missing[e] <= 1'b0;
-          e_rd_missing[e] <= 1'b0;
+          e_data_home[e] <= 1'b0;
+          e_passed_dirty[e] <= 1'b0;
+          e_data_invalid[e] <= 1'b0;
+          e_data_missing[e] <= 1'b0;
+          e_read_missing[e] <= 1'b0;
           e_amo_wrote[e] <= 1'b0;
           e_wr_err[e] <= 1'b0;
-          e_pin_sf_valid[e] <= 1'b0;
-          e_pin_llt_valid[e] <= 1'b0;
           e_tmo_cnt[e] <= 4'd0;
           e_tmo_pend[e] <= 1'b0;
         end else if (e_valid[e]) begin
@@ -703,52 +718,40 @@ module vh_trk_seq #(
                 endcase
             end else begin
               e_replay_cnt[e] <= 2'd0;
-              e_step[e] <= u_step;
-              e_need_pass[e] <= u_pass;
-              e_m_fwd[e] <= u_m_fwd;
-              e_m_ru[e] <= u_m_ru;
-              e_snp_tgt[e] <= u_snp_tgt;
-              if (u_w_snp) e_wait_snp[e] <= 1'b1;
-              if (d_arm_snp || d_arm_wr) e_dat_wait[e] <= 1'b1;
-              if (u_w_rd) begin
+              e_step[e] <= dec_p3_step;
+              e_need_pass[e] <= dec_p3_pass;
+              e_mark_forward[e] <= dec_p3_mark_forward;
+              e_mark_read_unique[e] <= dec_p3_mark_read_unique;
+              e_snoop_target[e] <= dec_p3_snoop_target;
+              if (dec_p3_wait_snoop) e_wait_snp[e] <= 1'b1;
+              if (dec_p3_arm_snoop || dec_p3_arm_write) e_dat_wait[e] <= 1'b1;
+              if (dec_p3_wait_read) begin
                 e_wait_rd[e] <= 1'b1;
-                e_rd_mem[e]  <= u_rd_mem;
-                e_rd_buf[e]  <= u_rd_buf;
+                e_rd_mem[e]  <= dec_p3_read_memory;
+                e_rd_buf[e]  <= dec_p3_read_buffer;
               end
-              if (u_w_wr) begin
+              if (dec_p3_wait_write) begin
                 e_wait_wr[e] <= 1'b1;
-                e_wr_mem[e]  <= u_wr_mem;
+                e_wr_mem[e]  <= dec_p3_write_memory;
               end
-              if (u_w_ack) e_wait_ack[e] <= 1'b1;
-              if (u_w_sent) e_wait_sent[e] <= 1'b1;
-              if (u_amo) e_amo_pend[e] <= 1'b1;
-              if (u_cdat) begin
+              if (dec_p3_wait_ack) e_wait_ack[e] <= 1'b1;
+              if (dec_p3_wait_sent) e_wait_sent[e] <= 1'b1;
+              if (dec_p3_atomic) e_amo_pend[e] <= 1'b1;
+              if (dec_p3_comp_data) begin
                 e_cdat_pend[e] <= 1'b1;
-                e_cdat_src[e] <= u_cdat_src;
-                e_cdat_poison[e] <= u_cdat_poison;
+                e_cdat_src[e] <= dec_p3_comp_data_source;
+                e_cdat_poison[e] <= dec_p3_comp_data_poison;
               end
-              if (u_rsp || u_rsp_end) begin
-                e_rsp_pend[e] <= u_rsp;
-                e_rsp_end[e]  <= u_rsp_end;
-                e_rsp_opc[e]  <= u_rsp_opc;
-                e_rsp_resp[e] <= u_rsp_resp;
-                e_rsp_err[e]  <= u_rsp_err;
+              if (dec_p3_response || dec_p3_response_end) begin
+                e_rsp_pend[e] <= dec_p3_response;
+                e_rsp_end[e]  <= dec_p3_response_end;
+                e_rsp_opc[e]  <= dec_p3_response_opcode;
+                e_rsp_resp[e] <= dec_p3_response_state;
+                e_rsp_err[e]  <= dec_p3_response_error;
               end
-              if (d_hdr_valid) begin
-                e_hdr_resp[e] <= d_hdr_resp;
-                e_hdr_err[e]  <= d_hdr_err;
-              end
-              if (u_pin_sf == PIN_SET) begin
-                e_pin_sf_valid[e] <= 1'b1;
-                e_pin_sf_way[e]   <= sf_p3_way;
-              end else if (u_pin_sf == PIN_CLEAR) begin
-                e_pin_sf_valid[e] <= 1'b0;
-              end
-              if (u_pin_llt == PIN_SET) begin
-                e_pin_llt_valid[e] <= 1'b1;
-                e_pin_llt_way[e]   <= llt_p3_way;
-              end else if (u_pin_llt == PIN_CLEAR) begin
-                e_pin_llt_valid[e] <= 1'b0;
+              if (dec_p3_header_valid) begin
+                e_hdr_resp[e] <= dec_p3_header_state;
+                e_hdr_err[e]  <= dec_p3_header_error;
               end
             end
           end
@@ -757,12 +760,12 @@ module vh_trk_seq #(
           if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && e_wait_snp[e]) begin
             e_wait_snp[e] <= 1'b0;
             e_keep[e] <= snp_trk_done_keep_vec;
-            e_own_v[e] <= snp_trk_done_owner_valid;
-            e_own[e] <= snp_trk_done_owner;
-            e_own_d[e] <= snp_trk_done_owner_dirty;
+            e_owner_valid[e] <= snp_trk_done_owner_valid;
+            e_owner[e] <= snp_trk_done_owner;
+            e_owner_dirty[e] <= snp_trk_done_owner_dirty;
             e_fwd[e] <= snp_trk_done_fwd;
-            e_dhome[e] <= snp_trk_done_dhome;
-            e_pdirty[e] <= snp_trk_done_pdirty;
+            e_data_home[e] <= snp_trk_done_dhome;
+            e_passed_dirty[e] <= snp_trk_done_pdirty;
             if (e_dat_wait[e] && !e_closing[e] && !snp_trk_done_dhome) begin
               e_dat_wait[e] <= 1'b0;
               e_arm_req[e]  <= 1'b1;
@@ -770,10 +773,10 @@ module vh_trk_seq #(
             end
           end
           if (dbuf_trk_done_valid && (dbuf_trk_done_trk == e[5:0]) && e_dat_wait[e]) begin
-            e_dat_wait[e]  <= 1'b0;
-            e_closing[e]   <= 1'b0;
+            e_dat_wait[e] <= 1'b0;
+            e_closing[e] <= 1'b0;
             e_close_req[e] <= 1'b0;
-            e_d_inval[e]   <= dbuf_trk_done_inval;
+            e_data_invalid[e] <= dbuf_trk_done_inval;
           end
           if (lld_trk_rd_done_valid && (lld_trk_rd_done_trk == e[5:0]) && e_wait_rd[e] &&
               !e_rd_mem[e]) begin
@@ -809,7 +812,7 @@ module vh_trk_seq #(
           if (cmp_trk_sent_valid && (cmp_trk_sent_trk == e[5:0])) e_wait_sent[e] <= 1'b0;
           if (cmp_trk_rsp_sent_valid && (cmp_trk_rsp_sent_trk == e[5:0]))
             e_wait_rsp_sent[e] <= 1'b0;
-          if (ack_hit && (ack_idx == e[5:0])) e_wait_ack[e] <= 1'b0;
+          if (ack_hit_vec[e]) e_wait_ack[e] <= 1'b0;
           if (mem_trk_rd_dirty_valid && (mem_trk_rd_dirty_trk == e[5:0]) &&
               (e_hdr_resp[e] == VH_ST_UC)) begin
             e_hdr_rewrite[e] <= 1'b1;
@@ -867,13 +870,13 @@ module vh_trk_seq #(
             // The buffer fills what never came with poisoned zeros and then reports done, so the
             // tracker goes on as if the data had arrived
             if (e_dat_wait[e] && !e_closing[e]) begin
-              e_closing[e]   <= 1'b1;
+              e_closing[e] <= 1'b1;
               e_close_req[e] <= 1'b1;
-              e_d_missing[e] <= 1'b1;
+              e_data_missing[e] <= 1'b1;
             end
             if (e_wait_rd[e] && e_rd_mem[e]) begin
               e_wait_rd[e] <= 1'b0;
-              e_rd_missing[e] <= 1'b1;
+              e_read_missing[e] <= 1'b1;
               if (!e_rd_buf[e]) begin
                 e_cdat_pend[e] <= 1'b1;
                 e_cdat_src[e] <= 1'b0;
@@ -883,173 +886,64 @@ module vh_trk_seq #(
             if (e_wait_wr[e] && e_wr_mem[e]) e_wait_wr[e] <= 1'b0;
           end
 
-          if (leave_any && (leave_pick == e[5:0])) e_released[e] <= 1'b1;
+          if (leave_valid && (leave_idx == e[5:0])) e_released[e] <= 1'b1;
           if (free_any && (free_pick == e[5:0])) begin
             e_valid[e] <= 1'b0;
-            e_gen[e] <= e_gen[e] + 1'b1;
-            e_pin_sf_valid[e] <= 1'b0;
-            e_pin_llt_valid[e] <= 1'b0;
+            e_gen[e]   <= e_gen[e] + 1'b1;
           end
         end
       end
     end
   end
 
-  function [6:0] busy_count;
-    input [N-1:0] vec;
-    integer b;
-    begin
-      busy_count = 7'd0;
-      for (b = 0; b < N; b = b + 1) busy_count = busy_count + {6'd0, vec[b]};
-    end
-  endfunction
-
-  wire [6:0] busy_now = busy_count(e_valid);
-
-  // Outbound registers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_cmp_rsp_valid <= 1'b0;
-      trk_cmp_dat_valid <= 1'b0;
-      trk_cmp_hdr_valid <= 1'b0;
-      trk_dbuf_arm_valid <= 1'b0;
-      trk_dbuf_clr_valid <= 1'b0;
-      trk_dbuf_close_valid <= 1'b0;
-      trk_amo_valid <= 1'b0;
-      trk_mem_detach_valid <= 1'b0;
-      trk_snp_abort_valid <= 1'b0;
-      trk_arb_free_valid <= 1'b0;
-      trk_perf_busy <= 7'd0;
-    end else begin
-      if (rsp_load) trk_cmp_rsp_valid <= 1'b1;
-      else if (cmp_trk_rsp_ready) trk_cmp_rsp_valid <= 1'b0;
-      if (dat_load) trk_cmp_dat_valid <= 1'b1;
-      else if (cmp_trk_dat_ready) trk_cmp_dat_valid <= 1'b0;
-      trk_cmp_hdr_valid <= p3_hdr || rewrite_take;
-      trk_dbuf_arm_valid <= p3_arm || arm_take;
-      trk_dbuf_clr_valid <= alloc_valid;
-      trk_dbuf_close_valid <= close_any;
-      trk_amo_valid <= amo_any && !amo_skip;
-      trk_mem_detach_valid <= tmo_any && e_wait_rd[tmo_pick] && e_rd_mem[tmo_pick];
-      trk_snp_abort_valid <= tmo_any && e_wait_snp[tmo_pick];
-      trk_arb_free_valid <= free_any;
-      trk_perf_busy <= busy_now;
-    end
-  end
-
-
-
-  always @(posedge clk) begin
-    if (rsp_load) begin
-      trk_cmp_rsp_opc   <= e_rsp_opc[rsp_pick];
-      trk_cmp_rsp_tgt   <= e_src[rsp_pick];
-      trk_cmp_rsp_txnid <= e_txnid[rsp_pick];
-      trk_cmp_rsp_htid  <= {1'b0, e_gen[rsp_pick], rsp_pick};
-      trk_cmp_rsp_resp  <= e_rsp_resp[rsp_pick];
-      trk_cmp_rsp_err   <= e_rsp_err[rsp_pick];
-    end
-    if (dat_load) begin
-      trk_cmp_dat_trk    <= dat_pick;
-      trk_cmp_dat_src    <= e_cdat_src[dat_pick] || amo_now[dat_pick];
-      trk_cmp_dat_poison <= e_cdat_poison[dat_pick] && !amo_now[dat_pick];
-    end
-    if (p3_hdr) begin
-      trk_cmp_hdr_trk   <= upd_idx;
-      trk_cmp_hdr_tgt   <= e_src[upd_idx];
-      trk_cmp_hdr_txnid <= e_txnid[upd_idx];
-      trk_cmp_hdr_htid  <= {1'b0, e_gen[upd_idx], upd_idx};
-      trk_cmp_hdr_resp  <= d_hdr_resp;
-      trk_cmp_hdr_err   <= d_hdr_err;
-    end else begin
-      trk_cmp_hdr_trk   <= rewrite_pick;
-      trk_cmp_hdr_tgt   <= e_src[rewrite_pick];
-      trk_cmp_hdr_txnid <= e_txnid[rewrite_pick];
-      trk_cmp_hdr_htid  <= {1'b0, e_gen[rewrite_pick], rewrite_pick};
-      trk_cmp_hdr_resp  <= e_hdr_resp[rewrite_pick];
-      trk_cmp_hdr_err   <= e_hdr_err[rewrite_pick];
-    end
-    if (p3_arm) begin
-      trk_dbuf_arm_trk  <= upd_idx;
-      trk_dbuf_arm_gen  <= e_gen[upd_idx];
-      trk_dbuf_arm_kind <= d_arm_wr ? ARM_WR_LINE : ARM_SNP_LINE;
-    end else begin
-      trk_dbuf_arm_trk  <= arm_pick;
-      trk_dbuf_arm_gen  <= e_gen[arm_pick];
-      trk_dbuf_arm_kind <= e_arm_kind[arm_pick];
-    end
-    trk_dbuf_clr_trk   <= alloc_idx;
-    trk_dbuf_close_trk <= close_pick;
-    trk_amo_trk        <= amo_pick;
-    trk_amo_opc        <= e_opc[amo_pick];
-    trk_amo_size       <= e_size[amo_pick];
-    trk_amo_offset     <= e_addr[amo_pick][5:0];
-    trk_mem_detach_trk <= tmo_pick;
-    trk_snp_abort_trk  <= tmo_pick;
-    trk_arb_free_idx   <= free_pick;
-  end
-
-  // Pinned ways of live trackers in the set now in P1
-  reg [15:0] pin_sf_p1;
-  reg [15:0] pin_llt_p1;
-  always @* begin
-    pin_sf_p1  = 16'd0;
-    pin_llt_p1 = 16'd0;
-    for (i = 0; i < N; i = i + 1) begin
-      if (e_valid[i] && (e_addr[i][11+:SET_W] == p1_set)) begin
-        if (e_pin_sf_valid[i]) pin_sf_p1 = pin_sf_p1 | (16'd1 << e_pin_sf_way[i]);
-        if (e_pin_llt_valid[i]) pin_llt_p1 = pin_llt_p1 | (16'd1 << e_pin_llt_way[i]);
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dir_p2_pin_sf  <= 16'd0;
-      dir_p2_pin_llt <= 16'd0;
-    end else begin
-      dir_p2_pin_sf  <= p1_valid ? pin_sf_p1 : 16'd0;
-      dir_p2_pin_llt <= p1_valid ? pin_llt_p1 : 16'd0;
-    end
-  end
+  vh_trk_pin #(
+      .SET_W(SET_W)
+  ) u_pin (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
+      .free_valid(free_any),
+      .free_idx(free_pick),
+      .update_valid(upd_valid && !upd_replay),
+      .update_idx(upd_idx),
+      .update_pin_sf(dec_p3_pin_sf),
+      .update_pin_llt(dec_p3_pin_llt),
+      .sf_p3_way(sf_p3_way),
+      .llt_p3_way(llt_p3_way),
+      .ent_live(e_valid),
+      .ent_sla_flat(ent_sla_flat),
+      .p1_valid(p1_valid),
+      .p1_set(p1_set),
+      .dir_p2_pin_sf(dir_p2_pin_sf),
+      .dir_p2_pin_llt(dir_p2_pin_llt)
+  );
 
   // View for the op in P2
-  assign v_opc = e_opc[view_idx];
-  assign v_src = e_src[view_idx];
-  assign v_txnid = e_txnid[view_idx];
-  assign v_addr = e_addr[view_idx];
-  assign v_gen = e_gen[view_idx];
-  assign v_step = e_step[view_idx];
-  assign v_m_fwd = e_m_fwd[view_idx];
-  assign v_m_ru = e_m_ru[view_idx];
-  assign v_snp_tgt = e_snp_tgt[view_idx];
-  assign v_keep = e_keep[view_idx];
-  assign v_own_v = e_own_v[view_idx];
-  assign v_own = e_own[view_idx];
-  assign v_own_d = e_own_d[view_idx];
-  assign v_fwd = e_fwd[view_idx];
-  assign v_dhome = e_dhome[view_idx];
-  assign v_pdirty = e_pdirty[view_idx];
-  assign v_d_inval = e_d_inval[view_idx];
-  assign v_d_missing = e_d_missing[view_idx];
-  assign v_rd_missing = e_rd_missing[view_idx];
-  assign v_rd_buf = e_rd_buf[view_idx];
-  assign v_amo_wrote = e_amo_wrote[view_idx];
-  assign v_hdr_resp = e_hdr_resp[view_idx];
-  assign v_hdr_err = e_hdr_err[view_idx];
+  assign ent_p2_opcode = e_opc[view_idx];
+  assign ent_p2_source = e_src[view_idx];
+  assign ent_p2_txnid = e_txnid[view_idx];
+  assign ent_p2_address = e_addr[view_idx];
+  assign ent_p2_generation = e_gen[view_idx];
+  assign ent_p2_step = e_step[view_idx];
+  assign ent_p2_mark_forward = e_mark_forward[view_idx];
+  assign ent_p2_mark_read_unique = e_mark_read_unique[view_idx];
+  assign ent_p2_snoop_target = e_snoop_target[view_idx];
+  assign ent_p2_keep_sharers = e_keep[view_idx];
+  assign ent_p2_owner_valid = e_owner_valid[view_idx];
+  assign ent_p2_owner = e_owner[view_idx];
+  assign ent_p2_owner_dirty = e_owner_dirty[view_idx];
+  assign ent_p2_forwarded = e_fwd[view_idx];
+  assign ent_p2_data_home = e_data_home[view_idx];
+  assign ent_p2_passed_dirty = e_passed_dirty[view_idx];
+  assign ent_p2_data_invalid = e_data_invalid[view_idx];
+  assign ent_p2_data_missing = e_data_missing[view_idx];
+  assign ent_p2_read_missing = e_read_missing[view_idx];
+  assign ent_p2_read_buffer = e_rd_buf[view_idx];
+  assign ent_p2_atomic_wrote = e_amo_wrote[view_idx];
+  assign ent_p2_header_state = e_hdr_resp[view_idx];
+  assign ent_p2_header_error = e_hdr_err[view_idx];
 
-  wire unused_ok = &{
-    1'b0,
-    free_gnt,
-    leave_gnt,
-    rsp_gnt,
-    dat_gnt,
-    amo_gnt,
-    arm_gnt,
-    rewrite_gnt,
-    tmo_gnt,
-    close_gnt,
-    ing_rsp_flit,
-    1'b0
-  };
+  wire unused_ok = &{1'b0, ing_rsp_flit, 1'b0};
 
 endmodule
