@@ -4,6 +4,8 @@
 // per cycle onto the shared return bus. Both beats of a line are checked before beat 0 is
 // sent, so a clean line with an uncorrectable chunk can be dropped and refetched. The scrub
 // engine reads the ways of one set in cycles that no demand access wants.
+`include "vh_widths.vh"
+
 module vh_lld #(
     parameter SET_W = 10
 ) (
@@ -11,93 +13,93 @@ module vh_lld #(
     input wire rst_n,
 
     // P4 commands
-    input wire             dir_p4_lld_rd_valid,
-    input wire [SET_W-1:0] dir_p4_lld_rd_set,
-    input wire [      3:0] dir_p4_lld_rd_way,
-    input wire [      5:0] dir_p4_lld_rd_trk,
-    input wire [      1:0] dir_p4_lld_rd_dst,
-    input wire             dir_p4_lld_rd_dirty,
-    input wire             dir_p4_lld_wr_valid,
-    input wire [SET_W-1:0] dir_p4_lld_wr_set,
-    input wire [      3:0] dir_p4_lld_wr_way,
-    input wire [      6:0] dir_p4_lld_wr_buf,
-    input wire             dir_p4_lld_wr_wq,
-    input wire             dir_p4_wq_valid,
+    input wire                     dir_p4_lld_rd_valid,
+    input wire [        SET_W-1:0] dir_p4_lld_rd_set,
+    input wire [    `VH_WAY_W-1:0] dir_p4_lld_rd_way,
+    input wire [    `VH_TRK_W-1:0] dir_p4_lld_rd_trk,
+    input wire [    `VH_DST_W-1:0] dir_p4_lld_rd_dst,
+    input wire                     dir_p4_lld_rd_dirty,
+    input wire                     dir_p4_lld_wr_valid,
+    input wire [        SET_W-1:0] dir_p4_lld_wr_set,
+    input wire [    `VH_WAY_W-1:0] dir_p4_lld_wr_way,
+    input wire [    `VH_BUF_W-1:0] dir_p4_lld_wr_buf,
+    input wire                     dir_p4_lld_wr_wq,
+    input wire                     dir_p4_wq_valid,
     // Only the way reads of the write queue matter here, and mem keeps the rest
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [     41:0] dir_p4_wq_line,
+    input wire [   `VH_LINE_W-1:0] dir_p4_wq_line,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire             dir_p4_wq_src_llc,
-    input wire [SET_W-1:0] dir_p4_wq_set,
-    input wire [      3:0] dir_p4_wq_way,
+    input wire                     dir_p4_wq_src_llc,
+    input wire [        SET_W-1:0] dir_p4_wq_set,
+    input wire [    `VH_WAY_W-1:0] dir_p4_wq_way,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [      6:0] dir_p4_wq_buf,
-    input wire             dir_p4_wq_notify,
-    input wire [      5:0] dir_p4_wq_trk,
+    input wire [    `VH_BUF_W-1:0] dir_p4_wq_buf,
+    input wire                     dir_p4_wq_notify,
+    input wire [    `VH_TRK_W-1:0] dir_p4_wq_trk,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [      4:0] mem_wq_slot_next,
+    input wire [`VH_WQ_SLOT_W-1:0] mem_wq_slot_next,
 
     // Scrub pass from the tag stage
-    input wire             llt_lld_scrub_valid,
-    input wire [SET_W-1:0] llt_lld_scrub_set,
-    input wire [     15:0] llt_lld_scrub_ways,
-    input wire [     15:0] llt_lld_scrub_dirty,
+    input wire                 llt_lld_scrub_valid,
+    input wire [    SET_W-1:0] llt_lld_scrub_set,
+    input wire [`VH_WAY_N-1:0] llt_lld_scrub_ways,
+    input wire [`VH_WAY_N-1:0] llt_lld_scrub_dirty,
 
     // Fill sources
-    input wire         dbuf_lld_rd_ready,
-    input wire [255:0] dbuf_rd_data,
+    input wire                  dbuf_lld_rd_ready,
+    input wire [`VH_BEAT_W-1:0] dbuf_rd_data,
     // A fill always writes the whole line, so the buffer strobes are not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ 31:0] dbuf_rd_be,
+    input wire [  `VH_BE_W-1:0] dbuf_rd_be,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [  3:0] dbuf_rd_poison,
+    input wire [ `VH_PSN_W-1:0] dbuf_rd_poison,
     // Return timing is fixed at two cycles, so the valid flags are only checked by assertions
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire         dbuf_lld_rd_rvalid,
+    input wire                  dbuf_lld_rd_rvalid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire         cmp_lld_book_ready,
-    input wire         mem_lld_rd_ready,
+    input wire                  cmp_lld_book_ready,
+    input wire                  mem_lld_rd_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire         mem_lld_rd_rvalid,
+    input wire                  mem_lld_rd_rvalid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [255:0] mem_lld_rd_data,
-    input wire [  3:0] mem_lld_rd_poison,
+    input wire [`VH_BEAT_W-1:0] mem_lld_rd_data,
+    input wire [ `VH_PSN_W-1:0] mem_lld_rd_poison,
 
     output reg lld_p3_busy,
 
     // Return bus and reports
-    output wire         lld_rtn_valid,
-    output wire [  1:0] lld_rtn_dst,
-    output wire [  6:0] lld_rtn_idx,
-    output wire         lld_rtn_beat,
-    output wire         lld_rtn_last,
-    output wire [255:0] lld_rtn_data,
-    output wire [  3:0] lld_rtn_poison,
-    output wire         lld_cmp_book_valid,
-    output wire         lld_cmp_unbook_valid,
-    output wire         lld_trk_rd_done_valid,
-    output wire [  5:0] lld_trk_rd_done_trk,
-    output wire         lld_trk_rd_done_refetch,
-    output reg          lld_wr_done_valid,
-    output reg  [  6:0] lld_wr_done_buf,
+    output wire                  lld_rtn_valid,
+    output wire [ `VH_DST_W-1:0] lld_rtn_dst,
+    output wire [ `VH_BUF_W-1:0] lld_rtn_idx,
+    output wire                  lld_rtn_beat,
+    output wire                  lld_rtn_last,
+    output wire [`VH_BEAT_W-1:0] lld_rtn_data,
+    output wire [ `VH_PSN_W-1:0] lld_rtn_poison,
+    output wire                  lld_cmp_book_valid,
+    output wire                  lld_cmp_unbook_valid,
+    output wire                  lld_trk_rd_done_valid,
+    output wire [ `VH_TRK_W-1:0] lld_trk_rd_done_trk,
+    output wire                  lld_trk_rd_done_refetch,
+    output reg                   lld_wr_done_valid,
+    output reg  [ `VH_BUF_W-1:0] lld_wr_done_buf,
 
     // Fill reads
-    output wire       lld_dbuf_rd_valid,
-    output wire [6:0] lld_dbuf_rd_buf,
-    output wire       lld_dbuf_rd_beat,
-    output wire       lld_mem_rd_valid,
-    output wire [4:0] lld_mem_rd_slot,
-    output wire       lld_mem_rd_beat,
+    output wire                     lld_dbuf_rd_valid,
+    output wire [    `VH_BUF_W-1:0] lld_dbuf_rd_buf,
+    output wire                     lld_dbuf_rd_beat,
+    output wire                     lld_mem_rd_valid,
+    output wire [`VH_WQ_SLOT_W-1:0] lld_mem_rd_slot,
+    output wire                     lld_mem_rd_beat,
 
     // RAS
-    output wire        lld_ev_valid,
-    output wire [ 4:0] lld_ev_class,
-    output wire [47:0] lld_ev_addr,
-    output wire [ 6:0] lld_ev_node,
-    output wire [15:0] lld_ev_info,
-    output wire [31:0] lld_ev_cnt,
-    output wire        lld_ras_scrub_done,
-    output wire [15:0] lld_ras_scrub_drop
+    output wire                     lld_ev_valid,
+    output wire [     `VH_EV_W-1:0] lld_ev_class,
+    output wire [     `VH_PA_W-1:0] lld_ev_addr,
+    output wire [   `VH_NODE_W-1:0] lld_ev_node,
+    output wire [`VH_EV_INFO_W-1:0] lld_ev_info,
+    output wire [     `VH_EV_N-1:0] lld_ev_cnt,
+    output wire                     lld_ras_scrub_done,
+    output wire [    `VH_WAY_N-1:0] lld_ras_scrub_drop
 );
 
   // Shared definitions, not all of them are used here

@@ -4,6 +4,8 @@
 // its bank has a free cycle to take the write-back. Error events are reported from stage A.
 // Scrub beats take the same stages but never reach the bus, and have a write-back register of
 // their own.
+`include "vh_widths.vh"
+
 module vh_lld_rtn #(
     parameter SET_W = 10
 ) (
@@ -11,24 +13,24 @@ module vh_lld_rtn #(
     input wire rst_n,
 
     // Read starts, beat 0 with its entry and beat 1 a cycle later
-    input wire             rd_start_valid,
-    input wire [      1:0] rd_start_bank,
-    input wire [SET_W+1:0] rd_start_row,
-    input wire [      1:0] rd_start_dst,
-    input wire [      6:0] rd_start_idx,
-    input wire             rd_start_dirty,
-    input wire             rd_beat1_valid,
+    input wire                 rd_start_valid,
+    input wire [          1:0] rd_start_bank,
+    input wire [    SET_W+1:0] rd_start_row,
+    input wire [`VH_DST_W-1:0] rd_start_dst,
+    input wire [`VH_BUF_W-1:0] rd_start_idx,
+    input wire                 rd_start_dirty,
+    input wire                 rd_beat1_valid,
 
     // Scrub beat reads
-    input  wire             rd_scrub_valid,
-    input  wire [      1:0] rd_scrub_bank,
-    input  wire [SET_W+1:0] rd_scrub_row,
-    input  wire             rd_scrub_beat,
-    input  wire             rd_scrub_dirty,
-    input  wire [     15:0] scrub_written,
-    output wire             scrub_rtn_busy,
-    output wire             scrub_rtn_lost_valid,
-    output wire [      3:0] scrub_rtn_lost_way,
+    input  wire                 rd_scrub_valid,
+    input  wire [          1:0] rd_scrub_bank,
+    input  wire [    SET_W+1:0] rd_scrub_row,
+    input  wire                 rd_scrub_beat,
+    input  wire                 rd_scrub_dirty,
+    input  wire [`VH_WAY_N-1:0] scrub_written,
+    output wire                 scrub_rtn_busy,
+    output wire                 scrub_rtn_lost_valid,
+    output wire [`VH_WAY_W-1:0] scrub_rtn_lost_way,
 
     // Bank outputs, bank 0 in the low bits
     input wire [4*292-1:0] bank_rdata,
@@ -39,37 +41,37 @@ module vh_lld_rtn #(
     input wire [SET_W+2:0] fill_write_addr,
 
     // Correction write-back
-    input  wire             fix_issue,
-    output reg              fix_valid,
-    output reg  [      1:0] fix_bank,
-    output reg  [SET_W+2:0] fix_addr,
-    output reg  [    291:0] fix_data,
-    input  wire             scrub_fix_issue,
-    output reg              scrub_fix_valid,
-    output reg  [      1:0] scrub_fix_bank,
-    output reg  [SET_W+2:0] scrub_fix_addr,
-    output reg  [    291:0] scrub_fix_data,
+    input  wire                   fix_issue,
+    output reg                    fix_valid,
+    output reg  [            1:0] fix_bank,
+    output reg  [      SET_W+2:0] fix_addr,
+    output reg  [`VH_BEAT_CW-1:0] fix_data,
+    input  wire                   scrub_fix_issue,
+    output reg                    scrub_fix_valid,
+    output reg  [            1:0] scrub_fix_bank,
+    output reg  [      SET_W+2:0] scrub_fix_addr,
+    output reg  [`VH_BEAT_CW-1:0] scrub_fix_data,
 
     // Return bus and reports
-    output reg         lld_rtn_valid,
-    output reg [  1:0] lld_rtn_dst,
-    output reg [  6:0] lld_rtn_idx,
-    output reg         lld_rtn_beat,
-    output reg         lld_rtn_last,
-    output reg [255:0] lld_rtn_data,
-    output reg [  3:0] lld_rtn_poison,
-    output reg         lld_cmp_unbook_valid,
-    output reg         lld_trk_rd_done_valid,
-    output reg [  5:0] lld_trk_rd_done_trk,
-    output reg         lld_trk_rd_done_refetch,
+    output reg                  lld_rtn_valid,
+    output reg [ `VH_DST_W-1:0] lld_rtn_dst,
+    output reg [ `VH_BUF_W-1:0] lld_rtn_idx,
+    output reg                  lld_rtn_beat,
+    output reg                  lld_rtn_last,
+    output reg [`VH_BEAT_W-1:0] lld_rtn_data,
+    output reg [ `VH_PSN_W-1:0] lld_rtn_poison,
+    output reg                  lld_cmp_unbook_valid,
+    output reg                  lld_trk_rd_done_valid,
+    output reg [ `VH_TRK_W-1:0] lld_trk_rd_done_trk,
+    output reg                  lld_trk_rd_done_refetch,
 
     // RAS
-    output reg        lld_ev_valid,
-    output reg [ 4:0] lld_ev_class,
-    output reg [47:0] lld_ev_addr,
-    output reg [ 6:0] lld_ev_node,
-    output reg [15:0] lld_ev_info,
-    output reg [31:0] lld_ev_cnt
+    output reg                     lld_ev_valid,
+    output reg [     `VH_EV_W-1:0] lld_ev_class,
+    output reg [     `VH_PA_W-1:0] lld_ev_addr,
+    output reg [   `VH_NODE_W-1:0] lld_ev_node,
+    output reg [`VH_EV_INFO_W-1:0] lld_ev_info,
+    output reg [     `VH_EV_N-1:0] lld_ev_cnt
 );
 
   // Shared definitions, not all of them are used here

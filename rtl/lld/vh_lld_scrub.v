@@ -3,6 +3,8 @@
 // in cycles that no demand access wants. A demand write that reaches a way after the pass
 // cancels whatever is left for that way. When nothing is left we report the clean ways that
 // held an uncorrectable chunk, which the RAS unit drops through a second pass.
+`include "vh_widths.vh"
+
 module vh_lld_scrub #(
     parameter SET_W = 10
 ) (
@@ -10,15 +12,15 @@ module vh_lld_scrub #(
     input wire rst_n,
 
     // Pass from the tag stage
-    input wire             llt_lld_scrub_valid,
-    input wire [SET_W-1:0] llt_lld_scrub_set,
-    input wire [     15:0] llt_lld_scrub_ways,
-    input wire [     15:0] llt_lld_scrub_dirty,
+    input wire                 llt_lld_scrub_valid,
+    input wire [    SET_W-1:0] llt_lld_scrub_set,
+    input wire [`VH_WAY_N-1:0] llt_lld_scrub_ways,
+    input wire [`VH_WAY_N-1:0] llt_lld_scrub_dirty,
 
     // Demand writes decided at P4
-    input wire             dir_p4_lld_wr_valid,
-    input wire [SET_W-1:0] dir_p4_lld_wr_set,
-    input wire [      3:0] dir_p4_lld_wr_way,
+    input wire                 dir_p4_lld_wr_valid,
+    input wire [    SET_W-1:0] dir_p4_lld_wr_set,
+    input wire [`VH_WAY_W-1:0] dir_p4_lld_wr_way,
 
     // Beat reads
     output wire             scrub_rd_valid,
@@ -29,15 +31,15 @@ module vh_lld_scrub #(
     input  wire             scrub_rd_start,
 
     // Results from the read-return path
-    input  wire        scrub_rtn_busy,
-    input  wire        scrub_rtn_lost_valid,
-    input  wire [ 3:0] scrub_rtn_lost_way,
-    input  wire        scrub_fix_valid,
-    output reg  [15:0] scrub_written,
+    input  wire                 scrub_rtn_busy,
+    input  wire                 scrub_rtn_lost_valid,
+    input  wire [`VH_WAY_W-1:0] scrub_rtn_lost_way,
+    input  wire                 scrub_fix_valid,
+    output reg  [`VH_WAY_N-1:0] scrub_written,
 
     // End of the data part
-    output reg        lld_ras_scrub_done,
-    output reg [15:0] lld_ras_scrub_drop
+    output reg                 lld_ras_scrub_done,
+    output reg [`VH_WAY_N-1:0] lld_ras_scrub_drop
 );
 
   localparam WAY_N = 16;
