@@ -2,6 +2,8 @@
 // SnpData arms, the closes of the tracker and back-invalidation timeouts, the inbound queue,
 // and the done reports. A queued beat is checked again when it reaches the head, because its
 // arm can be replaced while it waits, and a beat dropped there is counted as a stray.
+`include "vh_widths.vh"
+
 module vh_dbuf_arm (
     input wire clk,
     input wire rst_n,
@@ -9,58 +11,58 @@ module vh_dbuf_arm (
     // Inbound DAT; target, response and error fields are not used
     input wire ing_dat_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [333:0] ing_dat_flit,
+    input wire [`VH_DAT_W-1:0] ing_dat_flit,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Arms, clears and closes
-    input wire       trk_dbuf_arm_valid,
-    input wire [5:0] trk_dbuf_arm_trk,
-    input wire [1:0] trk_dbuf_arm_gen,
-    input wire [1:0] trk_dbuf_arm_kind,
-    input wire       trk_dbuf_clr_valid,
-    input wire [5:0] trk_dbuf_clr_trk,
-    input wire       sf_dbuf_arm_valid,
-    input wire [2:0] sf_dbuf_arm_bi,
-    input wire [1:0] sf_dbuf_arm_gen,
-    input wire       trk_dbuf_close_valid,
-    input wire [5:0] trk_dbuf_close_trk,
-    input wire       sf_dbuf_close_valid,
-    input wire [2:0] sf_dbuf_close_bi,
+    input wire                 trk_dbuf_arm_valid,
+    input wire [`VH_TRK_W-1:0] trk_dbuf_arm_trk,
+    input wire [`VH_GEN_W-1:0] trk_dbuf_arm_gen,
+    input wire [          1:0] trk_dbuf_arm_kind,
+    input wire                 trk_dbuf_clr_valid,
+    input wire [`VH_TRK_W-1:0] trk_dbuf_clr_trk,
+    input wire                 sf_dbuf_arm_valid,
+    input wire [ `VH_BI_W-1:0] sf_dbuf_arm_bi,
+    input wire [`VH_GEN_W-1:0] sf_dbuf_arm_gen,
+    input wire                 trk_dbuf_close_valid,
+    input wire [`VH_TRK_W-1:0] trk_dbuf_close_trk,
+    input wire                 sf_dbuf_close_valid,
+    input wire [ `VH_BI_W-1:0] sf_dbuf_close_bi,
 
     // Inbound queue head
-    output wire         iq_valid,
-    output wire [  7:0] iq_addr,
-    output wire [  1:0] iq_wkind,
-    output wire [255:0] iq_data,
-    output wire [  3:0] iq_poison,
-    output wire [ 31:0] iq_be,
-    output wire         iq_arm_kept,
-    input  wire         iq_pop,
+    output wire                  iq_valid,
+    output wire [           7:0] iq_addr,
+    output wire [           1:0] iq_wkind,
+    output wire [`VH_BEAT_W-1:0] iq_data,
+    output wire [ `VH_PSN_W-1:0] iq_poison,
+    output wire [  `VH_BE_W-1:0] iq_be,
+    output wire                  iq_arm_kept,
+    input  wire                  iq_pop,
 
     // Buffers cleared and beats closed as missing
-    output wire [ 71:0] clr_dec,
-    output reg  [143:0] close_wr_beat,
-    output reg  [143:0] close_fill_beat,
-    output wire         op_close_valid,
+    output wire [  `VH_BUF_N-1:0] clr_dec,
+    output reg  [2*`VH_BUF_N-1:0] close_wr_beat,
+    output reg  [2*`VH_BUF_N-1:0] close_fill_beat,
+    output wire                   op_close_valid,
 
     // Done
-    output reg       dbuf_trk_done_valid,
-    output reg [5:0] dbuf_trk_done_trk,
-    output reg       dbuf_trk_done_inval,
-    output reg       dbuf_trk_done_pdirty,
-    output reg       dbuf_trk_done_poison,
-    output reg       dbuf_sf_done_valid,
-    output reg [2:0] dbuf_sf_done_bi,
-    output reg       dbuf_sf_done_pdirty,
+    output reg                 dbuf_trk_done_valid,
+    output reg [`VH_TRK_W-1:0] dbuf_trk_done_trk,
+    output reg                 dbuf_trk_done_inval,
+    output reg                 dbuf_trk_done_pdirty,
+    output reg                 dbuf_trk_done_poison,
+    output reg                 dbuf_sf_done_valid,
+    output reg [ `VH_BI_W-1:0] dbuf_sf_done_bi,
+    output reg                 dbuf_sf_done_pdirty,
 
     // Strays and stale drops
-    output wire        in_stray,
-    output wire [ 6:0] stray_node,
-    output wire [15:0] stray_info,
-    output wire        late_report,
-    output wire        late_log,
-    output reg  [ 6:0] late_node,
-    output reg  [15:0] late_info
+    output wire                     in_stray,
+    output wire [   `VH_NODE_W-1:0] stray_node,
+    output wire [`VH_EV_INFO_W-1:0] stray_info,
+    output wire                     late_report,
+    output wire                     late_log,
+    output reg  [   `VH_NODE_W-1:0] late_node,
+    output reg  [`VH_EV_INFO_W-1:0] late_info
 );
 
   // Shared definitions, not all of them are used here

@@ -1,20 +1,22 @@
 // Line buffer read merge: corrects the beat from both halves and lays writer bytes over fill
 // bytes. A chunk the writer covered whole keeps the writer's poison alone; any other chunk
 // carries the fill's poison ORed with the writer's, and an uncorrectable chunk is poisoned.
+`include "vh_widths.vh"
+
 module vh_dbuf_merge (
-    input  wire [323:0] mg_code0,
-    input  wire [323:0] mg_code1,
-    input  wire         mg_use_wr,
-    input  wire         mg_wr_half,
-    input  wire         mg_use_fill,
-    input  wire         mg_fill_half,
-    input  wire         mg_wr_psn,
-    input  wire         mg_fill_psn,
-    output reg  [255:0] mg_data,
-    output reg  [ 31:0] mg_be,
-    output reg  [  3:0] mg_poison,
-    output reg  [  3:0] mg_ce,
-    output reg  [  3:0] mg_ue
+    input  wire [`VH_BBEAT_CW-1:0] mg_code0,
+    input  wire [`VH_BBEAT_CW-1:0] mg_code1,
+    input  wire                    mg_use_wr,
+    input  wire                    mg_wr_half,
+    input  wire                    mg_use_fill,
+    input  wire                    mg_fill_half,
+    input  wire                    mg_wr_psn,
+    input  wire                    mg_fill_psn,
+    output reg  [  `VH_BEAT_W-1:0] mg_data,
+    output reg  [    `VH_BE_W-1:0] mg_be,
+    output reg  [   `VH_PSN_W-1:0] mg_poison,
+    output reg  [ `VH_CHUNK_N-1:0] mg_ce,
+    output reg  [ `VH_CHUNK_N-1:0] mg_ue
 );
 
   `include "vh_params.vh"

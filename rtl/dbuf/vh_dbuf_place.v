@@ -3,78 +3,80 @@
 // an ALU write. Writer data must land in the half opposite the beat's fill data and the other
 // way round, so placement works out a half for each write in priority order, and the beat
 // state records where each kind of data lives.
+`include "vh_widths.vh"
+
 module vh_dbuf_place (
     input wire clk,
     input wire rst_n,
 
     // Inbound queue head
-    input  wire         iq_valid,
-    input  wire [  7:0] iq_addr,
-    input  wire [  1:0] iq_wkind,
-    input  wire [255:0] iq_data,
-    input  wire [  3:0] iq_poison,
-    input  wire [ 31:0] iq_be,
-    input  wire         iq_arm_kept,
-    output wire         iq_pop,
+    input  wire                  iq_valid,
+    input  wire [           7:0] iq_addr,
+    input  wire [           1:0] iq_wkind,
+    input  wire [`VH_BEAT_W-1:0] iq_data,
+    input  wire [ `VH_PSN_W-1:0] iq_poison,
+    input  wire [  `VH_BE_W-1:0] iq_be,
+    input  wire                  iq_arm_kept,
+    output wire                  iq_pop,
 
     // Clears and closes
-    input wire [ 71:0] clr_dec,
-    input wire [143:0] close_wr_beat,
-    input wire [143:0] close_fill_beat,
-    input wire         trk_dbuf_close_valid,
-    input wire [  5:0] trk_dbuf_close_trk,
+    input wire [  `VH_BUF_N-1:0] clr_dec,
+    input wire [2*`VH_BUF_N-1:0] close_wr_beat,
+    input wire [2*`VH_BUF_N-1:0] close_fill_beat,
+    input wire                   trk_dbuf_close_valid,
+    input wire [  `VH_TRK_W-1:0] trk_dbuf_close_trk,
 
     // Memory reads into a buffer and their detach at a timeout
-    input wire       dir_p4_mem_rd_valid,
-    input wire [5:0] dir_p4_mem_rd_trk,
-    input wire [1:0] dir_p4_mem_rd_dst,
-    input wire       trk_mem_detach_valid,
-    input wire [5:0] trk_mem_detach_trk,
+    input wire                 dir_p4_mem_rd_valid,
+    input wire [`VH_TRK_W-1:0] dir_p4_mem_rd_trk,
+    input wire [`VH_DST_W-1:0] dir_p4_mem_rd_dst,
+    input wire                 trk_mem_detach_valid,
+    input wire [`VH_TRK_W-1:0] trk_mem_detach_trk,
 
     // LLC returns; beats carry their own beat number
-    input wire         lld_rtn_valid,
-    input wire [  1:0] lld_rtn_dst,
-    input wire [  6:0] lld_rtn_idx,
-    input wire         lld_rtn_beat,
-    input wire [255:0] lld_rtn_data,
-    input wire [  3:0] lld_rtn_poison,
+    input wire                  lld_rtn_valid,
+    input wire [ `VH_DST_W-1:0] lld_rtn_dst,
+    input wire [ `VH_BUF_W-1:0] lld_rtn_idx,
+    input wire                  lld_rtn_beat,
+    input wire [`VH_BEAT_W-1:0] lld_rtn_data,
+    input wire [ `VH_PSN_W-1:0] lld_rtn_poison,
 
     // Memory returns
-    input  wire         mem_rtn_valid,
-    input  wire [  1:0] mem_rtn_dst,
-    input  wire [  5:0] mem_rtn_trk,
-    input  wire         mem_rtn_beat,
-    input  wire [255:0] mem_rtn_data,
-    input  wire [  3:0] mem_rtn_poison,
-    output wire         dbuf_mem_rtn_ready,
-    output wire         mem_late,
+    input  wire                  mem_rtn_valid,
+    input  wire [ `VH_DST_W-1:0] mem_rtn_dst,
+    input  wire [ `VH_TRK_W-1:0] mem_rtn_trk,
+    input  wire                  mem_rtn_beat,
+    input  wire [`VH_BEAT_W-1:0] mem_rtn_data,
+    input  wire [ `VH_PSN_W-1:0] mem_rtn_poison,
+    output wire                  dbuf_mem_rtn_ready,
+    output wire                  mem_late,
 
     // ALU writes
-    input  wire         amo_dbuf_wr_valid,
-    input  wire [  5:0] amo_dbuf_wr_trk,
-    input  wire         amo_dbuf_wr_beat,
-    input  wire [255:0] amo_dbuf_wr_data,
-    input  wire [  3:0] amo_dbuf_wr_poison,
-    output wire         dbuf_amo_wr_ready,
+    input  wire                  amo_dbuf_wr_valid,
+    input  wire [ `VH_TRK_W-1:0] amo_dbuf_wr_trk,
+    input  wire                  amo_dbuf_wr_beat,
+    input  wire [`VH_BEAT_W-1:0] amo_dbuf_wr_data,
+    input  wire [ `VH_PSN_W-1:0] amo_dbuf_wr_poison,
+    output wire                  dbuf_amo_wr_ready,
 
     // Write ports of the two halves
-    output reg [  1:0] wr_en,
-    output reg [ 15:0] wr_addr,
-    output reg [647:0] wr_code,
+    output reg [1:0] wr_en,
+    output reg [15:0] wr_addr,
+    output reg [2*`VH_BBEAT_CW-1:0] wr_code,
 
     // Beat state, and the memory beats still queued
-    output reg  [143:0] bs_wr,
-    output reg  [143:0] bs_wr_half,
-    output reg  [143:0] bs_wr_full,
-    output reg  [143:0] bs_fill,
-    output reg  [143:0] bs_fill_half,
+    output reg  [2*`VH_BUF_N-1:0] bs_wr,
+    output reg  [2*`VH_BUF_N-1:0] bs_wr_half,
+    output reg  [2*`VH_BUF_N-1:0] bs_wr_full,
+    output reg  [2*`VH_BUF_N-1:0] bs_fill,
+    output reg  [2*`VH_BUF_N-1:0] bs_fill_half,
     // A beat closed as missing reads as data 0 with every chunk poisoned until real data lands
-    output reg  [143:0] bs_wr_psn,
-    output reg  [143:0] bs_fill_psn,
-    output wire         mq_valid,
-    output wire [  1:0] mq_level,
-    output wire [  7:0] mq_head_addr,
-    output reg  [  7:0] mq_tail_addr
+    output reg  [2*`VH_BUF_N-1:0] bs_wr_psn,
+    output reg  [2*`VH_BUF_N-1:0] bs_fill_psn,
+    output wire                   mq_valid,
+    output wire [            1:0] mq_level,
+    output wire [            7:0] mq_head_addr,
+    output reg  [            7:0] mq_tail_addr
 );
 
   // Shared definitions, not all of them are used here
