@@ -4,32 +4,34 @@
 // port. A write that meets backpressure holds the last stage, and
 // the operations behind it are sent back to pending and read again later, which is safe
 // because nothing else writes a buffer while its atomic runs.
+`include "vh_widths.vh"
+
 module vh_amo (
     input wire clk,
     input wire rst_n,
 
     // Posted operations
     input wire trk_amo_valid,
-    input wire [5:0] trk_amo_trk,
+    input wire [`VH_TRK_W-1:0] trk_amo_trk,
     // The atomic opcodes differ only in their three low bits
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [4:0] trk_amo_opc,
+    input wire [`VH_REQ_OPC_W-1:0] trk_amo_opc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [2:0] trk_amo_size,
+    input wire [`VH_REQ_SIZE_W-1:0] trk_amo_size,
     // Atomics are at least 4-byte aligned, so the two low offset bits are always zero
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [5:0] trk_amo_offset,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Completion
-    output reg       amo_trk_done_valid,
-    output reg [5:0] amo_trk_done_trk,
-    output reg       amo_trk_done_poison,
-    output reg       amo_trk_done_wrote,
+    output reg                 amo_trk_done_valid,
+    output reg [`VH_TRK_W-1:0] amo_trk_done_trk,
+    output reg                 amo_trk_done_poison,
+    output reg                 amo_trk_done_wrote,
 
     // Line buffer read
     output wire amo_dbuf_rd_valid,
-    output wire [5:0] amo_dbuf_rd_trk,
+    output wire [`VH_TRK_W-1:0] amo_dbuf_rd_trk,
     output wire amo_dbuf_rd_beat,
     input wire dbuf_amo_rd_ready,
     // The buffer answers a fixed two cycles after it takes a read, so only the checker
@@ -37,25 +39,25 @@ module vh_amo (
     /* verilator lint_off UNUSEDSIGNAL */
     input wire dbuf_amo_rd_rvalid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [255:0] dbuf_rd_data,
-    input wire [3:0] dbuf_rd_poison,
-    input wire [127:0] dbuf_amo_opnd_data,
+    input wire [`VH_BEAT_W-1:0] dbuf_rd_data,
+    input wire [`VH_PSN_W-1:0] dbuf_rd_poison,
+    input wire [2*`VH_CHUNK_W-1:0] dbuf_amo_opnd_data,
     input wire [1:0] dbuf_amo_opnd_poison,
 
     // Line buffer write
     output wire amo_dbuf_wr_valid,
-    output wire [5:0] amo_dbuf_wr_trk,
+    output wire [`VH_TRK_W-1:0] amo_dbuf_wr_trk,
     output wire amo_dbuf_wr_beat,
-    output wire [255:0] amo_dbuf_wr_data,
-    output wire [3:0] amo_dbuf_wr_poison,
+    output wire [`VH_BEAT_W-1:0] amo_dbuf_wr_data,
+    output wire [`VH_PSN_W-1:0] amo_dbuf_wr_poison,
     input wire dbuf_amo_wr_ready,
 
     // Old value for the CompData
-    input  wire        cmp_amo_rd_valid,
-    input  wire [ 5:0] cmp_amo_rd_trk,
-    output reg         amo_cmp_rd_rvalid,
-    output reg  [63:0] amo_cmp_rd_data,
-    output reg         amo_cmp_rd_poison
+    input  wire                   cmp_amo_rd_valid,
+    input  wire [  `VH_TRK_W-1:0] cmp_amo_rd_trk,
+    output reg                    amo_cmp_rd_rvalid,
+    output reg  [`VH_CHUNK_W-1:0] amo_cmp_rd_data,
+    output reg                    amo_cmp_rd_poison
 );
 
   `include "vh_params.vh"
