@@ -267,6 +267,8 @@ module vh_home #(
   wire [         2:0] sf_p0_req_bi;
   wire [        36:0] sf_p0_req_sla;
   wire                sf_perf_evict;
+  wire [  36-SET_W:0] sf_p4_re_tag;
+  wire                llt_p4_re_dirty;
 
   // LLC tags
   wire                llt_p3_hit;
@@ -838,6 +840,8 @@ module vh_home #(
       .dir_p4_sf_state(dir_p4_sf_state),
       .dir_p4_sf_owner(dir_p4_sf_owner),
       .dir_p4_sf_sharers(dir_p4_sf_sharers),
+      .sf_p4_re_tag(sf_p4_re_tag),
+      .llt_p4_re_dirty(llt_p4_re_dirty),
       .sf_snp_job_valid(sf_snp_job_valid),
       .sf_snp_job_bi(sf_snp_job_bi),
       .sf_snp_job_gen(sf_snp_job_gen),
@@ -897,6 +901,8 @@ module vh_home #(
       .dir_p4_sla(dir_p4_sla),
       .dir_p4_llt_op(dir_p4_llt_op),
       .dir_p4_llt_dirty(dir_p4_llt_dirty),
+      .sf_p4_re_tag(sf_p4_re_tag),
+      .llt_p4_re_dirty(llt_p4_re_dirty),
       .ras_llt_scrub_drop(ras_llt_scrub_drop),
       .llt_lld_scrub_valid(llt_lld_scrub_valid),
       .llt_lld_scrub_set(llt_lld_scrub_set),

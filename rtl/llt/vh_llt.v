@@ -36,6 +36,10 @@ module vh_llt #(
     input wire [ 1:0] dir_p4_llt_op,
     input wire        dir_p4_llt_dirty,
 
+    // Dirty copy of the line the SF reinstalls in this P4
+    input  wire [36-SET_W:0] sf_p4_re_tag,
+    output wire              llt_p4_re_dirty,
+
     // Scrub: ways to drop, held by the RAS unit while its pass is in flight, and the data part
     input  wire [     15:0] ras_llt_scrub_drop,
     output reg              llt_lld_scrub_valid,
@@ -496,6 +500,19 @@ module vh_llt #(
       assign p4_tags[gi*TAG_W+:TAG_W] = p4_tagw[gi*TD_W+:TAG_W];
     end
   endgenerate
+
+  // SF reinstall beside a dirty copy. A way with an uncorrectable tag is dropped in this P4 and
+  // does not count.
+  wire [WAYS-1:0] p4_re_match;
+
+  generate
+    for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_p4_re
+      assign p4_re_match[gi] = p4_validv[gi] && p4_dirtyv[gi] && !p4_ue[gi] &&
+          (p4_tags[gi*TAG_W+:TAG_W] == sf_p4_re_tag);
+    end
+  endgenerate
+
+  assign llt_p4_re_dirty = p4_valid && (|p4_re_match);
 
   wire p4_scrub = p4_valid && (p4_kind == VH_OPK_SCRUB);
   wire p4_scrub_first = p4_scrub && (ras_llt_scrub_drop == {WAYS{1'b0}});

@@ -42,6 +42,10 @@ module vh_sf #(
     input wire [ 4:0] dir_p4_sf_owner,
     input wire [31:0] dir_p4_sf_sharers,
 
+    // LLC state of a line reinstalled at P4
+    output wire [36-SET_W:0] sf_p4_re_tag,
+    input  wire              llt_p4_re_dirty,
+
     // Snoop engine
     output wire        sf_snp_job_valid,
     output wire [ 2:0] sf_snp_job_bi,
@@ -314,6 +318,7 @@ module vh_sf #(
   wire [2:0] bi_look_reinstall_idx;
   wire [31:0] bi_look_reinstall_vec;
   wire [TAG_W-1:0] bi_look_reinstall_tag;
+  wire bi_look_reinstall_shared;
   wire bi_look_re_ok;
   wire bi_ins_valid;
   wire [2:0] bi_ins_idx;
@@ -382,6 +387,9 @@ module vh_sf #(
       .pipe_look_reinstall_idx(bi_look_reinstall_idx),
       .pipe_look_reinstall_vec(bi_look_reinstall_vec),
       .pipe_look_reinstall_tag(bi_look_reinstall_tag),
+      .pipe_look_reinstall_shared(bi_look_reinstall_shared),
+      .pipe_p4_re_tag(sf_p4_re_tag),
+      .pipe_llt_p4_re_dirty(llt_p4_re_dirty),
       .pipe_look_re_ok(bi_look_re_ok),
       .pipe_ins_valid(bi_ins_valid),
       .pipe_ins_idx(bi_ins_idx),
@@ -473,6 +481,7 @@ module vh_sf #(
       .bi_look_reinstall_idx(bi_look_reinstall_idx),
       .bi_look_reinstall_vec(bi_look_reinstall_vec),
       .bi_look_reinstall_tag(bi_look_reinstall_tag),
+      .bi_look_reinstall_shared(bi_look_reinstall_shared),
       .bi_ins_valid(bi_ins_valid),
       .bi_ins_idx(bi_ins_idx),
       .bi_ins_tag(bi_ins_tag),

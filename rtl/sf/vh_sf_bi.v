@@ -26,6 +26,7 @@ module vh_sf_bi #(
     output wire              bi_look_reinstall_own,
     output wire [       2:0] bi_look_reinstall_idx,
     output wire [      31:0] bi_look_reinstall_vec,
+    output wire              bi_look_reinstall_shared,
     output wire [36-SET_W:0] bi_look_reinstall_tag,
 
     // P4 insert
@@ -237,6 +238,8 @@ module vh_sf_bi #(
       !req_onehot[bi_look_reinstall_idx] && !ent_ev_pend[bi_look_reinstall_idx];
 
   assign bi_look_reinstall_vec = ent_vec[bi_look_reinstall_idx];
+  assign bi_look_reinstall_shared = ent_dhome[bi_look_reinstall_idx] ||
+      ent_dirty[bi_look_reinstall_idx];
   assign bi_look_reinstall_tag = ent_sla[bi_look_reinstall_idx][36:SET_W];
 
   // Snoop job, held until taken

@@ -59,6 +59,9 @@ module vh_sf_pipe #(
     input  wire [      2:0] pipe_look_reinstall_idx,
     input  wire [     31:0] pipe_look_reinstall_vec,
     input  wire [TAG_W-1:0] pipe_look_reinstall_tag,
+    input  wire             pipe_look_reinstall_shared,
+    output wire [TAG_W-1:0] pipe_p4_re_tag,
+    input  wire             pipe_llt_p4_re_dirty,
     output wire             pipe_look_re_ok,
     output wire             pipe_ins_valid,
     output wire [      2:0] pipe_ins_idx,
@@ -338,6 +341,7 @@ module vh_sf_pipe #(
   reg [2:0] p4_re_idx;
   reg [31:0] p4_re_vec;
   reg [TAG_W-1:0] p4_re_tag;
+  reg p4_re_shared;
   reg [3:0] p4_re_way;
   reg p4_re_victim;
   reg [2:0] p4_bi_idx;
@@ -403,6 +407,7 @@ module vh_sf_pipe #(
     p4_re_idx <= pipe_look_reinstall_idx;
     p4_re_vec <= pipe_look_reinstall_vec;
     p4_re_tag <= pipe_look_reinstall_tag;
+    p4_re_shared <= pipe_look_reinstall_shared;
     p4_re_way <= p3_alloc_way;
     p4_re_victim <= p3_alloc_victim;
     p4_bi_idx <= p3_re_own ? pipe_look_reinstall_idx : pipe_look_free_idx;
@@ -433,17 +438,24 @@ module vh_sf_pipe #(
   wire [TAG_W-1:0] p4_rec_tag = p4_tagw[p4_rec_way*TD_W+:TAG_W];
 
   // Reinstalled line: one unanswered core becomes the owner in U, several keep the lowest as
-  // owner in O. Either way a later request snoops every one of them.
+  // owner in O. Either way a later request snoops every one of them. When dirty data came home
+  // or the LLC holds the line dirty, the cores go back as sharers with no owner instead, because
+  // the current data is then in the LLC and no silent core can hold the line unique or dirty. An
+  // owner there would forward its clean copy and the dirty LLC copy would be dropped as stale.
   wire [VH_CORE_W-1:0] re_owner = first_of32(p4_re_vec);
   wire [VH_CORE_N-1:0] re_owner_onehot = 32'd1 << re_owner;
   wire re_owner_any = |p4_re_vec;
+  wire re_beside_dirty = p4_re_shared || pipe_llt_p4_re_dirty;
 
   wire [VH_CORE_N-1:0] re_others = p4_re_vec & ~re_owner_onehot;
-  wire [SD_W-1:0] re_new_state = {
-    !re_owner_any ? VH_SF_I : (re_others == {VH_CORE_N{1'b0}}) ? VH_SF_U : VH_SF_O,
-    re_owner,
-    re_others
-  };
+  reg [SD_W-1:0] re_new_state;
+
+  always @* begin
+    if (!re_owner_any) re_new_state = {VH_SF_I, {VH_CORE_W{1'b0}}, {VH_CORE_N{1'b0}}};
+    else if (re_beside_dirty) re_new_state = {VH_SF_S, {VH_CORE_W{1'b0}}, p4_re_vec};
+    else if (re_others == {VH_CORE_N{1'b0}}) re_new_state = {VH_SF_U, re_owner, re_others};
+    else re_new_state = {VH_SF_O, re_owner, re_others};
+  end
 
   // Back-invalidation insert: lost state word, reinstall victim or allocation victim
   wire ins_alloc = (p4_op == VH_AOP_ALLOC) && p4_victim;
@@ -555,6 +567,7 @@ module vh_sf_pipe #(
   assign pipe_ins_idx = p4_bi_idx;
   assign pipe_re_done = p4_re;
   assign pipe_re_idx = p4_re_idx;
+  assign pipe_p4_re_tag = p4_re_tag;
   assign pipe_p4_set = p4_set;
   // The SF's own uncorrectable errors take the log first, and timeouts wait for them
   assign pipe_bi_ready = !(ev_ue_tag || ev_ue_state);

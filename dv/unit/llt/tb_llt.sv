@@ -25,34 +25,39 @@ module tb_llt;
   always #5 clk = ~clk;
 
   // DUT ports
-  logic        dir_p1_valid;
-  logic [ 2:0] dir_p1_kind;
-  logic [36:0] dir_p1_sla;
-  logic [15:0] dir_p2_pin_llt;
-  logic        dir_p4_valid;
-  logic [ 2:0] dir_p4_kind;
-  logic [36:0] dir_p4_sla;
-  logic [ 1:0] dir_p4_llt_op;
-  logic        dir_p4_llt_dirty;
-  wire         llt_p3_hit;
-  wire  [ 3:0] llt_p3_way;
-  wire         llt_p3_dirty;
-  wire         llt_p3_alloc_ok;
-  wire         llt_p3_victim_valid;
-  wire         llt_p3_victim_dirty;
-  wire  [36:0] llt_p3_victim_sla;
-  wire         llt_p3_replay;
-  wire         llt_ev_valid;
-  wire  [ 4:0] llt_ev_class;
-  wire  [47:0] llt_ev_addr;
-  wire  [ 6:0] llt_ev_node;
-  wire  [15:0] llt_ev_info;
-  wire  [31:0] llt_ev_cnt;
-  logic [15:0] ras_llt_scrub_drop = 16'd0;
-  wire         llt_lld_scrub_valid;
-  wire  [ 3:0] llt_lld_scrub_set;
-  wire  [15:0] llt_lld_scrub_ways;
-  wire  [15:0] llt_lld_scrub_dirty;
+  logic             dir_p1_valid;
+  logic [      2:0] dir_p1_kind;
+  logic [     36:0] dir_p1_sla;
+  logic [     15:0] dir_p2_pin_llt;
+  logic             dir_p4_valid;
+  logic [      2:0] dir_p4_kind;
+  logic [     36:0] dir_p4_sla;
+  logic [      1:0] dir_p4_llt_op;
+  logic             dir_p4_llt_dirty;
+  // The SF reinstall compare is checked in the SF testbench
+  logic [TAG_W-1:0] sf_p4_re_tag = '0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              llt_p4_re_dirty;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire              llt_p3_hit;
+  wire  [      3:0] llt_p3_way;
+  wire              llt_p3_dirty;
+  wire              llt_p3_alloc_ok;
+  wire              llt_p3_victim_valid;
+  wire              llt_p3_victim_dirty;
+  wire  [     36:0] llt_p3_victim_sla;
+  wire              llt_p3_replay;
+  wire              llt_ev_valid;
+  wire  [      4:0] llt_ev_class;
+  wire  [     47:0] llt_ev_addr;
+  wire  [      6:0] llt_ev_node;
+  wire  [     15:0] llt_ev_info;
+  wire  [     31:0] llt_ev_cnt;
+  logic [     15:0] ras_llt_scrub_drop = 16'd0;
+  wire              llt_lld_scrub_valid;
+  wire  [      3:0] llt_lld_scrub_set;
+  wire  [     15:0] llt_lld_scrub_ways;
+  wire  [     15:0] llt_lld_scrub_dirty;
 
   vh_llt #(
       .SET_W(SET_W)
@@ -76,6 +81,8 @@ module tb_llt;
       .dir_p4_sla(dir_p4_sla),
       .dir_p4_llt_op(dir_p4_llt_op),
       .dir_p4_llt_dirty(dir_p4_llt_dirty),
+      .sf_p4_re_tag(sf_p4_re_tag),
+      .llt_p4_re_dirty(llt_p4_re_dirty),
       .ras_llt_scrub_drop(ras_llt_scrub_drop),
       .llt_lld_scrub_valid(llt_lld_scrub_valid),
       .llt_lld_scrub_set(llt_lld_scrub_set),

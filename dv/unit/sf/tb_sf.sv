@@ -35,65 +35,67 @@ module tb_sf;
   always #5 clk = ~clk;
 
   // DUT ports
-  logic        trk_tick;
-  logic [ 3:0] cfg_bi_timeout;
-  logic        dir_p1_valid;
-  logic [ 2:0] dir_p1_kind;
-  logic [36:0] dir_p1_sla;
-  logic [15:0] dir_p2_pin_sf;
-  wire         sf_p3_hit;
-  wire  [ 3:0] sf_p3_way;
-  wire  [ 1:0] sf_p3_state;
-  wire  [ 4:0] sf_p3_owner;
-  wire  [31:0] sf_p3_sharers;
-  wire         sf_p3_alloc_ok;
-  wire         sf_p3_victim_valid;
-  wire         sf_p3_bi_hit;
-  wire         sf_p3_bi_full;
-  wire         sf_p3_replay;
-  logic        dir_p4_valid;
-  logic [ 2:0] dir_p4_kind;
-  logic [36:0] dir_p4_sla;
-  logic [ 2:0] dir_p4_bi;
-  logic [ 1:0] dir_p4_sf_op;
-  logic [ 1:0] dir_p4_sf_state;
-  logic [ 4:0] dir_p4_sf_owner;
-  logic [31:0] dir_p4_sf_sharers;
-  wire         sf_snp_job_valid;
-  wire  [ 2:0] sf_snp_job_bi;
-  wire  [ 1:0] sf_snp_job_gen;
-  wire  [41:0] sf_snp_job_line;
-  wire  [31:0] sf_snp_job_vec;
-  logic        snp_sf_job_ready;
-  wire         sf_snp_abort_valid;
-  wire  [ 2:0] sf_snp_abort_bi;
-  logic        snp_sf_done_valid;
-  logic [ 2:0] snp_sf_done_bi;
-  logic        snp_sf_done_dhome;
-  logic        snp_sf_done_pdirty;
-  logic [31:0] snp_sf_done_unanswered;
-  wire         sf_dbuf_arm_valid;
-  wire  [ 2:0] sf_dbuf_arm_bi;
-  wire  [ 1:0] sf_dbuf_arm_gen;
-  wire         sf_dbuf_close_valid;
-  wire  [ 2:0] sf_dbuf_close_bi;
-  logic        dbuf_sf_done_valid;
-  logic [ 2:0] dbuf_sf_done_bi;
-  logic        dbuf_sf_done_pdirty;
-  logic        lld_wr_done_valid;
-  logic [ 6:0] lld_wr_done_buf;
-  wire         sf_p0_req_valid;
-  wire  [ 2:0] sf_p0_req_kind;
-  wire  [ 2:0] sf_p0_req_bi;
-  wire  [36:0] sf_p0_req_sla;
-  logic        trk_sf_p0_gnt;
-  wire         sf_ev_valid;
-  wire  [ 4:0] sf_ev_class;
-  wire  [47:0] sf_ev_addr;
-  wire  [ 6:0] sf_ev_node;
-  wire  [15:0] sf_ev_info;
-  wire  [31:0] sf_ev_cnt;
-  wire         sf_perf_evict;
+  logic             trk_tick;
+  logic [      3:0] cfg_bi_timeout;
+  logic             dir_p1_valid;
+  logic [      2:0] dir_p1_kind;
+  logic [     36:0] dir_p1_sla;
+  logic [     15:0] dir_p2_pin_sf;
+  wire              sf_p3_hit;
+  wire  [      3:0] sf_p3_way;
+  wire  [      1:0] sf_p3_state;
+  wire  [      4:0] sf_p3_owner;
+  wire  [     31:0] sf_p3_sharers;
+  wire              sf_p3_alloc_ok;
+  wire              sf_p3_victim_valid;
+  wire              sf_p3_bi_hit;
+  wire              sf_p3_bi_full;
+  wire              sf_p3_replay;
+  logic             dir_p4_valid;
+  logic [      2:0] dir_p4_kind;
+  logic [     36:0] dir_p4_sla;
+  logic [      2:0] dir_p4_bi;
+  logic [      1:0] dir_p4_sf_op;
+  logic [      1:0] dir_p4_sf_state;
+  logic [      4:0] dir_p4_sf_owner;
+  logic [     31:0] dir_p4_sf_sharers;
+  wire  [TAG_W-1:0] sf_p4_re_tag;
+  logic             llt_p4_re_dirty;
+  wire              sf_snp_job_valid;
+  wire  [      2:0] sf_snp_job_bi;
+  wire  [      1:0] sf_snp_job_gen;
+  wire  [     41:0] sf_snp_job_line;
+  wire  [     31:0] sf_snp_job_vec;
+  logic             snp_sf_job_ready;
+  wire              sf_snp_abort_valid;
+  wire  [      2:0] sf_snp_abort_bi;
+  logic             snp_sf_done_valid;
+  logic [      2:0] snp_sf_done_bi;
+  logic             snp_sf_done_dhome;
+  logic             snp_sf_done_pdirty;
+  logic [     31:0] snp_sf_done_unanswered;
+  wire              sf_dbuf_arm_valid;
+  wire  [      2:0] sf_dbuf_arm_bi;
+  wire  [      1:0] sf_dbuf_arm_gen;
+  wire              sf_dbuf_close_valid;
+  wire  [      2:0] sf_dbuf_close_bi;
+  logic             dbuf_sf_done_valid;
+  logic [      2:0] dbuf_sf_done_bi;
+  logic             dbuf_sf_done_pdirty;
+  logic             lld_wr_done_valid;
+  logic [      6:0] lld_wr_done_buf;
+  wire              sf_p0_req_valid;
+  wire  [      2:0] sf_p0_req_kind;
+  wire  [      2:0] sf_p0_req_bi;
+  wire  [     36:0] sf_p0_req_sla;
+  logic             trk_sf_p0_gnt;
+  wire              sf_ev_valid;
+  wire  [      4:0] sf_ev_class;
+  wire  [     47:0] sf_ev_addr;
+  wire  [      6:0] sf_ev_node;
+  wire  [     15:0] sf_ev_info;
+  wire  [     31:0] sf_ev_cnt;
+  wire              sf_perf_evict;
 
   vh_sf #(
       .SET_W(SET_W)
@@ -125,6 +127,8 @@ module tb_sf;
       .dir_p4_sf_state(dir_p4_sf_state),
       .dir_p4_sf_owner(dir_p4_sf_owner),
       .dir_p4_sf_sharers(dir_p4_sf_sharers),
+      .sf_p4_re_tag(sf_p4_re_tag),
+      .llt_p4_re_dirty(llt_p4_re_dirty),
       .sf_snp_job_valid(sf_snp_job_valid),
       .sf_snp_job_bi(sf_snp_job_bi),
       .sf_snp_job_gen(sf_snp_job_gen),
@@ -199,6 +203,9 @@ module tb_sf;
   } bient_t;
 
   bient_t bim[$];
+
+  // Lines the LLC holds dirty, as the LLC tag stage would report them
+  bit llc_dirty[bit [36:0]];
 
   // Pipeline slots: index 1 is P1, 4 is P4
   typedef struct {
@@ -409,7 +416,8 @@ module tb_sf;
     return 1;
   endfunction
 
-  // Puts the unanswered cores back: one becomes the owner in U, several give O
+  // Puts the unanswered cores back. Beside data that came home or a dirty LLC copy they are
+  // sharers with no owner, otherwise one becomes the owner in U and several give O.
   task automatic do_reinstall(op_t op);
     int i = bim_find_bi(op.re_bi);
     int set = int'(op.sla[SET_W-1:0]);
@@ -425,9 +433,15 @@ module tb_sf;
     others = keep & ~(32'd1 << owner);
     m_valid[set][op.way] = 1;
     m_tag[set][op.way] = bim[i].sla[36:SET_W];
-    m_state[set][op.way] = others == 0 ? VH_SF_U : VH_SF_O;
-    m_owner[set][op.way] = owner[4:0];
-    m_sharers[set][op.way] = others;
+    if (bim[i].dhome || bim[i].dirty || llc_dirty.exists(bim[i].sla)) begin
+      m_state[set][op.way]   = VH_SF_S;
+      m_owner[set][op.way]   = 0;
+      m_sharers[set][op.way] = keep;
+    end else begin
+      m_state[set][op.way]   = others == 0 ? VH_SF_U : VH_SF_O;
+      m_owner[set][op.way]   = owner[4:0];
+      m_sharers[set][op.way] = others;
+    end
     m_plru[set] = m_plru_use(m_plru[set], op.way);
     bim[i].reinstall = 0;
     reinstalls++;
@@ -907,6 +921,7 @@ module tb_sf;
     dir_p4_sf_state = slot[4].state;
     dir_p4_sf_owner = slot[4].owner;
     dir_p4_sf_sharers = slot[4].sharers;
+    llt_p4_re_dirty = slot[4].valid && llc_dirty.exists({sf_p4_re_tag, slot[4].sla[SET_W-1:0]});
     drive_env();
     #1;
     if (slot[3].valid) begin
@@ -1017,6 +1032,27 @@ module tb_sf;
     drain_pipe();
   endtask
 
+  // State a reinstalled line must have in the model, which the DUT row is compared against
+  task automatic check_reinstalled(bit [36:0] line, bit [31:0] keep, bit shared, string where);
+    int set = int'(line[SET_W-1:0]);
+    int hw = m_hit_way(line);
+    bit [31:0] low = keep & ~(keep - 32'd1);
+    bit [1:0] want = shared ? VH_SF_S : (keep == low) ? VH_SF_U : VH_SF_O;
+    if (hw < 0) fail($sformatf("%s: reinstalled line missing", where));
+    else if (m_state[set][hw] != want || m_holders(
+            set, hw
+        ) !== keep || (!shared && m_sharers[set][hw] !== (keep & ~low)))
+      fail($sformatf(
+           "%s: reinstalled as %0d/%0d/%h, expected state %0d holding %h",
+           where,
+           m_state[set][hw],
+           m_owner[set][hw],
+           m_sharers[set][hw],
+           want,
+           keep
+           ));
+  endtask
+
   task automatic check_events(string where);
     for (int c = 0; c < 32; c++)
       if (ev_count[c] != ev_expect[c])
@@ -1125,6 +1161,7 @@ module tb_sf;
     dir_p4_sf_state = 0;
     dir_p4_sf_owner = 0;
     dir_p4_sf_sharers = 0;
+    llt_p4_re_dirty = 0;
     snp_sf_job_ready = 0;
     snp_sf_done_valid = 0;
     snp_sf_done_bi = 0;
@@ -1296,6 +1333,23 @@ module tb_sf;
     if (m_hit_way(line) < 0) fail("reinstalled line missing from the model");
     else if (m_holders(set, m_hit_way(line)) !== holders) fail("reinstalled holders");
     expect_replay(line, 0);
+    check_reinstalled(line, holders, 0, "nothing home, line not in the LLC");
+    drain_all();
+
+    // The same with the LLC holding the line dirty: the cores go back as sharers with no owner
+    snp_mode = MODE_TIMEOUT;
+    set = 8;
+    fill_set(set);
+    force_victim(set, 150);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    holders = bim[bim.size()-1].vec;
+    llc_dirty[line] = 1;
+    wait_free(bim[bim.size()-1].bi, 1);
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("timeout beside a dirty LLC copy");
+    expect_replay(line, 0);
+    check_reinstalled(line, holders, 1, "nothing home, line dirty in the LLC");
     drain_all();
 
     // The same with the pass held back: a request in the set carries the reinstall and is
@@ -1320,6 +1374,30 @@ module tb_sf;
     if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
       fail("reinstall by a request");
     expect_replay(line, 0);
+    check_reinstalled(line, holders, 0, "reinstall by a request");
+
+    // A request for another line of the set carries a reinstall beside a dirty LLC copy, so the
+    // LLC is asked about the reinstalled line and not about the request's own
+    snp_mode = MODE_TIMEOUT;
+    set = 1;
+    fill_set(set);
+    gnt_block = 1;
+    force_victim(set, 450);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    holders = bim[bim.size()-1].vec;
+    way = bim[bim.size()-1].bi;
+    llc_dirty[line] = 1;
+    for (int n = 0; n < 400 && !(sf_p0_req_valid && sf_p0_req_kind == VH_OPK_BIR); n++) step();
+    if (!sf_p0_req_valid) fail("no reinstall request");
+    expect_replay(pool_sla(set, 7000), 1);
+    if (dut.u_bi.ent_busy[way]) fail("entry not freed under its request");
+    gnt_block = 0;
+    drain_all();
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("reinstall beside a dirty LLC copy by a request");
+    expect_replay(line, 0);
+    check_reinstalled(line, holders, 1, "reinstall beside a dirty LLC copy by a request");
 
     // A holding entry in a full buffer hands its own slot to the victim of its reinstall
     snp_mode = MODE_TIMEOUT;
@@ -1376,6 +1454,7 @@ module tb_sf;
     if (m_hit_way(line) < 0) fail("reinstalled line missing from the model");
     else if (m_holders(set, m_hit_way(line)) !== timeout_keep) fail("reinstalled holders");
     expect_replay(line, 0);
+    check_reinstalled(line, timeout_keep, 1, "dirty data home");
     drain_all();
 
     // Data promised home never arrives: the second timeout closes the line buffer, which fills the
@@ -1403,6 +1482,8 @@ module tb_sf;
     if (watch_bia != 1) fail($sformatf("closed line written to the LLC %0d times", watch_bia));
     if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
       fail("reinstall after lost data");
+    expect_replay(line, 0);
+    check_reinstalled(line, holders, 1, "data promised home and lost");
     tick_period = 0;
     timeout_no_data = 0;
     abort_delay = 25;
