@@ -193,6 +193,20 @@ entry with nothing else to do gives its own slot to the victim in the same cycle
 buffer cannot hold the reinstall up. An entry named by a waiting pass request is not handed
 out again before the grant, because the request carries the entry's line.
 
+The state a reinstall writes depends on where the current data is. If a snoopee promised
+data home or sent dirty data, or the LLC holds the line dirty, the silent cores go back as
+sharers (S) with no owner, and later requests get the data from the LLC. Otherwise the
+lowest of them becomes the owner, in U when alone and in O with the rest as sharers. We
+need the first case because an owner in U that is really an SC copy would forward clean
+data on SnpUniqueFwd, and the home would then drop the dirty LLC copy as stale. The entry
+hands its flag (``ent_dhome`` or ``ent_dirty``) to P3 with its vector and tag. The op that
+carries the reinstall can belong to another line of the set, so the LLC tag stage cannot
+use its own hit. Instead the SF sends the reinstalled tag (``sf_p4_re_tag``, a P4 register)
+and the LLC tag stage compares it with every way of its P4 row, which holds the same set.
+It answers ``llt_p4_re_dirty`` in the same cycle, and a way with an uncorrectable tag does
+not count. The SF folds the answer into the row it builds in P4, so the pass takes no extra
+cycle and the 32-cycle free bound is unchanged.
+
 If a core promised data home and it has not arrived when the timer runs out a second time,
 the SF pulses ``sf_dbuf_close_valid`` with the entry in ``sf_dbuf_close_bi``. The line
 buffer fills every missing chunk with 0 and sets its poison, and answers with its usual

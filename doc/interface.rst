@@ -849,13 +849,20 @@ its poison bit.
      - ``AXI_BERR``
    * - Back-invalidation not answered within ``BI_TIMEOUT``
      - The snoop job ends. The line goes back into the SF with the cores that did not
-       answer listed, through a directory pass that the entry asks for itself unless an
-       op in its set gets there first. The lowest-numbered of them is the owner, in U when
-       it is alone and in O otherwise. Data that a snoopee promised home and that is still
-       missing when the timeout runs out a second time is completed with every missing
-       chunk poisoned, and a dirty line then goes into the LLC. That case is also logged as
-       uncontained. Every timeout is counted and offered to the log on its own, one per
-       cycle, so entries that time out together are reported in turn, lowest entry first
+       answer listed, through a directory pass that the entry asks for itself unless an op
+       in its set gets there first. When a snoopee of the job promised data home or sent
+       dirty data, or the LLC holds the line dirty, they are listed as sharers with no
+       owner (S). The current data is then in the LLC or on its way there, and none of them
+       can hold the line in UC, UD or SD, because a valid LLC copy excludes UC and UD and
+       only one copy is ever dirty. An owner would forward its clean copy and the dirty
+       data would be dropped as stale. Otherwise the lowest-numbered of them is the owner,
+       in U when it is alone and in O otherwise. A clean LLC copy alone keeps that rule,
+       because a core in SD may sit beside it. Data that a snoopee promised home and that
+       is still missing when the timeout runs out a second time is completed with every
+       missing chunk poisoned, and a dirty line then goes into the LLC. That case is also
+       logged as uncontained. Every timeout is counted and offered to the log on its own,
+       one per cycle, so entries that time out together are reported in turn, lowest entry
+       first
      - ``BI_TIMEOUT``
    * - Poisoned chunk under a partial write
      - The poison is cleared only for a chunk that the write covers completely

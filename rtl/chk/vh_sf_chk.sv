@@ -22,6 +22,9 @@ module vh_sf_pipe_chk #(
     input wire             p4_op_live,
     input wire             p4_re,
     input wire [      3:0] p4_re_way,
+    input wire             p4_re_shared,
+    input wire             pipe_llt_p4_re_dirty,
+    input wire [      1:0] re_new_sf_state,
     input wire             pipe_p4_we,
     input wire             p4_rec,
     input wire             ins_re,
@@ -29,6 +32,8 @@ module vh_sf_pipe_chk #(
 );
 
   localparam [1:0] AOP_ALLOC = 2'd2;
+  localparam [1:0] SF_S = 2'd1;
+  localparam [1:0] SF_I = 2'd0;
 
   // Pins of the op now in P3 and P4
   reg [15:0] pin_p3;
@@ -69,6 +74,12 @@ module vh_sf_pipe_chk #(
 
   a_reinstall_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n) p4_re |-> !pin_p4[p4_re_way]);
+
+  // A line reinstalled beside dirty data has no owner that could forward a stale copy
+  a_reinstall_beside_dirty_shared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p4_re && (p4_re_shared || pipe_llt_p4_re_dirty)) |->
+      (re_new_sf_state == SF_S || re_new_sf_state == SF_I));
 
   // One back-invalidation insert per cycle
   a_one_insert :
@@ -263,6 +274,9 @@ bind vh_sf_pipe vh_sf_pipe_chk #(
     .p4_op_live(p4_op_live),
     .p4_re(p4_re),
     .p4_re_way(p4_re_way),
+    .p4_re_shared(p4_re_shared),
+    .pipe_llt_p4_re_dirty(pipe_llt_p4_re_dirty),
+    .re_new_sf_state(re_new_state[SD_W-1-:2]),
     .pipe_p4_we(pipe_p4_we),
     .p4_rec(p4_rec),
     .ins_re(ins_re),
