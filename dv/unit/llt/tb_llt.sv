@@ -34,11 +34,8 @@ module tb_llt;
   logic [     36:0] dir_p4_sla;
   logic [      1:0] dir_p4_llt_op;
   logic             dir_p4_llt_dirty;
-  // The SF reinstall compare is checked in the SF testbench
   logic [TAG_W-1:0] sf_p4_re_tag = '0;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire              llt_p4_re_dirty;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire              llt_p3_hit;
   wire  [      3:0] llt_p3_way;
   wire              llt_p3_dirty;
@@ -127,6 +124,8 @@ module tb_llt;
   int dirty_victims = 0;
   int no_room = 0;
   int agings = 0;
+  int re_dirty_seen = 0;
+  int re_clean_seen = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -263,6 +262,33 @@ module tb_llt;
     endcase
   endtask
 
+  // Tag of an SF reinstall in the same P4: a way of the set or a line of the pool
+  function automatic bit [TAG_W-1:0] re_tag_pick(bit [36:0] sla);
+    int set = int'(sla[SET_W-1:0]);
+    bit [36:0] other = pool_sla(set, $urandom_range(0, TAG_POOL - 1));
+    if ($urandom_range(0, 3) != 0) return m_tag[set][$urandom_range(0, WAYS-1)];
+    return other[36:SET_W];
+  endfunction
+
+  // The reinstalled line counts only when the row holds it valid and dirty. The row of an op with
+  // a lost tag, and of an init op, is not known to the model.
+  task automatic check_re_dirty(op_t op);
+    int set = int'(op.sla[SET_W-1:0]);
+    bit want = 0;
+    bit held = 0;
+    if (op.kind == VH_OPK_INIT || op.exp_replay) return;
+    for (int w = 0; w < WAYS; w++) begin
+      if (m_valid[set][w] && m_tag[set][w] == sf_p4_re_tag) begin
+        held = 1;
+        want = m_dirty[set][w];
+      end
+    end
+    if (llt_p4_re_dirty !== want)
+      fail($sformatf("reinstall dirty %b expected %b set %0d", llt_p4_re_dirty, want, set));
+    if (want) re_dirty_seen++;
+    else if (held) re_clean_seen++;
+  endtask
+
   // One clock of the pipeline driver, run from a single process
   bit running = 0;
 
@@ -300,7 +326,9 @@ module tb_llt;
     dir_p4_sla = slot[4].sla;
     dir_p4_llt_op = slot[4].valid ? slot[4].op : VH_AOP_NOP;
     dir_p4_llt_dirty = slot[4].dirty;
+    sf_p4_re_tag = re_tag_pick(slot[4].sla);
     #1;
+    if (slot[4].valid) check_re_dirty(slot[4]);
     if (slot[3].valid) begin
       op_t cur = slot[3];
       check_p3(cur);
@@ -499,7 +527,10 @@ module tb_llt;
     check_events("random");
     $display("random: %0d ops checked, %0d hits, %0d victims (%0d dirty, %0d aged), %0d no room",
              checked, hits, victims, dirty_victims, agings, no_room);
-    if (victims < 100 || dirty_victims < 20 || agings < 20 || no_room < 20)
+    $display("random: reinstall compare found %0d dirty and %0d clean copies", re_dirty_seen,
+             re_clean_seen);
+    if (victims < 100 || dirty_victims < 20 || agings < 20 || no_room < 20 ||
+        re_dirty_seen < 20 || re_clean_seen < 20)
       fail("random traffic too thin");
 
     // Correctable tag error: used corrected, written back, logged once
