@@ -286,11 +286,12 @@ built and run by ``make test``.
    * - ``unit_sf``
      - Allocation, victim choice and pins, reads of a row in the cycle it is written,
        back-invalidation buffer, its timeout (also several entries on one tick, each
-       counted and logged), the reinstall pass with the set idle and its free bound, its
-       backoff with every way pinned, the close of a line buffer missing data, clean data
-       sent home, ECC correction and recovery
+       counted and logged), the reinstall pass with the set idle and its free bound, the
+       state it writes with and without dirty data home or in the LLC, its backoff with
+       every way pinned, the close of a line buffer missing data, clean data sent home,
+       ECC correction and recovery
    * - ``unit_llt``
-     - RRIP, allocation, dirty merge, ECC
+     - RRIP, allocation, dirty merge, ECC, the dirty compare for an SF reinstall
    * - ``unit_lld``
      - Bank queues, victim read before fill, bookings on the shared return bus, ECC,
        write-back of corrected beats and its drop when a fill writes the row first
