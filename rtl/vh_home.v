@@ -454,33 +454,56 @@ module vh_home #(
   wire [        15:0] dbuf_ev_info;
   wire [ VH_EV_N-1:0] dbuf_ev_cnt;
 
-  // Port handshakes held low in reset, so no port accepts a transfer before the logic behind it is out of reset
-  wire                ing_req_in_crd;
-  wire                ing_snp_in_crd;
-  wire                ing_rsp_in_crd;
-  wire                ing_dat_in_crd;
-  wire                egr_snp_out_valid;
-  wire                egr_rsp_out_valid;
-  wire                egr_dat_out_valid;
-  wire                mem_axi_awvalid;
-  wire                mem_axi_wvalid;
-  wire                mem_axi_bready;
-  wire                mem_axi_arvalid;
-  wire                mem_axi_rready;
-  wire                regs_apb_pready;
-  assign req_in_crd = ing_req_in_crd & home_rst_n;
-  assign snp_in_crd = ing_snp_in_crd & home_rst_n;
-  assign rsp_in_crd = ing_rsp_in_crd & home_rst_n;
-  assign dat_in_crd = ing_dat_in_crd & home_rst_n;
-  assign snp_out_valid = egr_snp_out_valid & home_rst_n;
-  assign rsp_out_valid = egr_rsp_out_valid & home_rst_n;
-  assign dat_out_valid = egr_dat_out_valid & home_rst_n;
-  assign axi_awvalid = mem_axi_awvalid & home_rst_n;
-  assign axi_wvalid = mem_axi_wvalid & home_rst_n;
-  assign axi_bready = mem_axi_bready & home_rst_n;
-  assign axi_arvalid = mem_axi_arvalid & home_rst_n;
-  assign axi_rready = mem_axi_rready & home_rst_n;
-  assign apb_pready = regs_apb_pready & home_rst_n;
+  // Port handshakes are held low in reset, so no port accepts a transfer before the logic
+  // behind it is out of reset. We gate them with one enable flop per port group, not with the
+  // reset net, to keep the reset tree off the data paths. An enable rises a cycle after the
+  // release, when every unit output still has its reset value.
+  reg                 home_mesh_in_en;
+  reg                 home_mesh_out_en;
+  reg                 home_axi_en;
+  reg                 home_apb_en;
+
+  always @(posedge clk or negedge home_rst_n) begin
+    if (!home_rst_n) begin
+      home_mesh_in_en  <= 1'b0;
+      home_mesh_out_en <= 1'b0;
+      home_axi_en      <= 1'b0;
+      home_apb_en      <= 1'b0;
+    end else begin
+      home_mesh_in_en  <= 1'b1;
+      home_mesh_out_en <= 1'b1;
+      home_axi_en      <= 1'b1;
+      home_apb_en      <= 1'b1;
+    end
+  end
+
+  // Unit sides of the gated handshakes
+  wire ing_req_in_crd;
+  wire ing_snp_in_crd;
+  wire ing_rsp_in_crd;
+  wire ing_dat_in_crd;
+  wire egr_snp_out_valid;
+  wire egr_rsp_out_valid;
+  wire egr_dat_out_valid;
+  wire mem_axi_awvalid;
+  wire mem_axi_wvalid;
+  wire mem_axi_bready;
+  wire mem_axi_arvalid;
+  wire mem_axi_rready;
+  wire regs_apb_pready;
+  assign req_in_crd = ing_req_in_crd & home_mesh_in_en;
+  assign snp_in_crd = ing_snp_in_crd & home_mesh_in_en;
+  assign rsp_in_crd = ing_rsp_in_crd & home_mesh_in_en;
+  assign dat_in_crd = ing_dat_in_crd & home_mesh_in_en;
+  assign snp_out_valid = egr_snp_out_valid & home_mesh_out_en;
+  assign rsp_out_valid = egr_rsp_out_valid & home_mesh_out_en;
+  assign dat_out_valid = egr_dat_out_valid & home_mesh_out_en;
+  assign axi_awvalid = mem_axi_awvalid & home_axi_en;
+  assign axi_wvalid = mem_axi_wvalid & home_axi_en;
+  assign axi_bready = mem_axi_bready & home_axi_en;
+  assign axi_arvalid = mem_axi_arvalid & home_axi_en;
+  assign axi_rready = mem_axi_rready & home_axi_en;
+  assign apb_pready = regs_apb_pready & home_apb_en;
 
   // Units
   // Unit-internal links

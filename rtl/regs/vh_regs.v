@@ -90,9 +90,7 @@ module vh_regs (
   assign reg_ras_wdata = apb_pwdata;
   assign reg_ras_wstrb = apb_pstrb;
 
-  // PREADY is gated with the reset as well, so it is low from the first reset cycle even
-  // when the acknowledge flop has not yet seen a reset edge
-  assign apb_pready    = apb_ack && rst_n;
+  assign apb_pready    = apb_ack;
   assign apb_prdata    = ack_ras ? ras_reg_rdata : ack_rdata;
   assign apb_pslverr   = apb_ack && (ack_ras ? ras_reg_err : ack_err);
 
