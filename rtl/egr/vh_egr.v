@@ -1,54 +1,38 @@
 // Mesh egress: one credited output register per channel. A flit is taken from its
 // producer only while the channel holds a link credit, and is on the port the next cycle.
 module vh_egr (
-    clk,
-    rst_n,
-    snp_egr_valid,
-    snp_egr_flit,
-    egr_snp_ready,
-    cmp_egr_rsp_valid,
-    cmp_egr_rsp_flit,
-    egr_cmp_rsp_ready,
-    cmp_egr_dat_valid,
-    cmp_egr_dat_flit,
-    egr_cmp_dat_ready,
-    snp_out_valid,
-    snp_out_flit,
-    snp_out_crd,
-    rsp_out_valid,
-    rsp_out_flit,
-    rsp_out_crd,
-    dat_out_valid,
-    dat_out_flit,
-    dat_out_crd,
-    egr_perf_dat
+    input wire clk,
+    input wire rst_n,
+
+    // Producers
+    input  wire         snp_egr_valid,
+    input  wire [ 83:0] snp_egr_flit,
+    output wire         egr_snp_ready,
+    input  wire         cmp_egr_rsp_valid,
+    input  wire [ 45:0] cmp_egr_rsp_flit,
+    output wire         egr_cmp_rsp_ready,
+    input  wire         cmp_egr_dat_valid,
+    input  wire [333:0] cmp_egr_dat_flit,
+    output wire         egr_cmp_dat_ready,
+
+    // Mesh out
+    output wire         snp_out_valid,
+    output wire [ 83:0] snp_out_flit,
+    input  wire         snp_out_crd,
+    output wire         rsp_out_valid,
+    output wire [ 45:0] rsp_out_flit,
+    input  wire         rsp_out_crd,
+    output wire         dat_out_valid,
+    output wire [333:0] dat_out_flit,
+    input  wire         dat_out_crd,
+
+    output wire egr_perf_dat
 );
 
   `include "vh_params.vh"
   `include "vh_flit.vh"
 
-  input wire clk;
-  input wire rst_n;
-  input wire snp_egr_valid;
-  input wire [VH_SNP_W-1:0] snp_egr_flit;
-  output wire egr_snp_ready;
-  input wire cmp_egr_rsp_valid;
-  input wire [VH_RSP_W-1:0] cmp_egr_rsp_flit;
-  output wire egr_cmp_rsp_ready;
-  input wire cmp_egr_dat_valid;
-  input wire [VH_DAT_W-1:0] cmp_egr_dat_flit;
-  output wire egr_cmp_dat_ready;
-  output wire snp_out_valid;
-  output wire [VH_SNP_W-1:0] snp_out_flit;
-  input wire snp_out_crd;
-  output wire rsp_out_valid;
-  output wire [VH_RSP_W-1:0] rsp_out_flit;
-  input wire rsp_out_crd;
-  output wire dat_out_valid;
-  output wire [VH_DAT_W-1:0] dat_out_flit;
-  input wire dat_out_crd;
-  output wire egr_perf_dat;
-
+  // One channel each for SNP, RSP and DAT
   vh_egr_chan #(
       .W(VH_SNP_W)
   ) u_snp (
