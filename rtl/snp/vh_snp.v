@@ -2,7 +2,8 @@
 // holds two bits per core: unanswered, and sent (or, once answered, kept listed). We send
 // one snoop per cycle, rotating over the slots that have one to send, fold each SnpResp
 // into its slot, and report a job when nothing is unanswered or when its owner aborts it.
-// The snoop payload of every slot lives in one RAM that is read when a snoop is picked.
+// The payload of every job, with its generation, lives in one RAM that is read when a snoop
+// is picked.
 module vh_snp (
     input wire clk,
     input wire rst_n,
@@ -85,7 +86,7 @@ module vh_snp (
   localparam SLOT_W = 7;
   localparam [SLOT_W-1:0] BI_BASE = VH_TRK_N[SLOT_W-1:0];
   localparam VEC_W = VH_CORE_N;
-  localparam PAYLOAD_W = VH_SNP_OPC_W + VH_LINE_W + VH_NODE_W + VH_TXN_W;
+  localparam PAYLOAD_W = VH_SNP_OPC_W + VH_LINE_W + VH_NODE_W + VH_TXN_W + VH_GEN_W;
   localparam WBPEND_W = 4;
   localparam [WBPEND_W-1:0] WBPEND_MAX = {WBPEND_W{1'b1}};
   localparam [SLOT_N-1:0] TRK_SLOTS = {{VH_BI_N{1'b0}}, {VH_TRK_N{1'b1}}};
@@ -144,14 +145,12 @@ module vh_snp (
   wire [   SLOT_W-1:0] send_slot;
   wire                 send_any;
   reg  [    VEC_W-1:0] send_vec;
-  reg  [ VH_GEN_W-1:0] send_gen;
   wire [    VEC_W-1:0] send_bit;
   wire [VH_CORE_W-1:0] send_target;
 
   reg                  s1_valid;
   reg  [   SLOT_W-1:0] s1_slot;
   reg  [VH_CORE_W-1:0] s1_target;
-  reg  [ VH_GEN_W-1:0] s1_gen;
 
   vh_rr_arb #(
       .N (SLOT_N),
@@ -184,9 +183,15 @@ module vh_snp (
 
   wire [SLOT_W-1:0] payload_waddr = dir_p4_snp_valid ? {1'b0, dir_p4_snp_htid[VH_TRK_W-1:0]} :
       BI_BASE + {{(SLOT_W - VH_BI_W) {1'b0}}, sf_snp_job_bi};
-  wire [PAYLOAD_W-1:0] payload_wdata = dir_p4_snp_valid ?
-      {dir_p4_snp_opc, dir_p4_snp_line, dir_p4_snp_fwd_node, dir_p4_snp_fwd_txnid} :
-      {VH_SNP_CLEAN_INVALID, sf_snp_job_line, {(VH_NODE_W + VH_TXN_W) {1'b0}}};
+  wire [PAYLOAD_W-1:0] payload_wdata = dir_p4_snp_valid ? {
+    dir_p4_snp_opc,
+    dir_p4_snp_line,
+    dir_p4_snp_fwd_node,
+    dir_p4_snp_fwd_txnid,
+    dir_p4_snp_htid[VH_HTID_GEN_LSB+:VH_GEN_W]
+  } : {
+    VH_SNP_CLEAN_INVALID, sf_snp_job_line, {(VH_NODE_W + VH_TXN_W) {1'b0}}, sf_snp_job_gen
+  };
 
   vh_ram_1r1w #(
       .DEPTH(SLOT_N),
@@ -211,7 +216,6 @@ module vh_snp (
     if (send_take) begin
       s1_slot   <= send_slot;
       s1_target <= send_target;
-      s1_gen    <= send_gen;
     end
   end
 
@@ -220,12 +224,14 @@ module vh_snp (
   wire [   VH_LINE_W-1:0] s1_line;
   wire [   VH_NODE_W-1:0] s1_fwd_node;
   wire [    VH_TXN_W-1:0] s1_fwd_txnid;
+  wire [    VH_GEN_W-1:0] s1_gen;
   wire [   VH_HTID_W-1:0] s1_htid;
 
   assign s1_opc = payload_rdata[PAYLOAD_W-1-:VH_SNP_OPC_W];
-  assign s1_line = payload_rdata[VH_NODE_W+VH_TXN_W+:VH_LINE_W];
-  assign s1_fwd_node = payload_rdata[VH_TXN_W+:VH_NODE_W];
-  assign s1_fwd_txnid = payload_rdata[0+:VH_TXN_W];
+  assign s1_line = payload_rdata[VH_NODE_W+VH_TXN_W+VH_GEN_W+:VH_LINE_W];
+  assign s1_fwd_node = payload_rdata[VH_TXN_W+VH_GEN_W+:VH_NODE_W];
+  assign s1_fwd_txnid = payload_rdata[VH_GEN_W+:VH_TXN_W];
+  assign s1_gen = payload_rdata[0+:VH_GEN_W];
   assign s1_htid = s1_bi ? {1'b1, s1_gen, 3'b000, s1_slot[VH_BI_W-1:0]} :
       {1'b0, s1_gen, s1_slot[VH_TRK_W-1:0]};
 
@@ -365,7 +371,6 @@ module vh_snp (
   integer k;
   always @* begin
     send_vec = {VEC_W{1'b0}};
-    send_gen = {VH_GEN_W{1'b0}};
     rsp_wait = {VEC_W{1'b0}};
     rsp_slot_match = 1'b0;
     trk_rpt_unans = {VEC_W{1'b0}};
@@ -375,7 +380,6 @@ module vh_snp (
     for (k = 0; k < SLOT_N; k = k + 1) begin
       send_vec = send_vec | (slot_unans[k*VEC_W+:VEC_W] & ~slot_sent[k*VEC_W+:VEC_W] &
           {VEC_W{send_onehot[k]}});
-      send_gen = send_gen | (slot_gen[k*VH_GEN_W+:VH_GEN_W] & {VH_GEN_W{send_onehot[k]}});
       rsp_wait = rsp_wait | (slot_unans[k*VEC_W+:VEC_W] & slot_sent[k*VEC_W+:VEC_W] &
           {VEC_W{rsp_slot_onehot[k]}});
       rsp_slot_match = rsp_slot_match | (rsp_slot_onehot[k] && slot_live[k] && !slot_aborted[k]
