@@ -9,26 +9,26 @@ module vh_egr_chk #(
     input wire [W-1:0] chan_in_flit,
     input wire         chan_out_valid,
     input wire         chan_out_crd,
-    input wire [  3:0] chan_crd
+    input wire [  3:0] chan_credit
 );
 
   wire chan_send = chan_in_valid && chan_in_ready;
 
   a_send_needs_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_send |-> (chan_crd != 4'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) chan_send |-> (chan_credit != 4'd0));
 
   a_ready_is_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_in_ready == (chan_crd != 4'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) chan_in_ready == (chan_credit != 4'd0));
 
   a_credit_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (chan_crd == (($past(
-      chan_crd
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (chan_credit == (($past(
+      chan_credit
   ) == 4'd15 && $past(
       chan_out_crd
   ) && !$past(
       chan_send
   )) ? 4'd15 : $past(
-      chan_crd
+      chan_credit
   ) + ($past(
       chan_out_crd
   ) ? 4'd1 : 4'd0) - ($past(
@@ -45,7 +45,7 @@ module vh_egr_chk #(
   ));
 
   c_credit_full :
-  cover property (@(posedge clk) disable iff (!rst_n) chan_crd == 4'd15 && chan_out_crd);
+  cover property (@(posedge clk) disable iff (!rst_n) chan_credit == 4'd15 && chan_out_crd);
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) chan_send ##1 chan_send ##1 chan_send);

@@ -14,10 +14,10 @@ module vh_excl_chk (
     input wire        excl_p3_ok,
 
     // Internal state
-    input wire [     39:0] mon_valid,
-    input wire [40*37-1:0] mon_sla,
+    input wire [     39:0] monitor_valid,
+    input wire [40*37-1:0] monitor_sla,
     input wire             p4_set,
-    input wire             p4_clr
+    input wire             p4_clear
 );
 
   localparam RQ_N = 40;
@@ -57,8 +57,8 @@ module vh_excl_chk (
   // With the set interlock, no P4 clear in the same cycle touches the P3 op's line
   a_p3_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      p3_valid && !(p4_clr && dir_p4_sla == p3_sla) |->
-      excl_p3_ok == (p3_src < RQ_N && mon_valid[p3_src] && mon_sla[p3_src*37+:37] == p3_sla
+      p3_valid && !(p4_clear && dir_p4_sla == p3_sla) |->
+      excl_p3_ok == (p3_src < RQ_N && monitor_valid[p3_src] && monitor_sla[p3_src*37+:37] == p3_sla
       && !(p4_set && dir_p4_excl_set_rq == p3_src[5:0])));
 
   a_idle_no_ok :
@@ -69,21 +69,21 @@ module vh_excl_chk (
     for (m = 0; m < RQ_N; m = m + 1) begin : g_mon
       a_set_loads :
       assert property (@(posedge clk) disable iff (!rst_n)
-          p4_set && dir_p4_excl_set_rq == m |=> mon_valid[m]
-          && mon_sla[m*37+:37] == $past(
+          p4_set && dir_p4_excl_set_rq == m |=> monitor_valid[m]
+          && monitor_sla[m*37+:37] == $past(
           dir_p4_sla
       ));
 
       a_clr_drops :
       assert property (@(posedge clk) disable iff (!rst_n)
-          p4_clr && !(p4_set && dir_p4_excl_set_rq == m) && mon_sla[m*37+:37] == dir_p4_sla
-          |=> !mon_valid[m]);
+          p4_clear && !(p4_set && dir_p4_excl_set_rq == m) && monitor_sla[m*37+:37] == dir_p4_sla
+          |=> !monitor_valid[m]);
 
       a_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(p4_set && dir_p4_excl_set_rq == m) && !(p4_clr && mon_sla[m*37+:37] == dir_p4_sla)
-          |=> mon_valid[m] == $past(
-          mon_valid[m]
+          !(p4_set && dir_p4_excl_set_rq == m) && !(p4_clear && monitor_sla[m*37+:37] == dir_p4_sla)
+          |=> monitor_valid[m] == $past(
+          monitor_valid[m]
       ));
     end
   endgenerate

@@ -24,7 +24,7 @@ module vh_snp_chk (
     // Internal state
     input wire [     71:0] slot_live,
     input wire [     71:0] slot_aborted,
-    input wire [72*32-1:0] slot_unans,
+    input wire [72*32-1:0] slot_unanswered,
     input wire [72*32-1:0] slot_sent,
     input wire [     71:0] slot_to_send,
     input wire [     71:0] slot_report,
@@ -115,12 +115,12 @@ module vh_snp_chk (
       // Unanswered cores are exactly the targets that have not answered
       a_unanswered_shadow :
       assert property (@(posedge clk) disable iff (!rst_n)
-          slot_live[s] |-> slot_unans[s*32+:32] == (target[s*32+:32] & ~answered[s*32+:32]));
+          slot_live[s] |-> slot_unanswered[s*32+:32] == (target[s*32+:32] & ~answered[s*32+:32]));
 
       // The to-send flag follows the vectors
       a_to_send :
       assert property (@(posedge clk) disable iff (!rst_n)
-          slot_live[s] |-> slot_to_send[s] == |(slot_unans[s*32+:32] & ~slot_sent[s*32+:32]));
+          slot_live[s] |-> slot_to_send[s] == |(slot_unanswered[s*32+:32] & ~slot_sent[s*32+:32]));
 
       a_live_shadow :
       assert property (@(posedge clk) disable iff (!rst_n) slot_live[s] == open_job[s]);

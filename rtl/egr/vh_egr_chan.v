@@ -14,22 +14,22 @@ module vh_egr_chan #(
 
   `include "vh_params.vh"
 
-  localparam CRD_W = 4;
-  localparam [CRD_W-1:0] CRD_MAX = VH_EGR_CRD_MAX[CRD_W-1:0];
+  localparam CREDIT_W = 4;
+  localparam [CREDIT_W-1:0] CREDIT_MAX = VH_EGR_CRD_MAX[CREDIT_W-1:0];
 
-  reg  [CRD_W-1:0] chan_crd;
-  wire             chan_send = chan_in_valid && chan_in_ready;
+  reg  [CREDIT_W-1:0] chan_credit;
+  wire                chan_send = chan_in_valid && chan_in_ready;
 
-  assign chan_in_ready = (chan_crd != {CRD_W{1'b0}});
+  assign chan_in_ready = (chan_credit != {CREDIT_W{1'b0}});
 
   // Credit counter
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chan_crd <= {CRD_W{1'b0}};
+      chan_credit <= {CREDIT_W{1'b0}};
     end else if (chan_out_crd && !chan_send) begin
-      if (chan_crd != CRD_MAX) chan_crd <= chan_crd + 1'b1;
+      if (chan_credit != CREDIT_MAX) chan_credit <= chan_credit + 1'b1;
     end else if (chan_send && !chan_out_crd) begin
-      chan_crd <= chan_crd - 1'b1;
+      chan_credit <= chan_credit - 1'b1;
     end
   end
 

@@ -21,11 +21,11 @@ module vh_excl (
 
   `include "vh_params.vh"
 
-  reg  [         VH_RQ_N-1:0] mon_valid;
-  reg  [VH_RQ_N*VH_SLA_W-1:0] mon_sla;
+  reg  [         VH_RQ_N-1:0] monitor_valid;
+  reg  [VH_RQ_N*VH_SLA_W-1:0] monitor_sla;
 
   wire                        p4_set = dir_p4_valid && dir_p4_excl_set_valid;
-  wire                        p4_clr = dir_p4_valid && dir_p4_excl_clr_valid;
+  wire                        p4_clear = dir_p4_valid && dir_p4_excl_clr_valid;
   wire [         VH_RQ_N-1:0] p4_set_onehot;
   wire [         VH_RQ_N-1:0] p4_match;
 
@@ -40,16 +40,16 @@ module vh_excl (
   genvar m;
   generate
     for (m = 0; m < VH_RQ_N; m = m + 1) begin : g_mon
-      assign p4_match[m] = mon_sla[m*VH_SLA_W+:VH_SLA_W] == dir_p4_sla;
+      assign p4_match[m] = monitor_sla[m*VH_SLA_W+:VH_SLA_W] == dir_p4_sla;
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) mon_valid[m] <= 1'b0;
-        else if (p4_set_onehot[m]) mon_valid[m] <= 1'b1;
-        else if (p4_clr && p4_match[m]) mon_valid[m] <= 1'b0;
+        if (!rst_n) monitor_valid[m] <= 1'b0;
+        else if (p4_set_onehot[m]) monitor_valid[m] <= 1'b1;
+        else if (p4_clear && p4_match[m]) monitor_valid[m] <= 1'b0;
       end
 
       always @(posedge clk) begin
-        if (p4_set_onehot[m]) mon_sla[m*VH_SLA_W+:VH_SLA_W] <= dir_p4_sla;
+        if (p4_set_onehot[m]) monitor_sla[m*VH_SLA_W+:VH_SLA_W] <= dir_p4_sla;
       end
     end
   endgenerate
@@ -74,12 +74,12 @@ module vh_excl (
   end
 
   // P2 lookup, with this cycle's P4 write applied
-  wire                p2_mon_valid = mon_valid[p2_rq];
-  wire [VH_SLA_W-1:0] p2_mon_sla = mon_sla[p2_rq*VH_SLA_W+:VH_SLA_W];
+  wire                p2_monitor_valid = monitor_valid[p2_rq];
+  wire [VH_SLA_W-1:0] p2_monitor_sla = monitor_sla[p2_rq*VH_SLA_W+:VH_SLA_W];
   wire                p2_set_own = p4_set && dir_p4_excl_set_rq == p2_rq;
-  wire                p2_clr_own = p4_clr && p2_mon_sla == dir_p4_sla;
-  wire                p2_next_valid = p2_set_own || (p2_mon_valid && !p2_clr_own);
-  wire [VH_SLA_W-1:0] p2_next_sla = p2_set_own ? dir_p4_sla : p2_mon_sla;
+  wire                p2_clear_own = p4_clear && p2_monitor_sla == dir_p4_sla;
+  wire                p2_next_valid = p2_set_own || (p2_monitor_valid && !p2_clear_own);
+  wire [VH_SLA_W-1:0] p2_next_sla = p2_set_own ? dir_p4_sla : p2_monitor_sla;
   wire                p2_ok = p2_src_ok && p2_next_valid && p2_next_sla == p2_sla;
 
   // P2 to P3

@@ -62,7 +62,7 @@ module vh_regs (
   `include "vh_params.vh"
   `include "vh_regmap.vh"
 
-  localparam CNT_W = 32;
+  localparam COUNT_W = 32;
   localparam QOS_FIELD_W = 7;
   localparam QOS_LANE_W = 8;
   localparam [11:0] RAS_FIRST = 12'h100;
@@ -172,21 +172,21 @@ module vh_regs (
   assign cfg_bi_timeout = bi_timeout_reg[3:0];
 
   // Performance counters
-  wire [VH_PERF_N*CNT_W-1:0] perf_inc;
-  reg  [VH_PERF_N*CNT_W-1:0] perf_cnt;
+  wire [VH_PERF_N*COUNT_W-1:0] perf_increment;
+  reg  [VH_PERF_N*COUNT_W-1:0] perf_count;
 
-  assign perf_inc[VH_PERF_REQ_ACCEPT*CNT_W+:CNT_W] = {31'd0, arb_perf_accept};
-  assign perf_inc[VH_PERF_RETRY*CNT_W+:CNT_W] = {31'd0, arb_perf_retry};
-  assign perf_inc[VH_PERF_DECLINE*CNT_W+:CNT_W] = {31'd0, arb_perf_decline};
-  assign perf_inc[VH_PERF_LLC_HIT*CNT_W+:CNT_W] = {31'd0, trk_perf_llc_hit};
-  assign perf_inc[VH_PERF_LLC_MISS*CNT_W+:CNT_W] = {31'd0, trk_perf_llc_miss};
-  assign perf_inc[VH_PERF_SNP_SENT*CNT_W+:CNT_W] = {31'd0, snp_perf_sent};
-  assign perf_inc[VH_PERF_DAT_OUT*CNT_W+:CNT_W] = {31'd0, egr_perf_dat};
-  assign perf_inc[VH_PERF_AXI_RD*CNT_W+:CNT_W] = {31'd0, mem_perf_rd};
-  assign perf_inc[VH_PERF_AXI_WR*CNT_W+:CNT_W] = {31'd0, mem_perf_wr};
-  assign perf_inc[VH_PERF_SF_EVICT*CNT_W+:CNT_W] = {31'd0, sf_perf_evict};
-  assign perf_inc[VH_PERF_TRK_BUSY*CNT_W+:CNT_W] = {25'd0, trk_perf_busy};
-  assign perf_inc[VH_PERF_CYCLES*CNT_W+:CNT_W] = 32'd1;
+  assign perf_increment[VH_PERF_REQ_ACCEPT*COUNT_W+:COUNT_W] = {31'd0, arb_perf_accept};
+  assign perf_increment[VH_PERF_RETRY*COUNT_W+:COUNT_W] = {31'd0, arb_perf_retry};
+  assign perf_increment[VH_PERF_DECLINE*COUNT_W+:COUNT_W] = {31'd0, arb_perf_decline};
+  assign perf_increment[VH_PERF_LLC_HIT*COUNT_W+:COUNT_W] = {31'd0, trk_perf_llc_hit};
+  assign perf_increment[VH_PERF_LLC_MISS*COUNT_W+:COUNT_W] = {31'd0, trk_perf_llc_miss};
+  assign perf_increment[VH_PERF_SNP_SENT*COUNT_W+:COUNT_W] = {31'd0, snp_perf_sent};
+  assign perf_increment[VH_PERF_DAT_OUT*COUNT_W+:COUNT_W] = {31'd0, egr_perf_dat};
+  assign perf_increment[VH_PERF_AXI_RD*COUNT_W+:COUNT_W] = {31'd0, mem_perf_rd};
+  assign perf_increment[VH_PERF_AXI_WR*COUNT_W+:COUNT_W] = {31'd0, mem_perf_wr};
+  assign perf_increment[VH_PERF_SF_EVICT*COUNT_W+:COUNT_W] = {31'd0, sf_perf_evict};
+  assign perf_increment[VH_PERF_TRK_BUSY*COUNT_W+:COUNT_W] = {25'd0, trk_perf_busy};
+  assign perf_increment[VH_PERF_CYCLES*COUNT_W+:COUNT_W] = 32'd1;
 
   wire hit_perf = apb_paddr >= VH_REG_PERF_BASE &&
       apb_paddr < VH_REG_PERF_BASE + 4 * VH_PERF_N && apb_paddr[1:0] == 2'b00;
@@ -197,25 +197,25 @@ module vh_regs (
   generate
     for (p = 0; p < VH_PERF_N; p = p + 1) begin : g_perf
       wire clear = write && hit_perf && perf_sel == p;
-      wire [CNT_W-1:0] base = clear ? {CNT_W{1'b0}} : perf_cnt[p*CNT_W+:CNT_W];
+      wire [COUNT_W-1:0] base = clear ? {COUNT_W{1'b0}} : perf_count[p*COUNT_W+:COUNT_W];
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) perf_cnt[p*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
-        else perf_cnt[p*CNT_W+:CNT_W] <= base + perf_inc[p*CNT_W+:CNT_W];
+        if (!rst_n) perf_count[p*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        else perf_count[p*COUNT_W+:COUNT_W] <= base + perf_increment[p*COUNT_W+:COUNT_W];
       end
     end
   endgenerate
 
   // Read decode
-  reg     [     31:0] rdata;
-  reg                 mapped;
-  reg     [CNT_W-1:0] perf_pick;
+  reg     [       31:0] rdata;
+  reg                   mapped;
+  reg     [COUNT_W-1:0] perf_pick;
 
-  integer             r;
+  integer               r;
   always @* begin
-    perf_pick = {CNT_W{1'b0}};
+    perf_pick = {COUNT_W{1'b0}};
     for (r = 0; r < VH_PERF_N; r = r + 1)
-    perf_pick = perf_pick | (perf_cnt[r*CNT_W+:CNT_W] & {CNT_W{perf_sel == r[3:0]}});
+    perf_pick = perf_pick | (perf_count[r*COUNT_W+:COUNT_W] & {COUNT_W{perf_sel == r[3:0]}});
   end
 
   always @* begin

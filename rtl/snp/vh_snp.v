@@ -99,7 +99,7 @@ module vh_snp (
   reg [SLOT_N*VH_GEN_W-1:0] slot_gen;
   // A core is to be sent when unanswered and not sent, awaited when unanswered and sent,
   // and kept listed when answered with the sent bit left set
-  reg [SLOT_N*VEC_W-1:0] slot_unans;
+  reg [SLOT_N*VEC_W-1:0] slot_unanswered;
   reg [SLOT_N*VEC_W-1:0] slot_sent;
   reg [SLOT_N-1:0] slot_owner_valid;
   reg [SLOT_N*VH_CORE_W-1:0] slot_owner;
@@ -111,10 +111,10 @@ module vh_snp (
   // Selected slot fields
   reg [VEC_W-1:0] rsp_wait;
   reg rsp_slot_match;
-  reg [VEC_W-1:0] trk_rpt_unans;
-  reg [VEC_W-1:0] trk_rpt_sent;
-  reg [VH_CORE_W-1:0] trk_rpt_owner;
-  reg [VEC_W-1:0] bi_rpt_unans;
+  reg [VEC_W-1:0] trk_report_unanswered;
+  reg [VEC_W-1:0] trk_report_sent;
+  reg [VH_CORE_W-1:0] trk_report_owner;
+  reg [VEC_W-1:0] bi_report_unanswered;
 
   wire [SLOT_N-1:0] slot_sendable;
   wire [SLOT_N-1:0] slot_done;
@@ -300,40 +300,40 @@ module vh_snp (
   end
 
   // Completion pick
-  wire trk_rpt_any;
-  wire [VH_TRK_N-1:0] trk_rpt_onehot;
-  wire [VH_TRK_W-1:0] trk_rpt_idx;
-  wire bi_rpt_any;
-  wire [VH_BI_N-1:0] bi_rpt_onehot;
-  wire [VH_BI_W-1:0] bi_rpt_idx;
+  wire trk_report_any;
+  wire [VH_TRK_N-1:0] trk_report_onehot;
+  wire [VH_TRK_W-1:0] trk_report_idx;
+  wire bi_report_any;
+  wire [VH_BI_N-1:0] bi_report_onehot;
+  wire [VH_BI_W-1:0] bi_report_idx;
   wire [SLOT_N-1:0] slot_report = {
-    bi_rpt_onehot & {VH_BI_N{bi_rpt_any}}, trk_rpt_onehot & {VH_TRK_N{trk_rpt_any}}
+    bi_report_onehot & {VH_BI_N{bi_report_any}}, trk_report_onehot & {VH_TRK_N{trk_report_any}}
   };
 
   vh_rr_arb #(
       .N (VH_TRK_N),
       .IW(VH_TRK_W)
-  ) u_trk_rpt_arb (
+  ) u_trk_report_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .arb_req    (slot_done[VH_TRK_N-1:0]),
-      .arb_take   (trk_rpt_any),
-      .arb_gnt    (trk_rpt_onehot),
-      .arb_gnt_idx(trk_rpt_idx),
-      .arb_any    (trk_rpt_any)
+      .arb_take   (trk_report_any),
+      .arb_gnt    (trk_report_onehot),
+      .arb_gnt_idx(trk_report_idx),
+      .arb_any    (trk_report_any)
   );
 
   vh_rr_arb #(
       .N (VH_BI_N),
       .IW(VH_BI_W)
-  ) u_bi_rpt_arb (
+  ) u_bi_report_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .arb_req    (slot_done[SLOT_N-1:VH_TRK_N]),
-      .arb_take   (bi_rpt_any),
-      .arb_gnt    (bi_rpt_onehot),
-      .arb_gnt_idx(bi_rpt_idx),
-      .arb_any    (bi_rpt_any)
+      .arb_take   (bi_report_any),
+      .arb_gnt    (bi_report_onehot),
+      .arb_gnt_idx(bi_report_idx),
+      .arb_any    (bi_report_any)
   );
 
 
@@ -342,28 +342,28 @@ module vh_snp (
       snp_trk_done_valid <= 1'b0;
       snp_sf_done_valid  <= 1'b0;
     end else begin
-      snp_trk_done_valid <= trk_rpt_any;
-      snp_sf_done_valid  <= bi_rpt_any;
+      snp_trk_done_valid <= trk_report_any;
+      snp_sf_done_valid  <= bi_report_any;
     end
   end
 
   always @(posedge clk) begin
-    if (trk_rpt_any) begin
-      snp_trk_done_trk         <= trk_rpt_idx;
-      snp_trk_done_keep_vec    <= trk_rpt_unans | trk_rpt_sent;
+    if (trk_report_any) begin
+      snp_trk_done_trk         <= trk_report_idx;
+      snp_trk_done_keep_vec    <= trk_report_unanswered | trk_report_sent;
       snp_trk_done_owner_valid <= |(slot_owner_valid & slot_report & TRK_SLOTS);
-      snp_trk_done_owner       <= trk_rpt_owner;
+      snp_trk_done_owner       <= trk_report_owner;
       snp_trk_done_owner_dirty <= |(slot_owner_dirty & slot_report & TRK_SLOTS);
       snp_trk_done_fwd         <= |(slot_fwd & slot_report & TRK_SLOTS);
       snp_trk_done_dhome       <= |(slot_dhome & slot_report & TRK_SLOTS);
       snp_trk_done_pdirty      <= |(slot_pdirty & slot_report & TRK_SLOTS);
-      snp_trk_done_unanswered  <= trk_rpt_unans;
+      snp_trk_done_unanswered  <= trk_report_unanswered;
     end
-    if (bi_rpt_any) begin
-      snp_sf_done_bi         <= bi_rpt_idx;
+    if (bi_report_any) begin
+      snp_sf_done_bi         <= bi_report_idx;
       snp_sf_done_dhome      <= |(slot_dhome & slot_report & ~TRK_SLOTS);
       snp_sf_done_pdirty     <= |(slot_pdirty & slot_report & ~TRK_SLOTS);
-      snp_sf_done_unanswered <= bi_rpt_unans;
+      snp_sf_done_unanswered <= bi_report_unanswered;
     end
   end
 
@@ -373,24 +373,24 @@ module vh_snp (
     send_vec = {VEC_W{1'b0}};
     rsp_wait = {VEC_W{1'b0}};
     rsp_slot_match = 1'b0;
-    trk_rpt_unans = {VEC_W{1'b0}};
-    trk_rpt_sent = {VEC_W{1'b0}};
-    trk_rpt_owner = {VH_CORE_W{1'b0}};
-    bi_rpt_unans = {VEC_W{1'b0}};
+    trk_report_unanswered = {VEC_W{1'b0}};
+    trk_report_sent = {VEC_W{1'b0}};
+    trk_report_owner = {VH_CORE_W{1'b0}};
+    bi_report_unanswered = {VEC_W{1'b0}};
     for (k = 0; k < SLOT_N; k = k + 1) begin
-      send_vec = send_vec | (slot_unans[k*VEC_W+:VEC_W] & ~slot_sent[k*VEC_W+:VEC_W] &
+      send_vec = send_vec | (slot_unanswered[k*VEC_W+:VEC_W] & ~slot_sent[k*VEC_W+:VEC_W] &
           {VEC_W{send_onehot[k]}});
-      rsp_wait = rsp_wait | (slot_unans[k*VEC_W+:VEC_W] & slot_sent[k*VEC_W+:VEC_W] &
+      rsp_wait = rsp_wait | (slot_unanswered[k*VEC_W+:VEC_W] & slot_sent[k*VEC_W+:VEC_W] &
           {VEC_W{rsp_slot_onehot[k]}});
       rsp_slot_match = rsp_slot_match | (rsp_slot_onehot[k] && slot_live[k] && !slot_aborted[k]
           && slot_gen[k*VH_GEN_W+:VH_GEN_W] == rsp_gen);
       if (k < VH_TRK_N) begin
-        trk_rpt_unans = trk_rpt_unans | (slot_unans[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
-        trk_rpt_sent = trk_rpt_sent | (slot_sent[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
-        trk_rpt_owner = trk_rpt_owner |
+        trk_report_unanswered = trk_report_unanswered | (slot_unanswered[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        trk_report_sent = trk_report_sent | (slot_sent[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        trk_report_owner = trk_report_owner |
             (slot_owner[k*VH_CORE_W+:VH_CORE_W] & {VH_CORE_W{slot_report[k]}});
       end else begin
-        bi_rpt_unans = bi_rpt_unans | (slot_unans[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        bi_report_unanswered = bi_report_unanswered | (slot_unanswered[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
       end
     end
   end
@@ -428,34 +428,34 @@ module vh_snp (
 
       wire picked = send_take && send_onehot[s];
       wire answered = rsp_take && rsp_slot_onehot[s];
-      wire [VEC_W-1:0] unans_q = slot_unans[s*VEC_W+:VEC_W];
+      wire [VEC_W-1:0] unanswered_q = slot_unanswered[s*VEC_W+:VEC_W];
       wire [VEC_W-1:0] sent_q = slot_sent[s*VEC_W+:VEC_W];
       wire [VEC_W-1:0] sent_set = picked ? send_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] answer_bit = answered ? rsp_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] sent_clr = rsp_keep ? {VEC_W{1'b0}} : answer_bit;
 
       assign slot_sendable[s] = slot_live[s] && !slot_aborted[s] && slot_to_send[s];
-      assign slot_done[s] = slot_live[s] && (slot_aborted[s] || ~|unans_q);
+      assign slot_done[s] = slot_live[s] && (slot_aborted[s] || ~|unanswered_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           slot_live[s] <= 1'b0;
           slot_aborted[s] <= 1'b0;
-          slot_unans[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_unanswered[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
           slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
           slot_to_send[s] <= 1'b0;
         end else if (start) begin
           slot_live[s] <= 1'b1;
           slot_aborted[s] <= 1'b0;
-          slot_unans[s*VEC_W+:VEC_W] <= job_vec;
+          slot_unanswered[s*VEC_W+:VEC_W] <= job_vec;
           slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
           slot_to_send[s] <= job_any;
         end else begin
           if (slot_report[s]) slot_live[s] <= 1'b0;
           if (abort && slot_live[s]) slot_aborted[s] <= 1'b1;
           if (picked) slot_to_send[s] <= send_more;
-          slot_unans[s*VEC_W+:VEC_W] <= unans_q & ~answer_bit;
-          slot_sent[s*VEC_W+:VEC_W]  <= (sent_q | sent_set) & ~sent_clr;
+          slot_unanswered[s*VEC_W+:VEC_W] <= unanswered_q & ~answer_bit;
+          slot_sent[s*VEC_W+:VEC_W] <= (sent_q | sent_set) & ~sent_clr;
         end
       end
 
@@ -488,16 +488,16 @@ module vh_snp (
   generate
     for (c = 0; c < VH_CORE_N; c = c + 1) begin : g_wbpend
       wire [WBPEND_W-1:0] count_q = wbpend_count[c*WBPEND_W+:WBPEND_W];
-      wire inc = rsp_take && rsp_is_bi && rsp_wbpend && rsp_src[VH_CORE_W-1:0] == c;
-      wire dec = dir_p4_wbpend_dec_valid && dir_p4_wbpend_dec_node == c;
+      wire increment = rsp_take && rsp_is_bi && rsp_wbpend && rsp_src[VH_CORE_W-1:0] == c;
+      wire decrement = dir_p4_wbpend_dec_valid && dir_p4_wbpend_dec_node == c;
 
       assign snp_wbpend_nz[c] = |count_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) wbpend_count[c*WBPEND_W+:WBPEND_W] <= {WBPEND_W{1'b0}};
-        else if (inc && !dec && count_q != WBPEND_MAX)
+        else if (increment && !decrement && count_q != WBPEND_MAX)
           wbpend_count[c*WBPEND_W+:WBPEND_W] <= count_q + 1'b1;
-        else if (dec && !inc && count_q != {WBPEND_W{1'b0}})
+        else if (decrement && !increment && count_q != {WBPEND_W{1'b0}})
           wbpend_count[c*WBPEND_W+:WBPEND_W] <= count_q - 1'b1;
       end
     end
