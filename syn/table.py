@@ -9,6 +9,9 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 ROW = re.compile(r"^\s+(Macro|Tie cell|Buffer|Inverter|Sequential cell|"
                  r"Multi-Input combinational cell|Total)\s+(\d+)\s+([\d.]+)$")
 PATH = re.compile(r"^(\S+) \([^)]*\)\s+(\S+) \([^)]*\)\s+(-?[\d.]+)$")
+SECTION = re.compile(r"^=== (.+) ===$")
+CELL = re.compile(r"^\s+(\d+)\s+([\d.E+]+)\s+(\S+_ASAP7_\S+|fake\S+)$")
+FLOP = re.compile(r"^(DFF|DHL|DLL|SDF|ASYNC_DFF)")
 
 
 def parse(report):
@@ -39,10 +42,42 @@ def parse(report):
             "slack": slack, "failing": failing, "paths": paths}
 
 
+def units(stat):
+    """Sum the cells of a hierarchical run by the instance under the top that holds them."""
+    totals = {}
+    unit = None
+    for line in stat.read_text(errors="replace").splitlines():
+        match = SECTION.match(line)
+        if match:
+            name = match.group(1)
+            path = name.split("$", 1)[1].split(".") if "$" in name else [name]
+            unit = path[1] if len(path) > 1 else path[0]
+            if " " in name:
+                unit = None
+            continue
+        match = CELL.match(line)
+        if unit is None or not match:
+            continue
+        count, area, cell = int(match.group(1)), float(match.group(2)), match.group(3)
+        row = totals.setdefault(unit, {"cells": 0, "flops": 0, "area": 0.0, "macros": 0,
+                                       "macro_area": 0.0})
+        if cell.startswith("fake"):
+            row["macros"] += count
+            row["macro_area"] += area
+        else:
+            row["cells"] += count
+            row["area"] += area
+            if FLOP.match(cell):
+                row["flops"] += count
+    return totals
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--work", default="build/syn", help="folder holding one run per unit")
     ap.add_argument("--paths", type=int, default=3, help="worst paths listed per unit")
+    ap.add_argument("--units", action="store_true",
+                    help="also split each run by the instances under its top (synth_stat.txt)")
     opts = ap.parse_args()
     reports = sorted((ROOT / opts.work).glob("*/reports/asap7/*/base/synth_timing.rpt"))
     if not reports:
@@ -67,6 +102,19 @@ def main():
     for unit, row in rows:
         for start, end, slack in row["paths"][:opts.paths]:
             print("%-10s %8.0f  %s -> %s" % (unit, slack, start, end))
+    if opts.units:
+        for report in reports:
+            stat = report.with_name("synth_stat.txt")
+            if not stat.exists():
+                print("\nno %s" % stat)
+                return 1
+            print("\n%s by instance\n" % report.parts[-3])
+            print("| Instance | Cells | Flops | Area (um2) | Macros | Macro area (um2) |")
+            print("|---|---|---|---|---|---|")
+            for unit, row in sorted(units(stat).items(), key=lambda item: -item[1]["cells"]):
+                print("| %s | %d | %d | %.0f | %d | %.0f |" % (
+                    unit, row["cells"], row["flops"], row["area"], row["macros"],
+                    row["macro_area"]))
     return 0
 
 
