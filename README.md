@@ -67,16 +67,17 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 3,384,548 states, pipeline model 940,180 states, no error | no error | `make model` |
-| Full-size slice, ASAP7 cells | 605,952, of them 58,691 flip-flops and 773 macros | none stated | `make synth` |
-| Full-size slice, area | 722,709 um2, of it 648,121 um2 in macros | none stated | `make synth` |
-| Worst setup slack at the slow corner, 2,500 ps clock, before placement | -60,212 ps, and -3,176 ps on the worst path that does not start at the reset synchronizer | 0 ps or more | `make synth` |
+| Full-size slice, ASAP7 cells | 630,094, of them 64,038 flip-flops and 773 macros | none stated | `make synth`, `python3 syn/table.py` |
+| Full-size slice, area | 726,370 um2, of it 648,121 um2 in macros | none stated | `make synth`, `python3 syn/table.py` |
+| Worst setup slack at the slow corner, 2,500 ps clock, before placement | -60,653 ps on the reset gating of the ports, -3,004 ps on the worst other path | 0 ps or more | `make synth` |
 | `.ci/run` wall time, 6 CPUs / 2 CPUs | 9 min 7 s / 19 min 42 s | about ten minutes | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
 The synthesis figures are taken before placement, where nets are not buffered (see
-Synthesis), so the slack figure says more about fan-out than about logic depth. They were
-measured on the design before the last two timing changes (the LLC data bank port register
-and the early back-invalidation compare), which the per-unit runs in the known issues cover.
-The known issues list the paths. The two CI times were taken while other builds ran on the
+Synthesis). They were measured on the design as it stood before the port enables replaced
+the reset gating, so the -60,653 ps is the delay of the unbuffered reset net of about
+19,000 loads and not a logic path. The enables take that net off every data path, and the
+-3,004 ps path in the tracker is the one to read, but the full slice has not been
+synthesized again since. The known issues list the paths. The two CI times were taken while other builds ran on the
 machine, and the 2-CPU run was made on the tree before the last LLC data, SF and reference
 monitor changes, which add no build or test steps.
 
@@ -125,6 +126,47 @@ may thus use three quarters of the period for its half of a path to another unit
 two halves that both do so fail together although each unit meets timing alone. Such
 paths are seen only in the whole slice.
 
+The synchronized reset drives only asynchronous reset pins. The port handshakes that must
+be low in reset (link credits, mesh and AXI valids, AXI readies and PREADY) are gated in
+vh_home by four enable flops, one per port group (mesh in, mesh out, AXI, APB). The reset
+clears them, and they rise one cycle after its release, while every unit output still has
+its reset value. Before placement the reset net is one ideal net, so `syn/timing.tcl` does
+not time the asynchronous pins. In layout the net is buffered like any other, and
+`syn/signoff.tcl` checks it for recovery and removal, which OpenSTA does by default.
+
+The full slice at the start of this round splits as follows by the instances under
+vh_home (`python3 syn/table.py --units`). The vh_home row holds what the flow flattened
+into the top, which is vh_egr, the reset synchronizer and the logic of vh_trk outside its
+submodules.
+
+| Instance | Cells | Flops | Area (um2) | Macros | Macro area (um2) |
+|---|---|---|---|---|---|
+| u_trk | 128,145 | 13,927 | 15,707 | 0 | 0 |
+| u_lld | 121,842 | 7,834 | 13,953 | 384 | 528,000 |
+| u_sf | 85,826 | 3,404 | 9,782 | 264 | 72,600 |
+| u_mem | 57,039 | 6,915 | 7,419 | 7 | 1,697 |
+| u_dbuf | 54,300 | 6,134 | 7,069 | 27 | 7,288 |
+| u_snp | 48,207 | 6,049 | 5,979 | 1 | 275 |
+| u_arb | 32,301 | 5,624 | 4,582 | 0 | 0 |
+| u_cmp | 24,828 | 4,966 | 3,672 | 0 | 0 |
+| u_llt | 20,872 | 1,235 | 2,549 | 88 | 24,200 |
+| u_ras | 19,272 | 2,044 | 2,458 | 0 | 0 |
+| u_excl | 12,285 | 1,572 | 1,602 | 0 | 0 |
+| u_amo | 11,417 | 1,548 | 1,521 | 2 | 459 |
+| u_ing | 6,603 | 1,319 | 964 | 0 | 0 |
+| u_regs | 4,115 | 519 | 534 | 0 | 0 |
+| vh_home | 2,269 | 948 | 463 | 0 | 0 |
+
+These units were synthesized on their own after this round's changes to them (`make
+synth UNIT=...`). Every one meets the 2,500 ps clock.
+
+| Unit | Cells | Flops | Area (um2) | Macros | Worst slack (ps) | Worst path |
+|---|---|---|---|---|---|---|
+| vh_snp | 46,858 | 6,047 | 5,884 | 1 | +884 | `slot_live` to `slot_to_send` |
+| vh_excl | 12,564 | 1,572 | 1,623 | 0 | +1,041 | `dir_p4_excl_set_rq` to `excl_p3_ok` |
+| vh_regs | 4,128 | 519 | 541 | 0 | +1,120 | `apb_penable` to `reg_ras_valid` |
+| vh_egr | 1,637 | 479 | 276 | 0 | +1,646 | `cmp_egr_dat_valid` to the DAT credit counter |
+
 ### Layout
 
 The slice is laid out unit by unit, each unit with the configuration and constraints
@@ -139,9 +181,9 @@ this machine in reasonable time. Nine of the fifteen units are below that size i
 synth UNIT=...`. The other six (vh_trk, vh_lld, vh_snp, vh_sf, vh_mem and vh_dbuf, from
 about 127,000 down to 49,000 cells) will take the longest. The reduced set count is
 still used per unit because it cuts the number of macros in vh_sf, vh_llt and vh_lld,
-which keeps macro placement tractable. vh_home holds no registers of its own, only
-wiring and the reset gating of a few valid and credit outputs, so the units cover all of
-its sequential logic. The assembly of the laid-out units is not built.
+which keeps macro placement tractable. vh_home itself holds only wiring, the reset
+synchronizer and the four port enables, so the units cover nearly all of the sequential
+logic. The assembly of the laid-out units is not built.
 
 ## Known issues
 
@@ -151,27 +193,32 @@ found by review, with its reason.
 - `scrub_errors` fails because LLC data scrubbing is not built. The scrubber walks the SF
   and LLC tag sets only, so a correctable or uncorrectable error in the LLC data stays
   until a demand read finds it. The SF and LLC tag parts of the test pass.
-- Timing at 400 MHz is not met. In the full-size slice (`make synth`) the worst path runs
-  from the reset synchronizer through the reset gating of the port handshakes, with a
-  fan-out of about 19,000 that placement has not yet buffered. The worst other path
-  (-3,176 ps) starts at the P1 set address in `vh_trk_p0`, which drives the read address of
-  every SF and LLC tag macro, and ends in the P0 choice. Per unit (`make synth UNIT=...`):
+- Timing at 400 MHz is not met. In the full-size slice (`make synth`) the worst path that
+  is not the reset net (-3,004 ps, see Measured results) starts at the P1 set address in
+  `vh_trk_p0`, which drives the read address of every SF and LLC tag macro, and ends in the
+  P0 choice. Per unit (`make synth UNIT=...`):
   vh_lld went from -2,823 ps to +701 ps with a registered bank port, vh_sf from -1,292 ps to
   -745 ps with the early back-invalidation compare (the rest is the row writer, from
   `dir_p4_valid` to the tag RAM write data), and vh_trk stays at -988 ps (from `ent_live`
   through the P0 choice to `trk_ras_p0_gnt`). One attempt at a registered P0 pick made vh_trk
   worse (-1,316 ps) and was not kept. The other units met 2,500 ps when they were last
   synthesized on their own, before this round's changes to vh_arb, vh_dbuf, vh_cmp, vh_mem,
-  vh_snp, vh_amo and vh_ing, which have not been synthesized again.
+  vh_amo and vh_ing, which have not been synthesized again.
 - `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
   so no unit has a layout yet.
-- The slice is far larger than its arrays need: about 636,000 ASAP7 cells of logic
-  around 770 macros (`make synth`). The largest are the tracker entries (vh_trk, about
+- The slice is far larger than its arrays need: about 629,000 ASAP7 cells of logic
+  around 773 macros (`make synth`). The largest are the tracker entries (vh_trk, about
   127,000 cells in `make synth UNIT=vh_trk`), the row multiplexers of the LLC data macros
   inside `vh_ram_1p`, vh_snp, vh_sf and vh_mem. Per-entry fields that are read at a known
-  stage are still in flip-flops in vh_trk, vh_snp and vh_cmp. The arbiter grew to keep its
-  exact retry order (about 22,000 generic gates against 19,000 before), and the line
-  buffers grew with the close and the write-time stale check.
+  stage are still in flip-flops in vh_trk and vh_cmp. Most of vh_snp is its two vectors
+  per job (unanswered and sent, 4,608 flip-flops), which are written for up to three jobs
+  and read for four in every cycle, so they cannot sit behind a one-read, one-write RAM.
+  The job generation moved into the payload RAM, which changed little (46,768 cells and
+  5,898 um2 before, 46,858 cells and 5,884 um2 after). The owners reported at the end of a
+  job are read at a known stage too, but at 320 bits `vh_ram_1r1w` would build them from
+  flip-flops as well. The arbiter grew to keep its exact retry order (about 22,000 generic
+  gates against 19,000 before), and the line buffers grew with the close and the
+  write-time stale check.
 - A memory read into a line buffer (the fill of a partial write) that the tracker timeout
   closes still writes nothing. The specification treats it as missing data, written
   poisoned.
