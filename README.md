@@ -185,6 +185,18 @@ which keeps macro placement tractable. vh_home itself holds only wiring, the res
 synchronizer and the four port enables, so the units cover nearly all of the sequential
 logic. The assembly of the laid-out units is not built.
 
+Each layout below was made with `make pnr UNIT=<unit>` and passed `syn/signoff.tcl` (every
+net routed, no router DRC violation, no negative setup or hold slack at either corner
+after routing, with extracted parasitics). The cells exclude fill and tap cells, and the
+run time was taken while other jobs shared the machine.
+
+| Unit | Cells | Cell area (um2) | Core area (um2) | Setup slack (ps) | Hold slack (ps) | Router DRC | Run time |
+|---|---|---|---|---|---|---|---|
+| vh_regs | 5,056 | 613 | 1,338 | +956 | +7 | 0 | 56 min |
+
+The vh_regs layout was made from vh_regs as it stood before PREADY lost its reset gate and
+its counters were renamed.
+
 ## Known issues
 
 Each line names a failing test, a missed target, a feature not yet built or a weakness
@@ -204,8 +216,8 @@ found by review, with its reason.
   worse (-1,316 ps) and was not kept. The other units met 2,500 ps when they were last
   synthesized on their own, before this round's changes to vh_arb, vh_dbuf, vh_cmp, vh_mem,
   vh_amo and vh_ing, which have not been synthesized again.
-- `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
-  so no unit has a layout yet.
+- Only vh_regs has been laid out (see Layout). The other units have not been run through
+  `make pnr`.
 - The slice is far larger than its arrays need: about 629,000 ASAP7 cells of logic
   around 773 macros (`make synth`). The largest are the tracker entries (vh_trk, about
   127,000 cells in `make synth UNIT=vh_trk`), the row multiplexers of the LLC data macros
