@@ -131,8 +131,13 @@ be low in reset (link credits, mesh and AXI valids, AXI readies and PREADY) are 
 vh_home by four enable flops, one per port group (mesh in, mesh out, AXI, APB). The reset
 clears them, and they rise one cycle after its release, while every unit output still has
 its reset value. Before placement the reset net is one ideal net, so `syn/timing.tcl` does
-not time the asynchronous pins. In layout the net is buffered like any other, and
-`syn/signoff.tcl` checks it for recovery and removal, which OpenSTA does by default.
+not time the asynchronous pins. Placement buffers the net like any other, and OpenSTA
+checks recovery and removal on it by default, but only in the assembled slice, where it
+starts at the synchronizer. In a unit layout `rst_n` is a port, which the SDC does not time.
+To see what the check would find, the vh_regs layout was timed once more by hand with
+`rst_n` given the input delays of the data ports. Recovery met with 1,477 ps to spare
+through four buffers placed on the net, and removal failed by 101 ps against the 20 ps
+minimum input delay, which the flow repairs for hold on data pins but not for removal.
 
 The full slice at the start of this round splits as follows by the instances under
 vh_home (`python3 syn/table.py --units`). The vh_home row holds what the flow flattened
