@@ -6,10 +6,10 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 # Compiled testbench objects, shared by the test and mutant builds
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
-# Layout runs unit by unit at the reduced set count
+# Layout runs unit by unit at the reduced set count, smallest unit first
 SET_W_PNR ?= 6
-PNR_UNITS ?= vh_ing vh_egr vh_arb vh_trk vh_sf vh_llt vh_snp vh_excl vh_lld vh_mem vh_dbuf \
-  vh_cmp vh_amo vh_ras vh_regs
+PNR_UNITS ?= vh_egr vh_regs vh_ing vh_amo vh_excl vh_ras vh_llt vh_cmp vh_arb vh_snp vh_dbuf \
+  vh_mem vh_sf vh_lld vh_trk
 
 RTL_F := rtl/vh_home.f
 CHK_F := rtl/vh_chk.f
