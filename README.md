@@ -77,9 +77,9 @@ Synthesis). They were measured on the design as it stood before the port enables
 the reset gating, so the -60,653 ps is the delay of the unbuffered reset net of about
 19,000 loads and not a logic path. The enables take that net off every data path, and the
 -3,004 ps path in the tracker is the one to read, but the full slice has not been
-synthesized again since. The known issues list the paths. The two CI times were taken while other builds ran on the
-machine, and the 2-CPU run was made on the tree before the last LLC data, SF and reference
-monitor changes, which add no build or test steps.
+synthesized again since. The known issues list the paths. The two CI times were taken
+while other builds ran on the machine, and the 2-CPU run was made on the tree before the
+last LLC data, SF and reference monitor changes, which add no build or test steps.
 
 ## Build and test
 
@@ -134,10 +134,10 @@ its reset value. Before placement the reset net is one ideal net, so `syn/timing
 not time the asynchronous pins. Placement buffers the net like any other, and OpenSTA
 checks recovery and removal on it by default, but only in the assembled slice, where it
 starts at the synchronizer. In a unit layout `rst_n` is a port, which the SDC does not time.
-To see what the check would find, the vh_regs layout was timed once more by hand with
-`rst_n` given the input delays of the data ports. Recovery met with 1,477 ps to spare
-through four buffers placed on the net, and removal failed by 101 ps against the 20 ps
-minimum input delay, which the flow repairs for hold on data pins but not for removal.
+A one-off OpenSTA run on the vh_regs layout, with `rst_n` given the input delays of the data
+ports, shows what the check finds. Recovery met with 1,477 ps to spare through four buffers
+that placement put on the net, and removal failed by 101 ps against the 20 ps minimum input
+delay, which the flow repairs for hold on data pins but not for removal.
 
 The full slice at the start of this round splits as follows by the instances under
 vh_home (`python3 syn/table.py --units`). The vh_home row holds what the flow flattened
@@ -223,6 +223,9 @@ found by review, with its reason.
   vh_amo and vh_ing, which have not been synthesized again.
 - Only vh_regs has been laid out (see Layout). The other units have not been run through
   `make pnr`.
+- Recovery and removal on the reset tree are timed only in the assembled slice, which is not
+  laid out, because a unit's `rst_n` port is a false path in `syn/constraint.sdc`. Timed
+  like a data input, the reset of the vh_regs layout fails removal by 101 ps.
 - The slice is far larger than its arrays need: about 629,000 ASAP7 cells of logic
   around 773 macros (`make synth`). The largest are the tracker entries (vh_trk, about
   127,000 cells in `make synth UNIT=vh_trk`), the row multiplexers of the LLC data macros
