@@ -70,6 +70,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Full-size slice, ASAP7 cells | 630,094, of them 64,038 flip-flops and 773 macros | none stated | `make synth`, `python3 syn/table.py` |
 | Full-size slice, area | 726,370 um2, of it 648,121 um2 in macros | none stated | `make synth`, `python3 syn/table.py` |
 | Worst setup slack at the slow corner, 2,500 ps clock, before placement | -60,653 ps on the reset gating of the ports, -3,004 ps on the worst other path | 0 ps or more | `make synth` |
+| Unit layouts at `SET_W=6`, worst slack after routing at either corner | vh_regs: setup +956 ps, hold +7 ps, no router DRC violation (the other units not laid out) | 0 ps or more | `make pnr UNIT=vh_regs` |
 | `.ci/run` wall time, 6 CPUs / 2 CPUs | 9 min 7 s / 19 min 42 s | about ten minutes | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
 The synthesis figures are taken before placement, where nets are not buffered (see
