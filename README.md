@@ -70,7 +70,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Full-size slice, ASAP7 cells | 630,094, of them 64,038 flip-flops and 773 macros | none stated | `make synth`, `python3 syn/table.py` |
 | Full-size slice, area | 726,370 um2, of it 648,121 um2 in macros | none stated | `make synth`, `python3 syn/table.py` |
 | Worst setup slack at the slow corner, 2,500 ps clock, before placement | -60,653 ps on the reset gating of the ports, -3,004 ps on the worst other path | 0 ps or more | `make synth` |
-| Unit layouts at `SET_W=6`, worst slack after routing at either corner | vh_regs: setup +956 ps, hold +7 ps, no router DRC violation (the other units not laid out) | 0 ps or more | `make pnr UNIT=vh_regs` |
+| Unit layouts at `SET_W=6`, worst slack after routing at either corner | vh_regs: setup +956 ps, hold +7 ps; vh_excl: setup +869 ps, hold +18 ps; no router DRC violation (the other units not laid out) | 0 ps or more | `make pnr UNIT=vh_regs`, `make pnr UNIT=vh_excl` |
 | `.ci/run` wall time, 6 CPUs / 2 CPUs | 9 min 7 s / 19 min 42 s | about ten minutes | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
 The synthesis figures are taken before placement, where nets are not buffered (see
@@ -199,6 +199,7 @@ run time was taken while other jobs shared the machine.
 | Unit | Cells | Cell area (um2) | Core area (um2) | Setup slack (ps) | Hold slack (ps) | Router DRC | Run time |
 |---|---|---|---|---|---|---|---|
 | vh_regs | 5,056 | 613 | 1,338 | +956 | +7 | 0 | 56 min |
+| vh_excl | 12,756 | 1,706 | 4,036 | +869 | +18 | 0 | 74 min |
 
 The vh_regs layout was made from vh_regs as it stood before PREADY lost its reset gate and
 its counters were renamed.
@@ -222,8 +223,8 @@ found by review, with its reason.
   worse (-1,316 ps) and was not kept. The other units met 2,500 ps when they were last
   synthesized on their own, before this round's changes to vh_arb, vh_dbuf, vh_cmp, vh_mem,
   vh_amo and vh_ing, which have not been synthesized again.
-- Only vh_regs has been laid out (see Layout). The other units have not been run through
-  `make pnr`.
+- Only vh_regs and vh_excl have been laid out (see Layout). The other units have not been
+  run through `make pnr`.
 - Recovery and removal on the reset tree are timed only in the assembled slice, which is not
   laid out, because a unit's `rst_n` port is a false path in `syn/constraint.sdc`. Timed
   like a data input, the reset of the vh_regs layout fails removal by 101 ps.
