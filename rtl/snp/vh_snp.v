@@ -2,7 +2,8 @@
 // holds two bits per core: unanswered, and sent (or, once answered, kept listed). We send
 // one snoop per cycle, rotating over the slots that have one to send, fold each SnpResp
 // into its slot, and report a job when nothing is unanswered or when its owner aborts it.
-// The snoop payload of every slot lives in one RAM that is read when a snoop is picked.
+// The payload of every job, with its generation, lives in one RAM that is read when a snoop
+// is picked.
 module vh_snp (
     input wire clk,
     input wire rst_n,
@@ -85,7 +86,7 @@ module vh_snp (
   localparam SLOT_W = 7;
   localparam [SLOT_W-1:0] BI_BASE = VH_TRK_N[SLOT_W-1:0];
   localparam VEC_W = VH_CORE_N;
-  localparam PAYLOAD_W = VH_SNP_OPC_W + VH_LINE_W + VH_NODE_W + VH_TXN_W;
+  localparam PAYLOAD_W = VH_SNP_OPC_W + VH_LINE_W + VH_NODE_W + VH_TXN_W + VH_GEN_W;
   localparam WBPEND_W = 4;
   localparam [WBPEND_W-1:0] WBPEND_MAX = {WBPEND_W{1'b1}};
   localparam [SLOT_N-1:0] TRK_SLOTS = {{VH_BI_N{1'b0}}, {VH_TRK_N{1'b1}}};
@@ -98,7 +99,7 @@ module vh_snp (
   reg [SLOT_N*VH_GEN_W-1:0] slot_gen;
   // A core is to be sent when unanswered and not sent, awaited when unanswered and sent,
   // and kept listed when answered with the sent bit left set
-  reg [SLOT_N*VEC_W-1:0] slot_unans;
+  reg [SLOT_N*VEC_W-1:0] slot_unanswered;
   reg [SLOT_N*VEC_W-1:0] slot_sent;
   reg [SLOT_N-1:0] slot_owner_valid;
   reg [SLOT_N*VH_CORE_W-1:0] slot_owner;
@@ -110,10 +111,10 @@ module vh_snp (
   // Selected slot fields
   reg [VEC_W-1:0] rsp_wait;
   reg rsp_slot_match;
-  reg [VEC_W-1:0] trk_rpt_unans;
-  reg [VEC_W-1:0] trk_rpt_sent;
-  reg [VH_CORE_W-1:0] trk_rpt_owner;
-  reg [VEC_W-1:0] bi_rpt_unans;
+  reg [VEC_W-1:0] trk_report_unanswered;
+  reg [VEC_W-1:0] trk_report_sent;
+  reg [VH_CORE_W-1:0] trk_report_owner;
+  reg [VEC_W-1:0] bi_report_unanswered;
 
   wire [SLOT_N-1:0] slot_sendable;
   wire [SLOT_N-1:0] slot_done;
@@ -144,14 +145,12 @@ module vh_snp (
   wire [   SLOT_W-1:0] send_slot;
   wire                 send_any;
   reg  [    VEC_W-1:0] send_vec;
-  reg  [ VH_GEN_W-1:0] send_gen;
   wire [    VEC_W-1:0] send_bit;
   wire [VH_CORE_W-1:0] send_target;
 
   reg                  s1_valid;
   reg  [   SLOT_W-1:0] s1_slot;
   reg  [VH_CORE_W-1:0] s1_target;
-  reg  [ VH_GEN_W-1:0] s1_gen;
 
   vh_rr_arb #(
       .N (SLOT_N),
@@ -184,9 +183,15 @@ module vh_snp (
 
   wire [SLOT_W-1:0] payload_waddr = dir_p4_snp_valid ? {1'b0, dir_p4_snp_htid[VH_TRK_W-1:0]} :
       BI_BASE + {{(SLOT_W - VH_BI_W) {1'b0}}, sf_snp_job_bi};
-  wire [PAYLOAD_W-1:0] payload_wdata = dir_p4_snp_valid ?
-      {dir_p4_snp_opc, dir_p4_snp_line, dir_p4_snp_fwd_node, dir_p4_snp_fwd_txnid} :
-      {VH_SNP_CLEAN_INVALID, sf_snp_job_line, {(VH_NODE_W + VH_TXN_W) {1'b0}}};
+  wire [PAYLOAD_W-1:0] payload_wdata = dir_p4_snp_valid ? {
+    dir_p4_snp_opc,
+    dir_p4_snp_line,
+    dir_p4_snp_fwd_node,
+    dir_p4_snp_fwd_txnid,
+    dir_p4_snp_htid[VH_HTID_GEN_LSB+:VH_GEN_W]
+  } : {
+    VH_SNP_CLEAN_INVALID, sf_snp_job_line, {(VH_NODE_W + VH_TXN_W) {1'b0}}, sf_snp_job_gen
+  };
 
   vh_ram_1r1w #(
       .DEPTH(SLOT_N),
@@ -211,7 +216,6 @@ module vh_snp (
     if (send_take) begin
       s1_slot   <= send_slot;
       s1_target <= send_target;
-      s1_gen    <= send_gen;
     end
   end
 
@@ -220,12 +224,14 @@ module vh_snp (
   wire [   VH_LINE_W-1:0] s1_line;
   wire [   VH_NODE_W-1:0] s1_fwd_node;
   wire [    VH_TXN_W-1:0] s1_fwd_txnid;
+  wire [    VH_GEN_W-1:0] s1_gen;
   wire [   VH_HTID_W-1:0] s1_htid;
 
   assign s1_opc = payload_rdata[PAYLOAD_W-1-:VH_SNP_OPC_W];
-  assign s1_line = payload_rdata[VH_NODE_W+VH_TXN_W+:VH_LINE_W];
-  assign s1_fwd_node = payload_rdata[VH_TXN_W+:VH_NODE_W];
-  assign s1_fwd_txnid = payload_rdata[0+:VH_TXN_W];
+  assign s1_line = payload_rdata[VH_NODE_W+VH_TXN_W+VH_GEN_W+:VH_LINE_W];
+  assign s1_fwd_node = payload_rdata[VH_TXN_W+VH_GEN_W+:VH_NODE_W];
+  assign s1_fwd_txnid = payload_rdata[VH_GEN_W+:VH_TXN_W];
+  assign s1_gen = payload_rdata[0+:VH_GEN_W];
   assign s1_htid = s1_bi ? {1'b1, s1_gen, 3'b000, s1_slot[VH_BI_W-1:0]} :
       {1'b0, s1_gen, s1_slot[VH_TRK_W-1:0]};
 
@@ -294,40 +300,40 @@ module vh_snp (
   end
 
   // Completion pick
-  wire trk_rpt_any;
-  wire [VH_TRK_N-1:0] trk_rpt_onehot;
-  wire [VH_TRK_W-1:0] trk_rpt_idx;
-  wire bi_rpt_any;
-  wire [VH_BI_N-1:0] bi_rpt_onehot;
-  wire [VH_BI_W-1:0] bi_rpt_idx;
+  wire trk_report_any;
+  wire [VH_TRK_N-1:0] trk_report_onehot;
+  wire [VH_TRK_W-1:0] trk_report_idx;
+  wire bi_report_any;
+  wire [VH_BI_N-1:0] bi_report_onehot;
+  wire [VH_BI_W-1:0] bi_report_idx;
   wire [SLOT_N-1:0] slot_report = {
-    bi_rpt_onehot & {VH_BI_N{bi_rpt_any}}, trk_rpt_onehot & {VH_TRK_N{trk_rpt_any}}
+    bi_report_onehot & {VH_BI_N{bi_report_any}}, trk_report_onehot & {VH_TRK_N{trk_report_any}}
   };
 
   vh_rr_arb #(
       .N (VH_TRK_N),
       .IW(VH_TRK_W)
-  ) u_trk_rpt_arb (
+  ) u_trk_report_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .arb_req    (slot_done[VH_TRK_N-1:0]),
-      .arb_take   (trk_rpt_any),
-      .arb_gnt    (trk_rpt_onehot),
-      .arb_gnt_idx(trk_rpt_idx),
-      .arb_any    (trk_rpt_any)
+      .arb_take   (trk_report_any),
+      .arb_gnt    (trk_report_onehot),
+      .arb_gnt_idx(trk_report_idx),
+      .arb_any    (trk_report_any)
   );
 
   vh_rr_arb #(
       .N (VH_BI_N),
       .IW(VH_BI_W)
-  ) u_bi_rpt_arb (
+  ) u_bi_report_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .arb_req    (slot_done[SLOT_N-1:VH_TRK_N]),
-      .arb_take   (bi_rpt_any),
-      .arb_gnt    (bi_rpt_onehot),
-      .arb_gnt_idx(bi_rpt_idx),
-      .arb_any    (bi_rpt_any)
+      .arb_take   (bi_report_any),
+      .arb_gnt    (bi_report_onehot),
+      .arb_gnt_idx(bi_report_idx),
+      .arb_any    (bi_report_any)
   );
 
 
@@ -336,28 +342,28 @@ module vh_snp (
       snp_trk_done_valid <= 1'b0;
       snp_sf_done_valid  <= 1'b0;
     end else begin
-      snp_trk_done_valid <= trk_rpt_any;
-      snp_sf_done_valid  <= bi_rpt_any;
+      snp_trk_done_valid <= trk_report_any;
+      snp_sf_done_valid  <= bi_report_any;
     end
   end
 
   always @(posedge clk) begin
-    if (trk_rpt_any) begin
-      snp_trk_done_trk         <= trk_rpt_idx;
-      snp_trk_done_keep_vec    <= trk_rpt_unans | trk_rpt_sent;
+    if (trk_report_any) begin
+      snp_trk_done_trk         <= trk_report_idx;
+      snp_trk_done_keep_vec    <= trk_report_unanswered | trk_report_sent;
       snp_trk_done_owner_valid <= |(slot_owner_valid & slot_report & TRK_SLOTS);
-      snp_trk_done_owner       <= trk_rpt_owner;
+      snp_trk_done_owner       <= trk_report_owner;
       snp_trk_done_owner_dirty <= |(slot_owner_dirty & slot_report & TRK_SLOTS);
       snp_trk_done_fwd         <= |(slot_fwd & slot_report & TRK_SLOTS);
       snp_trk_done_dhome       <= |(slot_dhome & slot_report & TRK_SLOTS);
       snp_trk_done_pdirty      <= |(slot_pdirty & slot_report & TRK_SLOTS);
-      snp_trk_done_unanswered  <= trk_rpt_unans;
+      snp_trk_done_unanswered  <= trk_report_unanswered;
     end
-    if (bi_rpt_any) begin
-      snp_sf_done_bi         <= bi_rpt_idx;
+    if (bi_report_any) begin
+      snp_sf_done_bi         <= bi_report_idx;
       snp_sf_done_dhome      <= |(slot_dhome & slot_report & ~TRK_SLOTS);
       snp_sf_done_pdirty     <= |(slot_pdirty & slot_report & ~TRK_SLOTS);
-      snp_sf_done_unanswered <= bi_rpt_unans;
+      snp_sf_done_unanswered <= bi_report_unanswered;
     end
   end
 
@@ -365,28 +371,26 @@ module vh_snp (
   integer k;
   always @* begin
     send_vec = {VEC_W{1'b0}};
-    send_gen = {VH_GEN_W{1'b0}};
     rsp_wait = {VEC_W{1'b0}};
     rsp_slot_match = 1'b0;
-    trk_rpt_unans = {VEC_W{1'b0}};
-    trk_rpt_sent = {VEC_W{1'b0}};
-    trk_rpt_owner = {VH_CORE_W{1'b0}};
-    bi_rpt_unans = {VEC_W{1'b0}};
+    trk_report_unanswered = {VEC_W{1'b0}};
+    trk_report_sent = {VEC_W{1'b0}};
+    trk_report_owner = {VH_CORE_W{1'b0}};
+    bi_report_unanswered = {VEC_W{1'b0}};
     for (k = 0; k < SLOT_N; k = k + 1) begin
-      send_vec = send_vec | (slot_unans[k*VEC_W+:VEC_W] & ~slot_sent[k*VEC_W+:VEC_W] &
+      send_vec = send_vec | (slot_unanswered[k*VEC_W+:VEC_W] & ~slot_sent[k*VEC_W+:VEC_W] &
           {VEC_W{send_onehot[k]}});
-      send_gen = send_gen | (slot_gen[k*VH_GEN_W+:VH_GEN_W] & {VH_GEN_W{send_onehot[k]}});
-      rsp_wait = rsp_wait | (slot_unans[k*VEC_W+:VEC_W] & slot_sent[k*VEC_W+:VEC_W] &
+      rsp_wait = rsp_wait | (slot_unanswered[k*VEC_W+:VEC_W] & slot_sent[k*VEC_W+:VEC_W] &
           {VEC_W{rsp_slot_onehot[k]}});
       rsp_slot_match = rsp_slot_match | (rsp_slot_onehot[k] && slot_live[k] && !slot_aborted[k]
           && slot_gen[k*VH_GEN_W+:VH_GEN_W] == rsp_gen);
       if (k < VH_TRK_N) begin
-        trk_rpt_unans = trk_rpt_unans | (slot_unans[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
-        trk_rpt_sent = trk_rpt_sent | (slot_sent[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
-        trk_rpt_owner = trk_rpt_owner |
+        trk_report_unanswered = trk_report_unanswered | (slot_unanswered[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        trk_report_sent = trk_report_sent | (slot_sent[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        trk_report_owner = trk_report_owner |
             (slot_owner[k*VH_CORE_W+:VH_CORE_W] & {VH_CORE_W{slot_report[k]}});
       end else begin
-        bi_rpt_unans = bi_rpt_unans | (slot_unans[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        bi_report_unanswered = bi_report_unanswered | (slot_unanswered[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
       end
     end
   end
@@ -424,34 +428,34 @@ module vh_snp (
 
       wire picked = send_take && send_onehot[s];
       wire answered = rsp_take && rsp_slot_onehot[s];
-      wire [VEC_W-1:0] unans_q = slot_unans[s*VEC_W+:VEC_W];
+      wire [VEC_W-1:0] unanswered_q = slot_unanswered[s*VEC_W+:VEC_W];
       wire [VEC_W-1:0] sent_q = slot_sent[s*VEC_W+:VEC_W];
       wire [VEC_W-1:0] sent_set = picked ? send_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] answer_bit = answered ? rsp_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] sent_clr = rsp_keep ? {VEC_W{1'b0}} : answer_bit;
 
       assign slot_sendable[s] = slot_live[s] && !slot_aborted[s] && slot_to_send[s];
-      assign slot_done[s] = slot_live[s] && (slot_aborted[s] || ~|unans_q);
+      assign slot_done[s] = slot_live[s] && (slot_aborted[s] || ~|unanswered_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           slot_live[s] <= 1'b0;
           slot_aborted[s] <= 1'b0;
-          slot_unans[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_unanswered[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
           slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
           slot_to_send[s] <= 1'b0;
         end else if (start) begin
           slot_live[s] <= 1'b1;
           slot_aborted[s] <= 1'b0;
-          slot_unans[s*VEC_W+:VEC_W] <= job_vec;
+          slot_unanswered[s*VEC_W+:VEC_W] <= job_vec;
           slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
           slot_to_send[s] <= job_any;
         end else begin
           if (slot_report[s]) slot_live[s] <= 1'b0;
           if (abort && slot_live[s]) slot_aborted[s] <= 1'b1;
           if (picked) slot_to_send[s] <= send_more;
-          slot_unans[s*VEC_W+:VEC_W] <= unans_q & ~answer_bit;
-          slot_sent[s*VEC_W+:VEC_W]  <= (sent_q | sent_set) & ~sent_clr;
+          slot_unanswered[s*VEC_W+:VEC_W] <= unanswered_q & ~answer_bit;
+          slot_sent[s*VEC_W+:VEC_W] <= (sent_q | sent_set) & ~sent_clr;
         end
       end
 
@@ -484,16 +488,16 @@ module vh_snp (
   generate
     for (c = 0; c < VH_CORE_N; c = c + 1) begin : g_wbpend
       wire [WBPEND_W-1:0] count_q = wbpend_count[c*WBPEND_W+:WBPEND_W];
-      wire inc = rsp_take && rsp_is_bi && rsp_wbpend && rsp_src[VH_CORE_W-1:0] == c;
-      wire dec = dir_p4_wbpend_dec_valid && dir_p4_wbpend_dec_node == c;
+      wire increment = rsp_take && rsp_is_bi && rsp_wbpend && rsp_src[VH_CORE_W-1:0] == c;
+      wire decrement = dir_p4_wbpend_dec_valid && dir_p4_wbpend_dec_node == c;
 
       assign snp_wbpend_nz[c] = |count_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) wbpend_count[c*WBPEND_W+:WBPEND_W] <= {WBPEND_W{1'b0}};
-        else if (inc && !dec && count_q != WBPEND_MAX)
+        else if (increment && !decrement && count_q != WBPEND_MAX)
           wbpend_count[c*WBPEND_W+:WBPEND_W] <= count_q + 1'b1;
-        else if (dec && !inc && count_q != {WBPEND_W{1'b0}})
+        else if (decrement && !increment && count_q != {WBPEND_W{1'b0}})
           wbpend_count[c*WBPEND_W+:WBPEND_W] <= count_q - 1'b1;
       end
     end

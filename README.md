@@ -67,18 +67,20 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 3,384,548 states, pipeline model 940,180 states, no error | no error | `make model` |
-| Full-size slice, ASAP7 cells | 605,952, of them 58,691 flip-flops and 773 macros | none stated | `make synth` |
-| Full-size slice, area | 722,709 um2, of it 648,121 um2 in macros | none stated | `make synth` |
-| Worst setup slack at the slow corner, 2,500 ps clock, before placement | -60,212 ps, and -3,176 ps on the worst path that does not start at the reset synchronizer | 0 ps or more | `make synth` |
+| Full-size slice, ASAP7 cells | 630,094, of them 64,038 flip-flops and 773 macros | none stated | `make synth`, `python3 syn/table.py` |
+| Full-size slice, area | 726,370 um2, of it 648,121 um2 in macros | none stated | `make synth`, `python3 syn/table.py` |
+| Worst setup slack at the slow corner, 2,500 ps clock, before placement | -60,653 ps on the reset gating of the ports, -3,004 ps on the worst other path | 0 ps or more | `make synth` |
+| Unit layouts at `SET_W=6`, worst slack after routing at either corner | vh_regs: setup +956 ps, hold +7 ps; vh_excl: setup +869 ps, hold +18 ps; no router DRC violation (the other units not laid out) | 0 ps or more | `make pnr UNIT=vh_regs`, `make pnr UNIT=vh_excl` |
 | `.ci/run` wall time, 6 CPUs / 2 CPUs | 9 min 7 s / 19 min 42 s | about ten minutes | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
 The synthesis figures are taken before placement, where nets are not buffered (see
-Synthesis), so the slack figure says more about fan-out than about logic depth. They were
-measured on the design before the last two timing changes (the LLC data bank port register
-and the early back-invalidation compare), which the per-unit runs in the known issues cover.
-The known issues list the paths. The two CI times were taken while other builds ran on the
-machine, and the 2-CPU run was made on the tree before the last LLC data, SF and reference
-monitor changes, which add no build or test steps.
+Synthesis). They were measured on the design as it stood before the port enables replaced
+the reset gating, so the -60,653 ps is the delay of the unbuffered reset net of about
+19,000 loads and not a logic path. The enables take that net off every data path, and the
+-3,004 ps path in the tracker is the one to read, but the full slice has not been
+synthesized again since. The known issues list the paths. The two CI times were taken
+while other builds ran on the machine, and the 2-CPU run was made on the tree before the
+last LLC data, SF and reference monitor changes, which add no build or test steps.
 
 ## Build and test
 
@@ -125,6 +127,52 @@ may thus use three quarters of the period for its half of a path to another unit
 two halves that both do so fail together although each unit meets timing alone. Such
 paths are seen only in the whole slice.
 
+The synchronized reset drives only asynchronous reset pins. The port handshakes that must
+be low in reset (link credits, mesh and AXI valids, AXI readies and PREADY) are gated in
+vh_home by four enable flops, one per port group (mesh in, mesh out, AXI, APB). The reset
+clears them, and they rise one cycle after its release, while every unit output still has
+its reset value. Before placement the reset net is one ideal net, so `syn/timing.tcl` does
+not time the asynchronous pins. Placement buffers the net like any other, and OpenSTA
+checks recovery and removal on it by default, but only in the assembled slice, where it
+starts at the synchronizer. In a unit layout `rst_n` is a port, which the SDC does not time.
+A one-off OpenSTA run on the vh_regs layout, with `rst_n` given the input delays of the data
+ports, shows what the check finds. Recovery met with 1,477 ps to spare through four buffers
+that placement put on the net, and removal failed by 101 ps against the 20 ps minimum input
+delay, which the flow repairs for hold on data pins but not for removal.
+
+The full slice at the start of this round splits as follows by the instances under
+vh_home (`python3 syn/table.py --units`). The vh_home row holds what the flow flattened
+into the top, which is vh_egr, the reset synchronizer and the logic of vh_trk outside its
+submodules.
+
+| Instance | Cells | Flops | Area (um2) | Macros | Macro area (um2) |
+|---|---|---|---|---|---|
+| u_trk | 128,145 | 13,927 | 15,707 | 0 | 0 |
+| u_lld | 121,842 | 7,834 | 13,953 | 384 | 528,000 |
+| u_sf | 85,826 | 3,404 | 9,782 | 264 | 72,600 |
+| u_mem | 57,039 | 6,915 | 7,419 | 7 | 1,697 |
+| u_dbuf | 54,300 | 6,134 | 7,069 | 27 | 7,288 |
+| u_snp | 48,207 | 6,049 | 5,979 | 1 | 275 |
+| u_arb | 32,301 | 5,624 | 4,582 | 0 | 0 |
+| u_cmp | 24,828 | 4,966 | 3,672 | 0 | 0 |
+| u_llt | 20,872 | 1,235 | 2,549 | 88 | 24,200 |
+| u_ras | 19,272 | 2,044 | 2,458 | 0 | 0 |
+| u_excl | 12,285 | 1,572 | 1,602 | 0 | 0 |
+| u_amo | 11,417 | 1,548 | 1,521 | 2 | 459 |
+| u_ing | 6,603 | 1,319 | 964 | 0 | 0 |
+| u_regs | 4,115 | 519 | 534 | 0 | 0 |
+| vh_home | 2,269 | 948 | 463 | 0 | 0 |
+
+These units were synthesized on their own after this round's changes to them (`make
+synth UNIT=...`). Every one meets the 2,500 ps clock.
+
+| Unit | Cells | Flops | Area (um2) | Macros | Worst slack (ps) | Worst path |
+|---|---|---|---|---|---|---|
+| vh_snp | 46,858 | 6,047 | 5,884 | 1 | +884 | `slot_live` to `slot_to_send` |
+| vh_excl | 12,564 | 1,572 | 1,623 | 0 | +1,041 | `dir_p4_excl_set_rq` to `excl_p3_ok` |
+| vh_regs | 4,128 | 519 | 541 | 0 | +1,120 | `apb_penable` to `reg_ras_valid` |
+| vh_egr | 1,637 | 479 | 276 | 0 | +1,646 | `cmp_egr_dat_valid` to the DAT credit counter |
+
 ### Layout
 
 The slice is laid out unit by unit, each unit with the configuration and constraints
@@ -139,9 +187,22 @@ this machine in reasonable time. Nine of the fifteen units are below that size i
 synth UNIT=...`. The other six (vh_trk, vh_lld, vh_snp, vh_sf, vh_mem and vh_dbuf, from
 about 127,000 down to 49,000 cells) will take the longest. The reduced set count is
 still used per unit because it cuts the number of macros in vh_sf, vh_llt and vh_lld,
-which keeps macro placement tractable. vh_home holds no registers of its own, only
-wiring and the reset gating of a few valid and credit outputs, so the units cover all of
-its sequential logic. The assembly of the laid-out units is not built.
+which keeps macro placement tractable. vh_home itself holds only wiring, the reset
+synchronizer and the four port enables, so the units cover nearly all of the sequential
+logic. The assembly of the laid-out units is not built.
+
+Each layout below was made with `make pnr UNIT=<unit>` and passed `syn/signoff.tcl` (every
+net routed, no router DRC violation, no negative setup or hold slack at either corner
+after routing, with extracted parasitics). The cells exclude fill and tap cells, and the
+run time was taken while other jobs shared the machine.
+
+| Unit | Cells | Cell area (um2) | Core area (um2) | Setup slack (ps) | Hold slack (ps) | Router DRC | Run time |
+|---|---|---|---|---|---|---|---|
+| vh_regs | 5,056 | 613 | 1,338 | +956 | +7 | 0 | 56 min |
+| vh_excl | 12,756 | 1,706 | 4,036 | +869 | +18 | 0 | 74 min |
+
+The vh_regs layout was made from vh_regs as it stood before PREADY lost its reset gate and
+its counters were renamed.
 
 ## Known issues
 
