@@ -176,7 +176,7 @@ module tb_top;
 
     virtual function int width(int ram);
       case (ram)
-        BD_BUF: return $bits(u_dut.u_dbuf.g_half[0].u_ram.mem[0]);
+        BD_BUF: return $bits(u_dut.u_dbuf.u_read.g_half[0].u_ram.mem[0]);
         BD_WQ: return $bits(u_dut.u_mem.u_wq.u_wd.u_data.mem[0]);
         BD_RRIP: return $bits(u_dut.u_llt.u_rrip.mem[0]);
         BD_PLRU: return $bits(u_dut.u_sf.u_plru.mem[0]);
@@ -189,7 +189,7 @@ module tb_top;
 
     virtual function int depth(int ram);
       case (ram)
-        BD_BUF:  return $size(u_dut.u_dbuf.g_half[0].u_ram.mem);
+        BD_BUF:  return $size(u_dut.u_dbuf.u_read.g_half[0].u_ram.mem);
         BD_WQ:   return $size(u_dut.u_mem.u_wq.u_wd.u_data.mem);
         BD_RRIP: return $size(u_dut.u_llt.u_rrip.mem);
         BD_PLRU: return $size(u_dut.u_sf.u_plru.mem);
@@ -202,8 +202,8 @@ module tb_top;
       case (ram)
         BD_BUF:
         case (bank)
-          0: w = bd_word_t'(u_dut.u_dbuf.g_half[0].u_ram.mem[index]);
-          default: w = bd_word_t'(u_dut.u_dbuf.g_half[1].u_ram.mem[index]);
+          0: w = bd_word_t'(u_dut.u_dbuf.u_read.g_half[0].u_ram.mem[index]);
+          default: w = bd_word_t'(u_dut.u_dbuf.u_read.g_half[1].u_ram.mem[index]);
         endcase
         BD_WQ: w = bd_word_t'(u_dut.u_mem.u_wq.u_wd.u_data.mem[index]);
         BD_RRIP: w = bd_word_t'(u_dut.u_llt.u_rrip.mem[index]);
@@ -246,11 +246,11 @@ module tb_top;
         BD_BUF:
         case (bank)
           0:
-          u_dut.u_dbuf.g_half[0].u_ram.mem[index] =
-              w[$bits(u_dut.u_dbuf.g_half[0].u_ram.mem[0])-1:0];
+          u_dut.u_dbuf.u_read.g_half[0].u_ram.mem[index] =
+              w[$bits(u_dut.u_dbuf.u_read.g_half[0].u_ram.mem[0])-1:0];
           default:
-          u_dut.u_dbuf.g_half[1].u_ram.mem[index] =
-              w[$bits(u_dut.u_dbuf.g_half[1].u_ram.mem[0])-1:0];
+          u_dut.u_dbuf.u_read.g_half[1].u_ram.mem[index] =
+              w[$bits(u_dut.u_dbuf.u_read.g_half[1].u_ram.mem[0])-1:0];
         endcase
         BD_WQ:
         u_dut.u_mem.u_wq.u_wd.u_data.mem[index] = w[$bits(u_dut.u_mem.u_wq.u_wd.u_data.mem[0])-1:0];
