@@ -260,22 +260,36 @@ Error, robustness and target tests
        The word layout of these arrays is not in the specification, so the test relies
        only on a single flipped bit being correctable
    * - ``write_queue_ecc``
-     - A full I/O write whose B response fails keeps its data in the write queue. One bit
-       is flipped in every word of the queue's data RAM while it waits, and the restore
-       into the LLC must count ``WQ_ECC``. A later read gets the line with every chunk
-       poisoned
+     - A dirty LLC victim write gets a B error. While the B is outstanding, one bit is
+       flipped in every word of the write-queue data RAM, so the restore into the LLC reads
+       the victim's slot with a correctable error. ``WQ_ECC`` is counted and logged with
+       the line and the slot, ``AXI_BERR`` is counted once, a later read gets the line
+       with every chunk poisoned, and the other lines of the set read back intact
    * - ``write_queue_ecc_held``
-     - A full I/O write that follows a slow dirty victim write of its line is held behind
-       that write's B response. One bit is flipped in every word of the write-queue data
-       RAM while it waits, and ``WQ_ECC`` must be counted when it goes out. The line reads
-       back the written data
+     - Memory holds AWREADY and WREADY low while a dirty LLC victim write waits. One bit
+       is flipped in every word of the write-queue data RAM, then memory takes the write.
+       ``WQ_ECC`` is counted and logged with the line and the slot, and memory receives
+       the victim's data unpoisoned
+   * - ``line_buffer_ue``
+     - Two bits flipped in the low chunk of every line buffer word while the data of an
+       I/O write waits there behind a slow read of its line. ``BUF_UE`` is counted, and a
+       read of the line sees every chunk either as written or poisoned, with at least one
+       poisoned. The specification gives no outcome for ``BUF_UE`` beyond the count, so
+       the test asks only that the error is not passed on silently
+   * - ``snpresp_bad_state``
+     - A sharer answers the SnpUnique of an I/O write with state 5. The SnpResp is logged
+       ``RSP_STRAY`` with the resp field, the node and the htid, the tracker timeout
+       closes the snoop job (``TRK_TIMEOUT``), the write completes, and a later ReadUnique
+       still snoops that core
    * - ``wb_unlisted``
      - A WriteBackClean and an Evict from cores that the SF does not list complete, their
        data is dropped, and each is logged ``WB_UNLISTED``
    * - ``axi_write_limit``
      - Forty full I/O writes to lines in no cache while memory takes 3,000 cycles per B
-       response. No more than 32 AXI writes are outstanding, the peak is printed, and
-       every line reads back its data
+       response, then 256 more with B responses spread over 400 to 1,600 cycles while
+       cores write back dirty lines into full LLC sets, so I/O writes and dirty victims
+       compete for the last write-queue slots. The peak must be exactly 32 AXI writes
+       outstanding, and every line reads back its data
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so

@@ -797,6 +797,19 @@ module vh_ref_mon (
     lines[line].owner  = -1;
   endfunction
 
+  // A test that drops a core's SnpResp says so, and the tracker timeout will close that snoop
+  // with the core still listed
+  function automatic void snoop_dropped(line_t line, logic [6:0] core);
+    foreach (snoops[i])
+    if (snoops[i].line == line && snoops[i].tgt == core && !snoops[i].answered) begin
+      touch(line);
+      lines[line].kept[core[4:0]] = 1'b1;
+      snoops.delete(i);
+      return;
+    end
+    fail($sformatf("no unanswered snoop to core %0d on line %h to drop", core, line));
+  endfunction
+
   function automatic void drop_listing(line_t line, logic [6:0] node);
     touch(line);
     if (node < VH_CORE_N) lines[line].listed[node[4:0]] = 1'b0;
@@ -1151,6 +1164,9 @@ module vh_ref_mon (
     end
 
     if (opc != VH_RSP_SNP_RESP) return;
+
+    // States 5 to 7 are undefined, and the slice drops such a SnpResp unseen
+    if (resp > VH_ST_SD) return;
     sidx = find_snoop(src, htid);
     if (sidx < 0 || snoops[sidx].answered) return;
     snoops[sidx].answered = 1;

@@ -10,6 +10,11 @@ class vh_tb_mem;
   int berr_seen;
   int berr_budget;
   line_t berr_pending;
+  int berr_slot;
+
+  // Hold AWREADY and WREADY low while set
+  bit aw_hold;
+  bit w_hold;
 
   int rd_lat_min;
   int rd_lat_max;
@@ -132,8 +137,8 @@ class vh_tb_mem;
     int ready_idx[$];
 
     env.vif.axi_arready = env.rng.chance(ready_pct);
-    env.vif.axi_awready = env.rng.chance(ready_pct);
-    env.vif.axi_wready  = env.rng.chance(ready_pct);
+    env.vif.axi_awready = !aw_hold && env.rng.chance(ready_pct);
+    env.vif.axi_wready  = !w_hold && env.rng.chance(ready_pct);
 
     // Read data, one burst at a time, bursts in any order across IDs
     if (!r_active && !(gap_pct > 0 && env.rng.chance(gap_pct))) begin
@@ -276,7 +281,10 @@ class vh_tb_mem;
       b.p = {w1.u, w0.u};
       b.err = berr.exists(a.line) && berr_budget != 0;
       if (b.err && berr_budget > 0) berr_budget--;
-      if (b.err) berr_pending = a.line;
+      if (b.err) begin
+        berr_pending = a.line;
+        berr_slot = a.id;
+      end
       b.due = env.now + env.rng.range(wr_lat_min, wr_lat_max);
       bq.push_back(b);
     end

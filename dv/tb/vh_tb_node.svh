@@ -29,6 +29,9 @@ class vh_tb_node;
   bit [1:0] qos;
   int max_out;
   int dup_snp_resp;
+  // The next SnpResp carries this undefined state instead of its own, when not 0
+  bit [2:0] bad_state_next;
+  bit [8:0] bad_state_htid;
   int extra_beat_next;
   bit extra_beat_flip;
 
@@ -736,6 +739,11 @@ class vh_tb_node;
         end
         default: env.fail($sformatf("node %0d got snoop opcode %0d", id, s.opc));
       endcase
+    end
+    if (bad_state_next != 0) begin
+      r.resp = bad_state_next;
+      bad_state_htid = s.htid;
+      bad_state_next = 0;
     end
     env.mesh.send(CH_RSP, id, fbits_t'(rsp_pack(r)));
     if (dup_snp_resp > 0) begin

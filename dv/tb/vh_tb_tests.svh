@@ -138,6 +138,8 @@ class vh_tb_tests;
       "repl_buffer_ecc": t_repl_buffer_ecc();
       "write_queue_ecc": t_write_queue_ecc();
       "write_queue_ecc_held": t_write_queue_ecc_held();
+      "line_buffer_ue": t_line_buffer_ue();
+      "snpresp_bad_state": t_snpresp_bad_state();
       "wb_unlisted": t_wb_unlisted();
       "axi_write_limit": t_axi_write_limit();
       default: env.fail($sformatf("no test called %s", name));

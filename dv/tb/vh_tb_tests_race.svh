@@ -391,19 +391,30 @@ function vh_tb_txn full_write(int n, line_t line);
   return nd[n].write_nosnp(addr_of(line), VH_SIZE_LINE, d, '1);
 endfunction
 
-// Enough slow memory writes to fill the 32-entry write queue, and every line reads back. The writes are read back
-// only after all of them are in, so that the reads do not take the trackers first.
+// Enough slow memory writes to fill the 32-slot write queue, and every line reads back. The
+// first wave is read back only after all of it is in, so that the reads do not take the
+// trackers first. The second wave keeps the queue full for a long time with B responses
+// returning one by one, while I/O writes and dirty LLC victims compete for the last slots.
 task t_axi_write_limit();
   vh_tb_txn ts[$];
+  vh_tb_txn wave[$];
+  int writes = 256;
+  int lat_min = 400;
+  int lat_max = 1600;
+  int per_agent = 8;
+  int victims = 0;
   start();
+  void'($value$plusargs("writes=%d", writes));
+  void'($value$plusargs("wlat_min=%d", lat_min));
+  void'($value$plusargs("wlat_max=%d", lat_max));
+  void'($value$plusargs("per_agent=%d", per_agent));
   env.mem.wr_lat_min = 3000;
   env.mem.wr_lat_max = 3000;
   for (int k = 0; k < 40; k++) ts.push_back(full_write(32 + k % 8, env.line_at(950 + k, 35)));
   env.wait_all(ts);
   env.cycles(500);
-  // The memory model fails the test past 32. Whether all 32 slots must be usable at once
-  // is not in the specification, so the peak is only printed.
-  $display("axi_write_limit: %0d AXI writes outstanding at the peak", env.mem.wr_out_peak);
+  $display("axi_write_limit: %0d AXI writes outstanding at the peak of the first wave",
+           env.mem.wr_out_peak);
   env.mem.wr_lat_min = 8;
   env.mem.wr_lat_max = 40;
   settle();
@@ -411,64 +422,218 @@ task t_axi_write_limit();
     env.chk.home_end(ts[k].line, ts[k].wdata, '0, ts[k].t_issue);
     readback_nosnp(33, ts[k].line);
   end
-  env.finish();
-endtask
 
-// A write whose B response fails keeps its data in the write queue, and the restore into
-// the LLC reads it from there, so a bit flipped in every word of the queue's data RAM while
-// it waits is found then
-task t_write_queue_ecc();
-  line_t y = env.line_at(921, 32);
-  vh_tb_txn t;
-  start();
-  env.mem.wr_lat_min = 600;
-  env.mem.wr_lat_max = 600;
-  env.mem.berr[y] = 1;
-  env.mem.berr_budget = 1;
-  t = full_write(32, y);
-  env.wait_done(t);
-  while (env.mem.wr_out == 0) @(posedge env.vif.clk);
-  env.cycles(100);
-  env.arrays.flip_every_word(BD_WQ, 0, 0);
-  while (env.mem.berr_seen < 1) @(posedge env.vif.clk);
-  env.chk.home_end(y, env.chk.current(y), 8'hff, env.now);
-  env.mem.berr.delete(y);
+  // Second wave: dirty lines parked in the LLC become victims later
+  for (int k = 0; k < 64; k++) begin
+    line_t l = env.line_at(700 + k % 4, 60 + k / 4);
+    own_dirty(k % 8, l);
+    writeback(k % 8, l, WB_DIRTY);
+  end
+  settle();
+  env.mem.wr_lat_min = lat_min;
+  env.mem.wr_lat_max = lat_max;
+  fork
+    for (int k = 0; k < writes; k++) begin
+      wave.push_back(full_write(32 + k % 8, env.line_at(600 + k % 64, 40 + k / 64)));
+      while (nd[32+k%8].outstanding() >= per_agent) @(posedge env.vif.clk);
+    end
+    for (int k = 0; k < 64; k++) begin
+      line_t l = env.line_at(700 + k % 4, 80 + k / 4);
+      own_dirty(8 + k % 8, l);
+      writeback(8 + k % 8, l, WB_DIRTY);
+      victims++;
+    end
+  join
+  env.wait_all(wave);
+  while (env.mem.wr_out > 0) @(posedge env.vif.clk);
+  $display("axi_write_limit: %0d AXI writes outstanding at the peak, %0d dirty writebacks",
+           env.mem.wr_out_peak, victims);
   env.mem.wr_lat_min = 8;
   env.mem.wr_lat_max = 40;
   settle();
-  expect_count_min(VH_EV_WQ_ECC, 1, "write-queue data with one bit flipped");
-  t = nd[3].read_shared(y);
-  env.wait_done(t);
-  expect_that(t.psn == 8'hff, $sformatf("line restored after a B error has poison %b", t.psn));
+  foreach (wave[k]) begin
+    env.chk.home_end(wave[k].line, wave[k].wdata, '0, wave[k].t_issue);
+    readback_nosnp(33, wave[k].line);
+  end
+  expect_that(env.mem.wr_out_peak == VH_AXI_WR_N, $sformatf(
+              "%0d AXI writes outstanding at the peak, the memory port allows %0d",
+              env.mem.wr_out_peak,
+              VH_AXI_WR_N
+              ));
   env.finish();
 endtask
 
-// An I/O write held behind a slow dirty victim write of its line waits in the write queue,
-// so a bit flipped in every word of the queue's data RAM then is found when it goes out
-task t_write_queue_ecc_held();
-  int set = 960;
-  int aw_seen;
-  line_t victim;
+// A failed victim write keeps its data in its write-queue slot until the line is put back
+// into the LLC, so a bit flipped there while the B is outstanding is found by the restore
+task t_write_queue_ecc();
+  int set = 921;
+  int next = 0;
+  line_t v;
   vh_tb_txn t;
   start();
-  env.mem.wr_lat_min = 1500;
-  env.mem.wr_lat_max = 1500;
-  aw_seen = env.mem.aw_lines.size();
-  for (int k = 0; k < 40 && env.mem.aw_lines.size() == aw_seen; k++) begin
+  clear_log();
+  env.mem.wr_lat_min = 600;
+  env.mem.wr_lat_max = 600;
+  for (int k = 0; k < 40; k++) env.mem.berr[env.line_at(set, 50+k)] = 1;
+  env.mem.berr_budget = 1;
+  fill_until_victim(set, 50, next);
+  v = env.mem.berr_pending;
+  expect_that(env.mem.berr_seen == 0, "the failed victim write got its B before the bit flip");
+  env.arrays.flip_every_word(BD_WQ, 0, 0);
+  while (env.mem.berr_seen < 1) @(posedge env.vif.clk);
+  env.chk.home_end(v, env.chk.current(v), 8'hff, env.now);
+  env.mem.berr.delete();
+  env.mem.wr_lat_min = 8;
+  env.mem.wr_lat_max = 40;
+  settle();
+
+  expect_count(VH_EV_AXI_BERR, 1, "victim write with a B error");
+  expect_count_min(VH_EV_WQ_ECC, 1, "failed victim write with one bit flipped in its slot");
+  expect_log(VH_EV_WQ_ECC, 32'(addr_of(v)), 16'(env.mem.berr_slot) << 11, 16'hfc00,
+             "failed victim write with one bit flipped in its slot");
+  t = nd[21].read_shared(v);
+  env.wait_done(t);
+  expect_that(t.psn == 8'hff, $sformatf("line restored after a B error has poison %b", t.psn));
+
+  // The other lines of the set are intact
+  for (int k = 0; k < next; k++) begin
+    line_t l = env.line_at(set, 50 + k);
+    if (l != v) readback_nosnp(33, l);
+  end
+  env.finish();
+endtask
+
+// A victim write whose AW and W wait on memory still has its data in the write queue, so a
+// bit flipped there is found when the W beats are read out
+task t_write_queue_ecc_held();
+  int set = 960;
+  int slot;
+  line_t victim;
+  ldata_t d;
+  lpsn_t p;
+  start();
+  clear_log();
+  env.mem.aw_hold = 1;
+  env.mem.w_hold  = 1;
+  for (int k = 0; k < 40 && !env.vif.axi_awvalid; k++) begin
     line_t l = env.line_at(set, 40 + k);
     own_dirty(k % 8, l);
     writeback(k % 8, l, WB_DIRTY);
   end
-  expect_that(env.mem.aw_lines.size() > aw_seen, "no dirty LLC victim after 40 lines in one set");
-  victim = env.mem.aw_lines[aw_seen];
-  t = start_home_write(32, victim, 0, VH_SIZE_LINE);
-  env.wait_done(t);
-  env.cycles(200);
+  expect_that(env.vif.axi_awvalid, "no dirty LLC victim after 40 lines in one set");
+  victim = env.vif.axi_awaddr[47:6];
+  slot   = int'(env.vif.axi_awid);
+  env.cycles(50);
   env.arrays.flip_every_word(BD_WQ, 0, 0);
-  env.mem.wr_lat_min = 8;
-  env.mem.wr_lat_max = 40;
-  while (env.chk.get(victim).open) @(posedge env.vif.clk);
+  env.mem.aw_hold = 0;
+  env.mem.w_hold  = 0;
+  while (wr_count(victim) == 0) @(posedge env.vif.clk);
   settle();
-  expect_count_min(VH_EV_WQ_ECC, 1, "held write-queue data with one bit flipped");
+
+  expect_count_min(VH_EV_WQ_ECC, 1, "held victim write with one bit flipped in its slot");
+  expect_log(VH_EV_WQ_ECC, 32'(addr_of(victim)), 16'(slot) << 11, 16'hfc00,
+             "held victim write with one bit flipped in its slot");
+  env.mem.peek(victim, d, p);
+  expect_that(d == env.chk.current(victim) && p == '0, $sformatf(
+              "memory holds other data or poison %b for the victim line %h", p, victim));
+  readback_nosnp(33, victim);
+  env.finish();
+endtask
+
+// Two bits flipped in one chunk of every line buffer word while an I/O write's data waits
+// there. The specification gives no outcome for BUF_UE beyond the count, so the test asks
+// only that no chunk of the write reaches memory wrong without its poison bit.
+task t_line_buffer_ue();
+  line_t z = env.line_at(925, 36);
+  vh_tb_txn first;
+  vh_tb_txn t;
+  vh_tb_txn r;
+  start();
+  clear_log();
+  env.mem.rd_lat_min = 1500;
+  env.mem.rd_lat_max = 1500;
+  first = nd[0].read_shared(z);
+  env.cycles(50);
+  t = full_write(32, z);
+  env.wait_done(t);
+  env.cycles(100);
+  for (int half = 0; half < 2; half++) begin
+    env.arrays.flip_every_word(BD_BUF, half, 0);
+    env.arrays.flip_every_word(BD_BUF, half, 1);
+  end
+  env.mem.rd_lat_min = 8;
+  env.mem.rd_lat_max = 40;
+  env.wait_done(first);
+  while (wr_count(z) == 0) @(posedge env.vif.clk);
+  settle();
+
+  expect_count_min(VH_EV_BUF_UE, 1, "line buffer words with two bits flipped");
+  r = nd[33].read_nosnp(addr_of(z), VH_SIZE_LINE);
+  env.wait_done(r);
+  for (int c = 0; c < 8; c++)
+    expect_that(r.psn[c] || r.data[c*64+:64] == t.wdata[c*64+:64], $sformatf(
+                "chunk %0d of an I/O write with a buffer error reads %h without poison, written %h",
+                c,
+                r.data[c*64+:64],
+                t.wdata[c*64+:64]
+                ));
+  expect_that(r.psn != 0, "no chunk poisoned after an uncorrectable line buffer error");
+  env.chk.home_end(z, r.data, r.psn, t.t_issue);
+  env.finish();
+endtask
+
+// A SnpResp with an undefined state is dropped as a stray, and the snoop job then ends by the
+// tracker timeout with the core still listed
+task t_snpresp_bad_state();
+  line_t x = env.line_at(926, 36);
+  vh_tb_txn t;
+  bit [31:0] count;
+  int timeouts = 0;
+  int snoops;
+  bit found = 0;
+  start();
+  set_timeout(64, 4);
+  own_clean(0, x);
+  read_expect(2, x, VH_ST_SC, 0, "second reader of a clean line");
+  settle();
+  clear_log();
+
+  // Core 0 answers the SnpUnique of an I/O write with state 5
+  nd[0].bad_state_next = 3'd5;
+  t = full_write(32, x);
+  env.wait_done(t);
+  while (nd[0].bad_state_next != 0) @(posedge env.vif.clk);
+  env.arrays.bd.ref_snoop_dropped(x, 0);
+  for (int i = 0; i < 100 && timeouts == 0; i++) begin
+    env.cycles(20);
+    read_count(VH_EV_TRK_TIMEOUT, timeouts);
+  end
+  settle();
+  env.chk.home_end(x, t.wdata, '0, t.t_issue);
+  expect_count(VH_EV_RSP_STRAY, 1, "SnpResp with state 5");
+  expect_count(VH_EV_TRK_TIMEOUT, 1, "snoop job waiting on a dropped SnpResp");
+  env.reg_read(VH_REG_RAS_LOG_CTRL, count);
+  for (int i = 0; i < 8 && i < int'(count[3:0]); i++) begin
+    bit [31:0] w0;
+    bit [31:0] w1;
+    bit [31:0] w3;
+    env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i), w0);
+    env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i + 4), w1);
+    env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i + 12), w3);
+    if (w0[4:0] == VH_EV_RSP_STRAY && w0[14:8] == 7'd0 && w1 == 0 && w3[12:10] == 3'd5 &&
+        w3[8:0] == nd[0].bad_state_htid)
+      found = 1;
+  end
+  expect_that(found, $sformatf(
+              "no RSP_STRAY log entry from node 0 with resp 5 and htid %h", nd[0].bad_state_htid));
+  expect_log(VH_EV_TRK_TIMEOUT, 32'(addr_of(x)), 16'h0, 16'h0, "snoop job closed by timeout");
+
+  // Core 0 is still listed, so the next ReadUnique snoops it
+  snoops = snoops_of(0);
+  t = nd[4].read_unique(x);
+  env.wait_done(t);
+  expect_that(snoops_of(0) > snoops, "ReadUnique did not snoop the core whose SnpResp was dropped");
+  readback_nosnp(33, x);
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.finish();
 endtask
