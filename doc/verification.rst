@@ -714,12 +714,11 @@ A line counts as hit when any block that holds it ran, and a branch is each arm 
 ``if``, ``case`` item or ``?:`` that Verilator instruments. A module used in several
 places counts once, hit when any instance hit it.
 
-On the design of this tree the run reaches 99.3% of lines (3,674 of 3,701) and 98.9% of
-branches (1,343 of 1,358), and 85 of the 88 cover points. Not hit are
-``cp_axi_writes_max`` (``axi_write_limit`` reaches 31 writes outstanding, not 32),
-``cp_ras_buf_ue``, for which no test flips two bits in a line buffer, and
-``cp_ras_wq_ecc``, whose two tests fail (see ``dv/tests/known_issues.txt``). So
-``make coverage`` fails on the cover points until these are reached.
+On the design of this tree a full run of ``scripts/run_tests.py`` reaches 99.5% of lines
+(3,891 of 3,910) and 98.9% of branches (1,460 of 1,476), and all 88 cover points, so
+``make coverage`` passes. ``cp_axi_writes_max`` is hit by the second wave of
+``axi_write_limit``, ``cp_ras_wq_ecc`` by ``write_queue_ecc`` and ``write_queue_ecc_held``,
+and ``cp_ras_buf_ue`` by ``line_buffer_ue``.
 
 Lines and branches that no legal stimulus can reach are excluded in
 ``dv/cov/exclude.tsv``, one row per line or range with the text of its first line and the
