@@ -33,6 +33,12 @@ localparam VH_BUF_BI_BASE = 64;
 localparam VH_QOS_N = `VH_QOS_N;
 localparam VH_QOS_W = `VH_QOS_W;
 
+// Tracker pass steps, way pin commands and timeout fields
+localparam VH_STEP_W = `VH_STEP_W;
+localparam VH_PIN_OP_W = `VH_PIN_OP_W;
+localparam VH_TICK_DIV_W = `VH_TICK_DIV_W;
+localparam VH_TIMEOUT_W = `VH_TIMEOUT_W;
+
 // Addresses
 localparam VH_PA_W = `VH_PA_W;
 localparam VH_LINE_W = `VH_LINE_W;
@@ -41,6 +47,8 @@ localparam VH_SLICE_W = `VH_SLICE_W;
 // Slice-local line address PA[47:11]; PA[10:6] is rebuilt from the slice index
 localparam VH_SLA_W = `VH_SLA_W;
 localparam VH_SLA_LSB = 11;
+// Byte offset within a line
+localparam VH_OFFSET_W = `VH_OFFSET_W;
 localparam VH_WAY_N = `VH_WAY_N;
 localparam VH_WAY_W = `VH_WAY_W;
 localparam VH_SET_W_FULL = 10;
@@ -152,4 +160,7 @@ localparam VH_EV_WQ_ECC = 5'd27;
 localparam VH_EV_REPL_ECC = 5'd28;
 localparam VH_EV_UNCONTAINED = 5'd29;
 localparam VH_EV_INFO_W = `VH_EV_INFO_W;
+
+// Buffer arm kinds
+localparam VH_ARM_KIND_W = `VH_ARM_KIND_W;
 /* verilator lint_on UNUSEDPARAM */

@@ -22,12 +22,18 @@
 `define VH_BUF_W 7
 `define VH_QOS_N 4
 `define VH_QOS_W 2
+// Tracker pass steps, way pin commands and timeout fields
+`define VH_STEP_W 2
+`define VH_PIN_OP_W 2
+`define VH_TICK_DIV_W 16
+`define VH_TIMEOUT_W 4
 
 // Addresses
 `define VH_PA_W 48
 `define VH_LINE_W 42
 `define VH_SLICE_W 5
 `define VH_SLA_W 37
+`define VH_OFFSET_W 6
 `define VH_WAY_N 16
 `define VH_WAY_W 4
 
@@ -76,6 +82,8 @@
 `define VH_EV_W 5
 `define VH_EV_N 32
 `define VH_EV_INFO_W 16
+// Buffer arm kinds
+`define VH_ARM_KIND_W 2
 
 // Snoop filter state
 `define VH_SF_STATE_W 2
