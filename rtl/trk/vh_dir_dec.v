@@ -1,123 +1,126 @@
 // Directory decision for the op in P3.
 // We combine the op's tracker state with the SF and LLC lookups and either replay the op,
-// writing nothing, or produce every P4 command and the tracker's next waits. A tracker's
-// pass is a lookup, a commit after snoops or write data, a final write after a merge or an
-// atomic, or a refetch after an uncorrectable clean LLC line.
+// writing nothing, or produce every P4 command and the tracker's next waits. A request's
+// pass is chosen in vh_dir_req. Here we turn its intent, or the line written by a
+// back-invalidation or a restored write-queue entry, into SF and LLC commands, add the
+// victim write and the way pins, and decide the replay.
+`include "vh_widths.vh"
+
 module vh_dir_dec (
-    input wire        op_valid,
-    input wire [ 2:0] op_kind,
-    input wire [ 5:0] op_idx,
-    input wire [36:0] op_sla,
-    input wire [ 4:0] strap_slice_idx,
+    input wire op_valid,
+    input wire [`VH_OPK_W-1:0] op_kind,
+    input wire [`VH_TRK_W-1:0] op_idx,
+    input wire [`VH_SLA_W-1:0] op_sla,
+    input wire [`VH_SLICE_W-1:0] strap_slice_idx,
 
     // tracker view, registered at P2
-    input wire [ 4:0] ent_p3_opcode,
-    input wire [ 6:0] ent_p3_source,
-    input wire [47:0] ent_p3_address,
-    input wire [ 1:0] ent_p3_step,
-    input wire        ent_p3_mark_forward,
-    input wire        ent_p3_mark_read_unique,
-    input wire [ 4:0] ent_p3_snoop_target,
-    input wire [31:0] ent_p3_keep_sharers,
-    input wire        ent_p3_owner_valid,
-    input wire [ 4:0] ent_p3_owner,
-    input wire        ent_p3_owner_dirty,
-    input wire        ent_p3_forwarded,
-    input wire        ent_p3_data_home,
-    input wire        ent_p3_passed_dirty,
-    input wire        ent_p3_data_invalid,
-    input wire        ent_p3_data_missing,
-    input wire        ent_p3_read_missing,
-    input wire        ent_p3_read_buffer,
-    input wire        ent_p3_atomic_wrote,
-    input wire [ 2:0] ent_p3_header_state,
-    input wire [ 1:0] ent_p3_header_error,
+    input wire [`VH_REQ_OPC_W-1:0] ent_p3_opcode,
+    input wire [`VH_NODE_W-1:0] ent_p3_source,
+    input wire [`VH_PA_W-1:0] ent_p3_address,
+    input wire [`VH_STEP_W-1:0] ent_p3_step,
+    input wire ent_p3_mark_forward,
+    input wire ent_p3_mark_read_unique,
+    input wire [`VH_CORE_W-1:0] ent_p3_snoop_target,
+    input wire [`VH_CORE_N-1:0] ent_p3_keep_sharers,
+    input wire ent_p3_owner_valid,
+    input wire [`VH_CORE_W-1:0] ent_p3_owner,
+    input wire ent_p3_owner_dirty,
+    input wire ent_p3_forwarded,
+    input wire ent_p3_data_home,
+    input wire ent_p3_passed_dirty,
+    input wire ent_p3_data_invalid,
+    input wire ent_p3_data_missing,
+    input wire ent_p3_read_missing,
+    input wire ent_p3_read_buffer,
+    input wire ent_p3_atomic_wrote,
+    input wire [`VH_RESP_W-1:0] ent_p3_header_state,
+    input wire [`VH_ERR_W-1:0] ent_p3_header_error,
 
     // lookups
-    input wire        sf_p3_hit,
-    input wire [ 3:0] sf_p3_way,
-    input wire [ 1:0] sf_p3_state,
-    input wire [ 4:0] sf_p3_owner,
-    input wire [31:0] sf_p3_sharers,
-    input wire        sf_p3_alloc_ok,
-    input wire        sf_p3_victim_valid,
-    input wire        sf_p3_bi_hit,
-    input wire        sf_p3_bi_full,
-    input wire        sf_p3_replay,
-    input wire        llt_p3_hit,
-    input wire        llt_p3_dirty,
-    input wire        llt_p3_alloc_ok,
-    input wire        llt_p3_victim_valid,
-    input wire        llt_p3_victim_dirty,
-    input wire [36:0] llt_p3_victim_sla,
-    input wire        llt_p3_replay,
-    input wire        excl_p3_ok,
-    input wire        mem_p3_wq_full,
-    input wire        lld_p3_busy,
-    input wire [31:0] snp_wbpend_nz,
+    input wire sf_p3_hit,
+    input wire [`VH_WAY_W-1:0] sf_p3_way,
+    input wire [`VH_SF_STATE_W-1:0] sf_p3_state,
+    input wire [`VH_CORE_W-1:0] sf_p3_owner,
+    input wire [`VH_CORE_N-1:0] sf_p3_sharers,
+    input wire sf_p3_alloc_ok,
+    input wire sf_p3_victim_valid,
+    input wire sf_p3_bi_hit,
+    input wire sf_p3_bi_full,
+    input wire sf_p3_replay,
+    input wire llt_p3_hit,
+    input wire llt_p3_dirty,
+    input wire llt_p3_alloc_ok,
+    input wire llt_p3_victim_valid,
+    input wire llt_p3_victim_dirty,
+    input wire [`VH_SLA_W-1:0] llt_p3_victim_sla,
+    input wire llt_p3_replay,
+    input wire excl_p3_ok,
+    input wire mem_p3_wq_full,
+    input wire lld_p3_busy,
+    input wire [`VH_CORE_N-1:0] snp_wbpend_nz,
 
     // result
-    output reg         dec_p3_replay,
-    output reg         dec_p3_park,
-    output wire        dec_p3_write,
-    output reg  [ 1:0] dec_p3_sf_op,
-    output reg  [ 1:0] dec_p3_sf_state,
-    output reg  [ 4:0] dec_p3_sf_owner,
-    output reg  [31:0] dec_p3_sf_sharers,
-    output reg  [ 1:0] dec_p3_llt_op,
-    output reg         dec_p3_llt_dirty,
-    output reg         dec_p3_snoop_valid,
-    output reg  [ 3:0] dec_p3_snoop_opcode,
-    output reg  [31:0] dec_p3_snoop_vector,
-    output reg         dec_p3_llc_read_valid,
-    output reg  [ 1:0] dec_p3_llc_read_destination,
-    output reg         dec_p3_llc_write_valid,
-    output reg  [ 6:0] dec_p3_llc_write_buffer,
-    output reg         dec_p3_llc_write_queue,
-    output reg         dec_p3_write_queue_valid,
-    output reg  [41:0] dec_p3_write_queue_line,
-    output reg         dec_p3_write_queue_from_llc,
-    output reg  [ 6:0] dec_p3_write_queue_buffer,
-    output reg         dec_p3_write_queue_notify,
-    output reg         dec_p3_memory_read_valid,
-    output reg  [ 1:0] dec_p3_memory_read_destination,
-    output reg         dec_p3_excl_set,
-    output reg         dec_p3_excl_clear,
-    output reg         dec_p3_writeback_pending_decrement,
-    output reg         dec_p3_header_valid,
-    output reg  [ 2:0] dec_p3_header_state,
-    output reg  [ 1:0] dec_p3_header_error,
-    output reg         dec_p3_arm_snoop,
-    output reg         dec_p3_arm_write,
-    output reg         dec_p3_event_unlisted,
-    output reg         dec_p3_perf_hit,
-    output reg         dec_p3_perf_miss,
+    output reg dec_p3_replay,
+    output reg dec_p3_park,
+    output wire dec_p3_write,
+    output reg [`VH_AOP_W-1:0] dec_p3_sf_op,
+    output reg [`VH_SF_STATE_W-1:0] dec_p3_sf_state,
+    output reg [`VH_CORE_W-1:0] dec_p3_sf_owner,
+    output reg [`VH_CORE_N-1:0] dec_p3_sf_sharers,
+    output reg [`VH_AOP_W-1:0] dec_p3_llt_op,
+    output reg dec_p3_llt_dirty,
+    output wire dec_p3_snoop_valid,
+    output wire [`VH_SNP_OPC_W-1:0] dec_p3_snoop_opcode,
+    output wire [`VH_CORE_N-1:0] dec_p3_snoop_vector,
+    output wire dec_p3_llc_read_valid,
+    output wire [`VH_DST_W-1:0] dec_p3_llc_read_destination,
+    output reg dec_p3_llc_write_valid,
+    output reg [`VH_BUF_W-1:0] dec_p3_llc_write_buffer,
+    output reg dec_p3_llc_write_queue,
+    output reg dec_p3_write_queue_valid,
+    output reg [`VH_LINE_W-1:0] dec_p3_write_queue_line,
+    output reg dec_p3_write_queue_from_llc,
+    output reg [`VH_BUF_W-1:0] dec_p3_write_queue_buffer,
+    output reg dec_p3_write_queue_notify,
+    output wire dec_p3_memory_read_valid,
+    output wire [`VH_DST_W-1:0] dec_p3_memory_read_destination,
+    output wire dec_p3_excl_set,
+    output wire dec_p3_excl_clear,
+    output wire dec_p3_writeback_pending_decrement,
+    output wire dec_p3_header_valid,
+    output wire [`VH_RESP_W-1:0] dec_p3_header_state,
+    output wire [`VH_ERR_W-1:0] dec_p3_header_error,
+    output wire dec_p3_arm_snoop,
+    output wire dec_p3_arm_write,
+    output wire dec_p3_event_unlisted,
+    output wire dec_p3_perf_hit,
+    output wire dec_p3_perf_miss,
 
     // tracker update
-    output reg [1:0] dec_p3_step,
-    output reg       dec_p3_pass,
-    output reg       dec_p3_wait_snoop,
-    output reg       dec_p3_wait_read,
-    output reg       dec_p3_read_memory,
-    output reg       dec_p3_read_buffer,
-    output reg       dec_p3_wait_write,
-    output reg       dec_p3_write_memory,
-    output reg       dec_p3_wait_ack,
-    output reg       dec_p3_wait_sent,
-    output reg       dec_p3_atomic,
-    output reg       dec_p3_comp_data,
-    output reg       dec_p3_comp_data_source,
-    output reg       dec_p3_comp_data_poison,
-    output reg       dec_p3_response,
-    output reg       dec_p3_response_end,
-    output reg [3:0] dec_p3_response_opcode,
-    output reg [2:0] dec_p3_response_state,
-    output reg [1:0] dec_p3_response_error,
-    output reg       dec_p3_mark_forward,
-    output reg       dec_p3_mark_read_unique,
-    output reg [4:0] dec_p3_snoop_target,
-    output reg [1:0] dec_p3_pin_sf,
-    output reg [1:0] dec_p3_pin_llt
+    output wire [`VH_STEP_W-1:0] dec_p3_step,
+    output wire dec_p3_pass,
+    output wire dec_p3_wait_snoop,
+    output wire dec_p3_wait_read,
+    output wire dec_p3_read_memory,
+    output wire dec_p3_read_buffer,
+    output reg dec_p3_wait_write,
+    output wire dec_p3_write_memory,
+    output wire dec_p3_wait_ack,
+    output wire dec_p3_wait_sent,
+    output wire dec_p3_atomic,
+    output wire dec_p3_comp_data,
+    output wire dec_p3_comp_data_source,
+    output wire dec_p3_comp_data_poison,
+    output wire dec_p3_response,
+    output wire dec_p3_response_end,
+    output wire [`VH_RSP_OPC_W-1:0] dec_p3_response_opcode,
+    output wire [`VH_RESP_W-1:0] dec_p3_response_state,
+    output wire [`VH_ERR_W-1:0] dec_p3_response_error,
+    output wire dec_p3_mark_forward,
+    output wire dec_p3_mark_read_unique,
+    output wire [`VH_CORE_W-1:0] dec_p3_snoop_target,
+    output reg [`VH_PIN_OP_W-1:0] dec_p3_pin_sf,
+    output reg [`VH_PIN_OP_W-1:0] dec_p3_pin_llt
 );
 
   // The shared include files define names for every unit
@@ -127,76 +130,118 @@ module vh_dir_dec (
   `include "vh_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [1:0] STEP_LOOKUP = 2'd0;
-  localparam [1:0] STEP_COMMIT = 2'd1;
-  localparam [1:0] STEP_FINAL = 2'd2;
-  localparam [1:0] STEP_REFETCH = 2'd3;
+  localparam [VH_PIN_OP_W-1:0] PIN_KEEP = 2'd0;
+  localparam [VH_PIN_OP_W-1:0] PIN_SET = 2'd1;
+  localparam [VH_PIN_OP_W-1:0] PIN_CLEAR = 2'd2;
 
-  localparam [1:0] PIN_KEEP = 2'd0;
-  localparam [1:0] PIN_SET = 2'd1;
-  localparam [1:0] PIN_CLEAR = 2'd2;
+  wire is_req = (op_kind == VH_OPK_REQ);
+  wire is_bia = (op_kind == VH_OPK_BIA);
+  wire is_berr = (op_kind == VH_OPK_BERR);
+  wire llc_hit = llt_p3_hit;
+  wire llc_dirty = llt_p3_hit && llt_p3_dirty;
+  wire [VH_LINE_W-1:0] requester_line = ent_p3_address[47:6];
+  wire [VH_LINE_W-1:0] victim_line = vh_line_of_sla(llt_p3_victim_sla, strap_slice_idx);
 
-  // Requester and lookup terms
-  wire           is_req = (op_kind == VH_OPK_REQ);
-  wire           is_bia = (op_kind == VH_OPK_BIA);
-  wire           is_berr = (op_kind == VH_OPK_BERR);
-  wire           is_core = (ent_p3_source < VH_IO_BASE);
-  wire    [ 4:0] requester_core = ent_p3_source[4:0];
-  wire    [31:0] requester_bit = is_core ? (32'd1 << requester_core) : 32'd0;
-  wire    [ 1:0] lookup_sf_state = sf_p3_hit ? sf_p3_state : VH_SF_I;
-  wire    [31:0] lookup_sf_sharers = sf_p3_hit ? sf_p3_sharers : 32'd0;
-  wire           has_owner = sf_p3_hit && ((sf_p3_state == VH_SF_U) || (sf_p3_state == VH_SF_O));
-  wire           owner_is_requester = is_core && (sf_p3_owner == requester_core);
-  wire           owner_other = has_owner && !owner_is_requester;
-  wire    [31:0] owner_bit = 32'd1 << sf_p3_owner;
-  wire    [31:0] others = lookup_sf_sharers & ~requester_bit;
-  wire           requester_listed = |(lookup_sf_sharers & requester_bit);
-  wire           llc_hit = llt_p3_hit;
-  wire           llc_dirty = llt_p3_hit && llt_p3_dirty;
-  wire    [31:0] target_bit = 32'd1 << ent_p3_snoop_target;
-  wire    [41:0] requester_line = ent_p3_address[47:6];
-  wire    [41:0] victim_line = vh_line_of_sla(llt_p3_victim_sla, strap_slice_idx);
-  wire           data_ok = ent_p3_data_home && !ent_p3_data_missing;
+  // Request classes
+  wire sf_write;
+  wire [VH_SF_STATE_W-1:0] sf_new_state;
+  wire [VH_CORE_W-1:0] sf_new_owner;
+  wire [VH_CORE_N-1:0] sf_new_sharers;
+  wire request_llc_write;
+  wire request_llc_write_dirty;
+  wire llc_invalidate;
+  wire llc_touch;
+  wire request_write_queue_valid;
+  wire request_write_queue_from_llc;
+  wire request_write_queue_notify;
+  wire request_wait_write;
 
-  reg     [ 4:0] first_other;
-  integer        k;
-  always @* begin
-    first_other = 5'd0;
-    for (k = VH_CORE_N - 1; k >= 0; k = k - 1) if (others[k]) first_other = k[4:0];
-  end
+  vh_dir_req u_req (
+      .op_kind(op_kind),
+      .ent_p3_opcode(ent_p3_opcode),
+      .ent_p3_source(ent_p3_source),
+      .ent_p3_step(ent_p3_step),
+      .ent_p3_mark_forward(ent_p3_mark_forward),
+      .ent_p3_mark_read_unique(ent_p3_mark_read_unique),
+      .ent_p3_snoop_target(ent_p3_snoop_target),
+      .ent_p3_keep_sharers(ent_p3_keep_sharers),
+      .ent_p3_owner_valid(ent_p3_owner_valid),
+      .ent_p3_owner(ent_p3_owner),
+      .ent_p3_owner_dirty(ent_p3_owner_dirty),
+      .ent_p3_forwarded(ent_p3_forwarded),
+      .ent_p3_data_home(ent_p3_data_home),
+      .ent_p3_passed_dirty(ent_p3_passed_dirty),
+      .ent_p3_data_invalid(ent_p3_data_invalid),
+      .ent_p3_data_missing(ent_p3_data_missing),
+      .ent_p3_read_missing(ent_p3_read_missing),
+      .ent_p3_read_buffer(ent_p3_read_buffer),
+      .ent_p3_atomic_wrote(ent_p3_atomic_wrote),
+      .ent_p3_header_state(ent_p3_header_state),
+      .ent_p3_header_error(ent_p3_header_error),
+      .sf_p3_hit(sf_p3_hit),
+      .sf_p3_state(sf_p3_state),
+      .sf_p3_owner(sf_p3_owner),
+      .sf_p3_sharers(sf_p3_sharers),
+      .llt_p3_hit(llt_p3_hit),
+      .llt_p3_dirty(llt_p3_dirty),
+      .excl_p3_ok(excl_p3_ok),
+      .snp_wbpend_nz(snp_wbpend_nz),
+      .req_p3_sf_write(sf_write),
+      .req_p3_sf_state(sf_new_state),
+      .req_p3_sf_owner(sf_new_owner),
+      .req_p3_sf_sharers(sf_new_sharers),
+      .req_p3_llc_write(request_llc_write),
+      .req_p3_llc_write_dirty(request_llc_write_dirty),
+      .req_p3_llc_invalidate(llc_invalidate),
+      .req_p3_llc_touch(llc_touch),
+      .req_p3_snoop_valid(dec_p3_snoop_valid),
+      .req_p3_snoop_opcode(dec_p3_snoop_opcode),
+      .req_p3_snoop_vector(dec_p3_snoop_vector),
+      .req_p3_llc_read_valid(dec_p3_llc_read_valid),
+      .req_p3_llc_read_destination(dec_p3_llc_read_destination),
+      .req_p3_write_queue_valid(request_write_queue_valid),
+      .req_p3_write_queue_from_llc(request_write_queue_from_llc),
+      .req_p3_write_queue_notify(request_write_queue_notify),
+      .req_p3_memory_read_valid(dec_p3_memory_read_valid),
+      .req_p3_memory_read_destination(dec_p3_memory_read_destination),
+      .req_p3_excl_set(dec_p3_excl_set),
+      .req_p3_excl_clear(dec_p3_excl_clear),
+      .req_p3_writeback_pending_decrement(dec_p3_writeback_pending_decrement),
+      .req_p3_header_valid(dec_p3_header_valid),
+      .req_p3_header_state(dec_p3_header_state),
+      .req_p3_header_error(dec_p3_header_error),
+      .req_p3_arm_snoop(dec_p3_arm_snoop),
+      .req_p3_arm_write(dec_p3_arm_write),
+      .req_p3_event_unlisted(dec_p3_event_unlisted),
+      .req_p3_perf_hit(dec_p3_perf_hit),
+      .req_p3_perf_miss(dec_p3_perf_miss),
+      .req_p3_step(dec_p3_step),
+      .req_p3_pass(dec_p3_pass),
+      .req_p3_wait_snoop(dec_p3_wait_snoop),
+      .req_p3_wait_read(dec_p3_wait_read),
+      .req_p3_read_memory(dec_p3_read_memory),
+      .req_p3_read_buffer(dec_p3_read_buffer),
+      .req_p3_wait_write(request_wait_write),
+      .req_p3_write_memory(dec_p3_write_memory),
+      .req_p3_wait_ack(dec_p3_wait_ack),
+      .req_p3_wait_sent(dec_p3_wait_sent),
+      .req_p3_atomic(dec_p3_atomic),
+      .req_p3_comp_data(dec_p3_comp_data),
+      .req_p3_comp_data_source(dec_p3_comp_data_source),
+      .req_p3_comp_data_poison(dec_p3_comp_data_poison),
+      .req_p3_response(dec_p3_response),
+      .req_p3_response_end(dec_p3_response_end),
+      .req_p3_response_opcode(dec_p3_response_opcode),
+      .req_p3_response_state(dec_p3_response_state),
+      .req_p3_response_error(dec_p3_response_error),
+      .req_p3_mark_forward(dec_p3_mark_forward),
+      .req_p3_mark_read_unique(dec_p3_mark_read_unique),
+      .req_p3_snoop_target(dec_p3_snoop_target)
+  );
 
-  // Opcode classes
-  wire op_read = (ent_p3_opcode == VH_REQ_RD_SHARED) || (ent_p3_opcode == VH_REQ_EXCL_LOAD) ||
-      (ent_p3_opcode == VH_REQ_PREFETCH);
-  wire op_upgrade = (ent_p3_opcode == VH_REQ_UPGRADE) || (ent_p3_opcode == VH_REQ_EXCL_STORE);
-  wire op_writeback = (ent_p3_opcode == VH_REQ_WB_DIRTY) || (ent_p3_opcode == VH_REQ_WB_CLEAN);
-  wire op_write_no_snoop = (ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) || (ent_p3_opcode == VH_REQ_WR_NOSNP_PTL);
-  wire op_atomic = (ent_p3_opcode >= VH_REQ_ATOM_ADD) && (ent_p3_opcode <= VH_REQ_ATOM_UMAX);
-  wire excl_store_fail = (ent_p3_opcode == VH_REQ_EXCL_STORE) && !excl_p3_ok && (ent_p3_step == STEP_LOOKUP);
-  wire upgrade_as_read_unique = (ent_p3_step == STEP_LOOKUP) ? (!excl_store_fail && !requester_listed) : ent_p3_mark_read_unique;
-  wire op_read_unique = (ent_p3_opcode == VH_REQ_RD_UNIQUE) || (op_upgrade && upgrade_as_read_unique);
-  wire [1:0] excl_error = ((ent_p3_opcode == VH_REQ_EXCL_LOAD) || (ent_p3_opcode == VH_REQ_EXCL_STORE)) ?
-      VH_ERR_EXOK : VH_ERR_OK;
-
-  // Intent, turned into array commands below
-  reg sf_write;
-  reg [1:0] sf_new_state;
-  reg [4:0] sf_new_owner;
-  reg [31:0] sf_new_sharers;
+  // Array commands
   reg llc_write;
   reg llc_write_dirty;
-  reg llc_invalidate;
-  reg llc_touch;
-  reg supply;
-  reg [2:0] supply_state_buffer;
-  reg [2:0] supply_state_llc;
-  reg [2:0] supply_state_memory;
-  reg write_commit;
-  reg atomic_source;
-  reg [31:0] kept;
-  reg sole;
-  reg writeback_owner_left;
-  reg [4:0] forward_target;
 
   always @* begin
     dec_p3_sf_op = VH_AOP_NOP;
@@ -205,513 +250,19 @@ module vh_dir_dec (
     dec_p3_sf_sharers = 32'd0;
     dec_p3_llt_op = VH_AOP_NOP;
     dec_p3_llt_dirty = 1'b0;
-    dec_p3_snoop_valid = 1'b0;
-    dec_p3_snoop_opcode = VH_SNP_UNIQUE;
-    dec_p3_snoop_vector = 32'd0;
-    dec_p3_llc_read_valid = 1'b0;
-    dec_p3_llc_read_destination = VH_DST_EGR;
     dec_p3_llc_write_valid = 1'b0;
     dec_p3_llc_write_buffer = {1'b0, op_idx};
     dec_p3_llc_write_queue = 1'b0;
-    dec_p3_write_queue_valid = 1'b0;
+    dec_p3_write_queue_valid = request_write_queue_valid;
     dec_p3_write_queue_line = requester_line;
-    dec_p3_write_queue_from_llc = 1'b0;
+    dec_p3_write_queue_from_llc = request_write_queue_from_llc;
     dec_p3_write_queue_buffer = {1'b0, op_idx};
-    dec_p3_write_queue_notify = 1'b0;
-    dec_p3_memory_read_valid = 1'b0;
-    dec_p3_memory_read_destination = VH_DST_EGR;
-    dec_p3_excl_set = 1'b0;
-    dec_p3_excl_clear = 1'b0;
-    dec_p3_writeback_pending_decrement = 1'b0;
-    dec_p3_header_valid = 1'b0;
-    dec_p3_header_state = VH_ST_I;
-    dec_p3_header_error = VH_ERR_OK;
-    dec_p3_arm_snoop = 1'b0;
-    dec_p3_arm_write = 1'b0;
-    dec_p3_event_unlisted = 1'b0;
-    dec_p3_perf_hit = 1'b0;
-    dec_p3_perf_miss = 1'b0;
-
-    dec_p3_step = ent_p3_step;
-    dec_p3_pass = 1'b0;
-    dec_p3_wait_snoop = 1'b0;
-    dec_p3_wait_read = 1'b0;
-    dec_p3_read_memory = 1'b0;
-    dec_p3_read_buffer = 1'b0;
-    dec_p3_wait_write = 1'b0;
-    dec_p3_write_memory = 1'b0;
-    dec_p3_wait_ack = 1'b0;
-    dec_p3_wait_sent = 1'b0;
-    dec_p3_atomic = 1'b0;
-    dec_p3_comp_data = 1'b0;
-    dec_p3_comp_data_source = 1'b0;
-    dec_p3_comp_data_poison = 1'b0;
-    dec_p3_response = 1'b0;
-    dec_p3_response_end = 1'b0;
-    dec_p3_response_opcode = VH_RSP_COMP;
-    dec_p3_response_state = VH_ST_I;
-    dec_p3_response_error = VH_ERR_OK;
-    dec_p3_mark_forward = ent_p3_mark_forward;
-    dec_p3_mark_read_unique = ent_p3_mark_read_unique;
-    dec_p3_snoop_target = ent_p3_snoop_target;
+    dec_p3_write_queue_notify = request_write_queue_notify;
+    dec_p3_wait_write = request_wait_write;
     dec_p3_pin_sf = PIN_KEEP;
     dec_p3_pin_llt = PIN_KEEP;
-
-    sf_write = 1'b0;
-    sf_new_state = VH_SF_I;
-    sf_new_owner = 5'd0;
-    sf_new_sharers = 32'd0;
-    llc_write = 1'b0;
-    llc_write_dirty = 1'b0;
-    llc_invalidate = 1'b0;
-    llc_touch = 1'b0;
-    supply = 1'b0;
-    supply_state_buffer = VH_ST_SC;
-    supply_state_llc = VH_ST_SC;
-    supply_state_memory = VH_ST_SC;
-    write_commit = 1'b0;
-    atomic_source = 1'b0;
-    kept = (lookup_sf_sharers & ~target_bit) | ent_p3_keep_sharers | requester_bit;
-    sole = 1'b0;
-    writeback_owner_left = has_owner && !owner_is_requester;
-    forward_target = owner_other ? sf_p3_owner : first_other;
-
-    // Request passes
-    if (is_req) begin
-      if (ent_p3_step == STEP_REFETCH) begin
-        // Clean LLC line with an uncorrectable chunk: drop the way and read memory
-        llc_invalidate = 1'b1;
-        dec_p3_memory_read_valid = 1'b1;
-        dec_p3_memory_read_destination = ent_p3_read_buffer ? VH_DST_BUF : VH_DST_EGR;
-        dec_p3_wait_read = 1'b1;
-        dec_p3_read_memory = 1'b1;
-        dec_p3_read_buffer = ent_p3_read_buffer;
-        if (!ent_p3_read_buffer) begin
-          dec_p3_header_valid = 1'b1;
-          dec_p3_header_state = ent_p3_header_state;
-          dec_p3_header_error = ent_p3_header_error;
-        end
-        if (ent_p3_opcode == VH_REQ_WR_NOSNP_PTL) begin
-          dec_p3_pass = 1'b1;
-          dec_p3_step = STEP_FINAL;
-        end
-      end else if (op_read) begin
-        if (ent_p3_step == STEP_LOOKUP) begin
-          if (ent_p3_opcode == VH_REQ_EXCL_LOAD) dec_p3_excl_set = 1'b1;
-          if (owner_other || ((others != 32'd0) && !llc_hit)) begin
-            dec_p3_snoop_valid = 1'b1;
-            dec_p3_snoop_opcode = VH_SNP_SHARED_FWD;
-            dec_p3_snoop_vector = 32'd1 << forward_target;
-            dec_p3_arm_snoop = 1'b1;
-            dec_p3_wait_snoop = 1'b1;
-            dec_p3_wait_ack = 1'b1;
-            dec_p3_pass = 1'b1;
-            dec_p3_step = STEP_COMMIT;
-            dec_p3_mark_forward = 1'b1;
-            dec_p3_snoop_target = forward_target;
-            sf_write = 1'b1;
-            sf_new_state = lookup_sf_state;
-            sf_new_owner = sf_p3_owner;
-            sf_new_sharers = lookup_sf_sharers | requester_bit;
-            llc_touch = 1'b1;
-          end else if (llc_hit) begin
-            dec_p3_llc_read_valid = 1'b1;
-            dec_p3_wait_read = 1'b1;
-            dec_p3_wait_sent = 1'b1;
-            dec_p3_wait_ack = 1'b1;
-            dec_p3_header_valid = 1'b1;
-            dec_p3_header_state = VH_ST_SC;
-            dec_p3_header_error = excl_error;
-            sf_write = 1'b1;
-            sf_new_state = VH_SF_S;
-            sf_new_sharers = lookup_sf_sharers | requester_bit;
-            llc_touch = 1'b1;
-          end else begin
-            // A unique clean grant can be written silently, so every monitor on the line goes
-            dec_p3_excl_clear = 1'b1;
-            dec_p3_memory_read_valid = 1'b1;
-            dec_p3_wait_read = 1'b1;
-            dec_p3_read_memory = 1'b1;
-            dec_p3_wait_sent = 1'b1;
-            dec_p3_wait_ack = 1'b1;
-            dec_p3_header_valid = 1'b1;
-            dec_p3_header_state = VH_ST_UC;
-            dec_p3_header_error = excl_error;
-            sf_write = 1'b1;
-            sf_new_state = VH_SF_U;
-            sf_new_owner = requester_core;
-            sf_new_sharers = requester_bit;
-          end
-        end else begin
-          // Commit after the forwarding snoop
-          sf_write = 1'b1;
-          sf_new_owner = ent_p3_owner;
-          sf_new_sharers = kept;
-          sf_new_state = (ent_p3_owner_valid && ent_p3_owner_dirty) ? VH_SF_O : VH_SF_S;
-          if (data_ok && ent_p3_passed_dirty) begin
-            llc_write = 1'b1;
-            llc_write_dirty = 1'b1;
-          end
-          if (!ent_p3_forwarded) begin
-            sole = ((kept & ~requester_bit) == 32'd0) && !ent_p3_owner_valid;
-            supply = 1'b1;
-            supply_state_memory = sole ? VH_ST_UC : VH_ST_SC;
-            if (!ent_p3_data_home && !llc_hit && sole) begin
-              sf_new_state = VH_SF_U;
-              sf_new_owner = requester_core;
-              // Same as a unique grant at lookup. The clear drops the requester's own monitor
-              // too, so an ExclLoad sets it again in the same command.
-              dec_p3_excl_clear = 1'b1;
-              dec_p3_excl_set = (ent_p3_opcode == VH_REQ_EXCL_LOAD);
-            end
-          end
-        end
-      end else if (op_read_unique) begin
-        if (ent_p3_step == STEP_LOOKUP) begin
-          dec_p3_excl_clear = 1'b1;
-          dec_p3_mark_read_unique = 1'b1;
-          // A forwarded CompData cannot carry EXOK, so an ExclStore always gets its data here
-          if (owner_other && (others == owner_bit) && (ent_p3_opcode != VH_REQ_EXCL_STORE)) begin
-            dec_p3_snoop_valid  = 1'b1;
-            dec_p3_snoop_opcode = VH_SNP_UNIQUE_FWD;
-            dec_p3_snoop_vector = owner_bit;
-            dec_p3_mark_forward = 1'b1;
-            dec_p3_snoop_target = sf_p3_owner;
-          end else if (others != 32'd0) begin
-            dec_p3_snoop_valid  = 1'b1;
-            dec_p3_snoop_opcode = VH_SNP_UNIQUE;
-            dec_p3_snoop_vector = others;
-            dec_p3_mark_forward = 1'b0;
-          end
-          if (dec_p3_snoop_valid) begin
-            dec_p3_arm_snoop = 1'b1;
-            dec_p3_wait_snoop = 1'b1;
-            dec_p3_wait_ack = 1'b1;
-            dec_p3_pass = 1'b1;
-            dec_p3_step = STEP_COMMIT;
-            sf_write = 1'b1;
-            sf_new_state = lookup_sf_state;
-            sf_new_owner = sf_p3_owner;
-            sf_new_sharers = lookup_sf_sharers | requester_bit;
-          end else begin
-            supply = 1'b1;
-            dec_p3_wait_ack = 1'b1;
-            llc_invalidate = 1'b1;
-            sf_write = 1'b1;
-            sf_new_state = VH_SF_U;
-            sf_new_owner = requester_core;
-            sf_new_sharers = requester_bit;
-          end
-        end else begin
-          sf_write = 1'b1;
-          sf_new_state = VH_SF_U;
-          sf_new_owner = requester_core;
-          sf_new_sharers = requester_bit | ent_p3_keep_sharers;
-          llc_invalidate = 1'b1;
-          // A forwarded unique copy already carries any dirtiness, so data sent home is dropped
-          supply = !(ent_p3_mark_forward && ent_p3_forwarded);
-        end
-        supply_state_buffer = ent_p3_passed_dirty ? VH_ST_UD : VH_ST_UC;
-        supply_state_llc = llc_dirty ? VH_ST_UD : VH_ST_UC;
-        supply_state_memory = VH_ST_UC;
-      end else if (op_upgrade) begin
-        if (excl_store_fail) begin
-          dec_p3_response = 1'b1;
-          dec_p3_response_state = requester_listed ? VH_ST_SC : VH_ST_I;
-          dec_p3_response_error = VH_ERR_EXFAIL;
-          dec_p3_wait_ack = 1'b1;
-        end else if ((ent_p3_step == STEP_LOOKUP) && (others != 32'd0)) begin
-          dec_p3_excl_clear = 1'b1;
-          dec_p3_snoop_valid = 1'b1;
-          dec_p3_snoop_opcode = VH_SNP_MAKE_INVALID;
-          dec_p3_snoop_vector = others;
-          dec_p3_wait_snoop = 1'b1;
-          dec_p3_pass = 1'b1;
-          dec_p3_step = STEP_COMMIT;
-          dec_p3_mark_forward = 1'b0;
-          dec_p3_mark_read_unique = 1'b0;
-        end else begin
-          if (ent_p3_step == STEP_LOOKUP) dec_p3_excl_clear = 1'b1;
-          dec_p3_response = 1'b1;
-          // The requester's clean copy takes over any dirtiness of the line
-          dec_p3_response_state = (llc_dirty || (lookup_sf_state == VH_SF_O)) ? VH_ST_UD : VH_ST_UC;
-          dec_p3_response_error = excl_error;
-          dec_p3_wait_ack = 1'b1;
-          llc_invalidate = 1'b1;
-          sf_write = 1'b1;
-          sf_new_state = VH_SF_U;
-          sf_new_owner = requester_core;
-          sf_new_sharers = requester_bit | ent_p3_keep_sharers;
-        end
-      end else if (op_writeback && (ent_p3_step == STEP_LOOKUP)) begin
-        // The data is asked for only after the lookup, which parks a writeback whose line is
-        // being back-invalidated: answering earlier would let the writer drop the line before
-        // the back-invalidation snoop reaches it.
-        dec_p3_response = 1'b1;
-        dec_p3_response_opcode = VH_RSP_COMP_DBID;
-        dec_p3_arm_write = 1'b1;
-        dec_p3_pass = 1'b1;
-        dec_p3_step = STEP_COMMIT;
-      end else if (op_writeback || (ent_p3_opcode == VH_REQ_EVICT)) begin
-        if (ent_p3_opcode == VH_REQ_EVICT) dec_p3_response = 1'b1;
-        if (!requester_listed) begin
-          if (is_core && snp_wbpend_nz[requester_core]) dec_p3_writeback_pending_decrement = 1'b1;
-          else dec_p3_event_unlisted = 1'b1;
-        end else begin
-          // Data that never came was filled poisoned by the buffer and is written like any other
-          sf_write = 1'b1;
-          sf_new_sharers = lookup_sf_sharers & ~requester_bit;
-          sf_new_owner = sf_p3_owner;
-          // A kept node leaving does not change another owner's state
-          sf_new_state = owner_is_requester ? VH_SF_S : lookup_sf_state;
-          if (op_writeback && !ent_p3_data_invalid) begin
-            if (ent_p3_opcode == VH_REQ_WB_DIRTY) begin
-              llc_write = 1'b1;
-              llc_write_dirty = 1'b1;
-            end else if (!llc_hit && !writeback_owner_left) begin
-              llc_write = 1'b1;
-              llc_write_dirty = 1'b0;
-            end else begin
-              llc_touch = 1'b1;
-            end
-          end
-        end
-      end else if (ent_p3_opcode == VH_REQ_CLEAN_SHARED) begin
-        if (ent_p3_step == STEP_LOOKUP) begin
-          if (has_owner) begin
-            dec_p3_snoop_valid = 1'b1;
-            dec_p3_snoop_opcode = VH_SNP_CLEAN_SHARED;
-            dec_p3_snoop_vector = owner_bit;
-            dec_p3_arm_snoop = 1'b1;
-            dec_p3_wait_snoop = 1'b1;
-            dec_p3_pass = 1'b1;
-            dec_p3_step = STEP_COMMIT;
-            dec_p3_snoop_target = sf_p3_owner;
-          end else if (llc_dirty) begin
-            dec_p3_write_queue_valid = 1'b1;
-            dec_p3_write_queue_from_llc = 1'b1;
-            dec_p3_write_queue_notify = 1'b1;
-            dec_p3_wait_write = 1'b1;
-            dec_p3_write_memory = 1'b1;
-            llc_write = 1'b1;
-            llc_write_dirty = 1'b0;
-            dec_p3_response_end = 1'b1;
-          end else begin
-            dec_p3_response = 1'b1;
-          end
-        end else begin
-          sf_write = 1'b1;
-          sf_new_sharers = (lookup_sf_sharers & ~target_bit) | ent_p3_keep_sharers;
-          sf_new_owner = ent_p3_owner;
-          sf_new_state = ent_p3_owner_valid ? (ent_p3_owner_dirty ? VH_SF_O : VH_SF_U) : VH_SF_S;
-          if (data_ok && ent_p3_passed_dirty) begin
-            dec_p3_write_queue_valid = 1'b1;
-            dec_p3_write_queue_notify = 1'b1;
-            dec_p3_wait_write = 1'b1;
-            dec_p3_write_memory = 1'b1;
-            dec_p3_response_end = 1'b1;
-          end else begin
-            dec_p3_response = 1'b1;
-          end
-        end
-      end else if (ent_p3_opcode == VH_REQ_MAKE_INVALID) begin
-        if (ent_p3_step == STEP_LOOKUP) begin
-          dec_p3_excl_clear = 1'b1;
-          llc_invalidate = 1'b1;
-          if (lookup_sf_sharers != 32'd0) begin
-            dec_p3_snoop_valid = 1'b1;
-            dec_p3_snoop_opcode = VH_SNP_MAKE_INVALID;
-            dec_p3_snoop_vector = lookup_sf_sharers;
-            dec_p3_wait_snoop = 1'b1;
-            dec_p3_pass = 1'b1;
-            dec_p3_step = STEP_COMMIT;
-          end else begin
-            sf_write = 1'b1;
-            dec_p3_response = 1'b1;
-          end
-        end else begin
-          sf_write = 1'b1;
-          sf_new_sharers = ent_p3_keep_sharers;
-          sf_new_state = VH_SF_S;
-          dec_p3_response = 1'b1;
-        end
-      end else if (ent_p3_opcode == VH_REQ_RD_NOSNP) begin
-        supply_state_buffer = VH_ST_I;
-        supply_state_llc = VH_ST_I;
-        supply_state_memory = VH_ST_I;
-        if ((ent_p3_step == STEP_LOOKUP) && owner_other) begin
-          dec_p3_snoop_valid = 1'b1;
-          dec_p3_snoop_opcode = VH_SNP_ONCE;
-          dec_p3_snoop_vector = owner_bit;
-          dec_p3_arm_snoop = 1'b1;
-          dec_p3_wait_snoop = 1'b1;
-          dec_p3_pass = 1'b1;
-          dec_p3_step = STEP_COMMIT;
-          dec_p3_snoop_target = sf_p3_owner;
-        end else begin
-          supply = 1'b1;
-        end
-      end else if (op_write_no_snoop) begin
-        if (ent_p3_step == STEP_LOOKUP) begin
-          dec_p3_excl_clear = 1'b1;
-          if (lookup_sf_sharers != 32'd0) begin
-            dec_p3_snoop_valid = 1'b1;
-            dec_p3_snoop_opcode = VH_SNP_UNIQUE;
-            dec_p3_snoop_vector = lookup_sf_sharers;
-            dec_p3_arm_snoop = 1'b1;
-            dec_p3_wait_snoop = 1'b1;
-            dec_p3_pass = 1'b1;
-            dec_p3_step = STEP_COMMIT;
-          end else begin
-            write_commit = 1'b1;
-          end
-        end else if (ent_p3_step == STEP_COMMIT) begin
-          write_commit = 1'b1;
-        end else if (!ent_p3_read_missing) begin
-          // Merged line goes back where it came from
-          if (llc_hit) begin
-            llc_write = 1'b1;
-            llc_write_dirty = 1'b1;
-          end else begin
-            dec_p3_write_queue_valid = 1'b1;
-            dec_p3_write_queue_notify = 1'b1;
-            dec_p3_wait_write = 1'b1;
-            dec_p3_write_memory = 1'b1;
-          end
-        end
-      end else if (op_atomic) begin
-        if (ent_p3_step == STEP_LOOKUP) begin
-          dec_p3_header_valid = 1'b1;
-          if (ent_p3_data_missing) begin
-            dec_p3_comp_data = 1'b1;
-            dec_p3_comp_data_source = 1'b1;
-            dec_p3_comp_data_poison = 1'b1;
-            dec_p3_wait_sent = 1'b1;
-          end else begin
-            dec_p3_excl_clear = 1'b1;
-            if (lookup_sf_sharers != 32'd0) begin
-              dec_p3_snoop_valid  = 1'b1;
-              dec_p3_snoop_opcode = VH_SNP_UNIQUE;
-              dec_p3_snoop_vector = lookup_sf_sharers;
-              dec_p3_wait_snoop   = 1'b1;
-            end
-            if (has_owner) begin
-              // Dirty data may come home, so the line is read only after the answers
-              dec_p3_arm_snoop = 1'b1;
-              dec_p3_pass = 1'b1;
-              dec_p3_step = STEP_COMMIT;
-            end else begin
-              atomic_source = 1'b1;
-            end
-          end
-        end else if (ent_p3_step == STEP_COMMIT) begin
-          if (data_ok) begin
-            dec_p3_atomic = 1'b1;
-          end else if (ent_p3_data_home) begin
-            dec_p3_comp_data = 1'b1;
-            dec_p3_comp_data_source = 1'b1;
-            dec_p3_comp_data_poison = 1'b1;
-            dec_p3_wait_sent = 1'b1;
-            dec_p3_pass = 1'b1;
-            dec_p3_step = STEP_FINAL;
-          end else begin
-            atomic_source = 1'b1;
-          end
-        end else begin
-          sf_write = 1'b1;
-          sf_new_sharers = ent_p3_keep_sharers;
-          sf_new_state = VH_SF_S;
-          if (ent_p3_atomic_wrote || (data_ok && ent_p3_passed_dirty)) begin
-            llc_write = 1'b1;
-            llc_write_dirty = 1'b1;
-          end
-        end
-      end else begin
-        // Ingress filters every other opcode; complete it so the tracker frees
-        dec_p3_response = 1'b1;
-        dec_p3_response_error = VH_ERR_DERR;
-      end
-
-      // Write to an I/O target after any invalidation
-      if (write_commit) begin
-        sf_write = 1'b1;
-        sf_new_sharers = ent_p3_keep_sharers;
-        sf_new_state = VH_SF_S;
-        // Dirty data home, even filled poisoned after a timeout, covers every unwritten byte
-        if ((ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) || ent_p3_data_home) begin
-          if (llc_hit) begin
-            llc_write = 1'b1;
-            llc_write_dirty = 1'b1;
-          end else begin
-            dec_p3_write_queue_valid = 1'b1;
-            dec_p3_write_queue_notify = 1'b1;
-            dec_p3_wait_write = 1'b1;
-            dec_p3_write_memory = 1'b1;
-          end
-        end else begin
-          // Partial write: fill the unwritten bytes first, then write the whole line
-          if (llc_hit) begin
-            dec_p3_llc_read_valid = 1'b1;
-            dec_p3_llc_read_destination = VH_DST_BUF;
-            dec_p3_wait_read = 1'b1;
-            dec_p3_read_buffer = 1'b1;
-            llc_touch = 1'b1;
-          end else begin
-            dec_p3_memory_read_valid = 1'b1;
-            dec_p3_memory_read_destination = VH_DST_BUF;
-            dec_p3_wait_read = 1'b1;
-            dec_p3_read_memory = 1'b1;
-            dec_p3_read_buffer = 1'b1;
-          end
-          dec_p3_pass = 1'b1;
-          dec_p3_step = STEP_FINAL;
-        end
-      end
-
-      // Line read into the buffer for the ALU
-      if (atomic_source) begin
-        if (llc_hit) begin
-          dec_p3_llc_read_valid = 1'b1;
-          dec_p3_llc_read_destination = VH_DST_BUF;
-          llc_touch = 1'b1;
-        end else begin
-          dec_p3_memory_read_valid = 1'b1;
-          dec_p3_memory_read_destination = VH_DST_BUF;
-          dec_p3_read_memory = 1'b1;
-        end
-        dec_p3_wait_read = 1'b1;
-        dec_p3_read_buffer = 1'b1;
-        dec_p3_atomic = 1'b1;
-      end
-
-      // Data to the requester from the buffer, the LLC or memory
-      if (supply) begin
-        dec_p3_header_valid = 1'b1;
-        dec_p3_header_error = excl_error;
-        dec_p3_wait_sent = 1'b1;
-        if (ent_p3_data_home) begin
-          dec_p3_header_state = supply_state_buffer;
-          dec_p3_comp_data = 1'b1;
-          dec_p3_comp_data_poison = ent_p3_data_missing;
-        end else if (llc_hit) begin
-          dec_p3_header_state = supply_state_llc;
-          dec_p3_llc_read_valid = 1'b1;
-          dec_p3_wait_read = 1'b1;
-          if (!llc_invalidate && !llc_write) llc_touch = 1'b1;
-        end else begin
-          dec_p3_header_state = supply_state_memory;
-          dec_p3_memory_read_valid = 1'b1;
-          dec_p3_wait_read = 1'b1;
-          dec_p3_read_memory = 1'b1;
-        end
-      end
-
-      if ((ent_p3_step == STEP_LOOKUP) && (op_read || op_read_unique || op_atomic ||
-                                     (ent_p3_opcode == VH_REQ_RD_NOSNP))) begin
-        dec_p3_perf_hit  = llc_hit;
-        dec_p3_perf_miss = !llc_hit;
-      end
-    end
+    llc_write = request_llc_write;
+    llc_write_dirty = request_llc_write_dirty;
 
     // Back-invalidation data and restored write-queue lines go in dirty
     if (is_bia || is_berr) begin

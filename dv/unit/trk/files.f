@@ -5,6 +5,7 @@ rtl/trk/vh_trk_p0.v
 rtl/trk/vh_trk_seq.v
 rtl/trk/vh_trk_send.v
 rtl/trk/vh_trk_pin.v
+rtl/trk/vh_dir_req.v
 rtl/trk/vh_dir_dec.v
 rtl/trk/vh_trk.v
 rtl/chk/vh_trk_cam_chk.sv

@@ -1,0 +1,682 @@
+// Directory decision for a request's pass in P3.
+// We pick the snoops, the data source and the tracker's next waits for each request class,
+// and hand the SF and LLC changes to vh_dir_dec as intent. vh_dir_dec turns that intent into
+// array commands, adds the victim write and decides the replay.
+`include "vh_widths.vh"
+
+module vh_dir_req (
+    input wire [`VH_OPK_W-1:0] op_kind,
+
+    // tracker view, registered at P2
+    input wire [`VH_REQ_OPC_W-1:0] ent_p3_opcode,
+    input wire [`VH_NODE_W-1:0] ent_p3_source,
+    input wire [`VH_STEP_W-1:0] ent_p3_step,
+    input wire ent_p3_mark_forward,
+    input wire ent_p3_mark_read_unique,
+    input wire [`VH_CORE_W-1:0] ent_p3_snoop_target,
+    input wire [`VH_CORE_N-1:0] ent_p3_keep_sharers,
+    input wire ent_p3_owner_valid,
+    input wire [`VH_CORE_W-1:0] ent_p3_owner,
+    input wire ent_p3_owner_dirty,
+    input wire ent_p3_forwarded,
+    input wire ent_p3_data_home,
+    input wire ent_p3_passed_dirty,
+    input wire ent_p3_data_invalid,
+    input wire ent_p3_data_missing,
+    input wire ent_p3_read_missing,
+    input wire ent_p3_read_buffer,
+    input wire ent_p3_atomic_wrote,
+    input wire [`VH_RESP_W-1:0] ent_p3_header_state,
+    input wire [`VH_ERR_W-1:0] ent_p3_header_error,
+
+    // lookups
+    input wire sf_p3_hit,
+    input wire [`VH_SF_STATE_W-1:0] sf_p3_state,
+    input wire [`VH_CORE_W-1:0] sf_p3_owner,
+    input wire [`VH_CORE_N-1:0] sf_p3_sharers,
+    input wire llt_p3_hit,
+    input wire llt_p3_dirty,
+    input wire excl_p3_ok,
+    input wire [`VH_CORE_N-1:0] snp_wbpend_nz,
+
+    // array intent
+    output wire req_p3_sf_write,
+    output wire [`VH_SF_STATE_W-1:0] req_p3_sf_state,
+    output wire [`VH_CORE_W-1:0] req_p3_sf_owner,
+    output wire [`VH_CORE_N-1:0] req_p3_sf_sharers,
+    output wire req_p3_llc_write,
+    output wire req_p3_llc_write_dirty,
+    output wire req_p3_llc_invalidate,
+    output wire req_p3_llc_touch,
+
+    // result
+    output reg req_p3_snoop_valid,
+    output reg [`VH_SNP_OPC_W-1:0] req_p3_snoop_opcode,
+    output reg [`VH_CORE_N-1:0] req_p3_snoop_vector,
+    output reg req_p3_llc_read_valid,
+    output reg [`VH_DST_W-1:0] req_p3_llc_read_destination,
+    output reg req_p3_write_queue_valid,
+    output reg req_p3_write_queue_from_llc,
+    output reg req_p3_write_queue_notify,
+    output reg req_p3_memory_read_valid,
+    output reg [`VH_DST_W-1:0] req_p3_memory_read_destination,
+    output reg req_p3_excl_set,
+    output reg req_p3_excl_clear,
+    output reg req_p3_writeback_pending_decrement,
+    output reg req_p3_header_valid,
+    output reg [`VH_RESP_W-1:0] req_p3_header_state,
+    output reg [`VH_ERR_W-1:0] req_p3_header_error,
+    output reg req_p3_arm_snoop,
+    output reg req_p3_arm_write,
+    output reg req_p3_event_unlisted,
+    output reg req_p3_perf_hit,
+    output reg req_p3_perf_miss,
+
+    // tracker update
+    output reg [`VH_STEP_W-1:0] req_p3_step,
+    output reg req_p3_pass,
+    output reg req_p3_wait_snoop,
+    output reg req_p3_wait_read,
+    output reg req_p3_read_memory,
+    output reg req_p3_read_buffer,
+    output reg req_p3_wait_write,
+    output reg req_p3_write_memory,
+    output reg req_p3_wait_ack,
+    output reg req_p3_wait_sent,
+    output reg req_p3_atomic,
+    output reg req_p3_comp_data,
+    output reg req_p3_comp_data_source,
+    output reg req_p3_comp_data_poison,
+    output reg req_p3_response,
+    output reg req_p3_response_end,
+    output reg [`VH_RSP_OPC_W-1:0] req_p3_response_opcode,
+    output reg [`VH_RESP_W-1:0] req_p3_response_state,
+    output reg [`VH_ERR_W-1:0] req_p3_response_error,
+    output reg req_p3_mark_forward,
+    output reg req_p3_mark_read_unique,
+    output reg [`VH_CORE_W-1:0] req_p3_snoop_target
+);
+
+  // The shared include files define names for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [VH_STEP_W-1:0] STEP_LOOKUP = 2'd0;
+  localparam [VH_STEP_W-1:0] STEP_COMMIT = 2'd1;
+  localparam [VH_STEP_W-1:0] STEP_FINAL = 2'd2;
+  localparam [VH_STEP_W-1:0] STEP_REFETCH = 2'd3;
+
+  // Requester and lookup terms
+  wire           is_req = (op_kind == VH_OPK_REQ);
+  wire           is_core = (ent_p3_source < VH_IO_BASE);
+  wire    [ 4:0] requester_core = ent_p3_source[4:0];
+  wire    [31:0] requester_bit = is_core ? (32'd1 << requester_core) : 32'd0;
+  wire    [ 1:0] lookup_sf_state = sf_p3_hit ? sf_p3_state : VH_SF_I;
+  wire    [31:0] lookup_sf_sharers = sf_p3_hit ? sf_p3_sharers : 32'd0;
+  wire           has_owner = sf_p3_hit && ((sf_p3_state == VH_SF_U) || (sf_p3_state == VH_SF_O));
+  wire           owner_is_requester = is_core && (sf_p3_owner == requester_core);
+  wire           owner_other = has_owner && !owner_is_requester;
+  wire    [31:0] owner_bit = 32'd1 << sf_p3_owner;
+  wire    [31:0] others = lookup_sf_sharers & ~requester_bit;
+  wire           requester_listed = |(lookup_sf_sharers & requester_bit);
+  wire           llc_hit = llt_p3_hit;
+  wire           llc_dirty = llt_p3_hit && llt_p3_dirty;
+  wire    [31:0] target_bit = 32'd1 << ent_p3_snoop_target;
+  wire           data_ok = ent_p3_data_home && !ent_p3_data_missing;
+
+  reg     [ 4:0] first_other;
+  integer        k;
+  always @* begin
+    first_other = 5'd0;
+    for (k = VH_CORE_N - 1; k >= 0; k = k - 1) if (others[k]) first_other = k[4:0];
+  end
+
+  // Opcode classes
+  wire op_read = (ent_p3_opcode == VH_REQ_RD_SHARED) || (ent_p3_opcode == VH_REQ_EXCL_LOAD) ||
+      (ent_p3_opcode == VH_REQ_PREFETCH);
+  wire op_upgrade = (ent_p3_opcode == VH_REQ_UPGRADE) || (ent_p3_opcode == VH_REQ_EXCL_STORE);
+  wire op_writeback = (ent_p3_opcode == VH_REQ_WB_DIRTY) || (ent_p3_opcode == VH_REQ_WB_CLEAN);
+  wire op_write_no_snoop = (ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) || (ent_p3_opcode == VH_REQ_WR_NOSNP_PTL);
+  wire op_atomic = (ent_p3_opcode >= VH_REQ_ATOM_ADD) && (ent_p3_opcode <= VH_REQ_ATOM_UMAX);
+  wire excl_store_fail = (ent_p3_opcode == VH_REQ_EXCL_STORE) && !excl_p3_ok && (ent_p3_step == STEP_LOOKUP);
+  wire upgrade_as_read_unique = (ent_p3_step == STEP_LOOKUP) ? (!excl_store_fail && !requester_listed) : ent_p3_mark_read_unique;
+  wire op_read_unique = (ent_p3_opcode == VH_REQ_RD_UNIQUE) || (op_upgrade && upgrade_as_read_unique);
+  wire [1:0] excl_error = ((ent_p3_opcode == VH_REQ_EXCL_LOAD) || (ent_p3_opcode == VH_REQ_EXCL_STORE)) ?
+      VH_ERR_EXOK : VH_ERR_OK;
+
+  // Array intent, turned into commands by vh_dir_dec
+  reg sf_write;
+  reg [1:0] sf_new_state;
+  reg [4:0] sf_new_owner;
+  reg [31:0] sf_new_sharers;
+  reg llc_write;
+  reg llc_write_dirty;
+  reg llc_invalidate;
+  reg llc_touch;
+  reg supply;
+  reg [2:0] supply_state_buffer;
+  reg [2:0] supply_state_llc;
+  reg [2:0] supply_state_memory;
+  reg write_commit;
+  reg atomic_source;
+  reg [31:0] kept;
+  reg sole;
+  reg writeback_owner_left;
+  reg [4:0] forward_target;
+
+
+  always @* begin
+    req_p3_snoop_valid = 1'b0;
+    req_p3_snoop_opcode = VH_SNP_UNIQUE;
+    req_p3_snoop_vector = 32'd0;
+    req_p3_llc_read_valid = 1'b0;
+    req_p3_llc_read_destination = VH_DST_EGR;
+    req_p3_write_queue_valid = 1'b0;
+    req_p3_write_queue_from_llc = 1'b0;
+    req_p3_write_queue_notify = 1'b0;
+    req_p3_memory_read_valid = 1'b0;
+    req_p3_memory_read_destination = VH_DST_EGR;
+    req_p3_excl_set = 1'b0;
+    req_p3_excl_clear = 1'b0;
+    req_p3_writeback_pending_decrement = 1'b0;
+    req_p3_header_valid = 1'b0;
+    req_p3_header_state = VH_ST_I;
+    req_p3_header_error = VH_ERR_OK;
+    req_p3_arm_snoop = 1'b0;
+    req_p3_arm_write = 1'b0;
+    req_p3_event_unlisted = 1'b0;
+    req_p3_perf_hit = 1'b0;
+    req_p3_perf_miss = 1'b0;
+
+    req_p3_step = ent_p3_step;
+    req_p3_pass = 1'b0;
+    req_p3_wait_snoop = 1'b0;
+    req_p3_wait_read = 1'b0;
+    req_p3_read_memory = 1'b0;
+    req_p3_read_buffer = 1'b0;
+    req_p3_wait_write = 1'b0;
+    req_p3_write_memory = 1'b0;
+    req_p3_wait_ack = 1'b0;
+    req_p3_wait_sent = 1'b0;
+    req_p3_atomic = 1'b0;
+    req_p3_comp_data = 1'b0;
+    req_p3_comp_data_source = 1'b0;
+    req_p3_comp_data_poison = 1'b0;
+    req_p3_response = 1'b0;
+    req_p3_response_end = 1'b0;
+    req_p3_response_opcode = VH_RSP_COMP;
+    req_p3_response_state = VH_ST_I;
+    req_p3_response_error = VH_ERR_OK;
+    req_p3_mark_forward = ent_p3_mark_forward;
+    req_p3_mark_read_unique = ent_p3_mark_read_unique;
+    req_p3_snoop_target = ent_p3_snoop_target;
+
+    sf_write = 1'b0;
+    sf_new_state = VH_SF_I;
+    sf_new_owner = 5'd0;
+    sf_new_sharers = 32'd0;
+    llc_write = 1'b0;
+    llc_write_dirty = 1'b0;
+    llc_invalidate = 1'b0;
+    llc_touch = 1'b0;
+    supply = 1'b0;
+    supply_state_buffer = VH_ST_SC;
+    supply_state_llc = VH_ST_SC;
+    supply_state_memory = VH_ST_SC;
+    write_commit = 1'b0;
+    atomic_source = 1'b0;
+    kept = (lookup_sf_sharers & ~target_bit) | ent_p3_keep_sharers | requester_bit;
+    sole = 1'b0;
+    writeback_owner_left = has_owner && !owner_is_requester;
+    forward_target = owner_other ? sf_p3_owner : first_other;
+
+    // Request passes
+    if (is_req) begin
+      if (ent_p3_step == STEP_REFETCH) begin
+        // Clean LLC line with an uncorrectable chunk: drop the way and read memory
+        llc_invalidate = 1'b1;
+        req_p3_memory_read_valid = 1'b1;
+        req_p3_memory_read_destination = ent_p3_read_buffer ? VH_DST_BUF : VH_DST_EGR;
+        req_p3_wait_read = 1'b1;
+        req_p3_read_memory = 1'b1;
+        req_p3_read_buffer = ent_p3_read_buffer;
+        if (!ent_p3_read_buffer) begin
+          req_p3_header_valid = 1'b1;
+          req_p3_header_state = ent_p3_header_state;
+          req_p3_header_error = ent_p3_header_error;
+        end
+        if (ent_p3_opcode == VH_REQ_WR_NOSNP_PTL) begin
+          req_p3_pass = 1'b1;
+          req_p3_step = STEP_FINAL;
+        end
+      end else if (op_read) begin
+        if (ent_p3_step == STEP_LOOKUP) begin
+          if (ent_p3_opcode == VH_REQ_EXCL_LOAD) req_p3_excl_set = 1'b1;
+          if (owner_other || ((others != 32'd0) && !llc_hit)) begin
+            req_p3_snoop_valid = 1'b1;
+            req_p3_snoop_opcode = VH_SNP_SHARED_FWD;
+            req_p3_snoop_vector = 32'd1 << forward_target;
+            req_p3_arm_snoop = 1'b1;
+            req_p3_wait_snoop = 1'b1;
+            req_p3_wait_ack = 1'b1;
+            req_p3_pass = 1'b1;
+            req_p3_step = STEP_COMMIT;
+            req_p3_mark_forward = 1'b1;
+            req_p3_snoop_target = forward_target;
+            sf_write = 1'b1;
+            sf_new_state = lookup_sf_state;
+            sf_new_owner = sf_p3_owner;
+            sf_new_sharers = lookup_sf_sharers | requester_bit;
+            llc_touch = 1'b1;
+          end else if (llc_hit) begin
+            req_p3_llc_read_valid = 1'b1;
+            req_p3_wait_read = 1'b1;
+            req_p3_wait_sent = 1'b1;
+            req_p3_wait_ack = 1'b1;
+            req_p3_header_valid = 1'b1;
+            req_p3_header_state = VH_ST_SC;
+            req_p3_header_error = excl_error;
+            sf_write = 1'b1;
+            sf_new_state = VH_SF_S;
+            sf_new_sharers = lookup_sf_sharers | requester_bit;
+            llc_touch = 1'b1;
+          end else begin
+            // A unique clean grant can be written silently, so every monitor on the line goes
+            req_p3_excl_clear = 1'b1;
+            req_p3_memory_read_valid = 1'b1;
+            req_p3_wait_read = 1'b1;
+            req_p3_read_memory = 1'b1;
+            req_p3_wait_sent = 1'b1;
+            req_p3_wait_ack = 1'b1;
+            req_p3_header_valid = 1'b1;
+            req_p3_header_state = VH_ST_UC;
+            req_p3_header_error = excl_error;
+            sf_write = 1'b1;
+            sf_new_state = VH_SF_U;
+            sf_new_owner = requester_core;
+            sf_new_sharers = requester_bit;
+          end
+        end else begin
+          // Commit after the forwarding snoop
+          sf_write = 1'b1;
+          sf_new_owner = ent_p3_owner;
+          sf_new_sharers = kept;
+          sf_new_state = (ent_p3_owner_valid && ent_p3_owner_dirty) ? VH_SF_O : VH_SF_S;
+          if (data_ok && ent_p3_passed_dirty) begin
+            llc_write = 1'b1;
+            llc_write_dirty = 1'b1;
+          end
+          if (!ent_p3_forwarded) begin
+            sole = ((kept & ~requester_bit) == 32'd0) && !ent_p3_owner_valid;
+            supply = 1'b1;
+            supply_state_memory = sole ? VH_ST_UC : VH_ST_SC;
+            if (!ent_p3_data_home && !llc_hit && sole) begin
+              sf_new_state = VH_SF_U;
+              sf_new_owner = requester_core;
+              // Same as a unique grant at lookup. The clear drops the requester's own monitor
+              // too, so an ExclLoad sets it again in the same command.
+              req_p3_excl_clear = 1'b1;
+              req_p3_excl_set = (ent_p3_opcode == VH_REQ_EXCL_LOAD);
+            end
+          end
+        end
+      end else if (op_read_unique) begin
+        if (ent_p3_step == STEP_LOOKUP) begin
+          req_p3_excl_clear = 1'b1;
+          req_p3_mark_read_unique = 1'b1;
+          // A forwarded CompData cannot carry EXOK, so an ExclStore always gets its data here
+          if (owner_other && (others == owner_bit) && (ent_p3_opcode != VH_REQ_EXCL_STORE)) begin
+            req_p3_snoop_valid  = 1'b1;
+            req_p3_snoop_opcode = VH_SNP_UNIQUE_FWD;
+            req_p3_snoop_vector = owner_bit;
+            req_p3_mark_forward = 1'b1;
+            req_p3_snoop_target = sf_p3_owner;
+          end else if (others != 32'd0) begin
+            req_p3_snoop_valid  = 1'b1;
+            req_p3_snoop_opcode = VH_SNP_UNIQUE;
+            req_p3_snoop_vector = others;
+            req_p3_mark_forward = 1'b0;
+          end
+          if (req_p3_snoop_valid) begin
+            req_p3_arm_snoop = 1'b1;
+            req_p3_wait_snoop = 1'b1;
+            req_p3_wait_ack = 1'b1;
+            req_p3_pass = 1'b1;
+            req_p3_step = STEP_COMMIT;
+            sf_write = 1'b1;
+            sf_new_state = lookup_sf_state;
+            sf_new_owner = sf_p3_owner;
+            sf_new_sharers = lookup_sf_sharers | requester_bit;
+          end else begin
+            supply = 1'b1;
+            req_p3_wait_ack = 1'b1;
+            llc_invalidate = 1'b1;
+            sf_write = 1'b1;
+            sf_new_state = VH_SF_U;
+            sf_new_owner = requester_core;
+            sf_new_sharers = requester_bit;
+          end
+        end else begin
+          sf_write = 1'b1;
+          sf_new_state = VH_SF_U;
+          sf_new_owner = requester_core;
+          sf_new_sharers = requester_bit | ent_p3_keep_sharers;
+          llc_invalidate = 1'b1;
+          // A forwarded unique copy already carries any dirtiness, so data sent home is dropped
+          supply = !(ent_p3_mark_forward && ent_p3_forwarded);
+        end
+        supply_state_buffer = ent_p3_passed_dirty ? VH_ST_UD : VH_ST_UC;
+        supply_state_llc = llc_dirty ? VH_ST_UD : VH_ST_UC;
+        supply_state_memory = VH_ST_UC;
+      end else if (op_upgrade) begin
+        if (excl_store_fail) begin
+          req_p3_response = 1'b1;
+          req_p3_response_state = requester_listed ? VH_ST_SC : VH_ST_I;
+          req_p3_response_error = VH_ERR_EXFAIL;
+          req_p3_wait_ack = 1'b1;
+        end else if ((ent_p3_step == STEP_LOOKUP) && (others != 32'd0)) begin
+          req_p3_excl_clear = 1'b1;
+          req_p3_snoop_valid = 1'b1;
+          req_p3_snoop_opcode = VH_SNP_MAKE_INVALID;
+          req_p3_snoop_vector = others;
+          req_p3_wait_snoop = 1'b1;
+          req_p3_pass = 1'b1;
+          req_p3_step = STEP_COMMIT;
+          req_p3_mark_forward = 1'b0;
+          req_p3_mark_read_unique = 1'b0;
+        end else begin
+          if (ent_p3_step == STEP_LOOKUP) req_p3_excl_clear = 1'b1;
+          req_p3_response = 1'b1;
+          // The requester's clean copy takes over any dirtiness of the line
+          req_p3_response_state = (llc_dirty || (lookup_sf_state == VH_SF_O)) ? VH_ST_UD : VH_ST_UC;
+          req_p3_response_error = excl_error;
+          req_p3_wait_ack = 1'b1;
+          llc_invalidate = 1'b1;
+          sf_write = 1'b1;
+          sf_new_state = VH_SF_U;
+          sf_new_owner = requester_core;
+          sf_new_sharers = requester_bit | ent_p3_keep_sharers;
+        end
+      end else if (op_writeback && (ent_p3_step == STEP_LOOKUP)) begin
+        // The data is asked for only after the lookup, which parks a writeback whose line is
+        // being back-invalidated: answering earlier would let the writer drop the line before
+        // the back-invalidation snoop reaches it.
+        req_p3_response = 1'b1;
+        req_p3_response_opcode = VH_RSP_COMP_DBID;
+        req_p3_arm_write = 1'b1;
+        req_p3_pass = 1'b1;
+        req_p3_step = STEP_COMMIT;
+      end else if (op_writeback || (ent_p3_opcode == VH_REQ_EVICT)) begin
+        if (ent_p3_opcode == VH_REQ_EVICT) req_p3_response = 1'b1;
+        if (!requester_listed) begin
+          if (is_core && snp_wbpend_nz[requester_core]) req_p3_writeback_pending_decrement = 1'b1;
+          else req_p3_event_unlisted = 1'b1;
+        end else begin
+          // Data that never came was filled poisoned by the buffer and is written like any other
+          sf_write = 1'b1;
+          sf_new_sharers = lookup_sf_sharers & ~requester_bit;
+          sf_new_owner = sf_p3_owner;
+          // A kept node leaving does not change another owner's state
+          sf_new_state = owner_is_requester ? VH_SF_S : lookup_sf_state;
+          if (op_writeback && !ent_p3_data_invalid) begin
+            if (ent_p3_opcode == VH_REQ_WB_DIRTY) begin
+              llc_write = 1'b1;
+              llc_write_dirty = 1'b1;
+            end else if (!llc_hit && !writeback_owner_left) begin
+              llc_write = 1'b1;
+              llc_write_dirty = 1'b0;
+            end else begin
+              llc_touch = 1'b1;
+            end
+          end
+        end
+      end else if (ent_p3_opcode == VH_REQ_CLEAN_SHARED) begin
+        if (ent_p3_step == STEP_LOOKUP) begin
+          if (has_owner) begin
+            req_p3_snoop_valid = 1'b1;
+            req_p3_snoop_opcode = VH_SNP_CLEAN_SHARED;
+            req_p3_snoop_vector = owner_bit;
+            req_p3_arm_snoop = 1'b1;
+            req_p3_wait_snoop = 1'b1;
+            req_p3_pass = 1'b1;
+            req_p3_step = STEP_COMMIT;
+            req_p3_snoop_target = sf_p3_owner;
+          end else if (llc_dirty) begin
+            req_p3_write_queue_valid = 1'b1;
+            req_p3_write_queue_from_llc = 1'b1;
+            req_p3_write_queue_notify = 1'b1;
+            req_p3_wait_write = 1'b1;
+            req_p3_write_memory = 1'b1;
+            llc_write = 1'b1;
+            llc_write_dirty = 1'b0;
+            req_p3_response_end = 1'b1;
+          end else begin
+            req_p3_response = 1'b1;
+          end
+        end else begin
+          sf_write = 1'b1;
+          sf_new_sharers = (lookup_sf_sharers & ~target_bit) | ent_p3_keep_sharers;
+          sf_new_owner = ent_p3_owner;
+          sf_new_state = ent_p3_owner_valid ? (ent_p3_owner_dirty ? VH_SF_O : VH_SF_U) : VH_SF_S;
+          if (data_ok && ent_p3_passed_dirty) begin
+            req_p3_write_queue_valid = 1'b1;
+            req_p3_write_queue_notify = 1'b1;
+            req_p3_wait_write = 1'b1;
+            req_p3_write_memory = 1'b1;
+            req_p3_response_end = 1'b1;
+          end else begin
+            req_p3_response = 1'b1;
+          end
+        end
+      end else if (ent_p3_opcode == VH_REQ_MAKE_INVALID) begin
+        if (ent_p3_step == STEP_LOOKUP) begin
+          req_p3_excl_clear = 1'b1;
+          llc_invalidate = 1'b1;
+          if (lookup_sf_sharers != 32'd0) begin
+            req_p3_snoop_valid = 1'b1;
+            req_p3_snoop_opcode = VH_SNP_MAKE_INVALID;
+            req_p3_snoop_vector = lookup_sf_sharers;
+            req_p3_wait_snoop = 1'b1;
+            req_p3_pass = 1'b1;
+            req_p3_step = STEP_COMMIT;
+          end else begin
+            sf_write = 1'b1;
+            req_p3_response = 1'b1;
+          end
+        end else begin
+          sf_write = 1'b1;
+          sf_new_sharers = ent_p3_keep_sharers;
+          sf_new_state = VH_SF_S;
+          req_p3_response = 1'b1;
+        end
+      end else if (ent_p3_opcode == VH_REQ_RD_NOSNP) begin
+        supply_state_buffer = VH_ST_I;
+        supply_state_llc = VH_ST_I;
+        supply_state_memory = VH_ST_I;
+        if ((ent_p3_step == STEP_LOOKUP) && owner_other) begin
+          req_p3_snoop_valid = 1'b1;
+          req_p3_snoop_opcode = VH_SNP_ONCE;
+          req_p3_snoop_vector = owner_bit;
+          req_p3_arm_snoop = 1'b1;
+          req_p3_wait_snoop = 1'b1;
+          req_p3_pass = 1'b1;
+          req_p3_step = STEP_COMMIT;
+          req_p3_snoop_target = sf_p3_owner;
+        end else begin
+          supply = 1'b1;
+        end
+      end else if (op_write_no_snoop) begin
+        if (ent_p3_step == STEP_LOOKUP) begin
+          req_p3_excl_clear = 1'b1;
+          if (lookup_sf_sharers != 32'd0) begin
+            req_p3_snoop_valid = 1'b1;
+            req_p3_snoop_opcode = VH_SNP_UNIQUE;
+            req_p3_snoop_vector = lookup_sf_sharers;
+            req_p3_arm_snoop = 1'b1;
+            req_p3_wait_snoop = 1'b1;
+            req_p3_pass = 1'b1;
+            req_p3_step = STEP_COMMIT;
+          end else begin
+            write_commit = 1'b1;
+          end
+        end else if (ent_p3_step == STEP_COMMIT) begin
+          write_commit = 1'b1;
+        end else if (!ent_p3_read_missing) begin
+          // Merged line goes back where it came from
+          if (llc_hit) begin
+            llc_write = 1'b1;
+            llc_write_dirty = 1'b1;
+          end else begin
+            req_p3_write_queue_valid = 1'b1;
+            req_p3_write_queue_notify = 1'b1;
+            req_p3_wait_write = 1'b1;
+            req_p3_write_memory = 1'b1;
+          end
+        end
+      end else if (op_atomic) begin
+        if (ent_p3_step == STEP_LOOKUP) begin
+          req_p3_header_valid = 1'b1;
+          if (ent_p3_data_missing) begin
+            req_p3_comp_data = 1'b1;
+            req_p3_comp_data_source = 1'b1;
+            req_p3_comp_data_poison = 1'b1;
+            req_p3_wait_sent = 1'b1;
+          end else begin
+            req_p3_excl_clear = 1'b1;
+            if (lookup_sf_sharers != 32'd0) begin
+              req_p3_snoop_valid  = 1'b1;
+              req_p3_snoop_opcode = VH_SNP_UNIQUE;
+              req_p3_snoop_vector = lookup_sf_sharers;
+              req_p3_wait_snoop   = 1'b1;
+            end
+            if (has_owner) begin
+              // Dirty data may come home, so the line is read only after the answers
+              req_p3_arm_snoop = 1'b1;
+              req_p3_pass = 1'b1;
+              req_p3_step = STEP_COMMIT;
+            end else begin
+              atomic_source = 1'b1;
+            end
+          end
+        end else if (ent_p3_step == STEP_COMMIT) begin
+          if (data_ok) begin
+            req_p3_atomic = 1'b1;
+          end else if (ent_p3_data_home) begin
+            req_p3_comp_data = 1'b1;
+            req_p3_comp_data_source = 1'b1;
+            req_p3_comp_data_poison = 1'b1;
+            req_p3_wait_sent = 1'b1;
+            req_p3_pass = 1'b1;
+            req_p3_step = STEP_FINAL;
+          end else begin
+            atomic_source = 1'b1;
+          end
+        end else begin
+          sf_write = 1'b1;
+          sf_new_sharers = ent_p3_keep_sharers;
+          sf_new_state = VH_SF_S;
+          if (ent_p3_atomic_wrote || (data_ok && ent_p3_passed_dirty)) begin
+            llc_write = 1'b1;
+            llc_write_dirty = 1'b1;
+          end
+        end
+      end else begin
+        // Ingress filters every other opcode; complete it so the tracker frees
+        req_p3_response = 1'b1;
+        req_p3_response_error = VH_ERR_DERR;
+      end
+
+      // Write to an I/O target after any invalidation
+      if (write_commit) begin
+        sf_write = 1'b1;
+        sf_new_sharers = ent_p3_keep_sharers;
+        sf_new_state = VH_SF_S;
+        // Dirty data home, even filled poisoned after a timeout, covers every unwritten byte
+        if ((ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) || ent_p3_data_home) begin
+          if (llc_hit) begin
+            llc_write = 1'b1;
+            llc_write_dirty = 1'b1;
+          end else begin
+            req_p3_write_queue_valid = 1'b1;
+            req_p3_write_queue_notify = 1'b1;
+            req_p3_wait_write = 1'b1;
+            req_p3_write_memory = 1'b1;
+          end
+        end else begin
+          // Partial write: fill the unwritten bytes first, then write the whole line
+          if (llc_hit) begin
+            req_p3_llc_read_valid = 1'b1;
+            req_p3_llc_read_destination = VH_DST_BUF;
+            req_p3_wait_read = 1'b1;
+            req_p3_read_buffer = 1'b1;
+            llc_touch = 1'b1;
+          end else begin
+            req_p3_memory_read_valid = 1'b1;
+            req_p3_memory_read_destination = VH_DST_BUF;
+            req_p3_wait_read = 1'b1;
+            req_p3_read_memory = 1'b1;
+            req_p3_read_buffer = 1'b1;
+          end
+          req_p3_pass = 1'b1;
+          req_p3_step = STEP_FINAL;
+        end
+      end
+
+      // Line read into the buffer for the ALU
+      if (atomic_source) begin
+        if (llc_hit) begin
+          req_p3_llc_read_valid = 1'b1;
+          req_p3_llc_read_destination = VH_DST_BUF;
+          llc_touch = 1'b1;
+        end else begin
+          req_p3_memory_read_valid = 1'b1;
+          req_p3_memory_read_destination = VH_DST_BUF;
+          req_p3_read_memory = 1'b1;
+        end
+        req_p3_wait_read = 1'b1;
+        req_p3_read_buffer = 1'b1;
+        req_p3_atomic = 1'b1;
+      end
+
+      // Data to the requester from the buffer, the LLC or memory
+      if (supply) begin
+        req_p3_header_valid = 1'b1;
+        req_p3_header_error = excl_error;
+        req_p3_wait_sent = 1'b1;
+        if (ent_p3_data_home) begin
+          req_p3_header_state = supply_state_buffer;
+          req_p3_comp_data = 1'b1;
+          req_p3_comp_data_poison = ent_p3_data_missing;
+        end else if (llc_hit) begin
+          req_p3_header_state = supply_state_llc;
+          req_p3_llc_read_valid = 1'b1;
+          req_p3_wait_read = 1'b1;
+          if (!llc_invalidate && !llc_write) llc_touch = 1'b1;
+        end else begin
+          req_p3_header_state = supply_state_memory;
+          req_p3_memory_read_valid = 1'b1;
+          req_p3_wait_read = 1'b1;
+          req_p3_read_memory = 1'b1;
+        end
+      end
+
+      if ((ent_p3_step == STEP_LOOKUP) && (op_read || op_read_unique || op_atomic ||
+                                     (ent_p3_opcode == VH_REQ_RD_NOSNP))) begin
+        req_p3_perf_hit  = llc_hit;
+        req_p3_perf_miss = !llc_hit;
+      end
+    end
+  end
+
+  assign req_p3_sf_write = sf_write;
+  assign req_p3_sf_state = sf_new_state;
+  assign req_p3_sf_owner = sf_new_owner;
+  assign req_p3_sf_sharers = sf_new_sharers;
+  assign req_p3_llc_write = llc_write;
+  assign req_p3_llc_write_dirty = llc_write_dirty;
+  assign req_p3_llc_invalidate = llc_invalidate;
+  assign req_p3_llc_touch = llc_touch;
+
+endmodule
