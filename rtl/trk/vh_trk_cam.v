@@ -2,28 +2,30 @@
 // A new tracker compares its line with every live tracker. With a match it links behind the
 // chain tail and waits, otherwise it owns the line at once. When a tracker hands its line
 // on, its successor stops waiting in the next cycle.
+`include "vh_widths.vh"
+
 module vh_trk_cam (
     input wire clk,
     input wire rst_n,
 
-    input wire [64*37-1:0] cam_sla_flat,
-    input wire [     63:0] cam_live,
+    input wire [`VH_TRK_N*`VH_SLA_W-1:0] cam_sla_flat,
+    input wire [`VH_TRK_N-1:0] cam_live,
 
-    input wire        alloc_valid,
-    input wire [ 5:0] alloc_idx,
-    input wire [36:0] alloc_sla,
+    input wire                 alloc_valid,
+    input wire [`VH_TRK_W-1:0] alloc_idx,
+    input wire [`VH_SLA_W-1:0] alloc_sla,
 
-    input wire       leave_valid,
-    input wire [5:0] leave_idx,
+    input wire                 leave_valid,
+    input wire [`VH_TRK_W-1:0] leave_idx,
 
-    output wire        alloc_match,
-    output wire        alloc_wait,
-    output reg  [63:0] cam_wait,
-    output reg  [63:0] cam_has_succ,
-    output wire [ 5:0] cam_handoff_succ,
-    input  wire [ 5:0] cam_handoff_idx,
-    output wire        wake_valid,
-    output wire [ 5:0] wake_idx
+    output wire                 alloc_match,
+    output wire                 alloc_wait,
+    output reg  [`VH_TRK_N-1:0] cam_wait,
+    output reg  [`VH_TRK_N-1:0] cam_has_succ,
+    output wire [`VH_TRK_W-1:0] cam_handoff_succ,
+    input  wire [`VH_TRK_W-1:0] cam_handoff_idx,
+    output wire                 wake_valid,
+    output wire [`VH_TRK_W-1:0] wake_idx
 );
 
   localparam N = 64;
