@@ -1,32 +1,34 @@
 // Pinned SF and LLC ways of every tracker, and the mask of them for the set in P1.
 // A way is pinned from the tracker's first pass that writes it until the tracker frees, so
 // that neither replacement policy can pick a way whose data is still owed to a requester.
+`include "vh_widths.vh"
+
 module vh_trk_pin #(
     parameter SET_W = 10
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire       alloc_valid,
-    input wire [5:0] alloc_idx,
-    input wire       free_valid,
-    input wire [5:0] free_idx,
+    input wire                 alloc_valid,
+    input wire [`VH_TRK_W-1:0] alloc_idx,
+    input wire                 free_valid,
+    input wire [`VH_TRK_W-1:0] free_idx,
 
     // decision for the request op in P3
-    input wire       update_valid,
-    input wire [5:0] update_idx,
-    input wire [1:0] update_pin_sf,
-    input wire [1:0] update_pin_llt,
-    input wire [3:0] sf_p3_way,
-    input wire [3:0] llt_p3_way,
+    input wire                    update_valid,
+    input wire [   `VH_TRK_W-1:0] update_idx,
+    input wire [`VH_PIN_OP_W-1:0] update_pin_sf,
+    input wire [`VH_PIN_OP_W-1:0] update_pin_llt,
+    input wire [   `VH_WAY_W-1:0] sf_p3_way,
+    input wire [   `VH_WAY_W-1:0] llt_p3_way,
 
-    input wire [     63:0] ent_live,
-    input wire [64*37-1:0] ent_sla_flat,
+    input wire [`VH_TRK_N-1:0] ent_live,
+    input wire [`VH_TRK_N*`VH_SLA_W-1:0] ent_sla_flat,
 
-    input  wire             p1_valid,
-    input  wire [SET_W-1:0] p1_set,
-    output reg  [     15:0] dir_p2_pin_sf,
-    output reg  [     15:0] dir_p2_pin_llt
+    input  wire                 p1_valid,
+    input  wire [    SET_W-1:0] p1_set,
+    output reg  [`VH_WAY_N-1:0] dir_p2_pin_sf,
+    output reg  [`VH_WAY_N-1:0] dir_p2_pin_llt
 );
 
   localparam N = 64;
