@@ -5,6 +5,8 @@
 // because their requesters drop a request once it is granted. Tracker passes come from
 // registered readiness only, except for two single-entry ports that keep the atomic chain
 // step short.
+`include "vh_widths.vh"
+
 module vh_trk_p0 #(
     parameter SET_W = 10
 ) (
@@ -12,68 +14,68 @@ module vh_trk_p0 #(
     input wire rst_n,
 
     // tracker passes
-    input wire [     63:0] ent_ready,
-    input wire [64*37-1:0] ent_sla_flat,
-    input wire [ 64*7-1:0] ent_src_flat,
+    input wire [`VH_TRK_N-1:0] ent_ready,
+    input wire [`VH_TRK_N*`VH_SLA_W-1:0] ent_sla_flat,
+    input wire [`VH_TRK_N*`VH_NODE_W-1:0] ent_src_flat,
 
     // final pass of an atomic in the cycle its ALU result arrives
-    input wire [63:0] ent_amo_ready,
-    input wire        amo_done_valid,
-    input wire [ 5:0] amo_done_idx,
+    input wire [`VH_TRK_N-1:0] ent_amo_ready,
+    input wire                 amo_done_valid,
+    input wire [`VH_TRK_W-1:0] amo_done_idx,
 
     // successor of a tracker whose last flit leaves now
-    input  wire [63:0] ent_wait_ready,
-    input  wire [63:0] ent_handoff_ready,
-    input  wire [63:0] cam_has_succ,
-    input  wire        sent_valid,
-    input  wire [ 5:0] sent_idx,
-    input  wire [ 5:0] handoff_succ,
-    output wire        handoff_valid,
+    input  wire [`VH_TRK_N-1:0] ent_wait_ready,
+    input  wire [`VH_TRK_N-1:0] ent_handoff_ready,
+    input  wire [`VH_TRK_N-1:0] cam_has_succ,
+    input  wire                 sent_valid,
+    input  wire [`VH_TRK_W-1:0] sent_idx,
+    input  wire [`VH_TRK_W-1:0] handoff_succ,
+    output wire                 handoff_valid,
 
     // new request bypass
-    input wire        byp_valid,
-    input wire [ 5:0] byp_idx,
-    input wire [36:0] byp_sla,
-    input wire [ 6:0] byp_src,
+    input wire                  byp_valid,
+    input wire [ `VH_TRK_W-1:0] byp_idx,
+    input wire [ `VH_SLA_W-1:0] byp_sla,
+    input wire [`VH_NODE_W-1:0] byp_src,
 
     // side passes
-    input  wire             sf_p0_req_valid,
-    input  wire [      2:0] sf_p0_req_kind,
-    input  wire [      2:0] sf_p0_req_bi,
-    input  wire [     36:0] sf_p0_req_sla,
-    input  wire             ras_p0_req_valid,
-    input  wire [SET_W-1:0] ras_p0_req_set,
-    input  wire             mem_p0_req_valid,
-    input  wire [      4:0] mem_p0_req_slot,
-    input  wire [     36:0] mem_p0_req_sla,
-    output wire             trk_sf_p0_gnt,
-    output wire             trk_ras_p0_gnt,
-    output wire             trk_mem_p0_gnt,
+    input  wire                     sf_p0_req_valid,
+    input  wire [    `VH_OPK_W-1:0] sf_p0_req_kind,
+    input  wire [     `VH_BI_W-1:0] sf_p0_req_bi,
+    input  wire [    `VH_SLA_W-1:0] sf_p0_req_sla,
+    input  wire                     ras_p0_req_valid,
+    input  wire [        SET_W-1:0] ras_p0_req_set,
+    input  wire                     mem_p0_req_valid,
+    input  wire [`VH_WQ_SLOT_W-1:0] mem_p0_req_slot,
+    input  wire [    `VH_SLA_W-1:0] mem_p0_req_sla,
+    output wire                     trk_sf_p0_gnt,
+    output wire                     trk_ras_p0_gnt,
+    output wire                     trk_mem_p0_gnt,
 
     // decision outcome for the op in P3
     input wire p3_replay,
 
-    output wire       issue_valid,
-    output wire [5:0] issue_idx,
-    output wire       byp_take,
+    output wire                 issue_valid,
+    output wire [`VH_TRK_W-1:0] issue_idx,
+    output wire                 byp_take,
 
-    output reg        dir_p1_valid,
-    output reg [ 2:0] dir_p1_kind,
-    output reg [36:0] dir_p1_sla,
-    output reg [ 6:0] dir_p1_src,
-    output reg [ 5:0] p1_idx,
-    output reg        p2_valid,
-    output reg [ 2:0] p2_kind,
-    output reg [ 5:0] p2_idx,
-    output reg [36:0] p2_sla,
-    output reg        p3_valid,
-    output reg [ 2:0] p3_kind,
-    output reg [ 5:0] p3_idx,
-    output reg [36:0] p3_sla,
-    output reg        p4_valid,
-    output reg [ 2:0] p4_kind,
-    output reg [36:0] p4_sla,
-    output reg        dir_init_done
+    output reg                  dir_p1_valid,
+    output reg [ `VH_OPK_W-1:0] dir_p1_kind,
+    output reg [ `VH_SLA_W-1:0] dir_p1_sla,
+    output reg [`VH_NODE_W-1:0] dir_p1_src,
+    output reg [ `VH_TRK_W-1:0] p1_idx,
+    output reg                  p2_valid,
+    output reg [ `VH_OPK_W-1:0] p2_kind,
+    output reg [ `VH_TRK_W-1:0] p2_idx,
+    output reg [ `VH_SLA_W-1:0] p2_sla,
+    output reg                  p3_valid,
+    output reg [ `VH_OPK_W-1:0] p3_kind,
+    output reg [ `VH_TRK_W-1:0] p3_idx,
+    output reg [ `VH_SLA_W-1:0] p3_sla,
+    output reg                  p4_valid,
+    output reg [ `VH_OPK_W-1:0] p4_kind,
+    output reg [ `VH_SLA_W-1:0] p4_sla,
+    output reg                  dir_init_done
 );
 
   // The shared include files define names for every unit
