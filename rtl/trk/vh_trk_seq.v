@@ -2,6 +2,8 @@
 // An entry records which answers it still waits for and whether it needs another pass. The
 // directory decision sets both at the end of P3, and answers from the other units clear
 // them. An entry frees once it needs no pass, waits for nothing and has nothing left to send.
+`include "vh_widths.vh"
+
 module vh_trk_seq #(
     parameter SET_W = 10
 ) (
@@ -9,192 +11,192 @@ module vh_trk_seq #(
     input wire rst_n,
 
     // allocation
-    input wire        alloc_valid,
-    input wire [ 5:0] alloc_idx,
-    input wire [ 4:0] alloc_opc,
-    input wire [ 6:0] alloc_src,
-    input wire [ 7:0] alloc_txnid,
-    input wire [ 2:0] alloc_size,
-    input wire [47:0] alloc_addr,
-    input wire        alloc_byp,
-    input wire [63:0] cam_wait,
+    input wire                      alloc_valid,
+    input wire [     `VH_TRK_W-1:0] alloc_idx,
+    input wire [ `VH_REQ_OPC_W-1:0] alloc_opc,
+    input wire [    `VH_NODE_W-1:0] alloc_src,
+    input wire [     `VH_TXN_W-1:0] alloc_txnid,
+    input wire [`VH_REQ_SIZE_W-1:0] alloc_size,
+    input wire [      `VH_PA_W-1:0] alloc_addr,
+    input wire                      alloc_byp,
+    input wire [     `VH_TRK_N-1:0] cam_wait,
 
     // issue from the pool
-    input wire       issue_valid,
-    input wire [5:0] issue_idx,
+    input wire                 issue_valid,
+    input wire [`VH_TRK_W-1:0] issue_idx,
 
-    output wire [     63:0] ent_ready,
-    output wire [     63:0] ent_amo_ready,
-    output wire [     63:0] ent_wait_ready,
-    output wire [     63:0] ent_handoff_ready,
-    input  wire             handoff_valid,
-    input  wire [      5:0] handoff_idx,
-    output wire [     63:0] ent_live,
-    output wire [     63:0] ent_owned,
-    output wire [64*37-1:0] ent_sla_flat,
-    output wire [ 64*7-1:0] ent_src_flat,
+    output wire [           `VH_TRK_N-1:0] ent_ready,
+    output wire [           `VH_TRK_N-1:0] ent_amo_ready,
+    output wire [           `VH_TRK_N-1:0] ent_wait_ready,
+    output wire [           `VH_TRK_N-1:0] ent_handoff_ready,
+    input  wire                            handoff_valid,
+    input  wire [           `VH_TRK_W-1:0] handoff_idx,
+    output wire [           `VH_TRK_N-1:0] ent_live,
+    output wire [           `VH_TRK_N-1:0] ent_owned,
+    output wire [ `VH_TRK_N*`VH_SLA_W-1:0] ent_sla_flat,
+    output wire [`VH_TRK_N*`VH_NODE_W-1:0] ent_src_flat,
 
     // view of one entry for the op in P2
-    input  wire [ 5:0] view_idx,
-    output wire [ 4:0] ent_p2_opcode,
-    output wire [ 6:0] ent_p2_source,
-    output wire [ 7:0] ent_p2_txnid,
-    output wire [47:0] ent_p2_address,
-    output wire [ 1:0] ent_p2_generation,
-    output wire [ 1:0] ent_p2_step,
-    output wire        ent_p2_mark_forward,
-    output wire        ent_p2_mark_read_unique,
-    output wire [ 4:0] ent_p2_snoop_target,
-    output wire [31:0] ent_p2_keep_sharers,
-    output wire        ent_p2_owner_valid,
-    output wire [ 4:0] ent_p2_owner,
-    output wire        ent_p2_owner_dirty,
-    output wire        ent_p2_forwarded,
-    output wire        ent_p2_data_home,
-    output wire        ent_p2_passed_dirty,
-    output wire        ent_p2_data_invalid,
-    output wire        ent_p2_data_missing,
-    output wire        ent_p2_read_missing,
-    output wire        ent_p2_read_buffer,
-    output wire        ent_p2_atomic_wrote,
-    output wire [ 2:0] ent_p2_header_state,
-    output wire [ 1:0] ent_p2_header_error,
+    input  wire [    `VH_TRK_W-1:0] view_idx,
+    output wire [`VH_REQ_OPC_W-1:0] ent_p2_opcode,
+    output wire [   `VH_NODE_W-1:0] ent_p2_source,
+    output wire [    `VH_TXN_W-1:0] ent_p2_txnid,
+    output wire [     `VH_PA_W-1:0] ent_p2_address,
+    output wire [    `VH_GEN_W-1:0] ent_p2_generation,
+    output wire [   `VH_STEP_W-1:0] ent_p2_step,
+    output wire                     ent_p2_mark_forward,
+    output wire                     ent_p2_mark_read_unique,
+    output wire [   `VH_CORE_W-1:0] ent_p2_snoop_target,
+    output wire [   `VH_CORE_N-1:0] ent_p2_keep_sharers,
+    output wire                     ent_p2_owner_valid,
+    output wire [   `VH_CORE_W-1:0] ent_p2_owner,
+    output wire                     ent_p2_owner_dirty,
+    output wire                     ent_p2_forwarded,
+    output wire                     ent_p2_data_home,
+    output wire                     ent_p2_passed_dirty,
+    output wire                     ent_p2_data_invalid,
+    output wire                     ent_p2_data_missing,
+    output wire                     ent_p2_read_missing,
+    output wire                     ent_p2_read_buffer,
+    output wire                     ent_p2_atomic_wrote,
+    output wire [   `VH_RESP_W-1:0] ent_p2_header_state,
+    output wire [    `VH_ERR_W-1:0] ent_p2_header_error,
 
     // decision for the request op in P3
-    input wire       upd_valid,
-    input wire [5:0] upd_idx,
-    input wire       upd_replay,
-    input wire       upd_park,
-    input wire [1:0] dec_p3_step,
-    input wire       dec_p3_pass,
-    input wire       dec_p3_wait_snoop,
-    input wire       dec_p3_wait_read,
-    input wire       dec_p3_read_memory,
-    input wire       dec_p3_read_buffer,
-    input wire       dec_p3_wait_write,
-    input wire       dec_p3_write_memory,
-    input wire       dec_p3_wait_ack,
-    input wire       dec_p3_wait_sent,
-    input wire       dec_p3_atomic,
-    input wire       dec_p3_comp_data,
-    input wire       dec_p3_comp_data_source,
-    input wire       dec_p3_comp_data_poison,
-    input wire       dec_p3_response,
-    input wire       dec_p3_response_end,
-    input wire [3:0] dec_p3_response_opcode,
-    input wire [2:0] dec_p3_response_state,
-    input wire [1:0] dec_p3_response_error,
-    input wire       dec_p3_mark_forward,
-    input wire       dec_p3_mark_read_unique,
-    input wire [4:0] dec_p3_snoop_target,
-    input wire [1:0] dec_p3_pin_sf,
-    input wire [1:0] dec_p3_pin_llt,
-    input wire [3:0] sf_p3_way,
-    input wire [3:0] llt_p3_way,
-    input wire       dec_p3_arm_snoop,
-    input wire       dec_p3_arm_write,
-    input wire       dec_p3_header_valid,
-    input wire [2:0] dec_p3_header_state,
-    input wire [1:0] dec_p3_header_error,
+    input wire                     upd_valid,
+    input wire [    `VH_TRK_W-1:0] upd_idx,
+    input wire                     upd_replay,
+    input wire                     upd_park,
+    input wire [   `VH_STEP_W-1:0] dec_p3_step,
+    input wire                     dec_p3_pass,
+    input wire                     dec_p3_wait_snoop,
+    input wire                     dec_p3_wait_read,
+    input wire                     dec_p3_read_memory,
+    input wire                     dec_p3_read_buffer,
+    input wire                     dec_p3_wait_write,
+    input wire                     dec_p3_write_memory,
+    input wire                     dec_p3_wait_ack,
+    input wire                     dec_p3_wait_sent,
+    input wire                     dec_p3_atomic,
+    input wire                     dec_p3_comp_data,
+    input wire                     dec_p3_comp_data_source,
+    input wire                     dec_p3_comp_data_poison,
+    input wire                     dec_p3_response,
+    input wire                     dec_p3_response_end,
+    input wire [`VH_RSP_OPC_W-1:0] dec_p3_response_opcode,
+    input wire [   `VH_RESP_W-1:0] dec_p3_response_state,
+    input wire [    `VH_ERR_W-1:0] dec_p3_response_error,
+    input wire                     dec_p3_mark_forward,
+    input wire                     dec_p3_mark_read_unique,
+    input wire [   `VH_CORE_W-1:0] dec_p3_snoop_target,
+    input wire [ `VH_PIN_OP_W-1:0] dec_p3_pin_sf,
+    input wire [ `VH_PIN_OP_W-1:0] dec_p3_pin_llt,
+    input wire [    `VH_WAY_W-1:0] sf_p3_way,
+    input wire [    `VH_WAY_W-1:0] llt_p3_way,
+    input wire                     dec_p3_arm_snoop,
+    input wire                     dec_p3_arm_write,
+    input wire                     dec_p3_header_valid,
+    input wire [   `VH_RESP_W-1:0] dec_p3_header_state,
+    input wire [    `VH_ERR_W-1:0] dec_p3_header_error,
 
     // pinned ways for the op in P1, registered into P2
-    input  wire             p1_valid,
-    input  wire [SET_W-1:0] p1_set,
-    output wire [     15:0] dir_p2_pin_sf,
-    output wire [     15:0] dir_p2_pin_llt,
+    input  wire                 p1_valid,
+    input  wire [    SET_W-1:0] p1_set,
+    output wire [`VH_WAY_N-1:0] dir_p2_pin_sf,
+    output wire [`VH_WAY_N-1:0] dir_p2_pin_llt,
 
     // answers
-    input wire        ing_rsp_valid,
-    input wire [45:0] ing_rsp_flit,
-    input wire        snp_trk_done_valid,
-    input wire [ 5:0] snp_trk_done_trk,
-    input wire [31:0] snp_trk_done_keep_vec,
-    input wire        snp_trk_done_owner_valid,
-    input wire [ 4:0] snp_trk_done_owner,
-    input wire        snp_trk_done_owner_dirty,
-    input wire        snp_trk_done_fwd,
-    input wire        snp_trk_done_dhome,
-    input wire        snp_trk_done_pdirty,
-    input wire        dbuf_trk_done_valid,
-    input wire [ 5:0] dbuf_trk_done_trk,
-    input wire        dbuf_trk_done_inval,
-    input wire        lld_trk_rd_done_valid,
-    input wire [ 5:0] lld_trk_rd_done_trk,
-    input wire        lld_trk_rd_done_refetch,
-    input wire        lld_wr_done_valid,
-    input wire [ 6:0] lld_wr_done_buf,
-    input wire        mem_trk_rd_done_valid,
-    input wire [ 5:0] mem_trk_rd_done_trk,
-    input wire        mem_trk_wr_done_valid,
-    input wire [ 5:0] mem_trk_wr_done_trk,
-    input wire        mem_trk_wr_done_err,
-    input wire        mem_trk_rd_dirty_valid,
-    input wire [ 5:0] mem_trk_rd_dirty_trk,
-    input wire        amo_trk_done_valid,
-    input wire [ 5:0] amo_trk_done_trk,
-    input wire        amo_trk_done_wrote,
-    input wire        cmp_trk_sent_valid,
-    input wire [ 5:0] cmp_trk_sent_trk,
-    input wire        cmp_trk_rsp_sent_valid,
-    input wire [ 5:0] cmp_trk_rsp_sent_trk,
-    input wire        cmp_trk_rsp_ready,
-    input wire        cmp_trk_dat_ready,
-    input wire [15:0] cfg_tick_div,
-    input wire [ 3:0] cfg_timeout,
+    input wire                      ing_rsp_valid,
+    input wire [     `VH_RSP_W-1:0] ing_rsp_flit,
+    input wire                      snp_trk_done_valid,
+    input wire [     `VH_TRK_W-1:0] snp_trk_done_trk,
+    input wire [    `VH_CORE_N-1:0] snp_trk_done_keep_vec,
+    input wire                      snp_trk_done_owner_valid,
+    input wire [    `VH_CORE_W-1:0] snp_trk_done_owner,
+    input wire                      snp_trk_done_owner_dirty,
+    input wire                      snp_trk_done_fwd,
+    input wire                      snp_trk_done_dhome,
+    input wire                      snp_trk_done_pdirty,
+    input wire                      dbuf_trk_done_valid,
+    input wire [     `VH_TRK_W-1:0] dbuf_trk_done_trk,
+    input wire                      dbuf_trk_done_inval,
+    input wire                      lld_trk_rd_done_valid,
+    input wire [     `VH_TRK_W-1:0] lld_trk_rd_done_trk,
+    input wire                      lld_trk_rd_done_refetch,
+    input wire                      lld_wr_done_valid,
+    input wire [     `VH_BUF_W-1:0] lld_wr_done_buf,
+    input wire                      mem_trk_rd_done_valid,
+    input wire [     `VH_TRK_W-1:0] mem_trk_rd_done_trk,
+    input wire                      mem_trk_wr_done_valid,
+    input wire [     `VH_TRK_W-1:0] mem_trk_wr_done_trk,
+    input wire                      mem_trk_wr_done_err,
+    input wire                      mem_trk_rd_dirty_valid,
+    input wire [     `VH_TRK_W-1:0] mem_trk_rd_dirty_trk,
+    input wire                      amo_trk_done_valid,
+    input wire [     `VH_TRK_W-1:0] amo_trk_done_trk,
+    input wire                      amo_trk_done_wrote,
+    input wire                      cmp_trk_sent_valid,
+    input wire [     `VH_TRK_W-1:0] cmp_trk_sent_trk,
+    input wire                      cmp_trk_rsp_sent_valid,
+    input wire [     `VH_TRK_W-1:0] cmp_trk_rsp_sent_trk,
+    input wire                      cmp_trk_rsp_ready,
+    input wire                      cmp_trk_dat_ready,
+    input wire [`VH_TICK_DIV_W-1:0] cfg_tick_div,
+    input wire [ `VH_TIMEOUT_W-1:0] cfg_timeout,
 
     // free
-    output wire       leave_valid,
-    output wire [5:0] leave_idx,
-    output wire       trk_arb_free_valid,
-    output wire [5:0] trk_arb_free_idx,
+    output wire                 leave_valid,
+    output wire [`VH_TRK_W-1:0] leave_idx,
+    output wire                 trk_arb_free_valid,
+    output wire [`VH_TRK_W-1:0] trk_arb_free_idx,
 
     // sent by the tracker itself
-    output wire       trk_cmp_rsp_valid,
-    output wire [3:0] trk_cmp_rsp_opc,
-    output wire [6:0] trk_cmp_rsp_tgt,
-    output wire [7:0] trk_cmp_rsp_txnid,
-    output wire [8:0] trk_cmp_rsp_htid,
-    output wire [2:0] trk_cmp_rsp_resp,
-    output wire [1:0] trk_cmp_rsp_err,
-    output wire       trk_cmp_hdr_valid,
-    output wire [5:0] trk_cmp_hdr_trk,
-    output wire [6:0] trk_cmp_hdr_tgt,
-    output wire [7:0] trk_cmp_hdr_txnid,
-    output wire [8:0] trk_cmp_hdr_htid,
-    output wire [2:0] trk_cmp_hdr_resp,
-    output wire [1:0] trk_cmp_hdr_err,
-    output wire       trk_cmp_dat_valid,
-    output wire [5:0] trk_cmp_dat_trk,
-    output wire       trk_cmp_dat_src,
-    output wire       trk_cmp_dat_poison,
-    output wire       trk_dbuf_arm_valid,
-    output wire [5:0] trk_dbuf_arm_trk,
-    output wire [1:0] trk_dbuf_arm_gen,
-    output wire [1:0] trk_dbuf_arm_kind,
-    output wire       trk_dbuf_clr_valid,
-    output wire [5:0] trk_dbuf_clr_trk,
-    output wire       trk_dbuf_close_valid,
-    output wire [5:0] trk_dbuf_close_trk,
-    output wire       trk_amo_valid,
-    output wire [5:0] trk_amo_trk,
-    output wire [4:0] trk_amo_opc,
-    output wire [2:0] trk_amo_size,
-    output wire [5:0] trk_amo_offset,
-    output wire       trk_mem_detach_valid,
-    output wire [5:0] trk_mem_detach_trk,
-    output wire       trk_snp_abort_valid,
-    output wire [5:0] trk_snp_abort_trk,
-    output reg        trk_tick,
+    output wire                      trk_cmp_rsp_valid,
+    output wire [ `VH_RSP_OPC_W-1:0] trk_cmp_rsp_opc,
+    output wire [    `VH_NODE_W-1:0] trk_cmp_rsp_tgt,
+    output wire [     `VH_TXN_W-1:0] trk_cmp_rsp_txnid,
+    output wire [    `VH_HTID_W-1:0] trk_cmp_rsp_htid,
+    output wire [    `VH_RESP_W-1:0] trk_cmp_rsp_resp,
+    output wire [     `VH_ERR_W-1:0] trk_cmp_rsp_err,
+    output wire                      trk_cmp_hdr_valid,
+    output wire [     `VH_TRK_W-1:0] trk_cmp_hdr_trk,
+    output wire [    `VH_NODE_W-1:0] trk_cmp_hdr_tgt,
+    output wire [     `VH_TXN_W-1:0] trk_cmp_hdr_txnid,
+    output wire [    `VH_HTID_W-1:0] trk_cmp_hdr_htid,
+    output wire [    `VH_RESP_W-1:0] trk_cmp_hdr_resp,
+    output wire [     `VH_ERR_W-1:0] trk_cmp_hdr_err,
+    output wire                      trk_cmp_dat_valid,
+    output wire [     `VH_TRK_W-1:0] trk_cmp_dat_trk,
+    output wire                      trk_cmp_dat_src,
+    output wire                      trk_cmp_dat_poison,
+    output wire                      trk_dbuf_arm_valid,
+    output wire [     `VH_TRK_W-1:0] trk_dbuf_arm_trk,
+    output wire [     `VH_GEN_W-1:0] trk_dbuf_arm_gen,
+    output wire [`VH_ARM_KIND_W-1:0] trk_dbuf_arm_kind,
+    output wire                      trk_dbuf_clr_valid,
+    output wire [     `VH_TRK_W-1:0] trk_dbuf_clr_trk,
+    output wire                      trk_dbuf_close_valid,
+    output wire [     `VH_TRK_W-1:0] trk_dbuf_close_trk,
+    output wire                      trk_amo_valid,
+    output wire [     `VH_TRK_W-1:0] trk_amo_trk,
+    output wire [ `VH_REQ_OPC_W-1:0] trk_amo_opc,
+    output wire [`VH_REQ_SIZE_W-1:0] trk_amo_size,
+    output wire [  `VH_OFFSET_W-1:0] trk_amo_offset,
+    output wire                      trk_mem_detach_valid,
+    output wire [     `VH_TRK_W-1:0] trk_mem_detach_trk,
+    output wire                      trk_snp_abort_valid,
+    output wire [     `VH_TRK_W-1:0] trk_snp_abort_trk,
+    output wire                      trk_tick,
 
     // events
-    output wire        ev_ack_stray,
-    output wire [ 6:0] ev_ack_node,
-    output wire [ 8:0] ev_ack_htid,
-    output wire        ev_tmo,
-    output wire [ 5:0] ev_tmo_idx,
-    output wire [47:0] ev_tmo_addr,
-    output wire [ 6:0] ev_tmo_node,
-    output wire [ 6:0] trk_perf_busy
+    output wire                  ev_ack_stray,
+    output wire [`VH_NODE_W-1:0] ev_ack_node,
+    output wire [`VH_HTID_W-1:0] ev_ack_htid,
+    output wire                  ev_tmo,
+    output wire [ `VH_TRK_W-1:0] ev_tmo_idx,
+    output wire [  `VH_PA_W-1:0] ev_tmo_addr,
+    output wire [`VH_NODE_W-1:0] ev_tmo_node,
+    output wire [   `VH_TRK_W:0] trk_perf_busy
 );
 
   // The shared include files define names for every unit
@@ -211,13 +213,6 @@ module vh_trk_seq #(
   localparam [1:0] ARM_WR_LINE = 2'd1;
   localparam [1:0] ARM_WR_OPND = 2'd2;
   localparam [4:0] PARK_WAIT = 5'd31;
-
-  // Request fields
-  reg [4:0] e_opc[0:N-1];
-  reg [6:0] e_src[0:N-1];
-  reg [7:0] e_txnid[0:N-1];
-  reg [2:0] e_size[0:N-1];
-  reg [47:0] e_addr[0:N-1];
 
   // Progress
   reg [N-1:0] e_valid;
@@ -261,16 +256,6 @@ module vh_trk_seq #(
   reg [1:0] e_hdr_err[0:N-1];
 
   // Results kept for later passes
-  reg [N-1:0] e_mark_forward;
-  reg [N-1:0] e_mark_read_unique;
-  reg [4:0] e_snoop_target[0:N-1];
-  reg [31:0] e_keep[0:N-1];
-  reg [N-1:0] e_owner_valid;
-  reg [4:0] e_owner[0:N-1];
-  reg [N-1:0] e_owner_dirty;
-  reg [N-1:0] e_fwd;
-  reg [N-1:0] e_data_home;
-  reg [N-1:0] e_passed_dirty;
   reg [N-1:0] e_data_invalid;
   reg [N-1:0] e_data_missing;
   reg [N-1:0] e_read_missing;
@@ -278,8 +263,7 @@ module vh_trk_seq #(
   reg [N-1:0] e_wr_err;
 
   // Timeout
-  reg [3:0] e_tmo_cnt[0:N-1];
-  reg [N-1:0] e_tmo_pend;
+  wire [N-1:0] e_tmo_pend;
 
   // Request class at allocation
   wire alloc_wns = (alloc_opc == VH_REQ_WR_NOSNP_FULL) || (alloc_opc == VH_REQ_WR_NOSNP_PTL);
@@ -299,25 +283,12 @@ module vh_trk_seq #(
   always @* begin
     for (a = 0; a < N; a = a + 1)
     ack_hit_vec[a] = ack_in && !ack_htid[VH_HTID_BI_BIT] && (ack_idx == a[5:0]) && e_valid[a] &&
-        (e_gen[a] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_wait_ack[a] && (e_src[a] == ack_node);
+        (e_gen[a] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_wait_ack[a] && (ent_src_flat[a*7+:7] == ack_node);
   end
   wire ack_hit = |ack_hit_vec;
   assign ev_ack_stray = ack_in && !ack_hit;
   assign ev_ack_node  = ack_node;
   assign ev_ack_htid  = ack_htid;
-
-  // Tick prescaler
-  reg  [15:0] tick_cnt;
-  wire        tick_now = ({1'b0, tick_cnt} + 17'd1) >= {1'b0, cfg_tick_div};
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tick_cnt <= 16'd0;
-      trk_tick <= 1'b0;
-    end else begin
-      tick_cnt <= tick_now ? 16'd0 : tick_cnt + 1'b1;
-      trk_tick <= tick_now;
-    end
-  end
 
   // Entry terms
   reg [N-1:0] blocked;
@@ -391,32 +362,12 @@ module vh_trk_seq #(
     end
   end
 
-  // Any answer for an entry restarts its timeout count
-  reg [N-1:0] answered;
-  always @* begin
-    answered = {N{1'b0}};
-    if (snp_trk_done_valid) answered[snp_trk_done_trk] = 1'b1;
-    if (dbuf_trk_done_valid) answered[dbuf_trk_done_trk] = 1'b1;
-    if (mem_trk_rd_done_valid) answered[mem_trk_rd_done_trk] = 1'b1;
-    if (mem_trk_wr_done_valid) answered[mem_trk_wr_done_trk] = 1'b1;
-    if (cmp_trk_sent_valid) answered[cmp_trk_sent_trk] = 1'b1;
-    answered = answered | ack_hit_vec;
-  end
-
   assign ent_ready = ready;
   assign ent_amo_ready = amo_ready;
   assign ent_wait_ready = wait_ready;
   assign ent_handoff_ready = handoff_ready;
   assign ent_live = e_valid;
   assign ent_owned = e_valid & ~e_released;
-
-  genvar gi;
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_flat
-      assign ent_sla_flat[gi*37+:37] = e_addr[gi][47:11];
-      assign ent_src_flat[gi*7+:7]   = e_src[gi];
-    end
-  endgenerate
 
   // One pick per cycle for each kind of send
   wire            free_any;
@@ -437,11 +388,7 @@ module vh_trk_seq #(
   wire            close_any;
   wire [     5:0] close_pick;
 
-  wire [64*8-1:0] ent_txnid_flat;
   wire [64*2-1:0] ent_gen_flat;
-  wire [64*5-1:0] ent_opc_flat;
-  wire [64*3-1:0] ent_size_flat;
-  wire [64*6-1:0] ent_offset_flat;
   wire [64*4-1:0] ent_rsp_opc_flat;
   wire [64*3-1:0] ent_rsp_resp_flat;
   wire [64*2-1:0] ent_rsp_err_flat;
@@ -449,13 +396,10 @@ module vh_trk_seq #(
   wire [64*2-1:0] ent_hdr_err_flat;
   wire [64*2-1:0] ent_arm_kind_flat;
 
+  genvar gi;
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_send_flat
-      assign ent_txnid_flat[gi*8+:8]    = e_txnid[gi];
       assign ent_gen_flat[gi*2+:2]      = e_gen[gi];
-      assign ent_opc_flat[gi*5+:5]      = e_opc[gi];
-      assign ent_size_flat[gi*3+:3]     = e_size[gi];
-      assign ent_offset_flat[gi*6+:6]   = e_addr[gi][5:0];
       assign ent_rsp_opc_flat[gi*4+:4]  = e_rsp_opc[gi];
       assign ent_rsp_resp_flat[gi*3+:3] = e_rsp_resp[gi];
       assign ent_rsp_err_flat[gi*2+:2]  = e_rsp_err[gi];
@@ -464,6 +408,95 @@ module vh_trk_seq #(
       assign ent_arm_kind_flat[gi*2+:2] = e_arm_kind[gi];
     end
   endgenerate
+
+  // Timeouts
+  wire [N-1:0] answered;
+
+  vh_trk_timer u_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_tick_div(cfg_tick_div),
+      .cfg_timeout(cfg_timeout),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
+      .ent_live(e_valid),
+      .ent_outside(outside),
+      .snp_trk_done_valid(snp_trk_done_valid),
+      .snp_trk_done_trk(snp_trk_done_trk),
+      .dbuf_trk_done_valid(dbuf_trk_done_valid),
+      .dbuf_trk_done_trk(dbuf_trk_done_trk),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
+      .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
+      .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
+      .cmp_trk_sent_valid(cmp_trk_sent_valid),
+      .cmp_trk_sent_trk(cmp_trk_sent_trk),
+      .ack_hit(ack_hit_vec),
+      .timeout_valid(tmo_any),
+      .timeout_pick(tmo_pick),
+      .trk_tick(trk_tick),
+      .ent_answered(answered),
+      .ent_timeout_pending(e_tmo_pend)
+  );
+
+  // Request fields and kept results
+  wire [64*8-1:0] ent_txnid_flat;
+  wire [64*5-1:0] ent_opc_flat;
+  wire [64*3-1:0] ent_size_flat;
+  wire [64*6-1:0] ent_offset_flat;
+
+  vh_trk_field u_field (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
+      .alloc_opc(alloc_opc),
+      .alloc_src(alloc_src),
+      .alloc_txnid(alloc_txnid),
+      .alloc_size(alloc_size),
+      .alloc_addr(alloc_addr),
+      .ent_live(e_valid),
+      .upd_valid(upd_valid),
+      .upd_idx(upd_idx),
+      .upd_replay(upd_replay),
+      .dec_p3_mark_forward(dec_p3_mark_forward),
+      .dec_p3_mark_read_unique(dec_p3_mark_read_unique),
+      .dec_p3_snoop_target(dec_p3_snoop_target),
+      .ent_wait_snoop(e_wait_snp),
+      .snp_trk_done_valid(snp_trk_done_valid),
+      .snp_trk_done_trk(snp_trk_done_trk),
+      .snp_trk_done_keep_vec(snp_trk_done_keep_vec),
+      .snp_trk_done_owner_valid(snp_trk_done_owner_valid),
+      .snp_trk_done_owner(snp_trk_done_owner),
+      .snp_trk_done_owner_dirty(snp_trk_done_owner_dirty),
+      .snp_trk_done_fwd(snp_trk_done_fwd),
+      .snp_trk_done_dhome(snp_trk_done_dhome),
+      .snp_trk_done_pdirty(snp_trk_done_pdirty),
+      .ent_sla_flat(ent_sla_flat),
+      .ent_src_flat(ent_src_flat),
+      .ent_txnid_flat(ent_txnid_flat),
+      .ent_opc_flat(ent_opc_flat),
+      .ent_size_flat(ent_size_flat),
+      .ent_offset_flat(ent_offset_flat),
+      .timeout_pick(tmo_pick),
+      .timeout_address(ev_tmo_addr),
+      .timeout_node(ev_tmo_node),
+      .view_idx(view_idx),
+      .ent_p2_opcode(ent_p2_opcode),
+      .ent_p2_source(ent_p2_source),
+      .ent_p2_txnid(ent_p2_txnid),
+      .ent_p2_address(ent_p2_address),
+      .ent_p2_mark_forward(ent_p2_mark_forward),
+      .ent_p2_mark_read_unique(ent_p2_mark_read_unique),
+      .ent_p2_snoop_target(ent_p2_snoop_target),
+      .ent_p2_keep_sharers(ent_p2_keep_sharers),
+      .ent_p2_owner_valid(ent_p2_owner_valid),
+      .ent_p2_owner(ent_p2_owner),
+      .ent_p2_owner_dirty(ent_p2_owner_dirty),
+      .ent_p2_forwarded(ent_p2_forwarded),
+      .ent_p2_data_home(ent_p2_data_home),
+      .ent_p2_passed_dirty(ent_p2_passed_dirty)
+  );
 
   vh_trk_send u_send (
       .clk(clk),
@@ -571,19 +604,6 @@ module vh_trk_seq #(
 
   assign ev_tmo = tmo_any;
   assign ev_tmo_idx = tmo_pick;
-  assign ev_tmo_addr = e_addr[tmo_pick];
-  assign ev_tmo_node = e_src[tmo_pick];
-
-  // Request fields are written once per transaction
-  always @(posedge clk) begin
-    if (alloc_valid) begin
-      e_opc[alloc_idx]   <= alloc_opc;
-      e_src[alloc_idx]   <= alloc_src;
-      e_txnid[alloc_idx] <= alloc_txnid;
-      e_size[alloc_idx]  <= alloc_size;
-      e_addr[alloc_idx]  <= alloc_addr;
-    end
-  end
 
   // Entry state
   integer e;
@@ -614,19 +634,11 @@ module vh_trk_seq #(
       e_arm_req <= {N{1'b0}};
       e_close_req <= {N{1'b0}};
       e_hdr_rewrite <= {N{1'b0}};
-      e_mark_forward <= {N{1'b0}};
-      e_mark_read_unique <= {N{1'b0}};
-      e_owner_valid <= {N{1'b0}};
-      e_owner_dirty <= {N{1'b0}};
-      e_fwd <= {N{1'b0}};
-      e_data_home <= {N{1'b0}};
-      e_passed_dirty <= {N{1'b0}};
       e_data_invalid <= {N{1'b0}};
       e_data_missing <= {N{1'b0}};
       e_read_missing <= {N{1'b0}};
       e_amo_wrote <= {N{1'b0}};
       e_wr_err <= {N{1'b0}};
-      e_tmo_pend <= {N{1'b0}};
       for (e = 0; e < N; e = e + 1) begin
         e_gen[e] <= 2'd0;
         e_step[e] <= STEP_LOOKUP;
@@ -638,10 +650,6 @@ module vh_trk_seq #(
         e_arm_kind[e] <= ARM_NONE;
         e_hdr_resp[e] <= VH_ST_I;
         e_hdr_err[e] <= VH_ERR_OK;
-        e_snoop_target[e] <= 5'd0;
-        e_keep[e] <= 32'd0;
-        e_owner[e] <= 5'd0;
-        e_tmo_cnt[e] <= 4'd0;
       end
     end else begin
       for (e = 0; e < N; e = e + 1) begin
@@ -679,21 +687,11 @@ module vh_trk_seq #(
           e_hdr_rewrite[e] <= 1'b0;
           e_hdr_resp[e] <= VH_ST_I;
           e_hdr_err[e] <= VH_ERR_OK;
-          e_mark_forward[e] <= 1'b0;
-          e_mark_read_unique[e] <= 1'b0;
-          e_keep[e] <= 32'd0;
-          e_owner_valid[e] <= 1'b0;
-          e_owner_dirty[e] <= 1'b0;
-          e_fwd[e] <= 1'b0;
-          e_data_home[e] <= 1'b0;
-          e_passed_dirty[e] <= 1'b0;
           e_data_invalid[e] <= 1'b0;
           e_data_missing[e] <= 1'b0;
           e_read_missing[e] <= 1'b0;
           e_amo_wrote[e] <= 1'b0;
           e_wr_err[e] <= 1'b0;
-          e_tmo_cnt[e] <= 4'd0;
-          e_tmo_pend[e] <= 1'b0;
         end else if (e_valid[e]) begin
           if (issue_valid && (issue_idx == e[5:0])) begin
             e_in_pipe[e]   <= 1'b1;
@@ -720,9 +718,6 @@ module vh_trk_seq #(
               e_replay_cnt[e] <= 2'd0;
               e_step[e] <= dec_p3_step;
               e_need_pass[e] <= dec_p3_pass;
-              e_mark_forward[e] <= dec_p3_mark_forward;
-              e_mark_read_unique[e] <= dec_p3_mark_read_unique;
-              e_snoop_target[e] <= dec_p3_snoop_target;
               if (dec_p3_wait_snoop) e_wait_snp[e] <= 1'b1;
               if (dec_p3_arm_snoop || dec_p3_arm_write) e_dat_wait[e] <= 1'b1;
               if (dec_p3_wait_read) begin
@@ -759,13 +754,6 @@ module vh_trk_seq #(
           // Answers
           if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && e_wait_snp[e]) begin
             e_wait_snp[e] <= 1'b0;
-            e_keep[e] <= snp_trk_done_keep_vec;
-            e_owner_valid[e] <= snp_trk_done_owner_valid;
-            e_owner[e] <= snp_trk_done_owner;
-            e_owner_dirty[e] <= snp_trk_done_owner_dirty;
-            e_fwd[e] <= snp_trk_done_fwd;
-            e_data_home[e] <= snp_trk_done_dhome;
-            e_passed_dirty[e] <= snp_trk_done_pdirty;
             if (e_dat_wait[e] && !e_closing[e] && !snp_trk_done_dhome) begin
               e_dat_wait[e] <= 1'b0;
               e_arm_req[e]  <= 1'b1;
@@ -850,20 +838,8 @@ module vh_trk_seq #(
             end
           end
 
-          // Timeout count runs only while an outside agent owes an answer, from the last one
-          if (!outside[e] || answered[e]) e_tmo_cnt[e] <= 4'd0;
-          else if (tick_now && !e_tmo_pend[e]) begin
-            if ({1'b0, e_tmo_cnt[e]} + 5'd1 >= {1'b0, cfg_timeout}) e_tmo_pend[e] <= 1'b1;
-            else e_tmo_cnt[e] <= e_tmo_cnt[e] + 1'b1;
-          end
-
-          // An answer shows the agent is alive, so a pending timeout is dropped
-          if (answered[e]) e_tmo_pend[e] <= 1'b0;
-
           // Close whatever is outstanding
           if (tmo_any && (tmo_pick == e[5:0])) begin
-            e_tmo_pend[e] <= 1'b0;
-            e_tmo_cnt[e]  <= 4'd0;
             // A requester that still gets data will still acknowledge it
             if (!(e_wait_snp[e] || e_dat_wait[e] || (e_wait_rd[e] && e_rd_mem[e])))
               e_wait_ack[e] <= 1'b0;
@@ -920,22 +896,8 @@ module vh_trk_seq #(
   );
 
   // View for the op in P2
-  assign ent_p2_opcode = e_opc[view_idx];
-  assign ent_p2_source = e_src[view_idx];
-  assign ent_p2_txnid = e_txnid[view_idx];
-  assign ent_p2_address = e_addr[view_idx];
   assign ent_p2_generation = e_gen[view_idx];
   assign ent_p2_step = e_step[view_idx];
-  assign ent_p2_mark_forward = e_mark_forward[view_idx];
-  assign ent_p2_mark_read_unique = e_mark_read_unique[view_idx];
-  assign ent_p2_snoop_target = e_snoop_target[view_idx];
-  assign ent_p2_keep_sharers = e_keep[view_idx];
-  assign ent_p2_owner_valid = e_owner_valid[view_idx];
-  assign ent_p2_owner = e_owner[view_idx];
-  assign ent_p2_owner_dirty = e_owner_dirty[view_idx];
-  assign ent_p2_forwarded = e_fwd[view_idx];
-  assign ent_p2_data_home = e_data_home[view_idx];
-  assign ent_p2_passed_dirty = e_passed_dirty[view_idx];
   assign ent_p2_data_invalid = e_data_invalid[view_idx];
   assign ent_p2_data_missing = e_data_missing[view_idx];
   assign ent_p2_read_missing = e_read_missing[view_idx];

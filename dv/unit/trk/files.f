@@ -2,6 +2,8 @@
 rtl/common/vh_rr_arb.v
 rtl/trk/vh_trk_cam.v
 rtl/trk/vh_trk_p0.v
+rtl/trk/vh_trk_timer.v
+rtl/trk/vh_trk_field.v
 rtl/trk/vh_trk_seq.v
 rtl/trk/vh_trk_send.v
 rtl/trk/vh_trk_pin.v
