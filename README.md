@@ -176,7 +176,7 @@ found by review, with its reason.
   buffers grew with the close and the write-time stale check.
 - A partial write whose memory fill the tracker timeout closes still writes nothing. The line
   buffer holds the missing beats poisoned, as the specification asks, but the final pass of
-  the tracker skips the write when its fill timed out (`vh_dir_dec`).
+  the tracker skips the write when its fill timed out (`vh_dir_req`).
 - When a snoop and its data time out together, the line is written poisoned even if the
   snoop engine later reports that no data was promised home.
 - If a B-error restore pass is replayed and a read granted UC reaches the failed write in
@@ -195,9 +195,10 @@ found by review, with its reason.
   CompAck closes that request in the monitor itself, and the time the slice holds the line
   for the missing CompAck is not checked.
 - Coverage and formal proofs are not in CI yet.
-- `vh_trk_seq`, `vh_trk`, `vh_dir_dec`, `vh_mem` and `vh_sf` are past the 600-line size at
-  which a module should be split (`vh_mem` and `vh_sf` mostly through their port lists), and
-  `vh_dir_dec` and the tracker ports still use short names such as `u_w_rd` and `ns_sh`.
+- `vh_trk_seq`, `vh_trk`, `vh_dir_req`, `vh_mem` and `vh_sf` are past the 600-line size at
+  which a module should be split. Most of it is port lists and instance connections: 388 of
+  the 911 lines of `vh_trk_seq`, 554 of the 910 lines of `vh_trk` and 92 of the 682 lines of
+  `vh_dir_req` (`vh_mem` and `vh_sf` mostly through their port lists).
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built, and the 20-cycle atomic chain step in the
   architecture measures 21 cycles on one seed.
