@@ -130,6 +130,7 @@ class vh_tb_tests;
       "poison_bit_upset": t_poison_bit_upset();
       "atomic_distinct": t_atomic_distinct();
       "scrub_errors": t_scrub_errors();
+      "bi_timeout_dirty_home": t_bi_timeout_dirty_home();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -791,4 +792,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_load.svh"
   `include "vh_tb_tests_flow.svh"
   `include "vh_tb_tests_fault.svh"
+  `include "vh_tb_tests_bi.svh"
 endclass
