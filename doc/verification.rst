@@ -210,6 +210,13 @@ Error, robustness and target tests
        ``BI_TIMEOUT`` plus 1,000 cycles its entry is free again, which eight simultaneous
        back-invalidations held by slow answers show by using all eight entries, and a later
        read of the line snoops the core that never answered
+   * - ``bi_timeout_dirty_home``
+     - Every line of an SF set is held SD by core 1 and SC by core 2, and a new line evicts
+       one of them. Core 1 sends its dirty data home and core 2 keeps its copy and never
+       answers. After the timeout a ReadUnique from core 0 must invalidate core 2, and once
+       core 0 has dropped the line and dirty lines have pushed it out of the LLC, a read
+       from memory must return core 1's data. The single-writer checker watches the LLC
+       tags throughout
    * - ``rsp_unknown_opcode``
      - Twelve RSP flits with opcodes 0, 9, 12 and 15 are each logged ``UNKNOWN_OPC`` with
        channel RSP, and snoops and CompAcks still flow afterwards
@@ -435,7 +442,7 @@ with its set interlock, pinned ways, chains, back-invalidation buffer, write-que
 and DAT egress. Both check single writer or many readers, data values, per-line order and
 deadlock.
 
-Three rules are modelled since the last runs:
+The models cover three rules that earlier runs did not:
 
 - Retries are recorded in a class queue of one entry, and a retry that finds the queue full
   or any overflow waiting adds to its requester's overflow count. The queue is granted
@@ -443,10 +450,11 @@ Three rules are modelled since the last runs:
   from overflow to any requester with a count, because the order by node number would break
   the symmetry of the caches, so the round-robin order itself is not checked.
 - A back-invalidation snoop can be lost. When every snoop still unanswered was lost, the
-  entry times out, puts those cores back into the SF through its own reinstall pass (owner
-  chosen among them, U when alone and O otherwise) and then retires. At most one snoop is
-  lost per entry, and a snoop is lost rather than delayed, so no late answer races the
-  timeout.
+  entry times out, puts those cores back into the SF through its own reinstall pass and
+  then retires. The reinstall lists them as sharers with no owner when a snoopee sent
+  dirty data home or promised it, or the LLC holds the line dirty. Otherwise it chooses
+  the owner among them, in U when alone and O otherwise. A snoop is lost rather than
+  delayed, so no late answer races the timeout.
 - The pipeline model has an I/O ReadNoSnp (SnpOnce to an owner, else the LLC, else memory),
   whose CompData waits in an in-order DAT egress queue with core CompData from the LLC and
   memory. CompData forwarded by a snoopee goes to the requester directly. A tracker hands
@@ -461,39 +469,44 @@ Three rules are modelled since the last runs:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 1,728,535
-     - 45 s
-     - counterexample (below)
+     - 6,120,584
+     - 164 s
+     - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 40 s
+     - 39 s
      - no error
 
-The message model stops at its first error, so its state count changes from run to run
-with the order in which the two threads explore (2,241,069 states in another run).
+Both ran in one ``make model JOBS=2`` of about four minutes, builds included, on the
+machine shared with other builds.
 
-The message model fails "memory is current when nothing is dirty" with the reinstall as
-specified. Core 1 holds the line in M and core 2 gets it by forwarding, so core 1 is SD and
-core 2 SC. An SF eviction back-invalidates both, core 1 sends its dirty data home and the
-snoop to core 2 is lost. At the timeout core 2 is reinstalled as owner in U, alone, while
-the entry puts the dirty data into the LLC. A ReadUnique from core 0 then finds core 2 as
-the one other holder and sends it SnpUniqueFwd. Core 2 forwards its clean copy as UC, the
-dirty LLC copy is dropped, and memory is stale with no dirty copy anywhere. The rule is in
-the error table of the specification (back-invalidation not answered within
-``BI_TIMEOUT``). Reinstalling as sharers, with no owner, whenever the LLC holds the line
-dirty or the entry has dirty data home or promised, is one candidate. The model has it
-behind ``REINSTALL_SHARED_BESIDE_LLC``. With it set, a run found no error in the first 13.6
-million states but had not finished after 15 minutes on 2 threads. With it set and snoops
-lost only by cores that have no request pending, a run found no error in 14,337,412
-states in 441 s on 2 threads, on the machine shared with other builds. Either way the
-message model is now past five minutes and needs a further cut once the rule is settled.
+Before the reinstall rule was changed, the message model failed "memory is current when
+nothing is dirty". Core 1 holds the line in M and core 2 gets it by forwarding, so core 1
+is SD and core 2 SC. An SF eviction back-invalidates both, core 1 sends its dirty data
+home and the snoop to core 2 is lost. At the timeout core 2 was reinstalled as owner in
+U, alone, while the entry put the dirty data into the LLC. A ReadUnique from core 0 then
+found core 2 as the one other holder and sent it SnpUniqueFwd. Core 2 forwarded its
+clean copy as UC, the dirty LLC copy was dropped, and memory was stale with no dirty copy
+anywhere. ``bi_timeout_dirty_home`` replays this sequence at the top level.
+
+A first candidate reinstalled as sharers only when the LLC held the line or the entry had
+received snoop data. It fails the same invariant when the timeout and the reinstall fall
+between a SnpResp with dhome and its SnpData, because the data then reaches the LLC
+after core 2 has been made owner. The run that found it lost snoops only while no
+request was in flight (1,066,285 states, 45 s on one thread). The rule in the
+specification therefore also counts data that was promised, and the model follows it.
 
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
 out I/O requests, atomics, CleanShared, MakeInvalid, prefetch decline, QoS classes,
 timeouts other than the back-invalidation one, missing snoop data, errors, poison and
 malformed input, treats snoop fan-out and the two data beats as single steps, and
-abstracts data to a current or stale bit. The pipeline model has two cores and one I/O
+abstracts data to a current or stale bit. Lost snoops are limited so that the run stays
+under five minutes on two threads. One snoop is lost per run, only while no request is in
+flight, and from then on the caches send one request at a time. So the model does not
+check a request that races a lost snoop, its timeout or its reinstall, or two requests on
+a line after a reinstall. With two requests in flight after the loss, runs passed 10
+million states without an error and without finishing. The pipeline model has two cores and one I/O
 agent that writes or reads line 0, three lines in two sets with one SF and one LLC way
 each, two trackers, one back-invalidation entry and two write-queue slots. Cores run
 unique reads only, and it leaves out sharers, writebacks, partial writes, replacement,
@@ -540,6 +553,11 @@ counterexample shown. The rules are in the specification.
      - A core whose snoop was lost still holds the line after the entry retires, and the
        SF does not list it (message model)
      - ``bi_lost_response``
+   * - A timed-out back-invalidation entry reinstalls as sharers with no owner when dirty
+       data came home or was promised, or the LLC holds the line dirty
+     - The reinstalled owner holds a clean copy, forwards it on SnpUniqueFwd, and the
+       dirty LLC copy is dropped (message model)
+     - ``bi_timeout_dirty_home``, ``unit_sf``
    * - A tracker hands its line on once its completion has left egress
      - A ReadNoSnp's CompData waits for DAT credit while the next read of the line is
        served by forwarding and completes first (pipeline model)

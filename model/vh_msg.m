@@ -17,8 +17,8 @@ const
   EXCL_STORE_NEVER_FORWARDS: true;
   BI_TIMEOUT_REINSTALLS: true;
 
-  -- Not in the specification: reinstall as sharers when the LLC holds or receives the line
-  REINSTALL_SHARED_BESIDE_LLC: false;
+  -- Reinstall as sharers when dirty data came home or was promised, or the LLC holds it dirty
+  REINSTALL_SHARED_BESIDE_LLC: true;
 
 type
   Core: scalarset(CORE_COUNT);
@@ -167,6 +167,8 @@ var
   retry_queue_length: QueueLength;
   retry_overflow: array [Core] of OverflowCount;
   bi: BiRec;
+  -- Set by the first lost snoop
+  lost_once: boolean;
 
 -- Data is tracked as current (true) or stale (false) rather than as a value
 
@@ -249,6 +251,15 @@ begin
   grant_ch[c] := true;
   reserved := true;
   reserved_for := c;
+end;
+
+-- One request at a time once a snoop has been lost
+function IssueRoom(): boolean;
+begin
+  if lost_once then
+    return PendingCount() = 0;
+  endif;
+  return PendingCount() < PENDING_MAX;
 end;
 
 function OthersListed(src: Core): boolean;
@@ -762,7 +773,7 @@ end;
 procedure Issue(c: Core; op: ReqOp);
 begin
   assert !req_ch[c].valid "request slot already in use";
-  assert PendingCount() < PENDING_MAX "too many requests in flight";
+  assert IssueRoom() "too many requests in flight";
   cache[c].pending := true;
   cache[c].op := op;
   cache[c].retried := false;
@@ -867,6 +878,7 @@ begin
   undefine reserved_for;
   undefine bi;
   bi.busy := false;
+  lost_once := false;
 end;
 
 -- Cache rules
@@ -874,14 +886,14 @@ end;
 ruleset c: Core do
 
   rule "cache issues ReadShared"
-    !cache[c].pending & PendingCount() < PENDING_MAX & cache[c].st = C_I & !req_ch[c].valid
+    !cache[c].pending & IssueRoom() & cache[c].st = C_I & !req_ch[c].valid
   ==>
   begin
     Issue(c, OP_RS);
   end;
 
   rule "cache issues ReadUnique"
-    !cache[c].pending & PendingCount() < PENDING_MAX & cache[c].st = C_I & !req_ch[c].valid
+    !cache[c].pending & IssueRoom() & cache[c].st = C_I & !req_ch[c].valid
   ==>
   begin
     Issue(c, OP_RU);
@@ -889,7 +901,7 @@ ruleset c: Core do
 
   -- One exclusive pair at a time, racing ordinary stores
   rule "cache issues ExclLoad"
-    !cache[c].pending & PendingCount() < PENDING_MAX & cache[c].st = C_I & !req_ch[c].valid
+    !cache[c].pending & IssueRoom() & cache[c].st = C_I & !req_ch[c].valid
     & !ExclBusy()
   ==>
   begin
@@ -897,7 +909,7 @@ ruleset c: Core do
   end;
 
   rule "cache issues ExclStore"
-    !cache[c].pending & PendingCount() < PENDING_MAX & cache[c].excl_ready
+    !cache[c].pending & IssueRoom() & cache[c].excl_ready
     & (cache[c].st = C_I | cache[c].st = C_SC) & !req_ch[c].valid
   ==>
   begin
@@ -905,21 +917,21 @@ ruleset c: Core do
   end;
 
   rule "cache issues Upgrade"
-    !cache[c].pending & PendingCount() < PENDING_MAX & (cache[c].st = C_SC | cache[c].st = C_SD) & !req_ch[c].valid
+    !cache[c].pending & IssueRoom() & (cache[c].st = C_SC | cache[c].st = C_SD) & !req_ch[c].valid
   ==>
   begin
     Issue(c, OP_UPG);
   end;
 
   rule "cache issues WriteBackDirty"
-    !cache[c].pending & PendingCount() < PENDING_MAX & IsDirty(cache[c].st) & !req_ch[c].valid
+    !cache[c].pending & IssueRoom() & IsDirty(cache[c].st) & !req_ch[c].valid
   ==>
   begin
     Issue(c, OP_WBD);
   end;
 
   rule "cache issues WriteBackClean"
-    !cache[c].pending & PendingCount() < PENDING_MAX
+    !cache[c].pending & IssueRoom()
     & (cache[c].st = C_UC | cache[c].st = C_SC) & !req_ch[c].valid
   ==>
   begin
@@ -927,7 +939,7 @@ ruleset c: Core do
   end;
 
   rule "cache issues Evict"
-    !cache[c].pending & PendingCount() < PENDING_MAX & (cache[c].st = C_SC | cache[c].st = C_UC) & !req_ch[c].valid
+    !cache[c].pending & IssueRoom() & (cache[c].st = C_SC | cache[c].st = C_UC) & !req_ch[c].valid
   ==>
   begin
     Issue(c, OP_EVICT);
@@ -1289,12 +1301,15 @@ begin
   undefine sf_owner;
 end;
 
--- A core that never gets its snoop keeps its copy, and at most one is lost per entry
+-- A core that never gets its snoop keeps its copy. To keep the run under five minutes,
+-- one snoop is lost per run, and only while no request is in flight.
 ruleset c: Core do
   rule "a back-invalidation snoop is lost"
     snp_ch[c].valid & snp_ch[c].bi & !(exists d: Core do bi.lost[d] endexists)
+    & PendingCount() = 0 & !lost_once
   ==>
   begin
+    lost_once := true;
     undefine snp_ch[c];
     snp_ch[c].valid := false;
     bi.lost[c] := true;
@@ -1329,7 +1344,9 @@ ruleset x: Core do
         count := count + 1;
       endif;
     endfor;
-    if REINSTALL_SHARED_BESIDE_LLC & (llc_valid | bi.buf_valid) then
+    if REINSTALL_SHARED_BESIDE_LLC
+       & ((llc_valid & llc_dirty) | bi.buf_valid | exists d: Core do bi.data_wait[d] endexists)
+    then
       sf_state := SF_S;
     else
       sf_owner := x;

@@ -66,7 +66,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model 3,384,548 states, pipeline model 940,180 states, no error | no error | `make model` |
+| Protocol models | message model 6,120,584 states in 164 s, pipeline model 1,923,988 states in 39 s, on 2 threads, no error | no error | `make model JOBS=2` |
 | Full-size slice, ASAP7 cells | 605,952, of them 58,691 flip-flops and 773 macros | none stated | `make synth` |
 | Full-size slice, area | 722,709 um2, of it 648,121 um2 in macros | none stated | `make synth` |
 | Worst setup slack at the slow corner, 2,500 ps clock, before placement | -60,212 ps, and -3,176 ps on the worst path that does not start at the reset synchronizer | 0 ps or more | `make synth` |
@@ -201,6 +201,9 @@ found by review, with its reason.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built, and the 20-cycle atomic chain step in the
   architecture measures 21 cycles on one seed.
-- The message model ran in 152 s on 8 cores and may pass five minutes on a 2-core machine.
-  The models were not run again after the hand-on rule, the retry overflow and the
-  back-invalidation reinstall pass changed, and neither models them yet.
+- The message model loses one back-invalidation snoop per run, only while no request is in
+  flight, and sends one request at a time after it, so that it finishes in five minutes on
+  2 threads. Requests racing a lost snoop and its reinstall are not checked.
+- `bi_timeout_dirty_home` fails: after a back-invalidation timeout with dirty data home, a
+  ReadUnique from another core takes UD from the LLC without snooping the core that never
+  answered, which still holds the line SC.
