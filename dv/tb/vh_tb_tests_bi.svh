@@ -11,6 +11,7 @@ task t_bi_timeout_dirty_home();
   line_t x;
   vh_tb_txn t;
   int pushed = 0;
+  bit in_llc;
   start();
   env.chk.llc_holder = 1;
   set_timeout(tick, 15);
@@ -57,16 +58,17 @@ task t_bi_timeout_dirty_home();
   settle();
 
   // Dirty lines through the LLC set until the line has left the LLC
-  while (env.arrays.llt_way(
-      x
-  ) >= 0 && pushed < 128) begin
+  in_llc = env.arrays.llt_way(x) >= 0;
+  while (in_llc && pushed < 128) begin
     line_t f = env.line_at(set, 100 + pushed);
     own_dirty(4, f);
     writeback(4, f, WB_DIRTY);
     pushed++;
+    in_llc = env.arrays.llt_way(x) >= 0;
   end
   settle();
-  expect_that(env.arrays.llt_way(x) < 0, $sformatf(
+  in_llc = env.arrays.llt_way(x) >= 0;
+  expect_that(!in_llc, $sformatf(
               "line %h still in the LLC after %0d dirty lines through its set", x, pushed));
 
   // Memory holds what core 1 wrote
