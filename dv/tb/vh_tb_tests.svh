@@ -142,6 +142,7 @@ class vh_tb_tests;
       "snpresp_bad_state": t_snpresp_bad_state();
       "wb_unlisted": t_wb_unlisted();
       "axi_write_limit": t_axi_write_limit();
+      "bi_timeout_dirty_home": t_bi_timeout_dirty_home();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -804,4 +805,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_flow.svh"
   `include "vh_tb_tests_fault.svh"
   `include "vh_tb_tests_race.svh"
+  `include "vh_tb_tests_bi.svh"
 endclass

@@ -263,6 +263,9 @@ found by review, with its reason.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built, and the 20-cycle atomic chain step in the
   architecture measures 21 cycles on one seed.
-- The message model ran in 152 s on 8 cores and may pass five minutes on a 2-core machine.
-  The models were not run again after the hand-on rule, the retry overflow and the
-  back-invalidation reinstall pass changed, and neither models them yet.
+- The message model loses one back-invalidation snoop per run, only while no request is in
+  flight, and sends one request at a time after it, so that it finishes in five minutes on
+  2 threads. Requests racing a lost snoop and its reinstall are not checked.
+- `bi_timeout_dirty_home` fails: after a back-invalidation timeout with dirty data home, a
+  ReadUnique from another core takes UD from the LLC without snooping the core that never
+  answered, which still holds the line SC.
