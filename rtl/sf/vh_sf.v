@@ -4,90 +4,92 @@
 // from registers in the next cycle. Tag words are kept in two RAM copies so an uncorrectable
 // copy is rebuilt from the other. A way whose state word is lost goes to the back-invalidation
 // buffer with every core listed.
+`include "vh_widths.vh"
+
 module vh_sf #(
     parameter SET_W = 10
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire [4:0] strap_slice_idx,
-    input wire       trk_tick,
-    input wire [3:0] cfg_bi_timeout,
+    input wire [  `VH_SLICE_W-1:0] strap_slice_idx,
+    input wire                     trk_tick,
+    input wire [`VH_TIMEOUT_W-1:0] cfg_bi_timeout,
 
     // P1 and P2
-    input wire        dir_p1_valid,
-    input wire [ 2:0] dir_p1_kind,
-    input wire [36:0] dir_p1_sla,
-    input wire [15:0] dir_p2_pin_sf,
+    input wire                 dir_p1_valid,
+    input wire [`VH_OPK_W-1:0] dir_p1_kind,
+    input wire [`VH_SLA_W-1:0] dir_p1_sla,
+    input wire [`VH_WAY_N-1:0] dir_p2_pin_sf,
 
     // P3
-    output wire        sf_p3_hit,
-    output wire [ 3:0] sf_p3_way,
-    output wire [ 1:0] sf_p3_state,
-    output wire [ 4:0] sf_p3_owner,
-    output wire [31:0] sf_p3_sharers,
-    output wire        sf_p3_alloc_ok,
-    output wire        sf_p3_victim_valid,
-    output wire        sf_p3_bi_hit,
-    output wire        sf_p3_bi_full,
-    output wire        sf_p3_replay,
+    output wire                      sf_p3_hit,
+    output wire [     `VH_WAY_W-1:0] sf_p3_way,
+    output wire [`VH_SF_STATE_W-1:0] sf_p3_state,
+    output wire [    `VH_CORE_W-1:0] sf_p3_owner,
+    output wire [    `VH_CORE_N-1:0] sf_p3_sharers,
+    output wire                      sf_p3_alloc_ok,
+    output wire                      sf_p3_victim_valid,
+    output wire                      sf_p3_bi_hit,
+    output wire                      sf_p3_bi_full,
+    output wire                      sf_p3_replay,
 
     // P4
-    input wire        dir_p4_valid,
-    input wire [ 2:0] dir_p4_kind,
-    input wire [36:0] dir_p4_sla,
-    input wire [ 2:0] dir_p4_bi,
-    input wire [ 1:0] dir_p4_sf_op,
-    input wire [ 1:0] dir_p4_sf_state,
-    input wire [ 4:0] dir_p4_sf_owner,
-    input wire [31:0] dir_p4_sf_sharers,
+    input wire                      dir_p4_valid,
+    input wire [     `VH_OPK_W-1:0] dir_p4_kind,
+    input wire [     `VH_SLA_W-1:0] dir_p4_sla,
+    input wire [      `VH_BI_W-1:0] dir_p4_bi,
+    input wire [     `VH_AOP_W-1:0] dir_p4_sf_op,
+    input wire [`VH_SF_STATE_W-1:0] dir_p4_sf_state,
+    input wire [    `VH_CORE_W-1:0] dir_p4_sf_owner,
+    input wire [    `VH_CORE_N-1:0] dir_p4_sf_sharers,
 
     // LLC state of a line reinstalled at P4
     output wire [36-SET_W:0] sf_p4_re_tag,
     input  wire              llt_p4_re_dirty,
 
     // Snoop engine
-    output wire        sf_snp_job_valid,
-    output wire [ 2:0] sf_snp_job_bi,
-    output wire [ 1:0] sf_snp_job_gen,
-    output wire [41:0] sf_snp_job_line,
-    output wire [31:0] sf_snp_job_vec,
-    input  wire        snp_sf_job_ready,
-    output wire        sf_snp_abort_valid,
-    output wire [ 2:0] sf_snp_abort_bi,
-    input  wire        snp_sf_done_valid,
-    input  wire [ 2:0] snp_sf_done_bi,
-    input  wire        snp_sf_done_dhome,
-    input  wire        snp_sf_done_pdirty,
-    input  wire [31:0] snp_sf_done_unanswered,
+    output wire                  sf_snp_job_valid,
+    output wire [  `VH_BI_W-1:0] sf_snp_job_bi,
+    output wire [ `VH_GEN_W-1:0] sf_snp_job_gen,
+    output wire [`VH_LINE_W-1:0] sf_snp_job_line,
+    output wire [`VH_CORE_N-1:0] sf_snp_job_vec,
+    input  wire                  snp_sf_job_ready,
+    output wire                  sf_snp_abort_valid,
+    output wire [  `VH_BI_W-1:0] sf_snp_abort_bi,
+    input  wire                  snp_sf_done_valid,
+    input  wire [  `VH_BI_W-1:0] snp_sf_done_bi,
+    input  wire                  snp_sf_done_dhome,
+    input  wire                  snp_sf_done_pdirty,
+    input  wire [`VH_CORE_N-1:0] snp_sf_done_unanswered,
 
     // Line buffers and LLC fills
-    output wire       sf_dbuf_arm_valid,
-    output wire [2:0] sf_dbuf_arm_bi,
-    output wire [1:0] sf_dbuf_arm_gen,
-    output wire       sf_dbuf_close_valid,
-    output wire [2:0] sf_dbuf_close_bi,
-    input  wire       dbuf_sf_done_valid,
-    input  wire [2:0] dbuf_sf_done_bi,
-    input  wire       dbuf_sf_done_pdirty,
-    input  wire       lld_wr_done_valid,
-    input  wire [6:0] lld_wr_done_buf,
+    output wire                 sf_dbuf_arm_valid,
+    output wire [ `VH_BI_W-1:0] sf_dbuf_arm_bi,
+    output wire [`VH_GEN_W-1:0] sf_dbuf_arm_gen,
+    output wire                 sf_dbuf_close_valid,
+    output wire [ `VH_BI_W-1:0] sf_dbuf_close_bi,
+    input  wire                 dbuf_sf_done_valid,
+    input  wire [ `VH_BI_W-1:0] dbuf_sf_done_bi,
+    input  wire                 dbuf_sf_done_pdirty,
+    input  wire                 lld_wr_done_valid,
+    input  wire [`VH_BUF_W-1:0] lld_wr_done_buf,
 
     // BIA and reinstall pass requests
-    output wire        sf_p0_req_valid,
-    output wire [ 2:0] sf_p0_req_kind,
-    output wire [ 2:0] sf_p0_req_bi,
-    output wire [36:0] sf_p0_req_sla,
-    input  wire        trk_sf_p0_gnt,
+    output wire                 sf_p0_req_valid,
+    output wire [`VH_OPK_W-1:0] sf_p0_req_kind,
+    output wire [ `VH_BI_W-1:0] sf_p0_req_bi,
+    output wire [`VH_SLA_W-1:0] sf_p0_req_sla,
+    input  wire                 trk_sf_p0_gnt,
 
     // RAS and performance
-    output wire        sf_ev_valid,
-    output wire [ 4:0] sf_ev_class,
-    output wire [47:0] sf_ev_addr,
-    output wire [ 6:0] sf_ev_node,
-    output wire [15:0] sf_ev_info,
-    output wire [31:0] sf_ev_cnt,
-    output wire        sf_perf_evict
+    output wire                     sf_ev_valid,
+    output wire [     `VH_EV_W-1:0] sf_ev_class,
+    output wire [     `VH_PA_W-1:0] sf_ev_addr,
+    output wire [   `VH_NODE_W-1:0] sf_ev_node,
+    output wire [`VH_EV_INFO_W-1:0] sf_ev_info,
+    output wire [     `VH_EV_N-1:0] sf_ev_cnt,
+    output wire                     sf_perf_evict
 );
 
   // The shared include files define names for every unit

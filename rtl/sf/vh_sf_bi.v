@@ -5,82 +5,84 @@
 // data came home, and retires on the fill of its line buffer. An entry that times out aborts its
 // job, closes a line buffer still missing data, and puts the unanswered cores back into the filter
 // with a pass of its own unless another op in its set does it first.
+`include "vh_widths.vh"
+
 module vh_sf_bi #(
     parameter SET_W = 10
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire [4:0] strap_slice_idx,
-    input wire       trk_tick,
-    input wire [3:0] cfg_bi_timeout,
-    input wire       bi_ev_ready,
+    input wire [  `VH_SLICE_W-1:0] strap_slice_idx,
+    input wire                     trk_tick,
+    input wire [`VH_TIMEOUT_W-1:0] cfg_bi_timeout,
+    input wire                     bi_ev_ready,
 
     // Line of the op entering P2, and the P3 lookup
-    input  wire [      36:0] bi_look_p1_sla,
-    input  wire              bi_look_re_ok,
-    output wire              bi_look_hit,
-    output wire              bi_look_free_any,
-    output wire [       2:0] bi_look_free_idx,
-    output wire              bi_look_reinstall,
-    output wire              bi_look_reinstall_own,
-    output wire [       2:0] bi_look_reinstall_idx,
-    output wire [      31:0] bi_look_reinstall_vec,
-    output wire              bi_look_reinstall_shared,
-    output wire [36-SET_W:0] bi_look_reinstall_tag,
+    input  wire [ `VH_SLA_W-1:0] bi_look_p1_sla,
+    input  wire                  bi_look_re_ok,
+    output wire                  bi_look_hit,
+    output wire                  bi_look_free_any,
+    output wire [  `VH_BI_W-1:0] bi_look_free_idx,
+    output wire                  bi_look_reinstall,
+    output wire                  bi_look_reinstall_own,
+    output wire [  `VH_BI_W-1:0] bi_look_reinstall_idx,
+    output wire [`VH_CORE_N-1:0] bi_look_reinstall_vec,
+    output wire                  bi_look_reinstall_shared,
+    output wire [    36-SET_W:0] bi_look_reinstall_tag,
 
     // P4 insert
-    input wire              bi_ins_valid,
-    input wire [       2:0] bi_ins_idx,
-    input wire [36-SET_W:0] bi_ins_tag,
-    input wire [      31:0] bi_ins_vec,
+    input wire                  bi_ins_valid,
+    input wire [  `VH_BI_W-1:0] bi_ins_idx,
+    input wire [    36-SET_W:0] bi_ins_tag,
+    input wire [`VH_CORE_N-1:0] bi_ins_vec,
 
     // P4 of a BIA or reinstall pass, and a reinstall done by any op
-    input wire       bi_pass_valid,
-    input wire       bi_repass_valid,
-    input wire [2:0] bi_pass_idx,
-    input wire       bi_re_done,
-    input wire [2:0] bi_re_idx,
+    input wire                bi_pass_valid,
+    input wire                bi_repass_valid,
+    input wire [`VH_BI_W-1:0] bi_pass_idx,
+    input wire                bi_re_done,
+    input wire [`VH_BI_W-1:0] bi_re_idx,
 
     // Snoop engine
-    output wire        sf_snp_job_valid,
-    output wire [ 2:0] sf_snp_job_bi,
-    output wire [ 1:0] sf_snp_job_gen,
-    output wire [41:0] sf_snp_job_line,
-    output wire [31:0] sf_snp_job_vec,
-    input  wire        snp_sf_job_ready,
-    output reg         sf_snp_abort_valid,
-    output reg  [ 2:0] sf_snp_abort_bi,
-    input  wire        snp_sf_done_valid,
-    input  wire [ 2:0] snp_sf_done_bi,
-    input  wire        snp_sf_done_dhome,
-    input  wire        snp_sf_done_pdirty,
-    input  wire [31:0] snp_sf_done_unanswered,
+    output wire                  sf_snp_job_valid,
+    output wire [  `VH_BI_W-1:0] sf_snp_job_bi,
+    output wire [ `VH_GEN_W-1:0] sf_snp_job_gen,
+    output wire [`VH_LINE_W-1:0] sf_snp_job_line,
+    output wire [`VH_CORE_N-1:0] sf_snp_job_vec,
+    input  wire                  snp_sf_job_ready,
+    output reg                   sf_snp_abort_valid,
+    output reg  [  `VH_BI_W-1:0] sf_snp_abort_bi,
+    input  wire                  snp_sf_done_valid,
+    input  wire [  `VH_BI_W-1:0] snp_sf_done_bi,
+    input  wire                  snp_sf_done_dhome,
+    input  wire                  snp_sf_done_pdirty,
+    input  wire [`VH_CORE_N-1:0] snp_sf_done_unanswered,
 
     // Line buffers
-    output reg        sf_dbuf_arm_valid,
-    output reg  [2:0] sf_dbuf_arm_bi,
-    output reg  [1:0] sf_dbuf_arm_gen,
-    output reg        sf_dbuf_close_valid,
-    output reg  [2:0] sf_dbuf_close_bi,
-    input  wire       dbuf_sf_done_valid,
-    input  wire [2:0] dbuf_sf_done_bi,
-    input  wire       dbuf_sf_done_pdirty,
-    input  wire       lld_wr_done_valid,
-    input  wire [6:0] lld_wr_done_buf,
+    output reg                  sf_dbuf_arm_valid,
+    output reg  [ `VH_BI_W-1:0] sf_dbuf_arm_bi,
+    output reg  [`VH_GEN_W-1:0] sf_dbuf_arm_gen,
+    output reg                  sf_dbuf_close_valid,
+    output reg  [ `VH_BI_W-1:0] sf_dbuf_close_bi,
+    input  wire                 dbuf_sf_done_valid,
+    input  wire [ `VH_BI_W-1:0] dbuf_sf_done_bi,
+    input  wire                 dbuf_sf_done_pdirty,
+    input  wire                 lld_wr_done_valid,
+    input  wire [`VH_BUF_W-1:0] lld_wr_done_buf,
 
     // Pipeline pass requests
-    output wire        sf_p0_req_valid,
-    output reg  [ 2:0] sf_p0_req_kind,
-    output wire [ 2:0] sf_p0_req_bi,
-    output wire [36:0] sf_p0_req_sla,
-    input  wire        trk_sf_p0_gnt,
+    output wire                 sf_p0_req_valid,
+    output reg  [`VH_OPK_W-1:0] sf_p0_req_kind,
+    output wire [ `VH_BI_W-1:0] sf_p0_req_bi,
+    output wire [`VH_SLA_W-1:0] sf_p0_req_sla,
+    input  wire                 trk_sf_p0_gnt,
 
     // Timeout events
-    output wire        bi_ev_timeout,
-    output wire        bi_ev_lost,
-    output wire [ 2:0] bi_ev_idx,
-    output wire [41:0] bi_ev_line
+    output wire                  bi_ev_timeout,
+    output wire                  bi_ev_lost,
+    output wire [  `VH_BI_W-1:0] bi_ev_idx,
+    output wire [`VH_LINE_W-1:0] bi_ev_line
 );
 
   // The shared include files define names for every unit

@@ -2,6 +2,8 @@
 // decides recovery and reinstall passes with the back-invalidation buffer, and builds the P4
 // row and insert. The SF events are also raised here. The arrays, the P2 decode and the P5
 // write registers stay in vh_sf.
+`include "vh_widths.vh"
+
 module vh_sf_pipe #(
     parameter SET_W = 10,
     parameter TAG_W = 27,
@@ -14,12 +16,12 @@ module vh_sf_pipe #(
     input wire clk,
     input wire rst_n,
 
-    input wire [4:0] strap_slice_idx,
+    input wire [`VH_SLICE_W-1:0] strap_slice_idx,
 
     // Decoded row of the op in P2
     input wire                      pipe_p2_valid,
-    input wire [               2:0] pipe_p2_kind,
-    input wire [              36:0] pipe_p2_sla,
+    input wire [     `VH_OPK_W-1:0] pipe_p2_kind,
+    input wire [     `VH_SLA_W-1:0] pipe_p2_sla,
     input wire [          WAYS-1:0] dir_p2_pin_sf,
     input wire [WAYS*(TAG_W+1)-1:0] pipe_p2_tagw,
     input wire [     WAYS*SD_W-1:0] pipe_p2_statew,
@@ -39,53 +41,53 @@ module vh_sf_pipe #(
     input wire [        8*WAYS-1:0] pipe_p2_err_syn,
 
     // P3
-    output wire        sf_p3_hit,
-    output wire [ 3:0] sf_p3_way,
-    output wire [ 1:0] sf_p3_state,
-    output wire [ 4:0] sf_p3_owner,
-    output wire [31:0] sf_p3_sharers,
-    output wire        sf_p3_alloc_ok,
-    output wire        sf_p3_victim_valid,
-    output wire        sf_p3_bi_hit,
-    output wire        sf_p3_bi_full,
-    output wire        sf_p3_replay,
+    output wire                      sf_p3_hit,
+    output wire [     `VH_WAY_W-1:0] sf_p3_way,
+    output wire [`VH_SF_STATE_W-1:0] sf_p3_state,
+    output wire [    `VH_CORE_W-1:0] sf_p3_owner,
+    output wire [    `VH_CORE_N-1:0] sf_p3_sharers,
+    output wire                      sf_p3_alloc_ok,
+    output wire                      sf_p3_victim_valid,
+    output wire                      sf_p3_bi_hit,
+    output wire                      sf_p3_bi_full,
+    output wire                      sf_p3_replay,
 
     // Back-invalidation buffer lookup, insert, reinstall and timeouts
-    input  wire             pipe_look_hit,
-    input  wire             pipe_look_free_any,
-    input  wire [      2:0] pipe_look_free_idx,
-    input  wire             pipe_look_reinstall,
-    input  wire             pipe_look_reinstall_own,
-    input  wire [      2:0] pipe_look_reinstall_idx,
-    input  wire [     31:0] pipe_look_reinstall_vec,
-    input  wire [TAG_W-1:0] pipe_look_reinstall_tag,
-    input  wire             pipe_look_reinstall_shared,
-    output wire [TAG_W-1:0] pipe_p4_re_tag,
-    input  wire             pipe_llt_p4_re_dirty,
-    output wire             pipe_look_re_ok,
-    output wire             pipe_ins_valid,
-    output wire [      2:0] pipe_ins_idx,
-    output wire [TAG_W-1:0] pipe_ins_tag,
-    output wire [     31:0] pipe_ins_vec,
-    output wire             pipe_re_done,
-    output wire [      2:0] pipe_re_idx,
-    input  wire             pipe_bi_timeout,
-    input  wire             pipe_bi_lost,
-    input  wire [      2:0] pipe_bi_idx,
-    input  wire [     41:0] pipe_bi_line,
-    output wire             pipe_bi_ready,
+    input  wire                  pipe_look_hit,
+    input  wire                  pipe_look_free_any,
+    input  wire [  `VH_BI_W-1:0] pipe_look_free_idx,
+    input  wire                  pipe_look_reinstall,
+    input  wire                  pipe_look_reinstall_own,
+    input  wire [  `VH_BI_W-1:0] pipe_look_reinstall_idx,
+    input  wire [`VH_CORE_N-1:0] pipe_look_reinstall_vec,
+    input  wire [     TAG_W-1:0] pipe_look_reinstall_tag,
+    input  wire                  pipe_look_reinstall_shared,
+    output wire [     TAG_W-1:0] pipe_p4_re_tag,
+    input  wire                  pipe_llt_p4_re_dirty,
+    output wire                  pipe_look_re_ok,
+    output wire                  pipe_ins_valid,
+    output wire [  `VH_BI_W-1:0] pipe_ins_idx,
+    output wire [     TAG_W-1:0] pipe_ins_tag,
+    output wire [`VH_CORE_N-1:0] pipe_ins_vec,
+    output wire                  pipe_re_done,
+    output wire [  `VH_BI_W-1:0] pipe_re_idx,
+    input  wire                  pipe_bi_timeout,
+    input  wire                  pipe_bi_lost,
+    input  wire [  `VH_BI_W-1:0] pipe_bi_idx,
+    input  wire [`VH_LINE_W-1:0] pipe_bi_line,
+    output wire                  pipe_bi_ready,
 
     // P4 command
-    input wire        dir_p4_valid,
-    input wire [ 2:0] dir_p4_kind,
+    input wire                      dir_p4_valid,
+    input wire [     `VH_OPK_W-1:0] dir_p4_kind,
     // Only the tag of the P4 line is used, because the set comes from the unit's own P4 register
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [36:0] dir_p4_sla,
+    input wire [     `VH_SLA_W-1:0] dir_p4_sla,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 1:0] dir_p4_sf_op,
-    input wire [ 1:0] dir_p4_sf_state,
-    input wire [ 4:0] dir_p4_sf_owner,
-    input wire [31:0] dir_p4_sf_sharers,
+    input wire [     `VH_AOP_W-1:0] dir_p4_sf_op,
+    input wire [`VH_SF_STATE_W-1:0] dir_p4_sf_state,
+    input wire [    `VH_CORE_W-1:0] dir_p4_sf_owner,
+    input wire [    `VH_CORE_N-1:0] dir_p4_sf_sharers,
 
     // Row for the P5 write
     output wire                           pipe_p4_we,
@@ -95,13 +97,13 @@ module vh_sf_pipe #(
     output wire [        WAYS-1+PC_W-1:0] pipe_p4_plru_wdata,
 
     // RAS and performance
-    output reg        sf_ev_valid,
-    output reg [ 4:0] sf_ev_class,
-    output reg [47:0] sf_ev_addr,
-    output reg [ 6:0] sf_ev_node,
-    output reg [15:0] sf_ev_info,
-    output reg [31:0] sf_ev_cnt,
-    output reg        sf_perf_evict
+    output reg                     sf_ev_valid,
+    output reg [     `VH_EV_W-1:0] sf_ev_class,
+    output reg [     `VH_PA_W-1:0] sf_ev_addr,
+    output reg [   `VH_NODE_W-1:0] sf_ev_node,
+    output reg [`VH_EV_INFO_W-1:0] sf_ev_info,
+    output reg [     `VH_EV_N-1:0] sf_ev_cnt,
+    output reg                     sf_perf_evict
 );
 
   // The shared include files define names for every unit

@@ -3,6 +3,8 @@
 // pass also writes back every corrected word. Everything that does not depend on the tracker's
 // P4 command is settled from registers first, and the command only picks between a way's base
 // word and the new or cleared word before the check bits are made.
+`include "vh_widths.vh"
+
 module vh_sf_row #(
     parameter TAG_W = 27,
     parameter TC_W  = 7,
@@ -15,20 +17,20 @@ module vh_sf_row #(
     input wire                      row_recover,
     input wire [          WAYS-1:0] row_tag_ue,
     input wire                      row_rec,
-    input wire [               3:0] row_rec_way,
+    input wire [     `VH_WAY_W-1:0] row_rec_way,
     input wire [          WAYS-1:0] row_state_bad,
     input wire                      row_re,
-    input wire [               3:0] row_re_way,
+    input wire [     `VH_WAY_W-1:0] row_re_way,
     input wire [         TAG_W-1:0] row_re_tag,
     input wire [          SD_W-1:0] row_re_state,
     input wire [          WAYS-1:0] row_target,
     input wire                      row_hit,
     input wire                      row_live,
-    input wire [               1:0] row_op,
+    input wire [     `VH_AOP_W-1:0] row_op,
     input wire [         TAG_W-1:0] row_new_tag,
     input wire [          SD_W-1:0] row_new_state,
     input wire                      row_touch,
-    input wire [               3:0] row_touch_way,
+    input wire [     `VH_WAY_W-1:0] row_touch_way,
     input wire [WAYS*(TAG_W+1)-1:0] row_tagw,
     input wire [     WAYS*SD_W-1:0] row_statew,
     input wire [          WAYS-2:0] row_plru,
