@@ -4,6 +4,8 @@
 // unpinned way at the distant value 3; when none is there we age all unpinned ways in one step.
 // The P4 of a scrub pass hands the valid unpinned ways of its set to the data array and keeps
 // their tags, so that a second pass can drop a clean way whose data turned out uncorrectable.
+`include "vh_widths.vh"
+
 module vh_llt #(
     parameter SET_W = 10
 ) (
@@ -11,49 +13,49 @@ module vh_llt #(
     input wire rst_n,
 
     // P1 and P2
-    input wire        dir_p1_valid,
-    input wire [ 2:0] dir_p1_kind,
-    input wire [36:0] dir_p1_sla,
-    input wire [15:0] dir_p2_pin_llt,
+    input wire                 dir_p1_valid,
+    input wire [`VH_OPK_W-1:0] dir_p1_kind,
+    input wire [`VH_SLA_W-1:0] dir_p1_sla,
+    input wire [`VH_WAY_N-1:0] dir_p2_pin_llt,
 
     // P3
-    output wire        llt_p3_hit,
-    output wire [ 3:0] llt_p3_way,
-    output wire        llt_p3_dirty,
-    output wire        llt_p3_alloc_ok,
-    output wire        llt_p3_victim_valid,
-    output wire        llt_p3_victim_dirty,
-    output wire [36:0] llt_p3_victim_sla,
-    output wire        llt_p3_replay,
+    output wire                 llt_p3_hit,
+    output wire [`VH_WAY_W-1:0] llt_p3_way,
+    output wire                 llt_p3_dirty,
+    output wire                 llt_p3_alloc_ok,
+    output wire                 llt_p3_victim_valid,
+    output wire                 llt_p3_victim_dirty,
+    output wire [`VH_SLA_W-1:0] llt_p3_victim_sla,
+    output wire                 llt_p3_replay,
 
     // P4
-    input wire        dir_p4_valid,
-    input wire [ 2:0] dir_p4_kind,
+    input wire                 dir_p4_valid,
+    input wire [`VH_OPK_W-1:0] dir_p4_kind,
     // The set of the P4 row comes from the unit's own P4 register, so only the tag is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [36:0] dir_p4_sla,
+    input wire [`VH_SLA_W-1:0] dir_p4_sla,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 1:0] dir_p4_llt_op,
-    input wire        dir_p4_llt_dirty,
+    input wire [`VH_AOP_W-1:0] dir_p4_llt_op,
+    input wire                 dir_p4_llt_dirty,
 
     // Dirty copy of the line the SF reinstalls in this P4
     input  wire [36-SET_W:0] sf_p4_re_tag,
     output wire              llt_p4_re_dirty,
 
     // Scrub: ways to drop, held by the RAS unit while its pass is in flight, and the data part
-    input  wire [     15:0] ras_llt_scrub_drop,
-    output reg              llt_lld_scrub_valid,
-    output reg  [SET_W-1:0] llt_lld_scrub_set,
-    output reg  [     15:0] llt_lld_scrub_ways,
-    output reg  [     15:0] llt_lld_scrub_dirty,
+    input  wire [`VH_WAY_N-1:0] ras_llt_scrub_drop,
+    output reg                  llt_lld_scrub_valid,
+    output reg  [    SET_W-1:0] llt_lld_scrub_set,
+    output reg  [`VH_WAY_N-1:0] llt_lld_scrub_ways,
+    output reg  [`VH_WAY_N-1:0] llt_lld_scrub_dirty,
 
     // RAS
-    output reg        llt_ev_valid,
-    output reg [ 4:0] llt_ev_class,
-    output reg [47:0] llt_ev_addr,
-    output reg [ 6:0] llt_ev_node,
-    output reg [15:0] llt_ev_info,
-    output reg [31:0] llt_ev_cnt
+    output reg                     llt_ev_valid,
+    output reg [     `VH_EV_W-1:0] llt_ev_class,
+    output reg [     `VH_PA_W-1:0] llt_ev_addr,
+    output reg [   `VH_NODE_W-1:0] llt_ev_node,
+    output reg [`VH_EV_INFO_W-1:0] llt_ev_info,
+    output reg [     `VH_EV_N-1:0] llt_ev_cnt
 );
 
   // The shared include files define names for every unit
