@@ -1,30 +1,32 @@
 // Mesh egress: one credited output register per channel. A flit is taken from its
 // producer only while the channel holds a link credit, and is on the port the next cycle.
+`include "vh_widths.vh"
+
 module vh_egr (
     input wire clk,
     input wire rst_n,
 
     // Producers
-    input  wire         snp_egr_valid,
-    input  wire [ 83:0] snp_egr_flit,
-    output wire         egr_snp_ready,
-    input  wire         cmp_egr_rsp_valid,
-    input  wire [ 45:0] cmp_egr_rsp_flit,
-    output wire         egr_cmp_rsp_ready,
-    input  wire         cmp_egr_dat_valid,
-    input  wire [333:0] cmp_egr_dat_flit,
-    output wire         egr_cmp_dat_ready,
+    input  wire                 snp_egr_valid,
+    input  wire [`VH_SNP_W-1:0] snp_egr_flit,
+    output wire                 egr_snp_ready,
+    input  wire                 cmp_egr_rsp_valid,
+    input  wire [`VH_RSP_W-1:0] cmp_egr_rsp_flit,
+    output wire                 egr_cmp_rsp_ready,
+    input  wire                 cmp_egr_dat_valid,
+    input  wire [`VH_DAT_W-1:0] cmp_egr_dat_flit,
+    output wire                 egr_cmp_dat_ready,
 
     // Mesh out
-    output wire         snp_out_valid,
-    output wire [ 83:0] snp_out_flit,
-    input  wire         snp_out_crd,
-    output wire         rsp_out_valid,
-    output wire [ 45:0] rsp_out_flit,
-    input  wire         rsp_out_crd,
-    output wire         dat_out_valid,
-    output wire [333:0] dat_out_flit,
-    input  wire         dat_out_crd,
+    output wire                 snp_out_valid,
+    output wire [`VH_SNP_W-1:0] snp_out_flit,
+    input  wire                 snp_out_crd,
+    output wire                 rsp_out_valid,
+    output wire [`VH_RSP_W-1:0] rsp_out_flit,
+    input  wire                 rsp_out_crd,
+    output wire                 dat_out_valid,
+    output wire [`VH_DAT_W-1:0] dat_out_flit,
+    input  wire                 dat_out_crd,
 
     output wire egr_perf_dat
 );

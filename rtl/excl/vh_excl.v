@@ -2,19 +2,21 @@
 // The query for the op in P1 is answered in P3, and in both P2 and P3 we fold in the P4
 // write of that cycle, so the answer sees every op ahead of it in the pipeline. At P4 a
 // clear drops every monitor that holds the op's line before a set loads one monitor.
+`include "vh_widths.vh"
+
 module vh_excl (
     input wire clk,
     input wire rst_n,
 
-    input wire        dir_p1_valid,
-    input wire [36:0] dir_p1_sla,
-    input wire [ 6:0] dir_p1_src,
+    input wire                  dir_p1_valid,
+    input wire [ `VH_SLA_W-1:0] dir_p1_sla,
+    input wire [`VH_NODE_W-1:0] dir_p1_src,
 
-    input wire        dir_p4_valid,
-    input wire [36:0] dir_p4_sla,
-    input wire        dir_p4_excl_set_valid,
-    input wire [ 5:0] dir_p4_excl_set_rq,
-    input wire        dir_p4_excl_clr_valid,
+    input wire                 dir_p4_valid,
+    input wire [`VH_SLA_W-1:0] dir_p4_sla,
+    input wire                 dir_p4_excl_set_valid,
+    input wire [ `VH_RQ_W-1:0] dir_p4_excl_set_rq,
+    input wire                 dir_p4_excl_clr_valid,
 
     output wire excl_p3_ok
 );

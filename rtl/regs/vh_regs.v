@@ -2,61 +2,63 @@
 // the write or samples the read data, and PREADY rises in the next. Offsets 0x100 to 0x2ff
 // belong to the RAS unit, which answers in that same second cycle. Unmapped or misaligned
 // offsets return PSLVERR, and writes to read-only registers are ignored.
+`include "vh_widths.vh"
+
 module vh_regs (
     input wire clk,
     input wire rst_n,
 
     // APB4 slave
-    input  wire        apb_psel,
-    input  wire        apb_penable,
-    input  wire        apb_pwrite,
-    input  wire [11:0] apb_paddr,
-    input  wire [31:0] apb_pwdata,
-    input  wire [ 3:0] apb_pstrb,
+    input  wire                    apb_psel,
+    input  wire                    apb_penable,
+    input  wire                    apb_pwrite,
+    input  wire [  `VH_APB_AW-1:0] apb_paddr,
+    input  wire [  `VH_APB_DW-1:0] apb_pwdata,
+    input  wire [`VH_APB_DW/8-1:0] apb_pstrb,
     // Protection attributes do not change any access
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 2:0] apb_pprot,
+    input  wire [             2:0] apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [31:0] apb_prdata,
-    output wire        apb_pready,
-    output wire        apb_pslverr,
+    output wire [  `VH_APB_DW-1:0] apb_prdata,
+    output wire                    apb_pready,
+    output wire                    apb_pslverr,
 
-    input wire [6:0] strap_node_id,
-    input wire [4:0] strap_slice_idx,
-    input wire       dir_init_done,
+    input wire [ `VH_NODE_W-1:0] strap_node_id,
+    input wire [`VH_SLICE_W-1:0] strap_slice_idx,
+    input wire                   dir_init_done,
 
     // Performance pulses
-    input wire       arb_perf_accept,
-    input wire       arb_perf_retry,
-    input wire       arb_perf_decline,
-    input wire       trk_perf_llc_hit,
-    input wire       trk_perf_llc_miss,
-    input wire       snp_perf_sent,
-    input wire       egr_perf_dat,
-    input wire       mem_perf_rd,
-    input wire       mem_perf_wr,
-    input wire       sf_perf_evict,
-    input wire [6:0] trk_perf_busy,
+    input wire               arb_perf_accept,
+    input wire               arb_perf_retry,
+    input wire               arb_perf_decline,
+    input wire               trk_perf_llc_hit,
+    input wire               trk_perf_llc_miss,
+    input wire               snp_perf_sent,
+    input wire               egr_perf_dat,
+    input wire               mem_perf_rd,
+    input wire               mem_perf_wr,
+    input wire               sf_perf_evict,
+    input wire [`VH_TRK_W:0] trk_perf_busy,
 
     // RAS register window
-    output wire        reg_ras_valid,
-    output wire        reg_ras_write,
-    output wire [11:0] reg_ras_addr,
-    output wire [31:0] reg_ras_wdata,
-    output wire [ 3:0] reg_ras_wstrb,
-    input  wire [31:0] ras_reg_rdata,
-    input  wire        ras_reg_err,
+    output wire                    reg_ras_valid,
+    output wire                    reg_ras_write,
+    output wire [  `VH_APB_AW-1:0] reg_ras_addr,
+    output wire [  `VH_APB_DW-1:0] reg_ras_wdata,
+    output wire [`VH_APB_DW/8-1:0] reg_ras_wstrb,
+    input  wire [  `VH_APB_DW-1:0] ras_reg_rdata,
+    input  wire                    ras_reg_err,
 
     // Configuration
-    output wire [15:0] cfg_tick_div,
-    output wire [ 3:0] cfg_timeout,
-    output wire [ 6:0] cfg_pf_thresh,
-    output wire [27:0] cfg_qos_share,
-    output wire [15:0] cfg_grant_reclaim,
-    output wire [ 7:0] cfg_qos_aging,
-    output wire        cfg_scrub_en,
-    output wire [15:0] cfg_scrub_interval,
-    output wire [ 3:0] cfg_bi_timeout
+    output wire [           `VH_TICK_DIV_W-1:0] cfg_tick_div,
+    output wire [            `VH_TIMEOUT_W-1:0] cfg_timeout,
+    output wire [          `VH_PF_THRESH_W-1:0] cfg_pf_thresh,
+    output wire [`VH_QOS_N*`VH_QOS_SHARE_W-1:0] cfg_qos_share,
+    output wire [      `VH_GRANT_RECLAIM_W-1:0] cfg_grant_reclaim,
+    output wire [          `VH_QOS_AGING_W-1:0] cfg_qos_aging,
+    output wire                                 cfg_scrub_en,
+    output wire [                         15:0] cfg_scrub_interval,
+    output wire [            `VH_TIMEOUT_W-1:0] cfg_bi_timeout
 );
 
   `include "vh_params.vh"

@@ -4,77 +4,79 @@
 // into its slot, and report a job when nothing is unanswered or when its owner aborts it.
 // The payload of every job, with its generation, lives in one RAM that is read when a snoop
 // is picked.
+`include "vh_widths.vh"
+
 module vh_snp (
     input wire clk,
     input wire rst_n,
 
-    input wire [6:0] strap_node_id,
+    input wire [`VH_NODE_W-1:0] strap_node_id,
 
     // Tracker jobs at P4
-    input wire        dir_p4_snp_valid,
+    input wire                     dir_p4_snp_valid,
     // The back-invalidation bit of a tracker job is always 0
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ 8:0] dir_p4_snp_htid,
+    input wire [   `VH_HTID_W-1:0] dir_p4_snp_htid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 3:0] dir_p4_snp_opc,
-    input wire [41:0] dir_p4_snp_line,
-    input wire [31:0] dir_p4_snp_vec,
-    input wire [ 6:0] dir_p4_snp_fwd_node,
-    input wire [ 7:0] dir_p4_snp_fwd_txnid,
+    input wire [`VH_SNP_OPC_W-1:0] dir_p4_snp_opc,
+    input wire [   `VH_LINE_W-1:0] dir_p4_snp_line,
+    input wire [   `VH_CORE_N-1:0] dir_p4_snp_vec,
+    input wire [   `VH_NODE_W-1:0] dir_p4_snp_fwd_node,
+    input wire [    `VH_TXN_W-1:0] dir_p4_snp_fwd_txnid,
 
     // Back-invalidation jobs
-    input  wire        sf_snp_job_valid,
-    input  wire [ 2:0] sf_snp_job_bi,
-    input  wire [ 1:0] sf_snp_job_gen,
-    input  wire [41:0] sf_snp_job_line,
-    input  wire [31:0] sf_snp_job_vec,
-    output wire        snp_sf_job_ready,
-    input  wire        sf_snp_abort_valid,
-    input  wire [ 2:0] sf_snp_abort_bi,
+    input  wire                  sf_snp_job_valid,
+    input  wire [  `VH_BI_W-1:0] sf_snp_job_bi,
+    input  wire [ `VH_GEN_W-1:0] sf_snp_job_gen,
+    input  wire [`VH_LINE_W-1:0] sf_snp_job_line,
+    input  wire [`VH_CORE_N-1:0] sf_snp_job_vec,
+    output wire                  snp_sf_job_ready,
+    input  wire                  sf_snp_abort_valid,
+    input  wire [  `VH_BI_W-1:0] sf_snp_abort_bi,
 
     // Responses
-    input wire        ing_rsp_valid,
-    input wire [45:0] ing_rsp_flit,
+    input wire                 ing_rsp_valid,
+    input wire [`VH_RSP_W-1:0] ing_rsp_flit,
 
     // Tracker abort and writeback-pending release
-    input wire       trk_snp_abort_valid,
-    input wire [5:0] trk_snp_abort_trk,
-    input wire       dir_p4_wbpend_dec_valid,
-    input wire [4:0] dir_p4_wbpend_dec_node,
+    input wire                  trk_snp_abort_valid,
+    input wire [ `VH_TRK_W-1:0] trk_snp_abort_trk,
+    input wire                  dir_p4_wbpend_dec_valid,
+    input wire [`VH_CORE_W-1:0] dir_p4_wbpend_dec_node,
 
     // Egress
-    output wire        snp_egr_valid,
-    output wire [83:0] snp_egr_flit,
-    input  wire        egr_snp_ready,
+    output wire                 snp_egr_valid,
+    output wire [`VH_SNP_W-1:0] snp_egr_flit,
+    input  wire                 egr_snp_ready,
 
     // Tracker completion
-    output reg        snp_trk_done_valid,
-    output reg [ 5:0] snp_trk_done_trk,
-    output reg [31:0] snp_trk_done_keep_vec,
-    output reg        snp_trk_done_owner_valid,
-    output reg [ 4:0] snp_trk_done_owner,
-    output reg        snp_trk_done_owner_dirty,
-    output reg        snp_trk_done_fwd,
-    output reg        snp_trk_done_dhome,
-    output reg        snp_trk_done_pdirty,
-    output reg [31:0] snp_trk_done_unanswered,
+    output reg                  snp_trk_done_valid,
+    output reg [ `VH_TRK_W-1:0] snp_trk_done_trk,
+    output reg [`VH_CORE_N-1:0] snp_trk_done_keep_vec,
+    output reg                  snp_trk_done_owner_valid,
+    output reg [`VH_CORE_W-1:0] snp_trk_done_owner,
+    output reg                  snp_trk_done_owner_dirty,
+    output reg                  snp_trk_done_fwd,
+    output reg                  snp_trk_done_dhome,
+    output reg                  snp_trk_done_pdirty,
+    output reg [`VH_CORE_N-1:0] snp_trk_done_unanswered,
 
     // Back-invalidation completion
-    output reg        snp_sf_done_valid,
-    output reg [ 2:0] snp_sf_done_bi,
-    output reg        snp_sf_done_dhome,
-    output reg        snp_sf_done_pdirty,
-    output reg [31:0] snp_sf_done_unanswered,
+    output reg                  snp_sf_done_valid,
+    output reg [  `VH_BI_W-1:0] snp_sf_done_bi,
+    output reg                  snp_sf_done_dhome,
+    output reg                  snp_sf_done_pdirty,
+    output reg [`VH_CORE_N-1:0] snp_sf_done_unanswered,
 
-    output wire [31:0] snp_wbpend_nz,
+    output wire [`VH_CORE_N-1:0] snp_wbpend_nz,
 
     // RAS event port
-    output reg         snp_ev_valid,
-    output reg  [ 4:0] snp_ev_class,
-    output wire [47:0] snp_ev_addr,
-    output reg  [ 6:0] snp_ev_node,
-    output reg  [15:0] snp_ev_info,
-    output reg  [31:0] snp_ev_cnt,
+    output reg                      snp_ev_valid,
+    output reg  [     `VH_EV_W-1:0] snp_ev_class,
+    output wire [     `VH_PA_W-1:0] snp_ev_addr,
+    output reg  [   `VH_NODE_W-1:0] snp_ev_node,
+    output reg  [`VH_EV_INFO_W-1:0] snp_ev_info,
+    output reg  [     `VH_EV_N-1:0] snp_ev_cnt,
 
     output reg snp_perf_sent
 );
