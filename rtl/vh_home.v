@@ -3,6 +3,8 @@
 // which reads the snoop filter and LLC tags of one set together and launches snoops,
 // data-array reads and memory reads. Data moves on its own path (LLC data array, line
 // buffers, AXI) and leaves through the completion generator and mesh egress.
+`include "vh_widths.vh"
+
 module vh_home #(
     parameter SET_W = 10
 ) (
@@ -10,78 +12,78 @@ module vh_home #(
     input wire rst_n,
 
     // Straps
-    input wire [6:0] strap_node_id,
-    input wire [4:0] strap_slice_idx,
+    input wire [ `VH_NODE_W-1:0] strap_node_id,
+    input wire [`VH_SLICE_W-1:0] strap_slice_idx,
 
     // Mesh in
-    input  wire         req_in_valid,
-    input  wire [ 80:0] req_in_flit,
-    output wire         req_in_crd,
-    input  wire         snp_in_valid,
-    input  wire [ 83:0] snp_in_flit,
-    output wire         snp_in_crd,
-    input  wire         rsp_in_valid,
-    input  wire [ 45:0] rsp_in_flit,
-    output wire         rsp_in_crd,
-    input  wire         dat_in_valid,
-    input  wire [333:0] dat_in_flit,
-    output wire         dat_in_crd,
+    input  wire                 req_in_valid,
+    input  wire [`VH_REQ_W-1:0] req_in_flit,
+    output wire                 req_in_crd,
+    input  wire                 snp_in_valid,
+    input  wire [`VH_SNP_W-1:0] snp_in_flit,
+    output wire                 snp_in_crd,
+    input  wire                 rsp_in_valid,
+    input  wire [`VH_RSP_W-1:0] rsp_in_flit,
+    output wire                 rsp_in_crd,
+    input  wire                 dat_in_valid,
+    input  wire [`VH_DAT_W-1:0] dat_in_flit,
+    output wire                 dat_in_crd,
 
     // Mesh out
-    output wire         snp_out_valid,
-    output wire [ 83:0] snp_out_flit,
-    input  wire         snp_out_crd,
-    output wire         rsp_out_valid,
-    output wire [ 45:0] rsp_out_flit,
-    input  wire         rsp_out_crd,
-    output wire         dat_out_valid,
-    output wire [333:0] dat_out_flit,
-    input  wire         dat_out_crd,
+    output wire                 snp_out_valid,
+    output wire [`VH_SNP_W-1:0] snp_out_flit,
+    input  wire                 snp_out_crd,
+    output wire                 rsp_out_valid,
+    output wire [`VH_RSP_W-1:0] rsp_out_flit,
+    input  wire                 rsp_out_crd,
+    output wire                 dat_out_valid,
+    output wire [`VH_DAT_W-1:0] dat_out_flit,
+    input  wire                 dat_out_crd,
 
     // AXI4 master
-    output wire [  5:0] axi_awid,
-    output wire [ 47:0] axi_awaddr,
-    output wire [  7:0] axi_awlen,
-    output wire [  2:0] axi_awsize,
-    output wire [  1:0] axi_awburst,
-    output wire         axi_awvalid,
-    input  wire         axi_awready,
-    output wire [255:0] axi_wdata,
-    output wire [ 31:0] axi_wstrb,
-    output wire         axi_wlast,
-    output wire [  3:0] axi_wuser,
-    output wire         axi_wvalid,
-    input  wire         axi_wready,
-    input  wire [  5:0] axi_bid,
-    input  wire [  1:0] axi_bresp,
-    input  wire         axi_bvalid,
-    output wire         axi_bready,
-    output wire [  5:0] axi_arid,
-    output wire [ 47:0] axi_araddr,
-    output wire [  7:0] axi_arlen,
-    output wire [  2:0] axi_arsize,
-    output wire [  1:0] axi_arburst,
-    output wire         axi_arvalid,
-    input  wire         axi_arready,
-    input  wire [  5:0] axi_rid,
-    input  wire [255:0] axi_rdata,
-    input  wire [  1:0] axi_rresp,
-    input  wire         axi_rlast,
-    input  wire [  3:0] axi_ruser,
-    input  wire         axi_rvalid,
-    output wire         axi_rready,
+    output wire [   `VH_AXI_ID_W-1:0] axi_awid,
+    output wire [       `VH_PA_W-1:0] axi_awaddr,
+    output wire [  `VH_AXI_LEN_W-1:0] axi_awlen,
+    output wire [ `VH_AXI_SIZE_W-1:0] axi_awsize,
+    output wire [`VH_AXI_BURST_W-1:0] axi_awburst,
+    output wire                       axi_awvalid,
+    input  wire                       axi_awready,
+    output wire [     `VH_BEAT_W-1:0] axi_wdata,
+    output wire [       `VH_BE_W-1:0] axi_wstrb,
+    output wire                       axi_wlast,
+    output wire [ `VH_AXI_USER_W-1:0] axi_wuser,
+    output wire                       axi_wvalid,
+    input  wire                       axi_wready,
+    input  wire [   `VH_AXI_ID_W-1:0] axi_bid,
+    input  wire [ `VH_AXI_RESP_W-1:0] axi_bresp,
+    input  wire                       axi_bvalid,
+    output wire                       axi_bready,
+    output wire [   `VH_AXI_ID_W-1:0] axi_arid,
+    output wire [       `VH_PA_W-1:0] axi_araddr,
+    output wire [  `VH_AXI_LEN_W-1:0] axi_arlen,
+    output wire [ `VH_AXI_SIZE_W-1:0] axi_arsize,
+    output wire [`VH_AXI_BURST_W-1:0] axi_arburst,
+    output wire                       axi_arvalid,
+    input  wire                       axi_arready,
+    input  wire [   `VH_AXI_ID_W-1:0] axi_rid,
+    input  wire [     `VH_BEAT_W-1:0] axi_rdata,
+    input  wire [ `VH_AXI_RESP_W-1:0] axi_rresp,
+    input  wire                       axi_rlast,
+    input  wire [ `VH_AXI_USER_W-1:0] axi_ruser,
+    input  wire                       axi_rvalid,
+    output wire                       axi_rready,
 
     // APB4 slave
-    input  wire        apb_psel,
-    input  wire        apb_penable,
-    input  wire        apb_pwrite,
-    input  wire [11:0] apb_paddr,
-    input  wire [31:0] apb_pwdata,
-    input  wire [ 3:0] apb_pstrb,
-    input  wire [ 2:0] apb_pprot,
-    output wire [31:0] apb_prdata,
-    output wire        apb_pready,
-    output wire        apb_pslverr,
+    input  wire                    apb_psel,
+    input  wire                    apb_penable,
+    input  wire                    apb_pwrite,
+    input  wire [  `VH_APB_AW-1:0] apb_paddr,
+    input  wire [  `VH_APB_DW-1:0] apb_pwdata,
+    input  wire [`VH_APB_DW/8-1:0] apb_pstrb,
+    input  wire [             2:0] apb_pprot,
+    output wire [  `VH_APB_DW-1:0] apb_prdata,
+    output wire                    apb_pready,
+    output wire                    apb_pslverr,
 
     output wire irq
 );
@@ -99,380 +101,380 @@ module vh_home #(
   );
 
   // Configuration
-  wire [        15:0] cfg_tick_div;
-  wire [         3:0] cfg_timeout;
-  wire [         6:0] cfg_pf_thresh;
-  wire [        27:0] cfg_qos_share;
-  wire [        15:0] cfg_grant_reclaim;
-  wire [         7:0] cfg_qos_aging;
-  wire                cfg_scrub_en;
-  wire [        15:0] cfg_scrub_interval;
-  wire [         3:0] cfg_bi_timeout;
+  wire [          VH_TICK_DIV_W-1:0] cfg_tick_div;
+  wire [           VH_TIMEOUT_W-1:0] cfg_timeout;
+  wire [         VH_PF_THRESH_W-1:0] cfg_pf_thresh;
+  wire [VH_QOS_N*VH_QOS_SHARE_W-1:0] cfg_qos_share;
+  wire [     VH_GRANT_RECLAIM_W-1:0] cfg_grant_reclaim;
+  wire [         VH_QOS_AGING_W-1:0] cfg_qos_aging;
+  wire                               cfg_scrub_en;
+  wire [                       15:0] cfg_scrub_interval;
+  wire [           VH_TIMEOUT_W-1:0] cfg_bi_timeout;
 
   // Ingress
-  wire                ing_req_valid;
-  wire [VH_REQ_W-1:0] ing_req_flit;
-  wire                ing_err_valid;
-  wire [         4:0] ing_err_opc;
-  wire [         6:0] ing_err_src;
-  wire [         7:0] ing_err_txnid;
-  wire                ing_rsp_valid;
-  wire [VH_RSP_W-1:0] ing_rsp_flit;
-  wire                ing_dat_valid;
-  wire [VH_DAT_W-1:0] ing_dat_flit;
+  wire                               ing_req_valid;
+  wire [               VH_REQ_W-1:0] ing_req_flit;
+  wire                               ing_err_valid;
+  wire [                        4:0] ing_err_opc;
+  wire [              VH_NODE_W-1:0] ing_err_src;
+  wire [               VH_TXN_W-1:0] ing_err_txnid;
+  wire                               ing_rsp_valid;
+  wire [               VH_RSP_W-1:0] ing_rsp_flit;
+  wire                               ing_dat_valid;
+  wire [               VH_DAT_W-1:0] ing_dat_flit;
 
   // Arbiter
-  wire                arb_ing_req_ready;
-  wire                arb_trk_alloc_valid;
-  wire [         5:0] arb_trk_alloc_idx;
-  wire [VH_REQ_W-1:0] arb_trk_alloc_flit;
-  wire                arb_cmp_rsp_valid;
-  wire [         3:0] arb_cmp_rsp_opc;
-  wire [         6:0] arb_cmp_rsp_tgt;
-  wire [         7:0] arb_cmp_rsp_txnid;
-  wire [         1:0] arb_cmp_rsp_qos;
-  wire                arb_perf_accept;
-  wire                arb_perf_retry;
-  wire                arb_perf_decline;
+  wire                               arb_ing_req_ready;
+  wire                               arb_trk_alloc_valid;
+  wire [               VH_TRK_W-1:0] arb_trk_alloc_idx;
+  wire [               VH_REQ_W-1:0] arb_trk_alloc_flit;
+  wire                               arb_cmp_rsp_valid;
+  wire [                        3:0] arb_cmp_rsp_opc;
+  wire [              VH_NODE_W-1:0] arb_cmp_rsp_tgt;
+  wire [               VH_TXN_W-1:0] arb_cmp_rsp_txnid;
+  wire [               VH_QOS_W-1:0] arb_cmp_rsp_qos;
+  wire                               arb_perf_accept;
+  wire                               arb_perf_retry;
+  wire                               arb_perf_decline;
 
   // Egress
-  wire                egr_snp_ready;
-  wire                egr_cmp_rsp_ready;
-  wire                egr_cmp_dat_ready;
-  wire                egr_perf_dat;
+  wire                               egr_snp_ready;
+  wire                               egr_cmp_rsp_ready;
+  wire                               egr_cmp_dat_ready;
+  wire                               egr_perf_dat;
 
   // Tracker and directory control
-  wire                dir_init_done;
-  wire                trk_tick;
-  wire                trk_arb_free_valid;
-  wire [         5:0] trk_arb_free_idx;
-  wire                dir_p1_valid;
-  wire [VH_OPK_W-1:0] dir_p1_kind;
-  wire [        36:0] dir_p1_sla;
-  wire [         6:0] dir_p1_src;
-  wire [        15:0] dir_p2_pin_sf;
-  wire [        15:0] dir_p2_pin_llt;
-  wire                dir_p4_valid;
-  wire [VH_OPK_W-1:0] dir_p4_kind;
-  wire [        36:0] dir_p4_sla;
-  wire [         2:0] dir_p4_bi;
-  wire [         1:0] dir_p4_sf_op;
-  wire [         1:0] dir_p4_sf_state;
-  wire [         4:0] dir_p4_sf_owner;
-  wire [        31:0] dir_p4_sf_sharers;
-  wire [         1:0] dir_p4_llt_op;
-  wire                dir_p4_llt_dirty;
-  wire                dir_p4_snp_valid;
-  wire [         8:0] dir_p4_snp_htid;
-  wire [         3:0] dir_p4_snp_opc;
-  wire [        41:0] dir_p4_snp_line;
-  wire [        31:0] dir_p4_snp_vec;
-  wire [         6:0] dir_p4_snp_fwd_node;
-  wire [         7:0] dir_p4_snp_fwd_txnid;
-  wire                dir_p4_lld_rd_valid;
-  wire [   SET_W-1:0] dir_p4_lld_rd_set;
-  wire [         3:0] dir_p4_lld_rd_way;
-  wire [         5:0] dir_p4_lld_rd_trk;
-  wire [         1:0] dir_p4_lld_rd_dst;
-  wire                dir_p4_lld_rd_dirty;
-  wire                dir_p4_lld_wr_valid;
-  wire [   SET_W-1:0] dir_p4_lld_wr_set;
-  wire [         3:0] dir_p4_lld_wr_way;
-  wire [         6:0] dir_p4_lld_wr_buf;
-  wire                dir_p4_lld_wr_wq;
-  wire                dir_p4_wq_valid;
-  wire [        41:0] dir_p4_wq_line;
-  wire                dir_p4_wq_src_llc;
-  wire [   SET_W-1:0] dir_p4_wq_set;
-  wire [         3:0] dir_p4_wq_way;
-  wire [         6:0] dir_p4_wq_buf;
-  wire                dir_p4_wq_notify;
-  wire [         5:0] dir_p4_wq_trk;
-  wire                dir_p4_mem_rd_valid;
-  wire [        41:0] dir_p4_mem_rd_line;
-  wire [         5:0] dir_p4_mem_rd_trk;
-  wire [         1:0] dir_p4_mem_rd_dst;
-  wire                dir_p4_excl_set_valid;
-  wire [         5:0] dir_p4_excl_set_rq;
-  wire                dir_p4_excl_clr_valid;
-  wire                dir_p4_wbpend_dec_valid;
-  wire [         4:0] dir_p4_wbpend_dec_node;
-  wire                trk_cmp_rsp_valid;
-  wire [         3:0] trk_cmp_rsp_opc;
-  wire [         6:0] trk_cmp_rsp_tgt;
-  wire [         7:0] trk_cmp_rsp_txnid;
-  wire [         8:0] trk_cmp_rsp_htid;
-  wire [         2:0] trk_cmp_rsp_resp;
-  wire [         1:0] trk_cmp_rsp_err;
-  wire                trk_cmp_hdr_valid;
-  wire [         5:0] trk_cmp_hdr_trk;
-  wire [         6:0] trk_cmp_hdr_tgt;
-  wire [         7:0] trk_cmp_hdr_txnid;
-  wire [         8:0] trk_cmp_hdr_htid;
-  wire [         2:0] trk_cmp_hdr_resp;
-  wire [         1:0] trk_cmp_hdr_err;
-  wire                trk_cmp_dat_valid;
-  wire [         5:0] trk_cmp_dat_trk;
-  wire                trk_cmp_dat_src;
-  wire                trk_cmp_dat_poison;
-  wire                trk_dbuf_arm_valid;
-  wire [         5:0] trk_dbuf_arm_trk;
-  wire [         1:0] trk_dbuf_arm_gen;
-  wire [         1:0] trk_dbuf_arm_kind;
-  wire                trk_dbuf_clr_valid;
-  wire [         5:0] trk_dbuf_clr_trk;
-  wire                trk_dbuf_close_valid;
-  wire [         5:0] trk_dbuf_close_trk;
-  wire                trk_amo_valid;
-  wire [         5:0] trk_amo_trk;
-  wire [         4:0] trk_amo_opc;
-  wire [         2:0] trk_amo_size;
-  wire [         5:0] trk_amo_offset;
-  wire                trk_mem_detach_valid;
-  wire [         5:0] trk_mem_detach_trk;
-  wire                trk_snp_abort_valid;
-  wire [         5:0] trk_snp_abort_trk;
-  wire                trk_sf_p0_gnt;
-  wire                trk_ras_p0_gnt;
-  wire                trk_mem_p0_gnt;
-  wire                trk_perf_llc_hit;
-  wire                trk_perf_llc_miss;
-  wire [         6:0] trk_perf_busy;
+  wire                               dir_init_done;
+  wire                               trk_tick;
+  wire                               trk_arb_free_valid;
+  wire [               VH_TRK_W-1:0] trk_arb_free_idx;
+  wire                               dir_p1_valid;
+  wire [               VH_OPK_W-1:0] dir_p1_kind;
+  wire [               VH_SLA_W-1:0] dir_p1_sla;
+  wire [              VH_NODE_W-1:0] dir_p1_src;
+  wire [               VH_WAY_N-1:0] dir_p2_pin_sf;
+  wire [               VH_WAY_N-1:0] dir_p2_pin_llt;
+  wire                               dir_p4_valid;
+  wire [               VH_OPK_W-1:0] dir_p4_kind;
+  wire [               VH_SLA_W-1:0] dir_p4_sla;
+  wire [                VH_BI_W-1:0] dir_p4_bi;
+  wire [               VH_AOP_W-1:0] dir_p4_sf_op;
+  wire [          VH_SF_STATE_W-1:0] dir_p4_sf_state;
+  wire [              VH_CORE_W-1:0] dir_p4_sf_owner;
+  wire [              VH_CORE_N-1:0] dir_p4_sf_sharers;
+  wire [               VH_AOP_W-1:0] dir_p4_llt_op;
+  wire                               dir_p4_llt_dirty;
+  wire                               dir_p4_snp_valid;
+  wire [              VH_HTID_W-1:0] dir_p4_snp_htid;
+  wire [           VH_SNP_OPC_W-1:0] dir_p4_snp_opc;
+  wire [              VH_LINE_W-1:0] dir_p4_snp_line;
+  wire [              VH_CORE_N-1:0] dir_p4_snp_vec;
+  wire [              VH_NODE_W-1:0] dir_p4_snp_fwd_node;
+  wire [               VH_TXN_W-1:0] dir_p4_snp_fwd_txnid;
+  wire                               dir_p4_lld_rd_valid;
+  wire [                  SET_W-1:0] dir_p4_lld_rd_set;
+  wire [               VH_WAY_W-1:0] dir_p4_lld_rd_way;
+  wire [               VH_TRK_W-1:0] dir_p4_lld_rd_trk;
+  wire [               VH_DST_W-1:0] dir_p4_lld_rd_dst;
+  wire                               dir_p4_lld_rd_dirty;
+  wire                               dir_p4_lld_wr_valid;
+  wire [                  SET_W-1:0] dir_p4_lld_wr_set;
+  wire [               VH_WAY_W-1:0] dir_p4_lld_wr_way;
+  wire [               VH_BUF_W-1:0] dir_p4_lld_wr_buf;
+  wire                               dir_p4_lld_wr_wq;
+  wire                               dir_p4_wq_valid;
+  wire [              VH_LINE_W-1:0] dir_p4_wq_line;
+  wire                               dir_p4_wq_src_llc;
+  wire [                  SET_W-1:0] dir_p4_wq_set;
+  wire [               VH_WAY_W-1:0] dir_p4_wq_way;
+  wire [               VH_BUF_W-1:0] dir_p4_wq_buf;
+  wire                               dir_p4_wq_notify;
+  wire [               VH_TRK_W-1:0] dir_p4_wq_trk;
+  wire                               dir_p4_mem_rd_valid;
+  wire [              VH_LINE_W-1:0] dir_p4_mem_rd_line;
+  wire [               VH_TRK_W-1:0] dir_p4_mem_rd_trk;
+  wire [               VH_DST_W-1:0] dir_p4_mem_rd_dst;
+  wire                               dir_p4_excl_set_valid;
+  wire [                VH_RQ_W-1:0] dir_p4_excl_set_rq;
+  wire                               dir_p4_excl_clr_valid;
+  wire                               dir_p4_wbpend_dec_valid;
+  wire [              VH_CORE_W-1:0] dir_p4_wbpend_dec_node;
+  wire                               trk_cmp_rsp_valid;
+  wire [                        3:0] trk_cmp_rsp_opc;
+  wire [              VH_NODE_W-1:0] trk_cmp_rsp_tgt;
+  wire [               VH_TXN_W-1:0] trk_cmp_rsp_txnid;
+  wire [              VH_HTID_W-1:0] trk_cmp_rsp_htid;
+  wire [              VH_RESP_W-1:0] trk_cmp_rsp_resp;
+  wire [               VH_ERR_W-1:0] trk_cmp_rsp_err;
+  wire                               trk_cmp_hdr_valid;
+  wire [               VH_TRK_W-1:0] trk_cmp_hdr_trk;
+  wire [              VH_NODE_W-1:0] trk_cmp_hdr_tgt;
+  wire [               VH_TXN_W-1:0] trk_cmp_hdr_txnid;
+  wire [              VH_HTID_W-1:0] trk_cmp_hdr_htid;
+  wire [              VH_RESP_W-1:0] trk_cmp_hdr_resp;
+  wire [               VH_ERR_W-1:0] trk_cmp_hdr_err;
+  wire                               trk_cmp_dat_valid;
+  wire [               VH_TRK_W-1:0] trk_cmp_dat_trk;
+  wire                               trk_cmp_dat_src;
+  wire                               trk_cmp_dat_poison;
+  wire                               trk_dbuf_arm_valid;
+  wire [               VH_TRK_W-1:0] trk_dbuf_arm_trk;
+  wire [               VH_GEN_W-1:0] trk_dbuf_arm_gen;
+  wire [                        1:0] trk_dbuf_arm_kind;
+  wire                               trk_dbuf_clr_valid;
+  wire [               VH_TRK_W-1:0] trk_dbuf_clr_trk;
+  wire                               trk_dbuf_close_valid;
+  wire [               VH_TRK_W-1:0] trk_dbuf_close_trk;
+  wire                               trk_amo_valid;
+  wire [               VH_TRK_W-1:0] trk_amo_trk;
+  wire [           VH_REQ_OPC_W-1:0] trk_amo_opc;
+  wire [          VH_REQ_SIZE_W-1:0] trk_amo_size;
+  wire [                        5:0] trk_amo_offset;
+  wire                               trk_mem_detach_valid;
+  wire [               VH_TRK_W-1:0] trk_mem_detach_trk;
+  wire                               trk_snp_abort_valid;
+  wire [               VH_TRK_W-1:0] trk_snp_abort_trk;
+  wire                               trk_sf_p0_gnt;
+  wire                               trk_ras_p0_gnt;
+  wire                               trk_mem_p0_gnt;
+  wire                               trk_perf_llc_hit;
+  wire                               trk_perf_llc_miss;
+  wire [                 VH_TRK_W:0] trk_perf_busy;
 
   // Snoop filter
-  wire                sf_p3_hit;
-  wire [         3:0] sf_p3_way;
-  wire [         1:0] sf_p3_state;
-  wire [         4:0] sf_p3_owner;
-  wire [        31:0] sf_p3_sharers;
-  wire                sf_p3_alloc_ok;
-  wire                sf_p3_victim_valid;
-  wire                sf_p3_bi_hit;
-  wire                sf_p3_bi_full;
-  wire                sf_p3_replay;
-  wire                sf_snp_job_valid;
-  wire [         2:0] sf_snp_job_bi;
-  wire [         1:0] sf_snp_job_gen;
-  wire [        41:0] sf_snp_job_line;
-  wire [        31:0] sf_snp_job_vec;
-  wire                sf_snp_abort_valid;
-  wire [         2:0] sf_snp_abort_bi;
-  wire                sf_dbuf_arm_valid;
-  wire [         2:0] sf_dbuf_arm_bi;
-  wire [         1:0] sf_dbuf_arm_gen;
-  wire                sf_dbuf_close_valid;
-  wire [ VH_BI_W-1:0] sf_dbuf_close_bi;
-  wire                sf_p0_req_valid;
-  wire [VH_OPK_W-1:0] sf_p0_req_kind;
-  wire [         2:0] sf_p0_req_bi;
-  wire [        36:0] sf_p0_req_sla;
-  wire                sf_perf_evict;
-  wire [  36-SET_W:0] sf_p4_re_tag;
-  wire                llt_p4_re_dirty;
+  wire                               sf_p3_hit;
+  wire [               VH_WAY_W-1:0] sf_p3_way;
+  wire [          VH_SF_STATE_W-1:0] sf_p3_state;
+  wire [              VH_CORE_W-1:0] sf_p3_owner;
+  wire [              VH_CORE_N-1:0] sf_p3_sharers;
+  wire                               sf_p3_alloc_ok;
+  wire                               sf_p3_victim_valid;
+  wire                               sf_p3_bi_hit;
+  wire                               sf_p3_bi_full;
+  wire                               sf_p3_replay;
+  wire                               sf_snp_job_valid;
+  wire [                VH_BI_W-1:0] sf_snp_job_bi;
+  wire [               VH_GEN_W-1:0] sf_snp_job_gen;
+  wire [              VH_LINE_W-1:0] sf_snp_job_line;
+  wire [              VH_CORE_N-1:0] sf_snp_job_vec;
+  wire                               sf_snp_abort_valid;
+  wire [                VH_BI_W-1:0] sf_snp_abort_bi;
+  wire                               sf_dbuf_arm_valid;
+  wire [                VH_BI_W-1:0] sf_dbuf_arm_bi;
+  wire [               VH_GEN_W-1:0] sf_dbuf_arm_gen;
+  wire                               sf_dbuf_close_valid;
+  wire [                VH_BI_W-1:0] sf_dbuf_close_bi;
+  wire                               sf_p0_req_valid;
+  wire [               VH_OPK_W-1:0] sf_p0_req_kind;
+  wire [                VH_BI_W-1:0] sf_p0_req_bi;
+  wire [               VH_SLA_W-1:0] sf_p0_req_sla;
+  wire                               sf_perf_evict;
+  wire [                 36-SET_W:0] sf_p4_re_tag;
+  wire                               llt_p4_re_dirty;
 
   // LLC tags
-  wire                llt_p3_hit;
-  wire [         3:0] llt_p3_way;
-  wire                llt_p3_dirty;
-  wire                llt_p3_alloc_ok;
-  wire                llt_p3_victim_valid;
-  wire                llt_p3_victim_dirty;
-  wire [        36:0] llt_p3_victim_sla;
-  wire                llt_p3_replay;
+  wire                               llt_p3_hit;
+  wire [               VH_WAY_W-1:0] llt_p3_way;
+  wire                               llt_p3_dirty;
+  wire                               llt_p3_alloc_ok;
+  wire                               llt_p3_victim_valid;
+  wire                               llt_p3_victim_dirty;
+  wire [               VH_SLA_W-1:0] llt_p3_victim_sla;
+  wire                               llt_p3_replay;
 
   // Snoop engine
-  wire                snp_egr_valid;
-  wire [VH_SNP_W-1:0] snp_egr_flit;
-  wire                snp_sf_job_ready;
-  wire                snp_trk_done_valid;
-  wire [         5:0] snp_trk_done_trk;
-  wire [        31:0] snp_trk_done_keep_vec;
-  wire                snp_trk_done_owner_valid;
-  wire [         4:0] snp_trk_done_owner;
-  wire                snp_trk_done_owner_dirty;
-  wire                snp_trk_done_fwd;
-  wire                snp_trk_done_dhome;
-  wire                snp_trk_done_pdirty;
-  wire [        31:0] snp_trk_done_unanswered;
-  wire                snp_sf_done_valid;
-  wire [         2:0] snp_sf_done_bi;
-  wire                snp_sf_done_dhome;
-  wire                snp_sf_done_pdirty;
-  wire [        31:0] snp_sf_done_unanswered;
-  wire [        31:0] snp_wbpend_nz;
-  wire                snp_perf_sent;
+  wire                               snp_egr_valid;
+  wire [               VH_SNP_W-1:0] snp_egr_flit;
+  wire                               snp_sf_job_ready;
+  wire                               snp_trk_done_valid;
+  wire [               VH_TRK_W-1:0] snp_trk_done_trk;
+  wire [              VH_CORE_N-1:0] snp_trk_done_keep_vec;
+  wire                               snp_trk_done_owner_valid;
+  wire [              VH_CORE_W-1:0] snp_trk_done_owner;
+  wire                               snp_trk_done_owner_dirty;
+  wire                               snp_trk_done_fwd;
+  wire                               snp_trk_done_dhome;
+  wire                               snp_trk_done_pdirty;
+  wire [              VH_CORE_N-1:0] snp_trk_done_unanswered;
+  wire                               snp_sf_done_valid;
+  wire [                VH_BI_W-1:0] snp_sf_done_bi;
+  wire                               snp_sf_done_dhome;
+  wire                               snp_sf_done_pdirty;
+  wire [              VH_CORE_N-1:0] snp_sf_done_unanswered;
+  wire [              VH_CORE_N-1:0] snp_wbpend_nz;
+  wire                               snp_perf_sent;
 
   // Exclusive monitors
-  wire                excl_p3_ok;
+  wire                               excl_p3_ok;
 
   // LLC data
-  wire                lld_p3_busy;
-  wire                lld_rtn_valid;
-  wire [         1:0] lld_rtn_dst;
-  wire [         6:0] lld_rtn_idx;
-  wire                lld_rtn_beat;
-  wire                lld_rtn_last;
-  wire [       255:0] lld_rtn_data;
-  wire [         3:0] lld_rtn_poison;
-  wire                lld_cmp_book_valid;
-  wire                lld_trk_rd_done_valid;
-  wire [         5:0] lld_trk_rd_done_trk;
-  wire                lld_trk_rd_done_refetch;
-  wire                lld_wr_done_valid;
-  wire [         6:0] lld_wr_done_buf;
-  wire                lld_dbuf_rd_valid;
-  wire [         6:0] lld_dbuf_rd_buf;
-  wire                lld_dbuf_rd_beat;
+  wire                               lld_p3_busy;
+  wire                               lld_rtn_valid;
+  wire [               VH_DST_W-1:0] lld_rtn_dst;
+  wire [               VH_BUF_W-1:0] lld_rtn_idx;
+  wire                               lld_rtn_beat;
+  wire                               lld_rtn_last;
+  wire [              VH_BEAT_W-1:0] lld_rtn_data;
+  wire [               VH_PSN_W-1:0] lld_rtn_poison;
+  wire                               lld_cmp_book_valid;
+  wire                               lld_trk_rd_done_valid;
+  wire [               VH_TRK_W-1:0] lld_trk_rd_done_trk;
+  wire                               lld_trk_rd_done_refetch;
+  wire                               lld_wr_done_valid;
+  wire [               VH_BUF_W-1:0] lld_wr_done_buf;
+  wire                               lld_dbuf_rd_valid;
+  wire [               VH_BUF_W-1:0] lld_dbuf_rd_buf;
+  wire                               lld_dbuf_rd_beat;
 
   // Memory interface
-  wire                mem_p3_wq_full;
-  wire [         4:0] mem_wq_slot_next;
-  wire                mem_rtn_valid;
-  wire [         1:0] mem_rtn_dst;
-  wire [         5:0] mem_rtn_trk;
-  wire                mem_rtn_beat;
-  wire                mem_rtn_last;
-  wire [       255:0] mem_rtn_data;
-  wire [         3:0] mem_rtn_poison;
-  wire                mem_trk_rd_done_valid;
-  wire [         5:0] mem_trk_rd_done_trk;
-  wire                mem_trk_rd_done_poison;
-  wire                mem_trk_wr_done_valid;
-  wire [         5:0] mem_trk_wr_done_trk;
-  wire                mem_trk_wr_done_err;
-  wire                mem_trk_rd_dirty_valid;
-  wire [         5:0] mem_trk_rd_dirty_trk;
-  wire                mem_dbuf_rd_valid;
-  wire [         6:0] mem_dbuf_rd_buf;
-  wire                mem_dbuf_rd_beat;
-  wire                mem_p0_req_valid;
-  wire [         4:0] mem_p0_req_slot;
-  wire [        36:0] mem_p0_req_sla;
-  wire                mem_perf_rd;
-  wire                mem_perf_wr;
+  wire                               mem_p3_wq_full;
+  wire [           VH_WQ_SLOT_W-1:0] mem_wq_slot_next;
+  wire                               mem_rtn_valid;
+  wire [               VH_DST_W-1:0] mem_rtn_dst;
+  wire [               VH_TRK_W-1:0] mem_rtn_trk;
+  wire                               mem_rtn_beat;
+  wire                               mem_rtn_last;
+  wire [              VH_BEAT_W-1:0] mem_rtn_data;
+  wire [               VH_PSN_W-1:0] mem_rtn_poison;
+  wire                               mem_trk_rd_done_valid;
+  wire [               VH_TRK_W-1:0] mem_trk_rd_done_trk;
+  wire                               mem_trk_rd_done_poison;
+  wire                               mem_trk_wr_done_valid;
+  wire [               VH_TRK_W-1:0] mem_trk_wr_done_trk;
+  wire                               mem_trk_wr_done_err;
+  wire                               mem_trk_rd_dirty_valid;
+  wire [               VH_TRK_W-1:0] mem_trk_rd_dirty_trk;
+  wire                               mem_dbuf_rd_valid;
+  wire [               VH_BUF_W-1:0] mem_dbuf_rd_buf;
+  wire                               mem_dbuf_rd_beat;
+  wire                               mem_p0_req_valid;
+  wire [           VH_WQ_SLOT_W-1:0] mem_p0_req_slot;
+  wire [               VH_SLA_W-1:0] mem_p0_req_sla;
+  wire                               mem_perf_rd;
+  wire                               mem_perf_wr;
 
   // Line buffers, completions, ALU
-  wire                dbuf_trk_done_valid;
-  wire [         5:0] dbuf_trk_done_trk;
-  wire                dbuf_trk_done_inval;
-  wire                dbuf_trk_done_pdirty;
-  wire                dbuf_trk_done_poison;
-  wire                dbuf_sf_done_valid;
-  wire [         2:0] dbuf_sf_done_bi;
-  wire                dbuf_sf_done_pdirty;
-  wire                dbuf_mem_rtn_ready;
-  wire                dbuf_lld_rd_ready;
-  wire                dbuf_mem_rd_ready;
-  wire [       255:0] dbuf_rd_data;
-  wire [        31:0] dbuf_rd_be;
-  wire [         3:0] dbuf_rd_poison;
-  wire                dbuf_lld_rd_rvalid;
-  wire                dbuf_mem_rd_rvalid;
-  wire                amo_trk_done_valid;
-  wire [         5:0] amo_trk_done_trk;
-  wire                amo_trk_done_poison;
-  wire                amo_trk_done_wrote;
-  wire                cmp_egr_rsp_valid;
-  wire [VH_RSP_W-1:0] cmp_egr_rsp_flit;
-  wire                cmp_egr_dat_valid;
-  wire [VH_DAT_W-1:0] cmp_egr_dat_flit;
-  wire                cmp_ing_err_ready;
-  wire                cmp_arb_rsp_ready;
-  wire                cmp_trk_rsp_ready;
-  wire                cmp_trk_dat_ready;
-  wire                cmp_lld_book_ready;
-  wire                cmp_mem_rtn_ready;
-  wire                cmp_trk_sent_valid;
-  wire [         5:0] cmp_trk_sent_trk;
-  wire                cmp_trk_rsp_sent_valid;
-  wire [         5:0] cmp_trk_rsp_sent_trk;
+  wire                               dbuf_trk_done_valid;
+  wire [               VH_TRK_W-1:0] dbuf_trk_done_trk;
+  wire                               dbuf_trk_done_inval;
+  wire                               dbuf_trk_done_pdirty;
+  wire                               dbuf_trk_done_poison;
+  wire                               dbuf_sf_done_valid;
+  wire [                VH_BI_W-1:0] dbuf_sf_done_bi;
+  wire                               dbuf_sf_done_pdirty;
+  wire                               dbuf_mem_rtn_ready;
+  wire                               dbuf_lld_rd_ready;
+  wire                               dbuf_mem_rd_ready;
+  wire [              VH_BEAT_W-1:0] dbuf_rd_data;
+  wire [                VH_BE_W-1:0] dbuf_rd_be;
+  wire [               VH_PSN_W-1:0] dbuf_rd_poison;
+  wire                               dbuf_lld_rd_rvalid;
+  wire                               dbuf_mem_rd_rvalid;
+  wire                               amo_trk_done_valid;
+  wire [               VH_TRK_W-1:0] amo_trk_done_trk;
+  wire                               amo_trk_done_poison;
+  wire                               amo_trk_done_wrote;
+  wire                               cmp_egr_rsp_valid;
+  wire [               VH_RSP_W-1:0] cmp_egr_rsp_flit;
+  wire                               cmp_egr_dat_valid;
+  wire [               VH_DAT_W-1:0] cmp_egr_dat_flit;
+  wire                               cmp_ing_err_ready;
+  wire                               cmp_arb_rsp_ready;
+  wire                               cmp_trk_rsp_ready;
+  wire                               cmp_trk_dat_ready;
+  wire                               cmp_lld_book_ready;
+  wire                               cmp_mem_rtn_ready;
+  wire                               cmp_trk_sent_valid;
+  wire [               VH_TRK_W-1:0] cmp_trk_sent_trk;
+  wire                               cmp_trk_rsp_sent_valid;
+  wire [               VH_TRK_W-1:0] cmp_trk_rsp_sent_trk;
 
   // RAS
-  wire                ras_p0_req_valid;
-  wire [   SET_W-1:0] ras_p0_req_set;
+  wire                               ras_p0_req_valid;
+  wire [                  SET_W-1:0] ras_p0_req_set;
 
   // LLC data scrub
-  wire [        15:0] ras_llt_scrub_drop;
-  wire                llt_lld_scrub_valid;
-  wire [   SET_W-1:0] llt_lld_scrub_set;
-  wire [        15:0] llt_lld_scrub_ways;
-  wire [        15:0] llt_lld_scrub_dirty;
-  wire                lld_ras_scrub_done;
-  wire [        15:0] lld_ras_scrub_drop;
+  wire [               VH_WAY_N-1:0] ras_llt_scrub_drop;
+  wire                               llt_lld_scrub_valid;
+  wire [                  SET_W-1:0] llt_lld_scrub_set;
+  wire [               VH_WAY_N-1:0] llt_lld_scrub_ways;
+  wire [               VH_WAY_N-1:0] llt_lld_scrub_dirty;
+  wire                               lld_ras_scrub_done;
+  wire [               VH_WAY_N-1:0] lld_ras_scrub_drop;
 
   // RAS register window
-  wire                reg_ras_valid;
-  wire                reg_ras_write;
-  wire [        11:0] reg_ras_addr;
-  wire [        31:0] reg_ras_wdata;
-  wire [         3:0] reg_ras_wstrb;
-  wire [        31:0] ras_reg_rdata;
-  wire                ras_reg_err;
+  wire                               reg_ras_valid;
+  wire                               reg_ras_write;
+  wire [              VH_APB_AW-1:0] reg_ras_addr;
+  wire [              VH_APB_DW-1:0] reg_ras_wdata;
+  wire [            VH_APB_DW/8-1:0] reg_ras_wstrb;
+  wire [              VH_APB_DW-1:0] ras_reg_rdata;
+  wire                               ras_reg_err;
 
   // Error events, one port per source unit
-  wire                ing_ev_valid;
-  wire [ VH_EV_W-1:0] ing_ev_class;
-  wire [        47:0] ing_ev_addr;
-  wire [         6:0] ing_ev_node;
-  wire [        15:0] ing_ev_info;
-  wire [ VH_EV_N-1:0] ing_ev_cnt;
-  wire                arb_ev_valid;
-  wire [ VH_EV_W-1:0] arb_ev_class;
-  wire [        47:0] arb_ev_addr;
-  wire [         6:0] arb_ev_node;
-  wire [        15:0] arb_ev_info;
-  wire [ VH_EV_N-1:0] arb_ev_cnt;
-  wire                trk_ev_valid;
-  wire [ VH_EV_W-1:0] trk_ev_class;
-  wire [        47:0] trk_ev_addr;
-  wire [         6:0] trk_ev_node;
-  wire [        15:0] trk_ev_info;
-  wire [ VH_EV_N-1:0] trk_ev_cnt;
-  wire                sf_ev_valid;
-  wire [ VH_EV_W-1:0] sf_ev_class;
-  wire [        47:0] sf_ev_addr;
-  wire [         6:0] sf_ev_node;
-  wire [        15:0] sf_ev_info;
-  wire [ VH_EV_N-1:0] sf_ev_cnt;
-  wire                llt_ev_valid;
-  wire [ VH_EV_W-1:0] llt_ev_class;
-  wire [        47:0] llt_ev_addr;
-  wire [         6:0] llt_ev_node;
-  wire [        15:0] llt_ev_info;
-  wire [ VH_EV_N-1:0] llt_ev_cnt;
-  wire                snp_ev_valid;
-  wire [ VH_EV_W-1:0] snp_ev_class;
-  wire [        47:0] snp_ev_addr;
-  wire [         6:0] snp_ev_node;
-  wire [        15:0] snp_ev_info;
-  wire [ VH_EV_N-1:0] snp_ev_cnt;
-  wire                lld_ev_valid;
-  wire [ VH_EV_W-1:0] lld_ev_class;
-  wire [        47:0] lld_ev_addr;
-  wire [         6:0] lld_ev_node;
-  wire [        15:0] lld_ev_info;
-  wire [ VH_EV_N-1:0] lld_ev_cnt;
-  wire                mem_ev_valid;
-  wire [ VH_EV_W-1:0] mem_ev_class;
-  wire [        47:0] mem_ev_addr;
-  wire [         6:0] mem_ev_node;
-  wire [        15:0] mem_ev_info;
-  wire [ VH_EV_N-1:0] mem_ev_cnt;
-  wire                dbuf_ev_valid;
-  wire [ VH_EV_W-1:0] dbuf_ev_class;
-  wire [        47:0] dbuf_ev_addr;
-  wire [         6:0] dbuf_ev_node;
-  wire [        15:0] dbuf_ev_info;
-  wire [ VH_EV_N-1:0] dbuf_ev_cnt;
+  wire                               ing_ev_valid;
+  wire [                VH_EV_W-1:0] ing_ev_class;
+  wire [                VH_PA_W-1:0] ing_ev_addr;
+  wire [              VH_NODE_W-1:0] ing_ev_node;
+  wire [           VH_EV_INFO_W-1:0] ing_ev_info;
+  wire [                VH_EV_N-1:0] ing_ev_cnt;
+  wire                               arb_ev_valid;
+  wire [                VH_EV_W-1:0] arb_ev_class;
+  wire [                VH_PA_W-1:0] arb_ev_addr;
+  wire [              VH_NODE_W-1:0] arb_ev_node;
+  wire [           VH_EV_INFO_W-1:0] arb_ev_info;
+  wire [                VH_EV_N-1:0] arb_ev_cnt;
+  wire                               trk_ev_valid;
+  wire [                VH_EV_W-1:0] trk_ev_class;
+  wire [                VH_PA_W-1:0] trk_ev_addr;
+  wire [              VH_NODE_W-1:0] trk_ev_node;
+  wire [           VH_EV_INFO_W-1:0] trk_ev_info;
+  wire [                VH_EV_N-1:0] trk_ev_cnt;
+  wire                               sf_ev_valid;
+  wire [                VH_EV_W-1:0] sf_ev_class;
+  wire [                VH_PA_W-1:0] sf_ev_addr;
+  wire [              VH_NODE_W-1:0] sf_ev_node;
+  wire [           VH_EV_INFO_W-1:0] sf_ev_info;
+  wire [                VH_EV_N-1:0] sf_ev_cnt;
+  wire                               llt_ev_valid;
+  wire [                VH_EV_W-1:0] llt_ev_class;
+  wire [                VH_PA_W-1:0] llt_ev_addr;
+  wire [              VH_NODE_W-1:0] llt_ev_node;
+  wire [           VH_EV_INFO_W-1:0] llt_ev_info;
+  wire [                VH_EV_N-1:0] llt_ev_cnt;
+  wire                               snp_ev_valid;
+  wire [                VH_EV_W-1:0] snp_ev_class;
+  wire [                VH_PA_W-1:0] snp_ev_addr;
+  wire [              VH_NODE_W-1:0] snp_ev_node;
+  wire [           VH_EV_INFO_W-1:0] snp_ev_info;
+  wire [                VH_EV_N-1:0] snp_ev_cnt;
+  wire                               lld_ev_valid;
+  wire [                VH_EV_W-1:0] lld_ev_class;
+  wire [                VH_PA_W-1:0] lld_ev_addr;
+  wire [              VH_NODE_W-1:0] lld_ev_node;
+  wire [           VH_EV_INFO_W-1:0] lld_ev_info;
+  wire [                VH_EV_N-1:0] lld_ev_cnt;
+  wire                               mem_ev_valid;
+  wire [                VH_EV_W-1:0] mem_ev_class;
+  wire [                VH_PA_W-1:0] mem_ev_addr;
+  wire [              VH_NODE_W-1:0] mem_ev_node;
+  wire [           VH_EV_INFO_W-1:0] mem_ev_info;
+  wire [                VH_EV_N-1:0] mem_ev_cnt;
+  wire                               dbuf_ev_valid;
+  wire [                VH_EV_W-1:0] dbuf_ev_class;
+  wire [                VH_PA_W-1:0] dbuf_ev_addr;
+  wire [              VH_NODE_W-1:0] dbuf_ev_node;
+  wire [           VH_EV_INFO_W-1:0] dbuf_ev_info;
+  wire [                VH_EV_N-1:0] dbuf_ev_cnt;
 
   // Port handshakes are held low in reset, so no port accepts a transfer before the logic
   // behind it is out of reset. We gate them with one enable flop per port group, not with the
   // reset net, to keep the reset tree off the data paths. An enable rises a cycle after the
   // release, when every unit output still has its reset value.
-  reg                 home_mesh_in_en;
-  reg                 home_mesh_out_en;
-  reg                 home_axi_en;
-  reg                 home_apb_en;
+  reg                                home_mesh_in_en;
+  reg                                home_mesh_out_en;
+  reg                                home_axi_en;
+  reg                                home_apb_en;
 
   always @(posedge clk or negedge home_rst_n) begin
     if (!home_rst_n) begin
@@ -535,7 +537,7 @@ module vh_home #(
   wire [VH_TRK_W-1:0] cmp_dbuf_rd_trk;
   wire cmp_dbuf_rd_valid;
   wire [2*VH_CHUNK_W-1:0] dbuf_amo_opnd_data;
-  wire [1:0] dbuf_amo_opnd_poison;
+  wire [2-1:0] dbuf_amo_opnd_poison;
   wire dbuf_amo_rd_ready;
   wire dbuf_amo_rd_rvalid;
   wire dbuf_amo_wr_ready;
@@ -543,7 +545,7 @@ module vh_home #(
   wire dbuf_cmp_rd_rvalid;
   wire lld_cmp_unbook_valid;
   wire lld_mem_rd_beat;
-  wire [4:0] lld_mem_rd_slot;
+  wire [VH_WQ_SLOT_W-1:0] lld_mem_rd_slot;
   wire lld_mem_rd_valid;
   wire [VH_BEAT_W-1:0] mem_lld_rd_data;
   wire [VH_PSN_W-1:0] mem_lld_rd_poison;
