@@ -184,9 +184,9 @@ Faults found in the built design
 --------------------------------
 
 These faults were found by tests and by reading the design once the slice ran end to
-end, not by a separate review. The fixes change the architecture in places (the hand-on
-rule, the retry overflow, the reinstall pass), and those changes have not yet had an
-independent review.
+end, not by a separate review. B8 was found by the message model. The fixes change the architecture in
+places (the hand-on rule, the retry overflow, the reinstall pass and its state), and those
+changes have not yet had an independent review.
 
 .. list-table::
    :header-rows: 1
@@ -242,3 +242,25 @@ independent review.
      - unlogged input
      - Every inbound channel checks source and opcode and logs each drop in its class.
      - ``rsp_unknown_opcode``, ``unit_ing``: both pass
+   * - B8
+     - Core 1 holds a line SD and core 2 SC. A back-invalidation takes core 1's dirty data
+       home while core 2's snoop is lost, and at the timeout core 2 is reinstalled as owner
+       in U. A ReadUnique then takes core 2's clean copy and the dirty LLC copy is dropped.
+     - lost write
+     - The silent cores go back as sharers with no owner when dirty data came home or was
+       promised, or the LLC holds the line dirty.
+     - ``bi_timeout_dirty_home``, ``unit_sf``, ``unit_llt``, message model
+   * - B9
+     - A CompAck from a core other than the requester, carrying the requester's htid, is
+       taken as the requester's.
+     - early hand-on
+     - A CompAck must come from the tracker's requester, otherwise it is dropped as
+       ``ACK_STRAY``.
+     - ``compack_wrong_node``, ``unit_trk``
+   * - B10
+     - The memory fill of a partial write is closed by the tracker timeout, and the line is
+       written with neither the fill nor poison.
+     - data corruption
+     - The line buffer fills the missing beats poisoned and drops the late ones. The
+       tracker still skips the write, which is not fixed.
+     - ``fill_closed_by_timeout`` fails, ``unit_dbuf``

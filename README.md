@@ -43,17 +43,17 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 
 | Feature | Checked by |
 |---|---|
-| Four credited mesh channels, REQ decode and the malformed-input filter on every inbound channel with per-class logging | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat` |
+| Four credited mesh channels, REQ decode and the malformed-input filter on every inbound channel with per-class logging | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node` |
 | Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `prefetch` |
 | 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned, and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
+| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass, which lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk | `unit_llt`, `unit_lld`, `rs_llc_hit` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore with one dirty owner | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read` |
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped, completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix` |
+| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `write_queue_ecc`, `line_buffer_ue` |
 | APB4 registers and performance counters | `unit_regs`, `registers` |
 
 ## Measured results
@@ -62,25 +62,24 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 |---|---|---|---|
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
 | 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle, also with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
-| 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 714 / 1,407 / 2,815 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
+| 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
+| RTL line and branch coverage, unit and top-level tests merged | 99.5% of lines, 98.9% of branches, 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
+| Formal proofs | 70 properties proved, one of them (the tracker CAM) bounded at depth 10 | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model 3,384,548 states, pipeline model 940,180 states, no error | no error | `make model` |
-| Full-size slice, ASAP7 cells | 630,094, of them 64,038 flip-flops and 773 macros | none stated | `make synth`, `python3 syn/table.py` |
-| Full-size slice, area | 726,370 um2, of it 648,121 um2 in macros | none stated | `make synth`, `python3 syn/table.py` |
-| Worst setup slack at the slow corner, 2,500 ps clock, before placement | -60,653 ps on the reset gating of the ports, -3,004 ps on the worst other path | 0 ps or more | `make synth` |
+| Protocol models | message model 6,120,584 states in 164 s, pipeline model 1,923,988 states in 39 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Full-size slice, ASAP7 cells | FULL_CELLS | none stated | `make synth`, `python3 syn/table.py` |
+| Full-size slice, area | FULL_AREA | none stated | `make synth`, `python3 syn/table.py` |
+| Worst setup slack at the slow corner, 2,500 ps clock, before placement | FULL_SLACK | 0 ps or more | `make synth` |
+| Worst setup slack of each unit synthesized as top | from +49.9 ps (vh_trk) to +1,646 ps (vh_egr), no unit negative (see Synthesis) | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6`, worst slack after routing at either corner | vh_regs: setup +956 ps, hold +7 ps; vh_excl: setup +869 ps, hold +18 ps; no router DRC violation (the other units not laid out) | 0 ps or more | `make pnr UNIT=vh_regs`, `make pnr UNIT=vh_excl` |
-| `.ci/run` wall time, 6 CPUs / 2 CPUs | 9 min 7 s / 19 min 42 s | about ten minutes | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
+| `.ci/run` wall time, 6 CPUs / 2 CPUs | CI_TIMES | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
 The synthesis figures are taken before placement, where nets are not buffered (see
-Synthesis). They were measured on the design as it stood before the port enables replaced
-the reset gating, so the -60,653 ps is the delay of the unbuffered reset net of about
-19,000 loads and not a logic path. The enables take that net off every data path, and the
--3,004 ps path in the tracker is the one to read, but the full slice has not been
-synthesized again since. The known issues list the paths. The two CI times were taken
-while other builds ran on the machine, and the 2-CPU run was made on the tree before the
-last LLC data, SF and reference monitor changes, which add no build or test steps.
+Synthesis), so a flop with a few hundred loads shows a delay that placement will mostly
+remove. The known issues list the paths. The CI times were taken while other builds
+ran on the machine.
 
 ## Build and test
 
@@ -97,7 +96,9 @@ OpenROAD flow with ASAP7 for `make synth`.
 | `make synth` | ASAP7 synthesis of the full-size slice and its timing report (outside CI); `UNIT=vh_snp` synthesizes one unit as top |
 | `python3 syn/table.py` | tabulates cells, flip-flops, logic and macro area, worst setup slack and worst paths of every `make synth` run under `build/syn` |
 | `make pnr` | layout unit by unit at `SET_W=6` (outside CI); `UNIT=vh_snp` lays out one unit |
-| `.ci/run` | installs what it needs, then lint, elab, test and mutants |
+| `make coverage` | merges the coverage files that `make test` leaves, prints line and branch coverage per unit and the cover points of the test plan, and fails under 90%, on an unhit cover point or on a file it cannot read |
+| `make formal` | every SymbiYosys proof in `dv/formal`, one row per property with its mode, depth and result; fails on anything but a proof |
+| `.ci/run` | installs what it needs, then lint, elab, formal, test, coverage and mutants |
 
 One top-level test runs as `build/test/tb_top/Vtb_top +test=<name> +seed=<n>` after
 `make test` has built it; `+trace` prints every flit.
@@ -140,7 +141,7 @@ ports, shows what the check finds. Recovery met with 1,477 ps to spare through f
 that placement put on the net, and removal failed by 101 ps against the 20 ps minimum input
 delay, which the flow repairs for hold on data pins but not for removal.
 
-The full slice at the start of this round splits as follows by the instances under
+The full slice splits as follows by the instances under
 vh_home (`python3 syn/table.py --units`). The vh_home row holds what the flow flattened
 into the top, which is vh_egr, the reset synchronizer and the logic of vh_trk outside its
 submodules.
@@ -163,15 +164,28 @@ submodules.
 | u_regs | 4,115 | 519 | 534 | 0 | 0 |
 | vh_home | 2,269 | 948 | 463 | 0 | 0 |
 
-These units were synthesized on their own after this round's changes to them (`make
-synth UNIT=...`). Every one meets the 2,500 ps clock.
+Every unit was also synthesized on its own as top (`make synth UNIT=<unit>`), after its
+last change in logic, except vh_ing, whose check of the SnpResp state came after its run.
+Renames and the named port widths came later and change no logic. Every unit meets the
+2,500 ps clock on its own.
 
-| Unit | Cells | Flops | Area (um2) | Macros | Worst slack (ps) | Worst path |
-|---|---|---|---|---|---|---|
-| vh_snp | 46,858 | 6,047 | 5,884 | 1 | +884 | `slot_live` to `slot_to_send` |
-| vh_excl | 12,564 | 1,572 | 1,623 | 0 | +1,041 | `dir_p4_excl_set_rq` to `excl_p3_ok` |
-| vh_regs | 4,128 | 519 | 541 | 0 | +1,120 | `apb_penable` to `reg_ras_valid` |
-| vh_egr | 1,637 | 479 | 276 | 0 | +1,646 | `cmp_egr_dat_valid` to the DAT credit counter |
+| Unit | Cells | Flops | Macros | Worst slack (ps) |
+|---|---|---|---|---|
+| vh_trk | 160,941 | 14,428 | 0 | +49.9 |
+| vh_lld | 127,457 | 8,249 | 384 | +586 |
+| vh_sf | 88,101 | 6,165 | 264 | +228 |
+| vh_dbuf | 59,641 | 6,292 | 27 | +327 |
+| vh_mem | 57,709 | 6,915 | 7 | +367 |
+| vh_snp | 46,858 | 6,047 | 1 | +884 |
+| vh_arb | 32,744 | 5,624 | 0 | +81 |
+| vh_cmp | 24,850 | 4,966 | 0 | +832 |
+| vh_llt | 24,337 | 1,742 | 88 | +446 |
+| vh_ras | 18,856 | 2,063 | 0 | +1,282 |
+| vh_excl | 12,564 | 1,572 | 0 | +1,041 |
+| vh_amo | 11,456 | 1,548 | 2 | +635 |
+| vh_ing | 6,466 | 1,321 | 0 | +858 |
+| vh_regs | 4,128 | 519 | 0 | +1,120 |
+| vh_egr | 1,637 | 479 | 0 | +1,646 |
 
 ### Layout
 
@@ -209,63 +223,70 @@ its counters were renamed.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
+- `fill_closed_by_timeout` fails. A partial write whose memory fill the tracker timeout
+  closes still writes nothing. The line buffer now holds the missing beats poisoned, as the
+  specification asks, but the tracker's final pass skips the write when its fill timed out
+  (`vh_dir_req`).
+- Timing at 400 MHz is met by every unit on its own but not yet shown for the whole slice.
+  The full-size run (`make synth`) FULL_TIMING_TEXT
+- Only vh_regs and vh_excl have been laid out (see Layout). The other units have not been
+  run through `make pnr`, and the assembly of the laid-out units is not built.
+- Recovery and removal on the reset tree are timed only in the assembled slice, because a
+  unit's `rst_n` port is a false path in `syn/constraint.sdc`. Timed like a data input, the
+  reset of the vh_regs layout fails removal by 101 ps.
+- The slice is far larger than its arrays need (see Synthesis). The largest parts are the
+  tracker entries (vh_trk, about 161,000 cells on its own, which grew by about 24,000 cells
+  with this design's P0 ports and by about 7,000 more when its timers and field store moved
+  into modules of their own), the row multiplexers of the LLC data macros inside
+  `vh_ram_1p`, the SF, vh_snp and vh_mem. Most of vh_snp is its two vectors per job
+  (unanswered and sent, 4,608 flip-flops), which are written for up to three jobs and read
+  for four in every cycle, so they cannot sit behind a one-read, one-write RAM. The arrays
+  left in flip-flops in vh_cmp, vh_mem and vh_arb are compared in parallel or are below the
+  4,096 bits from which `vh_ram_1r1w` uses a macro.
 - The data part of a scrub pass reads only in cycles that no demand read of the LLC data
   takes, so with LLC-hit reads near the egress limit (as in `bw_llc_hit_scrub`) it makes
-  little progress and the walk waits until the traffic eases.
-- Timing at 400 MHz is not met. In the full-size slice (`make synth`) the worst path runs
-  from the reset synchronizer through the reset gating of the port handshakes, with a
-  fan-out of about 19,000 that placement has not yet buffered. The worst other path
-  (-3,176 ps) starts at the P1 set address in `vh_trk_p0`, which drives the read address of
-  every SF and LLC tag macro, and ends in the P0 choice. Per unit (`make synth UNIT=...`):
-  vh_lld went from -2,823 ps to +701 ps with a registered bank port, vh_sf from -745 ps to
-  +228 ps with the row written from registers a cycle after P4 (its worst path is now the
-  write set register driving the address pins of all 264 macros), and vh_trk stays at
-  -988 ps (from `ent_live` through the P0 choice to `trk_ras_p0_gnt`). One attempt at a
-  registered P0 pick made vh_trk worse (-1,316 ps) and was not kept. vh_dbuf (+327 ps, 59,641 cells, 6,292 flip-flops)
-  and vh_amo (+635 ps, 11,456 cells, 1,548 flip-flops) meet 2,500 ps with this round's
-  changes. The other units met 2,500 ps when they were last synthesized on their own, before
-  this round's changes to vh_arb, vh_cmp, vh_mem, vh_snp and vh_ing, which have not been
-  synthesized again.
-- `make pnr` has not been run since it was changed to lay out unit by unit (see Layout),
-  so no unit has a layout yet.
-- The slice is far larger than its arrays need: about 636,000 ASAP7 cells of logic
-  around 770 macros (`make synth`). The largest are the tracker entries (vh_trk, about
-  127,000 cells in `make synth UNIT=vh_trk`), the row multiplexers of the LLC data macros
-  inside `vh_ram_1p`, vh_snp, vh_sf and vh_mem. Per-entry fields that are read at a known
-  stage are still in flip-flops in vh_trk, vh_snp and vh_cmp. The arbiter grew to keep its
-  exact retry order (about 22,000 generic gates against 19,000 before), and the line
-  buffers grew with the close and the write-time stale check.
-- A partial write whose memory fill the tracker timeout closes still writes nothing. The line
-  buffer holds the missing beats poisoned, as the specification asks, but the final pass of
-  the tracker skips the write when its fill timed out (`vh_dir_req`).
+  little progress and the walk waits until the traffic eases. A demand read that finds an
+  uncorrectable chunk in a dirty line does not rewrite it poisoned (only the scrubber
+  does), and a clean line with an uncorrectable chunk seen by both can be counted twice.
+- A back-invalidation entry whose SnpData arrives while the SnpResp of the same core never
+  counts (for example one with an undefined state) does not take that data home, so the
+  dirty data is lost. With several silent cores, one of them dirty and nothing home, the
+  lowest-numbered core is reinstalled as owner even if another holds the dirty copy.
 - When a snoop and its data time out together, the line is written poisoned even if the
   snoop engine later reports that no data was promised home.
 - If a B-error restore pass is replayed and a read granted UC reaches the failed write in
   that gap, the core keeps a clean UC grant while the LLC holds the line dirty.
-- A CompAck is matched to its tracker by htid only, so one from a core other than the
-  requester is taken as the requester's, and WrData is not checked against the writer's
-  node, because the buffer arms carry no node. A SnpResp whose resp field holds an undefined
-  state (5 to 7) is taken as a state other than I.
-- In the line buffers, ALU writes wait while a memory return is queued, and of several stale
-  beats dropped while strays arrive every cycle only the first is logged (all are counted).
+- WrData and SnpData are not checked against the writer's node, because the arms of the
+  line buffers carry no node. The specification does not say yet whether such a beat is a
+  stray. It also leaves open what an uncorrectable line-buffer or write-queue error
+  becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
+  unpoisoned.
+- In the line buffers, ALU writes wait while a memory return is queued, and of several
+  stale beats dropped while strays arrive every cycle only the first is logged (all are
+  counted). A memory beat dropped by the line buffers is logged `AXI_LATE` with address,
+  RID and RRESP 0, and `vh_mem_rtn` drops the queued beats of a detached read without
+  logging them.
 - With `QOS_AGING` at 0 the highest class always wins, so a lower class can wait without
   bound, and with the shares adding up to 63 or more every share-0 class is served through
   one pool tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for
   the worst such read).
 - The reference monitor does not know the tracker timeout, so a test that withholds a
-  CompAck closes that request in the monitor itself, and the time the slice holds the line
-  for the missing CompAck is not checked.
-- Coverage and formal proofs are not in CI yet.
-- `vh_trk_seq`, `vh_trk`, `vh_dir_req`, `vh_mem` and `vh_sf` are past the 600-line size at
-  which a module should be split. Most of it is port lists and instance connections: 388 of
-  the 911 lines of `vh_trk_seq`, 554 of the 910 lines of `vh_trk` and 92 of the 682 lines of
-  `vh_dir_req` (`vh_mem` and `vh_sf` mostly through their port lists).
+  CompAck or drops a SnpResp tells the monitor, and the time the slice holds the line is
+  not checked.
+- `vh_trk_seq` (911 lines), `vh_trk` (910), `vh_dir_req` (682) and `vh_mem` (661) are past
+  the 600-line size at which a module should be split. Port lists and instance connections
+  are 388 of the lines of `vh_trk_seq`, 554 of `vh_trk` and 92 of `vh_dir_req`. A few
+  internal ports in vh_dbuf, vh_lld and vh_sf_way keep literal widths.
+- A bind connection to a signal that no longer exists in its target module becomes an
+  implicit net, which neither slang nor Verilator reports, so a renamed signal can leave a
+  bound checker watching a floating net without any warning.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built, and the 20-cycle atomic chain step in the
   architecture measures 21 cycles on one seed.
 - The message model loses one back-invalidation snoop per run, only while no request is in
   flight, and sends one request at a time after it, so that it finishes in five minutes on
-  2 threads. Requests racing a lost snoop and its reinstall are not checked.
-- `bi_timeout_dirty_home` fails: after a back-invalidation timeout with dirty data home, a
-  ReadUnique from another core takes UD from the LLC without snooping the core that never
-  answered, which still holds the line SC.
+  2 threads. Requests racing a lost snoop and its reinstall are not checked. The specification
+  allows a dirty core copy (SD) beside a clean LLC copy, and the message model's invariant
+  forbids it. One of the two is wrong, and this has not been settled.
+- Only the tracker CAM proof is bounded (depth 10); the arbiter's retry order in
+  `vh_arb_owed` has no proof.
