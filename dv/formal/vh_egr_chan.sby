@@ -16,6 +16,7 @@ mesh3: read_slang --top vh_egr_chan_formal -I . -G MESH_N=3 vh_egr_chan.v vh_egr
 prep -top vh_egr_chan_formal
 
 [files]
+../../rtl/include/vh_widths.vh
 ../../rtl/include/vh_params.vh
 ../../rtl/egr/vh_egr_chan.v
 vh_egr_chan_formal.sv

@@ -60,7 +60,7 @@ module vh_egr_chan_formal #(
   end
   always @(posedge clk) sent_flit <= chan_in_flit;
 
-  wire [CNT_W+1:0] crd_total = u_dut.chan_crd + chan_out_valid + mesh_busy + mesh_unsent;
+  wire [CNT_W+1:0] crd_total = u_dut.chan_credit + chan_out_valid + mesh_busy + mesh_unsent;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -68,7 +68,7 @@ module vh_egr_chan_formal #(
       a_egr_out_flit : assert (!chan_out_valid || chan_out_flit == sent_flit);
       a_egr_conserved : assert (crd_total == MESH_N);
       a_egr_no_overrun : assert (mesh_busy + chan_out_valid <= MESH_N);
-      a_egr_ready : assert (chan_in_ready == (u_dut.chan_crd != 0));
+      a_egr_ready : assert (chan_in_ready == (u_dut.chan_credit != 0));
     end
   end
 

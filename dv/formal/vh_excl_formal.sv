@@ -109,8 +109,8 @@ module vh_excl_formal (
       a_excl_no_monitor : assert (!(dir_p3_valid && dir_p3_src >= VH_RQ_N) || !excl_p3_ok);
       a_excl_idle : assert (dir_p3_valid || !excl_p3_ok);
       a_excl_state :
-      assert (u_dut.mon_valid[watch] == ref_valid &&
-              (!ref_valid || u_dut.mon_sla[watch*VH_SLA_W+:VH_SLA_W] == ref_sla));
+      assert (u_dut.monitor_valid[watch] == ref_valid &&
+              (!ref_valid || u_dut.monitor_sla[watch*VH_SLA_W+:VH_SLA_W] == ref_sla));
     end
   end
 

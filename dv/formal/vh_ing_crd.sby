@@ -11,6 +11,7 @@ read_slang --top vh_ing_crd_formal -I . vh_ing_crd.v vh_ing_crd_formal.sv
 prep -top vh_ing_crd_formal
 
 [files]
+../../rtl/include/vh_widths.vh
 ../../rtl/include/vh_params.vh
 ../../rtl/ing/vh_ing_crd.v
 vh_ing_crd_formal.sv

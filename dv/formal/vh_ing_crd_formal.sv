@@ -17,11 +17,11 @@ module vh_ing_crd_formal (
   vh_ing_crd u_dut (
       .clk(clk),
       .rst_n(rst_n),
-      .crd_init_done(crd_init_done),
-      .crd_arrive(crd_arrive),
-      .crd_accept(crd_accept),
-      .crd_release(crd_release),
-      .crd_pulse(crd_pulse)
+      .credit_init_done(crd_init_done),
+      .credit_arrive(crd_arrive),
+      .credit_accept(crd_accept),
+      .credit_release(crd_release),
+      .credit_pulse(crd_pulse)
   );
 
   reg started = 1'b0;
@@ -47,18 +47,18 @@ module vh_ing_crd_formal (
     else slot_busy <= slot_busy + (crd_accept ? 1'b1 : 1'b0) - (crd_release ? 1'b1 : 1'b0);
   end
 
-  wire [CNT_W+1:0] crd_total = u_dut.crd_owed + crd_pulse + sender_held + slot_busy;
-  wire crd_ranges = u_dut.crd_owed <= VH_ING_DEPTH && sender_held <= VH_ING_DEPTH &&
+  wire [CNT_W+1:0] crd_total = u_dut.credit_owed + crd_pulse + sender_held + slot_busy;
+  wire crd_ranges = u_dut.credit_owed <= VH_ING_DEPTH && sender_held <= VH_ING_DEPTH &&
       slot_busy <= VH_ING_DEPTH;
 
   always @(posedge clk) begin
     if (rst_n) begin
       a_crd_legal_taken : assert (!sender_legal || crd_accept);
       a_crd_illegal_dropped : assert (!crd_accept || sender_legal);
-      a_crd_sender_match : assert (u_dut.crd_given == sender_held);
-      a_crd_conserved : assert (crd_total == (u_dut.crd_started ? VH_ING_DEPTH : 0));
+      a_crd_sender_match : assert (u_dut.credit_given == sender_held);
+      a_crd_conserved : assert (crd_total == (u_dut.credit_started ? VH_ING_DEPTH : 0));
       a_crd_ranges : assert (crd_ranges);
-      a_crd_quiet_before_init : assert (u_dut.crd_started || !crd_pulse);
+      a_crd_quiet_before_init : assert (u_dut.credit_started || !crd_pulse);
     end
   end
 

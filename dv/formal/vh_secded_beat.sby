@@ -31,6 +31,7 @@ chunk2_3: read_slang --top vh_secded_beat_formal -I . -G CHUNK_A=2 -G CHUNK_B=3 
 prep -top vh_secded_beat_formal
 
 [files]
+../../rtl/include/vh_widths.vh
 ../../rtl/include/vh_params.vh
 ../../rtl/common/vh_secded_enc.v
 ../../rtl/common/vh_secded_dec.v

@@ -11,5 +11,6 @@ read_slang --top vh_trk_cam_formal vh_trk_cam.v vh_trk_cam_formal.sv
 prep -top vh_trk_cam_formal
 
 [files]
+../../rtl/include/vh_widths.vh
 ../../rtl/trk/vh_trk_cam.v
 vh_trk_cam_formal.sv

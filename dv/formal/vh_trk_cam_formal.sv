@@ -29,6 +29,9 @@ module vh_trk_cam_formal #(
   wire [        N-1:0] cam_wait;
   wire                 wake_valid;
   wire [          5:0] wake_idx;
+  wire                 alloc_wait;
+  wire [        N-1:0] cam_has_succ;
+  wire [          5:0] cam_handoff_succ;
 
   vh_trk_cam u_dut (
       .clk(clk),
@@ -41,7 +44,11 @@ module vh_trk_cam_formal #(
       .leave_valid(leave_valid),
       .leave_idx(leave_idx),
       .alloc_match(alloc_match),
+      .alloc_wait(alloc_wait),
       .cam_wait(cam_wait),
+      .cam_has_succ(cam_has_succ),
+      .cam_handoff_succ(cam_handoff_succ),
+      .cam_handoff_idx(6'd0),
       .wake_valid(wake_valid),
       .wake_idx(wake_idx)
   );
@@ -110,15 +117,19 @@ module vh_trk_cam_formal #(
   end
 
   // Owner of the watched entry's line
+  // A match counts the tracker leaving now, the wait does not
   reg a_has_owner;
   reg line_in_cam;
+  reg line_in_cam_staying;
   always @* begin
     a_has_owner = 1'b0;
     line_in_cam = 1'b0;
+    line_in_cam_staying = 1'b0;
     for (k = 0; k < N; k = k + 1) begin
       if (ent_owned[k] && !cam_wait[k] && ent_line[k] == line_a) a_has_owner = 1'b1;
+      if (ent_owned[k] && ent_line[k] == alloc_line) line_in_cam = 1'b1;
       if (ent_owned[k] && ent_line[k] == alloc_line && !(leave_valid && leave_idx == k))
-        line_in_cam = 1'b1;
+        line_in_cam_staying = 1'b1;
     end
   end
 
@@ -127,6 +138,7 @@ module vh_trk_cam_formal #(
       a_cam_one_owner : assert (!(same_line && !cam_wait[watch_a] && !cam_wait[watch_b]));
       a_cam_waiter_owned : assert (!(ent_owned[watch_a] && cam_wait[watch_a]) || a_has_owner);
       a_cam_match : assert (alloc_match == (alloc_valid && line_in_cam));
+      a_cam_wait_new : assert (alloc_wait == (alloc_valid && line_in_cam_staying));
       a_cam_wake_waiter : assert (!wake_valid || (ent_owned[wake_idx] && cam_wait[wake_idx]));
       a_cam_wake_order :
       assert (!(wake_valid && wake_idx == watch_b && same_line && cam_wait[watch_a] && a_first));

@@ -66,7 +66,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | RTL line and branch coverage, unit and top-level tests merged | 99.5% of lines, 98.9% of branches, 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
-| Formal proofs | 70 properties proved, one of them (the tracker CAM) bounded at depth 10 | all proved | `make formal` |
+| Formal proofs | 71 property rows proved, those of the tracker CAM bounded at depth 10 | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 6,120,584 states in 164 s, pipeline model 1,923,988 states in 39 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, ASAP7 cells | FULL_CELLS | none stated | `make synth`, `python3 syn/table.py` |
