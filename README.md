@@ -69,17 +69,17 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Formal proofs | 71 property rows proved, those of the tracker CAM bounded at depth 10 | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 6,120,584 states in 164 s, pipeline model 1,923,988 states in 39 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
-| Full-size slice, ASAP7 cells | FULL_CELLS | none stated | `make synth`, `python3 syn/table.py` |
-| Full-size slice, area | FULL_AREA | none stated | `make synth`, `python3 syn/table.py` |
-| Worst setup slack at the slow corner, 2,500 ps clock, before placement | FULL_SLACK | 0 ps or more | `make synth` |
+| Full-size slice, ASAP7 cells | 671,625, of them 67,943 flip-flops and 773 macros | none stated | `make synth`, `python3 syn/table.py` |
+| Full-size slice, area | 731,541 um2, of it 648,121 um2 in macros | none stated | `make synth`, `python3 syn/table.py` |
+| Worst setup slack at the slow corner, 2,500 ps clock, before placement | -1,981 ps, 2,566 of 177,040 endpoints failing; every one of the 40 worst paths starts at the P1 set address register with its 362 unbuffered loads | 0 ps or more | `make synth` |
 | Worst setup slack of each unit synthesized as top | from +49.9 ps (vh_trk) to +1,646 ps (vh_egr), no unit negative (see Synthesis) | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6`, worst slack after routing at either corner | vh_regs: setup +956 ps, hold +7 ps; vh_excl: setup +869 ps, hold +18 ps; no router DRC violation (the other units not laid out) | 0 ps or more | `make pnr UNIT=vh_regs`, `make pnr UNIT=vh_excl` |
-| `.ci/run` wall time, 6 CPUs / 2 CPUs | CI_TIMES | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
+| `.ci/run` wall time, 6 CPUs / 2 CPUs | 16 min 14 s / 26 min 46 s, with formal and coverage in the run | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
 The synthesis figures are taken before placement, where nets are not buffered (see
 Synthesis), so a flop with a few hundred loads shows a delay that placement will mostly
 remove. The known issues list the paths. The CI times were taken while other builds
-ran on the machine.
+ran on the machine (a full `make synth` and the other CI run).
 
 ## Build and test
 
@@ -148,21 +148,21 @@ submodules.
 
 | Instance | Cells | Flops | Area (um2) | Macros | Macro area (um2) |
 |---|---|---|---|---|---|
-| u_trk | 128,145 | 13,927 | 15,707 | 0 | 0 |
-| u_lld | 121,842 | 7,834 | 13,953 | 384 | 528,000 |
-| u_sf | 85,826 | 3,404 | 9,782 | 264 | 72,600 |
-| u_mem | 57,039 | 6,915 | 7,419 | 7 | 1,697 |
-| u_dbuf | 54,300 | 6,134 | 7,069 | 27 | 7,288 |
-| u_snp | 48,207 | 6,049 | 5,979 | 1 | 275 |
-| u_arb | 32,301 | 5,624 | 4,582 | 0 | 0 |
-| u_cmp | 24,828 | 4,966 | 3,672 | 0 | 0 |
-| u_llt | 20,872 | 1,235 | 2,549 | 88 | 24,200 |
-| u_ras | 19,272 | 2,044 | 2,458 | 0 | 0 |
-| u_excl | 12,285 | 1,572 | 1,602 | 0 | 0 |
-| u_amo | 11,417 | 1,548 | 1,521 | 2 | 459 |
-| u_ing | 6,603 | 1,319 | 964 | 0 | 0 |
-| u_regs | 4,115 | 519 | 534 | 0 | 0 |
-| vh_home | 2,269 | 948 | 463 | 0 | 0 |
+| u_trk | 154,272 | 13,971 | 18,410 | 0 | 0 |
+| u_lld | 126,969 | 8,249 | 14,547 | 384 | 528,000 |
+| u_sf | 86,387 | 6,165 | 10,558 | 264 | 72,600 |
+| u_dbuf | 57,631 | 6,260 | 7,492 | 27 | 7,288 |
+| u_mem | 57,573 | 6,915 | 7,453 | 7 | 1,697 |
+| u_snp | 48,052 | 6,047 | 5,958 | 1 | 275 |
+| u_arb | 36,035 | 5,624 | 4,758 | 0 | 0 |
+| u_cmp | 24,816 | 4,966 | 3,677 | 0 | 0 |
+| u_llt | 24,189 | 1,742 | 3,012 | 88 | 24,200 |
+| u_ras | 18,838 | 2,063 | 2,440 | 0 | 0 |
+| u_excl | 12,104 | 1,572 | 1,590 | 0 | 0 |
+| u_amo | 11,656 | 1,548 | 1,540 | 2 | 459 |
+| u_ing | 6,538 | 1,321 | 965 | 0 | 0 |
+| u_regs | 4,127 | 519 | 539 | 0 | 0 |
+| vh_home | 2,438 | 981 | 487 | 0 | 0 |
 
 Every unit was also synthesized on its own as top (`make synth UNIT=<unit>`), after its
 last change in logic, except vh_ing, whose check of the SnpResp state came after its run.
@@ -198,8 +198,8 @@ One layout of the whole slice does not fit here, even at the reduced size. The s
 shrinks the arrays but hardly the logic around them, and the logic alone is several
 hundred thousand cells, against about 40,000 cells that the flow can place and route on
 this machine in reasonable time. Nine of the fifteen units are below that size in `make
-synth UNIT=...`. The other six (vh_trk, vh_lld, vh_snp, vh_sf, vh_mem and vh_dbuf, from
-about 127,000 down to 49,000 cells) will take the longest. The reduced set count is
+synth UNIT=...`. The other six (vh_trk, vh_lld, vh_sf, vh_dbuf, vh_mem and vh_snp, from
+about 161,000 down to 47,000 cells) will take the longest. The reduced set count is
 still used per unit because it cuts the number of macros in vh_sf, vh_llt and vh_lld,
 which keeps macro placement tractable. vh_home itself holds only wiring, the reset
 synchronizer and the four port enables, so the units cover nearly all of the sequential
@@ -227,8 +227,16 @@ found by review, with its reason.
   closes still writes nothing. The line buffer now holds the missing beats poisoned, as the
   specification asks, but the tracker's final pass skips the write when its fill timed out
   (`vh_dir_req`).
-- Timing at 400 MHz is met by every unit on its own but not yet shown for the whole slice.
-  The full-size run (`make synth`) FULL_TIMING_TEXT
+- Timing at 400 MHz is met by every unit on its own (`make synth UNIT=...`) but not in the
+  full-size slice before placement (`make synth`, -1,981 ps, 2,566 failing endpoints). The
+  40 worst paths all start at the P1 set address register in `vh_trk_p0`, which drives
+  362 loads (the read address of every SF and LLC tag macro, the pin masks, the exclusive
+  monitors and the SF forward compare) through one unbuffered net of about 2,900 ps, and
+  end in the P2 pin masks, the monitors' P2 address and the SF forward flag. The interlock
+  compare already has its own copy of the set. Copies of the register per consumer group,
+  or the buffering that placement adds, are still to be shown. This was the second attempt
+  on this path; it stood at -3,004 ps before. `vh_arb` meets timing on its own by only
+  +81 ps.
 - Only vh_regs and vh_excl have been laid out (see Layout). The other units have not been
   run through `make pnr`, and the assembly of the laid-out units is not built.
 - Recovery and removal on the reset tree are timed only in the assembled slice, because a
