@@ -83,8 +83,9 @@ ran on the machine (a full `make synth` and the other CI run).
 
 ## Build and test
 
-The tools are Verilator 5, slang, Yosys with read_slang, Verible and rumur, and the
-OpenROAD flow with ASAP7 for `make synth`.
+The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys with bitwuzla, Verible
+and rumur, and the OpenROAD flow with ASAP7 for `make synth`. Every testbench is built
+with line and user coverage, and each test writes its own coverage file for `make coverage`.
 
 | Command | What it does |
 |---|---|
