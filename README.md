@@ -78,7 +78,10 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 
 The synthesis figures are taken before placement, where nets are not buffered (see
 Synthesis), so a flop with a few hundred loads shows a delay that placement will mostly
-remove. The known issues list the paths. The CI times were taken while other builds
+remove. The full-size run was made on the design before the tracker's timers and field
+store moved into modules of their own and before the named port widths. The widths change
+no logic, and the move adds about 7,000 cells to vh_trk in its own run (`make synth
+UNIT=vh_trk`). The known issues list the paths. The CI times were taken while other builds
 ran on the machine (a full `make synth` and the other CI run).
 
 ## Build and test
