@@ -13,6 +13,9 @@ PNR_UNITS ?= vh_egr vh_regs vh_ing vh_amo vh_excl vh_ras vh_llt vh_cmp vh_arb vh
 
 RTL_F := rtl/vh_home.f
 CHK_F := rtl/vh_chk.f
+# slang gives a bind the default net type of its target module, not of the bind, so the
+# checker lint reads the whole design as one unit under `default_nettype none`
+NETTYPE_VH := rtl/chk/vh_nettype.vh
 
 .PHONY: all lint lint-verilator lint-slang lint-format test coverage elab formal model mutants synth pnr clean
 
@@ -23,11 +26,13 @@ lint: lint-verilator lint-slang lint-format
 lint-verilator:
 	verilator --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module vh_home
 	verilator --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module vh_home -GSET_W=$(SET_W_PNR)
+	verilator --lint-only --assert -Wno-lint -Wno-style -Irtl/include -f $(RTL_F) -f $(CHK_F) \
+	  --top-module vh_home
 
 lint-slang:
 	slang -q -Irtl/include -f $(RTL_F) --top vh_home
 	slang -q -Irtl/include -f $(RTL_F) --top vh_home -G SET_W=$(SET_W_PNR)
-	slang -q -Irtl/include -f $(RTL_F) -f $(CHK_F) --top vh_home
+	slang -q --single-unit -Irtl/include $(NETTYPE_VH) -f $(RTL_F) -f $(CHK_F) --top vh_home
 
 lint-format:
 	@fail=0; for f in $$(git ls-files 'rtl/*.v' 'rtl/*.sv' 'dv/*.v' 'dv/*.sv'); do \

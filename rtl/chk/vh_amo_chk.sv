@@ -1,4 +1,5 @@
 // Atomic ALU checks
+`default_nettype none
 module vh_amo_chk (
     input wire         clk,
     input wire         rst_n,
@@ -131,3 +132,5 @@ bind vh_amo vh_amo_chk u_vh_amo_chk (
     .s2_tgt_poison(s2_tgt_poison),
     .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // Arbiter checks: handshakes, the tracker free list and grant bookkeeping
+`default_nettype none
 `include "vh_widths.vh"
 
 module vh_arb_chk (
@@ -160,3 +161,5 @@ module vh_arb_chk (
 endmodule
 
 bind vh_arb vh_arb_chk u_chk (.*);
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // Owed-grant checks: one update per cycle, grants to owed requesters and queue levels
+`default_nettype none
 `include "vh_widths.vh"
 
 module vh_arb_owed_chk (
@@ -48,3 +49,5 @@ module vh_arb_owed_chk (
 endmodule
 
 bind vh_arb_owed vh_arb_owed_chk u_chk (.*);
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // Completion generator checks
+`default_nettype none
 `include "vh_widths.vh"
 
 module vh_cmp_chk (
@@ -155,3 +156,5 @@ bind vh_cmp vh_cmp_chk u_vh_cmp_chk (
     .dat_load(dat_load),
     .selected(selected)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // Line buffer checks
+`default_nettype none
 module vh_dbuf_chk (
     input wire         clk,
     input wire         rst_n,
@@ -240,3 +241,5 @@ bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
     .mq_head_addr(mq_head_addr),
     .mq_tail_addr(mq_tail_addr)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // Egress channel checks: credit counter and producer handshake
+`default_nettype none
 module vh_egr_chk #(
     parameter W = 8
 ) (
@@ -59,3 +60,5 @@ module vh_egr_chk #(
 endmodule
 
 bind vh_egr_chan vh_egr_chk #(.W(W)) u_chk (.*);
+
+`default_nettype wire

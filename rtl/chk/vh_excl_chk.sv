@@ -1,4 +1,5 @@
 // Exclusive monitor checks: P4 command rules, monitor updates, and the P3 answer
+`default_nettype none
 module vh_excl_chk (
     input wire clk,
     input wire rst_n,
@@ -91,3 +92,5 @@ module vh_excl_chk (
 endmodule
 
 bind vh_excl vh_excl_chk u_chk (.*);
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // FIFO handshake checks
+`default_nettype none
 module vh_fifo_chk #(
     parameter W = 8,
     parameter DEPTH = 4,
@@ -70,3 +71,5 @@ bind vh_fifo vh_fifo_chk #(
     .fifo_out_data(fifo_out_data),
     .fifo_level(fifo_level)
 );
+
+`default_nettype wire

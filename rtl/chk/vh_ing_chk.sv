@@ -1,4 +1,5 @@
 // Ingress checks: credit conservation, buffer bounds and output handshakes
+`default_nettype none
 
 // The credit checker binds to the credit submodule, so it shares this file
 /* verilator lint_off DECLFILENAME */
@@ -166,3 +167,5 @@ bind vh_ing vh_ing_chk u_chk (
     .dat_owed(u_dat_crd.credit_owed),
     .dat_given(u_dat_crd.credit_given)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // LLC data array checks
+`default_nettype none
 module vh_lld_chk (
     input wire clk,
     input wire rst_n,
@@ -175,3 +176,5 @@ module vh_lld_chk (
 endmodule
 
 bind vh_lld vh_lld_chk u_chk (.*);
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // LLC tag pipeline checks
+`default_nettype none
 module vh_llt_chk #(
     parameter SET_W = 10
 ) (
@@ -102,3 +103,5 @@ bind vh_llt vh_llt_chk #(
     .p4_scrub(p4_scrub),
     .ras_llt_scrub_drop(ras_llt_scrub_drop)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // Memory interface checks: AXI handshakes, outstanding limits, IDs and line ordering
+`default_nettype none
 `include "vh_widths.vh"
 
 module vh_mem_chk (
@@ -300,3 +301,5 @@ bind vh_mem vh_mem_chk u_chk (
     .wq_req_shown(u_wq.restore_shown),
     .wq_req_live (u_wq.restore_live)
 );
+
+`default_nettype wire

@@ -1,5 +1,6 @@
 // RAS checks: counters saturate, status and interrupt follow events, log bounds, and the
 // scrub request handshake with its side ports
+`default_nettype none
 module vh_ras_chk #(
     parameter SET_W = 10
 ) (
@@ -124,3 +125,5 @@ module vh_ras_chk #(
 endmodule
 
 bind vh_ras vh_ras_chk #(.SET_W(SET_W)) u_chk (.*);
+
+`default_nettype wire

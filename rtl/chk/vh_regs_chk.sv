@@ -1,4 +1,5 @@
 // APB4 protocol checks on the register port
+`default_nettype none
 module vh_regs_chk (
     input wire clk,
     input wire rst_n,
@@ -60,3 +61,5 @@ module vh_regs_chk (
 endmodule
 
 bind vh_regs vh_regs_chk u_chk (.*);
+
+`default_nettype wire

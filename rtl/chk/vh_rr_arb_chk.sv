@@ -1,4 +1,5 @@
 // Round-robin arbiter checks: one grant to a requester, and a bounded wait
+`default_nettype none
 module vh_rr_arb_chk #(
     parameter N  = 4,
     parameter IW = 2
@@ -55,3 +56,5 @@ bind vh_rr_arb vh_rr_arb_chk #(
     .arb_gnt_idx(arb_gnt_idx),
     .arb_any(arb_any)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // Snoop filter checks
+`default_nettype none
 module vh_sf_pipe_chk #(
     parameter SET_W = 10
 ) (
@@ -325,3 +326,5 @@ bind vh_sf_bi vh_sf_bi_chk u_vh_sf_bi_chk (
     .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
     .sf_dbuf_arm_gen(sf_dbuf_arm_gen)
 );
+
+`default_nettype wire

@@ -1,5 +1,6 @@
 // Snoop engine checks: egress and job handshakes, one live job per slot, each target
 // answered at most once, and each job reported exactly once
+`default_nettype none
 module vh_snp_chk (
     input wire clk,
     input wire rst_n,
@@ -151,3 +152,5 @@ module vh_snp_chk (
 endmodule
 
 bind vh_snp vh_snp_chk u_chk (.*);
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // Tracker CAM checks: one chain tail per line, and links only onto a waiting chain
+`default_nettype none
 module vh_trk_cam_chk (
     input wire clk,
     input wire rst_n,
@@ -37,3 +38,5 @@ bind vh_trk_cam vh_trk_cam_chk u_vh_trk_cam_chk (
     .cam_wait(cam_wait),
     .cam_live(cam_live)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // Tracker checks: line ownership, chains, set interlock, pins, handshakes and lifetime
+`default_nettype none
 module vh_trk_chk #(
     parameter SET_W = 10,
     parameter MAX_LIFE = 4000000
@@ -294,3 +295,5 @@ bind vh_trk vh_trk_chk #(
     .trk_cmp_dat_trk(trk_cmp_dat_trk),
     .dir_init_done(dir_init_done)
 );
+
+`default_nettype wire

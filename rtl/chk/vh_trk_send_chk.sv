@@ -1,4 +1,5 @@
 // Tracker send checks: every pick names a requester, and outbound handshakes hold until taken
+`default_nettype none
 module vh_trk_send_chk (
     input wire clk,
     input wire rst_n,
@@ -111,3 +112,5 @@ bind vh_trk_send vh_trk_send_chk u_vh_trk_send_chk (
     .trk_cmp_dat_src(trk_cmp_dat_src),
     .trk_cmp_dat_poison(trk_cmp_dat_poison)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 // Tracker entry checks: idle state of free entries, close and arm handshakes
+`default_nettype none
 module vh_trk_seq_chk (
     input wire clk,
     input wire rst_n,
@@ -79,3 +80,5 @@ bind vh_trk_seq vh_trk_seq_chk u_vh_trk_seq_chk (
     .trk_dbuf_close_valid(trk_dbuf_close_valid),
     .trk_dbuf_close_trk(trk_dbuf_close_trk)
 );
+
+`default_nettype wire
