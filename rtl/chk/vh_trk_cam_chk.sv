@@ -1,16 +1,76 @@
-// Tracker CAM checks: one chain tail per line, and links only onto a waiting chain
+// Tracker CAM checks: chain tails and links, and the properties of the CAM proof over every
+// pair of trackers
 `default_nettype none
 module vh_trk_cam_chk (
     input wire clk,
     input wire rst_n,
 
-    input wire        alloc_valid,
-    input wire [63:0] match_vec,
-    input wire [63:0] tail_vec,
-    input wire        link,
-    input wire [63:0] cam_wait,
-    input wire [63:0] cam_live
+    input wire [64*37-1:0] cam_sla_flat,
+    input wire [     63:0] cam_live,
+    input wire             alloc_valid,
+    input wire [      5:0] alloc_idx,
+    input wire [     36:0] alloc_sla,
+    input wire             leave_valid,
+    input wire [      5:0] leave_idx,
+    input wire             alloc_match,
+    input wire             alloc_wait,
+    input wire [     63:0] match_vec,
+    input wire [     63:0] tail_vec,
+    input wire             link,
+    input wire [     63:0] cam_wait,
+    input wire             wake_valid,
+    input wire [      5:0] wake_idx
 );
+
+  localparam N = 64;
+  localparam SLA_W = 37;
+
+  integer i;
+  integer j;
+
+  // Acceptance order: older[i][j] when i owned j's line as j was accepted and stayed
+  reg [N-1:0] older[0:N-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < N; i = i + 1) older[i] <= {N{1'b0}};
+    end else if (alloc_valid) begin
+      for (i = 0; i < N; i = i + 1)
+      older[i][alloc_idx] <= cam_live[i] && cam_sla_flat[i*SLA_W+:SLA_W] == alloc_sla &&
+          !(leave_valid && leave_idx == i);
+      older[alloc_idx] <= {N{1'b0}};
+    end
+  end
+
+  // Per tracker: another tracker owns its line without waiting
+  // Per request: its line is in the CAM, and stays there past this cycle's leave
+  reg [N-1:0] peer_owner;
+  reg         line_in_cam;
+  reg         line_in_cam_staying;
+  reg         wake_order_ok;
+
+  always @* begin
+    peer_owner = {N{1'b0}};
+    line_in_cam = 1'b0;
+    line_in_cam_staying = 1'b0;
+    wake_order_ok = 1'b1;
+    for (i = 0; i < N; i = i + 1) begin
+      if (cam_live[i]) begin
+        for (j = 0; j < N; j = j + 1) begin
+          if (j != i && cam_live[j] && !cam_wait[j] &&
+              cam_sla_flat[j*SLA_W+:SLA_W] == cam_sla_flat[i*SLA_W+:SLA_W])
+            peer_owner[i] = 1'b1;
+        end
+        if (cam_sla_flat[i*SLA_W+:SLA_W] == alloc_sla) begin
+          line_in_cam = 1'b1;
+          if (!(leave_valid && leave_idx == i)) line_in_cam_staying = 1'b1;
+        end
+        if (wake_valid && cam_live[wake_idx] && cam_wait[i] && older[i][wake_idx] &&
+            cam_sla_flat[i*SLA_W+:SLA_W] == cam_sla_flat[wake_idx*SLA_W+:SLA_W])
+          wake_order_ok = 1'b0;
+      end
+    end
+  end
 
   a_one_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -22,8 +82,28 @@ module vh_trk_cam_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (alloc_valid && link) |-> (match_vec != 64'd0));
 
-  // Only a live owner can wait for its line
-  a_wait_live :
+  // Twins of the CAM proof, each watched pair widened to every pair
+  a_cam_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) (cam_live & ~cam_wait & peer_owner) == 64'd0);
+
+  a_cam_waiter_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) (cam_live & cam_wait & ~peer_owner) == 64'd0);
+
+  a_cam_match :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_match == (alloc_valid && line_in_cam));
+
+  a_cam_wait_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_wait == (alloc_valid && line_in_cam_staying));
+
+  a_cam_wake_waiter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wake_valid |-> cam_live[wake_idx] && cam_wait[wake_idx]);
+
+  a_cam_wake_order :
+  assert property (@(posedge clk) disable iff (!rst_n) wake_order_ok);
+
+  a_cam_idle_clear :
   assert property (@(posedge clk) disable iff (!rst_n) (cam_wait & ~cam_live) == 64'd0);
 
 endmodule
@@ -31,12 +111,21 @@ endmodule
 bind vh_trk_cam vh_trk_cam_chk u_vh_trk_cam_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .cam_sla_flat(cam_sla_flat),
+    .cam_live(cam_live),
     .alloc_valid(alloc_valid),
+    .alloc_idx(alloc_idx),
+    .alloc_sla(alloc_sla),
+    .leave_valid(leave_valid),
+    .leave_idx(leave_idx),
+    .alloc_match(alloc_match),
+    .alloc_wait(alloc_wait),
     .match_vec(match_vec),
     .tail_vec(tail_vec),
     .link(link),
     .cam_wait(cam_wait),
-    .cam_live(cam_live)
+    .wake_valid(wake_valid),
+    .wake_idx(wake_idx)
 );
 
 `default_nettype wire
