@@ -28,7 +28,7 @@ module vh_trk_cam_chk (
   integer i;
   integer j;
 
-  // Acceptance order: older[i][j] when i owned j's line as j was accepted and stayed
+  // Acceptance order, older[i][j] when i owned j's line as j was accepted and stayed
   reg [N-1:0] older[0:N-1];
 
   always @(posedge clk or negedge rst_n) begin
@@ -42,8 +42,7 @@ module vh_trk_cam_chk (
     end
   end
 
-  // Per tracker: another tracker owns its line without waiting
-  // Per request: its line is in the CAM, and stays there past this cycle's leave
+  // Owner beside each tracker, the request's line in the CAM, wake-up order
   reg [N-1:0] peer_owner;
   reg         line_in_cam;
   reg         line_in_cam_staying;
@@ -105,6 +104,14 @@ module vh_trk_cam_chk (
 
   a_cam_idle_clear :
   assert property (@(posedge clk) disable iff (!rst_n) (cam_wait & ~cam_live) == 64'd0);
+
+  // What the CAM proof assumes of the trackers
+  a_env_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !cam_live[alloc_idx]);
+
+  a_env_leave_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leave_valid |-> cam_live[leave_idx] && !cam_wait[leave_idx]);
 
 endmodule
 
