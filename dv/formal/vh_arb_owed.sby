@@ -9,7 +9,7 @@ smtbmc bitwuzla
 [script]
 read_slang --top vh_arb_owed_formal --single-unit vh_arb_owed_sizes.vh vh_ffs.v vh_arb_owed.v vh_arb_owed_formal.sv
 prep -top vh_arb_owed_formal
-# The queue rows as flip-flops; kept as an array the induction step does not finish
+# Queue rows as flip-flops, because the induction step does not finish on an SMT array
 memory_map
 opt -fast
 

@@ -1,6 +1,6 @@
-// Owed grants in retry order. Any one counted retry is watched: from the queue it is granted
-// at the grant of its class that follows the entries ahead of it, and from overflow within
-// the queue level plus R grants for each unit its requester then owes (R requesters).
+// Owed grants in retry order, watched for any one counted retry. A queued retry is granted
+// at the grant of its class after the entries ahead of it, and one in overflow within the
+// queue level plus R grants for each unit its requester then owes (R requesters).
 `include "vh_widths.vh"
 
 module vh_arb_owed_formal (
@@ -42,7 +42,7 @@ module vh_arb_owed_formal (
   always @(posedge clk) started <= 1'b1;
   always @* if (!started) assume (!rst_n);
 
-  // Arbiter: retry and grant share the reply register, grants only to owed classes
+  // A retry and a grant share the reply register, and grants go only to owed classes
   always @* begin
     assume (!(add_valid && take_valid));
     assume (!take_valid || class_any[take_class]);
@@ -52,7 +52,7 @@ module vh_arb_owed_formal (
   integer k;
   integer idx;
 
-  // Class rows of the watched retry, the retry and the grant
+  // Class rows
   reg w_pend;
   reg w_over;
   reg [VH_QOS_W-1:0] w_class;
@@ -107,8 +107,8 @@ module vh_arb_owed_formal (
     end
   end
 
-  // Watched retry: entries ahead in the queue, or its requester's units up to it, the other
-  // overflow grants since that requester's last one, and the grants of its class still allowed
+  // Watched retry, with the entries ahead of it in the queue, or its requester's units up to
+  // it, the other overflow grants since that requester's last one and the class grants left
   reg [QUEUE_AW-1:0] w_ahead;
   reg [UNIT_W-1:0] w_units;
   reg [VH_RQ_W-1:0] w_passed;

@@ -1,4 +1,4 @@
-// Three requesters and two classes for the owed-grant proof; read first, as one unit
+// Three requesters and two classes for the owed-grant proof, read ahead of the RTL as one unit
 `include "vh_widths.vh"
 `undef VH_RQ_N
 `undef VH_RQ_W
