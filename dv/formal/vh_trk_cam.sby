@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 10
-timeout 300
+timeout 600
 
 [engines]
 abc bmc3
