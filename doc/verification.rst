@@ -405,6 +405,18 @@ AXI stability and the outstanding limits, the tracker invariants (one owner per 
 chain order, no reuse of a live entry, set interlock), pinned ways never chosen as
 victims, and at most one write per line-buffer port per cycle.
 
+A bind connection names a signal inside the target module, and if that signal is renamed
+the connection would quietly become an implicit net. Every checker file therefore sets
+```default_nettype none`` around its module and bind, which Verilator applies at the bind
+in the test builds and in ``make lint``. slang takes the net type of the target module
+instead, so its checker lint reads ``rtl/chk/vh_nettype.vh`` and the whole design as one
+compilation unit under ``none``. The RTL has no implicit nets and needed no change. With
+``link`` renamed to ``cam_link`` in ``vh_trk_cam.v`` in a copy of the tree, ``make lint``
+stopped at the Verilator checker lint with ``%Error: rtl/chk/vh_trk_cam_chk.sv:132:11:
+Signal definition not found, and implicit disabled with `default_nettype: 'link'``, and
+``make lint-slang`` with ``rtl/chk/vh_trk_cam_chk.sv:132:11: error: use of
+undeclared identifier 'link'``.
+
 Formal proofs
 -------------
 
@@ -421,6 +433,14 @@ undecided induction, a timeout, a missing tool or a crash is a failure.
 Where the unit has parameters we prove it at small sizes, and otherwise at full size.
 Mode prove is k-induction with the depth given, or PDR (``abc pdr``), which needs no
 depth. The tracker CAM is the one bounded proof.
+
+``vh_arb_owed`` has no parameters, but its requester and class counts come from the size
+macros. ``dv/formal/vh_arb_owed_sizes.vh`` sets three requesters and two classes and is
+read ahead of the RTL as one compilation unit (``--single-unit``), so the include guard
+keeps the smaller values. Three requesters are the fewest at which the round robin both
+skips a requester without a count and wraps past the last node, and two classes show
+that the rows stay apart. The queue depth is a literal 128 in the RTL, so the queues are
+proved at full size, and the overflow counts keep their 8-bit field (up to 256 owed).
 
 .. list-table::
    :header-rows: 1
@@ -463,6 +483,14 @@ depth. The tracker CAM is the one bounded proof.
        output, and wake-ups go to waiting trackers in acceptance order
      - 64 entries with 4 in use, lines that differ in one bit
      - bmc, depth 10
+   * - ``vh_arb_owed``
+     - A retry that joins the queue behind L entries is granted to its requester at the
+       (L + 1)th grant of its class. Overflow grants go round robin by node from the last
+       one, and a retry that goes to overflow is granted within Q + nR grants of its
+       class, where Q is the queue level at the retry, n what its requester then owes in
+       overflow (this retry included) and R the number of requesters
+     - 3 requesters, 2 classes, 128-entry queues
+     - prove, induction 2
    * - ``vh_secded_beat_enc`` and ``_dec``
      - Every single flipped bit of the 292-bit beat is corrected and flagged correctable
        in its chunk. Two flips in one chunk are flagged uncorrectable and not correctable,
@@ -473,28 +501,51 @@ depth. The tracker CAM is the one bounded proof.
 
 The tracker CAM has 64 entries and 37-bit lines whatever its use, and an induction proof
 would need the whole chain structure written as invariants. Depth 10 covers four trackers
-allocating, waiting, handing on and freeing on two lines. We checked each wrapper against a
+allocating, waiting, handing on and freeing on two lines.
+
+The owed-grant wrapper watches any one retry that the unit counts (a retry past 256 owed
+in overflow is not counted, as the specification allows). For a queued retry it keeps
+the number of entries ahead, and for one in overflow the units its requester owes up to
+it, the other overflow grants since that requester's last one, and how many more grants of
+its class it may wait for. The helper invariants tie these to the queue slot, the overflow
+count and the round-robin pointer, and with them the induction closes at depth 2. The induction
+step did not finish within the timeout while the queue rows were an SMT array, so the
+script maps them to flip-flops (``memory_map``). We checked each wrapper against a
 seeded fault in the unit (a wrong ready, an arbiter mask that keeps the last winner, one
 credit too few, an output valid taken without its credit, a missing term of the exclusive
 answer, the chain tail taken from any matching entry, a decoder that never flags
-uncorrectable), and each proof failed with a trace.
+uncorrectable, an overflow search that starts at the last requester granted, retries that
+join the queue while overflow waits), and each proof failed with a trace. The two
+owed-grant faults failed in the induction step.
 
-``make formal`` took 181 s with two jobs on the shared 8-core machine. The ten SECDED
-tasks take about 15 to 25 s each, the exclusive monitors 46 s and the tracker CAM 70 s.
+``make formal`` took 581 s with two jobs on the shared 8-core machine, at a load average
+of about 25 from other runs. The ten SECDED tasks took 51 to 64 s each, the exclusive
+monitors 143 s, the tracker CAM 208 s and the owed grants 42 s. An earlier run without
+the owed-grant proof took 181 s on a quiet machine, with the tracker CAM at 70 s. The
+CAM's timeout is 600 s so that it still finishes under such load.
 
 These are not proved:
 
-- the retry order of ``vh_arb_owed`` and the grants of ``vh_arb``, because those files are
-  being reworked and the 128-entry queues of four classes are fixed in size;
+- the grants of ``vh_arb`` (class shares, the pool and aging);
 - the tracker CAM beyond depth 10, for the reason above;
 - anything above a single unit. The pipeline and the message protocol are covered by the
   rumur models below, not by proofs of the RTL;
 - the SECDED pair has no bound checker, because it is combinational and has no handshake.
-  Every other formal property has a concurrent form in ``rtl/chk``: the FIFO order and
-  level (``vh_fifo_chk``), the egress flit and credit steps (``vh_egr_chk``), the inbound
-  credit sums (``vh_ing_chk``, per channel with the REQ buffer counted), the arbiter's single
-  grant and bounded wait (``vh_rr_arb_chk``), the exclusive answer (``vh_excl_chk``) and
-  the tracker's one owner and chain order (``vh_trk_chk``).
+
+Every other formal property has a concurrent twin in ``rtl/chk`` that runs in every
+simulation binding it: the FIFO order and level (``vh_fifo_chk``), the egress flit and
+credit steps (``vh_egr_chk``), the inbound credit sums (``vh_ing_chk``, per channel with
+the REQ buffer counted), the arbiter's single grant and bounded wait (``vh_rr_arb_chk``)
+and the exclusive answer (``vh_excl_chk``). The tracker CAM's seven properties sit in
+``vh_trk_cam_chk`` under the same names, with the watched pair widened to every pair of
+trackers and the acceptance order kept as a 64 by 64 matrix. The nine owed-grant
+properties, helper invariants included, sit in ``vh_arb_owed_chk`` at full size, where
+the watched retry is the next counted one whenever none is watched. ``vh_trk_cam_chk``
+also asserts what the CAM proof assumes of the trackers (``a_env_alloc_free`` and
+``a_env_leave_owner``). ``unit_trk`` and ``unit_arb`` run them, and so does every
+top-level test. In copies of the tree, a link that ignores a leaving tail made
+``unit_trk`` fail on ``a_cam_wait_new``, and the overflow search that starts at the last
+requester granted made ``unit_arb`` fail on ``a_owed_over_order``.
 
 Protocol models
 ---------------

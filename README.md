@@ -66,7 +66,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | RTL line and branch coverage, unit and top-level tests merged | 99.5% of lines, 98.9% of branches, 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
-| Formal proofs | 71 property rows proved, those of the tracker CAM bounded at depth 10 | all proved | `make formal` |
+| Formal proofs | 80 property rows proved, those of the tracker CAM bounded at depth 10 | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 6,120,584 states in 164 s, pipeline model 1,923,988 states in 39 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, ASAP7 cells | 671,625, of them 67,943 flip-flops and 773 macros | none stated | `make synth`, `python3 syn/table.py` |
@@ -93,7 +93,7 @@ with line and user coverage, and each test writes its own coverage file for `mak
 | Command | What it does |
 |---|---|
 | `make test` | builds and runs every unit test and every top-level test from random initial state, and prints `N passed, N failed`; tests in `dv/tests/known_issues.txt` are reported but do not fail the run |
-| `make lint` | Verilator `-Wall` and slang on the full-size build and on the reduced build (`SET_W=6`), slang with the checkers, and the Verible format check |
+| `make lint` | Verilator `-Wall` and slang on the full-size build and on the reduced build (`SET_W=6`), Verilator and slang with the checkers under `default_nettype none`, and the Verible format check |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | runs the mutant table `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy) for rows whose test passes |
 | `make model` | the two protocol models under rumur (outside CI) |
@@ -289,9 +289,6 @@ found by review, with its reason.
   the 600-line size at which a module should be split. Port lists and instance connections
   are 388 of the lines of `vh_trk_seq`, 554 of `vh_trk` and 92 of `vh_dir_req`. A few
   internal ports in vh_dbuf, vh_lld and vh_sf_way keep literal widths.
-- A bind connection to a signal that no longer exists in its target module becomes an
-  implicit net, which neither slang nor Verilator reports, so a renamed signal can leave a
-  bound checker watching a floating net without any warning.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built, and the 20-cycle atomic chain step in the
   architecture measures 21 cycles on one seed.
@@ -300,5 +297,5 @@ found by review, with its reason.
   2 threads. Requests racing a lost snoop and its reinstall are not checked. The specification
   allows a dirty core copy (SD) beside a clean LLC copy, and the message model's invariant
   forbids it. One of the two is wrong, and this has not been settled.
-- Only the tracker CAM proof is bounded (depth 10); the arbiter's retry order in
-  `vh_arb_owed` has no proof.
+- Only the tracker CAM proof is bounded (depth 10), and the class shares, pool and aging
+  of `vh_arb` have no proof.
