@@ -293,7 +293,9 @@ received changes nothing, and the arm reports done exactly once either way. The 
 on as if the data had arrived, so a writeback or an I/O write puts the line away poisoned
 where data was missing, and a writeback still removes its writer from the SF. A read or an
 atomic whose data was closed sends CompData with data 0 and every poison bit set, and the
-atomic writes nothing.
+atomic writes nothing. A partial write whose memory fill was ended by the timeout makes
+its final pass as usual and writes the merged line, so the chunks it covers keep its bytes
+and the others are poisoned.
 
 The data array checks both beats of a line before it sends beat 0, so a clean line with
 an uncorrectable chunk can be dropped before anything leaves and the tracker refetches it

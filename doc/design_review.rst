@@ -261,6 +261,6 @@ changes have not yet had an independent review.
      - The memory fill of a partial write is closed by the tracker timeout, and the line is
        written with neither the fill nor poison.
      - data corruption
-     - The line buffer fills the missing beats poisoned and drops the late ones. The
-       tracker still skips the write, which is not fixed.
-     - ``fill_closed_by_timeout`` fails, ``unit_dbuf``
+     - The line buffer fills the missing beats poisoned and drops the late ones, and the
+       tracker's final pass writes the merged line.
+     - ``fill_closed_by_timeout``, ``unit_dbuf``: both pass

@@ -681,7 +681,8 @@ then restarts, so each later wait gets its own limit.
      - CompData with data 0 and every poison bit set. The AXI read keeps its slot until
        RLAST, and its late beats are dropped and logged (``AXI_LATE``)
    * - Memory read into the buffer
-     - As missing data
+     - As missing data. A partial write writes the line with its own bytes, and every
+       chunk that it does not cover completely is poisoned
    * - Memory write response
      - The tracker stops waiting. The write itself completes on AXI
    * - CompAck

@@ -26,6 +26,10 @@ task t_fill_closed_by_timeout();
   env.mem.rd_lat_min = 400;
   env.mem.rd_lat_max = 400;
 
+  // Writes are answered at once, so that only the fills time out
+  env.mem.wr_lat_min = 4;
+  env.mem.wr_lat_max = 4;
+
   // Bytes 23:16 cover chunk 2, so only that chunk keeps data
   fill_timeout_write(32, x, 16, 3, 8'b1111_1011);
   // Bytes 43:40 cover no chunk, so the whole line is poisoned
@@ -35,6 +39,8 @@ task t_fill_closed_by_timeout();
 
   env.mem.rd_lat_min = 8;
   env.mem.rd_lat_max = 40;
+  env.mem.wr_lat_min = 8;
+  env.mem.wr_lat_max = 40;
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   reads = rd_count(x);
   t = nd[34].read_nosnp(addr_of(x), VH_SIZE_LINE);

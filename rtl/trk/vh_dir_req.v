@@ -23,7 +23,6 @@ module vh_dir_req (
     input wire ent_p3_passed_dirty,
     input wire ent_p3_data_invalid,
     input wire ent_p3_data_missing,
-    input wire ent_p3_read_missing,
     input wire ent_p3_read_buffer,
     input wire ent_p3_atomic_wrote,
     input wire [`VH_RESP_W-1:0] ent_p3_header_state,
@@ -523,8 +522,9 @@ module vh_dir_req (
           end
         end else if (ent_p3_step == STEP_COMMIT) begin
           write_commit = 1'b1;
-        end else if (!ent_p3_read_missing) begin
-          // Merged line goes back where it came from
+        end else begin
+          // Merged line goes back where it came from, with any fill closed by the timeout
+          // poisoned
           if (llc_hit) begin
             llc_write = 1'b1;
             llc_write_dirty = 1'b1;

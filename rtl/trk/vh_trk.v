@@ -363,7 +363,6 @@ module vh_trk #(
   wire        ent_p2_passed_dirty;
   wire        ent_p2_data_invalid;
   wire        ent_p2_data_missing;
-  wire        ent_p2_read_missing;
   wire        ent_p2_read_buffer;
   wire        ent_p2_atomic_wrote;
   wire [ 2:0] ent_p2_header_state;
@@ -387,7 +386,6 @@ module vh_trk #(
   reg         ent_p3_passed_dirty;
   reg         ent_p3_data_invalid;
   reg         ent_p3_data_missing;
-  reg         ent_p3_read_missing;
   reg         ent_p3_read_buffer;
   reg         ent_p3_atomic_wrote;
   reg  [ 2:0] ent_p3_header_state;
@@ -412,7 +410,6 @@ module vh_trk #(
     ent_p3_passed_dirty <= ent_p2_passed_dirty;
     ent_p3_data_invalid <= ent_p2_data_invalid;
     ent_p3_data_missing <= ent_p2_data_missing;
-    ent_p3_read_missing <= ent_p2_read_missing;
     ent_p3_read_buffer <= ent_p2_read_buffer;
     ent_p3_atomic_wrote <= ent_p2_atomic_wrote;
     ent_p3_header_state <= ent_p2_header_state;
@@ -501,7 +498,6 @@ module vh_trk #(
       .ent_p3_passed_dirty(ent_p3_passed_dirty),
       .ent_p3_data_invalid(ent_p3_data_invalid),
       .ent_p3_data_missing(ent_p3_data_missing),
-      .ent_p3_read_missing(ent_p3_read_missing),
       .ent_p3_read_buffer(ent_p3_read_buffer),
       .ent_p3_atomic_wrote(ent_p3_atomic_wrote),
       .ent_p3_header_state(ent_p3_header_state),
@@ -643,7 +639,6 @@ module vh_trk #(
       .ent_p2_passed_dirty(ent_p2_passed_dirty),
       .ent_p2_data_invalid(ent_p2_data_invalid),
       .ent_p2_data_missing(ent_p2_data_missing),
-      .ent_p2_read_missing(ent_p2_read_missing),
       .ent_p2_read_buffer(ent_p2_read_buffer),
       .ent_p2_atomic_wrote(ent_p2_atomic_wrote),
       .ent_p2_header_state(ent_p2_header_state),

@@ -56,7 +56,6 @@ module vh_trk_seq #(
     output wire                     ent_p2_passed_dirty,
     output wire                     ent_p2_data_invalid,
     output wire                     ent_p2_data_missing,
-    output wire                     ent_p2_read_missing,
     output wire                     ent_p2_read_buffer,
     output wire                     ent_p2_atomic_wrote,
     output wire [   `VH_RESP_W-1:0] ent_p2_header_state,
@@ -900,7 +899,6 @@ module vh_trk_seq #(
   assign ent_p2_step = e_step[view_idx];
   assign ent_p2_data_invalid = e_data_invalid[view_idx];
   assign ent_p2_data_missing = e_data_missing[view_idx];
-  assign ent_p2_read_missing = e_read_missing[view_idx];
   assign ent_p2_read_buffer = e_rd_buf[view_idx];
   assign ent_p2_atomic_wrote = e_amo_wrote[view_idx];
   assign ent_p2_header_state = e_hdr_resp[view_idx];

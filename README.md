@@ -227,10 +227,6 @@ its counters were renamed.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- `fill_closed_by_timeout` fails. A partial write whose memory fill the tracker timeout
-  closes still writes nothing. The line buffer now holds the missing beats poisoned, as the
-  specification asks, but the tracker's final pass skips the write when its fill timed out
-  (`vh_dir_req`).
 - Timing at 400 MHz is met by every unit on its own (`make synth UNIT=...`) but not in the
   full-size slice before placement (`make synth`, -1,981 ps, 2,566 failing endpoints). The
   40 worst paths all start at the P1 set address register in `vh_trk_p0`, which drives
