@@ -297,6 +297,16 @@ atomic writes nothing. A partial write whose memory fill was ended by the timeou
 its final pass as usual and writes the merged line, so the chunks it covers keep its bytes
 and the others are poisoned.
 
+SnpData that nobody promised is closed with the snoop job, and the decision then normally
+ignores the buffer and uses the LLC or memory copy, because a silent sharer holds nothing
+that home lacks. The owner is different. When the timeout ends a snoop job, the tracker
+notes it, and in the next pass the decision checks whether the SF owner of the line (state
+U or O, looked up again in that pass) is among the cores still listed. If so, its data
+counts as promised home and missing, and the poisoned buffer stands for the line. For
+example, a ReadShared whose dirty owner stays silent returns poisoned data and puts the
+poisoned line into the LLC dirty, and a partial I/O write writes its own bytes and poisons
+every chunk that it does not cover completely.
+
 The data array checks both beats of a line before it sends beat 0, so a clean line with
 an uncorrectable chunk can be dropped before anything leaves and the tracker refetches it
 from memory.

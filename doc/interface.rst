@@ -671,12 +671,20 @@ then restarts, so each later wait gets its own limit.
    * - Outstanding
      - Closed as
    * - SnpResps
-     - The snoop job ends. Every core that has not answered stays listed
+     - The snoop job ends. Every core that has not answered stays listed. When the SF
+       listed one of them as the owner (U or O) and its SnpData is missing too, that core
+       may hold the only current copy, and its data counts as promised home and missing
+       (next row). A ReadShared, ExclLoad or PrefetchRead then also puts the line into
+       the LLC dirty with every chunk poisoned, a ReadUnique is granted UD, an atomic
+       writes its poisoned line into the LLC, and a ReadNoSnp or CleanShared leaves the SF
+       entry as it was. When no silent core was the owner, the LLC or memory copy is used
+       as if no data had been promised
    * - WrData, SnpData
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        An atomic returns one CompData beat of that form and writes nothing. A writeback
        or I/O write writes the line with every missing chunk poisoned, and a writeback
-       still removes its writer from the SF
+       still removes its writer from the SF. SnpData counts as missing only when a
+       snoopee promised it home, or under the owner rule of the row above
    * - Memory read streamed to the requester
      - CompData with data 0 and every poison bit set. The AXI read keeps its slot until
        RLAST, and its late beats are dropped and logged (``AXI_LATE``)

@@ -297,6 +297,16 @@ Error, robustness and target tests
        cores write back dirty lines into full LLC sets, so I/O writes and dirty victims
        compete for the last write-queue slots. The peak must be exactly 32 AXI writes
        outstanding, and every line reads back its data
+   * - ``snoop_timeout_owner``
+     - The SF owner of a line (dirty, then clean) sends neither its SnpResp nor data for
+       the SnpUnique of a partial I/O write. After the tracker timeout the line holds the
+       written bytes, every chunk that the write does not cover completely is poisoned,
+       and a ReadNoSnp sees the same. A dirty owner that stays silent on the SnpSharedFwd
+       of a ReadShared leaves the reader and the LLC with every chunk poisoned
+   * - ``snoop_timeout_sharer``
+     - A clean sharer that is not the owner sends no SnpResp for the SnpUnique of a
+       partial I/O write, once with the line in memory and once in the LLC. The written
+       bytes merge with the line as it was, and nothing is poisoned
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
@@ -624,6 +634,10 @@ counterexample shown. The rules are in the specification.
      - The reinstalled owner holds a clean copy, forwards it on SnpUniqueFwd, and the
        dirty LLC copy is dropped (message model)
      - ``bi_timeout_dirty_home``, ``unit_sf``
+   * - A silent SF owner makes the home copy poisoned, a silent sharer does not
+     - A write merges into a stale memory copy while the owner held the only current data,
+       or a write is poisoned although home was current
+     - ``snoop_timeout_owner``, ``snoop_timeout_sharer``
    * - A tracker hands its line on once its completion has left egress
      - A ReadNoSnp's CompData waits for DAT credit while the next read of the line is
        served by forwarding and completes first (pipeline model)

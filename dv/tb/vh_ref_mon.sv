@@ -442,6 +442,12 @@ module vh_ref_mon (
               line,
               lines[line].listed & ~lines[line].kept
               ));
+    // An owner whose snoop was dropped may have held the only current copy, so every chunk
+    // that the write does not cover is poisoned
+    if (lines[line].owner >= 0 && lines[line].kept[lines[line].owner]) begin
+      for (int c = 0; c < 8; c++) if (be[c*8+:8] != 8'hff) psn[c] = 1'b1;
+      be = '1;
+    end
     lines[line].listed = lines[line].kept;
     lines[line].owner  = -1;
 

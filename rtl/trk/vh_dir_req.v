@@ -23,6 +23,7 @@ module vh_dir_req (
     input wire ent_p3_passed_dirty,
     input wire ent_p3_data_invalid,
     input wire ent_p3_data_missing,
+    input wire ent_p3_snoop_lost,
     input wire ent_p3_read_buffer,
     input wire ent_p3_atomic_wrote,
     input wire [`VH_RESP_W-1:0] ent_p3_header_state,
@@ -123,7 +124,14 @@ module vh_dir_req (
   wire           llc_hit = llt_p3_hit;
   wire           llc_dirty = llt_p3_hit && llt_p3_dirty;
   wire    [31:0] target_bit = 32'd1 << ent_p3_snoop_target;
-  wire           data_ok = ent_p3_data_home && !ent_p3_data_missing;
+
+  // An owner that answered neither its snoop nor with data may hold the only current copy.
+  // Its line counts as promised home and missing, so the poisoned fill of the closed buffer
+  // is what the request hands out or writes. Any other silent snoopee leaves home current.
+  wire           owner_silent = owner_other && |(ent_p3_keep_sharers & owner_bit);
+  wire           owner_lost = ent_p3_snoop_lost && ent_p3_data_missing && owner_silent;
+  wire           data_home = ent_p3_data_home || owner_lost;
+  wire           data_ok = data_home && !ent_p3_data_missing;
 
   reg     [ 4:0] first_other;
   integer        k;
@@ -303,7 +311,7 @@ module vh_dir_req (
           sf_new_owner = ent_p3_owner;
           sf_new_sharers = kept;
           sf_new_state = (ent_p3_owner_valid && ent_p3_owner_dirty) ? VH_SF_O : VH_SF_S;
-          if (data_ok && ent_p3_passed_dirty) begin
+          if ((data_ok && ent_p3_passed_dirty) || owner_lost) begin
             llc_write = 1'b1;
             llc_write_dirty = 1'b1;
           end
@@ -311,7 +319,7 @@ module vh_dir_req (
             sole = ((kept & ~requester_bit) == 32'd0) && !ent_p3_owner_valid;
             supply = 1'b1;
             supply_state_memory = sole ? VH_ST_UC : VH_ST_SC;
-            if (!ent_p3_data_home && !llc_hit && sole) begin
+            if (!data_home && !llc_hit && sole) begin
               sf_new_state = VH_SF_U;
               sf_new_owner = requester_core;
               // Same as a unique grant at lookup. The clear drops the requester's own monitor
@@ -366,7 +374,7 @@ module vh_dir_req (
           // A forwarded unique copy already carries any dirtiness, so data sent home is dropped
           supply = !(ent_p3_mark_forward && ent_p3_forwarded);
         end
-        supply_state_buffer = ent_p3_passed_dirty ? VH_ST_UD : VH_ST_UC;
+        supply_state_buffer = (ent_p3_passed_dirty || owner_lost) ? VH_ST_UD : VH_ST_UC;
         supply_state_llc = llc_dirty ? VH_ST_UD : VH_ST_UC;
         supply_state_memory = VH_ST_UC;
       end else if (op_upgrade) begin
@@ -455,7 +463,8 @@ module vh_dir_req (
             req_p3_response = 1'b1;
           end
         end else begin
-          sf_write = 1'b1;
+          // A silent owner stays the owner
+          sf_write = !owner_lost;
           sf_new_sharers = (lookup_sf_sharers & ~target_bit) | ent_p3_keep_sharers;
           sf_new_owner = ent_p3_owner;
           sf_new_state = ent_p3_owner_valid ? (ent_p3_owner_dirty ? VH_SF_O : VH_SF_U) : VH_SF_S;
@@ -563,7 +572,7 @@ module vh_dir_req (
         end else if (ent_p3_step == STEP_COMMIT) begin
           if (data_ok) begin
             req_p3_atomic = 1'b1;
-          end else if (ent_p3_data_home) begin
+          end else if (data_home) begin
             req_p3_comp_data = 1'b1;
             req_p3_comp_data_source = 1'b1;
             req_p3_comp_data_poison = 1'b1;
@@ -577,7 +586,7 @@ module vh_dir_req (
           sf_write = 1'b1;
           sf_new_sharers = ent_p3_keep_sharers;
           sf_new_state = VH_SF_S;
-          if (ent_p3_atomic_wrote || (data_ok && ent_p3_passed_dirty)) begin
+          if (ent_p3_atomic_wrote || (data_ok && ent_p3_passed_dirty) || owner_lost) begin
             llc_write = 1'b1;
             llc_write_dirty = 1'b1;
           end
@@ -594,7 +603,7 @@ module vh_dir_req (
         sf_new_sharers = ent_p3_keep_sharers;
         sf_new_state = VH_SF_S;
         // Dirty data home, even filled poisoned after a timeout, covers every unwritten byte
-        if ((ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) || ent_p3_data_home) begin
+        if ((ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) || data_home) begin
           if (llc_hit) begin
             llc_write = 1'b1;
             llc_write_dirty = 1'b1;
@@ -645,7 +654,7 @@ module vh_dir_req (
         req_p3_header_valid = 1'b1;
         req_p3_header_error = excl_error;
         req_p3_wait_sent = 1'b1;
-        if (ent_p3_data_home) begin
+        if (data_home) begin
           req_p3_header_state = supply_state_buffer;
           req_p3_comp_data = 1'b1;
           req_p3_comp_data_poison = ent_p3_data_missing;

@@ -363,6 +363,7 @@ module vh_trk #(
   wire        ent_p2_passed_dirty;
   wire        ent_p2_data_invalid;
   wire        ent_p2_data_missing;
+  wire        ent_p2_snoop_lost;
   wire        ent_p2_read_buffer;
   wire        ent_p2_atomic_wrote;
   wire [ 2:0] ent_p2_header_state;
@@ -386,6 +387,7 @@ module vh_trk #(
   reg         ent_p3_passed_dirty;
   reg         ent_p3_data_invalid;
   reg         ent_p3_data_missing;
+  reg         ent_p3_snoop_lost;
   reg         ent_p3_read_buffer;
   reg         ent_p3_atomic_wrote;
   reg  [ 2:0] ent_p3_header_state;
@@ -410,6 +412,7 @@ module vh_trk #(
     ent_p3_passed_dirty <= ent_p2_passed_dirty;
     ent_p3_data_invalid <= ent_p2_data_invalid;
     ent_p3_data_missing <= ent_p2_data_missing;
+    ent_p3_snoop_lost <= ent_p2_snoop_lost;
     ent_p3_read_buffer <= ent_p2_read_buffer;
     ent_p3_atomic_wrote <= ent_p2_atomic_wrote;
     ent_p3_header_state <= ent_p2_header_state;
@@ -498,6 +501,7 @@ module vh_trk #(
       .ent_p3_passed_dirty(ent_p3_passed_dirty),
       .ent_p3_data_invalid(ent_p3_data_invalid),
       .ent_p3_data_missing(ent_p3_data_missing),
+      .ent_p3_snoop_lost(ent_p3_snoop_lost),
       .ent_p3_read_buffer(ent_p3_read_buffer),
       .ent_p3_atomic_wrote(ent_p3_atomic_wrote),
       .ent_p3_header_state(ent_p3_header_state),
@@ -639,6 +643,7 @@ module vh_trk #(
       .ent_p2_passed_dirty(ent_p2_passed_dirty),
       .ent_p2_data_invalid(ent_p2_data_invalid),
       .ent_p2_data_missing(ent_p2_data_missing),
+      .ent_p2_snoop_lost(ent_p2_snoop_lost),
       .ent_p2_read_buffer(ent_p2_read_buffer),
       .ent_p2_atomic_wrote(ent_p2_atomic_wrote),
       .ent_p2_header_state(ent_p2_header_state),

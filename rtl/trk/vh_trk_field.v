@@ -48,6 +48,7 @@ module vh_trk_field (
     output wire [`VH_TRK_N*`VH_OFFSET_W-1:0] ent_offset_flat,
 
     // entry whose timeout is sent
+    input  wire                  timeout_valid,
     input  wire [ `VH_TRK_W-1:0] timeout_pick,
     output wire [  `VH_PA_W-1:0] timeout_address,
     output wire [`VH_NODE_W-1:0] timeout_node,
@@ -67,7 +68,8 @@ module vh_trk_field (
     output wire ent_p2_owner_dirty,
     output wire ent_p2_forwarded,
     output wire ent_p2_data_home,
-    output wire ent_p2_passed_dirty
+    output wire ent_p2_passed_dirty,
+    output wire ent_p2_snoop_lost
 );
 
   // The shared include files define names for every unit
@@ -95,6 +97,7 @@ module vh_trk_field (
   reg [N-1:0] e_fwd;
   reg [N-1:0] e_data_home;
   reg [N-1:0] e_passed_dirty;
+  reg [N-1:0] e_snoop_lost;
 
   // Request fields are written once per transaction
   always @(posedge clk) begin
@@ -117,6 +120,7 @@ module vh_trk_field (
       e_fwd <= {N{1'b0}};
       e_data_home <= {N{1'b0}};
       e_passed_dirty <= {N{1'b0}};
+      e_snoop_lost <= {N{1'b0}};
       for (e = 0; e < N; e = e + 1) begin
         e_snoop_target[e] <= 5'd0;
         e_keep[e] <= 32'd0;
@@ -133,6 +137,7 @@ module vh_trk_field (
           e_fwd[e] <= 1'b0;
           e_data_home[e] <= 1'b0;
           e_passed_dirty[e] <= 1'b0;
+          e_snoop_lost[e] <= 1'b0;
         end else if (ent_live[e]) begin
           if (upd_valid && (upd_idx == e[5:0]) && !upd_replay) begin
             e_mark_forward[e] <= dec_p3_mark_forward;
@@ -149,6 +154,10 @@ module vh_trk_field (
             e_data_home[e] <= snp_trk_done_dhome;
             e_passed_dirty[e] <= snp_trk_done_pdirty;
           end
+
+          // Snoop job still running when the timeout closed it
+          if (timeout_valid && (timeout_pick == e[5:0]) && ent_wait_snoop[e])
+            e_snoop_lost[e] <= 1'b1;
         end
       end
     end
@@ -184,5 +193,6 @@ module vh_trk_field (
   assign ent_p2_forwarded = e_fwd[view_idx];
   assign ent_p2_data_home = e_data_home[view_idx];
   assign ent_p2_passed_dirty = e_passed_dirty[view_idx];
+  assign ent_p2_snoop_lost = e_snoop_lost[view_idx];
 
 endmodule

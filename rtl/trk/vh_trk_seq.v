@@ -56,6 +56,7 @@ module vh_trk_seq #(
     output wire                     ent_p2_passed_dirty,
     output wire                     ent_p2_data_invalid,
     output wire                     ent_p2_data_missing,
+    output wire                     ent_p2_snoop_lost,
     output wire                     ent_p2_read_buffer,
     output wire                     ent_p2_atomic_wrote,
     output wire [   `VH_RESP_W-1:0] ent_p2_header_state,
@@ -477,6 +478,7 @@ module vh_trk_seq #(
       .ent_opc_flat(ent_opc_flat),
       .ent_size_flat(ent_size_flat),
       .ent_offset_flat(ent_offset_flat),
+      .timeout_valid(tmo_any),
       .timeout_pick(tmo_pick),
       .timeout_address(ev_tmo_addr),
       .timeout_node(ev_tmo_node),
@@ -494,7 +496,8 @@ module vh_trk_seq #(
       .ent_p2_owner_dirty(ent_p2_owner_dirty),
       .ent_p2_forwarded(ent_p2_forwarded),
       .ent_p2_data_home(ent_p2_data_home),
-      .ent_p2_passed_dirty(ent_p2_passed_dirty)
+      .ent_p2_passed_dirty(ent_p2_passed_dirty),
+      .ent_p2_snoop_lost(ent_p2_snoop_lost)
   );
 
   vh_trk_send u_send (

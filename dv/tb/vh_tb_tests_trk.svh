@@ -1,0 +1,157 @@
+// Tracker timeouts on snoops and their data, included in vh_tb_tests
+
+// The next snoop to core n gets no usable answer: its SnpResp carries an undefined state,
+// so the ingress drops it, and any SnpData is held back
+function void lose_next_snoop(int n);
+  nd[n].bad_state_next = 3'd5;
+  nd[n].snp_data_left  = 1;
+  nd[n].snp_data_mask  = 2'b00;
+  nd[n].no_fwd_next    = 1;
+endfunction
+
+task wait_snoop_lost(int n, line_t line);
+  while (nd[n].bad_state_next != 0) @(posedge env.vif.clk);
+  env.arrays.bd.ref_snoop_dropped(line, n);
+endtask
+
+// Tracker timeouts counted so far, and a wait for the next one
+task timeouts_now(output int n);
+  read_count(VH_EV_TRK_TIMEOUT, n);
+endtask
+
+task wait_timeout_after(int prior);
+  int seen = prior;
+  for (int i = 0; i < 200 && seen == prior; i++) begin
+    env.cycles(20);
+    read_count(VH_EV_TRK_TIMEOUT, seen);
+  end
+endtask
+
+// Bytes 16 to 23 cover chunk 2 of the line, and bytes 40 to 43 no chunk
+function lbe_t write_mask(int off, bit [2:0] size);
+  lbe_t be = '0;
+  for (int i = 0; i < (1 << size); i++) be[off+i] = 1;
+  return be;
+endfunction
+
+// A partial I/O write whose snoop and snooped data both time out. Chunks the write covers
+// keep its bytes, and every other chunk is poisoned when poison_rest is set, or comes from
+// the line as it was otherwise.
+task timed_out_write(int n, int core, line_t line, int off, bit [2:0] size, bit poison_rest);
+  vh_tb_txn t;
+  vh_tb_txn r;
+  ldata_t d;
+  ldata_t want;
+  lpsn_t want_psn;
+  lbe_t be = write_mask(off, size);
+  int prior;
+  for (int i = 0; i < 16; i++) d[i*32+:32] = 32'(env.rng.next());
+  want = env.chk.current(line);
+  want_psn = env.chk.current_psn(line);
+  for (int i = 0; i < 64; i++) if (be[i]) want[i*8+:8] = d[i*8+:8];
+  for (int c = 0; c < 8; c++)
+  if (be[c*8+:8] == 8'hff) want_psn[c] = 1'b0;
+  else if (poison_rest) want_psn[c] = 1'b1;
+
+  timeouts_now(prior);
+  lose_next_snoop(core);
+  env.chk.home_begin(line);
+  t = nd[n].write_nosnp(addr_of(line) | 48'(off), size, d, be);
+  wait_snoop_lost(core, line);
+  env.wait_done(t);
+  wait_timeout_after(prior);
+  settle();
+  env.chk.home_end(line, want, want_psn, t.t_issue);
+  expect_count(VH_EV_TRK_TIMEOUT, prior + 1, "snoop and its data closed together");
+
+  r = nd[n+1].read_nosnp(addr_of(line), VH_SIZE_LINE);
+  env.wait_done(r);
+  expect_that(r.psn == want_psn, $sformatf(
+              "line %h after a write whose snoop timed out has poison %b, expected %b",
+              line,
+              r.psn,
+              want_psn
+              ));
+  for (int c = 0; c < 8; c++)
+  expect_that(want_psn[c] || r.data[c*64+:64] == want[c*64+:64], $sformatf(
+              "line %h chunk %0d reads %h after a write whose snoop timed out, expected %h",
+              line,
+              c,
+              r.data[c*64+:64],
+              want[c*64+:64]
+              ));
+  nd[core].bad_state_next = 3'd0;
+  nd[core].snp_data_left = 0;
+  nd[core].no_fwd_next = 0;
+endtask
+
+// The owner of a line answers neither a snoop nor with data. It may have held the only
+// current copy, so what the request leaves at home or hands out is poisoned.
+task t_snoop_timeout_owner();
+  line_t x = env.line_at(940, 40);
+  line_t y = env.line_at(941, 40);
+  line_t z = env.line_at(942, 40);
+  vh_tb_txn t;
+  int prior;
+  start();
+  set_timeout(64, 2);
+
+  // Dirty owner, partial I/O write: chunk 2 is written, the rest poisoned
+  own_dirty(0, x);
+  timed_out_write(32, 0, x, 16, 3'd3, 1);
+
+  // Clean owner, partial I/O write covering no chunk: the whole line is poisoned
+  own_clean(1, y);
+  timed_out_write(34, 1, y, 40, 3'd2, 1);
+
+  // Dirty owner, ReadShared that misses the LLC: poisoned data, and the LLC then holds the
+  // line poisoned
+  own_dirty(2, z);
+  timeouts_now(prior);
+  lose_next_snoop(2);
+  env.chk.home_begin(z);
+  t = nd[3].read_shared(z);
+  t.expect_poison = 1;
+  wait_snoop_lost(2, z);
+  env.wait_done(t);
+  wait_timeout_after(prior);
+  settle();
+  env.chk.home_end(z, '0, 8'hff, t.t_issue);
+  expect_that(t.psn == 8'hff, $sformatf(
+              "ReadShared whose owner never answered has poison %b, expected 11111111", t.psn));
+  expect_count(VH_EV_TRK_TIMEOUT, prior + 1, "forwarding snoop and its data closed together");
+  readback_nosnp(33, z);
+  nd[2].bad_state_next = 3'd0;
+  nd[2].snp_data_left = 0;
+  nd[2].no_fwd_next = 0;
+
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.finish();
+endtask
+
+// A sharer that is not the owner answers neither the snoop nor with data. It holds no data
+// that home lacks, so the write merges with the line as it was and nothing is poisoned.
+task t_snoop_timeout_sharer();
+  line_t x = env.line_at(945, 41);
+  line_t y = env.line_at(946, 41);
+  vh_tb_txn t;
+  start();
+  set_timeout(64, 2);
+
+  // Two clean sharers, the line in memory only
+  own_clean(0, x);
+  read_expect(1, x, VH_ST_SC, 0, "second reader of a clean line");
+  settle();
+  timed_out_write(32, 0, x, 16, 3'd3, 0);
+
+  // Two clean sharers with the line in the LLC
+  own_dirty(2, y);
+  writeback(2, y, WB_DIRTY);
+  read_expect(4, y, VH_ST_SC, env.home_id, "first reader of a line in the LLC");
+  read_expect(5, y, VH_ST_SC, env.home_id, "second reader of a line in the LLC");
+  settle();
+  timed_out_write(34, 5, y, 40, 3'd2, 0);
+
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.finish();
+endtask
