@@ -162,7 +162,11 @@ uncorrectable chunk adds a refetch pass that drops the way and reads memory.
 An op replays, and never waits in the pipeline, when its line is in the back-invalidation
 buffer, when every candidate way is pinned, when the back-invalidation buffer is full,
 when fewer than two write-queue slots are free, when a data-array queue is busy, or while
-the SF or LLC tags recover from an uncorrectable word. A replayed tracker backs off 3, 7,
+the SF or LLC tags recover from an uncorrectable word. A request also replays while a
+replayed B-error restore pass of its line waits to run again. Without that, a read could
+be granted UC from the failed write's data just before the restore puts the line into the
+LLC dirty. The tracker keeps the line of the waiting restore pass and compares it with the
+op in P2, so the replay is a registered term in P3. A replayed tracker backs off 3, 7,
 15 and then 31 cycles on successive replays, and 31 cycles at once when its line is in the
 back-invalidation buffer. A replayed side pass retries after 7 cycles.
 

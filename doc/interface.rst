@@ -919,7 +919,9 @@ For example, a core whose ReadUnique waits behind a failed victim write receives
 poisoned data and becomes the owner in the SF, and a later ReadShared from another core
 snoops it. Only one held read can take the line. When the pass that puts the line back into
 the LLC has already been issued, a read that arrives then finds the LLC as the owner and
-gets its granted state.
+gets its granted state. That pass can be replayed (every LLC way of the set pinned, for
+example). Every request to the line then waits in the directory until the pass has run, so
+no read takes the line from memory in that gap.
 
 Reset and initialization
 ------------------------

@@ -307,6 +307,11 @@ Error, robustness and target tests
      - A clean sharer that is not the owner sends no SnpResp for the SnpUnique of a
        partial I/O write, once with the line in memory and once in the LLC. The written
        bytes merge with the line as it was, and nothing is poisoned
+   * - ``axi_berr_restore_replay``
+     - A dirty LLC victim write gets a B error while the other 16 lines of its set are
+       read and their CompAcks withheld, so every way is pinned and the restore pass is
+       replayed. A ReadShared of the line sent in that gap waits for the restore, and it
+       must not end with a UC or UD grant while the LLC holds the line dirty
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
@@ -638,6 +643,10 @@ counterexample shown. The rules are in the specification.
      - A write merges into a stale memory copy while the owner held the only current data,
        or a write is poisoned although home was current
      - ``snoop_timeout_owner``, ``snoop_timeout_sharer``
+   * - Requests of a line wait while its replayed B-error restore pass waits
+     - A read is granted UC from the failed write just before the restore puts the line
+       into the LLC dirty
+     - ``axi_berr_restore_replay``
    * - A tracker hands its line on once its completion has left egress
      - A ReadNoSnp's CompData waits for DAT credit while the next read of the line is
        served by forwarding and completes first (pipeline model)

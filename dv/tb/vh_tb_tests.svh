@@ -145,6 +145,7 @@ class vh_tb_tests;
       "bi_timeout_dirty_home": t_bi_timeout_dirty_home();
       "snoop_timeout_owner": t_snoop_timeout_owner();
       "snoop_timeout_sharer": t_snoop_timeout_sharer();
+      "axi_berr_restore_replay": t_axi_berr_restore_replay();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask

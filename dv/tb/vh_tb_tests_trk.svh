@@ -1,4 +1,5 @@
-// Tracker timeouts on snoops and their data, included in vh_tb_tests
+// Tracker timeouts on snoops and fills, and a B-error restore pass that has to wait,
+// included in vh_tb_tests
 
 // The next snoop to core n gets no usable answer: its SnpResp carries an undefined state,
 // so the ingress drops it, and any SnpData is held back
@@ -153,5 +154,72 @@ task t_snoop_timeout_sharer();
   timed_out_write(34, 5, y, 40, 3'd2, 0);
 
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.finish();
+endtask
+
+// A B error on a victim write whose restore pass finds every LLC way of its set pinned, so
+// the pass is replayed. A ReadShared of the line in that gap must not keep a clean unique
+// grant while the LLC then takes the line dirty.
+task t_axi_berr_restore_replay();
+  int set = 950;
+  int base = 30;
+  int next = 0;
+  line_t v;
+  line_t held[$];
+  vh_tb_txn pins[$];
+  vh_tb_txn t;
+  start();
+  env.chk.llc_holder = 1;
+  env.mem.wr_lat_min = 1500;
+  env.mem.wr_lat_max = 1500;
+  for (int k = 0; k < 40; k++) env.mem.berr[env.line_at(set, base + k)] = 1;
+  env.mem.berr_budget = 1;
+  fill_until_victim(set, base, next);
+  v = env.mem.berr_pending;
+  env.chk.home_end(v, env.chk.current(v), 8'hff, env.now);
+
+  // Every line left in the set is read and its CompAck withheld, which pins its way. The
+  // last writeback of the fill may still be putting its line into the LLC at first.
+  env.cycles(100);
+  for (int k = 0; k < next; k++) begin
+    line_t l = env.line_at(set, base + k);
+    if (l != v && env.arrays.llt_way(l) >= 0) held.push_back(l);
+  end
+  expect_that(held.size() == VH_WAY_N, $sformatf(
+              "%0d lines of set %0d in the LLC, expected %0d", held.size(), set, VH_WAY_N));
+  foreach (held[k]) begin
+    vh_tb_txn p = nd[8+k].read_shared(held[k]);
+    p.no_ack = 1;
+    pins.push_back(p);
+  end
+  env.wait_all(pins);
+  expect_that(env.mem.berr_seen == 0, "B error came before the LLC set was pinned");
+
+  // The restore pass is granted and replayed meanwhile, and the read arrives in that gap
+  while (env.mem.berr_seen < 1) @(posedge env.vif.clk);
+  env.cycles(100);
+  t = nd[30].read_shared(v);
+  t.allow_ud = 1;
+  env.cycles(400);
+
+  // Release the ways, and the restore pass goes through
+  foreach (pins[k]) begin
+    pins[k].no_ack = 0;
+    nd[8+k].send_ack(pins[k]);
+  end
+  env.wait_done(t);
+  settle();
+  expect_that(t.psn == 8'hff, $sformatf("read of a line restored after a B error has poison %b",
+                                        t.psn));
+  expect_that(!((t.resp == VH_ST_UC || t.resp == VH_ST_UD) && env.arrays.llc_dirty(v)),
+              $sformatf("read granted %s while the LLC holds line %h dirty", st_name(t.resp), v));
+
+  // A local write by the reader would now be a second dirty copy
+  if (t.resp == VH_ST_UC) nd[30].write_local(v);
+  env.cycles(50);
+  expect_count(VH_EV_AXI_BERR, 1, "victim write with a B error");
+  env.mem.berr.delete();
+  env.mem.wr_lat_min = 8;
+  env.mem.wr_lat_max = 40;
   env.finish();
 endtask

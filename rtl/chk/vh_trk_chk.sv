@@ -231,6 +231,25 @@ module vh_trk_chk #(
       trk_cmp_dat_trk
   )));
 
+  // No request of a line passes P3 while a replayed B-error restore pass of that line waits
+  reg         restore_wait;
+  reg  [36:0] restore_sla;
+  wire        p3_restore = p3_valid && (p3_kind == VH_OPK_BERR);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restore_wait <= 1'b0;
+    else if (p3_restore) restore_wait <= !dec_p3_write;
+  end
+
+  always @(posedge clk) begin
+    if (p3_restore) restore_sla <= p3_sla;
+  end
+
+  a_restore_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(restore_wait && p3_valid && (p3_kind == VH_OPK_REQ) && dec_p3_write &&
+        (p3_sla == restore_sla)));
+
 endmodule
 
 bind vh_trk vh_trk_chk #(

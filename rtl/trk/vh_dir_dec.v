@@ -57,6 +57,7 @@ module vh_dir_dec (
     input wire excl_p3_ok,
     input wire mem_p3_wq_full,
     input wire lld_p3_busy,
+    input wire trk_p3_restore_wait,
     input wire [`VH_CORE_N-1:0] snp_wbpend_nz,
 
     // result
@@ -327,6 +328,7 @@ module vh_dir_dec (
       if (dec_p3_write_queue_valid && mem_p3_wq_full && !is_berr) dec_p3_replay = 1'b1;
       if ((dec_p3_llc_read_valid || dec_p3_llc_write_valid || (dec_p3_write_queue_valid && dec_p3_write_queue_from_llc)) && lld_p3_busy)
         dec_p3_replay = 1'b1;
+      if (is_req && trk_p3_restore_wait) dec_p3_replay = 1'b1;
     end
     if (!op_valid) dec_p3_replay = 1'b0;
   end

@@ -419,6 +419,28 @@ module vh_trk #(
     ent_p3_header_error <= ent_p2_header_error;
   end
 
+  // A B-error restore pass that was replayed waits outside the pipeline. Requests of its line
+  // replay behind it, or a read could be granted the line from memory just before the LLC
+  // takes it dirty.
+  reg        restore_held;
+  reg [36:0] restore_sla;
+  reg        trk_p3_restore_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_held <= 1'b0;
+      trk_p3_restore_wait <= 1'b0;
+    end else begin
+      if (p3_valid && (p3_kind == VH_OPK_BERR)) restore_held <= dec_p3_replay;
+      trk_p3_restore_wait <= restore_held && p2_valid && (p2_kind == VH_OPK_REQ) &&
+          (p2_sla == restore_sla);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p3_valid && (p3_kind == VH_OPK_BERR)) restore_sla <= p3_sla;
+  end
+
   // Decision
   wire        dec_p3_park;
   wire        dec_p3_write;
@@ -526,6 +548,7 @@ module vh_trk #(
       .excl_p3_ok(excl_p3_ok),
       .mem_p3_wq_full(mem_p3_wq_full),
       .lld_p3_busy(lld_p3_busy),
+      .trk_p3_restore_wait(trk_p3_restore_wait),
       .snp_wbpend_nz(snp_wbpend_nz),
       .dec_p3_replay(dec_p3_replay),
       .dec_p3_park(dec_p3_park),

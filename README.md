@@ -260,8 +260,6 @@ found by review, with its reason.
   counts (for example one with an undefined state) does not take that data home, so the
   dirty data is lost. With several silent cores, one of them dirty and nothing home, the
   lowest-numbered core is reinstalled as owner even if another holds the dirty copy.
-- If a B-error restore pass is replayed and a read granted UC reaches the failed write in
-  that gap, the core keeps a clean UC grant while the LLC holds the line dirty.
 - WrData and SnpData are not checked against the writer's node, because the arms of the
   line buffers carry no node. The specification does not say yet whether such a beat is a
   stray. It also leaves open what an uncorrectable line-buffer or write-queue error
