@@ -676,8 +676,8 @@ then restarts, so each later wait gets its own limit.
        may hold the only current copy, and its data counts as promised home and missing
        (next row). A ReadShared, ExclLoad or PrefetchRead then also puts the line into
        the LLC dirty with every chunk poisoned, a ReadUnique is granted UD, an atomic
-       writes its poisoned line into the LLC, and a ReadNoSnp or CleanShared leaves the SF
-       entry as it was. When no silent core was the owner, the LLC or memory copy is used
+       still writes its poisoned line into the LLC, and a ReadNoSnp or CleanShared leaves
+       the SF entry as it was. When no silent core was the owner, the LLC or memory copy is used
        as if no data had been promised
    * - WrData, SnpData
      - The data is missing. A read sends CompData with data 0 and every poison bit set.

@@ -308,10 +308,10 @@ Error, robustness and target tests
        partial I/O write, once with the line in memory and once in the LLC. The written
        bytes merge with the line as it was, and nothing is poisoned
    * - ``axi_berr_restore_replay``
-     - A dirty LLC victim write gets a B error while the other 16 lines of its set are
-       read and their CompAcks withheld, so every way is pinned and the restore pass is
-       replayed. A ReadShared of the line sent in that gap waits for the restore, and it
-       must not end with a UC or UD grant while the LLC holds the line dirty
+     - A dirty LLC victim write gets a B error while I/O CleanShareds of the 16 dirty
+       lines left in its set wait for slower memory writes, so every LLC way is pinned and
+       the restore pass is replayed. A ReadShared of the line sent in that gap must not
+       end with a UC or UD grant while the LLC holds the line dirty
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so

@@ -178,21 +178,20 @@ task t_axi_berr_restore_replay();
   v = env.mem.berr_pending;
   env.chk.home_end(v, env.chk.current(v), 8'hff, env.now);
 
-  // Every line left in the set is read and its CompAck withheld, which pins its way. The
-  // last writeback of the fill may still be putting its line into the LLC at first.
+  // A CleanShared of every dirty line left in the set pins its LLC way until memory answers
+  // its write, much later than the failed one. The SF ways stay free for the read. The last
+  // writeback of the fill may still be putting its line into the LLC at first.
   env.cycles(100);
+  env.mem.wr_lat_min = 4000;
+  env.mem.wr_lat_max = 4000;
   for (int k = 0; k < next; k++) begin
     line_t l = env.line_at(set, base + k);
     if (l != v && env.arrays.llt_way(l) >= 0) held.push_back(l);
   end
   expect_that(held.size() == VH_WAY_N, $sformatf(
               "%0d lines of set %0d in the LLC, expected %0d", held.size(), set, VH_WAY_N));
-  foreach (held[k]) begin
-    vh_tb_txn p = nd[8+k].read_shared(held[k]);
-    p.no_ack = 1;
-    pins.push_back(p);
-  end
-  env.wait_all(pins);
+  foreach (held[k]) pins.push_back(nd[32+k%8].clean_shared(held[k]));
+  env.cycles(200);
   expect_that(env.mem.berr_seen == 0, "B error came before the LLC set was pinned");
 
   // The restore pass is granted and replayed meanwhile, and the read arrives in that gap
@@ -200,14 +199,8 @@ task t_axi_berr_restore_replay();
   env.cycles(100);
   t = nd[30].read_shared(v);
   t.allow_ud = 1;
-  env.cycles(400);
-
-  // Release the ways, and the restore pass goes through
-  foreach (pins[k]) begin
-    pins[k].no_ack = 0;
-    nd[8+k].send_ack(pins[k]);
-  end
   env.wait_done(t);
+  env.wait_all(pins);
   settle();
   expect_that(t.psn == 8'hff, $sformatf("read of a line restored after a B error has poison %b",
                                         t.psn));
