@@ -19,6 +19,7 @@ injection_t injected[$];
 task t_fill_closed_by_timeout();
   line_t x = env.line_at(870, 29);
   line_t y = env.line_at(871, 29);
+  line_t z = env.line_at(872, 29);
   vh_tb_txn t;
   int reads;
   start();
@@ -30,7 +31,9 @@ task t_fill_closed_by_timeout();
   fill_timeout_write(32, x, 16, 3, 8'b1111_1011);
   // Bytes 43:40 cover no chunk, so the whole line is poisoned
   fill_timeout_write(33, y, 40, 2, 8'hff);
-  expect_count(VH_EV_TRK_TIMEOUT, 2, "fills closed by the tracker timeout");
+  // Bytes 63:32 cover chunks 4 to 7, which keep their data over the poisoned fill
+  fill_timeout_write(34, z, 32, 5, 8'b0000_1111);
+  expect_count(VH_EV_TRK_TIMEOUT, 3, "fills closed by the tracker timeout");
   expect_count_min(VH_EV_AXI_LATE, 1, "late fill beats");
 
   env.mem.rd_lat_min = 8;
@@ -42,6 +45,7 @@ task t_fill_closed_by_timeout();
   expect_that(t.psn == 8'b1111_1011, $sformatf(
               "read after a fill closed by the timeout has poison %b, expected 11111011", t.psn));
   read_expect(3, y, -1, -1, "read after a fill closed by the timeout");
+  read_expect(4, z, -1, -1, "read after a fill closed by the timeout");
   env.finish();
 endtask
 
@@ -68,6 +72,11 @@ task fill_timeout_write(int n, line_t line, int off, bit [2:0] size, lpsn_t want
               ) ? env.mem.psn[line] : 8'h0,
               want
               ));
+  // The chunks the write covered hold the written bytes
+  for (int c = 0; c < 8; c++)
+    expect_that(want[c] || !env.mem.data.exists(line
+                ) || env.mem.data[line][c*64+:64] == cur[c*64+:64], $sformatf(
+                "line %h chunk %0d reached memory without the written bytes", line, c));
 endtask
 
 // Several back-invalidations left unanswered, so that they time out on one tick
