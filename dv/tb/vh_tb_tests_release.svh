@@ -291,33 +291,55 @@ task t_snp_data_timeout_clean();
   read_expect(4, x, -1, -1, "read after a partial write behind a silent sharer");
   read_expect(5, y, -1, -1, "read after an atomic behind a silent sharer");
 
-  // The sharer's SnpResp arrives at every offset around the timeout, which fires 29 to 32
-  // cycles after the last answer. Memory answers in 4 cycles so only the snoop can be late.
+  // A SnpResp at every offset around the timeout, which fires 29 to 32 cycles after the
+  // last answer, from a sharer (even rounds) or from a clean owner in E (odd rounds).
+  // Memory answers in 4 cycles, so only the snoop can be late. An owner whose SnpResp
+  // came in time promised no data, so nothing is poisoned, and one whose SnpResp was a
+  // stray may have held the only current copy, so the chunks the write does not cover are.
   env.mem.rd_lat_min = 4;
   env.mem.rd_lat_max = 4;
   env.mem.wr_lat_min = 4;
   env.mem.wr_lat_max = 4;
-  for (int r = 0; r < 24; r++) begin
-    line_t l = env.line_at(900 + r, 41);
+  for (int r = 0; r < 48; r++) begin
+    line_t l = env.line_at(900 + r % 64, 41 + r / 64);
+    int delay = 16 + r / 2;
+    int snooped = (r % 2) ? 0 : 1;
+    int strays0;
+    int strays1;
+    lpsn_t want;
     own_clean(0, l);
-    read_expect(1, l, VH_ST_SC, 0, "sharer setup");
+    if (r % 2 == 0) read_expect(1, l, VH_ST_SC, 0, "sharer setup");
     settle();
+    read_count(VH_EV_RSP_STRAY, strays0);
     set_timeout(4, 8);
-    nd[1].snp_delay_min = 16 + r;
-    nd[1].snp_delay_max = 16 + r;
-    w = start_home_write(32, l, 16, 3'd3);
-    env.wait_done(w);
-    while (env.chk.get(l).open) @(posedge env.vif.clk);
+    nd[snooped].snp_delay_min = delay;
+    nd[snooped].snp_delay_max = delay;
+    env.chk.home_begin(l);
+    w = nd[32].write_nosnp(addr_of(l) | 48'd16, 3'd3, {8{64'(r) + 64'h5a00}}, 64'hff << 16);
+    while (!w.done) @(posedge env.vif.clk);
+    while (wr_count(l) == 0) @(posedge env.vif.clk);
     settle();
-    expect_that(env.mem.psn.exists(l) && env.mem.psn[l] == '0, $sformatf(
-                "round %0d: partial write with a SnpResp %0d cycles late reached memory with poison %b",
+    read_count(VH_EV_RSP_STRAY, strays1);
+    want = (r % 2 && strays1 != strays0) ? 8'b1111_1011 : 8'h00;
+    expect_that(env.mem.psn[l] == want && env.mem.data[l][191:128] == {64'(r) + 64'h5a00},
+                $sformatf(
+                "round %0d: partial write with a %s SnpResp %0d cycles late%s reached memory with poison %b, expected %b",
                 r,
-                16 + r,
-                env.mem.psn[l]
+                (r % 2) ? "clean owner's" : "sharer's",
+                delay,
+                (strays1 != strays0) ? " (a stray)" : "",
+                env.mem.psn[l],
+                want
                 ));
-    nd[1].snp_delay_min = 0;
-    nd[1].snp_delay_max = 4;
+    begin
+      ldata_t d = env.chk.current(l);
+      d[191:128] = 64'(r) + 64'h5a00;
+      env.chk.home_end(l, d, want, w.t_issue);
+    end
+    nd[snooped].snp_delay_min = 0;
+    nd[snooped].snp_delay_max = 4;
     set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+    readback_nosnp(33, l);
   end
   env.mem.rd_lat_min = 8;
   env.mem.rd_lat_max = 40;
@@ -399,14 +421,16 @@ task watch_unique_beside_llc(line_t line, int cycles);
   end
 endtask
 
-// Reads of a victim line whose write failed, sent at every offset around its B response,
-// while other lines of the set are read and written back, so that the restore pass meets
-// its set busy. Each read may be held behind the write (UD) or find the restored LLC
-// line (SC), never a clean unique grant.
+// Reads of a victim line whose write failed, sent at offsets after its B response while
+// full I/O writes hold every other write-queue slot, so that the restore pass, which may
+// need a slot for a victim of its own, is replayed until they finish. Other lines of the
+// set are read and written back meanwhile. Each read may be held behind the write (UD) or
+// find the restored LLC line (SC), never a clean unique grant.
 task t_berr_restore_replay_uc();
   int set = 981;
   int next = 0;
-  int rounds = 48;
+  int rounds = 32;
+  vh_tb_txn writes[$];
   int uc = 0;
   int held = 0;
   line_t v;
@@ -419,7 +443,7 @@ task t_berr_restore_replay_uc();
   foreach (nd[n]) nd[n].l2_ways = 1000;
   for (int k = 0; k < 200; k++) env.mem.berr[env.line_at(set, 30+k)] = 1;
   for (int r = 0; r < rounds; r++) begin
-    int offset = -12 + r / 2;
+    int offset = 2 + 6 * (r / 2);
     int reader = 20 + r % 4;
     bit unique_read = r % 2;
     longint due = -1;
@@ -446,11 +470,19 @@ task t_berr_restore_replay_uc();
     expect_that(due > env.now + 20, $sformatf(
                 "round %0d: B response of the failed write due at %0d, now %0d", r, due, env.now));
 
-    // Hits on eight other lines of the set, one per cycle across the B response, and the
-    // two writebacks just ahead of it
+    // The write queue full from well before the B response until well after it
+    while (env.now < due - 150) @(posedge env.vif.clk);
+    writes.delete();
+    for (int k = 0; k < VH_AXI_WR_N - 1; k++)
+    writes.push_back(full_write(32 + k % 8, env.line_at(500 + k, 60 + r)));
+
+    // Hits on eight other lines of the set, one per cycle just ahead of the read, and two
+    // writebacks
     others.delete();
     while (env.now < due + offset - 6) @(posedge env.vif.clk);
-    for (int k = 0; k < 2; k++) others.push_back(nd[28+k].evict_line(wb[k], WB_DIRTY));
+    for (int k = 0; k < 2; k++)
+    if (nd[28+k].state(wb[k]) != VH_ST_I && !nd[28+k].busy(wb[k]))
+      others.push_back(nd[28+k].evict_line(wb[k], WB_DIRTY));
     for (int k = 0; k < 8; k++) begin
       line_t o = env.line_at(set, 30 + next - 2 - k);
       int n = (k < 4) ? 24 + k : 12 + k;
@@ -479,9 +511,12 @@ task t_berr_restore_replay_uc();
           t.resp == VH_ST_UD || t.resp == VH_ST_SC, $sformatf(
           "round %0d: ReadShared of line %h whose write failed granted %s", r, v, st_name(t.resp)));
     watch_unique_beside_llc(v, 300);
+    env.wait_all(writes);
+    foreach (writes[k]) env.chk.home_end(writes[k].line, writes[k].wdata, '0, writes[k].t_issue);
     env.wait_all(others);
     foreach (others[k])
-    if (others[k].opc == VH_REQ_RD_SHARED) nd[others[k].node].silent_drop(others[k].line);
+    if (others[k].opc == VH_REQ_RD_SHARED && nd[others[k].node].state(others[k].line) != VH_ST_I)
+      writeback(others[k].node, others[k].line, WB_EVICT);
     writeback(reader, v, WB_EVICT);
     settle();
   end
@@ -626,7 +661,6 @@ task t_llc_clean_ue_once();
     bit [31:0] v;
     longint enabled_at;
     longint ue_at = -1;
-    longint snooped_at = -1;
     longint deadline;
     bit reached;
     string note;
@@ -653,7 +687,6 @@ task t_llc_clean_ue_once();
     while (env.now < deadline && (round == 0 ? ue_at < 0 : (t == null || !t.done))) begin
       if (round > 0 && t == null && env.now >= enabled_at + found_at + offset)
         t = nd[5].read_unique(x);
-      if (t != null && snooped_at < 0 && nd[1].snpq.size() > 0) snooped_at = env.now;
       if (ue_at < 0) begin
         env.reg_read(env.err_cnt_addr(VH_EV_LLD_UE), v);
         if (v != 0) ue_at = env.now;
@@ -672,7 +705,9 @@ task t_llc_clean_ue_once();
     log_entries(VH_EV_LLD_UE, logged);
 
     // Counted before the read passed the directory, and the read still hit the line
-    reached = round > 0 && snooped_at > ue_at + 8 && hits1 != hits0;
+    // The read's own data access waits for the slow SnpResp, so a count at the scrubber's
+    // cycle is the scrubber's, and a hit at the directory means the read reached it too
+    reached = round > 0 && hits1 != hits0 && ue_at <= enabled_at + found_at + 8;
     if (reached) both++;
     note = reached ? ", both saw the chunk" : "";
     expect_that(ue == 1 && logged == 1, $sformatf(
