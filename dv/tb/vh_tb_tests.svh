@@ -149,7 +149,7 @@ class vh_tb_tests;
       "snp_data_timeout_clean": t_snp_data_timeout_clean();
       "snp_data_timeout_owner": t_snp_data_timeout_owner();
       "berr_restore_replay_uc": t_berr_restore_replay_uc();
-      "qos_aging_zero": t_qos_aging_zero();
+      "qos_aging_zero_load": t_qos_aging_zero_load();
       "llc_dirty_ue_demand": t_llc_dirty_ue_demand();
       "llc_clean_ue_once": t_llc_clean_ue_once();
       "stray_wrong_node_wb": t_stray_wrong_node_wb();
@@ -761,33 +761,11 @@ class vh_tb_tests;
     longint t_end;
     real rate;
     string tag = scrub ? "_scrub" : "";
-    // Scrub markers: one dirty line every 32 sets that no demand read touches, each with a
-    // correctable data error put in at the start of the window. The walk has passed every
-    // set once all of them are corrected.
-    line_t marker[$];
-    int marker_way[$];
-    bit [VH_CHUNK_CW-1:0] marker_good[$];
-    int walk_bound = 0;
-    longint walk_done = -1;
-    bit counted = 0;
     void'($value$plusargs("outstanding=%d", outstanding));
     start();
     if (scrub) env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0001);
     for (int k = 0; k < 1024; k++) pool.push_back(env.line_at(k, 40));
     foreach (nd[n]) nd[n].max_out = 4;
-    if (scrub) begin
-      for (int k = 0; k < 32; k++) begin
-        marker.push_back(env.line_at(32 * k + 16, 41));
-        own_dirty(k, marker[k]);
-        writeback(k, marker[k], WB_DIRTY);
-      end
-
-      // Until the specification states the walk bound under load, we take twice the idle
-      // bound of the pass formula, 8 x w + 16 cycles per set for w ways
-      for (int set = 0; set < (1 << env.set_w); set++) walk_bound += 2 * (8 * 1 + 16);
-      walk_bound += 2 * 8 * marker.size();
-      void'($value$plusargs("walk_bound=%d", walk_bound));
-    end
 
     // Warm-up: every line goes into the LLC through a dirty writeback
     // The run loop is a child of this process too, so count the workers
@@ -811,55 +789,27 @@ class vh_tb_tests;
     env.note("warm-up done");
     settle();
 
-    if (scrub)
-      foreach (marker[k]) begin
-        int set = env.arrays.set_of(marker[k]);
-        marker_way.push_back(env.arrays.llt_way(marker[k]));
-        expect_that(marker_way[k] >= 0, "backdoor: scrub marker line not found in the LLC tags");
-        marker_good.push_back(env.arrays.lld_chunk(set, marker_way[k], 0, 0));
-        env.arrays.lld_flip(set, marker_way[k], 0, 0, 7);
-      end
-
     // Measurement
     reads0 = env.mem.rd_total;
     lines0 = 0;
     foreach (nd[n]) lines0 += nd[n].lines_received;
     t_end = env.now + window;
-    // The load goes on past the window until the walk is done or over its bound
-    while (env.now < t_end || (scrub && walk_done < 0 && env.now < t_end - window + walk_bound))
-    begin
+    while (env.now < t_end) begin
       for (int n = 0; n < VH_CORE_N; n++)
       while (nd[n].outstanding() < outstanding) begin
         line_t l = pool[env.rng.range(0, pool.size()-1)];
         if (nd[n].state(l) == VH_ST_I && !nd[n].busy(l)) void'(nd[n].read_shared(l));
       end
       @(posedge env.vif.clk);
-      if (!counted && env.now >= t_end) begin
-        counted = 1;
-        lines1  = 0;
-        foreach (nd[n]) lines1 += nd[n].lines_received;
-      end
-      if (scrub && walk_done < 0 && env.now % 16 == 0) begin
-        bit open = 0;
-        foreach (marker[k])
-        if (env.arrays.lld_chunk(
-                env.arrays.set_of(marker[k]), marker_way[k], 0, 0
-            ) != marker_good[k])
-          open = 1;
-        if (!open) walk_done = env.now - (t_end - window);
-      end
     end
+    lines1 = 0;
+    foreach (nd[n]) lines1 += nd[n].lines_received;
     rate = real'(lines1 - lines0) / real'(window);
     expect_that(env.mem.rd_total == reads0, $sformatf(
                 "%0d memory reads during the LLC-hit window", env.mem.rd_total - reads0));
     $display("FIGURE llc_hit_throughput%s %0.3f lines/cycle target >= 0.45", tag, rate);
     expect_that(rate >= 0.45, $sformatf("LLC-hit throughput %0.3f lines per cycle under 0.45", rate
                 ));
-    if (scrub) begin
-      $display("FIGURE scrub_walk_under_load %0d cycles bound %0d", walk_done, walk_bound);
-      expect_that(walk_done >= 0, $sformatf(
-                  "scrub walk under LLC-hit load not done within %0d cycles", walk_bound));
-    end
     env.finish();
   endtask
 

@@ -534,7 +534,7 @@ endtask
 
 // QOS_AGING written 0 keeps 1, and every class is then served while class 3 alone would
 // take every grant
-task t_qos_aging_zero();
+task t_qos_aging_zero_load();
   bit [31:0] v;
   bit err;
   int depth[4] = '{6, 6, 6, 12};
