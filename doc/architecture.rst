@@ -162,7 +162,11 @@ uncorrectable chunk adds a refetch pass that drops the way and reads memory.
 An op replays, and never waits in the pipeline, when its line is in the back-invalidation
 buffer, when every candidate way is pinned, when the back-invalidation buffer is full,
 when fewer than two write-queue slots are free, when a data-array queue is busy, or while
-the SF or LLC tags recover from an uncorrectable word. A replayed tracker backs off 3, 7,
+the SF or LLC tags recover from an uncorrectable word. A request also replays while a
+replayed B-error restore pass of its line waits to run again. Without that, a read could
+be granted UC from the failed write's data just before the restore puts the line into the
+LLC dirty. The tracker keeps the line of the waiting restore pass and compares it with the
+op in P2, so the replay is a registered term in P3. A replayed tracker backs off 3, 7,
 15 and then 31 cycles on successive replays, and 31 cycles at once when its line is in the
 back-invalidation buffer. A replayed side pass retries after 7 cycles.
 
@@ -293,7 +297,19 @@ received changes nothing, and the arm reports done exactly once either way. The 
 on as if the data had arrived, so a writeback or an I/O write puts the line away poisoned
 where data was missing, and a writeback still removes its writer from the SF. A read or an
 atomic whose data was closed sends CompData with data 0 and every poison bit set, and the
-atomic writes nothing.
+atomic writes nothing. A partial write whose memory fill was ended by the timeout makes
+its final pass as usual and writes the merged line, so the chunks it covers keep its bytes
+and the others are poisoned.
+
+SnpData that nobody promised is closed with the snoop job, and the decision then normally
+ignores the buffer and uses the LLC or memory copy, because a silent sharer holds nothing
+that home lacks. The owner is different. When the timeout ends a snoop job, the tracker
+notes it, and in the next pass the decision checks whether the SF owner of the line (state
+U or O, looked up again in that pass) is among the cores still listed. If so, its data
+counts as promised home and missing, and the poisoned buffer stands for the line. For
+example, a ReadShared whose dirty owner stays silent returns poisoned data and puts the
+poisoned line into the LLC dirty, and a partial I/O write writes its own bytes and poisons
+every chunk that it does not cover completely.
 
 The data array checks both beats of a line before it sends beat 0, so a clean line with
 an uncorrectable chunk can be dropped before anything leaves and the tracker refetches it

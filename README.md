@@ -227,10 +227,6 @@ its counters were renamed.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- `fill_closed_by_timeout` fails. A partial write whose memory fill the tracker timeout
-  closes still writes nothing. The line buffer now holds the missing beats poisoned, as the
-  specification asks, but the tracker's final pass skips the write when its fill timed out
-  (`vh_dir_req`).
 - Timing at 400 MHz is met by every unit on its own (`make synth UNIT=...`) but not in the
   full-size slice before placement (`make synth`, -1,981 ps, 2,566 failing endpoints). The
   40 worst paths all start at the P1 set address register in `vh_trk_p0`, which drives
@@ -264,10 +260,6 @@ found by review, with its reason.
   counts (for example one with an undefined state) does not take that data home, so the
   dirty data is lost. With several silent cores, one of them dirty and nothing home, the
   lowest-numbered core is reinstalled as owner even if another holds the dirty copy.
-- When a snoop and its data time out together, the line is written poisoned even if the
-  snoop engine later reports that no data was promised home.
-- If a B-error restore pass is replayed and a read granted UC reaches the failed write in
-  that gap, the core keeps a clean UC grant while the LLC holds the line dirty.
 - WrData and SnpData are not checked against the writer's node, because the arms of the
   line buffers carry no node. The specification does not say yet whether such a beat is a
   stray. It also leaves open what an uncorrectable line-buffer or write-queue error
