@@ -143,6 +143,8 @@ class vh_tb_tests;
       "wb_unlisted": t_wb_unlisted();
       "axi_write_limit": t_axi_write_limit();
       "bi_timeout_dirty_home": t_bi_timeout_dirty_home();
+      "bi_dropped_resp_data": t_bi_dropped_resp_data();
+      "bi_timeout_dirty_owner": t_bi_timeout_dirty_owner();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -806,4 +808,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_fault.svh"
   `include "vh_tb_tests_race.svh"
   `include "vh_tb_tests_bi.svh"
+  `include "vh_tb_tests_sf.svh"
 endclass
