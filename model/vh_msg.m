@@ -20,6 +20,9 @@ const
   -- Reinstall as sharers when dirty data came home or was promised, or the LLC holds it dirty
   REINSTALL_SHARED_BESIDE_LLC: true;
 
+  -- Reinstall names only the owner of the evicted entry; false takes any silent core
+  REINSTALL_KEEPS_OWNER: true;
+
 type
   Core: scalarset(CORE_COUNT);
   CacheState: enum { C_I, C_SC, C_UC, C_UD, C_SD };
@@ -136,6 +139,9 @@ type
     lost: array [Core] of boolean;
     timed_out: boolean;
     reinstall: array [Core] of boolean;
+    owner_valid: boolean;
+    owner: Core;
+    owner_state: SfState;
   end;
 
 var
@@ -1180,6 +1186,14 @@ ruleset c: Core do
       if !bi.waiting[c] then error "SnpResp from a node the entry did not snoop"; endif;
       if msg.fwd | msg.resp != C_I then error "back-invalidation answered with a copy kept"; endif;
       bi.waiting[c] := false;
+      -- An owner that answered gave the line up, and forgetting it merges states
+      if bi.owner_valid then
+        if bi.owner = c then
+          bi.owner_valid := false;
+          undefine bi.owner;
+          undefine bi.owner_state;
+        endif;
+      endif;
       if msg.dhome then
         if bi.data_early[c] then bi.data_early[c] := false; else bi.data_wait[c] := true; endif;
       elsif bi.data_early[c] then
@@ -1282,6 +1296,11 @@ begin
   bi.busy := true;
   bi.buf_valid := false;
   bi.timed_out := false;
+  bi.owner_valid := HasOwner();
+  if HasOwner() then
+    bi.owner := sf_owner;
+    bi.owner_state := sf_state;
+  endif;
   for c: Core do
     bi.target[c] := sf_list[c];
     bi.waiting[c] := sf_list[c];
@@ -1302,11 +1321,12 @@ begin
 end;
 
 -- A core that never gets its snoop keeps its copy. To keep the run under five minutes,
--- one snoop is lost per run, and only while no request is in flight.
+-- snoops are lost from one back-invalidation per run, and only while no request is in
+-- flight. Any of its snoops may be lost, so several cores can stay silent at once.
 ruleset c: Core do
   rule "a back-invalidation snoop is lost"
-    snp_ch[c].valid & snp_ch[c].bi & !(exists d: Core do bi.lost[d] endexists)
-    & PendingCount() = 0 & !lost_once
+    snp_ch[c].valid & snp_ch[c].bi & PendingCount() = 0
+    & (!lost_once | (bi.busy & !bi.timed_out & exists d: Core do bi.lost[d] endexists))
   ==>
   begin
     lost_once := true;
@@ -1328,27 +1348,63 @@ begin
 end;
 
 -- Reinstall pass: the entry asks for it itself, because requests to the line wait for
--- the entry. The lowest-numbered core becomes the owner; the model takes any of them.
+-- the entry
+function ReinstallShared(): boolean;
+begin
+  return REINSTALL_SHARED_BESIDE_LLC
+       & ((llc_valid & llc_dirty) | bi.buf_valid | exists d: Core do bi.data_wait[d] endexists);
+end;
+
+procedure ReinstallList();
+begin
+  assert sf_state = SF_I "reinstall while the snoop filter lists the line";
+  for c: Core do
+    if bi.reinstall[c] then
+      sf_list[c] := true;
+      bi.reinstall[c] := false;
+    endif;
+  endfor;
+  sf_state := SF_S;
+  undefine sf_owner;
+end;
+
+-- The evicted entry's owner keeps its place and state when it did not answer. Every
+-- other silent core holds at most a clean shared copy.
+rule "back-invalidation entry reinstalls the cores that did not answer"
+  REINSTALL_KEEPS_OWNER & BiReinstallWaiting()
+==>
+var keep_owner: boolean;
+begin
+  keep_owner := false;
+  if bi.owner_valid & !ReinstallShared() then
+    keep_owner := bi.reinstall[bi.owner];
+  endif;
+  ReinstallList();
+  if keep_owner then
+    sf_state := bi.owner_state;
+    sf_owner := bi.owner;
+  endif;
+  bi.owner_valid := false;
+  undefine bi.owner;
+  undefine bi.owner_state;
+end;
+
+-- Earlier rule, kept for a counterexample run: one silent core becomes the owner, in U
+-- when alone and in O otherwise, whoever the evicted entry named
 ruleset x: Core do
-  rule "back-invalidation entry reinstalls the cores that did not answer"
-    BiReinstallWaiting() & bi.reinstall[x]
+  rule "back-invalidation entry reinstalls with any silent core as owner"
+    !REINSTALL_KEEPS_OWNER & BiReinstallWaiting() & bi.reinstall[x]
   ==>
   var count: 0..CORE_COUNT;
+  var shared: boolean;
   begin
-    assert sf_state = SF_I "reinstall while the snoop filter lists the line";
     count := 0;
     for c: Core do
-      if bi.reinstall[c] then
-        sf_list[c] := true;
-        bi.reinstall[c] := false;
-        count := count + 1;
-      endif;
+      if bi.reinstall[c] then count := count + 1; endif;
     endfor;
-    if REINSTALL_SHARED_BESIDE_LLC
-       & ((llc_valid & llc_dirty) | bi.buf_valid | exists d: Core do bi.data_wait[d] endexists)
-    then
-      sf_state := SF_S;
-    else
+    shared := ReinstallShared();
+    ReinstallList();
+    if !shared then
       sf_owner := x;
       if count = 1 then sf_state := SF_U; else sf_state := SF_O; endif;
     endif;
