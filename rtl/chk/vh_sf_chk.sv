@@ -25,6 +25,9 @@ module vh_sf_pipe_chk #(
     input wire             p4_re_shared,
     input wire             pipe_llt_p4_re_dirty,
     input wire [      1:0] re_new_sf_state,
+    input wire [      4:0] re_new_sf_owner,
+    input wire [      1:0] p4_re_state,
+    input wire [      4:0] p4_re_owner,
     input wire             pipe_p4_we,
     input wire             p4_rec,
     input wire             ins_re,
@@ -34,6 +37,8 @@ module vh_sf_pipe_chk #(
   localparam [1:0] AOP_ALLOC = 2'd2;
   localparam [1:0] SF_S = 2'd1;
   localparam [1:0] SF_I = 2'd0;
+  localparam [1:0] SF_U = 2'd2;
+  localparam [1:0] SF_O = 2'd3;
 
   // Pins of the op now in P3 and P4
   reg [15:0] pin_p3;
@@ -80,6 +85,12 @@ module vh_sf_pipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (p4_re && (p4_re_shared || pipe_llt_p4_re_dirty)) |->
       (re_new_sf_state == SF_S || re_new_sf_state == SF_I));
+
+  // A reinstall names no owner that the evicted line did not name, in the state it had
+  a_reinstall_owner_evicted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p4_re && (re_new_sf_state == SF_U || re_new_sf_state == SF_O)) |->
+      (re_new_sf_state == p4_re_state && re_new_sf_owner == p4_re_owner));
 
   // One back-invalidation insert per cycle
   a_one_insert :
@@ -277,6 +288,9 @@ bind vh_sf_pipe vh_sf_pipe_chk #(
     .p4_re_shared(p4_re_shared),
     .pipe_llt_p4_re_dirty(pipe_llt_p4_re_dirty),
     .re_new_sf_state(re_new_state[SD_W-1-:2]),
+    .re_new_sf_owner(re_new_state[SD_W-3-:5]),
+    .p4_re_state(p4_re_state),
+    .p4_re_owner(p4_re_owner),
     .pipe_p4_we(pipe_p4_we),
     .p4_rec(p4_rec),
     .ins_re(ins_re),

@@ -321,11 +321,15 @@ module vh_sf #(
   wire [31:0] bi_look_reinstall_vec;
   wire [TAG_W-1:0] bi_look_reinstall_tag;
   wire bi_look_reinstall_shared;
+  wire [VH_SF_STATE_W-1:0] bi_look_reinstall_state;
+  wire [VH_CORE_W-1:0] bi_look_reinstall_owner;
   wire bi_look_re_ok;
   wire bi_ins_valid;
   wire [2:0] bi_ins_idx;
   wire [TAG_W-1:0] bi_ins_tag;
   wire [31:0] bi_ins_vec;
+  wire [VH_SF_STATE_W-1:0] bi_ins_state;
+  wire [VH_CORE_W-1:0] bi_ins_owner;
   wire bi_re_done;
   wire [2:0] bi_re_idx;
   wire bi_ev_timeout;
@@ -390,6 +394,8 @@ module vh_sf #(
       .pipe_look_reinstall_vec(bi_look_reinstall_vec),
       .pipe_look_reinstall_tag(bi_look_reinstall_tag),
       .pipe_look_reinstall_shared(bi_look_reinstall_shared),
+      .pipe_look_reinstall_state(bi_look_reinstall_state),
+      .pipe_look_reinstall_owner(bi_look_reinstall_owner),
       .pipe_p4_re_tag(sf_p4_re_tag),
       .pipe_llt_p4_re_dirty(llt_p4_re_dirty),
       .pipe_look_re_ok(bi_look_re_ok),
@@ -397,6 +403,8 @@ module vh_sf #(
       .pipe_ins_idx(bi_ins_idx),
       .pipe_ins_tag(bi_ins_tag),
       .pipe_ins_vec(bi_ins_vec),
+      .pipe_ins_state(bi_ins_state),
+      .pipe_ins_owner(bi_ins_owner),
       .pipe_re_done(bi_re_done),
       .pipe_re_idx(bi_re_idx),
       .pipe_bi_timeout(bi_ev_timeout),
@@ -484,10 +492,14 @@ module vh_sf #(
       .bi_look_reinstall_vec(bi_look_reinstall_vec),
       .bi_look_reinstall_tag(bi_look_reinstall_tag),
       .bi_look_reinstall_shared(bi_look_reinstall_shared),
+      .bi_look_reinstall_state(bi_look_reinstall_state),
+      .bi_look_reinstall_owner(bi_look_reinstall_owner),
       .bi_ins_valid(bi_ins_valid),
       .bi_ins_idx(bi_ins_idx),
       .bi_ins_tag(bi_ins_tag),
       .bi_ins_vec(bi_ins_vec),
+      .bi_ins_state(bi_ins_state),
+      .bi_ins_owner(bi_ins_owner),
       .bi_pass_valid(bi_pass_valid),
       .bi_repass_valid(bi_repass_valid),
       .bi_pass_idx(dir_p4_bi),

@@ -4,7 +4,8 @@
 // one SnpCleanInvalid job, collects the snoop and data completions, asks for a BIA pass when dirty
 // data came home, and retires on the fill of its line buffer. An entry that times out aborts its
 // job, closes a line buffer still missing data, and puts the unanswered cores back into the filter
-// with a pass of its own unless another op in its set does it first.
+// with a pass of its own unless another op in its set does it first. The evicted line's owner is
+// kept for that reinstall, so only a core that the filter already named can become owner again.
 `include "vh_widths.vh"
 
 module vh_sf_bi #(
@@ -19,23 +20,27 @@ module vh_sf_bi #(
     input wire                     bi_ev_ready,
 
     // Line of the op entering P2, and the P3 lookup
-    input  wire [ `VH_SLA_W-1:0] bi_look_p1_sla,
-    input  wire                  bi_look_re_ok,
-    output wire                  bi_look_hit,
-    output wire                  bi_look_free_any,
-    output wire [  `VH_BI_W-1:0] bi_look_free_idx,
-    output wire                  bi_look_reinstall,
-    output wire                  bi_look_reinstall_own,
-    output wire [  `VH_BI_W-1:0] bi_look_reinstall_idx,
-    output wire [`VH_CORE_N-1:0] bi_look_reinstall_vec,
-    output wire                  bi_look_reinstall_shared,
-    output wire [    36-SET_W:0] bi_look_reinstall_tag,
+    input  wire [     `VH_SLA_W-1:0] bi_look_p1_sla,
+    input  wire                      bi_look_re_ok,
+    output wire                      bi_look_hit,
+    output wire                      bi_look_free_any,
+    output wire [      `VH_BI_W-1:0] bi_look_free_idx,
+    output wire                      bi_look_reinstall,
+    output wire                      bi_look_reinstall_own,
+    output wire [      `VH_BI_W-1:0] bi_look_reinstall_idx,
+    output wire [    `VH_CORE_N-1:0] bi_look_reinstall_vec,
+    output wire                      bi_look_reinstall_shared,
+    output wire [`VH_SF_STATE_W-1:0] bi_look_reinstall_state,
+    output wire [    `VH_CORE_W-1:0] bi_look_reinstall_owner,
+    output wire [        36-SET_W:0] bi_look_reinstall_tag,
 
     // P4 insert
-    input wire                  bi_ins_valid,
-    input wire [  `VH_BI_W-1:0] bi_ins_idx,
-    input wire [    36-SET_W:0] bi_ins_tag,
-    input wire [`VH_CORE_N-1:0] bi_ins_vec,
+    input wire                      bi_ins_valid,
+    input wire [      `VH_BI_W-1:0] bi_ins_idx,
+    input wire [        36-SET_W:0] bi_ins_tag,
+    input wire [    `VH_CORE_N-1:0] bi_ins_vec,
+    input wire [`VH_SF_STATE_W-1:0] bi_ins_state,
+    input wire [    `VH_CORE_W-1:0] bi_ins_owner,
 
     // P4 of a BIA or reinstall pass, and a reinstall done by any op
     input wire                bi_pass_valid,
@@ -127,48 +132,51 @@ module vh_sf_bi #(
   endfunction
 
   // Entry state
-  reg  [     ST_W-1:0] ent_state           [0:VH_BI_N-1];
-  reg  [ VH_GEN_W-1:0] ent_gen             [0:VH_BI_N-1];
-  reg  [ VH_SLA_W-1:0] ent_sla             [0:VH_BI_N-1];
+  reg  [         ST_W-1:0] ent_state           [0:VH_BI_N-1];
+  reg  [     VH_GEN_W-1:0] ent_gen             [0:VH_BI_N-1];
+  reg  [     VH_SLA_W-1:0] ent_sla             [0:VH_BI_N-1];
   // Cores to snoop until the job ends, then the cores that did not answer
-  reg  [VH_CORE_N-1:0] ent_vec             [0:VH_BI_N-1];
-  reg  [  VH_BI_N-1:0] ent_snp_done;
-  reg  [  VH_BI_N-1:0] ent_dhome;
-  reg  [  VH_BI_N-1:0] ent_data_done;
-  reg  [  VH_BI_N-1:0] ent_dirty;
-  reg  [  VH_BI_N-1:0] ent_expired;
-  reg  [  VH_BI_N-1:0] ent_lost;
-  reg  [  VH_BI_N-1:0] ent_abort_pend;
-  reg  [  VH_BI_N-1:0] ent_close_pend;
-  reg  [  VH_BI_N-1:0] ent_reinstall;
-  reg  [          3:0] ent_timer           [0:VH_BI_N-1];
+  reg  [    VH_CORE_N-1:0] ent_vec             [0:VH_BI_N-1];
+  // Owner of the evicted line and its state, U or O while the owner has not answered, else S
+  reg  [VH_SF_STATE_W-1:0] ent_own_state       [0:VH_BI_N-1];
+  reg  [    VH_CORE_W-1:0] ent_owner           [0:VH_BI_N-1];
+  reg  [      VH_BI_N-1:0] ent_snp_done;
+  reg  [      VH_BI_N-1:0] ent_dhome;
+  reg  [      VH_BI_N-1:0] ent_data_done;
+  reg  [      VH_BI_N-1:0] ent_dirty;
+  reg  [      VH_BI_N-1:0] ent_expired;
+  reg  [      VH_BI_N-1:0] ent_lost;
+  reg  [      VH_BI_N-1:0] ent_abort_pend;
+  reg  [      VH_BI_N-1:0] ent_close_pend;
+  reg  [      VH_BI_N-1:0] ent_reinstall;
+  reg  [              3:0] ent_timer           [0:VH_BI_N-1];
   // Timeouts waiting for the log, the first for the snoop responses and the second for data
-  reg  [  VH_BI_N-1:0] ent_ev_first;
-  reg  [  VH_BI_N-1:0] ent_ev_lost;
+  reg  [      VH_BI_N-1:0] ent_ev_first;
+  reg  [      VH_BI_N-1:0] ent_ev_lost;
   // Wait before a reinstall pass is asked for again after one found no way to use
-  reg  [BACKOFF_W-1:0] ent_backoff         [0:VH_BI_N-1];
-  reg  [          1:0] ent_backoff_step    [0:VH_BI_N-1];
+  reg  [    BACKOFF_W-1:0] ent_backoff         [0:VH_BI_N-1];
+  reg  [              1:0] ent_backoff_step    [0:VH_BI_N-1];
 
-  wire [  VH_BI_N-1:0] ent_busy;
-  wire [  VH_BI_N-1:0] ent_send;
-  wire [  VH_BI_N-1:0] ent_req;
-  wire [  VH_BI_N-1:0] ent_hold;
-  wire [  VH_BI_N-1:0] ent_idle;
-  wire [  VH_BI_N-1:0] ent_match;
-  wire [  VH_BI_N-1:0] ent_reinstall_match;
-  wire [  VH_BI_N-1:0] ent_expire;
-  wire [  VH_BI_N-1:0] ent_complete;
-  wire [  VH_BI_N-1:0] ent_has_data;
-  wire [  VH_BI_N-1:0] ent_data_now;
-  wire [  VH_BI_N-1:0] ent_ev_pend;
-  wire [  VH_BI_N-1:0] ent_waiting;
+  wire [      VH_BI_N-1:0] ent_busy;
+  wire [      VH_BI_N-1:0] ent_send;
+  wire [      VH_BI_N-1:0] ent_req;
+  wire [      VH_BI_N-1:0] ent_hold;
+  wire [      VH_BI_N-1:0] ent_idle;
+  wire [      VH_BI_N-1:0] ent_match;
+  wire [      VH_BI_N-1:0] ent_reinstall_match;
+  wire [      VH_BI_N-1:0] ent_expire;
+  wire [      VH_BI_N-1:0] ent_complete;
+  wire [      VH_BI_N-1:0] ent_has_data;
+  wire [      VH_BI_N-1:0] ent_data_now;
+  wire [      VH_BI_N-1:0] ent_ev_pend;
+  wire [      VH_BI_N-1:0] ent_waiting;
 
   // Lookup addresses, kept apart from the pipeline's own copies so the compares load nothing else
-  reg  [ VH_SLA_W-1:0] look_p2_sla;
-  reg  [    SET_W-1:0] look_p3_set;
-  reg  [    SET_W-1:0] look_p4_set;
-  reg  [  VH_BI_N-1:0] look_p3_match;
-  wire [ VH_SLA_W-1:0] ins_sla;
+  reg  [     VH_SLA_W-1:0] look_p2_sla;
+  reg  [        SET_W-1:0] look_p3_set;
+  reg  [        SET_W-1:0] look_p4_set;
+  reg  [      VH_BI_N-1:0] look_p3_match;
+  wire [     VH_SLA_W-1:0] ins_sla;
 
   genvar gi;
   generate
@@ -187,11 +195,14 @@ module vh_sf_bi #(
       // The timer runs twice at most: once for the snoop responses, and once more for data that
       // a snoopee promised home
       assign ent_expire[gi] = (ent_state[gi] == ST_WAIT) && trk_tick &&
-          (ent_timer[gi] == cfg_bi_timeout) &&
-          (ent_snp_done[gi] ? (!ent_lost[gi] && !ent_data_now[gi]) : !ent_expired[gi]);
-      assign ent_has_data[gi] = ent_dhome[gi] && ent_data_done[gi] && ent_dirty[gi];
+          (ent_timer[gi] == cfg_bi_timeout) && (ent_snp_done[gi] ?
+          (ent_dhome[gi] && !ent_lost[gi] && !ent_data_now[gi]) : !ent_expired[gi]);
+      // After a timeout the line buffer is always waited for, because a core whose SnpResp never
+      // counted may still have sent the only dirty copy
+      assign ent_has_data[gi] = (ent_dhome[gi] || ent_expired[gi]) && ent_data_done[gi] &&
+          ent_dirty[gi];
       assign ent_complete[gi] = (ent_state[gi] == ST_WAIT) && ent_snp_done[gi] &&
-          (!ent_dhome[gi] || ent_data_done[gi]);
+          (!(ent_dhome[gi] || ent_expired[gi]) || ent_data_done[gi]);
       assign ent_waiting[gi] = ent_backoff[gi] != {BACKOFF_W{1'b0}};
     end
   endgenerate
@@ -242,6 +253,8 @@ module vh_sf_bi #(
   assign bi_look_reinstall_vec = ent_vec[bi_look_reinstall_idx];
   assign bi_look_reinstall_shared = ent_dhome[bi_look_reinstall_idx] ||
       ent_dirty[bi_look_reinstall_idx];
+  assign bi_look_reinstall_state = ent_own_state[bi_look_reinstall_idx];
+  assign bi_look_reinstall_owner = ent_owner[bi_look_reinstall_idx];
   assign bi_look_reinstall_tag = ent_sla[bi_look_reinstall_idx][36:SET_W];
 
   // Snoop job, held until taken
@@ -444,6 +457,11 @@ module vh_sf_bi #(
               ent_snp_done[k] <= 1'b1;
               ent_dhome[k]    <= snp_sf_done_dhome;
               if (snp_sf_done_pdirty) ent_dirty[k] <= 1'b1;
+              // Nothing promised after a timeout: close the buffer, so that beats taken from a
+              // core whose SnpResp was dropped are reported, with any missing chunk poisoned
+              if ((ent_expired[k] || ent_expire[k]) && !snp_sf_done_dhome && !ent_data_done[k] &&
+                  !ent_data_now[k])
+                ent_close_pend[k] <= 1'b1;
             end
             if (ent_data_now[k]) begin
               ent_data_done[k] <= 1'b1;
@@ -529,13 +547,21 @@ module vh_sf_bi #(
     end
   end
 
-  // Entry payload
+  // Entry payload. An owner that answered has given the line up, so it is dropped here and the
+  // reinstall then names no owner.
   always @(posedge clk) begin
     if (bi_ins_valid) begin
       ent_sla[bi_ins_idx] <= ins_sla;
       ent_vec[bi_ins_idx] <= bi_ins_vec;
+      ent_own_state[bi_ins_idx] <= (bi_ins_state == VH_SF_U || bi_ins_state == VH_SF_O) ?
+          bi_ins_state : VH_SF_S;
+      ent_owner[bi_ins_idx] <= bi_ins_owner;
     end
-    if (snp_sf_done_valid) ent_vec[snp_sf_done_bi] <= snp_sf_done_unanswered;
+    if (snp_sf_done_valid) begin
+      ent_vec[snp_sf_done_bi] <= snp_sf_done_unanswered;
+      if (!snp_sf_done_unanswered[ent_owner[snp_sf_done_bi]])
+        ent_own_state[snp_sf_done_bi] <= VH_SF_S;
+    end
   end
 
 endmodule

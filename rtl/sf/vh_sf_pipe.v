@@ -53,29 +53,33 @@ module vh_sf_pipe #(
     output wire                      sf_p3_replay,
 
     // Back-invalidation buffer lookup, insert, reinstall and timeouts
-    input  wire                  pipe_look_hit,
-    input  wire                  pipe_look_free_any,
-    input  wire [  `VH_BI_W-1:0] pipe_look_free_idx,
-    input  wire                  pipe_look_reinstall,
-    input  wire                  pipe_look_reinstall_own,
-    input  wire [  `VH_BI_W-1:0] pipe_look_reinstall_idx,
-    input  wire [`VH_CORE_N-1:0] pipe_look_reinstall_vec,
-    input  wire [     TAG_W-1:0] pipe_look_reinstall_tag,
-    input  wire                  pipe_look_reinstall_shared,
-    output wire [     TAG_W-1:0] pipe_p4_re_tag,
-    input  wire                  pipe_llt_p4_re_dirty,
-    output wire                  pipe_look_re_ok,
-    output wire                  pipe_ins_valid,
-    output wire [  `VH_BI_W-1:0] pipe_ins_idx,
-    output wire [     TAG_W-1:0] pipe_ins_tag,
-    output wire [`VH_CORE_N-1:0] pipe_ins_vec,
-    output wire                  pipe_re_done,
-    output wire [  `VH_BI_W-1:0] pipe_re_idx,
-    input  wire                  pipe_bi_timeout,
-    input  wire                  pipe_bi_lost,
-    input  wire [  `VH_BI_W-1:0] pipe_bi_idx,
-    input  wire [`VH_LINE_W-1:0] pipe_bi_line,
-    output wire                  pipe_bi_ready,
+    input  wire                      pipe_look_hit,
+    input  wire                      pipe_look_free_any,
+    input  wire [      `VH_BI_W-1:0] pipe_look_free_idx,
+    input  wire                      pipe_look_reinstall,
+    input  wire                      pipe_look_reinstall_own,
+    input  wire [      `VH_BI_W-1:0] pipe_look_reinstall_idx,
+    input  wire [    `VH_CORE_N-1:0] pipe_look_reinstall_vec,
+    input  wire [         TAG_W-1:0] pipe_look_reinstall_tag,
+    input  wire                      pipe_look_reinstall_shared,
+    input  wire [`VH_SF_STATE_W-1:0] pipe_look_reinstall_state,
+    input  wire [    `VH_CORE_W-1:0] pipe_look_reinstall_owner,
+    output wire [         TAG_W-1:0] pipe_p4_re_tag,
+    input  wire                      pipe_llt_p4_re_dirty,
+    output wire                      pipe_look_re_ok,
+    output wire                      pipe_ins_valid,
+    output wire [      `VH_BI_W-1:0] pipe_ins_idx,
+    output wire [         TAG_W-1:0] pipe_ins_tag,
+    output wire [    `VH_CORE_N-1:0] pipe_ins_vec,
+    output wire [`VH_SF_STATE_W-1:0] pipe_ins_state,
+    output wire [    `VH_CORE_W-1:0] pipe_ins_owner,
+    output wire                      pipe_re_done,
+    output wire [      `VH_BI_W-1:0] pipe_re_idx,
+    input  wire                      pipe_bi_timeout,
+    input  wire                      pipe_bi_lost,
+    input  wire [      `VH_BI_W-1:0] pipe_bi_idx,
+    input  wire [    `VH_LINE_W-1:0] pipe_bi_line,
+    output wire                      pipe_bi_ready,
 
     // P4 command
     input wire                      dir_p4_valid,
@@ -118,15 +122,6 @@ module vh_sf_pipe #(
     begin
       first_of16 = 4'd0;
       for (n = 15; n >= 0; n = n - 1) if (vec[n]) first_of16 = n[3:0];
-    end
-  endfunction
-
-  function [4:0] first_of32;
-    input [31:0] vec;
-    integer n;
-    begin
-      first_of32 = 5'd0;
-      for (n = 31; n >= 0; n = n - 1) if (vec[n]) first_of32 = n[4:0];
     end
   endfunction
 
@@ -344,6 +339,8 @@ module vh_sf_pipe #(
   reg [31:0] p4_re_vec;
   reg [TAG_W-1:0] p4_re_tag;
   reg p4_re_shared;
+  reg [VH_SF_STATE_W-1:0] p4_re_state;
+  reg [VH_CORE_W-1:0] p4_re_owner;
   reg [3:0] p4_re_way;
   reg p4_re_victim;
   reg [2:0] p4_bi_idx;
@@ -410,6 +407,8 @@ module vh_sf_pipe #(
     p4_re_vec <= pipe_look_reinstall_vec;
     p4_re_tag <= pipe_look_reinstall_tag;
     p4_re_shared <= pipe_look_reinstall_shared;
+    p4_re_state <= pipe_look_reinstall_state;
+    p4_re_owner <= pipe_look_reinstall_owner;
     p4_re_way <= p3_alloc_way;
     p4_re_victim <= p3_alloc_victim;
     p4_bi_idx <= p3_re_own ? pipe_look_reinstall_idx : pipe_look_free_idx;
@@ -439,24 +438,22 @@ module vh_sf_pipe #(
   wire [SD_W-1:0] p4_ins_statew = p4_statew[p4_ins_way*SD_W+:SD_W];
   wire [TAG_W-1:0] p4_rec_tag = p4_tagw[p4_rec_way*TD_W+:TAG_W];
 
-  // Reinstalled line: one unanswered core becomes the owner in U, several keep the lowest as
-  // owner in O. Either way a later request snoops every one of them. When dirty data came home
-  // or the LLC holds the line dirty, the cores go back as sharers with no owner instead, because
-  // the current data is then in the LLC and no silent core can hold the line unique or dirty. An
-  // owner there would forward its clean copy and the dirty LLC copy would be dropped as stale.
-  wire [VH_CORE_W-1:0] re_owner = first_of32(p4_re_vec);
-  wire [VH_CORE_N-1:0] re_owner_onehot = 32'd1 << re_owner;
-  wire re_owner_any = |p4_re_vec;
+  // Reinstalled line: the evicted line's owner keeps its place and its U or O state when it did
+  // not answer, and the other unanswered cores go back as sharers. Any other silent core held at
+  // most a clean shared copy, so without that owner they all go back as sharers with no owner.
+  // When dirty data came home or the LLC holds the line dirty they are sharers in any case,
+  // because the current data is then in the LLC. An owner there would forward its clean copy and
+  // the dirty LLC copy would be dropped as stale.
+  wire re_any = |p4_re_vec;
   wire re_beside_dirty = p4_re_shared || pipe_llt_p4_re_dirty;
-
-  wire [VH_CORE_N-1:0] re_others = p4_re_vec & ~re_owner_onehot;
+  wire re_keep_owner = (p4_re_state == VH_SF_U || p4_re_state == VH_SF_O) && !re_beside_dirty;
+  wire [VH_CORE_N-1:0] re_others = p4_re_vec & ~(32'd1 << p4_re_owner);
   reg [SD_W-1:0] re_new_state;
 
   always @* begin
-    if (!re_owner_any) re_new_state = {VH_SF_I, {VH_CORE_W{1'b0}}, {VH_CORE_N{1'b0}}};
-    else if (re_beside_dirty) re_new_state = {VH_SF_S, {VH_CORE_W{1'b0}}, p4_re_vec};
-    else if (re_others == {VH_CORE_N{1'b0}}) re_new_state = {VH_SF_U, re_owner, re_others};
-    else re_new_state = {VH_SF_O, re_owner, re_others};
+    if (!re_any) re_new_state = {VH_SF_I, {VH_CORE_W{1'b0}}, {VH_CORE_N{1'b0}}};
+    else if (re_keep_owner) re_new_state = {p4_re_state, p4_re_owner, re_others};
+    else re_new_state = {VH_SF_S, {VH_CORE_W{1'b0}}, p4_re_vec};
   end
 
   // Back-invalidation insert: lost state word, reinstall victim or allocation victim
@@ -465,6 +462,9 @@ module vh_sf_pipe #(
   assign pipe_ins_valid = p4_rec || ins_re || ins_alloc;
   assign pipe_ins_tag = p4_tagw[p4_bi_way*TD_W+:TAG_W];
   assign pipe_ins_vec = p4_rec ? {VH_CORE_N{1'b1}} : holder_vec(p4_ins_statew);
+  // A lost state word names no owner
+  assign pipe_ins_state = p4_rec ? VH_SF_S : p4_ins_statew[SD_ST_LSB+:VH_SF_STATE_W];
+  assign pipe_ins_owner = p4_ins_statew[SD_OWN_LSB+:VH_CORE_W];
 
   // A request for the line moving into the buffer now must replay like one that finds it there
   assign sf_p3_bi_hit = p3_valid && (pipe_look_hit || (pipe_ins_valid && p4_bi_set_eq &&

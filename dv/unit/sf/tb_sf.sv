@@ -196,6 +196,9 @@ module tb_sf;
     bit clean;
     bit dirty;
     bit reinstall;
+    bit expired;
+    bit [1:0] own_state;
+    bit [4:0] owner;
     bit [31:0] keep;
     int retire_at;
     int mode;
@@ -224,6 +227,12 @@ module tb_sf;
     bit ins;
     bit [36:0] ins_sla;
     bit [31:0] ins_vec;
+    bit [1:0] ins_state;
+    bit [4:0] ins_owner;
+    bit forced;
+    bit [1:0] f_state;
+    bit [4:0] f_owner;
+    bit [31:0] f_sharers;
     int way;
     bit reinstall;
     int re_bi;
@@ -259,6 +268,7 @@ module tb_sf;
   bit [31:0] timeout_keep = 32'd0;
   bit timeout_dhome = 0;
   bit timeout_no_data = 0;
+  bit timeout_data_uncounted = 0;
   int tick_period = 0;
   int ev_count[32];
   int ev_expect[32];
@@ -411,36 +421,36 @@ module tb_sf;
       op.ins = 1;
       op.ins_sla = {m_tag[set][vw], SET_W'(set)};
       op.ins_vec = m_holders(set, vw);
+      op.ins_state = m_state[set][vw];
+      op.ins_owner = m_owner[set][vw];
       op.re_own = bim_idle(ri);
     end
     return 1;
   endfunction
 
-  // Puts the unanswered cores back. Beside data that came home or a dirty LLC copy they are
-  // sharers with no owner, otherwise one becomes the owner in U and several give O.
+  // Puts the unanswered cores back. The evicted line's owner keeps its state when it did not
+  // answer, and beside data that came home or a dirty LLC copy every core is a sharer.
   task automatic do_reinstall(op_t op);
     int i = bim_find_bi(op.re_bi);
     int set = int'(op.sla[SET_W-1:0]);
     bit [31:0] keep;
-    bit [31:0] others;
-    int owner = 0;
     if (i < 0) begin
       fail("reinstall for an entry the model does not hold");
       return;
     end
     keep = bim[i].keep;
-    while (!keep[owner]) owner++;
-    others = keep & ~(32'd1 << owner);
     m_valid[set][op.way] = 1;
     m_tag[set][op.way] = bim[i].sla[36:SET_W];
-    if (bim[i].dhome || bim[i].dirty || llc_dirty.exists(bim[i].sla)) begin
+    if (bim[i].dhome || bim[i].dirty || llc_dirty.exists(
+            bim[i].sla
+        ) || bim[i].own_state == VH_SF_S) begin
       m_state[set][op.way]   = VH_SF_S;
       m_owner[set][op.way]   = 0;
       m_sharers[set][op.way] = keep;
     end else begin
-      m_state[set][op.way]   = others == 0 ? VH_SF_U : VH_SF_O;
-      m_owner[set][op.way]   = owner[4:0];
-      m_sharers[set][op.way] = others;
+      m_state[set][op.way]   = bim[i].own_state;
+      m_owner[set][op.way]   = bim[i].owner;
+      m_sharers[set][op.way] = keep & ~(32'd1 << bim[i].owner);
     end
     m_plru[set] = m_plru_use(m_plru[set], op.way);
     bim[i].reinstall = 0;
@@ -448,10 +458,13 @@ module tb_sf;
     if (bim_idle(i)) bim_retire(i);
   endtask
 
-  function automatic bient_t bim_new(bit [36:0] sla, bit [31:0] vec);
+  function automatic bient_t bim_new(bit [36:0] sla, bit [31:0] vec, bit [1:0] state,
+                                     bit [4:0] owner);
     bient_t e = '{default: 0};
     e.sla = sla;
     e.vec = vec;
+    e.own_state = (state == VH_SF_U || state == VH_SF_O) ? state : VH_SF_S;
+    e.owner = owner;
     e.bi = -1;
     e.mode = snp_mode;
     e.phase = PH_INSERTED;
@@ -554,6 +567,13 @@ module tb_sf;
     if (hw >= 0) begin
       hits++;
       op.way = hw;
+      if (op.forced) begin
+        op.op = VH_AOP_UPD;
+        op.state = op.f_state;
+        op.owner = op.f_owner;
+        op.sharers = op.f_sharers;
+        return;
+      end
       if (op.quiet) return;
       case ($urandom_range(
           0, 9
@@ -581,6 +601,8 @@ module tb_sf;
         op.ins = 1;
         op.ins_sla = {m_tag[set][vw], SET_W'(set)};
         op.ins_vec = m_holders(set, vw);
+        op.ins_state = m_state[set][vw];
+        op.ins_owner = m_owner[set][vw];
       end
     end
   endtask
@@ -622,7 +644,7 @@ module tb_sf;
       return;
     end
 
-    if (op.ins) bim.push_back(bim_new(op.ins_sla, op.ins_vec));
+    if (op.ins) bim.push_back(bim_new(op.ins_sla, op.ins_vec, op.ins_state, op.ins_owner));
 
     if (op.reinstall) do_reinstall(op);
 
@@ -700,6 +722,7 @@ module tb_sf;
           bim[i].dhome = snp_q[k].dhome;
           bim[i].keep = snp_q[k].unanswered;
           bim[i].reinstall = snp_q[k].unanswered != 0;
+          if (!snp_q[k].unanswered[bim[i].owner]) bim[i].own_state = VH_SF_S;
         end
         snp_q.delete(k);
         break;
@@ -751,7 +774,8 @@ module tb_sf;
 
     // Completion seen: the entry either wants a pass for dirty data or retires
     foreach (bim[i]) begin
-      if (bim[i].phase == PH_SNOOPING && bim[i].snp_done && (!bim[i].dhome || bim[i].data_done)) begin
+      if (bim[i].phase == PH_SNOOPING && bim[i].snp_done &&
+          ((!bim[i].dhome && !bim[i].expired) || bim[i].data_done)) begin
         if (bim[i].data_done && bim[i].dirty) bim[i].phase = PH_DONE;
         else if (bim[i].reinstall) bim[i].phase = PH_HOLD;
         else bim_retire(i);
@@ -781,7 +805,9 @@ module tb_sf;
         last_job_vec = sf_snp_job_vec;
         if (bim[i].mode == MODE_ANSWER) begin
           bit dhome = $urandom_range(0, 99) < data_pct;
-          int at = cyc + $urandom_range(1, 12);
+          // While the timer ticks for a timeout case, the other jobs answer well inside one
+          // tick, because the model does not expect them to time out
+          int at = cyc + (tick_period > 0 ? $urandom_range(1, 3) : $urandom_range(1, 12));
           // Some cores send clean data home, which needs no pass
           bim[i].clean = dhome && (clean_pct > 0) && ($urandom_range(0, 99) < clean_pct);
           if (bim[i].clean) clean_seen++;
@@ -799,10 +825,13 @@ module tb_sf;
       if (i < 0) fail("abort for an entry the model does not hold");
       else begin
         if (bim[i].mode != MODE_TIMEOUT) fail("abort for an entry that was answered");
+        bim[i].expired = 1;
         snp_q.push_back('{at: cyc + abort_delay, bi: bim[i].bi, dhome: timeout_dhome,
                         unanswered: timeout_keep & bim[i].vec});
         if (timeout_dhome && !timeout_no_data)
           dbuf_q.push_back('{at: cyc + abort_delay + 1, bi: bim[i].bi});
+        // Data from a core whose SnpResp never counts, in the buffer before the job ends
+        if (timeout_data_uncounted) dbuf_q.push_back('{at: cyc + 1, bi: bim[i].bi});
       end
     end
 
@@ -812,7 +841,7 @@ module tb_sf;
       i = bim_find_bi(int'(sf_dbuf_close_bi));
       if (i < 0) fail("close for an entry the model does not hold");
       else begin
-        if (!bim[i].snp_done || !bim[i].dhome || bim[i].data_done)
+        if (!bim[i].snp_done || !(bim[i].dhome || bim[i].expired) || bim[i].data_done)
           fail("close for an entry not missing data");
         foreach (dbuf_q[k]) if (dbuf_q[k].bi == bim[i].bi) fail("close with data on its way");
         close_q.push_back('{at: cyc + $urandom_range(1, 4), bi: bim[i].bi});
@@ -1033,15 +1062,19 @@ module tb_sf;
   endtask
 
   // State a reinstalled line must have in the model, which the DUT row is compared against
-  task automatic check_reinstalled(bit [36:0] line, bit [31:0] keep, bit shared, string where);
+  // The evicted line's owner stays owner in its own state only when it did not answer and nothing
+  // dirty is home
+  task automatic check_reinstalled(bit [36:0] line, bit [31:0] keep, bit shared, bit [1:0] state,
+                                   bit [4:0] owner, string where);
     int set = int'(line[SET_W-1:0]);
     int hw = m_hit_way(line);
-    bit [31:0] low = keep & ~(keep - 32'd1);
-    bit [1:0] want = shared ? VH_SF_S : (keep == low) ? VH_SF_U : VH_SF_O;
+    bit own = !shared && (state == VH_SF_U || state == VH_SF_O) && keep[owner];
+    bit [1:0] want = own ? state : VH_SF_S;
+    bit [31:0] want_sharers = own ? keep & ~(32'd1 << owner) : keep;
     if (hw < 0) fail($sformatf("%s: reinstalled line missing", where));
     else if (m_state[set][hw] != want || m_holders(
             set, hw
-        ) !== keep || (!shared && m_sharers[set][hw] !== (keep & ~low)))
+        ) !== keep || m_sharers[set][hw] !== want_sharers || (own && m_owner[set][hw] != owner))
       fail($sformatf(
            "%s: reinstalled as %0d/%0d/%h, expected state %0d holding %h",
            where,
@@ -1146,6 +1179,8 @@ module tb_sf;
     bit [TW_W-1:0] saved_word;
     bit [36:0] line;
     bit [31:0] holders;
+    bit [1:0] ev_state;
+    bit [4:0] ev_owner;
 
     trk_tick = 0;
     cfg_bi_timeout = 4'hf;
@@ -1249,6 +1284,7 @@ module tb_sf;
       op.ins = 1;
       op.ins_sla = line;
       op.ins_vec = 32'hffff_ffff;
+      op.ins_state = VH_SF_S;
       pending.push_back(op);
       drain_pipe();
     end
@@ -1325,6 +1361,8 @@ module tb_sf;
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
     holders = bim[bim.size()-1].vec;
+    ev_state = bim[bim.size()-1].own_state;
+    ev_owner = bim[bim.size()-1].owner;
     wait_free(bim[bim.size()-1].bi, 1);
     ev_expect[VH_EV_BI_TIMEOUT]++;
     check_events("timeout without data");
@@ -1333,7 +1371,7 @@ module tb_sf;
     if (m_hit_way(line) < 0) fail("reinstalled line missing from the model");
     else if (m_holders(set, m_hit_way(line)) !== holders) fail("reinstalled holders");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 0, "nothing home, line not in the LLC");
+    check_reinstalled(line, holders, 0, ev_state, ev_owner, "nothing home, line not in the LLC");
     drain_all();
 
     // The same with the LLC holding the line dirty: the cores go back as sharers with no owner
@@ -1344,12 +1382,14 @@ module tb_sf;
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
     holders = bim[bim.size()-1].vec;
+    ev_state = bim[bim.size()-1].own_state;
+    ev_owner = bim[bim.size()-1].owner;
     llc_dirty[line] = 1;
     wait_free(bim[bim.size()-1].bi, 1);
     ev_expect[VH_EV_BI_TIMEOUT]++;
     check_events("timeout beside a dirty LLC copy");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 1, "nothing home, line dirty in the LLC");
+    check_reinstalled(line, holders, 1, ev_state, ev_owner, "nothing home, line dirty in the LLC");
     drain_all();
 
     // The same with the pass held back: a request in the set carries the reinstall and is
@@ -1362,6 +1402,8 @@ module tb_sf;
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
     holders = bim[bim.size()-1].vec;
+    ev_state = bim[bim.size()-1].own_state;
+    ev_owner = bim[bim.size()-1].owner;
     way = bim[bim.size()-1].bi;
     for (int n = 0; n < 400 && !(sf_p0_req_valid && sf_p0_req_kind == VH_OPK_BIR); n++) step();
     if (!sf_p0_req_valid) fail("no reinstall request");
@@ -1374,7 +1416,7 @@ module tb_sf;
     if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
       fail("reinstall by a request");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 0, "reinstall by a request");
+    check_reinstalled(line, holders, 0, ev_state, ev_owner, "reinstall by a request");
 
     // A request for another line of the set carries a reinstall beside a dirty LLC copy, so the
     // LLC is asked about the reinstalled line and not about the request's own
@@ -1386,6 +1428,8 @@ module tb_sf;
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
     holders = bim[bim.size()-1].vec;
+    ev_state = bim[bim.size()-1].own_state;
+    ev_owner = bim[bim.size()-1].owner;
     way = bim[bim.size()-1].bi;
     llc_dirty[line] = 1;
     for (int n = 0; n < 400 && !(sf_p0_req_valid && sf_p0_req_kind == VH_OPK_BIR); n++) step();
@@ -1397,7 +1441,8 @@ module tb_sf;
     ev_expect[VH_EV_BI_TIMEOUT]++;
     check_events("reinstall beside a dirty LLC copy by a request");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 1, "reinstall beside a dirty LLC copy by a request");
+    check_reinstalled(line, holders, 1, ev_state, ev_owner,
+                      "reinstall beside a dirty LLC copy by a request");
 
     // A holding entry in a full buffer hands its own slot to the victim of its reinstall
     snp_mode = MODE_TIMEOUT;
@@ -1408,6 +1453,8 @@ module tb_sf;
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
     holders = bim[bim.size()-1].vec;
+    ev_state = bim[bim.size()-1].own_state;
+    ev_owner = bim[bim.size()-1].owner;
     way = bim[bim.size()-1].bi;
     for (int n = 0; n < 400 && !(sf_p0_req_valid && sf_p0_req_kind == VH_OPK_BIR); n++) step();
     tick_period = 0;
@@ -1445,6 +1492,8 @@ module tb_sf;
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
     holders = bim[bim.size()-1].vec;
+    ev_state = bim[bim.size()-1].own_state;
+    ev_owner = bim[bim.size()-1].owner;
     timeout_keep = holders & ~(holders - 32'd1);
     drain_all();
     ev_expect[VH_EV_BI_TIMEOUT]++;
@@ -1454,7 +1503,7 @@ module tb_sf;
     if (m_hit_way(line) < 0) fail("reinstalled line missing from the model");
     else if (m_holders(set, m_hit_way(line)) !== timeout_keep) fail("reinstalled holders");
     expect_replay(line, 0);
-    check_reinstalled(line, timeout_keep, 1, "dirty data home");
+    check_reinstalled(line, timeout_keep, 1, ev_state, ev_owner, "dirty data home");
     drain_all();
 
     // Data promised home never arrives: the second timeout closes the line buffer, which fills the
@@ -1474,6 +1523,8 @@ module tb_sf;
     watch_sla = line;
     watch_bia = 0;
     holders = bim[bim.size()-1].vec;
+    ev_state = bim[bim.size()-1].own_state;
+    ev_owner = bim[bim.size()-1].owner;
     drain_all();
     ev_expect[VH_EV_BI_TIMEOUT] += 2;
     ev_expect[VH_EV_UNCONTAINED]++;
@@ -1483,10 +1534,68 @@ module tb_sf;
     if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
       fail("reinstall after lost data");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 1, "data promised home and lost");
+    check_reinstalled(line, holders, 1, ev_state, ev_owner, "data promised home and lost");
     tick_period = 0;
     timeout_no_data = 0;
     abort_delay = 25;
+
+    // Two silent cores, the higher-numbered one the owner in O: the reinstall keeps that owner
+    tick_period = 10;
+    set = 2;
+    fill_set(set);
+    for (int w = 0; w < WAYS; w++) begin
+      automatic op_t op = make_op(VH_OPK_REQ, {m_tag[set][w], SET_W'(set)}, 16'd0);
+      op.forced = 1;
+      op.f_state = VH_SF_O;
+      op.f_owner = 5'd20;
+      op.f_sharers = 32'd1 << 3;
+      pending.push_back(op);
+      drain_pipe();
+    end
+    snp_mode = MODE_TIMEOUT;
+    timeout_dhome = 0;
+    timeout_keep = 32'hffff_ffff;
+    abort_delay = 2;
+    force_victim(set, 1000);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    holders = bim[bim.size()-1].vec;
+    if (holders !== ((32'd1 << 20) | (32'd1 << 3)) || bim[bim.size()-1].own_state != VH_SF_O)
+      fail("victim is not the forced O line");
+    wait_free(bim[bim.size()-1].bi, 1);
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("timeout with a silent owner above a silent sharer");
+    expect_replay(line, 0);
+    check_reinstalled(line, holders, 0, VH_SF_O, 5'd20, "silent owner above a silent sharer");
+    drain_all();
+
+    // Data home from a core whose SnpResp never counts: after the timeout the data still fills
+    // the LLC, and the silent cores go back as sharers
+    snp_mode = MODE_TIMEOUT;
+    set = 3;
+    fill_set(set);
+    timeout_dhome = 0;
+    timeout_data_uncounted = 1;
+    timeout_keep = 32'hffff_ffff;
+    closes = 0;
+    abort_delay = 25;
+    force_victim(set, 1100);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    watch_sla = line;
+    watch_bia = 0;
+    holders = bim[bim.size()-1].vec;
+    ev_state = bim[bim.size()-1].own_state;
+    ev_owner = bim[bim.size()-1].owner;
+    drain_all();
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("data home without a counted SnpResp");
+    if (closes != 0) fail($sformatf("%0d closes of a buffer whose data had come", closes));
+    if (watch_bia != 1) fail($sformatf("uncounted data written to the LLC %0d times", watch_bia));
+    expect_replay(line, 0);
+    check_reinstalled(line, holders, 1, ev_state, ev_owner, "data home without a counted SnpResp");
+    tick_period = 0;
+    timeout_data_uncounted = 0;
 
     // Three back-invalidations time out on the same tick: each is counted and logged with its own
     // entry and line
@@ -1547,6 +1656,8 @@ module tb_sf;
       snp_mode = MODE_ANSWER;
       line = bim[bim.size()-1].sla;
       holders = bim[bim.size()-1].vec;
+      ev_state = bim[bim.size()-1].own_state;
+      ev_owner = bim[bim.size()-1].owner;
       bi = bim[bim.size()-1].bi;
       bir_grants.delete();
       for (int n = 0; n < 400 && bir_grants.size() == 0; n++) step();
