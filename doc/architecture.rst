@@ -202,19 +202,25 @@ entry with nothing else to do gives its own slot to the victim in the same cycle
 buffer cannot hold the reinstall up. An entry named by a waiting pass request is not handed
 out again before the grant, because the request carries the entry's line.
 
-The state a reinstall writes depends on where the current data is. If a snoopee promised
-data home or sent dirty data, or the LLC holds the line dirty, the silent cores go back as
-sharers (S) with no owner, and later requests get the data from the LLC. Otherwise the
-lowest of them becomes the owner, in U when alone and in O with the rest as sharers. We
-need the first case because an owner in U that is really an SC copy would forward clean
-data on SnpUniqueFwd, and the home would then drop the dirty LLC copy as stale. The entry
-hands its flag (``ent_dhome`` or ``ent_dirty``) to P3 with its vector and tag. The op that
-carries the reinstall can belong to another line of the set, so the LLC tag stage cannot
-use its own hit. Instead the SF sends the reinstalled tag (``sf_p4_re_tag``, a P4 register)
-and the LLC tag stage compares it with every way of its P4 row, which holds the same set.
-It answers ``llt_p4_re_dirty`` in the same cycle, and a way with an uncorrectable tag does
-not count. The SF folds the answer into the row it builds in P4, so the pass takes no extra
-cycle and the 32-cycle free bound is unchanged.
+The state a reinstall writes depends on where the current data is and on who the evicted
+line named as owner. If a snoopee promised data home or sent dirty data, or the LLC holds
+the line dirty, the silent cores go back as sharers (S) with no owner, and later requests
+get the data from the LLC. We need this because an owner in U that is really an SC copy
+would forward clean data on SnpUniqueFwd, and the home would then drop the dirty LLC copy
+as stale. Otherwise a silent owner of the evicted line goes back as owner in its old state
+(U or O) with the other silent cores as sharers, and without one they all go back as
+sharers. We never pick an owner among the silent cores, because the one we pick may hold
+an SC copy beside another core's SD copy. It would forward on SnpSharedFwd and leave the
+line S, and the real owner could later upgrade its dirty copy to a clean UC. The insert
+stores the victim's owner and state with its vector (``ent_owner``, ``ent_own_state``),
+and the state drops to S when the job ends with the owner answered. The entry hands its
+flag (``ent_dhome`` or ``ent_dirty``), the owner and its state to P3 with its vector and
+tag. The op that carries the reinstall can belong to another line of the set, so the LLC
+tag stage cannot use its own hit. Instead the SF sends the reinstalled tag
+(``sf_p4_re_tag``, a P4 register) and the LLC tag stage compares it with every way of its
+P4 row, which holds the same set. It answers ``llt_p4_re_dirty`` in the same cycle, and a
+way with an uncorrectable tag does not count. The SF folds the answer into the row it
+builds in P4, so the pass takes no extra cycle and the 32-cycle free bound is unchanged.
 
 If a core promised data home and it has not arrived when the timer runs out a second time,
 the SF pulses ``sf_dbuf_close_valid`` with the entry in ``sf_dbuf_close_bi``. The line
@@ -222,6 +228,16 @@ buffer fills every missing chunk with 0 and sets its poison, and answers with it
 ``dbuf_sf_done_valid``. The entry then carries on as if the data had arrived. The line
 buffer must ignore a close for a buffer that has already reported done, because the data
 can complete in the cycle the close is sent.
+
+A core can send its SnpData while its SnpResp never counts, for example one in an
+undefined state that the ingress drops. The beats still land in the entry's buffer, and
+for a back-invalidation they may be the only dirty copy. So when the first timeout ends
+the job without a promise of data, the entry closes its buffer at once instead of
+freeing. A buffer that took nothing reports done clean, and the entry goes on to its
+reinstall. A buffer that took dirty beats reports done with ``dbuf_sf_done_pdirty`` set,
+and the entry asks for a BIA pass like any entry with data home, with a missing beat
+poisoned. The close adds a few cycles to a timeout without data, and ``unit_sf`` still
+sees such an entry free within 15 to 18 cycles of its timeout, inside the 32-cycle bound.
 
 Data path
 ---------

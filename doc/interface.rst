@@ -414,8 +414,15 @@ and others may share it. The vector may list cores that no longer hold the line,
 silent loss is allowed on the home's side only in that direction: the SF is a superset of
 the caches and never a subset.
 
-The LLC is non-inclusive. A valid LLC copy means that no core holds the line in E or M,
-and at most one of a dirty LLC copy and a core in M or O holds the line dirty.
+The LLC is non-inclusive. A valid LLC copy, clean or dirty, means that no core holds the
+line in E, M or O (UC, UD or SD), so at most one dirty copy ever exists and a dirty LLC
+copy is the current data. A core in SD beside a clean LLC copy is not allowed. The clean
+copy equals memory while the SD copy is newer, so the LLC would hold a stale line, and a
+read that the slice serves from the LLC because the owner never answered its snoop would
+return it. No flow creates the pair either. A WriteBackClean allocates only when no other
+owner remains, and every other fill of the LLC (a WriteBackDirty, an I/O write, an atomic,
+back-invalidation data, or dirty data from a snoopee that keeps no copy) follows the
+removal of the writer or of every core copy.
 
 Home decisions
 ~~~~~~~~~~~~~~
@@ -801,7 +808,9 @@ A SnpResp with resp 5, 6 or 7 names no state, so the ingress drops it before the
 engine sees it, and its snoop job keeps waiting for that core. If no good SnpResp follows,
 the tracker or back-invalidation timeout ends the job with the core still listed. That is
 the worst case and a safe one, because the SF may list a core that has lost the line but
-must never miss one that holds it.
+must never miss one that holds it. The core may have sent SnpData with the dropped
+SnpResp, and for a back-invalidation that data can be the only copy of the line. It is
+taken home when the timeout ends the job (see ``BI_TIMEOUT`` below).
 
 Errors, ECC and poison
 ----------------------
@@ -851,19 +860,26 @@ its poison bit.
    * - Back-invalidation not answered within ``BI_TIMEOUT``
      - The snoop job ends. The line goes back into the SF with the cores that did not
        answer listed, through a directory pass that the entry asks for itself unless an op
-       in its set gets there first. When a snoopee of the job promised data home or sent
-       dirty data, or the LLC holds the line dirty, they are listed as sharers with no
-       owner (S). The current data is then in the LLC or on its way there, and none of them
-       can hold the line in UC, UD or SD, because a valid LLC copy excludes UC and UD and
-       only one copy is ever dirty. An owner would forward its clean copy and the dirty
-       data would be dropped as stale. Otherwise the lowest-numbered of them is the owner,
-       in U when it is alone and in O otherwise. A clean LLC copy alone keeps that rule,
-       because a core in SD may sit beside it. Data that a snoopee promised home and that
-       is still missing when the timeout runs out a second time is completed with every
-       missing chunk poisoned, and a dirty line then goes into the LLC. That case is also
-       logged as uncontained. Every timeout is counted and offered to the log on its own,
-       one per cycle, so entries that time out together are reported in turn, lowest entry
-       first
+       in its set gets there first. When the evicted entry named an owner (U or O) and
+       that owner did not answer, it is the owner again in the same state, and the other
+       cores are sharers. Otherwise they are sharers with no owner (S), because only the
+       owner can hold the line in UC, UD or SD. For example, a line held SD by core 5 and
+       SC by core 2 goes back as O with owner 5 when neither answers. A way lost to an
+       uncorrectable state word names no owner. When a snoopee of the job promised data
+       home or sent dirty data, or the LLC holds the line dirty, the cores go back as S in
+       every case. The current data is then in the LLC or on its way there, and none of
+       them can hold the line in UC, UD or SD, because only one copy is ever dirty. An
+       owner would forward its clean copy and the dirty data would be dropped as stale.
+       SnpData that the entry's line buffer has taken counts as sent home even when the
+       snoopee's SnpResp never counted (one in an undefined state, for example). When
+       the timeout ends the job and no SnpResp promised data, the entry closes its line
+       buffer. Beats that arrived go into the LLC dirty with any missing chunk poisoned,
+       and a SnpData beat arriving after the close is a stray. Data that a snoopee
+       promised home and that is still missing when the timeout runs out a second time is
+       completed with every missing chunk poisoned, and a dirty line then goes into the
+       LLC. That case is also logged as uncontained. Every timeout is counted and offered
+       to the log on its own, one per cycle, so entries that time out together are
+       reported in turn, lowest entry first
      - ``BI_TIMEOUT``
    * - Poisoned chunk under a partial write
      - The poison is cleared only for a chunk that the write covers completely

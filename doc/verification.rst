@@ -217,6 +217,16 @@ Error, robustness and target tests
        core 0 has dropped the line and dirty lines have pushed it out of the LLC, a read
        from memory must return core 1's data. The single-writer checker watches the LLC
        tags throughout
+   * - ``bi_timeout_dirty_owner``
+     - Every line of an SF set is held SD by core 2 and SC by core 1, a new line evicts one
+       of them, and neither core answers. After the timeout a ReadShared from core 4 must be
+       forwarded by core 2, an Upgrade from core 2 must be granted UD, and after core 2's
+       writeback a read must return its data
+   * - ``bi_dropped_resp_data``
+     - Core 0 holds every line of an SF set dirty and answers the back-invalidation of one
+       with its SnpData and a SnpResp in state 6. The response is logged ``RSP_STRAY`` with
+       its state and htid, the entry times out once with nothing uncontained, the line is
+       in the LLC, and a read returns core 0's data
    * - ``rsp_unknown_opcode``
      - Twelve RSP flits with opcodes 0, 9, 12 and 15 are each logged ``UNKNOWN_OPC`` with
        channel RSP, and snoops and CompAcks still flow afterwards
@@ -359,9 +369,10 @@ built and run by ``make test``.
      - Allocation, victim choice and pins, reads of a row in the cycle it is written,
        back-invalidation buffer, its timeout (also several entries on one tick, each
        counted and logged), the reinstall pass with the set idle and its free bound, the
-       state it writes with and without dirty data home or in the LLC, its backoff with
-       every way pinned, the close of a line buffer missing data, clean data sent home,
-       ECC correction and recovery
+       state it writes with and without dirty data home or in the LLC, a silent owner above
+       a silent sharer kept as owner, its backoff with every way pinned, the close of a
+       line buffer missing data, data taken home without a counted SnpResp, clean data
+       sent home, ECC correction and recovery
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC, the dirty compare for an SF reinstall
    * - ``unit_lld``
@@ -506,7 +517,8 @@ with its fallback, upgrades from a lost copy and the exclusive pair. A message t
 does not expect is an error. The pipeline model steps the directory pipeline cycle by cycle
 with its set interlock, pinned ways, chains, back-invalidation buffer, write-queue holds
 and DAT egress. Both check single writer or many readers, data values, per-line order and
-deadlock.
+deadlock. The message model also checks that no core holds UC, UD or SD beside a valid
+LLC copy, clean or dirty, which the specification states as a rule of the protocol.
 
 The models cover three rules that earlier runs did not:
 
@@ -515,12 +527,13 @@ The models cover three rules that earlier runs did not:
   first. Two requests in flight are enough to fill the queue and overflow. The model grants
   from overflow to any requester with a count, because the order by node number would break
   the symmetry of the caches, so the round-robin order itself is not checked.
-- A back-invalidation snoop can be lost. When every snoop still unanswered was lost, the
-  entry times out, puts those cores back into the SF through its own reinstall pass and
-  then retires. The reinstall lists them as sharers with no owner when a snoopee sent
-  dirty data home or promised it, or the LLC holds the line dirty. Otherwise it chooses
-  the owner among them, in U when alone and O otherwise. A snoop is lost rather than
-  delayed, so no late answer races the timeout.
+- Back-invalidation snoops can be lost, several of one entry at once. When every snoop
+  still unanswered was lost, the entry times out, puts those cores back into the SF
+  through its own reinstall pass and then retires. The reinstall lists them as sharers
+  with no owner when a snoopee sent dirty data home or promised it, or the LLC holds the
+  line dirty. Otherwise the evicted line's owner, when it is among them, is the owner
+  again in its old state (U or O), and without it they are all sharers. A snoop is lost
+  rather than delayed, so no late answer races the timeout.
 - The pipeline model has an I/O ReadNoSnp (SnpOnce to an owner, else the LLC, else memory),
   whose CompData waits in an in-order DAT egress queue with core CompData from the LLC and
   memory. CompData forwarded by a snoopee goes to the requester directly. A tracker hands
@@ -535,16 +548,20 @@ The models cover three rules that earlier runs did not:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 6,120,584
-     - 164 s
+     - 6,212,105
+     - 373 s
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 39 s
+     - 76 s
      - no error
 
-Both ran in one ``make model JOBS=2`` of about four minutes, builds included, on the
-machine shared with other builds.
+Both were built by ``make model JOBS=2`` and ran while other builds kept the load average
+of the 8-core machine above 20. The pipeline model finished inside ``make model``. Its
+300-second limit stopped the message model at 5.7 million states, so the figure above is
+from a run of the same binary without the limit, whose two threads used 356 s of CPU time
+in 373 s. The state count is 1.5% above that of the earlier rule, which took 164 s on a
+quieter machine, so with two free cores the run should take about three minutes.
 
 Before the reinstall rule was changed, the message model failed "memory is current when
 nothing is dirty". Core 1 holds the line in M and core 2 gets it by forwarding, so core 1
@@ -555,12 +572,25 @@ found core 2 as the one other holder and sent it SnpUniqueFwd. Core 2 forwarded 
 clean copy as UC, the dirty LLC copy was dropped, and memory was stale with no dirty copy
 anywhere. ``bi_timeout_dirty_home`` replays this sequence at the top level.
 
-A first candidate reinstalled as sharers only when the LLC held the line or the entry had
-received snoop data. It fails the same invariant when the timeout and the reinstall fall
-between a SnpResp with dhome and its SnpData, because the data then reaches the LLC
-after core 2 has been made owner. The run that found it lost snoops only while no
-request was in flight (1,066,285 states, 45 s on one thread). The rule in the
-specification therefore also counts data that was promised, and the model follows it.
+A first candidate for the dirty-data rule reinstalled as sharers only when the LLC held
+the line or the entry had received snoop data. It fails the same invariant when the
+timeout and the reinstall fall between a SnpResp with dhome and its SnpData, because the
+data then reaches the LLC after core 2 has been made owner. The run that found it lost
+snoops only while no request was in flight (1,066,285 states, 45 s on one thread). The
+rule in the specification therefore also counts data that was promised, and the model
+follows it.
+
+An earlier rule made one of the silent cores the owner (the lowest-numbered in the RTL,
+any of them in the model), in U when alone and in O otherwise. With two snoops of one
+entry lost, the message model fails "snoop filter owner matches a unique or dirty copy"
+after 40,867 states (2 s). Core 1 holds the line in M and core 2 gets it by forwarding, so
+core 1 is SD and core 2 SC. An SF eviction back-invalidates both and both snoops are lost.
+The reinstall makes core 2 the owner in O, and once the entry retires the SF names core 2
+while core 1 holds the dirty copy. A later read is forwarded by core 2, the line becomes
+S, and core 1 can then upgrade its dirty copy to a clean UC. The model now remembers the
+owner and state of the evicted line, and the constant ``REINSTALL_KEEPS_OWNER`` set to
+false brings the earlier rule back. ``bi_timeout_dirty_owner`` replays the sequence at the
+top level.
 
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
@@ -568,15 +598,16 @@ out I/O requests, atomics, CleanShared, MakeInvalid, prefetch decline, QoS class
 timeouts other than the back-invalidation one, missing snoop data, errors, poison and
 malformed input, treats snoop fan-out and the two data beats as single steps, and
 abstracts data to a current or stale bit. Lost snoops are limited so that the run stays
-under five minutes on two threads. One snoop is lost per run, only while no request is in
-flight, and from then on the caches send one request at a time. So the model does not
-check a request that races a lost snoop, its timeout or its reinstall, or two requests on
-a line after a reinstall. With two requests in flight after the loss, runs passed 10
-million states without an error and without finishing. The pipeline model has two cores and one I/O
-agent that writes or reads line 0, three lines in two sets with one SF and one LLC way
-each, two trackers, one back-invalidation entry and two write-queue slots. Cores run
-unique reads only, and it leaves out sharers, writebacks, partial writes, replacement,
-ECC, scrub, B-error passes, RSP and SNP egress and the retry path.
+under five minutes on two threads. Snoops are lost from one back-invalidation per run, any
+number of them, only while no request is in flight, and from then on the caches send one
+request at a time. So the model does not check a request that races a lost snoop, its
+timeout or its reinstall, or two requests on a line after a reinstall. With two requests
+in flight after the loss, runs passed 10 million states without an error and without
+finishing. The pipeline model has two cores and one I/O agent that writes or reads line 0,
+three lines in two sets with one SF and one LLC way each, two trackers, one
+back-invalidation entry and two write-queue slots. Cores run unique reads only, and it
+leaves out sharers, writebacks, partial writes, replacement, ECC, scrub, B-error passes,
+RSP and SNP egress and the retry path.
 
 Each rule below was switched off in a variant run and the checker found the
 counterexample shown. The rules are in the specification.
@@ -624,6 +655,10 @@ counterexample shown. The rules are in the specification.
      - The reinstalled owner holds a clean copy, forwards it on SnpUniqueFwd, and the
        dirty LLC copy is dropped (message model)
      - ``bi_timeout_dirty_home``, ``unit_sf``
+   * - A reinstall names as owner only the evicted line's owner, when it did not answer
+     - A silent SC core is made owner beside the silent SD owner, and the SF no longer
+       names the dirty copy (message model)
+     - ``bi_timeout_dirty_owner``, ``unit_sf``
    * - A tracker hands its line on once its completion has left egress
      - A ReadNoSnp's CompData waits for DAT credit while the next read of the line is
        served by forwarding and completes first (pipeline model)

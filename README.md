@@ -47,7 +47,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `prefetch` |
 | 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned, and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass, which lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
+| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk | `unit_llt`, `unit_lld`, `rs_llc_hit` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore with one dirty owner | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read` |
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped, completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats` |
@@ -68,7 +68,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | RTL line and branch coverage, unit and top-level tests merged | 99.5% of lines, 98.9% of branches, 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
 | Formal proofs | 71 property rows proved, those of the tracker CAM bounded at depth 10 | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model 6,120,584 states in 164 s, pipeline model 1,923,988 states in 39 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Protocol models | message model 6,212,105 states in 373 s (356 s of CPU time) on a loaded machine, pipeline model 1,923,988 states in 76 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, ASAP7 cells | 671,625, of them 67,943 flip-flops and 773 macros | none stated | `make synth`, `python3 syn/table.py` |
 | Full-size slice, area | 731,541 um2, of it 648,121 um2 in macros | none stated | `make synth`, `python3 syn/table.py` |
 | Worst setup slack at the slow corner, 2,500 ps clock, before placement | -1,981 ps, 2,566 of 177,040 endpoints failing; every one of the 40 worst paths starts at the P1 set address register with its 362 unbuffered loads | 0 ps or more | `make synth` |
@@ -260,10 +260,6 @@ found by review, with its reason.
   little progress and the walk waits until the traffic eases. A demand read that finds an
   uncorrectable chunk in a dirty line does not rewrite it poisoned (only the scrubber
   does), and a clean line with an uncorrectable chunk seen by both can be counted twice.
-- A back-invalidation entry whose SnpData arrives while the SnpResp of the same core never
-  counts (for example one with an undefined state) does not take that data home, so the
-  dirty data is lost. With several silent cores, one of them dirty and nothing home, the
-  lowest-numbered core is reinstalled as owner even if another holds the dirty copy.
 - When a snoop and its data time out together, the line is written poisoned even if the
   snoop engine later reports that no data was promised home.
 - If a B-error restore pass is replayed and a read granted UC reaches the failed write in
@@ -295,10 +291,12 @@ found by review, with its reason.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built, and the 20-cycle atomic chain step in the
   architecture measures 21 cycles on one seed.
-- The message model loses one back-invalidation snoop per run, only while no request is in
-  flight, and sends one request at a time after it, so that it finishes in five minutes on
-  2 threads. Requests racing a lost snoop and its reinstall are not checked. The specification
-  allows a dirty core copy (SD) beside a clean LLC copy, and the message model's invariant
-  forbids it. One of the two is wrong, and this has not been settled.
+- `make model JOBS=2` stops the message model at its 300-second limit while other builds
+  load the machine (load average above 20 on 8 cores). Without the limit it finishes with
+  no error in 373 s, using 356 s of CPU time on its two threads, so it has not yet been
+  shown to meet five minutes on two free cores.
+- The message model loses snoops of one back-invalidation per run, only while no request is
+  in flight, and sends one request at a time after the first loss, so that it finishes in
+  five minutes on 2 threads. Requests racing a lost snoop and its reinstall are not checked.
 - Only the tracker CAM proof is bounded (depth 10); the arbiter's retry order in
   `vh_arb_owed` has no proof.
