@@ -211,16 +211,18 @@ as stale. Otherwise a silent owner of the evicted line goes back as owner in its
 (U or O) with the other silent cores as sharers, and without one they all go back as
 sharers. We never pick an owner among the silent cores, because the one we pick may hold
 an SC copy beside another core's SD copy. It would forward on SnpSharedFwd and leave the
-line S, and the real owner could later upgrade its dirty copy to a clean UC. The insert
-stores the victim's owner and state with its vector (``ent_owner``, ``ent_own_state``),
-and the state drops to S when the job ends with the owner answered. The entry hands its
-flag (``ent_dhome`` or ``ent_dirty``), the owner and its state to P3 with its vector and
-tag. The op that carries the reinstall can belong to another line of the set, so the LLC
-tag stage cannot use its own hit. Instead the SF sends the reinstalled tag
-(``sf_p4_re_tag``, a P4 register) and the LLC tag stage compares it with every way of its
-P4 row, which holds the same set. It answers ``llt_p4_re_dirty`` in the same cycle, and a
-way with an uncorrectable tag does not count. The SF folds the answer into the row it
-builds in P4, so the pass takes no extra cycle and the 32-cycle free bound is unchanged.
+line S, and the real owner could later upgrade its dirty copy to a clean UC. Every silent
+core goes into the sharer vector, the owner included, because the tracker takes a core as
+listed only from that vector. The insert stores the victim's owner and state with its
+vector (``ent_owner``, ``ent_own_state``), and the state drops to S when the job ends with
+the owner answered. The entry hands its flag (``ent_dhome`` or ``ent_dirty``), the owner
+and its state to P3 with its vector and tag. The op that carries the reinstall can belong
+to another line of the set, so the LLC tag stage cannot use its own hit. Instead the SF
+sends the reinstalled tag (``sf_p4_re_tag``, a P4 register) and the LLC tag stage compares
+it with every way of its P4 row, which holds the same set. It answers ``llt_p4_re_dirty``
+in the same cycle, and a way with an uncorrectable tag does not count. The SF folds the
+answer into the row it builds in P4, so the pass takes no extra cycle and the 32-cycle
+free bound is unchanged.
 
 If a core promised data home and it has not arrived when the timer runs out a second time,
 the SF pulses ``sf_dbuf_close_valid`` with the entry in ``sf_dbuf_close_bi``. The line

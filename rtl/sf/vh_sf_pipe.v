@@ -439,20 +439,20 @@ module vh_sf_pipe #(
   wire [TAG_W-1:0] p4_rec_tag = p4_tagw[p4_rec_way*TD_W+:TAG_W];
 
   // Reinstalled line: the evicted line's owner keeps its place and its U or O state when it did
-  // not answer, and the other unanswered cores go back as sharers. Any other silent core held at
-  // most a clean shared copy, so without that owner they all go back as sharers with no owner.
-  // When dirty data came home or the LLC holds the line dirty they are sharers in any case,
-  // because the current data is then in the LLC. An owner there would forward its clean copy and
-  // the dirty LLC copy would be dropped as stale.
+  // not answer. Any other silent core held at most a clean shared copy, so without that owner
+  // they all go back as sharers with no owner. When dirty data came home or the LLC holds the
+  // line dirty they are sharers in any case, because the current data is then in the LLC. An
+  // owner there would forward its clean copy and the dirty LLC copy would be dropped as stale.
+  // The sharer vector keeps the owner's bit, because the tracker takes a core as listed only
+  // from that vector.
   wire re_any = |p4_re_vec;
   wire re_beside_dirty = p4_re_shared || pipe_llt_p4_re_dirty;
   wire re_keep_owner = (p4_re_state == VH_SF_U || p4_re_state == VH_SF_O) && !re_beside_dirty;
-  wire [VH_CORE_N-1:0] re_others = p4_re_vec & ~(32'd1 << p4_re_owner);
   reg [SD_W-1:0] re_new_state;
 
   always @* begin
     if (!re_any) re_new_state = {VH_SF_I, {VH_CORE_W{1'b0}}, {VH_CORE_N{1'b0}}};
-    else if (re_keep_owner) re_new_state = {p4_re_state, p4_re_owner, re_others};
+    else if (re_keep_owner) re_new_state = {p4_re_state, p4_re_owner, p4_re_vec};
     else re_new_state = {VH_SF_S, {VH_CORE_W{1'b0}}, p4_re_vec};
   end
 

@@ -428,8 +428,9 @@ module tb_sf;
     return 1;
   endfunction
 
-  // Puts the unanswered cores back. The evicted line's owner keeps its state when it did not
-  // answer, and beside data that came home or a dirty LLC copy every core is a sharer.
+  // Puts the unanswered cores back, every one in the sharer vector. The evicted line's owner keeps
+  // its state when it did not answer, and beside data that came home or a dirty LLC copy there is
+  // no owner.
   task automatic do_reinstall(op_t op);
     int i = bim_find_bi(op.re_bi);
     int set = int'(op.sla[SET_W-1:0]);
@@ -450,7 +451,7 @@ module tb_sf;
     end else begin
       m_state[set][op.way]   = bim[i].own_state;
       m_owner[set][op.way]   = bim[i].owner;
-      m_sharers[set][op.way] = keep & ~(32'd1 << bim[i].owner);
+      m_sharers[set][op.way] = keep;
     end
     m_plru[set] = m_plru_use(m_plru[set], op.way);
     bim[i].reinstall = 0;
@@ -1070,7 +1071,8 @@ module tb_sf;
     int hw = m_hit_way(line);
     bit own = !shared && (state == VH_SF_U || state == VH_SF_O) && keep[owner];
     bit [1:0] want = own ? state : VH_SF_S;
-    bit [31:0] want_sharers = own ? keep & ~(32'd1 << owner) : keep;
+    // The owner stays in the sharer vector, where the tracker looks for listed cores
+    bit [31:0] want_sharers = keep;
     if (hw < 0) fail($sformatf("%s: reinstalled line missing", where));
     else if (m_state[set][hw] != want || m_holders(
             set, hw
