@@ -549,19 +549,18 @@ The models cover three rules that earlier runs did not:
      - Result
    * - message (``model/vh_msg.m``)
      - 6,212,105
-     - 373 s
+     - 295 s
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 76 s
+     - 67 s
      - no error
 
-Both were built by ``make model JOBS=2`` and ran while other builds kept the load average
-of the 8-core machine above 20. The pipeline model finished inside ``make model``. Its
-300-second limit stopped the message model at 5.7 million states, so the figure above is
-from a run of the same binary without the limit, whose two threads used 356 s of CPU time
-in 373 s. The state count is 1.5% above that of the earlier rule, which took 164 s on a
-quieter machine, so with two free cores the run should take about three minutes.
+Both ran in one ``make model JOBS=2`` while other builds kept the load average of the
+8-core machine at about 20, so the message model finished only just inside the 300-second
+limit. Two earlier runs under a heavier load were stopped at that limit, and the same
+binary run without it took 373 s and 356 s of CPU time on its two threads. The state count
+is 1.5% above that of the earlier rule, which took 164 s on a quieter machine.
 
 Before the reinstall rule was changed, the message model failed "memory is current when
 nothing is dirty". Core 1 holds the line in M and core 2 gets it by forwarding, so core 1
