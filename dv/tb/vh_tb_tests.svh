@@ -146,6 +146,8 @@ class vh_tb_tests;
       "snoop_timeout_owner": t_snoop_timeout_owner();
       "snoop_timeout_sharer": t_snoop_timeout_sharer();
       "axi_berr_restore_replay": t_axi_berr_restore_replay();
+      "bi_dropped_resp_data": t_bi_dropped_resp_data();
+      "bi_timeout_dirty_owner": t_bi_timeout_dirty_owner();
       "bi_data_uncounted_resp": t_bi_data_uncounted_resp();
       "bi_reinstall_dirty_high": t_bi_reinstall_dirty_high();
       "sd_beside_clean_llc": t_sd_beside_clean_llc();
@@ -823,5 +825,6 @@ class vh_tb_tests;
   `include "vh_tb_tests_race.svh"
   `include "vh_tb_tests_bi.svh"
   `include "vh_tb_tests_trk.svh"
+  `include "vh_tb_tests_sf.svh"
   `include "vh_tb_tests_release.svh"
 endclass
