@@ -50,10 +50,14 @@
 #define VH_GRANT_RECLAIM_SHIFT       0
 #define VH_GRANT_RECLAIM_MASK        0x0000FFFFu
 #define VH_GRANT_RECLAIM_RESET       0x00001000u
+/* A write below the floor stores the floor, without PSLVERR */
+#define VH_GRANT_RECLAIM_MIN         0x00000100u
 
 #define VH_QOS_AGING_SHIFT           0
 #define VH_QOS_AGING_MASK            0x000000FFu
 #define VH_QOS_AGING_RESET           0x00000010u
+/* A write of 0 stores 1, without PSLVERR */
+#define VH_QOS_AGING_MIN             0x00000001u
 
 #define VH_SCRUB_CTRL_EN_SHIFT       0
 #define VH_SCRUB_CTRL_EN_MASK        0x00000001u

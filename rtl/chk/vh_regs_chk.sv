@@ -11,7 +11,9 @@ module vh_regs_chk (
     input wire [ 3:0] apb_pstrb,
     input wire        apb_pready,
     input wire        apb_pslverr,
-    input wire        reg_ras_valid
+    input wire        reg_ras_valid,
+    input wire [15:0] cfg_grant_reclaim,
+    input wire [ 7:0] cfg_qos_aging
 );
 
   // Requester side
@@ -53,6 +55,13 @@ module vh_regs_chk (
 
   a_err_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
+
+  // Floors kept by every write
+  a_aging_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_qos_aging != 8'd0);
+
+  a_reclaim_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_grant_reclaim >= 16'h0100);
 
   a_ras_once :
   assert property (@(posedge clk) disable iff (!rst_n) reg_ras_valid |=> !reg_ras_valid);

@@ -131,6 +131,16 @@ module vh_regs (
     end
   endfunction
 
+  // Clamps at write. An aging of 0 would let the highest class win every grant, and a grant
+  // reclaimed before its requester can resend would be lost again on every retry.
+  localparam [31:0] GRANT_RECLAIM_MIN = {16'd0, VH_MIN_GRANT_RECLAIM};
+  localparam [31:0] QOS_AGING_MIN = {24'd0, VH_MIN_QOS_AGING};
+
+  wire [31:0] reclaim_merged = merge(grant_reclaim_reg, apb_pwdata, wmask, GRANT_RECLAIM_MASK);
+  wire [31:0] aging_merged = merge(qos_aging_reg, apb_pwdata, wmask, QOS_AGING_MASK);
+  wire [31:0] reclaim_write = (reclaim_merged < GRANT_RECLAIM_MIN) ? GRANT_RECLAIM_MIN : reclaim_merged;
+  wire [31:0] aging_write = (aging_merged < QOS_AGING_MIN) ? QOS_AGING_MIN : aging_merged;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_timeout_reg   <= TRK_TIMEOUT_RESET;
@@ -146,9 +156,8 @@ module vh_regs (
         trk_timeout_reg <= merge(trk_timeout_reg, apb_pwdata, wmask, TRK_TIMEOUT_MASK);
         VH_REG_PF_THRESH: pf_thresh_reg <= merge(pf_thresh_reg, apb_pwdata, wmask, PF_THRESH_MASK);
         VH_REG_QOS_SHARE: qos_share_reg <= merge(qos_share_reg, apb_pwdata, wmask, QOS_SHARE_MASK);
-        VH_REG_GRANT_RECLAIM:
-        grant_reclaim_reg <= merge(grant_reclaim_reg, apb_pwdata, wmask, GRANT_RECLAIM_MASK);
-        VH_REG_QOS_AGING: qos_aging_reg <= merge(qos_aging_reg, apb_pwdata, wmask, QOS_AGING_MASK);
+        VH_REG_GRANT_RECLAIM: grant_reclaim_reg <= reclaim_write;
+        VH_REG_QOS_AGING: qos_aging_reg <= aging_write;
         VH_REG_SCRUB_CTRL:
         scrub_ctrl_reg <= merge(scrub_ctrl_reg, apb_pwdata, wmask, SCRUB_CTRL_MASK);
         VH_REG_BI_TIMEOUT:

@@ -386,6 +386,28 @@ module tb_regs;
     check("cfg_scrub_en", cfg_scrub_en, 1'b1);
     write(12'h024, 32'h0);
 
+    // Clamps at write, without PSLVERR
+    write(12'h020, 32'h0);
+    read_check(12'h020, 32'd1);
+    check("cfg_qos_aging after a write of 0", cfg_qos_aging, 8'd1);
+    write(12'h020, 32'h0000_ff02);
+    read_check(12'h020, 32'd2);
+    write(12'h020, 32'h0, 4'b0010);
+    read_check(12'h020, 32'd2);
+    write(12'h01c, 32'h0);
+    read_check(12'h01c, 32'h0000_0100);
+    check("cfg_grant_reclaim after a write of 0", cfg_grant_reclaim, 16'h0100);
+    write(12'h01c, 32'h0000_00ff);
+    read_check(12'h01c, 32'h0000_0100);
+    write(12'h01c, 32'h0000_0101);
+    read_check(12'h01c, 32'h0000_0101);
+    write(12'h01c, 32'h0000_3400, 4'b0010);
+    read_check(12'h01c, 32'h0000_3401);
+    write(12'h01c, 32'h0000_0000, 4'b0010);
+    read_check(12'h01c, 32'h0000_0100);
+    write(12'h020, 32'd16);
+    write(12'h01c, 32'h0000_1000);
+
     // Performance counters
     for (int i = 0; i < 12; i++) write(12'h300 + 12'(4 * i), 32'd0);
     @(negedge clk);
