@@ -29,7 +29,11 @@ module vh_arb_chk (
     input wire [`VH_TRK_W+1-1:0] shared_size,
     input wire [`VH_QOS_N*`VH_QOS_SHARE_W-1:0] cfg_qos_share,
     input wire [`VH_QOS_N-1:0] own_room,
-    input wire [`VH_TRK_W+3-1:0] shared_used
+    input wire [`VH_TRK_W+3-1:0] shared_used,
+    input wire [`VH_QOS_AGING_W-1:0] cfg_qos_aging,
+    input wire [`VH_QOS_N-1:0] grant_ok,
+    input wire grant_fire,
+    input wire [`VH_QOS_W-1:0] grant_class
 );
 
   `include "vh_params.vh"
@@ -143,6 +147,33 @@ module vh_arb_chk (
 
   a_pool_floor :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> shared_size != 0);
+
+  // Grant order: while a class is owed a grant and has room, at most QOS_AGING + 3 grants go
+  // to other classes before it gets one. The count restarts when the setting changes.
+  reg [9:0] passed[0:VH_QOS_N-1];
+  reg [`VH_QOS_AGING_W-1:0] aging_seen;
+  always @(posedge clk or negedge rst_n) begin : b_passed
+    integer c;
+    if (!rst_n) begin
+      for (c = 0; c < VH_QOS_N; c = c + 1) passed[c] <= 10'd0;
+      aging_seen <= '0;
+    end else begin
+      aging_seen <= cfg_qos_aging;
+      for (c = 0; c < VH_QOS_N; c = c + 1) begin
+        if (!grant_ok[c] || (cfg_qos_aging != aging_seen)) passed[c] <= 10'd0;
+        else if (grant_fire) passed[c] <= (grant_class == c) ? 10'd0 : passed[c] + 10'd1;
+      end
+    end
+  end
+
+  genvar gq;
+  generate
+    for (gq = 0; gq < VH_QOS_N; gq = gq + 1) begin : g_order
+      a_grant_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (cfg_qos_aging != 0) |-> passed[gq] <= {2'b00, cfg_qos_aging} + 10'd3);
+    end
+  endgenerate
 
   a_event_counted :
   assert property (@(posedge clk) disable iff (!rst_n) arb_ev_valid |-> arb_ev_cnt[arb_ev_class]);

@@ -974,7 +974,7 @@ module tb_arb;
     test_random("random_shares", {7'd8, 7'd8, 7'd8, 7'd8}, 4, 200, 60, 20, 200, 6000);
     test_random("random_shared", {7'd0, 7'd0, 7'd0, 7'd0}, 2, 60, 80, 40, 300, 6000);
     test_random("random_overcommit", {7'd20, 7'd20, 7'd20, 7'd20}, 3, 300, 70, 60, 250, 4000);
-    test_random("random_strict", {7'd2, 7'd4, 7'd8, 7'd16}, 0, 400, 50, 100, 300, 4000);
+    test_random("random_strict", {7'd2, 7'd4, 7'd8, 7'd16}, 1, 400, 50, 100, 300, 4000);
     // Shares at their extremes. A class with share 0 then has only the one-tracker pool, so
     // the traffic is light enough to drain, and every class must have been served.
     test_random("random_all_low", {7'd0, 7'd0, 7'd0, 7'd64}, 4, 300, 20, 4, 40, 3000);
