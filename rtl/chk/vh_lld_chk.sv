@@ -36,6 +36,9 @@ module vh_lld_chk (
     input wire [3:0] q_nonempty,
     input wire scrub_start,
     input wire [1:0] scrub_rd_bank,
+    input wire scrub_want,
+    input wire scrub_due,
+    input wire scrub_slot,
     input wire llt_lld_scrub_valid,
     input wire lld_ras_scrub_done
 );
@@ -68,10 +71,20 @@ module vh_lld_chk (
       && !(fix_issue && (fix_bank == scrub_fix_bank))
       && !(fill_write_valid && (fill_write_bank == scrub_fix_bank)));
 
-  // Scrub reads only on a bank with no demand access queued, one beat at a time
+  // Scrub reads only on a bank with no demand access queued unless its wait ran out, one beat
+  // at a time
   a_scrub_lowest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_start |-> !q_nonempty[scrub_rd_bank] && !scrub_fix_valid);
+      scrub_start |-> (!q_nonempty[scrub_rd_bank] || scrub_slot) && !scrub_fix_valid);
+
+  a_scrub_slot_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_slot |-> !start_valid && (scrub_start || scrub_fix_issue));
+
+  // A scrub access whose wait ran out gets its bank cycle within 8 cycles
+  a_scrub_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_due |-> ##[0:8] (scrub_start || scrub_fix_issue || !scrub_want));
 
   a_scrub_one_beat :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_start |=> !scrub_start [* 3]);

@@ -3,7 +3,8 @@
 // into per-bank queues that keep their order, and one scheduler starts at most one read beat
 // per cycle onto the shared return bus. Both beats of a line are checked before beat 0 is
 // sent, so a clean line with an uncorrectable chunk can be dropped and refetched. The scrub
-// engine reads the ways of one set in cycles that no demand access wants.
+// engine reads the ways of one set in cycles that no demand access wants, and a scrub access
+// that has waited SCRUB_WAIT cycles takes a bank cycle from the demand reads.
 `include "vh_widths.vh"
 
 module vh_lld #(
@@ -249,10 +250,36 @@ module vh_lld #(
     end
   end
 
+  // Scrub share
+  // A scrub beat read or scrub write-back that has waited SCRUB_WAIT cycles gets the next cycle
+  // in which neither beat 1 of a demand read nor a fill write uses the pipeline or its bank. No
+  // demand read starts in that cycle, and no new fill of that bank is fetched until then.
+  localparam [4:0] SCRUB_WAIT = 5'd8;
+  wire scrub_rd_valid;
+  wire [BANK_W-1:0] scrub_rd_bank;
+  wire scrub_rtn_busy;
+  wire scrub_fix_valid;
+  wire [BANK_W-1:0] scrub_fix_bank;
+  wire scrub_start;
+  wire scrub_fix_issue;
+  reg [4:0] scrub_wait;
+
+  wire scrub_rd_ready = scrub_rd_valid && !scrub_rtn_busy && !scrub_fix_valid;
+  wire scrub_want = scrub_rd_ready || scrub_fix_valid;
+  wire [BANK_W-1:0] scrub_bank = scrub_fix_valid ? scrub_fix_bank : scrub_rd_bank;
+  wire scrub_due = scrub_want && (scrub_wait == SCRUB_WAIT);
+  wire scrub_slot = scrub_due && !rd1_valid && !(fill_write_valid && (fill_write_bank == scrub_bank));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_wait <= 5'd0;
+    else if (!scrub_want || scrub_start || scrub_fix_issue) scrub_wait <= 5'd0;
+    else if (scrub_wait != SCRUB_WAIT) scrub_wait <= scrub_wait + 1'b1;
+  end
+
   // Read start choice
   // A line read holds the return bus for two cycles, so no read starts while beat 1 of the
   // previous one is read.
-  wire start_free = !rd1_valid;
+  wire start_free = !rd1_valid && !scrub_slot;
   reg [BANK_N-1:0] head_read_ok;
   always @* begin : read_ready
     integer b;
@@ -316,7 +343,8 @@ module vh_lld #(
   always @* begin : fill_ready
     integer b;
     for (b = 0; b < BANK_N; b = b + 1) begin
-      fill_cand[b] = q_nonempty[b] && q_head[b][QE_FILL] && !fill_fetch[b];
+      fill_cand[b] = q_nonempty[b] && q_head[b][QE_FILL] && !fill_fetch[b]
+          && !(scrub_due && (scrub_bank == b[BANK_W-1:0]));
     end
   end
 
@@ -428,21 +456,16 @@ module vh_lld #(
   wire [VH_BEAT_CW-1:0] fix_data;
 
   // Scrub beat reads
-  // A scrub beat takes the start slot only when no demand read starts and no demand read or
-  // fill is queued for its bank, so it delays no demand access. One scrub beat at a time is in
-  // the read stages or waits for its write-back.
-  wire scrub_rd_valid;
-  wire [BANK_W-1:0] scrub_rd_bank;
+  // Before its wait runs out, a scrub beat takes the start slot only when no demand read starts
+  // and no demand read or fill is queued for its bank. One scrub beat at a time is in the read
+  // stages or waits for its write-back.
   wire [ROW_W-1:0] scrub_rd_row;
   wire scrub_rd_beat;
   wire scrub_rd_dirty;
-  wire scrub_rtn_busy;
-  wire scrub_fix_valid;
-  wire [BANK_W-1:0] scrub_fix_bank;
   wire [ADDR_W-1:0] scrub_fix_addr;
   wire [VH_BEAT_CW-1:0] scrub_fix_data;
-  wire scrub_start = scrub_rd_valid && !start_valid && !rd1_valid && !scrub_rtn_busy
-      && !scrub_fix_valid && !q_nonempty[scrub_rd_bank];
+  assign scrub_start = scrub_rd_ready && !start_valid && !rd1_valid
+      && (scrub_slot || !q_nonempty[scrub_rd_bank]);
   wire scrub_rtn_lost_valid;
   wire [VH_WAY_W-1:0] scrub_rtn_lost_way;
   wire [VH_WAY_N-1:0] scrub_written;
@@ -490,8 +513,8 @@ module vh_lld #(
     end
   end
 
-  wire fix_issue = fix_valid && !bank_busy[fix_bank];
-  wire scrub_fix_issue = scrub_fix_valid && !bank_busy[scrub_fix_bank]
+  wire fix_issue = fix_valid && !bank_busy[fix_bank] && !(scrub_slot && (fix_bank == scrub_bank));
+  assign scrub_fix_issue = scrub_fix_valid && !bank_busy[scrub_fix_bank]
       && !(fix_issue && (fix_bank == scrub_fix_bank));
 
   // Banks
