@@ -1,9 +1,10 @@
 // Read-return path of the LLC data array. A read beat passes stage B while its bank is
 // accessed, stage A with the raw beat, and stage D with the corrected beat, and then goes onto
-// the shared return bus. A beat with a corrected error is kept in a one-entry register until
-// its bank has a free cycle to take the write-back. Error events are reported from stage A.
-// Scrub beats take the same stages but never reach the bus, and have a write-back register of
-// their own.
+// the shared return bus. A beat with a corrected error, or a beat of a dirty line with an
+// uncorrectable chunk, is kept in a one-entry register until its bank has a free cycle to take
+// the write-back. Error events are reported from stage A, and we keep the last few clean beats
+// reported uncorrectable so that a second reader does not report them again. Scrub beats take
+// the same stages but never reach the bus, and have a write-back register of their own.
 `include "vh_widths.vh"
 
 module vh_lld_rtn #(
@@ -227,9 +228,9 @@ module vh_lld_rtn #(
     end else begin
       a_stale <= b_filled;
       d_stale <= a_stale || a_filled;
-      d_fix <= a_valid && !a_scrub && (|a_ce) && !a_any_ue;
-      // A scrub beat of a dirty line is also written back when a chunk is uncorrectable, with
-      // that chunk poisoned
+      // A beat of a dirty line is also written back when a chunk is uncorrectable, with that
+      // chunk poisoned and fresh check bits
+      d_fix <= a_valid && !a_scrub && (((|a_ce) && !a_any_ue) || (a_dirty && a_any_ue));
       d_scrub_fix <= a_valid && a_scrub && (((|a_ce) && !a_any_ue) || (a_dirty && a_any_ue));
     end
   end
@@ -309,6 +310,59 @@ module vh_lld_rtn #(
     lld_trk_rd_done_refetch <= d_drop;
   end
 
+  // Clean beats already reported uncorrectable
+  // A clean line stays bad until it is dropped and its way filled again, so the scrubber and a
+  // demand read can both find it. We keep the last UE_N such beats, drop a second report of
+  // one, and forget a beat once a fill writes its row.
+  localparam UE_N = 4;
+  localparam UE_W = 2;
+  reg [UE_N-1:0] ue_valid;
+  reg [BANK_W-1:0] ue_bank[0:UE_N-1];
+  reg [ROW_W-1:0] ue_row[0:UE_N-1];
+  reg [UE_N-1:0] ue_beat;
+  reg [UE_W-1:0] ue_next;
+  reg [UE_N-1:0] ue_match;
+  reg [UE_N-1:0] ue_filled;
+
+  always @* begin : ue_compare
+    integer u;
+    for (u = 0; u < UE_N; u = u + 1) begin
+      ue_match[u] = ue_valid[u] && (ue_bank[u] == a_bank) && (ue_row[u] == a_row)
+          && (ue_beat[u] == a_beat);
+      ue_filled[u] = fill_write_valid && (fill_write_bank == ue_bank[u])
+          && (fill_write_addr[ROW_W:1] == ue_row[u]);
+    end
+  end
+
+  wire a_clean_ue = a_valid && a_any_ue && !a_dirty;
+  wire ue_repeat = a_clean_ue && (|ue_match);
+  wire ue_insert = a_clean_ue && !(|ue_match) && !a_stale && !a_filled;
+
+  always @(posedge clk or negedge rst_n) begin : ue_state
+    integer u;
+    if (!rst_n) begin
+      ue_valid <= {UE_N{1'b0}};
+      ue_next  <= {UE_W{1'b0}};
+    end else begin
+      for (u = 0; u < UE_N; u = u + 1) begin
+        if (ue_insert && (ue_next == u[UE_W-1:0])) ue_valid[u] <= 1'b1;
+        else if (ue_filled[u]) ue_valid[u] <= 1'b0;
+      end
+      if (ue_insert) ue_next <= ue_next + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin : ue_fields
+    integer u;
+    for (u = 0; u < UE_N; u = u + 1) begin
+      if (ue_insert && (ue_next == u[UE_W-1:0])) begin
+        ue_bank[u] <= a_bank;
+        ue_row[u]  <= a_row;
+        ue_beat[u] <= a_beat;
+      end
+    end
+  end
+
   // Error events
   reg [1:0] ev_chunk;
   reg ev_chunk_found;
@@ -324,8 +378,8 @@ module vh_lld_rtn #(
     end
   end
 
-  wire ev_ce = a_valid && (|a_ce);
-  wire ev_ue = a_valid && a_any_ue;
+  wire ev_ce = a_valid && (|a_ce) && !ue_repeat;
+  wire ev_ue = a_valid && a_any_ue && !ue_repeat;
   wire [SET_W-1:0] a_set = {a_row[VH_WAY_W+:SET_W-BANK_W], a_bank};
 
   always @(posedge clk or negedge rst_n) begin

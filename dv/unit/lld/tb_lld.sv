@@ -578,6 +578,30 @@ module tb_lld;
     wait_idle();
   endtask
 
+  // Fill of one way from a line buffer, with fresh data and no poison
+  task automatic fill_way(input int set, input int way, input int bufi);
+    @(posedge clk);
+    buf_busy[bufi] = 1;
+    fill_cyc[set][way] = cyc;
+    model_known[set][way] = 1;
+    for (int b = 0; b < 2; b++) begin
+      buf_data[bufi][b] = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+      buf_psn[bufi][b] = 4'h0;
+      model_data[set][way][b] = buf_data[bufi][b];
+      model_psn[set][way][b] = 4'h0;
+    end
+    dir_p4_lld_wr_valid <= 1;
+    dir_p4_lld_wr_set <= set[SET_W-1:0];
+    dir_p4_lld_wr_way <= way[3:0];
+    dir_p4_lld_wr_buf <= bufi[6:0];
+    dir_p4_lld_wr_wq <= 0;
+    @(posedge clk);
+    clear_p4();
+    wait_idle();
+  endtask
+
   initial begin
     for (int s = 0; s < SET_N; s++) begin
       set_last[s] = -10;
@@ -774,6 +798,97 @@ module tb_lld;
         $display("idle scrub pass of 16 ways: %0d cycles", cyc - t0);
         if (cyc - t0 > 8 * 16 + 4) fail($sformatf("idle scrub pass took %0d cycles", cyc - t0));
       end
+
+      // A pass of 16 ways under reads that keep every start cycle of the pipeline busy still
+      // ends within its bound, with the reads losing one start cycle per scrub beat
+      begin
+        int t0;
+        int reads0;
+        int trk;
+        reads0 = reads_done;
+        @(posedge clk);
+        scrub_cmd(12, 16'hffff, 16'h0000);
+        t0 = cyc + 1;
+        @(posedge clk);
+        clear_p4();
+        while (scrub_open && cyc - t0 < 4000) begin
+          @(posedge clk);
+          clear_p4();
+          trk = pick_free_trk();
+          if (!lld_p3_busy && trk >= 0)
+            issue_read(4 * ($urandom % 3), $urandom % 16, trk, DST_BUF, 0, 0, 0, 0);
+        end
+        @(posedge clk);
+        clear_p4();
+        $display("scrub pass of 16 ways under load: %0d cycles, %0d reads meanwhile", cyc - t0,
+                 reads_done - reads0);
+        if (scrub_open) fail("scrub pass under load did not end in 4,000 cycles");
+        else if (cyc - t0 > 74 * 16 + 16)
+          fail($sformatf("scrub pass under load took %0d cycles", cyc - t0));
+        if ((reads_done - reads0) * 2 < (cyc - t0) * 3 / 4)
+          fail($sformatf(
+               "only %0d reads in %0d cycles of a scrub pass", reads_done - reads0, cyc - t0));
+        wait_idle();
+      end
+
+      // A demand read rewrites an uncorrectable chunk of a dirty line poisoned with good check
+      // bits, so the next read finds no error
+      ue0 = ue_seen;
+      flip(14, 3, 0, 1 * 73 + 20);
+      flip(14, 3, 0, 1 * 73 + 21);
+      single_read(14, 3, DST_BUF, 1, 0, 4'b0010, 4'b0000);
+      repeat (4) @(posedge clk);
+      if (ue_seen != ue0 + 1) fail($sformatf("dirty UE read: %0d events", ue_seen - ue0));
+      if (peek(14, 3, 0) [1*73+64] !== 1'b1) fail("dirty UE chunk not rewritten poisoned");
+      single_read(14, 3, DST_BUF, 1, 0, 4'b0010, 4'b0000);
+      if (ue_seen != ue0 + 1) fail("dirty UE chunk rewritten with bad check bits");
+
+      // A clean bad beat found by the scrubber and then by a demand read is reported once, and
+      // the other way round too; the scrubber still asks for the drop
+      ue0 = ue_seen;
+      flip(15, 5, 1, 3 * 73 + 7);
+      flip(15, 5, 1, 3 * 73 + 8);
+      @(posedge clk);
+      scrub_cmd(15, 16'h0020, 16'h0000);
+      @(posedge clk);
+      clear_p4();
+      scrub_wait();
+      repeat (4) @(posedge clk);
+      if (ue_seen != ue0 + 1)
+        fail($sformatf("clean UE by the scrubber: %0d events", ue_seen - ue0));
+      if (scrub_drop != 16'h0020) fail($sformatf("clean UE drop %h", scrub_drop));
+      single_read(15, 5, DST_EGR, 0, 1, 0, 0);
+      if (ue_seen != ue0 + 1) fail("clean UE found by the scrubber was reported again by a read");
+
+      flip(15, 6, 0, 0 * 73 + 50);
+      flip(15, 6, 0, 0 * 73 + 51);
+      single_read(15, 6, DST_BUF, 0, 1, 0, 0);
+      if (ue_seen != ue0 + 2) fail("clean UE by a demand read not reported");
+      @(posedge clk);
+      scrub_cmd(15, 16'h0040, 16'h0000);
+      @(posedge clk);
+      clear_p4();
+      scrub_wait();
+      repeat (4) @(posedge clk);
+      if (ue_seen != ue0 + 2) fail("clean UE found by a read was reported again by the scrubber");
+      if (scrub_drop != 16'h0040) fail($sformatf("clean UE drop after a read %h", scrub_drop));
+
+      // A fill of the row ends the memory of it, so a new error there counts again
+      fill_way(15, 6, 51);
+      flip(15, 6, 0, 0 * 73 + 50);
+      flip(15, 6, 0, 0 * 73 + 51);
+      single_read(15, 6, DST_BUF, 0, 1, 0, 0);
+      if (ue_seen != ue0 + 3) fail("clean UE after a fill of its row not reported");
+
+      // Only the last four bad clean beats are kept, so the oldest counts again
+      ue0 = ue_seen;
+      for (int w = 8; w < 12; w++) begin
+        flip(13, w, 0, 2 * 73 + 30);
+        flip(13, w, 0, 2 * 73 + 31);
+        single_read(13, w, DST_BUF, 0, 1, 0, 0);
+      end
+      single_read(15, 5, DST_BUF, 0, 1, 0, 0);
+      if (ue_seen != ue0 + 5) fail($sformatf("five clean UE beats gave %0d events", ue_seen - ue0));
       $display("scrub: %0d passes in all", scrub_passes);
     end
 
