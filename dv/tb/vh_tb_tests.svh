@@ -143,6 +143,9 @@ class vh_tb_tests;
       "wb_unlisted": t_wb_unlisted();
       "axi_write_limit": t_axi_write_limit();
       "bi_timeout_dirty_home": t_bi_timeout_dirty_home();
+      "qos_aging_zero": t_qos_aging_zero();
+      "lld_dirty_ue_read": t_lld_dirty_ue_read();
+      "lld_clean_ue_once": t_lld_clean_ue_once();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -736,25 +739,39 @@ class vh_tb_tests;
     env.finish();
   endtask
 
-  // Figure: 32 cores reading LLC-resident lines at random
+  // Figure: 32 cores reading LLC-resident lines at random. With the scrubber on, every set also
+  // holds a marker line that only the scrubber reads, with a correctable error in it, and the
+  // window runs until the walk has corrected them all.
   task t_bw_llc_hit(bit scrub);
     line_t pool[$];
+    line_t marker[$];
+    int marker_way[$];
+    bit [VH_CHUNK_CW-1:0] marker_good[$];
+    int left[$];
     int window = 20000;
+    int sets = 1 << env.set_w;
     int lines0;
     int lines1;
     int outstanding = 1;
     int finished;
     int reads0;
+    int ce0;
+    int ce1;
+    longint t_start;
     longint t_end;
+    longint t_walked = -1;
+    longint walk_bound;
     real rate;
     string tag = scrub ? "_scrub" : "";
     void'($value$plusargs("outstanding=%d", outstanding));
     start();
     if (scrub) env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0001);
-    for (int k = 0; k < 1024; k++) pool.push_back(env.line_at(k, 40));
+    for (int k = 0; k < sets; k++) pool.push_back(env.line_at(k, 40));
+    if (scrub) for (int k = 0; k < sets; k++) marker.push_back(env.line_at(k, 41));
     foreach (nd[n]) nd[n].max_out = 4;
 
-    // Warm-up: every line goes into the LLC through a dirty writeback
+    // Warm-up: every line goes into the LLC through a dirty writeback, and every marker through
+    // a clean one
     // The run loop is a child of this process too, so count the workers
     // instead of waiting for every fork.
     finished = 0;
@@ -768,6 +785,12 @@ class vh_tb_tests;
             nd[core].write_local(pool[k]);
             t = nd[core].evict_line(pool[k], WB_DIRTY);
           end
+          for (int k = core; k < marker.size(); k += VH_CORE_N) begin
+            vh_tb_txn t = nd[core].read_shared(marker[k]);
+            env.wait_done(t);
+            t = nd[core].evict_line(marker[k], WB_CLEAN);
+            env.wait_done(t);
+          end
           finished++;
         end
       join_none
@@ -776,27 +799,69 @@ class vh_tb_tests;
     env.note("warm-up done");
     settle();
 
-    // Measurement
+    // One flipped data bit per marker; a pass of its set writes it back corrected
+    foreach (marker[k]) begin
+      marker_way.push_back(env.arrays.llt_way(marker[k]));
+      expect_that(marker_way[k] >= 0, $sformatf("backdoor: marker line %h not in the LLC", marker[k]));
+      if (marker_way[k] >= 0) begin
+        marker_good.push_back(env.arrays.lld_chunk(k, marker_way[k], 0, 0));
+        env.arrays.lld_flip(k, marker_way[k], 0, 0, env.rng.range(0, 63));
+        left.push_back(k);
+      end else marker_good.push_back('0);
+    end
+    if (scrub) read_count(VH_EV_LLD_CE, ce0);
+
+    // Measurement. A walk over sets with w ways to read each takes at most 74 x w + 96 cycles
+    // per set, and here w is 2.
+    walk_bound = longint'(sets) * (74 * 2 + 96);
     reads0 = env.mem.rd_total;
     lines0 = 0;
     foreach (nd[n]) lines0 += nd[n].lines_received;
+    t_start = env.now;
     t_end = env.now + window;
-    while (env.now < t_end) begin
+    while (env.now < t_end || (scrub && t_walked < 0 && env.now - t_start <= walk_bound)) begin
+      // A core that holds nearly every line of the pool over a long window drops one of its
+      // clean copies silently and reads it again
       for (int n = 0; n < VH_CORE_N; n++)
       while (nd[n].outstanding() < outstanding) begin
-        line_t l = pool[env.rng.range(0, pool.size()-1)];
+        line_t l;
+        for (int tries = 0; tries < 16; tries++) begin
+          l = pool[env.rng.range(0, pool.size()-1)];
+          if (nd[n].state(l) == VH_ST_I && !nd[n].busy(l)) break;
+        end
+        if (nd[n].state(l) != VH_ST_I && !nd[n].busy(l)) nd[n].silent_drop(l);
         if (nd[n].state(l) == VH_ST_I && !nd[n].busy(l)) void'(nd[n].read_shared(l));
+      end
+      if (scrub && t_walked < 0 && env.now % 256 == 0) begin
+        int still[$];
+        foreach (left[i])
+        if (env.arrays.lld_chunk(left[i], marker_way[left[i]], 0, 0) != marker_good[left[i]])
+          still.push_back(left[i]);
+        left = still;
+        if (left.size() == 0) t_walked = env.now - t_start;
       end
       @(posedge env.vif.clk);
     end
     lines1 = 0;
     foreach (nd[n]) lines1 += nd[n].lines_received;
-    rate = real'(lines1 - lines0) / real'(window);
+    rate = real'(lines1 - lines0) / real'(env.now - t_start);
     expect_that(env.mem.rd_total == reads0, $sformatf(
                 "%0d memory reads during the LLC-hit window", env.mem.rd_total - reads0));
     $display("FIGURE llc_hit_throughput%s %0.3f lines/cycle target >= 0.45", tag, rate);
     expect_that(rate >= 0.45, $sformatf("LLC-hit throughput %0.3f lines per cycle under 0.45", rate
                 ));
+    if (scrub) begin
+      $display("FIGURE scrub_walk_loaded %0d cycles bound <= %0d", t_walked, walk_bound);
+      expect_that(t_walked >= 0, $sformatf(
+                  "scrub walk under load left %0d of %0d marker errors after %0d cycles",
+                  left.size(),
+                  sets,
+                  walk_bound
+                  ));
+      read_count(VH_EV_LLD_CE, ce1);
+      expect_that(ce1 - ce0 == sets, $sformatf(
+                  "ERR_CNT[LLD_CE] rose by %0d during the walk, expected %0d", ce1 - ce0, sets));
+    end
     env.finish();
   endtask
 
@@ -806,4 +871,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_fault.svh"
   `include "vh_tb_tests_race.svh"
   `include "vh_tb_tests_bi.svh"
+  `include "vh_tb_tests_lld.svh"
 endclass
