@@ -241,10 +241,21 @@ cycle to every bank access but not to the bank occupancy.
 A read that corrects a single-bit error writes the corrected beat back to its bank. The
 write-back waits in a one-entry register for a cycle in which no read or fill uses the
 bank, so it never delays either. A fill of the same row decided after the read holds newer
-data, so the write-back is dropped when such a fill is seen. A beat that also has an
-uncorrectable chunk is not written back, because the rewrite would hide that error. A
-second correction that finds the register still full is dropped, and its row is corrected
-by the next read.
+data, so the write-back is dropped when such a fill is seen. A beat of a dirty line with an
+uncorrectable chunk is written back the same way, with that chunk's poison bit set and
+fresh check bits, so the error turns into poison once and later reads find nothing to
+report. A beat of a clean line with an uncorrectable chunk is not written back, because the
+rewrite would hide the error, and the tracker refetches the line instead. A second
+write-back that finds the register still full is dropped, and its row is handled by the
+next read.
+
+A clean line with an uncorrectable chunk stays in the array until the refetch pass or the
+scrubber's drop pass invalidates it, so the scrubber and a demand read can both meet it.
+The read-return path keeps a small table of the last four clean beats it reported
+uncorrectable (bank, row and beat), compared at stage A. A read that matches reports no
+event, and a fill write to the row clears the entry. Four entries are plenty, because an
+entry only has to live from the first report to the drop, which is one scrub pass or one
+refetch.
 
 Each line buffer (64 for trackers, 8 for back-invalidation entries) holds two beats in
 two 1R1W halves, so two writes can land per cycle. Writer data with its byte strobes and
@@ -306,14 +317,30 @@ The RAS unit asks P0 for one scrub pass (kind SCRUB) per set. The pass corrects 
 LLC tag words of the set like any other op, and at P4 the tag stage hands the set to the
 data array with the mask of valid ways that no tracker has pinned and their dirty bits.
 The scrub engine in the data array then reads those ways one beat at a time through the
-normal read stages. A beat is started only in a cycle in which no demand read starts and
-no demand read or fill is queued for its bank, so demand accesses never wait for the
-scrubber. One scrub beat at a time is in the read stages, and it has a write-back register
-of its own, which it always finds free. A beat takes four cycles, so on an idle slice a
-set with 16 ways to read needs 128 cycles.
+normal read stages. A beat is normally started only in a cycle in which no demand read
+starts and no demand read or fill is queued for its bank. One scrub beat at a time is in
+the read stages, and it has a write-back register of its own, which it always finds free.
+A beat takes four cycles, so on an idle slice a set with 16 ways to read needs 128 cycles.
+
+Near the DAT egress limit a demand read starts in every other cycle and its second beat
+fills the cycle between, so the scrubber would never find a free cycle. A counter
+therefore measures how long the current scrub read or scrub write-back has waited. Once it
+reaches 8, the next cycle with no second beat and no fill write on the scrub bank goes to
+the scrubber, and no demand read starts in it. New fills of that bank are not fetched
+while the scrubber waits, so at most two fill writes that were already under way come in
+between, and the access gets its cycle at most 8 cycles after the counter ran out (a bound
+checked by an assertion). A scrub read can thereby pass demand reads and fills queued for
+its bank. That is safe for the same reasons as on an idle bank. A fill decided after the
+pass marks its way, and a fill that lands after the read drops the scrub write-back.
+
+Each scrub beat then costs the demand reads one start cycle, which is half a line at the
+egress limit. In ``bw_llc_hit_scrub`` every set holds two valid ways and the reads keep
+egress busy. A set then takes about 69 cycles, a walk of the slice about 71,000, and the
+reads lose about 6% (0.471 lines per cycle against 0.500 without the scrubber).
 
 The RAS unit asks for the next pass only once the engine reports the end of the current
-one, so at interval 0 the walk moves as fast as idle bank cycles allow.
+one, so at interval 0 the walk moves as fast as idle bank cycles and the scrubber's share
+allow.
 
 A scrub beat with a corrected error is written back, in a free bank cycle like the write-
 back of a demand read. A dirty line with an uncorrectable chunk is written back too, with

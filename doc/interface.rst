@@ -612,11 +612,16 @@ Recording a retry never makes the REQ path wait.
 When a tracker is free and a class with owed grants is below its share or finds room in the
 pool, the slice sends PCrdGrant with that class and holds a tracker for it. The highest such
 class is served, except that a class passed over for ``QOS_AGING`` grants to higher classes
-is served first (the count saturates at 255 and restarts when the class gets a grant). With
-``QOS_AGING`` at 0 every class counts as passed over, so the highest class is always served.
-At most 16 grants are outstanding, and a grant and a new acceptance in one cycle need two
-free trackers. A grant goes out before a RetryAck or Declined, which wait for the next cycle
-in which no grant is sent.
+is served first (the count saturates at 255 and restarts when the class gets a grant).
+Among several such classes the highest goes first. ``QOS_AGING`` is never below 1, because
+a write of 0 stores 1. At most 16 grants are outstanding, and a grant and a new acceptance
+in one cycle need two free trackers. A grant goes out before a RetryAck or Declined, which
+wait for the next cycle in which no grant is sent.
+
+This order bounds the wait of every class. While a class is owed a grant and has room for
+it, at most ``QOS_AGING`` + 3 grants go to other classes before it gets one. For example,
+with ``QOS_AGING`` at 1 and all four classes owed grants with room, the grants go round the
+classes in the order 3, 2, 1, 0.
 
 Within a class a PCrdGrant goes to the requester at the front of the queue, which leaves
 the queue. When the queue is empty it goes round robin by node number to a requester with
@@ -631,6 +636,15 @@ overflow is served, and every retried request is granted in bounded time. While 
 than 128 retried requests of a class wait at once, the overflow stays empty and the grants of
 the class follow the retry order exactly.
 
+No register setting can keep a requester waiting without bound. The shares only decide
+which class a freed tracker goes to, and the pool keeps at least one tracker, so a class
+that waits for room gets it once a tracker frees, and trackers free within the completion
+bound. The grant order above then serves the class, and its queue and overflow serve each
+requester in turn. ``PF_THRESH`` only chooses between acceptance and Declined, which is a
+final answer, so any value is safe (above 64 it declines every PrefetchRead without a live
+grant). The tracker and back-invalidation timeouts only end waits, and every value of their
+fields gives a finite limit.
+
 RetryAck, PCrdGrant and Declined carry the class in qos and htid 0. RetryAck and Declined
 carry the request's txnid, and PCrdGrant carries txnid 0. In every outbound RSP flit a
 field that the message does not use is 0.
@@ -639,7 +653,10 @@ The requester resends one of its retried requests of that class with the credite
 A credited request from a requester holding a live grant of its class is always accepted,
 into the held tracker. A grant that is not used within ``GRANT_RECLAIM`` cycles after its
 PCrdGrant left the slice is reclaimed and logged (``GRANT_RECLAIM``), and its tracker is
-freed. At most one grant is reclaimed per cycle, and none in a cycle that logs a late grant.
+freed. ``GRANT_RECLAIM`` is never below 256 cycles, because a write of less stores 0x100. A
+requester whose credited request reaches the slice within that time always finds its grant,
+while one that is reclaimed would lose it again on every retry. At most one grant is
+reclaimed per cycle, and none in a cycle that logs a late grant.
 A credited request that arrives in the cycle in which its grant would be reclaimed takes the
 grant, and the grant is not reclaimed. A credited request that finds no live grant is
 handled as a new request and logged (``LATE_GRANT``).
@@ -838,7 +855,10 @@ its poison bit.
      - ``LLT_UE``
    * - LLC data uncorrectable
      - A clean line is dropped and the request reads memory. In a dirty line the bad
-       chunks are poisoned
+       chunks are poisoned and written back with good check bits, by a demand read as by
+       the scrubber, so later readers see the poison and no further error. A bad beat of a
+       clean line is counted and logged once, even when both the scrubber and a demand
+       read find it (see the scrubber below)
      - ``LLD_UE``
    * - AXI SLVERR or DECERR on R
      - Every chunk of the beat is poisoned
@@ -990,11 +1010,11 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
    * - 0x01C
      - GRANT_RECLAIM
      - RW
-     - cycles [15:0] = 0x1000
+     - cycles [15:0] = 0x1000. A write of less than 0x100 stores 0x100, without PSLVERR
    * - 0x020
      - QOS_AGING
      - RW
-     - grants [7:0] = 16
+     - grants [7:0] = 16. A write of 0 stores 1, without PSLVERR
    * - 0x024
      - SCRUB_CTRL
      - RW
@@ -1129,20 +1149,37 @@ The scrubber runs while ``SCRUB_CTRL.enable`` is set and initialization has fini
 waits ``interval`` cycles, asks for one scrub pass of the next set, and starts waiting
 again once the pass is issued. A pass corrects the SF and LLC tag words of the set and
 then reads both beats of every valid LLC way of the set that no tracker holds. These data
-reads use only bank cycles that no demand read or write wants, and the next pass is not
-issued before the data reads of the previous one have finished, also at interval 0. On an
-idle slice the data reads of a pass end at most 8 x w + 16 cycles after the pass is
-issued, for w ways to read. Sets are scrubbed in order and the walk wraps. Clearing enable
-restarts the wait.
+reads, and the write-backs they cause, use bank cycles that no demand read or write wants
+while they can. A scrub read or write-back that has waited 8 cycles takes the next cycle in
+which neither the second beat of a demand read nor a fill uses its bank, and no demand read
+starts in that cycle, so it waits at most 16 cycles. The next pass is not issued before the
+data reads of the previous one have finished, also at interval 0. The data reads of a pass
+end at most 8 x w + 16 cycles after the pass is issued on an idle slice, and at most
+74 x w + 16 cycles under any load, for w ways to read. Sets are scrubbed in order and the
+walk wraps. Clearing enable restarts the wait.
+
+The scrubber asks for the next pass 2 cycles after the data reads end, or ``interval`` cycles
+after the previous pass was issued if that is later. With no back-invalidation or B-error restore pass waiting for the
+directory pipeline, a scrub pass is issued at most 72 cycles after it is asked for. At
+interval 0 a walk therefore takes at most 74 x w + 96 cycles per set, where w is the largest
+number of ways read in a set, plus one more pass for each set with a clean line to drop.
+For example, with two valid ways in each of the 1,024 sets, a full walk ends within
+249,856 cycles, also while LLC-hit reads keep DAT egress busy.
 
 A correctable chunk found by these reads is written back corrected (``LLD_CE``). An
 uncorrectable chunk (``LLD_UE``) in a dirty line is rewritten with its poison bit set and
 its data bits as read, so the line stays dirty and the poison reaches the next reader and
-memory. A clean line with an uncorrectable chunk is dropped by a second pass of the same
-set, so the next access reads memory. That pass drops the way only if it still holds the
-same line, clean and not held by a tracker. A way that a request writes after the first
-pass is left to that write. A second pass not yet issued when enable is cleared is given
-up.
+memory. A demand read does the same. A clean line with an uncorrectable chunk is dropped by
+a second pass of the same set, so the next access reads memory. That pass drops the way
+only if it still holds the same line, clean and not held by a tracker. A way that a request
+writes after the first pass is left to that write. A second pass not yet issued when enable
+is cleared is given up.
+
+A demand read can reach such a clean line before the second pass (or the scrubber can read
+a line whose demand refetch has not yet dropped it). The data array keeps the last four
+beats of clean lines that it has reported uncorrectable, by bank, row and beat, until a fill
+writes that row. A later read of one of them reports nothing, so the error is counted and
+logged once.
 
 The event classes, in RAS_STATUS bit order, are: 0 ``UNKNOWN_OPC``, 1 ``BAD_SIZE``,
 2 ``WRONG_SLICE``, 3 ``BAD_SRC_KIND``, 4 ``BAD_NODE``, 5 ``NO_CREDIT``, 6 ``SNP_IN``,

@@ -125,8 +125,12 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
      - 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles after warm-up
      - at least 0.45 lines per cycle
    * - ``lat_llc_hit_scrub``, ``bw_llc_hit_scrub``
-     - As above, with the scrubber enabled at interval 0
-     - as above
+     - As above, with the scrubber enabled at interval 0. In ``bw_llc_hit_scrub`` every
+       set also holds a clean marker line with a single-bit data error that only the
+       scrubber reads, and the window lasts until the walk has corrected all 1,024 of them,
+       at least 20,000 cycles. The walk time is printed as ``scrub_walk_loaded``
+     - as above, and the walk within 1,024 x (74 x 2 + 96) cycles with one ``LLD_CE``
+       per marker
    * - ``atomic_distinct``
      - Atomic throughput: every core keeps an AtomicAdd in flight on each of its four
        LLC-resident lines for 6,000 cycles, in operations per cycle
@@ -179,6 +183,12 @@ Error, robustness and target tests
        ``QOS_SHARE``: class 0 with share 0, shares adding up to 110, and class 3 holding all
        64 trackers. The checks hold whatever the share rule is, and the test prints the
        requests, retries and worst latency per class for the rule to be checked against
+   * - ``qos_aging_zero``
+     - ``QOS_AGING`` written 0 reads back 1 and ``GRANT_RECLAIM`` written 0 reads back
+       0x100, both without PSLVERR. With class 0 at share 0, classes 1 to 3 keep four reads
+       per requester in flight against slow memory, so every tracker is busy and they keep
+       being retried. Sixteen class 0 reads must complete within 30,000 cycles while reads of
+       the other classes still wait for grants, and every RetryAck gets its PCrdGrant
    * - ``grant_reclaim_no_credit``
      - A requester holds its PCrdGrant without resending. The grant is reclaimed and logged
        after ``GRANT_RECLAIM`` cycles, its tracker frees, and the credited resend that
@@ -242,6 +252,16 @@ Error, robustness and target tests
        line, two bits on a clean one. After two more walks no injected error is left in the
        array, ``LLD_CE`` and ``LLD_UE`` count no more errors than were put in and at least
        one, nothing is uncontained, and every read matched the memory-value checker
+   * - ``lld_dirty_ue_read``
+     - Two bits flipped in a chunk of a dirty LLC line. The first read returns that chunk
+       poisoned and rewrites it in the array with its poison bit set and its data bits as
+       read, a second read finds no error, the line stays dirty, and the poison reaches
+       memory. ``LLD_UE`` is counted and logged once
+   * - ``lld_clean_ue_once``
+     - A full LLC set of clean lines, one of them with two bits flipped in a chunk in the
+       lowest way. The scrubber finds it, and a core reads the line before the drop pass.
+       The read goes to memory, the line leaves the LLC, and ``LLD_UE`` is counted once with
+       one log record
    * - ``fill_closed_by_timeout``
      - Partial I/O writes that miss everywhere while memory answers after the tracker
        timeout. Memory receives the line with every chunk that the write does not cover
@@ -366,7 +386,10 @@ built and run by ``make test``.
      - RRIP, allocation, dirty merge, ECC, the dirty compare for an SF reinstall
    * - ``unit_lld``
      - Bank queues, victim read before fill, bookings on the shared return bus, ECC,
-       write-back of corrected beats and its drop when a fill writes the row first
+       write-back of corrected beats and its drop when a fill writes the row first, a
+       demand read rewriting a bad chunk of a dirty line poisoned, a bad clean beat reported
+       once whichever of the scrubber and a demand read finds it first, and a scrub pass of
+       16 ways ending within its bound while reads keep every start cycle busy
    * - ``unit_snp``
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
        job-level model, and quiet outputs in reset and at the first edge after it
@@ -394,7 +417,8 @@ built and run by ``make test``.
      - Exclusive monitors against reference monitors, with the P4 bypass
    * - ``unit_regs``
      - Register file with the RAS unit: reset values, strobes, PSLVERR, counters, status,
-       interrupt, first-event record, log and overflow, scrubber requests
+       interrupt, first-event record, log and overflow, scrubber requests, and the floors
+       of ``QOS_AGING`` and ``GRANT_RECLAIM`` under full and partial writes
 
 Assertions
 ----------
@@ -403,7 +427,10 @@ Bound SystemVerilog checkers sit beside every unit (``rtl/chk``) and are on in e
 simulation. They cover every valid/ready handshake and FIFO, the link-credit counters,
 AXI stability and the outstanding limits, the tracker invariants (one owner per line,
 chain order, no reuse of a live entry, set interlock), pinned ways never chosen as
-victims, and at most one write per line-buffer port per cycle.
+victims, and at most one write per line-buffer port per cycle. Two of them check bounds
+of the specification in every test: a class that is owed a grant and has room sees at most
+``QOS_AGING`` + 3 grants go to other classes, and a scrub access whose wait has run out
+gets its bank cycle within 8 more cycles.
 
 Formal proofs
 -------------
