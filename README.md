@@ -61,7 +61,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
-| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle, also with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
+| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles, with the scrubber until a full walk ends | 0.500 lines per cycle; 0.471 with the scrubber at its fastest interval, whose walk of the slice then ends after 70,941 cycles (bound 249,856) | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
@@ -255,11 +255,6 @@ found by review, with its reason.
   for four in every cycle, so they cannot sit behind a one-read, one-write RAM. The arrays
   left in flip-flops in vh_cmp, vh_mem and vh_arb are compared in parallel or are below the
   4,096 bits from which `vh_ram_1r1w` uses a macro.
-- The data part of a scrub pass reads only in cycles that no demand read of the LLC data
-  takes, so with LLC-hit reads near the egress limit (as in `bw_llc_hit_scrub`) it makes
-  little progress and the walk waits until the traffic eases. A demand read that finds an
-  uncorrectable chunk in a dirty line does not rewrite it poisoned (only the scrubber
-  does), and a clean line with an uncorrectable chunk seen by both can be counted twice.
 - A back-invalidation entry whose SnpData arrives while the SnpResp of the same core never
   counts (for example one with an undefined state) does not take that data home, so the
   dirty data is lost. With several silent cores, one of them dirty and nothing home, the
@@ -278,10 +273,9 @@ found by review, with its reason.
   counted). A memory beat dropped by the line buffers is logged `AXI_LATE` with address,
   RID and RRESP 0, and `vh_mem_rtn` drops the queued beats of a detached read without
   logging them.
-- With `QOS_AGING` at 0 the highest class always wins, so a lower class can wait without
-  bound, and with the shares adding up to 63 or more every share-0 class is served through
-  one pool tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for
-  the worst such read).
+- With the shares adding up to 63 or more every share-0 class is served through one pool
+  tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
+  worst such read).
 - The reference monitor does not know the tracker timeout, so a test that withholds a
   CompAck or drops a SnpResp tells the monitor, and the time the slice holds the line is
   not checked.
