@@ -814,6 +814,8 @@ class vh_tb_tests;
     // Measurement. A walk over sets with w ways to read each takes at most 74 x w + 96 cycles
     // per set, and here w is 2.
     walk_bound = longint'(sets) * (74 * 2 + 96);
+    if (scrub && env.watchdog < env.now + walk_bound + 50000)
+      env.watchdog = env.now + walk_bound + 50000;
     reads0 = env.mem.rd_total;
     lines0 = 0;
     foreach (nd[n]) lines0 += nd[n].lines_received;
