@@ -146,6 +146,19 @@ class vh_tb_tests;
       "qos_aging_zero": t_qos_aging_zero();
       "lld_dirty_ue_read": t_lld_dirty_ue_read();
       "lld_clean_ue_once": t_lld_clean_ue_once();
+      "bi_data_uncounted_resp": t_bi_data_uncounted_resp();
+      "bi_reinstall_dirty_high": t_bi_reinstall_dirty_high();
+      "sd_beside_clean_llc": t_sd_beside_clean_llc();
+      "snp_data_timeout_clean": t_snp_data_timeout_clean();
+      "snp_data_timeout_owner": t_snp_data_timeout_owner();
+      "berr_restore_replay_uc": t_berr_restore_replay_uc();
+      "qos_aging_zero_load": t_qos_aging_zero_load();
+      "llc_dirty_ue_demand": t_llc_dirty_ue_demand();
+      "llc_clean_ue_once": t_llc_clean_ue_once();
+      "stray_wrong_node_wb": t_stray_wrong_node_wb();
+      "stray_wrong_node_io": t_stray_wrong_node_io();
+      "stray_wrong_node_amo": t_stray_wrong_node_amo();
+      "stray_wrong_node_snp": t_stray_wrong_node_snp();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -874,4 +887,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_race.svh"
   `include "vh_tb_tests_bi.svh"
   `include "vh_tb_tests_lld.svh"
+  `include "vh_tb_tests_release.svh"
 endclass
