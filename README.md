@@ -44,7 +44,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Feature | Checked by |
 |---|---|
 | Four credited mesh channels, REQ decode and the malformed-input filter on every inbound channel with per-class logging | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node` |
-| Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `prefetch` |
+| Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `prefetch` |
 | 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned, and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
@@ -53,7 +53,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped, completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `write_queue_ecc`, `line_buffer_ue` |
+| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `lld_dirty_ue_read`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue` |
 | APB4 registers and performance counters | `unit_regs`, `registers` |
 
 ## Measured results
@@ -61,7 +61,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
-| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle, also with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
+| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles, with the scrubber until a full walk ends | 0.500 lines per cycle; 0.471 with the scrubber at its fastest interval, whose walk of the slice then ends after 70,941 cycles (bound 249,856) | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
@@ -251,11 +251,6 @@ found by review, with its reason.
   for four in every cycle, so they cannot sit behind a one-read, one-write RAM. The arrays
   left in flip-flops in vh_cmp, vh_mem and vh_arb are compared in parallel or are below the
   4,096 bits from which `vh_ram_1r1w` uses a macro.
-- The data part of a scrub pass reads only in cycles that no demand read of the LLC data
-  takes, so with LLC-hit reads near the egress limit (as in `bw_llc_hit_scrub`) it makes
-  little progress and the walk waits until the traffic eases. A demand read that finds an
-  uncorrectable chunk in a dirty line does not rewrite it poisoned (only the scrubber
-  does), and a clean line with an uncorrectable chunk seen by both can be counted twice.
 - WrData and SnpData are not checked against the writer's node, because the arms of the
   line buffers carry no node. The specification does not say yet whether such a beat is a
   stray. It also leaves open what an uncorrectable line-buffer or write-queue error
@@ -266,10 +261,9 @@ found by review, with its reason.
   counted). A memory beat dropped by the line buffers is logged `AXI_LATE` with address,
   RID and RRESP 0, and `vh_mem_rtn` drops the queued beats of a detached read without
   logging them.
-- With `QOS_AGING` at 0 the highest class always wins, so a lower class can wait without
-  bound, and with the shares adding up to 63 or more every share-0 class is served through
-  one pool tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for
-  the worst such read).
+- With the shares adding up to 63 or more every share-0 class is served through one pool
+  tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
+  worst such read).
 - The reference monitor does not know the tracker timeout, so a test that withholds a
   CompAck or drops a SnpResp tells the monitor, and the time the slice holds the line is
   not checked.
