@@ -143,6 +143,7 @@ class vh_tb_tests;
       "wb_unlisted": t_wb_unlisted();
       "axi_write_limit": t_axi_write_limit();
       "bi_timeout_dirty_home": t_bi_timeout_dirty_home();
+      "dat_wrong_node": t_dat_wrong_node();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -806,4 +807,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_fault.svh"
   `include "vh_tb_tests_race.svh"
   `include "vh_tb_tests_bi.svh"
+  `include "vh_tb_tests_dbuf.svh"
 endclass
