@@ -221,6 +221,7 @@ module vh_home #(
   wire [               VH_TRK_W-1:0] trk_dbuf_arm_trk;
   wire [               VH_GEN_W-1:0] trk_dbuf_arm_gen;
   wire [                        1:0] trk_dbuf_arm_kind;
+  wire [              VH_NODE_W-1:0] trk_dbuf_arm_node;
   wire                               trk_dbuf_clr_valid;
   wire [               VH_TRK_W-1:0] trk_dbuf_clr_trk;
   wire                               trk_dbuf_close_valid;
@@ -262,6 +263,7 @@ module vh_home #(
   wire                               sf_dbuf_arm_valid;
   wire [                VH_BI_W-1:0] sf_dbuf_arm_bi;
   wire [               VH_GEN_W-1:0] sf_dbuf_arm_gen;
+  wire [              VH_NODE_W-1:0] sf_dbuf_arm_node;
   wire                               sf_dbuf_close_valid;
   wire [                VH_BI_W-1:0] sf_dbuf_close_bi;
   wire                               sf_p0_req_valid;
@@ -811,6 +813,7 @@ module vh_home #(
       .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
       .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
       .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_arm_node(trk_dbuf_arm_node),
       .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
       .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
       .trk_dbuf_close_valid(trk_dbuf_close_valid),
@@ -883,6 +886,7 @@ module vh_home #(
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .sf_dbuf_arm_node(sf_dbuf_arm_node),
       .sf_dbuf_close_valid(sf_dbuf_close_valid),
       .sf_dbuf_close_bi(sf_dbuf_close_bi),
       .dbuf_sf_done_valid(dbuf_sf_done_valid),
@@ -1197,11 +1201,13 @@ module vh_home #(
       .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
       .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
       .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_arm_node(trk_dbuf_arm_node),
       .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
       .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .sf_dbuf_arm_node(sf_dbuf_arm_node),
       .trk_dbuf_close_valid(trk_dbuf_close_valid),
       .trk_dbuf_close_trk(trk_dbuf_close_trk),
       .sf_dbuf_close_valid(sf_dbuf_close_valid),

@@ -10,13 +10,16 @@ module vh_dbuf_chk (
     input wire         iq_in_ready,
     input wire [  6:0] in_buf,
     input wire         in_is_snp,
+    input wire [  6:0] in_src,
     input wire         trk_dbuf_arm_valid,
     input wire [  5:0] trk_dbuf_arm_trk,
     input wire [  1:0] trk_dbuf_arm_kind,
+    input wire [  6:0] trk_dbuf_arm_node,
     input wire         trk_dbuf_clr_valid,
     input wire [  5:0] trk_dbuf_clr_trk,
     input wire         sf_dbuf_arm_valid,
     input wire [  2:0] sf_dbuf_arm_bi,
+    input wire [  6:0] sf_dbuf_arm_node,
     input wire         dbuf_trk_done_valid,
     input wire [  5:0] dbuf_trk_done_trk,
     input wire         dbuf_sf_done_valid,
@@ -127,6 +130,23 @@ module vh_dbuf_chk (
     end
   end
 
+  // Expected senders per arm; an arm open to any core keeps the sender of its first beat
+  localparam [6:0] NODE_ANY = 7'h7e;
+  reg [6:0] node_wr [0:71];
+  reg [6:0] node_snp[0:71];
+
+  always @(posedge clk) begin
+    if (in_accept && in_is_snp) node_snp[in_buf] <= in_src;
+    if (trk_dbuf_arm_valid && trk_dbuf_arm_kind == 2'd3) node_snp[arm_buf] <= trk_dbuf_arm_node;
+    else if (trk_dbuf_arm_valid) node_wr[arm_buf] <= trk_dbuf_arm_node;
+    if (sf_dbuf_arm_valid) node_snp[bi_buf] <= sf_dbuf_arm_node;
+  end
+
+  a_beat_from_expected_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_accept |-> (in_is_snp ? (node_snp[in_buf] == in_src || node_snp[in_buf] == NODE_ANY) :
+                     node_wr[in_buf] == in_src));
+
   a_beats_within_arm :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_accept |-> (in_is_snp ? got_snp[in_buf] < exp_snp[in_buf] : got_wr[in_buf] < exp_wr[in_buf]));
@@ -201,13 +221,16 @@ bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
     .iq_in_ready(u_arm.iq_in_ready),
     .in_buf(u_arm.in_buf),
     .in_is_snp(u_arm.in_is_snp),
+    .in_src(u_arm.in_src),
     .trk_dbuf_arm_valid(trk_dbuf_arm_valid),
     .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
     .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+    .trk_dbuf_arm_node(trk_dbuf_arm_node),
     .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
     .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
     .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
     .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
+    .sf_dbuf_arm_node(sf_dbuf_arm_node),
     .dbuf_trk_done_valid(dbuf_trk_done_valid),
     .dbuf_trk_done_trk(dbuf_trk_done_trk),
     .dbuf_sf_done_valid(dbuf_sf_done_valid),

@@ -1,8 +1,9 @@
 // Line buffers: two beats for each of the 64 trackers and 8 back-invalidation entries, held
 // in two 1R1W halves so that two writes can land per cycle. Writer data (with strobes) and
 // fill data of a beat live in opposite halves, and a read merges them byte by byte, so a
-// partial write never needs a read-modify-write. Inbound DAT and LLC returns are never
-// refused; memory returns and ALU writes wait when both halves are taken.
+// partial write never needs a read-modify-write. Inbound DAT is taken only from the node
+// that the arm names. Inbound DAT and LLC returns are never refused; memory returns and ALU
+// writes wait when both halves are taken.
 `include "vh_widths.vh"
 
 module vh_dbuf (
@@ -14,19 +15,21 @@ module vh_dbuf (
     input wire [`VH_DAT_W-1:0] ing_dat_flit,
 
     // Arms, clears and closes
-    input wire                 trk_dbuf_arm_valid,
-    input wire [`VH_TRK_W-1:0] trk_dbuf_arm_trk,
-    input wire [`VH_GEN_W-1:0] trk_dbuf_arm_gen,
-    input wire [          1:0] trk_dbuf_arm_kind,
-    input wire                 trk_dbuf_clr_valid,
-    input wire [`VH_TRK_W-1:0] trk_dbuf_clr_trk,
-    input wire                 sf_dbuf_arm_valid,
-    input wire [ `VH_BI_W-1:0] sf_dbuf_arm_bi,
-    input wire [`VH_GEN_W-1:0] sf_dbuf_arm_gen,
-    input wire                 trk_dbuf_close_valid,
-    input wire [`VH_TRK_W-1:0] trk_dbuf_close_trk,
-    input wire                 sf_dbuf_close_valid,
-    input wire [ `VH_BI_W-1:0] sf_dbuf_close_bi,
+    input wire                  trk_dbuf_arm_valid,
+    input wire [ `VH_TRK_W-1:0] trk_dbuf_arm_trk,
+    input wire [ `VH_GEN_W-1:0] trk_dbuf_arm_gen,
+    input wire [           1:0] trk_dbuf_arm_kind,
+    input wire [`VH_NODE_W-1:0] trk_dbuf_arm_node,
+    input wire                  trk_dbuf_clr_valid,
+    input wire [ `VH_TRK_W-1:0] trk_dbuf_clr_trk,
+    input wire                  sf_dbuf_arm_valid,
+    input wire [  `VH_BI_W-1:0] sf_dbuf_arm_bi,
+    input wire [ `VH_GEN_W-1:0] sf_dbuf_arm_gen,
+    input wire [`VH_NODE_W-1:0] sf_dbuf_arm_node,
+    input wire                  trk_dbuf_close_valid,
+    input wire [ `VH_TRK_W-1:0] trk_dbuf_close_trk,
+    input wire                  sf_dbuf_close_valid,
+    input wire [  `VH_BI_W-1:0] sf_dbuf_close_bi,
 
     // Memory reads into a buffer and their detach at a timeout
     input wire                 dir_p4_mem_rd_valid,
@@ -177,11 +180,13 @@ module vh_dbuf (
       .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
       .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
       .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_arm_node(trk_dbuf_arm_node),
       .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
       .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .sf_dbuf_arm_node(sf_dbuf_arm_node),
       .trk_dbuf_close_valid(trk_dbuf_close_valid),
       .trk_dbuf_close_trk(trk_dbuf_close_trk),
       .sf_dbuf_close_valid(sf_dbuf_close_valid),

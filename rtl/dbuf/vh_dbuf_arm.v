@@ -1,6 +1,7 @@
 // Inbound side of the line buffers: DAT decode and the check against each buffer's WrData and
 // SnpData arms, the closes of the tracker and back-invalidation timeouts, the inbound queue,
-// and the done reports. A queued beat is checked again when it reaches the head, because its
+// and the done reports. Each arm holds the node its data must come from, and a beat from any
+// other node is a stray. A queued beat is checked again when it reaches the head, because its
 // arm can be replaced while it waits, and a beat dropped there is counted as a stray.
 `include "vh_widths.vh"
 
@@ -15,19 +16,21 @@ module vh_dbuf_arm (
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Arms, clears and closes
-    input wire                 trk_dbuf_arm_valid,
-    input wire [`VH_TRK_W-1:0] trk_dbuf_arm_trk,
-    input wire [`VH_GEN_W-1:0] trk_dbuf_arm_gen,
-    input wire [          1:0] trk_dbuf_arm_kind,
-    input wire                 trk_dbuf_clr_valid,
-    input wire [`VH_TRK_W-1:0] trk_dbuf_clr_trk,
-    input wire                 sf_dbuf_arm_valid,
-    input wire [ `VH_BI_W-1:0] sf_dbuf_arm_bi,
-    input wire [`VH_GEN_W-1:0] sf_dbuf_arm_gen,
-    input wire                 trk_dbuf_close_valid,
-    input wire [`VH_TRK_W-1:0] trk_dbuf_close_trk,
-    input wire                 sf_dbuf_close_valid,
-    input wire [ `VH_BI_W-1:0] sf_dbuf_close_bi,
+    input wire                  trk_dbuf_arm_valid,
+    input wire [ `VH_TRK_W-1:0] trk_dbuf_arm_trk,
+    input wire [ `VH_GEN_W-1:0] trk_dbuf_arm_gen,
+    input wire [           1:0] trk_dbuf_arm_kind,
+    input wire [`VH_NODE_W-1:0] trk_dbuf_arm_node,
+    input wire                  trk_dbuf_clr_valid,
+    input wire [ `VH_TRK_W-1:0] trk_dbuf_clr_trk,
+    input wire                  sf_dbuf_arm_valid,
+    input wire [  `VH_BI_W-1:0] sf_dbuf_arm_bi,
+    input wire [ `VH_GEN_W-1:0] sf_dbuf_arm_gen,
+    input wire [`VH_NODE_W-1:0] sf_dbuf_arm_node,
+    input wire                  trk_dbuf_close_valid,
+    input wire [ `VH_TRK_W-1:0] trk_dbuf_close_trk,
+    input wire                  sf_dbuf_close_valid,
+    input wire [  `VH_BI_W-1:0] sf_dbuf_close_bi,
 
     // Inbound queue head
     output wire                  iq_valid,
@@ -94,12 +97,14 @@ module vh_dbuf_arm (
   // whose dirty owner returns its line).
   reg [1:0] wa_kind[0:VH_BUF_N-1];
   reg [VH_GEN_W-1:0] wa_gen[0:VH_BUF_N-1];
+  reg [VH_NODE_W-1:0] wa_node[0:VH_BUF_N-1];
   reg [1:0] wa_rcv[0:VH_BUF_N-1];
   reg wa_inval[0:VH_BUF_N-1];
   reg wa_pdirty[0:VH_BUF_N-1];
   reg wa_poison[0:VH_BUF_N-1];
   reg sa_on[0:VH_BUF_N-1];
   reg [VH_GEN_W-1:0] sa_gen[0:VH_BUF_N-1];
+  reg [VH_NODE_W-1:0] sa_node[0:VH_BUF_N-1];
   reg [1:0] sa_rcv[0:VH_BUF_N-1];
   reg sa_pdirty[0:VH_BUF_N-1];
   reg sa_poison[0:VH_BUF_N-1];
@@ -109,11 +114,14 @@ module vh_dbuf_arm (
   wire [1:0] in_wa_kind = wa_kind[in_buf];
   wire in_armed = in_is_wr ? (in_wa_kind != ARM_NONE) : (in_is_snp && sa_on[in_buf]);
   wire [VH_GEN_W-1:0] in_arm_gen = in_is_wr ? wa_gen[in_buf] : sa_gen[in_buf];
+  wire [VH_NODE_W-1:0] in_arm_node = in_is_wr ? wa_node[in_buf] : sa_node[in_buf];
+  // Sender check, in parallel with the generation compare
+  wire in_node_ok = (in_arm_node == in_src) || (in_arm_node == VH_NODE_ANY);
   wire [1:0] in_rcv = in_is_wr ? wa_rcv[in_buf] : sa_rcv[in_buf];
   wire [1:0] in_beat_bit = in_beat ? 2'b10 : 2'b01;
   wire [1:0] in_expect = (in_is_wr && in_wa_kind == ARM_WR_OPND) ? 2'b01 : 2'b11;
   wire in_accept = ing_dat_valid && in_idx_ok && in_armed && (in_arm_gen == in_gen) &&
-      ((in_beat_bit & in_expect) != 2'b00) && ((in_beat_bit & in_rcv) == 2'b00);
+      in_node_ok && ((in_beat_bit & in_expect) != 2'b00) && ((in_beat_bit & in_rcv) == 2'b00);
   assign in_stray   = ing_dat_valid && !in_accept;
   assign stray_node = in_src;
   assign stray_info = {in_opc, in_beat, 3'd0, in_htid};
@@ -170,12 +178,14 @@ module vh_dbuf_arm (
       for (b = 0; b < VH_BUF_N; b = b + 1) begin
         wa_kind[b]   <= ARM_NONE;
         wa_gen[b]    <= {VH_GEN_W{1'b0}};
+        wa_node[b]   <= VH_NODE_NONE;
         wa_rcv[b]    <= 2'b00;
         wa_inval[b]  <= 1'b0;
         wa_pdirty[b] <= 1'b0;
         wa_poison[b] <= 1'b0;
         sa_on[b]     <= 1'b0;
         sa_gen[b]    <= {VH_GEN_W{1'b0}};
+        sa_node[b]   <= VH_NODE_NONE;
         sa_rcv[b]    <= 2'b00;
         sa_pdirty[b] <= 1'b0;
         sa_poison[b] <= 1'b0;
@@ -186,6 +196,7 @@ module vh_dbuf_arm (
         if (trk_arm_dec[b] && trk_arm_wr) begin
           wa_kind[b]   <= trk_dbuf_arm_kind;
           wa_gen[b]    <= trk_dbuf_arm_gen;
+          wa_node[b]   <= trk_dbuf_arm_node;
           wa_rcv[b]    <= 2'b00;
           wa_inval[b]  <= 1'b0;
           wa_pdirty[b] <= 1'b0;
@@ -206,12 +217,15 @@ module vh_dbuf_arm (
         if ((trk_arm_dec[b] && trk_arm_snp) || sf_arm_dec[b]) begin
           sa_on[b] <= 1'b1;
           sa_gen[b] <= sf_arm_dec[b] ? sf_dbuf_arm_gen : trk_dbuf_arm_gen;
+          sa_node[b] <= sf_arm_dec[b] ? sf_dbuf_arm_node : trk_dbuf_arm_node;
           sa_rcv[b] <= 2'b00;
           sa_pdirty[b] <= 1'b0;
           sa_poison[b] <= 1'b0;
         end else if (snp_reset[b]) begin
           sa_on[b] <= 1'b0;
         end else if (in_dec[b] && in_is_snp) begin
+          // An arm open to any core keeps the sender of its first beat for the second
+          sa_node[b]   <= in_src;
           sa_rcv[b]    <= snp_close[b] ? 2'b11 : (sa_rcv[b] | in_beat_bit);
           sa_pdirty[b] <= sa_pdirty[b] | in_pdirty;
           sa_poison[b] <= sa_poison[b] | (|in_poison) | snp_close[b];

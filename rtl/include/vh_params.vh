@@ -11,6 +11,10 @@ localparam VH_RQ_N = `VH_RQ_N;
 localparam VH_RQ_W = `VH_RQ_W;
 localparam VH_CORE_W = `VH_CORE_W;
 localparam VH_IO_BASE = 32;
+// Expected sender of a line buffer arm that names no single node. Ingress drops every flit
+// from a node above 39, so neither code ever arrives as a source.
+localparam [VH_NODE_W-1:0] VH_NODE_NONE = 7'h7f;
+localparam [VH_NODE_W-1:0] VH_NODE_ANY = 7'h7e;
 
 // Transaction identifiers
 localparam VH_TXN_W = `VH_TXN_W;

@@ -64,16 +64,17 @@ module vh_sf #(
     input  wire [`VH_CORE_N-1:0] snp_sf_done_unanswered,
 
     // Line buffers and LLC fills
-    output wire                 sf_dbuf_arm_valid,
-    output wire [ `VH_BI_W-1:0] sf_dbuf_arm_bi,
-    output wire [`VH_GEN_W-1:0] sf_dbuf_arm_gen,
-    output wire                 sf_dbuf_close_valid,
-    output wire [ `VH_BI_W-1:0] sf_dbuf_close_bi,
-    input  wire                 dbuf_sf_done_valid,
-    input  wire [ `VH_BI_W-1:0] dbuf_sf_done_bi,
-    input  wire                 dbuf_sf_done_pdirty,
-    input  wire                 lld_wr_done_valid,
-    input  wire [`VH_BUF_W-1:0] lld_wr_done_buf,
+    output wire                  sf_dbuf_arm_valid,
+    output wire [  `VH_BI_W-1:0] sf_dbuf_arm_bi,
+    output wire [ `VH_GEN_W-1:0] sf_dbuf_arm_gen,
+    output wire [`VH_NODE_W-1:0] sf_dbuf_arm_node,
+    output wire                  sf_dbuf_close_valid,
+    output wire [  `VH_BI_W-1:0] sf_dbuf_close_bi,
+    input  wire                  dbuf_sf_done_valid,
+    input  wire [  `VH_BI_W-1:0] dbuf_sf_done_bi,
+    input  wire                  dbuf_sf_done_pdirty,
+    input  wire                  lld_wr_done_valid,
+    input  wire [ `VH_BUF_W-1:0] lld_wr_done_buf,
 
     // BIA and reinstall pass requests
     output wire                 sf_p0_req_valid,
@@ -326,6 +327,7 @@ module vh_sf #(
   wire [2:0] bi_ins_idx;
   wire [TAG_W-1:0] bi_ins_tag;
   wire [31:0] bi_ins_vec;
+  wire [6:0] bi_ins_node;
   wire bi_re_done;
   wire [2:0] bi_re_idx;
   wire bi_ev_timeout;
@@ -397,6 +399,7 @@ module vh_sf #(
       .pipe_ins_idx(bi_ins_idx),
       .pipe_ins_tag(bi_ins_tag),
       .pipe_ins_vec(bi_ins_vec),
+      .pipe_ins_node(bi_ins_node),
       .pipe_re_done(bi_re_done),
       .pipe_re_idx(bi_re_idx),
       .pipe_bi_timeout(bi_ev_timeout),
@@ -488,6 +491,7 @@ module vh_sf #(
       .bi_ins_idx(bi_ins_idx),
       .bi_ins_tag(bi_ins_tag),
       .bi_ins_vec(bi_ins_vec),
+      .bi_ins_node(bi_ins_node),
       .bi_pass_valid(bi_pass_valid),
       .bi_repass_valid(bi_repass_valid),
       .bi_pass_idx(dir_p4_bi),
@@ -509,6 +513,7 @@ module vh_sf #(
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .sf_dbuf_arm_node(sf_dbuf_arm_node),
       .sf_dbuf_close_valid(sf_dbuf_close_valid),
       .sf_dbuf_close_bi(sf_dbuf_close_bi),
       .dbuf_sf_done_valid(dbuf_sf_done_valid),

@@ -36,6 +36,7 @@ module vh_sf_bi #(
     input wire [  `VH_BI_W-1:0] bi_ins_idx,
     input wire [    36-SET_W:0] bi_ins_tag,
     input wire [`VH_CORE_N-1:0] bi_ins_vec,
+    input wire [`VH_NODE_W-1:0] bi_ins_node,
 
     // P4 of a BIA or reinstall pass, and a reinstall done by any op
     input wire                bi_pass_valid,
@@ -60,16 +61,17 @@ module vh_sf_bi #(
     input  wire [`VH_CORE_N-1:0] snp_sf_done_unanswered,
 
     // Line buffers
-    output reg                  sf_dbuf_arm_valid,
-    output reg  [ `VH_BI_W-1:0] sf_dbuf_arm_bi,
-    output reg  [`VH_GEN_W-1:0] sf_dbuf_arm_gen,
-    output reg                  sf_dbuf_close_valid,
-    output reg  [ `VH_BI_W-1:0] sf_dbuf_close_bi,
-    input  wire                 dbuf_sf_done_valid,
-    input  wire [ `VH_BI_W-1:0] dbuf_sf_done_bi,
-    input  wire                 dbuf_sf_done_pdirty,
-    input  wire                 lld_wr_done_valid,
-    input  wire [`VH_BUF_W-1:0] lld_wr_done_buf,
+    output reg                   sf_dbuf_arm_valid,
+    output reg  [  `VH_BI_W-1:0] sf_dbuf_arm_bi,
+    output reg  [ `VH_GEN_W-1:0] sf_dbuf_arm_gen,
+    output reg  [`VH_NODE_W-1:0] sf_dbuf_arm_node,
+    output reg                   sf_dbuf_close_valid,
+    output reg  [  `VH_BI_W-1:0] sf_dbuf_close_bi,
+    input  wire                  dbuf_sf_done_valid,
+    input  wire [  `VH_BI_W-1:0] dbuf_sf_done_bi,
+    input  wire                  dbuf_sf_done_pdirty,
+    input  wire                  lld_wr_done_valid,
+    input  wire [ `VH_BUF_W-1:0] lld_wr_done_buf,
 
     // Pipeline pass requests
     output wire                 sf_p0_req_valid,
@@ -346,10 +348,12 @@ module vh_sf_bi #(
       sf_dbuf_arm_valid <= 1'b0;
       sf_dbuf_arm_bi <= 3'd0;
       sf_dbuf_arm_gen <= 2'd0;
+      sf_dbuf_arm_node <= VH_NODE_NONE;
     end else begin
       sf_dbuf_arm_valid <= bi_ins_valid;
       sf_dbuf_arm_bi <= bi_ins_idx;
       sf_dbuf_arm_gen <= ent_gen[bi_ins_idx] + {1'b0, ent_busy[bi_ins_idx]};
+      sf_dbuf_arm_node <= bi_ins_node;
     end
   end
 

@@ -69,6 +69,7 @@ module vh_sf_pipe #(
     output wire [  `VH_BI_W-1:0] pipe_ins_idx,
     output wire [     TAG_W-1:0] pipe_ins_tag,
     output wire [`VH_CORE_N-1:0] pipe_ins_vec,
+    output wire [`VH_NODE_W-1:0] pipe_ins_node,
     output wire                  pipe_re_done,
     output wire [  `VH_BI_W-1:0] pipe_re_idx,
     input  wire                  pipe_bi_timeout,
@@ -463,8 +464,14 @@ module vh_sf_pipe #(
   wire ins_alloc = (p4_op == VH_AOP_ALLOC) && p4_victim;
   wire ins_re = p4_re && p4_re_victim;
   assign pipe_ins_valid = p4_rec || ins_re || ins_alloc;
-  assign pipe_ins_tag = p4_tagw[p4_bi_way*TD_W+:TAG_W];
-  assign pipe_ins_vec = p4_rec ? {VH_CORE_N{1'b1}} : holder_vec(p4_ins_statew);
+  assign pipe_ins_tag   = p4_tagw[p4_bi_way*TD_W+:TAG_W];
+  assign pipe_ins_vec   = p4_rec ? {VH_CORE_N{1'b1}} : holder_vec(p4_ins_statew);
+
+  // Only the owner can send dirty data home, and any core can after a lost state word
+  wire [1:0] ins_state = p4_ins_statew[SD_ST_LSB+:2];
+  wire ins_owned = (ins_state == VH_SF_U) || (ins_state == VH_SF_O);
+  assign pipe_ins_node = p4_rec ? VH_NODE_ANY : !ins_owned ? VH_NODE_NONE :
+      {{(VH_NODE_W - VH_CORE_W) {1'b0}}, p4_ins_statew[SD_OWN_LSB+:VH_CORE_W]};
 
   // A request for the line moving into the buffer now must replay like one that finds it there
   assign sf_p3_bi_hit = p3_valid && (pipe_look_hit || (pipe_ins_valid && p4_bi_set_eq &&

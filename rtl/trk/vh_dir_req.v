@@ -68,6 +68,7 @@ module vh_dir_req (
     output reg [`VH_ERR_W-1:0] req_p3_header_error,
     output reg req_p3_arm_snoop,
     output reg req_p3_arm_write,
+    output wire [`VH_NODE_W-1:0] req_p3_arm_node,
     output reg req_p3_event_unlisted,
     output reg req_p3_perf_hit,
     output reg req_p3_perf_miss,
@@ -669,6 +670,12 @@ module vh_dir_req (
       end
     end
   end
+
+  // Sender of snoop data home: the snooped core of a forwarding read, else the owner when it
+  // is snooped. Only a dirty copy comes home, and only the owner can hold one.
+  wire [VH_NODE_W-VH_CORE_W-1:0] node_high = {(VH_NODE_W - VH_CORE_W) {1'b0}};
+  assign req_p3_arm_node = op_read ? {node_high, forward_target} :
+      (owner_other || (has_owner && !op_read_unique)) ? {node_high, sf_p3_owner} : VH_NODE_NONE;
 
   assign req_p3_sf_write = sf_write;
   assign req_p3_sf_state = sf_new_state;

@@ -186,6 +186,7 @@ module vh_trk #(
     output wire [     `VH_TRK_W-1:0] trk_dbuf_arm_trk,
     output wire [     `VH_GEN_W-1:0] trk_dbuf_arm_gen,
     output wire [`VH_ARM_KIND_W-1:0] trk_dbuf_arm_kind,
+    output wire [    `VH_NODE_W-1:0] trk_dbuf_arm_node,
     output wire                      trk_dbuf_clr_valid,
     output wire [     `VH_TRK_W-1:0] trk_dbuf_clr_trk,
     output wire                      trk_dbuf_close_valid,
@@ -451,6 +452,7 @@ module vh_trk #(
   wire [ 1:0] dec_p3_header_error;
   wire        dec_p3_arm_snoop;
   wire        dec_p3_arm_write;
+  wire [ 6:0] dec_p3_arm_node;
   wire        dec_p3_event_unlisted;
   wire        dec_p3_perf_hit;
   wire        dec_p3_perf_miss;
@@ -559,6 +561,7 @@ module vh_trk #(
       .dec_p3_header_error(dec_p3_header_error),
       .dec_p3_arm_snoop(dec_p3_arm_snoop),
       .dec_p3_arm_write(dec_p3_arm_write),
+      .dec_p3_arm_node(dec_p3_arm_node),
       .dec_p3_event_unlisted(dec_p3_event_unlisted),
       .dec_p3_perf_hit(dec_p3_perf_hit),
       .dec_p3_perf_miss(dec_p3_perf_miss),
@@ -680,6 +683,7 @@ module vh_trk #(
       .llt_p3_way(llt_p3_way),
       .dec_p3_arm_snoop(dec_p3_arm_snoop),
       .dec_p3_arm_write(dec_p3_arm_write),
+      .dec_p3_arm_node(dec_p3_arm_node),
       .dec_p3_header_valid(dec_p3_header_valid),
       .dec_p3_header_state(dec_p3_header_state),
       .dec_p3_header_error(dec_p3_header_error),
@@ -750,6 +754,7 @@ module vh_trk #(
       .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
       .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
       .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_arm_node(trk_dbuf_arm_node),
       .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
       .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
       .trk_dbuf_close_valid(trk_dbuf_close_valid),

@@ -49,6 +49,7 @@ module vh_trk_send (
     input wire [ `VH_TRK_W-1:0] update_idx,
     input wire                  decision_arm_snoop,
     input wire                  decision_arm_write,
+    input wire [`VH_NODE_W-1:0] decision_arm_node,
     input wire                  decision_header_valid,
     input wire [`VH_RESP_W-1:0] decision_header_resp,
     input wire [ `VH_ERR_W-1:0] decision_header_err,
@@ -102,6 +103,7 @@ module vh_trk_send (
     output reg [     `VH_TRK_W-1:0] trk_dbuf_arm_trk,
     output reg [     `VH_GEN_W-1:0] trk_dbuf_arm_gen,
     output reg [`VH_ARM_KIND_W-1:0] trk_dbuf_arm_kind,
+    output reg [    `VH_NODE_W-1:0] trk_dbuf_arm_node,
     output reg                      trk_dbuf_clr_valid,
     output reg [     `VH_TRK_W-1:0] trk_dbuf_clr_trk,
     output reg                      trk_dbuf_close_valid,
@@ -360,10 +362,12 @@ module vh_trk_send (
       trk_dbuf_arm_trk  <= update_idx;
       trk_dbuf_arm_gen  <= ent_gen_flat[update_idx*2+:2];
       trk_dbuf_arm_kind <= decision_arm_write ? ARM_WR_LINE : ARM_SNP_LINE;
+      trk_dbuf_arm_node <= decision_arm_write ? ent_src_flat[update_idx*7+:7] : decision_arm_node;
     end else begin
       trk_dbuf_arm_trk  <= arm_pick;
       trk_dbuf_arm_gen  <= ent_gen_flat[arm_pick*2+:2];
       trk_dbuf_arm_kind <= ent_arm_kind_flat[arm_pick*2+:2];
+      trk_dbuf_arm_node <= ent_src_flat[arm_pick*7+:7];
     end
     trk_dbuf_clr_trk   <= alloc_idx;
     trk_dbuf_close_trk <= close_pick;

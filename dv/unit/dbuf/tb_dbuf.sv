@@ -21,11 +21,13 @@ module tb_dbuf;
   logic [5:0] trk_dbuf_arm_trk;
   logic [1:0] trk_dbuf_arm_gen;
   logic [1:0] trk_dbuf_arm_kind;
+  logic [6:0] trk_dbuf_arm_node;
   logic trk_dbuf_clr_valid;
   logic [5:0] trk_dbuf_clr_trk;
   logic sf_dbuf_arm_valid;
   logic [2:0] sf_dbuf_arm_bi;
   logic [1:0] sf_dbuf_arm_gen;
+  logic [6:0] sf_dbuf_arm_node;
   logic trk_dbuf_close_valid;
   logic [5:0] trk_dbuf_close_trk;
   logic sf_dbuf_close_valid;
@@ -145,11 +147,13 @@ module tb_dbuf;
       .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
       .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
       .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_arm_node(trk_dbuf_arm_node),
       .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
       .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .sf_dbuf_arm_node(sf_dbuf_arm_node),
       .trk_dbuf_close_valid(trk_dbuf_close_valid),
       .trk_dbuf_close_trk(trk_dbuf_close_trk),
       .sf_dbuf_close_valid(sf_dbuf_close_valid),
@@ -335,6 +339,8 @@ module tb_dbuf;
   int sf_done_cnt[8];
   logic sf_done_pdirty[8];
   int strays;
+  logic [6:0] stray_nodes[$];
+  logic [127:0] opnd_written[64];
   int late_beats;
   int ce_events;
   int ue_events;
@@ -376,6 +382,8 @@ module tb_dbuf;
         sf_done_pdirty[dbuf_sf_done_bi] = dbuf_sf_done_pdirty;
       end
       if (dbuf_ev_cnt[VH_EV_DAT_STRAY]) strays++;
+      if (dbuf_ev_valid && dbuf_ev_class == VH_EV_DAT_STRAY) stray_nodes.push_back(dbuf_ev_node);
+      if (u_dbuf.u_read.op_we) opnd_written[u_dbuf.u_read.iq_opnd_trk] = u_dbuf.u_read.iq_opnd_data;
       if (dbuf_ev_cnt[VH_EV_AXI_LATE]) late_beats++;
       if (dbuf_ev_cnt[VH_EV_BUF_CE]) ce_events++;
       if (dbuf_ev_cnt[VH_EV_BUF_UE]) ue_events++;
@@ -493,6 +501,15 @@ module tb_dbuf;
     model[trk][1].fill = 0;
   endtask
 
+  // Expected senders: a writer node 0 to 39 and a snooped core 0 to 31 per buffer
+  function automatic logic [6:0] wr_node_of(input int buf_idx);
+    return 7'((buf_idx * 5 + 3) % 40);
+  endfunction
+
+  function automatic logic [6:0] snp_node_of(input int buf_idx);
+    return 7'((buf_idx * 7 + 1) % 32);
+  endfunction
+
   task automatic ctl_arm(input int trk, input logic [1:0] gen, input logic [1:0] kind);
     ctl_sem.get(1);
     @(negedge clk);
@@ -500,6 +517,7 @@ module tb_dbuf;
     trk_dbuf_arm_trk   = trk[5:0];
     trk_dbuf_arm_gen   = gen;
     trk_dbuf_arm_kind  = kind;
+    trk_dbuf_arm_node  = (kind == 2'd3) ? snp_node_of(trk) : wr_node_of(trk);
     @(negedge clk);
     trk_dbuf_arm_valid = 1'b0;
     ctl_sem.put(1);
@@ -511,7 +529,9 @@ module tb_dbuf;
     logic [VH_DAT_W-1:0] f;
     f = '0;
     f[VH_DAT_OPC_LSB+:VH_DAT_OPC_W] = opc;
-    f[VH_DAT_SRC_LSB+:7] = 7'($urandom_range(0, 39));
+    f[VH_DAT_SRC_LSB+:7] = (opc == VH_DAT_SNP_DATA) ?
+        snp_node_of(htid[8] ? 64 + int'(htid[2:0]) : int'(htid[5:0])) :
+        wr_node_of(htid[8] ? 64 + int'(htid[2:0]) : int'(htid[5:0]));
     f[VH_DAT_TGT_LSB+:7] = HOME_ID;
     f[VH_DAT_HTID_LSB+:9] = htid;
     f[VH_DAT_INVAL_BIT] = inval;
@@ -906,6 +926,7 @@ module tb_dbuf;
     sf_dbuf_arm_valid = 1'b1;
     sf_dbuf_arm_bi    = 3'd2;
     sf_dbuf_arm_gen   = 2'd3;
+    sf_dbuf_arm_node  = snp_node_of(66);
     @(negedge clk);
     sf_dbuf_arm_valid = 1'b0;
     in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b1, 2'd3, 6'd10}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b1));
@@ -1125,6 +1146,7 @@ module tb_dbuf;
     sf_dbuf_arm_valid = 1'b1;
     sf_dbuf_arm_bi    = 3'd5;
     sf_dbuf_arm_gen   = 2'd1;
+    sf_dbuf_arm_node  = snp_node_of(69);
     @(negedge clk);
     sf_dbuf_arm_valid = 1'b0;
     in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b1, 2'd1, 6'd5}, 1'b1, '1, 4'd4, data1, 1'b0, 1'b1));
@@ -1722,6 +1744,134 @@ module tb_dbuf;
     end
   endtask
 
+  function automatic logic [VH_DAT_W-1:0] from_node(input logic [VH_DAT_W-1:0] f,
+                                                    input logic [6:0] node);
+    f[VH_DAT_SRC_LSB+:7] = node;
+    return f;
+  endfunction
+
+  task automatic sf_arm(input int bi, input logic [1:0] gen, input logic [6:0] node);
+    @(negedge clk);
+    sf_dbuf_arm_valid = 1'b1;
+    sf_dbuf_arm_bi    = 3'(bi);
+    sf_dbuf_arm_gen   = gen;
+    sf_dbuf_arm_node  = node;
+    @(negedge clk);
+    sf_dbuf_arm_valid = 1'b0;
+  endtask
+
+  // Beats from a node other than the arm's are strays. They must not land and must not count
+  // toward the done, whatever their order with the expected sender's beats.
+  task automatic directed_wrong_node();
+    int prior;
+    logic [6:0] wrong;
+    logic [6:0] expect_nodes[$];
+    logic [255:0] data0 = rand_beat();
+    logic [255:0] data1 = rand_beat();
+    logic [255:0] other = rand_beat();
+
+    // Writer line: a wrong beat 1 first, then the writer's two beats
+    stray_nodes.delete();
+    ctl_clr(12);
+    ctl_arm(12, 2'd1, 2'd1);
+    prior = done_cnt[12];
+    wrong = wr_node_of(12) ^ 7'd1;
+    expect_nodes.push_back(wrong);
+    expect_nodes.push_back(7'd39);
+    expect_nodes.push_back(7'd36);
+    in_mb.put(
+        from_node(
+        dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd12}, 1'b1, '1, 4'd0, other, 1'b0, 1'b1), wrong));
+    exp_strays++;
+    expect_no_done(12, 8);
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd12}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+    in_mb.put(
+        from_node(
+        dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd12}, 1'b1, '1, 4'd0, other, 1'b0, 1'b1), 7'd39));
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd12}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b0));
+    exp_strays++;
+    wait_done(12, prior);
+    if (last_flags[12] !== 3'b000) fail("wrong node: writer flags taken from a stray");
+    model[12][0] = '{1, data0, '1, 4'd0, 0, '0, 4'd0};
+    model[12][1] = '{1, data1, '1, 4'd0, 0, '0, 4'd0};
+    repeat (6) @(posedge clk);
+    check_buffer(12);
+
+    // Operand from another agent, then from the requester
+    ctl_clr(13);
+    ctl_arm(13, 2'd2, 2'd2);
+    prior = done_cnt[13];
+    in_mb.put(
+        from_node(
+        dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd2, 6'd13}, 1'b0, '1, 4'd0, other, 1'b0, 1'b0), 7'd36));
+    exp_strays++;
+    expect_no_done(13, 8);
+    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd2, 6'd13}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
+    wait_done(13, prior);
+    repeat (6) @(posedge clk);
+    if (opnd_written[13] !== data0[127:0]) fail("wrong node: operand taken from a stray");
+
+    // Snoop data from a core that is not the snooped owner, both beats
+    ctl_clr(14);
+    ctl_arm(14, 2'd0, 2'd3);
+    prior = done_cnt[14];
+    wrong = snp_node_of(14) ^ 7'd4;
+    expect_nodes.push_back(wrong);
+    expect_nodes.push_back(wrong);
+    expect_nodes.push_back(7'd13);
+    expect_nodes.push_back(7'd0);
+    expect_nodes.push_back(7'd1);
+    for (int b = 0; b < 2; b++)
+      in_mb.put(
+          from_node(
+          dat_flit(VH_DAT_SNP_DATA, {1'b0, 2'd0, 6'd14}, 1'(b), '1, 4'd0, other, 1'b0, 1'b1), wrong
+          ));
+    exp_strays += 2;
+    expect_no_done(14, 8);
+    in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b0, 2'd0, 6'd14}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b0));
+    in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b0, 2'd0, 6'd14}, 1'b0, '1, 4'd2, data0, 1'b0, 1'b0));
+    wait_done(14, prior);
+    if (last_flags[14] !== 3'b000) fail("wrong node: snoop flags taken from a stray");
+    model[14][0] = '{0, '0, '0, 4'd0, 1, data0, 4'd2};
+    model[14][1] = '{0, '0, '0, 4'd0, 1, data1, 4'd0};
+    repeat (6) @(posedge clk);
+    check_buffer(14);
+
+    // Back-invalidation open to any core: the first beat fixes the sender of the second
+    sf_arm(6, 2'd2, VH_NODE_ANY);
+    in_mb.put(
+        from_node(
+        dat_flit(VH_DAT_SNP_DATA, {1'b1, 2'd2, 6'd6}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b1), 7'd12));
+    in_mb.put(
+        from_node(
+        dat_flit(VH_DAT_SNP_DATA, {1'b1, 2'd2, 6'd6}, 1'b0, '1, 4'd0, other, 1'b0, 1'b0), 7'd13));
+    exp_strays++;
+    repeat (10) @(posedge clk);
+    if (sf_done_cnt[6] != 0) fail("wrong node: back-invalidation done from two cores");
+    in_mb.put(
+        from_node(
+        dat_flit(VH_DAT_SNP_DATA, {1'b1, 2'd2, 6'd6}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0), 7'd12));
+    repeat (10) @(posedge clk);
+    if (sf_done_cnt[6] != 1 || sf_done_pdirty[6] !== 1'b1)
+      fail("wrong node: back-invalidation done");
+    model[70][0] = '{0, '0, '0, 4'd0, 1, data0, 4'd0};
+    model[70][1] = '{0, '0, '0, 4'd0, 1, data1, 4'd0};
+    check_buffer(70);
+
+    // Back-invalidation of a line with no owner takes no data at all
+    sf_arm(7, 2'd1, VH_NODE_NONE);
+    for (int b = 0; b < 2; b++)
+      in_mb.put(
+          from_node(
+          dat_flit(VH_DAT_SNP_DATA, {1'b1, 2'd1, 6'd7}, 1'(b), '1, 4'd0, other, 1'b0, 1'b1), 7'(b)
+          ));
+    exp_strays += 2;
+    repeat (10) @(posedge clk);
+    if (sf_done_cnt[7] != 0) fail("wrong node: back-invalidation without owner took data");
+    if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
+    if (stray_nodes != expect_nodes) fail("wrong node: strays logged with other nodes");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -1740,6 +1890,7 @@ module tb_dbuf;
     directed_dbuf();
     directed_close();
     directed_extra_beats();
+    directed_wrong_node();
     directed_mem_close();
     directed_queued_read();
     directed_late_run();
