@@ -156,6 +156,7 @@ module vh_ref_mon (
     logic [6:0] fwd_node;
     logic [7:0] fwd_txnid;
     bit answered;
+    bit sender;
     bit data_due;
     bit [1:0] data_beats;
     logic [511:0] data;
@@ -1054,6 +1055,9 @@ module vh_ref_mon (
     snp.pdirty = 0;
     line = snp.line;
     touch(line);
+    // Of the cores a snoop fans out to, only the owner may send data home
+    snp.sender = !(snp.opc inside {VH_SNP_UNIQUE, VH_SNP_MAKE_INVALID, VH_SNP_CLEAN_INVALID}) ||
+        lines[line].owner == int'(snp.tgt);
 
     note($sformatf(
          "SNP out opc %0d tgt %0d htid %h line %h fwd %0d/%0d",
@@ -1255,7 +1259,7 @@ module vh_ref_mon (
 
     if (opc == VH_DAT_SNP_DATA) begin
       sidx = find_snoop(src, htid);
-      if (sidx < 0 || snoops[sidx].data_beats >= 2) return;
+      if (sidx < 0 || !snoops[sidx].sender || snoops[sidx].data_beats >= 2) return;
       if (beat) begin
         snoops[sidx].data[511:256] = flit[VH_DAT_DATA_LSB+:VH_BEAT_W];
         snoops[sidx].psn[7:4] = flit[VH_DAT_PSN_LSB+:VH_PSN_W];
