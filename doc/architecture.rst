@@ -256,7 +256,14 @@ poison survives only in chunks that the writer did not fully cover.
 
 Each buffer is armed by its owner for WrData (a line or an atomic operand) and for SnpData,
 and an inbound beat is accepted only when its HTID names an armed buffer with the same
-generation and its beat is still expected. Accepted beats can wait in the inbound queue,
+generation, it comes from the node that the arm names and its beat is still expected. The
+tracker arms WrData with its requester and SnpData with the core that P3 picks as the only
+possible sender of dirty data (the forwarding target of a read, else the SF owner). The
+back-invalidation buffer arms with the victim's owner, or with "any core" after a lost state
+word, and such an arm then keeps the sender of its first beat. Node codes 126 (any core) and
+127 (no node) can never arrive, because ingress drops every flit from a node above 39. The
+sender compare runs in parallel with the generation compare on the registered DAT flit, so
+it puts no compare in series on the accept path. Accepted beats can wait in the inbound queue,
 so a beat is checked once more against the buffer's arm when it is written, and dropped and
 logged (``DAT_STRAY``) if the tracker was freed or armed again meanwhile. Such a drop is
 reported in a later cycle without an inbound stray, so a run of them behind a stream of strays

@@ -768,8 +768,8 @@ that its htid names.
    * - CompAck not expected, from a node other than the requester, or from an I/O agent
      - Dropped
      - ``ACK_STRAY``
-   * - Data beat not expected, stale, or beyond the expected count, or SnpData from an I/O
-       agent
+   * - Data beat not expected, stale, beyond the expected count, or from a node other than
+       the expected sender, or SnpData from an I/O agent
      - Dropped
      - ``DAT_STRAY``
    * - Missing data beat, SnpResp, CompAck or memory response
@@ -794,8 +794,39 @@ core that the job still waits for, or when that core has already answered. A Com
 a stray when its htid names no tracker waiting for one, or when its source is not that
 tracker's requester. Only core requests expect a CompAck, so one from an I/O agent is a
 stray whatever its htid. A DAT beat is a stray when
-it matches no armed buffer, carries a stale generation or exceeds the expected beat count.
-SnpData from an I/O agent is a stray as well, because only cores are snooped.
+it matches no armed buffer, carries a stale generation, exceeds the expected beat count or
+comes from a node other than the expected sender in the table below. SnpData from an I/O
+agent is a stray as well, because only cores are snooped.
+
+.. list-table:: Expected sender of inbound data
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Data
+     - Expected sender
+   * - WrData of a WriteBackDirty, WriteBackClean, WriteNoSnpFull or WriteNoSnpPtl, and
+       the operand of an atomic
+     - The requester
+   * - SnpData for the SnpSharedFwd of a ReadShared, ExclLoad or PrefetchRead
+     - The snooped core
+   * - SnpData for any other snoop of a request
+     - The owner that the SF listed when the request first passed the directory. No core
+       when it listed none, or when the owner is itself the requester of a ReadUnique (or
+       of an Upgrade or ExclStore handled as one), which is not snooped
+   * - SnpData for a back-invalidation
+     - The owner of the line when it left the SF, and no core when it had none. After an
+       uncorrectable SF state word, any core, and the second beat must then come from the
+       core that sent the first
+
+Only dirty data is sent home, and only the owner can hold the line dirty (see
+`Coherence`_), so a clean sharer never sends SnpData. A stray from the wrong node is logged
+with its sender as the node. Its data, byte enables, poison, pdirty and inval are ignored,
+and it does not count toward the beats that complete the buffer. The expected sender's
+beats still complete the buffer when they come, before or after the stray. If they never
+come, the tracker or back-invalidation timeout closes the buffer as for any missing data.
+For example, when core 5 holds a line in M and an I/O agent writes part of it, SnpData
+with the snoop's htid from core 9 is logged ``DAT_STRAY`` with node 9, and the line is
+merged from core 5's data only.
 
 A SnpResp with resp 5, 6 or 7 names no state, so the ingress drops it before the snoop
 engine sees it, and its snoop job keeps waiting for that core. If no good SnpResp follows,

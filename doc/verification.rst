@@ -201,6 +201,12 @@ Error, robustness and target tests
        line while it waits behind a slow read, and beats for a tracker closed by a CompAck
        timeout, sent again once a new write holds that tracker with all 64 busy. Each is
        logged ``DAT_STRAY`` and every write reads back its own data
+   * - ``dat_wrong_node``
+     - WrData of a writeback, of an I/O write and of an atomic operand, SnpData for an I/O
+       write's snoop of a Modified owner and SnpData for a back-invalidation, each sent
+       with the right htid from a node that is not the expected sender and ahead of the real
+       data. Each beat is logged ``DAT_STRAY`` with its node, no timeout follows, and reads
+       of every line see the real data only
    * - ``axi_berr_held_read``
      - A B error on a victim write with a read held behind it, with the LLC's dirty copy
        counted by the single-writer checker, so the test fails if the line is dirty in the
@@ -376,9 +382,9 @@ built and run by ``make test``.
        reset under traffic
    * - ``unit_dbuf``
      - Line buffers and the completion generator: both write ports, strobes and poison
-       merging, strays, closes of WrData, SnpData and memory fills, late memory beats, a
-       read held behind its queued memory beat, and stale drops counted while strays arrive
-       every cycle
+       merging, strays (beats from a node other than the arm's included), closes of WrData,
+       SnpData and memory fills, late memory beats, a read held behind its queued memory
+       beat, and stale drops counted while strays arrive every cycle
    * - ``unit_ing``
      - Ingress and egress: link credits before and after initialization, the request
        filter and its classes, the source and opcode checks of RSP and DAT flits and the
