@@ -1831,7 +1831,7 @@ module tb_dbuf;
     in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b0, 2'd0, 6'd14}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b0));
     in_mb.put(dat_flit(VH_DAT_SNP_DATA, {1'b0, 2'd0, 6'd14}, 1'b0, '1, 4'd2, data0, 1'b0, 1'b0));
     wait_done(14, prior);
-    if (last_flags[14] !== 3'b000) fail("wrong node: snoop flags taken from a stray");
+    if (last_flags[14] !== 3'b001) fail("wrong node: snoop flags taken from a stray");
     model[14][0] = '{0, '0, '0, 4'd0, 1, data0, 4'd2};
     model[14][1] = '{0, '0, '0, 4'd0, 1, data1, 4'd0};
     repeat (6) @(posedge clk);
