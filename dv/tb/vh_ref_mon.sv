@@ -1055,9 +1055,10 @@ module vh_ref_mon (
     snp.pdirty = 0;
     line = snp.line;
     touch(line);
-    // Of the cores a snoop fans out to, only the owner may send data home
+    // Of the cores a snoop fans out to, only the owner may send data home. The monitor drops
+    // its owner on an I answer while the SF keeps it, so an unknown owner takes any of them.
     snp.sender = !(snp.opc inside {VH_SNP_UNIQUE, VH_SNP_MAKE_INVALID, VH_SNP_CLEAN_INVALID}) ||
-        lines[line].owner == int'(snp.tgt);
+        lines[line].owner < 0 || lines[line].owner == int'(snp.tgt);
 
     note($sformatf(
          "SNP out opc %0d tgt %0d htid %h line %h fwd %0d/%0d",

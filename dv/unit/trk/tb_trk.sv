@@ -187,6 +187,7 @@ module tb_trk;
   wire  [      5:0] trk_dbuf_arm_trk;
   wire  [      1:0] trk_dbuf_arm_gen;
   wire  [      1:0] trk_dbuf_arm_kind;
+  wire  [      6:0] trk_dbuf_arm_node;
   wire              trk_dbuf_clr_valid;
   wire  [      5:0] trk_dbuf_clr_trk;
   wire              trk_dbuf_close_valid;
