@@ -50,7 +50,7 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass, which lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk | `unit_llt`, `unit_lld`, `rs_llc_hit` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore with one dirty owner | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read` |
-| Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped, completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats` |
+| Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
 | RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `write_queue_ecc`, `line_buffer_ue` |
@@ -268,9 +268,7 @@ found by review, with its reason.
   snoop engine later reports that no data was promised home.
 - If a B-error restore pass is replayed and a read granted UC reaches the failed write in
   that gap, the core keeps a clean UC grant while the LLC holds the line dirty.
-- WrData and SnpData are not checked against the writer's node, because the arms of the
-  line buffers carry no node. The specification does not say yet whether such a beat is a
-  stray. It also leaves open what an uncorrectable line-buffer or write-queue error
+- The specification leaves open what an uncorrectable line-buffer or write-queue error
   becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
   unpoisoned.
 - In the line buffers, ALU writes wait while a memory return is queued, and of several
