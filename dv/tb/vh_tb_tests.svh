@@ -151,6 +151,7 @@ class vh_tb_tests;
       "qos_aging_zero": t_qos_aging_zero();
       "lld_dirty_ue_read": t_lld_dirty_ue_read();
       "lld_clean_ue_once": t_lld_clean_ue_once();
+      "dat_wrong_node": t_dat_wrong_node();
       "bi_data_uncounted_resp": t_bi_data_uncounted_resp();
       "bi_reinstall_dirty_high": t_bi_reinstall_dirty_high();
       "sd_beside_clean_llc": t_sd_beside_clean_llc();
@@ -894,5 +895,6 @@ class vh_tb_tests;
   `include "vh_tb_tests_trk.svh"
   `include "vh_tb_tests_sf.svh"
   `include "vh_tb_tests_lld.svh"
+  `include "vh_tb_tests_dbuf.svh"
   `include "vh_tb_tests_release.svh"
 endclass
