@@ -14,7 +14,7 @@ PNR_UNITS ?= vh_egr vh_regs vh_ing vh_amo vh_excl vh_ras vh_llt vh_cmp vh_arb vh
 RTL_F := rtl/vh_home.f
 CHK_F := rtl/vh_chk.f
 
-.PHONY: all lint lint-verilator lint-slang lint-format test coverage elab formal model mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format test sweep coverage elab formal model mutants synth pnr clean
 
 all: lint test elab
 
@@ -36,6 +36,11 @@ lint-format:
 
 test:
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+# Many seeds of every random test, outside CI, in a build of its own without coverage
+sweep:
+	python3 scripts/run_tests.py --build $(BUILD)/sweep --jobs $(JOBS) --no-units --no-coverage \
+	  --list dv/tests/sweep.txt
 
 # Merges the coverage files that `make test` leaves and checks them against the targets
 coverage:

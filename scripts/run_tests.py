@@ -70,11 +70,42 @@ def known_issues():
     return known
 
 
+def seeds_of(field):
+    """Seeds as written in a list: 3, 1,5,9 or 1-50."""
+    seeds = []
+    for part in field.split(","):
+        low, _, high = part.partition("-")
+        seeds += list(range(int(low), int(high or low) + 1))
+    return seeds
+
+
+def expand(list_path, only, bare_first):
+    """One run per seed, named test@seed. With bare_first the first seed of a line keeps
+    the plain test name, as the coverage and mutant scripts expect. Runs are interleaved
+    by seed, so a sweep cut short has run about as many seeds of every test."""
+    lines = []
+    for line in list_path.read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        name, seeds, extra = fields[0], seeds_of(fields[1]), fields[2:]
+        runs = [(name if bare_first and i == 0 else "%s@%d" % (name, seed), name, seed, extra)
+                for i, seed in enumerate(seeds)]
+        lines.append([r for r in runs if not only or r[0] in only or r[1] in only])
+    out = []
+    for depth in range(max((len(r) for r in lines), default=0)):
+        out += [runs[depth] for runs in lines if depth < len(runs)]
+    return out
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", default="build")
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    ap.add_argument("--only", default="", help="comma-separated test names")
+    ap.add_argument("--only", default="", help="comma-separated test names, or test@seed")
+    ap.add_argument("--list", default="dv/tests/list.txt", help="test list to run")
+    ap.add_argument("--timeout", type=int, default=900, help="limit per top-level run, in s")
+    ap.add_argument("--no-units", action="store_true", help="run the top-level list only")
     ap.add_argument("--no-coverage", action="store_true",
                     help="build without coverage; tests then write no coverage files")
     opts = ap.parse_args()
@@ -84,13 +115,9 @@ def main():
     cov_dir.mkdir(parents=True, exist_ok=True)
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
 
-    top_tests = []
-    for line in (ROOT / "dv/tests/list.txt").read_text().splitlines():
-        fields = line.split()
-        if fields and not fields[0].startswith("#") and (not only or fields[0] in only):
-            top_tests.append(fields)
+    top_tests = expand(ROOT / opts.list, only, opts.list == "dv/tests/list.txt")
     units = [p.parent.name for p in sorted(ROOT.glob("dv/unit/*/files.f"))
-             if not only or "unit_" + p.parent.name in only]
+             if not opts.no_units and (not only or "unit_" + p.parent.name in only)]
 
     # The top-level build is the longest, so it starts first and compiles with as many
     # jobs as there are workers, while the unit builds take one worker each
@@ -118,14 +145,14 @@ def main():
 
         if top is not None:
             ok, binary, log = top.result()
-            for fields in top_tests:
-                name, seed, extra = fields[0], fields[1], fields[2:]
+            for ident, name, seed, extra in top_tests:
                 if not ok:
-                    results[name] = "build failed (%s)" % log.relative_to(ROOT)
+                    results[ident] = "build failed (%s)" % log.relative_to(ROOT)
                     continue
-                runs[name] = pool.submit(run, binary, ["+test=" + name, "+seed=" + seed] + extra,
-                                         build_dir / ("run_" + name + ".log"), 900,
-                                         cov_dir / (name + ".dat"))
+                runs[ident] = pool.submit(run, binary,
+                                          ["+test=" + name, "+seed=%d" % seed] + extra,
+                                          build_dir / ("run_" + ident + ".log"), opts.timeout,
+                                          cov_dir / (ident + ".dat"))
         for name, fut in runs.items():
             results[name] = fut.result()
 
