@@ -1,10 +1,13 @@
 // Tracker checks: line ownership, chains, set interlock, pins, handshakes and lifetime
 module vh_trk_chk #(
     parameter SET_W = 10,
-    parameter MAX_LIFE = 4000000
+    // Longest time the memory around the slice takes to answer a write, AWVALID to B
+    parameter MEM_WRITE_WAIT = 4096
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [15:0] cfg_tick_div,
+    input wire [3:0] cfg_timeout,
 
     input wire       arb_trk_alloc_valid,
     input wire [5:0] arb_trk_alloc_idx,
@@ -77,11 +80,22 @@ module vh_trk_chk #(
   localparam N = 64;
   localparam [1:0] AOP_ALLOC = 2'd2;
 
+  // Lifetime bound of the specification: one step per live tracker ahead on the line and one
+  // of its own. BI_TIMEOUT is not seen here, so its largest limit is taken.
+  localparam [31:0] STEP_FIXED = 2 * 32 + 4 * (63 + 8 + 1 + 4 + 4 + 31) + (63 * 2 + 2 + 4) +
+      (63 * 2 + 2 + 2) + MEM_WRITE_WAIT;
+  wire    [31:0] tick = (cfg_tick_div == 16'd0) ? 32'd1 : {16'd0, cfg_tick_div};
+  wire    [31:0] limit = (cfg_timeout == 4'd0) ? 32'd1 : {28'd0, cfg_timeout};
+  wire    [31:0] step = 4 * limit * tick + 4 * 15 * tick + STEP_FIXED;
+  reg     [ 6:0] ahead;
+  reg     [31:0] step_max                                                           [0:N-1];
+  reg     [ 6:0] ahead_of                                                           [0:N-1];
+
   // One owner per line, chain order and lifetime. Ownership is checked when an entry becomes
   // owner, at allocation without an older match or when its predecessor hands the line on.
   reg     [31:0] cycle;
   reg     [31:0] stamp                                                              [0:N-1];
-  reg     [23:0] life                                                               [0:N-1];
+  reg     [31:0] life                                                               [0:N-1];
   reg            two_owners;
   reg            bad_chain;
   reg            too_old;
@@ -89,18 +103,34 @@ module vh_trk_chk #(
   wire    [ 5:0] owner_idx = wake_valid ? wake_idx : arb_trk_alloc_idx;
   wire    [36:0] owner_sla = wake_valid ? ent_sla_flat[wake_idx*37+:37] : alloc_sla;
   integer        i;
+  integer        k;
+
+  always @* begin
+    ahead = 7'd0;
+    for (k = 0; k < N; k = k + 1)
+    if (ent_live[k] && (ent_sla_flat[k*37+:37] == alloc_sla)) ahead = ahead + 7'd1;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle <= 32'd0;
       for (i = 0; i < N; i = i + 1) begin
         stamp[i] <= 32'd0;
-        life[i]  <= 24'd0;
+        life[i] <= 32'd0;
+        step_max[i] <= 32'd0;
+        ahead_of[i] <= 7'd0;
       end
     end else begin
       cycle <= cycle + 1;
-      for (i = 0; i < N; i = i + 1) life[i] <= ent_live[i] ? life[i] + 1 : 24'd0;
-      if (arb_trk_alloc_valid) stamp[arb_trk_alloc_idx] <= cycle;
+      for (i = 0; i < N; i = i + 1) begin
+        life[i] <= ent_live[i] ? life[i] + 1 : 32'd0;
+        if (step > step_max[i]) step_max[i] <= step;
+      end
+      if (arb_trk_alloc_valid) begin
+        stamp[arb_trk_alloc_idx] <= cycle;
+        step_max[arb_trk_alloc_idx] <= step;
+        ahead_of[arb_trk_alloc_idx] <= ahead;
+      end
     end
   end
 
@@ -109,7 +139,7 @@ module vh_trk_chk #(
     bad_chain  = 1'b0;
     too_old    = 1'b0;
     for (i = 0; i < N; i = i + 1) begin
-      if (life[i] > MAX_LIFE) too_old = 1'b1;
+      if (life[i] > ({25'd0, ahead_of[i]} + 32'd1) * step_max[i]) too_old = 1'b1;
       if (new_owner && ent_owned[i] && !cam_wait[i] && (i[5:0] != owner_idx) &&
           !(leave_valid && (leave_idx == i[5:0])) && (ent_sla_flat[i*37+:37] == owner_sla))
         two_owners = 1'b1;
@@ -238,6 +268,8 @@ bind vh_trk vh_trk_chk #(
 ) u_vh_trk_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .cfg_tick_div(cfg_tick_div),
+    .cfg_timeout(cfg_timeout),
     .arb_trk_alloc_valid(arb_trk_alloc_valid),
     .arb_trk_alloc_idx(arb_trk_alloc_idx),
     .trk_arb_free_valid(trk_arb_free_valid),
