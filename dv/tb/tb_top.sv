@@ -170,14 +170,6 @@ module tb_top;
       u_ref.forget_holders(line);
     endfunction
 
-    virtual function void ref_ack_withheld(line_t line);
-      u_ref.ack_withheld(line);
-    endfunction
-
-    virtual function void ref_snoop_dropped(line_t line, int core);
-      u_ref.snoop_dropped(line, 7'(core));
-    endfunction
-
     virtual function int width(int ram);
       case (ram)
         BD_BUF: return $bits(u_dut.u_dbuf.u_read.g_half[0].u_ram.mem[0]);

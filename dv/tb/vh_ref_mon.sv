@@ -82,6 +82,7 @@ module vh_ref_mon (
   `include "vh_params.vh"
   `include "vh_flit.vh"
   `include "vh_func.vh"
+  `include "vh_regmap.vh"
 
   typedef logic [VH_LINE_W-1:0] line_t;
 
@@ -133,6 +134,23 @@ module vh_ref_mon (
     logic [511:0] rsp_data;
     logic [7:0] rsp_psn;
     logic [3:0] fwd_opc;
+
+    // Completion bound
+    longint t_arrive;
+    longint starved_arrive;
+    int ahead;
+    longint step;
+    bit final_sent;
+    bit late;
+
+    // Tracker timeout: the count restarts somewhere between t_lo and t_hi
+    longint t_lo;
+    longint t_hi;
+    int mem_reads;
+    bit fwd_done;
+    bit wr_closed;
+    bit data_lost;
+    bit fill_lost;
   } req_t;
 
   // Directory view of one line, a superset of what the slice may list
@@ -174,6 +192,14 @@ module vh_ref_mon (
 
   typedef logic [511:0] value_q_t[$];
 
+  // A TRK_TIMEOUT the slice must have had, or may have had
+  typedef struct {
+    logic [47:0] addr;
+    logic [6:0] node;
+    logic [8:0] htid;
+    bit htid_valid;
+  } timeout_t;
+
   req_t reqs[$];
   line_rec_t lines[line_t];
   value_q_t history[line_t];
@@ -182,6 +208,7 @@ module vh_ref_mon (
   snoop_t snoops[$];
   axi_wr_t writes[$];
   line_t read_line[int];
+  int unsigned read_owner[int];
   int unsigned read_beat[int];
   logic [7:0] read_psn[line_t];
   int unsigned pending_grants[int];
@@ -191,6 +218,29 @@ module vh_ref_mon (
   int unsigned crd_in[4];
   int unsigned crd_out[3];
   bit init_wait;
+
+  longint now;
+  longint starved;
+  longint write_wait;
+  longint aw_since[int];
+  longint aw_wait[int];
+  int unsigned tick_div;
+  int unsigned limit;
+  int unsigned bi_limit;
+  timeout_t timeouts[$];
+  timeout_t long_lived[$];
+  longint timeout_times[$];
+  logic [31:0] log_info[9];
+  logic [31:0] log_addr[9];
+  bit log_info_valid[9];
+  bit log_addr_valid[9];
+  longint worst_elapsed;
+  longint worst_bound;
+  string worst_what;
+  longint least_margin;
+  longint least_margin_bound;
+  longint atomic_step_min;
+  longint atomic_last_done[line_t];
 
   // Reporting
 
@@ -217,6 +267,342 @@ module vh_ref_mon (
   function automatic void expect_eq(bit ok, string what);
     if (ok) pass();
     else fail(what);
+  endfunction
+
+  // Completion bound, in cycles: acceptance, then one step per request ahead on the line and
+  // one of its own. The passes term holds four passes, each with a P0 wait behind the other 63
+  // trackers, the eight back-invalidation entries, a scrub pass and the set interlock, P1 to
+  // P4, and one replay backoff.
+  localparam longint BOUND_ACCEPT = 3 + 7;
+  localparam longint BOUND_PASSES = 4 * ((63 + 8 + 1 + 4) + 4 + 31);
+  localparam longint BOUND_READ = 63 * 2 + 2 + 4;
+  localparam longint BOUND_EGRESS = 63 * 2 + 2 + 2;
+  localparam longint BOUND_BI_FREE = 32;
+
+  // Cycles between an answer at the ports and the tracker counting it, and between a timeout
+  // and the monitor giving up on an answer. Every timeout in the tests lasts far longer.
+  localparam longint TIMER_SLACK = 16;
+
+  function automatic longint at_least_one(int unsigned n);
+    return (n == 0) ? 1 : longint'(n);
+  endfunction
+
+  function automatic longint timeout_cycles();
+    return at_least_one(limit) * at_least_one(tick_div);
+  endfunction
+
+  // A timeout fires on the limit-th tick, so never sooner than this after the count restarts
+  function automatic longint timeout_earliest();
+    return (at_least_one(limit) - 1) * at_least_one(tick_div) + 1;
+  endfunction
+
+  function automatic longint step_cycles();
+    longint div = at_least_one(tick_div);
+    return 4 * at_least_one(
+        limit
+    ) * div + 2 * (2 * at_least_one(
+        bi_limit
+    ) * div + BOUND_BI_FREE) + write_wait + BOUND_PASSES + BOUND_READ + BOUND_EGRESS;
+  endfunction
+
+  function automatic longint bound_of(int idx);
+    longint step;
+    step = (reqs[idx].step > step_cycles()) ? reqs[idx].step : step_cycles();
+    return BOUND_ACCEPT + longint'(reqs[idx].ahead + 1) * step;
+  endfunction
+
+  // Cycles without an outbound credit belong to the mesh, not to the slice
+  function automatic longint elapsed(int idx);
+    return now - reqs[idx].t_arrive - (starved - reqs[idx].starved_arrive);
+  endfunction
+
+  function automatic string describe(int idx);
+    return $sformatf(
+        "src %0d txnid %0d opcode %h addr %h",
+        reqs[idx].src,
+        reqs[idx].txnid,
+        reqs[idx].opc,
+        reqs[idx].addr
+    );
+  endfunction
+
+  function automatic void late(int idx);
+    reqs[idx].late = 1;
+    fail($sformatf(
+         "request %s not complete after %0d cycles, over its bound of %0d (%0d ahead on the line)",
+         describe(
+             idx
+         ),
+         elapsed(
+             idx
+         ),
+         bound_of(
+             idx
+         ),
+         reqs[idx].ahead
+         ));
+  endfunction
+
+  // The request's last message to its requester has left
+  function automatic void completed(int idx);
+    longint took;
+    longint bound;
+    if (reqs[idx].kind == K_MALFORMED || reqs[idx].final_sent) return;
+    reqs[idx].final_sent = 1;
+    took = elapsed(idx);
+    bound = bound_of(idx);
+    if (took > worst_elapsed) begin
+      worst_elapsed = took;
+      worst_bound = bound;
+      worst_what = describe(idx);
+    end
+    if (bound - took < least_margin) begin
+      least_margin = bound - took;
+      least_margin_bound = bound;
+    end
+    if (took > bound) begin
+      if (!reqs[idx].late) late(idx);
+    end else pass();
+  endfunction
+
+  function automatic void check_bounds();
+    foreach (reqs[i])
+    if (!reqs[i].closed && !reqs[i].final_sent && !reqs[i].late && reqs[i].kind != K_MALFORMED
+          && elapsed(
+            i
+        ) > bound_of(
+            i
+        ))
+      late(i);
+  endfunction
+
+  // Tracker timeout
+  // The count restarts at every answer and while the tracker waits on nothing outside, so we
+  // keep the earliest and the latest cycle at which it can have restarted.
+
+  function automatic void answered(int idx);
+    reqs[idx].t_lo = now;
+    reqs[idx].t_hi = now;
+  endfunction
+
+  // Called before the new wait is recorded
+  function automatic void starts_wait(int idx);
+    if (!waits(idx)) reqs[idx].t_hi = now;
+  endfunction
+
+  function automatic bit acks_due(int idx);
+    return reqs[idx].kind inside {K_READ, K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE}
+        && reqs[idx].final_sent && !reqs[idx].acked;
+  endfunction
+
+  function automatic bit wrdata_due(int idx);
+    return reqs[idx].need_wrdata && !reqs[idx].wr_closed
+        && reqs[idx].wr_beats < reqs[idx].wr_needed
+        && !(reqs[idx].kind == K_ATOMIC && reqs[idx].responded);
+  endfunction
+
+  function automatic bit snoops_due(int idx);
+    if (!reqs[idx].htid_valid) return 0;
+    return htid_snooping(reqs[idx].line, reqs[idx].htid);
+  endfunction
+
+  function automatic bit waits(int idx);
+    if (reqs[idx].closed || reqs[idx].kind == K_MALFORMED) return 0;
+    return acks_due(idx) || wrdata_due(idx) || reqs[idx].mem_reads > 0 || snoops_due(idx);
+  endfunction
+
+  // Everything outstanding is closed at once, and the count restarts
+  function automatic void time_out(int idx);
+    timeout_t rec;
+    line_t line;
+    line = reqs[idx].line;
+    touch(line);
+    rec.addr = reqs[idx].addr;
+    rec.node = reqs[idx].src;
+    rec.htid = reqs[idx].htid;
+    rec.htid_valid = reqs[idx].htid_valid;
+    timeouts.push_back(rec);
+    timeout_times.push_back(now);
+    note($sformatf("tracker timeout of %s", describe(idx)));
+
+    // A core that never answered stays listed, and data it promised home is lost
+    for (int i = snoops.size() - 1; i >= 0; i--)
+    if (reqs[idx].htid_valid && snoops[i].line == line && snoops[i].htid == reqs[idx].htid
+          && (!snoops[i].answered || snoops[i].data_due)) begin
+      if (!snoops[i].answered) lines[line].kept[snoops[i].tgt[4:0]] = 1'b1;
+      else reqs[idx].data_lost = 1;
+      snoops.delete(i);
+    end
+
+    if (reqs[idx].mem_reads > 0) begin
+      reqs[idx].mem_reads = 0;
+      if (reqs[idx].kind == K_WRITE_NOSNP) reqs[idx].fill_lost = 1;
+      else reqs[idx].data_lost = 1;
+      foreach (read_owner[id]) if (read_owner[id] == reqs[idx].serial) read_owner.delete(id);
+    end
+
+    if (wrdata_due(idx)) reqs[idx].wr_closed = 1;
+    answered(idx);
+    if (reqs[idx].kind == K_WRITEBACK && reqs[idx].wr_closed) close_writeback(idx);
+    else if (acks_due(idx)) close_req(idx);
+  endfunction
+
+  function automatic void check_timers();
+    foreach (reqs[i])
+    if (!reqs[i].closed && now > reqs[i].t_hi + timeout_cycles() + TIMER_SLACK) begin
+      if (waits(i)) time_out(i);
+      else reqs[i].t_hi = now;
+    end
+  endfunction
+
+  // The line has moved on to a later request, so every earlier one still waiting has been
+  // closed by its timeout. That timeout cannot have fired yet if the line moves on too soon.
+  function automatic void expire_ahead(line_t line, int unsigned serial, string who);
+    foreach (reqs[i]) begin
+      if (reqs[i].closed || reqs[i].kind == K_MALFORMED || reqs[i].line != line
+          || reqs[i].serial >= serial || !waits(
+              i
+          ))
+        continue;
+      if (now >= reqs[i].t_lo + timeout_earliest() - 2) time_out(i);
+      else if (acks_due(i) || (reqs[i].kind == K_WRITEBACK && wrdata_due(i)))
+        fail($sformatf(
+             "line %h moved on to %s %0d cycles after the last answer to %s, before its timeout",
+             line,
+             who,
+             now - reqs[i].t_lo,
+             describe(
+                 i
+             )
+             ));
+    end
+  endfunction
+
+  // The request that an AXI read of the line serves: the oldest one that may still need data
+  function automatic int mem_reader(line_t line);
+    foreach (reqs[i]) begin
+      if (reqs[i].closed || reqs[i].line != line) continue;
+      if (lines.exists(line) && lines[line].active && lines[line].active_serial > reqs[i].serial)
+        continue;
+      if (reqs[i].kind inside {K_READ, K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE, K_READ_NOSNP,
+                               K_ATOMIC} && !reqs[i].final_sent)
+        return i;
+      if (reqs[i].kind == K_WRITE_NOSNP && reqs[i].opc == VH_REQ_WR_NOSNP_PTL) return i;
+    end
+    return -1;
+  endfunction
+
+  // An answer the monitor cannot tie to one request only delays what it expects
+  function automatic void line_answered(line_t line);
+    foreach (reqs[i]) if (!reqs[i].closed && reqs[i].line == line) reqs[i].t_hi = now;
+  endfunction
+
+  // Registers and records seen through the APB port
+
+  function automatic void set_step();
+    longint step;
+    step = step_cycles();
+    foreach (reqs[i]) if (reqs[i].step < step) reqs[i].step = step;
+  endfunction
+
+  function automatic bit timeout_matches(timeout_t rec, logic [31:0] addr_lo, logic [6:0] node);
+    return rec.node == node && (rec.addr[31:0] == addr_lo || {rec.addr[31:6], 6'd0} == addr_lo);
+  endfunction
+
+  // A TRK_TIMEOUT record names a request that was closed by a timeout, or that lived long
+  // enough for one of its waits to have been
+  function automatic bit timeout_possible(logic [31:0] addr_lo, logic [6:0] node);
+    timeout_t rec;
+    foreach (timeouts[i]) if (timeout_matches(timeouts[i], addr_lo, node)) return 1;
+    foreach (long_lived[i]) if (timeout_matches(long_lived[i], addr_lo, node)) return 1;
+    foreach (reqs[i])
+    if (!reqs[i].closed && now - reqs[i].t_arrive >= timeout_earliest()) begin
+      rec.addr = reqs[i].addr;
+      rec.node = reqs[i].src;
+      if (timeout_matches(rec, addr_lo, node)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void check_log_word(int entry, int word, logic [31:0] value);
+    bit named;
+    bit found;
+    case (word)
+      0: begin
+        log_info[entry] = value;
+        log_info_valid[entry] = 1;
+        log_addr_valid[entry] = 0;
+      end
+      1: begin
+        log_addr[entry] = value;
+        log_addr_valid[entry] = 1;
+        if (log_info_valid[entry] && log_info[entry][31]
+            && log_info[entry][4:0] == VH_EV_TRK_TIMEOUT)
+          expect_eq(timeout_possible(value, log_info[entry][14:8]), $sformatf(
+                    "TRK_TIMEOUT record for node %0d address %h, which no request could have had",
+                    log_info[entry][14:8],
+                    value
+                    ));
+      end
+      3: begin
+        if (!log_info_valid[entry] || !log_addr_valid[entry] || !log_info[entry][31]
+            || log_info[entry][4:0] != VH_EV_TRK_TIMEOUT)
+          return;
+        named = 0;
+        found = 0;
+        foreach (timeouts[i])
+        if (timeouts[i].htid_valid && timeout_matches(
+                timeouts[i], log_addr[entry], log_info[entry][14:8]
+            )) begin
+          named = 1;
+          if (timeouts[i].htid[5:0] == value[5:0]) found = 1;
+        end
+        if (named)
+          expect_eq(
+              found, $sformatf(
+              "TRK_TIMEOUT record for address %h names tracker %0d", log_addr[entry], value[5:0]));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void take_apb();
+    int entry;
+    int counted;
+    if (apb_pwrite) begin
+      if (apb_paddr == VH_REG_TRK_TIMEOUT) begin
+        if (apb_pstrb[0]) tick_div[7:0] = apb_pwdata[7:0];
+        if (apb_pstrb[1]) tick_div[15:8] = apb_pwdata[15:8];
+        if (apb_pstrb[2]) limit[3:0] = apb_pwdata[19:16];
+        set_step();
+      end
+      if (apb_paddr == VH_REG_BI_TIMEOUT) begin
+        if (apb_pstrb[0]) bi_limit[3:0] = apb_pwdata[3:0];
+        set_step();
+      end
+      if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) timeout_times.delete();
+      if (apb_paddr == VH_REG_RAS_LOG_CTRL && apb_pstrb[3] && apb_pwdata[31])
+        for (int e = 0; e < 9; e++) log_info_valid[e] = 0;
+      return;
+    end
+    if (apb_pslverr) return;
+
+    // The count of timeouts the monitor is sure of, once the event has had time to count
+    if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) begin
+      counted = 0;
+      foreach (timeout_times[i]) if (timeout_times[i] + 8 < now) counted++;
+      expect_eq(apb_prdata >= 32'(counted), $sformatf(
+                "ERR_CNT[TRK_TIMEOUT] reads %0d, but %0d tracker timeouts must have fired",
+                apb_prdata,
+                counted
+                ));
+    end
+    if (apb_paddr >= VH_REG_RAS_LOG_BASE && apb_paddr < VH_REG_RAS_LOG_BASE + 12'h80) begin
+      entry = int'(apb_paddr - VH_REG_RAS_LOG_BASE) / 16;
+      check_log_word(entry, int'(apb_paddr[3:2]), apb_prdata);
+    end
+    if (apb_paddr >= VH_REG_RAS_FIRST_INFO && apb_paddr <= VH_REG_RAS_FIRST_SYN)
+      check_log_word(8, int'(apb_paddr - VH_REG_RAS_FIRST_INFO) / 4, apb_prdata);
   endfunction
 
   // Field helpers
@@ -397,6 +783,8 @@ module vh_ref_mon (
     line_t line;
     line = reqs[idx].line;
     reqs[idx].closed = 1;
+    if (reqs[idx].kind != K_MALFORMED && now - reqs[idx].t_arrive >= timeout_earliest())
+      long_lived.push_back('{reqs[idx].addr, reqs[idx].src, reqs[idx].htid, reqs[idx].htid_valid});
     if (lines.exists(
             line
         ) && lines[line].active && lines[line].active_serial == reqs[idx].serial) begin
@@ -417,6 +805,9 @@ module vh_ref_mon (
     logic [7:0] merged_psn;
     line = reqs[idx].line;
     touch(line);
+
+    // The write may land once its timeout has closed a snoop job that never ended
+    if (waits(idx) && now >= reqs[idx].t_lo + timeout_earliest() - 2) time_out(idx);
 
     // Missing beats are written poisoned, as after a tracker timeout
     data = reqs[idx].wr_data;
@@ -447,9 +838,10 @@ module vh_ref_mon (
 
     if (reqs[idx].opc == VH_REQ_WR_NOSNP_FULL || be == '1) begin
       set_value(line, data, psn);
-    end else if (lines[line].value_known) begin
-      merged = lines[line].value;
-      merged_psn = lines[line].psn;
+    end else if (lines[line].value_known || reqs[idx].fill_lost) begin
+      // A fill closed by the timeout reads as zero with every chunk poisoned
+      merged = reqs[idx].fill_lost ? '0 : lines[line].value;
+      merged_psn = reqs[idx].fill_lost ? '1 : lines[line].psn;
       for (int b = 0; b < 64; b++) if (be[b]) merged[b*8+:8] = data[b*8+:8];
       for (int c = 0; c < 8; c++) if (be[c*8+:8] == 8'hff) merged_psn[c] = psn[c];
       set_value(line, merged, merged_psn);
@@ -457,37 +849,19 @@ module vh_ref_mon (
     close_req(idx);
   endfunction
 
-  // A writeback whose data is still missing when the line moves on was closed by the
-  // tracker timeout, which writes the missing chunks poisoned
-  function automatic void close_timed_out(line_t line);
+  // A writeback closed by the timeout writes its missing chunks poisoned
+  function automatic void close_writeback(int idx);
     logic [511:0] data;
     logic [  7:0] psn;
-    foreach (reqs[i]) begin
-      if (reqs[i].closed || reqs[i].kind != K_WRITEBACK || reqs[i].line != line
-          || !reqs[i].responded || reqs[i].wr_beats == reqs[i].wr_needed)
-        continue;
-      data = reqs[i].wr_data;
-      psn  = reqs[i].wr_psn;
-      for (int b = 0; b < 2; b++)
-      if (!reqs[i].wr_got[b]) begin
-        data[b*256+:256] = '0;
-        psn[b*4+:4] = 4'hf;
-      end
-      note($sformatf("writeback src %0d txnid %0d taken as timed out", reqs[i].src, reqs[i].txnid));
-      set_value(line, data, psn);
-      close_req(i);
+    data = reqs[idx].wr_data;
+    psn  = reqs[idx].wr_psn;
+    for (int b = 0; b < 2; b++)
+    if (!reqs[idx].wr_got[b]) begin
+      data[b*256+:256] = '0;
+      psn[b*4+:4] = 4'hf;
     end
-  endfunction
-
-  // A test that withholds a CompAck says so once the tracker timeout has had time to fire,
-  // and the request then counts as finished
-  function automatic void ack_withheld(line_t line);
-    foreach (reqs[i])
-    if (!reqs[i].closed && reqs[i].line == line && reqs[i].responded && reqs[i].need_ack
-          && !reqs[i].acked && reqs[i].data_beats == reqs[i].data_needed) begin
-      note($sformatf("src %0d txnid %0d closed without its CompAck", reqs[i].src, reqs[i].txnid));
-      close_req(i);
-    end
+    set_value(reqs[idx].line, data, psn);
+    close_req(idx);
   endfunction
 
   // Every accepted I/O write ahead of a transaction in line order has taken effect
@@ -496,6 +870,19 @@ module vh_ref_mon (
     if (!reqs[i].closed && reqs[i].kind == K_WRITE_NOSNP && reqs[i].dbid_sent
           && reqs[i].line == line && reqs[i].serial < serial)
       settle_write(i);
+  endfunction
+
+  // A non-forwarding snoop was given to the oldest request that calls for it, but the slice
+  // may have served a later one while the older still waited for its RetryAck to leave
+  function automatic bit misnamed(line_t line, logic [8:0] htid, int idx);
+    if (lines[line].active_htid != htid) return 0;
+    foreach (reqs[i])
+    if (i != idx && reqs[i].serial == lines[line].active_serial && !reqs[i].closed
+          && !reqs[i].responded && reqs[i].htid_valid && reqs[i].htid == htid) begin
+      reqs[i].htid_valid = 0;
+      return 1;
+    end
+    return 0;
   endfunction
 
   function automatic void start_on_line(int idx, logic [8:0] htid);
@@ -511,11 +898,14 @@ module vh_ref_mon (
            htid,
            reqs[idx].htid
            ));
+    expire_ahead(line, reqs[idx].serial, describe(idx));
     settle_line(line, reqs[idx].serial);
-    close_timed_out(line);
     // A snoop seen first leaves the transaction unnamed until its completion shows the HTID
     if (lines[line].active && lines[line].active_serial != reqs[idx].serial
-        && !(lines[line].active_serial == 0 && lines[line].active_htid == htid))
+        && !(lines[line].active_serial == 0 && lines[line].active_htid == htid)
+        && !misnamed(
+            line, htid, idx
+        ))
       fail($sformatf(
            "line %h served for src %0d before the previous request finished", line, reqs[idx].src));
     else pass();
@@ -576,6 +966,19 @@ module vh_ref_mon (
     req.rsp_data = '0;
     req.rsp_psn = '0;
     req.fwd_opc = '0;
+    req.t_arrive = now;
+    req.starved_arrive = starved;
+    req.ahead = 0;
+    req.step = step_cycles();
+    req.final_sent = 0;
+    req.late = 0;
+    req.t_lo = now;
+    req.t_hi = now;
+    req.mem_reads = 0;
+    req.fwd_done = 0;
+    req.wr_closed = 0;
+    req.data_lost = 0;
+    req.fill_lost = 0;
 
     note($sformatf(
          "REQ opc %0h src %0d txnid %0d addr %h credited %0d",
@@ -617,6 +1020,12 @@ module vh_ref_mon (
 
     if (find_req(req.src, req.txnid) >= 0)
       fail($sformatf("txnid %0d of node %0d reused while outstanding", req.txnid, req.src));
+
+    // Place in the line's chain, as far as the ports tell: every earlier request to the line
+    // still open, less those retried later
+    if (req.kind != K_MALFORMED)
+      foreach (reqs[i])
+      if (!reqs[i].closed && reqs[i].kind != K_MALFORMED && reqs[i].line == req.line) req.ahead++;
     reqs.push_back(req);
   endfunction
 
@@ -685,8 +1094,17 @@ module vh_ref_mon (
           pending_grants[key] = pending_grants.exists(key) ? pending_grants[key] + 1 : 1;
         end
       end
-      // The request was not accepted, so it no longer counts for line order
+      // The request was not accepted, so it no longer counts for line order, and a snoop
+      // given to it belongs to a later request
       reqs[idx].retried = 1;
+      if (lines.exists(
+              reqs[idx].line
+          ) && lines[reqs[idx].line].active &&
+              lines[reqs[idx].line].active_serial == reqs[idx].serial)
+        lines[reqs[idx].line].active = 0;
+      foreach (reqs[i])
+      if (reqs[i].line == reqs[idx].line && reqs[i].serial > reqs[idx].serial && reqs[i].ahead > 0)
+        reqs[i].ahead--;
       reqs.delete(idx);
       return;
     end
@@ -728,15 +1146,18 @@ module vh_ref_mon (
         else pass();
         reqs[idx].responded = 1;
       end
+      starts_wait(idx);
       reqs[idx].dbid_sent = 1;
       reqs[idx].htid = htid;
       reqs[idx].htid_valid = 1;
       reqs[idx].need_wrdata = 1;
+      if (reqs[idx].kind == K_WRITE_NOSNP) completed(idx);
       reqs[idx].wr_needed = (reqs[idx].kind == K_ATOMIC) ? 2'd1 : 2'd2;
       if (reqs[idx].kind == K_ATOMIC) reqs[idx].data_needed = 1;
       return;
     end
 
+    starts_wait(idx);
     case (reqs[idx].kind)
       K_UPGRADE, K_EXCL_STORE: begin
         if (opc != VH_RSP_COMP) fail("Upgrade or ExclStore answered with the wrong RSP opcode");
@@ -785,6 +1206,7 @@ module vh_ref_mon (
     reqs[idx].htid = htid;
     reqs[idx].htid_valid = 1;
     first_response(idx);
+    completed(idx);
     retire_if_done(idx);
   endfunction
 
@@ -795,19 +1217,6 @@ module vh_ref_mon (
     lines[line].listed = '0;
     lines[line].kept   = '0;
     lines[line].owner  = -1;
-  endfunction
-
-  // A test that drops a core's SnpResp says so, and the tracker timeout will close that snoop
-  // with the core still listed
-  function automatic void snoop_dropped(line_t line, logic [6:0] core);
-    foreach (snoops[i])
-    if (snoops[i].line == line && snoops[i].tgt == core && !snoops[i].answered) begin
-      touch(line);
-      lines[line].kept[core[4:0]] = 1'b1;
-      snoops.delete(i);
-      return;
-    end
-    fail($sformatf("no unanswered snoop to core %0d on line %h to drop", core, line));
   endfunction
 
   function automatic void drop_listing(line_t line, logic [6:0] node);
@@ -944,7 +1353,22 @@ module vh_ref_mon (
       reqs[idx].htid_valid = 1;
       first_response(idx);
     end
-    if (reqs[idx].data_beats == reqs[idx].data_needed) data_complete(idx);
+    if (reqs[idx].data_beats == reqs[idx].data_needed) begin
+      // The count restarts once egress has taken the last beat, a cycle or two before the port
+      reqs[idx].t_lo = now - 2;
+      reqs[idx].t_hi = now;
+      completed(idx);
+      // Only an atomic that was waiting when the one ahead finished measures the step
+      if (reqs[idx].kind == K_ATOMIC) begin
+        if (atomic_last_done.exists(
+                reqs[idx].line
+            ) && reqs[idx].t_arrive < atomic_last_done[reqs[idx].line] &&
+                now - atomic_last_done[reqs[idx].line] < atomic_step_min)
+          atomic_step_min = now - atomic_last_done[reqs[idx].line];
+        atomic_last_done[reqs[idx].line] = now;
+      end
+      data_complete(idx);
+    end
     retire_if_done(idx);
   endfunction
 
@@ -964,6 +1388,16 @@ module vh_ref_mon (
       check_atomic(idx);
       return;
     end
+
+    if (reqs[idx].data_lost)
+      expect_eq(got == '0 && got_psn == '1, $sformatf(
+                "%s lost its data to the tracker timeout but got data %h poison %h",
+                describe(
+                    idx
+                ),
+                got[63:0],
+                got_psn
+                ));
 
     if (lines[line].value_known) begin
       expect_data = lines[line].value;
@@ -1081,7 +1515,7 @@ module vh_ref_mon (
               line, reqs[i].htid
           ))
         settle_write(i);
-      close_timed_out(line);
+      expire_ahead(line, serial_next, "a back-invalidation");
       expect_eq(!lines[line].active, $sformatf("back-invalidation of busy line %h", line));
     end else begin
       if (snp.opc == VH_SNP_SHARED_FWD || snp.opc == VH_SNP_UNIQUE_FWD) begin
@@ -1097,6 +1531,7 @@ module vh_ref_mon (
                       "SnpUniqueFwd for a request other than ReadUnique or Upgrade");
           reqs[idx].fwd_opc = snp.opc;
           start_on_line(idx, snp.htid);
+          starts_wait(idx);
           reqs[idx].htid = snp.htid;
           reqs[idx].htid_valid = 1;
           first_response(idx);
@@ -1110,6 +1545,7 @@ module vh_ref_mon (
           start_on_line(idx, snp.htid);
           reqs[idx].htid = snp.htid;
           reqs[idx].htid_valid = 1;
+          starts_wait(idx);
         end
       end
       if (snp.tgt < VH_CORE_N)
@@ -1147,6 +1583,8 @@ module vh_ref_mon (
       if (idx >= 0 && !reqs[idx].acked) begin
         reqs[idx].acked = 1;
         reqs[idx].need_ack = 1;
+        answered(idx);
+        completed(idx);
 
         // Data forwarded by a snoopee never crosses the slice's ports
         if (reqs[idx].data_beats == 0 && reqs[idx].fwd_opc != 0) begin
@@ -1204,6 +1642,8 @@ module vh_ref_mon (
       idx = find_req(snoops[sidx].fwd_node, snoops[sidx].fwd_txnid);
       if (idx >= 0) begin
         reqs[idx].need_ack = 1;
+        reqs[idx].fwd_done = 1;
+        completed(idx);
         if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
         if (snoops[sidx].opc == VH_SNP_UNIQUE_FWD) begin
           lines[line].owner = int'(reqs[idx].src);
@@ -1214,6 +1654,18 @@ module vh_ref_mon (
 
     snoops[sidx].data_due = flit[VH_RSP_DHOME_BIT];
     if (!snoops[sidx].data_due || snoops[sidx].data_beats == 2) snoops.delete(sidx);
+
+    // The last SnpResp of a tracker's snoops completes its snoop job
+    if (!htid[VH_HTID_BI_BIT]) begin
+      idx = find_line_htid(line, htid);
+      if (idx >= 0 && !snoops_unanswered(line, htid)) answered(idx);
+    end
+  endfunction
+
+  function automatic bit snoops_unanswered(line_t line, logic [8:0] htid);
+    foreach (snoops[i])
+    if (snoops[i].line == line && snoops[i].htid == htid && !snoops[i].answered) return 1;
+    return 0;
   endfunction
 
   // Inbound data: writeback data, atomic operands and snoop data
@@ -1248,7 +1700,10 @@ module vh_ref_mon (
         reqs[idx].wr_psn[3:0] = flit[VH_DAT_PSN_LSB+:VH_PSN_W];
       end
       reqs[idx].wr_beats++;
-      if (reqs[idx].wr_beats == reqs[idx].wr_needed) write_complete(idx, flit[VH_DAT_INVAL_BIT]);
+      if (reqs[idx].wr_beats == reqs[idx].wr_needed) begin
+        answered(idx);
+        write_complete(idx, flit[VH_DAT_INVAL_BIT]);
+      end
       retire_if_done(idx);
       return;
     end
@@ -1267,6 +1722,8 @@ module vh_ref_mon (
       if (snoops[sidx].data_beats == 2) begin
         line = snoops[sidx].line;
         set_value(line, snoops[sidx].data, snoops[sidx].psn);
+        idx = find_line_htid(line, htid);
+        if (idx >= 0 && !htid[VH_HTID_BI_BIT]) answered(idx);
         if (snoops[sidx].answered) snoops.delete(sidx);
       end
     end
@@ -1305,7 +1762,7 @@ module vh_ref_mon (
 
     // An operand that never arrived was closed by the tracker timeout. Nothing is written,
     // so the atomic may end without having snooped the line.
-    if (!reqs[idx].wr_got[0]) begin
+    if (!reqs[idx].wr_got[0] || reqs[idx].data_lost) begin
       expect_eq(reqs[idx].rsp_psn[3:0] == 4'hf && reqs[idx].rsp_data[255:0] == '0,
                 "atomic without its operand returned other than poisoned zero data");
       return;
@@ -1440,13 +1897,19 @@ module vh_ref_mon (
     foreach (writes[i])
     if (!found && writes[i].id == axi_bid) begin
       found = 1;
+      line_answered(writes[i].line);
       writes.delete(i);
       break;
+    end
+    if (aw_since.exists(int'(axi_bid))) begin
+      if (now - aw_since[int'(axi_bid)] > write_wait) write_wait = now - aw_since[int'(axi_bid)];
+      aw_since.delete(int'(axi_bid));
     end
     if (!found) fail($sformatf("AXI B for ID %0d with no write outstanding", axi_bid));
   endfunction
 
   function automatic void take_ar();
+    int idx;
     note($sformatf("AR id %0d addr %h", axi_arid, axi_araddr));
     expect_eq(
         axi_arlen == 8'd1 && axi_arsize == 3'd5 && axi_arburst == 2'd1
@@ -1459,6 +1922,12 @@ module vh_ref_mon (
       fail($sformatf("AXI read of line %h while a write to it has no B", axi_araddr[47:6]));
     read_line[int'(axi_arid)] = axi_araddr[47:6];
     read_beat[int'(axi_arid)] = 0;
+    idx = mem_reader(axi_araddr[47:6]);
+    if (idx >= 0) begin
+      starts_wait(idx);
+      reqs[idx].mem_reads++;
+      read_owner[int'(axi_arid)] = reqs[idx].serial;
+    end
   endfunction
 
   // Poison that memory returned, kept for the next read of the line that the slice serves
@@ -1477,6 +1946,14 @@ module vh_ref_mon (
     if (axi_rlast) begin
       read_line.delete(int'(axi_rid));
       read_beat.delete(int'(axi_rid));
+      if (read_owner.exists(int'(axi_rid))) begin
+        foreach (reqs[i])
+        if (reqs[i].serial == read_owner[int'(axi_rid)] && reqs[i].mem_reads > 0) begin
+          reqs[i].mem_reads--;
+          answered(i);
+        end
+        read_owner.delete(int'(axi_rid));
+      end else line_answered(line);
     end
   endfunction
 
@@ -1501,6 +1978,19 @@ module vh_ref_mon (
     read_line.delete();
     read_beat.delete();
     read_psn.delete();
+    read_owner.delete();
+    aw_since.delete();
+    timeouts.delete();
+    long_lived.delete();
+    timeout_times.delete();
+    atomic_last_done.delete();
+    for (int e = 0; e < 9; e++) begin
+      log_info_valid[e] = 0;
+      log_addr_valid[e] = 0;
+    end
+    tick_div = VH_RST_TICK_DIV;
+    limit = VH_RST_TIMEOUT;
+    bi_limit = VH_RST_BI_TIMEOUT;
     pending_grants.delete();
     live_grants.delete();
     wbpend_count.delete();
@@ -1528,14 +2018,45 @@ module vh_ref_mon (
     if (!rst_n && apb_pready) fail("apb_pready high while rst_n is low");
   endfunction
 
-  initial drop_state();
+  initial begin
+    now = 0;
+    starved = 0;
+    write_wait = 0;
+    worst_elapsed = 0;
+    worst_bound = 0;
+    worst_what = "";
+    least_margin = 64'h7fff_ffff_ffff_ffff;
+    least_margin_bound = 0;
+    atomic_step_min = 64'h7fff_ffff_ffff_ffff;
+    drop_state();
+  end
+
+  final begin
+    if (worst_what != "")
+      $display(
+          "BOUND longest completion %0d cycles against a bound of %0d (%s), least margin %0d cycles of a bound of %0d",
+          worst_elapsed,
+          worst_bound,
+          worst_what,
+          least_margin,
+          least_margin_bound
+      );
+    if (write_wait != 0) $display("BOUND longest memory write answer %0d cycles", write_wait);
+    if (atomic_step_min != 64'h7fff_ffff_ffff_ffff)
+      $display("BOUND atomic chain step %0d cycles", atomic_step_min);
+  end
 
   // Sampled on the clock alone, so the reset is seen at the first edge with rst_n low
   always @(posedge clk) begin
+    now++;
     if (!rst_n) begin
       check_quiet();
       drop_state();
     end else begin
+      if (crd_out[0] == 0 || crd_out[1] == 0 || crd_out[2] == 0) starved++;
+      if (axi_awvalid && !aw_since.exists(int'(axi_awid))) aw_since[int'(axi_awid)] = now;
+      if (apb_psel && apb_penable && apb_pready) take_apb();
+
       if (init_wait) begin
         if (req_in_crd || snp_in_crd || rsp_in_crd || dat_in_crd) init_wait = 0;
         else check_quiet();
@@ -1572,6 +2093,8 @@ module vh_ref_mon (
       if (axi_bvalid && axi_bready) take_b();
       if (axi_arvalid && axi_arready) take_ar();
       if (axi_rvalid && axi_rready) take_r();
+      check_timers();
+      check_bounds();
       sweep();
     end
   end

@@ -211,6 +211,9 @@ class vh_tb_env;
     mem.observe();
     apb.observe();
     if (chk.llc_holder) chk.check_llc_dirty();
+    // A late completion would otherwise only show at the watchdog
+    if (!noref && vif.ref_errors !== 32'd0)
+      fail("the reference monitor found an error (REF-ERROR above)");
     if (now > watchdog) fail({"watchdog; still busy:", busy_summary()});
   endfunction
 

@@ -603,7 +603,6 @@ task t_snpresp_bad_state();
   t = full_write(32, x);
   env.wait_done(t);
   while (nd[0].bad_state_next != 0) @(posedge env.vif.clk);
-  env.arrays.bd.ref_snoop_dropped(x, 0);
   for (int i = 0; i < 100 && timeouts == 0; i++) begin
     env.cycles(20);
     read_count(VH_EV_TRK_TIMEOUT, timeouts);

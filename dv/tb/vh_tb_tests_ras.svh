@@ -181,8 +181,6 @@ task t_missing_write_data();
   t = nd[3].read_shared(z);
   t.no_ack = 1;
   env.wait_done(t);
-  env.cycles(300);
-  env.arrays.bd.ref_ack_withheld(z);
   t = nd[4].read_unique(z);
   env.wait_done(t);
   expect_that(nd[3].state(z) == VH_ST_I, "reader kept its copy after a ReadUnique");
