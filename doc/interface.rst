@@ -657,12 +657,14 @@ memory write response and a CompAck. A prescaler ticks once every ``tick_div`` c
 ``TRK_TIMEOUT`` (0 acts as 1). Each tracker counts ticks while it waits on an outside agent,
 and its count restarts at every answer it gets (snoop job complete, data complete, memory
 read or write complete, its CompData sent, CompAck) and whenever it waits on nothing
-outside. The timeout fires on the ``limit``-th tick (0 acts as 1), so between
+outside. Its CompData counts as sent when egress takes the last beat, a cycle before the
+beat is at the port. The timeout fires on the ``limit``-th tick (0 acts as 1), so between
 (limit - 1) x tick_div + 1 and limit x tick_div cycles after the last answer. An answer
 that arrives before the timeout is acted on cancels it.
 
-A timeout closes everything outstanding at once and is logged (``TRK_TIMEOUT``). The count
-then restarts, so each later wait gets its own limit.
+A timeout closes everything outstanding at once and is logged (``TRK_TIMEOUT``) with the
+request's address, the requester and the tracker. The count then restarts, so each later
+wait gets its own limit.
 
 .. list-table::
    :header-rows: 1
@@ -685,8 +687,8 @@ then restarts, so each later wait gets its own limit.
    * - Memory write response
      - The tracker stops waiting. The write itself completes on AXI
    * - CompAck
-     - The tracker frees, unless the requester still expects data, in which case the
-       CompAck is still awaited
+     - The tracker frees and the next request of the line's chain goes ahead, unless the
+       requester still expects data, in which case the CompAck is still awaited
 
 Note that the CompAck wait starts when the directory decides to send the data, so time
 that the CompData spends waiting for DAT link credit counts towards the timeout.
@@ -694,19 +696,92 @@ that the CompData spends waiting for DAT link credit counts towards the timeout.
 Completion bound
 ----------------
 
-The slice serializes requests to one line, so a request's completion time depends on its
-place in the line's chain. With memory answering every AXI request and the mesh returning
-link credits, every accepted request completes within
-(n + 1) x (4 x (T + 1) x D + 2 x (B + 1) x D + 512) cycles of its acceptance. Here n is the
-number of earlier accepted requests to the same line still in the slice, T the
-``TRK_TIMEOUT`` limit, D its tick divider and B the ``BI_TIMEOUT`` limit. The factor 4 is
-the longest sequence of outside waits of one request, a partial write with sharers that
-misses everywhere: its WrData, the SnpResps, a memory read (or SnpData) and the memory
-write response, each closed by the tracker timeout. The term 2 x (B + 1) x D covers a
-wait behind a back-invalidation of the line, whose own timeout runs once for the SnpResps
-and once more for data promised home. With the reset values and all agents answering
-promptly the step is far shorter, and with all 32 cores doing atomics on one line each
-request completes within 3,000 cycles.
+The slice serializes requests to one line, so the time a request takes depends on its
+place in the line's chain. It first waits for every earlier request to the line to hand
+the line on, and then takes one step of its own, which ends when it hands the line on in
+turn. With memory answering every AXI request and the mesh returning link credits, every
+accepted request sends its last message to the requester within A + (n + 1) x S cycles of
+its REQ flit reaching the slice, where
+
+   S = 4 x T x D + 2 x (2 x B x D + 32) + W + 706
+
+Here n is the number of earlier accepted requests to the same line still in the slice when
+the REQ flit arrives, T the ``TRK_TIMEOUT`` limit, D its tick divider and B the
+``BI_TIMEOUT`` limit, each counted as 1 when it is 0. W is the longest time memory takes to
+answer a write, from AWVALID to its B, and A is 10. A cycle in which the slice holds no
+credit on one of its outbound channels is not counted, because a completion that waits for
+a credit waits for the mesh. The last message is the last CompData beat, the Comp, or the
+CompDBIDResp of a writeback or I/O write. A read whose data a snoopee forwards completes
+with that snoopee's SnpResp.
+
+Each term comes from the latencies in this document and in the architecture document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Term
+     - Cycles
+     - Where it comes from
+   * - Acceptance
+     - A = 3 + 7
+     - The REQ flit is accepted 3 cycles after it arrives (latency budget), and up to 7
+       requests ahead of it in the REQ buffer are released one per cycle
+   * - Outside waits
+     - 4 x T x D
+     - A wait on an outside agent ends at most T x D cycles after the tracker's last
+       answer, when the timeout closes it. At most four such waits follow one another in a
+       step. A partial write waits for its WrData, the SnpResps, a memory read or SnpData,
+       and the write response. A read waits for the SnpResps, SnpData or memory, and the
+       CompAck
+   * - Back-invalidations
+     - 2 x (2 x B x D + 32)
+     - The lookup pass can wait for a back-invalidation of its own line and then for an
+       entry of a full buffer. An entry's timer runs once for its SnpResps and once more for
+       data promised home, B x D cycles each, and the entry frees at most 32 cycles later
+   * - Write queue
+     - W
+     - A pass that finds fewer than two write-queue slots free replays until memory
+       answers a write
+   * - Directory passes
+     - 4 x (76 + 4 + 31) = 444
+     - Up to four passes (lookup, commit, final, and the refetch of a clean line with a bad
+       chunk). Each can wait in P0 behind one pass of each of the other 63 trackers, one per
+       back-invalidation entry, one scrub pass and the 4 cycles of the set interlock (76),
+       then takes P1 to P4 (4). After a replay it backs off at most 31 cycles once the
+       resource it waited for is free
+   * - LLC data read
+     - 63 x 2 + 2 + 4 = 132
+     - A line read holds its bank for 2 cycles and can queue behind a read of every other
+       tracker. The bank port register, the read and SECDED then take 4 cycles
+   * - Completion
+     - 63 x 2 + 2 + 2 = 130
+     - DAT egress sends one flit per cycle, so a CompData can wait behind two beats of
+       every other tracker, then sends its own two, with one cycle each to build the flit
+       and in the egress register
+
+The last three rows add up to the 706 of the formula. The bound assumes that a pass which
+replays for a resource (a free way in a set whose ways are all pinned, an entry of the
+back-invalidation buffer, write-queue slots, a data-array queue) gets it once it is free
+and its backoff has run, so it says nothing about a set whose ways stay pinned for good.
+
+With the reset values (T = 15, D = 1,024, B = 15), S is 123,650 + W cycles. The timeouts
+dominate, and with every agent answering promptly a step is far shorter. For example, the
+atomic chain step, from one tracker handing the line on to its successor doing the same
+with the line in the LLC and no sharers, is 23 cycles, measured as the shortest spacing of
+consecutive CompData on the line in ``atomic_contention_1``, ``_2`` and ``_4``. A chain of
+64 atomics then completes within 64 x 23 = 1,472 cycles of the first hand-over.
+
+The testbench checks every accepted request of every top-level test against this bound,
+with the register values the test writes and W as measured. On this tree the longest
+completion took 1,795 cycles (``retry40``) against a bound of 123,660, and the least margin
+was 1,830 cycles, in ``mem_timeout_reuse``, whose registers give a bound of 1,868 cycles.
+The longest write answer was 3,007 cycles (``axi_write_limit``).
+
+The tracker checker holds every tracker to (n + 1) x S cycles from its allocation, with n
+counted over the live trackers of its line. It does not see ``BI_TIMEOUT`` and takes B as
+15, its largest value, and it takes W as 4,096 cycles, above the longest write answer of the
+test memory.
 
 A back-invalidation entry that has nothing left to do after its timeout but put the
 unanswered cores back into the SF frees at most 32 cycles after the timeout fires. This

@@ -23,15 +23,48 @@ It contains:
 - 8 I/O agents for non-caching reads and writes and atomics;
 - an AXI4 memory model with random latency, reordering across IDs, SLVERR and DECERR
   injection and poison kept per chunk;
-- the reference monitor, which watches every port and checks every completion and snoop
-  against the specification;
+- the reference monitor, which watches every port, checks every completion and snoop
+  against the specification, models the tracker timeout and holds every request to the
+  completion bound;
 - a global memory-value checker (every value read is the latest value written in the
   order the slice established) and a single-writer checker over the cache models;
 - a cycle watchdog in every test and a drain check at the end (credits returned, no AXI
   transfer outstanding, every request completed).
 
 Tests are listed in ``dv/tests/list.txt`` with their seeds. ``make test`` runs all of them
-and the unit tests and prints one summary line.
+and the unit tests and prints one summary line. A line may give several seeds (``1,5,9`` or
+``1-50``), and the test then runs once per seed. The run of the first seed keeps the test's
+name and the others are named ``test@seed``, which is also how ``--only`` and
+``dv/tests/known_issues.txt`` name one seed.
+
+Completion bound and tracker timeout
+------------------------------------
+
+The reference monitor holds every accepted request to the completion bound of the
+specification. It takes the register values from the APB writes it sees, W from the
+longest AXI write answer so far, and the request's place in its line's chain from the
+requests to the line that are still open when the REQ flit arrives (less any of them that
+are retried later). Time runs from the REQ flit to the request's last message, without the
+cycles in which an outbound credit count is zero. A request that is still open past its
+bound fails the test at once, with its source, txnid, opcode and address. At the end of a
+run the monitor prints ``BOUND`` lines with the longest completion, the least margin to a
+bound, the longest memory write answer and the shortest atomic chain step it saw.
+
+The monitor also models the tracker timeout from the ports. For each request it follows
+the waits it can see (the SnpResps of its snoops, SnpData promised home, WrData, an AXI
+read of its line and the CompAck) and every answer, and keeps the earliest and the latest
+cycle at which the tracker's count can have restarted. Once the latest restart lies
+T x D + 16 cycles back with a wait still open, the slice must have timed out, and the
+monitor closes the request as the specification says: a core that never answered stays
+listed, missing WrData is written poisoned, a read whose data is lost must get CompData
+of zeros with every poison bit set, and a missing CompAck releases the line. When the line
+moves on to a later request sooner than that, the earlier request's timeout must have been
+able to fire, so a release less than (T - 1) x D + 1 cycles after its last answer fails
+the test. A read of ``ERR_CNT[TRK_TIMEOUT]`` must show at least the timeouts the monitor is
+sure of, and a ``TRK_TIMEOUT`` log record must carry the address and requester of a request
+that timed out or lived long enough to, and its tracker number when the monitor knows it.
+Waits that the ports do not show (a write response, a read held behind a write) are not
+modeled, which is why the count is checked only from below.
 
 Directed tests
 --------------
@@ -107,8 +140,14 @@ Random tests and measured figures
 ``random_sets4``, ``random_sets16``, ``random_sets64`` and ``random_sets1024`` run the
 traffic generator (shared instruction streams replayed by many cores, private data, true
 and false sharing, atomic contention) with backpressure on every channel, starting from
-random initial state. Each uses its own seed and confines the traffic to the given number
-of sets, so that the small ones force SF and LLC victims and back-invalidations.
+random initial state. Each confines the traffic to the given number of sets, so that the
+small ones force SF and LLC victims and back-invalidations. ``make test`` runs each of them
+on four seeds of its own.
+
+``make sweep`` runs 50 seeds of every random test (the four above, ``bank_mix``,
+``malformed_mix`` and ``malformed_mix_qos0``) from ``dv/tests/sweep.txt``, outside CI, in
+a build of its own without coverage. Every run there is named ``test@seed``. A seed that
+fails stays in the sweep and is listed in ``dv/tests/known_issues.txt`` with its reason.
 
 The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
 
