@@ -441,7 +441,8 @@ Assertions
 Bound SystemVerilog checkers sit beside every unit (``rtl/chk``) and are on in every
 simulation. They cover every valid/ready handshake and FIFO, the link-credit counters,
 AXI stability and the outstanding limits, the tracker invariants (one owner per line,
-chain order, no reuse of a live entry, set interlock), pinned ways never chosen as
+chain order, no reuse of a live entry, set interlock, a lifetime within the completion
+bound for the tracker's place in its chain), pinned ways never chosen as
 victims, and at most one write per line-buffer port per cycle.
 
 Formal proofs
