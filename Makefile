@@ -17,7 +17,7 @@ CHK_F := rtl/vh_chk.f
 # checker lint reads the whole design as one unit under `default_nettype none`
 NETTYPE_VH := rtl/chk/vh_nettype.vh
 
-.PHONY: all lint lint-verilator lint-slang lint-format test coverage elab formal model mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format test sweep coverage elab formal model mutants synth pnr clean
 
 all: lint test elab
 
@@ -41,6 +41,11 @@ lint-format:
 
 test:
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+# Many seeds of every random test, outside CI, in a build of its own without coverage
+sweep:
+	python3 scripts/run_tests.py --build $(BUILD)/sweep --jobs $(JOBS) --no-units --no-coverage \
+	  --list dv/tests/sweep.txt
 
 # Merges the coverage files that `make test` leaves and checks them against the targets
 coverage:
