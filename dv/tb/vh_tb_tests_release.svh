@@ -119,7 +119,6 @@ task t_bi_data_uncounted_resp();
   env.wait_done(t);
   while (!env.mesh.idle()) @(posedge env.vif.clk);
   env.cycles(20);
-  env.arrays.bd.ref_snoop_dropped(x, 1);
 
   // The job ends by its timeout, then the data waits no longer
   env.cycles(2 * (limit + 1) * tick + 1000);
@@ -261,7 +260,6 @@ task t_snp_data_timeout_clean();
   w = start_home_write(32, x, 16, 3'd3);
   while (nd[1].snpq.size() == 0) @(posedge env.vif.clk);
   env.cycles(2);
-  env.arrays.bd.ref_snoop_dropped(x, 1);
   limit = env.now + 3000;
   while (wr_count(x) == 0 && env.now < limit) @(posedge env.vif.clk);
   expect_that(wr_count(x) > 0, "partial write behind a silent sharer never reached memory");
@@ -277,7 +275,6 @@ task t_snp_data_timeout_clean();
   a.home_write = 1;
   while (nd[3].snpq.size() == 0) @(posedge env.vif.clk);
   env.cycles(2);
-  env.arrays.bd.ref_snoop_dropped(y, 3);
   env.wait_done(a);
   expect_that(a.psn == '0, $sformatf("atomic behind a silent sharer returned poison %b", a.psn));
 
@@ -376,7 +373,6 @@ task t_snp_data_timeout_owner();
   w = nd[32].write_nosnp(addr_of(x) | 48'd16, 3'd3, d, be);
   while (nd[0].snpq.size() == 0) @(posedge env.vif.clk);
   env.cycles(2);
-  env.arrays.bd.ref_snoop_dropped(x, 0);
   limit = env.now + 3000;
   while (wr_count(x) == 0 && env.now < limit) @(posedge env.vif.clk);
   env.chk.home_end(x, cur, want, w.t_issue);

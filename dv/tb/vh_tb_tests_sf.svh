@@ -37,7 +37,6 @@ task t_bi_dropped_resp_data();
               ));
   env.wait_done(t);
   env.cycles(50);
-  env.arrays.bd.ref_snoop_dropped(x, 0);
   while (env.now < sent_at + bound) @(posedge env.vif.clk);
   settle();
 

@@ -12,7 +12,6 @@ endfunction
 
 task wait_snoop_lost(int n, line_t line);
   while (nd[n].bad_state_next != 0) @(posedge env.vif.clk);
-  env.arrays.bd.ref_snoop_dropped(line, n);
 endtask
 
 // Tracker timeouts counted so far, and a wait for the next one
