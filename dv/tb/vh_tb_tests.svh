@@ -161,6 +161,11 @@ class vh_tb_tests;
       "stray_wrong_node_io": t_stray_wrong_node_io();
       "stray_wrong_node_amo": t_stray_wrong_node_amo();
       "stray_wrong_node_snp": t_stray_wrong_node_snp();
+      "berr_newer_writeback": t_berr_newer_writeback();
+      "berr_newer_io_write": t_berr_newer_io_write();
+      "berr_restore_fwd_miss": t_berr_restore_fwd_miss();
+      "clean_shared_owner_timeout": t_clean_shared_owner_timeout();
+      "bi_half_data_uncounted_resp": t_bi_half_data_uncounted_resp();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -827,4 +832,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_trk.svh"
   `include "vh_tb_tests_sf.svh"
   `include "vh_tb_tests_release.svh"
+  `include "vh_tb_tests_probe.svh"
 endclass
