@@ -810,6 +810,12 @@ module vh_ref_mon (
     if (snoops[i].line == line && snoops[i].tgt == core && !snoops[i].answered) begin
       touch(line);
       lines[line].kept[core[4:0]] = 1'b1;
+      // A back-invalidation keeps the beats that came, and its timeout puts them into the LLC
+      // with the other half poisoned. Only the clean half of that line is ever compared.
+      if (snoops[i].htid[8] && snoops[i].data_beats == 1) begin
+        history[line].push_back(snoops[i].data);
+        if (history[line].size() > 6) void'(history[line].pop_front());
+      end
       snoops.delete(i);
       return;
     end
