@@ -212,7 +212,19 @@ module vh_arb (
   wire rsp_slot_free = !arb_cmp_rsp_valid || cmp_arb_rsp_ready;
   wire grant_fire = (|grant_ok) && slot_free_any && rsp_slot_free;
 
-  // Live grant lookup for a credited request; a grant already sent is used first
+  // Send order among the sent grants of one requester and class. A credited request takes
+  // the grant that left first, because the reclaim timers run per grant and a requester that
+  // always holds a few grants would otherwise leave its newest slot unused until reclaimed.
+  reg [SLOT_N-1:0] slot_older[0:SLOT_N-1];
+  reg [SLOT_N-1:0] slot_first;
+
+  always @* begin : b_slot_first
+    integer i;
+    for (i = 0; i < SLOT_N; i = i + 1)
+    slot_first[i] = slot_sent[i] && !(|(slot_older[i] & slot_sent));
+  end
+
+  // Live grant lookup for a credited request; the first sent grant is used before an unsent one
   reg [SLOT_N-1:0] use_match;
   always @* begin : b_use_match
     integer i;
@@ -220,11 +232,15 @@ module vh_arb (
     use_match[i] = slot_live[i] && (slot_requester[i] == request_requester) && (slot_qos[i] == request_qos);
   end
 
-  wire [SLOT_N-1:0] use_sent = use_match & slot_sent;
-  wire [SLOT_N-1:0] use_pool = (|use_sent) ? use_sent : use_match;
+  wire [SLOT_N-1:0] use_first = use_match & slot_first;
+  wire [SLOT_N-1:0] use_pool = (|use_first) ? use_first : use_match;
   wire [SLOT_N-1:0] use_onehot;
   wire [SLOT_W-1:0] use_slot;
-  wire use_hit;
+  wire use_hit = |use_match;
+  // The hit comes straight from the match, to keep the send order off the ready path
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire use_any;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   vh_ffs #(
       .N(SLOT_N)
@@ -232,7 +248,7 @@ module vh_arb (
       .ffs_in(use_pool),
       .ffs_onehot(use_onehot),
       .ffs_idx(use_slot),
-      .ffs_any(use_hit)
+      .ffs_any(use_any)
   );
 
   // Request decision. A new request queues behind earlier retries of its class, and takes a
@@ -307,12 +323,14 @@ module vh_arb (
   wire [VH_QOS_W-1:0] observed_qos = rsp_out_flit[VH_RSP_QOS_LSB+:VH_QOS_W];
   wire observed_grant = rsp_out_valid && (observed_opc == VH_RSP_PCRD_GRANT);
 
+  reg [SLOT_N-1:0] observed_key;
   reg [SLOT_N-1:0] observed_match;
   always @* begin : b_observed_match
     integer i;
-    for (i = 0; i < SLOT_N; i = i + 1)
-    observed_match[i] = observed_grant && slot_live[i] && !slot_sent[i] && !use_mask[i] &&
-        ({1'b0, slot_requester[i]} == observed_tgt) && (slot_qos[i] == observed_qos);
+    for (i = 0; i < SLOT_N; i = i + 1) begin
+      observed_key[i] = slot_live[i] && ({1'b0, slot_requester[i]} == observed_tgt) && (slot_qos[i] == observed_qos);
+      observed_match[i] = observed_grant && observed_key[i] && !slot_sent[i] && !use_mask[i];
+    end
   end
 
   wire [SLOT_N-1:0] observed_onehot;
@@ -434,6 +452,19 @@ module vh_arb (
         end else if (observed_any && observed_onehot[i]) begin
           slot_sent[i] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // The grant just sent is younger than every sent grant of its key
+  always @(posedge clk or negedge rst_n) begin : b_slot_older
+    integer i;
+    if (!rst_n) begin
+      for (i = 0; i < SLOT_N; i = i + 1) slot_older[i] <= {SLOT_N{1'b0}};
+    end else if (observed_any) begin
+      for (i = 0; i < SLOT_N; i = i + 1) begin
+        if (observed_onehot[i]) slot_older[i] <= observed_key & slot_sent;
+        else slot_older[i] <= slot_older[i] & ~observed_onehot;
       end
     end
   end

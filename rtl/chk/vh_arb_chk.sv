@@ -26,7 +26,12 @@ module vh_arb_chk (
     input wire [`VH_TRK_W+1-1:0] free_count,
     input wire [6:0] held_count[0:3],
     input wire [15:0] slot_live,
+    input wire [15:0] slot_sent,
     input wire [`VH_TRK_W-1:0] slot_trk[0:15],
+    input wire [`VH_RQ_W-1:0] slot_requester[0:15],
+    input wire [`VH_QOS_W-1:0] slot_qos[0:15],
+    input wire take_use,
+    input wire [15:0] use_onehot,
     input wire [`VH_TRK_W+1-1:0] shared_size,
     input wire [`VH_QOS_N*`VH_QOS_SHARE_W-1:0] cfg_qos_share,
     input wire [`VH_QOS_N-1:0] own_room,
@@ -145,6 +150,45 @@ module vh_arb_chk (
 
   a_grant_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_held & trk_busy) == {VH_TRK_N{1'b0}});
+
+  // A credited request takes the grant of its requester and class that left first. The
+  // send cycle is stamped here from slot_sent, independently of the design's order matrix.
+  reg [31:0] stamp_now;
+  reg [SLOT_N-1:0] sent_seen;
+  reg [31:0] sent_stamp[0:SLOT_N-1];
+  reg use_not_first;
+
+  always @(posedge clk or negedge rst_n) begin : b_stamp
+    integer s;
+    if (!rst_n) begin
+      stamp_now <= 32'd0;
+      sent_seen <= {SLOT_N{1'b0}};
+    end else begin
+      stamp_now <= stamp_now + 32'd1;
+      sent_seen <= slot_sent;
+      for (s = 0; s < SLOT_N; s = s + 1)
+      if (slot_sent[s] && !sent_seen[s]) sent_stamp[s] <= stamp_now;
+    end
+  end
+
+  // A slot that turned sent this cycle has no stamp yet and counts as sent now
+  reg [31:0] stamp_of[0:SLOT_N-1];
+
+  always @* begin : b_use_order
+    integer s;
+    integer t;
+    for (s = 0; s < SLOT_N; s = s + 1) stamp_of[s] = sent_seen[s] ? sent_stamp[s] : stamp_now;
+    use_not_first = 1'b0;
+    for (s = 0; s < SLOT_N; s = s + 1)
+    for (t = 0; t < SLOT_N; t = t + 1)
+    if (take_use && use_onehot[s] && slot_sent[s] && slot_sent[t] && (t != s) &&
+        (slot_requester[t] == slot_requester[s]) && (slot_qos[t] == slot_qos[s]) &&
+        (stamp_of[t] < stamp_of[s]))
+      use_not_first = 1'b1;
+  end
+
+  a_use_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !use_not_first);
 
   a_pool_floor :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> shared_size != 0);
