@@ -370,7 +370,6 @@ module tb_arb;
     int late0;
   } grant_t;
   grant_t gr_m[$];
-  bit amb_m[VH_RQ_N][VH_QOS_N];
 
   bit exp_alloc;
   logic [VH_REQ_W-1:0] exp_alloc_flit;
@@ -390,7 +389,6 @@ module tb_arb;
       foreach (over_m[c][r]) over_m[c][r] = 0;
     end
     gr_m.delete();
-    foreach (amb_m[r, c]) amb_m[r][c] = 1'b0;
     exp_alloc = 0;
     exp_rsp = 0;
     exp_late = 0;
@@ -503,12 +501,11 @@ module tb_arb;
           held_m[q]--;
           n_reclaim++;
           if (crd_taken[rq][q] >= cycle - 2 && crd_taken[rq][q] <= cycle) n_race++;
-          if (key_count(rq, q) == 0) amb_m[rq][q] = 1'b0;
         end
       end
       // A cycle that logs a late grant reclaims nothing, so each one adds to the deadline
       foreach (gr_m[i])
-      if (gr_m[i].sent && !amb_m[gr_m[i].rq][gr_m[i].qos] &&
+      if (gr_m[i].sent &&
             cycle > gr_m[i].ts + cfg_grant_reclaim + 24 + gr_m.size() + n_late - gr_m[i].late0)
         fail($sformatf("grant of requester %0d not reclaimed", gr_m[i].rq));
 
@@ -618,15 +615,13 @@ module tb_arb;
             nsent = 0;
             pick  = -1;
             foreach (gr_m[i]) if (gr_m[i].rq == src && gr_m[i].qos == q && gr_m[i].sent) nsent++;
-            // The design's choice among several sent grants is not visible, so keep the oldest
+            // The grant that left first is used, and unsent grants are all alike
             foreach (gr_m[i])
             if (gr_m[i].rq == src && gr_m[i].qos == q && (nsent == 0 || gr_m[i].sent))
-              if (pick < 0 || (nsent > 0 && gr_m[i].ts > gr_m[pick].ts)) pick = i;
-            if (nsent > 1) amb_m[src][q] = 1'b1;
+              if (pick < 0 || (nsent > 0 && gr_m[i].ts < gr_m[pick].ts)) pick = i;
             if (trace)
               $display("%0d model: use %0d/%0d pick %0d of %0d", cycle, src, q, pick, gr_m.size());
             gr_m.delete(pick);
-            if (key_count(src, q) == 0) amb_m[src][q] = 1'b0;
             exp_alloc = 1;
             exp_alloc_flit = ing_req_flit;
             exp_accept = 1;
@@ -887,6 +882,32 @@ module tb_arb;
     $display("[%s] reclaims within a cycle of a credited resend %0d", test_name, n_race);
   endtask
 
+  // One requester keeps up to 16 grants of one class and resends each well within the
+  // reclaim time. The grants are used in the order they left, so none may be reclaimed even
+  // though the lowest slots are freed and granted again all the time.
+  task automatic test_held_grants();
+    start_test("held_grants", 28'h0, 16, 60, 0);
+    life_min = 1;
+    life_max = 1;
+    trk_hold = 1;
+    for (int i = 0; i < VH_TRK_N; i++) issue(VH_REQ_RD_SHARED, 10 + i % 20, 0);
+    wait (n_accepted == VH_TRK_N);
+    for (int i = 0; i < 240; i++) issue(VH_REQ_RD_SHARED, 31, 2);
+    wait (n_retry_seen == 240);
+    life_min   = 2;
+    life_max   = 6;
+    resend_min = 10;
+    resend_max = 30;
+    trk_hold   = 0;
+    drain(50000);
+    resend_min = 2;
+    resend_max = 10;
+    if (n_grant_seen != 240) fail($sformatf("%0d grants for 240 retried requests", n_grant_seen));
+    if (n_reclaim != 0)
+      fail($sformatf("%0d grants reclaimed although every resend was in time", n_reclaim));
+    if (n_late != 0) fail($sformatf("%0d credited resends found no grant", n_late));
+  endtask
+
   // Aging at its largest: one class 0 request waits behind 300 retried class 3 requests
   task automatic test_aging_max();
     int first;
@@ -970,6 +991,7 @@ module tb_arb;
     test_one_class("one_class_16", 16);
     test_deep_owed();
     test_reclaim_race();
+    test_held_grants();
     test_reset_mid();
     test_random("random_shares", {7'd8, 7'd8, 7'd8, 7'd8}, 4, 200, 60, 20, 200, 6000);
     test_random("random_shared", {7'd0, 7'd0, 7'd0, 7'd0}, 2, 60, 80, 40, 300, 6000);
