@@ -454,9 +454,15 @@ never waits on internal state except for short completion-queue backpressure. Tr
 never need another tracker. Back-invalidations and victims use their own buffers, which
 drain through snoop responses and AXI, and those never depend on new requests.
 
-The arbiter holds at most 16 outstanding grants. Each class keeps its retries in a
-128-entry queue in retry order, and once the queue is full, in a 9-bit overflow count per
-requester, which is granted round robin by node after the queue drains. A requester has at
-most 256 requests outstanding, so the count never saturates, and recording a retry never
-stalls the REQ path. A lost retry would leave its requester waiting for a grant that never
-comes, so none is ever dropped.
+The arbiter holds at most 16 outstanding grants, each in a slot with its own reclaim
+deadline. A credited request takes the slot of its requester and class whose PCrdGrant left
+first, which a 16 x 16 send-order matrix gives from registers alone, so the order stays off
+the ready path. Taking the lowest matching slot instead would leave the highest one unused
+for as long as the requester keeps a few grants, until it was reclaimed although every
+resend arrived in time.
+
+Each class keeps its retries in a 128-entry queue in retry order, and once the queue is
+full, in a 9-bit overflow count per requester, which is granted round robin by node after
+the queue drains. A requester has at most 256 requests outstanding, so the count never
+saturates, and recording a retry never stalls the REQ path. A lost retry would leave its
+requester waiting for a grant that never comes, so none is ever dropped.

@@ -658,11 +658,15 @@ field that the message does not use is 0.
 
 The requester resends one of its retried requests of that class with the credited bit set.
 A credited request from a requester holding a live grant of its class is always accepted,
-into the held tracker. A grant that is not used within ``GRANT_RECLAIM`` cycles after its
-PCrdGrant left the slice is reclaimed and logged (``GRANT_RECLAIM``), and its tracker is
-freed. ``GRANT_RECLAIM`` is never below 256 cycles, because a write of less stores 0x100. A
-requester whose credited request reaches the slice within that time always finds its grant,
-while one that is reclaimed would lose it again on every retry. At most one grant is
+into the held tracker. The grants of one requester and class are interchangeable, and a
+credited request uses the one whose PCrdGrant left the slice first. A grant that is not used
+within ``GRANT_RECLAIM`` cycles after its PCrdGrant left the slice is reclaimed and logged
+(``GRANT_RECLAIM``), and its tracker is freed. ``GRANT_RECLAIM`` is never below 256 cycles,
+because a write of less stores 0x100. A requester that resends within that time after each
+PCrdGrant always finds a grant, however many grants of the class it holds at once, while
+one that is reclaimed would lose it again on every retry. For example, a core that holds
+five grants of class 3 and resends one request 20 cycles after each PCrdGrant never has a
+grant reclaimed, because the n-th credited request uses the n-th grant. At most one grant is
 reclaimed per cycle, and none in a cycle that logs a late grant.
 A credited request that arrives in the cycle in which its grant would be reclaimed takes the
 grant, and the grant is not reclaimed. A credited request that finds no live grant is

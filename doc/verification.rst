@@ -149,11 +149,15 @@ on four seeds of its own.
 a build of its own without coverage. Every run there is named ``test@seed``. A seed that
 fails stays in the sweep and is listed in ``dv/tests/known_issues.txt`` with its reason.
 
-On this tree the sweep ran all 350 seeds, and 344 passed. The six that failed are
+The last full sweep ran all 350 seeds, and 344 passed. The six that failed were
 ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47, each because a credited resend from one
 of the two injecting agents got RetryAck although the agent sent it on a PCrdGrant of its
-class. The longest completion of the sweep took 2,322 cycles (``random_sets4``, seed 30)
-against a bound of 123,788.
+class. The agents send at a high rate and hold several grants at once, and the arbiter then
+took the lowest matching grant slot, so one slot stayed unused until its grant was
+reclaimed and a later resend found no grant. With grants taken in the order they left the
+slice, those six seeds pass. The other 344 have not been run again since. The longest
+completion of the sweep took 2,322 cycles (``random_sets4``, seed 30) against a bound of
+123,788.
 
 The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
 
@@ -489,7 +493,8 @@ built and run by ``make test``.
        40 operations on different trackers posted on consecutive cycles, with and without
        competing writes and reads on the line buffer ports
    * - ``unit_arb``
-     - Accept, retry, grant order, decline, reclaim and late grants
+     - Accept, retry, grant order, decline, reclaim and late grants, and one requester
+       holding up to 16 grants of a class, each resent in time, with none reclaimed
    * - ``unit_excl``
      - Exclusive monitors against reference monitors, with the P4 bypass
    * - ``unit_regs``
