@@ -152,6 +152,12 @@ module vh_home #(
   wire [               VH_OPK_W-1:0] dir_p1_kind;
   wire [               VH_SLA_W-1:0] dir_p1_sla;
   wire [              VH_NODE_W-1:0] dir_p1_src;
+  wire [                  SET_W-1:0] dir_p1_set_sf_tag_a;
+  wire [                  SET_W-1:0] dir_p1_set_sf_tag_b;
+  wire [                  SET_W-1:0] dir_p1_set_sf_state;
+  wire [                  SET_W-1:0] dir_p1_set_sf_fwd;
+  wire [                  SET_W-1:0] dir_p1_set_llt;
+  wire [                  SET_W-1:0] dir_p1_set_excl;
   wire [               VH_WAY_N-1:0] dir_p2_pin_sf;
   wire [               VH_WAY_N-1:0] dir_p2_pin_llt;
   wire                               dir_p4_valid;
@@ -742,6 +748,12 @@ module vh_home #(
       .dir_p1_kind(dir_p1_kind),
       .dir_p1_sla(dir_p1_sla),
       .dir_p1_src(dir_p1_src),
+      .dir_p1_set_sf_tag_a(dir_p1_set_sf_tag_a),
+      .dir_p1_set_sf_tag_b(dir_p1_set_sf_tag_b),
+      .dir_p1_set_sf_state(dir_p1_set_sf_state),
+      .dir_p1_set_sf_fwd(dir_p1_set_sf_fwd),
+      .dir_p1_set_llt(dir_p1_set_llt),
+      .dir_p1_set_excl(dir_p1_set_excl),
       .dir_p2_pin_sf(dir_p2_pin_sf),
       .dir_p2_pin_llt(dir_p2_pin_llt),
       .dir_p4_valid(dir_p4_valid),
@@ -846,6 +858,10 @@ module vh_home #(
       .dir_p1_valid(dir_p1_valid),
       .dir_p1_kind(dir_p1_kind),
       .dir_p1_sla(dir_p1_sla),
+      .dir_p1_set_tag_a(dir_p1_set_sf_tag_a),
+      .dir_p1_set_tag_b(dir_p1_set_sf_tag_b),
+      .dir_p1_set_state(dir_p1_set_sf_state),
+      .dir_p1_set_fwd(dir_p1_set_sf_fwd),
       .dir_p2_pin_sf(dir_p2_pin_sf),
       .sf_p3_hit(sf_p3_hit),
       .sf_p3_way(sf_p3_way),
@@ -911,7 +927,7 @@ module vh_home #(
       .rst_n(home_rst_n),
       .dir_p1_valid(dir_p1_valid),
       .dir_p1_kind(dir_p1_kind),
-      .dir_p1_sla(dir_p1_sla),
+      .dir_p1_sla({dir_p1_sla[VH_SLA_W-1:SET_W], dir_p1_set_llt}),
       .dir_p2_pin_llt(dir_p2_pin_llt),
       .llt_p3_hit(llt_p3_hit),
       .llt_p3_way(llt_p3_way),
@@ -998,7 +1014,7 @@ module vh_home #(
       .clk(clk),
       .rst_n(home_rst_n),
       .dir_p1_valid(dir_p1_valid),
-      .dir_p1_sla(dir_p1_sla),
+      .dir_p1_sla({dir_p1_sla[VH_SLA_W-1:SET_W], dir_p1_set_excl}),
       .dir_p1_src(dir_p1_src),
       .dir_p4_valid(dir_p4_valid),
       .dir_p4_sla(dir_p4_sla),

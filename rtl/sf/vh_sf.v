@@ -20,6 +20,11 @@ module vh_sf #(
     input wire                 dir_p1_valid,
     input wire [`VH_OPK_W-1:0] dir_p1_kind,
     input wire [`VH_SLA_W-1:0] dir_p1_sla,
+    // copies of the set for the RAM reads and the forward compare
+    input wire [    SET_W-1:0] dir_p1_set_tag_a,
+    input wire [    SET_W-1:0] dir_p1_set_tag_b,
+    input wire [    SET_W-1:0] dir_p1_set_state,
+    input wire [    SET_W-1:0] dir_p1_set_fwd,
     input wire [`VH_WAY_N-1:0] dir_p2_pin_sf,
 
     // P3
@@ -153,7 +158,7 @@ module vh_sf #(
       ) u_tag_a (
           .clk(clk),
           .ram_re(dir_p1_valid),
-          .ram_raddr(dir_p1_sla[SET_W-1:0]),
+          .ram_raddr(dir_p1_set_tag_a),
           .ram_rdata(ram_tag_a_rdata[gi*TAG_BANK_WAYS*TW_W+:TAG_BANK_WAYS*TW_W]),
           .ram_we(ram_we),
           .ram_waddr(ram_waddr),
@@ -166,7 +171,7 @@ module vh_sf #(
       ) u_tag_b (
           .clk(clk),
           .ram_re(dir_p1_valid),
-          .ram_raddr(dir_p1_sla[SET_W-1:0]),
+          .ram_raddr(dir_p1_set_tag_b),
           .ram_rdata(ram_tag_b_rdata[gi*TAG_BANK_WAYS*TW_W+:TAG_BANK_WAYS*TW_W]),
           .ram_we(ram_we),
           .ram_waddr(ram_waddr),
@@ -181,7 +186,7 @@ module vh_sf #(
       ) u_state (
           .clk(clk),
           .ram_re(dir_p1_valid),
-          .ram_raddr(dir_p1_sla[SET_W-1:0]),
+          .ram_raddr(dir_p1_set_state),
           .ram_rdata(ram_state_rdata[gi*ST_BANK_WAYS*SW_W+:ST_BANK_WAYS*SW_W]),
           .ram_we(ram_we),
           .ram_waddr(ram_waddr),
@@ -196,7 +201,7 @@ module vh_sf #(
   ) u_plru (
       .clk(clk),
       .ram_re(dir_p1_valid),
-      .ram_raddr(dir_p1_sla[SET_W-1:0]),
+      .ram_raddr(dir_p1_set_state),
       .ram_rdata(ram_plru_rdata),
       .ram_we(ram_we),
       .ram_waddr(ram_waddr),
@@ -234,7 +239,7 @@ module vh_sf #(
     if (!rst_n) begin
       p2_fwd <= 1'b0;
     end else begin
-      p2_fwd <= dir_p1_valid && ram_we && (p5_fwd_set == dir_p1_sla[SET_W-1:0]);
+      p2_fwd <= dir_p1_valid && ram_we && (p5_fwd_set == dir_p1_set_fwd);
     end
   end
 

@@ -113,6 +113,12 @@ module vh_trk #(
     output wire [ `VH_OPK_W-1:0] dir_p1_kind,
     output wire [ `VH_SLA_W-1:0] dir_p1_sla,
     output wire [`VH_NODE_W-1:0] dir_p1_src,
+    output wire [     SET_W-1:0] dir_p1_set_sf_tag_a,
+    output wire [     SET_W-1:0] dir_p1_set_sf_tag_b,
+    output wire [     SET_W-1:0] dir_p1_set_sf_state,
+    output wire [     SET_W-1:0] dir_p1_set_sf_fwd,
+    output wire [     SET_W-1:0] dir_p1_set_llt,
+    output wire [     SET_W-1:0] dir_p1_set_excl,
     output wire [ `VH_WAY_N-1:0] dir_p2_pin_sf,
     output wire [ `VH_WAY_N-1:0] dir_p2_pin_llt,
 
@@ -273,19 +279,22 @@ module vh_trk #(
   );
 
   // Pipeline op registers
-  wire [ 5:0] p1_idx;
-  wire        p2_valid;
-  wire [ 2:0] p2_kind;
-  wire [ 5:0] p2_idx;
-  wire [36:0] p2_sla;
-  wire        p3_valid;
-  wire [ 2:0] p3_kind;
-  wire [ 5:0] p3_idx;
-  wire [36:0] p3_sla;
-  wire        p4_valid;
-  wire [ 2:0] p4_kind;
-  wire [36:0] p4_sla;
-  wire        dec_p3_replay;
+  wire [      5:0] p1_idx;
+  wire             p2_valid;
+  wire [      2:0] p2_kind;
+  wire [      5:0] p2_idx;
+  wire [     36:0] p2_sla;
+  wire             p3_valid;
+  wire [      2:0] p3_kind;
+  wire [      5:0] p3_idx;
+  wire [     36:0] p3_sla;
+  wire             p4_valid;
+  wire [      2:0] p4_kind;
+  wire [     36:0] p4_sla;
+  wire             dec_p3_replay;
+
+  // P1 set copy for the pin masks
+  wire [SET_W-1:0] dir_p1_set_pin;
 
   vh_trk_p0 #(
       .SET_W(SET_W)
@@ -330,6 +339,13 @@ module vh_trk #(
       .dir_p1_sla(dir_p1_sla),
       .dir_p1_src(dir_p1_src),
       .p1_idx(p1_idx),
+      .dir_p1_set_sf_tag_a(dir_p1_set_sf_tag_a),
+      .dir_p1_set_sf_tag_b(dir_p1_set_sf_tag_b),
+      .dir_p1_set_sf_state(dir_p1_set_sf_state),
+      .dir_p1_set_sf_fwd(dir_p1_set_sf_fwd),
+      .dir_p1_set_llt(dir_p1_set_llt),
+      .dir_p1_set_excl(dir_p1_set_excl),
+      .dir_p1_set_pin(dir_p1_set_pin),
       .p2_valid(p2_valid),
       .p2_kind(p2_kind),
       .p2_idx(p2_idx),
@@ -684,7 +700,7 @@ module vh_trk #(
       .dec_p3_header_state(dec_p3_header_state),
       .dec_p3_header_error(dec_p3_header_error),
       .p1_valid(dir_p1_valid),
-      .p1_set(dir_p1_sla[SET_W-1:0]),
+      .p1_set(dir_p1_set_pin),
       .dir_p2_pin_sf(dir_p2_pin_sf),
       .dir_p2_pin_llt(dir_p2_pin_llt),
       .ing_rsp_valid(ing_rsp_valid),

@@ -75,7 +75,16 @@ module vh_trk_p0 #(
     output reg                  p4_valid,
     output reg [ `VH_OPK_W-1:0] p4_kind,
     output reg [ `VH_SLA_W-1:0] p4_sla,
-    output reg                  dir_init_done
+    output reg                  dir_init_done,
+
+    // copies of the P1 set, one per consumer group
+    output reg [SET_W-1:0] dir_p1_set_sf_tag_a,
+    output reg [SET_W-1:0] dir_p1_set_sf_tag_b,
+    output reg [SET_W-1:0] dir_p1_set_sf_state,
+    output reg [SET_W-1:0] dir_p1_set_sf_fwd,
+    output reg [SET_W-1:0] dir_p1_set_llt,
+    output reg [SET_W-1:0] dir_p1_set_excl,
+    output reg [SET_W-1:0] dir_p1_set_pin
 );
 
   // The shared include files define names for every unit
@@ -292,9 +301,35 @@ module vh_trk_p0 #(
     if (lock_valid[3]) lock_p4_set <= lock_p3_set;
   end
 
+  // The P1 set drives the read address of every SF and LLC tag macro. Each consumer group
+  // has its own copy, so that no flop carries more than about a hundred macro pins. The keep
+  // attribute stops synthesis from merging the copies, which all load the same value.
+  (* keep *)
+  always @(posedge clk) dir_p1_sla <= sel_sla;
+
+  (* keep *)
+  always @(posedge clk) dir_p1_set_sf_tag_a <= sel_sla[SET_W-1:0];
+
+  (* keep *)
+  always @(posedge clk) dir_p1_set_sf_tag_b <= sel_sla[SET_W-1:0];
+
+  (* keep *)
+  always @(posedge clk) dir_p1_set_sf_state <= sel_sla[SET_W-1:0];
+
+  (* keep *)
+  always @(posedge clk) dir_p1_set_sf_fwd <= sel_sla[SET_W-1:0];
+
+  (* keep *)
+  always @(posedge clk) dir_p1_set_llt <= sel_sla[SET_W-1:0];
+
+  (* keep *)
+  always @(posedge clk) dir_p1_set_excl <= sel_sla[SET_W-1:0];
+
+  (* keep *)
+  always @(posedge clk) dir_p1_set_pin <= sel_sla[SET_W-1:0];
+
   always @(posedge clk) begin
     dir_p1_kind <= sel_kind;
-    dir_p1_sla <= sel_sla;
     dir_p1_src <= sel_src;
     p1_idx <= sel_idx;
     p2_kind <= dir_p1_kind;
