@@ -21,7 +21,7 @@ export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
 
 # RAM macros behind vh_ram_1p and vh_ram_1r1w
-MACROS = fakeram_256x128 fakeregfile_64x64 fakeregfile_128x64
+MACROS = fakeram7_2048x39 fakeram_256x128 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*

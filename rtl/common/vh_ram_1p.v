@@ -26,9 +26,12 @@ module vh_ram_1p #(
 
   generate
     if (USE_MACRO) begin : g_macro
-      localparam MACRO_DEPTH = 256;
-      localparam MACRO_WIDTH = 128;
-      localparam MACRO_AW = 8;
+      // An array more than eight 256-row macros deep is built from the 2,048-row shape, which
+      // has the same area per bit and an eighth of the row multiplexer.
+      localparam DEEP = DEPTH > 8 * 256;
+      localparam MACRO_DEPTH = DEEP ? 2048 : 256;
+      localparam MACRO_WIDTH = DEEP ? 39 : 128;
+      localparam MACRO_AW = DEEP ? 11 : 8;
       localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
       localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
       localparam ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
@@ -133,14 +136,25 @@ module vh_ram_1p #(
           {(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, pin_wdata[row]
         };
         for (col = 0; col < COLS; col = col + 1) begin : g_col
-          fakeram_256x128 u_macro (
-              .clk    (clk),
-              .ce_in  (pin_ce[row]),
-              .we_in  (pin_we[row]),
-              .addr_in(pin_addr[row]),
-              .wd_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rd_out (rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH])
-          );
+          if (DEEP) begin : g_2048
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we[row]),
+                .addr_in(pin_addr[row]),
+                .wd_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end else begin : g_256
+            fakeram_256x128 u_macro (
+                .clk    (clk),
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we[row]),
+                .addr_in(pin_addr[row]),
+                .wd_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
         end
       end
     end else begin : g_model
