@@ -3,6 +3,8 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
+# Recovery and removal on the reset pins count like setup and hold
+set sta_recovery_removal_checks_enabled 1
 
 set failures {}
 
@@ -44,6 +46,9 @@ report_worst_slack -min
 report_tns -max
 report_tns -min
 report_checks -path_delay max -group_path_count 10 -format summary
+if { [llength [get_ports -quiet rst_n]] > 0 } {
+  report_checks -from [get_ports rst_n] -path_delay min_max
+}
 report_checks -path_delay min -group_path_count 10 -format summary
 if { [sta::worst_slack -max] < 0 } {
   lappend failures "negative setup slack"
