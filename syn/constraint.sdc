@@ -4,22 +4,25 @@ current_design $::env(DESIGN_NAME)
 set clk_period 2500
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
-# Every port other than the clock and the reset is registered on the other side of its link
-set io_ports_in [lsearch -all -inline -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
-set_input_delay -clock core_clock -max [expr $clk_period * 0.25] $io_ports_in
-set_input_delay -clock core_clock -min 20 $io_ports_in
-set_output_delay -clock core_clock -max [expr $clk_period * 0.25] [all_outputs]
-set_output_delay -clock core_clock -min 20 [all_outputs]
+# Every port other than the clock is registered on the other side of its link. In a unit
+# layout that register sits on the same clock tree as the unit's own flops, so we time the
+# ports from the clock at one of the unit's register clock pins. Otherwise the inputs of a
+# unit with flops right behind its ports all fail hold by the clock insertion delay.
+if {$::env(DESIGN_NAME) eq "vh_home"} {
+  set io_reference {}
+  set io_ports_in [lsearch -all -inline -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
+} else {
+  set io_reference [list -reference_pin [lindex [all_registers -clock_pins] 0]]
+  set io_ports_in [all_inputs -no_clocks]
+}
+set_input_delay -clock core_clock -max [expr $clk_period * 0.25] {*}$io_reference $io_ports_in
+set_input_delay -clock core_clock -min 20 {*}$io_reference $io_ports_in
+set_output_delay -clock core_clock -max [expr $clk_period * 0.25] {*}$io_reference [all_outputs]
+set_output_delay -clock core_clock -min 20 {*}$io_reference [all_outputs]
 
-# In the slice the reset port feeds only the synchronizer, whose release is retimed inside
-# it, so it is a false path. A unit's reset port is driven by that synchronizer's output
-# flop, which sits on the unit's own clock tree, so we launch it from the clock at one of
-# the unit's register clock pins. Recovery and removal are then checked on every pin.
+# The slice's reset port feeds only the synchronizer, which retimes its release, so it is
+# not timed. A unit's reset port is that synchronizer's output and is timed like any other
+# input above, so recovery and removal are checked on every reset pin of the unit.
 if {$::env(DESIGN_NAME) eq "vh_home"} {
   set_false_path -from [get_ports rst_n]
-} else {
-  set rst_reference [lindex [all_registers -clock_pins] 0]
-  set_input_delay -clock core_clock -max [expr $clk_period * 0.25] \
-    -reference_pin $rst_reference [get_ports rst_n]
-  set_input_delay -clock core_clock -min 20 -reference_pin $rst_reference [get_ports rst_n]
 }
