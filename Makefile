@@ -14,7 +14,7 @@ PNR_UNITS ?= vh_egr vh_regs vh_ing vh_amo vh_excl vh_ras vh_llt vh_cmp vh_arb vh
 RTL_F := rtl/vh_home.f
 CHK_F := rtl/vh_chk.f
 
-.PHONY: all lint lint-verilator lint-slang lint-format test coverage elab formal model mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format test coverage elab formal model mutants synth pnr gate clean
 
 all: lint test elab
 
@@ -61,6 +61,10 @@ pnr:
 	@for unit in $(or $(UNIT),$(PNR_UNITS)); do \
 	  $(MAKE) -C syn pnr UNIT=$$unit SET_W=$(SET_W_PNR) || exit 1; \
 	done
+
+# Netlist of the slice at the layout set count: reset from unknown state and one top-level test
+gate:
+	$(MAKE) -C syn gate UNIT=vh_home SET_W=$(SET_W_PNR)
 
 clean:
 	rm -rf $(BUILD)

@@ -178,6 +178,27 @@ module tb_top;
       u_ref.snoop_dropped(line, 7'(core));
     endfunction
 
+`ifdef VH_GATE
+    // The gate-level netlist has no arrays to reach, so a test that needs them stops here
+    virtual function int width(int ram);
+      $fatal(1, "array backdoor used on the gate-level netlist");
+      return 0;
+    endfunction
+
+    virtual function int depth(int ram);
+      $fatal(1, "array backdoor used on the gate-level netlist");
+      return 0;
+    endfunction
+
+    virtual function bd_word_t peek(int ram, int bank, int index);
+      $fatal(1, "array backdoor used on the gate-level netlist");
+      return '0;
+    endfunction
+
+    virtual function void poke(int ram, int bank, int index, bd_word_t w);
+      $fatal(1, "array backdoor used on the gate-level netlist");
+    endfunction
+`else
     virtual function int width(int ram);
       case (ram)
         BD_BUF: return $bits(u_dut.u_dbuf.u_read.g_half[0].u_ram.mem[0]);
@@ -291,6 +312,7 @@ module tb_top;
         endcase
       endcase
     endfunction
+`endif
   endclass
 
   vh_tb_env env;
