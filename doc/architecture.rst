@@ -162,7 +162,11 @@ uncorrectable chunk adds a refetch pass that drops the way and reads memory.
 An op replays, and never waits in the pipeline, when its line is in the back-invalidation
 buffer, when every candidate way is pinned, when the back-invalidation buffer is full,
 when fewer than two write-queue slots are free, when a data-array queue is busy, or while
-the SF or LLC tags recover from an uncorrectable word. A replayed tracker backs off 3, 7,
+the SF or LLC tags recover from an uncorrectable word. A request also replays while a
+replayed B-error restore pass of its line waits to run again. Without that, a read could
+be granted UC from the failed write's data just before the restore puts the line into the
+LLC dirty. The tracker keeps the line of the waiting restore pass and compares it with the
+op in P2, so the replay is a registered term in P3. A replayed tracker backs off 3, 7,
 15 and then 31 cycles on successive replays, and 31 cycles at once when its line is in the
 back-invalidation buffer. A replayed side pass retries after 7 cycles.
 
@@ -202,19 +206,27 @@ entry with nothing else to do gives its own slot to the victim in the same cycle
 buffer cannot hold the reinstall up. An entry named by a waiting pass request is not handed
 out again before the grant, because the request carries the entry's line.
 
-The state a reinstall writes depends on where the current data is. If a snoopee promised
-data home or sent dirty data, or the LLC holds the line dirty, the silent cores go back as
-sharers (S) with no owner, and later requests get the data from the LLC. Otherwise the
-lowest of them becomes the owner, in U when alone and in O with the rest as sharers. We
-need the first case because an owner in U that is really an SC copy would forward clean
-data on SnpUniqueFwd, and the home would then drop the dirty LLC copy as stale. The entry
-hands its flag (``ent_dhome`` or ``ent_dirty``) to P3 with its vector and tag. The op that
-carries the reinstall can belong to another line of the set, so the LLC tag stage cannot
-use its own hit. Instead the SF sends the reinstalled tag (``sf_p4_re_tag``, a P4 register)
-and the LLC tag stage compares it with every way of its P4 row, which holds the same set.
-It answers ``llt_p4_re_dirty`` in the same cycle, and a way with an uncorrectable tag does
-not count. The SF folds the answer into the row it builds in P4, so the pass takes no extra
-cycle and the 32-cycle free bound is unchanged.
+The state a reinstall writes depends on where the current data is and on who the evicted
+line named as owner. If a snoopee promised data home or sent dirty data, or the LLC holds
+the line dirty, the silent cores go back as sharers (S) with no owner, and later requests
+get the data from the LLC. We need this because an owner in U that is really an SC copy
+would forward clean data on SnpUniqueFwd, and the home would then drop the dirty LLC copy
+as stale. Otherwise a silent owner of the evicted line goes back as owner in its old state
+(U or O) with the other silent cores as sharers, and without one they all go back as
+sharers. We never pick an owner among the silent cores, because the one we pick may hold
+an SC copy beside another core's SD copy. It would forward on SnpSharedFwd and leave the
+line S, and the real owner could later upgrade its dirty copy to a clean UC. Every silent
+core goes into the sharer vector, the owner included, because the tracker takes a core as
+listed only from that vector. The insert stores the victim's owner and state with its
+vector (``ent_owner``, ``ent_own_state``), and the state drops to S when the job ends with
+the owner answered. The entry hands its flag (``ent_dhome`` or ``ent_dirty``), the owner
+and its state to P3 with its vector and tag. The op that carries the reinstall can belong
+to another line of the set, so the LLC tag stage cannot use its own hit. Instead the SF
+sends the reinstalled tag (``sf_p4_re_tag``, a P4 register) and the LLC tag stage compares
+it with every way of its P4 row, which holds the same set. It answers ``llt_p4_re_dirty``
+in the same cycle, and a way with an uncorrectable tag does not count. The SF folds the
+answer into the row it builds in P4, so the pass takes no extra cycle and the 32-cycle
+free bound is unchanged.
 
 If a core promised data home and it has not arrived when the timer runs out a second time,
 the SF pulses ``sf_dbuf_close_valid`` with the entry in ``sf_dbuf_close_bi``. The line
@@ -222,6 +234,16 @@ buffer fills every missing chunk with 0 and sets its poison, and answers with it
 ``dbuf_sf_done_valid``. The entry then carries on as if the data had arrived. The line
 buffer must ignore a close for a buffer that has already reported done, because the data
 can complete in the cycle the close is sent.
+
+A core can send its SnpData while its SnpResp never counts, for example one in an
+undefined state that the ingress drops. The beats still land in the entry's buffer, and
+for a back-invalidation they may be the only dirty copy. So when the first timeout ends
+the job without a promise of data, the entry closes its buffer at once instead of
+freeing. A buffer that took nothing reports done clean, and the entry goes on to its
+reinstall. A buffer that took dirty beats reports done with ``dbuf_sf_done_pdirty`` set,
+and the entry asks for a BIA pass like any entry with data home, with a missing beat
+poisoned. The close adds a few cycles to a timeout without data, and ``unit_sf`` still
+sees such an entry free within 15 to 18 cycles of its timeout, inside the 32-cycle bound.
 
 Data path
 ---------
@@ -241,10 +263,21 @@ cycle to every bank access but not to the bank occupancy.
 A read that corrects a single-bit error writes the corrected beat back to its bank. The
 write-back waits in a one-entry register for a cycle in which no read or fill uses the
 bank, so it never delays either. A fill of the same row decided after the read holds newer
-data, so the write-back is dropped when such a fill is seen. A beat that also has an
-uncorrectable chunk is not written back, because the rewrite would hide that error. A
-second correction that finds the register still full is dropped, and its row is corrected
-by the next read.
+data, so the write-back is dropped when such a fill is seen. A beat of a dirty line with an
+uncorrectable chunk is written back the same way, with that chunk's poison bit set and
+fresh check bits, so the error turns into poison once and later reads find nothing to
+report. A beat of a clean line with an uncorrectable chunk is not written back, because the
+rewrite would hide the error, and the tracker refetches the line instead. A second
+write-back that finds the register still full is dropped, and its row is handled by the
+next read.
+
+A clean line with an uncorrectable chunk stays in the array until the refetch pass or the
+scrubber's drop pass invalidates it, so the scrubber and a demand read can both meet it.
+The read-return path keeps a small table of the last four clean beats it reported
+uncorrectable (bank, row and beat), compared at stage A. A read that matches reports no
+event, and a fill write to the row clears the entry. Four entries are plenty, because an
+entry only has to live from the first report to the drop, which is one scrub pass or one
+refetch.
 
 Each line buffer (64 for trackers, 8 for back-invalidation entries) holds two beats in
 two 1R1W halves, so two writes can land per cycle. Writer data with its byte strobes and
@@ -256,7 +289,14 @@ poison survives only in chunks that the writer did not fully cover.
 
 Each buffer is armed by its owner for WrData (a line or an atomic operand) and for SnpData,
 and an inbound beat is accepted only when its HTID names an armed buffer with the same
-generation and its beat is still expected. Accepted beats can wait in the inbound queue,
+generation, it comes from the node that the arm names and its beat is still expected. The
+tracker arms WrData with its requester and SnpData with the core that P3 picks as the only
+possible sender of dirty data (the forwarding target of a read, else the SF owner). The
+back-invalidation buffer arms with the victim's owner, or with "any core" after a lost state
+word, and such an arm then keeps the sender of its first beat. Node codes 126 (any core) and
+127 (no node) can never arrive, because ingress drops every flit from a node above 39. The
+sender compare runs in parallel with the generation compare on the registered DAT flit, so
+it puts no compare in series on the accept path. Accepted beats can wait in the inbound queue,
 so a beat is checked once more against the buffer's arm when it is written, and dropped and
 logged (``DAT_STRAY``) if the tracker was freed or armed again meanwhile. Such a drop is
 reported in a later cycle without an inbound stray, so a run of them behind a stream of strays
@@ -293,7 +333,19 @@ received changes nothing, and the arm reports done exactly once either way. The 
 on as if the data had arrived, so a writeback or an I/O write puts the line away poisoned
 where data was missing, and a writeback still removes its writer from the SF. A read or an
 atomic whose data was closed sends CompData with data 0 and every poison bit set, and the
-atomic writes nothing.
+atomic writes nothing. A partial write whose memory fill was ended by the timeout makes
+its final pass as usual and writes the merged line, so the chunks it covers keep its bytes
+and the others are poisoned.
+
+SnpData that nobody promised is closed with the snoop job, and the decision then normally
+ignores the buffer and uses the LLC or memory copy, because a silent sharer holds nothing
+that home lacks. The owner is different. When the timeout ends a snoop job, the tracker
+notes it, and in the next pass the decision checks whether the SF owner of the line (state
+U or O, looked up again in that pass) is among the cores still listed. If so, its data
+counts as promised home and missing, and the poisoned buffer stands for the line. For
+example, a ReadShared whose dirty owner stays silent returns poisoned data and puts the
+poisoned line into the LLC dirty, and a partial I/O write writes its own bytes and poisons
+every chunk that it does not cover completely.
 
 The data array checks both beats of a line before it sends beat 0, so a clean line with
 an uncorrectable chunk can be dropped before anything leaves and the tracker refetches it
@@ -306,14 +358,30 @@ The RAS unit asks P0 for one scrub pass (kind SCRUB) per set. The pass corrects 
 LLC tag words of the set like any other op, and at P4 the tag stage hands the set to the
 data array with the mask of valid ways that no tracker has pinned and their dirty bits.
 The scrub engine in the data array then reads those ways one beat at a time through the
-normal read stages. A beat is started only in a cycle in which no demand read starts and
-no demand read or fill is queued for its bank, so demand accesses never wait for the
-scrubber. One scrub beat at a time is in the read stages, and it has a write-back register
-of its own, which it always finds free. A beat takes four cycles, so on an idle slice a
-set with 16 ways to read needs 128 cycles.
+normal read stages. A beat is normally started only in a cycle in which no demand read
+starts and no demand read or fill is queued for its bank. One scrub beat at a time is in
+the read stages, and it has a write-back register of its own, which it always finds free.
+A beat takes four cycles, so on an idle slice a set with 16 ways to read needs 128 cycles.
+
+Near the DAT egress limit a demand read starts in every other cycle and its second beat
+fills the cycle between, so the scrubber would never find a free cycle. A counter
+therefore measures how long the current scrub read or scrub write-back has waited. Once it
+reaches 8, the next cycle with no second beat and no fill write on the scrub bank goes to
+the scrubber, and no demand read starts in it. New fills of that bank are not fetched
+while the scrubber waits, so at most two fill writes that were already under way come in
+between, and the access gets its cycle at most 8 cycles after the counter ran out (a bound
+checked by an assertion). A scrub read can thereby pass demand reads and fills queued for
+its bank. That is safe for the same reasons as on an idle bank. A fill decided after the
+pass marks its way, and a fill that lands after the read drops the scrub write-back.
+
+Each scrub beat then costs the demand reads one start cycle, which is half a line at the
+egress limit. In ``bw_llc_hit_scrub`` every set holds two valid ways and the reads keep
+egress busy. A set then takes about 69 cycles, a walk of the slice about 71,000, and the
+reads lose about 6% (0.471 lines per cycle against 0.500 without the scrubber).
 
 The RAS unit asks for the next pass only once the engine reports the end of the current
-one, so at interval 0 the walk moves as fast as idle bank cycles allow.
+one, so at interval 0 the walk moves as fast as idle bank cycles and the scrubber's share
+allow.
 
 A scrub beat with a corrected error is written back, in a free bank cycle like the write-
 back of a demand read. A dirty line with an uncorrectable chunk is written back too, with

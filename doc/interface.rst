@@ -414,8 +414,15 @@ and others may share it. The vector may list cores that no longer hold the line,
 silent loss is allowed on the home's side only in that direction: the SF is a superset of
 the caches and never a subset.
 
-The LLC is non-inclusive. A valid LLC copy means that no core holds the line in E or M,
-and at most one of a dirty LLC copy and a core in M or O holds the line dirty.
+The LLC is non-inclusive. A valid LLC copy, clean or dirty, means that no core holds the
+line in E, M or O (UC, UD or SD), so at most one dirty copy ever exists and a dirty LLC
+copy is the current data. A core in SD beside a clean LLC copy is not allowed. The clean
+copy equals memory while the SD copy is newer, so the LLC would hold a stale line, and a
+read that the slice serves from the LLC because the owner never answered its snoop would
+return it. No flow creates the pair either. A WriteBackClean allocates only when no other
+owner remains, and every other fill of the LLC (a WriteBackDirty, an I/O write, an atomic,
+back-invalidation data, or dirty data from a snoopee that keeps no copy) follows the
+removal of the writer or of every core copy.
 
 Home decisions
 ~~~~~~~~~~~~~~
@@ -612,11 +619,16 @@ Recording a retry never makes the REQ path wait.
 When a tracker is free and a class with owed grants is below its share or finds room in the
 pool, the slice sends PCrdGrant with that class and holds a tracker for it. The highest such
 class is served, except that a class passed over for ``QOS_AGING`` grants to higher classes
-is served first (the count saturates at 255 and restarts when the class gets a grant). With
-``QOS_AGING`` at 0 every class counts as passed over, so the highest class is always served.
-At most 16 grants are outstanding, and a grant and a new acceptance in one cycle need two
-free trackers. A grant goes out before a RetryAck or Declined, which wait for the next cycle
-in which no grant is sent.
+is served first (the count saturates at 255 and restarts when the class gets a grant).
+Among several such classes the highest goes first. ``QOS_AGING`` is never below 1, because
+a write of 0 stores 1. At most 16 grants are outstanding, and a grant and a new acceptance
+in one cycle need two free trackers. A grant goes out before a RetryAck or Declined, which
+wait for the next cycle in which no grant is sent.
+
+This order bounds the wait of every class. While a class is owed a grant and has room for
+it, at most ``QOS_AGING`` + 3 grants go to other classes before it gets one. For example,
+with ``QOS_AGING`` at 1 and all four classes owed grants with room, the grants go round the
+classes in the order 3, 2, 1, 0.
 
 Within a class a PCrdGrant goes to the requester at the front of the queue, which leaves
 the queue. When the queue is empty it goes round robin by node number to a requester with
@@ -631,6 +643,15 @@ overflow is served, and every retried request is granted in bounded time. While 
 than 128 retried requests of a class wait at once, the overflow stays empty and the grants of
 the class follow the retry order exactly.
 
+No register setting can keep a requester waiting without bound. The shares only decide
+which class a freed tracker goes to, and the pool keeps at least one tracker, so a class
+that waits for room gets it once a tracker frees, and trackers free within the completion
+bound. The grant order above then serves the class, and its queue and overflow serve each
+requester in turn. ``PF_THRESH`` only chooses between acceptance and Declined, which is a
+final answer, so any value is safe (above 64 it declines every PrefetchRead without a live
+grant). The tracker and back-invalidation timeouts only end waits, and every value of their
+fields gives a finite limit.
+
 RetryAck, PCrdGrant and Declined carry the class in qos and htid 0. RetryAck and Declined
 carry the request's txnid, and PCrdGrant carries txnid 0. In every outbound RSP flit a
 field that the message does not use is 0.
@@ -639,7 +660,10 @@ The requester resends one of its retried requests of that class with the credite
 A credited request from a requester holding a live grant of its class is always accepted,
 into the held tracker. A grant that is not used within ``GRANT_RECLAIM`` cycles after its
 PCrdGrant left the slice is reclaimed and logged (``GRANT_RECLAIM``), and its tracker is
-freed. At most one grant is reclaimed per cycle, and none in a cycle that logs a late grant.
+freed. ``GRANT_RECLAIM`` is never below 256 cycles, because a write of less stores 0x100. A
+requester whose credited request reaches the slice within that time always finds its grant,
+while one that is reclaimed would lose it again on every retry. At most one grant is
+reclaimed per cycle, and none in a cycle that logs a late grant.
 A credited request that arrives in the cycle in which its grant would be reclaimed takes the
 grant, and the grant is not reclaimed. A credited request that finds no live grant is
 handled as a new request and logged (``LATE_GRANT``).
@@ -671,17 +695,26 @@ then restarts, so each later wait gets its own limit.
    * - Outstanding
      - Closed as
    * - SnpResps
-     - The snoop job ends. Every core that has not answered stays listed
+     - The snoop job ends. Every core that has not answered stays listed. When the SF
+       listed one of them as the owner (U or O) and its SnpData is missing too, that core
+       may hold the only current copy, and its data counts as promised home and missing
+       (next row). A ReadShared, ExclLoad or PrefetchRead then also puts the line into
+       the LLC dirty with every chunk poisoned, a ReadUnique is granted UD, an atomic
+       still writes its poisoned line into the LLC, and a ReadNoSnp or CleanShared leaves
+       the SF entry as it was. When no silent core was the owner, the LLC or memory copy is used
+       as if no data had been promised
    * - WrData, SnpData
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        An atomic returns one CompData beat of that form and writes nothing. A writeback
        or I/O write writes the line with every missing chunk poisoned, and a writeback
-       still removes its writer from the SF
+       still removes its writer from the SF. SnpData counts as missing only when a
+       snoopee promised it home, or under the owner rule of the row above
    * - Memory read streamed to the requester
      - CompData with data 0 and every poison bit set. The AXI read keeps its slot until
        RLAST, and its late beats are dropped and logged (``AXI_LATE``)
    * - Memory read into the buffer
-     - As missing data
+     - As missing data. A partial write writes the line with its own bytes, and every
+       chunk that it does not cover completely is poisoned
    * - Memory write response
      - The tracker stops waiting. The write itself completes on AXI
    * - CompAck
@@ -768,8 +801,8 @@ that its htid names.
    * - CompAck not expected, from a node other than the requester, or from an I/O agent
      - Dropped
      - ``ACK_STRAY``
-   * - Data beat not expected, stale, or beyond the expected count, or SnpData from an I/O
-       agent
+   * - Data beat not expected, stale, beyond the expected count, or from a node other than
+       the expected sender, or SnpData from an I/O agent
      - Dropped
      - ``DAT_STRAY``
    * - Missing data beat, SnpResp, CompAck or memory response
@@ -794,14 +827,47 @@ core that the job still waits for, or when that core has already answered. A Com
 a stray when its htid names no tracker waiting for one, or when its source is not that
 tracker's requester. Only core requests expect a CompAck, so one from an I/O agent is a
 stray whatever its htid. A DAT beat is a stray when
-it matches no armed buffer, carries a stale generation or exceeds the expected beat count.
-SnpData from an I/O agent is a stray as well, because only cores are snooped.
+it matches no armed buffer, carries a stale generation, exceeds the expected beat count or
+comes from a node other than the expected sender in the table below. SnpData from an I/O
+agent is a stray as well, because only cores are snooped.
+
+.. list-table:: Expected sender of inbound data
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Data
+     - Expected sender
+   * - WrData of a WriteBackDirty, WriteBackClean, WriteNoSnpFull or WriteNoSnpPtl, and
+       the operand of an atomic
+     - The requester
+   * - SnpData for the SnpSharedFwd of a ReadShared, ExclLoad or PrefetchRead
+     - The snooped core
+   * - SnpData for any other snoop of a request
+     - The owner that the SF listed when the request first passed the directory. No core
+       when it listed none, or when the owner is itself the requester of a ReadUnique (or
+       of an Upgrade or ExclStore handled as one), which is not snooped
+   * - SnpData for a back-invalidation
+     - The owner of the line when it left the SF, and no core when it had none. After an
+       uncorrectable SF state word, any core, and the second beat must then come from the
+       core that sent the first
+
+Only dirty data is sent home, and only the owner can hold the line dirty (see
+`Coherence`_), so a clean sharer never sends SnpData. A stray from the wrong node is logged
+with its sender as the node. Its data, byte enables, poison, pdirty and inval are ignored,
+and it does not count toward the beats that complete the buffer. The expected sender's
+beats still complete the buffer when they come, before or after the stray. If they never
+come, the tracker or back-invalidation timeout closes the buffer as for any missing data.
+For example, when core 5 holds a line in M and an I/O agent writes part of it, SnpData
+with the snoop's htid from core 9 is logged ``DAT_STRAY`` with node 9, and the line is
+merged from core 5's data only.
 
 A SnpResp with resp 5, 6 or 7 names no state, so the ingress drops it before the snoop
 engine sees it, and its snoop job keeps waiting for that core. If no good SnpResp follows,
 the tracker or back-invalidation timeout ends the job with the core still listed. That is
 the worst case and a safe one, because the SF may list a core that has lost the line but
-must never miss one that holds it.
+must never miss one that holds it. The core may have sent SnpData with the dropped
+SnpResp, and for a back-invalidation that data can be the only copy of the line. It is
+taken home when the timeout ends the job (see ``BI_TIMEOUT`` below).
 
 Errors, ECC and poison
 ----------------------
@@ -838,7 +904,10 @@ its poison bit.
      - ``LLT_UE``
    * - LLC data uncorrectable
      - A clean line is dropped and the request reads memory. In a dirty line the bad
-       chunks are poisoned
+       chunks are poisoned and written back with good check bits, by a demand read as by
+       the scrubber, so later readers see the poison and no further error. A bad beat of a
+       clean line is counted and logged once, even when both the scrubber and a demand
+       read find it (see the scrubber below)
      - ``LLD_UE``
    * - AXI SLVERR or DECERR on R
      - Every chunk of the beat is poisoned
@@ -851,19 +920,26 @@ its poison bit.
    * - Back-invalidation not answered within ``BI_TIMEOUT``
      - The snoop job ends. The line goes back into the SF with the cores that did not
        answer listed, through a directory pass that the entry asks for itself unless an op
-       in its set gets there first. When a snoopee of the job promised data home or sent
-       dirty data, or the LLC holds the line dirty, they are listed as sharers with no
-       owner (S). The current data is then in the LLC or on its way there, and none of them
-       can hold the line in UC, UD or SD, because a valid LLC copy excludes UC and UD and
-       only one copy is ever dirty. An owner would forward its clean copy and the dirty
-       data would be dropped as stale. Otherwise the lowest-numbered of them is the owner,
-       in U when it is alone and in O otherwise. A clean LLC copy alone keeps that rule,
-       because a core in SD may sit beside it. Data that a snoopee promised home and that
-       is still missing when the timeout runs out a second time is completed with every
-       missing chunk poisoned, and a dirty line then goes into the LLC. That case is also
-       logged as uncontained. Every timeout is counted and offered to the log on its own,
-       one per cycle, so entries that time out together are reported in turn, lowest entry
-       first
+       in its set gets there first. When the evicted entry named an owner (U or O) and
+       that owner did not answer, it is the owner again in the same state, and the other
+       cores are sharers. Otherwise they are sharers with no owner (S), because only the
+       owner can hold the line in UC, UD or SD. For example, a line held SD by core 5 and
+       SC by core 2 goes back as O with owner 5 when neither answers. A way lost to an
+       uncorrectable state word names no owner. When a snoopee of the job promised data
+       home or sent dirty data, or the LLC holds the line dirty, the cores go back as S in
+       every case. The current data is then in the LLC or on its way there, and none of
+       them can hold the line in UC, UD or SD, because only one copy is ever dirty. An
+       owner would forward its clean copy and the dirty data would be dropped as stale.
+       SnpData that the entry's line buffer has taken counts as sent home even when the
+       snoopee's SnpResp never counted (one in an undefined state, for example). When
+       the timeout ends the job and no SnpResp promised data, the entry closes its line
+       buffer. Beats that arrived go into the LLC dirty with any missing chunk poisoned,
+       and a SnpData beat arriving after the close is a stray. Data that a snoopee
+       promised home and that is still missing when the timeout runs out a second time is
+       completed with every missing chunk poisoned, and a dirty line then goes into the
+       LLC. That case is also logged as uncontained. Every timeout is counted and offered
+       to the log on its own, one per cycle, so entries that time out together are
+       reported in turn, lowest entry first
      - ``BI_TIMEOUT``
    * - Poisoned chunk under a partial write
      - The poison is cleared only for a chunk that the write covers completely
@@ -910,7 +986,9 @@ For example, a core whose ReadUnique waits behind a failed victim write receives
 poisoned data and becomes the owner in the SF, and a later ReadShared from another core
 snoops it. Only one held read can take the line. When the pass that puts the line back into
 the LLC has already been issued, a read that arrives then finds the LLC as the owner and
-gets its granted state.
+gets its granted state. That pass can be replayed (every LLC way of the set pinned, for
+example). Every request to the line then waits in the directory until the pass has run, so
+no read takes the line from memory in that gap.
 
 Reset and initialization
 ------------------------
@@ -990,11 +1068,11 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
    * - 0x01C
      - GRANT_RECLAIM
      - RW
-     - cycles [15:0] = 0x1000
+     - cycles [15:0] = 0x1000. A write of less than 0x100 stores 0x100, without PSLVERR
    * - 0x020
      - QOS_AGING
      - RW
-     - grants [7:0] = 16
+     - grants [7:0] = 16. A write of 0 stores 1, without PSLVERR
    * - 0x024
      - SCRUB_CTRL
      - RW
@@ -1129,20 +1207,37 @@ The scrubber runs while ``SCRUB_CTRL.enable`` is set and initialization has fini
 waits ``interval`` cycles, asks for one scrub pass of the next set, and starts waiting
 again once the pass is issued. A pass corrects the SF and LLC tag words of the set and
 then reads both beats of every valid LLC way of the set that no tracker holds. These data
-reads use only bank cycles that no demand read or write wants, and the next pass is not
-issued before the data reads of the previous one have finished, also at interval 0. On an
-idle slice the data reads of a pass end at most 8 x w + 16 cycles after the pass is
-issued, for w ways to read. Sets are scrubbed in order and the walk wraps. Clearing enable
-restarts the wait.
+reads, and the write-backs they cause, use bank cycles that no demand read or write wants
+while they can. A scrub read or write-back that has waited 8 cycles takes the next cycle in
+which neither the second beat of a demand read nor a fill uses its bank, and no demand read
+starts in that cycle, so it waits at most 16 cycles. The next pass is not issued before the
+data reads of the previous one have finished, also at interval 0. The data reads of a pass
+end at most 8 x w + 16 cycles after the pass is issued on an idle slice, and at most
+74 x w + 16 cycles under any load, for w ways to read. Sets are scrubbed in order and the
+walk wraps. Clearing enable restarts the wait.
+
+The scrubber asks for the next pass 2 cycles after the data reads end, or ``interval`` cycles
+after the previous pass was issued if that is later. With no back-invalidation or B-error restore pass waiting for the
+directory pipeline, a scrub pass is issued at most 72 cycles after it is asked for. At
+interval 0 a walk therefore takes at most 74 x w + 96 cycles per set, where w is the largest
+number of ways read in a set, plus one more pass for each set with a clean line to drop.
+For example, with two valid ways in each of the 1,024 sets, a full walk ends within
+249,856 cycles, also while LLC-hit reads keep DAT egress busy.
 
 A correctable chunk found by these reads is written back corrected (``LLD_CE``). An
 uncorrectable chunk (``LLD_UE``) in a dirty line is rewritten with its poison bit set and
 its data bits as read, so the line stays dirty and the poison reaches the next reader and
-memory. A clean line with an uncorrectable chunk is dropped by a second pass of the same
-set, so the next access reads memory. That pass drops the way only if it still holds the
-same line, clean and not held by a tracker. A way that a request writes after the first
-pass is left to that write. A second pass not yet issued when enable is cleared is given
-up.
+memory. A demand read does the same. A clean line with an uncorrectable chunk is dropped by
+a second pass of the same set, so the next access reads memory. That pass drops the way
+only if it still holds the same line, clean and not held by a tracker. A way that a request
+writes after the first pass is left to that write. A second pass not yet issued when enable
+is cleared is given up.
+
+A demand read can reach such a clean line before the second pass (or the scrubber can read
+a line whose demand refetch has not yet dropped it). The data array keeps the last four
+beats of clean lines that it has reported uncorrectable, by bank, row and beat, until a fill
+writes that row. A later read of one of them reports nothing, so the error is counted and
+logged once.
 
 The event classes, in RAS_STATUS bit order, are: 0 ``UNKNOWN_OPC``, 1 ``BAD_SIZE``,
 2 ``WRONG_SLICE``, 3 ``BAD_SRC_KIND``, 4 ``BAD_NODE``, 5 ``NO_CREDIT``, 6 ``SNP_IN``,

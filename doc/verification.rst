@@ -125,8 +125,12 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
      - 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles after warm-up
      - at least 0.45 lines per cycle
    * - ``lat_llc_hit_scrub``, ``bw_llc_hit_scrub``
-     - As above, with the scrubber enabled at interval 0
-     - as above
+     - As above, with the scrubber enabled at interval 0. In ``bw_llc_hit_scrub`` every
+       set also holds a clean marker line with a single-bit data error that only the
+       scrubber reads, and the window lasts until the walk has corrected all 1,024 of them,
+       at least 20,000 cycles. The walk time is printed as ``scrub_walk_loaded``
+     - as above, and the walk within 1,024 x (74 x 2 + 96) cycles with one ``LLD_CE``
+       per marker
    * - ``atomic_distinct``
      - Atomic throughput: every core keeps an AtomicAdd in flight on each of its four
        LLC-resident lines for 6,000 cycles, in operations per cycle
@@ -179,6 +183,12 @@ Error, robustness and target tests
        ``QOS_SHARE``: class 0 with share 0, shares adding up to 110, and class 3 holding all
        64 trackers. The checks hold whatever the share rule is, and the test prints the
        requests, retries and worst latency per class for the rule to be checked against
+   * - ``qos_aging_zero``
+     - ``QOS_AGING`` written 0 reads back 1 and ``GRANT_RECLAIM`` written 0 reads back
+       0x100, both without PSLVERR. With class 0 at share 0, classes 1 to 3 keep four reads
+       per requester in flight against slow memory, so every tracker is busy and they keep
+       being retried. Sixteen class 0 reads must complete within 30,000 cycles while reads of
+       the other classes still wait for grants, and every RetryAck gets its PCrdGrant
    * - ``grant_reclaim_no_credit``
      - A requester holds its PCrdGrant without resending. The grant is reclaimed and logged
        after ``GRANT_RECLAIM`` cycles, its tracker frees, and the credited resend that
@@ -201,6 +211,12 @@ Error, robustness and target tests
        line while it waits behind a slow read, and beats for a tracker closed by a CompAck
        timeout, sent again once a new write holds that tracker with all 64 busy. Each is
        logged ``DAT_STRAY`` and every write reads back its own data
+   * - ``dat_wrong_node``
+     - WrData of a writeback, of an I/O write and of an atomic operand, SnpData for an I/O
+       write's snoop of a Modified owner and SnpData for a back-invalidation, each sent
+       with the right htid from a node that is not the expected sender and ahead of the real
+       data. Each beat is logged ``DAT_STRAY`` with its node, no timeout follows, and reads
+       of every line see the real data only
    * - ``axi_berr_held_read``
      - A B error on a victim write with a read held behind it, with the LLC's dirty copy
        counted by the single-writer checker, so the test fails if the line is dirty in the
@@ -217,6 +233,16 @@ Error, robustness and target tests
        core 0 has dropped the line and dirty lines have pushed it out of the LLC, a read
        from memory must return core 1's data. The single-writer checker watches the LLC
        tags throughout
+   * - ``bi_timeout_dirty_owner``
+     - Every line of an SF set is held SD by core 2 and SC by core 1, a new line evicts one
+       of them, and neither core answers. After the timeout a ReadShared from core 4 must be
+       forwarded by core 2, an Upgrade from core 2 must be granted UD, and after core 2's
+       writeback a read must return its data
+   * - ``bi_dropped_resp_data``
+     - Core 0 holds every line of an SF set dirty and answers the back-invalidation of one
+       with its SnpData and a SnpResp in state 6. The response is logged ``RSP_STRAY`` with
+       its state and htid, the entry times out once with nothing uncontained, the line is
+       in the LLC, and a read returns core 0's data
    * - ``rsp_unknown_opcode``
      - Twelve RSP flits with opcodes 0, 9, 12 and 15 are each logged ``UNKNOWN_OPC`` with
        channel RSP, and snoops and CompAcks still flow afterwards
@@ -242,6 +268,16 @@ Error, robustness and target tests
        line, two bits on a clean one. After two more walks no injected error is left in the
        array, ``LLD_CE`` and ``LLD_UE`` count no more errors than were put in and at least
        one, nothing is uncontained, and every read matched the memory-value checker
+   * - ``lld_dirty_ue_read``
+     - Two bits flipped in a chunk of a dirty LLC line. The first read returns that chunk
+       poisoned and rewrites it in the array with its poison bit set and its data bits as
+       read, a second read finds no error, the line stays dirty, and the poison reaches
+       memory. ``LLD_UE`` is counted and logged once
+   * - ``lld_clean_ue_once``
+     - A full LLC set of clean lines, one of them with two bits flipped in a chunk in the
+       lowest way. The scrubber finds it, and a core reads the line before the drop pass.
+       The read goes to memory, the line leaves the LLC, and ``LLD_UE`` is counted once with
+       one log record
    * - ``fill_closed_by_timeout``
      - Partial I/O writes that miss everywhere while memory answers after the tracker
        timeout. Memory receives the line with every chunk that the write does not cover
@@ -297,6 +333,21 @@ Error, robustness and target tests
        cores write back dirty lines into full LLC sets, so I/O writes and dirty victims
        compete for the last write-queue slots. The peak must be exactly 32 AXI writes
        outstanding, and every line reads back its data
+   * - ``snoop_timeout_owner``
+     - The SF owner of a line (dirty, then clean) sends neither its SnpResp nor data for
+       the SnpUnique of a partial I/O write. After the tracker timeout the line holds the
+       written bytes, every chunk that the write does not cover completely is poisoned,
+       and a ReadNoSnp sees the same. A dirty owner that stays silent on the SnpSharedFwd
+       of a ReadShared leaves the reader and the LLC with every chunk poisoned
+   * - ``snoop_timeout_sharer``
+     - A clean sharer that is not the owner sends no SnpResp for the SnpUnique of a
+       partial I/O write, once with the line in memory and once in the LLC. The written
+       bytes merge with the line as it was, and nothing is poisoned
+   * - ``axi_berr_restore_replay``
+     - A dirty LLC victim write gets a B error while I/O CleanShareds of the 16 dirty
+       lines left in its set wait for slower memory writes, so every LLC way is pinned and
+       the restore pass is replayed. A ReadShared of the line sent in that gap must not
+       end with a UC or UD grant while the LLC holds the line dirty
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
@@ -359,14 +410,18 @@ built and run by ``make test``.
      - Allocation, victim choice and pins, reads of a row in the cycle it is written,
        back-invalidation buffer, its timeout (also several entries on one tick, each
        counted and logged), the reinstall pass with the set idle and its free bound, the
-       state it writes with and without dirty data home or in the LLC, its backoff with
-       every way pinned, the close of a line buffer missing data, clean data sent home,
-       ECC correction and recovery
+       state it writes with and without dirty data home or in the LLC, a silent owner above
+       a silent sharer kept as owner, its backoff with every way pinned, the close of a
+       line buffer missing data, data taken home without a counted SnpResp, clean data
+       sent home, ECC correction and recovery
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC, the dirty compare for an SF reinstall
    * - ``unit_lld``
      - Bank queues, victim read before fill, bookings on the shared return bus, ECC,
-       write-back of corrected beats and its drop when a fill writes the row first
+       write-back of corrected beats and its drop when a fill writes the row first, a
+       demand read rewriting a bad chunk of a dirty line poisoned, a bad clean beat reported
+       once whichever of the scrubber and a demand read finds it first, and a scrub pass of
+       16 ways ending within its bound while reads keep every start cycle busy
    * - ``unit_snp``
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
        job-level model, and quiet outputs in reset and at the first edge after it
@@ -376,9 +431,9 @@ built and run by ``make test``.
        reset under traffic
    * - ``unit_dbuf``
      - Line buffers and the completion generator: both write ports, strobes and poison
-       merging, strays, closes of WrData, SnpData and memory fills, late memory beats, a
-       read held behind its queued memory beat, and stale drops counted while strays arrive
-       every cycle
+       merging, strays (beats from a node other than the arm's included), closes of WrData,
+       SnpData and memory fills, late memory beats, a read held behind its queued memory
+       beat, and stale drops counted while strays arrive every cycle
    * - ``unit_ing``
      - Ingress and egress: link credits before and after initialization, the request
        filter and its classes, the source and opcode checks of RSP and DAT flits and the
@@ -394,7 +449,8 @@ built and run by ``make test``.
      - Exclusive monitors against reference monitors, with the P4 bypass
    * - ``unit_regs``
      - Register file with the RAS unit: reset values, strobes, PSLVERR, counters, status,
-       interrupt, first-event record, log and overflow, scrubber requests
+       interrupt, first-event record, log and overflow, scrubber requests, and the floors
+       of ``QOS_AGING`` and ``GRANT_RECLAIM`` under full and partial writes
 
 Assertions
 ----------
@@ -403,7 +459,22 @@ Bound SystemVerilog checkers sit beside every unit (``rtl/chk``) and are on in e
 simulation. They cover every valid/ready handshake and FIFO, the link-credit counters,
 AXI stability and the outstanding limits, the tracker invariants (one owner per line,
 chain order, no reuse of a live entry, set interlock), pinned ways never chosen as
-victims, and at most one write per line-buffer port per cycle.
+victims, and at most one write per line-buffer port per cycle. Two of them check bounds
+of the specification in every test: a class that is owed a grant and has room sees at most
+``QOS_AGING`` + 3 grants go to other classes, and a scrub access whose wait has run out
+gets its bank cycle within 8 more cycles.
+
+A bind connection names a signal inside the target module, and if that signal is renamed
+the connection would quietly become an implicit net. Every checker file therefore sets
+```default_nettype none`` around its module and bind, which Verilator applies at the bind
+in the test builds and in ``make lint``. slang takes the net type of the target module
+instead, so its checker lint reads ``rtl/chk/vh_nettype.vh`` and the whole design as one
+compilation unit under ``none``. The RTL has no implicit nets and needed no change. With
+``link`` renamed to ``cam_link`` in ``vh_trk_cam.v`` in a copy of the tree, ``make lint``
+stopped at the Verilator checker lint with ``%Error: rtl/chk/vh_trk_cam_chk.sv:132:11:
+Signal definition not found, and implicit disabled with `default_nettype: 'link'``, and
+``make lint-slang`` with ``rtl/chk/vh_trk_cam_chk.sv:132:11: error: use of
+undeclared identifier 'link'``.
 
 Formal proofs
 -------------
@@ -421,6 +492,14 @@ undecided induction, a timeout, a missing tool or a crash is a failure.
 Where the unit has parameters we prove it at small sizes, and otherwise at full size.
 Mode prove is k-induction with the depth given, or PDR (``abc pdr``), which needs no
 depth. The tracker CAM is the one bounded proof.
+
+``vh_arb_owed`` has no parameters, but its requester and class counts come from the size
+macros. ``dv/formal/vh_arb_owed_sizes.vh`` sets three requesters and two classes and is
+read ahead of the RTL as one compilation unit (``--single-unit``), so the include guard
+keeps the smaller values. Three requesters are the fewest at which the round robin both
+skips a requester without a count and wraps past the last node, and two classes show
+that the rows stay apart. The queue depth is a literal 128 in the RTL, so the queues are
+proved at full size, and the overflow counts keep their 8-bit field (up to 256 owed).
 
 .. list-table::
    :header-rows: 1
@@ -463,6 +542,14 @@ depth. The tracker CAM is the one bounded proof.
        output, and wake-ups go to waiting trackers in acceptance order
      - 64 entries with 4 in use, lines that differ in one bit
      - bmc, depth 10
+   * - ``vh_arb_owed``
+     - A retry that joins the queue behind L entries is granted to its requester at the
+       (L + 1)th grant of its class. Overflow grants go round robin by node from the last
+       one, and a retry that goes to overflow is granted within Q + nR grants of its
+       class, where Q is the queue level at the retry, n what its requester then owes in
+       overflow (this retry included) and R the number of requesters
+     - 3 requesters, 2 classes, 128-entry queues
+     - prove, induction 2
    * - ``vh_secded_beat_enc`` and ``_dec``
      - Every single flipped bit of the 292-bit beat is corrected and flagged correctable
        in its chunk. Two flips in one chunk are flagged uncorrectable and not correctable,
@@ -473,28 +560,51 @@ depth. The tracker CAM is the one bounded proof.
 
 The tracker CAM has 64 entries and 37-bit lines whatever its use, and an induction proof
 would need the whole chain structure written as invariants. Depth 10 covers four trackers
-allocating, waiting, handing on and freeing on two lines. We checked each wrapper against a
+allocating, waiting, handing on and freeing on two lines.
+
+The owed-grant wrapper watches any one retry that the unit counts (a retry past 256 owed
+in overflow is not counted, as the specification allows). For a queued retry it keeps
+the number of entries ahead, and for one in overflow the units its requester owes up to
+it, the other overflow grants since that requester's last one, and how many more grants of
+its class it may wait for. The helper invariants tie these to the queue slot, the overflow
+count and the round-robin pointer, and with them the induction closes at depth 2. The induction
+step did not finish within the timeout while the queue rows were an SMT array, so the
+script maps them to flip-flops (``memory_map``). We checked each wrapper against a
 seeded fault in the unit (a wrong ready, an arbiter mask that keeps the last winner, one
 credit too few, an output valid taken without its credit, a missing term of the exclusive
 answer, the chain tail taken from any matching entry, a decoder that never flags
-uncorrectable), and each proof failed with a trace.
+uncorrectable, an overflow search that starts at the last requester granted, retries that
+join the queue while overflow waits), and each proof failed with a trace. The two
+owed-grant faults failed in the induction step.
 
-``make formal`` took 181 s with two jobs on the shared 8-core machine. The ten SECDED
-tasks take about 15 to 25 s each, the exclusive monitors 46 s and the tracker CAM 70 s.
+``make formal`` took 581 s with two jobs on the shared 8-core machine, at a load average
+of about 25 from other runs. The ten SECDED tasks took 51 to 64 s each, the exclusive
+monitors 143 s, the tracker CAM 208 s and the owed grants 42 s. An earlier run without
+the owed-grant proof took 181 s on a quiet machine, with the tracker CAM at 70 s. The
+CAM's timeout is 600 s so that it still finishes under such load.
 
 These are not proved:
 
-- the retry order of ``vh_arb_owed`` and the grants of ``vh_arb``, because those files are
-  being reworked and the 128-entry queues of four classes are fixed in size;
+- the grants of ``vh_arb`` (class shares, the pool and aging);
 - the tracker CAM beyond depth 10, for the reason above;
 - anything above a single unit. The pipeline and the message protocol are covered by the
   rumur models below, not by proofs of the RTL;
 - the SECDED pair has no bound checker, because it is combinational and has no handshake.
-  Every other formal property has a concurrent form in ``rtl/chk``: the FIFO order and
-  level (``vh_fifo_chk``), the egress flit and credit steps (``vh_egr_chk``), the inbound
-  credit sums (``vh_ing_chk``, per channel with the REQ buffer counted), the arbiter's single
-  grant and bounded wait (``vh_rr_arb_chk``), the exclusive answer (``vh_excl_chk``) and
-  the tracker's one owner and chain order (``vh_trk_chk``).
+
+Every other formal property has a concurrent twin in ``rtl/chk`` that runs in every
+simulation binding it: the FIFO order and level (``vh_fifo_chk``), the egress flit and
+credit steps (``vh_egr_chk``), the inbound credit sums (``vh_ing_chk``, per channel with
+the REQ buffer counted), the arbiter's single grant and bounded wait (``vh_rr_arb_chk``)
+and the exclusive answer (``vh_excl_chk``). The tracker CAM's seven properties sit in
+``vh_trk_cam_chk`` under the same names, with the watched pair widened to every pair of
+trackers and the acceptance order kept as a 64 by 64 matrix. The nine owed-grant
+properties, helper invariants included, sit in ``vh_arb_owed_chk`` at full size, where
+the watched retry is the next counted one whenever none is watched. ``vh_trk_cam_chk``
+also asserts what the CAM proof assumes of the trackers (``a_env_alloc_free`` and
+``a_env_leave_owner``). ``unit_trk`` and ``unit_arb`` run them, and so does every
+top-level test. In copies of the tree, a link that ignores a leaving tail made
+``unit_trk`` fail on ``a_cam_wait_new``, and the overflow search that starts at the last
+requester granted made ``unit_arb`` fail on ``a_owed_over_order``.
 
 Protocol models
 ---------------
@@ -506,7 +616,8 @@ with its fallback, upgrades from a lost copy and the exclusive pair. A message t
 does not expect is an error. The pipeline model steps the directory pipeline cycle by cycle
 with its set interlock, pinned ways, chains, back-invalidation buffer, write-queue holds
 and DAT egress. Both check single writer or many readers, data values, per-line order and
-deadlock.
+deadlock. The message model also checks that no core holds UC, UD or SD beside a valid
+LLC copy, clean or dirty, which the specification states as a rule of the protocol.
 
 The models cover three rules that earlier runs did not:
 
@@ -515,12 +626,13 @@ The models cover three rules that earlier runs did not:
   first. Two requests in flight are enough to fill the queue and overflow. The model grants
   from overflow to any requester with a count, because the order by node number would break
   the symmetry of the caches, so the round-robin order itself is not checked.
-- A back-invalidation snoop can be lost. When every snoop still unanswered was lost, the
-  entry times out, puts those cores back into the SF through its own reinstall pass and
-  then retires. The reinstall lists them as sharers with no owner when a snoopee sent
-  dirty data home or promised it, or the LLC holds the line dirty. Otherwise it chooses
-  the owner among them, in U when alone and O otherwise. A snoop is lost rather than
-  delayed, so no late answer races the timeout.
+- Back-invalidation snoops can be lost, several of one entry at once. When every snoop
+  still unanswered was lost, the entry times out, puts those cores back into the SF
+  through its own reinstall pass and then retires. The reinstall lists them as sharers
+  with no owner when a snoopee sent dirty data home or promised it, or the LLC holds the
+  line dirty. Otherwise the evicted line's owner, when it is among them, is the owner
+  again in its old state (U or O), and without it they are all sharers. A snoop is lost
+  rather than delayed, so no late answer races the timeout.
 - The pipeline model has an I/O ReadNoSnp (SnpOnce to an owner, else the LLC, else memory),
   whose CompData waits in an in-order DAT egress queue with core CompData from the LLC and
   memory. CompData forwarded by a snoopee goes to the requester directly. A tracker hands
@@ -535,16 +647,19 @@ The models cover three rules that earlier runs did not:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 6,120,584
-     - 164 s
+     - 6,212,105
+     - 295 s
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 39 s
+     - 67 s
      - no error
 
-Both ran in one ``make model JOBS=2`` of about four minutes, builds included, on the
-machine shared with other builds.
+Both ran in one ``make model JOBS=2`` while other builds kept the load average of the
+8-core machine at about 20, so the message model finished only just inside the 300-second
+limit. Two earlier runs under a heavier load were stopped at that limit, and the same
+binary run without it took 373 s and 356 s of CPU time on its two threads. The state count
+is 1.5% above that of the earlier rule, which took 164 s on a quieter machine.
 
 Before the reinstall rule was changed, the message model failed "memory is current when
 nothing is dirty". Core 1 holds the line in M and core 2 gets it by forwarding, so core 1
@@ -555,12 +670,25 @@ found core 2 as the one other holder and sent it SnpUniqueFwd. Core 2 forwarded 
 clean copy as UC, the dirty LLC copy was dropped, and memory was stale with no dirty copy
 anywhere. ``bi_timeout_dirty_home`` replays this sequence at the top level.
 
-A first candidate reinstalled as sharers only when the LLC held the line or the entry had
-received snoop data. It fails the same invariant when the timeout and the reinstall fall
-between a SnpResp with dhome and its SnpData, because the data then reaches the LLC
-after core 2 has been made owner. The run that found it lost snoops only while no
-request was in flight (1,066,285 states, 45 s on one thread). The rule in the
-specification therefore also counts data that was promised, and the model follows it.
+A first candidate for the dirty-data rule reinstalled as sharers only when the LLC held
+the line or the entry had received snoop data. It fails the same invariant when the
+timeout and the reinstall fall between a SnpResp with dhome and its SnpData, because the
+data then reaches the LLC after core 2 has been made owner. The run that found it lost
+snoops only while no request was in flight (1,066,285 states, 45 s on one thread). The
+rule in the specification therefore also counts data that was promised, and the model
+follows it.
+
+An earlier rule made one of the silent cores the owner (the lowest-numbered in the RTL,
+any of them in the model), in U when alone and in O otherwise. With two snoops of one
+entry lost, the message model fails "snoop filter owner matches a unique or dirty copy"
+after 40,867 states (2 s). Core 1 holds the line in M and core 2 gets it by forwarding, so
+core 1 is SD and core 2 SC. An SF eviction back-invalidates both and both snoops are lost.
+The reinstall makes core 2 the owner in O, and once the entry retires the SF names core 2
+while core 1 holds the dirty copy. A later read is forwarded by core 2, the line becomes
+S, and core 1 can then upgrade its dirty copy to a clean UC. The model now remembers the
+owner and state of the evicted line, and the constant ``REINSTALL_KEEPS_OWNER`` set to
+false brings the earlier rule back. ``bi_timeout_dirty_owner`` replays the sequence at the
+top level.
 
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
@@ -568,15 +696,16 @@ out I/O requests, atomics, CleanShared, MakeInvalid, prefetch decline, QoS class
 timeouts other than the back-invalidation one, missing snoop data, errors, poison and
 malformed input, treats snoop fan-out and the two data beats as single steps, and
 abstracts data to a current or stale bit. Lost snoops are limited so that the run stays
-under five minutes on two threads. One snoop is lost per run, only while no request is in
-flight, and from then on the caches send one request at a time. So the model does not
-check a request that races a lost snoop, its timeout or its reinstall, or two requests on
-a line after a reinstall. With two requests in flight after the loss, runs passed 10
-million states without an error and without finishing. The pipeline model has two cores and one I/O
-agent that writes or reads line 0, three lines in two sets with one SF and one LLC way
-each, two trackers, one back-invalidation entry and two write-queue slots. Cores run
-unique reads only, and it leaves out sharers, writebacks, partial writes, replacement,
-ECC, scrub, B-error passes, RSP and SNP egress and the retry path.
+under five minutes on two threads. Snoops are lost from one back-invalidation per run, any
+number of them, only while no request is in flight, and from then on the caches send one
+request at a time. So the model does not check a request that races a lost snoop, its
+timeout or its reinstall, or two requests on a line after a reinstall. With two requests
+in flight after the loss, runs passed 10 million states without an error and without
+finishing. The pipeline model has two cores and one I/O agent that writes or reads line 0,
+three lines in two sets with one SF and one LLC way each, two trackers, one
+back-invalidation entry and two write-queue slots. Cores run unique reads only, and it
+leaves out sharers, writebacks, partial writes, replacement, ECC, scrub, B-error passes,
+RSP and SNP egress and the retry path.
 
 Each rule below was switched off in a variant run and the checker found the
 counterexample shown. The rules are in the specification.
@@ -624,6 +753,18 @@ counterexample shown. The rules are in the specification.
      - The reinstalled owner holds a clean copy, forwards it on SnpUniqueFwd, and the
        dirty LLC copy is dropped (message model)
      - ``bi_timeout_dirty_home``, ``unit_sf``
+   * - A silent SF owner makes the home copy poisoned, a silent sharer does not
+     - A write merges into a stale memory copy while the owner held the only current data,
+       or a write is poisoned although home was current
+     - ``snoop_timeout_owner``, ``snoop_timeout_sharer``
+   * - Requests of a line wait while its replayed B-error restore pass waits
+     - A read is granted UC from the failed write just before the restore puts the line
+       into the LLC dirty
+     - ``axi_berr_restore_replay``
+   * - A reinstall names as owner only the evicted line's owner, when it did not answer
+     - A silent SC core is made owner beside the silent SD owner, and the SF no longer
+       names the dirty copy (message model)
+     - ``bi_timeout_dirty_owner``, ``unit_sf``
    * - A tracker hands its line on once its completion has left egress
      - A ReadNoSnp's CompData waits for DAT credit while the next read of the line is
        served by forwarding and completes first (pipeline model)

@@ -156,6 +156,7 @@ module vh_ref_mon (
     logic [6:0] fwd_node;
     logic [7:0] fwd_txnid;
     bit answered;
+    bit sender;
     bit data_due;
     bit [1:0] data_beats;
     logic [511:0] data;
@@ -442,6 +443,12 @@ module vh_ref_mon (
               line,
               lines[line].listed & ~lines[line].kept
               ));
+    // An owner whose snoop was dropped may have held the only current copy, so every chunk
+    // that the write does not cover is poisoned
+    if (lines[line].owner >= 0 && lines[line].kept[lines[line].owner]) begin
+      for (int c = 0; c < 8; c++) if (be[c*8+:8] != 8'hff) psn[c] = 1'b1;
+      be = '1;
+    end
     lines[line].listed = lines[line].kept;
     lines[line].owner  = -1;
 
@@ -1054,6 +1061,10 @@ module vh_ref_mon (
     snp.pdirty = 0;
     line = snp.line;
     touch(line);
+    // Of the cores a snoop fans out to, only the owner may send data home. The monitor drops
+    // its owner on an I answer while the SF keeps it, so an unknown owner takes any of them.
+    snp.sender = !(snp.opc inside {VH_SNP_UNIQUE, VH_SNP_MAKE_INVALID, VH_SNP_CLEAN_INVALID}) ||
+        lines[line].owner < 0 || lines[line].owner == int'(snp.tgt);
 
     note($sformatf(
          "SNP out opc %0d tgt %0d htid %h line %h fwd %0d/%0d",
@@ -1255,7 +1266,7 @@ module vh_ref_mon (
 
     if (opc == VH_DAT_SNP_DATA) begin
       sidx = find_snoop(src, htid);
-      if (sidx < 0 || snoops[sidx].data_beats >= 2) return;
+      if (sidx < 0 || !snoops[sidx].sender || snoops[sidx].data_beats >= 2) return;
       if (beat) begin
         snoops[sidx].data[511:256] = flit[VH_DAT_DATA_LSB+:VH_BEAT_W];
         snoops[sidx].psn[7:4] = flit[VH_DAT_PSN_LSB+:VH_PSN_W];

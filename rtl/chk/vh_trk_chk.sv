@@ -1,4 +1,5 @@
 // Tracker checks: line ownership, chains, set interlock, pins, handshakes and lifetime
+`default_nettype none
 module vh_trk_chk #(
     parameter SET_W = 10,
     parameter MAX_LIFE = 4000000
@@ -231,6 +232,25 @@ module vh_trk_chk #(
       trk_cmp_dat_trk
   )));
 
+  // No request of a line passes P3 while a replayed B-error restore pass of that line waits
+  reg         restore_wait;
+  reg  [36:0] restore_sla;
+  wire        p3_restore = p3_valid && (p3_kind == VH_OPK_BERR);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restore_wait <= 1'b0;
+    else if (p3_restore) restore_wait <= !dec_p3_write;
+  end
+
+  always @(posedge clk) begin
+    if (p3_restore) restore_sla <= p3_sla;
+  end
+
+  a_restore_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(restore_wait && p3_valid && (p3_kind == VH_OPK_REQ) && dec_p3_write &&
+        (p3_sla == restore_sla)));
+
 endmodule
 
 bind vh_trk vh_trk_chk #(
@@ -294,3 +314,5 @@ bind vh_trk vh_trk_chk #(
     .trk_cmp_dat_trk(trk_cmp_dat_trk),
     .dir_init_done(dir_init_done)
 );
+
+`default_nettype wire

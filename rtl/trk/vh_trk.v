@@ -186,6 +186,7 @@ module vh_trk #(
     output wire [     `VH_TRK_W-1:0] trk_dbuf_arm_trk,
     output wire [     `VH_GEN_W-1:0] trk_dbuf_arm_gen,
     output wire [`VH_ARM_KIND_W-1:0] trk_dbuf_arm_kind,
+    output wire [    `VH_NODE_W-1:0] trk_dbuf_arm_node,
     output wire                      trk_dbuf_clr_valid,
     output wire [     `VH_TRK_W-1:0] trk_dbuf_clr_trk,
     output wire                      trk_dbuf_close_valid,
@@ -363,7 +364,7 @@ module vh_trk #(
   wire        ent_p2_passed_dirty;
   wire        ent_p2_data_invalid;
   wire        ent_p2_data_missing;
-  wire        ent_p2_read_missing;
+  wire        ent_p2_snoop_lost;
   wire        ent_p2_read_buffer;
   wire        ent_p2_atomic_wrote;
   wire [ 2:0] ent_p2_header_state;
@@ -387,7 +388,7 @@ module vh_trk #(
   reg         ent_p3_passed_dirty;
   reg         ent_p3_data_invalid;
   reg         ent_p3_data_missing;
-  reg         ent_p3_read_missing;
+  reg         ent_p3_snoop_lost;
   reg         ent_p3_read_buffer;
   reg         ent_p3_atomic_wrote;
   reg  [ 2:0] ent_p3_header_state;
@@ -412,11 +413,33 @@ module vh_trk #(
     ent_p3_passed_dirty <= ent_p2_passed_dirty;
     ent_p3_data_invalid <= ent_p2_data_invalid;
     ent_p3_data_missing <= ent_p2_data_missing;
-    ent_p3_read_missing <= ent_p2_read_missing;
+    ent_p3_snoop_lost <= ent_p2_snoop_lost;
     ent_p3_read_buffer <= ent_p2_read_buffer;
     ent_p3_atomic_wrote <= ent_p2_atomic_wrote;
     ent_p3_header_state <= ent_p2_header_state;
     ent_p3_header_error <= ent_p2_header_error;
+  end
+
+  // A B-error restore pass that was replayed waits outside the pipeline. Requests of its line
+  // replay behind it, or a read could be granted the line from memory just before the LLC
+  // takes it dirty.
+  reg        restore_held;
+  reg [36:0] restore_sla;
+  reg        trk_p3_restore_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_held <= 1'b0;
+      trk_p3_restore_wait <= 1'b0;
+    end else begin
+      if (p3_valid && (p3_kind == VH_OPK_BERR)) restore_held <= dec_p3_replay;
+      trk_p3_restore_wait <= restore_held && p2_valid && (p2_kind == VH_OPK_REQ) &&
+          (p2_sla == restore_sla);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p3_valid && (p3_kind == VH_OPK_BERR)) restore_sla <= p3_sla;
   end
 
   // Decision
@@ -451,6 +474,7 @@ module vh_trk #(
   wire [ 1:0] dec_p3_header_error;
   wire        dec_p3_arm_snoop;
   wire        dec_p3_arm_write;
+  wire [ 6:0] dec_p3_arm_node;
   wire        dec_p3_event_unlisted;
   wire        dec_p3_perf_hit;
   wire        dec_p3_perf_miss;
@@ -501,7 +525,7 @@ module vh_trk #(
       .ent_p3_passed_dirty(ent_p3_passed_dirty),
       .ent_p3_data_invalid(ent_p3_data_invalid),
       .ent_p3_data_missing(ent_p3_data_missing),
-      .ent_p3_read_missing(ent_p3_read_missing),
+      .ent_p3_snoop_lost(ent_p3_snoop_lost),
       .ent_p3_read_buffer(ent_p3_read_buffer),
       .ent_p3_atomic_wrote(ent_p3_atomic_wrote),
       .ent_p3_header_state(ent_p3_header_state),
@@ -526,6 +550,7 @@ module vh_trk #(
       .excl_p3_ok(excl_p3_ok),
       .mem_p3_wq_full(mem_p3_wq_full),
       .lld_p3_busy(lld_p3_busy),
+      .trk_p3_restore_wait(trk_p3_restore_wait),
       .snp_wbpend_nz(snp_wbpend_nz),
       .dec_p3_replay(dec_p3_replay),
       .dec_p3_park(dec_p3_park),
@@ -559,6 +584,7 @@ module vh_trk #(
       .dec_p3_header_error(dec_p3_header_error),
       .dec_p3_arm_snoop(dec_p3_arm_snoop),
       .dec_p3_arm_write(dec_p3_arm_write),
+      .dec_p3_arm_node(dec_p3_arm_node),
       .dec_p3_event_unlisted(dec_p3_event_unlisted),
       .dec_p3_perf_hit(dec_p3_perf_hit),
       .dec_p3_perf_miss(dec_p3_perf_miss),
@@ -643,7 +669,7 @@ module vh_trk #(
       .ent_p2_passed_dirty(ent_p2_passed_dirty),
       .ent_p2_data_invalid(ent_p2_data_invalid),
       .ent_p2_data_missing(ent_p2_data_missing),
-      .ent_p2_read_missing(ent_p2_read_missing),
+      .ent_p2_snoop_lost(ent_p2_snoop_lost),
       .ent_p2_read_buffer(ent_p2_read_buffer),
       .ent_p2_atomic_wrote(ent_p2_atomic_wrote),
       .ent_p2_header_state(ent_p2_header_state),
@@ -680,6 +706,7 @@ module vh_trk #(
       .llt_p3_way(llt_p3_way),
       .dec_p3_arm_snoop(dec_p3_arm_snoop),
       .dec_p3_arm_write(dec_p3_arm_write),
+      .dec_p3_arm_node(dec_p3_arm_node),
       .dec_p3_header_valid(dec_p3_header_valid),
       .dec_p3_header_state(dec_p3_header_state),
       .dec_p3_header_error(dec_p3_header_error),
@@ -750,6 +777,7 @@ module vh_trk #(
       .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
       .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
       .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_arm_node(trk_dbuf_arm_node),
       .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
       .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
       .trk_dbuf_close_valid(trk_dbuf_close_valid),

@@ -56,7 +56,7 @@ module vh_trk_seq #(
     output wire                     ent_p2_passed_dirty,
     output wire                     ent_p2_data_invalid,
     output wire                     ent_p2_data_missing,
-    output wire                     ent_p2_read_missing,
+    output wire                     ent_p2_snoop_lost,
     output wire                     ent_p2_read_buffer,
     output wire                     ent_p2_atomic_wrote,
     output wire [   `VH_RESP_W-1:0] ent_p2_header_state,
@@ -95,6 +95,7 @@ module vh_trk_seq #(
     input wire [    `VH_WAY_W-1:0] llt_p3_way,
     input wire                     dec_p3_arm_snoop,
     input wire                     dec_p3_arm_write,
+    input wire [   `VH_NODE_W-1:0] dec_p3_arm_node,
     input wire                     dec_p3_header_valid,
     input wire [   `VH_RESP_W-1:0] dec_p3_header_state,
     input wire [    `VH_ERR_W-1:0] dec_p3_header_error,
@@ -173,6 +174,7 @@ module vh_trk_seq #(
     output wire [     `VH_TRK_W-1:0] trk_dbuf_arm_trk,
     output wire [     `VH_GEN_W-1:0] trk_dbuf_arm_gen,
     output wire [`VH_ARM_KIND_W-1:0] trk_dbuf_arm_kind,
+    output wire [    `VH_NODE_W-1:0] trk_dbuf_arm_node,
     output wire                      trk_dbuf_clr_valid,
     output wire [     `VH_TRK_W-1:0] trk_dbuf_clr_trk,
     output wire                      trk_dbuf_close_valid,
@@ -478,6 +480,7 @@ module vh_trk_seq #(
       .ent_opc_flat(ent_opc_flat),
       .ent_size_flat(ent_size_flat),
       .ent_offset_flat(ent_offset_flat),
+      .timeout_valid(tmo_any),
       .timeout_pick(tmo_pick),
       .timeout_address(ev_tmo_addr),
       .timeout_node(ev_tmo_node),
@@ -495,7 +498,8 @@ module vh_trk_seq #(
       .ent_p2_owner_dirty(ent_p2_owner_dirty),
       .ent_p2_forwarded(ent_p2_forwarded),
       .ent_p2_data_home(ent_p2_data_home),
-      .ent_p2_passed_dirty(ent_p2_passed_dirty)
+      .ent_p2_passed_dirty(ent_p2_passed_dirty),
+      .ent_p2_snoop_lost(ent_p2_snoop_lost)
   );
 
   vh_trk_send u_send (
@@ -538,6 +542,7 @@ module vh_trk_seq #(
       .update_idx(upd_idx),
       .decision_arm_snoop(dec_p3_arm_snoop),
       .decision_arm_write(dec_p3_arm_write),
+      .decision_arm_node(dec_p3_arm_node),
       .decision_header_valid(dec_p3_header_valid),
       .decision_header_resp(dec_p3_header_state),
       .decision_header_err(dec_p3_header_error),
@@ -586,6 +591,7 @@ module vh_trk_seq #(
       .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
       .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
       .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
+      .trk_dbuf_arm_node(trk_dbuf_arm_node),
       .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
       .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
       .trk_dbuf_close_valid(trk_dbuf_close_valid),
@@ -900,7 +906,6 @@ module vh_trk_seq #(
   assign ent_p2_step = e_step[view_idx];
   assign ent_p2_data_invalid = e_data_invalid[view_idx];
   assign ent_p2_data_missing = e_data_missing[view_idx];
-  assign ent_p2_read_missing = e_read_missing[view_idx];
   assign ent_p2_read_buffer = e_rd_buf[view_idx];
   assign ent_p2_atomic_wrote = e_amo_wrote[view_idx];
   assign ent_p2_header_state = e_hdr_resp[view_idx];

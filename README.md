@@ -44,16 +44,16 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Feature | Checked by |
 |---|---|
 | Four credited mesh channels, REQ decode and the malformed-input filter on every inbound channel with per-class logging | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node` |
-| Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `prefetch` |
+| Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `prefetch` |
 | 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned, and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass, which lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
+| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk | `unit_llt`, `unit_lld`, `rs_llc_hit` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore with one dirty owner | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read` |
-| Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped, completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats` |
+| Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `write_queue_ecc`, `line_buffer_ue` |
+| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `lld_dirty_ue_read`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue` |
 | APB4 registers and performance counters | `unit_regs`, `registers` |
 
 ## Measured results
@@ -61,14 +61,14 @@ and the test plan in `doc/verification.rst`. Software sees the registers through
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
-| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle, also with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
+| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles, with the scrubber until a full walk ends | 0.500 lines per cycle; 0.471 with the scrubber at its fastest interval, whose walk of the slice then ends after 70,941 cycles (bound 249,856) | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | RTL line and branch coverage, unit and top-level tests merged | 99.5% of lines, 98.9% of branches, 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
-| Formal proofs | 71 property rows proved, those of the tracker CAM bounded at depth 10 | all proved | `make formal` |
+| Formal proofs | 80 property rows proved, those of the tracker CAM bounded at depth 10 | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model 6,120,584 states in 164 s, pipeline model 1,923,988 states in 39 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Protocol models | message model 6,212,105 states in 295 s, pipeline model 1,923,988 states in 67 s, no error, with the machine loaded by other builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, ASAP7 cells | 671,625, of them 67,943 flip-flops and 773 macros | none stated | `make synth`, `python3 syn/table.py` |
 | Full-size slice, area | 731,541 um2, of it 648,121 um2 in macros | none stated | `make synth`, `python3 syn/table.py` |
 | Worst setup slack at the slow corner, 2,500 ps clock, before placement | -1,981 ps, 2,566 of 177,040 endpoints failing; every one of the 40 worst paths starts at the P1 set address register with its 362 unbuffered loads | 0 ps or more | `make synth` |
@@ -93,7 +93,7 @@ with line and user coverage, and each test writes its own coverage file for `mak
 | Command | What it does |
 |---|---|
 | `make test` | builds and runs every unit test and every top-level test from random initial state, and prints `N passed, N failed`; tests in `dv/tests/known_issues.txt` are reported but do not fail the run |
-| `make lint` | Verilator `-Wall` and slang on the full-size build and on the reduced build (`SET_W=6`), slang with the checkers, and the Verible format check |
+| `make lint` | Verilator `-Wall` and slang on the full-size build and on the reduced build (`SET_W=6`), Verilator and slang with the checkers under `default_nettype none`, and the Verible format check |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | runs the mutant table `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy) for rows whose test passes |
 | `make model` | the two protocol models under rumur (outside CI) |
@@ -227,10 +227,6 @@ its counters were renamed.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- `fill_closed_by_timeout` fails. A partial write whose memory fill the tracker timeout
-  closes still writes nothing. The line buffer now holds the missing beats poisoned, as the
-  specification asks, but the tracker's final pass skips the write when its fill timed out
-  (`vh_dir_req`).
 - Timing at 400 MHz is met by every unit on its own (`make synth UNIT=...`) but not in the
   full-size slice before placement (`make synth`, -1,981 ps, 2,566 failing endpoints). The
   40 worst paths all start at the P1 set address register in `vh_trk_p0`, which drives
@@ -255,22 +251,7 @@ found by review, with its reason.
   for four in every cycle, so they cannot sit behind a one-read, one-write RAM. The arrays
   left in flip-flops in vh_cmp, vh_mem and vh_arb are compared in parallel or are below the
   4,096 bits from which `vh_ram_1r1w` uses a macro.
-- The data part of a scrub pass reads only in cycles that no demand read of the LLC data
-  takes, so with LLC-hit reads near the egress limit (as in `bw_llc_hit_scrub`) it makes
-  little progress and the walk waits until the traffic eases. A demand read that finds an
-  uncorrectable chunk in a dirty line does not rewrite it poisoned (only the scrubber
-  does), and a clean line with an uncorrectable chunk seen by both can be counted twice.
-- A back-invalidation entry whose SnpData arrives while the SnpResp of the same core never
-  counts (for example one with an undefined state) does not take that data home, so the
-  dirty data is lost. With several silent cores, one of them dirty and nothing home, the
-  lowest-numbered core is reinstalled as owner even if another holds the dirty copy.
-- When a snoop and its data time out together, the line is written poisoned even if the
-  snoop engine later reports that no data was promised home.
-- If a B-error restore pass is replayed and a read granted UC reaches the failed write in
-  that gap, the core keeps a clean UC grant while the LLC holds the line dirty.
-- WrData and SnpData are not checked against the writer's node, because the arms of the
-  line buffers carry no node. The specification does not say yet whether such a beat is a
-  stray. It also leaves open what an uncorrectable line-buffer or write-queue error
+- The specification leaves open what an uncorrectable line-buffer or write-queue error
   becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
   unpoisoned.
 - In the line buffers, ALU writes wait while a memory return is queued, and of several
@@ -278,10 +259,9 @@ found by review, with its reason.
   counted). A memory beat dropped by the line buffers is logged `AXI_LATE` with address,
   RID and RRESP 0, and `vh_mem_rtn` drops the queued beats of a detached read without
   logging them.
-- With `QOS_AGING` at 0 the highest class always wins, so a lower class can wait without
-  bound, and with the shares adding up to 63 or more every share-0 class is served through
-  one pool tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for
-  the worst such read).
+- With the shares adding up to 63 or more every share-0 class is served through one pool
+  tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
+  worst such read).
 - The reference monitor does not know the tracker timeout, so a test that withholds a
   CompAck or drops a SnpResp tells the monitor, and the time the slice holds the line is
   not checked.
@@ -289,16 +269,14 @@ found by review, with its reason.
   the 600-line size at which a module should be split. Port lists and instance connections
   are 388 of the lines of `vh_trk_seq`, 554 of `vh_trk` and 92 of `vh_dir_req`. A few
   internal ports in vh_dbuf, vh_lld and vh_sf_way keep literal widths.
-- A bind connection to a signal that no longer exists in its target module becomes an
-  implicit net, which neither slang nor Verilator reports, so a renamed signal can leave a
-  bound checker watching a floating net without any warning.
 - The completion bound in the specification keeps a 512-cycle internal term that has not
   been recomputed for the design as built, and the 20-cycle atomic chain step in the
   architecture measures 21 cycles on one seed.
-- The message model loses one back-invalidation snoop per run, only while no request is in
-  flight, and sends one request at a time after it, so that it finishes in five minutes on
-  2 threads. Requests racing a lost snoop and its reinstall are not checked. The specification
-  allows a dirty core copy (SD) beside a clean LLC copy, and the message model's invariant
-  forbids it. One of the two is wrong, and this has not been settled.
-- Only the tracker CAM proof is bounded (depth 10); the arbiter's retry order in
-  `vh_arb_owed` has no proof.
+- The message model takes 295 s of its 300-second limit in `make model JOBS=2` while other
+  builds load the machine (load average about 20 on 8 cores), and two runs under a heavier
+  load were stopped at the limit.
+- The message model loses snoops of one back-invalidation per run, only while no request is
+  in flight, and sends one request at a time after the first loss, so that it finishes in
+  five minutes on 2 threads. Requests racing a lost snoop and its reinstall are not checked.
+- Only the tracker CAM proof is bounded (depth 10), and the class shares, pool and aging
+  of `vh_arb` have no proof.
