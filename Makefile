@@ -17,7 +17,7 @@ CHK_F := rtl/vh_chk.f
 # checker lint reads the whole design as one unit under `default_nettype none`
 NETTYPE_VH := rtl/chk/vh_nettype.vh
 
-.PHONY: all lint lint-verilator lint-slang lint-format test sweep coverage elab formal model mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format test sweep coverage elab formal model mutants synth pnr gate clean
 
 all: lint test elab
 
@@ -71,6 +71,10 @@ pnr:
 	@for unit in $(or $(UNIT),$(PNR_UNITS)); do \
 	  $(MAKE) -C syn pnr UNIT=$$unit SET_W=$(SET_W_PNR) || exit 1; \
 	done
+
+# Netlist of the slice at the layout set count: reset from unknown state and one top-level test
+gate:
+	$(MAKE) -C syn gate UNIT=vh_home SET_W=$(SET_W_PNR)
 
 clean:
 	rm -rf $(BUILD)
