@@ -264,3 +264,93 @@ changes have not yet had an independent review.
      - The line buffer fills the missing beats poisoned and drops the late ones, and the
        tracker's final pass writes the merged line.
      - ``fill_closed_by_timeout``, ``unit_dbuf``: both pass
+
+Release fixes
+-------------
+
+These rules came from the faults left on the known-issues list when the slice first ran
+every feature. Each row was covered by a test that failed on the design before the fix.
+Like the rows above, they have not had an independent review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Core 1 holds a victim line dirty and answers its back-invalidation with both SnpData
+       beats but a SnpResp in an undefined state, which is dropped. The data is the only
+       copy and never reaches the LLC or memory.
+     - lost write
+     - When the entry's timeout ends the job with no SnpResp that promised data, it closes
+       its line buffer and writes any data it holds into the LLC dirty, a missing chunk
+       poisoned. The dropped SnpResp is logged ``RSP_STRAY``.
+     - ``bi_dropped_resp_data``, ``bi_data_uncounted_resp``, ``unit_sf``
+   * - C2
+     - Core 2 holds a line SD and core 1 SC, and both ignore the back-invalidation. The
+       reinstall makes core 1 owner, so a later ReadUnique is granted UD without a snoop to
+       core 2's dirty copy.
+     - two writers, lost write
+     - The reinstall names as owner only the evicted entry's owner, when it did not answer.
+       Every other silent core goes back as a sharer. A reinstalled owner stays in the
+       sharer vector.
+     - ``bi_timeout_dirty_owner``, ``bi_reinstall_dirty_high``, message model
+   * - C3
+     - A partial I/O write snoops the line's owner, which answers only after the tracker
+       timeout. The write merges into the stale memory copy without poison.
+     - data corruption
+     - When the owner the SF listed did not answer a timed-out snoop, its data counts as
+       promised home and missing, so the home copy is poisoned. A silent sharer that is not
+       the owner leaves the LLC or memory copy in use.
+     - ``snoop_timeout_owner``, ``snoop_timeout_sharer``, ``snp_data_timeout_owner``,
+       ``snp_data_timeout_clean``
+   * - C4
+     - A victim write fails with a B error and its restore pass is replayed. A read of the
+       line in that gap is granted UC while the LLC is about to hold the line dirty.
+     - stale data
+     - The tracker keeps the line of a replayed restore pass, and every request to it
+       replays until the pass has run.
+     - ``axi_berr_restore_replay``
+   * - C5
+     - The specification allowed a core in SD beside a clean LLC copy, which the message
+       model forbids. A read served from the LLC would then return stale data.
+     - stale data
+     - A valid LLC copy, clean or dirty, means no core holds the line in UC, UD or SD. The
+       RTL already kept this.
+     - message model, ``sd_beside_clean_llc``
+   * - C6
+     - ``QOS_AGING`` written 0 lets the highest class win every grant, and a
+       ``GRANT_RECLAIM`` below the resend time reclaims every grant before it is used.
+     - starvation
+     - A write of 0 to ``QOS_AGING`` stores 1, and a write below 0x100 to
+       ``GRANT_RECLAIM`` stores 0x100. A class owed a grant sees at most ``QOS_AGING`` + 3
+       grants to other classes, which a bound assertion checks.
+     - ``qos_aging_zero``, ``qos_aging_zero_load``, ``unit_regs``, ``unit_arb``
+   * - C7
+     - With 32 cores reading LLC hits at the egress limit, the scrubber's data reads find no
+       free bank cycle and the walk stops.
+     - lost scrub coverage
+     - A scrub access that has waited 8 cycles takes the next bank cycle that no second
+       beat or fill uses, so a walk ends within a stated bound.
+     - ``bw_llc_hit_scrub``, ``unit_lld``
+   * - C8
+     - A demand read finds an uncorrectable chunk in a dirty LLC line and returns it
+       poisoned, but leaves the bad check bits in the array. A clean line seen by both the
+       scrubber and a demand read is counted twice.
+     - unlogged error, double count
+     - The read writes the beat back with the chunk poisoned and good check bits. The
+       read-return path remembers the last four clean beats it reported.
+     - ``lld_dirty_ue_read``, ``llc_dirty_ue_demand``, ``lld_clean_ue_once``,
+       ``llc_clean_ue_once``
+   * - C9
+     - WrData of a writeback, an I/O write or an atomic, or SnpData, arrives from a node
+       other than the expected one and is merged into the line.
+     - data corruption
+     - Every line-buffer arm carries its expected sender. A beat from any other node is
+       dropped and logged ``DAT_STRAY``.
+     - ``dat_wrong_node``, ``stray_wrong_node_wb``, ``_io``, ``_amo``, ``_snp``,
+       ``unit_dbuf``
