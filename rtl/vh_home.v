@@ -194,6 +194,8 @@ module vh_home #(
   wire [              VH_LINE_W-1:0] dir_p4_mem_rd_line;
   wire [               VH_TRK_W-1:0] dir_p4_mem_rd_trk;
   wire [               VH_DST_W-1:0] dir_p4_mem_rd_dst;
+  wire                               dir_p4_restore_drop_valid;
+  wire [           VH_WQ_SLOT_W-1:0] dir_p4_restore_drop_slot;
   wire                               dir_p4_excl_set_valid;
   wire [                VH_RQ_W-1:0] dir_p4_excl_set_rq;
   wire                               dir_p4_excl_clr_valid;
@@ -786,6 +788,8 @@ module vh_home #(
       .dir_p4_mem_rd_line(dir_p4_mem_rd_line),
       .dir_p4_mem_rd_trk(dir_p4_mem_rd_trk),
       .dir_p4_mem_rd_dst(dir_p4_mem_rd_dst),
+      .dir_p4_restore_drop_valid(dir_p4_restore_drop_valid),
+      .dir_p4_restore_drop_slot(dir_p4_restore_drop_slot),
       .dir_p4_excl_set_valid(dir_p4_excl_set_valid),
       .dir_p4_excl_set_rq(dir_p4_excl_set_rq),
       .dir_p4_excl_clr_valid(dir_p4_excl_clr_valid),
@@ -1135,6 +1139,8 @@ module vh_home #(
       .dir_p4_wq_buf(dir_p4_wq_buf),
       .dir_p4_wq_notify(dir_p4_wq_notify),
       .dir_p4_wq_trk(dir_p4_wq_trk),
+      .dir_p4_restore_drop_valid(dir_p4_restore_drop_valid),
+      .dir_p4_restore_drop_slot(dir_p4_restore_drop_slot),
       .lld_rtn_valid(lld_rtn_valid),
       .lld_rtn_dst(lld_rtn_dst),
       .lld_rtn_idx(lld_rtn_idx),

@@ -62,6 +62,8 @@ module vh_mem_chk (
     input wire [`VH_BUF_W-1:0] lld_rtn_idx,
     input wire lld_mem_rd_valid,
     input wire [`VH_WQ_SLOT_W-1:0] lld_mem_rd_slot,
+    input wire dir_p4_restore_drop_valid,
+    input wire [`VH_WQ_SLOT_W-1:0] dir_p4_restore_drop_slot,
     input wire [`VH_WQ_SLOT_N-1:0] wq_free_next,
     input wire [`VH_WQ_SLOT_N-1:0] wq_wr_match,
     input wire [`VH_WQ_SLOT_N-1:0] wq_rd_match,
@@ -289,6 +291,12 @@ module vh_mem_chk (
   a_restore_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       lld_mem_rd_valid |-> !free_now[lld_mem_rd_slot]);
+
+  // A dropped restore pass names a held slot and reads nothing from it
+  a_restore_drop_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_p4_restore_drop_valid |-> !free_now[dir_p4_restore_drop_slot]
+          && !(lld_mem_rd_valid && (lld_mem_rd_slot == dir_p4_restore_drop_slot)));
 
 endmodule
 

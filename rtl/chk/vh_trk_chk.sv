@@ -62,6 +62,7 @@ module vh_trk_chk #(
     input wire       dir_p4_mem_rd_valid,
     input wire [1:0] dir_p4_sf_op,
     input wire [1:0] dir_p4_llt_op,
+    input wire       dir_p4_restore_drop_valid,
 
     input wire       trk_cmp_rsp_valid,
     input wire       cmp_trk_rsp_ready,
@@ -281,6 +282,13 @@ module vh_trk_chk #(
       !(restore_wait && p3_valid && (p3_kind == VH_OPK_REQ) && dec_p3_write &&
         (p3_sla == restore_sla)));
 
+  // A restore pass dropped for a newer owner of its line issues nothing
+  a_restore_drop_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_p4_restore_drop_valid |-> dir_p4_valid && !dir_p4_snp_valid && !dir_p4_lld_rd_valid &&
+          !dir_p4_lld_wr_valid && !dir_p4_wq_valid && !dir_p4_mem_rd_valid &&
+          (dir_p4_sf_op == 2'd0) && (dir_p4_llt_op == 2'd0));
+
 endmodule
 
 bind vh_trk vh_trk_chk #(
@@ -337,6 +345,7 @@ bind vh_trk vh_trk_chk #(
     .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
     .dir_p4_sf_op(dir_p4_sf_op),
     .dir_p4_llt_op(dir_p4_llt_op),
+    .dir_p4_restore_drop_valid(dir_p4_restore_drop_valid),
     .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
     .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
     .trk_cmp_rsp_opc(trk_cmp_rsp_opc),

@@ -2,7 +2,8 @@
 // ID. A write waits for the B of an older write to the same line, and reads of a line with an
 // unacknowledged write are told which slot to wait for. A slot whose B returns an error keeps
 // its data, which answers the reads held on it. The failed line then has one owner: a reader
-// granted UC takes it dirty, and otherwise it goes back into the LLC through a restore pass.
+// granted UC takes it dirty, a newer write replaces it, and otherwise it goes back into the
+// LLC through a restore pass.
 `include "vh_widths.vh"
 
 module vh_mem_wq (
@@ -40,6 +41,8 @@ module vh_mem_wq (
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`VH_LINE_W-1:0] dir_p4_mem_rd_line,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire dir_p4_restore_drop_valid,
+    input wire [`VH_WQ_SLOT_W-1:0] dir_p4_restore_drop_slot,
     input wire lld_rtn_valid,
     input wire [`VH_DST_W-1:0] lld_rtn_dst,
     // Write-queue returns name a slot in the low bits of the index
@@ -286,8 +289,10 @@ module vh_mem_wq (
         if (restore_grant && (restore_slot == s[SLOT_W-1:0])) state_next[s] = SLOT_GRANTED;
         else if (read_match_hot[s] && !read_same_p4) state_next[s] = SLOT_SERVE;
         else if (write_match_hot[s]) state_next[s] = SLOT_FREE;
+        // A restore pass that found a newer owner of the line ends without the data array
         SLOT_GRANTED:
-        if (lld_last_read && (lld_mem_rd_slot == s[SLOT_W-1:0])) begin
+        if ((lld_last_read && (lld_mem_rd_slot == s[SLOT_W-1:0]))
+            || (dir_p4_restore_drop_valid && (dir_p4_restore_drop_slot == s[SLOT_W-1:0]))) begin
           state_next[s] = hold_now[s] ? SLOT_SERVE : SLOT_FREE;
           restored_next[s] = 1'b1;
         end

@@ -122,7 +122,8 @@ module vh_dir_dec (
     output wire dec_p3_mark_read_unique,
     output wire [`VH_CORE_W-1:0] dec_p3_snoop_target,
     output reg [`VH_PIN_OP_W-1:0] dec_p3_pin_sf,
-    output reg [`VH_PIN_OP_W-1:0] dec_p3_pin_llt
+    output reg [`VH_PIN_OP_W-1:0] dec_p3_pin_llt,
+    output wire dec_p3_restore_drop
 );
 
   // The shared include files define names for every unit
@@ -143,6 +144,12 @@ module vh_dir_dec (
   wire llc_dirty = llt_p3_hit && llt_p3_dirty;
   wire [VH_LINE_W-1:0] requester_line = ent_p3_address[47:6];
   wire [VH_LINE_W-1:0] victim_line = vh_line_of_sla(llt_p3_victim_sla, strap_slice_idx);
+
+  // A dirty LLC copy or a core owner means a newer write of the line was accepted after the
+  // failed one. The restore then writes nothing, because the failed data would replace the
+  // newer line or sit dirty beside the owner's copy.
+  wire has_owner = sf_p3_hit && ((sf_p3_state == VH_SF_U) || (sf_p3_state == VH_SF_O));
+  assign dec_p3_restore_drop = is_berr && (llc_dirty || has_owner);
 
   // Request classes
   wire sf_write;
@@ -268,7 +275,7 @@ module vh_dir_dec (
     llc_write_dirty = request_llc_write_dirty;
 
     // Back-invalidation data and restored write-queue lines go in dirty
-    if (is_bia || is_berr) begin
+    if (is_bia || (is_berr && !dec_p3_restore_drop)) begin
       llc_write = 1'b1;
       llc_write_dirty = 1'b1;
       dec_p3_llc_write_queue = is_berr;

@@ -157,6 +157,8 @@ module vh_trk #(
     output reg [    `VH_LINE_W-1:0] dir_p4_mem_rd_line,
     output reg [     `VH_TRK_W-1:0] dir_p4_mem_rd_trk,
     output reg [     `VH_DST_W-1:0] dir_p4_mem_rd_dst,
+    output reg                      dir_p4_restore_drop_valid,
+    output reg [ `VH_WQ_SLOT_W-1:0] dir_p4_restore_drop_slot,
     output reg                      dir_p4_excl_set_valid,
     output reg [      `VH_RQ_W-1:0] dir_p4_excl_set_rq,
     output reg                      dir_p4_excl_clr_valid,
@@ -502,6 +504,7 @@ module vh_trk #(
   wire [ 4:0] dec_p3_snoop_target;
   wire [ 1:0] dec_p3_pin_sf;
   wire [ 1:0] dec_p3_pin_llt;
+  wire        dec_p3_restore_drop;
 
   vh_dir_dec u_dec (
       .op_valid(p3_valid),
@@ -611,7 +614,8 @@ module vh_trk #(
       .dec_p3_mark_read_unique(dec_p3_mark_read_unique),
       .dec_p3_snoop_target(dec_p3_snoop_target),
       .dec_p3_pin_sf(dec_p3_pin_sf),
-      .dec_p3_pin_llt(dec_p3_pin_llt)
+      .dec_p3_pin_llt(dec_p3_pin_llt),
+      .dec_p3_restore_drop(dec_p3_restore_drop)
   );
 
   // Tracker entries
@@ -814,6 +818,7 @@ module vh_trk #(
       dir_p4_lld_wr_valid <= 1'b0;
       dir_p4_wq_valid <= 1'b0;
       dir_p4_mem_rd_valid <= 1'b0;
+      dir_p4_restore_drop_valid <= 1'b0;
       dir_p4_excl_set_valid <= 1'b0;
       dir_p4_excl_clr_valid <= 1'b0;
       dir_p4_wbpend_dec_valid <= 1'b0;
@@ -828,6 +833,7 @@ module vh_trk #(
       dir_p4_lld_wr_valid <= dec_p3_write && dec_p3_llc_write_valid;
       dir_p4_wq_valid <= dec_p3_write && dec_p3_write_queue_valid;
       dir_p4_mem_rd_valid <= dec_p3_write && dec_p3_memory_read_valid;
+      dir_p4_restore_drop_valid <= dec_p3_write && dec_p3_restore_drop;
       dir_p4_excl_set_valid <= dec_p3_write && dec_p3_excl_set;
       dir_p4_excl_clr_valid <= dec_p3_write && dec_p3_excl_clear;
       dir_p4_wbpend_dec_valid <= dec_p3_write && dec_p3_writeback_pending_decrement;
@@ -869,6 +875,7 @@ module vh_trk #(
     dir_p4_mem_rd_line <= ent_p3_address[47:6];
     dir_p4_mem_rd_trk <= p3_idx;
     dir_p4_mem_rd_dst <= dec_p3_memory_read_destination;
+    dir_p4_restore_drop_slot <= p3_idx[VH_WQ_SLOT_W-1:0];
     dir_p4_excl_set_rq <= ent_p3_source[5:0];
     dir_p4_wbpend_dec_node <= ent_p3_source[4:0];
   end

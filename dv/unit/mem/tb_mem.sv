@@ -86,6 +86,8 @@ module tb_mem;
   reg lld_mem_rd_valid = 0;
   reg [4:0] lld_mem_rd_slot = 0;
   reg lld_mem_rd_beat = 0;
+  reg dir_p4_restore_drop_valid = 0;
+  reg [4:0] dir_p4_restore_drop_slot = 0;
   wire mem_lld_rd_ready;
   wire mem_lld_rd_rvalid;
   wire [255:0] mem_lld_rd_data;
@@ -175,6 +177,8 @@ module tb_mem;
       .dir_p4_wq_buf(dir_p4_wq_buf),
       .dir_p4_wq_notify(dir_p4_wq_notify),
       .dir_p4_wq_trk(dir_p4_wq_trk),
+      .dir_p4_restore_drop_valid(dir_p4_restore_drop_valid),
+      .dir_p4_restore_drop_slot(dir_p4_restore_drop_slot),
       .lld_rtn_valid(lld_rtn_valid),
       .lld_rtn_dst(lld_rtn_dst),
       .lld_rtn_idx(lld_rtn_idx),
@@ -309,6 +313,7 @@ module tb_mem;
   int n_served = 0;
   int n_taken = 0;
   int n_restore = 0;
+  int n_restore_drop = 0;
   int n_detach = 0;
   int ev_berr = 0;
   int ev_unc = 0;
@@ -626,12 +631,14 @@ module tb_mem;
       fail($sformatf("R event address %h for RID %0d", mem_ev_addr, mem_ev_info[9:4]));
   end
 
-  // Restore passes: grant, then read the slot as the data array would
+  // Restore passes: grant, then read the slot as the data array would, or drop the pass as
+  // the directory does when the line already has a newer owner
   reg gnt_en = 0;
   int rs_slot = -1;
   assign trk_mem_p0_gnt = mem_p0_req_valid && gnt_en && (rs_slot < 0);
   int rs_wait = 0;
   int rs_beat = 0;
+  bit rs_drop = 0;
   typedef struct {
     int wid;
     int beat;
@@ -645,6 +652,7 @@ module tb_mem;
       rs_slot = mem_p0_req_slot;
       rs_wait = 3 + $urandom % 10;
       rs_beat = 0;
+      rs_drop = ($urandom % 4) == 0;
       if (mem_p0_req_sla != wrec[slot_rec[rs_slot]].line[41:5]) fail("restore line");
       // The pass puts the line back into the LLC at its P4, after which memory is not read
       line_restore_at[wrec[slot_rec[rs_slot]].line] = cyc + 4;
@@ -667,9 +675,16 @@ module tb_mem;
         lld_mem_rd_valid <= 0;
       end else rs_beat = 1;
     end
+    dir_p4_restore_drop_valid <= 0;
     if (rs_slot >= 0) begin
       if (rs_wait > 0) rs_wait--;
-      else begin
+      else if (rs_drop) begin
+        dir_p4_restore_drop_valid <= 1;
+        dir_p4_restore_drop_slot  <= rs_slot[4:0];
+        retire(wrec[slot_rec[rs_slot]].line);
+        rs_slot = -1;
+        n_restore_drop++;
+      end else begin
         lld_mem_rd_valid <= 1;
         lld_mem_rd_slot  <= rs_slot[4:0];
         lld_mem_rd_beat  <= rs_beat[0];
@@ -759,6 +774,7 @@ module tb_mem;
         b_cur = -1;
         rs_slot = -1;
         lld_mem_rd_valid <= 0;
+        dir_p4_restore_drop_valid <= 0;
         for (int t = 0; t < 64; t++) begin
           trk_busy[t] = 0;
           buf_busy[t] = 0;
@@ -940,18 +956,23 @@ module tb_mem;
       @(posedge clk);
       open_writes = 0;
       foreach (wrec[i]) if (wrec[i].status == 0) open_writes++;
-      if (rrec.size() == 0 && open_writes == 0 && rpend.size() == 0 && rs_slot < 0 && lq.size() == 0)
+      if (rrec.size() == 0 && open_writes == 0 && rpend.size() == 0 && rs_slot < 0 && lq.size() == 0
+          && !mem_p0_req_valid)
         break;
     end
     repeat (50) @(posedge clk);
 
     $display(
-        "reads %0d, writes %0d, B errors %0d, R errors %0d, served %0d, taken %0d, restores %0d, detaches %0d",
-        n_reads, n_writes, n_berr, n_rerr, n_served, n_taken, n_restore, n_detach);
+        "reads %0d, writes %0d, B errors %0d, R errors %0d, served %0d, taken %0d, restores %0d (%0d dropped), detaches %0d",
+        n_reads, n_writes, n_berr, n_rerr, n_served, n_taken, n_restore, n_restore_drop, n_detach);
     $display("events: BERR %0d, UNCONTAINED %0d, RERR %0d, LATE %0d", ev_berr, ev_unc, ev_rerr,
              ev_late);
     if (rrec.size() != 0) fail($sformatf("%0d reads never completed", rrec.size()));
     if (open_writes != 0) fail($sformatf("%0d writes never acknowledged", open_writes));
+    for (int i = 0; i < 32; i++)
+    if (dut.u_wq.wq_state[i] != 3'd0)
+      fail($sformatf("write-queue slot %0d still held after the drain", i));
+    if (n_restore_drop == 0) fail("no restore pass dropped");
     foreach (wrec[i])
     if (wrec[i].notify && wrec[i].trk >= 0) fail($sformatf("write %0d never reported done", i));
     // A served line that no reader took goes back into the LLC

@@ -160,6 +160,8 @@ module tb_trk;
   wire  [     41:0] dir_p4_mem_rd_line;
   wire  [      5:0] dir_p4_mem_rd_trk;
   wire  [      1:0] dir_p4_mem_rd_dst;
+  wire              dir_p4_restore_drop_valid;
+  wire  [      4:0] dir_p4_restore_drop_slot;
   wire              dir_p4_excl_set_valid;
   wire  [      5:0] dir_p4_excl_set_rq;
   wire              dir_p4_excl_clr_valid;
@@ -420,6 +422,7 @@ module tb_trk;
   // Counters
   int n_alloc = 0, n_free = 0, n_tmo_ev = 0, n_stray_inj = 0, n_stray_ev = 0;
   int n_loss = 0, n_bia_req = 0, n_bia_done = 0, n_berr_req = 0, n_berr_done = 0;
+  int n_berr_drop = 0;
   int n_replay_inj = 0, n_pass = 0, n_victim_wb = 0, n_pin_checks = 0;
   int n_close_wr = 0, n_close_snp = 0;
   int lat_first = -1;
@@ -943,14 +946,29 @@ module tb_trk;
             if (bia_pending[dir_p4_bi]) n_bia_done++;
             bia_pending[dir_p4_bi] = 0;
           end
+          // A dirty LLC copy or an SF owner is newer than the failed write
           if (dir_p4_kind == VH_OPK_BERR) begin
-            if (!(dir_p4_lld_wr_valid && dir_p4_lld_wr_wq && dir_p4_llt_dirty))
+            if ((p4_look.llc_hit && p4_ld) || (p4_look.sf_hit && (p4_sst == VH_SF_U || p4_sst == VH_SF_O))) begin
+              if (!(dir_p4_restore_drop_valid && dir_p4_restore_drop_slot == p4_op.idx[4:0]))
+                fail("restore pass over a newer owner not dropped");
+              else if (dir_p4_lld_wr_valid || dir_p4_llt_op != VH_AOP_NOP || dir_p4_sf_op != VH_AOP_NOP)
+                fail("dropped restore pass wrote the arrays");
+              else begin
+                if (berr_pending[p4_op.idx[4:0]]) n_berr_done++;
+                berr_pending[p4_op.idx[4:0]] = 0;
+                n_berr_drop++;
+              end
+            end else if (dir_p4_restore_drop_valid)
+              fail("restore pass dropped without a newer owner");
+            else if (!(dir_p4_lld_wr_valid && dir_p4_lld_wr_wq && dir_p4_llt_dirty))
               fail("restore pass without its fill");
             else begin
               if (berr_pending[dir_p4_lld_wr_buf[4:0]]) n_berr_done++;
               berr_pending[dir_p4_lld_wr_buf[4:0]] = 0;
             end
           end
+          if (dir_p4_restore_drop_valid && dir_p4_kind != VH_OPK_BERR)
+            fail("restore drop from another pass");
         end
       end
 
@@ -1502,6 +1520,7 @@ module tb_trk;
     n_bia_done = 0;
     n_berr_req = 0;
     n_berr_done = 0;
+    n_berr_drop = 0;
     gen_on = 1;
     for (int i = 0; i < 500; i++) begin
       bit [4:0] opc;
@@ -1530,8 +1549,8 @@ module tb_trk;
     if (n_victim_wb == 0) fail("no dirty victim seen");
     $display("allocs %0d passes %0d pin checks %0d losses %0d timeouts %0d strays %0d replays %0d",
              n_alloc, n_pass, n_pin_checks, n_loss, n_tmo_ev, n_stray_ev, n_replay_inj);
-    $display("victim writes %0d, back-invalidation passes %0d, restore passes %0d", n_victim_wb,
-             n_bia_done, n_berr_done);
+    $display("victim writes %0d, back-invalidation passes %0d, restore passes %0d (%0d dropped)",
+             n_victim_wb, n_bia_done, n_berr_done, n_berr_drop);
     $display("closes of WrData %0d, of SnpData %0d", n_close_wr, n_close_snp);
     if (n_bia_req == 0 || n_berr_req == 0) fail("no side passes requested");
     if (errors == 0) $display("TEST PASSED");
