@@ -120,6 +120,65 @@ task t_berr_newer_writeback();
   env.finish();
 endtask
 
+// The failed line's sharer upgrades and writes the line, and still holds it UD at the B
+// response. The restore must leave the LLC alone, so the core stays the only dirty copy.
+task t_berr_newer_upgrade();
+  int set = 668;
+  int reader = 20;
+  line_t v;
+  longint due;
+  ldata_t d;
+  vh_tb_txn t;
+  start();
+  env.chk.llc_holder = 1;
+  sc_victim_berr(set, reader, 1500, v, due);
+
+  t = nd[reader].upgrade(v);
+  env.wait_done(t);
+  expect_that(is_unique(nd[reader].state(v)), $sformatf(
+              "Upgrade of line %h by its only sharer granted %s", v, st_name(t.resp)));
+  nd[reader].write_local(v);
+  d = nd[reader].lines[v].data;
+  expect_that(env.mem.berr_seen == 0, $sformatf(
+              "B response of line %h came before the upgraded core wrote it", v));
+
+  // B response, then time for any restore pass
+  while (env.mem.berr_seen == 0) @(posedge env.vif.clk);
+  env.cycles(200);
+  settle();
+  expect_that(env.arrays.llt_way(v) < 0 || !env.arrays.llc_dirty(v), $sformatf(
+              "line %h dirty in the LLC beside core %0d, which holds it %s",
+              v,
+              reader,
+              st_name(
+                  nd[reader].state(v)
+              )
+              ));
+  expect_that(nd[reader].state(v) == VH_ST_UD, $sformatf(
+              "core %0d holds line %h %s after the B response, expected UD",
+              reader,
+              v,
+              st_name(
+                  nd[reader].state(v)
+              )
+              ));
+
+  t = nd[21].read_shared(v);
+  t.allow_ud = 1;
+  env.wait_done(t);
+  expect_that(t.data == d && t.psn == '0, $sformatf(
+              "line %h read after the B response: psn %b, %s data, expected the upgraded core's",
+              v,
+              t.psn,
+              t.data == d ? "the core's" : "other"
+              ));
+  watch_unique_beside_llc(v, 300);
+  expect_count(VH_EV_AXI_BERR, 1, "victim write with a B error");
+  expect_count(VH_EV_UNCONTAINED, 1, "victim write with a B error");
+  restore_memory_latency();
+  env.finish();
+endtask
+
 // A full I/O write of the failed line, accepted before the B response. Its memory write
 // waits for the response, and then it replaces the failed line.
 task t_berr_newer_io_write();
