@@ -170,6 +170,13 @@ op in P2, so the replay is a registered term in P3. A replayed tracker backs off
 15 and then 31 cycles on successive replays, and 31 cycles at once when its line is in the
 back-invalidation buffer. A replayed side pass retries after 7 cycles.
 
+A restore pass that finds the line dirty in the LLC or an owner in the SF writes nothing.
+Either one comes from a write or grant accepted after the failed write, such as a
+WriteBackDirty or an Upgrade that reached the directory before the B response, and the
+failed data would otherwise overwrite the newer line or sit dirty beside the owner's
+copy. In P4 the pass then tells the write queue to free the slot
+(``dir_p4_restore_drop_valid``) in place of the data-array read that would end it.
+
 The back-invalidation buffer check gives the same answer as a compare in P3, but we make
 the line compares a cycle early to keep them off the path to the SF output. While an op is in
 P2, its line is compared with every entry as it will be in P3 (an entry written in that

@@ -988,9 +988,9 @@ its poison bit.
      - Every chunk of the beat is poisoned
      - ``AXI_RERR``
    * - AXI error on B
-     - The line keeps exactly one dirty copy, with every chunk poisoned (see
-       `Memory port`_). A read of that line held behind the write gets the written data
-       with every chunk poisoned. Also logged as uncontained
+     - The line keeps exactly one dirty copy, with every chunk poisoned unless a newer
+       write replaced it (see `Memory port`_). A read of that line held behind the write
+       gets the written data with every chunk poisoned. Also logged as uncontained
      - ``AXI_BERR``
    * - Back-invalidation not answered within ``BI_TIMEOUT``
      - The snoop job ends. The line goes back into the SF with the cores that did not
@@ -1054,8 +1054,10 @@ then has a single dirty owner, chosen as follows.
        atomic), or no read held
      - The LLC. Once no read is held, the line is put back into the LLC dirty with every
        chunk poisoned. The held read gets its granted state with every poison bit set
-   * - A newer write of the line is accepted before the line is put back
-     - The newer write, which replaces the failed line
+   * - A newer write of the line is accepted before the line is put back, or a core is
+       made the owner of the line
+     - The newer write or the owning core, whose copy replaces the failed line. The line
+       is not put back into the LLC
 
 For example, a core whose ReadUnique waits behind a failed victim write receives UD
 poisoned data and becomes the owner in the SF, and a later ReadShared from another core
@@ -1064,6 +1066,23 @@ the LLC has already been issued, a read that arrives then finds the LLC as the o
 gets its granted state. That pass can be replayed (every LLC way of the set pinned, for
 example). Every request to the line then waits in the directory until the pass has run, so
 no read takes the line from memory in that gap.
+
+A newer write can reach memory or the LLC. A full I/O write of the line, or the victim
+write of a newer copy, goes into the write queue behind the failed write and takes over
+from it. A WriteBackDirty, a back-invalidation that brings dirty data home, or any other
+write that leaves the line dirty in the LLC is newer too. A grant that leaves a core as
+owner (U or O in the SF) counts in the same way, an Upgrade of a sharer for example. The
+pass that would put the line back checks the line when it reaches the directory, and when
+the LLC holds it dirty or the SF names an owner, the pass writes nothing and the
+write-queue slot is freed.
+
+Take a core that holds the line SC when the LLC evicts it, and the victim write later
+fails. If the core upgrades, writes the line and sends WriteBackDirty before the B
+response, the LLC keeps the writeback without poison. If it keeps the line UD instead, it
+stays the only dirty copy and the LLC is not filled. Note that a core granted UC by such an
+Upgrade holds the only good copy as a clean line and may drop it silently. The line then
+reads back as whatever the failed write left in memory, which the uncontained log of the B
+error already reports.
 
 Reset and initialization
 ------------------------
