@@ -1730,6 +1730,15 @@ module vh_ref_mon (
         snoops[sidx].psn[3:0] = flit[VH_DAT_PSN_LSB+:VH_PSN_W];
       end
       snoops[sidx].data_beats++;
+
+      // A back-invalidation whose SnpResp never counts takes the beat that came into the LLC
+      // with the other half poisoned, so that half line is a value the line may hold
+      if (snoops[sidx].data_beats == 1 && htid[VH_HTID_BI_BIT]) begin
+        line = snoops[sidx].line;
+        history[line].push_back(snoops[sidx].data);
+        if (history[line].size() > 6) void'(history[line].pop_front());
+      end
+
       if (snoops[sidx].data_beats == 2) begin
         line = snoops[sidx].line;
         set_value(line, snoops[sidx].data, snoops[sidx].psn);
