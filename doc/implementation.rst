@@ -105,7 +105,7 @@ Unit synthesis
 --------------
 
 The LLC data unit was synthesized as top before and after the change of macro shape, on the
-tree before the P1 set copies (commit a332dfd) and on this branch. Both runs meet the
+tree before the P1 set copies (commit a332dfd) and with them. Both runs meet the
 clock, and the worst path of each is the ``cmp_lld_book_ready`` input to the
 ``lld_cmp_book_valid`` output.
 
@@ -141,7 +141,7 @@ The unit loses 81,403 cells and 114,723 um2 (21%). Most of the cells were the 32
 multiplexers, and half of the flops were the copies of the port registers that each group
 of eight macro rows kept. With four rows per bank one set of port registers is enough.
 
-The two units whose ports changed with the P1 set copies were synthesized on this branch as
+The two units whose ports changed with the P1 set copies were synthesized with them as
 well. Both meet the clock with the same worst slack as before the copies. The worst path of
 ``vh_sf`` is the P5 write address, which drives the write address pins of all 264 SF macros
 and still has 228 ps to spare.
@@ -175,7 +175,9 @@ Full slice
 ----------
 
 The first full-size run (``make synth``) was made on commit a332dfd, before the P1 set
-copies and the change of LLC data macro. The second is made on this branch with both.
+copies and the change of LLC data macro. A second run with both was started on the tree
+with the copies, but it was stopped before its timing report, so it has no figures. The
+first run took about 2 hours 45 minutes while other builds loaded the machine.
 
 .. list-table::
    :header-rows: 1
@@ -196,8 +198,8 @@ copies and the change of LLC data macro. The second is made on this branch with 
      - 648,121
      - -1,981
      - 2,566 of 177,080
-   * - Second attempt, this branch
-     - no report yet
+   * - Second attempt, with the copies
+     - not finished
      -
      -
      -
@@ -269,6 +271,312 @@ After the first attempt, one group of paths is left that the P1 set copies do no
        one cycle on the operand read of every atomic, which the atomic contention
        figures must then absorb, but not on the LLC-hit read.
 
-The second full-size run will show whether the copies clear every path from
-``dir_p1_sla``. The largest of them loads 104 macro address pins (about 520 fF), against
-1,767 fF before.
+Whether the copies clear every path from ``dir_p1_sla`` is still to be shown by a full-size
+run. The largest copy loads 104 macro address pins (about 520 fF), against 1,767 fF before.
+
+Flow and constraints
+--------------------
+
+``make synth`` runs the OpenROAD flow for ASAP7 with ``syn/config.mk`` and
+``syn/constraint.sdc``. Each unit is mapped on its own with the ABC area script
+(``SYNTH_HIERARCHICAL``), because ABC on the flat slice, or with the speed script, runs for
+hours. The timing report ``build/syn/<unit>_10/reports/asap7/<unit>/base/synth_timing.rpt``
+comes from ``syn/timing.tcl`` at the slow corner.
+
+Every port other than the clock is registered on the other side of its link, and gets a
+quarter of the period as its maximum input or output delay and 20 ps as its minimum. With
+``UNIT=<module>`` a unit is the top and its ports get the same delays, so each unit may use
+three quarters of the period for its half of a path to another unit. Two halves that both
+do so fail together although each unit meets timing alone, and such paths show only in
+the whole slice (the ``u_amo`` to ``u_dbuf`` path above is one).
+
+In a unit layout the register on the other side of a port sits on the same clock tree as
+the unit's own flops, so the SDC times a unit's ports from the clock at one of its register
+clock pins (``-reference_pin``). Timed from the ideal clock instead, every input that goes
+straight into a flop failed hold by the clock insertion delay at CTS (479 endpoints of
+``vh_egr`` at about -103 ps, more than the flow would buffer). The slice's own ports are
+timed from the clock port.
+
+The synchronizer in ``vh_home`` releases the reset, and its output drives only
+asynchronous reset pins. The port handshakes that must be low in reset (link credits, mesh
+and AXI valids, AXI readies and PREADY) are gated by four enable flops, one per port group,
+which the reset clears and which rise one cycle after its release. The slice's ``rst_n``
+port feeds only the synchronizer and is not timed. A unit's ``rst_n`` port is the
+synchronizer's output and is timed like the other inputs, so recovery and removal are
+checked on every reset pin of a unit layout (``syn/signoff.tcl`` turns the checks on).
+Before placement the reset net is one ideal net, so ``syn/timing.tcl`` times data pins only.
+
+The first full-size run splits as follows by the instances under ``vh_home``
+(``python3 syn/table.py --units``). The ``vh_home`` row holds what the flow flattened into
+the top, which is ``vh_egr``, the reset synchronizer and the port enables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Flops
+     - Area (um2)
+     - Macros
+     - Macro area (um2)
+   * - u_trk
+     - 162,418
+     - 14,428
+     - 19,466
+     - 0
+     - 0
+   * - u_lld
+     - 126,730
+     - 8,249
+     - 14,568
+     - 384
+     - 528,000
+   * - u_sf
+     - 86,942
+     - 6,165
+     - 10,613
+     - 264
+     - 72,600
+   * - u_dbuf
+     - 57,652
+     - 6,260
+     - 7,478
+     - 27
+     - 7,288
+   * - u_mem
+     - 57,564
+     - 6,915
+     - 7,452
+     - 7
+     - 1,697
+   * - u_snp
+     - 48,052
+     - 6,047
+     - 5,958
+     - 1
+     - 275
+   * - u_arb
+     - 33,308
+     - 5,624
+     - 4,639
+     - 0
+     - 0
+   * - u_cmp
+     - 24,816
+     - 4,966
+     - 3,677
+     - 0
+     - 0
+   * - u_llt
+     - 24,189
+     - 1,742
+     - 3,012
+     - 88
+     - 24,200
+   * - u_ras
+     - 18,947
+     - 2,063
+     - 2,416
+     - 0
+     - 0
+   * - u_excl
+     - 12,104
+     - 1,572
+     - 1,590
+     - 0
+     - 0
+   * - u_amo
+     - 11,593
+     - 1,548
+     - 1,534
+     - 2
+     - 459
+   * - u_ing
+     - 6,554
+     - 1,321
+     - 969
+     - 0
+     - 0
+   * - u_regs
+     - 4,124
+     - 519
+     - 538
+     - 0
+     - 0
+   * - vh_home
+     - 1,819
+     - 514
+     - 302
+     - 0
+     - 0
+
+Every unit was also synthesized on its own as top (``make synth UNIT=<unit>``). Each row is
+the last run of that unit. The ``vh_lld`` and ``vh_trk`` rows include the macro change and
+the P1 set copies. The fixes of this release to ``vh_arb``, ``vh_dbuf``, ``vh_mem``,
+``vh_regs``, ``vh_sf`` and the rest of ``vh_trk`` came after the runs and have not been
+synthesized. Every unit met the 2,500 ps clock on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack (ps)
+   * - vh_trk
+     - 162,410
+     - 14,498
+     - 0
+     - +49.9
+   * - vh_lld
+     - 46,054
+     - 4,513
+     - 128
+     - +610
+   * - vh_sf
+     - 88,101
+     - 6,165
+     - 264
+     - +228
+   * - vh_dbuf
+     - 59,641
+     - 6,292
+     - 27
+     - +327
+   * - vh_mem
+     - 57,709
+     - 6,915
+     - 7
+     - +367
+   * - vh_snp
+     - 46,858
+     - 6,047
+     - 1
+     - +884
+   * - vh_arb
+     - 32,744
+     - 5,624
+     - 0
+     - +81
+   * - vh_cmp
+     - 24,850
+     - 4,966
+     - 0
+     - +832
+   * - vh_llt
+     - 24,337
+     - 1,742
+     - 88
+     - +446
+   * - vh_ras
+     - 18,856
+     - 2,063
+     - 0
+     - +1,282
+   * - vh_excl
+     - 12,564
+     - 1,572
+     - 0
+     - +1,041
+   * - vh_amo
+     - 11,456
+     - 1,548
+     - 2
+     - +635
+   * - vh_ing
+     - 6,466
+     - 1,321
+     - 0
+     - +858
+   * - vh_regs
+     - 4,128
+     - 519
+     - 0
+     - +1,120
+   * - vh_egr
+     - 1,637
+     - 479
+     - 0
+     - +1,646
+
+Layout
+------
+
+The slice is laid out unit by unit (``make pnr``, or ``make pnr UNIT=<unit>``), each unit
+with the configuration and constraints of ``make synth``, at the reduced set count
+``SET_W=6`` (64 sets in the SF, LLC tags and LLC data, every other figure unchanged).
+``syn/signoff.tcl`` then checks that every net is routed, that the router reports no DRC
+violation, and that setup and hold (with recovery and removal) have no negative slack at
+the WC and BC corners after routing, with extracted parasitics.
+
+One layout of the whole slice does not fit this machine, even at the reduced size, because
+the set count shrinks the arrays but hardly the logic around them. Units below about 40,000
+cells at ``SET_W=6`` are laid out whole. The larger ones (``vh_trk``, ``vh_sf``,
+``vh_dbuf``, ``vh_mem``, ``vh_snp`` and ``vh_lld``) are to be laid out submodule by
+submodule (for example ``make pnr UNIT=vh_trk_cam``), because the tracker count is not a
+parameter. The assembly of the laid-out units is not built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make pnr UNIT=``
+     - Cells
+     - Cell area (um2)
+     - Core area (um2)
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Router DRC
+     - Run time (min)
+   * - ``vh_egr``
+     - 2,551
+     - 350
+     - 687
+     - +1,437
+     - +12.4
+     - 0
+     - 97
+   * - ``vh_regs``
+     - 4,811
+     - 585
+     - 1,338
+     - +955
+     - +21.9
+     - 0
+     - 128
+   * - ``vh_ing``
+     - 7,514
+     - 1,061
+     - 2,372
+     - +546
+     - +7.9
+     - 0
+     - 171
+
+Each of these passed ``syn/signoff.tcl``. The cells exclude fill and tap cells, the slack is
+the worst over both corners after routing (the hold column includes removal on the reset
+pins, which sets the worst hold figure of ``vh_egr``), and the run time was taken with up
+to eight layouts, a full-size synthesis and the test builds sharing the machine. ``vh_regs``
+was laid out from the tree before its register floors. ``vh_amo``, ``vh_excl``, ``vh_cmp``
+and ``vh_ras`` were in detailed routing and ``vh_llt`` in global routing when the layout
+runs were stopped, after more than two hours each, so they have no figures. ``vh_arb``
+and the six large units have not been run.
+
+Gate-level checks
+-----------------
+
+``make gate`` synthesizes the slice at ``SET_W=6`` and checks the netlist twice. First,
+Icarus simulates it with the cell library's own models and the project's macro models
+(``syn/models``) from unknown state through reset and array initialization
+(``dv/gate/tb_gate_reset.sv``), and every control output (link credits, mesh valids, AXI
+valids and readies, PREADY, PSLVERR and the interrupt) must be known from the third cycle of
+reset on, initialization must end, and ID and STATUS must read back. Second, Yosys flattens
+the netlist into logic with the cell functions of the Liberty files, and one top-level test
+(``lat_llc_hit`` by default, ``GATE_TEST=<name>`` for another) runs on it in Verilator with
+the array backdoor compiled out.
+
+The netlist used so far was synthesized at ``SET_W=6`` from the tree before this release's
+RTL fixes and before the LLC data macro change. On it the reset check passed: every control
+output was known from the third cycle of reset on, initialization ended 80 cycles after
+reset, and ID and STATUS read back. The flattening and the top-level test on the netlist
+did not finish within the run, so they have no result yet.
