@@ -35,54 +35,52 @@ bound SystemVerilog checkers, and the testbench is SystemVerilog.
 ```
 
 The specification of the ports and registers is `doc/interface.rst`. The design is
-described in `doc/architecture.rst`, the review of the plan in `doc/design_review.rst`
-and the test plan in `doc/verification.rst`. Software sees the registers through
-`sw/vh_regs.h`.
+described in `doc/architecture.rst`, the review of the plan in `doc/design_review.rst`,
+the test plan in `doc/verification.rst`, and synthesis, layout and the gate-level checks in
+`doc/implementation.rst`. Software sees the registers through `sw/vh_regs.h`.
+
 
 ## Features
 
 | Feature | Checked by |
 |---|---|
 | Four credited mesh channels, REQ decode and the malformed-input filter on every inbound channel with per-class logging | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node` |
-| Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `prefetch` |
-| 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned, and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `mem_timeout_reuse` |
+| Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes with register floors that keep every class served, grants used in the order they left, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `qos_aging_zero_load`, `prefetch` |
+| 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned (a silent owner's data counted as lost), and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk | `unit_llt`, `unit_lld`, `rs_llc_hit` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore with one dirty owner | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade` |
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
 | RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `lld_dirty_ue_read`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue` |
 | APB4 registers and performance counters | `unit_regs`, `registers` |
 
+
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
-| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles, with the scrubber until a full walk ends | 0.500 lines per cycle; 0.471 with the scrubber at its fastest interval, whose walk of the slice then ends after 70,941 cycles (bound 249,856) | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
+| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle; 0.471 with the scrubber at its fastest interval, whose walk of the slice then ends after 70,941 cycles (bound 249,856) | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
-| Atomics from many cores to distinct lines in the LLC | 0.199 operations per cycle | none stated | `make test` (`atomic_distinct`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| RTL line and branch coverage, unit and top-level tests merged | 99.5% of lines, 98.9% of branches, 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
-| Formal proofs | 80 property rows proved, those of the tracker CAM bounded at depth 10 | all proved | `make formal` |
+| Completion of every accepted request against the bound of the specification | longest 1,795 cycles (`retry40`, bound 123,660); closest 1,830 cycles against a bound of 1,868 (`mem_timeout_reuse`) | within the bound | `make test` (reference monitor) |
+| Random tests over 50 seeds each (`random_sets4`, `16`, `64`, `1024`, `bank_mix`, `malformed_mix`, `malformed_mix_qos0`) | 344 of 350 passed; the 6 failing `malformed_mix` seeds pass after the arbiter fix, the other 344 not rerun since | every seed passes | `make sweep` |
+| RTL line and branch coverage, unit and top-level tests merged | 99.6% of lines, 99.0% of branches, 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
+| Formal proofs | 80 property rows proved, the retry order of `vh_arb_owed` unbounded, the tracker CAM bounded at depth 10 | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model 6,212,105 states in 295 s, pipeline model 1,923,988 states in 67 s, no error, with the machine loaded by other builds | no error, five minutes on 2 cores | `make model JOBS=2` |
-| Full-size slice, ASAP7 cells | 671,625, of them 67,943 flip-flops and 773 macros | none stated | `make synth`, `python3 syn/table.py` |
-| Full-size slice, area | 731,541 um2, of it 648,121 um2 in macros | none stated | `make synth`, `python3 syn/table.py` |
-| Worst setup slack at the slow corner, 2,500 ps clock, before placement | -1,981 ps, 2,566 of 177,040 endpoints failing; every one of the 40 worst paths starts at the P1 set address register with its 362 unbuffered loads | 0 ps or more | `make synth` |
-| Worst setup slack of each unit synthesized as top | from +49.9 ps (vh_trk) to +1,646 ps (vh_egr), no unit negative (see Synthesis) | 0 ps or more | `make synth UNIT=<unit>` |
-| Unit layouts at `SET_W=6`, worst slack after routing at either corner | vh_regs: setup +956 ps, hold +7 ps; vh_excl: setup +869 ps, hold +18 ps; no router DRC violation (the other units not laid out) | 0 ps or more | `make pnr UNIT=vh_regs`, `make pnr UNIT=vh_excl` |
-| `.ci/run` wall time, 6 CPUs / 2 CPUs | 16 min 14 s / 26 min 46 s, with formal and coverage in the run | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
+| Protocol models | message model 6,212,105 states in 295 s, pipeline model in 67 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Full-size slice before the P1 set copies and the LLC data macro change: cells, area, worst setup slack before placement | 676,812 cells (67,933 flops, 773 macros), 732,331 um2 (648,121 in macros), -1,981 ps with 2,566 of 177,080 endpoints failing | 0 ps or more | `make synth` |
+| LLC data unit with 2,048-row macros | 46,054 cells and 439,118 um2, from 127,457 cells and 553,841 um2 | none stated | `make synth UNIT=vh_lld` |
+| Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs` and `vh_ing` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); the other twelve units have no finished layout | every unit passes | `make pnr UNIT=<unit>` |
+| Gate-level netlist at `SET_W=6` | from unknown state in Icarus, every control output known from the third cycle of reset, initialization done 80 cycles after reset; the top-level test on the netlist not run to completion | control outputs known after reset, one top-level test passes | `make gate` |
+| `.ci/run` wall time, 6 CPUs / 2 CPUs | 34 min 45 s on 6 CPUs, every step passing but `make test`, whose three failures the known-issues list now holds; the 2-CPU run was not measured, because the one started beside it stopped at once on the package manager's lock | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
-The synthesis figures are taken before placement, where nets are not buffered (see
-Synthesis), so a flop with a few hundred loads shows a delay that placement will mostly
-remove. The full-size run was made on the design before the tracker's timers and field
-store moved into modules of their own and before the named port widths. The widths change
-no logic, and the move adds about 7,000 cells to vh_trk in its own run (`make synth
-UNIT=vh_trk`). The known issues list the paths. The CI times were taken while other builds
-ran on the machine (a full `make synth` and the other CI run).
+The CI time was taken while layouts, a synthesis and the gate-level check ran on the
+machine. The last 2-CPU figure, 26 min 46 s, was measured before the seeds, proofs and lint
+pass of this release were added.
 
 ## Build and test
 
@@ -95,11 +93,13 @@ with line and user coverage, and each test writes its own coverage file for `mak
 | `make test` | builds and runs every unit test and every top-level test from random initial state, and prints `N passed, N failed`; tests in `dv/tests/known_issues.txt` are reported but do not fail the run |
 | `make lint` | Verilator `-Wall` and slang on the full-size build and on the reduced build (`SET_W=6`), Verilator and slang with the checkers under `default_nettype none`, and the Verible format check |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make sweep` | runs the random tests over the seeds of `dv/tests/sweep.txt` without coverage (outside CI) |
 | `make mutants` | runs the mutant table `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy) for rows whose test passes |
 | `make model` | the two protocol models under rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the full-size slice and its timing report (outside CI); `UNIT=vh_snp` synthesizes one unit as top |
 | `python3 syn/table.py` | tabulates cells, flip-flops, logic and macro area, worst setup slack and worst paths of every `make synth` run under `build/syn` |
 | `make pnr` | layout unit by unit at `SET_W=6` (outside CI); `UNIT=vh_snp` lays out one unit |
+| `make gate` | synthesizes the slice at `SET_W=6`, simulates the netlist from unknown state through reset in Icarus and runs one top-level test on it in Verilator (outside CI) |
 | `make coverage` | merges the coverage files that `make test` leaves, prints line and branch coverage per unit and the cover points of the test plan, and fails under 90%, on an unhit cover point or on a file it cannot read |
 | `make formal` | every SymbiYosys proof in `dv/formal`, one row per property with its mode, depth and result; fails on anything but a proof |
 | `.ci/run` | installs what it needs, then lint, elab, formal, test, coverage and mutants |
@@ -115,142 +115,51 @@ the cache, a mutant build recompiles only the files that its changed line reache
 is usually one. A test that runs into the time limit of `scripts/run_tests.py` is
 reported as timed out, and a mutant whose test times out is not counted as killed.
 
-### Synthesis
+## Release status
 
-`make synth` runs the OpenROAD flow for ASAP7 with `syn/config.mk` and
-`syn/constraint.sdc`. Every array over 4,096 bits is built from the fakeram and
-fakeregfile macros, and each unit is mapped on its own with the ABC area script. The
-timing report in `build/syn/<unit>_10/reports/asap7/<unit>/base/synth_timing.rpt` is
-taken at the slow corner against the 2,500 ps clock, before placement, so clock and
-reset nets are ideal and nets are not yet buffered. A flop that drives a few hundred
-loads therefore shows a delay of a nanosecond or more, which placement will mostly
-remove.
-
-With `UNIT=<module>` the unit is the top, and every one of its ports gets the same
-input or output delay as the ports of the slice (a quarter of the period). Each unit
-may thus use three quarters of the period for its half of a path to another unit, and
-two halves that both do so fail together although each unit meets timing alone. Such
-paths are seen only in the whole slice.
-
-The synchronized reset drives only asynchronous reset pins. The port handshakes that must
-be low in reset (link credits, mesh and AXI valids, AXI readies and PREADY) are gated in
-vh_home by four enable flops, one per port group (mesh in, mesh out, AXI, APB). The reset
-clears them, and they rise one cycle after its release, while every unit output still has
-its reset value. Before placement the reset net is one ideal net, so `syn/timing.tcl` does
-not time the asynchronous pins. Placement buffers the net like any other, and OpenSTA
-checks recovery and removal on it by default, but only in the assembled slice, where it
-starts at the synchronizer. In a unit layout `rst_n` is a port, which the SDC does not time.
-A one-off OpenSTA run on the vh_regs layout, with `rst_n` given the input delays of the data
-ports, shows what the check finds. Recovery met with 1,477 ps to spare through four buffers
-that placement put on the net, and removal failed by 101 ps against the 20 ps minimum input
-delay, which the flow repairs for hold on data pins but not for removal.
-
-The full slice splits as follows by the instances under
-vh_home (`python3 syn/table.py --units`). The vh_home row holds what the flow flattened
-into the top, which is vh_egr, the reset synchronizer and the logic of vh_trk outside its
-submodules.
-
-| Instance | Cells | Flops | Area (um2) | Macros | Macro area (um2) |
-|---|---|---|---|---|---|
-| u_trk | 154,272 | 13,971 | 18,410 | 0 | 0 |
-| u_lld | 126,969 | 8,249 | 14,547 | 384 | 528,000 |
-| u_sf | 86,387 | 6,165 | 10,558 | 264 | 72,600 |
-| u_dbuf | 57,631 | 6,260 | 7,492 | 27 | 7,288 |
-| u_mem | 57,573 | 6,915 | 7,453 | 7 | 1,697 |
-| u_snp | 48,052 | 6,047 | 5,958 | 1 | 275 |
-| u_arb | 36,035 | 5,624 | 4,758 | 0 | 0 |
-| u_cmp | 24,816 | 4,966 | 3,677 | 0 | 0 |
-| u_llt | 24,189 | 1,742 | 3,012 | 88 | 24,200 |
-| u_ras | 18,838 | 2,063 | 2,440 | 0 | 0 |
-| u_excl | 12,104 | 1,572 | 1,590 | 0 | 0 |
-| u_amo | 11,656 | 1,548 | 1,540 | 2 | 459 |
-| u_ing | 6,538 | 1,321 | 965 | 0 | 0 |
-| u_regs | 4,127 | 519 | 539 | 0 | 0 |
-| vh_home | 2,438 | 981 | 487 | 0 | 0 |
-
-Every unit was also synthesized on its own as top (`make synth UNIT=<unit>`), after its
-last change in logic, except vh_ing, whose check of the SnpResp state came after its run.
-Renames and the named port widths came later and change no logic. Every unit meets the
-2,500 ps clock on its own.
-
-| Unit | Cells | Flops | Macros | Worst slack (ps) |
-|---|---|---|---|---|
-| vh_trk | 160,941 | 14,428 | 0 | +49.9 |
-| vh_lld | 127,457 | 8,249 | 384 | +586 |
-| vh_sf | 88,101 | 6,165 | 264 | +228 |
-| vh_dbuf | 59,641 | 6,292 | 27 | +327 |
-| vh_mem | 57,709 | 6,915 | 7 | +367 |
-| vh_snp | 46,858 | 6,047 | 1 | +884 |
-| vh_arb | 32,744 | 5,624 | 0 | +81 |
-| vh_cmp | 24,850 | 4,966 | 0 | +832 |
-| vh_llt | 24,337 | 1,742 | 88 | +446 |
-| vh_ras | 18,856 | 2,063 | 0 | +1,282 |
-| vh_excl | 12,564 | 1,572 | 0 | +1,041 |
-| vh_amo | 11,456 | 1,548 | 2 | +635 |
-| vh_ing | 6,466 | 1,321 | 0 | +858 |
-| vh_regs | 4,128 | 519 | 0 | +1,120 |
-| vh_egr | 1,637 | 479 | 0 | +1,646 |
-
-### Layout
-
-The slice is laid out unit by unit, each unit with the configuration and constraints
-of `make synth`, at the reduced set count `SET_W=6` (64 sets in the SF, LLC tags and
-LLC data, every other figure unchanged). `make pnr` runs the units in turn and stops at
-the first that fails `syn/signoff.tcl`.
-
-One layout of the whole slice does not fit here, even at the reduced size. The set count
-shrinks the arrays but hardly the logic around them, and the logic alone is several
-hundred thousand cells, against about 40,000 cells that the flow can place and route on
-this machine in reasonable time. Nine of the fifteen units are below that size in `make
-synth UNIT=...`. The other six (vh_trk, vh_lld, vh_sf, vh_dbuf, vh_mem and vh_snp, from
-about 161,000 down to 47,000 cells) will take the longest. The reduced set count is
-still used per unit because it cuts the number of macros in vh_sf, vh_llt and vh_lld,
-which keeps macro placement tractable. vh_home itself holds only wiring, the reset
-synchronizer and the four port enables, so the units cover nearly all of the sequential
-logic. The assembly of the laid-out units is not built.
-
-Each layout below was made with `make pnr UNIT=<unit>` and passed `syn/signoff.tcl` (every
-net routed, no router DRC violation, no negative setup or hold slack at either corner
-after routing, with extracted parasitics). The cells exclude fill and tap cells, and the
-run time was taken while other jobs shared the machine.
-
-| Unit | Cells | Cell area (um2) | Core area (um2) | Setup slack (ps) | Hold slack (ps) | Router DRC | Run time |
-|---|---|---|---|---|---|---|---|
-| vh_regs | 5,056 | 613 | 1,338 | +956 | +7 | 0 | 56 min |
-| vh_excl | 12,756 | 1,706 | 4,036 | +869 | +18 | 0 | 74 min |
-
-The vh_regs layout was made from vh_regs as it stood before PREADY lost its reset gate and
-its counters were renamed.
+This is not release 1.0. Between the design and the release stand the full-size timing at
+400 MHz, the layouts of twelve units, the top-level test on the gate-level netlist, and the
+weaknesses in the known-issues list that can lose data (the silent drop of a UC copy granted
+beside a failed write).
 
 ## Known issues
 
 Each line names a failing test, a missed target, a feature not yet built or a weakness
-found by review, with its reason.
+found by review, with its reason. `doc/implementation.rst` has the synthesis and layout
+detail.
 
 - Timing at 400 MHz is met by every unit on its own (`make synth UNIT=...`) but not in the
-  full-size slice before placement (`make synth`, -1,981 ps, 2,566 failing endpoints). The
-  40 worst paths all start at the P1 set address register in `vh_trk_p0`, which drives
-  362 loads (the read address of every SF and LLC tag macro, the pin masks, the exclusive
-  monitors and the SF forward compare) through one unbuffered net of about 2,900 ps, and
-  end in the P2 pin masks, the monitors' P2 address and the SF forward flag. The interlock
-  compare already has its own copy of the set. Copies of the register per consumer group,
-  or the buffering that placement adds, are still to be shown. This was the second attempt
-  on this path; it stood at -3,004 ps before. `vh_arb` meets timing on its own by only
-  +81 ps.
-- Only vh_regs and vh_excl have been laid out (see Layout). The other units have not been
-  run through `make pnr`, and the assembly of the laid-out units is not built.
-- Recovery and removal on the reset tree are timed only in the assembled slice, because a
-  unit's `rst_n` port is a false path in `syn/constraint.sdc`. Timed like a data input, the
-  reset of the vh_regs layout fails removal by 101 ps.
-- The slice is far larger than its arrays need (see Synthesis). The largest parts are the
-  tracker entries (vh_trk, about 161,000 cells on its own, which grew by about 24,000 cells
-  with this design's P0 ports and by about 7,000 more when its timers and field store moved
-  into modules of their own), the row multiplexers of the LLC data macros inside
-  `vh_ram_1p`, the SF, vh_snp and vh_mem. Most of vh_snp is its two vectors per job
-  (unanswered and sent, 4,608 flip-flops), which are written for up to three jobs and read
-  for four in every cycle, so they cannot sit behind a one-read, one-write RAM. The arrays
-  left in flip-flops in vh_cmp, vh_mem and vh_arb are compared in parallel or are below the
-  4,096 bits from which `vh_ram_1r1w` uses a macro.
+  full-size slice before placement. The last full-size run (`make synth`, made before the
+  P1 set copies) gave -1,981 ps with 2,566 failing endpoints, 2,532 of them from the seven
+  low bits of the P1 set register in `vh_trk_p0` with about 360 loads each. That register
+  now has seven copies, one per consumer group, which survive synthesis, but a full-size
+  run with them was not finished, so whether they clear those paths is not shown. The
+  other 34 failing endpoints run from `u_amo/op_pending` into the read port of `u_dbuf`
+  (-250 ps), across two units that each use most of the period, and are not fixed.
+- The RTL fixes of this release to `vh_arb`, `vh_dbuf`, `vh_mem`, `vh_regs`, `vh_sf` and
+  `vh_trk` have not been synthesized. `vh_arb` met the clock on its own by only +81 ps
+  before its grant order table was added, and `vh_trk` by +49.9 ps before its restore and
+  replay terms.
+- Not every unit has been through `make pnr`. Three units pass (`vh_egr`, `vh_regs`, `vh_ing`). `vh_amo`, `vh_excl`, `vh_cmp`, `vh_ras` and `vh_llt` were stopped before routing finished, and `vh_arb` has not been run. The units over about 40,000
+  cells at `SET_W=6` (`vh_trk`, `vh_sf`, `vh_dbuf`, `vh_mem`, `vh_snp`, `vh_lld`) are to be
+  laid out submodule by submodule, which has not been run, and the assembly of the
+  laid-out units is not built.
+- The gate-level test was run on a netlist of the tree before this release's RTL fixes, and only its reset check finished. The flattening of the netlist and the top-level test on it (`make gate`) did not finish within the run.
+- The slice is far larger than its arrays need. The largest parts are the tracker entries
+  (`vh_trk`, about 162,000 cells on its own), the SF, `vh_snp` and `vh_mem`. Most of
+  `vh_snp` is its two vectors per job (unanswered and sent, 4,608 flip-flops), which are
+  written for up to three jobs and read for four in every cycle, so they cannot sit behind
+  a one-read, one-write RAM.
+- A CleanShared whose dirty owner never answers its snoop is closed by the
+  tracker timeout with Comp OK and nothing written to memory. The specification gives no
+  error code for this case (`clean_shared_owner_timeout` accepts OK or DERR).
+- When only one SnpData beat of a back-invalidation whose SnpResp never counted arrives,
+  the line goes into the LLC with the missing half poisoned and no `UNCONTAINED` record,
+  which the specification does not require (`bi_half_data_uncounted_resp` reports the
+  count without checking it).
+- A core whose Upgrade is granted UC while an earlier write of the line waits for a failed
+  B response holds the only good copy as a clean line, and a silent drop of that copy loses
+  the line without poison. The B error itself is logged as uncontained.
 - The specification leaves open what an uncorrectable line-buffer or write-queue error
   becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
   unpoisoned.
@@ -259,19 +168,21 @@ found by review, with its reason.
   counted). A memory beat dropped by the line buffers is logged `AXI_LATE` with address,
   RID and RRESP 0, and `vh_mem_rtn` drops the queued beats of a detached read without
   logging them.
+- The LLC data unit keeps one pending write-back of an uncorrectable beat, and a second one
+  that finds it full is dropped. A later read of a dirty line rewrites the chunk, but counts
+  the error again.
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
-  worst such read).
-- The reference monitor does not know the tracker timeout, so a test that withholds a
-  CompAck or drops a SnpResp tells the monitor, and the time the slice holds the line is
-  not checked.
-- `vh_trk_seq` (911 lines), `vh_trk` (910), `vh_dir_req` (682) and `vh_mem` (661) are past
-  the 600-line size at which a module should be split. Port lists and instance connections
-  are 388 of the lines of `vh_trk_seq`, 554 of `vh_trk` and 92 of `vh_dir_req`. A few
-  internal ports in vh_dbuf, vh_lld and vh_sf_way keep literal widths.
-- The completion bound in the specification keeps a 512-cycle internal term that has not
-  been recomputed for the design as built, and the 20-cycle atomic chain step in the
-  architecture measures 21 cycles on one seed.
+  worst such read). With the smallest `BI_TIMEOUT` settings a reinstall can evict another
+  line of a full set and start another back-invalidation, and requests to that set may
+  replay for a long time. This has not been tested.
+- `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
+  arbiter fault that the seed sweep found.
+- `vh_trk` (961 lines), `vh_trk_seq` (916), `vh_dir_req` (698), `vh_mem` (665) and
+  `vh_lld` (611) are past the 600-line size at which a module should be split. Port lists
+  and instance connections are most of the lines of `vh_trk` and `vh_trk_seq`.
+- The atomic chain step measures 23 cycles at the ports, which the completion bound uses,
+  and the architecture document still gives the 20-cycle budget of the plan.
 - The message model takes 295 s of its 300-second limit in `make model JOBS=2` while other
   builds load the machine (load average about 20 on 8 cores), and two runs under a heavier
   load were stopped at the limit.
