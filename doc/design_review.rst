@@ -270,7 +270,8 @@ Release fixes
 
 These rules came from the faults left on the known-issues list when the slice first ran
 every feature. Each row was covered by a test that failed on the design before the fix.
-Like the rows above, they have not had an independent review.
+Like the rows above, they have not had an independent review. The results are those of
+``make test`` in the last CI run.
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +290,7 @@ Like the rows above, they have not had an independent review.
      - When the entry's timeout ends the job with no SnpResp that promised data, it closes
        its line buffer and writes any data it holds into the LLC dirty, a missing chunk
        poisoned. The dropped SnpResp is logged ``RSP_STRAY``.
-     - ``bi_dropped_resp_data``, ``bi_data_uncounted_resp``, ``unit_sf``
+     - ``bi_dropped_resp_data``, ``bi_data_uncounted_resp``, ``unit_sf``: all pass
    * - C2
      - Core 2 holds a line SD and core 1 SC, and both ignore the back-invalidation. The
        reinstall makes core 1 owner, so a later ReadUnique is granted UD without a snoop to
@@ -298,7 +299,7 @@ Like the rows above, they have not had an independent review.
      - The reinstall names as owner only the evicted entry's owner, when it did not answer.
        Every other silent core goes back as a sharer. A reinstalled owner stays in the
        sharer vector.
-     - ``bi_timeout_dirty_owner``, ``bi_reinstall_dirty_high``, message model
+     - ``bi_timeout_dirty_owner``, ``bi_reinstall_dirty_high``, message model: all pass
    * - C3
      - A partial I/O write snoops the line's owner, which answers only after the tracker
        timeout. The write merges into the stale memory copy without poison.
@@ -306,22 +307,23 @@ Like the rows above, they have not had an independent review.
      - When the owner the SF listed did not answer a timed-out snoop, its data counts as
        promised home and missing, so the home copy is poisoned. A silent sharer that is not
        the owner leaves the LLC or memory copy in use.
-     - ``snoop_timeout_owner``, ``snoop_timeout_sharer``, ``snp_data_timeout_owner``,
-       ``snp_data_timeout_clean``
+     - ``snp_data_timeout_owner`` passes. ``snoop_timeout_owner``, ``snoop_timeout_sharer``
+       and ``snp_data_timeout_clean`` passed while the tests told the monitor of each dropped
+       SnpResp and fail against its own timeout model (known issues)
    * - C4
      - A victim write fails with a B error and its restore pass is replayed. A read of the
        line in that gap is granted UC while the LLC is about to hold the line dirty.
      - stale data
      - The tracker keeps the line of a replayed restore pass, and every request to it
        replays until the pass has run.
-     - ``axi_berr_restore_replay``
+     - ``axi_berr_restore_replay``: passes
    * - C5
      - The specification allowed a core in SD beside a clean LLC copy, which the message
        model forbids. A read served from the LLC would then return stale data.
      - stale data
      - A valid LLC copy, clean or dirty, means no core holds the line in UC, UD or SD. The
        RTL already kept this.
-     - message model, ``sd_beside_clean_llc``
+     - message model, ``sd_beside_clean_llc``: both pass
    * - C6
      - ``QOS_AGING`` written 0 lets the highest class win every grant, and a
        ``GRANT_RECLAIM`` below the resend time reclaims every grant before it is used.
@@ -329,14 +331,14 @@ Like the rows above, they have not had an independent review.
      - A write of 0 to ``QOS_AGING`` stores 1, and a write below 0x100 to
        ``GRANT_RECLAIM`` stores 0x100. A class owed a grant sees at most ``QOS_AGING`` + 3
        grants to other classes, which a bound assertion checks.
-     - ``qos_aging_zero``, ``qos_aging_zero_load``, ``unit_regs``, ``unit_arb``
+     - ``qos_aging_zero``, ``qos_aging_zero_load``, ``unit_regs``, ``unit_arb``: all pass
    * - C7
      - With 32 cores reading LLC hits at the egress limit, the scrubber's data reads find no
        free bank cycle and the walk stops.
      - lost scrub coverage
      - A scrub access that has waited 8 cycles takes the next bank cycle that no second
        beat or fill uses, so a walk ends within a stated bound.
-     - ``bw_llc_hit_scrub``, ``unit_lld``
+     - ``bw_llc_hit_scrub``, ``unit_lld``: both pass
    * - C8
      - A demand read finds an uncorrectable chunk in a dirty LLC line and returns it
        poisoned, but leaves the bad check bits in the array. A clean line seen by both the
@@ -345,7 +347,7 @@ Like the rows above, they have not had an independent review.
      - The read writes the beat back with the chunk poisoned and good check bits. The
        read-return path remembers the last four clean beats it reported.
      - ``lld_dirty_ue_read``, ``llc_dirty_ue_demand``, ``lld_clean_ue_once``,
-       ``llc_clean_ue_once``
+       ``llc_clean_ue_once``: all pass
    * - C9
      - WrData of a writeback, an I/O write or an atomic, or SnpData, arrives from a node
        other than the expected one and is merged into the line.
@@ -353,4 +355,21 @@ Like the rows above, they have not had an independent review.
      - Every line-buffer arm carries its expected sender. A beat from any other node is
        dropped and logged ``DAT_STRAY``.
      - ``dat_wrong_node``, ``stray_wrong_node_wb``, ``_io``, ``_amo``, ``_snp``,
-       ``unit_dbuf``
+       ``unit_dbuf``: all pass
+   * - C10
+     - A victim write fails with a B error, and before its B response the line's sharer
+       upgrades, writes the line and writes it back into the LLC. The restore pass then puts
+       the older failed line over the newer one, fully poisoned.
+     - lost write
+     - A restore pass that finds the LLC holding the line dirty, or the SF naming an owner,
+       writes nothing and frees its write-queue slot.
+     - ``berr_newer_writeback``, ``berr_newer_upgrade``, ``berr_newer_io_write``,
+       ``unit_trk``, ``unit_mem``: all pass
+   * - C11
+     - A core holds several grants of one class and resends within time, but each credited
+       request takes the lowest grant slot, so the newest grant is never used, is reclaimed,
+       and a later credited request gets RetryAck.
+     - retried request refused
+     - A credited request takes the grant of its requester and class that left the slice
+       first.
+     - ``unit_arb``, ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47 of the sweep: all pass
