@@ -42,7 +42,7 @@ gate:
 	vvp -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
 	grep -q "GATE RESET PASSED" $(GATE)/reset.log
 	yosys -q -l $(GATE)/flatten.log -p "$(foreach lib,$(CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
-	  read_verilog $(MACRO_MODELS); read_verilog $(NETLIST); hierarchy -top $(UNIT); flatten; \
+	  read_verilog $(MACRO_MODELS); read_verilog $(NETLIST); hierarchy -top $(UNIT); proc; flatten; \
 	  opt_clean; write_verilog -noattr $(GATE)/$(UNIT)_flat.v"
 	cd $(PROJECT_ROOT) && verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
 	  -Irtl/include -Idv/tb -DVH_GATE --x-assign unique --x-initial unique \
