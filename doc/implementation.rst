@@ -578,5 +578,6 @@ the array backdoor compiled out.
 The netlist used so far was synthesized at ``SET_W=6`` from the tree before this release's
 RTL fixes and before the LLC data macro change. On it the reset check passed: every control
 output was known from the third cycle of reset on, initialization ended 80 cycles after
-reset, and ID and STATUS read back. The flattening and the top-level test on the netlist
-did not finish within the run, so they have no result yet.
+reset, and ID and STATUS read back. The first flattening skipped the modules of the
+netlist that still held processes, so it was stopped. The target now runs ``proc`` before
+flattening, and the flattening and the top-level test on the netlist have no result yet.

@@ -75,7 +75,7 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | Full-size slice before the P1 set copies and the LLC data macro change: cells, area, worst setup slack before placement | 676,812 cells (67,933 flops, 773 macros), 732,331 um2 (648,121 in macros), -1,981 ps with 2,566 of 177,080 endpoints failing | 0 ps or more | `make synth` |
 | LLC data unit with 2,048-row macros | 46,054 cells and 439,118 um2, from 127,457 cells and 553,841 um2 | none stated | `make synth UNIT=vh_lld` |
 | Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs` and `vh_ing` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); the other twelve units have no finished layout | every unit passes | `make pnr UNIT=<unit>` |
-| Gate-level netlist at `SET_W=6` | from unknown state in Icarus, every control output known from the third cycle of reset, initialization done 80 cycles after reset; the top-level test on the netlist not run to completion | control outputs known after reset, one top-level test passes | `make gate` |
+| Gate-level netlist at `SET_W=6` | from unknown state in Icarus, every control output known from the third cycle of reset, initialization done 80 cycles after reset; the top-level test on the netlist not run yet | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time, 6 CPUs / 2 CPUs | 34 min 45 s on 6 CPUs, every step passing but `make test`, whose three failures the known-issues list now holds; the 2-CPU run was not measured, because the one started beside it stopped at once on the package manager's lock | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
 The CI time was taken while layouts, a synthesis and the gate-level check ran on the
@@ -144,7 +144,11 @@ detail.
   cells at `SET_W=6` (`vh_trk`, `vh_sf`, `vh_dbuf`, `vh_mem`, `vh_snp`, `vh_lld`) are to be
   laid out submodule by submodule, which has not been run, and the assembly of the
   laid-out units is not built.
-- The gate-level test was run on a netlist of the tree before this release's RTL fixes, and only its reset check finished. The flattening of the netlist and the top-level test on it (`make gate`) did not finish within the run.
+- The gate-level check (`make gate`) was run on a netlist of the tree before this release's
+  RTL fixes, and only its reset check has passed. The first flattening skipped the modules
+  of the netlist that still held processes and was stopped; the target now runs `proc`
+  before flattening, and the flattening and the top-level test on the netlist have not been
+  run since.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
   (`vh_trk`, about 162,000 cells on its own), the SF, `vh_snp` and `vh_mem`. Most of
   `vh_snp` is its two vectors per job (unanswered and sent, 4,608 flip-flops), which are
