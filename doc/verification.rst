@@ -925,9 +925,9 @@ A line counts as hit when any block that holds it ran, and a branch is each arm 
 ``if``, ``case`` item or ``?:`` that Verilator instruments. A module used in several
 places counts once, hit when any instance hit it.
 
-On the design of this tree a full run of ``scripts/run_tests.py`` reaches 99.5% of lines
-(3,891 of 3,910) and 98.9% of branches (1,460 of 1,476), and all 88 cover points, so
-``make coverage`` passes. ``cp_axi_writes_max`` is hit by the second wave of
+In the last CI run a full run of ``scripts/run_tests.py`` reached 99.6% of lines (4,022 of
+4,039) and 99.0% of branches (1,524 of 1,540), and all 88 cover points, so ``make coverage``
+passed. ``cp_axi_writes_max`` is hit by the second wave of
 ``axi_write_limit``, ``cp_ras_wq_ecc`` by ``write_queue_ecc`` and ``write_queue_ecc_held``,
 and ``cp_ras_buf_ue`` by ``line_buffer_ue``.
 
