@@ -480,7 +480,9 @@ does not hold it). "Others" are the listed cores other than the requester.
        memory, and the owner stays listed (O if it answered SD, U if UC, S otherwise).
        No owner and a dirty LLC copy: the LLC line is written to memory and marked clean.
        Comp follows the AXI write response when something was written, and at once
-       otherwise. Comp carries err DERR when that write got an error response.
+       otherwise. Comp carries err DERR when that write got an error response, and also
+       when the tracker timeout leaves the owner's dirty data unwritten (see `Tracker
+       timeout`_).
    * - MakeInvalid
      - Every listed core, the requester included, gets SnpMakeInvalid, then Comp. The LLC
        copy is dropped without a memory write, even when dirty.
@@ -713,8 +715,10 @@ wait gets its own limit.
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        An atomic returns one CompData beat of that form and writes nothing. A writeback
        or I/O write writes the line with every missing chunk poisoned, and a writeback
-       still removes its writer from the SF. SnpData counts as missing only when a
-       snoopee promised it home, or under the owner rule of the row above
+       still removes its writer from the SF. A CleanShared writes nothing to memory and
+       completes with Comp DERR, because memory may then be older than the owner's data.
+       SnpData counts as missing only when a snoopee promised it home, or under the owner
+       rule of the row above
    * - Memory read streamed to the requester
      - CompData with data 0 and every poison bit set. The AXI read keeps its slot until
        RLAST, and its late beats are dropped and logged (``AXI_LATE``)
@@ -1016,9 +1020,15 @@ its poison bit.
        and a SnpData beat arriving after the close is a stray. Data that a snoopee
        promised home and that is still missing when the timeout runs out a second time is
        completed with every missing chunk poisoned, and a dirty line then goes into the
-       LLC. That case is also logged as uncontained. Every timeout is counted and offered
-       to the log on its own, one per cycle, so entries that time out together are
-       reported in turn, lowest entry first
+       LLC. Either way of filling missing chunks with poison is also logged as
+       uncontained (``UNCONTAINED``), once for the entry: when the close poisons a chunk
+       of a line that then goes into the LLC, and when the second timeout runs out,
+       whether or not any beat arrived. For example, when a core sends only the first SnpData beat and a SnpResp
+       in state 6, the line goes into the LLC with chunks 4 to 7 poisoned, and the log
+       holds ``BI_TIMEOUT`` and then ``UNCONTAINED`` for it. Every timeout is counted and
+       offered to the log on its own, one per cycle, so entries that time out together
+       are reported in turn, lowest entry first. The ``UNCONTAINED`` record of an entry
+       follows its ``BI_TIMEOUT`` records
      - ``BI_TIMEOUT``
    * - Poisoned chunk under a partial write
      - The poison is cleared only for a chunk that the write covers completely
@@ -1296,7 +1306,7 @@ as the first entry.
      - line address
      - 0
      - write slot [15:11], uncorrectable [10], chunk [9:8], syndrome [7:0]
-   * - ``BI_TIMEOUT``
+   * - ``BI_TIMEOUT``, and the ``UNCONTAINED`` entry of a back-invalidation
      - line address
      - 0
      - entry [2:0]
