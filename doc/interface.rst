@@ -806,6 +806,21 @@ replays for a resource (a free way in a set whose ways are all pinned, an entry 
 back-invalidation buffer, write-queue slots, a data-array queue) gets it once it is free
 and its backoff has run, so it says nothing about a set whose ways stay pinned for good.
 
+Nor does the bound cover a full set whose back-invalidations keep timing out. The
+reinstall after a timeout needs a way, so in a full set it evicts another line, whose
+back-invalidation can time out in turn. While the holders of the set's lines answer later
+than B x D cycles after the job starts, the set keeps cycling lines through the buffer,
+every request that meets a pending reinstall at the directory replays, and once every
+entry of the buffer cycles lines of that set, every request that needs an entry replays
+too. Neither has a bound. With B x D of a few cycles this happens even when every core
+answers promptly, because the job times out before its snoops have left (a job sends one
+snoop per cycle, 32 cycles for 32 holders). No value of ``BI_TIMEOUT`` alone prevents it,
+because the timeout is B ticks of D cycles and D can be 1, and the smallest setting
+(``BI_TIMEOUT`` 0 and ``tick_div`` 0, each acting as 1) ends a job one to two cycles after
+it starts. The bound holds when B x D is at least 32 cycles more than the longest time a
+core takes to answer a back-invalidation snoop, because no back-invalidation then times
+out unless a core fails to answer. The reset values give 15,360 cycles.
+
 With the reset values (T = 15, D = 1,024, B = 15), S is 123,650 + W cycles. The timeouts
 dominate, and with every agent answering promptly a step is far shorter. For example, the
 atomic chain step, from one tracker handing the line on to its successor doing the same
@@ -1188,7 +1203,9 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
    * - 0x028
      - BI_TIMEOUT
      - RW
-     - limit [3:0] = 0xF, in ticks of the ``TRK_TIMEOUT`` prescaler
+     - limit [3:0] = 0xF, in ticks of the ``TRK_TIMEOUT`` prescaler (0 acts as 1). Every
+       value is stored, and the values that keep the completion bound are given under
+       `Completion bound`_
    * - 0x100
      - RAS_STATUS
      - W1C
