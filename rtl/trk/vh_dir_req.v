@@ -477,6 +477,8 @@ module vh_dir_req (
             req_p3_response_end = 1'b1;
           end else begin
             req_p3_response = 1'b1;
+            // Dirty data closed as missing is never written, so memory may be stale
+            if (data_home && ent_p3_data_missing) req_p3_response_error = VH_ERR_DERR;
           end
         end
       end else if (ent_p3_opcode == VH_REQ_MAKE_INVALID) begin
