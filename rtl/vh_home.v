@@ -372,6 +372,7 @@ module vh_home #(
   wire                               dbuf_sf_done_valid;
   wire [                VH_BI_W-1:0] dbuf_sf_done_bi;
   wire                               dbuf_sf_done_pdirty;
+  wire                               dbuf_sf_done_closed;
   wire                               dbuf_mem_rtn_ready;
   wire                               dbuf_lld_rd_ready;
   wire                               dbuf_mem_rd_ready;
@@ -912,6 +913,7 @@ module vh_home #(
       .dbuf_sf_done_valid(dbuf_sf_done_valid),
       .dbuf_sf_done_bi(dbuf_sf_done_bi),
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
+      .dbuf_sf_done_closed(dbuf_sf_done_closed),
       .lld_wr_done_valid(lld_wr_done_valid),
       .lld_wr_done_buf(lld_wr_done_buf),
       .sf_p0_req_valid(sf_p0_req_valid),
@@ -1278,6 +1280,7 @@ module vh_home #(
       .dbuf_sf_done_valid(dbuf_sf_done_valid),
       .dbuf_sf_done_bi(dbuf_sf_done_bi),
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
+      .dbuf_sf_done_closed(dbuf_sf_done_closed),
       .dbuf_mem_rtn_ready(dbuf_mem_rtn_ready),
       .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
       .dbuf_mem_rd_ready(dbuf_mem_rd_ready),

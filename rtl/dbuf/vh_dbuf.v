@@ -95,6 +95,7 @@ module vh_dbuf (
     output wire                 dbuf_sf_done_valid,
     output wire [ `VH_BI_W-1:0] dbuf_sf_done_bi,
     output wire                 dbuf_sf_done_pdirty,
+    output wire                 dbuf_sf_done_closed,
 
     // Read data
     output wire [   `VH_BEAT_W-1:0] dbuf_rd_data,
@@ -211,6 +212,7 @@ module vh_dbuf (
       .dbuf_sf_done_valid(dbuf_sf_done_valid),
       .dbuf_sf_done_bi(dbuf_sf_done_bi),
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
+      .dbuf_sf_done_closed(dbuf_sf_done_closed),
       .in_stray(in_stray),
       .stray_node(stray_node),
       .stray_info(stray_info),

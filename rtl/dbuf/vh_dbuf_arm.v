@@ -57,6 +57,7 @@ module vh_dbuf_arm (
     output reg                 dbuf_sf_done_valid,
     output reg [ `VH_BI_W-1:0] dbuf_sf_done_bi,
     output reg                 dbuf_sf_done_pdirty,
+    output reg                 dbuf_sf_done_closed,
 
     // Strays and stale drops
     output wire                     in_stray,
@@ -395,6 +396,8 @@ module vh_dbuf_arm (
     dbuf_trk_done_poison <= done_snp ? sa_poison[done_buf] : wa_poison[done_buf];
     dbuf_sf_done_bi      <= done_buf[VH_BI_W-1:0];
     dbuf_sf_done_pdirty  <= sa_pdirty[done_buf];
+    // A closed arm never completes with a beat, so its report is always a close report
+    dbuf_sf_done_closed  <= !done_fire;
   end
 
   // A queued beat dropped for a replaced arm is counted in a later cycle without an inbound

@@ -78,6 +78,7 @@ module vh_sf #(
     input  wire                  dbuf_sf_done_valid,
     input  wire [  `VH_BI_W-1:0] dbuf_sf_done_bi,
     input  wire                  dbuf_sf_done_pdirty,
+    input  wire                  dbuf_sf_done_closed,
     input  wire                  lld_wr_done_valid,
     input  wire [ `VH_BUF_W-1:0] lld_wr_done_buf,
 
@@ -340,7 +341,7 @@ module vh_sf #(
   wire bi_re_done;
   wire [2:0] bi_re_idx;
   wire bi_ev_timeout;
-  wire bi_ev_lost;
+  wire bi_ev_uncontained;
   wire [2:0] bi_ev_idx;
   wire [41:0] bi_ev_line;
   wire bi_ev_ready;
@@ -416,7 +417,7 @@ module vh_sf #(
       .pipe_re_done(bi_re_done),
       .pipe_re_idx(bi_re_idx),
       .pipe_bi_timeout(bi_ev_timeout),
-      .pipe_bi_lost(bi_ev_lost),
+      .pipe_bi_uncontained(bi_ev_uncontained),
       .pipe_bi_idx(bi_ev_idx),
       .pipe_bi_line(bi_ev_line),
       .pipe_bi_ready(bi_ev_ready),
@@ -536,6 +537,7 @@ module vh_sf #(
       .dbuf_sf_done_valid(dbuf_sf_done_valid),
       .dbuf_sf_done_bi(dbuf_sf_done_bi),
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
+      .dbuf_sf_done_closed(dbuf_sf_done_closed),
       .lld_wr_done_valid(lld_wr_done_valid),
       .lld_wr_done_buf(lld_wr_done_buf),
       .sf_p0_req_valid(sf_p0_req_valid),
@@ -544,7 +546,7 @@ module vh_sf #(
       .sf_p0_req_sla(sf_p0_req_sla),
       .trk_sf_p0_gnt(trk_sf_p0_gnt),
       .bi_ev_timeout(bi_ev_timeout),
-      .bi_ev_lost(bi_ev_lost),
+      .bi_ev_uncontained(bi_ev_uncontained),
       .bi_ev_idx(bi_ev_idx),
       .bi_ev_line(bi_ev_line)
   );

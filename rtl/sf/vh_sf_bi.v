@@ -75,6 +75,7 @@ module vh_sf_bi #(
     input  wire                  dbuf_sf_done_valid,
     input  wire [  `VH_BI_W-1:0] dbuf_sf_done_bi,
     input  wire                  dbuf_sf_done_pdirty,
+    input  wire                  dbuf_sf_done_closed,
     input  wire                  lld_wr_done_valid,
     input  wire [ `VH_BUF_W-1:0] lld_wr_done_buf,
 
@@ -85,9 +86,9 @@ module vh_sf_bi #(
     output wire [`VH_SLA_W-1:0] sf_p0_req_sla,
     input  wire                 trk_sf_p0_gnt,
 
-    // Timeout events
+    // Timeout and uncontained events
     output wire                  bi_ev_timeout,
-    output wire                  bi_ev_lost,
+    output wire                  bi_ev_uncontained,
     output wire [  `VH_BI_W-1:0] bi_ev_idx,
     output wire [`VH_LINE_W-1:0] bi_ev_line
 );
@@ -152,9 +153,11 @@ module vh_sf_bi #(
   reg  [      VH_BI_N-1:0] ent_close_pend;
   reg  [      VH_BI_N-1:0] ent_reinstall;
   reg  [              3:0] ent_timer           [0:VH_BI_N-1];
-  // Timeouts waiting for the log, the first for the snoop responses and the second for data
+  // Events waiting for the log: the timeout of the snoop responses, the timeout of data, and
+  // the uncontained record of a line filled with poison for missing data
   reg  [      VH_BI_N-1:0] ent_ev_first;
   reg  [      VH_BI_N-1:0] ent_ev_lost;
+  reg  [      VH_BI_N-1:0] ent_ev_unc;
   // Wait before a reinstall pass is asked for again after one found no way to use
   reg  [    BACKOFF_W-1:0] ent_backoff         [0:VH_BI_N-1];
   reg  [              1:0] ent_backoff_step    [0:VH_BI_N-1];
@@ -209,7 +212,7 @@ module vh_sf_bi #(
     end
   endgenerate
 
-  assign ent_ev_pend = ent_ev_first | ent_ev_lost;
+  assign ent_ev_pend = ent_ev_first | ent_ev_lost | ent_ev_unc;
 
   // P3 lookup, counting the insert now in P4. An entry named by a waiting pass request keeps its
   // line until the grant, and an entry with a timeout still to log keeps it until the log takes
@@ -370,8 +373,8 @@ module vh_sf_bi #(
     end
   end
 
-  // Timeout events, one per cycle in entry order, each entry's first timeout before its second.
-  // Data is lost when the snoopee promised it home and it never came.
+  // Events, one per cycle in entry order. An entry logs its first timeout, then its second, then
+  // its uncontained record. Data is lost when the snoopee promised it home and it never came.
   wire [2:0] ev_idx;
   wire ev_any;
 
@@ -379,9 +382,10 @@ module vh_sf_bi #(
   assign ev_any = |(ent_ev_pend);
 
   wire ev_take = ev_any && bi_ev_ready;
+  wire ev_is_timeout = ent_ev_first[ev_idx] || ent_ev_lost[ev_idx];
 
-  assign bi_ev_timeout = ev_take;
-  assign bi_ev_lost = ev_take && !ent_ev_first[ev_idx];
+  assign bi_ev_timeout = ev_take && ev_is_timeout;
+  assign bi_ev_uncontained = ev_take && !ev_is_timeout;
   assign bi_ev_idx = ev_idx;
 
   // Event line through a one-hot select of lines folded per entry. It reads as zero when no
@@ -417,6 +421,7 @@ module vh_sf_bi #(
       end
       ent_ev_first   <= {VH_BI_N{1'b0}};
       ent_ev_lost    <= {VH_BI_N{1'b0}};
+      ent_ev_unc     <= {VH_BI_N{1'b0}};
       ent_snp_done   <= {VH_BI_N{1'b0}};
       ent_dhome      <= {VH_BI_N{1'b0}};
       ent_data_done  <= {VH_BI_N{1'b0}};
@@ -450,6 +455,7 @@ module vh_sf_bi #(
                 ent_lost[k] <= 1'b1;
                 ent_close_pend[k] <= 1'b1;
                 ent_ev_lost[k] <= 1'b1;
+                ent_ev_unc[k] <= 1'b1;
               end else begin
                 ent_expired[k]  <= 1'b1;
                 ent_ev_first[k] <= 1'b1;
@@ -470,6 +476,10 @@ module vh_sf_bi #(
             if (ent_data_now[k]) begin
               ent_data_done[k] <= 1'b1;
               if (dbuf_sf_done_pdirty) ent_dirty[k] <= 1'b1;
+              // A close after the first timeout poisoned the chunks that never came, and the
+              // line goes into the LLC when any beat was dirty. Lost data is logged already.
+              if (dbuf_sf_done_closed && !ent_lost[k] && (dbuf_sf_done_pdirty || ent_dirty[k]))
+                ent_ev_unc[k] <= 1'b1;
             end
             if (ent_complete[k]) begin
               ent_reinstall[k] <= ent_expired[k] && (ent_vec[k] != {VH_CORE_N{1'b0}});
@@ -542,7 +552,8 @@ module vh_sf_bi #(
         end
         if (ev_take && ev_idx == k[2:0]) begin
           if (ent_ev_first[k]) ent_ev_first[k] <= 1'b0;
-          else ent_ev_lost[k] <= 1'b0;
+          else if (ent_ev_lost[k]) ent_ev_lost[k] <= 1'b0;
+          else ent_ev_unc[k] <= 1'b0;
         end
         if (abort_any && abort_idx == k[2:0]) ent_abort_pend[k] <= 1'b0;
         if ((close_any && close_idx == k[2:0]) || ent_data_now[k]) ent_close_pend[k] <= 1'b0;

@@ -77,7 +77,7 @@ module vh_sf_pipe #(
     output wire                      pipe_re_done,
     output wire [      `VH_BI_W-1:0] pipe_re_idx,
     input  wire                      pipe_bi_timeout,
-    input  wire                      pipe_bi_lost,
+    input  wire                      pipe_bi_uncontained,
     input  wire [      `VH_BI_W-1:0] pipe_bi_idx,
     input  wire [    `VH_LINE_W-1:0] pipe_bi_line,
     output wire                      pipe_bi_ready,
@@ -522,7 +522,8 @@ module vh_sf_pipe #(
   wire ev_plru = p4_ev_plru;
   wire ev_ue_state = p4_rec || p4_ev_state_free;
   wire ev_ue_tag = |p4_tag_ue;
-  wire ev_uncontained = ev_ue_tag || pipe_bi_lost;
+  wire ev_uncontained = ev_ue_tag || pipe_bi_uncontained;
+  wire ev_bi = pipe_bi_timeout || pipe_bi_uncontained;
   wire [47:0] ev_known_pa = {vh_line_of_sla({p4_rec_tag, p4_ev_set}, strap_slice_idx), 6'd0};
   wire [47:0] ev_set_pa = {{TAG_W{1'b0}}, p4_ev_set, 11'd0};
   wire [15:0] ev_ecc_info = {p4_ev_syn, 1'b0, p4_ev_word, p4_ev_way};
@@ -544,7 +545,7 @@ module vh_sf_pipe #(
       sf_ev_cnt[VH_EV_SF_UE_TAG] <= ev_ue_tag;
       sf_ev_cnt[VH_EV_UNCONTAINED] <= ev_uncontained;
       sf_ev_cnt[VH_EV_BI_TIMEOUT] <= pipe_bi_timeout;
-      sf_ev_valid <= ev_ce || ev_plru || ev_ue_state || ev_ue_tag || pipe_bi_timeout;
+      sf_ev_valid <= ev_ce || ev_plru || ev_ue_state || ev_ue_tag || ev_bi;
       sf_ev_node <= 7'd0;
       if (ev_ue_tag) begin
         sf_ev_class <= VH_EV_SF_UE_TAG;
@@ -554,8 +555,8 @@ module vh_sf_pipe #(
         sf_ev_class <= VH_EV_SF_UE_STATE;
         sf_ev_addr  <= p4_rec ? ev_known_pa : ev_set_pa;
         sf_ev_info  <= ev_ecc_info;
-      end else if (pipe_bi_timeout) begin
-        sf_ev_class <= VH_EV_BI_TIMEOUT;
+      end else if (ev_bi) begin
+        sf_ev_class <= pipe_bi_timeout ? VH_EV_BI_TIMEOUT : VH_EV_UNCONTAINED;
         sf_ev_addr  <= {pipe_bi_line, 6'd0};
         sf_ev_info  <= {8'd0, 1'b0, EW_BI, 1'b0, pipe_bi_idx};
       end else if (ev_ce) begin

@@ -82,6 +82,7 @@ module tb_sf;
   logic             dbuf_sf_done_valid;
   logic [      2:0] dbuf_sf_done_bi;
   logic             dbuf_sf_done_pdirty;
+  logic             dbuf_sf_done_closed;
   logic             lld_wr_done_valid;
   logic [      6:0] lld_wr_done_buf;
   wire              sf_p0_req_valid;
@@ -154,6 +155,7 @@ module tb_sf;
       .dbuf_sf_done_valid(dbuf_sf_done_valid),
       .dbuf_sf_done_bi(dbuf_sf_done_bi),
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
+      .dbuf_sf_done_closed(dbuf_sf_done_closed),
       .lld_wr_done_valid(lld_wr_done_valid),
       .lld_wr_done_buf(lld_wr_done_buf),
       .sf_p0_req_valid(sf_p0_req_valid),
@@ -740,6 +742,7 @@ module tb_sf;
         dbuf_sf_done_valid = 1;
         dbuf_sf_done_bi = 3'(dbuf_q[k].bi);
         dbuf_sf_done_pdirty = !(i >= 0 && bim[i].clean);
+        dbuf_sf_done_closed = 0;
         if (i >= 0) begin
           bim[i].data_done = 1;
           bim[i].dirty |= dbuf_sf_done_pdirty;
@@ -757,6 +760,7 @@ module tb_sf;
           dbuf_sf_done_valid = 1;
           dbuf_sf_done_bi = 3'(close_q[k].bi);
           dbuf_sf_done_pdirty = 0;
+          dbuf_sf_done_closed = 1;
           if (i >= 0) bim[i].data_done = 1;
           close_q.delete(k);
           break;
@@ -1212,6 +1216,7 @@ module tb_sf;
     dbuf_sf_done_valid = 0;
     dbuf_sf_done_bi = 0;
     dbuf_sf_done_pdirty = 0;
+    dbuf_sf_done_closed = 0;
     lld_wr_done_valid = 0;
     lld_wr_done_buf = 0;
     trk_sf_p0_gnt = 0;
