@@ -747,8 +747,8 @@ its REQ flit reaching the slice, where
    S = 4 x T x D + 2 x (2 x B x D + 32) + W + 706
 
 Here n is the number of earlier accepted requests to the same line still in the slice when
-the REQ flit arrives, T the ``TRK_TIMEOUT`` limit, D its tick divider and B the
-``BI_TIMEOUT`` limit, each counted as 1 when it is 0. W is the longest time memory takes to
+the REQ flit arrives, T the ``TRK_TIMEOUT`` limit and D its tick divider, each counted as
+1 when it is 0, and B the ``BI_TIMEOUT`` limit. W is the longest time memory takes to
 answer a write, from AWVALID to its B, and A is 10. A cycle in which the slice holds no
 credit on one of its outbound channels is not counted, because a completion that waits for
 a credit waits for the mesh. The last message is the last CompData beat, the Comp, or the
@@ -808,18 +808,20 @@ and its backoff has run, so it says nothing about a set whose ways stay pinned f
 
 Nor does the bound cover a full set whose back-invalidations keep timing out. The
 reinstall after a timeout needs a way, so in a full set it evicts another line, whose
-back-invalidation can time out in turn. While the holders of the set's lines answer later
-than B x D cycles after the job starts, the set keeps cycling lines through the buffer,
-every request that meets a pending reinstall at the directory replays, and once every
-entry of the buffer cycles lines of that set, every request that needs an entry replays
-too. Neither has a bound. With B x D of a few cycles this happens even when every core
-answers promptly, because the job times out before its snoops have left (a job sends one
-snoop per cycle, 32 cycles for 32 holders). No value of ``BI_TIMEOUT`` alone prevents it,
-because the timeout is B ticks of D cycles and D can be 1, and the smallest setting
-(``BI_TIMEOUT`` 0 and ``tick_div`` 0, each acting as 1) ends a job one to two cycles after
-it starts. The bound holds when B x D is at least 32 cycles more than the longest time a
-core takes to answer a back-invalidation snoop, because no back-invalidation then times
-out unless a core fails to answer. The reset values give 15,360 cycles.
+back-invalidation can time out in turn. While the holders of the set's lines answer too
+late, the set keeps cycling lines through the buffer, every request that meets a pending
+reinstall at the directory replays, and once every entry of the buffer cycles lines of
+that set, every request that needs an entry replays too. Neither has a bound.
+
+A back-invalidation job times out on the B-th tick of the prescaler after it starts, so
+between (B - 1) x D + 1 and B x D cycles later. It sends one snoop per cycle (32 cycles
+for 32 holders). With one tick (B of 1) the timeout could come a cycle after the start,
+before any snoop had left, and even cores that answer at once would be reinstalled, so a
+write of less than 2 to ``BI_TIMEOUT`` stores 2. No back-invalidation then times out, and
+no storm starts, as long as the SnpResp of every core reaches the slice within
+(B - 1) x D - 32 cycles after its snoop leaves. That is D - 32 cycles at the smallest
+setting and 14,304 cycles with the reset values. A small ``tick_div`` leaves cores little time even at the largest limit
+(14 x D - 32 cycles), and a core that never answers can start a storm at any setting.
 
 With the reset values (T = 15, D = 1,024, B = 15), S is 123,650 + W cycles. The timeouts
 dominate, and with every agent answering promptly a step is far shorter. For example, the
@@ -1203,9 +1205,8 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
    * - 0x028
      - BI_TIMEOUT
      - RW
-     - limit [3:0] = 0xF, in ticks of the ``TRK_TIMEOUT`` prescaler (0 acts as 1). Every
-       value is stored, and the values that keep the completion bound are given under
-       `Completion bound`_
+     - limit [3:0] = 0xF, in ticks of the ``TRK_TIMEOUT`` prescaler. A write of less than
+       2 stores 2, without PSLVERR (see `Completion bound`_)
    * - 0x100
      - RAS_STATUS
      - W1C

@@ -14,7 +14,8 @@ module vh_regs_chk (
     input wire        apb_pslverr,
     input wire        reg_ras_valid,
     input wire [15:0] cfg_grant_reclaim,
-    input wire [ 7:0] cfg_qos_aging
+    input wire [ 7:0] cfg_qos_aging,
+    input wire [ 3:0] cfg_bi_timeout
 );
 
   // Requester side
@@ -63,6 +64,9 @@ module vh_regs_chk (
 
   a_reclaim_floor :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_grant_reclaim >= 16'h0100);
+
+  a_bi_timeout_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_bi_timeout >= 4'd2);
 
   a_ras_once :
   assert property (@(posedge clk) disable iff (!rst_n) reg_ras_valid |=> !reg_ras_valid);

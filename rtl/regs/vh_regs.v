@@ -132,14 +132,19 @@ module vh_regs (
   endfunction
 
   // Clamps at write. An aging of 0 would let the highest class win every grant, and a grant
-  // reclaimed before its requester can resend would be lost again on every retry.
+  // reclaimed before its requester can resend would be lost again on every retry. A
+  // back-invalidation limit of one tick can end a job a cycle after it starts, and in a full set
+  // every such timeout evicts another line through its reinstall.
   localparam [31:0] GRANT_RECLAIM_MIN = {16'd0, VH_MIN_GRANT_RECLAIM};
   localparam [31:0] QOS_AGING_MIN = {24'd0, VH_MIN_QOS_AGING};
+  localparam [31:0] BI_TIMEOUT_MIN = {28'd0, VH_MIN_BI_TIMEOUT};
 
   wire [31:0] reclaim_merged = merge(grant_reclaim_reg, apb_pwdata, wmask, GRANT_RECLAIM_MASK);
   wire [31:0] aging_merged = merge(qos_aging_reg, apb_pwdata, wmask, QOS_AGING_MASK);
   wire [31:0] reclaim_write = (reclaim_merged < GRANT_RECLAIM_MIN) ? GRANT_RECLAIM_MIN : reclaim_merged;
   wire [31:0] aging_write = (aging_merged < QOS_AGING_MIN) ? QOS_AGING_MIN : aging_merged;
+  wire [31:0] bi_merged = merge(bi_timeout_reg, apb_pwdata, wmask, BI_TIMEOUT_MASK);
+  wire [31:0] bi_write = (bi_merged < BI_TIMEOUT_MIN) ? BI_TIMEOUT_MIN : bi_merged;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,8 +165,7 @@ module vh_regs (
         VH_REG_QOS_AGING: qos_aging_reg <= aging_write;
         VH_REG_SCRUB_CTRL:
         scrub_ctrl_reg <= merge(scrub_ctrl_reg, apb_pwdata, wmask, SCRUB_CTRL_MASK);
-        VH_REG_BI_TIMEOUT:
-        bi_timeout_reg <= merge(bi_timeout_reg, apb_pwdata, wmask, BI_TIMEOUT_MASK);
+        VH_REG_BI_TIMEOUT: bi_timeout_reg <= bi_write;
         default: ;
       endcase
     end

@@ -183,6 +183,11 @@ module vh_sf_bi #(
   reg  [      VH_BI_N-1:0] look_p3_match;
   wire [     VH_SLA_W-1:0] ins_sla;
 
+  // A run ends on the limit-th tick, 0 acting as 1, as the tracker timeout does
+  wire [              3:0] timer_last;
+
+  assign timer_last = (cfg_bi_timeout == 4'd0) ? 4'd0 : cfg_bi_timeout - 4'd1;
+
   genvar gi;
   generate
     for (gi = 0; gi < VH_BI_N; gi = gi + 1) begin : g_flags
@@ -200,7 +205,7 @@ module vh_sf_bi #(
       // The timer runs twice at most: once for the snoop responses, and once more for data that
       // a snoopee promised home
       assign ent_expire[gi] = (ent_state[gi] == ST_WAIT) && trk_tick &&
-          (ent_timer[gi] == cfg_bi_timeout) && (ent_snp_done[gi] ?
+          (ent_timer[gi] == timer_last) && (ent_snp_done[gi] ?
           (ent_dhome[gi] && !ent_lost[gi] && !ent_data_now[gi]) : !ent_expired[gi]);
       // After a timeout the line buffer is always waited for, because a core whose SnpResp never
       // counted may still have sent the only dirty copy

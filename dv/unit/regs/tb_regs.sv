@@ -405,8 +405,21 @@ module tb_regs;
     read_check(12'h01c, 32'h0000_3401);
     write(12'h01c, 32'h0000_0000, 4'b0010);
     read_check(12'h01c, 32'h0000_0100);
+    write(12'h028, 32'h0);
+    read_check(12'h028, 32'd2);
+    check("cfg_bi_timeout after a write of 0", cfg_bi_timeout, 4'd2);
+    write(12'h028, 32'hffff_fff1);
+    read_check(12'h028, 32'd2);
+    write(12'h028, 32'd3);
+    read_check(12'h028, 32'd3);
+    check("cfg_bi_timeout after a write of 3", cfg_bi_timeout, 4'd3);
+    write(12'h028, 32'h0, 4'b1110);
+    read_check(12'h028, 32'd3);
+    write(12'h028, 32'h0000_0010);
+    read_check(12'h028, 32'd2);
     write(12'h020, 32'd16);
     write(12'h01c, 32'h0000_1000);
+    write(12'h028, 32'd15);
 
     // Performance counters
     for (int i = 0; i < 12; i++) write(12'h300 + 12'(4 * i), 32'd0);

@@ -1357,9 +1357,10 @@ module tb_sf;
     check_events("plru CE");
     drain_all();
 
-    // Timed-out back-invalidation without data, set otherwise idle: the entry puts the unanswered
-    // cores back with a pass of its own and frees within the bound
-    cfg_bi_timeout = 4'd1;
+    // Timed-out back-invalidation without data, set otherwise idle, at the smallest limit a write
+    // stores: the entry puts the unanswered cores back with a pass of its own and frees within
+    // the bound
+    cfg_bi_timeout = 4'd2;
     tick_period = 10;
     snp_mode = MODE_TIMEOUT;
     set = 5;
