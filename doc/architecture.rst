@@ -252,6 +252,14 @@ and the entry asks for a BIA pass like any entry with data home, with a missing 
 poisoned. The close adds a few cycles to a timeout without data, and ``unit_sf`` still
 sees such an entry free within 15 to 18 cycles of its timeout, inside the 32-cycle bound.
 
+The line buffer marks a done that comes from a close with ``dbuf_sf_done_closed``. A closed
+arm never completes with a beat, so the flag is set exactly for close reports. When a
+closed buffer reports dirty data after the first timeout, the entry has made poison out of
+missing chunks and queues an ``UNCONTAINED`` record. A second timeout with data still
+missing queues one as well. The entry offers its records to the log one per cycle, its
+``BI_TIMEOUT`` records first, and keeps its slot until the last one is taken, because the
+record reads the entry's line.
+
 Data path
 ---------
 

@@ -373,3 +373,33 @@ Like the rows above, they have not had an independent review. The results are th
      - A credited request takes the grant of its requester and class that left the slice
        first.
      - ``unit_arb``, ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47 of the sweep: all pass
+   * - C12
+     - The dirty owner of a line never answers the SnpCleanShared of an I/O agent. The
+       tracker timeout closes the request with Comp OK and nothing written, so the agent
+       takes memory as current while the only current copy is still in the core.
+     - stale data
+     - When the timeout leaves the owner's dirty data unwritten (no answer, or data promised
+       home and missing), the CleanShared completes with Comp DERR. Nothing is written, the
+       SF entry stays as it was and the timeout is logged ``TRK_TIMEOUT``.
+     - ``clean_shared_owner_timeout``: the Comp carries DERR, and the test fails on its
+       reference monitor, which still expects OK (known issue)
+   * - C13
+     - Core 1 answers a back-invalidation with only the first SnpData beat and a SnpResp in
+       an undefined state. The line goes into the LLC with chunks 4 to 7 poisoned, but
+       nothing reports that the slice made the poison.
+     - unlogged error
+     - A closed line buffer whose dirty line goes into the LLC logs ``UNCONTAINED`` with the
+       line address and the entry, after the entry's ``BI_TIMEOUT`` record. Data promised
+       home and still missing at the second timeout logs the same record.
+     - ``bi_half_data_uncounted_resp`` (one record counted and logged),
+       ``missing_snoop_data_bi``, ``unit_sf``: all pass
+   * - C14
+     - With ``BI_TIMEOUT`` at 0 a back-invalidation job could time out a cycle after it
+       started, before its snoops had left. In a full set every reinstall then evicts
+       another line whose back-invalidation times out too, and requests to the set replay
+       without bound.
+     - starvation
+     - A back-invalidation times out on the limit-th tick, and a write of less than 2 to
+       ``BI_TIMEOUT`` stores 2, so a job lasts more than one full tick. The storm stays
+       possible when cores answer later than (B - 1) x D - 32 cycles after the snoop.
+     - ``unit_regs``, ``unit_sf``: not yet run. The storm test is not written yet

@@ -154,13 +154,6 @@ detail.
   `vh_snp` is its two vectors per job (unanswered and sent, 4,608 flip-flops), which are
   written for up to three jobs and read for four in every cycle, so they cannot sit behind
   a one-read, one-write RAM.
-- A CleanShared whose dirty owner never answers its snoop is closed by the
-  tracker timeout with Comp OK and nothing written to memory. The specification gives no
-  error code for this case (`clean_shared_owner_timeout` accepts OK or DERR).
-- When only one SnpData beat of a back-invalidation whose SnpResp never counted arrives,
-  the line goes into the LLC with the missing half poisoned and no `UNCONTAINED` record,
-  which the specification does not require (`bi_half_data_uncounted_resp` reports the
-  count without checking it).
 - A core whose Upgrade is granted UC while an earlier write of the line waits for a failed
   B response holds the only good copy as a clean line, and a silent drop of that copy loses
   the line without poison. The B error itself is logged as uncontained.
@@ -177,9 +170,13 @@ detail.
   the error again.
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
-  worst such read). With the smallest `BI_TIMEOUT` settings a reinstall can evict another
-  line of a full set and start another back-invalidation, and requests to that set may
-  replay for a long time. This has not been tested.
+  worst such read).
+- A full SF set whose back-invalidations keep timing out cycles its lines through the
+  back-invalidation buffer, because each reinstall evicts another line, and requests to
+  the set replay without bound. A write of less than 2 to `BI_TIMEOUT` stores 2, so a job
+  lasts more than one tick, but a `tick_div` shorter than the cores' snoop answer time plus
+  32 cycles, or a core that never answers, can still start such a storm. No test drives one
+  yet.
 - `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
   arbiter fault that the seed sweep found.
 - `vh_trk` (961 lines), `vh_trk_seq` (916), `vh_dir_req` (698), `vh_mem` (665) and
