@@ -401,5 +401,5 @@ Like the rows above, they have not had an independent review. The results are th
      - starvation
      - A back-invalidation times out on the limit-th tick, and a write of less than 2 to
        ``BI_TIMEOUT`` stores 2, so a job lasts more than one full tick. The storm stays
-       possible when cores answer later than (B - 1) x D - 32 cycles after the snoop.
+       possible when a SnpResp comes later than (B - 1) x D cycles after the job start.
      - ``unit_regs``, ``unit_sf``: not yet run. The storm test is not written yet

@@ -814,14 +814,15 @@ reinstall at the directory replays, and once every entry of the buffer cycles li
 that set, every request that needs an entry replays too. Neither has a bound.
 
 A back-invalidation job times out on the B-th tick of the prescaler after it starts, so
-between (B - 1) x D + 1 and B x D cycles later. It sends one snoop per cycle (32 cycles
-for 32 holders). With one tick (B of 1) the timeout could come a cycle after the start,
-before any snoop had left, and even cores that answer at once would be reinstalled, so a
-write of less than 2 to ``BI_TIMEOUT`` stores 2. No back-invalidation then times out, and
-no storm starts, as long as the SnpResp of every core reaches the slice within
-(B - 1) x D - 32 cycles after its snoop leaves. That is D - 32 cycles at the smallest
-setting and 14,304 cycles with the reset values. A small ``tick_div`` leaves cores little time even at the largest limit
-(14 x D - 32 cycles), and a core that never answers can start a storm at any setting.
+between (B - 1) x D + 1 and B x D cycles later. With one tick (B of 1) the timeout could
+come a cycle after the start, before any snoop had left, and even cores that answer at
+once would be reinstalled, so a write of less than 2 to ``BI_TIMEOUT`` stores 2. No
+back-invalidation then times out, and no storm starts, as long as every SnpResp of a job
+reaches the slice within (B - 1) x D cycles of the job start. That is D cycles at the
+smallest setting and 14,336 cycles with the reset values. The time includes sending the
+snoops, one per cycle (32 cycles for 32 holders). A small ``tick_div`` leaves the cores
+little time even at the largest limit (14 x D cycles), and a core that never answers can
+start a storm at any setting.
 
 With the reset values (T = 15, D = 1,024, B = 15), S is 123,650 + W cycles. The timeouts
 dominate, and with every agent answering promptly a step is far shorter. For example, the

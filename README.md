@@ -174,9 +174,9 @@ detail.
 - A full SF set whose back-invalidations keep timing out cycles its lines through the
   back-invalidation buffer, because each reinstall evicts another line, and requests to
   the set replay without bound. A write of less than 2 to `BI_TIMEOUT` stores 2, so a job
-  lasts more than one tick, but a `tick_div` shorter than the cores' snoop answer time plus
-  32 cycles, or a core that never answers, can still start such a storm. No test drives one
-  yet.
+  lasts more than one tick, but a `tick_div` shorter than the time a back-invalidation
+  takes to collect its SnpResps, or a core that never answers, can still start such a
+  storm. No test drives one yet.
 - `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
   arbiter fault that the seed sweep found.
 - `vh_trk` (961 lines), `vh_trk_seq` (916), `vh_dir_req` (698), `vh_mem` (665) and
