@@ -299,11 +299,15 @@ module vh_sf_bi #(
   // Pass request, held until granted. An entry with data home asks for a BIA pass that fills the
   // LLC, a holding entry for a reinstall pass. Data passes go first, and a holding entry whose
   // last pass found every way pinned waits out its backoff, so a reinstall that keeps failing
-  // neither holds them up nor takes many P0 slots.
-  wire               req_data = |ent_req;
-  wire [VH_BI_N-1:0] req_cand = req_data ? ent_req : (ent_hold & ~ent_waiting);
-  wire [        2:0] req_pick_idx;
-  wire               req_any;
+  // neither holds them up nor takes many P0 slots. A holding entry is not picked while an op in
+  // P3 may carry its reinstall or P4 does it. The P3 check saw the entry unlocked, so P4 could
+  // give the entry's own slot to the victim and change its line under the new request.
+  wire req_data = |ent_req;
+  wire [VH_BI_N-1:0] re_now = bi_re_done ? (8'd1 << bi_re_idx) : 8'd0;
+  wire [VH_BI_N-1:0] req_cand = req_data ? ent_req :
+      (ent_hold & ~ent_waiting & ~ent_reinstall_match & ~re_now);
+  wire [2:0] req_pick_idx;
+  wire req_any;
 
   assign req_pick_idx = first_of8(req_cand);
   assign req_any = |(req_cand);
