@@ -72,6 +72,7 @@ class vh_tb_mem;
   wr_t b_cur;
 
   int rd_count[line_t];
+  int last_rid[line_t];
   int wr_count[line_t];
   int rd_total;
   int wr_total;
@@ -238,6 +239,7 @@ class vh_tb_mem;
       if (rd_out > rd_out_peak) rd_out_peak = rd_out;
       if (rd_out > VH_AXI_RD_N) env.fail($sformatf("%0d AXI reads outstanding", rd_out));
       rd_total++;
+      last_rid[r.line] = id;
       if (rd_count.exists(r.line)) rd_count[r.line]++;
       else rd_count[r.line] = 1;
     end

@@ -492,6 +492,8 @@ class vh_tb_node;
       env.fail($sformatf("%s: CompData err %0d, expected DERR", t.describe(), t.err));
 
     // A read closed by the tracker timeout returns zeros, all poisoned
+    if (t.timeout_ok && t.data == '0 && t.psn == (is_atomic(t.opc) ? 8'h0f : 8'hff))
+      t.expect_poison = 1;
     if (t.expect_poison) begin
       lpsn_t want = is_atomic(t.opc) ? 8'h0f : 8'hff;
       if (t.data != '0 || t.psn != want)

@@ -51,6 +51,8 @@ class vh_tb_txn;
   bit dup_ack;
   bit extra_beat;
   bit expect_poison;
+  // Either the data or the zeros of a tracker timeout, when the test sweeps across it
+  bit timeout_ok;
   bit allow_ud;
 
   function new(int node, bit [4:0] opc, bit [47:0] addr, bit [2:0] size);
