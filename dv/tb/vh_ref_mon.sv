@@ -214,6 +214,12 @@ module vh_ref_mon (
   logic [7:0] read_psn[line_t];
   int unsigned pending_grants[int];
   int unsigned live_grants[int];
+  longint grant_left[int][$];
+  int unsigned reclaim_cycles;
+  int unsigned reclaims_sure;
+  int unsigned reclaims_maybe;
+  longint reclaim_times[$];
+  bit reclaim_keys[int];
   int unsigned wbpend_count[int];
   int unsigned serial_next;
   int unsigned crd_in[4];
@@ -498,6 +504,59 @@ module vh_ref_mon (
     foreach (reqs[i]) if (!reqs[i].closed && reqs[i].line == line) reqs[i].t_hi = now;
   endfunction
 
+  // Grant reclaim
+  // A credited resend takes the grant of its requester and class that left first, and a grant
+  // not used within GRANT_RECLAIM cycles is reclaimed. The slice may reclaim a few cycles either
+  // side of the deadline (one per cycle, none in a cycle that logs a late grant), so a resend
+  // that arrives near it may find the grant or the next one, and we count it as either.
+  localparam longint RECLAIM_SLACK = 32;
+
+  function automatic void expire_grants();
+    foreach (grant_left[key])
+    while (grant_left[key].size() > 0
+           && now - grant_left[key][0] > longint'(reclaim_cycles) + RECLAIM_SLACK) begin
+      void'(grant_left[key].pop_front());
+      reclaims_sure++;
+      reclaim_times.push_back(now);
+      reclaim_keys[key] = 1;
+    end
+  endfunction
+
+  function automatic bit near_reclaim(longint left);
+    return now - left > longint'(reclaim_cycles) - RECLAIM_SLACK;
+  endfunction
+
+  function automatic void use_grant(int key);
+    if (!grant_left.exists(key) || grant_left[key].size() == 0) return;
+    if (near_reclaim(grant_left[key][0])) begin
+      reclaims_maybe++;
+      reclaim_keys[key] = 1;
+    end
+    void'(grant_left[key].pop_front());
+  endfunction
+
+  function automatic bit reclaim_possible(int key);
+    if (reclaim_keys.exists(key)) return 1;
+    if (grant_left.exists(key))
+      foreach (grant_left[key][i]) if (near_reclaim(grant_left[key][i])) return 1;
+    return 0;
+  endfunction
+
+  function automatic void check_reclaim_count(logic [31:0] value);
+    longint low = 0;
+    longint high = longint'(reclaims_sure) + longint'(reclaims_maybe);
+    foreach (reclaim_times[i]) if (reclaim_times[i] + 8 < now) low++;
+    low -= longint'(reclaims_maybe);
+    foreach (grant_left[key])
+    foreach (grant_left[key][i]) if (near_reclaim(grant_left[key][i])) high++;
+    expect_eq(longint'(value) >= low && longint'(value) <= high, $sformatf(
+              "ERR_CNT[GRANT_RECLAIM] reads %0d, expected %0d to %0d reclaimed grants",
+              value,
+              low < 0 ? 0 : low,
+              high
+              ));
+  endfunction
+
   // Registers and records seen through the APB port
 
   function automatic void set_step();
@@ -546,6 +605,15 @@ module vh_ref_mon (
                     ));
       end
       3: begin
+        if (log_info_valid[entry] && log_addr_valid[entry] && log_info[entry][31]
+            && log_info[entry][4:0] == VH_EV_GRANT_RECLAIM)
+          expect_eq(log_addr[entry] == 0 && reclaim_possible(
+                    int'(log_info[entry][14:8]) * 4 + int'(value[15:14])), $sformatf(
+                    "GRANT_RECLAIM record for node %0d class %0d address %h, which had no grant to reclaim",
+                    log_info[entry][14:8],
+                    value[15:14],
+                    log_addr[entry]
+                    ));
         if (!log_info_valid[entry] || !log_addr_valid[entry] || !log_info[entry][31]
             || log_info[entry][4:0] != VH_EV_TRK_TIMEOUT)
           return;
@@ -582,6 +650,16 @@ module vh_ref_mon (
         set_step();
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) timeout_times.delete();
+      if (apb_paddr == VH_REG_GRANT_RECLAIM) begin
+        if (apb_pstrb[0]) reclaim_cycles[7:0] = apb_pwdata[7:0];
+        if (apb_pstrb[1]) reclaim_cycles[15:8] = apb_pwdata[15:8];
+        if (reclaim_cycles < 32'h100) reclaim_cycles = 32'h100;
+      end
+      if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_GRANT_RECLAIM)) begin
+        reclaims_sure  = 0;
+        reclaims_maybe = 0;
+        reclaim_times.delete();
+      end
       if (apb_paddr == VH_REG_RAS_LOG_CTRL && apb_pstrb[3] && apb_pwdata[31])
         for (int e = 0; e < 9; e++) log_info_valid[e] = 0;
       return;
@@ -604,6 +682,8 @@ module vh_ref_mon (
     end
     if (apb_paddr >= VH_REG_RAS_FIRST_INFO && apb_paddr <= VH_REG_RAS_FIRST_SYN)
       check_log_word(8, int'(apb_paddr - VH_REG_RAS_FIRST_INFO) / 4, apb_prdata);
+    if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_GRANT_RECLAIM))
+      check_reclaim_count(apb_prdata);
   endfunction
 
   // Field helpers
@@ -1023,6 +1103,7 @@ module vh_ref_mon (
     if (flit[VH_REQ_CRD_BIT] && req.kind != K_MALFORMED) begin
       key = int'(req.src) * 4 + int'(req.qos);
       if (live_grants.exists(key) && live_grants[key] > 0) live_grants[key]--;
+      use_grant(key);
     end
 
     if (find_req(req.src, req.txnid) >= 0)
@@ -1073,6 +1154,7 @@ module vh_ref_mon (
       else begin
         pending_grants[key]--;
         live_grants[key] = live_grants.exists(key) ? live_grants[key] + 1 : 1;
+        grant_left[key].push_back(now);
         pass();
       end
       return;
@@ -2013,6 +2095,12 @@ module vh_ref_mon (
     bi_limit = VH_RST_BI_TIMEOUT;
     pending_grants.delete();
     live_grants.delete();
+    grant_left.delete();
+    reclaim_cycles = 32'h1000;
+    reclaims_sure  = 0;
+    reclaims_maybe = 0;
+    reclaim_times.delete();
+    reclaim_keys.delete();
     wbpend_count.delete();
     serial_next = 1;
     for (int c = 0; c < 4; c++) crd_in[c] = 0;
@@ -2113,6 +2201,7 @@ module vh_ref_mon (
       if (axi_bvalid && axi_bready) take_b();
       if (axi_arvalid && axi_arready) take_ar();
       if (axi_rvalid && axi_rready) take_r();
+      expire_grants();
       check_timers();
       check_bounds();
       sweep();

@@ -292,6 +292,13 @@
     expect_count(VH_EV_TRK_TIMEOUT, 0, "malformed mix");
     expect_count(VH_EV_WB_UNLISTED, 0, "malformed mix");
     expect_count(VH_EV_LATE_GRANT, 0, "malformed mix");
+
+    // The reference monitor checks this read against the grants it saw go unused
+    begin
+      int reclaimed;
+      read_count(VH_EV_GRANT_RECLAIM, reclaimed);
+      $display("malformed mix: %0d grants reclaimed", reclaimed);
+    end
     env.check_trackers_free();
 
     // 64 new requests, 16 per class, all accepted at once. The caches are made large
