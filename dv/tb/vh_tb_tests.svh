@@ -151,6 +151,11 @@ class vh_tb_tests;
       "qos_aging_zero": t_qos_aging_zero();
       "lld_dirty_ue_read": t_lld_dirty_ue_read();
       "lld_clean_ue_once": t_lld_clean_ue_once();
+      "lld_ue_scrub_demand": t_lld_ue_scrub_demand();
+      "axi_late_detached": t_axi_late_detached();
+      "axi_late_rresp": t_axi_late_rresp();
+      "bi_storm_min_timeout": t_bi_storm_min_timeout();
+      "bi_storm_reset_timeout": t_bi_storm_reset_timeout();
       "dat_wrong_node": t_dat_wrong_node();
       "bi_data_uncounted_resp": t_bi_data_uncounted_resp();
       "bi_reinstall_dirty_high": t_bi_reinstall_dirty_high();
@@ -904,4 +909,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_dbuf.svh"
   `include "vh_tb_tests_release.svh"
   `include "vh_tb_tests_probe.svh"
+  `include "vh_tb_tests_drop.svh"
 endclass
