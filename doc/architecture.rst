@@ -211,7 +211,10 @@ and waits 16, 32, 64 and then 128 cycles before it asks again, so a set that sta
 costs few P0 slots. A reinstall that needs an SF victim normally needs a free entry, but an
 entry with nothing else to do gives its own slot to the victim in the same cycle, so a full
 buffer cannot hold the reinstall up. An entry named by a waiting pass request is not handed
-out again before the grant, because the request carries the entry's line.
+out again before the grant, because the request carries the entry's line. For the same
+reason a holding entry is not locked for its own pass while an op in P3 or P4 takes its
+reinstall. P3 decides on the own slot a cycle before P4 inserts the victim, and a lock taken
+in between would see the entry's line change under it.
 
 The state a reinstall writes depends on where the current data is and on who the evicted
 line named as owner. If a snoopee promised data home or sent dirty data, or the LLC holds
