@@ -399,7 +399,7 @@ Like the rows above, they have not had an independent review. The results are th
        another line whose back-invalidation times out too, and requests to the set replay
        without bound.
      - starvation
-     - A back-invalidation times out on the limit-th tick, and a write of less than 2 to
-       ``BI_TIMEOUT`` stores 2, so a job lasts more than one full tick. The storm stays
+     - A back-invalidation times out on the limit-th tick, and a write of less than 3 to
+       ``BI_TIMEOUT`` stores 3, so a job lasts at least two full ticks. The storm stays
        possible when a SnpResp comes later than (B - 1) x D cycles after the job start.
      - ``unit_regs``, ``unit_sf``: not yet run. The storm test is not written yet

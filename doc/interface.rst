@@ -816,10 +816,11 @@ that set, every request that needs an entry replays too. Neither has a bound.
 A back-invalidation job times out on the B-th tick of the prescaler after it starts, so
 between (B - 1) x D + 1 and B x D cycles later. With one tick (B of 1) the timeout could
 come a cycle after the start, before any snoop had left, and even cores that answer at
-once would be reinstalled, so a write of less than 2 to ``BI_TIMEOUT`` stores 2. No
-back-invalidation then times out, and no storm starts, as long as every SnpResp of a job
-reaches the slice within (B - 1) x D cycles of the job start. That is D cycles at the
-smallest setting and 14,336 cycles with the reset values. The time includes sending the
+once would be reinstalled. A write of less than 3 to ``BI_TIMEOUT`` therefore stores 3, so
+a job lasts at least two full ticks. No back-invalidation then times out, and no storm
+starts, as long as every SnpResp of a job reaches the slice within (B - 1) x D cycles of
+the job start. That is 2 x D cycles at the smallest setting and 14,336 cycles with the
+reset values. The time includes sending the
 snoops, one per cycle (32 cycles for 32 holders). A small ``tick_div`` leaves the cores
 little time even at the largest limit (14 x D cycles), and a core that never answers can
 start a storm at any setting.
@@ -1207,7 +1208,7 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
      - BI_TIMEOUT
      - RW
      - limit [3:0] = 0xF, in ticks of the ``TRK_TIMEOUT`` prescaler. A write of less than
-       2 stores 2, without PSLVERR (see `Completion bound`_)
+       3 stores 3, without PSLVERR (see `Completion bound`_)
    * - 0x100
      - RAS_STATUS
      - W1C

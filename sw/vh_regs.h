@@ -68,8 +68,8 @@
 #define VH_BI_TIMEOUT_SHIFT          0
 #define VH_BI_TIMEOUT_MASK           0x0000000Fu
 #define VH_BI_TIMEOUT_RESET          0x0000000Fu
-/* A write of less than 2 stores 2, without PSLVERR */
-#define VH_BI_TIMEOUT_MIN            0x00000002u
+/* A write of less than 3 stores 3, without PSLVERR */
+#define VH_BI_TIMEOUT_MIN            0x00000003u
 
 /* RAS: status (W1C, one bit per event class), interrupt enable (RW, reset 0) */
 #define VH_REG_RAS_STATUS            0x100u

@@ -66,7 +66,7 @@ module vh_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cfg_grant_reclaim >= 16'h0100);
 
   a_bi_timeout_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_bi_timeout >= 4'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_bi_timeout >= 4'd3);
 
   a_ras_once :
   assert property (@(posedge clk) disable iff (!rst_n) reg_ras_valid |=> !reg_ras_valid);

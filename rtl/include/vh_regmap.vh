@@ -41,7 +41,7 @@ localparam [3:0] VH_RST_BI_TIMEOUT = 4'hf;
 // Smallest values a write stores
 localparam [`VH_GRANT_RECLAIM_W-1:0] VH_MIN_GRANT_RECLAIM = 16'h0100;
 localparam [`VH_QOS_AGING_W-1:0] VH_MIN_QOS_AGING = 8'd1;
-localparam [3:0] VH_MIN_BI_TIMEOUT = 4'd2;
+localparam [3:0] VH_MIN_BI_TIMEOUT = 4'd3;
 
 // Performance counter indices
 localparam VH_PERF_N = 12;

@@ -134,7 +134,8 @@ module vh_regs (
   // Clamps at write. An aging of 0 would let the highest class win every grant, and a grant
   // reclaimed before its requester can resend would be lost again on every retry. A
   // back-invalidation limit of one tick can end a job a cycle after it starts, and in a full set
-  // every such timeout evicts another line through its reinstall.
+  // every such timeout evicts another line through its reinstall. Three ticks give every job at
+  // least two full ticks.
   localparam [31:0] GRANT_RECLAIM_MIN = {16'd0, VH_MIN_GRANT_RECLAIM};
   localparam [31:0] QOS_AGING_MIN = {24'd0, VH_MIN_QOS_AGING};
   localparam [31:0] BI_TIMEOUT_MIN = {28'd0, VH_MIN_BI_TIMEOUT};

@@ -1360,7 +1360,7 @@ module tb_sf;
     // Timed-out back-invalidation without data, set otherwise idle, at the smallest limit a write
     // stores: the entry puts the unanswered cores back with a pass of its own and frees within
     // the bound
-    cfg_bi_timeout = 4'd2;
+    cfg_bi_timeout = 4'd3;
     tick_period = 10;
     snp_mode = MODE_TIMEOUT;
     set = 5;

@@ -173,8 +173,8 @@ detail.
   worst such read).
 - A full SF set whose back-invalidations keep timing out cycles its lines through the
   back-invalidation buffer, because each reinstall evicts another line, and requests to
-  the set replay without bound. A write of less than 2 to `BI_TIMEOUT` stores 2, so a job
-  lasts more than one tick, but a `tick_div` shorter than the time a back-invalidation
+  the set replay without bound. A write of less than 3 to `BI_TIMEOUT` stores 3, so a job
+  lasts at least two ticks, but a `tick_div` shorter than the time a back-invalidation
   takes to collect its SnpResps, or a core that never answers, can still start such a
   storm. No test drives one yet.
 - `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
