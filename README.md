@@ -176,7 +176,11 @@ detail.
   the set replay without bound. A write of less than 3 to `BI_TIMEOUT` stores 3, so a job
   lasts at least two ticks, but a `tick_div` shorter than the time a back-invalidation
   takes to collect its SnpResps, or a core that never answers, can still start such a
-  storm. No test drives one yet.
+  storm (`bi_storm_min_timeout`, `bi_storm_reset_timeout`).
+- A back-invalidation entry has a 2-bit generation, so an entry whose jobs keep timing out
+  snoops a core again with the same HTID after four uses, while that core may still owe the
+  SnpResp of the first. A late SnpResp would then count for the newer job, which may remove
+  a core that still holds the line from the SF. Both storm tests fail on this.
 - `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
   arbiter fault that the seed sweep found.
 - `vh_trk` (961 lines), `vh_trk_seq` (916), `vh_dir_req` (698), `vh_mem` (665) and
