@@ -402,4 +402,6 @@ Like the rows above, they have not had an independent review. The results are th
      - A back-invalidation times out on the limit-th tick, and a write of less than 3 to
        ``BI_TIMEOUT`` stores 3, so a job lasts at least two full ticks. The storm stays
        possible when a SnpResp comes later than (B - 1) x D cycles after the job start.
-     - ``unit_regs``, ``unit_sf``: not yet run. The storm test is not written yet
+     - ``unit_regs``, ``unit_sf``, ``bi_lost_response``: all pass. ``bi_storm_min_timeout``
+       and ``bi_storm_reset_timeout`` fail on the reuse of an entry's generation (known
+       issues)
