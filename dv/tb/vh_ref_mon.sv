@@ -147,6 +147,7 @@ module vh_ref_mon (
     longint t_lo;
     longint t_hi;
     int mem_reads;
+    bit mem_read_seen;
     bit fwd_done;
     bit wr_closed;
     bit data_lost;
@@ -224,6 +225,7 @@ module vh_ref_mon (
   longint starved;
   longint write_wait;
   longint aw_since[int];
+  longint berr_at[line_t];
   longint aw_wait[int];
   int unsigned tick_div;
   int unsigned limit;
@@ -431,7 +433,8 @@ module vh_ref_mon (
     if (reqs[idx].htid_valid && snoops[i].line == line && snoops[i].htid == reqs[idx].htid
           && (!snoops[i].answered || snoops[i].data_due)) begin
       if (!snoops[i].answered) lines[line].kept[snoops[i].tgt[4:0]] = 1'b1;
-      else reqs[idx].data_lost = 1;
+      // A CleanShared snoops only the owner, so its silence leaves dirty data unwritten
+      if (snoops[i].answered || reqs[idx].kind == K_CLEAN_SHARED) reqs[idx].data_lost = 1;
       snoops.delete(i);
     end
 
@@ -982,6 +985,7 @@ module vh_ref_mon (
     req.t_lo = now;
     req.t_hi = now;
     req.mem_reads = 0;
+    req.mem_read_seen = 0;
     req.fwd_done = 0;
     req.wr_closed = 0;
     req.data_lost = 0;
@@ -1177,6 +1181,7 @@ module vh_ref_mon (
           fail("Upgrade Comp with an error");
         else begin
           pass();
+          check_owner_dirty(idx, resp);
           grant_unique(idx);
         end
         reqs[idx].need_ack = 1;
@@ -1189,7 +1194,8 @@ module vh_ref_mon (
         drop_listing(reqs[idx].line, reqs[idx].src);
       end
       K_EVICT, K_CLEAN_SHARED, K_MAKE_INVALID: begin
-        expect_eq(opc == VH_RSP_COMP && err == VH_ERR_OK, "Comp expected");
+        if (reqs[idx].kind == K_CLEAN_SHARED) check_clean_shared(idx, opc, err);
+        else expect_eq(opc == VH_RSP_COMP && err == VH_ERR_OK, "Comp expected");
         if (reqs[idx].kind == K_EVICT) begin
           // An Evict leaves a clean copy behind, so the last value is still current
           touch(reqs[idx].line);
@@ -1246,6 +1252,49 @@ module vh_ref_mon (
     lines[line].listed = lines[line].kept;
     if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
     lines[line].owner = int'(reqs[idx].src);
+  endfunction
+
+  // A core made owner while a write of the line is in the write queue gets it dirty, unless
+  // its data came from memory. The queue shows only from AW to B, so we count writes that
+  // were on AXI before the request arrived.
+  function automatic void check_owner_dirty(int idx, logic [2:0] resp);
+    if (resp != VH_ST_UC || reqs[idx].mem_read_seen) return;
+    foreach (writes[i])
+    if (writes[i].line == reqs[idx].line && aw_since.exists(
+            int'(writes[i].id)
+        ) && aw_since[int'(writes[i].id)] <= reqs[idx].t_arrive) begin
+      fail($sformatf(
+           "%s granted UC while a write of its line waits for its B response", describe(idx)));
+      return;
+    end
+  endfunction
+
+  // CleanShared completes DERR when the tracker timeout leaves the owner's dirty data
+  // unwritten: the owner, the only core it snoops, never answered, or its data never came.
+  // A B error on the line while it ran may be its own write's, so either err is taken then.
+  function automatic void check_clean_shared(int idx, logic [3:0] opc, logic [1:0] err);
+    bit lost;
+    bit failed;
+    lost = reqs[idx].data_lost;
+    if (reqs[idx].htid_valid)
+      foreach (snoops[i])
+      if (snoops[i].line == reqs[idx].line && snoops[i].htid == reqs[idx].htid
+          && (!snoops[i].answered || snoops[i].data_due))
+        lost = 1;
+    if (lost && waits(idx)) time_out(idx);
+    failed = berr_at.exists(reqs[idx].line) && berr_at[reqs[idx].line] >= reqs[idx].t_arrive;
+    if (opc != VH_RSP_COMP) fail("CleanShared answered other than by Comp");
+    else if (lost)
+      expect_eq(err == VH_ERR_DERR, $sformatf(
+                "%s closed with the owner's data unwritten completes with err %0d, not DERR",
+                describe(
+                    idx
+                ),
+                err
+                ));
+    else
+      expect_eq(err == VH_ERR_OK || (failed && err == VH_ERR_DERR), $sformatf(
+                "%s completes with err %0d", describe(idx), err));
   endfunction
 
   // Data leaving on DAT
@@ -1355,6 +1404,8 @@ module vh_ref_mon (
     reqs[idx].granted = resp;
 
     if (reqs[idx].data_beats == 1) begin
+      if (reqs[idx].kind != K_READ_NOSNP && reqs[idx].kind != K_ATOMIC)
+        check_owner_dirty(idx, resp);
       start_on_line(idx, htid);
       reqs[idx].htid = htid;
       reqs[idx].htid_valid = 1;
@@ -1917,6 +1968,7 @@ module vh_ref_mon (
     foreach (writes[i])
     if (!found && writes[i].id == axi_bid) begin
       found = 1;
+      if (axi_bresp[1]) berr_at[writes[i].line] = now;
       line_answered(writes[i].line);
       writes.delete(i);
       break;
@@ -1946,6 +1998,7 @@ module vh_ref_mon (
     if (idx >= 0) begin
       starts_wait(idx);
       reqs[idx].mem_reads++;
+      reqs[idx].mem_read_seen = 1;
       read_owner[int'(axi_arid)] = reqs[idx].serial;
     end
   endfunction
@@ -2000,6 +2053,7 @@ module vh_ref_mon (
     read_psn.delete();
     read_owner.delete();
     aw_since.delete();
+    berr_at.delete();
     timeouts.delete();
     long_lived.delete();
     timeout_times.delete();
