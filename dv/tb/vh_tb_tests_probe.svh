@@ -291,9 +291,9 @@ endtask
 // ---------------------------------------------------------------------------
 
 // The dirty owner of a line never answers the SnpCleanShared of an I/O agent, and the
-// tracker timeout closes the request. The SF entry stays as it was, so the owner still
-// serves the next read. The specification gives no err for this Comp, so the test reports
-// it and accepts OK or DERR.
+// tracker timeout closes the request. Memory may now be older than the owner's data, so
+// nothing is written and the Comp carries DERR. The SF entry stays as it was, so the owner
+// still serves the next read.
 task t_clean_shared_owner_timeout();
   line_t x = env.line_at(666, 40);
   vh_tb_txn t;
@@ -317,9 +317,16 @@ task t_clean_shared_owner_timeout();
   nd[0].no_fwd_next = 0;
   env.wait_done(t);
   settle();
-  $display("clean_shared_owner_timeout: Comp err %0d, %0d memory writes of line %h%s", t.err,
-           wr_count(x) - writes, x, (wr_count(x) > writes && env.mem.psn.exists(x)) ? $sformatf
-           (" with poison %b", env.mem.psn[x]) : "");
+  expect_that(t.err == VH_ERR_DERR, $sformatf(
+              "CleanShared whose owner never answered completes with err %0d, expected DERR", t.err
+              ));
+  expect_that(wr_count(x) == writes, $sformatf(
+              "CleanShared whose owner never answered wrote line %h to memory %0d times",
+              x,
+              wr_count(
+                  x
+              ) - writes
+              ));
   expect_that(t.resp == VH_ST_I, $sformatf("CleanShared Comp carries resp %s", st_name(t.resp)));
   expect_count(VH_EV_TRK_TIMEOUT, 1, "CleanShared whose owner never answered");
   expect_count(VH_EV_RSP_STRAY, 1, "SnpResp with state 5");
@@ -346,8 +353,8 @@ endtask
 
 // A dirty core answers a back-invalidation with only the first SnpData beat and a SnpResp
 // in state 6, which the ingress drops. No SnpResp promised data, so the timeout closes the
-// line buffer, and the line goes into the LLC dirty with chunks 4 to 7 poisoned. The
-// specification names UNCONTAINED only for promised data, so the test reports that count.
+// line buffer, and the line goes into the LLC dirty with chunks 4 to 7 poisoned. That
+// poison is logged UNCONTAINED once, after the entry's BI_TIMEOUT record.
 task t_bi_half_data_uncounted_resp();
   int tick = 64;
   int limit = 2;
@@ -358,8 +365,10 @@ task t_bi_half_data_uncounted_resp();
   ldata_t d;
   lpsn_t p;
   vh_tb_txn t;
-  int uncontained;
-  int logged;
+  bit [31:0] count;
+  int timeout_at;
+  int uncontained_at;
+  int uncontained_node;
   start();
   env.chk.llc_holder = 1;
   set_timeout(tick, 15);
@@ -392,9 +401,35 @@ task t_bi_half_data_uncounted_resp();
              "back-invalidation whose SnpResp was dropped");
   expect_that(env.arrays.llt_way(x) >= 0 && env.arrays.llc_dirty(x), $sformatf(
               "line %h not dirty in the LLC after half its back-invalidation data came home", x));
-  read_count(VH_EV_UNCONTAINED, uncontained);
-  log_entries(VH_EV_UNCONTAINED, logged);
-  $display("bi_half_data_uncounted_resp: UNCONTAINED counted %0d, logged %0d", uncontained, logged);
+  expect_count(VH_EV_UNCONTAINED, 1, "poison filled into half a back-invalidation line");
+  expect_log(VH_EV_UNCONTAINED, 32'(addr_of(x)), {13'h0, s.htid[2:0]}, 16'h0007,
+             "poison filled into half a back-invalidation line");
+
+  // Its UNCONTAINED record follows the BI_TIMEOUT record and names no node
+  timeout_at = -1;
+  uncontained_at = -1;
+  uncontained_node = -1;
+  env.reg_read(VH_REG_RAS_LOG_CTRL, count);
+  for (int i = 0; i < 8 && i < int'(count[3:0]); i++) begin
+    bit [31:0] info;
+    bit [31:0] addr;
+    env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i), info);
+    env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i + 4), addr);
+    if (addr != 32'(addr_of(x))) continue;
+    if (info[4:0] == VH_EV_BI_TIMEOUT && timeout_at < 0) timeout_at = i;
+    if (info[4:0] == VH_EV_UNCONTAINED && uncontained_at < 0) begin
+      uncontained_at = i;
+      uncontained_node = int'(info[14:8]);
+    end
+  end
+  expect_that(timeout_at >= 0 && uncontained_at > timeout_at, $sformatf(
+              "line %h logged BI_TIMEOUT at entry %0d and UNCONTAINED at entry %0d",
+              x,
+              timeout_at,
+              uncontained_at
+              ));
+  expect_that(uncontained_node <= 0, $sformatf(
+              "UNCONTAINED record of line %h names node %0d", x, uncontained_node));
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.apb_write(VH_REG_BI_TIMEOUT, 32'(VH_RST_BI_TIMEOUT));
 
