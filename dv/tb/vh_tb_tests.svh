@@ -171,6 +171,8 @@ class vh_tb_tests;
       "berr_restore_fwd_miss": t_berr_restore_fwd_miss();
       "clean_shared_owner_timeout": t_clean_shared_owner_timeout();
       "bi_half_data_uncounted_resp": t_bi_half_data_uncounted_resp();
+      "berr_uc_silent_drop": t_berr_uc_silent_drop();
+      "berr_two_restores": t_berr_two_restores();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -904,4 +906,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_dbuf.svh"
   `include "vh_tb_tests_release.svh"
   `include "vh_tb_tests_probe.svh"
+  `include "vh_tb_tests_gap.svh"
 endclass
