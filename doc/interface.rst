@@ -451,12 +451,14 @@ does not hold it). "Others" are the listed cores other than the requester.
        (UD if it held dirty data). Data that it also sends home is dropped. Otherwise
        every other holder gets SnpUnique, and the slice sends the CompData after every
        SnpResp is in, from data sent home (UD if dirty), else from the LLC (UD if the LLC
-       copy was dirty, else UC), else from memory (UC). The LLC copy is dropped. The
-       requester becomes the owner in U.
+       copy was dirty, else UC), else from memory (UC). Data sent home or read from the LLC
+       is also granted UD while a write of the line is in the write queue (see
+       `Memory port`_). The LLC copy is dropped. The requester becomes the owner in U.
    * - Upgrade
      - Requester listed, other holders present: SnpMakeInvalid to every other holder, then
        Comp after every SnpResp. Requester listed alone: Comp at once. Comp grants UD if the
-       line was O or the LLC copy was dirty, else UC, and the LLC copy is dropped. Requester
+       line was O, the LLC copy was dirty or a write of the line is in the write queue (see
+       `Memory port`_), else UC, and the LLC copy is dropped. Requester
        not listed (its copy was invalidated meanwhile): handled as ReadUnique, including
        SnpUniqueFwd.
    * - ExclStore
@@ -1080,13 +1082,24 @@ pass that would put the line back checks the line when it reaches the directory,
 the LLC holds it dirty or the SF names an owner, the pass writes nothing and the
 write-queue slot is freed.
 
+A core made the owner of the line while its write is in the write queue must therefore
+hold it dirty. From the cycle a write enters the write queue until its slot is freed (by
+an OK B response, by the pass that puts the failed line back or yields, or by the held read
+that takes it), a grant that makes a core the owner is UD, never UC, unless its data is read
+from memory. This covers an Upgrade, an ExclStore handled as one, and a ReadUnique served
+from the LLC or from data sent home. A read from memory needs no such rule, because it is
+held behind the write and a UC grant then becomes UD on a B error. A core in UD cannot drop
+the line silently, so when the restore yields to it the line still leaves the core through
+a writeback. After an OK B response the core holds a dirty copy that equals memory, which
+costs one writeback.
+
 Take a core that holds the line SC when the LLC evicts it, and the victim write later
-fails. If the core upgrades, writes the line and sends WriteBackDirty before the B
-response, the LLC keeps the writeback without poison. If it keeps the line UD instead, it
-stays the only dirty copy and the LLC is not filled. Note that a core granted UC by such an
-Upgrade holds the only good copy as a clean line and may drop it silently. The line then
-reads back as whatever the failed write left in memory, which the uncontained log of the B
-error already reports.
+fails. The core upgrades before the B response and is granted UD. If it writes the line
+and sends WriteBackDirty before the B response, the LLC keeps the writeback without poison.
+If it keeps the line instead, written or not, it stays the only dirty copy and the LLC is
+not filled. With a UC grant the core would hold the only good copy as a clean line, and a
+silent drop would leave the line as whatever the failed write left in memory, without
+poison.
 
 Reset and initialization
 ------------------------
