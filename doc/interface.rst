@@ -482,7 +482,9 @@ does not hold it). "Others" are the listed cores other than the requester.
        memory, and the owner stays listed (O if it answered SD, U if UC, S otherwise).
        No owner and a dirty LLC copy: the LLC line is written to memory and marked clean.
        Comp follows the AXI write response when something was written, and at once
-       otherwise. Comp carries err DERR when that write got an error response.
+       otherwise. Comp carries err DERR when that write got an error response, and also
+       when the tracker timeout leaves the owner's dirty data unwritten (see `Tracker
+       timeout`_).
    * - MakeInvalid
      - Every listed core, the requester included, gets SnpMakeInvalid, then Comp. The LLC
        copy is dropped without a memory write, even when dirty.
@@ -715,8 +717,10 @@ wait gets its own limit.
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        An atomic returns one CompData beat of that form and writes nothing. A writeback
        or I/O write writes the line with every missing chunk poisoned, and a writeback
-       still removes its writer from the SF. SnpData counts as missing only when a
-       snoopee promised it home, or under the owner rule of the row above
+       still removes its writer from the SF. A CleanShared writes nothing to memory and
+       completes with Comp DERR, because memory may then be older than the owner's data.
+       SnpData counts as missing only when a snoopee promised it home, or under the owner
+       rule of the row above
    * - Memory read streamed to the requester
      - CompData with data 0 and every poison bit set. The AXI read keeps its slot until
        RLAST, and its late beats are dropped and logged (``AXI_LATE``)
@@ -745,8 +749,8 @@ its REQ flit reaching the slice, where
    S = 4 x T x D + 2 x (2 x B x D + 32) + W + 706
 
 Here n is the number of earlier accepted requests to the same line still in the slice when
-the REQ flit arrives, T the ``TRK_TIMEOUT`` limit, D its tick divider and B the
-``BI_TIMEOUT`` limit, each counted as 1 when it is 0. W is the longest time memory takes to
+the REQ flit arrives, T the ``TRK_TIMEOUT`` limit and D its tick divider, each counted as
+1 when it is 0, and B the ``BI_TIMEOUT`` limit. W is the longest time memory takes to
 answer a write, from AWVALID to its B, and A is 10. A cycle in which the slice holds no
 credit on one of its outbound channels is not counted, because a completion that waits for
 a credit waits for the mesh. The last message is the last CompData beat, the Comp, or the
@@ -803,6 +807,23 @@ The last three rows add up to the 706 of the formula. The bound assumes that a p
 replays for a resource (a free way in a set whose ways are all pinned, an entry of the
 back-invalidation buffer, write-queue slots, a data-array queue) gets it once it is free
 and its backoff has run, so it says nothing about a set whose ways stay pinned for good.
+
+Nor does the bound cover a full set whose back-invalidations keep timing out. The
+reinstall after a timeout needs a way, so in a full set it evicts another line, whose
+back-invalidation can time out in turn. While the holders of the set's lines answer too
+late, the set keeps cycling lines through the buffer, every request that meets a pending
+reinstall at the directory replays, and once every entry of the buffer cycles lines of
+that set, every request that needs an entry replays too. Neither has a bound.
+
+A back-invalidation job times out on the B-th tick of the prescaler after it starts, so
+between (B - 1) x D + 1 and B x D cycles later. It sends one snoop per cycle (32 cycles
+for 32 holders). With one tick (B of 1) the timeout could come a cycle after the start,
+before any snoop had left, and even cores that answer at once would be reinstalled, so a
+write of less than 2 to ``BI_TIMEOUT`` stores 2. No back-invalidation then times out, and
+no storm starts, as long as the SnpResp of every core reaches the slice within
+(B - 1) x D - 32 cycles after its snoop leaves. That is D - 32 cycles at the smallest
+setting and 14,304 cycles with the reset values. A small ``tick_div`` leaves cores little time even at the largest limit
+(14 x D - 32 cycles), and a core that never answers can start a storm at any setting.
 
 With the reset values (T = 15, D = 1,024, B = 15), S is 123,650 + W cycles. The timeouts
 dominate, and with every agent answering promptly a step is far shorter. For example, the
@@ -1018,9 +1039,15 @@ its poison bit.
        and a SnpData beat arriving after the close is a stray. Data that a snoopee
        promised home and that is still missing when the timeout runs out a second time is
        completed with every missing chunk poisoned, and a dirty line then goes into the
-       LLC. That case is also logged as uncontained. Every timeout is counted and offered
-       to the log on its own, one per cycle, so entries that time out together are
-       reported in turn, lowest entry first
+       LLC. Either way of filling missing chunks with poison is also logged as
+       uncontained (``UNCONTAINED``), once for the entry: when the close poisons a chunk
+       of a line that then goes into the LLC, and when the second timeout runs out,
+       whether or not any beat arrived. For example, when a core sends only the first SnpData beat and a SnpResp
+       in state 6, the line goes into the LLC with chunks 4 to 7 poisoned, and the log
+       holds ``BI_TIMEOUT`` and then ``UNCONTAINED`` for it. Every timeout is counted and
+       offered to the log on its own, one per cycle, so entries that time out together
+       are reported in turn, lowest entry first. The ``UNCONTAINED`` record of an entry
+       follows its ``BI_TIMEOUT`` records
      - ``BI_TIMEOUT``
    * - Poisoned chunk under a partial write
      - The poison is cleared only for a chunk that the write covers completely
@@ -1191,7 +1218,8 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
    * - 0x028
      - BI_TIMEOUT
      - RW
-     - limit [3:0] = 0xF, in ticks of the ``TRK_TIMEOUT`` prescaler
+     - limit [3:0] = 0xF, in ticks of the ``TRK_TIMEOUT`` prescaler. A write of less than
+       2 stores 2, without PSLVERR (see `Completion bound`_)
    * - 0x100
      - RAS_STATUS
      - W1C
@@ -1309,7 +1337,7 @@ as the first entry.
      - line address
      - 0
      - write slot [15:11], uncorrectable [10], chunk [9:8], syndrome [7:0]
-   * - ``BI_TIMEOUT``
+   * - ``BI_TIMEOUT``, and the ``UNCONTAINED`` entry of a back-invalidation
      - line address
      - 0
      - entry [2:0]
