@@ -177,6 +177,15 @@ failed data would otherwise overwrite the newer line or sit dirty beside the own
 copy. In P4 the pass then tells the write queue to free the slot
 (``dir_p4_restore_drop_valid``) in place of the data-array read that would end it.
 
+Because the restore yields to an owner, an owner made while the write is queued must hold
+the line dirty. The write queue compares the line of the op in P2 with every slot that is
+not free and registers the result for P3 (``mem_p3_wq_match``). While it is set, an Upgrade
+is granted UD and a ReadUnique served from the LLC or from data sent home gets UD. A write
+is queued in P4, and the set interlock keeps the next op of its set out of P1 until then, so
+the compare never misses a write queued ahead of the op. Reads from memory need no such
+term, because the write queue holds them behind the write and turns a UC grant into UD if
+the write fails.
+
 The back-invalidation buffer check gives the same answer as a compare in P3, but we make
 the line compares a cycle early to keep them off the path to the SF output. While an op is in
 P2, its line is compared with every entry as it will be in P3 (an entry written in that

@@ -373,3 +373,13 @@ Like the rows above, they have not had an independent review. The results are th
      - A credited request takes the grant of its requester and class that left the slice
        first.
      - ``unit_arb``, ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47 of the sweep: all pass
+   * - C12
+     - A victim write fails with a B error, and before its B response the line's only
+       sharer upgrades and is granted UC. The restore pass yields to the new owner, whose
+       clean copy is then the only good one, and a silent drop of it leaves the line as the
+       failed write left memory, without poison.
+     - lost write
+     - While a write of the line is in the write queue, a grant that makes a core the owner
+       is UD unless its data is read from memory.
+     - message model, ``berr_upgrade_owner_dirty``, ``unit_trk``: run on their own, not
+       yet in a CI run

@@ -338,6 +338,7 @@ module vh_home #(
 
   // Memory interface
   wire                               mem_p3_wq_full;
+  wire                               mem_p3_wq_match;
   wire [           VH_WQ_SLOT_W-1:0] mem_wq_slot_next;
   wire                               mem_rtn_valid;
   wire [               VH_DST_W-1:0] mem_rtn_dst;
@@ -693,6 +694,7 @@ module vh_home #(
       .llt_p3_replay(llt_p3_replay),
       .excl_p3_ok(excl_p3_ok),
       .mem_p3_wq_full(mem_p3_wq_full),
+      .mem_p3_wq_match(mem_p3_wq_match),
       .lld_p3_busy(lld_p3_busy),
       .snp_trk_done_valid(snp_trk_done_valid),
       .snp_trk_done_trk(snp_trk_done_trk),
@@ -1111,6 +1113,7 @@ module vh_home #(
       .rst_n(home_rst_n),
       .strap_slice_idx(strap_slice_idx),
       .dir_init_done(dir_init_done),
+      .dir_p1_sla(dir_p1_sla),
       .axi_awid(axi_awid),
       .axi_awaddr(axi_awaddr),
       .axi_awlen(axi_awlen),
@@ -1184,6 +1187,7 @@ module vh_home #(
       .mem_lld_rd_data(mem_lld_rd_data),
       .mem_lld_rd_poison(mem_lld_rd_poison),
       .mem_p3_wq_full(mem_p3_wq_full),
+      .mem_p3_wq_match(mem_p3_wq_match),
       .mem_wq_slot_next(mem_wq_slot_next),
       .mem_rtn_valid(mem_rtn_valid),
       .mem_rtn_dst(mem_rtn_dst),

@@ -11,6 +11,7 @@ module vh_mem_wq (
     input wire rst_n,
     input wire [`VH_SLICE_W-1:0] strap_slice_idx,
     input wire dir_init_done,
+    input wire [`VH_SLA_W-1:0] dir_p1_sla,
     output wire [`VH_AXI_ID_W-1:0] axi_awid,
     output reg [`VH_PA_W-1:0] axi_awaddr,
     output wire [`VH_AXI_LEN_W-1:0] axi_awlen,
@@ -65,6 +66,7 @@ module vh_mem_wq (
     input wire serve_read_beat,
     input wire serve_take_valid,
     output reg mem_p3_wq_full,
+    output reg mem_p3_wq_match,
     output reg [`VH_WQ_SLOT_W-1:0] mem_wq_slot_next,
     output reg mem_trk_wr_done_valid,
     output reg [`VH_TRK_W-1:0] mem_trk_wr_done_trk,
@@ -167,6 +169,24 @@ module vh_mem_wq (
       .ffs_idx(read_match_slot),
       .ffs_any(read_match_any)
   );
+
+  // Queued write of the P3 op's line
+  // A write enters in P4, and the set interlock keeps ops of its set out of P1 until then,
+  // so the compare in P2 sees every write queued before the op.
+  reg [VH_SLA_W-1:0] p2_sla;
+  reg [  SLOT_N-1:0] p2_match;
+  always @* begin : p2_line_match
+    integer s;
+    for (s = 0; s < SLOT_N; s = s + 1)
+    p2_match[s] = (wq_state[s] != SLOT_FREE) && (wq_sla[s] == p2_sla);
+  end
+
+  always @(posedge clk) p2_sla <= dir_p1_sla;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mem_p3_wq_match <= 1'b0;
+    else mem_p3_wq_match <= |p2_match;
+  end
 
   // B response
   // A B for an ID that has no write on AXI is dropped

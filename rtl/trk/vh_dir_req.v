@@ -37,6 +37,7 @@ module vh_dir_req (
     input wire llt_p3_hit,
     input wire llt_p3_dirty,
     input wire excl_p3_ok,
+    input wire mem_p3_wq_match,
     input wire [`VH_CORE_N-1:0] snp_wbpend_nz,
 
     // array intent
@@ -125,6 +126,11 @@ module vh_dir_req (
   wire           llc_hit = llt_p3_hit;
   wire           llc_dirty = llt_p3_hit && llt_p3_dirty;
   wire    [31:0] target_bit = 32'd1 << ent_p3_snoop_target;
+
+  // A core made owner while a write of the line is queued gets it dirty. If the write fails,
+  // the restore yields to that core, and a clean copy could then be dropped silently.
+  // Reads from memory are held behind the write instead.
+  wire           owner_dirty_beside_write = mem_p3_wq_match;
 
   // An owner that answered neither its snoop nor with data may hold the only current copy.
   // Its line counts as promised home and missing, so the poisoned fill of the closed buffer
@@ -375,8 +381,8 @@ module vh_dir_req (
           // A forwarded unique copy already carries any dirtiness, so data sent home is dropped
           supply = !(ent_p3_mark_forward && ent_p3_forwarded);
         end
-        supply_state_buffer = (ent_p3_passed_dirty || owner_lost) ? VH_ST_UD : VH_ST_UC;
-        supply_state_llc = llc_dirty ? VH_ST_UD : VH_ST_UC;
+        supply_state_buffer = (ent_p3_passed_dirty || owner_lost || owner_dirty_beside_write) ? VH_ST_UD : VH_ST_UC;
+        supply_state_llc = (llc_dirty || owner_dirty_beside_write) ? VH_ST_UD : VH_ST_UC;
         supply_state_memory = VH_ST_UC;
       end else if (op_upgrade) begin
         if (excl_store_fail) begin
@@ -398,7 +404,8 @@ module vh_dir_req (
           if (ent_p3_step == STEP_LOOKUP) req_p3_excl_clear = 1'b1;
           req_p3_response = 1'b1;
           // The requester's clean copy takes over any dirtiness of the line
-          req_p3_response_state = (llc_dirty || (lookup_sf_state == VH_SF_O)) ? VH_ST_UD : VH_ST_UC;
+          req_p3_response_state = (llc_dirty || (lookup_sf_state == VH_SF_O) || owner_dirty_beside_write) ?
+              VH_ST_UD : VH_ST_UC;
           req_p3_response_error = excl_error;
           req_p3_wait_ack = 1'b1;
           llc_invalidate = 1'b1;

@@ -45,6 +45,7 @@ module vh_trk #(
     input wire                      llt_p3_replay,
     input wire                      excl_p3_ok,
     input wire                      mem_p3_wq_full,
+    input wire                      mem_p3_wq_match,
     input wire                      lld_p3_busy,
 
     // answers
@@ -568,6 +569,7 @@ module vh_trk #(
       .llt_p3_replay(llt_p3_replay),
       .excl_p3_ok(excl_p3_ok),
       .mem_p3_wq_full(mem_p3_wq_full),
+      .mem_p3_wq_match(mem_p3_wq_match),
       .lld_p3_busy(lld_p3_busy),
       .trk_p3_restore_wait(trk_p3_restore_wait),
       .snp_wbpend_nz(snp_wbpend_nz),

@@ -93,6 +93,7 @@ module tb_mem;
   wire [255:0] mem_lld_rd_data;
   wire [3:0] mem_lld_rd_poison;
   wire mem_p3_wq_full;
+  wire mem_p3_wq_match;
   wire [4:0] mem_wq_slot_next;
   wire mem_rtn_valid;
   wire [1:0] mem_rtn_dst;
@@ -131,6 +132,7 @@ module tb_mem;
       .rst_n(rst_n),
       .strap_slice_idx(SLICE),
       .dir_init_done(rst_n),
+      .dir_p1_sla(37'd0),
       .axi_awid(axi_awid),
       .axi_awaddr(axi_awaddr),
       .axi_awlen(axi_awlen),
@@ -204,6 +206,7 @@ module tb_mem;
       .mem_lld_rd_data(mem_lld_rd_data),
       .mem_lld_rd_poison(mem_lld_rd_poison),
       .mem_p3_wq_full(mem_p3_wq_full),
+      .mem_p3_wq_match(mem_p3_wq_match),
       .mem_wq_slot_next(mem_wq_slot_next),
       .mem_rtn_valid(mem_rtn_valid),
       .mem_rtn_dst(mem_rtn_dst),

@@ -56,6 +56,7 @@ module tb_trk;
   logic             llt_p3_replay;
   logic             excl_p3_ok;
   logic             mem_p3_wq_full;
+  logic             mem_p3_wq_match;
   logic             lld_p3_busy;
   logic             snp_trk_done_valid = 0;
   logic [      5:0] snp_trk_done_trk = 0;
@@ -250,6 +251,7 @@ module tb_trk;
     bit        llt_replay;
     bit        bi_hit;
     bit        wq_full;
+    bit        wq_match;
     bit        lld_busy;
     bit        excl_ok;
   } op_t;
@@ -274,6 +276,7 @@ module tb_trk;
   bit [4:0] p4_sown;
   bit [31:0] p4_ssh;
   bit p4_ld;
+  bit p4_wq_match;
 
   function automatic look_t lookup(input bit [36:0] sla, input bit [15:0] psf,
                                    input bit [15:0] pllt);
@@ -335,6 +338,7 @@ module tb_trk;
     llt_p3_replay = p3_op.llt_replay;
     excl_p3_ok = p3_op.excl_ok;
     mem_p3_wq_full = p3_op.wq_full;
+    mem_p3_wq_match = p3_op.wq_match;
     lld_p3_busy = p3_op.lld_busy;
   end
 
@@ -590,7 +594,8 @@ module tb_trk;
           if (dir_p4_lld_rd_valid || dir_p4_mem_rd_valid) fail({who, ": data before the answers"});
         end else if (lh) begin
           if (!(dir_p4_lld_rd_valid && trk_cmp_hdr_valid &&
-                trk_cmp_hdr_resp == (ld ? VH_ST_UD : VH_ST_UC) && dir_p4_llt_op == VH_AOP_INV))
+                trk_cmp_hdr_resp == ((ld || p4_wq_match) ? VH_ST_UD : VH_ST_UC) &&
+                dir_p4_llt_op == VH_AOP_INV))
             fail({who, ": LLC copy not passed and dropped"});
         end else if (!(dir_p4_mem_rd_valid && trk_cmp_hdr_valid && trk_cmp_hdr_resp == VH_ST_UC))
           fail({who, ": miss not read from memory"});
@@ -1298,6 +1303,7 @@ module tb_trk;
       p4_sown <= sf_p3_owner;
       p4_ssh <= sf_p3_sharers;
       p4_ld <= llt_p3_dirty;
+      p4_wq_match <= mem_p3_wq_match;
       p3_op <= p2_op;
       pin_sf_p3 <= dir_p2_pin_sf;
       pin_llt_p3 <= dir_p2_pin_llt;
@@ -1313,6 +1319,7 @@ module tb_trk;
           o.llt_replay = chance(2);
           o.bi_hit = chance(1);
           o.wq_full = chance(4);
+          o.wq_match = chance(10);
           o.lld_busy = chance(4);
           if (o.sf_replay || o.llt_replay || o.bi_hit) n_replay_inj++;
         end

@@ -50,7 +50,7 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk | `unit_llt`, `unit_lld`, `rs_llc_hit` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner, and a UD grant to a core made owner while a write of its line is queued | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty` |
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
@@ -119,8 +119,8 @@ reported as timed out, and a mutant whose test times out is not counted as kille
 
 This is not release 1.0. Between the design and the release stand the full-size timing at
 400 MHz, the layouts of twelve units, the top-level test on the gate-level netlist, and the
-weaknesses in the known-issues list that can lose data (the silent drop of a UC copy granted
-beside a failed write).
+weaknesses in the known-issues list that can lose data (the silent drop of the clean copy
+that a CleanShared leaves with the owner when its memory write fails).
 
 ## Known issues
 
@@ -161,9 +161,10 @@ detail.
   the line goes into the LLC with the missing half poisoned and no `UNCONTAINED` record,
   which the specification does not require (`bi_half_data_uncounted_resp` reports the
   count without checking it).
-- A core whose Upgrade is granted UC while an earlier write of the line waits for a failed
-  B response holds the only good copy as a clean line, and a silent drop of that copy loses
-  the line without poison. The B error itself is logged as uncontained.
+- A CleanShared whose owner sends dirty data home leaves that owner in UC, and the data goes
+  to memory. When the write gets a B error, the restore pass finds the owner and yields, so
+  the owner holds the only good copy as a clean line, and a silent drop of it loses the line
+  without poison. The B error itself is logged as uncontained. This has not been tested.
 - The specification leaves open what an uncorrectable line-buffer or write-queue error
   becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
   unpoisoned.
