@@ -397,6 +397,11 @@ Error, robustness and target tests
        lines left in its set wait for slower memory writes, so every LLC way is pinned and
        the restore pass is replayed. A ReadShared of the line sent in that gap must not
        end with a UC or UD grant while the LLC holds the line dirty
+   * - ``berr_upgrade_owner_dirty``
+     - A dirty LLC victim write gets a B error, and before the response the line's only
+       sharer upgrades. It must be granted UD. The restore pass then leaves the LLC alone,
+       the core's writeback puts the line into the LLC dirty, and a later read gets the
+       core's data unpoisoned. ``AXI_BERR`` and ``UNCONTAINED`` are each counted once
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so

@@ -167,6 +167,7 @@ class vh_tb_tests;
       "stray_wrong_node_snp": t_stray_wrong_node_snp();
       "berr_newer_writeback": t_berr_newer_writeback();
       "berr_newer_upgrade": t_berr_newer_upgrade();
+      "berr_upgrade_owner_dirty": t_berr_upgrade_owner_dirty();
       "berr_newer_io_write": t_berr_newer_io_write();
       "berr_restore_fwd_miss": t_berr_restore_fwd_miss();
       "clean_shared_owner_timeout": t_clean_shared_owner_timeout();

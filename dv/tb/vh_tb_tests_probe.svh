@@ -179,6 +179,57 @@ task t_berr_newer_upgrade();
   env.finish();
 endtask
 
+// The failed line's sharer upgrades before the B response and never writes the line. It
+// must be granted UD, because the restore then yields to it, and a clean copy could be
+// dropped silently. Its writeback after the B response must carry the line unpoisoned.
+task t_berr_upgrade_owner_dirty();
+  int set = 670;
+  int reader = 20;
+  line_t v;
+  longint due;
+  ldata_t d;
+  vh_tb_txn t;
+  start();
+  env.chk.llc_holder = 1;
+  sc_victim_berr(set, reader, 1500, v, due);
+  d = nd[reader].lines[v].data;
+
+  t = nd[reader].upgrade(v);
+  env.wait_done(t);
+  expect_grant(t, VH_ST_UD, "Upgrade of a line whose victim write waits for its B response");
+  expect_that(env.mem.berr_seen == 0, $sformatf(
+              "B response of line %h came before the Upgrade was granted", v));
+
+  while (env.mem.berr_seen == 0) @(posedge env.vif.clk);
+  env.cycles(200);
+  settle();
+  expect_that(env.arrays.llt_way(v) < 0, $sformatf(
+              "line %h back in the LLC beside core %0d, which holds it %s",
+              v,
+              reader,
+              st_name(
+                  nd[reader].state(v)
+              )
+              ));
+
+  writeback(reader, v, WB_DIRTY);
+  settle();
+  expect_that(env.arrays.llt_way(v) >= 0 && env.arrays.llc_dirty(v), $sformatf(
+              "line %h not dirty in the LLC after core %0d gave it up", v, reader));
+  t = nd[21].read_shared(v);
+  env.wait_done(t);
+  expect_that(t.data == d && t.psn == '0, $sformatf(
+              "line %h read after the writeback: psn %b, %s data, expected the upgraded core's",
+              v,
+              t.psn,
+              t.data == d ? "the core's" : "other"
+              ));
+  expect_count(VH_EV_AXI_BERR, 1, "victim write with a B error");
+  expect_count(VH_EV_UNCONTAINED, 1, "victim write with a B error");
+  restore_memory_latency();
+  env.finish();
+endtask
+
 // A full I/O write of the failed line, accepted before the B response. Its memory write
 // waits for the response, and then it replaces the failed line.
 task t_berr_newer_io_write();
