@@ -186,6 +186,11 @@ the compare never misses a write queued ahead of the op. Reads from memory need 
 term, because the write queue holds them behind the write and turns a UC grant into UD if
 the write fails.
 
+Only one restore pass is in flight at a time. P0 takes the next one from the write queue
+only after the last has passed P3 without a replay, so a single register in the tracker
+holds the line of the waiting pass. The tracker checker asserts this
+(``a_restore_single``).
+
 The back-invalidation buffer check gives the same answer as a compare in P3, but we make
 the line compares a cycle early to keep them off the path to the SF output. While an op is in
 P2, its line is compared with every entry as it will be in P3 (an entry written in that

@@ -27,7 +27,9 @@ module vh_trk_chk #(
     input wire [      5:0] leave_idx,
 
     input wire        dir_p1_valid,
+    input wire [ 2:0] dir_p1_kind,
     input wire [36:0] dir_p1_sla,
+    input wire [ 5:0] p1_idx,
     input wire        p2_valid,
     input wire [36:0] p2_sla,
     input wire        p3_valid,
@@ -44,6 +46,7 @@ module vh_trk_chk #(
     input wire [15:0] dir_p2_pin_llt,
 
     input wire [2:0] p3_kind,
+    input wire [5:0] p3_idx,
     input wire [4:0] ent_p3_opcode,
     input wire       ent_p3_mark_forward,
     input wire       ent_p3_mark_read_unique,
@@ -282,6 +285,36 @@ module vh_trk_chk #(
       !(restore_wait && p3_valid && (p3_kind == VH_OPK_REQ) && dec_p3_write &&
         (p3_sla == restore_sla)));
 
+  // One restore pass at a time. From its first entry into P1 until it passes P3 without a
+  // replay only its own retry may enter, so the one held-restore register of the tracker
+  // always names the pass that waits.
+  reg         restore_live;
+  reg  [ 5:0] restore_idx;
+  reg  [36:0] restore_live_sla;
+  wire        p1_restore = dir_p1_valid && (dir_p1_kind == VH_OPK_BERR);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restore_live <= 1'b0;
+    else if (p1_restore) restore_live <= 1'b1;
+    else if (p3_restore && dec_p3_write) restore_live <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (p1_restore && !restore_live) begin
+      restore_idx <= p1_idx;
+      restore_live_sla <= dir_p1_sla;
+    end
+  end
+
+  a_restore_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p1_restore && restore_live) |->
+      (restore_wait && (p1_idx == restore_idx) && (dir_p1_sla == restore_live_sla)));
+
+  a_restore_single_p3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p3_restore && restore_live) |-> ((p3_idx == restore_idx) && (p3_sla == restore_live_sla)));
+
   // A restore pass dropped for a newer owner of its line issues nothing
   a_restore_drop_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -313,7 +346,9 @@ bind vh_trk vh_trk_chk #(
     .leave_valid(leave_valid),
     .leave_idx(leave_idx),
     .dir_p1_valid(dir_p1_valid),
+    .dir_p1_kind(dir_p1_kind),
     .dir_p1_sla(dir_p1_sla),
+    .p1_idx(p1_idx),
     .p2_valid(p2_valid),
     .p2_sla(p2_sla),
     .p3_valid(p3_valid),
@@ -328,6 +363,7 @@ bind vh_trk vh_trk_chk #(
     .dir_p2_pin_sf(dir_p2_pin_sf),
     .dir_p2_pin_llt(dir_p2_pin_llt),
     .p3_kind(p3_kind),
+    .p3_idx(p3_idx),
     .ent_p3_opcode(ent_p3_opcode),
     .ent_p3_mark_forward(ent_p3_mark_forward),
     .ent_p3_mark_read_unique(ent_p3_mark_read_unique),

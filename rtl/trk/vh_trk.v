@@ -441,7 +441,8 @@ module vh_trk #(
 
   // A B-error restore pass that was replayed waits outside the pipeline. Requests of its line
   // replay behind it, or a read could be granted the line from memory just before the LLC
-  // takes it dirty.
+  // takes it dirty. One register is enough, because P0 takes no other restore pass until
+  // this one has passed P3 without a replay.
   reg        restore_held;
   reg [36:0] restore_sla;
   reg        trk_p3_restore_wait;
