@@ -229,37 +229,37 @@ module vh_trk #(
   /* verilator lint_on UNUSEDPARAM */
 
   // Request fields
-  wire [4:0] alloc_opc = arb_trk_alloc_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
-  wire [6:0] alloc_src = arb_trk_alloc_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
-  wire [7:0] alloc_txnid = arb_trk_alloc_flit[VH_REQ_TXN_LSB+:VH_TXN_W];
-  wire [2:0] alloc_size = arb_trk_alloc_flit[VH_REQ_SIZE_LSB+:VH_REQ_SIZE_W];
-  wire [47:0] alloc_addr = arb_trk_alloc_flit[VH_REQ_ADDR_LSB+:VH_PA_W];
-  wire [36:0] alloc_sla = alloc_addr[47:11];
+  wire [`VH_REQ_OPC_W-1:0] alloc_opc = arb_trk_alloc_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
+  wire [`VH_NODE_W-1:0] alloc_src = arb_trk_alloc_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
+  wire [`VH_TXN_W-1:0] alloc_txnid = arb_trk_alloc_flit[VH_REQ_TXN_LSB+:VH_TXN_W];
+  wire [`VH_REQ_SIZE_W-1:0] alloc_size = arb_trk_alloc_flit[VH_REQ_SIZE_LSB+:VH_REQ_SIZE_W];
+  wire [`VH_PA_W-1:0] alloc_addr = arb_trk_alloc_flit[VH_REQ_ADDR_LSB+:VH_PA_W];
+  wire [`VH_SLA_W-1:0] alloc_sla = alloc_addr[`VH_PA_W-1:VH_SLA_LSB];
 
   // I/O writes and atomics wait for their data first, so only the others bypass
   wire alloc_late = (alloc_opc == VH_REQ_WR_NOSNP_FULL) || (alloc_opc == VH_REQ_WR_NOSNP_PTL) ||
       ((alloc_opc >= VH_REQ_ATOM_ADD) && (alloc_opc <= VH_REQ_ATOM_UMAX));
 
-  wire [63:0] ent_ready;
-  wire [63:0] ent_amo_ready;
-  wire [63:0] ent_wait_ready;
-  wire [63:0] ent_handoff_ready;
-  wire [63:0] cam_has_succ;
-  wire [5:0] handoff_succ;
+  wire [`VH_TRK_N-1:0] ent_ready;
+  wire [`VH_TRK_N-1:0] ent_amo_ready;
+  wire [`VH_TRK_N-1:0] ent_wait_ready;
+  wire [`VH_TRK_N-1:0] ent_handoff_ready;
+  wire [`VH_TRK_N-1:0] cam_has_succ;
+  wire [`VH_TRK_W-1:0] handoff_succ;
   wire handoff_valid;
-  wire [63:0] ent_live;
-  wire [63:0] ent_owned;
-  wire [64*37-1:0] ent_sla_flat;
-  wire [64*7-1:0] ent_src_flat;
-  wire [63:0] cam_wait;
+  wire [`VH_TRK_N-1:0] ent_live;
+  wire [`VH_TRK_N-1:0] ent_owned;
+  wire [`VH_TRK_N*`VH_SLA_W-1:0] ent_sla_flat;
+  wire [`VH_TRK_N*`VH_NODE_W-1:0] ent_src_flat;
+  wire [`VH_TRK_N-1:0] cam_wait;
   wire alloc_match;
   wire alloc_wait;
   wire wake_valid;
-  wire [5:0] wake_idx;
+  wire [`VH_TRK_W-1:0] wake_idx;
   wire leave_valid;
-  wire [5:0] leave_idx;
+  wire [`VH_TRK_W-1:0] leave_idx;
   wire issue_valid;
-  wire [5:0] issue_idx;
+  wire [`VH_TRK_W-1:0] issue_idx;
   wire byp_take;
 
   vh_trk_cam u_cam (
@@ -283,22 +283,22 @@ module vh_trk #(
   );
 
   // Pipeline op registers
-  wire [      5:0] p1_idx;
-  wire             p2_valid;
-  wire [      2:0] p2_kind;
-  wire [      5:0] p2_idx;
-  wire [     36:0] p2_sla;
-  wire             p3_valid;
-  wire [      2:0] p3_kind;
-  wire [      5:0] p3_idx;
-  wire [     36:0] p3_sla;
-  wire             p4_valid;
-  wire [      2:0] p4_kind;
-  wire [     36:0] p4_sla;
-  wire             dec_p3_replay;
+  wire [`VH_TRK_W-1:0] p1_idx;
+  wire                 p2_valid;
+  wire [`VH_OPK_W-1:0] p2_kind;
+  wire [`VH_TRK_W-1:0] p2_idx;
+  wire [`VH_SLA_W-1:0] p2_sla;
+  wire                 p3_valid;
+  wire [`VH_OPK_W-1:0] p3_kind;
+  wire [`VH_TRK_W-1:0] p3_idx;
+  wire [`VH_SLA_W-1:0] p3_sla;
+  wire                 p4_valid;
+  wire [`VH_OPK_W-1:0] p4_kind;
+  wire [`VH_SLA_W-1:0] p4_sla;
+  wire                 dec_p3_replay;
 
   // P1 set copy for the pin masks
-  wire [SET_W-1:0] dir_p1_set_pin;
+  wire [    SET_W-1:0] dir_p1_set_pin;
 
   vh_trk_p0 #(
       .SET_W(SET_W)
@@ -365,53 +365,53 @@ module vh_trk #(
   );
 
   // Tracker view for the op in P2, registered into P3
-  wire [ 4:0] ent_p2_opcode;
-  wire [ 6:0] ent_p2_source;
-  wire [ 7:0] ent_p2_txnid;
-  wire [47:0] ent_p2_address;
-  wire [ 1:0] ent_p2_generation;
-  wire [ 1:0] ent_p2_step;
-  wire        ent_p2_mark_forward;
-  wire        ent_p2_mark_read_unique;
-  wire [ 4:0] ent_p2_snoop_target;
-  wire [31:0] ent_p2_keep_sharers;
-  wire        ent_p2_owner_valid;
-  wire [ 4:0] ent_p2_owner;
-  wire        ent_p2_owner_dirty;
-  wire        ent_p2_forwarded;
-  wire        ent_p2_data_home;
-  wire        ent_p2_passed_dirty;
-  wire        ent_p2_data_invalid;
-  wire        ent_p2_data_missing;
-  wire        ent_p2_snoop_lost;
-  wire        ent_p2_read_buffer;
-  wire        ent_p2_atomic_wrote;
-  wire [ 2:0] ent_p2_header_state;
-  wire [ 1:0] ent_p2_header_error;
+  wire [`VH_REQ_OPC_W-1:0] ent_p2_opcode;
+  wire [   `VH_NODE_W-1:0] ent_p2_source;
+  wire [    `VH_TXN_W-1:0] ent_p2_txnid;
+  wire [     `VH_PA_W-1:0] ent_p2_address;
+  wire [    `VH_GEN_W-1:0] ent_p2_generation;
+  wire [   `VH_STEP_W-1:0] ent_p2_step;
+  wire                     ent_p2_mark_forward;
+  wire                     ent_p2_mark_read_unique;
+  wire [   `VH_CORE_W-1:0] ent_p2_snoop_target;
+  wire [   `VH_CORE_N-1:0] ent_p2_keep_sharers;
+  wire                     ent_p2_owner_valid;
+  wire [   `VH_CORE_W-1:0] ent_p2_owner;
+  wire                     ent_p2_owner_dirty;
+  wire                     ent_p2_forwarded;
+  wire                     ent_p2_data_home;
+  wire                     ent_p2_passed_dirty;
+  wire                     ent_p2_data_invalid;
+  wire                     ent_p2_data_missing;
+  wire                     ent_p2_snoop_lost;
+  wire                     ent_p2_read_buffer;
+  wire                     ent_p2_atomic_wrote;
+  wire [   `VH_RESP_W-1:0] ent_p2_header_state;
+  wire [    `VH_ERR_W-1:0] ent_p2_header_error;
 
-  reg  [ 4:0] ent_p3_opcode;
-  reg  [ 6:0] ent_p3_source;
-  reg  [ 7:0] ent_p3_txnid;
-  reg  [47:0] ent_p3_address;
-  reg  [ 1:0] ent_p3_generation;
-  reg  [ 1:0] ent_p3_step;
-  reg         ent_p3_mark_forward;
-  reg         ent_p3_mark_read_unique;
-  reg  [ 4:0] ent_p3_snoop_target;
-  reg  [31:0] ent_p3_keep_sharers;
-  reg         ent_p3_owner_valid;
-  reg  [ 4:0] ent_p3_owner;
-  reg         ent_p3_owner_dirty;
-  reg         ent_p3_forwarded;
-  reg         ent_p3_data_home;
-  reg         ent_p3_passed_dirty;
-  reg         ent_p3_data_invalid;
-  reg         ent_p3_data_missing;
-  reg         ent_p3_snoop_lost;
-  reg         ent_p3_read_buffer;
-  reg         ent_p3_atomic_wrote;
-  reg  [ 2:0] ent_p3_header_state;
-  reg  [ 1:0] ent_p3_header_error;
+  reg  [`VH_REQ_OPC_W-1:0] ent_p3_opcode;
+  reg  [   `VH_NODE_W-1:0] ent_p3_source;
+  reg  [    `VH_TXN_W-1:0] ent_p3_txnid;
+  reg  [     `VH_PA_W-1:0] ent_p3_address;
+  reg  [    `VH_GEN_W-1:0] ent_p3_generation;
+  reg  [   `VH_STEP_W-1:0] ent_p3_step;
+  reg                      ent_p3_mark_forward;
+  reg                      ent_p3_mark_read_unique;
+  reg  [   `VH_CORE_W-1:0] ent_p3_snoop_target;
+  reg  [   `VH_CORE_N-1:0] ent_p3_keep_sharers;
+  reg                      ent_p3_owner_valid;
+  reg  [   `VH_CORE_W-1:0] ent_p3_owner;
+  reg                      ent_p3_owner_dirty;
+  reg                      ent_p3_forwarded;
+  reg                      ent_p3_data_home;
+  reg                      ent_p3_passed_dirty;
+  reg                      ent_p3_data_invalid;
+  reg                      ent_p3_data_missing;
+  reg                      ent_p3_snoop_lost;
+  reg                      ent_p3_read_buffer;
+  reg                      ent_p3_atomic_wrote;
+  reg  [   `VH_RESP_W-1:0] ent_p3_header_state;
+  reg  [    `VH_ERR_W-1:0] ent_p3_header_error;
 
   always @(posedge clk) begin
     ent_p3_opcode <= ent_p2_opcode;
@@ -443,9 +443,9 @@ module vh_trk #(
   // replay behind it, or a read could be granted the line from memory just before the LLC
   // takes it dirty. One register is enough, because P0 takes no other restore pass until
   // this one has passed P3 without a replay.
-  reg        restore_held;
-  reg [36:0] restore_sla;
-  reg        trk_p3_restore_wait;
+  reg                 restore_held;
+  reg [`VH_SLA_W-1:0] restore_sla;
+  reg                 trk_p3_restore_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -463,66 +463,66 @@ module vh_trk #(
   end
 
   // Decision
-  wire        dec_p3_park;
-  wire        dec_p3_write;
-  wire [ 1:0] dec_p3_sf_op;
-  wire [ 1:0] dec_p3_sf_state;
-  wire [ 4:0] dec_p3_sf_owner;
-  wire [31:0] dec_p3_sf_sharers;
-  wire [ 1:0] dec_p3_llt_op;
-  wire        dec_p3_llt_dirty;
-  wire        dec_p3_snoop_valid;
-  wire [ 3:0] dec_p3_snoop_opcode;
-  wire [31:0] dec_p3_snoop_vector;
-  wire        dec_p3_llc_read_valid;
-  wire [ 1:0] dec_p3_llc_read_destination;
-  wire        dec_p3_llc_write_valid;
-  wire [ 6:0] dec_p3_llc_write_buffer;
-  wire        dec_p3_llc_write_queue;
-  wire        dec_p3_write_queue_valid;
-  wire [41:0] dec_p3_write_queue_line;
-  wire        dec_p3_write_queue_from_llc;
-  wire [ 6:0] dec_p3_write_queue_buffer;
-  wire        dec_p3_write_queue_notify;
-  wire        dec_p3_memory_read_valid;
-  wire [ 1:0] dec_p3_memory_read_destination;
-  wire        dec_p3_excl_set;
-  wire        dec_p3_excl_clear;
-  wire        dec_p3_writeback_pending_decrement;
-  wire        dec_p3_header_valid;
-  wire [ 2:0] dec_p3_header_state;
-  wire [ 1:0] dec_p3_header_error;
-  wire        dec_p3_arm_snoop;
-  wire        dec_p3_arm_write;
-  wire [ 6:0] dec_p3_arm_node;
-  wire        dec_p3_event_unlisted;
-  wire        dec_p3_perf_hit;
-  wire        dec_p3_perf_miss;
-  wire [ 1:0] dec_p3_step;
-  wire        dec_p3_pass;
-  wire        dec_p3_wait_snoop;
-  wire        dec_p3_wait_read;
-  wire        dec_p3_read_memory;
-  wire        dec_p3_read_buffer;
-  wire        dec_p3_wait_write;
-  wire        dec_p3_write_memory;
-  wire        dec_p3_wait_ack;
-  wire        dec_p3_wait_sent;
-  wire        dec_p3_atomic;
-  wire        dec_p3_comp_data;
-  wire        dec_p3_comp_data_source;
-  wire        dec_p3_comp_data_poison;
-  wire        dec_p3_response;
-  wire        dec_p3_response_end;
-  wire [ 3:0] dec_p3_response_opcode;
-  wire [ 2:0] dec_p3_response_state;
-  wire [ 1:0] dec_p3_response_error;
-  wire        dec_p3_mark_forward;
-  wire        dec_p3_mark_read_unique;
-  wire [ 4:0] dec_p3_snoop_target;
-  wire [ 1:0] dec_p3_pin_sf;
-  wire [ 1:0] dec_p3_pin_llt;
-  wire        dec_p3_restore_drop;
+  wire                      dec_p3_park;
+  wire                      dec_p3_write;
+  wire [     `VH_AOP_W-1:0] dec_p3_sf_op;
+  wire [`VH_SF_STATE_W-1:0] dec_p3_sf_state;
+  wire [    `VH_CORE_W-1:0] dec_p3_sf_owner;
+  wire [    `VH_CORE_N-1:0] dec_p3_sf_sharers;
+  wire [     `VH_AOP_W-1:0] dec_p3_llt_op;
+  wire                      dec_p3_llt_dirty;
+  wire                      dec_p3_snoop_valid;
+  wire [ `VH_SNP_OPC_W-1:0] dec_p3_snoop_opcode;
+  wire [    `VH_CORE_N-1:0] dec_p3_snoop_vector;
+  wire                      dec_p3_llc_read_valid;
+  wire [     `VH_DST_W-1:0] dec_p3_llc_read_destination;
+  wire                      dec_p3_llc_write_valid;
+  wire [     `VH_BUF_W-1:0] dec_p3_llc_write_buffer;
+  wire                      dec_p3_llc_write_queue;
+  wire                      dec_p3_write_queue_valid;
+  wire [    `VH_LINE_W-1:0] dec_p3_write_queue_line;
+  wire                      dec_p3_write_queue_from_llc;
+  wire [     `VH_BUF_W-1:0] dec_p3_write_queue_buffer;
+  wire                      dec_p3_write_queue_notify;
+  wire                      dec_p3_memory_read_valid;
+  wire [     `VH_DST_W-1:0] dec_p3_memory_read_destination;
+  wire                      dec_p3_excl_set;
+  wire                      dec_p3_excl_clear;
+  wire                      dec_p3_writeback_pending_decrement;
+  wire                      dec_p3_header_valid;
+  wire [    `VH_RESP_W-1:0] dec_p3_header_state;
+  wire [     `VH_ERR_W-1:0] dec_p3_header_error;
+  wire                      dec_p3_arm_snoop;
+  wire                      dec_p3_arm_write;
+  wire [    `VH_NODE_W-1:0] dec_p3_arm_node;
+  wire                      dec_p3_event_unlisted;
+  wire                      dec_p3_perf_hit;
+  wire                      dec_p3_perf_miss;
+  wire [    `VH_STEP_W-1:0] dec_p3_step;
+  wire                      dec_p3_pass;
+  wire                      dec_p3_wait_snoop;
+  wire                      dec_p3_wait_read;
+  wire                      dec_p3_read_memory;
+  wire                      dec_p3_read_buffer;
+  wire                      dec_p3_wait_write;
+  wire                      dec_p3_write_memory;
+  wire                      dec_p3_wait_ack;
+  wire                      dec_p3_wait_sent;
+  wire                      dec_p3_atomic;
+  wire                      dec_p3_comp_data;
+  wire                      dec_p3_comp_data_source;
+  wire                      dec_p3_comp_data_poison;
+  wire                      dec_p3_response;
+  wire                      dec_p3_response_end;
+  wire [ `VH_RSP_OPC_W-1:0] dec_p3_response_opcode;
+  wire [    `VH_RESP_W-1:0] dec_p3_response_state;
+  wire [     `VH_ERR_W-1:0] dec_p3_response_error;
+  wire                      dec_p3_mark_forward;
+  wire                      dec_p3_mark_read_unique;
+  wire [    `VH_CORE_W-1:0] dec_p3_snoop_target;
+  wire [  `VH_PIN_OP_W-1:0] dec_p3_pin_sf;
+  wire [  `VH_PIN_OP_W-1:0] dec_p3_pin_llt;
+  wire                      dec_p3_restore_drop;
 
   vh_dir_dec u_dec (
       .op_valid(p3_valid),
@@ -638,14 +638,14 @@ module vh_trk #(
   );
 
   // Tracker entries
-  wire        p3_req = p3_valid && (p3_kind == VH_OPK_REQ);
-  wire        ev_ack_stray;
-  wire [ 6:0] ev_ack_node;
-  wire [ 8:0] ev_ack_htid;
-  wire        ev_tmo;
-  wire [ 5:0] ev_tmo_idx;
-  wire [47:0] ev_tmo_addr;
-  wire [ 6:0] ev_tmo_node;
+  wire                  p3_req = p3_valid && (p3_kind == VH_OPK_REQ);
+  wire                  ev_ack_stray;
+  wire [`VH_NODE_W-1:0] ev_ack_node;
+  wire [`VH_HTID_W-1:0] ev_ack_htid;
+  wire                  ev_tmo;
+  wire [ `VH_TRK_W-1:0] ev_tmo_idx;
+  wire [  `VH_PA_W-1:0] ev_tmo_addr;
+  wire [`VH_NODE_W-1:0] ev_tmo_node;
 
   vh_trk_seq #(
       .SET_W(SET_W)
@@ -864,14 +864,14 @@ module vh_trk #(
   always @(posedge clk) begin
     dir_p4_kind <= p3_kind;
     dir_p4_sla <= p3_sla;
-    dir_p4_bi <= p3_idx[2:0];
+    dir_p4_bi <= p3_idx[`VH_BI_W-1:0];
     dir_p4_sf_state <= dec_p3_sf_state;
     dir_p4_sf_owner <= dec_p3_sf_owner;
     dir_p4_sf_sharers <= dec_p3_sf_sharers;
     dir_p4_llt_dirty <= dec_p3_llt_dirty;
     dir_p4_snp_htid <= {1'b0, ent_p3_generation, p3_idx};
     dir_p4_snp_opc <= dec_p3_snoop_opcode;
-    dir_p4_snp_line <= ent_p3_address[47:6];
+    dir_p4_snp_line <= ent_p3_address[`VH_PA_W-1:VH_LINE_LSB];
     dir_p4_snp_vec <= dec_p3_snoop_vector;
     dir_p4_snp_fwd_node <= ent_p3_source;
     dir_p4_snp_fwd_txnid <= ent_p3_txnid;
@@ -891,19 +891,19 @@ module vh_trk #(
     dir_p4_wq_buf <= dec_p3_write_queue_buffer;
     dir_p4_wq_notify <= dec_p3_write_queue_notify;
     dir_p4_wq_trk <= p3_idx;
-    dir_p4_mem_rd_line <= ent_p3_address[47:6];
+    dir_p4_mem_rd_line <= ent_p3_address[`VH_PA_W-1:VH_LINE_LSB];
     dir_p4_mem_rd_trk <= p3_idx;
     dir_p4_mem_rd_dst <= dec_p3_memory_read_destination;
     dir_p4_restore_drop_slot <= p3_idx[VH_WQ_SLOT_W-1:0];
-    dir_p4_excl_set_rq <= ent_p3_source[5:0];
-    dir_p4_wbpend_dec_node <= ent_p3_source[4:0];
+    dir_p4_excl_set_rq <= ent_p3_source[`VH_RQ_W-1:0];
+    dir_p4_wbpend_dec_node <= ent_p3_source[`VH_CORE_W-1:0];
   end
 
   // Events: one logged per cycle, every one counted
-  wire        ev_unl = dec_p3_write && dec_p3_event_unlisted;
-  reg  [31:0] ev_bits;
+  wire                ev_unl = dec_p3_write && dec_p3_event_unlisted;
+  reg  [`VH_EV_N-1:0] ev_bits;
   always @* begin
-    ev_bits = 32'd0;
+    ev_bits = {`VH_EV_N{1'b0}};
     if (ev_tmo) ev_bits[VH_EV_TRK_TIMEOUT] = 1'b1;
     if (ev_unl) ev_bits[VH_EV_WB_UNLISTED] = 1'b1;
     if (ev_ack_stray) ev_bits[VH_EV_ACK_STRAY] = 1'b1;
@@ -912,7 +912,7 @@ module vh_trk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_ev_valid <= 1'b0;
-      trk_ev_cnt   <= 32'd0;
+      trk_ev_cnt   <= {`VH_EV_N{1'b0}};
     end else begin
       trk_ev_valid <= ev_tmo || ev_unl || ev_ack_stray;
       trk_ev_cnt   <= ev_bits;
