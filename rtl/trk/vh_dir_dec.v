@@ -1,9 +1,10 @@
 // Directory decision for the op in P3.
 // We combine the op's tracker state with the SF and LLC lookups and either replay the op,
 // writing nothing, or produce every P4 command and the tracker's next waits. A request's
-// pass is chosen in vh_dir_req. Here we turn its intent, or the line written by a
-// back-invalidation or a restored write-queue entry, into SF and LLC commands, add the
-// victim write and the way pins, and decide the replay.
+// pass is chosen in vh_dir_req, or in vh_dir_io for CleanShared, MakeInvalid, WriteNoSnp and
+// atomics. Here we turn its intent, or the line written by a back-invalidation or a restored
+// write-queue entry, into SF and LLC commands, add the victim write and the way pins, and
+// decide the replay.
 `include "vh_widths.vh"
 
 module vh_dir_dec (
@@ -166,6 +167,89 @@ module vh_dir_dec (
   wire request_write_queue_notify;
   wire request_wait_write;
 
+
+  // Request decisions of both deciders, vh_dir_io for the requests it serves
+  wire req_p3_snoop_valid;
+  wire [`VH_SNP_OPC_W-1:0] req_p3_snoop_opcode;
+  wire [`VH_CORE_N-1:0] req_p3_snoop_vector;
+  wire [`VH_CORE_W-1:0] req_p3_snoop_target;
+  wire req_p3_arm_snoop;
+  wire req_p3_wait_snoop;
+  wire req_p3_excl_clear;
+  wire req_p3_llc_read_valid;
+  wire [`VH_DST_W-1:0] req_p3_llc_read_destination;
+  wire req_p3_memory_read_valid;
+  wire [`VH_DST_W-1:0] req_p3_memory_read_destination;
+  wire req_p3_write_queue_valid;
+  wire req_p3_write_queue_from_llc;
+  wire req_p3_write_queue_notify;
+  wire req_p3_header_valid;
+  wire req_p3_pass;
+  wire [`VH_STEP_W-1:0] req_p3_step;
+  wire req_p3_wait_read;
+  wire req_p3_read_memory;
+  wire req_p3_read_buffer;
+  wire req_p3_wait_write;
+  wire req_p3_write_memory;
+  wire req_p3_wait_sent;
+  wire req_p3_atomic;
+  wire req_p3_comp_data;
+  wire req_p3_comp_data_source;
+  wire req_p3_comp_data_poison;
+  wire req_p3_response;
+  wire req_p3_response_end;
+  wire [`VH_ERR_W-1:0] req_p3_response_error;
+  wire req_p3_sf_write;
+  wire [`VH_SF_STATE_W-1:0] req_p3_sf_state;
+  wire [`VH_CORE_W-1:0] req_p3_sf_owner;
+  wire [`VH_CORE_N-1:0] req_p3_sf_sharers;
+  wire req_p3_llc_write;
+  wire req_p3_llc_write_dirty;
+  wire req_p3_llc_invalidate;
+  wire req_p3_llc_touch;
+  wire io_p3_snoop_valid;
+  wire [`VH_SNP_OPC_W-1:0] io_p3_snoop_opcode;
+  wire [`VH_CORE_N-1:0] io_p3_snoop_vector;
+  wire [`VH_CORE_W-1:0] io_p3_snoop_target;
+  wire io_p3_arm_snoop;
+  wire io_p3_wait_snoop;
+  wire io_p3_excl_clear;
+  wire io_p3_llc_read_valid;
+  wire [`VH_DST_W-1:0] io_p3_llc_read_destination;
+  wire io_p3_memory_read_valid;
+  wire [`VH_DST_W-1:0] io_p3_memory_read_destination;
+  wire io_p3_write_queue_valid;
+  wire io_p3_write_queue_from_llc;
+  wire io_p3_write_queue_notify;
+  wire io_p3_header_valid;
+  wire io_p3_pass;
+  wire [`VH_STEP_W-1:0] io_p3_step;
+  wire io_p3_wait_read;
+  wire io_p3_read_memory;
+  wire io_p3_read_buffer;
+  wire io_p3_wait_write;
+  wire io_p3_write_memory;
+  wire io_p3_wait_sent;
+  wire io_p3_atomic;
+  wire io_p3_comp_data;
+  wire io_p3_comp_data_source;
+  wire io_p3_comp_data_poison;
+  wire io_p3_response;
+  wire io_p3_response_end;
+  wire [`VH_ERR_W-1:0] io_p3_response_error;
+  wire io_p3_sf_write;
+  wire [`VH_SF_STATE_W-1:0] io_p3_sf_state;
+  wire [`VH_CORE_W-1:0] io_p3_sf_owner;
+  wire [`VH_CORE_N-1:0] io_p3_sf_sharers;
+  wire io_p3_llc_write;
+  wire io_p3_llc_write_dirty;
+  wire io_p3_llc_invalidate;
+  wire io_p3_llc_touch;
+  wire request_io;
+  wire request_owner_lost;
+  wire request_data_home;
+  wire request_data_ok;
+
   vh_dir_req u_req (
       .op_kind(op_kind),
       .ent_p3_opcode(ent_p3_opcode),
@@ -185,7 +269,6 @@ module vh_dir_dec (
       .ent_p3_data_missing(ent_p3_data_missing),
       .ent_p3_snoop_lost(ent_p3_snoop_lost),
       .ent_p3_read_buffer(ent_p3_read_buffer),
-      .ent_p3_atomic_wrote(ent_p3_atomic_wrote),
       .ent_p3_header_state(ent_p3_header_state),
       .ent_p3_header_error(ent_p3_header_error),
       .sf_p3_hit(sf_p3_hit),
@@ -197,59 +280,162 @@ module vh_dir_dec (
       .excl_p3_ok(excl_p3_ok),
       .mem_p3_wq_match(mem_p3_wq_match),
       .snp_wbpend_nz(snp_wbpend_nz),
-      .req_p3_sf_write(sf_write),
-      .req_p3_sf_state(sf_new_state),
-      .req_p3_sf_owner(sf_new_owner),
-      .req_p3_sf_sharers(sf_new_sharers),
-      .req_p3_llc_write(request_llc_write),
-      .req_p3_llc_write_dirty(request_llc_write_dirty),
-      .req_p3_llc_invalidate(llc_invalidate),
-      .req_p3_llc_touch(llc_touch),
-      .req_p3_snoop_valid(dec_p3_snoop_valid),
-      .req_p3_snoop_opcode(dec_p3_snoop_opcode),
-      .req_p3_snoop_vector(dec_p3_snoop_vector),
-      .req_p3_llc_read_valid(dec_p3_llc_read_valid),
-      .req_p3_llc_read_destination(dec_p3_llc_read_destination),
-      .req_p3_write_queue_valid(request_write_queue_valid),
-      .req_p3_write_queue_from_llc(request_write_queue_from_llc),
-      .req_p3_write_queue_notify(request_write_queue_notify),
-      .req_p3_memory_read_valid(dec_p3_memory_read_valid),
-      .req_p3_memory_read_destination(dec_p3_memory_read_destination),
+      .req_p3_sf_write(req_p3_sf_write),
+      .req_p3_sf_state(req_p3_sf_state),
+      .req_p3_sf_owner(req_p3_sf_owner),
+      .req_p3_sf_sharers(req_p3_sf_sharers),
+      .req_p3_llc_write(req_p3_llc_write),
+      .req_p3_llc_write_dirty(req_p3_llc_write_dirty),
+      .req_p3_llc_invalidate(req_p3_llc_invalidate),
+      .req_p3_llc_touch(req_p3_llc_touch),
+      .req_p3_snoop_valid(req_p3_snoop_valid),
+      .req_p3_snoop_opcode(req_p3_snoop_opcode),
+      .req_p3_snoop_vector(req_p3_snoop_vector),
+      .req_p3_llc_read_valid(req_p3_llc_read_valid),
+      .req_p3_llc_read_destination(req_p3_llc_read_destination),
+      .req_p3_write_queue_valid(req_p3_write_queue_valid),
+      .req_p3_write_queue_from_llc(req_p3_write_queue_from_llc),
+      .req_p3_write_queue_notify(req_p3_write_queue_notify),
+      .req_p3_memory_read_valid(req_p3_memory_read_valid),
+      .req_p3_memory_read_destination(req_p3_memory_read_destination),
       .req_p3_excl_set(dec_p3_excl_set),
-      .req_p3_excl_clear(dec_p3_excl_clear),
+      .req_p3_excl_clear(req_p3_excl_clear),
       .req_p3_writeback_pending_decrement(dec_p3_writeback_pending_decrement),
-      .req_p3_header_valid(dec_p3_header_valid),
+      .req_p3_header_valid(req_p3_header_valid),
       .req_p3_header_state(dec_p3_header_state),
       .req_p3_header_error(dec_p3_header_error),
-      .req_p3_arm_snoop(dec_p3_arm_snoop),
+      .req_p3_arm_snoop(req_p3_arm_snoop),
       .req_p3_arm_write(dec_p3_arm_write),
       .req_p3_arm_node(dec_p3_arm_node),
       .req_p3_event_unlisted(dec_p3_event_unlisted),
       .req_p3_perf_hit(dec_p3_perf_hit),
       .req_p3_perf_miss(dec_p3_perf_miss),
-      .req_p3_step(dec_p3_step),
-      .req_p3_pass(dec_p3_pass),
-      .req_p3_wait_snoop(dec_p3_wait_snoop),
-      .req_p3_wait_read(dec_p3_wait_read),
-      .req_p3_read_memory(dec_p3_read_memory),
-      .req_p3_read_buffer(dec_p3_read_buffer),
-      .req_p3_wait_write(request_wait_write),
-      .req_p3_write_memory(dec_p3_write_memory),
+      .req_p3_step(req_p3_step),
+      .req_p3_pass(req_p3_pass),
+      .req_p3_wait_snoop(req_p3_wait_snoop),
+      .req_p3_wait_read(req_p3_wait_read),
+      .req_p3_read_memory(req_p3_read_memory),
+      .req_p3_read_buffer(req_p3_read_buffer),
+      .req_p3_wait_write(req_p3_wait_write),
+      .req_p3_write_memory(req_p3_write_memory),
       .req_p3_wait_ack(dec_p3_wait_ack),
-      .req_p3_wait_sent(dec_p3_wait_sent),
-      .req_p3_atomic(dec_p3_atomic),
-      .req_p3_comp_data(dec_p3_comp_data),
-      .req_p3_comp_data_source(dec_p3_comp_data_source),
-      .req_p3_comp_data_poison(dec_p3_comp_data_poison),
-      .req_p3_response(dec_p3_response),
-      .req_p3_response_end(dec_p3_response_end),
+      .req_p3_wait_sent(req_p3_wait_sent),
+      .req_p3_atomic(req_p3_atomic),
+      .req_p3_comp_data(req_p3_comp_data),
+      .req_p3_comp_data_source(req_p3_comp_data_source),
+      .req_p3_comp_data_poison(req_p3_comp_data_poison),
+      .req_p3_response(req_p3_response),
+      .req_p3_response_end(req_p3_response_end),
       .req_p3_response_opcode(dec_p3_response_opcode),
       .req_p3_response_state(dec_p3_response_state),
-      .req_p3_response_error(dec_p3_response_error),
+      .req_p3_response_error(req_p3_response_error),
       .req_p3_mark_forward(dec_p3_mark_forward),
       .req_p3_mark_read_unique(dec_p3_mark_read_unique),
-      .req_p3_snoop_target(dec_p3_snoop_target)
+      .req_p3_snoop_target(req_p3_snoop_target),
+      .req_p3_io(request_io),
+      .req_p3_owner_lost(request_owner_lost),
+      .req_p3_data_home(request_data_home),
+      .req_p3_data_ok(request_data_ok)
   );
+
+  vh_dir_io u_io (
+      .ent_p3_opcode(ent_p3_opcode),
+      .ent_p3_step(ent_p3_step),
+      .ent_p3_snoop_target(ent_p3_snoop_target),
+      .ent_p3_keep_sharers(ent_p3_keep_sharers),
+      .ent_p3_owner_valid(ent_p3_owner_valid),
+      .ent_p3_owner(ent_p3_owner),
+      .ent_p3_owner_dirty(ent_p3_owner_dirty),
+      .ent_p3_passed_dirty(ent_p3_passed_dirty),
+      .ent_p3_data_missing(ent_p3_data_missing),
+      .ent_p3_atomic_wrote(ent_p3_atomic_wrote),
+      .sf_p3_hit(sf_p3_hit),
+      .sf_p3_state(sf_p3_state),
+      .sf_p3_owner(sf_p3_owner),
+      .sf_p3_sharers(sf_p3_sharers),
+      .llt_p3_hit(llt_p3_hit),
+      .llt_p3_dirty(llt_p3_dirty),
+      .owner_lost(request_owner_lost),
+      .data_home(request_data_home),
+      .data_ok(request_data_ok),
+      .io_p3_snoop_valid(io_p3_snoop_valid),
+      .io_p3_snoop_opcode(io_p3_snoop_opcode),
+      .io_p3_snoop_vector(io_p3_snoop_vector),
+      .io_p3_snoop_target(io_p3_snoop_target),
+      .io_p3_arm_snoop(io_p3_arm_snoop),
+      .io_p3_wait_snoop(io_p3_wait_snoop),
+      .io_p3_excl_clear(io_p3_excl_clear),
+      .io_p3_llc_read_valid(io_p3_llc_read_valid),
+      .io_p3_llc_read_destination(io_p3_llc_read_destination),
+      .io_p3_memory_read_valid(io_p3_memory_read_valid),
+      .io_p3_memory_read_destination(io_p3_memory_read_destination),
+      .io_p3_write_queue_valid(io_p3_write_queue_valid),
+      .io_p3_write_queue_from_llc(io_p3_write_queue_from_llc),
+      .io_p3_write_queue_notify(io_p3_write_queue_notify),
+      .io_p3_header_valid(io_p3_header_valid),
+      .io_p3_pass(io_p3_pass),
+      .io_p3_step(io_p3_step),
+      .io_p3_wait_read(io_p3_wait_read),
+      .io_p3_read_memory(io_p3_read_memory),
+      .io_p3_read_buffer(io_p3_read_buffer),
+      .io_p3_wait_write(io_p3_wait_write),
+      .io_p3_write_memory(io_p3_write_memory),
+      .io_p3_wait_sent(io_p3_wait_sent),
+      .io_p3_atomic(io_p3_atomic),
+      .io_p3_comp_data(io_p3_comp_data),
+      .io_p3_comp_data_source(io_p3_comp_data_source),
+      .io_p3_comp_data_poison(io_p3_comp_data_poison),
+      .io_p3_response(io_p3_response),
+      .io_p3_response_end(io_p3_response_end),
+      .io_p3_response_error(io_p3_response_error),
+      .io_p3_sf_write(io_p3_sf_write),
+      .io_p3_sf_state(io_p3_sf_state),
+      .io_p3_sf_owner(io_p3_sf_owner),
+      .io_p3_sf_sharers(io_p3_sf_sharers),
+      .io_p3_llc_write(io_p3_llc_write),
+      .io_p3_llc_write_dirty(io_p3_llc_write_dirty),
+      .io_p3_llc_invalidate(io_p3_llc_invalidate),
+      .io_p3_llc_touch(io_p3_llc_touch)
+  );
+
+  assign dec_p3_snoop_valid = request_io ? io_p3_snoop_valid : req_p3_snoop_valid;
+  assign dec_p3_snoop_opcode = request_io ? io_p3_snoop_opcode : req_p3_snoop_opcode;
+  assign dec_p3_snoop_vector = request_io ? io_p3_snoop_vector : req_p3_snoop_vector;
+  assign dec_p3_snoop_target = request_io ? io_p3_snoop_target : req_p3_snoop_target;
+  assign dec_p3_arm_snoop = request_io ? io_p3_arm_snoop : req_p3_arm_snoop;
+  assign dec_p3_wait_snoop = request_io ? io_p3_wait_snoop : req_p3_wait_snoop;
+  assign dec_p3_excl_clear = request_io ? io_p3_excl_clear : req_p3_excl_clear;
+  assign dec_p3_llc_read_valid = request_io ? io_p3_llc_read_valid : req_p3_llc_read_valid;
+  assign dec_p3_llc_read_destination = request_io ? io_p3_llc_read_destination : req_p3_llc_read_destination;
+  assign dec_p3_memory_read_valid = request_io ? io_p3_memory_read_valid : req_p3_memory_read_valid;
+  assign dec_p3_memory_read_destination = request_io ? io_p3_memory_read_destination : req_p3_memory_read_destination;
+  assign request_write_queue_valid = request_io ? io_p3_write_queue_valid : req_p3_write_queue_valid;
+  assign request_write_queue_from_llc = request_io ? io_p3_write_queue_from_llc : req_p3_write_queue_from_llc;
+  assign request_write_queue_notify = request_io ? io_p3_write_queue_notify : req_p3_write_queue_notify;
+  assign dec_p3_header_valid = request_io ? io_p3_header_valid : req_p3_header_valid;
+  assign dec_p3_pass = request_io ? io_p3_pass : req_p3_pass;
+  assign dec_p3_step = request_io ? io_p3_step : req_p3_step;
+  assign dec_p3_wait_read = request_io ? io_p3_wait_read : req_p3_wait_read;
+  assign dec_p3_read_memory = request_io ? io_p3_read_memory : req_p3_read_memory;
+  assign dec_p3_read_buffer = request_io ? io_p3_read_buffer : req_p3_read_buffer;
+  assign request_wait_write = request_io ? io_p3_wait_write : req_p3_wait_write;
+  assign dec_p3_write_memory = request_io ? io_p3_write_memory : req_p3_write_memory;
+  assign dec_p3_wait_sent = request_io ? io_p3_wait_sent : req_p3_wait_sent;
+  assign dec_p3_atomic = request_io ? io_p3_atomic : req_p3_atomic;
+  assign dec_p3_comp_data = request_io ? io_p3_comp_data : req_p3_comp_data;
+  assign dec_p3_comp_data_source = request_io ? io_p3_comp_data_source : req_p3_comp_data_source;
+  assign dec_p3_comp_data_poison = request_io ? io_p3_comp_data_poison : req_p3_comp_data_poison;
+  assign dec_p3_response = request_io ? io_p3_response : req_p3_response;
+  assign dec_p3_response_end = request_io ? io_p3_response_end : req_p3_response_end;
+  assign dec_p3_response_error = request_io ? io_p3_response_error : req_p3_response_error;
+  assign sf_write = request_io ? io_p3_sf_write : req_p3_sf_write;
+  assign sf_new_state = request_io ? io_p3_sf_state : req_p3_sf_state;
+  assign sf_new_owner = request_io ? io_p3_sf_owner : req_p3_sf_owner;
+  assign sf_new_sharers = request_io ? io_p3_sf_sharers : req_p3_sf_sharers;
+  assign request_llc_write = request_io ? io_p3_llc_write : req_p3_llc_write;
+  assign request_llc_write_dirty = request_io ? io_p3_llc_write_dirty : req_p3_llc_write_dirty;
+  assign llc_invalidate = request_io ? io_p3_llc_invalidate : req_p3_llc_invalidate;
+  assign llc_touch = request_io ? io_p3_llc_touch : req_p3_llc_touch;
 
   // Array commands
   reg llc_write;

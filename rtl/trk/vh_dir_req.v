@@ -1,7 +1,8 @@
 // Directory decision for a request's pass in P3.
 // We pick the snoops, the data source and the tracker's next waits for each request class,
 // and hand the SF and LLC changes to vh_dir_dec as intent. vh_dir_dec turns that intent into
-// array commands, adds the victim write and decides the replay.
+// array commands, adds the victim write and decides the replay. CleanShared, MakeInvalid,
+// WriteNoSnp and atomics are decided in vh_dir_io, which vh_dir_dec selects for them.
 `include "vh_widths.vh"
 
 module vh_dir_req (
@@ -25,7 +26,6 @@ module vh_dir_req (
     input wire ent_p3_data_missing,
     input wire ent_p3_snoop_lost,
     input wire ent_p3_read_buffer,
-    input wire ent_p3_atomic_wrote,
     input wire [`VH_RESP_W-1:0] ent_p3_header_state,
     input wire [`VH_ERR_W-1:0] ent_p3_header_error,
 
@@ -96,7 +96,13 @@ module vh_dir_req (
     output reg [`VH_ERR_W-1:0] req_p3_response_error,
     output reg req_p3_mark_forward,
     output reg req_p3_mark_read_unique,
-    output reg [`VH_CORE_W-1:0] req_p3_snoop_target
+    output reg [`VH_CORE_W-1:0] req_p3_snoop_target,
+
+    // selection of vh_dir_io and the terms it shares
+    output wire req_p3_io,
+    output wire req_p3_owner_lost,
+    output wire req_p3_data_home,
+    output wire req_p3_data_ok
 );
 
   // The shared include files define names for every unit
@@ -154,6 +160,8 @@ module vh_dir_req (
   wire op_writeback = (ent_p3_opcode == VH_REQ_WB_DIRTY) || (ent_p3_opcode == VH_REQ_WB_CLEAN);
   wire op_write_no_snoop = (ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) || (ent_p3_opcode == VH_REQ_WR_NOSNP_PTL);
   wire op_atomic = (ent_p3_opcode >= VH_REQ_ATOM_ADD) && (ent_p3_opcode <= VH_REQ_ATOM_UMAX);
+  wire op_io = (ent_p3_opcode == VH_REQ_CLEAN_SHARED) || (ent_p3_opcode == VH_REQ_MAKE_INVALID) ||
+      op_write_no_snoop || op_atomic;
   wire excl_store_fail = (ent_p3_opcode == VH_REQ_EXCL_STORE) && !excl_p3_ok && (ent_p3_step == STEP_LOOKUP);
   wire upgrade_as_read_unique = (ent_p3_step == STEP_LOOKUP) ? (!excl_store_fail && !requester_listed) : ent_p3_mark_read_unique;
   wire op_read_unique = (ent_p3_opcode == VH_REQ_RD_UNIQUE) || (op_upgrade && upgrade_as_read_unique);
@@ -173,8 +181,6 @@ module vh_dir_req (
   reg [2:0] supply_state_buffer;
   reg [2:0] supply_state_llc;
   reg [2:0] supply_state_memory;
-  reg write_commit;
-  reg atomic_source;
   reg [31:0] kept;
   reg sole;
   reg writeback_owner_left;
@@ -239,8 +245,6 @@ module vh_dir_req (
     supply_state_buffer = VH_ST_SC;
     supply_state_llc = VH_ST_SC;
     supply_state_memory = VH_ST_SC;
-    write_commit = 1'b0;
-    atomic_source = 1'b0;
     kept = (lookup_sf_sharers & ~target_bit) | ent_p3_keep_sharers | requester_bit;
     sole = 1'b0;
     writeback_owner_left = has_owner && !owner_is_requester;
@@ -447,68 +451,6 @@ module vh_dir_req (
             end
           end
         end
-      end else if (ent_p3_opcode == VH_REQ_CLEAN_SHARED) begin
-        if (ent_p3_step == STEP_LOOKUP) begin
-          if (has_owner) begin
-            req_p3_snoop_valid = 1'b1;
-            req_p3_snoop_opcode = VH_SNP_CLEAN_SHARED;
-            req_p3_snoop_vector = owner_bit;
-            req_p3_arm_snoop = 1'b1;
-            req_p3_wait_snoop = 1'b1;
-            req_p3_pass = 1'b1;
-            req_p3_step = STEP_COMMIT;
-            req_p3_snoop_target = sf_p3_owner;
-          end else if (llc_dirty) begin
-            req_p3_write_queue_valid = 1'b1;
-            req_p3_write_queue_from_llc = 1'b1;
-            req_p3_write_queue_notify = 1'b1;
-            req_p3_wait_write = 1'b1;
-            req_p3_write_memory = 1'b1;
-            llc_write = 1'b1;
-            llc_write_dirty = 1'b0;
-            req_p3_response_end = 1'b1;
-          end else begin
-            req_p3_response = 1'b1;
-          end
-        end else begin
-          // A silent owner stays the owner
-          sf_write = !owner_lost;
-          sf_new_sharers = (lookup_sf_sharers & ~target_bit) | ent_p3_keep_sharers;
-          sf_new_owner = ent_p3_owner;
-          sf_new_state = ent_p3_owner_valid ? (ent_p3_owner_dirty ? VH_SF_O : VH_SF_U) : VH_SF_S;
-          if (data_ok && ent_p3_passed_dirty) begin
-            req_p3_write_queue_valid = 1'b1;
-            req_p3_write_queue_notify = 1'b1;
-            req_p3_wait_write = 1'b1;
-            req_p3_write_memory = 1'b1;
-            req_p3_response_end = 1'b1;
-          end else begin
-            req_p3_response = 1'b1;
-            // Dirty data closed as missing is never written, so memory may be stale
-            if (data_home && ent_p3_data_missing) req_p3_response_error = VH_ERR_DERR;
-          end
-        end
-      end else if (ent_p3_opcode == VH_REQ_MAKE_INVALID) begin
-        if (ent_p3_step == STEP_LOOKUP) begin
-          req_p3_excl_clear = 1'b1;
-          llc_invalidate = 1'b1;
-          if (lookup_sf_sharers != 32'd0) begin
-            req_p3_snoop_valid = 1'b1;
-            req_p3_snoop_opcode = VH_SNP_MAKE_INVALID;
-            req_p3_snoop_vector = lookup_sf_sharers;
-            req_p3_wait_snoop = 1'b1;
-            req_p3_pass = 1'b1;
-            req_p3_step = STEP_COMMIT;
-          end else begin
-            sf_write = 1'b1;
-            req_p3_response = 1'b1;
-          end
-        end else begin
-          sf_write = 1'b1;
-          sf_new_sharers = ent_p3_keep_sharers;
-          sf_new_state = VH_SF_S;
-          req_p3_response = 1'b1;
-        end
       end else if (ent_p3_opcode == VH_REQ_RD_NOSNP) begin
         supply_state_buffer = VH_ST_I;
         supply_state_llc = VH_ST_I;
@@ -525,138 +467,10 @@ module vh_dir_req (
         end else begin
           supply = 1'b1;
         end
-      end else if (op_write_no_snoop) begin
-        if (ent_p3_step == STEP_LOOKUP) begin
-          req_p3_excl_clear = 1'b1;
-          if (lookup_sf_sharers != 32'd0) begin
-            req_p3_snoop_valid = 1'b1;
-            req_p3_snoop_opcode = VH_SNP_UNIQUE;
-            req_p3_snoop_vector = lookup_sf_sharers;
-            req_p3_arm_snoop = 1'b1;
-            req_p3_wait_snoop = 1'b1;
-            req_p3_pass = 1'b1;
-            req_p3_step = STEP_COMMIT;
-          end else begin
-            write_commit = 1'b1;
-          end
-        end else if (ent_p3_step == STEP_COMMIT) begin
-          write_commit = 1'b1;
-        end else begin
-          // Merged line goes back where it came from, with any fill closed by the timeout
-          // poisoned
-          if (llc_hit) begin
-            llc_write = 1'b1;
-            llc_write_dirty = 1'b1;
-          end else begin
-            req_p3_write_queue_valid = 1'b1;
-            req_p3_write_queue_notify = 1'b1;
-            req_p3_wait_write = 1'b1;
-            req_p3_write_memory = 1'b1;
-          end
-        end
-      end else if (op_atomic) begin
-        if (ent_p3_step == STEP_LOOKUP) begin
-          req_p3_header_valid = 1'b1;
-          if (ent_p3_data_missing) begin
-            req_p3_comp_data = 1'b1;
-            req_p3_comp_data_source = 1'b1;
-            req_p3_comp_data_poison = 1'b1;
-            req_p3_wait_sent = 1'b1;
-          end else begin
-            req_p3_excl_clear = 1'b1;
-            if (lookup_sf_sharers != 32'd0) begin
-              req_p3_snoop_valid  = 1'b1;
-              req_p3_snoop_opcode = VH_SNP_UNIQUE;
-              req_p3_snoop_vector = lookup_sf_sharers;
-              req_p3_wait_snoop   = 1'b1;
-            end
-            if (has_owner) begin
-              // Dirty data may come home, so the line is read only after the answers
-              req_p3_arm_snoop = 1'b1;
-              req_p3_pass = 1'b1;
-              req_p3_step = STEP_COMMIT;
-            end else begin
-              atomic_source = 1'b1;
-            end
-          end
-        end else if (ent_p3_step == STEP_COMMIT) begin
-          if (data_ok) begin
-            req_p3_atomic = 1'b1;
-          end else if (data_home) begin
-            req_p3_comp_data = 1'b1;
-            req_p3_comp_data_source = 1'b1;
-            req_p3_comp_data_poison = 1'b1;
-            req_p3_wait_sent = 1'b1;
-            req_p3_pass = 1'b1;
-            req_p3_step = STEP_FINAL;
-          end else begin
-            atomic_source = 1'b1;
-          end
-        end else begin
-          sf_write = 1'b1;
-          sf_new_sharers = ent_p3_keep_sharers;
-          sf_new_state = VH_SF_S;
-          if (ent_p3_atomic_wrote || (data_ok && ent_p3_passed_dirty) || owner_lost) begin
-            llc_write = 1'b1;
-            llc_write_dirty = 1'b1;
-          end
-        end
-      end else begin
+      end else if (!op_io) begin
         // Ingress filters every other opcode; complete it so the tracker frees
         req_p3_response = 1'b1;
         req_p3_response_error = VH_ERR_DERR;
-      end
-
-      // Write to an I/O target after any invalidation
-      if (write_commit) begin
-        sf_write = 1'b1;
-        sf_new_sharers = ent_p3_keep_sharers;
-        sf_new_state = VH_SF_S;
-        // Dirty data home, even filled poisoned after a timeout, covers every unwritten byte
-        if ((ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) || data_home) begin
-          if (llc_hit) begin
-            llc_write = 1'b1;
-            llc_write_dirty = 1'b1;
-          end else begin
-            req_p3_write_queue_valid = 1'b1;
-            req_p3_write_queue_notify = 1'b1;
-            req_p3_wait_write = 1'b1;
-            req_p3_write_memory = 1'b1;
-          end
-        end else begin
-          // Partial write: fill the unwritten bytes first, then write the whole line
-          if (llc_hit) begin
-            req_p3_llc_read_valid = 1'b1;
-            req_p3_llc_read_destination = VH_DST_BUF;
-            req_p3_wait_read = 1'b1;
-            req_p3_read_buffer = 1'b1;
-            llc_touch = 1'b1;
-          end else begin
-            req_p3_memory_read_valid = 1'b1;
-            req_p3_memory_read_destination = VH_DST_BUF;
-            req_p3_wait_read = 1'b1;
-            req_p3_read_memory = 1'b1;
-            req_p3_read_buffer = 1'b1;
-          end
-          req_p3_pass = 1'b1;
-          req_p3_step = STEP_FINAL;
-        end
-      end
-
-      // Line read into the buffer for the ALU
-      if (atomic_source) begin
-        if (llc_hit) begin
-          req_p3_llc_read_valid = 1'b1;
-          req_p3_llc_read_destination = VH_DST_BUF;
-          llc_touch = 1'b1;
-        end else begin
-          req_p3_memory_read_valid = 1'b1;
-          req_p3_memory_read_destination = VH_DST_BUF;
-          req_p3_read_memory = 1'b1;
-        end
-        req_p3_wait_read = 1'b1;
-        req_p3_read_buffer = 1'b1;
-        req_p3_atomic = 1'b1;
       end
 
       // Data to the requester from the buffer, the LLC or memory
@@ -694,6 +508,11 @@ module vh_dir_req (
   wire [VH_NODE_W-VH_CORE_W-1:0] node_high = {(VH_NODE_W - VH_CORE_W) {1'b0}};
   assign req_p3_arm_node = op_read ? {node_high, forward_target} :
       (owner_other || (has_owner && !op_read_unique)) ? {node_high, sf_p3_owner} : VH_NODE_NONE;
+
+  assign req_p3_io = is_req && (ent_p3_step != STEP_REFETCH) && op_io;
+  assign req_p3_owner_lost = owner_lost;
+  assign req_p3_data_home = data_home;
+  assign req_p3_data_ok = data_ok;
 
   assign req_p3_sf_write = sf_write;
   assign req_p3_sf_state = sf_new_state;

@@ -7,6 +7,7 @@ rtl/trk/vh_trk_field.v
 rtl/trk/vh_trk_seq.v
 rtl/trk/vh_trk_send.v
 rtl/trk/vh_trk_pin.v
+rtl/trk/vh_dir_io.v
 rtl/trk/vh_dir_req.v
 rtl/trk/vh_dir_dec.v
 rtl/trk/vh_trk.v
