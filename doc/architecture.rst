@@ -38,7 +38,8 @@ Units
        owns the tracker free list
    * - Transaction tracker
      - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_timer``,
-       ``vh_trk_field``, ``vh_trk_send``, ``vh_trk_pin``, ``vh_dir_dec``, ``vh_dir_req``
+       ``vh_trk_field``, ``vh_trk_send``, ``vh_trk_pin``, ``vh_dir_dec``, ``vh_dir_req``,
+       ``vh_dir_io``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table, waits, timeouts and completions
    * - Snoop filter
@@ -176,6 +177,20 @@ WriteBackDirty or an Upgrade that reached the directory before the B response, a
 failed data would otherwise overwrite the newer line or sit dirty beside the owner's
 copy. In P4 the pass then tells the write queue to free the slot
 (``dir_p4_restore_drop_valid``) in place of the data-array read that would end it.
+
+Because the restore yields to an owner, an owner made while the write is queued must hold
+the line dirty. The write queue compares the line of the op in P2 with every slot that is
+not free and registers the result for P3 (``mem_p3_wq_match``). While it is set, an Upgrade
+is granted UD and a ReadUnique served from the LLC or from data sent home gets UD. A write
+is queued in P4, and the set interlock keeps the next op of its set out of P1 until then, so
+the compare never misses a write queued ahead of the op. Reads from memory need no such
+term, because the write queue holds them behind the write and turns a UC grant into UD if
+the write fails.
+
+Only one restore pass is in flight at a time. P0 takes the next one from the write queue
+only after the last has passed P3 without a replay, so a single register in the tracker
+holds the line of the waiting pass. The tracker checker asserts this
+(``a_restore_single``).
 
 The back-invalidation buffer check gives the same answer as a compare in P3, but we make
 the line compares a cycle early to keep them off the path to the SF output. While an op is in
