@@ -174,6 +174,7 @@ class vh_tb_tests;
       "bi_half_data_uncounted_resp": t_bi_half_data_uncounted_resp();
       "berr_uc_silent_drop": t_berr_uc_silent_drop();
       "berr_two_restores": t_berr_two_restores();
+      "berr_clean_shared_drop": t_berr_clean_shared_drop();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask

@@ -74,6 +74,57 @@ task t_berr_uc_silent_drop();
   env.finish();
 endtask
 
+// A CleanShared snoops the dirty owner of a line, which sends its data home and keeps the
+// line UC, and the memory write of that data fails. The owner still holds the line as a
+// clean copy and drops it silently, before the B error (even seed) or after the Comp (odd
+// seed). Later reads must see the line poisoned or as the owner held it.
+task t_berr_clean_shared_drop();
+  line_t x = env.line_at(698, 40);
+  int order = 1;
+  ldata_t d;
+  longint limit;
+  vh_tb_txn t;
+  void'($value$plusargs("seed=%d", order));
+  order = order % 2;
+  start();
+  env.chk.llc_holder = 1;
+  own_dirty(0, x);
+  d = nd[0].lines[x].data;
+  settle();
+
+  env.mem.wr_lat_min = 1500;
+  env.mem.wr_lat_max = 1500;
+  env.mem.berr[x] = 1;
+  env.mem.berr_budget = 1;
+  t = nd[32].clean_shared(x);
+  t.expect_err = 1;
+  limit = env.now + 1000;
+  while (nd[0].state(x) != VH_ST_UC && env.now < limit) @(posedge env.vif.clk);
+  expect_that(nd[0].state(x) == VH_ST_UC, $sformatf(
+              "owner of line %h holds it %s after its SnpCleanShared, expected UC",
+              x,
+              st_name(
+                  nd[0].state(x)
+              )
+              ));
+  if (order == 0) nd[0].silent_drop(x);
+  env.wait_done(t);
+  expect_that(env.mem.berr_seen == 1, "CleanShared completed before the B error of its write");
+  expect_that(t.err == VH_ERR_DERR, $sformatf(
+              "CleanShared whose memory write failed completes with err %0d, expected DERR", t.err
+              ));
+  env.cycles(300);
+  if (order == 1 && nd[0].state(x) == VH_ST_UC) nd[0].silent_drop(x);
+  settle();
+
+  read_poison_or(21, x, d, 0, "ReadShared after the owner's silent drop");
+  settle();
+  read_poison_or(33, x, d, 1, "ReadNoSnp after the owner's silent drop");
+  expect_count(VH_EV_AXI_BERR, 1, "CleanShared write with a B error");
+  restore_memory_latency();
+  env.finish();
+endtask
+
 // Two replayed restores
 // ---------------------------------------------------------------------------
 

@@ -164,7 +164,8 @@ detail.
 - A CleanShared whose owner sends dirty data home leaves that owner in UC, and the data goes
   to memory. When the write gets a B error, the restore pass finds the owner and yields, so
   the owner holds the only good copy as a clean line, and a silent drop of it loses the line
-  without poison. The B error itself is logged as uncontained. This has not been tested.
+  without poison. The B error itself is logged as uncontained. `berr_clean_shared_drop`
+  fails on this (known issues).
 - The specification leaves open what an uncorrectable line-buffer or write-queue error
   becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
   unpoisoned.
