@@ -454,7 +454,14 @@ built and run by ``make test``.
    * - ``unit_trk``
      - Tracker with behavioral SF, LLC, snoop, data, memory and completion units:
        decision table, CAM, wait chains in acceptance order, pin lifetimes, replays,
-       timeouts
+       timeouts. A timer of its own takes each restart event alone (snoop job complete,
+       data complete, memory read and write complete, CompData sent, CompAck, waiting on
+       nothing outside) at every prescaler phase, and its timeout must come between
+       (T - 1) x D + 1 and T x D cycles after the event, reaching both ends, and not at
+       all in the first window when the same answer comes again in its last cycle. An
+       answer to a waiting timeout must cancel it, and an event for another entry must not
+       restart the count. Under traffic, no timeout of the tracker may come sooner than
+       (T - 1) x D + 1 cycles after the last answer at its ports
    * - ``unit_sf``
      - Allocation, victim choice and pins, reads of a row in the cycle it is written,
        back-invalidation buffer, its timeout (also several entries on one tick, each

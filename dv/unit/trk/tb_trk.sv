@@ -230,6 +230,259 @@ module tb_trk;
       .*
   );
 
+  // Timeout count
+  // A timer of its own takes the restart events one at a time, so each can be timed alone
+  localparam EV_SNOOP = 0, EV_DATA = 1, EV_MEM_READ = 2, EV_MEM_WRITE = 3, EV_SENT = 4,
+      EV_ACK = 5, EV_IDLE = 6, EV_NUM = 7;
+
+  logic [15:0] count_tick_div = 16'd1;
+  logic [3:0] count_limit = 4'd1;
+  logic count_alloc = 0;
+  logic [5:0] count_entry = 0;
+  logic [63:0] count_live = 0;
+  logic [63:0] count_outside = 0;
+  logic [4:0] count_answer = 0;
+  logic [5:0] count_answer_idx = 0;
+  logic [63:0] count_ack = 0;
+  logic count_grant = 1;
+  wire count_tick;
+  wire [63:0] count_answered;
+  wire [63:0] count_pending;
+  wire count_fire = count_grant && count_pending[count_entry] && !count_answered[count_entry];
+
+  vh_trk_timer u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_tick_div(count_tick_div),
+      .cfg_timeout(count_limit),
+      .alloc_valid(count_alloc),
+      .alloc_idx(count_entry),
+      .ent_live(count_live),
+      .ent_outside(count_outside),
+      .snp_trk_done_valid(count_answer[EV_SNOOP]),
+      .snp_trk_done_trk(count_answer_idx),
+      .dbuf_trk_done_valid(count_answer[EV_DATA]),
+      .dbuf_trk_done_trk(count_answer_idx),
+      .mem_trk_rd_done_valid(count_answer[EV_MEM_READ]),
+      .mem_trk_rd_done_trk(count_answer_idx),
+      .mem_trk_wr_done_valid(count_answer[EV_MEM_WRITE]),
+      .mem_trk_wr_done_trk(count_answer_idx),
+      .cmp_trk_sent_valid(count_answer[EV_SENT]),
+      .cmp_trk_sent_trk(count_answer_idx),
+      .ack_hit(count_ack),
+      .timeout_valid(count_fire),
+      .timeout_pick(count_entry),
+      .trk_tick(count_tick),
+      .ent_answered(count_answered),
+      .ent_timeout_pending(count_pending)
+  );
+
+  int count_trials = 0;
+
+  function automatic string event_name(input int kind);
+    case (kind)
+      EV_SNOOP: return "snoop job complete";
+      EV_DATA: return "data complete";
+      EV_MEM_READ: return "memory read complete";
+      EV_MEM_WRITE: return "memory write complete";
+      EV_SENT: return "CompData sent";
+      EV_ACK: return "CompAck";
+      default: return "waiting on nothing outside";
+    endcase
+  endfunction
+
+  function automatic int count_div();
+    return (count_tick_div == 16'd0) ? 1 : int'(count_tick_div);
+  endfunction
+
+  function automatic int count_lim();
+    return (count_limit == 4'd0) ? 1 : int'(count_limit);
+  endfunction
+
+  // Drive one event for an entry during the current cycle, from a falling edge. The timer
+  // takes it at the next rising edge, and its count reads zero from the cycle after. Waiting
+  // on nothing outside is one cycle with the entry's outside wait dropped.
+  task automatic count_event(input int kind, input int entry);
+    if (kind == EV_ACK) count_ack[entry] = 1'b1;
+    else if (kind == EV_IDLE) count_outside[entry] = 1'b0;
+    else begin
+      count_answer[kind] = 1'b1;
+      count_answer_idx   = 6'(entry);
+    end
+    @(negedge clk);
+    count_answer = '0;
+    count_ack = '0;
+    count_outside[entry] = 1'b1;
+  endtask
+
+  // Waits until the entry's timeout fires and returns the cycle, or -1 after the limit
+  task automatic count_wait_fire(input int entry, input int unsigned limit, output int fired);
+    fired = -1;
+    while (cycle <= limit && fired < 0) begin
+      if (count_fire) fired = int'(cycle);
+      @(negedge clk);
+    end
+  endtask
+
+  // Waits a number of cycles and keeps the first one in which the entry's timeout fired
+  task automatic count_watch(input int cycles, inout int fired);
+    for (int i = 0; i < cycles; i++) begin
+      if (count_fire && fired < 0) fired = int'(cycle);
+      @(negedge clk);
+    end
+  endtask
+
+  // One trial from a falling edge: a fresh entry waits outside, the event comes at the end of
+  // the window that the wait's own start leaves, and the timeout is timed from the event. With
+  // again set, the same event comes once more in the last cycle before the earliest timeout, so
+  // the first window must pass without one. Another entry gets the same event in that cycle
+  // otherwise, which must not restart this one.
+  task automatic count_trial(input int kind, input int entry, input int phase, input bit again,
+                             output int took);
+    int gap = (count_lim() - 1) * count_div();
+    int window = count_lim() * count_div();
+    int other = entry ^ 1;
+    int unsigned restart;
+    int early = -1;
+    int fired;
+    took = -1;
+
+    // Fresh entry and a decoy, both held at zero while they wait on nothing outside
+    count_entry = 6'(entry);
+    count_alloc = 1'b1;
+    count_live[entry] = 1'b1;
+    count_live[other] = 1'b1;
+    count_outside[entry] = 1'b0;
+    count_outside[other] = 1'b0;
+    @(negedge clk);
+    count_alloc = 1'b0;
+
+    // Prescaler phase
+    while (!count_tick) @(negedge clk);
+    repeat (phase) @(negedge clk);
+
+    // The outside wait starts, and the count with it
+    restart = cycle;
+    count_outside[entry] = 1'b1;
+    count_outside[other] = 1'b1;
+    if (kind != EV_IDLE) begin
+      count_watch(gap - 1, early);
+      count_event(kind, entry);
+      restart = cycle;
+    end
+
+    // A second answer in time, or the decoy
+    if (gap > 0) begin
+      count_watch(gap - 1, early);
+      if (again) begin
+        count_event(kind, entry);
+        restart = cycle;
+      end else count_event(kind, other);
+    end
+
+    if (early >= 0)
+      fail($sformatf(
+           "timeout in cycle %0d, before %s in cycle %0d", early, event_name(kind), restart));
+    count_wait_fire(entry, restart + window + 2, fired);
+    if (fired < 0)
+      fail($sformatf(
+           "no timeout %0d cycles after %s (limit %0d, tick_div %0d)",
+           window + 2,
+           event_name(
+               kind
+           ),
+           count_lim(),
+           count_div()
+           ));
+    else took = fired - int'(restart);
+
+    count_live[entry] = 1'b0;
+    count_live[other] = 1'b0;
+    count_outside[entry] = 1'b0;
+    count_outside[other] = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // An answer that comes while the timeout waits for its turn cancels it
+  task automatic count_cancel(input int kind, input int entry);
+    int gap = (count_lim() - 1) * count_div();
+    int unsigned restart;
+    int fired;
+    count_entry = 6'(entry);
+    count_alloc = 1'b1;
+    count_live[entry] = 1'b1;
+    count_outside[entry] = 1'b1;
+    count_grant = 1'b0;
+    @(negedge clk);
+    count_alloc = 1'b0;
+    repeat (count_lim() * count_div() + 4) @(negedge clk);
+    if (!count_pending[entry]) fail("no waiting timeout to cancel");
+    count_event(kind, entry);
+    restart = cycle;
+    count_grant = 1'b1;
+    if (count_pending[entry]) fail($sformatf("waiting timeout kept after %s", event_name(kind)));
+    count_wait_fire(entry, restart + gap, fired);
+    if (fired >= 0)
+      fail($sformatf(
+           "timeout %0d cycles after %s cancelled it", fired - int'(restart), event_name(kind)));
+    count_live[entry] = 1'b0;
+    count_outside[entry] = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Every event at every prescaler phase, timed against the window of the specification, with
+  // both ends of the window reached
+  task automatic count_check(input int tick_div, input int limit);
+    int entry = 0;
+    count_tick_div = 16'(tick_div);
+    count_limit = 4'(limit);
+    repeat (2 * count_div() + 2) @(negedge clk);
+    for (int kind = 0; kind < EV_NUM; kind++) begin
+      for (int again = 0; again < 2; again++) begin
+        int low = 1 << 30;
+        int high = -1;
+        int lower = (count_lim() - 1) * count_div() + 1;
+        int upper = count_lim() * count_div();
+        if (again && count_lim() < 2) continue;
+        for (int phase = 0; phase < count_div(); phase++) begin
+          int took;
+          count_trial(kind, entry, phase, again[0], took);
+          count_trials++;
+          entry = (entry + 7) % N;
+          if (took < 0) continue;
+          if (took < lower || took > upper)
+            fail($sformatf(
+                 "timeout %0d cycles after %s%s, window %0d to %0d (limit %0d, tick_div %0d)",
+                 took,
+                 event_name(
+                     kind
+                 ),
+                 again ? " answered in time" : "",
+                 lower,
+                 upper,
+                 limit,
+                 tick_div
+                 ));
+          if (took < low) low = took;
+          if (took > high) high = took;
+        end
+        if (low != lower || high != upper)
+          fail($sformatf(
+               "timeouts after %s%s took %0d to %0d cycles over all phases, window %0d to %0d",
+               event_name(
+                   kind
+               ),
+               again ? " answered in time" : "",
+               low,
+               high,
+               lower,
+               upper
+               ));
+      end
+      if (count_lim() >= 2 && kind != EV_IDLE) count_cancel(kind, (kind * 9) % N);
+    end
+  endtask
+
   // Behavioral SF and LLC tag arrays
   bit        sf_v   [SETS][WAYS];
   bit [36:0] sf_tag [SETS][WAYS];
@@ -1322,6 +1575,34 @@ module tb_trk;
     end
   end
 
+  // Timeouts of the tracker under traffic
+  // A timeout may come no sooner than the window allows after the last answer the tracker
+  // took at its ports. Restarts while it waits on nothing outside are not seen here and can
+  // only delay it, so the latest end of the window is checked on the timer above.
+  int unsigned edges = 0;
+  int unsigned answer_edge[N];
+  int n_tmo_timed = 0;
+  always @(posedge clk) begin
+    if (!rst_n) edges = 0;
+    else begin
+      edges = edges + 1;
+      if (dut.ev_tmo) begin
+        automatic int t = int'(dut.ev_tmo_idx);
+        automatic int unsigned since = edges - 1 - answer_edge[t];
+        n_tmo_timed++;
+        if (since < (TIMEOUT - 1) * TICK_DIV + 1)
+          fail($sformatf("timeout of tracker %0d %0d cycles after its last answer", t, since));
+        answer_edge[t] = edges;
+      end
+      if (arb_trk_alloc_valid) answer_edge[arb_trk_alloc_idx] = edges;
+      if (snp_trk_done_valid) answer_edge[snp_trk_done_trk] = edges;
+      if (dbuf_trk_done_valid) answer_edge[dbuf_trk_done_trk] = edges;
+      if (mem_trk_rd_done_valid) answer_edge[mem_trk_rd_done_trk] = edges;
+      if (mem_trk_wr_done_valid) answer_edge[mem_trk_wr_done_trk] = edges;
+      if (cmp_trk_sent_valid) answer_edge[cmp_trk_sent_trk] = edges;
+    end
+  end
+
   // Optional trace of the tracker ports
   bit trace;
   initial trace = $test$plusargs("trace");
@@ -1457,6 +1738,17 @@ module tb_trk;
     wait (dir_init_done);
     repeat (2) @(posedge clk);
 
+    // Timeout count on its own timer, 0 acting as 1 in both fields
+    @(negedge clk);
+    count_check(4, 3);
+    count_check(3, 2);
+    count_check(1, 2);
+    count_check(5, 1);
+    count_check(0, 0);
+    count_check(2, 15);
+    count_check(TICK_DIV, TIMEOUT);
+    $display("timeout count: %0d trials", count_trials);
+
     // Unloaded read that hits the LLC: pass issue the cycle after allocation
     llc_v[1][0]   = 1;
     llc_tag[1][0] = line_sla(1);
@@ -1551,6 +1843,8 @@ module tb_trk;
     if (n_berr_done != n_berr_req)
       fail($sformatf("restore passes %0d of %0d", n_berr_done, n_berr_req));
     if (n_tmo_ev == 0) fail("no timeout seen");
+    if (n_tmo_timed == 0) fail("no timeout timed against the last answer");
+    if (count_trials == 0) fail("no trial of the timeout count");
     if (n_close_wr == 0 || n_close_snp == 0) fail("no close of WrData and of SnpData seen");
     if (n_victim_wb == 0) fail("no dirty victim seen");
     $display("allocs %0d passes %0d pin checks %0d losses %0d timeouts %0d strays %0d replays %0d",
