@@ -307,9 +307,8 @@ Like the rows above, they have not had an independent review. The results are th
      - When the owner the SF listed did not answer a timed-out snoop, its data counts as
        promised home and missing, so the home copy is poisoned. A silent sharer that is not
        the owner leaves the LLC or memory copy in use.
-     - ``snp_data_timeout_owner`` passes. ``snoop_timeout_owner``, ``snoop_timeout_sharer``
-       and ``snp_data_timeout_clean`` passed while the tests told the monitor of each dropped
-       SnpResp and fail against its own timeout model (known issues)
+     - ``snp_data_timeout_owner``, ``snoop_timeout_owner``, ``snoop_timeout_sharer`` and
+       ``snp_data_timeout_clean`` pass against the monitor's own timeout model
    * - C4
      - A victim write fails with a B error and its restore pass is replayed. A read of the
        line in that gap is granted UC while the LLC is about to hold the line dirty.

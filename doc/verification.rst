@@ -60,9 +60,15 @@ listed, missing WrData is written poisoned, a read whose data is lost must get C
 of zeros with every poison bit set, and a missing CompAck releases the line. When the line
 moves on to a later request sooner than that, the earlier request's timeout must have been
 able to fire, so a release less than (T - 1) x D + 1 cycles after its last answer fails
-the test. A read of ``ERR_CNT[TRK_TIMEOUT]`` must show at least the timeouts the monitor is
-sure of, and a ``TRK_TIMEOUT`` log record must carry the address and requester of a request
-that timed out or lived long enough to, and its tracker number when the monitor knows it.
+the test. An answer only moves the earliest restart while no timeout can have fired yet.
+Once one can have, a later answer (for example the memory read of a partial write's fill,
+issued after the timeout closed its snoop job) may come after the timeout, so the earliest
+restart stays where it was. In the same way, an I/O write that takes effect or an atomic
+whose CompData leaves while one of its snoops is unanswered has had its snoop job closed
+by the timeout, when one can have fired by then. A read of ``ERR_CNT[TRK_TIMEOUT]`` must
+show at least the timeouts the monitor is sure of, and a ``TRK_TIMEOUT`` log record must
+carry the address and requester of a request that timed out or lived long enough to, and
+its tracker number when the monitor knows it.
 Waits that the ports do not show (a write response, a read held behind a write) are not
 modeled, which is why the count is checked only from below.
 

@@ -381,8 +381,11 @@ module vh_ref_mon (
   // The count restarts at every answer and while the tracker waits on nothing outside, so we
   // keep the earliest and the latest cycle at which it can have restarted.
 
+  // An answer only cancels a timeout that has not fired yet. Once the timeout may have closed
+  // the waits still open here, an answer to a later wait (a fill read issued after the timeout)
+  // leaves the earliest restart where it was.
   function automatic void answered(int idx);
-    reqs[idx].t_lo = now;
+    if (!waits(idx) || now < reqs[idx].t_lo + timeout_earliest() - 2) reqs[idx].t_lo = now;
     reqs[idx].t_hi = now;
   endfunction
 
@@ -1361,6 +1364,10 @@ module vh_ref_mon (
       first_response(idx);
     end
     if (reqs[idx].data_beats == reqs[idx].data_needed) begin
+      // An atomic runs once its snoop job has ended, which a silent core ends by the timeout
+      if (reqs[idx].kind == K_ATOMIC && now >= reqs[idx].t_lo + timeout_earliest() - 2) begin
+        if (waits(idx)) time_out(idx);
+      end
       // The count restarts once egress has taken the last beat, a cycle or two before the port
       reqs[idx].t_lo = now - 2;
       reqs[idx].t_hi = now;

@@ -76,7 +76,7 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | LLC data unit with 2,048-row macros | 46,054 cells and 439,118 um2, from 127,457 cells and 553,841 um2 | none stated | `make synth UNIT=vh_lld` |
 | Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs` and `vh_ing` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); the other twelve units have no finished layout | every unit passes | `make pnr UNIT=<unit>` |
 | Gate-level netlist at `SET_W=6` | from unknown state in Icarus, every control output known from the third cycle of reset, initialization done 80 cycles after reset; the top-level test on the netlist not run yet | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time, 6 CPUs / 2 CPUs | 34 min 45 s on 6 CPUs, every step passing but `make test`, whose three failures the known-issues list now holds; the 2-CPU run was not measured, because the one started beside it stopped at once on the package manager's lock | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
+| `.ci/run` wall time, 6 CPUs / 2 CPUs | 34 min 45 s on 6 CPUs, every step passing but `make test`, whose three failures were then listed as known issues; the 2-CPU run was not measured, because the one started beside it stopped at once on the package manager's lock | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
 The CI time was taken while layouts, a synthesis and the gate-level check ran on the
 machine. The last 2-CPU figure, 26 min 46 s, was measured before the seeds, proofs and lint
