@@ -72,6 +72,13 @@ its tracker number when the monitor knows it.
 Waits that the ports do not show (a write response, a read held behind a write) are not
 modeled, which is why the count is checked only from below.
 
+A CleanShared that the timeout closes before its owner has answered, or before the data
+the owner promised home has come, must complete with Comp DERR. When its line got a B error
+while it ran, the monitor takes OK or DERR, because it cannot tell whose write failed. The
+write queue shows at the ports only from AW to B, so the monitor checks the UD grant to a
+core made owner beside a queued write only for writes already on AXI when the request
+arrived, and only for grants whose data did not come from memory.
+
 Directed tests
 --------------
 
