@@ -307,9 +307,8 @@ Like the rows above, they have not had an independent review. The results are th
      - When the owner the SF listed did not answer a timed-out snoop, its data counts as
        promised home and missing, so the home copy is poisoned. A silent sharer that is not
        the owner leaves the LLC or memory copy in use.
-     - ``snp_data_timeout_owner`` passes. ``snoop_timeout_owner``, ``snoop_timeout_sharer``
-       and ``snp_data_timeout_clean`` passed while the tests told the monitor of each dropped
-       SnpResp and fail against its own timeout model (known issues)
+     - ``snp_data_timeout_owner``, ``snoop_timeout_owner``, ``snoop_timeout_sharer`` and
+       ``snp_data_timeout_clean`` pass against the monitor's own timeout model
    * - C4
      - A victim write fails with a B error and its restore pass is replayed. A read of the
        line in that gap is granted UC while the LLC is about to hold the line dirty.
@@ -374,6 +373,16 @@ Like the rows above, they have not had an independent review. The results are th
        first.
      - ``unit_arb``, ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47 of the sweep: all pass
    * - C12
+     - A victim write fails with a B error, and before its B response the line's only
+       sharer upgrades and is granted UC. The restore pass yields to the new owner, whose
+       clean copy is then the only good one, and a silent drop of it leaves the line as the
+       failed write left memory, without poison.
+     - lost write
+     - While a write of the line is in the write queue, a grant that makes a core the owner
+       is UD unless its data is read from memory.
+     - message model, ``berr_upgrade_owner_dirty``, ``unit_trk``: run on their own, not
+       yet in a CI run
+   * - C13
      - The dirty owner of a line never answers the SnpCleanShared of an I/O agent. The
        tracker timeout closes the request with Comp OK and nothing written, so the agent
        takes memory as current while the only current copy is still in the core.
@@ -383,7 +392,7 @@ Like the rows above, they have not had an independent review. The results are th
        SF entry stays as it was and the timeout is logged ``TRK_TIMEOUT``.
      - ``clean_shared_owner_timeout``: the Comp carries DERR, and the test fails on its
        reference monitor, which still expects OK (known issue)
-   * - C13
+   * - C14
      - Core 1 answers a back-invalidation with only the first SnpData beat and a SnpResp in
        an undefined state. The line goes into the LLC with chunks 4 to 7 poisoned, but
        nothing reports that the slice made the poison.
@@ -393,7 +402,7 @@ Like the rows above, they have not had an independent review. The results are th
        home and still missing at the second timeout logs the same record.
      - ``bi_half_data_uncounted_resp`` (one record counted and logged),
        ``missing_snoop_data_bi``, ``unit_sf``: all pass
-   * - C14
+   * - C15
      - With ``BI_TIMEOUT`` at 0 a back-invalidation job could time out a cycle after it
        started, before its snoops had left. In a full set every reinstall then evicts
        another line whose back-invalidation times out too, and requests to the set replay

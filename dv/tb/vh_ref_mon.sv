@@ -147,6 +147,7 @@ module vh_ref_mon (
     longint t_lo;
     longint t_hi;
     int mem_reads;
+    bit mem_read_seen;
     bit fwd_done;
     bit wr_closed;
     bit data_lost;
@@ -230,6 +231,7 @@ module vh_ref_mon (
   longint starved;
   longint write_wait;
   longint aw_since[int];
+  longint berr_at[line_t];
   longint aw_wait[int];
   int unsigned tick_div;
   int unsigned limit;
@@ -387,8 +389,11 @@ module vh_ref_mon (
   // The count restarts at every answer and while the tracker waits on nothing outside, so we
   // keep the earliest and the latest cycle at which it can have restarted.
 
+  // An answer only cancels a timeout that has not fired yet. Once the timeout may have closed
+  // the waits still open here, an answer to a later wait (a fill read issued after the timeout)
+  // leaves the earliest restart where it was.
   function automatic void answered(int idx);
-    reqs[idx].t_lo = now;
+    if (!waits(idx) || now < reqs[idx].t_lo + timeout_earliest() - 2) reqs[idx].t_lo = now;
     reqs[idx].t_hi = now;
   endfunction
 
@@ -437,7 +442,8 @@ module vh_ref_mon (
     if (reqs[idx].htid_valid && snoops[i].line == line && snoops[i].htid == reqs[idx].htid
           && (!snoops[i].answered || snoops[i].data_due)) begin
       if (!snoops[i].answered) lines[line].kept[snoops[i].tgt[4:0]] = 1'b1;
-      else reqs[idx].data_lost = 1;
+      // A CleanShared snoops only the owner, so its silence leaves dirty data unwritten
+      if (snoops[i].answered || reqs[idx].kind == K_CLEAN_SHARED) reqs[idx].data_lost = 1;
       snoops.delete(i);
     end
 
@@ -646,7 +652,8 @@ module vh_ref_mon (
         set_step();
       end
       if (apb_paddr == VH_REG_BI_TIMEOUT) begin
-        if (apb_pstrb[0]) bi_limit[3:0] = apb_pwdata[3:0];
+        // A write of less than 2 stores 2
+        if (apb_pstrb[0]) bi_limit[3:0] = (apb_pwdata[3:0] < 4'd2) ? 4'd2 : apb_pwdata[3:0];
         set_step();
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) timeout_times.delete();
@@ -1062,6 +1069,7 @@ module vh_ref_mon (
     req.t_lo = now;
     req.t_hi = now;
     req.mem_reads = 0;
+    req.mem_read_seen = 0;
     req.fwd_done = 0;
     req.wr_closed = 0;
     req.data_lost = 0;
@@ -1259,6 +1267,7 @@ module vh_ref_mon (
           fail("Upgrade Comp with an error");
         else begin
           pass();
+          check_owner_dirty(idx, resp);
           grant_unique(idx);
         end
         reqs[idx].need_ack = 1;
@@ -1271,7 +1280,8 @@ module vh_ref_mon (
         drop_listing(reqs[idx].line, reqs[idx].src);
       end
       K_EVICT, K_CLEAN_SHARED, K_MAKE_INVALID: begin
-        expect_eq(opc == VH_RSP_COMP && err == VH_ERR_OK, "Comp expected");
+        if (reqs[idx].kind == K_CLEAN_SHARED) check_clean_shared(idx, opc, err);
+        else expect_eq(opc == VH_RSP_COMP && err == VH_ERR_OK, "Comp expected");
         if (reqs[idx].kind == K_EVICT) begin
           // An Evict leaves a clean copy behind, so the last value is still current
           touch(reqs[idx].line);
@@ -1328,6 +1338,49 @@ module vh_ref_mon (
     lines[line].listed = lines[line].kept;
     if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
     lines[line].owner = int'(reqs[idx].src);
+  endfunction
+
+  // A core made owner while a write of the line is in the write queue gets it dirty, unless
+  // its data came from memory. The queue shows only from AW to B, so we count writes that
+  // were on AXI before the request arrived.
+  function automatic void check_owner_dirty(int idx, logic [2:0] resp);
+    if (resp != VH_ST_UC || reqs[idx].mem_read_seen) return;
+    foreach (writes[i])
+    if (writes[i].line == reqs[idx].line && aw_since.exists(
+            int'(writes[i].id)
+        ) && aw_since[int'(writes[i].id)] <= reqs[idx].t_arrive) begin
+      fail($sformatf(
+           "%s granted UC while a write of its line waits for its B response", describe(idx)));
+      return;
+    end
+  endfunction
+
+  // CleanShared completes DERR when the tracker timeout leaves the owner's dirty data
+  // unwritten: the owner, the only core it snoops, never answered, or its data never came.
+  // A B error on the line while it ran may be its own write's, so either err is taken then.
+  function automatic void check_clean_shared(int idx, logic [3:0] opc, logic [1:0] err);
+    bit lost;
+    bit failed;
+    lost = reqs[idx].data_lost;
+    if (reqs[idx].htid_valid)
+      foreach (snoops[i])
+      if (snoops[i].line == reqs[idx].line && snoops[i].htid == reqs[idx].htid
+          && (!snoops[i].answered || snoops[i].data_due))
+        lost = 1;
+    if (lost && waits(idx)) time_out(idx);
+    failed = berr_at.exists(reqs[idx].line) && berr_at[reqs[idx].line] >= reqs[idx].t_arrive;
+    if (opc != VH_RSP_COMP) fail("CleanShared answered other than by Comp");
+    else if (lost)
+      expect_eq(err == VH_ERR_DERR, $sformatf(
+                "%s closed with the owner's data unwritten completes with err %0d, not DERR",
+                describe(
+                    idx
+                ),
+                err
+                ));
+    else
+      expect_eq(err == VH_ERR_OK || (failed && err == VH_ERR_DERR), $sformatf(
+                "%s completes with err %0d", describe(idx), err));
   endfunction
 
   // Data leaving on DAT
@@ -1437,12 +1490,18 @@ module vh_ref_mon (
     reqs[idx].granted = resp;
 
     if (reqs[idx].data_beats == 1) begin
+      if (reqs[idx].kind != K_READ_NOSNP && reqs[idx].kind != K_ATOMIC)
+        check_owner_dirty(idx, resp);
       start_on_line(idx, htid);
       reqs[idx].htid = htid;
       reqs[idx].htid_valid = 1;
       first_response(idx);
     end
     if (reqs[idx].data_beats == reqs[idx].data_needed) begin
+      // An atomic runs once its snoop job has ended, which a silent core ends by the timeout
+      if (reqs[idx].kind == K_ATOMIC && now >= reqs[idx].t_lo + timeout_earliest() - 2) begin
+        if (waits(idx)) time_out(idx);
+      end
       // The count restarts once egress has taken the last beat, a cycle or two before the port
       reqs[idx].t_lo = now - 2;
       reqs[idx].t_hi = now;
@@ -1999,6 +2058,7 @@ module vh_ref_mon (
     foreach (writes[i])
     if (!found && writes[i].id == axi_bid) begin
       found = 1;
+      if (axi_bresp[1]) berr_at[writes[i].line] = now;
       line_answered(writes[i].line);
       writes.delete(i);
       break;
@@ -2028,6 +2088,7 @@ module vh_ref_mon (
     if (idx >= 0) begin
       starts_wait(idx);
       reqs[idx].mem_reads++;
+      reqs[idx].mem_read_seen = 1;
       read_owner[int'(axi_arid)] = reqs[idx].serial;
     end
   endfunction
@@ -2082,6 +2143,7 @@ module vh_ref_mon (
     read_psn.delete();
     read_owner.delete();
     aw_since.delete();
+    berr_at.delete();
     timeouts.delete();
     long_lived.delete();
     timeout_times.delete();

@@ -172,10 +172,14 @@ class vh_tb_tests;
       "stray_wrong_node_snp": t_stray_wrong_node_snp();
       "berr_newer_writeback": t_berr_newer_writeback();
       "berr_newer_upgrade": t_berr_newer_upgrade();
+      "berr_upgrade_owner_dirty": t_berr_upgrade_owner_dirty();
       "berr_newer_io_write": t_berr_newer_io_write();
       "berr_restore_fwd_miss": t_berr_restore_fwd_miss();
       "clean_shared_owner_timeout": t_clean_shared_owner_timeout();
       "bi_half_data_uncounted_resp": t_bi_half_data_uncounted_resp();
+      "berr_uc_silent_drop": t_berr_uc_silent_drop();
+      "berr_two_restores": t_berr_two_restores();
+      "berr_clean_shared_drop": t_berr_clean_shared_drop();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -910,4 +914,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_release.svh"
   `include "vh_tb_tests_probe.svh"
   `include "vh_tb_tests_drop.svh"
+  `include "vh_tb_tests_gap.svh"
 endclass
