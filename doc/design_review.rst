@@ -390,8 +390,7 @@ Like the rows above, they have not had an independent review. The results are th
      - When the timeout leaves the owner's dirty data unwritten (no answer, or data promised
        home and missing), the CleanShared completes with Comp DERR. Nothing is written, the
        SF entry stays as it was and the timeout is logged ``TRK_TIMEOUT``.
-     - ``clean_shared_owner_timeout``: the Comp carries DERR, and the test fails on its
-       reference monitor, which still expects OK (known issue)
+     - ``clean_shared_owner_timeout``: passes
    * - C14
      - Core 1 answers a back-invalidation with only the first SnpData beat and a SnpResp in
        an undefined state. The line goes into the LLC with chunks 4 to 7 poisoned, but
@@ -400,8 +399,7 @@ Like the rows above, they have not had an independent review. The results are th
      - A closed line buffer whose dirty line goes into the LLC logs ``UNCONTAINED`` with the
        line address and the entry, after the entry's ``BI_TIMEOUT`` record. Data promised
        home and still missing at the second timeout logs the same record.
-     - ``bi_half_data_uncounted_resp`` (one record counted and logged),
-       ``missing_snoop_data_bi``, ``unit_sf``: all pass
+     - ``bi_half_data_uncounted_resp``, ``missing_snoop_data_bi``, ``unit_sf``: all pass
    * - C15
      - With ``BI_TIMEOUT`` at 0 a back-invalidation job could time out a cycle after it
        started, before its snoops had left. In a full set every reinstall then evicts
