@@ -275,6 +275,8 @@ module tb_sf;
   bit timeout_dhome = 0;
   bit timeout_no_data = 0;
   bit timeout_data_uncounted = 0;
+  // A closed buffer had taken one dirty beat, so its other half is poisoned
+  bit close_dirty = 0;
   int tick_period = 0;
   int ev_count[32];
   int ev_expect[32];
@@ -759,9 +761,12 @@ module tb_sf;
           int i = bim_find_bi(close_q[k].bi);
           dbuf_sf_done_valid = 1;
           dbuf_sf_done_bi = 3'(close_q[k].bi);
-          dbuf_sf_done_pdirty = 0;
+          dbuf_sf_done_pdirty = close_dirty;
           dbuf_sf_done_closed = 1;
-          if (i >= 0) bim[i].data_done = 1;
+          if (i >= 0) begin
+            bim[i].data_done = 1;
+            bim[i].dirty |= close_dirty;
+          end
           close_q.delete(k);
           break;
         end
@@ -1608,6 +1613,35 @@ module tb_sf;
     check_reinstalled(line, holders, 1, ev_state, ev_owner, "data home without a counted SnpResp");
     tick_period = 0;
     timeout_data_uncounted = 0;
+
+    // Half the data from a core whose SnpResp never counts: the close poisons the missing half,
+    // the line still fills the LLC, and the poison is logged uncontained
+    tick_period = 10;
+    snp_mode = MODE_TIMEOUT;
+    set = 12;
+    fill_set(set);
+    timeout_dhome = 0;
+    timeout_keep = 32'hffff_ffff;
+    close_dirty = 1;
+    closes = 0;
+    force_victim(set, 1200);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    watch_sla = line;
+    watch_bia = 0;
+    holders = bim[bim.size()-1].vec;
+    ev_state = bim[bim.size()-1].own_state;
+    ev_owner = bim[bim.size()-1].owner;
+    drain_all();
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    ev_expect[VH_EV_UNCONTAINED]++;
+    check_events("half the data from a core whose SnpResp never counts");
+    if (closes != 1) fail($sformatf("%0d closes for a half-filled buffer", closes));
+    if (watch_bia != 1) fail($sformatf("half-filled line written to the LLC %0d times", watch_bia));
+    expect_replay(line, 0);
+    check_reinstalled(line, holders, 1, ev_state, ev_owner, "half the data without a SnpResp");
+    tick_period = 0;
+    close_dirty = 0;
 
     // Three back-invalidations time out on the same tick: each is counted and logged with its own
     // entry and line
