@@ -486,8 +486,9 @@ built and run by ``make test``.
        counted and logged), the reinstall pass with the set idle and its free bound, the
        state it writes with and without dirty data home or in the LLC, a silent owner above
        a silent sharer kept as owner, its backoff with every way pinned, the close of a
-       line buffer missing data, data taken home without a counted SnpResp, clean data
-       sent home, ECC correction and recovery
+       line buffer missing data, data taken home without a counted SnpResp (whole, and half
+       with the close logged ``UNCONTAINED``), clean data sent home, ECC correction and
+       recovery
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC, the dirty compare for an SF reinstall
    * - ``unit_lld``
@@ -525,7 +526,7 @@ built and run by ``make test``.
    * - ``unit_regs``
      - Register file with the RAS unit: reset values, strobes, PSLVERR, counters, status,
        interrupt, first-event record, log and overflow, scrubber requests, and the floors
-       of ``QOS_AGING`` and ``GRANT_RECLAIM`` under full and partial writes
+       of ``QOS_AGING``, ``GRANT_RECLAIM`` and ``BI_TIMEOUT`` under full and partial writes
 
 Assertions
 ----------
