@@ -5,7 +5,12 @@
 // unless a lower class has aged past the configured number of grants.
 `include "vh_widths.vh"
 
-module vh_arb (
+module vh_arb #(
+    parameter SLOT_N   = 16,
+    parameter SLOT_W   = 4,
+    parameter QUEUE_N  = 128,
+    parameter QUEUE_AW = 7
+) (
     input wire clk,
     input wire rst_n,
     input wire ing_req_valid,
@@ -50,9 +55,7 @@ module vh_arb (
   localparam SHARE_W = VH_QOS_SHARE_W;
   localparam [COUNT_W-1:0] TRK_TOTAL = VH_TRK_N[COUNT_W-1:0];
 
-  // Grant slots; a slot lives from PCrdGrant to the credited resend or the reclaim
-  localparam SLOT_N = 16;
-  localparam SLOT_W = 4;
+  // A grant slot lives from PCrdGrant to the credited resend or the reclaim
   localparam TIMER_W = VH_GRANT_RECLAIM_W;
 
   localparam AGE_W = VH_QOS_AGING_W;
@@ -279,7 +282,10 @@ module vh_arb (
   wire take_retry = request_take && !request_use && !request_prefetch_decline && !request_new_ok;
   wire take_late = request_take && request_credited && !use_hit;
 
-  vh_arb_owed u_owed (
+  vh_arb_owed #(
+      .QUEUE_N (QUEUE_N),
+      .QUEUE_AW(QUEUE_AW)
+  ) u_owed (
       .clk(clk),
       .rst_n(rst_n),
       .owed_add_valid(take_retry),

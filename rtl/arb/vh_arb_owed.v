@@ -5,7 +5,10 @@
 // A retry and a grant never come in the same cycle because both need the reply register.
 `include "vh_widths.vh"
 
-module vh_arb_owed (
+module vh_arb_owed #(
+    parameter QUEUE_N  = 128,
+    parameter QUEUE_AW = 7
+) (
     input wire clk,
     input wire rst_n,
     input wire owed_add_valid,
@@ -19,8 +22,6 @@ module vh_arb_owed (
 
   `include "vh_params.vh"
 
-  localparam QUEUE_N = 128;
-  localparam QUEUE_AW = 7;
   localparam QUEUE_W = QUEUE_N * VH_RQ_W;
   localparam EXTRA_W = VH_TXN_W;
   localparam ROW_W = VH_RQ_N * EXTRA_W;
