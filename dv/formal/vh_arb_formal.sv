@@ -1,0 +1,274 @@
+// Grant order of the request arbiter for every fixed setting of the shares and QOS_AGING.
+// A class that is owed a grant and has room sees at most QOS_AGING + 3 grants go to other
+// classes before its own. The budget invariants bound the grants still to come by the ages
+// of the classes that can overtake it.
+`include "vh_widths.vh"
+
+module vh_arb_formal (
+    input wire                                 clk,
+    input wire                                 rst_n,
+    input wire                                 ing_req_valid,
+    input wire [                `VH_REQ_W-1:0] ing_req_flit,
+    input wire                                 trk_arb_free_valid,
+    input wire [                `VH_TRK_W-1:0] trk_arb_free_idx,
+    input wire [          `VH_PF_THRESH_W-1:0] cfg_pf_thresh,
+    input wire [      `VH_GRANT_RECLAIM_W-1:0] cfg_grant_reclaim,
+    input wire                                 rsp_out_valid,
+    input wire [                `VH_RSP_W-1:0] rsp_out_flit,
+    input wire                                 cmp_arb_rsp_ready,
+    input wire                                 dir_init_done,
+    input wire [`VH_QOS_N*`VH_QOS_SHARE_W-1:0] cfg_qos_share,
+    input wire [          `VH_QOS_AGING_W-1:0] cfg_qos_aging
+);
+
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+
+  localparam SLOT_N = 4;
+  localparam QUEUE_N = 2;
+  localparam COUNT_W = 10;
+
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @* if (!started) assume (!rst_n);
+
+  // Settings, fixed from the first cycle
+  reg [VH_QOS_N*VH_QOS_SHARE_W-1:0] share_seen;
+  reg [VH_QOS_AGING_W-1:0] aging_seen;
+  always @(posedge clk) begin
+    share_seen <= cfg_qos_share;
+    aging_seen <= cfg_qos_aging;
+  end
+
+  always @* begin
+    if (started) assume (cfg_qos_share == share_seen && cfg_qos_aging == aging_seen);
+    assume (cfg_qos_aging != {VH_QOS_AGING_W{1'b0}});
+  end
+
+  wire arb_ing_req_ready;
+  wire arb_trk_alloc_valid;
+  wire [VH_TRK_W-1:0] arb_trk_alloc_idx;
+  wire [VH_REQ_W-1:0] arb_trk_alloc_flit;
+  wire arb_cmp_rsp_valid;
+  wire [VH_RSP_OPC_W-1:0] arb_cmp_rsp_opc;
+  wire [VH_NODE_W-1:0] arb_cmp_rsp_tgt;
+  wire [VH_TXN_W-1:0] arb_cmp_rsp_txnid;
+  wire [VH_QOS_W-1:0] arb_cmp_rsp_qos;
+  wire arb_ev_valid;
+  wire [VH_EV_W-1:0] arb_ev_class;
+  wire [VH_PA_W-1:0] arb_ev_addr;
+  wire [VH_NODE_W-1:0] arb_ev_node;
+  wire [VH_EV_INFO_W-1:0] arb_ev_info;
+  wire [VH_EV_N-1:0] arb_ev_cnt;
+  wire arb_perf_accept;
+  wire arb_perf_retry;
+  wire arb_perf_decline;
+
+  vh_arb #(
+      .SLOT_N  (SLOT_N),
+      .SLOT_W  (2),
+      .QUEUE_N (QUEUE_N),
+      .QUEUE_AW(1)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing_req_valid(ing_req_valid),
+      .ing_req_flit(ing_req_flit),
+      .arb_ing_req_ready(arb_ing_req_ready),
+      .trk_arb_free_valid(trk_arb_free_valid),
+      .trk_arb_free_idx(trk_arb_free_idx),
+      .cfg_pf_thresh(cfg_pf_thresh),
+      .cfg_qos_share(cfg_qos_share),
+      .cfg_grant_reclaim(cfg_grant_reclaim),
+      .cfg_qos_aging(cfg_qos_aging),
+      .rsp_out_valid(rsp_out_valid),
+      .rsp_out_flit(rsp_out_flit),
+      .cmp_arb_rsp_ready(cmp_arb_rsp_ready),
+      .dir_init_done(dir_init_done),
+      .arb_trk_alloc_valid(arb_trk_alloc_valid),
+      .arb_trk_alloc_idx(arb_trk_alloc_idx),
+      .arb_trk_alloc_flit(arb_trk_alloc_flit),
+      .arb_cmp_rsp_valid(arb_cmp_rsp_valid),
+      .arb_cmp_rsp_opc(arb_cmp_rsp_opc),
+      .arb_cmp_rsp_tgt(arb_cmp_rsp_tgt),
+      .arb_cmp_rsp_txnid(arb_cmp_rsp_txnid),
+      .arb_cmp_rsp_qos(arb_cmp_rsp_qos),
+      .arb_ev_valid(arb_ev_valid),
+      .arb_ev_class(arb_ev_class),
+      .arb_ev_addr(arb_ev_addr),
+      .arb_ev_node(arb_ev_node),
+      .arb_ev_info(arb_ev_info),
+      .arb_ev_cnt(arb_ev_cnt),
+      .arb_perf_accept(arb_perf_accept),
+      .arb_perf_retry(arb_perf_retry),
+      .arb_perf_decline(arb_perf_decline)
+  );
+
+  // Trackers owned by the tracker unit, which frees only those
+  reg [VH_TRK_N-1:0] trk_busy;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) trk_busy <= {VH_TRK_N{1'b0}};
+    else begin
+      if (arb_trk_alloc_valid) trk_busy[arb_trk_alloc_idx] <= 1'b1;
+      if (trk_arb_free_valid) trk_busy[trk_arb_free_idx] <= 1'b0;
+    end
+  end
+
+  always @* begin
+    assume (!trk_arb_free_valid || trk_busy[trk_arb_free_idx] ||
+        (arb_trk_alloc_valid && arb_trk_alloc_idx == trk_arb_free_idx));
+  end
+
+  wire [VH_QOS_N-1:0] grant_ok = u_dut.grant_ok;
+  wire [VH_QOS_N-1:0] pending = u_dut.pending_valid;
+  wire grant_fire = u_dut.grant_fire;
+  wire [VH_QOS_W-1:0] grant_class = u_dut.grant_class;
+  wire [COUNT_W-1:0] aging = {2'b00, cfg_qos_aging};
+
+  // Grants to other classes while a class has room, restarted when it loses room
+  reg [VH_QOS_N-1:0] order_ok;
+  wire [COUNT_W-1:0] count[0:VH_QOS_N-1];
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_class
+      reg [COUNT_W-1:0] passed;
+      wire granted = grant_fire && grant_class == gc;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) passed <= {COUNT_W{1'b0}};
+        else if (!grant_ok[gc] || granted) passed <= {COUNT_W{1'b0}};
+        else if (grant_fire) passed <= passed + 1'b1;
+      end
+
+      assign count[gc] = passed;
+      always @* order_ok[gc] = passed <= aging + 10'd3;
+    end
+  endgenerate
+
+  // Helper invariants. The room flags and the pool size match the class counts one cycle
+  // after reset, because the settings never change.
+  reg settled;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settled <= 1'b0;
+    else settled <= 1'b1;
+  end
+
+  localparam SHARE_W = VH_QOS_SHARE_W;
+  localparam HELD_W = VH_TRK_W + 1;
+
+  reg [VH_QOS_N-1:0] room_direct;
+  reg [HELD_W+1:0] over_direct;
+  reg [HELD_W+1:0] held_sum;
+  reg [SHARE_W+1:0] share_sum;
+  reg [HELD_W-1:0] size_direct;
+  integer c;
+
+  always @* begin
+    over_direct = 0;
+    held_sum = 0;
+    share_sum = 0;
+    for (c = 0; c < VH_QOS_N; c = c + 1) begin
+      room_direct[c] = u_dut.held_count[c] < cfg_qos_share[c*SHARE_W+:SHARE_W];
+      if (!room_direct[c])
+        over_direct = over_direct + u_dut.held_count[c] - cfg_qos_share[c*SHARE_W+:SHARE_W];
+      held_sum  = held_sum + u_dut.held_count[c];
+      share_sum = share_sum + cfg_qos_share[c*SHARE_W+:SHARE_W];
+    end
+    size_direct = (share_sum >= VH_TRK_N - 1) ? 1 : VH_TRK_N - share_sum;
+  end
+
+  wire fresh = (held_sum == 0) && (u_dut.age_count[0] == 0) && (u_dut.age_count[1] == 0) &&
+      (u_dut.age_count[2] == 0) && (u_dut.own_room == 0) && (u_dut.shared_used == 0) &&
+      (u_dut.shared_size == 0) && (u_dut.slot_live == 0) && (pending == 0);
+  wire rooms_ok = !settled ? fresh : (u_dut.own_room == room_direct && u_dut.shared_used == over_direct &&
+      u_dut.shared_size == size_direct && u_dut.shared_used <= u_dut.shared_size);
+
+  // Every tracker is free, held for a grant, on its way to the tracker unit or busy there,
+  // exactly one of these, and counts against the class it was given to
+  reg [VH_TRK_N-1:0] slot_held;
+  reg owners_ok;
+  reg [HELD_W-1:0] held_direct[0:VH_QOS_N-1];
+  integer s;
+  integer k;
+
+  always @* begin
+    slot_held = 0;
+    owners_ok = 1'b1;
+    for (s = 0; s < SLOT_N; s = s + 1) begin
+      if (u_dut.slot_live[s]) begin
+        if (slot_held[u_dut.slot_trk[s]]) owners_ok = 1'b0;
+        if (u_dut.trk_class[u_dut.slot_trk[s]] != u_dut.slot_qos[s]) owners_ok = 1'b0;
+        slot_held[u_dut.slot_trk[s]] = 1'b1;
+      end
+    end
+    for (c = 0; c < VH_QOS_N; c = c + 1) held_direct[c] = 0;
+    for (k = 0; k < VH_TRK_N; k = k + 1) begin
+      if (u_dut.free_trackers[k] + trk_busy[k] + slot_held[k] +
+          (arb_trk_alloc_valid && arb_trk_alloc_idx == k) != 1)
+        owners_ok = 1'b0;
+      if (!u_dut.free_trackers[k])
+        held_direct[u_dut.trk_class[k]] = held_direct[u_dut.trk_class[k]] + 1'b1;
+    end
+    for (c = 0; c < VH_QOS_N; c = c + 1)
+    if (held_direct[c] != u_dut.held_count[c]) owners_ok = 1'b0;
+  end
+
+  // Owed queues within their depth
+  reg levels_ok;
+  always @* begin
+    levels_ok = 1'b1;
+    for (c = 0; c < VH_QOS_N; c = c + 1) begin
+      if (u_dut.u_owed.owed_level[c] > QUEUE_N) levels_ok = 1'b0;
+      if (u_dut.u_owed.owed_tail[c] - u_dut.u_owed.owed_head[c] != u_dut.u_owed.owed_level[c][0])
+        levels_ok = 1'b0;
+    end
+  end
+
+  wire counts_ok = owners_ok && levels_ok && ($countones(u_dut.free_trackers) == u_dut.free_count);
+
+  // Ages: class 3 has no higher class, and class 2 waits for no grant once aged, so neither
+  // count passes the setting. A class owed nothing has just been granted, so its count is 0.
+  // A class 2 that has aged keeps room unless the grant to class 3 that aged it filled the
+  // pool, and class 3 then gets room back only by giving the pool tracker back.
+  wire [COUNT_W-1:0] age0 = {2'b00, u_dut.age_count[0]};
+  wire [COUNT_W-1:0] age1 = {2'b00, u_dut.age_count[1]};
+  wire [COUNT_W-1:0] age2 = {2'b00, u_dut.age_count[2]};
+  wire [COUNT_W-1:0] age3 = {2'b00, u_dut.age_count[3]};
+  wire aged0 = age0 >= aging;
+  wire aged1 = age1 >= aging;
+  wire aged2 = age2 >= aging;
+  wire ages_ok = (age3 == 0) && (age2 <= aging) && (pending[0] || age0 == 0) &&
+      (pending[1] || age1 == 0) && (pending[2] || age2 == 0);
+  wire aged_room = !(settled && pending[2] && aged2) || u_dut.own_room[2] || u_dut.shared_room ||
+      (u_dut.held_count[3] > cfg_qos_share[3*SHARE_W+:SHARE_W]);
+
+  // Passes still possible for each class, from the ages of the classes that can overtake it
+  wire [COUNT_W-1:0] left0 = aged0 ? 10'd2 * aged2 + aged1 : 10'd0;
+  wire [COUNT_W-1:0] left1 = {9'd0, age0 > age1} + (aged1 ? {9'd0, aged2} : 10'd0);
+  wire [COUNT_W-1:0] left2 = 10'd2 * (age1 > age2) + (age0 > age2);
+
+  function automatic [COUNT_W-1:0] after_one(input [COUNT_W-1:0] x1, input [COUNT_W-1:0] x0);
+    after_one = (x1 >= aging) + (x0 >= aging) +
+        ((x1 >= aging) && (((x0 >= aging) && aging == 1) || ((x0 < aging) && (x0 + 1 >= aging))));
+  endfunction
+
+  wire [COUNT_W-1:0] left3 = aged2 ? 10'd1 + after_one(age1 + 1, age0 + 1) : after_one(age1, age0);
+
+  wire budget0 = aged0 ? count[0] + left0 <= aging + 10'd3 : count[0] <= age0;
+  wire budget1 = aged1 ? count[1] + left1 <= aging + 10'd2 : count[1] + left1 <= age1 + 10'd1;
+  wire budget2 = count[2] + left2 <= age2 + 10'd3;
+  wire budget3 = count[3] + left3 <= aging + 10'd3;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_grant_order : assert (&order_ok);
+      a_arb_rooms : assert (rooms_ok);
+      a_arb_counts : assert (counts_ok);
+      a_arb_ages : assert (ages_ok);
+      a_arb_aged_room : assert (aged_room);
+      a_arb_budget : assert (budget0 && budget1 && budget2 && budget3);
+    end
+  end
+
+endmodule
