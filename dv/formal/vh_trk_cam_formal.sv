@@ -12,7 +12,9 @@ module vh_trk_cam_formal #(
     input wire        leave_valid,
     input wire [ 5:0] leave_idx,
     input wire        free_valid,
-    input wire [ 5:0] free_idx
+    input wire [ 5:0] free_idx,
+    input wire [ 5:0] watch_a,
+    input wire [ 5:0] watch_b
 );
 
   localparam N = 64;
@@ -93,13 +95,17 @@ module vh_trk_cam_formal #(
   endgenerate
 
   // Two watched entries, fixed from the first cycle
-  reg [5:0] watch_a;
-  reg [5:0] watch_b;
+  reg [5:0] watch_a_seen;
+  reg [5:0] watch_b_seen;
   always @(posedge clk) begin
-    watch_a <= watch_a;
-    watch_b <= watch_b;
+    watch_a_seen <= watch_a;
+    watch_b_seen <= watch_b;
   end
-  always @* assume (watch_a != watch_b && watch_a < ACTIVE_N && watch_b < ACTIVE_N);
+
+  always @* begin
+    assume (watch_a != watch_b && watch_a < ACTIVE_N && watch_b < ACTIVE_N);
+    if (started) assume (watch_a == watch_a_seen && watch_b == watch_b_seen);
+  end
 
   wire [LINE_BITS-1:0] line_a = ent_line[watch_a];
   wire [LINE_BITS-1:0] line_b = ent_line[watch_b];
@@ -130,6 +136,89 @@ module vh_trk_cam_formal #(
       if (ent_owned[k] && ent_line[k] == alloc_line) line_in_cam = 1'b1;
       if (ent_owned[k] && ent_line[k] == alloc_line && !(leave_valid && leave_idx == k))
         line_in_cam_staying = 1'b1;
+    end
+  end
+
+  // Acceptance order among the trackers of one line, as the bound checker keeps it
+  reg [ACTIVE_N-1:0] older[0:ACTIVE_N-1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < ACTIVE_N; k = k + 1) older[k] <= {ACTIVE_N{1'b0}};
+    end else if (alloc_valid && alloc_idx < ACTIVE_N) begin
+      for (k = 0; k < ACTIVE_N; k = k + 1)
+      older[k][alloc_idx] <= ent_owned[k] && ent_line[k] == alloc_line &&
+          !(leave_valid && leave_idx == k);
+      older[alloc_idx] <= {ACTIVE_N{1'b0}};
+    end
+  end
+
+  // Chain shape: links join waiting trackers of one line from older to younger, every
+  // waiting tracker has one link in, each line one owner and one tail, the owner is the
+  // oldest, and a link skips no tracker of its line
+  reg unused_clear;
+  reg links_ok;
+  reg preds_ok;
+  reg tails_ok;
+  reg order_ok;
+  reg owner_oldest;
+  reg links_next;
+  integer m;
+  integer n;
+  integer q;
+  integer preds;
+  wire [N-1:0] cam_succ_any = u_dut.cam_has_succ;
+
+  always @* begin
+    unused_clear = (ent_valid[N-1:ACTIVE_N] == 0) && (cam_wait[N-1:ACTIVE_N] == 0) &&
+        (cam_succ_any[N-1:ACTIVE_N] == 0);
+    links_ok = 1'b1;
+    preds_ok = 1'b1;
+    tails_ok = 1'b1;
+    order_ok = 1'b1;
+    owner_oldest = 1'b1;
+    links_next = 1'b1;
+    for (m = 0; m < ACTIVE_N; m = m + 1) begin
+      if (cam_succ_any[m]) begin
+        if (!(ent_owned[m] && u_dut.succ[m] < ACTIVE_N && ent_owned[u_dut.succ[m]] &&
+            cam_wait[u_dut.succ[m]] && ent_line[u_dut.succ[m]] == ent_line[m] &&
+            older[m][u_dut.succ[m]]))
+          links_ok = 1'b0;
+      end
+      if (older[m][m]) order_ok = 1'b0;
+      preds = 0;
+      for (n = 0; n < ACTIVE_N; n = n + 1)
+      if (cam_succ_any[n] && u_dut.succ[n] == m) preds = preds + 1;
+      if (preds != ((ent_owned[m] && cam_wait[m]) ? 1 : 0)) preds_ok = 1'b0;
+      for (n = 0; n < ACTIVE_N; n = n + 1) begin
+        if (n != m && ent_owned[m] && ent_owned[n] && ent_line[m] == ent_line[n]) begin
+          if (!cam_succ_any[m] && !cam_succ_any[n]) tails_ok = 1'b0;
+          if (older[m][n] == older[n][m]) order_ok = 1'b0;
+          for (q = 0; q < ACTIVE_N; q = q + 1)
+          if (ent_owned[q] && ent_line[q] == ent_line[m] && older[m][n] && older[n][q] && !older[m][q])
+            order_ok = 1'b0;
+          if (!cam_wait[m] && !older[m][n]) owner_oldest = 1'b0;
+        end
+      end
+    end
+    for (m = 0; m < ACTIVE_N; m = m + 1) begin
+      for (n = 0; n < ACTIVE_N; n = n + 1) begin
+        if (cam_succ_any[m] && n != m && n != u_dut.succ[m] && ent_owned[n] &&
+            ent_line[n] == ent_line[m] && older[n][u_dut.succ[m]] && !older[n][m])
+          links_next = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_cam_unused_clear : assert (unused_clear);
+      a_cam_links : assert (links_ok);
+      a_cam_one_pred : assert (preds_ok);
+      a_cam_line_tail : assert (tails_ok);
+      a_cam_order : assert (order_ok);
+      a_cam_owner_oldest : assert (owner_oldest);
+      a_cam_link_next : assert (links_next);
+      a_cam_first_older : assert (a_first == older[watch_a][watch_b]);
     end
   end
 

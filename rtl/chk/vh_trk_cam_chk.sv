@@ -18,6 +18,8 @@ module vh_trk_cam_chk (
     input wire [     63:0] tail_vec,
     input wire             link,
     input wire [     63:0] cam_wait,
+    input wire [     63:0] cam_has_succ,
+    input wire [      5:0] succ        [0:63],
     input wire             wake_valid,
     input wire [      5:0] wake_idx
 );
@@ -70,6 +72,70 @@ module vh_trk_cam_chk (
       end
     end
   end
+
+  // Chain shape, the strengthening that closes the CAM induction. A link joins two trackers
+  // of one line from older to younger and skips none of the line, every waiting tracker has
+  // one link in, each line has one tail, and the owner is the oldest tracker of its line.
+  reg links_ok;
+  reg preds_ok;
+  reg tails_ok;
+  reg order_ok;
+  reg owner_oldest;
+  reg links_next;
+  reg [N-1:0] link_in;
+  reg [N-1:0] link_twice;
+
+  always @* begin
+    links_ok = 1'b1;
+    tails_ok = 1'b1;
+    order_ok = 1'b1;
+    owner_oldest = 1'b1;
+    links_next = 1'b1;
+    link_in = {N{1'b0}};
+    link_twice = {N{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (cam_has_succ[i]) begin
+        if (link_in[succ[i]]) link_twice[succ[i]] = 1'b1;
+        link_in[succ[i]] = 1'b1;
+        if (!(cam_live[i] && cam_live[succ[i]] && cam_wait[succ[i]] && succ[i] != i[5:0] &&
+            older[i][succ[i]] &&
+            cam_sla_flat[i*SLA_W+:SLA_W] == cam_sla_flat[succ[i]*SLA_W+:SLA_W]))
+          links_ok = 1'b0;
+      end
+      if (cam_live[i]) begin
+        if (older[i][i]) order_ok = 1'b0;
+        for (j = 0; j < N; j = j + 1) begin
+          if (j != i && cam_live[j] &&
+              cam_sla_flat[j*SLA_W+:SLA_W] == cam_sla_flat[i*SLA_W+:SLA_W]) begin
+            if (!cam_has_succ[i] && !cam_has_succ[j]) tails_ok = 1'b0;
+            if (older[i][j] == older[j][i]) order_ok = 1'b0;
+            if (!cam_wait[i] && !older[i][j]) owner_oldest = 1'b0;
+            if (cam_has_succ[i] && j != succ[i] && older[j][succ[i]] && !older[j][i])
+              links_next = 1'b0;
+          end
+        end
+      end
+    end
+    preds_ok = ((cam_live & cam_wait) == link_in) && (link_twice == {N{1'b0}});
+  end
+
+  a_cam_links :
+  assert property (@(posedge clk) disable iff (!rst_n) links_ok);
+
+  a_cam_one_pred :
+  assert property (@(posedge clk) disable iff (!rst_n) preds_ok);
+
+  a_cam_line_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) tails_ok);
+
+  a_cam_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+
+  a_cam_owner_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_oldest);
+
+  a_cam_link_next :
+  assert property (@(posedge clk) disable iff (!rst_n) links_next);
 
   a_one_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -131,6 +197,8 @@ bind vh_trk_cam vh_trk_cam_chk u_vh_trk_cam_chk (
     .tail_vec(tail_vec),
     .link(link),
     .cam_wait(cam_wait),
+    .cam_has_succ(cam_has_succ),
+    .succ(succ),
     .wake_valid(wake_valid),
     .wake_idx(wake_idx)
 );
