@@ -39,7 +39,11 @@ module vh_arb_chk (
     input wire [`VH_QOS_AGING_W-1:0] cfg_qos_aging,
     input wire [`VH_QOS_N-1:0] grant_ok,
     input wire grant_fire,
-    input wire [`VH_QOS_W-1:0] grant_class
+    input wire [`VH_QOS_W-1:0] grant_class,
+    input wire [`VH_QOS_AGING_W-1:0] age_count[0:3],
+    input wire [`VH_QOS_N-1:0] pending_valid,
+    input wire shared_room,
+    input wire [`VH_QOS_W-1:0] trk_class[0:`VH_TRK_N-1]
 );
 
   `include "vh_params.vh"
@@ -219,6 +223,84 @@ module vh_arb_chk (
           (cfg_qos_aging != 0) |-> passed[gq] <= {2'b00, cfg_qos_aging} + 10'd3);
     end
   endgenerate
+
+  // Invariants of the grant-order proof. They hold from a cycle in which no class is owed a
+  // grant and the pool fits its size, for as long as the shares and QOS_AGING stay as they
+  // were then, so a register write only suspends them until the grants owed have drained.
+  reg [VH_QOS_N*`VH_QOS_SHARE_W-1:0] share_seen;
+  reg steady;
+  wire settings_stable = (cfg_qos_share == share_seen) && (cfg_qos_aging == aging_seen);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_seen <= '0;
+      steady <= 1'b0;
+    end else begin
+      share_seen <= cfg_qos_share;
+      if (!settings_stable || cfg_qos_aging == 0) steady <= 1'b0;
+      else if (pending_valid == 0 && shared_used <= {2'b00, shared_size}) steady <= 1'b1;
+    end
+  end
+
+  wire [9:0] aging = {2'b00, cfg_qos_aging};
+  wire [9:0] age0 = {2'b00, age_count[0]};
+  wire [9:0] age1 = {2'b00, age_count[1]};
+  wire [9:0] age2 = {2'b00, age_count[2]};
+  wire aged0 = age0 >= aging;
+  wire aged1 = age1 >= aging;
+  wire aged2 = age2 >= aging;
+
+  // Grants that can still overtake each class, from the ages of the classes able to do it
+  function automatic [9:0] after_one(input [9:0] x1, input [9:0] x0, input [9:0] limit);
+    after_one = {9'd0, x1 >= limit} + {9'd0, x0 >= limit} +
+        {9'd0, (x1 >= limit) && (((x0 >= limit) && limit == 10'd1) || ((x0 < limit) && (x0 + 10'd1 >= limit)))};
+  endfunction
+
+  wire [9:0] left0 = aged0 ? 10'd2 * {9'd0, aged2} + {9'd0, aged1} : 10'd0;
+  wire [9:0] left1 = {9'd0, age0 > age1} + (aged1 ? {9'd0, aged2} : 10'd0);
+  wire [9:0] left2 = 10'd2 * {9'd0, age1 > age2} + {9'd0, age0 > age2};
+  wire [9:0] left3 = aged2 ? 10'd1 + after_one(
+      age1 + 10'd1, age0 + 10'd1, aging
+  ) : after_one(
+      age1, age0, aging
+  );
+
+  wire budget_ok = (aged0 ? passed[0] + left0 <= aging + 10'd3 : passed[0] <= age0) &&
+      (aged1 ? passed[1] + left1 <= aging + 10'd2 : passed[1] + left1 <= age1 + 10'd1) &&
+      (passed[2] + left2 <= age2 + 10'd3) && (passed[3] + left3 <= aging + 10'd3);
+
+  a_arb_ages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_count[3] == 0 && (pending_valid[0] || age0 == 0) && (pending_valid[1] || age1 == 0) &&
+      (pending_valid[2] || age2 == 0));
+
+  a_arb_age_top :
+  assert property (@(posedge clk) disable iff (!rst_n) steady |-> age2 <= aging);
+
+  a_arb_pool_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) steady |-> shared_used <= {2'b00, shared_size});
+
+  // A class 2 that has aged keeps room, unless the grant to class 3 that aged it filled the
+  // pool, and class 3 gets room back only by handing that pool tracker back
+  a_arb_aged_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steady && pending_valid[2] && aged2 |->
+      own_room[2] || shared_room || held_count[3] > cfg_qos_share[3*7+:7]);
+
+  a_arb_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) steady |-> budget_ok);
+
+  // A held grant's tracker counts against the grant's class
+  reg slot_class_ok;
+  always @* begin : b_slot_class
+    integer s;
+    slot_class_ok = 1'b1;
+    for (s = 0; s < SLOT_N; s = s + 1)
+    if (slot_live[s] && trk_class[slot_trk[s]] != slot_qos[s]) slot_class_ok = 1'b0;
+  end
+
+  a_arb_slot_class :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_class_ok);
 
   a_event_counted :
   assert property (@(posedge clk) disable iff (!rst_n) arb_ev_valid |-> arb_ev_cnt[arb_ev_class]);
