@@ -331,7 +331,8 @@ Like the rows above, they have not had an independent review. The results are th
      - A write of 0 to ``QOS_AGING`` stores 1, and a write below 0x100 to
        ``GRANT_RECLAIM`` stores 0x100. A class owed a grant sees at most ``QOS_AGING`` + 3
        grants to other classes, which a bound assertion checks.
-     - ``qos_aging_zero``, ``qos_aging_zero_load``, ``unit_regs``, ``unit_arb``: all pass
+     - ``qos_aging_zero``, ``qos_aging_zero_load``, ``unit_regs``, ``unit_arb``, and the
+       ``vh_arb`` proof for every fixed setting of the shares and ``QOS_AGING``: all pass
    * - C7
      - With 32 cores reading LLC hits at the egress limit, the scrubber's data reads find no
        free bank cycle and the walk stops.

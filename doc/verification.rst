@@ -542,15 +542,23 @@ undecided induction, a timeout, a missing tool or a crash is a failure.
 
 Where the unit has parameters we prove it at small sizes, and otherwise at full size.
 Mode prove is k-induction with the depth given, or PDR (``abc pdr``), which needs no
-depth. The tracker CAM is the one bounded proof.
+depth. Every proof is unbounded.
 
 ``vh_arb_owed`` has no parameters, but its requester and class counts come from the size
 macros. ``dv/formal/vh_arb_owed_sizes.vh`` sets three requesters and two classes and is
 read ahead of the RTL as one compilation unit (``--single-unit``), so the include guard
 keeps the smaller values. Three requesters are the fewest at which the round robin both
 skips a requester without a count and wraps past the last node, and two classes show
-that the rows stay apart. The queue depth is a literal 128 in the RTL, so the queues are
-proved at full size, and the overflow counts keep their 8-bit field (up to 256 owed).
+that the rows stay apart. The owed-grant proof keeps the default queue depth of 128, and
+the overflow counts keep their 8-bit field (up to 256 owed).
+
+``vh_arb`` takes its grant slot count and owed queue depth as parameters (16 and 128 by
+default), and its wrapper sets 4 slots and 2-entry queues. ``dv/formal/vh_arb_sizes.vh``
+sets 8 trackers and 2 requesters, and 4-bit share fields, because the class accounting
+needs the share field one bit wider than the tracker index. The shares then still reach
+past the tracker count, so the pool of one tracker is covered. ``QOS_AGING`` keeps its 8-bit
+field and the reclaim timer is cut to 4 bits. The shares and ``QOS_AGING`` are inputs that
+an assumption holds fixed after reset, with ``QOS_AGING`` anywhere from 1 to 255.
 
 .. list-table::
    :header-rows: 1
@@ -592,7 +600,7 @@ proved at full size, and the overflow counts keep their 8-bit field (up to 256 o
      - One owner per line, a waiting tracker always has an owner on its line, the match
        output, and wake-ups go to waiting trackers in acceptance order
      - 64 entries with 4 in use, lines that differ in one bit
-     - bmc, depth 10
+     - prove, induction 3
    * - ``vh_arb_owed``
      - A retry that joins the queue behind L entries is granted to its requester at the
        (L + 1)th grant of its class. Overflow grants go round robin by node from the last
@@ -600,6 +608,12 @@ proved at full size, and the overflow counts keep their 8-bit field (up to 256 o
        class, where Q is the queue level at the retry, n what its requester then owes in
        overflow (this retry included) and R the number of requesters
      - 3 requesters, 2 classes, 128-entry queues
+     - prove, induction 2
+   * - ``vh_arb``
+     - While a class is owed a grant and has room for it, at most ``QOS_AGING`` + 3 grants
+       go to other classes before it gets one, for every fixed setting of the four shares
+       and of ``QOS_AGING``
+     - 8 trackers, 2 requesters, 4 grant slots, 2-entry owed queues
      - prove, induction 2
    * - ``vh_secded_beat_enc`` and ``_dec``
      - Every single flipped bit of the 292-bit beat is corrected and flagged correctable
@@ -609,9 +623,30 @@ proved at full size, and the overflow counts keep their 8-bit field (up to 256 o
      - full size, one task per chunk and per pair of chunks
      - prove, PDR
 
-The tracker CAM has 64 entries and 37-bit lines whatever its use, and an induction proof
-would need the whole chain structure written as invariants. Depth 10 covers four trackers
-allocating, waiting, handing on and freeing on two lines.
+The tracker CAM has 64 entries and 37-bit lines whatever its use. The wrapper uses four
+of them and shows that the others stay idle. The chain structure is written out as helper
+invariants over the four: a link joins two owning trackers of one line from the older to
+the younger and skips none of that line, every waiting tracker has exactly one link in,
+each line has one tail, and the owner of a line is its oldest tracker. The acceptance
+order is kept as in ``vh_trk_cam_chk`` (older when it owned the line as the younger one was
+accepted), and it is irreflexive, antisymmetric and transitive on each line. With these the
+induction closes at depth 3. The two watched trackers are inputs that an assumption holds
+fixed. The wrapper used to keep them in registers that only load their own value, and
+``prep`` and ``opt`` replace such a register by an undefined value, so the watched pair of
+the depth-10 proof was free in every cycle.
+
+The grant-order proof of ``vh_arb`` needs the arbiter's bookkeeping as helper invariants:
+every tracker is free, held for a grant, on its way to the tracker unit or busy there,
+exactly one of these, and counts against the class it was given to. The room flags and the
+pool size match the class counts a cycle after reset, the pool never holds more than its
+size, and the owed queues stay within their depth. Four facts about the ages follow. Class 3
+never ages, class 2 never counts past ``QOS_AGING``, a class owed nothing has a count of 0,
+and an aged class 2 without room means that class 3 holds the pool tracker whose grant aged
+it. The budget invariant then bounds, for each class, the grants that can still overtake it
+from the ages of the others. For example, while class 2 waits, class 1 can pass it at most
+once and class 0 at most twice, and the grants to class 3 are counted in class 2's own age,
+which gives ``QOS_AGING`` + 3. For class 1 the budget gives ``QOS_AGING`` + 2. We did not
+check by cover traces whether the bounds are reached.
 
 The owed-grant wrapper watches any one retry that the unit counts (a retry past 256 owed
 in overflow is not counted, as the specification allows). For a queued retry it keeps
@@ -626,18 +661,27 @@ credit too few, an output valid taken without its credit, a missing term of the 
 answer, the chain tail taken from any matching entry, a decoder that never flags
 uncorrectable, an overflow search that starts at the last requester granted, retries that
 join the queue while overflow waits), and each proof failed with a trace. The two
-owed-grant faults failed in the induction step.
+owed-grant faults failed in the induction step. Against the induction proofs of this
+release, an aged class taken one grant late (its count above ``QOS_AGING`` rather than at
+it) failed ``a_grant_order`` and ``a_arb_ages`` of ``vh_arb``, and the chain tail taken
+from any matching entry failed ``a_cam_link_next`` and ``a_cam_one_pred`` of the CAM, both
+in the induction step.
 
-``make formal`` took 581 s with two jobs on the shared 8-core machine, at a load average
-of about 25 from other runs. The ten SECDED tasks took 51 to 64 s each, the exclusive
-monitors 143 s, the tracker CAM 208 s and the owed grants 42 s. An earlier run without
-the owed-grant proof took 181 s on a quiet machine, with the tracker CAM at 70 s. The
-CAM's timeout is 600 s so that it still finishes under such load.
+``make formal`` (``JOBS=2``) took 523 s and passed all 94 rows, on the shared 8-core
+machine at a load average of about 40, with a one-job test build running beside it. The
+arbiter's grant order took 221 s, the exclusive monitors 126 s, the owed grants 32 s, the
+tracker CAM 25 s and the ten SECDED tasks 55 to 69 s each. The timeouts (900 s for the
+arbiter, 600 s for the CAM) leave room for such load.
 
 These are not proved:
 
-- the grants of ``vh_arb`` (class shares, the pool and aging);
-- the tracker CAM beyond depth 10, for the reason above;
+- the grant order of ``vh_arb`` across a write of ``QOS_SHARE`` or ``QOS_AGING`` while a
+  class waits, because the proof holds the settings fixed. The checker restarts its count
+  when ``QOS_AGING`` changes and suspends the grant-order invariants until no grant is owed;
+- the grant order at full size (64 trackers, 40 requesters, 16 grant slots, 128-entry
+  queues), and the wait of a class whose room comes and goes, which the bound counts only
+  over one stretch of room (a class with share 0 when the shares add up to 63 or more, for
+  example);
 - anything above a single unit. The pipeline and the message protocol are covered by the
   rumur models below, not by proofs of the RTL;
 - the SECDED pair has no bound checker, because it is combinational and has no handshake.
@@ -652,7 +696,14 @@ trackers and the acceptance order kept as a 64 by 64 matrix. The nine owed-grant
 properties, helper invariants included, sit in ``vh_arb_owed_chk`` at full size, where
 the watched retry is the next counted one whenever none is watched. ``vh_trk_cam_chk``
 also asserts what the CAM proof assumes of the trackers (``a_env_alloc_free`` and
-``a_env_leave_owner``). ``unit_trk`` and ``unit_arb`` run them, and so does every
+``a_env_leave_owner``), and the chain invariants of the CAM induction for every tracker
+(all of them but the transitivity of the order, left out to keep the checker to loops
+over pairs of trackers). The grant order and its age and budget invariants sit in
+``vh_arb_chk`` (``a_grant_order``, ``a_arb_ages``, ``a_arb_age_top``, ``a_arb_pool_fits``,
+``a_arb_aged_room``, ``a_arb_budget`` and ``a_arb_slot_class``), where the ones that need
+fixed settings hold from a cycle in which no grant is owed and for as long as the settings
+stay unchanged. ``a_room_flags``, ``a_class_sum``, ``a_conserve`` and ``a_free_count`` already
+stood for the bookkeeping part. ``unit_trk`` and ``unit_arb`` run them, and so does every
 top-level test. In copies of the tree, a link that ignores a leaving tail made
 ``unit_trk`` fail on ``a_cam_wait_new``, and the overflow search that starts at the last
 requester granted made ``unit_arb`` fail on ``a_owed_over_order``.
