@@ -705,8 +705,9 @@ fixed settings hold from a cycle in which no grant is owed and for as long as th
 stay unchanged. ``a_room_flags``, ``a_class_sum``, ``a_conserve`` and ``a_free_count`` already
 stood for the bookkeeping part. ``unit_trk`` and ``unit_arb`` run them, and so does every
 top-level test. In copies of the tree, a link that ignores a leaving tail made
-``unit_trk`` fail on ``a_cam_wait_new``, and the overflow search that starts at the last
-requester granted made ``unit_arb`` fail on ``a_owed_over_order``.
+``unit_trk`` fail on ``a_cam_wait_new``, the overflow search that starts at the last
+requester granted made ``unit_arb`` fail on ``a_owed_over_order``, and an aged class taken
+one grant late made ``unit_arb`` fail on ``a_arb_age_top``.
 
 Protocol models
 ---------------
