@@ -1,7 +1,4 @@
-// Grant order of the request arbiter for every fixed setting of the shares and QOS_AGING.
-// A class that is owed a grant and has room sees at most QOS_AGING + 3 grants go to other
-// classes before its own. The budget invariants bound the grants still to come by the ages
-// of the classes that can overtake it.
+// Grant order of the request arbiter for every fixed setting of the shares and QOS_AGING
 `include "vh_widths.vh"
 
 module vh_arb_formal (
@@ -243,7 +240,8 @@ module vh_arb_formal (
   wire aged_room = !(settled && pending[2] && aged2) || u_dut.own_room[2] || u_dut.shared_room ||
       (u_dut.held_count[3] > cfg_qos_share[3*SHARE_W+:SHARE_W]);
 
-  // Passes still possible for each class, from the ages of the classes that can overtake it
+  // Grants that can still overtake each class, from the ages of the classes able to do it.
+  // With them a class owed a grant with room sees at most QOS_AGING + 3 grants to others.
   wire [COUNT_W-1:0] left0 = aged0 ? 10'd2 * aged2 + aged1 : 10'd0;
   wire [COUNT_W-1:0] left1 = {9'd0, age0 > age1} + (aged1 ? {9'd0, aged2} : 10'd0);
   wire [COUNT_W-1:0] left2 = 10'd2 * (age1 > age2) + (age0 > age2);
