@@ -1,7 +1,7 @@
 // Tracker CAM and wait chains against a tracker model. Only the first ACTIVE_N trackers
 // are used and lines differ only in their low LINE_BITS bits, so requests collide often.
 module vh_trk_cam_formal #(
-    parameter ACTIVE_N  = 4,
+    parameter ACTIVE_N  = 6,
     parameter LINE_BITS = 1
 ) (
     input wire        clk,
