@@ -599,7 +599,7 @@ an assumption holds fixed after reset, with ``QOS_AGING`` anywhere from 1 to 255
    * - ``vh_trk_cam``
      - One owner per line, a waiting tracker always has an owner on its line, the match
        output, and wake-ups go to waiting trackers in acceptance order
-     - 64 entries with 4 in use, lines that differ in one bit
+     - 64 entries with 6 in use, lines that differ in one bit
      - prove, induction 3
    * - ``vh_arb_owed``
      - A retry that joins the queue behind L entries is granted to its requester at the
@@ -623,9 +623,9 @@ an assumption holds fixed after reset, with ``QOS_AGING`` anywhere from 1 to 255
      - full size, one task per chunk and per pair of chunks
      - prove, PDR
 
-The tracker CAM has 64 entries and 37-bit lines whatever its use. The wrapper uses four
+The tracker CAM has 64 entries and 37-bit lines whatever its use. The wrapper uses six
 of them and shows that the others stay idle. The chain structure is written out as helper
-invariants over the four: a link joins two owning trackers of one line from the older to
+invariants over the six: a link joins two owning trackers of one line from the older to
 the younger and skips none of that line, every waiting tracker has exactly one link in,
 each line has one tail, and the owner of a line is its oldest tracker. The acceptance
 order is kept as in ``vh_trk_cam_chk`` (older when it owned the line as the younger one was
@@ -664,14 +664,14 @@ join the queue while overflow waits), and each proof failed with a trace. The tw
 owed-grant faults failed in the induction step. Against the induction proofs of this
 release, an aged class taken one grant late (its count above ``QOS_AGING`` rather than at
 it) failed ``a_grant_order`` and ``a_arb_ages`` of ``vh_arb``, and the chain tail taken
-from any matching entry failed ``a_cam_link_next`` and ``a_cam_one_pred`` of the CAM, both
-in the induction step.
+from any matching entry failed ``a_cam_wait_new`` of the CAM (``a_cam_link_next`` and
+``a_cam_one_pred`` with four trackers in use), both in the induction step.
 
-``make formal`` (``JOBS=2``) took 523 s and passed all 94 rows, on the shared 8-core
-machine at a load average of about 40, with a one-job test build running beside it. The
-arbiter's grant order took 221 s, the exclusive monitors 126 s, the owed grants 32 s, the
-tracker CAM 25 s and the ten SECDED tasks 55 to 69 s each. The timeouts (900 s for the
-arbiter, 600 s for the CAM) leave room for such load.
+``make formal`` (``JOBS=2``) took 589 s and passed all 94 rows, on the shared 8-core
+machine at a load average of about 41 from other runs. The arbiter's grant order took 308 s,
+the exclusive monitors 160 s, the tracker CAM 51 s, the owed grants 31 s and the ten SECDED
+tasks 38 to 81 s each. The timeouts (900 s for the arbiter, 600 s for the CAM) leave room
+for such load.
 
 These are not proved:
 
