@@ -1,7 +1,7 @@
-// Tracker entries: request fields, waits, timeouts and everything a tracker sends by itself.
-// An entry records which answers it still waits for and whether it needs another pass. The
-// directory decision sets both at the end of P3, and answers from the other units clear
-// them. An entry frees once it needs no pass, waits for nothing and has nothing left to send.
+// Tracker entries: progress through the passes, pending sends and the results kept for later
+// passes. The directory decision sets an entry's next pass and its sends at the end of P3,
+// vh_trk_wait follows what the entry still waits for, and the send picks clear what has gone
+// out. An entry frees once it needs no pass, waits for nothing and has nothing left to send.
 `include "vh_widths.vh"
 
 module vh_trk_seq #(
@@ -227,18 +227,18 @@ module vh_trk_seq #(
   reg [1:0] e_replay_cnt[0:N-1];
 
   // Waits
-  reg [N-1:0] e_wait_snp;
-  reg [N-1:0] e_dat_wait;
-  reg [N-1:0] e_closing;
-  reg [N-1:0] e_wait_rd;
-  reg [N-1:0] e_rd_mem;
-  reg [N-1:0] e_rd_buf;
-  reg [N-1:0] e_wait_wr;
-  reg [N-1:0] e_wr_mem;
-  reg [N-1:0] e_wait_ack;
-  reg [N-1:0] e_wait_amo;
-  reg [N-1:0] e_wait_sent;
-  reg [N-1:0] e_wait_rsp_sent;
+  wire [N-1:0] e_wait_snp;
+  wire [N-1:0] e_dat_wait;
+  wire [N-1:0] e_closing;
+  wire [N-1:0] e_wait_rd;
+  wire [N-1:0] e_rd_mem;
+  wire [N-1:0] e_rd_buf;
+  wire [N-1:0] e_wait_wr;
+  wire [N-1:0] e_wr_mem;
+  wire [N-1:0] e_wait_ack;
+  wire [N-1:0] e_wait_amo;
+  wire [N-1:0] e_wait_sent;
+  wire [N-1:0] e_wait_rsp_sent;
 
   // Pending sends
   reg [N-1:0] e_amo_pend;
@@ -271,27 +271,6 @@ module vh_trk_seq #(
   wire alloc_wns = (alloc_opc == VH_REQ_WR_NOSNP_FULL) || (alloc_opc == VH_REQ_WR_NOSNP_PTL);
   wire alloc_amo = (alloc_opc >= VH_REQ_ATOM_ADD) && (alloc_opc <= VH_REQ_ATOM_UMAX);
 
-  // CompAck match. Only the tracker's own requester may end its CompAck wait, so an
-  // acknowledgement from any other node, an I/O agent included, is a stray.
-  wire ack_in = ing_rsp_valid && (ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_COMP_ACK);
-  wire [8:0] ack_htid = ing_rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
-  wire [6:0] ack_node = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
-  wire [5:0] ack_idx = ack_htid[5:0];
-
-  // Matched per entry rather than through a mux on the htid, which keeps the answer that
-  // restarts the timeout count short
-  reg [N-1:0] ack_hit_vec;
-  integer a;
-  always @* begin
-    for (a = 0; a < N; a = a + 1)
-    ack_hit_vec[a] = ack_in && !ack_htid[VH_HTID_BI_BIT] && (ack_idx == a[5:0]) && e_valid[a] &&
-        (e_gen[a] == ack_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) && e_wait_ack[a] && (ent_src_flat[a*7+:7] == ack_node);
-  end
-  wire ack_hit = |ack_hit_vec;
-  assign ev_ack_stray = ack_in && !ack_hit;
-  assign ev_ack_node  = ack_node;
-  assign ev_ack_htid  = ack_htid;
-
   // Entry terms
   reg [N-1:0] blocked;
   reg [N-1:0] ready;
@@ -302,7 +281,6 @@ module vh_trk_seq #(
   reg [N-1:0] rsp_cand;
   reg [N-1:0] free_cand;
   reg [N-1:0] leave_cand;
-  reg [N-1:0] outside;
   integer i;
   // Answers arriving now count at once on the atomic chain path: a read may start the ALU
   // and a finished write may free in the same cycle. The pool readiness is built from
@@ -333,8 +311,6 @@ module vh_trk_seq #(
       amo_cand[i] = e_valid[i] && e_amo_pend[i] && !blocked_now[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !e_tmo_pend[i];
       rsp_cand[i] = e_rsp_pend[i] && !e_arm_req[i];
-      outside[i] = e_wait_snp[i] || (e_dat_wait[i] && !e_closing[i]) || e_wait_ack[i] ||
-          (e_wait_rd[i] && e_rd_mem[i]) || (e_wait_wr[i] && e_wr_mem[i]);
       free_cand[i] = e_valid[i] && e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !blocked[i] && !wr_now[i] && !e_wait_ack[i] && !e_wait_sent[i] &&
           !e_amo_pend[i] && !e_cdat_pend[i] && !e_rsp_pend[i] && !e_rsp_end[i] &&
@@ -411,34 +387,79 @@ module vh_trk_seq #(
     end
   endgenerate
 
-  // Timeouts
+  // Waits and timeouts
   wire [N-1:0] answered;
 
-  vh_trk_timer u_timer (
+  vh_trk_wait u_wait (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg_tick_div(cfg_tick_div),
-      .cfg_timeout(cfg_timeout),
       .alloc_valid(alloc_valid),
       .alloc_idx(alloc_idx),
+      .alloc_data(alloc_wns || alloc_amo),
       .ent_live(e_valid),
-      .ent_outside(outside),
+      .ent_gen_flat(ent_gen_flat),
+      .ent_src_flat(ent_src_flat),
+      .upd_valid(upd_valid),
+      .upd_idx(upd_idx),
+      .upd_replay(upd_replay),
+      .dec_p3_wait_snoop(dec_p3_wait_snoop),
+      .dec_p3_wait_read(dec_p3_wait_read),
+      .dec_p3_read_memory(dec_p3_read_memory),
+      .dec_p3_read_buffer(dec_p3_read_buffer),
+      .dec_p3_wait_write(dec_p3_wait_write),
+      .dec_p3_write_memory(dec_p3_write_memory),
+      .dec_p3_wait_ack(dec_p3_wait_ack),
+      .dec_p3_wait_sent(dec_p3_wait_sent),
+      .dec_p3_arm_snoop(dec_p3_arm_snoop),
+      .dec_p3_arm_write(dec_p3_arm_write),
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_flit(ing_rsp_flit),
       .snp_trk_done_valid(snp_trk_done_valid),
       .snp_trk_done_trk(snp_trk_done_trk),
+      .snp_trk_done_dhome(snp_trk_done_dhome),
       .dbuf_trk_done_valid(dbuf_trk_done_valid),
       .dbuf_trk_done_trk(dbuf_trk_done_trk),
+      .lld_trk_rd_done_valid(lld_trk_rd_done_valid),
+      .lld_trk_rd_done_trk(lld_trk_rd_done_trk),
+      .lld_wr_done_valid(lld_wr_done_valid),
+      .lld_wr_done_buf(lld_wr_done_buf),
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
       .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
       .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
+      .amo_trk_done_valid(amo_trk_done_valid),
+      .amo_trk_done_trk(amo_trk_done_trk),
       .cmp_trk_sent_valid(cmp_trk_sent_valid),
       .cmp_trk_sent_trk(cmp_trk_sent_trk),
-      .ack_hit(ack_hit_vec),
+      .cmp_trk_rsp_sent_valid(cmp_trk_rsp_sent_valid),
+      .cmp_trk_rsp_sent_trk(cmp_trk_rsp_sent_trk),
+      .cfg_tick_div(cfg_tick_div),
+      .cfg_timeout(cfg_timeout),
+      .rsp_load(rsp_load),
+      .rsp_pick(rsp_pick),
+      .amo_valid(amo_any),
+      .amo_pick(amo_pick),
+      .amo_skip(amo_skip),
       .timeout_valid(tmo_any),
       .timeout_pick(tmo_pick),
-      .trk_tick(trk_tick),
+      .ent_wait_snp(e_wait_snp),
+      .ent_dat_wait(e_dat_wait),
+      .ent_closing(e_closing),
+      .ent_wait_rd(e_wait_rd),
+      .ent_rd_mem(e_rd_mem),
+      .ent_rd_buf(e_rd_buf),
+      .ent_wait_wr(e_wait_wr),
+      .ent_wr_mem(e_wr_mem),
+      .ent_wait_ack(e_wait_ack),
+      .ent_wait_amo(e_wait_amo),
+      .ent_wait_sent(e_wait_sent),
+      .ent_wait_rsp_sent(e_wait_rsp_sent),
       .ent_answered(answered),
-      .ent_timeout_pending(e_tmo_pend)
+      .ent_timeout_pending(e_tmo_pend),
+      .trk_tick(trk_tick),
+      .ev_ack_stray(ev_ack_stray),
+      .ev_ack_node(ev_ack_node),
+      .ev_ack_htid(ev_ack_htid)
   );
 
   // Request fields and kept results
@@ -619,18 +640,6 @@ module vh_trk_seq #(
       e_need_pass <= {N{1'b0}};
       e_in_pipe <= {N{1'b0}};
       e_released <= {N{1'b0}};
-      e_wait_snp <= {N{1'b0}};
-      e_dat_wait <= {N{1'b0}};
-      e_closing <= {N{1'b0}};
-      e_wait_rd <= {N{1'b0}};
-      e_rd_mem <= {N{1'b0}};
-      e_rd_buf <= {N{1'b0}};
-      e_wait_wr <= {N{1'b0}};
-      e_wr_mem <= {N{1'b0}};
-      e_wait_ack <= {N{1'b0}};
-      e_wait_amo <= {N{1'b0}};
-      e_wait_sent <= {N{1'b0}};
-      e_wait_rsp_sent <= {N{1'b0}};
       e_amo_pend <= {N{1'b0}};
       e_cdat_pend <= {N{1'b0}};
       e_cdat_src <= {N{1'b0}};
@@ -660,7 +669,7 @@ module vh_trk_seq #(
     end else begin
       for (e = 0; e < N; e = e + 1) begin
         if (alloc_valid && (alloc_idx == e[5:0])) begin
-          // New transaction. I/O writes and atomics take their data while they wait in the chain.
+          // New transaction. I/O writes and atomics send their DBID and arm their WrData.
           e_valid[e] <= 1'b1;
           e_step[e] <= STEP_LOOKUP;
           e_need_pass[e] <= !alloc_byp;
@@ -668,19 +677,7 @@ module vh_trk_seq #(
           e_released[e] <= 1'b0;
           e_backoff[e] <= 5'd0;
           e_replay_cnt[e] <= 2'd0;
-          e_wait_snp[e] <= 1'b0;
-          e_dat_wait[e] <= alloc_wns || alloc_amo;
-          e_closing[e] <= 1'b0;
           e_close_req[e] <= 1'b0;
-          e_wait_rd[e] <= 1'b0;
-          e_rd_mem[e] <= 1'b0;
-          e_rd_buf[e] <= 1'b0;
-          e_wait_wr[e] <= 1'b0;
-          e_wr_mem[e] <= 1'b0;
-          e_wait_ack[e] <= 1'b0;
-          e_wait_amo[e] <= 1'b0;
-          e_wait_sent[e] <= 1'b0;
-          e_wait_rsp_sent[e] <= 1'b0;
           e_amo_pend[e] <= 1'b0;
           e_cdat_pend[e] <= 1'b0;
           e_rsp_pend[e] <= alloc_wns || alloc_amo;
@@ -724,19 +721,6 @@ module vh_trk_seq #(
               e_replay_cnt[e] <= 2'd0;
               e_step[e] <= dec_p3_step;
               e_need_pass[e] <= dec_p3_pass;
-              if (dec_p3_wait_snoop) e_wait_snp[e] <= 1'b1;
-              if (dec_p3_arm_snoop || dec_p3_arm_write) e_dat_wait[e] <= 1'b1;
-              if (dec_p3_wait_read) begin
-                e_wait_rd[e] <= 1'b1;
-                e_rd_mem[e]  <= dec_p3_read_memory;
-                e_rd_buf[e]  <= dec_p3_read_buffer;
-              end
-              if (dec_p3_wait_write) begin
-                e_wait_wr[e] <= 1'b1;
-                e_wr_mem[e]  <= dec_p3_write_memory;
-              end
-              if (dec_p3_wait_ack) e_wait_ack[e] <= 1'b1;
-              if (dec_p3_wait_sent) e_wait_sent[e] <= 1'b1;
               if (dec_p3_atomic) e_amo_pend[e] <= 1'b1;
               if (dec_p3_comp_data) begin
                 e_cdat_pend[e] <= 1'b1;
@@ -758,55 +742,31 @@ module vh_trk_seq #(
           end
 
           // Answers
-          if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && e_wait_snp[e]) begin
-            e_wait_snp[e] <= 1'b0;
-            if (e_dat_wait[e] && !e_closing[e] && !snp_trk_done_dhome) begin
-              e_dat_wait[e] <= 1'b0;
-              e_arm_req[e]  <= 1'b1;
-              e_arm_kind[e] <= ARM_NONE;
-            end
+          if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && e_wait_snp[e] &&
+              e_dat_wait[e] && !e_closing[e] && !snp_trk_done_dhome) begin
+            e_arm_req[e]  <= 1'b1;
+            e_arm_kind[e] <= ARM_NONE;
           end
           if (dbuf_trk_done_valid && (dbuf_trk_done_trk == e[5:0]) && e_dat_wait[e]) begin
-            e_dat_wait[e] <= 1'b0;
-            e_closing[e] <= 1'b0;
             e_close_req[e] <= 1'b0;
             e_data_invalid[e] <= dbuf_trk_done_inval;
           end
           if (lld_trk_rd_done_valid && (lld_trk_rd_done_trk == e[5:0]) && e_wait_rd[e] &&
-              !e_rd_mem[e]) begin
-            e_wait_rd[e] <= 1'b0;
-            if (lld_trk_rd_done_refetch) begin
-              e_need_pass[e] <= 1'b1;
-              e_step[e] <= STEP_REFETCH;
-            end
-          end
-          if (mem_trk_rd_done_valid && (mem_trk_rd_done_trk == e[5:0]) && e_wait_rd[e] &&
-              e_rd_mem[e]) begin
-            e_wait_rd[e] <= 1'b0;
-          end
-          if (lld_wr_done_valid && !lld_wr_done_buf[6] && (lld_wr_done_buf[5:0] == e[5:0]) &&
-              e_wait_wr[e] && !e_wr_mem[e]) begin
-            e_wait_wr[e] <= 1'b0;
+              !e_rd_mem[e] && lld_trk_rd_done_refetch) begin
+            e_need_pass[e] <= 1'b1;
+            e_step[e] <= STEP_REFETCH;
           end
           if (mem_trk_wr_done_valid && (mem_trk_wr_done_trk == e[5:0]) && e_wait_wr[e] &&
-              e_wr_mem[e]) begin
-            e_wait_wr[e] <= 1'b0;
-            if (mem_trk_wr_done_err) e_wr_err[e] <= 1'b1;
-          end
+              e_wr_mem[e] && mem_trk_wr_done_err)
+            e_wr_err[e] <= 1'b1;
           if (amo_trk_done_valid && (amo_trk_done_trk == e[5:0]) && e_wait_amo[e]) begin
-            e_wait_amo[e] <= 1'b0;
             e_amo_wrote[e] <= amo_trk_done_wrote;
             e_cdat_pend[e] <= 1'b1;
             e_cdat_src[e] <= 1'b1;
             e_cdat_poison[e] <= 1'b0;
-            e_wait_sent[e] <= 1'b1;
             e_need_pass[e] <= !(issue_valid && (issue_idx == e[5:0]));
             e_step[e] <= STEP_FINAL;
           end
-          if (cmp_trk_sent_valid && (cmp_trk_sent_trk == e[5:0])) e_wait_sent[e] <= 1'b0;
-          if (cmp_trk_rsp_sent_valid && (cmp_trk_rsp_sent_trk == e[5:0]))
-            e_wait_rsp_sent[e] <= 1'b0;
-          if (ack_hit_vec[e]) e_wait_ack[e] <= 1'b0;
           if (mem_trk_rd_dirty_valid && (mem_trk_rd_dirty_trk == e[5:0]) &&
               (e_hdr_resp[e] == VH_ST_UC)) begin
             e_hdr_rewrite[e] <= 1'b1;
@@ -821,10 +781,7 @@ module vh_trk_seq #(
           end
 
           // Sends
-          if (rsp_load && (rsp_pick == e[5:0])) begin
-            e_rsp_pend[e] <= 1'b0;
-            e_wait_rsp_sent[e] <= 1'b1;
-          end
+          if (rsp_load && (rsp_pick == e[5:0])) e_rsp_pend[e] <= 1'b0;
           if (dat_load && (dat_pick == e[5:0])) e_cdat_pend[e] <= 1'b0;
           if (arm_take && (arm_pick == e[5:0])) e_arm_req[e] <= 1'b0;
           if (close_any && (close_pick == e[5:0])) e_close_req[e] <= 1'b0;
@@ -836,28 +793,20 @@ module vh_trk_seq #(
               e_cdat_pend[e] <= 1'b1;
               e_cdat_src[e] <= 1'b1;
               e_cdat_poison[e] <= 1'b1;
-              e_wait_sent[e] <= 1'b1;
               e_need_pass[e] <= 1'b1;
               e_step[e] <= STEP_FINAL;
-            end else begin
-              e_wait_amo[e] <= 1'b1;
             end
           end
 
           // Close whatever is outstanding
           if (tmo_any && (tmo_pick == e[5:0])) begin
-            // A requester that still gets data will still acknowledge it
-            if (!(e_wait_snp[e] || e_dat_wait[e] || (e_wait_rd[e] && e_rd_mem[e])))
-              e_wait_ack[e] <= 1'b0;
             // The buffer fills what never came with poisoned zeros and then reports done, so the
             // tracker goes on as if the data had arrived
             if (e_dat_wait[e] && !e_closing[e]) begin
-              e_closing[e] <= 1'b1;
               e_close_req[e] <= 1'b1;
               e_data_missing[e] <= 1'b1;
             end
             if (e_wait_rd[e] && e_rd_mem[e]) begin
-              e_wait_rd[e] <= 1'b0;
               e_read_missing[e] <= 1'b1;
               if (!e_rd_buf[e]) begin
                 e_cdat_pend[e] <= 1'b1;
@@ -865,7 +814,6 @@ module vh_trk_seq #(
                 e_cdat_poison[e] <= 1'b1;
               end
             end
-            if (e_wait_wr[e] && e_wr_mem[e]) e_wait_wr[e] <= 1'b0;
           end
 
           if (leave_valid && (leave_idx == e[5:0])) e_released[e] <= 1'b1;
@@ -910,7 +858,5 @@ module vh_trk_seq #(
   assign ent_p2_atomic_wrote = e_amo_wrote[view_idx];
   assign ent_p2_header_state = e_hdr_resp[view_idx];
   assign ent_p2_header_error = e_hdr_err[view_idx];
-
-  wire unused_ok = &{1'b0, ing_rsp_flit, 1'b0};
 
 endmodule
