@@ -675,7 +675,7 @@ and DAT egress. Both check single writer or many readers, data values, per-line 
 deadlock. The message model also checks that no core holds UC, UD or SD beside a valid
 LLC copy, clean or dirty, which the specification states as a rule of the protocol.
 
-The models cover three rules that earlier runs did not:
+The models cover four rules that earlier runs did not:
 
 - Retries are recorded in a class queue of one entry, and a retry that finds the queue full
   or any overflow waiting adds to its requester's overflow count. The queue is granted
@@ -694,6 +694,12 @@ The models cover three rules that earlier runs did not:
   memory. CompData forwarded by a snoopee goes to the requester directly. A tracker hands
   its line on once its completion has left egress, and a checker fails when a completion
   reaches the mesh before that of a request to the line accepted earlier.
+- In the message model one LLC victim write per run fails with a B error. Its data waits in
+  the write queue, a read from memory waits for the B response and then gets the failed
+  line (poisoned in the slice, so the model counts it as current), and a read granted UC
+  takes it dirty. Otherwise the restore pass puts it back into the LLC dirty, unless the
+  LLC holds the line dirty or the SF names an owner. A core made the owner while the write
+  is queued is granted UD.
 
 .. list-table::
    :header-rows: 1
@@ -703,19 +709,21 @@ The models cover three rules that earlier runs did not:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 6,212,105
-     - 295 s
+     - 6,479,078
+     - 566 s
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
      - 67 s
      - no error
 
-Both ran in one ``make model JOBS=2`` while other builds kept the load average of the
-8-core machine at about 20, so the message model finished only just inside the 300-second
-limit. Two earlier runs under a heavier load were stopped at that limit, and the same
-binary run without it took 373 s and 356 s of CPU time on its two threads. The state count
-is 1.5% above that of the earlier rule, which took 164 s on a quieter machine.
+The pipeline figure is from a ``make model JOBS=2`` run before the B error was added to the
+message model. That run took 295 s for 6,212,105 message-model states while other builds
+kept the load average of the 8-core machine at about 20. The message figure above is from
+the same rumur and compiler settings run on its own with a load average of about 42, so it
+is past the 300-second limit of ``make model``. Its state count is 4.3% above that of the
+run at 295 s, and whether ``make model JOBS=2`` finishes in five minutes at the earlier load
+has not been measured.
 
 Before the reinstall rule was changed, the message model failed "memory is current when
 nothing is dirty". Core 1 holds the line in M and core 2 gets it by forwarding, so core 1
@@ -746,18 +754,34 @@ owner and state of the evicted line, and the constant ``REINSTALL_KEEPS_OWNER`` 
 false brings the earlier rule back. ``bi_timeout_dirty_owner`` replays the sequence at the
 top level.
 
+With the constant ``OWNER_DIRTY_BESIDE_WRITE`` set to false, an Upgrade beside the failing
+write is granted UC as before, and the message model fails "memory is current when nothing
+is dirty" after 360,809 states (21 s on two threads). Core 1 holds the line SC beside a
+dirty LLC copy, and the LLC evicts it into a write that will fail. Core 1 upgrades and is
+granted UC, the B error comes back, and the restore pass finds core 1 as the owner and
+writes nothing. Core 1 then holds the only current copy clean and could drop it silently.
+``berr_upgrade_owner_dirty`` checks the UD grant at the top level.
+
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
 out I/O requests, atomics, CleanShared, MakeInvalid, prefetch decline, QoS classes,
-timeouts other than the back-invalidation one, missing snoop data, errors, poison and
-malformed input, treats snoop fan-out and the two data beats as single steps, and
+timeouts other than the back-invalidation one, missing snoop data, errors other than the
+B error of one victim write, poison and malformed input, treats snoop fan-out and the two data beats as single steps, and
 abstracts data to a current or stale bit. Lost snoops are limited so that the run stays
 under five minutes on two threads. Snoops are lost from one back-invalidation per run, any
 number of them, only while no request is in flight, and from then on the caches send one
 request at a time. So the model does not check a request that races a lost snoop, its
 timeout or its reinstall, or two requests on a line after a reinstall. With two requests
 in flight after the loss, runs passed 10 million states without an error and without
-finishing. The pipeline model has two cores and one I/O agent that writes or reads line 0,
+finishing. The B error is cut down in the same way. One dirty LLC victim write per run
+fails, evicted while no request is in flight and only in a run that loses no snoop, and
+from that eviction on the caches send one request at a time. Every other victim write
+reaches memory at once, so a write that waits for an OK B response is not modeled, nor is
+a newer victim write queued behind the failed one. The restore pass runs only while no
+tracker is active and no back-invalidation is in flight. So the model does not check two
+requests racing the failed write, a restore pass between two passes of one request, or a
+restore beside a back-invalidation of its line. With two requests in flight until the B
+response, a run passed 8,850,000 states in 1,088 s without an error and was stopped. The pipeline model has two cores and one I/O agent that writes or reads line 0,
 three lines in two sets with one SF and one LLC way each, two trackers, one
 back-invalidation entry and two write-queue slots. Cores run unique reads only, and it
 leaves out sharers, writebacks, partial writes, replacement, ECC, scrub, B-error passes,
@@ -813,6 +837,10 @@ counterexample shown. The rules are in the specification.
      - A write merges into a stale memory copy while the owner held the only current data,
        or a write is poisoned although home was current
      - ``snoop_timeout_owner``, ``snoop_timeout_sharer``
+   * - A core made owner while a write of the line is queued is granted UD
+     - A sharer is granted UC beside a victim write that fails, the restore pass yields to
+       it, and its clean copy is the only current one (message model)
+     - ``berr_upgrade_owner_dirty``
    * - Requests of a line wait while its replayed B-error restore pass waits
      - A read is granted UC from the failed write just before the restore puts the line
        into the LLC dirty

@@ -23,6 +23,9 @@ const
   -- Reinstall names only the owner of the evicted entry; false takes any silent core
   REINSTALL_KEEPS_OWNER: true;
 
+  -- A core made owner while a write of the line is queued is granted UD; false grants UC
+  OWNER_DIRTY_BESIDE_WRITE: true;
+
 type
   Core: scalarset(CORE_COUNT);
   CacheState: enum { C_I, C_SC, C_UC, C_UD, C_SD };
@@ -176,6 +179,14 @@ var
   -- Set by the first lost snoop
   lost_once: boolean;
 
+  -- An LLC victim write that fails, from its eviction until the restore pass or a reader
+  -- granted UC takes the failed line. Writes that succeed reach memory at once.
+  wq_valid: boolean;
+  wq_failed: boolean;
+  wq_data: boolean;
+  -- Set by the eviction whose write fails, once per run
+  berr_once: boolean;
+
 -- Data is tracked as current (true) or stale (false) rather than as a value
 
 -- Helpers
@@ -206,6 +217,7 @@ begin
     if !isundefined(trk.wr_data) then trk.wr_data := false; endif;
   endif;
   if bi.busy & bi.buf_valid then bi.buf_data := false; endif;
+  if wq_valid then wq_data := false; endif;
 end;
 
 function IsDirty(s: CacheState): boolean;
@@ -259,10 +271,10 @@ begin
   reserved_for := c;
 end;
 
--- One request at a time once a snoop has been lost
+-- One request at a time once a snoop has been lost or a write that fails has been queued
 function IssueRoom(): boolean;
 begin
-  if lost_once then
+  if lost_once | berr_once then
     return PendingCount() = 0;
   endif;
   return PendingCount() < PENDING_MAX;
@@ -334,6 +346,7 @@ begin
     endif;
   endfor;
   if bi.busy & bi.buf_valid then return true; endif;
+  if wq_valid then return true; endif;
   return false;
 end;
 
@@ -346,6 +359,46 @@ begin
     endif;
   endfor;
   return false;
+end;
+
+-- Memory reads wait for the B response of a queued write of the line. After an error
+-- they get the failed line from the write queue, poisoned, which the model counts as
+-- current, because a reader sees the poison.
+function MemHeld(): boolean;
+begin
+  return wq_valid & !wq_failed;
+end;
+
+function RestoreCanRun(): boolean;
+begin
+  return wq_valid & wq_failed & trk.phase != T_ACTIVE & !bi.busy;
+end;
+
+function MemData(): boolean;
+begin
+  if wq_valid then return wq_data; endif;
+  return mem_data;
+end;
+
+-- A reader granted UC takes the failed line dirty, and the restore is not needed
+function MemUniqueState(): CacheState;
+begin
+  if wq_valid then return C_UD; endif;
+  return C_UC;
+end;
+
+procedure MemUniqueTaken();
+begin
+  if wq_valid then
+    wq_valid := false;
+    wq_failed := false;
+    undefine wq_data;
+  endif;
+end;
+
+function OwnerWithoutMemory(): boolean;
+begin
+  return OWNER_DIRTY_BESIDE_WRITE & wq_valid;
 end;
 
 -- Sending
@@ -476,7 +529,7 @@ begin
   if llc_valid then
     trk.buf_valid := true;
     trk.buf_data := llc_data;
-    trk.buf_dirty := llc_dirty;
+    trk.buf_dirty := llc_dirty | OwnerWithoutMemory();
     llc_valid := false;
     undefine llc_dirty;
     undefine llc_data;
@@ -503,7 +556,7 @@ begin
   ClearMonitors();
 
   -- The upgrader's copy matches an O owner's, so only the dirtiness has to pass
-  trk.buf_dirty := sf_state = SF_O;
+  trk.buf_dirty := sf_state = SF_O | OwnerWithoutMemory();
   if llc_valid then
     trk.buf_dirty := trk.buf_dirty | llc_dirty;
     llc_valid := false;
@@ -516,13 +569,31 @@ begin
   endfor;
 end;
 
+function RespondReadsMemory(): boolean;
+begin
+  switch trk.path
+  case P_READ:
+    return !trk.forwarded & !trk.buf_valid & !llc_valid;
+  case P_UNIQUE_DATA:
+    return !trk.forwarded & !trk.buf_valid;
+  else
+    return false;
+  endswitch;
+end;
+
+function CanRespond(): boolean;
+begin
+  return trk.phase = T_ACTIVE & !trk.responded & TrkSnoopsDone()
+       & !(MemHeld() & RespondReadsMemory());
+end;
+
 procedure TryRespond();
 var src: Core;
 var data: boolean;
 var err: ErrField;
 var resp: CacheState;
 begin
-  if trk.phase = T_ACTIVE & !trk.responded & TrkSnoopsDone() then
+  if CanRespond() then
     src := trk.src;
     trk.responded := true;
     if trk.op = OP_ES then err := ERR_EXOK; else err := ERR_OK; endif;
@@ -535,14 +606,20 @@ begin
         elsif llc_valid then
           data := llc_data;
         else
-          data := mem_data;
+          data := MemData();
         endif;
         SendCompData(src, C_SC, err, data);
       endif;
     case P_UNIQUE_DATA:
       if !trk.forwarded then
-        if trk.buf_valid then data := trk.buf_data; else data := mem_data; endif;
-        if trk.buf_dirty then resp := C_UD; else resp := C_UC; endif;
+        if trk.buf_valid then
+          data := trk.buf_data;
+          if trk.buf_dirty then resp := C_UD; else resp := C_UC; endif;
+        else
+          data := MemData();
+          resp := MemUniqueState();
+          MemUniqueTaken();
+        endif;
         SendCompData(src, resp, err, data);
       endif;
     case P_UNIQUE_COMP:
@@ -581,7 +658,8 @@ begin
       SendCompData(src, C_SC, err, llc_data);
       trk.responded := true;
     else
-      SendCompData(src, C_UC, err, mem_data);
+      SendCompData(src, MemUniqueState(), err, MemData());
+      MemUniqueTaken();
       trk.responded := true;
       trk.granted_unique := true;
       if UNIQUE_GRANT_CLEARS_MONITORS then ClearOtherMonitors(src); endif;
@@ -828,7 +906,10 @@ begin
           & (!trk.need_ack | trk.acked) & (!trk.wr_wait | trk.wr_got))
        | (bi.busy & BiSnoopsDone() & !BiReinstallWaiting())
        | BiCanTimeOut()
-       | BiReinstallWaiting();
+       | BiReinstallWaiting()
+       | CanRespond()
+       | MemHeld()
+       | RestoreCanRun();
 end;
 
 function Quiescent(): boolean;
@@ -885,6 +966,10 @@ begin
   undefine bi;
   bi.busy := false;
   lost_once := false;
+  wq_valid := false;
+  wq_failed := false;
+  undefine wq_data;
+  berr_once := false;
 end;
 
 -- Cache rules
@@ -1013,7 +1098,8 @@ ruleset c: Core do
     switch cache[c].op
     case OP_RS, OP_EL:
       if cache[c].st != C_I then error "CompData for a read while holding the line"; endif;
-      if resp != C_SC & resp != C_UC then error "read granted a state it may not"; endif;
+      -- UD comes only with the poisoned line of a failed write
+      if resp = C_SD | resp = C_I then error "read granted a state it may not"; endif;
       if cache[c].op = OP_EL then
         cache[c].excl_ready := true;
         cache[c].broken := false;
@@ -1149,8 +1235,14 @@ end;
 
 -- Home: tracker
 
+-- A read that would stream from memory waits for the B response of a queued write
+function LookupHeld(): boolean;
+begin
+  return MemHeld() & (trk.op = OP_RS | trk.op = OP_EL) & !HasOwner() & !llc_valid;
+end;
+
 rule "tracker looks up the line"
-  trk.phase = T_WAIT & !bi.busy & !NeedsSharerChoice()
+  trk.phase = T_WAIT & !bi.busy & !NeedsSharerChoice() & !LookupHeld()
 ==>
 begin
   Lookup(trk.src);
@@ -1269,6 +1361,13 @@ ruleset c: Core do
 
 endruleset;
 
+rule "tracker answers once memory is free"
+  CanRespond()
+==>
+begin
+  TryRespond();
+end;
+
 rule "tracker finishes"
   trk.phase = T_ACTIVE & trk.responded & TrkSnoopsDone()
   & (!trk.need_ack | trk.acked) & (!trk.wr_wait | trk.wr_got)
@@ -1325,7 +1424,7 @@ end;
 -- flight. Any of its snoops may be lost, so several cores can stay silent at once.
 ruleset c: Core do
   rule "a back-invalidation snoop is lost"
-    snp_ch[c].valid & snp_ch[c].bi & PendingCount() = 0
+    snp_ch[c].valid & snp_ch[c].bi & PendingCount() = 0 & !berr_once
     & (!lost_once | (bi.busy & !bi.timed_out & exists d: Core do bi.lost[d] endexists))
   ==>
   begin
@@ -1426,14 +1525,52 @@ begin
   bi.busy := false;
 end;
 
+-- A newer dirty victim would wait behind the failing write, so it is not evicted beside it
 rule "LLC evicts the line"
-  llc_valid & trk.phase != T_ACTIVE
+  llc_valid & trk.phase != T_ACTIVE & !(llc_dirty & wq_valid)
 ==>
 begin
   if llc_dirty then mem_data := llc_data; endif;
   llc_valid := false;
   undefine llc_dirty;
   undefine llc_data;
+end;
+
+-- One victim write fails per run, evicted while no request is in flight, and only in a run
+-- that loses no snoop
+rule "LLC evicts the line into a write that will fail"
+  llc_valid & llc_dirty & trk.phase = T_IDLE & PendingCount() = 0 & !berr_once & !lost_once
+==>
+begin
+  berr_once := true;
+  wq_valid := true;
+  wq_failed := false;
+  wq_data := llc_data;
+  llc_valid := false;
+  undefine llc_dirty;
+  undefine llc_data;
+end;
+
+rule "memory answers the write with an error"
+  MemHeld()
+==>
+begin
+  wq_failed := true;
+end;
+
+-- The restore pass writes nothing when a newer write or a core owner came first
+rule "restore pass puts the failed line back"
+  RestoreCanRun()
+==>
+begin
+  if !((llc_valid & llc_dirty) | HasOwner()) then
+    llc_valid := true;
+    llc_dirty := true;
+    llc_data := wq_data;
+  endif;
+  wq_valid := false;
+  wq_failed := false;
+  undefine wq_data;
 end;
 
 -- Properties
