@@ -60,11 +60,24 @@ listed, missing WrData is written poisoned, a read whose data is lost must get C
 of zeros with every poison bit set, and a missing CompAck releases the line. When the line
 moves on to a later request sooner than that, the earlier request's timeout must have been
 able to fire, so a release less than (T - 1) x D + 1 cycles after its last answer fails
-the test. A read of ``ERR_CNT[TRK_TIMEOUT]`` must show at least the timeouts the monitor is
-sure of, and a ``TRK_TIMEOUT`` log record must carry the address and requester of a request
-that timed out or lived long enough to, and its tracker number when the monitor knows it.
+the test. An answer only moves the earliest restart while no timeout can have fired yet.
+Once one can have, a later answer (for example the memory read of a partial write's fill,
+issued after the timeout closed its snoop job) may come after the timeout, so the earliest
+restart stays where it was. In the same way, an I/O write that takes effect or an atomic
+whose CompData leaves while one of its snoops is unanswered has had its snoop job closed
+by the timeout, when one can have fired by then. A read of ``ERR_CNT[TRK_TIMEOUT]`` must
+show at least the timeouts the monitor is sure of, and a ``TRK_TIMEOUT`` log record must
+carry the address and requester of a request that timed out or lived long enough to, and
+its tracker number when the monitor knows it.
 Waits that the ports do not show (a write response, a read held behind a write) are not
 modeled, which is why the count is checked only from below.
+
+A CleanShared that the timeout closes before its owner has answered, or before the data
+the owner promised home has come, must complete with Comp DERR. When its line got a B error
+while it ran, the monitor takes OK or DERR, because it cannot tell whose write failed. The
+write queue shows at the ports only from AW to B, so the monitor checks the UD grant to a
+core made owner beside a queued write only for writes already on AXI when the request
+arrived, and only for grants whose data did not come from memory.
 
 Directed tests
 --------------
@@ -459,7 +472,14 @@ built and run by ``make test``.
    * - ``unit_trk``
      - Tracker with behavioral SF, LLC, snoop, data, memory and completion units:
        decision table, CAM, wait chains in acceptance order, pin lifetimes, replays,
-       timeouts
+       timeouts. A timer of its own takes each restart event alone (snoop job complete,
+       data complete, memory read and write complete, CompData sent, CompAck, waiting on
+       nothing outside) at every prescaler phase, and its timeout must come between
+       (T - 1) x D + 1 and T x D cycles after the event, reaching both ends, and not at
+       all in the first window when the same answer comes again in its last cycle. An
+       answer to a waiting timeout must cancel it, and an event for another entry must not
+       restart the count. Under traffic, no timeout of the tracker may come sooner than
+       (T - 1) x D + 1 cycles after the last answer at its ports
    * - ``unit_sf``
      - Allocation, victim choice and pins, reads of a row in the cycle it is written,
        back-invalidation buffer, its timeout (also several entries on one tick, each
