@@ -730,20 +730,21 @@ The models cover four rules that earlier runs did not:
      - Result
    * - message (``model/vh_msg.m``)
      - 6,479,078
-     - 566 s
+     - 566 s, run on its own
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 67 s
+     - 106 s
      - no error
 
-The pipeline figure is from a ``make model JOBS=2`` run before the B error was added to the
-message model. That run took 295 s for 6,212,105 message-model states while other builds
-kept the load average of the 8-core machine at about 20. The message figure above is from
-the same rumur and compiler settings run on its own with a load average of about 42, so it
-is past the 300-second limit of ``make model``. Its state count is 4.3% above that of the
-run at 295 s, and whether ``make model JOBS=2`` finishes in five minutes at the earlier load
-has not been measured.
+The last ``make model JOBS=2`` ran while other builds kept the load average of the 8-core
+machine at about 44. The pipeline model passed, and the message model was stopped at the
+300-second limit after 3,650,000 states, so the run failed. The figure in the table comes
+from the same rumur and compiler settings run without the limit at the same load. Before
+the B error was added the message model had 6,212,105 states and took 295 s at a load
+average of about 20, and at the load of about 44 that model too was stopped at 300 s, after
+5,690,000 states. The present model has 4.3% more states, and whether it finishes within
+the limit on a less loaded machine has not been measured.
 
 Before the reinstall rule was changed, the message model failed "memory is current when
 nothing is dirty". Core 1 holds the line in M and core 2 gets it by forwarding, so core 1

@@ -71,7 +71,7 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | RTL line and branch coverage, unit and top-level tests merged | 99.6% of lines, 99.0% of branches, 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
 | Formal proofs | 80 property rows proved, the retry order of `vh_arb_owed` unbounded, the tracker CAM bounded at depth 10 | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model 6,479,078 states in 566 s run on its own at a load average of about 42 (6,212,105 states in 295 s before the B error was added), pipeline model in 67 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Protocol models | message model 6,479,078 states, no error, in 566 s run on its own at a load average of about 44; in `make model JOBS=2` at that load it was stopped at the 300-second limit, as was the model before the B error was added (6,212,105 states, 295 s at a load of about 20); pipeline model in 106 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice before the P1 set copies and the LLC data macro change: cells, area, worst setup slack before placement | 676,812 cells (67,933 flops, 773 macros), 732,331 um2 (648,121 in macros), -1,981 ps with 2,566 of 177,080 endpoints failing | 0 ps or more | `make synth` |
 | LLC data unit with 2,048-row macros | 46,054 cells and 439,118 um2, from 127,457 cells and 553,841 um2 | none stated | `make synth UNIT=vh_lld` |
 | Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs` and `vh_ing` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); the other twelve units have no finished layout | every unit passes | `make pnr UNIT=<unit>` |
@@ -189,10 +189,11 @@ detail.
   are most of the lines of `vh_trk` and `vh_trk_seq`.
 - The atomic chain step measures 23 cycles at the ports, which the completion bound uses,
   and the architecture document still gives the 20-cycle budget of the plan.
-- The message model took 295 s of its 300-second limit in `make model JOBS=2` while other
-  builds loaded the machine (load average about 20 on 8 cores). With the failed victim write
-  added it has 4.3% more states and took 566 s at a load average of about 42, and it has not
-  been run at the earlier load.
+- `make model JOBS=2` fails: the message model was stopped at its 300-second limit at a load
+  average of about 44 on 8 cores. It finishes without the limit (566 s). The model before
+  the failed victim write was added took 295 s at a load of about 20 and was also stopped at
+  the limit at a load of about 44. The present model has 4.3% more states and has not been
+  run on a less loaded machine.
 - The message model loses snoops of one back-invalidation per run, only while no request is
   in flight, and sends one request at a time after the first loss, so that it finishes in
   five minutes on 2 threads. Requests racing a lost snoop and its reinstall are not checked.
