@@ -380,5 +380,16 @@ Like the rows above, they have not had an independent review. The results are th
      - lost write
      - While a write of the line is in the write queue, a grant that makes a core the owner
        is UD unless its data is read from memory.
-     - message model, ``berr_upgrade_owner_dirty``, ``unit_trk``: run on their own, not
-       yet in a CI run
+     - message model, ``berr_upgrade_owner_dirty``, ``berr_uc_silent_drop``, ``unit_trk``:
+       run on their own, not yet in a CI run
+   * - C13
+     - Two victim writes of different lines fail, and the restore pass of the first is
+       replayed. If the second restore passed P3 meanwhile, the tracker's one held-restore
+       line would follow it, and a read of the first line could be granted from memory
+       before the first restore ran.
+     - stale data
+     - No change. P0 takes a restore pass from the write queue only after the previous one
+       has passed P3 without a replay, so one restore is in flight at a time. The tracker
+       checker asserts it (``a_restore_single``).
+     - ``berr_two_restores`` and every top-level test with the checker bound: run on their
+       own, not yet in a CI run

@@ -1112,13 +1112,14 @@ write-queue slot is freed.
 A core made the owner of the line while its write is in the write queue must therefore
 hold it dirty. From the cycle a write enters the write queue until its slot is freed (by
 an OK B response, by the pass that puts the failed line back or yields, or by the held read
-that takes it), a grant that makes a core the owner is UD, never UC, unless its data is read
-from memory. This covers an Upgrade, an ExclStore handled as one, and a ReadUnique served
-from the LLC or from data sent home. A read from memory needs no such rule, because it is
-held behind the write and a UC grant then becomes UD on a B error. A core in UD cannot drop
-the line silently, so when the restore yields to it the line still leaves the core through
-a writeback. After an OK B response the core holds a dirty copy that equals memory, which
-costs one writeback.
+that takes it), a grant that the slice sends to make a core the owner is UD, never UC,
+unless its data is read from memory. This covers an Upgrade, an ExclStore handled as one,
+and a ReadUnique served from the LLC or from data sent home. A read from memory needs no
+such rule, because it is held behind the write and a UC grant then becomes UD on a B error.
+A CompData forwarded by a snoopee carries the state that the snoopee gives. A core in UD
+cannot drop the line silently, so when the restore yields to it the line still leaves the
+core through a writeback. After an OK B response the core holds a dirty copy that equals
+memory, which costs one writeback.
 
 Take a core that holds the line SC when the LLC evicts it, and the victim write later
 fails. The core upgrades before the B response and is granted UD. If it writes the line
