@@ -268,15 +268,22 @@ copy per group of eight macro rows, so that a flop drives the macro pins. This a
 cycle to every bank access but not to the bank occupancy.
 
 A read that corrects a single-bit error writes the corrected beat back to its bank. The
-write-back waits in a one-entry register for a cycle in which no read or fill uses the
-bank, so it never delays either. A fill of the same row decided after the read holds newer
-data, so the write-back is dropped when such a fill is seen. A beat of a dirty line with an
-uncorrectable chunk is written back the same way, with that chunk's poison bit set and
-fresh check bits, so the error turns into poison once and later reads find nothing to
-report. A beat of a clean line with an uncorrectable chunk is not written back, because the
-rewrite would hide the error, and the tracker refetches the line instead. A second
-write-back that finds the register still full is dropped, and its row is handled by the
-next read.
+write-back waits in a four-entry queue for a cycle in which no read or fill uses the bank.
+A fill of the same row decided after the read holds newer data, so a queued write-back is
+marked stale when such a fill is seen and leaves the queue without writing. A beat of a
+dirty line with an uncorrectable chunk is written back the same way, with that chunk's
+poison bit set and fresh check bits, so the error turns into poison once and later reads
+find nothing to report. A beat of a clean line with an uncorrectable chunk is not written
+back, because the rewrite would hide the error, and the tracker refetches the line instead.
+
+The read stages cannot stall, so the queue is kept from overflowing at the source. No
+demand read starts while the queue holds an entry or stage D holds a beat that will enter
+it. When a read does start, at most the two beats in stages B and A and the two beats of
+the new line can still need an entry, which four entries cover. With no read starting, the
+head of the queue waits only for beat 1 of the last read, a fill write or a scrub access
+on its bank, so the queue drains within a few cycles (an assertion checks 16). A read
+that finds no error never meets the hold, so the idle latency and the read bandwidth are
+unchanged, and a burst of errors costs a few start cycles each.
 
 A clean line with an uncorrectable chunk stays in the array until the refetch pass or the
 scrubber's drop pass invalidates it, so the scrubber and a demand read can both meet it.

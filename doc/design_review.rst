@@ -373,3 +373,12 @@ Like the rows above, they have not had an independent review. The results are th
      - A credited request takes the grant of its requester and class that left the slice
        first.
      - ``unit_arb``, ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47 of the sweep: all pass
+   * - C12
+     - A demand read finds bad beats in a dirty line while its bank is busy with the next
+       reads. The write-back register is still full, so the second write-back is dropped,
+       and a later read counts and logs the same error again. A read of a beat whose
+       write-back has not yet reached the bank also reports the error a second time.
+     - double count
+     - Write-backs wait in a four-entry queue, and no demand read starts while it holds an
+       entry. A beat read while a write-back of it is still to be written reports nothing.
+     - ``unit_lld``: passes

@@ -984,9 +984,10 @@ its poison bit.
    * - LLC data uncorrectable
      - A clean line is dropped and the request reads memory. In a dirty line the bad
        chunks are poisoned and written back with good check bits, by a demand read as by
-       the scrubber, so later readers see the poison and no further error. A bad beat of a
-       clean line is counted and logged once, even when both the scrubber and a demand
-       read find it (see the scrubber below)
+       the scrubber, so later readers see the poison and no further error. Every bad beat
+       is counted and logged once, even when both the scrubber and a demand read find it
+       before it is rewritten or dropped (see the scrubber below). The same holds for a
+       correctable beat
      - ``LLD_UE``
    * - AXI SLVERR or DECERR on R
      - Every chunk of the beat is poisoned

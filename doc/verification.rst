@@ -469,8 +469,11 @@ built and run by ``make test``.
      - Bank queues, victim read before fill, bookings on the shared return bus, ECC,
        write-back of corrected beats and its drop when a fill writes the row first, a
        demand read rewriting a bad chunk of a dirty line poisoned, a bad clean beat reported
-       once whichever of the scrubber and a demand read finds it first, and a scrub pass of
-       16 ways ending within its bound while reads keep every start cycle busy
+       once whichever of the scrubber and a demand read finds it first, bad beats of dirty
+       lines found by the scrubber and by back-to-back demand reads of one bank each written
+       back, counted and logged once, a second read of a beat whose write-back is still
+       waiting reporting nothing, and a scrub pass of 16 ways ending within its bound while
+       reads keep every start cycle busy
    * - ``unit_snp``
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
        job-level model, and quiet outputs in reset and at the first edge after it

@@ -8,6 +8,7 @@ rtl/chk/vh_excl_chk.sv
 rtl/chk/vh_fifo_chk.sv
 rtl/chk/vh_ing_chk.sv
 rtl/chk/vh_lld_chk.sv
+rtl/chk/vh_lld_rtn_chk.sv
 rtl/chk/vh_llt_chk.sv
 rtl/chk/vh_mem_chk.sv
 rtl/chk/vh_ras_chk.sv

@@ -278,8 +278,10 @@ module vh_lld #(
 
   // Read start choice
   // A line read holds the return bus for two cycles, so no read starts while beat 1 of the
-  // previous one is read.
-  wire start_free = !rd1_valid && !scrub_slot;
+  // previous one is read. No read starts either while a demand write-back waits, so that the
+  // beats in flight always find room in the write-back queue.
+  wire fix_hold;
+  wire start_free = !rd1_valid && !scrub_slot && !fix_hold;
   reg [BANK_N-1:0] head_read_ok;
   always @* begin : read_ready
     integer b;
@@ -584,6 +586,7 @@ module vh_lld #(
       .fix_bank(fix_bank),
       .fix_addr(fix_addr),
       .fix_data(fix_data),
+      .fix_hold(fix_hold),
       .scrub_fix_issue(scrub_fix_issue),
       .scrub_fix_valid(scrub_fix_valid),
       .scrub_fix_bank(scrub_fix_bank),

@@ -1,10 +1,12 @@
 // Read-return path of the LLC data array. A read beat passes stage B while its bank is
 // accessed, stage A with the raw beat, and stage D with the corrected beat, and then goes onto
 // the shared return bus. A beat with a corrected error, or a beat of a dirty line with an
-// uncorrectable chunk, is kept in a one-entry register until its bank has a free cycle to take
-// the write-back. Error events are reported from stage A, and we keep the last few clean beats
-// reported uncorrectable so that a second reader does not report them again. Scrub beats take
-// the same stages but never reach the bus, and have a write-back register of their own.
+// uncorrectable chunk, waits in a four-entry write-back queue until its bank has a free cycle,
+// and new demand reads are held while the queue is in use, so no write-back is ever lost.
+// Error events are reported from stage A. A beat read while an earlier read of it still
+// waits to be written back reports nothing, and we keep the last few clean beats reported
+// uncorrectable so that a second reader does not report them again. Scrub beats take the same
+// stages but never reach the bus, and have a write-back register of their own.
 `include "vh_widths.vh"
 
 module vh_lld_rtn #(
@@ -43,10 +45,11 @@ module vh_lld_rtn #(
 
     // Correction write-back
     input  wire                   fix_issue,
-    output reg                    fix_valid,
-    output reg  [            1:0] fix_bank,
-    output reg  [      SET_W+2:0] fix_addr,
-    output reg  [`VH_BEAT_CW-1:0] fix_data,
+    output wire                   fix_valid,
+    output wire [            1:0] fix_bank,
+    output wire [      SET_W+2:0] fix_addr,
+    output wire [`VH_BEAT_CW-1:0] fix_data,
+    output wire                   fix_hold,
     input  wire                   scrub_fix_issue,
     output reg                    scrub_fix_valid,
     output reg  [            1:0] scrub_fix_bank,
@@ -174,6 +177,7 @@ module vh_lld_rtn #(
   reg d_drop;
 
   wire a_any_ue = |a_ue;
+  wire a_wb = ((|a_ce) && !a_any_ue) || (a_dirty && a_any_ue);
   wire a_scrub = a_dst == DST_SCRUB;
   wire d_scrub = d_dst == DST_SCRUB;
   // Only a clean line read for a tracker is dropped, since victim reads are always dirty
@@ -210,8 +214,6 @@ module vh_lld_rtn #(
       && (fill_write_addr == {a_row, a_beat});
   wire d_filled = fill_write_valid && (fill_write_bank == d_bank)
       && (fill_write_addr == {d_row, d_beat});
-  wire fix_filled = fill_write_valid && (fill_write_bank == fix_bank)
-      && (fill_write_addr == fix_addr);
   wire scrub_fix_filled = fill_write_valid && (fill_write_bank == scrub_fix_bank)
       && (fill_write_addr == scrub_fix_addr);
   reg a_stale;
@@ -230,8 +232,8 @@ module vh_lld_rtn #(
       d_stale <= a_stale || a_filled;
       // A beat of a dirty line is also written back when a chunk is uncorrectable, with that
       // chunk poisoned and fresh check bits
-      d_fix <= a_valid && !a_scrub && (((|a_ce) && !a_any_ue) || (a_dirty && a_any_ue));
-      d_scrub_fix <= a_valid && a_scrub && (((|a_ce) && !a_any_ue) || (a_dirty && a_any_ue));
+      d_fix <= a_valid && !a_scrub && a_wb;
+      d_scrub_fix <= a_valid && a_scrub && a_wb;
     end
   end
 
@@ -242,20 +244,65 @@ module vh_lld_rtn #(
       .beat_coded_o (fix_coded)
   );
 
-  // A correction that finds an earlier one still waiting is dropped
-  wire fix_load = d_valid && d_fix && !d_stale && !d_filled && (!fix_valid || fix_issue);
+  // Write-back queue
+  // A demand read starts only while the queue is empty and stage D holds no write-back, so the
+  // beats then in stages B and A and the two of the new line need at most four entries. An
+  // entry whose row a fill writes is marked stale and leaves the queue without a bank write.
+  localparam FIX_N = 4;
+  localparam FIX_W = 2;
+  reg [BANK_W-1:0] fixq_bank[0:FIX_N-1];
+  reg [ROW_W:0] fixq_addr[0:FIX_N-1];
+  reg [VH_BEAT_CW-1:0] fixq_data[0:FIX_N-1];
+  reg [FIX_N-1:0] fixq_stale;
+  reg [FIX_W-1:0] fixq_head;
+  reg [FIX_W-1:0] fixq_tail;
+  reg [FIX_W:0] fixq_count;
+  reg [FIX_N-1:0] fixq_filled;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fix_valid <= 1'b0;
-    else if (fix_load) fix_valid <= 1'b1;
-    else if (fix_issue || fix_filled) fix_valid <= 1'b0;
+  wire fixq_any = fixq_count != {(FIX_W + 1) {1'b0}};
+  wire fix_load = d_valid && d_fix && !d_stale && !d_filled;
+  wire fixq_pop = fixq_any && (fixq_stale[fixq_head] || fix_issue);
+
+  assign fix_valid = fixq_any && !fixq_stale[fixq_head];
+  assign fix_bank  = fixq_bank[fixq_head];
+  assign fix_addr  = fixq_addr[fixq_head];
+  assign fix_data  = fixq_data[fixq_head];
+  assign fix_hold  = fixq_any || d_fix;
+
+  always @* begin : fixq_fill_compare
+    integer f;
+    for (f = 0; f < FIX_N; f = f + 1) begin
+      fixq_filled[f] = fill_write_valid && (fill_write_bank == fixq_bank[f])
+          && (fill_write_addr == fixq_addr[f]);
+    end
   end
 
-  always @(posedge clk) begin
-    if (fix_load) begin
-      fix_bank <= d_bank;
-      fix_addr <= {d_row, d_beat};
-      fix_data <= fix_coded;
+  always @(posedge clk or negedge rst_n) begin : fixq_state
+    integer f;
+    if (!rst_n) begin
+      fixq_head  <= {FIX_W{1'b0}};
+      fixq_tail  <= {FIX_W{1'b0}};
+      fixq_count <= {(FIX_W + 1) {1'b0}};
+      fixq_stale <= {FIX_N{1'b0}};
+    end else begin
+      if (fix_load) fixq_tail <= fixq_tail + 1'b1;
+      if (fixq_pop) fixq_head <= fixq_head + 1'b1;
+      fixq_count <= fixq_count + {{FIX_W{1'b0}}, fix_load} - {{FIX_W{1'b0}}, fixq_pop};
+      for (f = 0; f < FIX_N; f = f + 1) begin
+        if (fix_load && (fixq_tail == f[FIX_W-1:0])) fixq_stale[f] <= 1'b0;
+        else if (fixq_filled[f]) fixq_stale[f] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : fixq_fields
+    integer f;
+    for (f = 0; f < FIX_N; f = f + 1) begin
+      if (fix_load && (fixq_tail == f[FIX_W-1:0])) begin
+        fixq_bank[f] <= d_bank;
+        fixq_addr[f] <= {d_row, d_beat};
+        fixq_data[f] <= fix_coded;
+      end
     end
   end
 
@@ -277,6 +324,34 @@ module vh_lld_rtn #(
       scrub_fix_addr <= {d_row, d_beat};
       scrub_fix_data <= fix_coded;
     end
+  end
+
+  // Repeat reads
+  // A beat read before the write-back of an earlier read of it has reached the bank holds the
+  // error that the earlier read reported. We compare the beat in stage B, the last cycle in
+  // which the bank can have been read, against every write-back that is still to be written,
+  // and the beat then reports nothing in stage A.
+  wire [  ROW_W:0] b_addr = {b_row, b_beat};
+  reg  [FIX_N-1:0] fixq_live;
+  reg  [FIX_N-1:0] fixq_same;
+  always @* begin : repeat_compare
+    integer f;
+    for (f = 0; f < FIX_N; f = f + 1) begin
+      fixq_live[f] = (f[FIX_W-1:0] - fixq_head) < fixq_count[FIX_W-1:0] || (fixq_count == FIX_N);
+      fixq_same[f] = fixq_live[f] && !fixq_stale[f] && (fixq_bank[f] == b_bank)
+          && (fixq_addr[f] == b_addr);
+    end
+  end
+
+  wire b_repeat = (|fixq_same)
+      || (scrub_fix_valid && (scrub_fix_bank == b_bank) && (scrub_fix_addr == b_addr))
+      || (d_valid && (d_fix || d_scrub_fix) && (d_bank == b_bank) && ({d_row, d_beat} == b_addr))
+      || (a_valid && a_wb && (a_bank == b_bank) && ({a_row, a_beat} == b_addr));
+  reg a_repeat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) a_repeat <= 1'b0;
+    else a_repeat <= b_valid && b_repeat;
   end
 
   // Scrub results
@@ -378,8 +453,8 @@ module vh_lld_rtn #(
     end
   end
 
-  wire ev_ce = a_valid && (|a_ce) && !ue_repeat;
-  wire ev_ue = a_valid && a_any_ue && !ue_repeat;
+  wire ev_ce = a_valid && (|a_ce) && !ue_repeat && !a_repeat;
+  wire ev_ue = a_valid && a_any_ue && !ue_repeat && !a_repeat;
   wire [SET_W-1:0] a_set = {a_row[VH_WAY_W+:SET_W-BANK_W], a_bank};
 
   always @(posedge clk or negedge rst_n) begin

@@ -9,4 +9,5 @@ rtl/lld/vh_lld.v
 rtl/lld/vh_lld_rtn.v
 rtl/lld/vh_lld_scrub.v
 rtl/chk/vh_lld_chk.sv
+rtl/chk/vh_lld_rtn_chk.sv
 dv/unit/lld/tb_lld.sv

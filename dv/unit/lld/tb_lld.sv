@@ -187,6 +187,8 @@ module tb_lld;
   reg [15:0] scrub_drop;
   bit lat_check = 0;
   int lat_issue = 0;
+  // Uncorrectable events as {set, way, beat, chunk}
+  int ue_log[$];
   int lat_seen = -1;
 
   function automatic int key(input [1:0] dst, input [6:0] idx);
@@ -292,6 +294,12 @@ module tb_lld;
     end
     if (rst_n && lld_ev_cnt[EV_LLD_CE]) ce_seen++;
     if (rst_n && lld_ev_cnt[EV_LLD_UE]) ue_seen++;
+    if (rst_n && lld_ev_valid && lld_ev_class == EV_LLD_UE) begin
+      if (lld_ev_cnt[EV_LLD_UE] !== 1'b1) fail("UE logged but not counted");
+      ue_log.push_back(
+          lld_ev_addr[11+:SET_W] * 256 + lld_ev_info[15:12] * 16
+                       + lld_ev_info[10] * 4 + lld_ev_info[9:8]);
+    end
     if (rst_n && lld_ras_scrub_done) begin
       if (!scrub_open) fail("scrub done with no pass open");
       scrub_open = 0;
@@ -890,6 +898,110 @@ module tb_lld;
       single_read(15, 5, DST_BUF, 0, 1, 0, 0);
       if (ue_seen != ue0 + 5) fail($sformatf("five clean UE beats gave %0d events", ue_seen - ue0));
       $display("scrub: %0d passes in all", scrub_passes);
+
+      // Uncorrectable beats of dirty lines found by the scrubber and by demand reads close
+      // together on one bank. The demand line is bad in both beats and two more reads of the
+      // bank follow it, so its write-backs meet a busy bank. Every bad beat is written back
+      // poisoned, counted once and logged once, in every order of scrub and demand read.
+      for (int d = 0; d < 6; d++) begin
+        int scrub_way;
+        int rd_way;
+        int next_ue;
+        scrub_way = 2 + d;
+        rd_way = 8 + d;
+        ue0 = ue_seen;
+        ue_log.delete();
+        flip(4, scrub_way, d % 2, 1 * 73 + 5 + d);
+        flip(4, scrub_way, d % 2, 1 * 73 + 40 + d);
+        flip(8, rd_way, 0, 2 * 73 + 3 + d);
+        flip(8, rd_way, 0, 2 * 73 + 33 + d);
+        flip(8, rd_way, 1, 3 * 73 + 9 + d);
+        flip(8, rd_way, 1, 3 * 73 + 50 + d);
+        @(posedge clk);
+        if (d < 3) begin
+          scrub_cmd(4, 16'd1 << scrub_way, 16'd1 << scrub_way);
+          @(posedge clk);
+          clear_p4();
+          repeat (d) @(posedge clk);
+        end
+        issue_read(8, rd_way, 20, DST_BUF, 1, 0, 4'b0100, 4'b1000);
+        @(posedge clk);
+        issue_read(0, 1, 21, DST_BUF, 1, 0, 0, 0);
+        @(posedge clk);
+        issue_read(12, 2, 22, DST_BUF, 1, 0, 0, 0);
+        @(posedge clk);
+        clear_p4();
+        if (d >= 3) begin
+          repeat (d - 3) @(posedge clk);
+          scrub_cmd(4, 16'd1 << scrub_way, 16'd1 << scrub_way);
+          @(posedge clk);
+          clear_p4();
+        end
+        scrub_wait();
+        wait_idle();
+        repeat (8) @(posedge clk);
+        if (ue_seen != ue0 + 3)
+          fail($sformatf("round %0d: %0d uncorrectable events, expected 3", d, ue_seen - ue0));
+        next_ue = 4 * 256 + scrub_way * 16 + (d % 2) * 4 + 1;
+        foreach (ue_log[i]) if (ue_log[i] == next_ue) next_ue = -1;
+        if (next_ue >= 0) fail($sformatf("round %0d: scrub UE not logged", d));
+        for (int b = 0; b < 2; b++) begin
+          next_ue = 8 * 256 + rd_way * 16 + b * 4 + 2 + b;
+          foreach (ue_log[i]) if (ue_log[i] == next_ue) next_ue = -1;
+          if (next_ue >= 0) fail($sformatf("round %0d: demand UE of beat %0d not logged", d, b));
+        end
+        if (ue_log.size() != 3)
+          fail($sformatf("round %0d: %0d UE log records, expected 3", d, ue_log.size()));
+        if (peek(4, scrub_way, d % 2) [1*73+64] !== 1'b1)
+          fail($sformatf("round %0d: scrub UE chunk not written back poisoned", d));
+        if (peek(8, rd_way, 0) [2*73+64] !== 1'b1 || peek(8, rd_way, 1) [3*73+64] !== 1'b1)
+          fail($sformatf("round %0d: demand UE chunk not written back poisoned", d));
+        single_read(8, rd_way, DST_BUF, 1, 0, 4'b0100, 4'b1000);
+        single_read(4, scrub_way, DST_BUF, 1, 0, d % 2 ? 4'b0000 : 4'b0010,
+                    d % 2 ? 4'b0010 : 4'b0000);
+        if (ue_seen != ue0 + 3)
+          fail($sformatf("round %0d: rewritten beats reported again (%0d events)", d, ue_seen - ue0
+               ));
+      end
+
+      // A demand read and a scrub read of the same bad beat of a dirty line, close enough that
+      // the second read comes before the first one's write-back: one event, one record
+      for (int d = 0; d < 8; d++) begin
+        int w;
+        w   = 8 + d;
+        ue0 = ue_seen;
+        ue_log.delete();
+        flip(0, w, 0, 2 * 73 + 10 + d);
+        flip(0, w, 0, 2 * 73 + 20 + d);
+        @(posedge clk);
+        if (d < 4) begin
+          issue_read(0, w, 30, DST_BUF, 1, 0, 4'b0100, 4'b0000);
+          @(posedge clk);
+          clear_p4();
+          repeat (d) @(posedge clk);
+          scrub_cmd(0, 16'd1 << w, 16'd1 << w);
+          @(posedge clk);
+          clear_p4();
+        end else begin
+          scrub_cmd(0, 16'd1 << w, 16'd1 << w);
+          @(posedge clk);
+          clear_p4();
+          repeat (d - 4) @(posedge clk);
+          issue_read(0, w, 30, DST_BUF, 1, 0, 4'b0100, 4'b0000);
+          @(posedge clk);
+          clear_p4();
+        end
+        scrub_wait();
+        wait_idle();
+        repeat (8) @(posedge clk);
+        if (ue_seen != ue0 + 1)
+          fail($sformatf("repeat read %0d: %0d uncorrectable events, expected 1", d, ue_seen - ue0
+               ));
+        if (ue_log.size() != 1 || ue_log[0] != 0 * 256 + w * 16 + 2)
+          fail($sformatf("repeat read %0d: %0d UE log records", d, ue_log.size()));
+        single_read(0, w, DST_BUF, 1, 0, 4'b0100, 4'b0000);
+        if (ue_seen != ue0 + 1) fail($sformatf("repeat read %0d: beat not rewritten", d));
+      end
     end
 
     if (errors == 0) begin

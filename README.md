@@ -172,9 +172,6 @@ detail.
   counted). A memory beat dropped by the line buffers is logged `AXI_LATE` with address,
   RID and RRESP 0, and `vh_mem_rtn` drops the queued beats of a detached read without
   logging them.
-- The LLC data unit keeps one pending write-back of an uncorrectable beat, and a second one
-  that finds it full is dropped. A later read of a dirty line rewrites the chunk, but counts
-  the error again.
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
   worst such read). With the smallest `BI_TIMEOUT` settings a reinstall can evict another
