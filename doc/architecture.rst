@@ -331,6 +331,16 @@ chunk poisoned, so the writer's bytes still win over it. A memory beat for a rea
 longer expected is dropped and logged (``AXI_LATE``). A buffer close from the tracker covers
 an outstanding memory read in the same way.
 
+The memory interface drops the beats of a detached read in two places. A beat that R
+delivers after the detach never enters the return queue, and a beat already waiting in
+the queue is marked and leaves at the head without being sent. Either way the beat is
+logged with its own line, tracker, RID, RRESP and RLAST. A queue entry carries its RID and
+RRESP from R, and its line from the event copy of the address rows, which is read in the
+cycle after the beat is taken, so an entry pushed in the last cycle takes its line from that
+read. RREADY is low in a cycle in which the queue drops a beat, so the two drop points never
+report in the same cycle. The same fields travel with every beat on the return bus, so a
+beat that the line buffers drop is logged with them too.
+
 The atomic ALU is a pipeline that starts one operation per cycle. A pending operation is
 picked in round-robin order and its fields are read from a small RAM, the target beat and
 the operand are read from the line buffer, the target word is aligned, and one stage then

@@ -382,3 +382,19 @@ Like the rows above, they have not had an independent review. The results are th
      - Write-backs wait in a four-entry queue, and no demand read starts while it holds an
        entry. A beat read while a write-back of it is still to be written reports nothing.
      - ``unit_lld``: passes
+   * - C13
+     - A tracker times out while both beats of its memory read wait in the return queue for
+       the egress. The queue drops them at its head and nothing is logged, although the
+       specification logs every late beat.
+     - unlogged drop
+     - A beat dropped from the return queue is logged ``AXI_LATE`` with its own line,
+       tracker, RID, RRESP and RLAST, and RREADY is low in that cycle. A beat that R
+       delivers after the timeout is logged on its own too, not only at RLAST.
+     - ``unit_mem``: passes
+   * - C14
+     - A memory beat that the line buffers drop is logged with address, RID and RRESP 0,
+       so an error response on it is lost from the record.
+     - incomplete record
+     - The memory return carries the line, RID, RRESP and a served flag of every beat, and
+       the line buffers log them.
+     - ``unit_dbuf``: passes

@@ -1039,8 +1039,12 @@ handshake, in AW order and never interleaved. ARUSER is unused. WUSER and RUSER 
 poison bits of the beat. A read or a write to a line with an earlier write still waiting
 for its B response is held until that response, whatever the response. RREADY and BREADY
 are high only while a read or write is outstanding. A B whose ID names no outstanding
-write is dropped. A read whose tracker timed out keeps its slot until RLAST, and its beats
-are dropped and logged (``AXI_LATE``).
+write is dropped. A read whose tracker timed out keeps its slot until RLAST. Each of its
+beats that has not reached the requester or the line buffer by then is dropped and logged
+once (``AXI_LATE``), whether it arrives after the timeout or was already taken from R and
+waiting in the slice. An R beat whose ID names no outstanding read is dropped and logged
+the same way. A dropped beat with SLVERR or DECERR is counted as ``AXI_RERR`` as well, and
+its log record is the ``AXI_LATE`` one.
 
 A write whose B carries SLVERR or DECERR keeps its data in the write queue, and the line
 then has a single dirty owner, chosen as follows.
@@ -1285,10 +1289,12 @@ as the first entry.
      - 0
      - way [15:12], beat [10], chunk [9:8], syndrome [7:0]
    * - ``AXI_RERR``, ``AXI_LATE``
-     - line address, or 0 for a beat dropped by the line buffers
+     - line address, or 0 for an ID that names no outstanding read
      - 0
-     - tracker [15:10], RID [9:4], RRESP [3:2], RLAST [1]. RID and RRESP are 0 for a beat
-       dropped by the line buffers
+     - tracker [15:10], RID [9:4], RRESP [3:2], RLAST [1], served [0]. The fields are the
+       beat's own, also for a beat dropped by the line buffers. Served is 1 for a beat that
+       the slice made from a failed write's data (see `Memory port`_), which has RID and
+       RRESP 0. The tracker is 0 for an ID that names no outstanding read
    * - ``AXI_BERR``, and the ``UNCONTAINED`` entry that follows it
      - line address
      - 0

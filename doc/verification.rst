@@ -480,12 +480,14 @@ built and run by ``make test``.
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
        exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,
-       reset under traffic
+       every R beat delivered or logged late exactly once with its own fields, beats of a
+       timed-out read dropped from the return queue or from R, reset under traffic
    * - ``unit_dbuf``
      - Line buffers and the completion generator: both write ports, strobes and poison
        merging, strays (beats from a node other than the arm's included), closes of WrData,
-       SnpData and memory fills, late memory beats, a read held behind its queued memory
-       beat, and stale drops counted while strays arrive every cycle
+       SnpData and memory fills, late memory beats and the fields of their records, a read
+       held behind its queued memory beat, and stale drops counted while strays arrive every
+       cycle
    * - ``unit_ing``
      - Ingress and egress: link credits before and after initialization, the request
        filter and its classes, the source and opcode checks of RSP and DAT flits and the

@@ -346,6 +346,10 @@ module vh_home #(
   wire                               mem_rtn_last;
   wire [              VH_BEAT_W-1:0] mem_rtn_data;
   wire [               VH_PSN_W-1:0] mem_rtn_poison;
+  wire                               mem_rtn_served;
+  wire [            VH_AXI_ID_W-1:0] mem_rtn_rid;
+  wire [          VH_AXI_RESP_W-1:0] mem_rtn_rresp;
+  wire [              VH_LINE_W-1:0] mem_rtn_line;
   wire                               mem_trk_rd_done_valid;
   wire [               VH_TRK_W-1:0] mem_trk_rd_done_trk;
   wire                               mem_trk_rd_done_poison;
@@ -1190,6 +1194,10 @@ module vh_home #(
       .mem_rtn_last(mem_rtn_last),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_rtn_served(mem_rtn_served),
+      .mem_rtn_rid(mem_rtn_rid),
+      .mem_rtn_rresp(mem_rtn_rresp),
+      .mem_rtn_line(mem_rtn_line),
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
       .mem_trk_rd_done_poison(mem_trk_rd_done_poison),
@@ -1253,6 +1261,10 @@ module vh_home #(
       .mem_rtn_last(mem_rtn_last),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_rtn_served(mem_rtn_served),
+      .mem_rtn_rid(mem_rtn_rid),
+      .mem_rtn_rresp(mem_rtn_rresp),
+      .mem_rtn_line(mem_rtn_line),
       .lld_dbuf_rd_valid(lld_dbuf_rd_valid),
       .lld_dbuf_rd_buf(lld_dbuf_rd_buf),
       .lld_dbuf_rd_beat(lld_dbuf_rd_beat),

@@ -73,7 +73,8 @@ module vh_mem_chk (
     input wire [`VH_TRK_N-1:0] request_serve,
     input wire wq_req_shown,
     input wire wq_req_live,
-    input wire row_any
+    input wire row_any,
+    input wire rtn_head_drop
 );
 
   localparam RD_N = `VH_AXI_RD_N;
@@ -297,6 +298,11 @@ module vh_mem_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       dir_p4_restore_drop_valid |-> !free_now[dir_p4_restore_drop_slot]
           && !(lld_mem_rd_valid && (lld_mem_rd_slot == dir_p4_restore_drop_slot)));
+
+  // A beat dropped from the return queue and a beat taken from R are never reported in the
+  // same cycle, so each late beat gets its own record
+  a_late_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) rtn_head_drop |-> !axi_rready);
 
 endmodule
 

@@ -52,13 +52,17 @@ module vh_dbuf (
     input wire [ `VH_PSN_W-1:0] lld_rtn_poison,
 
     // Memory returns
-    input  wire                  mem_rtn_valid,
-    input  wire [ `VH_DST_W-1:0] mem_rtn_dst,
-    input  wire [ `VH_TRK_W-1:0] mem_rtn_trk,
-    input  wire                  mem_rtn_beat,
-    input  wire [`VH_BEAT_W-1:0] mem_rtn_data,
-    input  wire [ `VH_PSN_W-1:0] mem_rtn_poison,
-    output wire                  dbuf_mem_rtn_ready,
+    input  wire                      mem_rtn_valid,
+    input  wire [     `VH_DST_W-1:0] mem_rtn_dst,
+    input  wire [     `VH_TRK_W-1:0] mem_rtn_trk,
+    input  wire                      mem_rtn_beat,
+    input  wire [    `VH_BEAT_W-1:0] mem_rtn_data,
+    input  wire [     `VH_PSN_W-1:0] mem_rtn_poison,
+    input  wire                      mem_rtn_served,
+    input  wire [  `VH_AXI_ID_W-1:0] mem_rtn_rid,
+    input  wire [`VH_AXI_RESP_W-1:0] mem_rtn_rresp,
+    input  wire [    `VH_LINE_W-1:0] mem_rtn_line,
+    output wire                      dbuf_mem_rtn_ready,
 
     // Read ports
     input  wire                 lld_dbuf_rd_valid,
@@ -350,6 +354,8 @@ module vh_dbuf (
 
   always @(posedge clk) begin
     dbuf_ev_addr <= {VH_PA_W{1'b0}};
+    if (!ev_ue && !in_stray && !late_log && mem_late)
+      dbuf_ev_addr <= {mem_rtn_line, {VH_LINE_LSB{1'b0}}};
     if (ev_ue) begin
       dbuf_ev_class <= VH_EV_BUF_UE;
       dbuf_ev_node  <= {VH_NODE_W{1'b0}};
@@ -363,10 +369,9 @@ module vh_dbuf (
       dbuf_ev_node  <= late_node;
       dbuf_ev_info  <= late_info;
     end else if (mem_late) begin
-      // The buffers know neither the line nor the read slot of a late memory beat
       dbuf_ev_class <= VH_EV_AXI_LATE;
       dbuf_ev_node  <= {VH_NODE_W{1'b0}};
-      dbuf_ev_info  <= {mem_rtn_trk, 6'd0, 2'd0, mem_rtn_beat, 1'b0};
+      dbuf_ev_info  <= {mem_rtn_trk, mem_rtn_rid, mem_rtn_rresp, mem_rtn_beat, mem_rtn_served};
     end else begin
       dbuf_ev_class <= VH_EV_BUF_CE;
       dbuf_ev_node  <= {VH_NODE_W{1'b0}};

@@ -103,6 +103,10 @@ module vh_mem #(
     output wire mem_rtn_last,
     output wire [`VH_BEAT_W-1:0] mem_rtn_data,
     output wire [`VH_PSN_W-1:0] mem_rtn_poison,
+    output wire mem_rtn_served,
+    output wire [`VH_AXI_ID_W-1:0] mem_rtn_rid,
+    output wire [`VH_AXI_RESP_W-1:0] mem_rtn_rresp,
+    output wire [`VH_LINE_W-1:0] mem_rtn_line,
     output wire mem_trk_rd_done_valid,
     output wire [`VH_TRK_W-1:0] mem_trk_rd_done_trk,
     output wire mem_trk_rd_done_poison,
@@ -155,6 +159,7 @@ module vh_mem #(
   wire serve_take_ok;
   wire serve_rdata_valid;
   wire [VH_BEAT_W-1:0] serve_rdata;
+  wire [VH_LINE_W-1:0] serve_line;
   wire wq_read_hold;
   wire wq_read_serve;
   wire [VH_WQ_SLOT_W-1:0] wq_read_slot;
@@ -236,6 +241,7 @@ module vh_mem #(
       .serve_take_ok(serve_take_ok),
       .serve_rdata_valid(serve_rdata_valid),
       .serve_rdata(serve_rdata),
+      .serve_read_line(serve_line),
       .wq_read_hold(wq_read_hold),
       .wq_read_serve(wq_read_serve),
       .wq_read_slot(wq_read_slot),
@@ -425,6 +431,7 @@ module vh_mem #(
   wire rtn_in_valid;
   wire rtn_in_ready;
   wire rtn_empty;
+  wire rtn_head_drop;
 
   // The serve read waits for an empty FIFO, and R stays blocked until its beat is in
   assign serve_read_valid = (serve_state == SERVE_ISSUE) && rtn_empty;
@@ -529,7 +536,9 @@ module vh_mem #(
   wire r_drop = !r_known || read_slot_detached[axi_rid];
   // RREADY is raised only after initialization and while a read is out
   reg  r_open;
-  assign axi_rready = r_open && (|read_slot_busy) && !serve_block && (r_drop || rtn_in_ready);
+  // R also waits in a cycle in which the return queue drops a beat, whose event goes first
+  assign axi_rready = r_open && (|read_slot_busy) && !serve_block && !rtn_head_drop
+      && (r_drop || rtn_in_ready);
   wire r_take = axi_rvalid && axi_rready;
   wire r_err = axi_rresp[1];
   wire [VH_PSN_W-1:0] r_poison = axi_ruser | {VH_PSN_W{r_err}};
@@ -604,6 +613,9 @@ module vh_mem #(
   wire rtn_in_beat = serve_push ? serve_beat : read_slot_beat[axi_rid];
   wire [VH_PSN_W-1:0] rtn_in_poison = serve_push ? {VH_PSN_W{1'b1}} : r_poison;
   wire [VH_BEAT_W-1:0] rtn_in_data = serve_push ? serve_rdata : axi_rdata;
+  wire [VH_AXI_ID_W-1:0] rtn_in_rid = serve_push ? {VH_AXI_ID_W{1'b0}} : axi_rid;
+  wire [VH_AXI_RESP_W-1:0] rtn_in_rresp = serve_push ? {VH_AXI_RESP_W{1'b0}} : axi_rresp;
+  wire [VH_LINE_W-1:0] r_line_s1;
 
   vh_mem_rtn u_rtn (
       .clk(clk),
@@ -614,8 +626,15 @@ module vh_mem #(
       .rtn_in_beat(rtn_in_beat),
       .rtn_in_poison(rtn_in_poison),
       .rtn_in_data(rtn_in_data),
+      .rtn_in_served(serve_push),
+      .rtn_in_rid(rtn_in_rid),
+      .rtn_in_rresp(rtn_in_rresp),
+      .rtn_in_line(serve_line),
+      .rtn_in_line_late(r_push),
+      .rtn_line_late(r_line_s1),
       .rtn_in_ready(rtn_in_ready),
       .rtn_empty(rtn_empty),
+      .rtn_head_drop(rtn_head_drop),
       .trk_mem_detach_valid(trk_mem_detach_valid),
       .trk_mem_detach_trk(trk_mem_detach_trk),
       .cmp_mem_rtn_ready(cmp_mem_rtn_ready),
@@ -627,6 +646,10 @@ module vh_mem #(
       .mem_rtn_last(mem_rtn_last),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_rtn_served(mem_rtn_served),
+      .mem_rtn_rid(mem_rtn_rid),
+      .mem_rtn_rresp(mem_rtn_rresp),
+      .mem_rtn_line(mem_rtn_line),
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
       .mem_trk_rd_done_poison(mem_trk_rd_done_poison)
@@ -649,6 +672,14 @@ module vh_mem #(
       .axi_rid(axi_rid),
       .axi_rresp(axi_rresp),
       .axi_rlast(axi_rlast),
+      .r_line_s1(r_line_s1),
+      .q_drop(rtn_head_drop),
+      .q_trk(mem_rtn_trk),
+      .q_rid(mem_rtn_rid),
+      .q_rresp(mem_rtn_rresp),
+      .q_beat(mem_rtn_beat),
+      .q_served(mem_rtn_served),
+      .q_line(mem_rtn_line),
       .wq_ev_valid(wq_ev_valid),
       .wq_ev_class(wq_ev_class),
       .wq_ev_addr(wq_ev_addr),

@@ -1,7 +1,9 @@
 // Return queue of the memory interface: two entries from serve beats and R beats, in order
 // to the egress or a line buffer, and the read-done report once both beats have left. An
 // entry whose tracker detaches is marked and dropped at the head, so a reused tracker never
-// sees beats of its old read.
+// sees beats of its old read, and the drop is reported with the beat's own fields. An entry
+// carries its line for those reports. The line of an R beat comes from the event rows a
+// cycle after the push, so an entry pushed in the last cycle takes it from there.
 `include "vh_widths.vh"
 
 module vh_mem_rtn (
@@ -13,8 +15,15 @@ module vh_mem_rtn (
     input wire rtn_in_beat,
     input wire [`VH_PSN_W-1:0] rtn_in_poison,
     input wire [`VH_BEAT_W-1:0] rtn_in_data,
+    input wire rtn_in_served,
+    input wire [`VH_AXI_ID_W-1:0] rtn_in_rid,
+    input wire [`VH_AXI_RESP_W-1:0] rtn_in_rresp,
+    input wire [`VH_LINE_W-1:0] rtn_in_line,
+    input wire rtn_in_line_late,
+    input wire [`VH_LINE_W-1:0] rtn_line_late,
     output wire rtn_in_ready,
     output wire rtn_empty,
+    output wire rtn_head_drop,
     input wire trk_mem_detach_valid,
     input wire [`VH_TRK_W-1:0] trk_mem_detach_trk,
     input wire cmp_mem_rtn_ready,
@@ -26,6 +35,10 @@ module vh_mem_rtn (
     output wire mem_rtn_last,
     output wire [`VH_BEAT_W-1:0] mem_rtn_data,
     output wire [`VH_PSN_W-1:0] mem_rtn_poison,
+    output wire mem_rtn_served,
+    output wire [`VH_AXI_ID_W-1:0] mem_rtn_rid,
+    output wire [`VH_AXI_RESP_W-1:0] mem_rtn_rresp,
+    output wire [`VH_LINE_W-1:0] mem_rtn_line,
     output reg mem_trk_rd_done_valid,
     output reg [`VH_TRK_W-1:0] mem_trk_rd_done_trk,
     output reg mem_trk_rd_done_poison
@@ -37,8 +50,10 @@ module vh_mem_rtn (
   `include "vh_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Entry {dst, trk, beat, poison, data}
-  localparam RTN_W = VH_DST_W + VH_TRK_W + 1 + VH_PSN_W + VH_BEAT_W;
+  // Entry {dst, trk, beat, served, rid, rresp, poison, data}
+  localparam TAG_W = 1 + VH_AXI_ID_W + VH_AXI_RESP_W;
+  localparam RTN_W = VH_DST_W + VH_TRK_W + 1 + TAG_W + VH_PSN_W + VH_BEAT_W;
+  localparam BEAT_BIT = VH_BEAT_W + VH_PSN_W + TAG_W;
 
   wire rtn_out_valid;
   wire rtn_out_ready;
@@ -48,8 +63,17 @@ module vh_mem_rtn (
   reg [1:0] rtn_full;
   reg [1:0] rtn_drop;
   reg [RTN_W-1:0] rtn_data[0:1];
-  wire [RTN_W-1:0] rtn_in = {rtn_in_dst, rtn_in_trk, rtn_in_beat, rtn_in_poison, rtn_in_data};
-  wire [VH_TRK_W-1:0] rtn_second_trk = rtn_data[1][VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
+  wire [RTN_W-1:0] rtn_in = {
+    rtn_in_dst,
+    rtn_in_trk,
+    rtn_in_beat,
+    rtn_in_served,
+    rtn_in_rid,
+    rtn_in_rresp,
+    rtn_in_poison,
+    rtn_in_data
+  };
+  wire [VH_TRK_W-1:0] rtn_second_trk = rtn_data[1][BEAT_BIT+1+:VH_TRK_W];
   wire detach_in = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_in_trk);
   wire detach_head = trk_mem_detach_valid && (trk_mem_detach_trk == mem_rtn_trk);
   wire detach_second = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_second_trk);
@@ -58,6 +82,7 @@ module vh_mem_rtn (
   assign rtn_empty = !rtn_full[0] && !rtn_full[1];
   assign rtn_out = rtn_data[0];
   assign rtn_out_valid = rtn_full[0] && !rtn_drop[0];
+  assign rtn_head_drop = rtn_full[0] && rtn_drop[0];
   wire rtn_leave = rtn_full[0] && (rtn_drop[0] || rtn_out_ready);
   wire rtn_push = rtn_in_valid && rtn_in_ready;
 
@@ -97,12 +122,47 @@ module vh_mem_rtn (
     end
   end
 
+  // Entry lines
+  reg [VH_LINE_W-1:0] rtn_line[0:1];
+  reg [1:0] rtn_line_late_pend;
+  wire [VH_LINE_W-1:0] line_now0 = rtn_line_late_pend[0] ? rtn_line_late : rtn_line[0];
+  wire [VH_LINE_W-1:0] line_now1 = rtn_line_late_pend[1] ? rtn_line_late : rtn_line[1];
+  wire in_late = rtn_push && rtn_in_line_late;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtn_line_late_pend <= 2'b00;
+    end else if (rtn_leave) begin
+      rtn_line_late_pend <= {rtn_full[1] && in_late, !rtn_full[1] && in_late};
+    end else if (rtn_push && !rtn_full[0]) begin
+      rtn_line_late_pend <= {1'b0, in_late};
+    end else begin
+      rtn_line_late_pend <= {in_late, 1'b0};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rtn_leave) begin
+      rtn_line[0] <= rtn_full[1] ? line_now1 : rtn_in_line;
+      rtn_line[1] <= rtn_in_line;
+    end else if (rtn_push && !rtn_full[0]) begin
+      rtn_line[0] <= rtn_in_line;
+    end else begin
+      rtn_line[0] <= line_now0;
+      rtn_line[1] <= rtn_push ? rtn_in_line : line_now1;
+    end
+  end
+
   assign mem_rtn_valid = rtn_out_valid;
   assign mem_rtn_data = rtn_out[VH_BEAT_W-1:0];
   assign mem_rtn_poison = rtn_out[VH_BEAT_W+:VH_PSN_W];
-  assign mem_rtn_beat = rtn_out[VH_BEAT_W+VH_PSN_W];
+  assign mem_rtn_rresp = rtn_out[VH_BEAT_W+VH_PSN_W+:VH_AXI_RESP_W];
+  assign mem_rtn_rid = rtn_out[VH_BEAT_W+VH_PSN_W+VH_AXI_RESP_W+:VH_AXI_ID_W];
+  assign mem_rtn_served = rtn_out[BEAT_BIT-1];
+  assign mem_rtn_line = line_now0;
+  assign mem_rtn_beat = rtn_out[BEAT_BIT];
   assign mem_rtn_last = mem_rtn_beat;
-  assign mem_rtn_trk = rtn_out[VH_BEAT_W+VH_PSN_W+1+:VH_TRK_W];
+  assign mem_rtn_trk = rtn_out[BEAT_BIT+1+:VH_TRK_W];
   assign mem_rtn_dst = rtn_out[RTN_W-1-:VH_DST_W];
   assign rtn_out_ready = (mem_rtn_dst == VH_DST_EGR) ? cmp_mem_rtn_ready : dbuf_mem_rtn_ready;
   wire rtn_pop = rtn_out_valid && rtn_out_ready;

@@ -83,6 +83,7 @@ module vh_mem_wq (
     output wire serve_take_ok,
     output wire serve_rdata_valid,
     output wire [`VH_BEAT_W-1:0] serve_rdata,
+    output wire [`VH_LINE_W-1:0] serve_read_line,
     output wire wq_read_hold,
     output wire wq_read_serve,
     output wire [`VH_WQ_SLOT_W-1:0] wq_read_slot,
@@ -510,6 +511,7 @@ module vh_mem_wq (
   );
 
   // Once a restore pass is granted the LLC owns the line, and only one reader may take it
+  assign serve_read_line = vh_line_of_sla(wq_sla[serve_read_slot], strap_slice_idx);
   assign serve_take_ok = !wq_passed[serve_read_slot] && !wq_restored[serve_read_slot]
       && (wq_state[serve_read_slot] != SLOT_GRANTED);
 

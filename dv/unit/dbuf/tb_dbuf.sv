@@ -53,6 +53,10 @@ module tb_dbuf;
   logic mem_rtn_last;
   logic [255:0] mem_rtn_data;
   logic [3:0] mem_rtn_poison;
+  logic mem_rtn_served;
+  logic [5:0] mem_rtn_rid;
+  logic [1:0] mem_rtn_rresp;
+  logic [41:0] mem_rtn_line;
   logic lld_dbuf_rd_valid;
   logic [6:0] lld_dbuf_rd_buf;
   logic lld_dbuf_rd_beat;
@@ -177,6 +181,10 @@ module tb_dbuf;
       .mem_rtn_last(mem_rtn_last),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_rtn_served(mem_rtn_served),
+      .mem_rtn_rid(mem_rtn_rid),
+      .mem_rtn_rresp(mem_rtn_rresp),
+      .mem_rtn_line(mem_rtn_line),
       .lld_dbuf_rd_valid(lld_dbuf_rd_valid),
       .lld_dbuf_rd_buf(lld_dbuf_rd_buf),
       .lld_dbuf_rd_beat(lld_dbuf_rd_beat),
@@ -342,6 +350,7 @@ module tb_dbuf;
   logic [6:0] stray_nodes[$];
   logic [127:0] opnd_written[64];
   int late_beats;
+  logic [57:0] late_recs[$];
   int ce_events;
   int ue_events;
   int sent_cnt;
@@ -385,6 +394,8 @@ module tb_dbuf;
       if (dbuf_ev_valid && dbuf_ev_class == VH_EV_DAT_STRAY) stray_nodes.push_back(dbuf_ev_node);
       if (u_dbuf.u_read.op_we) opnd_written[u_dbuf.u_read.iq_opnd_trk] = u_dbuf.u_read.iq_opnd_data;
       if (dbuf_ev_cnt[VH_EV_AXI_LATE]) late_beats++;
+      if (dbuf_ev_valid && dbuf_ev_class == VH_EV_AXI_LATE)
+        late_recs.push_back({dbuf_ev_addr[47:6], dbuf_ev_info});
       if (dbuf_ev_cnt[VH_EV_BUF_CE]) ce_events++;
       if (dbuf_ev_cnt[VH_EV_BUF_UE]) ue_events++;
       if (dbuf_ev_valid && dbuf_ev_cnt[dbuf_ev_class] !== 1'b1) fail("logged class not counted");
@@ -450,6 +461,12 @@ module tb_dbuf;
       mem_rtn_last   = r.beat;
       mem_rtn_data   = r.data;
       mem_rtn_poison = r.psn;
+      // The tag fields of a beat are taken from its data, so a log record can be checked
+      // against the beat it stands for
+      mem_rtn_rid    = r.data[5:0];
+      mem_rtn_rresp  = r.data[7:6];
+      mem_rtn_served = r.data[8];
+      mem_rtn_line   = r.data[255:214];
       @(posedge clk);
       while (!((r.dst == VH_DST_BUF) ? dbuf_mem_rtn_ready : cmp_mem_rtn_ready)) @(posedge clk);
       mem_driven[r.idx]++;
@@ -1274,6 +1291,9 @@ module tb_dbuf;
     mem_put(44, 1'b1, fill1, 4'd0);
     repeat (4) @(posedge clk);
     if (late_beats != late_before + 1) fail("late memory beat not logged");
+    if (late_recs.size() == 0 || late_recs[$] != {fill1[255:214], 6'd44, fill1[5:0], fill1[7:6],
+                                                   1'b1, fill1[8]})
+      fail("late memory beat logged without its own line, RID and RRESP");
     check_buffer(44);
 
     // A buffer close covers an outstanding memory fill too, and answers nothing without an arm
@@ -1288,6 +1308,10 @@ module tb_dbuf;
     mem_put(45, 1'b0, fill0, 4'd0);
     repeat (4) @(posedge clk);
     if (late_beats != late_before + 3) fail("late memory beats after a close not logged");
+    if (late_recs.size() < 2 || late_recs[$-1] != {fill1[255:214], 6'd45, fill1[5:0], fill1[7:6],
+                                                   1'b1, fill1[8]}
+        || late_recs[$] != {fill0[255:214], 6'd45, fill0[5:0], fill0[7:6], 1'b0, fill0[8]})
+      fail("late memory beats after a close logged without their own fields");
     check_buffer(45);
 
     // A beat taken in the cycle of the detach is kept

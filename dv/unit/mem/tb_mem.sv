@@ -101,6 +101,10 @@ module tb_mem;
   wire mem_rtn_last;
   wire [255:0] mem_rtn_data;
   wire [3:0] mem_rtn_poison;
+  wire mem_rtn_served;
+  wire [5:0] mem_rtn_rid;
+  wire [1:0] mem_rtn_rresp;
+  wire [41:0] mem_rtn_line;
   wire mem_trk_rd_done_valid;
   wire [5:0] mem_trk_rd_done_trk;
   wire mem_trk_rd_done_poison;
@@ -212,6 +216,10 @@ module tb_mem;
       .mem_rtn_last(mem_rtn_last),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_rtn_served(mem_rtn_served),
+      .mem_rtn_rid(mem_rtn_rid),
+      .mem_rtn_rresp(mem_rtn_rresp),
+      .mem_rtn_line(mem_rtn_line),
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
       .mem_trk_rd_done_poison(mem_trk_rd_done_poison),
@@ -360,6 +368,8 @@ module tb_mem;
   } wpend_t;
   wpend_t wpend[$];
   mline_t w_cur;
+  bit rresp_forced = 0;
+  bit rresp_force[2];
   int w_beat_cnt = 0;
   int r_cur = -1;
   int b_cur = -1;
@@ -420,7 +430,7 @@ module tb_mem;
       if (cands.size() > 0 && ($urandom % 4) != 0) begin
         bit err;
         r_cur = cands[$urandom%cands.size()];
-        err   = ($urandom % 40) == 0;
+        err   = rresp_forced ? rresp_force[rpend[r_cur].beat] : (($urandom % 40) == 0);
         axi_rvalid <= 1;
         axi_rid <= rpend[r_cur].id[5:0];
         axi_rdata <= rpend[r_cur].val.d[rpend[r_cur].beat];
@@ -512,9 +522,75 @@ module tb_mem;
   end
 
   // Sinks
+  bit sink_hold = 0;
   always @(posedge clk) begin
-    cmp_mem_rtn_ready  <= ($urandom % 3) != 0;
-    dbuf_mem_rtn_ready <= ($urandom % 4) != 0;
+    cmp_mem_rtn_ready  <= !sink_hold && (($urandom % 3) != 0);
+    dbuf_mem_rtn_ready <= !sink_hold && (($urandom % 4) != 0);
+  end
+
+  // Every R beat taken is delivered or logged as late exactly once, with its own RID, RRESP,
+  // RLAST and line. A late event that loses the log to a write-queue event is only counted.
+  typedef struct {
+    reg [1:0]  rresp;
+    reg [41:0] line;
+    int        trk;
+  } rbeat_t;
+  rbeat_t rbeat_open[int];
+  reg [41:0] ar_line_of[64];
+  reg [41:0] detached_line[64];
+  int late_logged = 0;
+  int late_unlogged = 0;
+  int served_late = 0;
+
+  function automatic int rbeat_key(input [5:0] rid, input bit beat);
+    rbeat_key = rid * 2 + beat;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && axi_rvalid && axi_rready) begin
+      rbeat_t b;
+      int k;
+      k = rbeat_key(axi_rid, axi_rlast);
+      if (rbeat_open.exists(k)) fail($sformatf("R beat %0d taken twice", k));
+      b.rresp = axi_rresp;
+      b.line = ar_line_of[axi_rid];
+      b.trk = dut.read_slot_trk[axi_rid];
+      rbeat_open[k] = b;
+    end
+    if (rst_n && mem_rtn_valid && !mem_rtn_served
+        && ((mem_rtn_dst == DST_EGR) ? cmp_mem_rtn_ready : dbuf_mem_rtn_ready)) begin
+      int k;
+      k = rbeat_key(mem_rtn_rid, mem_rtn_beat);
+      if (!rbeat_open.exists(k)) fail($sformatf("delivered beat %0d was never taken", k));
+      else begin
+        if (rbeat_open[k].rresp != mem_rtn_rresp) fail("RRESP of a delivered beat");
+        if (rbeat_open[k].line != mem_rtn_line) fail("line of a delivered beat");
+        rbeat_open.delete(k);
+      end
+    end
+    if (rst_n && mem_ev_valid && mem_ev_class == 5'(EV_AXI_LATE)) begin
+      if (!mem_ev_cnt[EV_AXI_LATE]) fail("late beat logged but not counted");
+      if (mem_ev_info[0]) begin
+        served_late++;
+        if (mem_ev_addr[47:6] != detached_line[mem_ev_info[15:10]])
+          fail($sformatf("served late beat address %h", mem_ev_addr));
+      end else begin
+        int k;
+        k = rbeat_key(mem_ev_info[9:4], mem_ev_info[1]);
+        if (!rbeat_open.exists(k)) fail($sformatf("late record for beat %0d never taken", k));
+        else begin
+          if (rbeat_open[k].rresp != mem_ev_info[3:2])
+            fail($sformatf(
+                 "late record RRESP %0d, beat had %0d", mem_ev_info[3:2], rbeat_open[k].rresp));
+          if (rbeat_open[k].trk != mem_ev_info[15:10]) fail("late record tracker");
+          if (rbeat_open[k].line != mem_ev_addr[47:6]) fail("late record address");
+          rbeat_open.delete(k);
+        end
+        late_logged++;
+      end
+    end else if (rst_n && mem_ev_cnt[EV_AXI_LATE]) begin
+      late_unlogged++;
+    end
   end
 
   // Read returns
@@ -623,11 +699,11 @@ module tb_mem;
   end
 
   // R error and late-beat events name the line of their read
-  reg [41:0] ar_line_of[64];
   always @(posedge clk) begin
     if (axi_arvalid && axi_arready) ar_line_of[axi_arid] <= axi_araddr[47:6];
     if (rst_n && mem_ev_valid && ((mem_ev_class == 5'(EV_AXI_RERR))
-        || (mem_ev_class == 5'(EV_AXI_LATE))) && (mem_ev_addr[47:6] != ar_line_of[mem_ev_info[9:4]]))
+        || (mem_ev_class == 5'(EV_AXI_LATE) && !mem_ev_info[0]))
+        && (mem_ev_addr[47:6] != ar_line_of[mem_ev_info[9:4]]))
       fail($sformatf("R event address %h for RID %0d", mem_ev_addr, mem_ev_info[9:4]));
   end
 
@@ -769,6 +845,7 @@ module tb_mem;
         lq.delete();
         rs_check.delete();
         rerr_flag.delete();
+        rbeat_open.delete();
         w_beat_cnt = 0;
         r_cur = -1;
         b_cur = -1;
@@ -790,6 +867,7 @@ module tb_mem;
         n_berr = ev_berr;
         n_rerr = ev_rerr;
         ev_unc = ev_berr;
+        rbeat_open.delete();
         rs_check.delete();
       end
     end
@@ -921,6 +999,7 @@ module tb_mem;
         t = keys[$urandom%keys.size()];
         trk_mem_detach_valid <= 1;
         trk_mem_detach_trk   <= t[5:0];
+        detached_line[t] = rrec[t].line;
         line_reading.delete(rrec[t].line);
         retire(rrec[t].line);
         rrec.delete(t);
@@ -982,6 +1061,63 @@ module tb_mem;
     if (ev_berr != n_berr) fail("B error events");
     if (ev_unc != n_berr) fail("uncontained events");
     if (ev_rerr != n_rerr) fail("R error events");
+    $display("late beats: %0d logged, %0d served, %0d only counted, %0d open", late_logged,
+             served_late, late_unlogged, rbeat_open.size());
+    if (rbeat_open.size() > late_unlogged)
+      fail($sformatf("%0d R beats neither delivered nor logged", rbeat_open.size() - late_unlogged
+           ));
+    if (ev_late != late_logged + served_late + late_unlogged) fail("late events miscounted");
+    rbeat_open.delete();
+
+    // Beats of a read that wait in the return queue when its tracker times out are dropped
+    // and logged one by one with their own RID, RRESP and RLAST, and a beat arriving after
+    // the timeout is logged the same way
+    for (int round = 0; round < 2; round++) begin
+      reg [41:0] line;
+      int t;
+      int taken0;
+      int late0;
+      int wait_n;
+      t = 9 + round;
+      line = line_of({$urandom, $urandom});
+      late0 = late_logged;
+      ev_late = 0;
+      sink_hold = 1;
+      rresp_forced = 1;
+      rresp_force[0] = round;
+      rresp_force[1] = !round;
+      @(posedge clk);
+      dir_p4_mem_rd_valid <= 1;
+      dir_p4_mem_rd_line  <= line;
+      dir_p4_mem_rd_trk   <= t[5:0];
+      dir_p4_mem_rd_dst   <= round ? DST_BUF : DST_EGR;
+      trk_cmp_hdr_valid   <= 0;
+      @(posedge clk);
+      dir_p4_mem_rd_valid <= 0;
+      taken0 = rbeat_open.size();
+      wait_n = 0;
+      while (rbeat_open.size() < taken0 + 2 - round && wait_n < 400) begin
+        @(posedge clk);
+        wait_n++;
+      end
+      repeat (round ? 0 : 3) @(posedge clk);
+      if (rbeat_open.size() < taken0 + 1) fail($sformatf("round %0d: R beats not taken", round));
+      detached_line[t] = line;
+      trk_quiet[t] = cyc + 1;
+      trk_mem_detach_valid <= 1;
+      trk_mem_detach_trk   <= t[5:0];
+      @(posedge clk);
+      trk_mem_detach_valid <= 0;
+      sink_hold = 0;
+      repeat (80) @(posedge clk);
+      rresp_forced = 0;
+      if (late_logged != late0 + 2)
+        fail($sformatf("round %0d: %0d late records, expected 2", round, late_logged - late0));
+      if (ev_late != 2) fail($sformatf("round %0d: %0d late events, expected 2", round, ev_late));
+      if (rbeat_open.size() != 0)
+        fail($sformatf("round %0d: %0d beats neither delivered nor logged", round, rbeat_open.size()
+             ));
+    end
     if (n_reads < 500 || n_writes < 500) fail("too little traffic");
     if (n_served == 0 || n_restore == 0 || n_taken == 0) fail("failed-write paths not exercised");
     if (resets_done != 1) fail("reset under traffic did not run");

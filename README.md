@@ -169,9 +169,7 @@ detail.
   unpoisoned.
 - In the line buffers, ALU writes wait while a memory return is queued, and of several
   stale beats dropped while strays arrive every cycle only the first is logged (all are
-  counted). A memory beat dropped by the line buffers is logged `AXI_LATE` with address,
-  RID and RRESP 0, and `vh_mem_rtn` drops the queued beats of a detached read without
-  logging them.
+  counted).
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
   worst such read). With the smallest `BI_TIMEOUT` settings a reinstall can evict another
@@ -179,8 +177,8 @@ detail.
   replay for a long time. This has not been tested.
 - `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
   arbiter fault that the seed sweep found.
-- `vh_trk` (961 lines), `vh_trk_seq` (916), `vh_dir_req` (698), `vh_mem` (665) and
-  `vh_lld` (611) are past the 600-line size at which a module should be split. Port lists
+- `vh_trk` (961 lines), `vh_trk_seq` (916), `vh_dir_req` (698), `vh_mem` (696) and
+  `vh_lld` (614) are past the 600-line size at which a module should be split. Port lists
   and instance connections are most of the lines of `vh_trk` and `vh_trk_seq`.
 - The atomic chain step measures 23 cycles at the ports, which the completion bound uses,
   and the architecture document still gives the 20-cycle budget of the plan.
