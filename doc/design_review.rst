@@ -374,6 +374,16 @@ Like the rows above, they have not had an independent review. The results are th
        first.
      - ``unit_arb``, ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47 of the sweep: all pass
    * - C12
+     - A victim write fails with a B error, and before its B response the line's only
+       sharer upgrades and is granted UC. The restore pass yields to the new owner, whose
+       clean copy is then the only good one, and a silent drop of it leaves the line as the
+       failed write left memory, without poison.
+     - lost write
+     - While a write of the line is in the write queue, a grant that makes a core the owner
+       is UD unless its data is read from memory.
+     - message model, ``berr_upgrade_owner_dirty``, ``unit_trk``: run on their own, not
+       yet in a CI run
+   * - C13
      - A demand read finds bad beats in a dirty line while its bank is busy with the next
        reads. The write-back register is still full, so the second write-back is dropped,
        and a later read counts and logs the same error again. A read of a beat whose
@@ -382,7 +392,7 @@ Like the rows above, they have not had an independent review. The results are th
      - Write-backs wait in a four-entry queue, and no demand read starts while it holds an
        entry. A beat read while a write-back of it is still to be written reports nothing.
      - ``unit_lld``: passes
-   * - C13
+   * - C14
      - A tracker times out while both beats of its memory read wait in the return queue for
        the egress. The queue drops them at its head and nothing is logged, although the
        specification logs every late beat.
@@ -391,7 +401,7 @@ Like the rows above, they have not had an independent review. The results are th
        tracker, RID, RRESP and RLAST, and RREADY is low in that cycle. A beat that R
        delivers after the timeout is logged on its own too, not only at RLAST.
      - ``unit_mem``: passes
-   * - C14
+   * - C15
      - A memory beat that the line buffers drop is logged with address, RID and RRESP 0,
        so an error response on it is lost from the record.
      - incomplete record

@@ -338,6 +338,7 @@ module vh_home #(
 
   // Memory interface
   wire                               mem_p3_wq_full;
+  wire                               mem_p3_wq_match;
   wire [           VH_WQ_SLOT_W-1:0] mem_wq_slot_next;
   wire                               mem_rtn_valid;
   wire [               VH_DST_W-1:0] mem_rtn_dst;
@@ -376,6 +377,7 @@ module vh_home #(
   wire                               dbuf_sf_done_valid;
   wire [                VH_BI_W-1:0] dbuf_sf_done_bi;
   wire                               dbuf_sf_done_pdirty;
+  wire                               dbuf_sf_done_closed;
   wire                               dbuf_mem_rtn_ready;
   wire                               dbuf_lld_rd_ready;
   wire                               dbuf_mem_rd_ready;
@@ -696,6 +698,7 @@ module vh_home #(
       .llt_p3_replay(llt_p3_replay),
       .excl_p3_ok(excl_p3_ok),
       .mem_p3_wq_full(mem_p3_wq_full),
+      .mem_p3_wq_match(mem_p3_wq_match),
       .lld_p3_busy(lld_p3_busy),
       .snp_trk_done_valid(snp_trk_done_valid),
       .snp_trk_done_trk(snp_trk_done_trk),
@@ -916,6 +919,7 @@ module vh_home #(
       .dbuf_sf_done_valid(dbuf_sf_done_valid),
       .dbuf_sf_done_bi(dbuf_sf_done_bi),
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
+      .dbuf_sf_done_closed(dbuf_sf_done_closed),
       .lld_wr_done_valid(lld_wr_done_valid),
       .lld_wr_done_buf(lld_wr_done_buf),
       .sf_p0_req_valid(sf_p0_req_valid),
@@ -1113,6 +1117,7 @@ module vh_home #(
       .rst_n(home_rst_n),
       .strap_slice_idx(strap_slice_idx),
       .dir_init_done(dir_init_done),
+      .dir_p1_sla(dir_p1_sla),
       .axi_awid(axi_awid),
       .axi_awaddr(axi_awaddr),
       .axi_awlen(axi_awlen),
@@ -1186,6 +1191,7 @@ module vh_home #(
       .mem_lld_rd_data(mem_lld_rd_data),
       .mem_lld_rd_poison(mem_lld_rd_poison),
       .mem_p3_wq_full(mem_p3_wq_full),
+      .mem_p3_wq_match(mem_p3_wq_match),
       .mem_wq_slot_next(mem_wq_slot_next),
       .mem_rtn_valid(mem_rtn_valid),
       .mem_rtn_dst(mem_rtn_dst),
@@ -1290,6 +1296,7 @@ module vh_home #(
       .dbuf_sf_done_valid(dbuf_sf_done_valid),
       .dbuf_sf_done_bi(dbuf_sf_done_bi),
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
+      .dbuf_sf_done_closed(dbuf_sf_done_closed),
       .dbuf_mem_rtn_ready(dbuf_mem_rtn_ready),
       .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
       .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
