@@ -59,7 +59,7 @@ Units
      - ``vh_excl``
      - One monitor per requester
    * - LLC data
-     - ``vh_lld``, ``vh_lld_rtn``, ``vh_lld_scrub``
+     - ``vh_lld``, ``vh_lld_rtn``, ``vh_lld_scrub``, ``vh_lld_fill``
      - Four one-port banks, SECDED per 64-bit chunk, per-bank queues, one shared return
        bus, the data part of scrub passes
    * - Memory interface

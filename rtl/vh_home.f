@@ -27,6 +27,7 @@ rtl/ing/vh_ing_crd.v
 rtl/lld/vh_lld.v
 rtl/lld/vh_lld_rtn.v
 rtl/lld/vh_lld_scrub.v
+rtl/lld/vh_lld_fill.v
 rtl/llt/vh_llt.v
 rtl/mem/vh_mem.v
 rtl/mem/vh_mem_wd.v

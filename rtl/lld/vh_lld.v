@@ -81,8 +81,8 @@ module vh_lld #(
     output wire                  lld_trk_rd_done_valid,
     output wire [ `VH_TRK_W-1:0] lld_trk_rd_done_trk,
     output wire                  lld_trk_rd_done_refetch,
-    output reg                   lld_wr_done_valid,
-    output reg  [ `VH_BUF_W-1:0] lld_wr_done_buf,
+    output wire                  lld_wr_done_valid,
+    output wire [ `VH_BUF_W-1:0] lld_wr_done_buf,
 
     // Fill reads
     output wire                     lld_dbuf_rd_valid,
@@ -177,13 +177,12 @@ module vh_lld #(
   reg [BANK_W-1:0] rd1_bank;
   reg [ROW_W-1:0] rd1_row;
 
-  // Fill engine state
-  reg [BANK_N-1:0] fill_fetch;
-  reg [BANK_W-1:0] fill_write_bank;
-  reg [ADDR_W-1:0] fill_write_addr;
-  reg fill_write_valid;
-  reg [VH_BEAT_CW-1:0] fill_write_data;
-  reg fill_write_last;
+  // Fill writes
+  wire fill_write_valid;
+  wire [BANK_W-1:0] fill_write_bank;
+  wire [ADDR_W-1:0] fill_write_addr;
+  wire [VH_BEAT_CW-1:0] fill_write_data;
+  wire fill_write_last;
 
   always @* begin : bank_heads
     integer b;
@@ -291,10 +290,9 @@ module vh_lld #(
     end
   end
 
-  // The arbiters' one-hot grants are not needed, only their indices
+  // The arbiter's one-hot grant is not needed, only its index
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BANK_N-1:0] read_gnt;
-  wire [BANK_N-1:0] fill_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
   wire read_any;
   vh_rr_arb #(
@@ -336,120 +334,50 @@ module vh_lld #(
   end
 
   // Fill engine
-  // One fill at a time fetches its two beats from the line buffer or the write queue. The
-  // request is locked once shown, so it stays stable until taken.
-  reg fetch_lock;
-  reg [BANK_W-1:0] fetch_lock_bank;
-  reg fetch_lock_beat;
-  reg [BANK_N-1:0] fill_cand;
-  always @* begin : fill_ready
+  reg [BANK_N-1:0] fill_head_ready;
+  reg [BANK_N*ROW_W-1:0] fill_head_row;
+  reg [BANK_N-1:0] fill_head_wq;
+  reg [BANK_N*VH_BUF_W-1:0] fill_head_buf;
+  always @* begin : fill_heads
     integer b;
     for (b = 0; b < BANK_N; b = b + 1) begin
-      fill_cand[b] = q_nonempty[b] && q_head[b][QE_FILL] && !fill_fetch[b]
+      fill_head_ready[b] = q_nonempty[b] && q_head[b][QE_FILL]
           && !(scrub_due && (scrub_bank == b[BANK_W-1:0]));
+      fill_head_row[b*ROW_W+:ROW_W] = q_head[b][QE_ROW_LSB+:ROW_W];
+      fill_head_wq[b] = q_head[b][QE_FLAG];
+      fill_head_buf[b*VH_BUF_W+:VH_BUF_W] = q_head[b][QE_IDX_LSB+:VH_BUF_W];
     end
   end
 
-  wire [BANK_W-1:0] fill_pick_idx;
-  wire fill_any;
-  vh_rr_arb #(
-      .N(BANK_N)
-  ) u_fill_arb (
+  vh_lld_fill #(
+      .SET_W(SET_W)
+  ) u_fill (
       .clk(clk),
       .rst_n(rst_n),
-      .arb_req(fill_cand),
-      .arb_take(!fetch_lock),
-      .arb_gnt(fill_gnt),
-      .arb_gnt_idx(fill_pick_idx),
-      .arb_any(fill_any)
+      .fill_head_ready(fill_head_ready),
+      .fill_head_row(fill_head_row),
+      .fill_head_wq(fill_head_wq),
+      .fill_head_buf(fill_head_buf),
+      .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_poison(dbuf_rd_poison),
+      .mem_lld_rd_ready(mem_lld_rd_ready),
+      .mem_lld_rd_data(mem_lld_rd_data),
+      .mem_lld_rd_poison(mem_lld_rd_poison),
+      .lld_dbuf_rd_valid(lld_dbuf_rd_valid),
+      .lld_dbuf_rd_buf(lld_dbuf_rd_buf),
+      .lld_dbuf_rd_beat(lld_dbuf_rd_beat),
+      .lld_mem_rd_valid(lld_mem_rd_valid),
+      .lld_mem_rd_slot(lld_mem_rd_slot),
+      .lld_mem_rd_beat(lld_mem_rd_beat),
+      .fill_write_valid(fill_write_valid),
+      .fill_write_bank(fill_write_bank),
+      .fill_write_addr(fill_write_addr),
+      .fill_write_data(fill_write_data),
+      .fill_write_last(fill_write_last),
+      .lld_wr_done_valid(lld_wr_done_valid),
+      .lld_wr_done_buf(lld_wr_done_buf)
   );
-
-  wire fetch_valid = fetch_lock || fill_any;
-  wire [BANK_W-1:0] fetch_bank = fetch_lock ? fetch_lock_bank : fill_pick_idx;
-  wire fetch_beat = fetch_lock && fetch_lock_beat;
-  wire [QE_W-1:0] fetch_entry = q_head[fetch_bank];
-  wire fetch_from_wq = fetch_entry[QE_FLAG];
-  wire [VH_BUF_W-1:0] fetch_buf = fetch_entry[QE_IDX_LSB+:VH_BUF_W];
-  wire fetch_take = fetch_valid && (fetch_from_wq ? mem_lld_rd_ready : dbuf_lld_rd_ready);
-
-  assign lld_dbuf_rd_valid = fetch_valid && !fetch_from_wq;
-  assign lld_dbuf_rd_buf   = fetch_buf;
-  assign lld_dbuf_rd_beat  = fetch_beat;
-  assign lld_mem_rd_valid  = fetch_valid && fetch_from_wq;
-  assign lld_mem_rd_slot   = fetch_buf[4:0];
-  assign lld_mem_rd_beat   = fetch_beat;
-
-  always @(posedge clk or negedge rst_n) begin : fetch_regs
-    integer b;
-    if (!rst_n) begin
-      fetch_lock <= 1'b0;
-      fetch_lock_bank <= {BANK_W{1'b0}};
-      fetch_lock_beat <= 1'b0;
-      for (b = 0; b < BANK_N; b = b + 1) fill_fetch[b] <= 1'b0;
-    end else begin
-      if (fetch_valid && !(fetch_take && fetch_beat)) begin
-        fetch_lock <= 1'b1;
-        fetch_lock_bank <= fetch_bank;
-        fetch_lock_beat <= fetch_beat || fetch_take;
-      end else if (fetch_take) begin
-        fetch_lock <= 1'b0;
-      end
-      for (b = 0; b < BANK_N; b = b + 1) begin
-        if (fetch_valid && !fetch_lock && (fill_pick_idx == b[BANK_W-1:0])) fill_fetch[b] <= 1'b1;
-        else if (fill_write_valid && fill_write_last && (fill_write_bank == b[BANK_W-1:0]))
-          fill_fetch[b] <= 1'b0;
-      end
-    end
-  end
-
-  // Fill data returns two cycles after the request is taken
-  reg [1:0] fret_valid;
-  reg [BANK_W-1:0] fret_bank[0:1];
-  reg [ADDR_W-1:0] fret_addr[0:1];
-  reg [1:0] fret_wq;
-  reg [VH_BUF_W-1:0] fret_buf[0:1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fret_valid <= 2'b00;
-      fill_write_valid <= 1'b0;
-      lld_wr_done_valid <= 1'b0;
-    end else begin
-      fret_valid <= {fret_valid[0], fetch_take};
-      fill_write_valid <= fret_valid[1];
-      lld_wr_done_valid <= fret_valid[1] && fret_addr[1][0] && !fret_wq[1];
-    end
-  end
-
-  always @(posedge clk) begin
-    fret_bank[0] <= fetch_bank;
-    fret_addr[0] <= {fetch_entry[QE_ROW_LSB+:ROW_W], fetch_beat};
-    fret_wq[0] <= fetch_from_wq;
-    fret_buf[0] <= fetch_buf;
-    fret_bank[1] <= fret_bank[0];
-    fret_addr[1] <= fret_addr[0];
-    fret_wq[1] <= fret_wq[0];
-    fret_buf[1] <= fret_buf[0];
-    lld_wr_done_buf <= fret_buf[1];
-  end
-
-  // Fill encode
-  wire [ VH_BEAT_W-1:0] fill_data = fret_wq[1] ? mem_lld_rd_data : dbuf_rd_data;
-  wire [  VH_PSN_W-1:0] fill_poison = fret_wq[1] ? mem_lld_rd_poison : dbuf_rd_poison;
-  wire [VH_BEAT_CW-1:0] fill_coded;
-
-  vh_secded_beat_enc u_fill_enc (
-      .beat_data_i  (fill_data),
-      .beat_poison_i(fill_poison),
-      .beat_coded_o (fill_coded)
-  );
-
-  always @(posedge clk) begin
-    fill_write_bank <= fret_bank[1];
-    fill_write_addr <= fret_addr[1];
-    fill_write_data <= fill_coded;
-    fill_write_last <= fret_addr[1][0];
-  end
 
   // Correction write-back register, in the read-return path
   wire fix_valid;
