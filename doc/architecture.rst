@@ -63,7 +63,8 @@ Units
      - Four one-port banks, SECDED per 64-bit chunk, per-bank queues, one shared return
        bus, the data part of scrub passes
    * - Memory interface
-     - ``vh_mem``, ``vh_mem_wq``, ``vh_mem_wd``, ``vh_mem_rtn``, ``vh_mem_ev``, ``vh_mem_axi_addr``
+     - ``vh_mem``, ``vh_mem_wq``, ``vh_mem_wd``, ``vh_mem_rtn``, ``vh_mem_ev``, ``vh_mem_axi_addr``,
+       ``vh_mem_serve``, ``vh_mem_slots``, ``vh_mem_rows``
      - 48 AXI read slots, 32-line write queue, read-after-write and write-after-write
        holds, memory-to-requester streaming, AXI errors to poison, return queue. Read
        addresses are kept in 128-row RAMs shared by waiting requests and read slots

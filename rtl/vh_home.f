@@ -35,6 +35,9 @@ rtl/mem/vh_mem_axi_addr.v
 rtl/mem/vh_mem_wq.v
 rtl/mem/vh_mem_rtn.v
 rtl/mem/vh_mem_ev.v
+rtl/mem/vh_mem_serve.v
+rtl/mem/vh_mem_slots.v
+rtl/mem/vh_mem_rows.v
 rtl/ras/vh_ras.v
 rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v

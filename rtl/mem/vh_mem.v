@@ -140,22 +140,13 @@ module vh_mem #(
   `include "vh_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam READ_SLOT_N = VH_AXI_RD_N;
   localparam READ_SLOT_W = VH_AXI_ID_W;
-
-  // Serve engine states
-  localparam SERVE_STATE_W = 3;
-  localparam [SERVE_STATE_W-1:0] SERVE_IDLE = 3'd0;
-  localparam [SERVE_STATE_W-1:0] SERVE_NOTE = 3'd1;
-  localparam [SERVE_STATE_W-1:0] SERVE_GAP = 3'd2;
-  localparam [SERVE_STATE_W-1:0] SERVE_ISSUE = 3'd3;
-  localparam [SERVE_STATE_W-1:0] SERVE_FLY = 3'd4;
 
   // Write queue
   reg [VH_WQ_SLOT_N-1:0] read_hold_slots;
   wire serve_read_valid;
-  reg [VH_WQ_SLOT_W-1:0] serve_slot;
-  reg serve_beat;
+  wire [VH_WQ_SLOT_W-1:0] serve_slot;
+  wire serve_beat;
   wire serve_read_ready;
   wire serve_take;
   wire serve_take_ok;
@@ -260,8 +251,8 @@ module vh_mem #(
       .wq_perf_wr(mem_perf_wr)
   );
 
-  // One-hot decodes built from two predecoded halves, which is far smaller than comparing
-  // the index against every constant
+  // One-hot decode built from two predecoded halves, which is far smaller than comparing the
+  // index against every constant
   function [VH_WQ_SLOT_N-1:0] slot_hot;
     input [VH_WQ_SLOT_W-1:0] slot;
     reg [3:0] high;
@@ -271,18 +262,6 @@ module vh_mem #(
       high = 4'd1 << slot[4:3];
       low  = 8'd1 << slot[2:0];
       for (w = 0; w < VH_WQ_SLOT_N; w = w + 1) slot_hot[w] = high[w/8] && low[w%8];
-    end
-  endfunction
-
-  function [VH_MEM_ROW_N-1:0] row_hot;
-    input [VH_MEM_ROW_W-1:0] row;
-    reg [7:0] high;
-    reg [15:0] low;
-    integer r;
-    begin
-      high = 8'd1 << row[6:4];
-      low  = 16'd1 << row[3:0];
-      for (r = 0; r < VH_MEM_ROW_N; r = r + 1) row_hot[r] = high[r/16] && low[r%16];
     end
   endfunction
 
@@ -305,14 +284,6 @@ module vh_mem #(
   wire new_own = (dir_p4_mem_rd_dst == VH_DST_EGR) && trk_cmp_hdr_valid
       && (trk_cmp_hdr_trk == dir_p4_mem_rd_trk) && (trk_cmp_hdr_resp == VH_ST_UC);
 
-  // Read slots
-  reg [READ_SLOT_N-1:0] read_slot_busy;
-  reg [READ_SLOT_N-1:0] read_slot_detached;
-  reg [READ_SLOT_N-1:0] read_slot_beat;
-  reg [VH_TRK_W-1:0] read_slot_trk[0:READ_SLOT_N-1];
-  reg [VH_DST_W-1:0] read_slot_dst[0:READ_SLOT_N-1];
-  reg [VH_MEM_ROW_W-1:0] read_slot_row[0:READ_SLOT_N-1];
-
   // AR choice
   reg [VH_TRK_N-1:0] ar_candidates;
   always @* begin : ar_ready
@@ -321,23 +292,12 @@ module vh_mem #(
     ar_candidates[t] = request_valid[t] && !request_hold[t] && !request_serve[t];
   end
 
-  // Only the arbiter and search indices are used, not their one-hot forms
+  // Only the arbiter's index is used, not its one-hot grant
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [READ_SLOT_N-1:0] read_slot_free_hot;
   wire [VH_TRK_N-1:0] ar_grant;
-  wire [VH_TRK_N-1:0] serve_hot;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [READ_SLOT_W-1:0] read_slot_free_idx;
   wire read_slot_free_any;
-  vh_ffs #(
-      .N (READ_SLOT_N),
-      .IW(READ_SLOT_W)
-  ) u_read_slot_free (
-      .ffs_in(~read_slot_busy),
-      .ffs_onehot(read_slot_free_hot),
-      .ffs_idx(read_slot_free_idx),
-      .ffs_any(read_slot_free_any)
-  );
 
   wire ar_load;
   wire [VH_TRK_W-1:0] ar_pick;
@@ -356,38 +316,12 @@ module vh_mem #(
   wire ar_issue = ar_load && read_slot_free_any && ar_any;
 
   // Address rows
-  // A read's line sits in a row from its P4 cycle until its slot sees RLAST, or until it is
-  // served or detached before AR. Two copies give AR and the R events a read port each. The
-  // AR copy is read only when AR loads, so its output holds ARADDR while ARVALID waits.
-  reg [VH_MEM_ROW_N-1:0] row_free;
+  wire [VH_MEM_ROW_W-1:0] row_new;
+  // Only the checker looks at whether a row is free
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [VH_MEM_ROW_N-1:0] row_new_hot;
   wire row_any;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [VH_MEM_ROW_W-1:0] row_new;
-  vh_ffs #(
-      .N (VH_MEM_ROW_N),
-      .IW(VH_MEM_ROW_W)
-  ) u_row_free (
-      .ffs_in(row_free),
-      .ffs_onehot(row_new_hot),
-      .ffs_idx(row_new),
-      .ffs_any(row_any)
-  );
-
   wire [VH_LINE_W-1:0] ar_line;
-  vh_ram_1r1w #(
-      .DEPTH(VH_MEM_ROW_N),
-      .WIDTH(VH_LINE_W)
-  ) u_ar_rows (
-      .clk(clk),
-      .ram_re(ar_issue),
-      .ram_raddr(request_row[ar_pick]),
-      .ram_rdata(ar_line),
-      .ram_we(dir_p4_mem_rd_valid),
-      .ram_waddr(row_new),
-      .ram_wdata(dir_p4_mem_rd_line)
-  );
 
   vh_mem_axi_addr u_ar (
       .clk(clk),
@@ -406,11 +340,6 @@ module vh_mem #(
   assign axi_araddr = {ar_line, {VH_LINE_LSB{1'b0}}};
 
   // Serve engine
-  reg [SERVE_STATE_W-1:0] serve_state;
-  reg [VH_TRK_W-1:0] serve_trk;
-  reg [VH_DST_W-1:0] serve_dst;
-  reg serve_drop;
-  reg serve_own;
   reg [VH_TRK_N-1:0] serve_candidates;
   always @* begin : serve_ready
     integer t;
@@ -418,70 +347,47 @@ module vh_mem #(
   end
 
   wire [VH_TRK_W-1:0] serve_pick;
-  wire serve_any;
-  vh_ffs #(
-      .N(VH_TRK_N)
-  ) u_serve_pick (
-      .ffs_in(serve_candidates),
-      .ffs_onehot(serve_hot),
-      .ffs_idx(serve_pick),
-      .ffs_any(serve_any)
+  wire serve_start;
+  wire serve_busy;
+  wire serve_block;
+  wire serve_push;
+  wire [VH_TRK_W-1:0] serve_trk;
+  wire [VH_DST_W-1:0] serve_dst;
+  wire rtn_empty;
+
+  vh_mem_serve u_serve (
+      .clk(clk),
+      .rst_n(rst_n),
+      .serve_candidates(serve_candidates),
+      .serve_pick(serve_pick),
+      .serve_pick_own(request_own[serve_pick]),
+      .serve_pick_dst(request_dst[serve_pick]),
+      .serve_pick_slot(request_slot[serve_pick]),
+      .serve_start(serve_start),
+      .serve_busy(serve_busy),
+      .serve_block(serve_block),
+      .trk_mem_detach_valid(trk_mem_detach_valid),
+      .trk_mem_detach_trk(trk_mem_detach_trk),
+      .rtn_empty(rtn_empty),
+      .serve_read_valid(serve_read_valid),
+      .serve_slot(serve_slot),
+      .serve_beat(serve_beat),
+      .serve_read_ready(serve_read_ready),
+      .serve_take_ok(serve_take_ok),
+      .serve_rdata_valid(serve_rdata_valid),
+      .serve_take(serve_take),
+      .serve_push(serve_push),
+      .serve_trk(serve_trk),
+      .serve_dst(serve_dst)
   );
 
-  wire serve_start = (serve_state == SERVE_IDLE) && serve_any;
-  wire serve_block = (serve_state == SERVE_ISSUE) || (serve_state == SERVE_FLY);
+  assign mem_trk_rd_dirty_valid = serve_take;
+  assign mem_trk_rd_dirty_trk   = serve_trk;
 
   // Return FIFO
   wire rtn_in_valid;
   wire rtn_in_ready;
-  wire rtn_empty;
   wire rtn_head_drop;
-
-  // The serve read waits for an empty FIFO, and R stays blocked until its beat is in
-  assign serve_read_valid = (serve_state == SERVE_ISSUE) && rtn_empty;
-  wire serve_issue = serve_read_valid && serve_read_ready;
-  // The reader takes the dirty line unless the write queue has already started putting it back
-  // into the LLC or has given it to an earlier reader
-  wire serve_detach_now = trk_mem_detach_valid && (trk_mem_detach_trk == serve_trk);
-  assign serve_take = (serve_state == SERVE_NOTE) && !serve_drop && !serve_detach_now && serve_own && serve_take_ok;
-  assign mem_trk_rd_dirty_valid = serve_take;
-  assign mem_trk_rd_dirty_trk = serve_trk;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      serve_state <= SERVE_IDLE;
-      serve_drop  <= 1'b0;
-      serve_own   <= 1'b0;
-      serve_beat  <= 1'b0;
-      serve_trk   <= {VH_TRK_W{1'b0}};
-      serve_dst   <= VH_DST_EGR;
-      serve_slot  <= {VH_WQ_SLOT_W{1'b0}};
-    end else begin
-      case (serve_state)
-        SERVE_IDLE:
-        if (serve_any) begin
-          serve_state <= SERVE_NOTE;
-          serve_drop  <= trk_mem_detach_valid && (trk_mem_detach_trk == serve_pick);
-          serve_own   <= request_own[serve_pick];
-          serve_beat  <= 1'b0;
-          serve_trk   <= serve_pick;
-          serve_dst   <= request_dst[serve_pick];
-          serve_slot  <= request_slot[serve_pick];
-        end
-        SERVE_NOTE: serve_state <= SERVE_GAP;
-        SERVE_GAP: serve_state <= SERVE_ISSUE;
-        SERVE_ISSUE: if (serve_issue) serve_state <= SERVE_FLY;
-        SERVE_FLY:
-        if (serve_rdata_valid) begin
-          serve_beat  <= 1'b1;
-          serve_state <= serve_beat ? SERVE_IDLE : SERVE_ISSUE;
-        end
-        default: serve_state <= SERVE_IDLE;
-      endcase
-      if ((serve_state != SERVE_IDLE) && trk_mem_detach_valid && (trk_mem_detach_trk == serve_trk))
-        serve_drop <= 1'b1;
-    end
-  end
 
   // Slots that reads are waiting on
   always @* begin : hold_slots
@@ -491,7 +397,7 @@ module vh_mem #(
       if (request_valid[t] && (request_hold[t] || request_serve[t]))
         read_hold_slots = read_hold_slots | slot_hot(request_slot[t]);
     end
-    if (serve_state != SERVE_IDLE) read_hold_slots[serve_slot] = 1'b1;
+    if (serve_busy) read_hold_slots[serve_slot] = 1'b1;
   end
 
   // Request table update
@@ -535,86 +441,79 @@ module vh_mem #(
     end
   end
 
-  // R channel
-  wire r_known = (axi_rid < READ_SLOT_N[READ_SLOT_W-1:0]) && read_slot_busy[axi_rid];
-  wire r_drop = !r_known || read_slot_detached[axi_rid];
-  // RREADY is raised only after initialization and while a read is out
-  reg  r_open;
-  // R also waits in a cycle in which the return queue drops a beat, whose event goes first
-  assign axi_rready = r_open && (|read_slot_busy) && !serve_block && !rtn_head_drop
-      && (r_drop || rtn_in_ready);
-  wire r_take = axi_rvalid && axi_rready;
-  wire r_err = axi_rresp[1];
-  wire [VH_PSN_W-1:0] r_poison = axi_ruser | {VH_PSN_W{r_err}};
+  // Read slots and R channel
+  wire r_take;
+  wire r_known;
+  wire r_drop;
+  wire [VH_PSN_W-1:0] r_poison;
+  wire [VH_TRK_W-1:0] r_trk;
+  wire [VH_DST_W-1:0] r_dst;
+  wire r_beat;
+  wire [VH_MEM_ROW_W-1:0] r_row;
 
-  always @(posedge clk or negedge rst_n) begin : slot_regs
-    integer t;
-    if (!rst_n) begin
-      for (t = 0; t < READ_SLOT_N; t = t + 1) begin
-        read_slot_busy[t] <= 1'b0;
-        read_slot_detached[t] <= 1'b0;
-        read_slot_beat[t] <= 1'b0;
-      end
-      r_open <= 1'b0;
-    end else begin
-      r_open <= dir_init_done;
-      for (t = 0; t < READ_SLOT_N; t = t + 1) begin
-        if (read_slot_busy[t] && trk_mem_detach_valid && (read_slot_trk[t] == trk_mem_detach_trk))
-          read_slot_detached[t] <= 1'b1;
-        if (r_take && r_known && (axi_rid == t[READ_SLOT_W-1:0])) begin
-          read_slot_beat[t] <= 1'b1;
-          if (axi_rlast) read_slot_busy[t] <= 1'b0;
-        end
-        if (ar_issue && (read_slot_free_idx == t[READ_SLOT_W-1:0])) begin
-          read_slot_busy[t] <= 1'b1;
-          read_slot_beat[t] <= 1'b0;
-          read_slot_detached[t] <= trk_mem_detach_valid && (trk_mem_detach_trk == ar_pick);
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_issue) begin
-      read_slot_trk[read_slot_free_idx] <= ar_pick;
-      read_slot_dst[read_slot_free_idx] <= request_dst[ar_pick];
-      read_slot_row[read_slot_free_idx] <= request_row[ar_pick];
-    end
-  end
+  vh_mem_slots u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dir_init_done(dir_init_done),
+      .ar_issue(ar_issue),
+      .ar_pick(ar_pick),
+      .ar_dst(request_dst[ar_pick]),
+      .ar_row(request_row[ar_pick]),
+      .read_slot_free_idx(read_slot_free_idx),
+      .read_slot_free_any(read_slot_free_any),
+      .trk_mem_detach_valid(trk_mem_detach_valid),
+      .trk_mem_detach_trk(trk_mem_detach_trk),
+      .axi_rid(axi_rid),
+      .axi_rresp_err(axi_rresp[1]),
+      .axi_rlast(axi_rlast),
+      .axi_ruser(axi_ruser),
+      .axi_rvalid(axi_rvalid),
+      .axi_rready(axi_rready),
+      .serve_block(serve_block),
+      .rtn_head_drop(rtn_head_drop),
+      .rtn_in_ready(rtn_in_ready),
+      .r_take(r_take),
+      .r_known(r_known),
+      .r_drop(r_drop),
+      .r_poison(r_poison),
+      .r_trk(r_trk),
+      .r_dst(r_dst),
+      .r_beat(r_beat),
+      .r_row(r_row)
+  );
 
   // Row frees, from a request that is served or detached before AR, or a slot at RLAST
   wire row_detach_free = trk_mem_detach_valid && request_valid[trk_mem_detach_trk]
       && !(ar_issue && (ar_pick == trk_mem_detach_trk));
   wire row_replace_free = dir_p4_mem_rd_valid && request_valid[dir_p4_mem_rd_trk]
       && !(ar_issue && (ar_pick == dir_p4_mem_rd_trk));
-  wire row_last_free = r_take && r_known && axi_rlast;
 
-  wire [VH_MEM_ROW_N-1:0] row_release = (serve_start ? row_hot(
-      request_row[serve_pick]
-  ) : {VH_MEM_ROW_N{1'b0}}) | (row_detach_free ? row_hot(
-      request_row[trk_mem_detach_trk]
-  ) : {VH_MEM_ROW_N{1'b0}}) | (row_replace_free ? row_hot(
-      request_row[dir_p4_mem_rd_trk]
-  ) : {VH_MEM_ROW_N{1'b0}}) | (row_last_free ? row_hot(
-      read_slot_row[axi_rid]
-  ) : {VH_MEM_ROW_N{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_free <= {VH_MEM_ROW_N{1'b1}};
-    end else begin
-      row_free <= (row_free |
-                   row_release) & ~(dir_p4_mem_rd_valid ? row_hot(row_new) : {VH_MEM_ROW_N{1'b0}});
-    end
-  end
+  vh_mem_rows u_rows (
+      .clk(clk),
+      .rst_n(rst_n),
+      .row_take(dir_p4_mem_rd_valid),
+      .row_line(dir_p4_mem_rd_line),
+      .row_new(row_new),
+      .row_any(row_any),
+      .row_serve_free(serve_start),
+      .row_serve(request_row[serve_pick]),
+      .row_detach_free(row_detach_free),
+      .row_detach(request_row[trk_mem_detach_trk]),
+      .row_replace_free(row_replace_free),
+      .row_replace(request_row[dir_p4_mem_rd_trk]),
+      .row_last_free(r_take && r_known && axi_rlast),
+      .row_last(r_row),
+      .ar_issue(ar_issue),
+      .ar_row(request_row[ar_pick]),
+      .ar_line(ar_line)
+  );
 
   // Return FIFO input from a serve beat or an R beat
-  wire serve_push = (serve_state == SERVE_FLY) && serve_rdata_valid && !serve_drop;
   wire r_push = r_take && !r_drop;
   assign rtn_in_valid = serve_push || r_push;
-  wire [VH_DST_W-1:0] rtn_in_dst = serve_push ? serve_dst : read_slot_dst[axi_rid];
-  wire [VH_TRK_W-1:0] rtn_in_trk = serve_push ? serve_trk : read_slot_trk[axi_rid];
-  wire rtn_in_beat = serve_push ? serve_beat : read_slot_beat[axi_rid];
+  wire [VH_DST_W-1:0] rtn_in_dst = serve_push ? serve_dst : r_dst;
+  wire [VH_TRK_W-1:0] rtn_in_trk = serve_push ? serve_trk : r_trk;
+  wire rtn_in_beat = serve_push ? serve_beat : r_beat;
   wire [VH_PSN_W-1:0] rtn_in_poison = serve_push ? {VH_PSN_W{1'b1}} : r_poison;
   wire [VH_BEAT_W-1:0] rtn_in_data = serve_push ? serve_rdata : axi_rdata;
   wire [VH_AXI_ID_W-1:0] rtn_in_rid = serve_push ? {VH_AXI_ID_W{1'b0}} : axi_rid;
@@ -660,7 +559,6 @@ module vh_mem #(
   );
 
   // Events
-  wire [VH_TRK_W-1:0] r_trk = r_known ? read_slot_trk[axi_rid] : {VH_TRK_W{1'b0}};
 
   vh_mem_ev u_ev (
       .clk(clk),
@@ -671,7 +569,7 @@ module vh_mem #(
       .r_take(r_take),
       .r_known(r_known),
       .r_drop(r_drop),
-      .r_row(read_slot_row[axi_rid]),
+      .r_row(r_row),
       .r_trk(r_trk),
       .axi_rid(axi_rid),
       .axi_rresp(axi_rresp),

@@ -12,6 +12,9 @@ rtl/mem/vh_mem_axi_addr.v
 rtl/mem/vh_mem_wq.v
 rtl/mem/vh_mem_rtn.v
 rtl/mem/vh_mem_ev.v
+rtl/mem/vh_mem_serve.v
+rtl/mem/vh_mem_slots.v
+rtl/mem/vh_mem_rows.v
 rtl/mem/vh_mem.v
 rtl/chk/vh_fifo_chk.sv
 rtl/chk/vh_mem_chk.sv

@@ -557,7 +557,7 @@ module tb_mem;
       if (rbeat_open.exists(k)) fail($sformatf("R beat %0d taken twice", k));
       b.rresp = axi_rresp;
       b.line = ar_line_of[axi_rid];
-      b.trk = dut.read_slot_trk[axi_rid];
+      b.trk = dut.u_slots.read_slot_trk[axi_rid];
       rbeat_open[k] = b;
     end
     if (rst_n && mem_rtn_valid && !mem_rtn_served

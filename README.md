@@ -178,9 +178,8 @@ detail.
   replay for a long time. This has not been tested.
 - `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
   arbiter fault that the seed sweep found.
-- `vh_trk` (964 lines), `vh_trk_seq` (916) and `vh_mem` (700) are past the 600-line size
-  at which a module should be split. Port lists and instance connections are most of the
-  lines of `vh_trk` and `vh_trk_seq`.
+- `vh_trk` (964 lines) and `vh_trk_seq` (916) are past the 600-line size at which a module
+  should be split. Port lists and instance connections are most of their lines.
 - The atomic chain step measures 23 cycles at the ports, which the completion bound uses,
   and the architecture document still gives the 20-cycle budget of the plan.
 - The message model takes 295 s of its 300-second limit in `make model JOBS=2` while other
