@@ -494,20 +494,25 @@ built and run by ``make test``.
      - Bank queues, victim read before fill, bookings on the shared return bus, ECC,
        write-back of corrected beats and its drop when a fill writes the row first, a
        demand read rewriting a bad chunk of a dirty line poisoned, a bad clean beat reported
-       once whichever of the scrubber and a demand read finds it first, and a scrub pass of
-       16 ways ending within its bound while reads keep every start cycle busy
+       once whichever of the scrubber and a demand read finds it first, bad beats of dirty
+       lines found by the scrubber and by back-to-back demand reads of one bank each written
+       back, counted and logged once, a second read of a beat whose write-back is still
+       waiting reporting nothing, and a scrub pass of 16 ways ending within its bound while
+       reads keep every start cycle busy
    * - ``unit_snp``
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
        job-level model, and quiet outputs in reset and at the first edge after it
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
        exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,
-       reset under traffic
+       every R beat delivered or logged late exactly once with its own fields, beats of a
+       timed-out read dropped from the return queue or from R, reset under traffic
    * - ``unit_dbuf``
      - Line buffers and the completion generator: both write ports, strobes and poison
        merging, strays (beats from a node other than the arm's included), closes of WrData,
-       SnpData and memory fills, late memory beats, a read held behind its queued memory
-       beat, and stale drops counted while strays arrive every cycle
+       SnpData and memory fills, late memory beats and the fields of their records, a read
+       held behind its queued memory beat, and stale drops counted while strays arrive every
+       cycle
    * - ``unit_ing``
      - Ingress and egress: link credits before and after initialization, the request
        filter and its classes, the source and opcode checks of RSP and DAT flits and the
