@@ -652,8 +652,8 @@ module vh_ref_mon (
         set_step();
       end
       if (apb_paddr == VH_REG_BI_TIMEOUT) begin
-        // A write of less than 2 stores 2
-        if (apb_pstrb[0]) bi_limit[3:0] = (apb_pwdata[3:0] < 4'd2) ? 4'd2 : apb_pwdata[3:0];
+        if (apb_pstrb[0]) bi_limit[3:0] = apb_pwdata[3:0];
+        if (bi_limit < 3) bi_limit = 3;
         set_step();
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) timeout_times.delete();
