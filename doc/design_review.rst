@@ -380,8 +380,9 @@ Like the rows above, they have not had an independent review. The results are th
      - lost write
      - While a write of the line is in the write queue, a grant that makes a core the owner
        is UD unless its data is read from memory.
-     - message model, ``berr_upgrade_owner_dirty``, ``unit_trk``: run on their own, not
-       yet in a CI run
+     - message model, ``berr_upgrade_owner_dirty``, ``berr_uc_silent_drop`` (seeds 1 to 4,
+       of which 1, 2 and 4 failed before the fix), ``unit_trk``: run outside CI, the
+       top-level tests pass in a run of the whole top-level list
    * - C13
      - The dirty owner of a line never answers the SnpCleanShared of an I/O agent. The
        tracker timeout closes the request with Comp OK and nothing written, so the agent
@@ -390,8 +391,8 @@ Like the rows above, they have not had an independent review. The results are th
      - When the timeout leaves the owner's dirty data unwritten (no answer, or data promised
        home and missing), the CleanShared completes with Comp DERR. Nothing is written, the
        SF entry stays as it was and the timeout is logged ``TRK_TIMEOUT``.
-     - ``clean_shared_owner_timeout``: the Comp carries DERR, and the test fails on its
-       reference monitor, which still expects OK (known issue)
+     - ``clean_shared_owner_timeout``, which takes only DERR, with the reference monitor
+       expecting DERR as well: passes in a run of the whole top-level list outside CI
    * - C14
      - Core 1 answers a back-invalidation with only the first SnpData beat and a SnpResp in
        an undefined state. The line goes into the LLC with chunks 4 to 7 poisoned, but
