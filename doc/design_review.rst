@@ -381,8 +381,9 @@ Like the rows above, they have not had an independent review. The results are th
      - lost write
      - While a write of the line is in the write queue, a grant that makes a core the owner
        is UD unless its data is read from memory.
-     - message model, ``berr_upgrade_owner_dirty``, ``berr_uc_silent_drop``, ``unit_trk``:
-       run on their own, not yet in a CI run
+     - message model, ``berr_upgrade_owner_dirty``, ``berr_uc_silent_drop`` (seeds 1 to 4,
+       of which 1, 2 and 4 failed before the fix), ``unit_trk``: run outside CI, the
+       top-level tests pass in a run of the whole top-level list
    * - C13
      - Two victim writes of different lines fail, and the restore pass of the first is
        replayed. If the second restore passed P3 meanwhile, the tracker's one held-restore
@@ -419,3 +420,35 @@ Like the rows above, they have not had an independent review. The results are th
      - The memory return carries the line, RID, RRESP and a served flag of every beat, and
        the line buffers log them.
      - ``unit_dbuf``: passes
+   * - C17
+     - The dirty owner of a line never answers the SnpCleanShared of an I/O agent. The
+       tracker timeout closes the request with Comp OK and nothing written, so the agent
+       takes memory as current while the only current copy is still in the core.
+     - stale data
+     - When the timeout leaves the owner's dirty data unwritten (no answer, or data promised
+       home and missing), the CleanShared completes with Comp DERR. Nothing is written, the
+       SF entry stays as it was and the timeout is logged ``TRK_TIMEOUT``.
+     - ``clean_shared_owner_timeout``, which takes only DERR, with the reference monitor
+       expecting DERR as well: passes in a run of the whole top-level list outside CI
+   * - C18
+     - Core 1 answers a back-invalidation with only the first SnpData beat and a SnpResp in
+       an undefined state. The line goes into the LLC with chunks 4 to 7 poisoned, but
+       nothing reports that the slice made the poison.
+     - unlogged error
+     - A closed line buffer whose dirty line goes into the LLC logs ``UNCONTAINED`` with the
+       line address and the entry, after the entry's ``BI_TIMEOUT`` record. Data promised
+       home and still missing at the second timeout logs the same record.
+     - ``bi_half_data_uncounted_resp`` (one record counted and logged),
+       ``missing_snoop_data_bi``, ``unit_sf``: all pass
+   * - C19
+     - With ``BI_TIMEOUT`` at 0 a back-invalidation job could time out a cycle after it
+       started, before its snoops had left. In a full set every reinstall then evicts
+       another line whose back-invalidation times out too, and requests to the set replay
+       without bound.
+     - starvation
+     - A back-invalidation times out on the limit-th tick, and a write of less than 3 to
+       ``BI_TIMEOUT`` stores 3, so a job lasts at least two full ticks. The storm stays
+       possible when a SnpResp comes later than (B - 1) x D cycles after the job start.
+     - ``unit_regs``, ``unit_sf``, ``bi_lost_response``: all pass. ``bi_storm_min_timeout``
+       and ``bi_storm_reset_timeout`` fail on the reuse of an entry's generation (known
+       issues)

@@ -154,13 +154,6 @@ detail.
   `vh_snp` is its two vectors per job (unanswered and sent, 4,608 flip-flops), which are
   written for up to three jobs and read for four in every cycle, so they cannot sit behind
   a one-read, one-write RAM.
-- A CleanShared whose dirty owner never answers its snoop is closed by the
-  tracker timeout with Comp OK and nothing written to memory. The specification gives no
-  error code for this case (`clean_shared_owner_timeout` accepts OK or DERR).
-- When only one SnpData beat of a back-invalidation whose SnpResp never counted arrives,
-  the line goes into the LLC with the missing half poisoned and no `UNCONTAINED` record,
-  which the specification does not require (`bi_half_data_uncounted_resp` reports the
-  count without checking it).
 - A CleanShared whose owner sends dirty data home leaves that owner in UC, and the data goes
   to memory. When the write gets a B error, the restore pass finds the owner and yields, so
   the owner holds the only good copy as a clean line, and a silent drop of it loses the line
@@ -174,9 +167,17 @@ detail.
   counted).
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
-  worst such read). With the smallest `BI_TIMEOUT` settings a reinstall can evict another
-  line of a full set and start another back-invalidation, and requests to that set may
-  replay for a long time. This has not been tested.
+  worst such read).
+- A full SF set whose back-invalidations keep timing out cycles its lines through the
+  back-invalidation buffer, because each reinstall evicts another line, and requests to
+  the set replay without bound. A write of less than 3 to `BI_TIMEOUT` stores 3, so a job
+  lasts at least two ticks, but a `tick_div` shorter than the time a back-invalidation
+  takes to collect its SnpResps, or a core that never answers, can still start such a
+  storm (`bi_storm_min_timeout`, `bi_storm_reset_timeout`).
+- A back-invalidation entry has a 2-bit generation, so an entry whose jobs keep timing out
+  snoops a core again with the same HTID after four uses, while that core may still owe the
+  SnpResp of the first. A late SnpResp would then count for the newer job, which may remove
+  a core that still holds the line from the SF. Both storm tests fail on this.
 - `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
   arbiter fault that the seed sweep found.
 - `vh_trk` (964 lines) and `vh_trk_seq` (862) are past the 600-line size at which a module
