@@ -1597,7 +1597,14 @@ module vh_ref_mon (
               "unknown snoop opcode %0d", snp.opc));
     expect_eq(snp.htid[VH_HTID_BI_BIT] == (snp.opc == VH_SNP_CLEAN_INVALID),
               "snoop HTID kind does not match its opcode");
-    if (find_snoop(snp.tgt, snp.htid) >= 0) fail("second snoop with one HTID to one core");
+    // A back-invalidation entry is used again only after its job has ended, so a snoop of the
+    // earlier job that is still unanswered here was closed by the BI_TIMEOUT, which the
+    // monitor does not model. Its 2-bit generation has wrapped since.
+    idx = find_snoop(snp.tgt, snp.htid);
+    if (idx >= 0 && snp.opc == VH_SNP_CLEAN_INVALID && snoops[idx].opc == VH_SNP_CLEAN_INVALID
+        && !snoops[idx].answered)
+      snoops.delete(idx);
+    else if (idx >= 0) fail("second snoop with one HTID to one core");
 
     if (snp.opc == VH_SNP_CLEAN_INVALID) begin
       // Back-invalidation never meets a live transaction on its line. I/O writes whose data

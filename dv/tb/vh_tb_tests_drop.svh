@@ -132,88 +132,147 @@ task read_back_bad_lines(string what);
   settle();
 endtask
 
+// I/O reads of clean LLC lines in bank 3 keep the bank busy, so that scrub write-backs wait
+line_t bank_lines[$];
+vh_tb_txn bank_reads[$];
+int bank_next;
+
+task plant_bank_lines();
+  bank_lines.delete();
+  bank_reads.delete();
+  bank_next = 0;
+  for (int k = 0; k < 8; k++) begin
+    line_t l = env.line_at(7 + 4 * k, 42);
+    own_clean(8 + k, l);
+    writeback(8 + k, l, WB_CLEAN);
+    bank_lines.push_back(l);
+  end
+endtask
+
+function void keep_bank_busy();
+  for (int n = 32; n < VH_RQ_N; n++)
+  while (nd[n].outstanding() < 2) begin
+    bank_reads.push_back(nd[n].read_nosnp(addr_of(bank_lines[bank_next%8]), VH_SIZE_LINE));
+    bank_next++;
+  end
+endfunction
+
 // Two uncorrectable beats in LLC data reads close together, one read by the scrubber and one
-// by a demand read. Each round starts from reset, so the scrubber reaches its set at the same
-// cycle after enable, and the demand read goes out at a different offset from that cycle.
+// by a demand read, while other reads keep bank 3 busy. Each round starts from reset, so the
+// scrubber reaches its set at about the same cycle after enable, and the demand read goes out
+// at a different offset from that cycle.
 task t_lld_ue_scrub_demand();
-  int found_at[2];
+  int found_at[2][2];
   int rounds = 0;
-  env.watchdog = 2_000_000;
+  env.watchdog = 5_000_000;
   void'($value$plusargs("watchdog=%d", env.watchdog));
 
-  // The cycle at which the scrubber counts the bad chunk, for a dirty and a clean line
-  for (int dirty = 0; dirty < 2; dirty++) begin
-    bit [31:0] v;
-    longint enabled_at;
-    longint limit;
-    start();
-    bad_lines.delete();
-    plant_bad_line(0, env.line_at(3, 40), dirty[0], 1, 2);
-    env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0001);
-    enabled_at = env.now;
-    limit = env.now + 4000;
-    do env.reg_read(env.err_cnt_addr(VH_EV_LLD_UE), v); while (v == 0 && env.now < limit);
-    expect_that(v == 1, $sformatf("scrubber did not count the bad chunk in 4,000 cycles (%0d)", v));
-    found_at[dirty] = int'(env.now - enabled_at);
-    env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0000);
-    $display(
-        "lld_ue_scrub_demand: the scrubber counts the chunk of a %s line %0d cycles after enable",
-        dirty ? "dirty" : "clean", found_at[dirty]);
-  end
-
-  // Scrubbed line, demand line and the demand line's bank, each pairing at every offset
-  for (int pairing = 0; pairing < 4; pairing++)
-    for (int offset = -30; offset <= 10; offset += 2) begin
-      bit scrub_dirty = pairing != 3;
-      bit demand_dirty = pairing != 2;
-      int demand_set = (pairing == 1) ? 702 : 703;
-      int ue;
+  // The cycle at which the scrubber counts the bad chunk, for a dirty and a clean line, with
+  // bank 3 idle and busy
+  for (int loaded = 0; loaded < 2; loaded++)
+    for (int dirty = 0; dirty < 2; dirty++) begin
       bit [31:0] v;
       longint enabled_at;
       longint limit;
+      start();
+      bad_lines.delete();
+      plant_bank_lines();
+      plant_bad_line(0, env.line_at(3, 40), dirty[0], 1, 2);
+      env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0001);
+      enabled_at = env.now;
+      limit = env.now + 4000;
+      do begin
+        if (loaded) keep_bank_busy();
+        env.reg_read(env.err_cnt_addr(VH_EV_LLD_UE), v);
+      end while (v == 0 && env.now < limit);
+      expect_that(v == 1, $sformatf("scrubber did not count the bad chunk in 4,000 cycles (%0d)", v
+                  ));
+      found_at[loaded][dirty] = int'(env.now - enabled_at);
+      env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0000);
+      env.wait_all(bank_reads);
+      $display(
+          "lld_ue_scrub_demand: the scrubber counts the chunk of a %s line %0d cycles after enable%s",
+          dirty ? "dirty" : "clean", found_at[loaded][dirty], loaded ? ", bank 3 busy" : "");
+    end
+
+  // Pairings: 0 to 4 put a scrubbed line in set 3 and a demand line in set 703 (bank 3) or
+  // 702, dirty or clean, with bank 3 idle or busy. In 5 the demand read takes the scrubbed
+  // line itself. In 6 the scrubber is off, and a second demand read follows the first.
+  for (int pairing = 0; pairing < 7; pairing++)
+    for (int offset = -40; offset <= 10; offset++) begin
+      bit scrub_dirty = pairing != 4;
+      bit demand_dirty = pairing != 3;
+      bit loaded = pairing == 1;
+      bit scrubbing = pairing != 6;
+      int demand_set = (pairing == 2) ? 702 : 703;
+      int ue;
+      int demand;
+      longint enabled_at;
+      longint limit;
       vh_tb_txn t;
+      vh_tb_txn first;
       string what;
+      if (pairing == 6 && offset < 0) continue;
       what = $sformatf(
-          "%s line scrubbed, %s line read in set %0d %0d cycles from the count",
+          "pairing %0d: %s line %s, %s line read in set %0d %0d cycles %s%s",
+          pairing,
           scrub_dirty ? "dirty" : "clean",
+          scrubbing ? "scrubbed" : "read",
           demand_dirty ? "dirty" : "clean",
-          demand_set,
-          offset
+          pairing == 5 ? 3 : demand_set,
+          offset,
+          scrubbing ? "from the count" : "after it",
+          loaded ? ", bank 3 busy" : ""
       );
       start();
       bad_lines.delete();
+      plant_bank_lines();
       plant_bad_line(0, env.line_at(3, 40), scrub_dirty, 1, 2);
-      plant_bad_line(1, env.line_at(demand_set, 41), demand_dirty, 0, 1);
+      if (pairing != 5) plant_bad_line(1, env.line_at(demand_set, 41), demand_dirty, 0, 1);
+      demand = bad_lines.size() - 1;
       clear_log();
-      env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0001);
       enabled_at = env.now;
-      t = null;
-      while (t == null) begin
-        if (env.now >= enabled_at + found_at[scrub_dirty] + offset)
-          t = nd[5].read_shared(bad_lines[1].line);
-        else @(posedge env.vif.clk);
+      if (scrubbing) env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0001);
+      else begin
+        first = nd[6].read_shared(bad_lines[0].line);
+        enabled_at -= found_at[0][1];
       end
-      env.wait_done(t);
+      t = null;
+      while (t == null || !t.done) begin
+        if (loaded && env.now >= enabled_at + found_at[1][scrub_dirty] - 80) keep_bank_busy();
+        if (t == null && env.now >= enabled_at + found_at[loaded][scrub_dirty] + offset)
+          t = nd[5].read_shared(bad_lines[demand].line);
+        @(posedge env.vif.clk);
+      end
+      env.wait_all(bank_reads);
+      if (!scrubbing) env.wait_done(first);
 
       // The scrubber stays on long enough for its drop pass of a clean line
       limit = env.now + 600;
       while (env.now < limit) @(posedge env.vif.clk);
       env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0000);
       settle();
-      if (demand_dirty)
-        expect_that(t.psn[1], $sformatf("%s: demand read has poison %b", what, t.psn));
-      else
-        expect_that(rd_count(bad_lines[1].line) == bad_lines[1].reads + 1 && t.psn == '0, $sformatf(
+      if (bad_lines[demand].dirty)
+        expect_that(t.psn[bad_lines[demand].beat*4+bad_lines[demand].chunk], $sformatf(
+                    "%s: demand read has poison %b", what, t.psn));
+      else begin
+        expect_that(rd_count(bad_lines[demand].line) == bad_lines[demand].reads + 1 && t.psn == '0,
+                    $sformatf(
                     "%s: demand read of the clean line did not come from memory unpoisoned", what));
+        nd[5].silent_drop(bad_lines[demand].line);
+      end
 
+      // One count and one record for each bad chunk, however many reads met it
       read_count(VH_EV_LLD_UE, ue);
-      expect_that(ue == 2, $sformatf("%s: LLD_UE counted %0d, expected 2", what, ue));
+      expect_that(ue == bad_lines.size(), $sformatf(
+                  "%s: LLD_UE counted %0d, expected %0d", what, ue, bad_lines.size()));
       expect_one_record_each(what);
       expect_outcome(what);
       read_back_bad_lines(what);
       read_count(VH_EV_LLD_UE, ue);
-      expect_that(ue == 2, $sformatf(
-                  "%s: LLD_UE counted %0d after reading back, expected 2", what, ue));
+      expect_that(
+          ue == bad_lines.size(), $sformatf(
+          "%s: LLD_UE counted %0d after reading back, expected %0d", what, ue, bad_lines.size()));
       expect_count(VH_EV_LLD_CE, 0, what);
       rounds++;
     end
@@ -367,6 +426,9 @@ endtask
 task late_beat_sweep(bit err);
   int round = 0;
   int logged = 0;
+  int kinds = 'hf;
+  // +kinds=<mask> runs some kinds alone, for a short reproduction
+  void'($value$plusargs("kinds=%h", kinds));
   start();
   for (int i = 0; i < 8; i++) begin
     own_clean(i, env.line_at(580 + i, 50));
@@ -380,6 +442,7 @@ task late_beat_sweep(bit err);
   for (int lat = 0; lat <= 64; lat += 4)
     for (int kind = 0; kind < 4; kind++) begin
       int late_records;
+      if (!kinds[kind]) continue;
       late_beat_round(round, kind, lat, err, late_records);
       logged += late_records;
       round++;
@@ -412,7 +475,7 @@ localparam int PERF_SF_EVICTIONS = 9;
 // reinstall of a silent core needs a way of the same full set.
 task bi_storm(bit smallest);
   int set = 500;
-  int tick = 16;
+  int tick = 256;
   int per_reader = 6;
   int issued[VH_CORE_N];
   int next_tag = 100;
@@ -427,6 +490,7 @@ task bi_storm(bit smallest);
   vh_tb_txn t;
   longint began;
   longint worst = 0;
+  void'($value$plusargs("tick=%d", tick));
   start();
   set_timeout(tick, 15);
   if (smallest) begin

@@ -171,17 +171,23 @@ detail.
   stale beats dropped while strays arrive every cycle only the first is logged (all are
   counted). A memory beat dropped by the line buffers is logged `AXI_LATE` with address,
   RID and RRESP 0, and `vh_mem_rtn` drops the queued beats of a detached read without
-  logging them.
+  logging them (`axi_late_detached`). A streamed read whose tracker timeout fires between
+  its two CompData beats sends beat 0 twice and no beat 1 (`axi_late_rresp`).
 - The LLC data unit keeps one pending write-back of an uncorrectable beat, and a second one
   that finds it full is dropped. A later read of a dirty line rewrites the chunk, but counts
-  the error again.
+  the error again. `lld_ue_scrub_demand` shows the second count when a demand read reaches
+  a dirty chunk between the scrubber's read and its write-back. A dropped write-back of a
+  second line has not been reproduced at the ports.
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
   worst such read). With the smallest `BI_TIMEOUT` settings a reinstall can evict another
   line of a full set and start another back-invalidation, and requests to that set may
-  replay for a long time. This has not been tested.
-- `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
-  arbiter fault that the seed sweep found.
+  replay for a long time. A storm of misses in one full SF set with silent and slow cores
+  trips the SF checker assertion `a_req_held`, at the smallest setting and at the reset
+  value (`bi_storm_min_timeout`, `bi_storm_reset_timeout`).
+- `malformed_mix` reads the `GRANT_RECLAIM` count, and the reference monitor checks it
+  against the grants it saw go unused. Whether that catches the arbiter fault that the seed
+  sweep found has not been tried on a copy of the tree with the fault.
 - `vh_trk` (961 lines), `vh_trk_seq` (916), `vh_dir_req` (698), `vh_mem` (665) and
   `vh_lld` (611) are past the 600-line size at which a module should be split. Port lists
   and instance connections are most of the lines of `vh_trk` and `vh_trk_seq`.
