@@ -173,11 +173,6 @@ detail.
   RID and RRESP 0, and `vh_mem_rtn` drops the queued beats of a detached read without
   logging them (`axi_late_detached`). A streamed read whose tracker timeout fires between
   its two CompData beats sends beat 0 twice and no beat 1 (`axi_late_rresp`).
-- The LLC data unit keeps one pending write-back of an uncorrectable beat, and a second one
-  that finds it full is dropped. A later read of a dirty line rewrites the chunk, but counts
-  the error again. `lld_ue_scrub_demand` shows the second count when a demand read reaches
-  a dirty chunk between the scrubber's read and its write-back. A dropped write-back of a
-  second line has not been reproduced at the ports.
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
   worst such read). With the smallest `BI_TIMEOUT` settings a reinstall can evict another
