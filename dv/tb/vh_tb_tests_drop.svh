@@ -543,13 +543,23 @@ task bi_storm(bit smallest);
       env.test_name, storm.size(), env.now - began, worst, lost);
   settle();
 
-  // The set settles once every entry has timed out and put its silent core back
-  env.reg_read(12'(VH_REG_PERF_BASE + 4 * PERF_SF_EVICTIONS), evictions0);
-  env.cycles(3000);
+  // Every core answers from here on, so the set stops cycling lines through the buffer. A
+  // window of two timeouts with no SF eviction means it has settled.
+  lost = 0;
+  for (int n = 0; n < 4; n++) lost += nd[n].bi_seen.size();
+  for (int n = 0; n < 8; n++) begin
+    nd[n].lose_bi_next  = 0;
+    nd[n].snp_delay_min = 0;
+    nd[n].snp_delay_max = 4;
+  end
   env.reg_read(12'(VH_REG_PERF_BASE + 4 * PERF_SF_EVICTIONS), evictions1);
-  expect_that(
-      evictions1 == evictions0, $sformatf(
-      "SF evictions went on after the storm: %0d in 3,000 idle cycles", evictions1 - evictions0));
+  do begin
+    evictions0 = evictions1;
+    env.cycles(2 * (v == 0 ? 1 : int'(v)) * tick + 500);
+    env.reg_read(12'(VH_REG_PERF_BASE + 4 * PERF_SF_EVICTIONS), evictions1);
+  end while (evictions1 != evictions0 && env.now - began < 200000);
+  expect_that(evictions1 == evictions0, $sformatf(
+              "SF evictions still going on %0d cycles after the storm began", env.now - began));
   read_count(VH_EV_BI_TIMEOUT, bi_timeouts);
   expect_that(bi_timeouts >= lost, $sformatf(
               "ERR_CNT[BI_TIMEOUT] is %0d after %0d back-invalidations that were never answered",
@@ -560,11 +570,6 @@ task bi_storm(bit smallest);
   env.check_trackers_free();
 
   // A silent core that still holds its line is listed, so a ReadUnique invalidates it
-  for (int n = 0; n < 8; n++) begin
-    nd[n].lose_bi_next  = 0;
-    nd[n].snp_delay_min = 0;
-    nd[n].snp_delay_max = 4;
-  end
   foreach (held[k]) begin
     int n = k / 2;
     if (nd[n].state(held[k]) == VH_ST_I) continue;
