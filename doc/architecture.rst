@@ -211,7 +211,10 @@ and waits 16, 32, 64 and then 128 cycles before it asks again, so a set that sta
 costs few P0 slots. A reinstall that needs an SF victim normally needs a free entry, but an
 entry with nothing else to do gives its own slot to the victim in the same cycle, so a full
 buffer cannot hold the reinstall up. An entry named by a waiting pass request is not handed
-out again before the grant, because the request carries the entry's line.
+out again before the grant, because the request carries the entry's line. For the same
+reason a holding entry is not locked for its own pass while an op in P3 or P4 takes its
+reinstall. P3 decides on the own slot a cycle before P4 inserts the victim, and a lock taken
+in between would see the entry's line change under it.
 
 The state a reinstall writes depends on where the current data is and on who the evicted
 line named as owner. If a snoopee promised data home or sent dirty data, or the LLC holds
@@ -251,6 +254,14 @@ reinstall. A buffer that took dirty beats reports done with ``dbuf_sf_done_pdirt
 and the entry asks for a BIA pass like any entry with data home, with a missing beat
 poisoned. The close adds a few cycles to a timeout without data, and ``unit_sf`` still
 sees such an entry free within 15 to 18 cycles of its timeout, inside the 32-cycle bound.
+
+The line buffer marks a done that comes from a close with ``dbuf_sf_done_closed``. A closed
+arm never completes with a beat, so the flag is set exactly for close reports. When a
+closed buffer reports dirty data after the first timeout, the entry has made poison out of
+missing chunks and queues an ``UNCONTAINED`` record. A second timeout with data still
+missing queues one as well. The entry offers its records to the log one per cycle, its
+``BI_TIMEOUT`` records first, and keeps its slot until the last one is taken, because the
+record reads the entry's line.
 
 Data path
 ---------
