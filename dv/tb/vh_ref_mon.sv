@@ -647,6 +647,7 @@ module vh_ref_mon (
       end
       if (apb_paddr == VH_REG_BI_TIMEOUT) begin
         if (apb_pstrb[0]) bi_limit[3:0] = apb_pwdata[3:0];
+        if (bi_limit < 2) bi_limit = 2;
         set_step();
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) timeout_times.delete();
