@@ -412,5 +412,6 @@ Like the rows above, they have not had an independent review. The results are th
      - A back-invalidation times out on the limit-th tick, and a write of less than 2 to
        ``BI_TIMEOUT`` stores 2, so a job lasts more than one full tick. The storm stays
        possible when a SnpResp comes later than (B - 1) x D cycles after the job start.
-     - ``unit_regs``, ``unit_sf``: not yet run. ``bi_storm_min_timeout``,
-       ``bi_storm_reset_timeout``: not yet run on this fix
+     - ``unit_regs``, ``unit_sf``: not yet run. ``bi_storm_min_timeout`` and
+       ``bi_storm_reset_timeout`` (silent and slow cores, 256-cycle tick), which tripped the
+       SF assertion ``a_req_held`` before the fix of the reinstall pick: both pass

@@ -174,7 +174,10 @@ detail.
   the set replay without bound. A write of less than 2 to `BI_TIMEOUT` stores 2, so a job
   lasts more than one tick, but a `tick_div` shorter than the time a back-invalidation
   takes to collect its SnpResps, or a core that never answers, can still start such a
-  storm. `bi_storm_min_timeout` and `bi_storm_reset_timeout` drive one with silent cores.
+  storm. `bi_storm_min_timeout` and `bi_storm_reset_timeout` drive one with silent cores
+  and pass, with the reference monitor still holding every read to the completion bound.
+  With a 16-cycle tick (`+tick=16`) both pass as well, but at `BI_TIMEOUT` 2 the longest
+  read came within 56 cycles of its bound of 1,868.
 - `malformed_mix` reads the `GRANT_RECLAIM` count, and the reference monitor checks it
   against the grants it saw go unused. Whether that catches the arbiter fault that the seed
   sweep found has not been tried on a copy of the tree with the fault.
