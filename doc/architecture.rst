@@ -38,7 +38,8 @@ Units
        owns the tracker free list
    * - Transaction tracker
      - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_timer``,
-       ``vh_trk_field``, ``vh_trk_send``, ``vh_trk_pin``, ``vh_dir_dec``, ``vh_dir_req``
+       ``vh_trk_field``, ``vh_trk_send``, ``vh_trk_pin``, ``vh_dir_dec``, ``vh_dir_req``,
+       ``vh_dir_io``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table, waits, timeouts and completions
    * - Snoop filter
@@ -58,11 +59,12 @@ Units
      - ``vh_excl``
      - One monitor per requester
    * - LLC data
-     - ``vh_lld``, ``vh_lld_rtn``, ``vh_lld_scrub``
+     - ``vh_lld``, ``vh_lld_rtn``, ``vh_lld_scrub``, ``vh_lld_fill``
      - Four one-port banks, SECDED per 64-bit chunk, per-bank queues, one shared return
        bus, the data part of scrub passes
    * - Memory interface
-     - ``vh_mem``, ``vh_mem_wq``, ``vh_mem_wd``, ``vh_mem_rtn``, ``vh_mem_ev``, ``vh_mem_axi_addr``
+     - ``vh_mem``, ``vh_mem_wq``, ``vh_mem_wd``, ``vh_mem_rtn``, ``vh_mem_ev``, ``vh_mem_axi_addr``,
+       ``vh_mem_serve``, ``vh_mem_slots``, ``vh_mem_rows``
      - 48 AXI read slots, 32-line write queue, read-after-write and write-after-write
        holds, memory-to-requester streaming, AXI errors to poison, return queue. Read
        addresses are kept in 128-row RAMs shared by waiting requests and read slots
@@ -176,6 +178,20 @@ WriteBackDirty or an Upgrade that reached the directory before the B response, a
 failed data would otherwise overwrite the newer line or sit dirty beside the owner's
 copy. In P4 the pass then tells the write queue to free the slot
 (``dir_p4_restore_drop_valid``) in place of the data-array read that would end it.
+
+Because the restore yields to an owner, an owner made while the write is queued must hold
+the line dirty. The write queue compares the line of the op in P2 with every slot that is
+not free and registers the result for P3 (``mem_p3_wq_match``). While it is set, an Upgrade
+is granted UD and a ReadUnique served from the LLC or from data sent home gets UD. A write
+is queued in P4, and the set interlock keeps the next op of its set out of P1 until then, so
+the compare never misses a write queued ahead of the op. Reads from memory need no such
+term, because the write queue holds them behind the write and turns a UC grant into UD if
+the write fails.
+
+Only one restore pass is in flight at a time. P0 takes the next one from the write queue
+only after the last has passed P3 without a replay, so a single register in the tracker
+holds the line of the waiting pass. The tracker checker asserts this
+(``a_restore_single``).
 
 The back-invalidation buffer check gives the same answer as a compare in P3, but we make
 the line compares a cycle early to keep them off the path to the SF output. While an op is in
@@ -341,6 +357,16 @@ memory interface, and the buffer marks every beat not yet taken in as fill data 
 chunk poisoned, so the writer's bytes still win over it. A memory beat for a read that is no
 longer expected is dropped and logged (``AXI_LATE``). A buffer close from the tracker covers
 an outstanding memory read in the same way.
+
+The memory interface drops the beats of a detached read in two places. A beat that R
+delivers after the detach never enters the return queue, and a beat already waiting in
+the queue is marked and leaves at the head without being sent. Either way the beat is
+logged with its own line, tracker, RID, RRESP and RLAST. A queue entry carries its RID and
+RRESP from R, and its line from the event copy of the address rows, which is read in the
+cycle after the beat is taken, so an entry pushed in the last cycle takes its line from that
+read. RREADY is low in a cycle in which the queue drops a beat, so the two drop points never
+report in the same cycle. The same fields travel with every beat on the return bus, so a
+beat that the line buffers drop is logged with them too.
 
 The atomic ALU is a pipeline that starts one operation per cycle. A pending operation is
 picked in round-robin order and its fields are read from a small RAM, the target beat and

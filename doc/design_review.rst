@@ -374,6 +374,16 @@ Like the rows above, they have not had an independent review. The results are th
        first.
      - ``unit_arb``, ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47 of the sweep: all pass
    * - C12
+     - A victim write fails with a B error, and before its B response the line's only
+       sharer upgrades and is granted UC. The restore pass yields to the new owner, whose
+       clean copy is then the only good one, and a silent drop of it leaves the line as the
+       failed write left memory, without poison.
+     - lost write
+     - While a write of the line is in the write queue, a grant that makes a core the owner
+       is UD unless its data is read from memory.
+     - message model, ``berr_upgrade_owner_dirty``, ``unit_trk``: run on their own, not
+       yet in a CI run
+   * - C13
      - A demand read finds bad beats in a dirty line while its bank is busy with the next
        reads. The write-back register is still full, so the second write-back is dropped,
        and a later read counts and logs the same error again. A read of a beat whose
@@ -415,3 +425,19 @@ Like the rows above, they have not had an independent review. The results are th
      - ``unit_regs``, ``unit_sf``: not yet run. ``bi_storm_min_timeout`` and
        ``bi_storm_reset_timeout`` (silent and slow cores, 256-cycle tick), which tripped the
        SF assertion ``a_req_held`` before the fix of the reinstall pick: both pass
+   * - C16
+     - A tracker times out while both beats of its memory read wait in the return queue for
+       the egress. The queue drops them at its head and nothing is logged, although the
+       specification logs every late beat.
+     - unlogged drop
+     - A beat dropped from the return queue is logged ``AXI_LATE`` with its own line,
+       tracker, RID, RRESP and RLAST, and RREADY is low in that cycle. A beat that R
+       delivers after the timeout is logged on its own too, not only at RLAST.
+     - ``unit_mem``: passes
+   * - C17
+     - A memory beat that the line buffers drop is logged with address, RID and RRESP 0,
+       so an error response on it is lost from the record.
+     - incomplete record
+     - The memory return carries the line, RID, RRESP and a served flag of every beat, and
+       the line buffers log them.
+     - ``unit_dbuf``: passes

@@ -451,12 +451,14 @@ does not hold it). "Others" are the listed cores other than the requester.
        (UD if it held dirty data). Data that it also sends home is dropped. Otherwise
        every other holder gets SnpUnique, and the slice sends the CompData after every
        SnpResp is in, from data sent home (UD if dirty), else from the LLC (UD if the LLC
-       copy was dirty, else UC), else from memory (UC). The LLC copy is dropped. The
-       requester becomes the owner in U.
+       copy was dirty, else UC), else from memory (UC). Data sent home or read from the LLC
+       is also granted UD while a write of the line is in the write queue (see
+       `Memory port`_). The LLC copy is dropped. The requester becomes the owner in U.
    * - Upgrade
      - Requester listed, other holders present: SnpMakeInvalid to every other holder, then
        Comp after every SnpResp. Requester listed alone: Comp at once. Comp grants UD if the
-       line was O or the LLC copy was dirty, else UC, and the LLC copy is dropped. Requester
+       line was O, the LLC copy was dirty or a write of the line is in the write queue (see
+       `Memory port`_), else UC, and the LLC copy is dropped. Requester
        not listed (its copy was invalidated meanwhile): handled as ReadUnique, including
        SnpUniqueFwd.
    * - ExclStore
@@ -1067,8 +1069,12 @@ handshake, in AW order and never interleaved. ARUSER is unused. WUSER and RUSER 
 poison bits of the beat. A read or a write to a line with an earlier write still waiting
 for its B response is held until that response, whatever the response. RREADY and BREADY
 are high only while a read or write is outstanding. A B whose ID names no outstanding
-write is dropped. A read whose tracker timed out keeps its slot until RLAST, and its beats
-are dropped and logged (``AXI_LATE``).
+write is dropped. A read whose tracker timed out keeps its slot until RLAST. Each of its
+beats that has not reached the requester or the line buffer by then is dropped and logged
+once (``AXI_LATE``), whether it arrives after the timeout or was already taken from R and
+waiting in the slice. An R beat whose ID names no outstanding read is dropped and logged
+the same way. A dropped beat with SLVERR or DECERR is counted as ``AXI_RERR`` as well, and
+its log record is the ``AXI_LATE`` one.
 
 A write whose B carries SLVERR or DECERR keeps its data in the write queue, and the line
 then has a single dirty owner, chosen as follows.
@@ -1109,13 +1115,24 @@ pass that would put the line back checks the line when it reaches the directory,
 the LLC holds it dirty or the SF names an owner, the pass writes nothing and the
 write-queue slot is freed.
 
+A core made the owner of the line while its write is in the write queue must therefore
+hold it dirty. From the cycle a write enters the write queue until its slot is freed (by
+an OK B response, by the pass that puts the failed line back or yields, or by the held read
+that takes it), a grant that makes a core the owner is UD, never UC, unless its data is read
+from memory. This covers an Upgrade, an ExclStore handled as one, and a ReadUnique served
+from the LLC or from data sent home. A read from memory needs no such rule, because it is
+held behind the write and a UC grant then becomes UD on a B error. A core in UD cannot drop
+the line silently, so when the restore yields to it the line still leaves the core through
+a writeback. After an OK B response the core holds a dirty copy that equals memory, which
+costs one writeback.
+
 Take a core that holds the line SC when the LLC evicts it, and the victim write later
-fails. If the core upgrades, writes the line and sends WriteBackDirty before the B
-response, the LLC keeps the writeback without poison. If it keeps the line UD instead, it
-stays the only dirty copy and the LLC is not filled. Note that a core granted UC by such an
-Upgrade holds the only good copy as a clean line and may drop it silently. The line then
-reads back as whatever the failed write left in memory, which the uncontained log of the B
-error already reports.
+fails. The core upgrades before the B response and is granted UD. If it writes the line
+and sends WriteBackDirty before the B response, the LLC keeps the writeback without poison.
+If it keeps the line instead, written or not, it stays the only dirty copy and the LLC is
+not filled. With a UC grant the core would hold the only good copy as a clean line, and a
+silent drop would leave the line as whatever the failed write left in memory, without
+poison.
 
 Reset and initialization
 ------------------------
@@ -1314,10 +1331,12 @@ as the first entry.
      - 0
      - way [15:12], beat [10], chunk [9:8], syndrome [7:0]
    * - ``AXI_RERR``, ``AXI_LATE``
-     - line address, or 0 for a beat dropped by the line buffers
+     - line address, or 0 for an ID that names no outstanding read
      - 0
-     - tracker [15:10], RID [9:4], RRESP [3:2], RLAST [1]. RID and RRESP are 0 for a beat
-       dropped by the line buffers
+     - tracker [15:10], RID [9:4], RRESP [3:2], RLAST [1], served [0]. The fields are the
+       beat's own, also for a beat dropped by the line buffers. Served is 1 for a beat that
+       the slice made from a failed write's data (see `Memory port`_), which has RID and
+       RRESP 0. The tracker is 0 for an ID that names no outstanding read
    * - ``AXI_BERR``, and the ``UNCONTAINED`` entry that follows it
      - line address
      - 0

@@ -397,6 +397,11 @@ Error, robustness and target tests
        lines left in its set wait for slower memory writes, so every LLC way is pinned and
        the restore pass is replayed. A ReadShared of the line sent in that gap must not
        end with a UC or UD grant while the LLC holds the line dirty
+   * - ``berr_upgrade_owner_dirty``
+     - A dirty LLC victim write gets a B error, and before the response the line's only
+       sharer upgrades. It must be granted UD. The restore pass then leaves the LLC alone,
+       the core's writeback puts the line into the LLC dirty, and a later read gets the
+       core's data unpoisoned. ``AXI_BERR`` and ``UNCONTAINED`` are each counted once
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
@@ -480,12 +485,14 @@ built and run by ``make test``.
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
        exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,
-       reset under traffic
+       every R beat delivered or logged late exactly once with its own fields, beats of a
+       timed-out read dropped from the return queue or from R, reset under traffic
    * - ``unit_dbuf``
      - Line buffers and the completion generator: both write ports, strobes and poison
        merging, strays (beats from a node other than the arm's included), closes of WrData,
-       SnpData and memory fills, late memory beats, a read held behind its queued memory
-       beat, and stale drops counted while strays arrive every cycle
+       SnpData and memory fills, late memory beats and the fields of their records, a read
+       held behind its queued memory beat, and stale drops counted while strays arrive every
+       cycle
    * - ``unit_ing``
      - Ingress and egress: link credits before and after initialization, the request
        filter and its classes, the source and opcode checks of RSP and DAT flits and the

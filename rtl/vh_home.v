@@ -338,6 +338,7 @@ module vh_home #(
 
   // Memory interface
   wire                               mem_p3_wq_full;
+  wire                               mem_p3_wq_match;
   wire [           VH_WQ_SLOT_W-1:0] mem_wq_slot_next;
   wire                               mem_rtn_valid;
   wire [               VH_DST_W-1:0] mem_rtn_dst;
@@ -346,6 +347,10 @@ module vh_home #(
   wire                               mem_rtn_last;
   wire [              VH_BEAT_W-1:0] mem_rtn_data;
   wire [               VH_PSN_W-1:0] mem_rtn_poison;
+  wire                               mem_rtn_served;
+  wire [            VH_AXI_ID_W-1:0] mem_rtn_rid;
+  wire [          VH_AXI_RESP_W-1:0] mem_rtn_rresp;
+  wire [              VH_LINE_W-1:0] mem_rtn_line;
   wire                               mem_trk_rd_done_valid;
   wire [               VH_TRK_W-1:0] mem_trk_rd_done_trk;
   wire                               mem_trk_rd_done_poison;
@@ -693,6 +698,7 @@ module vh_home #(
       .llt_p3_replay(llt_p3_replay),
       .excl_p3_ok(excl_p3_ok),
       .mem_p3_wq_full(mem_p3_wq_full),
+      .mem_p3_wq_match(mem_p3_wq_match),
       .lld_p3_busy(lld_p3_busy),
       .snp_trk_done_valid(snp_trk_done_valid),
       .snp_trk_done_trk(snp_trk_done_trk),
@@ -1111,6 +1117,7 @@ module vh_home #(
       .rst_n(home_rst_n),
       .strap_slice_idx(strap_slice_idx),
       .dir_init_done(dir_init_done),
+      .dir_p1_sla(dir_p1_sla),
       .axi_awid(axi_awid),
       .axi_awaddr(axi_awaddr),
       .axi_awlen(axi_awlen),
@@ -1184,6 +1191,7 @@ module vh_home #(
       .mem_lld_rd_data(mem_lld_rd_data),
       .mem_lld_rd_poison(mem_lld_rd_poison),
       .mem_p3_wq_full(mem_p3_wq_full),
+      .mem_p3_wq_match(mem_p3_wq_match),
       .mem_wq_slot_next(mem_wq_slot_next),
       .mem_rtn_valid(mem_rtn_valid),
       .mem_rtn_dst(mem_rtn_dst),
@@ -1192,6 +1200,10 @@ module vh_home #(
       .mem_rtn_last(mem_rtn_last),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_rtn_served(mem_rtn_served),
+      .mem_rtn_rid(mem_rtn_rid),
+      .mem_rtn_rresp(mem_rtn_rresp),
+      .mem_rtn_line(mem_rtn_line),
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
       .mem_trk_rd_done_poison(mem_trk_rd_done_poison),
@@ -1255,6 +1267,10 @@ module vh_home #(
       .mem_rtn_last(mem_rtn_last),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_rtn_served(mem_rtn_served),
+      .mem_rtn_rid(mem_rtn_rid),
+      .mem_rtn_rresp(mem_rtn_rresp),
+      .mem_rtn_line(mem_rtn_line),
       .lld_dbuf_rd_valid(lld_dbuf_rd_valid),
       .lld_dbuf_rd_buf(lld_dbuf_rd_buf),
       .lld_dbuf_rd_beat(lld_dbuf_rd_beat),
