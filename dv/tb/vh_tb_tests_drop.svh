@@ -333,6 +333,7 @@ task late_beat_round(int round, int kind, int lat, bit err, output int late_reco
   clear_log();
   env.apb_write(env.err_cnt_addr(VH_EV_TRK_TIMEOUT), 32'h0);
   env.apb_write(env.err_cnt_addr(VH_EV_AXI_LATE), 32'h0);
+  env.apb_write(env.err_cnt_addr(VH_EV_AXI_RERR), 32'h0);
   env.mem.rd_lat_min = lat;
   env.mem.rd_lat_max = lat;
   if (err) env.mem.rerr[x] = 1;
@@ -379,6 +380,14 @@ task late_beat_round(int round, int kind, int lat, bit err, output int late_reco
 
   read_count(VH_EV_TRK_TIMEOUT, timeouts);
   read_count(VH_EV_AXI_LATE, late);
+
+  // A beat with SLVERR counts AXI_RERR whether it is used or dropped
+  if (err && rd_count(x) == reads + 1) begin
+    int rerr;
+    read_count(VH_EV_AXI_RERR, rerr);
+    expect_that(rerr == 2, $sformatf("%s: two SLVERR beats counted AXI_RERR %0d times", what, rerr
+                ));
+  end
   if (!err && rd_count(x) == reads + 1)
     expect_that(late == lost, $sformatf(
                 "%s: %0d memory beats dropped, %0d counted AXI_LATE", what, lost, late));
@@ -402,21 +411,19 @@ task late_beat_round(int round, int kind, int lat, bit err, output int late_reco
     expect_that(!rlast_seen[info[1]], $sformatf(
                 "%s: two AXI_LATE records with RLAST %0d", what, info[1]));
     rlast_seen[info[1]] = 1;
-    if (records[i].addr_lo != 0)
-      expect_that(records[i].addr_lo == 32'(addr_of(x)) && int'(info[9:4]) == env.mem.last_rid[x],
-                  $sformatf(
-                  "%s: AXI_LATE record with address %h and RID %0d, the read had %h and %0d",
-                  what,
-                  records[i].addr_lo,
-                  info[9:4],
-                  32'(addr_of(
-                      x
-                  )),
-                  env.mem.last_rid[x]
-                  ));
-    else
-      expect_that(info[9:4] == 0, $sformatf(
-                  "%s: AXI_LATE record of the line buffers holds RID %0d", what, info[9:4]));
+    // Every field is the beat's own, whether the memory interface or the line buffers drop it
+    expect_that(records[i].addr_lo == 32'(addr_of(x
+                )) && int'(info[9:4]) == env.mem.last_rid[x] && !info[0], $sformatf(
+                "%s: AXI_LATE record with address %h, RID %0d, served %0d; the read had %h and %0d",
+                what,
+                records[i].addr_lo,
+                info[9:4],
+                info[0],
+                32'(addr_of(
+                    x
+                )),
+                env.mem.last_rid[x]
+                ));
   end
   expect_that(late_records == late, $sformatf(
               "%s: %0d beats counted AXI_LATE, %0d logged", what, late, late_records));
