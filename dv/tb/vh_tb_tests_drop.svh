@@ -9,11 +9,13 @@ typedef struct {
 
 // Log entries of the last read_log, kept here rather than passed by reference
 log_rec_t records[$];
+bit log_overflow;
 
 task read_log();
   bit [31:0] count;
   records.delete();
   env.reg_read(VH_REG_RAS_LOG_CTRL, count);
+  log_overflow = count[8];
   for (int i = 0; i < 8 && i < int'(count[3:0]); i++) begin
     log_rec_t r;
     env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i), r.info);
@@ -341,7 +343,7 @@ task late_beat_round(int round, int kind, int lat, bit err, output int late_reco
 
   // LLC hits use up the DAT credits that the slice holds
   if (kind == 1) begin
-    env.mesh.hold_until[OUT_DAT] = env.now + 200;
+    env.mesh.hold_until[OUT_DAT] = env.now + 120;
     for (int i = 0; i < 8; i++)
     filler.push_back(nd[32+i].read_nosnp(addr_of(env.line_at(580 + i, 50)), VH_SIZE_LINE));
     env.cycles(40);
@@ -391,8 +393,9 @@ task late_beat_round(int round, int kind, int lat, bit err, output int late_reco
   if (!err && rd_count(x) == reads + 1)
     expect_that(late == lost, $sformatf(
                 "%s: %0d memory beats dropped, %0d counted AXI_LATE", what, lost, late));
-  expect_that(late == 0 || timeouts == 1, $sformatf(
-              "%s: %0d beats counted AXI_LATE after %0d tracker timeouts", what, late, timeouts));
+  // While the zero CompData waits for DAT credit the CompAck wait can time out again
+  expect_that(late == 0 || timeouts >= 1, $sformatf(
+              "%s: %0d beats counted AXI_LATE without a tracker timeout", what, late));
 
   // One record per dropped beat, naming the read and the beat
   read_log();
@@ -425,7 +428,7 @@ task late_beat_round(int round, int kind, int lat, bit err, output int late_reco
                 env.mem.last_rid[x]
                 ));
   end
-  expect_that(late_records == late, $sformatf(
+  expect_that(late_records == late || (log_overflow && late_records < late), $sformatf(
               "%s: %0d beats counted AXI_LATE, %0d logged", what, late, late_records));
 endtask
 
