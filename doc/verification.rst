@@ -402,6 +402,19 @@ Error, robustness and target tests
        sharer upgrades. It must be granted UD. The restore pass then leaves the LLC alone,
        the core's writeback puts the line into the LLC dirty, and a later read gets the
        core's data unpoisoned. ``AXI_BERR`` and ``UNCONTAINED`` are each counted once
+   * - ``lld_ue_scrub_demand``
+     - Uncorrectable chunks in two LLC lines, one found by the scrubber and one by a demand
+       read at every cycle offset around it, and a demand read of the scrubbed line itself.
+       Each chunk is counted and logged once, and a dirty line keeps it poisoned with good
+       check bits
+   * - ``axi_late_detached``, ``axi_late_rresp``
+     - Reads swept across a short tracker timeout, one at a time. Every memory beat that
+       reaches neither the requester nor the line is counted and logged ``AXI_LATE`` once
+       with its own line, tracker, RID, RRESP and RLAST
+   * - ``bi_storm_min_timeout``, ``bi_storm_reset_timeout``
+     - Misses that keep evicting lines of one full SF set whose holders are silent or slow,
+       at the smallest ``BI_TIMEOUT`` and at its reset value. Every read completes, the set
+       settles once the cores answer again, and no tracker stays busy
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
