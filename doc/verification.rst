@@ -203,7 +203,8 @@ Error, robustness and target tests
        the others run well-formed traffic. Every injection is counted once in its class,
        well-formed traffic completes with correct data, and at drain the tracker-busy
        counter stands still and 64 fresh requests are accepted without RetryAck. The
-       second test puts every node in QoS class 0
+       ``GRANT_RECLAIM`` count must match the reference monitor's count of grants left
+       unused. The second test puts every node in QoS class 0
    * - ``axi_rerr``
      - SLVERR and DECERR on R deliver poison
    * - ``axi_berr_victim``
