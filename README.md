@@ -164,8 +164,9 @@ detail.
 - In the line buffers, ALU writes wait while a memory return is queued, and of several
   stale beats dropped while strays arrive every cycle only the first is logged (all are
   counted).
-- A streamed read whose tracker timeout fires between its two CompData beats sends beat 0
-  twice and no beat 1 (`axi_late_detached`, `axi_late_rresp`).
+- When the tracker timeout closes a memory read while its beats stream out, the slice
+  still sends the zero CompData of the close, so the requester gets beat 0 twice, or a third
+  beat after both (`axi_late_detached`, `axi_late_rresp`).
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
   worst such read).
