@@ -403,7 +403,8 @@ Like the rows above, they have not had an independent review. The results are th
      - double count
      - Write-backs wait in a four-entry queue, and no demand read starts while it holds an
        entry. A beat read while a write-back of it is still to be written reports nothing.
-     - ``unit_lld``: passes
+     - ``unit_lld``: passes. ``lld_ue_scrub_demand``, which counted the chunk of a dirty line
+       twice before the fix: passes
    * - C15
      - A tracker times out while both beats of its memory read wait in the return queue for
        the egress. The queue drops them at its head and nothing is logged, although the
@@ -450,5 +451,5 @@ Like the rows above, they have not had an independent review. The results are th
        ``BI_TIMEOUT`` stores 3, so a job lasts at least two full ticks. The storm stays
        possible when a SnpResp comes later than (B - 1) x D cycles after the job start.
      - ``unit_regs``, ``unit_sf``, ``bi_lost_response``: all pass. ``bi_storm_min_timeout``
-       and ``bi_storm_reset_timeout`` fail on the reuse of an entry's generation (known
-       issues)
+       and ``bi_storm_reset_timeout`` (silent and slow cores, 256-cycle tick), which tripped
+       the SF assertion ``a_req_held`` before the fix of the reinstall pick: both pass
