@@ -38,8 +38,8 @@ Units
        owns the tracker free list
    * - Transaction tracker
      - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_wait``,
-       ``vh_trk_timer``, ``vh_trk_field``, ``vh_trk_send``, ``vh_trk_pin``, ``vh_dir_dec``,
-       ``vh_dir_req``
+       ``vh_trk_timer``, ``vh_trk_field``, ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``,
+       ``vh_dir_dec``, ``vh_dir_req``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table, waits, timeouts and completions
    * - Snoop filter

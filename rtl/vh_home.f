@@ -51,6 +51,7 @@ rtl/trk/vh_trk_timer.v
 rtl/trk/vh_trk_wait.v
 rtl/trk/vh_trk_field.v
 rtl/trk/vh_trk_seq.v
+rtl/trk/vh_trk_pend.v
 rtl/trk/vh_trk_send.v
 rtl/trk/vh_trk_pin.v
 rtl/vh_home.v

@@ -72,7 +72,7 @@ bind vh_trk_seq vh_trk_seq_chk u_vh_trk_seq_chk (
     .e_rsp_pend(e_rsp_pend),
     .e_rsp_end(e_rsp_end),
     .e_arm_req(e_arm_req),
-    .e_close_req(e_close_req),
+    .e_close_req(u_pend.e_close_req),
     .e_hdr_rewrite(e_hdr_rewrite),
     .e_tmo_pend(e_tmo_pend),
     .trk_dbuf_arm_valid(trk_dbuf_arm_valid),

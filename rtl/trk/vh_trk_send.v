@@ -1,6 +1,7 @@
 // Tracker sends: one round-robin pick per cycle for each kind of send, and the outbound
-// registers. The entry table in vh_trk_seq raises the requests and clears them on the picks
-// that come back. Header and arm commands from the P3 decision go ahead of the picked ones.
+// registers. The entry table raises the requests through vh_trk_pend and clears them on the
+// picks that come back. Header and arm commands from the P3 decision go ahead of the picked
+// ones.
 `include "vh_widths.vh"
 
 module vh_trk_send (

@@ -1,7 +1,7 @@
-// Tracker entries: progress through the passes, pending sends and the results kept for later
-// passes. The directory decision sets an entry's next pass and its sends at the end of P3,
-// vh_trk_wait follows what the entry still waits for, and the send picks clear what has gone
-// out. An entry frees once it needs no pass, waits for nothing and has nothing left to send.
+// Tracker entries: progress through the passes and the results kept for later passes.
+// The directory decision sets an entry's next pass at the end of P3, vh_trk_wait follows what
+// the entry still waits for, and vh_trk_pend holds what it still has to send. An entry frees
+// once it needs no pass, waits for nothing and has nothing left to send.
 `include "vh_widths.vh"
 
 module vh_trk_seq #(
@@ -211,9 +211,6 @@ module vh_trk_seq #(
   localparam [1:0] STEP_LOOKUP = 2'd0;
   localparam [1:0] STEP_FINAL = 2'd2;
   localparam [1:0] STEP_REFETCH = 2'd3;
-  localparam [1:0] ARM_NONE = 2'd0;
-  localparam [1:0] ARM_WR_LINE = 2'd1;
-  localparam [1:0] ARM_WR_OPND = 2'd2;
   localparam [4:0] PARK_WAIT = 5'd31;
 
   // Progress
@@ -241,28 +238,18 @@ module vh_trk_seq #(
   wire [N-1:0] e_wait_rsp_sent;
 
   // Pending sends
-  reg [N-1:0] e_amo_pend;
-  reg [N-1:0] e_cdat_pend;
-  reg [N-1:0] e_cdat_src;
-  reg [N-1:0] e_cdat_poison;
-  reg [N-1:0] e_rsp_pend;
-  reg [N-1:0] e_rsp_end;
-  reg [3:0] e_rsp_opc[0:N-1];
-  reg [2:0] e_rsp_resp[0:N-1];
-  reg [1:0] e_rsp_err[0:N-1];
-  reg [N-1:0] e_arm_req;
-  reg [1:0] e_arm_kind[0:N-1];
-  reg [N-1:0] e_close_req;
-  reg [N-1:0] e_hdr_rewrite;
-  reg [2:0] e_hdr_resp[0:N-1];
-  reg [1:0] e_hdr_err[0:N-1];
+  wire [N-1:0] e_amo_pend;
+  wire [N-1:0] e_cdat_pend;
+  wire [N-1:0] e_rsp_pend;
+  wire [N-1:0] e_rsp_end;
+  wire [N-1:0] e_arm_req;
+  wire [N-1:0] e_hdr_rewrite;
 
   // Results kept for later passes
   reg [N-1:0] e_data_invalid;
   reg [N-1:0] e_data_missing;
   reg [N-1:0] e_read_missing;
   reg [N-1:0] e_amo_wrote;
-  reg [N-1:0] e_wr_err;
 
   // Timeout
   wire [N-1:0] e_tmo_pend;
@@ -278,7 +265,6 @@ module vh_trk_seq #(
   reg [N-1:0] wait_ready;
   reg [N-1:0] handoff_ready;
   reg [N-1:0] amo_cand;
-  reg [N-1:0] rsp_cand;
   reg [N-1:0] free_cand;
   reg [N-1:0] leave_cand;
   integer i;
@@ -310,7 +296,6 @@ module vh_trk_seq #(
           !e_arm_req[i];
       amo_cand[i] = e_valid[i] && e_amo_pend[i] && !blocked_now[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !e_tmo_pend[i];
-      rsp_cand[i] = e_rsp_pend[i] && !e_arm_req[i];
       free_cand[i] = e_valid[i] && e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !blocked[i] && !wr_now[i] && !e_wait_ack[i] && !e_wait_sent[i] &&
           !e_amo_pend[i] && !e_cdat_pend[i] && !e_rsp_pend[i] && !e_rsp_end[i] &&
@@ -352,38 +337,18 @@ module vh_trk_seq #(
   wire [     5:0] free_pick;
   wire            rsp_load;
   wire [     5:0] rsp_pick;
-  wire            dat_load;
-  wire [     5:0] dat_pick;
   wire            amo_any;
   wire [     5:0] amo_pick;
   wire            amo_skip;
-  wire            arm_take;
-  wire [     5:0] arm_pick;
-  wire            rewrite_take;
-  wire [     5:0] rewrite_pick;
   wire            tmo_any;
   wire [     5:0] tmo_pick;
-  wire            close_any;
-  wire [     5:0] close_pick;
 
   wire [64*2-1:0] ent_gen_flat;
-  wire [64*4-1:0] ent_rsp_opc_flat;
-  wire [64*3-1:0] ent_rsp_resp_flat;
-  wire [64*2-1:0] ent_rsp_err_flat;
-  wire [64*3-1:0] ent_hdr_resp_flat;
-  wire [64*2-1:0] ent_hdr_err_flat;
-  wire [64*2-1:0] ent_arm_kind_flat;
 
   genvar gi;
   generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_send_flat
-      assign ent_gen_flat[gi*2+:2]      = e_gen[gi];
-      assign ent_rsp_opc_flat[gi*4+:4]  = e_rsp_opc[gi];
-      assign ent_rsp_resp_flat[gi*3+:3] = e_rsp_resp[gi];
-      assign ent_rsp_err_flat[gi*2+:2]  = e_rsp_err[gi];
-      assign ent_hdr_resp_flat[gi*3+:3] = e_hdr_resp[gi];
-      assign ent_hdr_err_flat[gi*2+:2]  = e_hdr_err[gi];
-      assign ent_arm_kind_flat[gi*2+:2] = e_arm_kind[gi];
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_gen_flat
+      assign ent_gen_flat[gi*2+:2] = e_gen[gi];
     end
   endgenerate
 
@@ -523,18 +488,18 @@ module vh_trk_seq #(
       .ent_p2_snoop_lost(ent_p2_snoop_lost)
   );
 
-  vh_trk_send u_send (
+  vh_trk_pend u_pend (
       .clk(clk),
       .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
+      .alloc_data(alloc_wns || alloc_amo),
+      .alloc_atomic(alloc_amo),
+      .ent_live(e_valid),
       .send_free_req(free_cand),
       .send_leave_req(leave_cand),
-      .send_rsp_req(rsp_cand),
-      .send_dat_req(e_cdat_pend | amo_now),
       .send_amo_req(amo_cand),
-      .send_arm_req(e_arm_req),
-      .send_rewrite_req(e_hdr_rewrite),
       .send_timeout_req(e_tmo_pend & ~answered),
-      .send_close_req(e_close_req & ~e_arm_req),
       .handoff_valid(handoff_valid),
       .handoff_idx(handoff_idx),
       .ent_src_flat(ent_src_flat),
@@ -543,51 +508,70 @@ module vh_trk_seq #(
       .ent_opc_flat(ent_opc_flat),
       .ent_size_flat(ent_size_flat),
       .ent_offset_flat(ent_offset_flat),
-      .ent_rsp_opc_flat(ent_rsp_opc_flat),
-      .ent_rsp_resp_flat(ent_rsp_resp_flat),
-      .ent_rsp_err_flat(ent_rsp_err_flat),
-      .ent_hdr_resp_flat(ent_hdr_resp_flat),
-      .ent_hdr_err_flat(ent_hdr_err_flat),
-      .ent_arm_kind_flat(ent_arm_kind_flat),
-      .ent_cdat_src(e_cdat_src),
-      .ent_cdat_poison(e_cdat_poison),
       .ent_amo_now(amo_now),
       .ent_read_missing(e_read_missing),
-      .ent_memory_read(e_wait_rd & e_rd_mem),
-      .ent_wait_snoop(e_wait_snp),
-      .ent_live(e_valid),
-      .alloc_valid(alloc_valid),
-      .alloc_idx(alloc_idx),
-      .update_valid(upd_valid),
-      .update_replay(upd_replay),
-      .update_idx(upd_idx),
-      .decision_arm_snoop(dec_p3_arm_snoop),
-      .decision_arm_write(dec_p3_arm_write),
-      .decision_arm_node(dec_p3_arm_node),
-      .decision_header_valid(dec_p3_header_valid),
-      .decision_header_resp(dec_p3_header_state),
-      .decision_header_err(dec_p3_header_error),
+      .ent_wait_snp(e_wait_snp),
+      .ent_dat_wait(e_dat_wait),
+      .ent_closing(e_closing),
+      .ent_wait_rd(e_wait_rd),
+      .ent_rd_mem(e_rd_mem),
+      .ent_rd_buf(e_rd_buf),
+      .ent_wait_wr(e_wait_wr),
+      .ent_wr_mem(e_wr_mem),
+      .ent_wait_amo(e_wait_amo),
+      .ent_blocked(blocked),
+      .upd_valid(upd_valid),
+      .upd_idx(upd_idx),
+      .upd_replay(upd_replay),
+      .dec_p3_atomic(dec_p3_atomic),
+      .dec_p3_comp_data(dec_p3_comp_data),
+      .dec_p3_comp_data_source(dec_p3_comp_data_source),
+      .dec_p3_comp_data_poison(dec_p3_comp_data_poison),
+      .dec_p3_response(dec_p3_response),
+      .dec_p3_response_end(dec_p3_response_end),
+      .dec_p3_response_opcode(dec_p3_response_opcode),
+      .dec_p3_response_state(dec_p3_response_state),
+      .dec_p3_response_error(dec_p3_response_error),
+      .dec_p3_arm_snoop(dec_p3_arm_snoop),
+      .dec_p3_arm_write(dec_p3_arm_write),
+      .dec_p3_arm_node(dec_p3_arm_node),
+      .dec_p3_header_valid(dec_p3_header_valid),
+      .dec_p3_header_state(dec_p3_header_state),
+      .dec_p3_header_error(dec_p3_header_error),
+      .snp_trk_done_valid(snp_trk_done_valid),
+      .snp_trk_done_trk(snp_trk_done_trk),
+      .snp_trk_done_dhome(snp_trk_done_dhome),
+      .dbuf_trk_done_valid(dbuf_trk_done_valid),
+      .dbuf_trk_done_trk(dbuf_trk_done_trk),
+      .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
+      .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
+      .mem_trk_wr_done_err(mem_trk_wr_done_err),
+      .mem_trk_rd_dirty_valid(mem_trk_rd_dirty_valid),
+      .mem_trk_rd_dirty_trk(mem_trk_rd_dirty_trk),
+      .amo_trk_done_valid(amo_trk_done_valid),
+      .amo_trk_done_trk(amo_trk_done_trk),
       .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
       .cmp_trk_dat_ready(cmp_trk_dat_ready),
+      .ent_amo_pend(e_amo_pend),
+      .ent_cdat_pend(e_cdat_pend),
+      .ent_rsp_pend(e_rsp_pend),
+      .ent_rsp_end(e_rsp_end),
+      .ent_arm_req(e_arm_req),
+      .ent_hdr_rewrite(e_hdr_rewrite),
       .free_valid(free_any),
       .free_idx(free_pick),
       .leave_valid(leave_valid),
       .leave_idx(leave_idx),
       .rsp_load(rsp_load),
       .rsp_pick(rsp_pick),
-      .dat_load(dat_load),
-      .dat_pick(dat_pick),
       .amo_valid(amo_any),
       .amo_pick(amo_pick),
       .amo_skip(amo_skip),
-      .arm_take(arm_take),
-      .arm_pick(arm_pick),
-      .rewrite_take(rewrite_take),
-      .rewrite_pick(rewrite_pick),
       .timeout_valid(tmo_any),
       .timeout_pick(tmo_pick),
-      .close_valid(close_any),
-      .close_pick(close_pick),
+      .view_idx(view_idx),
+      .ent_p2_header_state(ent_p2_header_state),
+      .ent_p2_header_error(ent_p2_header_error),
       .trk_arb_free_valid(trk_arb_free_valid),
       .trk_arb_free_idx(trk_arb_free_idx),
       .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
@@ -640,36 +624,20 @@ module vh_trk_seq #(
       e_need_pass <= {N{1'b0}};
       e_in_pipe <= {N{1'b0}};
       e_released <= {N{1'b0}};
-      e_amo_pend <= {N{1'b0}};
-      e_cdat_pend <= {N{1'b0}};
-      e_cdat_src <= {N{1'b0}};
-      e_cdat_poison <= {N{1'b0}};
-      e_rsp_pend <= {N{1'b0}};
-      e_rsp_end <= {N{1'b0}};
-      e_arm_req <= {N{1'b0}};
-      e_close_req <= {N{1'b0}};
-      e_hdr_rewrite <= {N{1'b0}};
       e_data_invalid <= {N{1'b0}};
       e_data_missing <= {N{1'b0}};
       e_read_missing <= {N{1'b0}};
       e_amo_wrote <= {N{1'b0}};
-      e_wr_err <= {N{1'b0}};
       for (e = 0; e < N; e = e + 1) begin
         e_gen[e] <= 2'd0;
         e_step[e] <= STEP_LOOKUP;
         e_backoff[e] <= 5'd0;
         e_replay_cnt[e] <= 2'd0;
-        e_rsp_opc[e] <= VH_RSP_COMP;
-        e_rsp_resp[e] <= VH_ST_I;
-        e_rsp_err[e] <= VH_ERR_OK;
-        e_arm_kind[e] <= ARM_NONE;
-        e_hdr_resp[e] <= VH_ST_I;
-        e_hdr_err[e] <= VH_ERR_OK;
       end
     end else begin
       for (e = 0; e < N; e = e + 1) begin
         if (alloc_valid && (alloc_idx == e[5:0])) begin
-          // New transaction. I/O writes and atomics send their DBID and arm their WrData.
+          // New transaction
           e_valid[e] <= 1'b1;
           e_step[e] <= STEP_LOOKUP;
           e_need_pass[e] <= !alloc_byp;
@@ -677,24 +645,10 @@ module vh_trk_seq #(
           e_released[e] <= 1'b0;
           e_backoff[e] <= 5'd0;
           e_replay_cnt[e] <= 2'd0;
-          e_close_req[e] <= 1'b0;
-          e_amo_pend[e] <= 1'b0;
-          e_cdat_pend[e] <= 1'b0;
-          e_rsp_pend[e] <= alloc_wns || alloc_amo;
-          e_rsp_end[e] <= 1'b0;
-          e_rsp_opc[e] <= alloc_amo ? VH_RSP_DBID : VH_RSP_COMP_DBID;
-          e_rsp_resp[e] <= VH_ST_I;
-          e_rsp_err[e] <= VH_ERR_OK;
-          e_arm_req[e] <= alloc_wns || alloc_amo;
-          e_arm_kind[e] <= alloc_amo ? ARM_WR_OPND : ARM_WR_LINE;
-          e_hdr_rewrite[e] <= 1'b0;
-          e_hdr_resp[e] <= VH_ST_I;
-          e_hdr_err[e] <= VH_ERR_OK;
           e_data_invalid[e] <= 1'b0;
           e_data_missing[e] <= 1'b0;
           e_read_missing[e] <= 1'b0;
           e_amo_wrote[e] <= 1'b0;
-          e_wr_err[e] <= 1'b0;
         end else if (e_valid[e]) begin
           if (issue_valid && (issue_idx == e[5:0])) begin
             e_in_pipe[e]   <= 1'b1;
@@ -721,99 +675,34 @@ module vh_trk_seq #(
               e_replay_cnt[e] <= 2'd0;
               e_step[e] <= dec_p3_step;
               e_need_pass[e] <= dec_p3_pass;
-              if (dec_p3_atomic) e_amo_pend[e] <= 1'b1;
-              if (dec_p3_comp_data) begin
-                e_cdat_pend[e] <= 1'b1;
-                e_cdat_src[e] <= dec_p3_comp_data_source;
-                e_cdat_poison[e] <= dec_p3_comp_data_poison;
-              end
-              if (dec_p3_response || dec_p3_response_end) begin
-                e_rsp_pend[e] <= dec_p3_response;
-                e_rsp_end[e]  <= dec_p3_response_end;
-                e_rsp_opc[e]  <= dec_p3_response_opcode;
-                e_rsp_resp[e] <= dec_p3_response_state;
-                e_rsp_err[e]  <= dec_p3_response_error;
-              end
-              if (dec_p3_header_valid) begin
-                e_hdr_resp[e] <= dec_p3_header_state;
-                e_hdr_err[e]  <= dec_p3_header_error;
-              end
             end
           end
 
           // Answers
-          if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && e_wait_snp[e] &&
-              e_dat_wait[e] && !e_closing[e] && !snp_trk_done_dhome) begin
-            e_arm_req[e]  <= 1'b1;
-            e_arm_kind[e] <= ARM_NONE;
-          end
-          if (dbuf_trk_done_valid && (dbuf_trk_done_trk == e[5:0]) && e_dat_wait[e]) begin
-            e_close_req[e] <= 1'b0;
+          if (dbuf_trk_done_valid && (dbuf_trk_done_trk == e[5:0]) && e_dat_wait[e])
             e_data_invalid[e] <= dbuf_trk_done_inval;
-          end
           if (lld_trk_rd_done_valid && (lld_trk_rd_done_trk == e[5:0]) && e_wait_rd[e] &&
               !e_rd_mem[e] && lld_trk_rd_done_refetch) begin
             e_need_pass[e] <= 1'b1;
             e_step[e] <= STEP_REFETCH;
           end
-          if (mem_trk_wr_done_valid && (mem_trk_wr_done_trk == e[5:0]) && e_wait_wr[e] &&
-              e_wr_mem[e] && mem_trk_wr_done_err)
-            e_wr_err[e] <= 1'b1;
           if (amo_trk_done_valid && (amo_trk_done_trk == e[5:0]) && e_wait_amo[e]) begin
             e_amo_wrote[e] <= amo_trk_done_wrote;
-            e_cdat_pend[e] <= 1'b1;
-            e_cdat_src[e] <= 1'b1;
-            e_cdat_poison[e] <= 1'b0;
             e_need_pass[e] <= !(issue_valid && (issue_idx == e[5:0]));
             e_step[e] <= STEP_FINAL;
           end
-          if (mem_trk_rd_dirty_valid && (mem_trk_rd_dirty_trk == e[5:0]) &&
-              (e_hdr_resp[e] == VH_ST_UC)) begin
-            e_hdr_rewrite[e] <= 1'b1;
-            e_hdr_resp[e] <= VH_ST_UD;
-          end
 
-          // A completion held for a memory write goes out once the write is done
-          if (e_rsp_end[e] && !e_wait_wr[e] && !blocked[e]) begin
-            e_rsp_end[e]  <= 1'b0;
-            e_rsp_pend[e] <= 1'b1;
-            if (e_wr_err[e]) e_rsp_err[e] <= VH_ERR_DERR;
-          end
-
-          // Sends
-          if (rsp_load && (rsp_pick == e[5:0])) e_rsp_pend[e] <= 1'b0;
-          if (dat_load && (dat_pick == e[5:0])) e_cdat_pend[e] <= 1'b0;
-          if (arm_take && (arm_pick == e[5:0])) e_arm_req[e] <= 1'b0;
-          if (close_any && (close_pick == e[5:0])) e_close_req[e] <= 1'b0;
-          if (rewrite_take && (rewrite_pick == e[5:0])) e_hdr_rewrite[e] <= 1'b0;
-          if (amo_any && (amo_pick == e[5:0])) begin
-            e_amo_pend[e] <= 1'b0;
-            if (amo_skip) begin
-              // The line never came, so the old value goes back poisoned and nothing is written
-              e_cdat_pend[e] <= 1'b1;
-              e_cdat_src[e] <= 1'b1;
-              e_cdat_poison[e] <= 1'b1;
-              e_need_pass[e] <= 1'b1;
-              e_step[e] <= STEP_FINAL;
-            end
+          // An atomic whose line never came skips the ALU, writes nothing and goes to its
+          // final pass
+          if (amo_any && (amo_pick == e[5:0]) && amo_skip) begin
+            e_need_pass[e] <= 1'b1;
+            e_step[e] <= STEP_FINAL;
           end
 
           // Close whatever is outstanding
           if (tmo_any && (tmo_pick == e[5:0])) begin
-            // The buffer fills what never came with poisoned zeros and then reports done, so the
-            // tracker goes on as if the data had arrived
-            if (e_dat_wait[e] && !e_closing[e]) begin
-              e_close_req[e] <= 1'b1;
-              e_data_missing[e] <= 1'b1;
-            end
-            if (e_wait_rd[e] && e_rd_mem[e]) begin
-              e_read_missing[e] <= 1'b1;
-              if (!e_rd_buf[e]) begin
-                e_cdat_pend[e] <= 1'b1;
-                e_cdat_src[e] <= 1'b0;
-                e_cdat_poison[e] <= 1'b1;
-              end
-            end
+            if (e_dat_wait[e] && !e_closing[e]) e_data_missing[e] <= 1'b1;
+            if (e_wait_rd[e] && e_rd_mem[e]) e_read_missing[e] <= 1'b1;
           end
 
           if (leave_valid && (leave_idx == e[5:0])) e_released[e] <= 1'b1;
@@ -856,7 +745,5 @@ module vh_trk_seq #(
   assign ent_p2_data_missing = e_data_missing[view_idx];
   assign ent_p2_read_buffer = e_rd_buf[view_idx];
   assign ent_p2_atomic_wrote = e_amo_wrote[view_idx];
-  assign ent_p2_header_state = e_hdr_resp[view_idx];
-  assign ent_p2_header_error = e_hdr_err[view_idx];
 
 endmodule

@@ -182,10 +182,11 @@ detail.
   replay for a long time. This has not been tested.
 - `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
   arbiter fault that the seed sweep found.
-- `vh_trk` (961 lines), `vh_trk_seq` (862), `vh_dir_req` (698), `vh_mem` (665) and
-  `vh_lld` (611) are past the 600-line size at which a module should be split. Port lists
-  and instance connections are most of the lines of `vh_trk` and `vh_trk_seq`, which
-  now leaves the entry waits, the CompAck match and the timeout count to `vh_trk_wait`.
+- `vh_trk` (961 lines), `vh_trk_seq` (749, of which 547 follow the port list), `vh_dir_req`
+  (698), `vh_mem` (665) and `vh_lld` (611) are past the 600-line size at which a module
+  should be split. Port lists and instance connections are most of the lines of `vh_trk`
+  and `vh_trk_seq`, which now leaves the entry waits, the CompAck match and the timeout
+  count to `vh_trk_wait` and the pending sends to `vh_trk_pend`.
 - The atomic chain step measures 23 cycles at the ports, which the completion bound uses,
   and the architecture document still gives the 20-cycle budget of the plan.
 - The message model takes 295 s of its 300-second limit in `make model JOBS=2` while other
