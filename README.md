@@ -183,8 +183,9 @@ detail.
 - `malformed_mix` reads the `GRANT_RECLAIM` count, and the reference monitor checks it
   against the grants it saw go unused. Whether that catches the arbiter fault that the seed
   sweep found has not been tried on a copy of the tree with the fault.
-- `vh_trk` (964 lines) and `vh_trk_seq` (916) are past the 600-line size at which a module
-  should be split. Port lists and instance connections are most of their lines.
+- `vh_trk` (964 lines) and `vh_trk_seq` (749, of which 547 follow the port list) are past
+  the 600-line size at which a module should be split. Port lists and instance connections
+  are most of their lines.
 - The atomic chain step measures 23 cycles at the ports, which the completion bound uses,
   and the architecture document still gives the 20-cycle budget of the plan.
 - `make model JOBS=2` fails: the message model was stopped at its 300-second limit at a load
