@@ -37,9 +37,9 @@ Units
      - Accept or retry, QoS shares, pending grants, PCrdGrant order, prefetch decline;
        owns the tracker free list
    * - Transaction tracker
-     - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_timer``,
-       ``vh_trk_field``, ``vh_trk_send``, ``vh_trk_pin``, ``vh_dir_dec``, ``vh_dir_req``,
-       ``vh_dir_io``
+     - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_wait``,
+       ``vh_trk_timer``, ``vh_trk_field``, ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``,
+       ``vh_dir_dec``, ``vh_dir_req``, ``vh_dir_io``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table, waits, timeouts and completions
    * - Snoop filter
@@ -59,11 +59,12 @@ Units
      - ``vh_excl``
      - One monitor per requester
    * - LLC data
-     - ``vh_lld``, ``vh_lld_rtn``, ``vh_lld_scrub``
+     - ``vh_lld``, ``vh_lld_rtn``, ``vh_lld_scrub``, ``vh_lld_fill``
      - Four one-port banks, SECDED per 64-bit chunk, per-bank queues, one shared return
        bus, the data part of scrub passes
    * - Memory interface
-     - ``vh_mem``, ``vh_mem_wq``, ``vh_mem_wd``, ``vh_mem_rtn``, ``vh_mem_ev``, ``vh_mem_axi_addr``
+     - ``vh_mem``, ``vh_mem_wq``, ``vh_mem_wd``, ``vh_mem_rtn``, ``vh_mem_ev``, ``vh_mem_axi_addr``,
+       ``vh_mem_serve``, ``vh_mem_slots``, ``vh_mem_rows``
      - 48 AXI read slots, 32-line write queue, read-after-write and write-after-write
        holds, memory-to-requester streaming, AXI errors to poison, return queue. Read
        addresses are kept in 128-row RAMs shared by waiting requests and read slots
@@ -294,15 +295,22 @@ copy per group of eight macro rows, so that a flop drives the macro pins. This a
 cycle to every bank access but not to the bank occupancy.
 
 A read that corrects a single-bit error writes the corrected beat back to its bank. The
-write-back waits in a one-entry register for a cycle in which no read or fill uses the
-bank, so it never delays either. A fill of the same row decided after the read holds newer
-data, so the write-back is dropped when such a fill is seen. A beat of a dirty line with an
-uncorrectable chunk is written back the same way, with that chunk's poison bit set and
-fresh check bits, so the error turns into poison once and later reads find nothing to
-report. A beat of a clean line with an uncorrectable chunk is not written back, because the
-rewrite would hide the error, and the tracker refetches the line instead. A second
-write-back that finds the register still full is dropped, and its row is handled by the
-next read.
+write-back waits in a four-entry queue for a cycle in which no read or fill uses the bank.
+A fill of the same row decided after the read holds newer data, so a queued write-back is
+marked stale when such a fill is seen and leaves the queue without writing. A beat of a
+dirty line with an uncorrectable chunk is written back the same way, with that chunk's
+poison bit set and fresh check bits, so the error turns into poison once and later reads
+find nothing to report. A beat of a clean line with an uncorrectable chunk is not written
+back, because the rewrite would hide the error, and the tracker refetches the line instead.
+
+The read stages cannot stall, so the queue is kept from overflowing at the source. No
+demand read starts while the queue holds an entry or stage D holds a beat that will enter
+it. When a read does start, at most the two beats in stages B and A and the two beats of
+the new line can still need an entry, which four entries cover. With no read starting, the
+head of the queue waits only for beat 1 of the last read, a fill write or a scrub access
+on its bank, so the queue drains within a few cycles (an assertion checks 16). A read
+that finds no error never meets the hold, so the idle latency and the read bandwidth are
+unchanged, and a burst of errors costs a few start cycles each.
 
 A clean line with an uncorrectable chunk stays in the array until the refetch pass or the
 scrubber's drop pass invalidates it, so the scrubber and a demand read can both meet it.
@@ -349,6 +357,16 @@ memory interface, and the buffer marks every beat not yet taken in as fill data 
 chunk poisoned, so the writer's bytes still win over it. A memory beat for a read that is no
 longer expected is dropped and logged (``AXI_LATE``). A buffer close from the tracker covers
 an outstanding memory read in the same way.
+
+The memory interface drops the beats of a detached read in two places. A beat that R
+delivers after the detach never enters the return queue, and a beat already waiting in
+the queue is marked and leaves at the head without being sent. Either way the beat is
+logged with its own line, tracker, RID, RRESP and RLAST. A queue entry carries its RID and
+RRESP from R, and its line from the event copy of the address rows, which is read in the
+cycle after the beat is taken, so an entry pushed in the last cycle takes its line from that
+read. RREADY is low in a cycle in which the queue drops a beat, so the two drop points never
+report in the same cycle. The same fields travel with every beat on the return bus, so a
+beat that the line buffers drop is logged with them too.
 
 The atomic ALU is a pipeline that starts one operation per cycle. A pending operation is
 picked in round-robin order and its fields are read from a small RAM, the target beat and
@@ -473,8 +491,11 @@ the chain, so its step is one lookup pass, one LLC read, the two-stage ALU and t
 pass, and it ends when the CompData beat with the old value has left for egress. The
 tracker asks for that CompData in the cycle the ALU reports done, so the beat usually
 leaves a cycle or two after the final pass. Each step, from one tracker handing the line on
-to its successor doing the same with the line in the LLC and no sharers, must take at most
-20 cycles, and a chain is at most 64 deep (1,280 cycles). Declined requests are granted in the
+to its successor doing the same with the line in the LLC and no sharers, was budgeted at
+20 cycles, and a chain is at most 64 deep (1,280 cycles). The step measures 23 cycles at the
+ports in ``atomic_contention_1``, ``_2`` and ``_4`` (``make test``), because the CompData
+leaves a few cycles after the final pass, so a full chain takes 64 x 23 = 1,472 cycles.
+The completion bound uses the measured step. Declined requests are granted in the
 order they were declined, so a core's later retried requests do not fall behind every
 other core's.
 

@@ -330,7 +330,8 @@ Like the rows above, they have not had an independent review. The results are th
      - A write of 0 to ``QOS_AGING`` stores 1, and a write below 0x100 to
        ``GRANT_RECLAIM`` stores 0x100. A class owed a grant sees at most ``QOS_AGING`` + 3
        grants to other classes, which a bound assertion checks.
-     - ``qos_aging_zero``, ``qos_aging_zero_load``, ``unit_regs``, ``unit_arb``: all pass
+     - ``qos_aging_zero``, ``qos_aging_zero_load``, ``unit_regs``, ``unit_arb``, and the
+       ``vh_arb`` proof for every fixed setting of the shares and ``QOS_AGING``: all pass
    * - C7
      - With 32 cores reading LLC hits at the egress limit, the scrubber's data reads find no
        free bank cycle and the walk stops.
@@ -380,9 +381,47 @@ Like the rows above, they have not had an independent review. The results are th
      - lost write
      - While a write of the line is in the write queue, a grant that makes a core the owner
        is UD unless its data is read from memory.
-     - message model, ``berr_upgrade_owner_dirty``, ``unit_trk``: run on their own, not
-       yet in a CI run
+     - message model, ``berr_upgrade_owner_dirty``, ``berr_uc_silent_drop`` (seeds 1 to 4,
+       of which 1, 2 and 4 failed before the fix), ``unit_trk``: run outside CI, the
+       top-level tests pass in a run of the whole top-level list
    * - C13
+     - Two victim writes of different lines fail, and the restore pass of the first is
+       replayed. If the second restore passed P3 meanwhile, the tracker's one held-restore
+       line would follow it, and a read of the first line could be granted from memory
+       before the first restore ran.
+     - stale data
+     - No change. P0 takes a restore pass from the write queue only after the previous one
+       has passed P3 without a replay, so one restore is in flight at a time. The tracker
+       checker asserts it (``a_restore_single``).
+     - ``berr_two_restores`` and every top-level test with the checker bound: run on their
+       own, not yet in a CI run
+   * - C14
+     - A demand read finds bad beats in a dirty line while its bank is busy with the next
+       reads. The write-back register is still full, so the second write-back is dropped,
+       and a later read counts and logs the same error again. A read of a beat whose
+       write-back has not yet reached the bank also reports the error a second time.
+     - double count
+     - Write-backs wait in a four-entry queue, and no demand read starts while it holds an
+       entry. A beat read while a write-back of it is still to be written reports nothing.
+     - ``unit_lld``: passes. ``lld_ue_scrub_demand``, which counted the chunk of a dirty line
+       twice before the fix: passes
+   * - C15
+     - A tracker times out while both beats of its memory read wait in the return queue for
+       the egress. The queue drops them at its head and nothing is logged, although the
+       specification logs every late beat.
+     - unlogged drop
+     - A beat dropped from the return queue is logged ``AXI_LATE`` with its own line,
+       tracker, RID, RRESP and RLAST, and RREADY is low in that cycle. A beat that R
+       delivers after the timeout is logged on its own too, not only at RLAST.
+     - ``unit_mem``: passes
+   * - C16
+     - A memory beat that the line buffers drop is logged with address, RID and RRESP 0,
+       so an error response on it is lost from the record.
+     - incomplete record
+     - The memory return carries the line, RID, RRESP and a served flag of every beat, and
+       the line buffers log them.
+     - ``unit_dbuf``: passes
+   * - C17
      - The dirty owner of a line never answers the SnpCleanShared of an I/O agent. The
        tracker timeout closes the request with Comp OK and nothing written, so the agent
        takes memory as current while the only current copy is still in the core.
@@ -390,8 +429,9 @@ Like the rows above, they have not had an independent review. The results are th
      - When the timeout leaves the owner's dirty data unwritten (no answer, or data promised
        home and missing), the CleanShared completes with Comp DERR. Nothing is written, the
        SF entry stays as it was and the timeout is logged ``TRK_TIMEOUT``.
-     - ``clean_shared_owner_timeout``: passes
-   * - C14
+     - ``clean_shared_owner_timeout``, which takes only DERR, with the reference monitor
+       expecting DERR as well: passes in a run of the whole top-level list outside CI
+   * - C18
      - Core 1 answers a back-invalidation with only the first SnpData beat and a SnpResp in
        an undefined state. The line goes into the LLC with chunks 4 to 7 poisoned, but
        nothing reports that the slice made the poison.
@@ -399,8 +439,9 @@ Like the rows above, they have not had an independent review. The results are th
      - A closed line buffer whose dirty line goes into the LLC logs ``UNCONTAINED`` with the
        line address and the entry, after the entry's ``BI_TIMEOUT`` record. Data promised
        home and still missing at the second timeout logs the same record.
-     - ``bi_half_data_uncounted_resp``, ``missing_snoop_data_bi``, ``unit_sf``: all pass
-   * - C15
+     - ``bi_half_data_uncounted_resp`` (one record counted and logged),
+       ``missing_snoop_data_bi``, ``unit_sf``: all pass
+   * - C19
      - With ``BI_TIMEOUT`` at 0 a back-invalidation job could time out a cycle after it
        started, before its snoops had left. In a full set every reinstall then evicts
        another line whose back-invalidation times out too, and requests to the set replay
@@ -410,5 +451,5 @@ Like the rows above, they have not had an independent review. The results are th
        ``BI_TIMEOUT`` stores 3, so a job lasts at least two full ticks. The storm stays
        possible when a SnpResp comes later than (B - 1) x D cycles after the job start.
      - ``unit_regs``, ``unit_sf``, ``bi_lost_response``: all pass. ``bi_storm_min_timeout``
-       and ``bi_storm_reset_timeout`` fail on the reuse of an entry's generation (known
-       issues)
+       and ``bi_storm_reset_timeout`` (silent and slow cores, 256-cycle tick), which tripped
+       the SF assertion ``a_req_held`` before the fix of the reinstall pick: both pass

@@ -1009,9 +1009,10 @@ its poison bit.
    * - LLC data uncorrectable
      - A clean line is dropped and the request reads memory. In a dirty line the bad
        chunks are poisoned and written back with good check bits, by a demand read as by
-       the scrubber, so later readers see the poison and no further error. A bad beat of a
-       clean line is counted and logged once, even when both the scrubber and a demand
-       read find it (see the scrubber below)
+       the scrubber, so later readers see the poison and no further error. Every bad beat
+       is counted and logged once, even when both the scrubber and a demand read find it
+       before it is rewritten or dropped (see the scrubber below). The same holds for a
+       correctable beat
      - ``LLD_UE``
    * - AXI SLVERR or DECERR on R
      - Every chunk of the beat is poisoned
@@ -1069,8 +1070,12 @@ handshake, in AW order and never interleaved. ARUSER is unused. WUSER and RUSER 
 poison bits of the beat. A read or a write to a line with an earlier write still waiting
 for its B response is held until that response, whatever the response. RREADY and BREADY
 are high only while a read or write is outstanding. A B whose ID names no outstanding
-write is dropped. A read whose tracker timed out keeps its slot until RLAST, and its beats
-are dropped and logged (``AXI_LATE``).
+write is dropped. A read whose tracker timed out keeps its slot until RLAST. Each of its
+beats that has not reached the requester or the line buffer by then is dropped and logged
+once (``AXI_LATE``), whether it arrives after the timeout or was already taken from R and
+waiting in the slice. An R beat whose ID names no outstanding read is dropped and logged
+the same way. A dropped beat with SLVERR or DECERR is counted as ``AXI_RERR`` as well, and
+its log record is the ``AXI_LATE`` one.
 
 A write whose B carries SLVERR or DECERR keeps its data in the write queue, and the line
 then has a single dirty owner, chosen as follows.
@@ -1114,13 +1119,14 @@ write-queue slot is freed.
 A core made the owner of the line while its write is in the write queue must therefore
 hold it dirty. From the cycle a write enters the write queue until its slot is freed (by
 an OK B response, by the pass that puts the failed line back or yields, or by the held read
-that takes it), a grant that makes a core the owner is UD, never UC, unless its data is read
-from memory. This covers an Upgrade, an ExclStore handled as one, and a ReadUnique served
-from the LLC or from data sent home. A read from memory needs no such rule, because it is
-held behind the write and a UC grant then becomes UD on a B error. A core in UD cannot drop
-the line silently, so when the restore yields to it the line still leaves the core through
-a writeback. After an OK B response the core holds a dirty copy that equals memory, which
-costs one writeback.
+that takes it), a grant that the slice sends to make a core the owner is UD, never UC,
+unless its data is read from memory. This covers an Upgrade, an ExclStore handled as one,
+and a ReadUnique served from the LLC or from data sent home. A read from memory needs no
+such rule, because it is held behind the write and a UC grant then becomes UD on a B error.
+A CompData forwarded by a snoopee carries the state that the snoopee gives. A core in UD
+cannot drop the line silently, so when the restore yields to it the line still leaves the
+core through a writeback. After an OK B response the core holds a dirty copy that equals
+memory, which costs one writeback.
 
 Take a core that holds the line SC when the LLC evicts it, and the victim write later
 fails. The core upgrades before the B response and is granted UD. If it writes the line
@@ -1327,10 +1333,12 @@ as the first entry.
      - 0
      - way [15:12], beat [10], chunk [9:8], syndrome [7:0]
    * - ``AXI_RERR``, ``AXI_LATE``
-     - line address, or 0 for a beat dropped by the line buffers
+     - line address, or 0 for an ID that names no outstanding read
      - 0
-     - tracker [15:10], RID [9:4], RRESP [3:2], RLAST [1]. RID and RRESP are 0 for a beat
-       dropped by the line buffers
+     - tracker [15:10], RID [9:4], RRESP [3:2], RLAST [1], served [0]. The fields are the
+       beat's own, also for a beat dropped by the line buffers. Served is 1 for a beat that
+       the slice made from a failed write's data (see `Memory port`_), which has RID and
+       RRESP 0. The tracker is 0 for an ID that names no outstanding read
    * - ``AXI_BERR``, and the ``UNCONTAINED`` entry that follows it
      - line address
      - 0

@@ -216,7 +216,8 @@ Error, robustness and target tests
        the others run well-formed traffic. Every injection is counted once in its class,
        well-formed traffic completes with correct data, and at drain the tracker-busy
        counter stands still and 64 fresh requests are accepted without RetryAck. The
-       second test puts every node in QoS class 0
+       ``GRANT_RECLAIM`` count must match the reference monitor's count of grants left
+       unused. The second test puts every node in QoS class 0
    * - ``axi_rerr``
      - SLVERR and DECERR on R deliver poison
    * - ``axi_berr_victim``
@@ -415,6 +416,19 @@ Error, robustness and target tests
        sharer upgrades. It must be granted UD. The restore pass then leaves the LLC alone,
        the core's writeback puts the line into the LLC dirty, and a later read gets the
        core's data unpoisoned. ``AXI_BERR`` and ``UNCONTAINED`` are each counted once
+   * - ``lld_ue_scrub_demand``
+     - Uncorrectable chunks in two LLC lines, one found by the scrubber and one by a demand
+       read at every cycle offset around it, and a demand read of the scrubbed line itself.
+       Each chunk is counted and logged once, and a dirty line keeps it poisoned with good
+       check bits
+   * - ``axi_late_detached``, ``axi_late_rresp``
+     - Reads swept across a short tracker timeout, one at a time. Every memory beat that
+       reaches neither the requester nor the line is counted and logged ``AXI_LATE`` once
+       with its own line, tracker, RID, RRESP and RLAST
+   * - ``bi_storm_min_timeout``, ``bi_storm_reset_timeout``
+     - Misses that keep evicting lines of one full SF set whose holders are silent or slow,
+       at the smallest ``BI_TIMEOUT`` and at its reset value. Every read completes, the set
+       settles once the cores answer again, and no tracker stays busy
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
@@ -495,20 +509,25 @@ built and run by ``make test``.
      - Bank queues, victim read before fill, bookings on the shared return bus, ECC,
        write-back of corrected beats and its drop when a fill writes the row first, a
        demand read rewriting a bad chunk of a dirty line poisoned, a bad clean beat reported
-       once whichever of the scrubber and a demand read finds it first, and a scrub pass of
-       16 ways ending within its bound while reads keep every start cycle busy
+       once whichever of the scrubber and a demand read finds it first, bad beats of dirty
+       lines found by the scrubber and by back-to-back demand reads of one bank each written
+       back, counted and logged once, a second read of a beat whose write-back is still
+       waiting reporting nothing, and a scrub pass of 16 ways ending within its bound while
+       reads keep every start cycle busy
    * - ``unit_snp``
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
        job-level model, and quiet outputs in reset and at the first edge after it
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
        exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,
-       reset under traffic
+       every R beat delivered or logged late exactly once with its own fields, beats of a
+       timed-out read dropped from the return queue or from R, reset under traffic
    * - ``unit_dbuf``
      - Line buffers and the completion generator: both write ports, strobes and poison
        merging, strays (beats from a node other than the arm's included), closes of WrData,
-       SnpData and memory fills, late memory beats, a read held behind its queued memory
-       beat, and stale drops counted while strays arrive every cycle
+       SnpData and memory fills, late memory beats and the fields of their records, a read
+       held behind its queued memory beat, and stale drops counted while strays arrive every
+       cycle
    * - ``unit_ing``
      - Ingress and egress: link credits before and after initialization, the request
        filter and its classes, the source and opcode checks of RSP and DAT flits and the
@@ -568,15 +587,23 @@ undecided induction, a timeout, a missing tool or a crash is a failure.
 
 Where the unit has parameters we prove it at small sizes, and otherwise at full size.
 Mode prove is k-induction with the depth given, or PDR (``abc pdr``), which needs no
-depth. The tracker CAM is the one bounded proof.
+depth. Every proof is unbounded.
 
 ``vh_arb_owed`` has no parameters, but its requester and class counts come from the size
 macros. ``dv/formal/vh_arb_owed_sizes.vh`` sets three requesters and two classes and is
 read ahead of the RTL as one compilation unit (``--single-unit``), so the include guard
 keeps the smaller values. Three requesters are the fewest at which the round robin both
 skips a requester without a count and wraps past the last node, and two classes show
-that the rows stay apart. The queue depth is a literal 128 in the RTL, so the queues are
-proved at full size, and the overflow counts keep their 8-bit field (up to 256 owed).
+that the rows stay apart. The owed-grant proof keeps the default queue depth of 128, and
+the overflow counts keep their 8-bit field (up to 256 owed).
+
+``vh_arb`` takes its grant slot count and owed queue depth as parameters (16 and 128 by
+default), and its wrapper sets 4 slots and 2-entry queues. ``dv/formal/vh_arb_sizes.vh``
+sets 8 trackers and 2 requesters, and 4-bit share fields, because the class accounting
+needs the share field one bit wider than the tracker index. The shares then still reach
+past the tracker count, so the pool of one tracker is covered. ``QOS_AGING`` keeps its 8-bit
+field and the reclaim timer is cut to 4 bits. The shares and ``QOS_AGING`` are inputs that
+an assumption holds fixed after reset, with ``QOS_AGING`` anywhere from 1 to 255.
 
 .. list-table::
    :header-rows: 1
@@ -617,8 +644,8 @@ proved at full size, and the overflow counts keep their 8-bit field (up to 256 o
    * - ``vh_trk_cam``
      - One owner per line, a waiting tracker always has an owner on its line, the match
        output, and wake-ups go to waiting trackers in acceptance order
-     - 64 entries with 4 in use, lines that differ in one bit
-     - bmc, depth 10
+     - 64 entries with 6 in use, lines that differ in one bit
+     - prove, induction 3
    * - ``vh_arb_owed``
      - A retry that joins the queue behind L entries is granted to its requester at the
        (L + 1)th grant of its class. Overflow grants go round robin by node from the last
@@ -626,6 +653,12 @@ proved at full size, and the overflow counts keep their 8-bit field (up to 256 o
        class, where Q is the queue level at the retry, n what its requester then owes in
        overflow (this retry included) and R the number of requesters
      - 3 requesters, 2 classes, 128-entry queues
+     - prove, induction 2
+   * - ``vh_arb``
+     - While a class is owed a grant and has room for it, at most ``QOS_AGING`` + 3 grants
+       go to other classes before it gets one, for every fixed setting of the four shares
+       and of ``QOS_AGING``
+     - 8 trackers, 2 requesters, 4 grant slots, 2-entry owed queues
      - prove, induction 2
    * - ``vh_secded_beat_enc`` and ``_dec``
      - Every single flipped bit of the 292-bit beat is corrected and flagged correctable
@@ -635,9 +668,30 @@ proved at full size, and the overflow counts keep their 8-bit field (up to 256 o
      - full size, one task per chunk and per pair of chunks
      - prove, PDR
 
-The tracker CAM has 64 entries and 37-bit lines whatever its use, and an induction proof
-would need the whole chain structure written as invariants. Depth 10 covers four trackers
-allocating, waiting, handing on and freeing on two lines.
+The tracker CAM has 64 entries and 37-bit lines whatever its use. The wrapper uses six
+of them and shows that the others stay idle. The chain structure is written out as helper
+invariants over the six: a link joins two owning trackers of one line from the older to
+the younger and skips none of that line, every waiting tracker has exactly one link in,
+each line has one tail, and the owner of a line is its oldest tracker. The acceptance
+order is kept as in ``vh_trk_cam_chk`` (older when it owned the line as the younger one was
+accepted), and it is irreflexive, antisymmetric and transitive on each line. With these the
+induction closes at depth 3. The two watched trackers are inputs that an assumption holds
+fixed. The wrapper used to keep them in registers that only load their own value, and
+``prep`` and ``opt`` replace such a register by an undefined value, so the watched pair of
+the depth-10 proof was free in every cycle.
+
+The grant-order proof of ``vh_arb`` needs the arbiter's bookkeeping as helper invariants:
+every tracker is free, held for a grant, on its way to the tracker unit or busy there,
+exactly one of these, and counts against the class it was given to. The room flags and the
+pool size match the class counts a cycle after reset, the pool never holds more than its
+size, and the owed queues stay within their depth. Four facts about the ages follow. Class 3
+never ages, class 2 never counts past ``QOS_AGING``, a class owed nothing has a count of 0,
+and an aged class 2 without room means that class 3 holds the pool tracker whose grant aged
+it. The budget invariant then bounds, for each class, the grants that can still overtake it
+from the ages of the others. For example, while class 2 waits, class 1 can pass it at most
+once and class 0 at most twice, and the grants to class 3 are counted in class 2's own age,
+which gives ``QOS_AGING`` + 3. For class 1 the budget gives ``QOS_AGING`` + 2. We did not
+check by cover traces whether the bounds are reached.
 
 The owed-grant wrapper watches any one retry that the unit counts (a retry past 256 owed
 in overflow is not counted, as the specification allows). For a queued retry it keeps
@@ -652,18 +706,27 @@ credit too few, an output valid taken without its credit, a missing term of the 
 answer, the chain tail taken from any matching entry, a decoder that never flags
 uncorrectable, an overflow search that starts at the last requester granted, retries that
 join the queue while overflow waits), and each proof failed with a trace. The two
-owed-grant faults failed in the induction step.
+owed-grant faults failed in the induction step. Against the induction proofs of this
+release, an aged class taken one grant late (its count above ``QOS_AGING`` rather than at
+it) failed ``a_grant_order`` and ``a_arb_ages`` of ``vh_arb``, and the chain tail taken
+from any matching entry failed ``a_cam_wait_new`` of the CAM (``a_cam_link_next`` and
+``a_cam_one_pred`` with four trackers in use), both in the induction step.
 
-``make formal`` took 581 s with two jobs on the shared 8-core machine, at a load average
-of about 25 from other runs. The ten SECDED tasks took 51 to 64 s each, the exclusive
-monitors 143 s, the tracker CAM 208 s and the owed grants 42 s. An earlier run without
-the owed-grant proof took 181 s on a quiet machine, with the tracker CAM at 70 s. The
-CAM's timeout is 600 s so that it still finishes under such load.
+``make formal`` (``JOBS=2``) took 589 s and passed all 94 rows, on the shared 8-core
+machine at a load average of about 41 from other runs. The arbiter's grant order took 308 s,
+the exclusive monitors 160 s, the tracker CAM 51 s, the owed grants 31 s and the ten SECDED
+tasks 38 to 81 s each. The timeouts (900 s for the arbiter, 600 s for the CAM) leave room
+for such load.
 
 These are not proved:
 
-- the grants of ``vh_arb`` (class shares, the pool and aging);
-- the tracker CAM beyond depth 10, for the reason above;
+- the grant order of ``vh_arb`` across a write of ``QOS_SHARE`` or ``QOS_AGING`` while a
+  class waits, because the proof holds the settings fixed. The checker restarts its count
+  when ``QOS_AGING`` changes and suspends the grant-order invariants until no grant is owed;
+- the grant order at full size (64 trackers, 40 requesters, 16 grant slots, 128-entry
+  queues), and the wait of a class whose room comes and goes, which the bound counts only
+  over one stretch of room (a class with share 0 when the shares add up to 63 or more, for
+  example);
 - anything above a single unit. The pipeline and the message protocol are covered by the
   rumur models below, not by proofs of the RTL;
 - the SECDED pair has no bound checker, because it is combinational and has no handshake.
@@ -678,10 +741,18 @@ trackers and the acceptance order kept as a 64 by 64 matrix. The nine owed-grant
 properties, helper invariants included, sit in ``vh_arb_owed_chk`` at full size, where
 the watched retry is the next counted one whenever none is watched. ``vh_trk_cam_chk``
 also asserts what the CAM proof assumes of the trackers (``a_env_alloc_free`` and
-``a_env_leave_owner``). ``unit_trk`` and ``unit_arb`` run them, and so does every
+``a_env_leave_owner``), and the chain invariants of the CAM induction for every tracker
+(all of them but the transitivity of the order, left out to keep the checker to loops
+over pairs of trackers). The grant order and its age and budget invariants sit in
+``vh_arb_chk`` (``a_grant_order``, ``a_arb_ages``, ``a_arb_age_top``, ``a_arb_pool_fits``,
+``a_arb_aged_room``, ``a_arb_budget`` and ``a_arb_slot_class``), where the ones that need
+fixed settings hold from a cycle in which no grant is owed and for as long as the settings
+stay unchanged. ``a_room_flags``, ``a_class_sum``, ``a_conserve`` and ``a_free_count`` already
+stood for the bookkeeping part. ``unit_trk`` and ``unit_arb`` run them, and so does every
 top-level test. In copies of the tree, a link that ignores a leaving tail made
-``unit_trk`` fail on ``a_cam_wait_new``, and the overflow search that starts at the last
-requester granted made ``unit_arb`` fail on ``a_owed_over_order``.
+``unit_trk`` fail on ``a_cam_wait_new``, the overflow search that starts at the last
+requester granted made ``unit_arb`` fail on ``a_owed_over_order``, and an aged class taken
+one grant late made ``unit_arb`` fail on ``a_arb_age_top``.
 
 Protocol models
 ---------------
@@ -696,7 +767,7 @@ and DAT egress. Both check single writer or many readers, data values, per-line 
 deadlock. The message model also checks that no core holds UC, UD or SD beside a valid
 LLC copy, clean or dirty, which the specification states as a rule of the protocol.
 
-The models cover three rules that earlier runs did not:
+The models cover four rules that earlier runs did not:
 
 - Retries are recorded in a class queue of one entry, and a retry that finds the queue full
   or any overflow waiting adds to its requester's overflow count. The queue is granted
@@ -715,6 +786,12 @@ The models cover three rules that earlier runs did not:
   memory. CompData forwarded by a snoopee goes to the requester directly. A tracker hands
   its line on once its completion has left egress, and a checker fails when a completion
   reaches the mesh before that of a request to the line accepted earlier.
+- In the message model one LLC victim write per run fails with a B error. Its data waits in
+  the write queue, a read from memory waits for the B response and then gets the failed
+  line (poisoned in the slice, so the model counts it as current), and a read granted UC
+  takes it dirty. Otherwise the restore pass puts it back into the LLC dirty, unless the
+  LLC holds the line dirty or the SF names an owner. A core made the owner while the write
+  is queued is granted UD.
 
 .. list-table::
    :header-rows: 1
@@ -724,19 +801,22 @@ The models cover three rules that earlier runs did not:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 6,212,105
-     - 295 s
+     - 6,479,078
+     - 566 s, run on its own
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 67 s
+     - 106 s
      - no error
 
-Both ran in one ``make model JOBS=2`` while other builds kept the load average of the
-8-core machine at about 20, so the message model finished only just inside the 300-second
-limit. Two earlier runs under a heavier load were stopped at that limit, and the same
-binary run without it took 373 s and 356 s of CPU time on its two threads. The state count
-is 1.5% above that of the earlier rule, which took 164 s on a quieter machine.
+The last ``make model JOBS=2`` ran while other builds kept the load average of the 8-core
+machine at about 44. The pipeline model passed, and the message model was stopped at the
+300-second limit after 3,650,000 states, so the run failed. The figure in the table comes
+from the same rumur and compiler settings run without the limit at the same load. Before
+the B error was added the message model had 6,212,105 states and took 295 s at a load
+average of about 20, and at the load of about 44 that model too was stopped at 300 s, after
+5,690,000 states. The present model has 4.3% more states, and whether it finishes within
+the limit on a less loaded machine has not been measured.
 
 Before the reinstall rule was changed, the message model failed "memory is current when
 nothing is dirty". Core 1 holds the line in M and core 2 gets it by forwarding, so core 1
@@ -767,18 +847,34 @@ owner and state of the evicted line, and the constant ``REINSTALL_KEEPS_OWNER`` 
 false brings the earlier rule back. ``bi_timeout_dirty_owner`` replays the sequence at the
 top level.
 
+With the constant ``OWNER_DIRTY_BESIDE_WRITE`` set to false, an Upgrade beside the failing
+write is granted UC as before, and the message model fails "memory is current when nothing
+is dirty" after 360,809 states (21 s on two threads). Core 1 holds the line SC beside a
+dirty LLC copy, and the LLC evicts it into a write that will fail. Core 1 upgrades and is
+granted UC, the B error comes back, and the restore pass finds core 1 as the owner and
+writes nothing. Core 1 then holds the only current copy clean and could drop it silently.
+``berr_upgrade_owner_dirty`` checks the UD grant at the top level.
+
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
 out I/O requests, atomics, CleanShared, MakeInvalid, prefetch decline, QoS classes,
-timeouts other than the back-invalidation one, missing snoop data, errors, poison and
-malformed input, treats snoop fan-out and the two data beats as single steps, and
+timeouts other than the back-invalidation one, missing snoop data, errors other than the
+B error of one victim write, poison and malformed input, treats snoop fan-out and the two data beats as single steps, and
 abstracts data to a current or stale bit. Lost snoops are limited so that the run stays
 under five minutes on two threads. Snoops are lost from one back-invalidation per run, any
 number of them, only while no request is in flight, and from then on the caches send one
 request at a time. So the model does not check a request that races a lost snoop, its
 timeout or its reinstall, or two requests on a line after a reinstall. With two requests
 in flight after the loss, runs passed 10 million states without an error and without
-finishing. The pipeline model has two cores and one I/O agent that writes or reads line 0,
+finishing. The B error is cut down in the same way. One dirty LLC victim write per run
+fails, evicted while no request is in flight and only in a run that loses no snoop, and
+from that eviction on the caches send one request at a time. Every other victim write
+reaches memory at once, so a write that waits for an OK B response is not modeled, nor is
+a newer victim write queued behind the failed one. The restore pass runs only while no
+tracker is active and no back-invalidation is in flight. So the model does not check two
+requests racing the failed write, a restore pass between two passes of one request, or a
+restore beside a back-invalidation of its line. With two requests in flight until the B
+response, a run passed 8,850,000 states in 1,088 s without an error and was stopped. The pipeline model has two cores and one I/O agent that writes or reads line 0,
 three lines in two sets with one SF and one LLC way each, two trackers, one
 back-invalidation entry and two write-queue slots. Cores run unique reads only, and it
 leaves out sharers, writebacks, partial writes, replacement, ECC, scrub, B-error passes,
@@ -834,6 +930,10 @@ counterexample shown. The rules are in the specification.
      - A write merges into a stale memory copy while the owner held the only current data,
        or a write is poisoned although home was current
      - ``snoop_timeout_owner``, ``snoop_timeout_sharer``
+   * - A core made owner while a write of the line is queued is granted UD
+     - A sharer is granted UC beside a victim write that fails, the restore pass yields to
+       it, and its clean copy is the only current one (message model)
+     - ``berr_upgrade_owner_dirty``
    * - Requests of a line wait while its replayed B-error restore pass waits
      - A read is granted UC from the failed write just before the restore puts the line
        into the LLC dirty

@@ -27,6 +27,7 @@ rtl/ing/vh_ing_crd.v
 rtl/lld/vh_lld.v
 rtl/lld/vh_lld_rtn.v
 rtl/lld/vh_lld_scrub.v
+rtl/lld/vh_lld_fill.v
 rtl/llt/vh_llt.v
 rtl/mem/vh_mem.v
 rtl/mem/vh_mem_wd.v
@@ -34,6 +35,9 @@ rtl/mem/vh_mem_axi_addr.v
 rtl/mem/vh_mem_wq.v
 rtl/mem/vh_mem_rtn.v
 rtl/mem/vh_mem_ev.v
+rtl/mem/vh_mem_serve.v
+rtl/mem/vh_mem_slots.v
+rtl/mem/vh_mem_rows.v
 rtl/ras/vh_ras.v
 rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v
@@ -49,8 +53,10 @@ rtl/trk/vh_trk.v
 rtl/trk/vh_trk_cam.v
 rtl/trk/vh_trk_p0.v
 rtl/trk/vh_trk_timer.v
+rtl/trk/vh_trk_wait.v
 rtl/trk/vh_trk_field.v
 rtl/trk/vh_trk_seq.v
+rtl/trk/vh_trk_pend.v
 rtl/trk/vh_trk_send.v
 rtl/trk/vh_trk_pin.v
 rtl/vh_home.v

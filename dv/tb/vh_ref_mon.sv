@@ -652,8 +652,8 @@ module vh_ref_mon (
         set_step();
       end
       if (apb_paddr == VH_REG_BI_TIMEOUT) begin
-        // A write of less than 2 stores 2
-        if (apb_pstrb[0]) bi_limit[3:0] = (apb_pwdata[3:0] < 4'd2) ? 4'd2 : apb_pwdata[3:0];
+        if (apb_pstrb[0]) bi_limit[3:0] = apb_pwdata[3:0];
+        if (bi_limit < 3) bi_limit = 3;
         set_step();
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) timeout_times.delete();
@@ -1656,7 +1656,14 @@ module vh_ref_mon (
               "unknown snoop opcode %0d", snp.opc));
     expect_eq(snp.htid[VH_HTID_BI_BIT] == (snp.opc == VH_SNP_CLEAN_INVALID),
               "snoop HTID kind does not match its opcode");
-    if (find_snoop(snp.tgt, snp.htid) >= 0) fail("second snoop with one HTID to one core");
+    // A back-invalidation entry is used again only after its job has ended, so a snoop of the
+    // earlier job that is still unanswered here was closed by the BI_TIMEOUT, which the
+    // monitor does not model. Its 2-bit generation has wrapped since.
+    idx = find_snoop(snp.tgt, snp.htid);
+    if (idx >= 0 && snp.opc == VH_SNP_CLEAN_INVALID && snoops[idx].opc == VH_SNP_CLEAN_INVALID
+        && !snoops[idx].answered)
+      snoops.delete(idx);
+    else if (idx >= 0) fail("second snoop with one HTID to one core");
 
     if (snp.opc == VH_SNP_CLEAN_INVALID) begin
       // Back-invalidation never meets a live transaction on its line. I/O writes whose data

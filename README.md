@@ -48,13 +48,13 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes with register floors that keep every class served, grants used in the order they left, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `qos_aging_zero_load`, `prefetch` |
 | 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned (a silent owner's data counted as lost), and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `fill_closed_by_timeout`, `snp_data_timeout_owner`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout of at least three ticks and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted, logging `UNCONTAINED` for the chunks it poisons | `unit_sf`, `unit_regs`, `bi_half_data_uncounted_resp`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
+| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout of at least three ticks and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted, logging `UNCONTAINED` for the chunks it poisons | `unit_sf`, `unit_regs`, `bi_half_data_uncounted_resp`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk | `unit_llt`, `unit_lld`, `rs_llc_hit` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner, and a UD grant to a core made owner while a write of its line is queued | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty` |
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `lld_dirty_ue_read`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue` |
+| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `lld_dirty_ue_read`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lld_ue_scrub_demand` |
 | APB4 registers and performance counters | `unit_regs`, `registers` |
 
 
@@ -71,7 +71,7 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | RTL line and branch coverage, unit and top-level tests merged | 99.6% of lines, 99.0% of branches, 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
 | Formal proofs | 80 property rows proved, the retry order of `vh_arb_owed` unbounded, the tracker CAM bounded at depth 10 | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model 6,212,105 states in 295 s, pipeline model in 67 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Protocol models | message model 6,479,078 states, no error, in 566 s run on its own at a load average of about 44; in `make model JOBS=2` at that load it was stopped at the 300-second limit, as was the model before the B error was added (6,212,105 states, 295 s at a load of about 20); pipeline model in 106 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice before the P1 set copies and the LLC data macro change: cells, area, worst setup slack before placement | 676,812 cells (67,933 flops, 773 macros), 732,331 um2 (648,121 in macros), -1,981 ps with 2,566 of 177,080 endpoints failing | 0 ps or more | `make synth` |
 | LLC data unit with 2,048-row macros | 46,054 cells and 439,118 um2, from 127,457 cells and 553,841 um2 | none stated | `make synth UNIT=vh_lld` |
 | Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs` and `vh_ing` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); the other twelve units have no finished layout | every unit passes | `make pnr UNIT=<unit>` |
@@ -164,12 +164,10 @@ detail.
   unpoisoned.
 - In the line buffers, ALU writes wait while a memory return is queued, and of several
   stale beats dropped while strays arrive every cycle only the first is logged (all are
-  counted). A memory beat dropped by the line buffers is logged `AXI_LATE` with address,
-  RID and RRESP 0, and `vh_mem_rtn` drops the queued beats of a detached read without
-  logging them.
-- The LLC data unit keeps one pending write-back of an uncorrectable beat, and a second one
-  that finds it full is dropped. A later read of a dirty line rewrites the chunk, but counts
-  the error again.
+  counted).
+- When the tracker timeout closes a memory read while its beats stream out, the slice
+  still sends the zero CompData of the close, so the requester gets beat 0 twice, or a third
+  beat after both (`axi_late_detached`, `axi_late_rresp`).
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
   worst such read).
@@ -178,23 +176,27 @@ detail.
   the set replay without bound. A write of less than 3 to `BI_TIMEOUT` stores 3, so a job
   lasts at least two ticks, but a `tick_div` shorter than the time a back-invalidation
   takes to collect its SnpResps, or a core that never answers, can still start such a
-  storm (`bi_storm_min_timeout`, `bi_storm_reset_timeout`).
-- A back-invalidation entry has a 2-bit generation, so an entry whose jobs keep timing out
-  snoops a core again with the same HTID after four uses, while that core may still owe the
-  SnpResp of the first. A late SnpResp would then count for the newer job, which may remove
-  a core that still holds the line from the SF. Both storm tests fail on this.
-- `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
-  arbiter fault that the seed sweep found.
-- `vh_trk` (964 lines), `vh_trk_seq` (916), `vh_mem` (669) and `vh_lld` (611) are past
+  storm. `bi_storm_min_timeout` and `bi_storm_reset_timeout` drive one with silent cores
+  and pass, with the reference monitor still holding every read to the completion bound.
+  With a 16-cycle tick (`+tick=16`) both pass as well, but at `BI_TIMEOUT` 2 the longest
+  read came within 56 cycles of its bound of 1,868.
+- `malformed_mix` reads the `GRANT_RECLAIM` count, and the reference monitor checks it
+  against the grants it saw go unused. Whether that catches the arbiter fault that the seed
+  sweep found has not been tried on a copy of the tree with the fault.
+- `vh_trk` (964 lines) and `vh_trk_seq` (749, of which 547 follow the port list) are past
   the 600-line size at which a module should be split. Port lists and instance connections
-  are most of the lines of `vh_trk` and `vh_trk_seq`.
+  are most of their lines.
 - The atomic chain step measures 23 cycles at the ports, which the completion bound uses,
   and the architecture document still gives the 20-cycle budget of the plan.
-- The message model takes 295 s of its 300-second limit in `make model JOBS=2` while other
-  builds load the machine (load average about 20 on 8 cores), and two runs under a heavier
-  load were stopped at the limit.
+- `make model JOBS=2` fails: the message model was stopped at its 300-second limit at a load
+  average of about 44 on 8 cores. It finishes without the limit (566 s). The model before
+  the failed victim write was added took 295 s at a load of about 20 and was also stopped at
+  the limit at a load of about 44. The present model has 4.3% more states and has not been
+  run on a less loaded machine.
 - The message model loses snoops of one back-invalidation per run, only while no request is
   in flight, and sends one request at a time after the first loss, so that it finishes in
   five minutes on 2 threads. Requests racing a lost snoop and its reinstall are not checked.
+  In the same way it fails one victim write per run, in a run without lost snoops, and then
+  sends one request at a time, so two requests racing the failed write are not checked.
 - Only the tracker CAM proof is bounded (depth 10), and the class shares, pool and aging
   of `vh_arb` have no proof.
