@@ -178,8 +178,12 @@ detail.
   takes to collect its SnpResps, or a core that never answers, can still start such a
   storm. `bi_storm_min_timeout` and `bi_storm_reset_timeout` drive one with silent cores
   and pass, with the reference monitor still holding every read to the completion bound.
-  With a 16-cycle tick (`+tick=16`) both pass as well, but at `BI_TIMEOUT` 2 the longest
-  read came within 56 cycles of its bound of 1,868.
+  With a 16-cycle tick (`+tick=16`) both passed as well while the floor was 2, and at
+  `BI_TIMEOUT` 2 the longest read came within 56 cycles of its bound of 1,868. With the
+  floor of 3 and a 16-cycle tick, both stopped on the monitor's check that no core gets a
+  second snoop with one HTID (seed 1), because a back-invalidation entry whose jobs keep
+  timing out reuses its 2-bit generation after four uses while a silent core still owes the
+  SnpResp of the first. A late SnpResp would then count for the newer job.
 - `malformed_mix` reads the `GRANT_RECLAIM` count, and the reference monitor checks it
   against the grants it saw go unused. Whether that catches the arbiter fault that the seed
   sweep found has not been tried on a copy of the tree with the fault.
