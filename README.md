@@ -178,12 +178,13 @@ detail.
   takes to collect its SnpResps, or a core that never answers, can still start such a
   storm. `bi_storm_min_timeout` and `bi_storm_reset_timeout` drive one with silent cores
   and pass, with the reference monitor still holding every read to the completion bound.
-  With a 16-cycle tick (`+tick=16`) both passed as well while the floor was 2, and at
-  `BI_TIMEOUT` 2 the longest read came within 56 cycles of its bound of 1,868. With the
-  floor of 3 and a 16-cycle tick, both stopped on the monitor's check that no core gets a
-  second snoop with one HTID (seed 1), because a back-invalidation entry whose jobs keep
-  timing out reuses its 2-bit generation after four uses while a silent core still owes the
-  SnpResp of the first. A late SnpResp would then count for the newer job.
+  With a 16-cycle tick (`+tick=16`, seed 1) both pass as well. With `BI_TIMEOUT` read back
+  as 3 the longest read took 1,524 cycles against its bound of 1,932, and at the reset
+  value 1,025 against 2,700.
+- A back-invalidation entry has a 2-bit generation, so an entry whose jobs keep timing out
+  snoops a core again with the same HTID after four uses, while a silent core may still owe
+  the SnpResp of the first. A late SnpResp would then count for the newer job. An earlier
+  version of the storm tests with a 16-cycle tick stopped on the monitor's check for this.
 - `malformed_mix` reads the `GRANT_RECLAIM` count, and the reference monitor checks it
   against the grants it saw go unused. Whether that catches the arbiter fault that the seed
   sweep found has not been tried on a copy of the tree with the fault.
