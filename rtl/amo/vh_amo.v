@@ -1,7 +1,8 @@
 // Far atomic ALU. The tracker posts one operation per tracker, and we start one pending
 // operation per cycle in round-robin order: read the target beat and the operand from the
 // line buffer, align, compute, and write the beat back through the buffer's second write
-// port. A write that meets backpressure holds the last stage, and
+// port. The read request leaves from a register that is loaded with the next pick, or with a
+// new post when nothing is pending, so the buffer's read port sees no arbiter delay. A write that meets backpressure holds the last stage, and
 // the operations behind it are sent back to pending and read again later, which is safe
 // because nothing else writes a buffer while its atomic runs.
 `include "vh_widths.vh"
@@ -91,6 +92,14 @@ module vh_amo (
   wire replay;
   reg [VH_TRK_W-1:0] s1_trk;
 
+  // Read request register
+  reg rq_valid;
+  reg [VH_TRK_W-1:0] rq_trk;
+  reg rq_beat;
+  wire rd_take;
+  wire rq_free;
+  wire post_direct;
+
   vh_rr_arb #(
       .N(VH_TRK_N)
   ) u_pick (
@@ -105,12 +114,34 @@ module vh_amo (
 
   // The buffer holds a read whose beat still has a memory beat in its queue. No new read
   // starts while the write stage is held, because it would only be replayed.
-  assign amo_dbuf_rd_valid = pick_any && !hold;
-  assign amo_dbuf_rd_trk = pick_idx;
-  assign amo_dbuf_rd_beat = op_beat[pick_idx];
-  assign pick_take = amo_dbuf_rd_valid && dbuf_amo_rd_ready;
+  assign amo_dbuf_rd_valid = rq_valid && !hold;
+  assign amo_dbuf_rd_trk = rq_trk;
+  assign amo_dbuf_rd_beat = rq_beat;
+  assign rd_take = amo_dbuf_rd_valid && dbuf_amo_rd_ready;
 
-  wire [VH_TRK_N-1:0] post_onehot = {{(VH_TRK_N - 1) {1'b0}}, trk_amo_valid} << trk_amo_trk;
+  // A post skips the pending set only when that is empty, which keeps the round-robin order
+  // and gives a lone atomic the same read cycle as a combinational pick would
+  assign rq_free = !rq_valid || rd_take;
+  assign pick_take = rq_free && pick_any;
+  assign post_direct = rq_free && !pick_any && trk_amo_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rq_valid <= 1'b0;
+    else if (rq_free) rq_valid <= pick_any || trk_amo_valid;
+  end
+
+  always @(posedge clk) begin
+    if (pick_take) begin
+      rq_trk  <= pick_idx;
+      rq_beat <= op_beat[pick_idx];
+    end else if (post_direct) begin
+      rq_trk  <= trk_amo_trk;
+      rq_beat <= trk_amo_offset[5];
+    end
+  end
+
+  wire [VH_TRK_N-1:0] post_onehot = {{(VH_TRK_N - 1) {1'b0}}, trk_amo_valid && !post_direct} <<
+      trk_amo_trk;
   wire [VH_TRK_N-1:0] replay_onehot = {{(VH_TRK_N - 1) {1'b0}}, replay} << s1_trk;
 
   always @(posedge clk or negedge rst_n) begin
@@ -134,8 +165,8 @@ module vh_amo (
       .WIDTH(FIELD_W)
   ) u_fields (
       .clk(clk),
-      .ram_re(pick_take),
-      .ram_raddr(pick_idx),
+      .ram_re(rd_take),
+      .ram_raddr(rq_trk),
       .ram_rdata(field_rdata),
       .ram_we(trk_amo_valid),
       .ram_waddr(trk_amo_trk),
@@ -154,13 +185,13 @@ module vh_amo (
       q1_valid <= 1'b0;
       q2_valid <= 1'b0;
     end else begin
-      q1_valid <= pick_take;
+      q1_valid <= rd_take;
       q2_valid <= q1_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (pick_take) q1_trk <= pick_idx;
+    if (rd_take) q1_trk <= rq_trk;
     q2_trk    <= q1_trk;
     q2_fields <= field_rdata;
   end

@@ -9,6 +9,8 @@ module vh_amo_chk (
     input wire [  2:0] trk_amo_size,
     input wire [  2:0] trk_amo_offset,
     input wire [ 63:0] op_pending,
+    input wire         rq_valid,
+    input wire [  5:0] rq_trk,
     input wire         q1_valid,
     input wire [  5:0] q1_trk,
     input wire         q2_valid,
@@ -33,7 +35,7 @@ module vh_amo_chk (
 );
 
   function automatic bit in_flight(input bit [5:0] trk);
-    return (q1_valid && q1_trk == trk) ||
+    return (rq_valid && rq_trk == trk) || (q1_valid && q1_trk == trk) ||
         (q2_valid && q2_trk == trk) || (s1_valid && s1_trk == trk) || (s2_valid && s2_trk == trk);
   endfunction
 
@@ -57,6 +59,16 @@ module vh_amo_chk (
   a_one_place :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_valid |-> !op_pending[s1_trk] && !(s2_valid && s2_trk == s1_trk));
+
+  a_request_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_valid |-> !op_pending[rq_trk]);
+
+  // The read request stays until the buffer takes it
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_valid && !(amo_dbuf_rd_valid && dbuf_amo_rd_ready) |=> rq_valid && $stable(
+      rq_trk
+  ));
 
   // A poisoned target is never written
   a_no_write_poisoned :
@@ -110,6 +122,8 @@ bind vh_amo vh_amo_chk u_vh_amo_chk (
     .trk_amo_size(trk_amo_size),
     .trk_amo_offset(trk_amo_offset[2:0]),
     .op_pending(op_pending),
+    .rq_valid(rq_valid),
+    .rq_trk(rq_trk),
     .q1_valid(q1_valid),
     .q1_trk(q1_trk),
     .q2_valid(q2_valid),
