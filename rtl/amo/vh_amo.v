@@ -113,8 +113,17 @@ module vh_amo (
   );
 
   // The buffer holds a read whose beat still has a memory beat in its queue. No new read
-  // starts while the write stage is held, because it would only be replayed.
-  assign amo_dbuf_rd_valid = rq_valid && !hold;
+  // starts while the write stage is held, because it would only be replayed. We take the
+  // hold of the previous cycle, which keeps the buffer's write placement out of its read
+  // port timing. A read that starts in the first held cycle is replayed like any other.
+  reg hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_q <= 1'b0;
+    else hold_q <= hold;
+  end
+
+  assign amo_dbuf_rd_valid = rq_valid && !hold_q;
   assign amo_dbuf_rd_trk = rq_trk;
   assign amo_dbuf_rd_beat = rq_beat;
   assign rd_take = amo_dbuf_rd_valid && dbuf_amo_rd_ready;
