@@ -33,6 +33,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
+# The event log of vh_mem is little more than one register file macro, which is taller
+# than the core that 40% utilization gives it
+ifeq ($(UNIT),vh_mem_ev)
+export CORE_UTILIZATION = 25
+endif
 export PLACE_DENSITY = 0.5
 export MACRO_PLACE_HALO = 2 2
 export ADDER_MAP_FILE :=
