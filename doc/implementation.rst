@@ -252,27 +252,67 @@ are combinational from it, and the
 read port of ``vh_dbuf_read`` takes about 1,280 ps more to its P1 registers. Each unit meets
 the clock on its own, because the SDC gives each of its ports a quarter of the period.
 
-What still fails
+ALU read request
 ----------------
 
-After the first attempt, one group of paths is left that the P1 set copies do not touch.
+The 34 endpoints from ``u_amo/op_pending`` failed because the read request of ``vh_amo``
+was combinational from its 64-way pick arbiter, and the read port of ``vh_dbuf_read``
+compares, arbitrates and selects the beat state from that request in the same cycle.
+``vh_amo`` now keeps the request in a register (``rq_valid``, ``rq_trk``, ``rq_beat``).
+The register is loaded with the arbiter's pick whenever it is empty or being taken, so the
+ALU still starts one operation per cycle. When nothing is pending, a new post from the
+tracker goes into the register directly. A lone atomic is therefore read in the cycle after
+its post, as before, and the LLC-hit path is not touched.
+
+The read is also gated by the write hold of the previous cycle instead of the current one.
+``dbuf_amo_wr_ready`` comes out of the write placement of ``vh_dbuf_place``, about 960 ps
+after its inputs in the unit run, and the current hold put that placement in front of the
+read port as well. A read that starts in the first held cycle is replayed, and after a hold
+the first read starts one cycle later than before.
+
+Both units were synthesized as top before (commit b4afb9d) and after the change. The
+``vh_dbuf`` RTL is unchanged, so its run was not repeated. The path figures are taken from
+the unit runs, without the port delays of the SDC.
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
-     - Slack in the first attempt (ps)
-     - Proposed fix
-   * - ``u_amo/op_pending`` to the ``u_dbuf.u_read`` read registers
-     - -250 (34 endpoints)
-     - Register the operand read request of ``vh_amo`` (``amo_dbuf_rd_valid``,
-       ``amo_dbuf_rd_trk``, ``amo_dbuf_rd_beat``) after the pick arbiter, with the
-       ``dbuf_amo_rd_ready`` handshake moved to the registered request. This costs
-       one cycle on the operand read of every atomic, which the atomic contention
-       figures must then absorb, but not on the LLC-hit read.
+   * - ``make synth``
+     - Cells
+     - Flops
+     - Worst slack (ps)
+     - Failing endpoints
+     - Read request path (ps)
+   * - ``vh_amo`` before
+     - 11,458
+     - 1,548
+     - +635
+     - 0 of 2,194
+     - 924 to ``amo_dbuf_rd_trk``, 1,240 to ``amo_dbuf_rd_beat``
+   * - ``vh_amo`` after
+     - 11,836
+     - 1,557
+     - +1,222
+     - 0 of 2,204
+     - 105 to ``amo_dbuf_rd_trk``, 143 to ``amo_dbuf_rd_valid``
+   * - ``vh_dbuf``
+     - 64,110
+     - 7,244
+     - +284
+     - 0 of 13,385
+     - 1,400 from ``amo_dbuf_rd_trk`` to ``u_read/r1_addr``
 
-Whether the copies clear every path from ``dir_p1_sla`` is still to be shown by a full-size
-run. The largest copy loads 104 macro address pins (about 520 fF), against 1,767 fF before.
+In ``vh_dbuf`` 840 ps of the request path are one unbuffered inverter driving the read
+address. Before the change the two halves added up to 2,640 ps against 2,314 ps required,
+and now to about 1,500 ps. The
+path back, from the registered request through the read arbiter of ``vh_dbuf_read`` to
+``dbuf_amo_rd_ready`` (421 ps) and into the pick arbiter of ``vh_amo`` (446 ps), is
+short. A full-size run with the change has not been made, so the slice figure is still to
+be shown.
+
+Whether the P1 set copies clear every path from ``dir_p1_sla`` is also still to be shown by
+a full-size run. The largest copy loads 104 macro address pins (about 520 fF), against
+1,767 fF before.
 
 Flow and constraints
 --------------------
@@ -552,15 +592,164 @@ parameter. The assembly of the laid-out units is not built.
      - +7.9
      - 0
      - 171
+   * - ``vh_mem_axi_addr``
+     - 71
+     - 8.4
+     - 17.3
+     - +1,159
+     - +19.7
+     - 0
+     - 87
 
 Each of these passed ``syn/signoff.tcl``. The cells exclude fill and tap cells, the slack is
 the worst over both corners after routing (the hold column includes removal on the reset
 pins, which sets the worst hold figure of ``vh_egr``), and the run time was taken with up
 to eight layouts, a full-size synthesis and the test builds sharing the machine. ``vh_regs``
-was laid out from the tree before its register floors. ``vh_amo``, ``vh_excl``, ``vh_cmp``
-and ``vh_ras`` were in detailed routing and ``vh_llt`` in global routing when the layout
-runs were stopped, after more than two hours each, so they have no figures. ``vh_arb``
-and the six large units have not been run.
+was laid out from the tree before its register floors. ``vh_mem_axi_addr`` is the first
+submodule of a large unit to pass (see below), and its run time includes 10 minutes of
+synthesis that ran ahead of the layout.
+
+The table below gives the state of every unit. The cell counts are those of the synthesis
+step of the layout run at ``SET_W=6``, with the macros. A run that was still going at the
+time of writing has no figure, and its row names the last step it had finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells at ``SET_W=6``
+     - State
+   * - ``vh_egr``
+     - 2,551 after layout
+     - passed
+   * - ``vh_regs``
+     - 4,811 after layout
+     - passed, before the register floors
+   * - ``vh_ing``
+     - 7,514 after layout
+     - passed
+   * - ``vh_amo``
+     - 11,458
+     - in detailed routing, started 03:44 UTC from commit b4afb9d
+   * - ``vh_excl``
+     - 12,564
+     - in detailed routing, started 03:44 UTC from commit b4afb9d
+   * - ``vh_cmp``
+     - 24,850
+     - clock tree done, started 03:44 UTC from commit b4afb9d
+   * - ``vh_ras``
+     - 19,010
+     - clock tree done, started 03:47 UTC from commit b4afb9d
+   * - ``vh_llt``
+     - 29,633
+     - in placement, started 03:47 UTC from commit b4afb9d
+   * - ``vh_arb``
+     - 37,792
+     - in placement, started 03:47 UTC from commit b4afb9d
+   * - ``vh_trk``, ``vh_sf``, ``vh_dbuf``, ``vh_mem``, ``vh_lld``
+     - over 40,000
+     - split into submodules as below
+   * - ``vh_snp``
+     - 46,858 at ``SET_W=10``
+     - not run, see below
+
+The ``vh_amo`` layout is of the ALU before its read request register.
+
+Large units
+~~~~~~~~~~~
+
+The six large units are split at their submodules. A submodule that holds others is laid
+out with them, so the leaves of the plan are the largest modules below the limit of about
+40,000 cells. What remains of each unit after its submodules (the parent's own logic and
+its RAM macros) can only be laid out once the submodule layouts can be placed in it as
+blocks, which the flow here does not do yet. Cells are from ``make synth UNIT=<module>
+SET_W=6``. A submodule that takes no set count is synthesized with its default
+parameters, which for ``vh_sf_row`` and ``vh_sf_way`` are the field widths of the
+full-size slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Submodule
+     - Cells
+     - State
+   * - ``vh_trk``
+     - ``vh_trk_field``
+     - 50,633
+     - over the limit, see below
+   * - ``vh_trk``
+     - ``vh_trk_pin``
+     - 11,991
+     - synthesized
+   * - ``vh_trk``
+     - ``vh_trk_cam``
+     - 11,947
+     - synthesized
+   * - ``vh_trk``
+     - ``vh_trk_timer``
+     - 4,326
+     - in global routing
+   * - ``vh_trk``
+     - ``vh_trk_send``, ``vh_trk_p0``, ``vh_dir_dec``
+     - not known
+     - not synthesized yet
+   * - ``vh_sf``
+     - ``vh_sf_pipe`` with ``vh_sf_row`` (12,415)
+     - not known
+     - ``vh_sf_row`` synthesized
+   * - ``vh_sf``
+     - ``vh_sf_way``
+     - 1,289
+     - synthesized
+   * - ``vh_sf``
+     - ``vh_sf_bi``
+     - not known
+     - not synthesized yet
+   * - ``vh_dbuf``
+     - ``vh_dbuf_read`` with ``vh_dbuf_merge`` (7,567)
+     - not known
+     - ``vh_dbuf_merge`` synthesized
+   * - ``vh_dbuf``
+     - ``vh_dbuf_arm``, ``vh_dbuf_place``
+     - not known
+     - not synthesized yet
+   * - ``vh_mem``
+     - ``vh_mem_wq`` with ``vh_mem_wd``
+     - not known
+     - not synthesized yet
+   * - ``vh_mem``
+     - ``vh_mem_rtn``
+     - 3,514
+     - in global routing
+   * - ``vh_mem``
+     - ``vh_mem_ev``
+     - 749
+     - clock tree done
+   * - ``vh_mem``
+     - ``vh_mem_axi_addr``
+     - 49
+     - passed
+   * - ``vh_lld``
+     - ``vh_lld_rtn``
+     - 9,570
+     - synthesized
+   * - ``vh_lld``
+     - ``vh_lld_scrub``
+     - 626
+     - in global routing
+
+Two parts do not fit the plan. ``vh_trk_field`` holds the fields of all 64 trackers in
+flops, comes to 50,633 cells on its own and has no submodule, so it needs a split in the
+RTL (by field group, for example) or a machine with more memory than this one. ``vh_snp``
+keeps nearly all of its logic in the module itself, so it can only be laid out whole.
+``vh_dbuf_merge`` is combinational and has no clock for the SDC, so it is laid out inside
+``vh_dbuf_read``.
+
+The first layout of ``vh_mem_ev`` stopped in floorplanning, because its register file
+macro (33.6 um tall) does not fit the 31.8 um square core that 40% utilization gives a unit
+of its size. ``syn/config.mk`` lays it out at 25%, and the second run was started from
+that.
 
 Gate-level checks
 -----------------
@@ -575,9 +764,27 @@ the netlist into logic with the cell functions of the Liberty files, and one top
 (``lat_llc_hit`` by default, ``GATE_TEST=<name>`` for another) runs on it in Verilator with
 the array backdoor compiled out.
 
-The netlist used so far was synthesized at ``SET_W=6`` from the tree before this release's
-RTL fixes and before the LLC data macro change. On it the reset check passed: every control
+The netlist is synthesized with the flow of ``make synth`` and mapped with the same cells,
+so Yosys must find a function for every cell it meets. The Liberty files give none for the
+clock gates (``ICGx*``), which the netlist does not use, and the flattening now checks the
+hierarchy so that a cell without a model stops it there. The testbench instantiates
+``vh_home`` with a ``SET_W`` override, which the netlist no longer has, and Verilator stops
+on that by default. The build lets the override drop, because the set count is fixed by
+the netlist. The testbench is compiled like the test builds (split files, ``-O1``,
+ccache), because the flat netlist is several hundred thousand cells.
+
+The flattening was tried on the layout netlist of ``vh_excl``. The ASAP7 flops become
+plain Yosys flops (``$_DFF_P_``, and ``$_DFFSR_PPP_`` for those with asynchronous set and
+reset), and Verilator built the result (47,653 cells) in 14 minutes on the loaded machine.
+
+The first netlist was synthesized at ``SET_W=6`` from the tree before this release's RTL
+fixes and before the LLC data macro change. On it the reset check passed: every control
 output was known from the third cycle of reset on, initialization ended 80 cycles after
-reset, and ID and STATUS read back. The first flattening skipped the modules of the
-netlist that still held processes, so it was stopped. The target now runs ``proc`` before
-flattening, and the flattening and the top-level test on the netlist have no result yet.
+reset, and ID and STATUS read back. Its first flattening skipped the modules of the netlist
+that still held processes, so it was stopped.
+
+A second netlist, of commit b4afb9d, was started with ``make gate`` at 03:45 UTC and was
+still in technology mapping at 05:50 UTC, so the reset check, the flattening and the
+top-level test have no result on it yet. The changes to the target above were found by
+reading it and by trying the flattening and the Verilator step on their own, not on that
+netlist.
