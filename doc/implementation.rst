@@ -268,7 +268,12 @@ The read is also gated by the write hold of the previous cycle instead of the cu
 ``dbuf_amo_wr_ready`` comes out of the write placement of ``vh_dbuf_place``, about 960 ps
 after its inputs in the unit run, and the current hold put that placement in front of the
 read port as well. A read that starts in the first held cycle is replayed, and after a hold
-the first read starts one cycle later than before.
+the first read starts one cycle later than before. This costs throughput under write
+backpressure only. In ``unit_amo`` 40 back-to-back operations still take 46 cycles without
+backpressure, but 179 cycles instead of 122 with it (27 replays instead of 14). The slice
+figures did not move: ``lat_llc_hit`` and ``lat_llc_hit_scrub`` 13 cycles,
+``atomic_contention_1``, ``_2`` and ``_4`` 745, 1,471 and 2,943 cycles, and
+``atomic_distinct`` 0.199 operations per cycle, the same as on commit b4afb9d.
 
 Both units were synthesized as top before (commit b4afb9d) and after the change. The
 ``vh_dbuf`` RTL is unchanged, so its run was not repeated. The path figures are taken from
