@@ -605,18 +605,26 @@ parameter. The assembly of the laid-out units is not built.
      - +19.7
      - 0
      - 87
+   * - ``vh_lld_scrub``
+     - 793
+     - 91.7
+     - 199.4
+     - +1,134
+     - +15.5
+     - 0
+     - 102
 
 Each of these passed ``syn/signoff.tcl``. The cells exclude fill and tap cells, the slack is
 the worst over both corners after routing (the hold column includes removal on the reset
 pins, which sets the worst hold figure of ``vh_egr``), and the run time was taken with up
 to eight layouts, a full-size synthesis and the test builds sharing the machine. ``vh_regs``
-was laid out from the tree before its register floors. ``vh_mem_axi_addr`` is the first
-submodule of a large unit to pass (see below), and its run time includes 10 minutes of
-synthesis that ran ahead of the layout.
+was laid out from the tree before its register floors. ``vh_mem_axi_addr`` and ``vh_lld_scrub``
+are submodules of large units (see below), and their run times include the 10 and 6
+minutes of synthesis that ran ahead of the layout.
 
 The table below gives the state of every unit. The cell counts are those of the synthesis
 step of the layout run at ``SET_W=6``, with the macros. A run that was still going at the
-time of writing has no figure, and its row names the last step it had finished.
+time of writing (06:00 UTC) has no figure, and its row names the step it was in.
 
 .. list-table::
    :header-rows: 1
@@ -641,10 +649,10 @@ time of writing has no figure, and its row names the last step it had finished.
      - in detailed routing, started 03:44 UTC from commit b4afb9d
    * - ``vh_cmp``
      - 24,850
-     - clock tree done, started 03:44 UTC from commit b4afb9d
+     - in global routing, started 03:44 UTC from commit b4afb9d
    * - ``vh_ras``
      - 19,010
-     - clock tree done, started 03:47 UTC from commit b4afb9d
+     - in global routing, started 03:47 UTC from commit b4afb9d
    * - ``vh_llt``
      - 29,633
      - in placement, started 03:47 UTC from commit b4afb9d
@@ -694,7 +702,7 @@ full-size slice.
    * - ``vh_trk``
      - ``vh_trk_timer``
      - 4,326
-     - in global routing
+     - in detailed routing
    * - ``vh_trk``
      - ``vh_trk_send``, ``vh_trk_p0``, ``vh_dir_dec``
      - not known
@@ -726,11 +734,11 @@ full-size slice.
    * - ``vh_mem``
      - ``vh_mem_rtn``
      - 3,514
-     - in global routing
+     - in detailed routing
    * - ``vh_mem``
      - ``vh_mem_ev``
      - 749
-     - clock tree done
+     - in detailed routing
    * - ``vh_mem``
      - ``vh_mem_axi_addr``
      - 49
@@ -742,7 +750,7 @@ full-size slice.
    * - ``vh_lld``
      - ``vh_lld_scrub``
      - 626
-     - in global routing
+     - passed
 
 Two parts do not fit the plan. ``vh_trk_field`` holds the fields of all 64 trackers in
 flops, comes to 50,633 cells on its own and has no submodule, so it needs a split in the
@@ -789,7 +797,7 @@ reset, and ID and STATUS read back. Its first flattening skipped the modules of 
 that still held processes, so it was stopped.
 
 A second netlist, of commit b4afb9d, was started with ``make gate`` at 03:45 UTC and was
-still in technology mapping at 05:50 UTC, so the reset check, the flattening and the
+still in technology mapping at 06:00 UTC, so the reset check, the flattening and the
 top-level test have no result on it yet. The changes to the target above were found by
 reading it and by trying the flattening and the Verilator step on their own, not on that
 netlist.
