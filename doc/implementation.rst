@@ -655,7 +655,7 @@ time of writing (06:00 UTC) has no figure, and its row names the step it was in.
      - in global routing, started 03:47 UTC from commit b4afb9d
    * - ``vh_llt``
      - 29,633
-     - in placement, started 03:47 UTC from commit b4afb9d
+     - in clock tree synthesis, started 03:47 UTC from commit b4afb9d
    * - ``vh_arb``
      - 37,792
      - in placement, started 03:47 UTC from commit b4afb9d
