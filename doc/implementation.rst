@@ -309,10 +309,9 @@ the unit runs, without the port delays of the SDC.
 
 In ``vh_dbuf`` 840 ps of the request path are one unbuffered inverter driving the read
 address. Before the change the two halves added up to 2,640 ps against 2,314 ps required,
-and now to about 1,500 ps. The
-path back, from the registered request through the read arbiter of ``vh_dbuf_read`` to
-``dbuf_amo_rd_ready`` (421 ps) and into the pick arbiter of ``vh_amo`` (446 ps), is
-short. A full-size run with the change has not been made, so the slice figure is still to
+and now to about 1,500 ps. The path back, from the registered request through the read
+arbiter of ``vh_dbuf_read`` to ``dbuf_amo_rd_ready`` (421 ps) and into the pick arbiter of
+``vh_amo`` (446 ps), is short. A full-size run with the change has not been made, so the slice figure is still to
 be shown.
 
 Whether the P1 set copies clear every path from ``dir_p1_sla`` is also still to be shown by
