@@ -39,7 +39,7 @@ Units
    * - Transaction tracker
      - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_wait``,
        ``vh_trk_timer``, ``vh_trk_field``, ``vh_trk_send``, ``vh_trk_pin``, ``vh_dir_dec``,
-       ``vh_dir_req``
+       ``vh_dir_req``, ``vh_dir_io``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table, waits, timeouts and completions
    * - Snoop filter
@@ -59,11 +59,12 @@ Units
      - ``vh_excl``
      - One monitor per requester
    * - LLC data
-     - ``vh_lld``, ``vh_lld_rtn``, ``vh_lld_scrub``
+     - ``vh_lld``, ``vh_lld_rtn``, ``vh_lld_scrub``, ``vh_lld_fill``
      - Four one-port banks, SECDED per 64-bit chunk, per-bank queues, one shared return
        bus, the data part of scrub passes
    * - Memory interface
-     - ``vh_mem``, ``vh_mem_wq``, ``vh_mem_wd``, ``vh_mem_rtn``, ``vh_mem_ev``, ``vh_mem_axi_addr``
+     - ``vh_mem``, ``vh_mem_wq``, ``vh_mem_wd``, ``vh_mem_rtn``, ``vh_mem_ev``, ``vh_mem_axi_addr``,
+       ``vh_mem_serve``, ``vh_mem_slots``, ``vh_mem_rows``
      - 48 AXI read slots, 32-line write queue, read-after-write and write-after-write
        holds, memory-to-requester streaming, AXI errors to poison, return queue. Read
        addresses are kept in 128-row RAMs shared by waiting requests and read slots
@@ -178,6 +179,20 @@ failed data would otherwise overwrite the newer line or sit dirty beside the own
 copy. In P4 the pass then tells the write queue to free the slot
 (``dir_p4_restore_drop_valid``) in place of the data-array read that would end it.
 
+Because the restore yields to an owner, an owner made while the write is queued must hold
+the line dirty. The write queue compares the line of the op in P2 with every slot that is
+not free and registers the result for P3 (``mem_p3_wq_match``). While it is set, an Upgrade
+is granted UD and a ReadUnique served from the LLC or from data sent home gets UD. A write
+is queued in P4, and the set interlock keeps the next op of its set out of P1 until then, so
+the compare never misses a write queued ahead of the op. Reads from memory need no such
+term, because the write queue holds them behind the write and turns a UC grant into UD if
+the write fails.
+
+Only one restore pass is in flight at a time. P0 takes the next one from the write queue
+only after the last has passed P3 without a replay, so a single register in the tracker
+holds the line of the waiting pass. The tracker checker asserts this
+(``a_restore_single``).
+
 The back-invalidation buffer check gives the same answer as a compare in P3, but we make
 the line compares a cycle early to keep them off the path to the SF output. While an op is in
 P2, its line is compared with every entry as it will be in P3 (an entry written in that
@@ -212,7 +227,10 @@ and waits 16, 32, 64 and then 128 cycles before it asks again, so a set that sta
 costs few P0 slots. A reinstall that needs an SF victim normally needs a free entry, but an
 entry with nothing else to do gives its own slot to the victim in the same cycle, so a full
 buffer cannot hold the reinstall up. An entry named by a waiting pass request is not handed
-out again before the grant, because the request carries the entry's line.
+out again before the grant, because the request carries the entry's line. For the same
+reason a holding entry is not locked for its own pass while an op in P3 or P4 takes its
+reinstall. P3 decides on the own slot a cycle before P4 inserts the victim, and a lock taken
+in between would see the entry's line change under it.
 
 The state a reinstall writes depends on where the current data is and on who the evicted
 line named as owner. If a snoopee promised data home or sent dirty data, or the LLC holds
@@ -253,6 +271,14 @@ and the entry asks for a BIA pass like any entry with data home, with a missing 
 poisoned. The close adds a few cycles to a timeout without data, and ``unit_sf`` still
 sees such an entry free within 15 to 18 cycles of its timeout, inside the 32-cycle bound.
 
+The line buffer marks a done that comes from a close with ``dbuf_sf_done_closed``. A closed
+arm never completes with a beat, so the flag is set exactly for close reports. When a
+closed buffer reports dirty data after the first timeout, the entry has made poison out of
+missing chunks and queues an ``UNCONTAINED`` record. A second timeout with data still
+missing queues one as well. The entry offers its records to the log one per cycle, its
+``BI_TIMEOUT`` records first, and keeps its slot until the last one is taken, because the
+record reads the entry's line.
+
 Data path
 ---------
 
@@ -269,15 +295,22 @@ copy per group of eight macro rows, so that a flop drives the macro pins. This a
 cycle to every bank access but not to the bank occupancy.
 
 A read that corrects a single-bit error writes the corrected beat back to its bank. The
-write-back waits in a one-entry register for a cycle in which no read or fill uses the
-bank, so it never delays either. A fill of the same row decided after the read holds newer
-data, so the write-back is dropped when such a fill is seen. A beat of a dirty line with an
-uncorrectable chunk is written back the same way, with that chunk's poison bit set and
-fresh check bits, so the error turns into poison once and later reads find nothing to
-report. A beat of a clean line with an uncorrectable chunk is not written back, because the
-rewrite would hide the error, and the tracker refetches the line instead. A second
-write-back that finds the register still full is dropped, and its row is handled by the
-next read.
+write-back waits in a four-entry queue for a cycle in which no read or fill uses the bank.
+A fill of the same row decided after the read holds newer data, so a queued write-back is
+marked stale when such a fill is seen and leaves the queue without writing. A beat of a
+dirty line with an uncorrectable chunk is written back the same way, with that chunk's
+poison bit set and fresh check bits, so the error turns into poison once and later reads
+find nothing to report. A beat of a clean line with an uncorrectable chunk is not written
+back, because the rewrite would hide the error, and the tracker refetches the line instead.
+
+The read stages cannot stall, so the queue is kept from overflowing at the source. No
+demand read starts while the queue holds an entry or stage D holds a beat that will enter
+it. When a read does start, at most the two beats in stages B and A and the two beats of
+the new line can still need an entry, which four entries cover. With no read starting, the
+head of the queue waits only for beat 1 of the last read, a fill write or a scrub access
+on its bank, so the queue drains within a few cycles (an assertion checks 16). A read
+that finds no error never meets the hold, so the idle latency and the read bandwidth are
+unchanged, and a burst of errors costs a few start cycles each.
 
 A clean line with an uncorrectable chunk stays in the array until the refetch pass or the
 scrubber's drop pass invalidates it, so the scrubber and a demand read can both meet it.
@@ -324,6 +357,16 @@ memory interface, and the buffer marks every beat not yet taken in as fill data 
 chunk poisoned, so the writer's bytes still win over it. A memory beat for a read that is no
 longer expected is dropped and logged (``AXI_LATE``). A buffer close from the tracker covers
 an outstanding memory read in the same way.
+
+The memory interface drops the beats of a detached read in two places. A beat that R
+delivers after the detach never enters the return queue, and a beat already waiting in
+the queue is marked and leaves at the head without being sent. Either way the beat is
+logged with its own line, tracker, RID, RRESP and RLAST. A queue entry carries its RID and
+RRESP from R, and its line from the event copy of the address rows, which is read in the
+cycle after the beat is taken, so an entry pushed in the last cycle takes its line from that
+read. RREADY is low in a cycle in which the queue drops a beat, so the two drop points never
+report in the same cycle. The same fields travel with every beat on the return bus, so a
+beat that the line buffers drop is logged with them too.
 
 The atomic ALU is a pipeline that starts one operation per cycle. A pending operation is
 picked in round-robin order and its fields are read from a small RAM, the target beat and

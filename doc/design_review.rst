@@ -373,3 +373,71 @@ Like the rows above, they have not had an independent review. The results are th
      - A credited request takes the grant of its requester and class that left the slice
        first.
      - ``unit_arb``, ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47 of the sweep: all pass
+   * - C12
+     - A victim write fails with a B error, and before its B response the line's only
+       sharer upgrades and is granted UC. The restore pass yields to the new owner, whose
+       clean copy is then the only good one, and a silent drop of it leaves the line as the
+       failed write left memory, without poison.
+     - lost write
+     - While a write of the line is in the write queue, a grant that makes a core the owner
+       is UD unless its data is read from memory.
+     - message model, ``berr_upgrade_owner_dirty``, ``unit_trk``: run on their own, not
+       yet in a CI run
+   * - C13
+     - A demand read finds bad beats in a dirty line while its bank is busy with the next
+       reads. The write-back register is still full, so the second write-back is dropped,
+       and a later read counts and logs the same error again. A read of a beat whose
+       write-back has not yet reached the bank also reports the error a second time.
+     - double count
+     - Write-backs wait in a four-entry queue, and no demand read starts while it holds an
+       entry. A beat read while a write-back of it is still to be written reports nothing.
+     - ``unit_lld``: passes. ``lld_ue_scrub_demand``, which counted the chunk of a dirty line
+       twice before the fix: passes
+   * - C13
+     - The dirty owner of a line never answers the SnpCleanShared of an I/O agent. The
+       tracker timeout closes the request with Comp OK and nothing written, so the agent
+       takes memory as current while the only current copy is still in the core.
+     - stale data
+     - When the timeout leaves the owner's dirty data unwritten (no answer, or data promised
+       home and missing), the CleanShared completes with Comp DERR. Nothing is written, the
+       SF entry stays as it was and the timeout is logged ``TRK_TIMEOUT``.
+     - ``clean_shared_owner_timeout``: the Comp carries DERR, and the test fails on its
+       reference monitor, which still expects OK (known issue)
+   * - C14
+     - Core 1 answers a back-invalidation with only the first SnpData beat and a SnpResp in
+       an undefined state. The line goes into the LLC with chunks 4 to 7 poisoned, but
+       nothing reports that the slice made the poison.
+     - unlogged error
+     - A closed line buffer whose dirty line goes into the LLC logs ``UNCONTAINED`` with the
+       line address and the entry, after the entry's ``BI_TIMEOUT`` record. Data promised
+       home and still missing at the second timeout logs the same record.
+     - ``bi_half_data_uncounted_resp`` (one record counted and logged),
+       ``missing_snoop_data_bi``, ``unit_sf``: all pass
+   * - C15
+     - With ``BI_TIMEOUT`` at 0 a back-invalidation job could time out a cycle after it
+       started, before its snoops had left. In a full set every reinstall then evicts
+       another line whose back-invalidation times out too, and requests to the set replay
+       without bound.
+     - starvation
+     - A back-invalidation times out on the limit-th tick, and a write of less than 2 to
+       ``BI_TIMEOUT`` stores 2, so a job lasts more than one full tick. The storm stays
+       possible when a SnpResp comes later than (B - 1) x D cycles after the job start.
+     - ``unit_regs``, ``unit_sf``: not yet run. ``bi_storm_min_timeout`` and
+       ``bi_storm_reset_timeout`` (silent and slow cores, 256-cycle tick), which tripped the
+       SF assertion ``a_req_held`` before the fix of the reinstall pick: both pass
+   * - C16
+     - A tracker times out while both beats of its memory read wait in the return queue for
+       the egress. The queue drops them at its head and nothing is logged, although the
+       specification logs every late beat.
+     - unlogged drop
+     - A beat dropped from the return queue is logged ``AXI_LATE`` with its own line,
+       tracker, RID, RRESP and RLAST, and RREADY is low in that cycle. A beat that R
+       delivers after the timeout is logged on its own too, not only at RLAST.
+     - ``unit_mem``: passes
+   * - C17
+     - A memory beat that the line buffers drop is logged with address, RID and RRESP 0,
+       so an error response on it is lost from the record.
+     - incomplete record
+     - The memory return carries the line, RID, RRESP and a served flag of every beat, and
+       the line buffers log them.
+     - ``unit_dbuf``: passes

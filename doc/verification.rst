@@ -209,7 +209,8 @@ Error, robustness and target tests
        the others run well-formed traffic. Every injection is counted once in its class,
        well-formed traffic completes with correct data, and at drain the tracker-busy
        counter stands still and 64 fresh requests are accepted without RetryAck. The
-       second test puts every node in QoS class 0
+       ``GRANT_RECLAIM`` count must match the reference monitor's count of grants left
+       unused. The second test puts every node in QoS class 0
    * - ``axi_rerr``
      - SLVERR and DECERR on R deliver poison
    * - ``axi_berr_victim``
@@ -403,6 +404,24 @@ Error, robustness and target tests
        lines left in its set wait for slower memory writes, so every LLC way is pinned and
        the restore pass is replayed. A ReadShared of the line sent in that gap must not
        end with a UC or UD grant while the LLC holds the line dirty
+   * - ``berr_upgrade_owner_dirty``
+     - A dirty LLC victim write gets a B error, and before the response the line's only
+       sharer upgrades. It must be granted UD. The restore pass then leaves the LLC alone,
+       the core's writeback puts the line into the LLC dirty, and a later read gets the
+       core's data unpoisoned. ``AXI_BERR`` and ``UNCONTAINED`` are each counted once
+   * - ``lld_ue_scrub_demand``
+     - Uncorrectable chunks in two LLC lines, one found by the scrubber and one by a demand
+       read at every cycle offset around it, and a demand read of the scrubbed line itself.
+       Each chunk is counted and logged once, and a dirty line keeps it poisoned with good
+       check bits
+   * - ``axi_late_detached``, ``axi_late_rresp``
+     - Reads swept across a short tracker timeout, one at a time. Every memory beat that
+       reaches neither the requester nor the line is counted and logged ``AXI_LATE`` once
+       with its own line, tracker, RID, RRESP and RLAST
+   * - ``bi_storm_min_timeout``, ``bi_storm_reset_timeout``
+     - Misses that keep evicting lines of one full SF set whose holders are silent or slow,
+       at the smallest ``BI_TIMEOUT`` and at its reset value. Every read completes, the set
+       settles once the cores answer again, and no tracker stays busy
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
@@ -482,20 +501,25 @@ built and run by ``make test``.
      - Bank queues, victim read before fill, bookings on the shared return bus, ECC,
        write-back of corrected beats and its drop when a fill writes the row first, a
        demand read rewriting a bad chunk of a dirty line poisoned, a bad clean beat reported
-       once whichever of the scrubber and a demand read finds it first, and a scrub pass of
-       16 ways ending within its bound while reads keep every start cycle busy
+       once whichever of the scrubber and a demand read finds it first, bad beats of dirty
+       lines found by the scrubber and by back-to-back demand reads of one bank each written
+       back, counted and logged once, a second read of a beat whose write-back is still
+       waiting reporting nothing, and a scrub pass of 16 ways ending within its bound while
+       reads keep every start cycle busy
    * - ``unit_snp``
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
        job-level model, and quiet outputs in reset and at the first edge after it
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
        exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,
-       reset under traffic
+       every R beat delivered or logged late exactly once with its own fields, beats of a
+       timed-out read dropped from the return queue or from R, reset under traffic
    * - ``unit_dbuf``
      - Line buffers and the completion generator: both write ports, strobes and poison
        merging, strays (beats from a node other than the arm's included), closes of WrData,
-       SnpData and memory fills, late memory beats, a read held behind its queued memory
-       beat, and stale drops counted while strays arrive every cycle
+       SnpData and memory fills, late memory beats and the fields of their records, a read
+       held behind its queued memory beat, and stale drops counted while strays arrive every
+       cycle
    * - ``unit_ing``
      - Ingress and egress: link credits before and after initialization, the request
        filter and its classes, the source and opcode checks of RSP and DAT flits and the

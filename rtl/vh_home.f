@@ -27,6 +27,7 @@ rtl/ing/vh_ing_crd.v
 rtl/lld/vh_lld.v
 rtl/lld/vh_lld_rtn.v
 rtl/lld/vh_lld_scrub.v
+rtl/lld/vh_lld_fill.v
 rtl/llt/vh_llt.v
 rtl/mem/vh_mem.v
 rtl/mem/vh_mem_wd.v
@@ -34,6 +35,9 @@ rtl/mem/vh_mem_axi_addr.v
 rtl/mem/vh_mem_wq.v
 rtl/mem/vh_mem_rtn.v
 rtl/mem/vh_mem_ev.v
+rtl/mem/vh_mem_serve.v
+rtl/mem/vh_mem_slots.v
+rtl/mem/vh_mem_rows.v
 rtl/ras/vh_ras.v
 rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v
@@ -42,6 +46,7 @@ rtl/sf/vh_sf_row.v
 rtl/sf/vh_sf_pipe.v
 rtl/sf/vh_sf_way.v
 rtl/snp/vh_snp.v
+rtl/trk/vh_dir_io.v
 rtl/trk/vh_dir_req.v
 rtl/trk/vh_dir_dec.v
 rtl/trk/vh_trk.v

@@ -48,13 +48,13 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes with register floors that keep every class served, grants used in the order they left, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `qos_aging_zero_load`, `prefetch` |
 | 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned (a silent owner's data counted as lost), and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `fill_closed_by_timeout`, `snp_data_timeout_owner`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4` |
+| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk | `unit_llt`, `unit_lld`, `rs_llc_hit` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner, and a UD grant to a core made owner while a write of its line is queued | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty` |
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `lld_dirty_ue_read`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue` |
+| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `lld_dirty_ue_read`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lld_ue_scrub_demand` |
 | APB4 registers and performance counters | `unit_regs`, `registers` |
 
 
@@ -119,8 +119,8 @@ reported as timed out, and a mutant whose test times out is not counted as kille
 
 This is not release 1.0. Between the design and the release stand the full-size timing at
 400 MHz, the layouts of twelve units, the top-level test on the gate-level netlist, and the
-weaknesses in the known-issues list that can lose data (the silent drop of a UC copy granted
-beside a failed write).
+weaknesses in the known-issues list that can lose data (the silent drop of the clean copy
+that a CleanShared leaves with the owner when its memory write fails).
 
 ## Known issues
 
@@ -154,38 +154,37 @@ detail.
   `vh_snp` is its two vectors per job (unanswered and sent, 4,608 flip-flops), which are
   written for up to three jobs and read for four in every cycle, so they cannot sit behind
   a one-read, one-write RAM.
-- A CleanShared whose dirty owner never answers its snoop is closed by the
-  tracker timeout with Comp OK and nothing written to memory. The specification gives no
-  error code for this case (`clean_shared_owner_timeout` accepts OK or DERR).
-- When only one SnpData beat of a back-invalidation whose SnpResp never counted arrives,
-  the line goes into the LLC with the missing half poisoned and no `UNCONTAINED` record,
-  which the specification does not require (`bi_half_data_uncounted_resp` reports the
-  count without checking it).
-- A core whose Upgrade is granted UC while an earlier write of the line waits for a failed
-  B response holds the only good copy as a clean line, and a silent drop of that copy loses
-  the line without poison. The B error itself is logged as uncontained.
+- A CleanShared whose owner sends dirty data home leaves that owner in UC, and the data goes
+  to memory. When the write gets a B error, the restore pass finds the owner and yields, so
+  the owner holds the only good copy as a clean line, and a silent drop of it loses the line
+  without poison. The B error itself is logged as uncontained. This has not been tested.
 - The specification leaves open what an uncorrectable line-buffer or write-queue error
   becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
   unpoisoned.
 - In the line buffers, ALU writes wait while a memory return is queued, and of several
   stale beats dropped while strays arrive every cycle only the first is logged (all are
-  counted). A memory beat dropped by the line buffers is logged `AXI_LATE` with address,
-  RID and RRESP 0, and `vh_mem_rtn` drops the queued beats of a detached read without
-  logging them.
-- The LLC data unit keeps one pending write-back of an uncorrectable beat, and a second one
-  that finds it full is dropped. A later read of a dirty line rewrites the chunk, but counts
-  the error again.
+  counted).
+- A streamed read whose tracker timeout fires between its two CompData beats sends beat 0
+  twice and no beat 1 (`axi_late_detached`, `axi_late_rresp`).
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
-  worst such read). With the smallest `BI_TIMEOUT` settings a reinstall can evict another
-  line of a full set and start another back-invalidation, and requests to that set may
-  replay for a long time. This has not been tested.
-- `malformed_mix` does not check the `GRANT_RECLAIM` count, which would have shown the
-  arbiter fault that the seed sweep found.
-- `vh_trk` (961 lines), `vh_trk_seq` (862), `vh_dir_req` (698), `vh_mem` (665) and
-  `vh_lld` (611) are past the 600-line size at which a module should be split. Port lists
-  and instance connections are most of the lines of `vh_trk` and `vh_trk_seq`, which
-  now leaves the entry waits, the CompAck match and the timeout count to `vh_trk_wait`.
+  worst such read).
+- A full SF set whose back-invalidations keep timing out cycles its lines through the
+  back-invalidation buffer, because each reinstall evicts another line, and requests to
+  the set replay without bound. A write of less than 2 to `BI_TIMEOUT` stores 2, so a job
+  lasts more than one tick, but a `tick_div` shorter than the time a back-invalidation
+  takes to collect its SnpResps, or a core that never answers, can still start such a
+  storm. `bi_storm_min_timeout` and `bi_storm_reset_timeout` drive one with silent cores
+  and pass, with the reference monitor still holding every read to the completion bound.
+  With a 16-cycle tick (`+tick=16`) both pass as well, but at `BI_TIMEOUT` 2 the longest
+  read came within 56 cycles of its bound of 1,868.
+- `malformed_mix` reads the `GRANT_RECLAIM` count, and the reference monitor checks it
+  against the grants it saw go unused. Whether that catches the arbiter fault that the seed
+  sweep found has not been tried on a copy of the tree with the fault.
+- `vh_trk` (964 lines) and `vh_trk_seq` (862) are past the 600-line size at which a module
+  should be split. Port lists and instance connections are most of their lines, and
+  `vh_trk_seq` now leaves the entry waits, the CompAck match and the timeout count to
+  `vh_trk_wait`.
 - The atomic chain step measures 23 cycles at the ports, which the completion bound uses,
   and the architecture document still gives the 20-cycle budget of the plan.
 - The message model takes 295 s of its 300-second limit in `make model JOBS=2` while other
