@@ -722,8 +722,11 @@ wait gets its own limit.
        SnpData counts as missing only when a snoopee promised it home, or under the owner
        rule of the row above
    * - Memory read streamed to the requester
-     - CompData with data 0 and every poison bit set. The AXI read keeps its slot until
-       RLAST, and its late beats are dropped and logged (``AXI_LATE``)
+     - CompData with data 0 and every poison bit set for each beat that memory has not
+       already sent to the requester. A beat is never sent twice, so when the timeout
+       falls between the two beats the requester gets memory's beat 0 and then a zero
+       beat 1 with every poison bit set. The AXI read keeps its slot until RLAST, and its
+       late beats are dropped and logged (``AXI_LATE``)
    * - Memory read into the buffer
      - As missing data. A partial write writes the line with its own bytes, and every
        chunk that it does not cover completely is poisoned
