@@ -441,3 +441,16 @@ Like the rows above, they have not had an independent review. The results are th
      - The memory return carries the line, RID, RRESP and a served flag of every beat, and
        the line buffers log them.
      - ``unit_dbuf``: passes
+   * - C18
+     - A ReadShared miss streams beat 0 from memory to the requester, and the tracker
+       timeout fires before beat 1. The close sends the whole line as poisoned zeros, so
+       the requester gets beat 0 twice. When both beats leave in the cycle of the timeout
+       or the next, it gets the whole line and then the zero line as well.
+     - protocol error
+     - The completion generator notes per tracker which streamed beats have left, and the
+       close sends only the others (a poisoned zero beat 1, or nothing). The checker
+       asserts that no beat of a line is sent twice (``a_beat_once``).
+     - ``axi_late_rresp`` and ``axi_late_detached`` (seed 1), which sent beats twice
+       before the fix: both pass, run on their own. ``axi_late_detached +kinds=d`` now
+       stops on the testbench's own read check, which does not yet take a line of memory's
+       beat 0 and a poisoned zero beat 1

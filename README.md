@@ -164,8 +164,11 @@ detail.
 - In the line buffers, ALU writes wait while a memory return is queued, and of several
   stale beats dropped while strays arrive every cycle only the first is logged (all are
   counted).
-- A streamed read whose tracker timeout fires between its two CompData beats sends beat 0
-  twice and no beat 1 (`axi_late_detached`, `axi_late_rresp`).
+- The testbench takes a read closed by the tracker timeout as such only when its whole line
+  is zero and poisoned. A streamed read whose timeout falls between its beats gets memory's
+  beat 0 and a poisoned zero beat 1, as specified, and fails the reference read check
+  (`axi_late_detached +kinds=d`, seed 1). The listed runs of `axi_late_detached` and
+  `axi_late_rresp` pass.
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
   worst such read).
