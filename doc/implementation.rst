@@ -175,9 +175,9 @@ Full slice
 ----------
 
 The first full-size run (``make synth``) was made on commit a332dfd, before the P1 set
-copies and the change of LLC data macro. A second run with both was started on the tree
-with the copies, but it was stopped before its timing report, so it has no figures. The
-first run took about 2 hours 45 minutes while other builds loaded the machine.
+copies and the change of LLC data macro. The second was made on commit b4afb9d, which has
+both but none of the RTL changes made since (the registered ALU read request below
+included). Each took about 2 hours 45 minutes while other builds loaded the machine.
 
 .. list-table::
    :header-rows: 1
@@ -198,14 +198,14 @@ first run took about 2 hours 45 minutes while other builds loaded the machine.
      - 648,121
      - -1,981
      - 2,566 of 177,080
-   * - Second attempt, with the copies
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
+   * - Second attempt, b4afb9d
+     - 602,988
+     - 65,727
+     - 517
+     - 76,388
+     - 542,334
+     - -230
+     - 33 of 129,747
 
 In the first attempt 2,532 of the failing endpoints start at the seven low bits of
 ``dir_p1_sla``. Each bit drives 359 to 362 loads (1,767 fF on bit 4), and the flop output
@@ -251,6 +251,12 @@ fails because it crosses two units that each use most of the period. The pick ar
 are combinational from it, and the
 read port of ``vh_dbuf_read`` takes about 1,280 ps more to its P1 registers. Each unit meets
 the clock on its own, because the SDC gives each of its ports a quarter of the period.
+
+The second attempt shows that the P1 set copies clear every path from ``dir_p1_sla``. The
+largest copy loads 104 macro address pins (about 520 fF), against 1,767 fF before. All 33
+failing endpoints of that run start at ``u_amo/op_pending`` and end in the read registers
+of ``u_dbuf.u_read`` (-230 ps on ``r1_wr``) or the read address of its macros (-49 ps), the
+path that the next section removes. No other path fails.
 
 ALU read request
 ----------------
@@ -313,10 +319,6 @@ and now to about 1,500 ps. The path back, from the registered request through th
 arbiter of ``vh_dbuf_read`` to ``dbuf_amo_rd_ready`` (421 ps) and into the pick arbiter of
 ``vh_amo`` (446 ps), is short. A full-size run with the change has not been made, so the slice figure is still to
 be shown.
-
-Whether the P1 set copies clear every path from ``dir_p1_sla`` is also still to be shown by
-a full-size run. The largest copy loads 104 macro address pins (about 520 fF), against
-1,767 fF before.
 
 Flow and constraints
 --------------------
