@@ -624,8 +624,17 @@ are submodules of large units (see below), and their run times include the 10 an
 minutes of synthesis that ran ahead of the layout.
 
 The table below gives the state of every unit. The cell counts are those of the synthesis
-step of the layout run at ``SET_W=6``, with the macros. A run that was still going at the
-time of writing (06:00 UTC) has no figure, and its row names the step it was in.
+step of the layout run at ``SET_W=6``, with the macros. A run that did not finish has no
+figure, and its row names the step in which it stopped. Every run here was started from
+commit b4afb9d at about 03:45 UTC. Those of ``vh_amo``, ``vh_excl`` and ``vh_cmp`` were
+stopped at 06:18 UTC to leave memory and processors to the CI runs, and the others ended
+earlier without finishing. ``vh_ras`` was killed in global routing when the machine ran
+out of memory, and the runs of ``vh_llt``, ``vh_arb``, ``vh_mem_ev``, ``vh_mem_rtn`` and
+``vh_trk_timer`` ended between 06:00 and 06:15 UTC with no error in their logs, so their
+cause was not found. For ``vh_amo``, ``vh_excl``, ``vh_cmp``, ``vh_ras`` and ``vh_llt``
+this was the second run that did not finish. Both times the machine ran up to eleven
+layouts and syntheses beside the test builds, at a load average of 25 to 50 on 8 cores, and
+a unit of about 12,000 cells spent over an hour in detailed routing.
 
 .. list-table::
    :header-rows: 1
@@ -644,22 +653,22 @@ time of writing (06:00 UTC) has no figure, and its row names the step it was in.
      - passed
    * - ``vh_amo``
      - 11,458
-     - in detailed routing, started 03:44 UTC from commit b4afb9d
+     - stopped in the first pass of detailed routing (80%, 1,126 violations)
    * - ``vh_excl``
      - 12,564
-     - in detailed routing, started 03:44 UTC from commit b4afb9d
+     - stopped in the first pass of detailed routing (80%, 1,269 violations)
    * - ``vh_cmp``
      - 24,850
-     - in global routing, started 03:44 UTC from commit b4afb9d
+     - stopped at the start of detailed routing
    * - ``vh_ras``
      - 19,010
-     - in global routing, started 03:47 UTC from commit b4afb9d
+     - killed in global routing (out of memory)
    * - ``vh_llt``
      - 29,633
-     - in clock tree synthesis, started 03:47 UTC from commit b4afb9d
+     - ended in clock tree synthesis
    * - ``vh_arb``
      - 37,792
-     - in placement, started 03:47 UTC from commit b4afb9d
+     - ended in detailed placement
    * - ``vh_trk``, ``vh_sf``, ``vh_dbuf``, ``vh_mem``, ``vh_lld``
      - over 40,000
      - split into submodules as below
@@ -703,7 +712,7 @@ full-size slice.
    * - ``vh_trk``
      - ``vh_trk_timer``
      - 4,326
-     - in detailed routing
+     - ended in detailed routing
    * - ``vh_trk``
      - ``vh_trk_send``, ``vh_trk_p0``, ``vh_dir_dec``
      - not known
@@ -735,11 +744,11 @@ full-size slice.
    * - ``vh_mem``
      - ``vh_mem_rtn``
      - 3,514
-     - in detailed routing
+     - ended in detailed routing
    * - ``vh_mem``
      - ``vh_mem_ev``
      - 749
-     - in detailed routing
+     - ended in floorplanning at 40%, second run at 25% ended in detailed routing
    * - ``vh_mem``
      - ``vh_mem_axi_addr``
      - 49
@@ -762,8 +771,8 @@ keeps nearly all of its logic in the module itself, so it can only be laid out w
 
 The first layout of ``vh_mem_ev`` stopped in floorplanning, because its register file
 macro (33.6 um tall) does not fit the 31.8 um square core that 40% utilization gives a unit
-of its size. ``syn/config.mk`` lays it out at 25%, and the second run was started from
-that.
+of its size. ``syn/config.mk`` lays it out at 25%, and the second run got past
+floorplanning.
 
 Gate-level checks
 -----------------
