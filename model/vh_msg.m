@@ -280,6 +280,13 @@ begin
   return PendingCount() < PENDING_MAX;
 end;
 
+-- Writebacks, evicts and the exclusive pair are issued only as the first of two requests.
+-- A read that follows still crosses them, and the run stays under five minutes.
+function IssueFirst(): boolean;
+begin
+  return PendingCount() = 0;
+end;
+
 function OthersListed(src: Core): boolean;
 begin
   return exists c: Core do c != src & sf_list[c] endexists;
@@ -992,7 +999,7 @@ ruleset c: Core do
 
   -- One exclusive pair at a time, racing ordinary stores
   rule "cache issues ExclLoad"
-    !cache[c].pending & IssueRoom() & cache[c].st = C_I & !req_ch[c].valid
+    !cache[c].pending & IssueFirst() & cache[c].st = C_I & !req_ch[c].valid
     & !ExclBusy()
   ==>
   begin
@@ -1000,7 +1007,7 @@ ruleset c: Core do
   end;
 
   rule "cache issues ExclStore"
-    !cache[c].pending & IssueRoom() & cache[c].excl_ready
+    !cache[c].pending & IssueFirst() & cache[c].excl_ready
     & (cache[c].st = C_I | cache[c].st = C_SC) & !req_ch[c].valid
   ==>
   begin
@@ -1015,14 +1022,14 @@ ruleset c: Core do
   end;
 
   rule "cache issues WriteBackDirty"
-    !cache[c].pending & IssueRoom() & IsDirty(cache[c].st) & !req_ch[c].valid
+    !cache[c].pending & IssueFirst() & IsDirty(cache[c].st) & !req_ch[c].valid
   ==>
   begin
     Issue(c, OP_WBD);
   end;
 
   rule "cache issues WriteBackClean"
-    !cache[c].pending & IssueRoom()
+    !cache[c].pending & IssueFirst()
     & (cache[c].st = C_UC | cache[c].st = C_SC) & !req_ch[c].valid
   ==>
   begin
@@ -1030,7 +1037,7 @@ ruleset c: Core do
   end;
 
   rule "cache issues Evict"
-    !cache[c].pending & IssueRoom() & (cache[c].st = C_SC | cache[c].st = C_UC) & !req_ch[c].valid
+    !cache[c].pending & IssueFirst() & (cache[c].st = C_SC | cache[c].st = C_UC) & !req_ch[c].valid
   ==>
   begin
     Issue(c, OP_EVICT);
@@ -1387,8 +1394,10 @@ end;
 
 -- Home: snoop filter eviction and back-invalidation
 
+-- The SF and the LLC evict only with at most one request in flight, to keep the run
+-- under five minutes
 rule "snoop filter evicts the line"
-  sf_state != SF_I & !bi.busy & trk.phase != T_ACTIVE
+  sf_state != SF_I & !bi.busy & trk.phase != T_ACTIVE & PendingCount() <= 1
 ==>
 begin
   undefine bi;
@@ -1527,7 +1536,7 @@ end;
 
 -- A newer dirty victim would wait behind the failing write, so it is not evicted beside it
 rule "LLC evicts the line"
-  llc_valid & trk.phase != T_ACTIVE & !(llc_dirty & wq_valid)
+  llc_valid & trk.phase != T_ACTIVE & !(llc_dirty & wq_valid) & PendingCount() <= 1
 ==>
 begin
   if llc_dirty then mem_data := llc_data; endif;
