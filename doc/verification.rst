@@ -801,22 +801,19 @@ The models cover four rules that earlier runs did not:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 6,479,078
-     - 566 s, run on its own
+     - 3,394,168
+     - 96 s
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 106 s
+     - 42 s
      - no error
 
-The last ``make model JOBS=2`` ran while other builds kept the load average of the 8-core
-machine at about 44. The pipeline model passed, and the message model was stopped at the
-300-second limit after 3,650,000 states, so the run failed. The figure in the table comes
-from the same rumur and compiler settings run without the limit at the same load. Before
-the B error was added the message model had 6,212,105 states and took 295 s at a load
-average of about 20, and at the load of about 44 that model too was stopped at 300 s, after
-5,690,000 states. The present model has 4.3% more states, and whether it finishes within
-the limit on a less loaded machine has not been measured.
+The figures come from the last ``make model JOBS=2``, which passed in 182 s while the load
+average of the 8-core machine stayed between 6 and 7. Before the cut described below, the
+message model had 6,479,078 states and took 566 s on its own on a loaded machine, and in
+``make model JOBS=2`` at a load average near 30 it was stopped at the 300-second limit
+after about 4,060,000 states. The cut model has not been timed at that load.
 
 Before the reinstall rule was changed, the message model failed "memory is current when
 nothing is dirty". Core 1 holds the line in M and core 2 gets it by forwarding, so core 1
@@ -825,7 +822,11 @@ home and the snoop to core 2 is lost. At the timeout core 2 was reinstalled as o
 U, alone, while the entry put the dirty data into the LLC. A ReadUnique from core 0 then
 found core 2 as the one other holder and sent it SnpUniqueFwd. Core 2 forwarded its
 clean copy as UC, the dirty LLC copy was dropped, and memory was stale with no dirty copy
-anywhere. ``bi_timeout_dirty_home`` replays this sequence at the top level.
+anywhere. ``bi_timeout_dirty_home`` replays this sequence at the top level. With the
+present owner rule below, a silent sharer is never made owner, so setting
+``REINSTALL_SHARED_BESIDE_LLC`` to false alone finds no error in the full 3,394,168 states.
+With ``REINSTALL_KEEPS_OWNER`` also false, the model fails this invariant again after
+106,779 states.
 
 A first candidate for the dirty-data rule reinstalled as sharers only when the LLC held
 the line or the entry had received snoop data. It fails the same invariant when the
@@ -833,12 +834,14 @@ timeout and the reinstall fall between a SnpResp with dhome and its SnpData, bec
 data then reaches the LLC after core 2 has been made owner. The run that found it lost
 snoops only while no request was in flight (1,066,285 states, 45 s on one thread). The
 rule in the specification therefore also counts data that was promised, and the model
-follows it.
+follows it. In the present model this first candidate, run with the earlier owner rule,
+fails "snoop filter owner matches a unique or dirty copy" first (102,815 states), so its
+own sequence has not been rechecked in the present model.
 
 An earlier rule made one of the silent cores the owner (the lowest-numbered in the RTL,
 any of them in the model), in U when alone and in O otherwise. With two snoops of one
 entry lost, the message model fails "snoop filter owner matches a unique or dirty copy"
-after 40,867 states (2 s). Core 1 holds the line in M and core 2 gets it by forwarding, so
+after 100,092 states (2 s). Core 1 holds the line in M and core 2 gets it by forwarding, so
 core 1 is SD and core 2 SC. An SF eviction back-invalidates both and both snoops are lost.
 The reinstall makes core 2 the owner in O, and once the entry retires the SF names core 2
 while core 1 holds the dirty copy. A later read is forwarded by core 2, the line becomes
@@ -849,7 +852,7 @@ top level.
 
 With the constant ``OWNER_DIRTY_BESIDE_WRITE`` set to false, an Upgrade beside the failing
 write is granted UC as before, and the message model fails "memory is current when nothing
-is dirty" after 360,809 states (21 s on two threads). Core 1 holds the line SC beside a
+is dirty" after 120,391 states (3 s on two threads). Core 1 holds the line SC beside a
 dirty LLC copy, and the LLC evicts it into a write that will fail. Core 1 upgrades and is
 granted UC, the B error comes back, and the restore pass finds core 1 as the owner and
 writes nothing. Core 1 then holds the only current copy clean and could drop it silently.
@@ -860,8 +863,16 @@ with at most two requests in flight (the third cache only holds and answers). It
 out I/O requests, atomics, CleanShared, MakeInvalid, prefetch decline, QoS classes,
 timeouts other than the back-invalidation one, missing snoop data, errors other than the
 B error of one victim write, poison and malformed input, treats snoop fan-out and the two data beats as single steps, and
-abstracts data to a current or stale bit. Lost snoops are limited so that the run stays
-under five minutes on two threads. Snoops are lost from one back-invalidation per run, any
+abstracts data to a current or stale bit. Writebacks, evicts, ExclLoad and ExclStore are
+issued only while no other request is in flight, so the second of two requests is always a
+ReadShared, ReadUnique or Upgrade. A read issued after one of them still races it. The SF
+and the LLC evict the line only while at most one request is in flight. So the model does
+not check a writeback, evict or exclusive request issued behind another request, or an
+eviction beside two requests. Retry overflow is still reached, and the model still fails
+with ``INVAL_ON_ANY_LOSS``, ``UNIQUE_GRANT_CLEARS_MONITORS`` or
+``EXCL_STORE_NEVER_FORWARDS`` set to false (after 249,983, 295,502 and 100,639 states),
+and with ``BI_TIMEOUT_REINSTALLS`` set to false (after 2,246 states). Lost snoops are
+limited so that the run stays under five minutes on two threads. Snoops are lost from one back-invalidation per run, any
 number of them, only while no request is in flight, and from then on the caches send one
 request at a time. So the model does not check a request that races a lost snoop, its
 timeout or its reinstall, or two requests on a line after a reinstall. With two requests
