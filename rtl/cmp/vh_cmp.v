@@ -450,9 +450,11 @@ module vh_cmp (
     end
   end
 
+  // A header written with the close starts a new line, so nothing of it has been streamed
   wire job_close = trk_cmp_dat_poison && !trk_cmp_dat_src;
+  wire job_new_line = trk_cmp_hdr_valid && (trk_cmp_hdr_trk == trk_cmp_dat_trk);
   wire job_skip_first = job_close && streamed_first[trk_cmp_dat_trk];
-  wire job_skip_whole = job_close && streamed_whole[trk_cmp_dat_trk];
+  wire job_skip_whole = job_close && streamed_whole[trk_cmp_dat_trk] && !job_new_line;
 
   // CompData job from a line buffer or the old value
   reg [JOB_STATE_W-1:0] job_state;
