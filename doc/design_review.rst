@@ -459,10 +459,9 @@ Like the rows above, they have not had an independent review. The results are th
        the requester gets beat 0 twice. When both beats leave in the cycle of the timeout
        or the next, it gets the whole line and then the zero line as well.
      - protocol error
-     - The completion generator notes per tracker which streamed beats have left, and the
-       close sends only the others (a poisoned zero beat 1, or nothing). The checker
-       asserts that no beat of a line is sent twice (``a_beat_once``).
-     - ``axi_late_rresp`` and ``axi_late_detached`` (seed 1), which sent beats twice
-       before the fix: both pass, run on their own. ``axi_late_detached +kinds=d`` now
-       stops on the testbench's own read check, which does not yet take a line of memory's
-       beat 0 and a poisoned zero beat 1
+     - Not fixed. The specification now says that each beat reaches the requester once,
+       with memory's beat 0 and a poisoned zero beat 1 when the timeout falls between them.
+       A fix in the completion generator (two bits per tracker noting the streamed beats)
+       passed these tests but failed ``unit_dbuf`` on its new beat-once assertion, whose
+       cause was not found in time, so it was taken out again.
+     - ``axi_late_rresp`` and ``axi_late_detached``: fail (known issues)

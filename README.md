@@ -45,12 +45,12 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | Feature | Checked by |
 |---|---|
 | Four credited mesh channels, REQ decode and the malformed-input filter on every inbound channel with per-class logging | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node` |
-| Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes with register floors that keep every class served, grants used in the order they left, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `qos_aging_zero_load`, `prefetch` |
-| 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned (a silent owner's data counted as lost), and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `fill_closed_by_timeout`, `snp_data_timeout_owner`, `mem_timeout_reuse` |
+| Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes with register floors that keep every class served, grants used in the order they left, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `qos_aging_zero_load`, `prefetch`, `malformed_mix` (reclaim count), `make formal` (grant order) |
+| 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned (a silent owner's data counted as lost, and a CleanShared left with the owner's data unwritten answered DERR), and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `fill_closed_by_timeout`, `snp_data_timeout_owner`, `snoop_timeout_owner`, `snoop_timeout_sharer`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout of at least three ticks and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted, logging `UNCONTAINED` for the chunks it poisons | `unit_sf`, `unit_regs`, `bi_half_data_uncounted_resp`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
-| LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk | `unit_llt`, `unit_lld`, `rs_llc_hit` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner, and a UD grant to a core made owner while a write of its line is queued | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty` |
+| LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk and a four-entry queue of error write-backs, so every bad chunk is written back, counted and logged once | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores` |
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
@@ -117,10 +117,12 @@ reported as timed out, and a mutant whose test times out is not counted as kille
 
 ## Release status
 
-This is not release 1.0. Between the design and the release stand the full-size timing at
-400 MHz, the layouts of twelve units, the top-level test on the gate-level netlist, and the
-weaknesses in the known-issues list that can lose data (the silent drop of the clean copy
-that a CleanShared leaves with the owner when its memory write fails).
+This is not release 1.0. Between the design and the release stand a full-size synthesis
+of this tree that meets 400 MHz, the layouts of every unit, the top-level test on the
+gate-level netlist, and the known weaknesses below that can lose data or break the
+protocol: the clean copy that a CleanShared leaves with the owner when its memory write
+fails, the reuse of a back-invalidation entry's HTID while a core may still answer the older
+snoop, and the beat sent twice when a timeout closes a streamed read.
 
 ## Known issues
 
@@ -128,82 +130,82 @@ Each line names a failing test, a missed target, a feature not yet built or a we
 found by review, with its reason. `doc/implementation.rst` has the synthesis and layout
 detail.
 
-- Timing at 400 MHz is met by every unit on its own (`make synth UNIT=...`) but not in the
-  full-size slice before placement. The last full-size run (`make synth`, made before the
-  P1 set copies) gave -1,981 ps with 2,566 failing endpoints, 2,532 of them from the seven
-  low bits of the P1 set register in `vh_trk_p0` with about 360 loads each. That register
-  now has seven copies, one per consumer group, which survive synthesis, but a full-size
-  run with them was not finished, so whether they clear those paths is not shown. The
-  other 34 failing endpoints run from `u_amo/op_pending` into the read port of `u_dbuf`
-  (-250 ps), across two units that each use most of the period, and are not fixed.
-- The RTL fixes of this release to `vh_arb`, `vh_dbuf`, `vh_mem`, `vh_regs`, `vh_sf` and
-  `vh_trk` have not been synthesized. `vh_arb` met the clock on its own by only +81 ps
-  before its grant order table was added, and `vh_trk` by +49.9 ps before its restore and
-  replay terms.
-- Not every unit has been through `make pnr`. Three units pass (`vh_egr`, `vh_regs`, `vh_ing`). `vh_amo`, `vh_excl`, `vh_cmp`, `vh_ras` and `vh_llt` were stopped before routing finished, and `vh_arb` has not been run. The units over about 40,000
-  cells at `SET_W=6` (`vh_trk`, `vh_sf`, `vh_dbuf`, `vh_mem`, `vh_snp`, `vh_lld`) are to be
-  laid out submodule by submodule, which has not been run, and the assembly of the
-  laid-out units is not built.
-- The gate-level check (`make gate`) was run on a netlist of the tree before this release's
-  RTL fixes, and only its reset check has passed. The first flattening skipped the modules
-  of the netlist that still held processes and was stopped; the target now runs `proc`
-  before flattening, and the flattening and the top-level test on the netlist have not been
-  run since.
+- The full-size slice misses 400 MHz before placement in its second attempt (`make synth`
+  on commit b4afb9d): -230 ps, with 33 of 129,747 endpoints failing, all on the path from
+  `u_amo/op_pending` into the read port of `u_dbuf`. The first attempt gave -1,981 ps with
+  2,566 failing endpoints, and the P1 set copies cleared all but these 33. The ALU read
+  request is now registered, which takes that path from about 2,640 ps to about 1,500 ps
+  in the unit runs (`make synth UNIT=vh_amo`, `UNIT=vh_dbuf`), but no full-size run of this
+  tree has been made, so the fix and this release's other RTL changes are not yet timed in
+  the slice.
+- Only three units and two submodules have passed `make pnr` (`vh_egr`, `vh_regs`, `vh_ing`,
+  `vh_mem_axi_addr`, `vh_lld_scrub`). The runs of `vh_amo`, `vh_excl`, `vh_cmp`, `vh_ras`
+  and `vh_llt` did not finish a second time on a machine shared with up to eleven layouts
+  and syntheses, `vh_arb` ended in placement, and the six large units are split into
+  submodules of which only two are laid out. `vh_trk_field` (50,633 cells at `SET_W=6`)
+  needs an RTL split, `vh_snp` can only be laid out whole, and the assembly of the laid-out
+  units is not built.
+- The gate-level check (`make gate`) has no top-level test result. Its netlist is of
+  commit b4afb9d, before this release's RTL changes.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
-  (`vh_trk`, about 162,000 cells on its own), the SF, `vh_snp` and `vh_mem`. Most of
+  (`vh_trk_field` alone is 50,633 cells at `SET_W=6`), the SF, `vh_snp` and `vh_mem`. Most of
   `vh_snp` is its two vectors per job (unanswered and sent, 4,608 flip-flops), which are
   written for up to three jobs and read for four in every cycle, so they cannot sit behind
   a one-read, one-write RAM.
 - A CleanShared whose owner sends dirty data home leaves that owner in UC, and the data goes
   to memory. When the write gets a B error, the restore pass finds the owner and yields, so
   the owner holds the only good copy as a clean line, and a silent drop of it loses the line
-  without poison. The B error itself is logged as uncontained. `berr_clean_shared_drop`
-  fails on this (known issues).
+  without poison (`berr_clean_shared_drop`, both seeds fail). The specification does not
+  yet say what the slice must do here.
+- A back-invalidation entry has a 2-bit generation, so an entry whose jobs keep timing out
+  snoops a core again with the same HTID after four uses, while that core may still owe the
+  SnpResp of the first. A late SnpResp would then count for the newer job and could take a
+  core that still holds the line out of the SF. The reference monitor accepts the reuse, and
+  no test sends a late SnpResp onto a reused HTID.
+- A B-error restore pass does not check the back-invalidation buffer, so it can fill the
+  LLC while its line is being back-invalidated. If that snoop is lost as well, the reinstall
+  lists a UD core as a sharer beside the dirty LLC line. This was found by reading the RTL
+  and is not tested.
+- A full SF set whose back-invalidations keep timing out cycles its lines through the
+  back-invalidation buffer, because each reinstall evicts another line, and requests to the
+  set replay without bound. A write of less than 3 to `BI_TIMEOUT` stores 3, and the
+  specification states when no such storm starts (every SnpResp within (B - 1) x D cycles),
+  but a short `tick_div` or a core that never answers can still start one, and the
+  completion bound does not cover that set. `bi_storm_min_timeout` and
+  `bi_storm_reset_timeout` drive such storms and pass.
+- When the tracker timeout closes a memory read while its beats stream out, the slice
+  still sends the whole zero CompData of the close, so the requester gets beat 0 twice, or
+  a third beat after both (`axi_late_detached`, `axi_late_rresp`). The specification says
+  each beat must reach the requester once. A fix in the completion generator passed those
+  tests but failed `unit_dbuf` on its new beat-once assertion, and was taken out.
 - The specification leaves open what an uncorrectable line-buffer or write-queue error
   becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
-  unpoisoned.
+  unpoisoned. A CleanShared whose owner sent only half its promised data writes nothing
+  and drops the half that came.
 - In the line buffers, ALU writes wait while a memory return is queued, and of several
   stale beats dropped while strays arrive every cycle only the first is logged (all are
-  counted).
-- The testbench takes a read closed by the tracker timeout as such only when its whole line
-  is zero and poisoned. A streamed read whose timeout falls between its beats gets memory's
-  beat 0 and a poisoned zero beat 1, as specified, and fails the reference read check
-  (`axi_late_detached +kinds=d`, seed 1). The listed runs of `axi_late_detached` and
-  `axi_late_rresp` pass.
+  counted). A dropped memory beat that meets another event of the same unit in the same
+  cycle is counted but not logged. While an LLC data write-back waits, every demand read is
+  held, and the latency with errors present has not been measured.
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
-  worst such read).
-- A full SF set whose back-invalidations keep timing out cycles its lines through the
-  back-invalidation buffer, because each reinstall evicts another line, and requests to
-  the set replay without bound. A write of less than 3 to `BI_TIMEOUT` stores 3, so a job
-  lasts at least two ticks, but a `tick_div` shorter than the time a back-invalidation
-  takes to collect its SnpResps, or a core that never answers, can still start such a
-  storm. `bi_storm_min_timeout` and `bi_storm_reset_timeout` drive one with silent cores
-  and pass, with the reference monitor still holding every read to the completion bound.
-  With a 16-cycle tick (`+tick=16`, seed 1) both pass as well. With `BI_TIMEOUT` read back
-  as 3 the longest read took 1,524 cycles against its bound of 1,932, and at the reset
-  value 1,025 against 2,700.
-- A back-invalidation entry has a 2-bit generation, so an entry whose jobs keep timing out
-  snoops a core again with the same HTID after four uses, while a silent core may still owe
-  the SnpResp of the first. A late SnpResp would then count for the newer job. An earlier
-  version of the storm tests with a 16-cycle tick stopped on the monitor's check for this.
-- `malformed_mix` reads the `GRANT_RECLAIM` count, and the reference monitor checks it
-  against the grants it saw go unused. Whether that catches the arbiter fault that the seed
-  sweep found has not been tried on a copy of the tree with the fault.
+  worst such read). The arbiter proof holds the shares and `QOS_AGING` fixed, so the grant
+  order across a register write, and the wait of a class whose room comes and goes, are
+  not proved.
+- `malformed_mix` checks the `GRANT_RECLAIM` count against the reference monitor with
+  32 cycles of slack around each deadline. Whether that would have caught the arbiter
+  fault that the seed sweep found has not been tried.
+- The reference monitor gives a memory read to the oldest open partial write of its line,
+  lets an early timeout pass unflagged when the answer before it came once a timeout was
+  already possible, checks the UD grant only against writes on AXI when the request
+  arrived, and does not model the back-invalidation timeout itself.
 - `vh_trk` (964 lines) and `vh_trk_seq` (749, of which 547 follow the port list) are past
   the 600-line size at which a module should be split. Port lists and instance connections
   are most of their lines.
-- The atomic chain step measures 23 cycles at the ports, which the completion bound uses,
-  and the architecture document still gives the 20-cycle budget of the plan.
-- `make model JOBS=2` fails: the message model was stopped at its 300-second limit at a load
-  average of about 44 on 8 cores. It finishes without the limit (566 s). The model before
-  the failed victim write was added took 295 s at a load of about 20 and was also stopped at
-  the limit at a load of about 44. The present model has 4.3% more states and has not been
-  run on a less loaded machine.
-- The message model loses snoops of one back-invalidation per run, only while no request is
-  in flight, and sends one request at a time after the first loss, so that it finishes in
-  five minutes on 2 threads. Requests racing a lost snoop and its reinstall are not checked.
-  In the same way it fails one victim write per run, in a run without lost snoops, and then
-  sends one request at a time, so two requests racing the failed write are not checked.
-- Only the tracker CAM proof is bounded (depth 10), and the class shares, pool and aging
-  of `vh_arb` have no proof.
+- The random tests were not swept over 50 seeds (`make sweep`) on this tree.
+- The message model is cut to fit five minutes on 2 threads. It loses snoops of one
+  back-invalidation per run and fails one victim write per run, each only while no other
+  request is in flight, and then sends one request at a time. It issues a writeback, evict
+  or exclusive request only while nothing else is in flight, and evicts from the SF or LLC
+  only beside at most one request. Races of two requests with a lost snoop, a failed write,
+  a writeback or an eviction beyond those are not checked.
