@@ -465,3 +465,12 @@ Like the rows above, they have not had an independent review. The results are th
        passed these tests but failed ``unit_dbuf`` on its new beat-once assertion, whose
        cause was not found in time, so it was taken out again.
      - ``axi_late_rresp`` and ``axi_late_detached``: fail (known issues)
+   * - C21
+     - A CleanShared takes the dirty owner's data home and leaves the owner in UC, and the
+       memory write of that data gets a B error. The restore pass finds the owner and
+       yields, so the owner's clean copy is the only good one, and a silent drop of it
+       leaves the line as the failed write left memory, without poison.
+     - lost write
+     - Not fixed. The rule of C12 covers grants only, and the specification does not yet
+       say what the slice must do when the owner's copy turns clean beside a failed write.
+     - ``berr_clean_shared_drop`` (seeds 1 and 2): fail (known issues)

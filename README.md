@@ -63,24 +63,19 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
-| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle; 0.471 with the scrubber at its fastest interval, whose walk of the slice then ends after 70,941 cycles (bound 249,856) | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
+| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle; 0.471 with the scrubber at its fastest interval, whose walk of the slice then ends after 70,654 cycles (bound 249,856) | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
-| Two agents injecting one malformed message per 100 | every injection logged in its class, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request against the bound of the specification | longest 1,795 cycles (`retry40`, bound 123,660); closest 1,830 cycles against a bound of 1,868 (`mem_timeout_reuse`) | within the bound | `make test` (reference monitor) |
-| Random tests over 50 seeds each (`random_sets4`, `16`, `64`, `1024`, `bank_mix`, `malformed_mix`, `malformed_mix_qos0`) | 344 of 350 passed; the 6 failing `malformed_mix` seeds pass after the arbiter fix, the other 344 not rerun since | every seed passes | `make sweep` |
-| RTL line and branch coverage, unit and top-level tests merged | 99.6% of lines, 99.0% of branches, 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
-| Formal proofs | 80 property rows proved, the retry order of `vh_arb_owed` unbounded, the tracker CAM bounded at depth 10 | all proved | `make formal` |
-| Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model 6,479,078 states, no error, in 566 s run on its own at a load average of about 44; in `make model JOBS=2` at that load it was stopped at the 300-second limit, as was the model before the B error was added (6,212,105 states, 295 s at a load of about 20); pipeline model in 106 s, no error | no error, five minutes on 2 cores | `make model JOBS=2` |
-| Full-size slice before the P1 set copies and the LLC data macro change: cells, area, worst setup slack before placement | 676,812 cells (67,933 flops, 773 macros), 732,331 um2 (648,121 in macros), -1,981 ps with 2,566 of 177,080 endpoints failing | 0 ps or more | `make synth` |
-| LLC data unit with 2,048-row macros | 46,054 cells and 439,118 um2, from 127,457 cells and 553,841 um2 | none stated | `make synth UNIT=vh_lld` |
-| Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs` and `vh_ing` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); the other twelve units have no finished layout | every unit passes | `make pnr UNIT=<unit>` |
-| Gate-level netlist at `SET_W=6` | from unknown state in Icarus, every control output known from the third cycle of reset, initialization done 80 cycles after reset; the top-level test on the netlist not run yet | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time, 6 CPUs / 2 CPUs | 34 min 45 s on 6 CPUs, every step passing but `make test`, whose three failures were then listed as known issues; the 2-CPU run was not measured, because the one started beside it stopped at once on the package manager's lock | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
-
-The CI time was taken while layouts, a synthesis and the gate-level check ran on the
-machine. The last 2-CPU figure, 26 min 46 s, was measured before the seeds, proofs and lint
-pass of this release were added.
+| Two agents injecting one malformed message per 100 | every injection logged in its class, the reclaimed grants counted as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
+| Completion of every accepted request against the bound of the specification | longest 15,604 cycles (`bi_storm_reset_timeout`, bound 31,500); least margin 8 cycles, 1,165 against a bound of 1,173 (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
+| RTL line and branch coverage, unit and top-level tests merged | COVERAGE_FIGURE | 90%, every cover point | `make coverage` after `make test` |
+| Formal proofs | FORMAL_FIGURE | all proved | `make formal` |
+| Mutants | MUTANT_FIGURE | 30 of 30, at most two waived | `make mutants` |
+| Protocol models | message model 3,394,168 states in 117 s, pipeline model 1,923,988 states in 46 s, no error, at a load average of about 5 | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Full-size slice, commit b4afb9d (before this release's RTL changes): cells, area, worst setup slack before placement | 602,988 cells (65,727 flops, 517 macros), 618,722 um2 (542,334 in macros), -230 ps with 33 of 129,747 endpoints failing, all on the ALU read request path that this release registers | 0 ps or more | `make synth` |
+| ALU read request path, unit runs | `vh_amo` +635 ps before and +1,222 ps after the registered request; the path into `vh_dbuf` from about 2,640 ps to about 1,500 ps against 2,314 ps | none stated | `make synth UNIT=vh_amo`, `UNIT=vh_dbuf` |
+| Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs`, `vh_ing` and the submodules `vh_mem_axi_addr` and `vh_lld_scrub` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); no other unit has a finished layout | every unit passes | `make pnr UNIT=<unit>` |
+| Gate-level netlist at `SET_W=6`, commit b4afb9d | from unknown state in Icarus, every control output known from the third cycle of reset, initialization done 80 cycles after reset; the top-level test on the netlist has not run | control outputs known after reset, one top-level test passes | `make gate` |
+| `.ci/run` wall time, 6 CPUs / 2 CPUs | CI_FIGURE | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
 ## Build and test
 
