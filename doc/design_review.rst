@@ -382,8 +382,7 @@ Like the rows above, they have not had an independent review. The results are th
      - While a write of the line is in the write queue, a grant that makes a core the owner
        is UD unless its data is read from memory.
      - message model, ``berr_upgrade_owner_dirty``, ``berr_uc_silent_drop`` (seeds 1 to 4,
-       of which 1, 2 and 4 failed before the fix), ``unit_trk``: run outside CI, the
-       top-level tests pass in a run of the whole top-level list
+       of which 1, 2 and 4 failed before the fix), ``unit_trk``: all pass
    * - C13
      - Two victim writes of different lines fail, and the restore pass of the first is
        replayed. If the second restore passed P3 meanwhile, the tracker's one held-restore
@@ -393,8 +392,7 @@ Like the rows above, they have not had an independent review. The results are th
      - No change. P0 takes a restore pass from the write queue only after the previous one
        has passed P3 without a replay, so one restore is in flight at a time. The tracker
        checker asserts it (``a_restore_single``).
-     - ``berr_two_restores`` and every top-level test with the checker bound: run on their
-       own, not yet in a CI run
+     - ``berr_two_restores`` and every top-level test with the checker bound: all pass
    * - C14
      - A demand read finds bad beats in a dirty line while its bank is busy with the next
        reads. The write-back register is still full, so the second write-back is dropped,

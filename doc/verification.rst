@@ -1062,8 +1062,8 @@ A line counts as hit when any block that holds it ran, and a branch is each arm 
 ``if``, ``case`` item or ``?:`` that Verilator instruments. A module used in several
 places counts once, hit when any instance hit it.
 
-In the last CI run a full run of ``scripts/run_tests.py`` reached 99.6% of lines (4,022 of
-4,039) and 99.0% of branches (1,524 of 1,540), and all 88 cover points, so ``make coverage``
+In the last CI run a full run of ``scripts/run_tests.py`` reached 99.6% of lines (4,211 of
+4,228) and 99.1% of branches (1,686 of 1,702), and all 88 cover points, so ``make coverage``
 passed. ``cp_axi_writes_max`` is hit by the second wave of
 ``axi_write_limit``, ``cp_ras_wq_ecc`` by ``write_queue_ecc`` and ``write_queue_ecc_held``,
 and ``cp_ras_buf_ue`` by ``line_buffer_ue``.

@@ -67,15 +67,15 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, the reclaimed grants counted as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request against the bound of the specification | longest 15,604 cycles (`bi_storm_reset_timeout`, bound 31,500); least margin 8 cycles, 1,165 against a bound of 1,173 (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
-| RTL line and branch coverage, unit and top-level tests merged | COVERAGE_FIGURE | 90%, every cover point | `make coverage` after `make test` |
-| Formal proofs | FORMAL_FIGURE | all proved | `make formal` |
-| Mutants | MUTANT_FIGURE | 30 of 30, at most two waived | `make mutants` |
+| RTL line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,211 of 4,228), 99.1% of branches (1,686 of 1,702), 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
+| Formal proofs | 94 property rows proved, none bounded, the grant order of `vh_arb` and the tracker CAM among them by k-induction | all proved | `make formal` |
+| Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 3,394,168 states in 117 s, pipeline model 1,923,988 states in 46 s, no error, at a load average of about 5 | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, commit b4afb9d (before this release's RTL changes): cells, area, worst setup slack before placement | 602,988 cells (65,727 flops, 517 macros), 618,722 um2 (542,334 in macros), -230 ps with 33 of 129,747 endpoints failing, all on the ALU read request path that this release registers | 0 ps or more | `make synth` |
 | ALU read request path, unit runs | `vh_amo` +635 ps before and +1,222 ps after the registered request; the path into `vh_dbuf` from about 2,640 ps to about 1,500 ps against 2,314 ps | none stated | `make synth UNIT=vh_amo`, `UNIT=vh_dbuf` |
 | Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs`, `vh_ing` and the submodules `vh_mem_axi_addr` and `vh_lld_scrub` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); no other unit has a finished layout | every unit passes | `make pnr UNIT=<unit>` |
 | Gate-level netlist at `SET_W=6`, commit b4afb9d | from unknown state in Icarus, every control output known from the third cycle of reset, initialization done 80 cycles after reset; the top-level test on the netlist has not run | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time, 6 CPUs / 2 CPUs | CI_FIGURE | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
+| `.ci/run` wall time, 6 CPUs / 2 CPUs | 33 min 45 s on 6 CPUs, every step passing (131 passed, 0 failed, 4 known failures). On 2 CPUs 61 min 30 s, in a run of the tree before the completion-generator change was taken out, in which `unit_dbuf` failed and with it `make coverage`, and every other step passed. Both ran beside layouts, syntheses or the other CI run | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
 
 ## Build and test
 
