@@ -806,8 +806,10 @@ output was known from the third cycle of reset on, initialization ended 80 cycle
 reset, and ID and STATUS read back. Its first flattening skipped the modules of the netlist
 that still held processes, so it was stopped.
 
-A second netlist, of commit b4afb9d, was started with ``make gate`` at 03:45 UTC and was
-still in technology mapping at 06:00 UTC, so the reset check, the flattening and the
-top-level test have no result on it yet. The changes to the target above were found by
-reading it and by trying the flattening and the Verilator step on their own, not on that
-netlist.
+A second netlist, of commit b4afb9d, was made with ``make gate`` in about 2 hours 50
+minutes. The reset check passed on it as on the first: every control output was known from
+the third cycle of reset on, initialization ended 80 cycles after reset, and ID and STATUS
+read back. The flattening finished (a 217 MB netlist), and the Verilator build of the old
+target then stopped on the ``SET_W`` override. A build with the present recipe was started
+on the same flattened netlist and had not finished when this was written, so the top-level
+test on the netlist still has no result.
