@@ -50,6 +50,35 @@ if { [llength [get_ports -quiet rst_n]] > 0 } {
   report_checks -from [get_ports rst_n] -path_delay min_max
 }
 report_checks -path_delay min -group_path_count 10 -format summary
+foreach corner {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    set worst {}
+    foreach path [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1] {
+      set slack [get_property $path slack]
+      if { $worst eq {} || $slack < $worst } {
+        set worst $slack
+      }
+    }
+    puts [format "worst %s slack at %s: %.1f ps" $check $corner $worst]
+  }
+}
+
+# Size without fill, tap and decap cells
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  } elseif { ![regexp {FILLER|TAPCELL|DECAP} [$master getName]] } {
+    incr cells
+  }
+}
+set core [[ord::get_db_block] getCoreArea]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+puts [format "cells %d macros %d core area %.1f um2" $cells $macros \
+  [expr {[$core dx] / double($dbu) * [$core dy] / double($dbu)}]]
+
 if { [sta::worst_slack -max] < 0 } {
   lappend failures "negative setup slack"
 }
