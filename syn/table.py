@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Tabulate size and setup slack from the synthesis timing reports of make synth."""
+"""Tabulate the synthesis reports of make synth and the signoff logs of make pnr."""
 import argparse
 import pathlib
 import re
@@ -12,6 +12,9 @@ PATH = re.compile(r"^(\S+) \([^)]*\)\s+(\S+) \([^)]*\)\s+(-?[\d.]+)$")
 SECTION = re.compile(r"^=== (.+) ===$")
 CELL = re.compile(r"^\s+(\d+)\s+([\d.E+]+)\s+(\S+_ASAP7_\S+|fake\S+)$")
 FLOP = re.compile(r"^(DFF|DHL|DLL|SDF|ASYNC_DFF)")
+CORNER = re.compile(r"^worst (setup|hold) slack at (WC|BC): (-?[\d.]+) ps$")
+SIZE = re.compile(r"^cells (\d+) macros (\d+) core area ([\d.]+) um2$")
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
 def parse(report):
@@ -72,13 +75,70 @@ def units(stat):
     return totals
 
 
+def layout(log):
+    """Figures of one make pnr run from its signoff log and the elapsed times of its steps."""
+    row = {"slack": {}}
+    for line in log.read_text(errors="replace").splitlines():
+        match = CORNER.match(line)
+        if match:
+            row["slack"][match.group(2) + " " + match.group(1)] = float(match.group(3))
+        match = SIZE.match(line)
+        if match:
+            row["cells"], row["macros"] = int(match.group(1)), int(match.group(2))
+            row["core"] = float(match.group(3))
+        if line.startswith("router DRC violations:"):
+            row["drc"] = int(line.split()[-1])
+        if line.startswith("PNR PASSED") or line.startswith("PNR FAILED"):
+            row["result"] = line.strip()
+    if len(row["slack"]) != 4 or "cells" not in row or "drc" not in row or "result" not in row:
+        raise ValueError("%s: incomplete signoff log" % log)
+    seconds = 0.0
+    memory = 0
+    for step in log.parent.glob("[1-6]_*.log"):
+        for line in step.read_text(errors="replace").splitlines():
+            match = ELAPSED.match(line)
+            if match:
+                hours = int(match.group(1) or 0)
+                seconds += hours * 3600 + int(match.group(2)) * 60 + float(match.group(3))
+                memory = max(memory, int(match.group(4)))
+    row["minutes"] = seconds / 60
+    row["memory"] = memory / 1048576
+    return row
+
+
+def layouts(work):
+    logs = sorted(work.glob("*/logs/asap7/*/base/6_signoff.log"))
+    if not logs:
+        print("no signoff log under %s" % work)
+        return 1
+    print("| Unit | Cells | Macros | Core area (um2) | WC setup | WC hold | BC setup | BC hold "
+          "| Router DRC | Steps (min) | Peak memory (GB) | Result |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|")
+    for log in logs:
+        try:
+            row = layout(log)
+        except ValueError as error:
+            print(error)
+            return 1
+        slack = row["slack"]
+        print("| %s | %d | %d | %.0f | %+.0f | %+.1f | %+.0f | %+.1f | %d | %.0f | %.1f | %s |" % (
+            log.parts[-3], row["cells"], row["macros"], row["core"], slack["WC setup"],
+            slack["WC hold"], slack["BC setup"], slack["BC hold"], row["drc"], row["minutes"],
+            row["memory"], row["result"]))
+    return 0
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--work", default="build/syn", help="folder holding one run per unit")
     ap.add_argument("--paths", type=int, default=3, help="worst paths listed per unit")
     ap.add_argument("--units", action="store_true",
                     help="also split each run by the instances under its top (synth_stat.txt)")
+    ap.add_argument("--layout", action="store_true",
+                    help="tabulate the signoff logs of make pnr instead")
     opts = ap.parse_args()
+    if opts.layout:
+        return layouts(ROOT / opts.work)
     reports = sorted((ROOT / opts.work).glob("*/reports/asap7/*/base/synth_timing.rpt"))
     if not reports:
         print("no synthesis report under %s" % opts.work)
