@@ -433,9 +433,8 @@ module vh_trk_seq #(
   wire [64*3-1:0] ent_size_flat;
   wire [64*6-1:0] ent_offset_flat;
 
-  vh_trk_field u_field (
+  vh_trk_request u_request (
       .clk(clk),
-      .rst_n(rst_n),
       .alloc_valid(alloc_valid),
       .alloc_idx(alloc_idx),
       .alloc_opc(alloc_opc),
@@ -443,6 +442,27 @@ module vh_trk_seq #(
       .alloc_txnid(alloc_txnid),
       .alloc_size(alloc_size),
       .alloc_addr(alloc_addr),
+      .ent_sla_flat(ent_sla_flat),
+      .ent_src_flat(ent_src_flat),
+      .ent_txnid_flat(ent_txnid_flat),
+      .ent_opc_flat(ent_opc_flat),
+      .ent_size_flat(ent_size_flat),
+      .ent_offset_flat(ent_offset_flat),
+      .timeout_pick(tmo_pick),
+      .timeout_address(ev_tmo_addr),
+      .timeout_node(ev_tmo_node),
+      .view_idx(view_idx),
+      .ent_p2_opcode(ent_p2_opcode),
+      .ent_p2_source(ent_p2_source),
+      .ent_p2_txnid(ent_p2_txnid),
+      .ent_p2_address(ent_p2_address)
+  );
+
+  vh_trk_result u_result (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
       .ent_live(e_valid),
       .upd_valid(upd_valid),
       .upd_idx(upd_idx),
@@ -460,21 +480,9 @@ module vh_trk_seq #(
       .snp_trk_done_fwd(snp_trk_done_fwd),
       .snp_trk_done_dhome(snp_trk_done_dhome),
       .snp_trk_done_pdirty(snp_trk_done_pdirty),
-      .ent_sla_flat(ent_sla_flat),
-      .ent_src_flat(ent_src_flat),
-      .ent_txnid_flat(ent_txnid_flat),
-      .ent_opc_flat(ent_opc_flat),
-      .ent_size_flat(ent_size_flat),
-      .ent_offset_flat(ent_offset_flat),
       .timeout_valid(tmo_any),
       .timeout_pick(tmo_pick),
-      .timeout_address(ev_tmo_addr),
-      .timeout_node(ev_tmo_node),
       .view_idx(view_idx),
-      .ent_p2_opcode(ent_p2_opcode),
-      .ent_p2_source(ent_p2_source),
-      .ent_p2_txnid(ent_p2_txnid),
-      .ent_p2_address(ent_p2_address),
       .ent_p2_mark_forward(ent_p2_mark_forward),
       .ent_p2_mark_read_unique(ent_p2_mark_read_unique),
       .ent_p2_snoop_target(ent_p2_snoop_target),

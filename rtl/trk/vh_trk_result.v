@@ -1,22 +1,13 @@
-// Tracker field store.
-// We keep each entry's request fields, written once at allocation, and the results its
-// passes leave for later ones: the marks and snoop target of the decision and what the
-// snoops answered. The entry in P2 is read out for the decision, and the fields the sends
-// need are laid out flat for every entry.
+// Decision marks and snoop results of every tracker, kept for its later passes
 `include "vh_widths.vh"
 
-module vh_trk_field (
+module vh_trk_result (
     input wire clk,
     input wire rst_n,
 
     // allocation
     input wire alloc_valid,
     input wire [`VH_TRK_W-1:0] alloc_idx,
-    input wire [`VH_REQ_OPC_W-1:0] alloc_opc,
-    input wire [`VH_NODE_W-1:0] alloc_src,
-    input wire [`VH_TXN_W-1:0] alloc_txnid,
-    input wire [`VH_REQ_SIZE_W-1:0] alloc_size,
-    input wire [`VH_PA_W-1:0] alloc_addr,
     input wire [`VH_TRK_N-1:0] ent_live,
 
     // decision for the request op in P3
@@ -39,26 +30,12 @@ module vh_trk_field (
     input wire snp_trk_done_dhome,
     input wire snp_trk_done_pdirty,
 
-    // fields of every entry
-    output wire [`VH_TRK_N*`VH_SLA_W-1:0] ent_sla_flat,
-    output wire [`VH_TRK_N*`VH_NODE_W-1:0] ent_src_flat,
-    output wire [`VH_TRK_N*`VH_TXN_W-1:0] ent_txnid_flat,
-    output wire [`VH_TRK_N*`VH_REQ_OPC_W-1:0] ent_opc_flat,
-    output wire [`VH_TRK_N*`VH_REQ_SIZE_W-1:0] ent_size_flat,
-    output wire [`VH_TRK_N*`VH_OFFSET_W-1:0] ent_offset_flat,
-
     // entry whose timeout is sent
-    input  wire                  timeout_valid,
-    input  wire [ `VH_TRK_W-1:0] timeout_pick,
-    output wire [  `VH_PA_W-1:0] timeout_address,
-    output wire [`VH_NODE_W-1:0] timeout_node,
+    input wire                 timeout_valid,
+    input wire [`VH_TRK_W-1:0] timeout_pick,
 
     // view of one entry for the op in P2
     input wire [`VH_TRK_W-1:0] view_idx,
-    output wire [`VH_REQ_OPC_W-1:0] ent_p2_opcode,
-    output wire [`VH_NODE_W-1:0] ent_p2_source,
-    output wire [`VH_TXN_W-1:0] ent_p2_txnid,
-    output wire [`VH_PA_W-1:0] ent_p2_address,
     output wire ent_p2_mark_forward,
     output wire ent_p2_mark_read_unique,
     output wire [`VH_CORE_W-1:0] ent_p2_snoop_target,
@@ -79,36 +56,17 @@ module vh_trk_field (
 
   localparam N = VH_TRK_N;
 
-  // Request fields
-  reg [4:0] e_opc[0:N-1];
-  reg [6:0] e_src[0:N-1];
-  reg [7:0] e_txnid[0:N-1];
-  reg [2:0] e_size[0:N-1];
-  reg [47:0] e_addr[0:N-1];
-
-  // Results kept for later passes
   reg [N-1:0] e_mark_forward;
   reg [N-1:0] e_mark_read_unique;
-  reg [4:0] e_snoop_target[0:N-1];
-  reg [31:0] e_keep[0:N-1];
+  reg [`VH_CORE_W-1:0] e_snoop_target[0:N-1];
+  reg [`VH_CORE_N-1:0] e_keep[0:N-1];
   reg [N-1:0] e_owner_valid;
-  reg [4:0] e_owner[0:N-1];
+  reg [`VH_CORE_W-1:0] e_owner[0:N-1];
   reg [N-1:0] e_owner_dirty;
   reg [N-1:0] e_fwd;
   reg [N-1:0] e_data_home;
   reg [N-1:0] e_passed_dirty;
   reg [N-1:0] e_snoop_lost;
-
-  // Request fields are written once per transaction
-  always @(posedge clk) begin
-    if (alloc_valid) begin
-      e_opc[alloc_idx]   <= alloc_opc;
-      e_src[alloc_idx]   <= alloc_src;
-      e_txnid[alloc_idx] <= alloc_txnid;
-      e_size[alloc_idx]  <= alloc_size;
-      e_addr[alloc_idx]  <= alloc_addr;
-    end
-  end
 
   integer e;
   always @(posedge clk or negedge rst_n) begin
@@ -122,16 +80,16 @@ module vh_trk_field (
       e_passed_dirty <= {N{1'b0}};
       e_snoop_lost <= {N{1'b0}};
       for (e = 0; e < N; e = e + 1) begin
-        e_snoop_target[e] <= 5'd0;
-        e_keep[e] <= 32'd0;
-        e_owner[e] <= 5'd0;
+        e_snoop_target[e] <= {`VH_CORE_W{1'b0}};
+        e_keep[e] <= {`VH_CORE_N{1'b0}};
+        e_owner[e] <= {`VH_CORE_W{1'b0}};
       end
     end else begin
       for (e = 0; e < N; e = e + 1) begin
-        if (alloc_valid && (alloc_idx == e[5:0])) begin
+        if (alloc_valid && (alloc_idx == e[`VH_TRK_W-1:0])) begin
           e_mark_forward[e] <= 1'b0;
           e_mark_read_unique[e] <= 1'b0;
-          e_keep[e] <= 32'd0;
+          e_keep[e] <= {`VH_CORE_N{1'b0}};
           e_owner_valid[e] <= 1'b0;
           e_owner_dirty[e] <= 1'b0;
           e_fwd[e] <= 1'b0;
@@ -139,13 +97,13 @@ module vh_trk_field (
           e_passed_dirty[e] <= 1'b0;
           e_snoop_lost[e] <= 1'b0;
         end else if (ent_live[e]) begin
-          if (upd_valid && (upd_idx == e[5:0]) && !upd_replay) begin
+          if (upd_valid && (upd_idx == e[`VH_TRK_W-1:0]) && !upd_replay) begin
             e_mark_forward[e] <= dec_p3_mark_forward;
             e_mark_read_unique[e] <= dec_p3_mark_read_unique;
             e_snoop_target[e] <= dec_p3_snoop_target;
           end
 
-          if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && ent_wait_snoop[e]) begin
+          if (snp_trk_done_valid && (snp_trk_done_trk == e[`VH_TRK_W-1:0]) && ent_wait_snoop[e]) begin
             e_keep[e] <= snp_trk_done_keep_vec;
             e_owner_valid[e] <= snp_trk_done_owner_valid;
             e_owner[e] <= snp_trk_done_owner;
@@ -156,33 +114,14 @@ module vh_trk_field (
           end
 
           // Snoop job still running when the timeout closed it
-          if (timeout_valid && (timeout_pick == e[5:0]) && ent_wait_snoop[e])
+          if (timeout_valid && (timeout_pick == e[`VH_TRK_W-1:0]) && ent_wait_snoop[e])
             e_snoop_lost[e] <= 1'b1;
         end
       end
     end
   end
 
-  genvar gi;
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_flat
-      assign ent_sla_flat[gi*37+:37]  = e_addr[gi][47:11];
-      assign ent_src_flat[gi*7+:7]    = e_src[gi];
-      assign ent_txnid_flat[gi*8+:8]  = e_txnid[gi];
-      assign ent_opc_flat[gi*5+:5]    = e_opc[gi];
-      assign ent_size_flat[gi*3+:3]   = e_size[gi];
-      assign ent_offset_flat[gi*6+:6] = e_addr[gi][5:0];
-    end
-  endgenerate
-
-  assign timeout_address = e_addr[timeout_pick];
-  assign timeout_node = e_src[timeout_pick];
-
   // View for the op in P2
-  assign ent_p2_opcode = e_opc[view_idx];
-  assign ent_p2_source = e_src[view_idx];
-  assign ent_p2_txnid = e_txnid[view_idx];
-  assign ent_p2_address = e_addr[view_idx];
   assign ent_p2_mark_forward = e_mark_forward[view_idx];
   assign ent_p2_mark_read_unique = e_mark_read_unique[view_idx];
   assign ent_p2_snoop_target = e_snoop_target[view_idx];
