@@ -49,6 +49,7 @@ rtl/snp/vh_snp.v
 rtl/trk/vh_dir_io.v
 rtl/trk/vh_dir_req.v
 rtl/trk/vh_dir_dec.v
+rtl/trk/vh_dir_stage.v
 rtl/trk/vh_trk.v
 rtl/trk/vh_trk_cam.v
 rtl/trk/vh_trk_p0.v

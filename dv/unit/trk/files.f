@@ -13,6 +13,7 @@ rtl/trk/vh_trk_pin.v
 rtl/trk/vh_dir_io.v
 rtl/trk/vh_dir_req.v
 rtl/trk/vh_dir_dec.v
+rtl/trk/vh_dir_stage.v
 rtl/trk/vh_trk.v
 rtl/chk/vh_trk_cam_chk.sv
 rtl/chk/vh_trk_chk.sv
