@@ -1,4 +1,4 @@
-// Request fields of every tracker, written once at allocation
+// Requester, opcode and size of every tracker, written once at allocation
 `include "vh_widths.vh"
 
 module vh_trk_request (
@@ -11,27 +11,22 @@ module vh_trk_request (
     input wire [`VH_NODE_W-1:0] alloc_src,
     input wire [`VH_TXN_W-1:0] alloc_txnid,
     input wire [`VH_REQ_SIZE_W-1:0] alloc_size,
-    input wire [`VH_PA_W-1:0] alloc_addr,
 
     // fields of every entry
-    output wire [`VH_TRK_N*`VH_SLA_W-1:0] ent_sla_flat,
     output wire [`VH_TRK_N*`VH_NODE_W-1:0] ent_src_flat,
     output wire [`VH_TRK_N*`VH_TXN_W-1:0] ent_txnid_flat,
     output wire [`VH_TRK_N*`VH_REQ_OPC_W-1:0] ent_opc_flat,
     output wire [`VH_TRK_N*`VH_REQ_SIZE_W-1:0] ent_size_flat,
-    output wire [`VH_TRK_N*`VH_OFFSET_W-1:0] ent_offset_flat,
 
     // entry whose timeout is sent
     input  wire [ `VH_TRK_W-1:0] timeout_pick,
-    output wire [  `VH_PA_W-1:0] timeout_address,
     output wire [`VH_NODE_W-1:0] timeout_node,
 
     // view of one entry for the op in P2
     input  wire [    `VH_TRK_W-1:0] view_idx,
     output wire [`VH_REQ_OPC_W-1:0] ent_p2_opcode,
     output wire [   `VH_NODE_W-1:0] ent_p2_source,
-    output wire [    `VH_TXN_W-1:0] ent_p2_txnid,
-    output wire [     `VH_PA_W-1:0] ent_p2_address
+    output wire [    `VH_TXN_W-1:0] ent_p2_txnid
 );
 
   // The shared include files define names for every unit
@@ -45,7 +40,6 @@ module vh_trk_request (
   reg [`VH_NODE_W-1:0] e_src[0:N-1];
   reg [`VH_TXN_W-1:0] e_txnid[0:N-1];
   reg [`VH_REQ_SIZE_W-1:0] e_size[0:N-1];
-  reg [`VH_PA_W-1:0] e_addr[0:N-1];
 
   always @(posedge clk) begin
     if (alloc_valid) begin
@@ -53,29 +47,24 @@ module vh_trk_request (
       e_src[alloc_idx]   <= alloc_src;
       e_txnid[alloc_idx] <= alloc_txnid;
       e_size[alloc_idx]  <= alloc_size;
-      e_addr[alloc_idx]  <= alloc_addr;
     end
   end
 
   genvar gi;
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_flat
-      assign ent_sla_flat[gi*`VH_SLA_W+:`VH_SLA_W] = e_addr[gi][`VH_PA_W-1:VH_SLA_LSB];
       assign ent_src_flat[gi*`VH_NODE_W+:`VH_NODE_W] = e_src[gi];
       assign ent_txnid_flat[gi*`VH_TXN_W+:`VH_TXN_W] = e_txnid[gi];
       assign ent_opc_flat[gi*`VH_REQ_OPC_W+:`VH_REQ_OPC_W] = e_opc[gi];
       assign ent_size_flat[gi*`VH_REQ_SIZE_W+:`VH_REQ_SIZE_W] = e_size[gi];
-      assign ent_offset_flat[gi*`VH_OFFSET_W+:`VH_OFFSET_W] = e_addr[gi][`VH_OFFSET_W-1:0];
     end
   endgenerate
 
-  assign timeout_address = e_addr[timeout_pick];
-  assign timeout_node = e_src[timeout_pick];
+  assign timeout_node  = e_src[timeout_pick];
 
   // View for the op in P2
   assign ent_p2_opcode = e_opc[view_idx];
   assign ent_p2_source = e_src[view_idx];
-  assign ent_p2_txnid = e_txnid[view_idx];
-  assign ent_p2_address = e_addr[view_idx];
+  assign ent_p2_txnid  = e_txnid[view_idx];
 
 endmodule

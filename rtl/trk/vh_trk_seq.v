@@ -433,6 +433,19 @@ module vh_trk_seq #(
   wire [64*3-1:0] ent_size_flat;
   wire [64*6-1:0] ent_offset_flat;
 
+  vh_trk_address u_address (
+      .clk(clk),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
+      .alloc_addr(alloc_addr),
+      .ent_sla_flat(ent_sla_flat),
+      .ent_offset_flat(ent_offset_flat),
+      .timeout_pick(tmo_pick),
+      .timeout_address(ev_tmo_addr),
+      .view_idx(view_idx),
+      .ent_p2_address(ent_p2_address)
+  );
+
   vh_trk_request u_request (
       .clk(clk),
       .alloc_valid(alloc_valid),
@@ -441,21 +454,16 @@ module vh_trk_seq #(
       .alloc_src(alloc_src),
       .alloc_txnid(alloc_txnid),
       .alloc_size(alloc_size),
-      .alloc_addr(alloc_addr),
-      .ent_sla_flat(ent_sla_flat),
       .ent_src_flat(ent_src_flat),
       .ent_txnid_flat(ent_txnid_flat),
       .ent_opc_flat(ent_opc_flat),
       .ent_size_flat(ent_size_flat),
-      .ent_offset_flat(ent_offset_flat),
       .timeout_pick(tmo_pick),
-      .timeout_address(ev_tmo_addr),
       .timeout_node(ev_tmo_node),
       .view_idx(view_idx),
       .ent_p2_opcode(ent_p2_opcode),
       .ent_p2_source(ent_p2_source),
-      .ent_p2_txnid(ent_p2_txnid),
-      .ent_p2_address(ent_p2_address)
+      .ent_p2_txnid(ent_p2_txnid)
   );
 
   vh_trk_result u_result (
