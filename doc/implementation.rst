@@ -698,9 +698,13 @@ full-size slice.
      - Cells
      - State
    * - ``vh_trk``
-     - ``vh_trk_field``
-     - 50,633
-     - over the limit, see below
+     - ``vh_trk_address``
+     - 26,299
+     - synthesized
+   * - ``vh_trk``
+     - ``vh_trk_result``
+     - 18,182
+     - synthesized
    * - ``vh_trk``
      - ``vh_trk_pin``
      - 11,991
@@ -710,11 +714,15 @@ full-size slice.
      - 11,947
      - synthesized
    * - ``vh_trk``
+     - ``vh_trk_request``
+     - 9,271
+     - synthesized
+   * - ``vh_trk``
      - ``vh_trk_timer``
      - 4,326
      - ended in detailed routing
    * - ``vh_trk``
-     - ``vh_trk_send``, ``vh_trk_p0``, ``vh_dir_dec``
+     - ``vh_trk_send``, ``vh_trk_p0``, ``vh_dir_stage`` with ``vh_dir_dec``
      - not known
      - not synthesized yet
    * - ``vh_sf``
@@ -762,10 +770,15 @@ full-size slice.
      - 626
      - passed
 
-Two parts do not fit the plan. ``vh_trk_field`` holds the fields of all 64 trackers in
-flops, comes to 50,633 cells on its own and has no submodule, so it needs a split in the
-RTL (by field group, for example) or a machine with more memory than this one. ``vh_snp``
-keeps nearly all of its logic in the module itself, so it can only be laid out whole.
+The fields of the 64 trackers are held in flops in three stores, each below the limit: the
+request address (``vh_trk_address``), the requester, opcode and size (``vh_trk_request``),
+both written once at allocation, and the decision marks and snoop results that later passes
+write (``vh_trk_result``). Together they come to 53,752 cells (7,744 flops), against 50,633
+for the single store they replace, and the worst setup slack before placement of the three
+runs is between +941 and +981 ps.
+
+One part does not fit the plan. ``vh_snp`` keeps nearly all of its logic in the module
+itself, so it can only be laid out whole.
 ``vh_dbuf_merge`` is combinational and has no clock for the SDC, so it is laid out inside
 ``vh_dbuf_read``.
 

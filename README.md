@@ -137,16 +137,15 @@ detail.
   `vh_mem_axi_addr`, `vh_lld_scrub`). The runs of `vh_amo`, `vh_excl`, `vh_cmp`, `vh_ras`
   and `vh_llt` did not finish a second time on a machine shared with up to eleven layouts
   and syntheses, `vh_arb` ended in placement, and the six large units are split into
-  submodules of which only two are laid out. `vh_trk_field` (50,633 cells at `SET_W=6`)
-  needs an RTL split, `vh_snp` can only be laid out whole, and the assembly of the laid-out
-  units is not built.
+  submodules of which only two are laid out. `vh_snp` can only be laid out whole, and the
+  assembly of the laid-out units is not built.
 - The gate-level check (`make gate`) has no top-level test result. Its netlist is of
   commit b4afb9d, before this release's RTL changes.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
-  (`vh_trk_field` alone is 50,633 cells at `SET_W=6`), the SF, `vh_snp` and `vh_mem`. Most of
-  `vh_snp` is its two vectors per job (unanswered and sent, 4,608 flip-flops), which are
-  written for up to three jobs and read for four in every cycle, so they cannot sit behind
-  a one-read, one-write RAM.
+  (the three field stores come to 53,752 cells at `SET_W=6`), the SF, `vh_snp` and
+  `vh_mem`. Most of `vh_snp` is its two vectors per job (unanswered and sent, 4,608
+  flip-flops), which are written for up to three jobs and read for four in every cycle, so
+  they cannot sit behind a one-read, one-write RAM.
 - A CleanShared whose owner sends dirty data home leaves that owner in UC, and the data goes
   to memory. When the write gets a B error, the restore pass finds the owner and yields, so
   the owner holds the only good copy as a clean line, and a silent drop of it loses the line
