@@ -1,8 +1,8 @@
 // Transaction tracker and directory pipeline control.
 // Trackers hold accepted requests, serialize them per line through the CAM and wait chains,
-// and issue their passes into the directory pipeline. The decision for the op in P3 is
-// registered here as the P4 commands to the SF, LLC, snoop engine, data array, memory
-// interface and monitors, and as the tracker's next waits.
+// and issue their passes into the directory pipeline. The decision stage turns the op in P3
+// into the P4 commands to the SF, LLC, snoop engine, data array, memory interface and
+// monitors, and into the tracker's next waits.
 `include "vh_widths.vh"
 
 module vh_trk #(
