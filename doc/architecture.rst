@@ -38,14 +38,14 @@ Units
        owns the tracker free list
    * - Transaction tracker
      - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_wait``,
-       ``vh_trk_timer``, ``vh_trk_request``, ``vh_trk_result``, ``vh_trk_pend``,
-       ``vh_trk_send``, ``vh_trk_pin``, ``vh_dir_stage``, ``vh_dir_dec``, ``vh_dir_req``,
-       ``vh_dir_io``
+       ``vh_trk_timer``, ``vh_trk_address``, ``vh_trk_request``, ``vh_trk_result``,
+       ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``, ``vh_dir_stage``, ``vh_dir_dec``,
+       ``vh_dir_req``, ``vh_dir_io``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table and the P4 command registers, waits, timeouts and completions. The
-       entry fields are kept in two stores, the request fields written at allocation
-       (``vh_trk_request``) and the decision marks and snoop results that later passes
-       read (``vh_trk_result``)
+       entry fields are kept in three stores: the address (``vh_trk_address``) and the
+       requester, opcode and size (``vh_trk_request``), both written at allocation, and
+       the decision marks and snoop results that later passes read (``vh_trk_result``)
    * - Snoop filter
      - ``vh_sf``, ``vh_sf_way``, ``vh_sf_pipe``, ``vh_sf_row``, ``vh_sf_bi``
      - SF arrays with SECDED (tag word kept twice), per-way P2 decode, P3 choice and P4
