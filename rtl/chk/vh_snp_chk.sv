@@ -151,6 +151,15 @@ module vh_snp_chk (
 
 endmodule
 
-bind vh_snp vh_snp_chk u_chk (.*);
+bind vh_snp vh_snp_chk u_chk (
+    .*,
+    .slot_live({u_jobs_bi.slot_live, u_jobs_high.slot_live, u_jobs_low.slot_live}),
+    .slot_aborted({u_jobs_bi.slot_aborted, u_jobs_high.slot_aborted, u_jobs_low.slot_aborted}),
+    .slot_unanswered({
+      u_jobs_bi.slot_unanswered, u_jobs_high.slot_unanswered, u_jobs_low.slot_unanswered
+    }),
+    .slot_sent({u_jobs_bi.slot_sent, u_jobs_high.slot_sent, u_jobs_low.slot_sent}),
+    .slot_to_send({u_jobs_bi.slot_to_send, u_jobs_high.slot_to_send, u_jobs_low.slot_to_send})
+);
 
 `default_nettype wire

@@ -3,7 +3,8 @@
 // one snoop per cycle, rotating over the slots that have one to send, fold each SnpResp
 // into its slot, and report a job when nothing is unanswered or when its owner aborts it.
 // The payload of every job, with its generation, lives in one RAM that is read when a snoop
-// is picked.
+// is picked. The slots sit in three job table banks: tracker slots 0 to 31, 32 to 63, and
+// the back-invalidation entries.
 `include "vh_widths.vh"
 
 module vh_snp (
@@ -91,40 +92,29 @@ module vh_snp (
   localparam PAYLOAD_W = VH_SNP_OPC_W + VH_LINE_W + VH_NODE_W + VH_TXN_W + VH_GEN_W;
   localparam WBPEND_W = 4;
   localparam [WBPEND_W-1:0] WBPEND_MAX = {WBPEND_W{1'b1}};
-  localparam [SLOT_N-1:0] TRK_SLOTS = {{VH_BI_N{1'b0}}, {VH_TRK_N{1'b1}}};
 
-  // Slot state, flattened by slot
-  reg [SLOT_N-1:0] slot_live;
-  reg [SLOT_N-1:0] slot_aborted;
-  // Some core still to be sent, kept beside the vectors so the pick needs no wide OR per slot
-  reg [SLOT_N-1:0] slot_to_send;
-  reg [SLOT_N*VH_GEN_W-1:0] slot_gen;
-  // A core is to be sent when unanswered and not sent, awaited when unanswered and sent,
-  // and kept listed when answered with the sent bit left set
-  reg [SLOT_N*VEC_W-1:0] slot_unanswered;
-  reg [SLOT_N*VEC_W-1:0] slot_sent;
-  reg [SLOT_N-1:0] slot_owner_valid;
-  reg [SLOT_N*VH_CORE_W-1:0] slot_owner;
-  reg [SLOT_N-1:0] slot_owner_dirty;
-  reg [SLOT_N-1:0] slot_fwd;
-  reg [SLOT_N-1:0] slot_dhome;
-  reg [SLOT_N-1:0] slot_pdirty;
-
-  // Selected slot fields
-  reg [VEC_W-1:0] rsp_wait;
-  reg rsp_slot_match;
-  reg [VEC_W-1:0] trk_report_unanswered;
-  reg [VEC_W-1:0] trk_report_sent;
-  reg [VH_CORE_W-1:0] trk_report_owner;
-  reg [VEC_W-1:0] bi_report_unanswered;
-
+  // Job table outputs
+  wire [VH_BI_N-1:0] bi_live;
   wire [SLOT_N-1:0] slot_sendable;
   wire [SLOT_N-1:0] slot_done;
+  wire [VEC_W-1:0] send_vec;
+  wire [VEC_W-1:0] rsp_wait;
+  wire rsp_slot_match;
+  wire [VEC_W-1:0] trk_report_unanswered;
+  wire [VEC_W-1:0] trk_report_sent;
+  wire [VH_CORE_W-1:0] trk_report_owner;
+  wire trk_report_owner_valid;
+  wire trk_report_owner_dirty;
+  wire trk_report_fwd;
+  wire trk_report_dhome;
+  wire trk_report_pdirty;
+  wire [VEC_W-1:0] bi_report_unanswered;
+  wire bi_report_dhome;
+  wire bi_report_pdirty;
 
   // Job starts
   wire sf_job_take;
 
-  wire [VH_BI_N-1:0] bi_live = slot_live[SLOT_N-1:VH_TRK_N];
   wire [VH_BI_N-1:0] sf_job_onehot = {{(VH_BI_N - 1) {1'b0}}, 1'b1} << sf_snp_job_bi;
   wire [VH_BI_N-1:0] sf_abort_onehot = {{(VH_BI_N - 1) {1'b0}}, sf_snp_abort_valid} <<
       sf_snp_abort_bi;
@@ -146,7 +136,6 @@ module vh_snp (
   wire [   SLOT_N-1:0] send_onehot;
   wire [   SLOT_W-1:0] send_slot;
   wire                 send_any;
-  reg  [    VEC_W-1:0] send_vec;
   wire [    VEC_W-1:0] send_bit;
   wire [VH_CORE_W-1:0] send_target;
 
@@ -182,6 +171,8 @@ module vh_snp (
       .ffs_any   ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  wire send_more = |(send_vec & ~send_bit);
 
   wire [SLOT_W-1:0] payload_waddr = dir_p4_snp_valid ? {1'b0, dir_p4_snp_htid[VH_TRK_W-1:0]} :
       BI_BASE + {{(SLOT_W - VH_BI_W) {1'b0}}, sf_snp_job_bi};
@@ -353,135 +344,186 @@ module vh_snp (
     if (trk_report_any) begin
       snp_trk_done_trk         <= trk_report_idx;
       snp_trk_done_keep_vec    <= trk_report_unanswered | trk_report_sent;
-      snp_trk_done_owner_valid <= |(slot_owner_valid & slot_report & TRK_SLOTS);
+      snp_trk_done_owner_valid <= trk_report_owner_valid;
       snp_trk_done_owner       <= trk_report_owner;
-      snp_trk_done_owner_dirty <= |(slot_owner_dirty & slot_report & TRK_SLOTS);
-      snp_trk_done_fwd         <= |(slot_fwd & slot_report & TRK_SLOTS);
-      snp_trk_done_dhome       <= |(slot_dhome & slot_report & TRK_SLOTS);
-      snp_trk_done_pdirty      <= |(slot_pdirty & slot_report & TRK_SLOTS);
+      snp_trk_done_owner_dirty <= trk_report_owner_dirty;
+      snp_trk_done_fwd         <= trk_report_fwd;
+      snp_trk_done_dhome       <= trk_report_dhome;
+      snp_trk_done_pdirty      <= trk_report_pdirty;
       snp_trk_done_unanswered  <= trk_report_unanswered;
     end
     if (bi_report_any) begin
       snp_sf_done_bi         <= bi_report_idx;
-      snp_sf_done_dhome      <= |(slot_dhome & slot_report & ~TRK_SLOTS);
-      snp_sf_done_pdirty     <= |(slot_pdirty & slot_report & ~TRK_SLOTS);
+      snp_sf_done_dhome      <= bi_report_dhome;
+      snp_sf_done_pdirty     <= bi_report_pdirty;
       snp_sf_done_unanswered <= bi_report_unanswered;
     end
   end
 
-  // Slot fields for the send pick, the response and the reports, as AND-OR muxes
-  integer k;
-  always @* begin
-    send_vec = {VEC_W{1'b0}};
-    rsp_wait = {VEC_W{1'b0}};
-    rsp_slot_match = 1'b0;
-    trk_report_unanswered = {VEC_W{1'b0}};
-    trk_report_sent = {VEC_W{1'b0}};
-    trk_report_owner = {VH_CORE_W{1'b0}};
-    bi_report_unanswered = {VEC_W{1'b0}};
-    for (k = 0; k < SLOT_N; k = k + 1) begin
-      send_vec = send_vec | (slot_unanswered[k*VEC_W+:VEC_W] & ~slot_sent[k*VEC_W+:VEC_W] &
-          {VEC_W{send_onehot[k]}});
-      rsp_wait = rsp_wait | (slot_unanswered[k*VEC_W+:VEC_W] & slot_sent[k*VEC_W+:VEC_W] &
-          {VEC_W{rsp_slot_onehot[k]}});
-      rsp_slot_match = rsp_slot_match | (rsp_slot_onehot[k] && slot_live[k] && !slot_aborted[k]
-          && slot_gen[k*VH_GEN_W+:VH_GEN_W] == rsp_gen);
-      if (k < VH_TRK_N) begin
-        trk_report_unanswered = trk_report_unanswered | (slot_unanswered[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
-        trk_report_sent = trk_report_sent | (slot_sent[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
-        trk_report_owner = trk_report_owner |
-            (slot_owner[k*VH_CORE_W+:VH_CORE_W] & {VH_CORE_W{slot_report[k]}});
-      end else begin
-        bi_report_unanswered = bi_report_unanswered | (slot_unanswered[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
-      end
-    end
-  end
+  // Job table banks
+  /* verilator lint_off PINCONNECTEMPTY */
+  localparam HALF_N = VH_TRK_N / 2;
 
-  // Whether a job has anything to send, at its start and after each pick
-  wire sf_job_any = |sf_snp_job_vec;
-  wire dir_job_any = |dir_p4_snp_vec;
-  wire send_more = |(send_vec & ~send_bit);
+  wire [VEC_W-1:0] send_vec_low;
+  wire [VEC_W-1:0] send_vec_high;
+  wire [VEC_W-1:0] send_vec_bi;
+  wire [VEC_W-1:0] rsp_wait_low;
+  wire [VEC_W-1:0] rsp_wait_high;
+  wire [VEC_W-1:0] rsp_wait_bi;
+  wire rsp_slot_match_low;
+  wire rsp_slot_match_high;
+  wire rsp_slot_match_bi;
+  wire [VEC_W-1:0] report_unanswered_low;
+  wire [VEC_W-1:0] report_unanswered_high;
+  wire [VEC_W-1:0] report_sent_low;
+  wire [VEC_W-1:0] report_sent_high;
+  wire [VH_CORE_W-1:0] report_owner_low;
+  wire [VH_CORE_W-1:0] report_owner_high;
+  wire [1:0] report_owner_valid;
+  wire [1:0] report_owner_dirty;
+  wire [1:0] report_fwd;
+  wire [1:0] report_dhome;
+  wire [1:0] report_pdirty;
+  wire [SLOT_N-1:0] job_start = {sf_job_onehot & {VH_BI_N{sf_job_take}}, dir_job_onehot};
+  wire [SLOT_N-1:0] job_abort = {sf_abort_onehot, trk_abort_onehot};
+  wire [VH_GEN_W-1:0] dir_job_gen = dir_p4_snp_htid[VH_HTID_GEN_LSB+:VH_GEN_W];
 
-  // Per-slot state
-  genvar s;
-  generate
-    for (s = 0; s < SLOT_N; s = s + 1) begin : g_slot
-      localparam IS_BI = (s >= VH_TRK_N);
+  vh_snp_jobs #(
+      .N(HALF_N)
+  ) u_jobs_low (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .job_start              (job_start[0+:HALF_N]),
+      .job_vec                (dir_p4_snp_vec),
+      .job_gen                (dir_job_gen),
+      .job_abort              (job_abort[0+:HALF_N]),
+      .send_onehot            (send_onehot[0+:HALF_N]),
+      .send_take              (send_take),
+      .send_bit               (send_bit),
+      .send_more              (send_more),
+      .jobs_sendable          (slot_sendable[0+:HALF_N]),
+      .jobs_send_vec          (send_vec_low),
+      .rsp_select             (rsp_slot_onehot[0+:HALF_N]),
+      .rsp_gen                (rsp_gen),
+      .rsp_take               (rsp_take),
+      .rsp_bit                (rsp_bit),
+      .rsp_core               (rsp_src[VH_CORE_W-1:0]),
+      .rsp_keep               (rsp_keep),
+      .rsp_owner              (rsp_owner),
+      .rsp_owner_dirty        (rsp_owner_dirty),
+      .rsp_fwd                (rsp_fwd),
+      .rsp_dhome              (rsp_dhome),
+      .rsp_pdirty             (rsp_pdirty),
+      .jobs_rsp_wait          (rsp_wait_low),
+      .jobs_rsp_match         (rsp_slot_match_low),
+      .report_select          (slot_report[0+:HALF_N]),
+      .jobs_live              (),
+      .jobs_done              (slot_done[0+:HALF_N]),
+      .jobs_report_unanswered (report_unanswered_low),
+      .jobs_report_sent       (report_sent_low),
+      .jobs_report_owner      (report_owner_low),
+      .jobs_report_owner_valid(report_owner_valid[0]),
+      .jobs_report_owner_dirty(report_owner_dirty[0]),
+      .jobs_report_fwd        (report_fwd[0]),
+      .jobs_report_dhome      (report_dhome[0]),
+      .jobs_report_pdirty     (report_pdirty[0])
+  );
 
-      wire start;
-      wire [VEC_W-1:0] job_vec;
-      wire job_any;
-      wire [VH_GEN_W-1:0] job_gen;
-      wire abort;
+  vh_snp_jobs #(
+      .N(HALF_N)
+  ) u_jobs_high (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .job_start              (job_start[HALF_N+:HALF_N]),
+      .job_vec                (dir_p4_snp_vec),
+      .job_gen                (dir_job_gen),
+      .job_abort              (job_abort[HALF_N+:HALF_N]),
+      .send_onehot            (send_onehot[HALF_N+:HALF_N]),
+      .send_take              (send_take),
+      .send_bit               (send_bit),
+      .send_more              (send_more),
+      .jobs_sendable          (slot_sendable[HALF_N+:HALF_N]),
+      .jobs_send_vec          (send_vec_high),
+      .rsp_select             (rsp_slot_onehot[HALF_N+:HALF_N]),
+      .rsp_gen                (rsp_gen),
+      .rsp_take               (rsp_take),
+      .rsp_bit                (rsp_bit),
+      .rsp_core               (rsp_src[VH_CORE_W-1:0]),
+      .rsp_keep               (rsp_keep),
+      .rsp_owner              (rsp_owner),
+      .rsp_owner_dirty        (rsp_owner_dirty),
+      .rsp_fwd                (rsp_fwd),
+      .rsp_dhome              (rsp_dhome),
+      .rsp_pdirty             (rsp_pdirty),
+      .jobs_rsp_wait          (rsp_wait_high),
+      .jobs_rsp_match         (rsp_slot_match_high),
+      .report_select          (slot_report[HALF_N+:HALF_N]),
+      .jobs_live              (),
+      .jobs_done              (slot_done[HALF_N+:HALF_N]),
+      .jobs_report_unanswered (report_unanswered_high),
+      .jobs_report_sent       (report_sent_high),
+      .jobs_report_owner      (report_owner_high),
+      .jobs_report_owner_valid(report_owner_valid[1]),
+      .jobs_report_owner_dirty(report_owner_dirty[1]),
+      .jobs_report_fwd        (report_fwd[1]),
+      .jobs_report_dhome      (report_dhome[1]),
+      .jobs_report_pdirty     (report_pdirty[1])
+  );
 
-      if (IS_BI) begin : g_bi
-        assign start   = sf_job_take && sf_job_onehot[s-VH_TRK_N];
-        assign job_vec = sf_snp_job_vec;
-        assign job_any = sf_job_any;
-        assign job_gen = sf_snp_job_gen;
-        assign abort   = sf_abort_onehot[s-VH_TRK_N];
-      end else begin : g_trk
-        assign start   = dir_job_onehot[s];
-        assign job_vec = dir_p4_snp_vec;
-        assign job_any = dir_job_any;
-        assign job_gen = dir_p4_snp_htid[VH_HTID_GEN_LSB+:VH_GEN_W];
-        assign abort   = trk_abort_onehot[s];
-      end
+  // Owner fields of back-invalidation jobs are never reported
+  vh_snp_jobs #(
+      .N(VH_BI_N)
+  ) u_jobs_bi (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .job_start              (job_start[VH_TRK_N+:VH_BI_N]),
+      .job_vec                (sf_snp_job_vec),
+      .job_gen                (sf_snp_job_gen),
+      .job_abort              (job_abort[VH_TRK_N+:VH_BI_N]),
+      .send_onehot            (send_onehot[VH_TRK_N+:VH_BI_N]),
+      .send_take              (send_take),
+      .send_bit               (send_bit),
+      .send_more              (send_more),
+      .jobs_sendable          (slot_sendable[VH_TRK_N+:VH_BI_N]),
+      .jobs_send_vec          (send_vec_bi),
+      .rsp_select             (rsp_slot_onehot[VH_TRK_N+:VH_BI_N]),
+      .rsp_gen                (rsp_gen),
+      .rsp_take               (rsp_take),
+      .rsp_bit                (rsp_bit),
+      .rsp_core               (rsp_src[VH_CORE_W-1:0]),
+      .rsp_keep               (rsp_keep),
+      .rsp_owner              (rsp_owner),
+      .rsp_owner_dirty        (rsp_owner_dirty),
+      .rsp_fwd                (rsp_fwd),
+      .rsp_dhome              (rsp_dhome),
+      .rsp_pdirty             (rsp_pdirty),
+      .jobs_rsp_wait          (rsp_wait_bi),
+      .jobs_rsp_match         (rsp_slot_match_bi),
+      .report_select          (slot_report[VH_TRK_N+:VH_BI_N]),
+      .jobs_live              (bi_live),
+      .jobs_done              (slot_done[VH_TRK_N+:VH_BI_N]),
+      .jobs_report_unanswered (bi_report_unanswered),
+      .jobs_report_sent       (),
+      .jobs_report_owner      (),
+      .jobs_report_owner_valid(),
+      .jobs_report_owner_dirty(),
+      .jobs_report_fwd        (),
+      .jobs_report_dhome      (bi_report_dhome),
+      .jobs_report_pdirty     (bi_report_pdirty)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-      wire picked = send_take && send_onehot[s];
-      wire answered = rsp_take && rsp_slot_onehot[s];
-      wire [VEC_W-1:0] unanswered_q = slot_unanswered[s*VEC_W+:VEC_W];
-      wire [VEC_W-1:0] sent_q = slot_sent[s*VEC_W+:VEC_W];
-      wire [VEC_W-1:0] sent_set = picked ? send_bit : {VEC_W{1'b0}};
-      wire [VEC_W-1:0] answer_bit = answered ? rsp_bit : {VEC_W{1'b0}};
-      wire [VEC_W-1:0] sent_clr = rsp_keep ? {VEC_W{1'b0}} : answer_bit;
-
-      assign slot_sendable[s] = slot_live[s] && !slot_aborted[s] && slot_to_send[s];
-      assign slot_done[s] = slot_live[s] && (slot_aborted[s] || ~|unanswered_q);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          slot_live[s] <= 1'b0;
-          slot_aborted[s] <= 1'b0;
-          slot_unanswered[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
-          slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
-          slot_to_send[s] <= 1'b0;
-        end else if (start) begin
-          slot_live[s] <= 1'b1;
-          slot_aborted[s] <= 1'b0;
-          slot_unanswered[s*VEC_W+:VEC_W] <= job_vec;
-          slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
-          slot_to_send[s] <= job_any;
-        end else begin
-          if (slot_report[s]) slot_live[s] <= 1'b0;
-          if (abort && slot_live[s]) slot_aborted[s] <= 1'b1;
-          if (picked) slot_to_send[s] <= send_more;
-          slot_unanswered[s*VEC_W+:VEC_W] <= unanswered_q & ~answer_bit;
-          slot_sent[s*VEC_W+:VEC_W] <= (sent_q | sent_set) & ~sent_clr;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (start) begin
-          slot_gen[s*VH_GEN_W+:VH_GEN_W] <= job_gen;
-          slot_owner_valid[s] <= 1'b0;
-          slot_owner_dirty[s] <= 1'b0;
-          slot_fwd[s] <= 1'b0;
-          slot_dhome[s] <= 1'b0;
-          slot_pdirty[s] <= 1'b0;
-        end else if (answered) begin
-          if (rsp_owner) begin
-            slot_owner_valid[s] <= 1'b1;
-            slot_owner[s*VH_CORE_W+:VH_CORE_W] <= rsp_src[VH_CORE_W-1:0];
-            slot_owner_dirty[s] <= rsp_owner_dirty;
-          end
-          if (rsp_fwd) slot_fwd[s] <= 1'b1;
-          if (rsp_dhome) slot_dhome[s] <= 1'b1;
-          if (rsp_pdirty) slot_pdirty[s] <= 1'b1;
-        end
-      end
-    end
-  endgenerate
+  assign send_vec = send_vec_low | send_vec_high | send_vec_bi;
+  assign rsp_wait = rsp_wait_low | rsp_wait_high | rsp_wait_bi;
+  assign rsp_slot_match = rsp_slot_match_low || rsp_slot_match_high || rsp_slot_match_bi;
+  assign trk_report_unanswered = report_unanswered_low | report_unanswered_high;
+  assign trk_report_sent = report_sent_low | report_sent_high;
+  assign trk_report_owner = report_owner_low | report_owner_high;
+  assign trk_report_owner_valid = |report_owner_valid;
+  assign trk_report_owner_dirty = |report_owner_dirty;
+  assign trk_report_fwd = |report_fwd;
+  assign trk_report_dhome = |report_dhome;
+  assign trk_report_pdirty = |report_pdirty;
 
   // Writeback-pending answers to back-invalidations, per core
   reg [VH_CORE_N*WBPEND_W-1:0] wbpend_count;

@@ -1,0 +1,169 @@
+// Snoop job table for one bank of slots. Each slot holds two bits per core (unanswered, and
+// sent or kept listed once answered), its generation and what the answers said about the
+// owner and the data. We read the slot picked to send, the slot a SnpResp names and the slot
+// picked for its report as AND-OR muxes, and the snoop engine ORs the banks together.
+`include "vh_widths.vh"
+
+module vh_snp_jobs #(
+    parameter N = 32
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Job starts and aborts
+    input wire [         N-1:0] job_start,
+    input wire [`VH_CORE_N-1:0] job_vec,
+    input wire [ `VH_GEN_W-1:0] job_gen,
+    input wire [         N-1:0] job_abort,
+
+    // Send pick
+    input  wire [         N-1:0] send_onehot,
+    input  wire                  send_take,
+    input  wire [`VH_CORE_N-1:0] send_bit,
+    input  wire                  send_more,
+    output wire [         N-1:0] jobs_sendable,
+    output reg  [`VH_CORE_N-1:0] jobs_send_vec,
+
+    // SnpResp
+    input  wire [         N-1:0] rsp_select,
+    input  wire [ `VH_GEN_W-1:0] rsp_gen,
+    input  wire                  rsp_take,
+    input  wire [`VH_CORE_N-1:0] rsp_bit,
+    input  wire [`VH_CORE_W-1:0] rsp_core,
+    input  wire                  rsp_keep,
+    input  wire                  rsp_owner,
+    input  wire                  rsp_owner_dirty,
+    input  wire                  rsp_fwd,
+    input  wire                  rsp_dhome,
+    input  wire                  rsp_pdirty,
+    output reg  [`VH_CORE_N-1:0] jobs_rsp_wait,
+    output reg                   jobs_rsp_match,
+
+    // Report
+    input  wire [         N-1:0] report_select,
+    output wire [         N-1:0] jobs_live,
+    output wire [         N-1:0] jobs_done,
+    output reg  [`VH_CORE_N-1:0] jobs_report_unanswered,
+    output reg  [`VH_CORE_N-1:0] jobs_report_sent,
+    output reg  [`VH_CORE_W-1:0] jobs_report_owner,
+    output wire                  jobs_report_owner_valid,
+    output wire                  jobs_report_owner_dirty,
+    output wire                  jobs_report_fwd,
+    output wire                  jobs_report_dhome,
+    output wire                  jobs_report_pdirty
+);
+
+  `include "vh_params.vh"
+
+  localparam VEC_W = VH_CORE_N;
+
+  // Slot state, flattened by slot
+  reg [N-1:0] slot_live;
+  reg [N-1:0] slot_aborted;
+  // Some core still to be sent, kept beside the vectors so the pick needs no wide OR per slot
+  reg [N-1:0] slot_to_send;
+  reg [N*VH_GEN_W-1:0] slot_gen;
+  // A core is to be sent when unanswered and not sent, awaited when unanswered and sent,
+  // and kept listed when answered with the sent bit left set
+  reg [N*VEC_W-1:0] slot_unanswered;
+  reg [N*VEC_W-1:0] slot_sent;
+  reg [N-1:0] slot_owner_valid;
+  reg [N*VH_CORE_W-1:0] slot_owner;
+  reg [N-1:0] slot_owner_dirty;
+  reg [N-1:0] slot_fwd;
+  reg [N-1:0] slot_dhome;
+  reg [N-1:0] slot_pdirty;
+
+  assign jobs_live = slot_live;
+  assign jobs_report_owner_valid = |(slot_owner_valid & report_select);
+  assign jobs_report_owner_dirty = |(slot_owner_dirty & report_select);
+  assign jobs_report_fwd = |(slot_fwd & report_select);
+  assign jobs_report_dhome = |(slot_dhome & report_select);
+  assign jobs_report_pdirty = |(slot_pdirty & report_select);
+
+  // Slot reads
+  integer k;
+  always @* begin
+    jobs_send_vec = {VEC_W{1'b0}};
+    jobs_rsp_wait = {VEC_W{1'b0}};
+    jobs_rsp_match = 1'b0;
+    jobs_report_unanswered = {VEC_W{1'b0}};
+    jobs_report_sent = {VEC_W{1'b0}};
+    jobs_report_owner = {VH_CORE_W{1'b0}};
+    for (k = 0; k < N; k = k + 1) begin
+      jobs_send_vec = jobs_send_vec | (slot_unanswered[k*VEC_W+:VEC_W] &
+          ~slot_sent[k*VEC_W+:VEC_W] & {VEC_W{send_onehot[k]}});
+      jobs_rsp_wait = jobs_rsp_wait | (slot_unanswered[k*VEC_W+:VEC_W] &
+          slot_sent[k*VEC_W+:VEC_W] & {VEC_W{rsp_select[k]}});
+      jobs_rsp_match = jobs_rsp_match | (rsp_select[k] && slot_live[k] && !slot_aborted[k] &&
+          slot_gen[k*VH_GEN_W+:VH_GEN_W] == rsp_gen);
+      jobs_report_unanswered = jobs_report_unanswered |
+          (slot_unanswered[k*VEC_W+:VEC_W] & {VEC_W{report_select[k]}});
+      jobs_report_sent = jobs_report_sent | (slot_sent[k*VEC_W+:VEC_W] & {VEC_W{report_select[k]}});
+      jobs_report_owner = jobs_report_owner |
+          (slot_owner[k*VH_CORE_W+:VH_CORE_W] & {VH_CORE_W{report_select[k]}});
+    end
+  end
+
+  wire job_any = |job_vec;
+
+  // Per-slot state
+  genvar s;
+  generate
+    for (s = 0; s < N; s = s + 1) begin : g_slot
+      wire picked = send_take && send_onehot[s];
+      wire answered = rsp_take && rsp_select[s];
+      wire [VEC_W-1:0] unanswered_q = slot_unanswered[s*VEC_W+:VEC_W];
+      wire [VEC_W-1:0] sent_q = slot_sent[s*VEC_W+:VEC_W];
+      wire [VEC_W-1:0] sent_set = picked ? send_bit : {VEC_W{1'b0}};
+      wire [VEC_W-1:0] answer_bit = answered ? rsp_bit : {VEC_W{1'b0}};
+      wire [VEC_W-1:0] sent_clr = rsp_keep ? {VEC_W{1'b0}} : answer_bit;
+
+      assign jobs_sendable[s] = slot_live[s] && !slot_aborted[s] && slot_to_send[s];
+      assign jobs_done[s] = slot_live[s] && (slot_aborted[s] || ~|unanswered_q);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_live[s] <= 1'b0;
+          slot_aborted[s] <= 1'b0;
+          slot_unanswered[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_to_send[s] <= 1'b0;
+        end else if (job_start[s]) begin
+          slot_live[s] <= 1'b1;
+          slot_aborted[s] <= 1'b0;
+          slot_unanswered[s*VEC_W+:VEC_W] <= job_vec;
+          slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_to_send[s] <= job_any;
+        end else begin
+          if (report_select[s]) slot_live[s] <= 1'b0;
+          if (job_abort[s] && slot_live[s]) slot_aborted[s] <= 1'b1;
+          if (picked) slot_to_send[s] <= send_more;
+          slot_unanswered[s*VEC_W+:VEC_W] <= unanswered_q & ~answer_bit;
+          slot_sent[s*VEC_W+:VEC_W] <= (sent_q | sent_set) & ~sent_clr;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (job_start[s]) begin
+          slot_gen[s*VH_GEN_W+:VH_GEN_W] <= job_gen;
+          slot_owner_valid[s] <= 1'b0;
+          slot_owner_dirty[s] <= 1'b0;
+          slot_fwd[s] <= 1'b0;
+          slot_dhome[s] <= 1'b0;
+          slot_pdirty[s] <= 1'b0;
+        end else if (answered) begin
+          if (rsp_owner) begin
+            slot_owner_valid[s] <= 1'b1;
+            slot_owner[s*VH_CORE_W+:VH_CORE_W] <= rsp_core;
+            slot_owner_dirty[s] <= rsp_owner_dirty;
+          end
+          if (rsp_fwd) slot_fwd[s] <= 1'b1;
+          if (rsp_dhome) slot_dhome[s] <= 1'b1;
+          if (rsp_pdirty) slot_pdirty[s] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+endmodule
