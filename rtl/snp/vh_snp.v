@@ -79,7 +79,7 @@ module vh_snp (
     output reg  [`VH_EV_INFO_W-1:0] snp_ev_info,
     output reg  [     `VH_EV_N-1:0] snp_ev_cnt,
 
-    output reg snp_perf_sent
+    output wire snp_perf_sent
 );
 
   `include "vh_params.vh"
@@ -87,9 +87,7 @@ module vh_snp (
 
   localparam SLOT_N = VH_TRK_N + VH_BI_N;
   localparam SLOT_W = 7;
-  localparam [SLOT_W-1:0] BI_BASE = VH_TRK_N[SLOT_W-1:0];
   localparam VEC_W = VH_CORE_N;
-  localparam PAYLOAD_W = VH_SNP_OPC_W + VH_LINE_W + VH_NODE_W + VH_TXN_W + VH_GEN_W;
   localparam WBPEND_W = 4;
   localparam [WBPEND_W-1:0] WBPEND_MAX = {WBPEND_W{1'b1}};
 
@@ -127,120 +125,37 @@ module vh_snp (
   assign snp_sf_job_ready = !bi_live[sf_snp_job_bi] && !dir_p4_snp_valid;
   assign sf_job_take = sf_snp_job_valid && snp_sf_job_ready;
 
-  // Job payload, read when a snoop of the job is picked
-  wire [PAYLOAD_W-1:0] payload_rdata;
+  // Send side
+  wire send_take;
+  wire [SLOT_N-1:0] send_onehot;
+  wire [VEC_W-1:0] send_bit;
+  wire send_more;
 
-  // Send pick
-  wire                 s1_ready;
-  wire                 send_take;
-  wire [   SLOT_N-1:0] send_onehot;
-  wire [   SLOT_W-1:0] send_slot;
-  wire                 send_any;
-  wire [    VEC_W-1:0] send_bit;
-  wire [VH_CORE_W-1:0] send_target;
-
-  reg                  s1_valid;
-  reg  [   SLOT_W-1:0] s1_slot;
-  reg  [VH_CORE_W-1:0] s1_target;
-
-  vh_rr_arb #(
-      .N (SLOT_N),
-      .IW(SLOT_W)
-  ) u_send_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .arb_req    (slot_sendable),
-      .arb_take   (send_take),
-      .arb_gnt    (send_onehot),
-      .arb_gnt_idx(send_slot),
-      .arb_any    (send_any)
+  vh_snp_send u_send (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .strap_node_id       (strap_node_id),
+      .dir_p4_snp_valid    (dir_p4_snp_valid),
+      .dir_p4_snp_htid     (dir_p4_snp_htid),
+      .dir_p4_snp_opc      (dir_p4_snp_opc),
+      .dir_p4_snp_line     (dir_p4_snp_line),
+      .dir_p4_snp_fwd_node (dir_p4_snp_fwd_node),
+      .dir_p4_snp_fwd_txnid(dir_p4_snp_fwd_txnid),
+      .sf_job_take         (sf_job_take),
+      .sf_snp_job_bi       (sf_snp_job_bi),
+      .sf_snp_job_gen      (sf_snp_job_gen),
+      .sf_snp_job_line     (sf_snp_job_line),
+      .slot_sendable       (slot_sendable),
+      .send_vec            (send_vec),
+      .send_take           (send_take),
+      .send_onehot         (send_onehot),
+      .send_bit            (send_bit),
+      .send_more           (send_more),
+      .snp_egr_valid       (snp_egr_valid),
+      .snp_egr_flit        (snp_egr_flit),
+      .egr_snp_ready       (egr_snp_ready),
+      .snp_perf_sent       (snp_perf_sent)
   );
-
-  assign s1_ready  = !s1_valid || egr_snp_ready;
-  assign send_take = send_any && s1_ready;
-
-  // The arbiter only offers slots with a snoop to send, so the vector is never empty
-  /* verilator lint_off PINCONNECTEMPTY */
-  vh_ffs #(
-      .N (VEC_W),
-      .IW(VH_CORE_W)
-  ) u_send_ffs (
-      .ffs_in    (send_vec),
-      .ffs_onehot(send_bit),
-      .ffs_idx   (send_target),
-      .ffs_any   ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  wire send_more = |(send_vec & ~send_bit);
-
-  wire [SLOT_W-1:0] payload_waddr = dir_p4_snp_valid ? {1'b0, dir_p4_snp_htid[VH_TRK_W-1:0]} :
-      BI_BASE + {{(SLOT_W - VH_BI_W) {1'b0}}, sf_snp_job_bi};
-  wire [PAYLOAD_W-1:0] payload_wdata = dir_p4_snp_valid ? {
-    dir_p4_snp_opc,
-    dir_p4_snp_line,
-    dir_p4_snp_fwd_node,
-    dir_p4_snp_fwd_txnid,
-    dir_p4_snp_htid[VH_HTID_GEN_LSB+:VH_GEN_W]
-  } : {
-    VH_SNP_CLEAN_INVALID, sf_snp_job_line, {(VH_NODE_W + VH_TXN_W) {1'b0}}, sf_snp_job_gen
-  };
-
-  vh_ram_1r1w #(
-      .DEPTH(SLOT_N),
-      .WIDTH(PAYLOAD_W)
-  ) u_payload (
-      .clk      (clk),
-      .ram_re   (send_take),
-      .ram_raddr(send_slot),
-      .ram_rdata(payload_rdata),
-      .ram_we   (dir_p4_snp_valid || sf_job_take),
-      .ram_waddr(payload_waddr),
-      .ram_wdata(payload_wdata)
-  );
-
-  // Egress stage
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s1_valid <= 1'b0;
-    else if (s1_ready) s1_valid <= send_take;
-  end
-
-  always @(posedge clk) begin
-    if (send_take) begin
-      s1_slot   <= send_slot;
-      s1_target <= send_target;
-    end
-  end
-
-  wire                    s1_bi = s1_slot[SLOT_W-1];
-  wire [VH_SNP_OPC_W-1:0] s1_opc;
-  wire [   VH_LINE_W-1:0] s1_line;
-  wire [   VH_NODE_W-1:0] s1_fwd_node;
-  wire [    VH_TXN_W-1:0] s1_fwd_txnid;
-  wire [    VH_GEN_W-1:0] s1_gen;
-  wire [   VH_HTID_W-1:0] s1_htid;
-
-  assign s1_opc = payload_rdata[PAYLOAD_W-1-:VH_SNP_OPC_W];
-  assign s1_line = payload_rdata[VH_NODE_W+VH_TXN_W+VH_GEN_W+:VH_LINE_W];
-  assign s1_fwd_node = payload_rdata[VH_TXN_W+VH_GEN_W+:VH_NODE_W];
-  assign s1_fwd_txnid = payload_rdata[VH_GEN_W+:VH_TXN_W];
-  assign s1_gen = payload_rdata[0+:VH_GEN_W];
-  assign s1_htid = s1_bi ? {1'b1, s1_gen, 3'b000, s1_slot[VH_BI_W-1:0]} :
-      {1'b0, s1_gen, s1_slot[VH_TRK_W-1:0]};
-
-  assign snp_egr_valid = s1_valid;
-  assign snp_egr_flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W] = s1_opc;
-  assign snp_egr_flit[VH_SNP_SRC_LSB+:VH_NODE_W] = strap_node_id;
-  assign snp_egr_flit[VH_SNP_TGT_LSB+:VH_NODE_W] = {{(VH_NODE_W - VH_CORE_W) {1'b0}}, s1_target};
-  assign snp_egr_flit[VH_SNP_HTID_LSB+:VH_HTID_W] = s1_htid;
-  assign snp_egr_flit[VH_SNP_LINE_LSB+:VH_LINE_W] = s1_line;
-  assign snp_egr_flit[VH_SNP_FWDN_LSB+:VH_NODE_W] = s1_fwd_node;
-  assign snp_egr_flit[VH_SNP_FWDT_LSB+:VH_TXN_W] = s1_fwd_txnid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) snp_perf_sent <= 1'b0;
-    else snp_perf_sent <= s1_valid && egr_snp_ready;
-  end
 
   // Response decode
   wire [VH_RSP_OPC_W-1:0] rsp_opc = ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
