@@ -153,6 +153,7 @@ endmodule
 
 bind vh_snp vh_snp_chk u_chk (
     .*,
+    .rsp_src(u_rsp.rsp_src),
     .slot_live({u_jobs_bi.slot_live, u_jobs_high.slot_live, u_jobs_low.slot_live}),
     .slot_aborted({u_jobs_bi.slot_aborted, u_jobs_high.slot_aborted, u_jobs_low.slot_aborted}),
     .slot_unanswered({

@@ -72,12 +72,12 @@ module vh_snp (
     output wire [`VH_CORE_N-1:0] snp_wbpend_nz,
 
     // RAS event port
-    output reg                      snp_ev_valid,
-    output reg  [     `VH_EV_W-1:0] snp_ev_class,
+    output wire                     snp_ev_valid,
+    output wire [     `VH_EV_W-1:0] snp_ev_class,
     output wire [     `VH_PA_W-1:0] snp_ev_addr,
-    output reg  [   `VH_NODE_W-1:0] snp_ev_node,
-    output reg  [`VH_EV_INFO_W-1:0] snp_ev_info,
-    output reg  [     `VH_EV_N-1:0] snp_ev_cnt,
+    output wire [   `VH_NODE_W-1:0] snp_ev_node,
+    output wire [`VH_EV_INFO_W-1:0] snp_ev_info,
+    output wire [     `VH_EV_N-1:0] snp_ev_cnt,
 
     output wire snp_perf_sent
 );
@@ -88,8 +88,6 @@ module vh_snp (
   localparam SLOT_N = VH_TRK_N + VH_BI_N;
   localparam SLOT_W = 7;
   localparam VEC_W = VH_CORE_N;
-  localparam WBPEND_W = 4;
-  localparam [WBPEND_W-1:0] WBPEND_MAX = {WBPEND_W{1'b1}};
 
   // Job table outputs
   wire [VH_BI_N-1:0] bi_live;
@@ -157,55 +155,49 @@ module vh_snp (
       .snp_perf_sent       (snp_perf_sent)
   );
 
-  // Response decode
-  wire [VH_RSP_OPC_W-1:0] rsp_opc = ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
-  wire [VH_NODE_W-1:0] rsp_src = ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
-  wire [VH_HTID_W-1:0] rsp_htid = ing_rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
-  wire [2:0] rsp_state = ing_rsp_flit[VH_RSP_RESP_LSB+:3];
-  wire rsp_fwd = ing_rsp_flit[VH_RSP_FWD_BIT];
-  wire rsp_dhome = ing_rsp_flit[VH_RSP_DHOME_BIT];
-  wire rsp_pdirty = ing_rsp_flit[VH_RSP_PDIRTY_BIT];
-  wire rsp_wbpend = ing_rsp_flit[VH_RSP_WBPEND_BIT];
+  // SnpResp collection
+  wire rsp_take;
+  wire [SLOT_W-1:0] rsp_slot;
+  wire [VH_GEN_W-1:0] rsp_gen;
+  wire [VEC_W-1:0] rsp_bit;
+  wire [VH_CORE_W-1:0] rsp_core;
+  wire rsp_keep;
+  wire rsp_owner;
+  wire rsp_owner_dirty;
+  wire rsp_fwd;
+  wire rsp_dhome;
+  wire rsp_pdirty;
 
-  wire rsp_snoop = ing_rsp_valid && rsp_opc == VH_RSP_SNP_RESP;
-  wire rsp_is_bi = rsp_htid[VH_HTID_BI_BIT];
-  wire [VH_GEN_W-1:0] rsp_gen = rsp_htid[VH_HTID_GEN_LSB+:VH_GEN_W];
-  wire rsp_idx_ok = !rsp_is_bi || rsp_htid[VH_TRK_W-1:VH_BI_W] == 3'b000;
-  wire [      SLOT_W-1:0] rsp_slot = rsp_is_bi ? {1'b1, 3'b000, rsp_htid[VH_BI_W-1:0]} :
-      {1'b0, rsp_htid[VH_TRK_W-1:0]};
+  vh_snp_rsp u_rsp (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ing_rsp_valid          (ing_rsp_valid),
+      .ing_rsp_flit           (ing_rsp_flit),
+      .rsp_wait               (rsp_wait),
+      .rsp_slot_match         (rsp_slot_match),
+      .rsp_take               (rsp_take),
+      .rsp_slot               (rsp_slot),
+      .rsp_gen                (rsp_gen),
+      .rsp_bit                (rsp_bit),
+      .rsp_core               (rsp_core),
+      .rsp_keep               (rsp_keep),
+      .rsp_owner              (rsp_owner),
+      .rsp_owner_dirty        (rsp_owner_dirty),
+      .rsp_fwd                (rsp_fwd),
+      .rsp_dhome              (rsp_dhome),
+      .rsp_pdirty             (rsp_pdirty),
+      .dir_p4_wbpend_dec_valid(dir_p4_wbpend_dec_valid),
+      .dir_p4_wbpend_dec_node (dir_p4_wbpend_dec_node),
+      .snp_wbpend_nz          (snp_wbpend_nz),
+      .snp_ev_valid           (snp_ev_valid),
+      .snp_ev_class           (snp_ev_class),
+      .snp_ev_addr            (snp_ev_addr),
+      .snp_ev_node            (snp_ev_node),
+      .snp_ev_info            (snp_ev_info),
+      .snp_ev_cnt             (snp_ev_cnt)
+  );
+
   wire [SLOT_N-1:0] rsp_slot_onehot = {{(SLOT_N - 1) {1'b0}}, 1'b1} << rsp_slot;
-  wire rsp_core = rsp_src[VH_NODE_W-1:VH_CORE_W] == 2'b00;
-  wire [VEC_W-1:0] rsp_bit = {{(VEC_W - 1) {1'b0}}, 1'b1} << rsp_src[VH_CORE_W-1:0];
-
-  wire rsp_job = rsp_idx_ok && rsp_slot_match;
-  wire rsp_awaited = rsp_core && |(rsp_wait & rsp_bit);
-  wire rsp_take = rsp_snoop && rsp_job && rsp_awaited;
-  wire rsp_stray = rsp_snoop && !(rsp_job && rsp_awaited);
-
-  wire rsp_keep = rsp_state != VH_ST_I || rsp_wbpend;
-  wire rsp_owner = rsp_state == VH_ST_UC || rsp_state == VH_ST_UD || rsp_state == VH_ST_SD;
-  wire rsp_owner_dirty = rsp_state == VH_ST_UD || rsp_state == VH_ST_SD;
-
-  // Stray log
-  assign snp_ev_addr = {VH_PA_W{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snp_ev_valid <= 1'b0;
-      snp_ev_cnt   <= {VH_EV_N{1'b0}};
-    end else begin
-      snp_ev_valid <= rsp_stray;
-      snp_ev_cnt   <= {{(VH_EV_N - 1) {1'b0}}, rsp_stray} << VH_EV_RSP_STRAY;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rsp_stray) begin
-      snp_ev_class <= VH_EV_RSP_STRAY;
-      snp_ev_node  <= rsp_src;
-      snp_ev_info  <= {6'd0, rsp_job, rsp_htid};
-    end
-  end
 
   // Completion pick
   wire trk_report_any;
@@ -322,7 +314,7 @@ module vh_snp (
       .rsp_gen                (rsp_gen),
       .rsp_take               (rsp_take),
       .rsp_bit                (rsp_bit),
-      .rsp_core               (rsp_src[VH_CORE_W-1:0]),
+      .rsp_core               (rsp_core),
       .rsp_keep               (rsp_keep),
       .rsp_owner              (rsp_owner),
       .rsp_owner_dirty        (rsp_owner_dirty),
@@ -363,7 +355,7 @@ module vh_snp (
       .rsp_gen                (rsp_gen),
       .rsp_take               (rsp_take),
       .rsp_bit                (rsp_bit),
-      .rsp_core               (rsp_src[VH_CORE_W-1:0]),
+      .rsp_core               (rsp_core),
       .rsp_keep               (rsp_keep),
       .rsp_owner              (rsp_owner),
       .rsp_owner_dirty        (rsp_owner_dirty),
@@ -405,7 +397,7 @@ module vh_snp (
       .rsp_gen                (rsp_gen),
       .rsp_take               (rsp_take),
       .rsp_bit                (rsp_bit),
-      .rsp_core               (rsp_src[VH_CORE_W-1:0]),
+      .rsp_core               (rsp_core),
       .rsp_keep               (rsp_keep),
       .rsp_owner              (rsp_owner),
       .rsp_owner_dirty        (rsp_owner_dirty),
@@ -439,27 +431,5 @@ module vh_snp (
   assign trk_report_fwd = |report_fwd;
   assign trk_report_dhome = |report_dhome;
   assign trk_report_pdirty = |report_pdirty;
-
-  // Writeback-pending answers to back-invalidations, per core
-  reg [VH_CORE_N*WBPEND_W-1:0] wbpend_count;
-
-  genvar c;
-  generate
-    for (c = 0; c < VH_CORE_N; c = c + 1) begin : g_wbpend
-      wire [WBPEND_W-1:0] count_q = wbpend_count[c*WBPEND_W+:WBPEND_W];
-      wire increment = rsp_take && rsp_is_bi && rsp_wbpend && rsp_src[VH_CORE_W-1:0] == c;
-      wire decrement = dir_p4_wbpend_dec_valid && dir_p4_wbpend_dec_node == c;
-
-      assign snp_wbpend_nz[c] = |count_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) wbpend_count[c*WBPEND_W+:WBPEND_W] <= {WBPEND_W{1'b0}};
-        else if (increment && !decrement && count_q != WBPEND_MAX)
-          wbpend_count[c*WBPEND_W+:WBPEND_W] <= count_q + 1'b1;
-        else if (decrement && !increment && count_q != {WBPEND_W{1'b0}})
-          wbpend_count[c*WBPEND_W+:WBPEND_W] <= count_q - 1'b1;
-      end
-    end
-  endgenerate
 
 endmodule
