@@ -48,6 +48,7 @@ rtl/sf/vh_sf_way.v
 rtl/snp/vh_snp_jobs.v
 rtl/snp/vh_snp_send.v
 rtl/snp/vh_snp_rsp.v
+rtl/snp/vh_snp_report.v
 rtl/snp/vh_snp.v
 rtl/trk/vh_dir_io.v
 rtl/trk/vh_dir_req.v

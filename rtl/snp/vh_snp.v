@@ -1,10 +1,9 @@
 // Snoop engine. Every tracker and every back-invalidation entry owns one job slot, which
-// holds two bits per core: unanswered, and sent (or, once answered, kept listed). We send
-// one snoop per cycle, rotating over the slots that have one to send, fold each SnpResp
-// into its slot, and report a job when nothing is unanswered or when its owner aborts it.
-// The payload of every job, with its generation, lives in one RAM that is read when a snoop
-// is picked. The slots sit in three job table banks: tracker slots 0 to 31, 32 to 63, and
-// the back-invalidation entries.
+// holds two bits per core: unanswered, and sent (or, once answered, kept listed). The slots
+// sit in three job table banks (tracker slots 0 to 31 and 32 to 63, and the back-invalidation
+// entries). We send one snoop per cycle over all banks, fold each SnpResp into its slot, and
+// report a job when nothing is unanswered or when its owner aborts it. This level decodes the
+// job starts and aborts and ORs the bank reads together.
 `include "vh_widths.vh"
 
 module vh_snp (
@@ -51,23 +50,23 @@ module vh_snp (
     input  wire                 egr_snp_ready,
 
     // Tracker completion
-    output reg                  snp_trk_done_valid,
-    output reg [ `VH_TRK_W-1:0] snp_trk_done_trk,
-    output reg [`VH_CORE_N-1:0] snp_trk_done_keep_vec,
-    output reg                  snp_trk_done_owner_valid,
-    output reg [`VH_CORE_W-1:0] snp_trk_done_owner,
-    output reg                  snp_trk_done_owner_dirty,
-    output reg                  snp_trk_done_fwd,
-    output reg                  snp_trk_done_dhome,
-    output reg                  snp_trk_done_pdirty,
-    output reg [`VH_CORE_N-1:0] snp_trk_done_unanswered,
+    output wire                  snp_trk_done_valid,
+    output wire [ `VH_TRK_W-1:0] snp_trk_done_trk,
+    output wire [`VH_CORE_N-1:0] snp_trk_done_keep_vec,
+    output wire                  snp_trk_done_owner_valid,
+    output wire [`VH_CORE_W-1:0] snp_trk_done_owner,
+    output wire                  snp_trk_done_owner_dirty,
+    output wire                  snp_trk_done_fwd,
+    output wire                  snp_trk_done_dhome,
+    output wire                  snp_trk_done_pdirty,
+    output wire [`VH_CORE_N-1:0] snp_trk_done_unanswered,
 
     // Back-invalidation completion
-    output reg                  snp_sf_done_valid,
-    output reg [  `VH_BI_W-1:0] snp_sf_done_bi,
-    output reg                  snp_sf_done_dhome,
-    output reg                  snp_sf_done_pdirty,
-    output reg [`VH_CORE_N-1:0] snp_sf_done_unanswered,
+    output wire                  snp_sf_done_valid,
+    output wire [  `VH_BI_W-1:0] snp_sf_done_bi,
+    output wire                  snp_sf_done_dhome,
+    output wire                  snp_sf_done_pdirty,
+    output wire [`VH_CORE_N-1:0] snp_sf_done_unanswered,
 
     output wire [`VH_CORE_N-1:0] snp_wbpend_nz,
 
@@ -199,73 +198,41 @@ module vh_snp (
 
   wire [SLOT_N-1:0] rsp_slot_onehot = {{(SLOT_N - 1) {1'b0}}, 1'b1} << rsp_slot;
 
-  // Completion pick
-  wire trk_report_any;
-  wire [VH_TRK_N-1:0] trk_report_onehot;
-  wire [VH_TRK_W-1:0] trk_report_idx;
-  wire bi_report_any;
-  wire [VH_BI_N-1:0] bi_report_onehot;
-  wire [VH_BI_W-1:0] bi_report_idx;
-  wire [SLOT_N-1:0] slot_report = {
-    bi_report_onehot & {VH_BI_N{bi_report_any}}, trk_report_onehot & {VH_TRK_N{trk_report_any}}
-  };
+  // Job reports
+  wire [SLOT_N-1:0] slot_report;
 
-  vh_rr_arb #(
-      .N (VH_TRK_N),
-      .IW(VH_TRK_W)
-  ) u_trk_report_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .arb_req    (slot_done[VH_TRK_N-1:0]),
-      .arb_take   (trk_report_any),
-      .arb_gnt    (trk_report_onehot),
-      .arb_gnt_idx(trk_report_idx),
-      .arb_any    (trk_report_any)
+  vh_snp_report u_report (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .slot_done               (slot_done),
+      .slot_report             (slot_report),
+      .trk_report_unanswered   (trk_report_unanswered),
+      .trk_report_sent         (trk_report_sent),
+      .trk_report_owner        (trk_report_owner),
+      .trk_report_owner_valid  (trk_report_owner_valid),
+      .trk_report_owner_dirty  (trk_report_owner_dirty),
+      .trk_report_fwd          (trk_report_fwd),
+      .trk_report_dhome        (trk_report_dhome),
+      .trk_report_pdirty       (trk_report_pdirty),
+      .bi_report_unanswered    (bi_report_unanswered),
+      .bi_report_dhome         (bi_report_dhome),
+      .bi_report_pdirty        (bi_report_pdirty),
+      .snp_trk_done_valid      (snp_trk_done_valid),
+      .snp_trk_done_trk        (snp_trk_done_trk),
+      .snp_trk_done_keep_vec   (snp_trk_done_keep_vec),
+      .snp_trk_done_owner_valid(snp_trk_done_owner_valid),
+      .snp_trk_done_owner      (snp_trk_done_owner),
+      .snp_trk_done_owner_dirty(snp_trk_done_owner_dirty),
+      .snp_trk_done_fwd        (snp_trk_done_fwd),
+      .snp_trk_done_dhome      (snp_trk_done_dhome),
+      .snp_trk_done_pdirty     (snp_trk_done_pdirty),
+      .snp_trk_done_unanswered (snp_trk_done_unanswered),
+      .snp_sf_done_valid       (snp_sf_done_valid),
+      .snp_sf_done_bi          (snp_sf_done_bi),
+      .snp_sf_done_dhome       (snp_sf_done_dhome),
+      .snp_sf_done_pdirty      (snp_sf_done_pdirty),
+      .snp_sf_done_unanswered  (snp_sf_done_unanswered)
   );
-
-  vh_rr_arb #(
-      .N (VH_BI_N),
-      .IW(VH_BI_W)
-  ) u_bi_report_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .arb_req    (slot_done[SLOT_N-1:VH_TRK_N]),
-      .arb_take   (bi_report_any),
-      .arb_gnt    (bi_report_onehot),
-      .arb_gnt_idx(bi_report_idx),
-      .arb_any    (bi_report_any)
-  );
-
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snp_trk_done_valid <= 1'b0;
-      snp_sf_done_valid  <= 1'b0;
-    end else begin
-      snp_trk_done_valid <= trk_report_any;
-      snp_sf_done_valid  <= bi_report_any;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (trk_report_any) begin
-      snp_trk_done_trk         <= trk_report_idx;
-      snp_trk_done_keep_vec    <= trk_report_unanswered | trk_report_sent;
-      snp_trk_done_owner_valid <= trk_report_owner_valid;
-      snp_trk_done_owner       <= trk_report_owner;
-      snp_trk_done_owner_dirty <= trk_report_owner_dirty;
-      snp_trk_done_fwd         <= trk_report_fwd;
-      snp_trk_done_dhome       <= trk_report_dhome;
-      snp_trk_done_pdirty      <= trk_report_pdirty;
-      snp_trk_done_unanswered  <= trk_report_unanswered;
-    end
-    if (bi_report_any) begin
-      snp_sf_done_bi         <= bi_report_idx;
-      snp_sf_done_dhome      <= bi_report_dhome;
-      snp_sf_done_pdirty     <= bi_report_pdirty;
-      snp_sf_done_unanswered <= bi_report_unanswered;
-    end
-  end
 
   // Job table banks
   /* verilator lint_off PINCONNECTEMPTY */
