@@ -52,9 +52,11 @@ Units
      - Tag array with SECDED, RRIP, hit and victim choice. The tag decode and compare of a
        way (``vh_tag_dec``) is shared with the SF
    * - Snoop engine
-     - ``vh_snp``
-     - Snoop fan-out one flit per cycle, per-job unanswered and sent vectors, one payload
-       RAM for all jobs, WriteBack-pending counts
+     - ``vh_snp``, ``vh_snp_jobs``, ``vh_snp_send``, ``vh_snp_rsp``, ``vh_snp_report``
+     - Snoop fan-out one flit per cycle, per-job unanswered and sent vectors in three job
+       table banks (tracker slots 0 to 31 and 32 to 63, back-invalidation entries), one
+       payload RAM for all jobs, SnpResp collection with the stray log and WriteBack-pending
+       counts, job reports
    * - Exclusive monitors
      - ``vh_excl``
      - One monitor per requester
