@@ -673,8 +673,8 @@ a unit of about 12,000 cells spent over an hour in detailed routing.
      - over 40,000
      - split into submodules as below
    * - ``vh_snp``
-     - 46,858 at ``SET_W=10``
-     - not run, see below
+     - 46,858 at ``SET_W=10``, before its split
+     - split into submodules as below
 
 The ``vh_amo`` layout is of the ALU before its read request register.
 
@@ -761,13 +761,43 @@ full-size slice.
      - ``vh_lld_scrub``
      - 626
      - passed
+   * - ``vh_snp``
+     - ``vh_snp_jobs``, two banks of 32 tracker slots
+     - 18,965 each
+     - synthesized
+   * - ``vh_snp``
+     - ``vh_snp_jobs``, the bank of 8 back-invalidation slots
+     - not known
+     - not synthesized with 8 slots
+   * - ``vh_snp``
+     - ``vh_snp_rsp``
+     - 1,612
+     - synthesized
+   * - ``vh_snp``
+     - ``vh_snp_send``
+     - 1,484 with its payload RAM macro
+     - synthesized
+   * - ``vh_snp``
+     - ``vh_snp_report``
+     - 1,352
+     - synthesized
 
 Two parts do not fit the plan. ``vh_trk_field`` holds the fields of all 64 trackers in
 flops, comes to 50,633 cells on its own and has no submodule, so it needs a split in the
-RTL (by field group, for example) or a machine with more memory than this one. ``vh_snp``
-keeps nearly all of its logic in the module itself, so it can only be laid out whole.
+RTL (by field group, for example) or a machine with more memory than this one.
 ``vh_dbuf_merge`` is combinational and has no clock for the SDC, so it is laid out inside
 ``vh_dbuf_read``.
+
+``vh_snp`` is split by function, and its job table is split again into banks, because one
+table of all 72 slots comes to about 40,000 cells. The bank of the eight back-invalidation
+slots is the same module with ``N=8`` and was not synthesized on its own, but it holds a
+quarter of the slots of a tracker bank. Three paths of ``vh_snp`` pass between the job table and
+another submodule more than once in a cycle. The send pick goes from the slots' sendable bits
+through ``vh_snp_send`` to the bank muxes, back for the lowest core and into the slot
+registers. The SnpResp lookup goes through ``vh_snp_rsp`` and back, and the report pick through
+``vh_snp_report`` and back. The unit constraints give every port a quarter of the clock,
+so the unit runs do not time these paths. They are timed only in a run of ``vh_snp`` or of the
+slice, and neither has been made since the split.
 
 The first layout of ``vh_mem_ev`` stopped in floorplanning, because its register file
 macro (33.6 um tall) does not fit the 31.8 um square core that 40% utilization gives a unit

@@ -138,8 +138,9 @@ detail.
   and `vh_llt` did not finish a second time on a machine shared with up to eleven layouts
   and syntheses, `vh_arb` ended in placement, and the six large units are split into
   submodules of which only two are laid out. `vh_trk_field` (50,633 cells at `SET_W=6`)
-  needs an RTL split, `vh_snp` can only be laid out whole, and the assembly of the laid-out
-  units is not built.
+  needs an RTL split, and the assembly of the laid-out units is not built. The submodules
+  of `vh_snp` (the largest is a job table bank of 18,965 cells) have been synthesized but
+  not laid out, and the paths that cross between them are not timed in the unit runs.
 - The gate-level check (`make gate`) has no top-level test result. Its netlist is of
   commit b4afb9d, before this release's RTL changes.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
