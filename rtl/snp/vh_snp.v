@@ -234,9 +234,11 @@ module vh_snp (
       .snp_sf_done_unanswered  (snp_sf_done_unanswered)
   );
 
-  // Job table banks
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Job table banks. We split the tracker slots in two only to keep each bank small enough
+  // for a layout of its own, and every pick still runs over all 72 slots.
   localparam HALF_N = VH_TRK_N / 2;
+
+  /* verilator lint_off PINCONNECTEMPTY */
 
   wire [VEC_W-1:0] send_vec_low;
   wire [VEC_W-1:0] send_vec_high;
