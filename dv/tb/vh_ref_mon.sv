@@ -152,6 +152,13 @@ module vh_ref_mon (
     bit wr_closed;
     bit data_lost;
     bit fill_lost;
+    bit [1:0] beats_sent;
+    bit [1:0] lost_beats;
+    bit data_home;
+    longint final_at;
+    longint dbid_at;
+    longint older_fire;
+    longint raised_at;
   } req_t;
 
   // Directory view of one line, a superset of what the slice may list
@@ -162,6 +169,7 @@ module vh_ref_mon (
     bit value_known;
     logic [511:0] value;
     logic [7:0] psn;
+    logic [31:0] loose;
     bit active;
     logic [8:0] active_htid;
     int unsigned active_serial;
@@ -181,6 +189,7 @@ module vh_ref_mon (
     logic [511:0] data;
     logic [7:0] psn;
     bit pdirty;
+    longint sent_at;
   } snoop_t;
 
   typedef struct {
@@ -191,6 +200,36 @@ module vh_ref_mon (
     logic [511:0] data;
     logic [7:0] psn;
   } axi_wr_t;
+
+  // One back-invalidation job, from its first snoop. Its start lies between start_lo and its
+  // first snoop, and each SnpResp time is kept (-1 while none came).
+  typedef struct {
+    logic [8:0] htid;
+    line_t line;
+    longint start_lo;
+    longint start_hi;
+    longint tick_lo;
+    longint tick_hi;
+    longint ticks_lo;
+    longint ticks_hi;
+    logic [31:0] snooped;
+    longint resp_at[32];
+    bit promised;
+    bit promised_sure;
+    int data_beats;
+    longint data_at;
+    bit ended;
+    longint ended_at;
+  } bi_job_t;
+
+  // A write of a line in the write queue, as far as the ports show it
+  typedef struct {
+    line_t line;
+    logic [5:0] id;
+    longint since;
+    bit failed;
+    longint failed_at;
+  } queued_t;
 
   typedef logic [511:0] value_q_t[$];
 
@@ -209,7 +248,13 @@ module vh_ref_mon (
   int unsigned check_count = 0;
   snoop_t snoops[$];
   axi_wr_t writes[$];
+  queued_t queued[$];
+  bi_job_t bi_jobs[$];
+  longint bi_cleared_at;
+  longint snp_free_at[$];
+  longint owed[int];
   line_t read_line[int];
+  longint read_since[int];
   int unsigned read_owner[int];
   int unsigned read_beat[int];
   logic [7:0] read_psn[line_t];
@@ -248,6 +293,7 @@ module vh_ref_mon (
   string worst_what;
   longint least_margin;
   longint least_margin_bound;
+  string least_margin_what;
   longint atomic_step_min;
   longint atomic_last_done[line_t];
 
@@ -358,6 +404,7 @@ module vh_ref_mon (
     longint bound;
     if (reqs[idx].kind == K_MALFORMED || reqs[idx].final_sent) return;
     reqs[idx].final_sent = 1;
+    reqs[idx].final_at = now;
     took = elapsed(idx);
     bound = bound_of(idx);
     if (took > worst_elapsed) begin
@@ -368,6 +415,7 @@ module vh_ref_mon (
     if (bound - took < least_margin) begin
       least_margin = bound - took;
       least_margin_bound = bound;
+      least_margin_what = describe(idx);
     end
     if (took > bound) begin
       if (!reqs[idx].late) late(idx);
@@ -389,12 +437,63 @@ module vh_ref_mon (
   // The count restarts at every answer and while the tracker waits on nothing outside, so we
   // keep the earliest and the latest cycle at which it can have restarted.
 
-  // An answer only cancels a timeout that has not fired yet. Once the timeout may have closed
-  // the waits still open here, an answer to a later wait (a fill read issued after the timeout)
-  // leaves the earliest restart where it was.
+  // The earliest cycle at which the request's next timeout can fire
+  function automatic longint first_firing(int idx);
+    return reqs[idx].t_lo + timeout_earliest() - 2;
+  endfunction
+
+  // An answer only cancels a timeout that has not fired yet. Once a timeout can have fired,
+  // the count restarted either at that timeout or at this answer, so the earliest restart
+  // moves to the earliest firing and no further. The waits still open from before may have
+  // been closed by that firing, so we keep it for them. An answer that leaves nothing open
+  // restarts the count for good, because a tracker waiting on nothing keeps restarting it.
   function automatic void answered(int idx);
-    if (!waits(idx) || now < reqs[idx].t_lo + timeout_earliest() - 2) reqs[idx].t_lo = now;
+    longint firing = first_firing(idx);
+    if (!waits(idx)) begin
+      reqs[idx].t_lo = now;
+      reqs[idx].older_fire = -1;
+    end else if (now < firing) begin
+      reqs[idx].t_lo = now;
+    end else begin
+      if (reqs[idx].older_fire < 0 || firing < reqs[idx].older_fire) reqs[idx].older_fire = firing;
+      reqs[idx].raised_at = now;
+      reqs[idx].t_lo = firing;
+    end
     reqs[idx].t_hi = now;
+  endfunction
+
+  // The count restarts when a timeout fires. The monitor closes the waits only once the
+  // timeout must have fired, so the restart lies between the earliest firing and now.
+  function automatic void restarted_by_timeout(int idx);
+    longint firing = first_firing(idx);
+    reqs[idx].t_lo = (now < firing) ? now : firing;
+    reqs[idx].t_hi = now;
+    reqs[idx].older_fire = -1;
+  endfunction
+
+  // The cycle at which the oldest wait still open began
+  function automatic longint oldest_wait(int idx);
+    longint since = now;
+    if (acks_due(idx) && reqs[idx].final_at < since) since = reqs[idx].final_at;
+    if (wrdata_due(idx) && reqs[idx].dbid_at < since) since = reqs[idx].dbid_at;
+    if (reqs[idx].mem_reads > 0)
+      foreach (read_owner[id])
+      if (read_owner[id] == reqs[idx].serial && read_since.exists(id) && read_since[id] < since)
+        since = read_since[id];
+    if (reqs[idx].htid_valid)
+      foreach (snoops[i])
+      if (snoops[i].line == reqs[idx].line && snoops[i].htid == reqs[idx].htid
+          && (!snoops[i].answered || snoops[i].data_due) && snoops[i].sent_at < since)
+        since = snoops[i].sent_at;
+    return since;
+  endfunction
+
+  // A timeout can have closed the open waits by now
+  function automatic bit can_close(int idx);
+    if (now >= first_firing(idx)) return 1;
+    return reqs[idx].older_fire >= 0 && oldest_wait(
+        idx
+    ) < reqs[idx].raised_at && now >= reqs[idx].older_fire;
   endfunction
 
   // Called before the new wait is recorded
@@ -446,16 +545,21 @@ module vh_ref_mon (
       if (snoops[i].answered || reqs[idx].kind == K_CLEAN_SHARED) reqs[idx].data_lost = 1;
       snoops.delete(i);
     end
+    if (reqs[idx].data_lost) reqs[idx].lost_beats = ~reqs[idx].beats_sent;
 
     if (reqs[idx].mem_reads > 0) begin
       reqs[idx].mem_reads = 0;
       if (reqs[idx].kind == K_WRITE_NOSNP) reqs[idx].fill_lost = 1;
-      else reqs[idx].data_lost = 1;
+      else begin
+        reqs[idx].data_lost  = 1;
+        // A beat that left before the timeout is memory's own
+        reqs[idx].lost_beats = ~reqs[idx].beats_sent;
+      end
       foreach (read_owner[id]) if (read_owner[id] == reqs[idx].serial) read_owner.delete(id);
     end
 
     if (wrdata_due(idx)) reqs[idx].wr_closed = 1;
-    answered(idx);
+    restarted_by_timeout(idx);
     if (reqs[idx].kind == K_WRITEBACK && reqs[idx].wr_closed) close_writeback(idx);
     else if (acks_due(idx)) close_req(idx);
   endfunction
@@ -477,7 +581,7 @@ module vh_ref_mon (
               i
           ))
         continue;
-      if (now >= reqs[i].t_lo + timeout_earliest() - 2) time_out(i);
+      if (can_close(i)) time_out(i);
       else if (acks_due(i) || (reqs[i].kind == K_WRITEBACK && wrdata_due(i)))
         fail($sformatf(
              "line %h moved on to %s %0d cycles after the last answer to %s, before its timeout",
@@ -491,23 +595,279 @@ module vh_ref_mon (
     end
   endfunction
 
-  // The request that an AXI read of the line serves: the oldest one that may still need data
-  function automatic int mem_reader(line_t line);
+  // The request that an AXI read of the line serves. Requests to a line are served in order,
+  // so it is the oldest one that can still read memory. A request reads memory at most once,
+  // a read only before its data leaves, and a partial write only when no dirty data came home.
+  function automatic bit may_read_memory(int i);
+    if (reqs[i].closed || reqs[i].kind == K_MALFORMED || reqs[i].mem_read_seen) return 0;
+    if (reqs[i].kind inside {K_READ, K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE, K_READ_NOSNP,
+                             K_ATOMIC})
+      return !reqs[i].final_sent;
+    return reqs[i].kind == K_WRITE_NOSNP && reqs[i].opc == VH_REQ_WR_NOSNP_PTL
+        && !reqs[i].data_home;
+  endfunction
+
+  function automatic int mem_reader(line_t line, int unsigned after);
     foreach (reqs[i]) begin
-      if (reqs[i].closed || reqs[i].line != line) continue;
+      if (reqs[i].line != line || reqs[i].serial <= after) continue;
       if (lines.exists(line) && lines[line].active && lines[line].active_serial > reqs[i].serial)
         continue;
-      if (reqs[i].kind inside {K_READ, K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE, K_READ_NOSNP,
-                               K_ATOMIC} && !reqs[i].final_sent)
-        return i;
-      if (reqs[i].kind == K_WRITE_NOSNP && reqs[i].opc == VH_REQ_WR_NOSNP_PTL) return i;
+      if (may_read_memory(i)) return i;
     end
     return -1;
+  endfunction
+
+  // A read given to a request that turns out not to have made it (one retried, or one that
+  // handed the line on before its timeout could fire) belongs to the next that can read
+  function automatic void move_reads(int idx);
+    int next;
+    int unsigned serial;
+    if (reqs[idx].mem_reads == 0) return;
+    serial = reqs[idx].serial;
+    reqs[idx].mem_reads = 0;
+    reqs[idx].mem_read_seen = 0;
+    next = mem_reader(reqs[idx].line, serial);
+    foreach (read_owner[id])
+    if (read_owner[id] == serial) begin
+      if (next < 0) read_owner.delete(id);
+      else begin
+        read_owner[id] = reqs[next].serial;
+        reqs[next].mem_reads++;
+        reqs[next].mem_read_seen = 1;
+      end
+    end
   endfunction
 
   // An answer the monitor cannot tie to one request only delays what it expects
   function automatic void line_answered(line_t line);
     foreach (reqs[i]) if (!reqs[i].closed && reqs[i].line == line) reqs[i].t_hi = now;
+  endfunction
+
+  // Back-invalidation timeout
+  // An entry's timer runs on the prescaler of TRK_TIMEOUT. It covers the SnpResps of the job
+  // from the job start, and then once more any data promised home from the end of the job.
+  // Each run fires on its B-th tick, between (B - 1) x D + 1 and B x D cycles after it
+  // starts. Ports show a SnpResp a few cycles before the entry counts it.
+  localparam longint BI_SLACK = 4;
+
+  // The job starts before its first snoop by the pipeline latency and by every cycle in
+  // which the SNP channel was busy or had no credit, so we go back 16 free cycles
+  localparam int BI_START_FREE = 16;
+
+  function automatic longint bi_start_lo();
+    if (snp_free_at.size() < BI_START_FREE) return 0;
+    return snp_free_at[0] - 1;
+  endfunction
+
+  function automatic longint bi_fire_lo(longint from, int j);
+    return from + (bi_jobs[j].ticks_lo - 1) * bi_jobs[j].tick_lo + 1 - BI_SLACK;
+  endfunction
+
+  function automatic longint bi_fire_hi(longint from, int j);
+    return from + bi_jobs[j].ticks_hi * bi_jobs[j].tick_hi;
+  endfunction
+
+  // A register write while a job runs leaves its timer between the old and the new setting
+  function automatic void bi_settings();
+    longint tick = at_least_one(tick_div);
+    longint ticks = at_least_one(bi_limit);
+    foreach (bi_jobs[j])
+    if (!bi_jobs[j].ended) begin
+      if (tick < bi_jobs[j].tick_lo) bi_jobs[j].tick_lo = tick;
+      if (tick > bi_jobs[j].tick_hi) bi_jobs[j].tick_hi = tick;
+      if (ticks < bi_jobs[j].ticks_lo) bi_jobs[j].ticks_lo = ticks;
+      if (ticks > bi_jobs[j].ticks_hi) bi_jobs[j].ticks_hi = ticks;
+    end
+  endfunction
+
+  // The latest SnpResp of the job, or -1 while a snooped core has not answered
+  function automatic longint bi_last_answer(int j);
+    longint last = 0;
+    for (int c = 0; c < VH_CORE_N; c++)
+    if (bi_jobs[j].snooped[c]) begin
+      if (bi_jobs[j].resp_at[c] < 0) return -1;
+      if (bi_jobs[j].resp_at[c] > last) last = bi_jobs[j].resp_at[c];
+    end
+    return last;
+  endfunction
+
+  // The first run fires unless every SnpResp counted before it did
+  function automatic bit bi_first_possible(int j, longint at);
+    longint last = bi_last_answer(j);
+    longint lo = bi_fire_lo(bi_jobs[j].start_lo, j);
+    return at >= lo && (last < 0 || last >= lo);
+  endfunction
+
+  function automatic bit bi_first_sure(int j, longint at);
+    longint last = bi_last_answer(j);
+    longint hi = bi_fire_hi(bi_jobs[j].start_hi, j);
+    return at > hi && (last < 0 || last > hi);
+  endfunction
+
+  // The job ends with its last counted SnpResp or with the first firing
+  function automatic void bi_end(int j, output longint end_lo, output longint end_hi);
+    longint last = bi_last_answer(j);
+    longint lo = bi_fire_lo(bi_jobs[j].start_lo, j);
+    longint hi = bi_fire_hi(bi_jobs[j].start_hi, j);
+    if (last >= 0 && last < lo) begin
+      end_lo = last;
+      end_hi = last;
+    end else begin
+      end_lo = lo;
+      end_hi = (last >= 0 && last < hi) ? last : hi;
+    end
+  endfunction
+
+  // The second run fires when promised data is still missing
+  function automatic bit bi_second_possible(int j, longint at);
+    longint end_lo;
+    longint end_hi;
+    longint lo;
+    if (!bi_jobs[j].promised) return 0;
+    bi_end(j, end_lo, end_hi);
+    lo = bi_fire_lo(end_lo, j);
+    return at >= lo && (bi_jobs[j].data_at < 0 || bi_jobs[j].data_at >= lo);
+  endfunction
+
+  function automatic bit bi_second_sure(int j, longint at);
+    longint end_lo;
+    longint end_hi;
+    longint hi;
+    if (!bi_jobs[j].promised_sure) return 0;
+    bi_end(j, end_lo, end_hi);
+    hi = bi_fire_hi(end_hi, j);
+    return at > hi && (bi_jobs[j].data_at < 0 || bi_jobs[j].data_at > hi);
+  endfunction
+
+  function automatic int owed_key(logic [6:0] core, logic [8:0] htid);
+    return int'(core) * 512 + int'(htid);
+  endfunction
+
+  function automatic int bi_live(logic [8:0] htid);
+    foreach (bi_jobs[j])
+    if (!bi_jobs[j].ended && bi_jobs[j].htid[2:0] == htid[2:0])
+      return (bi_jobs[j].htid == htid) ? j : -1;
+    return -1;
+  endfunction
+
+  // A new job of an entry ends the one before, which must have been able to end by then
+  function automatic void bi_reuse(logic [8:0] htid, line_t line);
+    foreach (bi_jobs[j])
+    if (!bi_jobs[j].ended && bi_jobs[j].htid[2:0] == htid[2:0]) begin
+      bi_jobs[j].ended = 1;
+      bi_jobs[j].ended_at = now;
+      if (bi_last_answer(j) < 0 && !bi_first_possible(j, now))
+        fail($sformatf(
+             "back-invalidation entry %0d snoops line %h %0d cycles after its first snoop of line %h, before that job's timeout could fire",
+             htid[2:0],
+             line,
+             now - bi_jobs[j].start_hi,
+             bi_jobs[j].line
+             ));
+      else if (bi_jobs[j].promised_sure && bi_jobs[j].data_beats < 2 && !bi_second_possible(j, now))
+        fail($sformatf(
+             "back-invalidation entry %0d snoops line %h while data promised home for line %h is missing, before its timeout could fire",
+             htid[2:0],
+             line,
+             bi_jobs[j].line
+             ));
+      else pass();
+    end
+  endfunction
+
+  function automatic void bi_snoop(logic [8:0] htid, line_t line, logic [6:0] tgt);
+    bi_job_t job;
+    int j = bi_live(htid);
+    if (j < 0 || bi_jobs[j].line != line) begin
+      bi_reuse(htid, line);
+      job.htid = htid;
+      job.line = line;
+      job.start_lo = bi_start_lo();
+      job.start_hi = now;
+      job.tick_lo = at_least_one(tick_div);
+      job.tick_hi = job.tick_lo;
+      job.ticks_lo = at_least_one(bi_limit);
+      job.ticks_hi = job.ticks_lo;
+      job.snooped = '0;
+      foreach (job.resp_at[c]) job.resp_at[c] = -1;
+      job.promised = 0;
+      job.promised_sure = 0;
+      job.data_beats = 0;
+      job.data_at = -1;
+      job.ended = 0;
+      job.ended_at = 0;
+      bi_jobs.push_back(job);
+      j = bi_jobs.size() - 1;
+    end
+    if (tgt < VH_CORE_N) bi_jobs[j].snooped[tgt[4:0]] = 1'b1;
+  endfunction
+
+  // How a SnpResp of a job counts: 0 before any timeout can fire, 1 when it may come after
+  // one, 2 when it surely comes after one and is a stray
+  function automatic int bi_answer(logic [8:0] htid, logic [6:0] src, bit dhome);
+    int j = bi_live(htid);
+    int late;
+    if (j < 0 || src >= VH_CORE_N || !bi_jobs[j].snooped[src[4:0]]) return 2;
+    if (bi_jobs[j].resp_at[src[4:0]] >= 0) return 2;
+    if (now > bi_fire_hi(bi_jobs[j].start_hi, j)) late = 2;
+    else if (now >= bi_fire_lo(bi_jobs[j].start_lo, j)) late = 1;
+    else late = 0;
+    if (late < 2) bi_jobs[j].resp_at[src[4:0]] = now;
+    if (dhome && late < 2) bi_jobs[j].promised = 1;
+    if (dhome && late == 0) bi_jobs[j].promised_sure = 1;
+    return late;
+  endfunction
+
+  function automatic void bi_data(logic [8:0] htid);
+    int j = bi_live(htid);
+    if (j < 0 || bi_jobs[j].data_beats >= 2) return;
+    bi_jobs[j].data_beats++;
+    if (bi_jobs[j].data_beats == 2) bi_jobs[j].data_at = now;
+  endfunction
+
+  // Timeouts counted since the last clear: low those that surely fired after it, high those
+  // that may have
+  function automatic void bi_counts(output longint low, output longint high);
+    longint end_lo;
+    longint end_hi;
+    low  = 0;
+    high = 0;
+    foreach (bi_jobs[j]) begin
+      if (bi_first_possible(j, now) && bi_fire_hi(bi_jobs[j].start_hi, j) > bi_cleared_at) high++;
+      if (bi_first_sure(j, now - 8) && bi_fire_lo(bi_jobs[j].start_lo, j) > bi_cleared_at) low++;
+      if (bi_jobs[j].promised) begin
+        bi_end(j, end_lo, end_hi);
+        if (bi_second_possible(j, now) && bi_fire_hi(end_hi, j) > bi_cleared_at) high++;
+        if (bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > bi_cleared_at) low++;
+      end
+    end
+  endfunction
+
+  function automatic void check_bi_count(logic [31:0] value);
+    longint low;
+    longint high;
+    bi_counts(low, high);
+    expect_eq(longint'(value) >= low && longint'(value) <= high, $sformatf(
+              "ERR_CNT[BI_TIMEOUT] reads %0d, expected %0d to %0d back-invalidation timeouts",
+              value,
+              low,
+              high
+              ));
+  endfunction
+
+  // A BI_TIMEOUT record names the line and entry of a job that may have timed out
+  function automatic bit bi_record_possible(logic [31:0] addr_lo, logic [2:0] entry);
+    logic [47:0] addr;
+    foreach (bi_jobs[j]) begin
+      addr = {bi_jobs[j].line, 6'd0};
+      if (bi_jobs[j].htid[2:0] == entry && addr[31:0] == addr_lo && (bi_first_possible(
+              j, now
+          ) || bi_second_possible(
+              j, now
+          )))
+        return 1;
+    end
+    return 0;
   endfunction
 
   // Grant reclaim
@@ -620,6 +980,15 @@ module vh_ref_mon (
                     value[15:14],
                     log_addr[entry]
                     ));
+        if (log_info_valid[entry] && log_addr_valid[entry] && log_info[entry][31]
+            && log_info[entry][4:0] == VH_EV_BI_TIMEOUT)
+          expect_eq(log_info[entry][14:8] == 0 && value[15:3] == 0 && bi_record_possible(
+                    log_addr[entry], value[2:0]), $sformatf(
+                    "BI_TIMEOUT record for address %h entry %0d node %0d, which no back-invalidation could have had",
+                    log_addr[entry],
+                    value[2:0],
+                    log_info[entry][14:8]
+                    ));
         if (!log_info_valid[entry] || !log_addr_valid[entry] || !log_info[entry][31]
             || log_info[entry][4:0] != VH_EV_TRK_TIMEOUT)
           return;
@@ -650,13 +1019,16 @@ module vh_ref_mon (
         if (apb_pstrb[1]) tick_div[15:8] = apb_pwdata[15:8];
         if (apb_pstrb[2]) limit[3:0] = apb_pwdata[19:16];
         set_step();
+        bi_settings();
       end
       if (apb_paddr == VH_REG_BI_TIMEOUT) begin
         if (apb_pstrb[0]) bi_limit[3:0] = apb_pwdata[3:0];
         if (bi_limit < 3) bi_limit = 3;
         set_step();
+        bi_settings();
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) timeout_times.delete();
+      if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_BI_TIMEOUT)) bi_cleared_at = now;
       if (apb_paddr == VH_REG_GRANT_RECLAIM) begin
         if (apb_pstrb[0]) reclaim_cycles[7:0] = apb_pwdata[7:0];
         if (apb_pstrb[1]) reclaim_cycles[15:8] = apb_pwdata[15:8];
@@ -691,6 +1063,7 @@ module vh_ref_mon (
       check_log_word(8, int'(apb_paddr - VH_REG_RAS_FIRST_INFO) / 4, apb_prdata);
     if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_GRANT_RECLAIM))
       check_reclaim_count(apb_prdata);
+    if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_BI_TIMEOUT)) check_bi_count(apb_prdata);
   endfunction
 
   // Field helpers
@@ -707,6 +1080,7 @@ module vh_ref_mon (
     line_rec_t rec;
     rec.listed = '0;
     rec.kept = '0;
+    rec.loose = '0;
     rec.owner = -1;
     rec.value_known = 0;
     rec.value = '0;
@@ -895,7 +1269,7 @@ module vh_ref_mon (
     touch(line);
 
     // The write may land once its timeout has closed a snoop job that never ended
-    if (waits(idx) && now >= reqs[idx].t_lo + timeout_earliest() - 2) time_out(idx);
+    if (waits(idx) && can_close(idx)) time_out(idx);
 
     // Missing beats are written poisoned, as after a tracker timeout
     data = reqs[idx].wr_data;
@@ -916,10 +1290,10 @@ module vh_ref_mon (
            line,
            snoops[i].tgt
            ));
-    expect_eq((lines[line].listed & ~lines[line].kept) == '0, $sformatf(
+    expect_eq((lines[line].listed & ~lines[line].kept & ~lines[line].loose) == '0, $sformatf(
               "I/O write to line %h while cores %h may still hold it",
               line,
-              lines[line].listed & ~lines[line].kept
+              lines[line].listed & ~lines[line].kept & ~lines[line].loose
               ));
     // An owner whose snoop was dropped may have held the only current copy, so every chunk
     // that the write does not cover is poisoned
@@ -928,6 +1302,7 @@ module vh_ref_mon (
       be = '1;
     end
     lines[line].listed = lines[line].kept;
+    lines[line].loose  = '0;
     lines[line].owner  = -1;
 
     if (reqs[idx].opc == VH_REQ_WR_NOSNP_FULL || be == '1) begin
@@ -992,6 +1367,12 @@ module vh_ref_mon (
            htid,
            reqs[idx].htid
            ));
+    foreach (reqs[i])
+    if (!reqs[i].closed && reqs[i].line == line && reqs[i].serial < reqs[idx].serial
+          && reqs[i].mem_reads > 0 && !can_close(
+            i
+        ))
+      move_reads(i);
     expire_ahead(line, reqs[idx].serial, describe(idx));
     settle_line(line, reqs[idx].serial);
     // A snoop seen first leaves the transaction unnamed until its completion shows the HTID
@@ -1074,6 +1455,13 @@ module vh_ref_mon (
     req.wr_closed = 0;
     req.data_lost = 0;
     req.fill_lost = 0;
+    req.beats_sent = '0;
+    req.lost_beats = '0;
+    req.data_home = 0;
+    req.final_at = 0;
+    req.dbid_at = 0;
+    req.older_fire = -1;
+    req.raised_at = 0;
 
     note($sformatf(
          "REQ opc %0h src %0d txnid %0d addr %h credited %0d",
@@ -1192,8 +1580,9 @@ module vh_ref_mon (
         end
       end
       // The request was not accepted, so it no longer counts for line order, and a snoop
-      // given to it belongs to a later request
+      // or memory read given to it belongs to a later request
       reqs[idx].retried = 1;
+      move_reads(idx);
       if (lines.exists(
               reqs[idx].line
           ) && lines[reqs[idx].line].active &&
@@ -1245,6 +1634,7 @@ module vh_ref_mon (
       end
       starts_wait(idx);
       reqs[idx].dbid_sent = 1;
+      reqs[idx].dbid_at = now;
       reqs[idx].htid = htid;
       reqs[idx].htid_valid = 1;
       reqs[idx].need_wrdata = 1;
@@ -1277,6 +1667,7 @@ module vh_ref_mon (
                   "writeback answered other than by CompDBIDResp");
         reqs[idx].need_wrdata = 1;
         reqs[idx].wr_needed   = 2;
+        reqs[idx].dbid_at     = now;
         drop_listing(reqs[idx].line, reqs[idx].src);
       end
       K_EVICT, K_CLEAN_SHARED, K_MAKE_INVALID: begin
@@ -1296,6 +1687,7 @@ module vh_ref_mon (
           expect_eq(lines[reqs[idx].line].listed == '0,
                     "MakeInvalid completed while a core may hold the line");
           lines[reqs[idx].line].value_known = 0;
+          drop_failed(reqs[idx].line);
         end
       end
       default: fail($sformatf("RSP opcode %0d to a request that expects data", opc));
@@ -1315,6 +1707,7 @@ module vh_ref_mon (
     touch(line);
     lines[line].listed = '0;
     lines[line].kept   = '0;
+    lines[line].loose  = '0;
     lines[line].owner  = -1;
   endfunction
 
@@ -1330,29 +1723,66 @@ module vh_ref_mon (
     logic [31:0] others;
     line = reqs[idx].line;
     touch(line);
-    others = lines[line].listed & ~lines[line].kept;
+    others = lines[line].listed & ~lines[line].kept & ~lines[line].loose;
     if (reqs[idx].src < VH_CORE_N) others[reqs[idx].src[4:0]] = 1'b0;
     if (others != '0)
       fail($sformatf("unique grant on line %h while cores %h may still hold it", line, others));
     else pass();
     lines[line].listed = lines[line].kept;
+    lines[line].loose  = '0;
     if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
     lines[line].owner = int'(reqs[idx].src);
   endfunction
 
   // A core made owner while a write of the line is in the write queue gets it dirty, unless
-  // its data came from memory. The queue shows only from AW to B, so we count writes that
-  // were on AXI before the request arrived.
+  // its data came from memory. No write of the line can enter the queue between the grant's
+  // directory pass and the grant, because the line is the requester's tracker's then, so
+  // every write of the line seen on AW and not yet answered OK counts. A write that failed
+  // counts until a later write of the line is answered OK, because until then the line keeps
+  // one dirty copy, in the queue, the LLC or a core.
   function automatic void check_owner_dirty(int idx, logic [2:0] resp);
     if (resp != VH_ST_UC || reqs[idx].mem_read_seen) return;
-    foreach (writes[i])
-    if (writes[i].line == reqs[idx].line && aw_since.exists(
-            int'(writes[i].id)
-        ) && aw_since[int'(writes[i].id)] <= reqs[idx].t_arrive) begin
+    foreach (queued[i])
+    if (queued[i].line == reqs[idx].line) begin
       fail($sformatf(
-           "%s granted UC while a write of its line waits for its B response", describe(idx)));
+           "%s granted UC while a write of its line is in the write queue (AW from cycle %0d%s)",
+           describe(
+               idx
+           ),
+           queued[i].since,
+           queued[i].failed ? ", B error" : ""
+           ));
       return;
     end
+    pass();
+  endfunction
+
+  function automatic void take_awvalid();
+    foreach (queued[i]) if (!queued[i].failed && queued[i].id == axi_awid) return;
+    queued.push_back('{axi_awaddr[47:6], axi_awid, now, 1'b0, 0});
+  endfunction
+
+  function automatic void queue_answered(logic [5:0] id, bit error);
+    queued_t done;
+    int found = -1;
+    foreach (queued[i]) if (!queued[i].failed && queued[i].id == id) found = i;
+    if (found < 0) return;
+    if (error) begin
+      queued[found].failed = 1;
+      queued[found].failed_at = now;
+      return;
+    end
+    done = queued[found];
+    queued.delete(found);
+    for (int i = queued.size() - 1; i >= 0; i--)
+    if (queued[i].failed && queued[i].line == done.line && queued[i].failed_at <= done.since)
+      queued.delete(i);
+  endfunction
+
+  // MakeInvalid drops every copy without writing, so no dirty copy of a failed write is left
+  function automatic void drop_failed(line_t line);
+    for (int i = queued.size() - 1; i >= 0; i--)
+    if (queued[i].failed && queued[i].line == line) queued.delete(i);
   endfunction
 
   // CleanShared completes DERR when the tracker timeout leaves the owner's dirty data
@@ -1487,6 +1917,7 @@ module vh_ref_mon (
       reqs[idx].rsp_psn[3:0] = psn;
     end
     reqs[idx].data_beats++;
+    reqs[idx].beats_sent[beat] = 1'b1;
     reqs[idx].granted = resp;
 
     if (reqs[idx].data_beats == 1) begin
@@ -1498,9 +1929,19 @@ module vh_ref_mon (
       first_response(idx);
     end
     if (reqs[idx].data_beats == reqs[idx].data_needed) begin
-      // An atomic runs once its snoop job has ended, which a silent core ends by the timeout
-      if (reqs[idx].kind == K_ATOMIC && now >= reqs[idx].t_lo + timeout_earliest() - 2) begin
-        if (waits(idx)) time_out(idx);
+      // Data that leaves while the request still waits for memory was made by its timeout,
+      // and so was an atomic's while its snoop job is open, because the ALU starts only once
+      // the job has ended
+      if (reqs[idx].kind == K_ATOMIC ? waits(idx) : reqs[idx].mem_reads > 0) begin
+        if (can_close(idx)) time_out(idx);
+        else
+          fail($sformatf(
+               "%s got its data %0d cycles after its last answer, before its timeout could fire",
+               describe(
+                   idx
+               ),
+               now - reqs[idx].t_lo
+               ));
       end
       // The count restarts once egress has taken the last beat, a cycle or two before the port
       reqs[idx].t_lo = now - 2;
@@ -1538,14 +1979,17 @@ module vh_ref_mon (
     end
 
     if (reqs[idx].data_lost)
-      expect_eq(got == '0 && got_psn == '1, $sformatf(
-                "%s lost its data to the tracker timeout but got data %h poison %h",
-                describe(
-                    idx
-                ),
-                got[63:0],
-                got_psn
-                ));
+      for (int b = 0; b < 2; b++)
+      if (reqs[idx].lost_beats[b])
+        expect_eq(got[b*256+:256] == '0 && got_psn[b*4+:4] == 4'hf, $sformatf(
+                  "%s lost beat %0d to the tracker timeout but got data %h poison %h",
+                  describe(
+                      idx
+                  ),
+                  b,
+                  got[b*256+:64],
+                  got_psn
+                  ));
 
     if (lines[line].value_known) begin
       expect_data = lines[line].value;
@@ -1634,6 +2078,7 @@ module vh_ref_mon (
     snp.data = '0;
     snp.psn = '0;
     snp.pdirty = 0;
+    snp.sent_at = now;
     line = snp.line;
     touch(line);
     // Of the cores a snoop fans out to, only the owner may send data home. The monitor drops
@@ -1656,14 +2101,28 @@ module vh_ref_mon (
               "unknown snoop opcode %0d", snp.opc));
     expect_eq(snp.htid[VH_HTID_BI_BIT] == (snp.opc == VH_SNP_CLEAN_INVALID),
               "snoop HTID kind does not match its opcode");
-    // A back-invalidation entry is used again only after its job has ended, so a snoop of the
-    // earlier job that is still unanswered here was closed by the BI_TIMEOUT, which the
-    // monitor does not model. Its 2-bit generation has wrapped since.
+    // A back-invalidation entry is used again only after its job has ended, and its 2-bit
+    // generation wraps after four uses. A core that never answered the older use may still
+    // send that SnpResp, which would then count for the new job.
     idx = find_snoop(snp.tgt, snp.htid);
-    if (idx >= 0 && snp.opc == VH_SNP_CLEAN_INVALID && snoops[idx].opc == VH_SNP_CLEAN_INVALID
-        && !snoops[idx].answered)
-      snoops.delete(idx);
-    else if (idx >= 0) fail("second snoop with one HTID to one core");
+    if (snp.opc == VH_SNP_CLEAN_INVALID) begin
+      bi_snoop(snp.htid, snp.line, snp.tgt);
+      if (owed.exists(owed_key(snp.tgt, snp.htid)))
+        fail($sformatf(
+             "back-invalidation HTID %h snoops core %0d for line %h while that core may still answer its snoop of cycle %0d",
+             snp.htid,
+             snp.tgt,
+             line,
+             owed[owed_key(
+                 snp.tgt, snp.htid
+             )]
+             ));
+      else pass();
+      owed[owed_key(snp.tgt, snp.htid)] = now;
+      if (idx >= 0 && snoops[idx].opc == VH_SNP_CLEAN_INVALID && !snoops[idx].answered)
+        snoops.delete(idx);
+      else if (idx >= 0) fail("second snoop with one HTID to one core");
+    end else if (idx >= 0) fail("second snoop with one HTID to one core");
 
     if (snp.opc == VH_SNP_CLEAN_INVALID) begin
       // Back-invalidation never meets a live transaction on its line. I/O writes whose data
@@ -1723,6 +2182,7 @@ module vh_ref_mon (
     logic [2:0] resp;
     int idx;
     int sidx;
+    int late;
     line_t line;
     opc  = flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
     src  = flit[VH_RSP_SRC_LSB+:VH_NODE_W];
@@ -1761,6 +2221,7 @@ module vh_ref_mon (
     end
 
     if (opc != VH_RSP_SNP_RESP) return;
+    if (owed.exists(owed_key(src, htid))) owed.delete(owed_key(src, htid));
 
     // States 5 to 7 are undefined, and the slice drops such a SnpResp unseen
     if (resp > VH_ST_SD) return;
@@ -1769,6 +2230,15 @@ module vh_ref_mon (
     snoops[sidx].answered = 1;
     line = snoops[sidx].line;
     touch(line);
+
+    // A back-invalidation SnpResp after the timeout is a stray, and the core stays listed.
+    // One that may have come after it leaves the core listed or not.
+    late = 0;
+    if (htid[VH_HTID_BI_BIT]) late = bi_answer(htid, src, flit[VH_RSP_DHOME_BIT]);
+    if (late == 2) begin
+      snoops.delete(sidx);
+      return;
+    end
 
     // A clean owner that gave up or shared the line never wrote it
     if (lines[line].owner == int'(src) && !flit[VH_RSP_DHOME_BIT] && !flit[VH_RSP_PDIRTY_BIT]
@@ -1784,6 +2254,8 @@ module vh_ref_mon (
         if (flit[VH_RSP_WBPEND_BIT] && snoops[sidx].opc != VH_SNP_CLEAN_INVALID)
           lines[line].kept[src[4:0]] = 1'b1;
         else lines[line].listed[src[4:0]] = 1'b0;
+        lines[line].loose[src[4:0]] = late[0];
+        if (late == 1) lines[line].listed[src[4:0]] = 1'b1;
         if (flit[VH_RSP_WBPEND_BIT] && snoops[sidx].opc == VH_SNP_CLEAN_INVALID)
           wbpend_count[int'(src)] = wbpend_count.exists(
               int'(src)
@@ -1878,6 +2350,7 @@ module vh_ref_mon (
         snoops[sidx].psn[3:0] = flit[VH_DAT_PSN_LSB+:VH_PSN_W];
       end
       snoops[sidx].data_beats++;
+      if (htid[VH_HTID_BI_BIT]) bi_data(htid);
 
       // A back-invalidation whose SnpResp never counts takes the beat that came into the LLC
       // with the other half poisoned, so that half line is a value the line may hold
@@ -1891,7 +2364,10 @@ module vh_ref_mon (
         line = snoops[sidx].line;
         set_value(line, snoops[sidx].data, snoops[sidx].psn);
         idx = find_line_htid(line, htid);
-        if (idx >= 0 && !htid[VH_HTID_BI_BIT]) answered(idx);
+        if (idx >= 0 && !htid[VH_HTID_BI_BIT]) begin
+          reqs[idx].data_home = 1;
+          answered(idx);
+        end
         if (snoops[sidx].answered) snoops.delete(sidx);
       end
     end
@@ -1936,12 +2412,13 @@ module vh_ref_mon (
       return;
     end
 
-    expect_eq((lines[line].listed & ~lines[line].kept) == '0, $sformatf(
+    expect_eq((lines[line].listed & ~lines[line].kept & ~lines[line].loose) == '0, $sformatf(
               "atomic ran on line %h while cores %h may still hold it",
               line,
-              lines[line].listed & ~lines[line].kept
+              lines[line].listed & ~lines[line].kept & ~lines[line].loose
               ));
     lines[line].listed = lines[line].kept;
+    lines[line].loose  = '0;
     lines[line].owner  = -1;
     if (!lines[line].value_known) return;
 
@@ -2066,6 +2543,7 @@ module vh_ref_mon (
     if (!found && writes[i].id == axi_bid) begin
       found = 1;
       if (axi_bresp[1]) berr_at[writes[i].line] = now;
+      queue_answered(axi_bid, axi_bresp[1]);
       line_answered(writes[i].line);
       writes.delete(i);
       break;
@@ -2091,12 +2569,13 @@ module vh_ref_mon (
       fail($sformatf("AXI read of line %h while a write to it has no B", axi_araddr[47:6]));
     read_line[int'(axi_arid)] = axi_araddr[47:6];
     read_beat[int'(axi_arid)] = 0;
-    idx = mem_reader(axi_araddr[47:6]);
+    idx = mem_reader(axi_araddr[47:6], 0);
     if (idx >= 0) begin
       starts_wait(idx);
       reqs[idx].mem_reads++;
       reqs[idx].mem_read_seen = 1;
       read_owner[int'(axi_arid)] = reqs[idx].serial;
+      read_since[int'(axi_arid)] = now;
     end
   endfunction
 
@@ -2116,6 +2595,7 @@ module vh_ref_mon (
     if (axi_rlast) begin
       read_line.delete(int'(axi_rid));
       read_beat.delete(int'(axi_rid));
+      if (read_since.exists(int'(axi_rid))) read_since.delete(int'(axi_rid));
       if (read_owner.exists(int'(axi_rid))) begin
         foreach (reqs[i])
         if (reqs[i].serial == read_owner[int'(axi_rid)] && reqs[i].mem_reads > 0) begin
@@ -2145,7 +2625,13 @@ module vh_ref_mon (
     history.delete();
     snoops.delete();
     writes.delete();
+    queued.delete();
+    bi_jobs.delete();
+    bi_cleared_at = 0;
+    snp_free_at.delete();
+    owed.delete();
     read_line.delete();
+    read_since.delete();
     read_beat.delete();
     read_psn.delete();
     read_owner.delete();
@@ -2205,18 +2691,20 @@ module vh_ref_mon (
     least_margin = 64'h7fff_ffff_ffff_ffff;
     least_margin_bound = 0;
     atomic_step_min = 64'h7fff_ffff_ffff_ffff;
+    bi_cleared_at = 0;
     drop_state();
   end
 
   final begin
     if (worst_what != "")
       $display(
-          "BOUND longest completion %0d cycles against a bound of %0d (%s), least margin %0d cycles of a bound of %0d",
+          "BOUND longest completion %0d cycles against a bound of %0d (%s), least margin %0d cycles of a bound of %0d (%s)",
           worst_elapsed,
           worst_bound,
           worst_what,
           least_margin,
-          least_margin_bound
+          least_margin_bound,
+          least_margin_what
       );
     if (write_wait != 0) $display("BOUND longest memory write answer %0d cycles", write_wait);
     if (atomic_step_min != 64'h7fff_ffff_ffff_ffff)
@@ -2231,7 +2719,12 @@ module vh_ref_mon (
       drop_state();
     end else begin
       if (crd_out[0] == 0 || crd_out[1] == 0 || crd_out[2] == 0) starved++;
+      if (!snp_out_valid && crd_out[0] > 0) begin
+        snp_free_at.push_back(now);
+        if (snp_free_at.size() > BI_START_FREE) void'(snp_free_at.pop_front());
+      end
       if (axi_awvalid && !aw_since.exists(int'(axi_awid))) aw_since[int'(axi_awid)] = now;
+      if (axi_awvalid) take_awvalid();
       if (apb_psel && apb_penable && apb_pready) take_apb();
 
       if (init_wait) begin
