@@ -53,31 +53,80 @@ bound, the longest memory write answer and the shortest atomic chain step it saw
 The monitor also models the tracker timeout from the ports. For each request it follows
 the waits it can see (the SnpResps of its snoops, SnpData promised home, WrData, an AXI
 read of its line and the CompAck) and every answer, and keeps the earliest and the latest
-cycle at which the tracker's count can have restarted. Once the latest restart lies
-T x D + 16 cycles back with a wait still open, the slice must have timed out, and the
-monitor closes the request as the specification says: a core that never answered stays
-listed, missing WrData is written poisoned, a read whose data is lost must get CompData
-of zeros with every poison bit set, and a missing CompAck releases the line. When the line
-moves on to a later request sooner than that, the earlier request's timeout must have been
-able to fire, so a release less than (T - 1) x D + 1 cycles after its last answer fails
-the test. An answer only moves the earliest restart while no timeout can have fired yet.
-Once one can have, a later answer (for example the memory read of a partial write's fill,
-issued after the timeout closed its snoop job) may come after the timeout, so the earliest
-restart stays where it was. In the same way, an I/O write that takes effect or an atomic
-whose CompData leaves while one of its snoops is unanswered has had its snoop job closed
-by the timeout, when one can have fired by then. A read of ``ERR_CNT[TRK_TIMEOUT]`` must
-show at least the timeouts the monitor is sure of, and a ``TRK_TIMEOUT`` log record must
-carry the address and requester of a request that timed out or lived long enough to, and
-its tracker number when the monitor knows it.
-Waits that the ports do not show (a write response, a read held behind a write) are not
+cycle at which the tracker's count can have restarted. The count restarts at an answer and
+also at a timeout. So once a timeout can have fired, the earliest restart moves only as
+far as the earliest cycle at which it can have fired, (T - 1) x D + 1 cycles after the
+earliest restart before it, even when the answer comes later (for example the memory read
+of a partial write's fill, issued after the timeout closed its snoop job). The same holds
+when the monitor itself closes the waits of a timeout, so a second timeout of one request
+is held to its own limit.
+
+Once the latest restart lies T x D + 16 cycles back with a wait still open, the slice must
+have timed out, and the monitor closes the request as the specification says: a core that
+never answered stays listed, missing WrData is written poisoned, a read whose data is lost
+must get CompData of zeros with every poison bit set for each beat that memory had not
+sent, and a missing CompAck releases the line. Every effect of a timeout that shows at the
+ports must come no sooner than the earliest firing, or the test fails:
+
+- the line moving on to a later request while a CompAck or writeback data is missing;
+- CompData that leaves while the request's memory read is still open;
+- an atomic's CompData that leaves while its snoop job or memory read is open;
+- an I/O write that takes effect while one of its snoops is unanswered.
+
+A read of ``ERR_CNT[TRK_TIMEOUT]`` must show at least the timeouts the monitor is sure of,
+and a ``TRK_TIMEOUT`` log record must carry the address and requester of a request that
+timed out or lived long enough to, and its tracker number when the monitor knows it. Waits
+that the ports do not show (a write response, a read held behind a write) are not
 modeled, which is why the count is checked only from below.
+
+An AXI read of a line belongs to the oldest open request of the line that can still read
+memory. A request reads memory at most once, a read only before its data has left, and a
+partial write only while no dirty data has come home for it. A read given to a request that
+then gets RetryAck, or that hands the line on before its own timeout can have fired, moves
+to the next request of the line that can read.
 
 A CleanShared that the timeout closes before its owner has answered, or before the data
 the owner promised home has come, must complete with Comp DERR. When its line got a B error
-while it ran, the monitor takes OK or DERR, because it cannot tell whose write failed. The
-write queue shows at the ports only from AW to B, so the monitor checks the UD grant to a
-core made owner beside a queued write only for writes already on AXI when the request
-arrived, and only for grants whose data did not come from memory.
+while it ran, the monitor takes OK or DERR, because it cannot tell whose write failed.
+
+A grant that makes a core the owner of a line while a write of that line is in the write
+queue must be UD, unless the slice read its data from memory. The monitor counts a write
+as queued from the cycle its AWVALID is first seen until an OK B. A write whose B carries
+an error counts until a later write of the line is answered OK or a MakeInvalid of the line
+completes, because until then the line keeps one dirty copy, in the queue, the LLC or a
+core. The check is made when the grant leaves. No write of the line can enter the queue
+between the grant's directory pass and the grant, because the requester's tracker holds
+the line. A write that entered the queue before that pass but whose AWVALID comes only
+after the grant is not seen, for example a victim write held behind an earlier write of its
+line whose B came before the grant.
+
+Back-invalidation timeout
+-------------------------
+
+The monitor follows every back-invalidation job from its first SnpCleanInvalid. The job
+starts before that snoop, by the pipeline latency and by every cycle in which the SNP
+channel was busy or had no credit, so we take as its earliest start the 16th free SNP cycle
+back. With B and D read from the registers at the first snoop, the first run of the entry's
+timer fires between (B - 1) x D + 1 cycles after the earliest start and B x D cycles after
+the first snoop, unless every SnpResp of the job came before. A second run covers data
+promised home (SnpResp with dhome) and fires in the same window counted from the end of the
+job, unless both SnpData beats came before. Four cycles of slack cover a SnpResp that is at
+the port but not yet counted.
+
+From this the monitor checks:
+
+- every read of ``ERR_CNT[BI_TIMEOUT]`` lies between the runs that surely fired since the
+  last clear and those that may have;
+- every ``BI_TIMEOUT`` log record names node 0 and the line address and entry of a job that
+  may have timed out;
+- a new job of an entry starts only once the previous job of that entry can have ended, by
+  its SnpResps, its data or its timeouts;
+- a back-invalidation snoop never goes to a core that has not yet answered an earlier snoop
+  with the same HTID.
+
+A SnpResp that comes after the latest firing is a stray, so its core stays listed, and one
+in the window may or may not have counted, so its core may or may not be listed. The
+``UNCONTAINED`` records of a closed buffer or a second timeout are not predicted.
 
 Directed tests
 --------------
