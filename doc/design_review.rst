@@ -450,7 +450,9 @@ Like the rows above, they have not had an independent review. The results are th
        possible when a SnpResp comes later than (B - 1) x D cycles after the job start.
      - ``unit_regs``, ``unit_sf``, ``bi_lost_response``: all pass. ``bi_storm_min_timeout``
        and ``bi_storm_reset_timeout`` (silent and slow cores, 256-cycle tick), which tripped
-       the SF assertion ``a_req_held`` before the fix of the reinstall pick: both pass
+       the SF assertion ``a_req_held`` before the fix of the reinstall pick, passed until
+       the reference monitor began to check the reuse of a back-invalidation HTID. Both now
+       fail on that check (known issues)
    * - C20
      - A ReadShared miss streams beat 0 from memory to the requester, and the tracker
        timeout fires before beat 1. The close sends the whole line as poisoned zeros, so

@@ -122,7 +122,10 @@ From this the monitor checks:
 - a new job of an entry starts only once the previous job of that entry can have ended, by
   its SnpResps, its data or its timeouts;
 - a back-invalidation snoop never goes to a core that has not yet answered an earlier snoop
-  with the same HTID.
+  with the same HTID. Every snoop gets exactly one SnpResp (specification, Snoops and
+  snoop responses), so that core may still send the older one, and the slice would count it
+  for the new job and could drop a holder from the SF, which must stay a superset of the
+  caches (specification, Coherence).
 
 A SnpResp that comes after the latest firing is a stray, so its core stays listed, and one
 in the window may or may not have counted, so its core may or may not be listed. The

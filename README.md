@@ -66,7 +66,7 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle; 0.471 with the scrubber at its fastest interval, whose walk of the slice then ends after 70,654 cycles (bound 249,856) | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, the reclaimed grants counted as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request against the bound of the specification | longest 15,604 cycles (`bi_storm_reset_timeout`, bound 31,500); least margin 8 cycles, 1,165 against a bound of 1,173 (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
+| Completion of every accepted request against the bound of the specification | longest 15,604 cycles (`bi_storm_reset_timeout`, bound 31,500); least margin 1,165 cycles, an I/O write answered after 8 cycles against a bound of 1,173 (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
 | RTL line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,211 of 4,228), 99.1% of branches (1,686 of 1,702), 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
 | Formal proofs | 94 property rows proved, none bounded, the grant order of `vh_arb` and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
@@ -155,8 +155,9 @@ detail.
 - A back-invalidation entry has a 2-bit generation, so an entry whose jobs keep timing out
   snoops a core again with the same HTID after four uses, while that core may still owe the
   SnpResp of the first. A late SnpResp would then count for the newer job and could take a
-  core that still holds the line out of the SF. The reference monitor accepts the reuse, and
-  no test sends a late SnpResp onto a reused HTID.
+  core that still holds the line out of the SF. The reference monitor fails a
+  back-invalidation snoop to a core that still owes a SnpResp with the same HTID, so
+  `bi_storm_min_timeout` and `bi_storm_reset_timeout` fail (known issues).
 - A B-error restore pass does not check the back-invalidation buffer, so it can fill the
   LLC while its line is being back-invalidated. If that snoop is lost as well, the reinstall
   lists a UD core as a sharer beside the dirty LLC line. This was found by reading the RTL
@@ -167,7 +168,7 @@ detail.
   specification states when no such storm starts (every SnpResp within (B - 1) x D cycles),
   but a short `tick_div` or a core that never answers can still start one, and the
   completion bound does not cover that set. `bi_storm_min_timeout` and
-  `bi_storm_reset_timeout` drive such storms and pass.
+  `bi_storm_reset_timeout` drive such storms, and now fail on the HTID reuse above.
 - When the tracker timeout closes a memory read while its beats stream out, the slice
   still sends the whole zero CompData of the close, so the requester gets beat 0 twice, or
   a third beat after both (`axi_late_detached`, `axi_late_rresp`). The specification says
@@ -190,10 +191,13 @@ detail.
 - `malformed_mix` checks the `GRANT_RECLAIM` count against the reference monitor with
   32 cycles of slack around each deadline. Whether that would have caught the arbiter
   fault that the seed sweep found has not been tried.
-- The reference monitor gives a memory read to the oldest open partial write of its line,
-  lets an early timeout pass unflagged when the answer before it came once a timeout was
-  already possible, checks the UD grant only against writes on AXI when the request
-  arrived, and does not model the back-invalidation timeout itself.
+- The reference monitor sees the write queue only from AWVALID on, so it misses a UC grant
+  beside a write that entered the queue before the grant's directory pass but shows on AW
+  only after the grant (a victim write held behind an earlier write of its line, for
+  example). It takes the start of a back-invalidation job as at most 16 free SNP cycles
+  before its first snoop, which the specification does not state, and it does not predict
+  the `UNCONTAINED` records of back-invalidations. A tracker HTID reused while a core may
+  still owe a SnpResp of the older use is not checked.
 - `vh_trk` (964 lines) and `vh_trk_seq` (749, of which 547 follow the port list) are past
   the 600-line size at which a module should be split. Port lists and instance connections
   are most of their lines.
