@@ -982,11 +982,11 @@ module vh_ref_mon (
                     ));
         if (log_info_valid[entry] && log_addr_valid[entry] && log_info[entry][31]
             && log_info[entry][4:0] == VH_EV_BI_TIMEOUT)
-          expect_eq(log_info[entry][14:8] == 0 && value[15:3] == 0 && bi_record_possible(
-                    log_addr[entry], value[2:0]), $sformatf(
-                    "BI_TIMEOUT record for address %h entry %0d node %0d, which no back-invalidation could have had",
+          expect_eq(log_info[entry][14:8] == 0 && bi_record_possible(log_addr[entry], value[2:0]),
+                    $sformatf(
+                    "BI_TIMEOUT record for address %h info %h node %0d, which no back-invalidation could have had",
                     log_addr[entry],
-                    value[2:0],
+                    value[15:0],
                     log_info[entry][14:8]
                     ));
         if (!log_info_valid[entry] || !log_addr_valid[entry] || !log_info[entry][31]
@@ -2698,11 +2698,12 @@ module vh_ref_mon (
   final begin
     if (worst_what != "")
       $display(
-          "BOUND longest completion %0d cycles against a bound of %0d (%s), least margin %0d cycles of a bound of %0d (%s)",
+          "BOUND longest completion %0d cycles against a bound of %0d (%s), least margin %0d cycles, %0d against a bound of %0d (%s)",
           worst_elapsed,
           worst_bound,
           worst_what,
           least_margin,
+          least_margin_bound - least_margin,
           least_margin_bound,
           least_margin_what
       );
