@@ -1524,9 +1524,11 @@ module tb_dbuf;
     @(posedge clk);
     if (!cmp_lld_book_ready) fail("bookings not returned");
 
-    // Lines are granted in turn, so a long LLC queue does not hold back the others
+    // Lines are granted in turn, so a long LLC queue does not hold back the others. The LLC
+    // lines come from three trackers, because a tracker sends one line per header.
     egr_cmp_dat_ready = 1'b0;
-    write_hdr(20, 7'd40, 8'h80, {1'b0, 2'd0, 6'd20}, VH_ST_SC);
+    for (int l = 0; l < 3; l++)
+      write_hdr(23 + l, 7'(43 + l), 8'h80, {1'b0, 2'd0, 6'(23 + l)}, VH_ST_SC);
     write_hdr(21, 7'd41, 8'h81, {1'b0, 2'd0, 6'd21}, VH_ST_SC);
     write_hdr(22, 7'd42, 8'h82, {1'b0, 2'd0, 6'd22}, VH_ST_UC);
     for (int l = 0; l < 3; l++) begin
@@ -1534,7 +1536,7 @@ module tb_dbuf;
       lld_cmp_book_valid = 1'b1;
       @(negedge clk);
       lld_cmp_book_valid = 1'b0;
-      for (int b = 0; b < 2; b++) lld_mb.put('{VH_DST_EGR, 7'd20, 1'(b), rand_beat(), 4'd0});
+      for (int b = 0; b < 2; b++) lld_mb.put('{VH_DST_EGR, 7'(23 + l), 1'(b), rand_beat(), 4'd0});
     end
     mem_mb.put('{VH_DST_EGR, 7'd21, 1'b0, rand_beat(), 4'd0});
     mem_mb.put('{VH_DST_EGR, 7'd21, 1'b1, rand_beat(), 4'd0});
