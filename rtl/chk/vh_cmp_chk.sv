@@ -15,6 +15,8 @@ module vh_cmp_chk (
     input wire [`VH_TRK_W-1:0] trk_cmp_hdr_trk,
     input wire                 trk_cmp_dat_valid,
     input wire [`VH_TRK_W-1:0] trk_cmp_dat_trk,
+    input wire                 trk_cmp_dat_src,
+    input wire                 trk_cmp_dat_poison,
     input wire                 cmp_trk_dat_ready,
     input wire                 trk_cmp_rsp_valid,
     input wire                 cmp_trk_rsp_ready,
@@ -39,7 +41,10 @@ module vh_cmp_chk (
     input wire                 locked,
     input wire [          1:0] locked_source,
     input wire                 dat_load,
-    input wire [          1:0] selected
+    input wire [          1:0] selected,
+    input wire [`VH_TRK_W-1:0] entry_trk,
+    input wire                 entry_beat,
+    input wire                 entry_last
 );
 
   // Egress handshakes hold their flit
@@ -91,9 +96,45 @@ module vh_cmp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_egr && cmp_mem_rtn_ready |-> hdr_seen[mem_rtn_trk]);
 
+  // Every beat of a line reaches the requester once. A tracker's next line starts with the
+  // first header written after its last beat, and error completions name no tracker.
+  reg  [63:0] line_out;
+  reg  [63:0] first_out;
+  reg  [63:0] second_out;
+  wire        close_job = trk_cmp_dat_poison && !trk_cmp_dat_src;
+  wire        tracker_load = dat_load && (selected != 2'd3);
+  wire        next_line = trk_cmp_hdr_valid && line_out[trk_cmp_hdr_trk];
+  wire        load_next_line = next_line && (trk_cmp_hdr_trk == entry_trk);
+  wire        load_again = entry_beat ? second_out[entry_trk] : first_out[entry_trk];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_out   <= 64'd0;
+      first_out  <= 64'd0;
+      second_out <= 64'd0;
+    end else begin
+      if (next_line) begin
+        line_out[trk_cmp_hdr_trk]   <= 1'b0;
+        first_out[trk_cmp_hdr_trk]  <= 1'b0;
+        second_out[trk_cmp_hdr_trk] <= 1'b0;
+      end
+      if (tracker_load) begin
+        if (entry_beat) second_out[entry_trk] <= 1'b1;
+        else first_out[entry_trk] <= 1'b1;
+        if (entry_last) line_out[entry_trk] <= 1'b1;
+      end
+    end
+  end
+
+  // A timeout close that finds its line already gone needs no header, because it sends nothing
   a_hdr_before_trk :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_cmp_dat_valid && cmp_trk_dat_ready |-> hdr_seen[trk_cmp_dat_trk]);
+      trk_cmp_dat_valid && cmp_trk_dat_ready && !(close_job && line_out[trk_cmp_dat_trk]) |->
+      hdr_seen[trk_cmp_dat_trk]);
+
+  a_beat_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracker_load |-> load_next_line || !load_again);
 
   // Bookings
   a_book_only_ready :
@@ -130,6 +171,8 @@ bind vh_cmp vh_cmp_chk u_vh_cmp_chk (
     .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
     .trk_cmp_dat_valid(trk_cmp_dat_valid),
     .trk_cmp_dat_trk(trk_cmp_dat_trk),
+    .trk_cmp_dat_src(trk_cmp_dat_src),
+    .trk_cmp_dat_poison(trk_cmp_dat_poison),
     .cmp_trk_dat_ready(cmp_trk_dat_ready),
     .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
     .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
@@ -154,7 +197,10 @@ bind vh_cmp vh_cmp_chk u_vh_cmp_chk (
     .locked(locked),
     .locked_source(locked_source),
     .dat_load(dat_load),
-    .selected(selected)
+    .selected(selected),
+    .entry_trk(entry_trk),
+    .entry_beat(entry_beat),
+    .entry_last(entry_last)
 );
 
 `default_nettype wire

@@ -2,6 +2,8 @@
 // register in round-robin order. DAT beats come from the LLC (booked, through a small egress
 // queue that an empty queue bypasses), from memory, from a line buffer or the atomic old
 // value, and from error completions; a line is granted whole, so its two beats leave together.
+// We note which beats of a streamed memory read have left, so that a timeout close sends only
+// the others.
 `include "vh_widths.vh"
 
 module vh_cmp (
@@ -424,6 +426,38 @@ module vh_cmp (
   wire mem_egr = mem_rtn_valid && (mem_rtn_dst == VH_DST_EGR);
   assign cmp_mem_rtn_ready = dat_load && (selected == SOURCE_MEM);
 
+  // Streamed beats per tracker. The detach reaches the return queue a cycle before the
+  // tracker can hand us the close, so no beat of the read loads once the job is taken and
+  // these bits are exact when we look at them.
+  wire mem_load = dat_load && (selected == SOURCE_MEM);
+  wire job_take;
+  reg [VH_TRK_N-1:0] streamed_first;
+  reg [VH_TRK_N-1:0] streamed_whole;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streamed_first <= {VH_TRK_N{1'b0}};
+      streamed_whole <= {VH_TRK_N{1'b0}};
+    end else begin
+      // A header that follows a whole line starts the tracker's next line
+      if (trk_cmp_hdr_valid) streamed_whole[trk_cmp_hdr_trk] <= 1'b0;
+      if (job_take) begin
+        streamed_first[trk_cmp_dat_trk] <= 1'b0;
+        streamed_whole[trk_cmp_dat_trk] <= 1'b0;
+      end
+      if (mem_load) begin
+        streamed_first[entry_trk] <= !entry_last;
+        streamed_whole[entry_trk] <= entry_last;
+      end
+    end
+  end
+
+  // A header written with the close starts a new line, so nothing of it has been streamed
+  wire job_close = trk_cmp_dat_poison && !trk_cmp_dat_src;
+  wire job_new_line = trk_cmp_hdr_valid && (trk_cmp_hdr_trk == trk_cmp_dat_trk);
+  wire job_skip_first = job_close && streamed_first[trk_cmp_dat_trk];
+  wire job_skip_whole = job_close && streamed_whole[trk_cmp_dat_trk] && !job_new_line;
+
   // CompData job from a line buffer or the old value
   reg [JOB_STATE_W-1:0] job_state;
   reg [VH_TRK_W-1:0] job_trk;
@@ -433,7 +467,7 @@ module vh_cmp (
   reg job_send_beat;
   reg [VH_BEAT_W-1:0] landed_data[0:1];
   reg [VH_PSN_W-1:0] landed_poison[0:1];
-  wire job_take = trk_cmp_dat_valid && (job_state == JOB_IDLE);
+  assign job_take = trk_cmp_dat_valid && (job_state == JOB_IDLE);
   wire job_two = !job_source;
 
   assign cmp_trk_dat_ready = (job_state == JOB_IDLE);
@@ -459,11 +493,11 @@ module vh_cmp (
     end else begin
       case (job_state)
         JOB_IDLE:
-        if (job_take) begin
+        if (job_take && !job_skip_whole) begin
           job_state <= trk_cmp_dat_poison ? JOB_SEND : JOB_READ;
           job_read_beat <= 1'b0;
           job_return_beat <= 1'b0;
-          job_send_beat <= 1'b0;
+          job_send_beat <= job_skip_first;
         end
         JOB_READ: begin
           if (job_read_take) job_read_beat <= 1'b1;
