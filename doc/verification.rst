@@ -2,8 +2,8 @@ Verification plan
 =================
 
 The slice is checked at three levels. Protocol models under rumur check the message
-protocol and the directory pipeline before and beside the RTL. Unit testbenches cover
-ten units, the hardest being the tracker, the snoop filter and the memory interface. The
+protocol and the directory pipeline before and beside the RTL. Thirteen unit testbenches
+cover the units, the hardest being the tracker, the snoop filter and the memory interface. The
 top-level testbench drives ``vh_home`` through its ports only, with behavioral models of
 every outside device, a transaction-level reference model and global checkers. Expected
 values always come from a model, never from the design.
@@ -528,6 +528,14 @@ built and run by ``make test``.
        SnpData and memory fills, late memory beats and the fields of their records, a read
        held behind its queued memory beat, and stale drops counted while strays arrive every
        cycle
+   * - ``unit_cmp``
+     - Completion generator alone: timeout closes of streamed memory reads, with nothing,
+       beat 0 or both beats already sent, the close taken in the first cycle the tracker
+       can hand it over and later, under egress backpressure. Every beat of a line must
+       leave once with its header, memory's data or a zero beat with every poison bit set,
+       and the tracker must get exactly one sent report per line. A close after a whole
+       streamed line of the tracker's previous request, and one whose header comes in the
+       same cycle, send the whole line
    * - ``unit_ing``
      - Ingress and egress: link credits before and after initialization, the request
        filter and its classes, the source and opcode checks of RSP and DAT flits and the

@@ -1,0 +1,412 @@
+// Completion generator testbench: timeout closes of streamed memory reads
+module tb_cmp;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  `include "vh_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam logic [6:0] HOME_ID = 7'd70;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+  logic rst_n;
+  int   cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Stimulus
+  logic trk_cmp_hdr_valid;
+  logic [5:0] trk_cmp_hdr_trk;
+  logic [6:0] trk_cmp_hdr_tgt;
+  logic [7:0] trk_cmp_hdr_txnid;
+  logic [8:0] trk_cmp_hdr_htid;
+  logic [2:0] trk_cmp_hdr_resp;
+  logic trk_cmp_dat_valid;
+  logic [5:0] trk_cmp_dat_trk;
+  logic trk_cmp_dat_src;
+  logic trk_cmp_dat_poison;
+  logic mem_rtn_valid;
+  logic [5:0] mem_rtn_trk;
+  logic mem_rtn_beat;
+  logic [255:0] mem_rtn_data;
+  logic [3:0] mem_rtn_poison;
+  logic egr_cmp_dat_ready;
+  logic dbuf_cmp_rd_rvalid;
+  logic [255:0] dbuf_rd_data;
+
+  // Outputs
+  wire cmp_egr_rsp_valid;
+  wire [VH_RSP_W-1:0] cmp_egr_rsp_flit;
+  wire cmp_egr_dat_valid;
+  wire [VH_DAT_W-1:0] cmp_egr_dat_flit;
+  wire cmp_ing_err_ready;
+  wire cmp_arb_rsp_ready;
+  wire cmp_trk_rsp_ready;
+  wire cmp_trk_dat_ready;
+  wire cmp_lld_book_ready;
+  wire cmp_mem_rtn_ready;
+  wire cmp_trk_sent_valid;
+  wire [5:0] cmp_trk_sent_trk;
+  wire cmp_trk_rsp_sent_valid;
+  wire [5:0] cmp_trk_rsp_sent_trk;
+  wire cmp_dbuf_rd_valid;
+  wire [5:0] cmp_dbuf_rd_trk;
+  wire cmp_dbuf_rd_beat;
+  wire cmp_amo_rd_valid;
+  wire [5:0] cmp_amo_rd_trk;
+
+  vh_cmp u_cmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_node_id(HOME_ID),
+      .ing_err_valid(1'b0),
+      .ing_err_opc('0),
+      .ing_err_src('0),
+      .ing_err_txnid('0),
+      .arb_cmp_rsp_valid(1'b0),
+      .arb_cmp_rsp_opc('0),
+      .arb_cmp_rsp_tgt('0),
+      .arb_cmp_rsp_txnid('0),
+      .arb_cmp_rsp_qos('0),
+      .trk_cmp_rsp_valid(1'b0),
+      .trk_cmp_rsp_opc('0),
+      .trk_cmp_rsp_tgt('0),
+      .trk_cmp_rsp_txnid('0),
+      .trk_cmp_rsp_htid('0),
+      .trk_cmp_rsp_resp('0),
+      .trk_cmp_rsp_err('0),
+      .trk_cmp_hdr_valid(trk_cmp_hdr_valid),
+      .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
+      .trk_cmp_hdr_tgt(trk_cmp_hdr_tgt),
+      .trk_cmp_hdr_txnid(trk_cmp_hdr_txnid),
+      .trk_cmp_hdr_htid(trk_cmp_hdr_htid),
+      .trk_cmp_hdr_resp(trk_cmp_hdr_resp),
+      .trk_cmp_hdr_err(VH_ERR_OK),
+      .trk_cmp_dat_valid(trk_cmp_dat_valid),
+      .trk_cmp_dat_trk(trk_cmp_dat_trk),
+      .trk_cmp_dat_src(trk_cmp_dat_src),
+      .trk_cmp_dat_poison(trk_cmp_dat_poison),
+      .lld_rtn_valid(1'b0),
+      .lld_rtn_dst(VH_DST_EGR),
+      .lld_rtn_idx('0),
+      .lld_rtn_beat(1'b0),
+      .lld_rtn_last(1'b0),
+      .lld_rtn_data('0),
+      .lld_rtn_poison('0),
+      .lld_cmp_book_valid(1'b0),
+      .lld_cmp_unbook_valid(1'b0),
+      .mem_rtn_valid(mem_rtn_valid),
+      .mem_rtn_dst(VH_DST_EGR),
+      .mem_rtn_trk(mem_rtn_trk),
+      .mem_rtn_beat(mem_rtn_beat),
+      .mem_rtn_last(mem_rtn_beat),
+      .mem_rtn_data(mem_rtn_data),
+      .mem_rtn_poison(mem_rtn_poison),
+      .egr_cmp_rsp_ready(1'b1),
+      .egr_cmp_dat_ready(egr_cmp_dat_ready),
+      .dbuf_cmp_rd_ready(1'b1),
+      .dbuf_cmp_rd_rvalid(dbuf_cmp_rd_rvalid),
+      .dbuf_rd_data(dbuf_rd_data),
+      .dbuf_rd_poison(4'd0),
+      .amo_cmp_rd_rvalid(1'b0),
+      .amo_cmp_rd_data('0),
+      .amo_cmp_rd_poison(1'b0),
+      .cmp_egr_rsp_valid(cmp_egr_rsp_valid),
+      .cmp_egr_rsp_flit(cmp_egr_rsp_flit),
+      .cmp_egr_dat_valid(cmp_egr_dat_valid),
+      .cmp_egr_dat_flit(cmp_egr_dat_flit),
+      .cmp_ing_err_ready(cmp_ing_err_ready),
+      .cmp_arb_rsp_ready(cmp_arb_rsp_ready),
+      .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
+      .cmp_trk_dat_ready(cmp_trk_dat_ready),
+      .cmp_lld_book_ready(cmp_lld_book_ready),
+      .cmp_mem_rtn_ready(cmp_mem_rtn_ready),
+      .cmp_trk_sent_valid(cmp_trk_sent_valid),
+      .cmp_trk_sent_trk(cmp_trk_sent_trk),
+      .cmp_trk_rsp_sent_valid(cmp_trk_rsp_sent_valid),
+      .cmp_trk_rsp_sent_trk(cmp_trk_rsp_sent_trk),
+      .cmp_dbuf_rd_valid(cmp_dbuf_rd_valid),
+      .cmp_dbuf_rd_trk(cmp_dbuf_rd_trk),
+      .cmp_dbuf_rd_beat(cmp_dbuf_rd_beat),
+      .cmp_amo_rd_valid(cmp_amo_rd_valid),
+      .cmp_amo_rd_trk(cmp_amo_rd_trk)
+  );
+
+  task automatic fail(input string why);
+    $display("TEST FAILED at cycle %0d: %s", cycle, why);
+    $fatal(1);
+  endtask
+
+  // Line buffer read port, one cycle of latency
+  always @(posedge clk) begin
+    dbuf_cmp_rd_rvalid <= rst_n && cmp_dbuf_rd_valid;
+    dbuf_rd_data <= {240'd0, 2'd0, cmp_dbuf_rd_trk, 7'd0, cmp_dbuf_rd_beat};
+  end
+
+  function automatic logic [255:0] buffer_beat(input int trk, input bit beat);
+    return {240'd0, 2'd0, 6'(trk), 7'd0, beat};
+  endfunction
+
+  // Egress and sent reports
+  logic [VH_DAT_W-1:0] dat_q[$];
+  int sent_cnt[64];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cmp_egr_dat_valid && egr_cmp_dat_ready) dat_q.push_back(cmp_egr_dat_flit);
+      if (cmp_trk_sent_valid) sent_cnt[cmp_trk_sent_trk]++;
+      if (cmp_egr_rsp_valid) fail("RSP flit without a source");
+    end
+  end
+
+  // Egress backpressure: none, light or heavy
+  int stall_mode;
+  always @(negedge clk) begin
+    case (stall_mode)
+      0: egr_cmp_dat_ready <= 1'b1;
+      1: egr_cmp_dat_ready <= ($urandom_range(0, 2) != 0);
+      default: egr_cmp_dat_ready <= ($urandom_range(0, 7) == 0);
+    endcase
+  end
+
+  // Headers
+  logic [7:0] txnid_of[64];
+
+  task automatic write_hdr(input int trk);
+    txnid_of[trk] = 8'($urandom());
+    @(negedge clk);
+    trk_cmp_hdr_valid = 1'b1;
+    trk_cmp_hdr_trk   = 6'(trk);
+    trk_cmp_hdr_tgt   = 7'(trk % 40);
+    trk_cmp_hdr_txnid = txnid_of[trk];
+    trk_cmp_hdr_htid  = {1'b0, 2'd1, 6'(trk)};
+    trk_cmp_hdr_resp  = VH_ST_UC;
+    @(negedge clk);
+    trk_cmp_hdr_valid = 1'b0;
+  endtask
+
+  // Memory beats, in the order the return queue gives them. The task returns at the falling
+  // edge after the beat has loaded.
+  logic [255:0] mem_data[64][2];
+  logic [  3:0] mem_psn [64][2];
+
+  task automatic mem_beat(input int trk, input bit beat);
+    mem_data[trk][beat] = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    mem_psn[trk][beat] = ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'd0;
+    @(negedge clk);
+    mem_rtn_valid  = 1'b1;
+    mem_rtn_trk    = 6'(trk);
+    mem_rtn_beat   = beat;
+    mem_rtn_data   = mem_data[trk][beat];
+    mem_rtn_poison = mem_psn[trk][beat];
+    @(posedge clk);
+    while (!cmp_mem_rtn_ready) @(posedge clk);
+    @(negedge clk);
+    mem_rtn_valid = 1'b0;
+  endtask
+
+  // CompData job, driven from the falling edge it is called at. A timeout close is poisoned
+  // and names neither the line buffer nor the ALU.
+  task automatic dat_job(input int trk, input bit poison, input bit with_header);
+    if (with_header) txnid_of[trk] = 8'($urandom());
+    trk_cmp_dat_valid  = 1'b1;
+    trk_cmp_dat_trk    = 6'(trk);
+    trk_cmp_dat_src    = 1'b0;
+    trk_cmp_dat_poison = poison;
+    if (with_header) begin
+      trk_cmp_hdr_valid = 1'b1;
+      trk_cmp_hdr_trk   = 6'(trk);
+      trk_cmp_hdr_tgt   = 7'(trk % 40);
+      trk_cmp_hdr_txnid = txnid_of[trk];
+      trk_cmp_hdr_htid  = {1'b0, 2'd1, 6'(trk)};
+      trk_cmp_hdr_resp  = VH_ST_UC;
+    end
+    @(posedge clk);
+    while (!cmp_trk_dat_ready) @(posedge clk);
+    @(negedge clk);
+    trk_cmp_dat_valid = 1'b0;
+    trk_cmp_hdr_valid = 1'b0;
+  endtask
+
+  // Expected flits
+  typedef struct {
+    int trk;
+    logic [7:0] txnid;
+    bit beat;
+    logic [255:0] data;
+    logic [3:0] psn;
+  } beat_t;
+
+  beat_t expected[$];
+  int expected_sent[64];
+
+  function automatic void expect_beat(input int trk, input bit beat, input logic [255:0] data,
+                                      input logic [3:0] psn);
+    expected.push_back('{trk, txnid_of[trk], beat, data, psn});
+  endfunction
+
+  // Every expected flit leaves once, in order per tracker, and nothing else leaves
+  task automatic drain(input string what);
+    int guard = 0;
+    stall_mode = 0;
+    repeat (10) @(posedge clk);
+    while (dat_q.size() < expected.size() && guard < 100) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (10) @(posedge clk);
+    if (dat_q.size() != expected.size())
+      fail($sformatf("%s: %0d CompData beats, expected %0d", what, dat_q.size(), expected.size()));
+    for (int t = 0; t < 64; t++) begin
+      beat_t want[$] = expected.find(e) with (e.trk == t);
+      int n = 0;
+      foreach (dat_q[i]) begin
+        logic [VH_DAT_W-1:0] f = dat_q[i];
+        if (f[VH_DAT_HTID_LSB+:6] != 6'(t)) continue;
+        if (n >= want.size()) fail($sformatf("%s: extra beat for tracker %0d", what, t));
+        if (f[VH_DAT_OPC_LSB+:VH_DAT_OPC_W] !== VH_DAT_COMP_DATA ||
+            f[VH_DAT_TGT_LSB+:7] !== 7'(t % 40) || f[VH_DAT_TXN_LSB+:8] !== want[n].txnid ||
+            f[VH_DAT_HTID_LSB+:9] !== {1'b0, 2'd1, 6'(t)} ||
+            f[VH_DAT_RESP_LSB+:3] !== VH_ST_UC || f[VH_DAT_ERR_LSB+:2] !== VH_ERR_OK)
+          fail($sformatf("%s: header of tracker %0d", what, t));
+        if (f[VH_DAT_BEAT_BIT] !== want[n].beat)
+          fail($sformatf(
+               "%s: tracker %0d beat %0d where %0d was due",
+               what,
+               t,
+               f[VH_DAT_BEAT_BIT],
+               want[n].beat
+               ));
+        if (f[VH_DAT_PSN_LSB+:4] !== want[n].psn || f[VH_DAT_DATA_LSB+:256] !== want[n].data)
+          fail($sformatf("%s: tracker %0d beat %0d data or poison", what, t, want[n].beat));
+        n++;
+      end
+      if (n != want.size()) fail($sformatf("%s: tracker %0d sent %0d beats", what, t, n));
+      if (sent_cnt[t] != expected_sent[t])
+        fail($sformatf(
+             "%s: tracker %0d reported sent %0d times, expected %0d",
+             what,
+             t,
+             sent_cnt[t],
+             expected_sent[t]
+             ));
+    end
+    dat_q.delete();
+    expected.delete();
+  endtask
+
+  // One line of a tracker: memory streams none, beat 0 or both beats, and then a timeout
+  // close may follow. A close after beat 0 alone stands for a read whose beat 1 the detach
+  // dropped.
+  task automatic streamed_line(input int trk, input int streamed, input bit close, input int gap);
+    // The tracker's previous line has left, as before any reuse
+    while (sent_cnt[trk] != expected_sent[trk]) @(negedge clk);
+    write_hdr(trk);
+    for (int b = 0; b < streamed; b++) begin
+      mem_beat(trk, b[0]);
+      expect_beat(trk, b[0], mem_data[trk][b], mem_psn[trk][b]);
+    end
+    if (streamed == 2) expected_sent[trk]++;
+
+    // With no gap the close is taken in the cycle after the last streamed beat loaded,
+    // the earliest that the tracker can hand it over after the detach
+    if (close) begin
+      repeat (gap) @(negedge clk);
+      dat_job(trk, 1'b1, 1'b0);
+      for (int b = streamed; b < 2; b++) expect_beat(trk, b[0], '0, 4'hf);
+      if (streamed < 2) expected_sent[trk]++;
+    end
+  endtask
+
+  task automatic directed();
+    // Nothing streamed: the close sends the whole line
+    streamed_line(1, 0, 1'b1, 0);
+    drain("close, nothing streamed");
+
+    // Beat 0 streamed: the close sends only a poisoned zero beat 1
+    for (int gap = 0; gap < 4; gap++) begin
+      stall_mode = (gap % 2 == 0) ? 2 : 0;
+      streamed_line(2 + gap, 1, 1'b1, gap);
+      drain($sformatf("close after beat 0, gap %0d", gap));
+    end
+
+    // Both beats streamed: the close sends nothing and reports nothing
+    for (int gap = 0; gap < 4; gap++) begin
+      stall_mode = (gap % 2 == 0) ? 2 : 0;
+      streamed_line(6 + gap, 2, 1'b1, gap);
+      drain($sformatf("close after both beats, gap %0d", gap));
+    end
+
+    // A whole streamed line with no close, then the tracker's next line is closed unstreamed
+    streamed_line(10, 2, 1'b0, 0);
+    streamed_line(10, 0, 1'b1, 0);
+    drain("close of the next line after a whole streamed line");
+
+    // The same with the header of the next line written in the cycle of the close
+    streamed_line(11, 2, 1'b0, 0);
+    while (sent_cnt[11] != expected_sent[11]) @(negedge clk);
+    dat_job(11, 1'b1, 1'b1);
+    expect_beat(11, 1'b0, '0, 4'hf);
+    expect_beat(11, 1'b1, '0, 4'hf);
+    expected_sent[11]++;
+    drain("close with its header after a whole streamed line");
+
+    // A line buffer job after beat 0 was streamed on another tracker
+    streamed_line(12, 1, 1'b0, 0);
+    write_hdr(13);
+    dat_job(13, 1'b0, 1'b0);
+    expect_beat(13, 1'b0, buffer_beat(13, 1'b0), 4'd0);
+    expect_beat(13, 1'b1, buffer_beat(13, 1'b1), 4'd0);
+    expected_sent[13]++;
+    dat_job(12, 1'b1, 1'b0);
+    expect_beat(12, 1'b1, '0, 4'hf);
+    expected_sent[12]++;
+    drain("close beside a line buffer job");
+  endtask
+
+  // Random lines on a few trackers, each run to its end before the tracker is used again
+  int closes[3];
+
+  task automatic random_lines();
+    for (int i = 0; i < 400; i++) begin
+      int trk = $urandom_range(16, 23);
+      int streamed = $urandom_range(0, 2);
+      // Beat 1 of a half-streamed read is missing only when the timeout detached it
+      bit close = (streamed == 1) || ($urandom_range(0, 3) != 0);
+      stall_mode = $urandom_range(0, 2);
+      if (close) closes[streamed]++;
+      streamed_line(trk, streamed, close, $urandom_range(0, 3));
+      if (i % 8 == 7) drain($sformatf("random line %0d", i));
+    end
+    drain("random lines");
+    $display("closes after 0, 1 and 2 streamed beats: %0d %0d %0d", closes[0], closes[1],
+             closes[2]);
+    if (closes[0] < 20 || closes[1] < 20 || closes[2] < 20) fail("close cases not reached");
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    stall_mode = 0;
+    trk_cmp_hdr_valid = 1'b0;
+    trk_cmp_dat_valid = 1'b0;
+    mem_rtn_valid = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    directed();
+    random_lines();
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #5ms;
+    fail("timeout");
+  end
+
+endmodule
