@@ -368,6 +368,24 @@ read. RREADY is low in a cycle in which the queue drops a beat, so the two drop 
 report in the same cycle. The same fields travel with every beat on the return bus, so a
 beat that the line buffers drop is logged with them too.
 
+A streamed read can time out after its beat 0 has left for the requester. The completion
+generator keeps two bits per tracker for this. One is set while beat 0 of a streamed line has
+left and beat 1 has not, and the other once the whole line has left, until the tracker's
+next header. The poisoned CompData of the timeout then starts at beat 1 in the first case
+and sends nothing in the second, so no beat reaches the requester twice. The bits are exact
+because the detach reaches the return queue a cycle before the tracker can hand the close to
+the completion generator, and a queued beat can leave in that cycle but not later. The
+whole-line case happens only when beat 1 leaves in the cycle of the timeout or the one
+after, because its read-done report then comes too late to cancel the timeout.
+
+The checker relies on a rule of the tracker side. A tracker writes a header for every
+CompData line it sends, and it writes the next one only after the line has left, so the
+first header written after a tracker's last beat starts its next line. With that, the
+checker asserts that no beat of a line is loaded twice (``a_beat_once``). A close that finds
+its whole line gone sends nothing and needs no header. A testbench that drives the
+completion generator directly must keep to the same rule, because two lines under one
+header look like one line sent twice.
+
 The atomic ALU is a pipeline that starts one operation per cycle. A pending operation is
 picked in round-robin order and its fields are read from a small RAM, the target beat and
 the operand are read from the line buffer, the target word is aligned, and one stage then
