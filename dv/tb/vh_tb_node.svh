@@ -467,6 +467,9 @@ class vh_tb_node;
       t.data_src = d.src;
     end else if (t.htid != d.htid || t.resp != d.resp || t.err != d.err)
       env.fail($sformatf("%s: CompData beats disagree", t.describe()));
+    // Memory's beat 0 may follow only a streamed beat, never the zero beat 1 of a close
+    if (t.timeout_ok && d.beat == 0 && t.beats[1] && zero_beat(t, 1) && !zero_beat_of(d))
+      env.fail($sformatf("%s: memory's beat 0 after the zero beat 1 of a timeout", t.describe()));
     t.beats[d.beat] = 1;
     t.data[d.beat*256+:256] = d.data;
     t.psn[d.beat*4+:4] = d.psn;
@@ -491,9 +494,18 @@ class vh_tb_node;
     if (t.expect_err)
       env.fail($sformatf("%s: CompData err %0d, expected DERR", t.describe(), t.err));
 
-    // A read closed by the tracker timeout returns zeros, all poisoned
-    if (t.timeout_ok && t.data == '0 && t.psn == (is_atomic(t.opc) ? 8'h0f : 8'hff))
-      t.expect_poison = 1;
+    // A read closed by the tracker timeout gets zeros with every poison bit set for each beat
+    // that memory had not sent, so beat 1 alone when the timeout fell between the two
+    if (t.timeout_ok && is_atomic(t.opc) && t.data == '0 && t.psn == 8'h0f) t.expect_poison = 1;
+    if (t.timeout_ok && !is_atomic(t.opc)) begin
+      if (zero_beat(t, 0) && zero_beat(t, 1)) t.expect_poison = 1;
+      else if (zero_beat(t, 0))
+        env.fail($sformatf("%s: zero beat 0 of a timeout and memory's beat 1", t.describe()));
+      else if (zero_beat(t, 1)) begin
+        streamed_half(t);
+        return;
+      end
+    end
     if (t.expect_poison) begin
       lpsn_t want = is_atomic(t.opc) ? 8'h0f : 8'hff;
       if (t.data != '0 || t.psn != want)
@@ -568,6 +580,43 @@ class vh_tb_node;
         end else env.fail($sformatf("%s: unexpected CompData", t.describe()));
       end
     endcase
+  endfunction
+
+  // Zero data with every poison bit set, as a timeout sends for a missing beat
+  function bit zero_beat(vh_tb_txn t, int b);
+    return t.data[b*256+:256] == '0 && t.psn[b*4+:4] == 4'hf;
+  endfunction
+
+  function bit zero_beat_of(dat_t d);
+    return d.data == '0 && d.psn == 4'hf;
+  endfunction
+
+  // Memory's beat 0 and the zero beat 1 of a timeout. Beat 0 must match a version of the
+  // line in the read's window. A home write still open on the line leaves that undecided,
+  // and we fail rather than pass it.
+  function void streamed_half(vh_tb_txn t);
+    vh_tb_history h = env.chk.get(t.line);
+    bit found = 0;
+    for (int i = h.v.size() - 1; i >= 0 && !found; i--) begin
+      bit same = h.v[i].p[3:0] == t.psn[3:0];
+      if (h.v[i].ends < t.t_issue) break;
+      for (int c = 0; c < 4; c++) if (!t.psn[c] && h.v[i].d[c*64+:64] != t.data[c*64+:64]) same = 0;
+      if (h.v[i].from <= env.now && same) found = 1;
+    end
+    if (found) env.chk.reads_checked++;
+    else if (h.open)
+      env.fail($sformatf("%s: beat 0 of a timed-out read beside an open home write", t.describe()));
+    else
+      env.fail(
+          $sformatf(
+          "stale data: %s beat 0 psn %b matches no version in its window", t.describe(), t.psn[3:0]
+          ));
+    if (t.opc != VH_REQ_RD_NOSNP) begin
+      if (lines.exists(t.line)) env.fail($sformatf("%s: line already held", t.describe()));
+      install(t.line, (t.resp == VH_ST_I) ? VH_ST_SC : t.resp, t.data, t.psn);
+      send_ack(t);
+    end
+    complete(t);
   endfunction
 
   // Snoops wait a random time, in arrival order
