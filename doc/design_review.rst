@@ -457,12 +457,19 @@ Like the rows above, they have not had an independent review. The results are th
        the requester gets beat 0 twice. When both beats leave in the cycle of the timeout
        or the next, it gets the whole line and then the zero line as well.
      - protocol error
-     - Not fixed. The specification now says that each beat reaches the requester once,
-       with memory's beat 0 and a poisoned zero beat 1 when the timeout falls between them.
-       A fix in the completion generator (two bits per tracker noting the streamed beats)
-       passed these tests but failed ``unit_dbuf`` on its new beat-once assertion, whose
-       cause was not found in time, so it was taken out again.
-     - ``axi_late_rresp`` and ``axi_late_detached``: fail (known issues)
+     - The completion generator notes per tracker which streamed beats have left, and the
+       close sends only the others (a poisoned zero beat 1, or nothing). The checker
+       asserts that no beat of a line is loaded twice (``a_beat_once``). It takes a
+       tracker's next line to start with the first header after its last beat, because a
+       tracker writes a header for every CompData line. The first version of the fix
+       failed ``unit_dbuf`` on that assertion because the testbench sent three LLC lines
+       for one tracker under one header. The testbench now gives each line its own tracker.
+     - ``unit_cmp`` (new), ``unit_dbuf``: both pass. ``axi_late_detached`` and
+       ``axi_late_rresp``, which failed before the fix, pass run on their own for seeds 1
+       and 2, each also
+       with ``+kinds`` 1, 2, 4, 8, c, d and e. The testbench node now takes memory's beat 0
+       with a poisoned zero beat 1 as a timeout line. Without that node change,
+       ``axi_late_detached +kinds=d`` stops on the read check for exactly that line
    * - C21
      - A CleanShared takes the dirty owner's data home and leaves the owner in UC, and the
        memory write of that data gets a B error. The restore pass finds the owner and

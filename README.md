@@ -51,7 +51,7 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout of at least three ticks and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted, logging `UNCONTAINED` for the chunks it poisons | `unit_sf`, `unit_regs`, `bi_half_data_uncounted_resp`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk and a four-entry queue of error write-backs, so every bad chunk is written back, counted and logged once | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores` |
-| Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node` |
+| Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator, whose timeout close of a streamed read sends only the beats that memory has not sent | `unit_dbuf`, `unit_cmp`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached`, `axi_late_rresp` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
 | RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `lld_dirty_ue_read`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lld_ue_scrub_demand` |
@@ -116,8 +116,8 @@ This is not release 1.0. Between the design and the release stand a full-size sy
 of this tree that meets 400 MHz, the layouts of every unit, the top-level test on the
 gate-level netlist, and the known weaknesses below that can lose data or break the
 protocol: the clean copy that a CleanShared leaves with the owner when its memory write
-fails, the reuse of a back-invalidation entry's HTID while a core may still answer the older
-snoop, and the beat sent twice when a timeout closes a streamed read.
+fails, and the reuse of a back-invalidation entry's HTID while a core may still answer the
+older snoop.
 
 ## Known issues
 
@@ -168,11 +168,6 @@ detail.
   but a short `tick_div` or a core that never answers can still start one, and the
   completion bound does not cover that set. `bi_storm_min_timeout` and
   `bi_storm_reset_timeout` drive such storms and pass.
-- When the tracker timeout closes a memory read while its beats stream out, the slice
-  still sends the whole zero CompData of the close, so the requester gets beat 0 twice, or
-  a third beat after both (`axi_late_detached`, `axi_late_rresp`). The specification says
-  each beat must reach the requester once. A fix in the completion generator passed those
-  tests but failed `unit_dbuf` on its new beat-once assertion, and was taken out.
 - The specification leaves open what an uncorrectable line-buffer or write-queue error
   becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
   unpoisoned. A CleanShared whose owner sent only half its promised data writes nothing
