@@ -464,7 +464,9 @@ Like the rows above, they have not had an independent review. The results are th
        tracker writes a header for every CompData line. The first version of the fix
        failed ``unit_dbuf`` on that assertion because the testbench sent three LLC lines
        for one tracker under one header. The testbench now gives each line its own tracker.
-     - ``unit_cmp`` (new), ``unit_dbuf``: both pass. ``axi_late_detached`` and
+     - ``unit_cmp`` (new), which sends beat 0 twice on the design before the fix, and
+       ``unit_dbuf``: both pass. The same RTL with the old ``unit_dbuf`` testbench still
+       fires ``a_beat_once`` as before. ``axi_late_detached`` and
        ``axi_late_rresp``, which failed before the fix, pass run on their own for seeds 1
        and 2, each also
        with ``+kinds`` 1, 2, 4, 8, c, d and e. The testbench node now takes memory's beat 0
