@@ -26,18 +26,25 @@ const
   -- A core made owner while a write of the line is queued is granted UD; false grants UC
   OWNER_DIRTY_BESIDE_WRITE: true;
 
+  -- After a B error on its write, a CleanShared takes the line from the owner it left in UC;
+  -- false completes at once and leaves that owner listed
+  CLEAN_SHARED_RECALLS_OWNER: true;
+
 type
   Core: scalarset(CORE_COUNT);
   CacheState: enum { C_I, C_SC, C_UC, C_UD, C_SD };
-  ReqOp: enum { OP_RS, OP_RU, OP_UPG, OP_EL, OP_ES, OP_WBD, OP_WBC, OP_EVICT };
+  ReqOp: enum { OP_RS, OP_RU, OP_UPG, OP_EL, OP_ES, OP_WBD, OP_WBC, OP_EVICT, OP_CS };
   SfState: enum { SF_I, SF_S, SF_U, SF_O };
-  SnpOp: enum { SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_UNIQUE, SNP_MAKE_INVALID, SNP_CLEAN_INVALID };
-  ErrField: enum { ERR_OK, ERR_EXOK, ERR_EXFAIL };
+  SnpOp: enum { SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_UNIQUE, SNP_MAKE_INVALID, SNP_CLEAN_INVALID,
+                 SNP_CLEAN_SHARED };
+  ErrField: enum { ERR_OK, ERR_EXOK, ERR_EXFAIL, ERR_DERR };
   RspOp: enum { RSP_COMP, RSP_COMP_DBID };
   UpRspOp: enum { UP_SNP_RESP, UP_COMP_ACK };
   UpDatOp: enum { DAT_SNP, DAT_WR };
   TrkPhase: enum { T_IDLE, T_WAIT, T_ACTIVE };
-  TrkPath: enum { P_READ, P_UNIQUE_DATA, P_UNIQUE_COMP, P_FAIL, P_WB };
+  TrkPath: enum { P_READ, P_UNIQUE_DATA, P_UNIQUE_COMP, P_FAIL, P_WB, P_CLEAN };
+  -- CleanShared: owner snoop, memory write, B response, recall of a clean owner, done
+  CleanStage: enum { CS_SNOOP, CS_WRITE, CS_WAIT_B, CS_RECALL, CS_DONE };
   Count: 0..COUNT_MAX;
   QueueIndex: 0..QUEUE_MAX - 1;
   QueueLength: 0..QUEUE_MAX;
@@ -129,6 +136,11 @@ type
     wr_inval: boolean;
     wr_data: boolean;
     unlisted: boolean;
+    cs_stage: CleanStage;
+    cs_data: boolean;
+    cs_failed: boolean;
+    cs_owner_valid: boolean;
+    cs_owner: Core;
   end;
 
   BiRec: record
@@ -215,6 +227,7 @@ begin
   if trk.phase != T_IDLE then
     if !isundefined(trk.buf_data) then trk.buf_data := false; endif;
     if !isundefined(trk.wr_data) then trk.wr_data := false; endif;
+    if !isundefined(trk.cs_data) then trk.cs_data := false; endif;
   endif;
   if bi.busy & bi.buf_valid then bi.buf_data := false; endif;
   if wq_valid then wq_data := false; endif;
@@ -335,6 +348,9 @@ begin
   if trk.phase = T_ACTIVE then
     if trk.buf_dirty | trk.was_owner then return true; endif;
     if trk.wr_got & trk.op = OP_WBD & !trk.wr_inval & !trk.unlisted then return true; endif;
+    if trk.path = P_CLEAN then
+      if trk.cs_stage = CS_WRITE then return true; endif;
+    endif;
   endif;
   for c: Core do
     if IsDirty(cache[c].st) then return true; endif;
@@ -588,10 +604,74 @@ begin
   endswitch;
 end;
 
+function CleanStageIs(stage: CleanStage): boolean;
+begin
+  if trk.phase = T_ACTIVE then
+    if trk.path = P_CLEAN then return trk.cs_stage = stage; endif;
+  endif;
+  return false;
+end;
+
+-- A CleanShared decides after its owner snoop and after the recall, and waits otherwise
+function CleanWaits(): boolean;
+begin
+  if trk.path = P_CLEAN then
+    return trk.cs_stage != CS_SNOOP & trk.cs_stage != CS_RECALL;
+  endif;
+  return false;
+end;
+
 function CanRespond(): boolean;
 begin
   return trk.phase = T_ACTIVE & !trk.responded & TrkSnoopsDone()
-       & !(MemHeld() & RespondReadsMemory());
+       & !(MemHeld() & RespondReadsMemory()) & !CleanWaits();
+end;
+
+procedure CleanDone(err: ErrField);
+begin
+  trk.cs_stage := CS_DONE;
+  trk.responded := true;
+  SendRsp(trk.src, RSP_COMP, C_I, err);
+end;
+
+-- CleanShared commit, once after the owner snoop and again after a recall. The owner stays
+-- listed, in U when it answered UC. Dirty data sent home for the owner snoop is written to
+-- memory, and data that the recall brings home is newer than the failed write and goes into
+-- the LLC dirty.
+procedure CleanCommit();
+var listed: boolean;
+begin
+  for c: Core do
+    if trk.target[c] & !trk.keep[c] then sf_list[c] := false; endif;
+  endfor;
+  listed := exists c: Core do sf_list[c] endexists;
+  if trk.cs_stage = CS_SNOOP & trk.cs_owner_valid then
+    sf_state := SF_U;
+    sf_owner := trk.cs_owner;
+  elsif listed then
+    sf_state := SF_S;
+    undefine sf_owner;
+  else
+    sf_state := SF_I;
+    undefine sf_owner;
+  endif;
+
+  if trk.buf_valid & trk.buf_dirty & trk.cs_stage = CS_RECALL then
+    assert !llc_valid "recalled data while the LLC holds the line";
+    llc_valid := true;
+    llc_dirty := true;
+    llc_data := trk.buf_data;
+    trk.buf_dirty := false;
+    CleanDone(ERR_DERR);
+  elsif trk.buf_valid & trk.buf_dirty then
+    trk.cs_data := trk.buf_data;
+    trk.buf_dirty := false;
+    trk.cs_stage := CS_WRITE;
+  elsif trk.cs_failed then
+    CleanDone(ERR_DERR);
+  else
+    CleanDone(ERR_OK);
+  endif;
 end;
 
 procedure TryRespond();
@@ -600,7 +680,9 @@ var data: boolean;
 var err: ErrField;
 var resp: CacheState;
 begin
-  if CanRespond() then
+  if CanRespond() & trk.path = P_CLEAN then
+    CleanCommit();
+  elsif CanRespond() then
     src := trk.src;
     trk.responded := true;
     if trk.op = OP_ES then err := ERR_EXOK; else err := ERR_OK; endif;
@@ -688,6 +770,21 @@ begin
       UpgradeLookup();
     else
       UniqueLookup();
+    endif;
+
+  case OP_CS:
+    trk.path := P_CLEAN;
+    trk.cs_failed := false;
+    trk.cs_owner_valid := false;
+    if HasOwner() then
+      trk.cs_stage := CS_SNOOP;
+      SendTrkSnoop(sf_owner, SNP_CLEAN_SHARED);
+    elsif llc_valid & llc_dirty then
+      trk.cs_data := llc_data;
+      llc_dirty := false;
+      trk.cs_stage := CS_WRITE;
+    else
+      CleanDone(ERR_OK);
     endif;
 
   case OP_WBD, OP_WBC, OP_EVICT:
@@ -814,7 +911,7 @@ begin
       SendCompData(r, fwd_resp, ERR_OK, cache[c].data);
       SendUpRsp(c, C_I, true, false, IsDirty(st), true, is_bi);
       cache[c].wbinval := true;
-    case SNP_UNIQUE, SNP_CLEAN_INVALID:
+    case SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_CLEAN_SHARED:
       if IsDirty(st) then SendSnpData(c, cache[c].data, is_bi); endif;
       SendUpRsp(c, C_I, false, IsDirty(st), IsDirty(st), true, is_bi);
       cache[c].wbinval := IsDirty(st) | INVAL_ON_ANY_LOSS;
@@ -857,6 +954,14 @@ begin
       SendUpRsp(c, C_I, false, false, false, false, is_bi);
       cache[c].st := C_I;
       undefine cache[c].data;
+    case SNP_CLEAN_SHARED:
+      if IsDirty(st) then SendSnpData(c, cache[c].data, is_bi); endif;
+      if st = C_UD then
+        cache[c].st := C_UC;
+      elsif st = C_SD then
+        cache[c].st := C_SC;
+      endif;
+      SendUpRsp(c, cache[c].st, false, IsDirty(st), IsDirty(st), false, is_bi);
     endswitch;
   endif;
 end;
@@ -916,7 +1021,9 @@ begin
        | BiReinstallWaiting()
        | CanRespond()
        | MemHeld()
-       | RestoreCanRun();
+       | RestoreCanRun()
+       | (CleanStageIs(CS_WRITE) & !MemHeld())
+       | (CleanStageIs(CS_WAIT_B) & wq_failed);
 end;
 
 function Quiescent(): boolean;
@@ -1012,6 +1119,14 @@ ruleset c: Core do
   ==>
   begin
     Issue(c, OP_ES);
+  end;
+
+  -- The model's requester of a CleanShared holds no copy, as an I/O agent would
+  rule "cache issues CleanShared"
+    !cache[c].pending & IssueFirst() & cache[c].st = C_I & !req_ch[c].valid
+  ==>
+  begin
+    Issue(c, OP_CS);
   end;
 
   rule "cache issues Upgrade"
@@ -1145,6 +1260,11 @@ ruleset c: Core do
     switch cache[c].op
     case OP_EVICT:
       if op != RSP_COMP then error "Evict answered with CompDBIDResp"; endif;
+      RequestDone(c);
+
+    case OP_CS:
+      if op != RSP_COMP then error "CleanShared answered with CompDBIDResp"; endif;
+      if err != ERR_OK & err != ERR_DERR then error "CleanShared Comp with an exclusive err"; endif;
       RequestDone(c);
 
     case OP_WBD, OP_WBC:
@@ -1318,6 +1438,10 @@ ruleset c: Core do
         trk.new_owner_valid := true;
         trk.new_owner := c;
       endif;
+      if trk.path = P_CLEAN & msg.resp = C_UC then
+        trk.cs_owner_valid := true;
+        trk.cs_owner := c;
+      endif;
       TryRespond();
     endif;
   end;
@@ -1373,6 +1497,49 @@ rule "tracker answers once memory is free"
 ==>
 begin
   TryRespond();
+end;
+
+-- A write waits for the B response of a queued write of the line, and a newer write takes
+-- over from a failed one
+rule "CleanShared write reaches memory"
+  CleanStageIs(CS_WRITE) & !MemHeld()
+==>
+begin
+  mem_data := trk.cs_data;
+  undefine trk.cs_data;
+  if wq_valid then
+    wq_valid := false;
+    wq_failed := false;
+    undefine wq_data;
+  endif;
+  if trk.cs_failed then CleanDone(ERR_DERR); else CleanDone(ERR_OK); endif;
+end;
+
+-- One write fails per run, as for the LLC victim below
+rule "CleanShared write goes into a write that will fail"
+  CleanStageIs(CS_WRITE) & !wq_valid & !berr_once & !lost_once
+==>
+begin
+  berr_once := true;
+  wq_valid := true;
+  wq_failed := false;
+  wq_data := trk.cs_data;
+  undefine trk.cs_data;
+  trk.cs_stage := CS_WAIT_B;
+end;
+
+-- The restore pass waits for the tracker, so the recall's answer decides it
+rule "CleanShared sees the B error of its write"
+  CleanStageIs(CS_WAIT_B) & wq_failed
+==>
+begin
+  trk.cs_failed := true;
+  if CLEAN_SHARED_RECALLS_OWNER & trk.cs_owner_valid then
+    trk.cs_stage := CS_RECALL;
+    SendTrkSnoop(trk.cs_owner, SNP_UNIQUE);
+  else
+    CleanDone(ERR_DERR);
+  endif;
 end;
 
 rule "tracker finishes"
