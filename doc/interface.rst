@@ -484,7 +484,8 @@ does not hold it). "Others" are the listed cores other than the requester.
        Comp follows the AXI write response when something was written, and at once
        otherwise. Comp carries err DERR when that write got an error response, and also
        when the tracker timeout leaves the owner's dirty data unwritten (see `Tracker
-       timeout`_).
+       timeout`_). When the write of the owner's data fails and the owner is still listed
+       in U, the owner gets SnpUnique before the Comp (see `Memory port`_).
    * - MakeInvalid
      - Every listed core, the requester included, gets SnpMakeInvalid, then Comp. The LLC
        copy is dropped without a memory write, even when dirty.
@@ -811,6 +812,11 @@ replays for a resource (a free way in a set whose ways are all pinned, an entry 
 back-invalidation buffer, write-queue slots, a data-array queue) gets it once it is free
 and its backoff has run, so it says nothing about a set whose ways stay pinned for good.
 
+A CleanShared that takes its line back after a B error (see `Memory port`_) waits on its
+owner once more, for the SnpResp and the data of the SnpUnique. That is one wait beyond the
+four of the formula, so its own step, and the step that it adds to each request behind it
+on the line, can be T x D cycles longer than S.
+
 Nor does the bound cover a full set whose back-invalidations keep timing out. The
 reinstall after a timeout needs a way, so in a full set it evicts another line, whose
 back-invalidation can time out in turn. While the holders of the set's lines answer too
@@ -1100,7 +1106,9 @@ then has a single dirty owner, chosen as follows.
    * - A newer write of the line is accepted before the line is put back, or a core is
        made the owner of the line
      - The newer write or the owning core, whose copy replaces the failed line. The line
-       is not put back into the LLC
+       is not put back into the LLC. An owner that a CleanShared left in U beside its own
+       failed write does not count, because the CleanShared takes the line back from it
+       first (see below)
 
 For example, a core whose ReadUnique waits behind a failed victim write receives UD
 poisoned data and becomes the owner in the SF, and a later ReadShared from another core
@@ -1138,6 +1146,33 @@ If it keeps the line instead, written or not, it stays the only dirty copy and t
 not filled. With a UC grant the core would hold the only good copy as a clean line, and a
 silent drop would leave the line as whatever the failed write left in memory, without
 poison.
+
+A CleanShared makes no grant, but it can leave a clean owner beside a failed write in the
+same way. SnpCleanShared turns an owner in M into UC, and the data that the owner sends
+home is written to memory. If that write gets SLVERR or DECERR, the owner holds the only
+good copy as a clean line. The CleanShared therefore takes the line back before its Comp.
+After the B response it checks the line in the directory, and if the SF still names the
+owner it left in U, it sends that owner SnpUnique and waits for the answer. The owner
+goes to I. If it has written the line since the SnpCleanShared, it sends the newer line
+home dirty, and the line goes into the LLC dirty without poison. Otherwise nothing comes
+home and the owner leaves the SF, unless it answers with wbpend set, in which case it stays
+listed as a sharer. An owner that does not answer before the tracker timeout stays the
+owner, as for any CleanShared snoop (see `Tracker timeout`_). The Comp carries DERR in
+every case.
+
+The pass that puts the failed line back runs only after the tracker that waited for the
+write has freed, so it sees the directory as the CleanShared left it. It then finds the
+LLC holding the newer line dirty, or no owner and puts the failed line back poisoned. The
+same wait applies to the failed memory write of a WriteNoSnp. A read of the line that
+reaches memory before the pass runs is served from the failed data, as for any read held
+behind the write.
+
+For example, core 0 holds a line in M and an I/O agent sends CleanShared. Core 0 sends
+its data home with pdirty set and keeps the line in UC, and the memory write of the data
+gets SLVERR. The slice sends core 0 SnpUnique, core 0 answers I without data, and the
+CleanShared completes with DERR. The restore pass then finds no owner and puts the line
+into the LLC dirty with every chunk poisoned, so a later ReadShared gets the poison. If
+core 0 had dropped its clean copy before the SnpUnique, it answers I all the same.
 
 Reset and initialization
 ------------------------
