@@ -1164,6 +1164,8 @@ module vh_home #(
       .dir_p4_wq_buf(dir_p4_wq_buf),
       .dir_p4_wq_notify(dir_p4_wq_notify),
       .dir_p4_wq_trk(dir_p4_wq_trk),
+      .trk_free_valid(trk_arb_free_valid),
+      .trk_free_idx(trk_arb_free_idx),
       .dir_p4_restore_drop_valid(dir_p4_restore_drop_valid),
       .dir_p4_restore_drop_slot(dir_p4_restore_drop_slot),
       .lld_rtn_valid(lld_rtn_valid),

@@ -48,6 +48,7 @@ module vh_trk_chk #(
     input wire [2:0] p3_kind,
     input wire [5:0] p3_idx,
     input wire [4:0] ent_p3_opcode,
+    input wire [1:0] ent_p3_step,
     input wire       ent_p3_mark_forward,
     input wire       ent_p3_mark_read_unique,
     input wire       dec_p3_header_valid,
@@ -56,6 +57,11 @@ module vh_trk_chk #(
     input wire [3:0] dec_p3_snoop_opcode,
     input wire       dec_p3_excl_set,
     input wire       dec_p3_excl_clear,
+    input wire       dec_p3_write_queue_valid,
+    input wire       dec_p3_write_queue_notify,
+    input wire       mem_trk_wr_done_valid,
+    input wire [5:0] mem_trk_wr_done_trk,
+    input wire       mem_trk_wr_done_err,
 
     input wire       dir_p4_valid,
     input wire       dir_p4_snp_valid,
@@ -89,26 +95,31 @@ module vh_trk_chk #(
   // of its own. BI_TIMEOUT is not seen here, so its largest limit is taken.
   localparam [31:0] STEP_FIXED = 2 * 32 + 4 * (63 + 8 + 1 + 4 + 4 + 31) + (63 * 2 + 2 + 4) +
       (63 * 2 + 2 + 2) + MEM_WRITE_WAIT;
-  wire    [31:0] tick = (cfg_tick_div == 16'd0) ? 32'd1 : {16'd0, cfg_tick_div};
-  wire    [31:0] limit = (cfg_timeout == 4'd0) ? 32'd1 : {28'd0, cfg_timeout};
-  wire    [31:0] step = 4 * limit * tick + 4 * 15 * tick + STEP_FIXED;
-  reg     [ 6:0] ahead;
-  reg     [31:0] step_max                                                           [0:N-1];
-  reg     [ 6:0] ahead_of                                                           [0:N-1];
+  wire [31:0] tick = (cfg_tick_div == 16'd0) ? 32'd1 : {16'd0, cfg_tick_div};
+  wire [31:0] limit = (cfg_timeout == 4'd0) ? 32'd1 : {28'd0, cfg_timeout};
+  wire [31:0] step = 4 * limit * tick + 4 * 15 * tick + STEP_FIXED;
+  reg [6:0] ahead;
+  reg [31:0] step_max[0:N-1];
+  reg [6:0] ahead_of[0:N-1];
+
+  // A CleanShared that takes its line back after a B error waits once more on an outside
+  // agent, which the specification adds to the bound of every request on the line
+  wire           recall_now = dec_p3_write && (p3_kind == VH_OPK_REQ) &&
+      (ent_p3_opcode == VH_REQ_CLEAN_SHARED) && (ent_p3_step == 2'd2) && dec_p3_snoop_valid;
 
   // One owner per line, chain order and lifetime. Ownership is checked when an entry becomes
   // owner, at allocation without an older match or when its predecessor hands the line on.
-  reg     [31:0] cycle;
-  reg     [31:0] stamp                                                              [0:N-1];
-  reg     [31:0] life                                                               [0:N-1];
-  reg            two_owners;
-  reg            bad_chain;
-  reg            too_old;
-  wire           new_owner = (arb_trk_alloc_valid && !alloc_wait) || wake_valid;
-  wire    [ 5:0] owner_idx = wake_valid ? wake_idx : arb_trk_alloc_idx;
-  wire    [36:0] owner_sla = wake_valid ? ent_sla_flat[wake_idx*37+:37] : alloc_sla;
-  integer        i;
-  integer        k;
+  reg [31:0] cycle;
+  reg [31:0] stamp[0:N-1];
+  reg [31:0] life[0:N-1];
+  reg two_owners;
+  reg bad_chain;
+  reg too_old;
+  wire new_owner = (arb_trk_alloc_valid && !alloc_wait) || wake_valid;
+  wire [5:0] owner_idx = wake_valid ? wake_idx : arb_trk_alloc_idx;
+  wire [36:0] owner_sla = wake_valid ? ent_sla_flat[wake_idx*37+:37] : alloc_sla;
+  integer i;
+  integer k;
 
   always @* begin
     ahead = 7'd0;
@@ -129,7 +140,9 @@ module vh_trk_chk #(
       cycle <= cycle + 1;
       for (i = 0; i < N; i = i + 1) begin
         life[i] <= ent_live[i] ? life[i] + 1 : 32'd0;
-        if (step > step_max[i]) step_max[i] <= step;
+        if (recall_now && ent_live[i] && (ent_sla_flat[i*37+:37] == p3_sla))
+          step_max[i] <= ((step > step_max[i]) ? step : step_max[i]) + limit * tick;
+        else if (step > step_max[i]) step_max[i] <= step;
       end
       if (arb_trk_alloc_valid) begin
         stamp[arb_trk_alloc_idx] <= cycle;
@@ -249,6 +262,58 @@ module vh_trk_chk #(
       (dec_p3_write && p3_req && (ent_p3_opcode == VH_REQ_EXCL_STORE) && dec_p3_snoop_valid)
       |-> (dec_p3_snoop_opcode != VH_SNP_UNIQUE_FWD));
 
+  // After a B error on the write of its owner's data, a CleanShared makes one more pass before
+  // its Comp, and the restore pass of the failed write waits until the tracker has freed.
+  // Either one missing leaves the owner's clean copy as the only good one.
+  reg [N-1:0] notify_wrote;
+  reg [N-1:0] clean_wrote;
+  reg [N-1:0] clean_failed;
+  reg [N-1:0] write_failed;
+  wire notify_write = dec_p3_write && (p3_kind == VH_OPK_REQ) && dec_p3_write_queue_valid &&
+      dec_p3_write_queue_notify;
+  wire clean_commit_write = notify_write && (ent_p3_opcode == VH_REQ_CLEAN_SHARED) &&
+      (ent_p3_step == 2'd1);
+  wire comp_taken = trk_cmp_rsp_valid && cmp_trk_rsp_ready && (trk_cmp_rsp_opc == VH_RSP_COMP) &&
+      !trk_cmp_rsp_htid[8];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notify_wrote <= {N{1'b0}};
+      clean_wrote  <= {N{1'b0}};
+      clean_failed <= {N{1'b0}};
+      write_failed <= {N{1'b0}};
+    end else begin
+      if (notify_write) notify_wrote[p3_idx] <= 1'b1;
+      if (clean_commit_write) clean_wrote[p3_idx] <= 1'b1;
+      if (dec_p3_write && (p3_kind == VH_OPK_REQ)) clean_failed[p3_idx] <= 1'b0;
+      if (mem_trk_wr_done_valid && mem_trk_wr_done_err) begin
+        if (notify_wrote[mem_trk_wr_done_trk]) write_failed[mem_trk_wr_done_trk] <= 1'b1;
+        if (clean_wrote[mem_trk_wr_done_trk]) clean_failed[mem_trk_wr_done_trk] <= 1'b1;
+      end
+      if (arb_trk_alloc_valid) begin
+        notify_wrote[arb_trk_alloc_idx] <= 1'b0;
+        clean_wrote[arb_trk_alloc_idx]  <= 1'b0;
+        clean_failed[arb_trk_alloc_idx] <= 1'b0;
+        write_failed[arb_trk_alloc_idx] <= 1'b0;
+      end
+    end
+  end
+
+  reg restore_early;
+  always @* begin
+    restore_early = 1'b0;
+    for (i = 0; i < N; i = i + 1)
+    if (write_failed[i] && ent_live[i] && (ent_sla_flat[i*37+:37] == p3_sla)) restore_early = 1'b1;
+  end
+
+  a_clean_berr_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_taken |-> !clean_failed[trk_cmp_rsp_htid[5:0]]);
+
+  a_restore_after_writer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p3_valid && (p3_kind == VH_OPK_BERR)) |-> !restore_early);
+
   // Completion handshakes hold until taken
   a_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -365,6 +430,7 @@ bind vh_trk vh_trk_chk #(
     .p3_kind(p3_kind),
     .p3_idx(p3_idx),
     .ent_p3_opcode(ent_p3_opcode),
+    .ent_p3_step(ent_p3_step),
     .ent_p3_mark_forward(ent_p3_mark_forward),
     .ent_p3_mark_read_unique(ent_p3_mark_read_unique),
     .dec_p3_header_valid(dec_p3_header_valid),
@@ -373,6 +439,11 @@ bind vh_trk vh_trk_chk #(
     .dec_p3_snoop_opcode(dec_p3_snoop_opcode),
     .dec_p3_excl_set(dec_p3_excl_set),
     .dec_p3_excl_clear(dec_p3_excl_clear),
+    .dec_p3_write_queue_valid(dec_p3_write_queue_valid),
+    .dec_p3_write_queue_notify(dec_p3_write_queue_notify),
+    .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
+    .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
+    .mem_trk_wr_done_err(mem_trk_wr_done_err),
     .dir_p4_valid(dir_p4_valid),
     .dir_p4_snp_valid(dir_p4_snp_valid),
     .dir_p4_lld_rd_valid(dir_p4_lld_rd_valid),

@@ -3,7 +3,7 @@
 // unacknowledged write are told which slot to wait for. A slot whose B returns an error keeps
 // its data, which answers the reads held on it. The failed line then has one owner: a reader
 // granted UC takes it dirty, a newer write replaces it, and otherwise it goes back into the
-// LLC through a restore pass.
+// LLC through a restore pass, once the tracker that waited for the write has freed.
 `include "vh_widths.vh"
 
 module vh_mem_wq (
@@ -38,6 +38,8 @@ module vh_mem_wq (
     input wire [`VH_BUF_W-1:0] dir_p4_wq_buf,
     input wire dir_p4_wq_notify,
     input wire [`VH_TRK_W-1:0] dir_p4_wq_trk,
+    input wire trk_free_valid,
+    input wire [`VH_TRK_W-1:0] trk_free_idx,
     input wire dir_p4_mem_rd_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`VH_LINE_W-1:0] dir_p4_mem_rd_line,
@@ -132,6 +134,7 @@ module vh_mem_wq (
   reg [SLOT_N-1:0] wq_hold;
   reg [SLOT_N-1:0] wq_restored;
   reg [SLOT_N-1:0] wq_passed;
+  reg [SLOT_N-1:0] wq_waited;
 
   // P4 line lookups
   wire [VH_SLA_W-1:0] write_sla = dir_p4_wq_line[VH_LINE_W-1:VH_SLA_LSB-VH_LINE_LSB];
@@ -224,10 +227,12 @@ module vh_mem_wq (
   wire write_on_pending = write_match_any && ((write_match_state == SLOT_WAIT) || (write_match_state == SLOT_AXI))
       && !(wq_b_valid && (wq_b_slot == write_match_slot));
 
-  // Reads held this cycle count as holders when the B decides what a failed slot does
+  // Reads held this cycle count as holders when the B decides what a failed slot does. So does
+  // the tracker that waits for the write until it frees. A CleanShared may still take its line
+  // back from the owner, and a restore pass run before that would yield to the owner.
   reg [SLOT_N-1:0] hold_now;
   always @* begin
-    hold_now = read_hold_slots;
+    hold_now = read_hold_slots | wq_waited;
     if (wq_read_hold || wq_read_serve) hold_now[wq_read_slot] = 1'b1;
   end
 
@@ -275,6 +280,16 @@ module vh_mem_wq (
   wire new_valid = dir_p4_wq_valid;
   wire [SLOT_W-1:0] new_slot = mem_wq_slot_next;
   wire lld_last_read = lld_mem_rd_valid && lld_mem_rd_beat;
+
+  // Tracker waiting for each write, until it frees
+  reg [SLOT_N-1:0] waited_next;
+  always @* begin : waited_slots
+    integer s;
+    for (s = 0; s < SLOT_N; s = s + 1) begin
+      waited_next[s] = wq_waited[s] && !(trk_free_valid && (wq_trk[s] == trk_free_idx));
+      if (new_valid && (new_slot == s[SLOT_W-1:0])) waited_next[s] = dir_p4_wq_notify;
+    end
+  end
 
   always @* begin : slot_next_state
     integer s;
@@ -379,6 +394,7 @@ module vh_mem_wq (
       wq_hold <= {SLOT_N{1'b0}};
       wq_restored <= {SLOT_N{1'b0}};
       wq_passed <= {SLOT_N{1'b0}};
+      wq_waited <= {SLOT_N{1'b0}};
       wq_src_llc <= {SLOT_N{1'b0}};
       wq_notify <= {SLOT_N{1'b0}};
       mem_wq_slot_next <= {SLOT_W{1'b0}};
@@ -400,6 +416,7 @@ module vh_mem_wq (
       wq_hold <= hold_next;
       wq_restored <= restored_next;
       wq_passed <= passed_next;
+      wq_waited <= waited_next;
       if (new_valid) begin
         wq_src_llc[new_slot] <= dir_p4_wq_src_llc;
         wq_notify[new_slot]  <= dir_p4_wq_notify;

@@ -139,6 +139,9 @@ module vh_dir_dec (
   localparam [VH_PIN_OP_W-1:0] PIN_SET = 2'd1;
   localparam [VH_PIN_OP_W-1:0] PIN_CLEAR = 2'd2;
 
+  // A CleanShared that took its line back after a B error writes the LLC from its buffer
+  localparam [VH_STEP_W-1:0] STEP_RECALLED = 2'd3;
+
   wire is_req = (op_kind == VH_OPK_REQ);
   wire is_bia = (op_kind == VH_OPK_BIA);
   wire is_berr = (op_kind == VH_OPK_BERR);
@@ -486,7 +489,7 @@ module vh_dir_dec (
     if (llc_write) begin
       dec_p3_llt_op = llc_hit ? VH_AOP_UPD : VH_AOP_ALLOC;
       dec_p3_llt_dirty = llc_write_dirty;
-      if (!(is_req && (ent_p3_opcode == VH_REQ_CLEAN_SHARED))) begin
+      if (!(is_req && (ent_p3_opcode == VH_REQ_CLEAN_SHARED) && (ent_p3_step != STEP_RECALLED))) begin
         dec_p3_llc_write_valid = 1'b1;
         dec_p3_wait_write = 1'b1;
       end

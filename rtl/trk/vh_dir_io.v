@@ -76,6 +76,7 @@ module vh_dir_io (
   localparam [VH_STEP_W-1:0] STEP_LOOKUP = 2'd0;
   localparam [VH_STEP_W-1:0] STEP_COMMIT = 2'd1;
   localparam [VH_STEP_W-1:0] STEP_FINAL = 2'd2;
+  localparam [VH_STEP_W-1:0] STEP_RECALLED = 2'd3;
 
   wire [31:0] lookup_sf_sharers = sf_p3_hit ? sf_p3_sharers : 32'd0;
   wire has_owner = sf_p3_hit && ((sf_p3_state == VH_SF_U) || (sf_p3_state == VH_SF_O));
@@ -85,6 +86,10 @@ module vh_dir_io (
   wire llc_dirty = llt_p3_hit && llt_p3_dirty;
   wire op_write_no_snoop = (ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) || (ent_p3_opcode == VH_REQ_WR_NOSNP_PTL);
   wire op_atomic = (ent_p3_opcode >= VH_REQ_ATOM_ADD) && (ent_p3_opcode <= VH_REQ_ATOM_UMAX);
+
+  // The owner that a CleanShared commit left in U, as the SF still names it
+  wire clean_owner_listed = ent_p3_owner_valid && !ent_p3_owner_dirty && has_owner &&
+      (sf_p3_state == VH_SF_U) && (sf_p3_owner == ent_p3_owner);
 
   reg write_commit;
   reg atomic_source;
@@ -153,6 +158,32 @@ module vh_dir_io (
           io_p3_response_end = 1'b1;
         end else begin
           io_p3_response = 1'b1;
+        end
+      end else if (ent_p3_step == STEP_FINAL) begin
+        // The write of the owner's data failed. The owner holds the only good copy clean and
+        // may drop it silently, and the restore would yield to it, so we take the line back.
+        if (clean_owner_listed) begin
+          io_p3_snoop_valid = 1'b1;
+          io_p3_snoop_opcode = VH_SNP_UNIQUE;
+          io_p3_snoop_vector = owner_bit;
+          io_p3_arm_snoop = 1'b1;
+          io_p3_wait_snoop = 1'b1;
+          io_p3_pass = 1'b1;
+          io_p3_step = STEP_RECALLED;
+          io_p3_snoop_target = sf_p3_owner;
+        end else begin
+          io_p3_response = 1'b1;
+        end
+      end else if (ent_p3_step == STEP_RECALLED) begin
+        // Data the owner wrote since goes into the LLC, and the restore then yields to it
+        io_p3_sf_write   = !owner_lost;
+        io_p3_sf_sharers = (lookup_sf_sharers & ~target_bit) | ent_p3_keep_sharers;
+        io_p3_sf_owner   = ent_p3_owner;
+        io_p3_sf_state   = ent_p3_owner_valid ? (ent_p3_owner_dirty ? VH_SF_O : VH_SF_U) : VH_SF_S;
+        io_p3_response   = 1'b1;
+        if (data_ok && ent_p3_passed_dirty) begin
+          io_p3_llc_write = 1'b1;
+          io_p3_llc_write_dirty = 1'b1;
         end
       end else begin
         // A silent owner stays the owner

@@ -509,7 +509,9 @@ module vh_dir_req (
   assign req_p3_arm_node = op_read ? {node_high, forward_target} :
       (owner_other || (has_owner && !op_read_unique)) ? {node_high, sf_p3_owner} : VH_NODE_NONE;
 
-  assign req_p3_io = is_req && (ent_p3_step != STEP_REFETCH) && op_io;
+  // A CleanShared never refetches and takes the last step for its recall
+  assign req_p3_io = is_req && ((ent_p3_step != STEP_REFETCH) ||
+      (ent_p3_opcode == VH_REQ_CLEAN_SHARED)) && op_io;
   assign req_p3_owner_lost = owner_lost;
   assign req_p3_data_home = data_home;
   assign req_p3_data_ok = data_ok;

@@ -370,7 +370,8 @@ module vh_trk_pend (
               e_rsp_end[e]  <= dec_p3_response_end;
               e_rsp_opc[e]  <= dec_p3_response_opcode;
               e_rsp_resp[e] <= dec_p3_response_state;
-              e_rsp_err[e]  <= dec_p3_response_error;
+              // A failed memory write of the request stays reported
+              e_rsp_err[e]  <= e_wr_err[e] ? VH_ERR_DERR : dec_p3_response_error;
             end
             if (dec_p3_header_valid) begin
               e_hdr_resp[e] <= dec_p3_header_state;

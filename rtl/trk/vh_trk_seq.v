@@ -209,6 +209,7 @@ module vh_trk_seq #(
 
   localparam N = 64;
   localparam [1:0] STEP_LOOKUP = 2'd0;
+  localparam [1:0] STEP_COMMIT = 2'd1;
   localparam [1:0] STEP_FINAL = 2'd2;
   localparam [1:0] STEP_REFETCH = 2'd3;
   localparam [4:0] PARK_WAIT = 5'd31;
@@ -488,6 +489,15 @@ module vh_trk_seq #(
       .ent_p2_snoop_lost(ent_p2_snoop_lost)
   );
 
+  // CleanShareds whose owner's data took a B error in memory pass again before their Comp
+  reg [N-1:0] clean_berr;
+  always @* begin
+    for (i = 0; i < N; i = i + 1)
+    clean_berr[i] = mem_trk_wr_done_valid && mem_trk_wr_done_err && (mem_trk_wr_done_trk == i[5:0]) &&
+        e_wait_wr[i] && e_wr_mem[i] && (e_step[i] == STEP_COMMIT) &&
+        (ent_opc_flat[i*5+:5] == VH_REQ_CLEAN_SHARED);
+  end
+
   vh_trk_pend u_pend (
       .clk(clk),
       .rst_n(rst_n),
@@ -519,7 +529,7 @@ module vh_trk_seq #(
       .ent_wait_wr(e_wait_wr),
       .ent_wr_mem(e_wr_mem),
       .ent_wait_amo(e_wait_amo),
-      .ent_blocked(blocked),
+      .ent_blocked(blocked | e_need_pass | e_in_pipe),
       .upd_valid(upd_valid),
       .upd_idx(upd_idx),
       .upd_replay(upd_replay),
@@ -685,6 +695,10 @@ module vh_trk_seq #(
               !e_rd_mem[e] && lld_trk_rd_done_refetch) begin
             e_need_pass[e] <= 1'b1;
             e_step[e] <= STEP_REFETCH;
+          end
+          if (clean_berr[e]) begin
+            e_need_pass[e] <= 1'b1;
+            e_step[e] <= STEP_FINAL;
           end
           if (amo_trk_done_valid && (amo_trk_done_trk == e[5:0]) && e_wait_amo[e]) begin
             e_amo_wrote[e] <= amo_trk_done_wrote;

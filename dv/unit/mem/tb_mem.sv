@@ -66,6 +66,8 @@ module tb_mem;
   reg [6:0] dir_p4_wq_buf = 0;
   reg dir_p4_wq_notify = 0;
   reg [5:0] dir_p4_wq_trk = 0;
+  reg trk_free_valid = 0;
+  reg [5:0] trk_free_idx = 0;
   reg lld_rtn_valid = 0;
   reg [1:0] lld_rtn_dst = 0;
   reg [6:0] lld_rtn_idx = 0;
@@ -183,6 +185,8 @@ module tb_mem;
       .dir_p4_wq_buf(dir_p4_wq_buf),
       .dir_p4_wq_notify(dir_p4_wq_notify),
       .dir_p4_wq_trk(dir_p4_wq_trk),
+      .trk_free_valid(trk_free_valid),
+      .trk_free_idx(trk_free_idx),
       .dir_p4_restore_drop_valid(dir_p4_restore_drop_valid),
       .dir_p4_restore_drop_slot(dir_p4_restore_drop_slot),
       .lld_rtn_valid(lld_rtn_valid),
@@ -312,6 +316,8 @@ module tb_mem;
   rrec_t rrec[int];
   bit trk_busy[64];
   int trk_quiet[64];
+  // A tracker whose write is done frees a little later, and the failed slot waits for that
+  int free_due[int];
   bit buf_busy[64];
   reg [255:0] buf_data[64][2];
   reg [3:0] buf_psn[64][2];
@@ -690,7 +696,7 @@ module tb_mem;
         if (mem_trk_wr_done_err != (wrec[found].status == 2)) fail("write done error flag");
         wrec[found].trk = -1;
         if (!wrec[found].src_llc) buf_busy[wrec[found].buf_idx] = 0;
-        trk_busy[mem_trk_wr_done_trk] = 0;
+        free_due[mem_trk_wr_done_trk] = cyc + 1 + $urandom % 24;
       end
     end
     if (rst_n) begin
@@ -780,6 +786,19 @@ module tb_mem;
     end
   end
 
+  // Tracker frees, one per cycle
+  always @(posedge clk) begin
+    int due;
+    due = -1;
+    foreach (free_due[t]) if (due < 0 && free_due[t] <= cyc) due = t;
+    trk_free_valid <= due >= 0;
+    if (due >= 0) begin
+      trk_free_idx <= 6'(due);
+      trk_busy[due] = 0;
+      free_due.delete(due);
+    end
+  end
+
   function automatic bit take_expected(input rrec_t r);
     if (r.wid < 0 || r.dst != DST_EGR || !r.uc) return 0;
     return !(restore_cyc.exists(r.wid) && restore_cyc[r.wid] <= r.issued);
@@ -859,6 +878,7 @@ module tb_mem;
           trk_busy[t] = 0;
           buf_busy[t] = 0;
         end
+        free_due.delete();
         foreach (wrec[i]) wrec[i].trk = -1;
         for (int i = 0; i < 32; i++) slot_rec[i] = -1;
         line_reading.delete();
