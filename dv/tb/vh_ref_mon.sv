@@ -140,6 +140,7 @@ module vh_ref_mon (
     longint starved_arrive;
     int ahead;
     longint step;
+    longint recall_extra;
     bit final_sent;
     bit late;
 
@@ -317,7 +318,7 @@ module vh_ref_mon (
   function automatic longint bound_of(int idx);
     longint step;
     step = (reqs[idx].step > step_cycles()) ? reqs[idx].step : step_cycles();
-    return BOUND_ACCEPT + longint'(reqs[idx].ahead + 1) * step;
+    return BOUND_ACCEPT + longint'(reqs[idx].ahead + 1) * step + reqs[idx].recall_extra;
   endfunction
 
   // Cycles without an outbound credit belong to the mesh, not to the slice
@@ -1064,6 +1065,7 @@ module vh_ref_mon (
     req.starved_arrive = starved;
     req.ahead = 0;
     req.step = step_cycles();
+    req.recall_extra = 0;
     req.final_sent = 0;
     req.late = 0;
     req.t_lo = now;
@@ -1603,12 +1605,18 @@ module vh_ref_mon (
     endcase
   endfunction
 
+  // A CleanShared whose memory write failed takes its line back from the owner it left clean
+  function automatic bit recall_calls(int idx, logic [3:0] opc);
+    return reqs[idx].kind == K_CLEAN_SHARED && opc == VH_SNP_UNIQUE &&
+        berr_at.exists(reqs[idx].line) && berr_at[reqs[idx].line] >= reqs[idx].t_arrive;
+  endfunction
+
   // A non-forwarding snoop names its transaction only by HTID. One not seen before belongs
   // to the oldest request on the line that is still unnamed and calls for that snoop.
   function automatic int snoop_owner(line_t line, logic [3:0] opc, logic [8:0] htid);
     int idx;
     idx = find_line_htid(line, htid);
-    if (idx >= 0) return snoop_calls(reqs[idx].kind, opc) ? idx : -1;
+    if (idx >= 0) return (snoop_calls(reqs[idx].kind, opc) || recall_calls(idx, opc)) ? idx : -1;
     foreach (reqs[i])
     if (!reqs[i].closed && reqs[i].line == line && reqs[i].kind != K_MALFORMED
           && !reqs[i].htid_valid && !reqs[i].responded && snoop_calls(
@@ -1701,6 +1709,10 @@ module vh_ref_mon (
           fail($sformatf(
                "snoop opcode %0d on line %h that no outstanding request calls for", snp.opc, line));
         end else begin
+          // The recall is one more wait on an outside agent than the bound counts
+          if (recall_calls(idx, snp.opc))
+            foreach (reqs[i])
+            if (!reqs[i].closed && reqs[i].line == line) reqs[i].recall_extra += timeout_cycles();
           start_on_line(idx, snp.htid);
           reqs[idx].htid = snp.htid;
           reqs[idx].htid_valid = 1;

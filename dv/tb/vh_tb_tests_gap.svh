@@ -125,6 +125,71 @@ task t_berr_clean_shared_drop();
   env.finish();
 endtask
 
+// As above, but the owner writes its clean copy before the B error instead of dropping it.
+// The CleanShared then takes the newer line home when it recalls the owner, and later reads
+// get that line without poison.
+task t_berr_clean_shared_write();
+  line_t x = env.line_at(698, 41);
+  ldata_t d;
+  longint limit;
+  vh_tb_txn t;
+  vh_tb_txn r;
+  start();
+  env.chk.llc_holder = 1;
+  own_dirty(0, x);
+  settle();
+
+  env.mem.wr_lat_min = 1500;
+  env.mem.wr_lat_max = 1500;
+  env.mem.berr[x] = 1;
+  env.mem.berr_budget = 1;
+  t = nd[32].clean_shared(x);
+  t.expect_err = 1;
+  limit = env.now + 1000;
+  while (nd[0].state(x) != VH_ST_UC && env.now < limit) @(posedge env.vif.clk);
+  expect_that(nd[0].state(x) == VH_ST_UC, $sformatf(
+              "owner of line %h holds it %s after its SnpCleanShared, expected UC",
+              x,
+              st_name(
+                  nd[0].state(x)
+              )
+              ));
+  env.cycles(100);
+  nd[0].write_local(x);
+  d = nd[0].lines[x].data;
+  env.wait_done(t);
+  expect_that(env.mem.berr_seen == 1, "CleanShared completed before the B error of its write");
+  expect_that(t.err == VH_ERR_DERR, $sformatf(
+              "CleanShared whose memory write failed completes with err %0d, expected DERR", t.err
+              ));
+  expect_that(nd[0].state(x) == VH_ST_I, $sformatf(
+              "owner of line %h holds it %s once the CleanShared has completed, expected I",
+              x,
+              st_name(
+                  nd[0].state(x)
+              )
+              ));
+  settle();
+
+  r = nd[21].read_shared(x);
+  env.wait_done(r);
+  expect_that(r.psn == 0 && r.data == d, $sformatf(
+              "ReadShared of line %h after the recall has poison %b or data other than the owner's",
+              x,
+              r.psn
+              ));
+  settle();
+  r = nd[33].read_nosnp(addr_of(x), VH_SIZE_LINE);
+  env.wait_done(r);
+  expect_that(
+      r.psn == 0 && r.data == d, $sformatf(
+      "ReadNoSnp of line %h after the recall has poison %b or data other than the owner's", x, r.psn
+      ));
+  expect_count(VH_EV_AXI_BERR, 1, "CleanShared write with a B error");
+  restore_memory_latency();
+  env.finish();
+endtask
+
 // Two replayed restores
 // ---------------------------------------------------------------------------
 
