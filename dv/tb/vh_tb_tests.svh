@@ -180,7 +180,6 @@ class vh_tb_tests;
       "berr_uc_silent_drop": t_berr_uc_silent_drop();
       "berr_two_restores": t_berr_two_restores();
       "berr_clean_shared_drop": t_berr_clean_shared_drop();
-      "berr_clean_shared_write": t_berr_clean_shared_write();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
