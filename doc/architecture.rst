@@ -188,6 +188,17 @@ the compare never misses a write queued ahead of the op. Reads from memory need 
 term, because the write queue holds them behind the write and turns a UC grant into UD if
 the write fails.
 
+A CleanShared cannot be handled by a grant, because SnpCleanShared itself leaves the owner
+clean. When the write of the owner's data fails, the B error sends the tracker back to the
+directory for a pass at step 2 (``clean_berr`` in ``vh_trk_seq``), and its held Comp waits
+for that pass. If the SF still names the owner in U, the pass sends it SnpUnique and moves
+to step 3, which writes the SF from the answer and puts any dirty data that came home into
+the LLC. A CleanShared never refetches, so it uses step 3 for this, and ``vh_dir_req``
+leaves it to ``vh_dir_io``. The write queue holds a failed slot in the serve state while the
+tracker that waits for the write is live (``wq_waited``, cleared by the tracker's free), so
+the restore pass only runs once the SF no longer names the owner. The tracker checker
+asserts both (``a_clean_berr_pass``, ``a_restore_after_writer``).
+
 Only one restore pass is in flight at a time. P0 takes the next one from the write queue
 only after the last has passed P3 without a replay, so a single register in the tracker
 holds the line of the waiting pass. The tracker checker asserts this

@@ -469,6 +469,9 @@ Like the rows above, they have not had an independent review. The results are th
        yields, so the owner's clean copy is the only good one, and a silent drop of it
        leaves the line as the failed write left memory, without poison.
      - lost write
-     - Not fixed. The rule of C12 covers grants only, and the specification does not yet
-       say what the slice must do when the owner's copy turns clean beside a failed write.
-     - ``berr_clean_shared_drop`` (seeds 1 and 2): fail (known issues)
+     - After the B error the CleanShared sends the owner it left in U SnpUnique before its
+       Comp, and dirty data that comes home goes into the LLC. The restore pass of a failed
+       write waits until the tracker that waited for the write has freed, so it finds no
+       owner and puts the line back poisoned.
+     - message model, ``berr_clean_shared_drop`` (seeds 1 and 2, both failed before the
+       fix), ``unit_trk``, ``unit_mem``: all pass

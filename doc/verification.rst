@@ -74,10 +74,12 @@ modeled, which is why the count is checked only from below.
 
 A CleanShared that the timeout closes before its owner has answered, or before the data
 the owner promised home has come, must complete with Comp DERR. When its line got a B error
-while it ran, the monitor takes OK or DERR, because it cannot tell whose write failed. The
-write queue shows at the ports only from AW to B, so the monitor checks the UD grant to a
-core made owner beside a queued write only for writes already on AXI when the request
-arrived, and only for grants whose data did not come from memory.
+while it ran, the monitor takes OK or DERR, because it cannot tell whose write failed, and
+it takes a SnpUnique of the CleanShared as the recall of its owner. A recall raises the
+bound of every open request on the line by one timeout. The write queue shows at the ports
+only from AW to B, so the monitor checks the UD grant to a core made owner beside a queued
+write only for writes already on AXI when the request arrived, and only for grants whose
+data did not come from memory.
 
 Directed tests
 --------------
@@ -791,7 +793,10 @@ The models cover four rules that earlier runs did not:
   line (poisoned in the slice, so the model counts it as current), and a read granted UC
   takes it dirty. Otherwise the restore pass puts it back into the LLC dirty, unless the
   LLC holds the line dirty or the SF names an owner. A core made the owner while the write
-  is queued is granted UD.
+  is queued is granted UD. A cache that holds no copy can send CleanShared, whose memory
+  write of the owner's data can be the one that fails. After its B response the
+  CleanShared sends SnpUnique to the owner it left in UC, puts any dirty data that comes
+  home into the LLC and completes with DERR, and the restore runs after it.
 
 .. list-table::
    :header-rows: 1
@@ -801,16 +806,20 @@ The models cover four rules that earlier runs did not:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 3,394,168
-     - 96 s
+     - 3,871,094
+     - 619 s at a load average near 30
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
      - 42 s
      - no error
 
-The figures come from the last ``make model JOBS=2``, which passed in 182 s while the load
-average of the 8-core machine stayed between 6 and 7. Before the cut described below, the
+The pipeline figures come from the last ``make model JOBS=2``, which passed in 182 s while
+the load average of the 8-core machine stayed between 6 and 7, with 3,394,168 states of the
+message model before it had CleanShared. The message model with CleanShared was run on its
+own, built by rumur with two threads as ``make model`` builds it, at a load average near 30
+(218 s of CPU time), which is longer than the 300-second limit of ``make model``, and it
+has not yet been timed at a normal load. Before the cut described below, the
 message model had 6,479,078 states and took 566 s on its own on a loaded machine, and in
 ``make model JOBS=2`` at a load average near 30 it was stopped at the 300-second limit
 after about 4,060,000 states. The cut model has not been timed at that load.
@@ -858,11 +867,20 @@ granted UC, the B error comes back, and the restore pass finds core 1 as the own
 writes nothing. Core 1 then holds the only current copy clean and could drop it silently.
 ``berr_upgrade_owner_dirty`` checks the UD grant at the top level.
 
+With ``CLEAN_SHARED_RECALLS_OWNER`` set to false, a CleanShared whose write fails completes
+at once and leaves its owner listed, and the message model fails "memory is current when
+nothing is dirty" after 37,154 states (one thread). Core 1 reads the line, is granted UC
+and writes it. Core 0 sends CleanShared, core 1 answers SnpCleanShared with UC and sends its
+data home, and the memory write of that data fails. The CleanShared completes with DERR,
+and the restore pass finds core 1 as the owner and writes nothing, so memory is stale while
+no copy is dirty. ``berr_clean_shared_drop`` checks the recall at the top level.
+
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
-out I/O requests, atomics, CleanShared, MakeInvalid, prefetch decline, QoS classes,
-timeouts other than the back-invalidation one, missing snoop data, errors other than the
-B error of one victim write, poison and malformed input, treats snoop fan-out and the two data beats as single steps, and
+out I/O requests (a cache without the line sends CleanShared in their place), atomics,
+MakeInvalid, prefetch decline, QoS classes, timeouts other than the back-invalidation one,
+missing snoop data, errors other than the B error of one memory write, poison and
+malformed input, treats snoop fan-out and the two data beats as single steps, and
 abstracts data to a current or stale bit. Writebacks, evicts, ExclLoad and ExclStore are
 issued only while no other request is in flight, so the second of two requests is always a
 ReadShared, ReadUnique or Upgrade. A read issued after one of them still races it. The SF
@@ -879,7 +897,9 @@ timeout or its reinstall, or two requests on a line after a reinstall. With two 
 in flight after the loss, runs passed 10 million states without an error and without
 finishing. The B error is cut down in the same way. One dirty LLC victim write per run
 fails, evicted while no request is in flight and only in a run that loses no snoop, and
-from that eviction on the caches send one request at a time. Every other victim write
+from that eviction on the caches send one request at a time. The memory write of a
+CleanShared can fail in place of the victim write, and a CleanShared is sent only while
+no other request is in flight. Every other victim write
 reaches memory at once, so a write that waits for an OK B response is not modeled, nor is
 a newer victim write queued behind the failed one. The restore pass runs only while no
 tracker is active and no back-invalidation is in flight. So the model does not check two

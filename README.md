@@ -50,7 +50,7 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout of at least three ticks and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted, logging `UNCONTAINED` for the chunks it poisons | `unit_sf`, `unit_regs`, `bi_half_data_uncounted_resp`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk and a four-entry queue of error write-backs, so every bad chunk is written back, counted and logged once | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner and waits for the tracker that waited for the write, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, a CleanShared that takes its line back from the owner it left clean when the write of the owner's data fails, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores`, `berr_clean_shared_drop` |
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
@@ -70,7 +70,7 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | RTL line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,211 of 4,228), 99.1% of branches (1,686 of 1,702), 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
 | Formal proofs | 94 property rows proved, none bounded, the grant order of `vh_arb` and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model 3,394,168 states in 117 s, pipeline model 1,923,988 states in 46 s, no error, at a load average of about 5 | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Protocol models | message model with CleanShared 3,871,094 states, no error, in 619 s on its own at a load average near 30, not yet timed in `make model`; pipeline model 1,923,988 states in 46 s, no error, at a load average of about 5 | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, commit b4afb9d (before this release's RTL changes): cells, area, worst setup slack before placement | 602,988 cells (65,727 flops, 517 macros), 618,722 um2 (542,334 in macros), -230 ps with 33 of 129,747 endpoints failing, all on the ALU read request path that this release registers | 0 ps or more | `make synth` |
 | ALU read request path, unit runs | `vh_amo` +635 ps before and +1,222 ps after the registered request; the path into `vh_dbuf` from about 2,640 ps to about 1,500 ps against 2,314 ps | none stated | `make synth UNIT=vh_amo`, `UNIT=vh_dbuf` |
 | Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs`, `vh_ing` and the submodules `vh_mem_axi_addr` and `vh_lld_scrub` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); no other unit has a finished layout | every unit passes | `make pnr UNIT=<unit>` |
@@ -115,9 +115,8 @@ reported as timed out, and a mutant whose test times out is not counted as kille
 This is not release 1.0. Between the design and the release stand a full-size synthesis
 of this tree that meets 400 MHz, the layouts of every unit, the top-level test on the
 gate-level netlist, and the known weaknesses below that can lose data or break the
-protocol: the clean copy that a CleanShared leaves with the owner when its memory write
-fails, the reuse of a back-invalidation entry's HTID while a core may still answer the older
-snoop, and the beat sent twice when a timeout closes a streamed read.
+protocol: the reuse of a back-invalidation entry's HTID while a core may still answer the
+older snoop, and the beat sent twice when a timeout closes a streamed read.
 
 ## Known issues
 
@@ -147,11 +146,6 @@ detail.
   `vh_snp` is its two vectors per job (unanswered and sent, 4,608 flip-flops), which are
   written for up to three jobs and read for four in every cycle, so they cannot sit behind
   a one-read, one-write RAM.
-- A CleanShared whose owner sends dirty data home leaves that owner in UC, and the data goes
-  to memory. When the write gets a B error, the restore pass finds the owner and yields, so
-  the owner holds the only good copy as a clean line, and a silent drop of it loses the line
-  without poison (`berr_clean_shared_drop`, both seeds fail). The specification does not
-  yet say what the slice must do here.
 - A back-invalidation entry has a 2-bit generation, so an entry whose jobs keep timing out
   snoops a core again with the same HTID after four uses, while that core may still owe the
   SnpResp of the first. A late SnpResp would then count for the newer job and could take a
