@@ -818,8 +818,9 @@ The pipeline figures come from the last ``make model JOBS=2``, which passed in 1
 the load average of the 8-core machine stayed between 6 and 7, with 3,394,168 states of the
 message model before it had CleanShared. The message model with CleanShared was run on its
 own, built by rumur with two threads as ``make model`` builds it, at a load average near 30
-(218 s of CPU time), which is longer than the 300-second limit of ``make model``, and it
-has not yet been timed at a normal load. Before the cut described below, the
+(218 s of CPU time). In ``make model JOBS=2`` at a load average near 21 it was stopped at
+the 300-second limit after 3,680,000 states, and the pipeline model passed in 99 s. The
+message model with CleanShared has not been timed at a normal load. Before the cut described below, the
 message model had 6,479,078 states and took 566 s on its own on a loaded machine, and in
 ``make model JOBS=2`` at a load average near 30 it was stopped at the 300-second limit
 after about 4,060,000 states. The cut model has not been timed at that load.

@@ -70,7 +70,7 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | RTL line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,211 of 4,228), 99.1% of branches (1,686 of 1,702), 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
 | Formal proofs | 94 property rows proved, none bounded, the grant order of `vh_arb` and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model with CleanShared 3,871,094 states, no error, in 619 s on its own at a load average near 30, not yet timed in `make model`; pipeline model 1,923,988 states in 46 s, no error, at a load average of about 5 | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Protocol models | message model with CleanShared 3,871,094 states, no error, in 619 s on its own at a load average near 30; in `make model JOBS=2` at a load average near 21 it was stopped at the 300-second limit after 3,680,000 states, while the pipeline model passed (1,923,988 states in 99 s) | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, commit b4afb9d (before this release's RTL changes): cells, area, worst setup slack before placement | 602,988 cells (65,727 flops, 517 macros), 618,722 um2 (542,334 in macros), -230 ps with 33 of 129,747 endpoints failing, all on the ALU read request path that this release registers | 0 ps or more | `make synth` |
 | ALU read request path, unit runs | `vh_amo` +635 ps before and +1,222 ps after the registered request; the path into `vh_dbuf` from about 2,640 ps to about 1,500 ps against 2,314 ps | none stated | `make synth UNIT=vh_amo`, `UNIT=vh_dbuf` |
 | Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs`, `vh_ing` and the submodules `vh_mem_axi_addr` and `vh_lld_scrub` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); no other unit has a finished layout | every unit passes | `make pnr UNIT=<unit>` |
