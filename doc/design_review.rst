@@ -473,5 +473,6 @@ Like the rows above, they have not had an independent review. The results are th
        Comp, and dirty data that comes home goes into the LLC. The restore pass of a failed
        write waits until the tracker that waited for the write has freed, so it finds no
        owner and puts the line back poisoned.
-     - message model, ``berr_clean_shared_drop`` (seeds 1 and 2, both failed before the
+     - message model run on its own (``make model`` stopped it at its time limit on a
+       loaded machine), ``berr_clean_shared_drop`` (seeds 1 and 2, both failed before the
        fix), ``unit_trk``, ``unit_mem``: all pass
