@@ -311,6 +311,11 @@ module vh_home #(
   wire                               snp_sf_done_dhome;
   wire                               snp_sf_done_pdirty;
   wire [              VH_CORE_N-1:0] snp_sf_done_unanswered;
+  wire [              VH_CORE_N-1:0] snp_sf_done_owed;
+  wire                               snp_sf_late_valid;
+  wire [                VH_BI_W-1:0] snp_sf_late_bi;
+  wire [               VH_GEN_W-1:0] snp_sf_late_gen;
+  wire [              VH_CORE_W-1:0] snp_sf_late_core;
   wire [              VH_CORE_N-1:0] snp_wbpend_nz;
   wire                               snp_perf_sent;
 
@@ -910,6 +915,11 @@ module vh_home #(
       .snp_sf_done_dhome(snp_sf_done_dhome),
       .snp_sf_done_pdirty(snp_sf_done_pdirty),
       .snp_sf_done_unanswered(snp_sf_done_unanswered),
+      .snp_sf_done_owed(snp_sf_done_owed),
+      .snp_sf_late_valid(snp_sf_late_valid),
+      .snp_sf_late_bi(snp_sf_late_bi),
+      .snp_sf_late_gen(snp_sf_late_gen),
+      .snp_sf_late_core(snp_sf_late_core),
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
@@ -1016,6 +1026,11 @@ module vh_home #(
       .snp_sf_done_dhome(snp_sf_done_dhome),
       .snp_sf_done_pdirty(snp_sf_done_pdirty),
       .snp_sf_done_unanswered(snp_sf_done_unanswered),
+      .snp_sf_done_owed(snp_sf_done_owed),
+      .snp_sf_late_valid(snp_sf_late_valid),
+      .snp_sf_late_bi(snp_sf_late_bi),
+      .snp_sf_late_gen(snp_sf_late_gen),
+      .snp_sf_late_core(snp_sf_late_core),
       .snp_wbpend_nz(snp_wbpend_nz),
       .snp_ev_valid(snp_ev_valid),
       .snp_ev_class(snp_ev_class),

@@ -167,7 +167,19 @@ module vh_sf_bi_chk (
     input wire [ 2:0] sf_dbuf_close_bi,
     input wire        sf_dbuf_arm_valid,
     input wire [ 2:0] sf_dbuf_arm_bi,
-    input wire [ 1:0] sf_dbuf_arm_gen
+    input wire [ 1:0] sf_dbuf_arm_gen,
+    input wire        trk_tick,
+    input wire [ 3:0] cfg_bi_timeout,
+    input wire        snp_sf_job_ready,
+    input wire [ 1:0] sf_snp_job_gen,
+    input wire        snp_sf_done_valid,
+    input wire [ 2:0] snp_sf_done_bi,
+    input wire [31:0] snp_sf_done_unanswered,
+    input wire [31:0] snp_sf_done_owed,
+    input wire        snp_sf_late_valid,
+    input wire [ 2:0] snp_sf_late_bi,
+    input wire [ 1:0] snp_sf_late_gen,
+    input wire [ 4:0] snp_sf_late_core
 );
 
   localparam [2:0] OPK_BIA = 3'd1;
@@ -226,6 +238,51 @@ module vh_sf_bi_chk (
   ) && $past(
       bi_ins_idx
   ) == sf_dbuf_arm_bi && ent_gen[sf_dbuf_arm_bi*2+:2] == sf_dbuf_arm_gen));
+
+  // Cores that may still answer an ended job, by entry and generation, with the ticks since it
+  // ended. The generation comes from the job as the snoop engine took it.
+  wire job_take = sf_snp_job_valid && snp_sf_job_ready;
+  wire [3:0] quarantine_ticks = (cfg_bi_timeout == 4'd0) ? 4'd1 : cfg_bi_timeout;
+  reg [1:0] job_gen[8];
+  reg [31:0] owed[32];
+  reg [3:0] owed_ticks[32];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int u = 0; u < 32; u++) begin
+        owed[u] <= 32'd0;
+        owed_ticks[u] <= 4'd0;
+      end
+    end else begin
+      for (int u = 0; u < 32; u++) begin
+        bit [31:0] heard;
+        heard = (snp_sf_late_valid && {snp_sf_late_bi, snp_sf_late_gen} == u[4:0]) ?
+            32'd1 << snp_sf_late_core : 32'd0;
+        if (snp_sf_done_valid && {snp_sf_done_bi, job_gen[snp_sf_done_bi]} == u[4:0]) begin
+          owed[u] <= snp_sf_done_owed & ~heard;
+          owed_ticks[u] <= 4'd0;
+        end else if (trk_tick && owed[u] != 32'd0 && owed_ticks[u] + 4'd1 >= quarantine_ticks) begin
+          owed[u] <= 32'd0;
+        end else begin
+          owed[u] <= owed[u] & ~heard;
+          if (trk_tick && owed[u] != 32'd0) owed_ticks[u] <= owed_ticks[u] + 4'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) if (job_take) job_gen[sf_snp_job_bi] <= sf_snp_job_gen;
+
+  // A core owes only what it was sent and never answered
+  a_owed_unanswered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_sf_done_valid |-> (snp_sf_done_owed & ~snp_sf_done_unanswered) == 32'd0);
+
+  // A job never carries a generation that a core may still answer from an earlier job of the
+  // entry, so no late SnpResp can be taken as an answer to it
+  a_job_gen_unowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_take |-> owed[{sf_snp_job_bi, sf_snp_job_gen}] == 32'd0);
 
   genvar gi;
   generate
@@ -338,7 +395,19 @@ bind vh_sf_bi vh_sf_bi_chk u_vh_sf_bi_chk (
     .sf_dbuf_close_bi(sf_dbuf_close_bi),
     .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
     .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
-    .sf_dbuf_arm_gen(sf_dbuf_arm_gen)
+    .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+    .trk_tick(trk_tick),
+    .cfg_bi_timeout(cfg_bi_timeout),
+    .snp_sf_job_ready(snp_sf_job_ready),
+    .sf_snp_job_gen(sf_snp_job_gen),
+    .snp_sf_done_valid(snp_sf_done_valid),
+    .snp_sf_done_bi(snp_sf_done_bi),
+    .snp_sf_done_unanswered(snp_sf_done_unanswered),
+    .snp_sf_done_owed(snp_sf_done_owed),
+    .snp_sf_late_valid(snp_sf_late_valid),
+    .snp_sf_late_bi(snp_sf_late_bi),
+    .snp_sf_late_gen(snp_sf_late_gen),
+    .snp_sf_late_core(snp_sf_late_core)
 );
 
 `default_nettype wire

@@ -67,6 +67,11 @@ module vh_sf #(
     input  wire                  snp_sf_done_dhome,
     input  wire                  snp_sf_done_pdirty,
     input  wire [`VH_CORE_N-1:0] snp_sf_done_unanswered,
+    input  wire [`VH_CORE_N-1:0] snp_sf_done_owed,
+    input  wire                  snp_sf_late_valid,
+    input  wire [  `VH_BI_W-1:0] snp_sf_late_bi,
+    input  wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
+    input  wire [`VH_CORE_W-1:0] snp_sf_late_core,
 
     // Line buffers and LLC fills
     output wire                  sf_dbuf_arm_valid,
@@ -528,6 +533,11 @@ module vh_sf #(
       .snp_sf_done_dhome(snp_sf_done_dhome),
       .snp_sf_done_pdirty(snp_sf_done_pdirty),
       .snp_sf_done_unanswered(snp_sf_done_unanswered),
+      .snp_sf_done_owed(snp_sf_done_owed),
+      .snp_sf_late_valid(snp_sf_late_valid),
+      .snp_sf_late_bi(snp_sf_late_bi),
+      .snp_sf_late_gen(snp_sf_late_gen),
+      .snp_sf_late_core(snp_sf_late_core),
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),

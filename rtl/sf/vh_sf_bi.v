@@ -6,6 +6,7 @@
 // job, closes a line buffer still missing data, and puts the unanswered cores back into the filter
 // with a pass of its own unless another op in its set does it first. The evicted line's owner is
 // kept for that reinstall, so only a core that the filter already named can become owner again.
+// A generation whose job timed out stays out of use while a snooped core may still answer it.
 `include "vh_widths.vh"
 
 module vh_sf_bi #(
@@ -64,6 +65,11 @@ module vh_sf_bi #(
     input  wire                  snp_sf_done_dhome,
     input  wire                  snp_sf_done_pdirty,
     input  wire [`VH_CORE_N-1:0] snp_sf_done_unanswered,
+    input  wire [`VH_CORE_N-1:0] snp_sf_done_owed,
+    input  wire                  snp_sf_late_valid,
+    input  wire [  `VH_BI_W-1:0] snp_sf_late_bi,
+    input  wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
+    input  wire [`VH_CORE_W-1:0] snp_sf_late_core,
 
     // Line buffers
     output reg                   sf_dbuf_arm_valid,
@@ -119,6 +125,8 @@ module vh_sf_bi #(
   localparam [ST_W-1:0] ST_HOLD = 3'd6;
   localparam [ST_W-1:0] ST_REPASS = 3'd7;
   localparam BACKOFF_W = 7;
+  localparam GEN_N = 1 << VH_GEN_W;
+  localparam USE_N = VH_BI_N * GEN_N;
   localparam [1:0] BACKOFF_LAST = 2'd3;
 
   // Cycles a holding entry waits after its reinstall pass found no way to use
@@ -188,6 +196,58 @@ module vh_sf_bi #(
 
   assign timer_last = (cfg_bi_timeout == 4'd0) ? 4'd0 : cfg_bi_timeout - 4'd1;
 
+  // Cores that may still answer an ended use of an entry, by entry and generation. A timed-out
+  // job leaves its snooped and silent cores here. Each late answer removes its core, and the rest
+  // are dropped on the limit-th tick after the job ended. While any is left, the entry does not
+  // start a new use with that generation, because the late answer would carry the new job's htid.
+  reg  [VH_CORE_N-1:0] use_owed      [0:USE_N-1];
+  reg  [          3:0] use_age       [0:USE_N-1];
+  wire [    USE_N-1:0] use_owed_any;
+  wire [  VH_BI_N-1:0] ent_gen_owed;
+  wire [  VH_BI_N-1:0] ent_next_owed;
+
+  genvar gu;
+  generate
+    for (gu = 0; gu < USE_N; gu = gu + 1) begin : g_use
+      localparam [31:0] USE_ENT = gu / GEN_N;
+      localparam [31:0] USE_GEN = gu % GEN_N;
+
+      wire ended = snp_sf_done_valid && snp_sf_done_bi == USE_ENT[VH_BI_W-1:0] &&
+          ent_gen[USE_ENT] == USE_GEN[VH_GEN_W-1:0];
+      wire late = snp_sf_late_valid && snp_sf_late_bi == USE_ENT[VH_BI_W-1:0] &&
+          snp_sf_late_gen == USE_GEN[VH_GEN_W-1:0];
+      wire [VH_CORE_N-1:0] late_bit = late ? ({{(VH_CORE_N - 1) {1'b0}}, 1'b1} << snp_sf_late_core) :
+          {VH_CORE_N{1'b0}};
+      wire expire = trk_tick && use_owed_any[gu] && use_age[gu] >= timer_last;
+
+      assign use_owed_any[gu] = |use_owed[gu];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          use_owed[gu] <= {VH_CORE_N{1'b0}};
+          use_age[gu]  <= 4'd0;
+        end else if (ended) begin
+          use_owed[gu] <= snp_sf_done_owed & ~late_bit;
+          use_age[gu]  <= 4'd0;
+        end else if (expire) begin
+          use_owed[gu] <= {VH_CORE_N{1'b0}};
+        end else begin
+          use_owed[gu] <= use_owed[gu] & ~late_bit;
+          if (trk_tick && use_owed_any[gu]) use_age[gu] <= use_age[gu] + 4'd1;
+        end
+      end
+    end
+
+    // A free entry starts its next use with its own generation, a holding entry that gives its
+    // slot to its own victim with the one after
+    for (gu = 0; gu < VH_BI_N; gu = gu + 1) begin : g_gen_owed
+      wire [VH_GEN_W-1:0] next_gen = ent_gen[gu] + 2'd1;
+
+      assign ent_gen_owed[gu]  = use_owed_any[gu*GEN_N+ent_gen[gu]];
+      assign ent_next_owed[gu] = use_owed_any[gu*GEN_N+next_gen];
+    end
+  endgenerate
+
   genvar gi;
   generate
     for (gi = 0; gi < VH_BI_N; gi = gi + 1) begin : g_flags
@@ -222,11 +282,12 @@ module vh_sf_bi #(
   // P3 lookup, counting the insert now in P4. An entry named by a waiting pass request keeps its
   // line until the grant, and an entry with a timeout still to log keeps it until the log takes
   // it, so neither is handed out again before then.
-  reg                req_lock;
-  reg  [        2:0] req_idx;
+  reg req_lock;
+  reg [2:0] req_idx;
   wire [VH_BI_N-1:0] ins_onehot = bi_ins_valid ? (8'd1 << bi_ins_idx) : 8'd0;
   wire [VH_BI_N-1:0] req_onehot = req_lock ? (8'd1 << req_idx) : 8'd0;
-  wire [VH_BI_N-1:0] free_vec = ~ent_busy & ~ins_onehot & ~req_onehot & ~ent_ev_pend;
+  wire [VH_BI_N-1:0] free_vec = ~ent_busy & ~ins_onehot & ~req_onehot & ~ent_ev_pend &
+      ~ent_gen_owed;
 
   // The line compare is made in P2 against the entries as they will be in P3, to keep it off the
   // hit output. An entry written in that cycle is compared with the line it takes. The entry
@@ -258,7 +319,8 @@ module vh_sf_bi #(
   assign bi_look_reinstall_idx = first_of8(ent_reinstall_match);
   assign bi_look_reinstall = |(ent_reinstall_match);
   assign bi_look_reinstall_own = ent_idle[bi_look_reinstall_idx] &&
-      !req_onehot[bi_look_reinstall_idx] && !ent_ev_pend[bi_look_reinstall_idx];
+      !req_onehot[bi_look_reinstall_idx] && !ent_ev_pend[bi_look_reinstall_idx] &&
+      !ent_next_owed[bi_look_reinstall_idx];
 
   assign bi_look_reinstall_vec = ent_vec[bi_look_reinstall_idx];
   assign bi_look_reinstall_shared = ent_dhome[bi_look_reinstall_idx] ||

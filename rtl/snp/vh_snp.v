@@ -67,6 +67,13 @@ module vh_snp (
     output reg                  snp_sf_done_dhome,
     output reg                  snp_sf_done_pdirty,
     output reg [`VH_CORE_N-1:0] snp_sf_done_unanswered,
+    output reg [`VH_CORE_N-1:0] snp_sf_done_owed,
+
+    // SnpResp naming a back-invalidation entry that no running job took
+    output reg                  snp_sf_late_valid,
+    output reg [  `VH_BI_W-1:0] snp_sf_late_bi,
+    output reg [ `VH_GEN_W-1:0] snp_sf_late_gen,
+    output reg [`VH_CORE_W-1:0] snp_sf_late_core,
 
     output wire [`VH_CORE_N-1:0] snp_wbpend_nz,
 
@@ -117,6 +124,7 @@ module vh_snp (
   reg [VEC_W-1:0] trk_report_sent;
   reg [VH_CORE_W-1:0] trk_report_owner;
   reg [VEC_W-1:0] bi_report_unanswered;
+  reg [VEC_W-1:0] bi_report_sent;
 
   wire [SLOT_N-1:0] slot_sendable;
   wire [SLOT_N-1:0] slot_done;
@@ -275,6 +283,7 @@ module vh_snp (
   wire rsp_awaited = rsp_core && |(rsp_wait & rsp_bit);
   wire rsp_take = rsp_snoop && rsp_job && rsp_awaited;
   wire rsp_stray = rsp_snoop && !(rsp_job && rsp_awaited);
+  wire rsp_late = rsp_stray && rsp_is_bi && rsp_idx_ok && rsp_core;
 
   wire rsp_keep = rsp_state != VH_ST_I || rsp_wbpend;
   wire rsp_owner = rsp_state == VH_ST_UC || rsp_state == VH_ST_UD || rsp_state == VH_ST_SD;
@@ -298,6 +307,20 @@ module vh_snp (
       snp_ev_class <= VH_EV_RSP_STRAY;
       snp_ev_node  <= rsp_src;
       snp_ev_info  <= {6'd0, rsp_job, rsp_htid};
+    end
+  end
+
+  // Late answers to back-invalidations, so that the entry knows which cores still owe one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snp_sf_late_valid <= 1'b0;
+    else snp_sf_late_valid <= rsp_late;
+  end
+
+  always @(posedge clk) begin
+    if (rsp_late) begin
+      snp_sf_late_bi   <= rsp_htid[VH_BI_W-1:0];
+      snp_sf_late_gen  <= rsp_gen;
+      snp_sf_late_core <= rsp_src[VH_CORE_W-1:0];
     end
   end
 
@@ -366,6 +389,7 @@ module vh_snp (
       snp_sf_done_dhome      <= |(slot_dhome & slot_report & ~TRK_SLOTS);
       snp_sf_done_pdirty     <= |(slot_pdirty & slot_report & ~TRK_SLOTS);
       snp_sf_done_unanswered <= bi_report_unanswered;
+      snp_sf_done_owed       <= bi_report_unanswered & bi_report_sent;
     end
   end
 
@@ -379,6 +403,7 @@ module vh_snp (
     trk_report_sent = {VEC_W{1'b0}};
     trk_report_owner = {VH_CORE_W{1'b0}};
     bi_report_unanswered = {VEC_W{1'b0}};
+    bi_report_sent = {VEC_W{1'b0}};
     for (k = 0; k < SLOT_N; k = k + 1) begin
       send_vec = send_vec | (slot_unanswered[k*VEC_W+:VEC_W] & ~slot_sent[k*VEC_W+:VEC_W] &
           {VEC_W{send_onehot[k]}});
@@ -393,6 +418,7 @@ module vh_snp (
             (slot_owner[k*VH_CORE_W+:VH_CORE_W] & {VH_CORE_W{slot_report[k]}});
       end else begin
         bi_report_unanswered = bi_report_unanswered | (slot_unanswered[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
+        bi_report_sent = bi_report_sent | (slot_sent[k*VEC_W+:VEC_W] & {VEC_W{slot_report[k]}});
       end
     end
   end
@@ -434,7 +460,12 @@ module vh_snp (
       wire [VEC_W-1:0] sent_q = slot_sent[s*VEC_W+:VEC_W];
       wire [VEC_W-1:0] sent_set = picked ? send_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] answer_bit = answered ? rsp_bit : {VEC_W{1'b0}};
-      wire [VEC_W-1:0] sent_clr = rsp_keep ? {VEC_W{1'b0}} : answer_bit;
+      // An aborted back-invalidation still hears its cores until it reports, and a core heard
+      // then owes nothing
+      wire heard = IS_BI && rsp_late && rsp_slot_onehot[s] && slot_live[s] && slot_aborted[s] &&
+          slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
+      wire [VEC_W-1:0] heard_bit = heard ? rsp_bit : {VEC_W{1'b0}};
+      wire [VEC_W-1:0] sent_clr = (rsp_keep ? {VEC_W{1'b0}} : answer_bit) | heard_bit;
 
       assign slot_sendable[s] = slot_live[s] && !slot_aborted[s] && slot_to_send[s];
       assign slot_done[s] = slot_live[s] && (slot_aborted[s] || ~|unanswered_q);

@@ -74,6 +74,11 @@ module tb_sf;
   logic             snp_sf_done_dhome;
   logic             snp_sf_done_pdirty;
   logic [     31:0] snp_sf_done_unanswered;
+  logic [     31:0] snp_sf_done_owed;
+  logic             snp_sf_late_valid;
+  logic [      2:0] snp_sf_late_bi;
+  logic [      1:0] snp_sf_late_gen;
+  logic [      4:0] snp_sf_late_core;
   wire              sf_dbuf_arm_valid;
   wire  [      2:0] sf_dbuf_arm_bi;
   wire  [      1:0] sf_dbuf_arm_gen;
@@ -147,6 +152,11 @@ module tb_sf;
       .snp_sf_done_dhome(snp_sf_done_dhome),
       .snp_sf_done_pdirty(snp_sf_done_pdirty),
       .snp_sf_done_unanswered(snp_sf_done_unanswered),
+      .snp_sf_done_owed(snp_sf_done_owed),
+      .snp_sf_late_valid(snp_sf_late_valid),
+      .snp_sf_late_bi(snp_sf_late_bi),
+      .snp_sf_late_gen(snp_sf_late_gen),
+      .snp_sf_late_core(snp_sf_late_core),
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
@@ -212,6 +222,20 @@ module tb_sf;
   } bient_t;
 
   bient_t bim[$];
+
+  // Cores that still owe the SnpResp of an ended job, by entry and generation, with the ticks
+  // since the job ended. The snoop engine model sends their late answers unless told not to.
+  typedef struct {
+    int at;
+    int bi;
+    int gen;
+    int core;
+  } late_t;
+
+  bit [31:0] m_owed[VH_BI_N][4];
+  int m_owed_ticks[VH_BI_N][4];
+  late_t late_q[$];
+  bit late_answers = 1;
 
   // Lines the LLC holds dirty, as the LLC tag stage would report them
   bit llc_dirty[bit [36:0]];
@@ -416,12 +440,25 @@ module tb_sf;
     return bim[i].phase == PH_HOLD || bim[i].phase == PH_REPASS;
   endfunction
 
+  // A holding entry gives its slot to its own victim only with a generation nobody owes
+  function automatic bit bim_own_ok(int i);
+    return bim_idle(i) && m_owed[bim[i].bi][(bim[i].gen+1)%4] == 0;
+  endfunction
+
+  // Free entries whose next generation is still owed
+  function automatic int bim_blocked();
+    int n = 0;
+    for (int b = 0; b < VH_BI_N; b++)
+    if (bim_find_bi(b) < 0 && m_owed[b][dut.u_bi.ent_gen[b]] != 0) n++;
+    return n;
+  endfunction
+
   // Predicts a reinstall carried by this op; returns 1 when it happens
   function automatic bit plan_reinstall(inout op_t op, input int set);
     int ri = bim_reinstall(set);
     int vw = m_victim(set, op.pin);
     if (ri < 0 || vw < 0) return 0;
-    if (m_valid[set][vw] && sf_p3_bi_full && !bim_idle(ri)) return 0;
+    if (m_valid[set][vw] && sf_p3_bi_full && !bim_own_ok(ri)) return 0;
     op.reinstall = 1;
     op.re_bi = bim[ri].bi;
     op.way = vw;
@@ -431,7 +468,7 @@ module tb_sf;
       op.ins_vec = m_holders(set, vw);
       op.ins_state = m_state[set][vw];
       op.ins_owner = m_owner[set][vw];
-      op.re_own = bim_idle(ri);
+      op.re_own = bim_own_ok(ri);
     end
     return 1;
   endfunction
@@ -530,7 +567,8 @@ module tb_sf;
     checked++;
 
     // Buffer flags are timing-loose while entries retire
-    if (sf_p3_bi_full && all < VH_BI_N) fail($sformatf("bi_full with %0d entries", all));
+    if (sf_p3_bi_full && all + bim_blocked() < VH_BI_N)
+      fail($sformatf("bi_full with %0d entries and %0d blocked", all, bim_blocked()));
     if (!sf_p3_bi_full && live >= VH_BI_N) fail("bi_full missing");
     if (sf_p3_bi_hit && !in_bi_any) fail("bi_hit for a line not in the buffer");
     if (!sf_p3_bi_hit && in_bi_live) fail("bi_hit missing");
@@ -711,11 +749,22 @@ module tb_sf;
   // Snoop engine, line buffers and tracker side of the buffer
   task automatic drive_env();
     snp_sf_done_valid = 0;
+    snp_sf_late_valid = 0;
     dbuf_sf_done_valid = 0;
     lld_wr_done_valid = 0;
     trk_sf_p0_gnt = 0;
     snp_sf_job_ready = ($urandom_range(0, 3) != 0);
     trk_tick = (tick_period > 0) && (cyc % tick_period == 0);
+
+    // Owed cores are forgotten on the limit-th tick after their job ended
+    if (trk_tick)
+      for (int b = 0; b < VH_BI_N; b++)
+        for (int g = 0; g < 4; g++)
+          if (m_owed[b][g] != 0) begin
+            if (m_owed_ticks[b][g] + 1 >= (cfg_bi_timeout == 0 ? 1 : int'(cfg_bi_timeout)))
+              m_owed[b][g] = 0;
+            else m_owed_ticks[b][g]++;
+          end
 
     foreach (snp_q[k]) begin
       if (snp_q[k].at <= cyc) begin
@@ -725,7 +774,15 @@ module tb_sf;
         snp_sf_done_dhome = snp_q[k].dhome;
         snp_sf_done_pdirty = snp_q[k].dhome && !(i >= 0 && bim[i].clean);
         snp_sf_done_unanswered = snp_q[k].unanswered;
+        snp_sf_done_owed = snp_q[k].unanswered;
         if (i >= 0) begin
+          m_owed[bim[i].bi][bim[i].gen] = snp_q[k].unanswered;
+          m_owed_ticks[bim[i].bi][bim[i].gen] = 0;
+          if (late_answers)
+            for (int c = 0; c < 32; c++)
+            if (snp_q[k].unanswered[c])
+              late_q.push_back('{at: cyc + $urandom_range(1, 40), bi: bim[i].bi, gen: bim[i].gen,
+                               core: c});
           bim[i].dirty |= snp_sf_done_pdirty;
           bim[i].snp_done = 1;
           bim[i].dhome = snp_q[k].dhome;
@@ -734,6 +791,18 @@ module tb_sf;
           if (!snp_q[k].unanswered[bim[i].owner]) bim[i].own_state = VH_SF_S;
         end
         snp_q.delete(k);
+        break;
+      end
+    end
+
+    foreach (late_q[k]) begin
+      if (late_q[k].at <= cyc) begin
+        snp_sf_late_valid = 1;
+        snp_sf_late_bi = 3'(late_q[k].bi);
+        snp_sf_late_gen = 2'(late_q[k].gen);
+        snp_sf_late_core = 5'(late_q[k].core);
+        m_owed[late_q[k].bi][late_q[k].gen][late_q[k].core] = 1'b0;
+        late_q.delete(k);
         break;
       end
     end
@@ -988,7 +1057,7 @@ module tb_sf;
     int guard = 0;
     drain_pipe();
     while ((bim.size() > 0 || pending.size() > 0 || snp_q.size() > 0 || dbuf_q.size() > 0 ||
-            lld_q.size() > 0 || close_q.size() > 0) && guard < 3000) begin
+            lld_q.size() > 0 || close_q.size() > 0 || late_q.size() > 0) && guard < 3000) begin
       step();
       guard++;
     end
@@ -1218,6 +1287,11 @@ module tb_sf;
     snp_sf_done_dhome = 0;
     snp_sf_done_pdirty = 0;
     snp_sf_done_unanswered = 0;
+    snp_sf_done_owed = 0;
+    snp_sf_late_valid = 0;
+    snp_sf_late_bi = 0;
+    snp_sf_late_gen = 0;
+    snp_sf_late_core = 0;
     dbuf_sf_done_valid = 0;
     dbuf_sf_done_bi = 0;
     dbuf_sf_done_pdirty = 0;
@@ -1727,6 +1801,91 @@ module tb_sf;
         fail("reinstall after the pins cleared");
       expect_replay(line, 0);
       drain_all();
+    end
+    abort_delay = 25;
+
+    // The silent cores of a timed-out job may still answer it, with the htid that the entry's
+    // next use of the same generation would carry. The entry takes other generations meanwhile,
+    // and that one again only after every silent core has answered or the quarantine has run out.
+    begin
+      automatic int bi;
+      automatic int gen;
+      automatic bit [31:0] owed;
+      automatic int used;
+      late_answers = 0;
+      cfg_bi_timeout = 4'd3;
+      tick_period = 10;
+      snp_mode = MODE_TIMEOUT;
+      timeout_dhome = 0;
+      timeout_keep = 32'hffff_ffff;
+      abort_delay = 2;
+      set = 14;
+      fill_set(set);
+      force_victim(set, 1300);
+      snp_mode = MODE_ANSWER;
+      bi = bim[bim.size()-1].bi;
+      gen = bim[bim.size()-1].gen;
+      owed = bim[bim.size()-1].vec;
+      for (int n = 0; n < 400 && m_owed[bi][gen] == 0; n++) step();
+      if (m_owed[bi][gen] != owed) fail("timed-out job left no owed cores");
+      // No ticks, so the quarantine cannot run out
+      tick_period = 0;
+      drain_all();
+      ev_expect[VH_EV_BI_TIMEOUT]++;
+      check_events("timeout before the late answers");
+
+      // Answered uses take the entry with the other generations, the victim of its own reinstall
+      // among them
+      for (int k = 0; k < 4 && int'(dut.u_bi.ent_gen[bi]) != gen; k++) begin
+        force_victim(set, 1310 + k);
+        used = bim[bim.size()-1].bi;
+        if (used != bi)
+          fail($sformatf(
+               "use %0d took entry %0d generation %0d, expected entry %0d",
+               k,
+               used,
+               bim[bim.size()-1].gen,
+               bi
+               ));
+        drain_all();
+      end
+      if (int'(dut.u_bi.ent_gen[bi]) != gen) fail("entry not back at the owed generation");
+
+      // The owed generation is skipped until the last silent core has answered
+      for (int c = 0; c < 32; c++) begin
+        if (!owed[c]) continue;
+        force_victim(set, 1320 + c);
+        if (bim[bim.size()-1].bi == bi)
+          fail($sformatf("entry %0d reused with generation %0d while core %0d owes it", bi, gen, c
+               ));
+        drain_all();
+        late_q.push_back('{at: cyc + 1, bi: bi, gen: gen, core: c});
+        drain_all();
+      end
+      force_victim(set, 1360);
+      if (bim[bim.size()-1].bi != bi || bim[bim.size()-1].gen != gen)
+        fail("entry not reused after every late answer");
+      drain_all();
+
+      // With the ticks running, the quarantine runs out without any late answer
+      tick_period = 10;
+      snp_mode = MODE_TIMEOUT;
+      force_victim(set, 1370);
+      snp_mode = MODE_ANSWER;
+      bi = bim[bim.size()-1].bi;
+      gen = bim[bim.size()-1].gen;
+      drain_all();
+      ev_expect[VH_EV_BI_TIMEOUT]++;
+      check_events("timeout before the quarantine runs out");
+      repeat (4 * 10 + 5) step();
+      if (m_owed[bi][gen] != 0 || dut.u_bi.use_owed_any != 0) fail("quarantine did not run out");
+      for (int k = 0; k < 4; k++) begin
+        force_victim(set, 1380 + k);
+        if (bim[bim.size()-1].bi != bi) fail("entry skipped after its quarantine");
+        drain_all();
+      end
+      tick_period  = 0;
+      late_answers = 1;
     end
     abort_delay = 25;
 
