@@ -41,6 +41,7 @@ module vh_trk_chk #(
     input wire [ 1:0] dec_p3_sf_op,
     input wire [ 1:0] dec_p3_llt_op,
     input wire [ 3:0] sf_p3_way,
+    input wire        sf_p3_bi_hit,
     input wire [ 3:0] llt_p3_way,
     input wire [15:0] dir_p2_pin_sf,
     input wire [15:0] dir_p2_pin_llt,
@@ -285,6 +286,10 @@ module vh_trk_chk #(
       !(restore_wait && p3_valid && (p3_kind == VH_OPK_REQ) && dec_p3_write &&
         (p3_sla == restore_sla)));
 
+  // A restore writes or yields only once its line has left the back-invalidation buffer
+  a_restore_after_bi :
+  assert property (@(posedge clk) disable iff (!rst_n) (p3_restore && sf_p3_bi_hit) |-> !dec_p3_write);
+
   // One restore pass at a time. From its first entry into P1 until it passes P3 without a
   // replay only its own retry may enter, so the one held-restore register of the tracker
   // always names the pass that waits.
@@ -359,6 +364,7 @@ bind vh_trk vh_trk_chk #(
     .dec_p3_sf_op(dec_p3_sf_op),
     .dec_p3_llt_op(dec_p3_llt_op),
     .sf_p3_way(sf_p3_way),
+    .sf_p3_bi_hit(sf_p3_bi_hit),
     .llt_p3_way(llt_p3_way),
     .dir_p2_pin_sf(dir_p2_pin_sf),
     .dir_p2_pin_llt(dir_p2_pin_llt),

@@ -519,6 +519,10 @@ module vh_dir_dec (
     if (is_req || is_bia || is_berr) begin
       if (llt_p3_replay) dec_p3_replay = 1'b1;
       if (is_req && (sf_p3_replay || sf_p3_bi_hit)) dec_p3_replay = 1'b1;
+      // A restore waits while its line is in the back-invalidation buffer. An owner that the
+      // buffer holds cannot be seen in the SF, and its reinstall would then sit beside the
+      // restored dirty copy.
+      if (is_berr && sf_p3_bi_hit) dec_p3_replay = 1'b1;
       if ((dec_p3_sf_op == VH_AOP_ALLOC) && (!sf_p3_alloc_ok || (sf_p3_victim_valid && sf_p3_bi_full)))
         dec_p3_replay = 1'b1;
       if ((dec_p3_llt_op == VH_AOP_ALLOC) && !llt_p3_alloc_ok) dec_p3_replay = 1'b1;

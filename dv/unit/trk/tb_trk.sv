@@ -686,6 +686,7 @@ module tb_trk;
   int n_alloc = 0, n_free = 0, n_tmo_ev = 0, n_stray_inj = 0, n_stray_ev = 0;
   int n_loss = 0, n_bia_req = 0, n_bia_done = 0, n_berr_req = 0, n_berr_done = 0;
   int n_berr_drop = 0;
+  int n_berr_bi_wait = 0;
   int n_replay_inj = 0, n_pass = 0, n_victim_wb = 0, n_pin_checks = 0;
   int n_close_wr = 0, n_close_snp = 0;
   int lat_first = -1;
@@ -1122,7 +1123,12 @@ module tb_trk;
         bit
         expect_replay = (p4_op.kind == VH_OPK_REQ) &&
             (p4_op.sf_replay || p4_op.llt_replay || p4_op.bi_hit);
-        if (p4_op.kind == VH_OPK_BIA || p4_op.kind == VH_OPK_BERR) expect_replay = p4_op.llt_replay;
+        if (p4_op.kind == VH_OPK_BIA) expect_replay = p4_op.llt_replay;
+        // A restore waits for a back-invalidation of its line
+        if (p4_op.kind == VH_OPK_BERR) begin
+          expect_replay = p4_op.llt_replay || p4_op.bi_hit;
+          if (p4_op.bi_hit) n_berr_bi_wait++;
+        end
         if (expect_replay && dir_p4_valid) fail("replayed op wrote at P4");
         if (dir_p4_valid) begin
           if (dir_p4_sla != p4_op.sla) fail("P4 line");
@@ -1570,7 +1576,7 @@ module tb_trk;
         if (gen_on && dir_p1_kind != VH_OPK_INIT && dir_p1_kind != VH_OPK_SCRUB) begin
           o.sf_replay = chance(2);
           o.llt_replay = chance(2);
-          o.bi_hit = chance(1);
+          o.bi_hit = chance(dir_p1_kind == VH_OPK_BERR ? 20 : 1);
           o.wq_full = chance(4);
           o.wq_match = chance(10);
           o.lld_busy = chance(4);
@@ -1860,6 +1866,7 @@ module tb_trk;
              n_victim_wb, n_bia_done, n_berr_done, n_berr_drop);
     $display("closes of WrData %0d, of SnpData %0d", n_close_wr, n_close_snp);
     if (n_bia_req == 0 || n_berr_req == 0) fail("no side passes requested");
+    if (n_berr_bi_wait == 0) fail("no restore pass met its line in the back-invalidation buffer");
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);
