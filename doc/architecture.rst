@@ -179,6 +179,14 @@ failed data would otherwise overwrite the newer line or sit dirty beside the own
 copy. In P4 the pass then tells the write queue to free the slot
 (``dir_p4_restore_drop_valid``) in place of the data-array read that would end it.
 
+A restore pass also replays while its line is in the back-invalidation buffer, on the same
+``sf_p3_bi_hit`` that replays a request. The entry may hold the line's only owner, which the
+SF lookup cannot see, and a silent owner goes back into the SF only with the entry's
+reinstall. If the pass wrote first, the reinstall would find the LLC dirty and list the
+owner as a sharer beside its own UD copy. The pass retries every 7 cycles until the entry
+has finished, and the tracker checker asserts that no restore decides while the line is in
+the buffer (``a_restore_after_bi``).
+
 Because the restore yields to an owner, an owner made while the write is queued must hold
 the line dirty. The write queue compares the line of the op in P2 with every slot that is
 not free and registers the result for P3 (``mem_p3_wq_match``). While it is set, an Upgrade
@@ -231,6 +239,21 @@ out again before the grant, because the request carries the entry's line. For th
 reason a holding entry is not locked for its own pass while an op in P3 or P4 takes its
 reinstall. P3 decides on the own slot a cycle before P4 inserts the victim, and a lock taken
 in between would see the entry's line change under it.
+
+A core may answer after the timeout has ended its job, and its SnpResp then carries the
+htid of that job. With a 2-bit generation the entry's fourth job after it has the same
+htid, so the buffer keeps, per entry and generation, the cores that were sent a snoop and
+had not answered when the job ended (``use_owed``). The snoop engine reports them with the
+job (``snp_sf_done_owed``) and reports every SnpResp that names an entry but is not taken
+(``snp_sf_late_valid``), which clears its core. An aborted job that hears a core before it
+reports leaves that core out. Whatever is left is dropped on the B-th tick after the job
+ended. An entry is not handed out while the generation of its next job has an owed core,
+and a holding entry gives its own slot to a victim only under the same condition. The
+entry's other generations stay usable, so a silent core costs one generation of one entry
+for a while, and a storm of silent cores does not empty the buffer. The SF checker keeps
+its own copy of the owed cores, taken from the job and report ports, and asserts that no
+job starts with an owed generation (``a_job_gen_unowed``). The store is 32 vectors of 32
+bits with a 4-bit tick count each.
 
 The state a reinstall writes depends on where the current data is and on who the evicted
 line named as owner. If a snoopee promised data home or sent dirty data, or the LLC holds

@@ -269,9 +269,10 @@ Release fixes
 -------------
 
 These rules came from the faults left on the known-issues list when the slice first ran
-every feature. Each row was covered by a test that failed on the design before the fix.
-Like the rows above, they have not had an independent review. The results are those of
-``make test`` in the last CI run.
+every feature, except C22 and C23, which were found by reading the design. Each row was
+covered by a test that failed on the design before the fix. Like the rows above, they have
+not had an independent review. The results are those of ``make test`` in the last CI run,
+where a row does not say otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -472,3 +473,35 @@ Like the rows above, they have not had an independent review. The results are th
      - Not fixed. The rule of C12 covers grants only, and the specification does not yet
        say what the slice must do when the owner's copy turns clean beside a failed write.
      - ``berr_clean_shared_drop`` (seeds 1 and 2): fail (known issues)
+   * - C22
+     - Core 0 answers the back-invalidation of line A only after its job timed out. The
+       entry has meanwhile freed three times, and its fourth job snoops core 0 about line
+       D with the same 2-bit generation. The late SnpResp carries that job's htid, so it is
+       taken as core 0's answer for D, and the SF drops core 0 while it still holds D. When
+       core 0 holds D dirty, its SnpData for D then arrives as a stray and is lost.
+     - lost write, two writers
+     - When the timeout ends a job, every core that was sent its snoop and has not answered
+       owes a SnpResp of that generation. The entry starts no job with that generation
+       until each of them has answered or the limit has run out once more after the job
+       ended, and takes its other generations meanwhile. The SF checker asserts that no job
+       starts with an owed generation (``a_job_gen_unowed``).
+     - ``bi_late_answer_reuse``, ``unit_sf`` (an owed generation skipped, taken again after
+       the late answers, and after its quarantine): pass in a run of the back-invalidation
+       and B-error tests outside CI. ``bi_storm_reset_timeout`` now misses its completion
+       bound (known issue)
+   * - C23
+     - The only sharer of a line whose victim write later fails upgrades to UD and writes
+       the line. The SF evicts the line and the core does not answer the
+       back-invalidation. The B error comes meanwhile, and the restore pass finds no SF
+       owner and no LLC copy, so it writes the failed line dirty into the LLC. The timeout
+       then reinstalls the core as a sharer only, beside the dirty LLC copy, while it holds
+       UD, and a read from another core gets the failed line from the LLC.
+     - stale data, two dirty copies
+     - The restore pass replays while its line is in the back-invalidation buffer and
+       checks the line once the entry has finished. An owner that answers with data puts
+       the line into the LLC dirty, and a silent one goes back into the SF as owner, so the
+       pass yields to either, and a line that only sharers held is still put back. The
+       tracker checker asserts that no restore decides while its line is in the buffer
+       (``a_restore_after_bi``).
+     - ``berr_restore_bi_owner``, ``unit_trk`` (restore passes that meet their line in the
+       buffer): pass in a run of the back-invalidation and B-error tests outside CI

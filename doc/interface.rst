@@ -856,6 +856,21 @@ no way of the set (every way pinned, for example) and reinstalls nothing, the en
 before it asks for the next pass: 16 cycles after the first such pass, 32 after the
 second, 64 after the third and 128 after every later one.
 
+A core that answers a back-invalidation after its job has timed out sends a SnpResp with
+the htid of that job, and the SnpResp is a stray. The generation has two bits, so the
+entry's fourth job after that one carries the same htid again, and such a job must never
+take the late SnpResp as an answer about its own line. When the timeout ends a job, each
+core that was sent its SnpCleanInvalid and has not answered therefore owes a SnpResp of
+that generation. The entry does not start a job with that generation until each of these
+cores has answered, or until the B-th tick after the job ended. Meanwhile it takes new
+lines with its other generations, and a victim that would need the owed generation goes to
+another entry. The timeout comes at least (B - 1) x D + 1 cycles after the job start and
+the B-th tick after it B x D cycles later, so a late SnpResp that arrives within
+(2 x B - 1) x D cycles of the job start is never taken as an answer. One that comes later
+is taken only if the entry has since started a job of the same generation that waits for
+the same core. For example, with B = 6 and D = 512 the window is 5,632 cycles, and with
+B = 3 and D = 64 it is 320 cycles.
+
 Malformed and unexpected input
 ------------------------------
 
@@ -1118,6 +1133,15 @@ owner (U or O in the SF) counts in the same way, an Upgrade of a sharer for exam
 pass that would put the line back checks the line when it reaches the directory, and when
 the LLC holds it dirty or the SF names an owner, the pass writes nothing and the
 write-queue slot is freed.
+
+While the line is in the back-invalidation buffer, the SF cannot show its owner, so the
+pass waits until the entry has finished and checks the line then. By that time the entry
+has put any dirty data into the LLC, or put its silent cores back into the SF, the silent
+owner as owner. For example, when the SF evicts a line whose owner got UD by an Upgrade
+while the victim write was queued, and the owner never answers the back-invalidation, the
+pass yields to the reinstalled owner. Had it written before the reinstall, the LLC would
+hold the failed line dirty beside the owner's UD copy, and the reinstall would have listed
+the owner as a sharer only. No other restore pass runs while this one waits.
 
 A core made the owner of the line while its write is in the write queue must therefore
 hold it dirty. From the cycle a write enters the write queue until its slot is freed (by

@@ -429,6 +429,16 @@ Error, robustness and target tests
      - Misses that keep evicting lines of one full SF set whose holders are silent or slow,
        at the smallest ``BI_TIMEOUT`` and at its reset value. Every read completes, the set
        settles once the cores answer again, and no tracker stays busy
+   * - ``bi_late_answer_reuse``
+     - A core answers a back-invalidation after its job timed out, while the entry's
+       fourth later job waits for the same core about another line. The late SnpResp is
+       counted ``RSP_STRAY``, the later job does not carry its htid, and the core stays
+       listed for the other line
+   * - ``berr_restore_bi_owner``
+     - A failed victim write whose line has meanwhile been upgraded to UD and then evicted
+       from the SF, with the owner silent on the back-invalidation. The restore pass waits
+       for the entry and yields to the reinstalled owner, and the LLC never holds the line
+       dirty beside it
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
@@ -501,8 +511,9 @@ built and run by ``make test``.
        state it writes with and without dirty data home or in the LLC, a silent owner above
        a silent sharer kept as owner, its backoff with every way pinned, the close of a
        line buffer missing data, data taken home without a counted SnpResp (whole, and half
-       with the close logged ``UNCONTAINED``), clean data sent home, ECC correction and
-       recovery
+       with the close logged ``UNCONTAINED``), clean data sent home, a generation kept out of
+       use until the silent cores of its timed-out job have answered or its quarantine has
+       run out, ECC correction and recovery
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC, the dirty compare for an SF reinstall
    * - ``unit_lld``
@@ -949,6 +960,15 @@ counterexample shown. The rules are in the specification.
      - A read is granted UC from the failed write just before the restore puts the line
        into the LLC dirty
      - ``axi_berr_restore_replay``
+   * - A B-error restore pass waits while its line is in the back-invalidation buffer
+     - The restore writes the failed line dirty into the LLC while a silent UD owner sits
+       in the buffer, and the reinstall then lists that owner as a sharer
+     - ``berr_restore_bi_owner``, ``unit_trk``
+   * - A back-invalidation entry does not start a job with a generation that a silent core
+       of an earlier job may still answer
+     - A late SnpResp is taken as the answer of the entry's fourth later job, and the SF
+       drops a core that still holds that job's line
+     - ``bi_late_answer_reuse``, ``unit_sf``
    * - A reinstall names as owner only the evicted line's owner, when it did not answer
      - A silent SC core is made owner beside the silent SD owner, and the SF no longer
        names the dirty copy (message model)

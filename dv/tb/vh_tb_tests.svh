@@ -180,6 +180,8 @@ class vh_tb_tests;
       "berr_uc_silent_drop": t_berr_uc_silent_drop();
       "berr_two_restores": t_berr_two_restores();
       "berr_clean_shared_drop": t_berr_clean_shared_drop();
+      "bi_late_answer_reuse": t_bi_late_answer_reuse();
+      "berr_restore_bi_owner": t_berr_restore_bi_owner();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask

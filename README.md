@@ -48,9 +48,9 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes with register floors that keep every class served, grants used in the order they left, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `qos_aging_zero_load`, `prefetch`, `malformed_mix` (reclaim count), `make formal` (grant order) |
 | 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned (a silent owner's data counted as lost, and a CleanShared left with the owner's data unwritten answered DERR), and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `fill_closed_by_timeout`, `snp_data_timeout_owner`, `snoop_timeout_owner`, `snoop_timeout_sharer`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout of at least three ticks and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted, logging `UNCONTAINED` for the chunks it poisons | `unit_sf`, `unit_regs`, `bi_half_data_uncounted_resp`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
+| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout of at least three ticks and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted, logging `UNCONTAINED` for the chunks it poisons. The generation of a timed-out job stays out of use until its silent cores have answered or its quarantine has run out | `unit_sf`, `unit_regs`, `bi_half_data_uncounted_resp`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `random_sets4`, `bi_storm_min_timeout`, `bi_late_answer_reuse` (`bi_storm_reset_timeout` misses its completion bound, see known issues) |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk and a four-entry queue of error write-backs, so every bad chunk is written back, counted and logged once | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that waits while its line is being back-invalidated and yields to a newer write or owner, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores`, `berr_restore_bi_owner` |
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
@@ -66,7 +66,7 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle; 0.471 with the scrubber at its fastest interval, whose walk of the slice then ends after 70,654 cycles (bound 249,856) | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, the reclaimed grants counted as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request against the bound of the specification | longest 15,604 cycles (`bi_storm_reset_timeout`, bound 31,500); least margin 8 cycles, 1,165 against a bound of 1,173 (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
+| Completion of every accepted request against the bound of the specification | longest 15,604 cycles (`bi_storm_reset_timeout`, bound 31,500, before generations of timed-out back-invalidations were kept out of use, which takes it to 34,478 cycles); least margin 8 cycles, 1,165 against a bound of 1,173 (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
 | RTL line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,211 of 4,228), 99.1% of branches (1,686 of 1,702), 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
 | Formal proofs | 94 property rows proved, none bounded, the grant order of `vh_arb` and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
@@ -116,8 +116,7 @@ This is not release 1.0. Between the design and the release stand a full-size sy
 of this tree that meets 400 MHz, the layouts of every unit, the top-level test on the
 gate-level netlist, and the known weaknesses below that can lose data or break the
 protocol: the clean copy that a CleanShared leaves with the owner when its memory write
-fails, the reuse of a back-invalidation entry's HTID while a core may still answer the older
-snoop, and the beat sent twice when a timeout closes a streamed read.
+fails, and the beat sent twice when a timeout closes a streamed read.
 
 ## Known issues
 
@@ -152,22 +151,24 @@ detail.
   the owner holds the only good copy as a clean line, and a silent drop of it loses the line
   without poison (`berr_clean_shared_drop`, both seeds fail). The specification does not
   yet say what the slice must do here.
-- A back-invalidation entry has a 2-bit generation, so an entry whose jobs keep timing out
-  snoops a core again with the same HTID after four uses, while that core may still owe the
-  SnpResp of the first. A late SnpResp would then count for the newer job and could take a
-  core that still holds the line out of the SF. The reference monitor accepts the reuse, and
-  no test sends a late SnpResp onto a reused HTID.
-- A B-error restore pass does not check the back-invalidation buffer, so it can fill the
-  LLC while its line is being back-invalidated. If that snoop is lost as well, the reinstall
-  lists a UD core as a sharer beside the dirty LLC line. This was found by reading the RTL
-  and is not tested.
+- A back-invalidation entry keeps the generation of a timed-out job out of use only until
+  the B-th tick after the job ended. A SnpResp that comes later than (2 x B - 1) x D cycles
+  after the job start can still count for a newer job of the same generation that waits for
+  the same core, and take a core that still holds that job's line out of the SF. The entry
+  also withholds the generation from jobs that do not snoop the owing core, which costs
+  entries in a storm of silent cores.
+- A B-error restore pass whose line is in the back-invalidation buffer retries every 7
+  cycles until the entry has finished, which can take two `BI_TIMEOUT` runs, and no other
+  restore pass runs meanwhile.
 - A full SF set whose back-invalidations keep timing out cycles its lines through the
   back-invalidation buffer, because each reinstall evicts another line, and requests to the
   set replay without bound. A write of less than 3 to `BI_TIMEOUT` stores 3, and the
   specification states when no such storm starts (every SnpResp within (B - 1) x D cycles),
   but a short `tick_div` or a core that never answers can still start one, and the
   completion bound does not cover that set. `bi_storm_min_timeout` and
-  `bi_storm_reset_timeout` drive such storms and pass.
+  `bi_storm_reset_timeout` drive such storms. The first passes. In the second the longest read
+  takes 34,478 cycles against its bound of 31,500 since generations of timed-out jobs are
+  kept out of use (15,604 before), and the test is listed as a known failure.
 - When the tracker timeout closes a memory read while its beats stream out, the slice
   still sends the whole zero CompData of the close, so the requester gets beat 0 twice, or
   a third beat after both (`axi_late_detached`, `axi_late_rresp`). The specification says
