@@ -45,16 +45,23 @@ rtl/sf/vh_sf_bi.v
 rtl/sf/vh_sf_row.v
 rtl/sf/vh_sf_pipe.v
 rtl/sf/vh_sf_way.v
+rtl/snp/vh_snp_jobs.v
+rtl/snp/vh_snp_send.v
+rtl/snp/vh_snp_rsp.v
+rtl/snp/vh_snp_report.v
 rtl/snp/vh_snp.v
 rtl/trk/vh_dir_io.v
 rtl/trk/vh_dir_req.v
 rtl/trk/vh_dir_dec.v
+rtl/trk/vh_dir_stage.v
 rtl/trk/vh_trk.v
 rtl/trk/vh_trk_cam.v
 rtl/trk/vh_trk_p0.v
 rtl/trk/vh_trk_timer.v
 rtl/trk/vh_trk_wait.v
-rtl/trk/vh_trk_field.v
+rtl/trk/vh_trk_address.v
+rtl/trk/vh_trk_request.v
+rtl/trk/vh_trk_result.v
 rtl/trk/vh_trk_seq.v
 rtl/trk/vh_trk_pend.v
 rtl/trk/vh_trk_send.v
