@@ -487,8 +487,10 @@ where a row does not say otherwise.
        starts with an owed generation (``a_job_gen_unowed``).
      - ``bi_late_answer_reuse``, ``unit_sf`` (an owed generation skipped, taken again after
        the late answers, and after its quarantine): pass in a run of the back-invalidation
-       and B-error tests outside CI. ``bi_storm_reset_timeout`` now misses its completion
-       bound (known issue)
+       and B-error tests outside CI, made before the snoop engine was split into modules.
+       After the split ``unit_sf`` and ``unit_snp`` pass, and the top-level tests have not
+       been run again. ``bi_storm_reset_timeout`` now misses its completion bound (known
+       issue)
    * - C23
      - The only sharer of a line whose victim write later fails upgrades to UD and writes
        the line. The SF evicts the line and the core does not answer the
@@ -504,4 +506,5 @@ where a row does not say otherwise.
        tracker checker asserts that no restore decides while its line is in the buffer
        (``a_restore_after_bi``).
      - ``berr_restore_bi_owner``, ``unit_trk`` (restore passes that meet their line in the
-       buffer): pass in a run of the back-invalidation and B-error tests outside CI
+       buffer): pass in a run of the back-invalidation and B-error tests outside CI, made
+       before the tracker and the snoop engine were split into modules
