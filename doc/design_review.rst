@@ -507,4 +507,5 @@ where a row does not say otherwise.
        (``a_restore_after_bi``).
      - ``berr_restore_bi_owner``, ``unit_trk`` (restore passes that meet their line in the
        buffer): pass in a run of the back-invalidation and B-error tests outside CI, made
-       before the tracker and the snoop engine were split into modules
+       before the tracker and the snoop engine were split into modules. After the splits
+       ``unit_trk`` passes, and the top-level tests have not been run again
