@@ -67,6 +67,13 @@ module vh_snp (
     output wire                  snp_sf_done_dhome,
     output wire                  snp_sf_done_pdirty,
     output wire [`VH_CORE_N-1:0] snp_sf_done_unanswered,
+    output wire [`VH_CORE_N-1:0] snp_sf_done_owed,
+
+    // SnpResp naming a back-invalidation entry that no running job took
+    output wire                  snp_sf_late_valid,
+    output wire [  `VH_BI_W-1:0] snp_sf_late_bi,
+    output wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
+    output wire [`VH_CORE_W-1:0] snp_sf_late_core,
 
     output wire [`VH_CORE_N-1:0] snp_wbpend_nz,
 
@@ -104,6 +111,7 @@ module vh_snp (
   wire trk_report_dhome;
   wire trk_report_pdirty;
   wire [VEC_W-1:0] bi_report_unanswered;
+  wire [VEC_W-1:0] bi_report_sent;
   wire bi_report_dhome;
   wire bi_report_pdirty;
 
@@ -156,6 +164,7 @@ module vh_snp (
 
   // SnpResp collection
   wire rsp_take;
+  wire rsp_late;
   wire [SLOT_W-1:0] rsp_slot;
   wire [VH_GEN_W-1:0] rsp_gen;
   wire [VEC_W-1:0] rsp_bit;
@@ -175,6 +184,7 @@ module vh_snp (
       .rsp_wait               (rsp_wait),
       .rsp_slot_match         (rsp_slot_match),
       .rsp_take               (rsp_take),
+      .rsp_late               (rsp_late),
       .rsp_slot               (rsp_slot),
       .rsp_gen                (rsp_gen),
       .rsp_bit                (rsp_bit),
@@ -188,6 +198,10 @@ module vh_snp (
       .dir_p4_wbpend_dec_valid(dir_p4_wbpend_dec_valid),
       .dir_p4_wbpend_dec_node (dir_p4_wbpend_dec_node),
       .snp_wbpend_nz          (snp_wbpend_nz),
+      .snp_sf_late_valid      (snp_sf_late_valid),
+      .snp_sf_late_bi         (snp_sf_late_bi),
+      .snp_sf_late_gen        (snp_sf_late_gen),
+      .snp_sf_late_core       (snp_sf_late_core),
       .snp_ev_valid           (snp_ev_valid),
       .snp_ev_class           (snp_ev_class),
       .snp_ev_addr            (snp_ev_addr),
@@ -215,6 +229,7 @@ module vh_snp (
       .trk_report_dhome        (trk_report_dhome),
       .trk_report_pdirty       (trk_report_pdirty),
       .bi_report_unanswered    (bi_report_unanswered),
+      .bi_report_sent          (bi_report_sent),
       .bi_report_dhome         (bi_report_dhome),
       .bi_report_pdirty        (bi_report_pdirty),
       .snp_trk_done_valid      (snp_trk_done_valid),
@@ -231,7 +246,8 @@ module vh_snp (
       .snp_sf_done_bi          (snp_sf_done_bi),
       .snp_sf_done_dhome       (snp_sf_done_dhome),
       .snp_sf_done_pdirty      (snp_sf_done_pdirty),
-      .snp_sf_done_unanswered  (snp_sf_done_unanswered)
+      .snp_sf_done_unanswered  (snp_sf_done_unanswered),
+      .snp_sf_done_owed        (snp_sf_done_owed)
   );
 
   // Job table banks. We split the tracker slots in two only to keep each bank small enough
@@ -282,6 +298,7 @@ module vh_snp (
       .rsp_select             (rsp_slot_onehot[0+:HALF_N]),
       .rsp_gen                (rsp_gen),
       .rsp_take               (rsp_take),
+      .rsp_late               (rsp_late),
       .rsp_bit                (rsp_bit),
       .rsp_core               (rsp_core),
       .rsp_keep               (rsp_keep),
@@ -323,6 +340,7 @@ module vh_snp (
       .rsp_select             (rsp_slot_onehot[HALF_N+:HALF_N]),
       .rsp_gen                (rsp_gen),
       .rsp_take               (rsp_take),
+      .rsp_late               (rsp_late),
       .rsp_bit                (rsp_bit),
       .rsp_core               (rsp_core),
       .rsp_keep               (rsp_keep),
@@ -365,6 +383,7 @@ module vh_snp (
       .rsp_select             (rsp_slot_onehot[VH_TRK_N+:VH_BI_N]),
       .rsp_gen                (rsp_gen),
       .rsp_take               (rsp_take),
+      .rsp_late               (rsp_late),
       .rsp_bit                (rsp_bit),
       .rsp_core               (rsp_core),
       .rsp_keep               (rsp_keep),
@@ -379,7 +398,7 @@ module vh_snp (
       .jobs_live              (bi_live),
       .jobs_done              (slot_done[VH_TRK_N+:VH_BI_N]),
       .jobs_report_unanswered (bi_report_unanswered),
-      .jobs_report_sent       (),
+      .jobs_report_sent       (bi_report_sent),
       .jobs_report_owner      (),
       .jobs_report_owner_valid(),
       .jobs_report_owner_dirty(),

@@ -28,6 +28,7 @@ module vh_snp_jobs #(
     input  wire [         N-1:0] rsp_select,
     input  wire [ `VH_GEN_W-1:0] rsp_gen,
     input  wire                  rsp_take,
+    input  wire                  rsp_late,
     input  wire [`VH_CORE_N-1:0] rsp_bit,
     input  wire [`VH_CORE_W-1:0] rsp_core,
     input  wire                  rsp_keep,
@@ -117,7 +118,12 @@ module vh_snp_jobs #(
       wire [VEC_W-1:0] sent_q = slot_sent[s*VEC_W+:VEC_W];
       wire [VEC_W-1:0] sent_set = picked ? send_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] answer_bit = answered ? rsp_bit : {VEC_W{1'b0}};
-      wire [VEC_W-1:0] sent_clr = rsp_keep ? {VEC_W{1'b0}} : answer_bit;
+      // An aborted job still hears its cores until it reports, and a core heard then owes
+      // nothing
+      wire heard = rsp_late && rsp_select[s] && slot_live[s] && slot_aborted[s] &&
+          slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
+      wire [VEC_W-1:0] heard_bit = heard ? rsp_bit : {VEC_W{1'b0}};
+      wire [VEC_W-1:0] sent_clr = (rsp_keep ? {VEC_W{1'b0}} : answer_bit) | heard_bit;
 
       assign jobs_sendable[s] = slot_live[s] && !slot_aborted[s] && slot_to_send[s];
       assign jobs_done[s] = slot_live[s] && (slot_aborted[s] || ~|unanswered_q);

@@ -19,6 +19,7 @@ module vh_snp_report (
     input  wire                          trk_report_dhome,
     input  wire                          trk_report_pdirty,
     input  wire [        `VH_CORE_N-1:0] bi_report_unanswered,
+    input  wire [        `VH_CORE_N-1:0] bi_report_sent,
     input  wire                          bi_report_dhome,
     input  wire                          bi_report_pdirty,
 
@@ -39,7 +40,8 @@ module vh_snp_report (
     output reg [  `VH_BI_W-1:0] snp_sf_done_bi,
     output reg                  snp_sf_done_dhome,
     output reg                  snp_sf_done_pdirty,
-    output reg [`VH_CORE_N-1:0] snp_sf_done_unanswered
+    output reg [`VH_CORE_N-1:0] snp_sf_done_unanswered,
+    output reg [`VH_CORE_N-1:0] snp_sf_done_owed
 );
 
   `include "vh_params.vh"
@@ -110,6 +112,7 @@ module vh_snp_report (
       snp_sf_done_dhome      <= bi_report_dhome;
       snp_sf_done_pdirty     <= bi_report_pdirty;
       snp_sf_done_unanswered <= bi_report_unanswered;
+      snp_sf_done_owed       <= bi_report_unanswered & bi_report_sent;
     end
   end
 

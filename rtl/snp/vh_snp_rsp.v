@@ -14,6 +14,7 @@ module vh_snp_rsp (
     input  wire [`VH_CORE_N-1:0] rsp_wait,
     input  wire                  rsp_slot_match,
     output wire                  rsp_take,
+    output wire                  rsp_late,
     output wire [   `VH_TRK_W:0] rsp_slot,
     output wire [ `VH_GEN_W-1:0] rsp_gen,
     output wire [`VH_CORE_N-1:0] rsp_bit,
@@ -29,6 +30,12 @@ module vh_snp_rsp (
     input  wire                  dir_p4_wbpend_dec_valid,
     input  wire [`VH_CORE_W-1:0] dir_p4_wbpend_dec_node,
     output wire [`VH_CORE_N-1:0] snp_wbpend_nz,
+
+    // SnpResp naming a back-invalidation entry that no running job took
+    output reg                  snp_sf_late_valid,
+    output reg [  `VH_BI_W-1:0] snp_sf_late_bi,
+    output reg [ `VH_GEN_W-1:0] snp_sf_late_gen,
+    output reg [`VH_CORE_W-1:0] snp_sf_late_core,
 
     // RAS event port
     output reg                      snp_ev_valid,
@@ -70,6 +77,21 @@ module vh_snp_rsp (
   wire rsp_awaited = rsp_from_core && |(rsp_wait & rsp_bit);
   assign rsp_take = rsp_snoop && rsp_job && rsp_awaited;
   wire rsp_stray = rsp_snoop && !(rsp_job && rsp_awaited);
+  assign rsp_late = rsp_stray && rsp_is_bi && rsp_idx_ok && rsp_from_core;
+
+  // Late answers to back-invalidations, so that the entry knows which cores still owe one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snp_sf_late_valid <= 1'b0;
+    else snp_sf_late_valid <= rsp_late;
+  end
+
+  always @(posedge clk) begin
+    if (rsp_late) begin
+      snp_sf_late_bi   <= rsp_htid[VH_BI_W-1:0];
+      snp_sf_late_gen  <= rsp_gen;
+      snp_sf_late_core <= rsp_core;
+    end
+  end
 
   assign rsp_keep = rsp_state != VH_ST_I || rsp_wbpend;
   assign rsp_owner = rsp_state == VH_ST_UC || rsp_state == VH_ST_UD || rsp_state == VH_ST_SD;
