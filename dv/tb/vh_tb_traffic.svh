@@ -20,6 +20,10 @@ class vh_tb_traffic;
   // I/O mix: read, write, atomic
   int w_io[3];
   int pf_pct;
+  int excl_load_pct;
+  int excl_store_pct;
+  // Share of I/O writes and atomics sent to lines that cores cache
+  int cached_pct;
   int issued;
 
   function new(vh_tb_env env);
@@ -28,6 +32,9 @@ class vh_tb_traffic;
     w_core = '{40, 25, 20, 6, 6, 3};
     w_io = '{50, 30, 20};
     pf_pct = 30;
+    excl_load_pct = 10;
+    excl_store_pct = 15;
+    cached_pct = 0;
     n_streams = 4;
     for (int n = 0; n < VH_RQ_N; n++) rate_pct[n] = 10;
   endfunction
@@ -101,13 +108,13 @@ class vh_tb_traffic;
   function void data_op(vh_tb_node nd, line_t line);
     vh_tb_txn t;
     bit [2:0] st;
-    if (nd.busy(line)) return;
+    if (nd.busy(line) || locked.exists(line)) return;
     st = nd.state(line);
     if (is_unique(st)) begin
       if (env.rng.chance(60)) nd.write_local(line);
       else if (env.rng.chance(25)) void'(nd.evict_line(line, env.rng.range(1, 2)));
     end else if (st != VH_ST_I) begin
-      if (env.rng.chance(15)) begin
+      if (env.rng.chance(excl_store_pct)) begin
         t = nd.request(VH_REQ_EXCL_STORE, addr_of(line), VH_SIZE_LINE);
         t.write_after = 1;
       end else if (env.rng.chance(60)) begin
@@ -115,7 +122,7 @@ class vh_tb_traffic;
         t.write_after = 1;
       end else if (env.rng.chance(40)) void'(nd.evict_line(line, env.rng.range(1, 2)));
       else return;
-    end else if (env.rng.chance(10)) begin
+    end else if (env.rng.chance(excl_load_pct)) begin
       void'(nd.request(VH_REQ_EXCL_LOAD, addr_of(line), VH_SIZE_LINE));
     end else if (env.rng.chance(50)) begin
       t = nd.read_shared(line);
@@ -183,8 +190,26 @@ class vh_tb_traffic;
   endfunction
 
   function bit take_iob(output line_t line);
+    if (cached_pct > 0 && env.rng.chance(cached_pct)) return take_cached(line);
     line = iob[env.rng.range(0, iob.size()-1)];
     if (locked.exists(line)) return 0;
+    locked[line] = 1;
+    env.chk.home_begin(line);
+    return 1;
+  endfunction
+
+  // A cached line is taken only while no core has a request or writeback of it in flight,
+  // and cores then leave it unwritten until the home write closes. A store that lands
+  // between the write and its proof would otherwise be judged against the wrong version.
+  // Code lines are left out, because they stay read-only for the read-error tests.
+  function bit take_cached(output line_t line);
+    if (env.rng.chance(50)) line = shared[env.rng.range(0, shared.size()-1)];
+    else begin
+      int c = env.rng.range(0, VH_CORE_N - 1);
+      line = priv[c].q[env.rng.range(0, priv[c].q.size()-1)];
+    end
+    if (locked.exists(line)) return 0;
+    for (int c = 0; c < VH_CORE_N; c++) if (env.nodes[c].busy(line)) return 0;
     locked[line] = 1;
     env.chk.home_begin(line);
     return 1;
