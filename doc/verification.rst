@@ -157,9 +157,23 @@ random initial state. Each confines the traffic to the given number of sets, so 
 small ones force SF and LLC victims and back-invalidations. ``make test`` runs each of them
 on four seeds of its own.
 
+The ``mix_*`` tests run the same generator with what the plain random test leaves out.
+In ``mix_cached_atomics`` and ``mix_excl_bi`` the I/O writes and atomics go to lines that
+cores hold, beside their evictions, and ``mix_excl_bi`` puts many exclusive pairs on 4 SF
+sets, where back-invalidations never stop. ``mix_read_errors`` answers SLVERR for every
+fourth code line and ``mix_ecc_flips`` puts single-bit errors into the SF and LLC arrays,
+both with the scrubber on. ``mix_qos_regs`` writes random ``QOS_SHARE``, ``QOS_AGING``,
+``PF_THRESH`` and ``GRANT_RECLAIM`` values three times during the run, and
+``mix_short_timeouts`` runs with timeouts short enough to fire if any answer were slow.
+A home write or atomic to a cached line starts only while no core has a request of that line
+in flight, and cores leave the line unwritten until the write is proven by its read-back or
+CompData, so the memory-value checker can still judge every read. The generator never sends
+MakeInvalid, and no random test mixes B errors or timeouts that fire, because the checker
+cannot follow the data those leave behind.
+
 ``make sweep`` runs 50 seeds of every random test (the four above, ``bank_mix``,
-``malformed_mix`` and ``malformed_mix_qos0``) from ``dv/tests/sweep.txt``, outside CI, in
-a build of its own without coverage. Every run there is named ``test@seed``. A seed that
+``malformed_mix`` and ``malformed_mix_qos0``) and 20 seeds of each ``mix_*`` test from
+``dv/tests/sweep.txt``, outside CI, in a build of its own without coverage. Every run there is named ``test@seed``. A seed that
 fails stays in the sweep and is listed in ``dv/tests/known_issues.txt`` with its reason.
 
 The last full sweep ran all 350 seeds, and 344 passed. The six that failed were
