@@ -176,15 +176,19 @@ cannot follow the data those leave behind.
 ``dv/tests/sweep.txt``, outside CI, in a build of its own without coverage. Every run there is named ``test@seed``. A seed that
 fails stays in the sweep and is listed in ``dv/tests/known_issues.txt`` with its reason.
 
-The last full sweep ran all 350 seeds, and 344 passed. The six that failed were
-``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47, each because a credited resend from one
-of the two injecting agents got RetryAck although the agent sent it on a PCrdGrant of its
-class. The agents send at a high rate and hold several grants at once, and the arbiter then
-took the lowest matching grant slot, so one slot stayed unused until its grant was
-reclaimed and a later resend found no grant. With grants taken in the order they left the
-slice, those six seeds pass. The other 344 have not been run again since. The longest
-completion of the sweep took 2,322 cycles (``random_sets4``, seed 30) against a bound of
-123,788.
+The last full sweep, on an earlier tree, ran all 350 seeds, and 344 passed. The six that
+failed were ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47, each because a credited resend
+from one of the two injecting agents got RetryAck although the agent sent it on a PCrdGrant
+of its class. The arbiter then took the lowest matching grant slot, and with grants taken in
+the order they left the slice those six seeds pass.
+
+On this tree the sweep was stopped after 208 of its 350 runs, seeds 1 to 30 of the four
+``random_sets*`` tests and ``bank_mix`` and seeds 1 to 29 of the two ``malformed_mix`` tests,
+with ``make sweep JOBS=2`` on a machine at a load average of about 30. All 208 passed. The
+build took about 28 minutes and the runs about 55. The longest completion took 2,007 cycles
+(``random_sets4``, seed 29) against a bound of 123,790. Seeds 31 to 50 and the ``mix_*``
+rows have not been swept. Each ``mix_*`` test has run on seed 1 only, and ``mix_excl_bi`` and
+``mix_short_timeouts`` fail there on the reference monitor (see ``dv/tests/known_issues.txt``).
 
 The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
 

@@ -197,7 +197,13 @@ detail.
 - `vh_trk` (964 lines) and `vh_trk_seq` (749, of which 547 follow the port list) are past
   the 600-line size at which a module should be split. Port lists and instance connections
   are most of their lines.
-- The random tests were not swept over 50 seeds (`make sweep`) on this tree.
+- The seed sweep (`make sweep`) of this tree was stopped after 208 of 350 runs, seeds 1 to 30
+  of the random tests (1 to 29 of `malformed_mix` and `malformed_mix_qos0`), all of which
+  passed. The `mix_*` tests have run on one seed each.
+- `mix_excl_bi` and `mix_short_timeouts` fail on the reference monitor, which puts a core
+  back into the SF after its own Evict when an I/O write ahead of the Evict is applied late,
+  and takes an accepted I/O write as finished when a back-invalidation of its line starts.
+  Both pass without the monitor (`+noref`).
 - The message model is cut to fit five minutes on 2 threads. It loses snoops of one
   back-invalidation per run and fails one victim write per run, each only while no other
   request is in flight, and then sends one request at a time. It issues a writeback, evict
