@@ -197,9 +197,8 @@ detail.
 - `vh_trk` (964 lines) and `vh_trk_seq` (749, of which 547 follow the port list) are past
   the 600-line size at which a module should be split. Port lists and instance connections
   are most of their lines.
-- The seed sweep (`make sweep`) of this tree was stopped after 208 of 350 runs, seeds 1 to 30
-  of the random tests (1 to 29 of `malformed_mix` and `malformed_mix_qos0`), all of which
-  passed. The `mix_*` tests have run on one seed each.
+- The seed sweep (`make sweep`) of this tree was stopped after 212 of 350 runs, seeds 1 to 30
+  of every random test and seed 31 of two, all of which passed. The `mix_*` tests have run on one seed each.
 - `mix_excl_bi` and `mix_short_timeouts` fail on the reference monitor, which puts a core
   back into the SF after its own Evict when an I/O write ahead of the Evict is applied late,
   and takes an accepted I/O write as finished when a back-invalidation of its line starts.
