@@ -183,12 +183,13 @@ of its class. The arbiter then took the lowest matching grant slot, and with gra
 the order they left the slice those six seeds pass.
 
 On this tree the sweep was stopped after 212 of its 350 runs, seeds 1 to 30 of every test
-and seed 31 of ``random_sets4`` and ``random_sets16``, with ``make sweep JOBS=2`` on a machine
-at a load average of about 30. All 212 passed. The
-build took about 28 minutes and the runs about 55. The longest completion took 2,007 cycles
-(``random_sets4``, seed 29) against a bound of 123,790. The other seeds up to 50 and the
-``mix_*`` rows have not been swept. Each ``mix_*`` test has run on seed 1 only, and ``mix_excl_bi`` and
-``mix_short_timeouts`` fail there on the reference monitor (see ``dv/tests/known_issues.txt``).
+and seed 31 of ``random_sets4`` and ``random_sets16``, with ``make sweep JOBS=2`` on a
+machine at a load average of about 30. All 212 passed. The build took about 28 minutes and
+the runs about 55. The longest completion took 2,007 cycles (``random_sets4``, seed 29)
+against a bound of 123,790. The other seeds up to 50 and the ``mix_*`` rows have not been
+swept. Each ``mix_*`` test has run on seed 1 only, and ``mix_excl_bi`` and
+``mix_short_timeouts`` fail there on the reference monitor (see
+``dv/tests/known_issues.txt``).
 
 The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
 
