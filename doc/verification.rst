@@ -211,20 +211,39 @@ random initial state. Each confines the traffic to the given number of sets, so 
 small ones force SF and LLC victims and back-invalidations. ``make test`` runs each of them
 on four seeds of its own.
 
+The ``mix_*`` tests run the same generator with what the plain random test leaves out.
+In ``mix_cached_atomics`` and ``mix_excl_bi`` the I/O writes and atomics go to lines that
+cores hold, beside their evictions, and ``mix_excl_bi`` puts many exclusive pairs on 4 SF
+sets, where back-invalidations never stop. ``mix_read_errors`` answers SLVERR for every
+fourth code line and ``mix_ecc_flips`` puts single-bit errors into the SF and LLC arrays,
+both with the scrubber on. ``mix_qos_regs`` writes random ``QOS_SHARE``, ``QOS_AGING``,
+``PF_THRESH`` and ``GRANT_RECLAIM`` values three times during the run, and
+``mix_short_timeouts`` runs with timeouts short enough to fire if any answer were slow.
+A home write or atomic to a cached line starts only while no core has a request of that line
+in flight, and cores leave the line unwritten until the write is proven by its read-back or
+CompData, so the memory-value checker can still judge every read. The generator never sends
+MakeInvalid, and no random test mixes B errors or timeouts that fire, because the checker
+cannot follow the data those leave behind.
+
 ``make sweep`` runs 50 seeds of every random test (the four above, ``bank_mix``,
-``malformed_mix`` and ``malformed_mix_qos0``) from ``dv/tests/sweep.txt``, outside CI, in
-a build of its own without coverage. Every run there is named ``test@seed``. A seed that
+``malformed_mix`` and ``malformed_mix_qos0``) and 20 seeds of each ``mix_*`` test from
+``dv/tests/sweep.txt``, outside CI, in a build of its own without coverage. Every run there is named ``test@seed``. A seed that
 fails stays in the sweep and is listed in ``dv/tests/known_issues.txt`` with its reason.
 
-The last full sweep ran all 350 seeds, and 344 passed. The six that failed were
-``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47, each because a credited resend from one
-of the two injecting agents got RetryAck although the agent sent it on a PCrdGrant of its
-class. The agents send at a high rate and hold several grants at once, and the arbiter then
-took the lowest matching grant slot, so one slot stayed unused until its grant was
-reclaimed and a later resend found no grant. With grants taken in the order they left the
-slice, those six seeds pass. The other 344 have not been run again since. The longest
-completion of the sweep took 2,322 cycles (``random_sets4``, seed 30) against a bound of
-123,788.
+The last full sweep, on an earlier tree, ran all 350 seeds, and 344 passed. The six that
+failed were ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47, each because a credited resend
+from one of the two injecting agents got RetryAck although the agent sent it on a PCrdGrant
+of its class. The arbiter then took the lowest matching grant slot, and with grants taken in
+the order they left the slice those six seeds pass.
+
+On this tree the sweep was stopped after 212 of its 350 runs, seeds 1 to 30 of every test
+and seed 31 of ``random_sets4`` and ``random_sets16``, with ``make sweep JOBS=2`` on a
+machine at a load average of about 30. All 212 passed. The build took about 28 minutes and
+the runs about 55. The longest completion took 2,007 cycles (``random_sets4``, seed 29)
+against a bound of 123,790. The other seeds up to 50 and the ``mix_*`` rows have not been
+swept. Each ``mix_*`` test has run on seed 1 only, and ``mix_excl_bi`` and
+``mix_short_timeouts`` fail there on the reference monitor (see
+``dv/tests/known_issues.txt``).
 
 The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
 
