@@ -44,6 +44,18 @@ class vh_tb_node;
   bit hold_grants;
   vh_tb_txn held_grants[$];
 
+  // A back-invalidation of this line is held in lost_bi until the test serves it
+  bit hold_bi_valid;
+  line_t hold_bi_line;
+
+  // The next back-invalidation is held and answered only when its entry snoops this core
+  // again with the same HTID, or on the fourth later use of the entry. That newer one is
+  // then held in lost_bi. State 0 off, 1 armed, 2 holding, 3 answered.
+  int late_bi_state;
+  snp_t late_bi;
+  int late_bi_reuses;
+  longint late_bi_at;
+
   // What the misbehavior hit
   line_t cut_line;
   ldata_t cut_data;
@@ -625,6 +637,30 @@ class vh_tb_node;
     if (s.opc == VH_SNP_CLEAN_INVALID) begin
       bi_seen.push_back(s);
       bi_seen_at.push_back(env.now);
+      if (hold_bi_valid && s.line == hold_bi_line) begin
+        hold_bi_valid = 0;
+        lost_bi = s;
+        lost_bi_at = env.now;
+        return;
+      end
+      if (late_bi_state == 1) begin
+        late_bi_state = 2;
+        late_bi = s;
+        late_bi_reuses = 0;
+        return;
+      end
+      if (late_bi_state == 2 && s.htid[2:0] == late_bi.htid[2:0]) begin
+        late_bi_reuses++;
+        if (s.htid == late_bi.htid || late_bi_reuses >= 4) begin
+          // The late answer leaves while the newer job still waits for this core
+          serve_snoop(late_bi);
+          late_bi_state = 3;
+          late_bi_at = env.now;
+          lost_bi = s;
+          lost_bi_at = env.now;
+          return;
+        end
+      end
       if (lose_bi_next > 0) begin
         lose_bi_next--;
         lost_bi = s;

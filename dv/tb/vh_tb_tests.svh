@@ -180,6 +180,10 @@ class vh_tb_tests;
       "berr_uc_silent_drop": t_berr_uc_silent_drop();
       "berr_two_restores": t_berr_two_restores();
       "berr_clean_shared_drop": t_berr_clean_shared_drop();
+      "bi_late_resp_reuse": t_bi_late_resp_reuse();
+      "berr_bi_buffer": t_berr_bi_buffer();
+      "berr_bi_buffer_lost": t_berr_bi_buffer_lost();
+      "sf_tag_copy_error": t_sf_tag_copy_error();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -836,7 +840,8 @@ class vh_tb_tests;
     // One flipped data bit per marker; a pass of its set writes it back corrected
     foreach (marker[k]) begin
       marker_way.push_back(env.arrays.llt_way(marker[k]));
-      expect_that(marker_way[k] >= 0, $sformatf("backdoor: marker line %h not in the LLC", marker[k]));
+      expect_that(marker_way[k] >= 0, $sformatf("backdoor: marker line %h not in the LLC", marker[k]
+                  ));
       if (marker_way[k] >= 0) begin
         marker_good.push_back(env.arrays.lld_chunk(k, marker_way[k], 0, 0));
         env.arrays.lld_flip(k, marker_way[k], 0, 0, env.rng.range(0, 63));
@@ -854,7 +859,7 @@ class vh_tb_tests;
     lines0 = 0;
     foreach (nd[n]) lines0 += nd[n].lines_received;
     t_start = env.now;
-    t_end = env.now + window;
+    t_end   = env.now + window;
     while (env.now < t_end || (scrub && t_walked < 0 && env.now - t_start <= walk_bound)) begin
       // A core that holds nearly every line of the pool over a long window drops one of its
       // clean copies silently and reads it again
@@ -915,4 +920,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_probe.svh"
   `include "vh_tb_tests_drop.svh"
   `include "vh_tb_tests_gap.svh"
+  `include "vh_tb_tests_late.svh"
 endclass
