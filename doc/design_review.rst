@@ -60,7 +60,8 @@ First review
      - lost write
      - A write to a line with an unacknowledged write-queue entry waits for that entry's B,
        as a read does.
-     - ``victim_then_io_write``: not yet run (not written); the write-after-write hold is checked by ``unit_mem`` and the pipeline model, which pass
+     - ``victim_then_io_write`` (seeds 1 and 2, run one by one), ``unit_mem``, pipeline
+       model: all pass
    * - 6
      - A in O and B in S. A writes back and the LLC holds V dirty. B's WriteBackClean hits
        and rewrites the way clean, so V is later dropped as a clean victim.
@@ -82,7 +83,8 @@ First review
      - poison on good traffic
      - The reclaim timer starts when PCrdGrant leaves egress, and a credited request with no
        live grant is handled as a new request and logged as a late grant.
-     - ``unit_arb`` (reclaim with RSP egress held) passes; ``grant_reclaim_no_credit`` not yet run (not written)
+     - ``unit_arb`` (reclaim with RSP egress held) passes, and ``grant_reclaim_no_credit``
+       (reclaim and late resend without egress held, seeds 1 and 2, run one by one) passes
    * - 9
      - A dirty victim's AXI write gets SLVERR, the slot frees, and a later read returns the
        old memory value as good data.
@@ -95,7 +97,8 @@ First review
      - silent corruption
      - Each 64-bit chunk is coded together with its poison bit, and in the line buffers also
        with its 8 strobes.
-     - ``poison_bit_upset``: not yet run (not written); single and double errors in line buffers are injected by ``unit_dbuf``, which passes
+     - ``poison_bit_upset`` (seeds 1 and 2, run one by one), and ``unit_dbuf`` for single
+       and double errors in the line buffers: both pass
    * - 11
      - P3 had to correct 16 state words, count 32-bit vectors, find a minimum over 16 ways,
        merge pseudo-LRU and pins, and feed the decision table, about 2.75 to 3.6 ns against
@@ -148,7 +151,8 @@ Second review
      - The SF tag word is stored twice in separate macros, each with SECDED. With one copy
        bad, the tag is rebuilt from the other, so the entry and its sharers stay intact. Only
        when both copies are bad is the way lost, which is logged as uncontained.
-     - ``unit_sf`` (tag copy recovery) passes; top-level ``sf_tag_double_error`` not yet run (not written)
+     - ``unit_sf`` (tag copy recovery), ``sf_tag_copy_error`` (one copy bad) and
+       ``sf_tag_double_error`` (both bad, seeds 1 and 2): all pass
    * - S3
      - A back-invalidation whose snoop response is lost never retires. Requests for the line
        wait for ever, and after eight such losses every SF miss that needs a victim replays

@@ -429,6 +429,19 @@ Error, robustness and target tests
      - Misses that keep evicting lines of one full SF set whose holders are silent or slow,
        at the smallest ``BI_TIMEOUT`` and at its reset value. Every read completes, the set
        settles once the cores answer again, and no tracker stays busy
+   * - ``sf_tag_copy_error``
+     - Two bits flipped in one copy of the SF tag way of a line held M, each copy in turn.
+       The owner still forwards the next read, ``SF_CE`` counts once and nothing is logged
+       uncontained, and a second read finds the copy rebuilt
+   * - ``bi_late_resp_reuse``
+     - A core answers a back-invalidation after its timeout, just as the same entry snoops
+       it again with the same HTID, and leaves that newer snoop unanswered. Every line the
+       core still holds must stay listed, so a ReadUnique of another core invalidates it
+   * - ``berr_bi_buffer``, ``berr_bi_buffer_lost``
+     - A failed victim line is upgraded to UD and written by its only sharer, and then
+       back-invalidated before the B error. The core answers from 40 cycles before to 41
+       after the B response, or never. Reads see its data or poison, and the LLC never
+       holds the line dirty beside a dirty core copy
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
