@@ -38,10 +38,14 @@ Units
        owns the tracker free list
    * - Transaction tracker
      - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_wait``,
-       ``vh_trk_timer``, ``vh_trk_field``, ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``,
-       ``vh_dir_dec``, ``vh_dir_req``, ``vh_dir_io``
+       ``vh_trk_timer``, ``vh_trk_address``, ``vh_trk_request``, ``vh_trk_result``,
+       ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``, ``vh_dir_stage``, ``vh_dir_dec``,
+       ``vh_dir_req``, ``vh_dir_io``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
-       decision table, waits, timeouts and completions
+       decision table and the P4 command registers, waits, timeouts and completions. The
+       entry fields are kept in three stores: the address (``vh_trk_address``) and the
+       requester, opcode and size (``vh_trk_request``), both written at allocation, and
+       the decision marks and snoop results that later passes read (``vh_trk_result``)
    * - Snoop filter
      - ``vh_sf``, ``vh_sf_way``, ``vh_sf_pipe``, ``vh_sf_row``, ``vh_sf_bi``
      - SF arrays with SECDED (tag word kept twice), per-way P2 decode, P3 choice and P4
@@ -52,9 +56,11 @@ Units
      - Tag array with SECDED, RRIP, hit and victim choice. The tag decode and compare of a
        way (``vh_tag_dec``) is shared with the SF
    * - Snoop engine
-     - ``vh_snp``
-     - Snoop fan-out one flit per cycle, per-job unanswered and sent vectors, one payload
-       RAM for all jobs, WriteBack-pending counts
+     - ``vh_snp``, ``vh_snp_jobs``, ``vh_snp_send``, ``vh_snp_rsp``, ``vh_snp_report``
+     - Snoop fan-out one flit per cycle, per-job unanswered and sent vectors in three job
+       table banks (tracker slots 0 to 31 and 32 to 63, back-invalidation entries), one
+       payload RAM for all jobs, SnpResp collection with the stray log and WriteBack-pending
+       counts, job reports
    * - Exclusive monitors
      - ``vh_excl``
      - One monitor per requester
@@ -187,6 +193,17 @@ is queued in P4, and the set interlock keeps the next op of its set out of P1 un
 the compare never misses a write queued ahead of the op. Reads from memory need no such
 term, because the write queue holds them behind the write and turns a UC grant into UD if
 the write fails.
+
+A CleanShared cannot be handled by a grant, because SnpCleanShared itself leaves the owner
+clean. When the write of the owner's data fails, the B error sends the tracker back to the
+directory for a pass at step 2 (``clean_berr`` in ``vh_trk_seq``), and its held Comp waits
+for that pass. If the SF still names the owner in U, the pass sends it SnpUnique and moves
+to step 3, which writes the SF from the answer and puts any dirty data that came home into
+the LLC. A CleanShared never refetches, so it uses step 3 for this, and ``vh_dir_req``
+leaves it to ``vh_dir_io``. The write queue holds a failed slot in the serve state while the
+tracker that waits for the write is live (``wq_waited``, cleared by the tracker's free), so
+the restore pass only runs once the SF no longer names the owner. The tracker checker
+asserts both (``a_clean_berr_pass``, ``a_restore_after_writer``).
 
 Only one restore pass is in flight at a time. P0 takes the next one from the write queue
 only after the last has passed P3 without a replay, so a single register in the tracker

@@ -454,25 +454,40 @@ Like the rows above, they have not had an independent review. The results are th
        possible when a SnpResp comes later than (B - 1) x D cycles after the job start.
      - ``unit_regs``, ``unit_sf``, ``bi_lost_response``: all pass. ``bi_storm_min_timeout``
        and ``bi_storm_reset_timeout`` (silent and slow cores, 256-cycle tick), which tripped
-       the SF assertion ``a_req_held`` before the fix of the reinstall pick: both pass
+       the SF assertion ``a_req_held`` before the fix of the reinstall pick, passed until
+       the reference monitor began to check the reuse of a back-invalidation HTID. Both now
+       fail on that check (known issues)
    * - C20
      - A ReadShared miss streams beat 0 from memory to the requester, and the tracker
        timeout fires before beat 1. The close sends the whole line as poisoned zeros, so
        the requester gets beat 0 twice. When both beats leave in the cycle of the timeout
        or the next, it gets the whole line and then the zero line as well.
      - protocol error
-     - Not fixed. The specification now says that each beat reaches the requester once,
-       with memory's beat 0 and a poisoned zero beat 1 when the timeout falls between them.
-       A fix in the completion generator (two bits per tracker noting the streamed beats)
-       passed these tests but failed ``unit_dbuf`` on its new beat-once assertion, whose
-       cause was not found in time, so it was taken out again.
-     - ``axi_late_rresp`` and ``axi_late_detached``: fail (known issues)
+     - The completion generator notes per tracker which streamed beats have left, and the
+       close sends only the others (a poisoned zero beat 1, or nothing). The checker
+       asserts that no beat of a line is loaded twice (``a_beat_once``). It takes a
+       tracker's next line to start with the first header after its last beat, because a
+       tracker writes a header for every CompData line. The first version of the fix
+       failed ``unit_dbuf`` on that assertion because the testbench sent three LLC lines
+       for one tracker under one header. The testbench now gives each line its own tracker.
+     - ``unit_cmp`` (new), which sends beat 0 twice on the design before the fix, and
+       ``unit_dbuf``: both pass. The same RTL with the old ``unit_dbuf`` testbench still
+       fires ``a_beat_once`` as before. ``axi_late_detached`` and
+       ``axi_late_rresp``, which failed before the fix, pass run on their own for seeds 1
+       and 2, each also
+       with ``+kinds`` 1, 2, 4, 8, c, d and e. The testbench node now takes memory's beat 0
+       with a poisoned zero beat 1 as a timeout line. Without that node change,
+       ``axi_late_detached +kinds=d`` stops on the read check for exactly that line
    * - C21
      - A CleanShared takes the dirty owner's data home and leaves the owner in UC, and the
        memory write of that data gets a B error. The restore pass finds the owner and
        yields, so the owner's clean copy is the only good one, and a silent drop of it
        leaves the line as the failed write left memory, without poison.
      - lost write
-     - Not fixed. The rule of C12 covers grants only, and the specification does not yet
-       say what the slice must do when the owner's copy turns clean beside a failed write.
-     - ``berr_clean_shared_drop`` (seeds 1 and 2): fail (known issues)
+     - After the B error the CleanShared sends the owner it left in U SnpUnique before its
+       Comp, and dirty data that comes home goes into the LLC. The restore pass of a failed
+       write waits until the tracker that waited for the write has freed, so it finds no
+       owner and puts the line back poisoned.
+     - message model run on its own (``make model`` stopped it at its time limit on a
+       loaded machine), ``berr_clean_shared_drop`` (seeds 1 and 2, both failed before the
+       fix), ``unit_trk``, ``unit_mem``: all pass

@@ -53,31 +53,85 @@ bound, the longest memory write answer and the shortest atomic chain step it saw
 The monitor also models the tracker timeout from the ports. For each request it follows
 the waits it can see (the SnpResps of its snoops, SnpData promised home, WrData, an AXI
 read of its line and the CompAck) and every answer, and keeps the earliest and the latest
-cycle at which the tracker's count can have restarted. Once the latest restart lies
-T x D + 16 cycles back with a wait still open, the slice must have timed out, and the
-monitor closes the request as the specification says: a core that never answered stays
-listed, missing WrData is written poisoned, a read whose data is lost must get CompData
-of zeros with every poison bit set, and a missing CompAck releases the line. When the line
-moves on to a later request sooner than that, the earlier request's timeout must have been
-able to fire, so a release less than (T - 1) x D + 1 cycles after its last answer fails
-the test. An answer only moves the earliest restart while no timeout can have fired yet.
-Once one can have, a later answer (for example the memory read of a partial write's fill,
-issued after the timeout closed its snoop job) may come after the timeout, so the earliest
-restart stays where it was. In the same way, an I/O write that takes effect or an atomic
-whose CompData leaves while one of its snoops is unanswered has had its snoop job closed
-by the timeout, when one can have fired by then. A read of ``ERR_CNT[TRK_TIMEOUT]`` must
-show at least the timeouts the monitor is sure of, and a ``TRK_TIMEOUT`` log record must
-carry the address and requester of a request that timed out or lived long enough to, and
-its tracker number when the monitor knows it.
-Waits that the ports do not show (a write response, a read held behind a write) are not
+cycle at which the tracker's count can have restarted. The count restarts at an answer and
+also at a timeout. So once a timeout can have fired, the earliest restart moves only as
+far as the earliest cycle at which it can have fired, (T - 1) x D + 1 cycles after the
+earliest restart before it, even when the answer comes later (for example the memory read
+of a partial write's fill, issued after the timeout closed its snoop job). The same holds
+when the monitor itself closes the waits of a timeout, so a second timeout of one request
+is held to its own limit.
+
+Once the latest restart lies T x D + 16 cycles back with a wait still open, the slice must
+have timed out, and the monitor closes the request as the specification says: a core that
+never answered stays listed, missing WrData is written poisoned, a read whose data is lost
+must get CompData of zeros with every poison bit set for each beat that memory had not
+sent, and a missing CompAck releases the line. Every effect of a timeout that shows at the
+ports must come no sooner than the earliest firing, or the test fails:
+
+- the line moving on to a later request while a CompAck or writeback data is missing;
+- CompData that leaves while the request's memory read is still open;
+- an atomic's CompData that leaves while its snoop job or memory read is open;
+- an I/O write that takes effect while one of its snoops is unanswered.
+
+A read of ``ERR_CNT[TRK_TIMEOUT]`` must show at least the timeouts the monitor is sure of,
+and a ``TRK_TIMEOUT`` log record must carry the address and requester of a request that
+timed out or lived long enough to, and its tracker number when the monitor knows it. Waits
+that the ports do not show (a write response, a read held behind a write) are not
 modeled, which is why the count is checked only from below.
+
+An AXI read of a line belongs to the oldest open request of the line that can still read
+memory. A request reads memory at most once, a read only before its data has left, and a
+partial write only while no dirty data has come home for it. A read given to a request that
+then gets RetryAck, or that hands the line on before its own timeout can have fired, moves
+to the next request of the line that can read.
 
 A CleanShared that the timeout closes before its owner has answered, or before the data
 the owner promised home has come, must complete with Comp DERR. When its line got a B error
-while it ran, the monitor takes OK or DERR, because it cannot tell whose write failed. The
-write queue shows at the ports only from AW to B, so the monitor checks the UD grant to a
-core made owner beside a queued write only for writes already on AXI when the request
-arrived, and only for grants whose data did not come from memory.
+while it ran, the monitor takes OK or DERR, because it cannot tell whose write failed, and
+it takes a SnpUnique of the CleanShared as the recall of its owner. A recall raises the
+bound of every open request on the line by one timeout.
+
+A grant that makes a core the owner of a line while a write of that line is in the write
+queue must be UD, unless the slice read its data from memory. The monitor counts a write
+as queued from the cycle its AWVALID is first seen until an OK B. A write whose B carries
+an error counts until a later write of the line is answered OK or a MakeInvalid of the line
+completes, because until then the line keeps one dirty copy, in the queue, the LLC or a
+core. The check is made when the grant leaves. No write of the line can enter the queue
+between the grant's directory pass and the grant, because the requester's tracker holds
+the line. A write that entered the queue before that pass but whose AWVALID comes only
+after the grant is not seen, for example a victim write held behind an earlier write of its
+line whose B came before the grant.
+
+Back-invalidation timeout
+-------------------------
+
+The monitor follows every back-invalidation job from its first SnpCleanInvalid. The job
+starts before that snoop, by the pipeline latency and by every cycle in which the SNP
+channel was busy or had no credit, so we take as its earliest start the 16th free SNP cycle
+back. With B and D read from the registers at the first snoop, the first run of the entry's
+timer fires between (B - 1) x D + 1 cycles after the earliest start and B x D cycles after
+the first snoop, unless every SnpResp of the job came before. A second run covers data
+promised home (SnpResp with dhome) and fires in the same window counted from the end of the
+job, unless both SnpData beats came before. Four cycles of slack cover a SnpResp that is at
+the port but not yet counted.
+
+From this the monitor checks:
+
+- every read of ``ERR_CNT[BI_TIMEOUT]`` lies between the runs that surely fired since the
+  last clear and those that may have;
+- every ``BI_TIMEOUT`` log record names node 0 and the line address and entry of a job that
+  may have timed out;
+- a new job of an entry starts only once the previous job of that entry can have ended, by
+  its SnpResps, its data or its timeouts;
+- a back-invalidation snoop never goes to a core that has not yet answered an earlier snoop
+  with the same HTID. Every snoop gets exactly one SnpResp (specification, Snoops and
+  snoop responses), so that core may still send the older one, and the slice would count it
+  for the new job and could drop a holder from the SF, which must stay a superset of the
+  caches (specification, Coherence).
+
+A SnpResp that comes after the latest firing is a stray, so its core stays listed, and one
+in the window may or may not have counted, so its core may or may not be listed. The
+``UNCONTAINED`` records of a closed buffer or a second timeout are not predicted.
 
 Directed tests
 --------------
@@ -812,7 +866,10 @@ The models cover four rules that earlier runs did not:
   line (poisoned in the slice, so the model counts it as current), and a read granted UC
   takes it dirty. Otherwise the restore pass puts it back into the LLC dirty, unless the
   LLC holds the line dirty or the SF names an owner. A core made the owner while the write
-  is queued is granted UD.
+  is queued is granted UD. A cache that holds no copy can send CleanShared, whose memory
+  write of the owner's data can be the one that fails. After its B response the
+  CleanShared sends SnpUnique to the owner it left in UC, puts any dirty data that comes
+  home into the LLC and completes with DERR, and the restore runs after it.
 
 .. list-table::
    :header-rows: 1
@@ -822,16 +879,21 @@ The models cover four rules that earlier runs did not:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 3,394,168
-     - 96 s
+     - 3,871,094
+     - 619 s at a load average near 30
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
      - 42 s
      - no error
 
-The figures come from the last ``make model JOBS=2``, which passed in 182 s while the load
-average of the 8-core machine stayed between 6 and 7. Before the cut described below, the
+The pipeline figures come from the last ``make model JOBS=2``, which passed in 182 s while
+the load average of the 8-core machine stayed between 6 and 7, with 3,394,168 states of the
+message model before it had CleanShared. The message model with CleanShared was run on its
+own, built by rumur with two threads as ``make model`` builds it, at a load average near 30
+(218 s of CPU time). In ``make model JOBS=2`` at a load average near 21 it was stopped at
+the 300-second limit after 3,680,000 states, and the pipeline model passed in 99 s. The
+message model with CleanShared has not been timed at a normal load. Before the cut described below, the
 message model had 6,479,078 states and took 566 s on its own on a loaded machine, and in
 ``make model JOBS=2`` at a load average near 30 it was stopped at the 300-second limit
 after about 4,060,000 states. The cut model has not been timed at that load.
@@ -879,11 +941,20 @@ granted UC, the B error comes back, and the restore pass finds core 1 as the own
 writes nothing. Core 1 then holds the only current copy clean and could drop it silently.
 ``berr_upgrade_owner_dirty`` checks the UD grant at the top level.
 
+With ``CLEAN_SHARED_RECALLS_OWNER`` set to false, a CleanShared whose write fails completes
+at once and leaves its owner listed, and the message model fails "memory is current when
+nothing is dirty" after 37,154 states (one thread). Core 1 reads the line, is granted UC
+and writes it. Core 0 sends CleanShared, core 1 answers SnpCleanShared with UC and sends its
+data home, and the memory write of that data fails. The CleanShared completes with DERR,
+and the restore pass finds core 1 as the owner and writes nothing, so memory is stale while
+no copy is dirty. ``berr_clean_shared_drop`` checks the recall at the top level.
+
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
-out I/O requests, atomics, CleanShared, MakeInvalid, prefetch decline, QoS classes,
-timeouts other than the back-invalidation one, missing snoop data, errors other than the
-B error of one victim write, poison and malformed input, treats snoop fan-out and the two data beats as single steps, and
+out I/O requests (a cache without the line sends CleanShared in their place), atomics,
+MakeInvalid, prefetch decline, QoS classes, timeouts other than the back-invalidation one,
+missing snoop data, errors other than the B error of one memory write, poison and
+malformed input, treats snoop fan-out and the two data beats as single steps, and
 abstracts data to a current or stale bit. Writebacks, evicts, ExclLoad and ExclStore are
 issued only while no other request is in flight, so the second of two requests is always a
 ReadShared, ReadUnique or Upgrade. A read issued after one of them still races it. The SF
@@ -900,7 +971,9 @@ timeout or its reinstall, or two requests on a line after a reinstall. With two 
 in flight after the loss, runs passed 10 million states without an error and without
 finishing. The B error is cut down in the same way. One dirty LLC victim write per run
 fails, evicted while no request is in flight and only in a run that loses no snoop, and
-from that eviction on the caches send one request at a time. Every other victim write
+from that eviction on the caches send one request at a time. The memory write of a
+CleanShared can fail in place of the victim write, and a CleanShared is sent only while
+no other request is in flight. Every other victim write
 reaches memory at once, so a write that waits for an OK B response is not modeled, nor is
 a newer victim write queued behind the failed one. The restore pass runs only while no
 tracker is active and no back-invalidation is in flight. So the model does not check two

@@ -209,6 +209,7 @@ module vh_trk_seq #(
 
   localparam N = 64;
   localparam [1:0] STEP_LOOKUP = 2'd0;
+  localparam [1:0] STEP_COMMIT = 2'd1;
   localparam [1:0] STEP_FINAL = 2'd2;
   localparam [1:0] STEP_REFETCH = 2'd3;
   localparam [4:0] PARK_WAIT = 5'd31;
@@ -433,16 +434,44 @@ module vh_trk_seq #(
   wire [64*3-1:0] ent_size_flat;
   wire [64*6-1:0] ent_offset_flat;
 
-  vh_trk_field u_field (
+  vh_trk_address u_address (
       .clk(clk),
-      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
+      .alloc_addr(alloc_addr),
+      .ent_sla_flat(ent_sla_flat),
+      .ent_offset_flat(ent_offset_flat),
+      .timeout_pick(tmo_pick),
+      .timeout_address(ev_tmo_addr),
+      .view_idx(view_idx),
+      .ent_p2_address(ent_p2_address)
+  );
+
+  vh_trk_request u_request (
+      .clk(clk),
       .alloc_valid(alloc_valid),
       .alloc_idx(alloc_idx),
       .alloc_opc(alloc_opc),
       .alloc_src(alloc_src),
       .alloc_txnid(alloc_txnid),
       .alloc_size(alloc_size),
-      .alloc_addr(alloc_addr),
+      .ent_src_flat(ent_src_flat),
+      .ent_txnid_flat(ent_txnid_flat),
+      .ent_opc_flat(ent_opc_flat),
+      .ent_size_flat(ent_size_flat),
+      .timeout_pick(tmo_pick),
+      .timeout_node(ev_tmo_node),
+      .view_idx(view_idx),
+      .ent_p2_opcode(ent_p2_opcode),
+      .ent_p2_source(ent_p2_source),
+      .ent_p2_txnid(ent_p2_txnid)
+  );
+
+  vh_trk_result u_result (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
       .ent_live(e_valid),
       .upd_valid(upd_valid),
       .upd_idx(upd_idx),
@@ -460,21 +489,9 @@ module vh_trk_seq #(
       .snp_trk_done_fwd(snp_trk_done_fwd),
       .snp_trk_done_dhome(snp_trk_done_dhome),
       .snp_trk_done_pdirty(snp_trk_done_pdirty),
-      .ent_sla_flat(ent_sla_flat),
-      .ent_src_flat(ent_src_flat),
-      .ent_txnid_flat(ent_txnid_flat),
-      .ent_opc_flat(ent_opc_flat),
-      .ent_size_flat(ent_size_flat),
-      .ent_offset_flat(ent_offset_flat),
       .timeout_valid(tmo_any),
       .timeout_pick(tmo_pick),
-      .timeout_address(ev_tmo_addr),
-      .timeout_node(ev_tmo_node),
       .view_idx(view_idx),
-      .ent_p2_opcode(ent_p2_opcode),
-      .ent_p2_source(ent_p2_source),
-      .ent_p2_txnid(ent_p2_txnid),
-      .ent_p2_address(ent_p2_address),
       .ent_p2_mark_forward(ent_p2_mark_forward),
       .ent_p2_mark_read_unique(ent_p2_mark_read_unique),
       .ent_p2_snoop_target(ent_p2_snoop_target),
@@ -487,6 +504,15 @@ module vh_trk_seq #(
       .ent_p2_passed_dirty(ent_p2_passed_dirty),
       .ent_p2_snoop_lost(ent_p2_snoop_lost)
   );
+
+  // CleanShareds whose owner's data took a B error in memory pass again before their Comp
+  reg [N-1:0] clean_berr;
+  always @* begin
+    for (i = 0; i < N; i = i + 1)
+    clean_berr[i] = mem_trk_wr_done_valid && mem_trk_wr_done_err && (mem_trk_wr_done_trk == i[5:0]) &&
+        e_wait_wr[i] && e_wr_mem[i] && (e_step[i] == STEP_COMMIT) &&
+        (ent_opc_flat[i*5+:5] == VH_REQ_CLEAN_SHARED);
+  end
 
   vh_trk_pend u_pend (
       .clk(clk),
@@ -519,7 +545,7 @@ module vh_trk_seq #(
       .ent_wait_wr(e_wait_wr),
       .ent_wr_mem(e_wr_mem),
       .ent_wait_amo(e_wait_amo),
-      .ent_blocked(blocked),
+      .ent_blocked(blocked | e_need_pass | e_in_pipe),
       .upd_valid(upd_valid),
       .upd_idx(upd_idx),
       .upd_replay(upd_replay),
@@ -685,6 +711,10 @@ module vh_trk_seq #(
               !e_rd_mem[e] && lld_trk_rd_done_refetch) begin
             e_need_pass[e] <= 1'b1;
             e_step[e] <= STEP_REFETCH;
+          end
+          if (clean_berr[e]) begin
+            e_need_pass[e] <= 1'b1;
+            e_step[e] <= STEP_FINAL;
           end
           if (amo_trk_done_valid && (amo_trk_done_trk == e[5:0]) && e_wait_amo[e]) begin
             e_amo_wrote[e] <= amo_trk_done_wrote;

@@ -4,7 +4,9 @@ rtl/trk/vh_trk_cam.v
 rtl/trk/vh_trk_p0.v
 rtl/trk/vh_trk_timer.v
 rtl/trk/vh_trk_wait.v
-rtl/trk/vh_trk_field.v
+rtl/trk/vh_trk_address.v
+rtl/trk/vh_trk_request.v
+rtl/trk/vh_trk_result.v
 rtl/trk/vh_trk_seq.v
 rtl/trk/vh_trk_pend.v
 rtl/trk/vh_trk_send.v
@@ -12,6 +14,7 @@ rtl/trk/vh_trk_pin.v
 rtl/trk/vh_dir_io.v
 rtl/trk/vh_dir_req.v
 rtl/trk/vh_dir_dec.v
+rtl/trk/vh_dir_stage.v
 rtl/trk/vh_trk.v
 rtl/chk/vh_trk_cam_chk.sv
 rtl/chk/vh_trk_chk.sv

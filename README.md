@@ -50,8 +50,8 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout of at least three ticks and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted, logging `UNCONTAINED` for the chunks it poisons | `unit_sf`, `unit_regs`, `bi_half_data_uncounted_resp`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `sf_tag_copy_error`, `random_sets4`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk and a four-entry queue of error write-backs, so every bad chunk is written back, counted and logged once | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores`, `berr_bi_buffer` |
-| Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator | `unit_dbuf`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that yields to a newer write or owner and waits for the tracker that waited for the write, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, a CleanShared that takes its line back from the owner it left clean when the write of the owner's data fails, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores`, `berr_clean_shared_drop`, `berr_bi_buffer` |
+| Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator, whose timeout close of a streamed read sends only the beats that memory has not sent | `unit_dbuf`, `unit_cmp`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached`, `axi_late_rresp` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
 | RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `lld_dirty_ue_read`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lld_ue_scrub_demand` |
@@ -66,11 +66,11 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle; 0.471 with the scrubber at its fastest interval, whose walk of the slice then ends after 70,654 cycles (bound 249,856) | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, the reclaimed grants counted as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request against the bound of the specification | longest 15,604 cycles (`bi_storm_reset_timeout`, bound 31,500); least margin 8 cycles, 1,165 against a bound of 1,173 (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
+| Completion of every accepted request against the bound of the specification | longest 15,604 cycles (`bi_storm_reset_timeout`, bound 31,500); least margin 1,165 cycles, an I/O write answered after 8 cycles against a bound of 1,173 (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
 | RTL line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,211 of 4,228), 99.1% of branches (1,686 of 1,702), 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
 | Formal proofs | 94 property rows proved, none bounded, the grant order of `vh_arb` and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model 3,394,168 states in 117 s, pipeline model 1,923,988 states in 46 s, no error, at a load average of about 5 | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Protocol models | message model with CleanShared 3,871,094 states, no error, in 619 s on its own at a load average near 30; in `make model JOBS=2` at a load average near 21 it was stopped at the 300-second limit after 3,680,000 states, while the pipeline model passed (1,923,988 states in 99 s) | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, commit b4afb9d (before this release's RTL changes): cells, area, worst setup slack before placement | 602,988 cells (65,727 flops, 517 macros), 618,722 um2 (542,334 in macros), -230 ps with 33 of 129,747 endpoints failing, all on the ALU read request path that this release registers | 0 ps or more | `make synth` |
 | ALU read request path, unit runs | `vh_amo` +635 ps before and +1,222 ps after the registered request; the path into `vh_dbuf` from about 2,640 ps to about 1,500 ps against 2,314 ps | none stated | `make synth UNIT=vh_amo`, `UNIT=vh_dbuf` |
 | Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs`, `vh_ing` and the submodules `vh_mem_axi_addr` and `vh_lld_scrub` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); no other unit has a finished layout | every unit passes | `make pnr UNIT=<unit>` |
@@ -115,9 +115,8 @@ reported as timed out, and a mutant whose test times out is not counted as kille
 This is not release 1.0. Between the design and the release stand a full-size synthesis
 of this tree that meets 400 MHz, the layouts of every unit, the top-level test on the
 gate-level netlist, and the known weaknesses below that can lose data or break the
-protocol: the clean copy that a CleanShared leaves with the owner when its memory write
-fails, the reuse of a back-invalidation entry's HTID while a core may still answer the older
-snoop, and the beat sent twice when a timeout closes a streamed read.
+protocol: the reuse of a back-invalidation entry's HTID while a core may still answer the
+older snoop.
 
 ## Known issues
 
@@ -137,27 +136,25 @@ detail.
   `vh_mem_axi_addr`, `vh_lld_scrub`). The runs of `vh_amo`, `vh_excl`, `vh_cmp`, `vh_ras`
   and `vh_llt` did not finish a second time on a machine shared with up to eleven layouts
   and syntheses, `vh_arb` ended in placement, and the six large units are split into
-  submodules of which only two are laid out. `vh_trk_field` (50,633 cells at `SET_W=6`)
-  needs an RTL split, `vh_snp` can only be laid out whole, and the assembly of the laid-out
-  units is not built.
+  submodules of which only two are laid out. The submodules of `vh_snp` (the largest is a
+  job table bank of 18,965 cells) have been synthesized but not laid out, and the paths that
+  cross between them are not timed in the unit runs. The assembly of the laid-out units is
+  not built.
 - The gate-level check (`make gate`) has no top-level test result. Its netlist is of
   commit b4afb9d, before this release's RTL changes.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
-  (`vh_trk_field` alone is 50,633 cells at `SET_W=6`), the SF, `vh_snp` and `vh_mem`. Most of
-  `vh_snp` is its two vectors per job (unanswered and sent, 4,608 flip-flops), which are
-  written for up to three jobs and read for four in every cycle, so they cannot sit behind
-  a one-read, one-write RAM.
-- A CleanShared whose owner sends dirty data home leaves that owner in UC, and the data goes
-  to memory. When the write gets a B error, the restore pass finds the owner and yields, so
-  the owner holds the only good copy as a clean line, and a silent drop of it loses the line
-  without poison (`berr_clean_shared_drop`, both seeds fail). The specification does not
-  yet say what the slice must do here.
+  (the three field stores come to 53,752 cells at `SET_W=6`), the SF, `vh_snp` and
+  `vh_mem`. Most of `vh_snp` is its two vectors per job (unanswered and sent, 4,608
+  flip-flops), which are written for up to three jobs and read for four in every cycle, so
+  they cannot sit behind a one-read, one-write RAM.
 - A back-invalidation entry has a 2-bit generation, so it snoops a core again with the same
   HTID on its fourth later use, while that core may still owe the SnpResp of a job that
-  timed out. A late SnpResp would then count for the newer job and could take a
-  core that still holds the line out of the SF. `bi_late_resp_reuse` sends such a late
-  SnpResp, and the line leaves the SF while the core still holds it (both seeds fail). The
-  reference monitor accepts the reuse.
+  timed out. A late SnpResp would then count for the newer job and could take a core that
+  still holds the line out of the SF. `bi_late_resp_reuse` sends such a late SnpResp, and
+  before the reference monitor checked the reuse, the line left the SF while the core still
+  held it (both seeds fail). The reference monitor fails a back-invalidation snoop to a core
+  that still owes a SnpResp with the same HTID, so `bi_storm_min_timeout` and
+  `bi_storm_reset_timeout` fail as well (known issues).
 - A B-error restore pass does not check the back-invalidation buffer, so it can fill the
   LLC while its line is being back-invalidated. If that snoop is lost as well, the reinstall
   lists a UD core as a sharer beside the dirty LLC line (`berr_bi_buffer_lost`, both seeds
@@ -169,12 +166,7 @@ detail.
   specification states when no such storm starts (every SnpResp within (B - 1) x D cycles),
   but a short `tick_div` or a core that never answers can still start one, and the
   completion bound does not cover that set. `bi_storm_min_timeout` and
-  `bi_storm_reset_timeout` drive such storms and pass.
-- When the tracker timeout closes a memory read while its beats stream out, the slice
-  still sends the whole zero CompData of the close, so the requester gets beat 0 twice, or
-  a third beat after both (`axi_late_detached`, `axi_late_rresp`). The specification says
-  each beat must reach the requester once. A fix in the completion generator passed those
-  tests but failed `unit_dbuf` on its new beat-once assertion, and was taken out.
+  `bi_storm_reset_timeout` drive such storms, and now fail on the HTID reuse above.
 - The specification leaves open what an uncorrectable line-buffer or write-queue error
   becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
   unpoisoned. A CleanShared whose owner sent only half its promised data writes nothing
@@ -192,10 +184,13 @@ detail.
 - `malformed_mix` checks the `GRANT_RECLAIM` count against the reference monitor with
   32 cycles of slack around each deadline. Whether that would have caught the arbiter
   fault that the seed sweep found has not been tried.
-- The reference monitor gives a memory read to the oldest open partial write of its line,
-  lets an early timeout pass unflagged when the answer before it came once a timeout was
-  already possible, checks the UD grant only against writes on AXI when the request
-  arrived, and does not model the back-invalidation timeout itself.
+- The reference monitor sees the write queue only from AWVALID on, so it misses a UC grant
+  beside a write that entered the queue before the grant's directory pass but shows on AW
+  only after the grant (a victim write held behind an earlier write of its line, for
+  example). It takes the start of a back-invalidation job as at most 16 free SNP cycles
+  before its first snoop, which the specification does not state, and it does not predict
+  the `UNCONTAINED` records of back-invalidations. A tracker HTID reused while a core may
+  still owe a SnpResp of the older use is not checked.
 - `vh_trk` (964 lines) and `vh_trk_seq` (749, of which 547 follow the port list) are past
   the 600-line size at which a module should be split. Port lists and instance connections
   are most of their lines.
