@@ -185,6 +185,10 @@ class vh_tb_tests;
       "mix_cached_atomics", "mix_excl_bi", "mix_read_errors", "mix_ecc_flips", "mix_qos_regs",
           "mix_short_timeouts":
       t_mix(name);
+      "bi_late_resp_reuse": t_bi_late_resp_reuse();
+      "berr_bi_buffer": t_berr_bi_buffer();
+      "berr_bi_buffer_lost": t_berr_bi_buffer_lost();
+      "sf_tag_copy_error": t_sf_tag_copy_error();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -922,4 +926,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_drop.svh"
   `include "vh_tb_tests_gap.svh"
   `include "vh_tb_tests_mix.svh"
+  `include "vh_tb_tests_late.svh"
 endclass
