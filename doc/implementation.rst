@@ -177,7 +177,10 @@ Full slice
 The first full-size run (``make synth``) was made on commit a332dfd, before the P1 set
 copies and the change of LLC data macro. The second was made on commit b4afb9d, which has
 both but none of the RTL changes made since (the registered ALU read request below
-included). Each took about 2 hours 45 minutes while other builds loaded the machine.
+included). Each took about 2 hours 45 minutes while other builds loaded the machine. The
+third was made on commit 22423c7, with the registered ALU read request and the other fixes
+of that release, in 2 hours 16 minutes beside four layouts and the test builds. It meets the
+clock before placement with no failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -206,6 +209,14 @@ included). Each took about 2 hours 45 minutes while other builds loaded the mach
      - 542,334
      - -230
      - 33 of 129,747
+   * - Third attempt, 22423c7
+     - 617,897
+     - 66,872
+     - 517
+     - 78,332
+     - 542,334
+     - +185
+     - 0 of 130,721
 
 In the first attempt 2,532 of the failing endpoints start at the seven low bits of
 ``dir_p1_sla``. Each bit drives 359 to 362 loads (1,767 fF on bit 4), and the flop output
@@ -317,8 +328,13 @@ In ``vh_dbuf`` 840 ps of the request path are one unbuffered inverter driving th
 address. Before the change the two halves added up to 2,640 ps against 2,314 ps required,
 and now to about 1,500 ps. The path back, from the registered request through the read
 arbiter of ``vh_dbuf_read`` to ``dbuf_amo_rd_ready`` (421 ps) and into the pick arbiter of
-``vh_amo`` (446 ps), is short. A full-size run with the change has not been made, so the slice figure is still to
-be shown.
+``vh_amo`` (446 ps), is short.
+
+The third full-size run, on commit 22423c7, shows the slice with the change. No endpoint
+fails. The worst path now starts at the scrub counter of ``u_lld/u_scrub``
+(``scrub_left``) and ends in the read registers of ``u_dbuf.u_read`` (``r1_wr``, +185 ps),
+and the next are the P5 write address of ``u_sf`` into the SF state macros (+228 ps, the
+same path as in the unit run).
 
 Flow and constraints
 --------------------
@@ -808,8 +824,10 @@ another submodule more than once in a cycle. The send pick goes from the slots' 
 through ``vh_snp_send`` to the bank muxes, back for the lowest core and into the slot
 registers. The SnpResp lookup goes through ``vh_snp_rsp`` and back, and the report pick through
 ``vh_snp_report`` and back. The unit constraints give every port a quarter of the clock,
-so the unit runs do not time these paths. They are timed only in a run of ``vh_snp`` or of the
-slice, and neither has been made since the split.
+so the submodule runs do not time these paths. ``make synth UNIT=vh_snp`` on commit 297129e,
+after the split, times them. It gives 47,330 cells (6,111 flops) and +766 ps with no failing
+endpoint, against +884 ps before the split. Its worst path is the send pick, from the live
+bits of ``u_jobs_high`` to the slot registers of both tracker banks.
 
 The first layout of ``vh_mem_ev`` stopped in floorplanning, because its register file
 macro (33.6 um tall) does not fit the 31.8 um square core that 40% utilization gives a unit
