@@ -39,5 +39,8 @@ ifeq ($(UNIT),vh_mem_ev)
 export CORE_UTILIZATION = 25
 endif
 export PLACE_DENSITY = 0.5
+# Hold is repaired to a margin, because flops that write a register file macro directly
+# otherwise end a few picoseconds short at the fast corner after routing (vh_amo, -2.8 ps)
+export HOLD_SLACK_MARGIN = 25
 export MACRO_PLACE_HALO = 2 2
 export ADDER_MAP_FILE :=
