@@ -177,19 +177,23 @@ def run(build, jobs):
     with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = dict(pool.map(lambda r: one(r, build), active))
     survivors = 0
+    undecided = 0
     for r in active:
         status = r[8] if len(r) > 8 else ""
         verdict = results[r[0]]
-        # A waived row or one listed as a known survivor does not fail the run
+        # A waived row or one listed as a known survivor does not fail the run. A mutant
+        # that does not build, times out or whose line is gone is no kill, so it fails it
         listed = status.startswith("waived") or status.startswith("known")
         if verdict == "SURVIVED" and not listed:
             survivors += 1
+        elif verdict not in ("killed", "SURVIVED") and not listed:
+            undecided += 1
         print("%s  %-8s %-28s %s%s" % (r[0], r[1], r[7], verdict,
                                        ("  (" + status + ")") if status else ""))
     killed = sum(1 for v in results.values() if v == "killed")
-    print("mutants: %d run, %d killed, %d unlisted survivors, %d not run" %
-          (len(active), killed, survivors, len(rows) - len(active)))
-    return 1 if survivors else 0
+    print("mutants: %d run, %d killed, %d unlisted survivors, %d undecided, %d not run" %
+          (len(active), killed, survivors, undecided, len(rows) - len(active)))
+    return 1 if survivors or undecided or len(active) < len(rows) else 0
 
 
 def main():

@@ -1742,13 +1742,24 @@ module tb_trk;
     end
   endtask
 
+  // The arrays take one pass per set, so a slice that is not done well after that never is
+  task automatic wait_init;
+    for (int c = 0; !dir_init_done; c++) begin
+      if (c > 20 * SETS + 100) begin
+        $display("TEST FAILED: initialization not done %0d cycles after reset", c);
+        $fatal(1, "tb_trk");
+      end
+      @(posedge clk);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int t = 0; t < N; t++) free_pool.push_back(t);
     repeat (3) @(posedge clk);
     rst_n = 1;
-    wait (dir_init_done);
+    wait_init();
     repeat (2) @(posedge clk);
 
     // Timeout count on its own timer, 0 acting as 1 in both fields
@@ -1818,7 +1829,11 @@ module tb_trk;
         dir_p4_valid || trk_dbuf_arm_valid || dut.ent_live != 64'd0)
       fail("outputs active in reset");
     #1 rst_n = 1;
-    while (!dir_init_done) begin
+    for (int c = 0; !dir_init_done; c++) begin
+      if (c > 20 * SETS + 100) begin
+        $display("TEST FAILED: initialization not done %0d cycles after reset", c);
+        $fatal(1, "tb_trk");
+      end
       @(posedge clk);
       if (trk_arb_free_valid || trk_cmp_rsp_valid || (dir_p1_valid && dir_p1_kind != VH_OPK_INIT))
         fail("activity before the arrays are initialized");
