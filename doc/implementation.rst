@@ -570,129 +570,30 @@ with the configuration and constraints of ``make synth``, at the reduced set cou
 ``SET_W=6`` (64 sets in the SF, LLC tags and LLC data, every other figure unchanged).
 ``syn/signoff.tcl`` then checks that every net is routed, that the router reports no DRC
 violation, and that setup and hold (with recovery and removal) have no negative slack at
-the WC and BC corners after routing, with extracted parasitics.
+the WC and BC corners after routing, with extracted parasitics. It prints the worst setup
+and hold slack of each corner, the cell count without fill, tap and decap cells, and the
+core area, and ``python3 syn/table.py --layout`` tabulates them with the run time and
+peak memory of the flow's steps.
 
 One layout of the whole slice does not fit this machine, even at the reduced size, because
 the set count shrinks the arrays but hardly the logic around them. Units below about 40,000
 cells at ``SET_W=6`` are laid out whole. The larger ones (``vh_trk``, ``vh_sf``,
-``vh_dbuf``, ``vh_mem``, ``vh_snp`` and ``vh_lld``) are to be laid out submodule by
-submodule (for example ``make pnr UNIT=vh_trk_cam``), because the tracker count is not a
-parameter. The assembly of the laid-out units is not built.
+``vh_dbuf``, ``vh_mem``, ``vh_snp`` and ``vh_lld``) are laid out submodule by submodule
+(for example ``make pnr UNIT=vh_trk_cam``), because the tracker count is not a parameter.
+The assembly of the laid-out parts is not built.
 
-.. list-table::
-   :header-rows: 1
+The table gives the last run of every unit and submodule of the plan. The runs of
+``vh_egr``, ``vh_regs`` and ``vh_ing`` were made before ``syn/signoff.tcl`` reported each
+corner, so they give the worst of both. The run time is the sum of the flow's steps,
+synthesis included, with up to six layouts, a full-size synthesis, the gate-level build and
+the CI runs sharing the machine. Hold is repaired to a margin of 25 ps
+(``HOLD_SLACK_MARGIN``) since the ``vh_amo`` run, whose register file macro took its write
+data straight from flops and failed hold at BC by 2.8 ps. Three runs were killed by the
+kernel when the machine ran out of memory (``vh_ras`` in detailed routing for the third
+time, ``vh_cmp`` in detailed routing), and the ``vh_llt`` run was stopped in synthesis to
+leave memory to the CI runs.
 
-   * - ``make pnr UNIT=``
-     - Cells
-     - Cell area (um2)
-     - Core area (um2)
-     - Setup slack (ps)
-     - Hold slack (ps)
-     - Router DRC
-     - Run time (min)
-   * - ``vh_egr``
-     - 2,551
-     - 350
-     - 687
-     - +1,437
-     - +12.4
-     - 0
-     - 97
-   * - ``vh_regs``
-     - 4,811
-     - 585
-     - 1,338
-     - +955
-     - +21.9
-     - 0
-     - 128
-   * - ``vh_ing``
-     - 7,514
-     - 1,061
-     - 2,372
-     - +546
-     - +7.9
-     - 0
-     - 171
-   * - ``vh_mem_axi_addr``
-     - 71
-     - 8.4
-     - 17.3
-     - +1,159
-     - +19.7
-     - 0
-     - 87
-   * - ``vh_lld_scrub``
-     - 793
-     - 91.7
-     - 199.4
-     - +1,134
-     - +15.5
-     - 0
-     - 102
-
-Each of these passed ``syn/signoff.tcl``. The cells exclude fill and tap cells, the slack is
-the worst over both corners after routing (the hold column includes removal on the reset
-pins, which sets the worst hold figure of ``vh_egr``), and the run time was taken with up
-to eight layouts, a full-size synthesis and the test builds sharing the machine. ``vh_regs``
-was laid out from the tree before its register floors. ``vh_mem_axi_addr`` and ``vh_lld_scrub``
-are submodules of large units (see below), and their run times include the 10 and 6
-minutes of synthesis that ran ahead of the layout.
-
-The table below gives the state of every unit. The cell counts are those of the synthesis
-step of the layout run at ``SET_W=6``, with the macros. A run that did not finish has no
-figure, and its row names the step in which it stopped. Every run here was started from
-commit b4afb9d at about 03:45 UTC. Those of ``vh_amo``, ``vh_excl`` and ``vh_cmp`` were
-stopped at 06:18 UTC to leave memory and processors to the CI runs, and the others ended
-earlier without finishing. ``vh_ras`` was killed in global routing when the machine ran
-out of memory, and the runs of ``vh_llt``, ``vh_arb``, ``vh_mem_ev``, ``vh_mem_rtn`` and
-``vh_trk_timer`` ended between 06:00 and 06:15 UTC with no error in their logs, so their
-cause was not found. For ``vh_amo``, ``vh_excl``, ``vh_cmp``, ``vh_ras`` and ``vh_llt``
-this was the second run that did not finish. Both times the machine ran up to eleven
-layouts and syntheses beside the test builds, at a load average of 25 to 50 on 8 cores, and
-a unit of about 12,000 cells spent over an hour in detailed routing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells at ``SET_W=6``
-     - State
-   * - ``vh_egr``
-     - 2,551 after layout
-     - passed
-   * - ``vh_regs``
-     - 4,811 after layout
-     - passed, before the register floors
-   * - ``vh_ing``
-     - 7,514 after layout
-     - passed
-   * - ``vh_amo``
-     - 11,458
-     - stopped in the first pass of detailed routing (80%, 1,126 violations)
-   * - ``vh_excl``
-     - 12,564
-     - stopped in the first pass of detailed routing (80%, 1,269 violations)
-   * - ``vh_cmp``
-     - 24,850
-     - stopped at the start of detailed routing
-   * - ``vh_ras``
-     - 19,010
-     - killed in global routing (out of memory)
-   * - ``vh_llt``
-     - 29,633
-     - ended in clock tree synthesis
-   * - ``vh_arb``
-     - 37,792
-     - ended in detailed placement
-   * - ``vh_trk``, ``vh_sf``, ``vh_dbuf``, ``vh_mem``, ``vh_lld``
-     - over 40,000
-     - split into submodules as below
-   * - ``vh_snp``
-     - 46,858 at ``SET_W=10``, before its split
-     - split into submodules as below
-
-The ``vh_amo`` layout is of the ALU before its read request register.
+@LAYOUT_RST@
 
 Large units
 ~~~~~~~~~~~
@@ -702,9 +603,10 @@ out with them, so the leaves of the plan are the largest modules below the limit
 40,000 cells. What remains of each unit after its submodules (the parent's own logic and
 its RAM macros) can only be laid out once the submodule layouts can be placed in it as
 blocks, which the flow here does not do yet. Cells are from ``make synth UNIT=<module>
-SET_W=6``. A submodule that takes no set count is synthesized with its default
-parameters, which for ``vh_sf_row`` and ``vh_sf_way`` are the field widths of the
-full-size slice.
+SET_W=6`` where a run was made. A submodule that takes no set count is synthesized with its
+default parameters, which for ``vh_sf_row`` are the field widths of the full-size slice.
+``vh_sf_way`` and ``vh_dbuf_merge`` have no flops, so the SDC has no clock for them, and
+they are laid out with their parents (``vh_sf`` and ``vh_dbuf_read``).
 
 .. list-table::
    :header-rows: 1
@@ -712,99 +614,87 @@ full-size slice.
    * - Unit
      - Submodule
      - Cells
-     - State
    * - ``vh_trk``
      - ``vh_trk_address``
      - 26,299
-     - synthesized
    * - ``vh_trk``
      - ``vh_trk_result``
      - 18,182
-     - synthesized
    * - ``vh_trk``
      - ``vh_trk_pin``
      - 11,991
-     - synthesized
    * - ``vh_trk``
      - ``vh_trk_cam``
      - 11,947
-     - synthesized
    * - ``vh_trk``
      - ``vh_trk_request``
      - 9,271
-     - synthesized
    * - ``vh_trk``
-     - ``vh_trk_timer``
-     - 4,326
-     - ended in detailed routing
+     - ``vh_trk_wait``, with ``vh_trk_timer`` (4,326)
+     - not known
    * - ``vh_trk``
-     - ``vh_trk_send``, ``vh_trk_p0``, ``vh_dir_stage`` with ``vh_dir_dec``
+     - ``vh_trk_pend``, with ``vh_trk_send``
      - not known
-     - not synthesized yet
-   * - ``vh_sf``
-     - ``vh_sf_pipe`` with ``vh_sf_row`` (12,415)
+   * - ``vh_trk``
+     - ``vh_trk_p0``
      - not known
-     - ``vh_sf_row`` synthesized
+   * - ``vh_trk``
+     - ``vh_dir_stage``, with ``vh_dir_dec``, ``vh_dir_req`` and ``vh_dir_io``
+     - not known
    * - ``vh_sf``
-     - ``vh_sf_way``
-     - 1,289
-     - synthesized
+     - ``vh_sf_pipe``, with ``vh_sf_row`` (12,415)
+     - not known
    * - ``vh_sf``
      - ``vh_sf_bi``
      - not known
-     - not synthesized yet
    * - ``vh_dbuf``
-     - ``vh_dbuf_read`` with ``vh_dbuf_merge`` (7,567)
+     - ``vh_dbuf_read``, with ``vh_dbuf_merge`` (7,567)
      - not known
-     - ``vh_dbuf_merge`` synthesized
    * - ``vh_dbuf``
-     - ``vh_dbuf_arm``, ``vh_dbuf_place``
+     - ``vh_dbuf_arm``
      - not known
-     - not synthesized yet
+   * - ``vh_dbuf``
+     - ``vh_dbuf_place``
+     - not known
    * - ``vh_mem``
-     - ``vh_mem_wq`` with ``vh_mem_wd``
+     - ``vh_mem_wq``, with ``vh_mem_wd`` and ``vh_mem_axi_addr`` (49)
      - not known
-     - not synthesized yet
    * - ``vh_mem``
      - ``vh_mem_rtn``
      - 3,514
-     - ended in detailed routing
    * - ``vh_mem``
      - ``vh_mem_ev``
      - 749
-     - ended in floorplanning at 40%, second run at 25% ended in detailed routing
    * - ``vh_mem``
-     - ``vh_mem_axi_addr``
-     - 49
-     - passed
+     - ``vh_mem_rows``
+     - not known
+   * - ``vh_mem``
+     - ``vh_mem_serve``
+     - not known
+   * - ``vh_mem``
+     - ``vh_mem_slots``
+     - not known
    * - ``vh_lld``
      - ``vh_lld_rtn``
      - 9,570
-     - synthesized
+   * - ``vh_lld``
+     - ``vh_lld_fill``
+     - not known
    * - ``vh_lld``
      - ``vh_lld_scrub``
      - 626
-     - passed
    * - ``vh_snp``
-     - ``vh_snp_jobs``, two banks of 32 tracker slots
-     - 18,965 each
-     - synthesized
-   * - ``vh_snp``
-     - ``vh_snp_jobs``, the bank of 8 back-invalidation slots
-     - not known
-     - not synthesized with 8 slots
+     - ``vh_snp_jobs``, two banks of 32 tracker slots and one of 8 back-invalidation slots
+     - 18,965 (32 slots)
    * - ``vh_snp``
      - ``vh_snp_rsp``
      - 1,612
-     - synthesized
    * - ``vh_snp``
      - ``vh_snp_send``
-     - 1,484 with its payload RAM macro
-     - synthesized
+     - 1,484
    * - ``vh_snp``
      - ``vh_snp_report``
      - 1,352
-     - synthesized
 
 The fields of the 64 trackers are held in flops in three stores, each below the limit: the
 request address (``vh_trk_address``), the requester, opcode and size (``vh_trk_request``),
@@ -812,9 +702,6 @@ both written once at allocation, and the decision marks and snoop results that l
 write (``vh_trk_result``). Together they come to 53,752 cells (7,744 flops), against 50,633
 for the single store they replace, and the worst setup slack before placement of the three
 runs is between +941 and +981 ps.
-
-``vh_dbuf_merge`` is combinational and has no clock for the SDC, so it is laid out inside
-``vh_dbuf_read``.
 
 ``vh_snp`` is split by function, and its job table is split again into banks, because one
 table of all 72 slots comes to about 40,000 cells. The bank of the eight back-invalidation
@@ -831,8 +718,8 @@ bits of ``u_jobs_high`` to the slot registers of both tracker banks.
 
 The first layout of ``vh_mem_ev`` stopped in floorplanning, because its register file
 macro (33.6 um tall) does not fit the 31.8 um square core that 40% utilization gives a unit
-of its size. ``syn/config.mk`` lays it out at 25%, and the second run got past
-floorplanning.
+of its size. ``vh_snp_send`` stopped the same way. ``syn/config.mk`` lays both out at
+25%.
 
 Gate-level checks
 -----------------

@@ -1098,7 +1098,10 @@ Thirty one-line RTL faults are drawn once by ``scripts/mutants.py draw`` across 
 units, half of them in control logic, and kept in ``dv/mutants/table.tsv`` with the old
 text, the new text and the test that must catch each. These are deliberate test bugs,
 applied only to a copy of the tree. A unit's rows run in CI once that unit's own test
-passes on the unchanged design.
+passes on the unchanged design. A mutant counts as killed only when its test fails, by a
+check or by the cycle watchdog of its testbench. One that does not build, runs into the
+wall-clock limit of ``scripts/run_tests.py``, or is not run fails ``make mutants`` like a
+survivor, unless its row is waived.
 
 Cover points
 ------------
