@@ -38,6 +38,10 @@ export CORE_UTILIZATION = 40
 ifneq ($(filter $(UNIT),vh_mem_ev vh_snp_send),)
 export CORE_UTILIZATION = 25
 endif
+# The tracker issue stage has more pins than the perimeter of a 40% core holds
+ifneq ($(filter $(UNIT),vh_trk_p0),)
+export CORE_UTILIZATION = 30
+endif
 export PLACE_DENSITY = 0.5
 # Hold is repaired to a margin, because flops that write a register file macro directly
 # otherwise end a few picoseconds short at the fast corner after routing (vh_amo, -2.8 ps)
