@@ -52,17 +52,22 @@ module vh_lld_scrub #(
   reg [BEAT_N-1:0] scrub_left;
   reg [WAY_N-1:0] scrub_dirty;
 
-  // Next beat, lowest way first
+  // Beats left, with the next pick and the any-left flag kept in flops. They are found from
+  // the next value of the beat mask, because the read start arrives late in the cycle and
+  // the address of the next beat goes straight to the data bank ports.
   reg [BEAT_IDX_W-1:0] next_pick;
+  reg scrub_any;
+  reg [BEAT_N-1:0] left_next;
+  reg [BEAT_IDX_W-1:0] pick_next;
   always @* begin : pick_beat
     integer k;
-    next_pick = {BEAT_IDX_W{1'b0}};
-    for (k = BEAT_N - 1; k >= 0; k = k - 1) if (scrub_left[k]) next_pick = k[BEAT_IDX_W-1:0];
+    pick_next = {BEAT_IDX_W{1'b0}};
+    for (k = BEAT_N - 1; k >= 0; k = k - 1) if (left_next[k]) pick_next = k[BEAT_IDX_W-1:0];
   end
 
   wire [WAY_W-1:0] next_way = next_pick[BEAT_IDX_W-1:1];
 
-  assign scrub_rd_valid = scrub_active && (scrub_left != {BEAT_N{1'b0}});
+  assign scrub_rd_valid = scrub_active && scrub_any;
   assign scrub_rd_bank  = scrub_set[1:0];
   assign scrub_rd_row   = {scrub_set[SET_W-1:2], next_way};
   assign scrub_rd_beat  = next_pick[0];
@@ -84,8 +89,7 @@ module vh_lld_scrub #(
       {BEAT_N{1'b0}};
   wire lost_keep = scrub_rtn_lost_valid && !scrub_written[scrub_rtn_lost_way]
       && !wr_way_bit[scrub_rtn_lost_way];
-  wire finish = scrub_active && (scrub_left == {BEAT_N{1'b0}}) && !scrub_rtn_busy
-      && !scrub_fix_valid;
+  wire finish = scrub_active && !scrub_any && !scrub_rtn_busy && !scrub_fix_valid;
 
   reg [BEAT_N-1:0] ways_beats;
   always @* begin : command_beats
@@ -96,23 +100,31 @@ module vh_lld_scrub #(
     end
   end
 
+  always @* begin
+    if (llt_lld_scrub_valid) left_next = ways_beats;
+    else left_next = scrub_left & ~start_bit & ~wr_beat_bits;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_active <= 1'b0;
       scrub_left <= {BEAT_N{1'b0}};
+      scrub_any <= 1'b0;
+      next_pick <= {BEAT_IDX_W{1'b0}};
       scrub_written <= {WAY_N{1'b0}};
       lld_ras_scrub_done <= 1'b0;
       lld_ras_scrub_drop <= {WAY_N{1'b0}};
     end else begin
       lld_ras_scrub_done <= finish;
+      scrub_left <= left_next;
+      scrub_any <= |left_next;
+      next_pick <= pick_next;
       if (llt_lld_scrub_valid) begin
         scrub_active <= 1'b1;
-        scrub_left <= ways_beats;
         scrub_written <= {WAY_N{1'b0}};
         lld_ras_scrub_drop <= {WAY_N{1'b0}};
       end else begin
         if (finish) scrub_active <= 1'b0;
-        scrub_left <= scrub_left & ~start_bit & ~wr_beat_bits;
         scrub_written <= scrub_written | wr_way_bit;
         if (lost_keep) lld_ras_scrub_drop[scrub_rtn_lost_way] <= 1'b1;
       end
