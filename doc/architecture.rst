@@ -205,12 +205,16 @@ the write fails.
 A CleanShared cannot be handled by a grant, because SnpCleanShared itself leaves the owner
 clean. When the write of the owner's data fails, the B error sends the tracker back to the
 directory for a pass at step 2 (``clean_berr`` in ``vh_trk_seq``), and its held Comp waits
-for that pass. If the SF still names the owner in U, the pass sends it SnpUnique and moves
-to step 3, which writes the SF from the answer and puts any dirty data that came home into
-the LLC. A CleanShared never refetches, so it uses step 3 for this, and ``vh_dir_req``
-leaves it to ``vh_dir_io``. The write queue holds a failed slot in the serve state while the
-tracker that waits for the write is live (``wq_waited``, cleared by the tracker's free), so
-the restore pass only runs once the SF no longer names the owner. The tracker checker
+for that pass. A timeout that closes the wait for the B does the same, because the B can
+still fail after the tracker has freed, and nothing would then take the line from the owner.
+If the SF still names the owner in U, the pass sends it SnpUnique and moves to step 3,
+which puts any dirty data that came home into the LLC and writes the SF from the answer.
+Step 3 never leaves an owner. A core that kept the line or never answered stays listed as
+a sharer, so the restore pass does not yield to it. A CleanShared never refetches, so it
+uses step 3 for this, and ``vh_dir_req`` leaves it to ``vh_dir_io``. The write queue holds
+a failed slot in the serve state while the tracker that waits for the write is live
+(``wq_waited``, cleared by the tracker's free), so the restore pass only runs once the SF
+no longer names the owner. The tracker checker
 asserts both (``a_clean_berr_pass``, ``a_restore_after_writer``).
 
 Only one restore pass is in flight at a time. P0 takes the next one from the write queue

@@ -482,10 +482,11 @@ does not hold it). "Others" are the listed cores other than the requester.
        memory, and the owner stays listed (O if it answered SD, U if UC, S otherwise).
        No owner and a dirty LLC copy: the LLC line is written to memory and marked clean.
        Comp follows the AXI write response when something was written, and at once
-       otherwise. Comp carries err DERR when that write got an error response, and also
-       when the tracker timeout leaves the owner's dirty data unwritten (see `Tracker
-       timeout`_). When the write of the owner's data fails and the owner is still listed
-       in U, the owner gets SnpUnique before the Comp (see `Memory port`_).
+       otherwise. Comp carries err DERR when that write got an error response or the
+       tracker timeout closed the wait for it, and also when the timeout leaves the owner's
+       dirty data unwritten (see `Tracker timeout`_). When the write of the owner's data
+       fails or its wait is closed by the timeout, and the owner is still listed in U, the
+       owner gets SnpUnique before the Comp (see `Memory port`_).
    * - MakeInvalid
      - Every listed core, the requester included, gets SnpMakeInvalid, then Comp. The LLC
        copy is dropped without a memory write, even when dirty.
@@ -712,8 +713,9 @@ wait gets its own limit.
        (next row). A ReadShared, ExclLoad or PrefetchRead then also puts the line into
        the LLC dirty with every chunk poisoned, a ReadUnique is granted UD, an atomic
        still writes its poisoned line into the LLC, and a ReadNoSnp or CleanShared leaves
-       the SF entry as it was. When no silent core was the owner, the LLC or memory copy is used
-       as if no data had been promised
+       the SF entry as it was, except that the recall of a CleanShared lists the owner as a
+       sharer (see `Memory port`_). When no silent core was the owner, the LLC or memory
+       copy is used as if no data had been promised
    * - WrData, SnpData
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        An atomic returns one CompData beat of that form and writes nothing. A writeback
@@ -732,7 +734,9 @@ wait gets its own limit.
      - As missing data. A partial write writes the line with its own bytes, and every
        chunk that it does not cover completely is poisoned
    * - Memory write response
-     - The tracker stops waiting. The write itself completes on AXI
+     - The tracker stops waiting. The write itself completes on AXI. A CleanShared
+       then takes its line back from the owner it left in U, as after an error response
+       (see `Memory port`_)
    * - CompAck
      - The tracker frees and the next request of the line's chain goes ahead, unless the
        requester still expects data, in which case the CompAck is still awaited
@@ -1176,17 +1180,30 @@ same way. SnpCleanShared turns an owner in M into UC, and the data that the owne
 home is written to memory. If that write gets SLVERR or DECERR, the owner holds the only
 good copy as a clean line. The CleanShared therefore takes the line back before its Comp.
 After the B response it checks the line in the directory, and if the SF still names the
-owner it left in U, it sends that owner SnpUnique and waits for the answer. The owner
-goes to I. If it has written the line since the SnpCleanShared, it sends the newer line
-home dirty, and the line goes into the LLC dirty without poison. Otherwise nothing comes
-home and the owner leaves the SF, unless it answers with wbpend set, in which case it stays
-listed as a sharer. An owner that does not answer before the tracker timeout stays the
-owner, as for any CleanShared snoop (see `Tracker timeout`_). The Comp carries DERR in
-every case.
+owner it left in U, it sends that owner SnpUnique (the recall) and waits for the answer.
+The owner goes to I. If it has written the line since the SnpCleanShared, it sends the
+newer line home dirty, and the line goes into the LLC dirty without poison. Otherwise
+nothing comes home and the owner leaves the SF, unless it answers with wbpend set, in which
+case it stays listed as a sharer. The Comp carries DERR in every case.
+
+A CleanShared cannot tell a slow write from a failed one, so it recalls the owner in the
+same way when the tracker timeout closes its wait for the B response. The owner then loses
+the line even if the write succeeds later. Without the recall, a B error that arrives after
+the tracker has freed would find the owner still listed in U, and the restore pass would
+yield to a clean copy that the owner is free to drop.
+
+An owner that does not answer the recall before the tracker timeout, or that answers in a
+state other than I, may still hold the line. It stays listed, as after any snoop that the
+timeout closes or that is answered that way, but as a sharer only, and the line becomes S.
+Dirty data that did come home goes into the LLC as above. The restore pass then finds no
+owner and puts the failed line back poisoned, so a silent drop by that core cannot lose the
+line.
 
 The pass that puts the failed line back runs only after the tracker that waited for the
 write has freed, so it sees the directory as the CleanShared left it. It then finds the
-LLC holding the newer line dirty, or no owner and puts the failed line back poisoned. The
+LLC holding the newer line dirty, or no owner and puts the failed line back poisoned. When
+the B error comes after the timeout, the tracker has recalled the owner before it freed, and
+the pass finds the line in the same way. The
 same wait applies to the failed memory write of a WriteNoSnp. A read of the line that
 reaches memory before the pass runs is served from the failed data, as for any read held
 behind the write.

@@ -160,8 +160,10 @@ module vh_dir_io (
           io_p3_response = 1'b1;
         end
       end else if (ent_p3_step == STEP_FINAL) begin
-        // The write of the owner's data failed. The owner holds the only good copy clean and
-        // may drop it silently, and the restore would yield to it, so we take the line back.
+        // The write of the owner's data failed, or the timeout closed its wait. The owner may
+        // hold the only good copy clean and drop it silently, and the restore would yield to
+        // it, so we take the line back.
+        io_p3_response_error = VH_ERR_DERR;
         if (clean_owner_listed) begin
           io_p3_snoop_valid = 1'b1;
           io_p3_snoop_opcode = VH_SNP_UNIQUE;
@@ -175,12 +177,15 @@ module vh_dir_io (
           io_p3_response = 1'b1;
         end
       end else if (ent_p3_step == STEP_RECALLED) begin
-        // Data the owner wrote since goes into the LLC, and the restore then yields to it
-        io_p3_sf_write   = !owner_lost;
+        // Data the owner wrote since goes into the LLC, and the restore then yields to it.
+        // An owner that kept the line or never answered stays listed, but only as a sharer,
+        // so that the restore puts the failed line back rather than yield to it.
+        io_p3_sf_write = 1'b1;
         io_p3_sf_sharers = (lookup_sf_sharers & ~target_bit) | ent_p3_keep_sharers;
-        io_p3_sf_owner   = ent_p3_owner;
-        io_p3_sf_state   = ent_p3_owner_valid ? (ent_p3_owner_dirty ? VH_SF_O : VH_SF_U) : VH_SF_S;
-        io_p3_response   = 1'b1;
+        io_p3_sf_owner = ent_p3_owner;
+        io_p3_sf_state = VH_SF_S;
+        io_p3_response = 1'b1;
+        io_p3_response_error = VH_ERR_DERR;
         if (data_ok && ent_p3_passed_dirty) begin
           io_p3_llc_write = 1'b1;
           io_p3_llc_write_dirty = 1'b1;

@@ -505,12 +505,14 @@ module vh_trk_seq #(
       .ent_p2_snoop_lost(ent_p2_snoop_lost)
   );
 
-  // CleanShareds whose owner's data took a B error in memory pass again before their Comp
+  // CleanShareds whose owner's data took a B error in memory pass again before their Comp.
+  // So do those whose wait for the B the timeout closed, because a late B error would find
+  // the owner still holding the only good copy clean after the tracker has gone.
   reg [N-1:0] clean_berr;
   always @* begin
     for (i = 0; i < N; i = i + 1)
-    clean_berr[i] = mem_trk_wr_done_valid && mem_trk_wr_done_err && (mem_trk_wr_done_trk == i[5:0]) &&
-        e_wait_wr[i] && e_wr_mem[i] && (e_step[i] == STEP_COMMIT) &&
+    clean_berr[i] = ((mem_trk_wr_done_valid && mem_trk_wr_done_err && (mem_trk_wr_done_trk == i[5:0])) ||
+        (tmo_any && (tmo_pick == i[5:0]))) && e_wait_wr[i] && e_wr_mem[i] && (e_step[i] == STEP_COMMIT) &&
         (ent_opc_flat[i*5+:5] == VH_REQ_CLEAN_SHARED);
   end
 
