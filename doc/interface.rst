@@ -754,7 +754,7 @@ turn. With memory answering every AXI request and the mesh returning link credit
 accepted request sends its last message to the requester within A + (n + 1) x S cycles of
 its REQ flit reaching the slice, where
 
-   S = 4 x T x D + 2 x (2 x B x D + 32) + W + 706
+   S = 5 x T x D + 2 x (2 x B x D + 32) + W + 706
 
 Here n is the number of earlier accepted requests to the same line still in the slice when
 the REQ flit arrives, T the ``TRK_TIMEOUT`` limit and D its tick divider, each counted as
@@ -779,12 +779,14 @@ Each term comes from the latencies in this document and in the architecture docu
      - The REQ flit is accepted 3 cycles after it arrives (latency budget), and up to 7
        requests ahead of it in the REQ buffer are released one per cycle
    * - Outside waits
-     - 4 x T x D
+     - 5 x T x D
      - A wait on an outside agent ends at most T x D cycles after the tracker's last
-       answer, when the timeout closes it. At most four such waits follow one another in a
-       step. A partial write waits for its WrData, the SnpResps, a memory read or SnpData,
-       and the write response. A read waits for the SnpResps, SnpData or memory, and the
-       CompAck
+       answer, when the timeout closes it. At most five such waits follow one another in a
+       step. A CleanShared that recalls its owner (see `Memory port`_) waits for the
+       SnpResp, the SnpData and the write response, and then for the SnpResp and SnpData of
+       the recall. A partial write waits for its WrData, the SnpResps, a memory read or
+       SnpData, and the write response. A read waits for the SnpResps, SnpData or memory,
+       and the CompAck
    * - Back-invalidations
      - 2 x (2 x B x D + 32)
      - The lookup pass can wait for a back-invalidation of its own line and then for an
@@ -816,11 +818,6 @@ replays for a resource (a free way in a set whose ways are all pinned, an entry 
 back-invalidation buffer, write-queue slots, a data-array queue) gets it once it is free
 and its backoff has run, so it says nothing about a set whose ways stay pinned for good.
 
-A CleanShared that takes its line back after a B error (see `Memory port`_) waits on its
-owner once more, for the SnpResp and the data of the SnpUnique. That is one wait beyond the
-four of the formula, so its own step, and the step that it adds to each request behind it
-on the line, can be T x D cycles longer than S.
-
 Nor does the bound cover a full set whose back-invalidations keep timing out. The
 reinstall after a timeout needs a way, so in a full set it evicts another line, whose
 back-invalidation can time out in turn. While the holders of the set's lines answer too
@@ -840,7 +837,7 @@ snoops, one per cycle (32 cycles for 32 holders). A small ``tick_div`` leaves th
 little time even at the largest limit (14 x D cycles), and a core that never answers can
 start a storm at any setting.
 
-With the reset values (T = 15, D = 1,024, B = 15), S is 123,650 + W cycles. The timeouts
+With the reset values (T = 15, D = 1,024, B = 15), S is 139,010 + W cycles. The timeouts
 dominate, and with every agent answering promptly a step is far shorter. For example, the
 atomic chain step, from one tracker handing the line on to its successor doing the same
 with the line in the LLC and no sharers, is 23 cycles, measured as the shortest spacing of
@@ -848,9 +845,11 @@ consecutive CompData on the line in ``atomic_contention_1``, ``_2`` and ``_4``. 
 64 atomics then completes within 64 x 23 = 1,472 cycles of the first hand-over.
 
 The testbench checks every accepted request of every top-level test against this bound,
-with the register values the test writes and W as measured. On this tree the longest
-completion took 1,795 cycles (``retry40``) against a bound of 123,660, and the least margin
-was 1,830 cycles, in ``mem_timeout_reuse``, whose registers give a bound of 1,868 cycles.
+with the register values the test writes and W as measured. Against the earlier form of the
+bound, which counted four outside waits, the longest completion took 1,795 cycles
+(``retry40``) against a bound of 123,660, and the least margin was 1,830 cycles, in
+``mem_timeout_reuse``, whose registers gave a bound of 1,868 cycles. The fifth wait only
+raises the bound.
 The longest write answer was 3,007 cycles (``axi_write_limit``).
 
 The tracker checker holds every tracker to (n + 1) x S cycles from its allocation, with n

@@ -98,15 +98,10 @@ module vh_trk_chk #(
       (63 * 2 + 2 + 2) + MEM_WRITE_WAIT;
   wire [31:0] tick = (cfg_tick_div == 16'd0) ? 32'd1 : {16'd0, cfg_tick_div};
   wire [31:0] limit = (cfg_timeout == 4'd0) ? 32'd1 : {28'd0, cfg_timeout};
-  wire [31:0] step = 4 * limit * tick + 4 * 15 * tick + STEP_FIXED;
+  wire [31:0] step = 5 * limit * tick + 4 * 15 * tick + STEP_FIXED;
   reg [6:0] ahead;
   reg [31:0] step_max[0:N-1];
   reg [6:0] ahead_of[0:N-1];
-
-  // A CleanShared that takes its line back after a B error waits once more on an outside
-  // agent, which the specification adds to the bound of every request on the line
-  wire           recall_now = dec_p3_write && (p3_kind == VH_OPK_REQ) &&
-      (ent_p3_opcode == VH_REQ_CLEAN_SHARED) && (ent_p3_step == 2'd2) && dec_p3_snoop_valid;
 
   // One owner per line, chain order and lifetime. Ownership is checked when an entry becomes
   // owner, at allocation without an older match or when its predecessor hands the line on.
@@ -141,9 +136,7 @@ module vh_trk_chk #(
       cycle <= cycle + 1;
       for (i = 0; i < N; i = i + 1) begin
         life[i] <= ent_live[i] ? life[i] + 1 : 32'd0;
-        if (recall_now && ent_live[i] && (ent_sla_flat[i*37+:37] == p3_sla))
-          step_max[i] <= ((step > step_max[i]) ? step : step_max[i]) + limit * tick;
-        else if (step > step_max[i]) step_max[i] <= step;
+        if (step > step_max[i]) step_max[i] <= step;
       end
       if (arb_trk_alloc_valid) begin
         stamp[arb_trk_alloc_idx] <= cycle;
