@@ -176,7 +176,8 @@ be granted UC from the failed write's data just before the restore puts the line
 LLC dirty. The tracker keeps the line of the waiting restore pass and compares it with the
 op in P2, so the replay is a registered term in P3. A replayed tracker backs off 3, 7,
 15 and then 31 cycles on successive replays, and 31 cycles at once when its line is in the
-back-invalidation buffer. A replayed side pass retries after 7 cycles.
+back-invalidation buffer. A replayed side pass retries after 7 cycles, except a restore
+pass that waits for its line to leave the back-invalidation buffer (see below).
 
 A restore pass that finds the line dirty in the LLC or an owner in the SF writes nothing.
 Either one comes from a write or grant accepted after the failed write, such as a
@@ -189,9 +190,17 @@ A restore pass also replays while its line is in the back-invalidation buffer, o
 ``sf_p3_bi_hit`` that replays a request. The entry may hold the line's only owner, which the
 SF lookup cannot see, and a silent owner goes back into the SF only with the entry's
 reinstall. If the pass wrote first, the reinstall would find the LLC dirty and list the
-owner as a sharer beside its own UD copy. The pass retries every 7 cycles until the entry
-has finished, and the tracker checker asserts that no restore decides while the line is in
-the buffer (``a_restore_after_bi``).
+owner as a sharer beside its own UD copy. P0 keeps the replayed pass and retries it only
+after an entry of the buffer has freed (``sf_bi_freed``, raised when an entry's generation
+moves on). A free seen while the pass was in flight counts as well, because the buffer check
+in P3 may be older than it. The tracker checker asserts that no restore decides while the
+line is in the buffer (``a_restore_after_bi``).
+
+No other restore pass runs while this one waits, although the entry can take two
+``BI_TIMEOUT`` runs. The requests of the waiting line must stay held from the moment the
+entry frees until the pass has run again, and the tracker holds the requests of one such
+line only. A second pass in flight would need a second register and compare in P2. A
+failed slot whose restore waits its turn still serves the reads of its line meanwhile.
 
 Because the restore yields to an owner, an owner made while the write is queued must hold
 the line dirty. The write queue compares the line of the op in P2 with every slot that is

@@ -1152,7 +1152,10 @@ owner as owner. For example, when the SF evicts a line whose owner got UD by an 
 while the victim write was queued, and the owner never answers the back-invalidation, the
 pass yields to the reinstalled owner. Had it written before the reinstall, the LLC would
 hold the failed line dirty beside the owner's UD copy, and the reinstall would have listed
-the owner as a sharer only. No other restore pass runs while this one waits.
+the owner as a sharer only. The pass is retried when an entry of the buffer frees. No
+other restore pass runs while this one waits, because the requests of its line are held
+from the moment the entry frees until the pass has run, and the slice holds the requests of
+one such line at a time.
 
 A core made the owner of the line while its write is in the write queue must therefore
 hold it dirty. From the cycle a write enters the write queue until its slot is freed (by

@@ -278,6 +278,7 @@ module vh_home #(
   wire [               VH_OPK_W-1:0] sf_p0_req_kind;
   wire [                VH_BI_W-1:0] sf_p0_req_bi;
   wire [               VH_SLA_W-1:0] sf_p0_req_sla;
+  wire                               sf_bi_freed;
   wire                               sf_perf_evict;
   wire [                 36-SET_W:0] sf_p4_re_tag;
   wire                               llt_p4_re_dirty;
@@ -747,6 +748,7 @@ module vh_home #(
       .sf_p0_req_kind(sf_p0_req_kind),
       .sf_p0_req_bi(sf_p0_req_bi),
       .sf_p0_req_sla(sf_p0_req_sla),
+      .sf_bi_freed(sf_bi_freed),
       .ras_p0_req_valid(ras_p0_req_valid),
       .ras_p0_req_set(ras_p0_req_set),
       .mem_p0_req_valid(mem_p0_req_valid),
@@ -937,6 +939,7 @@ module vh_home #(
       .sf_p0_req_bi(sf_p0_req_bi),
       .sf_p0_req_sla(sf_p0_req_sla),
       .trk_sf_p0_gnt(trk_sf_p0_gnt),
+      .sf_bi_freed(sf_bi_freed),
       .sf_ev_valid(sf_ev_valid),
       .sf_ev_class(sf_ev_class),
       .sf_ev_addr(sf_ev_addr),

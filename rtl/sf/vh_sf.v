@@ -93,6 +93,7 @@ module vh_sf #(
     output wire [ `VH_BI_W-1:0] sf_p0_req_bi,
     output wire [`VH_SLA_W-1:0] sf_p0_req_sla,
     input  wire                 trk_sf_p0_gnt,
+    output wire                 sf_bi_freed,
 
     // RAS and performance
     output wire                     sf_ev_valid,
@@ -555,6 +556,7 @@ module vh_sf #(
       .sf_p0_req_bi(sf_p0_req_bi),
       .sf_p0_req_sla(sf_p0_req_sla),
       .trk_sf_p0_gnt(trk_sf_p0_gnt),
+      .bi_freed(sf_bi_freed),
       .bi_ev_timeout(bi_ev_timeout),
       .bi_ev_uncontained(bi_ev_uncontained),
       .bi_ev_idx(bi_ev_idx),

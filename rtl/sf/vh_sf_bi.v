@@ -91,6 +91,7 @@ module vh_sf_bi #(
     output wire [ `VH_BI_W-1:0] sf_p0_req_bi,
     output wire [`VH_SLA_W-1:0] sf_p0_req_sla,
     input  wire                 trk_sf_p0_gnt,
+    output wire                 bi_freed,
 
     // Timeout and uncontained events
     output wire                  bi_ev_timeout,
@@ -248,9 +249,21 @@ module vh_sf_bi #(
     end
   endgenerate
 
+  // An entry that frees moves on to its next generation. A B-error restore that waits for its
+  // line to leave the buffer retries on this.
+  wire [VH_BI_N-1:0] gen_low;
+  reg  [VH_BI_N-1:0] gen_low_seen;
+  assign bi_freed = |(gen_low ^ gen_low_seen);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gen_low_seen <= {VH_BI_N{1'b0}};
+    else gen_low_seen <= gen_low;
+  end
+
   genvar gi;
   generate
     for (gi = 0; gi < VH_BI_N; gi = gi + 1) begin : g_flags
+      assign gen_low[gi] = ent_gen[gi][0];
       assign ent_busy[gi] = ent_state[gi] != ST_FREE;
       assign ent_send[gi] = ent_state[gi] == ST_SEND;
       assign ent_req[gi] = ent_state[gi] == ST_REQ;

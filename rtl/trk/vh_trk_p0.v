@@ -51,9 +51,11 @@ module vh_trk_p0 #(
     output wire                     trk_sf_p0_gnt,
     output wire                     trk_ras_p0_gnt,
     output wire                     trk_mem_p0_gnt,
+    input  wire                     sf_bi_freed,
 
     // decision outcome for the op in P3
     input wire p3_replay,
+    input wire sf_p3_bi_hit,
 
     output wire                 issue_valid,
     output wire [`VH_TRK_W-1:0] issue_idx,
@@ -151,6 +153,8 @@ module vh_trk_p0 #(
   reg [2:0] bia_wait;
   reg berr_out;
   reg berr_held;
+  reg berr_bi_wait;
+  reg berr_bi_freed;
   reg [4:0] berr_slot;
   reg [36:0] berr_sla;
   reg [2:0] berr_wait;
@@ -159,7 +163,8 @@ module vh_trk_p0 #(
   reg init_run;
 
   wire bia_go = bia_held && (bia_wait == 3'd0) && !busy_set(bia_sla[SET_W-1:0]);
-  wire berr_go = berr_held && (berr_wait == 3'd0) && !busy_set(berr_sla[SET_W-1:0]);
+  wire berr_ready = berr_held && !berr_bi_wait && (berr_wait == 3'd0);
+  wire berr_go = berr_ready && !busy_set(berr_sla[SET_W-1:0]);
   wire sf_go = sf_p0_req_valid && !bia_out && !busy_set(sf_p0_req_sla[SET_W-1:0]);
   wire mem_go = mem_p0_req_valid && !berr_out && !busy_set(mem_p0_req_sla[SET_W-1:0]);
   wire scrub_go = ras_p0_req_valid && !busy_set(ras_p0_req_set);
@@ -358,17 +363,22 @@ module vh_trk_p0 #(
     end
   end
 
-  // Side passes: one of each kind in flight, a replay is kept and retried after a pause
+  // Side passes: one of each kind in flight, a replay is kept and retried after a pause.
+  // A restore whose line is in the back-invalidation buffer is retried only once an entry
+  // has freed. A free seen while the pass was in flight counts too, because the P3 check
+  // may predate it.
   wire p3_bia = p3_valid && ((p3_kind == VH_OPK_BIA) || (p3_kind == VH_OPK_BIR));
   wire p3_berr = p3_valid && (p3_kind == VH_OPK_BERR);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bia_out   <= 1'b0;
-      bia_held  <= 1'b0;
-      bia_wait  <= 3'd0;
-      berr_out  <= 1'b0;
+      bia_out <= 1'b0;
+      bia_held <= 1'b0;
+      bia_wait <= 3'd0;
+      berr_out <= 1'b0;
       berr_held <= 1'b0;
       berr_wait <= 3'd0;
+      berr_bi_wait <= 1'b0;
+      berr_bi_freed <= 1'b0;
       scrub_age <= 6'd0;
     end else begin
       if (sel_sf) bia_out <= 1'b1;
@@ -386,10 +396,14 @@ module vh_trk_p0 #(
       if (sel_mem) berr_out <= 1'b1;
       if (sel_berr) berr_held <= 1'b0;
       if (berr_wait != 3'd0) berr_wait <= berr_wait - 1'b1;
+      if (sel_mem || sel_berr) berr_bi_freed <= sf_bi_freed;
+      else if (sf_bi_freed) berr_bi_freed <= 1'b1;
+      if (sf_bi_freed) berr_bi_wait <= 1'b0;
       if (p3_berr) begin
         if (p3_replay) begin
           berr_held <= 1'b1;
           berr_wait <= SIDE_BACKOFF;
+          berr_bi_wait <= sf_p3_bi_hit && !berr_bi_freed && !sf_bi_freed;
         end else begin
           berr_out <= 1'b0;
         end

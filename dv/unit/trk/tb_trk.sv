@@ -100,6 +100,7 @@ module tb_trk;
   logic [      2:0] sf_p0_req_kind = VH_OPK_BIA;
   logic [      2:0] sf_p0_req_bi = 0;
   logic [     36:0] sf_p0_req_sla = 0;
+  logic             sf_bi_freed = 0;
   logic             ras_p0_req_valid = 0;
   logic [SET_W-1:0] ras_p0_req_set = 0;
   logic             mem_p0_req_valid = 0;
@@ -1047,6 +1048,7 @@ module tb_trk;
       cmp_trk_rsp_sent_valid <= 0;
       cmp_trk_rsp_ready <= chain_mode || chance(75);
       cmp_trk_dat_ready <= chain_mode || chance(75);
+      sf_bi_freed <= chance(3);
 
       // Pin export for the op now in P2
       if (p2_op.valid && dir_init_done) begin
