@@ -63,6 +63,11 @@ module vh_trk_chk #(
     input wire       mem_trk_wr_done_valid,
     input wire [5:0] mem_trk_wr_done_trk,
     input wire       mem_trk_wr_done_err,
+    input wire       trk_timeout_valid,
+    input wire [5:0] trk_timeout_idx,
+    input wire       p0_restore_held,
+    input wire       p0_restore_bi_wait,
+    input wire       p0_restore_issue,
 
     input wire       dir_p4_valid,
     input wire       dir_p4_snp_valid,
@@ -256,11 +261,12 @@ module vh_trk_chk #(
       (dec_p3_write && p3_req && (ent_p3_opcode == VH_REQ_EXCL_STORE) && dec_p3_snoop_valid)
       |-> (dec_p3_snoop_opcode != VH_SNP_UNIQUE_FWD));
 
-  // After a B error on the write of its owner's data, a CleanShared makes one more pass before
-  // its Comp, and the restore pass of the failed write waits until the tracker has freed.
-  // Either one missing leaves the owner's clean copy as the only good one.
+  // After a B error on the write of its owner's data, or a timeout while it waits for the B,
+  // a CleanShared makes one more pass before its Comp, and the restore pass of the failed
+  // write waits until the tracker has freed. Either one missing leaves the owner's clean copy
+  // as the only good one.
   reg [N-1:0] notify_wrote;
-  reg [N-1:0] clean_wrote;
+  reg [N-1:0] clean_waiting;
   reg [N-1:0] clean_failed;
   reg [N-1:0] write_failed;
   wire notify_write = dec_p3_write && (p3_kind == VH_OPK_REQ) && dec_p3_write_queue_valid &&
@@ -272,23 +278,28 @@ module vh_trk_chk #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      notify_wrote <= {N{1'b0}};
-      clean_wrote  <= {N{1'b0}};
-      clean_failed <= {N{1'b0}};
-      write_failed <= {N{1'b0}};
+      notify_wrote  <= {N{1'b0}};
+      clean_waiting <= {N{1'b0}};
+      clean_failed  <= {N{1'b0}};
+      write_failed  <= {N{1'b0}};
     end else begin
       if (notify_write) notify_wrote[p3_idx] <= 1'b1;
-      if (clean_commit_write) clean_wrote[p3_idx] <= 1'b1;
+      if (clean_commit_write) clean_waiting[p3_idx] <= 1'b1;
       if (dec_p3_write && (p3_kind == VH_OPK_REQ)) clean_failed[p3_idx] <= 1'b0;
+      if (trk_timeout_valid && clean_waiting[trk_timeout_idx]) begin
+        clean_waiting[trk_timeout_idx] <= 1'b0;
+        clean_failed[trk_timeout_idx]  <= 1'b1;
+      end
+      if (mem_trk_wr_done_valid) clean_waiting[mem_trk_wr_done_trk] <= 1'b0;
       if (mem_trk_wr_done_valid && mem_trk_wr_done_err) begin
         if (notify_wrote[mem_trk_wr_done_trk]) write_failed[mem_trk_wr_done_trk] <= 1'b1;
-        if (clean_wrote[mem_trk_wr_done_trk]) clean_failed[mem_trk_wr_done_trk] <= 1'b1;
+        if (clean_waiting[mem_trk_wr_done_trk]) clean_failed[mem_trk_wr_done_trk] <= 1'b1;
       end
       if (arb_trk_alloc_valid) begin
-        notify_wrote[arb_trk_alloc_idx] <= 1'b0;
-        clean_wrote[arb_trk_alloc_idx]  <= 1'b0;
-        clean_failed[arb_trk_alloc_idx] <= 1'b0;
-        write_failed[arb_trk_alloc_idx] <= 1'b0;
+        notify_wrote[arb_trk_alloc_idx]  <= 1'b0;
+        clean_waiting[arb_trk_alloc_idx] <= 1'b0;
+        clean_failed[arb_trk_alloc_idx]  <= 1'b0;
+        write_failed[arb_trk_alloc_idx]  <= 1'b0;
       end
     end
   end
@@ -347,6 +358,13 @@ module vh_trk_chk #(
   // A restore writes or yields only once its line has left the back-invalidation buffer
   a_restore_after_bi :
   assert property (@(posedge clk) disable iff (!rst_n) (p3_restore && sf_p3_bi_hit) |-> !dec_p3_write);
+
+  // A restore held for the back-invalidation buffer stays in P0 until an entry frees
+  a_restore_bi_wait_held :
+  assert property (@(posedge clk) disable iff (!rst_n) p0_restore_bi_wait |-> p0_restore_held);
+
+  a_restore_bi_wait_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) p0_restore_bi_wait |-> !p0_restore_issue);
 
   // One restore pass at a time. From its first entry into P1 until it passes P3 without a
   // replay only its own retry may enter, so the one held-restore register of the tracker
@@ -443,6 +461,11 @@ bind vh_trk vh_trk_chk #(
     .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
     .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
     .mem_trk_wr_done_err(mem_trk_wr_done_err),
+    .trk_timeout_valid(ev_tmo),
+    .trk_timeout_idx(ev_tmo_idx),
+    .p0_restore_held(u_p0.berr_held),
+    .p0_restore_bi_wait(u_p0.berr_bi_wait),
+    .p0_restore_issue(u_p0.sel_berr),
     .dir_p4_valid(dir_p4_valid),
     .dir_p4_snp_valid(dir_p4_snp_valid),
     .dir_p4_lld_rd_valid(dir_p4_lld_rd_valid),
