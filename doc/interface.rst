@@ -482,10 +482,11 @@ does not hold it). "Others" are the listed cores other than the requester.
        memory, and the owner stays listed (O if it answered SD, U if UC, S otherwise).
        No owner and a dirty LLC copy: the LLC line is written to memory and marked clean.
        Comp follows the AXI write response when something was written, and at once
-       otherwise. Comp carries err DERR when that write got an error response, and also
-       when the tracker timeout leaves the owner's dirty data unwritten (see `Tracker
-       timeout`_). When the write of the owner's data fails and the owner is still listed
-       in U, the owner gets SnpUnique before the Comp (see `Memory port`_).
+       otherwise. Comp carries err DERR when that write got an error response or the
+       tracker timeout closed the wait for it, and also when the timeout leaves the owner's
+       dirty data unwritten (see `Tracker timeout`_). When the write of the owner's data
+       fails or its wait is closed by the timeout, and the owner is still listed in U, the
+       owner gets SnpUnique before the Comp (see `Memory port`_).
    * - MakeInvalid
      - Every listed core, the requester included, gets SnpMakeInvalid, then Comp. The LLC
        copy is dropped without a memory write, even when dirty.
@@ -712,8 +713,9 @@ wait gets its own limit.
        (next row). A ReadShared, ExclLoad or PrefetchRead then also puts the line into
        the LLC dirty with every chunk poisoned, a ReadUnique is granted UD, an atomic
        still writes its poisoned line into the LLC, and a ReadNoSnp or CleanShared leaves
-       the SF entry as it was. When no silent core was the owner, the LLC or memory copy is used
-       as if no data had been promised
+       the SF entry as it was, except that the recall of a CleanShared lists the owner as a
+       sharer (see `Memory port`_). When no silent core was the owner, the LLC or memory
+       copy is used as if no data had been promised
    * - WrData, SnpData
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        An atomic returns one CompData beat of that form and writes nothing. A writeback
@@ -732,7 +734,9 @@ wait gets its own limit.
      - As missing data. A partial write writes the line with its own bytes, and every
        chunk that it does not cover completely is poisoned
    * - Memory write response
-     - The tracker stops waiting. The write itself completes on AXI
+     - The tracker stops waiting. The write itself completes on AXI. A CleanShared
+       then takes its line back from the owner it left in U, as after an error response
+       (see `Memory port`_)
    * - CompAck
      - The tracker frees and the next request of the line's chain goes ahead, unless the
        requester still expects data, in which case the CompAck is still awaited
@@ -750,7 +754,7 @@ turn. With memory answering every AXI request and the mesh returning link credit
 accepted request sends its last message to the requester within A + (n + 1) x S cycles of
 its REQ flit reaching the slice, where
 
-   S = 4 x T x D + 2 x (2 x B x D + 32) + W + 706
+   S = 5 x T x D + 2 x (2 x B x D + 32) + W + 706
 
 Here n is the number of earlier accepted requests to the same line still in the slice when
 the REQ flit arrives, T the ``TRK_TIMEOUT`` limit and D its tick divider, each counted as
@@ -775,12 +779,14 @@ Each term comes from the latencies in this document and in the architecture docu
      - The REQ flit is accepted 3 cycles after it arrives (latency budget), and up to 7
        requests ahead of it in the REQ buffer are released one per cycle
    * - Outside waits
-     - 4 x T x D
+     - 5 x T x D
      - A wait on an outside agent ends at most T x D cycles after the tracker's last
-       answer, when the timeout closes it. At most four such waits follow one another in a
-       step. A partial write waits for its WrData, the SnpResps, a memory read or SnpData,
-       and the write response. A read waits for the SnpResps, SnpData or memory, and the
-       CompAck
+       answer, when the timeout closes it. At most five such waits follow one another in a
+       step. A CleanShared that recalls its owner (see `Memory port`_) waits for the
+       SnpResp, the SnpData and the write response, and then for the SnpResp and SnpData of
+       the recall. A partial write waits for its WrData, the SnpResps, a memory read or
+       SnpData, and the write response. A read waits for the SnpResps, SnpData or memory,
+       and the CompAck
    * - Back-invalidations
      - 2 x (2 x B x D + 32)
      - The lookup pass can wait for a back-invalidation of its own line and then for an
@@ -812,11 +818,6 @@ replays for a resource (a free way in a set whose ways are all pinned, an entry 
 back-invalidation buffer, write-queue slots, a data-array queue) gets it once it is free
 and its backoff has run, so it says nothing about a set whose ways stay pinned for good.
 
-A CleanShared that takes its line back after a B error (see `Memory port`_) waits on its
-owner once more, for the SnpResp and the data of the SnpUnique. That is one wait beyond the
-four of the formula, so its own step, and the step that it adds to each request behind it
-on the line, can be T x D cycles longer than S.
-
 Nor does the bound cover a full set whose back-invalidations keep timing out. The
 reinstall after a timeout needs a way, so in a full set it evicts another line, whose
 back-invalidation can time out in turn. While the holders of the set's lines answer too
@@ -836,7 +837,7 @@ snoops, one per cycle (32 cycles for 32 holders). A small ``tick_div`` leaves th
 little time even at the largest limit (14 x D cycles), and a core that never answers can
 start a storm at any setting.
 
-With the reset values (T = 15, D = 1,024, B = 15), S is 123,650 + W cycles. The timeouts
+With the reset values (T = 15, D = 1,024, B = 15), S is 139,010 + W cycles. The timeouts
 dominate, and with every agent answering promptly a step is far shorter. For example, the
 atomic chain step, from one tracker handing the line on to its successor doing the same
 with the line in the LLC and no sharers, is 23 cycles, measured as the shortest spacing of
@@ -844,9 +845,11 @@ consecutive CompData on the line in ``atomic_contention_1``, ``_2`` and ``_4``. 
 64 atomics then completes within 64 x 23 = 1,472 cycles of the first hand-over.
 
 The testbench checks every accepted request of every top-level test against this bound,
-with the register values the test writes and W as measured. On this tree the longest
-completion took 1,795 cycles (``retry40``) against a bound of 123,660, and the least margin
-was 1,830 cycles, in ``mem_timeout_reuse``, whose registers give a bound of 1,868 cycles.
+with the register values the test writes and W as measured. Against the earlier form of the
+bound, which counted four outside waits, the longest completion took 1,795 cycles
+(``retry40``) against a bound of 123,660, and the least margin was 1,830 cycles, in
+``mem_timeout_reuse``, whose registers gave a bound of 1,868 cycles. The fifth wait only
+raises the bound.
 The longest write answer was 3,007 cycles (``axi_write_limit``).
 
 The tracker checker holds every tracker to (n + 1) x S cycles from its allocation, with n
@@ -1149,7 +1152,10 @@ owner as owner. For example, when the SF evicts a line whose owner got UD by an 
 while the victim write was queued, and the owner never answers the back-invalidation, the
 pass yields to the reinstalled owner. Had it written before the reinstall, the LLC would
 hold the failed line dirty beside the owner's UD copy, and the reinstall would have listed
-the owner as a sharer only. No other restore pass runs while this one waits.
+the owner as a sharer only. The pass is retried when an entry of the buffer frees. No
+other restore pass runs while this one waits, because the requests of its line are held
+from the moment the entry frees until the pass has run, and the slice holds the requests of
+one such line at a time.
 
 A core made the owner of the line while its write is in the write queue must therefore
 hold it dirty. From the cycle a write enters the write queue until its slot is freed (by
@@ -1176,17 +1182,30 @@ same way. SnpCleanShared turns an owner in M into UC, and the data that the owne
 home is written to memory. If that write gets SLVERR or DECERR, the owner holds the only
 good copy as a clean line. The CleanShared therefore takes the line back before its Comp.
 After the B response it checks the line in the directory, and if the SF still names the
-owner it left in U, it sends that owner SnpUnique and waits for the answer. The owner
-goes to I. If it has written the line since the SnpCleanShared, it sends the newer line
-home dirty, and the line goes into the LLC dirty without poison. Otherwise nothing comes
-home and the owner leaves the SF, unless it answers with wbpend set, in which case it stays
-listed as a sharer. An owner that does not answer before the tracker timeout stays the
-owner, as for any CleanShared snoop (see `Tracker timeout`_). The Comp carries DERR in
-every case.
+owner it left in U, it sends that owner SnpUnique (the recall) and waits for the answer.
+The owner goes to I. If it has written the line since the SnpCleanShared, it sends the
+newer line home dirty, and the line goes into the LLC dirty without poison. Otherwise
+nothing comes home and the owner leaves the SF, unless it answers with wbpend set, in which
+case it stays listed as a sharer. The Comp carries DERR in every case.
+
+A CleanShared cannot tell a slow write from a failed one, so it recalls the owner in the
+same way when the tracker timeout closes its wait for the B response. The owner then loses
+the line even if the write succeeds later. Without the recall, a B error that arrives after
+the tracker has freed would find the owner still listed in U, and the restore pass would
+yield to a clean copy that the owner is free to drop.
+
+An owner that does not answer the recall before the tracker timeout, or that answers in a
+state other than I, may still hold the line. It stays listed, as after any snoop that the
+timeout closes or that is answered that way, but as a sharer only, and the line becomes S.
+Dirty data that did come home goes into the LLC as above. The restore pass then finds no
+owner and puts the failed line back poisoned, so a silent drop by that core cannot lose the
+line.
 
 The pass that puts the failed line back runs only after the tracker that waited for the
 write has freed, so it sees the directory as the CleanShared left it. It then finds the
-LLC holding the newer line dirty, or no owner and puts the failed line back poisoned. The
+LLC holding the newer line dirty, or no owner and puts the failed line back poisoned. When
+the B error comes after the timeout, the tracker has recalled the owner before it freed, and
+the pass finds the line in the same way. The
 same wait applies to the failed memory write of a WriteNoSnp. A read of the line that
 reaches memory before the pass runs is served from the failed data, as for any read held
 behind the write.
