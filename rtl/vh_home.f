@@ -58,6 +58,7 @@ rtl/trk/vh_trk.v
 rtl/trk/vh_trk_cam.v
 rtl/trk/vh_trk_p0.v
 rtl/trk/vh_trk_timer.v
+rtl/trk/vh_trk_hold.v
 rtl/trk/vh_trk_wait.v
 rtl/trk/vh_trk_address.v
 rtl/trk/vh_trk_request.v

@@ -306,6 +306,7 @@ module vh_home #(
   wire                               snp_trk_done_dhome;
   wire                               snp_trk_done_pdirty;
   wire [              VH_CORE_N-1:0] snp_trk_done_unanswered;
+  wire [               VH_TRK_N-1:0] snp_trk_owed;
   wire                               snp_sf_done_valid;
   wire [                VH_BI_W-1:0] snp_sf_done_bi;
   wire                               snp_sf_done_dhome;
@@ -715,6 +716,7 @@ module vh_home #(
       .snp_trk_done_dhome(snp_trk_done_dhome),
       .snp_trk_done_pdirty(snp_trk_done_pdirty),
       .snp_trk_done_unanswered(snp_trk_done_unanswered),
+      .snp_trk_owed(snp_trk_owed),
       .dbuf_trk_done_valid(dbuf_trk_done_valid),
       .dbuf_trk_done_trk(dbuf_trk_done_trk),
       .dbuf_trk_done_inval(dbuf_trk_done_inval),
@@ -1021,6 +1023,7 @@ module vh_home #(
       .snp_trk_done_dhome(snp_trk_done_dhome),
       .snp_trk_done_pdirty(snp_trk_done_pdirty),
       .snp_trk_done_unanswered(snp_trk_done_unanswered),
+      .snp_trk_owed(snp_trk_owed),
       .snp_sf_done_valid(snp_sf_done_valid),
       .snp_sf_done_bi(snp_sf_done_bi),
       .snp_sf_done_dhome(snp_sf_done_dhome),

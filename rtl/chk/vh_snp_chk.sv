@@ -21,6 +21,9 @@ module vh_snp_chk (
     input wire [ 5:0] snp_trk_done_trk,
     input wire        snp_sf_done_valid,
     input wire [ 2:0] snp_sf_done_bi,
+    input wire [63:0] snp_trk_owed,
+    input wire        ing_rsp_valid,
+    input wire [45:0] ing_rsp_flit,
 
     // Internal state
     input wire [     71:0] slot_live,
@@ -59,6 +62,12 @@ module vh_snp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       dir_p4_snp_valid |-> !slot_live[dir_p4_snp_htid[5:0]] || slot_report[dir_p4_snp_htid[5:0]]);
 
+  // A tracker slot still owed late SnpResps takes no job, because its tracker is not
+  // given out again until they have come
+  a_dir_job_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_p4_snp_valid |-> !snp_trk_owed[dir_p4_snp_htid[5:0]]);
+
   a_rsp_core :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> rsp_src < 7'd32);
 
@@ -95,6 +104,29 @@ module vh_snp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_take |-> open_job[rsp_slot] && target[rsp_slot*32+rsp_src[4:0]]
       && !answered[rsp_slot*32+rsp_src[4:0]]);
+
+  // Cores that were sent a tracker snoop and have not answered it, by HTID. A core must
+  // never be snooped with an HTID whose SnpResp it still owes, or the late answer would
+  // count for the newer job.
+  wire snp_out = snp_egr_valid && egr_snp_ready;
+  wire [8:0] out_htid = snp_egr_flit[26:18];
+  wire [6:0] out_tgt = snp_egr_flit[17:11];
+  wire rsp_in = ing_rsp_valid && ing_rsp_flit[3:0] == 4'h1;
+  wire [8:0] in_htid = ing_rsp_flit[34:26];
+  wire [6:0] in_src = ing_rsp_flit[10:4];
+  logic [256*32-1:0] owes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owes <= '0;
+    else begin
+      if (rsp_in && !in_htid[8] && in_src < 7'd32) owes[in_htid[7:0]*32+in_src[4:0]] <= 1'b0;
+      if (snp_out && !out_htid[8] && out_tgt < 7'd32) owes[out_htid[7:0]*32+out_tgt[4:0]] <= 1'b1;
+    end
+  end
+
+  a_snoop_not_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_out && !out_htid[8] |-> !owes[out_htid[7:0]*32+out_tgt[4:0]]);
 
   a_trk_done_out :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -64,15 +64,17 @@ module vh_trk_chk #(
     input wire [5:0] mem_trk_wr_done_trk,
     input wire       mem_trk_wr_done_err,
 
-    input wire       dir_p4_valid,
-    input wire       dir_p4_snp_valid,
-    input wire       dir_p4_lld_rd_valid,
-    input wire       dir_p4_lld_wr_valid,
-    input wire       dir_p4_wq_valid,
-    input wire       dir_p4_mem_rd_valid,
-    input wire [1:0] dir_p4_sf_op,
-    input wire [1:0] dir_p4_llt_op,
-    input wire       dir_p4_restore_drop_valid,
+    input wire        dir_p4_valid,
+    input wire        dir_p4_snp_valid,
+    input wire [ 8:0] dir_p4_snp_htid,
+    input wire [63:0] snp_trk_owed,
+    input wire        dir_p4_lld_rd_valid,
+    input wire        dir_p4_lld_wr_valid,
+    input wire        dir_p4_wq_valid,
+    input wire        dir_p4_mem_rd_valid,
+    input wire [ 1:0] dir_p4_sf_op,
+    input wire [ 1:0] dir_p4_llt_op,
+    input wire        dir_p4_restore_drop_valid,
 
     input wire       trk_cmp_rsp_valid,
     input wire       cmp_trk_rsp_ready,
@@ -392,6 +394,11 @@ module vh_trk_chk #(
           !dir_p4_lld_wr_valid && !dir_p4_wq_valid && !dir_p4_mem_rd_valid &&
           (dir_p4_sf_op == 2'd0) && (dir_p4_llt_op == 2'd0));
 
+  // No snoop with the HTID of a tracker whose timed-out job may still get late SnpResps
+  a_snoop_not_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_p4_snp_valid |-> !snp_trk_owed[dir_p4_snp_htid[5:0]]);
+
 endmodule
 
 bind vh_trk vh_trk_chk #(
@@ -452,6 +459,8 @@ bind vh_trk vh_trk_chk #(
     .mem_trk_wr_done_err(mem_trk_wr_done_err),
     .dir_p4_valid(dir_p4_valid),
     .dir_p4_snp_valid(dir_p4_snp_valid),
+    .dir_p4_snp_htid(dir_p4_snp_htid),
+    .snp_trk_owed(snp_trk_owed),
     .dir_p4_lld_rd_valid(dir_p4_lld_rd_valid),
     .dir_p4_lld_wr_valid(dir_p4_lld_wr_valid),
     .dir_p4_wq_valid(dir_p4_wq_valid),

@@ -1,4 +1,5 @@
-// Tracker entry checks: idle state of free entries, close and arm handshakes
+// Tracker entry checks: idle state of free entries, close and arm handshakes, return of
+// freed trackers
 `default_nettype none
 module vh_trk_seq_chk (
     input wire clk,
@@ -28,7 +29,14 @@ module vh_trk_seq_chk (
     input wire       trk_dbuf_arm_valid,
     input wire [5:0] trk_dbuf_arm_trk,
     input wire       trk_dbuf_close_valid,
-    input wire [5:0] trk_dbuf_close_trk
+    input wire [5:0] trk_dbuf_close_trk,
+
+    input wire [63:0] snp_trk_owed,
+    input wire [63:0] held,
+    input wire        release_valid,
+    input wire [ 5:0] release_idx,
+    input wire        trk_arb_free_valid,
+    input wire [ 5:0] trk_arb_free_idx
 );
 
   // Every wait and every pending send of an entry ends before it frees
@@ -49,6 +57,48 @@ module vh_trk_seq_chk (
   a_close_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       (trk_dbuf_close_valid && trk_dbuf_arm_valid) |-> (trk_dbuf_close_trk != trk_dbuf_arm_trk));
+
+  // Return to the arbiter. A tracker owed late SnpResps is never given out, a freed one
+  // that is owed is held, and a held one is not live.
+  a_free_not_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_arb_free_valid |-> !snp_trk_owed[trk_arb_free_idx]);
+
+  logic owed_release;
+  logic [5:0] owed_release_idx;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owed_release <= 1'b0;
+    else owed_release <= release_valid && snp_trk_owed[release_idx];
+  end
+
+  always_ff @(posedge clk) owed_release_idx <= release_idx;
+
+  a_owed_held :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_release |-> held[owed_release_idx]);
+
+  a_held_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (held & e_valid) == 64'd0);
+
+  a_held_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held & ~snp_trk_owed) != 64'd0 |=> trk_arb_free_valid);
+
+  // Every free comes out exactly once
+  logic [63:0] returning;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) returning <= '0;
+    else begin
+      if (trk_arb_free_valid) returning[trk_arb_free_idx] <= 1'b0;
+      if (release_valid) returning[release_idx] <= 1'b1;
+    end
+  end
+
+  a_return_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_arb_free_valid |-> returning[trk_arb_free_idx]);
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !returning[release_idx]);
 
 endmodule
 
@@ -78,7 +128,13 @@ bind vh_trk_seq vh_trk_seq_chk u_vh_trk_seq_chk (
     .trk_dbuf_arm_valid(trk_dbuf_arm_valid),
     .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
     .trk_dbuf_close_valid(trk_dbuf_close_valid),
-    .trk_dbuf_close_trk(trk_dbuf_close_trk)
+    .trk_dbuf_close_trk(trk_dbuf_close_trk),
+    .snp_trk_owed(snp_trk_owed),
+    .held(u_hold.held),
+    .release_valid(release_valid),
+    .release_idx(release_idx),
+    .trk_arb_free_valid(trk_arb_free_valid),
+    .trk_arb_free_idx(trk_arb_free_idx)
 );
 
 `default_nettype wire

@@ -2,8 +2,10 @@
 // holds two bits per core: unanswered, and sent (or, once answered, kept listed). The slots
 // sit in three job table banks (tracker slots 0 to 31 and 32 to 63, and the back-invalidation
 // entries). We send one snoop per cycle over all banks, fold each SnpResp into its slot, and
-// report a job when nothing is unanswered or when its owner aborts it. This level decodes the
-// job starts and aborts and ORs the bank reads together.
+// report a job when nothing is unanswered or when its owner aborts it. A tracker slot whose
+// aborted job still waits for late SnpResps stays owed until they come, and its tracker is
+// not given out meanwhile. This level decodes the job starts and aborts and ORs the bank
+// reads together.
 `include "vh_widths.vh"
 
 module vh_snp (
@@ -53,6 +55,8 @@ module vh_snp (
     output wire                  snp_trk_done_valid,
     output wire [ `VH_TRK_W-1:0] snp_trk_done_trk,
     output wire [`VH_CORE_N-1:0] snp_trk_done_keep_vec,
+    // Tracker slots whose timed-out job still waits for late SnpResps
+    output wire [ `VH_TRK_N-1:0] snp_trk_owed,
     output wire                  snp_trk_done_owner_valid,
     output wire [`VH_CORE_W-1:0] snp_trk_done_owner,
     output wire                  snp_trk_done_owner_dirty,
@@ -281,7 +285,8 @@ module vh_snp (
   wire [VH_GEN_W-1:0] dir_job_gen = dir_p4_snp_htid[VH_HTID_GEN_LSB+:VH_GEN_W];
 
   vh_snp_jobs #(
-      .N(HALF_N)
+      .N        (HALF_N),
+      .HOLD_OWED(1)
   ) u_jobs_low (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -311,6 +316,7 @@ module vh_snp (
       .jobs_rsp_match         (rsp_slot_match_low),
       .report_select          (slot_report[0+:HALF_N]),
       .jobs_live              (),
+      .jobs_owed              (snp_trk_owed[0+:HALF_N]),
       .jobs_done              (slot_done[0+:HALF_N]),
       .jobs_report_unanswered (report_unanswered_low),
       .jobs_report_sent       (report_sent_low),
@@ -323,7 +329,8 @@ module vh_snp (
   );
 
   vh_snp_jobs #(
-      .N(HALF_N)
+      .N        (HALF_N),
+      .HOLD_OWED(1)
   ) u_jobs_high (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -353,6 +360,7 @@ module vh_snp (
       .jobs_rsp_match         (rsp_slot_match_high),
       .report_select          (slot_report[HALF_N+:HALF_N]),
       .jobs_live              (),
+      .jobs_owed              (snp_trk_owed[HALF_N+:HALF_N]),
       .jobs_done              (slot_done[HALF_N+:HALF_N]),
       .jobs_report_unanswered (report_unanswered_high),
       .jobs_report_sent       (report_sent_high),
@@ -396,6 +404,7 @@ module vh_snp (
       .jobs_rsp_match         (rsp_slot_match_bi),
       .report_select          (slot_report[VH_TRK_N+:VH_BI_N]),
       .jobs_live              (bi_live),
+      .jobs_owed              (),
       .jobs_done              (slot_done[VH_TRK_N+:VH_BI_N]),
       .jobs_report_unanswered (bi_report_unanswered),
       .jobs_report_sent       (bi_report_sent),

@@ -5,7 +5,9 @@
 `include "vh_widths.vh"
 
 module vh_snp_jobs #(
-    parameter N = 32
+    parameter N = 32,
+    // A slot whose job timed out stays owed until its silent cores answer
+    parameter HOLD_OWED = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -43,6 +45,7 @@ module vh_snp_jobs #(
     // Report
     input  wire [         N-1:0] report_select,
     output wire [         N-1:0] jobs_live,
+    output wire [         N-1:0] jobs_owed,
     output wire [         N-1:0] jobs_done,
     output reg  [`VH_CORE_N-1:0] jobs_report_unanswered,
     output reg  [`VH_CORE_N-1:0] jobs_report_sent,
@@ -61,6 +64,9 @@ module vh_snp_jobs #(
   // Slot state, flattened by slot
   reg [N-1:0] slot_live;
   reg [N-1:0] slot_aborted;
+  // Reported after a timeout with cores that were sent a snoop and never answered. The
+  // unanswered and sent bits keep those cores until their late SnpResps come.
+  reg [N-1:0] slot_owed;
   // Some core still to be sent, kept beside the vectors so the pick needs no wide OR per slot
   reg [N-1:0] slot_to_send;
   reg [N*VH_GEN_W-1:0] slot_gen;
@@ -76,6 +82,7 @@ module vh_snp_jobs #(
   reg [N-1:0] slot_pdirty;
 
   assign jobs_live = slot_live;
+  assign jobs_owed = slot_owed;
   assign jobs_report_owner_valid = |(slot_owner_valid & report_select);
   assign jobs_report_owner_dirty = |(slot_owner_dirty & report_select);
   assign jobs_report_fwd = |(slot_fwd & report_select);
@@ -118,12 +125,13 @@ module vh_snp_jobs #(
       wire [VEC_W-1:0] sent_q = slot_sent[s*VEC_W+:VEC_W];
       wire [VEC_W-1:0] sent_set = picked ? send_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] answer_bit = answered ? rsp_bit : {VEC_W{1'b0}};
-      // An aborted job still hears its cores until it reports, and a core heard then owes
-      // nothing
-      wire heard = rsp_late && rsp_select[s] && slot_live[s] && slot_aborted[s] &&
-          slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
+      // An aborted job still hears its cores until it reports, and an owed slot after that.
+      // A core heard then owes nothing.
+      wire heard = rsp_late && rsp_select[s] && ((slot_live[s] && slot_aborted[s]) ||
+          slot_owed[s]) && slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
       wire [VEC_W-1:0] heard_bit = heard ? rsp_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] sent_clr = (rsp_keep ? {VEC_W{1'b0}} : answer_bit) | heard_bit;
+      wire owes = |(unanswered_q & sent_q);
 
       assign jobs_sendable[s] = slot_live[s] && !slot_aborted[s] && slot_to_send[s];
       assign jobs_done[s] = slot_live[s] && (slot_aborted[s] || ~|unanswered_q);
@@ -132,17 +140,23 @@ module vh_snp_jobs #(
         if (!rst_n) begin
           slot_live[s] <= 1'b0;
           slot_aborted[s] <= 1'b0;
+          slot_owed[s] <= 1'b0;
           slot_unanswered[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
           slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
           slot_to_send[s] <= 1'b0;
         end else if (job_start[s]) begin
           slot_live[s] <= 1'b1;
           slot_aborted[s] <= 1'b0;
+          slot_owed[s] <= 1'b0;
           slot_unanswered[s*VEC_W+:VEC_W] <= job_vec;
           slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
           slot_to_send[s] <= job_any;
         end else begin
           if (report_select[s]) slot_live[s] <= 1'b0;
+
+          // Owed from the report until the last silent core is heard
+          if (report_select[s]) slot_owed[s] <= HOLD_OWED != 0 && owes;
+          else if (!owes) slot_owed[s] <= 1'b0;
           if (job_abort[s] && slot_live[s]) slot_aborted[s] <= 1'b1;
           if (picked) slot_to_send[s] <= send_more;
           slot_unanswered[s*VEC_W+:VEC_W] <= unanswered_q & ~answer_bit;

@@ -77,16 +77,17 @@ module vh_snp_rsp (
   wire rsp_awaited = rsp_from_core && |(rsp_wait & rsp_bit);
   assign rsp_take = rsp_snoop && rsp_job && rsp_awaited;
   wire rsp_stray = rsp_snoop && !(rsp_job && rsp_awaited);
-  assign rsp_late = rsp_stray && rsp_is_bi && rsp_idx_ok && rsp_from_core;
+  assign rsp_late = rsp_stray && rsp_idx_ok && rsp_from_core;
+  wire bi_late = rsp_late && rsp_is_bi;
 
   // Late answers to back-invalidations, so that the entry knows which cores still owe one
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) snp_sf_late_valid <= 1'b0;
-    else snp_sf_late_valid <= rsp_late;
+    else snp_sf_late_valid <= bi_late;
   end
 
   always @(posedge clk) begin
-    if (rsp_late) begin
+    if (bi_late) begin
       snp_sf_late_bi   <= rsp_htid[VH_BI_W-1:0];
       snp_sf_late_gen  <= rsp_gen;
       snp_sf_late_core <= rsp_core;

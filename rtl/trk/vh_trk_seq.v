@@ -118,6 +118,7 @@ module vh_trk_seq #(
     input wire                      snp_trk_done_fwd,
     input wire                      snp_trk_done_dhome,
     input wire                      snp_trk_done_pdirty,
+    input wire [     `VH_TRK_N-1:0] snp_trk_owed,
     input wire                      dbuf_trk_done_valid,
     input wire [     `VH_TRK_W-1:0] dbuf_trk_done_trk,
     input wire                      dbuf_trk_done_inval,
@@ -514,6 +515,9 @@ module vh_trk_seq #(
         (ent_opc_flat[i*5+:5] == VH_REQ_CLEAN_SHARED);
   end
 
+  wire release_valid;
+  wire [`VH_TRK_W-1:0] release_idx;
+
   vh_trk_pend u_pend (
       .clk(clk),
       .rst_n(rst_n),
@@ -598,8 +602,8 @@ module vh_trk_seq #(
       .view_idx(view_idx),
       .ent_p2_header_state(ent_p2_header_state),
       .ent_p2_header_error(ent_p2_header_error),
-      .trk_arb_free_valid(trk_arb_free_valid),
-      .trk_arb_free_idx(trk_arb_free_idx),
+      .trk_arb_free_valid(release_valid),
+      .trk_arb_free_idx(release_idx),
       .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
       .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
       .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),
@@ -641,6 +645,17 @@ module vh_trk_seq #(
 
   assign ev_tmo = tmo_any;
   assign ev_tmo_idx = tmo_pick;
+
+  // Return to the arbiter
+  vh_trk_hold u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .release_valid(release_valid),
+      .release_idx(release_idx),
+      .snp_trk_owed(snp_trk_owed),
+      .trk_arb_free_valid(trk_arb_free_valid),
+      .trk_arb_free_idx(trk_arb_free_idx)
+  );
 
   // Entry state
   integer e;
