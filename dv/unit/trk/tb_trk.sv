@@ -68,6 +68,7 @@ module tb_trk;
   logic             snp_trk_done_dhome = 0;
   logic             snp_trk_done_pdirty = 0;
   logic [     31:0] snp_trk_done_unanswered = 0;
+  logic [     63:0] snp_trk_owed = 0;
   logic             dbuf_trk_done_valid = 0;
   logic [      5:0] dbuf_trk_done_trk = 0;
   logic             dbuf_trk_done_inval = 0;
@@ -639,7 +640,7 @@ module tb_trk;
   } ev_t;
   ev_t sched[$];
   localparam K_SNP = 0, K_DBUF = 1, K_LRD = 2, K_LWR = 3, K_MRD = 4, K_MWR = 5, K_AMO = 6,
-      K_SENT = 7, K_ACK = 8, K_RDD = 9, K_RSENT = 10, K_NUM = 11;
+      K_SENT = 7, K_ACK = 8, K_RDD = 9, K_RSENT = 10, K_LATE = 11, K_NUM = 12;
 
   // RSP flits leave the completion stand-in in the order it took them
   int unsigned rsp_sent_due = 0;
@@ -662,6 +663,7 @@ module tb_trk;
 
   // Pending snoop answers kept for an abort; armed SnpData per tracker
   bit        snp_lost       [N];
+  bit        snp_aborted    [N];
   bit [31:0] snp_vec        [N];
   bit        dat_armed      [N];
   bit [ 1:0] dat_kind       [N];
@@ -681,6 +683,19 @@ module tb_trk;
     if (t_opc[t] >= VH_REQ_ATOM_ADD && !owner) return 0;
     return 1;
   endfunction
+
+  // Cores that owe a late SnpResp, by tracker and generation. A silent core answers after
+  // late_min to late_max cycles.
+  bit [31:0] owes[N][4];
+  int late_min = 1;
+  int late_max = 600;
+  int n_late = 0;
+  int unsigned late_at[N];
+  int unsigned reuse_back_at = 0;
+  bit returning[N];
+  bit force_snp_loss = 0;
+  int reuse_trk = -1;
+  bit [33:0] reuse_snoops[$];
 
   // Counters
   int n_alloc = 0, n_free = 0, n_tmo_ev = 0, n_stray_inj = 0, n_stray_ev = 0;
@@ -996,6 +1011,9 @@ module tb_trk;
       wr_arm_due[t] = 0;
       closed[t] = 0;
       snp_lost[t] = 0;
+      snp_aborted[t] = 0;
+      for (int g = 0; g < 4; g++) owes[t][g] = 0;
+      returning[t] = 0;
       free_pool.push_back(t);
     end
     for (int b = 0; b < 8; b++) bia_pending[b] = 0;
@@ -1016,6 +1034,7 @@ module tb_trk;
       last_alloc = 0;
       ing_rsp_valid <= 0;
       snp_trk_done_valid <= 0;
+      snp_trk_owed <= 0;
       dbuf_trk_done_valid <= 0;
       lld_trk_rd_done_valid <= 0;
       lld_wr_done_valid <= 0;
@@ -1058,12 +1077,22 @@ module tb_trk;
         if (el != dir_p2_pin_llt) fail($sformatf("LLC pins %h, model %h", dir_p2_pin_llt, el));
       end
 
-      // Frees
+      // Frees, counted when the entry reports its free. The tracker goes back to the pool
+      // when the arbiter hears of it, which waits for any late SnpResp it is owed.
       if (trk_arb_free_valid) begin
         automatic int t = int'(trk_arb_free_idx);
+        if (!returning[t]) fail($sformatf("tracker %0d given back twice", t));
+        else if (snp_trk_owed[t]) fail($sformatf("tracker %0d given back while owed", t));
+        returning[t] = 0;
+        if (t == reuse_trk && reuse_back_at == 0) reuse_back_at = cycle;
+        free_pool.push_back(t);
+      end
+      if (dut.u_seq.release_valid) begin
+        automatic int t = int'(dut.u_seq.release_idx);
         n_free++;
         if (!t_busy[t]) fail($sformatf("free of idle tracker %0d", t));
         else begin
+          returning[t] = 1;
           begin
             automatic int found = -1;
             foreach (line_q[t_sla[t]][k]) if (line_q[t_sla[t]][k] == t) found = k;
@@ -1093,7 +1122,6 @@ module tb_trk;
           t_psf_v[t] = 0;
           t_pllt_v[t] = 0;
           dat_armed[t] = 0;
-          free_pool.push_back(t);
         end
       end
 
@@ -1302,14 +1330,23 @@ module tb_trk;
                may_come ? "without arming" : "arms"
                ));
         if (dir_p4_snp_htid[7:6] != t_gen[t]) fail("snoop generation");
+        if ((dir_p4_snp_vec & owes[t][dir_p4_snp_htid[7:6]]) != 0)
+          fail($sformatf(
+               "tracker %0d snoops cores %h with HTID %h while they owe its SnpResp",
+               t,
+               dir_p4_snp_vec & owes[t][dir_p4_snp_htid[7:6]],
+               dir_p4_snp_htid
+               ));
+        if (t == reuse_trk) reuse_snoops.push_back({dir_p4_snp_htid[7:6], dir_p4_snp_vec});
         if (dir_p4_snp_line != {t_sla[t], 5'd0}) fail("snoop line");
         snp_vec[t]   = dir_p4_snp_vec;
         t_snooped[t] = 1;
         if (fwd_snp) completion_out(t);
         t_snp_tgt[t] = dir_p4_snp_vec;
-        if (chance(loss_pct)) begin
+        if (force_snp_loss || chance(loss_pct)) begin
+          force_snp_loss = 0;
           snp_lost[t] = 1;
-          t_loss[t]   = 1;
+          t_loss[t] = 1;
           n_loss++;
         end else begin
           automatic int d = 4 + $urandom % 30;
@@ -1329,6 +1366,7 @@ module tb_trk;
         automatic int t = int'(trk_snp_abort_trk);
         if (!snp_lost[t]) fail($sformatf("snoop abort of tracker %0d without a lost answer", t));
         snp_lost[t] = 0;
+        snp_aborted[t] = 1;
         add(2, K_SNP, t, snp_vec[t], 0, 0);
       end
 
@@ -1464,6 +1502,20 @@ module tb_trk;
               snp_trk_done_fwd <= e.flag;
               snp_trk_done_dhome <= e.flag2;
               snp_trk_done_pdirty <= chance(50);
+              // Every snooped core of a timed-out job owes its SnpResp until it comes late
+              if (snp_aborted[e.idx]) begin
+                snp_aborted[e.idx] = 0;
+                owes[e.idx][t_gen[e.idx]] = e.vec;
+                snp_trk_owed[e.idx] <= 1'b1;
+                add(late_min + $urandom % (late_max - late_min + 1), K_LATE, e.idx,
+                    32'(t_gen[e.idx]));
+              end
+            end
+            K_LATE: begin
+              owes[e.idx][e.vec[1:0]] = 0;
+              snp_trk_owed[e.idx] <= 1'b0;
+              late_at[e.idx] = cycle;
+              n_late++;
             end
             K_DBUF: begin
               // A closed buffer reports done with the missing chunks poisoned
@@ -1669,12 +1721,14 @@ module tb_trk;
     bit [6:0]  src;
     bit [36:0] sla;
     bit [2:0]  size;
+    int        want;
   } req_t;
   req_t req_q[$];
 
   function automatic void alloc_req(input bit [4:0] opc, input bit [6:0] src, input bit [36:0] sla,
-                                    input bit [2:0] size, input bit idle = 0);
+                                    input bit [2:0] size, input bit idle = 0, input int want = -1);
     req_t r;
+    r.want = want;
     r.idle = idle;
     r.opc  = opc;
     r.src  = src;
@@ -1687,10 +1741,17 @@ module tb_trk;
     if (!rst_n) arb_trk_alloc_valid <= 0;
     else begin
       arb_trk_alloc_valid <= 0;
-      if (req_q.size() > 0 && (req_q[0].idle || free_pool.size() > 0)) begin
+      if (req_q.size() > 0 && (req_q[0].idle || (req_q[0].want < 0 && free_pool.size() > 0) ||
+                               (req_q[0].want >= 0 && req_q[0].want inside {free_pool}))) begin
         automatic req_t r = req_q.pop_front();
         if (!r.idle) begin
-          automatic int t = free_pool.pop_front();
+          automatic int t;
+          if (r.want >= 0) begin
+            automatic int at = 0;
+            while (free_pool[at] != r.want) at++;
+            free_pool.delete(at);
+            t = r.want;
+          end else t = free_pool.pop_front();
           t_busy[t] = 1;
           t_opc[t] = r.opc;
           t_src[t] = r.src;
@@ -1793,8 +1854,47 @@ module tb_trk;
     $display("atomic chain: %0d steps, longest step %0d cycles", chain_steps, max_step);
     if (chain_steps != 16) fail($sformatf("atomic chain took %0d steps of 16", chain_steps));
 
+    // A ReadUnique whose snoop of sharer 2 times out, then four reuses of its tracker that
+    // snoop core 2 again. The tracker must stay out of use until the late SnpResp has come,
+    // and the fourth reuse carries the timed-out HTID again.
+    late_min  = 3000;
+    late_max  = 3000;
+    reuse_trk = free_pool[0];
+    for (int k = 0; k < 5; k++) begin
+      automatic bit [36:0] l = line_sla(6);
+      automatic int s = int'(l[SET_W-1:0]);
+      sf_v[s][0] = 1;
+      sf_tag[s][0] = l;
+      sf_st[s][0] = VH_SF_S;
+      sf_own[s][0] = 5'd0;
+      sf_sh[s][0] = 32'd1 << 2;
+      force_snp_loss = k == 0;
+      alloc_req(VH_REQ_RD_UNIQUE, 7'(3 + k), l, 3'd6, 0, reuse_trk);
+      drain(20000);
+    end
+    if (!(late_at[reuse_trk] != 0 && reuse_back_at > late_at[reuse_trk]))
+      fail($sformatf(
+           "tracker %0d given back at %0d, its silent core answered at %0d",
+           reuse_trk,
+           reuse_back_at,
+           late_at[reuse_trk]
+           ));
+    if (reuse_snoops.size() != 5)
+      fail($sformatf("%0d snoops of the reused tracker, expected 5", reuse_snoops.size()));
+    else if (reuse_snoops[4] != reuse_snoops[0] || reuse_snoops[0][31:0] != 32'd1 << 2)
+      fail($sformatf(
+           "reused tracker snooped %h first and %h last, expected core 2 twice with one HTID",
+           reuse_snoops[0],
+           reuse_snoops[4]
+           ));
+    $display("tracker %0d reused after its silent core answered, snoops %p", reuse_trk,
+             reuse_snoops);
+    reuse_trk = -1;
+    late_min = 1;
+    late_max = 600;
+
     // Random traffic with losses, replays and side passes
-    gen_on   = 1;
+    gen_on = 1;
     loss_pct = 2;
     for (int i = 0; i < 3000; i++) begin
       bit [4:0] opc;
@@ -1859,7 +1959,10 @@ module tb_trk;
     gen_on = 0;
     drain(40000);
 
-    // Final checks
+    // Final checks, once the held trackers are back
+    for (int c = 0; c < 2000 && free_pool.size() != N; c++) @(posedge clk);
+    if (free_pool.size() != N || snp_trk_owed != 0)
+      fail($sformatf("%0d trackers back after the drain, owed %h", free_pool.size(), snp_trk_owed));
     for (int t = 0; t < N; t++) begin
       if (t_busy[t]) fail($sformatf("tracker %0d never freed (op %0h)", t, t_opc[t]));
     end
@@ -1871,6 +1974,7 @@ module tb_trk;
     if (n_berr_done != n_berr_req)
       fail($sformatf("restore passes %0d of %0d", n_berr_done, n_berr_req));
     if (n_tmo_ev == 0) fail("no timeout seen");
+    if (n_late == 0) fail("no late SnpResp of a timed-out snoop");
     if (n_tmo_timed == 0) fail("no timeout timed against the last answer");
     if (count_trials == 0) fail("no trial of the timeout count");
     if (n_close_wr == 0 || n_close_snp == 0) fail("no close of WrData and of SnpData seen");
