@@ -38,9 +38,9 @@ Units
        owns the tracker free list
    * - Transaction tracker
      - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_wait``,
-       ``vh_trk_timer``, ``vh_trk_address``, ``vh_trk_request``, ``vh_trk_result``,
-       ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``, ``vh_dir_stage``, ``vh_dir_dec``,
-       ``vh_dir_req``, ``vh_dir_io``
+       ``vh_trk_timer``, ``vh_trk_hold``, ``vh_trk_address``, ``vh_trk_request``,
+       ``vh_trk_result``, ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``,
+       ``vh_dir_stage``, ``vh_dir_dec``, ``vh_dir_req``, ``vh_dir_io``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table and the P4 command registers, waits, timeouts and completions. The
        entry fields are kept in three stores: the address (``vh_trk_address``) and the
@@ -233,6 +233,32 @@ have their own link credits, and a successor's snoop or CompData could reach the
 of a completion that waits for credit. The completion generator reports each tracker RSP
 flit and the last beat of each CompData when egress takes it, and the tracker counts the
 report in the cycle it arrives. A tracker frees itself when nothing is left.
+
+A tracker whose snoop job timed out can still get late SnpResps with its htid, and four
+frees later it carries that htid again. Instead of keeping owed cores per tracker and
+generation (8,192 bits), we keep the job slot. When the snoop engine reports an aborted job
+that still has cores both sent and unanswered, the slot becomes owed (``slot_owed`` in
+``vh_snp_jobs``) and keeps those bits. A SnpResp that names the slot's htid and is not
+taken clears its core, as it already did between the abort and the report, and the slot
+stops being owed once the last core is heard. The SnpResp is still logged as a stray. The
+tracker frees and advances its generation as usual, but ``vh_trk_hold`` passes the free on
+to the arbiter only when the slot is not owed (``snp_trk_owed``). An owed tracker is held,
+and held trackers whose slots have cleared go back one per cycle, ahead of new frees, with
+a round-robin pick among them. A new free that meets such a return is held for a cycle.
+The owed flag is set with the report, and the tracker cannot free before it has seen the
+report, so the free always sees the flag.
+
+This costs one flop per slot and one per tracker, and every free reaches the arbiter a
+cycle later, because the owed lookup is registered. A silent core costs the whole tracker
+rather than one generation of it, which we accept because a snoop timeout is rare and the
+other 63 trackers carry on. One job at a time per tracker is enough, because a transaction
+starts a second snoop job only for the CleanShared recall, and that follows a job whose
+owner answered. The snoop engine checker asserts that no job starts on an owed slot
+(``a_dir_job_owed``), and it keeps its own record of the cores that were sent a tracker
+snoop and have not answered it, taken from the SNP and RSP ports, and asserts that no snoop
+goes to a core that still owes its htid (``a_snoop_not_owed``). The tracker checkers assert
+that no snoop job starts for an owed tracker and that no owed tracker is given back
+(``a_snoop_not_owed``, ``a_free_not_owed``).
 
 Back-invalidation
 -----------------

@@ -125,8 +125,10 @@ I/O agents are nodes 32 to 39.
 The home transaction ID (HTID, 9 bits) names the slice's side of a transaction. Bit 8 is
 0 for a tracker, and then bits 7:6 hold the tracker's 2-bit generation and bits 5:0 the
 tracker number. The generation advances each time the tracker frees, so a late response
-to an earlier transaction is recognized as stale. Bit 8 is 1 for a back-invalidation
-entry, with its generation in bits 7:6 and its number in bits 2:0.
+to an earlier transaction is recognized as stale. The generation wraps after four frees,
+so a tracker whose snoop went unanswered is kept out of use until the answer has come (see
+`Tracker timeout`_). Bit 8 is 1 for a back-invalidation entry, with its generation in
+bits 7:6 and its number in bits 2:0.
 
 .. list-table:: REQ flit (81 bits)
    :header-rows: 1
@@ -739,6 +741,23 @@ wait gets its own limit.
 
 Note that the CompAck wait starts when the directory decides to send the data, so time
 that the CompData spends waiting for DAT link credit counts towards the timeout.
+
+A core that was sent a snoop and had not answered when the timeout ended the job still
+owes a SnpResp with the tracker's htid, and the tracker's generation comes round again
+after four frees. The slice therefore never sends a snoop with a tracker htid to a core that may still
+owe a SnpResp with that htid, however long the answer takes. A tracker whose snoop job
+timed out with such cores frees as usual, but it is not given out again, by acceptance or
+by PCrdGrant, until each of them has sent its SnpResp. Until then it still counts against
+its QoS class and does not count as free for ``PF_THRESH``. The late SnpResp is a stray
+(``RSP_STRAY``), and SnpData beats with the old htid are dropped as strays (``DAT_STRAY``),
+because no buffer is armed for that generation.
+
+The rule needs every snooped core to answer every snoop in the end. A core that never
+answers keeps its tracker out of use for good, and with enough such trackers the slice
+runs short of trackers. The grant order and the completion bound assume that held trackers
+come back. The slice takes a snoop as settled when its SnpResp arrives. SnpData beats that
+reach the slice after that SnpResp are dropped as stale only until the tracker has freed
+four more times, so such beats must arrive before then.
 
 Completion bound
 ----------------
