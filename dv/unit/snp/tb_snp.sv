@@ -51,6 +51,7 @@ module tb_snp;
   logic        snp_trk_done_dhome;
   logic        snp_trk_done_pdirty;
   logic [31:0] snp_trk_done_unanswered;
+  logic [63:0] snp_trk_owed;
   logic        snp_sf_done_valid;
   logic [ 2:0] snp_sf_done_bi;
   logic        snp_sf_done_dhome;
@@ -103,6 +104,7 @@ module tb_snp;
       .snp_trk_done_dhome      (snp_trk_done_dhome),
       .snp_trk_done_pdirty     (snp_trk_done_pdirty),
       .snp_trk_done_unanswered (snp_trk_done_unanswered),
+      .snp_trk_owed            (snp_trk_owed),
       .snp_sf_done_valid       (snp_sf_done_valid),
       .snp_sf_done_bi          (snp_sf_done_bi),
       .snp_sf_done_dhome       (snp_sf_done_dhome),
@@ -177,6 +179,18 @@ module tb_snp;
   int alt_breaks = 0;
   int alt_count = 0;
   int phase = 0;
+
+  // Directed reuse: a job of one tracker slot whose core stays silent until long after the
+  // abort, then four more jobs of the slot to that core, the last with the silent HTID
+  localparam REUSE_SLOT = 9;
+  localparam REUSE_CORE = 3;
+  localparam LATE_WAIT = 600;
+  int reuse_jobs = 0;
+  int reuse_abort_at = -1;
+  int reuse_late_at = -1;
+  int reuse_first_at = -1;
+  bit [1:0] reuse_gen[$];
+  bit reuse_silent = 1'b0;
 
   function automatic void fail(string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -308,6 +322,7 @@ module tb_snp;
             !prev[s].sent[tgt]))
         fail($sformatf("snoop for no job: htid %h tgt %0d", htid, tgt));
       prev[s].sent[tgt] = 1'b1;
+      late_answer(tgt, htid, 24);
       return;
     end
     if (!job[s].open && !job[s].aborted) fail("snoop after the report");
@@ -318,12 +333,15 @@ module tb_snp;
     if (f[75:69] != job[s].fwd_node) fail("snoop fwd node");
     if (f[83:76] != job[s].fwd_txnid) fail("snoop fwd txnid");
     job[s].sent[tgt[4:0]] = 1'b1;
-    if (!job[s].aborted) begin
+    if (s == REUSE_SLOT && reuse_silent) begin
+      late_answer(tgt, htid, LATE_WAIT);
+      reuse_abort_at = cycle + 2;
+    end else if (!job[s].aborted) begin
       rsp_t r;
       r.due  = cycle + $urandom_range(1, 24);
       r.flit = answer(s, tgt);
       pending.push_back(r);
-    end
+    end else late_answer(tgt, htid, 24);
     if (phase == 0 && s == 5) begin
       if (fanout_first < 0) fanout_first = cycle;
       fanout_last = cycle;
@@ -334,6 +352,14 @@ module tb_snp;
       alt_prev = s;
       alt_count++;
     end
+  endfunction
+
+  // A snoop of an aborted job is answered late, which the engine logs as a stray
+  function automatic void late_answer(bit [6:0] tgt, bit [8:0] htid, int least);
+    rsp_t r;
+    r.due  = cycle + least + $urandom_range(0, 300);
+    r.flit = make_rsp(RSP_SNP_RESP, tgt, htid, ST_I, 0, 0, 0, 0);
+    pending.push_back(r);
   endfunction
 
   function automatic void check_trk_done();
@@ -385,7 +411,9 @@ module tb_snp;
 
   // One stray of a random kind, or a CompAck that the engine must ignore
   function automatic bit [45:0] make_stray();
-    int s = $urandom_range(0, SLOT_N - 1);
+    // The reuse slot gets no strays, which could stand for its late answer
+    int pick = $urandom_range(0, SLOT_N - 2);
+    int s = (pick >= REUSE_SLOT) ? pick + 1 : pick;
     int kind = $urandom_range(0, 5);
     bit [31:0] outside = ~job[s].targets;
     bit [1:0] gen = job[s].gen;
@@ -487,10 +515,19 @@ module tb_snp;
         start_job(6, 32'h0000_ffff);
       end else if (phase == 2 && $urandom_range(0, 99) < 6) begin
         automatic int s = $urandom_range(0, TRK_N - 1);
-        if (!job[s].open && cycle >= idle_until[s]) begin
+        if (!job[s].open && cycle >= idle_until[s] && !snp_trk_owed[s] && s != REUSE_SLOT) begin
           dir_slot = s;
           start_job(s, random_vec());
         end
+      end
+      if (dir_slot < 0 && phase == 2 && reuse_jobs < 5 && !job[REUSE_SLOT].open &&
+          cycle >= idle_until[REUSE_SLOT] && !snp_trk_owed[REUSE_SLOT]) begin
+        dir_slot = REUSE_SLOT;
+        start_job(REUSE_SLOT, 32'd1 << REUSE_CORE);
+        reuse_silent = reuse_jobs == 0;
+        if (reuse_jobs == 1) reuse_first_at = cycle;
+        reuse_gen.push_back(job[REUSE_SLOT].gen);
+        reuse_jobs++;
       end
       dir_p4_snp_valid = (dir_slot >= 0);
       if (dir_p4_snp_valid) begin
@@ -521,8 +558,13 @@ module tb_snp;
       // Aborts
       if (phase == 2 && $urandom_range(0, 99) < 3) begin
         automatic int s = $urandom_range(0, TRK_N - 1);
-        trk_snp_abort_valid = (s != dir_slot);
+        trk_snp_abort_valid = (s != dir_slot) && (s != REUSE_SLOT);
         trk_snp_abort_trk   = 6'(s);
+      end
+      if (cycle == reuse_abort_at) begin
+        trk_snp_abort_valid = 1'b1;
+        trk_snp_abort_trk = 6'(REUSE_SLOT);
+        reuse_silent = 1'b0;
       end
       if (phase == 2 && $urandom_range(0, 99) < 2) begin
         sf_snp_abort_bi = 3'($urandom);
@@ -545,6 +587,10 @@ module tb_snp;
           ing_rsp_valid = 1'b1;
           ing_rsp_flit  = pending[pick].flit;
           pending.delete(pick);
+          if (reuse_jobs == 1 && reuse_late_at < 0 && ing_rsp_flit[34:26] == htid_of(
+                  REUSE_SLOT, reuse_gen[0]
+              ))
+            reuse_late_at = cycle;
         end else if (phase == 2 && $urandom_range(0, 99) < 5) begin
           ing_rsp_valid = 1'b1;
           ing_rsp_flit  = make_stray();
@@ -607,6 +653,16 @@ module tb_snp;
     if (alt_count < 32 || alt_breaks != 0)
       fail($sformatf("interleave: %0d flits, %0d repeats", alt_count, alt_breaks));
     if (stray_seen != stray_expected) fail("stray totals");
+    if (snp_trk_owed != 0)
+      fail($sformatf("tracker slots %h still owed after the drain", snp_trk_owed));
+    if (reuse_jobs != 5 || reuse_gen[4] != reuse_gen[0])
+      fail($sformatf("reuse slot ran %0d jobs, generations %p", reuse_jobs, reuse_gen));
+    if (reuse_late_at < 0 || reuse_first_at <= reuse_late_at)
+      fail($sformatf(
+           "reuse slot started again at %0d, its late answer came at %0d",
+           reuse_first_at,
+           reuse_late_at
+           ));
     if (pending.size() != 0) fail("answers left undelivered");
     for (int s = 0; s < SLOT_N; s++) if (job[s].open) fail($sformatf("slot %0d never reported", s));
     if (sf_snp_job_valid) fail("back-invalidation job never accepted");
