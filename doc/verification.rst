@@ -589,7 +589,9 @@ built and run by ``make test``.
        all in the first window when the same answer comes again in its last cycle. An
        answer to a waiting timeout must cancel it, and an event for another entry must not
        restart the count. Under traffic, no timeout of the tracker may come sooner than
-       (T - 1) x D + 1 cycles after the last answer at its ports
+       (T - 1) x D + 1 cycles after the last answer at its ports. A silent core answers its
+       timed-out snoop 3,000 cycles late, and the tracker must not come back before that,
+       then snoops the core four more times, the last time with the same htid
    * - ``unit_sf``
      - Allocation, victim choice and pins, reads of a row in the cycle it is written,
        back-invalidation buffer, its timeout (also several entries on one tick, each
@@ -613,7 +615,9 @@ built and run by ``make test``.
        reads keep every start cycle busy
    * - ``unit_snp``
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
-       job-level model, and quiet outputs in reset and at the first edge after it
+       job-level model, and quiet outputs in reset and at the first edge after it. Cores of
+       aborted tracker jobs answer late, the slot stays owed until they have, and one slot
+       is started four more times after a silent core, the last time with its htid
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
        exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,
@@ -1090,6 +1094,11 @@ counterexample shown. The rules are in the specification.
      - A ReadNoSnp's CompData waits for DAT credit while the next read of the line is
        served by forwarding and completes first (pipeline model)
      - none at the top level yet
+   * - A tracker whose snoop job timed out is not given out again until each core that was
+       sent its snoop has answered
+     - The tracker's fourth later transaction snoops the silent core with the same htid,
+       and the late SnpResp is counted for it
+     - ``unit_trk``, ``unit_snp``
 
 Mutants
 -------
