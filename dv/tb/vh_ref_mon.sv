@@ -114,6 +114,10 @@ module vh_ref_mon (
     kind_e kind;
     bit retried;
     bit closed;
+    bit started;
+    bit credited;
+    bit had_grant;
+    bit late_claim;
     bit dbid_sent;
     bit overtaken;
     bit responded;
@@ -218,6 +222,7 @@ module vh_ref_mon (
     bit promised;
     bit promised_sure;
     int data_beats;
+    longint data_first_at;
     longint data_at;
     bit ended;
     longint ended_at;
@@ -233,6 +238,12 @@ module vh_ref_mon (
   } queued_t;
 
   typedef logic [511:0] value_q_t[$];
+
+  // A UC grant that no memory read served, until the next request to its line
+  typedef struct {
+    longint at;
+    string  what;
+  } uc_grant_t;
 
   // A TRK_TIMEOUT the slice must have had, or may have had
   typedef struct {
@@ -252,6 +263,7 @@ module vh_ref_mon (
   queued_t queued[$];
   bi_job_t bi_jobs[$];
   longint bi_cleared_at;
+  longint uncontained_cleared_at;
   longint snp_free_at[$];
   longint owed[int];
   line_t read_line[int];
@@ -262,6 +274,7 @@ module vh_ref_mon (
   int unsigned pending_grants[int];
   int unsigned live_grants[int];
   longint grant_left[int][$];
+  int unsigned grant_unsure[int];
   int unsigned reclaim_cycles;
   int unsigned reclaims_sure;
   int unsigned reclaims_maybe;
@@ -278,6 +291,8 @@ module vh_ref_mon (
   longint write_wait;
   longint aw_since[int];
   longint berr_at[line_t];
+  uc_grant_t uc_grants[line_t];
+  longint last_aw[line_t];
   longint aw_wait[int];
   int unsigned tick_div;
   int unsigned limit;
@@ -639,6 +654,17 @@ module vh_ref_mon (
     end
   endfunction
 
+  // A partial write that misses the LLC writes its line back to memory before the line moves
+  // on. With no AW of the line since the read, it hit the LLC, and the read was a later one's.
+  function automatic bit merged_in_llc(int idx);
+    longint since = now;
+    if (reqs[idx].kind != K_WRITE_NOSNP) return 0;
+    foreach (read_owner[id])
+    if (read_owner[id] == reqs[idx].serial && read_since.exists(id) && read_since[id] < since)
+      since = read_since[id];
+    return !(last_aw.exists(reqs[idx].line) && last_aw[reqs[idx].line] >= since);
+  endfunction
+
   // An answer the monitor cannot tie to one request only delays what it expects
   function automatic void line_answered(line_t line);
     foreach (reqs[i]) if (!reqs[i].closed && reqs[i].line == line) reqs[i].t_hi = now;
@@ -794,6 +820,7 @@ module vh_ref_mon (
       job.promised = 0;
       job.promised_sure = 0;
       job.data_beats = 0;
+      job.data_first_at = -1;
       job.data_at = -1;
       job.ended = 0;
       job.ended_at = 0;
@@ -823,6 +850,7 @@ module vh_ref_mon (
     int j = bi_live(htid);
     if (j < 0 || bi_jobs[j].data_beats >= 2) return;
     bi_jobs[j].data_beats++;
+    if (bi_jobs[j].data_beats == 1) bi_jobs[j].data_first_at = now;
     if (bi_jobs[j].data_beats == 2) bi_jobs[j].data_at = now;
   endfunction
 
@@ -842,6 +870,42 @@ module vh_ref_mon (
         if (bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > bi_cleared_at) low++;
       end
     end
+  endfunction
+
+  // Back-invalidations that must have logged UNCONTAINED since the last clear. The close at
+  // the first timeout poisons the missing half of a line of which one SnpData beat came and
+  // no SnpResp promised data, and the second timeout poisons data promised and still missing.
+  function automatic longint bi_uncontained_low();
+    longint low = 0;
+    longint end_lo;
+    longint end_hi;
+    longint fire_lo;
+    longint fire_hi;
+    bit half;
+    foreach (bi_jobs[j]) begin
+      if (bi_second_sure(j, now - 8)) begin
+        bi_end(j, end_lo, end_hi);
+        if (bi_fire_lo(end_lo, j) > uncontained_cleared_at) low++;
+        continue;
+      end
+      fire_lo = bi_fire_lo(bi_jobs[j].start_lo, j);
+      fire_hi = bi_fire_hi(bi_jobs[j].start_hi, j) + BI_SLACK;
+      half = bi_jobs[j].data_beats >= 1 && bi_jobs[j].data_first_at < fire_lo;
+      if (bi_jobs[j].data_at >= 0 && bi_jobs[j].data_at <= fire_hi) half = 0;
+      if (bi_jobs[j].promised || fire_lo <= uncontained_cleared_at) half = 0;
+      if (half && bi_first_sure(j, now - 8)) low++;
+    end
+    return low;
+  endfunction
+
+  // Every other source of UNCONTAINED only adds to the count
+  function automatic void check_uncontained_count(logic [31:0] value);
+    longint low = bi_uncontained_low();
+    expect_eq(longint'(value) >= low, $sformatf(
+              "ERR_CNT[UNCONTAINED] reads %0d, but %0d back-invalidations must have poisoned data",
+              value,
+              low
+              ));
   endfunction
 
   function automatic void check_bi_count(logic [31:0] value);
@@ -886,6 +950,7 @@ module vh_ref_mon (
       reclaims_sure++;
       reclaim_times.push_back(now);
       reclaim_keys[key] = 1;
+      if (grant_left[key].size() == 0) grant_unsure[key] = 0;
     end
   endfunction
 
@@ -893,13 +958,38 @@ module vh_ref_mon (
     return now - left > longint'(reclaim_cycles) - RECLAIM_SLACK;
   endfunction
 
+  // A resend near a deadline may have taken the next grant instead, so the list can hold
+  // one grant per such resend that the slice no longer has
   function automatic void use_grant(int key);
     if (!grant_left.exists(key) || grant_left[key].size() == 0) return;
     if (near_reclaim(grant_left[key][0])) begin
       reclaims_maybe++;
       reclaim_keys[key] = 1;
+      grant_unsure[key] = grant_unsure.exists(key) ? grant_unsure[key] + 1 : 1;
     end
     void'(grant_left[key].pop_front());
+    if (grant_left[key].size() == 0) grant_unsure[key] = 0;
+  endfunction
+
+  // A credited resend that found no grant is handled as new once it leaves the REQ buffer,
+  // which can be after a grant of its requester and class has left. It may then take that
+  // grant, so each such resend not yet answered makes one grant unsure.
+  function automatic void grant_claimed(int key);
+    foreach (reqs[i])
+    if (reqs[i].credited && !reqs[i].had_grant && !reqs[i].late_claim && !reqs[i].retried
+          && !reqs[i].responded && !reqs[i].dbid_sent && !reqs[i].htid_valid
+          && int'(reqs[i].src) * 4 + int'(reqs[i].qos) == key) begin
+      reqs[i].late_claim = 1;
+      grant_unsure[key]  = grant_unsure.exists(key) ? grant_unsure[key] + 1 : 1;
+    end
+  endfunction
+
+  // The requester surely holds a live grant of the class
+  function automatic bit grant_sure(int key);
+    int unsigned fresh = 0;
+    if (!grant_left.exists(key)) return 0;
+    foreach (grant_left[key][i]) if (!near_reclaim(grant_left[key][i])) fresh++;
+    return fresh > (grant_unsure.exists(key) ? grant_unsure[key] : 0);
   endfunction
 
   function automatic bit reclaim_possible(int key);
@@ -1030,6 +1120,8 @@ module vh_ref_mon (
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) timeout_times.delete();
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_BI_TIMEOUT)) bi_cleared_at = now;
+      if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_UNCONTAINED))
+        uncontained_cleared_at = now;
       if (apb_paddr == VH_REG_GRANT_RECLAIM) begin
         if (apb_pstrb[0]) reclaim_cycles[7:0] = apb_pwdata[7:0];
         if (apb_pstrb[1]) reclaim_cycles[15:8] = apb_pwdata[15:8];
@@ -1065,6 +1157,8 @@ module vh_ref_mon (
     if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_GRANT_RECLAIM))
       check_reclaim_count(apb_prdata);
     if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_BI_TIMEOUT)) check_bi_count(apb_prdata);
+    if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_UNCONTAINED))
+      check_uncontained_count(apb_prdata);
   endfunction
 
   // Field helpers
@@ -1370,9 +1464,11 @@ module vh_ref_mon (
            ));
     foreach (reqs[i])
     if (!reqs[i].closed && reqs[i].line == line && reqs[i].serial < reqs[idx].serial
-          && reqs[i].mem_reads > 0 && !can_close(
+          && reqs[i].mem_reads > 0 && (!can_close(
             i
-        ))
+        ) || merged_in_llc(
+            i
+        )))
       move_reads(i);
     expire_ahead(line, reqs[idx].serial, describe(idx));
     settle_line(line, reqs[idx].serial);
@@ -1388,6 +1484,7 @@ module vh_ref_mon (
     lines[line].active = 1;
     lines[line].active_htid = htid;
     lines[line].active_serial = reqs[idx].serial;
+    reqs[idx].started = 1;
   endfunction
 
   function automatic void retire_if_done(int idx);
@@ -1422,6 +1519,10 @@ module vh_ref_mon (
     req.line = req.addr[47:6];
     req.retried = 0;
     req.closed = 0;
+    req.started = 0;
+    req.credited = 0;
+    req.had_grant = 0;
+    req.late_claim = 0;
     req.dbid_sent = 0;
     req.overtaken = 0;
     req.responded = 0;
@@ -1501,11 +1602,14 @@ module vh_ref_mon (
     if (flit[VH_REQ_CRD_BIT] && req.kind != K_MALFORMED) begin
       key = int'(req.src) * 4 + int'(req.qos);
       if (live_grants.exists(key) && live_grants[key] > 0) live_grants[key]--;
+      req.credited  = 1;
+      req.had_grant = grant_sure(key);
       use_grant(key);
     end
 
     if (find_req(req.src, req.txnid) >= 0)
       fail($sformatf("txnid %0d of node %0d reused while outstanding", req.txnid, req.src));
+    if (uc_grants.exists(req.line)) uc_grants.delete(req.line);
 
     // Place in the line's chain, as far as the ports tell: every earlier request to the line
     // still open, less those retried later
@@ -1553,6 +1657,7 @@ module vh_ref_mon (
         pending_grants[key]--;
         live_grants[key] = live_grants.exists(key) ? live_grants[key] + 1 : 1;
         grant_left[key].push_back(now);
+        grant_claimed(key);
         pass();
       end
       return;
@@ -1574,6 +1679,14 @@ module vh_ref_mon (
         fail("Declined to a request other than PrefetchRead");
       else if (opc == VH_RSP_RETRY_ACK && qos != reqs[idx].qos)
         fail("RetryAck carries a class other than the request's");
+      else if (reqs[idx].had_grant)
+        fail($sformatf(
+             "%s to the credited resend of %s, which arrived with a live grant",
+             opc == VH_RSP_RETRY_ACK ? "RetryAck" : "Declined",
+             describe(
+                 idx
+             )
+             ));
       else begin
         pass();
         if (opc == VH_RSP_RETRY_ACK) begin
@@ -1646,7 +1759,9 @@ module vh_ref_mon (
       return;
     end
 
+    // Earlier requests on the line take effect before this one changes the directory
     starts_wait(idx);
+    start_on_line(idx, htid);
     case (reqs[idx].kind)
       K_UPGRADE, K_EXCL_STORE: begin
         if (opc != VH_RSP_COMP) fail("Upgrade or ExclStore answered with the wrong RSP opcode");
@@ -1695,7 +1810,6 @@ module vh_ref_mon (
       default: fail($sformatf("RSP opcode %0d to a request that expects data", opc));
     endcase
 
-    start_on_line(idx, htid);
     reqs[idx].htid = htid;
     reqs[idx].htid_valid = 1;
     first_response(idx);
@@ -1742,6 +1856,11 @@ module vh_ref_mon (
   // every write of the line seen on AW and not yet answered OK counts. A write that failed
   // counts until a later write of the line is answered OK, because until then the line keeps
   // one dirty copy, in the queue, the LLC or a core.
+  //
+  // A write can also sit in the queue unseen, its AW held up behind others. After a UC grant
+  // that no memory read served, a write of the line enters the queue only through a later
+  // request to the line or a back-invalidation, so an AW that comes before either was queued
+  // ahead of the grant.
   function automatic void check_owner_dirty(int idx, logic [2:0] resp);
     if (resp != VH_ST_UC || reqs[idx].mem_read_seen) return;
     foreach (queued[i])
@@ -1757,10 +1876,22 @@ module vh_ref_mon (
       return;
     end
     pass();
+    foreach (reqs[i])
+    if (!reqs[i].closed && reqs[i].line == reqs[idx].line && reqs[i].serial > reqs[idx].serial)
+      return;
+    uc_grants[reqs[idx].line] = '{now, describe(idx)};
   endfunction
 
   function automatic void take_awvalid();
     foreach (queued[i]) if (!queued[i].failed && queued[i].id == axi_awid) return;
+    if (uc_grants.exists(axi_awaddr[47:6])) begin
+      fail($sformatf(
+           "%s was granted UC in cycle %0d while a write of its line was in the write queue (AW now)",
+           uc_grants[axi_awaddr[47:6]].what,
+           uc_grants[axi_awaddr[47:6]].at
+           ));
+      uc_grants.delete(axi_awaddr[47:6]);
+    end
     queued.push_back('{axi_awaddr[47:6], axi_awid, now, 1'b0, 0});
   endfunction
 
@@ -1922,10 +2053,11 @@ module vh_ref_mon (
     reqs[idx].beats_sent[beat] = 1'b1;
     reqs[idx].granted = resp;
 
+    // Starting on the line first hands this request a memory read that an earlier one held
     if (reqs[idx].data_beats == 1) begin
+      start_on_line(idx, htid);
       if (reqs[idx].kind != K_READ_NOSNP && reqs[idx].kind != K_ATOMIC)
         check_owner_dirty(idx, resp);
-      start_on_line(idx, htid);
       reqs[idx].htid = htid;
       reqs[idx].htid_valid = 1;
       first_response(idx);
@@ -2109,35 +2241,40 @@ module vh_ref_mon (
               "unknown snoop opcode %0d", snp.opc));
     expect_eq(snp.htid[VH_HTID_BI_BIT] == (snp.opc == VH_SNP_CLEAN_INVALID),
               "snoop HTID kind does not match its opcode");
-    // A back-invalidation entry is used again only after its job has ended, and its 2-bit
-    // generation wraps after four uses. A core that never answered the older use may still
-    // send that SnpResp, which would then count for the new job.
+    // A tracker or back-invalidation entry is used again only after its job has ended, and
+    // its 2-bit generation wraps after four uses. A core that never answered the older use
+    // may still send that SnpResp, which would then count for the new job.
     idx = find_snoop(snp.tgt, snp.htid);
     if (snp.opc == VH_SNP_CLEAN_INVALID) begin
       bi_snoop(snp.htid, snp.line, snp.tgt);
-      if (owed.exists(owed_key(snp.tgt, snp.htid)))
-        fail($sformatf(
-             "back-invalidation HTID %h snoops core %0d for line %h while that core may still answer its snoop of cycle %0d",
-             snp.htid,
-             snp.tgt,
-             line,
-             owed[owed_key(
-                 snp.tgt, snp.htid
-             )]
-             ));
-      else pass();
-      owed[owed_key(snp.tgt, snp.htid)] = now;
-      if (idx >= 0 && snoops[idx].opc == VH_SNP_CLEAN_INVALID && !snoops[idx].answered)
-        snoops.delete(idx);
-      else if (idx >= 0) fail("second snoop with one HTID to one core");
-    end else if (idx >= 0) fail("second snoop with one HTID to one core");
+      if (uc_grants.exists(line)) uc_grants.delete(line);
+    end
+    if (idx >= 0 && !(snp.opc == VH_SNP_CLEAN_INVALID && snoops[idx].opc == VH_SNP_CLEAN_INVALID
+                      && !snoops[idx].answered))
+      fail("second snoop with one HTID to one core");
+    else if (owed.exists(owed_key(snp.tgt, snp.htid)))
+      fail($sformatf(
+           "%s HTID %h snoops core %0d for line %h while that core may still answer its snoop of cycle %0d",
+           snp.htid[VH_HTID_BI_BIT] ? "back-invalidation" : "tracker",
+           snp.htid,
+           snp.tgt,
+           line,
+           owed[owed_key(
+               snp.tgt, snp.htid
+           )]
+           ));
+    else pass();
+    owed[owed_key(snp.tgt, snp.htid)] = now;
+    if (idx >= 0 && snp.opc == VH_SNP_CLEAN_INVALID) snoops.delete(idx);
 
     if (snp.opc == VH_SNP_CLEAN_INVALID) begin
-      // Back-invalidation never meets a live transaction on its line. I/O writes whose data
-      // and snoops are all in are over, though the model has not applied them yet.
+      // Back-invalidation never meets a live transaction on its line. An I/O write that has
+      // snooped and has its data and SnpResps in is over, though not yet applied here. One
+      // that has not snooped yet got its CompDBIDResp ahead of its directory pass, and it
+      // waits for the back-invalidation.
       foreach (reqs[i])
       if (!reqs[i].closed && reqs[i].kind == K_WRITE_NOSNP && reqs[i].line == line
-            && reqs[i].dbid_sent && reqs[i].wr_got == 2'b11 && !htid_snooping(
+            && reqs[i].dbid_sent && reqs[i].started && reqs[i].wr_got == 2'b11 && !htid_snooping(
               line, reqs[i].htid
           ))
         settle_write(i);
@@ -2476,6 +2613,7 @@ module vh_ref_mon (
       if (writes[i].line == axi_awaddr[47:6])
         fail($sformatf("AXI write to line %h while an earlier write has no B", axi_awaddr[47:6]));
     end
+    last_aw[axi_awaddr[47:6]] = now;
     wr.id = axi_awid;
     wr.line = axi_awaddr[47:6];
     wr.data_done = 0;
@@ -2640,6 +2778,7 @@ module vh_ref_mon (
     queued.delete();
     bi_jobs.delete();
     bi_cleared_at = 0;
+    uncontained_cleared_at = 0;
     snp_free_at.delete();
     owed.delete();
     read_line.delete();
@@ -2649,6 +2788,8 @@ module vh_ref_mon (
     read_owner.delete();
     aw_since.delete();
     berr_at.delete();
+    uc_grants.delete();
+    last_aw.delete();
     timeouts.delete();
     long_lived.delete();
     timeout_times.delete();
@@ -2663,6 +2804,7 @@ module vh_ref_mon (
     pending_grants.delete();
     live_grants.delete();
     grant_left.delete();
+    grant_unsure.delete();
     reclaim_cycles = 32'h1000;
     reclaims_sure  = 0;
     reclaims_maybe = 0;
