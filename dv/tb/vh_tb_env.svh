@@ -34,6 +34,11 @@ class vh_tb_env;
   // Malformed and unexpected messages sent, by event class
   int injected[VH_EV_N];
 
+  // GRANT_RECLAIM drawn for random traffic: the smallest value the slice stored
+  bit reclaim_draw;
+  bit reclaim_drawn;
+  int unsigned reclaim_min;
+
   function new(virtual vh_tb_if vif, bit [63:0] seed, string test_name);
     this.vif = vif;
     this.test_name = test_name;
@@ -52,6 +57,7 @@ class vh_tb_env;
     verbose = $test$plusargs("verbose");
     trace   = $test$plusargs("trace");
     noref   = $test$plusargs("noref");
+    reclaim_draw = $test$plusargs("draw_reclaim");
     void'($value$plusargs("watchdog=%d", watchdog));
   endfunction
 
@@ -242,6 +248,37 @@ class vh_tb_env;
     while (!(mesh.crd[CH_REQ] == VH_ING_DEPTH && mesh.crd[CH_RSP] == VH_ING_DEPTH &&
              mesh.crd[CH_DAT] == VH_ING_DEPTH))
       @(posedge vif.clk);
+    if (reclaim_draw) draw_grant_reclaim();
+  endtask
+
+  // Half the draws are below 0x400, where a resend held up by backpressure can lose its grant,
+  // and some are below the floor of 0x100 that the slice stores instead
+  task draw_grant_reclaim();
+    bit [31:0] value;
+    int unsigned stored;
+    if (rng.chance(50)) value = 32'(rng.range(0, 16'h3ff));
+    else value = 32'(rng.range(16'h400, 16'h1000));
+    stored = (value < 32'h100) ? 32'h100 : value;
+    if (!reclaim_drawn || stored < reclaim_min) reclaim_min = stored;
+    reclaim_drawn = 1;
+    $display("GRANT_RECLAIM written %h, stored %h", value, stored);
+    apb_write(VH_REG_GRANT_RECLAIM, value);
+  endtask
+
+  // Every credited resend follows one grant, so at drain each reclaimed grant has been
+  // matched by exactly one credited resend that found no live grant
+  task check_reclaims();
+    bit [31:0] reclaimed;
+    bit [31:0] late;
+    bit err;
+    bit err2;
+    apb_read(err_cnt_addr(VH_EV_GRANT_RECLAIM), reclaimed, err);
+    apb_read(err_cnt_addr(VH_EV_LATE_GRANT), late, err2);
+    if (err || err2) fail("ERR_CNT read returned PSLVERR");
+    $display("GRANT_RECLAIM %0d grants reclaimed, %0d late credited resends", reclaimed, late);
+    if (late != reclaimed)
+      fail($sformatf(
+           "%0d grants reclaimed but %0d credited resends found no live grant", reclaimed, late));
   endtask
 
   task wait_done(vh_tb_txn t);
@@ -343,6 +380,7 @@ class vh_tb_env;
     drain();
     chk.check_deferred();
     check_trackers_free();
+    if (reclaim_drawn) check_reclaims();
     // Read for the cover points, which see the classes raised through the APB port
     apb_read(VH_REG_RAS_STATUS, ras, err);
     apb_read(VH_REG_RAS_LOG_CTRL, ras, err);

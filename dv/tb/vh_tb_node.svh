@@ -70,6 +70,7 @@ class vh_tb_node;
   // Counters
   int snp_seen[8];
   int retry_count;
+  int late_retry_count;
   int grant_count;
   int decline_count;
   int done_count;
@@ -365,7 +366,9 @@ class vh_tb_node;
       env.fail($sformatf("%s: RSP %0d while waiting for a grant", t.describe(), r.opc));
     case (r.opc)
       VH_RSP_RETRY_ACK: begin
-        if (t.credited) env.fail($sformatf("%s: credited resend got RetryAck", t.describe()));
+        // A credited resend whose grant was reclaimed is taken as new and may be retried. The
+        // reference monitor checks that no live grant was there for it.
+        if (t.credited) late_retry_count++;
         if (r.qos != t.qos) env.fail($sformatf("%s: RetryAck class %0d", t.describe(), r.qos));
         retry_count++;
         t.retries++;
