@@ -189,6 +189,7 @@ class vh_tb_tests;
       "berr_bi_buffer": t_berr_bi_buffer();
       "berr_bi_buffer_lost": t_berr_bi_buffer_lost();
       "sf_tag_copy_error": t_sf_tag_copy_error();
+      "grant_reclaim_egress_held": t_grant_reclaim_egress_held();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -927,4 +928,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_gap.svh"
   `include "vh_tb_tests_mix.svh"
   `include "vh_tb_tests_late.svh"
+  `include "vh_tb_tests_reclaim.svh"
 endclass
