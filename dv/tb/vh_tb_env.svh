@@ -55,8 +55,8 @@ class vh_tb_env;
     gen = new(this);
     for (int n = 0; n < VH_RQ_N; n++) nodes[n] = new(this, n);
     verbose = $test$plusargs("verbose");
-    trace   = $test$plusargs("trace");
-    noref   = $test$plusargs("noref");
+    trace = $test$plusargs("trace");
+    noref = $test$plusargs("noref");
     reclaim_draw = $test$plusargs("draw_reclaim");
     void'($value$plusargs("watchdog=%d", watchdog));
   endfunction

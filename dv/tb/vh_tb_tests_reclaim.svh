@@ -38,16 +38,17 @@ task t_grant_reclaim_egress_held();
   fills_done = env.now;
   expect_that(held_to - fills_done > 4 * 32'h100, $sformatf(
               "trackers freed %0d cycles before the RSP credit returns, too late for the test",
-              held_to - fills_done));
+              held_to - fills_done
+              ));
   expect_that(nd[33].grant_count == 0, "PCrdGrant left while RSP egress held no credit");
 
   // The grant leaves once the credit is back, and the resend takes it
   env.wait_done(t);
-  expect_that(nd[33].grant_count == 1, $sformatf("node 33 got %0d PCrdGrant, expected 1",
-                                                 nd[33].grant_count));
+  expect_that(nd[33].grant_count == 1, $sformatf(
+              "node 33 got %0d PCrdGrant, expected 1", nd[33].grant_count));
   expect_that(t.credited && t.t_send >= held_to, "credited resend went out before the hold ended");
-  expect_that(t.retries == 1, $sformatf("credited resend was retried (%0d RetryAck in all)",
-                                        t.retries));
+  expect_that(t.retries == 1, $sformatf(
+              "credited resend was retried (%0d RetryAck in all)", t.retries));
   expect_count(VH_EV_GRANT_RECLAIM, 0, "grant held in RSP egress");
   expect_count(VH_EV_LATE_GRANT, 0, "grant held in RSP egress");
 
