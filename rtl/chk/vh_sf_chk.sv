@@ -156,6 +156,7 @@ module vh_sf_bi_chk (
     input wire [15:0] ent_gen,
     input wire        bi_ins_valid,
     input wire [ 2:0] bi_ins_idx,
+    input wire [ 1:0] bi_ins_gen,
     input wire        bi_re_done,
     input wire [ 2:0] bi_re_idx,
     input wire        sf_snp_job_valid,
@@ -168,10 +169,9 @@ module vh_sf_bi_chk (
     input wire        sf_dbuf_arm_valid,
     input wire [ 2:0] sf_dbuf_arm_bi,
     input wire [ 1:0] sf_dbuf_arm_gen,
-    input wire        trk_tick,
-    input wire [ 3:0] cfg_bi_timeout,
     input wire        snp_sf_job_ready,
     input wire [ 1:0] sf_snp_job_gen,
+    input wire [31:0] sf_snp_job_vec,
     input wire        snp_sf_done_valid,
     input wire [ 2:0] snp_sf_done_bi,
     input wire [31:0] snp_sf_done_unanswered,
@@ -239,34 +239,24 @@ module vh_sf_bi_chk (
       bi_ins_idx
   ) == sf_dbuf_arm_bi && ent_gen[sf_dbuf_arm_bi*2+:2] == sf_dbuf_arm_gen));
 
-  // Cores that may still answer an ended job, by entry and generation, with the ticks since it
-  // ended. The generation comes from the job as the snoop engine took it.
+  // Cores that may still answer an ended job, by entry and generation. The generation comes
+  // from the job as the snoop engine took it.
   wire job_take = sf_snp_job_valid && snp_sf_job_ready;
-  wire [3:0] quarantine_ticks = (cfg_bi_timeout == 4'd0) ? 4'd1 : cfg_bi_timeout;
   reg [1:0] job_gen[8];
   reg [31:0] owed[32];
-  reg [3:0] owed_ticks[32];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int u = 0; u < 32; u++) begin
-        owed[u] <= 32'd0;
-        owed_ticks[u] <= 4'd0;
-      end
+      for (int u = 0; u < 32; u++) owed[u] <= 32'd0;
     end else begin
       for (int u = 0; u < 32; u++) begin
         bit [31:0] heard;
+        bit [31:0] added;
         heard = (snp_sf_late_valid && {snp_sf_late_bi, snp_sf_late_gen} == u[4:0]) ?
             32'd1 << snp_sf_late_core : 32'd0;
-        if (snp_sf_done_valid && {snp_sf_done_bi, job_gen[snp_sf_done_bi]} == u[4:0]) begin
-          owed[u] <= snp_sf_done_owed & ~heard;
-          owed_ticks[u] <= 4'd0;
-        end else if (trk_tick && owed[u] != 32'd0 && owed_ticks[u] + 4'd1 >= quarantine_ticks) begin
-          owed[u] <= 32'd0;
-        end else begin
-          owed[u] <= owed[u] & ~heard;
-          if (trk_tick && owed[u] != 32'd0) owed_ticks[u] <= owed_ticks[u] + 4'd1;
-        end
+        added = (snp_sf_done_valid && {snp_sf_done_bi, job_gen[snp_sf_done_bi]} == u[4:0]) ?
+            snp_sf_done_owed : 32'd0;
+        owed[u] <= (owed[u] | added) & ~heard;
       end
     end
   end
@@ -278,11 +268,11 @@ module vh_sf_bi_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_sf_done_valid |-> (snp_sf_done_owed & ~snp_sf_done_unanswered) == 32'd0);
 
-  // A job never carries a generation that a core may still answer from an earlier job of the
-  // entry, so no late SnpResp can be taken as an answer to it
-  a_job_gen_unowed :
+  // A job never snoops a core that may still answer an earlier job of the same entry and
+  // generation, so no late SnpResp can be taken as an answer to it
+  a_job_skips_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_take |-> owed[{sf_snp_job_bi, sf_snp_job_gen}] == 32'd0);
+      job_take |-> (owed[{sf_snp_job_bi, sf_snp_job_gen}] & sf_snp_job_vec) == 32'd0);
 
   genvar gi;
   generate
@@ -297,14 +287,21 @@ module vh_sf_bi_chk (
       ) == gi));
 
       reg was_busy;
-      reg was_recycled;
+      reg was_inserted;
 
       always @(posedge clk) begin
         was_busy <= ent_busy[gi];
-        was_recycled <= recycle && (bi_ins_idx == gi);
+        was_inserted <= bi_ins_valid && (bi_ins_idx == gi);
       end
 
-      wire step = (was_busy && !ent_busy[gi]) || was_recycled;
+      // A freed entry steps its generation, and an insert sets the one chosen for it
+      wire step = was_busy && !ent_busy[gi] && !was_inserted;
+
+      a_gen_on_insert :
+      assert property (@(posedge clk) disable iff (!rst_n) was_inserted |-> (ent_gen[gi*2+:2] ==
+          $past(
+          bi_ins_gen
+      )));
 
       a_gen_on_free :
       assert property (@(posedge clk) disable iff (!rst_n) step |-> (ent_gen[gi*2+:2] == $past(
@@ -312,7 +309,8 @@ module vh_sf_bi_chk (
       ) + 2'd1));
 
       a_gen_stable :
-      assert property (@(posedge clk) disable iff (!rst_n) !step |-> (ent_gen[gi*2+:2] == $past(
+      assert property (@(posedge clk) disable iff (!rst_n) (!step && !was_inserted) |->
+          (ent_gen[gi*2+:2] == $past(
           ent_gen[gi*2+:2]
       )));
     end
@@ -384,6 +382,7 @@ bind vh_sf_bi vh_sf_bi_chk u_vh_sf_bi_chk (
     }),
     .bi_ins_valid(bi_ins_valid),
     .bi_ins_idx(bi_ins_idx),
+    .bi_ins_gen(bi_ins_gen),
     .bi_re_done(bi_re_done),
     .bi_re_idx(bi_re_idx),
     .sf_snp_job_valid(sf_snp_job_valid),
@@ -396,10 +395,9 @@ bind vh_sf_bi vh_sf_bi_chk u_vh_sf_bi_chk (
     .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
     .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
     .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
-    .trk_tick(trk_tick),
-    .cfg_bi_timeout(cfg_bi_timeout),
     .snp_sf_job_ready(snp_sf_job_ready),
     .sf_snp_job_gen(sf_snp_job_gen),
+    .sf_snp_job_vec(sf_snp_job_vec),
     .snp_sf_done_valid(snp_sf_done_valid),
     .snp_sf_done_bi(snp_sf_done_bi),
     .snp_sf_done_unanswered(snp_sf_done_unanswered),

@@ -327,9 +327,15 @@ module vh_sf #(
   wire bi_look_hit;
   wire bi_look_free_any;
   wire [2:0] bi_look_free_idx;
+  wire [VH_GEN_W-1:0] bi_look_free_gen;
+  wire bi_look_free_clean;
+  wire [31:0] bi_look_free_owed;
+  wire bi_look_free_moved;
+  wire bi_look_miss;
   wire bi_look_reinstall;
   wire bi_look_reinstall_own;
   wire [2:0] bi_look_reinstall_idx;
+  wire [VH_GEN_W-1:0] bi_look_reinstall_gen;
   wire [31:0] bi_look_reinstall_vec;
   wire [TAG_W-1:0] bi_look_reinstall_tag;
   wire bi_look_reinstall_shared;
@@ -338,6 +344,7 @@ module vh_sf #(
   wire bi_look_re_ok;
   wire bi_ins_valid;
   wire [2:0] bi_ins_idx;
+  wire [VH_GEN_W-1:0] bi_ins_gen;
   wire [TAG_W-1:0] bi_ins_tag;
   wire [31:0] bi_ins_vec;
   wire [VH_SF_STATE_W-1:0] bi_ins_state;
@@ -401,9 +408,15 @@ module vh_sf #(
       .pipe_look_hit(bi_look_hit),
       .pipe_look_free_any(bi_look_free_any),
       .pipe_look_free_idx(bi_look_free_idx),
+      .pipe_look_free_gen(bi_look_free_gen),
+      .pipe_look_free_clean(bi_look_free_clean),
+      .pipe_look_free_owed(bi_look_free_owed),
+      .pipe_look_free_moved(bi_look_free_moved),
+      .pipe_look_miss(bi_look_miss),
       .pipe_look_reinstall(bi_look_reinstall),
       .pipe_look_reinstall_own(bi_look_reinstall_own),
       .pipe_look_reinstall_idx(bi_look_reinstall_idx),
+      .pipe_look_reinstall_gen(bi_look_reinstall_gen),
       .pipe_look_reinstall_vec(bi_look_reinstall_vec),
       .pipe_look_reinstall_tag(bi_look_reinstall_tag),
       .pipe_look_reinstall_shared(bi_look_reinstall_shared),
@@ -414,6 +427,7 @@ module vh_sf #(
       .pipe_look_re_ok(bi_look_re_ok),
       .pipe_ins_valid(bi_ins_valid),
       .pipe_ins_idx(bi_ins_idx),
+      .pipe_ins_gen(bi_ins_gen),
       .pipe_ins_tag(bi_ins_tag),
       .pipe_ins_vec(bi_ins_vec),
       .pipe_ins_state(bi_ins_state),
@@ -500,9 +514,15 @@ module vh_sf #(
       .bi_look_hit(bi_look_hit),
       .bi_look_free_any(bi_look_free_any),
       .bi_look_free_idx(bi_look_free_idx),
+      .bi_look_free_gen(bi_look_free_gen),
+      .bi_look_free_clean(bi_look_free_clean),
+      .bi_look_free_owed(bi_look_free_owed),
+      .bi_look_free_moved(bi_look_free_moved),
+      .bi_look_miss(bi_look_miss),
       .bi_look_reinstall(bi_look_reinstall),
       .bi_look_reinstall_own(bi_look_reinstall_own),
       .bi_look_reinstall_idx(bi_look_reinstall_idx),
+      .bi_look_reinstall_gen(bi_look_reinstall_gen),
       .bi_look_reinstall_vec(bi_look_reinstall_vec),
       .bi_look_reinstall_tag(bi_look_reinstall_tag),
       .bi_look_reinstall_shared(bi_look_reinstall_shared),
@@ -510,6 +530,7 @@ module vh_sf #(
       .bi_look_reinstall_owner(bi_look_reinstall_owner),
       .bi_ins_valid(bi_ins_valid),
       .bi_ins_idx(bi_ins_idx),
+      .bi_ins_gen(bi_ins_gen),
       .bi_ins_tag(bi_ins_tag),
       .bi_ins_vec(bi_ins_vec),
       .bi_ins_state(bi_ins_state),

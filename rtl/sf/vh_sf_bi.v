@@ -6,7 +6,8 @@
 // job, closes a line buffer still missing data, and puts the unanswered cores back into the filter
 // with a pass of its own unless another op in its set does it first. The evicted line's owner is
 // kept for that reinstall, so only a core that the filter already named can become owner again.
-// A generation whose job timed out stays out of use while a snooped core may still answer it.
+// A core that was snooped by a timed-out job owes its SnpResp, and no later job of that entry and
+// generation snoops it until the answer has come.
 `include "vh_widths.vh"
 
 module vh_sf_bi #(
@@ -26,9 +27,15 @@ module vh_sf_bi #(
     output wire                      bi_look_hit,
     output wire                      bi_look_free_any,
     output wire [      `VH_BI_W-1:0] bi_look_free_idx,
+    output wire [     `VH_GEN_W-1:0] bi_look_free_gen,
+    output wire                      bi_look_free_clean,
+    output wire [    `VH_CORE_N-1:0] bi_look_free_owed,
+    output reg                       bi_look_free_moved,
+    input  wire                      bi_look_miss,
     output wire                      bi_look_reinstall,
     output wire                      bi_look_reinstall_own,
     output wire [      `VH_BI_W-1:0] bi_look_reinstall_idx,
+    output wire [     `VH_GEN_W-1:0] bi_look_reinstall_gen,
     output wire [    `VH_CORE_N-1:0] bi_look_reinstall_vec,
     output wire                      bi_look_reinstall_shared,
     output wire [`VH_SF_STATE_W-1:0] bi_look_reinstall_state,
@@ -38,6 +45,7 @@ module vh_sf_bi #(
     // P4 insert
     input wire                      bi_ins_valid,
     input wire [      `VH_BI_W-1:0] bi_ins_idx,
+    input wire [     `VH_GEN_W-1:0] bi_ins_gen,
     input wire [        36-SET_W:0] bi_ins_tag,
     input wire [    `VH_CORE_N-1:0] bi_ins_vec,
     input wire [`VH_SF_STATE_W-1:0] bi_ins_state,
@@ -127,6 +135,7 @@ module vh_sf_bi #(
   localparam BACKOFF_W = 7;
   localparam GEN_N = 1 << VH_GEN_W;
   localparam USE_N = VH_BI_N * GEN_N;
+  localparam USE_W = VH_BI_W + VH_GEN_W;
   localparam [1:0] BACKOFF_LAST = 2'd3;
 
   // Cycles a holding entry waits after its reinstall pass found no way to use
@@ -196,15 +205,11 @@ module vh_sf_bi #(
 
   assign timer_last = (cfg_bi_timeout == 4'd0) ? 4'd0 : cfg_bi_timeout - 4'd1;
 
-  // Cores that may still answer an ended use of an entry, by entry and generation. A timed-out
-  // job leaves its snooped and silent cores here. Each late answer removes its core, and the rest
-  // are dropped on the limit-th tick after the job ended. While any is left, the entry does not
-  // start a new use with that generation, because the late answer would carry the new job's htid.
-  reg  [VH_CORE_N-1:0] use_owed      [0:USE_N-1];
-  reg  [          3:0] use_age       [0:USE_N-1];
+  // Cores that owe a SnpResp to an ended use, by entry and generation. A timed-out job adds the
+  // cores it sent a snoop and never heard, and each late answer removes its core. Nothing else
+  // clears a bit, because a late answer can come at any time.
+  reg  [VH_CORE_N-1:0] use_owed     [0:USE_N-1];
   wire [    USE_N-1:0] use_owed_any;
-  wire [  VH_BI_N-1:0] ent_gen_owed;
-  wire [  VH_BI_N-1:0] ent_next_owed;
 
   genvar gu;
   generate
@@ -218,33 +223,44 @@ module vh_sf_bi #(
           snp_sf_late_gen == USE_GEN[VH_GEN_W-1:0];
       wire [VH_CORE_N-1:0] late_bit = late ? ({{(VH_CORE_N - 1) {1'b0}}, 1'b1} << snp_sf_late_core) :
           {VH_CORE_N{1'b0}};
-      wire expire = trk_tick && use_owed_any[gu] && use_age[gu] >= timer_last;
+      wire [VH_CORE_N-1:0] added = ended ? snp_sf_done_owed : {VH_CORE_N{1'b0}};
 
       assign use_owed_any[gu] = |use_owed[gu];
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          use_owed[gu] <= {VH_CORE_N{1'b0}};
-          use_age[gu]  <= 4'd0;
-        end else if (ended) begin
-          use_owed[gu] <= snp_sf_done_owed & ~late_bit;
-          use_age[gu]  <= 4'd0;
-        end else if (expire) begin
-          use_owed[gu] <= {VH_CORE_N{1'b0}};
-        end else begin
-          use_owed[gu] <= use_owed[gu] & ~late_bit;
-          if (trk_tick && use_owed_any[gu]) use_age[gu] <= use_age[gu] + 4'd1;
-        end
+        if (!rst_n) use_owed[gu] <= {VH_CORE_N{1'b0}};
+        else use_owed[gu] <= (use_owed[gu] | added) & ~late_bit;
       end
     end
+  endgenerate
 
-    // A free entry starts its next use with its own generation, a holding entry that gives its
-    // slot to its own victim with the one after
-    for (gu = 0; gu < VH_BI_N; gu = gu + 1) begin : g_gen_owed
-      wire [VH_GEN_W-1:0] next_gen = ent_gen[gu] + 2'd1;
+  // Generations with no owed core, per entry. A free entry prefers its next generation, and a
+  // holding entry that gives its slot to its own victim the one after its current use.
+  wire [  VH_BI_N-1:0] ent_clean_any;
+  wire [ VH_GEN_W-1:0] ent_clean_gen    [0:VH_BI_N-1];
+  wire [ VH_GEN_W-1:0] ent_own_gen      [0:VH_BI_N-1];
 
-      assign ent_gen_owed[gu]  = use_owed_any[gu*GEN_N+ent_gen[gu]];
-      assign ent_next_owed[gu] = use_owed_any[gu*GEN_N+next_gen];
+  function [VH_GEN_W-1:0] first_clean;
+    input [GEN_N-1:0] clean;
+    input [VH_GEN_W-1:0] start;
+    integer n;
+    reg [VH_GEN_W-1:0] gen;
+    begin
+      first_clean = start;
+      for (n = GEN_N - 1; n >= 0; n = n - 1) begin
+        gen = start + n[VH_GEN_W-1:0];
+        if (clean[gen]) first_clean = gen;
+      end
+    end
+  endfunction
+
+  generate
+    for (gu = 0; gu < VH_BI_N; gu = gu + 1) begin : g_clean
+      wire [GEN_N-1:0] clean = ~use_owed_any[gu*GEN_N+:GEN_N];
+
+      assign ent_clean_any[gu] = |clean;
+      assign ent_clean_gen[gu] = first_clean(clean, ent_gen[gu]);
+      assign ent_own_gen[gu]   = first_clean(clean, ent_gen[gu] + 2'd1);
     end
   endgenerate
 
@@ -286,8 +302,7 @@ module vh_sf_bi #(
   reg [2:0] req_idx;
   wire [VH_BI_N-1:0] ins_onehot = bi_ins_valid ? (8'd1 << bi_ins_idx) : 8'd0;
   wire [VH_BI_N-1:0] req_onehot = req_lock ? (8'd1 << req_idx) : 8'd0;
-  wire [VH_BI_N-1:0] free_vec = ~ent_busy & ~ins_onehot & ~req_onehot & ~ent_ev_pend &
-      ~ent_gen_owed;
+  wire [VH_BI_N-1:0] free_vec = ~ent_busy & ~ins_onehot & ~req_onehot & ~ent_ev_pend;
 
   // The line compare is made in P2 against the entries as they will be in P3, to keep it off the
   // hit output. An entry written in that cycle is compared with the line it takes. The entry
@@ -313,14 +328,76 @@ module vh_sf_bi #(
     look_p4_set <= look_p3_set;
   end
 
-  assign bi_look_free_idx = first_of8(free_vec);
-  assign bi_look_free_any = |(free_vec);
+  // Entry and generation offered to the next victim, registered so that P3 only compares the
+  // victim's holders with one owed vector. A free entry with a generation that nobody owes fits
+  // every victim, and the two lowest such entries are kept, so that the second can serve while
+  // the first is being inserted in P4. When there is none, the offer steps through the pairs of
+  // free entries, one pair per cycle while the pair's entry is not free and one per victim that
+  // met its owed cores.
+  wire [VH_BI_N-1:0] clean_vec = free_vec & ent_clean_any;
+  wire [        2:0] clean_first = first_of8(clean_vec);
+  wire [VH_BI_N-1:0] clean_rest = clean_vec & ~(8'd1 << clean_first);
+  wire [        2:0] clean_second = first_of8(clean_rest);
+
+  reg                   offer_valid;
+  reg  [   VH_BI_W-1:0] offer_idx;
+  reg  [  VH_GEN_W-1:0] offer_gen;
+  reg                   offer_clean;
+  reg  [ VH_CORE_N-1:0] offer_owed;
+  reg                   spare_valid;
+  reg  [   VH_BI_W-1:0] spare_idx;
+  reg  [  VH_GEN_W-1:0] spare_gen;
+  reg  [     USE_W-1:0] scan_use;
+  reg                   miss_last;
+
+  wire [   VH_BI_W-1:0] scan_ent = scan_use[USE_W-1:VH_GEN_W];
+  wire                  scan_step = !(|clean_vec) && (!free_vec[scan_ent] || miss_last);
+  wire                  next_clean = |clean_vec;
+  wire [   VH_BI_W-1:0] next_idx = next_clean ? clean_first : scan_ent;
+  wire [  VH_GEN_W-1:0] next_gen = next_clean ? ent_clean_gen[clean_first] : scan_use[VH_GEN_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid <= 1'b0;
+      offer_clean <= 1'b0;
+      bi_look_free_moved <= 1'b0;
+      spare_valid <= 1'b0;
+      scan_use <= {USE_W{1'b0}};
+      miss_last <= 1'b0;
+    end else begin
+      offer_valid <= next_clean || free_vec[scan_ent];
+      offer_clean <= next_clean;
+      // The ways were compared in P2 with the offer of the cycle before
+      bi_look_free_moved <= {next_clean, next_idx, next_gen} != {offer_clean, offer_idx, offer_gen};
+      spare_valid <= |clean_rest;
+      if (scan_step) scan_use <= scan_use + 1'b1;
+      miss_last <= bi_look_miss;
+    end
+  end
+
+  always @(posedge clk) begin
+    offer_idx  <= next_idx;
+    offer_gen  <= next_gen;
+    offer_owed <= next_clean ? {VH_CORE_N{1'b0}} : use_owed[scan_use];
+    spare_idx <= clean_second;
+    spare_gen <= ent_clean_gen[clean_second];
+  end
+
+  // The insert now in P4 may be taking the offered entry
+  wire offer_taken = bi_ins_valid && bi_ins_idx == offer_idx;
+
+  assign bi_look_free_any = offer_taken ? spare_valid : offer_valid;
+  assign bi_look_free_idx = offer_taken ? spare_idx : offer_idx;
+  assign bi_look_free_gen = offer_taken ? spare_gen : offer_gen;
+  assign bi_look_free_clean = offer_clean;
+  assign bi_look_free_owed = offer_owed;
 
   assign bi_look_reinstall_idx = first_of8(ent_reinstall_match);
   assign bi_look_reinstall = |(ent_reinstall_match);
   assign bi_look_reinstall_own = ent_idle[bi_look_reinstall_idx] &&
       !req_onehot[bi_look_reinstall_idx] && !ent_ev_pend[bi_look_reinstall_idx] &&
-      !ent_next_owed[bi_look_reinstall_idx];
+      ent_clean_any[bi_look_reinstall_idx];
+  assign bi_look_reinstall_gen = ent_own_gen[bi_look_reinstall_idx];
 
   assign bi_look_reinstall_vec = ent_vec[bi_look_reinstall_idx];
   assign bi_look_reinstall_shared = ent_dhome[bi_look_reinstall_idx] ||
@@ -428,8 +505,7 @@ module vh_sf_bi #(
     end
   end
 
-  // Line buffer arm, the cycle after the insert. An entry that takes its own victim steps its
-  // generation in the insert cycle, so the arm carries the stepped value.
+  // Line buffer arm, the cycle after the insert
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sf_dbuf_arm_valid <= 1'b0;
@@ -439,7 +515,7 @@ module vh_sf_bi #(
     end else begin
       sf_dbuf_arm_valid <= bi_ins_valid;
       sf_dbuf_arm_bi <= bi_ins_idx;
-      sf_dbuf_arm_gen <= ent_gen[bi_ins_idx] + {1'b0, ent_busy[bi_ins_idx]};
+      sf_dbuf_arm_gen <= bi_ins_gen;
       sf_dbuf_arm_node <= bi_ins_node;
     end
   end
@@ -608,6 +684,7 @@ module vh_sf_bi #(
         endcase
 
         if (bi_ins_valid && bi_ins_idx == k[2:0]) begin
+          ent_gen[k]          <= bi_ins_gen;
           ent_timer[k]        <= 4'd0;
           ent_snp_done[k]     <= 1'b0;
           ent_dhome[k]        <= 1'b0;

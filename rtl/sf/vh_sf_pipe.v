@@ -56,9 +56,15 @@ module vh_sf_pipe #(
     input  wire                      pipe_look_hit,
     input  wire                      pipe_look_free_any,
     input  wire [      `VH_BI_W-1:0] pipe_look_free_idx,
+    input  wire [     `VH_GEN_W-1:0] pipe_look_free_gen,
+    input  wire                      pipe_look_free_clean,
+    input  wire [    `VH_CORE_N-1:0] pipe_look_free_owed,
+    input  wire                      pipe_look_free_moved,
+    output wire                      pipe_look_miss,
     input  wire                      pipe_look_reinstall,
     input  wire                      pipe_look_reinstall_own,
     input  wire [      `VH_BI_W-1:0] pipe_look_reinstall_idx,
+    input  wire [     `VH_GEN_W-1:0] pipe_look_reinstall_gen,
     input  wire [    `VH_CORE_N-1:0] pipe_look_reinstall_vec,
     input  wire [         TAG_W-1:0] pipe_look_reinstall_tag,
     input  wire                      pipe_look_reinstall_shared,
@@ -69,6 +75,7 @@ module vh_sf_pipe #(
     output wire                      pipe_look_re_ok,
     output wire                      pipe_ins_valid,
     output wire [      `VH_BI_W-1:0] pipe_ins_idx,
+    output wire [     `VH_GEN_W-1:0] pipe_ins_gen,
     output wire [         TAG_W-1:0] pipe_ins_tag,
     output wire [    `VH_CORE_N-1:0] pipe_ins_vec,
     output wire [`VH_SF_STATE_W-1:0] pipe_ins_state,
@@ -178,8 +185,19 @@ module vh_sf_pipe #(
 
   genvar gi;
 
+  // Ways whose holders miss every core that owes the offered entry and generation. We compare in
+  // P2 and register the result, to keep the owed vector off the P3 way pick.
+  wire [WAYS-1:0] p2_fits;
+
+  generate
+    for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_fits
+      assign p2_fits[gi] = ~|(holder_vec(pipe_p2_statew[gi*SD_W+:SD_W]) & pipe_look_free_owed);
+    end
+  endgenerate
+
   // P3 registers
   reg                 p3_valid;
+  reg [     WAYS-1:0] p3_fits;
   reg [          2:0] p3_kind;
   reg [    SET_W-1:0] p3_set;
   reg [     WAYS-1:0] p3_pin;
@@ -226,6 +244,7 @@ module vh_sf_pipe #(
   always @(posedge clk) begin
     p3_set <= pipe_p2_sla[SET_W-1:0];
     p3_pin <= dir_p2_pin_sf;
+    p3_fits <= p2_fits;
     p3_tagw <= pipe_p2_tagw;
     p3_statew <= pipe_p2_statew;
     p3_plru <= pipe_p2_plru_ue ? {PD_W{1'b0}} : pipe_p2_plru;
@@ -255,7 +274,9 @@ module vh_sf_pipe #(
   assign p3_hit_way = first_of16(p3_hitv);
   assign p3_hit_any = |(p3_hitv);
 
-  // P3 allocation way: a free unpinned way, else the fewest holders with the pseudo-LRU as tiebreak
+  // P3 allocation way: a free unpinned way, else the fewest holders with the pseudo-LRU as tiebreak.
+  // While no free entry has a generation that nobody owes, a way whose holders owe the offered
+  // generation is passed over, so that a silent core cannot hold up the whole set.
   wire [WAYS-1:0] p3_free_cand = ~p3_validv & ~p3_pin;
   wire [3:0] p3_free_way;
   wire p3_free_any;
@@ -270,7 +291,8 @@ module vh_sf_pipe #(
   always @* begin
     for (cc = 0; cc < 4; cc = cc + 1) begin
       for (cw = 0; cw < WAYS; cw = cw + 1)
-      p3_class_mask[cc][cw] = p3_validv[cw] && !p3_pin[cw] && (p3_class[cw*2+:2] == cc[1:0]);
+      p3_class_mask[cc][cw] = p3_validv[cw] && !p3_pin[cw] && (p3_class[cw*2+:2] == cc[1:0]) &&
+          (p3_fits[cw] || pipe_look_free_clean);
     end
     if (|p3_class_mask[0]) p3_class_cand = p3_class_mask[0];
     else if (|p3_class_mask[1]) p3_class_cand = p3_class_mask[1];
@@ -294,6 +316,15 @@ module vh_sf_pipe #(
     end
   endgenerate
 
+  // An entry for the victim at the allocation way, and for a lost state word, which may have been
+  // held by any core. The way fits only when the offer it was compared with in P2 still stands.
+  wire p3_victim_fits = pipe_look_free_clean || (p3_fits[p3_alloc_way] && !pipe_look_free_moved);
+  wire p3_free_victim = pipe_look_free_any && p3_victim_fits;
+  wire p3_free_lost = pipe_look_free_any && pipe_look_free_clean;
+
+  assign pipe_look_miss = p3_valid && p3_alloc_victim && pipe_look_free_any &&
+      !pipe_look_free_clean && !pipe_look_free_moved && !p3_fits[p3_alloc_way];
+
   // P3 recovery: one lost state word per pass, any number of lost tags
   wire [3:0] p3_rec_way = first_of16(p3_state_ue);
   wire [WAYS-1:0] p3_rec_onehot = 16'd1 << p3_rec_way;
@@ -301,7 +332,7 @@ module vh_sf_pipe #(
 
   assign p3_rec_any = |(p3_state_ue);
 
-  wire p3_rec_do = p3_valid && p3_rec_any && pipe_look_free_any;
+  wire p3_rec_do = p3_valid && p3_rec_any && p3_free_lost;
   wire p3_recover = p3_valid && (p3_rec_any || (|p3_tag_ue));
 
   // P3 reinstall of the cores a timed-out back-invalidation left unanswered. Any op in the line's
@@ -311,7 +342,7 @@ module vh_sf_pipe #(
   // the reinstall up.
   wire p3_re_try = pipe_look_reinstall && !p3_recover;
   wire p3_re_own = p3_re_try && pipe_look_reinstall_own;
-  wire p3_re_do = p3_re_try && p3_alloc_ok && (!p3_alloc_victim || pipe_look_free_any || p3_re_own);
+  wire p3_re_do = p3_re_try && p3_alloc_ok && (!p3_alloc_victim || p3_free_victim || p3_re_own);
   wire p3_replay = p3_recover || (p3_re_do && p3_kind == VH_OPK_REQ);
 
   assign sf_p3_hit = p3_valid && p3_hit_any;
@@ -321,7 +352,7 @@ module vh_sf_pipe #(
   assign sf_p3_sharers = p3_hit_state[VH_CORE_N-1:0];
   assign sf_p3_alloc_ok = p3_alloc_ok;
   assign sf_p3_victim_valid = !p3_hit_any && p3_alloc_ok && p3_alloc_victim;
-  assign sf_p3_bi_full = !pipe_look_free_any;
+  assign sf_p3_bi_full = !p3_free_victim;
   assign sf_p3_replay = p3_replay;
 
   // P4 registers
@@ -345,6 +376,7 @@ module vh_sf_pipe #(
   reg [3:0] p4_re_way;
   reg p4_re_victim;
   reg [2:0] p4_bi_idx;
+  reg [VH_GEN_W-1:0] p4_bi_gen;
   reg p4_ev_ce;
   reg p4_ev_state_free;
   reg p4_ev_plru;
@@ -413,6 +445,7 @@ module vh_sf_pipe #(
     p4_re_way <= p3_alloc_way;
     p4_re_victim <= p3_alloc_victim;
     p4_bi_idx <= p3_re_own ? pipe_look_reinstall_idx : pipe_look_free_idx;
+    p4_bi_gen <= p3_re_own ? pipe_look_reinstall_gen : pipe_look_free_gen;
     p4_ev_way <= p3_ev_way;
     p4_ev_word <= p3_ev_word;
     p4_ev_syn <= p3_ev_syn;
@@ -575,6 +608,7 @@ module vh_sf_pipe #(
   // Outputs to the buffer and the P5 write
   assign pipe_look_re_ok = p3_valid && (p3_kind != VH_OPK_INIT);
   assign pipe_ins_idx = p4_bi_idx;
+  assign pipe_ins_gen = p4_bi_gen;
   assign pipe_re_done = p4_re;
   assign pipe_re_idx = p4_re_idx;
   assign pipe_p4_re_tag = p4_re_tag;
