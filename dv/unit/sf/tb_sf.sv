@@ -223,8 +223,8 @@ module tb_sf;
 
   bient_t bim[$];
 
-  // Cores that still owe the SnpResp of an ended job, by entry and generation, with the ticks
-  // since the job ended. The snoop engine model sends their late answers unless told not to.
+  // Cores that still owe the SnpResp of an ended job, by entry and generation, with the cycle of
+  // the last late answer. The snoop engine model sends the late answers unless told not to.
   typedef struct {
     int at;
     int bi;
@@ -233,7 +233,7 @@ module tb_sf;
   } late_t;
 
   bit [31:0] m_owed[VH_BI_N][4];
-  int m_owed_ticks[VH_BI_N][4];
+  int m_owed_heard[VH_BI_N][4];
   late_t late_q[$];
   bit late_answers = 1;
 
@@ -394,14 +394,19 @@ module tb_sf;
     return tree;
   endfunction
 
+  // While the buffer offers no generation that nobody owes, only ways whose holders miss the
+  // offered owed cores are candidates. The DUT compared them in P2, and the job check below
+  // catches a wrong compare.
   function automatic int m_victim(int set, bit [15:0] pin);
     bit [15:0] cand = 0;
+    bit [15:0] fits = dut.u_bi.offer_clean ? 16'hffff : dut.u_pipe.p3_fits;
     for (int w = 0; w < WAYS; w++) if (!pin[w] && !m_valid[set][w]) return w;
+    if (pin == 16'hffff) return -1;
     for (int c = 0; c < 4; c++) begin
-      for (int w = 0; w < WAYS; w++) cand[w] = !pin[w] && m_class(set, w) == c;
+      for (int w = 0; w < WAYS; w++) cand[w] = !pin[w] && m_class(set, w) == c && fits[w];
       if (cand != 0) return m_plru_walk(m_plru[set], cand);
     end
-    return -1;
+    return m_plru_walk(m_plru[set], 16'd0);
   endfunction
 
   // Back-invalidation model queries
@@ -442,14 +447,28 @@ module tb_sf;
 
   // A holding entry gives its slot to its own victim only with a generation nobody owes
   function automatic bit bim_own_ok(int i);
-    return bim_idle(i) && m_owed[bim[i].bi][(bim[i].gen+1)%4] == 0;
+    if (!bim_idle(i)) return 0;
+    for (int g = 0; g < 4; g++) if (m_owed[bim[i].bi][g] == 0) return 1;
+    return 0;
   endfunction
 
-  // Free entries whose next generation is still owed
-  function automatic int bim_blocked();
+  // A generation counts as free of owed cores a few cycles after its last late answer, once the
+  // entry's offer has seen it
+  function automatic bit gen_clean(int b, int g);
+    return m_owed[b][g] == 0 && cyc - m_owed_heard[b][g] > 4;
+  endfunction
+
+  // Free entries with a generation nobody owes, less the inserts whose entry is not yet known
+  function automatic int bim_clean_free();
     int n = 0;
-    for (int b = 0; b < VH_BI_N; b++)
-    if (bim_find_bi(b) < 0 && m_owed[b][dut.u_bi.ent_gen[b]] != 0) n++;
+    for (int b = 0; b < VH_BI_N; b++) begin
+      bit held = 0;
+      bit clean = 0;
+      foreach (bim[i]) if (bim[i].bi == b) held = 1;
+      for (int g = 0; g < 4; g++) if (gen_clean(b, g)) clean = 1;
+      if (!held && clean) n++;
+    end
+    foreach (bim[i]) if (bim[i].bi < 0) n--;
     return n;
   endfunction
 
@@ -567,8 +586,9 @@ module tb_sf;
     checked++;
 
     // Buffer flags are timing-loose while entries retire
-    if (sf_p3_bi_full && all + bim_blocked() < VH_BI_N)
-      fail($sformatf("bi_full with %0d entries and %0d blocked", all, bim_blocked()));
+    if (sf_p3_bi_full && bim_clean_free() - (p4_add ? 1 : 0) > 0)
+      fail($sformatf("bi_full with %0d entries and %0d free with a clean generation", all,
+                     bim_clean_free()));
     if (!sf_p3_bi_full && live >= VH_BI_N) fail("bi_full missing");
     if (sf_p3_bi_hit && !in_bi_any) fail("bi_hit for a line not in the buffer");
     if (!sf_p3_bi_hit && in_bi_live) fail("bi_hit missing");
@@ -756,16 +776,6 @@ module tb_sf;
     snp_sf_job_ready = ($urandom_range(0, 3) != 0);
     trk_tick = (tick_period > 0) && (cyc % tick_period == 0);
 
-    // Owed cores are forgotten on the limit-th tick after their job ended
-    if (trk_tick)
-      for (int b = 0; b < VH_BI_N; b++)
-        for (int g = 0; g < 4; g++)
-          if (m_owed[b][g] != 0) begin
-            if (m_owed_ticks[b][g] + 1 >= (cfg_bi_timeout == 0 ? 1 : int'(cfg_bi_timeout)))
-              m_owed[b][g] = 0;
-            else m_owed_ticks[b][g]++;
-          end
-
     foreach (snp_q[k]) begin
       if (snp_q[k].at <= cyc) begin
         int i = bim_find_bi(snp_q[k].bi);
@@ -776,8 +786,7 @@ module tb_sf;
         snp_sf_done_unanswered = snp_q[k].unanswered;
         snp_sf_done_owed = snp_q[k].unanswered;
         if (i >= 0) begin
-          m_owed[bim[i].bi][bim[i].gen] = snp_q[k].unanswered;
-          m_owed_ticks[bim[i].bi][bim[i].gen] = 0;
+          m_owed[bim[i].bi][bim[i].gen] |= snp_q[k].unanswered;
           if (late_answers)
             for (int c = 0; c < 32; c++)
             if (snp_q[k].unanswered[c])
@@ -802,6 +811,7 @@ module tb_sf;
         snp_sf_late_gen = 2'(late_q[k].gen);
         snp_sf_late_core = 5'(late_q[k].core);
         m_owed[late_q[k].bi][late_q[k].gen][late_q[k].core] = 1'b0;
+        m_owed_heard[late_q[k].bi][late_q[k].gen] = cyc;
         late_q.delete(k);
         break;
       end
@@ -880,6 +890,13 @@ module tb_sf;
       else begin
         if (bim[i].bi != int'(sf_snp_job_bi)) fail("job index");
         if (bim[i].gen != int'(sf_snp_job_gen)) fail("job generation");
+        if ((m_owed[bim[i].bi][bim[i].gen] & sf_snp_job_vec) != 0)
+          fail($sformatf(
+               "job of entry %0d generation %0d snoops cores %h that owe it",
+               bim[i].bi,
+               bim[i].gen,
+               m_owed[bim[i].bi][bim[i].gen] & sf_snp_job_vec
+               ));
         if (bim[i].vec !== sf_snp_job_vec)
           fail($sformatf("job vec %h expected %h", sf_snp_job_vec, bim[i].vec));
         if (bim[i].phase != PH_INSERTED) fail("job twice");
@@ -1248,6 +1265,19 @@ module tb_sf;
       pending.push_back(op);
       drain_pipe();
     end
+  endtask
+
+  // Every line of the set shared by the given cores and nobody else
+  task automatic set_holders(int set, bit [31:0] holders);
+    for (int w = 0; w < WAYS; w++) begin
+      automatic op_t op = make_op(VH_OPK_REQ, {m_tag[set][w], SET_W'(set)}, 16'd0);
+      op.forced = 1;
+      op.f_state = VH_SF_S;
+      op.f_owner = 5'd0;
+      op.f_sharers = holders;
+      pending.push_back(op);
+    end
+    drain_pipe();
   endtask
 
   initial begin
@@ -1804,86 +1834,107 @@ module tb_sf;
     end
     abort_delay = 25;
 
-    // The silent cores of a timed-out job may still answer it, with the htid that the entry's
-    // next use of the same generation would carry. The entry takes other generations meanwhile,
-    // and that one again only after every silent core has answered or the quarantine has run out.
+    // The silent cores of a timed-out job may still answer it, with the htid that a later job
+    // of the same entry and generation would carry. Such a job never snoops them, however long
+    // they take, and a victim that none of them holds may still use the generation.
     begin
       automatic int bi;
       automatic int gen;
-      automatic bit [31:0] owed;
       automatic int used;
+      automatic int size;
+      automatic bit [31:0] owed;
+      automatic bit all_owed;
+      automatic int timeouts = 0;
       late_answers = 0;
       cfg_bi_timeout = 4'd3;
       tick_period = 10;
-      snp_mode = MODE_TIMEOUT;
       timeout_dhome = 0;
-      timeout_keep = 32'hffff_ffff;
+      timeout_keep = 32'd1 << 5;
       abort_delay = 2;
       set = 14;
       fill_set(set);
+      set_holders(set, 32'd1 << 5);
+      snp_mode = MODE_TIMEOUT;
       force_victim(set, 1300);
       snp_mode = MODE_ANSWER;
       bi = bim[bim.size()-1].bi;
       gen = bim[bim.size()-1].gen;
       owed = bim[bim.size()-1].vec;
+      if (owed !== 32'd1 << 5) fail("victim does not hold core 5 alone");
       for (int n = 0; n < 400 && m_owed[bi][gen] == 0; n++) step();
       if (m_owed[bi][gen] != owed) fail("timed-out job left no owed cores");
-      // No ticks, so the quarantine cannot run out
-      tick_period = 0;
       drain_all();
       ev_expect[VH_EV_BI_TIMEOUT]++;
       check_events("timeout before the late answers");
 
-      // Answered uses take the entry with the other generations, the victim of its own reinstall
-      // among them
-      for (int k = 0; k < 4 && int'(dut.u_bi.ent_gen[bi]) != gen; k++) begin
+      // Many ticks later the core still owes, and the entry's later uses skip the generation
+      repeat (20 * 10) step();
+      if (dut.u_bi.use_owed[bi*4+gen] !== owed) fail("owed core dropped without its answer");
+      for (int k = 0; k < 6; k++) begin
+        set_holders(set, 32'd1 << 5);
         force_victim(set, 1310 + k);
         used = bim[bim.size()-1].bi;
-        if (used != bi)
-          fail($sformatf(
-               "use %0d took entry %0d generation %0d, expected entry %0d",
-               k,
-               used,
-               bim[bim.size()-1].gen,
-               bi
-               ));
+        if (used == bi && bim[bim.size()-1].gen == gen)
+          fail($sformatf("entry %0d reused with generation %0d while core 5 owes it", bi, gen));
         drain_all();
       end
-      if (int'(dut.u_bi.ent_gen[bi]) != gen) fail("entry not back at the owed generation");
 
-      // The owed generation is skipped until the last silent core has answered
-      for (int c = 0; c < 32; c++) begin
-        if (!owed[c]) continue;
-        force_victim(set, 1320 + c);
-        if (bim[bim.size()-1].bi == bi)
-          fail($sformatf("entry %0d reused with generation %0d while core %0d owes it", bi, gen, c
-               ));
+      // Time out once on every entry and generation, so that core 5 owes each of them
+      for (int k = 0; k < 40; k++) begin
+        all_owed = 1;
+        for (int b = 0; b < VH_BI_N; b++)
+        for (int g = 0; g < 4; g++) if (m_owed[b][g] == 0) all_owed = 0;
+        if (all_owed) break;
+        set_holders(set, 32'd1 << 5);
+        snp_mode = MODE_TIMEOUT;
+        force_victim(set, 1320 + k);
+        snp_mode = MODE_ANSWER;
         drain_all();
-        late_q.push_back('{at: cyc + 1, bi: bi, gen: gen, core: c});
-        drain_all();
+        ev_expect[VH_EV_BI_TIMEOUT]++;
+        timeouts++;
       end
-      force_victim(set, 1360);
-      if (bim[bim.size()-1].bi != bi || bim[bim.size()-1].gen != gen)
-        fail("entry not reused after every late answer");
+      check_events("core 5 silent on every generation");
+      $display("owed: core 5 owes every generation of every entry after %0d more timeouts",
+               timeouts);
+      if (!all_owed) fail("core 5 does not owe every generation");
+
+      // A victim held by core 6 alone still finds an entry
+      set_holders(set, 32'd1 << 6);
+      size = bim.size();
+      for (int k = 0; k < 4 && bim.size() == size; k++) force_victim(set, 1370 + k);
+      if (bim.size() == size) fail("victim held by core 6 found no entry");
+      else if (bim[bim.size()-1].vec !== 32'd1 << 6) fail("victim does not hold core 6 alone");
+      else
+        $display("owed: victim of core 6 took entry %0d generation %0d, which core 5 owes",
+                 bim[bim.size()-1].bi, bim[bim.size()-1].gen);
       drain_all();
 
-      // With the ticks running, the quarantine runs out without any late answer
-      tick_period = 10;
-      snp_mode = MODE_TIMEOUT;
-      force_victim(set, 1370);
-      snp_mode = MODE_ANSWER;
-      bi = bim[bim.size()-1].bi;
-      gen = bim[bim.size()-1].gen;
+      // A victim held by core 5 replays until core 5 answers one of its jobs
+      set_holders(set, 32'd1 << 5);
+      size = bim.size();
+      used = bi_full_seen;
+      for (int k = 0; k < 8; k++) force_victim(set, 1380 + k);
+      if (bim.size() != size) fail("victim held by core 5 took an entry that core 5 owes");
+      if (bi_full_seen == used) fail("victim held by core 5 not turned away");
+      $display("owed: victim of core 5 turned away %0d times", bi_full_seen - used);
+      late_q.push_back('{at: cyc + 1, bi: 6, gen: 2, core: 5});
       drain_all();
-      ev_expect[VH_EV_BI_TIMEOUT]++;
-      check_events("timeout before the quarantine runs out");
-      repeat (4 * 10 + 5) step();
-      if (m_owed[bi][gen] != 0 || dut.u_bi.use_owed_any != 0) fail("quarantine did not run out");
-      for (int k = 0; k < 4; k++) begin
-        force_victim(set, 1380 + k);
-        if (bim[bim.size()-1].bi != bi) fail("entry skipped after its quarantine");
-        drain_all();
-      end
+      for (int k = 0; k < 40 && bim.size() == size; k++) force_victim(set, 1390 + k);
+      if (bim.size() == size) fail("victim held by core 5 found no entry after the late answer");
+      else if (bim[bim.size()-1].bi != 6 || bim[bim.size()-1].gen != 2)
+        fail($sformatf(
+             "victim held by core 5 took entry %0d generation %0d, expected 6 and 2",
+             bim[bim.size()-1].bi,
+             bim[bim.size()-1].gen
+             ));
+      drain_all();
+
+      // Every late answer clears its core
+      for (int b = 0; b < VH_BI_N; b++)
+      for (int g = 0; g < 4; g++)
+      if (m_owed[b][g][5]) late_q.push_back('{at: cyc + 1 + b * 4 + g, bi: b, gen: g, core: 5});
+      drain_all();
+      if (dut.u_bi.use_owed_any != 0) fail("owed cores left after every late answer");
       tick_period  = 0;
       late_answers = 1;
     end
