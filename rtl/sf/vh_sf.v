@@ -336,6 +336,9 @@ module vh_sf #(
   wire bi_look_reinstall_own;
   wire [2:0] bi_look_reinstall_idx;
   wire [VH_GEN_W-1:0] bi_look_reinstall_gen;
+  wire bi_look_own_valid;
+  wire [31:0] bi_look_own_owed;
+  wire bi_look_own_miss;
   wire [31:0] bi_look_reinstall_vec;
   wire [TAG_W-1:0] bi_look_reinstall_tag;
   wire bi_look_reinstall_shared;
@@ -417,6 +420,9 @@ module vh_sf #(
       .pipe_look_reinstall_own(bi_look_reinstall_own),
       .pipe_look_reinstall_idx(bi_look_reinstall_idx),
       .pipe_look_reinstall_gen(bi_look_reinstall_gen),
+      .pipe_look_own_valid(bi_look_own_valid),
+      .pipe_look_own_owed(bi_look_own_owed),
+      .pipe_look_own_miss(bi_look_own_miss),
       .pipe_look_reinstall_vec(bi_look_reinstall_vec),
       .pipe_look_reinstall_tag(bi_look_reinstall_tag),
       .pipe_look_reinstall_shared(bi_look_reinstall_shared),
@@ -523,6 +529,9 @@ module vh_sf #(
       .bi_look_reinstall_own(bi_look_reinstall_own),
       .bi_look_reinstall_idx(bi_look_reinstall_idx),
       .bi_look_reinstall_gen(bi_look_reinstall_gen),
+      .bi_look_own_valid(bi_look_own_valid),
+      .bi_look_own_owed(bi_look_own_owed),
+      .bi_look_own_miss(bi_look_own_miss),
       .bi_look_reinstall_vec(bi_look_reinstall_vec),
       .bi_look_reinstall_tag(bi_look_reinstall_tag),
       .bi_look_reinstall_shared(bi_look_reinstall_shared),

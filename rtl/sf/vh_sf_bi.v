@@ -36,6 +36,9 @@ module vh_sf_bi #(
     output wire                      bi_look_reinstall_own,
     output wire [      `VH_BI_W-1:0] bi_look_reinstall_idx,
     output wire [     `VH_GEN_W-1:0] bi_look_reinstall_gen,
+    output wire                      bi_look_own_valid,
+    output wire [    `VH_CORE_N-1:0] bi_look_own_owed,
+    input  wire                      bi_look_own_miss,
     output wire [    `VH_CORE_N-1:0] bi_look_reinstall_vec,
     output wire                      bi_look_reinstall_shared,
     output wire [`VH_SF_STATE_W-1:0] bi_look_reinstall_state,
@@ -236,9 +239,9 @@ module vh_sf_bi #(
 
   // Generations with no owed core, per entry. A free entry prefers its next generation, and a
   // holding entry that gives its slot to its own victim the one after its current use.
-  wire [  VH_BI_N-1:0] ent_clean_any;
-  wire [ VH_GEN_W-1:0] ent_clean_gen    [0:VH_BI_N-1];
-  wire [ VH_GEN_W-1:0] ent_own_gen      [0:VH_BI_N-1];
+  wire [ VH_BI_N-1:0] ent_clean_any;
+  wire [VH_GEN_W-1:0] ent_clean_gen [0:VH_BI_N-1];
+  wire [VH_GEN_W-1:0] ent_own_gen   [0:VH_BI_N-1];
 
   function [VH_GEN_W-1:0] first_clean;
     input [GEN_N-1:0] clean;
@@ -334,27 +337,27 @@ module vh_sf_bi #(
   // the first is being inserted in P4. When there is none, the offer steps through the pairs of
   // free entries, one pair per cycle while the pair's entry is not free and one per victim that
   // met its owed cores.
-  wire [VH_BI_N-1:0] clean_vec = free_vec & ent_clean_any;
-  wire [        2:0] clean_first = first_of8(clean_vec);
-  wire [VH_BI_N-1:0] clean_rest = clean_vec & ~(8'd1 << clean_first);
-  wire [        2:0] clean_second = first_of8(clean_rest);
+  wire [  VH_BI_N-1:0] clean_vec = free_vec & ent_clean_any;
+  wire [          2:0] clean_first = first_of8(clean_vec);
+  wire [  VH_BI_N-1:0] clean_rest = clean_vec & ~(8'd1 << clean_first);
+  wire [          2:0] clean_second = first_of8(clean_rest);
 
-  reg                   offer_valid;
-  reg  [   VH_BI_W-1:0] offer_idx;
-  reg  [  VH_GEN_W-1:0] offer_gen;
-  reg                   offer_clean;
-  reg  [ VH_CORE_N-1:0] offer_owed;
-  reg                   spare_valid;
-  reg  [   VH_BI_W-1:0] spare_idx;
-  reg  [  VH_GEN_W-1:0] spare_gen;
-  reg  [     USE_W-1:0] scan_use;
-  reg                   miss_last;
+  reg                  offer_valid;
+  reg  [  VH_BI_W-1:0] offer_idx;
+  reg  [ VH_GEN_W-1:0] offer_gen;
+  reg                  offer_clean;
+  reg  [VH_CORE_N-1:0] offer_owed;
+  reg                  spare_valid;
+  reg  [  VH_BI_W-1:0] spare_idx;
+  reg  [ VH_GEN_W-1:0] spare_gen;
+  reg  [    USE_W-1:0] scan_use;
+  reg                  miss_last;
 
-  wire [   VH_BI_W-1:0] scan_ent = scan_use[USE_W-1:VH_GEN_W];
-  wire                  scan_step = !(|clean_vec) && (!free_vec[scan_ent] || miss_last);
-  wire                  next_clean = |clean_vec;
-  wire [   VH_BI_W-1:0] next_idx = next_clean ? clean_first : scan_ent;
-  wire [  VH_GEN_W-1:0] next_gen = next_clean ? ent_clean_gen[clean_first] : scan_use[VH_GEN_W-1:0];
+  wire [  VH_BI_W-1:0] scan_ent = scan_use[USE_W-1:VH_GEN_W];
+  wire                 scan_step = !(|clean_vec) && (!free_vec[scan_ent] || miss_last);
+  wire                 next_clean = |clean_vec;
+  wire [  VH_BI_W-1:0] next_idx = next_clean ? clean_first : scan_ent;
+  wire [ VH_GEN_W-1:0] next_gen = next_clean ? ent_clean_gen[clean_first] : scan_use[VH_GEN_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,8 +382,8 @@ module vh_sf_bi #(
     offer_idx  <= next_idx;
     offer_gen  <= next_gen;
     offer_owed <= next_clean ? {VH_CORE_N{1'b0}} : use_owed[scan_use];
-    spare_idx <= clean_second;
-    spare_gen <= ent_clean_gen[clean_second];
+    spare_idx  <= clean_second;
+    spare_gen  <= ent_clean_gen[clean_second];
   end
 
   // The insert now in P4 may be taking the offered entry
@@ -394,10 +397,58 @@ module vh_sf_bi #(
 
   assign bi_look_reinstall_idx = first_of8(ent_reinstall_match);
   assign bi_look_reinstall = |(ent_reinstall_match);
+  // Own slot of a holding entry. The entry that may carry the reinstall of the op now in P2 is
+  // found a cycle early, and its offered generation goes to P2 with the owed cores, as for a free
+  // entry. The generation is one with no owed core when the entry has one, else the entry's own
+  // pointer, which steps each time a victim met the generation's owed cores.
+  reg  [VH_GEN_W-1:0] own_ptr       [0:VH_BI_N-1];
+  reg  [ VH_BI_W-1:0] own_idx;
+  reg  [VH_GEN_W-1:0] own_gen;
+  reg                 own_valid;
+  reg                 own_miss_last;
+  reg  [ VH_BI_W-1:0] own_miss_idx;
+  wire [ VH_BI_N-1:0] own_match;
+  wire [VH_GEN_W-1:0] own_try_gen   [0:VH_BI_N-1];
+
+  generate
+    for (gi = 0; gi < VH_BI_N; gi = gi + 1) begin : g_own
+      assign own_match[gi] = ent_reinstall[gi] &&
+          (ent_sla[gi][SET_W-1:0] == look_p2_sla[SET_W-1:0]) && (ent_state[gi] == ST_REQ ||
+          ent_state[gi] == ST_PASS || ent_state[gi] == ST_FILL || ent_idle[gi]);
+      assign own_try_gen[gi] = ent_clean_any[gi] ? ent_own_gen[gi] : own_ptr[gi];
+    end
+  endgenerate
+
+  wire [ VH_BI_W-1:0] own_next_idx = first_of8(own_match);
+  wire [VH_GEN_W-1:0] own_next_gen = own_try_gen[own_next_idx];
+
+  assign bi_look_own_valid = |own_match;
+  assign bi_look_own_owed  = use_owed[{own_next_idx, own_next_gen}];
+
+  integer o;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (o = 0; o < VH_BI_N; o = o + 1) own_ptr[o] <= {VH_GEN_W{1'b0}};
+      own_valid <= 1'b0;
+      own_miss_last <= 1'b0;
+    end else begin
+      own_valid <= |own_match;
+      own_miss_last <= bi_look_own_miss;
+      if (own_miss_last) own_ptr[own_miss_idx] <= own_ptr[own_miss_idx] + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    own_idx <= own_next_idx;
+    own_gen <= own_next_gen;
+    own_miss_idx <= bi_look_reinstall_idx;
+  end
+
+  // The pipeline checks the victim against the owed cores it saw in P2
   assign bi_look_reinstall_own = ent_idle[bi_look_reinstall_idx] &&
       !req_onehot[bi_look_reinstall_idx] && !ent_ev_pend[bi_look_reinstall_idx] &&
-      ent_clean_any[bi_look_reinstall_idx];
-  assign bi_look_reinstall_gen = ent_own_gen[bi_look_reinstall_idx];
+      own_valid && own_idx == bi_look_reinstall_idx;
+  assign bi_look_reinstall_gen = own_gen;
 
   assign bi_look_reinstall_vec = ent_vec[bi_look_reinstall_idx];
   assign bi_look_reinstall_shared = ent_dhome[bi_look_reinstall_idx] ||

@@ -65,6 +65,9 @@ module vh_sf_pipe #(
     input  wire                      pipe_look_reinstall_own,
     input  wire [      `VH_BI_W-1:0] pipe_look_reinstall_idx,
     input  wire [     `VH_GEN_W-1:0] pipe_look_reinstall_gen,
+    input  wire                      pipe_look_own_valid,
+    input  wire [    `VH_CORE_N-1:0] pipe_look_own_owed,
+    output wire                      pipe_look_own_miss,
     input  wire [    `VH_CORE_N-1:0] pipe_look_reinstall_vec,
     input  wire [         TAG_W-1:0] pipe_look_reinstall_tag,
     input  wire                      pipe_look_reinstall_shared,
@@ -187,17 +190,23 @@ module vh_sf_pipe #(
 
   // Ways whose holders miss every core that owes the offered entry and generation. We compare in
   // P2 and register the result, to keep the owed vector off the P3 way pick.
+  // The same compare is made for the own slot of a holding entry of the set.
   wire [WAYS-1:0] p2_fits;
+  wire [WAYS-1:0] p2_own_fits;
 
   generate
     for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_fits
-      assign p2_fits[gi] = ~|(holder_vec(pipe_p2_statew[gi*SD_W+:SD_W]) & pipe_look_free_owed);
+      wire [VH_CORE_N-1:0] holders = holder_vec(pipe_p2_statew[gi*SD_W+:SD_W]);
+
+      assign p2_fits[gi] = ~|(holders & pipe_look_free_owed);
+      assign p2_own_fits[gi] = pipe_look_own_valid && ~|(holders & pipe_look_own_owed);
     end
   endgenerate
 
   // P3 registers
   reg                 p3_valid;
   reg [     WAYS-1:0] p3_fits;
+  reg [     WAYS-1:0] p3_own_fits;
   reg [          2:0] p3_kind;
   reg [    SET_W-1:0] p3_set;
   reg [     WAYS-1:0] p3_pin;
@@ -245,6 +254,7 @@ module vh_sf_pipe #(
     p3_set <= pipe_p2_sla[SET_W-1:0];
     p3_pin <= dir_p2_pin_sf;
     p3_fits <= p2_fits;
+    p3_own_fits <= p2_own_fits;
     p3_tagw <= pipe_p2_tagw;
     p3_statew <= pipe_p2_statew;
     p3_plru <= pipe_p2_plru_ue ? {PD_W{1'b0}} : pipe_p2_plru;
@@ -292,7 +302,7 @@ module vh_sf_pipe #(
     for (cc = 0; cc < 4; cc = cc + 1) begin
       for (cw = 0; cw < WAYS; cw = cw + 1)
       p3_class_mask[cc][cw] = p3_validv[cw] && !p3_pin[cw] && (p3_class[cw*2+:2] == cc[1:0]) &&
-          (p3_fits[cw] || pipe_look_free_clean);
+          (p3_fits[cw] || p3_own_fits[cw] || pipe_look_free_clean);
     end
     if (|p3_class_mask[0]) p3_class_cand = p3_class_mask[0];
     else if (|p3_class_mask[1]) p3_class_cand = p3_class_mask[1];
@@ -324,6 +334,8 @@ module vh_sf_pipe #(
 
   assign pipe_look_miss = p3_valid && p3_alloc_victim && pipe_look_free_any &&
       !pipe_look_free_clean && !pipe_look_free_moved && !p3_fits[p3_alloc_way];
+  assign pipe_look_own_miss = p3_re_try && pipe_look_reinstall_own && p3_alloc_victim &&
+      !p3_own_fits[p3_alloc_way];
 
   // P3 recovery: one lost state word per pass, any number of lost tags
   wire [3:0] p3_rec_way = first_of16(p3_state_ue);
@@ -341,7 +353,7 @@ module vh_sf_pipe #(
   // entry with nothing else left hands its own slot to the victim, so a full buffer cannot hold
   // the reinstall up.
   wire p3_re_try = pipe_look_reinstall && !p3_recover;
-  wire p3_re_own = p3_re_try && pipe_look_reinstall_own;
+  wire p3_re_own = p3_re_try && pipe_look_reinstall_own && p3_own_fits[p3_alloc_way];
   wire p3_re_do = p3_re_try && p3_alloc_ok && (!p3_alloc_victim || p3_free_victim || p3_re_own);
   wire p3_replay = p3_recover || (p3_re_do && p3_kind == VH_OPK_REQ);
 
