@@ -408,4 +408,64 @@ bind vh_sf_bi vh_sf_bi_chk u_vh_sf_bi_chk (
     .snp_sf_late_core(snp_sf_late_core)
 );
 
+// Back-invalidation HTIDs against the cores that still owe them, from the flits at the slice's
+// ports. The rule is kept by the SF's choice of entry and generation, so it holds only with the
+// SF and the snoop engine together.
+module vh_sf_bi_owed_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        snp_egr_valid,
+    input wire [83:0] snp_egr_flit,
+    input wire        egr_snp_ready,
+    input wire        ing_rsp_valid,
+    input wire [45:0] ing_rsp_flit
+);
+
+  localparam [3:0] SNP_CLEAN_INVALID = 4'h7;
+  localparam [3:0] RSP_SNP_RESP = 4'h1;
+
+  wire [3:0] snp_opc = snp_egr_flit[3:0];
+  wire [6:0] snp_tgt = snp_egr_flit[17:11];
+  wire [8:0] snp_htid = snp_egr_flit[26:18];
+  wire [3:0] rsp_opc = ing_rsp_flit[3:0];
+  wire [6:0] rsp_src = ing_rsp_flit[10:4];
+  wire [8:0] rsp_htid = ing_rsp_flit[34:26];
+
+  wire bi_sent = snp_egr_valid && egr_snp_ready && snp_opc == SNP_CLEAN_INVALID;
+  wire bi_heard = ing_rsp_valid && rsp_opc == RSP_SNP_RESP && rsp_htid[8] && rsp_src < 7'd32;
+
+  // Cores sent a SnpCleanInvalid and not yet heard, by entry and generation
+  logic [31:0] owes[32];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int u = 0; u < 32; u++) owes[u] <= '0;
+    end else begin
+      for (int u = 0; u < 32; u++) begin
+        logic [31:0] next;
+        next = owes[u];
+        if (bi_heard && {rsp_htid[2:0], rsp_htid[7:6]} == u[4:0]) next[rsp_src[4:0]] = 1'b0;
+        if (bi_sent && {snp_htid[2:0], snp_htid[7:6]} == u[4:0]) next[snp_tgt[4:0]] = 1'b1;
+        owes[u] <= next;
+      end
+    end
+  end
+
+  a_bi_snoop_unowed :
+  assert property (@(posedge clk) disable iff (!rst_n) bi_sent |-> !owes[{
+    snp_htid[2:0], snp_htid[7:6]
+  }][snp_tgt[4:0]]);
+
+endmodule
+
+bind vh_home vh_sf_bi_owed_chk u_bi_owed_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .snp_egr_valid(snp_egr_valid),
+    .snp_egr_flit(snp_egr_flit),
+    .egr_snp_ready(egr_snp_ready),
+    .ing_rsp_valid(ing_rsp_valid),
+    .ing_rsp_flit(ing_rsp_flit)
+);
+
 `default_nettype wire
