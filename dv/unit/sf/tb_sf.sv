@@ -395,11 +395,12 @@ module tb_sf;
   endfunction
 
   // While the buffer offers no generation that nobody owes, only ways whose holders miss the
-  // offered owed cores are candidates. The DUT compared them in P2, and the job check below
-  // catches a wrong compare.
+  // owed cores of the offered entry, or of the own slot of a holding entry in the set, are
+  // candidates. The DUT compared them in P2, and the job check below catches a wrong compare.
   function automatic int m_victim(int set, bit [15:0] pin);
     bit [15:0] cand = 0;
-    bit [15:0] fits = dut.u_bi.offer_clean ? 16'hffff : dut.u_pipe.p3_fits;
+    bit [15:0] fits = dut.u_bi.offer_clean ? 16'hffff :
+        (dut.u_pipe.p3_fits | dut.u_pipe.p3_own_fits);
     for (int w = 0; w < WAYS; w++) if (!pin[w] && !m_valid[set][w]) return w;
     if (pin == 16'hffff) return -1;
     for (int c = 0; c < 4; c++) begin
@@ -445,11 +446,11 @@ module tb_sf;
     return bim[i].phase == PH_HOLD || bim[i].phase == PH_REPASS;
   endfunction
 
-  // A holding entry gives its slot to its own victim only with a generation nobody owes
-  function automatic bit bim_own_ok(int i);
-    if (!bim_idle(i)) return 0;
-    for (int g = 0; g < 4; g++) if (m_owed[bim[i].bi][g] == 0) return 1;
-    return 0;
+  // A holding entry gives its slot to its own victim only with a generation whose owed cores
+  // the victim does not list, as the DUT compared them in P2
+  function automatic bit bim_own_ok(int i, int way);
+    return bim_idle(i) && dut.u_bi.own_valid && int'(dut.u_bi.own_idx) == bim[i].bi &&
+        dut.u_pipe.p3_own_fits[way];
   endfunction
 
   // A generation counts as free of owed cores a few cycles after its last late answer, once the
@@ -477,7 +478,7 @@ module tb_sf;
     int ri = bim_reinstall(set);
     int vw = m_victim(set, op.pin);
     if (ri < 0 || vw < 0) return 0;
-    if (m_valid[set][vw] && sf_p3_bi_full && !bim_own_ok(ri)) return 0;
+    if (m_valid[set][vw] && sf_p3_bi_full && !bim_own_ok(ri, vw)) return 0;
     op.reinstall = 1;
     op.re_bi = bim[ri].bi;
     op.way = vw;
@@ -487,7 +488,7 @@ module tb_sf;
       op.ins_vec = m_holders(set, vw);
       op.ins_state = m_state[set][vw];
       op.ins_owner = m_owner[set][vw];
-      op.re_own = bim_own_ok(ri);
+      op.re_own = bim_own_ok(ri, vw);
     end
     return 1;
   endfunction
@@ -587,8 +588,8 @@ module tb_sf;
 
     // Buffer flags are timing-loose while entries retire
     if (sf_p3_bi_full && bim_clean_free() - (p4_add ? 1 : 0) > 0)
-      fail($sformatf("bi_full with %0d entries and %0d free with a clean generation", all,
-                     bim_clean_free()));
+      fail($sformatf(
+           "bi_full with %0d entries and %0d free with a clean generation", all, bim_clean_free()));
     if (!sf_p3_bi_full && live >= VH_BI_N) fail("bi_full missing");
     if (sf_p3_bi_hit && !in_bi_any) fail("bi_hit for a line not in the buffer");
     if (!sf_p3_bi_hit && in_bi_live) fail("bi_hit missing");
@@ -1905,8 +1906,11 @@ module tb_sf;
       if (bim.size() == size) fail("victim held by core 6 found no entry");
       else if (bim[bim.size()-1].vec !== 32'd1 << 6) fail("victim does not hold core 6 alone");
       else
-        $display("owed: victim of core 6 took entry %0d generation %0d, which core 5 owes",
-                 bim[bim.size()-1].bi, bim[bim.size()-1].gen);
+        $display(
+            "owed: victim of core 6 took entry %0d generation %0d, which core 5 owes",
+            bim[bim.size()-1].bi,
+            bim[bim.size()-1].gen
+        );
       drain_all();
 
       // A victim held by core 5 replays until core 5 answers one of its jobs
