@@ -258,19 +258,53 @@ reinstall. P3 decides on the own slot a cycle before P4 inserts the victim, and 
 in between would see the entry's line change under it.
 
 A core may answer after the timeout has ended its job, and its SnpResp then carries the
-htid of that job. With a 2-bit generation the entry's fourth job after it has the same
-htid, so the buffer keeps, per entry and generation, the cores that were sent a snoop and
-had not answered when the job ended (``use_owed``). The snoop engine reports them with the
-job (``snp_sf_done_owed``) and reports every SnpResp that names an entry but is not taken
-(``snp_sf_late_valid``), which clears its core. An aborted job that hears a core before it
-reports leaves that core out. Whatever is left is dropped on the B-th tick after the job
-ended. An entry is not handed out while the generation of its next job has an owed core,
-and a holding entry gives its own slot to a victim only under the same condition. The
-entry's other generations stay usable, so a silent core costs one generation of one entry
-for a while, and a storm of silent cores does not empty the buffer. The SF checker keeps
-its own copy of the owed cores, taken from the job and report ports, and asserts that no
-job starts with an owed generation (``a_job_gen_unowed``). The store is 32 vectors of 32
-bits with a 4-bit tick count each.
+htid of that job. With a 2-bit generation a later job of the entry can carry the same htid,
+so the buffer keeps, per entry and generation, the cores that were sent a snoop and had not
+answered when a job ended (``use_owed``, 32 vectors of 32 bits). The snoop engine reports
+them with the job (``snp_sf_done_owed``), and the buffer ORs them into the vector of the
+job's generation. The engine also reports every SnpResp that names an entry but is not
+taken (``snp_sf_late_valid``), which clears its core. An aborted job that hears a core
+before it reports leaves that core out. Nothing else clears a bit, so a core that answers
+late by any amount is still covered.
+
+A victim can only use an entry and generation whose vector misses every core it lists. We
+do not search the 32 vectors for it, because the victim is known only after the P3 way pick.
+Instead the buffer registers an offer each cycle, and the pipeline checks the victim against
+that one vector. The offer is the lowest free entry that has a generation with an empty
+vector, with the first such generation from the entry's next one, so with every core
+answering the generations step as they always did and every victim fits. The second lowest
+such entry is kept as a spare, because the offer is a cycle old and the insert in P4 may be
+taking it (``offer_taken``). When no free entry has a clean generation, the offer walks the
+entry and generation pairs (``scan_use``), one pair per cycle while the pair's entry is
+busy, and one pair for each victim that met the offered vector (``bi_look_miss``).
+
+P2 compares the holders of every way with the offered vector and registers the result
+(``p3_fits``), so P3 loads only one more register bit per way. While the offer is not
+clean, the P3 way pick passes over ways that do not fit, and a silent core therefore holds
+up only its own lines, not the whole set. The P2 compare used the offer of the cycle before,
+so when the offer has changed since (``bi_look_free_moved``) no way counts as fitting. A
+victim that does not fit sees ``sf_p3_bi_full`` and replays as for a full buffer, and the
+replay meets the next pair. A lost state word can be held by any core, so its recovery needs
+a clean offer. The insert carries the chosen generation (``bi_ins_gen``) into the entry and
+to the line buffer arm.
+
+A holding entry that gives its own slot to the victim of its reinstall is checked the same
+way. While the op is in P2, the buffer finds the entry that may carry the reinstall of the
+op's set and sends the vector of its offered generation (``bi_look_own_owed``). That is the
+first clean generation after its current job, or else the entry's own pointer
+(``own_ptr``), which steps each time a victim met it. P2 registers a second fit bit per way
+(``p3_own_fits``), the P3 way pick accepts a way that fits either offer, and the own slot is
+taken only when P3 names the same entry and its victim fits. Without this the buffer could
+lock up when every entry holds a reinstall and every generation is owed, because a
+reinstall in a full set needs a victim and no entry would be free to take it.
+
+The SF checker keeps its own copy of the vectors, taken from the job and report ports,
+and asserts that no job snoops a core in the vector of its generation
+(``a_job_skips_owed``). A second checker, bound to the slice top because the rule needs the
+SF and the snoop engine together, rebuilds the debt from the flits at the ports. A
+SnpCleanInvalid sets it for its target and htid, and a SnpResp with that htid from that core
+clears it. The checker asserts that no SnpCleanInvalid goes to a core that owes its htid
+(``a_bi_snoop_unowed``).
 
 The state a reinstall writes depends on where the current data is and on who the evicted
 line named as owner. If a snoopee promised data home or sent dirty data, or the LLC holds

@@ -823,6 +823,9 @@ back-invalidation can time out in turn. While the holders of the set's lines ans
 late, the set keeps cycling lines through the buffer, every request that meets a pending
 reinstall at the directory replays, and once every entry of the buffer cycles lines of
 that set, every request that needs an entry replays too. Neither has a bound.
+Nor does it cover a request that needs a back-invalidation entry while no free entry has a
+generation that no core owes (see below). Such a request may wait for an offer that its
+victim's cores do not owe, or for one of them to answer.
 
 A back-invalidation job times out on the B-th tick of the prescaler after it starts, so
 between (B - 1) x D + 1 and B x D cycles later. With one tick (B of 1) the timeout could
@@ -863,19 +866,32 @@ before it asks for the next pass: 16 cycles after the first such pass, 32 after 
 second, 64 after the third and 128 after every later one.
 
 A core that answers a back-invalidation after its job has timed out sends a SnpResp with
-the htid of that job, and the SnpResp is a stray. The generation has two bits, so the
-entry's fourth job after that one carries the same htid again, and such a job must never
-take the late SnpResp as an answer about its own line. When the timeout ends a job, each
-core that was sent its SnpCleanInvalid and has not answered therefore owes a SnpResp of
-that generation. The entry does not start a job with that generation until each of these
-cores has answered, or until the B-th tick after the job ended. Meanwhile it takes new
-lines with its other generations, and a victim that would need the owed generation goes to
-another entry. The timeout comes at least (B - 1) x D + 1 cycles after the job start and
-the B-th tick after it B x D cycles later, so a late SnpResp that arrives within
-(2 x B - 1) x D cycles of the job start is never taken as an answer. One that comes later
-is taken only if the entry has since started a job of the same generation that waits for
-the same core. For example, with B = 6 and D = 512 the window is 5,632 cycles, and with
-B = 3 and D = 64 it is 320 cycles.
+the htid of that job, and the SnpResp is a stray. The generation has two bits, so a later
+job of the same entry can carry the same htid, and such a job must never take the late
+SnpResp as an answer about its own line. When the timeout ends a job, each core that was
+sent its SnpCleanInvalid and has not answered therefore owes a SnpResp with that htid, and
+it owes it until the SnpResp arrives, however late. The slice never sends a SnpCleanInvalid
+to a core that owes a SnpResp with the same htid. There is no time limit on this, and a job
+whose cores include none of the owing cores may use the generation.
+
+A victim goes to a free entry with a generation that no core owes when there is one, so
+with every core answering in time a back-invalidation never waits for a generation. Failing
+that, the slice offers one free entry and generation at a time, and the SF evicts only a
+line that lists none of the cores owing it, choosing among such lines as it always does.
+When the set has no such line, the request replays as it does for a full buffer and meets
+the next offer. A reinstall that needs a victim stays with its entry until a later op or
+pass of its set can carry it, and a lost state word waits for an entry and generation that
+no core owes. An entry whose reinstall gives its own slot to the victim follows the same
+rule for its own generations.
+
+This rule relies on every core answering every snoop in the end, as `Snoops and snoop
+responses`_ requires. A core that stays silent owes one generation more after each of its
+back-invalidations that times out, and once it owes every generation of every free entry,
+no line that lists it can leave the SF until it answers. A victim that does not list it is
+not held up by it, because the rule only looks at the cores that the victim lists. For
+example, a core that is listed on every line of a full set and never answers starts a
+back-invalidation storm on that set. With the buffer otherwise idle, after 32 timeouts the
+lines of the set stay where they are, and the requests that would evict them replay.
 
 Malformed and unexpected input
 ------------------------------

@@ -597,9 +597,10 @@ built and run by ``make test``.
        state it writes with and without dirty data home or in the LLC, a silent owner above
        a silent sharer kept as owner, its backoff with every way pinned, the close of a
        line buffer missing data, data taken home without a counted SnpResp (whole, and half
-       with the close logged ``UNCONTAINED``), clean data sent home, a generation kept out of
-       use until the silent cores of its timed-out job have answered or its quarantine has
-       run out, ECC correction and recovery
+       with the close logged ``UNCONTAINED``), clean data sent home, the generation of a
+       timed-out job never used again for its silent core however many ticks pass, a victim
+       that misses the silent core taking a generation that it owes on every entry, and one
+       that lists it replaying until it answers, ECC correction and recovery
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC, the dirty compare for an SF reinstall
    * - ``unit_lld``
@@ -1077,8 +1078,8 @@ counterexample shown. The rules are in the specification.
      - The restore writes the failed line dirty into the LLC while a silent UD owner sits
        in the buffer, and the reinstall then lists that owner as a sharer
      - ``berr_restore_bi_owner``, ``unit_trk``
-   * - A back-invalidation entry does not start a job with a generation that a silent core
-       of an earlier job may still answer
+   * - A back-invalidation job never snoops a core that may still answer an earlier job of
+       the same entry and generation
      - A late SnpResp is taken as the answer of the entry's fourth later job, and the SF
        drops a core that still holds that job's line
      - ``bi_late_answer_reuse``, ``unit_sf``
