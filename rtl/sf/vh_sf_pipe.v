@@ -334,8 +334,6 @@ module vh_sf_pipe #(
 
   assign pipe_look_miss = p3_valid && p3_alloc_victim && pipe_look_free_any &&
       !pipe_look_free_clean && !pipe_look_free_moved && !p3_fits[p3_alloc_way];
-  assign pipe_look_own_miss = p3_re_try && pipe_look_reinstall_own && p3_alloc_victim &&
-      !p3_own_fits[p3_alloc_way];
 
   // P3 recovery: one lost state word per pass, any number of lost tags
   wire [3:0] p3_rec_way = first_of16(p3_state_ue);
@@ -354,6 +352,8 @@ module vh_sf_pipe #(
   // the reinstall up.
   wire p3_re_try = pipe_look_reinstall && !p3_recover;
   wire p3_re_own = p3_re_try && pipe_look_reinstall_own && p3_own_fits[p3_alloc_way];
+  assign pipe_look_own_miss = p3_re_try && pipe_look_reinstall_own && p3_alloc_victim &&
+      !p3_own_fits[p3_alloc_way];
   wire p3_re_do = p3_re_try && p3_alloc_ok && (!p3_alloc_victim || p3_free_victim || p3_re_own);
   wire p3_replay = p3_recover || (p3_re_do && p3_kind == VH_OPK_REQ);
 
