@@ -7,13 +7,17 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-# Small output files compiled one by one, so that a one-line RTL change (a mutant)
-# recompiles one file and ccache serves the rest
-VFLAGS = ["--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-          "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial", "unique",
-          "--output-split", "5000", "--output-groups", "0"]
+# The model is verilated here and compiled by our own make call below
+VFLAGS = ["--main", "--exe", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint",
+          "-Wno-style", "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial",
+          "unique", "--output-split", "5000"]
+# Every C++ file loads the precompiled header (about 100 MB) and costs over a second
+# before any code of its own, and the top-level build writes about 400 files. The files
+# are therefore concatenated into a few groups per job.
+GROUPS_PER_JOB = 3
 # Line, branch and user coverage of the RTL in every build, written per test into
 # <build>/test/cov for `make coverage`; the control file leaves the testbenches out
 COVFLAGS = ["--coverage-line", "--coverage-user", "dv/cov/cov.vlt"]
@@ -22,11 +26,17 @@ COVFLAGS = ["--coverage-line", "--coverage-user", "dv/cov/cov.vlt"]
 # it for the unit testbenches too, because at -O0 a hanging mutant took ten times longer
 # to reach the testbench watchdog. Set-up code runs once and gets -O0. The runtime
 # library uses one level everywhere, so it is compiled once and then taken from the cache.
-OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# A testbench whose initial block inlines all of its tasks into one coroutine gives a
+# file of over 8 MB that gcc takes more than ten minutes for at -O1 and under one at -O0.
+# Verilator keeps such a file out of the groups, so we compile it alone at -O0, with the
+# plain header because the precompiled one is built at -O1.
+LARGE = "VH_LARGE=$(shell test $$(stat -c %s $< 2>/dev/null || echo 0) -gt 6000000 && echo 1)"
+OPT = [LARGE, "OPT_FAST=$(if $(VH_LARGE),-O0,-O1)", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1",
+       "VK_PCH_I_FAST=-include $(VM_PREFIX)__pch.h$(if $(VH_LARGE),,.fast)"]
 
 
-def sh(cmd, log, timeout):
-    with open(log, "w") as out:
+def sh(cmd, log, timeout, mode="w"):
+    with open(log, mode) as out:
         try:
             proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
                                   timeout=timeout)
@@ -39,12 +49,18 @@ def sh(cmd, log, timeout):
 def build(name, top, flists, build_dir, jobs, coverage):
     obj = build_dir / name
     obj.mkdir(parents=True, exist_ok=True)
+    log = obj / "build.log"
     cmd = ["verilator"] + VFLAGS + (COVFLAGS if coverage else [])
     cmd += sum((["-f", f] for f in flists), [])
     cmd += ["--top-module", top, "-Mdir", str(obj), "-j", str(jobs)]
-    cmd += ["-MAKEFLAGS", OPT + (" OBJCACHE=ccache" if shutil.which("ccache") else "")]
-    rc = sh(cmd, obj / "build.log", 2400)
-    return rc == 0, obj / ("V" + top), obj / "build.log"
+    cmd += ["--output-groups", str(GROUPS_PER_JOB * jobs)]
+    make = ["make", "-C", str(obj), "-f", "V%s.mk" % top, "-j", str(jobs)] + OPT
+    make += ["OBJCACHE=ccache"] if shutil.which("ccache") else []
+    start = time.time()
+    rc = sh(cmd, log, 2400)
+    if rc == 0:
+        rc = sh(make, log, max(1, 2400 - int(time.time() - start)), "a")
+    return rc == 0, obj / ("V" + top), log
 
 
 def run(binary, args, log, timeout, coverage):
