@@ -15,9 +15,12 @@ VFLAGS = ["--main", "--exe", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-
           "-Wno-style", "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial",
           "unique", "--output-split", "5000"]
 # Every C++ file loads the precompiled header (about 100 MB) and costs over a second
-# before any code of its own, and the top-level build writes about 400 files. The files
-# are therefore concatenated into a few groups per job.
-GROUPS_PER_JOB = 3
+# before any code of its own, and the top-level build writes about 400 files (90 MB).
+# The files are therefore concatenated into groups of about 3 MB (one file of 4 MB took
+# 40 s and 0.6 GB at -O1). A unit testbench gets three groups, so that a mutant build
+# compiles one group again and takes the others from the cache.
+GROUPS_TOP = 30
+GROUPS_UNIT = 3
 # Line, branch and user coverage of the RTL in every build, written per test into
 # <build>/test/cov for `make coverage`; the control file leaves the testbenches out
 COVFLAGS = ["--coverage-line", "--coverage-user", "dv/cov/cov.vlt"]
@@ -46,14 +49,14 @@ def sh(cmd, log, timeout, mode="w"):
             return 124
 
 
-def build(name, top, flists, build_dir, jobs, coverage):
+def build(name, top, flists, build_dir, jobs, coverage, groups):
     obj = build_dir / name
     obj.mkdir(parents=True, exist_ok=True)
     log = obj / "build.log"
     cmd = ["verilator"] + VFLAGS + (COVFLAGS if coverage else [])
     cmd += sum((["-f", f] for f in flists), [])
     cmd += ["--top-module", top, "-Mdir", str(obj), "-j", str(jobs)]
-    cmd += ["--output-groups", str(GROUPS_PER_JOB * jobs)]
+    cmd += ["--output-groups", str(groups)]
     make = ["make", "-C", str(obj), "-f", "V%s.mk" % top, "-j", str(jobs)] + OPT
     make += ["OBJCACHE=ccache"] if shutil.which("ccache") else []
     start = time.time()
@@ -144,11 +147,11 @@ def main():
         if top_tests:
             top = pool.submit(build, "tb_top", "tb_top",
                               ["rtl/vh_home.f", "rtl/vh_chk.f", "dv/tb/tb.f"], build_dir,
-                              opts.jobs, not opts.no_coverage)
+                              opts.jobs, not opts.no_coverage, GROUPS_TOP)
         for unit in units:
             jobs["unit_" + unit] = pool.submit(build, "unit_" + unit, "tb_" + unit,
                                                ["dv/unit/%s/files.f" % unit], build_dir, 1,
-                                               not opts.no_coverage)
+                                               not opts.no_coverage, GROUPS_UNIT)
 
         runs = {}
         for name, fut in jobs.items():
