@@ -105,10 +105,13 @@ One top-level test runs as `build/test/tb_top/Vtb_top +test=<name> +seed=<n>` af
 `make test` and `make mutants` use as many jobs as `nproc` reports (`JOBS=4` overrides
 it). The top-level testbench is built first, with every job, because it is the longest
 build, and the unit testbenches are built beside it. The C++ is compiled through ccache
-into `build/ccache` at `-O1`, in small files that are compiled one by one. Because of
-the cache, a mutant build recompiles only the files that its changed line reaches, which
-is usually one. A test that runs into the time limit of `scripts/run_tests.py` is
-reported as timed out, and a mutant whose test times out is not counted as killed.
+into `build/ccache` at `-O1`, with the generated files joined into groups (30 for the
+top level, 3 for a unit) because every file costs about a second for its headers alone.
+A file of more than 6 MB is compiled alone at `-O0`, because gcc takes more than nine
+minutes for one at `-O1` and 40 s at `-O0`. A mutant build usually compiles one group
+again and takes the rest from the cache. A test that runs into the time limit of
+`scripts/run_tests.py` is reported as timed out, and a mutant whose test times out is
+not counted as killed.
 
 ## Release status
 
