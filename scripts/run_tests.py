@@ -17,10 +17,10 @@ VFLAGS = ["--main", "--exe", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-
 # Every C++ file loads the precompiled header (about 100 MB) and costs over a second
 # before any code of its own, and the top-level build writes about 400 files (90 MB).
 # The files are therefore concatenated into groups of about 3 MB (one file of 4 MB took
-# 40 s and 0.6 GB at -O1). A unit testbench gets three groups, so that a mutant build
+# 40 s and 0.6 GB at -O1). A unit testbench gets ten groups, so that a mutant build
 # compiles one group again and takes the others from the cache.
 GROUPS_TOP = 30
-GROUPS_UNIT = 3
+GROUPS_UNIT = 10
 # Line, branch and user coverage of the RTL in every build, written per test into
 # <build>/test/cov for `make coverage`; the control file leaves the testbenches out
 COVFLAGS = ["--coverage-line", "--coverage-user", "dv/cov/cov.vlt"]

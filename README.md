@@ -106,7 +106,7 @@ One top-level test runs as `build/test/tb_top/Vtb_top +test=<name> +seed=<n>` af
 it). The top-level testbench is built first, with every job, because it is the longest
 build, and the unit testbenches are built beside it. The C++ is compiled through ccache
 into `build/ccache` at `-O1`, with the generated files joined into groups (30 for the
-top level, 3 for a unit) because every file costs about a second for its headers alone.
+top level, 10 for a unit) because every file costs about a second for its headers alone.
 A file of more than 6 MB is compiled alone at `-O0`, because gcc takes more than nine
 minutes for one at `-O1` and 40 s at `-O0`. A mutant build usually compiles one group
 again and takes the rest from the cache. A test that runs into the time limit of
