@@ -144,6 +144,13 @@ def one(row, build):
                    "timeout": "timeout (not a kill)"}[verdict]
 
 
+def run_seconds(test):
+    log = ROOT / "build/test" / test / "run.log"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    match = re.search(r"cpu ([0-9.]+) s", text)
+    return float(match.group(1)) if match else 0.0
+
+
 def run(build, jobs):
     rows = read_table()
     if not rows:
@@ -174,8 +181,10 @@ def run(build, jobs):
     for r in rows:
         if not clean[r[7]]:
             print("%s  not run: %s does not pass on the unchanged design" % (r[0], r[7]))
+    # Longest clean runs first, so that the last mutants to finish are short ones
+    order = sorted(active, key=lambda r: -run_seconds(r[7]))
     with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = dict(pool.map(lambda r: one(r, build), active))
+        results = dict(pool.map(lambda r: one(r, build), order))
     survivors = 0
     undecided = 0
     for r in active:
