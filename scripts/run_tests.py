@@ -7,13 +7,20 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-# Small output files compiled one by one, so that a one-line RTL change (a mutant)
-# recompiles one file and ccache serves the rest
-VFLAGS = ["--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-          "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial", "unique",
-          "--output-split", "5000", "--output-groups", "0"]
+# The model is verilated here and compiled by our own make call below
+VFLAGS = ["--main", "--exe", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint",
+          "-Wno-style", "-Irtl/include", "-Idv/tb", "--x-assign", "unique", "--x-initial",
+          "unique", "--output-split", "5000"]
+# Every C++ file loads the precompiled header (about 100 MB) and costs over a second
+# before any code of its own, and the top-level build writes about 400 files (90 MB).
+# The files are therefore concatenated into groups of about 3 MB (one file of 4 MB took
+# 40 s and 0.6 GB at -O1). A unit testbench gets ten groups, so that a mutant build
+# compiles one group again and takes the others from the cache.
+GROUPS_TOP = 30
+GROUPS_UNIT = 10
 # Line, branch and user coverage of the RTL in every build, written per test into
 # <build>/test/cov for `make coverage`; the control file leaves the testbenches out
 COVFLAGS = ["--coverage-line", "--coverage-user", "dv/cov/cov.vlt"]
@@ -22,11 +29,17 @@ COVFLAGS = ["--coverage-line", "--coverage-user", "dv/cov/cov.vlt"]
 # it for the unit testbenches too, because at -O0 a hanging mutant took ten times longer
 # to reach the testbench watchdog. Set-up code runs once and gets -O0. The runtime
 # library uses one level everywhere, so it is compiled once and then taken from the cache.
-OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# A testbench whose initial block inlines all of its tasks into one coroutine gives a
+# file of over 8 MB, which gcc had not compiled after nine minutes at -O1 and compiles
+# in 40 s at -O0. Verilator keeps such a file out of the groups, so we compile it alone
+# at -O0, with the plain header because the precompiled one is built at -O1.
+LARGE = "VH_LARGE=$(shell test $$(stat -c %s $< 2>/dev/null || echo 0) -gt 6000000 && echo 1)"
+OPT = [LARGE, "OPT_FAST=$(if $(VH_LARGE),-O0,-O1)", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1",
+       "VK_PCH_I_FAST=-include $(VM_PREFIX)__pch.h$(if $(VH_LARGE),,.fast)"]
 
 
-def sh(cmd, log, timeout):
-    with open(log, "w") as out:
+def sh(cmd, log, timeout, mode="w"):
+    with open(log, mode) as out:
         try:
             proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
                                   timeout=timeout)
@@ -36,15 +49,21 @@ def sh(cmd, log, timeout):
             return 124
 
 
-def build(name, top, flists, build_dir, jobs, coverage):
+def build(name, top, flists, build_dir, jobs, coverage, groups):
     obj = build_dir / name
     obj.mkdir(parents=True, exist_ok=True)
+    log = obj / "build.log"
     cmd = ["verilator"] + VFLAGS + (COVFLAGS if coverage else [])
     cmd += sum((["-f", f] for f in flists), [])
     cmd += ["--top-module", top, "-Mdir", str(obj), "-j", str(jobs)]
-    cmd += ["-MAKEFLAGS", OPT + (" OBJCACHE=ccache" if shutil.which("ccache") else "")]
-    rc = sh(cmd, obj / "build.log", 2400)
-    return rc == 0, obj / ("V" + top), obj / "build.log"
+    cmd += ["--output-groups", str(groups)]
+    make = ["make", "-C", str(obj), "-f", "V%s.mk" % top, "-j", str(jobs)] + OPT
+    make += ["OBJCACHE=ccache"] if shutil.which("ccache") else []
+    start = time.time()
+    rc = sh(cmd, log, 2400)
+    if rc == 0:
+        rc = sh(make, log, max(1, 2400 - int(time.time() - start)), "a")
+    return rc == 0, obj / ("V" + top), log
 
 
 def run(binary, args, log, timeout, coverage):
@@ -128,11 +147,11 @@ def main():
         if top_tests:
             top = pool.submit(build, "tb_top", "tb_top",
                               ["rtl/vh_home.f", "rtl/vh_chk.f", "dv/tb/tb.f"], build_dir,
-                              opts.jobs, not opts.no_coverage)
+                              opts.jobs, not opts.no_coverage, GROUPS_TOP)
         for unit in units:
             jobs["unit_" + unit] = pool.submit(build, "unit_" + unit, "tb_" + unit,
                                                ["dv/unit/%s/files.f" % unit], build_dir, 1,
-                                               not opts.no_coverage)
+                                               not opts.no_coverage, GROUPS_UNIT)
 
         runs = {}
         for name, fut in jobs.items():
