@@ -1384,6 +1384,8 @@ module vh_home #(
       .mem_rtn_last(mem_rtn_last),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_cmp_rd_dirty_valid(mem_trk_rd_dirty_valid),
+      .mem_cmp_rd_dirty_trk(mem_trk_rd_dirty_trk),
       .egr_cmp_rsp_ready(egr_cmp_rsp_ready),
       .egr_cmp_dat_ready(egr_cmp_dat_ready),
       .dbuf_cmp_rd_ready(dbuf_cmp_rd_ready),

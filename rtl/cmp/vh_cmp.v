@@ -3,7 +3,8 @@
 // queue that an empty queue bypasses), from memory, from a line buffer or the atomic old
 // value, and from error completions; a line is granted whole, so its two beats leave together.
 // We note which beats of a streamed memory read have left, so that a timeout close sends only
-// the others.
+// the others. A read served dirty from the write queue goes out UD from its first beat, ahead
+// of the tracker's header rewrite.
 `include "vh_widths.vh"
 
 module vh_cmp (
@@ -56,6 +57,8 @@ module vh_cmp (
     input wire mem_rtn_last,
     input wire [`VH_BEAT_W-1:0] mem_rtn_data,
     input wire [`VH_PSN_W-1:0] mem_rtn_poison,
+    input wire mem_cmp_rd_dirty_valid,
+    input wire [`VH_TRK_W-1:0] mem_cmp_rd_dirty_trk,
     input wire egr_cmp_rsp_ready,
     input wire egr_cmp_dat_ready,
     input wire dbuf_cmp_rd_ready,
@@ -317,8 +320,23 @@ module vh_cmp (
     end
   end
 
-  // A header written in the cycle of its read is taken from the write, so a late rewrite (dirty
-  // memory data) still reaches the first beat. Error completions carry their own header.
+  // Served dirty reads. The memory interface gives notice a few cycles before the first beat,
+  // but the tracker's rewrite of the header to UD can lose its port to pipeline headers and
+  // land after either beat. Until it lands we send the tracker's UC beats as UD, and the
+  // rewrite is not taken as the header of a new line.
+  reg [VH_TRK_N-1:0] rewrite_due;
+  wire header_rewrite = trk_cmp_hdr_valid && rewrite_due[trk_cmp_hdr_trk];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rewrite_due <= {VH_TRK_N{1'b0}};
+    else begin
+      if (trk_cmp_hdr_valid) rewrite_due[trk_cmp_hdr_trk] <= 1'b0;
+      if (mem_cmp_rd_dirty_valid) rewrite_due[mem_cmp_rd_dirty_trk] <= 1'b1;
+    end
+  end
+
+  // A header written in the cycle of its read is taken from the write. Error completions
+  // carry their own header.
   assign header_read = dat_load;
   assign header_read_trk = entry_trk;
   wire header_forward = trk_cmp_hdr_valid && (trk_cmp_hdr_trk == entry_trk);
@@ -327,6 +345,7 @@ module vh_cmp (
   reg [VH_DAT_W-1:0] dat_out_body;
   reg [HEADER_W-1:0] dat_out_header;
   reg dat_out_own_header;
+  reg dat_out_dirty;
   reg dat_out_sent;
   reg [VH_TRK_W-1:0] dat_out_trk;
 
@@ -351,20 +370,24 @@ module vh_cmp (
       dat_out_body[VH_DAT_DATA_LSB+:VH_BEAT_W] <= entry_data;
       dat_out_header <= (selected == SOURCE_ERR) ? err_header : header_new;
       dat_out_own_header <= (selected == SOURCE_ERR) || header_forward;
+      dat_out_dirty <= (selected != SOURCE_ERR) && rewrite_due[entry_trk];
       dat_out_trk <= entry_trk;
     end
   end
 
   wire [HEADER_W-1:0] out_header = dat_out_own_header ? dat_out_header : header_rdata;
+  wire [VH_RESP_W-1:0] header_resp = out_header[VH_ERR_W+:VH_RESP_W];
+  wire [VH_RESP_W-1:0] out_resp = (dat_out_dirty && (header_resp == VH_ST_UC)) ? VH_ST_UD :
+      header_resp;
 
-  reg  [VH_DAT_W-1:0] dat_out_flit;
+  reg [VH_DAT_W-1:0] dat_out_flit;
 
   always @* begin
     dat_out_flit                             = dat_out_body;
     dat_out_flit[VH_DAT_TGT_LSB+:VH_NODE_W]  = out_header[HEADER_W-1-:VH_NODE_W];
     dat_out_flit[VH_DAT_TXN_LSB+:VH_TXN_W]   = out_header[HEADER_W-1-VH_NODE_W-:VH_TXN_W];
     dat_out_flit[VH_DAT_HTID_LSB+:VH_HTID_W] = out_header[VH_ERR_W+VH_RESP_W+:VH_HTID_W];
-    dat_out_flit[VH_DAT_RESP_LSB+:VH_RESP_W] = out_header[VH_ERR_W+:VH_RESP_W];
+    dat_out_flit[VH_DAT_RESP_LSB+:VH_RESP_W] = out_resp;
     dat_out_flit[VH_DAT_ERR_LSB+:VH_ERR_W]   = out_header[VH_ERR_W-1:0];
   end
 
@@ -439,8 +462,9 @@ module vh_cmp (
       streamed_first <= {VH_TRK_N{1'b0}};
       streamed_whole <= {VH_TRK_N{1'b0}};
     end else begin
-      // A header that follows a whole line starts the tracker's next line
-      if (trk_cmp_hdr_valid) streamed_whole[trk_cmp_hdr_trk] <= 1'b0;
+      // A header that follows a whole line starts the tracker's next line, unless it is the
+      // rewrite of that line
+      if (trk_cmp_hdr_valid && !header_rewrite) streamed_whole[trk_cmp_hdr_trk] <= 1'b0;
       if (job_take) begin
         streamed_first[trk_cmp_dat_trk] <= 1'b0;
         streamed_whole[trk_cmp_dat_trk] <= 1'b0;
@@ -454,7 +478,7 @@ module vh_cmp (
 
   // A header written with the close starts a new line, so nothing of it has been streamed
   wire job_close = trk_cmp_dat_poison && !trk_cmp_dat_src;
-  wire job_new_line = trk_cmp_hdr_valid && (trk_cmp_hdr_trk == trk_cmp_dat_trk);
+  wire job_new_line = trk_cmp_hdr_valid && !header_rewrite && (trk_cmp_hdr_trk == trk_cmp_dat_trk);
   wire job_skip_first = job_close && streamed_first[trk_cmp_dat_trk];
   wire job_skip_whole = job_close && streamed_whole[trk_cmp_dat_trk] && !job_new_line;
 

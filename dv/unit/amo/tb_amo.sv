@@ -293,6 +293,8 @@ module tb_amo;
       .mem_rtn_last(mem_rtn_last),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_cmp_rd_dirty_valid(1'b0),
+      .mem_cmp_rd_dirty_trk(6'd0),
       .egr_cmp_rsp_ready(1'b1),
       .egr_cmp_dat_ready(egr_cmp_dat_ready),
       .dbuf_cmp_rd_ready(dbuf_cmp_rd_ready),

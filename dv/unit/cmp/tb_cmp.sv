@@ -1,4 +1,4 @@
-// Completion generator testbench: timeout closes of streamed memory reads
+// Completion generator testbench: timeout closes and dirty rewrites of streamed memory reads
 module tb_cmp;
 
   /* verilator lint_off UNUSEDPARAM */
@@ -25,6 +25,8 @@ module tb_cmp;
   logic [5:0] trk_cmp_dat_trk;
   logic trk_cmp_dat_src;
   logic trk_cmp_dat_poison;
+  logic mem_cmp_rd_dirty_valid;
+  logic [5:0] mem_cmp_rd_dirty_trk;
   logic mem_rtn_valid;
   logic [5:0] mem_rtn_trk;
   logic mem_rtn_beat;
@@ -102,6 +104,8 @@ module tb_cmp;
       .mem_rtn_last(mem_rtn_beat),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_cmp_rd_dirty_valid(mem_cmp_rd_dirty_valid),
+      .mem_cmp_rd_dirty_trk(mem_cmp_rd_dirty_trk),
       .egr_cmp_rsp_ready(1'b1),
       .egr_cmp_dat_ready(egr_cmp_dat_ready),
       .dbuf_cmp_rd_ready(1'b1),
@@ -169,18 +173,32 @@ module tb_cmp;
     endcase
   end
 
-  // Headers
+  // Headers. A rewrite keeps the txnid and changes UC to UD.
   logic [7:0] txnid_of[64];
+  logic [2:0] resp_of [64];
 
-  task automatic write_hdr(input int trk);
-    txnid_of[trk] = 8'($urandom());
-    @(negedge clk);
+  task automatic drive_hdr(input int trk);
     trk_cmp_hdr_valid = 1'b1;
     trk_cmp_hdr_trk   = 6'(trk);
     trk_cmp_hdr_tgt   = 7'(trk % 40);
     trk_cmp_hdr_txnid = txnid_of[trk];
     trk_cmp_hdr_htid  = {1'b0, 2'd1, 6'(trk)};
-    trk_cmp_hdr_resp  = VH_ST_UC;
+    trk_cmp_hdr_resp  = resp_of[trk];
+  endtask
+
+  task automatic write_hdr(input int trk);
+    txnid_of[trk] = 8'($urandom());
+    resp_of[trk]  = VH_ST_UC;
+    @(negedge clk);
+    drive_hdr(trk);
+    @(negedge clk);
+    trk_cmp_hdr_valid = 1'b0;
+  endtask
+
+  task automatic rewrite_hdr(input int trk);
+    resp_of[trk] = VH_ST_UD;
+    @(negedge clk);
+    drive_hdr(trk);
     @(negedge clk);
     trk_cmp_hdr_valid = 1'b0;
   endtask
@@ -210,30 +228,27 @@ module tb_cmp;
   // CompData job, driven from the falling edge it is called at. A timeout close is poisoned
   // and names neither the line buffer nor the ALU.
   task automatic dat_job(input int trk, input bit poison, input bit with_header);
-    if (with_header) txnid_of[trk] = 8'($urandom());
     trk_cmp_dat_valid  = 1'b1;
     trk_cmp_dat_trk    = 6'(trk);
     trk_cmp_dat_src    = 1'b0;
     trk_cmp_dat_poison = poison;
     if (with_header) begin
-      trk_cmp_hdr_valid = 1'b1;
-      trk_cmp_hdr_trk   = 6'(trk);
-      trk_cmp_hdr_tgt   = 7'(trk % 40);
-      trk_cmp_hdr_txnid = txnid_of[trk];
-      trk_cmp_hdr_htid  = {1'b0, 2'd1, 6'(trk)};
-      trk_cmp_hdr_resp  = VH_ST_UC;
+      txnid_of[trk] = 8'($urandom());
+      resp_of[trk]  = VH_ST_UC;
+      drive_hdr(trk);
     end
     @(posedge clk);
     while (!cmp_trk_dat_ready) @(posedge clk);
     @(negedge clk);
     trk_cmp_dat_valid = 1'b0;
-    trk_cmp_hdr_valid = 1'b0;
+    if (with_header) trk_cmp_hdr_valid = 1'b0;
   endtask
 
   // Expected flits
   typedef struct {
     int trk;
     logic [7:0] txnid;
+    logic [2:0] resp;
     bit beat;
     logic [255:0] data;
     logic [3:0] psn;
@@ -244,7 +259,7 @@ module tb_cmp;
 
   function automatic void expect_beat(input int trk, input bit beat, input logic [255:0] data,
                                       input logic [3:0] psn);
-    expected.push_back('{trk, txnid_of[trk], beat, data, psn});
+    expected.push_back('{trk, txnid_of[trk], resp_of[trk], beat, data, psn});
   endfunction
 
   // Every expected flit leaves once, in order per tracker, and nothing else leaves
@@ -269,7 +284,7 @@ module tb_cmp;
         if (f[VH_DAT_OPC_LSB+:VH_DAT_OPC_W] !== VH_DAT_COMP_DATA ||
             f[VH_DAT_TGT_LSB+:7] !== 7'(t % 40) || f[VH_DAT_TXN_LSB+:8] !== want[n].txnid ||
             f[VH_DAT_HTID_LSB+:9] !== {1'b0, 2'd1, 6'(t)} ||
-            f[VH_DAT_RESP_LSB+:3] !== VH_ST_UC || f[VH_DAT_ERR_LSB+:2] !== VH_ERR_OK)
+            f[VH_DAT_RESP_LSB+:3] !== want[n].resp || f[VH_DAT_ERR_LSB+:2] !== VH_ERR_OK)
           fail($sformatf("%s: header of tracker %0d", what, t));
         if (f[VH_DAT_BEAT_BIT] !== want[n].beat)
           fail($sformatf(
@@ -366,6 +381,77 @@ module tb_cmp;
     drain("close beside a line buffer job");
   endtask
 
+  // Beats loaded for egress per tracker, and where each rewrite landed among the beats of its
+  // line: before beat 0, with beat 0, between the beats, with beat 1, after both
+  int loaded_cnt[64];
+  int line_base[64];
+  int landed[5];
+
+  always @(posedge clk) begin
+    if (rst_n && trk_cmp_hdr_valid && trk_cmp_hdr_resp == VH_ST_UD) begin
+      int n;
+      n = loaded_cnt[trk_cmp_hdr_trk] - line_base[trk_cmp_hdr_trk];
+      if (u_cmp.dat_load && u_cmp.entry_trk == trk_cmp_hdr_trk) landed[2*n+1]++;
+      else landed[2*n]++;
+    end
+    if (rst_n && u_cmp.dat_load) loaded_cnt[u_cmp.entry_trk]++;
+  end
+
+  // A read served dirty: the notice, then the beats that memory streams, and the rewrite to UD
+  // once a given number of them has loaded. A close waits for the rewrite, as in the tracker.
+  task automatic served_line(input int trk, input int streamed, input int rewrite_after,
+                             input int rewrite_delay, input int beat_delay);
+    bit rewritten = 1'b0;
+    while (sent_cnt[trk] != expected_sent[trk]) @(negedge clk);
+    write_hdr(trk);
+    line_base[trk] = loaded_cnt[trk];
+    mem_cmp_rd_dirty_valid = 1'b1;
+    mem_cmp_rd_dirty_trk = 6'(trk);
+    @(negedge clk);
+    mem_cmp_rd_dirty_valid = 1'b0;
+    resp_of[trk] = VH_ST_UD;
+    fork
+      begin
+        repeat (beat_delay) @(negedge clk);
+        for (int b = 0; b < streamed; b++) begin
+          mem_beat(trk, b[0]);
+          expect_beat(trk, b[0], mem_data[trk][b], mem_psn[trk][b]);
+        end
+        if (streamed == 2) expected_sent[trk]++;
+        while (!rewritten) @(negedge clk);
+        if (streamed < 2 || $urandom_range(0, 1) == 1) begin
+          dat_job(trk, 1'b1, 1'b0);
+          for (int b = streamed; b < 2; b++) expect_beat(trk, b[0], '0, 4'hf);
+          if (streamed < 2) expected_sent[trk]++;
+        end
+      end
+      begin
+        while (loaded_cnt[trk] - line_base[trk] < rewrite_after) @(negedge clk);
+        repeat (rewrite_delay) @(negedge clk);
+        rewrite_hdr(trk);
+        rewritten = 1'b1;
+      end
+    join
+  endtask
+
+  task automatic served_lines();
+    served_line(30, 2, 2, 0, 0);
+    drain("rewrite after both served beats, then a close");
+    served_line(31, 1, 1, 0, 0);
+    drain("rewrite after served beat 0, then a close");
+    for (int i = 0; i < 600; i++) begin
+      int streamed = $urandom_range(0, 2);
+      stall_mode = $urandom_range(0, 2);
+      served_line($urandom_range(24, 31), streamed, $urandom_range(0, streamed), $urandom_range(0, 2
+                  ), $urandom_range(0, 3));
+      if (i % 8 == 7) drain($sformatf("served line %0d", i));
+    end
+    drain("served lines");
+    $display("rewrites before, with and after beat 0, with and after beat 1: %0d %0d %0d %0d %0d",
+             landed[0], landed[1], landed[2], landed[3], landed[4]);
+    for (int c = 0; c < 5; c++) if (landed[c] < 10) fail("rewrite case not reached");
+  endtask
+
   // Random lines on a few trackers, each run to its end before the tracker is used again
   int closes[3];
 
@@ -393,12 +479,14 @@ module tb_cmp;
     trk_cmp_hdr_valid = 1'b0;
     trk_cmp_dat_valid = 1'b0;
     mem_rtn_valid = 1'b0;
+    mem_cmp_rd_dirty_valid = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
     directed();
     random_lines();
+    served_lines();
 
     $display("TEST PASSED");
     $finish;
