@@ -87,7 +87,8 @@ module vh_dbuf_place (
   /* verilator lint_on UNUSEDPARAM */
 
   // Write candidates, highest priority first. Memory returns and ALU writes share the last
-  // one, and an ALU write waits while a memory return is queued.
+  // one. A queued memory return goes first, but an ALU write passed over once takes the next
+  // turn, so a steady stream of memory returns cannot hold off an atomic.
   localparam CAND_N = 3;
   localparam C_LLD = 0;
   localparam C_ING = 1;
@@ -184,6 +185,10 @@ module vh_dbuf_place (
     lr_poison <= lld_rtn_poison;
   end
 
+  // Turn of the shared candidate
+  reg alu_turn;
+  wire alu_first = amo_dbuf_wr_valid && (alu_turn || !mq_valid);
+
   // Candidate table. A free write prefers the half picked by its beat address, so the
   // writer halves of different buffers spread over both halves and their later fills rarely
   // compete for one.
@@ -214,7 +219,7 @@ module vh_dbuf_place (
 
     cand_valid[C_MEM]  = mq_valid || amo_dbuf_wr_valid;
     cand_strb[C_MEM]   = {VH_BE_W{1'b0}};
-    if (mq_valid) begin
+    if (!alu_first) begin
       cand_addr[C_MEM]   = mq_head_addr;
       cand_kind[C_MEM]   = WK_FILL;
       cand_data[C_MEM]   = mq_head[VH_BEAT_W-1:0];
@@ -325,8 +330,14 @@ module vh_dbuf_place (
   end
 
   assign iq_pop            = place[C_ING];
-  assign mq_pop            = place[C_MEM] && mq_valid;
-  assign dbuf_amo_wr_ready = place[C_MEM] && !mq_valid;
+  assign mq_pop            = place[C_MEM] && !alu_first;
+  assign dbuf_amo_wr_ready = place[C_MEM] && alu_first;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alu_turn <= 1'b0;
+    else if (dbuf_amo_wr_ready) alu_turn <= 1'b0;
+    else if (mq_pop && amo_dbuf_wr_valid) alu_turn <= 1'b1;
+  end
 
   // Landing beats of the placed writes
   wire [BEAT_N-1:0] cand_dec[0:CAND_N-1];
