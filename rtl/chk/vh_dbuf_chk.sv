@@ -51,7 +51,11 @@ module vh_dbuf_chk (
     input wire [  7:0] rd_addr,
     input wire         mq_valid,
     input wire [  7:0] mq_head_addr,
-    input wire [  7:0] mq_tail_addr
+    input wire [  7:0] mq_tail_addr,
+    input wire         mq_pop,
+    input wire         dbuf_ev_valid,
+    input wire [  3:0] evq_level,
+    input wire [  3:0] ev_total
 );
 
   // One write per half and cycle
@@ -209,6 +213,23 @@ module vh_dbuf_chk (
   a_alu_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) dbuf_amo_wr_ready |-> amo_dbuf_wr_valid);
 
+  // An ALU write is passed over by at most one memory return
+  a_alu_waits_one_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_dbuf_wr_valid && mq_pop |=> !(amo_dbuf_wr_valid && mq_pop));
+
+  a_alu_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_dbuf_wr_valid && !dbuf_amo_wr_ready |=> amo_dbuf_wr_valid);
+
+  // Events waiting for the log stay within the queue, and every cycle with an event waiting
+  // or new offers one
+  a_event_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) evq_level <= 4'd8);
+
+  a_event_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_total != 4'd0 |=> dbuf_ev_valid);
+
 endmodule
 
 bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
@@ -262,7 +283,11 @@ bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
     .rd_addr(u_read.rd_addr),
     .mq_valid(mq_valid),
     .mq_head_addr(mq_head_addr),
-    .mq_tail_addr(mq_tail_addr)
+    .mq_tail_addr(mq_tail_addr),
+    .mq_pop(u_place.mq_pop),
+    .dbuf_ev_valid(dbuf_ev_valid),
+    .evq_level(evq_level),
+    .ev_total(ev_total)
 );
 
 `default_nettype wire

@@ -149,7 +149,7 @@ module vh_dbuf (
   wire [VH_NODE_W-1:0] stray_node;
   wire [VH_EV_INFO_W-1:0] stray_info;
   wire late_report;
-  wire late_log;
+  wire late_drop;
   wire [VH_NODE_W-1:0] late_node;
   wire [VH_EV_INFO_W-1:0] late_info;
   wire mem_late;
@@ -221,7 +221,7 @@ module vh_dbuf (
       .stray_node(stray_node),
       .stray_info(stray_info),
       .late_report(late_report),
-      .late_log(late_log),
+      .late_drop(late_drop),
       .late_node(late_node),
       .late_info(late_info)
   );
@@ -339,13 +339,87 @@ module vh_dbuf (
       .ev_ce_info(ev_ce_info)
   );
 
-  // Events, logged one per cycle in the order below and counted in any case
+  // Events are counted in their own cycle. Several can come in one cycle, so they wait for the
+  // log in a queue, in the order of the table below within a cycle, and one is offered per
+  // cycle. An event that finds every entry taken is only counted.
+  localparam EV_N = 5;
+  localparam EV_REC_W = VH_EV_W + VH_LINE_W + VH_NODE_W + VH_EV_INFO_W;
+  localparam EVQ_DEPTH = 8;
+  localparam EVQ_AW = 3;
+  localparam EVQ_POS_W = 4;
+
+  wire [EV_N-1:0] ev_new = {ev_ce, mem_late, late_drop, in_stray, ev_ue};
+  reg [EV_REC_W-1:0] ev_rec[0:EV_N-1];
+
+  always @* begin
+    ev_rec[0] = {VH_EV_BUF_UE, {VH_LINE_W{1'b0}}, {VH_NODE_W{1'b0}}, ev_ue_info};
+    ev_rec[1] = {VH_EV_DAT_STRAY, {VH_LINE_W{1'b0}}, stray_node, stray_info};
+    ev_rec[2] = {VH_EV_DAT_STRAY, {VH_LINE_W{1'b0}}, late_node, late_info};
+    ev_rec[3] = {
+      VH_EV_AXI_LATE,
+      mem_rtn_line,
+      {VH_NODE_W{1'b0}},
+      mem_rtn_trk,
+      mem_rtn_rid,
+      mem_rtn_rresp,
+      mem_rtn_beat,
+      mem_rtn_served
+    };
+    ev_rec[4] = {VH_EV_BUF_CE, {VH_LINE_W{1'b0}}, {VH_NODE_W{1'b0}}, ev_ce_info};
+  end
+
+  // Event queue. Position 0 is offered this cycle, and position p lands p entries past the head.
+  reg [EV_REC_W-1:0] evq_mem[0:EVQ_DEPTH-1];
+  reg [EVQ_AW-1:0] evq_head;
+  reg [EVQ_AW:0] evq_level;
+  reg [EVQ_POS_W-1:0] ev_pos[0:EV_N-1];
+  reg [EVQ_POS_W-1:0] ev_total;
+  reg [EV_REC_W-1:0] ev_first;
+  integer v;
+
+  always @* begin
+    ev_total = {{(EVQ_POS_W - EVQ_AW - 1) {1'b0}}, evq_level};
+    for (v = 0; v < EV_N; v = v + 1) begin
+      ev_pos[v] = ev_total;
+      ev_total  = ev_total + {{(EVQ_POS_W - 1) {1'b0}}, ev_new[v]};
+    end
+  end
+
+  always @* begin
+    ev_first = evq_mem[evq_head];
+    if (evq_level == {(EVQ_AW + 1) {1'b0}}) begin
+      for (v = EV_N - 1; v >= 0; v = v - 1) if (ev_new[v]) ev_first = ev_rec[v];
+    end
+  end
+
+  wire ev_offer = ev_total != {EVQ_POS_W{1'b0}};
+  wire ev_overflow = ev_total > EVQ_DEPTH + 1;
+  wire [EVQ_POS_W-1:0] ev_kept = ev_overflow ? EVQ_DEPTH + 1 : ev_total;
+
+  always @(posedge clk) begin
+    for (v = 0; v < EV_N; v = v + 1) begin
+      if (ev_new[v] && (ev_pos[v] != {EVQ_POS_W{1'b0}}) && (ev_pos[v] <= EVQ_DEPTH))
+        evq_mem[evq_head+ev_pos[v][EVQ_AW-1:0]] <= ev_rec[v];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evq_head  <= {EVQ_AW{1'b0}};
+      evq_level <= {(EVQ_AW + 1) {1'b0}};
+    end else begin
+      if (ev_offer) evq_head <= evq_head + {{(EVQ_AW - 1) {1'b0}}, 1'b1};
+      evq_level <= ev_kept[EVQ_AW:0] - {{EVQ_AW{1'b0}}, ev_offer};
+    end
+  end
+
+  // Offer and counts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dbuf_ev_valid <= 1'b0;
       dbuf_ev_cnt   <= {VH_EV_N{1'b0}};
     end else begin
-      dbuf_ev_valid                <= ev_ue || ev_ce || in_stray || late_log || mem_late;
+      dbuf_ev_valid                <= ev_offer;
       dbuf_ev_cnt                  <= {VH_EV_N{1'b0}};
       dbuf_ev_cnt[VH_EV_BUF_UE]    <= ev_ue;
       dbuf_ev_cnt[VH_EV_BUF_CE]    <= ev_ce;
@@ -355,30 +429,10 @@ module vh_dbuf (
   end
 
   always @(posedge clk) begin
-    dbuf_ev_addr <= {VH_PA_W{1'b0}};
-    if (!ev_ue && !in_stray && !late_log && mem_late)
-      dbuf_ev_addr <= {mem_rtn_line, {VH_LINE_LSB{1'b0}}};
-    if (ev_ue) begin
-      dbuf_ev_class <= VH_EV_BUF_UE;
-      dbuf_ev_node  <= {VH_NODE_W{1'b0}};
-      dbuf_ev_info  <= ev_ue_info;
-    end else if (in_stray) begin
-      dbuf_ev_class <= VH_EV_DAT_STRAY;
-      dbuf_ev_node  <= stray_node;
-      dbuf_ev_info  <= stray_info;
-    end else if (late_log) begin
-      dbuf_ev_class <= VH_EV_DAT_STRAY;
-      dbuf_ev_node  <= late_node;
-      dbuf_ev_info  <= late_info;
-    end else if (mem_late) begin
-      dbuf_ev_class <= VH_EV_AXI_LATE;
-      dbuf_ev_node  <= {VH_NODE_W{1'b0}};
-      dbuf_ev_info  <= {mem_rtn_trk, mem_rtn_rid, mem_rtn_rresp, mem_rtn_beat, mem_rtn_served};
-    end else begin
-      dbuf_ev_class <= VH_EV_BUF_CE;
-      dbuf_ev_node  <= {VH_NODE_W{1'b0}};
-      dbuf_ev_info  <= ev_ce_info;
-    end
+    dbuf_ev_class <= ev_first[EV_REC_W-1-:VH_EV_W];
+    dbuf_ev_addr  <= {ev_first[VH_NODE_W+VH_EV_INFO_W+:VH_LINE_W], {VH_LINE_LSB{1'b0}}};
+    dbuf_ev_node  <= ev_first[VH_EV_INFO_W+:VH_NODE_W];
+    dbuf_ev_info  <= ev_first[VH_EV_INFO_W-1:0];
   end
 
 endmodule

@@ -64,9 +64,9 @@ module vh_dbuf_arm (
     output wire [   `VH_NODE_W-1:0] stray_node,
     output wire [`VH_EV_INFO_W-1:0] stray_info,
     output wire                     late_report,
-    output wire                     late_log,
-    output reg  [   `VH_NODE_W-1:0] late_node,
-    output reg  [`VH_EV_INFO_W-1:0] late_info
+    output wire                     late_drop,
+    output wire [   `VH_NODE_W-1:0] late_node,
+    output wire [`VH_EV_INFO_W-1:0] late_info
 );
 
   // Shared definitions, not all of them are used here
@@ -400,42 +400,31 @@ module vh_dbuf_arm (
     dbuf_sf_done_closed  <= !done_fire;
   end
 
-  // A queued beat dropped for a replaced arm is counted in a later cycle without an inbound
-  // stray. Such drops can come every cycle while strays do, so they are counted in a small
-  // counter, and the first of a run keeps its log record. The counter never passes the
-  // inbound queue depth, because every drop frees a queue entry that only a cycle without a
-  // stray can fill again.
+  // A queued beat dropped for a replaced arm is logged at once, but its count has to wait for a
+  // cycle without an inbound stray, because the counter takes one event of a class per cycle.
+  // Such drops can come every cycle while strays do, so they wait in a small counter. It never
+  // passes the inbound queue depth, because every drop frees a queue entry that only a cycle
+  // without a stray can fill again.
   localparam LATE_W = 4;
-  wire late_drop = iq_pop && !iq_arm_kept;
   reg [LATE_W-1:0] late_cnt;
-  reg late_rec;
 
+  assign late_drop = iq_pop && !iq_arm_kept;
   assign late_report = (late_cnt != {LATE_W{1'b0}}) && !in_stray;
-  assign late_log = late_report && late_rec;
+  assign late_node = iq_src;
+  assign late_info = {
+    iq_snp ? VH_DAT_SNP_DATA : VH_DAT_WR_DATA,
+    iq_addr[0],
+    3'd0,
+    iq_buf[VH_BUF_W-1],
+    iq_gen,
+    iq_buf[VH_BUF_W-1] ? {3'd0, iq_buf[VH_BI_W-1:0]} : iq_buf[VH_TRK_W-1:0]
+  };
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      late_cnt <= {LATE_W{1'b0}};
-      late_rec <= 1'b0;
-    end else begin
+    if (!rst_n) late_cnt <= {LATE_W{1'b0}};
+    else
       late_cnt <= late_cnt + {{(LATE_W - 1) {1'b0}}, late_drop} -
           {{(LATE_W - 1) {1'b0}}, late_report};
-      late_rec <= late_drop || (late_rec && !late_log);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (late_drop && (late_log || !late_rec)) begin
-      late_node <= iq_src;
-      late_info <= {
-        iq_snp ? VH_DAT_SNP_DATA : VH_DAT_WR_DATA,
-        iq_addr[0],
-        3'd0,
-        iq_buf[VH_BUF_W-1],
-        iq_gen,
-        iq_buf[VH_BUF_W-1] ? {3'd0, iq_buf[VH_BI_W-1:0]} : iq_buf[VH_TRK_W-1:0]
-      };
-    end
   end
 
 endmodule

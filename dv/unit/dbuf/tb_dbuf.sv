@@ -47,6 +47,11 @@ module tb_dbuf;
   logic lld_cmp_book_valid;
   logic lld_cmp_unbook_valid;
   logic mem_rtn_valid;
+  logic amo_dbuf_wr_valid;
+  logic [5:0] amo_dbuf_wr_trk;
+  logic amo_dbuf_wr_beat;
+  logic [255:0] amo_dbuf_wr_data;
+  logic [3:0] amo_dbuf_wr_poison;
   logic [1:0] mem_rtn_dst;
   logic [5:0] mem_rtn_trk;
   logic mem_rtn_beat;
@@ -197,11 +202,11 @@ module tb_dbuf;
       .amo_dbuf_rd_valid(1'b0),
       .amo_dbuf_rd_trk(6'd0),
       .amo_dbuf_rd_beat(1'b0),
-      .amo_dbuf_wr_valid(1'b0),
-      .amo_dbuf_wr_trk(6'd0),
-      .amo_dbuf_wr_beat(1'b0),
-      .amo_dbuf_wr_data(256'd0),
-      .amo_dbuf_wr_poison(4'd0),
+      .amo_dbuf_wr_valid(amo_dbuf_wr_valid),
+      .amo_dbuf_wr_trk(amo_dbuf_wr_trk),
+      .amo_dbuf_wr_beat(amo_dbuf_wr_beat),
+      .amo_dbuf_wr_data(amo_dbuf_wr_data),
+      .amo_dbuf_wr_poison(amo_dbuf_wr_poison),
       .dbuf_trk_done_valid(dbuf_trk_done_valid),
       .dbuf_trk_done_trk(dbuf_trk_done_trk),
       .dbuf_trk_done_inval(dbuf_trk_done_inval),
@@ -280,6 +285,8 @@ module tb_dbuf;
       .mem_rtn_last(mem_rtn_last),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_cmp_rd_dirty_valid(1'b0),
+      .mem_cmp_rd_dirty_trk(6'd0),
       .egr_cmp_rsp_ready(egr_cmp_rsp_ready),
       .egr_cmp_dat_ready(egr_cmp_dat_ready),
       .dbuf_cmp_rd_ready(dbuf_cmp_rd_ready),
@@ -351,6 +358,24 @@ module tb_dbuf;
   logic [127:0] opnd_written[64];
   int late_beats;
   logic [57:0] late_recs[$];
+  logic [22:0] stray_recs[$];
+  int logged[32];
+
+  // Event queue model: the events counted in a cycle join those waiting, one is offered, and
+  // at most eight wait behind it. Stale drops are counted late, so the model is exact only
+  // while none are dropped.
+  int model_level;
+  int model_offered;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int total;
+      total = model_level + int'(dbuf_ev_cnt[VH_EV_BUF_UE]) + int'(dbuf_ev_cnt[VH_EV_BUF_CE]) +
+          int'(dbuf_ev_cnt[VH_EV_DAT_STRAY]) + int'(dbuf_ev_cnt[VH_EV_AXI_LATE]);
+      if (total > 0) model_offered++;
+      model_level = ((total > 9) ? 9 : total) - int'(total > 0);
+    end
+  end
   int ce_events;
   int ue_events;
   int sent_cnt;
@@ -391,14 +416,20 @@ module tb_dbuf;
         sf_done_pdirty[dbuf_sf_done_bi] = dbuf_sf_done_pdirty;
       end
       if (dbuf_ev_cnt[VH_EV_DAT_STRAY]) strays++;
-      if (dbuf_ev_valid && dbuf_ev_class == VH_EV_DAT_STRAY) stray_nodes.push_back(dbuf_ev_node);
+      if (dbuf_ev_valid && dbuf_ev_class == VH_EV_DAT_STRAY) begin
+        stray_nodes.push_back(dbuf_ev_node);
+        stray_recs.push_back({dbuf_ev_node, dbuf_ev_info});
+      end
       if (u_dbuf.u_read.op_we) opnd_written[u_dbuf.u_read.iq_opnd_trk] = u_dbuf.u_read.iq_opnd_data;
       if (dbuf_ev_cnt[VH_EV_AXI_LATE]) late_beats++;
       if (dbuf_ev_valid && dbuf_ev_class == VH_EV_AXI_LATE)
         late_recs.push_back({dbuf_ev_addr[47:6], dbuf_ev_info});
       if (dbuf_ev_cnt[VH_EV_BUF_CE]) ce_events++;
       if (dbuf_ev_cnt[VH_EV_BUF_UE]) ue_events++;
-      if (dbuf_ev_valid && dbuf_ev_cnt[dbuf_ev_class] !== 1'b1) fail("logged class not counted");
+      if (dbuf_ev_valid) logged[dbuf_ev_class]++;
+      if (dbuf_ev_valid && !(dbuf_ev_class inside {VH_EV_BUF_UE, VH_EV_BUF_CE, VH_EV_DAT_STRAY,
+                                                    VH_EV_AXI_LATE}))
+        fail("logged class not raised by the line buffers");
       if (cmp_egr_dat_valid && egr_cmp_dat_ready) begin
         dat_q.push_back(cmp_egr_dat_flit);
         dat_cycle_q.push_back(cycle);
@@ -448,12 +479,21 @@ module tb_dbuf;
     end else lld_rtn_valid <= 1'b0;
   end
 
+  // Memory beats come every other cycle, or back to back while mem_fast is set
+  bit mem_fast;
+
   initial begin
     rtn_t r;
     mem_rtn_valid = 1'b0;
+    mem_fast = 1'b0;
     forever begin
-      mem_mb.get(r);
-      @(negedge clk);
+      if (!mem_rtn_valid) begin
+        mem_mb.get(r);
+        @(negedge clk);
+      end else if (!mem_mb.try_get(r)) begin
+        mem_rtn_valid = 1'b0;
+        continue;
+      end
       mem_rtn_valid  = 1'b1;
       mem_rtn_dst    = r.dst;
       mem_rtn_trk    = r.idx[5:0];
@@ -471,7 +511,7 @@ module tb_dbuf;
       while (!((r.dst == VH_DST_BUF) ? dbuf_mem_rtn_ready : cmp_mem_rtn_ready)) @(posedge clk);
       mem_driven[r.idx]++;
       @(negedge clk);
-      mem_rtn_valid = 1'b0;
+      if (!mem_fast) mem_rtn_valid = 1'b0;
     end
   end
 
@@ -895,6 +935,7 @@ module tb_dbuf;
     trk_cmp_rsp_valid    = 1'b0;
     trk_cmp_hdr_valid    = 1'b0;
     trk_cmp_dat_valid    = 1'b0;
+    amo_dbuf_wr_valid    = 1'b0;
     egr_cmp_rsp_ready    = 1'b1;
     egr_cmp_dat_ready    = 1'b1;
   endtask
@@ -1439,6 +1480,7 @@ module tb_dbuf;
     end
     repeat (40) @(posedge clk);
     if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
+    if (logged[VH_EV_DAT_STRAY] != strays) fail("stale run: strays counted but not logged");
     if (done_fq[43].size() != 0 || done_fq[44].size() != 0) fail("stale beats completed a line");
     ctl_clr(40);
     ctl_clr(42);
@@ -1898,6 +1940,127 @@ module tb_dbuf;
     if (stray_nodes != expect_nodes) fail("wrong node: strays logged with other nodes");
   endtask
 
+  // ALU writes beside a steady stream of memory returns: each write waits for at most one
+  // return, and its data reads back as fill
+  task automatic directed_alu_beside_memory();
+    int waited;
+    int worst = 0;
+    logic [255:0] result;
+    logic [3:0] psn;
+
+    for (int t = 36; t < 60; t++) begin
+      ctl_clr(t);
+      mem_issue(t);
+    end
+    ctl_clr(60);
+    ctl_clr(61);
+    mem_fast = 1'b1;
+    for (int t = 36; t < 60; t++) begin
+      for (int b = 0; b < 2; b++) begin
+        rtn_t r = '{VH_DST_BUF, 7'(t), 1'(b), rand_beat(), 4'd0};
+        model[t][b].fill = 1;
+        model[t][b].fill_data = r.data;
+        model[t][b].fill_psn = r.psn;
+        mem_mb.put(r);
+      end
+    end
+    repeat (3) @(posedge clk);
+    for (int w = 0; w < 4; w++) begin
+      int trk = 60 + w / 2;
+      result = rand_beat();
+      psn = 4'(w);
+      if (!u_dbuf.mq_valid) fail("ALU beside memory: no memory return queued");
+      @(negedge clk);
+      amo_dbuf_wr_valid  = 1'b1;
+      amo_dbuf_wr_trk    = 6'(trk);
+      amo_dbuf_wr_beat   = 1'(w);
+      amo_dbuf_wr_data   = result;
+      amo_dbuf_wr_poison = psn;
+      waited = 0;
+      @(posedge clk);
+      while (!dbuf_amo_wr_ready) begin
+        waited++;
+        @(posedge clk);
+      end
+      @(negedge clk);
+      amo_dbuf_wr_valid = 1'b0;
+      model[trk][w%2]   = '{0, '0, '0, 4'd0, 1, result, psn};
+      if (waited > worst) worst = waited;
+    end
+    mem_fast = 1'b0;
+    repeat (40) @(posedge clk);
+    $display("ALU beside memory: longest wait %0d cycles", worst);
+    if (worst > 1) fail("ALU beside memory: an ALU write waited behind several returns");
+    for (int t = 36; t < 62; t++) check_buffer(t);
+  endtask
+
+  // Log records of events that meet in one cycle: inbound strays every cycle with late memory
+  // beats between them, first few enough for the queue and then a burst that overflows it
+  task automatic directed_event_burst();
+    int strays_before = strays;
+    int late_before = late_beats;
+    int stray_logged = logged[VH_EV_DAT_STRAY];
+    int late_logged = logged[VH_EV_AXI_LATE];
+    int offered_before;
+    int logged_before;
+    logic [255:0] data0 = rand_beat();
+    logic [255:0] late_data[$];
+
+    ctl_clr(50);
+    ctl_clr(51);
+    stray_recs.delete();
+    late_recs.delete();
+    repeat (20) @(posedge clk);
+    if (model_level != 0) fail("event burst: model not idle");
+    for (int i = 0; i < 6; i++)
+      in_mb.put(from_node(
+                dat_flit(
+                    VH_DAT_WR_DATA, {1'b0, 2'd0, 6'd50}, 1'(i), '1, 4'd0, data0, 1'b0, 1'b0
+                ),
+                7'(20 + i)
+                ));
+    for (int i = 0; i < 3; i++) begin
+      late_data.push_back(rand_beat());
+      mem_mb.put('{VH_DST_BUF, 7'd51, 1'(i), late_data[i], 4'd0});
+    end
+    repeat (30) @(posedge clk);
+    if (strays != strays_before + 6 || late_beats != late_before + 3)
+      fail("event burst: strays or late beats not counted");
+    if (logged[VH_EV_DAT_STRAY] != stray_logged + 6 || logged[VH_EV_AXI_LATE] != late_logged + 3)
+      fail("event burst: events met in a cycle and were not all logged");
+    for (int i = 0; i < 6; i++)
+      if (stray_recs[i] !== {7'(20 + i), VH_DAT_WR_DATA, 1'(i), 3'd0, 1'b0, 2'd0, 6'd50})
+        fail($sformatf("event burst: stray %0d logged out of order or with other fields", i));
+    for (int i = 0; i < 3; i++)
+      if (late_recs[i] !== {late_data[i][255:214], 6'd51, late_data[i][5:0], late_data[i][7:6],
+                            1'(i), late_data[i][8]})
+        fail($sformatf("event burst: late beat %0d logged with other fields", i));
+
+    // Two events a cycle for a while: the queue fills and the rest are only counted
+    offered_before = model_offered;
+    logged_before = logged[VH_EV_DAT_STRAY] + logged[VH_EV_AXI_LATE];
+    strays_before = strays;
+    late_before = late_beats;
+    for (int i = 0; i < 40; i++)
+      in_mb.put(
+          from_node(
+          dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd0, 6'd50}, 1'(i), '1, 4'd0, data0, 1'b0, 1'b0), 7'(i)
+          ));
+    for (int i = 0; i < 20; i++) mem_mb.put('{VH_DST_BUF, 7'd51, 1'(i), rand_beat(), 4'd0});
+    repeat (80) @(posedge clk);
+    if (strays != strays_before + 40 || late_beats != late_before + 20)
+      fail("event burst: overflow events not counted");
+    if (logged[VH_EV_DAT_STRAY] + logged[VH_EV_AXI_LATE] - logged_before !=
+        model_offered - offered_before)
+      fail($sformatf(
+           "event burst: %0d logged, the queue rule gives %0d",
+           logged[VH_EV_DAT_STRAY] + logged[VH_EV_AXI_LATE] - logged_before,
+           model_offered - offered_before
+           ));
+    if (model_offered - offered_before >= 60) fail("event burst: the queue never filled");
+    $display("event burst: 60 events, %0d logged", model_offered - offered_before);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -1946,6 +2109,14 @@ module tb_dbuf;
     // The second upset read also carries the first, still uncorrected, single-bit error
     if (ce_events != 2 || ue_events != 1) fail("unexpected ECC events");
     if (late_beats != 3) fail($sformatf("%0d late memory beats, expected 3", late_beats));
+    if (logged[VH_EV_DAT_STRAY] != strays || logged[VH_EV_AXI_LATE] != late_beats ||
+        logged[VH_EV_BUF_CE] != ce_events || logged[VH_EV_BUF_UE] != ue_events)
+      fail("events counted but not logged");
+    if (model_offered != logged[VH_EV_DAT_STRAY] + logged[VH_EV_AXI_LATE] +
+        logged[VH_EV_BUF_CE] + logged[VH_EV_BUF_UE])
+      fail("log offers differ from the queue model");
+    directed_alu_beside_memory();
+    directed_event_burst();
     $display(
         "two writes %0d, inbound waits %0d, memory waits %0d, fills dropped %0d, merged reads %0d",
         cov_two_writes, cov_ing_wait, cov_mem_wait, cov_fill_dropped, cov_merge_read);
