@@ -364,9 +364,11 @@ Each line buffer (64 for trackers, 8 for back-invalidation entries) holds two be
 two 1R1W halves, so two writes can land per cycle. Writer data with its byte strobes and
 fill data of a beat live in opposite halves, and a read merges them byte by byte, so a
 partial write never needs a read-modify-write. Inbound DAT and LLC returns are never
-refused. Memory returns (held through RREADY) and ALU writes share one write slot, in which
-a queued memory return goes first, and they wait when both halves are taken. A fill's
-poison survives only in chunks that the writer did not fully cover.
+refused. Memory returns (held through RREADY) and ALU writes share one write slot, and they
+wait when both halves are taken. A queued memory return normally goes first, but an ALU
+write that has been passed over once takes the slot next, because R can keep the memory
+queue busy for as long as reads stream in and would otherwise hold an atomic indefinitely.
+A fill's poison survives only in chunks that the writer did not fully cover.
 
 Each buffer is armed by its owner for WrData (a line or an atomic operand) and for SnpData,
 and an inbound beat is accepted only when its HTID names an armed buffer with the same
@@ -379,9 +381,20 @@ word, and such an arm then keeps the sender of its first beat. Node codes 126 (a
 sender compare runs in parallel with the generation compare on the registered DAT flit, so
 it puts no compare in series on the accept path. Accepted beats can wait in the inbound queue,
 so a beat is checked once more against the buffer's arm when it is written, and dropped and
-logged (``DAT_STRAY``) if the tracker was freed or armed again meanwhile. Such a drop is
-reported in a later cycle without an inbound stray, so a run of them behind a stream of strays
-is counted in full, and the first of the run is logged. When a wait times out, the tracker (or the back-invalidation buffer) closes the buffer. Every beat that the
+logged (``DAT_STRAY``) if the tracker was freed or armed again meanwhile. The counter takes one
+event of a class per cycle, so such a drop is counted in a later cycle without an inbound
+stray. Its log record is queued in the cycle of the drop like any other.
+
+The line buffers can raise five events in one cycle: ``BUF_UE``, an inbound stray, a stale
+drop, ``AXI_LATE`` and ``BUF_CE``. Each is counted in its own cycle (the stale drop aside),
+and its log record joins an event queue in that order. The queue offers one record per
+cycle to the log and holds eight more behind it, so a stray stream with stale drops and
+late memory beats mixed in is logged in full as long as the extra events do not pile up
+past eight. An event that finds the queue full is only counted. For example, strays every
+cycle together with a late memory beat every other cycle fill the queue after 16 cycles,
+and from then on one event in three is only counted.
+
+When a wait times out, the tracker (or the back-invalidation buffer) closes the buffer. Every beat that the
 writer has not sent then reads as data 0 with full byte strobes and every chunk poisoned,
 the arm takes no further beats, and the usual done report follows with poison set once the
 beats queued ahead of the close have been written. Missing SnpData is marked as fill data,
@@ -418,10 +431,22 @@ the completion generator, and a queued beat can leave in that cycle but not late
 whole-line case happens only when beat 1 leaves in the cycle of the timeout or the one
 after, because its read-done report then comes too late to cancel the timeout.
 
+A streamed read served from a failed write's data is granted UD, but its header is written
+UC in P4 and rewritten later. The memory interface tells the tracker and the completion
+generator when it takes the line, at least three cycles before the first beat can enter the
+return queue. The tracker's rewrite then waits for a cycle in which the pipeline writes no
+header, so it can land before, between or after the two beats. We therefore keep a rewrite-due bit per
+tracker from that notice until the rewrite is written, send every beat loaded meanwhile
+with UC turned into UD, and do not take the rewrite as the start of the next line. Both
+beats and any close then carry UD, and a close after the whole line still sends nothing.
+
 The checker relies on a rule of the tracker side. A tracker writes a header for every
 CompData line it sends, and it writes the next one only after the line has left, so the
-first header written after a tracker's last beat starts its next line. With that, the
-checker asserts that no beat of a line is loaded twice (``a_beat_once``). A close that finds
+first header other than a rewrite written after a tracker's last beat starts its next line.
+A header written while a rewrite is due must carry UD (``a_rewrite_ud``). With that, the
+checker asserts that no beat of a line is loaded twice (``a_beat_once``), that a timeout
+close sends none of the beats already streamed (``a_close_no_resend``) and that the two
+beats of a line leave with the same resp (``a_line_one_resp``). A close that finds
 its whole line gone sends nothing and needs no header. A testbench that drives the
 completion generator directly must keep to the same rule, because two lines under one
 header look like one line sent twice.

@@ -1339,7 +1339,11 @@ cycles after the event, and events of one class from several units in one cycle 
 counted. ``irq`` is high one cycle after any bit of RAS_STATUS AND RAS_IRQ_EN is set. Each source unit offers
 at most one event per cycle to the log, and the log takes one per cycle, in the order snoop
 filter, LLC tags, LLC data, memory interface, line buffers, tracker, snoop engine,
-arbiter, ingress. Events not taken are only counted. The log keeps the first eight taken
+arbiter, ingress. Events not taken are only counted. The line buffers can raise up to five
+events in one cycle, so they queue their events and offer one per cycle, oldest first and
+within a cycle in the order ``BUF_UE``, inbound ``DAT_STRAY``, ``DAT_STRAY`` of a queued
+beat dropped at its write, ``AXI_LATE``, ``BUF_CE``. Up to eight events wait behind the one
+on offer, and an event that finds eight waiting is only counted. The log keeps the first eight taken
 events after a clear, and a taken event that finds it full sets overflow. RAS_FIRST
 holds the first taken event after a clear. An event taken in the cycle of a clear is kept
 as the first entry.

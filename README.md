@@ -169,11 +169,10 @@ detail.
   becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
   unpoisoned. A CleanShared whose owner sent only half its promised data writes nothing
   and drops the half that came.
-- In the line buffers, ALU writes wait while a memory return is queued, and of several
-  stale beats dropped while strays arrive every cycle only the first is logged (all are
-  counted). A dropped memory beat that meets another event of the same unit in the same
-  cycle is counted but not logged. While an LLC data write-back waits, every demand read is
-  held, and the latency with errors present has not been measured.
+- The line buffers queue up to eight events for the log behind the one on offer, so a long
+  enough burst of strays, stale beats and late memory beats is counted in full but logged
+  only in part, as the specification allows. While an LLC data write-back waits, every
+  demand read is held, and the latency with errors present has not been measured.
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
   worst such read). The arbiter proof holds the shares and `QOS_AGING` fixed, so the grant
