@@ -189,6 +189,15 @@ class vh_tb_tests;
       "berr_bi_buffer": t_berr_bi_buffer();
       "berr_bi_buffer_lost": t_berr_bi_buffer_lost();
       "sf_tag_copy_error": t_sf_tag_copy_error();
+      "berr_clean_shared_write": t_berr_clean_shared_write();
+      "clean_shared_silent_recall": t_clean_shared_silent_recall();
+      "berr_clean_shared_llc": t_berr_clean_shared_llc();
+      "cmp_timeout_dirty_stream": t_cmp_timeout_dirty_stream();
+      "lat_llc_hit_ecc": t_lat_llc_hit_ecc();
+      "bi_victim_while_excl": t_bi_victim_while_excl();
+      "excl_monitor_clears": t_excl_monitor_clears();
+      "excl_store_unlisted": t_excl_store_unlisted();
+      "wb_cross_upgrade": t_wb_cross_upgrade();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -927,4 +936,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_gap.svh"
   `include "vh_tb_tests_mix.svh"
   `include "vh_tb_tests_late.svh"
+  `include "vh_tb_tests_probe2.svh"
 endclass
