@@ -198,6 +198,8 @@ class vh_tb_tests;
       "excl_monitor_clears": t_excl_monitor_clears();
       "excl_store_unlisted": t_excl_store_unlisted();
       "wb_cross_upgrade": t_wb_cross_upgrade();
+      "io_write_vs_upgrade": t_io_write_vs_upgrade();
+      "clean_shared_recall_evicted": t_clean_shared_recall_evicted();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask

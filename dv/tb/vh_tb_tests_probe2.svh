@@ -133,6 +133,17 @@ endtask
 // to it and the next reader gets core 0's data. Either way no read may return the older
 // memory copy, and core 0 never holds the line unique beside an LLC copy.
 task t_clean_shared_silent_recall();
+  silent_recall(0);
+endtask
+
+// The same, and after the owner's clean writeback more dirty lines of the set push the line
+// out of the LLC. The failed write left memory older than the line, so a later read must
+// still see the owner's data or poison.
+task t_clean_shared_recall_evicted();
+  silent_recall(1);
+endtask
+
+task silent_recall(bit push_out);
   line_t x = env.line_at(714, 44);
   int seed = 1;
   bit silent;
@@ -223,6 +234,21 @@ task t_clean_shared_silent_recall();
   read_poison_or(22, x, d, 0, "ReadShared after the owner's clean writeback");
   settle();
   read_poison_or(33, x, d, 1, "ReadNoSnp after the owner's clean writeback");
+  settle();
+  if (push_out) begin
+    nd[21].silent_drop(x);
+    nd[22].silent_drop(x);
+    for (int k = 0; k < 3 * VH_WAY_N && env.arrays.llt_way(x) >= 0; k++) begin
+      line_t l = env.line_at(714, 60 + k);
+      own_dirty(1 + k % 8, l);
+      writeback(1 + k % 8, l, WB_DIRTY);
+      settle();
+    end
+    expect_that(env.arrays.llt_way(x) < 0, $sformatf("line %h still in the full LLC set", x));
+    read_poison_or(23, x, d, 0, "ReadShared after the line left the LLC");
+    settle();
+    read_poison_or(34, x, d, 1, "ReadNoSnp after the line left the LLC");
+  end
   expect_count(VH_EV_AXI_BERR, 1, "CleanShared write with a B error");
   restore_memory_latency();
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
@@ -697,6 +723,65 @@ task t_wb_cross_upgrade();
     expect_no_llc_beside(1, x, $sformatf("writeback crossing an Upgrade at offset %0d", offset));
     if (is_unique(nd[1].state(x))) nd[1].write_local(x);
     read_expect(3, x, VH_ST_SC, 1, "read after the Upgrade");
+  end
+  env.finish();
+endtask
+
+// I/O write crossing an Upgrade
+// ---------------------------------------------------------------------------
+
+// Cores 1 and 2 share a line, and core 1 sends an Upgrade (or an ExclStore after its
+// ExclLoad) while an I/O agent writes the whole line, from 3 cycles before to 2 after.
+// If the write is accepted first, core 1 is no longer listed and gets CompData holding the
+// written data (an ExclStore fails, its monitor cleared). Otherwise core 1 is granted the line
+// and then loses it to the write. Every read afterwards must see the written data.
+task t_io_write_vs_upgrade();
+  int seed = 1;
+  void'($value$plusargs("seed=%d", seed));
+  start();
+  for (int k = 0; k < 12; k++) begin
+    line_t x = env.line_at(770 + k, 47 + seed);
+    int offset = k % 6 - 3;
+    bit excl = k >= 6;
+    ldata_t d;
+    vh_tb_txn u;
+    vh_tb_txn w;
+    string what;
+    what =
+        $sformatf("%s %0d cycles after a full I/O write", excl ? "ExclStore" : "Upgrade", offset);
+    for (int i = 0; i < 16; i++) d[i*32+:32] = 32'(env.rng.next());
+    if (excl) excl_load(1, x, VH_ST_UC, "ExclLoad of an unshared line");
+    else own_clean(1, x);
+    read_expect(2, x, VH_ST_SC, 1, "sharer");
+    settle();
+
+    if (offset < 0) begin
+      u = nd[1].request(excl ? VH_REQ_EXCL_STORE : VH_REQ_UPGRADE, addr_of(x), VH_SIZE_LINE);
+      env.cycles(-offset);
+    end
+    env.chk.home_begin(x);
+    w = nd[32+k%8].write_nosnp(addr_of(x), VH_SIZE_LINE, d, '1);
+    w.home_write = 1;
+    w.expect_data = d;
+    w.expect_psn = '0;
+    if (offset >= 0) begin
+      env.cycles(offset);
+      u = nd[1].request(excl ? VH_REQ_EXCL_STORE : VH_REQ_UPGRADE, addr_of(x), VH_SIZE_LINE);
+    end
+    env.wait_done(u);
+    env.wait_done(w);
+    settle();
+    $display("io_write_vs_upgrade: %s got %s err %0d resp %s", what,
+             u.got_comp ? "Comp" : "CompData", u.err, st_name(u.resp));
+    expect_that(nd[1].state(x) == VH_ST_I || !u.got_comp || u.err == VH_ERR_EXFAIL, $sformatf(
+                "%s: core 1 still holds the line %s after the write", what, st_name(nd[1].state(x))
+                ));
+    if (excl && u.err == VH_ERR_EXFAIL)
+      expect_that(u.got_comp && nd[1].state(x) == VH_ST_I, $sformatf(
+                  "%s: failed ExclStore leaves core 1 in %s", what, st_name(nd[1].state(x))));
+    expect_that(nd[2].state(x) == VH_ST_I, $sformatf("%s: core 2 kept its copy", what));
+    if (is_unique(nd[1].state(x))) nd[1].write_local(x);
+    read_expect(3, x, 3'd7, -1, {what, ", read after both"});
   end
   env.finish();
 endtask
