@@ -144,7 +144,6 @@ module vh_ref_mon (
     longint starved_arrive;
     int ahead;
     longint step;
-    longint recall_extra;
     bit final_sent;
     bit late;
 
@@ -164,6 +163,13 @@ module vh_ref_mon (
     longint dbid_at;
     longint older_fire;
     longint raised_at;
+
+    // CleanShared: the owner's data written to memory, and the recall of an owner left in U
+    longint home_at;
+    longint home_b_at;
+    bit home_b_closed;
+    int left_owner;
+    bit recalled;
   } req_t;
 
   // Directory view of one line, a superset of what the slice may list
@@ -200,6 +206,7 @@ module vh_ref_mon (
   typedef struct {
     logic [5:0] id;
     line_t line;
+    longint aw_at;
     bit data_done;
     bit [1:0] beats;
     logic [511:0] data;
@@ -291,6 +298,7 @@ module vh_ref_mon (
   longint write_wait;
   longint aw_since[int];
   longint berr_at[line_t];
+  bit restore_poison[line_t];
   uc_grant_t uc_grants[line_t];
   longint last_aw[line_t];
   longint aw_wait[int];
@@ -341,7 +349,7 @@ module vh_ref_mon (
   endfunction
 
   // Completion bound, in cycles: acceptance, then one step per request ahead on the line and
-  // one of its own. The passes term holds four passes, each with a P0 wait behind the other 63
+  // one of its own, with five outside waits in a step. The passes term holds four passes, each with a P0 wait behind the other 63
   // trackers, the eight back-invalidation entries, a scrub pass and the set interlock, P1 to
   // P4, and one replay backoff.
   localparam longint BOUND_ACCEPT = 3 + 7;
@@ -369,7 +377,7 @@ module vh_ref_mon (
 
   function automatic longint step_cycles();
     longint div = at_least_one(tick_div);
-    return 4 * at_least_one(
+    return 5 * at_least_one(
         limit
     ) * div + 2 * (2 * at_least_one(
         bi_limit
@@ -379,7 +387,7 @@ module vh_ref_mon (
   function automatic longint bound_of(int idx);
     longint step;
     step = (reqs[idx].step > step_cycles()) ? reqs[idx].step : step_cycles();
-    return BOUND_ACCEPT + longint'(reqs[idx].ahead + 1) * step + reqs[idx].recall_extra;
+    return BOUND_ACCEPT + longint'(reqs[idx].ahead + 1) * step;
   endfunction
 
   // Cycles without an outbound credit belong to the mesh, not to the slice
@@ -542,7 +550,9 @@ module vh_ref_mon (
   function automatic void time_out(int idx);
     timeout_t rec;
     line_t line;
+    bit recall_over;
     line = reqs[idx].line;
+    recall_over = 0;
     touch(line);
     rec.addr = reqs[idx].addr;
     rec.node = reqs[idx].src;
@@ -559,8 +569,15 @@ module vh_ref_mon (
       if (!snoops[i].answered) lines[line].kept[snoops[i].tgt[4:0]] = 1'b1;
       // A CleanShared snoops only the owner, so its silence leaves dirty data unwritten
       if (snoops[i].answered || reqs[idx].kind == K_CLEAN_SHARED) reqs[idx].data_lost = 1;
+      // A recalled owner that stays silent is kept as a sharer only
+      if (reqs[idx].kind == K_CLEAN_SHARED && snoops[i].opc == VH_SNP_UNIQUE) begin
+        if (lines[line].owner == int'(snoops[i].tgt)) lines[line].owner = -1;
+        if (snoops[i].answered) lines[line].value_known = 0;
+        else recall_over = 1;
+      end
       snoops.delete(i);
     end
+    if (recall_over) recall_ended(idx);
     if (reqs[idx].data_lost) reqs[idx].lost_beats = ~reqs[idx].beats_sent;
 
     if (reqs[idx].mem_reads > 0) begin
@@ -1190,8 +1207,10 @@ module vh_ref_mon (
     if (!lines.exists(line)) lines[line] = new_line();
   endfunction
 
+  // A newer value also takes over from a failed write that a restore would put back
   function automatic void set_value(line_t line, logic [511:0] value, logic [7:0] psn);
     touch(line);
+    if (restore_poison.exists(line)) restore_poison.delete(line);
     history[line].push_back(value);
     if (history[line].size() > 6) void'(history[line].pop_front());
     lines[line].value = value;
@@ -1547,7 +1566,6 @@ module vh_ref_mon (
     req.starved_arrive = starved;
     req.ahead = 0;
     req.step = step_cycles();
-    req.recall_extra = 0;
     req.final_sent = 0;
     req.late = 0;
     req.t_lo = now;
@@ -1565,6 +1583,11 @@ module vh_ref_mon (
     req.dbid_at = 0;
     req.older_fire = -1;
     req.raised_at = 0;
+    req.home_at = 0;
+    req.home_b_at = -1;
+    req.home_b_closed = 0;
+    req.left_owner = -1;
+    req.recalled = 0;
 
     note($sformatf(
          "REQ opc %0h src %0d txnid %0d addr %h credited %0d",
@@ -1918,32 +1941,106 @@ module vh_ref_mon (
     if (queued[i].failed && queued[i].line == line) queued.delete(i);
   endfunction
 
-  // CleanShared completes DERR when the tracker timeout leaves the owner's dirty data
-  // unwritten: the owner, the only core it snoops, never answered, or its data never came.
-  // A B error on the line while it ran may be its own write's, so either err is taken then.
+  // CleanShared
+  // The owner's data that comes home is written to memory, and the request waits for the B.
+  // The first B of the line after the data came is that write's, because the slice holds a
+  // later write of the line until then.
+
+  function automatic bit home_write_open(int idx);
+    return reqs[idx].kind == K_CLEAN_SHARED && reqs[idx].data_home && reqs[idx].home_b_at < 0;
+  endfunction
+
+  function automatic bit home_write_failed(int idx);
+    return reqs[idx].data_home && berr_at.exists(reqs[idx].line)
+        && berr_at[reqs[idx].line] >= reqs[idx].home_at;
+  endfunction
+
+  // With no B in, the wait can only have ended by the timeout, which the slice logs
+  function automatic void home_wait_closed(int idx);
+    timeout_t rec;
+    if (reqs[idx].home_b_closed) return;
+    reqs[idx].home_b_closed = 1;
+    if (now < first_firing(idx))
+      fail($sformatf(
+           "%s gave up its memory write %0d cycles after its last answer, before its timeout could fire",
+           describe(
+               idx
+           ),
+           now - reqs[idx].t_lo
+           ));
+    else pass();
+    rec.addr = reqs[idx].addr;
+    rec.node = reqs[idx].src;
+    rec.htid = reqs[idx].htid;
+    rec.htid_valid = reqs[idx].htid_valid;
+    timeouts.push_back(rec);
+    timeout_times.push_back(now);
+  endfunction
+
+  // The recall is over and brought no data home. Once the write has failed, the restore
+  // finds no owner and puts the line back poisoned. A B still to come decides it then.
+  function automatic void recall_ended(int idx);
+    line_t line;
+    line = reqs[idx].line;
+    if (home_write_failed(idx)) poison_restored(line);
+    else if (home_write_open(idx)) restore_poison[line] = 1;
+  endfunction
+
+  function automatic void poison_restored(line_t line);
+    if (restore_poison.exists(line)) restore_poison.delete(line);
+    touch(line);
+    if (lines[line].value_known && lines[line].owner < 0) set_value(line, lines[line].value, '1);
+  endfunction
+
+  // CleanShared completes DERR when its write failed or the timeout closed the wait for the
+  // B, and when the timeout leaves the owner's dirty data unwritten: the owner, the only core
+  // it snoops, never answered, or its data never came. A B error on the line while it ran
+  // may be a victim write's, so either err is taken then. An owner it left in U and still
+  // lists must have been recalled first.
   function automatic void check_clean_shared(int idx, logic [3:0] opc, logic [1:0] err);
     bit lost;
     bit failed;
+    bit closed;
+    bit late_ok;
+    line_t line;
+    line = reqs[idx].line;
     lost = reqs[idx].data_lost;
     if (reqs[idx].htid_valid)
       foreach (snoops[i])
-      if (snoops[i].line == reqs[idx].line && snoops[i].htid == reqs[idx].htid
+      if (snoops[i].line == line && snoops[i].htid == reqs[idx].htid
           && (!snoops[i].answered || snoops[i].data_due))
         lost = 1;
     if (lost && waits(idx)) time_out(idx);
-    failed = berr_at.exists(reqs[idx].line) && berr_at[reqs[idx].line] >= reqs[idx].t_arrive;
+    failed = berr_at.exists(line) && berr_at[line] >= reqs[idx].t_arrive;
+    closed = home_write_open(idx);
+    if (closed) home_wait_closed(idx);
+    late_ok = reqs[idx].home_b_at >= 0 && reqs[idx].home_b_at >= first_firing(idx);
     if (opc != VH_RSP_COMP) fail("CleanShared answered other than by Comp");
-    else if (lost)
+    else if (lost || closed || reqs[idx].recalled)
       expect_eq(err == VH_ERR_DERR, $sformatf(
-                "%s closed with the owner's data unwritten completes with err %0d, not DERR",
+                "%s completes with err %0d, not DERR, after %s",
                 describe(
                     idx
                 ),
-                err
+                err,
+                lost ? "the timeout left the owner's data unwritten" :
+                closed ? "the timeout closed the wait for its memory write" :
+                "recalling the owner"
                 ));
     else
-      expect_eq(err == VH_ERR_OK || (failed && err == VH_ERR_DERR), $sformatf(
+      expect_eq(err == VH_ERR_OK || ((failed || late_ok) && err == VH_ERR_DERR), $sformatf(
                 "%s completes with err %0d", describe(idx), err));
+    if ((closed || home_write_failed(
+            idx
+        )) && reqs[idx].left_owner >= 0 && lines[line].owner == reqs[idx].left_owner)
+      expect_eq(reqs[idx].recalled, $sformatf(
+                "%s completes without recalling core %0d, left in U beside a write %s",
+                describe(
+                    idx
+                ),
+                reqs[idx].left_owner,
+                closed ? "whose wait timed out" : "that failed"
+                ));
   endfunction
 
   // Data leaving on DAT
@@ -2181,10 +2278,12 @@ module vh_ref_mon (
     endcase
   endfunction
 
-  // A CleanShared whose memory write failed takes its line back from the owner it left clean
+  // A CleanShared takes its line back from the owner it left clean when the write of the
+  // owner's data failed, or when the timeout closed the wait for its B
   function automatic bit recall_calls(int idx, logic [3:0] opc);
-    return reqs[idx].kind == K_CLEAN_SHARED && opc == VH_SNP_UNIQUE &&
-        berr_at.exists(reqs[idx].line) && berr_at[reqs[idx].line] >= reqs[idx].t_arrive;
+    if (reqs[idx].kind != K_CLEAN_SHARED || opc != VH_SNP_UNIQUE) return 0;
+    return home_write_open(idx) || (berr_at.exists(reqs[idx].line)
+        && berr_at[reqs[idx].line] >= reqs[idx].t_arrive);
   endfunction
 
   // A non-forwarding snoop names its transaction only by HTID. One not seen before belongs
@@ -2305,10 +2404,11 @@ module vh_ref_mon (
           fail($sformatf(
                "snoop opcode %0d on line %h that no outstanding request calls for", snp.opc, line));
         end else begin
-          // The recall is one more wait on an outside agent than the bound counts
-          if (recall_calls(idx, snp.opc))
-            foreach (reqs[i])
-            if (!reqs[i].closed && reqs[i].line == line) reqs[i].recall_extra += timeout_cycles();
+          if (recall_calls(idx, snp.opc)) begin
+            if (reqs[idx].recalled) fail($sformatf("second recall by %s", describe(idx)));
+            reqs[idx].recalled = 1;
+            if (home_write_open(idx)) home_wait_closed(idx);
+          end
           start_on_line(idx, snp.htid);
           reqs[idx].htid = snp.htid;
           reqs[idx].htid_valid = 1;
@@ -2332,6 +2432,8 @@ module vh_ref_mon (
     int idx;
     int sidx;
     int late;
+    int clean_shared;
+    bit recall;
     line_t line;
     opc  = flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
     src  = flit[VH_RSP_SRC_LSB+:VH_NODE_W];
@@ -2389,6 +2491,14 @@ module vh_ref_mon (
       return;
     end
 
+    // The SnpUnique of a CleanShared is its recall
+    clean_shared = htid[VH_HTID_BI_BIT] ? -1 : find_line_htid(line, htid);
+    if (clean_shared >= 0 && reqs[clean_shared].kind != K_CLEAN_SHARED) clean_shared = -1;
+    recall = clean_shared >= 0 && snoops[sidx].opc == VH_SNP_UNIQUE;
+    if (clean_shared >= 0 && snoops[sidx].opc == VH_SNP_CLEAN_SHARED && resp == VH_ST_UC
+        && lines[line].owner == int'(src))
+      reqs[clean_shared].left_owner = int'(src);
+
     // A clean owner that gave up or shared the line never wrote it
     if (lines[line].owner == int'(src) && !flit[VH_RSP_DHOME_BIT] && !flit[VH_RSP_PDIRTY_BIT]
         && (resp == VH_ST_SC || (resp == VH_ST_I && !flit[VH_RSP_FWD_BIT]))
@@ -2410,6 +2520,10 @@ module vh_ref_mon (
               int'(src)
           ) ? wbpend_count[int'(src)] + 1 : 1;
       end
+      if (lines[line].owner == int'(src)) lines[line].owner = -1;
+    end else if (recall) begin
+      // A recalled owner that keeps the line stays listed as a sharer only
+      if (src < VH_CORE_N) lines[line].listed[src[4:0]] = 1'b1;
       if (lines[line].owner == int'(src)) lines[line].owner = -1;
     end else if (resp == VH_ST_SD || resp == VH_ST_UC || resp == VH_ST_UD) begin
       lines[line].owner = int'(src);
@@ -2434,6 +2548,7 @@ module vh_ref_mon (
 
     snoops[sidx].data_due = flit[VH_RSP_DHOME_BIT];
     if (!snoops[sidx].data_due || snoops[sidx].data_beats == 2) snoops.delete(sidx);
+    if (recall && !flit[VH_RSP_DHOME_BIT]) recall_ended(clean_shared);
 
     // The last SnpResp of a tracker's snoops completes its snoop job
     if (!htid[VH_HTID_BI_BIT]) begin
@@ -2514,6 +2629,7 @@ module vh_ref_mon (
         set_value(line, snoops[sidx].data, snoops[sidx].psn);
         idx = find_line_htid(line, htid);
         if (idx >= 0 && !htid[VH_HTID_BI_BIT]) begin
+          if (!reqs[idx].data_home) reqs[idx].home_at = now;
           reqs[idx].data_home = 1;
           answered(idx);
         end
@@ -2616,6 +2732,7 @@ module vh_ref_mon (
     last_aw[axi_awaddr[47:6]] = now;
     wr.id = axi_awid;
     wr.line = axi_awaddr[47:6];
+    wr.aw_at = now;
     wr.data_done = 0;
     wr.beats = 0;
     wr.data = '0;
@@ -2693,6 +2810,13 @@ module vh_ref_mon (
     if (!found && writes[i].id == axi_bid) begin
       found = 1;
       if (axi_bresp[1]) berr_at[writes[i].line] = now;
+      foreach (reqs[j])
+      if (!reqs[j].closed && reqs[j].line == writes[i].line && home_write_open(j))
+        reqs[j].home_b_at = now;
+      if (restore_poison.exists(writes[i].line)) begin
+        if (axi_bresp[1]) poison_restored(writes[i].line);
+        else restore_poison.delete(writes[i].line);
+      end
       queue_answered(axi_bid, axi_bresp[1]);
       line_answered(writes[i].line);
       writes.delete(i);
@@ -2788,6 +2912,7 @@ module vh_ref_mon (
     read_owner.delete();
     aw_since.delete();
     berr_at.delete();
+    restore_poison.delete();
     uc_grants.delete();
     last_aw.delete();
     timeouts.delete();
