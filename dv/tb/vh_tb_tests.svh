@@ -190,6 +190,8 @@ class vh_tb_tests;
       "berr_bi_buffer_lost": t_berr_bi_buffer_lost();
       "sf_tag_copy_error": t_sf_tag_copy_error();
       "grant_reclaim_egress_held": t_grant_reclaim_egress_held();
+      "clean_shared_late_berr": t_clean_shared_late_berr();
+      "clean_shared_recall_uc": t_clean_shared_recall_uc();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -929,4 +931,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_mix.svh"
   `include "vh_tb_tests_late.svh"
   `include "vh_tb_tests_reclaim.svh"
+  `include "vh_tb_tests_recall.svh"
 endclass
