@@ -46,8 +46,9 @@ longest AXI write answer so far, and the request's place in its line's chain fro
 requests to the line that are still open when the REQ flit arrives (less any of them that
 are retried later). Time runs from the REQ flit to the request's last message, without the
 cycles in which an outbound credit count is zero. A request that is still open past its
-bound fails the test at once, with its source, txnid, opcode and address. At the end of a
-run the monitor prints ``BOUND`` lines with the longest completion, the least margin to a
+bound fails the test at once, with its source, txnid, opcode and address. Each step counts
+five outside waits, as the specification does, so the recall of a CleanShared needs no
+allowance of its own. At the end of a run the monitor prints ``BOUND`` lines with the longest completion, the least margin to a
 bound, the longest memory write answer and the shortest atomic chain step it saw.
 
 The monitor also models the tracker timeout from the ports. For each request it follows
@@ -77,7 +78,8 @@ A read of ``ERR_CNT[TRK_TIMEOUT]`` must show at least the timeouts the monitor i
 and a ``TRK_TIMEOUT`` log record must carry the address and requester of a request that
 timed out or lived long enough to, and its tracker number when the monitor knows it. Waits
 that the ports do not show (a write response, a read held behind a write) are not
-modeled, which is why the count is checked only from below.
+modeled, apart from the write of a CleanShared described below, which is why the count is
+checked only from below.
 
 An AXI read of a line belongs to the oldest open request of the line that can still read
 memory. A request reads memory at most once, a read only before its data has left, and a
@@ -85,11 +87,28 @@ partial write only while no dirty data has come home for it. A read given to a r
 then gets RetryAck, or that hands the line on before its own timeout can have fired, moves
 to the next request of the line that can read.
 
-A CleanShared that the timeout closes before its owner has answered, or before the data
-the owner promised home has come, must complete with Comp DERR. When its line got a B error
-while it ran, the monitor takes OK or DERR, because it cannot tell whose write failed, and
-it takes a SnpUnique of the CleanShared as the recall of its owner. A recall raises the
-bound of every open request on the line by one timeout.
+A CleanShared whose owner sends its data home waits for the B of the memory write of that
+data. The monitor takes the first B of the line after the data came as that write's,
+because the slice holds any later write of the line until then. If a SnpUnique of the
+CleanShared or its Comp leaves before that B, the timeout must have closed the wait, so the
+monitor counts a timeout there and fails it when it comes before the earliest firing. A
+SnpUnique of a CleanShared is taken as the recall of its owner only after such a timeout or
+a B error on the line. When the SF still lists an owner that the CleanShared left in UC
+beside a failed or closed write, the owner must have been recalled before the Comp.
+
+The Comp must carry DERR after a recall, after the timeout of the write wait, and when the
+timeout leaves the owner's data unwritten (the owner never answered, or its data never
+came). Otherwise it must be OK, except that DERR is also taken when the line got a B error
+while the CleanShared ran, because that error may be a victim write's, or when the B came
+late enough for the timeout to have fired first.
+
+A recalled owner that answers I leaves the SF, unless it sets wbpend. One that answers in
+any other state, or never answers, stays listed as a sharer only, and the monitor no longer
+takes it as the owner. When the recall brings no data home, the restore pass puts the
+failed line back poisoned. Once the write has failed, whether its B error came before the
+recall or after the Comp, the monitor therefore marks every chunk of the line poisoned, and
+every later read must carry poison in each chunk. A newer value of the line seen before a
+late B error (a writeback or an I/O write, for example) takes over and cancels the marking.
 
 A grant that makes a core the owner of a line while a write of that line is in the write
 queue must be UD, unless the slice read its data from memory. The monitor counts a write
@@ -225,6 +244,17 @@ CompData, so the memory-value checker can still judge every read. The generator 
 MakeInvalid, and no random test mixes B errors or timeouts that fire, because the checker
 cannot follow the data those leave behind.
 
+The ``random_sets*`` rows of ``dv/tests/list.txt`` pass ``+draw_reclaim``, and those tests
+then write a random ``GRANT_RECLAIM`` once initialization is over. Every ``mix_*`` test
+draws one at its start, and ``mix_qos_regs`` draws again each time it writes its QoS
+registers. Half the draws lie from 0 to 0x3ff, where a credited resend held up by
+backpressure can come after its grant was reclaimed, and the slice stores 0x100 for a value
+below 0x100. The other half lie from 0x400 to 0x1000. Each reclaimed grant is matched by
+exactly one credited resend that finds no live grant, so at drain such a run expects
+``ERR_CNT[GRANT_RECLAIM]`` to equal ``ERR_CNT[LATE_GRANT]``. ``mix_qos_regs`` expects
+neither event when every value it stored was 0x400 or more. The sweep list does not pass
+``+draw_reclaim``, so the sweep keeps the reset value of 0x1000.
+
 ``make sweep`` runs 50 seeds of every random test (the four above, ``bank_mix``,
 ``malformed_mix`` and ``malformed_mix_qos0``) and 20 seeds of each ``mix_*`` test from
 ``dv/tests/sweep.txt``, outside CI, in a build of its own without coverage. Every run there is named ``test@seed``. A seed that
@@ -240,7 +270,7 @@ On this tree the sweep was stopped after 212 of its 350 runs, seeds 1 to 30 of e
 and seed 31 of ``random_sets4`` and ``random_sets16``, with ``make sweep JOBS=2`` on a
 machine at a load average of about 30. All 212 passed. The build took about 28 minutes and
 the runs about 55. The longest completion took 2,007 cycles (``random_sets4``, seed 29)
-against a bound of 123,790. The other seeds up to 50 and the ``mix_*`` rows have not been
+against a bound of 123,790, which then counted four outside waits. The other seeds up to 50 and the ``mix_*`` rows have not been
 swept. Each ``mix_*`` test has run on seed 1 only, and ``mix_excl_bi`` and
 ``mix_short_timeouts`` fail there on the reference monitor (see
 ``dv/tests/known_issues.txt``).
@@ -329,6 +359,11 @@ Error, robustness and target tests
      - A requester holds its PCrdGrant without resending. The grant is reclaimed and logged
        after ``GRANT_RECLAIM`` cycles, its tracker frees, and the credited resend that
        follows is accepted as a new request and logged ``LATE_GRANT``
+   * - ``grant_reclaim_egress_held``
+     - With one RSP link credit, held back by the mesh for 3,000 cycles after a RetryAck,
+       and ``GRANT_RECLAIM`` at 0x100, the PCrdGrant waits in RSP egress far longer than
+       the reclaim time. Its time starts only when it leaves, so the credited resend is
+       accepted and nothing is counted ``GRANT_RECLAIM`` or ``LATE_GRANT``
    * - ``missing_snoop_data_bi``
      - A back-invalidation whose snoopee sends only the first of its two SnpData beats. At
        ``BI_TIMEOUT`` the line goes into the LLC with the four chunks of the missing beat
@@ -525,6 +560,18 @@ Error, robustness and target tests
        back-invalidated before the B error. The core answers from 40 cycles before to 41
        after the B response, or never. Reads see its data or poison, and the LLC never
        holds the line dirty beside a dirty core copy
+   * - ``clean_shared_late_berr``
+     - A CleanShared takes a dirty owner's data home and leaves the owner in UC, and the B
+       error of the memory write comes long after the tracker timeout. The slice must
+       recall the owner and complete with DERR before the B, and log one ``TRK_TIMEOUT``.
+       The owner answers the recall with its clean copy (odd seed) or writes the line first
+       and sends it home dirty (even seed). Reads after the B error see poison or the
+       owner's last data, never the copy memory held before
+   * - ``clean_shared_recall_uc``
+     - The write of the owner's data fails before the timeout, and the owner answers the
+       recall keeping the line UC (odd seed) or never answers it (even seed). It stays a
+       sharer, the restore puts the line back poisoned, and after the owner drops its clean
+       copy silently, reads see poison or the owner's data
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
