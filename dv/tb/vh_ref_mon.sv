@@ -349,9 +349,9 @@ module vh_ref_mon (
   endfunction
 
   // Completion bound, in cycles: acceptance, then one step per request ahead on the line and
-  // one of its own, with five outside waits in a step. The passes term holds four passes, each with a P0 wait behind the other 63
-  // trackers, the eight back-invalidation entries, a scrub pass and the set interlock, P1 to
-  // P4, and one replay backoff.
+  // one of its own, with five outside waits in a step. The passes term holds four passes,
+  // each with a P0 wait behind the other 63 trackers, the eight back-invalidation entries, a
+  // scrub pass and the set interlock, P1 to P4, and one replay backoff.
   localparam longint BOUND_ACCEPT = 3 + 7;
   localparam longint BOUND_PASSES = 4 * ((63 + 8 + 1 + 4) + 4 + 31);
   localparam longint BOUND_READ = 63 * 2 + 2 + 4;
