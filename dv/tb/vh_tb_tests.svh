@@ -201,6 +201,8 @@ class vh_tb_tests;
       "wb_cross_upgrade": t_wb_cross_upgrade();
       "io_write_vs_upgrade": t_io_write_vs_upgrade();
       "clean_shared_recall_evicted": t_clean_shared_recall_evicted();
+      "clean_shared_late_berr": t_clean_shared_late_berr();
+      "clean_shared_recall_uc": t_clean_shared_recall_uc();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -941,4 +943,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_late.svh"
   `include "vh_tb_tests_reclaim.svh"
   `include "vh_tb_tests_probe2.svh"
+  `include "vh_tb_tests_recall.svh"
 endclass
