@@ -1,5 +1,6 @@
 rtl/chk/vh_amo_chk.sv
 rtl/chk/vh_arb_chk.sv
+rtl/chk/vh_arb_hold_chk.sv
 rtl/chk/vh_arb_owed_chk.sv
 rtl/chk/vh_cmp_chk.sv
 rtl/chk/vh_dbuf_chk.sv

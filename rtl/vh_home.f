@@ -2,6 +2,7 @@
 rtl/amo/vh_amo.v
 rtl/arb/vh_arb.v
 rtl/arb/vh_arb_owed.v
+rtl/arb/vh_arb_hold.v
 rtl/cmp/vh_cmp.v
 rtl/common/vh_ffs.v
 rtl/common/vh_fifo.v

@@ -114,6 +114,12 @@ module vh_home #(
   // Ingress
   wire                               ing_req_valid;
   wire [               VH_REQ_W-1:0] ing_req_flit;
+  wire                               ing_arb_hold_add_valid;
+  wire [                VH_RQ_W-1:0] ing_arb_hold_add_requester;
+  wire [               VH_QOS_W-1:0] ing_arb_hold_add_qos;
+  wire                               ing_arb_hold_drop_valid;
+  wire [                VH_RQ_W-1:0] ing_arb_hold_drop_requester;
+  wire [               VH_QOS_W-1:0] ing_arb_hold_drop_qos;
   wire                               ing_err_valid;
   wire [                        4:0] ing_err_opc;
   wire [              VH_NODE_W-1:0] ing_err_src;
@@ -597,6 +603,12 @@ module vh_home #(
       .cmp_ing_err_ready(cmp_ing_err_ready),
       .ing_req_valid(ing_req_valid),
       .ing_req_flit(ing_req_flit),
+      .ing_arb_hold_add_valid(ing_arb_hold_add_valid),
+      .ing_arb_hold_add_requester(ing_arb_hold_add_requester),
+      .ing_arb_hold_add_qos(ing_arb_hold_add_qos),
+      .ing_arb_hold_drop_valid(ing_arb_hold_drop_valid),
+      .ing_arb_hold_drop_requester(ing_arb_hold_drop_requester),
+      .ing_arb_hold_drop_qos(ing_arb_hold_drop_qos),
       .ing_err_valid(ing_err_valid),
       .ing_err_opc(ing_err_opc),
       .ing_err_src(ing_err_src),
@@ -643,6 +655,12 @@ module vh_home #(
       .ing_req_valid(ing_req_valid),
       .ing_req_flit(ing_req_flit),
       .arb_ing_req_ready(arb_ing_req_ready),
+      .ing_arb_hold_add_valid(ing_arb_hold_add_valid),
+      .ing_arb_hold_add_requester(ing_arb_hold_add_requester),
+      .ing_arb_hold_add_qos(ing_arb_hold_add_qos),
+      .ing_arb_hold_drop_valid(ing_arb_hold_drop_valid),
+      .ing_arb_hold_drop_requester(ing_arb_hold_drop_requester),
+      .ing_arb_hold_drop_qos(ing_arb_hold_drop_qos),
       .trk_arb_free_valid(trk_arb_free_valid),
       .trk_arb_free_idx(trk_arb_free_idx),
       .cfg_pf_thresh(cfg_pf_thresh),

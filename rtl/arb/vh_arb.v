@@ -16,6 +16,12 @@ module vh_arb #(
     input wire ing_req_valid,
     input wire [`VH_REQ_W-1:0] ing_req_flit,
     output wire arb_ing_req_ready,
+    input wire ing_arb_hold_add_valid,
+    input wire [`VH_RQ_W-1:0] ing_arb_hold_add_requester,
+    input wire [`VH_QOS_W-1:0] ing_arb_hold_add_qos,
+    input wire ing_arb_hold_drop_valid,
+    input wire [`VH_RQ_W-1:0] ing_arb_hold_drop_requester,
+    input wire [`VH_QOS_W-1:0] ing_arb_hold_drop_qos,
     input wire trk_arb_free_valid,
     input wire [`VH_TRK_W-1:0] trk_arb_free_idx,
     input wire [`VH_PF_THRESH_W-1:0] cfg_pf_thresh,
@@ -55,8 +61,10 @@ module vh_arb #(
   localparam SHARE_W = VH_QOS_SHARE_W;
   localparam [COUNT_W-1:0] TRK_TOTAL = VH_TRK_N[COUNT_W-1:0];
 
-  // A grant slot lives from PCrdGrant to the credited resend or the reclaim
-  localparam TIMER_W = VH_GRANT_RECLAIM_W;
+  // A grant slot lives from PCrdGrant to the credited resend or the reclaim. The deadline
+  // runs two cycles past the setting, so the timer has one bit more than the register.
+  localparam TIMER_W = VH_GRANT_RECLAIM_W + 1;
+  localparam HOLD_SPAN = 1 << (VH_RQ_W + VH_QOS_W);
 
   localparam AGE_W = VH_QOS_AGING_W;
 
@@ -175,6 +183,7 @@ module vh_arb #(
   reg [VH_TRK_W-1:0] slot_trk[0:SLOT_N-1];
   reg [TIMER_W-1:0] slot_due[0:SLOT_N-1];
   reg [SLOT_N-1:0] slot_lapsed;
+  reg [SLOT_N-1:0] slot_hold;
   reg [TIMER_W-1:0] reclaim_now;
 
   wire [SLOT_N-1:0] slot_new_onehot;
@@ -297,12 +306,43 @@ module vh_arb #(
       .owed_take_requester(grant_requester)
   );
 
-  // Reclaim of expired grants; one per cycle, and not in a cycle that logs a late grant
+  // Credited requests on their way from the REQ port
+  wire [HOLD_SPAN-1:0] hold_busy;
+
+  vh_arb_hold u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_add_valid(ing_arb_hold_add_valid),
+      .hold_add_requester(ing_arb_hold_add_requester),
+      .hold_add_qos(ing_arb_hold_add_qos),
+      .hold_drop_valid(ing_arb_hold_drop_valid),
+      .hold_drop_requester(ing_arb_hold_drop_requester),
+      .hold_drop_qos(ing_arb_hold_drop_qos),
+      .hold_take_valid(request_take && request_credited),
+      .hold_take_requester(request_requester),
+      .hold_take_qos(request_qos),
+      .hold_busy(hold_busy)
+  );
+
+  always @(posedge clk or negedge rst_n) begin : b_slot_hold
+    integer i;
+    if (!rst_n) begin
+      slot_hold <= {SLOT_N{1'b0}};
+    end else begin
+      for (i = 0; i < SLOT_N; i = i + 1)
+      slot_hold[i] <= hold_busy[{slot_requester[i], slot_qos[i]}];
+    end
+  end
+
+  // Reclaim of expired grants; one per cycle, and not in a cycle that logs a late grant. A
+  // credited request of the slot's requester and class counts from three cycles after it
+  // arrived at the port, and the deadline check is registered, so a request that arrives by
+  // the deadline keeps every grant of its key until the request is decided.
   reg [SLOT_N-1:0] slot_expired;
   always @* begin : b_expired
     integer i;
     for (i = 0; i < SLOT_N; i = i + 1)
-    slot_expired[i] = slot_live[i] && slot_sent[i] && (slot_lapsed[i] || (slot_due[i] == reclaim_now));
+    slot_expired[i] = slot_live[i] && slot_sent[i] && slot_lapsed[i] && !slot_hold[i];
   end
 
   wire [SLOT_N-1:0] use_mask = take_use ? use_onehot : {SLOT_N{1'b0}};
@@ -483,9 +523,10 @@ module vh_arb #(
     end
   end
 
-  // Reclaim deadlines against one free-running count. A deadline is at most 65,536 cycles
+  // Reclaim deadlines against one free-running count. A deadline is at most 65,537 cycles
   // ahead, so the count cannot wrap past it, and the lapsed flag holds a reclaim that waits.
-  wire [TIMER_W-1:0] reclaim_due = reclaim_now + cfg_grant_reclaim + 1'b1;
+  localparam [TIMER_W-1:0] RECLAIM_EXTRA = 2;
+  wire [TIMER_W-1:0] reclaim_due = reclaim_now + {1'b0, cfg_grant_reclaim} + RECLAIM_EXTRA;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) reclaim_now <= {TIMER_W{1'b0}};

@@ -33,6 +33,12 @@ module vh_ing (
     input wire cmp_ing_err_ready,
     output reg ing_req_valid,
     output reg [`VH_REQ_W-1:0] ing_req_flit,
+    output reg ing_arb_hold_add_valid,
+    output reg [`VH_RQ_W-1:0] ing_arb_hold_add_requester,
+    output reg [`VH_QOS_W-1:0] ing_arb_hold_add_qos,
+    output reg ing_arb_hold_drop_valid,
+    output reg [`VH_RQ_W-1:0] ing_arb_hold_drop_requester,
+    output reg [`VH_QOS_W-1:0] ing_arb_hold_drop_qos,
     output reg ing_err_valid,
     output reg [`VH_REQ_OPC_W-1:0] ing_err_opc,
     output reg [`VH_NODE_W-1:0] ing_err_src,
@@ -217,6 +223,33 @@ module vh_ing (
       ing_err_opc   <= decode_opc;
       ing_err_src   <= decode_src;
       ing_err_txnid <= decode_txnid;
+    end
+  end
+
+  // Credited requests taken at the port and credited ones dropped as malformed, for the
+  // arbiter's grant hold. A source past the requesters is dropped without a count.
+  wire [VH_NODE_W-1:0] arrive_src = req_in_flit[VH_REQ_SRC_LSB+:VH_NODE_W];
+  wire arrive_credited = req_accept && req_in_flit[VH_REQ_CRD_BIT] && (arrive_src < REQUESTER_LIMIT);
+  wire drop_credited = err_load && req_buf_flit[VH_REQ_CRD_BIT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_arb_hold_add_valid  <= 1'b0;
+      ing_arb_hold_drop_valid <= 1'b0;
+    end else begin
+      ing_arb_hold_add_valid  <= arrive_credited;
+      ing_arb_hold_drop_valid <= drop_credited;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arrive_credited) begin
+      ing_arb_hold_add_requester <= arrive_src[VH_RQ_W-1:0];
+      ing_arb_hold_add_qos <= req_in_flit[VH_REQ_QOS_LSB+:VH_QOS_W];
+    end
+    if (drop_credited) begin
+      ing_arb_hold_drop_requester <= decode_src[VH_RQ_W-1:0];
+      ing_arb_hold_drop_qos <= req_buf_flit[VH_REQ_QOS_LSB+:VH_QOS_W];
     end
   end
 
