@@ -43,12 +43,29 @@ module tb_arb;
   wire arb_perf_retry;
   wire arb_perf_decline;
 
+  // The ingress counts a credited request once, when it is first presented here
+  logic req_waiting;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) req_waiting <= 1'b0;
+    else req_waiting <= ing_req_valid && !arb_ing_req_ready;
+  end
+
+  wire hold_add_valid = ing_req_valid && !req_waiting && ing_req_flit[VH_REQ_CRD_BIT];
+  wire [VH_RQ_W-1:0] hold_add_requester = ing_req_flit[VH_REQ_SRC_LSB+:VH_RQ_W];
+  wire [VH_QOS_W-1:0] hold_add_qos = ing_req_flit[VH_REQ_QOS_LSB+:VH_QOS_W];
+
   vh_arb dut (
       .clk(clk),
       .rst_n(rst_n),
       .ing_req_valid(ing_req_valid),
       .ing_req_flit(ing_req_flit),
       .arb_ing_req_ready(arb_ing_req_ready),
+      .ing_arb_hold_add_valid(hold_add_valid),
+      .ing_arb_hold_add_requester(hold_add_requester),
+      .ing_arb_hold_add_qos(hold_add_qos),
+      .ing_arb_hold_drop_valid(1'b0),
+      .ing_arb_hold_drop_requester({VH_RQ_W{1'b0}}),
+      .ing_arb_hold_drop_qos({VH_QOS_W{1'b0}}),
       .trk_arb_free_valid(trk_arb_free_valid),
       .trk_arb_free_idx(trk_arb_free_idx),
       .cfg_pf_thresh(cfg_pf_thresh),
