@@ -612,6 +612,17 @@ the ready path. Taking the lowest matching slot instead would leave the highest 
 for as long as the requester keeps a few grants, until it was reclaimed although every
 resend arrived in time.
 
+A credited resend can wait in the REQ buffer for hundreds of cycles behind requests whose
+RetryAck waits for the response register, so the reclaim deadline cannot be checked when the
+resend reaches the arbiter. Ingress reports every credited flit it takes at the port and
+every credited flit it drops as malformed, and the arbiter keeps a 4-bit count per requester
+and class of credited requests between the port and its decision. A slot whose requester and
+class has a nonzero count is not reclaimed. The count reaches the slots through two
+registers, so the deadline check is registered as well and runs two cycles past the setting,
+and a resend that arrives at the port by its deadline always holds the grant. The count
+lives per requester and class rather than per request, so no search over the buffer is
+needed, and a resend that finds a grant uses it at once, so a hold ends with the decision.
+
 Each class keeps its retries in a 128-entry queue in retry order, and once the queue is
 full, in a 9-bit overflow count per requester, which is granted round robin by node after
 the queue drains. A requester has at most 256 requests outstanding, so the count never

@@ -676,9 +676,18 @@ one that is reclaimed would lose it again on every retry. For example, a core th
 five grants of class 3 and resends one request 20 cycles after each PCrdGrant never has a
 grant reclaimed, because the n-th credited request uses the n-th grant. At most one grant is
 reclaimed per cycle, and none in a cycle that logs a late grant.
-A credited request that arrives in the cycle in which its grant would be reclaimed takes the
-grant, and the grant is not reclaimed. A credited request that finds no live grant is
-handled as a new request and logged (``LATE_GRANT``).
+
+A credited request arrives in the cycle in which its flit is taken at the REQ port with a
+link credit. A PCrdGrant leaves the slice in the cycle in which it is valid on the RSP
+port. A grant whose PCrdGrant left in cycle L is reclaimed no earlier than cycle
+L + ``GRANT_RECLAIM`` + 3. From the third cycle after a credited request arrives until the
+slice accepts, retries or declines it, or drops it as malformed, no grant of its requester
+and class is reclaimed. A credited request that arrives by cycle L + ``GRANT_RECLAIM``
+therefore finds the grant, however long it then waits in the REQ buffer, and one that
+arrives later may or may not. For example, with ``GRANT_RECLAIM`` at 0x100, a resend that
+arrives 200 cycles after its PCrdGrant and waits 300 cycles in the REQ buffer is still
+accepted into the held tracker. A credited request that finds no live grant is handled as
+a new request and logged (``LATE_GRANT``).
 
 A PrefetchRead without a live grant is answered Declined, which is final, when fewer than
 ``PF_THRESH`` trackers are free (trackers held for grants do not count as free). No
