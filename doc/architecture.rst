@@ -617,9 +617,10 @@ RetryAck waits for the response register, so the reclaim deadline cannot be chec
 resend reaches the arbiter. Ingress reports every credited flit it takes at the port and
 every credited flit it drops as malformed, and the arbiter keeps a 4-bit count per requester
 and class of credited requests between the port and its decision. A slot whose requester and
-class has a nonzero count is not reclaimed. The count reaches the slots through two
-registers, so the deadline check is registered as well and runs two cycles past the setting,
-and a resend that arrives at the port by its deadline always holds the grant. The count
+class has a nonzero count is not reclaimed. A flit taken at the port reaches the hold flags
+of the slots three cycles later, so the deadline check is registered as well and runs two
+cycles past the setting, and a resend that arrives at the port by its deadline always holds
+the grant. The count
 lives per requester and class rather than per request, so no search over the buffer is
 needed, and a resend that finds a grant uses it at once, so a hold ends with the decision.
 
