@@ -26,6 +26,12 @@ def expected_files(cov_dir):
     return [cov_dir / (name + ".dat") for name in names]
 
 
+def known_runs():
+    path = ROOT / "dv/tests/known_issues.txt"
+    return {line.split()[0] for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")}
+
+
 def parse(path):
     """Yield one dict of keys per point, with its count under 'count'."""
     with open(path, encoding="utf-8", errors="strict") as data:
@@ -140,6 +146,14 @@ def main():
 
     try:
         files = expected_files(cov_dir)
+        # A known failing run that stops on an assertion writes no data; it is named here
+        # and left out, and any other missing file fails the step
+        known = known_runs()
+        stopped = [f for f in files if not f.exists() and f.stem in known]
+        if stopped:
+            print("coverage: no data from known failing runs: " +
+                  " ".join(f.stem for f in stopped))
+        files = [f for f in files if f not in stopped]
         missing = [f.name for f in files if not f.exists()]
         if missing:
             raise CoverageError("missing coverage data (run make test first): " +
