@@ -582,18 +582,21 @@ cells at ``SET_W=6`` are laid out whole. The larger ones (``vh_trk``, ``vh_sf``,
 (for example ``make pnr UNIT=vh_trk_cam``), because the tracker count is not a parameter.
 The assembly of the laid-out parts is not built.
 
-The table gives the last run of every unit and submodule of the plan. The runs of
-``vh_egr``, ``vh_regs`` and ``vh_ing`` were made before ``syn/signoff.tcl`` reported each
-corner, so they give the worst of both. The run time is the sum of the flow's steps,
-synthesis included, with up to six layouts, a full-size synthesis, the gate-level build and
-the CI runs sharing the machine. Hold is repaired to a margin of 25 ps
+The runs of ``vh_egr``, ``vh_regs`` and ``vh_ing`` were made before ``syn/signoff.tcl``
+reported each corner, so they give the worst of both. The run time is the sum of the flow's
+steps, synthesis included, on a machine shared with other layouts, a full-size synthesis,
+the gate-level build and the CI runs. Hold is repaired to a margin of 25 ps
 (``HOLD_SLACK_MARGIN``) since the ``vh_amo`` run, whose register file macro took its write
-data straight from flops and failed hold at BC by 2.8 ps. Three runs were killed by the
-kernel when the machine ran out of memory (``vh_ras`` in detailed routing for the third
-time, ``vh_cmp`` in detailed routing), and the ``vh_llt`` run was stopped in synthesis to
-leave memory to the CI runs.
+data straight from flops and failed hold at BC by 2.8 ps. Runs have been lost to the
+kernel when the machine ran out of memory (``vh_ras`` in detailed routing three times,
+``vh_cmp`` once), and others were stopped to leave memory to the gate-level build. The
+tracker issue stage (``vh_trk_p0``, 3,548 pins) does not fit its pins on the edge of a
+core at 40% utilization, so it is laid out at 30%, as the event log of ``vh_mem`` and the
+send side of ``vh_snp`` are laid out at 25% to fit their register file macros.
 
-@LAYOUT_RST@
+The layout table of the README gives the figures of each run: cells without fill, tap
+and decap cells, core area, worst setup and hold slack at WC and BC, router DRC count and
+run time, with the commit of the run.
 
 Large units
 ~~~~~~~~~~~
@@ -637,6 +640,9 @@ they are laid out with their parents (``vh_sf`` and ``vh_dbuf_read``).
      - not known
    * - ``vh_trk``
      - ``vh_trk_p0``
+     - not known
+   * - ``vh_trk``
+     - ``vh_trk_hold``
      - not known
    * - ``vh_trk``
      - ``vh_dir_stage``, with ``vh_dir_dec``, ``vh_dir_req`` and ``vh_dir_io``
@@ -753,10 +759,20 @@ output was known from the third cycle of reset on, initialization ended 80 cycle
 reset, and ID and STATUS read back. Its first flattening skipped the modules of the netlist
 that still held processes, so it was stopped.
 
-A second netlist, of commit b4afb9d, was made with ``make gate`` in about 2 hours 50
-minutes. The reset check passed on it as on the first: every control output was known from
-the third cycle of reset on, initialization ended 80 cycles after reset, and ID and STATUS
-read back. The flattening finished (a 217 MB netlist), and the Verilator build of the old
-target then stopped on the ``SET_W`` override. A build with the present recipe was started
-on the same flattened netlist and had not finished when this was written, so the top-level
-test on the netlist still has no result.
+A second netlist, of commit b4afb9d, passed the same reset check, and its Verilator build
+stopped on the ``SET_W`` override of the old recipe.
+
+The third complete run of ``make gate`` (``JOBS=2``) was made on commit 342ccd9 and took
+about 2 hours 40 minutes on the shared machine, most of it in the Verilator build of the
+flat netlist (221 MB of Verilog, 984 C++ files, 14.5 GB of memory for Verilator itself).
+The reset check passed again: every control output was known from the third cycle of
+reset on, initialization ended 80 cycles after reset, and ID and STATUS read back. The
+top-level test ``lat_llc_hit`` then failed on the netlist during reset. At cycle 5 the
+reference monitor saw a link credit, a mesh flit and an AXI W valid while ``rst_n`` was
+low. The test starts every flop at a random value (``+verilator+rand+reset+2``). Run on the
+same binary with every flop starting at 0 or every flop starting at 1, the test passed, with
+the LLC-hit latency at 13 cycles as in RTL simulation. The flattened netlist models each
+ASAP7 flop with asynchronous set and reset as a Yosys flop on its inverted state, with the
+set and reset nets computed by logic, and we have not yet found which flops keep their
+random value through reset there, while the Icarus run with the library's own models
+leaves reset cleanly.
