@@ -236,7 +236,8 @@ uses step 3 for this, and ``vh_dir_req`` leaves it to ``vh_dir_io``. The write q
 a failed slot in the serve state while the tracker that waits for the write is live
 (``wq_waited``, cleared by the tracker's free), so the restore pass only runs once the SF
 no longer names the owner. The tracker checker
-asserts both (``a_clean_berr_pass``, ``a_restore_after_writer``).
+asserts both (``a_clean_berr_pass``, ``a_restore_after_writer``), and that step 3 writes the
+SF in state S whenever it lists anybody (``a_recall_no_owner``).
 
 Only one restore pass is in flight at a time. P0 takes the next one from the write queue
 only after the last has passed P3 without a replay, so a single register in the tracker
