@@ -1029,7 +1029,13 @@ module tb_mem;
     if (($urandom % 600) == 0 && rrec.size() > 0) begin
       int keys[$];
       int t;
+      int held[$];
       foreach (rrec[k]) if (rrec[k].dirty_cyc < 0 && cyc - rrec[k].issued > 10) keys.push_back(k);
+      // Half the time a UC read that still waits for the B of its write, if there is one
+      foreach (keys[i])
+      if (take_expected(rrec[keys[i]]) && wrec[rrec[keys[i]].wid].status == 0)
+        held.push_back(keys[i]);
+      if (held.size() > 0 && ($urandom % 2)) keys = held;
       if (keys.size() > 0) begin
         t = keys[$urandom%keys.size()];
         trk_mem_detach_valid <= 1;
