@@ -1951,8 +1951,8 @@ module vh_ref_mon (
   endfunction
 
   function automatic bit home_write_failed(int idx);
-    return reqs[idx].data_home && berr_at.exists(reqs[idx].line)
-        && berr_at[reqs[idx].line] >= reqs[idx].home_at;
+    return reqs[idx].data_home && berr_at.exists(reqs[idx].line) &&
+        berr_at[reqs[idx].line] >= reqs[idx].home_at;
   endfunction
 
   // With no B in, the wait can only have ended by the timeout, which the slice logs
@@ -2282,8 +2282,11 @@ module vh_ref_mon (
   // owner's data failed, or when the timeout closed the wait for its B
   function automatic bit recall_calls(int idx, logic [3:0] opc);
     if (reqs[idx].kind != K_CLEAN_SHARED || opc != VH_SNP_UNIQUE) return 0;
-    return home_write_open(idx) || (berr_at.exists(reqs[idx].line)
-        && berr_at[reqs[idx].line] >= reqs[idx].t_arrive);
+    return home_write_open(
+        idx
+    ) || (berr_at.exists(
+        reqs[idx].line
+    ) && berr_at[reqs[idx].line] >= reqs[idx].t_arrive);
   endfunction
 
   // A non-forwarding snoop names its transaction only by HTID. One not seen before belongs
