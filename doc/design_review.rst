@@ -500,16 +500,18 @@ where a row does not say otherwise.
        core 0 holds D dirty, its SnpData for D then arrives as a stray and is lost.
      - lost write, two writers
      - When the timeout ends a job, every core that was sent its snoop and has not answered
-       owes a SnpResp of that generation. The entry starts no job with that generation
-       until each of them has answered or the limit has run out once more after the job
-       ended, and takes its other generations meanwhile. The SF checker asserts that no job
-       starts with an owed generation (``a_job_gen_unowed``).
-     - ``bi_late_answer_reuse``, ``unit_sf`` (an owed generation skipped, taken again after
-       the late answers, and after its quarantine): pass in a run of the back-invalidation
-       and B-error tests outside CI, made before the snoop engine was split into modules.
-       After the split ``unit_sf`` and ``unit_snp`` pass, and the top-level tests have not
-       been run again. ``bi_storm_reset_timeout`` now misses its completion bound (known
-       issue)
+       owes a SnpResp with that job's htid until the SnpResp arrives, however late. No
+       SnpCleanInvalid goes to a core that owes its htid, and a victim takes an entry and
+       generation that none of its holders owes. A first version let the owed generation
+       back into use one limit after the job ended, which still lost a line when the
+       SnpResp came later than that. The SF checker asserts that no job includes a core
+       that owes its entry and generation (``a_job_skips_owed``), and a checker on the
+       slice ports that no such snoop leaves (``a_bi_snoop_unowed``).
+     - ``bi_late_answer_reuse``, ``bi_late_resp_reuse`` (seeds 1 and 2),
+       ``bi_storm_min_timeout``, ``bi_storm_reset_timeout`` (longest read 15,620 cycles
+       against its bound of 31,500), ``unit_sf`` (a core that still owes after 200 ticks,
+       and a victim held by a core that owes every generation replaying until it answers):
+       pass
    * - C23
      - The only sharer of a line whose victim write later fails upgrades to UD and writes
        the line. The SF evicts the line and the core does not answer the
