@@ -269,6 +269,17 @@ failing endpoints of that run start at ``u_amo/op_pending`` and end in the read 
 of ``u_dbuf.u_read`` (-230 ps on ``r1_wr``) or the read address of its macros (-49 ps), the
 path that the next section removes. No other path fails.
 
+The slice was synthesized again at full size after the tracker, snoop engine and
+back-invalidation changes. On commit 342ccd9 eight endpoints failed, the worst by 85 ps,
+all starting at the beat mask of the LLC data scrub engine (``u_lld/u_scrub/scrub_left``)
+and ending in the read registers of ``u_dbuf.u_read``. The scrub engine now keeps its next
+beat and an any-left flag in flops, found from the next value of the mask, and on commit
+b22a051 one endpoint was left at -6.7 ps. On commit f69e3d5, whose RTL is that of this
+release, the worst slack is +3.9 ps with no failing endpoint of 136,577, in 44 minutes.
+The worst path still runs from the LLC data return stage (``u_lld/u_rtn``) through the read
+arbiter of ``vh_dbuf_read`` to its read address, and 835 ps of it is the last gate, which
+drives the 32 read-address pins of the line buffer RAM without a buffer.
+
 ALU read request
 ----------------
 

@@ -37,7 +37,8 @@ bound SystemVerilog checkers, and the testbench is SystemVerilog.
 The specification of the ports and registers is `doc/interface.rst`. The design is
 described in `doc/architecture.rst`, the review of the plan in `doc/design_review.rst`,
 the test plan in `doc/verification.rst`, and synthesis, layout and the gate-level checks in
-`doc/implementation.rst`. Software sees the registers through `sw/vh_regs.h`.
+`doc/implementation.rst`, which holds the detail behind the figures below. Software sees
+the registers through `sw/vh_regs.h`.
 
 
 ## Features
@@ -45,16 +46,16 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 | Feature | Checked by |
 |---|---|
 | Four credited mesh channels, REQ decode and the malformed-input filter on every inbound channel with per-class logging | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node` |
-| Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes with register floors that keep every class served, grants used in the order they left, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `qos_aging_zero_load`, `prefetch`, `malformed_mix` (reclaim count), `make formal` (grant order) |
-| 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned (a silent owner's data counted as lost, and a CleanShared left with the owner's data unwritten answered DERR), and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `fill_closed_by_timeout`, `snp_data_timeout_owner`, `snoop_timeout_owner`, `snoop_timeout_sharer`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `mem_timeout_reuse` |
+| Request arbiter: per-class tracker shares with a pool of at least one tracker, RetryAck and PCrdGrant in retry order with a per-requester overflow count that never stalls the REQ path, aging across four QoS classes with register floors that keep every class served, grants used in the order they left, grant reclaim, late grants, prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `qos_aging_zero_load`, `prefetch`, `grant_reclaim_egress_held`, `malformed_mix` (reclaim count), `make formal` (grant order) |
+| 64 trackers with an address CAM, per-line wait chains that keep completion order per line, pinned ways, timeouts that close missing data poisoned (a silent owner's data counted as lost, and a CleanShared left with the owner's data unwritten answered DERR), a tracker whose snoop went unanswered kept out of allocation until the late SnpResp comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `atomic_then_mixed`, `malformed_mix_qos0`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_full_set`, `fill_closed_by_timeout`, `snp_data_timeout_owner`, `snoop_timeout_owner`, `snoop_timeout_sharer`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `mem_timeout_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout of at least three ticks and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted, logging `UNCONTAINED` for the chunks it poisons. The generation of a timed-out job stays out of use until its silent cores have answered or its quarantine has run out | `unit_sf`, `unit_regs`, `bi_half_data_uncounted_resp`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `sf_tag_copy_error`, `random_sets4`, `bi_storm_min_timeout`, `bi_late_answer_reuse`, `bi_late_resp_reuse` (`bi_storm_reset_timeout` misses its completion bound, see known issues) |
+| Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout of at least three ticks and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted, logging `UNCONTAINED` for the chunks it poisons. A job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `unit_regs`, `bi_half_data_uncounted_resp`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `sf_tag_copy_error`, `random_sets4`, `bi_late_answer_reuse`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk and a four-entry queue of error write-backs, so every bad chunk is written back, counted and logged once | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that waits while its line is being back-invalidated and yields to a newer write or owner and waits for the tracker that waited for the write, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, a CleanShared that takes its line back from the owner it left clean when the write of the owner's data fails, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores`, `berr_clean_shared_drop`, `berr_restore_bi_owner`, `berr_bi_buffer`, `berr_bi_buffer_lost` |
-| Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), completion generator, whose timeout close of a streamed read sends only the beats that memory has not sent | `unit_dbuf`, `unit_cmp`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached`, `axi_late_rresp` |
-| Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that waits while its line is being back-invalidated and yields to a newer write or owner and waits for the tracker that waited for the write, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, a CleanShared that recalls the owner it left clean when the write of the owner's data fails or its wait times out, a restore that waits for a back-invalidation entry to free, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores`, `berr_clean_shared_drop`, `berr_clean_shared_write`, `berr_clean_shared_llc`, `clean_shared_silent_recall`, `berr_restore_bi_owner`, `berr_bi_buffer`, `berr_bi_buffer_lost` |
+| Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), an event queue in front of the RAS log, ALU writes that take turns with memory returns, and a completion generator that sends a read served dirty as UD from its first beat and whose timeout close of a streamed read sends only the beats that memory has not sent | `unit_dbuf`, `unit_cmp`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached`, `axi_late_rresp` |
+| Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `excl_store_unlisted`, `bi_victim_while_excl` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `lld_dirty_ue_read`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lld_ue_scrub_demand` |
+| RAS: per-class counters, first error, 8-entry log, interrupt, scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_llt`, `unit_lld`, `registers`, `malformed_mix`, `scrub_errors`, `scrub_demand_race`, `lld_dirty_ue_read`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lld_ue_scrub_demand`, `lat_llc_hit_ecc` |
 | APB4 registers and performance counters | `unit_regs`, `registers` |
 
 
@@ -62,147 +63,200 @@ the test plan in `doc/verification.rst`, and synthesis, layout and the gate-leve
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`) |
-| 32 cores, LLC-hit reads at uniform random addresses, 20,000 cycles | 0.500 lines per cycle; 0.471 with the scrubber at its fastest interval, whose walk of the slice then ends after 70,654 cycles (bound 249,856) | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
+| Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval and with a correctable error in the tag and in the data | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`, `lat_llc_hit_ecc`) |
+| 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.471 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
-| Two agents injecting one malformed message per 100 | every injection logged in its class, the reclaimed grants counted as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request against the bound of the specification | longest 34,478 cycles in `bi_storm_reset_timeout` against its bound of 31,500 (a known failure, see below), otherwise within the bound; least margin 1,165 cycles, an I/O write answered after 8 cycles against a bound of 1,173 (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
-| RTL line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,211 of 4,228), 99.1% of branches (1,686 of 1,702), 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` after `make test` |
+| Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
+| Completion of every accepted request | within the bound of the specification in every passing test; least margin 1,165 cycles (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
+| Line and branch coverage, unit and top-level tests merged | 99.4% of lines (4,272 of 4,297), 99.0% of branches (1,715 of 1,732), 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` |
 | Formal proofs | 94 property rows proved, none bounded, the grant order of `vh_arb` and the tracker CAM among them by k-induction | all proved | `make formal` |
-| Mutants | 30 of 30 killed, none waived | 30 of 30, at most two waived | `make mutants` |
-| Protocol models | message model with CleanShared 3,871,094 states, no error, in 619 s on its own at a load average near 30; in `make model JOBS=2` at a load average near 21 it was stopped at the 300-second limit after 3,680,000 states, while the pipeline model passed (1,923,988 states in 99 s) | no error, five minutes on 2 cores | `make model JOBS=2` |
-| Full-size slice, commit b4afb9d (before this release's RTL changes): cells, area, worst setup slack before placement | 602,988 cells (65,727 flops, 517 macros), 618,722 um2 (542,334 in macros), -230 ps with 33 of 129,747 endpoints failing, all on the ALU read request path that this release registers | 0 ps or more | `make synth` |
-| ALU read request path, unit runs | `vh_amo` +635 ps before and +1,222 ps after the registered request; the path into `vh_dbuf` from about 2,640 ps to about 1,500 ps against 2,314 ps | none stated | `make synth UNIT=vh_amo`, `UNIT=vh_dbuf` |
-| Unit layouts at `SET_W=6` | `vh_egr`, `vh_regs`, `vh_ing` and the submodules `vh_mem_axi_addr` and `vh_lld_scrub` pass signoff (worst setup +546 ps, worst hold +7.9 ps, no router DRC violation); no other unit has a finished layout | every unit passes | `make pnr UNIT=<unit>` |
-| Gate-level netlist at `SET_W=6`, commit b4afb9d | from unknown state in Icarus, every control output known from the third cycle of reset, initialization done 80 cycles after reset; the top-level test on the netlist has not run | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time, 6 CPUs / 2 CPUs | 33 min 45 s on 6 CPUs, every step passing (131 passed, 0 failed, 4 known failures). On 2 CPUs 61 min 30 s, in a run of the tree before the completion-generator change was taken out, in which `unit_dbuf` failed and with it `make coverage`, and every other step passed. Both ran beside layouts, syntheses or the other CI run | about half an hour | `.ci/run` under `taskset -c 2-7` / `taskset -c 0,1`, empty HOME, fresh clone |
+| Mutants | 29 of 30 killed in the CI run of commit 60fb38c, where M07 ran into the wall-clock limit (not a kill) and the step still passed; see known issues | 30 of 30, at most two waived | `make mutants` |
+| Protocol models | message model 3,871,094 states in 198 s, pipeline model 1,923,988 states in 43 s, no error, at a load average near 9, on commit 60fb38c (the models have not changed since) | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Full-size slice, worst setup slack before placement | +3.9 ps, no failing endpoint of 136,577, on commit f69e3d5 (its RTL is that of this release); 664,590 cells (69,763 flops) and 517 macros, 625,878 um2 of which 542,334 in macros, 44 minutes | 0 ps or more | `make synth` |
+| Unit layouts at `SET_W=6` | 12 of 38 units and submodules passed with figures and one more without them, 1 failed (hold at BC, -2.8 ps), 24 without a figure; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Gate-level netlist at `SET_W=6` | on the netlist of commit 342ccd9, every control output known from the third cycle of reset in Icarus; `lat_llc_hit` on the netlist fails during reset from random flop state, and passes from all-0 and all-1 state at 13 cycles (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
+| `.ci/run` wall time, 6 CPUs / 2 CPUs | 2 CPUs: 53 min on commit dcb6cac, where test, coverage and mutants failed (lint 344 s, elab 199 s, formal 657 s, test 2,012 s); 6 CPUs: CI6_TBD | about half an hour, at most 120 minutes | `.ci/run` in a fresh clone with an empty HOME, under `taskset -c 2-7` / `taskset -c 0,1` |
+
+## Layout
+
+Each unit is laid out on its own at `SET_W=6` with the configuration and constraints of
+`make synth` (`make pnr UNIT=<unit>`). The six units above about 40,000 cells are laid out
+submodule by submodule, and the assembly of the laid-out parts is not built. A row gives
+the last run of its unit, on the commit named. Slack is the worst after routing with
+extracted parasitics, hold including removal on the reset pins. The run time counts the
+flow's steps, synthesis included, on a machine shared with other layouts and builds.
+`python3 syn/table.py --layout` prints these figures from the run folders, and
+`doc/implementation.rst` lists every submodule of the plan.
+
+| Unit or submodule | Cells | Core area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time (min) | State |
+|---|---|---|---|---|---|---|---|
+| `vh_egr` | 2,551 | 687 | +1,437 | +12.4 | 0 | 97 | passed, before per-corner reporting (worst of both corners) |
+| `vh_regs` | 4,811 | 1,338 | +955 | +21.9 | 0 | 128 | passed, before the register floors (worst of both corners) |
+| `vh_ing` | 7,514 | 2,372 | +546 | +7.9 | 0 | 171 | passed (worst of both corners) |
+| `vh_amo` | 12,482 | 5,054 | +895 / +1,532 | +16.8 / -2.8 | 0 | 145 | failed hold at BC on commit 22423c7; the second run, with the 25 ps hold margin, has not been made |
+| `vh_excl` | 12,208 | 4,036 | +946 / +1,111 | +27.0 / +18.0 | 0 | 141 | passed, commit 22423c7 |
+| `vh_ras` |  |  |  |  |  |  | killed out of memory in detailed routing three times, no figure |
+| `vh_llt` |  |  |  |  |  |  | stopped to leave memory to other runs, no figure |
+| `vh_cmp` |  |  |  |  |  |  | killed out of memory in detailed routing, no figure |
+| `vh_arb` |  |  |  |  |  |  | not run to the end, no figure |
+| `vh_trk_address` |  |  |  |  |  |  | not run |
+| `vh_trk_request` |  |  |  |  |  |  | not run |
+| `vh_trk_result` |  |  |  |  |  |  | not run |
+| `vh_trk_pin` |  |  |  |  |  |  | not run |
+| `vh_trk_cam` |  |  |  |  |  |  | not run |
+| `vh_trk_p0` |  |  |  |  |  |  | first run stopped at pin placement (3,548 pins at 40% utilization); the run at 30% had not finished |
+| `vh_trk_hold` |  |  |  |  |  |  | not run |
+| `vh_trk_wait` |  |  |  |  |  |  | not run |
+| `vh_trk_pend` |  |  |  |  |  |  | not run |
+| `vh_dir_stage` |  |  |  |  |  |  | not run |
+| `vh_sf_pipe` |  |  |  |  |  |  | not run |
+| `vh_sf_bi` |  |  |  |  |  |  | stopped twice in detailed routing to free memory, no figure |
+| `vh_dbuf_read` |  |  |  |  |  |  | not run |
+| `vh_dbuf_arm` |  |  |  |  |  |  | run not finished |
+| `vh_dbuf_place` |  |  |  |  |  |  | run not finished |
+| `vh_mem_wq` |  |  |  |  |  |  | not run |
+| `vh_mem_rtn` |  |  |  |  |  |  | passed (flow exit 0) on commit 0164f6d; its figures were lost with the run folder |
+| `vh_mem_ev` | 1,660 | 1,689 | +1,504 / +1,648 | +33.5 / +18.5 | 0 | 14 | passed, commit 0164f6d |
+| `vh_mem_rows` |  |  |  |  |  |  | not run |
+| `vh_mem_serve` | 460 | 85 | +581 / +928 | +39.7 / +29.8 | 0 | 3 | passed, commit 342ccd9 |
+| `vh_mem_slots` | 5,004 | 1,920 | +494 / +888 | +49.0 / +31.6 | 0 | 53 | passed, commit b22a051 |
+| `vh_mem_axi_addr` | 71 | 17 | +1,159 / +1,209 | +22.1 / +19.7 | 0 | 87 | passed, commit b4afb9d |
+| `vh_lld_rtn` |  |  |  |  |  |  | not run |
+| `vh_lld_fill` |  |  |  |  |  |  | not run |
+| `vh_lld_scrub` | 793 | 199 | +1,134 / +1,544 | +18.1 / +15.5 | 0 | 102 | passed, commit b4afb9d |
+| `vh_snp_jobs` |  |  |  |  |  |  | not run |
+| `vh_snp_rsp` | 1,974 | 495 | +475 / +905 | +37.9 / +25.8 | 0 | 11 | passed, commit 0164f6d |
+| `vh_snp_send` | 2,116 | 1,740 | +274 / +793 | +40.0 / +18.6 | 0 | 17 | passed, commit 342ccd9 |
+| `vh_snp_report` | 1,898 | 471 | +166 / +749 | +39.8 / +26.9 | 0 | 12 | passed, commit 0164f6d |
 
 ## Build and test
 
 The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys with bitwuzla, Verible
-and rumur, and the OpenROAD flow with ASAP7 for `make synth`. Every testbench is built
-with line and user coverage, and each test writes its own coverage file for `make coverage`.
+and rumur, and the OpenROAD flow with ASAP7 for `make synth`, `make pnr` and `make gate`.
 
 | Command | What it does |
 |---|---|
 | `make test` | builds and runs every unit test and every top-level test from random initial state, and prints `N passed, N failed`; tests in `dv/tests/known_issues.txt` are reported but do not fail the run |
-| `make lint` | Verilator `-Wall` and slang on the full-size build and on the reduced build (`SET_W=6`), Verilator and slang with the checkers under `default_nettype none`, and the Verible format check |
+| `make lint` | Verilator `-Wall` and slang at full size and at `SET_W=6`, with and without the checkers, and the Verible format check |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make sweep` | runs the random tests over the seeds of `dv/tests/sweep.txt` without coverage (outside CI) |
-| `make mutants` | runs the mutant table `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy) for rows whose test passes |
+| `make formal` | every SymbiYosys proof in `dv/formal`; fails on anything but a proof |
+| `make coverage` | merges the coverage files of `make test`, fails under 90% or on an unhit cover point of the test plan; a known failing run that stopped on an assertion leaves no file and is named and left out |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy |
+| `make sweep` | the random tests over the seeds of `dv/tests/sweep.txt` (outside CI) |
 | `make model` | the two protocol models under rumur (outside CI) |
-| `make synth` | ASAP7 synthesis of the full-size slice and its timing report (outside CI); `UNIT=vh_snp` synthesizes one unit as top |
-| `python3 syn/table.py` | tabulates cells, flip-flops, logic and macro area, worst setup slack and worst paths of every `make synth` run under `build/syn` |
-| `make pnr` | layout unit by unit at `SET_W=6` (outside CI); `UNIT=vh_snp` lays out one unit |
-| `make gate` | synthesizes the slice at `SET_W=6`, simulates the netlist from unknown state through reset in Icarus and runs one top-level test on it in Verilator (outside CI) |
-| `make coverage` | merges the coverage files that `make test` leaves, prints line and branch coverage per unit and the cover points of the test plan, and fails under 90%, on an unhit cover point or on a file it cannot read |
-| `make formal` | every SymbiYosys proof in `dv/formal`, one row per property with its mode, depth and result; fails on anything but a proof |
+| `make synth` | ASAP7 synthesis of the full slice and its timing report (outside CI); `UNIT=vh_snp` for one unit |
+| `make pnr` | layout unit by unit at `SET_W=6` (outside CI); `UNIT=vh_excl` for one unit |
+| `make gate` | the slice's netlist at `SET_W=6` from unknown state through reset in Icarus, then one top-level test on it in Verilator (outside CI) |
 | `.ci/run` | installs what it needs, then lint, elab, formal, test, coverage and mutants |
 
-One top-level test runs as `build/test/tb_top/Vtb_top +test=<name> +seed=<n>` after
-`make test` has built it; `+trace` prints every flit.
-
-`make test` and `make mutants` use as many jobs as `nproc` reports (`JOBS=4` overrides
-it). The top-level testbench is built first, with every job, because it is the longest
-build, and the unit testbenches are built beside it. The C++ is compiled through ccache
-into `build/ccache` at `-O1`, with the generated files joined into groups (30 for the
-top level, 10 for a unit) because every file costs about a second for its headers alone.
-A file of more than 6 MB is compiled alone at `-O0`, because gcc takes more than nine
-minutes for one at `-O1` and 40 s at `-O0`. A mutant build usually compiles one group
-again and takes the rest from the cache. A test that runs into the time limit of
-`scripts/run_tests.py` is reported as timed out, and a mutant whose test times out is
-not counted as killed.
+After `make test`, one top-level test runs as `build/test/tb_top/Vtb_top +test=<name>
++seed=<n>`, and `+trace` prints every flit. `make test` and `make mutants` use as many jobs
+as `nproc` reports (`JOBS=4` overrides it).
 
 ## Release status
 
-This is not release 1.0. Between the design and the release stand a full-size synthesis
-of this tree that meets 400 MHz, the layouts of every unit, the top-level test on the
-gate-level netlist, and the known weaknesses below that can lose data or break the
-protocol: a SnpResp that comes so late that it can still be taken for a newer
-back-invalidation job with the same HTID.
+This is not release 1.0. Between the design and the release stand the layouts of the
+units and submodules without a passing `make pnr` run, the assembly of the laid-out parts
+of the six large units, the top-level test on the gate-level netlist, which fails during
+reset from random flop state, the arbiter's grant-order failure after register writes
+(`mix_qos_regs`), the slice's dependence on every core answering every snoop, without
+which trackers and SF lines can be held for good, and two cases of lost data that tests
+show after a failed memory write (`cmp_timeout_dirty_stream`, `clean_shared_recall_evicted`
+and `clean_shared_silent_recall`).
 
 ## Known issues
 
 Each line names a failing test, a missed target, a feature not yet built or a weakness
-found by review, with its reason. `doc/implementation.rst` has the synthesis and layout
-detail.
+found by review, with its reason.
 
-- The full-size slice misses 400 MHz before placement in its second attempt (`make synth`
-  on commit b4afb9d): -230 ps, with 33 of 129,747 endpoints failing, all on the path from
-  `u_amo/op_pending` into the read port of `u_dbuf`. The first attempt gave -1,981 ps with
-  2,566 failing endpoints, and the P1 set copies cleared all but these 33. The ALU read
-  request is now registered, which takes that path from about 2,640 ps to about 1,500 ps
-  in the unit runs (`make synth UNIT=vh_amo`, `UNIT=vh_dbuf`), but no full-size run of this
-  tree has been made, so the fix and this release's other RTL changes are not yet timed in
-  the slice.
-- Only three units and two submodules have passed `make pnr` (`vh_egr`, `vh_regs`, `vh_ing`,
-  `vh_mem_axi_addr`, `vh_lld_scrub`). The runs of `vh_amo`, `vh_excl`, `vh_cmp`, `vh_ras`
-  and `vh_llt` did not finish a second time on a machine shared with up to eleven layouts
-  and syntheses, `vh_arb` ended in placement, and the six large units are split into
-  submodules of which only two are laid out. The submodules of `vh_snp` (the largest is a
-  job table bank of 18,965 cells) have been synthesized but not laid out, and the paths that
-  cross between them are not timed in the unit runs. The assembly of the laid-out units is
-  not built.
-- The gate-level check (`make gate`) has no top-level test result. Its netlist is of
-  commit b4afb9d, before this release's RTL changes.
+- Of the 38 units and submodules of the layout table, 12 have passed `make pnr` with their
+  figures, on the commits the table names, and one (`vh_amo`) failed hold at BC by 2.8 ps before the
+  hold margin was raised, its second run not made. The others have no figure: runs killed
+  when the machine ran out of memory (`vh_ras` three times, `vh_cmp`), stopped to free
+  memory (`vh_llt`, `vh_sf_bi` twice), not finished (`vh_trk_p0`, `vh_dbuf_arm`,
+  `vh_dbuf_place`) or not run, because a layout of 12,000 cells takes about two and a half
+  hours on this shared machine. The assembly of the laid-out submodules of the six large
+  units is not built. `vh_mem_rtn` passed on commit 0164f6d but its figures were lost with
+  its run folder.
+- The full-size slice meets 400 MHz before placement by only 3.9 ps (`make synth`). The
+  worst path runs from the LLC data return stage to the line buffer read address, and 835
+  ps of it is the last gate driving the 32 read-address pins of the line buffer RAM with
+  no buffer, which placement will improve but which the RTL does not yet split.
+- `make gate` fails. On the netlist of commit 342ccd9 the reset check in Icarus passed (every
+  control output known from the third cycle of reset, initialization done 80 cycles after
+  reset), but `lat_llc_hit` on the flattened netlist in Verilator fails during reset when
+  every flop starts at a random value: at cycle 5 the reference monitor sees a link credit,
+  a mesh flit and an AXI W valid while `rst_n` is low. Started with every flop at 0 or at 1
+  the same binary passes, with the LLC-hit latency at 13 cycles. The cause, in the netlist,
+  its flattening or its Verilator model, has not been found.
+- Data is lost after a failed memory write in two cases that tests show.
+  `cmp_timeout_dirty_stream` (both seeds): a ReadShared held behind a victim write that
+  later gets a B error is closed by the tracker timeout and granted UC with zero, poisoned
+  data, where the specification requires UD, and the restore then yields to that UC owner,
+  so once the core drops its clean copy a later read gets the older memory data without
+  poison. A fix (the detach served as dirty from the failed write) broke the memory unit
+  test and was taken out again. `clean_shared_recall_evicted` and
+  `clean_shared_silent_recall` (seed 1): the failed write of a CleanShared's owner data
+  stays in the write queue until the tracker that waited for it goes back to the arbiter,
+  and that tracker is held while the recalled owner has not answered, so the restore waits
+  and a read in that window gets the older memory data without poison. Their seed 2 fails
+  because the tests still expect an owner that answers the recall with UC to stay owner,
+  while the specification now lists it as a sharer.
+- `mix_qos_regs` (seed 1, and seed 13 of the sweep) fails the arbiter's grant-order
+  assertion `a_grant_order` after writes that change `QOS_SHARE` and lower `QOS_AGING`. The
+  likely cause, found by reading the arbiter and not confirmed by a run or a proof, is that
+  a class aged while a share write left it no room keeps its age and goes ahead again when
+  room returns. The arbiter proof holds the shares and `QOS_AGING` fixed, so it cannot see
+  this, and the reference monitor does not check the order between classes.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
-  (the three field stores come to 53,752 cells at `SET_W=6`), the SF, `vh_snp` and
-  `vh_mem`. Most of `vh_snp` is its two vectors per job (unanswered and sent, 4,608
-  flip-flops), which are written for up to three jobs and read for four in every cycle, so
-  they cannot sit behind a one-read, one-write RAM.
-- A back-invalidation entry keeps the generation of a timed-out job out of use only until
-  the B-th tick after the job ended. A SnpResp that comes later than (2 x B - 1) x D cycles
-  after the job start can still count for a newer job of the same generation that waits for
-  the same core, and take a core that still holds that job's line out of the SF. The entry
-  also withholds the generation from jobs that do not snoop the owing core, which costs
-  entries in a storm of silent cores.
-- A B-error restore pass whose line is in the back-invalidation buffer retries every 7
-  cycles until the entry has finished, which can take two `BI_TIMEOUT` runs, and no other
-  restore pass runs meanwhile.
-- A full SF set whose back-invalidations keep timing out cycles its lines through the
-  back-invalidation buffer, because each reinstall evicts another line, and requests to the
-  set replay without bound. A write of less than 3 to `BI_TIMEOUT` stores 3, and the
-  specification states when no such storm starts (every SnpResp within (B - 1) x D cycles),
-  but a short `tick_div` or a core that never answers can still start one, and the
-  completion bound does not cover that set. `bi_storm_min_timeout` and
-  `bi_storm_reset_timeout` drive such storms. The first passes. In the second the longest read
-  takes 34,478 cycles against its bound of 31,500 since generations of timed-out jobs are
-  kept out of use (15,604 before), and the test is listed as a known failure.
-- The specification leaves open what an uncorrectable line-buffer or write-queue error
+  (the three field stores come to 53,752 cells at `SET_W=6`), the SF, `vh_snp` and `vh_mem`.
+  Most of `vh_snp` is its two vectors per job (unanswered and sent, 4,608 flip-flops), which
+  are written for up to three jobs and read for four in every cycle, so they cannot sit
+  behind a one-read, one-write RAM.
+- A core must answer every snoop in the end, as the specification requires. A core that
+  never answers keeps each tracker that snooped it out of allocation for good, and once it
+  owes every generation of every free back-invalidation entry, no SF line that lists it can
+  be evicted, so such a set replays its requests without bound. Enough silent cores starve
+  the slice, and the completion bound does not cover them. A duplicate or forged SnpResp
+  that names an owed HTID clears the core's debt early, and SnpData beats that come after
+  their SnpResp are dropped as stale only until the tracker has freed four more times. No
+  top-level test has a core answer a tracker snoop late and then sees the tracker reused.
+- A B-error restore that waits for the back-invalidation buffer holds every other restore
+  pass, because the tracker can hold the requests of only one line. When the write of a
+  CleanShared's owner data fails or its wait times out, the owner is recalled and loses its
+  copy even when the write succeeds later.
+- The line buffers queue up to eight events for the log behind the one on offer, so a long
+  enough burst of strays, stale beats and late memory beats is counted in full but logged
+  only in part, as the specification allows. Memory returns and ALU writes wait while LLC
+  returns and inbound beats take both halves of the buffer in every cycle, which has not
+  been shown to be bounded. While an LLC data write-back waits, every demand read is held.
+  The specification leaves open what an uncorrectable line-buffer or write-queue error
   becomes beyond poison, so `line_buffer_ue` checks only that bad data never arrives
   unpoisoned. A CleanShared whose owner sent only half its promised data writes nothing
   and drops the half that came.
-- The line buffers queue up to eight events for the log behind the one on offer, so a long
-  enough burst of strays, stale beats and late memory beats is counted in full but logged
-  only in part, as the specification allows. While an LLC data write-back waits, every
-  demand read is held, and the latency with errors present has not been measured.
 - With the shares adding up to 63 or more every share-0 class is served through one pool
   tracker (as specified, but slow: `retry_mixed_extreme` measures 34,299 cycles for the
-  worst such read). The arbiter proof holds the shares and `QOS_AGING` fixed, so the grant
-  order across a register write, and the wait of a class whose room comes and goes, are
-  not proved.
-- `malformed_mix` checks the `GRANT_RECLAIM` count against the reference monitor with
-  32 cycles of slack around each deadline. Whether that would have caught the arbiter
-  fault that the seed sweep found has not been tried.
-- The reference monitor sees the write queue only from AWVALID on, so it misses a UC grant
-  beside a write that entered the queue before the grant's directory pass but shows on AW
-  only after the grant (a victim write held behind an earlier write of its line, for
-  example). It takes the start of a back-invalidation job as at most 16 free SNP cycles
-  before its first snoop, which the specification does not state, and it does not predict
-  the `UNCONTAINED` records of back-invalidations. A tracker HTID reused while a core may
-  still owe a SnpResp of the older use is not checked.
-- `vh_trk` (964 lines) and `vh_trk_seq` (749, of which 547 follow the port list) are past
-  the 600-line size at which a module should be split. Port lists and instance connections
-  are most of their lines.
-- The seed sweep (`make sweep`) of this tree was stopped after 212 of 350 runs, seeds 1 to 30
-  of every random test and seed 31 of two, all of which passed. The `mix_*` tests have run on one seed each.
-- `mix_excl_bi` and `mix_short_timeouts` fail on the reference monitor, which puts a core
-  back into the SF after its own Evict when an I/O write ahead of the Evict is applied late,
-  and takes an accepted I/O write as finished when a back-invalidation of its line starts.
-  Both pass without the monitor (`+noref`).
+  worst such read).
+- The reference monitor takes a back-invalidation job to start at most 16 free SNP cycles
+  before its first snoop (the specification does not state this delay), checks the
+  `UNCONTAINED` count only as a lower bound rather than record by record, and does not check
+  the grant order between QoS classes, which only the arbiter's own checker does. Grant
+  reclaims happen in few of the random runs.
+- Several new assertions have not been shown to fire on a broken design: those of the
+  back-invalidation generation rule (`a_job_skips_owed`, `a_bi_snoop_unowed`) and of the
+  completion generator (`a_line_one_resp`, `a_close_no_resend`, `a_rewrite_ud`).
+- `vh_trk` and `vh_trk_seq` are past the 600-line size at which a module should be split;
+  port lists and instance connections are most of their lines, and `duplicates` finds
+  little else than such pass-through port groups between `vh_home`, `vh_trk`,
+  `vh_dir_stage` and `vh_trk_seq`, and the three bank instances of `vh_snp`. The `vh_snp`
+  checker reaches into those banks by instance name, and the back-invalidation bank keeps
+  owner and forward fields that it never reads.
+- The seed sweep (`make sweep`) has been run in parts and not as a whole on this tree: 252
+  runs (seeds 2 to 20 of the `mix_*` tests, seeds 31 to 50 of the other random tests)
+  before the last monitor and arbiter fixes, of which the 28 that failed were run again
+  afterwards, and only `mix_qos_regs` seeds 1 and 13 still fail.
 - The message model is cut to fit five minutes on 2 threads. It loses snoops of one
   back-invalidation per run and fails one victim write per run, each only while no other
   request is in flight, and then sends one request at a time. It issues a writeback, evict
   or exclusive request only while nothing else is in flight, and evicts from the SF or LLC
-  only beside at most one request. Races of two requests with a lost snoop, a failed write,
-  a writeback or an eviction beyond those are not checked.
+  only beside at most one request. It has no back-invalidation generations.
