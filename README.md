@@ -64,12 +64,12 @@ the registers through `sw/vh_regs.h`.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval and with a correctable error in the tag and in the data | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`, `lat_llc_hit_ecc`) |
-| 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.471 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
+| 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request | within the bound of the specification in every passing test; least margin 1,165 cycles (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
-| Line and branch coverage, unit and top-level tests merged | 99.4% of lines (4,272 of 4,297), 99.0% of branches (1,715 of 1,732), 88 of 88 cover points of the test plan, 4 exclusions | 90%, every cover point | `make coverage` |
-| Formal proofs | 94 property rows proved, none bounded, the grant order of `vh_arb` and the tracker CAM among them by k-induction | all proved | `make formal` |
+| Completion of every accepted request | within the bound of the specification in every passing test; least margin 1,197 cycles (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
+| Line and branch coverage, unit and top-level tests merged | 99.4% of lines (4,272 of 4,297), 99.0% of branches (1,715 of 1,732), 88 of 88 cover points of the test plan, 4 exclusions, on commit 60fb38c; on this tree the coverage step of the CI run of commit dcb6cac stopped on the missing data of the failing `unit_mem`, so coverage is not measured | 90%, every cover point | `make coverage` |
+| Formal proofs | 94 property rows proved on commit dcb6cac, none bounded, the grant order of `vh_arb` and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 29 of 30 killed in the CI run of commit 60fb38c, where M07 ran into the wall-clock limit (not a kill) and the step still passed; see known issues | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 3,871,094 states in 198 s, pipeline model 1,923,988 states in 43 s, no error, at a load average near 9, on commit 60fb38c (the models have not changed since) | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +3.9 ps, no failing endpoint of 136,577, on commit f69e3d5 (its RTL is that of this release); 664,590 cells (69,763 flops) and 517 macros, 625,878 um2 of which 542,334 in macros, 44 minutes | 0 ps or more | `make synth` |
