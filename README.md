@@ -169,6 +169,9 @@ and `clean_shared_silent_recall`).
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
+- No `.ci/run` has passed on this tree. The last complete run (commit dcb6cac, 2 CPUs)
+  failed `unit_mem`, from a change that has since been taken out, and the two CleanShared
+  tests listed below; the run on the final tree had not finished.
 - Of the 38 units and submodules of the layout table, 12 have passed `make pnr` with their
   figures, on the commits the table names, and one (`vh_amo`) failed hold at BC by 2.8 ps before the
   hold margin was raised, its second run not made. The others have no figure: runs killed
