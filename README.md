@@ -70,12 +70,12 @@ the registers through `sw/vh_regs.h`.
 | Completion of every accepted request | within the bound of the specification in every passing test; least margin 1,197 cycles (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
 | Line and branch coverage, unit and top-level tests merged | 99.7% of lines (4,399 of 4,413), 99.4% of branches (1,791 of 1,802), 88 of 88 cover points of the test plan, 4 exclusions, on commit 323337b | 90%, every cover point | `make coverage` |
 | Formal proofs | 94 property rows proved on commit dcb6cac, none bounded, the grant order of `vh_arb` and the tracker CAM among them by k-induction | all proved | `make formal` |
-| Mutants | 28 of 30 killed in the CI run of commit dcb6cac (M26 now by `lld_clean_ue_once`); M17 and M22 were not run there because `unit_mem` failed, from a change since taken out | 30 of 30, at most two waived | `make mutants` |
+| Mutants | 30 of 30 killed, none waived, on commit 323337b (M26 now by `lld_clean_ue_once`) | 30 of 30, at most two waived | `make mutants` |
 | Protocol models | message model 3,871,094 states in 198 s, pipeline model 1,923,988 states in 43 s, no error, at a load average near 9, on commit 60fb38c (the models have not changed since) | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +3.9 ps, no failing endpoint of 136,577, on commit f69e3d5 (its RTL is that of this release); 664,590 cells (69,763 flops) and 517 macros, 625,878 um2 of which 542,334 in macros, 44 minutes | 0 ps or more | `make synth` |
 | Unit layouts at `SET_W=6` | 12 of 38 units and submodules passed with figures and one more without them, 1 failed (hold at BC, -2.8 ps), 24 without a figure; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 342ccd9, every control output known from the third cycle of reset in Icarus; `lat_llc_hit` on the netlist fails during reset from random flop state, and passes from all-0 and all-1 state at 13 cycles (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time, 6 CPUs / 2 CPUs | 6 CPUs, commit 323337b (this tree's RTL and tests): lint 206 s, elab 102 s, formal 396 s (94 proved), test 912 s (228 passed, 0 failed, 7 known), coverage 9 s, all passing, and mutants still running when this was written. 2 CPUs: 47 min on commit dcb6cac (lint 344 s, elab 199 s, formal 657 s, test 2,012 s, mutants 818 s), where test, coverage and mutants failed on `unit_mem`, from a change since taken out | about half an hour, at most 120 minutes | `.ci/run` in a fresh clone with an empty HOME, under `taskset -c 2-7` / `taskset -c 0,1` |
+| `.ci/run` wall time, 6 CPUs / 2 CPUs | 6 CPUs, commit 323337b (this tree's RTL and tests): lint 206 s, elab 102 s, formal 396 s (94 proved), test 912 s (228 passed, 0 failed, 7 known), coverage 9 s, mutants 437 s, all passing, 1,662 s in all. 2 CPUs: 47 min on commit dcb6cac (lint 344 s, elab 199 s, formal 657 s, test 2,012 s, mutants 818 s), where test, coverage and mutants failed on `unit_mem`, from a change since taken out | about half an hour, at most 120 minutes | `.ci/run` in a fresh clone with an empty HOME, under `taskset -c 2-7` / `taskset -c 0,1` |
 
 ## Layout
 
@@ -169,10 +169,9 @@ and `clean_shared_silent_recall`).
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- No complete `.ci/run` has passed on this tree yet. On commit 323337b (6 CPUs) lint, elab,
-  formal, test and coverage passed and mutants had not finished; the last complete run
-  (commit dcb6cac, 2 CPUs) failed `unit_mem`, from a change since taken out, so the 2-CPU
-  time of this tree is not measured.
+- `.ci/run` passed on commit 323337b on 6 CPUs in 28 minutes, but the 2-CPU time of this
+  tree is not measured. The last 2-CPU run (commit dcb6cac, 47 minutes) failed `unit_mem`,
+  from a change since taken out.
 - Of the 38 units and submodules of the layout table, 12 have passed `make pnr` with their
   figures, on the commits the table names, and one (`vh_amo`) failed hold at BC by 2.8 ps before the
   hold margin was raised, its second run not made. The others have no figure: runs killed
