@@ -75,7 +75,7 @@ the registers through `sw/vh_regs.h`.
 | Full-size slice, worst setup slack before placement | +3.9 ps, no failing endpoint of 136,577, on commit f69e3d5 (its RTL is that of this release); 664,590 cells (69,763 flops) and 517 macros, 625,878 um2 of which 542,334 in macros, 44 minutes | 0 ps or more | `make synth` |
 | Unit layouts at `SET_W=6` | 12 of 38 units and submodules passed with figures and one more without them, 1 failed (hold at BC, -2.8 ps), 24 without a figure; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 342ccd9, every control output known from the third cycle of reset in Icarus; `lat_llc_hit` on the netlist fails during reset from random flop state, and passes from all-0 and all-1 state at 13 cycles (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time, 6 CPUs / 2 CPUs | 6 CPUs, commit 323337b (this tree's RTL and tests): lint 206 s, elab 102 s, formal 396 s (94 proved), test 912 s (228 passed, 0 failed, 7 known), coverage 9 s, mutants 437 s, all passing, 1,662 s in all. 2 CPUs: 47 min on commit dcb6cac (lint 344 s, elab 199 s, formal 657 s, test 2,012 s, mutants 818 s), where test, coverage and mutants failed on `unit_mem`, from a change since taken out | about half an hour, at most 120 minutes | `.ci/run` in a fresh clone with an empty HOME, under `taskset -c 2-7` / `taskset -c 0,1` |
+| `.ci/run` wall time, 6 CPUs / 2 CPUs | 6 CPUs, commit 323337b (this tree's RTL and tests): lint 206 s, elab 102 s, formal 396 s (94 proved), test 912 s (228 passed, 0 failed, 7 known), coverage 9 s, mutants 437 s, all passing, 1,354 s (23 minutes) in all, lint, elab and formal beside the test builds. 2 CPUs: 47 min on commit dcb6cac (lint 344 s, elab 199 s, formal 657 s, test 2,012 s, mutants 818 s), where test, coverage and mutants failed on `unit_mem`, from a change since taken out | about half an hour, at most 120 minutes | `.ci/run` in a fresh clone with an empty HOME, under `taskset -c 2-7` / `taskset -c 0,1` |
 
 ## Layout
 
@@ -169,7 +169,7 @@ and `clean_shared_silent_recall`).
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- `.ci/run` passed on commit 323337b on 6 CPUs in 28 minutes, but the 2-CPU time of this
+- `.ci/run` passed on commit 323337b on 6 CPUs in 23 minutes, but the 2-CPU time of this
   tree is not measured. The last 2-CPU run (commit dcb6cac, 47 minutes) failed `unit_mem`,
   from a change since taken out.
 - Of the 38 units and submodules of the layout table, 12 have passed `make pnr` with their
