@@ -33,9 +33,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
-# The event log of vh_mem and the send side of vh_snp are little more than one register
-# file macro each, which is taller than the core that 40% utilization gives them
-ifneq ($(filter $(UNIT),vh_mem_ev vh_snp_send),)
+# The event log and the row store of vh_mem and the send side of vh_snp are little more
+# than their register file macros, which are taller than the core that 40% gives them
+ifneq ($(filter $(UNIT),vh_mem_ev vh_mem_rows vh_snp_send),)
 export CORE_UTILIZATION = 25
 endif
 # The tracker issue stage has more pins than the perimeter of a 40% core holds
