@@ -782,8 +782,63 @@ top-level test ``lat_llc_hit`` then failed on the netlist during reset. At cycle
 reference monitor saw a link credit, a mesh flit and an AXI W valid while ``rst_n`` was
 low. The test starts every flop at a random value (``+verilator+rand+reset+2``). Run on the
 same binary with every flop starting at 0 or every flop starting at 1, the test passed, with
-the LLC-hit latency at 13 cycles as in RTL simulation. The flattened netlist models each
-ASAP7 flop with asynchronous set and reset as a Yosys flop on its inverted state, with the
-set and reset nets computed by logic, and we have not yet found which flops keep their
-random value through reset there, while the Icarus run with the library's own models
-leaves reset cleanly.
+the LLC-hit latency at 13 cycles as in RTL simulation.
+
+The cause was the flop model of that flattening, not the netlist. Each ASAP7 flop with
+asynchronous set and reset became a process that wakes on the clock and on the rising edges
+of its set and reset nets. When Verilator starts the two reset synchronizer flops with the
+internal reset already low, those nets are active from time zero and never rise, so every
+flop behind the synchronizer keeps its random value until the first clock edge. That edge
+is at time 5, the reported cycle, and the reference monitor samples the outputs there before
+the flops update. In silicon the reset level holds these flops from power-up. The Icarus
+check cannot see this, because its flops start unknown and it accepts unknown outputs
+before the third cycle of reset.
+
+We reproduced the failure on the ``vh_ing`` module of the same netlist, driven by a copy of
+the top-level synchronizer cells and flattened with the same commands. Started from random
+values and sampled at every clock edge with ``rst_n`` low, a link credit or an ingress valid
+was high at the first edge in 11 of 20 seeds, which were exactly the seeds in which the
+internal reset started low.
+
+The flattening now runs ``async2sync`` after ``flatten``. Every flop output is then forced
+to its set or reset value while that net is active, and the flop loads the same value at
+each clock edge, so the model follows the reset level from time zero. This matches the
+asynchronous flop as long as every reset pulse spans a clock edge, which holds for the
+testbench's ``rst_n`` and for the internal reset, released on a clock edge. The Icarus check
+keeps the library's own flop models. With the change, the ``vh_ing`` harness left reset with
+every output low in all 40 seeds tried, 19 of them with the internal reset starting low. The
+full ``make gate`` has not yet been rerun with it.
+
+The flattening also runs ``opt_clean -purge``, which removes the wires that ``flatten``
+leaves for every cell pin (2.07 million of the 3.36 million wires of the failing flat
+netlist) without changing any cell. The table gives the Verilator figures for two flattened
+units of the same netlist, each built alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit and recipe
+     - Flat Verilog
+     - Verilator memory
+     - Verilator time (elaborate and convert)
+   * - ``vh_ing``, old recipe
+     - 1.97 MB
+     - 113 MB
+     - 6.1 s
+   * - ``vh_ing``, new recipe
+     - 0.60 MB
+     - 57 MB
+     - 2.7 s
+   * - ``vh_regs``, old recipe
+     - 1.58 MB
+     - 121 MB
+     - 10.7 s
+   * - ``vh_regs``, new recipe
+     - 0.95 MB
+     - 98 MB
+     - 9.0 s
+
+The generated C++ shrank from 0.88 MB to 0.44 MB for ``vh_ing`` but grew from 2.23 MB to
+2.37 MB for ``vh_regs``, because ``async2sync`` adds gating at the input and the output of
+every flop with asynchronous set or reset, and nearly every flop of ``vh_regs`` has one.

@@ -41,9 +41,13 @@ gate:
 	  $(PROJECT_ROOT)/dv/gate/tb_gate_reset.sv $(NETLIST) $(CELLS) $(MACRO_MODELS)
 	vvp -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
 	grep -q "GATE RESET PASSED" $(GATE)/reset.log
+	# An edge-triggered model of an asynchronous flop never sees a reset that is already
+	# asserted at time zero, which happens behind the reset synchronizer when Verilator starts
+	# it at a random value. async2sync makes each flop output follow its set and reset levels
+	# at once, and the purge drops the cell pin aliases that flattening leaves behind.
 	yosys -q -l $(GATE)/flatten.log -p "$(foreach lib,$(CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
 	  read_verilog $(MACRO_MODELS); read_verilog $(NETLIST); hierarchy -check -top $(UNIT); proc; \
-	  flatten; opt_clean; write_verilog -noattr $(GATE)/$(UNIT)_flat.v"
+	  flatten; async2sync; opt_clean -purge; write_verilog -noattr $(GATE)/$(UNIT)_flat.v"
 	# The netlist has its set count built in and no SET_W parameter left, so the override
 	# on the tb_top instance is dropped rather than reported as an error
 	cd $(PROJECT_ROOT) && verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
