@@ -813,6 +813,12 @@ flattening of the ``vh_ing`` harness drove the same 598 output bits at every ris
 edge and shortly after every falling one. The full ``make gate`` has not yet been rerun with
 the change.
 
+RTL simulation has the same gap, because the RTL flops are edge-triggered processes as well,
+and the flattening change cannot reach it. The test runs use Verilator's default seed, where
+it does not show. With ``+verilator+seed+1`` to ``+verilator+seed+30``, ``lat_llc_hit`` on
+the RTL failed at time 5 in 7 of the 30 runs, either in the reference monitor or in the APB
+checker's ``a_ready_low_in_reset``.
+
 The flattening also runs ``opt_clean -purge``, which removes the wires that ``flatten``
 leaves for every cell pin (2.07 million of the 3.36 million wires of the failing flat
 netlist) without changing any cell. The table gives the Verilator figures for two flattened
