@@ -821,8 +821,11 @@ checker's ``a_ready_low_in_reset``.
 
 The flattening also runs ``opt_clean -purge``, which removes the wires that ``flatten``
 leaves for every cell pin (2.07 million of the 3.36 million wires of the failing flat
-netlist) without changing any cell. The table gives the Verilator figures for two flattened
-units of the same netlist, each built alone.
+netlist) without changing any cell. Flattened with the new commands, that netlist of the
+whole slice came to a file of 119 MB instead of 229 MB, with 1.91 million wires, and each
+of its 72,365 flops became a process on the clock alone. Yosys took 443 seconds and 6.8 GB
+for it, against 400 seconds and 6.4 GB before. The table gives the Verilator figures for two
+flattened units of the same netlist, each built alone.
 
 .. list-table::
    :header-rows: 1
