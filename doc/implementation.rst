@@ -757,8 +757,8 @@ clock gates (``ICGx*``), which the netlist does not use, and the flattening now 
 hierarchy so that a cell without a model stops it there. The testbench instantiates
 ``vh_home`` with a ``SET_W`` override, which the netlist no longer has, and Verilator stops
 on that by default. The build lets the override drop, because the set count is fixed by
-the netlist. The testbench is compiled like the test builds (split files, ``-O1``,
-ccache), because the flat netlist is several hundred thousand cells.
+the netlist. The testbench is compiled like the test builds (split files, ccache), because
+the flat netlist is several hundred thousand cells, but without C++ optimization.
 
 The flattening was tried on the layout netlist of ``vh_excl``. The ASAP7 flops become
 plain Yosys flops (``$_DFF_P_``, and ``$_DFFSR_PPP_`` for those with asynchronous set and
@@ -855,3 +855,9 @@ flattened units of the same netlist, each built alone.
 The generated C++ shrank from 0.88 MB to 0.44 MB for ``vh_ing`` but grew from 2.23 MB to
 2.37 MB for ``vh_regs``, because ``async2sync`` adds gating at the input and the output of
 every flop with asynchronous set or reset, and nearly every flop of ``vh_regs`` has one.
+
+Most of the last Verilator build went into the C++ compile (3,958 of 6,573 seconds), so the
+model is now compiled with ``OPT_FAST=-O0``. The model files of ``vh_regs`` compiled in
+11.8 seconds at ``-O0`` against 27.5 seconds at ``-O1`` on one job, with the same peak
+memory. The simulation runs slower, about three times on the ``vh_ing`` comparison above,
+which matters little for a single test of about 1,100 cycles.

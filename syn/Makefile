@@ -49,12 +49,13 @@ gate:
 	  read_verilog $(MACRO_MODELS); read_verilog $(NETLIST); hierarchy -check -top $(UNIT); proc; \
 	  flatten; async2sync; opt_clean -purge; write_verilog -noattr $(GATE)/$(UNIT)_flat.v"
 	# The netlist has its set count built in and no SET_W parameter left, so the override
-	# on the tb_top instance is dropped rather than reported as an error
+	# on the tb_top instance is dropped rather than reported as an error. The model is
+	# compiled without optimization because the compile, not the short test, takes the time.
 	cd $(PROJECT_ROOT) && verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
 	  -Wno-PINNOTFOUND -Irtl/include -Idv/tb -DVH_GATE --x-assign unique --x-initial unique \
 	  --output-split 5000 --output-groups 0 \
 	  -f dv/tb/tb.f $(GATE)/$(UNIT)_flat.v --top-module tb_top -Mdir $(GATE)/obj \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(if $(shell command -v ccache),OBJCACHE=ccache)" \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(if $(shell command -v ccache),OBJCACHE=ccache)" \
 	  -j $(or $(JOBS),2) > $(GATE)/build.log 2>&1
 	$(GATE)/obj/Vtb_top +test=$(GATE_TEST) +seed=1 +sets=$$((1 << $(SET_W))) \
 	  +verilator+rand+reset+2 | tee $(GATE)/test.log
