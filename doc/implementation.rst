@@ -860,4 +860,4 @@ Most of the last Verilator build went into the C++ compile (3,958 of 6,573 secon
 model is now compiled with ``OPT_FAST=-O0``. The model files of ``vh_regs`` compiled in
 11.8 seconds at ``-O0`` against 27.5 seconds at ``-O1`` on one job, with the same peak
 memory. The simulation runs slower, about three times on the ``vh_ing`` comparison above,
-which matters little for a single test of about 1,100 cycles.
+which matters little for a single short test.
