@@ -807,7 +807,7 @@ asynchronous flop as long as every reset pulse spans a clock edge, which holds f
 testbench's ``rst_n`` and for the internal reset, released on a clock edge. The Icarus check
 keeps the library's own flop models. With the change, the ``vh_ing`` harness left reset with
 every output low in all 40 seeds tried, 19 of them with the internal reset starting low.
-Outside reset the two models agree. Run side by side from all-0 and from all-1 state for
+Otherwise the two models agree. Run side by side from all-0 and from all-1 state for
 3,000 cycles with random inputs and a 5-cycle reset every 700 cycles, the old and the new
 flattening of the ``vh_ing`` harness drove the same 598 output bits at every rising clock
 edge and shortly after every falling one. The full ``make gate`` has not yet been rerun with
