@@ -757,8 +757,8 @@ clock gates (``ICGx*``), which the netlist does not use, and the flattening now 
 hierarchy so that a cell without a model stops it there. The testbench instantiates
 ``vh_home`` with a ``SET_W`` override, which the netlist no longer has, and Verilator stops
 on that by default. The build lets the override drop, because the set count is fixed by
-the netlist. The testbench is compiled like the test builds (split files, ``-O1``,
-ccache), because the flat netlist is several hundred thousand cells.
+the netlist. The testbench is compiled like the test builds (split files, ccache), because
+the flat netlist is several hundred thousand cells, but without C++ optimization.
 
 The flattening was tried on the layout netlist of ``vh_excl``. The ASAP7 flops become
 plain Yosys flops (``$_DFF_P_``, and ``$_DFFSR_PPP_`` for those with asynchronous set and
@@ -782,8 +782,82 @@ top-level test ``lat_llc_hit`` then failed on the netlist during reset. At cycle
 reference monitor saw a link credit, a mesh flit and an AXI W valid while ``rst_n`` was
 low. The test starts every flop at a random value (``+verilator+rand+reset+2``). Run on the
 same binary with every flop starting at 0 or every flop starting at 1, the test passed, with
-the LLC-hit latency at 13 cycles as in RTL simulation. The flattened netlist models each
-ASAP7 flop with asynchronous set and reset as a Yosys flop on its inverted state, with the
-set and reset nets computed by logic, and we have not yet found which flops keep their
-random value through reset there, while the Icarus run with the library's own models
-leaves reset cleanly.
+the LLC-hit latency at 13 cycles as in RTL simulation.
+
+The cause was the flop model of that flattening, not the netlist. Each ASAP7 flop with
+asynchronous set and reset became a process that wakes on the clock and on the rising edges
+of its set and reset nets. When Verilator starts the two reset synchronizer flops with the
+internal reset already low, those nets are active from time zero and never rise, so every
+flop behind the synchronizer keeps its random value until the first clock edge. That edge
+is at time 5, the reported cycle, and the reference monitor samples the outputs there before
+the flops update. In silicon the reset level holds these flops from power-up. The Icarus
+check cannot see this, because its flops start unknown and it accepts unknown outputs
+before the third cycle of reset.
+
+We reproduced the failure on the ``vh_ing`` module of the same netlist, driven by a copy of
+the top-level synchronizer cells and flattened with the same commands. Started from random
+values and sampled at every clock edge with ``rst_n`` low, a link credit or an ingress valid
+was high at the first edge in 11 of 20 seeds, which were exactly the seeds in which the
+internal reset started low.
+
+The flattening now runs ``async2sync`` after ``flatten``. Every flop output is then forced
+to its set or reset value while that net is active, and the flop loads the same value at
+each clock edge, so the model follows the reset level from time zero. This matches the
+asynchronous flop as long as every reset pulse spans a clock edge, which holds for the
+testbench's ``rst_n`` and for the internal reset, released on a clock edge. The Icarus check
+keeps the library's own flop models. With the change, the ``vh_ing`` harness left reset with
+every output low in all 40 seeds tried, 19 of them with the internal reset starting low.
+Otherwise the two models agree. Run side by side from all-0 and from all-1 state for
+3,000 cycles with random inputs and a 5-cycle reset every 700 cycles, the old and the new
+flattening of the ``vh_ing`` harness drove the same 598 output bits at every rising clock
+edge and shortly after every falling one. The full ``make gate`` has not yet been rerun with
+the change.
+
+RTL simulation has the same gap, because the RTL flops are edge-triggered processes as well,
+and the flattening change cannot reach it. The test runs use Verilator's default seed, where
+it does not show. With ``+verilator+seed+1`` to ``+verilator+seed+30``, ``lat_llc_hit`` on
+the RTL failed at time 5 in 7 of the 30 runs, either in the reference monitor or in the APB
+checker's ``a_ready_low_in_reset``.
+
+The flattening also runs ``opt_clean -purge``, which removes the wires that ``flatten``
+leaves for every cell pin (2.07 million of the 3.36 million wires of the failing flat
+netlist) without changing any cell. Flattened with the new commands, that netlist of the
+whole slice came to a file of 119 MB instead of 229 MB, with 1.91 million wires, and each
+of its 72,365 flops became a process on the clock alone. Yosys took 443 seconds and 6.8 GB
+for it, against 400 seconds and 6.4 GB before. The table gives the Verilator figures for two
+flattened units of the same netlist, each built alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit and recipe
+     - Flat Verilog
+     - Verilator memory
+     - Verilator time (elaborate and convert)
+   * - ``vh_ing``, old recipe
+     - 1.97 MB
+     - 113 MB
+     - 6.1 s
+   * - ``vh_ing``, new recipe
+     - 0.60 MB
+     - 57 MB
+     - 2.7 s
+   * - ``vh_regs``, old recipe
+     - 1.58 MB
+     - 121 MB
+     - 10.7 s
+   * - ``vh_regs``, new recipe
+     - 0.95 MB
+     - 98 MB
+     - 9.0 s
+
+The generated C++ shrank from 0.88 MB to 0.44 MB for ``vh_ing`` but grew from 2.23 MB to
+2.37 MB for ``vh_regs``, because ``async2sync`` adds gating at the input and the output of
+every flop with asynchronous set or reset, and nearly every flop of ``vh_regs`` has one.
+
+Most of the last Verilator build went into the C++ compile (3,958 of 6,573 seconds), so the
+model is now compiled with ``OPT_FAST=-O0``. The model files of ``vh_regs`` compiled in
+11.8 seconds at ``-O0`` against 27.5 seconds at ``-O1`` on one job, with the same peak
+memory. The simulation runs slower, about three times on the ``vh_ing`` comparison above,
+which matters little for a single short test.
