@@ -211,6 +211,18 @@ the compare never misses a write queued ahead of the op. Reads from memory need 
 term, because the write queue holds them behind the write and turns a UC grant into UD if
 the write fails.
 
+A held read can also be closed by the tracker timeout before the B response. Its CompData
+then carries poisoned zeros that did not come from memory, and a UC grant would leave the
+requester listed as owner with a clean copy that the restore pass would yield to. The memory
+interface therefore treats the detach of a held UC read like a serve. If the slot has not
+been taken or restored yet, it gives the dirty notice in the cycle of the detach and marks
+the slot taken, so the close goes out UD and a later B error frees the slot without a
+restore pass. The notice arrives a cycle before the tracker can hand the close to the
+completion generator. The serve engine holds its own notice in that cycle and takes the
+line one cycle later. A served reader whose tracker detaches in its notice cycle still
+takes the line for the same reason. The memory checker asserts the notice for a held read
+(``a_detach_held_dirty``).
+
 A CleanShared cannot be handled by a grant, because SnpCleanShared itself leaves the owner
 clean. When the write of the owner's data fails, the B error sends the tracker back to the
 directory for a pass at step 2 (``clean_berr`` in ``vh_trk_seq``), and its held Comp waits
@@ -224,7 +236,8 @@ uses step 3 for this, and ``vh_dir_req`` leaves it to ``vh_dir_io``. The write q
 a failed slot in the serve state while the tracker that waits for the write is live
 (``wq_waited``, cleared by the tracker's free), so the restore pass only runs once the SF
 no longer names the owner. The tracker checker
-asserts both (``a_clean_berr_pass``, ``a_restore_after_writer``).
+asserts both (``a_clean_berr_pass``, ``a_restore_after_writer``), and that step 3 writes the
+SF in state S whenever it lists anybody (``a_recall_no_owner``).
 
 Only one restore pass is in flight at a time. P0 takes the next one from the write queue
 only after the last has passed P3 without a replay, so a single register in the tracker

@@ -740,7 +740,10 @@ wait gets its own limit.
        already sent to the requester. A beat is never sent twice, so when the timeout
        falls between the two beats the requester gets memory's beat 0 and then a zero
        beat 1 with every poison bit set. The AXI read keeps its slot until RLAST, and its
-       late beats are dropped and logged (``AXI_LATE``)
+       late beats are dropped and logged (``AXI_LATE``). A read granted UC that is still
+       held behind a write of its line gets no data from memory, so its CompData carries
+       UD and the requester takes the line as if it had been served from the failed
+       write (see `Memory port`_)
    * - Memory read into the buffer
      - As missing data. A partial write writes the line with its own bytes, and every
        chunk that it does not cover completely is poisoned
@@ -1160,7 +1163,8 @@ then has a single dirty owner, chosen as follows.
    * - A read held behind the write was granted UC (ReadShared, ExclLoad or PrefetchRead
        with no other sharer, ReadUnique, Upgrade handled as ReadUnique)
      - The requester. Its CompData carries resp UD and every poison bit set, and the line
-       is not put back into the LLC
+       is not put back into the LLC. This also holds when the tracker timeout closed the
+       read before the B response
    * - Any other held read (a shared grant, ReadNoSnp, or a read for a partial write or an
        atomic), or no read held
      - The LLC. Once no read is held, the line is put back into the LLC dirty with every
@@ -1208,6 +1212,8 @@ that takes it), a grant that the slice sends to make a core the owner is UD, nev
 unless its data is read from memory. This covers an Upgrade, an ExclStore handled as one,
 and a ReadUnique served from the LLC or from data sent home. A read from memory needs no
 such rule, because it is held behind the write and a UC grant then becomes UD on a B error.
+When the tracker timeout closes a held read before the B response, its data does not come
+from memory either, so the zero poisoned CompData carries UD at once.
 A CompData forwarded by a snoopee carries the state that the snoopee gives. A core in UD
 cannot drop the line silently, so when the restore yields to it the line still leaves the
 core through a writeback. After an OK B response the core holds a dirty copy that equals

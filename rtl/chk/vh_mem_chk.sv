@@ -71,6 +71,7 @@ module vh_mem_chk (
     input wire [`VH_TRK_N-1:0] request_valid,
     input wire [`VH_TRK_N-1:0] request_hold,
     input wire [`VH_TRK_N-1:0] request_serve,
+    input wire [`VH_TRK_N-1:0] request_own,
     input wire wq_req_shown,
     input wire wq_req_live,
     input wire row_any,
@@ -249,6 +250,15 @@ module vh_mem_chk (
       mem_trk_rd_dirty_valid |=> !(mem_rtn_valid && (mem_rtn_trk == $past(
       mem_trk_rd_dirty_trk
   ))));
+
+  // A read granted UC and closed by its tracker's timeout while it waits for the B of a write
+  // of its line gets no data from memory. The requester must take the line dirty at once, or
+  // it would hold the only good copy clean and the restore pass would yield to it.
+  a_detach_held_dirty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_mem_detach_valid && request_valid[trk_mem_detach_trk] && request_own[trk_mem_detach_trk]
+          && request_hold[trk_mem_detach_trk])
+      |-> mem_trk_rd_dirty_valid && (mem_trk_rd_dirty_trk == trk_mem_detach_trk));
 
   // Write-queue slots
   localparam [`VH_DST_W-1:0] DST_WQ = 2'd2;

@@ -39,6 +39,7 @@ module vh_trk_chk #(
 
     input wire        dec_p3_write,
     input wire [ 1:0] dec_p3_sf_op,
+    input wire [ 1:0] dec_p3_sf_state,
     input wire [ 1:0] dec_p3_llt_op,
     input wire [ 3:0] sf_p3_way,
     input wire        sf_p3_bi_hit,
@@ -321,6 +322,14 @@ module vh_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (p3_valid && (p3_kind == VH_OPK_BERR)) |-> !restore_early);
 
+  // The recall pass of a CleanShared (its only pass at step 3) never leaves an owner, so a core
+  // that kept the line through the SnpUnique is a sharer and the restore puts the line back
+  a_recall_no_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_p3_write && (p3_kind == VH_OPK_REQ) && (ent_p3_opcode == VH_REQ_CLEAN_SHARED) &&
+       (ent_p3_step == 2'd3) && ((dec_p3_sf_op == VH_AOP_UPD) || (dec_p3_sf_op == AOP_ALLOC)))
+      |-> (dec_p3_sf_state == VH_SF_S));
+
   // Completion handshakes hold until taken
   a_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -445,6 +454,7 @@ bind vh_trk vh_trk_chk #(
     .p4_sla(p4_sla),
     .dec_p3_write(u_stage.dec_p3_write),
     .dec_p3_sf_op(u_stage.dec_p3_sf_op),
+    .dec_p3_sf_state(u_stage.dec_p3_sf_state),
     .dec_p3_llt_op(u_stage.dec_p3_llt_op),
     .sf_p3_way(sf_p3_way),
     .sf_p3_bi_hit(sf_p3_bi_hit),

@@ -152,6 +152,9 @@ module vh_mem #(
   wire serve_read_ready;
   wire serve_take;
   wire serve_take_ok;
+  wire [VH_WQ_SLOT_W-1:0] detach_slot;
+  wire detach_take;
+  wire detach_take_ok;
   wire serve_rdata_valid;
   wire [VH_BEAT_W-1:0] serve_rdata;
   wire [VH_LINE_W-1:0] serve_line;
@@ -220,6 +223,9 @@ module vh_mem #(
       .serve_read_slot(serve_slot),
       .serve_read_beat(serve_beat),
       .serve_take_valid(serve_take),
+      .detach_slot(detach_slot),
+      .detach_take_valid(detach_take),
+      .detach_take_ok(detach_take_ok),
       .mem_p3_wq_full(mem_p3_wq_full),
       .mem_p3_wq_match(mem_p3_wq_match),
       .mem_wq_slot_next(mem_wq_slot_next),
@@ -368,6 +374,7 @@ module vh_mem #(
       .serve_pick_dst(request_dst[serve_pick]),
       .serve_pick_slot(request_slot[serve_pick]),
       .serve_start(serve_start),
+      .serve_wait(detach_take),
       .serve_busy(serve_busy),
       .serve_block(serve_block),
       .trk_mem_detach_valid(trk_mem_detach_valid),
@@ -385,8 +392,17 @@ module vh_mem #(
       .serve_dst(serve_dst)
   );
 
-  assign mem_trk_rd_dirty_valid = serve_take;
-  assign mem_trk_rd_dirty_trk   = serve_trk;
+  // A read granted UC whose tracker times out while it waits on a write of its line never gets
+  // memory's data, so the requester takes the line dirty as a served reader does and its
+  // poisoned CompData goes out UD. The serve engine leaves its notice for a cycle meanwhile.
+  wire detach_waiting = trk_mem_detach_valid && request_valid[trk_mem_detach_trk]
+      && request_own[trk_mem_detach_trk]
+      && (request_hold[trk_mem_detach_trk] || request_serve[trk_mem_detach_trk]);
+  assign detach_slot = request_slot[trk_mem_detach_trk];
+  assign detach_take = detach_waiting && detach_take_ok;
+
+  assign mem_trk_rd_dirty_valid = serve_take || detach_take;
+  assign mem_trk_rd_dirty_trk = detach_take ? trk_mem_detach_trk : serve_trk;
 
   // Return FIFO
   wire rtn_in_valid;

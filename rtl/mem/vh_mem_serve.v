@@ -15,6 +15,7 @@ module vh_mem_serve (
     input  wire [    `VH_DST_W-1:0] serve_pick_dst,
     input  wire [`VH_WQ_SLOT_W-1:0] serve_pick_slot,
     output wire                     serve_start,
+    input  wire                     serve_wait,
     output wire                     serve_busy,
     output wire                     serve_block,
 
@@ -76,9 +77,9 @@ module vh_mem_serve (
   assign serve_read_valid = (serve_state == SERVE_ISSUE) && rtn_empty;
   wire serve_issue = serve_read_valid && serve_read_ready;
   // The reader takes the dirty line unless the write queue has already started putting it back
-  // into the LLC or has given it to an earlier reader
-  wire serve_detach_now = trk_mem_detach_valid && (trk_mem_detach_trk == serve_trk);
-  assign serve_take = (serve_state == SERVE_NOTE) && !serve_drop && !serve_detach_now && serve_own
+  // into the LLC or has given it to an earlier reader. A reader whose tracker detaches in this
+  // cycle still takes it, because its CompData then goes out poisoned from the tracker.
+  assign serve_take = (serve_state == SERVE_NOTE) && !serve_wait && !serve_drop && serve_own
       && serve_take_ok;
   assign serve_push = (serve_state == SERVE_FLY) && serve_rdata_valid && !serve_drop;
 
@@ -103,7 +104,7 @@ module vh_mem_serve (
           serve_dst   <= serve_pick_dst;
           serve_slot  <= serve_pick_slot;
         end
-        SERVE_NOTE: serve_state <= SERVE_GAP;
+        SERVE_NOTE: if (!serve_wait) serve_state <= SERVE_GAP;
         SERVE_GAP: serve_state <= SERVE_ISSUE;
         SERVE_ISSUE: if (serve_issue) serve_state <= SERVE_FLY;
         SERVE_FLY:

@@ -67,6 +67,9 @@ module vh_mem_wq (
     input wire [`VH_WQ_SLOT_W-1:0] serve_read_slot,
     input wire serve_read_beat,
     input wire serve_take_valid,
+    input wire [`VH_WQ_SLOT_W-1:0] detach_slot,
+    input wire detach_take_valid,
+    output wire detach_take_ok,
     output reg mem_p3_wq_full,
     output reg mem_p3_wq_match,
     output reg [`VH_WQ_SLOT_W-1:0] mem_wq_slot_next,
@@ -298,18 +301,21 @@ module vh_mem_wq (
       tail_next[s] = wq_tail[s];
       hold_next[s] = wq_hold[s];
       restored_next[s] = wq_restored[s];
-      passed_next[s] = wq_passed[s] || (serve_take_valid && (serve_read_slot == s[SLOT_W-1:0]));
+      passed_next[s] = wq_passed[s] || (serve_take_valid && (serve_read_slot == s[SLOT_W-1:0]))
+          || (detach_take_valid && (detach_slot == s[SLOT_W-1:0]));
 
       // A B releases writes that wait on it, whatever its response
       if (wq_b_valid && (wq_hold_slot[s] == wq_b_slot)) hold_next[s] = 1'b0;
 
       case (wq_state[s])
         SLOT_WAIT: if (aw_issue && (aw_pick == s[SLOT_W-1:0])) state_next[s] = SLOT_AXI;
+        // A reader granted UC whose tracker timed out while it was held has taken the line
         SLOT_AXI:
         if (wq_b_valid && (wq_b_slot == s[SLOT_W-1:0])) begin
           if (!wq_b_err) state_next[s] = SLOT_FREE;
           else if (hold_now[s]) state_next[s] = SLOT_SERVE;
-          else if (wq_tail[s] && !write_match_hot[s]) state_next[s] = SLOT_RESTORE;
+          else if (wq_tail[s] && !write_match_hot[s] && !passed_next[s])
+            state_next[s] = SLOT_RESTORE;
           else state_next[s] = SLOT_FREE;
         end
         // A reader that was not granted UC cannot carry the dirty line, so the line still goes
@@ -551,6 +557,8 @@ module vh_mem_wq (
   assign serve_read_line = vh_line_of_sla(wq_sla[serve_read_slot], strap_slice_idx);
   assign serve_take_ok = !wq_passed[serve_read_slot] && !wq_restored[serve_read_slot]
       && (wq_state[serve_read_slot] != SLOT_GRANTED);
+  assign detach_take_ok = !wq_passed[detach_slot] && !wq_restored[detach_slot]
+      && (wq_state[detach_slot] != SLOT_GRANTED);
 
   // Events, B errors ahead of data RAM errors
   wire ev_berr = wq_b_valid && wq_b_err;

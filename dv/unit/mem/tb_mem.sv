@@ -332,6 +332,9 @@ module tb_mem;
   int n_restore = 0;
   int n_restore_drop = 0;
   int n_detach = 0;
+  int n_detach_taken = 0;
+  int detach_wid[64];
+  int detach_cyc[64];
   int ev_berr = 0;
   int ev_unc = 0;
   int ev_rerr = 0;
@@ -605,7 +608,15 @@ module tb_mem;
   // Read returns
   always @(posedge clk) begin
     if (rst_n && mem_trk_rd_dirty_valid) begin
-      if (rrec.exists(mem_trk_rd_dirty_trk)) rrec[mem_trk_rd_dirty_trk].dirty_cyc = cyc;
+      int t;
+      t = mem_trk_rd_dirty_trk;
+      if (rrec.exists(t)) rrec[t].dirty_cyc = cyc;
+      else if (detach_wid[t] >= 0 && cyc - detach_cyc[t] <= 2) begin
+        // A UC read detached while it waits on its write takes the line there and then
+        taken_wid[detach_wid[t]] = 1;
+        detach_wid[t] = -1;
+        n_detach_taken++;
+      end else fail($sformatf("dirty notice for trk %0d, which has no read", t));
     end
     if (rst_n && mem_rtn_valid && ((mem_rtn_dst == DST_EGR) ? cmp_mem_rtn_ready : dbuf_mem_rtn_ready)) begin
       int t;
@@ -875,8 +886,9 @@ module tb_mem;
         lld_mem_rd_valid <= 0;
         dir_p4_restore_drop_valid <= 0;
         for (int t = 0; t < 64; t++) begin
-          trk_busy[t] = 0;
-          buf_busy[t] = 0;
+          trk_busy[t]   = 0;
+          buf_busy[t]   = 0;
+          detach_wid[t] = -1;
         end
         free_due.delete();
         foreach (wrec[i]) wrec[i].trk = -1;
@@ -1017,12 +1029,20 @@ module tb_mem;
     if (($urandom % 600) == 0 && rrec.size() > 0) begin
       int keys[$];
       int t;
+      int held[$];
       foreach (rrec[k]) if (rrec[k].dirty_cyc < 0 && cyc - rrec[k].issued > 10) keys.push_back(k);
+      // Half the time a UC read that still waits for the B of its write, if there is one
+      foreach (keys[i])
+      if (take_expected(rrec[keys[i]]) && wrec[rrec[keys[i]].wid].status == 0)
+        held.push_back(keys[i]);
+      if (held.size() > 0 && ($urandom % 2)) keys = held;
       if (keys.size() > 0) begin
         t = keys[$urandom%keys.size()];
         trk_mem_detach_valid <= 1;
         trk_mem_detach_trk   <= t[5:0];
         detached_line[t] = rrec[t].line;
+        detach_wid[t] = take_expected(rrec[t]) ? rrec[t].wid : -1;
+        detach_cyc[t] = cyc;
         line_reading.delete(rrec[t].line);
         retire(rrec[t].line);
         rrec.delete(t);
@@ -1037,6 +1057,7 @@ module tb_mem;
   initial begin
     for (int i = 0; i < 32; i++) slot_rec[i] = -1;
     for (int i = 0; i < 64; i++) trk_quiet[i] = -100;
+    for (int i = 0; i < 64; i++) detach_wid[i] = -1;
     for (int i = 0; i < LINE_POOL; i++) sla_pool[i] = {$urandom, $urandom};
     repeat (3) @(posedge clk);
     rst_n <= 1;
@@ -1065,8 +1086,9 @@ module tb_mem;
     repeat (50) @(posedge clk);
 
     $display(
-        "reads %0d, writes %0d, B errors %0d, R errors %0d, served %0d, taken %0d, restores %0d (%0d dropped), detaches %0d",
-        n_reads, n_writes, n_berr, n_rerr, n_served, n_taken, n_restore, n_restore_drop, n_detach);
+        "reads %0d, writes %0d, B errors %0d, R errors %0d, served %0d, taken %0d, restores %0d (%0d dropped), detaches %0d (%0d took the line)",
+        n_reads, n_writes, n_berr, n_rerr, n_served, n_taken, n_restore, n_restore_drop, n_detach,
+        n_detach_taken);
     $display("events: BERR %0d, UNCONTAINED %0d, RERR %0d, LATE %0d", ev_berr, ev_unc, ev_rerr,
              ev_late);
     if (rrec.size() != 0) fail($sformatf("%0d reads never completed", rrec.size()));
