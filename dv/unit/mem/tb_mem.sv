@@ -541,17 +541,22 @@ module tb_mem;
   end
 
   // Every R beat taken is delivered or logged as late exactly once, with its own RID, RRESP,
-  // RLAST and line. A late event that loses the log to a write-queue event is only counted.
+  // RLAST and line. A late event that loses the log to a write-queue event is only counted,
+  // so its beat stays open until its read slot is used again. That beat must belong to a
+  // read whose tracker was detached after its AR, and it uses up one counted late event.
   typedef struct {
     reg [1:0]  rresp;
     reg [41:0] line;
     int        trk;
+    int        ar_cyc;
   } rbeat_t;
   rbeat_t rbeat_open[int];
   reg [41:0] ar_line_of[64];
+  int ar_cyc_of[64];
   reg [41:0] detached_line[64];
   int late_logged = 0;
   int late_unlogged = 0;
+  int late_unclaimed = 0;
   int served_late = 0;
 
   function automatic int rbeat_key(input [5:0] rid, input bit beat);
@@ -563,10 +568,15 @@ module tb_mem;
       rbeat_t b;
       int k;
       k = rbeat_key(axi_rid, axi_rlast);
-      if (rbeat_open.exists(k)) fail($sformatf("R beat %0d taken twice", k));
+      if (rbeat_open.exists(k)) begin
+        if (late_unclaimed > 0 && trk_quiet[rbeat_open[k].trk] > rbeat_open[k].ar_cyc)
+          late_unclaimed--;
+        else fail($sformatf("R beat %0d taken twice", k));
+      end
       b.rresp = axi_rresp;
       b.line = ar_line_of[axi_rid];
       b.trk = dut.u_slots.read_slot_trk[axi_rid];
+      b.ar_cyc = ar_cyc_of[axi_rid];
       rbeat_open[k] = b;
     end
     if (rst_n && mem_rtn_valid && !mem_rtn_served
@@ -602,6 +612,7 @@ module tb_mem;
       end
     end else if (rst_n && mem_ev_cnt[EV_AXI_LATE]) begin
       late_unlogged++;
+      late_unclaimed++;
     end
   end
 
@@ -720,7 +731,10 @@ module tb_mem;
 
   // R error and late-beat events name the line of their read
   always @(posedge clk) begin
-    if (axi_arvalid && axi_arready) ar_line_of[axi_arid] <= axi_araddr[47:6];
+    if (axi_arvalid && axi_arready) begin
+      ar_line_of[axi_arid] <= axi_araddr[47:6];
+      ar_cyc_of[axi_arid]  <= cyc;
+    end
     if (rst_n && mem_ev_valid && ((mem_ev_class == 5'(EV_AXI_RERR))
         || (mem_ev_class == 5'(EV_AXI_LATE) && !mem_ev_info[0]))
         && (mem_ev_addr[47:6] != ar_line_of[mem_ev_info[9:4]]))
@@ -879,6 +893,7 @@ module tb_mem;
         rs_check.delete();
         rerr_flag.delete();
         rbeat_open.delete();
+        late_unclaimed = 0;
         w_beat_cnt = 0;
         r_cur = -1;
         b_cur = -1;
@@ -903,6 +918,7 @@ module tb_mem;
         n_rerr = ev_rerr;
         ev_unc = ev_berr;
         rbeat_open.delete();
+        late_unclaimed = 0;
         rs_check.delete();
       end
     end
@@ -1108,8 +1124,8 @@ module tb_mem;
     if (ev_rerr != n_rerr) fail("R error events");
     $display("late beats: %0d logged, %0d served, %0d only counted, %0d open", late_logged,
              served_late, late_unlogged, rbeat_open.size());
-    if (rbeat_open.size() > late_unlogged)
-      fail($sformatf("%0d R beats neither delivered nor logged", rbeat_open.size() - late_unlogged
+    if (rbeat_open.size() > late_unclaimed)
+      fail($sformatf("%0d R beats neither delivered nor logged", rbeat_open.size() - late_unclaimed
            ));
     if (ev_late != late_logged + served_late + late_unlogged) fail("late events miscounted");
     rbeat_open.delete();
