@@ -729,15 +729,18 @@ module tb_mem;
     end
   end
 
-  // R error and late-beat events name the line of their read
+  // R error events name the line of their read. The slot of a read can be reused before its
+  // last beat's event is logged, so the line is kept from the beat. A late record is checked
+  // against its own beat above.
+  reg [41:0] r_line_of[64];
   always @(posedge clk) begin
     if (axi_arvalid && axi_arready) begin
       ar_line_of[axi_arid] <= axi_araddr[47:6];
       ar_cyc_of[axi_arid]  <= cyc;
     end
-    if (rst_n && mem_ev_valid && ((mem_ev_class == 5'(EV_AXI_RERR))
-        || (mem_ev_class == 5'(EV_AXI_LATE) && !mem_ev_info[0]))
-        && (mem_ev_addr[47:6] != ar_line_of[mem_ev_info[9:4]]))
+    if (axi_rvalid && axi_rready) r_line_of[axi_rid] <= ar_line_of[axi_rid];
+    if (rst_n && mem_ev_valid && (mem_ev_class == 5'(EV_AXI_RERR))
+        && (mem_ev_addr[47:6] != r_line_of[mem_ev_info[9:4]]))
       fail($sformatf("R event address %h for RID %0d", mem_ev_addr, mem_ev_info[9:4]));
   end
 
@@ -883,6 +886,10 @@ module tb_mem;
           retire(wrec[i].line);
           wrec[i].status = 3;
         end
+        // The reset also clears a failed line that waits in the write queue, so memory is
+        // older than the reference for that line
+        foreach (wrec[i])
+        if (wrec[i].status == 2 && line_last_write[wrec[i].line] == i) retire(wrec[i].line);
         foreach (rrec[t]) retire(rrec[t].line);
         foreach (rpend[i]) retire(rpend[i].line);
         rrec.delete();
