@@ -569,7 +569,7 @@ module tb_mem;
       int k;
       k = rbeat_key(axi_rid, axi_rlast);
       if (rbeat_open.exists(k)) begin
-        if (late_unclaimed > 0 && trk_quiet[rbeat_open[k].trk] > rbeat_open[k].ar_cyc)
+        if (late_unclaimed > 0 && trk_quiet[rbeat_open[k].trk] >= rbeat_open[k].ar_cyc)
           late_unclaimed--;
         else fail($sformatf("R beat %0d taken twice", k));
       end
@@ -1136,6 +1136,7 @@ module tb_mem;
            ));
     if (ev_late != late_logged + served_late + late_unlogged) fail("late events miscounted");
     rbeat_open.delete();
+    late_unclaimed = 0;
 
     // Beats of a read that wait in the return queue when its tracker times out are dropped
     // and logged one by one with their own RID, RRESP and RLAST, and a beat arriving after
