@@ -332,6 +332,9 @@ module tb_mem;
   int n_restore = 0;
   int n_restore_drop = 0;
   int n_detach = 0;
+  int n_detach_taken = 0;
+  int detach_wid[64];
+  int detach_cyc[64];
   int ev_berr = 0;
   int ev_unc = 0;
   int ev_rerr = 0;
@@ -538,17 +541,22 @@ module tb_mem;
   end
 
   // Every R beat taken is delivered or logged as late exactly once, with its own RID, RRESP,
-  // RLAST and line. A late event that loses the log to a write-queue event is only counted.
+  // RLAST and line. A late event that loses the log to a write-queue event is only counted,
+  // so its beat stays open until its read slot is used again. That beat must belong to a
+  // read whose tracker was detached after its AR, and it uses up one counted late event.
   typedef struct {
     reg [1:0]  rresp;
     reg [41:0] line;
     int        trk;
+    int        ar_cyc;
   } rbeat_t;
   rbeat_t rbeat_open[int];
   reg [41:0] ar_line_of[64];
+  int ar_cyc_of[64];
   reg [41:0] detached_line[64];
   int late_logged = 0;
   int late_unlogged = 0;
+  int late_unclaimed = 0;
   int served_late = 0;
 
   function automatic int rbeat_key(input [5:0] rid, input bit beat);
@@ -560,10 +568,15 @@ module tb_mem;
       rbeat_t b;
       int k;
       k = rbeat_key(axi_rid, axi_rlast);
-      if (rbeat_open.exists(k)) fail($sformatf("R beat %0d taken twice", k));
+      if (rbeat_open.exists(k)) begin
+        if (late_unclaimed > 0 && trk_quiet[rbeat_open[k].trk] >= rbeat_open[k].ar_cyc)
+          late_unclaimed--;
+        else fail($sformatf("R beat %0d taken twice", k));
+      end
       b.rresp = axi_rresp;
       b.line = ar_line_of[axi_rid];
       b.trk = dut.u_slots.read_slot_trk[axi_rid];
+      b.ar_cyc = ar_cyc_of[axi_rid];
       rbeat_open[k] = b;
     end
     if (rst_n && mem_rtn_valid && !mem_rtn_served
@@ -599,13 +612,22 @@ module tb_mem;
       end
     end else if (rst_n && mem_ev_cnt[EV_AXI_LATE]) begin
       late_unlogged++;
+      late_unclaimed++;
     end
   end
 
   // Read returns
   always @(posedge clk) begin
     if (rst_n && mem_trk_rd_dirty_valid) begin
-      if (rrec.exists(mem_trk_rd_dirty_trk)) rrec[mem_trk_rd_dirty_trk].dirty_cyc = cyc;
+      int t;
+      t = mem_trk_rd_dirty_trk;
+      if (rrec.exists(t)) rrec[t].dirty_cyc = cyc;
+      else if (detach_wid[t] >= 0 && cyc - detach_cyc[t] <= 2) begin
+        // A UC read detached while it waits on its write takes the line there and then
+        taken_wid[detach_wid[t]] = 1;
+        detach_wid[t] = -1;
+        n_detach_taken++;
+      end else fail($sformatf("dirty notice for trk %0d, which has no read", t));
     end
     if (rst_n && mem_rtn_valid && ((mem_rtn_dst == DST_EGR) ? cmp_mem_rtn_ready : dbuf_mem_rtn_ready)) begin
       int t;
@@ -707,12 +729,18 @@ module tb_mem;
     end
   end
 
-  // R error and late-beat events name the line of their read
+  // R error events name the line of their read. The slot of a read can be reused before its
+  // last beat's event is logged, so the line is kept from the beat. A late record is checked
+  // against its own beat above.
+  reg [41:0] r_line_of[64];
   always @(posedge clk) begin
-    if (axi_arvalid && axi_arready) ar_line_of[axi_arid] <= axi_araddr[47:6];
-    if (rst_n && mem_ev_valid && ((mem_ev_class == 5'(EV_AXI_RERR))
-        || (mem_ev_class == 5'(EV_AXI_LATE) && !mem_ev_info[0]))
-        && (mem_ev_addr[47:6] != ar_line_of[mem_ev_info[9:4]]))
+    if (axi_arvalid && axi_arready) begin
+      ar_line_of[axi_arid] <= axi_araddr[47:6];
+      ar_cyc_of[axi_arid]  <= cyc;
+    end
+    if (axi_rvalid && axi_rready) r_line_of[axi_rid] <= ar_line_of[axi_rid];
+    if (rst_n && mem_ev_valid && (mem_ev_class == 5'(EV_AXI_RERR))
+        && (mem_ev_addr[47:6] != r_line_of[mem_ev_info[9:4]]))
       fail($sformatf("R event address %h for RID %0d", mem_ev_addr, mem_ev_info[9:4]));
   end
 
@@ -858,6 +886,10 @@ module tb_mem;
           retire(wrec[i].line);
           wrec[i].status = 3;
         end
+        // The reset also clears a failed line that waits in the write queue, so memory is
+        // older than the reference for that line
+        foreach (wrec[i])
+        if (wrec[i].status == 2 && line_last_write[wrec[i].line] == i) retire(wrec[i].line);
         foreach (rrec[t]) retire(rrec[t].line);
         foreach (rpend[i]) retire(rpend[i].line);
         rrec.delete();
@@ -868,6 +900,7 @@ module tb_mem;
         rs_check.delete();
         rerr_flag.delete();
         rbeat_open.delete();
+        late_unclaimed = 0;
         w_beat_cnt = 0;
         r_cur = -1;
         b_cur = -1;
@@ -875,8 +908,9 @@ module tb_mem;
         lld_mem_rd_valid <= 0;
         dir_p4_restore_drop_valid <= 0;
         for (int t = 0; t < 64; t++) begin
-          trk_busy[t] = 0;
-          buf_busy[t] = 0;
+          trk_busy[t]   = 0;
+          buf_busy[t]   = 0;
+          detach_wid[t] = -1;
         end
         free_due.delete();
         foreach (wrec[i]) wrec[i].trk = -1;
@@ -891,6 +925,7 @@ module tb_mem;
         n_rerr = ev_rerr;
         ev_unc = ev_berr;
         rbeat_open.delete();
+        late_unclaimed = 0;
         rs_check.delete();
       end
     end
@@ -1017,12 +1052,20 @@ module tb_mem;
     if (($urandom % 600) == 0 && rrec.size() > 0) begin
       int keys[$];
       int t;
+      int held[$];
       foreach (rrec[k]) if (rrec[k].dirty_cyc < 0 && cyc - rrec[k].issued > 10) keys.push_back(k);
+      // Half the time a UC read that still waits for the B of its write, if there is one
+      foreach (keys[i])
+      if (take_expected(rrec[keys[i]]) && wrec[rrec[keys[i]].wid].status == 0)
+        held.push_back(keys[i]);
+      if (held.size() > 0 && ($urandom % 2)) keys = held;
       if (keys.size() > 0) begin
         t = keys[$urandom%keys.size()];
         trk_mem_detach_valid <= 1;
         trk_mem_detach_trk   <= t[5:0];
         detached_line[t] = rrec[t].line;
+        detach_wid[t] = take_expected(rrec[t]) ? rrec[t].wid : -1;
+        detach_cyc[t] = cyc;
         line_reading.delete(rrec[t].line);
         retire(rrec[t].line);
         rrec.delete(t);
@@ -1037,6 +1080,7 @@ module tb_mem;
   initial begin
     for (int i = 0; i < 32; i++) slot_rec[i] = -1;
     for (int i = 0; i < 64; i++) trk_quiet[i] = -100;
+    for (int i = 0; i < 64; i++) detach_wid[i] = -1;
     for (int i = 0; i < LINE_POOL; i++) sla_pool[i] = {$urandom, $urandom};
     repeat (3) @(posedge clk);
     rst_n <= 1;
@@ -1065,8 +1109,9 @@ module tb_mem;
     repeat (50) @(posedge clk);
 
     $display(
-        "reads %0d, writes %0d, B errors %0d, R errors %0d, served %0d, taken %0d, restores %0d (%0d dropped), detaches %0d",
-        n_reads, n_writes, n_berr, n_rerr, n_served, n_taken, n_restore, n_restore_drop, n_detach);
+        "reads %0d, writes %0d, B errors %0d, R errors %0d, served %0d, taken %0d, restores %0d (%0d dropped), detaches %0d (%0d took the line)",
+        n_reads, n_writes, n_berr, n_rerr, n_served, n_taken, n_restore, n_restore_drop, n_detach,
+        n_detach_taken);
     $display("events: BERR %0d, UNCONTAINED %0d, RERR %0d, LATE %0d", ev_berr, ev_unc, ev_rerr,
              ev_late);
     if (rrec.size() != 0) fail($sformatf("%0d reads never completed", rrec.size()));
@@ -1086,11 +1131,12 @@ module tb_mem;
     if (ev_rerr != n_rerr) fail("R error events");
     $display("late beats: %0d logged, %0d served, %0d only counted, %0d open", late_logged,
              served_late, late_unlogged, rbeat_open.size());
-    if (rbeat_open.size() > late_unlogged)
-      fail($sformatf("%0d R beats neither delivered nor logged", rbeat_open.size() - late_unlogged
+    if (rbeat_open.size() > late_unclaimed)
+      fail($sformatf("%0d R beats neither delivered nor logged", rbeat_open.size() - late_unclaimed
            ));
     if (ev_late != late_logged + served_late + late_unlogged) fail("late events miscounted");
     rbeat_open.delete();
+    late_unclaimed = 0;
 
     // Beats of a read that wait in the return queue when its tracker times out are dropped
     // and logged one by one with their own RID, RRESP and RLAST, and a beat arriving after
