@@ -154,6 +154,8 @@ module vh_home #(
   wire                               trk_tick;
   wire                               trk_arb_free_valid;
   wire [               VH_TRK_W-1:0] trk_arb_free_idx;
+  wire                               trk_mem_free_valid;
+  wire [               VH_TRK_W-1:0] trk_mem_free_idx;
   wire                               dir_p1_valid;
   wire [               VH_OPK_W-1:0] dir_p1_kind;
   wire [               VH_SLA_W-1:0] dir_p1_sla;
@@ -701,6 +703,8 @@ module vh_home #(
       .arb_trk_alloc_flit(arb_trk_alloc_flit),
       .trk_arb_free_valid(trk_arb_free_valid),
       .trk_arb_free_idx(trk_arb_free_idx),
+      .trk_mem_free_valid(trk_mem_free_valid),
+      .trk_mem_free_idx(trk_mem_free_idx),
       .ing_rsp_valid(ing_rsp_valid),
       .ing_rsp_flit(ing_rsp_flit),
       .sf_p3_hit(sf_p3_hit),
@@ -1203,8 +1207,8 @@ module vh_home #(
       .dir_p4_wq_buf(dir_p4_wq_buf),
       .dir_p4_wq_notify(dir_p4_wq_notify),
       .dir_p4_wq_trk(dir_p4_wq_trk),
-      .trk_free_valid(trk_arb_free_valid),
-      .trk_free_idx(trk_arb_free_idx),
+      .trk_free_valid(trk_mem_free_valid),
+      .trk_free_idx(trk_mem_free_idx),
       .dir_p4_restore_drop_valid(dir_p4_restore_drop_valid),
       .dir_p4_restore_drop_slot(dir_p4_restore_drop_slot),
       .lld_rtn_valid(lld_rtn_valid),

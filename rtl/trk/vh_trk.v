@@ -19,6 +19,8 @@ module vh_trk #(
     input  wire [`VH_REQ_W-1:0] arb_trk_alloc_flit,
     output wire                 trk_arb_free_valid,
     output wire [`VH_TRK_W-1:0] trk_arb_free_idx,
+    output wire                 trk_mem_free_valid,
+    output wire [`VH_TRK_W-1:0] trk_mem_free_idx,
 
     // CompAck
     input wire                 ing_rsp_valid,
@@ -591,6 +593,8 @@ module vh_trk #(
       .leave_idx(leave_idx),
       .trk_arb_free_valid(trk_arb_free_valid),
       .trk_arb_free_idx(trk_arb_free_idx),
+      .trk_mem_free_valid(trk_mem_free_valid),
+      .trk_mem_free_idx(trk_mem_free_idx),
       .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
       .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
       .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),

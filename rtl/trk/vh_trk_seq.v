@@ -151,6 +151,8 @@ module vh_trk_seq #(
     output wire [`VH_TRK_W-1:0] leave_idx,
     output wire                 trk_arb_free_valid,
     output wire [`VH_TRK_W-1:0] trk_arb_free_idx,
+    output wire                 trk_mem_free_valid,
+    output wire [`VH_TRK_W-1:0] trk_mem_free_idx,
 
     // sent by the tracker itself
     output wire                      trk_cmp_rsp_valid,
@@ -647,6 +649,11 @@ module vh_trk_seq #(
 
   assign ev_tmo = tmo_any;
   assign ev_tmo_idx = tmo_pick;
+
+  // The write queue takes the free before the hold. A tracker held for a silent core has
+  // finished with its line, and the restore pass of a failed write must not wait for it.
+  assign trk_mem_free_valid = release_valid;
+  assign trk_mem_free_idx = release_idx;
 
   // Return to the arbiter
   vh_trk_hold u_hold (

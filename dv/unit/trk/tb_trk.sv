@@ -112,6 +112,8 @@ module tb_trk;
   // DUT outputs
   wire              trk_arb_free_valid;
   wire  [      5:0] trk_arb_free_idx;
+  wire              trk_mem_free_valid;
+  wire  [      5:0] trk_mem_free_idx;
   wire              trk_sf_p0_gnt;
   wire              trk_ras_p0_gnt;
   wire              trk_mem_p0_gnt;
@@ -1089,8 +1091,8 @@ module tb_trk;
         if (t == reuse_trk && reuse_back_at == 0) reuse_back_at = cycle;
         free_pool.push_back(t);
       end
-      if (dut.u_seq.release_valid) begin
-        automatic int t = int'(dut.u_seq.release_idx);
+      if (trk_mem_free_valid) begin
+        automatic int t = int'(trk_mem_free_idx);
         n_free++;
         if (!t_busy[t]) fail($sformatf("free of idle tracker %0d", t));
         else begin
