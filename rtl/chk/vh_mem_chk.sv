@@ -316,4 +316,31 @@ bind vh_mem vh_mem_chk u_chk (
     .wq_req_live (u_wq.restore_live)
 );
 
+// A failed write's slot waits for the tracker that wrote it only while that tracker is live.
+// The tracker can be held from the arbiter for a silent core long after it frees, and the
+// restore pass must not wait for that.
+module vh_mem_wait_chk (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [    `VH_TRK_N-1:0] ent_live,
+    input wire [`VH_WQ_SLOT_N-1:0] wq_waited,
+    input wire [    `VH_TRK_W-1:0] wq_trk   [`VH_WQ_SLOT_N]
+);
+
+  for (genvar s = 0; s < `VH_WQ_SLOT_N; s++) begin : g_slot
+    a_wait_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (wq_waited[s] && !ent_live[wq_trk[s]]) |=> !wq_waited[s] || ent_live[wq_trk[s]]);
+  end
+
+endmodule
+
+bind vh_home vh_mem_wait_chk u_mem_wait_chk (
+    .clk(clk),
+    .rst_n(home_rst_n),
+    .ent_live(u_trk.ent_live),
+    .wq_waited(u_mem.u_wq.wq_waited),
+    .wq_trk(u_mem.u_wq.wq_trk)
+);
+
 `default_nettype wire
