@@ -226,6 +226,13 @@ a failed slot in the serve state while the tracker that waits for the write is l
 no longer names the owner. The tracker checker
 asserts both (``a_clean_berr_pass``, ``a_restore_after_writer``).
 
+The write queue hears the free straight from the tracker (``trk_mem_free_valid``), not the
+later return to the arbiter. A recalled owner that never answers keeps its tracker held in
+``vh_trk_hold`` until its SnpResp comes, which may be never. Waiting for that return would
+keep the failed line out of the LLC, and once the owner dropped its copy a read would get
+the line without poison. A checker bound to the slice asserts that a slot stops waiting
+in the cycle after its tracker's entry frees (``a_wait_live``).
+
 Only one restore pass is in flight at a time. P0 takes the next one from the write queue
 only after the last has passed P3 without a replay, so a single register in the tracker
 holds the line of the waiting pass. The tracker checker asserts this
