@@ -160,9 +160,8 @@ units and submodules without a passing `make pnr` run, the assembly of the laid-
 of the six large units, the top-level test on the gate-level netlist, which fails during
 reset from random flop state, the arbiter's grant-order failure after register writes
 (`mix_qos_regs`), the slice's dependence on every core answering every snoop, without
-which trackers and SF lines can be held for good, and two cases of lost data that tests
-show after a failed memory write (`cmp_timeout_dirty_stream`, `clean_shared_recall_evicted`
-and `clean_shared_silent_recall`).
+which trackers and SF lines can be held for good, and a case of lost data that a test
+shows after a failed memory write (`cmp_timeout_dirty_stream`).
 
 ## Known issues
 
@@ -192,19 +191,17 @@ found by review, with its reason.
   a mesh flit and an AXI W valid while `rst_n` is low. Started with every flop at 0 or at 1
   the same binary passes, with the LLC-hit latency at 13 cycles. The cause, in the netlist,
   its flattening or its Verilator model, has not been found.
-- Data is lost after a failed memory write in two cases that tests show.
+- Data is lost after a failed memory write in a case that a test shows.
   `cmp_timeout_dirty_stream` (both seeds): a ReadShared held behind a victim write that
   later gets a B error is closed by the tracker timeout and granted UC with zero, poisoned
   data, where the specification requires UD, and the restore then yields to that UC owner,
   so once the core drops its clean copy a later read gets the older memory data without
   poison. A fix (the detach served as dirty from the failed write) broke the memory unit
-  test and was taken out again. `clean_shared_recall_evicted` and
-  `clean_shared_silent_recall` (seed 1): the failed write of a CleanShared's owner data
-  stays in the write queue until the tracker that waited for it goes back to the arbiter,
-  and that tracker is held while the recalled owner has not answered, so the restore waits
-  and a read in that window gets the older memory data without poison. Their seed 2 fails
-  because the tests still expect an owner that answers the recall with UC to stay owner,
-  while the specification now lists it as a sharer.
+  test and was taken out again.
+- `clean_shared_recall_evicted` and `clean_shared_silent_recall` fail at both seeds because
+  the tests still expect a recalled CleanShared owner that never answers (seed 1) or
+  answers with UC (seed 2) to stay owner, while the specification lists it as a sharer and
+  the restore pass puts the failed line back into the LLC poisoned beside its copy.
 - `mix_qos_regs` (seed 1, and seed 13 of the sweep) fails the arbiter's grant-order
   assertion `a_grant_order` after writes that change `QOS_SHARE` and lower `QOS_AGING`. The
   likely cause, found by reading the arbiter and not confirmed by a run or a proof, is that
