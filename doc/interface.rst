@@ -1248,8 +1248,9 @@ line.
 The pass that puts the failed line back runs only after the tracker that waited for the
 write has freed, so it sees the directory as the CleanShared left it. A tracker that is
 kept from reuse because a core still owes it a SnpResp (see `Tracker timeout`_) has freed
-all the same, so a recalled owner that never answers does not delay the pass. It then finds
-the LLC holding the newer line dirty, or no owner and puts the failed line back poisoned. When
+all the same, so a recalled owner that never answers does not delay the pass. The pass
+then finds the LLC holding the newer line dirty, or no owner and puts the failed line back
+poisoned. When
 the B error comes after the timeout, the tracker has recalled the owner before it freed, and
 the pass finds the line in the same way. The
 same wait applies to the failed memory write of a WriteNoSnp. A read of the line that
