@@ -72,6 +72,18 @@ class vh_tb_arrays;
     return llt_field(set_of(line), way) [LLT_DIRTY_BIT];
   endfunction
 
+  // Poison bits of the LLC copy of a line, chunk 0 first, or 0 on a miss
+  function lpsn_t llc_poison(line_t line);
+    lpsn_t p = '0;
+    int way = llt_way(line);
+    if (way < 0) return p;
+    for (int c = 0; c < 8; c++) begin
+      bit [VH_CHUNK_CW-1:0] chunk = lld_chunk(set_of(line), way, c / 4, c % 4);
+      p[c] = chunk[LLD_POISON_BIT];
+    end
+    return p;
+  endfunction
+
   function void llt_flip(int set, int way, int pos);
     flip(BD_LLT, way / 8, set, (way % 8) * LLT_FIELD_W + pos);
   endfunction

@@ -7,7 +7,11 @@ class vh_tb_mem;
   bit rerr[line_t];
   bit berr[line_t];
   bit [1:0] rerr_code;
+  bit [1:0] berr_code;
   int berr_seen;
+  // Error responses by line, and whether a line leaves berr after its first error
+  int berr_count[line_t];
+  bit berr_once;
   int berr_budget;
   line_t berr_pending;
   int berr_slot;
@@ -97,6 +101,7 @@ class vh_tb_mem;
     ready_pct = 100;
     gap_pct = 0;
     rerr_code = 2'b10;
+    berr_code = 2'b10;
     berr_budget = -1;
     reset();
   endfunction
@@ -172,7 +177,7 @@ class vh_tb_mem;
     end
     env.vif.axi_bvalid = b_active;
     env.vif.axi_bid = b_active ? VH_AXI_ID_W'(b_cur.id) : '0;
-    env.vif.axi_bresp = (b_active && b_cur.err) ? 2'b10 : 2'b00;
+    env.vif.axi_bresp = (b_active && b_cur.err) ? berr_code : 2'b00;
   endfunction
 
   function void drive_idle();
@@ -286,6 +291,7 @@ class vh_tb_mem;
       if (b.err) begin
         berr_pending = a.line;
         berr_slot = a.id;
+        if (berr_once) berr.delete(a.line);
       end
       b.due = env.now + env.rng.range(wr_lat_min, wr_lat_max);
       bq.push_back(b);
@@ -316,8 +322,10 @@ class vh_tb_mem;
       wr_total++;
       if (wr_count.exists(b_cur.line)) wr_count[b_cur.line]++;
       else wr_count[b_cur.line] = 1;
-      if (b_cur.err) berr_seen++;
-      else begin
+      if (b_cur.err) begin
+        berr_seen++;
+        berr_count[b_cur.line] = berr_count.exists(b_cur.line) ? berr_count[b_cur.line] + 1 : 1;
+      end else begin
         ldata_t d;
         lpsn_t  p;
         peek(b_cur.line, d, p);

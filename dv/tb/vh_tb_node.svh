@@ -41,6 +41,8 @@ class vh_tb_node;
   bit [1:0] snp_data_mask;
   int no_fwd_next;
   int lose_bi_next;
+  // The next SnpUnique to a clean line is answered in the line's own state and the line kept
+  int keep_next;
   bit hold_grants;
   vh_tb_txn held_grants[$];
 
@@ -801,7 +803,12 @@ class vh_tb_node;
           drop_line(line);
         end
         VH_SNP_UNIQUE, VH_SNP_CLEAN_INVALID:
-        if (st != VH_ST_I) begin
+        if (st != VH_ST_I && s.opc == VH_SNP_UNIQUE && !dirty && keep_next > 0) begin
+          // The home lists a core that keeps the line through SnpUnique as a sharer only, so
+          // we hold the copy as SC from here on and never write it
+          keep_next--;
+          set_line_state(line, VH_ST_SC);
+        end else if (st != VH_ST_I) begin
           if (dirty) begin
             send_to(env.home_id, VH_DAT_SNP_DATA, s, VH_ST_I, 1, cl.data, cl.psn);
             r.dhome  = 1;
