@@ -127,18 +127,18 @@ endtask
 // CleanShared recall not answered
 // ---------------------------------------------------------------------------
 
-// As above, but core 0 keeps its UC copy and the SnpUnique that takes the line back after
-// the B error is never answered (odd seed), or is answered UC without giving up the line
-// (even seed). The Comp carries DERR. A silent owner stays the owner, so the restore yields
-// to it and the next reader gets core 0's data. Either way no read may return the older
-// memory copy, and core 0 never holds the line unique beside an LLC copy.
+// As above, but core 0 keeps its clean copy through the SnpUnique that takes the line back
+// after the B error: it never answers (odd seed) or answers UC (even seed). The Comp carries
+// DERR, core 0 stays listed as a sharer only, and the restore puts the failed line into the
+// LLC dirty with every chunk poisoned. Reads from other cores are then served from the LLC
+// without snooping core 0, and a ReadUnique snoops it as a sharer.
 task t_clean_shared_silent_recall();
   silent_recall(0);
 endtask
 
-// The same, and after the owner's clean writeback more dirty lines of the set push the line
-// out of the LLC. The failed write left memory older than the line, so a later read must
-// still see the owner's data or poison.
+// The same, but core 0 writes its copy back clean, which leaves the LLC line as it was, and
+// more dirty lines of the set then push the failed line out to memory. Every read must still
+// see it poisoned.
 task t_clean_shared_recall_evicted();
   silent_recall(1);
 endtask
@@ -146,6 +146,7 @@ endtask
 task silent_recall(bit push_out);
   line_t x = env.line_at(714, 44);
   int seed = 1;
+  int recalls;
   bit silent;
   ldata_t d;
   snp_t s;
@@ -178,22 +179,19 @@ task silent_recall(bit push_out);
               ));
   expect_that(env.mem.berr_seen == 1, "recall snoop sent before the B error");
 
-  // The core gives the SnpResp a state it keeps, and no data
+  // Core 0 answers UC and keeps the line, or never answers
   if (!silent) begin
-    rsp_t a = '{default: 0};
     void'(nd[0].snpq.pop_front());
     void'(nd[0].snp_due.pop_front());
-    a.opc  = VH_RSP_SNP_RESP;
-    a.src  = 7'(0);
-    a.tgt  = env.home_id;
-    a.htid = s.htid;
-    a.resp = VH_ST_UC;
-    env.mesh.send(CH_RSP, 0, fbits_t'(rsp_pack(a)));
+    nd[0].keep_next = 1;
+    nd[0].serve_snoop(s);
   end
   env.wait_done(t);
   if (silent) begin
     nd[0].snpq.delete();
     nd[0].snp_due.delete();
+    // Listed as a sharer only once the timeout ends the recall
+    nd[0].set_line_state(x, VH_ST_SC);
   end
   free_snoops(0);
   expect_that(t.err == VH_ERR_DERR, $sformatf(
@@ -201,41 +199,55 @@ task silent_recall(bit push_out);
   read_count(VH_EV_TRK_TIMEOUT, timeouts);
   expect_that(timeouts == (silent ? 1 : 0), $sformatf(
               "%0d tracker timeouts, expected %0d", timeouts, silent ? 1 : 0));
-  expect_that(nd[0].state(x) == VH_ST_UC, "core 0 lost its copy");
+  expect_that(
+      nd[0].state(x) == VH_ST_SC, $sformatf(
+      "core 0 holds line %h %s after keeping it through the recall", x, st_name(nd[0].state(x))));
+  wait_restored(
+      x, silent ? "restore after the unanswered recall" : "restore after the recall answered UC");
 
-  // Watch the restore pass while core 0 still holds UC
-  for (int i = 0; i < 400; i++) begin
-    @(posedge env.vif.clk);
-    expect_no_llc_beside(0, x, "after the recall");
-  end
+  // Served from the LLC, core 0 being a sharer only
+  recalls = nd[0].snp_seen[VH_SNP_UNIQUE];
+  read_poisoned(21, x, 0, "ReadShared after the recall", r);
+  expect_grant(r, VH_ST_SC, "ReadShared of the restored line");
+  expect_src(r, int'(env.home_id), "ReadShared of the restored line");
+  settle();
+  read_poisoned(33, x, 1, "ReadNoSnp after the recall", r);
+  settle();
 
-  // A silent owner stays the owner and forwards
-  r = nd[21].read_shared(x);
-  r.allow_ud = 1;
-  env.chk.home_begin(x);
-  env.wait_done(r);
-  if (silent) begin
-    expect_src(r, 0, "read after the unanswered recall");
-    expect_that(r.psn == 0 && r.data == d, $sformatf(
-                "read after the unanswered recall has poison %b and %s data",
-                r.psn,
-                r.data == d ? "the owner's" : "other"
+  if (!push_out) begin
+    // A ReadUnique invalidates core 0 as a sharer and takes the dirty LLC line as UD
+    r = nd[1].read_unique(x);
+    env.wait_done(r);
+    expect_grant(r, VH_ST_UD, "ReadUnique of the restored line");
+    expect_that(r.psn == 8'hff, $sformatf("ReadUnique of the restored line has poison %b", r.psn));
+    expect_that(nd[0].snp_seen[VH_SNP_UNIQUE] == recalls + 1, $sformatf(
+                "core 0 saw %0d SnpUnique for the ReadUnique, expected 1",
+                nd[0].snp_seen[VH_SNP_UNIQUE] - recalls
                 ));
-  end
-  for (int c = 0; c < 8; c++)
-    expect_that(r.psn[c] || r.data[c*64+:64] == d[c*64+:64], $sformatf(
-                "read after the recall: chunk %0d unpoisoned and not the owner's data", c));
-  env.chk.home_end(x, d, r.psn, r.t_issue);
-  settle();
-
-  // Core 0 then drops its clean copy, and the line must survive it
-  if (nd[0].state(x) == VH_ST_SC || nd[0].state(x) == VH_ST_UC) writeback(0, x, WB_CLEAN);
-  settle();
-  read_poison_or(22, x, d, 0, "ReadShared after the owner's clean writeback");
-  settle();
-  read_poison_or(33, x, d, 1, "ReadNoSnp after the owner's clean writeback");
-  settle();
-  if (push_out) begin
+    expect_that(nd[0].state(x) == VH_ST_I, $sformatf(
+                "core 0 holds line %h %s after the ReadUnique", x, st_name(nd[0].state(x))));
+    nd[1].write_local(x);
+    writeback(1, x, WB_DIRTY);
+    settle();
+    r = nd[34].read_nosnp(addr_of(x), VH_SIZE_LINE);
+    env.wait_done(r);
+    expect_that(r.psn == env.chk.current_psn(x), $sformatf(
+                "ReadNoSnp after the new owner's writeback has poison %b, expected %b",
+                r.psn,
+                env.chk.current_psn(
+                    x
+                )
+                ));
+  end else begin
+    // Core 0 drops its copy, and the dirty poisoned line leaves the LLC for memory
+    writeback(0, x, WB_CLEAN);
+    settle();
+    expect_that(nd[0].snp_seen[VH_SNP_UNIQUE] == recalls, $sformatf(
+                "core 0 was snooped %0d times by reads served from the LLC",
+                nd[0].snp_seen[VH_SNP_UNIQUE] - recalls
+                ));
+    read_poisoned(22, x, 0, "ReadShared after the sharer's clean writeback", r);
+    settle();
     nd[21].silent_drop(x);
     nd[22].silent_drop(x);
     for (int k = 0; k < 3 * VH_WAY_N && env.arrays.llt_way(x) >= 0; k++) begin
@@ -245,9 +257,9 @@ task silent_recall(bit push_out);
       settle();
     end
     expect_that(env.arrays.llt_way(x) < 0, $sformatf("line %h still in the full LLC set", x));
-    read_poison_or(23, x, d, 0, "ReadShared after the line left the LLC");
+    read_poisoned(23, x, 0, "ReadShared after the line left the LLC", r);
     settle();
-    read_poison_or(34, x, d, 1, "ReadNoSnp after the line left the LLC");
+    read_poisoned(34, x, 1, "ReadNoSnp after the line left the LLC", r);
   end
   expect_count(VH_EV_AXI_BERR, 1, "CleanShared write with a B error");
   restore_memory_latency();
