@@ -203,6 +203,9 @@ class vh_tb_tests;
       "clean_shared_recall_evicted": t_clean_shared_recall_evicted();
       "clean_shared_late_berr": t_clean_shared_late_berr();
       "clean_shared_recall_uc": t_clean_shared_recall_uc();
+      "berr_clean_shared_owner": t_berr_clean_shared_owner();
+      "berr_held_read_kinds": t_berr_held_read_kinds();
+      "berr_lines_random": t_berr_lines_random();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -944,4 +947,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_reclaim.svh"
   `include "vh_tb_tests_probe2.svh"
   `include "vh_tb_tests_recall.svh"
+  `include "vh_tb_tests_berr.svh"
 endclass
