@@ -572,6 +572,18 @@ Error, robustness and target tests
        recall keeping the line UC (odd seed) or never answers it (even seed). It stays a
        sharer, the restore puts the line back poisoned, and after the owner drops its clean
        copy silently, reads see poison or the owner's data
+   * - ``clean_shared_silent_recall``, ``clean_shared_recall_evicted``
+     - The owner of a failed CleanShared write keeps its clean copy through the recall,
+       silent (odd seed) or answering UC (even seed). It stays a sharer only, the LLC must
+       hold the line dirty with every chunk poisoned, reads from other cores are served
+       from the LLC, and a ReadUnique invalidates the owner and gets UD. The second test
+       pushes the line out to memory instead, and reads must stay poisoned
+   * - ``berr_clean_shared_owner``, ``berr_held_read_kinds``, ``berr_lines_random``
+     - Failed CleanShared writes with the owner answering the recall at once, late, after
+       the timeout or UC, writing back its copy, or writing the line, with reads before the
+       B error, at the Comp and after the restore. Reads of every kind held behind a failed
+       victim write. Several such lines failing at once in random rounds, with SLVERR and
+       DECERR
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so

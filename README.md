@@ -51,7 +51,7 @@ the registers through `sw/vh_regs.h`.
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter, 1,024 sets x 16 ways, SECDED with the tag word kept twice, pseudo-LRU preferring few sharers, 8-entry back-invalidation buffer with a timeout of at least three ticks and its own reinstall pass, which names as owner only a silent owner of the evicted line, lists the silent cores as sharers when dirty data came home or the LLC holds the line dirty, and takes home SnpData whose SnpResp never counted, logging `UNCONTAINED` for the chunks it poisons. A job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `unit_regs`, `bi_half_data_uncounted_resp`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_home`, `bi_timeout_dirty_owner`, `bi_dropped_resp_data`, `missing_snoop_data_bi`, `sf_tag_double_error`, `sf_tag_copy_error`, `random_sets4`, `bi_late_answer_reuse`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
 | LLC tags with SECDED and RRIP; LLC data in four one-port banks with SECDED per 64-bit chunk and a four-entry queue of error write-backs, so every bad chunk is written back, counted and logged once | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that waits while its line is being back-invalidated and yields to a newer write or owner and waits for the tracker that waited for the write, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, a CleanShared that recalls the owner it left clean when the write of the owner's data fails or its wait times out, a restore that waits for a back-invalidation entry to free, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores`, `berr_clean_shared_drop`, `berr_clean_shared_write`, `berr_clean_shared_llc`, `clean_shared_silent_recall`, `berr_restore_bi_owner`, `berr_bi_buffer`, `berr_bi_buffer_lost` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, B-error restore that waits while its line is being back-invalidated and yields to a newer write or owner and waits for the tracker that waited for the write, one restore in flight at a time, a UD grant to a core made owner while a write of its line is queued, a CleanShared that recalls the owner it left clean when the write of the owner's data fails or its wait times out, a restore that waits for a back-invalidation entry to free, and every dropped memory beat logged `AXI_LATE` with its own fields | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `axi_berr_restore_replay`, `berr_newer_writeback`, `berr_newer_upgrade`, `berr_upgrade_owner_dirty`, `berr_uc_silent_drop`, `berr_two_restores`, `berr_clean_shared_drop`, `berr_clean_shared_write`, `berr_clean_shared_llc`, `clean_shared_silent_recall`, `clean_shared_recall_evicted`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `berr_restore_bi_owner`, `berr_bi_buffer`, `berr_bi_buffer_lost` |
 | Line buffers with byte strobes and poison merging, close of missing data, stray and stale beats dropped (data from a node other than the expected sender included), an event queue in front of the RAS log, ALU writes that take turns with memory returns, and a completion generator that sends a read served dirty as UD from its first beat and whose timeout close of a streamed read sends only the beats that memory has not sent | `unit_dbuf`, `unit_cmp`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached`, `axi_late_rresp` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) in an ALU that starts one operation per cycle, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `excl_store_unlisted`, `bi_victim_while_excl` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
@@ -202,9 +202,9 @@ found by review, with its reason.
   `clean_shared_silent_recall` (seed 1): the failed write of a CleanShared's owner data
   stays in the write queue until the tracker that waited for it goes back to the arbiter,
   and that tracker is held while the recalled owner has not answered, so the restore waits
-  and a read in that window gets the older memory data without poison. Their seed 2 fails
-  because the tests still expect an owner that answers the recall with UC to stay owner,
-  while the specification now lists it as a sharer.
+  (the line is still missing from the LLC 3,000 cycles after the Comp) and a read in that
+  window gets the older memory data without poison. Their seed 2, where the owner answers
+  the recall with UC and keeps its copy, passes.
 - `mix_qos_regs` (seed 1, and seed 13 of the sweep) fails the arbiter's grant-order
   assertion `a_grant_order` after writes that change `QOS_SHARE` and lower `QOS_AGING`. The
   likely cause, found by reading the arbiter and not confirmed by a run or a proof, is that
