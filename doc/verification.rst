@@ -579,8 +579,8 @@ Error, robustness and target tests
        from the LLC, and a ReadUnique invalidates the owner and gets UD. The second test
        pushes the line out to memory instead, and reads must stay poisoned
    * - ``berr_clean_shared_owner``, ``berr_held_read_kinds``, ``berr_lines_random``
-     - Failed CleanShared writes with the owner answering the recall at once, late, after
-       the timeout or UC, writing back its copy, or writing the line, with reads before the
+     - Failed CleanShared writes with the owner answering the recall at once, late, at or
+       well after the timeout, or UC, writing back its copy, or writing the line, with reads before the
        B error, at the Comp and after the restore. Reads of every kind held behind a failed
        victim write. Several such lines failing at once in random rounds, with SLVERR and
        DECERR

@@ -10,6 +10,7 @@ typedef enum int {
   OW_EVICT,
   OW_WRITE,
   OW_WRITE_EVICT,
+  OW_STRAY_LONG,
   OW_N
 } owner_e;
 
@@ -37,12 +38,13 @@ int cases_done;
 function string owner_name(owner_e how);
   case (how)
     OW_ANSWER: return "answering I";
-    OW_LATE:   return "answering I late";
-    OW_STRAY:  return "answering after the timeout";
-    OW_KEEP:   return "answering UC";
-    OW_EVICT:  return "writing back its clean copy";
-    OW_WRITE:  return "writing the line";
-    default:   return "writing the line and writing it back";
+    OW_LATE: return "answering I late";
+    OW_STRAY: return "answering after the timeout";
+    OW_KEEP: return "answering UC";
+    OW_EVICT: return "writing back its clean copy";
+    OW_WRITE: return "writing the line";
+    OW_STRAY_LONG: return "answering 300 cycles after the timeout";
+    default: return "writing the line and writing it back";
   endcase
 endfunction
 
@@ -194,10 +196,17 @@ task cs_case(line_t x, int owner, int io, int reader, owner_e how, read_at_e whe
         "%s: owner got snoop %0d for line %h, expected the recall SnpUnique", what, s.opc, s.line));
     case (how)
       OW_LATE: env.cycles(200);
-      OW_STRAY: begin
+      OW_STRAY, OW_STRAY_LONG: begin
         env.wait_done(t);
         // Listed as a sharer only once the timeout ends the recall
         nd[owner].set_line_state(x, VH_ST_SC);
+        if (how == OW_STRAY_LONG) begin
+          if (when == RD_AT_COMP) begin
+            r = nd[reader].read_shared(x);
+            r.allow_ud = 1;
+          end
+          env.cycles(300);
+        end
       end
       OW_KEEP: nd[owner].keep_next = 1;
       OW_EVICT: begin
@@ -215,7 +224,7 @@ task cs_case(line_t x, int owner, int io, int reader, owner_e how, read_at_e whe
 
   env.wait_done(t);
   expect_that(t.err == VH_ERR_DERR, $sformatf("%s: Comp err %0d, expected DERR", what, t.err));
-  if (when == RD_AT_COMP) begin
+  if (when == RD_AT_COMP && r == null) begin
     env.cycles(env.rng.range(0, 8));
     r = nd[reader].read_shared(x);
     r.allow_ud = 1;
@@ -258,6 +267,7 @@ task cs_case(line_t x, int owner, int io, int reader, owner_e how, read_at_e whe
   release_line(owner, x);
   release_line(reader, x);
   release_line(reader + 1, x);
+  $display("%s: done at cycle %0d", what, env.now);
   cases_done++;
 endtask
 
