@@ -3,7 +3,8 @@
 
 draw: picks lines with shuf across the units (half control, half data) and the first
       operator from a fixed list that applies; only adds rows, never rewrites old ones.
-run:  applies each row to a copy of the tree and runs its test there.
+run:  applies each row to a copy of the tree and runs its test there. A row that names an
+      assertion in its last column is killed only when that assertion fails in the test.
 """
 import argparse
 import concurrent.futures as cf
@@ -13,12 +14,13 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/table.tsv"
 HEADER = ("# Deliberate test bugs: each row is one fault applied to a copy of the tree,\n"
           "# never to the product, to check that the named test catches it.\n"
-          "id\tunit\tfile\tline\tkind\told\tnew\ttest\tstatus\n")
+          "id\tunit\tfile\tline\tkind\told\tnew\ttest\tstatus\tfires\n")
 
 # Fixed operator list, tried in this order
 OPERATORS = [
@@ -101,6 +103,17 @@ def draw(count, seed, test_for):
     print("added %d rows to %s" % (len(picked), TABLE.relative_to(ROOT)))
 
 
+def run_log(tree, test):
+    if test.startswith("unit_"):
+        return tree / "build/test" / test / "run.log"
+    return tree / "build/test" / ("run_" + test + ".log")
+
+
+def assertion_failed(log, name):
+    text = log.read_text(errors="replace") if log.exists() else ""
+    return re.search(r"Assertion failed in \S*\." + re.escape(name) + r"\b", text) is not None
+
+
 def run_test(tree, test, log):
     cmd = [sys.executable, "scripts/run_tests.py", "--build", "build", "--jobs", "1",
            "--only", test]
@@ -128,6 +141,8 @@ def copy_tree(dest):
 
 def one(row, build):
     ident, unit, path, number, kind, old, new, test = row[:8]
+    fires = row[9].strip() if len(row) > 9 else ""
+    start = time.time()
     tree = build / ident
     copy_tree(tree)
     target = tree / path
@@ -140,6 +155,10 @@ def one(row, build):
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
     verdict = run_test(tree, test, build / (ident + ".log"))
+    seconds[ident] = time.time() - start
+    # A kill by some other check leaves the named assertion unshown, so it is no kill
+    if verdict == "fail" and fires and not assertion_failed(run_log(tree, test), fires):
+        return ident, "killed, but not by " + fires
     return ident, {"fail": "killed", "pass": "SURVIVED", "build": "does not build",
                    "timeout": "timeout (not a kill)"}[verdict]
 
@@ -151,8 +170,17 @@ def run_seconds(test):
     return float(match.group(1)) if match else 0.0
 
 
-def run(build, jobs):
+seconds = {}
+
+
+def run(build, jobs, only):
     rows = read_table()
+    if only:
+        missing = only - {r[0] for r in rows}
+        if missing:
+            print("no such mutant: " + " ".join(sorted(missing)))
+            return 1
+        rows = [r for r in rows if r[0] in only]
     if not rows:
         print("mutant table is empty")
         return 1
@@ -163,19 +191,26 @@ def run(build, jobs):
 
     # A row joins only when its test passes on the unchanged design
     tests = sorted({r[7] for r in rows})
-    # Reuse the verdicts of a full test run in this tree when there is one
+    # Reuse the verdicts of a test run in this tree, and run only the tests it lacks
     results = ROOT / "build/test/results.txt"
+    passed = set()
+    verdicts = set()
     if results.exists():
-        passed = {line.split()[0] for line in results.read_text().splitlines()
-                  if line.endswith(" pass")}
-    else:
+        for line in results.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 2 and fields[1] in ("pass", "fail"):
+                verdicts.add(fields[0])
+                if fields[1] == "pass":
+                    passed.add(fields[0])
+    unknown = [t for t in tests if t not in verdicts]
+    if unknown:
         log = build / "clean.log"
         with open(log, "w") as out:
             subprocess.run([sys.executable, "scripts/run_tests.py", "--build", "build",
-                            "--jobs", str(jobs), "--only", ",".join(tests)], cwd=ROOT,
+                            "--jobs", str(jobs), "--only", ",".join(unknown)], cwd=ROOT,
                            stdout=out, stderr=subprocess.STDOUT, timeout=3600)
-        passed = {line.split()[1] for line in log.read_text().splitlines()
-                  if line.startswith("PASS ")}
+        passed |= {line.split()[1] for line in log.read_text().splitlines()
+                   if line.startswith("PASS ")}
     clean = {t: t in passed for t in tests}
     active = [r for r in rows if clean[r[7]]]
     for r in rows:
@@ -197,8 +232,9 @@ def run(build, jobs):
             survivors += 1
         elif verdict not in ("killed", "SURVIVED") and not listed:
             undecided += 1
-        print("%s  %-8s %-28s %s%s" % (r[0], r[1], r[7], verdict,
-                                       ("  (" + status + ")") if status else ""))
+        print("%s  %-8s %-28s %s%s, %.0f s" % (r[0], r[1], r[7], verdict,
+                                              ("  (" + status + ")") if status else "",
+                                              seconds.get(r[0], 0.0)))
     killed = sum(1 for v in results.values() if v == "killed")
     print("mutants: %d run, %d killed, %d unlisted survivors, %d undecided, %d not run" %
           (len(active), killed, survivors, undecided, len(rows) - len(active)))
@@ -215,11 +251,12 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--build", default="build/mutants")
     r.add_argument("--jobs", type=int, default=2)
+    r.add_argument("--only", default="", help="comma-separated mutant ids, e.g. M31,M32")
     opts = ap.parse_args()
     if opts.cmd == "draw":
         draw(opts.count, opts.seed, dict(t.split("=", 1) for t in opts.test))
         return 0
-    return run((ROOT / opts.build).resolve(), opts.jobs)
+    return run((ROOT / opts.build).resolve(), opts.jobs, set(filter(None, opts.only.split(","))))
 
 
 if __name__ == "__main__":
