@@ -517,9 +517,9 @@ The checker relies on a rule of the tracker side. A tracker writes a header for 
 CompData line it sends, and it writes the next one only after the line has left, so the
 first header other than a rewrite written after a tracker's last beat starts its next line.
 A header written while a rewrite is due must carry UD (``a_rewrite_ud``). With that, the
-checker asserts that no beat of a line is loaded twice (``a_beat_once``), that a timeout
-close sends none of the beats already streamed (``a_close_no_resend``) and that the two
-beats of a line leave with the same resp (``a_line_one_resp``). A close that finds
+checker asserts that a timeout close sends none of the beats already streamed
+(``a_close_no_resend``), that no other beat of a line is loaded twice (``a_beat_once``) and
+that the two beats of a line leave with the same resp (``a_line_one_resp``). A close that finds
 its whole line gone sends nothing and needs no header. A testbench that drives the
 completion generator directly must keep to the same rule, because two lines under one
 header look like one line sent twice.

@@ -155,10 +155,6 @@ module vh_cmp_chk (
       trk_cmp_dat_valid && cmp_trk_dat_ready && !(close_job && line_out[trk_cmp_dat_trk]) |->
       hdr_seen[trk_cmp_dat_trk]);
 
-  a_beat_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tracker_load |-> load_next_line || !load_again);
-
   // A timeout close sends only the beats that memory has not
   reg close_active;
   always @(posedge clk or negedge rst_n) begin
@@ -166,9 +162,17 @@ module vh_cmp_chk (
     else if (trk_cmp_dat_valid && cmp_trk_dat_ready) close_active <= close_job;
   end
 
+  wire close_load = dat_load && (selected == 2'd2) && close_active;
+
+  // The beats of a close are left to a_close_no_resend. A resent beat would fail both
+  // assertions in one cycle, and the simulation stops at whichever is checked first.
+  a_beat_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracker_load && !close_load |-> load_next_line || !load_again);
+
   a_close_no_resend :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dat_load && (selected == 2'd2) && close_active |-> load_next_line || !load_again);
+      close_load |-> load_next_line || !load_again);
 
   // Both beats of a tracker's line carry one resp, whichever source sent each of them
   reg       out_error;
