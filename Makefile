@@ -62,7 +62,9 @@ model:
 	python3 scripts/run_models.py --build $(BUILD)/model --threads $(JOBS)
 
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS); drawn=$$?; \
+	python3 scripts/mutants.py run --table dv/mutants/checkers.tsv --build $(BUILD)/mutants_chk \
+	  --jobs $(JOBS) && exit $$drawn
 
 synth:
 	$(MAKE) -C syn synth $(if $(UNIT),UNIT=$(UNIT))

@@ -1172,11 +1172,13 @@ check or by the cycle watchdog of its testbench. One that does not build, runs i
 wall-clock limit of ``scripts/run_tests.py``, or is not run fails ``make mutants`` like a
 survivor, unless its row is waived.
 
-Five more rows (M31 to M35) are written by hand, one for each assertion that no drawn
-mutant or test had made fail. Such a row names its assertion in the ``fires`` column, and
-it counts as killed only when its test fails on that assertion. A failure by any other
-check leaves the assertion unshown, so ``make mutants`` fails on it as on a survivor.
-``scripts/mutants.py run --only M31,M35`` runs just the rows given.
+Five more faults (F1 to F5) are written by hand in ``dv/mutants/checkers.tsv``, one for
+each assertion that no drawn mutant or test had made fail, and are kept apart from the
+drawn table. Such a row names its assertion in the ``fires`` column, and it counts as
+killed only when its test fails on that assertion. A failure by any other check leaves the
+assertion unshown, so ``make mutants``, which runs both tables, fails on it as on a
+survivor. ``scripts/mutants.py run --table dv/mutants/checkers.tsv --only F1,F5`` runs just
+the rows given.
 
 .. list-table::
    :header-rows: 1
@@ -1186,31 +1188,31 @@ check leaves the assertion unshown, so ``make mutants`` fails on it as on a surv
      - Fault
      - Test
      - Assertion
-   * - M31
+   * - F1
      - Every SF way fits the offered entry and generation, whatever cores owe it
      - ``unit_sf``
      - ``a_job_skips_owed``
-   * - M32
+   * - F2
      - A timed-out back-invalidation job reports as owed the cores it never snooped,
        instead of those that stayed silent
      - ``bi_late_answer_reuse``
      - ``a_bi_snoop_unowed``
-   * - M33
+   * - F3
      - A tracker's header rewrite for a read served dirty keeps UC
      - ``axi_berr_held_read``
      - ``a_rewrite_ud``
-   * - M34
+   * - F4
      - A timeout close sends beat 0 again after memory streamed it
      - ``unit_cmp``
      - ``a_close_no_resend``
-   * - M35
+   * - F5
      - Beat 0 of a read served dirty leaves UC while its rewrite is due
      - ``unit_cmp``
      - ``a_line_one_resp``
 
-M32 kills at the port checker because the SF and its own checker both take the owed
+F2 kills at the port checker because the SF and its own checker both take the owed
 cores from the snoop engine's report, so neither sees a job that snoops a core still owing
-its htid. For M34 the checker leaves the beats of a timeout close out of ``a_beat_once``,
+its htid. For F4 the checker leaves the beats of a timeout close out of ``a_beat_once``,
 which would otherwise fail in the same cycle as ``a_close_no_resend``.
 
 Cover points

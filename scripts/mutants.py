@@ -65,10 +65,10 @@ def candidates():
     return rows
 
 
-def read_table():
+def read_table(table=TABLE):
     rows = []
-    if TABLE.exists():
-        for line in TABLE.read_text().splitlines():
+    if table.exists():
+        for line in table.read_text().splitlines():
             if line.startswith("#") or line.startswith("id\t") or not line.strip():
                 continue
             rows.append(line.split("\t"))
@@ -173,8 +173,8 @@ def run_seconds(test):
 seconds = {}
 
 
-def run(build, jobs, only):
-    rows = read_table()
+def run(build, jobs, only, table):
+    rows = read_table(table)
     if only:
         missing = only - {r[0] for r in rows}
         if missing:
@@ -251,12 +251,15 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--build", default="build/mutants")
     r.add_argument("--jobs", type=int, default=2)
-    r.add_argument("--only", default="", help="comma-separated mutant ids, e.g. M31,M32")
+    r.add_argument("--only", default="", help="comma-separated mutant ids, e.g. M01,M02")
+    r.add_argument("--table", default=str(TABLE.relative_to(ROOT)),
+                   help="dv/mutants/checkers.tsv for the faults aimed at named assertions")
     opts = ap.parse_args()
     if opts.cmd == "draw":
         draw(opts.count, opts.seed, dict(t.split("=", 1) for t in opts.test))
         return 0
-    return run((ROOT / opts.build).resolve(), opts.jobs, set(filter(None, opts.only.split(","))))
+    return run((ROOT / opts.build).resolve(), opts.jobs, set(filter(None, opts.only.split(","))),
+               ROOT / opts.table)
 
 
 if __name__ == "__main__":

@@ -70,7 +70,8 @@ the registers through `sw/vh_regs.h`.
 | Completion of every accepted request | within the bound of the specification in every passing test; least margin 1,197 cycles (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
 | Line and branch coverage, unit and top-level tests merged | 99.7% of lines (4,399 of 4,413), 99.4% of branches (1,791 of 1,802), 88 of 88 cover points of the test plan, 4 exclusions, on commit 323337b | 90%, every cover point | `make coverage` |
 | Formal proofs | 94 property rows proved on commit dcb6cac, none bounded, the grant order of `vh_arb` and the tracker CAM among them by k-induction | all proved | `make formal` |
-| Mutants | 30 of 30 killed, none waived, on commit 323337b (M26 now by `lld_clean_ue_once`). M31 to M35, added since, run on their own with `--only`: each killed by the assertion its row names | 35 of 35, at most two waived | `make mutants` |
+| Mutants | 30 of 30 killed, none waived, on commit 323337b (M26 now by `lld_clean_ue_once`) | 30 of 30, at most two waived | `make mutants` |
+| Checker faults | F1 to F5 (`dv/mutants/checkers.tsv`), run on their own: each stopped by the assertion its row names | every named assertion fires | `make mutants` |
 | Protocol models | message model 3,871,094 states in 198 s, pipeline model 1,923,988 states in 43 s, no error, at a load average near 9, on commit 60fb38c (the models have not changed since) | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +3.9 ps, no failing endpoint of 136,577, on commit f69e3d5 (its RTL is that of this release); 664,590 cells (69,763 flops) and 517 macros, 625,878 um2 of which 542,334 in macros, 44 minutes | 0 ps or more | `make synth` |
 | Unit layouts at `SET_W=6` | 12 of 38 units and submodules passed with figures and one more without them, 1 failed (hold at BC, -2.8 ps), 24 without a figure; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
@@ -235,9 +236,9 @@ found by review, with its reason.
   `UNCONTAINED` count only as a lower bound rather than record by record, and does not check
   the grant order between QoS classes, which only the arbiter's own checker does. Grant
   reclaims happen in few of the random runs.
-- M32 and M33 each need a build of the top-level testbench in `make mutants`. The checker
+- F2 and F3 each need a build of the top-level testbench in `make mutants`. The checker
   of `a_bi_snoop_unowed` is bound only at the slice top, and `unit_cmp` drives the tracker's
-  headers itself, so no tracker fault reaches `a_rewrite_ud` there. M31 stops `unit_sf` on
+  headers itself, so no tracker fault reaches `a_rewrite_ud` there. F1 stops `unit_sf` on
   `a_job_skips_owed` in the cycle in which the testbench's own job check also reports it.
 - `vh_trk` and `vh_trk_seq` are past the 600-line size at which a module should be split;
   port lists and instance connections are most of their lines, and `duplicates` finds
