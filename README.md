@@ -161,9 +161,7 @@ units and submodules without a passing `make pnr` run, the assembly of the laid-
 of the six large units, the top-level test on the gate-level netlist, which fails during
 reset from random flop state, the arbiter's grant-order failure after register writes
 (`mix_qos_regs`), the slice's dependence on every core answering every snoop, without
-which trackers and SF lines can be held for good, and two CleanShared tests whose checks
-still disagree with the specification (`clean_shared_recall_evicted`,
-`clean_shared_silent_recall`).
+which trackers and SF lines can be held for good.
 
 ## Known issues
 
@@ -193,9 +191,6 @@ found by review, with its reason.
   a mesh flit and an AXI W valid while `rst_n` is low. Started with every flop at 0 or at 1
   the same binary passes, with the LLC-hit latency at 13 cycles. The cause, in the netlist,
   its flattening or its Verilator model, has not been found.
-- `clean_shared_recall_evicted` and `clean_shared_silent_recall` fail at seed 1, where the
-  recalled owner never answers: the tests expect the failed line back in the LLC poisoned
-  once the tracker timeout frees the tracker.
 - `mix_qos_regs` (seed 1, and seed 13 of the sweep) fails the arbiter's grant-order
   assertion `a_grant_order` after writes that change `QOS_SHARE` and lower `QOS_AGING`. The
   likely cause, found by reading the arbiter and not confirmed by a run or a proof, is that
