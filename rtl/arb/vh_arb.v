@@ -2,7 +2,8 @@
 // later hands out PCrdGrants with a tracker held for each. Each QoS class is guaranteed its
 // configured share of the 64 trackers and the rest are shared. Every RetryAck adds a grant
 // owed to its requester and class, and a freed tracker goes to the highest class owed one
-// unless a lower class has aged past the configured number of grants.
+// unless a lower class has aged past the configured number of grants. A change of the
+// shares or the aging setting takes effect a cycle later and restarts every aging count.
 `include "vh_widths.vh"
 
 module vh_arb #(
@@ -56,6 +57,7 @@ module vh_arb #(
 
   `include "vh_params.vh"
   `include "vh_flit.vh"
+  `include "vh_regmap.vh"
 
   localparam COUNT_W = VH_TRK_W + 1;
   localparam SHARE_W = VH_QOS_SHARE_W;
@@ -162,6 +164,23 @@ module vh_arb #(
 
   wire shared_room = (shared_used < {2'b00, shared_size});
 
+  // Settings in use. The room flags and the pool size see a new QOS_SHARE a cycle late, so
+  // both settings are taken up together then, and the aging counts restart from zero. A
+  // count gathered under the old settings would let a class jump ahead under the new ones.
+  reg [VH_QOS_N*SHARE_W-1:0] share_applied;
+  reg [AGE_W-1:0] aging_applied;
+  wire setting_change = (cfg_qos_share != share_applied) || (cfg_qos_aging != aging_applied);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_applied <= {VH_QOS_N{VH_RST_QOS_SHARE}};
+      aging_applied <= VH_RST_QOS_AGING;
+    end else begin
+      share_applied <= cfg_qos_share;
+      aging_applied <= cfg_qos_aging;
+    end
+  end
+
   // Shared pool size follows the share register a cycle late. The pool keeps at least one
   // tracker even when the shares add up to 64 or more, so a class with share 0 still moves.
   always @(posedge clk or negedge rst_n) begin
@@ -208,7 +227,7 @@ module vh_arb #(
     integer i;
     for (i = 0; i < VH_QOS_N; i = i + 1) begin
       grant_ok[i]   = pending_valid[i] && free_any && (own_room[i] || shared_room);
-      grant_aged[i] = grant_ok[i] && (age_count[i] >= cfg_qos_aging);
+      grant_aged[i] = grant_ok[i] && (age_count[i] >= aging_applied);
     end
   end
 
@@ -471,6 +490,8 @@ module vh_arb #(
   always @(posedge clk or negedge rst_n) begin : b_age
     integer i;
     if (!rst_n) begin
+      for (i = 0; i < VH_QOS_N; i = i + 1) age_count[i] <= {AGE_W{1'b0}};
+    end else if (setting_change) begin
       for (i = 0; i < VH_QOS_N; i = i + 1) age_count[i] <= {AGE_W{1'b0}};
     end else if (grant_fire) begin
       for (i = 0; i < VH_QOS_N; i = i + 1) begin

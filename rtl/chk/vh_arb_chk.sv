@@ -37,7 +37,8 @@ module vh_arb_chk (
     input wire [`VH_QOS_N-1:0] own_room,
     input wire [`VH_TRK_W+3-1:0] shared_used,
     input wire [`VH_QOS_AGING_W-1:0] cfg_qos_aging,
-    input wire [`VH_QOS_N-1:0] grant_ok,
+    input wire [`VH_QOS_N*`VH_QOS_SHARE_W-1:0] share_applied,
+    input wire [`VH_QOS_AGING_W-1:0] aging_applied,
     input wire grant_fire,
     input wire [`VH_QOS_W-1:0] grant_class,
     input wire [`VH_QOS_AGING_W-1:0] age_count[0:3],
@@ -71,9 +72,9 @@ module vh_arb_chk (
   always @* begin
     over_direct = '0;
     for (j = 0; j < VH_QOS_N; j = j + 1) begin
-      room_direct[j] = held_count[j] < cfg_qos_share[j*7+:7];
+      room_direct[j] = held_count[j] < share_applied[j*7+:7];
       if (!room_direct[j])
-        over_direct = over_direct + {2'b00, held_count[j] - cfg_qos_share[j*7+:7]};
+        over_direct = over_direct + {2'b00, held_count[j] - share_applied[j*7+:7]};
     end
   end
 
@@ -142,11 +143,34 @@ module vh_arb_chk (
   a_class_sum :
   assert property (@(posedge clk) disable iff (!rst_n) held_sum + {1'b0, free_count} == VH_TRK_N);
 
-  // The registered room flags match the class counts once the shares are steady
+  // The registered room flags match the class counts under the shares in use, from the
+  // first cycle after reset
+  reg settled;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settled <= 1'b0;
+    else settled <= 1'b1;
+  end
+
+  reg [VH_QOS_N*`VH_QOS_SHARE_W-1:0] share_seen;
+  reg [`VH_QOS_AGING_W-1:0] aging_seen;
+  always @(posedge clk) begin
+    share_seen <= cfg_qos_share;
+    aging_seen <= cfg_qos_aging;
+  end
+
+  wire settings_moved = (cfg_qos_share != share_seen) || (cfg_qos_aging != aging_seen);
+
   a_room_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 $stable(
-      cfg_qos_share
-  ) |-> own_room == room_direct && shared_used == over_direct);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled |-> own_room == room_direct && shared_used == over_direct);
+
+  a_settings_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled |-> share_applied == share_seen && aging_applied == aging_seen);
+
+  a_ages_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) settings_moved |=>
+      age_count[0] == 0 && age_count[1] == 0 && age_count[2] == 0 && age_count[3] == 0);
 
   // Grants
   a_grant_unique :
@@ -198,18 +222,18 @@ module vh_arb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> shared_size != 0);
 
   // Grant order: while a class is owed a grant and has room, at most QOS_AGING + 3 grants go
-  // to other classes before it gets one. The count restarts when the setting changes.
+  // to other classes before it gets one. The count restarts when the arbiter takes up new
+  // settings, and the limit is the aging setting in use. A cycle without a free tracker
+  // sends no grant and does not restart the count.
+  wire [VH_QOS_N-1:0] room_ok = pending_valid & (own_room | {VH_QOS_N{shared_room}});
   reg [9:0] passed[0:VH_QOS_N-1];
-  reg [`VH_QOS_AGING_W-1:0] aging_seen;
   always @(posedge clk or negedge rst_n) begin : b_passed
     integer c;
     if (!rst_n) begin
       for (c = 0; c < VH_QOS_N; c = c + 1) passed[c] <= 10'd0;
-      aging_seen <= '0;
     end else begin
-      aging_seen <= cfg_qos_aging;
       for (c = 0; c < VH_QOS_N; c = c + 1) begin
-        if (!grant_ok[c] || (cfg_qos_aging != aging_seen)) passed[c] <= 10'd0;
+        if (!room_ok[c] || settings_moved) passed[c] <= 10'd0;
         else if (grant_fire) passed[c] <= (grant_class == c) ? 10'd0 : passed[c] + 10'd1;
       end
     end
@@ -220,29 +244,13 @@ module vh_arb_chk (
     for (gq = 0; gq < VH_QOS_N; gq = gq + 1) begin : g_order
       a_grant_order :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (cfg_qos_aging != 0) |-> passed[gq] <= {2'b00, cfg_qos_aging} + 10'd3);
+          (aging_applied != 0) |-> passed[gq] <= {2'b00, aging_applied} + 10'd3);
     end
   endgenerate
 
-  // Invariants of the grant-order proof. They hold from a cycle in which no class is owed a
-  // grant and the pool fits its size, for as long as the shares and QOS_AGING stay as they
-  // were then, so a register write only suspends them until the grants owed have drained.
-  reg [VH_QOS_N*`VH_QOS_SHARE_W-1:0] share_seen;
-  reg steady;
-  wire settings_stable = (cfg_qos_share == share_seen) && (cfg_qos_aging == aging_seen);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      share_seen <= '0;
-      steady <= 1'b0;
-    end else begin
-      share_seen <= cfg_qos_share;
-      if (!settings_stable || cfg_qos_aging == 0) steady <= 1'b0;
-      else if (pending_valid == 0 && shared_used <= {2'b00, shared_size}) steady <= 1'b1;
-    end
-  end
-
-  wire [9:0] aging = {2'b00, cfg_qos_aging};
+  // Invariants of the grant-order proof. The register never stores an aging setting of 0,
+  // but the checks skip it in case a force does.
+  wire [9:0] aging = {2'b00, aging_applied};
   wire [9:0] age0 = {2'b00, age_count[0]};
   wire [9:0] age1 = {2'b00, age_count[1]};
   wire [9:0] age2 = {2'b00, age_count[2]};
@@ -275,20 +283,19 @@ module vh_arb_chk (
       (pending_valid[2] || age2 == 0));
 
   a_arb_age_top :
-  assert property (@(posedge clk) disable iff (!rst_n) steady |-> age2 <= aging);
-
-  a_arb_pool_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) steady |-> shared_used <= {2'b00, shared_size});
+  assert property (@(posedge clk) disable iff (!rst_n) settled && aging != 0 |-> age2 <= aging);
 
   // A class 2 that has aged keeps room, unless the grant to class 3 that aged it filled the
-  // pool, and class 3 gets room back only by handing that pool tracker back
+  // pool, and class 3 gets room back only by handing that pool tracker back. A share change
+  // can overfill the pool, but it also clears the ages.
   a_arb_aged_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      steady && pending_valid[2] && aged2 |->
-      own_room[2] || shared_room || held_count[3] > cfg_qos_share[3*7+:7]);
+      settled && aging != 0 && pending_valid[2] && aged2 |->
+      own_room[2] || shared_room || (held_count[3] > share_applied[3*7+:7] &&
+      shared_used == {2'b00, shared_size}));
 
   a_arb_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) steady |-> budget_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) settled && aging != 0 |-> budget_ok);
 
   // A held grant's tracker counts against the grant's class
   reg slot_class_ok;
