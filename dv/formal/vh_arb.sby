@@ -16,6 +16,7 @@ opt -fast
 ../../rtl/include/vh_widths.vh
 ../../rtl/include/vh_params.vh
 ../../rtl/include/vh_flit.vh
+../../rtl/include/vh_regmap.vh
 ../../rtl/common/vh_ffs.v
 ../../rtl/arb/vh_arb_owed.v
 ../../rtl/arb/vh_arb_hold.v

@@ -1,4 +1,4 @@
-// Grant order of the request arbiter for every fixed setting of the shares and QOS_AGING
+// Grant order of the request arbiter with the shares and QOS_AGING free to change
 `include "vh_widths.vh"
 
 module vh_arb_formal (
@@ -35,18 +35,8 @@ module vh_arb_formal (
   always @(posedge clk) started <= 1'b1;
   always @* if (!started) assume (!rst_n);
 
-  // Settings, fixed from the first cycle
-  reg [VH_QOS_N*VH_QOS_SHARE_W-1:0] share_seen;
-  reg [VH_QOS_AGING_W-1:0] aging_seen;
-  always @(posedge clk) begin
-    share_seen <= cfg_qos_share;
-    aging_seen <= cfg_qos_aging;
-  end
-
-  always @* begin
-    if (started) assume (cfg_qos_share == share_seen && cfg_qos_aging == aging_seen);
-    assume (cfg_qos_aging != {VH_QOS_AGING_W{1'b0}});
-  end
+  // Settings may change in any cycle. The register never stores an aging setting of 0.
+  always @* assume (cfg_qos_aging != {VH_QOS_AGING_W{1'b0}});
 
   wire arb_ing_req_ready;
   wire arb_trk_alloc_valid;
@@ -128,13 +118,25 @@ module vh_arb_formal (
         (arb_trk_alloc_valid && arb_trk_alloc_idx == trk_arb_free_idx));
   end
 
-  wire [VH_QOS_N-1:0] grant_ok = u_dut.grant_ok;
+  wire [VH_QOS_N-1:0] room_ok = u_dut.pending_valid & (u_dut.own_room | {VH_QOS_N{u_dut.shared_room}});
   wire [VH_QOS_N-1:0] pending = u_dut.pending_valid;
   wire grant_fire = u_dut.grant_fire;
   wire [VH_QOS_W-1:0] grant_class = u_dut.grant_class;
-  wire [COUNT_W-1:0] aging = {2'b00, cfg_qos_aging};
+  wire [VH_QOS_N*VH_QOS_SHARE_W-1:0] share = u_dut.share_applied;
+  wire [COUNT_W-1:0] aging = {2'b00, u_dut.aging_applied};
 
-  // Grants to other classes while a class has room, restarted when it loses room
+  // Register values of the cycle before, which the arbiter must be using
+  reg [VH_QOS_N*VH_QOS_SHARE_W-1:0] share_past;
+  reg [VH_QOS_AGING_W-1:0] aging_past;
+  always @(posedge clk) begin
+    share_past <= cfg_qos_share;
+    aging_past <= cfg_qos_aging;
+  end
+
+  wire setting_change = (cfg_qos_share != share_past) || (cfg_qos_aging != aging_past);
+
+  // Grants to other classes while a class has room, restarted when it loses room and when
+  // the arbiter takes up new settings
   reg [VH_QOS_N-1:0] order_ok;
   wire [COUNT_W-1:0] count[0:VH_QOS_N-1];
 
@@ -146,7 +148,7 @@ module vh_arb_formal (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) passed <= {COUNT_W{1'b0}};
-        else if (!grant_ok[gc] || granted) passed <= {COUNT_W{1'b0}};
+        else if (!room_ok[gc] || granted || setting_change) passed <= {COUNT_W{1'b0}};
         else if (grant_fire) passed <= passed + 1'b1;
       end
 
@@ -155,8 +157,9 @@ module vh_arb_formal (
     end
   endgenerate
 
-  // Helper invariants. The room flags and the pool size match the class counts one cycle
-  // after reset, because the settings never change.
+  // Helper invariants. From one cycle after reset the settings in use are those of the
+  // cycle before, and the room flags and the pool size match the class counts under them. Only a share change can leave the pool
+  // holding more than its size, and then the pool shrinks back as trackers free.
   reg settled;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) settled <= 1'b0;
@@ -178,11 +181,11 @@ module vh_arb_formal (
     held_sum = 0;
     share_sum = 0;
     for (c = 0; c < VH_QOS_N; c = c + 1) begin
-      room_direct[c] = u_dut.held_count[c] < cfg_qos_share[c*SHARE_W+:SHARE_W];
+      room_direct[c] = u_dut.held_count[c] < share[c*SHARE_W+:SHARE_W];
       if (!room_direct[c])
-        over_direct = over_direct + u_dut.held_count[c] - cfg_qos_share[c*SHARE_W+:SHARE_W];
+        over_direct = over_direct + u_dut.held_count[c] - share[c*SHARE_W+:SHARE_W];
       held_sum  = held_sum + u_dut.held_count[c];
-      share_sum = share_sum + cfg_qos_share[c*SHARE_W+:SHARE_W];
+      share_sum = share_sum + share[c*SHARE_W+:SHARE_W];
     end
     size_direct = (share_sum >= VH_TRK_N - 1) ? 1 : VH_TRK_N - share_sum;
   end
@@ -191,7 +194,7 @@ module vh_arb_formal (
       (u_dut.age_count[2] == 0) && (u_dut.own_room == 0) && (u_dut.shared_used == 0) &&
       (u_dut.shared_size == 0) && (u_dut.slot_live == 0) && (pending == 0);
   wire rooms_ok = !settled ? fresh : (u_dut.own_room == room_direct && u_dut.shared_used == over_direct &&
-      u_dut.shared_size == size_direct && u_dut.shared_used <= u_dut.shared_size);
+      u_dut.shared_size == size_direct && share == share_past && u_dut.aging_applied == aging_past);
 
   // Every tracker is free, held for a grant, on its way to the tracker unit or busy there,
   // exactly one of these, and counts against the class it was given to
@@ -239,7 +242,8 @@ module vh_arb_formal (
   // Ages: class 3 has no higher class, and class 2 waits for no grant once aged, so neither
   // count passes the setting. A class owed nothing has just been granted, so its count is 0.
   // A class 2 that has aged keeps room unless the grant to class 3 that aged it filled the
-  // pool, and class 3 then gets room back only by giving the pool tracker back.
+  // pool, and class 3 then gets room back only by giving the pool tracker back. The pool
+  // cannot be overfull then, because a share change clears the ages.
   wire [COUNT_W-1:0] age0 = {2'b00, u_dut.age_count[0]};
   wire [COUNT_W-1:0] age1 = {2'b00, u_dut.age_count[1]};
   wire [COUNT_W-1:0] age2 = {2'b00, u_dut.age_count[2]};
@@ -250,7 +254,7 @@ module vh_arb_formal (
   wire ages_ok = (age3 == 0) && (age2 <= aging) && (pending[0] || age0 == 0) &&
       (pending[1] || age1 == 0) && (pending[2] || age2 == 0);
   wire aged_room = !(settled && pending[2] && aged2) || u_dut.own_room[2] || u_dut.shared_room ||
-      (u_dut.held_count[3] > cfg_qos_share[3*SHARE_W+:SHARE_W]);
+      ((u_dut.held_count[3] > share[3*SHARE_W+:SHARE_W]) && (u_dut.shared_used == u_dut.shared_size));
 
   // Grants that can still overtake each class, from the ages of the classes able to do it.
   // With them a class owed a grant with room sees at most QOS_AGING + 3 grants to others.
