@@ -375,6 +375,8 @@ module tb_arb;
   int free_m;
   int held_m[VH_QOS_N];
   int age_m[VH_QOS_N];
+  logic [27:0] share_use_m;
+  logic [7:0] aging_use_m;
   int queue_m[VH_QOS_N][$];
   int over_m[VH_QOS_N][VH_RQ_N];
   int last_m[VH_QOS_N];
@@ -395,6 +397,7 @@ module tb_arb;
   bit exp_late, exp_accept, exp_retry, exp_decline;
   logic [VH_REQ_W-1:0] exp_late_flit;
   bit prev_rsp_valid, prev_rsp_ready;
+  int n_setting;
 
   task automatic model_reset();
     free_m = VH_TRK_N;
@@ -406,6 +409,8 @@ module tb_arb;
       foreach (over_m[c][r]) over_m[c][r] = 0;
     end
     gr_m.delete();
+    share_use_m = {4{7'd8}};
+    aging_use_m = 8'd16;
     exp_alloc = 0;
     exp_rsp = 0;
     exp_late = 0;
@@ -416,8 +421,9 @@ module tb_arb;
     prev_rsp_ready = 0;
   endtask
 
+  // The arbiter uses the settings of the cycle before
   function automatic int share_of(input int c);
-    return int'(cfg_qos_share[c*7+:7]);
+    return int'(share_use_m[c*7+:7]);
   endfunction
 
   // Grants owed in a class
@@ -542,7 +548,7 @@ module tb_arb;
       any_elig = 0;
       for (int c = 0; c < VH_QOS_N; c++) begin
         elig[c] = owed_total(c) > 0 && free_m > 0 && (own[c] || shared_room);
-        aged[c] = elig[c] && age_m[c] >= cfg_qos_aging;
+        aged[c] = elig[c] && age_m[c] >= aging_use_m;
         any_aged |= aged[c];
         any_elig |= elig[c];
       end
@@ -689,6 +695,14 @@ module tb_arb;
           end
         end
       end
+
+      // Changed settings are used from the next cycle, with every aging count at 0
+      if (cfg_qos_share != share_use_m || cfg_qos_aging != aging_use_m) begin
+        foreach (age_m[c]) age_m[c] = 0;
+        n_setting++;
+      end
+      share_use_m = cfg_qos_share;
+      aging_use_m = cfg_qos_aging;
 
       prev_rsp_valid = arb_cmp_rsp_valid;
       prev_rsp_ready = cmp_arb_rsp_ready;
@@ -972,6 +986,49 @@ module tb_arb;
     pf_rate = 0;
   endtask
 
+  // Random shares, up to high for classes 1 and 3 and up to low for classes 0 and 2
+  function automatic logic [27:0] random_share(input int low, input int high);
+    logic [27:0] share;
+    for (int c = 0; c < VH_QOS_N; c++) share[c*7+:7] = 7'($urandom_range((c % 2) ? high : low, 0));
+    return share;
+  endfunction
+
+  // QOS_SHARE and QOS_AGING changed again and again under random traffic, sometimes to the
+  // value they already hold
+  task automatic test_settings();
+    logic [27:0] share;
+    logic [7:0] aging;
+    int pick;
+    start_test("settings", {7'd8, 7'd8, 7'd8, 7'd8}, 4, 300, 6);
+    n_setting = 0;
+    req_rate = 80;
+    pf_rate = 10;
+    life_min = 40;
+    life_max = 250;
+    cmp_ready_pct = 80;
+    egr_pct = 90;
+    for (int k = 0; k < 40; k++) begin
+      repeat ($urandom_range(400, 20)) @(posedge clk);
+      share = cfg_qos_share;
+      aging = cfg_qos_aging;
+      pick  = $urandom_range(3, 0);
+      if (pick == 0) share = random_share(24, 24);
+      if (pick == 1) aging = 8'($urandom_range(8, 1));
+      if (pick == 2) begin
+        share = random_share(4, 40);
+        aging = 8'($urandom_range(3, 1));
+      end
+      cfg_qos_share <= share;
+      cfg_qos_aging <= aging;
+    end
+    drain(50000);
+    cmp_ready_pct = 100;
+    egr_pct = 100;
+    pf_rate = 0;
+    check_every_class();
+    if (n_setting < 20) fail($sformatf("only %0d setting changes reached the arbiter", n_setting));
+  endtask
+
   // Reset in the middle of random traffic, then random traffic again
   task automatic test_reset_mid();
     start_test("reset_mid", {7'd8, 7'd8, 7'd8, 7'd8}, 4, 100, 6);
@@ -1030,6 +1087,7 @@ module tb_arb;
     if (!over_seen) fail("no retry went to overflow in random traffic");
     test_random("random_over_zero", {7'd40, 7'd0, 7'd30, 7'd20}, 3, 300, 20, 4, 40, 3000);
     check_every_class();
+    test_settings();
 
     if (errors == 0) $display("TEST PASSED");
     else begin
