@@ -624,19 +624,34 @@ requester in that class. A requester has one request outstanding per txnid, so a
 count never exceeds 256, and a RetryAck that would take it past 256 is not counted.
 Recording a retry never makes the REQ path wait.
 
-When a tracker is free and a class with owed grants is below its share or finds room in the
-pool, the slice sends PCrdGrant with that class and holds a tracker for it. The highest such
-class is served, except that a class passed over for ``QOS_AGING`` grants to higher classes
-is served first (the count saturates at 255 and restarts when the class gets a grant).
-Among several such classes the highest goes first. ``QOS_AGING`` is never below 1, because
-a write of 0 stores 1. At most 16 grants are outstanding, and a grant and a new acceptance
-in one cycle need two free trackers. A grant goes out before a RetryAck or Declined, which
-wait for the next cycle in which no grant is sent.
+A class has room when it is below its share or the pool has room. When a tracker is free
+and a class with owed grants has room, the slice sends PCrdGrant with that class and holds a
+tracker for it. The highest such class is served, except that an aged class is served
+first, and among several aged classes the highest goes first. Each class keeps an aging
+count, which goes up by one for every grant to a higher class sent in a cycle in which the
+class is owed a grant and has room. The count saturates at 255 and restarts from 0 when the
+class gets a grant. A class has aged while its count is at least ``QOS_AGING``, which is
+never below 1, because a write of 0 stores 1. At most 16 grants are outstanding, and a grant
+and a new acceptance in one cycle need two free trackers. A grant goes out before a
+RetryAck or Declined, which wait for the next cycle in which no grant is sent.
 
 This order bounds the wait of every class. While a class is owed a grant and has room for
 it, at most ``QOS_AGING`` + 3 grants go to other classes before it gets one. For example,
 with ``QOS_AGING`` at 1 and all four classes owed grants with room, the grants go round the
 classes in the order 3, 2, 1, 0.
+
+The arbiter takes up a new value of ``QOS_SHARE`` or ``QOS_AGING`` one cycle after the
+register holds it. In the first cycle in which the register holds the new value, grants
+still follow the old shares, pool size and ``QOS_AGING``. In the first cycle that uses a
+changed value the aging count of every class is 0, and the bound starts again. Counted from
+that cycle, at most the new ``QOS_AGING`` + 3 grants go to other classes before a class that
+is owed a grant and has room gets one, and the grants sent before it count only against the
+bound of the old values. A write that stores the value already held changes nothing. The
+counts restart because grants already sent cannot be undone when ``QOS_AGING`` is lowered,
+and because a class that aged before a share change and lost its room through it could
+otherwise overtake other classes beyond the bound once its room returns. For example, if
+``QOS_AGING`` is lowered from 8 to 1 while class 0 has been passed over seven times, class 0
+gets a grant before a fifth further grant goes to another class.
 
 Within a class a PCrdGrant goes to the requester at the front of the queue, which leaves
 the queue. When the queue is empty it goes round robin by node number to a requester with
@@ -1334,8 +1349,9 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
      - QOS_SHARE
      - RW
      - guaranteed trackers of class 0 [6:0], 1 [14:8], 2 [22:16], 3 [30:24], each 8. The
-       shares may add up to more than 64, and the shared pool then keeps one tracker (see
-       `Retry and credit grants`_)
+       shares may add up to more than 64, and the shared pool then keeps one tracker. A
+       changed value is used from the next cycle and restarts the aging counts and the
+       grant-order bound (see `Retry and credit grants`_)
    * - 0x01C
      - GRANT_RECLAIM
      - RW
@@ -1343,7 +1359,9 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
    * - 0x020
      - QOS_AGING
      - RW
-     - grants [7:0] = 16. A write of 0 stores 1, without PSLVERR
+     - grants [7:0] = 16. A write of 0 stores 1, without PSLVERR. A changed value is used
+       from the next cycle and restarts the aging counts and the grant-order bound (see
+       `Retry and credit grants`_)
    * - 0x024
      - SCRUB_CTRL
      - RW
