@@ -336,7 +336,7 @@ where a row does not say otherwise.
        ``GRANT_RECLAIM`` stores 0x100. A class owed a grant sees at most ``QOS_AGING`` + 3
        grants to other classes, which a bound assertion checks.
      - ``qos_aging_zero``, ``qos_aging_zero_load``, ``unit_regs``, ``unit_arb``, and the
-       ``vh_arb`` proof for every fixed setting of the shares and ``QOS_AGING``: all pass
+       ``vh_arb`` proof with the shares and ``QOS_AGING`` free to change: all pass
    * - C7
      - With 32 cores reading LLC hits at the egress limit, the scrubber's data reads find no
        free bank cycle and the walk stops.

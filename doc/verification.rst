@@ -695,8 +695,9 @@ built and run by ``make test``.
        40 operations on different trackers posted on consecutive cycles, with and without
        competing writes and reads on the line buffer ports
    * - ``unit_arb``
-     - Accept, retry, grant order, decline, reclaim and late grants, and one requester
-       holding up to 16 grants of a class, each resent in time, with none reclaimed
+     - Accept, retry, grant order, decline, reclaim and late grants, one requester
+       holding up to 16 grants of a class, each resent in time, with none reclaimed, and
+       the shares and ``QOS_AGING`` written 40 times under traffic
    * - ``unit_excl``
      - Exclusive monitors against reference monitors, with the P4 bypass
    * - ``unit_regs``
@@ -759,8 +760,8 @@ default), and its wrapper sets 4 slots and 2-entry queues. ``dv/formal/vh_arb_si
 sets 8 trackers and 2 requesters, and 4-bit share fields, because the class accounting
 needs the share field one bit wider than the tracker index. The shares then still reach
 past the tracker count, so the pool of one tracker is covered. ``QOS_AGING`` keeps its 8-bit
-field and the reclaim timer is cut to 4 bits. The shares and ``QOS_AGING`` are inputs that
-an assumption holds fixed after reset, with ``QOS_AGING`` anywhere from 1 to 255.
+field and the reclaim timer is cut to 4 bits. The shares and ``QOS_AGING`` are free inputs
+that may change in any cycle, with ``QOS_AGING`` anywhere from 1 to 255.
 
 .. list-table::
    :header-rows: 1
@@ -813,8 +814,8 @@ an assumption holds fixed after reset, with ``QOS_AGING`` anywhere from 1 to 255
      - prove, induction 2
    * - ``vh_arb``
      - While a class is owed a grant and has room for it, at most ``QOS_AGING`` + 3 grants
-       go to other classes before it gets one, for every fixed setting of the four shares
-       and of ``QOS_AGING``
+       go to other classes before it gets one. The shares and ``QOS_AGING`` change freely,
+       and the count restarts in the cycle after a change, with the new ``QOS_AGING``
      - 8 trackers, 2 requesters, 4 grant slots, 2-entry owed queues
      - prove, induction 2
    * - ``vh_secded_beat_enc`` and ``_dec``
@@ -837,14 +838,21 @@ fixed. The wrapper used to keep them in registers that only load their own value
 ``prep`` and ``opt`` replace such a register by an undefined value, so the watched pair of
 the depth-10 proof was free in every cycle.
 
+The wrapper restarts its counts from its own copy of the register values of the cycle
+before, not from the arbiter's change signal, so an arbiter that restarted its ages in
+every cycle would not pass the bound unnoticed. Its counts run while a class is owed a
+grant and has room, whether or not a tracker is free.
+
 The grant-order proof of ``vh_arb`` needs the arbiter's bookkeeping as helper invariants:
 every tracker is free, held for a grant, on its way to the tracker unit or busy there,
-exactly one of these, and counts against the class it was given to. The room flags and the
-pool size match the class counts a cycle after reset, the pool never holds more than its
-size, and the owed queues stay within their depth. Four facts about the ages follow. Class 3
-never ages, class 2 never counts past ``QOS_AGING``, a class owed nothing has a count of 0,
-and an aged class 2 without room means that class 3 holds the pool tracker whose grant aged
-it. The budget invariant then bounds, for each class, the grants that can still overtake it
+exactly one of these, and counts against the class it was given to. A cycle after reset the
+settings in use are those the registers held a cycle before, the room flags and the pool
+size match the class counts under them, and the owed queues stay within their depth. The
+pool can hold more than its size after a share change, until enough trackers free. Four
+facts about the ages follow. Class 3 never ages, class 2 never counts past ``QOS_AGING``, a
+class owed nothing has a count of 0, and an aged class 2 without room means that class 3
+holds the pool tracker whose grant aged it and that the pool is exactly full. The last
+needs the ages cleared at a share change, because a change can overfill the pool. The budget invariant then bounds, for each class, the grants that can still overtake it
 from the ages of the others. For example, while class 2 waits, class 1 can pass it at most
 once and class 0 at most twice, and the grants to class 3 are counted in class 2's own age,
 which gives ``QOS_AGING`` + 3. For class 1 the budget gives ``QOS_AGING`` + 2. We did not
@@ -867,7 +875,8 @@ owed-grant faults failed in the induction step. Against the induction proofs of 
 release, an aged class taken one grant late (its count above ``QOS_AGING`` rather than at
 it) failed ``a_grant_order`` and ``a_arb_ages`` of ``vh_arb``, and the chain tail taken
 from any matching entry failed ``a_cam_wait_new`` of the CAM (``a_cam_link_next`` and
-``a_cam_one_pred`` with four trackers in use), both in the induction step.
+``a_cam_one_pred`` with four trackers in use), both in the induction step. An arbiter that
+keeps its ages across a change of the settings failed ``a_arb_ages`` in the induction step.
 
 ``make formal`` (``JOBS=2``) took 589 s and passed all 94 rows, on the shared 8-core
 machine at a load average of about 41 from other runs. The arbiter's grant order took 308 s,
@@ -877,9 +886,6 @@ for such load.
 
 These are not proved:
 
-- the grant order of ``vh_arb`` across a write of ``QOS_SHARE`` or ``QOS_AGING`` while a
-  class waits, because the proof holds the settings fixed. The checker restarts its count
-  when ``QOS_AGING`` changes and suspends the grant-order invariants until no grant is owed;
 - the grant order at full size (64 trackers, 40 requesters, 16 grant slots, 128-entry
   queues), and the wait of a class whose room comes and goes, which the bound counts only
   over one stretch of room (a class with share 0 when the shares add up to 63 or more, for
