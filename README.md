@@ -158,10 +158,9 @@ as `nproc` reports (`JOBS=4` overrides it).
 This is not release 1.0. Between the design and the release stand the layouts of the
 units and submodules without a passing `make pnr` run, the assembly of the laid-out parts
 of the six large units, the top-level test on the gate-level netlist, which fails during
-reset from random flop state, the arbiter's grant-order failure after register writes
-(`mix_qos_regs`), the slice's dependence on every core answering every snoop, without
-which trackers and SF lines can be held for good, and two cases of lost data that tests
-show after a failed memory write (`cmp_timeout_dirty_stream`, `clean_shared_recall_evicted`
+reset from random flop state, the slice's dependence on every core answering every snoop,
+without which trackers and SF lines can be held for good, and two cases of lost data that
+tests show after a failed memory write (`cmp_timeout_dirty_stream`, `clean_shared_recall_evicted`
 and `clean_shared_silent_recall`).
 
 ## Known issues
@@ -205,12 +204,8 @@ found by review, with its reason.
   and a read in that window gets the older memory data without poison. Their seed 2 fails
   because the tests still expect an owner that answers the recall with UC to stay owner,
   while the specification now lists it as a sharer.
-- `mix_qos_regs` (seed 1, and seed 13 of the sweep) fails the arbiter's grant-order
-  assertion `a_grant_order` after writes that change `QOS_SHARE` and lower `QOS_AGING`. The
-  likely cause, found by reading the arbiter and not confirmed by a run or a proof, is that
-  a class aged while a share write left it no room keeps its age and goes ahead again when
-  room returns. The arbiter proof holds the shares and `QOS_AGING` fixed, so it cannot see
-  this, and the reference monitor does not check the order between classes.
+- The reference monitor does not check the order of grants between classes. The bound
+  assertion `a_grant_order` in the arbiter's checker and the arbiter proof do.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
   (the three field stores come to 53,752 cells at `SET_W=6`), the SF, `vh_snp` and `vh_mem`.
   Most of `vh_snp` is its two vectors per job (unanswered and sent, 4,608 flip-flops), which
@@ -257,7 +252,8 @@ found by review, with its reason.
 - The seed sweep (`make sweep`) has been run in parts and not as a whole on this tree: 252
   runs (seeds 2 to 20 of the `mix_*` tests, seeds 31 to 50 of the other random tests)
   before the last monitor and arbiter fixes, of which the 28 that failed were run again
-  afterwards, and only `mix_qos_regs` seeds 1 and 13 still fail.
+  afterwards, and only `mix_qos_regs` seeds 1 and 13 still failed. Those two pass since the
+  arbiter restarts its aging counts when it takes up a new `QOS_SHARE` or `QOS_AGING`.
 - The message model is cut to fit five minutes on 2 threads. It loses snoops of one
   back-invalidation per run and fails one victim write per run, each only while no other
   request is in flight, and then sends one request at a time. It issues a writeback, evict
