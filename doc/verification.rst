@@ -907,15 +907,16 @@ also asserts what the CAM proof assumes of the trackers (``a_env_alloc_free`` an
 ``a_env_leave_owner``), and the chain invariants of the CAM induction for every tracker
 (all of them but the transitivity of the order, left out to keep the checker to loops
 over pairs of trackers). The grant order and its age and budget invariants sit in
-``vh_arb_chk`` (``a_grant_order``, ``a_arb_ages``, ``a_arb_age_top``, ``a_arb_pool_fits``,
-``a_arb_aged_room``, ``a_arb_budget`` and ``a_arb_slot_class``), where the ones that need
-fixed settings hold from a cycle in which no grant is owed and for as long as the settings
-stay unchanged. ``a_room_flags``, ``a_class_sum``, ``a_conserve`` and ``a_free_count`` already
-stood for the bookkeeping part. ``unit_trk`` and ``unit_arb`` run them, and so does every
+``vh_arb_chk`` (``a_grant_order``, ``a_arb_ages``, ``a_arb_age_top``, ``a_arb_aged_room``,
+``a_arb_budget`` and ``a_arb_slot_class``) from the first cycle after reset, with the count
+restarted and the settings taken up as in the proof (``a_settings_taken`` and
+``a_ages_cleared``). ``a_room_flags``, ``a_class_sum``, ``a_conserve`` and ``a_free_count``
+already stood for the bookkeeping part. ``unit_trk`` and ``unit_arb`` run them, and so does every
 top-level test. In copies of the tree, a link that ignores a leaving tail made
 ``unit_trk`` fail on ``a_cam_wait_new``, the overflow search that starts at the last
 requester granted made ``unit_arb`` fail on ``a_owed_over_order``, and an aged class taken
-one grant late made ``unit_arb`` fail on ``a_arb_age_top``.
+one grant late made ``unit_arb`` fail on ``a_arb_age_top``. An arbiter that keeps its ages
+across a change of the settings made ``unit_arb`` fail on ``a_ages_cleared``.
 
 Protocol models
 ---------------
