@@ -37,9 +37,9 @@ Units
      - Accept or retry, QoS shares, pending grants, PCrdGrant order, prefetch decline;
        owns the tracker free list
    * - Transaction tracker
-     - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_wait``,
-       ``vh_trk_timer``, ``vh_trk_hold``, ``vh_trk_address``, ``vh_trk_request``,
-       ``vh_trk_result``, ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``,
+     - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_progress``,
+       ``vh_trk_wait``, ``vh_trk_timer``, ``vh_trk_hold``, ``vh_trk_address``,
+       ``vh_trk_request``, ``vh_trk_result``, ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``,
        ``vh_dir_stage``, ``vh_dir_dec``, ``vh_dir_req``, ``vh_dir_io``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table and the P4 command registers, waits, timeouts and completions. The
@@ -213,9 +213,10 @@ the write fails.
 
 A CleanShared cannot be handled by a grant, because SnpCleanShared itself leaves the owner
 clean. When the write of the owner's data fails, the B error sends the tracker back to the
-directory for a pass at step 2 (``clean_berr`` in ``vh_trk_seq``), and its held Comp waits
-for that pass. A timeout that closes the wait for the B does the same, because the B can
-still fail after the tracker has freed, and nothing would then take the line from the owner.
+directory for a pass at step 2 (``clean_berr`` in ``vh_trk_progress``), and its held Comp
+waits for that pass. A timeout that closes the wait for the B does the same, because the B
+can still fail after the tracker has freed, and nothing would then take the line from the
+owner.
 If the SF still names the owner in U, the pass sends it SnpUnique and moves to step 3,
 which puts any dirty data that came home into the LLC and writes the SF from the answer.
 Step 3 never leaves an owner. A core that kept the line or never answered stays listed as

@@ -644,7 +644,7 @@ they are laid out with their parents (``vh_sf`` and ``vh_dbuf_read``).
      - ``vh_trk_request``
      - 9,271
    * - ``vh_trk``
-     - ``vh_trk_wait``, with ``vh_trk_timer`` (4,326)
+     - ``vh_trk_progress``, with ``vh_trk_wait`` and ``vh_trk_timer`` (4,326)
      - not known
    * - ``vh_trk``
      - ``vh_trk_pend``, with ``vh_trk_send``

@@ -65,6 +65,7 @@ rtl/trk/vh_trk_address.v
 rtl/trk/vh_trk_request.v
 rtl/trk/vh_trk_result.v
 rtl/trk/vh_trk_seq.v
+rtl/trk/vh_trk_progress.v
 rtl/trk/vh_trk_pend.v
 rtl/trk/vh_trk_send.v
 rtl/trk/vh_trk_pin.v

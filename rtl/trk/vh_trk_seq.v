@@ -1,7 +1,7 @@
-// Tracker entries: progress through the passes and the results kept for later passes.
-// The directory decision sets an entry's next pass at the end of P3, vh_trk_wait follows what
-// the entry still waits for, and vh_trk_pend holds what it still has to send. An entry frees
-// once it needs no pass, waits for nothing and has nothing left to send.
+// Tracker entries. vh_trk_progress follows the step of each entry and what it still waits
+// for, the three field stores keep the request and the results for later passes, and
+// vh_trk_pend holds what the entry still has to send. An entry frees once it needs no pass,
+// waits for nothing and has nothing left to send.
 `include "vh_widths.vh"
 
 module vh_trk_seq #(
@@ -209,21 +209,12 @@ module vh_trk_seq #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam N = 64;
-  localparam [1:0] STEP_LOOKUP = 2'd0;
-  localparam [1:0] STEP_COMMIT = 2'd1;
-  localparam [1:0] STEP_FINAL = 2'd2;
-  localparam [1:0] STEP_REFETCH = 2'd3;
-  localparam [4:0] PARK_WAIT = 5'd31;
 
   // Progress
-  reg [N-1:0] e_valid;
-  reg [1:0] e_gen[0:N-1];
-  reg [1:0] e_step[0:N-1];
-  reg [N-1:0] e_need_pass;
-  reg [N-1:0] e_in_pipe;
-  reg [N-1:0] e_released;
-  reg [4:0] e_backoff[0:N-1];
-  reg [1:0] e_replay_cnt[0:N-1];
+  wire [N-1:0] e_valid;
+  wire [N-1:0] e_need_pass;
+  wire [N-1:0] e_in_pipe;
+  wire [N-1:0] e_read_missing;
 
   // Waits
   wire [N-1:0] e_wait_snp;
@@ -234,10 +225,7 @@ module vh_trk_seq #(
   wire [N-1:0] e_rd_buf;
   wire [N-1:0] e_wait_wr;
   wire [N-1:0] e_wr_mem;
-  wire [N-1:0] e_wait_ack;
   wire [N-1:0] e_wait_amo;
-  wire [N-1:0] e_wait_sent;
-  wire [N-1:0] e_wait_rsp_sent;
 
   // Pending sends
   wire [N-1:0] e_amo_pend;
@@ -247,12 +235,6 @@ module vh_trk_seq #(
   wire [N-1:0] e_arm_req;
   wire [N-1:0] e_hdr_rewrite;
 
-  // Results kept for later passes
-  reg [N-1:0] e_data_invalid;
-  reg [N-1:0] e_data_missing;
-  reg [N-1:0] e_read_missing;
-  reg [N-1:0] e_amo_wrote;
-
   // Timeout
   wire [N-1:0] e_tmo_pend;
 
@@ -261,78 +243,14 @@ module vh_trk_seq #(
   wire alloc_amo = (alloc_opc >= VH_REQ_ATOM_ADD) && (alloc_opc <= VH_REQ_ATOM_UMAX);
 
   // Entry terms
-  reg [N-1:0] blocked;
-  reg [N-1:0] ready;
-  reg [N-1:0] amo_ready;
-  reg [N-1:0] wait_ready;
-  reg [N-1:0] handoff_ready;
-  reg [N-1:0] amo_cand;
-  reg [N-1:0] free_cand;
-  reg [N-1:0] leave_cand;
-  integer i;
-  // Answers arriving now count at once on the atomic chain path: a read may start the ALU
-  // and a finished write may free in the same cycle. The pool readiness is built from
-  // registers alone, because the P0 choice behind it fills the cycle. An atomic whose ALU
-  // result arrives now may still issue its final pass at once, through its own P0 port.
-  reg [N-1:0] rd_now;
-  reg [N-1:0] wr_now;
-  reg [N-1:0] amo_now;
-  reg [N-1:0] blocked_now;
-  always @* begin
-    for (i = 0; i < N; i = i + 1) begin
-      rd_now[i] = e_wait_rd[i] && !((lld_trk_rd_done_valid && (lld_trk_rd_done_trk == i[5:0]) &&
-          !e_rd_mem[i] && !lld_trk_rd_done_refetch) || (mem_trk_rd_done_valid &&
-          (mem_trk_rd_done_trk == i[5:0]) && e_rd_mem[i]));
-      wr_now[i] = e_wait_wr[i] && !((lld_wr_done_valid && !lld_wr_done_buf[6] &&
-          (lld_wr_done_buf[5:0] == i[5:0]) && !e_wr_mem[i]) || (mem_trk_wr_done_valid &&
-          (mem_trk_wr_done_trk == i[5:0]) && e_wr_mem[i]));
-      amo_now[i] = amo_trk_done_valid && (amo_trk_done_trk == i[5:0]) && e_wait_amo[i];
-      blocked[i] = e_wait_snp[i] || e_dat_wait[i] || e_wait_rd[i] || e_wait_amo[i] || e_arm_req[i];
-      blocked_now[i] = e_wait_snp[i] || e_dat_wait[i] || rd_now[i] || e_wait_amo[i] || e_arm_req[i];
-      ready[i] = e_valid[i] && !cam_wait[i] && !e_in_pipe[i] && (e_backoff[i] == 5'd0) &&
-          !e_tmo_pend[i] && e_need_pass[i] && !blocked[i];
-      wait_ready[i] = e_valid[i] && !e_in_pipe[i] && (e_backoff[i] == 5'd0) && !e_tmo_pend[i] &&
-          e_need_pass[i] && !blocked[i];
-      amo_ready[i] = e_valid[i] && !cam_wait[i] && !e_in_pipe[i] && (e_backoff[i] == 5'd0) &&
-          !e_tmo_pend[i] && e_wait_amo[i] && !e_wait_snp[i] && !e_dat_wait[i] && !e_wait_rd[i] &&
-          !e_arm_req[i];
-      amo_cand[i] = e_valid[i] && e_amo_pend[i] && !blocked_now[i] && !e_need_pass[i] &&
-          !e_in_pipe[i] && !e_tmo_pend[i];
-      free_cand[i] = e_valid[i] && e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
-          !e_in_pipe[i] && !blocked[i] && !wr_now[i] && !e_wait_ack[i] && !e_wait_sent[i] &&
-          !e_amo_pend[i] && !e_cdat_pend[i] && !e_rsp_pend[i] && !e_rsp_end[i] &&
-          !e_hdr_rewrite[i] && !e_tmo_pend[i] && (e_backoff[i] == 5'd0) && !e_wait_rsp_sent[i];
-    end
-  end
+  wire [N-1:0] blocked;
+  wire [N-1:0] amo_now;
+  wire [N-1:0] amo_cand;
+  wire [N-1:0] free_cand;
+  wire [N-1:0] leave_cand;
+  wire [N-1:0] answered;
 
-  // The line passes to the successor once only array writes remain, because the data array
-  // keeps the order of its commands per bank. The completion flit must have left for egress
-  // first, on its own channel, or the successor's snoops and completions could pass it at the
-  // ports. A report of the flit leaving counts in its own cycle, which keeps an atomic chain
-  // step short.
-  reg [N-1:0] sent_now;
-  always @* begin
-    for (i = 0; i < N; i = i + 1) begin
-      sent_now[i] = !(e_wait_sent[i] && !(cmp_trk_sent_valid && (cmp_trk_sent_trk == i[5:0]))) &&
-          !(e_wait_rsp_sent[i] && !(cmp_trk_rsp_sent_valid && (cmp_trk_rsp_sent_trk == i[5:0])));
-      leave_cand[i] = e_valid[i] && !e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
-          !e_in_pipe[i] && !blocked[i] && !e_wait_ack[i] && !(e_wait_wr[i] && e_wr_mem[i]) &&
-          !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rewrite[i] && !e_tmo_pend[i] && sent_now[i] &&
-          !e_cdat_pend[i] && !e_rsp_pend[i] && (e_backoff[i] == 5'd0);
-      handoff_ready[i] = e_valid[i] && !e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
-          !e_in_pipe[i] && !blocked[i] && !e_wait_ack[i] && !(e_wait_wr[i] && e_wr_mem[i]) &&
-          !e_amo_pend[i] && !e_rsp_end[i] && !e_hdr_rewrite[i] && !e_tmo_pend[i] &&
-          e_wait_sent[i] && !e_wait_rsp_sent[i] && !e_cdat_pend[i] && !e_rsp_pend[i] &&
-          (e_backoff[i] == 5'd0);
-    end
-  end
-
-  assign ent_ready = ready;
-  assign ent_amo_ready = amo_ready;
-  assign ent_wait_ready = wait_ready;
-  assign ent_handoff_ready = handoff_ready;
   assign ent_live = e_valid;
-  assign ent_owned = e_valid & ~e_released;
 
   // One pick per cycle for each kind of send
   wire            free_any;
@@ -346,88 +264,6 @@ module vh_trk_seq #(
   wire [     5:0] tmo_pick;
 
   wire [64*2-1:0] ent_gen_flat;
-
-  genvar gi;
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_gen_flat
-      assign ent_gen_flat[gi*2+:2] = e_gen[gi];
-    end
-  endgenerate
-
-  // Waits and timeouts
-  wire [N-1:0] answered;
-
-  vh_trk_wait u_wait (
-      .clk(clk),
-      .rst_n(rst_n),
-      .alloc_valid(alloc_valid),
-      .alloc_idx(alloc_idx),
-      .alloc_data(alloc_wns || alloc_amo),
-      .ent_live(e_valid),
-      .ent_gen_flat(ent_gen_flat),
-      .ent_src_flat(ent_src_flat),
-      .upd_valid(upd_valid),
-      .upd_idx(upd_idx),
-      .upd_replay(upd_replay),
-      .dec_p3_wait_snoop(dec_p3_wait_snoop),
-      .dec_p3_wait_read(dec_p3_wait_read),
-      .dec_p3_read_memory(dec_p3_read_memory),
-      .dec_p3_read_buffer(dec_p3_read_buffer),
-      .dec_p3_wait_write(dec_p3_wait_write),
-      .dec_p3_write_memory(dec_p3_write_memory),
-      .dec_p3_wait_ack(dec_p3_wait_ack),
-      .dec_p3_wait_sent(dec_p3_wait_sent),
-      .dec_p3_arm_snoop(dec_p3_arm_snoop),
-      .dec_p3_arm_write(dec_p3_arm_write),
-      .ing_rsp_valid(ing_rsp_valid),
-      .ing_rsp_flit(ing_rsp_flit),
-      .snp_trk_done_valid(snp_trk_done_valid),
-      .snp_trk_done_trk(snp_trk_done_trk),
-      .snp_trk_done_dhome(snp_trk_done_dhome),
-      .dbuf_trk_done_valid(dbuf_trk_done_valid),
-      .dbuf_trk_done_trk(dbuf_trk_done_trk),
-      .lld_trk_rd_done_valid(lld_trk_rd_done_valid),
-      .lld_trk_rd_done_trk(lld_trk_rd_done_trk),
-      .lld_wr_done_valid(lld_wr_done_valid),
-      .lld_wr_done_buf(lld_wr_done_buf),
-      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
-      .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
-      .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
-      .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
-      .amo_trk_done_valid(amo_trk_done_valid),
-      .amo_trk_done_trk(amo_trk_done_trk),
-      .cmp_trk_sent_valid(cmp_trk_sent_valid),
-      .cmp_trk_sent_trk(cmp_trk_sent_trk),
-      .cmp_trk_rsp_sent_valid(cmp_trk_rsp_sent_valid),
-      .cmp_trk_rsp_sent_trk(cmp_trk_rsp_sent_trk),
-      .cfg_tick_div(cfg_tick_div),
-      .cfg_timeout(cfg_timeout),
-      .rsp_load(rsp_load),
-      .rsp_pick(rsp_pick),
-      .amo_valid(amo_any),
-      .amo_pick(amo_pick),
-      .amo_skip(amo_skip),
-      .timeout_valid(tmo_any),
-      .timeout_pick(tmo_pick),
-      .ent_wait_snp(e_wait_snp),
-      .ent_dat_wait(e_dat_wait),
-      .ent_closing(e_closing),
-      .ent_wait_rd(e_wait_rd),
-      .ent_rd_mem(e_rd_mem),
-      .ent_rd_buf(e_rd_buf),
-      .ent_wait_wr(e_wait_wr),
-      .ent_wr_mem(e_wr_mem),
-      .ent_wait_ack(e_wait_ack),
-      .ent_wait_amo(e_wait_amo),
-      .ent_wait_sent(e_wait_sent),
-      .ent_wait_rsp_sent(e_wait_rsp_sent),
-      .ent_answered(answered),
-      .ent_timeout_pending(e_tmo_pend),
-      .trk_tick(trk_tick),
-      .ev_ack_stray(ev_ack_stray),
-      .ev_ack_node(ev_ack_node),
-      .ev_ack_htid(ev_ack_htid)
-  );
 
   // Request fields and kept results
   wire [64*8-1:0] ent_txnid_flat;
@@ -505,17 +341,6 @@ module vh_trk_seq #(
       .ent_p2_passed_dirty(ent_p2_passed_dirty),
       .ent_p2_snoop_lost(ent_p2_snoop_lost)
   );
-
-  // CleanShareds whose owner's data took a B error in memory pass again before their Comp.
-  // So do those whose wait for the B the timeout closed, because a late B error would find
-  // the owner still holding the only good copy clean after the tracker has gone.
-  reg [N-1:0] clean_berr;
-  always @* begin
-    for (i = 0; i < N; i = i + 1)
-    clean_berr[i] = ((mem_trk_wr_done_valid && mem_trk_wr_done_err && (mem_trk_wr_done_trk == i[5:0])) ||
-        (tmo_any && (tmo_pick == i[5:0]))) && e_wait_wr[i] && e_wr_mem[i] && (e_step[i] == STEP_COMMIT) &&
-        (ent_opc_flat[i*5+:5] == VH_REQ_CLEAN_SHARED);
-  end
 
   wire release_valid;
   wire [`VH_TRK_W-1:0] release_idx;
@@ -659,108 +484,116 @@ module vh_trk_seq #(
       .trk_arb_free_idx(trk_arb_free_idx)
   );
 
-  // Entry state
-  integer e;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e_valid <= {N{1'b0}};
-      e_need_pass <= {N{1'b0}};
-      e_in_pipe <= {N{1'b0}};
-      e_released <= {N{1'b0}};
-      e_data_invalid <= {N{1'b0}};
-      e_data_missing <= {N{1'b0}};
-      e_read_missing <= {N{1'b0}};
-      e_amo_wrote <= {N{1'b0}};
-      for (e = 0; e < N; e = e + 1) begin
-        e_gen[e] <= 2'd0;
-        e_step[e] <= STEP_LOOKUP;
-        e_backoff[e] <= 5'd0;
-        e_replay_cnt[e] <= 2'd0;
-      end
-    end else begin
-      for (e = 0; e < N; e = e + 1) begin
-        if (alloc_valid && (alloc_idx == e[5:0])) begin
-          // New transaction
-          e_valid[e] <= 1'b1;
-          e_step[e] <= STEP_LOOKUP;
-          e_need_pass[e] <= !alloc_byp;
-          e_in_pipe[e] <= alloc_byp;
-          e_released[e] <= 1'b0;
-          e_backoff[e] <= 5'd0;
-          e_replay_cnt[e] <= 2'd0;
-          e_data_invalid[e] <= 1'b0;
-          e_data_missing[e] <= 1'b0;
-          e_read_missing[e] <= 1'b0;
-          e_amo_wrote[e] <= 1'b0;
-        end else if (e_valid[e]) begin
-          if (issue_valid && (issue_idx == e[5:0])) begin
-            e_in_pipe[e]   <= 1'b1;
-            e_need_pass[e] <= 1'b0;
-          end
-
-          if (e_backoff[e] != 5'd0) e_backoff[e] <= e_backoff[e] - 1'b1;
-
-          // Decision at the end of P3
-          if (upd_valid && (upd_idx == e[5:0])) begin
-            e_in_pipe[e] <= 1'b0;
-            if (upd_replay) begin
-              e_need_pass[e]  <= 1'b1;
-              e_replay_cnt[e] <= (e_replay_cnt[e] == 2'd3) ? 2'd3 : e_replay_cnt[e] + 1'b1;
-              if (upd_park) e_backoff[e] <= PARK_WAIT;
-              else
-                case (e_replay_cnt[e])
-                  2'd0: e_backoff[e] <= 5'd3;
-                  2'd1: e_backoff[e] <= 5'd7;
-                  2'd2: e_backoff[e] <= 5'd15;
-                  default: e_backoff[e] <= 5'd31;
-                endcase
-            end else begin
-              e_replay_cnt[e] <= 2'd0;
-              e_step[e] <= dec_p3_step;
-              e_need_pass[e] <= dec_p3_pass;
-            end
-          end
-
-          // Answers
-          if (dbuf_trk_done_valid && (dbuf_trk_done_trk == e[5:0]) && e_dat_wait[e])
-            e_data_invalid[e] <= dbuf_trk_done_inval;
-          if (lld_trk_rd_done_valid && (lld_trk_rd_done_trk == e[5:0]) && e_wait_rd[e] &&
-              !e_rd_mem[e] && lld_trk_rd_done_refetch) begin
-            e_need_pass[e] <= 1'b1;
-            e_step[e] <= STEP_REFETCH;
-          end
-          if (clean_berr[e]) begin
-            e_need_pass[e] <= 1'b1;
-            e_step[e] <= STEP_FINAL;
-          end
-          if (amo_trk_done_valid && (amo_trk_done_trk == e[5:0]) && e_wait_amo[e]) begin
-            e_amo_wrote[e] <= amo_trk_done_wrote;
-            e_need_pass[e] <= !(issue_valid && (issue_idx == e[5:0]));
-            e_step[e] <= STEP_FINAL;
-          end
-
-          // An atomic whose line never came skips the ALU, writes nothing and goes to its
-          // final pass
-          if (amo_any && (amo_pick == e[5:0]) && amo_skip) begin
-            e_need_pass[e] <= 1'b1;
-            e_step[e] <= STEP_FINAL;
-          end
-
-          // Close whatever is outstanding
-          if (tmo_any && (tmo_pick == e[5:0])) begin
-            if (e_dat_wait[e] && !e_closing[e]) e_data_missing[e] <= 1'b1;
-            if (e_wait_rd[e] && e_rd_mem[e]) e_read_missing[e] <= 1'b1;
-          end
-
-          if (leave_valid && (leave_idx == e[5:0])) e_released[e] <= 1'b1;
-          if (free_any && (free_pick == e[5:0])) begin
-            e_valid[e] <= 1'b0;
-            e_gen[e]   <= e_gen[e] + 1'b1;
-          end
-        end
-      end
-    end
-  end
+  // Entry progress and waits
+  vh_trk_progress u_progress (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
+      .alloc_byp(alloc_byp),
+      .cam_wait(cam_wait),
+      .issue_valid(issue_valid),
+      .issue_idx(issue_idx),
+      .upd_valid(upd_valid),
+      .upd_idx(upd_idx),
+      .upd_replay(upd_replay),
+      .upd_park(upd_park),
+      .dec_p3_step(dec_p3_step),
+      .dec_p3_pass(dec_p3_pass),
+      .alloc_data(alloc_wns || alloc_amo),
+      .ent_src_flat(ent_src_flat),
+      .dec_p3_wait_snoop(dec_p3_wait_snoop),
+      .dec_p3_wait_read(dec_p3_wait_read),
+      .dec_p3_read_memory(dec_p3_read_memory),
+      .dec_p3_read_buffer(dec_p3_read_buffer),
+      .dec_p3_wait_write(dec_p3_wait_write),
+      .dec_p3_write_memory(dec_p3_write_memory),
+      .dec_p3_wait_ack(dec_p3_wait_ack),
+      .dec_p3_wait_sent(dec_p3_wait_sent),
+      .dec_p3_arm_snoop(dec_p3_arm_snoop),
+      .dec_p3_arm_write(dec_p3_arm_write),
+      .ent_amo_pend(e_amo_pend),
+      .ent_cdat_pend(e_cdat_pend),
+      .ent_rsp_pend(e_rsp_pend),
+      .ent_rsp_end(e_rsp_end),
+      .ent_arm_req(e_arm_req),
+      .ent_hdr_rewrite(e_hdr_rewrite),
+      .ent_opc_flat(ent_opc_flat),
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_flit(ing_rsp_flit),
+      .snp_trk_done_valid(snp_trk_done_valid),
+      .snp_trk_done_trk(snp_trk_done_trk),
+      .snp_trk_done_dhome(snp_trk_done_dhome),
+      .dbuf_trk_done_valid(dbuf_trk_done_valid),
+      .dbuf_trk_done_trk(dbuf_trk_done_trk),
+      .dbuf_trk_done_inval(dbuf_trk_done_inval),
+      .lld_trk_rd_done_valid(lld_trk_rd_done_valid),
+      .lld_trk_rd_done_trk(lld_trk_rd_done_trk),
+      .lld_trk_rd_done_refetch(lld_trk_rd_done_refetch),
+      .lld_wr_done_valid(lld_wr_done_valid),
+      .lld_wr_done_buf(lld_wr_done_buf),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
+      .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
+      .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
+      .mem_trk_wr_done_err(mem_trk_wr_done_err),
+      .amo_trk_done_valid(amo_trk_done_valid),
+      .amo_trk_done_trk(amo_trk_done_trk),
+      .amo_trk_done_wrote(amo_trk_done_wrote),
+      .cmp_trk_sent_valid(cmp_trk_sent_valid),
+      .cmp_trk_sent_trk(cmp_trk_sent_trk),
+      .cmp_trk_rsp_sent_valid(cmp_trk_rsp_sent_valid),
+      .cmp_trk_rsp_sent_trk(cmp_trk_rsp_sent_trk),
+      .cfg_tick_div(cfg_tick_div),
+      .cfg_timeout(cfg_timeout),
+      .rsp_load(rsp_load),
+      .rsp_pick(rsp_pick),
+      .free_valid(free_any),
+      .free_idx(free_pick),
+      .leave_valid(leave_valid),
+      .leave_idx(leave_idx),
+      .amo_valid(amo_any),
+      .amo_pick(amo_pick),
+      .amo_skip(amo_skip),
+      .timeout_valid(tmo_any),
+      .timeout_pick(tmo_pick),
+      .ent_wait_snp(e_wait_snp),
+      .ent_dat_wait(e_dat_wait),
+      .ent_closing(e_closing),
+      .ent_wait_rd(e_wait_rd),
+      .ent_rd_mem(e_rd_mem),
+      .ent_rd_buf(e_rd_buf),
+      .ent_wait_wr(e_wait_wr),
+      .ent_wr_mem(e_wr_mem),
+      .ent_wait_amo(e_wait_amo),
+      .ent_answered(answered),
+      .ent_timeout_pending(e_tmo_pend),
+      .trk_tick(trk_tick),
+      .ev_ack_stray(ev_ack_stray),
+      .ev_ack_node(ev_ack_node),
+      .ev_ack_htid(ev_ack_htid),
+      .ent_ready(ent_ready),
+      .ent_amo_ready(ent_amo_ready),
+      .ent_wait_ready(ent_wait_ready),
+      .ent_handoff_ready(ent_handoff_ready),
+      .ent_live(e_valid),
+      .ent_owned(ent_owned),
+      .ent_need_pass(e_need_pass),
+      .ent_in_pipe(e_in_pipe),
+      .ent_blocked(blocked),
+      .ent_amo_now(amo_now),
+      .send_amo_req(amo_cand),
+      .send_free_req(free_cand),
+      .send_leave_req(leave_cand),
+      .ent_read_missing(e_read_missing),
+      .ent_gen_flat(ent_gen_flat),
+      .view_idx(view_idx),
+      .ent_p2_generation(ent_p2_generation),
+      .ent_p2_step(ent_p2_step),
+      .ent_p2_data_invalid(ent_p2_data_invalid),
+      .ent_p2_data_missing(ent_p2_data_missing),
+      .ent_p2_atomic_wrote(ent_p2_atomic_wrote)
+  );
 
   vh_trk_pin #(
       .SET_W(SET_W)
@@ -786,11 +619,6 @@ module vh_trk_seq #(
   );
 
   // View for the op in P2
-  assign ent_p2_generation = e_gen[view_idx];
-  assign ent_p2_step = e_step[view_idx];
-  assign ent_p2_data_invalid = e_data_invalid[view_idx];
-  assign ent_p2_data_missing = e_data_missing[view_idx];
   assign ent_p2_read_buffer = e_rd_buf[view_idx];
-  assign ent_p2_atomic_wrote = e_amo_wrote[view_idx];
 
 endmodule
