@@ -47,7 +47,8 @@ Units
        requester, opcode and size (``vh_trk_request``), both written at allocation, and
        the decision marks and snoop results that later passes read (``vh_trk_result``)
    * - Snoop filter
-     - ``vh_sf``, ``vh_sf_way``, ``vh_sf_pipe``, ``vh_sf_row``, ``vh_sf_bi``
+     - ``vh_sf``, ``vh_sf_way``, ``vh_sf_pipe``, ``vh_sf_row``, ``vh_sf_bi``,
+       ``vh_sf_bi_slot``, ``vh_sf_bi_send``
      - SF arrays with SECDED (tag word kept twice), per-way P2 decode, P3 choice and P4
        row update (written from registers a cycle later), pseudo-LRU preferring few
        sharers, back-invalidation buffer
@@ -300,12 +301,12 @@ in between would see the entry's line change under it.
 A core may answer after the timeout has ended its job, and its SnpResp then carries the
 htid of that job. With a 2-bit generation a later job of the entry can carry the same htid,
 so the buffer keeps, per entry and generation, the cores that were sent a snoop and had not
-answered when a job ended (``use_owed``, 32 vectors of 32 bits). The snoop engine reports
-them with the job (``snp_sf_done_owed``), and the buffer ORs them into the vector of the
-job's generation. The engine also reports every SnpResp that names an entry but is not
-taken (``snp_sf_late_valid``), which clears its core. An aborted job that hears a core
-before it reports leaves that core out. Nothing else clears a bit, so a core that answers
-late by any amount is still covered.
+answered when a job ended (``use_owed`` in ``vh_sf_bi_slot``, 32 vectors of 32 bits). The
+snoop engine reports them with the job (``snp_sf_done_owed``), and the buffer ORs them into
+the vector of the job's generation. The engine also reports every SnpResp that names an
+entry but is not taken (``snp_sf_late_valid``), which clears its core. An aborted job that
+hears a core before it reports leaves that core out. Nothing else clears a bit, so a core
+that answers late by any amount is still covered.
 
 A victim can only use an entry and generation whose vector misses every core it lists. We
 do not search the 32 vectors for it, because the victim is known only after the P3 way pick.

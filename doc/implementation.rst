@@ -662,7 +662,7 @@ they are laid out with their parents (``vh_sf`` and ``vh_dbuf_read``).
      - ``vh_sf_pipe``, with ``vh_sf_row`` (12,415)
      - not known
    * - ``vh_sf``
-     - ``vh_sf_bi``
+     - ``vh_sf_bi``, with ``vh_sf_bi_slot`` and ``vh_sf_bi_send``
      - not known
    * - ``vh_dbuf``
      - ``vh_dbuf_read``, with ``vh_dbuf_merge`` (7,567)

@@ -43,6 +43,8 @@ rtl/ras/vh_ras.v
 rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v
 rtl/sf/vh_sf_bi.v
+rtl/sf/vh_sf_bi_slot.v
+rtl/sf/vh_sf_bi_send.v
 rtl/sf/vh_sf_row.v
 rtl/sf/vh_sf_pipe.v
 rtl/sf/vh_sf_way.v

@@ -8,6 +8,8 @@
 // kept for that reinstall, so only a core that the filter already named can become owner again.
 // A core that was snooped by a timed-out job owes its SnpResp, and no later job of that entry and
 // generation snoops it until the answer has come.
+// vh_sf_bi_slot picks the entry and generation of each new victim, and vh_sf_bi_send holds
+// what leaves the buffer.
 `include "vh_widths.vh"
 
 module vh_sf_bi #(
@@ -30,7 +32,7 @@ module vh_sf_bi #(
     output wire [     `VH_GEN_W-1:0] bi_look_free_gen,
     output wire                      bi_look_free_clean,
     output wire [    `VH_CORE_N-1:0] bi_look_free_owed,
-    output reg                       bi_look_free_moved,
+    output wire                      bi_look_free_moved,
     input  wire                      bi_look_miss,
     output wire                      bi_look_reinstall,
     output wire                      bi_look_reinstall_own,
@@ -69,8 +71,8 @@ module vh_sf_bi #(
     output wire [`VH_LINE_W-1:0] sf_snp_job_line,
     output wire [`VH_CORE_N-1:0] sf_snp_job_vec,
     input  wire                  snp_sf_job_ready,
-    output reg                   sf_snp_abort_valid,
-    output reg  [  `VH_BI_W-1:0] sf_snp_abort_bi,
+    output wire                  sf_snp_abort_valid,
+    output wire [  `VH_BI_W-1:0] sf_snp_abort_bi,
     input  wire                  snp_sf_done_valid,
     input  wire [  `VH_BI_W-1:0] snp_sf_done_bi,
     input  wire                  snp_sf_done_dhome,
@@ -83,12 +85,12 @@ module vh_sf_bi #(
     input  wire [`VH_CORE_W-1:0] snp_sf_late_core,
 
     // Line buffers
-    output reg                   sf_dbuf_arm_valid,
-    output reg  [  `VH_BI_W-1:0] sf_dbuf_arm_bi,
-    output reg  [ `VH_GEN_W-1:0] sf_dbuf_arm_gen,
-    output reg  [`VH_NODE_W-1:0] sf_dbuf_arm_node,
-    output reg                   sf_dbuf_close_valid,
-    output reg  [  `VH_BI_W-1:0] sf_dbuf_close_bi,
+    output wire                  sf_dbuf_arm_valid,
+    output wire [  `VH_BI_W-1:0] sf_dbuf_arm_bi,
+    output wire [ `VH_GEN_W-1:0] sf_dbuf_arm_gen,
+    output wire [`VH_NODE_W-1:0] sf_dbuf_arm_node,
+    output wire                  sf_dbuf_close_valid,
+    output wire [  `VH_BI_W-1:0] sf_dbuf_close_bi,
     input  wire                  dbuf_sf_done_valid,
     input  wire [  `VH_BI_W-1:0] dbuf_sf_done_bi,
     input  wire                  dbuf_sf_done_pdirty,
@@ -98,7 +100,7 @@ module vh_sf_bi #(
 
     // Pipeline pass requests
     output wire                 sf_p0_req_valid,
-    output reg  [`VH_OPK_W-1:0] sf_p0_req_kind,
+    output wire [`VH_OPK_W-1:0] sf_p0_req_kind,
     output wire [ `VH_BI_W-1:0] sf_p0_req_bi,
     output wire [`VH_SLA_W-1:0] sf_p0_req_sla,
     input  wire                 trk_sf_p0_gnt,
@@ -114,7 +116,6 @@ module vh_sf_bi #(
   // The shared include files define names for every unit
   /* verilator lint_off UNUSEDPARAM */
   `include "vh_params.vh"
-  `include "vh_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   function [2:0] first_of8;
@@ -137,9 +138,6 @@ module vh_sf_bi #(
   localparam [ST_W-1:0] ST_HOLD = 3'd6;
   localparam [ST_W-1:0] ST_REPASS = 3'd7;
   localparam BACKOFF_W = 7;
-  localparam GEN_N = 1 << VH_GEN_W;
-  localparam USE_N = VH_BI_N * GEN_N;
-  localparam USE_W = VH_BI_W + VH_GEN_W;
   localparam [1:0] BACKOFF_LAST = 2'd3;
 
   // Cycles a holding entry waits after its reinstall pass found no way to use
@@ -209,65 +207,6 @@ module vh_sf_bi #(
 
   assign timer_last = (cfg_bi_timeout == 4'd0) ? 4'd0 : cfg_bi_timeout - 4'd1;
 
-  // Cores that owe a SnpResp to an ended use, by entry and generation. A timed-out job adds the
-  // cores it sent a snoop and never heard, and each late answer removes its core. Nothing else
-  // clears a bit, because a late answer can come at any time.
-  reg  [VH_CORE_N-1:0] use_owed     [0:USE_N-1];
-  wire [    USE_N-1:0] use_owed_any;
-
-  genvar gu;
-  generate
-    for (gu = 0; gu < USE_N; gu = gu + 1) begin : g_use
-      localparam [31:0] USE_ENT = gu / GEN_N;
-      localparam [31:0] USE_GEN = gu % GEN_N;
-
-      wire ended = snp_sf_done_valid && snp_sf_done_bi == USE_ENT[VH_BI_W-1:0] &&
-          ent_gen[USE_ENT] == USE_GEN[VH_GEN_W-1:0];
-      wire late = snp_sf_late_valid && snp_sf_late_bi == USE_ENT[VH_BI_W-1:0] &&
-          snp_sf_late_gen == USE_GEN[VH_GEN_W-1:0];
-      wire [VH_CORE_N-1:0] late_bit = late ? ({{(VH_CORE_N - 1) {1'b0}}, 1'b1} << snp_sf_late_core) :
-          {VH_CORE_N{1'b0}};
-      wire [VH_CORE_N-1:0] added = ended ? snp_sf_done_owed : {VH_CORE_N{1'b0}};
-
-      assign use_owed_any[gu] = |use_owed[gu];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) use_owed[gu] <= {VH_CORE_N{1'b0}};
-        else use_owed[gu] <= (use_owed[gu] | added) & ~late_bit;
-      end
-    end
-  endgenerate
-
-  // Generations with no owed core, per entry. A free entry prefers its next generation, and a
-  // holding entry that gives its slot to its own victim the one after its current use.
-  wire [ VH_BI_N-1:0] ent_clean_any;
-  wire [VH_GEN_W-1:0] ent_clean_gen [0:VH_BI_N-1];
-  wire [VH_GEN_W-1:0] ent_own_gen   [0:VH_BI_N-1];
-
-  function [VH_GEN_W-1:0] first_clean;
-    input [GEN_N-1:0] clean;
-    input [VH_GEN_W-1:0] start;
-    integer n;
-    reg [VH_GEN_W-1:0] gen;
-    begin
-      first_clean = start;
-      for (n = GEN_N - 1; n >= 0; n = n - 1) begin
-        gen = start + n[VH_GEN_W-1:0];
-        if (clean[gen]) first_clean = gen;
-      end
-    end
-  endfunction
-
-  generate
-    for (gu = 0; gu < VH_BI_N; gu = gu + 1) begin : g_clean
-      wire [GEN_N-1:0] clean = ~use_owed_any[gu*GEN_N+:GEN_N];
-
-      assign ent_clean_any[gu] = |clean;
-      assign ent_clean_gen[gu] = first_clean(clean, ent_gen[gu]);
-      assign ent_own_gen[gu]   = first_clean(clean, ent_gen[gu] + 2'd1);
-    end
-  endgenerate
-
   // An entry that frees moves on to its next generation. A B-error restore that waits for its
   // line to leave the buffer retries on this.
   wire [VH_BI_N-1:0] gen_low;
@@ -314,8 +253,8 @@ module vh_sf_bi #(
   // P3 lookup, counting the insert now in P4. An entry named by a waiting pass request keeps its
   // line until the grant, and an entry with a timeout still to log keeps it until the log takes
   // it, so neither is handed out again before then.
-  reg req_lock;
-  reg [2:0] req_idx;
+  wire req_lock;
+  wire [2:0] req_idx;
   wire [VH_BI_N-1:0] ins_onehot = bi_ins_valid ? (8'd1 << bi_ins_idx) : 8'd0;
   wire [VH_BI_N-1:0] req_onehot = req_lock ? (8'd1 << req_idx) : 8'd0;
   wire [VH_BI_N-1:0] free_vec = ~ent_busy & ~ins_onehot & ~req_onehot & ~ent_ev_pend;
@@ -344,118 +283,68 @@ module vh_sf_bi #(
     look_p4_set <= look_p3_set;
   end
 
-  // Entry and generation offered to the next victim, registered so that P3 only compares the
-  // victim's holders with one owed vector. A free entry with a generation that nobody owes fits
-  // every victim, and the two lowest such entries are kept, so that the second can serve while
-  // the first is being inserted in P4. When there is none, the offer steps through the pairs of
-  // free entries, one pair per cycle while the pair's entry is not free and one per victim that
-  // met its owed cores.
-  wire [  VH_BI_N-1:0] clean_vec = free_vec & ent_clean_any;
-  wire [          2:0] clean_first = first_of8(clean_vec);
-  wire [  VH_BI_N-1:0] clean_rest = clean_vec & ~(8'd1 << clean_first);
-  wire [          2:0] clean_second = first_of8(clean_rest);
+  // Entry fields for the slot choice and the sends
+  wire [ VH_BI_N*VH_GEN_W-1:0] ent_gen_flat;
+  wire [ VH_BI_N*VH_SLA_W-1:0] ent_sla_flat;
+  wire [VH_BI_N*VH_CORE_N-1:0] ent_vec_flat;
 
-  reg                  offer_valid;
-  reg  [  VH_BI_W-1:0] offer_idx;
-  reg  [ VH_GEN_W-1:0] offer_gen;
-  reg                  offer_clean;
-  reg  [VH_CORE_N-1:0] offer_owed;
-  reg                  spare_valid;
-  reg  [  VH_BI_W-1:0] spare_idx;
-  reg  [ VH_GEN_W-1:0] spare_gen;
-  reg  [    USE_W-1:0] scan_use;
-  reg                  miss_last;
-
-  wire [  VH_BI_W-1:0] scan_ent = scan_use[USE_W-1:VH_GEN_W];
-  wire                 scan_step = !(|clean_vec) && (!free_vec[scan_ent] || miss_last);
-  wire                 next_clean = |clean_vec;
-  wire [  VH_BI_W-1:0] next_idx = next_clean ? clean_first : scan_ent;
-  wire [ VH_GEN_W-1:0] next_gen = next_clean ? ent_clean_gen[clean_first] : scan_use[VH_GEN_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_valid <= 1'b0;
-      offer_clean <= 1'b0;
-      bi_look_free_moved <= 1'b0;
-      spare_valid <= 1'b0;
-      scan_use <= {USE_W{1'b0}};
-      miss_last <= 1'b0;
-    end else begin
-      offer_valid <= next_clean || free_vec[scan_ent];
-      offer_clean <= next_clean;
-      // The ways were compared in P2 with the offer of the cycle before
-      bi_look_free_moved <= {next_clean, next_idx, next_gen} != {offer_clean, offer_idx, offer_gen};
-      spare_valid <= |clean_rest;
-      if (scan_step) scan_use <= scan_use + 1'b1;
-      miss_last <= bi_look_miss;
+  generate
+    for (gi = 0; gi < VH_BI_N; gi = gi + 1) begin : g_flat
+      assign ent_gen_flat[gi*VH_GEN_W+:VH_GEN_W]   = ent_gen[gi];
+      assign ent_sla_flat[gi*VH_SLA_W+:VH_SLA_W]   = ent_sla[gi];
+      assign ent_vec_flat[gi*VH_CORE_N+:VH_CORE_N] = ent_vec[gi];
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    offer_idx  <= next_idx;
-    offer_gen  <= next_gen;
-    offer_owed <= next_clean ? {VH_CORE_N{1'b0}} : use_owed[scan_use];
-    spare_idx  <= clean_second;
-    spare_gen  <= ent_clean_gen[clean_second];
-  end
-
-  // The insert now in P4 may be taking the offered entry
-  wire offer_taken = bi_ins_valid && bi_ins_idx == offer_idx;
-
-  assign bi_look_free_any = offer_taken ? spare_valid : offer_valid;
-  assign bi_look_free_idx = offer_taken ? spare_idx : offer_idx;
-  assign bi_look_free_gen = offer_taken ? spare_gen : offer_gen;
-  assign bi_look_free_clean = offer_clean;
-  assign bi_look_free_owed = offer_owed;
-
-  assign bi_look_reinstall_idx = first_of8(ent_reinstall_match);
-  assign bi_look_reinstall = |(ent_reinstall_match);
-  // Own slot of a holding entry. The entry that may carry the reinstall of the op now in P2 is
-  // found a cycle early, and its offered generation goes to P2 with the owed cores, as for a free
-  // entry. The generation is one with no owed core when the entry has one, else the entry's own
-  // pointer, which steps each time a victim met the generation's owed cores.
-  reg  [VH_GEN_W-1:0] own_ptr       [0:VH_BI_N-1];
-  reg  [ VH_BI_W-1:0] own_idx;
-  reg  [VH_GEN_W-1:0] own_gen;
-  reg                 own_valid;
-  reg                 own_miss_last;
-  reg  [ VH_BI_W-1:0] own_miss_idx;
+  // Holding entry that may carry the reinstall of the op now in P2
   wire [ VH_BI_N-1:0] own_match;
-  wire [VH_GEN_W-1:0] own_try_gen   [0:VH_BI_N-1];
+  wire                own_valid;
+  wire [ VH_BI_W-1:0] own_idx;
+  wire [VH_GEN_W-1:0] own_gen;
 
   generate
     for (gi = 0; gi < VH_BI_N; gi = gi + 1) begin : g_own
       assign own_match[gi] = ent_reinstall[gi] &&
           (ent_sla[gi][SET_W-1:0] == look_p2_sla[SET_W-1:0]) && (ent_state[gi] == ST_REQ ||
           ent_state[gi] == ST_PASS || ent_state[gi] == ST_FILL || ent_idle[gi]);
-      assign own_try_gen[gi] = ent_clean_any[gi] ? ent_own_gen[gi] : own_ptr[gi];
     end
   endgenerate
 
-  wire [ VH_BI_W-1:0] own_next_idx = first_of8(own_match);
-  wire [VH_GEN_W-1:0] own_next_gen = own_try_gen[own_next_idx];
-
   assign bi_look_own_valid = |own_match;
-  assign bi_look_own_owed  = use_owed[{own_next_idx, own_next_gen}];
 
-  integer o;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (o = 0; o < VH_BI_N; o = o + 1) own_ptr[o] <= {VH_GEN_W{1'b0}};
-      own_valid <= 1'b0;
-      own_miss_last <= 1'b0;
-    end else begin
-      own_valid <= |own_match;
-      own_miss_last <= bi_look_own_miss;
-      if (own_miss_last) own_ptr[own_miss_idx] <= own_ptr[own_miss_idx] + 1'b1;
-    end
-  end
+  assign bi_look_reinstall_idx = first_of8(ent_reinstall_match);
+  assign bi_look_reinstall = |(ent_reinstall_match);
 
-  always @(posedge clk) begin
-    own_idx <= own_next_idx;
-    own_gen <= own_next_gen;
-    own_miss_idx <= bi_look_reinstall_idx;
-  end
+  // Offered entry and generation
+  vh_sf_bi_slot u_slot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ent_gen_flat(ent_gen_flat),
+      .free_vec(free_vec),
+      .snp_sf_done_valid(snp_sf_done_valid),
+      .snp_sf_done_bi(snp_sf_done_bi),
+      .snp_sf_done_owed(snp_sf_done_owed),
+      .snp_sf_late_valid(snp_sf_late_valid),
+      .snp_sf_late_bi(snp_sf_late_bi),
+      .snp_sf_late_gen(snp_sf_late_gen),
+      .snp_sf_late_core(snp_sf_late_core),
+      .bi_ins_valid(bi_ins_valid),
+      .bi_ins_idx(bi_ins_idx),
+      .bi_look_miss(bi_look_miss),
+      .bi_look_free_any(bi_look_free_any),
+      .bi_look_free_idx(bi_look_free_idx),
+      .bi_look_free_gen(bi_look_free_gen),
+      .bi_look_free_clean(bi_look_free_clean),
+      .bi_look_free_owed(bi_look_free_owed),
+      .bi_look_free_moved(bi_look_free_moved),
+      .own_match(own_match),
+      .bi_look_own_miss(bi_look_own_miss),
+      .bi_look_reinstall_idx(bi_look_reinstall_idx),
+      .own_valid(own_valid),
+      .own_idx(own_idx),
+      .own_gen(own_gen),
+      .bi_look_own_owed(bi_look_own_owed)
+  );
 
   // The pipeline checks the victim against the owed cores it saw in P2
   assign bi_look_reinstall_own = ent_idle[bi_look_reinstall_idx] &&
@@ -470,154 +359,76 @@ module vh_sf_bi #(
   assign bi_look_reinstall_owner = ent_owner[bi_look_reinstall_idx];
   assign bi_look_reinstall_tag = ent_sla[bi_look_reinstall_idx][36:SET_W];
 
-  // Snoop job, held until taken
-  reg                job_lock;
-  reg  [        2:0] job_idx;
-  wire [VH_BI_N-1:0] send_cand = ent_send & ~(job_lock ? (8'd1 << job_idx) : 8'd0);
-  wire [        2:0] send_idx = first_of8(send_cand);
-  wire               send_any = |send_cand;
+  // Jobs, pass requests, aborts, closes, arms and events
+  wire [VH_BI_W-1:0] job_idx;
+  wire               job_take;
+  wire               req_take;
+  wire               abort_any;
+  wire [VH_BI_W-1:0] abort_idx;
+  wire               close_any;
+  wire [VH_BI_W-1:0] close_idx;
+  wire               ev_take;
+  wire [VH_BI_W-1:0] ev_idx;
 
-  wire               job_take = job_lock && snp_sf_job_ready;
-
-  assign sf_snp_job_valid = job_lock;
-  assign sf_snp_job_bi = job_idx;
-  assign sf_snp_job_gen = ent_gen[job_idx];
-  assign sf_snp_job_line = vh_line_of_sla(ent_sla[job_idx], strap_slice_idx);
-  assign sf_snp_job_vec = ent_vec[job_idx];
-
-  // The entry is only locked once its vector is known to be nonzero, so an empty job never
-  // reaches the snoop engine.
-  wire send_pick = send_any && (ent_vec[send_idx] != {VH_CORE_N{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_lock <= 1'b0;
-      job_idx  <= 3'd0;
-    end else if (!job_lock || job_take) begin
-      job_lock <= send_pick;
-      job_idx  <= send_idx;
-    end
-  end
-
-  // Pass request, held until granted. An entry with data home asks for a BIA pass that fills the
-  // LLC, a holding entry for a reinstall pass. Data passes go first, and a holding entry whose
-  // last pass found every way pinned waits out its backoff, so a reinstall that keeps failing
-  // neither holds them up nor takes many P0 slots. A holding entry is not picked while an op in
-  // P3 may carry its reinstall or P4 does it. The P3 check saw the entry unlocked, so P4 could
-  // give the entry's own slot to the victim and change its line under the new request.
-  wire req_data = |ent_req;
-  wire [VH_BI_N-1:0] re_now = bi_re_done ? (8'd1 << bi_re_idx) : 8'd0;
-  wire [VH_BI_N-1:0] req_cand = req_data ? ent_req :
-      (ent_hold & ~ent_waiting & ~ent_reinstall_match & ~re_now);
-  wire [2:0] req_pick_idx;
-  wire req_any;
-
-  assign req_pick_idx = first_of8(req_cand);
-  assign req_any = |(req_cand);
-
-  wire req_take = req_lock && trk_sf_p0_gnt;
-
-  assign sf_p0_req_valid = req_lock;
-  assign sf_p0_req_bi = req_idx;
-  assign sf_p0_req_sla = ent_sla[req_idx];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_lock <= 1'b0;
-      req_idx <= 3'd0;
-      sf_p0_req_kind <= VH_OPK_BIA;
-    end else if (req_take) begin
-      req_lock <= 1'b0;
-    end else if (!req_lock && req_any) begin
-      req_lock <= 1'b1;
-      req_idx <= req_pick_idx;
-      sf_p0_req_kind <= req_data ? VH_OPK_BIA : VH_OPK_BIR;
-    end
-  end
-
-  // Abort, one per cycle
-  wire [2:0] abort_idx;
-  wire abort_any;
-
-  assign abort_idx = first_of8(ent_abort_pend);
-  assign abort_any = |(ent_abort_pend);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sf_snp_abort_valid <= 1'b0;
-      sf_snp_abort_bi <= 3'd0;
-    end else begin
-      sf_snp_abort_valid <= abort_any;
-      sf_snp_abort_bi <= abort_idx;
-    end
-  end
-
-  // Close of a line buffer still missing data, one per cycle
-  wire [2:0] close_idx;
-  wire close_any;
-
-  assign close_idx = first_of8(ent_close_pend);
-  assign close_any = |(ent_close_pend);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sf_dbuf_close_valid <= 1'b0;
-      sf_dbuf_close_bi <= 3'd0;
-    end else begin
-      sf_dbuf_close_valid <= close_any;
-      sf_dbuf_close_bi <= close_idx;
-    end
-  end
-
-  // Line buffer arm, the cycle after the insert
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sf_dbuf_arm_valid <= 1'b0;
-      sf_dbuf_arm_bi <= 3'd0;
-      sf_dbuf_arm_gen <= 2'd0;
-      sf_dbuf_arm_node <= VH_NODE_NONE;
-    end else begin
-      sf_dbuf_arm_valid <= bi_ins_valid;
-      sf_dbuf_arm_bi <= bi_ins_idx;
-      sf_dbuf_arm_gen <= bi_ins_gen;
-      sf_dbuf_arm_node <= bi_ins_node;
-    end
-  end
-
-  // Events, one per cycle in entry order. An entry logs its first timeout, then its second, then
-  // its uncontained record. Data is lost when the snoopee promised it home and it never came.
-  wire [2:0] ev_idx;
-  wire ev_any;
-
-  assign ev_idx = first_of8(ent_ev_pend);
-  assign ev_any = |(ent_ev_pend);
-
-  wire ev_take = ev_any && bi_ev_ready;
-  wire ev_is_timeout = ent_ev_first[ev_idx] || ent_ev_lost[ev_idx];
-
-  assign bi_ev_timeout = ev_take && ev_is_timeout;
-  assign bi_ev_uncontained = ev_take && !ev_is_timeout;
-  assign bi_ev_idx = ev_idx;
-
-  // Event line through a one-hot select of lines folded per entry. It reads as zero when no
-  // event is waiting.
-  wire [VH_BI_N-1:0] ev_onehot = ent_ev_pend & ~(ent_ev_pend - 8'd1);
-  reg [VH_SLA_W-1:0] ev_sla;
-  reg [VH_SLICE_W-1:0] ev_fold;
-
-  integer e;
-  always @* begin
-    ev_sla  = {VH_SLA_W{1'b0}};
-    ev_fold = {VH_SLICE_W{1'b0}};
-    for (e = 0; e < VH_BI_N; e = e + 1) begin
-      if (ev_onehot[e]) begin
-        ev_sla  = ev_sla | ent_sla[e];
-        ev_fold = ev_fold | vh_fold_sla(ent_sla[e]);
-      end
-    end
-  end
-
-  assign bi_ev_line = {ev_sla, strap_slice_idx ^ ev_fold};
+  vh_sf_bi_send u_send (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_idx(strap_slice_idx),
+      .ent_gen_flat(ent_gen_flat),
+      .ent_sla_flat(ent_sla_flat),
+      .ent_vec_flat(ent_vec_flat),
+      .ent_send(ent_send),
+      .ent_req(ent_req),
+      .ent_hold(ent_hold),
+      .ent_waiting(ent_waiting),
+      .ent_reinstall_match(ent_reinstall_match),
+      .ent_abort_pend(ent_abort_pend),
+      .ent_close_pend(ent_close_pend),
+      .ent_ev_first(ent_ev_first),
+      .ent_ev_lost(ent_ev_lost),
+      .ent_ev_pend(ent_ev_pend),
+      .bi_ins_valid(bi_ins_valid),
+      .bi_ins_idx(bi_ins_idx),
+      .bi_ins_gen(bi_ins_gen),
+      .bi_ins_node(bi_ins_node),
+      .bi_re_done(bi_re_done),
+      .bi_re_idx(bi_re_idx),
+      .sf_snp_job_valid(sf_snp_job_valid),
+      .sf_snp_job_bi(sf_snp_job_bi),
+      .sf_snp_job_gen(sf_snp_job_gen),
+      .sf_snp_job_line(sf_snp_job_line),
+      .sf_snp_job_vec(sf_snp_job_vec),
+      .snp_sf_job_ready(snp_sf_job_ready),
+      .sf_snp_abort_valid(sf_snp_abort_valid),
+      .sf_snp_abort_bi(sf_snp_abort_bi),
+      .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
+      .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
+      .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
+      .sf_dbuf_arm_node(sf_dbuf_arm_node),
+      .sf_dbuf_close_valid(sf_dbuf_close_valid),
+      .sf_dbuf_close_bi(sf_dbuf_close_bi),
+      .sf_p0_req_valid(sf_p0_req_valid),
+      .sf_p0_req_kind(sf_p0_req_kind),
+      .sf_p0_req_bi(sf_p0_req_bi),
+      .sf_p0_req_sla(sf_p0_req_sla),
+      .trk_sf_p0_gnt(trk_sf_p0_gnt),
+      .bi_ev_ready(bi_ev_ready),
+      .bi_ev_timeout(bi_ev_timeout),
+      .bi_ev_uncontained(bi_ev_uncontained),
+      .bi_ev_idx(bi_ev_idx),
+      .bi_ev_line(bi_ev_line),
+      .job_idx(job_idx),
+      .job_take(job_take),
+      .req_lock(req_lock),
+      .req_idx(req_idx),
+      .req_take(req_take),
+      .abort_any(abort_any),
+      .abort_idx(abort_idx),
+      .close_any(close_any),
+      .close_idx(close_idx),
+      .ev_take(ev_take),
+      .ev_idx(ev_idx)
+  );
 
   // Entries
   integer k;

@@ -399,7 +399,7 @@ module tb_sf;
   // candidates. The DUT compared them in P2, and the job check below catches a wrong compare.
   function automatic int m_victim(int set, bit [15:0] pin);
     bit [15:0] cand = 0;
-    bit [15:0] fits = dut.u_bi.offer_clean ? 16'hffff :
+    bit [15:0] fits = dut.u_bi.u_slot.offer_clean ? 16'hffff :
         (dut.u_pipe.p3_fits | dut.u_pipe.p3_own_fits);
     for (int w = 0; w < WAYS; w++) if (!pin[w] && !m_valid[set][w]) return w;
     if (pin == 16'hffff) return -1;
@@ -1870,7 +1870,7 @@ module tb_sf;
 
       // Many ticks later the core still owes, and the entry's later uses skip the generation
       repeat (20 * 10) step();
-      if (dut.u_bi.use_owed[bi*4+gen] !== owed) fail("owed core dropped without its answer");
+      if (dut.u_bi.u_slot.use_owed[bi*4+gen] !== owed) fail("owed core dropped without its answer");
       for (int k = 0; k < 6; k++) begin
         set_holders(set, 32'd1 << 5);
         force_victim(set, 1310 + k);
@@ -1938,7 +1938,7 @@ module tb_sf;
       for (int g = 0; g < 4; g++)
       if (m_owed[b][g][5]) late_q.push_back('{at: cyc + 1 + b * 4 + g, bi: b, gen: g, core: 5});
       drain_all();
-      if (dut.u_bi.use_owed_any != 0) fail("owed cores left after every late answer");
+      if (dut.u_bi.u_slot.use_owed_any != 0) fail("owed cores left after every late answer");
       tick_period  = 0;
       late_answers = 1;
     end
