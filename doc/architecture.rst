@@ -40,7 +40,7 @@ Units
      - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_progress``,
        ``vh_trk_wait``, ``vh_trk_timer``, ``vh_trk_hold``, ``vh_trk_address``,
        ``vh_trk_request``, ``vh_trk_result``, ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``,
-       ``vh_dir_stage``, ``vh_dir_dec``, ``vh_dir_req``, ``vh_dir_io``
+       ``vh_trk_restore``, ``vh_dir_stage``, ``vh_dir_dec``, ``vh_dir_req``, ``vh_dir_io``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table and the P4 command registers, waits, timeouts and completions. The
        entry fields are kept in three stores: the address (``vh_trk_address``) and the

@@ -656,6 +656,9 @@ they are laid out with their parents (``vh_sf`` and ``vh_dbuf_read``).
      - ``vh_trk_hold``
      - not known
    * - ``vh_trk``
+     - ``vh_trk_restore``
+     - not known
+   * - ``vh_trk``
      - ``vh_dir_stage``, with ``vh_dir_dec``, ``vh_dir_req`` and ``vh_dir_io``
      - not known
    * - ``vh_sf``

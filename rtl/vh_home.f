@@ -71,4 +71,5 @@ rtl/trk/vh_trk_progress.v
 rtl/trk/vh_trk_pend.v
 rtl/trk/vh_trk_send.v
 rtl/trk/vh_trk_pin.v
+rtl/trk/vh_trk_restore.v
 rtl/vh_home.v

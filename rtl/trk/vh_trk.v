@@ -397,24 +397,20 @@ module vh_trk #(
   // replay behind it, or a read could be granted the line from memory just before the LLC
   // takes it dirty. One register is enough, because P0 takes no other restore pass until
   // this one has passed P3 without a replay.
-  reg                      restore_held;
-  reg  [    `VH_SLA_W-1:0] restore_sla;
-  reg                      trk_p3_restore_wait;
+  wire                     trk_p3_restore_wait;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      restore_held <= 1'b0;
-      trk_p3_restore_wait <= 1'b0;
-    end else begin
-      if (p3_valid && (p3_kind == VH_OPK_BERR)) restore_held <= dec_p3_replay;
-      trk_p3_restore_wait <= restore_held && p2_valid && (p2_kind == VH_OPK_REQ) &&
-          (p2_sla == restore_sla);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p3_valid && (p3_kind == VH_OPK_BERR)) restore_sla <= p3_sla;
-  end
+  vh_trk_restore u_restore (
+      .clk(clk),
+      .rst_n(rst_n),
+      .p2_valid(p2_valid),
+      .p2_kind(p2_kind),
+      .p2_sla(p2_sla),
+      .p3_valid(p3_valid),
+      .p3_kind(p3_kind),
+      .p3_sla(p3_sla),
+      .dec_p3_replay(dec_p3_replay),
+      .trk_p3_restore_wait(trk_p3_restore_wait)
+  );
 
   // Decision
   wire                     dec_p3_park;

@@ -13,6 +13,7 @@ rtl/trk/vh_trk_progress.v
 rtl/trk/vh_trk_pend.v
 rtl/trk/vh_trk_send.v
 rtl/trk/vh_trk_pin.v
+rtl/trk/vh_trk_restore.v
 rtl/trk/vh_dir_io.v
 rtl/trk/vh_dir_req.v
 rtl/trk/vh_dir_dec.v
