@@ -37,17 +37,18 @@ Units
      - Accept or retry, QoS shares, pending grants, PCrdGrant order, prefetch decline;
        owns the tracker free list
    * - Transaction tracker
-     - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_wait``,
-       ``vh_trk_timer``, ``vh_trk_hold``, ``vh_trk_address``, ``vh_trk_request``,
-       ``vh_trk_result``, ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``,
-       ``vh_dir_stage``, ``vh_dir_dec``, ``vh_dir_req``, ``vh_dir_io``
+     - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_progress``,
+       ``vh_trk_wait``, ``vh_trk_timer``, ``vh_trk_hold``, ``vh_trk_address``,
+       ``vh_trk_request``, ``vh_trk_result``, ``vh_trk_pend``, ``vh_trk_send``, ``vh_trk_pin``,
+       ``vh_trk_restore``, ``vh_dir_stage``, ``vh_dir_dec``, ``vh_dir_req``, ``vh_dir_io``
      - 64 entries, address CAM and wait chains, P0 issue and set interlock, the P3
        decision table and the P4 command registers, waits, timeouts and completions. The
        entry fields are kept in three stores: the address (``vh_trk_address``) and the
        requester, opcode and size (``vh_trk_request``), both written at allocation, and
        the decision marks and snoop results that later passes read (``vh_trk_result``)
    * - Snoop filter
-     - ``vh_sf``, ``vh_sf_way``, ``vh_sf_pipe``, ``vh_sf_row``, ``vh_sf_bi``
+     - ``vh_sf``, ``vh_sf_way``, ``vh_sf_pipe``, ``vh_sf_row``, ``vh_sf_bi``,
+       ``vh_sf_bi_slot``, ``vh_sf_bi_send``
      - SF arrays with SECDED (tag word kept twice), per-way P2 decode, P3 choice and P4
        row update (written from registers a cycle later), pseudo-LRU preferring few
        sharers, back-invalidation buffer
@@ -225,9 +226,10 @@ takes the line for the same reason. The memory checker asserts the notice for a 
 
 A CleanShared cannot be handled by a grant, because SnpCleanShared itself leaves the owner
 clean. When the write of the owner's data fails, the B error sends the tracker back to the
-directory for a pass at step 2 (``clean_berr`` in ``vh_trk_seq``), and its held Comp waits
-for that pass. A timeout that closes the wait for the B does the same, because the B can
-still fail after the tracker has freed, and nothing would then take the line from the owner.
+directory for a pass at step 2 (``clean_berr`` in ``vh_trk_progress``), and its held Comp
+waits for that pass. A timeout that closes the wait for the B does the same, because the B
+can still fail after the tracker has freed, and nothing would then take the line from the
+owner.
 If the SF still names the owner in U, the pass sends it SnpUnique and moves to step 3,
 which puts any dirty data that came home into the LLC and writes the SF from the answer.
 Step 3 never leaves an owner. A core that kept the line or never answered stays listed as
@@ -319,12 +321,12 @@ in between would see the entry's line change under it.
 A core may answer after the timeout has ended its job, and its SnpResp then carries the
 htid of that job. With a 2-bit generation a later job of the entry can carry the same htid,
 so the buffer keeps, per entry and generation, the cores that were sent a snoop and had not
-answered when a job ended (``use_owed``, 32 vectors of 32 bits). The snoop engine reports
-them with the job (``snp_sf_done_owed``), and the buffer ORs them into the vector of the
-job's generation. The engine also reports every SnpResp that names an entry but is not
-taken (``snp_sf_late_valid``), which clears its core. An aborted job that hears a core
-before it reports leaves that core out. Nothing else clears a bit, so a core that answers
-late by any amount is still covered.
+answered when a job ended (``use_owed`` in ``vh_sf_bi_slot``, 32 vectors of 32 bits). The
+snoop engine reports them with the job (``snp_sf_done_owed``), and the buffer ORs them into
+the vector of the job's generation. The engine also reports every SnpResp that names an
+entry but is not taken (``snp_sf_late_valid``), which clears its core. An aborted job that
+hears a core before it reports leaves that core out. Nothing else clears a bit, so a core
+that answers late by any amount is still covered.
 
 A victim can only use an entry and generation whose vector misses every core it lists. We
 do not search the 32 vectors for it, because the victim is known only after the P3 way pick.

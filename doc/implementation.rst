@@ -644,7 +644,7 @@ they are laid out with their parents (``vh_sf`` and ``vh_dbuf_read``).
      - ``vh_trk_request``
      - 9,271
    * - ``vh_trk``
-     - ``vh_trk_wait``, with ``vh_trk_timer`` (4,326)
+     - ``vh_trk_progress``, with ``vh_trk_wait`` and ``vh_trk_timer`` (4,326)
      - not known
    * - ``vh_trk``
      - ``vh_trk_pend``, with ``vh_trk_send``
@@ -656,13 +656,16 @@ they are laid out with their parents (``vh_sf`` and ``vh_dbuf_read``).
      - ``vh_trk_hold``
      - not known
    * - ``vh_trk``
+     - ``vh_trk_restore``
+     - not known
+   * - ``vh_trk``
      - ``vh_dir_stage``, with ``vh_dir_dec``, ``vh_dir_req`` and ``vh_dir_io``
      - not known
    * - ``vh_sf``
      - ``vh_sf_pipe``, with ``vh_sf_row`` (12,415)
      - not known
    * - ``vh_sf``
-     - ``vh_sf_bi``
+     - ``vh_sf_bi``, with ``vh_sf_bi_slot`` and ``vh_sf_bi_send``
      - not known
    * - ``vh_dbuf``
      - ``vh_dbuf_read``, with ``vh_dbuf_merge`` (7,567)

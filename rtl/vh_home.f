@@ -43,6 +43,8 @@ rtl/ras/vh_ras.v
 rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v
 rtl/sf/vh_sf_bi.v
+rtl/sf/vh_sf_bi_slot.v
+rtl/sf/vh_sf_bi_send.v
 rtl/sf/vh_sf_row.v
 rtl/sf/vh_sf_pipe.v
 rtl/sf/vh_sf_way.v
@@ -65,7 +67,9 @@ rtl/trk/vh_trk_address.v
 rtl/trk/vh_trk_request.v
 rtl/trk/vh_trk_result.v
 rtl/trk/vh_trk_seq.v
+rtl/trk/vh_trk_progress.v
 rtl/trk/vh_trk_pend.v
 rtl/trk/vh_trk_send.v
 rtl/trk/vh_trk_pin.v
+rtl/trk/vh_trk_restore.v
 rtl/vh_home.v
