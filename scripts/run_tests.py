@@ -66,9 +66,12 @@ def build(name, top, flists, build_dir, jobs, coverage, groups):
     return rc == 0, obj / ("V" + top), log
 
 
-def run(binary, args, log, timeout, coverage):
+def run(binary, args, log, timeout, coverage, seed=None):
     coverage.unlink(missing_ok=True)
     args = args + ["+verilator+rand+reset+2", "+verilator+coverage+file+" + str(coverage)]
+    # Every flop and RAM word starts from values drawn with the test's seed
+    if seed is not None:
+        args.append("+verilator+seed+%d" % seed)
     rc = sh([str(binary)] + args, log, timeout)
     if rc == 124:
         return "timed out"
@@ -171,7 +174,7 @@ def main():
                 runs[ident] = pool.submit(run, binary,
                                           ["+test=" + name, "+seed=%d" % seed] + extra,
                                           build_dir / ("run_" + ident + ".log"), opts.timeout,
-                                          cov_dir / (ident + ".dat"))
+                                          cov_dir / (ident + ".dat"), seed)
         for name, fut in runs.items():
             results[name] = fut.result()
 

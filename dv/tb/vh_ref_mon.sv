@@ -2994,11 +2994,14 @@ module vh_ref_mon (
       $display("BOUND atomic chain step %0d cycles", atomic_step_min);
   end
 
-  // Sampled on the clock alone, so the reset is seen at the first edge with rst_n low
+  // Sampled on the clock alone, so the reset is seen at the first edge with rst_n low.
+  // The power-up reset is checked from the second edge on. The internal reset can start low
+  // with no falling edge, and the flops behind it then keep their random start values until
+  // the first edge, where silicon would hold them at reset from power-up.
   always @(posedge clk) begin
     now++;
     if (!rst_n) begin
-      check_quiet();
+      if (now > 1) check_quiet();
       drop_state();
     end else begin
       if (crd_out[0] == 0 || crd_out[1] == 0 || crd_out[2] == 0) starved++;
