@@ -37,6 +37,16 @@ and the unit tests and prints one summary line. A line may give several seeds (`
 name and the others are named ``test@seed``, which is also how ``--only`` and
 ``dv/tests/known_issues.txt`` name one seed.
 
+Every flop and RAM word starts from a random value (``+verilator+rand+reset+2``), and the
+top-level runs draw these values with the test's seed (``+verilator+seed+<n>``), so each seed
+also starts from a different state. The unit tests keep Verilator's default seed.
+
+The reset checks (quiet outputs, no link credit, PREADY low) apply from the second rising
+clock edge of the power-up reset and from the first edge of any later reset. When the reset
+synchronizer starts with its output low, the internal reset never falls in simulation, so the
+flops behind it keep their random start values until the first edge, where silicon holds
+them at reset from power-up.
+
 Completion bound and tracker timeout
 ------------------------------------
 
