@@ -814,10 +814,17 @@ edge and shortly after every falling one. The full ``make gate`` has not yet bee
 the change.
 
 RTL simulation has the same gap, because the RTL flops are edge-triggered processes as well,
-and the flattening change cannot reach it. The test runs use Verilator's default seed, where
+and the flattening change cannot reach it. The test runs used Verilator's default seed, where
 it does not show. With ``+verilator+seed+1`` to ``+verilator+seed+30``, ``lat_llc_hit`` on
 the RTL failed at time 5 in 7 of the 30 runs, either in the reference monitor or in the APB
 checker's ``a_ready_low_in_reset``.
+
+We left the RTL alone and moved the checks instead. The reference monitor checks the outputs
+in the power-up reset from the second clock edge on, and ``a_ready_low_in_reset`` applies once
+its reset has fallen or seen a clock edge. A reset applied later still falls while the clock
+runs and is checked from its first edge. With this change ``lat_llc_hit`` passed in all 30 of
+those runs. The test runs now pass the test's seed to Verilator as well, so every seed starts
+from its own flop and RAM contents.
 
 The flattening also runs ``opt_clean -purge``, which removes the wires that ``flatten``
 leaves for every cell pin (2.07 million of the 3.36 million wires of the failing flat
