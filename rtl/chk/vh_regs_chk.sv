@@ -44,9 +44,8 @@ module vh_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_psel && apb_penable && apb_pready |=> !apb_penable);
 
-  // Reset has reached the flops
-  // A reset that starts low at time zero has no falling edge in simulation, so the flops keep
-  // their random start values until the first clock edge. The check waits for either event.
+  // Reset has reached the flops. A reset that is low from time zero never falls in
+  // simulation, and the flops then keep their random start values until the first clock edge.
   reg reset_taken = 1'b0;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) reset_taken <= 1'b1;
