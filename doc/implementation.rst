@@ -823,7 +823,9 @@ We left the RTL alone and moved the checks instead. The reference monitor checks
 in the power-up reset from the second clock edge on, and ``a_ready_low_in_reset`` applies once
 its reset has fallen or seen a clock edge. A reset applied later still falls while the clock
 runs and is checked from its first edge. With this change ``lat_llc_hit`` passed in all 30 of
-those runs. The test runs now pass the test's seed to Verilator as well, so every seed starts
+those runs. The register unit testbench holds its reset low from time zero, and with Verilator
+seeds 1 to 30 it failed ``a_ready_low_in_reset`` at time 5 in 18 runs with the old check and
+passed all 30 with the new one. The test runs now pass the test's seed to Verilator as well, so every seed starts
 from its own flop and RAM contents.
 
 The flattening also runs ``opt_clean -purge``, which removes the wires that ``flatten``
