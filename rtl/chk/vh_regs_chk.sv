@@ -44,9 +44,16 @@ module vh_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_psel && apb_penable && apb_pready |=> !apb_penable);
 
+  // Reset has reached the flops. A reset that is low from time zero never falls in
+  // simulation, and the flops then keep their random start values until the first clock edge.
+  reg reset_taken = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_taken <= 1'b1;
+  end
+
   // Completer side
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready);
+  assert property (@(posedge clk) !rst_n && reset_taken |-> !apb_pready);
 
   a_one_wait_state :
   assert property (@(posedge clk) disable iff (!rst_n)
