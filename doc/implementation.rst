@@ -603,7 +603,9 @@ kernel when the machine ran out of memory (``vh_ras`` in detailed routing three 
 ``vh_cmp`` once), and others were stopped to leave memory to the gate-level build. The
 tracker issue stage (``vh_trk_p0``, 3,548 pins) does not fit its pins on the edge of a
 core at 40% utilization, so it is laid out at 30%, as the event log of ``vh_mem`` and the
-send side of ``vh_snp`` are laid out at 25% to fit their register file macros.
+send side of ``vh_snp`` are laid out at 25% to fit their register file macros. The row
+store of ``vh_mem`` joined them after its first run stopped in macro placement, with a
+37.6 um tall register file macro and its halo in a 34.6 um core.
 
 The layout table of the README gives the figures of each run: cells without fill, tap
 and decap cells, core area, worst setup and hold slack at WC and BC, router DRC count and
