@@ -372,9 +372,10 @@ module vh_snp (
       .jobs_report_pdirty     (report_pdirty[1])
   );
 
-  // Owner fields of back-invalidation jobs are never reported
+  // Back-invalidation jobs never report an owner, so the bank keeps no owner fields
   vh_snp_jobs #(
-      .N(VH_BI_N)
+      .N           (VH_BI_N),
+      .OWNER_FIELDS(0)
   ) u_jobs_bi (
       .clk                    (clk),
       .rst_n                  (rst_n),

@@ -7,7 +7,9 @@
 module vh_snp_jobs #(
     parameter N = 32,
     // A slot whose job timed out stays owed until its silent cores answer
-    parameter HOLD_OWED = 0
+    parameter HOLD_OWED = 0,
+    // Owner and forward fields; without them the owner reads are tied to 0
+    parameter OWNER_FIELDS = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -74,10 +76,10 @@ module vh_snp_jobs #(
   // and kept listed when answered with the sent bit left set
   reg [N*VEC_W-1:0] slot_unanswered;
   reg [N*VEC_W-1:0] slot_sent;
-  reg [N-1:0] slot_owner_valid;
-  reg [N*VH_CORE_W-1:0] slot_owner;
-  reg [N-1:0] slot_owner_dirty;
-  reg [N-1:0] slot_fwd;
+  wire [N-1:0] slot_owner_valid;
+  wire [N*VH_CORE_W-1:0] slot_owner;
+  wire [N-1:0] slot_owner_dirty;
+  wire [N-1:0] slot_fwd;
   reg [N-1:0] slot_dhome;
   reg [N-1:0] slot_pdirty;
 
@@ -167,22 +169,54 @@ module vh_snp_jobs #(
       always @(posedge clk) begin
         if (job_start[s]) begin
           slot_gen[s*VH_GEN_W+:VH_GEN_W] <= job_gen;
-          slot_owner_valid[s] <= 1'b0;
-          slot_owner_dirty[s] <= 1'b0;
-          slot_fwd[s] <= 1'b0;
           slot_dhome[s] <= 1'b0;
           slot_pdirty[s] <= 1'b0;
         end else if (answered) begin
-          if (rsp_owner) begin
-            slot_owner_valid[s] <= 1'b1;
-            slot_owner[s*VH_CORE_W+:VH_CORE_W] <= rsp_core;
-            slot_owner_dirty[s] <= rsp_owner_dirty;
-          end
-          if (rsp_fwd) slot_fwd[s] <= 1'b1;
           if (rsp_dhome) slot_dhome[s] <= 1'b1;
           if (rsp_pdirty) slot_pdirty[s] <= 1'b1;
         end
       end
+    end
+
+    // Owner and forward fields
+    if (OWNER_FIELDS != 0) begin : g_owner
+      reg [N-1:0] owner_valid_q;
+      reg [N*VH_CORE_W-1:0] owner_q;
+      reg [N-1:0] owner_dirty_q;
+      reg [N-1:0] fwd_q;
+
+      for (s = 0; s < N; s = s + 1) begin : g_slot
+        wire answered = rsp_take && rsp_select[s];
+
+        always @(posedge clk) begin
+          if (job_start[s]) begin
+            owner_valid_q[s] <= 1'b0;
+            owner_dirty_q[s] <= 1'b0;
+            fwd_q[s] <= 1'b0;
+          end else if (answered) begin
+            if (rsp_owner) begin
+              owner_valid_q[s] <= 1'b1;
+              owner_q[s*VH_CORE_W+:VH_CORE_W] <= rsp_core;
+              owner_dirty_q[s] <= rsp_owner_dirty;
+            end
+            if (rsp_fwd) fwd_q[s] <= 1'b1;
+          end
+        end
+      end
+
+      assign slot_owner_valid = owner_valid_q;
+      assign slot_owner = owner_q;
+      assign slot_owner_dirty = owner_dirty_q;
+      assign slot_fwd = fwd_q;
+    end else begin : g_no_owner
+      assign slot_owner_valid = {N{1'b0}};
+      assign slot_owner = {(N * VH_CORE_W) {1'b0}};
+      assign slot_owner_dirty = {N{1'b0}};
+      assign slot_fwd = {N{1'b0}};
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_ok = &{1'b0, rsp_core, rsp_owner, rsp_owner_dirty, rsp_fwd, 1'b0};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
