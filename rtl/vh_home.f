@@ -19,6 +19,7 @@ rtl/dbuf/vh_dbuf.v
 rtl/dbuf/vh_dbuf_arm.v
 rtl/dbuf/vh_dbuf_place.v
 rtl/dbuf/vh_dbuf_read.v
+rtl/dbuf/vh_dbuf_read_addr.v
 rtl/dbuf/vh_dbuf_merge.v
 rtl/egr/vh_egr.v
 rtl/egr/vh_egr_chan.v

@@ -48,7 +48,16 @@ module vh_dbuf_chk (
     input wire [143:0] bs_wr_full,
     input wire [  3:0] late_cnt,
     input wire         rd_any,
+    input wire [  3:0] rd_gnt,
+    input wire [  3:0] rd_mask,
+    input wire [  3:0] arb_mask,
     input wire [  7:0] rd_addr,
+    input wire [  7:0] ram_raddr0,
+    input wire [  7:0] ram_raddr1,
+    input wire [  7:0] lld_rd_addr,
+    input wire [  7:0] mem_rd_addr,
+    input wire [  7:0] cmp_rd_addr,
+    input wire [  7:0] amo_rd_addr,
     input wire         mq_valid,
     input wire [  7:0] mq_head_addr,
     input wire [  7:0] mq_tail_addr,
@@ -206,6 +215,20 @@ module vh_dbuf_chk (
       rd_any |-> !(mq_valid && mq_head_addr == rd_addr) &&
       !(mq_level == 2'd2 && mq_tail_addr == rd_addr));
 
+  // The read address copies follow the arbiter's grant, and the LLC address with no grant
+  wire [7:0] granted_addr = rd_gnt[1] ? mem_rd_addr : rd_gnt[2] ? cmp_rd_addr :
+      rd_gnt[3] ? amo_rd_addr : lld_rd_addr;
+
+  a_read_addr_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_addr == granted_addr);
+
+  a_read_addr_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_raddr0 == rd_addr && ram_raddr1 == rd_addr);
+
+  a_read_mask_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_mask == arb_mask);
+
   // Stale drops waiting to be counted never pass the inbound queue depth
   a_late_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) late_cnt <= 4'd8);
@@ -280,7 +303,16 @@ bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
     .bs_wr_full(bs_wr_full),
     .late_cnt(u_arm.late_cnt),
     .rd_any(u_read.rd_any),
+    .rd_gnt(u_read.rd_gnt),
+    .rd_mask(u_read.rd_mask),
+    .arb_mask(u_read.u_rd_arb.arb_mask),
     .rd_addr(u_read.rd_addr),
+    .ram_raddr0(u_read.ram_raddr[0]),
+    .ram_raddr1(u_read.ram_raddr[1]),
+    .lld_rd_addr(u_read.lld_rd_addr),
+    .mem_rd_addr(u_read.mem_rd_addr),
+    .cmp_rd_addr(u_read.cmp_rd_addr),
+    .amo_rd_addr(u_read.amo_rd_addr),
     .mq_valid(mq_valid),
     .mq_head_addr(mq_head_addr),
     .mq_tail_addr(mq_tail_addr),

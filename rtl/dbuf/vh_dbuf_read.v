@@ -101,9 +101,9 @@ module vh_dbuf_read (
     lld_dbuf_rd_valid && !lld_rd_wait
   };
   wire [3:0] rd_gnt;
-  wire [1:0] rd_gnt_idx;
   wire rd_any;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   vh_rr_arb #(
       .N(4)
   ) u_rd_arb (
@@ -112,24 +112,47 @@ module vh_dbuf_read (
       .arb_req(rd_req),
       .arb_take(rd_any),
       .arb_gnt(rd_gnt),
-      .arb_gnt_idx(rd_gnt_idx),
+      .arb_gnt_idx(),
       .arb_any(rd_any)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign dbuf_lld_rd_ready = rd_gnt[0];
   assign dbuf_mem_rd_ready = rd_gnt[1];
   assign dbuf_cmp_rd_ready = rd_gnt[2];
   assign dbuf_amo_rd_ready = rd_gnt[3];
 
-  reg [BA_W-1:0] rd_addr;
-  always @* begin
-    case (rd_gnt_idx)
-      2'd0: rd_addr = lld_rd_addr;
-      2'd1: rd_addr = mem_rd_addr;
-      2'd2: rd_addr = cmp_rd_addr;
-      default: rd_addr = amo_rd_addr;
-    endcase
+  // Read address. The LLC request arrives late, so the other three ports are picked without
+  // it from a copy of the arbiter's mask, and the LLC request only chooses between that pick
+  // and the LLC address in the last gate. That gate has one copy per RAM half and one for the
+  // beat state lookups. With no request the address is the LLC one.
+  reg [3:0] rd_mask;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_mask <= 4'b1111;
+    else if (rd_any) rd_mask <= ~((rd_gnt << 1) - 1'b1);
   end
+
+  wire [3:1] other_req = rd_req[3:1];
+  wire [3:1] other_req_hi = other_req & rd_mask[3:1];
+  wire [3:1] other_src = (|other_req_hi) ? other_req_hi : other_req;
+  wire [3:1] other_gnt = other_src & ~(other_src - 1'b1);
+  wire [BA_W-1:0] other_addr = ({BA_W{other_gnt[1]}} & mem_rd_addr) |
+      ({BA_W{other_gnt[2]}} & cmp_rd_addr) | ({BA_W{other_gnt[3]}} & amo_rd_addr) |
+      ({BA_W{~|other_req}} & lld_rd_addr);
+  wire rd_pick_lld = rd_req[0] && (rd_mask[0] || ~|other_req_hi);
+
+  wire [BA_W-1:0] rd_addr;
+  wire [BA_W-1:0] ram_raddr[0:1];
+
+  vh_dbuf_read_addr #(
+      .AW(BA_W)
+  ) u_addr_state (
+      .pick_lld  (rd_pick_lld),
+      .lld_addr  (lld_rd_addr),
+      .other_addr(other_addr),
+      .addr      (rd_addr)
+  );
 
   // Halves
   wire [VH_BBEAT_CW-1:0] ram_rcode[0:1];
@@ -137,13 +160,22 @@ module vh_dbuf_read (
   genvar gh;
   generate
     for (gh = 0; gh < 2; gh = gh + 1) begin : g_half
+      vh_dbuf_read_addr #(
+          .AW(BA_W)
+      ) u_addr (
+          .pick_lld  (rd_pick_lld),
+          .lld_addr  (lld_rd_addr),
+          .other_addr(other_addr),
+          .addr      (ram_raddr[gh])
+      );
+
       vh_ram_1r1w #(
           .DEPTH(BEAT_N),
           .WIDTH(VH_BBEAT_CW)
       ) u_ram (
           .clk(clk),
           .ram_re(rd_any),
-          .ram_raddr(rd_addr),
+          .ram_raddr(ram_raddr[gh]),
           .ram_rdata(ram_rcode[gh]),
           .ram_we(wr_en[gh]),
           .ram_waddr(wr_addr[gh*BA_W+:BA_W]),

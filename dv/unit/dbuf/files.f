@@ -10,6 +10,7 @@ rtl/dbuf/vh_dbuf.v
 rtl/dbuf/vh_dbuf_arm.v
 rtl/dbuf/vh_dbuf_place.v
 rtl/dbuf/vh_dbuf_read.v
+rtl/dbuf/vh_dbuf_read_addr.v
 rtl/dbuf/vh_dbuf_merge.v
 rtl/chk/vh_dbuf_chk.sv
 rtl/cmp/vh_cmp.v
