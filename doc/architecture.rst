@@ -75,7 +75,8 @@ Units
        holds, memory-to-requester streaming, AXI errors to poison, return queue. Read
        addresses are kept in 128-row RAMs shared by waiting requests and read slots
    * - Line buffers
-     - ``vh_dbuf``, ``vh_dbuf_arm``, ``vh_dbuf_place``, ``vh_dbuf_read``, ``vh_dbuf_merge``
+     - ``vh_dbuf``, ``vh_dbuf_arm``, ``vh_dbuf_place``, ``vh_dbuf_read``, ``vh_dbuf_read_addr``,
+       ``vh_dbuf_merge``
      - One line buffer per tracker and per back-invalidation entry, two write ports, byte
        strobes for partial writes, atomic operand store
    * - Completions

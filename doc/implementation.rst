@@ -347,6 +347,65 @@ fails. The worst path now starts at the scrub counter of ``u_lld/u_scrub``
 and the next are the P5 write address of ``u_sf`` into the SF state macros (+228 ps, the
 same path as in the unit run).
 
+Line buffer read address
+------------------------
+
+On commit f69e3d5 the worst path of the slice (+3.9 ps) ran from the LLC data return stage
+(``u_lld/u_rtn``) into the read port of ``vh_dbuf_read``. The LLC read request arrives late
+in the cycle, and it went through the round-robin arbiter to the encoded grant, which then
+selected the read address. One inverter per address bit drove the read-address pins of the
+24 line buffer macros, ``r1_addr`` and the beat state lookups, 32 loads and 128 fF in all,
+and took 840 ps.
+
+The memory, CompData and ALU ports are now picked without the LLC request, from a copy of
+the arbiter's mask (``rd_mask``). The LLC request then only chooses between the LLC address
+and that pick, in the last gate before the loads. That gate is built three times, once for
+each RAM half and once for ``r1_addr`` and the beat state lookups, each in an instance of
+``vh_dbuf_read_addr``. The module carries the ``keep_hierarchy`` attribute, because Yosys
+and ABC merge identical combinational logic even when it is marked ``keep``. The mask copy
+costs no flop, since Yosys merges it with the arbiter's own. With no request the address is
+the LLC one, as before. The checker asserts that every copy equals the address of the
+granted port and that the mask copy follows the arbiter.
+
+``vh_dbuf`` was synthesized as top before (commit 5ec1e8a) and after the change. The worst
+path of both runs is an arm input into the event queue or to ``dbuf_amo_wr_ready``, away
+from the read port. The path columns give the delay from ``lld_dbuf_rd_valid`` to the
+endpoint, without the port delay of the SDC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth UNIT=vh_dbuf``
+     - Cells
+     - Flops
+     - ``u_read`` cells
+     - Worst slack (ps)
+     - Failing endpoints
+     - To the macro read address (ps)
+     - To the read registers (ps)
+   * - Before
+     - 67,201
+     - 7,828
+     - 13,930
+     - +180
+     - 0 of 14,075
+     - 1,187
+     - 1,187 (``r1_addr``)
+   * - After
+     - 67,041
+     - 7,828
+     - 13,768
+     - +181
+     - 0 of 14,074
+     - 399
+     - 665 (``r1_fill_psn``)
+
+The worst read path from the LLC request now goes through three gates to the select of the
+RAM copies, where a buffer drives the select of the eight bits, and the last NAND2x2 of a
+copy drives the 12 macro pins of its half (60 fF) in 210 ps. The path to the read registers
+is the state copy followed by the 144-way lookup of ``r1_fill_psn``. The whole slice was not
+synthesized again with the change.
+
 Flow and constraints
 --------------------
 
@@ -665,7 +724,7 @@ they are laid out with their parents (``vh_sf`` and ``vh_dbuf_read``).
      - ``vh_sf_bi``
      - not known
    * - ``vh_dbuf``
-     - ``vh_dbuf_read``, with ``vh_dbuf_merge`` (7,567)
+     - ``vh_dbuf_read``, with ``vh_dbuf_merge`` (7,567) and ``vh_dbuf_read_addr``
      - not known
    * - ``vh_dbuf``
      - ``vh_dbuf_arm``
@@ -732,6 +791,15 @@ so the submodule runs do not time these paths. ``make synth UNIT=vh_snp`` on com
 after the split, times them. It gives 47,330 cells (6,111 flops) and +766 ps with no failing
 endpoint, against +884 ps before the split. Its worst path is the send pick, from the live
 bits of ``u_jobs_high`` to the slot registers of both tracker banks.
+
+The back-invalidation bank never reports an owner, so it is built with ``OWNER_FIELDS=0``,
+which leaves out the owner, owner-dirty and forward fields of its slots and ties their
+reads to 0. ``make synth UNIT=vh_snp`` was run before (commit 5ec1e8a) and after the
+change. ``u_jobs_bi`` goes from 5,203 cells (632 flops) to 4,919 cells (568 flops), and the
+unit from 52,880 cells (6,218 flops) to 52,798 cells (6,154 flops). The unit saves less
+than the bank because the two tracker banks, whose RTL did not change, were mapped to 219
+more cells in the second run. Both runs have no failing endpoint, and their worst path runs
+from ``ing_rsp_flit`` to the sent bits of ``u_jobs_high`` (+627 and +624 ps).
 
 The first layout of ``vh_mem_ev`` stopped in floorplanning, because its register file
 macro (33.6 um tall) does not fit the 31.8 um square core that 40% utilization gives a unit
