@@ -780,6 +780,12 @@ an assumption holds fixed after reset, with ``QOS_AGING`` anywhere from 1 to 255
        passed over by at most N - 1 taken grants
      - N = 3, 4 and 5
      - prove, induction 4
+   * - ``vh_dbuf_read``
+     - Each copy of the line buffer read address equals the address of the port that
+       the read arbiter grants, or the LLC address when none is granted, and the read
+       port's copy of the arbiter mask equals the arbiter's own
+     - full size, no writes
+     - prove, induction 4
    * - ``vh_ing_crd``
      - A flit sent on a credit is always taken and one sent without is dropped. The
        credits owed, on the wire, held by the sender and in use add up to 8 after
