@@ -238,6 +238,9 @@ fourth code line and ``mix_ecc_flips`` puts single-bit errors into the SF and LL
 both with the scrubber on. ``mix_qos_regs`` writes random ``QOS_SHARE``, ``QOS_AGING``,
 ``PF_THRESH`` and ``GRANT_RECLAIM`` values three times during the run, and
 ``mix_short_timeouts`` runs with timeouts short enough to fire if any answer were slow.
+In ``mix_axi_extreme`` memory takes an AXI handshake in 8 % of cycles, leaves a gap before
+60 % of its responses and answers after 1 to 900 cycles, so responses come back far out of
+order, and the mesh gives one outbound credit per channel. Nothing may time out.
 A home write or atomic to a cached line starts only while no core has a request of that line
 in flight, and cores leave the line unwritten until the write is proven by its read-back or
 CompData, so the memory-value checker can still judge every read. The generator never sends
@@ -572,6 +575,41 @@ Error, robustness and target tests
        recall keeping the line UC (odd seed) or never answers it (even seed). It stays a
        sharer, the restore puts the line back poisoned, and after the owner drops its clean
        copy silently, reads see poison or the owner's data
+   * - ``atomic_poison_chunks``
+     - Atomics of every kind and both sizes on a dirty LLC line with one good chunk, on a
+       line that memory answers with SLVERR, on a poisoned line Modified in a core, on LLC
+       lines with two bits flipped in a chunk (dirty and clean), and on a line whose victim
+       write fails while the atomic waits behind it. An atomic on a poisoned chunk returns
+       the old value poisoned and writes nothing, one on a good chunk runs, a line read from
+       memory that is not written is not allocated (backdoor), and dirty data that came
+       home fills the LLC dirty
+   * - ``io_write_order``
+     - An I/O write of a random size and offset to a line in memory, in the LLC clean or
+       dirty, Modified in a core, shared, or SD beside a sharer. In the cycle in which its
+       CompDBIDResp arrives, a core sends ReadShared, ReadUnique, ExclLoad or PrefetchRead
+       of the line, and its data must carry the written bytes
+   * - ``perf_counters``
+     - Every ``PERF`` counter after a scripted sequence. The LLC hits and misses are
+       checked after each step against the outcome the specification gives the request
+       (a forwarded read, a declined PrefetchRead and an Upgrade of a listed sharer among
+       them), and the other counters against the flits, RetryAcks, Declineds and AXI
+       transfers seen at the ports. The cycle counter advances by exactly the cycles between
+       two reads, and a write to one counter clears it alone
+   * - ``ras_same_cycle``
+     - Flits without credit on all four inbound channels in the cycle of the first credit
+       pulse, then unknown opcodes, nodes above 39, and strays with a bad size and a snoop,
+       each group sent in one cycle on several channels. Every event is counted, the status
+       bits are exactly the classes raised, and the monitor checks every log record read
+   * - ``ras_controls``
+     - ``irq`` against the enables of other classes and a byte write of ``RAS_IRQ_EN``, a
+       W1C whose byte strobe is clear, writes to the read-only first record and log words
+       without PSLVERR, and a log clear only by bit 31 with its strobe. Clearing status,
+       log or one counter leaves the other two alone, and the next event after a log clear
+       becomes the first record
+   * - ``reset_regs_mid``
+     - Every writable register holds a value other than its reset value and ``irq`` is
+       high when a reset comes in mid-traffic. Afterwards every register, counter and log
+       word reads its reset value, ``irq`` is low, and traffic runs again
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so

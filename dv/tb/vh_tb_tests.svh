@@ -183,7 +183,7 @@ class vh_tb_tests;
       "bi_late_answer_reuse": t_bi_late_answer_reuse();
       "berr_restore_bi_owner": t_berr_restore_bi_owner();
       "mix_cached_atomics", "mix_excl_bi", "mix_read_errors", "mix_ecc_flips", "mix_qos_regs",
-          "mix_short_timeouts":
+          "mix_short_timeouts", "mix_axi_extreme":
       t_mix(name);
       "bi_late_resp_reuse": t_bi_late_resp_reuse();
       "berr_bi_buffer": t_berr_bi_buffer();
@@ -203,6 +203,12 @@ class vh_tb_tests;
       "clean_shared_recall_evicted": t_clean_shared_recall_evicted();
       "clean_shared_late_berr": t_clean_shared_late_berr();
       "clean_shared_recall_uc": t_clean_shared_recall_uc();
+      "atomic_poison_chunks": t_atomic_poison_chunks();
+      "perf_counters": t_perf_counters();
+      "ras_same_cycle": t_ras_same_cycle();
+      "ras_controls": t_ras_controls();
+      "io_write_order": t_io_write_order();
+      "reset_regs_mid": t_reset_regs_mid();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -944,4 +950,6 @@ class vh_tb_tests;
   `include "vh_tb_tests_reclaim.svh"
   `include "vh_tb_tests_probe2.svh"
   `include "vh_tb_tests_recall.svh"
+  `include "vh_tb_tests_amo.svh"
+  `include "vh_tb_tests_regs.svh"
 endclass

@@ -192,6 +192,33 @@ task t_mix(string name);
       mix_expect_none(VH_EV_BI_TIMEOUT, "short timeouts");
     end
 
+    // Memory that rarely takes a handshake, leaves gaps before responses and answers over
+    // a wide spread of latencies, so responses come back far out of order, while the mesh
+    // gives one outbound credit per channel and returns it late
+    "mix_axi_extreme": begin
+      env.mesh.limit = '{1, 1, 1};
+      env.mesh.ret_delay_max = 12;
+      mix_setup(sets, 0);
+      env.mesh.hold_pct = 2;
+      env.mem.ready_pct = 8;
+      env.mem.gap_pct = 60;
+      env.mem.rd_lat_min = 1;
+      env.mem.rd_lat_max = 900;
+      env.mem.wr_lat_min = 1;
+      env.mem.wr_lat_max = 900;
+      env.gen.cached_pct = 40;
+      env.gen.rate_pct = '{default: 4};
+      env.chk.llc_holder = 1;
+      env.gen.enable = 1;
+      env.cycles(len);
+      env.drain(200000);
+      mix_expect_none(VH_EV_TRK_TIMEOUT, "slow memory well inside the timeout");
+      mix_expect_none(VH_EV_BI_TIMEOUT, "slow memory well inside the timeout");
+      mix_expect_none(VH_EV_AXI_LATE, "slow memory well inside the timeout");
+      $display("mix: AXI peak %0d reads and %0d writes outstanding", env.mem.rd_out_peak,
+               env.mem.wr_out_peak);
+    end
+
     default: env.fail({"no mixed random test named ", name});
   endcase
   env.finish();
