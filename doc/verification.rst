@@ -240,7 +240,9 @@ both with the scrubber on. ``mix_qos_regs`` writes random ``QOS_SHARE``, ``QOS_A
 ``mix_short_timeouts`` runs with timeouts short enough to fire if any answer were slow.
 In ``mix_axi_extreme`` memory takes an AXI handshake in 8 % of cycles, leaves a gap before
 60 % of its responses and answers after 1 to 900 cycles, so responses come back far out of
-order, and the mesh gives one outbound credit per channel. Nothing may time out.
+order, and the mesh gives one outbound credit per channel. The mesh returns that credit only
+once the slice advertises its own after initialization, because the slice leaves reset two
+edges after ``rst_n`` rises and can miss a pulse sent earlier. Nothing may time out.
 A home write or atomic to a cached line starts only while no core has a request of that line
 in flight, and cores leave the line unwritten until the write is proven by its read-back or
 CompData, so the memory-value checker can still judge every read. The generator never sends
@@ -588,6 +590,10 @@ Error, robustness and target tests
        dirty, Modified in a core, shared, or SD beside a sharer. In the cycle in which its
        CompDBIDResp arrives, a core sends ReadShared, ReadUnique, ExclLoad or PrefetchRead
        of the line, and its data must carry the written bytes
+   * - ``io_write_poison``
+     - I/O writes of 8 to 64 bytes whose WrData carries poison in some of the chunks they
+       cover, to lines in the same six states. A later read sees exactly those chunks
+       poisoned, beside the poison the line already had in chunks the write left alone
    * - ``perf_counters``
      - Every ``PERF`` counter after a scripted sequence. The LLC hits and misses are
        checked after each step against the outcome the specification gives the request

@@ -25,6 +25,9 @@ class vh_tb_mesh;
   int ret_delay_max;
   int hold_pct;
   longint hold_until[3];
+  // Return no credit before the slice advertises its own after initialization. The slice
+  // comes out of reset two edges after rst_n rises, so an earlier pulse can be lost.
+  bit crd_after_init;
   int recv[3];
   longint last_recv_dat;
 
@@ -164,7 +167,7 @@ class vh_tb_mesh;
       if (hold_pct > 0 && env.now >= hold_until[c] && env.rng.range(0, 999) < hold_pct * 10)
         hold_until[c] = env.now + env.rng.range(10, 150);
       if (env.now >= hold_until[c] && held[c] < limit[c] && owed[c].size() > 0 &&
-          owed[c][0] <= env.now) begin
+          owed[c][0] <= env.now && (!crd_after_init || env.init_seen)) begin
         void'(owed[c].pop_front());
         held[c]++;
         pulse = 1;

@@ -209,6 +209,8 @@ class vh_tb_tests;
       "ras_controls": t_ras_controls();
       "io_write_order": t_io_write_order();
       "reset_regs_mid": t_reset_regs_mid();
+      "io_write_poison": t_io_write_poison();
+      "atomic_own_line": t_atomic_own_line();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask

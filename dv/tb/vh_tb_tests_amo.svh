@@ -4,6 +4,7 @@
 task amo_expect(int n, bit [4:0] opc, line_t line, int off, bit [2:0] size, bit [63:0] operand,
                 bit [63:0] compare, bit want_poison, string what);
   vh_tb_txn t;
+  string name = opc_name(opc);
   env.chk.home_begin(line);
   t = nd[n].atomic(opc, addr_of(line) | 48'(off), size, operand, compare);
   t.home_write = 1;
@@ -11,7 +12,7 @@ task amo_expect(int n, bit [4:0] opc, line_t line, int off, bit [2:0] size, bit 
   expect_that(t.psn[0] == want_poison, $sformatf(
               "%s: %s at offset %0d of line %h returned poison %b, expected %0d",
               what,
-              opc_name(opc),
+              name,
               off,
               line,
               t.psn,
@@ -123,7 +124,7 @@ task t_atomic_poison_chunks();
   env.mem.wr_lat_min = 1500;
   env.mem.wr_lat_max = 1500;
   fill_llc_set(955, 30);
-  for (int k = 0; k < 40; k++) env.mem.berr[env.line_at(955, 30 + k)] = 1;
+  for (int k = 0; k < 40; k++) env.mem.berr[env.line_at(955, 30+k)] = 1;
   failed_victim(955, 30 + VH_WAY_N, v);
   expect_that(env.mem.berr_seen == 0, "B error came before the atomic was sent");
   amo_expect(39, VH_REQ_ATOM_ADD, v, 8, 3'd3, 64'd7, 0, 1, "read held behind a failed write");
@@ -182,13 +183,16 @@ task t_io_write_order();
     bit [4:0] opc;
     vh_tb_txn w;
     vh_tb_txn rd;
+    string name;
+    int pick = env.rng.range(0, 3);
     place_line(line, kind, holder, sharer);
-    case (env.rng.range(0, 3))
+    case (pick)
       0: opc = VH_REQ_RD_SHARED;
       1: opc = VH_REQ_RD_UNIQUE;
       2: opc = VH_REQ_EXCL_LOAD;
       default: opc = VH_REQ_PREFETCH;
     endcase
+    name = opc_name(opc);
     w = start_home_write(writer, line, off, size);
     env.wait_done(w);
     rd = nd[reader].request(opc, addr_of(line), VH_SIZE_LINE);
@@ -198,15 +202,90 @@ task t_io_write_order();
       for (int c = 0; c < 8; c++)
       if (!rd.psn[c] && rd.data[c*64+:64] != w.expect_data[c*64+:64]) differ = 1;
       expect_that(!differ, $sformatf(
-                  "round %0d: %s sent as the CompDBIDResp of a %0d-byte I/O write at offset %0d arrived (line %h in state kind %0d) returned other data than the write left",
+                  "round %0d: %s at the CompDBIDResp of a %0d-byte write at offset %0d to line %h (state %0d) missed the write",
                   r,
-                  opc_name(opc),
+                  name,
                   1 << size,
                   off,
                   line,
                   kind
                   ));
     end
+    settle();
+  end
+  env.finish();
+endtask
+
+// I/O writes whose WrData carries poison in chunks that they cover completely, to lines in
+// every state of place_line. The poison must reach the LLC or memory and every later reader.
+task t_io_write_poison();
+  int rounds = 24;
+  start();
+  for (int r = 0; r < rounds; r++) begin
+    line_t line = env.line_at(940 + r % 8, 80 + r);
+    int kind = env.rng.range(0, 5);
+    bit [2:0] size = 3'(env.rng.range(3, 6));
+    int off = env.rng.range(0, (64 >> size) - 1) << size;
+    lpsn_t mask = '0;
+    vh_tb_txn w;
+    place_line(line, kind, env.rng.range(0, 7), 8 + env.rng.range(0, 7));
+    w = start_home_write(32 + env.rng.range(0, 3), line, off, size);
+    for (int c = off / 8; c < (off + (1 << size)) / 8; c++) mask[c] = env.rng.chance(50);
+    if (mask == '0) mask[off/8] = 1;
+    w.wpsn = mask;
+    w.expect_psn |= mask;
+    env.wait_done(w);
+    settle();
+    read_expect(16 + env.rng.range(0, 7), line, -1, -1, "read after a poisoned I/O write");
+    if (env.rng.chance(50)) begin
+      vh_tb_txn t = nd[32].request(VH_REQ_MAKE_INVALID, addr_of(line), VH_SIZE_LINE);
+      env.wait_done(t);
+      settle();
+    end
+  end
+  env.finish();
+endtask
+
+// A core sends an atomic to a line that it holds itself, Modified, clean unique, shared
+// beside another sharer, SD beside a sharer, or SC beside a dirty owner. The requester is
+// snooped like every other holder, so it ends without a copy, and the atomic runs on the
+// newest data.
+task t_atomic_own_line();
+  start();
+  for (int r = 0; r < 20; r++) begin
+    line_t line = env.line_at(960 + r % 8, 90 + r);
+    int kind = r % 5;
+    int a = env.rng.range(0, 15);
+    int b = 16 + env.rng.range(0, 15);
+    int requester = a;
+    bit [2:0] size = env.rng.chance(50) ? 3'd3 : 3'd2;
+    int off = env.rng.range(0, (64 >> size) - 1) << size;
+    bit [4:0] opc = 5'(VH_REQ_ATOM_ADD + env.rng.range(0, 6));
+    bit [63:0] compare = env.rng.next();
+    case (kind)
+      0: own_dirty(a, line);
+      1: own_clean(a, line);
+      2: begin
+        own_clean(a, line);
+        read_expect(b, line, VH_ST_SC, a, "second sharer");
+      end
+      3: begin
+        own_dirty(a, line);
+        read_expect(b, line, VH_ST_SC, a, "sharer beside a dirty owner");
+      end
+      default: begin
+        own_dirty(a, line);
+        read_expect(b, line, VH_ST_SC, a, "sharer beside a dirty owner");
+        requester = b;
+      end
+    endcase
+    settle();
+    if (env.rng.chance(50)) compare = get_bytes(env.chk.current(line), off, 1 << size);
+    amo_expect(requester, opc, line, off, size, env.rng.next(), compare, 0,
+               "atomic from a holder of the line");
+    expect_that(nd[a].state(line) == VH_ST_I && nd[b].state(line) == VH_ST_I, $sformatf(
+                "round %0d: a core kept line %h over an atomic", r, line));
+    read_expect(31, line, -1, -1, "read after the atomic");
     settle();
   end
   env.finish();

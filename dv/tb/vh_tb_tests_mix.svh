@@ -197,6 +197,7 @@ task t_mix(string name);
     // gives one outbound credit per channel and returns it late
     "mix_axi_extreme": begin
       env.mesh.limit = '{1, 1, 1};
+      env.mesh.crd_after_init = 1;
       env.mesh.ret_delay_max = 12;
       mix_setup(sets, 0);
       env.mesh.hold_pct = 2;

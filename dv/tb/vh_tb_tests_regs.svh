@@ -183,7 +183,7 @@ task t_perf_counters();
   settle();
 
   end_counts = port_counts();
-  accepted = end_counts.req - start_counts.req;
+  accepted   = end_counts.req - start_counts.req;
   accepted -= (end_counts.retry - start_counts.retry) + (end_counts.decline - start_counts.decline);
   expect_that(end_counts.retry > start_counts.retry, "no RetryAck in a full pool");
   expect_that(end_counts.bi - start_counts.bi == 1, $sformatf(
@@ -230,6 +230,15 @@ task t_ras_same_cycle();
   rsp_t r = '{default: 0};
   dat_t w = '{default: 0};
   int c;
+  bit [31:0] raised;
+  int classes[6] = '{
+      VH_EV_UNKNOWN_OPC,
+      VH_EV_BAD_SIZE,
+      VH_EV_BAD_NODE,
+      VH_EV_SNP_IN,
+      VH_EV_ACK_STRAY,
+      VH_EV_DAT_STRAY
+  };
   s.opc  = VH_SNP_UNIQUE;
   s.tgt  = env.home_id;
   s.line = x;
@@ -241,12 +250,12 @@ task t_ras_same_cycle();
   env.reset_slice(8);
   begin
     req_t q = '{default: 0};
-    q.opc   = VH_REQ_RD_SHARED;
-    q.src   = 7'd7;
-    q.tgt   = env.home_id;
+    q.opc = VH_REQ_RD_SHARED;
+    q.src = 7'd7;
+    q.tgt = env.home_id;
     q.txnid = 8'd254;
-    q.size  = VH_SIZE_LINE;
-    q.addr  = addr_of(x);
+    q.size = VH_SIZE_LINE;
+    q.addr = addr_of(x);
     env.mesh.nocrd_bits[CH_REQ] = fbits_t'(req_pack(q));
   end
   s.src = 7'd4;
@@ -329,9 +338,9 @@ task t_ras_same_cycle();
   expect_count(VH_EV_ACK_STRAY, 1, "CompAck from an I/O agent");
   expect_count(VH_EV_DAT_STRAY, 1, "WrData for a free tracker");
   expect_count(VH_EV_SNP_IN, 2, "snoops sent to the slice");
-  expect_reg(VH_REG_RAS_STATUS, 32'(1 << VH_EV_UNKNOWN_OPC | 1 << VH_EV_BAD_SIZE |
-                                    1 << VH_EV_BAD_NODE | 1 << VH_EV_SNP_IN | 1 << VH_EV_ACK_STRAY |
-                                    1 << VH_EV_DAT_STRAY), "RAS_STATUS after the strays");
+  raised = '0;
+  foreach (classes[k]) raised[classes[k]] = 1;
+  expect_reg(VH_REG_RAS_STATUS, raised, "RAS_STATUS after the strays");
 
   // The log keeps at least one record of every cycle with events, and the monitor checks them
   env.reg_read(VH_REG_RAS_LOG_CTRL, v);
