@@ -242,7 +242,11 @@ In ``mix_axi_extreme`` memory takes an AXI handshake in 8 % of cycles, leaves a 
 60 % of its responses and answers after 1 to 900 cycles, so responses come back far out of
 order, and the mesh gives one outbound credit per channel. The mesh returns that credit only
 once the slice advertises its own after initialization, because the slice leaves reset two
-edges after ``rst_n`` rises and can miss a pulse sent earlier. Nothing may time out.
+edges after ``rst_n`` rises and can miss a pulse sent earlier. Nothing may time out. Under
+this load credited resends wait long in the REQ buffer, and the slice reclaims no grant of a
+requester and class while one of their credited requests waits there. The reference monitor
+therefore counts a grant as surely reclaimed only 32 cycles after its deadline and after the
+last such wait, which it takes from the resend's arrival to its RetryAck or first answer.
 A home write or atomic to a cached line starts only while no core has a request of that line
 in flight, and cores leave the line unwritten until the write is proven by its read-back or
 CompData, so the memory-value checker can still judge every read. The generator never sends

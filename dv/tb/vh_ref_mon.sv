@@ -282,6 +282,7 @@ module vh_ref_mon (
   int unsigned live_grants[int];
   longint grant_left[int][$];
   int unsigned grant_unsure[int];
+  longint grant_frozen_at[int];
   int unsigned reclaim_cycles;
   int unsigned reclaims_sure;
   int unsigned reclaims_maybe;
@@ -959,15 +960,43 @@ module vh_ref_mon (
   // that arrives near it may find the grant or the next one, and we count it as either.
   localparam longint RECLAIM_SLACK = 32;
 
+  // The slice reclaims no grant of a requester and class while a credited request of theirs
+  // waits for its decision, however long it waits in the REQ buffer. We count that from its
+  // arrival until it is retried or answered, which is as long or longer.
+  function automatic bit grant_frozen(int key);
+    foreach (reqs[i])
+    if (reqs[i].credited && reqs[i].kind != K_MALFORMED && !reqs[i].closed && !reqs[i].retried
+          && !reqs[i].responded && !reqs[i].dbid_sent && !reqs[i].htid_valid
+          && int'(reqs[i].src) * 4 + int'(reqs[i].qos) == key)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic bit grant_expired(int key);
+    return grant_left[key].size() > 0
+        && now - grant_left[key][0] > longint'(reclaim_cycles) + RECLAIM_SLACK;
+  endfunction
+
+  function automatic bit grant_thawed(int key);
+    return !grant_frozen_at.exists(key) || now - grant_frozen_at[key] > RECLAIM_SLACK;
+  endfunction
+
+  function automatic bit grant_reclaimable(int key);
+    return grant_expired(key) && grant_thawed(key);
+  endfunction
+
   function automatic void expire_grants();
-    foreach (grant_left[key])
-    while (grant_left[key].size() > 0
-           && now - grant_left[key][0] > longint'(reclaim_cycles) + RECLAIM_SLACK) begin
-      void'(grant_left[key].pop_front());
-      reclaims_sure++;
-      reclaim_times.push_back(now);
-      reclaim_keys[key] = 1;
-      if (grant_left[key].size() == 0) grant_unsure[key] = 0;
+    foreach (grant_left[key]) begin
+      if (grant_expired(key) && grant_frozen(key)) grant_frozen_at[key] = now;
+      while (grant_reclaimable(
+          key
+      )) begin
+        void'(grant_left[key].pop_front());
+        reclaims_sure++;
+        reclaim_times.push_back(now);
+        reclaim_keys[key] = 1;
+        if (grant_left[key].size() == 0) grant_unsure[key] = 0;
+      end
     end
   endfunction
 
@@ -2938,6 +2967,7 @@ module vh_ref_mon (
     reclaims_maybe = 0;
     reclaim_times.delete();
     reclaim_keys.delete();
+    grant_frozen_at.delete();
     wbpend_count.delete();
     serial_next = 1;
     for (int c = 0; c < 4; c++) crd_in[c] = 0;
