@@ -183,7 +183,7 @@ class vh_tb_tests;
       "bi_late_answer_reuse": t_bi_late_answer_reuse();
       "berr_restore_bi_owner": t_berr_restore_bi_owner();
       "mix_cached_atomics", "mix_excl_bi", "mix_read_errors", "mix_ecc_flips", "mix_qos_regs",
-          "mix_short_timeouts":
+          "mix_short_timeouts", "mix_axi_extreme":
       t_mix(name);
       "bi_late_resp_reuse": t_bi_late_resp_reuse();
       "berr_bi_buffer": t_berr_bi_buffer();
@@ -206,6 +206,14 @@ class vh_tb_tests;
       "berr_clean_shared_owner": t_berr_clean_shared_owner();
       "berr_held_read_kinds": t_berr_held_read_kinds();
       "berr_lines_random": t_berr_lines_random();
+      "atomic_poison_chunks": t_atomic_poison_chunks();
+      "perf_counters": t_perf_counters();
+      "ras_same_cycle": t_ras_same_cycle();
+      "ras_controls": t_ras_controls();
+      "io_write_order": t_io_write_order();
+      "reset_regs_mid": t_reset_regs_mid();
+      "io_write_poison": t_io_write_poison();
+      "atomic_own_line": t_atomic_own_line();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -948,4 +956,6 @@ class vh_tb_tests;
   `include "vh_tb_tests_probe2.svh"
   `include "vh_tb_tests_recall.svh"
   `include "vh_tb_tests_berr.svh"
+  `include "vh_tb_tests_amo.svh"
+  `include "vh_tb_tests_regs.svh"
 endclass
