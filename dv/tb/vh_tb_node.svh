@@ -56,6 +56,23 @@ class vh_tb_node;
   int late_bi_reuses;
   longint late_bi_at;
 
+  // Withheld snoop answers. The snoop takes effect at once, but its SnpResp, and its SnpData
+  // too for hold_data_next, waits in the held queues until the test sends it.
+  int hold_rsp_next;
+  int hold_data_next;
+  rsp_t held_rsp[$];
+  snp_t held_snp[$];
+  fbits_t held_dat[$];
+  longint rsp_sent_at;
+
+  // Random late answers, for snoops that find the line SC and take no data
+  int late_pct;
+  int late_min;
+  int late_max;
+  rsp_t late_q[$];
+  longint late_due[$];
+  int late_count;
+
   // What the misbehavior hit
   line_t cut_line;
   ldata_t cut_data;
@@ -97,6 +114,11 @@ class vh_tb_node;
     for (int c = 0; c < 4; c++) grant_wait[c].q.delete();
     snpq.delete();
     snp_due.delete();
+    held_rsp.delete();
+    held_snp.delete();
+    held_dat.delete();
+    late_q.delete();
+    late_due.delete();
   endfunction
 
   // Queries
@@ -113,7 +135,7 @@ class vh_tb_node;
   endfunction
 
   function bit idle();
-    return txns.num() == 0 && wbs.num() == 0 && snpq.size() == 0;
+    return txns.num() == 0 && wbs.num() == 0 && snpq.size() == 0 && late_q.size() == 0;
   endfunction
 
   function int l2_set(line_t line);
@@ -682,11 +704,53 @@ class vh_tb_node;
       if (snpq.size() > 0 && snp_due[0] < env.now) snp_due[0] = env.now;
       serve_snoop(s);
     end
+    for (int i = 0; i < late_q.size(); i++)
+    if (late_due[i] <= env.now) begin
+      send_rsp(late_q[i]);
+      late_q.delete(i);
+      late_due.delete(i);
+      break;
+    end
+  endfunction
+
+  function void send_rsp(rsp_t r);
+    rsp_sent_at = env.now;
+    env.mesh.send(CH_RSP, id, fbits_t'(rsp_pack(r)));
+  endfunction
+
+  // Send the oldest withheld SnpResp, and any SnpData withheld with it
+  function void release_rsp();
+    rsp_t r;
+    if (held_rsp.size() == 0) begin
+      env.fail($sformatf("node %0d has no withheld SnpResp to send", id));
+      return;
+    end
+    r = held_rsp.pop_front();
+    void'(held_snp.pop_front());
+    send_rsp(r);
+  endfunction
+
+  function void release_data();
+    foreach (held_dat[i]) env.mesh.send(CH_DAT, id, held_dat[i]);
+    held_dat.delete();
+  endfunction
+
+  // A SnpResp made up by the test, for an HTID of its choice
+  function void forge_rsp(bit [8:0] htid, bit [2:0] resp);
+    rsp_t r = '{default: 0};
+    r.opc  = VH_RSP_SNP_RESP;
+    r.src  = 7'(id);
+    r.tgt  = env.home_id;
+    r.htid = htid;
+    r.resp = resp;
+    send_rsp(r);
   endfunction
 
   function void send_to(int tgt, bit [2:0] opc, snp_t s, bit [2:0] resp, bit pdirty, ldata_t d,
                         lpsn_t p);
     bit cut = (opc == VH_DAT_SNP_DATA) && snp_data_left > 0;
+    bit hold = (opc == VH_DAT_SNP_DATA) && hold_data_next > 0;
+    if (hold) hold_data_next--;
     if (cut) begin
       snp_data_left--;
       cut_line = s.line;
@@ -709,6 +773,7 @@ class vh_tb_node;
       w.psn = p[b*4+:4];
       w.data = d[b*256+:256];
       if (opc == VH_DAT_COMP_DATA) env.mesh.send_p2p(id, tgt, dat_pack(w));
+      else if (hold) held_dat.push_back(dat_pack(w));
       else env.mesh.send(CH_DAT, id, dat_pack(w));
     end
   endfunction
@@ -718,6 +783,9 @@ class vh_tb_node;
     line_t line = s.line;
     bit [2:0] st = state(line);
     bit dirty = is_dirty(st);
+    bit no_wb = !wbs.exists(line);
+    bit may_be_late = st == VH_ST_SC && no_wb &&
+        s.opc inside {VH_SNP_UNIQUE, VH_SNP_MAKE_INVALID, VH_SNP_CLEAN_INVALID};
     r.opc  = VH_RSP_SNP_RESP;
     r.src  = 7'(id);
     r.tgt  = env.home_id;
@@ -835,7 +903,19 @@ class vh_tb_node;
       bad_state_htid = s.htid;
       bad_state_next = 0;
     end
-    env.mesh.send(CH_RSP, id, fbits_t'(rsp_pack(r)));
+    if (hold_rsp_next > 0) begin
+      hold_rsp_next--;
+      held_rsp.push_back(r);
+      held_snp.push_back(s);
+      return;
+    end
+    if (late_pct > 0 && may_be_late && env.rng.chance(late_pct)) begin
+      late_q.push_back(r);
+      late_due.push_back(env.now + env.rng.range(late_min, late_max));
+      late_count++;
+      return;
+    end
+    send_rsp(r);
     if (dup_snp_resp > 0) begin
       dup_snp_resp--;
       env.mesh.send(CH_RSP, id, fbits_t'(rsp_pack(r)));
