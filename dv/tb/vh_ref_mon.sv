@@ -551,6 +551,7 @@ module vh_ref_mon (
     timeout_t rec;
     line_t line;
     bit recall_over;
+    int fresh_reads;
     line = reqs[idx].line;
     recall_over = 0;
     touch(line);
@@ -580,7 +581,14 @@ module vh_ref_mon (
     if (recall_over) recall_ended(idx);
     if (reqs[idx].data_lost) reqs[idx].lost_beats = ~reqs[idx].beats_sent;
 
-    if (reqs[idx].mem_reads > 0) begin
+    // A read asked of memory once the timeout could have fired may be the LLC or memory copy
+    // that stands in for a silent sharer, so it stays open when every open read is such
+    fresh_reads = 0;
+    foreach (read_owner[id]) begin
+      if (read_owner[id] != reqs[idx].serial || !read_since.exists(id)) continue;
+      if (read_since[id] >= first_firing(idx)) fresh_reads++;
+    end
+    if (reqs[idx].mem_reads > 0 && fresh_reads < reqs[idx].mem_reads) begin
       reqs[idx].mem_reads = 0;
       if (reqs[idx].kind == K_WRITE_NOSNP) reqs[idx].fill_lost = 1;
       else begin
@@ -785,6 +793,27 @@ module vh_ref_mon (
 
   function automatic int owed_key(logic [6:0] core, logic [8:0] htid);
     return int'(core) * 512 + int'(htid);
+  endfunction
+
+  // A tracker whose snoop job ended with a core still owing its SnpResp is given out again
+  // only after that answer, so no newer generation of it may show before then
+  function automatic void tracker_owed_check(logic [8:0] htid, string what);
+    if (htid[VH_HTID_BI_BIT]) return;
+    foreach (owed[key]) begin
+      logic [8:0] old_htid = 9'(key % 512);
+      if (!old_htid[VH_HTID_BI_BIT] && old_htid[5:0] == htid[5:0] && old_htid[7:6] != htid[7:6]) begin
+        fail($sformatf(
+             "%s with HTID %h reuses tracker %0d while core %0d still owes a SnpResp with HTID %h from cycle %0d",
+             what,
+             htid,
+             htid[5:0],
+             key / 512,
+             old_htid,
+             owed[key]
+             ));
+        return;
+      end
+    end
   endfunction
 
   function automatic int bi_live(logic [8:0] htid);
@@ -1671,6 +1700,8 @@ module vh_ref_mon (
          err
          ));
     expect_eq(flit[VH_RSP_SRC_LSB+:VH_NODE_W] == strap_node_id, "RSP src is not this slice");
+    if (opc inside {VH_RSP_COMP, VH_RSP_COMP_DBID, VH_RSP_DBID} && !(htid == 0 && err == VH_ERR_DERR))
+      tracker_owed_check(htid, $sformatf("RSP opcode %0d", opc));
 
     if (opc == VH_RSP_PCRD_GRANT) begin
       key = int'(tgt) * 4 + int'(qos);
@@ -1797,6 +1828,7 @@ module vh_ref_mon (
           fail("Upgrade Comp with an error");
         else begin
           pass();
+          if (waits(idx) && snoops_due(idx) && can_close(idx)) time_out(idx);
           check_owner_dirty(idx, resp);
           grant_unique(idx);
         end
@@ -2076,6 +2108,7 @@ module vh_ref_mon (
     expect_eq(flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W] == VH_DAT_COMP_DATA,
               "DAT leaving the slice is not CompData");
     expect_eq(flit[VH_DAT_SRC_LSB+:VH_NODE_W] == strap_node_id, "DAT src is not this slice");
+    if (!(htid == 0 && err == VH_ERR_DERR)) tracker_owed_check(htid, "CompData");
 
     idx = find_req(tgt, txnid);
     if (idx < 0) begin
@@ -2174,6 +2207,9 @@ module vh_ref_mon (
                now - reqs[idx].t_lo
                ));
       end
+      // The home sends data only once the snoop job has ended, so a job still open here was
+      // ended by a timeout that we place later
+      if (waits(idx) && snoops_due(idx) && can_close(idx)) time_out(idx);
       // The count restarts once egress has taken the last beat, a cycle or two before the port
       reqs[idx].t_lo = now - 2;
       reqs[idx].t_hi = now;
@@ -2346,6 +2382,7 @@ module vh_ref_mon (
     // A tracker or back-invalidation entry is used again only after its job has ended, and
     // its 2-bit generation wraps after four uses. A core that never answered the older use
     // may still send that SnpResp, which would then count for the new job.
+    tracker_owed_check(snp.htid, "snoop");
     idx = find_snoop(snp.tgt, snp.htid);
     if (snp.opc == VH_SNP_CLEAN_INVALID) begin
       bi_snoop(snp.htid, snp.line, snp.tgt);
