@@ -203,6 +203,12 @@ class vh_tb_tests;
       "clean_shared_recall_evicted": t_clean_shared_recall_evicted();
       "clean_shared_late_berr": t_clean_shared_late_berr();
       "clean_shared_recall_uc": t_clean_shared_recall_uc();
+      "snp_late_reuse": t_snp_late_reuse();
+      "snp_late_multi": t_snp_late_multi();
+      "snp_dup_forged": t_snp_dup_forged();
+      "snp_data_after_reuse": t_snp_data_after_reuse();
+      "snp_late_bi_set": t_snp_late_bi_set();
+      "snp_late_random": t_snp_late_random();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -944,4 +950,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_reclaim.svh"
   `include "vh_tb_tests_probe2.svh"
   `include "vh_tb_tests_recall.svh"
+  `include "vh_tb_tests_snplate.svh"
 endclass
