@@ -555,6 +555,20 @@ Error, robustness and target tests
      - A core answers a back-invalidation after its timeout, just as the same entry snoops
        it again with the same HTID, and leaves that newer snoop unanswered. Every line the
        core still holds must stay listed, so a ReadUnique of another core invalidates it
+   * - ``snp_late_reuse``, ``snp_late_multi``
+     - One or three sharers answer a SnpUnique after the tracker timeout. With every other
+       tracker busy, a request that needs one is retried until the last late answer is in
+       and then gets the held tracker, whether it arrives before, with or after that
+       answer. Each late answer is logged ``RSP_STRAY`` and its core stays listed
+   * - ``snp_dup_forged``
+     - Duplicate, forged and stale SnpResps are logged ``RSP_STRAY`` with their node and
+       HTID, and none of them completes a snoop job or brings back a held tracker
+   * - ``snp_data_after_reuse``
+     - SnpData that comes after its SnpResp, once the timeout has closed the wait and the
+       tracker has been used again up to three times, is dropped and logged ``DAT_STRAY``
+   * - ``snp_late_bi_set``, ``snp_late_random``
+     - Late answers to tracker snoops beside back-invalidations of the same SF set, and
+       four late answerers in random traffic
    * - ``berr_bi_buffer``, ``berr_bi_buffer_lost``
      - A failed victim line is upgraded to UD and written by its only sharer, and then
        back-invalidated before the B error. The core answers from 40 cycles before to 41
