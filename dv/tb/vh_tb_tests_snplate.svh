@@ -441,7 +441,7 @@ task t_snp_late_bi_set();
   set_timeout(64, 4);
   for (int m = 0; m < 20; m++) begin
     line_t l = env.line_at(set, 60 + m);
-    if (m == 4) nd[2].lose_bi_next = 1;
+    if (m == 0) nd[2].lose_bi_next = 1;
     if (m == 8) nd[2].release_rsp();
     if (m >= 12 && !served && nd[2].lose_bi_next == 0) begin
       nd[2].serve_snoop(nd[2].lost_bi);
@@ -494,8 +494,9 @@ endtask
 // Random traffic with late answerers
 // ---------------------------------------------------------------------------
 
-// Four cores answer a quarter of their snoops of SC lines up to 2,000 cycles late, against
-// a tracker timeout of about 500 cycles that no prompt answer comes near
+// Eight cores answer half of their snoops of SC lines up to 2,000 cycles late, against a
+// tracker timeout of about 500 cycles that no prompt answer comes near. Shared data and I/O
+// writes to cached lines are weighted up, so that SC copies get snooped often.
 task t_snp_late_random();
   int sets = 32;
   int len = 20000;
@@ -517,9 +518,11 @@ task t_snp_late_random();
     nd[n].qos = 2'(env.rng.range(0, 3));
     env.gen.rate_pct[n] = 8;
   end
-  for (int k = 0; k < 4; k++) begin
+  env.gen.w_core = '{20, 15, 45, 8, 8, 4};
+  env.gen.cached_pct = 30;
+  for (int k = 0; k < 8; k++) begin
     int n = env.rng.range(0, VH_CORE_N - 1);
-    nd[n].late_pct = 25;
+    nd[n].late_pct = 50;
     nd[n].late_min = 50;
     nd[n].late_max = 2000;
   end
@@ -535,5 +538,48 @@ task t_snp_late_random();
            timeouts);
   expect_that(late > 0, "no snoop was answered late");
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.finish();
+endtask
+
+// Late answer to a live tracker
+// ---------------------------------------------------------------------------
+
+// Core 2's SnpResp arrives after the timeout has ended the snoop job, while the tracker still
+// waits, with the same HTID, for a CompAck that the reader never sends. The answer is a
+// stray, and core 2 stays listed.
+task t_snp_late_live();
+  line_t x = env.line_at(974, 55);
+  bit [8:0] htid;
+  vh_tb_txn t;
+  int prior;
+  int strays;
+  int snoops;
+  start();
+  own_clean(1, x);
+  read_expect(2, x, VH_ST_SC, 1, "second reader of a clean line");
+  settle();
+  read_count(VH_EV_RSP_STRAY, strays);
+  clear_log();
+  timeouts_now(prior);
+  set_timeout(64, 4);
+  nd[2].hold_rsp_next = 1;
+  t = nd[3].read_unique(x);
+  t.no_ack = 1;
+  env.wait_done(t);
+  htid = nd[2].held_snp[0].htid;
+  expect_that(t.htid == htid, $sformatf(
+              "CompData carries HTID %h, the snoop carried %h", t.htid, htid));
+  env.cycles(20);
+  nd[2].release_rsp();
+  wait_timeout_after(prior + 1);
+  settle();
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  expect_count(VH_EV_TRK_TIMEOUT, prior + 2, "snoop job and CompAck closed by two timeouts");
+  expect_count(VH_EV_RSP_STRAY, strays + 1, "SnpResp after its job ended");
+  expect_rsp_stray_log(2, htid, "SnpResp after its job ended");
+  snoops = snoops_of(2);
+  t = nd[4].read_unique(x);
+  env.wait_done(t);
+  expect_that(snoops_of(2) > snoops, "core 2 was not snooped after its answer came late");
   env.finish();
 endtask
