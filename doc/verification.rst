@@ -560,6 +560,9 @@ Error, robustness and target tests
        tracker busy, a request that needs one is retried until the last late answer is in
        and then gets the held tracker, whether it arrives before, with or after that
        answer. Each late answer is logged ``RSP_STRAY`` and its core stays listed
+   * - ``snp_late_live``
+     - A SnpResp that arrives after the timeout has ended its job, while the tracker still
+       waits with the same HTID for a CompAck, is a stray and leaves its core listed
    * - ``snp_dup_forged``
      - Duplicate, forged and stale SnpResps are logged ``RSP_STRAY`` with their node and
        HTID, and none of them completes a snoop job or brings back a held tracker
@@ -568,7 +571,7 @@ Error, robustness and target tests
        tracker has been used again up to three times, is dropped and logged ``DAT_STRAY``
    * - ``snp_late_bi_set``, ``snp_late_random``
      - Late answers to tracker snoops beside back-invalidations of the same SF set, and
-       four late answerers in random traffic
+       eight late answerers in random traffic
    * - ``berr_bi_buffer``, ``berr_bi_buffer_lost``
      - A failed victim line is upgraded to UD and written by its only sharer, and then
        back-invalidated before the B error. The core answers from 40 cycles before to 41

@@ -209,6 +209,7 @@ class vh_tb_tests;
       "snp_data_after_reuse": t_snp_data_after_reuse();
       "snp_late_bi_set": t_snp_late_bi_set();
       "snp_late_random": t_snp_late_random();
+      "snp_late_live": t_snp_late_live();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
