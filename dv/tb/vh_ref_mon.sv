@@ -2526,6 +2526,12 @@ module vh_ref_mon (
     // One that may have come after it leaves the core listed or not.
     late = 0;
     if (htid[VH_HTID_BI_BIT]) late = bi_answer(htid, src, flit[VH_RSP_DHOME_BIT]);
+    // A tracker SnpResp that may have come after the timeout ended its job may be a stray,
+    // and its core then stays listed
+    else begin
+      idx = find_line_htid(line, htid);
+      if (idx >= 0 && waits(idx) && can_close(idx)) late = 1;
+    end
     if (late == 2) begin
       snoops.delete(sidx);
       return;

@@ -65,7 +65,8 @@ class vh_tb_node;
   fbits_t held_dat[$];
   longint rsp_sent_at;
 
-  // Random late answers, for snoops that find the line SC and take no data
+  // Random late answers, for snoops that find the line SC, take no data and cross no request
+  // of this node for the line
   int late_pct;
   int late_min;
   int late_max;
@@ -783,7 +784,7 @@ class vh_tb_node;
     line_t line = s.line;
     bit [2:0] st = state(line);
     bit dirty = is_dirty(st);
-    bit no_wb = !wbs.exists(line);
+    bit no_wb = !busy(line);
     bit may_be_late = st == VH_ST_SC && no_wb &&
         s.opc inside {VH_SNP_UNIQUE, VH_SNP_MAKE_INVALID, VH_SNP_CLEAN_INVALID};
     r.opc  = VH_RSP_SNP_RESP;

@@ -573,6 +573,7 @@ task t_snp_late_live();
   nd[2].release_rsp();
   wait_timeout_after(prior + 1);
   settle();
+  env.cycles(1000);
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   expect_count(VH_EV_TRK_TIMEOUT, prior + 2, "snoop job and CompAck closed by two timeouts");
   expect_count(VH_EV_RSP_STRAY, strays + 1, "SnpResp after its job ended");
