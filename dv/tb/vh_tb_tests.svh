@@ -214,6 +214,13 @@ class vh_tb_tests;
       "reset_regs_mid": t_reset_regs_mid();
       "io_write_poison": t_io_write_poison();
       "atomic_own_line": t_atomic_own_line();
+      "snp_late_reuse": t_snp_late_reuse();
+      "snp_late_multi": t_snp_late_multi();
+      "snp_dup_forged": t_snp_dup_forged();
+      "snp_data_after_reuse": t_snp_data_after_reuse();
+      "snp_late_bi_set": t_snp_late_bi_set();
+      "snp_late_random": t_snp_late_random();
+      "snp_late_live": t_snp_late_live();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -958,4 +965,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_berr.svh"
   `include "vh_tb_tests_amo.svh"
   `include "vh_tb_tests_regs.svh"
+  `include "vh_tb_tests_snplate.svh"
 endclass
