@@ -883,8 +883,14 @@ every output low in all 40 seeds tried, 19 of them with the internal reset start
 Otherwise the two models agree. Run side by side from all-0 and from all-1 state for
 3,000 cycles with random inputs and a 5-cycle reset every 700 cycles, the old and the new
 flattening of the ``vh_ing`` harness drove the same 598 output bits at every rising clock
-edge and shortly after every falling one. The full ``make gate`` has not yet been rerun with
-the change.
+edge and shortly after every falling one.
+
+``make gate JOBS=2`` was then run again on commit 488fc50, whose RTL is that of commit
+a08115c. The reset check in Icarus passed as before, and ``lat_llc_hit`` passed on the
+flattened netlist from random flop state, with the LLC-hit latency at 13 cycles. The run
+took 1 hour 56 minutes on the shared machine, and Verilator held 10.9 GB through the whole
+C++ compile, against 14.8 GB before. The flat netlist came to 124 MB. The RTL fixes made
+after that commit have not been through ``make gate``.
 
 RTL simulation has the same gap, because the RTL flops are edge-triggered processes as well,
 and the flattening change cannot reach it. The test runs used Verilator's default seed, where
