@@ -274,11 +274,18 @@ back-invalidation changes. On commit 342ccd9 eight endpoints failed, the worst b
 all starting at the beat mask of the LLC data scrub engine (``u_lld/u_scrub/scrub_left``)
 and ending in the read registers of ``u_dbuf.u_read``. The scrub engine now keeps its next
 beat and an any-left flag in flops, found from the next value of the mask, and on commit
-b22a051 one endpoint was left at -6.7 ps. On commit f69e3d5, whose RTL is that of this
-release, the worst slack is +3.9 ps with no failing endpoint of 136,577, in 44 minutes.
-The worst path still runs from the LLC data return stage (``u_lld/u_rtn``) through the read
-arbiter of ``vh_dbuf_read`` to its read address, and 835 ps of it is the last gate, which
-drives the 32 read-address pins of the line buffer RAM without a buffer.
+b22a051 one endpoint was left at -6.7 ps. On commit f69e3d5 the worst slack was +3.9 ps
+with no failing endpoint of 136,577, in 44 minutes. That path ran from the LLC data return
+stage (``u_lld/u_rtn``) through the read arbiter of ``vh_dbuf_read`` to its read address,
+and 835 ps of it was the last gate, which drove the 32 read-address pins of the line buffer
+RAM without a buffer. The next section takes it apart.
+
+On commit cca7ca3, whose RTL is that of this release, the worst slack is +227.9 ps with no
+failing endpoint of 136,643. The slice has 662,234 cells (69,767 flops) and 517 macros, and
+83,338 um2 of cell area beside 542,334 um2 of macros. The worst paths now run from the SF
+set register of the last pipeline stage (``u_sf/p5_set``) to the write address of the SF
+state macros. The run took 84 minutes, 45 of them held while the gate-level build needed
+the memory.
 
 ALU read request
 ----------------
