@@ -47,16 +47,16 @@ the registers through `sw/vh_regs.h`.
 |---|---|
 | Four credited mesh channels, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node` |
 | Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, aging across four QoS classes (restarted when a share or the aging setting changes), grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `prefetch`, `grant_reclaim_egress_held`, `make formal` (grant order with the settings free) |
-| 64 trackers with an address CAM, per-line wait chains, pinned ways, timeouts that close missing data poisoned, a tracker kept out of allocation until a late SnpResp comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `mem_timeout_reuse` |
+| 64 trackers with an address CAM, per-line wait chains, pinned ways, timeouts that close missing data poisoned, a tracker kept out of allocation until a late SnpResp comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, and a restore pass after a B error that puts the failed line back poisoned. A held UC read closed by its timeout takes the line dirty, a CleanShared recalls the owner when its write fails, and the restore waits only for the tracker's own free | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `cmp_timeout_dirty_stream`, `berr_two_restores`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `clean_shared_recall_evicted`, `clean_shared_silent_recall`, `berr_bi_buffer` |
 | Line buffers with byte strobes and poison merging, stray and stale beats dropped, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
-| Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl` |
+| Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
 | RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
-| APB4 registers and performance counters | `unit_regs`, `registers` |
+| APB4 registers and performance counters | `unit_regs`, `registers`, `perf_counters`, `ras_controls`, `ras_same_cycle`, `reset_regs_mid` |
 
 ## Measured results
 
