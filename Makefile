@@ -35,7 +35,7 @@ lint-slang:
 	slang -q --single-unit -Irtl/include $(NETTYPE_VH) -f $(RTL_F) -f $(CHK_F) --top vh_home
 
 lint-format:
-	@fail=0; for f in $$(git ls-files 'rtl/*.v' 'rtl/*.sv' 'dv/*.v' 'dv/*.sv'); do \
+	@fail=0; for f in $$(git ls-files '*.v' '*.sv' '*.svh' '*.vh'); do \
 	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; fail=1; }; \
 	done; exit $$fail
 

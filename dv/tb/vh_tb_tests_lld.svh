@@ -54,10 +54,10 @@ task t_qos_aging_zero();
   end
   low_at = env.now;
   for (int n = 0; n < 4; n++)
-  for (int k = 0; k < 4; k++) begin
-    line_t l = env.line_at(k * 4 + n, 190);
-    low.push_back(nd[n].read_shared(l));
-  end
+    for (int k = 0; k < 4; k++) begin
+      line_t l = env.line_at(k * 4 + n, 190);
+      low.push_back(nd[n].read_shared(l));
+    end
 
   // The high classes stay topped up until class 0 is done or the limit passes
   while (env.now - low_at < 30000) begin
@@ -71,8 +71,9 @@ task t_qos_aging_zero();
     @(posedge env.vif.clk);
   end
   foreach (busy_reads[i]) if (busy_reads[i].wait_grant) waiting++;
-  $display("qos_aging_zero: class 0 done %0d cycles after it started, %0d reads of classes 1 to 3 issued, %0d of them waiting for a grant then",
-           low_done < 0 ? -1 : low_done - low_at, busy_reads.size(), waiting);
+  $display(
+      "qos_aging_zero: class 0 done %0d cycles after it started, %0d reads of classes 1 to 3 issued, %0d of them waiting for a grant then",
+      low_done < 0 ? -1 : low_done - low_at, busy_reads.size(), waiting);
   expect_that(low_done >= 0, $sformatf(
               "class 0 reads not done 30,000 cycles after they started, with classes 1 to 3 busy"));
   expect_that(waiting > 0, "classes 1 to 3 had no retried read waiting when class 0 finished");
@@ -91,10 +92,12 @@ task t_qos_aging_zero();
     if (!busy) break;
     @(posedge env.vif.clk);
   end
-  foreach (busy_reads[i]) expect_that(busy_reads[i].done, $sformatf("%s never completed", busy_reads[i].describe()));
+  foreach (busy_reads[i])
+    expect_that(busy_reads[i].done, $sformatf("%s never completed", busy_reads[i].describe()));
   foreach (nd[n])
-    expect_that(nd[n].grant_count == nd[n].retry_count, $sformatf(
-                "node %0d got %0d RetryAck and %0d PCrdGrant", n, nd[n].retry_count, nd[n].grant_count));
+    expect_that(
+        nd[n].grant_count == nd[n].retry_count, $sformatf(
+        "node %0d got %0d RetryAck and %0d PCrdGrant", n, nd[n].retry_count, nd[n].grant_count));
   expect_count(VH_EV_GRANT_RECLAIM, 0, "grant order with QOS_AGING at its floor");
   expect_count(VH_EV_LATE_GRANT, 0, "grant order with QOS_AGING at its floor");
   settle();
@@ -119,7 +122,8 @@ task t_lld_dirty_ue_read();
   writeback(0, x, WB_DIRTY);
   settle();
   way = env.arrays.llt_way(x);
-  expect_that(way >= 0 && env.arrays.llc_dirty(x), "backdoor: written-back line not dirty in the LLC");
+  expect_that(way >= 0 && env.arrays.llc_dirty(x),
+              "backdoor: written-back line not dirty in the LLC");
 
   env.arrays.lld_flip(set, way, 1, 2, 10);
   env.arrays.lld_flip(set, way, 1, 2, 11);
@@ -131,7 +135,8 @@ task t_lld_dirty_ue_read();
 
   t = nd[1].read_shared(x);
   env.wait_done(t);
-  expect_that(t.psn == p, $sformatf("first read of the bad chunk has poison %b, expected %b", t.psn, p));
+  expect_that(t.psn == p, $sformatf(
+              "first read of the bad chunk has poison %b, expected %b", t.psn, p));
   settle();
   now = env.arrays.lld_chunk(set, way, 1, 2);
   expect_that(now[LLD_POISON_BIT], "uncorrectable chunk of a dirty line not rewritten poisoned");
@@ -181,7 +186,7 @@ task t_lld_clean_ue_once();
     expect_that(w >= 0, $sformatf("backdoor: line %h not in the LLC", lines[k]));
     if (w >= 0 && w < way) begin
       way = w;
-      x = lines[k];
+      x   = lines[k];
     end
   end
   env.arrays.lld_flip(set, way, 0, 1, 3);

@@ -469,7 +469,7 @@ task t_bi_half_data_uncounted_resp();
     if (addr != 32'(addr_of(x))) continue;
     if (info[4:0] == VH_EV_BI_TIMEOUT && timeout_at < 0) timeout_at = i;
     if (info[4:0] == VH_EV_UNCONTAINED && uncontained_at < 0) begin
-      uncontained_at = i;
+      uncontained_at   = i;
       uncontained_node = int'(info[14:8]);
     end
   end

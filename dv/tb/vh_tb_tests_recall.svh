@@ -104,7 +104,7 @@ task t_clean_shared_recall_uc();
   if (silent) lose_next_snoop(0);
   else nd[0].bad_state_next = VH_ST_UC;
   while (nd[0].bad_state_next != 0) @(posedge env.vif.clk);
-  nd[0].no_fwd_next = 0;
+  nd[0].no_fwd_next   = 0;
   nd[0].snp_data_left = 0;
   if (!silent) nd[0].install(x, VH_ST_UC, d, p);
 

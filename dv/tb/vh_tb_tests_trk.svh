@@ -50,8 +50,8 @@ task timed_out_write(int n, int core, line_t line, int off, bit [2:0] size, bit 
   want_psn = env.chk.current_psn(line);
   for (int i = 0; i < 64; i++) if (be[i]) want[i*8+:8] = d[i*8+:8];
   for (int c = 0; c < 8; c++)
-  if (be[c*8+:8] == 8'hff) want_psn[c] = 1'b0;
-  else if (poison_rest) want_psn[c] = 1'b1;
+    if (be[c*8+:8] == 8'hff) want_psn[c] = 1'b0;
+    else if (poison_rest) want_psn[c] = 1'b1;
 
   timeouts_now(prior);
   lose_next_snoop(core);
@@ -73,13 +73,13 @@ task timed_out_write(int n, int core, line_t line, int off, bit [2:0] size, bit 
               want_psn
               ));
   for (int c = 0; c < 8; c++)
-  expect_that(want_psn[c] || r.data[c*64+:64] == want[c*64+:64], $sformatf(
-              "line %h chunk %0d reads %h after a write whose snoop timed out, expected %h",
-              line,
-              c,
-              r.data[c*64+:64],
-              want[c*64+:64]
-              ));
+    expect_that(want_psn[c] || r.data[c*64+:64] == want[c*64+:64], $sformatf(
+                "line %h chunk %0d reads %h after a write whose snoop timed out, expected %h",
+                line,
+                c,
+                r.data[c*64+:64],
+                want[c*64+:64]
+                ));
   nd[core].bad_state_next = 3'd0;
   nd[core].snp_data_left = 0;
   nd[core].no_fwd_next = 0;
@@ -171,7 +171,7 @@ task t_axi_berr_restore_replay();
   env.chk.llc_holder = 1;
   env.mem.wr_lat_min = 1500;
   env.mem.wr_lat_max = 1500;
-  for (int k = 0; k < 40; k++) env.mem.berr[env.line_at(set, base + k)] = 1;
+  for (int k = 0; k < 40; k++) env.mem.berr[env.line_at(set, base+k)] = 1;
   env.mem.berr_budget = 1;
   fill_until_victim(set, base, next);
   v = env.mem.berr_pending;
@@ -201,10 +201,10 @@ task t_axi_berr_restore_replay();
   env.wait_done(t);
   env.wait_all(pins);
   settle();
-  expect_that(t.psn == 8'hff, $sformatf("read of a line restored after a B error has poison %b",
-                                        t.psn));
-  expect_that(!((t.resp == VH_ST_UC || t.resp == VH_ST_UD) && env.arrays.llc_dirty(v)),
-              $sformatf("read granted %s while the LLC holds line %h dirty", st_name(t.resp), v));
+  expect_that(t.psn == 8'hff, $sformatf(
+              "read of a line restored after a B error has poison %b", t.psn));
+  expect_that(!((t.resp == VH_ST_UC || t.resp == VH_ST_UD) && env.arrays.llc_dirty(v)), $sformatf(
+              "read granted %s while the LLC holds line %h dirty", st_name(t.resp), v));
 
   // A local write by the reader would now be a second dirty copy
   if (t.resp == VH_ST_UC) nd[30].write_local(v);

@@ -138,7 +138,7 @@ and rumur, and the OpenROAD flow with ASAP7 for `make synth`, `make pnr` and `ma
 | Command | What it does |
 |---|---|
 | `make test` | builds and runs every unit test and every top-level test from random initial state, and prints `N passed, N failed`; tests in `dv/tests/known_issues.txt` are reported but do not fail the run |
-| `make lint` | Verilator `-Wall` and slang at full size and at `SET_W=6`, with and without the checkers, and the Verible format check |
+| `make lint` | Verilator `-Wall` and slang at full size and at `SET_W=6`, with and without the checkers, and the Verible format check of every `.v`, `.sv`, `.svh` and `.vh` file |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | every SymbiYosys proof in `dv/formal`; fails on anything but a proof |
 | `make coverage` | merges the coverage files of `make test`, fails under 90% or on an unhit cover point of the test plan; a known failing run that stopped on an assertion leaves no file and is named and left out |
@@ -233,9 +233,7 @@ found by review, with its reason.
 - `vh_trk` has 818 lines, nearly all ports and instance connections (about 40 lines of its
   own logic). `duplicates` finds little else than such pass-through port groups between
   `vh_home`, `vh_trk`, `vh_dir_stage` and `vh_trk_seq`, and the three bank instances of
-  `vh_snp`, whose checker reaches into the banks by instance name. Five testbench include
-  files (`.svh`) do not pass the Verible format check, which `make lint` runs on `.v` and
-  `.sv` files only.
+  `vh_snp`, whose checker reaches into the banks by instance name.
 - The seed sweep (`make sweep`) has been run in parts and not as a whole on this tree.
 - The message model is cut to fit five minutes on 2 threads. It loses snoops of one
   back-invalidation per run and fails one victim write per run, each only while no other
