@@ -1,4 +1,5 @@
-// Back-invalidation timeout tests, included in vh_tb_tests
+// Back-invalidation timeouts, reinstalls and answers the ingress drops, included in
+// vh_tb_tests
 
 // Dirty data comes home from the owner of a back-invalidated line while a sharer never
 // answers, and the line must still reach memory with the owner's data
@@ -274,5 +275,294 @@ task t_berr_restore_bi_owner();
   expect_count(VH_EV_UNCONTAINED, 1, "victim write with a B error");
   restore_memory_latency();
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.finish();
+endtask
+
+// Every line of an SF set held SD by the higher core and SC by the lower one
+task fill_sf_set_shared(int low, int high, int set, ref line_t held[$]);
+  nd[low].l2_ways  = 1000;
+  nd[high].l2_ways = 1000;
+  for (int w = 0; w < VH_WAY_N; w++) begin
+    line_t l = env.line_at(set, 20 + w);
+    held.push_back(l);
+    own_dirty(high, l);
+    read_expect(low, l, VH_ST_SC, high, "read of a line held dirty");
+    expect_that(nd[high].state(l) == VH_ST_SD, $sformatf(
+                "core %0d holds line %h in %s after forwarding it, expected SD",
+                high,
+                l,
+                st_name(
+                    nd[high].state(l)
+                )
+                ));
+  end
+  settle();
+endtask
+
+// Both holders of one line of a full SF set ignore its back-invalidation, which then
+// times out and puts them back
+task lose_bi_of_both(int low, int high, int set, int tick, int limit, output line_t x);
+  vh_tb_txn t;
+  nd[low].lose_bi_next = 1;
+  nd[high].lose_bi_next = 1;
+  t = nd[3].read_shared(env.line_at(set, 60));
+  while (nd[low].lose_bi_next > 0 || nd[high].lose_bi_next > 0) @(posedge env.vif.clk);
+  x = nd[high].lost_bi.line;
+  expect_that(nd[low].lost_bi.line == x, $sformatf(
+              "cores %0d and %0d lost back-invalidations of different lines", low, high));
+  env.wait_done(t);
+  while (env.now < nd[high].lost_bi_at + (limit + 1) * tick + 1000) @(posedge env.vif.clk);
+  settle();
+  expect_count(VH_EV_BI_TIMEOUT, 1, "back-invalidation answered by neither holder");
+  expect_that(nd[high].state(x) == VH_ST_SD && nd[low].state(x) == VH_ST_SC, $sformatf(
+              "line %h held %s and %s after the lost back-invalidation, expected SD and SC",
+              x,
+              st_name(
+                  nd[high].state(x)
+              ),
+              st_name(
+                  nd[low].state(x)
+              )
+              ));
+endtask
+
+// A core sends its dirty data for a back-invalidation, but its SnpResp carries an undefined
+// state and is dropped. The data is the only copy of the line and must reach home.
+task t_bi_data_uncounted_resp();
+  int tick = 64;
+  int limit = 2;
+  int set = 970;
+  line_t held[$];
+  line_t x;
+  ldata_t owner_data;
+  vh_tb_txn t;
+  bit [31:0] count;
+  bit logged = 0;
+  start();
+  env.chk.llc_holder = 1;
+  set_timeout(tick, 15);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'(limit));
+  fill_sf_set(1, set, 20, 1, held);
+  clear_log();
+
+  // The next snoop core 1 serves is the back-invalidation of one of its lines
+  nd[1].bad_state_next = 3'd5;
+  t = nd[3].read_shared(env.line_at(set, 60));
+  while (nd[1].bad_state_next != 0) @(posedge env.vif.clk);
+  x = nd[1].bi_seen[nd[1].bi_seen.size()-1].line;
+  owner_data = env.chk.current(x);
+  env.wait_done(t);
+  while (!env.mesh.idle()) @(posedge env.vif.clk);
+  env.cycles(20);
+
+  // The job ends by its timeout, then the data waits no longer
+  env.cycles(2 * (limit + 1) * tick + 1000);
+  settle();
+  expect_count(VH_EV_RSP_STRAY, 1, "back-invalidation SnpResp with state 5");
+  expect_count(VH_EV_BI_TIMEOUT, 1, "back-invalidation whose SnpResp was dropped");
+  expect_count(VH_EV_UNCONTAINED, 0, "back-invalidation data that arrived in full");
+  env.reg_read(VH_REG_RAS_LOG_CTRL, count);
+  for (int i = 0; i < 8 && i < int'(count[3:0]); i++) begin
+    bit [31:0] w0;
+    bit [31:0] w3;
+    env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i), w0);
+    env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i + 12), w3);
+    if (w0[4:0] == VH_EV_RSP_STRAY && w0[14:8] == 7'd1 && w3[12:10] == 3'd5
+        && w3[8:0] == nd[1].bad_state_htid)
+      logged = 1;
+  end
+  expect_that(logged, $sformatf(
+              "no RSP_STRAY record from node 1 with resp 5 and htid %h", nd[1].bad_state_htid));
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'(VH_RST_BI_TIMEOUT));
+
+  // The data is home: read it, then push it to memory and look there
+  t = nd[4].read_shared(x);
+  env.wait_done(t);
+  expect_that(t.data == owner_data && t.psn == '0, $sformatf(
+              "line %h after its back-invalidation data came home without a SnpResp: psn %b, data %s",
+              x,
+              t.psn,
+              t.data == owner_data ? "core 1's" : "not core 1's"
+              ));
+  t = nd[32].clean_shared(x);
+  env.wait_done(t);
+  settle();
+  expect_that(env.mem.data.exists(x) && env.mem.data[x] == owner_data && env.mem.psn[x] == '0,
+              $sformatf("memory does not hold core 1's data for line %h after CleanShared", x));
+  env.finish();
+endtask
+
+// A dirty core answers a back-invalidation with only the first SnpData beat and a SnpResp
+// in state 6, which the ingress drops. No SnpResp promised data, so the timeout closes the
+// line buffer, and the line goes into the LLC dirty with chunks 4 to 7 poisoned. That
+// poison is logged UNCONTAINED once, after the entry's BI_TIMEOUT record.
+task t_bi_half_data_uncounted_resp();
+  int tick = 64;
+  int limit = 2;
+  int set = 668;
+  line_t held[$];
+  line_t x;
+  snp_t s;
+  ldata_t d;
+  lpsn_t p;
+  vh_tb_txn t;
+  bit [31:0] count;
+  int timeout_at;
+  int uncontained_at;
+  int uncontained_node;
+  start();
+  env.chk.llc_holder = 1;
+  set_timeout(tick, 15);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'(limit));
+  fill_sf_set(1, set, 20, 1, held);
+  clear_log();
+
+  nd[1].bad_state_next = 3'd6;
+  nd[1].snp_data_left = 1;
+  nd[1].snp_data_mask = 2'b01;
+  t = nd[3].read_shared(env.line_at(set, 60));
+  while (nd[1].bad_state_next != 0) @(posedge env.vif.clk);
+  s = nd[1].bi_seen[nd[1].bi_seen.size()-1];
+  x = s.line;
+  expect_that(s.htid == nd[1].bad_state_htid && nd[1].cut_count == 1 && nd[1].cut_line == x,
+              $sformatf("core 1 did not cut its back-invalidation data of line %h", x));
+  d = nd[1].cut_data;
+  p = nd[1].cut_psn | 8'hf0;
+  env.wait_done(t);
+  while (!env.mesh.idle()) @(posedge env.vif.clk);
+  env.cycles(20);
+
+  env.cycles(2 * (limit + 1) * tick + 1000);
+  settle();
+  env.chk.home_end(x, d, p, env.now);
+  expect_count(VH_EV_RSP_STRAY, 1, "back-invalidation SnpResp with state 6");
+  expect_count(VH_EV_BI_TIMEOUT, 1, "back-invalidation whose SnpResp was dropped");
+  expect_count(VH_EV_DAT_STRAY, 0, "first SnpData beat, sent before the close");
+  expect_log(VH_EV_BI_TIMEOUT, 32'(addr_of(x)), {13'h0, s.htid[2:0]}, 16'h0007,
+             "back-invalidation whose SnpResp was dropped");
+  expect_that(env.arrays.llt_way(x) >= 0 && env.arrays.llc_dirty(x), $sformatf(
+              "line %h not dirty in the LLC after half its back-invalidation data came home", x));
+  expect_count(VH_EV_UNCONTAINED, 1, "poison filled into half a back-invalidation line");
+  expect_log(VH_EV_UNCONTAINED, 32'(addr_of(x)), {13'h0, s.htid[2:0]}, 16'h0007,
+             "poison filled into half a back-invalidation line");
+
+  // Its UNCONTAINED record follows the BI_TIMEOUT record and names no node
+  timeout_at = -1;
+  uncontained_at = -1;
+  uncontained_node = -1;
+  env.reg_read(VH_REG_RAS_LOG_CTRL, count);
+  for (int i = 0; i < 8 && i < int'(count[3:0]); i++) begin
+    bit [31:0] info;
+    bit [31:0] addr;
+    env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i), info);
+    env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i + 4), addr);
+    if (addr != 32'(addr_of(x))) continue;
+    if (info[4:0] == VH_EV_BI_TIMEOUT && timeout_at < 0) timeout_at = i;
+    if (info[4:0] == VH_EV_UNCONTAINED && uncontained_at < 0) begin
+      uncontained_at   = i;
+      uncontained_node = int'(info[14:8]);
+    end
+  end
+  expect_that(timeout_at >= 0 && uncontained_at > timeout_at, $sformatf(
+              "line %h logged BI_TIMEOUT at entry %0d and UNCONTAINED at entry %0d",
+              x,
+              timeout_at,
+              uncontained_at
+              ));
+  expect_that(uncontained_node <= 0, $sformatf(
+              "UNCONTAINED record of line %h names node %0d", x, uncontained_node));
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'(VH_RST_BI_TIMEOUT));
+
+  // The first half is core 1's, the second half poisoned, in the LLC and then in memory
+  t = nd[4].read_shared(x);
+  env.wait_done(t);
+  expect_that(t.psn == p && t.data[255:0] == d[255:0], $sformatf(
+              "line %h after half its back-invalidation data: psn %b, expected %b%s",
+              x,
+              t.psn,
+              p,
+              t.data[255:0] == d[255:0] ? "" : ", first half not core 1's"
+              ));
+  t = nd[32].clean_shared(x);
+  env.wait_done(t);
+  settle();
+  expect_that(env.mem.psn.exists(x) && env.mem.psn[x] == p && env.mem.data[x][255:0] == d[255:0],
+              $sformatf("memory does not hold line %h as it came home after CleanShared", x));
+  env.finish();
+endtask
+
+// Two silent holders, the higher one dirty. The reinstall must not name the clean core as
+// owner, or a later ReadUnique is forwarded its clean copy and the dirty LLC copy is lost.
+task t_bi_reinstall_dirty_high();
+  int tick = 64;
+  int limit = 2;
+  int set = 972;
+  line_t held[$];
+  line_t x;
+  vh_tb_txn t;
+  start();
+  env.chk.llc_holder = 1;
+  set_timeout(tick, 15);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'(limit));
+  fill_sf_set_shared(1, 2, set, held);
+  lose_bi_of_both(1, 2, set, tick, limit, x);
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'(VH_RST_BI_TIMEOUT));
+
+  // The dirty copy goes home, then a third core takes the line unique
+  writeback(2, x, WB_DIRTY);
+  settle();
+  t = nd[5].read_unique(x);
+  env.wait_done(t);
+  expect_grant(t, VH_ST_UD, "ReadUnique after the dirty holder wrote the line back");
+  expect_that(nd[1].state(x) == VH_ST_I, "clean holder kept its copy over a ReadUnique");
+
+  // The line leaves core 5 and is read back from wherever it went
+  writeback(5, x, WB_EVICT);
+  settle();
+  t = nd[6].read_shared(x);
+  env.wait_done(t);
+  env.finish();
+endtask
+
+// An SD copy beside a clean LLC copy, reached through the reinstall of two silent holders
+// and a clean writeback by the lower one. The dirty core's data must survive every later
+// access: an I/O read, an Upgrade by the dirty core and a read after it leaves.
+task t_sd_beside_clean_llc();
+  int tick = 64;
+  int limit = 2;
+  int set = 974;
+  line_t held[$];
+  line_t x;
+  vh_tb_txn t;
+  bit reached;
+  string state;
+  start();
+  set_timeout(tick, 15);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'(limit));
+  fill_sf_set_shared(1, 2, set, held);
+  lose_bi_of_both(1, 2, set, tick, limit, x);
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'(VH_RST_BI_TIMEOUT));
+
+  writeback(1, x, WB_CLEAN);
+  settle();
+  reached = env.arrays.llt_way(x) >= 0 && !env.arrays.llc_dirty(x) && nd[2].state(x) == VH_ST_SD;
+  state = reached ? "is SD in core 2 beside a clean LLC copy" :
+      "has no clean LLC copy beside core 2's SD copy";
+  $display("sd_beside_clean_llc: line %h %s", x, state);
+
+  readback_nosnp(33, x);
+  t = nd[2].upgrade(x);
+  env.wait_done(t);
+  expect_that(nd[2].state(x) == VH_ST_UD, $sformatf(
+              "core 2 holding line %h dirty was granted %s by its Upgrade", x, st_name(t.resp)));
+  nd[2].write_local(x);
+  writeback(2, x, WB_DIRTY);
+  settle();
+  t = nd[7].read_shared(x);
+  env.wait_done(t);
   env.finish();
 endtask

@@ -1,5 +1,5 @@
-// Grant order under every register setting and LLC data errors met by demand reads, included in
-// vh_tb_tests
+// Grant order under every register setting, and LLC errors met by demand reads and LLC
+// hits, included in vh_tb_tests
 
 // Reads of the loaded classes, kept here rather than passed by reference
 vh_tb_txn busy_reads[$];
@@ -218,5 +218,262 @@ task t_lld_clean_ue_once();
   expect_that(logged == 1, $sformatf("%0d LLD_UE records in the log, expected 1", logged));
   expect_log(VH_EV_LLD_UE, 32'(set) << 11, {4'(way), 1'b0, 1'b0, 2'd1, 8'h0}, 16'hf700,
              "bad chunk of a clean line");
+  env.finish();
+endtask
+
+// QOS_AGING written 0 keeps 1, and every class is then served while class 3 alone would
+// take every grant
+task t_qos_aging_zero_load();
+  bit [31:0] v;
+  bit err;
+  int depth[4] = '{6, 6, 6, 12};
+  int issued = 0;
+  int first[$];
+  int bound = 20000;
+  longint start_at;
+  bit waiting;
+  start();
+  env.apb_write_resp(VH_REG_QOS_AGING, 32'h0, 4'hf, v, err);
+  expect_that(!err, "write of 0 to QOS_AGING returned PSLVERR");
+  env.apb_write(VH_REG_QOS_SHARE, 32'h0);
+  env.mem.rd_lat_min = 300;
+  env.mem.rd_lat_max = 600;
+  foreach (nd[n]) begin
+    nd[n].qos = 2'(n % 4);
+    nd[n].l2_ways = 1000;
+  end
+  load.delete();
+
+  // The first six requests of every node below class 3 must finish while the load runs
+  start_at = env.now;
+  do begin
+    for (int n = 0; n < VH_RQ_N; n++)
+    while (nd[n].outstanding() < depth[n%4]) begin
+      line_t l = env.line_at(issued % 1024, 200 + issued / 1024);
+      vh_tb_txn t;
+      if (n < VH_CORE_N) t = nd[n].read_shared(l);
+      else t = nd[n].read_nosnp(addr_of(l), VH_SIZE_LINE);
+      if (n % 4 != 3 && env.now == start_at) first.push_back(load.size());
+      load.push_back(t);
+      issued++;
+    end
+    @(posedge env.vif.clk);
+    waiting = 0;
+    foreach (first[i]) if (!load[first[i]].done) waiting = 1;
+  end while (waiting && env.now - start_at < bound);
+
+  foreach (first[i])
+    expect_that(load[first[i]].done, $sformatf(
+                "%s in class %0d not done %0d cycles after it was issued under class 3 load%s",
+                load[first[i]].describe(),
+                load[first[i]].qos,
+                bound,
+                load[first[i]].wait_grant ? ", still waiting for a grant" : ""
+                ));
+  report_classes("QOS_AGING 0");
+  expect_reg(VH_REG_QOS_AGING, 32'h1, "QOS_AGING after a write of 0");
+  env.wait_all(load);
+  foreach (nd[n])
+    expect_that(
+        nd[n].grant_count == nd[n].retry_count, $sformatf(
+        "node %0d got %0d RetryAck and %0d PCrdGrant", n, nd[n].retry_count, nd[n].grant_count));
+  env.mem.rd_lat_min = 8;
+  env.mem.rd_lat_max = 40;
+  settle();
+  env.apb_write(VH_REG_QOS_SHARE, 32'h0808_0808);
+  env.apb_write(VH_REG_QOS_AGING, 32'(VH_RST_QOS_AGING));
+  env.finish();
+endtask
+
+// A demand read of a dirty LLC line with an uncorrectable chunk gets it poisoned, and the
+// chunk is rewritten poisoned with good check bits, so a second read counts nothing more
+task t_llc_dirty_ue_demand();
+  line_t x = env.line_at(984, 40);
+  int way;
+  int set;
+  lpsn_t p;
+  vh_tb_txn t;
+  start();
+  own_dirty(0, x);
+  writeback(0, x, WB_DIRTY);
+  settle();
+  way = env.arrays.llt_way(x);
+  set = env.arrays.set_of(x);
+  expect_that(way >= 0, "backdoor: written-back line not found in the LLC tags");
+  env.arrays.lld_flip(set, way, 1, 1, 9);
+  env.arrays.lld_flip(set, way, 1, 1, 10);
+  clear_log();
+
+  // Chunk 1 of beat 1 is chunk 5 of the line
+  p = env.chk.current_psn(x) | 8'h20;
+  env.chk.home_end(x, env.chk.current(x), p, env.now);
+  t = nd[1].read_shared(x);
+  env.wait_done(t);
+  expect_that(t.psn == p, $sformatf("read of a dirty line with a bad chunk has poison %b", t.psn));
+  settle();
+  expect_count(VH_EV_LLD_UE, 1, "dirty LLC line with an uncorrectable chunk");
+  expect_log(VH_EV_LLD_UE, 32'(set) << 11, {4'(way), 1'b0, 1'b1, 2'd1, 8'h0}, 16'hf700,
+             "dirty LLC line with an uncorrectable chunk");
+  expect_that(env.arrays.llt_way(x) == way && env.arrays.llc_dirty(x),
+              "dirty LLC line with an uncorrectable chunk not kept dirty in its way");
+  expect_that(env.arrays.lld_chunk(set, way, 1, 1) [LLD_POISON_BIT],
+              "uncorrectable chunk not rewritten poisoned after a demand read");
+
+  read_expect(2, x, VH_ST_SC, env.home_id, "second read of the rewritten line");
+  expect_count(VH_EV_LLD_UE, 1, "second read of the rewritten line");
+  expect_count(VH_EV_LLD_CE, 0, "second read of the rewritten line");
+  t = nd[32].clean_shared(x);
+  env.wait_done(t);
+  expect_that(env.mem.psn.exists(x) && env.mem.psn[x] == p, "poisoned chunk did not reach memory");
+  env.finish();
+endtask
+
+// A clean LLC line with an uncorrectable chunk, found by the scrubber while a ReadUnique of
+// it waits for a slow SnpResp and then reads the same chunk. The error is counted and
+// logged once. Each round starts from reset, so the walk reaches the set at the same cycle
+// after enable, and the read is sent at a different offset from that cycle.
+task t_llc_clean_ue_once();
+  int set = 2;
+  int found_at = -1;
+  int both = 0;
+  line_t x = env.line_at(set, 40);
+  for (int round = 0; round < 14; round++) begin
+    int offset = (round == 0) ? 0 : -30 + 4 * (round - 1);
+    int way;
+    int ue;
+    int logged;
+    bit [31:0] hits0;
+    bit [31:0] hits1;
+    bit [31:0] v;
+    longint enabled_at;
+    longint ue_at = -1;
+    longint deadline;
+    bit reached;
+    string note;
+    vh_tb_txn t;
+    start();
+    own_clean(0, x);
+    writeback(0, x, WB_CLEAN);
+    read_expect(1, x, VH_ST_SC, env.home_id, "sharer setup from the LLC");
+    settle();
+    way = env.arrays.llt_way(x);
+    expect_that(way >= 0, "backdoor: written-back line not found in the LLC tags");
+    env.arrays.lld_flip(set, way, 0, 2, 3);
+    env.arrays.lld_flip(set, way, 0, 2, 4);
+    nd[1].snp_delay_min = 300;
+    nd[1].snp_delay_max = 300;
+    clear_log();
+    env.reg_read(12'(VH_REG_PERF_BASE + 4 * VH_PERF_LLC_HIT), hits0);
+    env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0001);
+    enabled_at = env.now;
+
+    // Round 0 finds the cycle at which the scrubber counts the error
+    t = null;
+    deadline = env.now + 2000;
+    while (env.now < deadline && (round == 0 ? ue_at < 0 : (t == null || !t.done))) begin
+      if (round > 0 && t == null && env.now >= enabled_at + found_at + offset)
+        t = nd[5].read_unique(x);
+      if (ue_at < 0) begin
+        env.reg_read(env.err_cnt_addr(VH_EV_LLD_UE), v);
+        if (v != 0) ue_at = env.now;
+      end else @(posedge env.vif.clk);
+    end
+    expect_that(ue_at >= 0, $sformatf("round %0d: uncorrectable chunk never counted", round));
+    if (round == 0) begin
+      found_at = int'(ue_at - enabled_at);
+      $display("llc_clean_ue_once: the scrubber counts the error %0d cycles after enable",
+               found_at);
+    end else expect_that(t != null && t.done, $sformatf("round %0d: ReadUnique not done", round));
+    env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0000);
+    settle();
+    env.reg_read(12'(VH_REG_PERF_BASE + 4 * VH_PERF_LLC_HIT), hits1);
+    read_count(VH_EV_LLD_UE, ue);
+    log_entries(VH_EV_LLD_UE, logged);
+
+    // Counted before the read passed the directory, and the read still hit the line
+    // The read's own data access waits for the slow SnpResp, so a count at the scrubber's
+    // cycle is the scrubber's, and a hit at the directory means the read reached it too
+    reached = round > 0 && hits1 != hits0 && ue_at <= enabled_at + found_at + 8;
+    if (reached) both++;
+    note = reached ? ", both saw the chunk" : "";
+    expect_that(ue == 1 && logged == 1, $sformatf(
+                "round %0d (read %0d cycles from the scrubber's count%s): LLD_UE counted %0d, logged %0d",
+                round,
+                offset,
+                note,
+                ue,
+                logged
+                ));
+    nd[1].snp_delay_min = 0;
+    nd[1].snp_delay_max = 4;
+  end
+  $display("llc_clean_ue_once: %0d rounds had the scrubber count the chunk before the read hit it",
+           both);
+  expect_that(both > 0, "no round had the scrubber and the read both reach the bad chunk");
+  env.finish();
+endtask
+
+// The LLC-hit latency target holds with a single-bit error in the tag word of the hit way
+// and in one chunk of the line. Each error is corrected, written back and counted, and the
+// data reaches the requester unchanged.
+task t_lat_llc_hit_ecc();
+  longint worst = 0;
+  int lines = 8;
+  int llt_ce;
+  start();
+  clear_log();
+  for (int k = 0; k < lines; k++) begin
+    line_t x = env.line_at(1000 + k, 13);
+    int set = 1000 + k;
+    int way;
+    int beat = k % 2;
+    int chunk = (k / 2) % 4;
+    bit [LLT_FIELD_W-1:0] tag_good;
+    bit [VH_CHUNK_CW-1:0] chunk_good;
+    vh_tb_txn t;
+    longint lat;
+    int prior;
+    own_dirty(0, x);
+    writeback(0, x, WB_DIRTY);
+    settle();
+    way = env.arrays.llt_way(x);
+    expect_that(way >= 0, $sformatf("line %h not in the LLC", x));
+    if (way < 0) continue;
+    tag_good   = env.arrays.llt_field(set, way);
+    chunk_good = env.arrays.lld_chunk(set, way, beat, chunk);
+    env.arrays.llt_flip(set, way, (3 * k) % 27);
+    env.arrays.lld_flip(set, way, beat, chunk, (7 * k + 5) % 64);
+    env.cycles(50);
+    prior = rd_count(x);
+    t = nd[1+k].read_shared(x);
+    env.wait_done(t);
+    expect_grant(t, VH_ST_SC, "LLC-hit read with correctable errors");
+    expect_src(t, env.home_id, "LLC-hit read with correctable errors");
+    expect_that(rd_count(x) == prior, "LLC-hit read with correctable errors went to memory");
+    expect_that(t.psn == 0, $sformatf("LLC-hit read with correctable errors has poison %b", t.psn));
+    lat = t.t_first_data - env.req_time[(1+k)*256+int'(t.txnid)];
+    env.note($sformatf("LLC-hit latency with correctable errors %0d", lat));
+    if (lat > worst) worst = lat;
+    env.cycles(50);
+    expect_that(env.arrays.llt_field(set, way) == tag_good, $sformatf(
+                "LLC tag of set %0d way %0d not written back corrected", set, way));
+    expect_that(env.arrays.lld_chunk(set, way, beat, chunk) == chunk_good, $sformatf(
+                "LLC data of set %0d way %0d beat %0d chunk %0d not written back corrected",
+                set,
+                way,
+                beat,
+                chunk
+                ));
+  end
+  $display("FIGURE llc_hit_latency_ecc %0d cycles target <= 14", worst);
+  expect_that(worst <= 14, $sformatf(
+              "LLC-hit latency with correctable errors %0d cycles over the target of 14", worst));
+  expect_count(VH_EV_LLD_CE, lines, "LLC data correctable errors, one bad beat per line");
+  read_count(VH_EV_LLT_CE, llt_ce);
+  expect_that(llt_ce == lines, $sformatf(
+              "ERR_CNT[LLT_CE] is %0d for %0d tag words with one error each", llt_ce, lines));
+  expect_count(VH_EV_LLD_UE, 0, "LLC data with single-bit errors");
+  expect_count(VH_EV_LLT_UE, 0, "LLC tags with single-bit errors");
+  expect_count(VH_EV_UNCONTAINED, 0, "single-bit errors");
   env.finish();
 endtask

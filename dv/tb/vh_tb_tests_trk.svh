@@ -215,3 +215,161 @@ task t_axi_berr_restore_replay();
   env.mem.wr_lat_max = 40;
   env.finish();
 endtask
+
+// The sharers of a line that a partial write and an atomic snoop answer only long after the
+// tracker timeout. No core was the owner, so the memory copy stands and nothing is poisoned.
+task t_snp_data_timeout_clean();
+  line_t x = env.line_at(976, 40);
+  line_t y = env.line_at(977, 40);
+  vh_tb_txn w;
+  vh_tb_txn a;
+  longint limit;
+  start();
+  set_timeout(64, 2);
+  own_clean(0, x);
+  read_expect(1, x, VH_ST_SC, 0, "sharer setup");
+  own_clean(2, y);
+  read_expect(3, y, VH_ST_SC, 2, "sharer setup");
+  settle();
+  nd[1].snp_delay_min = 3000;
+  nd[1].snp_delay_max = 3000;
+  nd[3].snp_delay_min = 3000;
+  nd[3].snp_delay_max = 3000;
+  clear_log();
+
+  // Bytes 23:16 of x; the read-back of the write expects no poison
+  w = start_home_write(32, x, 16, 3'd3);
+  while (nd[1].snpq.size() == 0) @(posedge env.vif.clk);
+  env.cycles(2);
+  limit = env.now + 3000;
+  while (wr_count(x) == 0 && env.now < limit) @(posedge env.vif.clk);
+  expect_that(wr_count(x) > 0, "partial write behind a silent sharer never reached memory");
+  expect_that(env.mem.psn[x] == '0 && env.mem.data[x] == w.expect_data, $sformatf(
+              "partial write behind a silent sharer reached memory with poison %b%s",
+              env.mem.psn[x],
+              env.mem.data[x] == w.expect_data ? "" : " and other data"
+              ));
+
+  // An atomic on y runs on the memory copy once the snoop job has ended
+  env.chk.home_begin(y);
+  a = nd[34].atomic(VH_REQ_ATOM_ADD, addr_of(y) | 48'd8, 3'd3, 64'd5, 64'd0);
+  a.home_write = 1;
+  while (nd[3].snpq.size() == 0) @(posedge env.vif.clk);
+  env.cycles(2);
+  env.wait_done(a);
+  expect_that(a.psn == '0, $sformatf("atomic behind a silent sharer returned poison %b", a.psn));
+
+  settle();
+  expect_count(VH_EV_TRK_TIMEOUT, 2, "snoops answered after the tracker timeout");
+  expect_count(VH_EV_RSP_STRAY, 2, "SnpResps after the tracker timeout");
+  nd[1].snp_delay_min = 0;
+  nd[1].snp_delay_max = 4;
+  nd[3].snp_delay_min = 0;
+  nd[3].snp_delay_max = 4;
+  read_expect(4, x, -1, -1, "read after a partial write behind a silent sharer");
+  read_expect(5, y, -1, -1, "read after an atomic behind a silent sharer");
+
+  // A SnpResp at every offset around the timeout, which fires 29 to 32 cycles after the
+  // last answer, from a sharer (even rounds) or from a clean owner in E (odd rounds).
+  // Memory answers in 4 cycles, so only the snoop can be late. An owner whose SnpResp
+  // came in time promised no data, so nothing is poisoned, and one whose SnpResp was a
+  // stray may have held the only current copy, so the chunks the write does not cover are.
+  env.mem.rd_lat_min = 4;
+  env.mem.rd_lat_max = 4;
+  env.mem.wr_lat_min = 4;
+  env.mem.wr_lat_max = 4;
+  for (int r = 0; r < 48; r++) begin
+    line_t l = env.line_at(900 + r % 64, 41 + r / 64);
+    int delay = 16 + r / 2;
+    int snooped = (r % 2) ? 0 : 1;
+    int strays0;
+    int strays1;
+    lpsn_t want;
+    own_clean(0, l);
+    if (r % 2 == 0) read_expect(1, l, VH_ST_SC, 0, "sharer setup");
+    settle();
+    read_count(VH_EV_RSP_STRAY, strays0);
+    set_timeout(4, 8);
+    nd[snooped].snp_delay_min = delay;
+    nd[snooped].snp_delay_max = delay;
+    env.chk.home_begin(l);
+    w = nd[32].write_nosnp(addr_of(l) | 48'd16, 3'd3, {8{64'(r) + 64'h5a00}}, 64'hff << 16);
+    while (!w.done) @(posedge env.vif.clk);
+    while (wr_count(l) == 0) @(posedge env.vif.clk);
+    settle();
+    read_count(VH_EV_RSP_STRAY, strays1);
+    want = (r % 2 && strays1 != strays0) ? 8'b1111_1011 : 8'h00;
+    expect_that(env.mem.psn[l] == want && env.mem.data[l][191:128] == {64'(r) + 64'h5a00},
+                $sformatf(
+                "round %0d: partial write with a %s SnpResp %0d cycles late%s reached memory with poison %b, expected %b",
+                r,
+                (r % 2) ? "clean owner's" : "sharer's",
+                delay,
+                (strays1 != strays0) ? " (a stray)" : "",
+                env.mem.psn[l],
+                want
+                ));
+    begin
+      ldata_t d = env.chk.current(l);
+      d[191:128] = 64'(r) + 64'h5a00;
+      env.chk.home_end(l, d, want, w.t_issue);
+    end
+    nd[snooped].snp_delay_min = 0;
+    nd[snooped].snp_delay_max = 4;
+    set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+    readback_nosnp(33, l);
+  end
+  env.mem.rd_lat_min = 8;
+  env.mem.rd_lat_max = 40;
+  env.mem.wr_lat_min = 8;
+  env.mem.wr_lat_max = 40;
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.finish();
+endtask
+
+// The owner of a line that a partial write snoops answers only after the tracker timeout.
+// It may have held the only current copy, so every chunk the write does not cover is
+// poisoned, and its late data is a stray.
+task t_snp_data_timeout_owner();
+  line_t x = env.line_at(978, 40);
+  vh_tb_txn w;
+  ldata_t d;
+  ldata_t cur;
+  lbe_t be = '0;
+  lpsn_t want = 8'b1111_1011;
+  longint limit;
+  start();
+  set_timeout(64, 2);
+  own_dirty(0, x);
+  settle();
+  nd[0].snp_delay_min = 3000;
+  nd[0].snp_delay_max = 3000;
+  clear_log();
+
+  for (int i = 0; i < 16; i++) d[i*32+:32] = 32'(env.rng.next());
+  for (int i = 16; i < 24; i++) be[i] = 1;
+  cur = env.chk.current(x);
+  for (int i = 16; i < 24; i++) cur[i*8+:8] = d[i*8+:8];
+  env.chk.home_begin(x);
+  w = nd[32].write_nosnp(addr_of(x) | 48'd16, 3'd3, d, be);
+  while (nd[0].snpq.size() == 0) @(posedge env.vif.clk);
+  env.cycles(2);
+  limit = env.now + 3000;
+  while (wr_count(x) == 0 && env.now < limit) @(posedge env.vif.clk);
+  env.chk.home_end(x, cur, want, w.t_issue);
+  expect_that(wr_count(x) > 0, "partial write behind a silent owner never reached memory");
+  expect_that(env.mem.psn[x] == want && env.mem.data[x][191:128] == d[191:128], $sformatf(
+              "partial write behind a silent owner reached memory with poison %b, expected %b",
+              env.mem.psn[x],
+              want
+              ));
+
+  settle();
+  expect_count(VH_EV_TRK_TIMEOUT, 1, "owner answered after the tracker timeout");
+  nd[0].snp_delay_min = 0;
+  nd[0].snp_delay_max = 4;
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  readback_nosnp(33, x);
+  read_expect(4, x, -1, -1, "read after a partial write behind a silent owner");
+  env.finish();
+endtask
