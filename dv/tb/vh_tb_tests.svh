@@ -190,6 +190,7 @@ class vh_tb_tests;
       "berr_bi_buffer_lost": t_berr_bi_buffer_lost();
       "sf_tag_copy_error": t_sf_tag_copy_error();
       "grant_reclaim_egress_held": t_grant_reclaim_egress_held();
+      "grant_egress_late_resend": t_grant_egress_late_resend();
       "berr_clean_shared_write": t_berr_clean_shared_write();
       "clean_shared_silent_recall": t_clean_shared_silent_recall();
       "berr_clean_shared_llc": t_berr_clean_shared_llc();
