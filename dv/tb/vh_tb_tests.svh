@@ -190,6 +190,7 @@ class vh_tb_tests;
       "berr_bi_buffer_lost": t_berr_bi_buffer_lost();
       "sf_tag_copy_error": t_sf_tag_copy_error();
       "grant_reclaim_egress_held": t_grant_reclaim_egress_held();
+      "grant_egress_late_resend": t_grant_egress_late_resend();
       "berr_clean_shared_write": t_berr_clean_shared_write();
       "clean_shared_silent_recall": t_clean_shared_silent_recall();
       "berr_clean_shared_llc": t_berr_clean_shared_llc();
@@ -953,14 +954,14 @@ class vh_tb_tests;
   `include "vh_tb_tests_sf.svh"
   `include "vh_tb_tests_lld.svh"
   `include "vh_tb_tests_dbuf.svh"
-  `include "vh_tb_tests_release.svh"
-  `include "vh_tb_tests_probe.svh"
+  `include "vh_tb_tests_wrong_node.svh"
+  `include "vh_tb_tests_restore.svh"
   `include "vh_tb_tests_drop.svh"
-  `include "vh_tb_tests_gap.svh"
+  `include "vh_tb_tests_excl.svh"
   `include "vh_tb_tests_mix.svh"
   `include "vh_tb_tests_late.svh"
   `include "vh_tb_tests_reclaim.svh"
-  `include "vh_tb_tests_probe2.svh"
+  `include "vh_tb_tests_upgrade.svh"
   `include "vh_tb_tests_recall.svh"
   `include "vh_tb_tests_berr.svh"
   `include "vh_tb_tests_amo.svh"
