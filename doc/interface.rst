@@ -115,6 +115,10 @@ while the sender holds no credit from the slice is dropped and logged (class
 
 Outbound, the slice keeps a counter per channel of the credits the mesh has returned
 (saturating at 15, zero after reset) and sends a flit only when the counter is nonzero.
+The counter takes a credit in the cycle after its pulse, and a flit that the counter lets
+go is on the port one cycle later, so a credit returned in cycle p carries a flit in cycle
+p + 2 at the earliest. The counter is zero in cycle t - 1 exactly when every credit
+returned before cycle t - 1 has been used by a flit on the port in cycle t - 1 or earlier.
 
 Flit formats
 ------------
@@ -874,17 +878,49 @@ Nor does it cover a request that needs a back-invalidation entry while no free e
 generation that no core owes (see below). Such a request may wait for an offer that its
 victim's cores do not owe, or for one of them to answer.
 
-A back-invalidation job times out on the B-th tick of the prescaler after it starts, so
-between (B - 1) x D + 1 and B x D cycles later. With one tick (B of 1) the timeout could
-come a cycle after the start, before any snoop had left, and even cores that answer at
-once would be reinstalled. A write of less than 3 to ``BI_TIMEOUT`` therefore stores 3, so
-a job lasts at least two full ticks. No back-invalidation then times out, and no storm
-starts, as long as every SnpResp of a job reaches the slice within (B - 1) x D cycles of
-the job start. That is 2 x D cycles at the smallest setting and 14,336 cycles with the
-reset values. The time includes sending the
-snoops, one per cycle (32 cycles for 32 holders). A small ``tick_div`` leaves the cores
-little time even at the largest limit (14 x D cycles), and a core that never answers can
-start a storm at any setting.
+A back-invalidation job starts in the cycle in which the snoop engine takes it from its
+entry, and the entry's timer counts prescaler ticks from the next cycle on. The time the
+entry waits for the snoop engine before that is not counted. The job times out on the B-th
+tick after it starts, so between (B - 1) x D + 1 and B x D cycles later. The timer keeps
+counting while the job's snoops wait for SNP credit or for the snoops of other jobs.
+
+The snoops of all jobs leave through one round-robin pick over the 64 tracker jobs and the
+8 back-invalidation jobs, one snoop per cycle. Counted from a job start in cycle J, the
+first SnpCleanInvalid of the job is on the SNP port as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - First snoop on the SNP port
+   * - Earliest
+     - Cycle J + 3
+   * - SNP credit at hand throughout
+     - By cycle J + 74. From J + 3 on, the port carries a snoop of another job in every
+       cycle before it, and at most 71 such snoops go ahead of it, one for each other job
+   * - Waiting for SNP credit
+     - At most one cycle later than above for every cycle from J + 1 on in which the
+       outbound SNP counter is zero. From J + 3 on, the port is idle in a cycle t only when
+       the counter was zero in cycle t - 1 (see `Link layer`_)
+
+For example, when the SNP side has nothing else to send and the counter is zero from J to
+J + 9, with a credit returned in cycle J + 9, the first snoop is on the port in cycle
+J + 11 and the timer has counted from J + 1. Seen from the ports, a job whose first snoop
+is on the port in cycle F started no later than F - 3. It started no earlier than t - 2,
+where t is the last cycle before F in which the SNP port was idle although the counter
+was nonzero in cycle t - 1. Such a cycle can be J + 1 or J + 2, but none comes later.
+
+With one tick (B of 1) the timeout could come a cycle after the start, before any snoop
+had left, and even cores that answer at once would be reinstalled. A write of less than 3
+to ``BI_TIMEOUT`` therefore stores 3, so a job lasts at least two full ticks. No
+back-invalidation then times out, and no storm starts, as long as every SnpResp of a job
+reaches the slice within (B - 1) x D cycles of the job start. That is 2 x D cycles at the
+smallest setting and 14,336 cycles with the reset values. The time includes the wait for
+the first snoop above and sending the rest, which share the pick with the other jobs (32
+snoops for 32 holders). A small ``tick_div`` leaves the cores little time even at the
+largest limit (14 x D cycles), and a core that never answers can start a storm at any
+setting.
 
 With the reset values (T = 15, D = 1,024, B = 15), S is 139,010 + W cycles. The timeouts
 dominate, and with every agent answering promptly a step is far shorter. For example, the
