@@ -1302,6 +1302,38 @@ Dirty data that did come home goes into the LLC as above. The restore pass then 
 owner and puts the failed line back poisoned, so a silent drop by that core cannot lose the
 line.
 
+A core that keeps the line through the recall holds it as SC from then on, whatever state
+its SnpResp named. It may read its copy and drop it, silently or with Evict, but it must
+not write the line until an Upgrade or a ReadUnique has made it the owner again. We list it
+as a sharer only, so a read of another core can be served from the LLC without a snoop to
+it, and a write that the slice does not know of would be missed. When the memory write
+succeeds after all, no restore pass runs and the core is an ordinary sharer. After a B
+error the outcomes are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - The core that kept the line
+     - Outcome
+   * - Answered the recall in a state other than I
+     - It stays listed as a sharer, the line is S and the Comp carries DERR. The restore
+       pass puts the failed line into the LLC dirty with every chunk poisoned, and a
+       ReadShared of another core gets it from the LLC with the poison. An Upgrade of the
+       core gets Comp UD and drops the LLC copy, so its own copy becomes the line, without
+       poison
+   * - Writes it back later
+     - Evict and WriteBackClean remove the core from the SF, and the line stays poisoned. A
+       WriteBackClean that finds the restored line in the LLC leaves it as it is, and one
+       that comes before the restore pass allocates the line clean, which the pass then
+       overwrites with the poisoned line. A WriteBackDirty, from a core that wrote the line
+       before it saw the recall or after an Upgrade, goes into the LLC dirty without poison,
+       and a restore pass that comes later yields to it
+
+A core that writes its kept copy without an Upgrade breaks this rule. Reads of other cores
+then get the poisoned line from the LLC until its WriteBackDirty arrives, and its data is
+lost if another core's Upgrade invalidates it with SnpMakeInvalid.
+
 The pass that puts the failed line back runs only after the tracker that waited for the
 write has freed, so it sees the directory as the CleanShared left it. A tracker that is
 kept from reuse because a core still owes it a SnpResp (see `Tracker timeout`_) has freed
