@@ -693,20 +693,36 @@ because a write of less stores 0x100. A requester that resends within that time 
 PCrdGrant always finds a grant, however many grants of the class it holds at once, while
 one that is reclaimed would lose it again on every retry. For example, a core that holds
 five grants of class 3 and resends one request 20 cycles after each PCrdGrant never has a
-grant reclaimed, because the n-th credited request uses the n-th grant. At most one grant is
-reclaimed per cycle, and none in a cycle that logs a late grant.
+grant reclaimed, because the n-th credited request uses the n-th grant.
 
 A credited request arrives in the cycle in which its flit is taken at the REQ port with a
 link credit. A PCrdGrant leaves the slice in the cycle in which it is valid on the RSP
-port. A grant whose PCrdGrant left in cycle L is reclaimed no earlier than cycle
-L + ``GRANT_RECLAIM`` + 3. From the third cycle after a credited request arrives until the
-slice accepts, retries or declines it, or drops it as malformed, no grant of its requester
-and class is reclaimed. A credited request that arrives by cycle L + ``GRANT_RECLAIM``
-therefore finds the grant, however long it then waits in the REQ buffer, and one that
-arrives later may or may not. For example, with ``GRANT_RECLAIM`` at 0x100, a resend that
-arrives 200 cycles after its PCrdGrant and waits 300 cycles in the REQ buffer is still
-accepted into the held tracker. A credited request that finds no live grant is handled as
-a new request and logged (``LATE_GRANT``).
+port, and a grant whose PCrdGrant left in cycle L is live from cycle L + 1. A grant whose
+PCrdGrant still waits in egress is not live yet, so a credited request that reaches the
+arbiter before then cannot use it.
+
+An unused grant is reclaimed in cycle L + ``GRANT_RECLAIM`` + 3, or one cycle later for
+every cycle from then on in which it is held back. It is held back in a cycle in which any
+of the following holds.
+
+* A credited request of its requester and class is waiting. A request waits from the third
+  cycle after it arrives until the cycle after the slice accepts, retries or declines it,
+  or until the second cycle after the slice drops it as malformed.
+* The slice decides a credited request that finds no live grant (a late grant).
+* Another grant is reclaimed (one per cycle).
+
+Until the cycle of its reclaim the grant stays live, and a credited request that reaches the
+arbiter meanwhile uses it as usual. A credited request that arrives at least 3 cycles
+before that cycle therefore finds the grant, however long it then waits in the REQ buffer.
+This covers every request that arrives by cycle L + ``GRANT_RECLAIM``. For example, with
+``GRANT_RECLAIM`` at 0x100 and a PCrdGrant on the RSP port in cycle 1,000, the grant is
+reclaimed in cycle 1,259 when nothing holds it back. A resend that arrives in cycle 1,200
+and waits 300 cycles in the REQ buffer is still accepted into the held tracker. If the
+requester holds an older grant of the class and its resend arrives in cycle 1,250 and is
+accepted in cycle 1,262 into the older grant, the newer grant is held back from cycle 1,259
+to 1,263 and is reclaimed in cycle 1,264, unless a late grant or another reclaim takes that
+cycle. A credited request that finds no live grant is handled as a new request and logged
+(``LATE_GRANT``).
 
 A PrefetchRead without a live grant is answered Declined, which is final, when fewer than
 ``PF_THRESH`` trackers are free (trackers held for grants do not count as free). No
