@@ -692,7 +692,10 @@ deadline. A credited request takes the slot of its requester and class whose PCr
 first, which a 16 x 16 send-order matrix gives from registers alone, so the order stays off
 the ready path. Taking the lowest matching slot instead would leave the highest one unused
 for as long as the requester keeps a few grants, until it was reclaimed although every
-resend arrived in time.
+resend arrived in time. A slot becomes usable only once its PCrdGrant has been seen on the
+RSP port. A resend that took a slot whose PCrdGrant still waited in egress would leave that
+PCrdGrant with no tracker behind it, and the requester would then hold a grant that is
+never reclaimed, so such a resend is a late grant.
 
 A credited resend can wait in the REQ buffer for hundreds of cycles behind requests whose
 RetryAck waits for the response register, so the reclaim deadline cannot be checked when the

@@ -255,16 +255,19 @@ module vh_arb #(
     slot_first[i] = slot_sent[i] && !(|(slot_older[i] & slot_sent));
   end
 
-  // Live grant lookup for a credited request; the first sent grant is used before an unsent one
+  // Live grant lookup for a credited request. Only a grant whose PCrdGrant has left can be
+  // used. A resend that took a grant still waiting in egress would leave that PCrdGrant with
+  // no tracker behind it, and the requester would hold a grant that is never reclaimed.
   reg [SLOT_N-1:0] use_match;
   always @* begin : b_use_match
     integer i;
     for (i = 0; i < SLOT_N; i = i + 1)
-    use_match[i] = slot_live[i] && (slot_requester[i] == request_requester) && (slot_qos[i] == request_qos);
+    use_match[i] = slot_live[i] && slot_sent[i] && (slot_requester[i] == request_requester) &&
+        (slot_qos[i] == request_qos);
   end
 
+  // The oldest sent grant of a key is always first, so a hit always has one
   wire [SLOT_N-1:0] use_first = use_match & slot_first;
-  wire [SLOT_N-1:0] use_pool = (|use_first) ? use_first : use_match;
   wire [SLOT_N-1:0] use_onehot;
   wire [SLOT_W-1:0] use_slot;
   wire use_hit = |use_match;
@@ -276,7 +279,7 @@ module vh_arb #(
   vh_ffs #(
       .N(SLOT_N)
   ) u_use (
-      .ffs_in(use_pool),
+      .ffs_in(use_first),
       .ffs_onehot(use_onehot),
       .ffs_idx(use_slot),
       .ffs_any(use_any)
@@ -394,7 +397,7 @@ module vh_arb #(
     integer i;
     for (i = 0; i < SLOT_N; i = i + 1) begin
       observed_key[i] = slot_live[i] && ({1'b0, slot_requester[i]} == observed_tgt) && (slot_qos[i] == observed_qos);
-      observed_match[i] = observed_grant && observed_key[i] && !slot_sent[i] && !use_mask[i];
+      observed_match[i] = observed_grant && observed_key[i] && !slot_sent[i];
     end
   end
 

@@ -438,10 +438,11 @@ module tb_arb;
     return queue_m[c].size() + over_total(c);
   endfunction
 
+  // Grants of a requester and class whose PCrdGrant has left, the only ones a resend can use
   function automatic int key_count(input int rq, input int q);
     int n;
     n = 0;
-    foreach (gr_m[i]) if (gr_m[i].rq == rq && gr_m[i].qos == q) n++;
+    foreach (gr_m[i]) if (gr_m[i].rq == rq && gr_m[i].qos == q && gr_m[i].sent) n++;
     return n;
   endfunction
 
@@ -634,14 +635,11 @@ module tb_arb;
           exp_late = crd && !uses_grant;
           exp_late_flit = ing_req_flit;
           if (uses_grant) begin
-            int nsent;
-            nsent = 0;
-            pick  = -1;
-            foreach (gr_m[i]) if (gr_m[i].rq == src && gr_m[i].qos == q && gr_m[i].sent) nsent++;
-            // The grant that left first is used, and unsent grants are all alike
+            pick = -1;
+            // The grant that left first is used
             foreach (gr_m[i])
-            if (gr_m[i].rq == src && gr_m[i].qos == q && (nsent == 0 || gr_m[i].sent))
-              if (pick < 0 || (nsent > 0 && gr_m[i].ts < gr_m[pick].ts)) pick = i;
+            if (gr_m[i].rq == src && gr_m[i].qos == q && gr_m[i].sent)
+              if (pick < 0 || gr_m[i].ts < gr_m[pick].ts) pick = i;
             if (trace)
               $display("%0d model: use %0d/%0d pick %0d of %0d", cycle, src, q, pick, gr_m.size());
             gr_m.delete(pick);
