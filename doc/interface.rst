@@ -699,7 +699,9 @@ A credited request arrives in the cycle in which its flit is taken at the REQ po
 link credit. A PCrdGrant leaves the slice in the cycle in which it is valid on the RSP
 port, and a grant whose PCrdGrant left in cycle L is live from cycle L + 1. A grant whose
 PCrdGrant still waits in egress is not live yet, so a credited request that reaches the
-arbiter before then cannot use it.
+arbiter before then cannot use it. A credited request takes its grant when it leaves the
+REQ buffer for the arbiter, not when it arrives. A resend that arrived while its requester
+held no live grant of the class therefore uses a grant that leaves while it waits.
 
 An unused grant is reclaimed in cycle L + ``GRANT_RECLAIM`` + 3, or one cycle later for
 every cycle from then on in which it is held back. It is held back in a cycle in which any

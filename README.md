@@ -167,11 +167,12 @@ without which trackers and SF lines can be held for good.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- `mix_axi_extreme` seed 1 fails at drain: `ERR_CNT[GRANT_RECLAIM]` reads 356 where the
-  reference monitor counts at least 373 grants past their deadline. With the monitor off
-  every other check passes and `LATE_GRANT` also reads 356. The specification gives no
-  latest cycle for a reclaim, so the slice may keep grants past their deadline and hand
-  them to later resends, or the monitor may miss a case. Not yet traced.
+- `mix_axi_extreme` seed 1 fails at drain: `ERR_CNT[GRANT_RECLAIM]` reads 378 where the
+  reference monitor counts at least 390. The slice reclaims every grant in the cycle that
+  the specification gives, and `LATE_GRANT` also reads 378. The monitor takes a grant for a
+  credited resend when the resend arrives, while the slice takes it when the resend leaves
+  the REQ buffer, so grants that left while their resend waited (34 in this run) count as
+  reclaimed in the monitor. Seeds 2 to 10 pass.
 - Of the 39 units and submodules of the layout table, 17 have passed `make pnr` with their
   figures, on the commits the table names. `vh_amo` failed hold at BC by 2.8 ps before the
   hold margin was raised, and its second run has not been made. `vh_trk_p0`, `vh_dbuf_place`
@@ -208,8 +209,7 @@ found by review, with its reason.
 - A B-error restore that waits for the back-invalidation buffer holds every other restore
   pass, because the tracker can hold the requests of only one line. When the write of a
   CleanShared's owner data fails or its wait times out, the owner is recalled and loses its
-  copy even when the write succeeds later. The specification does not say whether a core
-  that kept its line through the recall may write it.
+  copy even when the write succeeds later.
 - The line buffers queue up to eight events for the log behind the one on offer, so a long
   enough burst of strays, stale beats and late memory beats is counted in full but logged
   only in part, as the specification allows. Memory returns and ALU writes wait while LLC
@@ -222,7 +222,7 @@ found by review, with its reason.
   up to 63 or more every share-0 class is served through one pool tracker (as specified,
   but slow: `retry_mixed_extreme` measures 34,299 cycles for the worst such read).
 - The reference monitor takes a back-invalidation job to start at most 16 free SNP cycles
-  before its first snoop (the specification does not state this delay), checks the
+  before its first snoop, which is not the bound that the specification gives, checks the
   `UNCONTAINED` count only as a lower bound, does not check the grant order between QoS
   classes (the arbiter's checker and proof do), and works out timeouts from the current
   `TRK_TIMEOUT`, so a test that rewrites it while a wait is open can fail falsely.
