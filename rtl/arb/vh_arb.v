@@ -266,8 +266,10 @@ module vh_arb #(
         (slot_qos[i] == request_qos);
   end
 
-  // The oldest sent grant of a key is always first, so a hit always has one
+  // One sent grant of a key is always first. The fallback keeps the pick one-hot without
+  // leaning on the order matrix, which the arbiter proof does not carry as an invariant.
   wire [SLOT_N-1:0] use_first = use_match & slot_first;
+  wire [SLOT_N-1:0] use_pool = (|use_first) ? use_first : use_match;
   wire [SLOT_N-1:0] use_onehot;
   wire [SLOT_W-1:0] use_slot;
   wire use_hit = |use_match;
@@ -279,7 +281,7 @@ module vh_arb #(
   vh_ffs #(
       .N(SLOT_N)
   ) u_use (
-      .ffs_in(use_first),
+      .ffs_in(use_pool),
       .ffs_onehot(use_onehot),
       .ffs_idx(use_slot),
       .ffs_any(use_any)
