@@ -914,7 +914,7 @@ first SnpCleanInvalid of the job is on the SNP port as follows.
      - First snoop on the SNP port
    * - Earliest
      - Cycle J + 3
-   * - SNP credit at hand throughout
+   * - SNP counter nonzero from J + 1 on
      - By cycle J + 74. From J + 3 on, the port carries a snoop of another job in every
        cycle before it, and at most 71 such snoops go ahead of it, one for each other job
    * - Waiting for SNP credit
