@@ -911,6 +911,47 @@ module tb_arb;
     $display("[%s] reclaims within a cycle of a credited resend %0d", test_name, n_race);
   endtask
 
+  // A credited request of requester 5 class 2 reaches the arbiter while the grant of that
+  // key still waits in egress. It finds no live grant and is retried as new, and the grant
+  // is used by the real resend once its PCrdGrant has left.
+  task automatic test_resend_unsent();
+    int waited;
+    logic [VH_PA_W-1:0] addr;
+    start_test("resend_unsent", 28'h0, 16, 16'h100, 0);
+    life_min = 100000;
+    life_max = 100000;
+    for (int i = 0; i < VH_TRK_N; i++) issue(VH_REQ_RD_SHARED, 10 + i % 20, 0);
+    wait (n_accepted == VH_TRK_N);
+    issue(VH_REQ_RD_SHARED, 5, 2);
+    wait (n_retry_seen == 1);
+    egr_stall = 1;
+    release_one();
+    wait (dut.slot_live != 0);
+    repeat (4) @(posedge clk);
+
+    addr = {$urandom(), $urandom()} & 48'hffff_ffff_ffc0;
+    in_q.push_back(make_req(VH_REQ_RD_SHARED, 5, txn_next[5], 2, 1'b1, addr));
+    txn_next[5] = (txn_next[5] + 1) % 256;
+    outstanding++;
+    n_issued++;
+    waited = 0;
+    while (n_late == 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (n_late != 1) fail("credited request before its PCrdGrant left was not a late grant");
+    if (dut.slot_sent != 0) fail("grant marked sent while its PCrdGrant waits in egress");
+    if (dut.slot_live == 0) fail("grant waiting in egress was taken by the early request");
+
+    egr_stall = 0;
+    life_min  = 1;
+    life_max  = 1;
+    foreach (trk_life[t]) trk_life[t] = 0;
+    drain(20000);
+    if (n_late != 1) fail($sformatf("%0d late grants, expected the one early request", n_late));
+    if (n_reclaim != 0) fail($sformatf("%0d grants reclaimed, expected none", n_reclaim));
+  endtask
+
   // One requester keeps up to 16 grants of one class and resends each well within the
   // reclaim time. The grants are used in the order they left, so none may be reclaimed even
   // though the lowest slots are freed and granted again all the time.
@@ -1063,6 +1104,7 @@ module tb_arb;
     test_one_class("one_class_16", 16);
     test_deep_owed();
     test_reclaim_race();
+    test_resend_unsent();
     test_held_grants();
     test_reset_mid();
     test_random("random_shares", {7'd8, 7'd8, 7'd8, 7'd8}, 4, 200, 60, 20, 200, 6000);
