@@ -426,6 +426,29 @@ owner remains, and every other fill of the LLC (a WriteBackDirty, an I/O write, 
 back-invalidation data, or dirty data from a snoopee that keeps no copy) follows the
 removal of the writer or of every core copy.
 
+Each SF entry also carries an unconfirmed mark in its state word. The mark says that the
+entry may list a core that lost its copy on a snoop without the home hearing about it, so
+that the core's own view of the line cannot be trusted. For example, a core in SC that
+invalidates on a SnpUnique and answers after the tracker timeout stays listed, and a later
+Upgrade from it must not be granted without data. The mark changes only as follows.
+
+- A request whose snoop job ends with a core unanswered (closed by the tracker timeout,
+  or with a fenced owner, see `Snoops and snoop responses`_) sets the mark, unless the
+  entry frees.
+- A back-invalidation whose timeout puts unanswered cores back into the SF sets the mark
+  on the reinstalled entry.
+- A request clears the mark when its snoop job includes every listed core other than the
+  requester, or when no core other than the requester is listed, and every snoop of the
+  job is answered. ReadNoSnp, CleanShared and an ExclStore that fails never clear it.
+- The mark is cleared when the entry frees, and a new entry starts with it clear.
+
+Every other request keeps the mark as it was. For example, a ReadShared that is served
+from the LLC beside a listed sharer keeps it, and so does a writeback whose writer is not
+the only listed core. While the mark is set, an Upgrade or ExclStore from a listed core is
+handled as ReadUnique (see `Home decisions`_). An Upgrade from the only listed core of an
+unconfirmed line is therefore served with data, its own dirty data when it is the owner
+and sends some, else the LLC or memory copy, and the mark is then clear.
+
 Home decisions
 ~~~~~~~~~~~~~~
 
@@ -462,13 +485,20 @@ does not hold it). "Others" are the listed cores other than the requester.
        line was O, the LLC copy was dirty or a write of the line is in the write queue (see
        `Memory port`_), else UC, and the LLC copy is dropped. Requester
        not listed (its copy was invalidated meanwhile): handled as ReadUnique, including
-       SnpUniqueFwd.
+       SnpUniqueFwd. Requester listed and the line unconfirmed (see `Coherence`_): handled
+       as ReadUnique with data, as for an unlisted requester, except that a requester that
+       the SF lists as the owner (U or O) is snooped too, with SnpUnique, as an atomic's
+       owner is. Its dirty data sent home is granted back UD. When it sends no data the
+       LLC or memory copy is granted, and when it does not answer before the timeout its
+       data counts as missing and the grant is poisoned (see `Tracker timeout`_).
    * - ExclStore
      - The requester's exclusive monitor is set and holds the line when the request first
        passes the directory: as Upgrade, with err EXOK. When the requester is not listed,
        it is handled as ReadUnique except that the owner is never asked to forward, so the
-       slice itself sends the CompData with EXOK. Otherwise Comp with err EXFAIL, resp SC
-       if the requester is listed and I if not, and no change of state.
+       slice itself sends the CompData with EXOK. The same holds when the requester is
+       listed and the line is unconfirmed, and a requester listed as owner is then
+       snooped as in the Upgrade row. Otherwise Comp with err EXFAIL, resp SC if the
+       requester is listed and I if not, and no change of state.
    * - WriteBackDirty
      - CompDBIDResp, then WrData. The writer is removed from the sharers. When it was the
        owner the line becomes S, and the entry is freed when nobody remains. The data is
@@ -561,6 +591,50 @@ the LLC. A core whose Evict is pending answers I with wbpend set and no data. Wh
 forwarding snoop is answered without forwarding, the slice sends the data itself, from
 data returned by a snoopee, from the LLC or from memory. When wbpend is set, the slice
 keeps the core listed so that its crossing writeback finds itself listed.
+
+Fenced snoopees
+^^^^^^^^^^^^^^^
+
+A core whose bit is set in the fence register is never sent a snoop, neither by a tracker
+nor by a back-invalidation. This holds for jobs that started before the fence as well as
+later ones. Only a snoop that the SNP egress register already holds when the bit is set
+can still leave, and its answer is dropped with the core's other flits. In every job that still waits for a fenced core, sent or not, the snoop
+engine answers for it within two cycles of the fence bit being set, and a job that is
+built later answers for it at once. The answer depends on what the SF said about the core
+when the job was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Fenced core
+     - Counted as
+   * - Sharer, or a core that the job does not name as owner
+     - SnpResp I without data, without forwarding and with wbpend clear. The core leaves
+       the entry as any core answering I does. A forwarding snoop to it counts as
+       answered without forwarding, so the slice sends the data itself from the LLC or
+       memory. The job ends as soon as every other core has answered.
+   * - Owner (U or O) of a tracker job
+     - A core that promised its data home and sent none. The job ends without waiting for
+       the tracker timeout, the line buffer stops waiting for that data, and the
+       missing-owner rule of the SnpResps row in `Tracker timeout`_ applies at once. A
+       ReadShared, ExclLoad or PrefetchRead gets CompData with every poison bit set and
+       puts the line into the LLC dirty with every chunk poisoned, a ReadUnique (or an
+       Upgrade or ExclStore handled as one) is granted UD with every poison bit set, and
+       an atomic returns poison and writes its poisoned line into the LLC. The core stays
+       listed as a silent snoopee does, and the line is marked unconfirmed.
+   * - Owner (U or O) of a back-invalidation
+     - A core that answered and promised its data home. The fenced core is not put back
+       into the SF. Its data never comes, so the entry's timer runs out on the data wait
+       as for any data promised home (see ``BI_TIMEOUT`` in `Errors, ECC and poison`_),
+       the missing chunks are filled with poison, the line goes into the LLC dirty and
+       ``UNCONTAINED`` is logged. The line therefore ends in the LLC with every chunk
+       poisoned and never frees without a fill.
+
+Each fenced owner counted this way is logged (``FENCED_OWNER``) with the line address,
+the core and the job, one record per job. Data beats from a fenced core are dropped
+before they reach a buffer (see the failed-node section), so a beat that was on its way
+at the fence never completes such a line.
 
 Ordering
 --------
@@ -1038,7 +1112,9 @@ agent is a stray as well, because only cores are snooped.
    * - SnpData for any other snoop of a request
      - The owner that the SF listed when the request first passed the directory. No core
        when it listed none, or when the owner is itself the requester of a ReadUnique (or
-       of an Upgrade or ExclStore handled as one), which is not snooped
+       of an Upgrade or ExclStore that is handled as one because the requester is not
+       listed), which is not snooped. An Upgrade or ExclStore handled as ReadUnique on an
+       unconfirmed line expects the owner's data also when the owner is the requester
    * - SnpData for a back-invalidation
      - The owner of the line when it left the SF, and no core when it had none. After an
        uncorrectable SF state word, any core, and the second beat must then come from the
@@ -1507,6 +1583,10 @@ as the first entry.
      - line address
      - 0
      - entry [2:0]
+   * - ``FENCED_OWNER``
+     - line address
+     - fenced core
+     - back-invalidation [8], tracker [5:0] or entry [2:0]
 
 The scrubber runs while ``SCRUB_CTRL.enable`` is set and initialization has finished. It
 waits ``interval`` cycles, asks for one scrub pass of the next set, and starts waiting
@@ -1550,7 +1630,7 @@ The event classes, in RAS_STATUS bit order, are: 0 ``UNKNOWN_OPC``, 1 ``BAD_SIZE
 12 ``LATE_GRANT``, 13 ``GRANT_RECLAIM``, 14 ``SF_CE``, 15 ``SF_UE_STATE``, 16 ``SF_UE_TAG``,
 17 ``LLT_CE``, 18 ``LLT_UE``, 19 ``LLD_CE``, 20 ``LLD_UE``, 21 ``AXI_RERR``, 22 ``AXI_BERR``,
 23 ``AXI_LATE``, 24 ``BUF_CE``, 25 ``BUF_UE``, 26 ``BI_TIMEOUT``, 27 ``WQ_ECC``,
-28 ``REPL_ECC``, 29 ``UNCONTAINED``. Classes 30 and 31 are never raised.
+28 ``REPL_ECC``, 29 ``UNCONTAINED``, 31 ``FENCED_OWNER``. Class 30 is never raised.
 
 Targets
 -------
