@@ -1038,6 +1038,13 @@ The models cover four rules that earlier runs did not:
   line dirty. Otherwise the evicted line's owner, when it is among them, is the owner
   again in its old state (U or O), and without it they are all sharers. A snoop is lost
   rather than delayed, so no late answer races the timeout.
+- A tracker snoop can be answered after the tracker timeout, once per run, by a core with
+  an Upgrade or ExclStore outstanding that gave up its copy without data. The core stays
+  listed, its SnpResp is dropped as a stray, and the line is marked unconfirmed. The mark
+  clears when a later request snoops every listed core but its requester and hears from
+  all of them, when the line leaves the SF, and it is set by a back-invalidation reinstall.
+  While it is set, an Upgrade or ExclStore from a listed core is served as ReadUnique, and
+  an upgrading owner is snooped too.
 - The pipeline model has an I/O ReadNoSnp (SnpOnce to an owner, else the LLC, else memory),
   whose CompData waits in an in-order DAT egress queue with core CompData from the LLC and
   memory. CompData forwarded by a snoopee goes to the requester directly. A tracker hands
@@ -1061,8 +1068,8 @@ The models cover four rules that earlier runs did not:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 3,871,094
-     - 619 s at a load average near 30
+     - 3,952,861
+     - 227 s at a load average near 26
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
@@ -1123,6 +1130,17 @@ granted UC, the B error comes back, and the restore pass finds core 1 as the own
 writes nothing. Core 1 then holds the only current copy clean and could drop it silently.
 ``berr_upgrade_owner_dirty`` checks the UD grant at the top level.
 
+With ``UNCONFIRMED_UPGRADE_AS_UNIQUE`` set to false, a listed core's Upgrade is taken on
+trust as before, and the message model fails "memory is current when nothing is dirty"
+after 133,491 states (7 s on two threads). Core 1 holds the line in M and core 2 reads it
+by forwarding, so core 1 is SD and core 2 SC, and both send Upgrade. Core 2 goes first,
+core 1 drops its copy on the SnpMakeInvalid but answers after the timeout and stays listed,
+and core 2 is granted UD, because the line was O. Core 1's Upgrade then finds itself
+listed, core 2 is invalidated by SnpMakeInvalid without sending data, and the only dirty
+copy is lost. The same model with the constant
+true and without the late answer rule (the model before this change) passes with
+3,871,094 states in 153 s at the same load.
+
 With ``CLEAN_SHARED_RECALLS_OWNER`` set to false, a CleanShared whose write fails completes
 at once and leaves its owner listed, and the message model fails "memory is current when
 nothing is dirty" after 37,154 states (one thread). Core 1 reads the line, is granted UC
@@ -1134,7 +1152,8 @@ no copy is dirty. ``berr_clean_shared_drop`` checks the recall at the top level.
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
 out I/O requests (a cache without the line sends CleanShared in their place), atomics,
-MakeInvalid, prefetch decline, QoS classes, timeouts other than the back-invalidation one,
+MakeInvalid, prefetch decline, QoS classes, timeouts other than the back-invalidation one
+and the late tracker snoop answer above,
 missing snoop data, errors other than the B error of one memory write, poison and
 malformed input, treats snoop fan-out and the two data beats as single steps, and
 abstracts data to a current or stale bit. Writebacks, evicts, ExclLoad and ExclStore are

@@ -30,6 +30,10 @@ const
   -- false completes at once and leaves that owner listed
   CLEAN_SHARED_RECALLS_OWNER: true;
 
+  -- While the line is unconfirmed, an Upgrade or ExclStore from a listed core is served as
+  -- ReadUnique; false takes a listed requester's copy on trust
+  UNCONFIRMED_UPGRADE_AS_UNIQUE: true;
+
 type
   Core: scalarset(CORE_COUNT);
   CacheState: enum { C_I, C_SC, C_UC, C_UD, C_SD };
@@ -136,6 +140,10 @@ type
     wr_inval: boolean;
     wr_data: boolean;
     unlisted: boolean;
+    -- A snoopee answered after the timeout and stays listed
+    late: boolean;
+    -- The lookup snooped every listed core but the requester
+    covered: boolean;
     cs_stage: CleanStage;
     cs_data: boolean;
     cs_failed: boolean;
@@ -174,6 +182,7 @@ var
   sf_state: SfState;
   sf_owner: Core;
   sf_list: array [Core] of boolean;
+  sf_unconfirmed: boolean;
   llc_valid: boolean;
   llc_dirty: boolean;
   llc_data: boolean;
@@ -188,7 +197,7 @@ var
   retry_queue_length: QueueLength;
   retry_overflow: array [Core] of OverflowCount;
   bi: BiRec;
-  -- Set by the first lost snoop
+  -- Set by the first lost snoop or late tracker snoop answer
   lost_once: boolean;
 
   -- An LLC victim write that fails, from its eviction until the restore pass or a reader
@@ -526,6 +535,8 @@ begin
   trk.wr_wait := false;
   trk.wr_got := false;
   trk.unlisted := false;
+  trk.late := false;
+  trk.covered := false;
 end;
 
 procedure Resend(c: Core);
@@ -566,6 +577,10 @@ begin
     for c: Core do
       if c != src & sf_list[c] then SendTrkSnoop(c, SNP_UNIQUE); endif;
     endfor;
+    -- An upgrading owner of an unconfirmed line is snooped for its dirty copy
+    if trk.op != OP_RU & HasOwner() then
+      if sf_owner = src then SendTrkSnoop(src, SNP_UNIQUE); endif;
+    endif;
   endif;
 end;
 
@@ -719,6 +734,11 @@ begin
   endif;
 end;
 
+function UpgradeDistrusted(): boolean;
+begin
+  return UNCONFIRMED_UPGRADE_AS_UNIQUE & sf_unconfirmed;
+end;
+
 procedure Lookup(choice: Core);
 var src: Core;
 var err: ErrField;
@@ -758,7 +778,7 @@ begin
     UniqueLookup();
 
   case OP_UPG:
-    if sf_list[src] then UpgradeLookup(); else UniqueLookup(); endif;
+    if sf_list[src] & !UpgradeDistrusted() then UpgradeLookup(); else UniqueLookup(); endif;
 
   case OP_ES:
     if !monitor[src] then
@@ -766,7 +786,7 @@ begin
       trk.need_ack := true;
       trk.responded := true;
       SendRsp(src, RSP_COMP, C_I, ERR_EXFAIL);
-    elsif sf_list[src] then
+    elsif sf_list[src] & !UpgradeDistrusted() then
       UpgradeLookup();
     else
       UniqueLookup();
@@ -802,6 +822,11 @@ begin
       SendRsp(src, RSP_COMP_DBID, C_I, ERR_OK);
     endif;
   endswitch;
+
+  -- CleanShared and a failed ExclStore leave the mark alone
+  if trk.path != P_CLEAN & trk.path != P_FAIL then
+    trk.covered := forall d: Core do d = src | !sf_list[d] | trk.target[d] endforall;
+  endif;
 
   TryRespond();
 end;
@@ -1070,6 +1095,7 @@ begin
   endfor;
   retry_queue_length := 0;
   sf_state := SF_I;
+  sf_unconfirmed := false;
   undefine sf_owner;
   llc_valid := false;
   undefine llc_dirty;
@@ -1492,6 +1518,29 @@ ruleset c: Core do
 
 endruleset;
 
+-- A snoopee that gave its copy up answers after the tracker timeout, so it stays listed and
+-- its SnpResp is dropped as a stray. To keep the run under five minutes this happens once per
+-- run, only to a core with an upgrade outstanding and only while no other snoop was lost.
+ruleset c: Core do
+  rule "tracker snoop answered after the timeout"
+    trk.phase = T_ACTIVE & trk.waiting[c] & !lost_once & cache[c].pending
+    & (cache[c].op = OP_UPG | cache[c].op = OP_ES)
+    & up_rsp_ch[c].valid & up_rsp_ch[c].op = UP_SNP_RESP
+  ==>
+  begin
+    if !up_rsp_ch[c].bi & !up_rsp_ch[c].dhome & !up_rsp_ch[c].fwd & !up_rsp_ch[c].wbpend
+       & up_rsp_ch[c].resp = C_I then
+      undefine up_rsp_ch[c];
+      up_rsp_ch[c].valid := false;
+      lost_once := true;
+      trk.waiting[c] := false;
+      trk.keep[c] := true;
+      trk.late := true;
+      TryRespond();
+    endif;
+  end;
+endruleset;
+
 rule "tracker answers once memory is free"
   CanRespond()
 ==>
@@ -1556,6 +1605,13 @@ begin
     FinishWriteback();
   else
   endswitch;
+  if sf_state = SF_I then
+    sf_unconfirmed := false;
+  elsif trk.late then
+    sf_unconfirmed := true;
+  elsif trk.covered then
+    sf_unconfirmed := false;
+  endif;
   FreeTracker();
 end;
 
@@ -1592,6 +1648,7 @@ begin
     sf_list[c] := false;
   endfor;
   sf_state := SF_I;
+  sf_unconfirmed := false;
   undefine sf_owner;
 end;
 
@@ -1640,6 +1697,7 @@ begin
     endif;
   endfor;
   sf_state := SF_S;
+  sf_unconfirmed := true;
   undefine sf_owner;
 end;
 
