@@ -631,8 +631,8 @@ when the job was built.
        ``UNCONTAINED`` is logged. The line therefore ends in the LLC with every chunk
        poisoned and never frees without a fill.
 
-Each fenced owner counted this way is logged (``FENCED_OWNER``) with the line address,
-the core and the job, one record per job. Data beats from a fenced core are dropped
+Each fenced owner counted this way is logged (``FENCED_OWNER``) with the core and the job,
+one record per job, when the job ends. Data beats from a fenced core are dropped
 before they reach a buffer (see the failed-node section), so a beat that was on its way
 at the fence never completes such a line.
 
@@ -1584,7 +1584,7 @@ as the first entry.
      - 0
      - entry [2:0]
    * - ``FENCED_OWNER``
-     - line address
+     - 0
      - fenced core
      - back-invalidation [8], tracker [5:0] or entry [2:0]
 

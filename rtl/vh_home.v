@@ -176,6 +176,7 @@ module vh_home #(
   wire [          VH_SF_STATE_W-1:0] dir_p4_sf_state;
   wire [              VH_CORE_W-1:0] dir_p4_sf_owner;
   wire [              VH_CORE_N-1:0] dir_p4_sf_sharers;
+  wire                               dir_p4_sf_unconfirmed;
   wire [               VH_AOP_W-1:0] dir_p4_llt_op;
   wire                               dir_p4_llt_dirty;
   wire                               dir_p4_snp_valid;
@@ -185,6 +186,8 @@ module vh_home #(
   wire [              VH_CORE_N-1:0] dir_p4_snp_vec;
   wire [              VH_NODE_W-1:0] dir_p4_snp_fwd_node;
   wire [               VH_TXN_W-1:0] dir_p4_snp_fwd_txnid;
+  wire                               dir_p4_snp_owner_valid;
+  wire [              VH_CORE_W-1:0] dir_p4_snp_owner;
   wire                               dir_p4_lld_rd_valid;
   wire [                  SET_W-1:0] dir_p4_lld_rd_set;
   wire [               VH_WAY_W-1:0] dir_p4_lld_rd_way;
@@ -264,6 +267,7 @@ module vh_home #(
   wire [          VH_SF_STATE_W-1:0] sf_p3_state;
   wire [              VH_CORE_W-1:0] sf_p3_owner;
   wire [              VH_CORE_N-1:0] sf_p3_sharers;
+  wire                               sf_p3_unconfirmed;
   wire                               sf_p3_alloc_ok;
   wire                               sf_p3_victim_valid;
   wire                               sf_p3_bi_hit;
@@ -274,6 +278,8 @@ module vh_home #(
   wire [               VH_GEN_W-1:0] sf_snp_job_gen;
   wire [              VH_LINE_W-1:0] sf_snp_job_line;
   wire [              VH_CORE_N-1:0] sf_snp_job_vec;
+  wire                               sf_snp_job_owner_valid;
+  wire [              VH_CORE_W-1:0] sf_snp_job_owner;
   wire                               sf_snp_abort_valid;
   wire [                VH_BI_W-1:0] sf_snp_abort_bi;
   wire                               sf_dbuf_arm_valid;
@@ -302,6 +308,9 @@ module vh_home #(
   wire                               llt_p3_replay;
 
   // Snoop engine
+
+  // Fenced nodes. Held at zero until the fence register is built.
+  wire [                VH_RQ_N-1:0] fence_nodes = {VH_RQ_N{1'b0}};
   wire                               snp_egr_valid;
   wire [               VH_SNP_W-1:0] snp_egr_flit;
   wire                               snp_sf_job_ready;
@@ -314,6 +323,7 @@ module vh_home #(
   wire                               snp_trk_done_fwd;
   wire                               snp_trk_done_dhome;
   wire                               snp_trk_done_pdirty;
+  wire                               snp_trk_done_lost;
   wire [              VH_CORE_N-1:0] snp_trk_done_unanswered;
   wire [               VH_TRK_N-1:0] snp_trk_owed;
   wire                               snp_sf_done_valid;
@@ -712,6 +722,7 @@ module vh_home #(
       .sf_p3_state(sf_p3_state),
       .sf_p3_owner(sf_p3_owner),
       .sf_p3_sharers(sf_p3_sharers),
+      .sf_p3_unconfirmed(sf_p3_unconfirmed),
       .sf_p3_alloc_ok(sf_p3_alloc_ok),
       .sf_p3_victim_valid(sf_p3_victim_valid),
       .sf_p3_bi_hit(sf_p3_bi_hit),
@@ -738,6 +749,7 @@ module vh_home #(
       .snp_trk_done_fwd(snp_trk_done_fwd),
       .snp_trk_done_dhome(snp_trk_done_dhome),
       .snp_trk_done_pdirty(snp_trk_done_pdirty),
+      .snp_trk_done_lost(snp_trk_done_lost),
       .snp_trk_done_unanswered(snp_trk_done_unanswered),
       .snp_trk_owed(snp_trk_owed),
       .dbuf_trk_done_valid(dbuf_trk_done_valid),
@@ -806,6 +818,7 @@ module vh_home #(
       .dir_p4_sf_state(dir_p4_sf_state),
       .dir_p4_sf_owner(dir_p4_sf_owner),
       .dir_p4_sf_sharers(dir_p4_sf_sharers),
+      .dir_p4_sf_unconfirmed(dir_p4_sf_unconfirmed),
       .dir_p4_llt_op(dir_p4_llt_op),
       .dir_p4_llt_dirty(dir_p4_llt_dirty),
       .dir_p4_snp_valid(dir_p4_snp_valid),
@@ -815,6 +828,8 @@ module vh_home #(
       .dir_p4_snp_vec(dir_p4_snp_vec),
       .dir_p4_snp_fwd_node(dir_p4_snp_fwd_node),
       .dir_p4_snp_fwd_txnid(dir_p4_snp_fwd_txnid),
+      .dir_p4_snp_owner_valid(dir_p4_snp_owner_valid),
+      .dir_p4_snp_owner(dir_p4_snp_owner),
       .dir_p4_lld_rd_valid(dir_p4_lld_rd_valid),
       .dir_p4_lld_rd_set(dir_p4_lld_rd_set),
       .dir_p4_lld_rd_way(dir_p4_lld_rd_way),
@@ -900,6 +915,7 @@ module vh_home #(
       .strap_slice_idx(strap_slice_idx),
       .trk_tick(trk_tick),
       .cfg_bi_timeout(cfg_bi_timeout),
+      .fence_nodes(fence_nodes),
       .dir_p1_valid(dir_p1_valid),
       .dir_p1_kind(dir_p1_kind),
       .dir_p1_sla(dir_p1_sla),
@@ -913,6 +929,7 @@ module vh_home #(
       .sf_p3_state(sf_p3_state),
       .sf_p3_owner(sf_p3_owner),
       .sf_p3_sharers(sf_p3_sharers),
+      .sf_p3_unconfirmed(sf_p3_unconfirmed),
       .sf_p3_alloc_ok(sf_p3_alloc_ok),
       .sf_p3_victim_valid(sf_p3_victim_valid),
       .sf_p3_bi_hit(sf_p3_bi_hit),
@@ -926,6 +943,7 @@ module vh_home #(
       .dir_p4_sf_state(dir_p4_sf_state),
       .dir_p4_sf_owner(dir_p4_sf_owner),
       .dir_p4_sf_sharers(dir_p4_sf_sharers),
+      .dir_p4_sf_unconfirmed(dir_p4_sf_unconfirmed),
       .sf_p4_re_tag(sf_p4_re_tag),
       .llt_p4_re_dirty(llt_p4_re_dirty),
       .sf_snp_job_valid(sf_snp_job_valid),
@@ -933,6 +951,8 @@ module vh_home #(
       .sf_snp_job_gen(sf_snp_job_gen),
       .sf_snp_job_line(sf_snp_job_line),
       .sf_snp_job_vec(sf_snp_job_vec),
+      .sf_snp_job_owner_valid(sf_snp_job_owner_valid),
+      .sf_snp_job_owner(sf_snp_job_owner),
       .snp_sf_job_ready(snp_sf_job_ready),
       .sf_snp_abort_valid(sf_snp_abort_valid),
       .sf_snp_abort_bi(sf_snp_abort_bi),
@@ -1014,6 +1034,7 @@ module vh_home #(
       .clk(clk),
       .rst_n(home_rst_n),
       .strap_node_id(strap_node_id),
+      .fence_nodes(fence_nodes),
       .dir_p4_snp_valid(dir_p4_snp_valid),
       .dir_p4_snp_htid(dir_p4_snp_htid),
       .dir_p4_snp_opc(dir_p4_snp_opc),
@@ -1021,11 +1042,15 @@ module vh_home #(
       .dir_p4_snp_vec(dir_p4_snp_vec),
       .dir_p4_snp_fwd_node(dir_p4_snp_fwd_node),
       .dir_p4_snp_fwd_txnid(dir_p4_snp_fwd_txnid),
+      .dir_p4_snp_owner_valid(dir_p4_snp_owner_valid),
+      .dir_p4_snp_owner(dir_p4_snp_owner),
       .sf_snp_job_valid(sf_snp_job_valid),
       .sf_snp_job_bi(sf_snp_job_bi),
       .sf_snp_job_gen(sf_snp_job_gen),
       .sf_snp_job_line(sf_snp_job_line),
       .sf_snp_job_vec(sf_snp_job_vec),
+      .sf_snp_job_owner_valid(sf_snp_job_owner_valid),
+      .sf_snp_job_owner(sf_snp_job_owner),
       .snp_sf_job_ready(snp_sf_job_ready),
       .sf_snp_abort_valid(sf_snp_abort_valid),
       .sf_snp_abort_bi(sf_snp_abort_bi),
@@ -1047,6 +1072,7 @@ module vh_home #(
       .snp_trk_done_fwd(snp_trk_done_fwd),
       .snp_trk_done_dhome(snp_trk_done_dhome),
       .snp_trk_done_pdirty(snp_trk_done_pdirty),
+      .snp_trk_done_lost(snp_trk_done_lost),
       .snp_trk_done_unanswered(snp_trk_done_unanswered),
       .snp_trk_owed(snp_trk_owed),
       .snp_sf_done_valid(snp_sf_done_valid),

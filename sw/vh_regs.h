@@ -152,6 +152,7 @@
 #define VH_EV_WQ_ECC                 27u
 #define VH_EV_REPL_ECC               28u
 #define VH_EV_UNCONTAINED            29u
+#define VH_EV_FENCED_OWNER           31u
 
 /* Performance counters, 32 bits, wrapping */
 #define VH_REG_PERF_BASE             0x300u

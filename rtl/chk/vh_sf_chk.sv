@@ -27,6 +27,7 @@ module vh_sf_pipe_chk #(
     input wire             pipe_llt_p4_re_dirty,
     input wire [      1:0] re_new_sf_state,
     input wire [      4:0] re_new_sf_owner,
+    input wire             re_new_sf_unconfirmed,
     input wire [      1:0] p4_re_state,
     input wire [      4:0] p4_re_owner,
     input wire             pipe_p4_we,
@@ -92,6 +93,11 @@ module vh_sf_pipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (p4_re && (re_new_sf_state == SF_U || re_new_sf_state == SF_O)) |->
       (re_new_sf_state == p4_re_state && re_new_sf_owner == p4_re_owner));
+
+  // Cores put back without an answer leave the line unconfirmed
+  a_reinstall_unconfirmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p4_re |-> (re_new_sf_unconfirmed == (re_new_sf_state != SF_I)));
 
   // One back-invalidation insert per cycle
   a_one_insert :
@@ -343,8 +349,9 @@ bind vh_sf_pipe vh_sf_pipe_chk #(
     .p4_re_way(p4_re_way),
     .p4_re_shared(p4_re_shared),
     .pipe_llt_p4_re_dirty(pipe_llt_p4_re_dirty),
-    .re_new_sf_state(re_new_state[SD_W-1-:2]),
-    .re_new_sf_owner(re_new_state[SD_W-3-:5]),
+    .re_new_sf_state(re_new_state[SD_ST_LSB+:2]),
+    .re_new_sf_owner(re_new_state[SD_OWN_LSB+:5]),
+    .re_new_sf_unconfirmed(re_new_state[SD_UNC_BIT]),
     .p4_re_state(p4_re_state),
     .p4_re_owner(p4_re_owner),
     .pipe_p4_we(pipe_p4_we),

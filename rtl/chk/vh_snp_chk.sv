@@ -1,5 +1,5 @@
 // Snoop engine checks: egress and job handshakes, one live job per slot, each target
-// answered at most once, and each job reported exactly once
+// answered at most once, no snoop to a fenced core, and each job reported exactly once
 `default_nettype none
 module vh_snp_chk (
     input wire clk,
@@ -24,6 +24,7 @@ module vh_snp_chk (
     input wire [63:0] snp_trk_owed,
     input wire        ing_rsp_valid,
     input wire [45:0] ing_rsp_flit,
+    input wire [39:0] fence_nodes,
 
     // Internal state
     input wire [     71:0] slot_live,
@@ -90,11 +91,15 @@ module vh_snp_chk (
       for (int s = 0; s < SLOT_N; s++) begin
         if (start[s]) begin
           open_job[s] <= 1'b1;
-          answered[s*32+:32] <= '0;
+          answered[s*32+:32] <= ((s < TRK_N) ? dir_p4_snp_vec : sf_snp_job_vec) & fence_nodes[31:0];
           target[s*32+:32] <= (s < TRK_N) ? dir_p4_snp_vec : sf_snp_job_vec;
         end else begin
           if (slot_report[s]) open_job[s] <= 1'b0;
-          if (rsp_take && rsp_slot == s) answered[s*32+rsp_src[4:0]] <= 1'b1;
+          // The engine answers for a fenced core of a running job
+          if (slot_live[s] && !slot_aborted[s])
+            answered[s*32+:32] <= answered[s*32+:32] | (target[s*32+:32] & fence_nodes[31:0]) |
+                ((rsp_take && rsp_slot == s) ? (32'd1 << rsp_src[4:0]) : 32'd0);
+          else if (rsp_take && rsp_slot == s) answered[s*32+rsp_src[4:0]] <= 1'b1;
         end
       end
     end
@@ -123,6 +128,10 @@ module vh_snp_chk (
       if (snp_out && !out_htid[8] && out_tgt < 7'd32) owes[out_htid[7:0]*32+out_tgt[4:0]] <= 1'b1;
     end
   end
+
+  a_snoop_not_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_egr_valid |-> !fence_nodes[out_tgt[5:0]]);
 
   a_snoop_not_owed :
   assert property (@(posedge clk) disable iff (!rst_n)

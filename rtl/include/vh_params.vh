@@ -163,6 +163,7 @@ localparam VH_EV_BI_TIMEOUT = 5'd26;
 localparam VH_EV_WQ_ECC = 5'd27;
 localparam VH_EV_REPL_ECC = 5'd28;
 localparam VH_EV_UNCONTAINED = 5'd29;
+localparam VH_EV_FENCED_OWNER = 5'd31;
 localparam VH_EV_INFO_W = `VH_EV_INFO_W;
 
 // Buffer arm kinds

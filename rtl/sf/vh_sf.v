@@ -15,6 +15,7 @@ module vh_sf #(
     input wire [  `VH_SLICE_W-1:0] strap_slice_idx,
     input wire                     trk_tick,
     input wire [`VH_TIMEOUT_W-1:0] cfg_bi_timeout,
+    input wire [     `VH_RQ_N-1:0] fence_nodes,
 
     // P1 and P2
     input wire                 dir_p1_valid,
@@ -33,6 +34,7 @@ module vh_sf #(
     output wire [`VH_SF_STATE_W-1:0] sf_p3_state,
     output wire [    `VH_CORE_W-1:0] sf_p3_owner,
     output wire [    `VH_CORE_N-1:0] sf_p3_sharers,
+    output wire                      sf_p3_unconfirmed,
     output wire                      sf_p3_alloc_ok,
     output wire                      sf_p3_victim_valid,
     output wire                      sf_p3_bi_hit,
@@ -48,6 +50,7 @@ module vh_sf #(
     input wire [`VH_SF_STATE_W-1:0] dir_p4_sf_state,
     input wire [    `VH_CORE_W-1:0] dir_p4_sf_owner,
     input wire [    `VH_CORE_N-1:0] dir_p4_sf_sharers,
+    input wire                      dir_p4_sf_unconfirmed,
 
     // LLC state of a line reinstalled at P4
     output wire [36-SET_W:0] sf_p4_re_tag,
@@ -59,6 +62,8 @@ module vh_sf #(
     output wire [ `VH_GEN_W-1:0] sf_snp_job_gen,
     output wire [`VH_LINE_W-1:0] sf_snp_job_line,
     output wire [`VH_CORE_N-1:0] sf_snp_job_vec,
+    output wire                  sf_snp_job_owner_valid,
+    output wire [`VH_CORE_W-1:0] sf_snp_job_owner,
     input  wire                  snp_sf_job_ready,
     output wire                  sf_snp_abort_valid,
     output wire [  `VH_BI_W-1:0] sf_snp_abort_bi,
@@ -131,7 +136,8 @@ module vh_sf #(
   localparam TW_W = TD_W + TC_W;
 
   // State word {state, owner, sharers}
-  localparam SD_W = 2 + VH_CORE_W + VH_CORE_N;
+  // State word: unconfirmed mark, state, owner and sharers
+  localparam SD_W = 1 + 2 + VH_CORE_W + VH_CORE_N;
   localparam SC_W = secded_cw(SD_W);
   localparam SW_W = SD_W + SC_W;
 
@@ -404,6 +410,7 @@ module vh_sf #(
       .sf_p3_state(sf_p3_state),
       .sf_p3_owner(sf_p3_owner),
       .sf_p3_sharers(sf_p3_sharers),
+      .sf_p3_unconfirmed(sf_p3_unconfirmed),
       .sf_p3_alloc_ok(sf_p3_alloc_ok),
       .sf_p3_victim_valid(sf_p3_victim_valid),
       .sf_p3_bi_hit(sf_p3_bi_hit),
@@ -454,6 +461,7 @@ module vh_sf #(
       .dir_p4_sf_state(dir_p4_sf_state),
       .dir_p4_sf_owner(dir_p4_sf_owner),
       .dir_p4_sf_sharers(dir_p4_sf_sharers),
+      .dir_p4_sf_unconfirmed(dir_p4_sf_unconfirmed),
       .pipe_p4_we(p4_we),
       .pipe_p4_set(p4_set),
       .pipe_p4_tag_wdata(p4_tag_wdata),
@@ -513,6 +521,7 @@ module vh_sf #(
       .clk(clk),
       .rst_n(rst_n),
       .strap_slice_idx(strap_slice_idx),
+      .fence_cores(fence_nodes[`VH_CORE_N-1:0]),
       .trk_tick(trk_tick),
       .cfg_bi_timeout(cfg_bi_timeout),
       .bi_ev_ready(bi_ev_ready),
@@ -556,6 +565,8 @@ module vh_sf #(
       .sf_snp_job_gen(sf_snp_job_gen),
       .sf_snp_job_line(sf_snp_job_line),
       .sf_snp_job_vec(sf_snp_job_vec),
+      .sf_snp_job_owner_valid(sf_snp_job_owner_valid),
+      .sf_snp_job_owner(sf_snp_job_owner),
       .snp_sf_job_ready(snp_sf_job_ready),
       .sf_snp_abort_valid(sf_snp_abort_valid),
       .sf_snp_abort_bi(sf_snp_abort_bi),
@@ -592,5 +603,10 @@ module vh_sf #(
       .bi_ev_idx(bi_ev_idx),
       .bi_ev_line(bi_ev_line)
   );
+
+  // Only cores are snooped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, fence_nodes[`VH_RQ_N-1:`VH_CORE_N], 1'b0};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -19,6 +19,7 @@ module vh_sf_bi #(
     input wire rst_n,
 
     input wire [  `VH_SLICE_W-1:0] strap_slice_idx,
+    input wire [   `VH_CORE_N-1:0] fence_cores,
     input wire                     trk_tick,
     input wire [`VH_TIMEOUT_W-1:0] cfg_bi_timeout,
     input wire                     bi_ev_ready,
@@ -70,6 +71,8 @@ module vh_sf_bi #(
     output wire [ `VH_GEN_W-1:0] sf_snp_job_gen,
     output wire [`VH_LINE_W-1:0] sf_snp_job_line,
     output wire [`VH_CORE_N-1:0] sf_snp_job_vec,
+    output wire                  sf_snp_job_owner_valid,
+    output wire [`VH_CORE_W-1:0] sf_snp_job_owner,
     input  wire                  snp_sf_job_ready,
     output wire                  sf_snp_abort_valid,
     output wire [  `VH_BI_W-1:0] sf_snp_abort_bi,
@@ -353,6 +356,15 @@ module vh_sf_bi #(
   assign bi_look_reinstall_gen = own_gen;
 
   assign bi_look_reinstall_vec = ent_vec[bi_look_reinstall_idx];
+
+  // Owner of a job, for the snoop engine's answer on a fenced core
+  assign sf_snp_job_owner_valid = (ent_own_state[sf_snp_job_bi] == VH_SF_U) ||
+      (ent_own_state[sf_snp_job_bi] == VH_SF_O);
+  assign sf_snp_job_owner = ent_owner[sf_snp_job_bi];
+  wire done_owned = (ent_own_state[snp_sf_done_bi] == VH_SF_U) ||
+      (ent_own_state[snp_sf_done_bi] == VH_SF_O);
+  wire [VH_CORE_N-1:0] done_owner_bit = done_owned ?
+      ({{(VH_CORE_N - 1) {1'b0}}, 1'b1} << ent_owner[snp_sf_done_bi]) : {VH_CORE_N{1'b0}};
   assign bi_look_reinstall_shared = ent_dhome[bi_look_reinstall_idx] ||
       ent_dirty[bi_look_reinstall_idx];
   assign bi_look_reinstall_state = ent_own_state[bi_look_reinstall_idx];
@@ -595,8 +607,9 @@ module vh_sf_bi #(
           bi_ins_state : VH_SF_S;
       ent_owner[bi_ins_idx] <= bi_ins_owner;
     end
+    // A fenced sharer is not put back, but a fenced owner still is, since its line may be dirty
     if (snp_sf_done_valid) begin
-      ent_vec[snp_sf_done_bi] <= snp_sf_done_unanswered;
+      ent_vec[snp_sf_done_bi] <= snp_sf_done_unanswered & ~(fence_cores & ~done_owner_bit);
       if (!snp_sf_done_unanswered[ent_owner[snp_sf_done_bi]])
         ent_own_state[snp_sf_done_bi] <= VH_SF_S;
     end

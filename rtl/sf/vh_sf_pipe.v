@@ -8,7 +8,7 @@ module vh_sf_pipe #(
     parameter SET_W = 10,
     parameter TAG_W = 27,
     parameter TC_W  = 7,
-    parameter SD_W  = 39,
+    parameter SD_W  = 40,
     parameter SC_W  = 7,
     parameter WAYS  = 16,
     parameter PC_W  = 5
@@ -46,6 +46,7 @@ module vh_sf_pipe #(
     output wire [`VH_SF_STATE_W-1:0] sf_p3_state,
     output wire [    `VH_CORE_W-1:0] sf_p3_owner,
     output wire [    `VH_CORE_N-1:0] sf_p3_sharers,
+    output wire                      sf_p3_unconfirmed,
     output wire                      sf_p3_alloc_ok,
     output wire                      sf_p3_victim_valid,
     output wire                      sf_p3_bi_hit,
@@ -103,6 +104,7 @@ module vh_sf_pipe #(
     input wire [`VH_SF_STATE_W-1:0] dir_p4_sf_state,
     input wire [    `VH_CORE_W-1:0] dir_p4_sf_owner,
     input wire [    `VH_CORE_N-1:0] dir_p4_sf_sharers,
+    input wire                      dir_p4_sf_unconfirmed,
 
     // Row for the P5 write
     output wire                           pipe_p4_we,
@@ -139,6 +141,7 @@ module vh_sf_pipe #(
   localparam TD_W = TAG_W + 1;
   localparam SD_OWN_LSB = VH_CORE_N;
   localparam SD_ST_LSB = VH_CORE_N + VH_CORE_W;
+  localparam SD_UNC_BIT = SD_ST_LSB + VH_SF_STATE_W;
   localparam PD_W = WAYS - 1;
 
   // Event info word fields
@@ -147,7 +150,7 @@ module vh_sf_pipe #(
 
   // Every core that may hold the line, owner included
   function [VH_CORE_N-1:0] holder_vec;
-    input [SD_W-1:0] word;
+    input [SD_ST_LSB+1:0] word;
     begin
       holder_vec = word[VH_CORE_N-1:0];
       if (word[SD_ST_LSB+:2] == VH_SF_U || word[SD_ST_LSB+:2] == VH_SF_O)
@@ -196,7 +199,7 @@ module vh_sf_pipe #(
 
   generate
     for (gi = 0; gi < WAYS; gi = gi + 1) begin : g_fits
-      wire [VH_CORE_N-1:0] holders = holder_vec(pipe_p2_statew[gi*SD_W+:SD_W]);
+      wire [VH_CORE_N-1:0] holders = holder_vec(pipe_p2_statew[gi*SD_W+:SD_ST_LSB+2]);
 
       assign p2_fits[gi] = ~|(holders & pipe_look_free_owed);
       assign p2_own_fits[gi] = pipe_look_own_valid && ~|(holders & pipe_look_own_owed);
@@ -362,6 +365,7 @@ module vh_sf_pipe #(
   assign sf_p3_state = p3_hit_state[SD_ST_LSB+:2];
   assign sf_p3_owner = p3_hit_state[SD_OWN_LSB+:VH_CORE_W];
   assign sf_p3_sharers = p3_hit_state[VH_CORE_N-1:0];
+  assign sf_p3_unconfirmed = p3_hit_state[SD_UNC_BIT];
   assign sf_p3_alloc_ok = p3_alloc_ok;
   assign sf_p3_victim_valid = !p3_hit_any && p3_alloc_ok && p3_alloc_victim;
   assign sf_p3_bi_full = !p3_free_victim;
@@ -479,9 +483,12 @@ module vh_sf_pipe #(
   wire p4_op_live = dir_p4_valid && p4_live_ok;
   wire [1:0] p4_op = p4_op_live ? dir_p4_sf_op : VH_AOP_NOP;
   wire [TAG_W-1:0] p4_new_tag = dir_p4_sla[36:SET_W];
-  wire [SD_W-1:0] p4_new_state = {dir_p4_sf_state, dir_p4_sf_owner, dir_p4_sf_sharers};
+  wire [SD_W-1:0] p4_new_state = {
+    dir_p4_sf_unconfirmed, dir_p4_sf_state, dir_p4_sf_owner, dir_p4_sf_sharers
+  };
   wire [3:0] p4_ins_way = p4_re ? p4_re_way : p4_way;
-  wire [SD_W-1:0] p4_ins_statew = p4_statew[p4_ins_way*SD_W+:SD_W];
+  // The mark stays behind, because every reinstall from the buffer sets it again
+  wire [SD_ST_LSB+1:0] p4_ins_statew = p4_statew[p4_ins_way*SD_W+:SD_ST_LSB+2];
   wire [TAG_W-1:0] p4_rec_tag = p4_tagw[p4_rec_way*TD_W+:TAG_W];
 
   // Reinstalled line: the evicted line's owner keeps its place and its U or O state when it did
@@ -490,16 +497,16 @@ module vh_sf_pipe #(
   // line dirty they are sharers in any case, because the current data is then in the LLC. An
   // owner there would forward its clean copy and the dirty LLC copy would be dropped as stale.
   // The sharer vector keeps the owner's bit, because the tracker takes a core as listed only
-  // from that vector.
+  // from that vector. Every reinstalled line is unconfirmed, since its cores never answered.
   wire re_any = |p4_re_vec;
   wire re_beside_dirty = p4_re_shared || pipe_llt_p4_re_dirty;
   wire re_keep_owner = (p4_re_state == VH_SF_U || p4_re_state == VH_SF_O) && !re_beside_dirty;
   reg [SD_W-1:0] re_new_state;
 
   always @* begin
-    if (!re_any) re_new_state = {VH_SF_I, {VH_CORE_W{1'b0}}, {VH_CORE_N{1'b0}}};
-    else if (re_keep_owner) re_new_state = {p4_re_state, p4_re_owner, p4_re_vec};
-    else re_new_state = {VH_SF_S, {VH_CORE_W{1'b0}}, p4_re_vec};
+    if (!re_any) re_new_state = {1'b0, VH_SF_I, {VH_CORE_W{1'b0}}, {VH_CORE_N{1'b0}}};
+    else if (re_keep_owner) re_new_state = {1'b1, p4_re_state, p4_re_owner, p4_re_vec};
+    else re_new_state = {1'b1, VH_SF_S, {VH_CORE_W{1'b0}}, p4_re_vec};
   end
 
   // Back-invalidation insert: lost state word, reinstall victim or allocation victim

@@ -8,7 +8,7 @@
 module vh_sf_row #(
     parameter TAG_W = 27,
     parameter TC_W  = 7,
-    parameter SD_W  = 39,
+    parameter SD_W  = 40,
     parameter SC_W  = 7,
     parameter WAYS  = 16,
     parameter PC_W  = 5

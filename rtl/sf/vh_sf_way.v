@@ -4,7 +4,7 @@
 module vh_sf_way #(
     parameter TAG_W = 27,
     parameter TC_W  = 7,
-    parameter SD_W  = 39,
+    parameter SD_W  = 40,
     parameter SC_W  = 7
 ) (
     input wire [TAG_W+1+TC_W-1:0] way_tag_a,
@@ -43,7 +43,7 @@ module vh_sf_way #(
 
   // Sharer class: 0, 1, 2 to 3, 4 or more holders
   function [1:0] holder_class;
-    input [SD_W-1:0] word;
+    input [SD_ST_LSB+1:0] word;
     reg [VH_CORE_N-1:0] holders;
     integer n;
     integer c;
@@ -129,7 +129,7 @@ module vh_sf_way #(
   assign way_tagw = {way_valid, tag_use[TAG_W-1:0]};
   assign way_statew = state_lost ? {SD_W{1'b0}} : s_data;
   assign way_hit = way_valid && !state_lost && (tag_use[TAG_W-1:0] == way_look_tag);
-  assign way_class = holder_class(s_data);
+  assign way_class = holder_class(s_data[SD_ST_LSB+1:0]);
   assign way_tag_fix = way_check && (a_ce || b_ce || a_ue || b_ue) && !tag_lost;
   assign way_tag_ue = tag_lost;
   assign way_state_ce = way_check && s_ce;

@@ -4,8 +4,8 @@
 // entries). We send one snoop per cycle over all banks, fold each SnpResp into its slot, and
 // report a job when nothing is unanswered or when its owner aborts it. A tracker slot whose
 // aborted job still waits for late SnpResps stays owed until they come, and its tracker is
-// not given out meanwhile. This level decodes the job starts and aborts and ORs the bank
-// reads together.
+// not given out meanwhile. A fenced core is never snooped, and the job table answers for it.
+// This level decodes the job starts and aborts and ORs the bank reads together.
 `include "vh_widths.vh"
 
 module vh_snp (
@@ -13,6 +13,9 @@ module vh_snp (
     input wire rst_n,
 
     input wire [`VH_NODE_W-1:0] strap_node_id,
+
+    // Fenced nodes, bit i for node i
+    input wire [`VH_RQ_N-1:0] fence_nodes,
 
     // Tracker jobs at P4
     input wire                     dir_p4_snp_valid,
@@ -25,6 +28,8 @@ module vh_snp (
     input wire [   `VH_CORE_N-1:0] dir_p4_snp_vec,
     input wire [   `VH_NODE_W-1:0] dir_p4_snp_fwd_node,
     input wire [    `VH_TXN_W-1:0] dir_p4_snp_fwd_txnid,
+    input wire                     dir_p4_snp_owner_valid,
+    input wire [   `VH_CORE_W-1:0] dir_p4_snp_owner,
 
     // Back-invalidation jobs
     input  wire                  sf_snp_job_valid,
@@ -32,6 +37,8 @@ module vh_snp (
     input  wire [ `VH_GEN_W-1:0] sf_snp_job_gen,
     input  wire [`VH_LINE_W-1:0] sf_snp_job_line,
     input  wire [`VH_CORE_N-1:0] sf_snp_job_vec,
+    input  wire                  sf_snp_job_owner_valid,
+    input  wire [`VH_CORE_W-1:0] sf_snp_job_owner,
     output wire                  snp_sf_job_ready,
     input  wire                  sf_snp_abort_valid,
     input  wire [  `VH_BI_W-1:0] sf_snp_abort_bi,
@@ -64,6 +71,8 @@ module vh_snp (
     output wire                  snp_trk_done_dhome,
     output wire                  snp_trk_done_pdirty,
     output wire [`VH_CORE_N-1:0] snp_trk_done_unanswered,
+    // The job's fenced owner was answered for, and its data will not come
+    output wire                  snp_trk_done_lost,
 
     // Back-invalidation completion
     output wire                  snp_sf_done_valid,
@@ -118,6 +127,12 @@ module vh_snp (
   wire [VEC_W-1:0] bi_report_sent;
   wire bi_report_dhome;
   wire bi_report_pdirty;
+  wire trk_report_lost;
+  wire bi_report_lost;
+  wire [VH_CORE_W-1:0] trk_report_sf_owner;
+  wire [VH_CORE_W-1:0] bi_report_sf_owner;
+  wire [SLOT_N-1:0] slot_lost;
+  wire [VEC_W-1:0] fence_cores = fence_nodes[VEC_W-1:0];
 
   // Job starts
   wire sf_job_take;
@@ -156,6 +171,7 @@ module vh_snp (
       .sf_snp_job_line     (sf_snp_job_line),
       .slot_sendable       (slot_sendable),
       .send_vec            (send_vec),
+      .fence_nodes         (fence_nodes),
       .send_take           (send_take),
       .send_onehot         (send_onehot),
       .send_bit            (send_bit),
@@ -167,6 +183,12 @@ module vh_snp (
   );
 
   // SnpResp collection
+  wire rsp_ev_valid;
+  wire [VH_EV_W-1:0] rsp_ev_class;
+  wire [VH_PA_W-1:0] rsp_ev_addr;
+  wire [VH_NODE_W-1:0] rsp_ev_node;
+  wire [VH_EV_INFO_W-1:0] rsp_ev_info;
+  wire [VH_EV_N-1:0] rsp_ev_cnt;
   wire rsp_take;
   wire rsp_late;
   wire [SLOT_W-1:0] rsp_slot;
@@ -206,18 +228,21 @@ module vh_snp (
       .snp_sf_late_bi         (snp_sf_late_bi),
       .snp_sf_late_gen        (snp_sf_late_gen),
       .snp_sf_late_core       (snp_sf_late_core),
-      .snp_ev_valid           (snp_ev_valid),
-      .snp_ev_class           (snp_ev_class),
-      .snp_ev_addr            (snp_ev_addr),
-      .snp_ev_node            (snp_ev_node),
-      .snp_ev_info            (snp_ev_info),
-      .snp_ev_cnt             (snp_ev_cnt)
+      .snp_ev_valid           (rsp_ev_valid),
+      .snp_ev_class           (rsp_ev_class),
+      .snp_ev_addr            (rsp_ev_addr),
+      .snp_ev_node            (rsp_ev_node),
+      .snp_ev_info            (rsp_ev_info),
+      .snp_ev_cnt             (rsp_ev_cnt)
   );
 
   wire [SLOT_N-1:0] rsp_slot_onehot = {{(SLOT_N - 1) {1'b0}}, 1'b1} << rsp_slot;
 
   // Job reports
   wire [SLOT_N-1:0] slot_report;
+  wire report_ev_valid;
+  wire [VH_NODE_W-1:0] report_ev_node;
+  wire [VH_EV_INFO_W-1:0] report_ev_info;
 
   vh_snp_report u_report (
       .clk                     (clk),
@@ -236,6 +261,11 @@ module vh_snp (
       .bi_report_sent          (bi_report_sent),
       .bi_report_dhome         (bi_report_dhome),
       .bi_report_pdirty        (bi_report_pdirty),
+      .trk_report_lost         (trk_report_lost),
+      .bi_report_lost          (bi_report_lost),
+      .slot_lost               (slot_lost),
+      .trk_report_sf_owner     (trk_report_sf_owner),
+      .bi_report_sf_owner      (bi_report_sf_owner),
       .snp_trk_done_valid      (snp_trk_done_valid),
       .snp_trk_done_trk        (snp_trk_done_trk),
       .snp_trk_done_keep_vec   (snp_trk_done_keep_vec),
@@ -246,13 +276,26 @@ module vh_snp (
       .snp_trk_done_dhome      (snp_trk_done_dhome),
       .snp_trk_done_pdirty     (snp_trk_done_pdirty),
       .snp_trk_done_unanswered (snp_trk_done_unanswered),
+      .snp_trk_done_lost       (snp_trk_done_lost),
       .snp_sf_done_valid       (snp_sf_done_valid),
       .snp_sf_done_bi          (snp_sf_done_bi),
       .snp_sf_done_dhome       (snp_sf_done_dhome),
       .snp_sf_done_pdirty      (snp_sf_done_pdirty),
       .snp_sf_done_unanswered  (snp_sf_done_unanswered),
-      .snp_sf_done_owed        (snp_sf_done_owed)
+      .snp_sf_done_owed        (snp_sf_done_owed),
+      .report_ev_valid         (report_ev_valid),
+      .report_ev_node          (report_ev_node),
+      .report_ev_info          (report_ev_info)
   );
+
+  // Events. Both sources are counted, and a stray takes the log offer first.
+  assign snp_ev_valid = rsp_ev_valid || report_ev_valid;
+  assign snp_ev_class = rsp_ev_valid ? rsp_ev_class : VH_EV_FENCED_OWNER;
+  assign snp_ev_addr = rsp_ev_valid ? rsp_ev_addr : {VH_PA_W{1'b0}};
+  assign snp_ev_node = rsp_ev_valid ? rsp_ev_node : report_ev_node;
+  assign snp_ev_info = rsp_ev_valid ? rsp_ev_info : report_ev_info;
+  assign snp_ev_cnt = rsp_ev_cnt |
+      ({{(VH_EV_N - 1) {1'b0}}, report_ev_valid} << VH_EV_FENCED_OWNER);
 
   // Job table banks. We split the tracker slots in two only to keep each bank small enough
   // for a layout of its own, and every pick still runs over all 72 slots.
@@ -280,6 +323,9 @@ module vh_snp (
   wire [1:0] report_fwd;
   wire [1:0] report_dhome;
   wire [1:0] report_pdirty;
+  wire [1:0] report_lost;
+  wire [VH_CORE_W-1:0] report_sf_owner_low;
+  wire [VH_CORE_W-1:0] report_sf_owner_high;
   wire [SLOT_N-1:0] job_start = {sf_job_onehot & {VH_BI_N{sf_job_take}}, dir_job_onehot};
   wire [SLOT_N-1:0] job_abort = {sf_abort_onehot, trk_abort_onehot};
   wire [VH_GEN_W-1:0] dir_job_gen = dir_p4_snp_htid[VH_HTID_GEN_LSB+:VH_GEN_W];
@@ -294,6 +340,9 @@ module vh_snp (
       .job_vec                (dir_p4_snp_vec),
       .job_gen                (dir_job_gen),
       .job_abort              (job_abort[0+:HALF_N]),
+      .job_owner_valid        (dir_p4_snp_owner_valid),
+      .job_owner              (dir_p4_snp_owner),
+      .jobs_fence             (fence_cores),
       .send_onehot            (send_onehot[0+:HALF_N]),
       .send_take              (send_take),
       .send_bit               (send_bit),
@@ -318,6 +367,7 @@ module vh_snp (
       .jobs_live              (),
       .jobs_owed              (snp_trk_owed[0+:HALF_N]),
       .jobs_done              (slot_done[0+:HALF_N]),
+      .jobs_lost              (slot_lost[0+:HALF_N]),
       .jobs_report_unanswered (report_unanswered_low),
       .jobs_report_sent       (report_sent_low),
       .jobs_report_owner      (report_owner_low),
@@ -325,7 +375,9 @@ module vh_snp (
       .jobs_report_owner_dirty(report_owner_dirty[0]),
       .jobs_report_fwd        (report_fwd[0]),
       .jobs_report_dhome      (report_dhome[0]),
-      .jobs_report_pdirty     (report_pdirty[0])
+      .jobs_report_pdirty     (report_pdirty[0]),
+      .jobs_report_lost       (report_lost[0]),
+      .jobs_report_sf_owner   (report_sf_owner_low)
   );
 
   vh_snp_jobs #(
@@ -338,6 +390,9 @@ module vh_snp (
       .job_vec                (dir_p4_snp_vec),
       .job_gen                (dir_job_gen),
       .job_abort              (job_abort[HALF_N+:HALF_N]),
+      .job_owner_valid        (dir_p4_snp_owner_valid),
+      .job_owner              (dir_p4_snp_owner),
+      .jobs_fence             (fence_cores),
       .send_onehot            (send_onehot[HALF_N+:HALF_N]),
       .send_take              (send_take),
       .send_bit               (send_bit),
@@ -362,6 +417,7 @@ module vh_snp (
       .jobs_live              (),
       .jobs_owed              (snp_trk_owed[HALF_N+:HALF_N]),
       .jobs_done              (slot_done[HALF_N+:HALF_N]),
+      .jobs_lost              (slot_lost[HALF_N+:HALF_N]),
       .jobs_report_unanswered (report_unanswered_high),
       .jobs_report_sent       (report_sent_high),
       .jobs_report_owner      (report_owner_high),
@@ -369,7 +425,9 @@ module vh_snp (
       .jobs_report_owner_dirty(report_owner_dirty[1]),
       .jobs_report_fwd        (report_fwd[1]),
       .jobs_report_dhome      (report_dhome[1]),
-      .jobs_report_pdirty     (report_pdirty[1])
+      .jobs_report_pdirty     (report_pdirty[1]),
+      .jobs_report_lost       (report_lost[1]),
+      .jobs_report_sf_owner   (report_sf_owner_high)
   );
 
   // Back-invalidation jobs never report an owner, so the bank keeps no owner fields
@@ -383,6 +441,9 @@ module vh_snp (
       .job_vec                (sf_snp_job_vec),
       .job_gen                (sf_snp_job_gen),
       .job_abort              (job_abort[VH_TRK_N+:VH_BI_N]),
+      .job_owner_valid        (sf_snp_job_owner_valid),
+      .job_owner              (sf_snp_job_owner),
+      .jobs_fence             (fence_cores),
       .send_onehot            (send_onehot[VH_TRK_N+:VH_BI_N]),
       .send_take              (send_take),
       .send_bit               (send_bit),
@@ -407,6 +468,7 @@ module vh_snp (
       .jobs_live              (bi_live),
       .jobs_owed              (),
       .jobs_done              (slot_done[VH_TRK_N+:VH_BI_N]),
+      .jobs_lost              (slot_lost[VH_TRK_N+:VH_BI_N]),
       .jobs_report_unanswered (bi_report_unanswered),
       .jobs_report_sent       (bi_report_sent),
       .jobs_report_owner      (),
@@ -414,7 +476,9 @@ module vh_snp (
       .jobs_report_owner_dirty(),
       .jobs_report_fwd        (),
       .jobs_report_dhome      (bi_report_dhome),
-      .jobs_report_pdirty     (bi_report_pdirty)
+      .jobs_report_pdirty     (bi_report_pdirty),
+      .jobs_report_lost       (bi_report_lost),
+      .jobs_report_sf_owner   (bi_report_sf_owner)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -429,5 +493,7 @@ module vh_snp (
   assign trk_report_fwd = |report_fwd;
   assign trk_report_dhome = |report_dhome;
   assign trk_report_pdirty = |report_pdirty;
+  assign trk_report_lost = |report_lost;
+  assign trk_report_sf_owner = report_sf_owner_low | report_sf_owner_high;
 
 endmodule

@@ -1,7 +1,9 @@
 // Snoop job table for one bank of slots. Each slot holds two bits per core (unanswered, and
 // sent or kept listed once answered), its generation and what the answers said about the
 // owner and the data. We read the slot picked to send, the slot a SnpResp names and the slot
-// picked for its report as AND-OR muxes, and the snoop engine ORs the banks together.
+// picked for its report as AND-OR muxes, and the snoop engine ORs the banks together. A fenced
+// core is answered here for every running job: as I without data, or as a silent owner whose
+// data is lost when the SF named it owner.
 `include "vh_widths.vh"
 
 module vh_snp_jobs #(
@@ -19,6 +21,10 @@ module vh_snp_jobs #(
     input wire [`VH_CORE_N-1:0] job_vec,
     input wire [ `VH_GEN_W-1:0] job_gen,
     input wire [         N-1:0] job_abort,
+    // SF owner of the line when the job was built
+    input wire                  job_owner_valid,
+    input wire [`VH_CORE_W-1:0] job_owner,
+    input wire [`VH_CORE_N-1:0] jobs_fence,
 
     // Send pick
     input  wire [         N-1:0] send_onehot,
@@ -49,6 +55,7 @@ module vh_snp_jobs #(
     output wire [         N-1:0] jobs_live,
     output wire [         N-1:0] jobs_owed,
     output wire [         N-1:0] jobs_done,
+    output wire [         N-1:0] jobs_lost,
     output reg  [`VH_CORE_N-1:0] jobs_report_unanswered,
     output reg  [`VH_CORE_N-1:0] jobs_report_sent,
     output reg  [`VH_CORE_W-1:0] jobs_report_owner,
@@ -56,7 +63,9 @@ module vh_snp_jobs #(
     output wire                  jobs_report_owner_dirty,
     output wire                  jobs_report_fwd,
     output wire                  jobs_report_dhome,
-    output wire                  jobs_report_pdirty
+    output wire                  jobs_report_pdirty,
+    output wire                  jobs_report_lost,
+    output reg  [`VH_CORE_W-1:0] jobs_report_sf_owner
 );
 
   `include "vh_params.vh"
@@ -82,6 +91,10 @@ module vh_snp_jobs #(
   wire [N-1:0] slot_fwd;
   reg [N-1:0] slot_dhome;
   reg [N-1:0] slot_pdirty;
+  // Fenced SF owner, answered for by the table
+  reg [N-1:0] slot_lost;
+  reg [N-1:0] slot_sf_owner_valid;
+  reg [N*VH_CORE_W-1:0] slot_sf_owner;
 
   assign jobs_live = slot_live;
   assign jobs_owed = slot_owed;
@@ -90,6 +103,8 @@ module vh_snp_jobs #(
   assign jobs_report_fwd = |(slot_fwd & report_select);
   assign jobs_report_dhome = |(slot_dhome & report_select);
   assign jobs_report_pdirty = |(slot_pdirty & report_select);
+  assign jobs_report_lost = |(slot_lost & report_select);
+  assign jobs_lost = slot_lost;
 
   // Slot reads
   integer k;
@@ -100,6 +115,7 @@ module vh_snp_jobs #(
     jobs_report_unanswered = {VEC_W{1'b0}};
     jobs_report_sent = {VEC_W{1'b0}};
     jobs_report_owner = {VH_CORE_W{1'b0}};
+    jobs_report_sf_owner = {VH_CORE_W{1'b0}};
     for (k = 0; k < N; k = k + 1) begin
       jobs_send_vec = jobs_send_vec | (slot_unanswered[k*VEC_W+:VEC_W] &
           ~slot_sent[k*VEC_W+:VEC_W] & {VEC_W{send_onehot[k]}});
@@ -112,10 +128,16 @@ module vh_snp_jobs #(
       jobs_report_sent = jobs_report_sent | (slot_sent[k*VEC_W+:VEC_W] & {VEC_W{report_select[k]}});
       jobs_report_owner = jobs_report_owner |
           (slot_owner[k*VH_CORE_W+:VH_CORE_W] & {VH_CORE_W{report_select[k]}});
+      jobs_report_sf_owner = jobs_report_sf_owner |
+          (slot_sf_owner[k*VH_CORE_W+:VH_CORE_W] & {VH_CORE_W{report_select[k]}});
     end
   end
 
-  wire job_any = |job_vec;
+  // Fenced cores of a new job are answered at the start
+  wire [VEC_W-1:0] job_owner_bit = job_owner_valid ?
+      ({{(VEC_W - 1) {1'b0}}, 1'b1} << job_owner) : {VEC_W{1'b0}};
+  wire [VEC_W-1:0] job_fenced = job_vec & jobs_fence;
+  wire job_any = |(job_vec & ~jobs_fence);
 
   // Per-slot state
   genvar s;
@@ -135,6 +157,18 @@ module vh_snp_jobs #(
       wire [VEC_W-1:0] sent_clr = (rsp_keep ? {VEC_W{1'b0}} : answer_bit) | heard_bit;
       wire owes = |(unanswered_q & sent_q);
 
+      // Fenced cores still awaited. The owner keeps its sent bit, so it stays listed like a
+      // silent snoopee, and the others leave as if they had answered I.
+      wire [VEC_W-1:0] owner_bit = slot_sf_owner_valid[s] ?
+          ({{(VEC_W - 1) {1'b0}}, 1'b1} << slot_sf_owner[s*VH_CORE_W+:VH_CORE_W]) :
+          {VEC_W{1'b0}};
+      wire [VEC_W-1:0] fenced = (slot_live[s] && !slot_aborted[s]) ? (unanswered_q & jobs_fence) :
+          {VEC_W{1'b0}};
+      wire fence_hit = |fenced;
+      wire [VEC_W-1:0] sent_next = ((sent_q | sent_set) & ~sent_clr & ~(fenced & ~owner_bit)) |
+          (fenced & owner_bit);
+      wire [VEC_W-1:0] unanswered_next = unanswered_q & ~answer_bit & ~fenced;
+
       assign jobs_sendable[s] = slot_live[s] && !slot_aborted[s] && slot_to_send[s];
       assign jobs_done[s] = slot_live[s] && (slot_aborted[s] || ~|unanswered_q);
 
@@ -150,8 +184,8 @@ module vh_snp_jobs #(
           slot_live[s] <= 1'b1;
           slot_aborted[s] <= 1'b0;
           slot_owed[s] <= 1'b0;
-          slot_unanswered[s*VEC_W+:VEC_W] <= job_vec;
-          slot_sent[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          slot_unanswered[s*VEC_W+:VEC_W] <= job_vec & ~jobs_fence;
+          slot_sent[s*VEC_W+:VEC_W] <= job_fenced & job_owner_bit;
           slot_to_send[s] <= job_any;
         end else begin
           if (report_select[s]) slot_live[s] <= 1'b0;
@@ -160,9 +194,11 @@ module vh_snp_jobs #(
           if (report_select[s]) slot_owed[s] <= HOLD_OWED != 0 && owes;
           else if (!owes) slot_owed[s] <= 1'b0;
           if (job_abort[s] && slot_live[s]) slot_aborted[s] <= 1'b1;
-          if (picked) slot_to_send[s] <= send_more;
-          slot_unanswered[s*VEC_W+:VEC_W] <= unanswered_q & ~answer_bit;
-          slot_sent[s*VEC_W+:VEC_W] <= (sent_q | sent_set) & ~sent_clr;
+          // A fenced core may be the last one left to send, so the flag is worked out again
+          if (fence_hit) slot_to_send[s] <= |(unanswered_next & ~sent_next);
+          else if (picked) slot_to_send[s] <= send_more;
+          slot_unanswered[s*VEC_W+:VEC_W] <= unanswered_next;
+          slot_sent[s*VEC_W+:VEC_W] <= sent_next;
         end
       end
 
@@ -174,6 +210,21 @@ module vh_snp_jobs #(
         end else if (answered) begin
           if (rsp_dhome) slot_dhome[s] <= 1'b1;
           if (rsp_pdirty) slot_pdirty[s] <= 1'b1;
+        end
+      end
+
+      // Fenced owner
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_lost[s] <= 1'b0;
+          slot_sf_owner_valid[s] <= 1'b0;
+          slot_sf_owner[s*VH_CORE_W+:VH_CORE_W] <= {VH_CORE_W{1'b0}};
+        end else if (job_start[s]) begin
+          slot_lost[s] <= |(job_fenced & job_owner_bit);
+          slot_sf_owner_valid[s] <= job_owner_valid;
+          slot_sf_owner[s*VH_CORE_W+:VH_CORE_W] <= job_owner;
+        end else if (|(fenced & owner_bit)) begin
+          slot_lost[s] <= 1'b1;
         end
       end
     end

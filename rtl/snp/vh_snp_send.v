@@ -1,7 +1,7 @@
 // Snoop send side: one round-robin pick per cycle over the job slots that have a core to
 // snoop, the lowest such core of the picked slot, and the egress register. The job payload
 // RAM is written when a job starts and read with the pick, so its data arrives with the
-// egress register.
+// egress register. A snoop whose target is fenced while it waits there is dropped.
 `include "vh_widths.vh"
 
 module vh_snp_send (
@@ -28,6 +28,7 @@ module vh_snp_send (
     // Pick over the job table
     input  wire [`VH_TRK_N+`VH_BI_N-1:0] slot_sendable,
     input  wire [        `VH_CORE_N-1:0] send_vec,
+    input  wire [          `VH_RQ_N-1:0] fence_nodes,
     output wire                          send_take,
     output wire [`VH_TRK_N+`VH_BI_N-1:0] send_onehot,
     output wire [        `VH_CORE_N-1:0] send_bit,
@@ -62,6 +63,7 @@ module vh_snp_send (
   reg                  s1_valid;
   reg  [   SLOT_W-1:0] s1_slot;
   reg  [VH_CORE_W-1:0] s1_target;
+  wire                 s1_drop;
 
   vh_rr_arb #(
       .N (SLOT_N),
@@ -76,7 +78,7 @@ module vh_snp_send (
       .arb_any    (send_any)
   );
 
-  assign s1_ready  = !s1_valid || egr_snp_ready;
+  assign s1_ready  = !s1_valid || egr_snp_ready || s1_drop;
   assign send_take = send_any && s1_ready;
 
   // The arbiter only offers slots with a snoop to send, so the vector is never empty
@@ -148,7 +150,8 @@ module vh_snp_send (
   assign s1_htid = s1_bi ? {1'b1, s1_gen, 3'b000, s1_slot[VH_BI_W-1:0]} :
       {1'b0, s1_gen, s1_slot[VH_TRK_W-1:0]};
 
-  assign snp_egr_valid = s1_valid;
+  assign s1_drop = s1_valid && fence_nodes[{1'b0, s1_target}];
+  assign snp_egr_valid = s1_valid && !s1_drop;
   assign snp_egr_flit[VH_SNP_OPC_LSB+:VH_SNP_OPC_W] = s1_opc;
   assign snp_egr_flit[VH_SNP_SRC_LSB+:VH_NODE_W] = strap_node_id;
   assign snp_egr_flit[VH_SNP_TGT_LSB+:VH_NODE_W] = {{(VH_NODE_W - VH_CORE_W) {1'b0}}, s1_target};
@@ -159,7 +162,7 @@ module vh_snp_send (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) snp_perf_sent <= 1'b0;
-    else snp_perf_sent <= s1_valid && egr_snp_ready;
+    else snp_perf_sent <= snp_egr_valid && egr_snp_ready;
   end
 
 endmodule

@@ -43,6 +43,7 @@ module vh_dir_dec (
     input wire [`VH_SF_STATE_W-1:0] sf_p3_state,
     input wire [`VH_CORE_W-1:0] sf_p3_owner,
     input wire [`VH_CORE_N-1:0] sf_p3_sharers,
+    input wire sf_p3_unconfirmed,
     input wire sf_p3_alloc_ok,
     input wire sf_p3_victim_valid,
     input wire sf_p3_bi_hit,
@@ -70,6 +71,7 @@ module vh_dir_dec (
     output reg [`VH_SF_STATE_W-1:0] dec_p3_sf_state,
     output reg [`VH_CORE_W-1:0] dec_p3_sf_owner,
     output reg [`VH_CORE_N-1:0] dec_p3_sf_sharers,
+    output reg dec_p3_sf_unconfirmed,
     output reg [`VH_AOP_W-1:0] dec_p3_llt_op,
     output reg dec_p3_llt_dirty,
     output wire dec_p3_snoop_valid,
@@ -141,6 +143,7 @@ module vh_dir_dec (
 
   // A CleanShared that took its line back after a B error writes the LLC from its buffer
   localparam [VH_STEP_W-1:0] STEP_RECALLED = 2'd3;
+  localparam [VH_STEP_W-1:0] STEP_LOOKUP = 2'd0;
 
   wire is_req = (op_kind == VH_OPK_REQ);
   wire is_bia = (op_kind == VH_OPK_BIA);
@@ -278,6 +281,7 @@ module vh_dir_dec (
       .sf_p3_state(sf_p3_state),
       .sf_p3_owner(sf_p3_owner),
       .sf_p3_sharers(sf_p3_sharers),
+      .sf_p3_unconfirmed(sf_p3_unconfirmed),
       .llt_p3_hit(llt_p3_hit),
       .llt_p3_dirty(llt_p3_dirty),
       .excl_p3_ok(excl_p3_ok),
@@ -440,6 +444,21 @@ module vh_dir_dec (
   assign llc_invalidate = request_io ? io_p3_llc_invalidate : req_p3_llc_invalidate;
   assign llc_touch = request_io ? io_p3_llc_touch : req_p3_llc_touch;
 
+  // Unconfirmed mark. A request's first pass clears it when its job covers every listed core but
+  // the requester, and any pass after a job that left a core unanswered sets it again. A pass
+  // that would write nothing else rewrites the entry just for the mark.
+  wire [VH_CORE_N-1:0] requester_bit = (ent_p3_source < VH_IO_BASE) ?
+      ({{(VH_CORE_N - 1) {1'b0}}, 1'b1} << ent_p3_source[VH_CORE_W-1:0]) : {VH_CORE_N{1'b0}};
+  wire [VH_CORE_N-1:0] listed = sf_p3_hit ? (sf_p3_sharers | (has_owner ?
+      ({{(VH_CORE_N - 1) {1'b0}}, 1'b1} << sf_p3_owner) : {VH_CORE_N{1'b0}})) : {VH_CORE_N{1'b0}};
+  wire [VH_CORE_N-1:0] job_cover = dec_p3_snoop_valid ? dec_p3_snoop_vector : {VH_CORE_N{1'b0}};
+  wire mark_keeps = (ent_p3_opcode == VH_REQ_RD_NOSNP) || (ent_p3_opcode == VH_REQ_CLEAN_SHARED) ||
+      ((ent_p3_opcode == VH_REQ_EXCL_STORE) && !excl_p3_ok);
+  wire mark_clear = (ent_p3_step == STEP_LOOKUP) && !mark_keeps &&
+      ~|(listed & ~requester_bit & ~job_cover);
+  wire mark_next = ent_p3_snoop_lost || (sf_p3_hit && sf_p3_unconfirmed && !mark_clear);
+  wire mark_only = is_req && !sf_write && ent_p3_snoop_lost && sf_p3_hit && !sf_p3_unconfirmed;
+
   // Array commands
   reg llc_write;
   reg llc_write_dirty;
@@ -449,6 +468,7 @@ module vh_dir_dec (
     dec_p3_sf_state = VH_SF_I;
     dec_p3_sf_owner = 5'd0;
     dec_p3_sf_sharers = 32'd0;
+    dec_p3_sf_unconfirmed = 1'b0;
     dec_p3_llt_op = VH_AOP_NOP;
     dec_p3_llt_dirty = 1'b0;
     dec_p3_llc_write_valid = 1'b0;
@@ -480,9 +500,16 @@ module vh_dir_dec (
         dec_p3_sf_state = (sf_new_state == VH_SF_I) ? VH_SF_S : sf_new_state;
         dec_p3_sf_owner = sf_new_owner;
         dec_p3_sf_sharers = sf_new_sharers;
+        dec_p3_sf_unconfirmed = mark_next;
       end else begin
         dec_p3_sf_op = sf_p3_hit ? VH_AOP_INV : VH_AOP_NOP;
       end
+    end else if (mark_only && (sf_p3_sharers != 32'd0)) begin
+      dec_p3_sf_op = VH_AOP_UPD;
+      dec_p3_sf_state = sf_p3_state;
+      dec_p3_sf_owner = sf_p3_owner;
+      dec_p3_sf_sharers = sf_p3_sharers;
+      dec_p3_sf_unconfirmed = 1'b1;
     end
 
     // LLC command, with the fill from the buffer when data is written

@@ -34,6 +34,7 @@ module vh_dir_req (
     input wire [`VH_SF_STATE_W-1:0] sf_p3_state,
     input wire [`VH_CORE_W-1:0] sf_p3_owner,
     input wire [`VH_CORE_N-1:0] sf_p3_sharers,
+    input wire sf_p3_unconfirmed,
     input wire llt_p3_hit,
     input wire llt_p3_dirty,
     input wire excl_p3_ok,
@@ -128,10 +129,12 @@ module vh_dir_req (
   wire           owner_other = has_owner && !owner_is_requester;
   wire    [31:0] owner_bit = 32'd1 << sf_p3_owner;
   wire    [31:0] others = lookup_sf_sharers & ~requester_bit;
+  wire           owner_self;
   wire           requester_listed = |(lookup_sf_sharers & requester_bit);
   wire           llc_hit = llt_p3_hit;
   wire           llc_dirty = llt_p3_hit && llt_p3_dirty;
   wire    [31:0] target_bit = 32'd1 << ent_p3_snoop_target;
+  wire           line_unconfirmed = sf_p3_hit && sf_p3_unconfirmed;
 
   // A core made owner while a write of the line is queued gets it dirty. If the write fails,
   // the restore yields to that core, and a clean copy could then be dropped silently.
@@ -141,7 +144,7 @@ module vh_dir_req (
   // An owner that answered neither its snoop nor with data may hold the only current copy.
   // Its line counts as promised home and missing, so the poisoned fill of the closed buffer
   // is what the request hands out or writes. Any other silent snoopee leaves home current.
-  wire           owner_silent = owner_other && |(ent_p3_keep_sharers & owner_bit);
+  wire           owner_silent = (owner_other || owner_self) && |(ent_p3_keep_sharers & owner_bit);
   wire           owner_lost = ent_p3_snoop_lost && ent_p3_data_missing && owner_silent;
   wire           data_home = ent_p3_data_home || owner_lost;
   wire           data_ok = data_home && !ent_p3_data_missing;
@@ -163,8 +166,14 @@ module vh_dir_req (
   wire op_io = (ent_p3_opcode == VH_REQ_CLEAN_SHARED) || (ent_p3_opcode == VH_REQ_MAKE_INVALID) ||
       op_write_no_snoop || op_atomic;
   wire excl_store_fail = (ent_p3_opcode == VH_REQ_EXCL_STORE) && !excl_p3_ok && (ent_p3_step == STEP_LOOKUP);
-  wire upgrade_as_read_unique = (ent_p3_step == STEP_LOOKUP) ? (!excl_store_fail && !requester_listed) : ent_p3_mark_read_unique;
+  // An unconfirmed line may list the requester after a snoop took its copy, so its Upgrade
+  // needs data like an unlisted one
+  wire upgrade_as_read_unique = (ent_p3_step == STEP_LOOKUP) ?
+      (!excl_store_fail && (!requester_listed || line_unconfirmed)) : ent_p3_mark_read_unique;
   wire op_read_unique = (ent_p3_opcode == VH_REQ_RD_UNIQUE) || (op_upgrade && upgrade_as_read_unique);
+  // A converted Upgrade from the owner snoops the owner itself, since its dirty copy is the data
+  assign owner_self = op_upgrade && op_read_unique && has_owner && owner_is_requester;
+  wire [31:0] unique_vector = others | (owner_self ? requester_bit : 32'd0);
   wire [1:0] excl_error = ((ent_p3_opcode == VH_REQ_EXCL_LOAD) || (ent_p3_opcode == VH_REQ_EXCL_STORE)) ?
       VH_ERR_EXOK : VH_ERR_OK;
 
@@ -351,10 +360,10 @@ module vh_dir_req (
             req_p3_snoop_vector = owner_bit;
             req_p3_mark_forward = 1'b1;
             req_p3_snoop_target = sf_p3_owner;
-          end else if (others != 32'd0) begin
+          end else if (unique_vector != 32'd0) begin
             req_p3_snoop_valid  = 1'b1;
             req_p3_snoop_opcode = VH_SNP_UNIQUE;
-            req_p3_snoop_vector = others;
+            req_p3_snoop_vector = unique_vector;
             req_p3_mark_forward = 1'b0;
           end
           if (req_p3_snoop_valid) begin
@@ -507,7 +516,8 @@ module vh_dir_req (
   // is snooped. Only a dirty copy comes home, and only the owner can hold one.
   wire [VH_NODE_W-VH_CORE_W-1:0] node_high = {(VH_NODE_W - VH_CORE_W) {1'b0}};
   assign req_p3_arm_node = op_read ? {node_high, forward_target} :
-      (owner_other || (has_owner && !op_read_unique)) ? {node_high, sf_p3_owner} : VH_NODE_NONE;
+      (owner_other || owner_self || (has_owner && !op_read_unique)) ? {node_high, sf_p3_owner} :
+      VH_NODE_NONE;
 
   // A CleanShared never refetches and takes the last step for its recall
   assign req_p3_io = is_req && ((ent_p3_step != STEP_REFETCH) ||

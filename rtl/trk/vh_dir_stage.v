@@ -50,6 +50,7 @@ module vh_dir_stage #(
     input wire [`VH_SF_STATE_W-1:0] sf_p3_state,
     input wire [`VH_CORE_W-1:0] sf_p3_owner,
     input wire [`VH_CORE_N-1:0] sf_p3_sharers,
+    input wire sf_p3_unconfirmed,
     input wire sf_p3_alloc_ok,
     input wire sf_p3_victim_valid,
     input wire sf_p3_bi_hit,
@@ -122,6 +123,7 @@ module vh_dir_stage #(
     output reg [`VH_SF_STATE_W-1:0] dir_p4_sf_state,
     output reg [`VH_CORE_W-1:0] dir_p4_sf_owner,
     output reg [`VH_CORE_N-1:0] dir_p4_sf_sharers,
+    output reg dir_p4_sf_unconfirmed,
     output reg [`VH_AOP_W-1:0] dir_p4_llt_op,
     output reg dir_p4_llt_dirty,
     output reg dir_p4_snp_valid,
@@ -131,6 +133,8 @@ module vh_dir_stage #(
     output reg [`VH_CORE_N-1:0] dir_p4_snp_vec,
     output reg [`VH_NODE_W-1:0] dir_p4_snp_fwd_node,
     output reg [`VH_TXN_W-1:0] dir_p4_snp_fwd_txnid,
+    output reg dir_p4_snp_owner_valid,
+    output reg [`VH_CORE_W-1:0] dir_p4_snp_owner,
     output reg dir_p4_lld_rd_valid,
     output reg [SET_W-1:0] dir_p4_lld_rd_set,
     output reg [`VH_WAY_W-1:0] dir_p4_lld_rd_way,
@@ -236,6 +240,7 @@ module vh_dir_stage #(
   wire [`VH_SF_STATE_W-1:0] dec_p3_sf_state;
   wire [    `VH_CORE_W-1:0] dec_p3_sf_owner;
   wire [    `VH_CORE_N-1:0] dec_p3_sf_sharers;
+  wire                      dec_p3_sf_unconfirmed;
   wire [     `VH_AOP_W-1:0] dec_p3_llt_op;
   wire                      dec_p3_llt_dirty;
   wire                      dec_p3_snoop_valid;
@@ -293,6 +298,7 @@ module vh_dir_stage #(
       .sf_p3_state(sf_p3_state),
       .sf_p3_owner(sf_p3_owner),
       .sf_p3_sharers(sf_p3_sharers),
+      .sf_p3_unconfirmed(sf_p3_unconfirmed),
       .sf_p3_alloc_ok(sf_p3_alloc_ok),
       .sf_p3_victim_valid(sf_p3_victim_valid),
       .sf_p3_bi_hit(sf_p3_bi_hit),
@@ -318,6 +324,7 @@ module vh_dir_stage #(
       .dec_p3_sf_state(dec_p3_sf_state),
       .dec_p3_sf_owner(dec_p3_sf_owner),
       .dec_p3_sf_sharers(dec_p3_sf_sharers),
+      .dec_p3_sf_unconfirmed(dec_p3_sf_unconfirmed),
       .dec_p3_llt_op(dec_p3_llt_op),
       .dec_p3_llt_dirty(dec_p3_llt_dirty),
       .dec_p3_snoop_valid(dec_p3_snoop_valid),
@@ -417,6 +424,7 @@ module vh_dir_stage #(
     dir_p4_sf_state <= dec_p3_sf_state;
     dir_p4_sf_owner <= dec_p3_sf_owner;
     dir_p4_sf_sharers <= dec_p3_sf_sharers;
+    dir_p4_sf_unconfirmed <= dec_p3_sf_unconfirmed;
     dir_p4_llt_dirty <= dec_p3_llt_dirty;
     dir_p4_snp_htid <= {1'b0, ent_p3_generation, p3_idx};
     dir_p4_snp_opc <= dec_p3_snoop_opcode;
@@ -424,6 +432,8 @@ module vh_dir_stage #(
     dir_p4_snp_vec <= dec_p3_snoop_vector;
     dir_p4_snp_fwd_node <= ent_p3_source;
     dir_p4_snp_fwd_txnid <= ent_p3_txnid;
+    dir_p4_snp_owner_valid <= sf_p3_hit && ((sf_p3_state == VH_SF_U) || (sf_p3_state == VH_SF_O));
+    dir_p4_snp_owner <= sf_p3_owner;
     dir_p4_lld_rd_set <= p3_set;
     dir_p4_lld_rd_way <= llt_p3_way;
     dir_p4_lld_rd_trk <= p3_idx;

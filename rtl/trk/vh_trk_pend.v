@@ -68,6 +68,7 @@ module vh_trk_pend (
     input wire                 snp_trk_done_valid,
     input wire [`VH_TRK_W-1:0] snp_trk_done_trk,
     input wire                 snp_trk_done_dhome,
+    input wire                 snp_trk_done_lost,
     input wire                 dbuf_trk_done_valid,
     input wire [`VH_TRK_W-1:0] dbuf_trk_done_trk,
     input wire                 mem_trk_wr_done_valid,
@@ -387,6 +388,10 @@ module vh_trk_pend (
           end
           if (dbuf_trk_done_valid && (dbuf_trk_done_trk == e[5:0]) && ent_dat_wait[e])
             e_close_req[e] <= 1'b0;
+          // The buffer fills a fenced owner's data with poison, as after a timeout
+          if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && snp_trk_done_lost &&
+              ent_dat_wait[e] && !ent_closing[e])
+            e_close_req[e] <= 1'b1;
           if (mem_trk_wr_done_valid && (mem_trk_wr_done_trk == e[5:0]) && ent_wait_wr[e] &&
               ent_wr_mem[e] && mem_trk_wr_done_err)
             e_wr_err[e] <= 1'b1;

@@ -54,6 +54,7 @@ module vh_trk_progress (
     input wire                 snp_trk_done_valid,
     input wire [`VH_TRK_W-1:0] snp_trk_done_trk,
     input wire                 snp_trk_done_dhome,
+    input wire                 snp_trk_done_lost,
     input wire                 dbuf_trk_done_valid,
     input wire [`VH_TRK_W-1:0] dbuf_trk_done_trk,
     input wire                 dbuf_trk_done_inval,
@@ -454,6 +455,11 @@ module vh_trk_progress (
             e_need_pass[e] <= 1'b1;
             e_step[e] <= STEP_FINAL;
           end
+
+          // A fenced owner's data is missing at once
+          if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && snp_trk_done_lost &&
+              e_dat_wait[e] && !e_closing[e])
+            e_data_missing[e] <= 1'b1;
 
           // Close whatever is outstanding
           if (timeout_valid && (timeout_pick == e[5:0])) begin

@@ -29,6 +29,7 @@ module vh_trk_result (
     input wire snp_trk_done_fwd,
     input wire snp_trk_done_dhome,
     input wire snp_trk_done_pdirty,
+    input wire snp_trk_done_lost,
 
     // entry whose timeout is sent
     input wire                 timeout_valid,
@@ -113,8 +114,11 @@ module vh_trk_result (
             e_passed_dirty[e] <= snp_trk_done_pdirty;
           end
 
-          // Snoop job still running when the timeout closed it
+          // Snoop job still running when the timeout closed it, or ended with a fenced owner
           if (timeout_valid && (timeout_pick == e[`VH_TRK_W-1:0]) && ent_wait_snoop[e])
+            e_snoop_lost[e] <= 1'b1;
+          if (snp_trk_done_valid && (snp_trk_done_trk == e[`VH_TRK_W-1:0]) && ent_wait_snoop[e] &&
+              snp_trk_done_lost)
             e_snoop_lost[e] <= 1'b1;
         end
       end

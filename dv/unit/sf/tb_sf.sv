@@ -21,7 +21,7 @@ module tb_sf;
 
   localparam TD_W = TAG_W + 1;
   localparam TW_W = TD_W + secded_cw(TD_W);
-  localparam SD_W = 39;
+  localparam SD_W = 40;
   localparam SW_W = SD_W + secded_cw(SD_W);
   localparam PD_W = 15;
 
@@ -46,6 +46,7 @@ module tb_sf;
   wire  [      1:0] sf_p3_state;
   wire  [      4:0] sf_p3_owner;
   wire  [     31:0] sf_p3_sharers;
+  wire              sf_p3_unconfirmed;
   wire              sf_p3_alloc_ok;
   wire              sf_p3_victim_valid;
   wire              sf_p3_bi_hit;
@@ -59,6 +60,7 @@ module tb_sf;
   logic [      1:0] dir_p4_sf_state;
   logic [      4:0] dir_p4_sf_owner;
   logic [     31:0] dir_p4_sf_sharers;
+  logic             dir_p4_sf_unconfirmed;
   wire  [TAG_W-1:0] sf_p4_re_tag;
   logic             llt_p4_re_dirty;
   wire              sf_snp_job_valid;
@@ -66,6 +68,8 @@ module tb_sf;
   wire  [      1:0] sf_snp_job_gen;
   wire  [     41:0] sf_snp_job_line;
   wire  [     31:0] sf_snp_job_vec;
+  wire              sf_snp_job_owner_valid;
+  wire  [      4:0] sf_snp_job_owner;
   logic             snp_sf_job_ready;
   wire              sf_snp_abort_valid;
   wire  [      2:0] sf_snp_abort_bi;
@@ -111,6 +115,7 @@ module tb_sf;
       .strap_slice_idx(SLICE),
       .trk_tick(trk_tick),
       .cfg_bi_timeout(cfg_bi_timeout),
+      .fence_nodes(40'd0),
       .dir_p1_valid(dir_p1_valid),
       .dir_p1_kind(dir_p1_kind),
       .dir_p1_sla(dir_p1_sla),
@@ -124,6 +129,7 @@ module tb_sf;
       .sf_p3_state(sf_p3_state),
       .sf_p3_owner(sf_p3_owner),
       .sf_p3_sharers(sf_p3_sharers),
+      .sf_p3_unconfirmed(sf_p3_unconfirmed),
       .sf_p3_alloc_ok(sf_p3_alloc_ok),
       .sf_p3_victim_valid(sf_p3_victim_valid),
       .sf_p3_bi_hit(sf_p3_bi_hit),
@@ -137,6 +143,7 @@ module tb_sf;
       .dir_p4_sf_state(dir_p4_sf_state),
       .dir_p4_sf_owner(dir_p4_sf_owner),
       .dir_p4_sf_sharers(dir_p4_sf_sharers),
+      .dir_p4_sf_unconfirmed(dir_p4_sf_unconfirmed),
       .sf_p4_re_tag(sf_p4_re_tag),
       .llt_p4_re_dirty(llt_p4_re_dirty),
       .sf_snp_job_valid(sf_snp_job_valid),
@@ -144,6 +151,8 @@ module tb_sf;
       .sf_snp_job_gen(sf_snp_job_gen),
       .sf_snp_job_line(sf_snp_job_line),
       .sf_snp_job_vec(sf_snp_job_vec),
+      .sf_snp_job_owner_valid(sf_snp_job_owner_valid),
+      .sf_snp_job_owner(sf_snp_job_owner),
       .snp_sf_job_ready(snp_sf_job_ready),
       .sf_snp_abort_valid(sf_snp_abort_valid),
       .sf_snp_abort_bi(sf_snp_abort_bi),
@@ -188,6 +197,7 @@ module tb_sf;
   bit [      1:0] m_state  [SETS] [WAYS];
   bit [      4:0] m_owner  [SETS] [WAYS];
   bit [     31:0] m_sharers[SETS] [WAYS];
+  bit             m_unconf [SETS] [WAYS];
   bit [ PD_W-1:0] m_plru   [SETS];
 
   // Reference model of the back-invalidation buffer
@@ -251,6 +261,7 @@ module tb_sf;
     bit [1:0] state;
     bit [4:0] owner;
     bit [31:0] sharers;
+    bit unconf;
     bit replayed;
     bit exp_replay;
     bit check_replay;
@@ -518,6 +529,7 @@ module tb_sf;
       m_owner[set][op.way]   = bim[i].owner;
       m_sharers[set][op.way] = keep;
     end
+    m_unconf[set][op.way] = keep != 0;
     m_plru[set] = m_plru_use(m_plru[set], op.way);
     bim[i].reinstall = 0;
     reinstalls++;
@@ -567,6 +579,8 @@ module tb_sf;
       for (int n = 0; n < k; n++) op.sharers[$urandom_range(0, 31)] = 1'b1;
       if (op.state == VH_SF_O) op.sharers[op.owner] = 1'b0;
     end
+    // Taken from bits already drawn, so the random stream of the other checks stays as it was
+    op.unconf = op.owner[1:0] == 2'd3;
   endtask
 
   // P3 check of a request and the tracker decision
@@ -611,7 +625,7 @@ module tb_sf;
     if (hw >= 0) begin
       if (sf_p3_way !== hw[3:0]) fail("hit way");
       if (sf_p3_state !== m_state[set][hw] || sf_p3_owner !== m_owner[set][hw] ||
-          sf_p3_sharers !== m_sharers[set][hw])
+          sf_p3_sharers !== m_sharers[set][hw] || sf_p3_unconfirmed !== m_unconf[set][hw])
         fail($sformatf(
              "hit state %0d/%0d/%h expected %0d/%0d/%h",
              sf_p3_state,
@@ -746,6 +760,7 @@ module tb_sf;
           m_state[set][op.way]   = op.state;
           m_owner[set][op.way]   = op.owner;
           m_sharers[set][op.way] = op.sharers;
+          m_unconf[set][op.way]  = op.unconf;
         end
         m_plru[set] = m_plru_use(m_plru[set], op.way);
       end
@@ -761,6 +776,7 @@ module tb_sf;
         m_state[set][op.way] = op.state;
         m_owner[set][op.way] = op.owner;
         m_sharers[set][op.way] = op.sharers;
+        m_unconf[set][op.way] = op.unconf;
         m_plru[set] = m_plru_use(m_plru[set], op.way);
       end
       default: ;
@@ -1051,6 +1067,7 @@ module tb_sf;
     dir_p4_sf_state = slot[4].state;
     dir_p4_sf_owner = slot[4].owner;
     dir_p4_sf_sharers = slot[4].sharers;
+    dir_p4_sf_unconfirmed = slot[4].unconf;
     llt_p4_re_dirty = slot[4].valid && llc_dirty.exists({sf_p4_re_tag, slot[4].sla[SET_W-1:0]});
     drive_env();
     #1;
@@ -1311,6 +1328,7 @@ module tb_sf;
     dir_p4_sf_state = 0;
     dir_p4_sf_owner = 0;
     dir_p4_sf_sharers = 0;
+    dir_p4_sf_unconfirmed = 0;
     llt_p4_re_dirty = 0;
     snp_sf_job_ready = 0;
     snp_sf_done_valid = 0;

@@ -10,6 +10,12 @@ module tb_snp;
   localparam [3:0] RSP_COMP_ACK = 4'h2;
   localparam [3:0] SNP_CLEAN_INVALID = 4'h7;
   localparam [4:0] EV_RSP_STRAY = 5'd7;
+  localparam [4:0] EV_FENCED_OWNER = 5'd31;
+  // Cores fenced at the two fence cycles
+  localparam FENCE_AT_1 = 9000;
+  localparam FENCE_AT_2 = 13000;
+  localparam [39:0] FENCE_1 = 40'h00_0010_0080;
+  localparam [39:0] FENCE_2 = 40'h00_0210_0080;
   localparam [2:0] ST_I = 3'd0, ST_SC = 3'd1, ST_UC = 3'd2, ST_UD = 3'd3, ST_SD = 3'd4;
 
   logic clk = 1'b0;
@@ -24,11 +30,16 @@ module tb_snp;
   logic [31:0] dir_p4_snp_vec = '0;
   logic [ 6:0] dir_p4_snp_fwd_node = '0;
   logic [ 7:0] dir_p4_snp_fwd_txnid = '0;
+  logic        dir_p4_snp_owner_valid = 1'b0;
+  logic [ 4:0] dir_p4_snp_owner = '0;
+  logic [39:0] fence_nodes = '0;
   logic        sf_snp_job_valid = 1'b0;
   logic [ 2:0] sf_snp_job_bi = '0;
   logic [ 1:0] sf_snp_job_gen = '0;
   logic [41:0] sf_snp_job_line = '0;
   logic [31:0] sf_snp_job_vec = '0;
+  logic        sf_snp_job_owner_valid = 1'b0;
+  logic [ 4:0] sf_snp_job_owner = '0;
   logic        snp_sf_job_ready;
   logic        sf_snp_abort_valid = 1'b0;
   logic [ 2:0] sf_snp_abort_bi = '0;
@@ -51,6 +62,7 @@ module tb_snp;
   logic        snp_trk_done_dhome;
   logic        snp_trk_done_pdirty;
   logic [31:0] snp_trk_done_unanswered;
+  logic        snp_trk_done_lost;
   logic [63:0] snp_trk_owed;
   logic        snp_sf_done_valid;
   logic [ 2:0] snp_sf_done_bi;
@@ -70,6 +82,7 @@ module tb_snp;
       .clk                     (clk),
       .rst_n                   (rst_n),
       .strap_node_id           (HOME_NODE),
+      .fence_nodes             (fence_nodes),
       .dir_p4_snp_valid        (dir_p4_snp_valid),
       .dir_p4_snp_htid         (dir_p4_snp_htid),
       .dir_p4_snp_opc          (dir_p4_snp_opc),
@@ -77,11 +90,15 @@ module tb_snp;
       .dir_p4_snp_vec          (dir_p4_snp_vec),
       .dir_p4_snp_fwd_node     (dir_p4_snp_fwd_node),
       .dir_p4_snp_fwd_txnid    (dir_p4_snp_fwd_txnid),
+      .dir_p4_snp_owner_valid  (dir_p4_snp_owner_valid),
+      .dir_p4_snp_owner        (dir_p4_snp_owner),
       .sf_snp_job_valid        (sf_snp_job_valid),
       .sf_snp_job_bi           (sf_snp_job_bi),
       .sf_snp_job_gen          (sf_snp_job_gen),
       .sf_snp_job_line         (sf_snp_job_line),
       .sf_snp_job_vec          (sf_snp_job_vec),
+      .sf_snp_job_owner_valid  (sf_snp_job_owner_valid),
+      .sf_snp_job_owner        (sf_snp_job_owner),
       .snp_sf_job_ready        (snp_sf_job_ready),
       .sf_snp_abort_valid      (sf_snp_abort_valid),
       .sf_snp_abort_bi         (sf_snp_abort_bi),
@@ -104,6 +121,7 @@ module tb_snp;
       .snp_trk_done_dhome      (snp_trk_done_dhome),
       .snp_trk_done_pdirty     (snp_trk_done_pdirty),
       .snp_trk_done_unanswered (snp_trk_done_unanswered),
+      .snp_trk_done_lost       (snp_trk_done_lost),
       .snp_trk_owed            (snp_trk_owed),
       .snp_sf_done_valid       (snp_sf_done_valid),
       .snp_sf_done_bi          (snp_sf_done_bi),
@@ -122,8 +140,8 @@ module tb_snp;
 
   // Job model, one per slot, plus the previous job of the slot for late snoops
   typedef struct {
-    bit        open;         // started, not yet reported
-    bit        finished;     // all answered or aborted
+    bit        open;            // started, not yet reported
+    bit        finished;        // all answered or aborted
     bit        aborted;
     bit [1:0]  gen;
     bit [3:0]  opc;
@@ -141,6 +159,11 @@ module tb_snp;
     bit        fwd;
     bit        dhome;
     bit        pdirty;
+    // SF owner named with the job, and whether the engine answered for it as fenced
+    bit        sf_owner_valid;
+    bit [4:0]  sf_owner;
+    bit        lost;
+    bit [31:0] fenced;
   } job_t;
 
   job_t job[SLOT_N];
@@ -170,6 +193,11 @@ module tb_snp;
   bit stray_last = 1'b0;
   bit [6:0] stray_node_last;
   bit sent_last = 1'b0;
+  bit lost_last = 1'b0;
+  bit [31:0] fence_pre = '0;
+  bit [31:0] fence_due[SLOT_N];
+  int fenced_answers = 0;
+  int lost_reports = 0;
 
   // Directed checks
   int fanout_first = -1;
@@ -271,6 +299,20 @@ module tb_snp;
     return 1'b0;
   endfunction
 
+  // The engine answers for a fenced core that a running job still waits for
+  function automatic void fence_answer(int s, bit [31:0] cores);
+    for (int n = 0; n < 32; n++) begin
+      if (!cores[n]) continue;
+      job[s].answered[n] = 1'b1;
+      job[s].fenced[n]   = 1'b1;
+      fenced_answers++;
+      if (job[s].sf_owner_valid && job[s].sf_owner == n) begin
+        job[s].keep[n] = 1'b1;
+        job[s].lost = 1'b1;
+      end else job[s].keep[n] = 1'b0;
+    end
+  endfunction
+
   function automatic void model_finish_check(int s);
     if (job[s].open && !job[s].finished && job[s].answered == job[s].targets)
       job[s].finished = 1'b1;
@@ -288,7 +330,10 @@ module tb_snp;
     job[s].fwd_node = (s < TRK_N) ? 7'($urandom_range(0, 39)) : 7'd0;
     job[s].fwd_txnid = (s < TRK_N) ? 8'($urandom) : 8'd0;
     job[s].owner_plan = ($urandom_range(0, 2) == 0) ? -1 : $urandom_range(0, 31);
-    job[s].finished = (vec == 0);
+    job[s].sf_owner_valid = job[s].owner_plan >= 0;
+    job[s].sf_owner = 5'(job[s].owner_plan);
+    fence_answer(s, vec & fence_nodes[31:0]);
+    job[s].finished = (job[s].answered == vec);
   endfunction
 
   function automatic bit [31:0] random_vec();
@@ -311,6 +356,7 @@ module tb_snp;
     if ($test$plusargs("trace")) $display("%0d flit htid %h tgt %0d", cycle, htid, tgt);
     if (src != HOME_NODE) fail("snoop src is not the home");
     if (tgt >= 32) fail("snoop target is not a core");
+    if (fence_nodes[tgt]) fail($sformatf("snoop to fenced core %0d", tgt));
     if (htid[8]) begin
       if (htid[5:3] != 0) fail("bad back-invalidation home ID");
       s = TRK_N + htid[2:0];
@@ -378,9 +424,12 @@ module tb_snp;
                                snp_trk_done_owner_dirty != job[s].owner_dirty))
       fail($sformatf("trk %0d owner", s));
     if (snp_trk_done_fwd != job[s].fwd) fail($sformatf("trk %0d fwd", s));
-    if (snp_trk_done_dhome != job[s].dhome) fail($sformatf("trk %0d dhome", s));
+    if (snp_trk_done_dhome != (job[s].dhome || job[s].lost)) fail($sformatf("trk %0d dhome", s));
+    if (snp_trk_done_lost != job[s].lost) fail($sformatf("trk %0d lost", s));
+    if (job[s].lost) lost_reports++;
     if (snp_trk_done_pdirty != job[s].pdirty) fail($sformatf("trk %0d pdirty", s));
-    if (!job[s].aborted && job[s].sent != job[s].targets) fail("finished with unsent snoops");
+    if (!job[s].aborted && (job[s].sent | job[s].fenced) != job[s].targets)
+      fail("finished with unsent snoops");
     job[s].open   = 1'b0;
     idle_until[s] = cycle + $urandom_range(1, 30);
     jobs_done++;
@@ -395,7 +444,8 @@ module tb_snp;
     end
     unanswered = job[s].targets & ~job[s].answered;
     if (snp_sf_done_unanswered != unanswered) fail("bi unanswered");
-    if (snp_sf_done_dhome != job[s].dhome) fail("bi dhome");
+    if (snp_sf_done_dhome != (job[s].dhome || job[s].lost)) fail("bi dhome");
+    if (job[s].lost) lost_reports++;
     if (snp_sf_done_pdirty != job[s].pdirty) fail("bi pdirty");
     job[s].open   = 1'b0;
     idle_until[s] = cycle + $urandom_range(1, 30);
@@ -478,16 +528,29 @@ module tb_snp;
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
 
-      // Outputs of the last edge
-      if (snp_trk_done_valid) check_trk_done();
-      if (snp_sf_done_valid) check_sf_done();
-      if (snp_ev_valid != stray_last) fail("stray event missing or extra");
-      if (snp_ev_valid) begin
+      // Outputs of the last edge. A fenced owner is logged with its report, and a stray in
+      // the same cycle takes the record.
+      lost_last = 1'b0;
+      if (snp_trk_done_valid) begin
+        lost_last = job[snp_trk_done_trk].lost;
+        check_trk_done();
+      end
+      if (snp_sf_done_valid) begin
+        if (job[TRK_N+snp_sf_done_bi].lost) begin
+          if (lost_last) fail("two fenced owner reports in one cycle");
+          lost_last = 1'b1;
+        end
+        check_sf_done();
+      end
+      if (snp_ev_valid != (stray_last || lost_last)) fail("event missing or extra");
+      if (snp_ev_valid && stray_last) begin
         stray_seen++;
         if (snp_ev_class != EV_RSP_STRAY || snp_ev_node != stray_node_last)
           fail("stray event fields");
-        if (snp_ev_cnt != (32'(1) << EV_RSP_STRAY)) fail("stray count pulse");
-      end else if (snp_ev_cnt != 0) fail("count pulse without event");
+      end else if (snp_ev_valid && snp_ev_class != EV_FENCED_OWNER)
+        fail("fenced owner event class");
+      if (snp_ev_cnt != ((32'(stray_last) << EV_RSP_STRAY) | (32'(lost_last) << EV_FENCED_OWNER)))
+        fail("event count pulse");
       if (snp_perf_sent != sent_last) fail("perf pulse");
       for (int n = 0; n < 32; n++)
       if (snp_wbpend_nz[n] != (wbpend[n] != 0)) fail($sformatf("wbpend nz of core %0d", n));
@@ -504,8 +567,11 @@ module tb_snp;
       ing_rsp_valid = 1'b0;
       dir_p4_wbpend_dec_valid = 1'b0;
       egr_snp_ready = (phase != 2) ? 1'b1 : ($urandom_range(0, 99) < 75);
+      if (cycle == FENCE_AT_1) fence_nodes = FENCE_1;
+      if (cycle == FENCE_AT_2) fence_nodes = FENCE_2;
+      fence_pre = fence_nodes[31:0];
 
-      dir_slot = -1;
+      dir_slot  = -1;
       if (phase == 0 && cycle == 2) begin
         dir_slot = 5;
         start_job(5, 32'h7fff_ffff);
@@ -537,6 +603,8 @@ module tb_snp;
         dir_p4_snp_vec = job[dir_slot].targets;
         dir_p4_snp_fwd_node = job[dir_slot].fwd_node;
         dir_p4_snp_fwd_txnid = job[dir_slot].fwd_txnid;
+        dir_p4_snp_owner_valid = job[dir_slot].sf_owner_valid;
+        dir_p4_snp_owner = job[dir_slot].sf_owner;
       end
 
       // Back-invalidation job: held until accepted
@@ -552,6 +620,8 @@ module tb_snp;
           sf_snp_job_gen = job[TRK_N+b].gen + 2'd1;
           sf_snp_job_line = {$urandom, $urandom};
           sf_snp_job_vec = (phase == 1) ? 32'hffff_0000 : random_vec();
+          sf_snp_job_owner_valid = $urandom_range(0, 1);
+          sf_snp_job_owner = 5'($urandom);
         end
       end
 
@@ -604,14 +674,26 @@ module tb_snp;
       if (snp_egr_valid && egr_snp_ready) check_flit(snp_egr_flit);
       if (sf_snp_job_valid && snp_sf_job_ready) begin
         automatic int s = TRK_N + sf_snp_job_bi;
-        start_job(s, sf_snp_job_vec);
+        start_job(s, 32'd0);
+        job[s].targets = sf_snp_job_vec;
         job[s].gen = sf_snp_job_gen;
         job[s].line = sf_snp_job_line;
+        job[s].sf_owner_valid = sf_snp_job_owner_valid;
+        job[s].sf_owner = sf_snp_job_owner;
+        fence_answer(s, sf_snp_job_vec & fence_pre);
+        job[s].finished = (job[s].answered == job[s].targets);
         sf_taken = 1'b1;
       end
       stray_now = 1'b0;
       inc_core  = -1;
+      // Cores that the fence answers at this edge, seen before the response
+      for (int s = 0; s < SLOT_N; s++) begin
+        fence_due[s] = '0;
+        if (job[s].open && !job[s].finished && !job[s].aborted)
+          fence_due[s] = job[s].targets & ~job[s].answered & fence_pre;
+      end
       if (ing_rsp_valid) stray_now = model_rsp(ing_rsp_flit);
+      for (int s = 0; s < SLOT_N; s++) if (fence_due[s] != 0) fence_answer(s, fence_due[s]);
       if (stray_now) stray_expected++;
       stray_last = stray_now;
       stray_node_last = ing_rsp_flit[10:4];
@@ -669,6 +751,9 @@ module tb_snp;
 
     $display("snoops %0d, responses counted %0d, strays %0d, jobs reported %0d, aborts %0d", flits,
              counted, stray_seen, jobs_done, aborts);
+    $display("fence: %0d cores answered by the engine, %0d reports with a fenced owner",
+             fenced_answers, lost_reports);
+    if (fenced_answers < 20 || lost_reports < 3) fail("fence traffic too thin");
     if (errors == 0 && jobs_done > 500 && counted > 2000) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);

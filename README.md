@@ -202,9 +202,15 @@ found by review, with its reason.
   HTID from the owing core cannot be told from the late answer and releases the tracker.
   SnpData beats that come after their SnpResp are dropped as stale only until the tracker
   has freed four more times.
-- A core that invalidates its copy on a snoop but answers late stays listed, so an Upgrade
-  it already had in flight gets Comp without data. The specification does not cover this
-  case, and the random late-answer test avoids lines with a request in flight.
+- A core that gives up its copy on a snoop but answers after the timeout stays listed, and
+  the line is marked unconfirmed, so an Upgrade it already had in flight is served as
+  ReadUnique. No top-level test runs this sequence yet, and the random late-answer test
+  still avoids lines with a request in flight.
+- `fence_nodes` is held at zero in `vh_home` until the fence register is built. The snoop
+  engine's answers for fenced cores are run only in `unit_snp`. The tracker's reaction to a
+  fenced owner (poisoned fill at once) and the back-invalidation buffer's have no test.
+  `FENCED_OWNER` is logged with address 0, because the snoop engine keeps a job's line only
+  in its payload RAM.
 - A B-error restore that waits for the back-invalidation buffer holds every other restore
   pass, because the tracker can hold the requests of only one line. When the write of a
   CleanShared's owner data fails or its wait times out, the owner is recalled and loses its
@@ -241,4 +247,6 @@ found by review, with its reason.
   back-invalidation per run and fails one victim write per run, each only while no other
   request is in flight, and then sends one request at a time. It issues a writeback, evict
   or exclusive request only while nothing else is in flight, and evicts from the SF or LLC
-  only beside at most one request. It has no back-invalidation generations.
+  only beside at most one request. It has no back-invalidation generations. A tracker snoop
+  is answered after its timeout at most once per run, only by a core with an Upgrade or
+  ExclStore outstanding, and never in a run that loses a back-invalidation snoop.
