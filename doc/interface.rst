@@ -490,7 +490,8 @@ does not hold it). "Others" are the listed cores other than the requester.
        the SF lists as the owner (U or O) is snooped too, with SnpUnique, as an atomic's
        owner is. Its dirty data sent home is granted back UD. When it sends no data the
        LLC or memory copy is granted, and when it does not answer before the timeout its
-       data counts as missing and the grant is poisoned (see `Tracker timeout`_).
+       data counts as missing and the grant is poisoned (see `Tracker timeout`_). A
+       requester that still holds the line in SC takes the CompData in place of its copy.
    * - ExclStore
      - The requester's exclusive monitor is set and holds the line when the request first
        passes the directory: as Upgrade, with err EXOK. When the requester is not listed,
