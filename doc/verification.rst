@@ -725,7 +725,10 @@ built and run by ``make test``.
        restart the count. Under traffic, no timeout of the tracker may come sooner than
        (T - 1) x D + 1 cycles after the last answer at its ports. A silent core answers its
        timed-out snoop 3,000 cycles late, and the tracker must not come back before that,
-       then snoops the core four more times, the last time with the same htid
+       then snoops the core four more times, the last time with the same htid. Some jobs
+       report a fenced owner, and the tracker must close its buffer at once without a
+       timeout and send its CompData poisoned. The SF model keeps the unconfirmed mark that
+       the tracker writes and returns it at lookup
    * - ``unit_sf``
      - Allocation, victim choice and pins, reads of a row in the cycle it is written,
        back-invalidation buffer, its timeout (also several entries on one tick, each
@@ -736,7 +739,8 @@ built and run by ``make test``.
        with the close logged ``UNCONTAINED``), clean data sent home, the generation of a
        timed-out job never used again for its silent core however many ticks pass, a victim
        that misses the silent core taking a generation that it owes on every entry, and one
-       that lists it replaying until it answers, ECC correction and recovery
+       that lists it replaying until it answers, ECC correction and recovery, and the
+       unconfirmed mark written with the state word, returned at lookup and set by every reinstall
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC, the dirty compare for an SF reinstall
    * - ``unit_lld``
@@ -752,7 +756,11 @@ built and run by ``make test``.
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
        job-level model, and quiet outputs in reset and at the first edge after it. Cores of
        aborted tracker jobs answer late, the slot stays owed until they have, and one slot
-       is started four more times after a silent core, the last time with its htid
+       is started four more times after a silent core, the last time with its htid. Two
+       fences during random traffic check that no snoop leaves for a fenced core, that the
+       engine answers for it in running and new jobs (a fenced owner kept listed, reported
+       lost with dhome set and logged ``FENCED_OWNER``, any other core dropped), and that a
+       SnpResp from it afterwards is a stray
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
        exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,

@@ -312,6 +312,7 @@ module vh_trk_progress (
       .snp_trk_done_valid(snp_trk_done_valid),
       .snp_trk_done_trk(snp_trk_done_trk),
       .snp_trk_done_dhome(snp_trk_done_dhome),
+      .snp_trk_done_lost(snp_trk_done_lost),
       .dbuf_trk_done_valid(dbuf_trk_done_valid),
       .dbuf_trk_done_trk(dbuf_trk_done_trk),
       .lld_trk_rd_done_valid(lld_trk_rd_done_valid),

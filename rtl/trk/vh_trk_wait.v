@@ -37,6 +37,7 @@ module vh_trk_wait (
     input wire                      snp_trk_done_valid,
     input wire [     `VH_TRK_W-1:0] snp_trk_done_trk,
     input wire                      snp_trk_done_dhome,
+    input wire                      snp_trk_done_lost,
     input wire                      dbuf_trk_done_valid,
     input wire [     `VH_TRK_W-1:0] dbuf_trk_done_trk,
     input wire                      lld_trk_rd_done_valid,
@@ -233,6 +234,8 @@ module vh_trk_wait (
           if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && e_wait_snp[e]) begin
             e_wait_snp[e] <= 1'b0;
             if (e_dat_wait[e] && !e_closing[e] && !snp_trk_done_dhome) e_dat_wait[e] <= 1'b0;
+            // A fenced owner's data is closed at once, as a timeout would
+            if (e_dat_wait[e] && !e_closing[e] && snp_trk_done_lost) e_closing[e] <= 1'b1;
           end
           if (dbuf_trk_done_valid && (dbuf_trk_done_trk == e[5:0]) && e_dat_wait[e]) begin
             e_dat_wait[e] <= 1'b0;

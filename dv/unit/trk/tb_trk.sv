@@ -41,6 +41,7 @@ module tb_trk;
   logic [      1:0] sf_p3_state;
   logic [      4:0] sf_p3_owner;
   logic [     31:0] sf_p3_sharers;
+  logic             sf_p3_unconfirmed;
   logic             sf_p3_alloc_ok;
   logic             sf_p3_victim_valid;
   logic             sf_p3_bi_hit;
@@ -68,6 +69,7 @@ module tb_trk;
   logic             snp_trk_done_dhome = 0;
   logic             snp_trk_done_pdirty = 0;
   logic [     31:0] snp_trk_done_unanswered = 0;
+  logic             snp_trk_done_lost = 0;
   logic [     63:0] snp_trk_owed = 0;
   logic             dbuf_trk_done_valid = 0;
   logic [      5:0] dbuf_trk_done_trk = 0;
@@ -139,6 +141,7 @@ module tb_trk;
   wire  [      1:0] dir_p4_sf_state;
   wire  [      4:0] dir_p4_sf_owner;
   wire  [     31:0] dir_p4_sf_sharers;
+  wire              dir_p4_sf_unconfirmed;
   wire  [      1:0] dir_p4_llt_op;
   wire              dir_p4_llt_dirty;
   wire              dir_p4_snp_valid;
@@ -148,6 +151,8 @@ module tb_trk;
   wire  [     31:0] dir_p4_snp_vec;
   wire  [      6:0] dir_p4_snp_fwd_node;
   wire  [      7:0] dir_p4_snp_fwd_txnid;
+  wire              dir_p4_snp_owner_valid;
+  wire  [      4:0] dir_p4_snp_owner;
   wire              dir_p4_lld_rd_valid;
   wire  [SET_W-1:0] dir_p4_lld_rd_set;
   wire  [      3:0] dir_p4_lld_rd_way;
@@ -494,6 +499,7 @@ module tb_trk;
   bit [ 1:0] sf_st  [SETS][WAYS];
   bit [ 4:0] sf_own [SETS][WAYS];
   bit [31:0] sf_sh  [SETS][WAYS];
+  bit        sf_unc [SETS][WAYS];
   bit        llc_v  [SETS][WAYS];
   bit [36:0] llc_tag[SETS][WAYS];
   bit        llc_d  [SETS][WAYS];
@@ -580,6 +586,7 @@ module tb_trk;
     sf_p3_state = p3_look.sf_hit ? sf_st[s][p3_look.sf_way] : VH_SF_I;
     sf_p3_owner = p3_look.sf_hit ? sf_own[s][p3_look.sf_way] : 5'd0;
     sf_p3_sharers = p3_look.sf_hit ? sf_sh[s][p3_look.sf_way] : 32'd0;
+    sf_p3_unconfirmed = p3_look.sf_hit ? sf_unc[s][p3_look.sf_way] : 1'b0;
     sf_p3_alloc_ok = p3_look.sf_ok;
     sf_p3_victim_valid = p3_look.sf_vict;
     sf_p3_bi_hit = p3_op.bi_hit;
@@ -672,6 +679,8 @@ module tb_trk;
   bit [ 1:0] dat_kind       [N];
   bit        wr_arm_due     [N];
   bit        snp_dat_lost   [N];
+  // The snoop engine answered for a fenced owner, so the data is closed at the report
+  bit        t_fenced       [N];
   bit        closed         [N];
   int        wb_arm_now;
   bit        last_alloc;
@@ -707,6 +716,7 @@ module tb_trk;
   int n_berr_bi_wait = 0;
   int n_replay_inj = 0, n_pass = 0, n_victim_wb = 0, n_pin_checks = 0;
   int n_close_wr = 0, n_close_snp = 0;
+  int n_fenced = 0;
   int lat_first = -1;
   bit directed = 1;
   bit gen_on = 0;
@@ -1172,6 +1182,7 @@ module tb_trk;
                 sf_st[s][p4_look.sf_way]  = dir_p4_sf_state;
                 sf_own[s][p4_look.sf_way] = dir_p4_sf_owner;
                 sf_sh[s][p4_look.sf_way]  = dir_p4_sf_sharers;
+                sf_unc[s][p4_look.sf_way] = dir_p4_sf_unconfirmed;
               end
             end
             VH_AOP_ALLOC: begin
@@ -1182,6 +1193,7 @@ module tb_trk;
                 sf_st[s][p4_look.sf_way]  = dir_p4_sf_state;
                 sf_own[s][p4_look.sf_way] = dir_p4_sf_owner;
                 sf_sh[s][p4_look.sf_way]  = dir_p4_sf_sharers;
+                sf_unc[s][p4_look.sf_way] = dir_p4_sf_unconfirmed;
               end
             end
             VH_AOP_INV: begin
@@ -1359,6 +1371,8 @@ module tb_trk;
             snp_dat_lost[t] = 1;
             t_loss[t] = 1;
             n_loss++;
+            t_fenced[t] = chance(50);
+            if (t_fenced[t]) n_fenced++;
           end else if (dhome) add(d + 4 - $urandom % 8, K_DBUF, t);
           if (fwd && t_ack_req[t]) begin
             add(d + 2 + $urandom % 10, K_ACK, t, 32'(t_gen[t]));
@@ -1429,7 +1443,7 @@ module tb_trk;
       end
       if (trk_dbuf_close_valid) begin
         automatic int t = int'(trk_dbuf_close_trk);
-        if (!(t_busy[t] && dat_armed[t] && t_loss[t] && t_tmo[t] && !closed[t]))
+        if (!(t_busy[t] && dat_armed[t] && t_loss[t] && (t_tmo[t] || t_fenced[t]) && !closed[t]))
           fail($sformatf("close of tracker %0d without an armed buffer that lost its data", t));
         closed[t] = 1;
         if (dat_kind[t] == ARM_SNP_LINE) n_close_snp++;
@@ -1506,6 +1520,7 @@ module tb_trk;
               snp_trk_done_fwd <= e.flag;
               snp_trk_done_dhome <= e.flag2;
               snp_trk_done_pdirty <= chance(50);
+              snp_trk_done_lost <= t_fenced[e.idx];
               // Every snooped core of a timed-out job owes its SnpResp until it comes late
               if (snp_aborted[e.idx]) begin
                 snp_aborted[e.idx] = 0;
@@ -1772,6 +1787,7 @@ module tb_trk;
           t_inval[t] = 0;
           t_wrloss[t] = 0;
           snp_dat_lost[t] = 0;
+          t_fenced[t] = 0;
           closed[t] = 0;
           wr_arm_due[t] = r.opc == VH_REQ_WR_NOSNP_FULL || r.opc == VH_REQ_WR_NOSNP_PTL ||
               r.opc >= VH_REQ_ATOM_ADD;
@@ -1987,7 +2003,9 @@ module tb_trk;
              n_alloc, n_pass, n_pin_checks, n_loss, n_tmo_ev, n_stray_ev, n_replay_inj);
     $display("victim writes %0d, back-invalidation passes %0d, restore passes %0d (%0d dropped)",
              n_victim_wb, n_bia_done, n_berr_done, n_berr_drop);
-    $display("closes of WrData %0d, of SnpData %0d", n_close_wr, n_close_snp);
+    $display("closes of WrData %0d, of SnpData %0d, fenced owners %0d", n_close_wr, n_close_snp,
+             n_fenced);
+    if (n_fenced == 0) fail("no fenced owner seen");
     if (n_bia_req == 0 || n_berr_req == 0) fail("no side passes requested");
     if (n_berr_bi_wait == 0) fail("no restore pass met its line in the back-invalidation buffer");
     if (errors == 0) $display("TEST PASSED");
