@@ -583,7 +583,8 @@ class vh_tb_node;
           env.fail($sformatf("%s: CompData err %0d", t.describe(), t.err));
         if (!is_unique(t.resp))
           env.fail($sformatf("%s: CompData grants %s", t.describe(), st_name(t.resp)));
-        if (lines.exists(t.line))
+        // An Upgrade on an unconfirmed line is served with data even when the copy survived
+        if (lines.exists(t.line) && !(t.opc != VH_REQ_RD_UNIQUE && lines[t.line].st == VH_ST_SC))
           env.fail($sformatf(
                    "%s: CompData although the line is still held in %s",
                    t.describe(),
