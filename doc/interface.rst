@@ -599,10 +599,11 @@ Fenced snoopees
 A core whose bit is set in the fence register is never sent a snoop, neither by a tracker
 nor by a back-invalidation. This holds for jobs that started before the fence as well as
 later ones. Only a snoop that the SNP egress register already holds when the bit is set
-can still leave, and its answer is dropped with the core's other flits. In every job that still waits for a fenced core, sent or not, the snoop
-engine answers for it within two cycles of the fence bit being set, and a job that is
-built later answers for it at once. The answer depends on what the SF said about the core
-when the job was built.
+can still leave, and its answer is dropped with the core's other flits. In every job that
+still waits for a fenced core, sent or not, the snoop engine answers for it within two
+cycles of the fence bit being set, and a job that is built later answers for it at once.
+A job that the tracker or back-invalidation timeout has already ended is left as it is.
+The answer depends on what the SF said about the core when the job was built.
 
 .. list-table::
    :header-rows: 1
@@ -628,9 +629,9 @@ when the job was built.
      - A core that answered and promised its data home. The fenced core is not put back
        into the SF. Its data never comes, so the entry's timer runs out on the data wait
        as for any data promised home (see ``BI_TIMEOUT`` in `Errors, ECC and poison`_),
-       the missing chunks are filled with poison, the line goes into the LLC dirty and
-       ``UNCONTAINED`` is logged. The line therefore ends in the LLC with every chunk
-       poisoned and never frees without a fill.
+       the missing chunks are filled with poison, the line goes into the LLC dirty, and
+       ``BI_TIMEOUT`` and ``UNCONTAINED`` are logged. The line therefore ends in the LLC
+       with every chunk poisoned and never frees without a fill.
 
 Each fenced owner counted this way is logged (``FENCED_OWNER``) with the core and the job,
 one record per job, when the job ends. Data beats from a fenced core are dropped
