@@ -1077,7 +1077,7 @@ The models cover four rules that earlier runs did not:
      - Result
    * - message (``model/vh_msg.m``)
      - 3,952,861
-     - 227 s at a load average near 26
+     - 115 s in ``make model`` at a load average near 20 (227 s on its own near 26)
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
