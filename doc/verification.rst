@@ -740,7 +740,9 @@ built and run by ``make test``.
        timed-out job never used again for its silent core however many ticks pass, a victim
        that misses the silent core taking a generation that it owes on every entry, and one
        that lists it replaying until it answers, ECC correction and recovery, and the
-       unconfirmed mark written with the state word, returned at lookup and set by every reinstall
+       unconfirmed mark written with the state word, returned at lookup and set by every
+       reinstall, and a fenced sharer left out of a reinstall while the other silent sharer
+       goes back
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC, the dirty compare for an SF reinstall
    * - ``unit_lld``

@@ -115,7 +115,7 @@ module tb_sf;
       .strap_slice_idx(SLICE),
       .trk_tick(trk_tick),
       .cfg_bi_timeout(cfg_bi_timeout),
-      .fence_nodes(40'd0),
+      .fence_nodes({8'd0, fence_cores}),
       .dir_p1_valid(dir_p1_valid),
       .dir_p1_kind(dir_p1_kind),
       .dir_p1_sla(dir_p1_sla),
@@ -307,6 +307,8 @@ module tb_sf;
   int snp_mode = MODE_ANSWER;
   int data_pct = 50;
   bit [31:0] timeout_keep = 32'd0;
+  // Fenced cores; a fenced sharer left unanswered is not put back
+  bit [31:0] fence_cores = 32'd0;
   bit timeout_dhome = 0;
   bit timeout_no_data = 0;
   bit timeout_data_uncounted = 0;
@@ -548,6 +550,11 @@ module tb_sf;
     e.phase = PH_INSERTED;
     e.ins_cyc = cyc;
     return e;
+  endfunction
+
+  function automatic bit [31:0] owner_bit_of(int i);
+    if (bim[i].own_state != VH_SF_U && bim[i].own_state != VH_SF_O) return 32'd0;
+    return 32'd1 << bim[i].owner;
   endfunction
 
   function automatic void bim_retire(int i);
@@ -812,8 +819,8 @@ module tb_sf;
           bim[i].dirty |= snp_sf_done_pdirty;
           bim[i].snp_done = 1;
           bim[i].dhome = snp_q[k].dhome;
-          bim[i].keep = snp_q[k].unanswered;
-          bim[i].reinstall = snp_q[k].unanswered != 0;
+          bim[i].keep = snp_q[k].unanswered & ~(fence_cores & ~owner_bit_of(i));
+          bim[i].reinstall = bim[i].keep != 0;
           if (!snp_q[k].unanswered[bim[i].owner]) bim[i].own_state = VH_SF_S;
         end
         snp_q.delete(k);
@@ -1514,7 +1521,27 @@ module tb_sf;
     check_reinstalled(line, holders, 0, ev_state, ev_owner, "nothing home, line not in the LLC");
     drain_all();
 
-    // The same with the LLC holding the line dirty: the cores go back as sharers with no owner
+    // A fenced sharer that did not answer stays out, and the other silent sharer goes back
+    snp_mode = MODE_TIMEOUT;
+    set = 9;
+    fill_set(set);
+    set_holders(set, 32'h0000_0300);
+    force_victim(set, 120);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    holders = bim[bim.size()-1].vec;
+    fence_cores = 32'h0000_0100;
+    wait_free(bim[bim.size()-1].bi, 1);
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("timeout with a fenced sharer");
+    if (holders !== 32'h0000_0300) fail("victim of the fenced-sharer case has other holders");
+    else if (m_hit_way(line) < 0) fail("reinstalled line with a fenced sharer missing");
+    else if (m_holders(set, m_hit_way(line)) !== 32'h0000_0200) fail("fenced sharer put back");
+    expect_replay(line, 0);
+    fence_cores = 32'd0;
+    drain_all();
+
+    // A timeout with the LLC holding the line dirty: the cores go back as sharers with no owner
     snp_mode = MODE_TIMEOUT;
     set = 8;
     fill_set(set);
