@@ -725,7 +725,10 @@ built and run by ``make test``.
        restart the count. Under traffic, no timeout of the tracker may come sooner than
        (T - 1) x D + 1 cycles after the last answer at its ports. A silent core answers its
        timed-out snoop 3,000 cycles late, and the tracker must not come back before that,
-       then snoops the core four more times, the last time with the same htid
+       then snoops the core four more times, the last time with the same htid. Some jobs
+       report a fenced owner, and the tracker must close its buffer at once without a
+       timeout and send its CompData poisoned. The SF model keeps the unconfirmed mark that
+       the tracker writes and returns it at lookup
    * - ``unit_sf``
      - Allocation, victim choice and pins, reads of a row in the cycle it is written,
        back-invalidation buffer, its timeout (also several entries on one tick, each
@@ -736,7 +739,10 @@ built and run by ``make test``.
        with the close logged ``UNCONTAINED``), clean data sent home, the generation of a
        timed-out job never used again for its silent core however many ticks pass, a victim
        that misses the silent core taking a generation that it owes on every entry, and one
-       that lists it replaying until it answers, ECC correction and recovery
+       that lists it replaying until it answers, ECC correction and recovery, and the
+       unconfirmed mark written with the state word, returned at lookup and set by every
+       reinstall, and a fenced sharer left out of a reinstall while the other silent sharer
+       goes back
    * - ``unit_llt``
      - RRIP, allocation, dirty merge, ECC, the dirty compare for an SF reinstall
    * - ``unit_lld``
@@ -752,7 +758,11 @@ built and run by ``make test``.
      - Fan-out, response collection, aborts, strays and WriteBack-pending counts against a
        job-level model, and quiet outputs in reset and at the first edge after it. Cores of
        aborted tracker jobs answer late, the slot stays owed until they have, and one slot
-       is started four more times after a silent core, the last time with its htid
+       is started four more times after a silent core, the last time with its htid. Two
+       fences during random traffic check that no snoop leaves for a fenced core, that the
+       engine answers for it in running and new jobs (a fenced owner kept listed, reported
+       lost with dhome set and logged ``FENCED_OWNER``, any other core dropped), and that a
+       SnpResp from it afterwards is a stray
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
        exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,
@@ -1038,6 +1048,13 @@ The models cover four rules that earlier runs did not:
   line dirty. Otherwise the evicted line's owner, when it is among them, is the owner
   again in its old state (U or O), and without it they are all sharers. A snoop is lost
   rather than delayed, so no late answer races the timeout.
+- A tracker snoop can be answered after the tracker timeout, once per run, by a core with
+  an Upgrade or ExclStore outstanding that gave up its copy without data. The core stays
+  listed, its SnpResp is dropped as a stray, and the line is marked unconfirmed. The mark
+  clears when a later request snoops every listed core but its requester and hears from
+  all of them, when the line leaves the SF, and it is set by a back-invalidation reinstall.
+  While it is set, an Upgrade or ExclStore from a listed core is served as ReadUnique, and
+  an upgrading owner is snooped too.
 - The pipeline model has an I/O ReadNoSnp (SnpOnce to an owner, else the LLC, else memory),
   whose CompData waits in an in-order DAT egress queue with core CompData from the LLC and
   memory. CompData forwarded by a snoopee goes to the requester directly. A tracker hands
@@ -1061,8 +1078,8 @@ The models cover four rules that earlier runs did not:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 3,871,094
-     - 619 s at a load average near 30
+     - 3,952,861
+     - 115 s in ``make model`` at a load average near 20 (227 s on its own near 26)
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
@@ -1123,6 +1140,17 @@ granted UC, the B error comes back, and the restore pass finds core 1 as the own
 writes nothing. Core 1 then holds the only current copy clean and could drop it silently.
 ``berr_upgrade_owner_dirty`` checks the UD grant at the top level.
 
+With ``UNCONFIRMED_UPGRADE_AS_UNIQUE`` set to false, a listed core's Upgrade is taken on
+trust as before, and the message model fails "memory is current when nothing is dirty"
+after 133,491 states (7 s on two threads). Core 1 holds the line in M and core 2 reads it
+by forwarding, so core 1 is SD and core 2 SC, and both send Upgrade. Core 2 goes first,
+core 1 drops its copy on the SnpMakeInvalid but answers after the timeout and stays listed,
+and core 2 is granted UD, because the line was O. Core 1's Upgrade then finds itself
+listed, core 2 is invalidated by SnpMakeInvalid without sending data, and the only dirty
+copy is lost. The same model with the constant
+true and without the late answer rule (the model before this change) passes with
+3,871,094 states in 153 s at the same load.
+
 With ``CLEAN_SHARED_RECALLS_OWNER`` set to false, a CleanShared whose write fails completes
 at once and leaves its owner listed, and the message model fails "memory is current when
 nothing is dirty" after 37,154 states (one thread). Core 1 reads the line, is granted UC
@@ -1134,7 +1162,8 @@ no copy is dirty. ``berr_clean_shared_drop`` checks the recall at the top level.
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
 out I/O requests (a cache without the line sends CleanShared in their place), atomics,
-MakeInvalid, prefetch decline, QoS classes, timeouts other than the back-invalidation one,
+MakeInvalid, prefetch decline, QoS classes, timeouts other than the back-invalidation one
+and the late tracker snoop answer above,
 missing snoop data, errors other than the B error of one memory write, poison and
 malformed input, treats snoop fan-out and the two data beats as single steps, and
 abstracts data to a current or stale bit. Writebacks, evicts, ExclLoad and ExclStore are
