@@ -173,12 +173,6 @@ found by review, with its reason.
   credited resend when the resend arrives, while the slice takes it when the resend leaves
   the REQ buffer, so grants that left while their resend waited (34 in this run) count as
   reclaimed in the monitor. Seeds 2 to 10 pass.
-- `grant_egress_late_resend` fails. A credited resend whose grant has been reclaimed is
-  accepted into the tracker that the reclaim freed, while the other 63 trackers are busy and
-  a second read of the same node and class is owed a grant. Without a live grant the resend
-  is a new request and must get RetryAck. The PCrdGrant that follows then has no tracker
-  behind it, so a credited resend that uses it in time can still be retried, which the
-  reference monitor reports in other `mix_axi_extreme` seeds.
 - Of the 39 units and submodules of the layout table, 17 have passed `make pnr` with their
   figures, on the commits the table names. `vh_amo` failed hold at BC by 2.8 ps before the
   hold margin was raised, and its second run has not been made. `vh_trk_p0`, `vh_dbuf_place`
