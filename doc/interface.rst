@@ -775,20 +775,130 @@ that the CompData spends waiting for DAT link credit counts towards the timeout.
 
 A core that was sent a snoop and had not answered when the timeout ended the job still
 owes a SnpResp with the tracker's htid, and the tracker's generation comes round again
-after four frees. The slice therefore never sends a snoop with a tracker htid to a core that may still
-owe a SnpResp with that htid, however long the answer takes. A tracker whose snoop job
-timed out with such cores frees as usual, but it is not given out again, by acceptance or
-by PCrdGrant, until each of them has sent its SnpResp. Until then it still counts against
-its QoS class and does not count as free for ``PF_THRESH``. The late SnpResp is a stray
-(``RSP_STRAY``), and SnpData beats with the old htid are dropped as strays (``DAT_STRAY``),
-because no buffer is armed for that generation.
+after four frees. The slice therefore never sends a snoop with a tracker htid to a core
+that may still owe a SnpResp with that htid. A tracker that a node owes a SnpResp or data
+frees as usual but is not given out again until the debt is paid or the node is fenced
+(see `Failed nodes`_). The late SnpResp is a stray (``RSP_STRAY``), and SnpData or WrData
+beats with the old htid are dropped as strays (``DAT_STRAY``), because no buffer is armed
+for that generation.
 
-The rule needs every snooped core to answer every snoop in the end. A core that never
-answers keeps its tracker out of use for good, and with enough such trackers the slice
-runs short of trackers. The grant order and the completion bound assume that held trackers
-come back. The slice takes a snoop as settled when its SnpResp arrives. SnpData beats that
-reach the slice after that SnpResp are dropped as stale only until the tracker has freed
-four more times, so such beats must arrive before then.
+Failed nodes
+------------
+
+A timeout ends a wait, but the node that was silent may still answer later, and until it
+does the slice keeps what the late answer could hit out of use. A node that stays silent
+far longer than any legal answer takes is fenced. From then on the slice ignores its
+answers, refuses its requests and stops waiting for it, so no tracker, generation, credit
+or buffer is held for good by a node that never answers.
+
+Owing
+~~~~~
+
+When a timeout ends a wait, each node that has not sent what the wait was for owes it from
+then on. There are three kinds of debt:
+
+* A core that was sent a snoop of the job and has not answered owes its SnpResp.
+* A snoopee owes SnpData when it promised data home (dhome set in its SnpResp) and has not
+  sent both beats, or when it is the silent owner under the owner rule of `Tracker
+  timeout`_. A core that pays a SnpResp debt late with dhome set owes the data from then,
+  and one that pays it with dhome clear owes no data.
+* A requester owes WrData when its CompDBIDResp or DBIDResp has left the slice and it has
+  not sent every beat of the data (two beats, or one for an atomic). When the timeout comes
+  before the response has left, the debt starts when it leaves.
+
+A SnpResp debt is paid by a SnpResp with the owed htid from that core. A data debt is paid
+when every owed beat (by its beat field) has come from that node with the owed htid. The
+late flits are still strays and are dropped and logged as before (``RSP_STRAY``,
+``DAT_STRAY``). Only a core that was sent a snoop and only a requester that was sent its
+response can owe, so a debt never starts before the message it answers left the slice.
+
+A tracker stays out of reuse while any node owes it anything, data included. It frees as
+usual, and it is not given out again by acceptance or by PCrdGrant until every debt on it
+is paid or cancelled. Until then it counts against its QoS class and does not count as
+free for ``PF_THRESH``. A back-invalidation generation follows the rule of `Completion
+bound`_ for SnpResps, and a core that owes it data counts as owing it. So a late beat is
+always dropped as stale and can never be taken by a reused generation.
+
+For example, core 3 owns line X in M and is sent SnpUnique for an atomic. It answers
+SnpResp I with dhome set in time but its SnpData never comes. The tracker timeout closes
+the wait with poison, the tracker frees, and core 3 owes the SnpData. The tracker stays
+out of reuse even after four more frees of other trackers, until both beats with the old
+htid arrive from core 3 or core 3 is fenced.
+
+Fence limit
+~~~~~~~~~~~
+
+Each node has a fence clock. It starts when the node goes from owing nothing to owing
+something, runs while the node owes anything, and stops and clears when the node owes
+nothing. A debt starts only after a full tracker or back-invalidation timeout, so the node
+always has at least the timeout and the fence limit after its snoop or DBID response left
+the slice. The clock counts ticks of a fixed prescaler that ticks once every 256 cycles,
+and it takes its limit L from ``FENCE_LIMIT`` when it starts. A write of ``FENCE_LIMIT``
+therefore changes only the clocks that start after it. A node that still owes on the L-th
+tick of its clock is fenced, between (L - 1) x 256 + 1 and L x 256 cycles after its clock
+started.
+
+L is never below 64, because a write of less stores 64. The smallest fence time is then
+16,129 cycles, which is far above any legal answer time and still short enough for a
+simulation. With the reset value of 1,024 a node is fenced between 261,889 and 262,144
+cycles after it starts to owe.
+
+A node that pays its debts before its clock runs out is not fenced, and it owes nothing
+afterwards. Note that the clock keeps running while the node owes anything, so a node that
+keeps running up new debts as it pays old ones is fenced once it has owed something for L
+ticks without a break.
+
+The fence
+~~~~~~~~~
+
+A fenced node gets its bit set in ``FENCE_CORES`` (cores 0 to 31) or ``FENCE_IO`` (I/O
+agents 32 to 39), and the bit stays set until the slice is reset. The fence is logged as
+``UNCONTAINED`` with the node and info 0x8000, and it raises ``irq`` when that class is
+enabled. The node's cache contents are outside coherence from then on, which the log
+record tells software. When several clocks run out in one cycle, the nodes are fenced one
+per cycle, lowest node first.
+
+In the cycle after the bit is set, every hold on the node ends:
+
+* every SnpResp and data debt of the node is cancelled, on trackers and on
+  back-invalidation generations, so a tracker that only this node held goes back to the
+  arbiter and a generation that only this node owed can be used again;
+* the node's clock stops and clears.
+
+These are a column clear across the 64 trackers and the 8 back-invalidation entries and
+take one cycle. Waits that are still open on the node close at their tracker or
+back-invalidation timeout as before, because the node's later answers are dropped, and
+the passes that follow are queued as usual.
+
+After the fence the slice treats the node as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input from a fenced node
+     - Outcome
+   * - RSP or DAT flit
+     - Dropped before decode, its link credit returned, logged (``FENCED``)
+   * - REQ flit
+     - Error completion as for a malformed request, without touching the line or a
+       tracker, logged (``FENCED``)
+   * - Its request already in a tracker
+     - Ends at its next pass with the error completion of a malformed request. The pass
+       sends no snoop and grants nothing, and it leaves the SF, the LLC and memory as they
+       were. Data that the request wrote into its buffer is dropped. A request that has
+       made its last pass completes as it would have
+
+The checks of `Malformed and unexpected input`_ still come first for a flit without a
+credit and a flit from a node above 39. A REQ from a fenced node is logged ``FENCED``
+whatever its other faults, and its error completion follows its opcode as for any
+malformed request. A retried request of a fenced node may still receive PCrdGrant. Its
+credited resend gets the error completion, and a grant it leaves unused is reclaimed as
+usual.
+
+No snoop or back-invalidation goes to a fenced core, and the snoop engine's treatment of a
+fenced core in jobs that are running at the fence or start later is given in `Snoops and
+snoop responses`_.
 
 Completion bound
 ----------------
@@ -800,12 +910,14 @@ turn. With memory answering every AXI request and the mesh returning link credit
 accepted request sends its last message to the requester within A + (n + 1) x S cycles of
 its REQ flit reaching the slice, where
 
-   S = 5 x T x D + 2 x (2 x B x D + 32) + W + 706
+   S = 5 x T x D + 2 x (2 x B x D + 32 + F) + W + 706
 
 Here n is the number of earlier accepted requests to the same line still in the slice when
 the REQ flit arrives, T the ``TRK_TIMEOUT`` limit and D its tick divider, each counted as
-1 when it is 0, and B the ``BI_TIMEOUT`` limit. W is the longest time memory takes to
-answer a write, from AWVALID to its B, and A is 10. A cycle in which the slice holds no
+1 when it is 0, and B the ``BI_TIMEOUT`` limit. F is 256 x L + 40, where L is the largest
+``FENCE_LIMIT`` value that a node's fence clock took during the request (see `Failed
+nodes`_). W is the longest time memory takes to answer a write, from AWVALID to its B, and A
+is 10. A cycle in which the slice holds no
 credit on one of its outbound channels is not counted, because a completion that waits for
 a credit waits for the mesh. The last message is the last CompData beat, the Comp, or the
 CompDBIDResp of a writeback or I/O write. A read whose data a snoopee forwards completes
@@ -834,10 +946,12 @@ Each term comes from the latencies in this document and in the architecture docu
        SnpData, and the write response. A read waits for the SnpResps, SnpData or memory,
        and the CompAck
    * - Back-invalidations
-     - 2 x (2 x B x D + 32)
+     - 2 x (2 x B x D + 32 + F)
      - The lookup pass can wait for a back-invalidation of its own line and then for an
        entry of a full buffer. An entry's timer runs once for its SnpResps and once more for
-       data promised home, B x D cycles each, and the entry frees at most 32 cycles later
+       data promised home, B x D cycles each, and the entry frees at most 32 cycles later.
+       A free entry whose generations are all owed becomes usable within F cycles, when
+       the owing cores pay or are fenced (up to 40 nodes are fenced one per cycle)
    * - Write queue
      - W
      - A pass that finds fewer than two write-queue slots free replays until memory
@@ -864,15 +978,15 @@ replays for a resource (a free way in a set whose ways are all pinned, an entry 
 back-invalidation buffer, write-queue slots, a data-array queue) gets it once it is free
 and its backoff has run, so it says nothing about a set whose ways stay pinned for good.
 
-Nor does the bound cover a full set whose back-invalidations keep timing out. The
-reinstall after a timeout needs a way, so in a full set it evicts another line, whose
-back-invalidation can time out in turn. While the holders of the set's lines answer too
-late, the set keeps cycling lines through the buffer, every request that meets a pending
-reinstall at the directory replays, and once every entry of the buffer cycles lines of
-that set, every request that needs an entry replays too. Neither has a bound.
-Nor does it cover a request that needs a back-invalidation entry while no free entry has a
-generation that no core owes (see below). Such a request may wait for an offer that its
-victim's cores do not owe, or for one of them to answer.
+Nor does the bound cover a full set whose back-invalidations keep timing out while their
+cores answer late but within their fence limit. The reinstall after a timeout needs a way,
+so in a full set it evicts another line, whose back-invalidation can time out in turn.
+While the holders of the set's lines answer too late, the set keeps cycling lines through
+the buffer, every request that meets a pending reinstall at the directory replays, and
+once every entry of the buffer cycles lines of that set, every request that needs an entry
+replays too. A core that never answers ends this within F cycles of its first debt,
+because once it is fenced it is no longer snooped. A core that keeps answering late
+without ever owing for L ticks in a row can sustain it, and then neither wait has a bound.
 
 A back-invalidation job times out on the B-th tick of the prescaler after it starts, so
 between (B - 1) x D + 1 and B x D cycles later. With one tick (B of 1) the timeout could
@@ -886,7 +1000,8 @@ snoops, one per cycle (32 cycles for 32 holders). A small ``tick_div`` leaves th
 little time even at the largest limit (14 x D cycles), and a core that never answers can
 start a storm at any setting.
 
-With the reset values (T = 15, D = 1,024, B = 15), S is 139,010 + W cycles. The timeouts
+With the reset values (T = 15, D = 1,024, B = 15, L = 1,024), S is 663,378 + W cycles.
+Without the fence term it would be 139,010 + W. The timeouts and the fence limit
 dominate, and with every agent answering promptly a step is far shorter. For example, the
 atomic chain step, from one tracker handing the line on to its successor doing the same
 with the line in the LLC and no sharers, is 23 cycles, measured as the shortest spacing of
@@ -895,16 +1010,16 @@ consecutive CompData on the line in ``atomic_contention_1``, ``_2`` and ``_4``. 
 
 The testbench checks every accepted request of every top-level test against this bound,
 with the register values the test writes and W as measured. Against the earlier form of the
-bound, which counted four outside waits, the longest completion took 1,795 cycles
+bound, which counted four outside waits and had no fence term, the longest completion took 1,795 cycles
 (``retry40``) against a bound of 123,660, and the least margin was 1,830 cycles, in
-``mem_timeout_reuse``, whose registers gave a bound of 1,868 cycles. The fifth wait only
-raises the bound.
+``mem_timeout_reuse``, whose registers gave a bound of 1,868 cycles. The fifth wait and the fence term only
+raise the bound.
 The longest write answer was 3,007 cycles (``axi_write_limit``).
 
 The tracker checker holds every tracker to (n + 1) x S cycles from its allocation, with n
-counted over the live trackers of its line. It does not see ``BI_TIMEOUT`` and takes B as
-15, its largest value, and it takes W as 4,096 cycles, above the longest write answer of the
-test memory.
+counted over the live trackers of its line. It does not see ``BI_TIMEOUT`` or
+``FENCE_LIMIT`` and takes B as 15 and L as 4,095, their largest values, and it takes W as
+4,096 cycles, above the longest write answer of the test memory.
 
 A back-invalidation entry that has nothing left to do after its timeout but put the
 unanswered cores back into the SF frees at most 32 cycles after the timeout fires. This
@@ -919,9 +1034,10 @@ the htid of that job, and the SnpResp is a stray. The generation has two bits, s
 job of the same entry can carry the same htid, and such a job must never take the late
 SnpResp as an answer about its own line. When the timeout ends a job, each core that was
 sent its SnpCleanInvalid and has not answered therefore owes a SnpResp with that htid, and
-it owes it until the SnpResp arrives, however late. The slice never sends a SnpCleanInvalid
-to a core that owes a SnpResp with the same htid. There is no time limit on this, and a job
-whose cores include none of the owing cores may use the generation.
+it owes it until the SnpResp arrives or the core is fenced. A core that owes the entry's
+SnpData under `Failed nodes`_ owes the generation in the same way. The slice never sends a
+SnpCleanInvalid to a core that owes anything with the same htid, and a job whose cores
+include none of the owing cores may use the generation.
 
 A victim goes to a free entry with a generation that no core owes when there is one, so
 with every core answering in time a back-invalidation never waits for a generation. Failing
@@ -933,21 +1049,22 @@ pass of its set can carry it, and a lost state word waits for an entry and gener
 no core owes. An entry whose reinstall gives its own slot to the victim follows the same
 rule for its own generations.
 
-This rule relies on every core answering every snoop in the end, as `Snoops and snoop
-responses`_ requires. A core that stays silent owes one generation more after each of its
-back-invalidations that times out, and once it owes every generation of every free entry,
-no line that lists it can leave the SF until it answers. A victim that does not list it is
-not held up by it, because the rule only looks at the cores that the victim lists. For
-example, a core that is listed on every line of a full set and never answers starts a
+A core that stays silent owes one generation more after each of its back-invalidations
+that times out, and while it owes every generation of every free entry, no line that lists
+it can leave the SF. A victim that does not list it is not held up by it, because the rule
+only looks at the cores that the victim lists. The fence limit ends this. For example, a
+core that is listed on every line of a full set and never answers starts a
 back-invalidation storm on that set. With the buffer otherwise idle, after 32 timeouts the
-lines of the set stay where they are, and the requests that would evict them replay.
+lines of the set stay where they are and the requests that would evict them replay, until
+the core is fenced. Its debts are then cancelled and the generations are free again.
 
 Malformed and unexpected input
 ------------------------------
 
 Every malformed or unexpected input has a defined outcome, is logged with its class, and
 leaks no tracker, credit or buffer. A flit without a credit is dropped before anything else
-is checked. A REQ, RSP or DAT flit from a node above 39 is dropped next. The remaining
+is checked. A REQ, RSP or DAT flit from a node above 39 is dropped next, and then a REQ,
+RSP or DAT flit from a fenced node is handled as `Failed nodes`_ says. The remaining
 checks of a REQ flit apply in the order of the table, and the first that fails gives the
 class. An RSP or DAT flit is checked for its opcode, then for the kind of its source, then
 (a SnpResp only) for a defined state in its resp field, and then against the transaction
@@ -1007,6 +1124,12 @@ that its htid names.
    * - Credited request without a live grant
      - Handled as a new request
      - ``LATE_GRANT``
+   * - RSP or DAT flit from a fenced node
+     - Dropped, credit returned
+     - ``FENCED``
+   * - REQ flit from a fenced node
+     - Error completion
+     - ``FENCED``
 
 The error completion of a malformed ReadShared, ReadUnique, ReadNoSnp, ExclLoad or
 PrefetchRead is CompData (two beats, resp I, err DERR, every poison bit set, data 0) with
@@ -1380,6 +1503,20 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
      - RW
      - limit [3:0] = 0xF, in ticks of the ``TRK_TIMEOUT`` prescaler. A write of less than
        3 stores 3, without PSLVERR (see `Completion bound`_)
+   * - 0x02C
+     - FENCE_LIMIT
+     - RW
+     - limit [11:0] = 0x400, in ticks of 256 cycles. A write of less than 0x40 stores
+       0x40, without PSLVERR. A fence clock takes the value when it starts (see `Failed
+       nodes`_)
+   * - 0x030
+     - FENCE_CORES
+     - RO
+     - One bit per core, bit i for node i, set when the node is fenced, reset 0
+   * - 0x034
+     - FENCE_IO
+     - RO
+     - One bit per I/O agent in [7:0], bit i for node 32 + i, reset 0
    * - 0x100
      - RAS_STATUS
      - W1C
@@ -1429,7 +1566,7 @@ cycles after the event, and events of one class from several units in one cycle 
 counted. ``irq`` is high one cycle after any bit of RAS_STATUS AND RAS_IRQ_EN is set. Each source unit offers
 at most one event per cycle to the log, and the log takes one per cycle, in the order snoop
 filter, LLC tags, LLC data, memory interface, line buffers, tracker, snoop engine,
-arbiter, ingress. Events not taken are only counted. The line buffers can raise up to five
+arbiter, ingress, fence. Events not taken are only counted. The line buffers can raise up to five
 events in one cycle, so they queue their events and offer one per cycle, oldest first and
 within a cycle in the order ``BUF_UE``, inbound ``DAT_STRAY``, ``DAT_STRAY`` of a queued
 beat dropped at its write, ``AXI_LATE``, ``BUF_CE``. Up to eight events wait behind the one
@@ -1447,7 +1584,7 @@ as the first entry.
      - Node
      - Info [15:0]
    * - ``UNKNOWN_OPC``, ``BAD_SIZE``, ``WRONG_SLICE``, ``BAD_SRC_KIND``, ``BAD_NODE``,
-       ``NO_CREDIT``, ``SNP_IN``
+       ``NO_CREDIT``, ``SNP_IN``, ``FENCED``
      - request or snoop address, else 0
      - source
      - channel [15:14] (0 REQ, 1 SNP, 2 RSP, 3 DAT), opcode [12:8], and txnid [7:0] for
@@ -1507,6 +1644,10 @@ as the first entry.
      - line address
      - 0
      - entry [2:0]
+   * - ``UNCONTAINED`` entry of a fence
+     - 0
+     - fenced node
+     - 0x8000
 
 The scrubber runs while ``SCRUB_CTRL.enable`` is set and initialization has finished. It
 waits ``interval`` cycles, asks for one scrub pass of the next set, and starts waiting
@@ -1550,7 +1691,7 @@ The event classes, in RAS_STATUS bit order, are: 0 ``UNKNOWN_OPC``, 1 ``BAD_SIZE
 12 ``LATE_GRANT``, 13 ``GRANT_RECLAIM``, 14 ``SF_CE``, 15 ``SF_UE_STATE``, 16 ``SF_UE_TAG``,
 17 ``LLT_CE``, 18 ``LLT_UE``, 19 ``LLD_CE``, 20 ``LLD_UE``, 21 ``AXI_RERR``, 22 ``AXI_BERR``,
 23 ``AXI_LATE``, 24 ``BUF_CE``, 25 ``BUF_UE``, 26 ``BI_TIMEOUT``, 27 ``WQ_ECC``,
-28 ``REPL_ECC``, 29 ``UNCONTAINED``. Classes 30 and 31 are never raised.
+28 ``REPL_ECC``, 29 ``UNCONTAINED``, 30 ``FENCED``. Class 31 is never raised.
 
 Targets
 -------
