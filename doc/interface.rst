@@ -798,19 +798,21 @@ When a timeout ends a wait, each node that has not sent what the wait was for ow
 then on. There are three kinds of debt:
 
 * A core that was sent a snoop of the job and has not answered owes its SnpResp.
-* A snoopee owes SnpData when it promised data home (dhome set in its SnpResp) and has not
-  sent both beats, or when it is the silent owner under the owner rule of `Tracker
-  timeout`_. A core that pays a SnpResp debt late with dhome set owes the data from then,
-  and one that pays it with dhome clear owes no data.
-* A requester owes WrData when its CompDBIDResp or DBIDResp has left the slice and it has
-  not sent every beat of the data (two beats, or one for an atomic). When the timeout comes
-  before the response has left, the debt starts when it leaves.
+* The expected sender of SnpData (see `Malformed and unexpected input`_) owes the beats it
+  has not sent when it promised data home (dhome set in its SnpResp), or when it is the
+  silent owner under the owner rule of `Tracker timeout`_. A silent owner that later pays
+  its SnpResp debt with dhome clear owes no data from then.
+* The requester of a write or an atomic owes the WrData beats it has not sent (two beats,
+  or one for an atomic).
+
+A back-invalidation of a line whose SF state word was lost names no owner, so it leaves a
+data debt only when one beat has come, and the core that sent it owes the other.
 
 A SnpResp debt is paid by a SnpResp with the owed htid from that core. A data debt is paid
 when every owed beat (by its beat field) has come from that node with the owed htid. The
 late flits are still strays and are dropped and logged as before (``RSP_STRAY``,
-``DAT_STRAY``). Only a core that was sent a snoop and only a requester that was sent its
-response can owe, so a debt never starts before the message it answers left the slice.
+``DAT_STRAY``). A debt starts at a timeout, so it never starts before the snoop or the
+DBID response that it answers.
 
 A tracker stays out of reuse while any node owes it anything, data included. It frees as
 usual, and it is not given out again by acceptance or by PCrdGrant until every debt on it
@@ -835,12 +837,12 @@ always has at least the timeout and the fence limit after its snoop or DBID resp
 the slice. The clock counts ticks of a fixed prescaler that ticks once every 256 cycles,
 and it takes its limit L from ``FENCE_LIMIT`` when it starts. A write of ``FENCE_LIMIT``
 therefore changes only the clocks that start after it. A node that still owes on the L-th
-tick of its clock is fenced, between (L - 1) x 256 + 1 and L x 256 cycles after its clock
-started.
+tick of its clock is fenced. Its bit is set between (L - 1) x 256 + 1 and L x 256 + 8 cycles
+after it starts to owe, because the debts reach the clock through a few registers.
 
 L is never below 64, because a write of less stores 64. The smallest fence time is then
 16,129 cycles, which is far above any legal answer time and still short enough for a
-simulation. With the reset value of 1,024 a node is fenced between 261,889 and 262,144
+simulation. With the reset value of 1,024 a node is fenced between 261,889 and 262,152
 cycles after it starts to owe.
 
 A node that pays its debts before its clock runs out is not fenced, and it owes nothing
@@ -858,15 +860,15 @@ enabled. The node's cache contents are outside coherence from then on, which the
 record tells software. When several clocks run out in one cycle, the nodes are fenced one
 per cycle, lowest node first.
 
-In the cycle after the bit is set, every hold on the node ends:
+Within 4 cycles of the bit being set, every hold on the node ends:
 
 * every SnpResp and data debt of the node is cancelled, on trackers and on
   back-invalidation generations, so a tracker that only this node held goes back to the
   arbiter and a generation that only this node owed can be used again;
 * the node's clock stops and clears.
 
-These are a column clear across the 64 trackers and the 8 back-invalidation entries and
-take one cycle. Waits that are still open on the node close at their tracker or
+The clear is a compare of the fenced node against the debtor of every tracker and
+back-invalidation generation, done in one cycle. Waits that are still open on the node close at their tracker or
 back-invalidation timeout as before, because the node's later answers are dropped, and
 the passes that follow are queued as usual.
 
@@ -914,7 +916,7 @@ its REQ flit reaching the slice, where
 
 Here n is the number of earlier accepted requests to the same line still in the slice when
 the REQ flit arrives, T the ``TRK_TIMEOUT`` limit and D its tick divider, each counted as
-1 when it is 0, and B the ``BI_TIMEOUT`` limit. F is 256 x L + 40, where L is the largest
+1 when it is 0, and B the ``BI_TIMEOUT`` limit. F is 256 x L + 48, where L is the largest
 ``FENCE_LIMIT`` value that a node's fence clock took during the request (see `Failed
 nodes`_). W is the longest time memory takes to answer a write, from AWVALID to its B, and A
 is 10. A cycle in which the slice holds no
@@ -951,7 +953,8 @@ Each term comes from the latencies in this document and in the architecture docu
        entry of a full buffer. An entry's timer runs once for its SnpResps and once more for
        data promised home, B x D cycles each, and the entry frees at most 32 cycles later.
        A free entry whose generations are all owed becomes usable within F cycles, when
-       the owing cores pay or are fenced (up to 40 nodes are fenced one per cycle)
+       the owing cores pay or are fenced (a fence comes at most 8 cycles after the clock runs
+       out, and up to 40 nodes are fenced one per cycle)
    * - Write queue
      - W
      - A pass that finds fewer than two write-queue slots free replays until memory
@@ -1000,7 +1003,7 @@ snoops, one per cycle (32 cycles for 32 holders). A small ``tick_div`` leaves th
 little time even at the largest limit (14 x D cycles), and a core that never answers can
 start a storm at any setting.
 
-With the reset values (T = 15, D = 1,024, B = 15, L = 1,024), S is 663,378 + W cycles.
+With the reset values (T = 15, D = 1,024, B = 15, L = 1,024), S is 663,394 + W cycles.
 Without the fence term it would be 139,010 + W. The timeouts and the fence limit
 dominate, and with every agent answering promptly a step is far shorter. For example, the
 atomic chain step, from one tracker handing the line on to its successor doing the same
