@@ -6,6 +6,7 @@ rtl/chk/vh_cmp_chk.sv
 rtl/chk/vh_dbuf_chk.sv
 rtl/chk/vh_egr_chk.sv
 rtl/chk/vh_excl_chk.sv
+rtl/chk/vh_fence_chk.sv
 rtl/chk/vh_fifo_chk.sv
 rtl/chk/vh_ing_chk.sv
 rtl/chk/vh_lld_chk.sv

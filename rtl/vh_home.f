@@ -17,6 +17,7 @@ rtl/common/vh_secded_enc.v
 rtl/common/vh_tag_dec.v
 rtl/dbuf/vh_dbuf.v
 rtl/dbuf/vh_dbuf_arm.v
+rtl/dbuf/vh_dbuf_owe.v
 rtl/dbuf/vh_dbuf_place.v
 rtl/dbuf/vh_dbuf_read.v
 rtl/dbuf/vh_dbuf_read_addr.v
@@ -41,6 +42,7 @@ rtl/mem/vh_mem_serve.v
 rtl/mem/vh_mem_slots.v
 rtl/mem/vh_mem_rows.v
 rtl/ras/vh_ras.v
+rtl/ras/vh_fence.v
 rtl/regs/vh_regs.v
 rtl/sf/vh_sf.v
 rtl/sf/vh_sf_bi.v

@@ -110,6 +110,7 @@ module vh_home #(
   wire                               cfg_scrub_en;
   wire [                       15:0] cfg_scrub_interval;
   wire [           VH_TIMEOUT_W-1:0] cfg_bi_timeout;
+  wire [       VH_FENCE_LIMIT_W-1:0] cfg_fence_limit;
 
   // Ingress
   wire                               ing_req_valid;
@@ -327,6 +328,23 @@ module vh_home #(
   wire [               VH_GEN_W-1:0] snp_sf_late_gen;
   wire [              VH_CORE_W-1:0] snp_sf_late_core;
   wire [              VH_CORE_N-1:0] snp_wbpend_nz;
+
+  // Failed-node fence
+  wire [                VH_RQ_N-1:0] fence_nodes;
+  wire                               fence_new_valid;
+  wire [              VH_NODE_W-1:0] fence_new_node;
+  wire [              VH_CORE_N-1:0] snp_fence_owed;
+  wire [              VH_CORE_N-1:0] sf_fence_owed;
+  wire [                VH_RQ_N-1:0] dbuf_fence_owed;
+  wire [               VH_TRK_N-1:0] dbuf_trk_owed;
+  wire [            VH_BI_USE_N-1:0] dbuf_sf_owed_use;
+  wire [  VH_BI_USE_N*VH_CORE_W-1:0] dbuf_sf_owed_core;
+  wire                               fence_ev_valid;
+  wire [                VH_EV_W-1:0] fence_ev_class;
+  wire [                VH_PA_W-1:0] fence_ev_addr;
+  wire [              VH_NODE_W-1:0] fence_ev_node;
+  wire [           VH_EV_INFO_W-1:0] fence_ev_info;
+  wire [                VH_EV_N-1:0] fence_ev_cnt;
   wire                               snp_perf_sent;
 
   // Exclusive monitors
@@ -601,6 +619,7 @@ module vh_home #(
       .dat_in_flit(dat_in_flit),
       .dat_in_crd(ing_dat_in_crd),
       .dir_init_done(dir_init_done),
+      .fence_nodes(fence_nodes),
       .arb_ing_req_ready(arb_ing_req_ready),
       .cmp_ing_err_ready(cmp_ing_err_ready),
       .ing_req_valid(ing_req_valid),
@@ -740,6 +759,7 @@ module vh_home #(
       .snp_trk_done_pdirty(snp_trk_done_pdirty),
       .snp_trk_done_unanswered(snp_trk_done_unanswered),
       .snp_trk_owed(snp_trk_owed),
+      .dbuf_trk_owed(dbuf_trk_owed),
       .dbuf_trk_done_valid(dbuf_trk_done_valid),
       .dbuf_trk_done_trk(dbuf_trk_done_trk),
       .dbuf_trk_done_inval(dbuf_trk_done_inval),
@@ -946,6 +966,10 @@ module vh_home #(
       .snp_sf_late_bi(snp_sf_late_bi),
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
+      .fence_nodes(fence_nodes),
+      .dbuf_sf_owed_use(dbuf_sf_owed_use),
+      .dbuf_sf_owed_core(dbuf_sf_owed_core),
+      .sf_fence_owed(sf_fence_owed),
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
@@ -1049,6 +1073,8 @@ module vh_home #(
       .snp_trk_done_pdirty(snp_trk_done_pdirty),
       .snp_trk_done_unanswered(snp_trk_done_unanswered),
       .snp_trk_owed(snp_trk_owed),
+      .snp_fence_owed(snp_fence_owed),
+      .fence_nodes(fence_nodes),
       .snp_sf_done_valid(snp_sf_done_valid),
       .snp_sf_done_bi(snp_sf_done_bi),
       .snp_sf_done_dhome(snp_sf_done_dhome),
@@ -1362,7 +1388,16 @@ module vh_home #(
       .dbuf_ev_addr(dbuf_ev_addr),
       .dbuf_ev_node(dbuf_ev_node),
       .dbuf_ev_info(dbuf_ev_info),
-      .dbuf_ev_cnt(dbuf_ev_cnt)
+      .dbuf_ev_cnt(dbuf_ev_cnt),
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_flit(ing_rsp_flit),
+      .fence_nodes(fence_nodes),
+      .fence_new_valid(fence_new_valid),
+      .fence_new_node(fence_new_node),
+      .dbuf_trk_owed(dbuf_trk_owed),
+      .dbuf_sf_owed_use(dbuf_sf_owed_use),
+      .dbuf_sf_owed_core(dbuf_sf_owed_core),
+      .dbuf_fence_owed(dbuf_fence_owed)
   );
 
   vh_cmp u_cmp (
@@ -1478,6 +1513,24 @@ module vh_home #(
       .amo_cmp_rd_poison(amo_cmp_rd_poison)
   );
 
+  vh_fence u_fence (
+      .clk(clk),
+      .rst_n(home_rst_n),
+      .cfg_fence_limit(cfg_fence_limit),
+      .snp_fence_owed(snp_fence_owed),
+      .sf_fence_owed(sf_fence_owed),
+      .dbuf_fence_owed(dbuf_fence_owed),
+      .fence_nodes(fence_nodes),
+      .fence_new_valid(fence_new_valid),
+      .fence_new_node(fence_new_node),
+      .fence_ev_valid(fence_ev_valid),
+      .fence_ev_class(fence_ev_class),
+      .fence_ev_addr(fence_ev_addr),
+      .fence_ev_node(fence_ev_node),
+      .fence_ev_info(fence_ev_info),
+      .fence_ev_cnt(fence_ev_cnt)
+  );
+
   vh_ras #(
       .SET_W(SET_W)
   ) u_ras (
@@ -1537,6 +1590,12 @@ module vh_home #(
       .dbuf_ev_node(dbuf_ev_node),
       .dbuf_ev_info(dbuf_ev_info),
       .dbuf_ev_cnt(dbuf_ev_cnt),
+      .fence_ev_valid(fence_ev_valid),
+      .fence_ev_class(fence_ev_class),
+      .fence_ev_addr(fence_ev_addr),
+      .fence_ev_node(fence_ev_node),
+      .fence_ev_info(fence_ev_info),
+      .fence_ev_cnt(fence_ev_cnt),
       .dir_init_done(dir_init_done),
       .cfg_scrub_en(cfg_scrub_en),
       .cfg_scrub_interval(cfg_scrub_interval),
@@ -1572,6 +1631,7 @@ module vh_home #(
       .strap_node_id(strap_node_id),
       .strap_slice_idx(strap_slice_idx),
       .dir_init_done(dir_init_done),
+      .fence_nodes(fence_nodes),
       .arb_perf_accept(arb_perf_accept),
       .arb_perf_retry(arb_perf_retry),
       .arb_perf_decline(arb_perf_decline),
@@ -1598,7 +1658,8 @@ module vh_home #(
       .cfg_qos_aging(cfg_qos_aging),
       .cfg_scrub_en(cfg_scrub_en),
       .cfg_scrub_interval(cfg_scrub_interval),
-      .cfg_bi_timeout(cfg_bi_timeout)
+      .cfg_bi_timeout(cfg_bi_timeout),
+      .cfg_fence_limit(cfg_fence_limit)
   );
 
 

@@ -31,6 +31,7 @@
 #define VH_REG_QOS_AGING             0x020u
 #define VH_REG_SCRUB_CTRL            0x024u
 #define VH_REG_BI_TIMEOUT            0x028u
+#define VH_REG_FENCE_LIMIT           0x02Cu
 
 #define VH_TRK_TIMEOUT_TICK_DIV_SHIFT 0
 #define VH_TRK_TIMEOUT_TICK_DIV_MASK 0x0000FFFFu
@@ -71,6 +72,22 @@
 /* A write of less than 3 stores 3, without PSLVERR */
 #define VH_BI_TIMEOUT_MIN            0x00000003u
 
+/* Fence limit in ticks of 256 cycles; a write below the floor stores the floor */
+#define VH_FENCE_LIMIT_SHIFT         0
+#define VH_FENCE_LIMIT_MASK          0x00000FFFu
+#define VH_FENCE_LIMIT_RESET         0x00000400u
+#define VH_FENCE_LIMIT_MIN           0x00000040u
+#define VH_FENCE_TICK_CYCLES         256u
+
+/*
+ * Fenced nodes (RO), set when a node still owes a late answer at its fence limit and
+ * cleared only by reset. CORES has bit i for node i, IO bit i for node 32 + i. A fenced
+ * node's cache contents are no longer tracked by the slice.
+ */
+#define VH_REG_FENCE_CORES           0x030u
+#define VH_REG_FENCE_IO              0x034u
+#define VH_FENCE_IO_MASK             0x000000FFu
+
 /* RAS: status (W1C, one bit per event class), interrupt enable (RW, reset 0) */
 #define VH_REG_RAS_STATUS            0x100u
 #define VH_REG_RAS_IRQ_EN            0x104u
@@ -97,8 +114,8 @@
  * Log control: entry count and overflow (RO), clear (write 1). The log keeps the first
  * eight logged events after a clear, and OVERFLOW is set when a logged event finds it
  * full. When several units log in the same cycle, only one is recorded, in the order
- * sf, llt, lld, mem, dbuf, trk, snp, arb, ing, and the others are only counted. A clear
- * also empties the first-event record.
+ * sf, llt, lld, mem, dbuf, trk, snp, arb, ing, fence, and the others are only counted.
+ * A clear also empties the first-event record.
  */
 #define VH_REG_RAS_LOG_CTRL          0x118u
 #define VH_RAS_LOG_COUNT_SHIFT       0
@@ -152,6 +169,10 @@
 #define VH_EV_WQ_ECC                 27u
 #define VH_EV_REPL_ECC               28u
 #define VH_EV_UNCONTAINED            29u
+#define VH_EV_FENCED                 30u
+
+/* SYN of the UNCONTAINED record of a fence; the record's node is the fenced node */
+#define VH_RAS_SYN_FENCE             0x8000u
 
 /* Performance counters, 32 bits, wrapping */
 #define VH_REG_PERF_BASE             0x300u

@@ -277,7 +277,7 @@ task t_registers();
   bit err;
   bit [11:0] bad[11] = '{
       12'h00c,
-      12'h02c,
+      12'h03c,
       12'h0fc,
       12'h11c,
       12'h1a0,

@@ -58,8 +58,8 @@ module vh_trk_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (trk_dbuf_close_valid && trk_dbuf_arm_valid) |-> (trk_dbuf_close_trk != trk_dbuf_arm_trk));
 
-  // Return to the arbiter. A tracker owed late SnpResps is never given out, a freed one
-  // that is owed is held, and a held one is not live.
+  // Return to the arbiter. A tracker owed late SnpResps or data is never given out, a freed
+  // one that is owed is held, and a held one is not live.
   a_free_not_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_arb_free_valid |-> !snp_trk_owed[trk_arb_free_idx]);
@@ -129,7 +129,7 @@ bind vh_trk_seq vh_trk_seq_chk u_vh_trk_seq_chk (
     .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
     .trk_dbuf_close_valid(trk_dbuf_close_valid),
     .trk_dbuf_close_trk(trk_dbuf_close_trk),
-    .snp_trk_owed(snp_trk_owed),
+    .snp_trk_owed(snp_trk_owed | dbuf_trk_owed),
     .held(u_hold.held),
     .release_valid(release_valid),
     .release_idx(release_idx),

@@ -118,7 +118,18 @@ module vh_dbuf (
     output reg [     `VH_PA_W-1:0] dbuf_ev_addr,
     output reg [   `VH_NODE_W-1:0] dbuf_ev_node,
     output reg [`VH_EV_INFO_W-1:0] dbuf_ev_info,
-    output reg [     `VH_EV_N-1:0] dbuf_ev_cnt
+    output reg [     `VH_EV_N-1:0] dbuf_ev_cnt,
+
+    // Data owed after a timeout, and the fence that ends it
+    input  wire                               ing_rsp_valid,
+    input  wire [              `VH_RSP_W-1:0] ing_rsp_flit,
+    input  wire [               `VH_RQ_N-1:0] fence_nodes,
+    input  wire                               fence_new_valid,
+    input  wire [             `VH_NODE_W-1:0] fence_new_node,
+    output wire [              `VH_TRK_N-1:0] dbuf_trk_owed,
+    output wire [           `VH_BI_USE_N-1:0] dbuf_sf_owed_use,
+    output wire [`VH_BI_USE_N*`VH_CORE_W-1:0] dbuf_sf_owed_core,
+    output wire [               `VH_RQ_N-1:0] dbuf_fence_owed
 );
 
   // Shared definitions, not all of them are used here
@@ -152,6 +163,22 @@ module vh_dbuf (
   wire late_drop;
   wire [VH_NODE_W-1:0] late_node;
   wire [VH_EV_INFO_W-1:0] late_info;
+
+  // Debts left by closes
+  wire owe_wr_valid;
+  wire owe_snp_valid;
+  wire [VH_TRK_W-1:0] owe_trk;
+  wire [VH_NODE_W-1:0] owe_wr_node;
+  wire [VH_GEN_W-1:0] owe_wr_gen;
+  wire [1:0] owe_wr_miss;
+  wire [VH_NODE_W-1:0] owe_snp_node;
+  wire [VH_GEN_W-1:0] owe_snp_gen;
+  wire [1:0] owe_snp_miss;
+  wire owe_bi_valid;
+  wire [VH_BI_W-1:0] owe_bi;
+  wire [VH_NODE_W-1:0] owe_bi_node;
+  wire [VH_GEN_W-1:0] owe_bi_gen;
+  wire [1:0] owe_bi_miss;
   wire mem_late;
 
   // Write ports, beat state and queued memory beats
@@ -223,7 +250,51 @@ module vh_dbuf (
       .late_report(late_report),
       .late_drop(late_drop),
       .late_node(late_node),
-      .late_info(late_info)
+      .late_info(late_info),
+      .owe_wr_valid(owe_wr_valid),
+      .owe_snp_valid(owe_snp_valid),
+      .owe_trk(owe_trk),
+      .owe_wr_node(owe_wr_node),
+      .owe_wr_gen(owe_wr_gen),
+      .owe_wr_miss(owe_wr_miss),
+      .owe_snp_node(owe_snp_node),
+      .owe_snp_gen(owe_snp_gen),
+      .owe_snp_miss(owe_snp_miss),
+      .owe_bi_valid(owe_bi_valid),
+      .owe_bi(owe_bi),
+      .owe_bi_node(owe_bi_node),
+      .owe_bi_gen(owe_bi_gen),
+      .owe_bi_miss(owe_bi_miss)
+  );
+
+  vh_dbuf_owe u_owe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .owe_wr_valid(owe_wr_valid),
+      .owe_snp_valid(owe_snp_valid),
+      .owe_trk(owe_trk),
+      .owe_wr_node(owe_wr_node),
+      .owe_wr_gen(owe_wr_gen),
+      .owe_wr_miss(owe_wr_miss),
+      .owe_snp_node(owe_snp_node),
+      .owe_snp_gen(owe_snp_gen),
+      .owe_snp_miss(owe_snp_miss),
+      .owe_bi_valid(owe_bi_valid),
+      .owe_bi(owe_bi),
+      .owe_bi_node(owe_bi_node),
+      .owe_bi_gen(owe_bi_gen),
+      .owe_bi_miss(owe_bi_miss),
+      .ing_dat_valid(ing_dat_valid),
+      .ing_dat_flit(ing_dat_flit),
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_flit(ing_rsp_flit),
+      .fence_nodes(fence_nodes),
+      .fence_new_valid(fence_new_valid),
+      .fence_new_node(fence_new_node),
+      .dbuf_trk_owed(dbuf_trk_owed),
+      .dbuf_sf_owed_use(dbuf_sf_owed_use),
+      .dbuf_sf_owed_core(dbuf_sf_owed_core),
+      .dbuf_fence_owed(dbuf_fence_owed)
   );
 
   vh_dbuf_place u_place (

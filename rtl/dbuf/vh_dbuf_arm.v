@@ -66,7 +66,23 @@ module vh_dbuf_arm (
     output wire                     late_report,
     output wire                     late_drop,
     output wire [   `VH_NODE_W-1:0] late_node,
-    output wire [`VH_EV_INFO_W-1:0] late_info
+    output wire [`VH_EV_INFO_W-1:0] late_info,
+
+    // Beats that a close leaves missing, with the arm they were owed to
+    output wire                  owe_wr_valid,
+    output wire                  owe_snp_valid,
+    output wire [ `VH_TRK_W-1:0] owe_trk,
+    output wire [`VH_NODE_W-1:0] owe_wr_node,
+    output wire [ `VH_GEN_W-1:0] owe_wr_gen,
+    output wire [           1:0] owe_wr_miss,
+    output wire [`VH_NODE_W-1:0] owe_snp_node,
+    output wire [ `VH_GEN_W-1:0] owe_snp_gen,
+    output wire [           1:0] owe_snp_miss,
+    output wire                  owe_bi_valid,
+    output wire [  `VH_BI_W-1:0] owe_bi,
+    output wire [`VH_NODE_W-1:0] owe_bi_node,
+    output wire [ `VH_GEN_W-1:0] owe_bi_gen,
+    output wire [           1:0] owe_bi_miss
 );
 
   // Shared definitions, not all of them are used here
@@ -166,6 +182,21 @@ module vh_dbuf_arm (
       ((in_is_snp && in_buf == sf_close_buf) ? in_beat_got : 2'b00);
   wire [1:0] bc_miss = sa_on[sf_close_buf] ? ~bc_rcv : 2'b00;
   wire bc_close = sf_dbuf_close_valid && (bc_miss != 2'b00) && !snp_reset[sf_close_buf];
+
+  assign owe_wr_valid  = cw_close;
+  assign owe_snp_valid = cs_close;
+  assign owe_trk       = trk_dbuf_close_trk;
+  assign owe_wr_node   = wa_node[trk_close_buf];
+  assign owe_wr_gen    = wa_gen[trk_close_buf];
+  assign owe_wr_miss   = cw_miss;
+  assign owe_snp_node  = sa_node[trk_close_buf];
+  assign owe_snp_gen   = sa_gen[trk_close_buf];
+  assign owe_snp_miss  = cs_miss;
+  assign owe_bi_valid  = bc_close;
+  assign owe_bi        = sf_dbuf_close_bi;
+  assign owe_bi_node   = sa_node[sf_close_buf];
+  assign owe_bi_gen    = sa_gen[sf_close_buf];
+  assign owe_bi_miss   = bc_miss;
 
   wire [VH_BUF_N-1:0] trk_close_dec = buf_dec(trk_close_buf);
   wire [VH_BUF_N-1:0] sf_close_dec = buf_dec(sf_close_buf);

@@ -23,6 +23,7 @@ localparam VH_TRK_W = `VH_TRK_W;
 localparam VH_GEN_W = `VH_GEN_W;
 localparam VH_BI_N = `VH_BI_N;
 localparam VH_BI_W = `VH_BI_W;
+localparam VH_BI_USE_N = `VH_BI_USE_N;
 // Home ID is {bi, gen, idx}; bi marks a back-invalidation entry
 localparam VH_HTID_W = `VH_HTID_W;
 localparam VH_HTID_BI_BIT = 8;
@@ -96,6 +97,7 @@ localparam VH_PF_THRESH_W = `VH_PF_THRESH_W;
 localparam VH_QOS_SHARE_W = `VH_QOS_SHARE_W;
 localparam VH_GRANT_RECLAIM_W = `VH_GRANT_RECLAIM_W;
 localparam VH_QOS_AGING_W = `VH_QOS_AGING_W;
+localparam VH_FENCE_LIMIT_W = `VH_FENCE_LIMIT_W;
 
 // Link
 localparam VH_ING_DEPTH = 8;
@@ -163,6 +165,7 @@ localparam VH_EV_BI_TIMEOUT = 5'd26;
 localparam VH_EV_WQ_ECC = 5'd27;
 localparam VH_EV_REPL_ECC = 5'd28;
 localparam VH_EV_UNCONTAINED = 5'd29;
+localparam VH_EV_FENCED = 5'd30;
 localparam VH_EV_INFO_W = `VH_EV_INFO_W;
 
 // Buffer arm kinds

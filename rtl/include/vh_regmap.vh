@@ -13,6 +13,9 @@ localparam VH_REG_GRANT_RECLAIM = 12'h01c;
 localparam VH_REG_QOS_AGING = 12'h020;
 localparam VH_REG_SCRUB_CTRL = 12'h024;
 localparam VH_REG_BI_TIMEOUT = 12'h028;
+localparam VH_REG_FENCE_LIMIT = 12'h02c;
+localparam VH_REG_FENCE_CORES = 12'h030;
+localparam VH_REG_FENCE_IO = 12'h034;
 
 localparam VH_REG_RAS_STATUS = 12'h100;
 localparam VH_REG_RAS_IRQ_EN = 12'h104;
@@ -37,11 +40,13 @@ localparam [`VH_GRANT_RECLAIM_W-1:0] VH_RST_GRANT_RECLAIM = 16'h1000;
 localparam [`VH_QOS_AGING_W-1:0] VH_RST_QOS_AGING = 8'd16;
 localparam [15:0] VH_RST_SCRUB_INTERVAL = 16'h0100;
 localparam [3:0] VH_RST_BI_TIMEOUT = 4'hf;
+localparam [`VH_FENCE_LIMIT_W-1:0] VH_RST_FENCE_LIMIT = 12'h400;
 
 // Smallest values a write stores
 localparam [`VH_GRANT_RECLAIM_W-1:0] VH_MIN_GRANT_RECLAIM = 16'h0100;
 localparam [`VH_QOS_AGING_W-1:0] VH_MIN_QOS_AGING = 8'd1;
 localparam [3:0] VH_MIN_BI_TIMEOUT = 4'd3;
+localparam [`VH_FENCE_LIMIT_W-1:0] VH_MIN_FENCE_LIMIT = 12'h040;
 
 // Performance counter indices
 localparam VH_PERF_N = 12;

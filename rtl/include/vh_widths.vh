@@ -17,6 +17,8 @@
 `define VH_GEN_W 2
 `define VH_BI_N 8
 `define VH_BI_W 3
+// Back-invalidation entry and generation pairs
+`define VH_BI_USE_N 32
 `define VH_HTID_W 9
 `define VH_BUF_N 72
 `define VH_BUF_W 7
@@ -74,6 +76,7 @@
 `define VH_QOS_SHARE_W 7
 `define VH_GRANT_RECLAIM_W 16
 `define VH_QOS_AGING_W 8
+`define VH_FENCE_LIMIT_W 12
 
 // Directory ops, data destinations and events
 `define VH_OPK_W 3

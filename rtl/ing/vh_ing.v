@@ -29,6 +29,7 @@ module vh_ing (
     input wire [`VH_DAT_W-1:0] dat_in_flit,
     output wire dat_in_crd,
     input wire dir_init_done,
+    input wire [`VH_RQ_N-1:0] fence_nodes,
     input wire arb_ing_req_ready,
     input wire cmp_ing_err_ready,
     output reg ing_req_valid,
@@ -172,6 +173,7 @@ module vh_ing (
 
   // Source checks
   wire decode_node_ok = (decode_src < REQUESTER_LIMIT);
+  wire decode_fenced = decode_node_ok && fence_nodes[decode_src[VH_RQ_W-1:0]];
   wire decode_is_io = (decode_src >= IO_BASE);
   wire decode_kind_ok = decode_is_io ? decode_io_op : !decode_nosnp;
 
@@ -181,7 +183,8 @@ module vh_ing (
   always @* begin
     decode_bad   = 1'b1;
     decode_class = VH_EV_UNKNOWN_OPC;
-    if (!decode_known) decode_class = VH_EV_UNKNOWN_OPC;
+    if (decode_fenced) decode_class = VH_EV_FENCED;
+    else if (!decode_known) decode_class = VH_EV_UNKNOWN_OPC;
     else if (!decode_size_ok) decode_class = VH_EV_BAD_SIZE;
     else if (!decode_slice_ok) decode_class = VH_EV_WRONG_SLICE;
     else if (!decode_kind_ok) decode_class = VH_EV_BAD_SRC_KIND;
@@ -257,6 +260,7 @@ module vh_ing (
   wire [VH_RSP_OPC_W-1:0] rsp_opc = rsp_in_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
   wire [VH_NODE_W-1:0] rsp_src = rsp_in_flit[VH_RSP_SRC_LSB+:VH_NODE_W];
   wire rsp_node_ok = (rsp_src < REQUESTER_LIMIT);
+  wire rsp_fenced = rsp_node_ok && fence_nodes[rsp_src[VH_RQ_W-1:0]];
   wire [VH_RESP_W-1:0] rsp_resp = rsp_in_flit[VH_RSP_RESP_LSB+:VH_RESP_W];
   wire rsp_is_ack = (rsp_opc == VH_RSP_COMP_ACK);
   wire rsp_is_snp = (rsp_opc == VH_RSP_SNP_RESP);
@@ -266,19 +270,20 @@ module vh_ing (
   // A SnpResp naming no defined state is dropped as a stray, so its job keeps waiting and the
   // tracker timeout leaves the core listed if no good answer follows
   wire rsp_resp_ok = !(rsp_is_snp && (rsp_resp > VH_ST_SD));
-  wire rsp_good = rsp_node_ok && rsp_opc_ok && rsp_kind_ok && rsp_resp_ok;
-  wire [VH_EV_W-1:0] rsp_class = !rsp_node_ok ? VH_EV_BAD_NODE :
+  wire rsp_good = rsp_node_ok && !rsp_fenced && rsp_opc_ok && rsp_kind_ok && rsp_resp_ok;
+  wire [VH_EV_W-1:0] rsp_class = !rsp_node_ok ? VH_EV_BAD_NODE : rsp_fenced ? VH_EV_FENCED :
       !rsp_opc_ok ? VH_EV_UNKNOWN_OPC : !rsp_kind_ok ? VH_EV_ACK_STRAY : VH_EV_RSP_STRAY;
 
   wire [VH_DAT_OPC_W-1:0] dat_opc = dat_in_flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W];
   wire [VH_NODE_W-1:0] dat_src = dat_in_flit[VH_DAT_SRC_LSB+:VH_NODE_W];
   wire dat_node_ok = (dat_src < REQUESTER_LIMIT);
+  wire dat_fenced = dat_node_ok && fence_nodes[dat_src[VH_RQ_W-1:0]];
   wire dat_is_snp = (dat_opc == VH_DAT_SNP_DATA);
   wire dat_opc_ok = (dat_opc == VH_DAT_WR_DATA) || dat_is_snp;
   // Only cores are snooped, so SnpData from an I/O agent is a stray
   wire dat_kind_ok = !(dat_is_snp && (dat_src >= IO_BASE));
-  wire dat_good = dat_node_ok && dat_opc_ok && dat_kind_ok;
-  wire [VH_EV_W-1:0] dat_class = !dat_node_ok ? VH_EV_BAD_NODE :
+  wire dat_good = dat_node_ok && !dat_fenced && dat_opc_ok && dat_kind_ok;
+  wire [VH_EV_W-1:0] dat_class = !dat_node_ok ? VH_EV_BAD_NODE : dat_fenced ? VH_EV_FENCED :
       !dat_opc_ok ? VH_EV_UNKNOWN_OPC : VH_EV_DAT_STRAY;
 
   wire rsp_pass = rsp_accept && rsp_good;
@@ -398,11 +403,11 @@ module vh_ing (
   end
 
   // Events per class this cycle. NO_CREDIT can come from all four channels at once, and
-  // UNKNOWN_OPC and BAD_NODE from REQ, RSP and DAT.
-  localparam SHARED_N = 3;
+  // UNKNOWN_OPC, BAD_NODE and FENCED from REQ, RSP and DAT.
+  localparam SHARED_N = 4;
   localparam ADD_W = 3;
   localparam [SHARED_N*VH_EV_W-1:0] SHARED_CLASS = {
-    VH_EV_BAD_NODE, VH_EV_UNKNOWN_OPC, VH_EV_NO_CREDIT
+    VH_EV_FENCED, VH_EV_BAD_NODE, VH_EV_UNKNOWN_OPC, VH_EV_NO_CREDIT
   };
 
   function [ADD_W-1:0] count_of_four;
@@ -429,6 +434,12 @@ module vh_ing (
       ev_req_dec && (ev_req_class == VH_EV_BAD_NODE),
       ev_rsp_bad && (rsp_class == VH_EV_BAD_NODE),
       ev_dat_bad && (dat_class == VH_EV_BAD_NODE),
+      1'b0
+  );
+  assign shared_add[3*ADD_W+:ADD_W] = count_of_four(
+      ev_req_dec && (ev_req_class == VH_EV_FENCED),
+      ev_rsp_bad && (rsp_class == VH_EV_FENCED),
+      ev_dat_bad && (dat_class == VH_EV_FENCED),
       1'b0
   );
 

@@ -1,7 +1,7 @@
 // RAS unit. Every source unit reports events on its own port. We register them, add the
 // per-class pulses into saturating counters and sticky status bits, and keep the first
 // logged event plus a log of the first eight after a clear. Only one log candidate per
-// cycle is taken, by fixed priority (sf, llt, lld, mem, dbuf, trk, snp, arb, ing). The
+// cycle is taken, by fixed priority (sf, llt, lld, mem, dbuf, trk, snp, arb, ing, fence). The
 // scrubber asks the tracker's P0 for one SCRUB pass per set at the configured interval, waits
 // until the LLC data array has read the ways of that set, and asks for a second pass of the
 // same set when clean ways have to be dropped.
@@ -68,6 +68,12 @@ module vh_ras #(
     input wire [   `VH_NODE_W-1:0] dbuf_ev_node,
     input wire [`VH_EV_INFO_W-1:0] dbuf_ev_info,
     input wire [     `VH_EV_N-1:0] dbuf_ev_cnt,
+    input wire                     fence_ev_valid,
+    input wire [     `VH_EV_W-1:0] fence_ev_class,
+    input wire [     `VH_PA_W-1:0] fence_ev_addr,
+    input wire [   `VH_NODE_W-1:0] fence_ev_node,
+    input wire [`VH_EV_INFO_W-1:0] fence_ev_info,
+    input wire [     `VH_EV_N-1:0] fence_ev_cnt,
 
     // Scrubber
     input  wire                 dir_init_done,
@@ -95,7 +101,7 @@ module vh_ras #(
   `include "vh_params.vh"
   `include "vh_regmap.vh"
 
-  localparam SRC_N = 9;
+  localparam SRC_N = 10;
   localparam INC_W = 4;
   localparam CNT_W = 32;
   localparam LOG_N = 8;
@@ -117,6 +123,7 @@ module vh_ras #(
 
   // Sources in log priority order
   wire [SRC_N-1:0] src_valid = {
+    fence_ev_valid,
     ing_ev_valid,
     arb_ev_valid,
     snp_ev_valid,
@@ -128,6 +135,7 @@ module vh_ras #(
     sf_ev_valid
   };
   wire [SRC_N*REC_W-1:0] src_rec = {
+    {fence_ev_class, fence_ev_node, fence_ev_addr, fence_ev_info},
     {ing_ev_class, ing_ev_node, ing_ev_addr, ing_ev_info},
     {arb_ev_class, arb_ev_node, arb_ev_addr, arb_ev_info},
     {snp_ev_class, snp_ev_node, snp_ev_addr, snp_ev_info},
@@ -139,6 +147,7 @@ module vh_ras #(
     {sf_ev_class, sf_ev_node, sf_ev_addr, sf_ev_info}
   };
   wire [SRC_N*VH_EV_N-1:0] src_cnt = {
+    fence_ev_cnt,
     ing_ev_cnt,
     arb_ev_cnt,
     snp_ev_cnt,

@@ -26,6 +26,7 @@ module vh_regs (
     input wire [ `VH_NODE_W-1:0] strap_node_id,
     input wire [`VH_SLICE_W-1:0] strap_slice_idx,
     input wire                   dir_init_done,
+    input wire [   `VH_RQ_N-1:0] fence_nodes,
 
     // Performance pulses
     input wire               arb_perf_accept,
@@ -58,7 +59,8 @@ module vh_regs (
     output wire [          `VH_QOS_AGING_W-1:0] cfg_qos_aging,
     output wire                                 cfg_scrub_en,
     output wire [                         15:0] cfg_scrub_interval,
-    output wire [            `VH_TIMEOUT_W-1:0] cfg_bi_timeout
+    output wire [            `VH_TIMEOUT_W-1:0] cfg_bi_timeout,
+    output wire [        `VH_FENCE_LIMIT_W-1:0] cfg_fence_limit
 );
 
   `include "vh_params.vh"
@@ -104,6 +106,7 @@ module vh_regs (
   reg [31:0] qos_aging_reg;
   reg [31:0] scrub_ctrl_reg;
   reg [31:0] bi_timeout_reg;
+  reg [31:0] fence_limit_reg;
 
   localparam [31:0] TRK_TIMEOUT_MASK = 32'h000f_ffff;
   localparam [31:0] PF_THRESH_MASK = 32'h0000_007f;
@@ -112,6 +115,7 @@ module vh_regs (
   localparam [31:0] QOS_AGING_MASK = 32'h0000_00ff;
   localparam [31:0] SCRUB_CTRL_MASK = 32'hffff_0001;
   localparam [31:0] BI_TIMEOUT_MASK = 32'h0000_000f;
+  localparam [31:0] FENCE_LIMIT_MASK = 32'h0000_0fff;
 
   localparam [31:0] TRK_TIMEOUT_RESET = {12'd0, VH_RST_TIMEOUT, VH_RST_TICK_DIV};
   localparam [31:0] PF_THRESH_RESET = {25'd0, VH_RST_PF_THRESH};
@@ -120,6 +124,7 @@ module vh_regs (
   localparam [31:0] QOS_AGING_RESET = {24'd0, VH_RST_QOS_AGING};
   localparam [31:0] SCRUB_CTRL_RESET = {VH_RST_SCRUB_INTERVAL, 16'd0};
   localparam [31:0] BI_TIMEOUT_RESET = {28'd0, VH_RST_BI_TIMEOUT};
+  localparam [31:0] FENCE_LIMIT_RESET = {20'd0, VH_RST_FENCE_LIMIT};
 
   function [31:0] merge;
     input [31:0] old;
@@ -135,10 +140,12 @@ module vh_regs (
   // reclaimed before its requester can resend would be lost again on every retry. A
   // back-invalidation limit of one tick can end a job a cycle after it starts, and in a full set
   // every such timeout evicts another line through its reinstall. Three ticks give every job at
-  // least two full ticks.
+  // least two full ticks. The fence limit stays far above any legal answer time, because a fence
+  // cannot be undone without a reset.
   localparam [31:0] GRANT_RECLAIM_MIN = {16'd0, VH_MIN_GRANT_RECLAIM};
   localparam [31:0] QOS_AGING_MIN = {24'd0, VH_MIN_QOS_AGING};
   localparam [31:0] BI_TIMEOUT_MIN = {28'd0, VH_MIN_BI_TIMEOUT};
+  localparam [31:0] FENCE_LIMIT_MIN = {20'd0, VH_MIN_FENCE_LIMIT};
 
   wire [31:0] reclaim_merged = merge(grant_reclaim_reg, apb_pwdata, wmask, GRANT_RECLAIM_MASK);
   wire [31:0] aging_merged = merge(qos_aging_reg, apb_pwdata, wmask, QOS_AGING_MASK);
@@ -146,6 +153,8 @@ module vh_regs (
   wire [31:0] aging_write = (aging_merged < QOS_AGING_MIN) ? QOS_AGING_MIN : aging_merged;
   wire [31:0] bi_merged = merge(bi_timeout_reg, apb_pwdata, wmask, BI_TIMEOUT_MASK);
   wire [31:0] bi_write = (bi_merged < BI_TIMEOUT_MIN) ? BI_TIMEOUT_MIN : bi_merged;
+  wire [31:0] fence_merged = merge(fence_limit_reg, apb_pwdata, wmask, FENCE_LIMIT_MASK);
+  wire [31:0] fence_write = (fence_merged < FENCE_LIMIT_MIN) ? FENCE_LIMIT_MIN : fence_merged;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,6 +165,7 @@ module vh_regs (
       qos_aging_reg     <= QOS_AGING_RESET;
       scrub_ctrl_reg    <= SCRUB_CTRL_RESET;
       bi_timeout_reg    <= BI_TIMEOUT_RESET;
+      fence_limit_reg   <= FENCE_LIMIT_RESET;
     end else if (write) begin
       case (apb_paddr)
         VH_REG_TRK_TIMEOUT:
@@ -167,6 +177,7 @@ module vh_regs (
         VH_REG_SCRUB_CTRL:
         scrub_ctrl_reg <= merge(scrub_ctrl_reg, apb_pwdata, wmask, SCRUB_CTRL_MASK);
         VH_REG_BI_TIMEOUT: bi_timeout_reg <= bi_write;
+        VH_REG_FENCE_LIMIT: fence_limit_reg <= fence_write;
         default: ;
       endcase
     end
@@ -186,6 +197,7 @@ module vh_regs (
   assign cfg_scrub_en = scrub_ctrl_reg[0];
   assign cfg_scrub_interval = scrub_ctrl_reg[SCRUB_INTERVAL_LSB+:16];
   assign cfg_bi_timeout = bi_timeout_reg[3:0];
+  assign cfg_fence_limit = fence_limit_reg[VH_FENCE_LIMIT_W-1:0];
 
   // Performance counters
   wire [VH_PERF_N*COUNT_W-1:0] perf_increment;
@@ -251,6 +263,9 @@ module vh_regs (
       VH_REG_QOS_AGING: rdata = qos_aging_reg;
       VH_REG_SCRUB_CTRL: rdata = scrub_ctrl_reg;
       VH_REG_BI_TIMEOUT: rdata = bi_timeout_reg;
+      VH_REG_FENCE_LIMIT: rdata = fence_limit_reg;
+      VH_REG_FENCE_CORES: rdata = fence_nodes[VH_CORE_N-1:0];
+      VH_REG_FENCE_IO: rdata[VH_IO_N-1:0] = fence_nodes[VH_RQ_N-1:VH_CORE_N];
       default: begin
         mapped = hit_perf;
         if (hit_perf) rdata = perf_pick;

@@ -73,6 +73,12 @@ module vh_sf #(
     input  wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
     input  wire [`VH_CORE_W-1:0] snp_sf_late_core,
 
+    // Fence, and data owed to ended uses by one core each
+    input  wire [               `VH_RQ_N-1:0] fence_nodes,
+    input  wire [           `VH_BI_USE_N-1:0] dbuf_sf_owed_use,
+    input  wire [`VH_BI_USE_N*`VH_CORE_W-1:0] dbuf_sf_owed_core,
+    output wire [             `VH_CORE_N-1:0] sf_fence_owed,
+
     // Line buffers and LLC fills
     output wire                  sf_dbuf_arm_valid,
     output wire [  `VH_BI_W-1:0] sf_dbuf_arm_bi,
@@ -569,6 +575,10 @@ module vh_sf #(
       .snp_sf_late_bi(snp_sf_late_bi),
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
+      .fence_nodes(fence_nodes),
+      .dbuf_sf_owed_use(dbuf_sf_owed_use),
+      .dbuf_sf_owed_core(dbuf_sf_owed_core),
+      .sf_fence_owed(sf_fence_owed),
       .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
       .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
       .sf_dbuf_arm_gen(sf_dbuf_arm_gen),

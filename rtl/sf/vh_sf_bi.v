@@ -84,6 +84,12 @@ module vh_sf_bi #(
     input  wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
     input  wire [`VH_CORE_W-1:0] snp_sf_late_core,
 
+    // Fence, and data owed to ended uses by one core each
+    input  wire [               `VH_RQ_N-1:0] fence_nodes,
+    input  wire [           `VH_BI_USE_N-1:0] dbuf_sf_owed_use,
+    input  wire [`VH_BI_USE_N*`VH_CORE_W-1:0] dbuf_sf_owed_core,
+    output wire [             `VH_CORE_N-1:0] sf_fence_owed,
+
     // Line buffers
     output wire                  sf_dbuf_arm_valid,
     output wire [  `VH_BI_W-1:0] sf_dbuf_arm_bi,
@@ -324,6 +330,10 @@ module vh_sf_bi #(
       .snp_sf_done_valid(snp_sf_done_valid),
       .snp_sf_done_bi(snp_sf_done_bi),
       .snp_sf_done_owed(snp_sf_done_owed),
+      .fence_nodes(fence_nodes),
+      .dbuf_sf_owed_use(dbuf_sf_owed_use),
+      .dbuf_sf_owed_core(dbuf_sf_owed_core),
+      .sf_fence_owed(sf_fence_owed),
       .snp_sf_late_valid(snp_sf_late_valid),
       .snp_sf_late_bi(snp_sf_late_bi),
       .snp_sf_late_gen(snp_sf_late_gen),

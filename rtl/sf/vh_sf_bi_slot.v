@@ -20,6 +20,12 @@ module vh_sf_bi_slot (
     input wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
     input wire [`VH_CORE_W-1:0] snp_sf_late_core,
 
+    // Fence, and data owed to ended uses by one core each
+    input  wire [               `VH_RQ_N-1:0] fence_nodes,
+    input  wire [           `VH_BI_USE_N-1:0] dbuf_sf_owed_use,
+    input  wire [`VH_BI_USE_N*`VH_CORE_W-1:0] dbuf_sf_owed_core,
+    output wire [             `VH_CORE_N-1:0] sf_fence_owed,
+
     // Offer to the next victim
     input  wire                  bi_ins_valid,
     input  wire [  `VH_BI_W-1:0] bi_ins_idx,
@@ -72,7 +78,9 @@ module vh_sf_bi_slot (
   // cores it sent a snoop and never heard, and each late answer removes its core. Nothing else
   // clears a bit, because a late answer can come at any time.
   reg  [VH_CORE_N-1:0] use_owed     [0:USE_N-1];
+  wire [VH_CORE_N-1:0] use_owed_all [0:USE_N-1];
   wire [    USE_N-1:0] use_owed_any;
+  reg  [VH_CORE_N-1:0] owed_cores;
 
   genvar gu;
   generate
@@ -88,14 +96,34 @@ module vh_sf_bi_slot (
           {VH_CORE_N{1'b0}};
       wire [VH_CORE_N-1:0] added = ended ? snp_sf_done_owed : {VH_CORE_N{1'b0}};
 
-      assign use_owed_any[gu] = |use_owed[gu];
+      // A core that owes the use its SnpData owes the generation as well
+      wire [VH_CORE_N-1:0] data_bit = dbuf_sf_owed_use[gu] ?
+          ({{(VH_CORE_N - 1) {1'b0}}, 1'b1} << dbuf_sf_owed_core[gu*VH_CORE_W+:VH_CORE_W]) :
+          {VH_CORE_N{1'b0}};
+
+      assign use_owed_all[gu] = use_owed[gu] | data_bit;
+      assign use_owed_any[gu] = |use_owed_all[gu];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) use_owed[gu] <= {VH_CORE_N{1'b0}};
-        else use_owed[gu] <= (use_owed[gu] | added) & ~late_bit;
+        else use_owed[gu] <= (use_owed[gu] | added) & ~late_bit & ~fence_nodes[VH_CORE_N-1:0];
       end
     end
   endgenerate
+
+  // Cores owing a SnpResp to any ended use, for their fence clocks
+  integer w;
+  always @* begin
+    owed_cores = {VH_CORE_N{1'b0}};
+    for (w = 0; w < USE_N; w = w + 1) owed_cores = owed_cores | use_owed[w];
+  end
+
+  assign sf_fence_owed = owed_cores;
+
+  // I/O agents are never snooped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_fence_io = |fence_nodes[VH_RQ_N-1:VH_CORE_N];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Generations with no owed core, per entry. A free entry prefers its next generation, and a
   // holding entry that gives its slot to its own victim the one after its current use.
@@ -177,7 +205,7 @@ module vh_sf_bi_slot (
   always @(posedge clk) begin
     offer_idx  <= next_idx;
     offer_gen  <= next_gen;
-    offer_owed <= next_clean ? {VH_CORE_N{1'b0}} : use_owed[scan_use];
+    offer_owed <= next_clean ? {VH_CORE_N{1'b0}} : use_owed_all[scan_use];
     spare_idx  <= clean_second;
     spare_gen  <= ent_clean_gen[clean_second];
   end
@@ -209,7 +237,7 @@ module vh_sf_bi_slot (
   wire [ VH_BI_W-1:0] own_next_idx = first_of8(own_match);
   wire [VH_GEN_W-1:0] own_next_gen = own_try_gen[own_next_idx];
 
-  assign bi_look_own_owed = use_owed[{own_next_idx, own_next_gen}];
+  assign bi_look_own_owed = use_owed_all[{own_next_idx, own_next_gen}];
 
   integer o;
   always @(posedge clk or negedge rst_n) begin

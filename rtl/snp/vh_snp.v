@@ -57,6 +57,9 @@ module vh_snp (
     output wire [`VH_CORE_N-1:0] snp_trk_done_keep_vec,
     // Tracker slots whose timed-out job still waits for late SnpResps
     output wire [ `VH_TRK_N-1:0] snp_trk_owed,
+    // Cores that owe those SnpResps, and the fenced nodes that owe nothing
+    output wire [`VH_CORE_N-1:0] snp_fence_owed,
+    input  wire [  `VH_RQ_N-1:0] fence_nodes,
     output wire                  snp_trk_done_owner_valid,
     output wire [`VH_CORE_W-1:0] snp_trk_done_owner,
     output wire                  snp_trk_done_owner_dirty,
@@ -270,6 +273,8 @@ module vh_snp (
   wire rsp_slot_match_high;
   wire rsp_slot_match_bi;
   wire [VEC_W-1:0] report_unanswered_low;
+  wire [VEC_W-1:0] snp_owed_low;
+  wire [VEC_W-1:0] snp_owed_high;
   wire [VEC_W-1:0] report_unanswered_high;
   wire [VEC_W-1:0] report_sent_low;
   wire [VEC_W-1:0] report_sent_high;
@@ -325,7 +330,9 @@ module vh_snp (
       .jobs_report_owner_dirty(report_owner_dirty[0]),
       .jobs_report_fwd        (report_fwd[0]),
       .jobs_report_dhome      (report_dhome[0]),
-      .jobs_report_pdirty     (report_pdirty[0])
+      .jobs_report_pdirty     (report_pdirty[0]),
+      .fence_cores            (fence_nodes[VH_CORE_N-1:0]),
+      .jobs_owed_cores        (snp_owed_low)
   );
 
   vh_snp_jobs #(
@@ -369,7 +376,9 @@ module vh_snp (
       .jobs_report_owner_dirty(report_owner_dirty[1]),
       .jobs_report_fwd        (report_fwd[1]),
       .jobs_report_dhome      (report_dhome[1]),
-      .jobs_report_pdirty     (report_pdirty[1])
+      .jobs_report_pdirty     (report_pdirty[1]),
+      .fence_cores            (fence_nodes[VH_CORE_N-1:0]),
+      .jobs_owed_cores        (snp_owed_high)
   );
 
   // Back-invalidation jobs never report an owner, so the bank keeps no owner fields
@@ -414,11 +423,19 @@ module vh_snp (
       .jobs_report_owner_dirty(),
       .jobs_report_fwd        (),
       .jobs_report_dhome      (bi_report_dhome),
-      .jobs_report_pdirty     (bi_report_pdirty)
+      .jobs_report_pdirty     (bi_report_pdirty),
+      .fence_cores            (fence_nodes[VH_CORE_N-1:0]),
+      .jobs_owed_cores        ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign send_vec = send_vec_low | send_vec_high | send_vec_bi;
+  assign snp_fence_owed = snp_owed_low | snp_owed_high;
+
+  // I/O agents are never snooped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_fence_io = |fence_nodes[VH_RQ_N-1:VH_CORE_N];
+  /* verilator lint_on UNUSEDSIGNAL */
   assign rsp_wait = rsp_wait_low | rsp_wait_high | rsp_wait_bi;
   assign rsp_slot_match = rsp_slot_match_low || rsp_slot_match_high || rsp_slot_match_bi;
   assign trk_report_unanswered = report_unanswered_low | report_unanswered_high;

@@ -56,7 +56,11 @@ module vh_snp_jobs #(
     output wire                  jobs_report_owner_dirty,
     output wire                  jobs_report_fwd,
     output wire                  jobs_report_dhome,
-    output wire                  jobs_report_pdirty
+    output wire                  jobs_report_pdirty,
+
+    // Fenced cores owe nothing
+    input  wire [`VH_CORE_N-1:0] fence_cores,
+    output reg  [`VH_CORE_N-1:0] jobs_owed_cores
 );
 
   `include "vh_params.vh"
@@ -117,6 +121,16 @@ module vh_snp_jobs #(
 
   wire job_any = |job_vec;
 
+  // Cores that owe a late SnpResp to an owed slot
+  integer m;
+  always @* begin
+    jobs_owed_cores = {VEC_W{1'b0}};
+    for (m = 0; m < N; m = m + 1)
+    jobs_owed_cores = jobs_owed_cores | (slot_unanswered[m*VEC_W+:VEC_W] &
+        slot_sent[m*VEC_W+:VEC_W] & {VEC_W{slot_owed[m]}});
+    jobs_owed_cores = jobs_owed_cores & ~fence_cores;
+  end
+
   // Per-slot state
   genvar s;
   generate
@@ -133,7 +147,7 @@ module vh_snp_jobs #(
           slot_owed[s]) && slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
       wire [VEC_W-1:0] heard_bit = heard ? rsp_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] sent_clr = (rsp_keep ? {VEC_W{1'b0}} : answer_bit) | heard_bit;
-      wire owes = |(unanswered_q & sent_q);
+      wire owes = |(unanswered_q & sent_q & ~fence_cores);
 
       assign jobs_sendable[s] = slot_live[s] && !slot_aborted[s] && slot_to_send[s];
       assign jobs_done[s] = slot_live[s] && (slot_aborted[s] || ~|unanswered_q);

@@ -1,8 +1,8 @@
-// Return of freed trackers to the arbiter. A tracker whose snoop job timed out may still get
-// late SnpResps with its old HTID, and its generation comes round again after four frees, so
-// we hold it back from allocation until the snoop engine has heard every silent core. Held
-// trackers go back one per cycle ahead of the ones freeing now, and a free that meets a
-// return joins the held set for a cycle.
+// Return of freed trackers to the arbiter. A tracker whose wait timed out may still get late
+// SnpResps or data beats with its old HTID, and its generation comes round again after four
+// frees, so we hold it back from allocation until every node that owes it has paid or been
+// fenced. Held trackers go back one per cycle ahead of the ones freeing now, and a free that
+// meets a return joins the held set for a cycle.
 `include "vh_widths.vh"
 
 module vh_trk_hold (
@@ -11,7 +11,7 @@ module vh_trk_hold (
 
     input wire                 release_valid,
     input wire [`VH_TRK_W-1:0] release_idx,
-    input wire [`VH_TRK_N-1:0] snp_trk_owed,
+    input wire [`VH_TRK_N-1:0] trk_owed,
 
     output reg                 trk_arb_free_valid,
     output reg [`VH_TRK_W-1:0] trk_arb_free_idx
@@ -22,10 +22,10 @@ module vh_trk_hold (
   reg [VH_TRK_N-1:0] held;
 
   wire [VH_TRK_N-1:0] release_onehot = {{(VH_TRK_N - 1) {1'b0}}, release_valid} << release_idx;
-  wire release_owed = |(release_onehot & snp_trk_owed);
+  wire release_owed = |(release_onehot & trk_owed);
 
-  // Held trackers whose silent cores have all answered
-  wire [VH_TRK_N-1:0] ready = held & ~snp_trk_owed;
+  // Held trackers that nobody owes any more
+  wire [VH_TRK_N-1:0] ready = held & ~trk_owed;
   wire [VH_TRK_N-1:0] return_onehot;
   wire [VH_TRK_W-1:0] return_idx;
   wire return_any;

@@ -119,6 +119,7 @@ module vh_trk_seq #(
     input wire                      snp_trk_done_dhome,
     input wire                      snp_trk_done_pdirty,
     input wire [     `VH_TRK_N-1:0] snp_trk_owed,
+    input wire [     `VH_TRK_N-1:0] dbuf_trk_owed,
     input wire                      dbuf_trk_done_valid,
     input wire [     `VH_TRK_W-1:0] dbuf_trk_done_trk,
     input wire                      dbuf_trk_done_inval,
@@ -486,7 +487,7 @@ module vh_trk_seq #(
       .rst_n(rst_n),
       .release_valid(release_valid),
       .release_idx(release_idx),
-      .snp_trk_owed(snp_trk_owed),
+      .trk_owed(snp_trk_owed | dbuf_trk_owed),
       .trk_arb_free_valid(trk_arb_free_valid),
       .trk_arb_free_idx(trk_arb_free_idx)
   );

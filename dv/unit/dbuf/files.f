@@ -8,6 +8,7 @@ rtl/common/vh_secded_dec.v
 rtl/chk/vh_fifo_chk.sv
 rtl/dbuf/vh_dbuf.v
 rtl/dbuf/vh_dbuf_arm.v
+rtl/dbuf/vh_dbuf_owe.v
 rtl/dbuf/vh_dbuf_place.v
 rtl/dbuf/vh_dbuf_read.v
 rtl/dbuf/vh_dbuf_read_addr.v

@@ -235,7 +235,16 @@ module tb_dbuf;
       .dbuf_ev_addr(dbuf_ev_addr),
       .dbuf_ev_node(dbuf_ev_node),
       .dbuf_ev_info(dbuf_ev_info),
-      .dbuf_ev_cnt(dbuf_ev_cnt)
+      .dbuf_ev_cnt(dbuf_ev_cnt),
+      .ing_rsp_valid(1'b0),
+      .ing_rsp_flit('0),
+      .fence_nodes('0),
+      .fence_new_valid(1'b0),
+      .fence_new_node('0),
+      .dbuf_trk_owed(),
+      .dbuf_sf_owed_use(),
+      .dbuf_sf_owed_core(),
+      .dbuf_fence_owed()
   );
 
   vh_cmp u_cmp (

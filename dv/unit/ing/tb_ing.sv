@@ -20,6 +20,7 @@ module tb_ing;
   logic [VH_DAT_W-1:0] dat_in_flit;
   wire req_in_crd, snp_in_crd, rsp_in_crd, dat_in_crd;
   logic dir_init_done;
+  logic [39:0] fence_nodes = '0;
   logic arb_ing_req_ready;
   logic cmp_ing_err_ready;
   wire ing_req_valid;
@@ -57,6 +58,7 @@ module tb_ing;
       .dat_in_flit(dat_in_flit),
       .dat_in_crd(dat_in_crd),
       .dir_init_done(dir_init_done),
+      .fence_nodes(fence_nodes),
       .arb_ing_req_ready(arb_ing_req_ready),
       .cmp_ing_err_ready(cmp_ing_err_ready),
       .ing_req_valid(ing_req_valid),
@@ -250,7 +252,8 @@ module tb_ing;
     if (src >= 40) begin
       kind = R_DROP;
       ev_class = VH_EV_BAD_NODE;
-    end else if (!known) ev_class = VH_EV_UNKNOWN_OPC;
+    end else if (fence_nodes[src]) ev_class = VH_EV_FENCED;
+    else if (!known) ev_class = VH_EV_UNKNOWN_OPC;
     else if (!size_ok) ev_class = VH_EV_BAD_SIZE;
     else if (slice_of(pa) != SLICE) ev_class = VH_EV_WRONG_SLICE;
     else if (src < 32 ? !core_allowed(opc) : !io_allowed(opc)) ev_class = VH_EV_BAD_SRC_KIND;
@@ -340,6 +343,7 @@ module tb_ing;
     int opc = f[VH_RSP_OPC_LSB+:4];
     int src = f[VH_RSP_SRC_LSB+:7];
     if (src >= 40) return VH_EV_BAD_NODE;
+    if (fence_nodes[src]) return VH_EV_FENCED;
     if (opc != 1 && opc != 2) return VH_EV_UNKNOWN_OPC;
     if (opc == 2 && src >= 32) return VH_EV_ACK_STRAY;
     if (opc == 1 && f[VH_RSP_RESP_LSB+:3] > 3'd4) return VH_EV_RSP_STRAY;
@@ -351,6 +355,7 @@ module tb_ing;
     int opc = f[VH_DAT_OPC_LSB+:3];
     int src = f[VH_DAT_SRC_LSB+:7];
     if (src >= 40) return VH_EV_BAD_NODE;
+    if (fence_nodes[src]) return VH_EV_FENCED;
     if (opc != 2 && opc != 3) return VH_EV_UNKNOWN_OPC;
     if (opc == 3 && src >= 32) return VH_EV_DAT_STRAY;
     return -1;
@@ -913,6 +918,10 @@ module tb_ing;
     test_random("backpressure", 80, 10, 40, 30, 5000);
     test_random("no_credit", 90, 40, 20, 20, 3000);
     test_reset_mid();
+    // Fenced nodes: their RSP and DAT flits are dropped and their requests refused
+    fence_nodes = 40'h80_0000_8421;
+    test_random("fenced", 90, 10, 60, 60, 3000);
+    fence_nodes = '0;
     test_nocrd_burst();
     test_egress(4, 6, 8, 3000);
     test_egress(15, 1, 22, 3000);

@@ -1,7 +1,7 @@
 // Register file and RAS unit test against a reference model of the register map
 module tb_regs;
 
-  localparam SRC_N = 9;
+  localparam SRC_N = 10;
   localparam [31:0] ID_VALUE = 32'h5648_0001;
 
   logic clk = 1'b0;
@@ -23,6 +23,7 @@ module tb_regs;
   logic [ 6:0] strap_node_id = 7'd77;
   logic [ 4:0] strap_slice_idx = 5'd19;
   logic        dir_init_done = 1'b0;
+  logic [39:0] fence_nodes = '0;
 
   // Performance pulses
   logic        arb_perf_accept = 1'b0;
@@ -54,8 +55,9 @@ module tb_regs;
   wire         cfg_scrub_en;
   wire  [15:0] cfg_scrub_interval;
   wire  [ 3:0] cfg_bi_timeout;
+  wire  [11:0] cfg_fence_limit;
 
-  // Event sources in port order: ing, arb, trk, sf, llt, snp, lld, mem, dbuf
+  // Event sources in port order: ing, arb, trk, sf, llt, snp, lld, mem, dbuf, fence
   logic        ev_valid                   [SRC_N];
   logic [ 4:0] ev_class                   [SRC_N];
   logic [47:0] ev_addr                    [SRC_N];
@@ -87,6 +89,7 @@ module tb_regs;
       .strap_node_id(strap_node_id),
       .strap_slice_idx(strap_slice_idx),
       .dir_init_done(dir_init_done),
+      .fence_nodes(fence_nodes),
       .arb_perf_accept(arb_perf_accept),
       .arb_perf_retry(arb_perf_retry),
       .arb_perf_decline(arb_perf_decline),
@@ -113,7 +116,8 @@ module tb_regs;
       .cfg_qos_aging(cfg_qos_aging),
       .cfg_scrub_en(cfg_scrub_en),
       .cfg_scrub_interval(cfg_scrub_interval),
-      .cfg_bi_timeout(cfg_bi_timeout)
+      .cfg_bi_timeout(cfg_bi_timeout),
+      .cfg_fence_limit(cfg_fence_limit)
   );
 
   vh_ras u_ras (
@@ -171,6 +175,12 @@ module tb_regs;
       .dbuf_ev_node(ev_node[8]),
       .dbuf_ev_info(ev_info[8]),
       .dbuf_ev_cnt(ev_cnt[8]),
+      .fence_ev_valid(ev_valid[9]),
+      .fence_ev_class(ev_class[9]),
+      .fence_ev_addr(ev_addr[9]),
+      .fence_ev_node(ev_node[9]),
+      .fence_ev_info(ev_info[9]),
+      .fence_ev_cnt(ev_cnt[9]),
       .clk(clk),
       .rst_n(rst_n),
       .dir_init_done(dir_init_done),
@@ -254,7 +264,7 @@ module tb_regs;
   logic [75:0] first_record;
   logic [75:0] log_queue[$];
   bit overflow = 1'b0;
-  int log_order[SRC_N] = '{3, 4, 6, 7, 8, 2, 5, 1, 0};
+  int log_order[SRC_N] = '{3, 4, 6, 7, 8, 2, 5, 1, 0, 9};
 
   task automatic inject(int cycles, bit [31:0] classes);
     for (int i = 0; i < cycles; i++) begin
@@ -353,6 +363,10 @@ module tb_regs;
     read_check(12'h020, 32'd16);
     read_check(12'h024, 32'h0100_0000);
     read_check(12'h028, 32'd15);
+    read_check(12'h02c, 32'h0000_0400);
+    read_check(12'h030, 32'd0);
+    read_check(12'h034, 32'd0);
+    check("cfg_fence_limit", cfg_fence_limit, 12'h400);
     check("cfg_tick_div", cfg_tick_div, 16'h0400);
     check("cfg_timeout", cfg_timeout, 4'hf);
     check("cfg_qos_share", cfg_qos_share, {7'd8, 7'd8, 7'd8, 7'd8});
@@ -363,7 +377,7 @@ module tb_regs;
     read_check(12'h000, ID_VALUE);
     read_check(12'h00c, 32'd0, 1'b1);
     write(12'h00c, 32'd1, 4'hf, 1'b1);
-    read_check(12'h02c, 32'd0, 1'b1);
+    read_check(12'h03c, 32'd0, 1'b1);
     read_check(12'h011, 32'd0, 1'b1);
     read_check(12'h0fc, 32'd0, 1'b1);
     read_check(12'h11c, 32'd0, 1'b1);
@@ -420,6 +434,30 @@ module tb_regs;
     write(12'h020, 32'd16);
     write(12'h01c, 32'h0000_1000);
     write(12'h028, 32'd15);
+
+    // Fence limit floor and the read-only fence registers
+    write(12'h02c, 32'h0);
+    read_check(12'h02c, 32'h0000_0040);
+    check("cfg_fence_limit after a write of 0", cfg_fence_limit, 12'h040);
+    write(12'h02c, 32'h0000_003f);
+    read_check(12'h02c, 32'h0000_0040);
+    write(12'h02c, 32'h0000_0041);
+    read_check(12'h02c, 32'h0000_0041);
+    write(12'h02c, 32'hffff_ffff);
+    read_check(12'h02c, 32'h0000_0fff);
+    write(12'h02c, 32'h0000_0000, 4'b0010);
+    read_check(12'h02c, 32'h0000_00ff);
+    write(12'h02c, 32'h0000_0000, 4'b0001);
+    read_check(12'h02c, 32'h0000_0040);
+    write(12'h02c, 32'h0000_0400);
+    fence_nodes = 40'ha5_8000_0001;
+    read_check(12'h030, 32'h8000_0001);
+    read_check(12'h034, 32'h0000_00a5);
+    write(12'h030, 32'h0);
+    write(12'h034, 32'h0);
+    read_check(12'h030, 32'h8000_0001);
+    read_check(12'h034, 32'h0000_00a5);
+    fence_nodes = '0;
 
     // Performance counters
     for (int i = 0; i < 12; i++) write(12'h300 + 12'(4 * i), 32'd0);

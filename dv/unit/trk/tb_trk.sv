@@ -69,6 +69,7 @@ module tb_trk;
   logic             snp_trk_done_pdirty = 0;
   logic [     31:0] snp_trk_done_unanswered = 0;
   logic [     63:0] snp_trk_owed = 0;
+  logic [     63:0] dbuf_trk_owed = 0;
   logic             dbuf_trk_done_valid = 0;
   logic [      5:0] dbuf_trk_done_trk = 0;
   logic             dbuf_trk_done_inval = 0;
