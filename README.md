@@ -55,6 +55,7 @@ the registers through `sw/vh_regs.h`.
 | Line buffers with byte strobes and poison merging, stray and stale beats dropped, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
+| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, and its RSP and DAT flits are dropped and its requests refused (`FENCED`) | `unit_regs`, `unit_ing` (`fenced`), the bound checker of `vh_fence`; no top-level test yet |
 | RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
 | APB4 registers and performance counters | `unit_regs`, `registers`, `perf_counters`, `ras_controls`, `ras_same_cycle`, `reset_regs_mid` |
 
@@ -194,14 +195,19 @@ found by review, with its reason.
   A credit pulsed in the first cycle after `rst_n` rises, before the internal reset is
   released two edges later, is lost, and with one credit per channel the slice then never
   sends on that channel.
-- A core must answer every snoop in the end, as the specification requires. A core that
-  never answers keeps each tracker that snooped it out of allocation for good, and once it
-  owes every generation of every free back-invalidation entry, no SF line that lists it can
-  be evicted, so such a set replays its requests without bound. Enough silent cores starve
-  the slice, and the completion bound does not cover them. A forged SnpResp with the owed
-  HTID from the owing core cannot be told from the late answer and releases the tracker.
-  SnpData beats that come after their SnpResp are dropped as stale only until the tracker
-  has freed four more times.
+- The failed-node fence is built in part. A fenced node's requests that are already in
+  trackers run as usual instead of ending at their next pass with an error completion, and
+  a fenced core is still snooped and back-invalidated, so its jobs end at their timeouts as
+  for any silent core (the specification's rules for a fenced snoopee are not built). No
+  top-level test drives a fence yet, and the reference monitor does not model debts or
+  fences. A forged SnpResp with the owed HTID from the owing core cannot be told from the
+  late answer and ends its SnpResp debt, and with dhome clear its data debt too.
+- `snp_data_after_reuse` fails. It expects a writeback to reuse the tracker whose SnpData
+  is still held back, which the specification's debt rule now forbids, and has to be
+  rewritten for the debt.
+- The fence's debtor vector ORs a decoded node number from each of the 160 debt records
+  (two per tracker and one per back-invalidation entry and generation). Its size has not
+  been measured by synthesis.
 - A core that invalidates its copy on a snoop but answers late stays listed, so an Upgrade
   it already had in flight gets Comp without data. The specification does not cover this
   case, and the random late-answer test avoids lines with a request in flight.
