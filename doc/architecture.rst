@@ -76,8 +76,8 @@ Units
        holds, memory-to-requester streaming, AXI errors to poison, return queue. Read
        addresses are kept in 128-row RAMs shared by waiting requests and read slots
    * - Line buffers
-     - ``vh_dbuf``, ``vh_dbuf_arm``, ``vh_dbuf_place``, ``vh_dbuf_read``, ``vh_dbuf_read_addr``,
-       ``vh_dbuf_merge``
+     - ``vh_dbuf``, ``vh_dbuf_arm``, ``vh_dbuf_owe``, ``vh_dbuf_place``, ``vh_dbuf_read``,
+       ``vh_dbuf_read_addr``, ``vh_dbuf_merge``
      - One line buffer per tracker and per back-invalidation entry, two write ports, byte
        strobes for partial writes, atomic operand store
    * - Completions
@@ -87,9 +87,10 @@ Units
      - ``vh_amo``
      - Pipelined 32/64-bit ALU on the line buffers, one operation started per cycle
    * - RAS
-     - ``vh_ras``
+     - ``vh_ras``, ``vh_fence``
      - Event counters, first error, 8-entry log, interrupt, and a scrubber that walks the
-       sets through scrub passes, covering the SF, the LLC tags and the LLC data
+       sets through scrub passes, covering the SF, the LLC tags and the LLC data. Fence
+       clocks and the fence register of failed nodes
    * - Registers
      - ``vh_regs``
      - APB4 register file, configuration, performance counters
@@ -295,6 +296,35 @@ snoop and have not answered it, taken from the SNP and RSP ports, and asserts th
 goes to a core that still owes its htid (``a_snoop_not_owed``). The tracker checkers assert
 that no snoop job starts for an owed tracker and that no owed tracker is given back
 (``a_snoop_not_owed``, ``a_free_not_owed``).
+
+Late data is held the same way. When a timeout closes a WrData or SnpData arm with beats
+missing, ``vh_dbuf_owe`` records the arm's sender, its generation and the missing beats,
+two records per tracker and one per back-invalidation entry and generation. Every inbound
+DAT flit is compared with the records, whether or not a buffer takes it, and a beat from
+the debtor with the old htid clears its bit. A tracker with a record is held in
+``vh_trk_hold`` exactly like an owed slot, and a record on a back-invalidation generation
+adds its core to that generation's owed cores in ``vh_sf_bi_slot``. A late SnpResp with
+dhome clear from the debtor of a SnpData record ends the record, because a silent owner
+that answers without data has nothing more to send.
+
+Debts would still last for ever if a node never paid, so ``vh_fence`` gives each of the 40
+requesters a fence clock. We take the set of debtors from three places (the owed job slots
+of ``vh_snp_jobs``, the owed generations of ``vh_sf_bi_slot`` and the records of
+``vh_dbuf_owe``), register it, and run a 12-bit down-counter per node on a shared 256-cycle
+prescaler while the node owes anything. The counter is loaded from ``FENCE_LIMIT`` when the
+node starts to owe, so a register write only affects clocks started after it. A node whose
+counter runs out while it still owes is fenced, at most one per cycle, lowest first.
+
+The fence is a registered 40-bit vector (``fence_nodes``) that goes to ingress, the snoop
+engine, the SF and the line buffers. Ingress drops RSP and DAT flits of a fenced node and
+sends its requests down the malformed path with class ``FENCED``. The owed slots and the
+owed generations mask the fenced cores out of their owed test, which is a column AND across
+the 64 slots and the 32 generations. The data records compare their debtor with the node
+fenced in that cycle (``fence_new_node``), 160 seven-bit compares, and clear on a match.
+Nothing is searched, and every hold on the node is gone within four cycles of its fence.
+The fence checker asserts that fences are sticky and one per cycle, that only an expired
+clock fences, and that three cycles after a fence no unit reports a debt of that node
+(``a_fenced_owes_nothing``).
 
 Back-invalidation
 -----------------
