@@ -831,8 +831,9 @@ Fence limit
 ~~~~~~~~~~~
 
 Each node has a fence clock. It starts when the node goes from owing nothing to owing
-something, runs while the node owes anything, and stops and clears when the node owes
-nothing. A debt starts only after a full tracker or back-invalidation timeout, so the node
+something, runs while the node owes anything, and stops and clears once the node has owed
+nothing for four cycles in a row. A SnpResp debt starts when the timeout aborts the job,
+also while the aborted job still sends its last snoops. A debt starts only after a full tracker or back-invalidation timeout, so the node
 always has at least the timeout and the fence limit after its snoop or DBID response left
 the slice. The clock counts ticks of a fixed prescaler that ticks once every 256 cycles,
 and it takes its limit L from ``FENCE_LIMIT`` when it starts. A write of ``FENCE_LIMIT``
@@ -846,7 +847,8 @@ simulation. With the reset value of 1,024 a node is fenced between 261,889 and 2
 cycles after it starts to owe.
 
 A node that pays its debts before its clock runs out is not fenced, and it owes nothing
-afterwards. Note that the clock keeps running while the node owes anything, so a node that
+afterwards. One that pays its last debt less than four cycles before the L-th tick can
+still be fenced. Note that the clock keeps running while the node owes anything, so a node that
 keeps running up new debts as it pays old ones is fenced once it has owed something for L
 ticks without a break.
 

@@ -1,7 +1,7 @@
 // Failed-node fence. A node that still owes a late SnpResp or data after a timeout runs its own
-// fence clock, which counts 256-cycle ticks from when the node starts to owe and clears when
-// it owes nothing. A node that still owes on the last tick of its limit is fenced until reset,
-// one node per cycle and lowest first, and the other units drop their holds on it.
+// fence clock, which counts 256-cycle ticks from when the node starts to owe and clears once
+// it has owed nothing for four cycles. A node whose clock reaches its limit is fenced until
+// reset, one node per cycle and lowest first, and the other units drop their holds on it.
 `include "vh_widths.vh"
 
 module vh_fence (
@@ -52,10 +52,16 @@ module vh_fence (
       owes <= ({{VH_IO_N{1'b0}}, snp_fence_owed | sf_fence_owed} | dbuf_fence_owed) & ~fence_nodes;
   end
 
-  // Fence clocks
+  // Fence clocks. A debt can take a cycle or two to move from one unit to another (the owed
+  // cores of a back-invalidation go from its job slot to the entry's generation), so a clock
+  // stops only after four cycles without a debt.
+  localparam QUIET_W = 2;
+  localparam [QUIET_W-1:0] QUIET_ONE = {{(QUIET_W - 1) {1'b0}}, 1'b1};
+
   reg [VH_RQ_N-1:0] running;
   reg [VH_RQ_N-1:0] expired;
-  reg [LIMIT_W-1:0] remain  [0:VH_RQ_N-1];
+  reg [LIMIT_W-1:0] remain[0:VH_RQ_N-1];
+  reg [QUIET_W-1:0] quiet[0:VH_RQ_N-1];
 
   genvar n;
   generate
@@ -65,8 +71,12 @@ module vh_fence (
           running[n] <= 1'b0;
           expired[n] <= 1'b0;
           remain[n]  <= {LIMIT_W{1'b0}};
+          quiet[n]   <= {QUIET_W{1'b0}};
         end else begin
-          if (fence_nodes[n] || !owes[n]) begin
+          if (owes[n]) quiet[n] <= {QUIET_W{1'b0}};
+          else if (running[n]) quiet[n] <= quiet[n] + QUIET_ONE;
+
+          if (fence_nodes[n] || (!owes[n] && (!running[n] || &quiet[n]))) begin
             running[n] <= 1'b0;
           end else if (!running[n]) begin
             running[n] <= 1'b1;
@@ -77,7 +87,7 @@ module vh_fence (
 
           // An expired clock waits for its turn even if the node pays meanwhile
           if (fence_nodes[n]) expired[n] <= 1'b0;
-          else if (running[n] && owes[n] && tick && remain[n] == LIMIT_ONE) expired[n] <= 1'b1;
+          else if (running[n] && tick && remain[n] == LIMIT_ONE) expired[n] <= 1'b1;
         end
       end
     end

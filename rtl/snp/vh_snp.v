@@ -275,6 +275,7 @@ module vh_snp (
   wire [VEC_W-1:0] report_unanswered_low;
   wire [VEC_W-1:0] snp_owed_low;
   wire [VEC_W-1:0] snp_owed_high;
+  wire [VEC_W-1:0] snp_owed_bi;
   wire [VEC_W-1:0] report_unanswered_high;
   wire [VEC_W-1:0] report_sent_low;
   wire [VEC_W-1:0] report_sent_high;
@@ -425,12 +426,12 @@ module vh_snp (
       .jobs_report_dhome      (bi_report_dhome),
       .jobs_report_pdirty     (bi_report_pdirty),
       .fence_cores            (fence_nodes[VH_CORE_N-1:0]),
-      .jobs_owed_cores        ()
+      .jobs_owed_cores        (snp_owed_bi)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign send_vec = send_vec_low | send_vec_high | send_vec_bi;
-  assign snp_fence_owed = snp_owed_low | snp_owed_high;
+  assign snp_fence_owed = snp_owed_low | snp_owed_high | snp_owed_bi;
 
   // I/O agents are never snooped
   /* verilator lint_off UNUSEDSIGNAL */

@@ -121,13 +121,14 @@ module vh_snp_jobs #(
 
   wire job_any = |job_vec;
 
-  // Cores that owe a late SnpResp to an owed slot
+  // Cores that owe a late SnpResp, from the abort of their job on. An aborted job reports
+  // only after its last snoop has gone, so we count it before the report as well.
   integer m;
   always @* begin
     jobs_owed_cores = {VEC_W{1'b0}};
     for (m = 0; m < N; m = m + 1)
     jobs_owed_cores = jobs_owed_cores | (slot_unanswered[m*VEC_W+:VEC_W] &
-        slot_sent[m*VEC_W+:VEC_W] & {VEC_W{slot_owed[m]}});
+        slot_sent[m*VEC_W+:VEC_W] & {VEC_W{slot_owed[m] || (slot_live[m] && slot_aborted[m])}});
     jobs_owed_cores = jobs_owed_cores & ~fence_cores;
   end
 
