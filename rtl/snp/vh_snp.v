@@ -64,6 +64,8 @@ module vh_snp (
     output wire [`VH_CORE_N-1:0] snp_trk_done_keep_vec,
     // Tracker slots whose timed-out job still waits for late SnpResps
     output wire [ `VH_TRK_N-1:0] snp_trk_owed,
+    // Cores that owe those SnpResps
+    output wire [`VH_CORE_N-1:0] snp_fence_owed,
     output wire                  snp_trk_done_owner_valid,
     output wire [`VH_CORE_W-1:0] snp_trk_done_owner,
     output wire                  snp_trk_done_owner_dirty,
@@ -313,6 +315,9 @@ module vh_snp (
   wire rsp_slot_match_high;
   wire rsp_slot_match_bi;
   wire [VEC_W-1:0] report_unanswered_low;
+  wire [VEC_W-1:0] snp_owed_low;
+  wire [VEC_W-1:0] snp_owed_high;
+  wire [VEC_W-1:0] snp_owed_bi;
   wire [VEC_W-1:0] report_unanswered_high;
   wire [VEC_W-1:0] report_sent_low;
   wire [VEC_W-1:0] report_sent_high;
@@ -377,7 +382,8 @@ module vh_snp (
       .jobs_report_dhome      (report_dhome[0]),
       .jobs_report_pdirty     (report_pdirty[0]),
       .jobs_report_lost       (report_lost[0]),
-      .jobs_report_sf_owner   (report_sf_owner_low)
+      .jobs_report_sf_owner   (report_sf_owner_low),
+      .jobs_owed_cores        (snp_owed_low)
   );
 
   vh_snp_jobs #(
@@ -427,7 +433,8 @@ module vh_snp (
       .jobs_report_dhome      (report_dhome[1]),
       .jobs_report_pdirty     (report_pdirty[1]),
       .jobs_report_lost       (report_lost[1]),
-      .jobs_report_sf_owner   (report_sf_owner_high)
+      .jobs_report_sf_owner   (report_sf_owner_high),
+      .jobs_owed_cores        (snp_owed_high)
   );
 
   // Back-invalidation jobs never report an owner, so the bank keeps no owner fields
@@ -478,11 +485,18 @@ module vh_snp (
       .jobs_report_dhome      (bi_report_dhome),
       .jobs_report_pdirty     (bi_report_pdirty),
       .jobs_report_lost       (bi_report_lost),
-      .jobs_report_sf_owner   (bi_report_sf_owner)
+      .jobs_report_sf_owner   (bi_report_sf_owner),
+      .jobs_owed_cores        (snp_owed_bi)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign send_vec = send_vec_low | send_vec_high | send_vec_bi;
+  assign snp_fence_owed = snp_owed_low | snp_owed_high | snp_owed_bi;
+
+  // I/O agents are never snooped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_fence_io = |fence_nodes[VH_RQ_N-1:VH_CORE_N];
+  /* verilator lint_on UNUSEDSIGNAL */
   assign rsp_wait = rsp_wait_low | rsp_wait_high | rsp_wait_bi;
   assign rsp_slot_match = rsp_slot_match_low || rsp_slot_match_high || rsp_slot_match_bi;
   assign trk_report_unanswered = report_unanswered_low | report_unanswered_high;

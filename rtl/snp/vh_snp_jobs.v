@@ -65,7 +65,10 @@ module vh_snp_jobs #(
     output wire                  jobs_report_dhome,
     output wire                  jobs_report_pdirty,
     output wire                  jobs_report_lost,
-    output reg  [`VH_CORE_W-1:0] jobs_report_sf_owner
+    output reg  [`VH_CORE_W-1:0] jobs_report_sf_owner,
+
+    // Cores that owe a late SnpResp; fenced cores owe nothing
+    output reg  [`VH_CORE_N-1:0] jobs_owed_cores
 );
 
   `include "vh_params.vh"
@@ -139,6 +142,17 @@ module vh_snp_jobs #(
   wire [VEC_W-1:0] job_fenced = job_vec & jobs_fence;
   wire job_any = |(job_vec & ~jobs_fence);
 
+  // Cores that owe a late SnpResp, from the abort of their job on. An aborted job reports
+  // only after its last snoop has gone, so we count it before the report as well.
+  integer m;
+  always @* begin
+    jobs_owed_cores = {VEC_W{1'b0}};
+    for (m = 0; m < N; m = m + 1)
+    jobs_owed_cores = jobs_owed_cores | (slot_unanswered[m*VEC_W+:VEC_W] &
+        slot_sent[m*VEC_W+:VEC_W] & {VEC_W{slot_owed[m] || (slot_live[m] && slot_aborted[m])}});
+    jobs_owed_cores = jobs_owed_cores & ~jobs_fence;
+  end
+
   // Per-slot state
   genvar s;
   generate
@@ -155,7 +169,7 @@ module vh_snp_jobs #(
           slot_owed[s]) && slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
       wire [VEC_W-1:0] heard_bit = heard ? rsp_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] sent_clr = (rsp_keep ? {VEC_W{1'b0}} : answer_bit) | heard_bit;
-      wire owes = |(unanswered_q & sent_q);
+      wire owes = |(unanswered_q & sent_q & ~jobs_fence);
 
       // Fenced cores still awaited. The owner keeps its sent bit, so it stays listed like a
       // silent snoopee, and the others leave as if they had answered I.
