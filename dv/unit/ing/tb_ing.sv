@@ -101,6 +101,7 @@ module tb_ing;
   vh_egr u_egr (
       .clk(clk),
       .rst_n(rst_n),
+      .crd_rst_n(rst_n),
       .snp_egr_valid(snp_egr_valid),
       .snp_egr_flit(snp_egr_flit),
       .egr_snp_ready(egr_snp_ready),
