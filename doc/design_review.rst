@@ -530,3 +530,43 @@ where a row does not say otherwise.
        buffer): pass in a run of the back-invalidation and B-error tests outside CI, made
        before the tracker and the snoop engine were split into modules. After the splits
        ``unit_trk`` passes, and the top-level tests have not been run again
+   * - C24
+     - The mesh returns the only credit of a channel in the first cycle after ``rst_n``
+       rises. The egress counter is still held by the internal reset, which is released two
+       edges later, so the credit is lost and the slice never sends on that channel again.
+     - hang
+     - The egress credit counters are reset by ``rst_n`` itself and count from the first
+       edge at which it is high, so ``rst_n`` is timed as a synchronous input. The egress
+       checker asserts every credit step from that edge on, and the egress proof lets the
+       mesh return credits under the internal reset.
+     - ``reset_credit`` (a credit pulse on each channel at each of the first four edges,
+       one credit per channel), ``reset_flit_no_credit``, and the proof of ``vh_egr_chan``,
+       which fails with the counter on the internal reset: pass. ``reset_credit`` has not
+       been run on the design before the fix
+   * - C25
+     - An I/O agent sends CleanShared for a line that core 0 holds in M. Core 0 answers UC
+       with data promised home and sends only its first SnpData beat. The tracker timeout
+       closes the buffer, and the CleanShared writes nothing, so memory keeps the old line
+       without poison while core 0 holds the only current copy clean and may drop it.
+     - stale data
+     - The commit pass writes the line to memory whenever the owner promised dirty data,
+       the beats that came with their data and every missing chunk poisoned, and the Comp
+       carries DERR. The tracker checker asserts the write (``a_clean_dirty_written``).
+     - ``clean_shared_half_data`` (with ``+noref``, see the README), the ``clean_shared_*``,
+       ``berr_*``, ``io_*``, ``missing_*`` and ``extra_beats`` tests: pass.
+       ``clean_shared_half_data`` has not been run on the design before the fix
+   * - C26
+     - LLC returns and inbound DAT beats for the line buffers come in every cycle, and the
+       free inbound beat takes the half that a waiting memory return needs. The memory
+       return, and an ALU result behind it, wait for as long as that traffic lasts.
+     - unbounded wait
+     - The shared memory and ALU slot goes ahead of the inbound queue after 4 refused
+       cycles, and when an LLC return bound to the same half still blocks it, reads into the
+       line buffers are held at the bank scheduler until it lands. The slot is refused at
+       most 11 cycles in a row and each of its two writers at most 23, which the line buffer
+       checker asserts, and the LLC checker asserts that no held read starts.
+     - ``unit_dbuf`` (the worst mix, with fills in both halves and in one half), whose
+       random phase already trips ``a_shared_slot_bound`` with the placement before the
+       fix, ``unit_lld`` (random holds), ``lat_llc_hit``, ``bw_llc_hit``,
+       ``atomic_contention_1`` and ``_2``, ``random_sets4`` and ``random_sets64`` (seed 13
+       is a known issue of the arbiter): pass

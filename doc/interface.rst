@@ -1309,10 +1309,11 @@ half. LLC data returns and inbound DAT beats are never refused, and a memory ret
 buffer (held at R through RREADY) and an ALU result share a third write slot, which waits
 while the first two take both halves. The shared slot goes ahead of the inbound beats once
 it has been refused in 4 cycles in a row, and the inbound beat then waits in the buffers'
-inbound queue. If an LLC return still takes the half that the shared slot needs, no read
-of the LLC data array into a line buffer starts until the shared slot has been written,
-and a read started before that returns its second beat 6 cycles later. The shared slot is
-therefore refused in at most 11 cycles in a row. A memory return and an ALU result that
+inbound queue. If an LLC return still takes the half that the shared slot needs in that
+fifth cycle, no read of the LLC data array into a line buffer starts from the next cycle
+until the shared slot has been written. A read that started before the hold still returns
+its last beat to the line buffers, at most 6 cycles after the hold began. The shared slot
+is therefore refused in at most 11 cycles in a row. A memory return and an ALU result that
 wait together take the slot in turn, so each is written within 24 cycles of reaching the
 head of its queue or the last ALU stage. Reads of the LLC into the data egress or the
 write queue are not held, but one queued behind a held read in its bank waits with it.

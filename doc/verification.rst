@@ -445,6 +445,13 @@ Error, robustness and target tests
      - A flit on the SNP, RSP or DAT channel in the cycle of the first credit pulse after
        initialization, one channel per reset. Each is logged ``NO_CREDIT`` once and nothing
        else, and every credit comes home after traffic
+   * - ``reset_credit``
+     - One outbound credit per channel. The mesh returns the credit of one channel in the
+       first, second, third or fourth cycle after ``rst_n`` rises, one case per reset, and a
+       ReadUnique, a forwarded ReadShared and a WriteBackDirty then need every channel
+   * - ``reset_flit_no_credit``
+     - An RSP flit without credit in each of the first four cycles after ``rst_n`` rises,
+       one per reset. The first two are ignored and the others logged ``NO_CREDIT`` once
    * - ``sf_tag_double_error``
      - Two bits flipped in both copies of an SF tag way. The next lookup drops the way
        without a snoop and logs ``SF_UE_TAG`` and ``UNCONTAINED``

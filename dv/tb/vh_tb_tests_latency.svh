@@ -43,8 +43,9 @@ task t_lat_llc_hit_wb_pending();
     expect_that(rd_count(x) + rd_count(y) == prior, "LLC-hit reads went to memory");
     expect_that(first.psn == 0 && t.psn == 0, "LLC-hit reads with a correctable error poisoned");
     lat = t.t_first_data - env.req_time[2*256+int'(t.txnid)];
-    $display("FIGURE llc_hit_latency_%s_offset_%0d %0d cycles", with_error ? "wb_pending" : "pair",
-             offset, lat);
+    if (with_error)
+      $display("FIGURE llc_hit_latency_wb_pending_offset_%0d %0d cycles", offset, lat);
+    else $display("FIGURE llc_hit_latency_pair_offset_%0d %0d cycles", offset, lat);
     if (lat > worst[with_error]) begin
       worst[with_error] = lat;
       worst_offset[with_error] = offset;

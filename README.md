@@ -45,14 +45,14 @@ the registers through `sw/vh_regs.h`.
 
 | Feature | Checked by |
 |---|---|
-| Four credited mesh channels, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node` |
+| Four credited mesh channels, outbound credits counted from the first cycle after reset, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node`, `reset_credit`, `reset_flit_no_credit`, `make formal` (egress credits across the reset release) |
 | Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, aging across four QoS classes (restarted when a share or the aging setting changes), grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `prefetch`, `grant_reclaim_egress_held`, `make formal` (grant order with the settings free) |
-| 64 trackers with an address CAM, per-line wait chains, pinned ways, timeouts that close missing data poisoned, a tracker kept out of allocation until a late SnpResp comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
+| 64 trackers with an address CAM, per-line wait chains, pinned ways, timeouts that close missing data poisoned, a tracker kept out of allocation until a late SnpResp comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, and a restore pass after a B error that puts the failed line back poisoned. A held UC read closed by its timeout takes the line dirty, a CleanShared recalls the owner when its write fails, and the restore waits only for the tracker's own free | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `cmp_timeout_dirty_stream`, `berr_two_restores`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `clean_shared_recall_evicted`, `clean_shared_silent_recall`, `berr_bi_buffer` |
-| Line buffers with byte strobes and poison merging, stray and stale beats dropped, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
+| Line buffers with byte strobes and poison merging, stray and stale beats dropped, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
 | RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
@@ -63,6 +63,8 @@ the registers through `sw/vh_regs.h`.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval and with a correctable error in the tag and in the data | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`, `lat_llc_hit_ecc`) |
+| LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
+| Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used | at most 11 (specification) | `make test` (`unit_dbuf`) |
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
@@ -190,10 +192,6 @@ found by review, with its reason.
 - `.ci/run` was measured on 2 CPUs only (55 minutes on commit 10633c3). The 6-CPU time of
   this tree is not measured; the last 6-CPU run, on commit 323337b with fewer tests, took
   23 minutes.
-- The specification does not say when the mesh may start returning credits after reset.
-  A credit pulsed in the first cycle after `rst_n` rises, before the internal reset is
-  released two edges later, is lost, and with one credit per channel the slice then never
-  sends on that channel.
 - A core must answer every snoop in the end, as the specification requires. A core that
   never answers keeps each tracker that snooped it out of allocation for good, and once it
   owes every generation of every free back-invalidation entry, no SF line that lists it can
@@ -212,11 +210,28 @@ found by review, with its reason.
   that kept its line through the recall may write it.
 - The line buffers queue up to eight events for the log behind the one on offer, so a long
   enough burst of strays, stale beats and late memory beats is counted in full but logged
-  only in part, as the specification allows. Memory returns and ALU writes wait while LLC
-  returns and inbound beats take both halves of the buffer in every cycle, which has not
-  been shown to be bounded. While an LLC data write-back waits, every demand read is held.
-  A CleanShared whose owner sent only half its promised data writes nothing and drops the
-  half that came.
+  only in part, as the specification allows. While an LLC data write-back waits, every
+  demand read is held (`lat_llc_hit_wb_pending` measures 14 cycles for an LLC-hit read
+  sent 0 to 8 cycles after a read whose corrected beat is written back).
+- A memory return or ALU result that has waited 4 cycles for a line buffer write port goes
+  ahead of the inbound beat of that cycle, which waits in the 8-entry inbound queue. The
+  queue is asserted never to fill (`a_ing_queue_room`), but that it cannot is not shown
+  when inbound beats arrive in every cycle for long while LLC returns and waiting writes
+  also want both halves. The wait bound of the shared write slot holds whatever the inbound
+  traffic.
+- `clean_shared_half_data` runs with `+noref`. The reference monitor still expects a
+  CleanShared whose owner's data is missing to write nothing, as the specification said
+  before, and it fails the AXI write of the half line with the rest poisoned ("carries a
+  value it never held"). The monitor's completion bound also keeps the old LLC data read
+  term of 132 cycles, where the specification now gives 395 for reads held by the line
+  buffers, so it is stricter than the specification there.
+- `random_sets64` seed 13 fails at a RetryAck that the reference monitor expects to be an
+  acceptance into a live grant (see `dv/tests/known_issues.txt`). The run's timing moved
+  with the egress credits of the first cycles after reset. With an arbiter that gives a
+  credited request only a grant whose PCrdGrant has left, all four seeds pass.
+- The layout figures of `vh_egr`, `vh_dbuf_place` and `vh_lld`, and the full-size
+  synthesis, predate the egress counters on `rst_n`, the line buffer hold and its port into
+  the LLC bank scheduler. `rst_n` is now timed as a synchronous input.
 - Any write of `QOS_SHARE` or `QOS_AGING` restarts every aging count, so across one write a
   class can wait for the grants sent before it plus `QOS_AGING` + 3. With the shares adding
   up to 63 or more every share-0 class is served through one pool tracker (as specified,
