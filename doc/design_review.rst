@@ -541,8 +541,9 @@ where a row does not say otherwise.
        mesh return credits under the internal reset.
      - ``reset_credit`` (a credit pulse on each channel at each of the first four edges,
        one credit per channel), ``reset_flit_no_credit``, and the proof of ``vh_egr_chan``,
-       which fails with the counter on the internal reset: pass. ``reset_credit`` has not
-       been run on the design before the fix
+       which fails with the counter on the internal reset: pass. With the counters on the
+       internal reset, ``reset_credit`` fails in its first case (a ReadUnique never
+       completes)
    * - C25
      - An I/O agent sends CleanShared for a line that core 0 holds in M. Core 0 answers UC
        with data promised home and sends only its first SnpData beat. The tracker timeout
