@@ -445,6 +445,11 @@ Error, robustness and target tests
      - A flit on the SNP, RSP or DAT channel in the cycle of the first credit pulse after
        initialization, one channel per reset. Each is logged ``NO_CREDIT`` once and nothing
        else, and every credit comes home after traffic
+   * - ``dbuf_shared_mix``
+     - Every core keeps an AtomicAdd in flight on each of four LLC-resident lines while the
+       eight I/O agents keep partial writes in flight to LLC-resident lines and to lines
+       only memory holds, for 3,000 cycles. The line buffer checker holds the shared memory
+       and ALU write slot to its bound, and every I/O line is then read back
    * - ``reset_credit``
      - One outbound credit per channel. The mesh returns the credit of one channel in the
        first, second, third or fourth cycle after ``rst_n`` rises, one case per reset, and a

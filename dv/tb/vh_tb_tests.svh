@@ -225,6 +225,7 @@ class vh_tb_tests;
       "reset_flit_no_credit": t_reset_flit_no_credit();
       "clean_shared_half_data": t_clean_shared_half_data();
       "lat_llc_hit_wb_pending": t_lat_llc_hit_wb_pending();
+      "dbuf_shared_mix": t_dbuf_shared_mix();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -973,4 +974,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_reset_credit.svh"
   `include "vh_tb_tests_clean_shared.svh"
   `include "vh_tb_tests_latency.svh"
+  `include "vh_tb_tests_dbuf_mix.svh"
 endclass

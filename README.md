@@ -52,7 +52,7 @@ the registers through `sw/vh_regs.h`.
 | Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, and a restore pass after a B error that puts the failed line back poisoned. A held UC read closed by its timeout takes the line dirty, a CleanShared recalls the owner when its write fails, and the restore waits only for the tracker's own free | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `cmp_timeout_dirty_stream`, `berr_two_restores`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `clean_shared_recall_evicted`, `clean_shared_silent_recall`, `berr_bi_buffer` |
-| Line buffers with byte strobes and poison merging, stray and stale beats dropped, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
+| Line buffers with byte strobes and poison merging, stray and stale beats dropped, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
 | RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
@@ -64,7 +64,7 @@ the registers through `sw/vh_regs.h`.
 |---|---|---|---|
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles, also with the scrubber at its fastest interval and with a correctable error in the tag and in the data | at most 14 | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`, `lat_llc_hit_ecc`) |
 | LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
-| Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used | at most 11 (specification) | `make test` (`unit_dbuf`) |
+| Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used. In `dbuf_shared_mix` the slot took its turn 4 times in 3,000 cycles and never needed the hold | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
