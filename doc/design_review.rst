@@ -568,6 +568,7 @@ where a row does not say otherwise.
        checker asserts, and the LLC checker asserts that no held read starts.
      - ``unit_dbuf`` (the worst mix, with fills in both halves and in one half), whose
        random phase already trips ``a_shared_slot_bound`` with the placement before the
-       fix, ``unit_lld`` (random holds), ``lat_llc_hit``, ``bw_llc_hit``,
+       fix, ``unit_lld`` (random holds), ``dbuf_shared_mix`` (seeds 1 and 2),
+       ``lat_llc_hit``, ``bw_llc_hit``,
        ``atomic_contention_1`` and ``_2``, ``random_sets4`` and ``random_sets64`` (seed 13
        is a known issue of the arbiter): pass
