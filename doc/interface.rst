@@ -119,6 +119,13 @@ The counter takes a credit in the cycle after its pulse, and a flit that the cou
 go is on the port one cycle later, so a credit returned in cycle p carries a flit in cycle
 p + 2 at the earliest. The counter is zero in cycle t - 1 exactly when every credit
 returned before cycle t - 1 has been used by a flit on the port in cycle t - 1 or earlier.
+The counters are the logic behind the three ``*_out_crd`` inputs, and they are reset by
+``rst_n`` itself rather than by the internal reset (see `Reset and initialization`_). A
+credit pulsed in any cycle in which ``rst_n`` is high is therefore counted, including the
+first two cycles after it rises, so the mesh may return its outbound credits from the first
+cycle after ``rst_n`` rises. A pulse while ``rst_n`` is low is ignored. For example, with
+one credit per channel and every credit returned in the first cycle after reset, the slice
+can send one flit on each channel as soon as initialization has finished.
 
 Flit formats
 ------------
@@ -520,8 +527,9 @@ does not hold it). "Others" are the listed cores other than the requester.
        No owner and a dirty LLC copy: the LLC line is written to memory and marked clean.
        Comp follows the AXI write response when something was written, and at once
        otherwise. Comp carries err DERR when that write got an error response or the
-       tracker timeout closed the wait for it, and also when the timeout leaves the owner's
-       dirty data unwritten (see `Tracker timeout`_). When the write of the owner's data
+       tracker timeout closed the wait for it, and also when the timeout closed the wait
+       for some or all of the owner's dirty data or for its SnpResp (see
+       `Tracker timeout`_). When the write of the owner's data
        fails or its wait is closed by the timeout, and the owner is still listed in U, the
        owner gets SnpUnique before the Comp (see `Memory port`_).
    * - MakeInvalid
@@ -844,10 +852,15 @@ wait gets its own limit.
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        An atomic returns one CompData beat of that form and writes nothing. A writeback
        or I/O write writes the line with every missing chunk poisoned, and a writeback
-       still removes its writer from the SF. A CleanShared writes nothing to memory and
-       completes with Comp DERR, because memory may then be older than the owner's data.
-       SnpData counts as missing only when a snoopee promised it home, or under the owner
-       rule of the row above
+       still removes its writer from the SF. A CleanShared whose owner answered with
+       dirty data promised home writes the line to memory in the same way, the beats that
+       came with their data and every missing chunk poisoned, because the owner now holds
+       the line clean and memory would otherwise keep an older copy without poison. Its
+       Comp follows the write response and carries DERR. For example, when the owner sends
+       only its first SnpData beat, memory gets that beat and chunks 4 to 7 poisoned. A
+       CleanShared whose owner never answered writes nothing and completes with Comp DERR,
+       because that owner may still hold the line dirty. SnpData counts as missing only
+       when a snoopee promised it home, or under the owner rule of the row above
    * - Memory read streamed to the requester
      - CompData with data 0 and every poison bit set for each beat that memory has not
        already sent to the requester. A beat is never sent twice, so when the timeout
@@ -1012,7 +1025,7 @@ turn. With memory answering every AXI request and the mesh returning link credit
 accepted request sends its last message to the requester within A + (n + 1) x S cycles of
 its REQ flit reaching the slice, where
 
-   S = 5 x T x D + 2 x (2 x B x D + 32 + F) + W + 706
+   S = 5 x T x D + 2 x (2 x B x D + 32 + F) + W + 969
 
 Here n is the number of earlier accepted requests to the same line still in the slice when
 the REQ flit arrives, T the ``TRK_TIMEOUT`` limit and D its tick divider, each counted as
@@ -1067,16 +1080,19 @@ Each term comes from the latencies in this document and in the architecture docu
        then takes P1 to P4 (4). After a replay it backs off at most 31 cycles once the
        resource it waited for is free
    * - LLC data read
-     - 63 x 2 + 2 + 4 = 132
+     - 32 x 12 + 7 + 4 = 395
      - A line read holds its bank for 2 cycles and can queue behind a read of every other
-       tracker. The bank port register, the read and SECDED then take 4 cycles
+       tracker. Reads into the line buffers, and reads queued behind them in a bank, can
+       be held for a waiting memory return or ALU result (see `Line buffer writes`_) in at
+       most 7 of every 12 cycles, and at least two of the 64 reads start in every 12
+       cycles. The bank port register, the read and SECDED then take 4 cycles
    * - Completion
      - 63 x 2 + 2 + 2 = 130
      - DAT egress sends one flit per cycle, so a CompData can wait behind two beats of
        every other tracker, then sends its own two, with one cycle each to build the flit
        and in the egress register
 
-The last three rows add up to the 706 of the formula. The bound assumes that a pass which
+The last three rows add up to the 969 of the formula. The bound assumes that a pass which
 replays for a resource (a free way in a set whose ways are all pinned, an entry of the
 back-invalidation buffer, write-queue slots, a data-array queue) gets it once it is free
 and its backoff has run, so it says nothing about a set whose ways stay pinned for good.
@@ -1135,8 +1151,8 @@ snoops for 32 holders). A small ``tick_div`` leaves the cores little time even a
 largest limit (14 x D cycles), and a core that never answers can start a storm at any
 setting.
 
-With the reset values (T = 15, D = 1,024, B = 15, L = 1,024), S is 663,394 + W cycles.
-Without the fence term it would be 139,010 + W. The timeouts and the fence limit
+With the reset values (T = 15, D = 1,024, B = 15, L = 1,024), S is 663,657 + W cycles.
+Without the fence term it would be 139,273 + W. The timeouts and the fence limit
 dominate, and with every agent answering promptly a step is far shorter. For example, the
 atomic chain step, from one tracker handing the line on to its successor doing the same
 with the line in the LLC and no sharers, is 23 cycles, measured as the shortest spacing of
@@ -1577,13 +1593,40 @@ CleanShared completes with DERR. The restore pass then finds no owner and puts t
 into the LLC dirty with every chunk poisoned, so a later ReadShared gets the poison. If
 core 0 had dropped its clean copy before the SnpUnique, it answers I all the same.
 
+Line buffer writes
+------------------
+
+Each tracker and back-invalidation entry has a line buffer with two write ports, one per
+half. LLC data returns and inbound DAT beats are never refused, and a memory return for a
+buffer (held at R through RREADY) and an ALU result share a third write slot, which waits
+while the first two take both halves. The shared slot goes ahead of the inbound beats once
+it has been refused in 4 cycles in a row, and the inbound beat then waits in the buffers'
+inbound queue. If an LLC return still takes the half that the shared slot needs in that
+fifth cycle, no read of the LLC data array into a line buffer starts from the next cycle
+until the shared slot has been written. A read that started before the hold still returns
+its last beat to the line buffers, at most 6 cycles after the hold began. The shared slot
+is therefore refused in at most 11 cycles in a row. A memory return and an ALU result that
+wait together take the slot in turn, so each is written within 24 cycles of reaching the
+head of its queue or the last ALU stage. Reads of the LLC into the data egress or the
+write queue are not held, but one queued behind a held read in its bank waits with it.
+For example, with an LLC return and an inbound beat for a line buffer in every cycle, none
+of them bound to a half by data already in the buffer, a waiting memory beat is written in
+its fifth cycle at the head of the queue, ahead of that cycle's inbound beat.
+
 Reset and initialization
 ------------------------
 
 ``rst_n`` resets the whole slice. It is asserted inside the slice at once and released
 two clock edges after it rises. While it is low, and until array initialization has
 finished, no port accepts a transfer: no link credit is given, AXI valids and readies are
-low, and ``apb_pready`` is low from the cycle in which ``rst_n`` falls. Initialization
+low, and ``apb_pready`` is low from the cycle in which ``rst_n`` falls. The outbound credit
+inputs are the exception, because the logic behind them is only the egress credit
+counters, which leave reset with ``rst_n`` and count credits from the first clock edge at
+which it is high (see `Link layer`_). For this reason ``rst_n`` must rise synchronously to
+``clk``, with the setup and hold time of any other input. An inbound flit sent in the first
+two cycles after ``rst_n`` rises, while the internal reset is still asserted, is ignored
+without a log record. From the third cycle on, a flit sent before the slice has given a
+credit is dropped and logged (``NO_CREDIT``) as described in `Link layer`_. Initialization
 writes every set of the SF and LLC tag arrays invalid, one set per cycle (1,024 cycles),
 and then the inbound link credits are advertised. An APB access may start in the first
 cycle after ``rst_n`` rises, and it completes once the internal reset has been released,

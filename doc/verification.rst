@@ -315,6 +315,11 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
        at least 20,000 cycles. The walk time is printed as ``scrub_walk_loaded``
      - as above, and the walk within 1,024 x (74 x 2 + 96) cycles with one ``LLD_CE``
        per marker
+   * - ``lat_llc_hit_wb_pending``
+     - LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits in the
+       write-back queue of the data array, worst over the offsets, and the same pairs of
+       reads without the error (``llc_hit_latency_pair``) for comparison
+     - none (a measurement, the target above is for the unloaded read)
    * - ``atomic_distinct``
      - Atomic throughput: every core keeps an AtomicAdd in flight on each of its four
        LLC-resident lines for 6,000 cycles, in operations per cycle
@@ -440,6 +445,18 @@ Error, robustness and target tests
      - A flit on the SNP, RSP or DAT channel in the cycle of the first credit pulse after
        initialization, one channel per reset. Each is logged ``NO_CREDIT`` once and nothing
        else, and every credit comes home after traffic
+   * - ``dbuf_shared_mix``
+     - Every core keeps an AtomicAdd in flight on each of four LLC-resident lines while the
+       eight I/O agents keep partial writes in flight to LLC-resident lines and to lines
+       only memory holds, for 3,000 cycles. The line buffer checker holds the shared memory
+       and ALU write slot to its bound, and every I/O line is then read back
+   * - ``reset_credit``
+     - One outbound credit per channel. The mesh returns the credit of one channel in the
+       first, second, third or fourth cycle after ``rst_n`` rises, one case per reset, and a
+       ReadUnique, a forwarded ReadShared and a WriteBackDirty then need every channel
+   * - ``reset_flit_no_credit``
+     - An RSP flit without credit in each of the first four cycles after ``rst_n`` rises,
+       one per reset. The first two are ignored and the others logged ``NO_CREDIT`` once
    * - ``sf_tag_double_error``
      - Two bits flipped in both copies of an SF tag way. The next lookup drops the way
        without a snoop and logs ``SF_UE_TAG`` and ``UNCONTAINED``
@@ -773,7 +790,10 @@ built and run by ``make test``.
        merging, strays (beats from a node other than the arm's included), closes of WrData,
        SnpData and memory fills, late memory beats and the fields of their records, a read
        held behind its queued memory beat, and stale drops counted while strays arrive every
-       cycle
+       cycle. The worst mix for the shared memory and ALU write slot runs LLC returns and
+       inbound beats in every cycle with memory beats and ALU results waiting, once with the
+       fills bound to one half so that the LLC hold is needed, with LLC returns 4 cycles
+       after their start as in the slice
    * - ``unit_cmp``
      - Completion generator alone: timeout closes of streamed memory reads, with nothing,
        beat 0 or both beats already sent, the close taken in the first cycle the tracker

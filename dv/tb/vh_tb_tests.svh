@@ -222,6 +222,11 @@ class vh_tb_tests;
       "snp_late_bi_set": t_snp_late_bi_set();
       "snp_late_random": t_snp_late_random();
       "snp_late_live": t_snp_late_live();
+      "reset_credit": t_reset_credit();
+      "reset_flit_no_credit": t_reset_flit_no_credit();
+      "clean_shared_half_data": t_clean_shared_half_data();
+      "lat_llc_hit_wb_pending": t_lat_llc_hit_wb_pending();
+      "dbuf_shared_mix": t_dbuf_shared_mix();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -967,4 +972,8 @@ class vh_tb_tests;
   `include "vh_tb_tests_amo.svh"
   `include "vh_tb_tests_regs.svh"
   `include "vh_tb_tests_snplate.svh"
+  `include "vh_tb_tests_reset_credit.svh"
+  `include "vh_tb_tests_clean_shared.svh"
+  `include "vh_tb_tests_latency.svh"
+  `include "vh_tb_tests_dbuf_mix.svh"
 endclass
