@@ -103,8 +103,10 @@ module vh_trk_chk #(
   localparam [1:0] AOP_ALLOC = 2'd2;
 
   // Lifetime bound of the specification: one step per live tracker ahead on the line and one
-  // of its own. BI_TIMEOUT is not seen here, so its largest limit is taken.
-  localparam [31:0] STEP_FIXED = 2 * 32 + 4 * (63 + 8 + 1 + 4 + 4 + 31) + (63 * 2 + 2 + 4) +
+  // of its own. BI_TIMEOUT and FENCE_LIMIT are not seen here, so their largest limits are
+  // taken. The LLC data read term includes the reads held for the line buffers' write slot.
+  localparam [31:0] FENCE_TERM = 256 * 4095 + 48;
+  localparam [31:0] STEP_FIXED = 2 * (32 + FENCE_TERM) + 4 * (63 + 8 + 1 + 4 + 4 + 31) + 395 +
       (63 * 2 + 2 + 2) + MEM_WRITE_WAIT;
   wire [31:0] tick = (cfg_tick_div == 16'd0) ? 32'd1 : {16'd0, cfg_tick_div};
   wire [31:0] limit = (cfg_timeout == 4'd0) ? 32'd1 : {28'd0, cfg_timeout};
