@@ -367,13 +367,103 @@ module vh_ref_mon (
     return (n == 0) ? 1 : longint'(n);
   endfunction
 
-  function automatic longint timeout_cycles();
-    return at_least_one(limit) * at_least_one(tick_div);
+  // Tracker timeout settings over time
+  // A TRK_TIMEOUT write can land while a wait is open. We take the prescaler to tick at the
+  // divider in force for each tick and a wait to fire on the first tick that reaches the
+  // limit in force, so an open wait sees every setting of its life. The tick running when
+  // the divider changes may end at once or last up to both dividers.
+  typedef struct {
+    longint at;
+    int unsigned limit;
+    int unsigned div;
+  } tmo_setting_t;
+
+  tmo_setting_t tmo_settings[$];
+  longint step_last;
+  longint step_hold;
+  longint step_hold_until;
+
+  function automatic void tmo_record();
+    tmo_setting_t s;
+    if (tmo_settings.size() > 0 && tmo_settings[$].limit == limit && tmo_settings[$].div == tick_div)
+      return;
+    s.at = now;
+    s.limit = limit;
+    s.div = tick_div;
+    tmo_settings.push_back(s);
+  endfunction
+
+  function automatic bit tmo_changed_since(longint from);
+    return tmo_settings.size() > 1 && tmo_settings[$].at > from;
+  endfunction
+
+  // Smallest and largest limit and divider in force from cycle `from` to now
+  function automatic void tmo_span(longint from, output longint lim_lo, output longint lim_hi,
+                                   output longint div_lo, output longint div_hi);
+    lim_lo = at_least_one(limit);
+    lim_hi = lim_lo;
+    div_lo = at_least_one(tick_div);
+    div_hi = div_lo;
+    for (int i = tmo_settings.size() - 1; i >= 0; i--) begin
+      longint l = at_least_one(tmo_settings[i].limit);
+      longint d = at_least_one(tmo_settings[i].div);
+      if (l < lim_lo) lim_lo = l;
+      if (l > lim_hi) lim_hi = l;
+      if (d < div_lo) div_lo = d;
+      if (d > div_hi) div_hi = d;
+      if (tmo_settings[i].at <= from) break;
+    end
+  endfunction
+
+  // The latest a timeout fires after a count restarted at `from`
+  function automatic longint timeout_cycles(longint from);
+    longint lim_lo;
+    longint lim_hi;
+    longint div_lo;
+    longint div_hi;
+    if (!tmo_changed_since(from)) return at_least_one(limit) * at_least_one(tick_div);
+    tmo_span(from, lim_lo, lim_hi, div_lo, div_hi);
+    return (lim_hi + 1) * div_hi;
   endfunction
 
   // A timeout fires on the limit-th tick, so never sooner than this after the count restarts
-  function automatic longint timeout_earliest();
-    return (at_least_one(limit) - 1) * at_least_one(tick_div) + 1;
+  function automatic longint timeout_earliest(longint from);
+    longint lim_lo;
+    longint lim_hi;
+    longint div_lo;
+    longint div_hi;
+    if (!tmo_changed_since(from)) return (at_least_one(limit) - 1) * at_least_one(tick_div) + 1;
+    tmo_span(from, lim_lo, lim_hi, div_lo, div_hi);
+    return (lim_lo < 2) ? 1 : (lim_lo - 2) * div_lo + 1;
+  endfunction
+
+  // Waits that started before a lowered setting still run on the old one. A request that
+  // arrives within one old step of the write keeps the old step, and no request takes a
+  // shorter step than one ahead of it on its line. A changed divider can also cut short or
+  // stretch the tick of a running back-invalidation job, which costs it one tick each way.
+  function automatic void timeout_settings_written();
+    longint step = step_cycles();
+    int unsigned div_before = tmo_settings[$].div;
+    if (step < step_last && !(now < step_hold_until && step_hold >= step_last)) begin
+      step_hold = step_last;
+      step_hold_until = now + step_last;
+    end
+    step_last = step;
+    tmo_record();
+    if (at_least_one(tick_div) != at_least_one(div_before))
+      foreach (bi_jobs[j])
+      if (!bi_jobs[j].ended) begin
+        if (bi_jobs[j].ticks_lo > 1) bi_jobs[j].ticks_lo--;
+        bi_jobs[j].ticks_hi++;
+      end
+  endfunction
+
+  function automatic longint arrival_step(line_t line);
+    longint step = step_cycles();
+    if (now < step_hold_until && step_hold > step) step = step_hold;
+    foreach (reqs[i])
+    if (!reqs[i].closed && reqs[i].line == line && reqs[i].step > step) step = reqs[i].step;
+    return step;
   endfunction
 
   function automatic longint step_cycles();
@@ -464,7 +554,7 @@ module vh_ref_mon (
 
   // The earliest cycle at which the request's next timeout can fire
   function automatic longint first_firing(int idx);
-    return reqs[idx].t_lo + timeout_earliest() - 2;
+    return reqs[idx].t_lo + timeout_earliest(reqs[idx].t_lo) - 2;
   endfunction
 
   // An answer only cancels a timeout that has not fired yet. Once a timeout can have fired,
@@ -547,6 +637,17 @@ module vh_ref_mon (
     return acks_due(idx) || wrdata_due(idx) || reqs[idx].mem_reads > 0 || snoops_due(idx);
   endfunction
 
+  // A CleanShared whose owner sent one beat of its data writes that beat to memory with the
+  // other half poisoned, so the write may carry that half line
+  function automatic void half_line_home(int idx, int sidx);
+    line_t line;
+    if (reqs[idx].kind != K_CLEAN_SHARED || snoops[sidx].data_beats != 1) return;
+    line = snoops[sidx].line;
+    touch(line);
+    history[line].push_back(snoops[sidx].data);
+    if (history[line].size() > 6) void'(history[line].pop_front());
+  endfunction
+
   // Everything outstanding is closed at once, and the count restarts
   function automatic void time_out(int idx);
     timeout_t rec;
@@ -568,6 +669,7 @@ module vh_ref_mon (
     for (int i = snoops.size() - 1; i >= 0; i--)
     if (reqs[idx].htid_valid && snoops[i].line == line && snoops[i].htid == reqs[idx].htid
           && (!snoops[i].answered || snoops[i].data_due)) begin
+      half_line_home(idx, i);
       if (!snoops[i].answered) lines[line].kept[snoops[i].tgt[4:0]] = 1'b1;
       // A CleanShared snoops only the owner, so its silence leaves dirty data unwritten
       if (snoops[i].answered || reqs[idx].kind == K_CLEAN_SHARED) reqs[idx].data_lost = 1;
@@ -608,7 +710,7 @@ module vh_ref_mon (
 
   function automatic void check_timers();
     foreach (reqs[i])
-    if (!reqs[i].closed && now > reqs[i].t_hi + timeout_cycles() + TIMER_SLACK) begin
+    if (!reqs[i].closed && now > reqs[i].t_hi + timeout_cycles(reqs[i].t_lo) + TIMER_SLACK) begin
       if (waits(i)) time_out(i);
       else reqs[i].t_hi = now;
     end
@@ -1108,7 +1210,7 @@ module vh_ref_mon (
     foreach (timeouts[i]) if (timeout_matches(timeouts[i], addr_lo, node)) return 1;
     foreach (long_lived[i]) if (timeout_matches(long_lived[i], addr_lo, node)) return 1;
     foreach (reqs[i])
-    if (!reqs[i].closed && now - reqs[i].t_arrive >= timeout_earliest()) begin
+    if (!reqs[i].closed && now - reqs[i].t_arrive >= timeout_earliest(reqs[i].t_arrive)) begin
       rec.addr = reqs[i].addr;
       rec.node = reqs[i].src;
       if (timeout_matches(rec, addr_lo, node)) return 1;
@@ -1186,12 +1288,14 @@ module vh_ref_mon (
         if (apb_pstrb[2]) limit[3:0] = apb_pwdata[19:16];
         set_step();
         bi_settings();
+        timeout_settings_written();
       end
       if (apb_paddr == VH_REG_BI_TIMEOUT) begin
         if (apb_pstrb[0]) bi_limit[3:0] = apb_pwdata[3:0];
         if (bi_limit < 3) bi_limit = 3;
         set_step();
         bi_settings();
+        timeout_settings_written();
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) timeout_times.delete();
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_BI_TIMEOUT)) bi_cleared_at = now;
@@ -1417,7 +1521,9 @@ module vh_ref_mon (
     line_t line;
     line = reqs[idx].line;
     reqs[idx].closed = 1;
-    if (reqs[idx].kind != K_MALFORMED && now - reqs[idx].t_arrive >= timeout_earliest())
+    if (reqs[idx].kind != K_MALFORMED && now - reqs[idx].t_arrive >= timeout_earliest(
+            reqs[idx].t_arrive
+        ))
       long_lived.push_back('{reqs[idx].addr, reqs[idx].src, reqs[idx].htid, reqs[idx].htid_valid});
     if (lines.exists(
             line
@@ -1473,8 +1579,8 @@ module vh_ref_mon (
       for (int c = 0; c < 8; c++) if (be[c*8+:8] != 8'hff) psn[c] = 1'b1;
       be = '1;
     end
-    lines[line].listed = lines[line].kept;
-    lines[line].loose  = '0;
+    // A core whose late answer may have been a stray may still be listed
+    lines[line].listed = lines[line].kept | lines[line].loose;
     lines[line].owner  = -1;
 
     if (reqs[idx].opc == VH_REQ_WR_NOSNP_FULL || be == '1) begin
@@ -1623,7 +1729,7 @@ module vh_ref_mon (
     req.t_arrive = now;
     req.starved_arrive = starved;
     req.ahead = 0;
-    req.step = step_cycles();
+    req.step = arrival_step(req.line);
     req.final_sent = 0;
     req.late = 0;
     req.t_lo = now;
@@ -1917,6 +2023,12 @@ module vh_ref_mon (
     if (lines[line].owner == int'(node)) lines[line].owner = -1;
   endfunction
 
+  // A core granted the line again is listed for sure
+  function automatic void relisted(line_t line, logic [6:0] node);
+    lines[line].listed[node[4:0]] = 1'b1;
+    lines[line].loose[node[4:0]]  = 1'b0;
+  endfunction
+
   // Unique grant: every other copy must already have been removed
   function automatic void grant_unique(int idx);
     line_t line;
@@ -1928,9 +2040,9 @@ module vh_ref_mon (
     if (others != '0)
       fail($sformatf("unique grant on line %h while cores %h may still hold it", line, others));
     else pass();
-    lines[line].listed = lines[line].kept;
-    lines[line].loose  = '0;
-    if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
+    // A core whose late answer may have been a stray may still be listed
+    lines[line].listed = lines[line].kept | lines[line].loose;
+    if (reqs[idx].src < VH_CORE_N) relisted(line, reqs[idx].src);
     lines[line].owner = int'(reqs[idx].src);
   endfunction
 
@@ -2313,7 +2425,7 @@ module vh_ref_mon (
 
     if (reqs[idx].kind == K_READ) begin
       if (reqs[idx].granted inside {VH_ST_UC, VH_ST_UD}) grant_unique(idx);
-      else if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
+      else if (reqs[idx].src < VH_CORE_N) relisted(line, reqs[idx].src);
     end else if (reqs[idx].kind inside {K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE}) begin
       grant_unique(idx);
     end
@@ -2559,7 +2671,8 @@ module vh_ref_mon (
     // and its core then stays listed
     else begin
       idx = find_line_htid(line, htid);
-      if (idx >= 0 && waits(idx) && can_close(idx)) late = 1;
+      // The job waited for this answer, even when it was the last one
+      if (idx >= 0 && !reqs[idx].closed && can_close(idx)) late = 1;
     end
     if (late == 2) begin
       snoops.delete(sidx);
@@ -2613,7 +2726,7 @@ module vh_ref_mon (
         reqs[idx].need_ack = 1;
         reqs[idx].fwd_done = 1;
         completed(idx);
-        if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
+        if (reqs[idx].src < VH_CORE_N) relisted(line, reqs[idx].src);
         if (snoops[sidx].opc == VH_SNP_UNIQUE_FWD) begin
           lines[line].owner = int'(reqs[idx].src);
           lines[line].value_known = 0;
@@ -2757,8 +2870,8 @@ module vh_ref_mon (
               line,
               lines[line].listed & ~lines[line].kept & ~lines[line].loose
               ));
-    lines[line].listed = lines[line].kept;
-    lines[line].loose  = '0;
+    // A core whose late answer may have been a stray may still be listed
+    lines[line].listed = lines[line].kept | lines[line].loose;
     lines[line].owner  = -1;
     if (!lines[line].value_known) return;
 
@@ -3001,6 +3114,11 @@ module vh_ref_mon (
     tick_div = VH_RST_TICK_DIV;
     limit = VH_RST_TIMEOUT;
     bi_limit = VH_RST_BI_TIMEOUT;
+    tmo_settings.delete();
+    tmo_record();
+    step_last = step_cycles();
+    step_hold = 0;
+    step_hold_until = 0;
     pending_grants.delete();
     live_grants.delete();
     grant_left.delete();
