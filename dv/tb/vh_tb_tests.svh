@@ -221,6 +221,14 @@ class vh_tb_tests;
       "snp_late_bi_set": t_snp_late_bi_set();
       "snp_late_random": t_snp_late_random();
       "snp_late_live": t_snp_late_live();
+      "link_reset_credit": t_link_reset_credit();
+      "timeout_regs_open_wait": t_timeout_regs_open_wait();
+      "timeout_regs_traffic": t_timeout_regs_traffic();
+      "clean_shared_half_data": t_clean_shared_half_data();
+      "clean_shared_recall_kept": t_clean_shared_recall_kept();
+      "clean_shared_recall_writeback": t_clean_shared_recall_writeback();
+      "dbuf_writer_mix": t_dbuf_writer_mix();
+      "lat_llc_hit_wb_pending": t_lat_llc_hit_wb_pending();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -966,4 +974,8 @@ class vh_tb_tests;
   `include "vh_tb_tests_amo.svh"
   `include "vh_tb_tests_regs.svh"
   `include "vh_tb_tests_snplate.svh"
+  `include "vh_tb_tests_link_reset.svh"
+  `include "vh_tb_tests_timeout_regs.svh"
+  `include "vh_tb_tests_clean_shared.svh"
+  `include "vh_tb_tests_dbuf_ports.svh"
 endclass

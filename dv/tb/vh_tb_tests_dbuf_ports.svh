@@ -1,0 +1,207 @@
+// Line buffer write ports under load and the LLC-hit latency behind a data write-back,
+// included in vh_tb_tests
+
+// Memory returns seen at the AXI port, by line: the cycle of the last R beat
+line_t dbuf_ar_line[int];
+longint dbuf_rlast_at[line_t];
+bit dbuf_watch;
+
+task dbuf_watch_axi();
+  while (dbuf_watch) begin
+    @(posedge env.vif.clk);
+    if (env.vif.axi_arvalid && env.vif.axi_arready)
+      dbuf_ar_line[int'(env.vif.axi_arid)] = env.vif.axi_araddr[47:6];
+    if (env.vif.axi_rvalid && env.vif.axi_rready && env.vif.axi_rlast
+        && dbuf_ar_line.exists(int'(env.vif.axi_rid)))
+      dbuf_rlast_at[dbuf_ar_line[int'(env.vif.axi_rid)]] = env.now;
+  end
+endtask
+
+// A home write or atomic on a line that no core holds and the LLC misses, checked as the
+// random traffic checks its own
+function void dbuf_home_write(vh_tb_node n, line_t line, bit full);
+  vh_tb_txn t;
+  ldata_t d;
+  ldata_t cur;
+  lpsn_t p;
+  lbe_t be = '0;
+  bit [2:0] size = full ? VH_SIZE_LINE : 3'(env.rng.range(0, 5));
+  int off = full ? 0 : env.rng.range(0, (64 >> size) - 1) << size;
+  env.gen.locked[line] = 1;
+  env.chk.home_begin(line);
+  for (int i = 0; i < 16; i++) d[i*32+:32] = 32'(env.rng.next());
+  for (int i = 0; i < (1 << size); i++) be[off+i] = 1;
+  t = n.write_nosnp(addr_of(line) | 48'(off), size, d, be);
+  t.home_write = 1;
+  cur = env.chk.current(line);
+  p = env.chk.current_psn(line);
+  for (int i = 0; i < 64; i++) if (be[i]) cur[i*8+:8] = d[i*8+:8];
+  for (int c = 0; c < 8; c++) if (be[c*8+:8] == 8'hff) p[c] = 0;
+  t.expect_data = cur;
+  t.expect_psn  = p;
+endfunction
+
+function vh_tb_txn dbuf_atomic(vh_tb_node n, line_t line);
+  vh_tb_txn t;
+  bit [2:0] size = env.rng.chance(50) ? 3'd3 : 3'd2;
+  int off = env.rng.range(0, (64 >> size) - 1) << size;
+  env.gen.locked[line] = 1;
+  env.chk.home_begin(line);
+  t = n.atomic(5'(VH_REQ_ATOM_ADD + env.rng.range(0, 6)), addr_of(line) | 48'(off), size,
+               env.rng.next(), env.rng.next());
+  t.home_write = 1;
+  return t;
+endfunction
+
+// Cores 0 to 23 keep four LLC-hit reads each in flight, while I/O agents 32 to 35 run
+// atomics and agents 36 to 39 partial and full writes, each on a fresh line that misses, so
+// memory returns and ALU results meet LLC returns and inbound write beats at the buffers.
+// We report the spread from an atomic's last R beat to its CompData, which is where a
+// memory return or an ALU write waiting for a buffer port would show.
+task t_dbuf_writer_mix();
+  line_t pool[$];
+  int fresh_set = 256;
+  int fresh_tag = 60;
+  int window = 8000;
+  int finished;
+  int atomics = 0;
+  int writes = 0;
+  int reads = 0;
+  longint worst = 0;
+  longint total = 0;
+  longint stop;
+  vh_tb_txn amo[$];
+  void'($value$plusargs("cycles=%d", window));
+  start();
+  for (int k = 0; k < 128; k++) pool.push_back(env.line_at(k, 40));
+  foreach (nd[n]) nd[n].max_out = 4;
+  env.mem.rd_lat_min = 10;
+  env.mem.rd_lat_max = 60;
+
+  // Warm-up: every pool line goes into the LLC dirty
+  finished = 0;
+  for (int c = 0; c < 16; c++) begin
+    fork
+      automatic int core = c;
+      begin
+        for (int k = core; k < pool.size(); k += 16) begin
+          vh_tb_txn t = nd[core].read_unique(pool[k]);
+          env.wait_done(t);
+          nd[core].write_local(pool[k]);
+          t = nd[core].evict_line(pool[k], WB_DIRTY);
+          env.wait_done(t);
+        end
+        finished++;
+      end
+    join_none
+  end
+  while (finished < 16) @(posedge env.vif.clk);
+  settle();
+
+  dbuf_watch = 1;
+  fork
+    dbuf_watch_axi();
+  join_none
+  stop = env.now + window;
+  while (env.now < stop) begin
+    for (int n = 0; n < 24; n++)
+    while (nd[n].outstanding() < 4) begin
+      line_t l = pool[env.rng.range(0, pool.size()-1)];
+      if (nd[n].busy(l)) break;
+      if (nd[n].state(l) != VH_ST_I) nd[n].silent_drop(l);
+      void'(nd[n].read_shared(l));
+      reads++;
+    end
+    for (int n = 32; n < 40; n++)
+    if (nd[n].outstanding() < 2) begin
+      line_t l = env.line_at(fresh_set, fresh_tag);
+      fresh_set++;
+      if (fresh_set == 1024) begin
+        fresh_set = 256;
+        fresh_tag++;
+      end
+      if (n < 36) begin
+        amo.push_back(dbuf_atomic(nd[n], l));
+        atomics++;
+      end else begin
+        dbuf_home_write(nd[n], l, env.rng.chance(30));
+        writes++;
+      end
+    end
+    @(posedge env.vif.clk);
+  end
+  env.drain();
+  dbuf_watch = 0;
+
+  foreach (amo[i]) begin
+    longint spread;
+    if (!dbuf_rlast_at.exists(amo[i].line)) continue;
+    spread = amo[i].t_first_data - dbuf_rlast_at[amo[i].line];
+    total += spread;
+    if (spread > worst) worst = spread;
+  end
+  $display("dbuf_writer_mix: %0d atomics, %0d I/O writes, %0d LLC-hit reads in %0d cycles", atomics,
+           writes, reads, window);
+  $display("FIGURE dbuf_atomic_rlast_to_data worst %0d cycles, mean %0d", worst,
+           (amo.size() > 0) ? total / amo.size() : 0);
+  expect_that(atomics > 0 && writes > 0, "no atomic or I/O write ran beside the LLC hits");
+  env.finish();
+endtask
+
+// LLC-hit latency behind a data write-back
+// ---------------------------------------------------------------------------
+
+// Line A carries a single-bit error in one beat, so its read queues a corrected write-back,
+// and no demand read starts while that write-back waits. Line B, an LLC hit in the same
+// set, is read 0 to 12 cycles after A. The figure is the worst latency of B, REQ flit in to
+// first DAT flit out, reported without a target.
+task t_lat_llc_hit_wb_pending();
+  longint worst = 0;
+  longint worst_first = 0;
+  int worst_gap = 0;
+  start();
+  for (int gap = 0; gap <= 12; gap++) begin
+    int set = 900 + gap;
+    line_t a = env.line_at(set, 13);
+    line_t b = env.line_at(set, 14);
+    int way;
+    int reader = 1 + 2 * (gap % 14);
+    vh_tb_txn ta;
+    vh_tb_txn tb;
+    longint lat_a;
+    longint lat_b;
+    own_dirty(0, a);
+    writeback(0, a, WB_DIRTY);
+    own_dirty(0, b);
+    writeback(0, b, WB_DIRTY);
+    settle();
+    way = env.arrays.llt_way(a);
+    expect_that(way >= 0, $sformatf("line %h not in the LLC", a));
+    if (way < 0) continue;
+    env.arrays.lld_flip(set, way, gap % 2, (gap / 2) % 4, (5 * gap + 3) % 64);
+    env.cycles(50);
+
+    ta = nd[reader].read_shared(a);
+    env.cycles(gap);
+    tb = nd[reader+1].read_shared(b);
+    env.wait_done(ta);
+    env.wait_done(tb);
+    expect_grant(ta, VH_ST_SC, "LLC-hit read with a correctable error");
+    expect_grant(tb, VH_ST_SC, "LLC-hit read behind a write-back");
+    expect_that(ta.psn == 0 && tb.psn == 0, "LLC-hit read returned poison");
+    lat_a = ta.t_first_data - env.req_time[reader*256+int'(ta.txnid)];
+    lat_b = tb.t_first_data - env.req_time[(reader+1)*256+int'(tb.txnid)];
+    env.note($sformatf("gap %0d: read with the error %0d cycles, read behind it %0d", gap, lat_a,
+                       lat_b));
+    if (lat_a > worst_first) worst_first = lat_a;
+    if (lat_b > worst) begin
+      worst = lat_b;
+      worst_gap = gap;
+    end
+    settle();
+  end
+  expect_count(VH_EV_LLD_CE, 13, "one correctable beat per line A");
+  $display("FIGURE llc_hit_latency_wb_pending %0d cycles (second read %0d cycles after the first), read that finds the error %0d cycles",
+           worst, worst_gap, worst_first);
+  env.finish();
+endtask
