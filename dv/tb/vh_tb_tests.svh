@@ -224,7 +224,7 @@ class vh_tb_tests;
       "link_reset_credit": t_link_reset_credit();
       "timeout_regs_open_wait": t_timeout_regs_open_wait();
       "timeout_regs_traffic": t_timeout_regs_traffic();
-      "clean_shared_half_data": t_clean_shared_half_data();
+      "clean_shared_owner_half_data": t_clean_shared_owner_half_data();
       "clean_shared_recall_kept": t_clean_shared_recall_kept();
       "clean_shared_recall_writeback": t_clean_shared_recall_writeback();
       "dbuf_writer_mix": t_dbuf_writer_mix();
@@ -976,6 +976,6 @@ class vh_tb_tests;
   `include "vh_tb_tests_snplate.svh"
   `include "vh_tb_tests_link_reset.svh"
   `include "vh_tb_tests_timeout_regs.svh"
-  `include "vh_tb_tests_clean_shared.svh"
+  `include "vh_tb_tests_clean_shared_owner.svh"
   `include "vh_tb_tests_dbuf_ports.svh"
 endclass

@@ -1,4 +1,5 @@
-// CleanShared with missing owner data and the recall of its owner, included in vh_tb_tests
+// CleanShared owners that send half their data or keep the line through the recall, included
+// in vh_tb_tests
 
 // Half the owner's data
 // ---------------------------------------------------------------------------
@@ -57,7 +58,7 @@ task clean_shared_half_case(int index, bit [1:0] mask);
   settle();
 endtask
 
-task t_clean_shared_half_data();
+task t_clean_shared_owner_half_data();
   start();
   set_timeout(64, 2);
   clean_shared_half_case(0, 2'b01);
