@@ -11,9 +11,12 @@ happens next, writes the new state and launches the snoops, data-array reads and
 reads in the same cycle. Data moves on its own path (LLC data array, line buffers, AXI)
 and never through the pipeline.
 
-The slice runs on one clock (400 MHz on ASAP7) with one asynchronous active-low reset,
-released through a synchronizer. The specification of the ports and registers is the
-interface document; this document explains how the slice meets it.
+The slice runs on one clock (400 MHz on ASAP7) with one active-low reset, asserted at once
+and released through a synchronizer. The three egress credit counters are the exception.
+They take ``rst_n`` directly, so that a credit the mesh returns in the two cycles before the
+synchronizer lets go is counted, and ``rst_n`` is therefore timed as a synchronous input.
+The specification of the ports and registers is the interface document; this document
+explains how the slice meets it.
 
 Units
 -----

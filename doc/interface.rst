@@ -115,6 +115,13 @@ while the sender holds no credit from the slice is dropped and logged (class
 
 Outbound, the slice keeps a counter per channel of the credits the mesh has returned
 (saturating at 15, zero after reset) and sends a flit only when the counter is nonzero.
+The counters are the logic behind the three ``*_out_crd`` inputs, and they are reset by
+``rst_n`` itself rather than by the internal reset (see `Reset and initialization`_). A
+credit pulsed in any cycle in which ``rst_n`` is high is therefore counted, including the
+first two cycles after it rises, so the mesh may return its outbound credits from the first
+cycle after ``rst_n`` rises. A pulse while ``rst_n`` is low is ignored. For example, with
+one credit per channel and every credit returned in the first cycle after reset, the slice
+can send one flit on each channel as soon as initialization has finished.
 
 Flit formats
 ------------
@@ -1291,7 +1298,14 @@ Reset and initialization
 ``rst_n`` resets the whole slice. It is asserted inside the slice at once and released
 two clock edges after it rises. While it is low, and until array initialization has
 finished, no port accepts a transfer: no link credit is given, AXI valids and readies are
-low, and ``apb_pready`` is low from the cycle in which ``rst_n`` falls. Initialization
+low, and ``apb_pready`` is low from the cycle in which ``rst_n`` falls. The outbound credit
+inputs are the exception, because the logic behind them is only the egress credit
+counters, which leave reset with ``rst_n`` and count credits from the first clock edge at
+which it is high (see `Link layer`_). For this reason ``rst_n`` must rise synchronously to
+``clk``, with the setup and hold time of any other input. An inbound flit sent in the first
+two cycles after ``rst_n`` rises, while the internal reset is still asserted, is ignored
+without a log record. From the third cycle on, a flit sent before the slice has given a
+credit is dropped and logged (``NO_CREDIT``) as described in `Link layer`_. Initialization
 writes every set of the SF and LLC tag arrays invalid, one set per cycle (1,024 cycles),
 and then the inbound link credits are advertised. An APB access may start in the first
 cycle after ``rst_n`` rises, and it completes once the internal reset has been released,

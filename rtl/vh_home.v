@@ -630,6 +630,7 @@ module vh_home #(
   vh_egr u_egr (
       .clk(clk),
       .rst_n(home_rst_n),
+      .crd_rst_n(rst_n),
       .snp_egr_valid(snp_egr_valid),
       .snp_egr_flit(snp_egr_flit),
       .egr_snp_ready(egr_snp_ready),

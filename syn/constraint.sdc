@@ -10,19 +10,15 @@ create_clock -name core_clock -period $clk_period [get_ports clk]
 # unit with flops right behind its ports all fail hold by the clock insertion delay.
 if {$::env(DESIGN_NAME) eq "vh_home"} {
   set io_reference {}
-  set io_ports_in [lsearch -all -inline -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
 } else {
   set io_reference [list -reference_pin [lindex [all_registers -clock_pins] 0]]
-  set io_ports_in [all_inputs -no_clocks]
 }
+set io_ports_in [all_inputs -no_clocks]
 set_input_delay -clock core_clock -max [expr $clk_period * 0.25] {*}$io_reference $io_ports_in
 set_input_delay -clock core_clock -min 20 {*}$io_reference $io_ports_in
 set_output_delay -clock core_clock -max [expr $clk_period * 0.25] {*}$io_reference [all_outputs]
 set_output_delay -clock core_clock -min 20 {*}$io_reference [all_outputs]
 
-# The slice's reset port feeds only the synchronizer, which retimes its release, so it is
-# not timed. A unit's reset port is that synchronizer's output and is timed like any other
-# input above, so recovery and removal are checked on every reset pin of the unit.
-if {$::env(DESIGN_NAME) eq "vh_home"} {
-  set_false_path -from [get_ports rst_n]
-}
+# Every reset port is timed like any other input, so recovery and removal are checked on
+# every reset pin. The slice's rst_n feeds the synchronizer and also the egress credit
+# counters, which leave reset with it, so it has to rise synchronously to the clock.

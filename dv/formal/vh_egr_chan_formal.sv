@@ -1,4 +1,5 @@
-// Egress channel against a mesh receiver with a fixed number of buffers
+// Egress channel against a mesh receiver with a fixed number of buffers, which may return
+// credits from the first cycle after rst_n rises
 module vh_egr_chan_formal #(
     parameter W = 3,
     parameter MESH_N = 15
@@ -17,11 +18,23 @@ module vh_egr_chan_formal #(
   wire         chan_out_valid;
   wire [W-1:0] chan_out_flit;
 
+  // Internal reset, released two edges after rst_n as in the slice
+  reg  [  1:0] sync_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sync_q <= 2'b00;
+    else sync_q <= {sync_q[0], 1'b1};
+  end
+  wire home_rst_n = sync_q[1];
+
+  // Producers sit behind the internal reset
+  always @* assume (home_rst_n || !chan_in_valid);
+
   vh_egr_chan #(
       .W(W)
   ) u_dut (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(home_rst_n),
+      .crd_rst_n(rst_n),
       .chan_in_valid(chan_in_valid),
       .chan_in_ready(chan_in_ready),
       .chan_in_flit(chan_in_flit),

@@ -5,6 +5,7 @@
 module vh_egr (
     input wire clk,
     input wire rst_n,
+    input wire crd_rst_n,
 
     // Producers
     input  wire                 snp_egr_valid,
@@ -40,6 +41,7 @@ module vh_egr (
   ) u_snp (
       .clk(clk),
       .rst_n(rst_n),
+      .crd_rst_n(crd_rst_n),
       .chan_in_valid(snp_egr_valid),
       .chan_in_ready(egr_snp_ready),
       .chan_in_flit(snp_egr_flit),
@@ -53,6 +55,7 @@ module vh_egr (
   ) u_rsp (
       .clk(clk),
       .rst_n(rst_n),
+      .crd_rst_n(crd_rst_n),
       .chan_in_valid(cmp_egr_rsp_valid),
       .chan_in_ready(egr_cmp_rsp_ready),
       .chan_in_flit(cmp_egr_rsp_flit),
@@ -66,6 +69,7 @@ module vh_egr (
   ) u_dat (
       .clk(clk),
       .rst_n(rst_n),
+      .crd_rst_n(crd_rst_n),
       .chan_in_valid(cmp_egr_dat_valid),
       .chan_in_ready(egr_cmp_dat_ready),
       .chan_in_flit(cmp_egr_dat_flit),

@@ -4,6 +4,7 @@ module vh_egr_chan #(
 ) (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         crd_rst_n,
     input  wire         chan_in_valid,
     output wire         chan_in_ready,
     input  wire [W-1:0] chan_in_flit,
@@ -22,9 +23,10 @@ module vh_egr_chan #(
 
   assign chan_in_ready = (chan_credit != {CREDIT_W{1'b0}});
 
-  // Credit counter
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Credit counter. It leaves reset with rst_n itself, two edges before the rest of the
+  // slice, so that a credit the mesh returns in the first cycles after reset is counted.
+  always @(posedge clk or negedge crd_rst_n) begin
+    if (!crd_rst_n) begin
       chan_credit <= {CREDIT_W{1'b0}};
     end else if (chan_out_crd && !chan_send) begin
       if (chan_credit != CREDIT_MAX) chan_credit <= chan_credit + 1'b1;
