@@ -492,8 +492,9 @@ does not hold it). "Others" are the listed cores other than the requester.
        No owner and a dirty LLC copy: the LLC line is written to memory and marked clean.
        Comp follows the AXI write response when something was written, and at once
        otherwise. Comp carries err DERR when that write got an error response or the
-       tracker timeout closed the wait for it, and also when the timeout leaves the owner's
-       dirty data unwritten (see `Tracker timeout`_). When the write of the owner's data
+       tracker timeout closed the wait for it, and also when the timeout closed the wait
+       for some or all of the owner's dirty data or for its SnpResp (see
+       `Tracker timeout`_). When the write of the owner's data
        fails or its wait is closed by the timeout, and the owner is still listed in U, the
        owner gets SnpUnique before the Comp (see `Memory port`_).
    * - MakeInvalid
@@ -753,10 +754,15 @@ wait gets its own limit.
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        An atomic returns one CompData beat of that form and writes nothing. A writeback
        or I/O write writes the line with every missing chunk poisoned, and a writeback
-       still removes its writer from the SF. A CleanShared writes nothing to memory and
-       completes with Comp DERR, because memory may then be older than the owner's data.
-       SnpData counts as missing only when a snoopee promised it home, or under the owner
-       rule of the row above
+       still removes its writer from the SF. A CleanShared whose owner answered with
+       dirty data promised home writes the line to memory in the same way, the beats that
+       came with their data and every missing chunk poisoned, because the owner now holds
+       the line clean and memory would otherwise keep an older copy without poison. Its
+       Comp follows the write response and carries DERR. For example, when the owner sends
+       only its first SnpData beat, memory gets that beat and chunks 4 to 7 poisoned. A
+       CleanShared whose owner never answered writes nothing and completes with Comp DERR,
+       because that owner may still hold the line dirty. SnpData counts as missing only
+       when a snoopee promised it home, or under the owner rule of the row above
    * - Memory read streamed to the requester
      - CompData with data 0 and every poison bit set for each beat that memory has not
        already sent to the requester. A beat is never sent twice, so when the timeout

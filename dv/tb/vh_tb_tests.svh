@@ -223,6 +223,7 @@ class vh_tb_tests;
       "snp_late_live": t_snp_late_live();
       "reset_credit": t_reset_credit();
       "reset_flit_no_credit": t_reset_flit_no_credit();
+      "clean_shared_half_data": t_clean_shared_half_data();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -969,4 +970,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_regs.svh"
   `include "vh_tb_tests_snplate.svh"
   `include "vh_tb_tests_reset_credit.svh"
+  `include "vh_tb_tests_clean_shared.svh"
 endclass

@@ -51,6 +51,8 @@ module vh_trk_chk #(
     input wire [5:0] p3_idx,
     input wire [4:0] ent_p3_opcode,
     input wire [1:0] ent_p3_step,
+    input wire       ent_p3_data_home,
+    input wire       ent_p3_passed_dirty,
     input wire       ent_p3_mark_forward,
     input wire       ent_p3_mark_read_unique,
     input wire       dec_p3_header_valid,
@@ -322,6 +324,14 @@ module vh_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (p3_valid && (p3_kind == VH_OPK_BERR)) |-> !restore_early);
 
+  // Dirty data that an owner sends home for a CleanShared is written to memory, also when part
+  // of it was closed as missing, because the owner keeps the line only clean
+  a_clean_dirty_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_p3_write && (p3_kind == VH_OPK_REQ) && (ent_p3_opcode == VH_REQ_CLEAN_SHARED) &&
+       (ent_p3_step == 2'd1) && ent_p3_data_home && ent_p3_passed_dirty)
+      |-> (dec_p3_write_queue_valid && dec_p3_write_queue_notify));
+
   // The recall pass of a CleanShared (its only pass at step 3) never leaves an owner, so a core
   // that kept the line through the SnpUnique is a sharer and the restore puts the line back
   a_recall_no_owner :
@@ -465,6 +475,8 @@ bind vh_trk vh_trk_chk #(
     .p3_idx(p3_idx),
     .ent_p3_opcode(u_stage.ent_p3_opcode),
     .ent_p3_step(u_stage.ent_p3_step),
+    .ent_p3_data_home(u_stage.ent_p3_data_home),
+    .ent_p3_passed_dirty(u_stage.ent_p3_passed_dirty),
     .ent_p3_mark_forward(u_stage.ent_p3_mark_forward),
     .ent_p3_mark_read_unique(u_stage.ent_p3_mark_read_unique),
     .dec_p3_header_valid(dec_p3_header_valid),

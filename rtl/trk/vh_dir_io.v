@@ -196,15 +196,17 @@ module vh_dir_io (
         io_p3_sf_sharers = (lookup_sf_sharers & ~target_bit) | ent_p3_keep_sharers;
         io_p3_sf_owner   = ent_p3_owner;
         io_p3_sf_state   = ent_p3_owner_valid ? (ent_p3_owner_dirty ? VH_SF_O : VH_SF_U) : VH_SF_S;
-        if (data_ok && ent_p3_passed_dirty) begin
+        // Dirty data that came only in part is written all the same, with the beats closed
+        // as missing poisoned, because the owner now holds the line clean
+        if (data_home && ent_p3_passed_dirty) begin
           io_p3_write_queue_valid = 1'b1;
           io_p3_write_queue_notify = 1'b1;
           io_p3_wait_write = 1'b1;
           io_p3_write_memory = 1'b1;
           io_p3_response_end = 1'b1;
+          if (ent_p3_data_missing) io_p3_response_error = VH_ERR_DERR;
         end else begin
           io_p3_response = 1'b1;
-          // Dirty data closed as missing is never written, so memory may be stale
           if (data_home && ent_p3_data_missing) io_p3_response_error = VH_ERR_DERR;
         end
       end
