@@ -115,6 +115,13 @@ while the sender holds no credit from the slice is dropped and logged (class
 
 Outbound, the slice keeps a counter per channel of the credits the mesh has returned
 (saturating at 15, zero after reset) and sends a flit only when the counter is nonzero.
+The counters are the logic behind the three ``*_out_crd`` inputs, and they are reset by
+``rst_n`` itself rather than by the internal reset (see `Reset and initialization`_). A
+credit pulsed in any cycle in which ``rst_n`` is high is therefore counted, including the
+first two cycles after it rises, so the mesh may return its outbound credits from the first
+cycle after ``rst_n`` rises. A pulse while ``rst_n`` is low is ignored. For example, with
+one credit per channel and every credit returned in the first cycle after reset, the slice
+can send one flit on each channel as soon as initialization has finished.
 
 Flit formats
 ------------
@@ -485,8 +492,9 @@ does not hold it). "Others" are the listed cores other than the requester.
        No owner and a dirty LLC copy: the LLC line is written to memory and marked clean.
        Comp follows the AXI write response when something was written, and at once
        otherwise. Comp carries err DERR when that write got an error response or the
-       tracker timeout closed the wait for it, and also when the timeout leaves the owner's
-       dirty data unwritten (see `Tracker timeout`_). When the write of the owner's data
+       tracker timeout closed the wait for it, and also when the timeout closed the wait
+       for some or all of the owner's dirty data or for its SnpResp (see
+       `Tracker timeout`_). When the write of the owner's data
        fails or its wait is closed by the timeout, and the owner is still listed in U, the
        owner gets SnpUnique before the Comp (see `Memory port`_).
    * - MakeInvalid
@@ -746,10 +754,15 @@ wait gets its own limit.
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        An atomic returns one CompData beat of that form and writes nothing. A writeback
        or I/O write writes the line with every missing chunk poisoned, and a writeback
-       still removes its writer from the SF. A CleanShared writes nothing to memory and
-       completes with Comp DERR, because memory may then be older than the owner's data.
-       SnpData counts as missing only when a snoopee promised it home, or under the owner
-       rule of the row above
+       still removes its writer from the SF. A CleanShared whose owner answered with
+       dirty data promised home writes the line to memory in the same way, the beats that
+       came with their data and every missing chunk poisoned, because the owner now holds
+       the line clean and memory would otherwise keep an older copy without poison. Its
+       Comp follows the write response and carries DERR. For example, when the owner sends
+       only its first SnpData beat, memory gets that beat and chunks 4 to 7 poisoned. A
+       CleanShared whose owner never answered writes nothing and completes with Comp DERR,
+       because that owner may still hold the line dirty. SnpData counts as missing only
+       when a snoopee promised it home, or under the owner rule of the row above
    * - Memory read streamed to the requester
      - CompData with data 0 and every poison bit set for each beat that memory has not
        already sent to the requester. A beat is never sent twice, so when the timeout
@@ -1291,7 +1304,14 @@ Reset and initialization
 ``rst_n`` resets the whole slice. It is asserted inside the slice at once and released
 two clock edges after it rises. While it is low, and until array initialization has
 finished, no port accepts a transfer: no link credit is given, AXI valids and readies are
-low, and ``apb_pready`` is low from the cycle in which ``rst_n`` falls. Initialization
+low, and ``apb_pready`` is low from the cycle in which ``rst_n`` falls. The outbound credit
+inputs are the exception, because the logic behind them is only the egress credit
+counters, which leave reset with ``rst_n`` and count credits from the first clock edge at
+which it is high (see `Link layer`_). For this reason ``rst_n`` must rise synchronously to
+``clk``, with the setup and hold time of any other input. An inbound flit sent in the first
+two cycles after ``rst_n`` rises, while the internal reset is still asserted, is ignored
+without a log record. From the third cycle on, a flit sent before the slice has given a
+credit is dropped and logged (``NO_CREDIT``) as described in `Link layer`_. Initialization
 writes every set of the SF and LLC tag arrays invalid, one set per cycle (1,024 cycles),
 and then the inbound link credits are advertised. An APB access may start in the first
 cycle after ``rst_n`` rises, and it completes once the internal reset has been released,

@@ -229,6 +229,9 @@ class vh_tb_tests;
       "clean_shared_recall_writeback": t_clean_shared_recall_writeback();
       "dbuf_writer_mix": t_dbuf_writer_mix();
       "lat_llc_hit_wb_pending": t_lat_llc_hit_wb_pending();
+      "reset_credit": t_reset_credit();
+      "reset_flit_no_credit": t_reset_flit_no_credit();
+      "clean_shared_half_data": t_clean_shared_half_data();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -978,4 +981,6 @@ class vh_tb_tests;
   `include "vh_tb_tests_timeout_regs.svh"
   `include "vh_tb_tests_clean_shared_owner.svh"
   `include "vh_tb_tests_dbuf_ports.svh"
+  `include "vh_tb_tests_reset_credit.svh"
+  `include "vh_tb_tests_clean_shared.svh"
 endclass
