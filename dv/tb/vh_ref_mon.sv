@@ -637,13 +637,15 @@ module vh_ref_mon (
     return acks_due(idx) || wrdata_due(idx) || reqs[idx].mem_reads > 0 || snoops_due(idx);
   endfunction
 
-  // A CleanShared whose owner sent one beat of its data writes that beat to memory with the
-  // other half poisoned, so the write may carry that half line
-  function automatic void half_line_home(int idx, int sidx);
+  // A CleanShared whose owner sends only one beat of its data writes that beat to memory
+  // with the other half poisoned once the timeout closes the wait, so from the first beat
+  // on the write may carry that half line
+  function automatic void half_line_home(int sidx, logic [8:0] htid);
     line_t line;
-    if (reqs[idx].kind != K_CLEAN_SHARED || snoops[sidx].data_beats != 1) return;
+    int idx;
     line = snoops[sidx].line;
-    touch(line);
+    idx  = find_line_htid(line, htid);
+    if (idx < 0 || reqs[idx].kind != K_CLEAN_SHARED) return;
     history[line].push_back(snoops[sidx].data);
     if (history[line].size() > 6) void'(history[line].pop_front());
   endfunction
@@ -669,7 +671,6 @@ module vh_ref_mon (
     for (int i = snoops.size() - 1; i >= 0; i--)
     if (reqs[idx].htid_valid && snoops[i].line == line && snoops[i].htid == reqs[idx].htid
           && (!snoops[i].answered || snoops[i].data_due)) begin
-      half_line_home(idx, i);
       if (!snoops[i].answered) lines[line].kept[snoops[i].tgt[4:0]] = 1'b1;
       // A CleanShared snoops only the owner, so its silence leaves dirty data unwritten
       if (snoops[i].answered || reqs[idx].kind == K_CLEAN_SHARED) reqs[idx].data_lost = 1;
@@ -2811,6 +2812,7 @@ module vh_ref_mon (
         history[line].push_back(snoops[sidx].data);
         if (history[line].size() > 6) void'(history[line].pop_front());
       end
+      if (snoops[sidx].data_beats == 1 && !htid[VH_HTID_BI_BIT]) half_line_home(sidx, htid);
 
       if (snoops[sidx].data_beats == 2) begin
         line = snoops[sidx].line;

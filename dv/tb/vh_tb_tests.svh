@@ -228,7 +228,7 @@ class vh_tb_tests;
       "clean_shared_recall_kept": t_clean_shared_recall_kept();
       "clean_shared_recall_writeback": t_clean_shared_recall_writeback();
       "dbuf_writer_mix": t_dbuf_writer_mix();
-      "lat_llc_hit_wb_pending": t_lat_llc_hit_wb_pending();
+      "lat_llc_hit_behind_writeback": t_lat_llc_hit_behind_writeback();
       "reset_credit": t_reset_credit();
       "reset_flit_no_credit": t_reset_flit_no_credit();
       "clean_shared_half_data": t_clean_shared_half_data();

@@ -155,7 +155,7 @@ endtask
 // and no demand read starts while that write-back waits. Line B, an LLC hit in the same
 // set, is read 0 to 12 cycles after A. The figure is the worst latency of B, REQ flit in to
 // first DAT flit out, reported without a target.
-task t_lat_llc_hit_wb_pending();
+task t_lat_llc_hit_behind_writeback();
   longint worst = 0;
   longint worst_first = 0;
   int worst_gap = 0;
@@ -201,7 +201,7 @@ task t_lat_llc_hit_wb_pending();
     settle();
   end
   expect_count(VH_EV_LLD_CE, 13, "one correctable beat per line A");
-  $display("FIGURE llc_hit_latency_wb_pending %0d cycles (second read %0d cycles after the first), read that finds the error %0d cycles",
+  $display("FIGURE llc_hit_latency_behind_writeback %0d cycles (second read %0d cycles after the first), read that finds the error %0d cycles",
            worst, worst_gap, worst_first);
   env.finish();
 endtask
