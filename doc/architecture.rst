@@ -469,6 +469,18 @@ write that has been passed over once takes the slot next, because R can keep the
 queue busy for as long as reads stream in and would otherwise hold an atomic indefinitely.
 A fill's poison survives only in chunks that the writer did not fully cover.
 
+LLC returns and inbound beats can take both halves in every cycle for as long as the
+traffic lasts, so the shared slot keeps an age. After 4 refused cycles it is placed ahead of
+the inbound queue head, whose beat waits in the queue. That is enough unless the LLC return
+of the same cycle is bound to the half the shared write needs, which happens when both are
+fills of beats whose writer data sits in the other half. For that case the buffers raise
+``dbuf_lld_hold`` after one more refused cycle, and the bank scheduler starts no read into a
+line buffer while it is high. The hold comes from a flop and gates only reads into a line
+buffer, in the same term as the booking check of egress reads. Reads already started return within 6 cycles, so the slot is refused at
+most 11 cycles in a row, which the checker asserts (``a_shared_slot_bound``), together with
+24 cycles for each of the two writers that take it in turn. A displaced inbound beat costs
+the inbound queue one entry, at most once in every 5 cycles.
+
 Each buffer is armed by its owner for WrData (a line or an atomic operand) and for SnpData,
 and an inbound beat is accepted only when its HTID names an armed buffer with the same
 generation, it comes from the node that the arm names and its beat is still expected. The

@@ -813,7 +813,7 @@ turn. With memory answering every AXI request and the mesh returning link credit
 accepted request sends its last message to the requester within A + (n + 1) x S cycles of
 its REQ flit reaching the slice, where
 
-   S = 5 x T x D + 2 x (2 x B x D + 32) + W + 706
+   S = 5 x T x D + 2 x (2 x B x D + 32) + W + 969
 
 Here n is the number of earlier accepted requests to the same line still in the slice when
 the REQ flit arrives, T the ``TRK_TIMEOUT`` limit and D its tick divider, each counted as
@@ -863,16 +863,19 @@ Each term comes from the latencies in this document and in the architecture docu
        then takes P1 to P4 (4). After a replay it backs off at most 31 cycles once the
        resource it waited for is free
    * - LLC data read
-     - 63 x 2 + 2 + 4 = 132
+     - 32 x 12 + 7 + 4 = 395
      - A line read holds its bank for 2 cycles and can queue behind a read of every other
-       tracker. The bank port register, the read and SECDED then take 4 cycles
+       tracker. Reads into the line buffers, and reads queued behind them in a bank, can
+       be held for a waiting memory return or ALU result (see `Line buffer writes`_) in at
+       most 7 of every 12 cycles, and at least two of the 64 reads start in every 12
+       cycles. The bank port register, the read and SECDED then take 4 cycles
    * - Completion
      - 63 x 2 + 2 + 2 = 130
      - DAT egress sends one flit per cycle, so a CompData can wait behind two beats of
        every other tracker, then sends its own two, with one cycle each to build the flit
        and in the egress register
 
-The last three rows add up to the 706 of the formula. The bound assumes that a pass which
+The last three rows add up to the 969 of the formula. The bound assumes that a pass which
 replays for a resource (a free way in a set whose ways are all pinned, an entry of the
 back-invalidation buffer, write-queue slots, a data-array queue) gets it once it is free
 and its backoff has run, so it says nothing about a set whose ways stay pinned for good.
@@ -1297,6 +1300,25 @@ gets SLVERR. The slice sends core 0 SnpUnique, core 0 answers I without data, an
 CleanShared completes with DERR. The restore pass then finds no owner and puts the line
 into the LLC dirty with every chunk poisoned, so a later ReadShared gets the poison. If
 core 0 had dropped its clean copy before the SnpUnique, it answers I all the same.
+
+Line buffer writes
+------------------
+
+Each tracker and back-invalidation entry has a line buffer with two write ports, one per
+half. LLC data returns and inbound DAT beats are never refused, and a memory return for a
+buffer (held at R through RREADY) and an ALU result share a third write slot, which waits
+while the first two take both halves. The shared slot goes ahead of the inbound beats once
+it has been refused in 4 cycles in a row, and the inbound beat then waits in the buffers'
+inbound queue. If an LLC return still takes the half that the shared slot needs, no read
+of the LLC data array into a line buffer starts until the shared slot has been written,
+and a read started before that returns its second beat 6 cycles later. The shared slot is
+therefore refused in at most 11 cycles in a row. A memory return and an ALU result that
+wait together take the slot in turn, so each is written within 24 cycles of reaching the
+head of its queue or the last ALU stage. Reads of the LLC into the data egress or the
+write queue are not held, but one queued behind a held read in its bank waits with it.
+For example, with an LLC return and an inbound beat for a line buffer in every cycle, none
+of them bound to a half by data already in the buffer, a waiting memory beat is written in
+its fifth cycle at the head of the queue, ahead of that cycle's inbound beat.
 
 Reset and initialization
 ------------------------

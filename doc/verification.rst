@@ -763,7 +763,10 @@ built and run by ``make test``.
        merging, strays (beats from a node other than the arm's included), closes of WrData,
        SnpData and memory fills, late memory beats and the fields of their records, a read
        held behind its queued memory beat, and stale drops counted while strays arrive every
-       cycle
+       cycle. The worst mix for the shared memory and ALU write slot runs LLC returns and
+       inbound beats in every cycle with memory beats and ALU results waiting, once with the
+       fills bound to one half so that the LLC hold is needed, with LLC returns 4 cycles
+       after their start as in the slice
    * - ``unit_cmp``
      - Completion generator alone: timeout closes of streamed memory reads, with nothing,
        beat 0 or both beats already sent, the close taken in the first cycle the tracker

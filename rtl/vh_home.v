@@ -394,6 +394,7 @@ module vh_home #(
   wire                               dbuf_sf_done_pdirty;
   wire                               dbuf_sf_done_closed;
   wire                               dbuf_mem_rtn_ready;
+  wire                               dbuf_lld_hold;
   wire                               dbuf_lld_rd_ready;
   wire                               dbuf_mem_rd_ready;
   wire [              VH_BEAT_W-1:0] dbuf_rd_data;
@@ -1119,6 +1120,7 @@ module vh_home #(
       .dbuf_rd_poison(dbuf_rd_poison),
       .dbuf_lld_rd_rvalid(dbuf_lld_rd_rvalid),
       .cmp_lld_book_ready(cmp_lld_book_ready),
+      .dbuf_lld_hold(dbuf_lld_hold),
       .mem_lld_rd_ready(mem_lld_rd_ready),
       .mem_lld_rd_rvalid(mem_lld_rd_rvalid),
       .mem_lld_rd_data(mem_lld_rd_data),
@@ -1344,6 +1346,7 @@ module vh_home #(
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
       .dbuf_sf_done_closed(dbuf_sf_done_closed),
       .dbuf_mem_rtn_ready(dbuf_mem_rtn_ready),
+      .dbuf_lld_hold(dbuf_lld_hold),
       .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
       .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
       .dbuf_cmp_rd_ready(dbuf_cmp_rd_ready),

@@ -39,6 +39,7 @@ module vh_dbuf_chk (
     input wire         dbuf_amo_rd_rvalid,
     input wire         amo_dbuf_wr_valid,
     input wire         dbuf_amo_wr_ready,
+    input wire         dbuf_lld_hold,
     input wire [  1:0] mq_level,
     input wire         trk_dbuf_close_valid,
     input wire [  5:0] trk_dbuf_close_trk,
@@ -241,6 +242,52 @@ module vh_dbuf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       amo_dbuf_wr_valid && mq_pop |=> !(amo_dbuf_wr_valid && mq_pop));
 
+  // Memory returns and ALU writes share one write slot. It is refused at most 11 cycles in a
+  // row, and the two take it in turn, so the head of the memory queue and an ALU write are
+  // each refused at most 23 cycles before they land.
+  localparam SHARED_REFUSED_MAX = 11;
+  localparam WRITER_REFUSED_MAX = 23;
+
+  wire shared_valid = mq_valid || amo_dbuf_wr_valid;
+  wire shared_placed = mq_pop || dbuf_amo_wr_ready;
+  reg [4:0] shared_refused;
+  reg [4:0] mem_refused;
+  reg [4:0] alu_refused;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_refused <= 5'd0;
+      mem_refused <= 5'd0;
+      alu_refused <= 5'd0;
+    end else begin
+      shared_refused <= (shared_valid && !shared_placed && shared_refused != 5'd31) ?
+          shared_refused + 5'd1 : (shared_valid && !shared_placed) ? shared_refused : 5'd0;
+      mem_refused <= (mq_valid && !mq_pop && mem_refused != 5'd31) ? mem_refused + 5'd1 :
+          (mq_valid && !mq_pop) ? mem_refused : 5'd0;
+      alu_refused <= (amo_dbuf_wr_valid && !dbuf_amo_wr_ready && alu_refused != 5'd31) ?
+          alu_refused + 5'd1 : (amo_dbuf_wr_valid && !dbuf_amo_wr_ready) ? alu_refused : 5'd0;
+    end
+  end
+
+  a_shared_slot_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_refused <= SHARED_REFUSED_MAX);
+
+  a_mem_return_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_refused <= WRITER_REFUSED_MAX);
+
+  a_alu_write_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_refused <= WRITER_REFUSED_MAX);
+
+  // LLC reads into the buffers are held only for a waiting memory return or ALU write
+  a_lld_hold_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) dbuf_lld_hold |-> shared_valid);
+
+  c_lld_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) dbuf_lld_hold);
+
+  c_shared_aged :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_refused == 5'd4 && shared_placed);
+
   a_alu_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       amo_dbuf_wr_valid && !dbuf_amo_wr_ready |=> amo_dbuf_wr_valid);
@@ -294,6 +341,7 @@ bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
     .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid),
     .amo_dbuf_wr_valid(amo_dbuf_wr_valid),
     .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
+    .dbuf_lld_hold(dbuf_lld_hold),
     .mq_level(mq_level),
     .trk_dbuf_close_valid(trk_dbuf_close_valid),
     .trk_dbuf_close_trk(trk_dbuf_close_trk),

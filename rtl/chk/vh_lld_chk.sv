@@ -24,6 +24,8 @@ module vh_lld_chk (
     input wire mem_lld_rd_rvalid,
     input wire start_valid,
     input wire [1:0] start_bank,
+    input wire [1:0] start_dst,
+    input wire dbuf_lld_hold,
     input wire rd1_valid,
     input wire [1:0] rd1_bank,
     input wire fill_write_valid,
@@ -45,8 +47,14 @@ module vh_lld_chk (
 );
 
   localparam [1:0] DST_EGR = 2'd0;
+  localparam [1:0] DST_BUF = 2'd1;
   localparam [1:0] DST_WQ = 2'd2;
   localparam Q_DEPTH = 16;
+
+  // No read into a line buffer starts while the line buffers hold them off
+  a_buf_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && (start_dst == DST_BUF) |-> !dbuf_lld_hold);
 
   // Bank port use
   a_bank_one_use :

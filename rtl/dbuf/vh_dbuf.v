@@ -63,6 +63,7 @@ module vh_dbuf (
     input  wire [`VH_AXI_RESP_W-1:0] mem_rtn_rresp,
     input  wire [    `VH_LINE_W-1:0] mem_rtn_line,
     output wire                      dbuf_mem_rtn_ready,
+    output wire                      dbuf_lld_hold,
 
     // Read ports
     input  wire                 lld_dbuf_rd_valid,
@@ -280,7 +281,8 @@ module vh_dbuf (
       .mq_valid(mq_valid),
       .mq_level(mq_level),
       .mq_head_addr(mq_head_addr),
-      .mq_tail_addr(mq_tail_addr)
+      .mq_tail_addr(mq_tail_addr),
+      .dbuf_lld_hold(dbuf_lld_hold)
   );
 
   vh_dbuf_read u_read (

@@ -2,7 +2,9 @@
 // a registered LLC return, the head of the inbound queue, and either a queued memory return or
 // an ALU write. Writer data must land in the half opposite the beat's fill data and the other
 // way round, so placement works out a half for each write in priority order, and the beat
-// state records where each kind of data lives.
+// state records where each kind of data lives. The shared memory and ALU slot goes ahead of
+// the inbound queue once it has waited, and then holds new LLC reads into the buffers, which
+// bounds its wait.
 `include "vh_widths.vh"
 
 module vh_dbuf_place (
@@ -59,6 +61,9 @@ module vh_dbuf_place (
     input  wire [ `VH_PSN_W-1:0] amo_dbuf_wr_poison,
     output wire                  dbuf_amo_wr_ready,
 
+    // LLC reads into the buffers wait while this is high
+    output reg dbuf_lld_hold,
+
     // Write ports of the two halves
     output reg [1:0] wr_en,
     output reg [15:0] wr_addr,
@@ -90,9 +95,9 @@ module vh_dbuf_place (
   // one. A queued memory return goes first, but an ALU write passed over once takes the next
   // turn, so a steady stream of memory returns cannot hold off an atomic.
   localparam CAND_N = 3;
-  localparam C_LLD = 0;
-  localparam C_ING = 1;
-  localparam C_MEM = 2;
+  localparam [1:0] C_LLD = 2'd0;
+  localparam [1:0] C_ING = 2'd1;
+  localparam [1:0] C_MEM = 2'd2;
 
   // Memory fill per tracker buffer: the beats of an issued fill not yet taken in. A close (the
   // timeout's memory detach or a buffer close) marks them missing, and a memory beat whose bit
@@ -186,8 +191,17 @@ module vh_dbuf_place (
   end
 
   // Turn of the shared candidate
-  reg alu_turn;
+  reg  alu_turn;
   wire alu_first = amo_dbuf_wr_valid && (alu_turn || !mq_valid);
+
+  // Age of the shared candidate. After SHARED_AGE refused cycles it is placed ahead of the
+  // inbound queue, and if an LLC return still takes the half it needs, new LLC reads into the
+  // buffers are held until it lands. A read started before the hold returns its second beat
+  // here six cycles later, so the slot is refused at most SHARED_AGE + 7 cycles in a row.
+  localparam SHARED_AGE = 4;
+  localparam AGE_W = 3;
+  reg [AGE_W-1:0] shared_age;
+  reg shared_aged;
 
   // Candidate table. A free write prefers the half picked by its beat address, so the
   // writer halves of different buffers spread over both halves and their later fills rarely
@@ -277,9 +291,24 @@ module vh_dbuf_place (
 
   always @* begin
     pref = cand_pref;
-    if (ing_fixed) pref[C_LLD] = !need_half[C_ING];
-    else if (mem_fixed) pref[C_LLD] = !need_half[C_MEM];
-    if (mem_fixed) pref[C_ING] = !need_half[C_MEM];
+    if (shared_aged) begin
+      if (mem_fixed) pref[C_LLD] = !need_half[C_MEM];
+      else if (ing_fixed) pref[C_LLD] = !need_half[C_ING];
+      if (ing_fixed) pref[C_MEM] = !need_half[C_ING];
+    end else begin
+      if (ing_fixed) pref[C_LLD] = !need_half[C_ING];
+      else if (mem_fixed) pref[C_LLD] = !need_half[C_MEM];
+      if (mem_fixed) pref[C_ING] = !need_half[C_MEM];
+    end
+  end
+
+  // Placement order, highest priority first
+  reg [1:0] order[0:CAND_N-1];
+
+  always @* begin
+    order[0] = C_LLD;
+    order[1] = shared_aged ? C_MEM : C_ING;
+    order[2] = shared_aged ? C_ING : C_MEM;
   end
 
   reg [CAND_N-1:0] place;
@@ -289,6 +318,8 @@ module vh_dbuf_place (
   reg clash;
   integer k;
   integer j;
+  reg [1:0] c;
+  reg [1:0] d;
 
   always @* begin
     place      = {CAND_N{1'b0}};
@@ -296,34 +327,37 @@ module vh_dbuf_place (
     place_half = {CAND_N{1'b0}};
     half_used  = 2'b00;
     for (k = 0; k < CAND_N; k = k + 1) begin
+      c = order[k];
+
       // Two writes of one kind to one beat in a cycle would lose one of them
       clash = 1'b0;
       for (j = 0; j < k; j = j + 1) begin
-        if (place[j] && cand_kind[j] != WK_OPND && cand_kind[k] != WK_OPND &&
-            cand_addr[j] == cand_addr[k] &&
-            !((cand_kind[j] == WK_WRITER && cand_kind[k] == WK_FILL) ||
-              (cand_kind[j] == WK_FILL && cand_kind[k] == WK_WRITER)))
+        d = order[j];
+        if (place[d] && cand_kind[d] != WK_OPND && cand_kind[c] != WK_OPND &&
+            cand_addr[d] == cand_addr[c] &&
+            !((cand_kind[d] == WK_WRITER && cand_kind[c] == WK_FILL) ||
+              (cand_kind[d] == WK_FILL && cand_kind[c] == WK_WRITER)))
           clash = 1'b1;
       end
 
-      if (cand_valid[k] && !clash) begin
-        if (need_drop[k]) begin
-          place[k]      = 1'b1;
-          place_drop[k] = 1'b1;
-        end else if (need_fixed[k]) begin
-          if (!half_used[need_half[k]]) begin
-            place[k]                = 1'b1;
-            place_half[k]           = need_half[k];
-            half_used[need_half[k]] = 1'b1;
+      if (cand_valid[c] && !clash) begin
+        if (need_drop[c]) begin
+          place[c]      = 1'b1;
+          place_drop[c] = 1'b1;
+        end else if (need_fixed[c]) begin
+          if (!half_used[need_half[c]]) begin
+            place[c]                = 1'b1;
+            place_half[c]           = need_half[c];
+            half_used[need_half[c]] = 1'b1;
           end
-        end else if (!half_used[pref[k]]) begin
-          place[k]           = 1'b1;
-          place_half[k]      = pref[k];
-          half_used[pref[k]] = 1'b1;
-        end else if (!half_used[!pref[k]]) begin
-          place[k]            = 1'b1;
-          place_half[k]       = !pref[k];
-          half_used[!pref[k]] = 1'b1;
+        end else if (!half_used[pref[c]]) begin
+          place[c]           = 1'b1;
+          place_half[c]      = pref[c];
+          half_used[pref[c]] = 1'b1;
+        end else if (!half_used[!pref[c]]) begin
+          place[c]            = 1'b1;
+          place_half[c]       = !pref[c];
+          half_used[!pref[c]] = 1'b1;
         end
       end
     end
@@ -337,6 +371,25 @@ module vh_dbuf_place (
     if (!rst_n) alu_turn <= 1'b0;
     else if (dbuf_amo_wr_ready) alu_turn <= 1'b0;
     else if (mq_pop && amo_dbuf_wr_valid) alu_turn <= 1'b1;
+  end
+
+  // Shared slot age and the LLC hold
+  wire shared_refused = cand_valid[C_MEM] && !place[C_MEM];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_age    <= {AGE_W{1'b0}};
+      shared_aged   <= 1'b0;
+      dbuf_lld_hold <= 1'b0;
+    end else if (!shared_refused) begin
+      shared_age    <= {AGE_W{1'b0}};
+      shared_aged   <= 1'b0;
+      dbuf_lld_hold <= 1'b0;
+    end else begin
+      if (!shared_aged) shared_age <= shared_age + 1'b1;
+      shared_aged   <= shared_aged || (shared_age == SHARED_AGE - 1);
+      dbuf_lld_hold <= shared_aged;
+    end
   end
 
   // Landing beats of the placed writes

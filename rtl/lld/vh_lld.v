@@ -59,6 +59,7 @@ module vh_lld #(
     input wire                  dbuf_lld_rd_rvalid,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                  cmp_lld_book_ready,
+    input wire                  dbuf_lld_hold,
     input wire                  mem_lld_rd_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire                  mem_lld_rd_rvalid,
@@ -278,7 +279,8 @@ module vh_lld #(
   // Read start choice
   // A line read holds the return bus for two cycles, so no read starts while beat 1 of the
   // previous one is read. No read starts either while a demand write-back waits, so that the
-  // beats in flight always find room in the write-back queue.
+  // beats in flight always find room in the write-back queue. A read into a line buffer also
+  // waits while the line buffers hold it off for a memory return or ALU write.
   wire fix_hold;
   wire start_free = !rd1_valid && !scrub_slot && !fix_hold;
   reg [BANK_N-1:0] head_read_ok;
@@ -286,7 +288,8 @@ module vh_lld #(
     integer b;
     for (b = 0; b < BANK_N; b = b + 1) begin
       head_read_ok[b] = q_nonempty[b] && !q_head[b][QE_FILL] && (
-          (q_head[b][QE_DST_LSB+:VH_DST_W] != VH_DST_EGR) || cmp_lld_book_ready);
+          (q_head[b][QE_DST_LSB+:VH_DST_W] == VH_DST_EGR) ? cmp_lld_book_ready :
+          (q_head[b][QE_DST_LSB+:VH_DST_W] != VH_DST_BUF) || !dbuf_lld_hold);
     end
   end
 
@@ -312,14 +315,16 @@ module vh_lld #(
   // An idle bank takes the P4 read straight from the pipeline register, a cycle ahead of the
   // queue, which pays for the cycle spent checking both beats.
   assign bypass_start = start_free && !read_any && dir_p4_lld_rd_valid && !q_nonempty[rd_bank]
-      && ((dir_p4_lld_rd_dst != VH_DST_EGR) || cmp_lld_book_ready);
+      && ((dir_p4_lld_rd_dst == VH_DST_EGR) ? cmp_lld_book_ready :
+          (dir_p4_lld_rd_dst != VH_DST_BUF) || !dbuf_lld_hold);
 
   wire start_valid = queue_start || bypass_start;
   wire [QE_W-1:0] start_entry = queue_start ? q_head[queue_pick] : rd_entry;
   wire [BANK_W-1:0] start_bank = queue_start ? queue_pick : rd_bank;
   wire [ROW_W-1:0] start_row = start_entry[QE_ROW_LSB+:ROW_W];
 
-  assign lld_cmp_book_valid = start_valid && (start_entry[QE_DST_LSB+:VH_DST_W] == VH_DST_EGR);
+  wire [VH_DST_W-1:0] start_dst = start_entry[QE_DST_LSB+:VH_DST_W];
+  assign lld_cmp_book_valid = start_valid && (start_dst == VH_DST_EGR);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rd1_valid <= 1'b0;
@@ -492,7 +497,7 @@ module vh_lld #(
       .rd_start_valid(start_valid),
       .rd_start_bank(start_bank),
       .rd_start_row(start_row),
-      .rd_start_dst(start_entry[QE_DST_LSB+:VH_DST_W]),
+      .rd_start_dst(start_dst),
       .rd_start_idx(start_entry[QE_IDX_LSB+:VH_BUF_W]),
       .rd_start_dirty(start_entry[QE_FLAG]),
       .rd_beat1_valid(rd1_valid),

@@ -107,6 +107,7 @@ module tb_dbuf;
   wire [2:0] dbuf_sf_done_bi;
   wire dbuf_sf_done_pdirty;
   wire dbuf_mem_rtn_ready;
+  wire dbuf_lld_hold;
   wire dbuf_lld_rd_ready;
   wire dbuf_mem_rd_ready;
   wire dbuf_cmp_rd_ready;
@@ -216,6 +217,7 @@ module tb_dbuf;
       .dbuf_sf_done_bi(dbuf_sf_done_bi),
       .dbuf_sf_done_pdirty(dbuf_sf_done_pdirty),
       .dbuf_mem_rtn_ready(dbuf_mem_rtn_ready),
+      .dbuf_lld_hold(dbuf_lld_hold),
       .dbuf_lld_rd_ready(dbuf_lld_rd_ready),
       .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
       .dbuf_cmp_rd_ready(dbuf_cmp_rd_ready),
@@ -465,9 +467,33 @@ module tb_dbuf;
     end else ing_dat_valid <= 1'b0;
   end
 
+  // LLC returns. A line into a buffer starts only while the line buffers do not hold LLC
+  // reads, its second beat follows, and the beats return lld_latency cycles after their start
+  // (4 in the slice, 0 for the directed tests written before the hold).
+  int lld_latency;
+  bit lld_second;
+  rtn_t lld_pipe[$];
+  int lld_due[$];
+  int lld_hold_cycles;
+
   always @(negedge clk) begin
     rtn_t r;
-    if (lld_mb.try_get(r)) begin
+    rtn_t next;
+    if (lld_second && lld_mb.try_get(r)) begin
+      lld_pipe.push_back(r);
+      lld_due.push_back(cycle + lld_latency);
+      lld_second = 1'b0;
+    end else if (lld_mb.try_peek(r) && !(r.dst == VH_DST_BUF && dbuf_lld_hold)) begin
+      void'(lld_mb.try_get(r));
+      lld_pipe.push_back(r);
+      lld_due.push_back(cycle + lld_latency);
+      lld_second = !r.beat && lld_mb.try_peek(next) && next.idx == r.idx && next.beat;
+    end else lld_second = 1'b0;
+    if (dbuf_lld_hold) lld_hold_cycles++;
+
+    if (lld_pipe.size() > 0 && lld_due[0] <= cycle) begin
+      r = lld_pipe.pop_front();
+      void'(lld_due.pop_front());
       lld_rtn_valid  <= 1'b1;
       lld_rtn_dst    <= r.dst;
       lld_rtn_idx    <= r.idx;
@@ -477,6 +503,17 @@ module tb_dbuf;
       lld_rtn_poison <= r.psn;
       lld_driven[r.idx]++;
     end else lld_rtn_valid <= 1'b0;
+  end
+
+  // Longest run of cycles in which the shared memory and ALU write slot was refused
+  int shared_streak;
+  int shared_worst;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dbuf.u_place.cand_valid[2] && !u_dbuf.u_place.place[2]) begin
+      shared_streak++;
+      if (shared_streak > shared_worst) shared_worst = shared_streak;
+    end else shared_streak = 0;
   end
 
   // Memory beats come every other cycle, or back to back while mem_fast is set
@@ -2061,9 +2098,136 @@ module tb_dbuf;
     $display("event burst: 60 events, %0d logged", model_offered - offered_before);
   endtask
 
+  // Worst mix for the shared write slot: LLC returns and inbound beats every cycle while
+  // memory returns stream in and ALU results wait. The writer beats of the partial writes land
+  // first, so the fills of both the LLC and memory are bound to one half. With same_half set,
+  // the LLC returns only beat 0 of odd trackers, and so does memory first, so that both want
+  // half 0 in every cycle and only the LLC hold lets memory in.
+  task automatic directed_shared_wait(input bit same_half);
+    int lld_trk[$];
+    int mem_trk[$];
+    int in_trk[$];
+    logic [1:0] gen = 2'd2;
+    int waited;
+    int alu_worst = 0;
+    int holds_before = lld_hold_cycles;
+
+    lld_latency  = 4;
+    shared_worst = 0;
+    for (int t = 0; t < 16; t++) lld_trk.push_back(2 * t + 1);
+    for (int t = 0; t < 12; t++) mem_trk.push_back(2 * t + (same_half ? 35 : 34));
+    for (int t = 0; t < 12; t++) in_trk.push_back(2 * t);
+
+    // Writer beats first for the LLC and memory fills
+    foreach (lld_trk[i]) partial_write_first(lld_trk[i], gen);
+    foreach (mem_trk[i]) partial_write_first(mem_trk[i], gen);
+    foreach (mem_trk[i]) mem_issue(mem_trk[i]);
+    foreach (in_trk[i]) begin
+      ctl_clr(in_trk[i]);
+      ctl_arm(in_trk[i], gen, 2'd1);
+    end
+    ctl_clr(60);
+    ctl_clr(61);
+    repeat (20) @(posedge clk);
+
+    // Then everything at once
+    mem_fast = 1'b1;
+    foreach (mem_trk[i]) begin
+      for (int b = 0; b < 2; b++) begin
+        rtn_t r = '{VH_DST_BUF, 7'(mem_trk[i]), 1'(b), rand_beat(), rand_psn()};
+        model[mem_trk[i]][b].fill = 1;
+        model[mem_trk[i]][b].fill_data = r.data;
+        model[mem_trk[i]][b].fill_psn = r.psn;
+        mem_mb.put(r);
+      end
+    end
+    foreach (lld_trk[i]) begin
+      for (int b = 0; b < (same_half ? 1 : 2); b++) begin
+        rtn_t r = '{VH_DST_BUF, 7'(lld_trk[i]), 1'(b), rand_beat(), rand_psn()};
+        model[lld_trk[i]][b].fill = 1;
+        model[lld_trk[i]][b].fill_data = r.data;
+        model[lld_trk[i]][b].fill_psn = r.psn;
+        lld_mb.put(r);
+      end
+    end
+    foreach (in_trk[i]) begin
+      for (int b = 0; b < 2; b++) begin
+        logic [255:0] data = rand_beat();
+        logic [ 31:0] be = rand_be();
+        logic [  3:0] psn = rand_psn();
+        model[in_trk[i]][b].wr = 1;
+        model[in_trk[i]][b].wr_data = data;
+        model[in_trk[i]][b].wr_be = be;
+        model[in_trk[i]][b].wr_psn = psn;
+        in_mb.put(dat_flit(
+                  VH_DAT_WR_DATA, {1'b0, gen, 6'(in_trk[i])}, b[0], be, psn, data, 1'b0, 1'b0));
+      end
+    end
+    for (int w = 0; w < 4; w++) begin
+      int trk = 60 + w / 2;
+      logic [255:0] result = rand_beat();
+      logic [3:0] psn = 4'(w);
+      @(negedge clk);
+      amo_dbuf_wr_valid  = 1'b1;
+      amo_dbuf_wr_trk    = 6'(trk);
+      amo_dbuf_wr_beat   = 1'(w);
+      amo_dbuf_wr_data   = result;
+      amo_dbuf_wr_poison = psn;
+      waited = 0;
+      @(posedge clk);
+      while (!dbuf_amo_wr_ready) begin
+        waited++;
+        @(posedge clk);
+      end
+      @(negedge clk);
+      amo_dbuf_wr_valid = 1'b0;
+      model[trk][w%2]   = '{0, '0, '0, 4'd0, 1, result, psn};
+      if (waited > alu_worst) alu_worst = waited;
+    end
+    while (mem_mb.num() != 0 || lld_mb.num() != 0 || in_mb.num() != 0 || lld_pipe.size() != 0)
+      @(posedge clk);
+    repeat (40) @(posedge clk);
+    mem_fast = 1'b0;
+    lld_latency = 0;
+
+    $display(
+        "shared slot, fills %0s: longest refusal %0d cycles, ALU wait %0d, LLC held %0d cycles",
+        same_half ? "in one half" : "in both halves", shared_worst, alu_worst,
+        lld_hold_cycles - holds_before);
+    if (shared_worst > 11) fail("shared slot refused for more than 11 cycles in a row");
+    if (shared_worst < 4) fail("shared slot never waited long enough to take its turn");
+    if (same_half && lld_hold_cycles == holds_before) fail("LLC reads never held");
+    foreach (lld_trk[i]) check_buffer(lld_trk[i]);
+    foreach (mem_trk[i]) check_buffer(mem_trk[i]);
+    foreach (in_trk[i]) check_buffer(in_trk[i]);
+    check_buffer(60);
+    check_buffer(61);
+  endtask
+
+  // Partial WrData of a line, taken in before any fill
+  task automatic partial_write_first(input int trk, input logic [1:0] gen);
+    int prior;
+    ctl_clr(trk);
+    ctl_arm(trk, gen, 2'd1);
+    prior = done_cnt[trk];
+    for (int b = 0; b < 2; b++) begin
+      logic [255:0] data = rand_beat();
+      logic [ 31:0] be = 32'h0000_ffff >> (8 * b);
+      model[trk][b].wr = 1;
+      model[trk][b].wr_data = data;
+      model[trk][b].wr_be = be;
+      model[trk][b].wr_psn = 4'd0;
+      in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, gen, 6'(trk)}, b[0], be, 4'd0, data, 1'b0, 1'b0));
+    end
+    wait_done(trk, prior);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
+    lld_latency = 0;
+    lld_second = 1'b0;
+    lld_hold_cycles = 0;
     strays = 0;
     late_beats = 0;
     cov_rd_held = 0;
@@ -2117,6 +2281,8 @@ module tb_dbuf;
       fail("log offers differ from the queue model");
     directed_alu_beside_memory();
     directed_event_burst();
+    directed_shared_wait(1'b0);
+    directed_shared_wait(1'b1);
     $display(
         "two writes %0d, inbound waits %0d, memory waits %0d, fills dropped %0d, merged reads %0d",
         cov_two_writes, cov_ing_wait, cov_mem_wait, cov_fill_dropped, cov_merge_read);

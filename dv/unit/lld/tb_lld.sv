@@ -40,6 +40,7 @@ module tb_lld;
   reg [3:0] dbuf_rd_poison = 0;
   reg dbuf_lld_rd_rvalid = 0;
   reg cmp_lld_book_ready = 0;
+  reg dbuf_lld_hold = 0;
   reg mem_lld_rd_ready = 0;
   reg mem_lld_rd_rvalid = 0;
   reg [255:0] mem_lld_rd_data = 0;
@@ -114,6 +115,7 @@ module tb_lld;
       .dbuf_rd_poison(dbuf_rd_poison),
       .dbuf_lld_rd_rvalid(dbuf_lld_rd_rvalid),
       .cmp_lld_book_ready(cmp_lld_book_ready),
+      .dbuf_lld_hold(dbuf_lld_hold),
       .mem_lld_rd_ready(mem_lld_rd_ready),
       .mem_lld_rd_rvalid(mem_lld_rd_rvalid),
       .mem_lld_rd_data(mem_lld_rd_data),
@@ -241,6 +243,16 @@ module tb_lld;
         - ((lld_rtn_valid && lld_rtn_dst == DST_EGR) ? 1 : 0);
     cmp_lld_book_ready <= (booked <= 4) && (lat_check || (($urandom % 5) != 0));
     if (lld_cmp_unbook_valid) unbook_seen++;
+  end
+
+  // The line buffers hold reads into them now and then, for up to 7 cycles at a time
+  int hold_left = 0;
+  int hold_seen = 0;
+  always @(posedge clk) begin
+    if (hold_left > 0) hold_left--;
+    else if (!lat_check && ($urandom % 40) == 0) hold_left = 1 + ($urandom % 7);
+    dbuf_lld_hold <= (hold_left > 0);
+    if (dbuf_lld_hold) hold_seen++;
   end
 
   // Return checks
@@ -1004,6 +1016,8 @@ module tb_lld;
       end
     end
 
+    $display("line buffer hold high in %0d cycles", hold_seen);
+    if (hold_seen == 0) fail("the line buffer hold was never raised");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
