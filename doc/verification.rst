@@ -315,6 +315,11 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
        at least 20,000 cycles. The walk time is printed as ``scrub_walk_loaded``
      - as above, and the walk within 1,024 x (74 x 2 + 96) cycles with one ``LLD_CE``
        per marker
+   * - ``lat_llc_hit_wb_pending``
+     - LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits in the
+       write-back queue of the data array, worst over the offsets, and the same pairs of
+       reads without the error (``llc_hit_latency_pair``) for comparison
+     - none (a measurement, the target above is for the unloaded read)
    * - ``atomic_distinct``
      - Atomic throughput: every core keeps an AtomicAdd in flight on each of its four
        LLC-resident lines for 6,000 cycles, in operations per cycle

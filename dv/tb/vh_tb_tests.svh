@@ -224,6 +224,7 @@ class vh_tb_tests;
       "reset_credit": t_reset_credit();
       "reset_flit_no_credit": t_reset_flit_no_credit();
       "clean_shared_half_data": t_clean_shared_half_data();
+      "lat_llc_hit_wb_pending": t_lat_llc_hit_wb_pending();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -971,4 +972,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_snplate.svh"
   `include "vh_tb_tests_reset_credit.svh"
   `include "vh_tb_tests_clean_shared.svh"
+  `include "vh_tb_tests_latency.svh"
 endclass
