@@ -315,6 +315,11 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
        at least 20,000 cycles. The walk time is printed as ``scrub_walk_loaded``
      - as above, and the walk within 1,024 x (74 x 2 + 96) cycles with one ``LLD_CE``
        per marker
+   * - ``lat_llc_hit_wb_pending``
+     - LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits in the
+       write-back queue of the data array, worst over the offsets, and the same pairs of
+       reads without the error (``llc_hit_latency_pair``) for comparison
+     - none (a measurement, the target above is for the unloaded read)
    * - ``atomic_distinct``
      - Atomic throughput: every core keeps an AtomicAdd in flight on each of its four
        LLC-resident lines for 6,000 cycles, in operations per cycle
@@ -763,7 +768,10 @@ built and run by ``make test``.
        merging, strays (beats from a node other than the arm's included), closes of WrData,
        SnpData and memory fills, late memory beats and the fields of their records, a read
        held behind its queued memory beat, and stale drops counted while strays arrive every
-       cycle
+       cycle. The worst mix for the shared memory and ALU write slot runs LLC returns and
+       inbound beats in every cycle with memory beats and ALU results waiting, once with the
+       fills bound to one half so that the LLC hold is needed, with LLC returns 4 cycles
+       after their start as in the slice
    * - ``unit_cmp``
      - Completion generator alone: timeout closes of streamed memory reads, with nothing,
        beat 0 or both beats already sent, the close taken in the first cycle the tracker
