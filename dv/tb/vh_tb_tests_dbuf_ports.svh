@@ -1,12 +1,17 @@
 // Line buffer write ports under load and the LLC-hit latency behind a data write-back,
 // included in vh_tb_tests
 
-// Memory returns seen at the AXI port, by line: the cycle of the last R beat
+// Memory returns seen at the AXI port, by line: the cycle of the last R beat, and the
+// longest run of cycles in which an R beat was held by RREADY
 line_t dbuf_ar_line[int];
 longint dbuf_rlast_at[line_t];
+int dbuf_r_held;
+int dbuf_r_held_worst;
 bit dbuf_watch;
 
 task dbuf_watch_axi();
+  dbuf_r_held = 0;
+  dbuf_r_held_worst = 0;
   while (dbuf_watch) begin
     @(posedge env.vif.clk);
     if (env.vif.axi_arvalid && env.vif.axi_arready)
@@ -14,6 +19,9 @@ task dbuf_watch_axi();
     if (env.vif.axi_rvalid && env.vif.axi_rready && env.vif.axi_rlast
         && dbuf_ar_line.exists(int'(env.vif.axi_rid)))
       dbuf_rlast_at[dbuf_ar_line[int'(env.vif.axi_rid)]] = env.now;
+    if (env.vif.axi_rvalid && !env.vif.axi_rready) dbuf_r_held++;
+    else dbuf_r_held = 0;
+    if (dbuf_r_held > dbuf_r_held_worst) dbuf_r_held_worst = dbuf_r_held;
   end
 endtask
 
@@ -56,8 +64,10 @@ endfunction
 // Cores 0 to 23 keep four LLC-hit reads each in flight, while I/O agents 32 to 35 run
 // atomics and agents 36 to 39 partial and full writes, each on a fresh line that misses, so
 // memory returns and ALU results meet LLC returns and inbound write beats at the buffers.
-// We report the spread from an atomic's last R beat to its CompData, which is where a
-// memory return or an ALU write waiting for a buffer port would show.
+// Every memory read here fills a line buffer, and a memory return waits for its buffer port
+// at R with RREADY low, so we hold the longest such wait to the 24 cycles that Line buffer
+// writes allows a return at the head of its queue. We also report the spread from an
+// atomic's last R beat to its CompData, where a waiting ALU result would show.
 task t_dbuf_writer_mix();
   line_t pool[$];
   int fresh_set = 256;
@@ -113,7 +123,7 @@ task t_dbuf_writer_mix();
       reads++;
     end
     for (int n = 32; n < 40; n++)
-    if (nd[n].outstanding() < 2) begin
+    if (nd[n].outstanding() < 4) begin
       line_t l = env.line_at(fresh_set, fresh_tag);
       fresh_set++;
       if (fresh_set == 1024) begin
@@ -124,7 +134,7 @@ task t_dbuf_writer_mix();
         amo.push_back(dbuf_atomic(nd[n], l));
         atomics++;
       end else begin
-        dbuf_home_write(nd[n], l, env.rng.chance(30));
+        dbuf_home_write(nd[n], l, env.rng.chance(60));
         writes++;
       end
     end
@@ -144,6 +154,9 @@ task t_dbuf_writer_mix();
            writes, reads, window);
   $display("FIGURE dbuf_atomic_rlast_to_data worst %0d cycles, mean %0d", worst,
            (amo.size() > 0) ? total / amo.size() : 0);
+  $display("FIGURE dbuf_r_held_by_rready worst %0d cycles bound <= 24", dbuf_r_held_worst);
+  expect_that(dbuf_r_held_worst <= 24, $sformatf(
+              "an R beat for a line buffer was held %0d cycles by RREADY", dbuf_r_held_worst));
   expect_that(atomics > 0 && writes > 0, "no atomic or I/O write ran beside the LLC hits");
   env.finish();
 endtask
