@@ -122,6 +122,10 @@ first two cycles after it rises, so the mesh may return its outbound credits fro
 cycle after ``rst_n`` rises. A pulse while ``rst_n`` is low is ignored. For example, with
 one credit per channel and every credit returned in the first cycle after reset, the slice
 can send one flit on each channel as soon as initialization has finished.
+The counter takes a credit in the cycle after its pulse, and a flit that the counter lets
+go is on the port one cycle later, so a credit returned in cycle p carries a flit in cycle
+p + 2 at the earliest. The counter is zero in cycle t - 1 exactly when every credit
+returned before cycle t - 1 has been used by a flit on the port in cycle t - 1 or earlier.
 
 Flit formats
 ------------
@@ -697,20 +701,38 @@ because a write of less stores 0x100. A requester that resends within that time 
 PCrdGrant always finds a grant, however many grants of the class it holds at once, while
 one that is reclaimed would lose it again on every retry. For example, a core that holds
 five grants of class 3 and resends one request 20 cycles after each PCrdGrant never has a
-grant reclaimed, because the n-th credited request uses the n-th grant. At most one grant is
-reclaimed per cycle, and none in a cycle that logs a late grant.
+grant reclaimed, because the n-th credited request uses the n-th grant.
 
 A credited request arrives in the cycle in which its flit is taken at the REQ port with a
 link credit. A PCrdGrant leaves the slice in the cycle in which it is valid on the RSP
-port. A grant whose PCrdGrant left in cycle L is reclaimed no earlier than cycle
-L + ``GRANT_RECLAIM`` + 3. From the third cycle after a credited request arrives until the
-slice accepts, retries or declines it, or drops it as malformed, no grant of its requester
-and class is reclaimed. A credited request that arrives by cycle L + ``GRANT_RECLAIM``
-therefore finds the grant, however long it then waits in the REQ buffer, and one that
-arrives later may or may not. For example, with ``GRANT_RECLAIM`` at 0x100, a resend that
-arrives 200 cycles after its PCrdGrant and waits 300 cycles in the REQ buffer is still
-accepted into the held tracker. A credited request that finds no live grant is handled as
-a new request and logged (``LATE_GRANT``).
+port, and a grant whose PCrdGrant left in cycle L is live from cycle L + 1. A grant whose
+PCrdGrant still waits in egress is not live yet, so a credited request that reaches the
+arbiter before then cannot use it. A credited request takes its grant when it leaves the
+REQ buffer for the arbiter, not when it arrives. A resend that arrived while its requester
+held no live grant of the class therefore uses a grant that leaves while it waits.
+
+An unused grant is reclaimed in cycle L + ``GRANT_RECLAIM`` + 3, or one cycle later for
+every cycle from then on in which it is held back. It is held back in a cycle in which any
+of the following holds.
+
+* A credited request of its requester and class is waiting. A request waits from the third
+  cycle after it arrives until the cycle after the slice accepts, retries or declines it,
+  or until the second cycle after the slice drops it as malformed.
+* The slice decides a credited request that finds no live grant (a late grant).
+* Another grant is reclaimed (one per cycle).
+
+Until the cycle of its reclaim the grant stays live, and a credited request that reaches the
+arbiter meanwhile uses it as usual. A credited request that arrives at least 3 cycles
+before that cycle therefore finds the grant, however long it then waits in the REQ buffer.
+This covers every request that arrives by cycle L + ``GRANT_RECLAIM``. For example, with
+``GRANT_RECLAIM`` at 0x100 and a PCrdGrant on the RSP port in cycle 1,000, the grant is
+reclaimed in cycle 1,259 when nothing holds it back. A resend that arrives in cycle 1,200
+and waits 300 cycles in the REQ buffer is still accepted into the held tracker. If the
+requester holds an older grant of the class and its resend arrives in cycle 1,250 and is
+accepted in cycle 1,262 into the older grant, the newer grant is held back from cycle 1,259
+to 1,263 and is reclaimed in cycle 1,264, unless a late grant or another reclaim takes that
+cycle. A credited request that finds no live grant is handled as a new request and logged
+(``LATE_GRANT``).
 
 A PrefetchRead without a live grant is answered Declined, which is final, when fewer than
 ``PF_THRESH`` trackers are free (trackers held for grants do not count as free). No
@@ -890,17 +912,49 @@ Nor does it cover a request that needs a back-invalidation entry while no free e
 generation that no core owes (see below). Such a request may wait for an offer that its
 victim's cores do not owe, or for one of them to answer.
 
-A back-invalidation job times out on the B-th tick of the prescaler after it starts, so
-between (B - 1) x D + 1 and B x D cycles later. With one tick (B of 1) the timeout could
-come a cycle after the start, before any snoop had left, and even cores that answer at
-once would be reinstalled. A write of less than 3 to ``BI_TIMEOUT`` therefore stores 3, so
-a job lasts at least two full ticks. No back-invalidation then times out, and no storm
-starts, as long as every SnpResp of a job reaches the slice within (B - 1) x D cycles of
-the job start. That is 2 x D cycles at the smallest setting and 14,336 cycles with the
-reset values. The time includes sending the
-snoops, one per cycle (32 cycles for 32 holders). A small ``tick_div`` leaves the cores
-little time even at the largest limit (14 x D cycles), and a core that never answers can
-start a storm at any setting.
+A back-invalidation job starts in the cycle in which the snoop engine takes it from its
+entry, and the entry's timer counts prescaler ticks from the next cycle on. The time the
+entry waits for the snoop engine before that is not counted. The job times out on the B-th
+tick after it starts, so between (B - 1) x D + 1 and B x D cycles later. The timer keeps
+counting while the job's snoops wait for SNP credit or for the snoops of other jobs.
+
+The snoops of all jobs leave through one round-robin pick over the 64 tracker jobs and the
+8 back-invalidation jobs, one snoop per cycle. Counted from a job start in cycle J, the
+first SnpCleanInvalid of the job is on the SNP port as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - First snoop on the SNP port
+   * - Earliest
+     - Cycle J + 3
+   * - SNP counter nonzero from J + 1 on
+     - By cycle J + 74. From J + 3 on, the port carries a snoop of another job in every
+       cycle before it, and at most 71 such snoops go ahead of it, one for each other job
+   * - Waiting for SNP credit
+     - At most one cycle later than above for every cycle from J + 1 on in which the
+       outbound SNP counter is zero. From J + 3 on, the port is idle in a cycle t only when
+       the counter was zero in cycle t - 1 (see `Link layer`_)
+
+For example, when the SNP side has nothing else to send and the counter is zero from J to
+J + 9, with a credit returned in cycle J + 9, the first snoop is on the port in cycle
+J + 11 and the timer has counted from J + 1. Seen from the ports, a job whose first snoop
+is on the port in cycle F started no later than F - 3. It started no earlier than t - 2,
+where t is the last cycle before F in which the SNP port was idle although the counter
+was nonzero in cycle t - 1. Such a cycle can be J + 1 or J + 2, but none comes later.
+
+With one tick (B of 1) the timeout could come a cycle after the start, before any snoop
+had left, and even cores that answer at once would be reinstalled. A write of less than 3
+to ``BI_TIMEOUT`` therefore stores 3, so a job lasts at least two full ticks. No
+back-invalidation then times out, and no storm starts, as long as every SnpResp of a job
+reaches the slice within (B - 1) x D cycles of the job start. That is 2 x D cycles at the
+smallest setting and 14,336 cycles with the reset values. The time includes the wait for
+the first snoop above and sending the rest, which share the pick with the other jobs (32
+snoops for 32 holders). A small ``tick_div`` leaves the cores little time even at the
+largest limit (14 x D cycles), and a core that never answers can start a storm at any
+setting.
 
 With the reset values (T = 15, D = 1,024, B = 15), S is 139,010 + W cycles. The timeouts
 dominate, and with every agent answering promptly a step is far shorter. For example, the
@@ -1281,6 +1335,38 @@ timeout closes or that is answered that way, but as a sharer only, and the line 
 Dirty data that did come home goes into the LLC as above. The restore pass then finds no
 owner and puts the failed line back poisoned, so a silent drop by that core cannot lose the
 line.
+
+A core that keeps the line through the recall holds it as SC from then on, whatever state
+its SnpResp named. It may read its copy and drop it, silently or with Evict, but it must
+not write the line until an Upgrade or a ReadUnique has made it the owner again. We list it
+as a sharer only, so a read of another core can be served from the LLC without a snoop to
+it, and a write that the slice does not know of would be missed. When the memory write
+succeeds after all, no restore pass runs and the core is an ordinary sharer. After a B
+error the outcomes are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - The core that kept the line
+     - Outcome
+   * - Answered the recall in a state other than I
+     - It stays listed as a sharer, the line is S and the Comp carries DERR. The restore
+       pass puts the failed line into the LLC dirty with every chunk poisoned, and a
+       ReadShared of another core gets it from the LLC with the poison. An Upgrade of the
+       core gets Comp UD and drops the LLC copy, so its own copy becomes the line, without
+       poison
+   * - Writes it back later
+     - Evict and WriteBackClean remove the core from the SF, and the line stays poisoned. A
+       WriteBackClean that finds the restored line in the LLC leaves it as it is, and one
+       that comes before the restore pass allocates the line clean, which the pass then
+       overwrites with the poisoned line. A WriteBackDirty, from a core that wrote the line
+       before it saw the recall or after an Upgrade, goes into the LLC dirty without poison,
+       and a restore pass that comes later yields to it
+
+A core that writes its kept copy without an Upgrade breaks this rule. Reads of other cores
+then get the poisoned line from the LLC until its WriteBackDirty arrives, and its data is
+lost if another core's Upgrade invalidates it with SnpMakeInvalid.
 
 The pass that puts the failed line back runs only after the tracker that waited for the
 write has freed, so it sees the directory as the CleanShared left it. A tracker that is
