@@ -642,14 +642,27 @@ module vh_ref_mon (
   // A CleanShared whose owner sends only one beat of its data writes that beat to memory
   // with the other half poisoned once the timeout closes the wait, so from the first beat
   // on the write may carry that half line
-  function automatic void half_line_home(int sidx, logic [8:0] htid);
+  bit half_beat[line_t];
+
+  function automatic void half_line_home(int sidx, logic [8:0] htid, bit beat);
     line_t line;
     int idx;
     line = snoops[sidx].line;
     idx  = find_line_htid(line, htid);
     if (idx < 0 || reqs[idx].kind != K_CLEAN_SHARED) return;
+    half_beat[line] = beat;
     history[line].push_back(snoops[sidx].data);
     if (history[line].size() > 6) void'(history[line].pop_front());
+  endfunction
+
+  // The timeout writes that half line, which is then the value that memory and the LLC serve
+  function automatic void half_line_written(int idx, int sidx);
+    logic [7:0] psn;
+    if (reqs[idx].kind != K_CLEAN_SHARED || snoops[sidx].data_beats != 1) return;
+    psn = snoops[sidx].psn;
+    if (half_beat.exists(snoops[sidx].line) && half_beat[snoops[sidx].line]) psn[3:0] = 4'hf;
+    else psn[7:4] = 4'hf;
+    set_value(snoops[sidx].line, snoops[sidx].data, psn);
   endfunction
 
   // Everything outstanding is closed at once, and the count restarts
@@ -673,6 +686,7 @@ module vh_ref_mon (
     for (int i = snoops.size() - 1; i >= 0; i--)
     if (reqs[idx].htid_valid && snoops[i].line == line && snoops[i].htid == reqs[idx].htid
           && (!snoops[i].answered || snoops[i].data_due)) begin
+      half_line_written(idx, i);
       if (!snoops[i].answered) lines[line].kept[snoops[i].tgt[4:0]] = 1'b1;
       // A CleanShared snoops only the owner, so its silence leaves dirty data unwritten
       if (snoops[i].answered || reqs[idx].kind == K_CLEAN_SHARED) reqs[idx].data_lost = 1;
@@ -2814,7 +2828,7 @@ module vh_ref_mon (
         history[line].push_back(snoops[sidx].data);
         if (history[line].size() > 6) void'(history[line].pop_front());
       end
-      if (snoops[sidx].data_beats == 1 && !htid[VH_HTID_BI_BIT]) half_line_home(sidx, htid);
+      if (snoops[sidx].data_beats == 1 && !htid[VH_HTID_BI_BIT]) half_line_home(sidx, htid, beat);
 
       if (snoops[sidx].data_beats == 2) begin
         line = snoops[sidx].line;
@@ -3105,6 +3119,7 @@ module vh_ref_mon (
     aw_since.delete();
     berr_at.delete();
     restore_poison.delete();
+    half_beat.delete();
     uc_grants.delete();
     last_aw.delete();
     timeouts.delete();

@@ -61,29 +61,49 @@ function vh_tb_txn dbuf_atomic(vh_tb_node n, line_t line);
   return t;
 endfunction
 
-// Cores 0 to 23 keep four LLC-hit reads each in flight, while I/O agents 32 to 35 run
-// atomics and agents 36 to 39 partial and full writes, each on a fresh line that misses, so
-// memory returns and ALU results meet LLC returns and inbound write beats at the buffers.
-// Every memory read here fills a line buffer, and a memory return waits for its buffer port
-// at R with RREADY low, so we hold the longest such wait to the 24 cycles that Line buffer
-// writes allows a return at the head of its queue. We also report the spread from an
-// atomic's last R beat to its CompData, where a waiting ALU result would show.
+// The next fresh line, which no core holds and the LLC misses
+int dbuf_fresh_set;
+int dbuf_fresh_tag;
+
+function line_t dbuf_fresh();
+  line_t l = env.line_at(dbuf_fresh_set, dbuf_fresh_tag);
+  dbuf_fresh_set++;
+  if (dbuf_fresh_set == 1024) begin
+    dbuf_fresh_set = 256;
+    dbuf_fresh_tag++;
+  end
+  return l;
+endfunction
+
+// Every kind of line buffer writer at once. Agents 32 and 33 run atomics and agents 34 and
+// 35 partial writes on LLC-resident lines, so LLC data returns into the buffers, and agents
+// 36 to 39 do the same on fresh lines that miss, so memory returns and ALU results wait for
+// buffer ports. Cores 24 to 31 take LLC lines unique and write them back dirty, and agents
+// 38 and 39 also send full writes, for inbound beats, while cores 0 to 23 keep four LLC-hit
+// reads each in flight. A memory return waits for its buffer port at R with RREADY low, and every memory
+// read here fills a buffer, so we hold the longest such wait to the 24 cycles that Line
+// buffer writes allows a return at the head of its queue. We also report the spread from
+// an atomic's last R beat to its CompData, where a waiting ALU result would show.
 task t_dbuf_writer_mix();
   line_t pool[$];
-  int fresh_set = 256;
-  int fresh_tag = 60;
+  line_t own[$];
   int window = 8000;
   int finished;
   int atomics = 0;
   int writes = 0;
   int reads = 0;
+  int writebacks = 0;
   longint worst = 0;
   longint total = 0;
+  int missed = 0;
   longint stop;
   vh_tb_txn amo[$];
   void'($value$plusargs("cycles=%d", window));
+  dbuf_fresh_set = 256;
+  dbuf_fresh_tag = 60;
   start();
   for (int k = 0; k < 128; k++) pool.push_back(env.line_at(k, 40));
+  for (int k = 0; k < 64; k++) own.push_back(env.line_at(128 + k, 40));
   foreach (nd[n]) nd[n].max_out = 4;
   env.mem.rd_lat_min = 10;
   env.mem.rd_lat_max = 60;
@@ -94,11 +114,12 @@ task t_dbuf_writer_mix();
     fork
       automatic int core = c;
       begin
-        for (int k = core; k < pool.size(); k += 16) begin
-          vh_tb_txn t = nd[core].read_unique(pool[k]);
+        for (int k = core; k < pool.size() + own.size(); k += 16) begin
+          line_t l = (k < pool.size()) ? pool[k] : own[k-pool.size()];
+          vh_tb_txn t = nd[core].read_unique(l);
           env.wait_done(t);
-          nd[core].write_local(pool[k]);
-          t = nd[core].evict_line(pool[k], WB_DIRTY);
+          nd[core].write_local(l);
+          t = nd[core].evict_line(l, WB_DIRTY);
           env.wait_done(t);
         end
         finished++;
@@ -113,33 +134,59 @@ task t_dbuf_writer_mix();
     dbuf_watch_axi();
   join_none
   stop = env.now + window;
+
+  // Dirty writebacks of LLC lines that each of these cores keeps to itself, so that no core
+  // read goes to memory
+  finished = 0;
+  for (int c = 24; c < 32; c++) begin
+    fork
+      automatic int core = c;
+      automatic int k = c - 24;
+      begin
+        while (env.now < stop) begin
+          line_t l = own[k];
+          vh_tb_txn t = nd[core].read_unique(l);
+          env.wait_done(t);
+          nd[core].write_local(l);
+          t = nd[core].evict_line(l, WB_DIRTY);
+          env.wait_done(t);
+          writebacks++;
+          k = (k + 8) % own.size();
+        end
+        finished++;
+      end
+    join_none
+  end
+
   while (env.now < stop) begin
     for (int n = 0; n < 24; n++)
     while (nd[n].outstanding() < 4) begin
       line_t l = pool[env.rng.range(0, pool.size()-1)];
-      if (nd[n].busy(l)) break;
+      if (nd[n].busy(l) || env.gen.locked.exists(l)) break;
       if (nd[n].state(l) != VH_ST_I) nd[n].silent_drop(l);
       void'(nd[n].read_shared(l));
       reads++;
     end
     for (int n = 32; n < 40; n++)
     if (nd[n].outstanding() < 4) begin
-      line_t l = env.line_at(fresh_set, fresh_tag);
-      fresh_set++;
-      if (fresh_set == 1024) begin
-        fresh_set = 256;
-        fresh_tag++;
-      end
+      line_t l;
       if (n < 36) begin
+        l = pool[env.rng.range(0, pool.size()-1)];
+        if (env.gen.locked.exists(l)) continue;
+        for (int c = 0; c < 24; c++) if (nd[c].busy(l)) l = '0;
+        if (l == '0) continue;
+      end else l = dbuf_fresh();
+      if (n % 4 < 2) begin
         amo.push_back(dbuf_atomic(nd[n], l));
         atomics++;
       end else begin
-        dbuf_home_write(nd[n], l, env.rng.chance(60));
+        dbuf_home_write(nd[n], l, n >= 38 && env.rng.chance(50));
         writes++;
       end
     end
     @(posedge env.vif.clk);
   end
+  while (finished < 8) @(posedge env.vif.clk);
   env.drain();
   dbuf_watch = 0;
 
@@ -147,17 +194,21 @@ task t_dbuf_writer_mix();
     longint spread;
     if (!dbuf_rlast_at.exists(amo[i].line)) continue;
     spread = amo[i].t_first_data - dbuf_rlast_at[amo[i].line];
+    if (spread < 0) continue;
     total += spread;
+    missed++;
     if (spread > worst) worst = spread;
   end
-  $display("dbuf_writer_mix: %0d atomics, %0d I/O writes, %0d LLC-hit reads in %0d cycles", atomics,
-           writes, reads, window);
-  $display("FIGURE dbuf_atomic_rlast_to_data worst %0d cycles, mean %0d", worst,
-           (amo.size() > 0) ? total / amo.size() : 0);
+  $display(
+      "dbuf_writer_mix: %0d atomics, %0d I/O writes, %0d dirty writebacks, %0d LLC-hit reads in %0d cycles",
+      atomics, writes, writebacks, reads, window);
+  $display("FIGURE dbuf_atomic_rlast_to_data worst %0d cycles, mean %0d over %0d atomics that missed",
+           worst, (missed > 0) ? total / missed : 0, missed);
   $display("FIGURE dbuf_r_held_by_rready worst %0d cycles bound <= 24", dbuf_r_held_worst);
   expect_that(dbuf_r_held_worst <= 24, $sformatf(
               "an R beat for a line buffer was held %0d cycles by RREADY", dbuf_r_held_worst));
-  expect_that(atomics > 0 && writes > 0, "no atomic or I/O write ran beside the LLC hits");
+  expect_that(atomics > 0 && writes > 0 && writebacks > 0,
+              "no atomic, I/O write or writeback ran beside the LLC hits");
   env.finish();
 endtask
 
