@@ -215,57 +215,69 @@ endtask
 // LLC-hit latency behind a data write-back
 // ---------------------------------------------------------------------------
 
+// Two LLC-hit reads of one set, the second `gap` cycles after the first, with or without a
+// single-bit error in one beat of the first line. Returns both latencies, REQ flit in to
+// first DAT flit out.
+task llc_pair(int set, int gap, bit with_error, output longint lat_a, output longint lat_b);
+  line_t a = env.line_at(set, 13);
+  line_t b = env.line_at(set, 14);
+  int reader = with_error ? 1 : 3;
+  int way;
+  vh_tb_txn ta;
+  vh_tb_txn tb;
+  own_dirty(0, a);
+  writeback(0, a, WB_DIRTY);
+  own_dirty(0, b);
+  writeback(0, b, WB_DIRTY);
+  settle();
+  way = env.arrays.llt_way(a);
+  expect_that(way >= 0, $sformatf("line %h not in the LLC", a));
+  if (with_error && way >= 0)
+    env.arrays.lld_flip(set, way, gap % 2, (gap / 2) % 4, (5 * gap + 3) % 64);
+  env.cycles(50);
+
+  ta = nd[reader].read_shared(a);
+  env.cycles(gap);
+  tb = nd[reader+1].read_shared(b);
+  env.wait_done(ta);
+  env.wait_done(tb);
+  expect_grant(ta, VH_ST_SC, "first LLC-hit read of the pair");
+  expect_grant(tb, VH_ST_SC, "second LLC-hit read of the pair");
+  expect_that(ta.psn == 0 && tb.psn == 0, "LLC-hit read returned poison");
+  lat_a = ta.t_first_data - env.req_time[reader*256+int'(ta.txnid)];
+  lat_b = tb.t_first_data - env.req_time[(reader+1)*256+int'(tb.txnid)];
+  settle();
+endtask
+
 // Line A carries a single-bit error in one beat, so its read queues a corrected write-back,
 // and no demand read starts while that write-back waits. Line B, an LLC hit in the same
-// set, is read 0 to 12 cycles after A. The figure is the worst latency of B, REQ flit in to
-// first DAT flit out, reported without a target.
+// set, is read 0 to 12 cycles after A. The same pair without the error, in a set of the same
+// bank, gives the latency that the bank alone costs. The figures are the worst latency of
+// B with and without the write-back, reported without a target.
 task t_lat_llc_hit_behind_writeback();
   longint worst = 0;
+  longint worst_plain = 0;
   longint worst_first = 0;
   int worst_gap = 0;
   start();
   for (int gap = 0; gap <= 12; gap++) begin
-    int set = 900 + gap;
-    line_t a = env.line_at(set, 13);
-    line_t b = env.line_at(set, 14);
-    int way;
-    int reader = 1 + 2 * (gap % 14);
-    vh_tb_txn ta;
-    vh_tb_txn tb;
     longint lat_a;
     longint lat_b;
-    own_dirty(0, a);
-    writeback(0, a, WB_DIRTY);
-    own_dirty(0, b);
-    writeback(0, b, WB_DIRTY);
-    settle();
-    way = env.arrays.llt_way(a);
-    expect_that(way >= 0, $sformatf("line %h not in the LLC", a));
-    if (way < 0) continue;
-    env.arrays.lld_flip(set, way, gap % 2, (gap / 2) % 4, (5 * gap + 3) % 64);
-    env.cycles(50);
-
-    ta = nd[reader].read_shared(a);
-    env.cycles(gap);
-    tb = nd[reader+1].read_shared(b);
-    env.wait_done(ta);
-    env.wait_done(tb);
-    expect_grant(ta, VH_ST_SC, "LLC-hit read with a correctable error");
-    expect_grant(tb, VH_ST_SC, "LLC-hit read behind a write-back");
-    expect_that(ta.psn == 0 && tb.psn == 0, "LLC-hit read returned poison");
-    lat_a = ta.t_first_data - env.req_time[reader*256+int'(ta.txnid)];
-    lat_b = tb.t_first_data - env.req_time[(reader+1)*256+int'(tb.txnid)];
-    env.note($sformatf("gap %0d: read with the error %0d cycles, read behind it %0d", gap, lat_a,
-                       lat_b));
+    longint plain_a;
+    longint plain_b;
+    llc_pair(900 + gap, gap, 1, lat_a, lat_b);
+    llc_pair(952 + gap, gap, 0, plain_a, plain_b);
+    env.note($sformatf("gap %0d: read with the error %0d cycles, read behind it %0d, without the error %0d",
+                       gap, lat_a, lat_b, plain_b));
     if (lat_a > worst_first) worst_first = lat_a;
+    if (plain_b > worst_plain) worst_plain = plain_b;
     if (lat_b > worst) begin
       worst = lat_b;
       worst_gap = gap;
     end
-    settle();
   end
   expect_count(VH_EV_LLD_CE, 13, "one correctable beat per line A");
-  $display("FIGURE llc_hit_latency_behind_writeback %0d cycles (second read %0d cycles after the first), read that finds the error %0d cycles",
-           worst, worst_gap, worst_first);
+  $display("FIGURE llc_hit_latency_behind_writeback %0d cycles (second read %0d cycles after the first), %0d without the error, read that finds the error %0d cycles",
+           worst, worst_gap, worst_plain, worst_first);
   env.finish();
 endtask

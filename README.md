@@ -212,17 +212,15 @@ found by review, with its reason.
   enough burst of strays, stale beats and late memory beats is counted in full but logged
   only in part, as the specification allows. While an LLC data write-back waits, every
   demand read is held (`lat_llc_hit_wb_pending` measures 14 cycles for an LLC-hit read
-  sent 0 to 8 cycles after a read whose corrected beat is written back).
+  sent 0 to 8 cycles after a read whose corrected beat is written back). For a second line
+  of the same set, and so of the same bank, `lat_llc_hit_behind_writeback` measures 18
+  cycles at most, one more than the same pair without the error.
 - A memory return or ALU result that has waited 4 cycles for a line buffer write port goes
   ahead of the inbound beat of that cycle, which waits in the 8-entry inbound queue. The
   queue is asserted never to fill (`a_ing_queue_room`), but that it cannot is not shown
   when inbound beats arrive in every cycle for long while LLC returns and waiting writes
   also want both halves. The wait bound of the shared write slot holds whatever the inbound
   traffic.
-- `random_sets64` seed 13 fails at a RetryAck that the reference monitor expects to be an
-  acceptance into a live grant (see `dv/tests/known_issues.txt`). The run's timing moved
-  with the egress credits of the first cycles after reset. With an arbiter that gives a
-  credited request only a grant whose PCrdGrant has left, all four seeds pass.
 - The layout figures of `vh_egr`, `vh_dbuf_place` and `vh_lld`, and the full-size
   synthesis, predate the egress counters on `rst_n`, the line buffer hold and its port into
   the LLC bank scheduler. `rst_n` is now timed as a synchronous input.
@@ -233,8 +231,11 @@ found by review, with its reason.
 - The reference monitor takes a back-invalidation job to start at most 16 free SNP cycles
   before its first snoop, which is not the bound that the specification gives, checks the
   `UNCONTAINED` count only as a lower bound, does not check the grant order between QoS
-  classes (the arbiter's checker and proof do), and works out timeouts from the current
-  `TRK_TIMEOUT`, so a test that rewrites it while a wait is open can fail falsely.
+  classes (the arbiter's checker and proof do).
+- The specification does not say which `TRK_TIMEOUT` or `BI_TIMEOUT` setting applies to a
+  wait that is open when the register is written. The slice counts each tick against the
+  setting in force (`timeout_regs_open_wait`), and the reference monitor accepts any firing
+  between the smallest and largest settings of the wait's life.
 - F2 and F3 each need a build of the top-level testbench in `make mutants`, and F1 stops
   `unit_sf` in the cycle in which the testbench's own job check also reports the fault.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
