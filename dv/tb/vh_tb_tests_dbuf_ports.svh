@@ -78,9 +78,9 @@ endfunction
 // Every kind of line buffer writer at once. Agents 32 and 33 run atomics and agents 34 and
 // 35 partial writes on LLC-resident lines, so LLC data returns into the buffers, and agents
 // 36 to 39 do the same on fresh lines that miss, so memory returns and ALU results wait for
-// buffer ports. Cores 24 to 31 take LLC lines unique and write them back dirty, and agents
-// 38 and 39 also send full writes, for inbound beats, while cores 0 to 23 keep four LLC-hit
-// reads each in flight. A memory return waits for its buffer port at R with RREADY low, and every memory
+// buffer ports. Cores 16 to 23 add atomics on LLC lines, cores 24 to 31 take LLC lines
+// unique and write them back dirty, and agents 38 and 39 also send full writes, for inbound
+// beats, while cores 0 to 15 keep four LLC-hit reads each in flight. A memory return waits for its buffer port at R with RREADY low, and every memory
 // read here fills a buffer, so we hold the longest such wait to the 24 cycles that Line
 // buffer writes allows a return at the head of its queue. We also report the spread from
 // an atomic's last R beat to its CompData, where a waiting ALU result would show.
@@ -159,7 +159,16 @@ task t_dbuf_writer_mix();
   end
 
   while (env.now < stop) begin
-    for (int n = 0; n < 24; n++)
+    for (int n = 16; n < 24; n++)
+    if (nd[n].outstanding() < 4) begin
+      line_t l = pool[env.rng.range(0, pool.size()-1)];
+      if (env.gen.locked.exists(l)) continue;
+      for (int c = 0; c < 24; c++) if (nd[c].busy(l)) l = '0;
+      if (l == '0) continue;
+      amo.push_back(dbuf_atomic(nd[n], l));
+      atomics++;
+    end
+    for (int n = 0; n < 16; n++)
     while (nd[n].outstanding() < 4) begin
       line_t l = pool[env.rng.range(0, pool.size()-1)];
       if (nd[n].busy(l) || env.gen.locked.exists(l)) break;
