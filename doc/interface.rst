@@ -115,10 +115,6 @@ while the sender holds no credit from the slice is dropped and logged (class
 
 Outbound, the slice keeps a counter per channel of the credits the mesh has returned
 (saturating at 15, zero after reset) and sends a flit only when the counter is nonzero.
-The counter takes a credit in the cycle after its pulse, and a flit that the counter lets
-go is on the port one cycle later, so a credit returned in cycle p carries a flit in cycle
-p + 2 at the earliest. The counter is zero in cycle t - 1 exactly when every credit
-returned before cycle t - 1 has been used by a flit on the port in cycle t - 1 or earlier.
 The counters are the logic behind the three ``*_out_crd`` inputs, and they are reset by
 ``rst_n`` itself rather than by the internal reset (see `Reset and initialization`_). A
 credit pulsed in any cycle in which ``rst_n`` is high is therefore counted, including the
@@ -126,6 +122,10 @@ first two cycles after it rises, so the mesh may return its outbound credits fro
 cycle after ``rst_n`` rises. A pulse while ``rst_n`` is low is ignored. For example, with
 one credit per channel and every credit returned in the first cycle after reset, the slice
 can send one flit on each channel as soon as initialization has finished.
+The counter takes a credit in the cycle after its pulse, and a flit that the counter lets
+go is on the port one cycle later, so a credit returned in cycle p carries a flit in cycle
+p + 2 at the earliest. The counter is zero in cycle t - 1 exactly when every credit
+returned before cycle t - 1 has been used by a flit on the port in cycle t - 1 or earlier.
 
 Flit formats
 ------------

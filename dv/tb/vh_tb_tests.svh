@@ -222,6 +222,14 @@ class vh_tb_tests;
       "snp_late_bi_set": t_snp_late_bi_set();
       "snp_late_random": t_snp_late_random();
       "snp_late_live": t_snp_late_live();
+      "link_reset_credit": t_link_reset_credit();
+      "timeout_regs_open_wait": t_timeout_regs_open_wait();
+      "timeout_regs_traffic": t_timeout_regs_traffic();
+      "clean_shared_owner_half_data": t_clean_shared_owner_half_data();
+      "clean_shared_recall_kept": t_clean_shared_recall_kept();
+      "clean_shared_recall_writeback": t_clean_shared_recall_writeback();
+      "dbuf_writer_mix": t_dbuf_writer_mix();
+      "lat_llc_hit_behind_writeback": t_lat_llc_hit_behind_writeback();
       "reset_credit": t_reset_credit();
       "reset_flit_no_credit": t_reset_flit_no_credit();
       "clean_shared_half_data": t_clean_shared_half_data();
@@ -972,6 +980,10 @@ class vh_tb_tests;
   `include "vh_tb_tests_amo.svh"
   `include "vh_tb_tests_regs.svh"
   `include "vh_tb_tests_snplate.svh"
+  `include "vh_tb_tests_link_reset.svh"
+  `include "vh_tb_tests_timeout_regs.svh"
+  `include "vh_tb_tests_clean_shared_owner.svh"
+  `include "vh_tb_tests_dbuf_ports.svh"
   `include "vh_tb_tests_reset_credit.svh"
   `include "vh_tb_tests_clean_shared.svh"
   `include "vh_tb_tests_latency.svh"
