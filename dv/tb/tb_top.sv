@@ -170,6 +170,10 @@ module tb_top;
       u_ref.forget_holders(line);
     endfunction
 
+    virtual function void ref_uncontained(bit sure);
+      u_ref.uncontained_found(sure);
+    endfunction
+
 `ifdef VH_GATE
     // The gate-level netlist has no arrays to reach, so a test that needs them stops here
     virtual function int width(int ram);

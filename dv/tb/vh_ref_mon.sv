@@ -213,8 +213,8 @@ module vh_ref_mon (
     logic [7:0] psn;
   } axi_wr_t;
 
-  // One back-invalidation job, from its first snoop. Its start lies between start_lo and its
-  // first snoop, and each SnpResp time is kept (-1 while none came).
+  // One back-invalidation job, from its first snoop. Its start lies between start_lo and
+  // start_hi, and each SnpResp time is kept (-1 while none came).
   typedef struct {
     logic [8:0] htid;
     line_t line;
@@ -271,7 +271,28 @@ module vh_ref_mon (
   bi_job_t bi_jobs[$];
   longint bi_cleared_at;
   longint uncontained_cleared_at;
-  longint snp_free_at[$];
+  typedef struct {
+    longint at;
+    logic [31:0] addr_lo;
+    logic [15:0] info;
+  } berr_t;
+  berr_t berrs[$];
+  int unsigned array_uncontained_sure;
+  int unsigned array_uncontained_maybe;
+  longint rsp_idle_at;
+  bit rsp_crd_prev;
+  longint retry_acks[VH_QOS_N][$];
+  int unsigned age_lo[VH_QOS_N];
+  int unsigned age_hi[VH_QOS_N];
+  int unsigned passed_over[VH_QOS_N];
+  logic [31:0] qos_share;
+  logic [7:0] qos_aging;
+  longint qos_changed_at;
+  longint order_checked;
+  longint snp_idle_at;
+  longint snp_zero_cycles;
+  longint snp_zero_at_idle;
+  bit snp_crd_prev;
   longint owed[int];
   line_t read_line[int];
   longint read_since[int];
@@ -703,13 +724,28 @@ module vh_ref_mon (
   // starts. Ports show a SnpResp a few cycles before the entry counts it.
   localparam longint BI_SLACK = 4;
 
-  // The job starts before its first snoop by the pipeline latency and by every cycle in
-  // which the SNP channel was busy or had no credit, so we go back 16 free cycles
-  localparam int BI_START_FREE = 16;
+  // Job start J against its first snoop F on the port: F >= J + 3, and F <= J + 74 plus one
+  // cycle for every cycle from J + 1 with a zero SNP counter. The port is never idle with a
+  // nonzero counter the cycle before from J + 3 on, so the last such cycle t bounds J >= t - 2.
+  localparam longint BI_FIRST_SNOOP_MIN = 3;
+  localparam longint BI_FIRST_SNOOP_MAX = 74;
 
   function automatic longint bi_start_lo();
-    if (snp_free_at.size() < BI_START_FREE) return 0;
-    return snp_free_at[0] - 1;
+    longint by_idle = snp_idle_at - 2;
+    longint by_delay = now - BI_FIRST_SNOOP_MAX - (snp_zero_cycles - snp_zero_at_idle);
+    longint lo = (by_idle > by_delay) ? by_idle : by_delay;
+    return (lo < 0) ? 0 : lo;
+  endfunction
+
+  // The slice's SNP counter in the previous cycle takes a credit one cycle after its pulse
+  function automatic void track_snp_port();
+    int counter = int'(crd_out[0]) - int'(snp_crd_prev);
+    if (counter <= 0) snp_zero_cycles++;
+    else if (!snp_out_valid) begin
+      snp_idle_at = now;
+      snp_zero_at_idle = snp_zero_cycles;
+    end
+    snp_crd_prev = snp_out_crd;
   endfunction
 
   function automatic longint bi_fire_lo(longint from, int j);
@@ -835,7 +871,7 @@ module vh_ref_mon (
              "back-invalidation entry %0d snoops line %h %0d cycles after its first snoop of line %h, before that job's timeout could fire",
              htid[2:0],
              line,
-             now - bi_jobs[j].start_hi,
+             now - bi_jobs[j].start_hi - BI_FIRST_SNOOP_MIN,
              bi_jobs[j].line
              ));
       else if (bi_jobs[j].promised_sure && bi_jobs[j].data_beats < 2 && !bi_second_possible(j, now))
@@ -857,7 +893,7 @@ module vh_ref_mon (
       job.htid = htid;
       job.line = line;
       job.start_lo = bi_start_lo();
-      job.start_hi = now;
+      job.start_hi = now - BI_FIRST_SNOOP_MIN;
       job.tick_lo = at_least_one(tick_div);
       job.tick_hi = job.tick_lo;
       job.ticks_lo = at_least_one(bi_limit);
@@ -919,39 +955,129 @@ module vh_ref_mon (
     end
   endfunction
 
-  // Back-invalidations that must have logged UNCONTAINED since the last clear. The close at
-  // the first timeout poisons the missing half of a line of which one SnpData beat came and
-  // no SnpResp promised data, and the second timeout poisons data promised and still missing.
-  function automatic longint bi_uncontained_low();
-    longint low = 0;
+  // UNCONTAINED
+  // Every B error logs one, and so does a back-invalidation entry whose close fills half a
+  // line with poison or whose second timeout runs out. Array errors are found inside the
+  // slice, so a test that injects one tells us through uncontained_found().
+
+  // The close at the first timeout poisons the missing half of a line of which one SnpData beat
+  // came and no SnpResp promised data, and the second timeout poisons data promised and still
+  // missing. An entry logs at most one of the two.
+  function automatic void bi_uncontained(output longint low, output longint high);
     longint end_lo;
     longint end_hi;
     longint fire_lo;
     longint fire_hi;
-    bit half;
+    bit half_sure;
+    bit half_possible;
+    bit second_sure;
+    bit second_possible;
+    low  = 0;
+    high = 0;
     foreach (bi_jobs[j]) begin
-      if (bi_second_sure(j, now - 8)) begin
-        bi_end(j, end_lo, end_hi);
-        if (bi_fire_lo(end_lo, j) > uncontained_cleared_at) low++;
-        continue;
-      end
       fire_lo = bi_fire_lo(bi_jobs[j].start_lo, j);
       fire_hi = bi_fire_hi(bi_jobs[j].start_hi, j) + BI_SLACK;
-      half = bi_jobs[j].data_beats >= 1 && bi_jobs[j].data_first_at < fire_lo;
-      if (bi_jobs[j].data_at >= 0 && bi_jobs[j].data_at <= fire_hi) half = 0;
-      if (bi_jobs[j].promised || fire_lo <= uncontained_cleared_at) half = 0;
-      if (half && bi_first_sure(j, now - 8)) low++;
+
+      second_sure = 0;
+      second_possible = 0;
+      if (bi_jobs[j].promised) begin
+        bi_end(j, end_lo, end_hi);
+        second_sure = bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > uncontained_cleared_at;
+        second_possible = bi_second_possible(j, now)
+            && bi_fire_hi(end_hi, j) > uncontained_cleared_at - 8;
+      end
+
+      half_sure = bi_jobs[j].data_beats >= 1 && bi_jobs[j].data_first_at < fire_lo
+          && !(bi_jobs[j].data_at >= 0 && bi_jobs[j].data_at <= fire_hi)
+          && !bi_jobs[j].promised && fire_lo > uncontained_cleared_at
+          && bi_first_sure(j, now - 8);
+      half_possible = bi_jobs[j].data_beats >= 1 && bi_jobs[j].data_first_at <= fire_hi
+          && !(bi_jobs[j].data_at >= 0 && bi_jobs[j].data_at + BI_SLACK < fire_lo)
+          && !bi_jobs[j].promised_sure && fire_hi > uncontained_cleared_at - 8
+          && bi_first_possible(j, now);
+
+      if (second_sure || half_sure) low++;
+      if (second_possible || half_possible) high++;
     end
-    return low;
   endfunction
 
-  // Every other source of UNCONTAINED only adds to the count
+  function automatic bit bi_uncontained_record(logic [31:0] addr_lo, logic [2:0] entry);
+    logic [47:0] addr;
+    longint fire_hi;
+    foreach (bi_jobs[j]) begin
+      addr = {bi_jobs[j].line, 6'd0};
+      fire_hi = bi_fire_hi(bi_jobs[j].start_hi, j) + BI_SLACK;
+      if (bi_jobs[j].htid[2:0] != entry || addr[31:0] != addr_lo) continue;
+      if (bi_second_possible(j, now)) return 1;
+      if (bi_first_possible(j, now) && bi_jobs[j].data_beats >= 1
+          && bi_jobs[j].data_first_at <= fire_hi && !bi_jobs[j].promised_sure)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // A B error is counted a few cycles after the B handshake
+  function automatic void berr_uncontained(output longint low, output longint high);
+    low  = 0;
+    high = 0;
+    foreach (berrs[i]) begin
+      if (berrs[i].at > uncontained_cleared_at && berrs[i].at + 8 < now) low++;
+      if (berrs[i].at > uncontained_cleared_at - 8) high++;
+    end
+  endfunction
+
+  function automatic void take_berr(line_t line, logic [1:0] resp, logic [5:0] id);
+    logic [47:0] addr = {line, 6'd0};
+    berrs.push_back('{now, addr[31:0], {9'd0, resp, id[4:0]}});
+  endfunction
+
+  // Called by a test once the slice has found an injected array error that it logs as
+  // uncontained (sure), or may log so (an LLC tag that may have been dirty)
+  function automatic void uncontained_found(bit sure);
+    if (sure) array_uncontained_sure++;
+    else array_uncontained_maybe++;
+    note($sformatf("array error found, uncontained %s", sure ? "for sure" : "maybe"));
+  endfunction
+
   function automatic void check_uncontained_count(logic [31:0] value);
-    longint low = bi_uncontained_low();
-    expect_eq(longint'(value) >= low, $sformatf(
-              "ERR_CNT[UNCONTAINED] reads %0d, but %0d back-invalidations must have poisoned data",
+    longint bi_low;
+    longint bi_high;
+    longint b_low;
+    longint b_high;
+    longint low;
+    longint high;
+    bi_uncontained(bi_low, bi_high);
+    berr_uncontained(b_low, b_high);
+    low  = bi_low + b_low + longint'(array_uncontained_sure);
+    high = bi_high + b_high + longint'(array_uncontained_sure) + longint'(array_uncontained_maybe);
+    expect_eq(longint'(value) >= low && longint'(value) <= high, $sformatf(
+              "ERR_CNT[UNCONTAINED] reads %0d, expected %0d to %0d (B errors %0d to %0d, back-invalidations %0d to %0d, array errors %0d to %0d)",
               value,
-              low
+              low,
+              high,
+              b_low,
+              b_high,
+              bi_low,
+              bi_high,
+              array_uncontained_sure,
+              array_uncontained_sure + array_uncontained_maybe
+              ));
+    if (low != high) note($sformatf("UNCONTAINED count open between %0d and %0d", low, high));
+  endfunction
+
+  // An UNCONTAINED record names node 0 and, for a B error, the line, BRESP and write slot of
+  // one, or for a back-invalidation the line and entry of one that may have logged it. The
+  // slice puts the job's generation above the entry, which the specification leaves open.
+  function automatic void check_uncontained_record(logic [31:0] info, logic [31:0] addr_lo,
+                                                   logic [31:0] syn);
+    bit found = array_uncontained_sure + array_uncontained_maybe > 0;
+    foreach (berrs[i]) if (berrs[i].addr_lo == addr_lo && berrs[i].info == syn[15:0]) found = 1;
+    if (bi_uncontained_record(addr_lo, syn[2:0])) found = 1;
+    expect_eq(info[14:8] == 0 && found, $sformatf(
+              "UNCONTAINED record with node %0d address %h info %h, which matches no B error or back-invalidation",
+              info[14:8],
+              addr_lo,
+              syn[15:0]
               ));
   endfunction
 
@@ -1089,6 +1215,143 @@ module vh_ref_mon (
               ));
   endfunction
 
+  // Cross-class grant order
+  // Room is known at the ports only for a class whose share is 64 or more, or when every share
+  // is 0, because a grant is sent only while a tracker is free. For such classes we check that
+  // the grant goes to the highest class, an aged class first, and that no class owed a grant
+  // waits for more than QOS_AGING + 3 grants to others.
+  //
+  // We take the grants in the order they leave, which is the arbiter's order. A grant left
+  // after an RSP cycle that was idle with a nonzero counter the cycle before, since egress
+  // holds nothing then, so it was picked after that cycle less the arbiter's latency. A retry
+  // whose RetryAck left ORDER_MARGIN cycles before that idle cycle was owed when the grant was
+  // picked. Aging counts are kept as a low and a high bound.
+  localparam longint ORDER_MARGIN = 16;
+
+  function automatic int unsigned class_share(int c);
+    return int'(qos_share[c*8+:7]);
+  endfunction
+
+  function automatic bit room_sure(int c);
+    return (qos_share & 32'h7f7f_7f7f) == 0 || class_share(c) >= 64;
+  endfunction
+
+  function automatic int owed_sure(int c);
+    int n = 0;
+    foreach (retry_acks[c][i]) if (retry_acks[c][i] <= rsp_idle_at - ORDER_MARGIN) n++;
+    return n;
+  endfunction
+
+  // A request not yet answered may have been retried already
+  function automatic bit owed_maybe(int c);
+    if (retry_acks[c].size() > 0) return 1;
+    foreach (reqs[i])
+    if (int'(reqs[i].qos) == c && reqs[i].kind != K_MALFORMED && !reqs[i].closed
+          && !reqs[i].retried && !reqs[i].responded && !reqs[i].dbid_sent && !reqs[i].htid_valid)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic void track_rsp_port();
+    int counter = int'(crd_out[1]) - int'(rsp_crd_prev);
+    if (counter > 0 && !rsp_out_valid) rsp_idle_at = now;
+    rsp_crd_prev = rsp_out_crd;
+  endfunction
+
+  function automatic void order_retry(int c);
+    retry_acks[c].push_back(now);
+  endfunction
+
+  function automatic void order_grant(int x);
+    bit settled = rsp_idle_at - ORDER_MARGIN > qos_changed_at + 1;
+    int unsigned aging = at_least_one(qos_aging);
+    bit x_maybe_aged = age_hi[x] >= aging;
+    bit sure[VH_QOS_N];
+    for (int y = 0; y < VH_QOS_N; y++) sure[y] = settled && room_sure(y) && owed_sure(y) > 0;
+
+    // Order against every class that surely had a claim
+    if (settled)
+      for (int y = 0; y < VH_QOS_N; y++) begin
+        if (y == x || !sure[y]) continue;
+        order_checked++;
+        if (y > x && !x_maybe_aged)
+          fail($sformatf(
+               "PCrdGrant to class %0d, which cannot have aged (count at most %0d of %0d), while higher class %0d is owed a grant with room",
+               x,
+               age_hi[x],
+               aging,
+               y
+               ));
+        else if (age_lo[y] >= aging && (y > x || !x_maybe_aged))
+          fail($sformatf(
+               "PCrdGrant to class %0d while class %0d has aged (count at least %0d of %0d) and is owed a grant with room",
+               x,
+               y,
+               age_lo[y],
+               aging
+               ));
+        else pass();
+      end
+
+    // Bound on the wait of every class with a sure claim
+    for (int y = 0; y < VH_QOS_N; y++) begin
+      if (y == x || !sure[y]) continue;
+      passed_over[y]++;
+      if (passed_over[y] == aging + 4)
+        fail($sformatf(
+             "class %0d owed a grant with room has been passed over by %0d grants, QOS_AGING is %0d",
+             y,
+             passed_over[y],
+             aging
+             ));
+    end
+
+    // Aging counts go up for lower classes with a claim, and restart for the class served
+    for (int y = 0; y < x; y++) begin
+      if (owed_maybe(y) && age_hi[y] < 255) age_hi[y]++;
+      if (sure[y] && age_lo[y] < 255) age_lo[y]++;
+    end
+    age_lo[x] = 0;
+    age_hi[x] = 0;
+    passed_over[x] = 0;
+    if (retry_acks[x].size() > 0) void'(retry_acks[x].pop_front());
+  endfunction
+
+  // A changed value restarts the counts once the arbiter takes it up. The high bounds are
+  // left as they are, which only makes them looser.
+  function automatic void order_settings();
+    logic [31:0] share = qos_share;
+    logic [ 7:0] aging = qos_aging;
+    for (int b = 0; b < 4; b++) if (apb_pstrb[b]) share[b*8+:8] = {1'b0, apb_pwdata[b*8+:7]};
+    if (apb_paddr == VH_REG_QOS_SHARE) begin
+      if (share == qos_share) return;
+      qos_share = share;
+    end else begin
+      if (apb_pstrb[0]) aging = (apb_pwdata[7:0] == 0) ? 8'd1 : apb_pwdata[7:0];
+      if (aging == qos_aging) return;
+      qos_aging = aging;
+    end
+    qos_changed_at = now;
+    for (int c = 0; c < VH_QOS_N; c++) begin
+      age_lo[c] = 0;
+      passed_over[c] = 0;
+    end
+  endfunction
+
+  function automatic void order_reset();
+    rsp_idle_at = 0;
+    rsp_crd_prev = 0;
+    qos_share = {4{1'b0, VH_RST_QOS_SHARE}};
+    qos_aging = VH_RST_QOS_AGING;
+    qos_changed_at = 0;
+    for (int c = 0; c < VH_QOS_N; c++) begin
+      retry_acks[c].delete();
+      age_lo[c] = 0;
+      age_hi[c] = 0;
+      passed_over[c] = 0;
+    end
+  endfunction
+
   // Registers and records seen through the APB port
 
   function automatic void set_step();
@@ -1138,6 +1401,9 @@ module vh_ref_mon (
       end
       3: begin
         if (log_info_valid[entry] && log_addr_valid[entry] && log_info[entry][31]
+            && log_info[entry][4:0] == VH_EV_UNCONTAINED)
+          check_uncontained_record(log_info[entry], log_addr[entry], value);
+        if (log_info_valid[entry] && log_addr_valid[entry] && log_info[entry][31]
             && log_info[entry][4:0] == VH_EV_GRANT_RECLAIM)
           expect_eq(log_addr[entry] == 0 && reclaim_possible(
                     int'(log_info[entry][14:8]) * 4 + int'(value[15:14])), $sformatf(
@@ -1180,6 +1446,7 @@ module vh_ref_mon (
     int entry;
     int counted;
     if (apb_pwrite) begin
+      if (apb_paddr == VH_REG_QOS_SHARE || apb_paddr == VH_REG_QOS_AGING) order_settings();
       if (apb_paddr == VH_REG_TRK_TIMEOUT) begin
         if (apb_pstrb[0]) tick_div[7:0] = apb_pwdata[7:0];
         if (apb_pstrb[1]) tick_div[15:8] = apb_pwdata[15:8];
@@ -1195,8 +1462,11 @@ module vh_ref_mon (
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) timeout_times.delete();
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_BI_TIMEOUT)) bi_cleared_at = now;
-      if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_UNCONTAINED))
-        uncontained_cleared_at = now;
+      if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_UNCONTAINED)) begin
+        uncontained_cleared_at  = now;
+        array_uncontained_sure  = 0;
+        array_uncontained_maybe = 0;
+      end
       if (apb_paddr == VH_REG_GRANT_RECLAIM) begin
         if (apb_pstrb[0]) reclaim_cycles[7:0] = apb_pwdata[7:0];
         if (apb_pstrb[1]) reclaim_cycles[15:8] = apb_pwdata[15:8];
@@ -1741,6 +2011,7 @@ module vh_ref_mon (
         live_grants[key] = live_grants.exists(key) ? live_grants[key] + 1 : 1;
         grant_left[key].push_back(now);
         grant_claimed(key);
+        order_grant(int'(qos));
         pass();
       end
       return;
@@ -1775,6 +2046,7 @@ module vh_ref_mon (
         if (opc == VH_RSP_RETRY_ACK) begin
           key = int'(tgt) * 4 + int'(qos);
           pending_grants[key] = pending_grants.exists(key) ? pending_grants[key] + 1 : 1;
+          order_retry(int'(qos));
         end
       end
       // The request was not accepted, so it no longer counts for line order, and a snoop
@@ -2884,7 +3156,10 @@ module vh_ref_mon (
     foreach (writes[i])
     if (!found && writes[i].id == axi_bid) begin
       found = 1;
-      if (axi_bresp[1]) berr_at[writes[i].line] = now;
+      if (axi_bresp[1]) begin
+        berr_at[writes[i].line] = now;
+        take_berr(writes[i].line, axi_bresp, axi_bid);
+      end
       foreach (reqs[j])
       if (!reqs[j].closed && reqs[j].line == writes[i].line && home_write_open(j))
         reqs[j].home_b_at = now;
@@ -2978,7 +3253,14 @@ module vh_ref_mon (
     bi_jobs.delete();
     bi_cleared_at = 0;
     uncontained_cleared_at = 0;
-    snp_free_at.delete();
+    berrs.delete();
+    order_reset();
+    array_uncontained_sure = 0;
+    array_uncontained_maybe = 0;
+    snp_idle_at = 0;
+    snp_zero_cycles = 0;
+    snp_zero_at_idle = 0;
+    snp_crd_prev = 0;
     owed.delete();
     read_line.delete();
     read_since.delete();
@@ -3044,6 +3326,7 @@ module vh_ref_mon (
     worst_bound = 0;
     worst_what = "";
     least_margin = 64'h7fff_ffff_ffff_ffff;
+    order_checked = 0;
     least_margin_bound = 0;
     atomic_step_min = 64'h7fff_ffff_ffff_ffff;
     bi_cleared_at = 0;
@@ -3063,6 +3346,9 @@ module vh_ref_mon (
           least_margin_what
       );
     if (write_wait != 0) $display("BOUND longest memory write answer %0d cycles", write_wait);
+    if (order_checked != 0)
+      $display("ORDER %0d grant decisions checked against a class owed a grant with room",
+               order_checked);
     if (atomic_step_min != 64'h7fff_ffff_ffff_ffff)
       $display("BOUND atomic chain step %0d cycles", atomic_step_min);
   end
@@ -3078,10 +3364,8 @@ module vh_ref_mon (
       drop_state();
     end else begin
       if (crd_out[0] == 0 || crd_out[1] == 0 || crd_out[2] == 0) starved++;
-      if (!snp_out_valid && crd_out[0] > 0) begin
-        snp_free_at.push_back(now);
-        if (snp_free_at.size() > BI_START_FREE) void'(snp_free_at.pop_front());
-      end
+      track_snp_port();
+      track_rsp_port();
       if (axi_awvalid && !aw_since.exists(int'(axi_awid))) aw_since[int'(axi_awid)] = now;
       if (axi_awvalid) take_awvalid();
       if (apb_psel && apb_penable && apb_pready) take_apb();

@@ -27,6 +27,7 @@ virtual class vh_tb_backdoor;
   pure virtual function bd_word_t peek(int ram, int bank, int index);
   pure virtual function void poke(int ram, int bank, int index, bd_word_t w);
   pure virtual function void ref_forget(line_t line);
+  pure virtual function void ref_uncontained(bit sure);
 endclass
 
 class vh_tb_arrays;

@@ -374,6 +374,21 @@ class vh_tb_env;
            ));
   endtask
 
+  // The reference monitor checks the UNCONTAINED count and every log record as they are read
+  task read_ras_log();
+    bit [31:0] count;
+    bit [31:0] word;
+    bit err;
+    apb_read(err_cnt_addr(VH_EV_UNCONTAINED), word, err);
+    apb_read(VH_REG_RAS_LOG_CTRL, count, err);
+    for (int i = 0; i < 8 && i < int'(count[3:0]); i++)
+      for (int w = 0; w < 4; w++)
+        if (w != 2) apb_read(12'(VH_REG_RAS_LOG_BASE + 16 * i + 4 * w), word, err);
+    apb_read(VH_REG_RAS_FIRST_INFO, word, err);
+    apb_read(VH_REG_RAS_FIRST_ADDR_LO, word, err);
+    apb_read(VH_REG_RAS_FIRST_SYN, word, err);
+  endtask
+
   task finish();
     bit [31:0] ras;
     bit err;
@@ -381,6 +396,7 @@ class vh_tb_env;
     chk.check_deferred();
     check_trackers_free();
     if (reclaim_drawn) check_reclaims();
+    read_ras_log();
     // Read for the cover points, which see the classes raised through the APB port
     apb_read(VH_REG_RAS_STATUS, ras, err);
     apb_read(VH_REG_RAS_LOG_CTRL, ras, err);

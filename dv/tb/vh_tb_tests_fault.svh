@@ -508,6 +508,7 @@ task t_sf_tag_double_error();
   env.wait_done(t);
   settle();
   expect_that(snoops_of(0) == snoops, "core 0 was snooped for a way lost to an error");
+  env.arrays.bd.ref_uncontained(1);
   expect_count(VH_EV_SF_UE_TAG, 1, "both SF tag copies bad");
   expect_count(VH_EV_UNCONTAINED, 1, "both SF tag copies bad");
   expect_log(VH_EV_SF_UE_TAG, 32'(set) << 11, 16'(way), 16'h000f, "both SF tag copies bad");
@@ -693,6 +694,8 @@ task t_scrub_errors();
   expect_that(env.arrays.llt_field(12, way[f]) == f_field,
               "LLC tag with a correctable error was not written back corrected");
   expect_count(VH_EV_LLT_CE, 2, "LLC tag correctable errors");
+  // The slice cannot tell from a bad tag whether its line was dirty
+  env.arrays.bd.ref_uncontained(0);
   expect_count(VH_EV_LLT_UE, 1, "LLC tag uncorrectable error");
   expect_that(env.arrays.llt_way(g) < 0, "LLC way with an uncorrectable tag still valid");
   expect_that(env.vif.irq, "irq low with SF_CE enabled and set");
