@@ -221,6 +221,8 @@ class vh_tb_tests;
       "snp_late_bi_set": t_snp_late_bi_set();
       "snp_late_random": t_snp_late_random();
       "snp_late_live": t_snp_late_live();
+      "bi_snoop_credit_wait": t_bi_snoop_credit_wait();
+      "grant_order_classes": t_grant_order_classes();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -966,4 +968,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_amo.svh"
   `include "vh_tb_tests_regs.svh"
   `include "vh_tb_tests_snplate.svh"
+  `include "vh_tb_tests_grant.svh"
 endclass

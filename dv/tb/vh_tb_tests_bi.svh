@@ -276,3 +276,79 @@ task t_berr_restore_bi_owner();
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.finish();
 endtask
+
+// A back-invalidation whose snoop waits for SNP credit. The mesh gives the slice one SNP
+// credit, a forwarding read spends it, and its return is held for 600 cycles while a miss
+// in a full SF set back-invalidates a line of core 0. The entry's timer counts from the job
+// start and keeps counting during the wait. Core 0 answers at once in the first round, well
+// within the timeout, and 600 cycles after the snoop in the second, which is past the timeout
+// counted from the job start but not from the snoop.
+task t_bi_snoop_credit_wait();
+  int tick = 64;
+  int limit = 15;
+  int hold = 600;
+  int set = 860;
+  line_t held[$];
+  line_t fwd[2];
+  vh_tb_txn t;
+  int seen;
+  int timeouts;
+  int strays;
+  longint trigger_at;
+  longint snoop_at;
+  env.mesh.limit[OUT_SNP] = 0;
+  start();
+  env.mesh.limit[OUT_SNP] = 1;
+  env.mesh.owed[OUT_SNP].push_back(env.now);
+  set_timeout(tick, 15);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'(limit));
+  fill_sf_set(0, set, 20, 0, held);
+  for (int r = 0; r < 2; r++) begin
+    fwd[r] = env.line_at(set + 1 + r, 20);
+    own_clean(1, fwd[r]);
+  end
+  settle();
+
+  for (int r = 0; r < 2; r++) begin
+    read_count(VH_EV_BI_TIMEOUT, timeouts);
+    read_count(VH_EV_RSP_STRAY, strays);
+    nd[0].snp_delay_min = (r == 0) ? 0 : hold;
+    nd[0].snp_delay_max = (r == 0) ? 4 : hold;
+
+    // The forwarding snoop takes the only credit, which then stays with the mesh
+    env.mesh.hold_until[OUT_SNP] = env.now + hold;
+    t = nd[2].read_shared(fwd[r]);
+    env.wait_done(t);
+    expect_that(env.mesh.held[OUT_SNP] == 0, "the forwarding read left the slice an SNP credit");
+
+    seen = nd[0].bi_seen.size();
+    trigger_at = env.now;
+    t = nd[9].read_shared(env.line_at(set, 60 + r));
+    env.wait_done(t);
+    while (nd[0].bi_seen.size() == seen) @(posedge env.vif.clk);
+    snoop_at = nd[0].bi_seen_at[seen];
+    expect_that(snoop_at >= env.mesh.hold_until[OUT_SNP], $sformatf(
+                "back-invalidation snoop left %0d cycles before the SNP credit came back",
+                env.mesh.hold_until[OUT_SNP] - snoop_at
+                ));
+    env.note($sformatf("round %0d: miss sent in cycle %0d, back-invalidation snoop in %0d", r,
+                       trigger_at, snoop_at));
+
+    // Both runs of the timer are over
+    while (env.now < snoop_at + hold + 2 * limit * tick + 200) @(posedge env.vif.clk);
+    expect_count(VH_EV_BI_TIMEOUT, timeouts + r, $sformatf(
+                 "back-invalidation answered %0d cycles after its snoop, which waited %0d cycles for SNP credit",
+                 (r == 0) ? 0 : hold,
+                 snoop_at - trigger_at
+                 ));
+    expect_count(VH_EV_RSP_STRAY, strays + r, "back-invalidation answered after its timeout");
+  end
+  nd[0].snp_delay_min = 0;
+  nd[0].snp_delay_max = 4;
+  env.mesh.limit[OUT_SNP] = VH_EGR_CRD_MAX;
+  for (int k = 1; k < VH_EGR_CRD_MAX; k++) env.mesh.owed[OUT_SNP].push_back(env.now);
+  settle();
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'(VH_RST_BI_TIMEOUT));
+  env.finish();
+endtask
