@@ -134,12 +134,17 @@ line whose B came before the grant.
 Back-invalidation timeout
 -------------------------
 
-The monitor follows every back-invalidation job from its first SnpCleanInvalid. The job
-starts before that snoop, by the pipeline latency and by every cycle in which the SNP
-channel was busy or had no credit, so we take as its earliest start the 16th free SNP cycle
-back. With B and D read from the registers at the first snoop, the first run of the entry's
-timer fires between (B - 1) x D + 1 cycles after the earliest start and B x D cycles after
-the first snoop, unless every SnpResp of the job came before. A second run covers data
+The monitor follows every back-invalidation job from its first SnpCleanInvalid, which is on
+the SNP port in some cycle F. The job started in a cycle J that the ports do not show. The
+specification puts F at J + 3 or later, so J is at most F - 3. For the earliest start we
+take the later of two cycles. One is t - 2, where t is the last cycle before F in which the
+SNP port was idle while the slice's SNP counter was nonzero the cycle before. The other is
+F - 74 less the cycles since t in which that counter was zero. The counter is followed from
+the credit pulses and the flits, one cycle behind the pulse as the Link layer section says.
+While the snoop waits for SNP credit, t stays where the credit ran out, so the window
+widens to cover the wait. With B and D read from the registers at the first snoop, the
+first run of the entry's timer fires between (B - 1) x D + 1 cycles after the earliest start
+and B x D cycles after the latest, unless every SnpResp of the job came before. A second run covers data
 promised home (SnpResp with dhome) and fires in the same window counted from the end of the
 job, unless both SnpData beats came before. Four cycles of slack cover a SnpResp that is at
 the port but not yet counted.
@@ -159,8 +164,63 @@ From this the monitor checks:
   caches (specification, Coherence).
 
 A SnpResp that comes after the latest firing is a stray, so its core stays listed, and one
-in the window may or may not have counted, so its core may or may not be listed. The
-``UNCONTAINED`` records of a closed buffer or a second timeout are not predicted.
+in the window may or may not have counted, so its core may or may not be listed.
+
+The start delay itself cannot be seen at the ports, because nothing there shows J. A slice
+that starts its timer too early is caught by a timeout that comes before the window, and one
+that starts it late (at the snoop, for example) by a timeout that does not come.
+``bi_snoop_credit_wait`` holds the snoop of a job for 600 cycles for want of SNP credit, and
+the core answers at once in one round and 600 cycles after the snoop in the other. Only the
+second is past B x D counted from the job start, and the test expects exactly one timeout.
+That expectation assumes that the snoop engine takes the job within a few hundred cycles of
+the miss, which the specification does not bound.
+
+UNCONTAINED
+-----------
+
+The monitor predicts ``ERR_CNT[UNCONTAINED]`` from every case the specification lists. A B
+error on AXI adds one. A back-invalidation entry adds one when the close at its first
+timeout fills a line of which one SnpData beat came with poison, or when its second timeout
+runs out with promised data missing. An uncorrectable SF tag in both copies adds one, and an
+uncorrectable LLC tag may add one, because the slice cannot tell whether its line was dirty.
+The ports do not show array errors, so a test that injects one calls
+``ref_uncontained(sure)`` once the slice has found it. Every read must lie between the events
+that surely were counted since the last clear and those that may have been, and with every
+answer far from a timeout window the two are equal. Each ``UNCONTAINED`` log record must
+name node 0 and the line, BRESP and write slot of a B error, or the line and entry of a
+back-invalidation that may have logged one.
+
+At the end of every test the environment reads ``ERR_CNT[UNCONTAINED]``, every log entry and
+the first event, so the count and every record that the log kept are checked in every test,
+together with the other record checks above.
+
+Grant order between classes
+---------------------------
+
+The arbiter's checker and its proof hold the grant order of Retry and credit grants on the
+arbiter's own signals, and the monitor holds it at the ports so that a wrong order shows in
+the top-level tests too. The ports do not show which classes have room, except in two cases.
+With every share 0 the pool holds all 64 trackers, so every class has room whenever a grant
+goes out, and a class with a share of 64 or more always has room then. The monitor checks
+the order only against such classes.
+
+Grants leave in the order the arbiter picks them, but a grant can wait in RSP egress. Egress
+holds nothing in a cycle in which the RSP port is idle while the counter was nonzero the
+cycle before, so a grant that leaves after such a cycle t was picked no earlier than a few
+cycles before t. A class whose RetryAck left 16 or more cycles before t was then surely
+owed a grant. For each class the monitor keeps a low and a high bound of its aging count. The
+low bound counts grants to higher classes while the class was surely owed a grant with room,
+and the high bound counts those while it may have been owed one, which takes in every
+request of the class not yet answered. Both restart when the class gets a grant, and a
+changed ``QOS_SHARE`` or ``QOS_AGING`` restarts the low bound and suspends the checks until
+a grant is surely picked under the new value.
+
+A grant to class x fails when a class y that is surely owed a grant with room is higher and x
+cannot have aged, or when y has surely aged and is higher or x cannot have aged. A class
+surely owed a grant with room that sees ``QOS_AGING`` + 4 grants go to other classes fails as
+well. ``grant_order_classes`` and the last round of ``retry_mixed_extreme`` give these checks
+their load, and the monitor prints the number of grant decisions it checked in an ``ORDER``
+line.
 
 Directed tests
 --------------
