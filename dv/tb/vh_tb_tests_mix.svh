@@ -36,11 +36,16 @@ task mix_expect_none(int c, string what);
   expect_count(c, 0, what);
 endtask
 
-// QOS_SHARE fields from 0 to 24, now and then all large so that the pool keeps one tracker
+// QOS_SHARE fields from 0 to 24, now and then all large so that the pool keeps one tracker.
+// Every share 0, or one class at 64 or more, lets the reference monitor see which classes
+// have room, so it checks the grant order against them.
 function bit [31:0] mix_random_shares();
   bit [31:0] v = '0;
   int top = env.rng.chance(25) ? 40 : 24;
+  int pick = env.rng.range(0, 9);
   for (int c = 0; c < 4; c++) v[c*8+:7] = 7'(env.rng.range(0, top));
+  if (pick < 2) v = '0;
+  else if (pick == 2) v[env.rng.range(0, 3)*8+:7] = 7'(env.rng.range(64, 127));
   return v;
 endfunction
 
