@@ -118,6 +118,8 @@ module vh_ref_mon (
     bit credited;
     bit had_grant;
     bit late_claim;
+    bit grant_waiter;
+    longint taken_left;
     bit dbid_sent;
     bit overtaken;
     bit responded;
@@ -1109,10 +1111,14 @@ module vh_ref_mon (
   endfunction
 
   // Grant reclaim
-  // A credited resend takes the grant of its requester and class that left first, and a grant
-  // not used within GRANT_RECLAIM cycles is reclaimed. The slice may reclaim a few cycles either
-  // side of the deadline (one per cycle, none in a cycle that logs a late grant), so a resend
-  // that arrives near it may find the grant or the next one, and we count it as either.
+  // A grant is live from the cycle after its PCrdGrant leaves, and a credited resend takes the
+  // live grant of its requester and class that left first when it leaves the REQ buffer. An
+  // unused grant is reclaimed GRANT_RECLAIM + 3 cycles after it left, later by every cycle in
+  // which a resend of its requester and class waits, a late grant is decided or another grant
+  // is reclaimed. A resend that arrives by GRANT_RECLAIM cycles after the PCrdGrant therefore
+  // finds it, and one that arrives later may find it or the next one, which we count as
+  // either. The ports show neither late grants nor reclaims, so a grant counts as surely
+  // reclaimed only RECLAIM_SLACK cycles after its deadline.
   localparam longint RECLAIM_SLACK = 32;
 
   // The slice reclaims no grant of a requester and class while a credited request of theirs
@@ -1141,6 +1147,7 @@ module vh_ref_mon (
   endfunction
 
   function automatic void expire_grants();
+    settle_waiters();
     foreach (grant_left[key]) begin
       if (grant_expired(key) && grant_frozen(key)) grant_frozen_at[key] = now;
       while (grant_reclaimable(
@@ -1156,7 +1163,7 @@ module vh_ref_mon (
   endfunction
 
   function automatic bit near_reclaim(longint left);
-    return now - left > longint'(reclaim_cycles) - RECLAIM_SLACK;
+    return now - left > longint'(reclaim_cycles);
   endfunction
 
   // A resend near a deadline may have taken the next grant instead, so the list can hold
@@ -1182,6 +1189,48 @@ module vh_ref_mon (
           && int'(reqs[i].src) * 4 + int'(reqs[i].qos) == key) begin
       reqs[i].late_claim = 1;
       grant_unsure[key]  = grant_unsure.exists(key) ? grant_unsure[key] + 1 : 1;
+    end
+  endfunction
+
+  // A resend that arrives while its requester holds no grant of the class waits for one. A
+  // PCrdGrant that leaves while it waits goes to the oldest such resend, which takes it if it
+  // leaves the REQ buffer after the grant went live. A RetryAck or Declined shows it did not,
+  // and the grant passes on. An accepted resend may have taken it or been accepted as new,
+  // unless the grant was live before the resend could leave the buffer.
+  function automatic void offer_grant(int key, longint left);
+    int at;
+    foreach (reqs[i])
+    if (reqs[i].grant_waiter && reqs[i].taken_left < 0 && !reqs[i].retried
+          && !reqs[i].responded && !reqs[i].dbid_sent && !reqs[i].htid_valid && !reqs[i].closed
+          && int'(reqs[i].src) * 4 + int'(reqs[i].qos) == key) begin
+      reqs[i].taken_left = left;
+      return;
+    end
+    at = grant_left[key].size();
+    while (at > 0 && grant_left[key][at-1] > left) at--;
+    grant_left[key].insert(at, left);
+    grant_claimed(key);
+  endfunction
+
+  function automatic void waiter_retried(int idx);
+    if (!reqs[idx].grant_waiter || reqs[idx].taken_left < 0) return;
+    offer_grant(int'(reqs[idx].src) * 4 + int'(reqs[idx].qos), reqs[idx].taken_left);
+    reqs[idx].taken_left = -1;
+  endfunction
+
+  function automatic void settle_waiters();
+    int key;
+    foreach (reqs[i]) begin
+      if (!reqs[i].grant_waiter || reqs[i].taken_left < 0 || reqs[i].retried) continue;
+      if (!(reqs[i].responded || reqs[i].dbid_sent || reqs[i].htid_valid || reqs[i].closed))
+        continue;
+      key = int'(reqs[i].src) * 4 + int'(reqs[i].qos);
+      if (reqs[i].taken_left >= reqs[i].t_arrive + 3) begin
+        reclaims_maybe++;
+        reclaim_keys[key] = 1;
+      end
+      reqs[i].grant_waiter = 0;
+      reqs[i].taken_left = -1;
     end
   endfunction
 
@@ -1870,6 +1919,8 @@ module vh_ref_mon (
     req.credited = 0;
     req.had_grant = 0;
     req.late_claim = 0;
+    req.grant_waiter = 0;
+    req.taken_left = -1;
     req.dbid_sent = 0;
     req.overtaken = 0;
     req.responded = 0;
@@ -1955,7 +2006,8 @@ module vh_ref_mon (
       if (live_grants.exists(key) && live_grants[key] > 0) live_grants[key]--;
       req.credited  = 1;
       req.had_grant = grant_sure(key);
-      use_grant(key);
+      if (!grant_left.exists(key) || grant_left[key].size() == 0) req.grant_waiter = 1;
+      else use_grant(key);
     end
 
     if (find_req(req.src, req.txnid) >= 0)
@@ -2009,8 +2061,7 @@ module vh_ref_mon (
       else begin
         pending_grants[key]--;
         live_grants[key] = live_grants.exists(key) ? live_grants[key] + 1 : 1;
-        grant_left[key].push_back(now);
-        grant_claimed(key);
+        offer_grant(key, now);
         order_grant(int'(qos));
         pass();
       end
@@ -2052,6 +2103,7 @@ module vh_ref_mon (
       // The request was not accepted, so it no longer counts for line order, and a snoop
       // or memory read given to it belongs to a later request
       reqs[idx].retried = 1;
+      waiter_retried(idx);
       move_reads(idx);
       if (lines.exists(
               reqs[idx].line
