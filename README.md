@@ -221,11 +221,12 @@ found by review, with its reason.
   class can wait for the grants sent before it plus `QOS_AGING` + 3. With the shares adding
   up to 63 or more every share-0 class is served through one pool tracker (as specified,
   but slow: `retry_mixed_extreme` measures 34,299 cycles for the worst such read).
-- The reference monitor takes a back-invalidation job to start at most 16 free SNP cycles
-  before its first snoop, which is not the bound that the specification gives, checks the
-  `UNCONTAINED` count only as a lower bound, does not check the grant order between QoS
-  classes (the arbiter's checker and proof do), and works out timeouts from the current
-  `TRK_TIMEOUT`, so a test that rewrites it while a wait is open can fail falsely.
+- The reference monitor checks the grant order between QoS classes only against classes
+  whose room the ports show (every share 0, or a share of 64 or more), and works out
+  timeouts from the current `TRK_TIMEOUT`, so a test that rewrites it while a wait is open
+  can fail falsely. The ports do not show when a back-invalidation job starts, so a job whose
+  snoop waits long for SNP credit leaves the monitor unsure whether it timed out, and
+  `bi_snoop_credit_wait` expects its timeout from the time of the miss.
 - F2 and F3 each need a build of the top-level testbench in `make mutants`, and F1 stops
   `unit_sf` in the cycle in which the testbench's own job check also reports the fault.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
