@@ -218,9 +218,9 @@ a grant is surely picked under the new value.
 A grant to class x fails when a class y that is surely owed a grant with room is higher and x
 cannot have aged, or when y has surely aged and is higher or x cannot have aged. A class
 surely owed a grant with room that sees ``QOS_AGING`` + 4 grants go to other classes fails as
-well. ``grant_order_classes`` and the last round of ``retry_mixed_extreme`` give these checks
-their load, and the monitor prints the number of grant decisions it checked in an ``ORDER``
-line.
+well. ``grant_order_classes`` and ``mix_qos_regs`` give these checks their load. The latter
+writes every share 0, or one share of 64 or more, in three of ten draws. The monitor prints
+the number of grant decisions it checked in an ``ORDER`` line.
 
 Directed tests
 --------------
@@ -314,9 +314,11 @@ order, and the mesh gives one outbound credit per channel. The mesh returns that
 once the slice advertises its own after initialization, because the slice leaves reset two
 edges after ``rst_n`` rises and can miss a pulse sent earlier. Nothing may time out. Under
 this load credited resends wait long in the REQ buffer, and the slice reclaims no grant of a
-requester and class while one of their credited requests waits there. The reference monitor
-therefore counts a grant as surely reclaimed only 32 cycles after its deadline and after the
-last such wait, which it takes from the resend's arrival to its RetryAck or first answer.
+requester and class while one of their credited requests waits there. A resend takes its
+grant when it leaves the REQ buffer, so one that arrived after its own grant was reclaimed
+can take a grant that leaves while it waits. The reference monitor follows both rules, and
+counts a grant as surely reclaimed only 32 cycles after its deadline and after the last such
+wait, which it takes from the resend's arrival to its RetryAck or first answer.
 A home write or atomic to a cached line starts only while no core has a request of that line
 in flight, and cores leave the line unwritten until the write is proven by its read-back or
 CompData, so the memory-value checker can still judge every read. The generator never sends

@@ -1064,7 +1064,9 @@ module vh_ref_mon (
               array_uncontained_sure,
               array_uncontained_sure + array_uncontained_maybe
               ));
-    if (low != high) note($sformatf("UNCONTAINED count open between %0d and %0d", low, high));
+    if (low != high)
+      $display("UNCONTAINED ERR_CNT[UNCONTAINED] reads %0d, the monitor counts %0d to %0d", value,
+               low, high);
   endfunction
 
   // An UNCONTAINED record names node 0 and, for a B error, the line, BRESP and write slot of
@@ -1262,6 +1264,8 @@ module vh_ref_mon (
               low < 0 ? 0 : low,
               high
               ));
+    $display("RECLAIM ERR_CNT[GRANT_RECLAIM] reads %0d, the monitor counts %0d to %0d", value,
+             low < 0 ? 0 : low, high);
   endfunction
 
   // Cross-class grant order
