@@ -120,6 +120,7 @@ module vh_ref_mon (
     bit late_claim;
     bit grant_waiter;
     longint taken_left;
+    bit near_claim;
     bit dbid_sent;
     bit overtaken;
     bit responded;
@@ -1169,16 +1170,31 @@ module vh_ref_mon (
   endfunction
 
   // A resend near a deadline may have taken the next grant instead, so the list can hold
-  // one grant per such resend that the slice no longer has
-  function automatic void use_grant(int key);
-    if (!grant_left.exists(key) || grant_left[key].size() == 0) return;
+  // one grant per such resend that the slice no longer has. Returns 1 for such a resend.
+  function automatic bit use_grant(int key);
+    bit near = 0;
+    if (!grant_left.exists(key) || grant_left[key].size() == 0) return 0;
     if (near_reclaim(grant_left[key][0])) begin
+      near = 1;
       reclaims_maybe++;
       reclaim_keys[key] = 1;
       grant_unsure[key] = grant_unsure.exists(key) ? grant_unsure[key] + 1 : 1;
     end
     void'(grant_left[key].pop_front());
     if (grant_left[key].size() == 0) grant_unsure[key] = 0;
+    return near;
+  endfunction
+
+  // A resend with a live grant is always accepted, so a RetryAck or Declined to one that came
+  // near its grant's deadline shows that the grant was reclaimed before it could take it
+  function automatic void near_retried(int idx);
+    int key = int'(reqs[idx].src) * 4 + int'(reqs[idx].qos);
+    if (!reqs[idx].near_claim) return;
+    reqs[idx].near_claim = 0;
+    if (reclaims_maybe > 0) reclaims_maybe--;
+    reclaims_sure++;
+    reclaim_times.push_back(now);
+    if (grant_unsure.exists(key) && grant_unsure[key] > 0) grant_unsure[key]--;
   endfunction
 
   // A credited resend that found no grant is handled as new once it leaves the REQ buffer,
@@ -1925,6 +1941,7 @@ module vh_ref_mon (
     req.late_claim = 0;
     req.grant_waiter = 0;
     req.taken_left = -1;
+    req.near_claim = 0;
     req.dbid_sent = 0;
     req.overtaken = 0;
     req.responded = 0;
@@ -2011,7 +2028,7 @@ module vh_ref_mon (
       req.credited  = 1;
       req.had_grant = grant_sure(key);
       if (!grant_left.exists(key) || grant_left[key].size() == 0) req.grant_waiter = 1;
-      else use_grant(key);
+      else req.near_claim = use_grant(key);
     end
 
     if (find_req(req.src, req.txnid) >= 0)
@@ -2108,6 +2125,7 @@ module vh_ref_mon (
       // or memory read given to it belongs to a later request
       reqs[idx].retried = 1;
       waiter_retried(idx);
+      near_retried(idx);
       move_reads(idx);
       if (lines.exists(
               reqs[idx].line
