@@ -46,10 +46,10 @@ the registers through `sw/vh_regs.h`.
 | Feature | Checked by |
 |---|---|
 | Four credited mesh channels, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node` |
-| Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, aging across four QoS classes (restarted when a share or the aging setting changes), grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `prefetch`, `grant_reclaim_egress_held`, `make formal` (grant order with the settings free) |
+| Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, aging across four QoS classes (restarted when a share or the aging setting changes), grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `prefetch`, `grant_reclaim_egress_held`, `make formal` (grant order with the settings free) |
 | 64 trackers with an address CAM, per-line wait chains, pinned ways, timeouts that close missing data poisoned, a tracker kept out of allocation until a late SnpResp comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
+| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_snoop_credit_wait` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, and a restore pass after a B error that puts the failed line back poisoned. A held UC read closed by its timeout takes the line dirty, a CleanShared recalls the owner when its write fails, and the restore waits only for the tracker's own free | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `cmp_timeout_dirty_stream`, `berr_two_restores`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `clean_shared_recall_evicted`, `clean_shared_silent_recall`, `berr_bi_buffer` |
 | Line buffers with byte strobes and poison merging, stray and stale beats dropped, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
@@ -158,21 +158,15 @@ as `nproc` reports (`JOBS=4` overrides it).
 
 This is not release 1.0. Between the design and the release stand the layouts of the
 units and submodules without a passing `make pnr` run, the assembly of the laid-out parts
-of the six large units, a `make gate` run on the netlist of this tree's RTL, the failing
-`mix_axi_extreme` seed, and the slice's dependence on every core answering every snoop,
-without which trackers and SF lines can be held for good.
+of the six large units, a `make gate` run on the netlist of this tree's RTL, and the
+slice's dependence on every core answering every snoop, without which trackers and SF
+lines can be held for good.
 
 ## Known issues
 
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- `mix_axi_extreme` seed 1 fails at drain: `ERR_CNT[GRANT_RECLAIM]` reads 378 where the
-  reference monitor counts at least 390. The slice reclaims every grant in the cycle that
-  the specification gives, and `LATE_GRANT` also reads 378. The monitor takes a grant for a
-  credited resend when the resend arrives, while the slice takes it when the resend leaves
-  the REQ buffer, so grants that left while their resend waited (34 in this run) count as
-  reclaimed in the monitor. Seeds 2 to 10 pass.
 - Of the 39 units and submodules of the layout table, 17 have passed `make pnr` with their
   figures, on the commits the table names. `vh_amo` failed hold at BC by 2.8 ps before the
   hold margin was raised, and its second run has not been made. `vh_trk_p0`, `vh_dbuf_place`
