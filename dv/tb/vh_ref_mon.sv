@@ -986,8 +986,8 @@ module vh_ref_mon (
       if (bi_jobs[j].promised) begin
         bi_end(j, end_lo, end_hi);
         second_sure = bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > uncontained_cleared_at;
-        second_possible = bi_second_possible(j, now)
-            && bi_fire_hi(end_hi, j) > uncontained_cleared_at - 8;
+        second_possible = bi_second_possible(j, now) &&
+            bi_fire_hi(end_hi, j) > uncontained_cleared_at - 8;
       end
 
       half_sure = bi_jobs[j].data_beats >= 1 && bi_jobs[j].data_first_at < fire_lo
@@ -1012,8 +1012,10 @@ module vh_ref_mon (
       fire_hi = bi_fire_hi(bi_jobs[j].start_hi, j) + BI_SLACK;
       if (bi_jobs[j].htid[2:0] != entry || addr[31:0] != addr_lo) continue;
       if (bi_second_possible(j, now)) return 1;
-      if (bi_first_possible(j, now) && bi_jobs[j].data_beats >= 1
-          && bi_jobs[j].data_first_at <= fire_hi && !bi_jobs[j].promised_sure)
+      if (bi_first_possible(
+              j, now
+          ) && bi_jobs[j].data_beats >= 1 && bi_jobs[j].data_first_at <= fire_hi &&
+              !bi_jobs[j].promised_sure)
         return 1;
     end
     return 0;
@@ -1066,8 +1068,12 @@ module vh_ref_mon (
               array_uncontained_sure + array_uncontained_maybe
               ));
     if (low != high)
-      $display("UNCONTAINED ERR_CNT[UNCONTAINED] reads %0d, the monitor counts %0d to %0d", value,
-               low, high);
+      $display(
+          "UNCONTAINED ERR_CNT[UNCONTAINED] reads %0d, the monitor counts %0d to %0d",
+          value,
+          low,
+          high
+      );
   endfunction
 
   // An UNCONTAINED record names node 0 and, for a B error, the line, BRESP and write slot of
@@ -1248,7 +1254,7 @@ module vh_ref_mon (
         reclaim_keys[key] = 1;
       end
       reqs[i].grant_waiter = 0;
-      reqs[i].taken_left = -1;
+      reqs[i].taken_left   = -1;
     end
   endfunction
 
@@ -3421,8 +3427,9 @@ module vh_ref_mon (
       );
     if (write_wait != 0) $display("BOUND longest memory write answer %0d cycles", write_wait);
     if (order_checked != 0)
-      $display("ORDER %0d grant decisions checked against a class owed a grant with room",
-               order_checked);
+      $display(
+          "ORDER %0d grant decisions checked against a class owed a grant with room", order_checked
+      );
     if (atomic_step_min != 64'h7fff_ffff_ffff_ffff)
       $display("BOUND atomic chain step %0d cycles", atomic_step_min);
   end
