@@ -235,6 +235,8 @@ class vh_tb_tests;
       "clean_shared_half_data": t_clean_shared_half_data();
       "lat_llc_hit_wb_pending": t_lat_llc_hit_wb_pending();
       "dbuf_shared_mix": t_dbuf_shared_mix();
+      "bi_snoop_credit_wait": t_bi_snoop_credit_wait();
+      "grant_order_classes": t_grant_order_classes();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -988,4 +990,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_clean_shared.svh"
   `include "vh_tb_tests_latency.svh"
   `include "vh_tb_tests_dbuf_mix.svh"
+  `include "vh_tb_tests_grant.svh"
 endclass
