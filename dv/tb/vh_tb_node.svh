@@ -67,14 +67,26 @@ class vh_tb_node;
   fbits_t held_dat[$];
   longint rsp_sent_at;
 
-  // Random late answers, for snoops that find the line SC, take no data and cross no request
-  // of this node for the line
+  // Random late answers, for snoops that find the line SC and take no data. They cross no
+  // request of this node for the line unless late_busy is set.
   int late_pct;
   int late_min;
   int late_max;
   rsp_t late_q[$];
   longint late_due[$];
   int late_count;
+  bit late_busy;
+
+  // Failed node. A silent node keeps every snoop it gets in silent_snp and sends no SnpResp,
+  // SnpData, WrData or CompAck from then on.
+  bit silent;
+  snp_t silent_snp[$];
+  longint silent_snp_at[$];
+
+  // Withheld write data, sent by release_wrdata
+  int hold_wrdata_next;
+  fbits_t held_wrdata[$];
+  bit [8:0] held_wrdata_htid;
 
   // What the misbehavior hit
   line_t cut_line;
@@ -122,6 +134,9 @@ class vh_tb_node;
     held_dat.delete();
     late_q.delete();
     late_due.delete();
+    silent_snp.delete();
+    silent_snp_at.delete();
+    held_wrdata.delete();
   endfunction
 
   // Queries
@@ -320,7 +335,7 @@ class vh_tb_node;
 
   function void send_ack(vh_tb_txn t);
     rsp_t r = '{default: 0};
-    if (t.no_ack) return;
+    if (t.no_ack || silent) return;
     r.opc   = VH_RSP_COMP_ACK;
     r.src   = 7'(id);
     r.tgt   = env.home_id;
@@ -334,7 +349,12 @@ class vh_tb_node;
   endfunction
 
   function void send_wrdata(vh_tb_txn t, ldata_t d, lbe_t be, lpsn_t p, bit inval, int beats);
-    if (t.no_data) return;
+    bit hold = hold_wrdata_next > 0;
+    if (t.no_data || silent) return;
+    if (hold) begin
+      hold_wrdata_next--;
+      held_wrdata_htid = t.htid;
+    end
     if (extra_beat_next > 0) begin
       extra_beat_next--;
       t.extra_beat = 1;
@@ -356,7 +376,8 @@ class vh_tb_node;
         w.data = ~w.data;
         w.be   = '1;
       end
-      env.mesh.send(CH_DAT, id, dat_pack(w));
+      if (hold) held_wrdata.push_back(dat_pack(w));
+      else env.mesh.send(CH_DAT, id, dat_pack(w));
     end
   endfunction
 
@@ -662,6 +683,11 @@ class vh_tb_node;
   // Snoops wait a random time, in arrival order
   function void receive_snp(snp_t s);
     if (!is_core) env.fail($sformatf("snoop to I/O node %0d", id));
+    if (silent) begin
+      silent_snp.push_back(s);
+      silent_snp_at.push_back(env.now);
+      return;
+    end
     if (s.opc == VH_SNP_CLEAN_INVALID) begin
       bi_seen.push_back(s);
       bi_seen_at.push_back(env.now);
@@ -738,6 +764,26 @@ class vh_tb_node;
     held_dat.delete();
   endfunction
 
+  function void release_wrdata();
+    foreach (held_wrdata[i]) env.mesh.send(CH_DAT, id, held_wrdata[i]);
+    held_wrdata.delete();
+  endfunction
+
+  // A fenced core's cache is outside coherence, so its lines leave the checkers
+  function void leave_coherence();
+    line_t held[$];
+    foreach (lines[line]) held.push_back(line);
+    foreach (held[i]) drop_line(held[i]);
+  endfunction
+
+  // Send every snoop answer kept while silent, in arrival order, and speak again
+  function void wake();
+    silent = 0;
+    foreach (silent_snp[i]) serve_snoop(silent_snp[i]);
+    silent_snp.delete();
+    silent_snp_at.delete();
+  endfunction
+
   // A SnpResp made up by the test, for an HTID of its choice
   function void forge_rsp(bit [8:0] htid, bit [2:0] resp);
     rsp_t r = '{default: 0};
@@ -787,7 +833,7 @@ class vh_tb_node;
     bit [2:0] st = state(line);
     bit dirty = is_dirty(st);
     bit no_wb = !busy(line);
-    bit may_be_late = st == VH_ST_SC && no_wb &&
+    bit may_be_late = st == VH_ST_SC && (no_wb || late_busy) &&
         s.opc inside {VH_SNP_UNIQUE, VH_SNP_MAKE_INVALID, VH_SNP_CLEAN_INVALID};
     r.opc  = VH_RSP_SNP_RESP;
     r.src  = 7'(id);

@@ -221,6 +221,16 @@ class vh_tb_tests;
       "snp_late_bi_set": t_snp_late_bi_set();
       "snp_late_random": t_snp_late_random();
       "snp_late_live": t_snp_late_live();
+      "fence_silent_storm": t_fence_silent_storm();
+      "fence_dirty_owner_inflight": t_fence_dirty_owner_inflight();
+      "fence_timeouts_64": t_fence_timeouts_64();
+      "ucl_upgrade_retried": t_ucl_upgrade_retried();
+      "ucl_upgrade_chained": t_ucl_upgrade_chained();
+      "ucl_owner_upgrade": t_ucl_owner_upgrade();
+      "fence_limit_floor": t_fence_limit_floor();
+      "fence_limit_lowered": t_fence_limit_lowered();
+      "fence_late_data_reuse": t_fence_late_data_reuse();
+      "fence_late_data_fenced": t_fence_late_data_fenced();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -966,4 +976,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_amo.svh"
   `include "vh_tb_tests_regs.svh"
   `include "vh_tb_tests_snplate.svh"
+  `include "vh_tb_tests_fence.svh"
 endclass

@@ -525,6 +525,7 @@ task t_snp_late_random();
     nd[n].late_pct = 50;
     nd[n].late_min = 50;
     nd[n].late_max = 2000;
+    nd[n].late_busy = 1;
   end
   env.mem.rd_lat_max = 120;
   env.mem.wr_lat_max = 120;

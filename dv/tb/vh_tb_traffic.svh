@@ -79,7 +79,7 @@ class vh_tb_traffic;
     if (!enable) return;
     for (int n = 0; n < VH_RQ_N; n++) begin
       vh_tb_node nd = env.nodes[n];
-      if (nd.outstanding() >= nd.max_out) continue;
+      if (nd.outstanding() >= nd.max_out || nd.silent) continue;
       if (n < VH_CORE_N && burst_left[n] > 0) code_read(nd);
       else if (env.rng.chance(rate_pct[n])) begin
         if (n < VH_CORE_N) core_op(nd);
