@@ -530,3 +530,86 @@ where a row does not say otherwise.
        buffer): pass in a run of the back-invalidation and B-error tests outside CI, made
        before the tracker and the snoop engine were split into modules. After the splits
        ``unit_trk`` passes, and the top-level tests have not been run again
+
+Failed-node review
+------------------
+
+The fence for nodes that never answer was added to the plan later and had its own review,
+against the requirements and the specification. It looked at traffic in flight at the
+fence, limit settings and register writes, and the budgets. The review kept two parts of
+the plan as they were: ending every hold at the fence is a compare of one node against the
+debtors of 64 trackers and 8 back-invalidation entries and fits in a cycle, and the
+completion bound gains the fence term F. The faults it showed are below. Besides the row
+tests, ``fence_silent_storm`` runs a core that stops answering for good on a full SF set
+under random traffic, and ``fence_timeouts_64`` has all 64 trackers owed by one silent
+core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - Core 3 holds X in M and stops answering while the forwarding snoop of core 7's
+       ReadShared waits for it. Core 3 is fenced for an older debt, the job counts it as a
+       sharer that answered without data, and core 7 gets CompData SC from memory, which is
+       stale. A back-invalidation of such a line frees without filling the LLC.
+     - stale data
+     - A fenced core that the job names as owner (U or O) counts as having promised its
+       data home and sent none, so the missing-owner rule poisons the line and the job is
+       logged ``FENCED_OWNER``. Only a fenced sharer counts as answering I without data.
+       This holds for jobs in flight at the fence as well as later ones.
+     - ``fence_dirty_owner_inflight``: not yet run against the fence RTL
+   * - 15
+     - Cores 3 and 9 share X. Core 9's ReadUnique snoops core 3, which invalidates but
+       answers after the timeout and so stays listed. Core 9 writes X. Core 3's late
+       SnpResp then arrives, so it owes nothing, and its Upgrade of X passes as a listed
+       sharer. Core 9 is invalidated without sending its data and core 3 gets Comp without
+       data.
+     - lost write
+     - The distrust is kept on the line, not on the node. A job that ends with a listed
+       core unanswered marks the SF entry unconfirmed, and while the mark is set an Upgrade
+       or ExclStore from a listed core is served as ReadUnique, with data. A job that
+       snoops every listed core and gets all its answers clears the mark.
+     - ``ucl_upgrade_retried``, ``ucl_upgrade_chained``, ``snp_late_random`` (late answers
+       now also on lines where the late core has a request in flight): not yet run
+       against the RTL of the fix
+   * - 16
+     - Core 3 owes a SnpResp for Y and holds X in SD beside sharer 5. If every Upgrade of a
+       core that owes were served as ReadUnique, core 3's Upgrade of X would get memory
+       data older than its own copy, and the core would overwrite its dirty bytes.
+     - stale data
+     - Only unconfirmed lines convert. A requester that the SF lists as owner is snooped
+       with SnpUnique, as an atomic's owner is, and its dirty data is granted back UD, or
+       the grant is poisoned when no data comes.
+     - ``ucl_owner_upgrade`` (confirmed line, owner sending its data, owner holding it
+       back): not yet run against the RTL of the fix
+   * - 17
+     - The fence limit equals a short legal ``TRK_TIMEOUT``. A core that answers in 30
+       cycles, or one whose snoop waited for link credit, is fenced, its requests are
+       dropped and its live SC copy is no longer listed.
+     - lost requests, two writers
+     - ``FENCE_LIMIT`` is a register of its own, in ticks of 256 cycles, and a write of
+       less than 64 stores 64, so no node is fenced sooner than 16,129 cycles after it
+       starts to owe. A debt starts only at a timeout, never before the snoop or DBID
+       response has left the slice, and a fence clock takes its limit when it starts, so a
+       write changes only later clocks. Requests of a fenced node get the error completion
+       of a malformed request.
+     - ``fence_limit_floor`` (answers 40 cycles inside the smallest limit, once with the
+       snoop held in egress for 20,000 cycles), ``fence_limit_lowered``: not yet run
+       against the fence RTL
+   * - 18
+     - Core 3's promised SnpData for X is late. Its tracker frees, because only SnpResp
+       debts held it, and after four more frees generation 0 serves an atomic on Z, owned
+       by core 3. X's late beats are taken as Z's data. Late WrData and back-invalidation
+       generations have the same hole.
+     - silent corruption
+     - A tracker or back-invalidation generation is kept from reuse while any node owes it
+       data as well as a SnpResp. The fence bounds the hold.
+     - ``fence_late_data_reuse`` (SnpData and WrData released after four writebacks have
+       waited for the tracker), ``fence_late_data_fenced`` (the same beats sent after the
+       fence): not yet run against the fence RTL

@@ -304,11 +304,12 @@ endtask
 // Upgrade of an unconfirmed line
 // ---------------------------------------------------------------------------
 
-// Cores 3 and 9 share x. Core 9's ReadUnique snoops core 3, which drops the line but answers
-// only after the timeout, so core 3 stays listed and x is unconfirmed. Core 9 writes x, core 3
-// answers, and core 3's Upgrade of x must then be served as a ReadUnique with core 9's data.
-// With retried set the Upgrade is retried while every tracker is busy and comes back
-// credited, and otherwise it waits in the line's chain behind the ReadUnique.
+// Cores 3 and 9 share x, and core 9 drops its copy silently. Core 9's ReadUnique snoops core
+// 3, which drops the line but answers only after the timeout, so core 3 stays listed and x is
+// unconfirmed. Core 9 writes x, core 3 answers, and core 3's Upgrade of x must then be served
+// as a ReadUnique with core 9's data. With retried set the Upgrade is retried while every
+// tracker is busy and its grant is held back until the late answer is in. Otherwise it waits
+// in the line's chain behind the ReadUnique and passes as soon as that frees.
 task upgrade_unconfirmed(bit retried);
   line_t x = env.line_at(610 + retried, 75);
   string what = retried ? "retried Upgrade" : "Upgrade waiting in the chain";
@@ -317,28 +318,39 @@ task upgrade_unconfirmed(bit retried);
   int prior;
   own_clean(9, x);
   read_expect(3, x, VH_ST_SC, 9, "second reader of a clean line");
+  nd[9].silent_drop(x);
   settle();
   timeouts_now(prior);
-  set_timeout(64, 4);
-  if (retried) occupy_trackers(90, 3000);
+
+  // Timeout about 3,700 cycles, slow reads 1,500 in each of two rounds of AXI slots
+  set_timeout(256, 15);
+  if (retried) begin
+    occupy_trackers(90, 1500);
+    nd[3].hold_grants = 1;
+  end
   nd[3].hold_rsp_next = 1;
   ru = nd[9].read_unique(x);
-  if (!retried) begin
-      while (ru.t_wire < 0) @(posedge env.vif.clk);
-    env.cycles(8);
-  end
+  while (ru.t_wire < 0) @(posedge env.vif.clk);
+  env.cycles(8);
   up = nd[3].upgrade(x);
   if (retried) begin
-    while (!up.wait_grant && !up.done) @(posedge env.vif.clk);
-    expect_that(up.retries > 0, {what, ": Upgrade accepted with every tracker busy"});
+    while (up.retries == 0 && !up.done) @(posedge env.vif.clk);
+    expect_that(!up.done, {what, ": Upgrade served with every tracker busy"});
   end
   env.wait_done(ru);
   nd[9].write_local(x);
   wait_timeout_after(prior);
   nd[3].release_rsp();
+  if (retried) begin
+    while (nd[3].held_grants.size() == 0) @(posedge env.vif.clk);
+    env.cycles(20);
+    nd[3].hold_grants = 0;
+    nd[3].send_req(nd[3].held_grants.pop_front());
+  end
   env.wait_done(up);
   expect_that(up.beats == 2'b11, {what, ": Upgrade of an unconfirmed line served without data"});
-  expect_that(up.resp == VH_ST_UD, $sformatf("%s: granted %s, expected UD", what, st_name(up.resp)));
+  expect_that(up.resp == VH_ST_UD, $sformatf(
+              "%s: granted %s, expected UD", what, st_name(up.resp)));
   expect_that(nd[9].state(x) == VH_ST_I, {what, ": core 9 still holds the line"});
   if (retried) release_trackers();
   settle();
@@ -552,6 +564,7 @@ task late_snoop_data_round(bit fence);
   vh_tb_txn amo;
   dat_t beat;
   longint at;
+  longint answered_at;
   int prior;
   int dropped;
   string what = fence ? "SnpData after the fence" : "SnpData after four frees";
@@ -565,25 +578,34 @@ task late_snoop_data_round(bit fence);
   settle();
   clear_log();
   timeouts_now(prior);
-  set_timeout(64, 4);
   set_fence_limit(FENCE_FLOOR);
+
+  // Timeout between 3,585 and 3,840 cycles after the snoop job ends. The slow reads start
+  // shortly before it, so the owed tracker is the only one that frees.
+  set_timeout(256, 15);
   nd[0].hold_data_next = 1;
   env.chk.home_begin(x);
   t = nd[3].read_unique(x);
   t.expect_poison = 1;
-  while (nd[0].held_dat.size() < 2) @(posedge env.vif.clk);
+  while (!(nd[0].held_dat.size() == 2 && nd[0].rsp_sent_at > t.t_issue && nd[5].rsp_sent_at >
+           t.t_issue))
+    @(posedge env.vif.clk);
+  answered_at = nd[0].rsp_sent_at > nd[5].rsp_sent_at ? nd[0].rsp_sent_at : nd[5].rsp_sent_at;
   beat = dat_unpack(nd[0].held_dat[0]);
   htid = beat.htid;
+  while (env.now < answered_at + 3300) @(posedge env.vif.clk);
   occupy_trackers(95 + fence, 1500);
   env.wait_done(t);
   wait_timeout_after(prior);
+
+  // Four writebacks that each need a tracker
   foreach (probes[j]) w.push_back(nd[7].evict_line(probes[j], WB_DIRTY));
   env.cycles(400);
   foreach (w[j])
   expect_that(!w[j].done, $sformatf(
               "%s: writeback %0d took the tracker that core 0 owes data", what, j));
   if (fence) begin
-    wait_fenced(0, 200000, at);
+    wait_fenced(0, 40000, at);
     expect_that(at >= 0, {what, ": core 0 not fenced"});
     nd[0].leave_coherence();
   end
@@ -605,8 +627,8 @@ task late_snoop_data_round(bit fence);
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
 endtask
 
-// An I/O agent holds the WrData of a WriteNoSnp past the timeout. The tracker stays out of
-// use until the beats come, and four later writes then get it in turn.
+// An I/O agent holds the WrData of a full WriteNoSnp past the timeout. The tracker stays out
+// of use until the beats come, and the later writebacks then go through.
 task late_write_data_round(bit fence);
   line_t x = env.line_at(680 + fence, 80);
   line_t probes[$];
@@ -625,12 +647,13 @@ task late_write_data_round(bit fence);
   settle();
   clear_log();
   timeouts_now(prior);
-  set_timeout(64, 4);
   set_fence_limit(FENCE_FLOOR);
+  set_timeout(256, 15);
   nd[34].hold_wrdata_next = 1;
   env.chk.home_begin(x);
   t = nd[34].write_nosnp(addr_of(x), VH_SIZE_LINE, d, '1);
   while (nd[34].held_wrdata.size() < 2) @(posedge env.vif.clk);
+  env.cycles(3300);
   occupy_trackers(97 + fence, 1500);
   wait_timeout_after(prior);
   foreach (probes[j]) w.push_back(nd[7].evict_line(probes[j], WB_DIRTY));
@@ -639,7 +662,7 @@ task late_write_data_round(bit fence);
   expect_that(!w[j].done, $sformatf(
               "%s: writeback %0d took the tracker that node 34 owes data", what, j));
   if (fence) begin
-    wait_fenced(34, 200000, at);
+    wait_fenced(34, 40000, at);
     expect_that(at >= 0, {what, ": node 34 not fenced"});
   end
   read_count(EV_FENCED, dropped);
