@@ -567,6 +567,10 @@ class vh_tb_node;
         return;
       end
     end
+    // An Upgrade or ExclStore of an unconfirmed line is served as ReadUnique, with data that
+    // replaces a clean copy still held
+    if ((t.opc == VH_REQ_UPGRADE || t.opc == VH_REQ_EXCL_STORE) && state(t.line) == VH_ST_SC)
+      drop_line(t.line);
     if (t.expect_poison) begin
       lpsn_t want = is_atomic(t.opc) ? 8'h0f : 8'hff;
       if (t.data != '0 || t.psn != want)
