@@ -382,7 +382,7 @@ module vh_ref_mon (
         limit
     ) * div + 2 * (2 * at_least_one(
         bi_limit
-    ) * div + BOUND_BI_FREE) + write_wait + BOUND_PASSES + BOUND_READ + BOUND_EGRESS;
+    ) * div + BOUND_BI_FREE + fence_term()) + write_wait + BOUND_PASSES + BOUND_READ + BOUND_EGRESS;
   endfunction
 
   function automatic longint bound_of(int idx);
@@ -1089,6 +1089,394 @@ module vh_ref_mon (
               ));
   endfunction
 
+  // Failed-node fence
+  // A node that still owes an answer or data once a timeout has ended its wait runs a fence
+  // clock, and it is fenced when it has owed for FENCE_LIMIT ticks of 256 cycles without a
+  // break. From the ports a debt is known only within a window, so for each node we keep the
+  // earliest cycle at which its clock can have started and the cycle since which it has
+  // surely owed. The slice's own fence register and log records then tell us the rest.
+
+  localparam logic [11:0] FENCE_LIMIT_REG = 12'h02c;
+  localparam logic [11:0] FENCE_CORES_REG = 12'h030;
+  localparam logic [11:0] FENCE_IO_REG = 12'h034;
+  localparam int EV_FENCED = 30;
+  localparam int EV_FENCED_OWNER = 31;
+  localparam longint FENCE_TICK = 256;
+  localparam int unsigned FENCE_FLOOR = 64;
+  localparam int unsigned FENCE_RESET = 32'h400;
+  localparam longint FENCE_SLACK = 48;
+
+  // Data a node owes home: promised SnpData (kind 0) or WrData after a DBID response (kind 1)
+  typedef struct {
+    int node;
+    logic [8:0] htid;
+    int kind;
+    bit [1:0] got;
+    bit [1:0] needed;
+    longint since;
+  } data_debt_t;
+
+  data_debt_t data_debts[$];
+  bit [1:0] early_beats[int];
+  int unsigned fence_limit;
+  int unsigned fence_limit_max;
+  longint clock_lo[VH_RQ_N];
+  longint clock_hi[VH_RQ_N];
+  int unsigned clock_min[VH_RQ_N];
+  int unsigned clock_max[VH_RQ_N];
+  bit fence_maybe[VH_RQ_N];
+  bit fence_sure[VH_RQ_N];
+  longint fence_sure_at[VH_RQ_N];
+  longint fenced_low;
+  longint fenced_high;
+
+  function automatic void fence_clear();
+    data_debts.delete();
+    early_beats.delete();
+    fence_limit = FENCE_RESET;
+    fence_limit_max = FENCE_RESET;
+    for (int n = 0; n < VH_RQ_N; n++) begin
+      clock_lo[n] = -1;
+      clock_hi[n] = -1;
+      fence_maybe[n] = 0;
+      fence_sure[n] = 0;
+      fence_sure_at[n] = -1;
+    end
+    fenced_low  = 0;
+    fenced_high = 0;
+  endfunction
+
+  function automatic longint fence_term();
+    return FENCE_TICK * longint'(fence_limit_max) + 48;
+  endfunction
+
+  function automatic bit fenced_now(logic [6:0] node);
+    return node < VH_RQ_N && (fence_maybe[node] || fence_sure[node]);
+  endfunction
+
+  function automatic int bi_job_of(logic [8:0] htid);
+    for (int j = bi_jobs.size() - 1; j >= 0; j--) if (bi_jobs[j].htid == htid) return j;
+    return -1;
+  endfunction
+
+  // A snoop still in the model is one whose job has not ended by a timeout
+  function automatic bit snoop_waits(int core, logic [8:0] htid, bit data);
+    foreach (snoops[i])
+    if (int'(snoops[i].tgt) == core && snoops[i].htid == htid
+        && (data ? snoops[i].data_due : !snoops[i].answered))
+      return 1;
+    return 0;
+  endfunction
+
+  // Earliest cycle at which an owed SnpResp can have become a debt, and whether it surely has
+  function automatic longint resp_debt_from(int key);
+    logic [8:0] htid = 9'(key % 512);
+    int j;
+    if (!htid[VH_HTID_BI_BIT]) return owed[key] + timeout_earliest() - FENCE_SLACK;
+    j = bi_job_of(htid);
+    if (j < 0) return owed[key];
+    return bi_fire_lo(bi_jobs[j].start_lo, j) - FENCE_SLACK;
+  endfunction
+
+  function automatic bit resp_debt_sure(int key);
+    logic [8:0] htid = 9'(key % 512);
+    int j;
+    if (!htid[VH_HTID_BI_BIT]) return !snoop_waits(key / 512, htid, 0);
+    j = bi_job_of(htid);
+    return j >= 0 && bi_first_sure(j, now);
+  endfunction
+
+  function automatic bit data_debt_sure(int d);
+    int idx;
+    int j;
+    if (data_debts[d].kind == 1) begin
+      idx = find_req_htid(7'(data_debts[d].node), data_debts[d].htid);
+      return idx < 0 || reqs[idx].wr_closed || reqs[idx].closed;
+    end
+    if (!data_debts[d].htid[VH_HTID_BI_BIT])
+      return !snoop_waits(data_debts[d].node, data_debts[d].htid, 1);
+    j = bi_job_of(data_debts[d].htid);
+    return j >= 0 && bi_second_sure(j, now);
+  endfunction
+
+  // Every hold on the node ends. A fenced sharer counts as answering I, and a fenced owner of
+  // a tracker job as having promised data that never comes.
+  function automatic void fence_release(int node);
+    int idx;
+    int keys[$];
+    line_t line;
+    logic [8:0] htid;
+    if (fence_sure[node]) return;
+    fence_sure[node] = 1;
+    fence_maybe[node] = 1;
+    fence_sure_at[node] = now;
+    note($sformatf("node %0d fenced", node));
+    foreach (owed[key]) if (key / 512 == node) keys.push_back(key);
+    foreach (keys[k]) owed.delete(keys[k]);
+    for (int d = data_debts.size() - 1; d >= 0; d--)
+      if (data_debts[d].node == node) data_debts.delete(d);
+    for (int i = snoops.size() - 1; i >= 0; i--) begin
+      if (int'(snoops[i].tgt) != node || (snoops[i].answered && !snoops[i].data_due)) continue;
+      line = snoops[i].line;
+      htid = snoops[i].htid;
+      touch(line);
+      if (htid[VH_HTID_BI_BIT]) begin
+        if (!snoops[i].answered) void'(bi_answer(htid, 7'(node), lines[line].owner == node));
+        snoops[i].answered = 1;
+        continue;
+      end
+      idx = find_line_htid(line, htid);
+      if (lines[line].owner == node || snoops[i].data_due) begin
+        lines[line].kept[node[4:0]] = 1'b1;
+        lines[line].value_known = 0;
+        if (idx >= 0) begin
+          reqs[idx].data_lost  = 1;
+          reqs[idx].lost_beats = ~reqs[idx].beats_sent;
+        end
+      end
+      snoops.delete(i);
+      if (idx >= 0 && !snoops_unanswered(line, htid)) answered(idx);
+    end
+  endfunction
+
+  // The fence may come any time now, so a job that waits for the node may end as if its
+  // timeout had fired
+  function automatic void fence_possible(int node);
+    int idx;
+    if (fence_maybe[node]) return;
+    fence_maybe[node] = 1;
+    note($sformatf("node %0d may be fenced", node));
+    foreach (snoops[i])
+    if (int'(snoops[i].tgt) == node && !snoops[i].htid[VH_HTID_BI_BIT]) begin
+      idx = find_line_htid(snoops[i].line, snoops[i].htid);
+      if (idx >= 0 && reqs[idx].t_lo > now - timeout_earliest())
+        reqs[idx].t_lo = now - timeout_earliest();
+    end
+  endfunction
+
+  function automatic void fence_tick();
+    longint start[VH_RQ_N];
+    bit sure[VH_RQ_N];
+    int node;
+    for (int n = 0; n < VH_RQ_N; n++) begin
+      start[n] = -1;
+      sure[n]  = 0;
+    end
+    foreach (owed[key]) begin
+      longint from;
+      node = key / 512;
+      if (node >= VH_RQ_N || fence_sure[node]) continue;
+      from = resp_debt_from(key);
+      if (from > now) continue;
+      if (start[node] < 0 || from < start[node]) start[node] = from;
+      if (!sure[node] && resp_debt_sure(key)) sure[node] = 1;
+    end
+    foreach (data_debts[d]) begin
+      node = data_debts[d].node;
+      if (fence_sure[node]) continue;
+      if (start[node] < 0 || data_debts[d].since < start[node]) start[node] = data_debts[d].since;
+      if (!sure[node] && data_debt_sure(d)) sure[node] = 1;
+    end
+
+    for (int n = 0; n < VH_RQ_N; n++) begin
+      if (fence_sure[n]) continue;
+      if (start[n] < 0) begin
+        clock_lo[n] = -1;
+        clock_hi[n] = -1;
+        continue;
+      end
+      if (clock_lo[n] < 0 || start[n] < clock_lo[n]) begin
+        clock_lo[n]  = start[n];
+        clock_min[n] = fence_limit;
+        clock_max[n] = fence_limit;
+      end
+      if (!sure[n]) clock_hi[n] = -1;
+      else if (clock_hi[n] < 0) clock_hi[n] = now;
+      if (clock_hi[n] < 0 || clock_hi[n] == now) begin
+        if (fence_limit < clock_min[n]) clock_min[n] = fence_limit;
+        if (fence_limit > clock_max[n]) clock_max[n] = fence_limit;
+      end
+      if (now >= clock_lo[n] + (longint'(clock_min[n]) - 1) * FENCE_TICK + 1) fence_possible(n);
+      if (clock_hi[n] >= 0 && now > clock_hi[n] + longint'(clock_max[n]) * FENCE_TICK + FENCE_SLACK)
+        fence_release(n);
+    end
+  endfunction
+
+  // Inbound RSP and DAT. Returns 1 for a flit the slice surely drops.
+  function automatic bit fence_takes_rsp(logic [45:0] flit);
+    logic [6:0] src = flit[VH_RSP_SRC_LSB+:VH_NODE_W];
+    logic [8:0] htid = flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+    if (src >= VH_RQ_N) return 0;
+    if (fence_sure[src]) begin
+      fenced_low++;
+      fenced_high++;
+      return 1;
+    end
+    if (fence_maybe[src]) fenced_high++;
+    // SnpData may come ahead of its SnpResp
+    if (flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_SNP_RESP && flit[VH_RSP_DHOME_BIT]
+        && flit[VH_RSP_RESP_LSB+:3] <= VH_ST_SD) begin
+      foreach (data_debts[d])
+      if (data_debts[d].node == int'(src) && data_debts[d].htid == htid && data_debts[d].kind == 0)
+        return 0;
+      if (early_beats.exists(owed_key(src, htid))) begin
+        if (early_beats[owed_key(src, htid)] != 2'b11)
+          data_debts.push_back('{int'(src), htid, 0, early_beats[owed_key(src, htid)], 2'b11, now});
+        early_beats.delete(owed_key(src, htid));
+      end else data_debts.push_back('{int'(src), htid, 0, 2'b00, 2'b11, now});
+    end
+    return 0;
+  endfunction
+
+  function automatic bit fence_takes_dat(logic [333:0] flit);
+    logic [6:0] src = flit[VH_DAT_SRC_LSB+:VH_NODE_W];
+    logic [8:0] htid = flit[VH_DAT_HTID_LSB+:VH_HTID_W];
+    logic [2:0] opc = flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W];
+    int kind = (opc == VH_DAT_SNP_DATA) ? 0 : 1;
+    if (src >= VH_RQ_N) return 0;
+    if (fence_sure[src]) begin
+      fenced_low++;
+      fenced_high++;
+      return 1;
+    end
+    if (fence_maybe[src]) fenced_high++;
+    for (int d = data_debts.size() - 1; d >= 0; d--)
+    if (data_debts[d].node == int'(src) && data_debts[d].htid == htid && data_debts[d].kind == kind)
+    begin
+      data_debts[d].got[flit[VH_DAT_BEAT_BIT]] = 1'b1;
+      if ((data_debts[d].got & data_debts[d].needed) == data_debts[d].needed) data_debts.delete(d);
+      return 0;
+    end
+    if (kind == 0) begin
+      if (!early_beats.exists(owed_key(src, htid))) early_beats[owed_key(src, htid)] = 2'b00;
+      early_beats[owed_key(src, htid)][flit[VH_DAT_BEAT_BIT]] = 1'b1;
+    end
+    return 0;
+  endfunction
+
+  // A request from a fenced node is refused
+  function automatic bit fence_refuses(logic [6:0] src);
+    if (src >= VH_RQ_N || !fenced_now(src)) return 0;
+    fenced_high++;
+    if (fence_sure[src]) fenced_low++;
+    return fence_sure[src];
+  endfunction
+
+  // A request of a fenced node that was in a tracker ends with the error completion of a
+  // malformed request
+  function automatic void fence_error_end(int idx, logic [8:0] htid, logic [1:0] err);
+    if (htid == 0 && err == VH_ERR_DERR && fenced_now(reqs[idx].src)
+        && reqs[idx].kind != K_MALFORMED) begin
+      note($sformatf("%s ended by the fence of its requester", describe(idx)));
+      reqs[idx].kind = K_MALFORMED;
+    end
+  endfunction
+
+  // A tracker that a node owes data is given out again only once the data is in or the node
+  // is fenced
+  function automatic void data_owed_check(logic [8:0] htid, string what);
+    if (htid[VH_HTID_BI_BIT]) return;
+    foreach (data_debts[d])
+    if (!data_debts[d].htid[VH_HTID_BI_BIT] && data_debts[d].htid[5:0] == htid[5:0]
+        && data_debts[d].htid[7:6] != htid[7:6] && data_debt_sure(d)) begin
+      fail($sformatf(
+           "%s with HTID %h reuses tracker %0d while node %0d still owes it data with HTID %h",
+           what,
+           htid,
+           htid[5:0],
+           data_debts[d].node,
+           data_debts[d].htid
+           ));
+      return;
+    end
+  endfunction
+
+  // Outbound messages: DBID responses start WrData waits, and no snoop goes to a fenced core
+  function automatic void fence_rsp_out(logic [45:0] flit);
+    logic [3:0] opc = flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
+    logic [6:0] tgt = flit[VH_RSP_TGT_LSB+:VH_NODE_W];
+    logic [8:0] htid = flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+    logic [1:0] err = flit[VH_RSP_ERR_LSB+:2];
+    if (!(opc inside {VH_RSP_COMP, VH_RSP_COMP_DBID, VH_RSP_DBID}) || (htid == 0 && err == VH_ERR_DERR))
+      return;
+    data_owed_check(htid, $sformatf("RSP opcode %0d", opc));
+    if (opc != VH_RSP_COMP && tgt < VH_RQ_N && !fence_sure[tgt])
+      data_debts.push_back('{int'(tgt), htid, 1, 2'b00, (opc == VH_RSP_DBID) ? 2'b01 : 2'b11, now});
+  endfunction
+
+  function automatic void fence_dat_out(logic [333:0] flit);
+    logic [8:0] htid = flit[VH_DAT_HTID_LSB+:VH_HTID_W];
+    if (!(htid == 0 && flit[VH_DAT_ERR_LSB+:2] == VH_ERR_DERR)) data_owed_check(htid, "CompData");
+  endfunction
+
+  function automatic void fence_snp_out(logic [83:0] flit);
+    logic [6:0] tgt = flit[VH_SNP_TGT_LSB+:VH_NODE_W];
+    data_owed_check(flit[VH_SNP_HTID_LSB+:VH_HTID_W], "snoop");
+    if (tgt < VH_RQ_N && fence_sure[tgt] && now > fence_sure_at[tgt] + 2)
+      fail($sformatf("snoop to core %0d, fenced since cycle %0d", tgt, fence_sure_at[tgt]));
+  endfunction
+
+  // Fence register reads, FENCED counts and fence records
+  function automatic void fence_bits(logic [31:0] value, int first, int count);
+    for (int b = 0; b < count; b++) begin
+      int n = first + b;
+      if (value[b]) begin
+        expect_eq(fenced_now(7'(n)), $sformatf(
+                  "node %0d fenced although it cannot have owed for its limit", n));
+        fence_release(n);
+      end else
+        expect_eq(!fence_sure[n], $sformatf(
+                  "node %0d not fenced although it has owed since cycle %0d", n, clock_hi[n]));
+    end
+  endfunction
+
+  function automatic void fence_apb();
+    logic [31:0] value;
+    if (apb_pwrite) begin
+      if (apb_paddr == FENCE_LIMIT_REG) begin
+        value = fence_limit;
+        if (apb_pstrb[0]) value[7:0] = apb_pwdata[7:0];
+        if (apb_pstrb[1]) value[11:8] = apb_pwdata[11:8];
+        fence_limit = (value[11:0] < FENCE_FLOOR) ? FENCE_FLOOR : int'(value[11:0]);
+        if (fence_limit > fence_limit_max) fence_limit_max = fence_limit;
+        set_step();
+      end
+      if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * EV_FENCED)) begin
+        fenced_low  = 0;
+        fenced_high = 0;
+      end
+      return;
+    end
+    if (apb_pslverr) return;
+    value = apb_prdata;
+    if (apb_paddr == FENCE_LIMIT_REG)
+      expect_eq(value == 32'(fence_limit), $sformatf(
+                "FENCE_LIMIT reads %h, expected %h", value, fence_limit));
+    if (apb_paddr == FENCE_CORES_REG) fence_bits(value, 0, VH_CORE_N);
+    if (apb_paddr == FENCE_IO_REG) begin
+      expect_eq(value[31:8] == 0, "FENCE_IO has bits set above agent 39");
+      fence_bits(value, VH_CORE_N, VH_RQ_N - VH_CORE_N);
+    end
+    if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * EV_FENCED))
+      expect_eq(longint'(value) >= fenced_low && longint'(value) <= fenced_high, $sformatf(
+                "ERR_CNT[FENCED] reads %0d, expected %0d to %0d", value, fenced_low, fenced_high));
+  endfunction
+
+  // Word 3 of a log entry or of RAS_FIRST, once its info word has been read
+  function automatic void fence_record(int entry, logic [31:0] value);
+    int node;
+    if (!log_info_valid[entry] || !log_info[entry][31]) return;
+    node = int'(log_info[entry][14:8]);
+    if (log_info[entry][4:0] == VH_EV_UNCONTAINED && value[15:0] == 16'h8000) begin
+      expect_eq(node < VH_RQ_N && fenced_now(7'(node)), $sformatf(
+                "fence record for node %0d, which cannot have owed for its limit", node));
+      if (node < VH_RQ_N) fence_release(node);
+    end
+    if (log_info[entry][4:0] == EV_FENCED_OWNER)
+      expect_eq(node < VH_CORE_N && fenced_now(7'(node)), $sformatf(
+                "FENCED_OWNER record for core %0d, which is not fenced", node));
+  endfunction
+
   // Registers and records seen through the APB port
 
   function automatic void set_step();
@@ -1137,6 +1525,7 @@ module vh_ref_mon (
                     ));
       end
       3: begin
+        fence_record(entry, value);
         if (log_info_valid[entry] && log_addr_valid[entry] && log_info[entry][31]
             && log_info[entry][4:0] == VH_EV_GRANT_RECLAIM)
           expect_eq(log_addr[entry] == 0 && reclaim_possible(
@@ -1179,6 +1568,7 @@ module vh_ref_mon (
   function automatic void take_apb();
     int entry;
     int counted;
+    fence_apb();
     if (apb_pwrite) begin
       if (apb_paddr == VH_REG_TRK_TIMEOUT) begin
         if (apb_pstrb[0]) tick_div[7:0] = apb_pwdata[7:0];
@@ -1678,6 +2068,7 @@ module vh_ref_mon (
     end else begin
       req.kind = kind_of(req.opc);
     end
+    if (fence_refuses(req.src)) req.kind = K_MALFORMED;
 
     // A credited resend without a live grant is legal, and the slice treats it as new
     if (flit[VH_REQ_CRD_BIT] && req.kind != K_MALFORMED) begin
@@ -1729,6 +2120,7 @@ module vh_ref_mon (
          err
          ));
     expect_eq(flit[VH_RSP_SRC_LSB+:VH_NODE_W] == strap_node_id, "RSP src is not this slice");
+    fence_rsp_out(flit);
     if (opc inside {VH_RSP_COMP, VH_RSP_COMP_DBID, VH_RSP_DBID} && !(htid == 0 && err == VH_ERR_DERR))
       tracker_owed_check(htid, $sformatf("RSP opcode %0d", opc));
 
@@ -1794,6 +2186,7 @@ module vh_ref_mon (
     end
 
     // Error completion of a malformed request
+    fence_error_end(idx, htid, err);
     if (reqs[idx].kind == K_MALFORMED) begin
       expect_eq(
           opc == VH_RSP_COMP && err == VH_ERR_DERR && resp == VH_ST_I && htid == 9'd0
@@ -2138,12 +2531,14 @@ module vh_ref_mon (
               "DAT leaving the slice is not CompData");
     expect_eq(flit[VH_DAT_SRC_LSB+:VH_NODE_W] == strap_node_id, "DAT src is not this slice");
     if (!(htid == 0 && err == VH_ERR_DERR)) tracker_owed_check(htid, "CompData");
+    fence_dat_out(flit);
 
     idx = find_req(tgt, txnid);
     if (idx < 0) begin
       fail($sformatf("CompData to node %0d txnid %0d matches no request", tgt, txnid));
       return;
     end
+    fence_error_end(idx, htid, err);
 
     if (reqs[idx].kind == K_MALFORMED) begin
       expect_eq(
@@ -2412,6 +2807,7 @@ module vh_ref_mon (
     // its 2-bit generation wraps after four uses. A core that never answered the older use
     // may still send that SnpResp, which would then count for the new job.
     tracker_owed_check(snp.htid, "snoop");
+    fence_snp_out(flit);
     idx = find_snoop(snp.tgt, snp.htid);
     if (snp.opc == VH_SNP_CLEAN_INVALID) begin
       bi_snoop(snp.htid, snp.line, snp.tgt);
@@ -2516,6 +2912,7 @@ module vh_ref_mon (
          resp,
          flit[VH_RSP_WBPEND_BIT:VH_RSP_FWD_BIT]
          ));
+    if (fence_takes_rsp(flit)) return;
 
     if (opc == VH_RSP_COMP_ACK) begin
       idx = find_req_htid(src, htid);
@@ -2653,6 +3050,7 @@ module vh_ref_mon (
     htid = flit[VH_DAT_HTID_LSB+:VH_HTID_W];
     beat = flit[VH_DAT_BEAT_BIT];
     note($sformatf("DAT in opc %0d src %0d htid %h beat %0d", opc, src, htid, beat));
+    if (fence_takes_dat(flit)) return;
 
     if (opc == VH_DAT_WR_DATA) begin
       idx = find_req_htid(src, htid);
@@ -3016,6 +3414,7 @@ module vh_ref_mon (
     for (int c = 0; c < 4; c++) crd_in[c] = 0;
     for (int c = 0; c < 3; c++) crd_out[c] = 0;
     init_wait = 1;
+    fence_clear();
   endfunction
 
   // No port may accept or start a transfer in reset or before array initialization ends
@@ -3123,6 +3522,7 @@ module vh_ref_mon (
       if (axi_arvalid && axi_arready) take_ar();
       if (axi_rvalid && axi_rready) take_r();
       expire_grants();
+      fence_tick();
       check_timers();
       check_bounds();
       sweep();
