@@ -162,6 +162,49 @@ A SnpResp that comes after the latest firing is a stray, so its core stays liste
 in the window may or may not have counted, so its core may or may not be listed. The
 ``UNCONTAINED`` records of a closed buffer or a second timeout are not predicted.
 
+Failed nodes
+------------
+
+The monitor keeps the debts of every node as the ports show them: each snoop until its
+SnpResp, data promised home by a SnpResp with dhome until both beats come, and WrData from
+each CompDBIDResp or DBIDResp until its beats come. A snoop can have become a debt from the
+earliest cycle its timeout could fire, and data from the promise or the DBID response. A
+debt is sure once the monitor has closed the wait by its own timeout model. So for each
+node we keep the earliest cycle at which its fence clock can have started and the cycle
+since which it has surely owed without a break, with the ``FENCE_LIMIT`` values that the
+clock could have taken (a write of less than 64 stores 64).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - ``FENCE_CORES`` and ``FENCE_IO`` reads
+     - A set bit names a node whose clock can have run out, and a clear bit never names
+       one that has surely owed for L x 256 + 48 cycles
+   * - ``UNCONTAINED`` record with info 0x8000, ``FENCED_OWNER`` record
+     - Names a node that can be fenced
+   * - ``ERR_CNT[FENCED]`` reads
+     - Between the REQ, RSP and DAT flits of surely fenced nodes and those of nodes that
+       may be fenced, since the count was last cleared
+   * - Reuse of a tracker
+     - No snoop, Comp, CompDBIDResp, DBIDResp or CompData carries a newer generation of a
+       tracker while a node surely owes it data
+   * - Snoops
+     - None goes to a core more than 2 cycles after the monitor knows it is fenced
+   * - Completion bound
+     - The step gains 2 x F, with F = 256 x L + 48 and L the largest ``FENCE_LIMIT`` held
+       since reset
+
+The monitor knows a node is fenced once its clock has surely run out, or once a register
+read or log record has shown it. From then it drops the node's RSP and DAT flits unseen,
+takes its REQ flits as malformed, ends the node's snoops (a sharer answers I, an owner's
+data is lost, so the request is served poisoned) and cancels its debts. A request of the
+node that was already in a tracker may end with the error completion of a malformed
+request. While the fence is only possible, a job that waits for the node may end as if its
+timeout had fired.
+
 Directed tests
 --------------
 
@@ -590,7 +633,31 @@ Error, robustness and target tests
        tracker has been used again up to three times, is dropped and logged ``DAT_STRAY``
    * - ``snp_late_bi_set``, ``snp_late_random``
      - Late answers to tracker snoops beside back-invalidations of the same SF set, and
-       eight late answerers in random traffic
+       eight late answerers in random traffic, also on lines where they have a request in
+       flight (an Upgrade, for example)
+   * - ``fence_silent_storm``
+     - Core 0 holds a full SF set and stops answering for good while 24 cores read new lines
+       of the set beside random traffic. Core 0 is fenced, every read completes within the
+       bound, no snoop reaches core 0 afterwards, and its late answers count ``FENCED``
+   * - ``fence_dirty_owner_inflight``
+     - A forwarding snoop, a ReadUnique, an atomic and a back-invalidation wait for a dirty
+       owner when it is fenced. Each line is served and stored poisoned and logged
+       ``FENCED_OWNER``
+   * - ``fence_timeouts_64``
+     - 64 ReadUniques time out on one silent sharer, which holds every tracker until the
+       fence. Then 64 new reads go in without a retry
+   * - ``ucl_upgrade_retried``, ``ucl_upgrade_chained``, ``ucl_owner_upgrade``
+     - An Upgrade from a sharer of an unconfirmed line, retried or waiting in the chain, is
+       served with the newer data. The owner of an unconfirmed line gets its own dirty data
+       back UD, or poison when it holds that data back, and the owner of a confirmed line
+       keeps its copy with a Comp
+   * - ``fence_limit_floor``, ``fence_limit_lowered``
+     - Answers 40 cycles inside the smallest limit, once after 20,000 cycles in egress, do
+       not fence. A limit lowered while an answer is owed applies only to later debts
+   * - ``fence_late_data_reuse``, ``fence_late_data_fenced``
+     - SnpData and WrData held past the timeout keep their tracker out of use, so four
+       writebacks that need it wait until the beats come. Sent after the fence, the beats
+       are dropped and counted ``FENCED``
    * - ``berr_bi_buffer``, ``berr_bi_buffer_lost``
      - A failed victim line is upgraded to UD and written by its only sharer, and then
        back-invalidated before the B error. The core answers from 40 cycles before to 41
