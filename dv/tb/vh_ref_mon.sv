@@ -1118,6 +1118,7 @@ module vh_ref_mon (
 
   data_debt_t data_debts[$];
   bit [1:0] early_beats[int];
+  longint snoop_earliest[int];
   int unsigned fence_limit;
   int unsigned fence_limit_max;
   longint clock_lo[VH_RQ_N];
@@ -1133,6 +1134,7 @@ module vh_ref_mon (
   function automatic void fence_clear();
     data_debts.delete();
     early_beats.delete();
+    snoop_earliest.delete();
     fence_limit = FENCE_RESET;
     fence_limit_max = FENCE_RESET;
     for (int n = 0; n < VH_RQ_N; n++) begin
@@ -1172,7 +1174,13 @@ module vh_ref_mon (
   function automatic longint resp_debt_from(int key);
     logic [8:0] htid = 9'(key % 512);
     int j;
-    if (!htid[VH_HTID_BI_BIT]) return owed[key] + timeout_earliest() - FENCE_SLACK;
+    longint earliest = timeout_earliest();
+    // The timer may run on the setting held when the snoop left or on a later one
+    if (!htid[VH_HTID_BI_BIT]) begin
+      if (snoop_earliest.exists(key) && snoop_earliest[key] < earliest)
+        earliest = snoop_earliest[key];
+      return owed[key] + earliest - FENCE_SLACK;
+    end
     j = bi_job_of(htid);
     if (j < 0) return owed[key];
     return bi_fire_lo(bi_jobs[j].start_lo, j) - FENCE_SLACK;
@@ -1314,8 +1322,10 @@ module vh_ref_mon (
     end
     if (fence_maybe[src]) fenced_high++;
     // SnpData may come ahead of its SnpResp
+    // Only the first answer to a snoop promises data, not a duplicate
     if (flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_SNP_RESP && flit[VH_RSP_DHOME_BIT]
-        && flit[VH_RSP_RESP_LSB+:3] <= VH_ST_SD) begin
+        && flit[VH_RSP_RESP_LSB+:3] <= VH_ST_SD
+        && (owed.exists(owed_key(src, htid)) || snoop_waits(int'(src), htid, 0))) begin
       foreach (data_debts[d])
       if (data_debts[d].node == int'(src) && data_debts[d].htid == htid && data_debts[d].kind == 0)
         return 0;
@@ -1411,6 +1421,7 @@ module vh_ref_mon (
 
   function automatic void fence_snp_out(logic [83:0] flit);
     logic [6:0] tgt = flit[VH_SNP_TGT_LSB+:VH_NODE_W];
+    snoop_earliest[owed_key(tgt, flit[VH_SNP_HTID_LSB+:VH_HTID_W])] = timeout_earliest();
     data_owed_check(flit[VH_SNP_HTID_LSB+:VH_HTID_W], "snoop");
     if (tgt < VH_RQ_N && fence_sure[tgt] && now > fence_sure_at[tgt] + 2)
       fail($sformatf("snoop to core %0d, fenced since cycle %0d", tgt, fence_sure_at[tgt]));

@@ -8,13 +8,14 @@ localparam int EV_FENCED_OWNER = 31;
 localparam int FENCE_TICK = 256;
 localparam int FENCE_FLOOR = 64;
 
-// Fence register of the node's kind, with the node's bit at its own index
+// Fence register of the node's kind. An I/O agent's bit is at its index among the agents,
+// which is also its node number modulo 32.
 task read_fence_of(int n, output bit [31:0] fenced);
   bit [31:0] io;
   env.reg_read(FENCE_CORES_REG, fenced);
   if (n >= VH_CORE_N) begin
     env.reg_read(FENCE_IO_REG, io);
-    fenced = io << (n - VH_CORE_N);
+    fenced = io;
   end
 endtask
 
@@ -177,6 +178,7 @@ task t_fence_dirty_owner_inflight();
   int owners;
   bit found;
   start();
+  set_fence_limit(FENCE_FLOOR);
   own_dirty(3, x);
   own_dirty(3, y);
   own_dirty(3, z);
@@ -188,7 +190,6 @@ task t_fence_dirty_owner_inflight();
 
   // Timeouts of about 19,000 cycles, so the fence comes first
   set_timeout(1280, 15);
-  set_fence_limit(FENCE_FLOOR);
   nd[3].silent = 1;
   nd[3].leave_coherence();
   foreach (held[k]) env.chk.home_begin(held[k]);
@@ -471,6 +472,10 @@ task late_answer(line_t x, int cycles, bit hold, string what);
   int prior;
   own_clean(1, x);
   read_expect(2, x, VH_ST_SC, 1, "second reader of a clean line");
+
+  // Core 2 drops its clean copy first, because the timeout grants the line before a held
+  // snoop reaches it
+  nd[2].silent_drop(x);
   settle();
   timeouts_now(prior);
   set_timeout(64, 2);
@@ -494,8 +499,10 @@ endtask
 // long their snoops waited for egress credit
 task t_fence_limit_floor();
   bit [31:0] limit;
-  env.mesh.limit[OUT_SNP] = 1;
+  env.mesh.limit[OUT_SNP] = 0;
   start();
+  env.mesh.limit[OUT_SNP] = 1;
+  env.mesh.owed[OUT_SNP].push_back(env.now);
   set_fence_limit(0);
   env.reg_read(FENCE_LIMIT_REG, limit);
   expect_that(limit == FENCE_FLOOR, $sformatf(
@@ -613,7 +620,9 @@ task late_snoop_data_round(bit fence);
   nd[0].release_data();
   env.wait_all(w);
   if (!fence) begin
+    env.chk.home_begin(z);
     amo = nd[33].atomic(VH_REQ_ATOM_ADD, addr_of(z), 3'd3, 64'd1, 64'd0);
+    amo.home_write = 1;
     env.wait_done(amo);
   end
   release_trackers();
