@@ -1207,6 +1207,14 @@ module vh_ref_mon (
     return j >= 0 && bi_second_sure(j, now);
   endfunction
 
+  function automatic bit ended_by_timeout(int idx);
+    foreach (timeouts[i])
+    if (timeouts[i].htid_valid && reqs[idx].htid_valid && timeouts[i].htid == reqs[idx].htid
+        && timeouts[i].node == reqs[idx].src && timeouts[i].addr == reqs[idx].addr)
+      return 1;
+    return 0;
+  endfunction
+
   // Every hold on the node ends. A fenced sharer counts as answering I, and a fenced owner of
   // a tracker job as having promised data that never comes.
   function automatic void fence_release(int node);
@@ -2329,12 +2337,22 @@ module vh_ref_mon (
     touch(line);
     others = lines[line].listed & ~lines[line].kept & ~lines[line].loose;
     if (reqs[idx].src < VH_CORE_N) others[reqs[idx].src[4:0]] = 1'b0;
+
+    // A timeout ends the job with its snoops still in egress unseen, and their cores stay
+    // listed
+    if (others != '0 && (ended_by_timeout(idx) || can_close(idx))) begin
+      lines[line].kept = lines[line].kept | others;
+      others = '0;
+    end
     if (others != '0)
       fail($sformatf("unique grant on line %h while cores %h may still hold it", line, others));
     else pass();
-    lines[line].listed = lines[line].kept;
-    lines[line].loose  = '0;
-    if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
+    // A core whose late answer may have been a stray may still be listed, and stays loose
+    lines[line].listed = lines[line].kept | lines[line].loose;
+    if (reqs[idx].src < VH_CORE_N) begin
+      lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
+      lines[line].loose[reqs[idx].src[4:0]]  = 1'b0;
+    end
     lines[line].owner = int'(reqs[idx].src);
   endfunction
 
