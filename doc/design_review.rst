@@ -563,7 +563,10 @@ core.
        data home and sent none, so the missing-owner rule poisons the line and the job is
        logged ``FENCED_OWNER``. Only a fenced sharer counts as answering I without data.
        This holds for jobs in flight at the fence as well as later ones.
-     - ``fence_dirty_owner_inflight``: not yet run against the fence RTL
+     - ``fence_dirty_owner_inflight``: fails on main (no fence registers) and on the fence
+       RTL alone, where a back-invalidation still snoops the fenced core, because the
+       snoop engine's handling of fenced cores is built with the unconfirmed lines. Not
+       yet run on the two together
    * - 15
      - Cores 3 and 9 share X. Core 9's ReadUnique snoops core 3, which invalidates but
        answers after the timeout and so stays listed. Core 9 writes X. Core 3's late
@@ -575,9 +578,10 @@ core.
        core unanswered marks the SF entry unconfirmed, and while the mark is set an Upgrade
        or ExclStore from a listed core is served as ReadUnique, with data. A job that
        snoops every listed core and gets all its answers clears the mark.
-     - ``ucl_upgrade_retried``, ``ucl_upgrade_chained``, ``snp_late_random`` (late answers
-       now also on lines where the late core has a request in flight): not yet run
-       against the RTL of the fix
+     - ``ucl_upgrade_retried``, ``ucl_upgrade_chained``: pass, and both failed on main with
+       Comp to an Upgrade whose copy was invalidated. ``snp_late_random`` (late answers now
+       also on lines where the late core has a request in flight): seeds 1 and 2 pass,
+       seed 3 is a known issue, and seed 1 failed on main in the same way
    * - 16
      - Core 3 owes a SnpResp for Y and holds X in SD beside sharer 5. If every Upgrade of a
        core that owes were served as ReadUnique, core 3's Upgrade of X would get memory
@@ -587,7 +591,7 @@ core.
        with SnpUnique, as an atomic's owner is, and its dirty data is granted back UD, or
        the grant is poisoned when no data comes.
      - ``ucl_owner_upgrade`` (confirmed line, owner sending its data, owner holding it
-       back): not yet run against the RTL of the fix
+       back): passes, and failed on main, where the owner's Upgrade got Comp
    * - 17
      - The fence limit equals a short legal ``TRK_TIMEOUT``. A core that answers in 30
        cycles, or one whose snoop waited for link credit, is fenced, its requests are
@@ -599,7 +603,7 @@ core.
        response has left the slice, and a fence clock takes its limit when it starts, so a
        write changes only later clocks. Requests of a fenced node get the error completion
        of a malformed request.
-     - ``fence_limit_floor`` (answers 40 cycles inside the smallest limit, once with the
+     - ``fence_limit_floor`` (answers 80 cycles inside the smallest limit, once with the
        snoop held in egress for 20,000 cycles), ``fence_limit_lowered``: not yet run
        against the fence RTL
    * - 18
@@ -610,6 +614,7 @@ core.
      - silent corruption
      - A tracker or back-invalidation generation is kept from reuse while any node owes it
        data as well as a SnpResp. The fence bounds the hold.
-     - ``fence_late_data_reuse`` (SnpData and WrData released after four writebacks have
-       waited for the tracker), ``fence_late_data_fenced`` (the same beats sent after the
-       fence): not yet run against the fence RTL
+     - ``fence_late_data_reuse`` (SnpData and WrData held until four writebacks wait for
+       the tracker), ``fence_late_data_fenced`` (the same beats sent after the fence): both
+       pass on the fence RTL. On main the reference monitor failed the reuse of the owed
+       tracker

@@ -463,22 +463,20 @@ endtask
 // ---------------------------------------------------------------------------
 
 // Cores 1 and 2 share x, and core 3's ReadUnique snoops both. Core 2 answers only after the
-// tracker timeout, the given number of cycles after its snoop left the slice. With hold set,
-// the slice has a single SNP credit, which the snoop to core 1 takes, and the mesh then keeps
-// it back for 20,000 cycles, so the snoop to core 2 waits in egress far beyond the limit.
+// tracker timeout, the given number of cycles after the test has seen that timeout counted.
+// With hold set, the slice has a single SNP credit, which the snoop to core 1 takes, and the
+// mesh then keeps it back for 20,000 cycles, so the snoop to core 2 waits in egress. The
+// timeout is then made longer than that wait, so the job is still open when the snoop leaves.
 task late_answer(line_t x, int cycles, bit hold, string what);
   vh_tb_txn t;
   longint left;
   int prior;
   own_clean(1, x);
   read_expect(2, x, VH_ST_SC, 1, "second reader of a clean line");
-
-  // Core 2 drops its clean copy first, because the timeout grants the line before a held
-  // snoop reaches it
-  nd[2].silent_drop(x);
   settle();
   timeouts_now(prior);
-  set_timeout(64, 2);
+  if (hold) set_timeout(2048, 15);
+  else set_timeout(64, 2);
   nd[2].hold_rsp_next = 1;
   if (hold) env.mesh.hold_until[OUT_SNP] = env.now + 20000;
   t = nd[3].read_unique(x);
@@ -489,6 +487,9 @@ task late_answer(line_t x, int cycles, bit hold, string what);
                 "%s: the snoop to core 2 left %0d cycles after the request", what, left - t.t_issue));
   env.wait_done(t);
   wait_timeout_after(prior);
+
+  // The debt started at the timeout, at most 24 cycles before the count was read
+  left = env.now;
   while (env.now < left + cycles) @(posedge env.vif.clk);
   nd[2].release_rsp();
   settle();
@@ -507,8 +508,8 @@ task t_fence_limit_floor();
   env.reg_read(FENCE_LIMIT_REG, limit);
   expect_that(limit == FENCE_FLOOR, $sformatf(
               "FENCE_LIMIT written 0 reads %0d, expected %0d", limit, FENCE_FLOOR));
-  late_answer(env.line_at(640, 77), fence_earliest(FENCE_FLOOR) - 40, 0, "answer inside the limit");
-  late_answer(env.line_at(641, 77), fence_earliest(FENCE_FLOOR) - 40, 1,
+  late_answer(env.line_at(640, 77), fence_earliest(FENCE_FLOOR) - 80, 0, "answer inside the limit");
+  late_answer(env.line_at(641, 77), fence_earliest(FENCE_FLOOR) - 80, 1,
               "answer inside the limit after a long egress wait");
   expect_none_fenced("answers inside the smallest limit");
   read_expect(2, env.line_at(642, 77), VH_ST_UC, -1, "read of a core answering inside the limit");
