@@ -542,7 +542,10 @@ debtors of 64 trackers and 8 back-invalidation entries and fits in a cycle, and 
 completion bound gains the fence term F. The faults it showed are below. Besides the row
 tests, ``fence_silent_storm`` runs a core that stops answering for good on a full SF set
 under random traffic, and ``fence_timeouts_64`` has all 64 trackers owed by one silent
-core.
+core. ``fence_timeouts_64`` passes on the fence RTL. ``fence_silent_storm`` stops on the SF
+checker's ``a_p3_victim_unpinned`` with seed 1, on main and on the fence RTL alike, and on
+the tracker checker's ``a_entry_frees`` with seed 2 on the fence RTL, so it is a known
+issue.
 
 .. list-table::
    :header-rows: 1
@@ -603,9 +606,9 @@ core.
        response has left the slice, and a fence clock takes its limit when it starts, so a
        write changes only later clocks. Requests of a fenced node get the error completion
        of a malformed request.
-     - ``fence_limit_floor`` (answers 80 cycles inside the smallest limit, once with the
-       snoop held in egress for 20,000 cycles), ``fence_limit_lowered``: not yet run
-       against the fence RTL
+     - ``fence_limit_floor`` (answers 80 cycles inside the smallest limit, once after
+       their snoop waited 20,000 cycles in egress), ``fence_limit_lowered``: both pass on
+       the fence RTL, and both failed on main, which has no ``FENCE_LIMIT`` register
    * - 18
      - Core 3's promised SnpData for X is late. Its tracker frees, because only SnpResp
        debts held it, and after four more frees generation 0 serves an atomic on Z, owned

@@ -202,8 +202,8 @@ read or log record has shown it. From then it drops the node's RSP and DAT flits
 takes its REQ flits as malformed, ends the node's snoops (a sharer answers I, an owner's
 data is lost, so the request is served poisoned) and cancels its debts. A request of the
 node that was already in a tracker may end with the error completion of a malformed
-request. While the fence is only possible, a job that waits for the node may end as if its
-timeout had fired.
+request. Once the fence is possible, a job that waits for the node may end as if its
+timeout had fired, and the node's debts no longer keep a tracker or generation out of use.
 
 Directed tests
 --------------
@@ -652,7 +652,7 @@ Error, robustness and target tests
        back UD, or poison when it holds that data back, and the owner of a confirmed line
        keeps its copy with a Comp
    * - ``fence_limit_floor``, ``fence_limit_lowered``
-     - Answers 40 cycles inside the smallest limit, once after 20,000 cycles in egress, do
+     - Answers 80 cycles inside the smallest limit, once after 20,000 cycles in egress, do
        not fence. A limit lowered while an answer is owed applies only to later debts
    * - ``fence_late_data_reuse``, ``fence_late_data_fenced``
      - SnpData and WrData held past the timeout keep their tracker out of use, so four

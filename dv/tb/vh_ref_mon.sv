@@ -1259,9 +1259,17 @@ module vh_ref_mon (
   // timeout had fired
   function automatic void fence_possible(int node);
     int idx;
+    int keys[$];
     if (fence_maybe[node]) return;
     fence_maybe[node] = 1;
     note($sformatf("node %0d may be fenced", node));
+
+    // The fence cancels the node's debts, so from now on the slice may reuse what they held
+    foreach (owed[key]) if (key / 512 == node) keys.push_back(key);
+    foreach (keys[k]) owed.delete(keys[k]);
+    for (int d = data_debts.size() - 1; d >= 0; d--)
+      if (data_debts[d].node == node) data_debts.delete(d);
+
     foreach (snoops[i])
     if (int'(snoops[i].tgt) == node && !snoops[i].htid[VH_HTID_BI_BIT]) begin
       idx = find_line_htid(snoops[i].line, snoops[i].htid);
