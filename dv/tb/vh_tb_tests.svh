@@ -237,6 +237,16 @@ class vh_tb_tests;
       "dbuf_shared_mix": t_dbuf_shared_mix();
       "bi_snoop_credit_wait": t_bi_snoop_credit_wait();
       "grant_order_classes": t_grant_order_classes();
+      "fence_silent_storm": t_fence_silent_storm();
+      "fence_dirty_owner_inflight": t_fence_dirty_owner_inflight();
+      "fence_timeouts_64": t_fence_timeouts_64();
+      "ucl_upgrade_retried": t_ucl_upgrade_retried();
+      "ucl_upgrade_chained": t_ucl_upgrade_chained();
+      "ucl_owner_upgrade": t_ucl_owner_upgrade();
+      "fence_limit_floor": t_fence_limit_floor();
+      "fence_limit_lowered": t_fence_limit_lowered();
+      "fence_late_data_reuse": t_fence_late_data_reuse();
+      "fence_late_data_fenced": t_fence_late_data_fenced();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -991,4 +1001,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_latency.svh"
   `include "vh_tb_tests_dbuf_mix.svh"
   `include "vh_tb_tests_grant.svh"
+  `include "vh_tb_tests_fence.svh"
 endclass
