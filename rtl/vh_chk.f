@@ -20,5 +20,6 @@ rtl/chk/vh_sf_chk.sv
 rtl/chk/vh_snp_chk.sv
 rtl/chk/vh_trk_cam_chk.sv
 rtl/chk/vh_trk_chk.sv
+rtl/chk/vh_trk_fence_chk.sv
 rtl/chk/vh_trk_seq_chk.sv
 rtl/chk/vh_trk_send_chk.sv

@@ -728,6 +728,7 @@ module vh_home #(
       .clk(clk),
       .rst_n(home_rst_n),
       .strap_slice_idx(strap_slice_idx),
+      .fence_nodes(fence_nodes),
       .arb_trk_alloc_valid(arb_trk_alloc_valid),
       .arb_trk_alloc_idx(arb_trk_alloc_idx),
       .arb_trk_alloc_flit(arb_trk_alloc_flit),

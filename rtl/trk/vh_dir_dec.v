@@ -36,6 +36,7 @@ module vh_dir_dec (
     input wire ent_p3_atomic_wrote,
     input wire [`VH_RESP_W-1:0] ent_p3_header_state,
     input wire [`VH_ERR_W-1:0] ent_p3_header_error,
+    input wire ent_p3_fenced,
 
     // lookups
     input wire sf_p3_hit,
@@ -127,7 +128,8 @@ module vh_dir_dec (
     output wire [`VH_CORE_W-1:0] dec_p3_snoop_target,
     output reg [`VH_PIN_OP_W-1:0] dec_p3_pin_sf,
     output reg [`VH_PIN_OP_W-1:0] dec_p3_pin_llt,
-    output wire dec_p3_restore_drop
+    output wire dec_p3_restore_drop,
+    output wire dec_p3_fenced
 );
 
   // The shared include files define names for every unit
@@ -144,6 +146,7 @@ module vh_dir_dec (
   // A CleanShared that took its line back after a B error writes the LLC from its buffer
   localparam [VH_STEP_W-1:0] STEP_RECALLED = 2'd3;
   localparam [VH_STEP_W-1:0] STEP_LOOKUP = 2'd0;
+  localparam [VH_STEP_W-1:0] STEP_FINAL = 2'd2;
 
   wire is_req = (op_kind == VH_OPK_REQ);
   wire is_bia = (op_kind == VH_OPK_BIA);
@@ -251,6 +254,17 @@ module vh_dir_dec (
   wire io_p3_llc_write_dirty;
   wire io_p3_llc_invalidate;
   wire io_p3_llc_touch;
+  wire req_p3_excl_set;
+  wire req_p3_writeback_pending_decrement;
+  wire [`VH_RESP_W-1:0] req_p3_header_state;
+  wire [`VH_ERR_W-1:0] req_p3_header_error;
+  wire req_p3_arm_write;
+  wire req_p3_event_unlisted;
+  wire req_p3_perf_hit;
+  wire req_p3_perf_miss;
+  wire req_p3_wait_ack;
+  wire [`VH_RSP_OPC_W-1:0] req_p3_response_opcode;
+  wire [`VH_RESP_W-1:0] req_p3_response_state;
   wire request_io;
   wire request_owner_lost;
   wire request_data_home;
@@ -305,18 +319,18 @@ module vh_dir_dec (
       .req_p3_write_queue_notify(req_p3_write_queue_notify),
       .req_p3_memory_read_valid(req_p3_memory_read_valid),
       .req_p3_memory_read_destination(req_p3_memory_read_destination),
-      .req_p3_excl_set(dec_p3_excl_set),
+      .req_p3_excl_set(req_p3_excl_set),
       .req_p3_excl_clear(req_p3_excl_clear),
-      .req_p3_writeback_pending_decrement(dec_p3_writeback_pending_decrement),
+      .req_p3_writeback_pending_decrement(req_p3_writeback_pending_decrement),
       .req_p3_header_valid(req_p3_header_valid),
-      .req_p3_header_state(dec_p3_header_state),
-      .req_p3_header_error(dec_p3_header_error),
+      .req_p3_header_state(req_p3_header_state),
+      .req_p3_header_error(req_p3_header_error),
       .req_p3_arm_snoop(req_p3_arm_snoop),
-      .req_p3_arm_write(dec_p3_arm_write),
+      .req_p3_arm_write(req_p3_arm_write),
       .req_p3_arm_node(dec_p3_arm_node),
-      .req_p3_event_unlisted(dec_p3_event_unlisted),
-      .req_p3_perf_hit(dec_p3_perf_hit),
-      .req_p3_perf_miss(dec_p3_perf_miss),
+      .req_p3_event_unlisted(req_p3_event_unlisted),
+      .req_p3_perf_hit(req_p3_perf_hit),
+      .req_p3_perf_miss(req_p3_perf_miss),
       .req_p3_step(req_p3_step),
       .req_p3_pass(req_p3_pass),
       .req_p3_wait_snoop(req_p3_wait_snoop),
@@ -325,7 +339,7 @@ module vh_dir_dec (
       .req_p3_read_buffer(req_p3_read_buffer),
       .req_p3_wait_write(req_p3_wait_write),
       .req_p3_write_memory(req_p3_write_memory),
-      .req_p3_wait_ack(dec_p3_wait_ack),
+      .req_p3_wait_ack(req_p3_wait_ack),
       .req_p3_wait_sent(req_p3_wait_sent),
       .req_p3_atomic(req_p3_atomic),
       .req_p3_comp_data(req_p3_comp_data),
@@ -333,8 +347,8 @@ module vh_dir_dec (
       .req_p3_comp_data_poison(req_p3_comp_data_poison),
       .req_p3_response(req_p3_response),
       .req_p3_response_end(req_p3_response_end),
-      .req_p3_response_opcode(dec_p3_response_opcode),
-      .req_p3_response_state(dec_p3_response_state),
+      .req_p3_response_opcode(req_p3_response_opcode),
+      .req_p3_response_state(req_p3_response_state),
       .req_p3_response_error(req_p3_response_error),
       .req_p3_mark_forward(dec_p3_mark_forward),
       .req_p3_mark_read_unique(dec_p3_mark_read_unique),
@@ -405,44 +419,80 @@ module vh_dir_dec (
       .io_p3_llc_touch(io_p3_llc_touch)
   );
 
-  assign dec_p3_snoop_valid = request_io ? io_p3_snoop_valid : req_p3_snoop_valid;
+  // Fenced requester. Its pass ends the request with the error completion of a malformed
+  // request, sends no snoop and leaves the SF and memory alone. A completion that has already
+  // left (the CompDBIDResp of a write, the CompData of an atomic or of a forwarded read) is not
+  // sent a second time.
+  wire fenced_pass = is_req && ent_p3_fenced;
+  wire fenced_read = (ent_p3_opcode == VH_REQ_RD_SHARED) || (ent_p3_opcode == VH_REQ_RD_UNIQUE) ||
+      (ent_p3_opcode == VH_REQ_RD_NOSNP) || (ent_p3_opcode == VH_REQ_EXCL_LOAD) ||
+      (ent_p3_opcode == VH_REQ_PREFETCH);
+  wire fenced_atomic = (ent_p3_opcode >= VH_REQ_ATOM_ADD) && (ent_p3_opcode <= VH_REQ_ATOM_UMAX);
+  wire fenced_writeback = (ent_p3_opcode == VH_REQ_WB_DIRTY) || (ent_p3_opcode == VH_REQ_WB_CLEAN);
+  wire completion_left = (fenced_writeback && (ent_p3_step != STEP_LOOKUP)) ||
+      (ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) || (ent_p3_opcode == VH_REQ_WR_NOSNP_PTL) ||
+      (fenced_atomic && (ent_p3_step == STEP_FINAL)) ||
+      (fenced_read && ent_p3_mark_forward && ent_p3_forwarded);
+  wire fenced_upgrade = (ent_p3_opcode == VH_REQ_UPGRADE) || (ent_p3_opcode == VH_REQ_EXCL_STORE);
+  wire fenced_data = !completion_left && (fenced_read || fenced_atomic);
+  wire fenced_comp = !completion_left && !fenced_read && !fenced_atomic;
+
+  // A snooped owner's dirty data in the buffer is the only copy left, because the owner
+  // gave its line up to the snoop. The pass puts it into the LLC dirty instead of dropping it.
+  wire fenced_keep_line = fenced_pass && (fenced_read || fenced_upgrade) && request_data_home &&
+      (ent_p3_passed_dirty || ent_p3_data_missing);
+
+  assign dec_p3_fenced = op_valid && fenced_pass;
+  assign dec_p3_excl_set = !fenced_pass && req_p3_excl_set;
+  assign dec_p3_writeback_pending_decrement = !fenced_pass && req_p3_writeback_pending_decrement;
+  assign dec_p3_header_state = fenced_pass ? VH_ST_I : req_p3_header_state;
+  assign dec_p3_header_error = fenced_pass ? VH_ERR_DERR : req_p3_header_error;
+  assign dec_p3_arm_write = !fenced_pass && req_p3_arm_write;
+  assign dec_p3_event_unlisted = !fenced_pass && req_p3_event_unlisted;
+  assign dec_p3_perf_hit = !fenced_pass && req_p3_perf_hit;
+  assign dec_p3_perf_miss = !fenced_pass && req_p3_perf_miss;
+  assign dec_p3_wait_ack = !fenced_pass && req_p3_wait_ack;
+  assign dec_p3_response_opcode = fenced_pass ? VH_RSP_COMP : req_p3_response_opcode;
+  assign dec_p3_response_state = fenced_pass ? VH_ST_I : req_p3_response_state;
+
+  assign dec_p3_snoop_valid = !fenced_pass && (request_io ? io_p3_snoop_valid : req_p3_snoop_valid);
   assign dec_p3_snoop_opcode = request_io ? io_p3_snoop_opcode : req_p3_snoop_opcode;
   assign dec_p3_snoop_vector = request_io ? io_p3_snoop_vector : req_p3_snoop_vector;
   assign dec_p3_snoop_target = request_io ? io_p3_snoop_target : req_p3_snoop_target;
-  assign dec_p3_arm_snoop = request_io ? io_p3_arm_snoop : req_p3_arm_snoop;
-  assign dec_p3_wait_snoop = request_io ? io_p3_wait_snoop : req_p3_wait_snoop;
-  assign dec_p3_excl_clear = request_io ? io_p3_excl_clear : req_p3_excl_clear;
-  assign dec_p3_llc_read_valid = request_io ? io_p3_llc_read_valid : req_p3_llc_read_valid;
+  assign dec_p3_arm_snoop = !fenced_pass && (request_io ? io_p3_arm_snoop : req_p3_arm_snoop);
+  assign dec_p3_wait_snoop = !fenced_pass && (request_io ? io_p3_wait_snoop : req_p3_wait_snoop);
+  assign dec_p3_excl_clear = !fenced_pass && (request_io ? io_p3_excl_clear : req_p3_excl_clear);
+  assign dec_p3_llc_read_valid = !fenced_pass && (request_io ? io_p3_llc_read_valid : req_p3_llc_read_valid);
   assign dec_p3_llc_read_destination = request_io ? io_p3_llc_read_destination : req_p3_llc_read_destination;
-  assign dec_p3_memory_read_valid = request_io ? io_p3_memory_read_valid : req_p3_memory_read_valid;
+  assign dec_p3_memory_read_valid = !fenced_pass && (request_io ? io_p3_memory_read_valid : req_p3_memory_read_valid);
   assign dec_p3_memory_read_destination = request_io ? io_p3_memory_read_destination : req_p3_memory_read_destination;
-  assign request_write_queue_valid = request_io ? io_p3_write_queue_valid : req_p3_write_queue_valid;
+  assign request_write_queue_valid = !fenced_pass && (request_io ? io_p3_write_queue_valid : req_p3_write_queue_valid);
   assign request_write_queue_from_llc = request_io ? io_p3_write_queue_from_llc : req_p3_write_queue_from_llc;
   assign request_write_queue_notify = request_io ? io_p3_write_queue_notify : req_p3_write_queue_notify;
-  assign dec_p3_header_valid = request_io ? io_p3_header_valid : req_p3_header_valid;
-  assign dec_p3_pass = request_io ? io_p3_pass : req_p3_pass;
-  assign dec_p3_step = request_io ? io_p3_step : req_p3_step;
-  assign dec_p3_wait_read = request_io ? io_p3_wait_read : req_p3_wait_read;
-  assign dec_p3_read_memory = request_io ? io_p3_read_memory : req_p3_read_memory;
-  assign dec_p3_read_buffer = request_io ? io_p3_read_buffer : req_p3_read_buffer;
-  assign request_wait_write = request_io ? io_p3_wait_write : req_p3_wait_write;
-  assign dec_p3_write_memory = request_io ? io_p3_write_memory : req_p3_write_memory;
-  assign dec_p3_wait_sent = request_io ? io_p3_wait_sent : req_p3_wait_sent;
-  assign dec_p3_atomic = request_io ? io_p3_atomic : req_p3_atomic;
-  assign dec_p3_comp_data = request_io ? io_p3_comp_data : req_p3_comp_data;
-  assign dec_p3_comp_data_source = request_io ? io_p3_comp_data_source : req_p3_comp_data_source;
-  assign dec_p3_comp_data_poison = request_io ? io_p3_comp_data_poison : req_p3_comp_data_poison;
-  assign dec_p3_response = request_io ? io_p3_response : req_p3_response;
-  assign dec_p3_response_end = request_io ? io_p3_response_end : req_p3_response_end;
-  assign dec_p3_response_error = request_io ? io_p3_response_error : req_p3_response_error;
-  assign sf_write = request_io ? io_p3_sf_write : req_p3_sf_write;
+  assign dec_p3_header_valid = fenced_pass ? fenced_data : (request_io ? io_p3_header_valid : req_p3_header_valid);
+  assign dec_p3_pass = !fenced_pass && (request_io ? io_p3_pass : req_p3_pass);
+  assign dec_p3_step = fenced_pass ? ent_p3_step : (request_io ? io_p3_step : req_p3_step);
+  assign dec_p3_wait_read = !fenced_pass && (request_io ? io_p3_wait_read : req_p3_wait_read);
+  assign dec_p3_read_memory = !fenced_pass && (request_io ? io_p3_read_memory : req_p3_read_memory);
+  assign dec_p3_read_buffer = !fenced_pass && (request_io ? io_p3_read_buffer : req_p3_read_buffer);
+  assign request_wait_write = !fenced_pass && (request_io ? io_p3_wait_write : req_p3_wait_write);
+  assign dec_p3_write_memory = !fenced_pass && (request_io ? io_p3_write_memory : req_p3_write_memory);
+  assign dec_p3_wait_sent = fenced_pass ? fenced_data : (request_io ? io_p3_wait_sent : req_p3_wait_sent);
+  assign dec_p3_atomic = !fenced_pass && (request_io ? io_p3_atomic : req_p3_atomic);
+  assign dec_p3_comp_data = fenced_pass ? fenced_data : (request_io ? io_p3_comp_data : req_p3_comp_data);
+  assign dec_p3_comp_data_source = fenced_pass ? fenced_atomic : (request_io ? io_p3_comp_data_source : req_p3_comp_data_source);
+  assign dec_p3_comp_data_poison = fenced_pass || (request_io ? io_p3_comp_data_poison : req_p3_comp_data_poison);
+  assign dec_p3_response = fenced_pass ? fenced_comp : (request_io ? io_p3_response : req_p3_response);
+  assign dec_p3_response_end = !fenced_pass && (request_io ? io_p3_response_end : req_p3_response_end);
+  assign dec_p3_response_error = fenced_pass ? VH_ERR_DERR : (request_io ? io_p3_response_error : req_p3_response_error);
+  assign sf_write = !fenced_pass && (request_io ? io_p3_sf_write : req_p3_sf_write);
   assign sf_new_state = request_io ? io_p3_sf_state : req_p3_sf_state;
   assign sf_new_owner = request_io ? io_p3_sf_owner : req_p3_sf_owner;
   assign sf_new_sharers = request_io ? io_p3_sf_sharers : req_p3_sf_sharers;
-  assign request_llc_write = request_io ? io_p3_llc_write : req_p3_llc_write;
-  assign request_llc_write_dirty = request_io ? io_p3_llc_write_dirty : req_p3_llc_write_dirty;
-  assign llc_invalidate = request_io ? io_p3_llc_invalidate : req_p3_llc_invalidate;
-  assign llc_touch = request_io ? io_p3_llc_touch : req_p3_llc_touch;
+  assign request_llc_write = fenced_pass ? fenced_keep_line : (request_io ? io_p3_llc_write : req_p3_llc_write);
+  assign request_llc_write_dirty = fenced_pass || (request_io ? io_p3_llc_write_dirty : req_p3_llc_write_dirty);
+  assign llc_invalidate = !fenced_pass && (request_io ? io_p3_llc_invalidate : req_p3_llc_invalidate);
+  assign llc_touch = !fenced_pass && (request_io ? io_p3_llc_touch : req_p3_llc_touch);
 
   // Unconfirmed mark. A request's first pass clears it when its job covers every listed core but
   // the requester, and any pass after a job that left a core unanswered sets it again. A pass
@@ -457,7 +507,7 @@ module vh_dir_dec (
   wire mark_clear = (ent_p3_step == STEP_LOOKUP) && !mark_keeps &&
       ~|(listed & ~requester_bit & ~job_cover);
   wire mark_next = ent_p3_snoop_lost || (sf_p3_hit && sf_p3_unconfirmed && !mark_clear);
-  wire mark_only = is_req && !sf_write && ent_p3_snoop_lost && sf_p3_hit && !sf_p3_unconfirmed;
+  wire mark_only = is_req && !fenced_pass && !sf_write && ent_p3_snoop_lost && sf_p3_hit && !sf_p3_unconfirmed;
 
   // Array commands
   reg llc_write;
@@ -543,6 +593,12 @@ module vh_dir_dec (
     else if (dec_p3_llt_op == VH_AOP_INV) dec_p3_pin_llt = PIN_CLEAR;
     else if (llc_hit) dec_p3_pin_llt = PIN_SET;
 
+    // A fenced pass lets go of its ways unless it still writes the LLC
+    if (fenced_pass) begin
+      dec_p3_pin_sf = PIN_CLEAR;
+      if (dec_p3_llt_op == VH_AOP_NOP) dec_p3_pin_llt = PIN_CLEAR;
+    end
+
     // Replay when a resource is missing; nothing is written then
     dec_p3_park   = is_req && sf_p3_bi_hit;
     dec_p3_replay = 1'b0;
@@ -561,7 +617,10 @@ module vh_dir_dec (
         dec_p3_replay = 1'b1;
       if (is_req && trk_p3_restore_wait) dec_p3_replay = 1'b1;
     end
-    if (!op_valid) dec_p3_replay = 1'b0;
+    if (!op_valid || (fenced_pass && !fenced_keep_line)) begin
+      dec_p3_replay = 1'b0;
+      dec_p3_park   = 1'b0;
+    end
   end
 
   assign dec_p3_write = op_valid && !dec_p3_replay;

@@ -43,6 +43,7 @@ module vh_dir_stage #(
     input wire ent_p2_atomic_wrote,
     input wire [`VH_RESP_W-1:0] ent_p2_header_state,
     input wire [`VH_ERR_W-1:0] ent_p2_header_error,
+    input wire ent_p2_fenced,
 
     // lookups in P3
     input wire sf_p3_hit,
@@ -113,6 +114,7 @@ module vh_dir_stage #(
     output wire [`VH_CORE_W-1:0] dec_p3_snoop_target,
     output wire [`VH_PIN_OP_W-1:0] dec_p3_pin_sf,
     output wire [`VH_PIN_OP_W-1:0] dec_p3_pin_llt,
+    output wire dec_p3_fenced,
 
     // P4 commands
     output reg dir_p4_valid,
@@ -207,6 +209,7 @@ module vh_dir_stage #(
   reg                     ent_p3_atomic_wrote;
   reg [   `VH_RESP_W-1:0] ent_p3_header_state;
   reg [    `VH_ERR_W-1:0] ent_p3_header_error;
+  reg                     ent_p3_fenced;
 
   always @(posedge clk) begin
     ent_p3_opcode <= ent_p2_opcode;
@@ -232,6 +235,12 @@ module vh_dir_stage #(
     ent_p3_atomic_wrote <= ent_p2_atomic_wrote;
     ent_p3_header_state <= ent_p2_header_state;
     ent_p3_header_error <= ent_p2_header_error;
+  end
+
+  // The requester's fence bit is looked up in P2 to keep the node decode out of P3
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ent_p3_fenced <= 1'b0;
+    else ent_p3_fenced <= ent_p2_fenced;
   end
 
   // Decision
@@ -293,6 +302,7 @@ module vh_dir_stage #(
       .ent_p3_atomic_wrote(ent_p3_atomic_wrote),
       .ent_p3_header_state(ent_p3_header_state),
       .ent_p3_header_error(ent_p3_header_error),
+      .ent_p3_fenced(ent_p3_fenced),
       .sf_p3_hit(sf_p3_hit),
       .sf_p3_way(sf_p3_way),
       .sf_p3_state(sf_p3_state),
@@ -378,7 +388,8 @@ module vh_dir_stage #(
       .dec_p3_snoop_target(dec_p3_snoop_target),
       .dec_p3_pin_sf(dec_p3_pin_sf),
       .dec_p3_pin_llt(dec_p3_pin_llt),
-      .dec_p3_restore_drop(dec_p3_restore_drop)
+      .dec_p3_restore_drop(dec_p3_restore_drop),
+      .dec_p3_fenced(dec_p3_fenced)
   );
 
   // P4 command registers

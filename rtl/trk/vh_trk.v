@@ -12,6 +12,7 @@ module vh_trk #(
     input wire rst_n,
 
     input wire [`VH_SLICE_W-1:0] strap_slice_idx,
+    input wire [   `VH_RQ_N-1:0] fence_nodes,
 
     // allocation
     input  wire                 arb_trk_alloc_valid,
@@ -400,6 +401,7 @@ module vh_trk #(
   wire                     ent_p2_atomic_wrote;
   wire [   `VH_RESP_W-1:0] ent_p2_header_state;
   wire [    `VH_ERR_W-1:0] ent_p2_header_error;
+  wire                     ent_p2_fenced;
 
   // A B-error restore pass that was replayed waits outside the pipeline. Requests of its line
   // replay behind it, or a read could be granted the line from memory just before the LLC
@@ -437,6 +439,7 @@ module vh_trk #(
   wire                     dec_p3_wait_write;
   wire                     dec_p3_write_memory;
   wire                     dec_p3_wait_ack;
+  wire                     dec_p3_fenced;
   wire                     dec_p3_wait_sent;
   wire                     dec_p3_atomic;
   wire                     dec_p3_comp_data;
@@ -526,6 +529,7 @@ module vh_trk #(
       .dec_p3_wait_write(dec_p3_wait_write),
       .dec_p3_write_memory(dec_p3_write_memory),
       .dec_p3_wait_ack(dec_p3_wait_ack),
+      .dec_p3_fenced(dec_p3_fenced),
       .dec_p3_wait_sent(dec_p3_wait_sent),
       .dec_p3_atomic(dec_p3_atomic),
       .dec_p3_comp_data(dec_p3_comp_data),
@@ -646,6 +650,9 @@ module vh_trk #(
       .trk_perf_busy(trk_perf_busy)
   );
 
+  // Fence bit of the requester
+  assign ent_p2_fenced = (ent_p2_source < `VH_RQ_N) && fence_nodes[ent_p2_source[`VH_RQ_W-1:0]];
+
   // Decision in P3 and the P4 commands
   vh_dir_stage #(
       .SET_W(SET_W)
@@ -680,6 +687,7 @@ module vh_trk #(
       .ent_p2_atomic_wrote(ent_p2_atomic_wrote),
       .ent_p2_header_state(ent_p2_header_state),
       .ent_p2_header_error(ent_p2_header_error),
+      .ent_p2_fenced(ent_p2_fenced),
       .sf_p3_hit(sf_p3_hit),
       .sf_p3_way(sf_p3_way),
       .sf_p3_state(sf_p3_state),
@@ -744,6 +752,7 @@ module vh_trk #(
       .dec_p3_snoop_target(dec_p3_snoop_target),
       .dec_p3_pin_sf(dec_p3_pin_sf),
       .dec_p3_pin_llt(dec_p3_pin_llt),
+      .dec_p3_fenced(dec_p3_fenced),
       .dir_p4_valid(dir_p4_valid),
       .dir_p4_kind(dir_p4_kind),
       .dir_p4_sla(dir_p4_sla),

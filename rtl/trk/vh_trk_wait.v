@@ -27,6 +27,7 @@ module vh_trk_wait (
     input wire                 dec_p3_wait_write,
     input wire                 dec_p3_write_memory,
     input wire                 dec_p3_wait_ack,
+    input wire                 dec_p3_fenced,
     input wire                 dec_p3_wait_sent,
     input wire                 dec_p3_arm_snoop,
     input wire                 dec_p3_arm_write,
@@ -227,6 +228,8 @@ module vh_trk_wait (
               e_wr_mem[e]  <= dec_p3_write_memory;
             end
             if (dec_p3_wait_ack) e_wait_ack[e] <= 1'b1;
+            // A fenced requester's CompAck is dropped at ingress
+            else if (dec_p3_fenced) e_wait_ack[e] <= 1'b0;
             if (dec_p3_wait_sent) e_wait_sent[e] <= 1'b1;
           end
 

@@ -21,6 +21,7 @@ rtl/trk/vh_dir_stage.v
 rtl/trk/vh_trk.v
 rtl/chk/vh_trk_cam_chk.sv
 rtl/chk/vh_trk_chk.sv
+rtl/chk/vh_trk_fence_chk.sv
 rtl/chk/vh_trk_seq_chk.sv
 rtl/chk/vh_trk_send_chk.sv
 dv/unit/trk/tb_trk.sv

@@ -36,6 +36,7 @@ module tb_trk;
   logic [     80:0] arb_trk_alloc_flit = 0;
   logic             ing_rsp_valid = 0;
   logic [     45:0] ing_rsp_flit = 0;
+  logic [     39:0] fence_nodes = 0;
   logic             sf_p3_hit;
   logic [      3:0] sf_p3_way;
   logic [      1:0] sf_p3_state;
