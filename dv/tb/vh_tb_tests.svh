@@ -227,6 +227,8 @@ class vh_tb_tests;
       "clean_shared_half_data": t_clean_shared_half_data();
       "lat_llc_hit_wb_pending": t_lat_llc_hit_wb_pending();
       "dbuf_shared_mix": t_dbuf_shared_mix();
+      "fence_request_chained": t_fence_request_chained();
+      "fence_request_mid_pass": t_fence_request_mid_pass();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -976,4 +978,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_clean_shared.svh"
   `include "vh_tb_tests_latency.svh"
   `include "vh_tb_tests_dbuf_mix.svh"
+  `include "vh_tb_tests_fence_requests.svh"
 endclass
