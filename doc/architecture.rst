@@ -329,6 +329,19 @@ The fence checker asserts that fences are sticky and one per cycle, that only an
 clock fences, and that three cycles after a fence no unit reports a debt of that node
 (``a_fenced_owes_nothing``).
 
+The tracker also gets ``fence_nodes``, for the requests that a fenced node already has in
+trackers. We look the requester's bit up in P2, where the tracker view of the op is read,
+and register it into P3 beside the rest of the view. P3 is the tightest stage, and the
+40-to-1 select of a seven-bit node number then stays out of it. In P3 the flag only
+selects fixed values at the outputs of the decision: no snoop, no SF or memory command,
+no read, no exclusive-monitor change, the error completion, no CompAck wait and both pins
+released. One case still writes, because a read or Upgrade whose snoop brought an owner's
+dirty line home holds the only copy of it. That pass writes the buffer into the LLC dirty
+and keeps its LLC pin, and it replays like any LLC fill. The tracker fence checker
+(``vh_trk_fence_chk``) samples the fence in P2 by itself and asserts that such a pass
+sends no snoop, writes neither the SF nor memory (a dirty LLC victim aside), changes the
+LLC only by a dirty fill from its own buffer, and ends the request.
+
 Back-invalidation
 -----------------
 

@@ -1004,6 +1004,27 @@ After the fence the slice treats the node as follows.
        were. Data that the request wrote into its buffer is dropped. A request that has
        made its last pass completes as it would have
 
+A pass counts as the request's next pass when the node's bit is set before the pass
+leaves the second stage of the directory pipeline, a cycle before the decision. A pass
+that is further on runs as usual. The fenced pass does not wait for a CompAck, and the
+tracker then frees as after any error completion.
+
+Two cases keep something that the table above would drop:
+
+* A completion that has already left is not sent again. This is the CompDBIDResp of a
+  writeback after its first pass and of a WriteNoSnpFull or WriteNoSnpPtl, the CompData
+  of an atomic at its final pass, and the CompData that a snooped core forwarded to a
+  ReadShared, ExclLoad, PrefetchRead or ReadUnique. Such a pass sends nothing.
+* When the snoop job of a read, an Upgrade or an ExclStore brought an owner's dirty line
+  home, or the line counts as missing from a silent or fenced owner, the pass writes the
+  buffer into the LLC dirty. The owner gave its copy up to the snoop, so the buffer holds
+  the only current data. The SF is still not written.
+
+For example, core 4 sends ReadUnique for line X, which core 9 holds in M. The first pass
+sends SnpUnique to core 9, and core 4 is fenced before the SnpResp comes. Core 9 answers
+with its dirty data, and the second pass of core 4's request returns the error CompData,
+puts the line into the LLC dirty and leaves the SF as the first pass wrote it.
+
 The checks of `Malformed and unexpected input`_ still come first for a flit without a
 credit and a flit from a node above 39. A REQ from a fenced node is logged ``FENCED``
 whatever its other faults, and its error completion follows its opcode as for any

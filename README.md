@@ -55,7 +55,7 @@ the registers through `sw/vh_regs.h`.
 | Line buffers with byte strobes and poison merging, stray and stale beats dropped, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, and its RSP and DAT flits are dropped and its requests refused (`FENCED`) | `unit_regs`, `unit_ing` (`fenced`), the bound checker of `vh_fence`; no top-level test yet |
+| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, and its RSP and DAT flits are dropped, its requests refused (`FENCED`), and its requests already in trackers ended with the error completion | `unit_regs`, `unit_ing` (`fenced`), the bound checkers of `vh_fence` and `vh_trk` (`vh_trk_fence_chk`), `fence_request_chained` and `fence_request_mid_pass` (pass with `+noref`, known issue) |
 | RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
 | APB4 registers and performance counters | `unit_regs`, `registers`, `perf_counters`, `ras_controls`, `ras_same_cycle`, `reset_regs_mid` |
 
@@ -198,9 +198,14 @@ found by review, with its reason.
   A credit pulsed in the first cycle after `rst_n` rises, before the internal reset is
   released two edges later, is lost, and with one credit per channel the slice then never
   sends on that channel.
-- The failed-node fence is built in part. A fenced node's requests that are already in
-  trackers run as usual instead of ending at their next pass with an error completion. The
-  reference monitor does not model debts, fences or unconfirmed lines yet. A forged SnpResp
+- A fenced node's WriteNoSnp, atomic or CleanShared whose snoop brought an owner's dirty
+  line home drops that line with the request at its fenced pass, because the buffer may
+  already hold the request's own bytes merged into it. Reads, Upgrades and ExclStores keep
+  such a line in the LLC. The reference monitor does not model debts, fences or
+  unconfirmed lines yet, so `fence_request_chained` and `fence_request_mid_pass` fail on
+  the monitor's check of the error CompData and pass with `+noref`. The tracker testbench
+  (`unit_trk`) ties `fence_nodes` to 0, because its model of passes and completions has no
+  fenced mode. A forged SnpResp
   with the owed HTID from the owing core cannot be told from the late answer and ends its
   SnpResp debt, and with dhome clear its data debt too.
 - `FENCED_OWNER` is logged with address 0, because the snoop engine keeps a job's line only
