@@ -68,7 +68,7 @@ module vh_snp_jobs #(
     output reg  [`VH_CORE_W-1:0] jobs_report_sf_owner,
 
     // Cores that owe a late SnpResp; fenced cores owe nothing
-    output reg  [`VH_CORE_N-1:0] jobs_owed_cores
+    output reg [`VH_CORE_N-1:0] jobs_owed_cores
 );
 
   `include "vh_params.vh"
