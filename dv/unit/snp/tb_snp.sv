@@ -124,7 +124,6 @@ module tb_snp;
       .snp_trk_done_lost       (snp_trk_done_lost),
       .snp_trk_owed            (snp_trk_owed),
       .snp_fence_owed          (),
-      .fence_nodes             ('0),
       .snp_sf_done_valid       (snp_sf_done_valid),
       .snp_sf_done_bi          (snp_sf_done_bi),
       .snp_sf_done_dhome       (snp_sf_done_dhome),
