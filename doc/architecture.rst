@@ -342,6 +342,14 @@ and keeps its LLC pin, and it replays like any LLC fill. The tracker fence check
 sends no snoop, writes neither the SF nor memory (a dirty LLC victim aside), changes the
 LLC only by a dirty fill from its own buffer, and ends the request.
 
+The snoop engine keeps a job's line only in its payload RAM, so a ``FENCED_OWNER`` record
+takes its line from elsewhere. The tracker or the back-invalidation entry of the job still
+holds the line while the record is on offer, so the engine sends the index from the
+record's info field to a third read port of the tracker's address table and to a read port
+of the entries in ``vh_sf_bi``, and puts the line that comes back into the record. This
+adds no flops, only a 64-to-1 and an 8-to-1 select of the line and the path out of the
+report register and back.
+
 Back-invalidation
 -----------------
 

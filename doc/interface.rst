@@ -1878,7 +1878,7 @@ as the first entry.
      - 0
      - entry [2:0]
    * - ``FENCED_OWNER``
-     - 0
+     - line address
      - fenced core
      - back-invalidation [8], tracker [5:0] or entry [2:0]
    * - ``UNCONTAINED`` entry of a fence

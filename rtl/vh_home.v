@@ -355,6 +355,10 @@ module vh_home #(
   wire [           VH_EV_INFO_W-1:0] fence_ev_info;
   wire [                VH_EV_N-1:0] fence_ev_cnt;
   wire                               snp_perf_sent;
+  wire [               VH_TRK_W-1:0] snp_owner_ev_trk;
+  wire [                VH_BI_W-1:0] snp_owner_ev_bi;
+  wire [              VH_LINE_W-1:0] trk_owner_ev_line;
+  wire [              VH_LINE_W-1:0] sf_owner_ev_line;
 
   // Exclusive monitors
   wire                               excl_p3_ok;
@@ -729,6 +733,8 @@ module vh_home #(
       .rst_n(home_rst_n),
       .strap_slice_idx(strap_slice_idx),
       .fence_nodes(fence_nodes),
+      .snp_owner_ev_trk(snp_owner_ev_trk),
+      .trk_owner_ev_line(trk_owner_ev_line),
       .arb_trk_alloc_valid(arb_trk_alloc_valid),
       .arb_trk_alloc_idx(arb_trk_alloc_idx),
       .arb_trk_alloc_flit(arb_trk_alloc_flit),
@@ -1015,7 +1021,9 @@ module vh_home #(
       .sf_ev_node(sf_ev_node),
       .sf_ev_info(sf_ev_info),
       .sf_ev_cnt(sf_ev_cnt),
-      .sf_perf_evict(sf_perf_evict)
+      .sf_perf_evict(sf_perf_evict),
+      .snp_owner_ev_bi(snp_owner_ev_bi),
+      .sf_owner_ev_line(sf_owner_ev_line)
   );
 
   vh_llt #(
@@ -1118,6 +1126,10 @@ module vh_home #(
       .snp_ev_node(snp_ev_node),
       .snp_ev_info(snp_ev_info),
       .snp_ev_cnt(snp_ev_cnt),
+      .snp_owner_ev_trk(snp_owner_ev_trk),
+      .snp_owner_ev_bi(snp_owner_ev_bi),
+      .trk_owner_ev_line(trk_owner_ev_line),
+      .sf_owner_ev_line(sf_owner_ev_line),
       .snp_perf_sent(snp_perf_sent)
   );
 

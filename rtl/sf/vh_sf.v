@@ -112,7 +112,11 @@ module vh_sf #(
     output wire [   `VH_NODE_W-1:0] sf_ev_node,
     output wire [`VH_EV_INFO_W-1:0] sf_ev_info,
     output wire [     `VH_EV_N-1:0] sf_ev_cnt,
-    output wire                     sf_perf_evict
+    output wire                     sf_perf_evict,
+
+    // line of a fenced-owner record
+    input  wire [  `VH_BI_W-1:0] snp_owner_ev_bi,
+    output wire [`VH_LINE_W-1:0] sf_owner_ev_line
 );
 
   // The shared include files define names for every unit
@@ -610,7 +614,9 @@ module vh_sf #(
       .bi_ev_timeout(bi_ev_timeout),
       .bi_ev_uncontained(bi_ev_uncontained),
       .bi_ev_idx(bi_ev_idx),
-      .bi_ev_line(bi_ev_line)
+      .bi_ev_line(bi_ev_line),
+      .snp_owner_ev_bi(snp_owner_ev_bi),
+      .sf_owner_ev_line(sf_owner_ev_line)
   );
 
   // Only cores are snooped

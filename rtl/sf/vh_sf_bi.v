@@ -119,12 +119,17 @@ module vh_sf_bi #(
     output wire                  bi_ev_timeout,
     output wire                  bi_ev_uncontained,
     output wire [  `VH_BI_W-1:0] bi_ev_idx,
-    output wire [`VH_LINE_W-1:0] bi_ev_line
+    output wire [`VH_LINE_W-1:0] bi_ev_line,
+
+    // line of a fenced-owner record
+    input  wire [  `VH_BI_W-1:0] snp_owner_ev_bi,
+    output wire [`VH_LINE_W-1:0] sf_owner_ev_line
 );
 
   // The shared include files define names for every unit
   /* verilator lint_off UNUSEDPARAM */
   `include "vh_params.vh"
+  `include "vh_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   function [2:0] first_of8;
@@ -304,6 +309,9 @@ module vh_sf_bi #(
       assign ent_vec_flat[gi*VH_CORE_N+:VH_CORE_N] = ent_vec[gi];
     end
   endgenerate
+
+  // The entry waits for its job to be reported, so its line is still there for the record
+  assign sf_owner_ev_line = vh_line_of_sla(ent_sla[snp_owner_ev_bi], strap_slice_idx);
 
   // Holding entry that may carry the reinstall of the op now in P2
   wire [ VH_BI_N-1:0] own_match;

@@ -100,6 +100,12 @@ module vh_snp (
     output wire [`VH_EV_INFO_W-1:0] snp_ev_info,
     output wire [     `VH_EV_N-1:0] snp_ev_cnt,
 
+    // Line of a fenced-owner record, read from the tracker or the back-invalidation entry
+    output wire [ `VH_TRK_W-1:0] snp_owner_ev_trk,
+    output wire [  `VH_BI_W-1:0] snp_owner_ev_bi,
+    input  wire [`VH_LINE_W-1:0] trk_owner_ev_line,
+    input  wire [`VH_LINE_W-1:0] sf_owner_ev_line,
+
     output wire snp_perf_sent
 );
 
@@ -290,10 +296,17 @@ module vh_snp (
       .report_ev_info          (report_ev_info)
   );
 
+  // Fenced-owner line. The record carries the job's tracker or entry in its info, and both
+  // still hold the line while the record is on offer.
+  wire owner_ev_bi = report_ev_info[8];
+  wire [VH_LINE_W-1:0] owner_ev_line = owner_ev_bi ? sf_owner_ev_line : trk_owner_ev_line;
+  assign snp_owner_ev_trk = report_ev_info[VH_TRK_W-1:0];
+  assign snp_owner_ev_bi = report_ev_info[VH_BI_W-1:0];
+
   // Events. Both sources are counted, and a stray takes the log offer first.
   assign snp_ev_valid = rsp_ev_valid || report_ev_valid;
   assign snp_ev_class = rsp_ev_valid ? rsp_ev_class : VH_EV_FENCED_OWNER;
-  assign snp_ev_addr = rsp_ev_valid ? rsp_ev_addr : {VH_PA_W{1'b0}};
+  assign snp_ev_addr = rsp_ev_valid ? rsp_ev_addr : {owner_ev_line, {VH_LINE_LSB{1'b0}}};
   assign snp_ev_node = rsp_ev_valid ? rsp_ev_node : report_ev_node;
   assign snp_ev_info = rsp_ev_valid ? rsp_ev_info : report_ev_info;
   assign snp_ev_cnt = rsp_ev_cnt |

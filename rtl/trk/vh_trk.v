@@ -14,6 +14,10 @@ module vh_trk #(
     input wire [`VH_SLICE_W-1:0] strap_slice_idx,
     input wire [   `VH_RQ_N-1:0] fence_nodes,
 
+    // address of a fenced-owner record
+    input  wire [ `VH_TRK_W-1:0] snp_owner_ev_trk,
+    output wire [`VH_LINE_W-1:0] trk_owner_ev_line,
+
     // allocation
     input  wire                 arb_trk_alloc_valid,
     input  wire [`VH_TRK_W-1:0] arb_trk_alloc_idx,
@@ -647,7 +651,9 @@ module vh_trk #(
       .ev_tmo_idx(ev_tmo_idx),
       .ev_tmo_addr(ev_tmo_addr),
       .ev_tmo_node(ev_tmo_node),
-      .trk_perf_busy(trk_perf_busy)
+      .trk_perf_busy(trk_perf_busy),
+      .snp_owner_ev_trk(snp_owner_ev_trk),
+      .trk_owner_ev_line(trk_owner_ev_line)
   );
 
   // Fence bit of the requester

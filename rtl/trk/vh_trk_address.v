@@ -19,7 +19,11 @@ module vh_trk_address (
 
     // view of one entry for the op in P2
     input  wire [`VH_TRK_W-1:0] view_idx,
-    output wire [ `VH_PA_W-1:0] ent_p2_address
+    output wire [ `VH_PA_W-1:0] ent_p2_address,
+
+    // entry of a fenced-owner record
+    input  wire [ `VH_TRK_W-1:0] owner_event_pick,
+    output wire [`VH_LINE_W-1:0] owner_event_line
 );
 
   // The shared include files define names for every unit
@@ -43,7 +47,8 @@ module vh_trk_address (
     end
   endgenerate
 
-  assign timeout_address = e_addr[timeout_pick];
-  assign ent_p2_address  = e_addr[view_idx];
+  assign timeout_address  = e_addr[timeout_pick];
+  assign ent_p2_address   = e_addr[view_idx];
+  assign owner_event_line = e_addr[owner_event_pick][`VH_PA_W-1:VH_LINE_LSB];
 
 endmodule

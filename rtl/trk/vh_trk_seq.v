@@ -204,7 +204,11 @@ module vh_trk_seq #(
     output wire [ `VH_TRK_W-1:0] ev_tmo_idx,
     output wire [  `VH_PA_W-1:0] ev_tmo_addr,
     output wire [`VH_NODE_W-1:0] ev_tmo_node,
-    output wire [   `VH_TRK_W:0] trk_perf_busy
+    output wire [   `VH_TRK_W:0] trk_perf_busy,
+
+    // address of a fenced-owner record
+    input  wire [ `VH_TRK_W-1:0] snp_owner_ev_trk,
+    output wire [`VH_LINE_W-1:0] trk_owner_ev_line
 );
 
   // The shared include files define names for every unit
@@ -286,7 +290,9 @@ module vh_trk_seq #(
       .timeout_pick(tmo_pick),
       .timeout_address(ev_tmo_addr),
       .view_idx(view_idx),
-      .ent_p2_address(ent_p2_address)
+      .ent_p2_address(ent_p2_address),
+      .owner_event_pick(snp_owner_ev_trk),
+      .owner_event_line(trk_owner_ev_line)
   );
 
   vh_trk_request u_request (

@@ -77,6 +77,13 @@ module tb_snp;
   logic [15:0] snp_ev_info;
   logic [31:0] snp_ev_cnt;
   logic        snp_perf_sent;
+  logic [ 5:0] snp_owner_ev_trk;
+  logic [ 2:0] snp_owner_ev_bi;
+
+  // Lines the tracker and the back-invalidation entries hold, made up from the index
+  wire  [41:0] trk_owner_ev_line = {36'h5a5_a5a5_5a, snp_owner_ev_trk};
+  wire  [41:0] sf_owner_ev_line = {39'h3c_3c3c_3c3c, snp_owner_ev_bi};
+  wire  [47:0] owner_want = snp_ev_info[8] ? {sf_owner_ev_line, 6'h00} : {trk_owner_ev_line, 6'h00};
 
   vh_snp u_dut (
       .clk                     (clk),
@@ -136,6 +143,10 @@ module tb_snp;
       .snp_ev_node             (snp_ev_node),
       .snp_ev_info             (snp_ev_info),
       .snp_ev_cnt              (snp_ev_cnt),
+      .snp_owner_ev_trk        (snp_owner_ev_trk),
+      .snp_owner_ev_bi         (snp_owner_ev_bi),
+      .trk_owner_ev_line       (trk_owner_ev_line),
+      .sf_owner_ev_line        (sf_owner_ev_line),
       .snp_perf_sent           (snp_perf_sent)
   );
 
@@ -548,8 +559,12 @@ module tb_snp;
         stray_seen++;
         if (snp_ev_class != EV_RSP_STRAY || snp_ev_node != stray_node_last)
           fail("stray event fields");
-      end else if (snp_ev_valid && snp_ev_class != EV_FENCED_OWNER)
+      end else if (snp_ev_valid && snp_ev_class != EV_FENCED_OWNER) begin
         fail("fenced owner event class");
+      end else if (snp_ev_valid) begin
+        if (snp_ev_addr != owner_want)
+          fail($sformatf("fenced owner record address %h, expected %h", snp_ev_addr, owner_want));
+      end
       if (snp_ev_cnt != ((32'(stray_last) << EV_RSP_STRAY) | (32'(lost_last) << EV_FENCED_OWNER)))
         fail("event count pulse");
       if (snp_perf_sent != sent_last) fail("perf pulse");

@@ -37,6 +37,8 @@ module tb_trk;
   logic             ing_rsp_valid = 0;
   logic [     45:0] ing_rsp_flit = 0;
   logic [     39:0] fence_nodes = 0;
+  logic [      5:0] snp_owner_ev_trk = 0;
+  wire  [     41:0] trk_owner_ev_line;
   logic             sf_p3_hit;
   logic [      3:0] sf_p3_way;
   logic [      1:0] sf_p3_state;

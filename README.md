@@ -208,8 +208,6 @@ found by review, with its reason.
   fenced mode. A forged SnpResp
   with the owed HTID from the owing core cannot be told from the late answer and ends its
   SnpResp debt, and with dhome clear its data debt too.
-- `FENCED_OWNER` is logged with address 0, because the snoop engine keeps a job's line only
-  in its payload RAM.
 - `snp_data_after_reuse` fails. It expects a writeback to reuse the tracker whose SnpData
   is still held back, which the specification's debt rule now forbids, and has to be
   rewritten for the debt.
