@@ -166,7 +166,6 @@ module tb_sf;
       .snp_sf_late_bi(snp_sf_late_bi),
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
-      .fence_nodes('0),
       .dbuf_sf_owed_use('0),
       .dbuf_sf_owed_core('0),
       .sf_fence_owed(),
@@ -192,7 +191,9 @@ module tb_sf;
       .sf_ev_node(sf_ev_node),
       .sf_ev_info(sf_ev_info),
       .sf_ev_cnt(sf_ev_cnt),
-      .sf_perf_evict(sf_perf_evict)
+      .sf_perf_evict(sf_perf_evict),
+      .snp_owner_ev_bi(3'd0),
+      .sf_owner_ev_line()
   );
 
   // Reference model of the filter
