@@ -608,6 +608,11 @@ Error, robustness and target tests
    * - ``snp_late_bi_set``, ``snp_late_random``
      - Late answers to tracker snoops beside back-invalidations of the same SF set, and
        eight late answerers in random traffic
+   * - ``fence_request_chained``, ``fence_request_mid_pass``
+     - A core is fenced while its ReadShared waits in a line's chain behind a running job,
+       and while its ReadUnique waits between its two passes. Each request gets the error
+       CompData, memory is not written, the next reader of the first line is served by the
+       new owner and that of the second from the LLC, which took the dirty owner's data
    * - ``berr_bi_buffer``, ``berr_bi_buffer_lost``
      - A failed victim line is upgraded to UD and written by its only sharer, and then
        back-invalidated before the B error. The core answers from 40 cycles before to 41
@@ -778,8 +783,8 @@ built and run by ``make test``.
        is started four more times after a silent core, the last time with its htid. Two
        fences during random traffic check that no snoop leaves for a fenced core, that the
        engine answers for it in running and new jobs (a fenced owner kept listed, reported
-       lost with dhome set and logged ``FENCED_OWNER``, any other core dropped), and that a
-       SnpResp from it afterwards is a stray
+       lost with dhome set and logged ``FENCED_OWNER`` with the line of its tracker or
+       entry, any other core dropped), and that a SnpResp from it afterwards is a stray
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
        exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,
