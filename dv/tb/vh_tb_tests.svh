@@ -247,6 +247,8 @@ class vh_tb_tests;
       "fence_limit_lowered": t_fence_limit_lowered();
       "fence_late_data_reuse": t_fence_late_data_reuse();
       "fence_late_data_fenced": t_fence_late_data_fenced();
+      "fence_request_chained": t_fence_request_chained();
+      "fence_request_mid_pass": t_fence_request_mid_pass();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1002,4 +1004,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_dbuf_mix.svh"
   `include "vh_tb_tests_grant.svh"
   `include "vh_tb_tests_fence.svh"
+  `include "vh_tb_tests_fence_requests.svh"
 endclass
