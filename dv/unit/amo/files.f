@@ -12,6 +12,7 @@ rtl/dbuf/vh_dbuf_place.v
 rtl/dbuf/vh_dbuf_read.v
 rtl/dbuf/vh_dbuf_read_addr.v
 rtl/dbuf/vh_dbuf_merge.v
+rtl/dbuf/vh_dbuf_owe.v
 rtl/chk/vh_dbuf_chk.sv
 rtl/amo/vh_amo.v
 rtl/chk/vh_amo_chk.sv
