@@ -295,18 +295,26 @@ module vh_sf_pipe #(
   wire p3_free_any;
   reg [WAYS-1:0] p3_class_cand;
   reg [WAYS-1:0] p3_class_mask[0:3];
+  reg [WAYS-1:0] p3_class_any[0:3];
+  reg p3_class_fit;
 
   assign p3_free_way = first_of16(p3_free_cand);
   assign p3_free_any = |(p3_free_cand);
 
   integer cw;
   integer cc;
+  // When every unpinned way owes the offer we fall back to the unfiltered classes. An empty
+  // candidate vector would let the tree walk end on a pinned way whose fill is still on its way.
   always @* begin
     for (cc = 0; cc < 4; cc = cc + 1) begin
-      for (cw = 0; cw < WAYS; cw = cw + 1)
-      p3_class_mask[cc][cw] = p3_validv[cw] && !p3_pin[cw] && (p3_class[cw*2+:2] == cc[1:0]) &&
-          (p3_fits[cw] || p3_own_fits[cw] || pipe_look_free_clean);
+      for (cw = 0; cw < WAYS; cw = cw + 1) begin
+        p3_class_any[cc][cw] = p3_validv[cw] && !p3_pin[cw] && (p3_class[cw*2+:2] == cc[1:0]);
+        p3_class_mask[cc][cw] = p3_class_any[cc][cw] &&
+            (p3_fits[cw] || p3_own_fits[cw] || pipe_look_free_clean);
+      end
     end
+    p3_class_fit = |(p3_class_mask[0] | p3_class_mask[1] | p3_class_mask[2] | p3_class_mask[3]);
+    if (!p3_class_fit) for (cc = 0; cc < 4; cc = cc + 1) p3_class_mask[cc] = p3_class_any[cc];
     if (|p3_class_mask[0]) p3_class_cand = p3_class_mask[0];
     else if (|p3_class_mask[1]) p3_class_cand = p3_class_mask[1];
     else if (|p3_class_mask[2]) p3_class_cand = p3_class_mask[2];

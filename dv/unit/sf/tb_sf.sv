@@ -166,7 +166,6 @@ module tb_sf;
       .snp_sf_late_bi(snp_sf_late_bi),
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
-      .fence_nodes('0),
       .dbuf_sf_owed_use('0),
       .dbuf_sf_owed_core('0),
       .sf_fence_owed(),
@@ -414,6 +413,7 @@ module tb_sf;
   // While the buffer offers no generation that nobody owes, only ways whose holders miss the
   // owed cores of the offered entry, or of the own slot of a holding entry in the set, are
   // candidates. The DUT compared them in P2, and the job check below catches a wrong compare.
+  // With no such way every unpinned way is a candidate again.
   function automatic int m_victim(int set, bit [15:0] pin);
     bit [15:0] cand = 0;
     bit [15:0] fits = dut.u_bi.u_slot.offer_clean ? 16'hffff :
@@ -424,7 +424,11 @@ module tb_sf;
       for (int w = 0; w < WAYS; w++) cand[w] = !pin[w] && m_class(set, w) == c && fits[w];
       if (cand != 0) return m_plru_walk(m_plru[set], cand);
     end
-    return m_plru_walk(m_plru[set], 16'd0);
+    for (int c = 0; c < 4; c++) begin
+      for (int w = 0; w < WAYS; w++) cand[w] = !pin[w] && m_class(set, w) == c;
+      if (cand != 0) return m_plru_walk(m_plru[set], cand);
+    end
+    return -1;
   endfunction
 
   // Back-invalidation model queries
@@ -1273,8 +1277,8 @@ module tb_sf;
   endfunction
 
   // Miss into a full set, forcing a victim
-  task automatic force_victim(int set, int salt);
-    op_t op = make_op(VH_OPK_REQ, pool_sla(set, 5000 + salt), 16'd0);
+  task automatic force_victim(int set, int salt, bit [15:0] pin = 16'd0);
+    op_t op = make_op(VH_OPK_REQ, pool_sla(set, 5000 + salt), pin);
     pending.push_back(op);
     drain_pipe();
   endtask
@@ -1970,6 +1974,16 @@ module tb_sf;
       if (bim.size() != size) fail("victim held by core 5 took an entry that core 5 owes");
       if (bi_full_seen == used) fail("victim held by core 5 not turned away");
       $display("owed: victim of core 5 turned away %0d times", bi_full_seen - used);
+
+      // Pins beside a victim that nobody can take. We pin the way the tree points at, which an
+      // empty candidate vector would walk to.
+      for (int k = 0; k < 8; k++) begin
+        automatic int tree_way = m_plru_walk(m_plru[set], 16'd0);
+        automatic bit [15:0] spare = 16'(1 << ((tree_way + 1) % WAYS));
+        automatic bit [15:0] pin = 16'(1 << tree_way) | (16'($urandom()) & ~spare);
+        force_victim(set, 1440 + k, pin);
+      end
+      if (bim.size() != size) fail("pinned victim held by core 5 took an entry that core 5 owes");
       late_q.push_back('{at: cyc + 1, bi: 6, gen: 2, core: 5});
       drain_all();
       for (int k = 0; k < 40 && bim.size() == size; k++) force_victim(set, 1390 + k);
