@@ -185,7 +185,8 @@ module vh_sf_bi_chk (
     input wire        snp_sf_late_valid,
     input wire [ 2:0] snp_sf_late_bi,
     input wire [ 1:0] snp_sf_late_gen,
-    input wire [ 4:0] snp_sf_late_core
+    input wire [ 4:0] snp_sf_late_core,
+    input wire [31:0] fence_cores
 );
 
   localparam [2:0] OPK_BIA = 3'd1;
@@ -246,7 +247,8 @@ module vh_sf_bi_chk (
   ) == sf_dbuf_arm_bi && ent_gen[sf_dbuf_arm_bi*2+:2] == sf_dbuf_arm_gen));
 
   // Cores that may still answer an ended job, by entry and generation. The generation comes
-  // from the job as the snoop engine took it.
+  // from the job as the snoop engine took it. The fence cancels a core's debts, and a job may
+  // then name the fenced core again because the snoop engine answers for it.
   wire job_take = sf_snp_job_valid && snp_sf_job_ready;
   reg [1:0] job_gen[8];
   reg [31:0] owed[32];
@@ -262,7 +264,7 @@ module vh_sf_bi_chk (
             32'd1 << snp_sf_late_core : 32'd0;
         added = (snp_sf_done_valid && {snp_sf_done_bi, job_gen[snp_sf_done_bi]} == u[4:0]) ?
             snp_sf_done_owed : 32'd0;
-        owed[u] <= (owed[u] | added) & ~heard;
+        owed[u] <= (owed[u] | added) & ~heard & ~fence_cores;
       end
     end
   end
@@ -412,7 +414,8 @@ bind vh_sf_bi vh_sf_bi_chk u_vh_sf_bi_chk (
     .snp_sf_late_valid(snp_sf_late_valid),
     .snp_sf_late_bi(snp_sf_late_bi),
     .snp_sf_late_gen(snp_sf_late_gen),
-    .snp_sf_late_core(snp_sf_late_core)
+    .snp_sf_late_core(snp_sf_late_core),
+    .fence_cores(fence_cores)
 );
 
 // Back-invalidation HTIDs against the cores that still owe them, from the flits at the slice's
