@@ -376,7 +376,10 @@ busy, and one pair for each victim that met the offered vector (``bi_look_miss``
 P2 compares the holders of every way with the offered vector and registers the result
 (``p3_fits``), so P3 loads only one more register bit per way. While the offer is not
 clean, the P3 way pick passes over ways that do not fit, and a silent core therefore holds
-up only its own lines, not the whole set. The P2 compare used the offer of the cycle before,
+up only its own lines, not the whole set. When no unpinned way fits, the pick falls back to
+every unpinned way and the victim replays as described below. The pick never walks the
+pseudo-LRU tree with an empty candidate vector, because the walk would then end on whatever
+way the tree points at, pinned or not. The P2 compare used the offer of the cycle before,
 so when the offer has changed since (``bi_look_free_moved``) no way counts as fitting. A
 victim that does not fit sees ``sf_p3_bi_full`` and replays as for a full buffer, and the
 replay meets the next pair. A lost state word can be held by any core, so its recovery needs
@@ -395,7 +398,8 @@ reinstall in a full set needs a victim and no entry would be free to take it.
 
 The SF checker keeps its own copy of the vectors, taken from the job and report ports,
 and asserts that no job snoops a core in the vector of its generation
-(``a_job_skips_owed``). A second checker, bound to the slice top because the rule needs the
+(``a_job_skips_owed``). Like the buffer, it clears a fenced core from every vector, because
+the fence cancels the core's debts and a later job may list it again. A second checker, bound to the slice top because the rule needs the
 SF and the snoop engine together, rebuilds the debt from the flits at the ports. A
 SnpCleanInvalid sets it for its target and htid, and a SnpResp with that htid from that core
 clears it. The checker asserts that no SnpCleanInvalid goes to a core that owes its htid

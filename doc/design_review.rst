@@ -572,6 +572,20 @@ where a row does not say otherwise.
        ``lat_llc_hit``, ``bw_llc_hit``,
        ``atomic_contention_1`` and ``_2``, ``random_sets4`` and ``random_sets64`` (seed 13
        is a known issue of the arbiter): pass
+   * - C27
+     - Core 0 goes silent while its lines fill an SF set and other cores keep reading into
+       the set. Its back-invalidations time out, so core 0 owes every generation of the
+       offered entry and no unpinned way fits the offer. The way pick then walks the
+       pseudo-LRU tree with no candidate, and the walk can end on a way pinned by a fill
+       that is still on its way to its requester.
+     - lost fill
+     - When no unpinned way fits, the pick falls back to every unpinned way, so the victim
+       replays on ``sf_p3_bi_full`` as any victim that does not fit. The SF checker's copy
+       of the owed vectors now drops a fenced core, as the buffer does, because a job may
+       list that core again once its debts are cancelled.
+     - ``fence_silent_storm`` (seeds 1 to 20), which stopped on ``a_p3_victim_unpinned``
+       before the fix and on ``a_job_skips_owed`` with the old checker, and ``unit_sf``
+       (the tree's own way pinned beside a victim of an owing core): pass
 
 Failed-node review
 ------------------
