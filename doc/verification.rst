@@ -897,7 +897,8 @@ simulation. They cover every valid/ready handshake and FIFO, the link-credit cou
 AXI stability and the outstanding limits, the tracker invariants (one owner per line,
 chain order, no reuse of a live entry, set interlock, a lifetime within the completion
 bound for the tracker's place in its chain), pinned ways never chosen as
-victims, and at most one write per line-buffer port per cycle. Two of them check bounds
+victims, inbound beats taken into a line buffer only with the generation of its arm, and at
+most one write per line-buffer port per cycle. Two of them check bounds
 of the specification in every test: a class that is owed a grant and has room sees at most
 ``QOS_AGING`` + 3 grants go to other classes, and a scrub access whose wait has run out
 gets its bank cycle within 8 more cycles.

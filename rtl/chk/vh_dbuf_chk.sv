@@ -12,15 +12,18 @@ module vh_dbuf_chk (
     input wire [  6:0] in_buf,
     input wire         in_is_snp,
     input wire [  6:0] in_src,
+    input wire [  1:0] in_gen,
     input wire         trk_dbuf_arm_valid,
     input wire [  5:0] trk_dbuf_arm_trk,
     input wire [  1:0] trk_dbuf_arm_kind,
     input wire [  6:0] trk_dbuf_arm_node,
+    input wire [  1:0] trk_dbuf_arm_gen,
     input wire         trk_dbuf_clr_valid,
     input wire [  5:0] trk_dbuf_clr_trk,
     input wire         sf_dbuf_arm_valid,
     input wire [  2:0] sf_dbuf_arm_bi,
     input wire [  6:0] sf_dbuf_arm_node,
+    input wire [  1:0] sf_dbuf_arm_gen,
     input wire         dbuf_trk_done_valid,
     input wire [  5:0] dbuf_trk_done_trk,
     input wire         dbuf_sf_done_valid,
@@ -161,6 +164,21 @@ module vh_dbuf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       in_accept |-> (in_is_snp ? (node_snp[in_buf] == in_src || node_snp[in_buf] == NODE_ANY) :
                      node_wr[in_buf] == in_src));
+
+  // Generation of each arm, as the arm ports gave it
+  reg [1:0] gen_wr [0:71];
+  reg [1:0] gen_snp[0:71];
+
+  always @(posedge clk) begin
+    if (trk_dbuf_arm_valid && trk_dbuf_arm_kind == 2'd3) gen_snp[arm_buf] <= trk_dbuf_arm_gen;
+    else if (trk_dbuf_arm_valid) gen_wr[arm_buf] <= trk_dbuf_arm_gen;
+    if (sf_dbuf_arm_valid) gen_snp[bi_buf] <= sf_dbuf_arm_gen;
+  end
+
+  // A late beat of an older use never lands in the buffer of a reused tracker or entry
+  a_beat_of_arm_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_accept |-> in_gen == (in_is_snp ? gen_snp[in_buf] : gen_wr[in_buf]));
 
   a_beats_within_arm :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -314,15 +332,18 @@ bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
     .in_buf(u_arm.in_buf),
     .in_is_snp(u_arm.in_is_snp),
     .in_src(u_arm.in_src),
+    .in_gen(u_arm.in_gen),
     .trk_dbuf_arm_valid(trk_dbuf_arm_valid),
     .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
     .trk_dbuf_arm_kind(trk_dbuf_arm_kind),
     .trk_dbuf_arm_node(trk_dbuf_arm_node),
+    .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
     .trk_dbuf_clr_valid(trk_dbuf_clr_valid),
     .trk_dbuf_clr_trk(trk_dbuf_clr_trk),
     .sf_dbuf_arm_valid(sf_dbuf_arm_valid),
     .sf_dbuf_arm_bi(sf_dbuf_arm_bi),
     .sf_dbuf_arm_node(sf_dbuf_arm_node),
+    .sf_dbuf_arm_gen(sf_dbuf_arm_gen),
     .dbuf_trk_done_valid(dbuf_trk_done_valid),
     .dbuf_trk_done_trk(dbuf_trk_done_trk),
     .dbuf_sf_done_valid(dbuf_sf_done_valid),
