@@ -570,8 +570,21 @@ where a row does not say otherwise.
        random phase already trips ``a_shared_slot_bound`` with the placement before the
        fix, ``unit_lld`` (random holds), ``dbuf_shared_mix`` (seeds 1 and 2),
        ``lat_llc_hit``, ``bw_llc_hit``,
-       ``atomic_contention_1`` and ``_2``, ``random_sets4`` and ``random_sets64`` (seed 13
-       is a known issue of the arbiter): pass
+       ``atomic_contention_1`` and ``_2``, ``random_sets4`` and ``random_sets64``: pass
+   * - C27
+     - Core 0 goes silent while its lines fill an SF set and other cores keep reading into
+       the set. Its back-invalidations time out, so core 0 owes every generation of the
+       offered entry and no unpinned way fits the offer. The way pick then walks the
+       pseudo-LRU tree with no candidate, and the walk can end on a way pinned by a fill
+       that is still on its way to its requester.
+     - lost fill
+     - When no unpinned way fits, the pick falls back to every unpinned way, so the victim
+       replays on ``sf_p3_bi_full`` as any victim that does not fit. The SF checker's copy
+       of the owed vectors now drops a fenced core, as the buffer does, because a job may
+       list that core again once its debts are cancelled.
+     - ``fence_silent_storm`` (seeds 1 to 20), which stopped on ``a_p3_victim_unpinned``
+       before the fix and on ``a_job_skips_owed`` with the old checker, and ``unit_sf``
+       (the tree's own way pinned beside a victim of an owing core): pass
 
 Failed-node review
 ------------------
@@ -584,10 +597,8 @@ debtors of 64 trackers and 8 back-invalidation entries and fits in a cycle, and 
 completion bound gains the fence term F. The faults it showed are below. Besides the row
 tests, ``fence_silent_storm`` runs a core that stops answering for good on a full SF set
 under random traffic, and ``fence_timeouts_64`` has all 64 trackers owed by one silent
-core. ``fence_timeouts_64`` passes on the fence RTL. ``fence_silent_storm`` stops on the SF
-checker's ``a_p3_victim_unpinned`` with seed 1, on main and on the fence RTL alike, and on
-the tracker checker's ``a_entry_frees`` with seed 2 on the fence RTL, so it is a known
-issue.
+core. ``fence_silent_storm`` found the pinned-way victim of row C27, and passes with its
+fix at seeds 1 to 20.
 
 .. list-table::
    :header-rows: 1
