@@ -1687,7 +1687,7 @@ module vh_ref_mon (
     foreach (owed[key]) if (key / 512 == node) keys.push_back(key);
     foreach (keys[k]) owed.delete(keys[k]);
     for (int d = data_debts.size() - 1; d >= 0; d--)
-      if (data_debts[d].node == node) data_debts.delete(d);
+    if (data_debts[d].node == node) data_debts.delete(d);
     for (int i = snoops.size() - 1; i >= 0; i--) begin
       if (int'(snoops[i].tgt) != node || (snoops[i].answered && !snoops[i].data_due)) continue;
       line = snoops[i].line;
@@ -1725,7 +1725,7 @@ module vh_ref_mon (
     foreach (owed[key]) if (key / 512 == node) keys.push_back(key);
     foreach (keys[k]) owed.delete(keys[k]);
     for (int d = data_debts.size() - 1; d >= 0; d--)
-      if (data_debts[d].node == node) data_debts.delete(d);
+    if (data_debts[d].node == node) data_debts.delete(d);
 
     foreach (snoops[i])
     if (int'(snoops[i].tgt) == node && !snoops[i].htid[VH_HTID_BI_BIT]) begin
@@ -1798,7 +1798,11 @@ module vh_ref_mon (
     // Only the first answer to a snoop promises data, not a duplicate
     if (flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_SNP_RESP && flit[VH_RSP_DHOME_BIT]
         && flit[VH_RSP_RESP_LSB+:3] <= VH_ST_SD
-        && (owed.exists(owed_key(src, htid)) || snoop_waits(int'(src), htid, 0))) begin
+        && (owed.exists(
+            owed_key(src, htid)
+        ) || snoop_waits(
+            int'(src), htid, 0
+        ))) begin
       foreach (data_debts[d])
       if (data_debts[d].node == int'(src) && data_debts[d].htid == htid && data_debts[d].kind == 0)
         return 0;
@@ -1848,8 +1852,9 @@ module vh_ref_mon (
   // A request of a fenced node that was in a tracker ends with the error completion of a
   // malformed request
   function automatic void fence_error_end(int idx, logic [8:0] htid, logic [1:0] err);
-    if (htid == 0 && err == VH_ERR_DERR && fenced_now(reqs[idx].src)
-        && reqs[idx].kind != K_MALFORMED) begin
+    if (htid == 0 && err == VH_ERR_DERR && fenced_now(
+            reqs[idx].src
+        ) && reqs[idx].kind != K_MALFORMED) begin
       note($sformatf("%s ended by the fence of its requester", describe(idx)));
       reqs[idx].kind = K_MALFORMED;
     end
@@ -1861,7 +1866,9 @@ module vh_ref_mon (
     if (htid[VH_HTID_BI_BIT]) return;
     foreach (data_debts[d])
     if (!data_debts[d].htid[VH_HTID_BI_BIT] && data_debts[d].htid[5:0] == htid[5:0]
-        && data_debts[d].htid[7:6] != htid[7:6] && data_debt_sure(d)) begin
+        && data_debts[d].htid[7:6] != htid[7:6] && data_debt_sure(
+            d
+        )) begin
       fail($sformatf(
            "%s with HTID %h reuses tracker %0d while node %0d still owes it data with HTID %h",
            what,

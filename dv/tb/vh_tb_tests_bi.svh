@@ -621,8 +621,10 @@ task t_bi_snoop_credit_wait();
                 "back-invalidation snoop left %0d cycles before the SNP credit came back",
                 env.mesh.hold_until[OUT_SNP] - snoop_at
                 ));
-    env.note($sformatf("round %0d: miss sent in cycle %0d, back-invalidation snoop in %0d", r,
-                       trigger_at, snoop_at));
+    env.note(
+        $sformatf(
+        "round %0d: miss sent in cycle %0d, back-invalidation snoop in %0d", r, trigger_at, snoop_at
+        ));
 
     // Both runs of the timer are over
     while (env.now < snoop_at + hold + 2 * limit * tick + 200) @(posedge env.vif.clk);

@@ -32,19 +32,23 @@ task clean_shared_half_case(int index, bit [1:0] mask);
   settle();
 
   lost = mask[0] ? 8'hf0 : 8'h0f;
-  expect_that(t.err == VH_ERR_DERR, $sformatf("%s completes with err %0d, expected DERR", what,
-                                              t.err));
+  expect_that(t.err == VH_ERR_DERR, $sformatf(
+              "%s completes with err %0d, expected DERR", what, t.err));
   expect_count(VH_EV_TRK_TIMEOUT, prior + 1, what);
   expect_log(VH_EV_TRK_TIMEOUT, 32'(addr_of(x)), 16'h0, 16'h0, what);
   expect_that(wr_count(x) == writes + 1, $sformatf(
-              "%s wrote line %h to memory %0d times, expected once", what, x, wr_count(x) - writes));
+              "%s wrote line %h to memory %0d times, expected once", what, x, wr_count(x) - writes
+              ));
   if (env.mem.data.exists(x)) begin
     same = 1;
-    for (int c = 0; c < 8; c++)
-    if (!lost[c] && env.mem.data[x][c*64+:64] != d[c*64+:64]) same = 0;
+    for (int c = 0; c < 8; c++) if (!lost[c] && env.mem.data[x][c*64+:64] != d[c*64+:64]) same = 0;
     expect_that(same && env.mem.psn[x] == lost, $sformatf(
                 "%s: memory holds poison %b and %s owner data in the beat that came, expected poison %b",
-                what, env.mem.psn[x], same ? "the" : "not the", lost));
+                what,
+                env.mem.psn[x],
+                same ? "the" : "not the",
+                lost
+                ));
   end
 
   // The owner may still hold the line, clean
@@ -80,8 +84,8 @@ task recall_read_poisoned(int n, line_t x, ldata_t d, string what);
   env.wait_done(t);
   expect_that(t.psn == 8'hff, $sformatf("%s: poison %b, expected every chunk", what, t.psn));
   expect_src(t, env.home_id, what);
-  expect_that(snoops_of(0) == snooped, $sformatf("%s snooped core 0, which is only a sharer",
-                                                 what));
+  expect_that(snoops_of(0) == snooped, $sformatf("%s snooped core 0, which is only a sharer", what
+              ));
   env.chk.home_end(x, d, t.psn, t.t_issue);
 endtask
 
@@ -105,10 +109,15 @@ task t_clean_shared_recall_kept();
               "CleanShared whose write failed completes with err %0d, expected DERR", t.err));
   expect_that(nd[0].snp_seen[VH_SNP_UNIQUE] == recalls + 1 && nd[0].keep_next == 0, $sformatf(
               "core 0 saw %0d SnpUnique during the CleanShared, expected the one recall",
-              nd[0].snp_seen[VH_SNP_UNIQUE] - recalls));
+              nd[0].snp_seen[VH_SNP_UNIQUE] - recalls
+              ));
   expect_that(nd[0].state(x) == VH_ST_SC, $sformatf(
-              "core 0 holds line %h %s after keeping it through the recall, expected SC", x,
-              st_name(nd[0].state(x))));
+              "core 0 holds line %h %s after keeping it through the recall, expected SC",
+              x,
+              st_name(
+                  nd[0].state(x)
+              )
+              ));
   env.cycles(300);
   settle();
 
@@ -117,7 +126,11 @@ task t_clean_shared_recall_kept();
   env.wait_done(t);
   expect_that(t.data_src < 0 && t.resp == VH_ST_UD, $sformatf(
               "Upgrade of the core that kept the line got %s %s, expected Comp UD",
-              (t.data_src < 0) ? "Comp" : "CompData", st_name(t.resp)));
+              (t.data_src < 0) ? "Comp" : "CompData",
+              st_name(
+                  t.resp
+              )
+              ));
   expect_that(nd[21].state(x) == VH_ST_I, "the reader kept its poisoned copy through the Upgrade");
   nd[0].write_local(x);
   d = nd[0].lines[x].data;
@@ -126,8 +139,10 @@ task t_clean_shared_recall_kept();
   t = nd[22].read_shared(x);
   env.wait_done(t);
   expect_that(t.psn == 0 && t.data == d, $sformatf(
-              "ReadShared after the written-back Upgrade got poison %b and %s data", t.psn,
-              (t.data == d) ? "the written" : "other"));
+              "ReadShared after the written-back Upgrade got poison %b and %s data",
+              t.psn,
+              (t.data == d) ? "the written" : "other"
+              ));
   expect_count(VH_EV_AXI_BERR, 1, "CleanShared write with a B error");
   restore_memory_latency();
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
@@ -152,11 +167,15 @@ task t_clean_shared_recall_writeback();
   clean_shared_berr(x, (variant == 2) ? 2500 : 200, t, d);
   nd[0].keep_next = 1;
   env.wait_done(t);
-  expect_that(t.err == VH_ERR_DERR, $sformatf("CleanShared completes with err %0d, expected DERR",
-                                              t.err));
+  expect_that(t.err == VH_ERR_DERR, $sformatf(
+              "CleanShared completes with err %0d, expected DERR", t.err));
   expect_that(nd[0].state(x) == VH_ST_SC, $sformatf(
-              "core 0 holds line %h %s after keeping it through the recall, expected SC", x,
-              st_name(nd[0].state(x))));
+              "core 0 holds line %h %s after keeping it through the recall, expected SC",
+              x,
+              st_name(
+                  nd[0].state(x)
+              )
+              ));
 
   if (variant == 2) begin
     expect_that(env.mem.berr_seen == 0, "CleanShared completed after the B error of its write");

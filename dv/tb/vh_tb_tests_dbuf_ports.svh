@@ -16,8 +16,9 @@ task dbuf_watch_axi();
     @(posedge env.vif.clk);
     if (env.vif.axi_arvalid && env.vif.axi_arready)
       dbuf_ar_line[int'(env.vif.axi_arid)] = env.vif.axi_araddr[47:6];
-    if (env.vif.axi_rvalid && env.vif.axi_rready && env.vif.axi_rlast
-        && dbuf_ar_line.exists(int'(env.vif.axi_rid)))
+    if (env.vif.axi_rvalid && env.vif.axi_rready && env.vif.axi_rlast && dbuf_ar_line.exists(
+            int'(env.vif.axi_rid)
+        ))
       dbuf_rlast_at[dbuf_ar_line[int'(env.vif.axi_rid)]] = env.now;
     if (env.vif.axi_rvalid && !env.vif.axi_rready) dbuf_r_held++;
     else dbuf_r_held = 0;
@@ -55,8 +56,17 @@ function vh_tb_txn dbuf_atomic(vh_tb_node n, line_t line);
   int off = env.rng.range(0, (64 >> size) - 1) << size;
   env.gen.locked[line] = 1;
   env.chk.home_begin(line);
-  t = n.atomic(5'(VH_REQ_ATOM_ADD + env.rng.range(0, 6)), addr_of(line) | 48'(off), size,
-               env.rng.next(), env.rng.next());
+  t = n.atomic(
+      5'(VH_REQ_ATOM_ADD + env.rng.range(
+          0, 6
+      )),
+      addr_of(
+          line
+      ) | 48'(off),
+      size,
+      env.rng.next(),
+      env.rng.next()
+  );
   t.home_write = 1;
   return t;
 endfunction
@@ -211,8 +221,9 @@ task t_dbuf_writer_mix();
   $display(
       "dbuf_writer_mix: %0d atomics, %0d I/O writes, %0d dirty writebacks, %0d LLC-hit reads in %0d cycles",
       atomics, writes, writebacks, reads, window);
-  $display("FIGURE dbuf_atomic_rlast_to_data worst %0d cycles, mean %0d over %0d atomics that missed",
-           worst, (missed > 0) ? total / missed : 0, missed);
+  $display(
+      "FIGURE dbuf_atomic_rlast_to_data worst %0d cycles, mean %0d over %0d atomics that missed",
+      worst, (missed > 0) ? total / missed : 0, missed);
   $display("FIGURE dbuf_r_held_by_rready worst %0d cycles bound <= 24", dbuf_r_held_worst);
   expect_that(dbuf_r_held_worst <= 24, $sformatf(
               "an R beat for a line buffer was held %0d cycles by RREADY", dbuf_r_held_worst));
@@ -276,8 +287,13 @@ task t_lat_llc_hit_behind_writeback();
     longint plain_b;
     llc_pair(900 + gap, gap, 1, lat_a, lat_b);
     llc_pair(952 + gap, gap, 0, plain_a, plain_b);
-    env.note($sformatf("gap %0d: read with the error %0d cycles, read behind it %0d, without the error %0d",
-                       gap, lat_a, lat_b, plain_b));
+    env.note($sformatf(
+             "gap %0d: read with the error %0d cycles, read behind it %0d, without the error %0d",
+             gap,
+             lat_a,
+             lat_b,
+             plain_b
+             ));
     if (lat_a > worst_first) worst_first = lat_a;
     if (plain_b > worst_plain) worst_plain = plain_b;
     if (lat_b > worst) begin
@@ -286,7 +302,8 @@ task t_lat_llc_hit_behind_writeback();
     end
   end
   expect_count(VH_EV_LLD_CE, 13, "one correctable beat per line A");
-  $display("FIGURE llc_hit_latency_behind_writeback %0d cycles (second read %0d cycles after the first), %0d without the error, read that finds the error %0d cycles",
-           worst, worst_gap, worst_plain, worst_first);
+  $display(
+      "FIGURE llc_hit_latency_behind_writeback %0d cycles (second read %0d cycles after the first), %0d without the error, read that finds the error %0d cycles",
+      worst, worst_gap, worst_plain, worst_first);
   env.finish();
 endtask

@@ -33,11 +33,11 @@ task wait_fenced(int n, int limit, output longint at);
   bit [31:0] fenced = 0;
   longint give_up = env.now + limit;
   at = -1;
-  while (!fenced[n % VH_CORE_N] && env.now < give_up) begin
+  while (!fenced[n%VH_CORE_N] && env.now < give_up) begin
     env.cycles(16);
     read_fence_of(n, fenced);
   end
-  if (fenced[n % VH_CORE_N]) at = env.now;
+  if (fenced[n%VH_CORE_N]) at = env.now;
 endtask
 
 // The fence of node n shows in its register, the log and the interrupt. Where other events
@@ -123,11 +123,11 @@ task t_fence_silent_storm();
   env.gen.enable = 1;
   for (int n = 8; n < VH_CORE_N; n++) nd[n].l2_ways = 1000;
   for (int round = 0; round < 6; round++)
-  for (int n = 8; n < VH_CORE_N; n++) begin
-    storm.push_back(nd[n].read_shared(env.line_at(set, next_tag)));
-    next_tag++;
-    env.cycles(env.rng.range(0, 6));
-  end
+    for (int n = 8; n < VH_CORE_N; n++) begin
+      storm.push_back(nd[n].read_shared(env.line_at(set, next_tag)));
+      next_tag++;
+      env.cycles(env.rng.range(0, 6));
+    end
   wait_fenced(0, 150000, at);
   expect_that(at >= 0, "core 0 never fenced while it owed back-invalidation answers");
   nd[0].leave_coherence();
@@ -203,7 +203,8 @@ task t_fence_dirty_owner_inflight();
   amo = nd[33].atomic(VH_REQ_ATOM_ADD, addr_of(z), 3'd3, 64'd1, 64'd0);
   miss = nd[10].read_shared(victim);
   env.cycles(200);
-  expect_that(!fwd.done && !taker.done && !amo.done, "a job on core 3's lines ended before the fence");
+  expect_that(!fwd.done && !taker.done && !amo.done,
+              "a job on core 3's lines ended before the fence");
 
   wait_fenced(3, 200000, at);
   expect_that(at >= 0, "core 3 never fenced while it owed a SnpResp");
@@ -228,10 +229,10 @@ task t_fence_dirty_owner_inflight();
   expect_that(found, "no line of core 3's set reached the LLC after its back-invalidation");
   bi_line = held[0];
   foreach (held[k])
-  if (env.arrays.llc_dirty(held[k])) begin
-    bi_line = held[k];
-    env.chk.home_end(held[k], '0, 8'hff, miss.t_issue);
-  end else env.chk.home_abort(held[k]);
+    if (env.arrays.llc_dirty(held[k])) begin
+      bi_line = held[k];
+      env.chk.home_end(held[k], '0, 8'hff, miss.t_issue);
+    end else env.chk.home_abort(held[k]);
   t = nd[33].read_nosnp(addr_of(bi_line), VH_SIZE_LINE);
   env.wait_done(t);
   expect_that(t.psn == 8'hff, $sformatf("back-invalidated line of core 3: poison %b", t.psn));
@@ -283,7 +284,7 @@ task t_fence_timeouts_64();
   set_fence_limit(FENCE_FLOOR);
   nd[5].silent = 1;
   nd[5].leave_coherence();
-  foreach (lines[k]) ts.push_back(nd[8 + k % 24].read_unique(lines[k]));
+  foreach (lines[k]) ts.push_back(nd[8+k%24].read_unique(lines[k]));
   wait_fenced(5, 200000, at);
   expect_that(at >= 0, "core 5 never fenced after its snoops timed out");
   env.wait_all(ts);
@@ -293,10 +294,11 @@ task t_fence_timeouts_64();
   // Every tracker is free again, and 64 new requests go in without a retry
   env.check_trackers_free();
   for (int k = 0; k < VH_TRK_N; k++)
-    after.push_back(nd[8 + k % 24].read_shared(env.line_at(400 + k, 70)));
+    after.push_back(nd[8+k%24].read_shared(env.line_at(400 + k, 70)));
   env.wait_all(after);
   foreach (after[k])
-    expect_that(after[k].retries == 0, $sformatf("%s retried after the fence", after[k].describe()));
+    expect_that(after[k].retries == 0, $sformatf("%s retried after the fence", after[k].describe()
+                ));
   expect_fenced(5, "64 timeouts from one silent core", 0);
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.finish();
@@ -350,8 +352,8 @@ task upgrade_unconfirmed(bit retried);
   end
   env.wait_done(up);
   expect_that(up.beats == 2'b11, {what, ": Upgrade of an unconfirmed line served without data"});
-  expect_that(up.resp == VH_ST_UD, $sformatf(
-              "%s: granted %s, expected UD", what, st_name(up.resp)));
+  expect_that(up.resp == VH_ST_UD, $sformatf("%s: granted %s, expected UD", what, st_name(up.resp)
+              ));
   expect_that(nd[9].state(x) == VH_ST_I, {what, ": core 9 still holds the line"});
   if (retried) release_trackers();
   settle();
@@ -393,7 +395,8 @@ task owner_upgrade_confirmed();
               t.beats,
               st_name(
                   t.resp
-              )));
+              )
+              ));
   nd[3].release_rsp();
   settle();
   readback_nosnp(33, x);
@@ -484,7 +487,8 @@ task late_answer(line_t x, int cycles, bit hold, string what);
   left = env.now;
   if (hold)
     expect_that(left - t.t_issue > 15000, $sformatf(
-                "%s: the snoop to core 2 left %0d cycles after the request", what, left - t.t_issue));
+                "%s: the snoop to core 2 left %0d cycles after the request", what, left - t.t_issue
+                ));
   env.wait_done(t);
   wait_timeout_after(prior);
 
@@ -610,8 +614,8 @@ task late_snoop_data_round(bit fence);
   foreach (probes[j]) w.push_back(nd[7].evict_line(probes[j], WB_DIRTY));
   env.cycles(400);
   foreach (w[j])
-  expect_that(!w[j].done, $sformatf(
-              "%s: writeback %0d took the tracker that core 0 owes data", what, j));
+    expect_that(!w[j].done, $sformatf(
+                "%s: writeback %0d took the tracker that core 0 owes data", what, j));
   if (fence) begin
     wait_fenced(0, 40000, at);
     expect_that(at >= 0, {what, ": core 0 not fenced"});
@@ -669,8 +673,8 @@ task late_write_data_round(bit fence);
   foreach (probes[j]) w.push_back(nd[7].evict_line(probes[j], WB_DIRTY));
   env.cycles(400);
   foreach (w[j])
-  expect_that(!w[j].done, $sformatf(
-              "%s: writeback %0d took the tracker that node 34 owes data", what, j));
+    expect_that(!w[j].done, $sformatf(
+                "%s: writeback %0d took the tracker that node 34 owes data", what, j));
   if (fence) begin
     wait_fenced(34, 40000, at);
     expect_that(at >= 0, {what, ": node 34 not fenced"});

@@ -39,8 +39,11 @@ task link_reset_wait(vh_tb_txn t, int base[3], string what);
     if (env.now - since > 5000) begin
       env.fail($sformatf(
                "%s not done after 5,000 cycles; flits sent since reset SNP %0d RSP %0d DAT %0d",
-               what, env.mesh.recv[OUT_SNP] - base[OUT_SNP], env.mesh.recv[OUT_RSP] - base[OUT_RSP],
-               env.mesh.recv[OUT_DAT] - base[OUT_DAT]));
+               what,
+               env.mesh.recv[OUT_SNP] - base[OUT_SNP],
+               env.mesh.recv[OUT_RSP] - base[OUT_RSP],
+               env.mesh.recv[OUT_DAT] - base[OUT_DAT]
+               ));
       return;
     end
   end
@@ -70,11 +73,20 @@ task link_reset_round(int round, int offset[3]);
   for (int c = 0; c < 3; c++) begin
     expect_that(link_reset_seen[c] == offset[c], $sformatf(
                 "round %0d: the credit of outbound channel %0d reached the slice at edge %0d, not %0d",
-                round, c, link_reset_seen[c], offset[c]));
+                round,
+                c,
+                link_reset_seen[c],
+                offset[c]
+                ));
     base[c] = env.mesh.recv[c];
   end
-  what = $sformatf("round %0d (SNP, RSP, DAT credits at edges %0d, %0d, %0d)", round, offset[0],
-                   offset[1], offset[2]);
+  what = $sformatf(
+      "round %0d (SNP, RSP, DAT credits at edges %0d, %0d, %0d)",
+      round,
+      offset[0],
+      offset[1],
+      offset[2]
+  );
 
   // DAT twice, then SNP and RSP, then all three again
   t = nd[1].read_unique(x);
@@ -93,8 +105,8 @@ task link_reset_round(int round, int offset[3]);
   settle();
 
   for (int c = 0; c < 3; c++)
-  expect_that(env.mesh.recv[c] - base[c] >= 2, $sformatf(
-              "%s: outbound channel %0d sent %0d flits", what, c, env.mesh.recv[c] - base[c]));
+    expect_that(env.mesh.recv[c] - base[c] >= 2, $sformatf(
+                "%s: outbound channel %0d sent %0d flits", what, c, env.mesh.recv[c] - base[c]));
   $display("link_reset %s: SNP %0d RSP %0d DAT %0d flits", what,
            env.mesh.recv[OUT_SNP] - base[OUT_SNP], env.mesh.recv[OUT_RSP] - base[OUT_RSP],
            env.mesh.recv[OUT_DAT] - base[OUT_DAT]);

@@ -522,9 +522,9 @@ task t_snp_late_random();
   env.gen.cached_pct = 30;
   for (int k = 0; k < 8; k++) begin
     int n = env.rng.range(0, VH_CORE_N - 1);
-    nd[n].late_pct = 50;
-    nd[n].late_min = 50;
-    nd[n].late_max = 2000;
+    nd[n].late_pct  = 50;
+    nd[n].late_min  = 50;
+    nd[n].late_max  = 2000;
     nd[n].late_busy = 1;
   end
   env.mem.rd_lat_max = 120;

@@ -75,7 +75,9 @@ task timeout_regs_case(string what, int index, int div0, int lim0, int delay, in
       start_lo, start_hi, at_start ? " (match)" : "");
   expect_that(per_tick || at_start, $sformatf(
               "%s: timeout fired %0d cycles after the snoop, which neither the setting at each tick nor the setting at the wait start gives",
-              what, fired));
+              what,
+              fired
+              ));
 
   env.wait_done(t);
   nd[2].release_rsp();
@@ -101,7 +103,7 @@ endtask
 task timeout_regs_draw(output int div, output int lim, output int bi);
   div = 32 << env.rng.range(0, 2);
   lim = env.rng.range(1 + (400 + div - 1) / div, 15);
-  bi = env.rng.range(1 + (400 + div - 1) / div, 15);
+  bi  = env.rng.range(1 + (400 + div - 1) / div, 15);
 endtask
 
 task t_timeout_regs_traffic();
