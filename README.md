@@ -96,17 +96,18 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_egr` | 2,551 | 687 | +1,437 | +12.4 | 0 | 97 | passed, before per-corner reporting (worst of both corners) |
 | `vh_regs` | 4,811 | 1,338 | +955 | +21.9 | 0 | 128 | passed, before the register floors (worst of both corners) |
 | `vh_ing` | 7,514 | 2,372 | +546 | +7.9 | 0 | 171 | passed (worst of both corners) |
-| `vh_amo` | 12,482 | 5,054 | +895 / +1,532 | +16.8 / -2.8 | 0 | 145 | failed hold at BC on commit 22423c7; the second run, with the 25 ps hold margin, has not been made |
+| `vh_amo` | 12,820 | 5,054 | +892 / +1,535 | +33.0 / +19.4 | 0 | 47 | passed, commit 52379fd, with the 25 ps hold margin (the first run, on commit 22423c7, failed hold at BC by 2.8 ps) |
 | `vh_excl` | 12,208 | 4,036 | +946 / +1,111 | +27.0 / +18.0 | 0 | 141 | passed, commit 22423c7 |
+| `vh_fence` |  |  |  |  |  |  | not run |
 | `vh_ras` |  |  |  |  |  |  | killed out of memory in detailed routing three times, no figure |
 | `vh_llt` |  |  |  |  |  |  | stopped to leave memory to other runs, no figure |
 | `vh_cmp` |  |  |  |  |  |  | killed out of memory in detailed routing, no figure |
 | `vh_arb` |  |  |  |  |  |  | run on commit 3c5ca73 not finished when this table was written |
 | `vh_trk_address` |  |  |  |  |  |  | not run |
-| `vh_trk_request` |  |  |  |  |  |  | not run |
+| `vh_trk_request` | 10,442 | 3,130 | +387 / +804 | +63.6 / +40.5 | 0 | 41 | passed, commit 52379fd |
 | `vh_trk_result` |  |  |  |  |  |  | not run |
 | `vh_trk_pin` |  |  |  |  |  |  | not run |
-| `vh_trk_cam` |  |  |  |  |  |  | not run |
+| `vh_trk_cam` | 14,323 | 4,755 | +283 / +758 | +52.9 / +33.5 | 0 | 70 | passed, commit 1b16497, at 30% utilization for its 2,634 pins |
 | `vh_trk_p0` |  |  |  |  |  |  | killed out of memory in detailed routing (70% of the first pass, 7.0 GB) at 30% utilization on commit 8fa38a5; the run before stopped at pin placement at 40%. Two attempts, no figure |
 | `vh_trk_hold` | 1,644 | 448 | +416 / +1,200 | +42.1 / +29.7 | 0 | 19 | passed, commit 8fa38a5 |
 | `vh_trk_restore` | 359 | 85 | +1,532 / +1,730 | +32.0 / +26.0 | 0 | 4 | passed, commit 3c5ca73 |
@@ -118,6 +119,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_dbuf_read` |  |  |  |  |  |  | not run |
 | `vh_dbuf_arm` |  |  |  |  |  |  | killed out of memory in detailed routing (9.9 GB, second pass) after 2 hours 19 minutes on commit 8fa38a5; the run before did not finish. Two attempts, no figure |
 | `vh_dbuf_place` |  |  |  |  |  |  | killed out of memory in detailed routing after 2 hours (6.9 GB) on commit 8fa38a5; the run before did not finish. Two attempts, no figure |
+| `vh_dbuf_owe` |  |  |  |  |  |  | not run |
 | `vh_mem_wq` |  |  |  |  |  |  | run on commit 7a68438 not finished when this table was written |
 | `vh_mem_rtn` | 4,693 | 1,419 | +1,134 / +1,197 | +30.8 / +24.5 | 0 | 25 | passed, commit 8fa38a5 |
 | `vh_mem_ev` | 1,660 | 1,689 | +1,504 / +1,648 | +33.5 / +18.5 | 0 | 14 | passed, commit 0164f6d |
@@ -125,7 +127,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_mem_serve` | 460 | 85 | +581 / +928 | +39.7 / +29.8 | 0 | 3 | passed, commit 342ccd9 |
 | `vh_mem_slots` | 5,004 | 1,920 | +494 / +888 | +49.0 / +31.6 | 0 | 53 | passed, commit b22a051 |
 | `vh_mem_axi_addr` | 71 | 17 | +1,159 / +1,209 | +22.1 / +19.7 | 0 | 87 | passed, commit b4afb9d |
-| `vh_lld_rtn` |  |  |  |  |  |  | not run |
+| `vh_lld_rtn` | 14,636 | 4,905 | +614 / +1,300 | +48.5 / +30.4 | 0 | 61 | passed, commit 64665cf |
 | `vh_lld_fill` | 3,075 | 901 | +719 / +1,008 | +44.2 / +30.0 | 0 | 24 | passed, commit 8fa38a5 |
 | `vh_lld_scrub` | 793 | 199 | +1,134 / +1,544 | +18.1 / +15.5 | 0 | 102 | passed, commit b4afb9d |
 | `vh_snp_jobs` |  |  |  |  |  |  | not run |
