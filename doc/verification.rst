@@ -603,8 +603,10 @@ Error, robustness and target tests
      - Duplicate, forged and stale SnpResps are logged ``RSP_STRAY`` with their node and
        HTID, and none of them completes a snoop job or brings back a held tracker
    * - ``snp_data_after_reuse``
-     - SnpData that comes after its SnpResp, once the timeout has closed the wait and the
-       tracker has been used again up to three times, is dropped and logged ``DAT_STRAY``
+     - SnpData that comes after its SnpResp, once the timeout has closed the wait, keeps
+       the tracker out of use until every owed beat is in. The late beats, and copies of
+       them sent while the tracker serves its next request, are dropped and logged
+       ``DAT_STRAY``
    * - ``snp_late_bi_set``, ``snp_late_random``
      - Late answers to tracker snoops beside back-invalidations of the same SF set, and
        eight late answerers in random traffic

@@ -336,26 +336,45 @@ task t_snp_dup_forged();
   env.finish();
 endtask
 
-// SnpData after its SnpResp and after the tracker is used again
+// SnpData owed after the timeout
 // ---------------------------------------------------------------------------
 
+// Send one withheld SnpData beat of a node, by its beat field
+function void send_held_beat(int n, bit beat);
+  foreach (nd[n].held_dat[i]) begin
+    dat_t d = dat_unpack(nd[n].held_dat[i]);
+    if (d.beat == beat) env.mesh.send(CH_DAT, n, nd[n].held_dat[i]);
+  end
+endfunction
+
 // The owner in SD answers the SnpUnique of a ReadUnique on time but holds its SnpData, so
-// the timeout closes the data wait and the tracker frees. The slow reads start shortly
-// before that timeout, so the freed tracker is the only one left. The beats arrive while it
-// serves its (reuses + 1)-th later writeback, and must be dropped as strays.
-task data_after_reuse_round(int reuses);
-  line_t x = env.line_at(930 + reuses, 54);
-  line_t probes[$];
+// the timeout closes the data wait and core 0 owes both beats. Slow reads then take every
+// other tracker, and a writeback must be retried until the debt is paid. Core 0 pays both beats at once (order 0), beat 1 and then
+// beat 0 (order 1), or beat 0 twice and then beat 1 (order 2). Copies of the beats then
+// come while the next writeback in the tracker waits for its data, and every beat must be
+// dropped as a stray.
+task wait_dbid(vh_tb_txn t, int cycles);
+  longint limit = env.now + cycles;
+  while (!t.got_dbid && env.now < limit) @(posedge env.vif.clk);
+endtask
+
+task data_after_reuse_round(int order);
+  line_t x = env.line_at(930 + order, 54);
+  line_t probes[2];
   bit [8:0] htid;
   vh_tb_txn t;
+  vh_tb_txn probe;
   vh_tb_txn w;
+  fbits_t owed[$];
   dat_t beat;
   longint last;
   int prior;
   int strays;
-  string what = $sformatf("SnpData after %0d reuses", reuses);
-  for (int j = 0; j <= reuses; j++) begin
-    probes.push_back(env.line_at(940 + 4 * reuses + j, 54));
+  int extra = (order == 2) ? 1 : 0;
+  bit [31:0] fenced;
+  string what = $sformatf("SnpData debt paid in order %0d", order);
+  foreach (probes[j]) begin
+    probes[j] = env.line_at(940 + 4 * order + j, 54);
     own_dirty(7, probes[j]);
   end
   own_dirty(0, x);
@@ -377,31 +396,58 @@ task data_after_reuse_round(int reuses);
   last = nd[0].rsp_sent_at > nd[5].rsp_sent_at ? nd[0].rsp_sent_at : nd[5].rsp_sent_at;
   beat = dat_unpack(nd[0].held_dat[0]);
   htid = beat.htid;
+  owed = nd[0].held_dat;
   while (env.now < last + 3300) @(posedge env.vif.clk);
   expect_that(!t.done, {what, ": ReadUnique completed although its SnpData never came"});
-  occupy_trackers(80 + reuses, 1500);
   env.wait_done(t);
   wait_timeout_after(prior);
   expect_count(VH_EV_TRK_TIMEOUT, prior + 1, {what, ": data wait closed"});
-  foreach (probes[j]) begin
-    w = nd[7].evict_line(probes[j], WB_DIRTY);
-    if (j == reuses) begin
-      env.cycles(4);
-      nd[0].release_data();
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  occupy_trackers(80 + order, 1500);
+
+  // Retried while core 0 owes
+  probe = nd[7].evict_line(probes[0], WB_DIRTY);
+  env.cycles(300);
+  expect_that(probe.retries > 0 && !probe.done, {
+              what, ": writeback got a tracker while core 0 owed both SnpData beats"});
+
+  // Partial payment keeps the tracker out of use
+  if (order == 0) begin
+    nd[0].release_data();
+  end else begin
+    send_held_beat(0, order == 1);
+    if (order == 2) begin
+      env.cycles(10);
+      send_held_beat(0, 0);
     end
-    wait_probe(w, 1500);
-    expect_that(w.done && w.htid[5:0] == htid[5:0], $sformatf(
-                "%s: writeback %0d got HTID %h, expected tracker %0d", what, j, w.htid, htid[5:0]));
+    env.cycles(300);
+    expect_that(!probe.done, $sformatf(
+                "%s: writeback got a tracker while core 0 owed SnpData beat %0d", what,
+                order != 1));
+    send_held_beat(0, order != 1);
+    nd[0].held_dat.delete();
   end
+  wait_probe(probe, 1500);
+  expect_probe_in(probe, htid, what);
+
+  // Stale copies beside the next writeback in the tracker
+  w = nd[7].evict_line(probes[1], WB_DIRTY);
+  wait_dbid(w, 1500);
+  env.cycles(order);
+  foreach (owed[i]) env.mesh.send(CH_DAT, 0, owed[i]);
+  wait_probe(w, 1500);
+  expect_that(w.done && w.htid[5:0] == htid[5:0], $sformatf(
+              "%s: second writeback got HTID %h, expected tracker %0d", what, w.htid, htid[5:0]));
   release_trackers();
   settle();
   env.chk.home_end(x, '0, 8'hff, t.t_issue);
-  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
-  expect_count(VH_EV_DAT_STRAY, strays + 2, {what, ": stale beats"});
+  expect_count(VH_EV_DAT_STRAY, strays + 4 + extra, {what, ": late and copied beats"});
   expect_log_from(VH_EV_DAT_STRAY, 0, {3'(VH_DAT_SNP_DATA), 1'b0, 3'd0, htid}, 16'hf1ff, {
                   what, ": beat 0"});
   expect_log_from(VH_EV_DAT_STRAY, 0, {3'(VH_DAT_SNP_DATA), 1'b1, 3'd0, htid}, 16'hf1ff, {
                   what, ": beat 1"});
+  env.reg_read(VH_REG_FENCE_CORES, fenced);
+  expect_that(fenced == 0, $sformatf("%s: FENCE_CORES %h after the debt was paid", what, fenced));
   foreach (probes[j]) readback_nosnp(33, probes[j]);
   readback_nosnp(33, x);
 endtask

@@ -205,9 +205,6 @@ found by review, with its reason.
   SnpResp debt, and with dhome clear its data debt too.
 - `FENCED_OWNER` is logged with address 0, because the snoop engine keeps a job's line only
   in its payload RAM.
-- `snp_data_after_reuse` fails. It expects a writeback to reuse the tracker whose SnpData
-  is still held back, which the specification's debt rule now forbids, and has to be
-  rewritten for the debt.
 - The fence's debtor vector ORs a decoded node number from each of the 160 debt records
   (two per tracker and one per back-invalidation entry and generation). Its size has not
   been measured by synthesis.
