@@ -422,8 +422,8 @@ task data_after_reuse_round(int order);
     end
     env.cycles(300);
     expect_that(!probe.done, $sformatf(
-                "%s: writeback got a tracker while core 0 owed SnpData beat %0d", what,
-                order != 1));
+                "%s: writeback got a tracker while core 0 owed SnpData beat %0d", what, order != 1
+                ));
     send_held_beat(0, order != 1);
     nd[0].held_dat.delete();
   end
