@@ -329,6 +329,27 @@ The fence checker asserts that fences are sticky and one per cycle, that only an
 clock fences, and that three cycles after a fence no unit reports a debt of that node
 (``a_fenced_owes_nothing``).
 
+The tracker also gets ``fence_nodes``, for the requests that a fenced node already has in
+trackers. We look the requester's bit up in P2, where the tracker view of the op is read,
+and register it into P3 beside the rest of the view. P3 is the tightest stage, and the
+40-to-1 select of a seven-bit node number then stays out of it. In P3 the flag only
+selects fixed values at the outputs of the decision: no snoop, no SF or memory command,
+no read, no exclusive-monitor change, the error completion, no CompAck wait and both pins
+released. One case still writes, because a read or Upgrade whose snoop brought an owner's
+dirty line home holds the only copy of it. That pass writes the buffer into the LLC dirty
+and keeps its LLC pin, and it replays like any LLC fill. The tracker fence checker
+(``vh_trk_fence_chk``) samples the fence in P2 by itself and asserts that such a pass
+sends no snoop, writes neither the SF nor memory (a dirty LLC victim aside), changes the
+LLC only by a dirty fill from its own buffer, and ends the request.
+
+The snoop engine keeps a job's line only in its payload RAM, so a ``FENCED_OWNER`` record
+takes its line from elsewhere. The tracker or the back-invalidation entry of the job still
+holds the line while the record is on offer, so the engine sends the index from the
+record's info field to a third read port of the tracker's address table and to a read port
+of the entries in ``vh_sf_bi``, and puts the line that comes back into the record. This
+adds no flops, only a 64-to-1 and an 8-to-1 select of the line and the path out of the
+report register and back.
+
 Back-invalidation
 -----------------
 
@@ -376,7 +397,10 @@ busy, and one pair for each victim that met the offered vector (``bi_look_miss``
 P2 compares the holders of every way with the offered vector and registers the result
 (``p3_fits``), so P3 loads only one more register bit per way. While the offer is not
 clean, the P3 way pick passes over ways that do not fit, and a silent core therefore holds
-up only its own lines, not the whole set. The P2 compare used the offer of the cycle before,
+up only its own lines, not the whole set. When no unpinned way fits, the pick falls back to
+every unpinned way and the victim replays as described below. The pick never walks the
+pseudo-LRU tree with an empty candidate vector, because the walk would then end on whatever
+way the tree points at, pinned or not. The P2 compare used the offer of the cycle before,
 so when the offer has changed since (``bi_look_free_moved``) no way counts as fitting. A
 victim that does not fit sees ``sf_p3_bi_full`` and replays as for a full buffer, and the
 replay meets the next pair. A lost state word can be held by any core, so its recovery needs
@@ -395,7 +419,8 @@ reinstall in a full set needs a victim and no entry would be free to take it.
 
 The SF checker keeps its own copy of the vectors, taken from the job and report ports,
 and asserts that no job snoops a core in the vector of its generation
-(``a_job_skips_owed``). A second checker, bound to the slice top because the rule needs the
+(``a_job_skips_owed``). Like the buffer, it clears a fenced core from every vector, because
+the fence cancels the core's debts and a later job may list it again. A second checker, bound to the slice top because the rule needs the
 SF and the snoop engine together, rebuilds the debt from the flits at the ports. A
 SnpCleanInvalid sets it for its target and htid, and a SnpResp with that htid from that core
 clears it. The checker asserts that no SnpCleanInvalid goes to a core that owes its htid

@@ -134,12 +134,17 @@ line whose B came before the grant.
 Back-invalidation timeout
 -------------------------
 
-The monitor follows every back-invalidation job from its first SnpCleanInvalid. The job
-starts before that snoop, by the pipeline latency and by every cycle in which the SNP
-channel was busy or had no credit, so we take as its earliest start the 16th free SNP cycle
-back. With B and D read from the registers at the first snoop, the first run of the entry's
-timer fires between (B - 1) x D + 1 cycles after the earliest start and B x D cycles after
-the first snoop, unless every SnpResp of the job came before. A second run covers data
+The monitor follows every back-invalidation job from its first SnpCleanInvalid, which is on
+the SNP port in some cycle F. The job started in a cycle J that the ports do not show. The
+specification puts F at J + 3 or later, so J is at most F - 3. For the earliest start we
+take the later of two cycles. One is t - 2, where t is the last cycle before F in which the
+SNP port was idle while the slice's SNP counter was nonzero the cycle before. The other is
+F - 74 less the cycles since t in which that counter was zero. The counter is followed from
+the credit pulses and the flits, one cycle behind the pulse as the Link layer section says.
+While the snoop waits for SNP credit, t stays where the credit ran out, so the window
+widens to cover the wait. With B and D read from the registers at the first snoop, the
+first run of the entry's timer fires between (B - 1) x D + 1 cycles after the earliest start
+and B x D cycles after the latest, unless every SnpResp of the job came before. A second run covers data
 promised home (SnpResp with dhome) and fires in the same window counted from the end of the
 job, unless both SnpData beats came before. Four cycles of slack cover a SnpResp that is at
 the port but not yet counted.
@@ -159,8 +164,106 @@ From this the monitor checks:
   caches (specification, Coherence).
 
 A SnpResp that comes after the latest firing is a stray, so its core stays listed, and one
-in the window may or may not have counted, so its core may or may not be listed. The
-``UNCONTAINED`` records of a closed buffer or a second timeout are not predicted.
+in the window may or may not have counted, so its core may or may not be listed.
+
+The start delay itself cannot be seen at the ports, because nothing there shows J. A slice
+that starts its timer too early is caught by a timeout that comes before the window, and one
+that starts it late (at the snoop, for example) by a timeout that does not come.
+``bi_snoop_credit_wait`` holds the snoop of a job for 600 cycles for want of SNP credit, and
+the core answers at once in one round and 600 cycles after the snoop in the other. Only the
+second is past B x D counted from the job start, and the test expects exactly one timeout.
+That expectation assumes that the snoop engine takes the job within a few hundred cycles of
+the miss, which the specification does not bound.
+
+UNCONTAINED
+-----------
+
+The monitor predicts ``ERR_CNT[UNCONTAINED]`` from every case the specification lists. A B
+error on AXI adds one. A back-invalidation entry adds one when the close at its first
+timeout fills a line of which one SnpData beat came with poison, or when its second timeout
+runs out with promised data missing. An uncorrectable SF tag in both copies adds one, and an
+uncorrectable LLC tag may add one, because the slice cannot tell whether its line was dirty.
+The ports do not show array errors, so a test that injects one calls
+``ref_uncontained(sure)`` once the slice has found it. Every read must lie between the events
+that surely were counted since the last clear and those that may have been, and with every
+answer far from a timeout window the two are equal. Each ``UNCONTAINED`` log record must
+name node 0 and the line, BRESP and write slot of a B error, or the line and entry of a
+back-invalidation that may have logged one.
+
+At the end of every test the environment reads ``ERR_CNT[UNCONTAINED]``, every log entry and
+the first event, so the count and every record that the log kept are checked in every test,
+together with the other record checks above.
+
+Grant order between classes
+---------------------------
+
+The arbiter's checker and its proof hold the grant order of Retry and credit grants on the
+arbiter's own signals, and the monitor holds it at the ports so that a wrong order shows in
+the top-level tests too. The ports do not show which classes have room, except in two cases.
+With every share 0 the pool holds all 64 trackers, so every class has room whenever a grant
+goes out, and a class with a share of 64 or more always has room then. The monitor checks
+the order only against such classes.
+
+Grants leave in the order the arbiter picks them, but a grant can wait in RSP egress. Egress
+holds nothing in a cycle in which the RSP port is idle while the counter was nonzero the
+cycle before, so a grant that leaves after such a cycle t was picked no earlier than a few
+cycles before t. A class whose RetryAck left 16 or more cycles before t was then surely
+owed a grant. For each class the monitor keeps a low and a high bound of its aging count. The
+low bound counts grants to higher classes while the class was surely owed a grant with room,
+and the high bound counts those while it may have been owed one, which takes in every
+request of the class not yet answered. Both restart when the class gets a grant, and a
+changed ``QOS_SHARE`` or ``QOS_AGING`` restarts the low bound and suspends the checks until
+a grant is surely picked under the new value.
+
+A grant to class x fails when a class y that is surely owed a grant with room is higher and x
+cannot have aged, or when y has surely aged and is higher or x cannot have aged. A class
+surely owed a grant with room that sees ``QOS_AGING`` + 4 grants go to other classes fails as
+well. ``grant_order_classes`` and ``mix_qos_regs`` give these checks their load. The latter
+writes every share 0, or one share of 64 or more, in three of ten draws. The monitor prints
+the number of grant decisions it checked in an ``ORDER`` line.
+
+Failed nodes
+------------
+
+The monitor keeps the debts of every node as the ports show them: each snoop until its
+SnpResp, data promised home by a SnpResp with dhome until both beats come, and WrData from
+each CompDBIDResp or DBIDResp until its beats come. A snoop can have become a debt from the
+earliest cycle its timeout could fire, and data from the promise or the DBID response. A
+debt is sure once the monitor has closed the wait by its own timeout model. So for each
+node we keep the earliest cycle at which its fence clock can have started and the cycle
+since which it has surely owed without a break, with the ``FENCE_LIMIT`` values that the
+clock could have taken (a write of less than 64 stores 64).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - ``FENCE_CORES`` and ``FENCE_IO`` reads
+     - A set bit names a node whose clock can have run out, and a clear bit never names
+       one that has surely owed for L x 256 + 48 cycles
+   * - ``UNCONTAINED`` record with info 0x8000, ``FENCED_OWNER`` record
+     - Names a node that can be fenced
+   * - ``ERR_CNT[FENCED]`` reads
+     - Between the REQ, RSP and DAT flits of surely fenced nodes and those of nodes that
+       may be fenced, since the count was last cleared
+   * - Reuse of a tracker
+     - No snoop, Comp, CompDBIDResp, DBIDResp or CompData carries a newer generation of a
+       tracker while a node surely owes it data
+   * - Snoops
+     - None goes to a core more than 2 cycles after the monitor knows it is fenced
+   * - Completion bound
+     - The step gains 2 x F, with F = 256 x L + 48 and L the largest ``FENCE_LIMIT`` held
+       since reset
+
+The monitor knows a node is fenced once its clock has surely run out, or once a register
+read or log record has shown it. From then it drops the node's RSP and DAT flits unseen,
+takes its REQ flits as malformed, ends the node's snoops (a sharer answers I, an owner's
+data is lost, so the request is served poisoned) and cancels its debts. A request of the
+node that was already in a tracker may end with the error completion of a malformed
+request. Once the fence is possible, a job that waits for the node may end as if its
+timeout had fired, and the node's debts no longer keep a tracker or generation out of use.
 
 Directed tests
 --------------
@@ -254,9 +357,11 @@ order, and the mesh gives one outbound credit per channel. The mesh returns that
 once the slice advertises its own after initialization, because the slice leaves reset two
 edges after ``rst_n`` rises and can miss a pulse sent earlier. Nothing may time out. Under
 this load credited resends wait long in the REQ buffer, and the slice reclaims no grant of a
-requester and class while one of their credited requests waits there. The reference monitor
-therefore counts a grant as surely reclaimed only 32 cycles after its deadline and after the
-last such wait, which it takes from the resend's arrival to its RetryAck or first answer.
+requester and class while one of their credited requests waits there. A resend takes its
+grant when it leaves the REQ buffer, so one that arrived after its own grant was reclaimed
+can take a grant that leaves while it waits. The reference monitor follows both rules, and
+counts a grant as surely reclaimed only 32 cycles after its deadline and after the last such
+wait, which it takes from the resend's arrival to its RetryAck or first answer.
 A home write or atomic to a cached line starts only while no core has a request of that line
 in flight, and cores leave the line unwritten until the write is proven by its read-back or
 CompData, so the memory-value checker can still judge every read. The generator never sends
@@ -609,7 +714,36 @@ Error, robustness and target tests
        ``DAT_STRAY``
    * - ``snp_late_bi_set``, ``snp_late_random``
      - Late answers to tracker snoops beside back-invalidations of the same SF set, and
-       eight late answerers in random traffic
+       eight late answerers in random traffic, also on lines where they have a request in
+       flight (an Upgrade, for example)
+   * - ``fence_silent_storm``
+     - Core 0 holds a full SF set and stops answering for good while 24 cores read new lines
+       of the set beside random traffic. Core 0 is fenced, every read completes within the
+       bound, no snoop reaches core 0 afterwards, and its late answers count ``FENCED``
+   * - ``fence_dirty_owner_inflight``
+     - A forwarding snoop, a ReadUnique, an atomic and a back-invalidation wait for a dirty
+       owner when it is fenced. Each line is served and stored poisoned and logged
+       ``FENCED_OWNER``
+   * - ``fence_timeouts_64``
+     - 64 ReadUniques time out on one silent sharer, which holds every tracker until the
+       fence. Then 64 new reads go in without a retry
+   * - ``ucl_upgrade_retried``, ``ucl_upgrade_chained``, ``ucl_owner_upgrade``
+     - An Upgrade from a sharer of an unconfirmed line, retried or waiting in the chain, is
+       served with the newer data. The owner of an unconfirmed line gets its own dirty data
+       back UD, or poison when it holds that data back, and the owner of a confirmed line
+       keeps its copy with a Comp
+   * - ``fence_limit_floor``, ``fence_limit_lowered``
+     - Answers 80 cycles inside the smallest limit, once after 20,000 cycles in egress, do
+       not fence. A limit lowered while an answer is owed applies only to later debts
+   * - ``fence_late_data_reuse``, ``fence_late_data_fenced``
+     - SnpData and WrData held past the timeout keep their tracker out of use, so four
+       writebacks that need it wait until the beats come. Sent after the fence, the beats
+       are dropped and counted ``FENCED``
+   * - ``fence_request_chained``, ``fence_request_mid_pass``
+     - A core is fenced while its ReadShared waits in a line's chain behind a running job,
+       and while its ReadUnique waits between its two passes. Each request gets the error
+       CompData, memory is not written, the next reader of the first line is served by the
+       new owner and that of the second from the LLC, which took the dirty owner's data
    * - ``berr_bi_buffer``, ``berr_bi_buffer_lost``
      - A failed victim line is upgraded to UD and written by its only sharer, and then
        back-invalidated before the B error. The core answers from 40 cycles before to 41
@@ -780,8 +914,8 @@ built and run by ``make test``.
        is started four more times after a silent core, the last time with its htid. Two
        fences during random traffic check that no snoop leaves for a fenced core, that the
        engine answers for it in running and new jobs (a fenced owner kept listed, reported
-       lost with dhome set and logged ``FENCED_OWNER``, any other core dropped), and that a
-       SnpResp from it afterwards is a stray
+       lost with dhome set and logged ``FENCED_OWNER`` with the line of its tracker or
+       entry, any other core dropped), and that a SnpResp from it afterwards is a stray
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
        exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,
@@ -832,7 +966,8 @@ simulation. They cover every valid/ready handshake and FIFO, the link-credit cou
 AXI stability and the outstanding limits, the tracker invariants (one owner per line,
 chain order, no reuse of a live entry, set interlock, a lifetime within the completion
 bound for the tracker's place in its chain), pinned ways never chosen as
-victims, and at most one write per line-buffer port per cycle. Two of them check bounds
+victims, inbound beats taken into a line buffer only with the generation of its arm, and at
+most one write per line-buffer port per cycle. Two of them check bounds
 of the specification in every test: a class that is owed a grant and has room sees at most
 ``QOS_AGING`` + 3 grants go to other classes, and a scrub access whose wait has run out
 gets its bank cycle within 8 more cycles.

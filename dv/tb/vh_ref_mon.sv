@@ -118,6 +118,9 @@ module vh_ref_mon (
     bit credited;
     bit had_grant;
     bit late_claim;
+    bit grant_waiter;
+    longint taken_left;
+    bit near_claim;
     bit dbid_sent;
     bit overtaken;
     bit responded;
@@ -213,8 +216,8 @@ module vh_ref_mon (
     logic [7:0] psn;
   } axi_wr_t;
 
-  // One back-invalidation job, from its first snoop. Its start lies between start_lo and its
-  // first snoop, and each SnpResp time is kept (-1 while none came).
+  // One back-invalidation job, from its first snoop. Its start lies between start_lo and
+  // start_hi, and each SnpResp time is kept (-1 while none came).
   typedef struct {
     logic [8:0] htid;
     line_t line;
@@ -271,7 +274,28 @@ module vh_ref_mon (
   bi_job_t bi_jobs[$];
   longint bi_cleared_at;
   longint uncontained_cleared_at;
-  longint snp_free_at[$];
+  typedef struct {
+    longint at;
+    logic [31:0] addr_lo;
+    logic [15:0] info;
+  } berr_t;
+  berr_t berrs[$];
+  int unsigned array_uncontained_sure;
+  int unsigned array_uncontained_maybe;
+  longint rsp_idle_at;
+  bit rsp_crd_prev;
+  longint retry_acks[VH_QOS_N][$];
+  int unsigned age_lo[VH_QOS_N];
+  int unsigned age_hi[VH_QOS_N];
+  int unsigned passed_over[VH_QOS_N];
+  logic [31:0] qos_share;
+  logic [7:0] qos_aging;
+  longint qos_changed_at;
+  longint order_checked;
+  longint snp_idle_at;
+  longint snp_zero_cycles;
+  longint snp_zero_at_idle;
+  bit snp_crd_prev;
   longint owed[int];
   line_t read_line[int];
   longint read_since[int];
@@ -352,10 +376,12 @@ module vh_ref_mon (
   // Completion bound, in cycles: acceptance, then one step per request ahead on the line and
   // one of its own, with five outside waits in a step. The passes term holds four passes,
   // each with a P0 wait behind the other 63 trackers, the eight back-invalidation entries, a
-  // scrub pass and the set interlock, P1 to P4, and one replay backoff.
+  // scrub pass and the set interlock, P1 to P4, and one replay backoff. An LLC read can be
+  // held for a waiting line buffer write in 7 of every 12 cycles, with two reads started in
+  // every 12.
   localparam longint BOUND_ACCEPT = 3 + 7;
   localparam longint BOUND_PASSES = 4 * ((63 + 8 + 1 + 4) + 4 + 31);
-  localparam longint BOUND_READ = 63 * 2 + 2 + 4;
+  localparam longint BOUND_READ = 32 * 12 + 7 + 4;
   localparam longint BOUND_EGRESS = 63 * 2 + 2 + 2;
   localparam longint BOUND_BI_FREE = 32;
 
@@ -367,13 +393,103 @@ module vh_ref_mon (
     return (n == 0) ? 1 : longint'(n);
   endfunction
 
-  function automatic longint timeout_cycles();
-    return at_least_one(limit) * at_least_one(tick_div);
+  // Tracker timeout settings over time
+  // A TRK_TIMEOUT write can land while a wait is open. We take the prescaler to tick at the
+  // divider in force for each tick and a wait to fire on the first tick that reaches the
+  // limit in force, so an open wait sees every setting of its life. The tick running when
+  // the divider changes may end at once or last up to both dividers.
+  typedef struct {
+    longint at;
+    int unsigned limit;
+    int unsigned div;
+  } tmo_setting_t;
+
+  tmo_setting_t tmo_settings[$];
+  longint step_last;
+  longint step_hold;
+  longint step_hold_until;
+
+  function automatic void tmo_record();
+    tmo_setting_t s;
+    if (tmo_settings.size() > 0 && tmo_settings[$].limit == limit && tmo_settings[$].div == tick_div)
+      return;
+    s.at = now;
+    s.limit = limit;
+    s.div = tick_div;
+    tmo_settings.push_back(s);
+  endfunction
+
+  function automatic bit tmo_changed_since(longint from);
+    return tmo_settings.size() > 1 && tmo_settings[$].at > from;
+  endfunction
+
+  // Smallest and largest limit and divider in force from cycle `from` to now
+  function automatic void tmo_span(longint from, output longint lim_lo, output longint lim_hi,
+                                   output longint div_lo, output longint div_hi);
+    lim_lo = at_least_one(limit);
+    lim_hi = lim_lo;
+    div_lo = at_least_one(tick_div);
+    div_hi = div_lo;
+    for (int i = tmo_settings.size() - 1; i >= 0; i--) begin
+      longint l = at_least_one(tmo_settings[i].limit);
+      longint d = at_least_one(tmo_settings[i].div);
+      if (l < lim_lo) lim_lo = l;
+      if (l > lim_hi) lim_hi = l;
+      if (d < div_lo) div_lo = d;
+      if (d > div_hi) div_hi = d;
+      if (tmo_settings[i].at <= from) break;
+    end
+  endfunction
+
+  // The latest a timeout fires after a count restarted at `from`
+  function automatic longint timeout_cycles(longint from);
+    longint lim_lo;
+    longint lim_hi;
+    longint div_lo;
+    longint div_hi;
+    if (!tmo_changed_since(from)) return at_least_one(limit) * at_least_one(tick_div);
+    tmo_span(from, lim_lo, lim_hi, div_lo, div_hi);
+    return (lim_hi + 1) * div_hi;
   endfunction
 
   // A timeout fires on the limit-th tick, so never sooner than this after the count restarts
-  function automatic longint timeout_earliest();
-    return (at_least_one(limit) - 1) * at_least_one(tick_div) + 1;
+  function automatic longint timeout_earliest(longint from);
+    longint lim_lo;
+    longint lim_hi;
+    longint div_lo;
+    longint div_hi;
+    if (!tmo_changed_since(from)) return (at_least_one(limit) - 1) * at_least_one(tick_div) + 1;
+    tmo_span(from, lim_lo, lim_hi, div_lo, div_hi);
+    return (lim_lo < 2) ? 1 : (lim_lo - 2) * div_lo + 1;
+  endfunction
+
+  // Waits that started before a lowered setting still run on the old one. A request that
+  // arrives within one old step of the write keeps the old step, and no request takes a
+  // shorter step than one ahead of it on its line. A changed divider can also cut short or
+  // stretch the tick of a running back-invalidation job, which costs it one tick each way.
+  function automatic void timeout_settings_written();
+    longint step = step_cycles();
+    int unsigned div_before = tmo_settings[$].div;
+    if (step < step_last && !(now < step_hold_until && step_hold >= step_last)) begin
+      step_hold = step_last;
+      step_hold_until = now + step_last;
+    end
+    step_last = step;
+    tmo_record();
+    if (at_least_one(tick_div) != at_least_one(div_before))
+      foreach (bi_jobs[j])
+      if (!bi_jobs[j].ended) begin
+        if (bi_jobs[j].ticks_lo > 1) bi_jobs[j].ticks_lo--;
+        bi_jobs[j].ticks_hi++;
+      end
+  endfunction
+
+  function automatic longint arrival_step(line_t line);
+    longint step = step_cycles();
+    if (now < step_hold_until && step_hold > step) step = step_hold;
+    foreach (reqs[i])
+    if (!reqs[i].closed && reqs[i].line == line && reqs[i].step > step) step = reqs[i].step;
+    return step;
   endfunction
 
   function automatic longint step_cycles();
@@ -382,7 +498,7 @@ module vh_ref_mon (
         limit
     ) * div + 2 * (2 * at_least_one(
         bi_limit
-    ) * div + BOUND_BI_FREE) + write_wait + BOUND_PASSES + BOUND_READ + BOUND_EGRESS;
+    ) * div + BOUND_BI_FREE + fence_term()) + write_wait + BOUND_PASSES + BOUND_READ + BOUND_EGRESS;
   endfunction
 
   function automatic longint bound_of(int idx);
@@ -464,7 +580,7 @@ module vh_ref_mon (
 
   // The earliest cycle at which the request's next timeout can fire
   function automatic longint first_firing(int idx);
-    return reqs[idx].t_lo + timeout_earliest() - 2;
+    return reqs[idx].t_lo + timeout_earliest(reqs[idx].t_lo) - 2;
   endfunction
 
   // An answer only cancels a timeout that has not fired yet. Once a timeout can have fired,
@@ -547,6 +663,32 @@ module vh_ref_mon (
     return acks_due(idx) || wrdata_due(idx) || reqs[idx].mem_reads > 0 || snoops_due(idx);
   endfunction
 
+  // A CleanShared whose owner sends only one beat of its data writes that beat to memory
+  // with the other half poisoned once the timeout closes the wait, so from the first beat
+  // on the write may carry that half line
+  bit half_beat[line_t];
+
+  function automatic void half_line_home(int sidx, logic [8:0] htid, bit beat);
+    line_t line;
+    int idx;
+    line = snoops[sidx].line;
+    idx  = find_line_htid(line, htid);
+    if (idx < 0 || reqs[idx].kind != K_CLEAN_SHARED) return;
+    half_beat[line] = beat;
+    history[line].push_back(snoops[sidx].data);
+    if (history[line].size() > 6) void'(history[line].pop_front());
+  endfunction
+
+  // The timeout writes that half line, which is then the value that memory and the LLC serve
+  function automatic void half_line_written(int idx, int sidx);
+    logic [7:0] psn;
+    if (reqs[idx].kind != K_CLEAN_SHARED || snoops[sidx].data_beats != 1) return;
+    psn = snoops[sidx].psn;
+    if (half_beat.exists(snoops[sidx].line) && half_beat[snoops[sidx].line]) psn[3:0] = 4'hf;
+    else psn[7:4] = 4'hf;
+    set_value(snoops[sidx].line, snoops[sidx].data, psn);
+  endfunction
+
   // Everything outstanding is closed at once, and the count restarts
   function automatic void time_out(int idx);
     timeout_t rec;
@@ -568,6 +710,7 @@ module vh_ref_mon (
     for (int i = snoops.size() - 1; i >= 0; i--)
     if (reqs[idx].htid_valid && snoops[i].line == line && snoops[i].htid == reqs[idx].htid
           && (!snoops[i].answered || snoops[i].data_due)) begin
+      half_line_written(idx, i);
       if (!snoops[i].answered) lines[line].kept[snoops[i].tgt[4:0]] = 1'b1;
       // A CleanShared snoops only the owner, so its silence leaves dirty data unwritten
       if (snoops[i].answered || reqs[idx].kind == K_CLEAN_SHARED) reqs[idx].data_lost = 1;
@@ -608,7 +751,7 @@ module vh_ref_mon (
 
   function automatic void check_timers();
     foreach (reqs[i])
-    if (!reqs[i].closed && now > reqs[i].t_hi + timeout_cycles() + TIMER_SLACK) begin
+    if (!reqs[i].closed && now > reqs[i].t_hi + timeout_cycles(reqs[i].t_lo) + TIMER_SLACK) begin
       if (waits(i)) time_out(i);
       else reqs[i].t_hi = now;
     end
@@ -703,13 +846,28 @@ module vh_ref_mon (
   // starts. Ports show a SnpResp a few cycles before the entry counts it.
   localparam longint BI_SLACK = 4;
 
-  // The job starts before its first snoop by the pipeline latency and by every cycle in
-  // which the SNP channel was busy or had no credit, so we go back 16 free cycles
-  localparam int BI_START_FREE = 16;
+  // Job start J against its first snoop F on the port: F >= J + 3, and F <= J + 74 plus one
+  // cycle for every cycle from J + 1 with a zero SNP counter. The port is never idle with a
+  // nonzero counter the cycle before from J + 3 on, so the last such cycle t bounds J >= t - 2.
+  localparam longint BI_FIRST_SNOOP_MIN = 3;
+  localparam longint BI_FIRST_SNOOP_MAX = 74;
 
   function automatic longint bi_start_lo();
-    if (snp_free_at.size() < BI_START_FREE) return 0;
-    return snp_free_at[0] - 1;
+    longint by_idle = snp_idle_at - 2;
+    longint by_delay = now - BI_FIRST_SNOOP_MAX - (snp_zero_cycles - snp_zero_at_idle);
+    longint lo = (by_idle > by_delay) ? by_idle : by_delay;
+    return (lo < 0) ? 0 : lo;
+  endfunction
+
+  // The slice's SNP counter in the previous cycle takes a credit one cycle after its pulse
+  function automatic void track_snp_port();
+    int counter = int'(crd_out[0]) - int'(snp_crd_prev);
+    if (counter <= 0) snp_zero_cycles++;
+    else if (!snp_out_valid) begin
+      snp_idle_at = now;
+      snp_zero_at_idle = snp_zero_cycles;
+    end
+    snp_crd_prev = snp_out_crd;
   endfunction
 
   function automatic longint bi_fire_lo(longint from, int j);
@@ -835,7 +993,7 @@ module vh_ref_mon (
              "back-invalidation entry %0d snoops line %h %0d cycles after its first snoop of line %h, before that job's timeout could fire",
              htid[2:0],
              line,
-             now - bi_jobs[j].start_hi,
+             now - bi_jobs[j].start_hi - BI_FIRST_SNOOP_MIN,
              bi_jobs[j].line
              ));
       else if (bi_jobs[j].promised_sure && bi_jobs[j].data_beats < 2 && !bi_second_possible(j, now))
@@ -857,7 +1015,7 @@ module vh_ref_mon (
       job.htid = htid;
       job.line = line;
       job.start_lo = bi_start_lo();
-      job.start_hi = now;
+      job.start_hi = now - BI_FIRST_SNOOP_MIN;
       job.tick_lo = at_least_one(tick_div);
       job.tick_hi = job.tick_lo;
       job.ticks_lo = at_least_one(bi_limit);
@@ -919,39 +1077,137 @@ module vh_ref_mon (
     end
   endfunction
 
-  // Back-invalidations that must have logged UNCONTAINED since the last clear. The close at
-  // the first timeout poisons the missing half of a line of which one SnpData beat came and
-  // no SnpResp promised data, and the second timeout poisons data promised and still missing.
-  function automatic longint bi_uncontained_low();
-    longint low = 0;
+  // UNCONTAINED
+  // Every B error logs one, and so does a back-invalidation entry whose close fills half a
+  // line with poison or whose second timeout runs out. Array errors are found inside the
+  // slice, so a test that injects one tells us through uncontained_found().
+
+  // The close at the first timeout poisons the missing half of a line of which one SnpData beat
+  // came and no SnpResp promised data, and the second timeout poisons data promised and still
+  // missing. An entry logs at most one of the two.
+  function automatic void bi_uncontained(output longint low, output longint high);
     longint end_lo;
     longint end_hi;
     longint fire_lo;
     longint fire_hi;
-    bit half;
+    bit half_sure;
+    bit half_possible;
+    bit second_sure;
+    bit second_possible;
+    low  = 0;
+    high = 0;
     foreach (bi_jobs[j]) begin
-      if (bi_second_sure(j, now - 8)) begin
-        bi_end(j, end_lo, end_hi);
-        if (bi_fire_lo(end_lo, j) > uncontained_cleared_at) low++;
-        continue;
-      end
       fire_lo = bi_fire_lo(bi_jobs[j].start_lo, j);
       fire_hi = bi_fire_hi(bi_jobs[j].start_hi, j) + BI_SLACK;
-      half = bi_jobs[j].data_beats >= 1 && bi_jobs[j].data_first_at < fire_lo;
-      if (bi_jobs[j].data_at >= 0 && bi_jobs[j].data_at <= fire_hi) half = 0;
-      if (bi_jobs[j].promised || fire_lo <= uncontained_cleared_at) half = 0;
-      if (half && bi_first_sure(j, now - 8)) low++;
+
+      second_sure = 0;
+      second_possible = 0;
+      if (bi_jobs[j].promised) begin
+        bi_end(j, end_lo, end_hi);
+        second_sure = bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > uncontained_cleared_at;
+        second_possible = bi_second_possible(j, now) &&
+            bi_fire_hi(end_hi, j) > uncontained_cleared_at - 8;
+      end
+
+      half_sure = bi_jobs[j].data_beats >= 1 && bi_jobs[j].data_first_at < fire_lo
+          && !(bi_jobs[j].data_at >= 0 && bi_jobs[j].data_at <= fire_hi)
+          && !bi_jobs[j].promised && fire_lo > uncontained_cleared_at
+          && bi_first_sure(j, now - 8);
+      half_possible = bi_jobs[j].data_beats >= 1 && bi_jobs[j].data_first_at <= fire_hi
+          && !(bi_jobs[j].data_at >= 0 && bi_jobs[j].data_at + BI_SLACK < fire_lo)
+          && !bi_jobs[j].promised_sure && fire_hi > uncontained_cleared_at - 8
+          && bi_first_possible(j, now);
+
+      if (second_sure || half_sure) low++;
+      if (second_possible || half_possible) high++;
     end
-    return low;
   endfunction
 
-  // Every other source of UNCONTAINED only adds to the count
+  function automatic bit bi_uncontained_record(logic [31:0] addr_lo, logic [2:0] entry);
+    logic [47:0] addr;
+    longint fire_hi;
+    foreach (bi_jobs[j]) begin
+      addr = {bi_jobs[j].line, 6'd0};
+      fire_hi = bi_fire_hi(bi_jobs[j].start_hi, j) + BI_SLACK;
+      if (bi_jobs[j].htid[2:0] != entry || addr[31:0] != addr_lo) continue;
+      if (bi_second_possible(j, now)) return 1;
+      if (bi_first_possible(
+              j, now
+          ) && bi_jobs[j].data_beats >= 1 && bi_jobs[j].data_first_at <= fire_hi &&
+              !bi_jobs[j].promised_sure)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // A B error is counted a few cycles after the B handshake
+  function automatic void berr_uncontained(output longint low, output longint high);
+    low  = 0;
+    high = 0;
+    foreach (berrs[i]) begin
+      if (berrs[i].at > uncontained_cleared_at && berrs[i].at + 8 < now) low++;
+      if (berrs[i].at > uncontained_cleared_at - 8) high++;
+    end
+  endfunction
+
+  function automatic void take_berr(line_t line, logic [1:0] resp, logic [5:0] id);
+    logic [47:0] addr = {line, 6'd0};
+    berrs.push_back('{now, addr[31:0], {9'd0, resp, id[4:0]}});
+  endfunction
+
+  // Called by a test once the slice has found an injected array error that it logs as
+  // uncontained (sure), or may log so (an LLC tag that may have been dirty)
+  function automatic void uncontained_found(bit sure);
+    if (sure) array_uncontained_sure++;
+    else array_uncontained_maybe++;
+    note($sformatf("array error found, uncontained %s", sure ? "for sure" : "maybe"));
+  endfunction
+
   function automatic void check_uncontained_count(logic [31:0] value);
-    longint low = bi_uncontained_low();
-    expect_eq(longint'(value) >= low, $sformatf(
-              "ERR_CNT[UNCONTAINED] reads %0d, but %0d back-invalidations must have poisoned data",
+    longint bi_low;
+    longint bi_high;
+    longint b_low;
+    longint b_high;
+    longint low;
+    longint high;
+    bi_uncontained(bi_low, bi_high);
+    berr_uncontained(b_low, b_high);
+    low  = bi_low + b_low + longint'(array_uncontained_sure);
+    high = bi_high + b_high + longint'(array_uncontained_sure) + longint'(array_uncontained_maybe);
+    expect_eq(longint'(value) >= low && longint'(value) <= high, $sformatf(
+              "ERR_CNT[UNCONTAINED] reads %0d, expected %0d to %0d (B errors %0d to %0d, back-invalidations %0d to %0d, array errors %0d to %0d)",
               value,
-              low
+              low,
+              high,
+              b_low,
+              b_high,
+              bi_low,
+              bi_high,
+              array_uncontained_sure,
+              array_uncontained_sure + array_uncontained_maybe
+              ));
+    if (low != high)
+      $display(
+          "UNCONTAINED ERR_CNT[UNCONTAINED] reads %0d, the monitor counts %0d to %0d",
+          value,
+          low,
+          high
+      );
+  endfunction
+
+  // An UNCONTAINED record names node 0 and, for a B error, the line, BRESP and write slot of
+  // one, or for a back-invalidation the line and entry of one that may have logged it. The
+  // slice puts the job's generation above the entry, which the specification leaves open.
+  function automatic void check_uncontained_record(logic [31:0] info, logic [31:0] addr_lo,
+                                                   logic [31:0] syn);
+    bit found = array_uncontained_sure + array_uncontained_maybe > 0;
+    foreach (berrs[i]) if (berrs[i].addr_lo == addr_lo && berrs[i].info == syn[15:0]) found = 1;
+    if (bi_uncontained_record(addr_lo, syn[2:0])) found = 1;
+    expect_eq(info[14:8] == 0 && found, $sformatf(
+              "UNCONTAINED record with node %0d address %h info %h, which matches no B error or back-invalidation",
+              info[14:8],
+              addr_lo,
+              syn[15:0]
               ));
   endfunction
 
@@ -983,10 +1239,14 @@ module vh_ref_mon (
   endfunction
 
   // Grant reclaim
-  // A credited resend takes the grant of its requester and class that left first, and a grant
-  // not used within GRANT_RECLAIM cycles is reclaimed. The slice may reclaim a few cycles either
-  // side of the deadline (one per cycle, none in a cycle that logs a late grant), so a resend
-  // that arrives near it may find the grant or the next one, and we count it as either.
+  // A grant is live from the cycle after its PCrdGrant leaves, and a credited resend takes the
+  // live grant of its requester and class that left first when it leaves the REQ buffer. An
+  // unused grant is reclaimed GRANT_RECLAIM + 3 cycles after it left, later by every cycle in
+  // which a resend of its requester and class waits, a late grant is decided or another grant
+  // is reclaimed. A resend that arrives by GRANT_RECLAIM cycles after the PCrdGrant therefore
+  // finds it, and one that arrives later may find it or the next one, which we count as
+  // either. The ports show neither late grants nor reclaims, so a grant counts as surely
+  // reclaimed only RECLAIM_SLACK cycles after its deadline.
   localparam longint RECLAIM_SLACK = 32;
 
   // The slice reclaims no grant of a requester and class while a credited request of theirs
@@ -1015,6 +1275,7 @@ module vh_ref_mon (
   endfunction
 
   function automatic void expire_grants();
+    settle_waiters();
     foreach (grant_left[key]) begin
       if (grant_expired(key) && grant_frozen(key)) grant_frozen_at[key] = now;
       while (grant_reclaimable(
@@ -1030,20 +1291,35 @@ module vh_ref_mon (
   endfunction
 
   function automatic bit near_reclaim(longint left);
-    return now - left > longint'(reclaim_cycles) - RECLAIM_SLACK;
+    return now - left > longint'(reclaim_cycles);
   endfunction
 
   // A resend near a deadline may have taken the next grant instead, so the list can hold
-  // one grant per such resend that the slice no longer has
-  function automatic void use_grant(int key);
-    if (!grant_left.exists(key) || grant_left[key].size() == 0) return;
+  // one grant per such resend that the slice no longer has. Returns 1 for such a resend.
+  function automatic bit use_grant(int key);
+    bit near = 0;
+    if (!grant_left.exists(key) || grant_left[key].size() == 0) return 0;
     if (near_reclaim(grant_left[key][0])) begin
+      near = 1;
       reclaims_maybe++;
       reclaim_keys[key] = 1;
       grant_unsure[key] = grant_unsure.exists(key) ? grant_unsure[key] + 1 : 1;
     end
     void'(grant_left[key].pop_front());
     if (grant_left[key].size() == 0) grant_unsure[key] = 0;
+    return near;
+  endfunction
+
+  // A resend with a live grant is always accepted, so a RetryAck or Declined to one that came
+  // near its grant's deadline shows that the grant was reclaimed before it could take it
+  function automatic void near_retried(int idx);
+    int key = int'(reqs[idx].src) * 4 + int'(reqs[idx].qos);
+    if (!reqs[idx].near_claim) return;
+    reqs[idx].near_claim = 0;
+    if (reclaims_maybe > 0) reclaims_maybe--;
+    reclaims_sure++;
+    reclaim_times.push_back(now);
+    if (grant_unsure.exists(key) && grant_unsure[key] > 0) grant_unsure[key]--;
   endfunction
 
   // A credited resend that found no grant is handled as new once it leaves the REQ buffer,
@@ -1056,6 +1332,48 @@ module vh_ref_mon (
           && int'(reqs[i].src) * 4 + int'(reqs[i].qos) == key) begin
       reqs[i].late_claim = 1;
       grant_unsure[key]  = grant_unsure.exists(key) ? grant_unsure[key] + 1 : 1;
+    end
+  endfunction
+
+  // A resend that arrives while its requester holds no grant of the class waits for one. A
+  // PCrdGrant that leaves while it waits goes to the oldest such resend, which takes it if it
+  // leaves the REQ buffer after the grant went live. A RetryAck or Declined shows it did not,
+  // and the grant passes on. An accepted resend may have taken it or been accepted as new,
+  // unless the grant was live before the resend could leave the buffer.
+  function automatic void offer_grant(int key, longint left);
+    int at;
+    foreach (reqs[i])
+    if (reqs[i].grant_waiter && reqs[i].taken_left < 0 && !reqs[i].retried
+          && !reqs[i].responded && !reqs[i].dbid_sent && !reqs[i].htid_valid && !reqs[i].closed
+          && int'(reqs[i].src) * 4 + int'(reqs[i].qos) == key) begin
+      reqs[i].taken_left = left;
+      return;
+    end
+    at = grant_left[key].size();
+    while (at > 0 && grant_left[key][at-1] > left) at--;
+    grant_left[key].insert(at, left);
+    grant_claimed(key);
+  endfunction
+
+  function automatic void waiter_retried(int idx);
+    if (!reqs[idx].grant_waiter || reqs[idx].taken_left < 0) return;
+    offer_grant(int'(reqs[idx].src) * 4 + int'(reqs[idx].qos), reqs[idx].taken_left);
+    reqs[idx].taken_left = -1;
+  endfunction
+
+  function automatic void settle_waiters();
+    int key;
+    foreach (reqs[i]) begin
+      if (!reqs[i].grant_waiter || reqs[i].taken_left < 0 || reqs[i].retried) continue;
+      if (!(reqs[i].responded || reqs[i].dbid_sent || reqs[i].htid_valid || reqs[i].closed))
+        continue;
+      key = int'(reqs[i].src) * 4 + int'(reqs[i].qos);
+      if (reqs[i].taken_left >= reqs[i].t_arrive + 3) begin
+        reclaims_maybe++;
+        reclaim_keys[key] = 1;
+      end
+      reqs[i].grant_waiter = 0;
+      reqs[i].taken_left   = -1;
     end
   endfunction
 
@@ -1087,6 +1405,567 @@ module vh_ref_mon (
               low < 0 ? 0 : low,
               high
               ));
+    $display("RECLAIM ERR_CNT[GRANT_RECLAIM] reads %0d, the monitor counts %0d to %0d", value,
+             low < 0 ? 0 : low, high);
+  endfunction
+
+  // Cross-class grant order
+  // Room is known at the ports only for a class whose share is 64 or more, or when every share
+  // is 0, because a grant is sent only while a tracker is free. For such classes we check that
+  // the grant goes to the highest class, an aged class first, and that no class owed a grant
+  // waits for more than QOS_AGING + 3 grants to others.
+  //
+  // We take the grants in the order they leave, which is the arbiter's order. A grant left
+  // after an RSP cycle that was idle with a nonzero counter the cycle before, since egress
+  // holds nothing then, so it was picked after that cycle less the arbiter's latency. A retry
+  // whose RetryAck left ORDER_MARGIN cycles before that idle cycle was owed when the grant was
+  // picked. Aging counts are kept as a low and a high bound.
+  localparam longint ORDER_MARGIN = 16;
+
+  function automatic int unsigned class_share(int c);
+    return int'(qos_share[c*8+:7]);
+  endfunction
+
+  function automatic bit room_sure(int c);
+    return (qos_share & 32'h7f7f_7f7f) == 0 || class_share(c) >= 64;
+  endfunction
+
+  function automatic int owed_sure(int c);
+    int n = 0;
+    foreach (retry_acks[c][i]) if (retry_acks[c][i] <= rsp_idle_at - ORDER_MARGIN) n++;
+    return n;
+  endfunction
+
+  // A request not yet answered may have been retried already
+  function automatic bit owed_maybe(int c);
+    if (retry_acks[c].size() > 0) return 1;
+    foreach (reqs[i])
+    if (int'(reqs[i].qos) == c && reqs[i].kind != K_MALFORMED && !reqs[i].closed
+          && !reqs[i].retried && !reqs[i].responded && !reqs[i].dbid_sent && !reqs[i].htid_valid)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic void track_rsp_port();
+    int counter = int'(crd_out[1]) - int'(rsp_crd_prev);
+    if (counter > 0 && !rsp_out_valid) rsp_idle_at = now;
+    rsp_crd_prev = rsp_out_crd;
+  endfunction
+
+  function automatic void order_retry(int c);
+    retry_acks[c].push_back(now);
+  endfunction
+
+  function automatic void order_grant(int x);
+    bit settled = rsp_idle_at - ORDER_MARGIN > qos_changed_at + 1;
+    int unsigned aging = at_least_one(qos_aging);
+    bit x_maybe_aged = age_hi[x] >= aging;
+    bit sure[VH_QOS_N];
+    for (int y = 0; y < VH_QOS_N; y++) sure[y] = settled && room_sure(y) && owed_sure(y) > 0;
+
+    // Order against every class that surely had a claim
+    if (settled)
+      for (int y = 0; y < VH_QOS_N; y++) begin
+        if (y == x || !sure[y]) continue;
+        order_checked++;
+        if (y > x && !x_maybe_aged)
+          fail($sformatf(
+               "PCrdGrant to class %0d, which cannot have aged (count at most %0d of %0d), while higher class %0d is owed a grant with room",
+               x,
+               age_hi[x],
+               aging,
+               y
+               ));
+        else if (age_lo[y] >= aging && (y > x || !x_maybe_aged))
+          fail($sformatf(
+               "PCrdGrant to class %0d while class %0d has aged (count at least %0d of %0d) and is owed a grant with room",
+               x,
+               y,
+               age_lo[y],
+               aging
+               ));
+        else pass();
+      end
+
+    // Bound on the wait of every class with a sure claim
+    for (int y = 0; y < VH_QOS_N; y++) begin
+      if (y == x || !sure[y]) continue;
+      passed_over[y]++;
+      if (passed_over[y] == aging + 4)
+        fail($sformatf(
+             "class %0d owed a grant with room has been passed over by %0d grants, QOS_AGING is %0d",
+             y,
+             passed_over[y],
+             aging
+             ));
+    end
+
+    // Aging counts go up for lower classes with a claim, and restart for the class served
+    for (int y = 0; y < x; y++) begin
+      if (owed_maybe(y) && age_hi[y] < 255) age_hi[y]++;
+      if (sure[y] && age_lo[y] < 255) age_lo[y]++;
+    end
+    age_lo[x] = 0;
+    age_hi[x] = 0;
+    passed_over[x] = 0;
+    if (retry_acks[x].size() > 0) void'(retry_acks[x].pop_front());
+  endfunction
+
+  // A changed value restarts the counts once the arbiter takes it up. The high bounds are
+  // left as they are, which only makes them looser.
+  function automatic void order_settings();
+    logic [31:0] share = qos_share;
+    logic [ 7:0] aging = qos_aging;
+    for (int b = 0; b < 4; b++) if (apb_pstrb[b]) share[b*8+:8] = {1'b0, apb_pwdata[b*8+:7]};
+    if (apb_paddr == VH_REG_QOS_SHARE) begin
+      if (share == qos_share) return;
+      qos_share = share;
+    end else begin
+      if (apb_pstrb[0]) aging = (apb_pwdata[7:0] == 0) ? 8'd1 : apb_pwdata[7:0];
+      if (aging == qos_aging) return;
+      qos_aging = aging;
+    end
+    qos_changed_at = now;
+    for (int c = 0; c < VH_QOS_N; c++) begin
+      age_lo[c] = 0;
+      passed_over[c] = 0;
+    end
+  endfunction
+
+  function automatic void order_reset();
+    rsp_idle_at = 0;
+    rsp_crd_prev = 0;
+    qos_share = {4{1'b0, VH_RST_QOS_SHARE}};
+    qos_aging = VH_RST_QOS_AGING;
+    qos_changed_at = 0;
+    for (int c = 0; c < VH_QOS_N; c++) begin
+      retry_acks[c].delete();
+      age_lo[c] = 0;
+      age_hi[c] = 0;
+      passed_over[c] = 0;
+    end
+  endfunction
+
+  // Failed-node fence
+  // A node that still owes an answer or data once a timeout has ended its wait runs a fence
+  // clock, and it is fenced when it has owed for FENCE_LIMIT ticks of 256 cycles without a
+  // break. From the ports a debt is known only within a window, so for each node we keep the
+  // earliest cycle at which its clock can have started and the cycle since which it has
+  // surely owed. The slice's own fence register and log records then tell us the rest.
+
+  localparam logic [11:0] FENCE_LIMIT_REG = 12'h02c;
+  localparam logic [11:0] FENCE_CORES_REG = 12'h030;
+  localparam logic [11:0] FENCE_IO_REG = 12'h034;
+  localparam int EV_FENCED = 30;
+  localparam int EV_FENCED_OWNER = 31;
+  localparam longint FENCE_TICK = 256;
+  localparam int unsigned FENCE_FLOOR = 64;
+  localparam int unsigned FENCE_RESET = 32'h400;
+  localparam longint FENCE_SLACK = 48;
+
+  // Data a node owes home: promised SnpData (kind 0) or WrData after a DBID response (kind 1)
+  typedef struct {
+    int node;
+    logic [8:0] htid;
+    int kind;
+    bit [1:0] got;
+    bit [1:0] needed;
+    longint since;
+  } data_debt_t;
+
+  data_debt_t data_debts[$];
+  bit [1:0] early_beats[int];
+  longint snoop_earliest[int];
+  int unsigned fence_limit;
+  int unsigned fence_limit_max;
+  longint clock_lo[VH_RQ_N];
+  longint clock_hi[VH_RQ_N];
+  int unsigned clock_min[VH_RQ_N];
+  int unsigned clock_max[VH_RQ_N];
+  bit fence_maybe[VH_RQ_N];
+  bit fence_sure[VH_RQ_N];
+  longint fence_sure_at[VH_RQ_N];
+  longint fenced_low;
+  longint fenced_high;
+
+  function automatic void fence_clear();
+    data_debts.delete();
+    early_beats.delete();
+    snoop_earliest.delete();
+    fence_limit = FENCE_RESET;
+    fence_limit_max = FENCE_RESET;
+    for (int n = 0; n < VH_RQ_N; n++) begin
+      clock_lo[n] = -1;
+      clock_hi[n] = -1;
+      fence_maybe[n] = 0;
+      fence_sure[n] = 0;
+      fence_sure_at[n] = -1;
+    end
+    fenced_low  = 0;
+    fenced_high = 0;
+  endfunction
+
+  function automatic longint fence_term();
+    return FENCE_TICK * longint'(fence_limit_max) + 48;
+  endfunction
+
+  function automatic bit fenced_now(logic [6:0] node);
+    return node < VH_RQ_N && (fence_maybe[node] || fence_sure[node]);
+  endfunction
+
+  function automatic int bi_job_of(logic [8:0] htid);
+    for (int j = bi_jobs.size() - 1; j >= 0; j--) if (bi_jobs[j].htid == htid) return j;
+    return -1;
+  endfunction
+
+  // A snoop still in the model is one whose job has not ended by a timeout
+  function automatic bit snoop_waits(int core, logic [8:0] htid, bit data);
+    foreach (snoops[i])
+    if (int'(snoops[i].tgt) == core && snoops[i].htid == htid
+        && (data ? snoops[i].data_due : !snoops[i].answered))
+      return 1;
+    return 0;
+  endfunction
+
+  // Earliest cycle at which an owed SnpResp can have become a debt, and whether it surely has
+  function automatic longint resp_debt_from(int key);
+    logic [8:0] htid = 9'(key % 512);
+    int j;
+    longint earliest = timeout_earliest();
+    // The timer may run on the setting held when the snoop left or on a later one
+    if (!htid[VH_HTID_BI_BIT]) begin
+      if (snoop_earliest.exists(key) && snoop_earliest[key] < earliest)
+        earliest = snoop_earliest[key];
+      return owed[key] + earliest - FENCE_SLACK;
+    end
+    j = bi_job_of(htid);
+    if (j < 0) return owed[key];
+    return bi_fire_lo(bi_jobs[j].start_lo, j) - FENCE_SLACK;
+  endfunction
+
+  function automatic bit resp_debt_sure(int key);
+    logic [8:0] htid = 9'(key % 512);
+    int j;
+    if (!htid[VH_HTID_BI_BIT]) return !snoop_waits(key / 512, htid, 0);
+    j = bi_job_of(htid);
+    return j >= 0 && bi_first_sure(j, now);
+  endfunction
+
+  function automatic bit data_debt_sure(int d);
+    int idx;
+    int j;
+    if (data_debts[d].kind == 1) begin
+      idx = find_req_htid(7'(data_debts[d].node), data_debts[d].htid);
+      return idx < 0 || reqs[idx].wr_closed || reqs[idx].closed;
+    end
+    if (!data_debts[d].htid[VH_HTID_BI_BIT])
+      return !snoop_waits(data_debts[d].node, data_debts[d].htid, 1);
+    j = bi_job_of(data_debts[d].htid);
+    return j >= 0 && bi_second_sure(j, now);
+  endfunction
+
+  function automatic bit ended_by_timeout(int idx);
+    foreach (timeouts[i])
+    if (timeouts[i].htid_valid && reqs[idx].htid_valid && timeouts[i].htid == reqs[idx].htid
+        && timeouts[i].node == reqs[idx].src && timeouts[i].addr == reqs[idx].addr)
+      return 1;
+    return 0;
+  endfunction
+
+  // Every hold on the node ends. A fenced sharer counts as answering I, and a fenced owner of
+  // a tracker job as having promised data that never comes.
+  function automatic void fence_release(int node);
+    int idx;
+    int keys[$];
+    line_t line;
+    logic [8:0] htid;
+    if (fence_sure[node]) return;
+    fence_sure[node] = 1;
+    fence_maybe[node] = 1;
+    fence_sure_at[node] = now;
+    note($sformatf("node %0d fenced", node));
+    foreach (owed[key]) if (key / 512 == node) keys.push_back(key);
+    foreach (keys[k]) owed.delete(keys[k]);
+    for (int d = data_debts.size() - 1; d >= 0; d--)
+    if (data_debts[d].node == node) data_debts.delete(d);
+    for (int i = snoops.size() - 1; i >= 0; i--) begin
+      if (int'(snoops[i].tgt) != node || (snoops[i].answered && !snoops[i].data_due)) continue;
+      line = snoops[i].line;
+      htid = snoops[i].htid;
+      touch(line);
+      if (htid[VH_HTID_BI_BIT]) begin
+        if (!snoops[i].answered) void'(bi_answer(htid, 7'(node), lines[line].owner == node));
+        snoops[i].answered = 1;
+        continue;
+      end
+      idx = find_line_htid(line, htid);
+      if (lines[line].owner == node || snoops[i].data_due) begin
+        lines[line].kept[node[4:0]] = 1'b1;
+        lines[line].value_known = 0;
+        if (idx >= 0) begin
+          reqs[idx].data_lost  = 1;
+          reqs[idx].lost_beats = ~reqs[idx].beats_sent;
+        end
+      end
+      snoops.delete(i);
+      if (idx >= 0 && !snoops_unanswered(line, htid)) answered(idx);
+    end
+  endfunction
+
+  // The fence may come any time now, so a job that waits for the node may end as if its
+  // timeout had fired
+  function automatic void fence_possible(int node);
+    int idx;
+    int keys[$];
+    if (fence_maybe[node]) return;
+    fence_maybe[node] = 1;
+    note($sformatf("node %0d may be fenced", node));
+
+    // The fence cancels the node's debts, so from now on the slice may reuse what they held
+    foreach (owed[key]) if (key / 512 == node) keys.push_back(key);
+    foreach (keys[k]) owed.delete(keys[k]);
+    for (int d = data_debts.size() - 1; d >= 0; d--)
+    if (data_debts[d].node == node) data_debts.delete(d);
+
+    foreach (snoops[i])
+    if (int'(snoops[i].tgt) == node && !snoops[i].htid[VH_HTID_BI_BIT]) begin
+      idx = find_line_htid(snoops[i].line, snoops[i].htid);
+      if (idx >= 0 && reqs[idx].t_lo > now - timeout_earliest())
+        reqs[idx].t_lo = now - timeout_earliest();
+    end
+  endfunction
+
+  function automatic void fence_tick();
+    longint start[VH_RQ_N];
+    bit sure[VH_RQ_N];
+    int node;
+    for (int n = 0; n < VH_RQ_N; n++) begin
+      start[n] = -1;
+      sure[n]  = 0;
+    end
+    foreach (owed[key]) begin
+      longint from;
+      node = key / 512;
+      if (node >= VH_RQ_N || fence_sure[node]) continue;
+      from = resp_debt_from(key);
+      if (from > now) continue;
+      if (start[node] < 0 || from < start[node]) start[node] = from;
+      if (!sure[node] && resp_debt_sure(key)) sure[node] = 1;
+    end
+    foreach (data_debts[d]) begin
+      node = data_debts[d].node;
+      if (fence_sure[node]) continue;
+      if (start[node] < 0 || data_debts[d].since < start[node]) start[node] = data_debts[d].since;
+      if (!sure[node] && data_debt_sure(d)) sure[node] = 1;
+    end
+
+    for (int n = 0; n < VH_RQ_N; n++) begin
+      if (fence_sure[n]) continue;
+      if (start[n] < 0) begin
+        clock_lo[n] = -1;
+        clock_hi[n] = -1;
+        continue;
+      end
+      if (clock_lo[n] < 0 || start[n] < clock_lo[n]) begin
+        clock_lo[n]  = start[n];
+        clock_min[n] = fence_limit;
+        clock_max[n] = fence_limit;
+      end
+      if (!sure[n]) clock_hi[n] = -1;
+      else if (clock_hi[n] < 0) clock_hi[n] = now;
+      if (clock_hi[n] < 0 || clock_hi[n] == now) begin
+        if (fence_limit < clock_min[n]) clock_min[n] = fence_limit;
+        if (fence_limit > clock_max[n]) clock_max[n] = fence_limit;
+      end
+      if (now >= clock_lo[n] + (longint'(clock_min[n]) - 1) * FENCE_TICK + 1) fence_possible(n);
+      if (clock_hi[n] >= 0 && now > clock_hi[n] + longint'(clock_max[n]) * FENCE_TICK + FENCE_SLACK)
+        fence_release(n);
+    end
+  endfunction
+
+  // Inbound RSP and DAT. Returns 1 for a flit the slice surely drops.
+  function automatic bit fence_takes_rsp(logic [45:0] flit);
+    logic [6:0] src = flit[VH_RSP_SRC_LSB+:VH_NODE_W];
+    logic [8:0] htid = flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+    if (src >= VH_RQ_N) return 0;
+    if (fence_sure[src]) begin
+      fenced_low++;
+      fenced_high++;
+      return 1;
+    end
+    if (fence_maybe[src]) fenced_high++;
+    // SnpData may come ahead of its SnpResp
+    // Only the first answer to a snoop promises data, not a duplicate
+    if (flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_SNP_RESP && flit[VH_RSP_DHOME_BIT]
+        && flit[VH_RSP_RESP_LSB+:3] <= VH_ST_SD
+        && (owed.exists(
+            owed_key(src, htid)
+        ) || snoop_waits(
+            int'(src), htid, 0
+        ))) begin
+      foreach (data_debts[d])
+      if (data_debts[d].node == int'(src) && data_debts[d].htid == htid && data_debts[d].kind == 0)
+        return 0;
+      if (early_beats.exists(owed_key(src, htid))) begin
+        if (early_beats[owed_key(src, htid)] != 2'b11)
+          data_debts.push_back('{int'(src), htid, 0, early_beats[owed_key(src, htid)], 2'b11, now});
+        early_beats.delete(owed_key(src, htid));
+      end else data_debts.push_back('{int'(src), htid, 0, 2'b00, 2'b11, now});
+    end
+    return 0;
+  endfunction
+
+  function automatic bit fence_takes_dat(logic [333:0] flit);
+    logic [6:0] src = flit[VH_DAT_SRC_LSB+:VH_NODE_W];
+    logic [8:0] htid = flit[VH_DAT_HTID_LSB+:VH_HTID_W];
+    logic [2:0] opc = flit[VH_DAT_OPC_LSB+:VH_DAT_OPC_W];
+    int kind = (opc == VH_DAT_SNP_DATA) ? 0 : 1;
+    if (src >= VH_RQ_N) return 0;
+    if (fence_sure[src]) begin
+      fenced_low++;
+      fenced_high++;
+      return 1;
+    end
+    if (fence_maybe[src]) fenced_high++;
+    for (int d = data_debts.size() - 1; d >= 0; d--)
+    if (data_debts[d].node == int'(src) && data_debts[d].htid == htid && data_debts[d].kind == kind)
+    begin
+      data_debts[d].got[flit[VH_DAT_BEAT_BIT]] = 1'b1;
+      if ((data_debts[d].got & data_debts[d].needed) == data_debts[d].needed) data_debts.delete(d);
+      return 0;
+    end
+    if (kind == 0) begin
+      if (!early_beats.exists(owed_key(src, htid))) early_beats[owed_key(src, htid)] = 2'b00;
+      early_beats[owed_key(src, htid)][flit[VH_DAT_BEAT_BIT]] = 1'b1;
+    end
+    return 0;
+  endfunction
+
+  // A request from a fenced node is refused
+  function automatic bit fence_refuses(logic [6:0] src);
+    if (src >= VH_RQ_N || !fenced_now(src)) return 0;
+    fenced_high++;
+    if (fence_sure[src]) fenced_low++;
+    return fence_sure[src];
+  endfunction
+
+  // A request of a fenced node that was in a tracker ends with the error completion of a
+  // malformed request
+  function automatic void fence_error_end(int idx, logic [8:0] htid, logic [1:0] err);
+    if (htid == 0 && err == VH_ERR_DERR && fenced_now(
+            reqs[idx].src
+        ) && reqs[idx].kind != K_MALFORMED) begin
+      note($sformatf("%s ended by the fence of its requester", describe(idx)));
+      reqs[idx].kind = K_MALFORMED;
+    end
+  endfunction
+
+  // A tracker that a node owes data is given out again only once the data is in or the node
+  // is fenced
+  function automatic void data_owed_check(logic [8:0] htid, string what);
+    if (htid[VH_HTID_BI_BIT]) return;
+    foreach (data_debts[d])
+    if (!data_debts[d].htid[VH_HTID_BI_BIT] && data_debts[d].htid[5:0] == htid[5:0]
+        && data_debts[d].htid[7:6] != htid[7:6] && data_debt_sure(
+            d
+        )) begin
+      fail($sformatf(
+           "%s with HTID %h reuses tracker %0d while node %0d still owes it data with HTID %h",
+           what,
+           htid,
+           htid[5:0],
+           data_debts[d].node,
+           data_debts[d].htid
+           ));
+      return;
+    end
+  endfunction
+
+  // Outbound messages: DBID responses start WrData waits, and no snoop goes to a fenced core
+  function automatic void fence_rsp_out(logic [45:0] flit);
+    logic [3:0] opc = flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
+    logic [6:0] tgt = flit[VH_RSP_TGT_LSB+:VH_NODE_W];
+    logic [8:0] htid = flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+    logic [1:0] err = flit[VH_RSP_ERR_LSB+:2];
+    if (!(opc inside {VH_RSP_COMP, VH_RSP_COMP_DBID, VH_RSP_DBID}) || (htid == 0 && err == VH_ERR_DERR))
+      return;
+    data_owed_check(htid, $sformatf("RSP opcode %0d", opc));
+    if (opc != VH_RSP_COMP && tgt < VH_RQ_N && !fence_sure[tgt])
+      data_debts.push_back('{int'(tgt), htid, 1, 2'b00, (opc == VH_RSP_DBID) ? 2'b01 : 2'b11, now});
+  endfunction
+
+  function automatic void fence_dat_out(logic [333:0] flit);
+    logic [8:0] htid = flit[VH_DAT_HTID_LSB+:VH_HTID_W];
+    if (!(htid == 0 && flit[VH_DAT_ERR_LSB+:2] == VH_ERR_DERR)) data_owed_check(htid, "CompData");
+  endfunction
+
+  function automatic void fence_snp_out(logic [83:0] flit);
+    logic [6:0] tgt = flit[VH_SNP_TGT_LSB+:VH_NODE_W];
+    snoop_earliest[owed_key(tgt, flit[VH_SNP_HTID_LSB+:VH_HTID_W])] = timeout_earliest();
+    data_owed_check(flit[VH_SNP_HTID_LSB+:VH_HTID_W], "snoop");
+    if (tgt < VH_RQ_N && fence_sure[tgt] && now > fence_sure_at[tgt] + 2)
+      fail($sformatf("snoop to core %0d, fenced since cycle %0d", tgt, fence_sure_at[tgt]));
+  endfunction
+
+  // Fence register reads, FENCED counts and fence records
+  function automatic void fence_bits(logic [31:0] value, int first, int count);
+    for (int b = 0; b < count; b++) begin
+      int n = first + b;
+      if (value[b]) begin
+        expect_eq(fenced_now(7'(n)), $sformatf(
+                  "node %0d fenced although it cannot have owed for its limit", n));
+        fence_release(n);
+      end else
+        expect_eq(!fence_sure[n], $sformatf(
+                  "node %0d not fenced although it has owed since cycle %0d", n, clock_hi[n]));
+    end
+  endfunction
+
+  function automatic void fence_apb();
+    logic [31:0] value;
+    if (apb_pwrite) begin
+      if (apb_paddr == FENCE_LIMIT_REG) begin
+        value = fence_limit;
+        if (apb_pstrb[0]) value[7:0] = apb_pwdata[7:0];
+        if (apb_pstrb[1]) value[11:8] = apb_pwdata[11:8];
+        fence_limit = (value[11:0] < FENCE_FLOOR) ? FENCE_FLOOR : int'(value[11:0]);
+        if (fence_limit > fence_limit_max) fence_limit_max = fence_limit;
+        set_step();
+      end
+      if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * EV_FENCED)) begin
+        fenced_low  = 0;
+        fenced_high = 0;
+      end
+      return;
+    end
+    if (apb_pslverr) return;
+    value = apb_prdata;
+    if (apb_paddr == FENCE_LIMIT_REG)
+      expect_eq(value == 32'(fence_limit), $sformatf(
+                "FENCE_LIMIT reads %h, expected %h", value, fence_limit));
+    if (apb_paddr == FENCE_CORES_REG) fence_bits(value, 0, VH_CORE_N);
+    if (apb_paddr == FENCE_IO_REG) begin
+      expect_eq(value[31:8] == 0, "FENCE_IO has bits set above agent 39");
+      fence_bits(value, VH_CORE_N, VH_RQ_N - VH_CORE_N);
+    end
+    if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * EV_FENCED))
+      expect_eq(longint'(value) >= fenced_low && longint'(value) <= fenced_high, $sformatf(
+                "ERR_CNT[FENCED] reads %0d, expected %0d to %0d", value, fenced_low, fenced_high));
+  endfunction
+
+  // Word 3 of a log entry or of RAS_FIRST, once its info word has been read
+  function automatic void fence_record(int entry, logic [31:0] value);
+    int node;
+    if (!log_info_valid[entry] || !log_info[entry][31]) return;
+    node = int'(log_info[entry][14:8]);
+    if (log_info[entry][4:0] == VH_EV_UNCONTAINED && value[15:0] == 16'h8000) begin
+      expect_eq(node < VH_RQ_N && fenced_now(7'(node)), $sformatf(
+                "fence record for node %0d, which cannot have owed for its limit", node));
+      if (node < VH_RQ_N) fence_release(node);
+    end
+    if (log_info[entry][4:0] == EV_FENCED_OWNER)
+      expect_eq(node < VH_CORE_N && fenced_now(7'(node)), $sformatf(
+                "FENCED_OWNER record for core %0d, which is not fenced", node));
   endfunction
 
   // Registers and records seen through the APB port
@@ -1108,7 +1987,7 @@ module vh_ref_mon (
     foreach (timeouts[i]) if (timeout_matches(timeouts[i], addr_lo, node)) return 1;
     foreach (long_lived[i]) if (timeout_matches(long_lived[i], addr_lo, node)) return 1;
     foreach (reqs[i])
-    if (!reqs[i].closed && now - reqs[i].t_arrive >= timeout_earliest()) begin
+    if (!reqs[i].closed && now - reqs[i].t_arrive >= timeout_earliest(reqs[i].t_arrive)) begin
       rec.addr = reqs[i].addr;
       rec.node = reqs[i].src;
       if (timeout_matches(rec, addr_lo, node)) return 1;
@@ -1137,6 +2016,10 @@ module vh_ref_mon (
                     ));
       end
       3: begin
+        fence_record(entry, value);
+        if (log_info_valid[entry] && log_addr_valid[entry] && log_info[entry][31]
+            && log_info[entry][4:0] == VH_EV_UNCONTAINED)
+          check_uncontained_record(log_info[entry], log_addr[entry], value);
         if (log_info_valid[entry] && log_addr_valid[entry] && log_info[entry][31]
             && log_info[entry][4:0] == VH_EV_GRANT_RECLAIM)
           expect_eq(log_addr[entry] == 0 && reclaim_possible(
@@ -1179,24 +2062,31 @@ module vh_ref_mon (
   function automatic void take_apb();
     int entry;
     int counted;
+    fence_apb();
     if (apb_pwrite) begin
+      if (apb_paddr == VH_REG_QOS_SHARE || apb_paddr == VH_REG_QOS_AGING) order_settings();
       if (apb_paddr == VH_REG_TRK_TIMEOUT) begin
         if (apb_pstrb[0]) tick_div[7:0] = apb_pwdata[7:0];
         if (apb_pstrb[1]) tick_div[15:8] = apb_pwdata[15:8];
         if (apb_pstrb[2]) limit[3:0] = apb_pwdata[19:16];
         set_step();
         bi_settings();
+        timeout_settings_written();
       end
       if (apb_paddr == VH_REG_BI_TIMEOUT) begin
         if (apb_pstrb[0]) bi_limit[3:0] = apb_pwdata[3:0];
         if (bi_limit < 3) bi_limit = 3;
         set_step();
         bi_settings();
+        timeout_settings_written();
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_TRK_TIMEOUT)) timeout_times.delete();
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_BI_TIMEOUT)) bi_cleared_at = now;
-      if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_UNCONTAINED))
-        uncontained_cleared_at = now;
+      if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * VH_EV_UNCONTAINED)) begin
+        uncontained_cleared_at  = now;
+        array_uncontained_sure  = 0;
+        array_uncontained_maybe = 0;
+      end
       if (apb_paddr == VH_REG_GRANT_RECLAIM) begin
         if (apb_pstrb[0]) reclaim_cycles[7:0] = apb_pwdata[7:0];
         if (apb_pstrb[1]) reclaim_cycles[15:8] = apb_pwdata[15:8];
@@ -1417,7 +2307,9 @@ module vh_ref_mon (
     line_t line;
     line = reqs[idx].line;
     reqs[idx].closed = 1;
-    if (reqs[idx].kind != K_MALFORMED && now - reqs[idx].t_arrive >= timeout_earliest())
+    if (reqs[idx].kind != K_MALFORMED && now - reqs[idx].t_arrive >= timeout_earliest(
+            reqs[idx].t_arrive
+        ))
       long_lived.push_back('{reqs[idx].addr, reqs[idx].src, reqs[idx].htid, reqs[idx].htid_valid});
     if (lines.exists(
             line
@@ -1473,8 +2365,8 @@ module vh_ref_mon (
       for (int c = 0; c < 8; c++) if (be[c*8+:8] != 8'hff) psn[c] = 1'b1;
       be = '1;
     end
-    lines[line].listed = lines[line].kept;
-    lines[line].loose  = '0;
+    // A core whose late answer may have been a stray may still be listed
+    lines[line].listed = lines[line].kept | lines[line].loose;
     lines[line].owner  = -1;
 
     if (reqs[idx].opc == VH_REQ_WR_NOSNP_FULL || be == '1) begin
@@ -1600,6 +2492,9 @@ module vh_ref_mon (
     req.credited = 0;
     req.had_grant = 0;
     req.late_claim = 0;
+    req.grant_waiter = 0;
+    req.taken_left = -1;
+    req.near_claim = 0;
     req.dbid_sent = 0;
     req.overtaken = 0;
     req.responded = 0;
@@ -1623,7 +2518,7 @@ module vh_ref_mon (
     req.t_arrive = now;
     req.starved_arrive = starved;
     req.ahead = 0;
-    req.step = step_cycles();
+    req.step = arrival_step(req.line);
     req.final_sent = 0;
     req.late = 0;
     req.t_lo = now;
@@ -1678,6 +2573,7 @@ module vh_ref_mon (
     end else begin
       req.kind = kind_of(req.opc);
     end
+    if (fence_refuses(req.src)) req.kind = K_MALFORMED;
 
     // A credited resend without a live grant is legal, and the slice treats it as new
     if (flit[VH_REQ_CRD_BIT] && req.kind != K_MALFORMED) begin
@@ -1685,7 +2581,8 @@ module vh_ref_mon (
       if (live_grants.exists(key) && live_grants[key] > 0) live_grants[key]--;
       req.credited  = 1;
       req.had_grant = grant_sure(key);
-      use_grant(key);
+      if (!grant_left.exists(key) || grant_left[key].size() == 0) req.grant_waiter = 1;
+      else req.near_claim = use_grant(key);
     end
 
     if (find_req(req.src, req.txnid) >= 0)
@@ -1729,6 +2626,7 @@ module vh_ref_mon (
          err
          ));
     expect_eq(flit[VH_RSP_SRC_LSB+:VH_NODE_W] == strap_node_id, "RSP src is not this slice");
+    fence_rsp_out(flit);
     if (opc inside {VH_RSP_COMP, VH_RSP_COMP_DBID, VH_RSP_DBID} && !(htid == 0 && err == VH_ERR_DERR))
       tracker_owed_check(htid, $sformatf("RSP opcode %0d", opc));
 
@@ -1739,8 +2637,8 @@ module vh_ref_mon (
       else begin
         pending_grants[key]--;
         live_grants[key] = live_grants.exists(key) ? live_grants[key] + 1 : 1;
-        grant_left[key].push_back(now);
-        grant_claimed(key);
+        offer_grant(key, now);
+        order_grant(int'(qos));
         pass();
       end
       return;
@@ -1775,11 +2673,14 @@ module vh_ref_mon (
         if (opc == VH_RSP_RETRY_ACK) begin
           key = int'(tgt) * 4 + int'(qos);
           pending_grants[key] = pending_grants.exists(key) ? pending_grants[key] + 1 : 1;
+          order_retry(int'(qos));
         end
       end
       // The request was not accepted, so it no longer counts for line order, and a snoop
       // or memory read given to it belongs to a later request
       reqs[idx].retried = 1;
+      waiter_retried(idx);
+      near_retried(idx);
       move_reads(idx);
       if (lines.exists(
               reqs[idx].line
@@ -1794,6 +2695,7 @@ module vh_ref_mon (
     end
 
     // Error completion of a malformed request
+    fence_error_end(idx, htid, err);
     if (reqs[idx].kind == K_MALFORMED) begin
       expect_eq(
           opc == VH_RSP_COMP && err == VH_ERR_DERR && resp == VH_ST_I && htid == 9'd0
@@ -1917,6 +2819,12 @@ module vh_ref_mon (
     if (lines[line].owner == int'(node)) lines[line].owner = -1;
   endfunction
 
+  // A core granted the line again is listed for sure
+  function automatic void relisted(line_t line, logic [6:0] node);
+    lines[line].listed[node[4:0]] = 1'b1;
+    lines[line].loose[node[4:0]]  = 1'b0;
+  endfunction
+
   // Unique grant: every other copy must already have been removed
   function automatic void grant_unique(int idx);
     line_t line;
@@ -1925,12 +2833,19 @@ module vh_ref_mon (
     touch(line);
     others = lines[line].listed & ~lines[line].kept & ~lines[line].loose;
     if (reqs[idx].src < VH_CORE_N) others[reqs[idx].src[4:0]] = 1'b0;
+
+    // A timeout ends the job with its snoops still in egress unseen, and their cores stay
+    // listed
+    if (others != '0 && (ended_by_timeout(idx) || can_close(idx))) begin
+      lines[line].kept = lines[line].kept | others;
+      others = '0;
+    end
     if (others != '0)
       fail($sformatf("unique grant on line %h while cores %h may still hold it", line, others));
     else pass();
-    lines[line].listed = lines[line].kept;
-    lines[line].loose  = '0;
-    if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
+    // A core whose late answer may have been a stray may still be listed
+    lines[line].listed = lines[line].kept | lines[line].loose;
+    if (reqs[idx].src < VH_CORE_N) relisted(line, reqs[idx].src);
     lines[line].owner = int'(reqs[idx].src);
   endfunction
 
@@ -2138,12 +3053,14 @@ module vh_ref_mon (
               "DAT leaving the slice is not CompData");
     expect_eq(flit[VH_DAT_SRC_LSB+:VH_NODE_W] == strap_node_id, "DAT src is not this slice");
     if (!(htid == 0 && err == VH_ERR_DERR)) tracker_owed_check(htid, "CompData");
+    fence_dat_out(flit);
 
     idx = find_req(tgt, txnid);
     if (idx < 0) begin
       fail($sformatf("CompData to node %0d txnid %0d matches no request", tgt, txnid));
       return;
     end
+    fence_error_end(idx, htid, err);
 
     if (reqs[idx].kind == K_MALFORMED) begin
       expect_eq(
@@ -2313,7 +3230,7 @@ module vh_ref_mon (
 
     if (reqs[idx].kind == K_READ) begin
       if (reqs[idx].granted inside {VH_ST_UC, VH_ST_UD}) grant_unique(idx);
-      else if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
+      else if (reqs[idx].src < VH_CORE_N) relisted(line, reqs[idx].src);
     end else if (reqs[idx].kind inside {K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE}) begin
       grant_unique(idx);
     end
@@ -2412,6 +3329,7 @@ module vh_ref_mon (
     // its 2-bit generation wraps after four uses. A core that never answered the older use
     // may still send that SnpResp, which would then count for the new job.
     tracker_owed_check(snp.htid, "snoop");
+    fence_snp_out(flit);
     idx = find_snoop(snp.tgt, snp.htid);
     if (snp.opc == VH_SNP_CLEAN_INVALID) begin
       bi_snoop(snp.htid, snp.line, snp.tgt);
@@ -2516,6 +3434,7 @@ module vh_ref_mon (
          resp,
          flit[VH_RSP_WBPEND_BIT:VH_RSP_FWD_BIT]
          ));
+    if (fence_takes_rsp(flit)) return;
 
     if (opc == VH_RSP_COMP_ACK) begin
       idx = find_req_htid(src, htid);
@@ -2559,7 +3478,8 @@ module vh_ref_mon (
     // and its core then stays listed
     else begin
       idx = find_line_htid(line, htid);
-      if (idx >= 0 && waits(idx) && can_close(idx)) late = 1;
+      // The job waited for this answer, even when it was the last one
+      if (idx >= 0 && !reqs[idx].closed && can_close(idx)) late = 1;
     end
     if (late == 2) begin
       snoops.delete(sidx);
@@ -2613,7 +3533,7 @@ module vh_ref_mon (
         reqs[idx].need_ack = 1;
         reqs[idx].fwd_done = 1;
         completed(idx);
-        if (reqs[idx].src < VH_CORE_N) lines[line].listed[reqs[idx].src[4:0]] = 1'b1;
+        if (reqs[idx].src < VH_CORE_N) relisted(line, reqs[idx].src);
         if (snoops[sidx].opc == VH_SNP_UNIQUE_FWD) begin
           lines[line].owner = int'(reqs[idx].src);
           lines[line].value_known = 0;
@@ -2653,6 +3573,7 @@ module vh_ref_mon (
     htid = flit[VH_DAT_HTID_LSB+:VH_HTID_W];
     beat = flit[VH_DAT_BEAT_BIT];
     note($sformatf("DAT in opc %0d src %0d htid %h beat %0d", opc, src, htid, beat));
+    if (fence_takes_dat(flit)) return;
 
     if (opc == VH_DAT_WR_DATA) begin
       idx = find_req_htid(src, htid);
@@ -2698,6 +3619,7 @@ module vh_ref_mon (
         history[line].push_back(snoops[sidx].data);
         if (history[line].size() > 6) void'(history[line].pop_front());
       end
+      if (snoops[sidx].data_beats == 1 && !htid[VH_HTID_BI_BIT]) half_line_home(sidx, htid, beat);
 
       if (snoops[sidx].data_beats == 2) begin
         line = snoops[sidx].line;
@@ -2757,8 +3679,8 @@ module vh_ref_mon (
               line,
               lines[line].listed & ~lines[line].kept & ~lines[line].loose
               ));
-    lines[line].listed = lines[line].kept;
-    lines[line].loose  = '0;
+    // A core whose late answer may have been a stray may still be listed
+    lines[line].listed = lines[line].kept | lines[line].loose;
     lines[line].owner  = -1;
     if (!lines[line].value_known) return;
 
@@ -2884,7 +3806,10 @@ module vh_ref_mon (
     foreach (writes[i])
     if (!found && writes[i].id == axi_bid) begin
       found = 1;
-      if (axi_bresp[1]) berr_at[writes[i].line] = now;
+      if (axi_bresp[1]) begin
+        berr_at[writes[i].line] = now;
+        take_berr(writes[i].line, axi_bresp, axi_bid);
+      end
       foreach (reqs[j])
       if (!reqs[j].closed && reqs[j].line == writes[i].line && home_write_open(j))
         reqs[j].home_b_at = now;
@@ -2978,7 +3903,14 @@ module vh_ref_mon (
     bi_jobs.delete();
     bi_cleared_at = 0;
     uncontained_cleared_at = 0;
-    snp_free_at.delete();
+    berrs.delete();
+    order_reset();
+    array_uncontained_sure = 0;
+    array_uncontained_maybe = 0;
+    snp_idle_at = 0;
+    snp_zero_cycles = 0;
+    snp_zero_at_idle = 0;
+    snp_crd_prev = 0;
     owed.delete();
     read_line.delete();
     read_since.delete();
@@ -2988,6 +3920,7 @@ module vh_ref_mon (
     aw_since.delete();
     berr_at.delete();
     restore_poison.delete();
+    half_beat.delete();
     uc_grants.delete();
     last_aw.delete();
     timeouts.delete();
@@ -3001,6 +3934,11 @@ module vh_ref_mon (
     tick_div = VH_RST_TICK_DIV;
     limit = VH_RST_TIMEOUT;
     bi_limit = VH_RST_BI_TIMEOUT;
+    tmo_settings.delete();
+    tmo_record();
+    step_last = step_cycles();
+    step_hold = 0;
+    step_hold_until = 0;
     pending_grants.delete();
     live_grants.delete();
     grant_left.delete();
@@ -3016,6 +3954,7 @@ module vh_ref_mon (
     for (int c = 0; c < 4; c++) crd_in[c] = 0;
     for (int c = 0; c < 3; c++) crd_out[c] = 0;
     init_wait = 1;
+    fence_clear();
   endfunction
 
   // No port may accept or start a transfer in reset or before array initialization ends
@@ -3044,6 +3983,7 @@ module vh_ref_mon (
     worst_bound = 0;
     worst_what = "";
     least_margin = 64'h7fff_ffff_ffff_ffff;
+    order_checked = 0;
     least_margin_bound = 0;
     atomic_step_min = 64'h7fff_ffff_ffff_ffff;
     bi_cleared_at = 0;
@@ -3063,6 +4003,10 @@ module vh_ref_mon (
           least_margin_what
       );
     if (write_wait != 0) $display("BOUND longest memory write answer %0d cycles", write_wait);
+    if (order_checked != 0)
+      $display(
+          "ORDER %0d grant decisions checked against a class owed a grant with room", order_checked
+      );
     if (atomic_step_min != 64'h7fff_ffff_ffff_ffff)
       $display("BOUND atomic chain step %0d cycles", atomic_step_min);
   end
@@ -3078,10 +4022,8 @@ module vh_ref_mon (
       drop_state();
     end else begin
       if (crd_out[0] == 0 || crd_out[1] == 0 || crd_out[2] == 0) starved++;
-      if (!snp_out_valid && crd_out[0] > 0) begin
-        snp_free_at.push_back(now);
-        if (snp_free_at.size() > BI_START_FREE) void'(snp_free_at.pop_front());
-      end
+      track_snp_port();
+      track_rsp_port();
       if (axi_awvalid && !aw_since.exists(int'(axi_awid))) aw_since[int'(axi_awid)] = now;
       if (axi_awvalid) take_awvalid();
       if (apb_psel && apb_penable && apb_pready) take_apb();
@@ -3123,6 +4065,7 @@ module vh_ref_mon (
       if (axi_arvalid && axi_arready) take_ar();
       if (axi_rvalid && axi_rready) take_r();
       expire_grants();
+      fence_tick();
       check_timers();
       check_bounds();
       sweep();

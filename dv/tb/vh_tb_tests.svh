@@ -222,11 +222,33 @@ class vh_tb_tests;
       "snp_late_bi_set": t_snp_late_bi_set();
       "snp_late_random": t_snp_late_random();
       "snp_late_live": t_snp_late_live();
+      "link_reset_credit": t_link_reset_credit();
+      "timeout_regs_open_wait": t_timeout_regs_open_wait();
+      "timeout_regs_traffic": t_timeout_regs_traffic();
+      "clean_shared_owner_half_data": t_clean_shared_owner_half_data();
+      "clean_shared_recall_kept": t_clean_shared_recall_kept();
+      "clean_shared_recall_writeback": t_clean_shared_recall_writeback();
+      "dbuf_writer_mix": t_dbuf_writer_mix();
+      "lat_llc_hit_behind_writeback": t_lat_llc_hit_behind_writeback();
       "reset_credit": t_reset_credit();
       "reset_flit_no_credit": t_reset_flit_no_credit();
       "clean_shared_half_data": t_clean_shared_half_data();
       "lat_llc_hit_wb_pending": t_lat_llc_hit_wb_pending();
       "dbuf_shared_mix": t_dbuf_shared_mix();
+      "bi_snoop_credit_wait": t_bi_snoop_credit_wait();
+      "grant_order_classes": t_grant_order_classes();
+      "fence_silent_storm": t_fence_silent_storm();
+      "fence_dirty_owner_inflight": t_fence_dirty_owner_inflight();
+      "fence_timeouts_64": t_fence_timeouts_64();
+      "ucl_upgrade_retried": t_ucl_upgrade_retried();
+      "ucl_upgrade_chained": t_ucl_upgrade_chained();
+      "ucl_owner_upgrade": t_ucl_owner_upgrade();
+      "fence_limit_floor": t_fence_limit_floor();
+      "fence_limit_lowered": t_fence_limit_lowered();
+      "fence_late_data_reuse": t_fence_late_data_reuse();
+      "fence_late_data_fenced": t_fence_late_data_fenced();
+      "fence_request_chained": t_fence_request_chained();
+      "fence_request_mid_pass": t_fence_request_mid_pass();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -972,8 +994,15 @@ class vh_tb_tests;
   `include "vh_tb_tests_amo.svh"
   `include "vh_tb_tests_regs.svh"
   `include "vh_tb_tests_snplate.svh"
+  `include "vh_tb_tests_link_reset.svh"
+  `include "vh_tb_tests_timeout_regs.svh"
+  `include "vh_tb_tests_clean_shared_owner.svh"
+  `include "vh_tb_tests_dbuf_ports.svh"
   `include "vh_tb_tests_reset_credit.svh"
   `include "vh_tb_tests_clean_shared.svh"
   `include "vh_tb_tests_latency.svh"
   `include "vh_tb_tests_dbuf_mix.svh"
+  `include "vh_tb_tests_grant.svh"
+  `include "vh_tb_tests_fence.svh"
+  `include "vh_tb_tests_fence_requests.svh"
 endclass

@@ -46,16 +46,16 @@ the registers through `sw/vh_regs.h`.
 | Feature | Checked by |
 |---|---|
 | Four credited mesh channels, outbound credits counted from the first cycle after reset, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node`, `reset_credit`, `reset_flit_no_credit`, `make formal` (egress credits across the reset release) |
-| Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, aging across four QoS classes (restarted when a share or the aging setting changes), grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `prefetch`, `grant_reclaim_egress_held`, `make formal` (grant order with the settings free) |
+| Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, aging across four QoS classes (restarted when a share or the aging setting changes), grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `prefetch`, `grant_reclaim_egress_held`, `make formal` (grant order with the settings free) |
 | 64 trackers with an address CAM, per-line wait chains, pinned ways, timeouts that close missing data poisoned, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout` |
+| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_snoop_credit_wait` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, and a restore pass after a B error that puts the failed line back poisoned. A held UC read closed by its timeout takes the line dirty, a CleanShared recalls the owner when its write fails, and the restore waits only for the tracker's own free | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `cmp_timeout_dirty_stream`, `berr_two_restores`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `clean_shared_recall_evicted`, `clean_shared_silent_recall`, `berr_bi_buffer` |
 | Line buffers with byte strobes and poison merging, stray and stale beats dropped, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, and its RSP and DAT flits are dropped and its requests refused (`FENCED`) | `unit_regs`, `unit_ing` (`fenced`), the bound checker of `vh_fence`; no top-level test yet |
+| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, and its RSP and DAT flits are dropped, its requests refused (`FENCED`), and its requests already in trackers ended with the error completion | `unit_regs`, `unit_ing` (`fenced`), the bound checkers of `vh_fence` and `vh_trk` (`vh_trk_fence_chk`), `fence_request_chained` and `fence_request_mid_pass` (pass with `+noref`, known issue) |
 | RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
 | APB4 registers and performance counters | `unit_regs`, `registers`, `perf_counters`, `ras_controls`, `ras_same_cycle`, `reset_regs_mid` |
 
@@ -161,21 +161,15 @@ as `nproc` reports (`JOBS=4` overrides it).
 
 This is not release 1.0. Between the design and the release stand the layouts of the
 units and submodules without a passing `make pnr` run, the assembly of the laid-out parts
-of the six large units, a `make gate` run on the netlist of this tree's RTL, the failing
-`mix_axi_extreme` seed, and the slice's dependence on every core answering every snoop,
-without which trackers and SF lines can be held for good.
+of the six large units, a `make gate` run on the netlist of this tree's RTL, and the
+slice's dependence on every core answering every snoop, without which trackers and SF
+lines can be held for good.
 
 ## Known issues
 
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- `mix_axi_extreme` seed 1 fails at drain: `ERR_CNT[GRANT_RECLAIM]` reads 378 where the
-  reference monitor counts at least 390. The slice reclaims every grant in the cycle that
-  the specification gives, and `LATE_GRANT` also reads 378. The monitor takes a grant for a
-  credited resend when the resend arrives, while the slice takes it when the resend leaves
-  the REQ buffer, so grants that left while their resend waited (34 in this run) count as
-  reclaimed in the monitor. Seeds 2 to 10 pass.
 - Of the 39 units and submodules of the layout table, 17 have passed `make pnr` with their
   figures, on the commits the table names. `vh_amo` failed hold at BC by 2.8 ps before the
   hold margin was raised, and its second run has not been made. `vh_trk_p0`, `vh_dbuf_place`
@@ -198,13 +192,16 @@ found by review, with its reason.
   A credit pulsed in the first cycle after `rst_n` rises, before the internal reset is
   released two edges later, is lost, and with one credit per channel the slice then never
   sends on that channel.
-- The failed-node fence is built in part. A fenced node's requests that are already in
-  trackers run as usual instead of ending at their next pass with an error completion. The
-  reference monitor does not model debts, fences or unconfirmed lines yet. A forged SnpResp
+- A fenced node's WriteNoSnp, atomic or CleanShared whose snoop brought an owner's dirty
+  line home drops that line with the request at its fenced pass, because the buffer may
+  already hold the request's own bytes merged into it. Reads, Upgrades and ExclStores keep
+  such a line in the LLC. The reference monitor does not model debts, fences or
+  unconfirmed lines yet, so `fence_request_chained` and `fence_request_mid_pass` fail on
+  the monitor's check of the error CompData and pass with `+noref`. The tracker testbench
+  (`unit_trk`) ties `fence_nodes` to 0, because its model of passes and completions has no
+  fenced mode. A forged SnpResp
   with the owed HTID from the owing core cannot be told from the late answer and ends its
   SnpResp debt, and with dhome clear its data debt too.
-- `FENCED_OWNER` is logged with address 0, because the snoop engine keeps a job's line only
-  in its payload RAM.
 - The fence's debtor vector ORs a decoded node number from each of the 160 debt records
   (two per tracker and one per back-invalidation entry and generation). Its size has not
   been measured by synthesis.
@@ -216,19 +213,15 @@ found by review, with its reason.
   enough burst of strays, stale beats and late memory beats is counted in full but logged
   only in part, as the specification allows. While an LLC data write-back waits, every
   demand read is held (`lat_llc_hit_wb_pending` measures 14 cycles for an LLC-hit read
-  sent 0 to 8 cycles after a read whose corrected beat is written back).
+  sent 0 to 8 cycles after a read whose corrected beat is written back). For a second line
+  of the same set, and so of the same bank, `lat_llc_hit_behind_writeback` measures 18
+  cycles at most, one more than the same pair without the error.
 - A memory return or ALU result that has waited 4 cycles for a line buffer write port goes
   ahead of the inbound beat of that cycle, which waits in the 8-entry inbound queue. The
   queue is asserted never to fill (`a_ing_queue_room`), but that it cannot is not shown
   when inbound beats arrive in every cycle for long while LLC returns and waiting writes
   also want both halves. The wait bound of the shared write slot holds whatever the inbound
   traffic.
-- `clean_shared_half_data` runs with `+noref`. The reference monitor still expects a
-  CleanShared whose owner's data is missing to write nothing, as the specification said
-  before, and it fails the AXI write of the half line with the rest poisoned ("carries a
-  value it never held"). The monitor's completion bound also keeps the old LLC data read
-  term of 132 cycles, where the specification now gives 395 for reads held by the line
-  buffers, so it is stricter than the specification there.
 - The layout figures of `vh_egr`, `vh_dbuf_place` and `vh_lld`, and the full-size
   synthesis, predate the egress counters on `rst_n`, the line buffer hold and its port into
   the LLC bank scheduler. `rst_n` is now timed as a synchronous input.
@@ -236,11 +229,15 @@ found by review, with its reason.
   class can wait for the grants sent before it plus `QOS_AGING` + 3. With the shares adding
   up to 63 or more every share-0 class is served through one pool tracker (as specified,
   but slow: `retry_mixed_extreme` measures 34,299 cycles for the worst such read).
-- The reference monitor takes a back-invalidation job to start at most 16 free SNP cycles
-  before its first snoop, which is not the bound that the specification gives, checks the
-  `UNCONTAINED` count only as a lower bound, does not check the grant order between QoS
-  classes (the arbiter's checker and proof do), and works out timeouts from the current
-  `TRK_TIMEOUT`, so a test that rewrites it while a wait is open can fail falsely.
+- The reference monitor checks the grant order between QoS classes only against classes
+  whose room the ports show (every share 0, or a share of 64 or more). The ports do not
+  show when a back-invalidation job starts, so a job whose snoop waits long for SNP credit
+  leaves the monitor unsure whether it timed out, and `bi_snoop_credit_wait` expects its
+  timeout from the time of the miss.
+- The specification does not say which `TRK_TIMEOUT` or `BI_TIMEOUT` setting applies to a
+  wait that is open when the register is written. The slice counts each tick against the
+  setting in force (`timeout_regs_open_wait`), and the reference monitor accepts any firing
+  between the smallest and largest settings of the wait's life.
 - F2 and F3 each need a build of the top-level testbench in `make mutants`, and F1 stops
   `unit_sf` in the cycle in which the testbench's own job check also reports the fault.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
