@@ -1631,7 +1631,7 @@ module vh_ref_mon (
   function automatic longint resp_debt_from(int key);
     logic [8:0] htid = 9'(key % 512);
     int j;
-    longint earliest = timeout_earliest();
+    longint earliest = timeout_earliest(now);
     // The timer may run on the setting held when the snoop left or on a later one
     if (!htid[VH_HTID_BI_BIT]) begin
       if (snoop_earliest.exists(key) && snoop_earliest[key] < earliest)
@@ -1730,8 +1730,8 @@ module vh_ref_mon (
     foreach (snoops[i])
     if (int'(snoops[i].tgt) == node && !snoops[i].htid[VH_HTID_BI_BIT]) begin
       idx = find_line_htid(snoops[i].line, snoops[i].htid);
-      if (idx >= 0 && reqs[idx].t_lo > now - timeout_earliest())
-        reqs[idx].t_lo = now - timeout_earliest();
+      if (idx >= 0 && reqs[idx].t_lo > now - timeout_earliest(now))
+        reqs[idx].t_lo = now - timeout_earliest(now);
     end
   endfunction
 
@@ -1901,7 +1901,7 @@ module vh_ref_mon (
 
   function automatic void fence_snp_out(logic [83:0] flit);
     logic [6:0] tgt = flit[VH_SNP_TGT_LSB+:VH_NODE_W];
-    snoop_earliest[owed_key(tgt, flit[VH_SNP_HTID_LSB+:VH_HTID_W])] = timeout_earliest();
+    snoop_earliest[owed_key(tgt, flit[VH_SNP_HTID_LSB+:VH_HTID_W])] = timeout_earliest(now);
     data_owed_check(flit[VH_SNP_HTID_LSB+:VH_HTID_W], "snoop");
     if (tgt < VH_RQ_N && fence_sure[tgt] && now > fence_sure_at[tgt] + 2)
       fail($sformatf("snoop to core %0d, fenced since cycle %0d", tgt, fence_sure_at[tgt]));
