@@ -1163,19 +1163,35 @@ module vh_ref_mon (
     note($sformatf("array error found, uncontained %s", sure ? "for sure" : "maybe"));
   endfunction
 
+  // Every fence logs one too. A node known to be fenced before the count was cleared is left
+  // out, and one that may have been fenced before it counts only towards the upper bound.
+  function automatic void fence_uncontained(output longint low, output longint high);
+    low  = 0;
+    high = 0;
+    for (int n = 0; n < VH_RQ_N; n++) begin
+      if (!fence_maybe[n] || (fence_sure[n] && fence_sure_at[n] < uncontained_cleared_at)) continue;
+      high++;
+      if (fence_sure[n] && fence_maybe_at[n] > uncontained_cleared_at) low++;
+    end
+  endfunction
+
   function automatic void check_uncontained_count(logic [31:0] value);
     longint bi_low;
     longint bi_high;
     longint b_low;
     longint b_high;
+    longint f_low;
+    longint f_high;
     longint low;
     longint high;
     bi_uncontained(bi_low, bi_high);
     berr_uncontained(b_low, b_high);
-    low  = bi_low + b_low + longint'(array_uncontained_sure);
-    high = bi_high + b_high + longint'(array_uncontained_sure) + longint'(array_uncontained_maybe);
+    fence_uncontained(f_low, f_high);
+    low = bi_low + b_low + f_low + longint'(array_uncontained_sure);
+    high = bi_high + b_high + f_high + longint'(array_uncontained_sure)
+        + longint'(array_uncontained_maybe);
     expect_eq(longint'(value) >= low && longint'(value) <= high, $sformatf(
-              "ERR_CNT[UNCONTAINED] reads %0d, expected %0d to %0d (B errors %0d to %0d, back-invalidations %0d to %0d, array errors %0d to %0d)",
+              "ERR_CNT[UNCONTAINED] reads %0d, expected %0d to %0d (B errors %0d to %0d, back-invalidations %0d to %0d, fences %0d to %0d, array errors %0d to %0d)",
               value,
               low,
               high,
@@ -1183,6 +1199,8 @@ module vh_ref_mon (
               b_high,
               bi_low,
               bi_high,
+              f_low,
+              f_high,
               array_uncontained_sure,
               array_uncontained_sure + array_uncontained_maybe
               ));
@@ -1201,6 +1219,7 @@ module vh_ref_mon (
   function automatic void check_uncontained_record(logic [31:0] info, logic [31:0] addr_lo,
                                                    logic [31:0] syn);
     bit found = array_uncontained_sure + array_uncontained_maybe > 0;
+    if (syn[15:0] == 16'h8000 && fenced_now(info[14:8])) return;
     foreach (berrs[i]) if (berrs[i].addr_lo == addr_lo && berrs[i].info == syn[15:0]) found = 1;
     if (bi_uncontained_record(addr_lo, syn[2:0])) found = 1;
     expect_eq(info[14:8] == 0 && found, $sformatf(
@@ -1585,6 +1604,7 @@ module vh_ref_mon (
   bit fence_maybe[VH_RQ_N];
   bit fence_sure[VH_RQ_N];
   longint fence_sure_at[VH_RQ_N];
+  longint fence_maybe_at[VH_RQ_N];
   longint fenced_low;
   longint fenced_high;
 
@@ -1600,6 +1620,7 @@ module vh_ref_mon (
       fence_maybe[n] = 0;
       fence_sure[n] = 0;
       fence_sure_at[n] = -1;
+      fence_maybe_at[n] = -1;
     end
     fenced_low  = 0;
     fenced_high = 0;
@@ -1681,7 +1702,8 @@ module vh_ref_mon (
     logic [8:0] htid;
     if (fence_sure[node]) return;
     fence_sure[node] = 1;
-    fence_maybe[node] = 1;
+    if (!fence_maybe[node]) fence_maybe_at[node] = now;
+    fence_maybe[node]   = 1;
     fence_sure_at[node] = now;
     note($sformatf("node %0d fenced", node));
     foreach (owed[key]) if (key / 512 == node) keys.push_back(key);
@@ -1719,6 +1741,7 @@ module vh_ref_mon (
     int keys[$];
     if (fence_maybe[node]) return;
     fence_maybe[node] = 1;
+    fence_maybe_at[node] = now;
     note($sformatf("node %0d may be fenced", node));
 
     // The fence cancels the node's debts, so from now on the slice may reuse what they held
