@@ -22,7 +22,7 @@ task owe_snoop_response(int n, line_t x);
   set_timeout(4096, 15);
 endtask
 
-task wait_fenced(int n);
+task wait_core_fenced(int n);
   bit [31:0] fenced = '0;
   for (int i = 0; i < 100 && !fenced[n]; i++) begin
     env.cycles(256);
@@ -61,7 +61,7 @@ task t_fence_request_chained();
   expect_that(!u.done, "ReadShared behind a running job completed early");
 
   // Fence, then end the job
-  wait_fenced(4);
+  wait_core_fenced(4);
   env.cycles(20);
   expect_that(!u.done, "request of the fenced core completed before the job ahead of it");
   reads  = rd_count(y);
@@ -105,7 +105,7 @@ task t_fence_request_mid_pass();
   u.expect_err = 1;
   wait_held_rsp(9);
 
-  wait_fenced(4);
+  wait_core_fenced(4);
   env.cycles(20);
   expect_that(!u.done, "ReadUnique of the fenced core completed while its snoop was open");
   writes = wr_count(z);
