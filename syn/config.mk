@@ -38,9 +38,9 @@ export CORE_UTILIZATION = 40
 ifneq ($(filter $(UNIT),vh_mem_ev vh_mem_rows vh_snp_send),)
 export CORE_UTILIZATION = 25
 endif
-# The tracker issue stage and the address CAM have more pins than the perimeter of a 40%
-# core holds (vh_trk_cam: 2,634 pins for 2,516 places)
-ifneq ($(filter $(UNIT),vh_trk_p0 vh_trk_cam),)
+# The tracker issue stage, the address CAM and the pin masks have more pins than the
+# perimeter of a 40% core holds (vh_trk_cam: 2,634 pins for 2,516 places)
+ifneq ($(filter $(UNIT),vh_trk_p0 vh_trk_cam vh_trk_pin),)
 export CORE_UTILIZATION = 30
 endif
 export PLACE_DENSITY = 0.5
