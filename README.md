@@ -55,7 +55,8 @@ the registers through `sw/vh_regs.h`.
 | Line buffers with byte strobes and poison merging, stray and stale beats dropped, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, and its RSP and DAT flits are dropped, its requests refused (`FENCED`), and its requests already in trackers ended with the error completion | `unit_regs`, `unit_ing` (`fenced`), the bound checkers of `vh_fence` and `vh_trk` (`vh_trk_fence_chk`), `fence_request_chained` and `fence_request_mid_pass` (pass with `+noref`, known issue) |
+| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, its RSP and DAT flits are dropped and its REQ flits refused (`FENCED`), and its requests already in trackers end with the error completion | `unit_regs`, `unit_ing`, `unit_snp`, the checkers of `vh_fence` and `vh_trk`, `fence_timeouts_64`, `fence_limit_floor`, `fence_limit_lowered`, `fence_late_data_reuse`, `fence_late_data_fenced`, `snp_data_after_reuse`; `fence_silent_storm`, `fence_dirty_owner_inflight` and `fence_request_*` are known issues |
+| Fenced snoopees and unconfirmed lines: no snoop goes to a fenced core, a fenced owner counts as having promised its data and sent none (`FENCED_OWNER`), and an Upgrade or ExclStore on a line whose SF entry may list a core that lost its copy is served as ReadUnique | `unit_snp`, `unit_sf`, `ucl_upgrade_retried`, `ucl_upgrade_chained`, `ucl_owner_upgrade`, `snp_late_random`, `make model` |
 | RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
 | APB4 registers and performance counters | `unit_regs`, `registers`, `perf_counters`, `ras_controls`, `ras_same_cycle`, `reset_regs_mid` |
 
@@ -187,23 +188,24 @@ found by review, with its reason.
   level from time zero (`async2sync`), and the RTL reset checks start at the second clock
   edge of the power-up reset, because an edge-triggered simulation model never sees a reset
   that is already asserted at time zero.
-- `.ci/run` was measured on 2 CPUs only (55 minutes on commit 10633c3). The 6-CPU time of
-  this tree is not measured; the last 6-CPU run, on commit 323337b with fewer tests, took
-  23 minutes.
-- The specification does not say when the mesh may start returning credits after reset.
-  A credit pulsed in the first cycle after `rst_n` rises, before the internal reset is
-  released two edges later, is lost, and with one credit per channel the slice then never
-  sends on that channel.
+- The failed-node tests that still fail. `fence_silent_storm` (seeds 1 and 2) fails on the
+  reference monitor's `UNCONTAINED` count, which does not include back-invalidations whose
+  owner is fenced. `fence_dirty_owner_inflight` finds no poisoned line of the fenced owner's
+  set in the LLC long after the back-invalidation's data timeout, which may be a
+  back-invalidation entry that is never closed; it is not traced. `fence_request_chained`
+  and `fence_request_mid_pass` fail on the monitor's check of the error completion that a
+  fenced node's request gets at its next pass, and pass with `+noref`.
 - A fenced node's WriteNoSnp, atomic or CleanShared whose snoop brought an owner's dirty
   line home drops that line with the request at its fenced pass, because the buffer may
   already hold the request's own bytes merged into it. Reads, Upgrades and ExclStores keep
-  such a line in the LLC. The reference monitor does not model debts, fences or
-  unconfirmed lines yet, so `fence_request_chained` and `fence_request_mid_pass` fail on
-  the monitor's check of the error CompData and pass with `+noref`. The tracker testbench
-  (`unit_trk`) ties `fence_nodes` to 0, because its model of passes and completions has no
-  fenced mode. A forged SnpResp
-  with the owed HTID from the owing core cannot be told from the late answer and ends its
-  SnpResp debt, and with dhome clear its data debt too.
+  such a line in the LLC. The tracker testbench (`unit_trk`) ties `fence_nodes` to 0. A
+  forged SnpResp with the owed HTID from the owing core cannot be told from the late answer
+  and ends its SnpResp debt, and with dhome clear its data debt too. A core that keeps
+  answering late, but never owes for a whole fence limit, is never fenced, and the
+  back-invalidation storm it can keep up on a full set has no bound.
+- The `FENCED_OWNER` record takes its line address from the tracker or back-invalidation
+  entry through a combinational path out of the snoop engine and back, and when a stray
+  SnpResp is logged in the same cycle only the stray gets a record.
 - The fence's debtor vector ORs a decoded node number from each of the 160 debt records
   (two per tracker and one per back-invalidation entry and generation). Its size has not
   been measured by synthesis.
@@ -224,9 +226,6 @@ found by review, with its reason.
   when inbound beats arrive in every cycle for long while LLC returns and waiting writes
   also want both halves. The wait bound of the shared write slot holds whatever the inbound
   traffic.
-- The layout figures of `vh_egr`, `vh_dbuf_place` and `vh_lld`, and the full-size
-  synthesis, predate the egress counters on `rst_n`, the line buffer hold and its port into
-  the LLC bank scheduler. `rst_n` is now timed as a synchronous input.
 - Any write of `QOS_SHARE` or `QOS_AGING` restarts every aging count, so across one write a
   class can wait for the grants sent before it plus `QOS_AGING` + 3. With the shares adding
   up to 63 or more every share-0 class is served through one pool tracker (as specified,
@@ -248,7 +247,6 @@ found by review, with its reason.
   own logic). `duplicates` finds little else than such pass-through port groups between
   `vh_home`, `vh_trk`, `vh_dir_stage` and `vh_trk_seq`, and the three bank instances of
   `vh_snp`, whose checker reaches into the banks by instance name.
-- The seed sweep (`make sweep`) has been run in parts and not as a whole on this tree.
 - The message model is cut to fit five minutes on 2 threads. It loses snoops of one
   back-invalidation per run and fails one victim write per run, each only while no other
   request is in flight, and then sends one request at a time. It issues a writeback, evict
