@@ -280,12 +280,21 @@ stage (``u_lld/u_rtn``) through the read arbiter of ``vh_dbuf_read`` to its read
 and 835 ps of it was the last gate, which drove the 32 read-address pins of the line buffer
 RAM without a buffer. The next section takes it apart.
 
-On commit cca7ca3, whose RTL is that of this release, the worst slack is +227.9 ps with no
-failing endpoint of 136,643. The slice has 662,234 cells (69,767 flops) and 517 macros, and
-83,338 um2 of cell area beside 542,334 um2 of macros. The worst paths now run from the SF
-set register of the last pipeline stage (``u_sf/p5_set``) to the write address of the SF
-state macros. The run took 84 minutes, 45 of them held while the gate-level build needed
-the memory.
+On commit cca7ca3, before the failed-node fence, the worst slack was +227.9 ps with no
+failing endpoint of 136,643. The slice had 662,234 cells (69,767 flops) and 517 macros, and
+83,338 um2 of cell area beside 542,334 um2 of macros. The worst paths ran from the SF set
+register of the last pipeline stage (``u_sf/p5_set``) to the write address of the SF state
+macros.
+
+The fence, the unconfirmed mark in the SF state word and the line buffer hold were then
+synthesized twice. On commit 1af60a4 the worst slack was +183.4 ps with no failing endpoint
+of 141,684 and 742,260 cells. On commit cda910c, whose RTL is that of this release (it adds
+the error completion of fenced requests and the SF victim fix), the worst slack is +152.1 ps
+with no failing endpoint of 141,653. The slice has 745,514 cells (72,834 flops) and 517
+macros, and 92,385 um2 of cell area beside 542,334 um2 of macros, so the fence and its debt
+records cost about 83,000 cells and 3,100 flops. The worst paths run from the read pointer
+of the line buffers' inbound queue (``u_dbuf/u_arm/u_ing_queue``) through the writer turn
+to the event queue in front of the RAS log (``u_dbuf/evq_mem``). The run took 33 minutes.
 
 ALU read request
 ----------------

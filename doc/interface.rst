@@ -34,7 +34,8 @@ The slice has one clock and one asynchronous active-low reset.
    * - ``rst_n``
      - in
      - 1
-     - Asynchronous reset, active low, released synchronously inside the slice
+     - Asynchronous reset, active low, asserted at once and released synchronously inside the
+       slice. It must rise synchronously to ``clk`` (see `Reset and initialization`_)
    * - ``strap_node_id``
      - in
      - 7

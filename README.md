@@ -70,13 +70,13 @@ the registers through `sw/vh_regs.h`.
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request | within the bound of the specification in every passing test; least margin 1,197 cycles (`snp_data_timeout_clean`) | within the bound | `make test` (reference monitor) |
-| Line and branch coverage, unit and top-level tests merged | 99.7% of lines (4,425 of 4,438), 99.3% of branches (1,808 of 1,820), 88 of 88 cover points of the test plan, 4 exclusions, on commit 10633c3 | 90%, every cover point | `make coverage` |
-| Formal proofs | 97 proofs passed on commit 10633c3, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
+| Completion of every accepted request | within the bound of the specification in every passing test of commit db45c65; longest completion 15,946 cycles (`bi_storm_reset_timeout`), least margin 647,721 cycles in the same test, because every bound now holds the fence term (at least 663,667 cycles with the reset values) | within the bound | `make test` (reference monitor) |
+| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,606 of 4,624), 99.3% of branches (1,898 of 1,912), 88 of 88 cover points of the test plan, 4 exclusions, on commit db45c65 | 90%, every cover point | `make coverage` |
+| Formal proofs | 97 proofs passed on commit db45c65, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived, on commit 10633c3 | 30 of 30, at most two waived | `make mutants` |
 | Checker faults | F1 to F5 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the assertion its row names, on commit 10633c3 | every named assertion fires | `make mutants` |
-| Protocol models | message model 3,871,094 states in 198 s, pipeline model 1,923,988 states in 43 s, no error, at a load average near 9, on commit 60fb38c (the models have not changed since) | no error, five minutes on 2 cores | `make model JOBS=2` |
-| Full-size slice, worst setup slack before placement | +227.9 ps, no failing endpoint of 136,643, on commit cca7ca3 (its RTL is that of this release); 662,234 cells (69,767 flops) and 517 macros, 625,672 um2 of which 542,334 in macros, 84 minutes of which 45 held for memory | 0 ps or more | `make synth` |
+| Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Full-size slice, worst setup slack before placement | +152.1 ps, no failing endpoint of 141,653, on commit cda910c (its RTL is that of this release); 745,514 cells (72,834 flops) and 517 macros, 634,719 um2 of which 542,334 in macros, 33 minutes | 0 ps or more | `make synth` |
 | Unit layouts at `SET_W=6` | 17 of 39 units and submodules passed with figures, 1 failed (hold at BC, -2.8 ps, before the hold margin), 7 with no figure after runs killed out of memory or stopped, 4 not finished, 10 not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time, 2 CPUs | commit 10633c3 (this tree's RTL and tests): lint 317 s, elab 192 s, formal 538 s (97 passed), test 2,168 s (281 passed, 0 failed, 1 known), coverage 9 s, mutants 1,143 s (30 of 30 and 5 of 5 killed), all passing, 3,317 s (55 minutes) in all, with lint, elab and formal beside the test builds | about half an hour, at most 120 minutes | `.ci/run` in a fresh clone with an empty HOME, under `taskset -c 0,1` |
@@ -99,14 +99,14 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_ing` | 7,514 | 2,372 | +546 | +7.9 | 0 | 171 | passed (worst of both corners) |
 | `vh_amo` | 12,820 | 5,054 | +892 / +1,535 | +33.0 / +19.4 | 0 | 47 | passed, commit 52379fd, with the 25 ps hold margin (the first run, on commit 22423c7, failed hold at BC by 2.8 ps) |
 | `vh_excl` | 12,208 | 4,036 | +946 / +1,111 | +27.0 / +18.0 | 0 | 141 | passed, commit 22423c7 |
-| `vh_fence` |  |  |  |  |  |  | not run |
+| `vh_fence` | 5,527 | 1,584 | +1,421 / +1,660 | +36.5 / +25.8 | 0 | 12 | passed, commit f484a48 |
 | `vh_ras` |  |  |  |  |  |  | killed out of memory in detailed routing three times, no figure |
 | `vh_llt` |  |  |  |  |  |  | stopped to leave memory to other runs, no figure |
 | `vh_cmp` |  |  |  |  |  |  | killed out of memory in detailed routing, no figure |
 | `vh_arb` |  |  |  |  |  |  | run on commit 3c5ca73 not finished when this table was written |
 | `vh_trk_address` |  |  |  |  |  |  | not run |
 | `vh_trk_request` | 10,442 | 3,130 | +387 / +804 | +63.6 / +40.5 | 0 | 41 | passed, commit 52379fd |
-| `vh_trk_result` |  |  |  |  |  |  | not run |
+| `vh_trk_result` | 21,132 | 6,614 | +350 / +789 | +41.9 / +33.8 | 0 | 27 | passed, commit cda910c |
 | `vh_trk_pin` |  |  |  |  |  |  | not run |
 | `vh_trk_cam` | 14,323 | 4,755 | +283 / +758 | +52.9 / +33.5 | 0 | 70 | passed, commit 1b16497, at 30% utilization for its 2,634 pins |
 | `vh_trk_p0` |  |  |  |  |  |  | killed out of memory in detailed routing (70% of the first pass, 7.0 GB) at 30% utilization on commit 8fa38a5; the run before stopped at pin placement at 40%. Two attempts, no figure |
@@ -117,7 +117,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_dir_stage` |  |  |  |  |  |  | not run |
 | `vh_sf_pipe` |  |  |  |  |  |  | not run |
 | `vh_sf_bi` |  |  |  |  |  |  | with vh_sf_bi_slot and vh_sf_bi_send since the split; stopped twice in detailed routing to free memory before it, no figure |
-| `vh_dbuf_read` |  |  |  |  |  |  | not run |
+| `vh_dbuf_read` |  |  |  |  |  |  | failed in clock tree synthesis on commit cda910c (repair stopped at its maximum buffer count), one attempt, no figure |
 | `vh_dbuf_arm` |  |  |  |  |  |  | killed out of memory in detailed routing (9.9 GB, second pass) after 2 hours 19 minutes on commit 8fa38a5; the run before did not finish. Two attempts, no figure |
 | `vh_dbuf_place` |  |  |  |  |  |  | killed out of memory in detailed routing after 2 hours (6.9 GB) on commit 8fa38a5; the run before did not finish. Two attempts, no figure |
 | `vh_dbuf_owe` |  |  |  |  |  |  | not run |
@@ -165,8 +165,9 @@ as `nproc` reports (`JOBS=4` overrides it).
 This is not release 1.0. Between the design and the release stand the layouts of the
 units and submodules without a passing `make pnr` run, the assembly of the laid-out parts
 of the six large units, a `make gate` run on the netlist of this tree's RTL, and the
-slice's dependence on every core answering every snoop, without which trackers and SF
-lines can be held for good.
+failed-node tests that still fail (`fence_dirty_owner_inflight` may show a
+back-invalidation entry that never closes after its owner is fenced, which would be a
+hang of that entry).
 
 ## Known issues
 
@@ -207,8 +208,9 @@ found by review, with its reason.
   entry through a combinational path out of the snoop engine and back, and when a stray
   SnpResp is logged in the same cycle only the stray gets a record.
 - The fence's debtor vector ORs a decoded node number from each of the 160 debt records
-  (two per tracker and one per back-invalidation entry and generation). Its size has not
-  been measured by synthesis.
+  (two per tracker and one per back-invalidation entry and generation). With the debt
+  records it costs about 83,000 cells of the full-size slice (`make synth`, 745,514 cells
+  against 662,234 before the fence).
 - A B-error restore that waits for the back-invalidation buffer holds every other restore
   pass, because the tracker can hold the requests of only one line. When the write of a
   CleanShared's owner data fails or its wait times out, the owner is recalled and loses its
