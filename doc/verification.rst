@@ -1469,7 +1469,7 @@ the rows given.
    * - F2
      - A timed-out back-invalidation job reports as owed the cores it never snooped,
        instead of those that stayed silent
-     - ``bi_late_answer_reuse``
+     - ``bi_storm_min_timeout``
      - ``a_bi_snoop_unowed``
    * - F3
      - A tracker's header rewrite for a read served dirty keeps UC
@@ -1486,7 +1486,9 @@ the rows given.
 
 F2 kills at the port checker because the SF and its own checker both take the owed
 cores from the snoop engine's report, so neither sees a job that snoops a core still owing
-its htid. For F4 the checker leaves the beats of a timeout close out of ``a_beat_once``,
+its htid. With the fence in place ``bi_late_answer_reuse`` no longer brings such a job
+before the late answer arrives, so F2 runs against ``bi_storm_min_timeout``, whose cores
+answer late on every line of a full set. For F4 the checker leaves the beats of a timeout close out of ``a_beat_once``,
 which would otherwise fail in the same cycle as ``a_close_no_resend``.
 
 Cover points
