@@ -1486,9 +1486,9 @@ the rows given.
 
 F2 kills at the port checker because the SF and its own checker both take the owed
 cores from the snoop engine's report, so neither sees a job that snoops a core still owing
-its htid. With the fence in place ``bi_late_answer_reuse`` no longer brings such a job
-before the late answer arrives, so F2 runs against ``bi_storm_min_timeout``, whose cores
-answer late on every line of a full set. For F4 the checker leaves the beats of a timeout close out of ``a_beat_once``,
+its htid. Since the fence was added, F2 passes ``bi_late_answer_reuse`` (why was not traced), so it
+runs against ``bi_storm_min_timeout``, whose cores answer late on every line of a full set
+and which stops on ``a_bi_snoop_unowed`` with F2. For F4 the checker leaves the beats of a timeout close out of ``a_beat_once``,
 which would otherwise fail in the same cycle as ``a_close_no_resend``.
 
 Cover points
