@@ -77,7 +77,7 @@ the registers through `sw/vh_regs.h`.
 | Checker faults | F1 to F5 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the assertion its row names, on commit 10633c3 | every named assertion fires | `make mutants` |
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +152.1 ps, no failing endpoint of 141,653, on commit cda910c (its RTL is that of this release); 745,514 cells (72,834 flops) and 517 macros, 634,719 um2 of which 542,334 in macros, 33 minutes | 0 ps or more | `make synth` |
-| Unit layouts at `SET_W=6` | 17 of 39 units and submodules passed with figures, 1 failed (hold at BC, -2.8 ps, before the hold margin), 7 with no figure after runs killed out of memory or stopped, 4 not finished, 10 not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 23 of 41 units and submodules passed with figures (6 of them this time: `vh_amo`, `vh_trk_cam`, `vh_trk_request`, `vh_trk_result`, `vh_lld_rtn`, `vh_fence`), 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time, 2 CPUs | commit 10633c3 (this tree's RTL and tests): lint 317 s, elab 192 s, formal 538 s (97 passed), test 2,168 s (281 passed, 0 failed, 1 known), coverage 9 s, mutants 1,143 s (30 of 30 and 5 of 5 killed), all passing, 3,317 s (55 minutes) in all, with lint, elab and formal beside the test builds | about half an hour, at most 120 minutes | `.ci/run` in a fresh clone with an empty HOME, under `taskset -c 0,1` |
 
@@ -174,18 +174,21 @@ hang of that entry).
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- Of the 39 units and submodules of the layout table, 17 have passed `make pnr` with their
-  figures, on the commits the table names. `vh_amo` failed hold at BC by 2.8 ps before the
-  hold margin was raised, and its second run has not been made. `vh_trk_p0`, `vh_dbuf_place`
-  and `vh_dbuf_arm` were killed out of memory in detailed routing at their second attempt
-  (7.0, 6.9 and 9.9 GB, beside the 10.9 GB gate-level build), and have no figure. `vh_ras`
-  (three times) and `vh_cmp` were killed the same way before, `vh_llt` and `vh_sf_bi` were
-  stopped to free memory, four runs had not finished when this tree was landed, and ten
-  units have not been run. The assembly of the laid-out submodules of the six large units
-  is not built.
+- Of the 41 units and submodules of the layout table, 23 have passed `make pnr` with their
+  figures, on the commits the table names. `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm`
+  were killed out of memory in detailed routing at their second attempt and have no figure.
+  `vh_dbuf_read` failed its first attempt in clock tree synthesis, where the repair stopped
+  at its maximum buffer count. `vh_ras` and `vh_cmp` were killed out of memory before,
+  `vh_llt` and `vh_sf_bi` were stopped to free memory, four runs of earlier trees never
+  finished, and `vh_trk_address`, `vh_trk_pin` (running when this tree was landed, at 30%
+  utilization for its 2,506 pins), `vh_dir_stage`, `vh_sf_pipe`, `vh_dbuf_owe` and
+  `vh_snp_jobs` have no run. The figures of `vh_egr`, `vh_lld_rtn` and the other line
+  buffer and LLC submodules predate the egress counters on `rst_n` and the line buffer
+  hold. The assembly of the laid-out submodules of the six large units is not built.
 - `make gate` passed on the netlist of commit 488fc50, whose RTL predates this tree's fixes
   to the held-read timeout, the restore release, the arbiter settings, the split modules and
-  the line buffer read address. The model of the flattened netlist now follows the reset
+  the line buffer read address, and the failed-node fence of this tree. It was not run this
+  time, because the layouts had the memory. The model of the flattened netlist now follows the reset
   level from time zero (`async2sync`), and the RTL reset checks start at the second clock
   edge of the power-up reset, because an edge-triggered simulation model never sees a reset
   that is already asserted at time zero.
