@@ -73,13 +73,14 @@ the registers through `sw/vh_regs.h`.
 | Completion of every accepted request | within the bound of the specification in every passing test of commit db45c65; longest completion 15,946 cycles (`bi_storm_reset_timeout`), least margin 647,721 cycles in the same test, because every bound now holds the fence term (at least 663,667 cycles with the reset values) | within the bound | `make test` (reference monitor) |
 | Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,606 of 4,624), 99.3% of branches (1,898 of 1,912), 88 of 88 cover points of the test plan, 4 exclusions, on commit db45c65 | 90%, every cover point | `make coverage` |
 | Formal proofs | 97 proofs passed on commit db45c65, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
-| Mutants | 30 of 30 killed, none waived, on commit 10633c3 | 30 of 30, at most two waived | `make mutants` |
-| Checker faults | F1 to F5 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the assertion its row names, on commit 10633c3 | every named assertion fires | `make mutants` |
+| Mutants | 30 of 30 killed, none waived, on commit db45c65 | 30 of 30, at most two waived | `make mutants` |
+| Checker faults | F1 to F5 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the assertion its row names: F1, F3, F4 and F5 on commit db45c65, and F2 against `bi_storm_min_timeout` on commit bab9322 after it passed its old test `bi_late_answer_reuse` on db45c65 | every named assertion fires | `make mutants` |
+| Seed sweep of the random tests | on commit db45c65, cut by the end of the session after seeds 1 to 12 of each of the 19 random tests: 226 runs passed, 12 failed, all of them `fence_silent_storm` on the known `UNCONTAINED` count of the reference monitor. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +152.1 ps, no failing endpoint of 141,653, on commit cda910c (its RTL is that of this release); 745,514 cells (72,834 flops) and 517 macros, 634,719 um2 of which 542,334 in macros, 33 minutes | 0 ps or more | `make synth` |
-| Unit layouts at `SET_W=6` | 23 of 41 units and submodules passed with figures (6 of them this time: `vh_amo`, `vh_trk_cam`, `vh_trk_request`, `vh_trk_result`, `vh_lld_rtn`, `vh_fence`), 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 24 of 41 units and submodules passed with figures (7 of them this time: `vh_amo`, `vh_trk_cam`, `vh_trk_request`, `vh_trk_result`, `vh_trk_pin`, `vh_lld_rtn`, `vh_fence`), 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time, 2 CPUs | commit 10633c3 (this tree's RTL and tests): lint 317 s, elab 192 s, formal 538 s (97 passed), test 2,168 s (281 passed, 0 failed, 1 known), coverage 9 s, mutants 1,143 s (30 of 30 and 5 of 5 killed), all passing, 3,317 s (55 minutes) in all, with lint, elab and formal beside the test builds | about half an hour, at most 120 minutes | `.ci/run` in a fresh clone with an empty HOME, under `taskset -c 0,1` |
+| `.ci/run` wall time | commit db45c65 (this tree's RTL, and its tests but for the test of checker fault F2), in fresh clones with an empty HOME, both at once beside layouts and the seed sweep. On 2 CPUs (`taskset -c 0,1`): lint 279 s, elab 138 s, formal 406 s (97 passed), test 2,912 s (314 passed, 0 failed, 5 known), coverage 9 s, mutants not finished when this table was written. On the other 6 CPUs: lint 308 s, elab 115 s, formal 449 s, test 1,603 s, coverage 8 s, mutants 882 s (30 of 30 killed; checker fault F2 survived its old test, since moved), 2,492 s in all | about half an hour, at most 120 minutes | `.ci/run` |
 
 ## Layout
 
@@ -107,7 +108,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_trk_address` |  |  |  |  |  |  | not run |
 | `vh_trk_request` | 10,442 | 3,130 | +387 / +804 | +63.6 / +40.5 | 0 | 41 | passed, commit 52379fd |
 | `vh_trk_result` | 21,132 | 6,614 | +350 / +789 | +41.9 / +33.8 | 0 | 27 | passed, commit cda910c |
-| `vh_trk_pin` |  |  |  |  |  |  | not run |
+| `vh_trk_pin` | 12,919 | 4,681 | +1,022 / +1,459 | +47.2 / +30.7 | 0 | 30 | passed, commit f484a48, at 30% utilization for its 2,506 pins |
 | `vh_trk_cam` | 14,323 | 4,755 | +283 / +758 | +52.9 / +33.5 | 0 | 70 | passed, commit 1b16497, at 30% utilization for its 2,634 pins |
 | `vh_trk_p0` |  |  |  |  |  |  | killed out of memory in detailed routing (70% of the first pass, 7.0 GB) at 30% utilization on commit 8fa38a5; the run before stopped at pin placement at 40%. Two attempts, no figure |
 | `vh_trk_hold` | 1,644 | 448 | +416 / +1,200 | +42.1 / +29.7 | 0 | 19 | passed, commit 8fa38a5 |
@@ -120,7 +121,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_dbuf_read` |  |  |  |  |  |  | failed in clock tree synthesis on commit cda910c (repair stopped at its maximum buffer count), one attempt, no figure |
 | `vh_dbuf_arm` |  |  |  |  |  |  | killed out of memory in detailed routing (9.9 GB, second pass) after 2 hours 19 minutes on commit 8fa38a5; the run before did not finish. Two attempts, no figure |
 | `vh_dbuf_place` |  |  |  |  |  |  | killed out of memory in detailed routing after 2 hours (6.9 GB) on commit 8fa38a5; the run before did not finish. Two attempts, no figure |
-| `vh_dbuf_owe` |  |  |  |  |  |  | not run |
+| `vh_dbuf_owe` |  |  |  |  |  |  | run on commit db45c65 not finished when this table was written |
 | `vh_mem_wq` |  |  |  |  |  |  | run on commit 7a68438 not finished when this table was written |
 | `vh_mem_rtn` | 4,693 | 1,419 | +1,134 / +1,197 | +30.8 / +24.5 | 0 | 25 | passed, commit 8fa38a5 |
 | `vh_mem_ev` | 1,660 | 1,689 | +1,504 / +1,648 | +33.5 / +18.5 | 0 | 14 | passed, commit 0164f6d |
@@ -174,15 +175,14 @@ hang of that entry).
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- Of the 41 units and submodules of the layout table, 23 have passed `make pnr` with their
+- Of the 41 units and submodules of the layout table, 24 have passed `make pnr` with their
   figures, on the commits the table names. `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm`
   were killed out of memory in detailed routing at their second attempt and have no figure.
   `vh_dbuf_read` failed its first attempt in clock tree synthesis, where the repair stopped
   at its maximum buffer count. `vh_ras` and `vh_cmp` were killed out of memory before,
   `vh_llt` and `vh_sf_bi` were stopped to free memory, four runs of earlier trees never
-  finished, and `vh_trk_address`, `vh_trk_pin` (running when this tree was landed, at 30%
-  utilization for its 2,506 pins), `vh_dir_stage`, `vh_sf_pipe`, `vh_dbuf_owe` and
-  `vh_snp_jobs` have no run. The figures of `vh_egr`, `vh_lld_rtn` and the other line
+  finished, `vh_dbuf_owe` was running when this tree was landed, and `vh_trk_address`,
+  `vh_dir_stage`, `vh_sf_pipe` and `vh_snp_jobs` have no run. The figures of `vh_egr`, `vh_lld_rtn` and the other line
   buffer and LLC submodules predate the egress counters on `rst_n` and the line buffer
   hold. The assembly of the laid-out submodules of the six large units is not built.
 - `make gate` passed on the netlist of commit 488fc50, whose RTL predates this tree's fixes
@@ -192,7 +192,7 @@ found by review, with its reason.
   level from time zero (`async2sync`), and the RTL reset checks start at the second clock
   edge of the power-up reset, because an edge-triggered simulation model never sees a reset
   that is already asserted at time zero.
-- The failed-node tests that still fail. `fence_silent_storm` (seeds 1 and 2) fails on the
+- The failed-node tests that still fail. `fence_silent_storm` (every seed run) fails on the
   reference monitor's `UNCONTAINED` count, which does not include back-invalidations whose
   owner is fenced. `fence_dirty_owner_inflight` finds no poisoned line of the fenced owner's
   set in the LLC long after the back-invalidation's data timeout, which may be a
