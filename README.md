@@ -80,7 +80,7 @@ the registers through `sw/vh_regs.h`.
 | Full-size slice, worst setup slack before placement | +152.1 ps, no failing endpoint of 141,653, on commit cda910c (its RTL is that of this release); 745,514 cells (72,834 flops) and 517 macros, 634,719 um2 of which 542,334 in macros, 33 minutes | 0 ps or more | `make synth` |
 | Unit layouts at `SET_W=6` | 24 of 41 units and submodules passed with figures (7 of them this time: `vh_amo`, `vh_trk_cam`, `vh_trk_request`, `vh_trk_result`, `vh_trk_pin`, `vh_lld_rtn`, `vh_fence`), 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time | commit db45c65 (this tree's RTL, and its tests but for the test of checker fault F2), in fresh clones with an empty HOME, both at once beside layouts and the seed sweep. On 2 CPUs (`taskset -c 0,1`): lint 279 s, elab 138 s, formal 406 s (97 passed), test 2,912 s (314 passed, 0 failed, 5 known), coverage 9 s, mutants not finished when this table was written. On the other 6 CPUs: lint 308 s, elab 115 s, formal 449 s, test 1,603 s, coverage 8 s, mutants 882 s (30 of 30 killed; checker fault F2 survived its old test, since moved), 2,492 s in all | about half an hour, at most 120 minutes | `.ci/run` |
+| `.ci/run` wall time | commit db45c65 (this tree's RTL, and its tests but for the test of checker fault F2), in fresh clones with an empty HOME, both at once beside layouts and the seed sweep. On 2 CPUs (`taskset -c 0,1`): lint 279 s, elab 138 s, formal 406 s (97 passed), test 2,912 s (314 passed, 0 failed, 5 known), coverage 9 s, mutants 1,560 s (30 of 30 killed; F2 survived its old test), 4,477 s (75 minutes) in all. On the other 6 CPUs: lint 308 s, elab 115 s, formal 449 s, test 1,603 s, coverage 8 s, mutants 882 s (30 of 30 killed; checker fault F2 survived its old test, since moved), 2,492 s in all | about half an hour, at most 120 minutes | `.ci/run` |
 
 ## Layout
 
