@@ -75,7 +75,7 @@ the registers through `sw/vh_regs.h`.
 | Formal proofs | 97 proofs passed on commit db45c65, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived, on commit db45c65 | 30 of 30, at most two waived | `make mutants` |
 | Checker faults | F1 to F5 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the assertion its row names: F1, F3, F4 and F5 on commit db45c65, and F2 against `bi_storm_min_timeout` on commit bab9322 after it passed its old test `bi_late_answer_reuse` on db45c65 | every named assertion fires | `make mutants` |
-| Seed sweep of the random tests | on commit db45c65, cut by the end of the session after seeds 1 to 12 of each of the 19 random tests: 226 runs passed, 12 failed, all of them `fence_silent_storm` on the known `UNCONTAINED` count of the reference monitor. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
+| Seed sweep of the random tests | on commit db45c65, stopped at the end of the session after seeds 1 to 16 of each of the 19 random tests and seed 17 of ten of them: 298 runs passed, 16 failed, all of them `fence_silent_storm` (seeds 1 to 16) on the known `UNCONTAINED` count of the reference monitor; 3 runs cut short are not counted. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +152.1 ps, no failing endpoint of 141,653, on commit cda910c (its RTL is that of this release); 745,514 cells (72,834 flops) and 517 macros, 634,719 um2 of which 542,334 in macros, 33 minutes | 0 ps or more | `make synth` |
 | Unit layouts at `SET_W=6` | 24 of 41 units and submodules passed with figures (7 of them this time: `vh_amo`, `vh_trk_cam`, `vh_trk_request`, `vh_trk_result`, `vh_trk_pin`, `vh_lld_rtn`, `vh_fence`), 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
