@@ -6,10 +6,17 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 # Compiled testbench objects, shared by the test and mutant builds
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
-# Layout runs unit by unit at the reduced set count, smallest unit first
+# Layout runs at the reduced set count over the units and submodules of the README's layout
+# table, in its order. The six large units are laid out by their submodules only.
 SET_W_PNR ?= 6
-PNR_UNITS ?= vh_egr vh_regs vh_ing vh_amo vh_excl vh_ras vh_llt vh_cmp vh_arb vh_snp vh_dbuf \
-  vh_mem vh_sf vh_lld vh_trk
+PNR_UNITS ?= vh_egr vh_regs vh_ing vh_amo vh_excl vh_fence vh_ras vh_llt vh_cmp vh_arb \
+  vh_trk_address vh_trk_request vh_trk_result vh_trk_pin vh_trk_cam vh_trk_p0 vh_trk_hold \
+  vh_trk_restore vh_trk_progress vh_trk_pend vh_dir_stage \
+  vh_sf_pipe vh_sf_bi \
+  vh_dbuf_read vh_dbuf_arm vh_dbuf_place vh_dbuf_owe \
+  vh_mem_wq vh_mem_rtn vh_mem_ev vh_mem_rows vh_mem_serve vh_mem_slots vh_mem_axi_addr \
+  vh_lld_rtn vh_lld_fill vh_lld_scrub \
+  vh_snp_jobs vh_snp_rsp vh_snp_send vh_snp_report
 
 RTL_F := rtl/vh_home.f
 CHK_F := rtl/vh_chk.f
@@ -69,10 +76,12 @@ mutants:
 synth:
 	$(MAKE) -C syn synth $(if $(UNIT),UNIT=$(UNIT))
 
+# A failed unit does not stop the others, and the target fails at the end naming it
 pnr:
-	@for unit in $(or $(UNIT),$(PNR_UNITS)); do \
-	  $(MAKE) -C syn pnr UNIT=$$unit SET_W=$(SET_W_PNR) || exit 1; \
-	done
+	@failed=""; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) -C syn pnr UNIT=$$unit SET_W=$(SET_W_PNR) || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "make pnr failed:$$failed"; exit 1; fi
 
 # Netlist of the slice at the layout set count: reset from unknown state and one top-level test
 gate:
