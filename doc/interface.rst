@@ -615,8 +615,10 @@ later ones. Only a snoop that the SNP egress register already holds when the bit
 can still leave, and its answer is dropped with the core's other flits. In every job that
 still waits for a fenced core, sent or not, the snoop engine answers for it within two
 cycles of the fence bit being set, and a job that is built later answers for it at once.
-A job that the tracker or back-invalidation timeout has already ended is left as it is.
-The answer depends on what the SF said about the core when the job was built.
+A job that the tracker or back-invalidation timeout has already aborted is left as it is,
+but a snoop of it to the fenced core that has not left yet is never sent, and the core
+counts as one that did not answer. The answer depends on what the SF said about the core
+when the job was built.
 
 .. list-table::
    :header-rows: 1
@@ -840,7 +842,10 @@ wait gets its own limit.
    * - Outstanding
      - Closed as
    * - SnpResps
-     - The snoop job ends. Every core that has not answered stays listed. When the SF
+     - The snoop job is aborted. Snoops of it that have not left yet (waiting for SNP
+       credit or for their turn) are still sent, and the job ends once the last of them
+       has been picked for the SNP egress register. Every core that has not answered
+       stays listed, a core that answers after the abort included. When the SF
        listed one of them as the owner (U or O) and its SnpData is missing too, that core
        may hold the only current copy, and its data counts as promised home and missing
        (next row). A ReadShared, ExclLoad or PrefetchRead then also puts the line into
@@ -885,10 +890,15 @@ wait gets its own limit.
 Note that the CompAck wait starts when the directory decides to send the data, so time
 that the CompData spends waiting for DAT link credit counts towards the timeout.
 
-A core that was sent a snoop and had not answered when the timeout ended the job still
+The tracker waits for its aborted job to end as for any snoop job, and its count runs on
+meanwhile. A job whose last snoops wait long for SNP credit can therefore time the tracker
+out again, with one more ``TRK_TIMEOUT`` record each time.
+
+A core that was sent a snoop and had not answered when the timeout aborted the job still
 owes a SnpResp with the tracker's htid, and the tracker's generation comes round again
 after four frees. The slice therefore never sends a snoop with a tracker htid to a core
-that may still owe a SnpResp with that htid. A tracker that a node owes a SnpResp or data
+that may still owe a SnpResp with that htid. A core that has answered, late or not, is
+never sent a second snoop of the same job. A tracker that a node owes a SnpResp or data
 frees as usual but is not given out again until the debt is paid or the node is fenced
 (see `Failed nodes`_). The late SnpResp is a stray (``RSP_STRAY``), and SnpData or WrData
 beats with the old htid are dropped as strays (``DAT_STRAY``), because no buffer is armed
@@ -944,10 +954,11 @@ Fence limit
 
 Each node has a fence clock. It starts when the node goes from owing nothing to owing
 something, runs while the node owes anything, and stops and clears once the node has owed
-nothing for four cycles in a row. A SnpResp debt starts when the timeout aborts the job,
-also while the aborted job still sends its last snoops. A debt starts only after a full tracker or back-invalidation timeout, so the node
-always has at least the timeout and the fence limit after its snoop or DBID response left
-the slice. The clock counts ticks of a fixed prescaler that ticks once every 256 cycles,
+nothing for four cycles in a row. A SnpResp debt starts when the timeout aborts the job.
+For a snoop that the aborted job sends after the abort, it starts when the snoop is picked
+for the SNP egress register. A debt starts only after a full tracker or back-invalidation
+timeout, so the node always has at least the timeout and the fence limit after its snoop
+or DBID response left the slice. The clock counts ticks of a fixed prescaler that ticks once every 256 cycles,
 and it takes its limit L from ``FENCE_LIMIT`` when it starts. A write of ``FENCE_LIMIT``
 therefore changes only the clocks that start after it. A node that still owes on the L-th
 tick of its clock is fenced. Its bit is set between (L - 1) x 256 + 1 and L x 256 + 8 cycles
@@ -1410,9 +1421,10 @@ its poison bit.
        gets the written data with every chunk poisoned. Also logged as uncontained
      - ``AXI_BERR``
    * - Back-invalidation not answered within ``BI_TIMEOUT``
-     - The snoop job ends. The line goes back into the SF with the cores that did not
-       answer listed, through a directory pass that the entry asks for itself unless an op
-       in its set gets there first. When the evicted entry named an owner (U or O) and
+     - The snoop job is aborted and ends once its last snoop has been picked for the SNP
+       egress register, as a tracker's does. The line goes back into the SF with the cores
+       that did not answer listed, through a directory pass that the entry asks for itself
+       unless an op in its set gets there first. When the evicted entry named an owner (U or O) and
        that owner did not answer, it is the owner again in the same state, and the other
        cores are sharers. Otherwise they are sharers with no owner (S), because only the
        owner can hold the line in UC, UD or SD. For example, a line held SD by core 5 and

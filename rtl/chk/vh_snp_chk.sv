@@ -1,5 +1,6 @@
 // Snoop engine checks: egress and job handshakes, one live job per slot, each target
-// answered at most once, no snoop to a fenced core, and each job reported exactly once
+// answered at most once, snooped at most once per HTID, no snoop to a fenced core, and each
+// job reported exactly once
 `default_nettype none
 module vh_snp_chk (
     input wire clk,
@@ -34,6 +35,8 @@ module vh_snp_chk (
     input wire [     71:0] slot_to_send,
     input wire [     71:0] slot_report,
     input wire             rsp_take,
+    input wire             rsp_late,
+    input wire [      1:0] rsp_gen,
     input wire [      6:0] rsp_slot,
     input wire [      6:0] rsp_src
 );
@@ -76,6 +79,7 @@ module vh_snp_chk (
   logic [SLOT_N-1:0] open_job;
   logic [SLOT_N*32-1:0] target;
   logic [SLOT_N*32-1:0] answered;
+  logic [SLOT_N*2-1:0] job_gen;
   logic [SLOT_N-1:0] start;
 
   always_comb begin
@@ -93,6 +97,7 @@ module vh_snp_chk (
           open_job[s] <= 1'b1;
           answered[s*32+:32] <= ((s < TRK_N) ? dir_p4_snp_vec : sf_snp_job_vec) & fence_nodes[31:0];
           target[s*32+:32] <= (s < TRK_N) ? dir_p4_snp_vec : sf_snp_job_vec;
+          job_gen[s*2+:2] <= (s < TRK_N) ? dir_p4_snp_htid[7:6] : sf_snp_job_gen;
         end else begin
           if (slot_report[s]) open_job[s] <= 1'b0;
           // The engine answers for a fenced core of a running job
@@ -100,6 +105,10 @@ module vh_snp_chk (
             answered[s*32+:32] <= answered[s*32+:32] | (target[s*32+:32] & fence_nodes[31:0]) |
                 ((rsp_take && rsp_slot == s) ? (32'd1 << rsp_src[4:0]) : 32'd0);
           else if (rsp_take && rsp_slot == s) answered[s*32+rsp_src[4:0]] <= 1'b1;
+          // An aborted job hears a late answer from a core it has sent a snoop
+          else if (rsp_late && rsp_slot == s && slot_live[s] && slot_aborted[s] &&
+                   job_gen[s*2+:2] == rsp_gen && slot_sent[s*32+rsp_src[4:0]])
+            answered[s*32+rsp_src[4:0]] <= 1'b1;
         end
       end
     end
@@ -137,6 +146,30 @@ module vh_snp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_out && !out_htid[8] |-> !owes[out_htid[7:0]*32+out_tgt[4:0]]);
 
+  // Cores snooped with each HTID since a job of that HTID started. An answer, late ones
+  // included, never makes a core a target again.
+  logic [512*32-1:0] snooped;
+  logic [8:0] start_htid_trk;
+  logic [8:0] start_htid_bi;
+
+  always_comb begin
+    start_htid_trk = {1'b0, dir_p4_snp_htid[7:0]};
+    start_htid_bi  = {1'b1, sf_snp_job_gen, 3'b000, sf_snp_job_bi};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snooped <= '0;
+    else begin
+      if (dir_p4_snp_valid) snooped[start_htid_trk*32+:32] <= '0;
+      if (sf_snp_job_valid && snp_sf_job_ready) snooped[start_htid_bi*32+:32] <= '0;
+      if (snp_out && out_tgt < 7'd32) snooped[out_htid*32+out_tgt[4:0]] <= 1'b1;
+    end
+  end
+
+  a_snoop_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_out && out_tgt < 7'd32 |-> !snooped[out_htid*32+out_tgt[4:0]]);
+
   a_trk_done_out :
   assert property (@(posedge clk) disable iff (!rst_n)
       |slot_report[TRK_N-1:0] |=> snp_trk_done_valid);
@@ -171,6 +204,12 @@ module vh_snp_chk (
       a_report_complete :
       assert property (@(posedge clk) disable iff (!rst_n)
           slot_report[s] && !slot_aborted[s] |-> answered[s*32+:32] == target[s*32+:32]);
+
+      // An aborted job reports only once its last snoop has been picked
+      a_report_sent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_report[s] && slot_aborted[s] |->
+          ~|(slot_unanswered[s*32+:32] & ~slot_sent[s*32+:32]));
 
       a_report_live :
       assert property (@(posedge clk) disable iff (!rst_n)

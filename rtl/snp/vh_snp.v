@@ -2,10 +2,11 @@
 // holds two bits per core: unanswered, and sent (or, once answered, kept listed). The slots
 // sit in three job table banks (tracker slots 0 to 31 and 32 to 63, and the back-invalidation
 // entries). We send one snoop per cycle over all banks, fold each SnpResp into its slot, and
-// report a job when nothing is unanswered or when its owner aborts it. A tracker slot whose
-// aborted job still waits for late SnpResps stays owed until they come, and its tracker is
-// not given out meanwhile. A fenced core is never snooped, and the job table answers for it.
-// This level decodes the job starts and aborts and ORs the bank reads together.
+// report a job when nothing is unanswered, or once its owner has aborted it and its last
+// snoop has been picked. A tracker slot whose aborted job still waits for late SnpResps stays
+// owed until they come, and its tracker is not given out meanwhile. A fenced core is never
+// snooped, and the job table answers for it. This level decodes the job starts and aborts
+// and ORs the bank reads together.
 `include "vh_widths.vh"
 
 module vh_snp (
@@ -132,6 +133,7 @@ module vh_snp (
   wire trk_report_dhome;
   wire trk_report_pdirty;
   wire [VEC_W-1:0] bi_report_unanswered;
+  wire [VEC_W-1:0] bi_report_late;
   wire [VEC_W-1:0] bi_report_sent;
   wire bi_report_dhome;
   wire bi_report_pdirty;
@@ -266,6 +268,7 @@ module vh_snp (
       .trk_report_dhome        (trk_report_dhome),
       .trk_report_pdirty       (trk_report_pdirty),
       .bi_report_unanswered    (bi_report_unanswered),
+      .bi_report_late          (bi_report_late),
       .bi_report_sent          (bi_report_sent),
       .bi_report_dhome         (bi_report_dhome),
       .bi_report_pdirty        (bi_report_pdirty),
@@ -387,6 +390,7 @@ module vh_snp (
       .jobs_done              (slot_done[0+:HALF_N]),
       .jobs_lost              (slot_lost[0+:HALF_N]),
       .jobs_report_unanswered (report_unanswered_low),
+      .jobs_report_late       (),
       .jobs_report_sent       (report_sent_low),
       .jobs_report_owner      (report_owner_low),
       .jobs_report_owner_valid(report_owner_valid[0]),
@@ -438,6 +442,7 @@ module vh_snp (
       .jobs_done              (slot_done[HALF_N+:HALF_N]),
       .jobs_lost              (slot_lost[HALF_N+:HALF_N]),
       .jobs_report_unanswered (report_unanswered_high),
+      .jobs_report_late       (),
       .jobs_report_sent       (report_sent_high),
       .jobs_report_owner      (report_owner_high),
       .jobs_report_owner_valid(report_owner_valid[1]),
@@ -450,10 +455,12 @@ module vh_snp (
       .jobs_owed_cores        (snp_owed_high)
   );
 
-  // Back-invalidation jobs never report an owner, so the bank keeps no owner fields
+  // Back-invalidation jobs never report an owner, so the bank keeps no owner fields. A core
+  // heard late before the report still goes back into the SF, so the bank keeps it.
   vh_snp_jobs #(
       .N           (VH_BI_N),
-      .OWNER_FIELDS(0)
+      .OWNER_FIELDS(0),
+      .LATE_CORES  (1)
   ) u_jobs_bi (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -490,6 +497,7 @@ module vh_snp (
       .jobs_done              (slot_done[VH_TRK_N+:VH_BI_N]),
       .jobs_lost              (slot_lost[VH_TRK_N+:VH_BI_N]),
       .jobs_report_unanswered (bi_report_unanswered),
+      .jobs_report_late       (bi_report_late),
       .jobs_report_sent       (bi_report_sent),
       .jobs_report_owner      (),
       .jobs_report_owner_valid(),

@@ -3,7 +3,8 @@
 // owner and the data. We read the slot picked to send, the slot a SnpResp names and the slot
 // picked for its report as AND-OR muxes, and the snoop engine ORs the banks together. A fenced
 // core is answered here for every running job: as I without data, or as a silent owner whose
-// data is lost when the SF named it owner.
+// data is lost when the SF named it owner. An aborted job still sends its unsent snoops and
+// is done once the last one has been picked.
 `include "vh_widths.vh"
 
 module vh_snp_jobs #(
@@ -11,7 +12,9 @@ module vh_snp_jobs #(
     // A slot whose job timed out stays owed until its silent cores answer
     parameter HOLD_OWED = 0,
     // Owner and forward fields; without them the owner reads are tied to 0
-    parameter OWNER_FIELDS = 1
+    parameter OWNER_FIELDS = 1,
+    // Keep the cores heard late before the report, for the report
+    parameter LATE_CORES = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -57,6 +60,8 @@ module vh_snp_jobs #(
     output wire [         N-1:0] jobs_done,
     output wire [         N-1:0] jobs_lost,
     output reg  [`VH_CORE_N-1:0] jobs_report_unanswered,
+    // Cores heard late before the report
+    output reg  [`VH_CORE_N-1:0] jobs_report_late,
     output reg  [`VH_CORE_N-1:0] jobs_report_sent,
     output reg  [`VH_CORE_W-1:0] jobs_report_owner,
     output wire                  jobs_report_owner_valid,
@@ -96,6 +101,8 @@ module vh_snp_jobs #(
   reg [N-1:0] slot_pdirty;
   // Fenced SF owner, answered for by the table
   reg [N-1:0] slot_lost;
+  // Cores heard late, for the report
+  wire [N*VEC_W-1:0] slot_late;
   reg [N-1:0] slot_sf_owner_valid;
   reg [N*VH_CORE_W-1:0] slot_sf_owner;
 
@@ -116,6 +123,7 @@ module vh_snp_jobs #(
     jobs_rsp_wait = {VEC_W{1'b0}};
     jobs_rsp_match = 1'b0;
     jobs_report_unanswered = {VEC_W{1'b0}};
+    jobs_report_late = {VEC_W{1'b0}};
     jobs_report_sent = {VEC_W{1'b0}};
     jobs_report_owner = {VH_CORE_W{1'b0}};
     jobs_report_sf_owner = {VH_CORE_W{1'b0}};
@@ -128,6 +136,7 @@ module vh_snp_jobs #(
           slot_gen[k*VH_GEN_W+:VH_GEN_W] == rsp_gen);
       jobs_report_unanswered = jobs_report_unanswered |
           (slot_unanswered[k*VEC_W+:VEC_W] & {VEC_W{report_select[k]}});
+      jobs_report_late = jobs_report_late | (slot_late[k*VEC_W+:VEC_W] & {VEC_W{report_select[k]}});
       jobs_report_sent = jobs_report_sent | (slot_sent[k*VEC_W+:VEC_W] & {VEC_W{report_select[k]}});
       jobs_report_owner = jobs_report_owner |
           (slot_owner[k*VH_CORE_W+:VH_CORE_W] & {VH_CORE_W{report_select[k]}});
@@ -164,11 +173,12 @@ module vh_snp_jobs #(
       wire [VEC_W-1:0] sent_set = picked ? send_bit : {VEC_W{1'b0}};
       wire [VEC_W-1:0] answer_bit = answered ? rsp_bit : {VEC_W{1'b0}};
       // An aborted job still hears its cores until it reports, and an owed slot after that.
-      // A core heard then owes nothing.
+      // A core heard then owes nothing and stays listed, and it is never snooped again for
+      // the job, so it leaves the unanswered vector but keeps its sent bit.
       wire heard = rsp_late && rsp_select[s] && ((slot_live[s] && slot_aborted[s]) ||
           slot_owed[s]) && slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
-      wire [VEC_W-1:0] heard_bit = heard ? rsp_bit : {VEC_W{1'b0}};
-      wire [VEC_W-1:0] sent_clr = (rsp_keep ? {VEC_W{1'b0}} : answer_bit) | heard_bit;
+      wire [VEC_W-1:0] heard_bit = heard ? (rsp_bit & unanswered_q & sent_q) : {VEC_W{1'b0}};
+      wire [VEC_W-1:0] sent_clr = rsp_keep ? {VEC_W{1'b0}} : answer_bit;
       wire owes = |(unanswered_q & sent_q & ~jobs_fence);
 
       // Fenced cores still awaited. The owner keeps its sent bit, so it stays listed like a
@@ -178,13 +188,17 @@ module vh_snp_jobs #(
           {VEC_W{1'b0}};
       wire [VEC_W-1:0] fenced = (slot_live[s] && !slot_aborted[s]) ? (unanswered_q & jobs_fence) :
           {VEC_W{1'b0}};
-      wire fence_hit = |fenced;
+      // An aborted job is left as it is, but its unsent snoops to a fenced core are marked
+      // sent without going out, so the core counts as silent and owes nothing
+      wire [VEC_W-1:0] fenced_unsent = (slot_live[s] && slot_aborted[s]) ?
+          (unanswered_q & ~sent_q & jobs_fence) : {VEC_W{1'b0}};
+      wire fence_hit = |{fenced, fenced_unsent};
       wire [VEC_W-1:0] sent_next = ((sent_q | sent_set) & ~sent_clr & ~(fenced & ~owner_bit)) |
-          (fenced & owner_bit);
-      wire [VEC_W-1:0] unanswered_next = unanswered_q & ~answer_bit & ~fenced;
+          (fenced & owner_bit) | fenced_unsent;
+      wire [VEC_W-1:0] unanswered_next = unanswered_q & ~answer_bit & ~fenced & ~heard_bit;
 
-      assign jobs_sendable[s] = slot_live[s] && !slot_aborted[s] && slot_to_send[s];
-      assign jobs_done[s] = slot_live[s] && (slot_aborted[s] || ~|unanswered_q);
+      assign jobs_sendable[s] = slot_live[s] && slot_to_send[s];
+      assign jobs_done[s] = slot_live[s] && (slot_aborted[s] ? !slot_to_send[s] : ~|unanswered_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -241,6 +255,29 @@ module vh_snp_jobs #(
           slot_lost[s] <= 1'b1;
         end
       end
+    end
+
+    // Cores heard late
+    if (LATE_CORES != 0) begin : g_late
+      reg [N*VEC_W-1:0] late_q;
+
+      for (s = 0; s < N; s = s + 1) begin : g_slot
+        wire heard = rsp_late && rsp_select[s] && slot_live[s] && slot_aborted[s] &&
+            slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
+        wire [VEC_W-1:0] heard_bit = heard ?
+            (rsp_bit & slot_unanswered[s*VEC_W+:VEC_W] & slot_sent[s*VEC_W+:VEC_W]) :
+            {VEC_W{1'b0}};
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) late_q[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          else if (job_start[s]) late_q[s*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
+          else late_q[s*VEC_W+:VEC_W] <= late_q[s*VEC_W+:VEC_W] | heard_bit;
+        end
+      end
+
+      assign slot_late = late_q;
+    end else begin : g_no_late
+      assign slot_late = {(N * VEC_W) {1'b0}};
     end
 
     // Owner and forward fields

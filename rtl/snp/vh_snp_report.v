@@ -20,6 +20,7 @@ module vh_snp_report (
     input  wire                          trk_report_dhome,
     input  wire                          trk_report_pdirty,
     input  wire [        `VH_CORE_N-1:0] bi_report_unanswered,
+    input  wire [        `VH_CORE_N-1:0] bi_report_late,
     input  wire [        `VH_CORE_N-1:0] bi_report_sent,
     input  wire                          bi_report_dhome,
     input  wire                          bi_report_pdirty,
@@ -126,12 +127,13 @@ module vh_snp_report (
       snp_trk_done_unanswered  <= trk_report_unanswered;
       snp_trk_done_lost        <= trk_report_lost;
     end
-    // A fenced owner counts as having promised its data home
+    // A fenced owner counts as having promised its data home. A core heard late goes back
+    // into the SF like a silent one, but it owes nothing.
     if (bi_report_any) begin
       snp_sf_done_bi         <= bi_report_idx;
       snp_sf_done_dhome      <= bi_report_dhome || bi_report_lost;
       snp_sf_done_pdirty     <= bi_report_pdirty;
-      snp_sf_done_unanswered <= bi_report_unanswered;
+      snp_sf_done_unanswered <= bi_report_unanswered | bi_report_late;
       snp_sf_done_owed       <= bi_report_unanswered & bi_report_sent;
     end
   end

@@ -69,6 +69,7 @@ module tb_snp;
   logic        snp_sf_done_dhome;
   logic        snp_sf_done_pdirty;
   logic [31:0] snp_sf_done_unanswered;
+  logic [31:0] snp_sf_done_owed;
   logic [31:0] snp_wbpend_nz;
   logic        snp_ev_valid;
   logic [ 4:0] snp_ev_class;
@@ -136,6 +137,7 @@ module tb_snp;
       .snp_sf_done_dhome       (snp_sf_done_dhome),
       .snp_sf_done_pdirty      (snp_sf_done_pdirty),
       .snp_sf_done_unanswered  (snp_sf_done_unanswered),
+      .snp_sf_done_owed        (snp_sf_done_owed),
       .snp_wbpend_nz           (snp_wbpend_nz),
       .snp_ev_valid            (snp_ev_valid),
       .snp_ev_class            (snp_ev_class),
@@ -176,6 +178,11 @@ module tb_snp;
     bit [4:0]  sf_owner;
     bit        lost;
     bit [31:0] fenced;
+    // Late answers heard before the report, and fenced cores an aborted job never snoops
+    bit [31:0] heard;
+    bit [31:0] skipped;
+    // Heard at the last edge, which a report at that edge does not see yet
+    bit [31:0] heard_new;
   } job_t;
 
   job_t job[SLOT_N];
@@ -219,6 +226,26 @@ module tb_snp;
   int alt_breaks = 0;
   int alt_count = 0;
   int phase = 0;
+
+  // Directed credit hold: a tracker job and a back-invalidation job start while the mesh
+  // holds SNP credit and are aborted with snoops unsent. Their cores that were snooped before
+  // the hold answer between the abort and the report. Every unsent snoop must still leave
+  // once credit returns, each core exactly once, and neither job may report before then.
+  localparam HOLD_SLOT = 20;
+  localparam HOLD_BI = 2;
+  localparam [31:0] HOLD_TRK_VEC = 32'h0000_001e;
+  localparam [31:0] HOLD_BI_VEC = 32'h0000_01e0;
+  localparam HOLD_START = 170;
+  localparam HOLD_CREDIT_OFF = 175;
+  localparam HOLD_ABORT = 300;
+  localparam HOLD_ANSWER = 320;
+  localparam HOLD_CREDIT_ON = 600;
+  localparam HOLD_END = 900;
+  bit [31:0] hold_trk_flits = '0;
+  bit [31:0] hold_bi_flits = '0;
+  int hold_trk_report = -1;
+  int hold_bi_report = -1;
+  int hold_late_flits = 0;
 
   // Directed reuse: a job of one tracker slot whose core stays silent until long after the
   // abort, then four more jobs of the slot to that core, the last with the silent HTID
@@ -293,6 +320,12 @@ module tb_snp;
       if (htid[5:3] != 3'b000) return 1'b1;
       s = TRK_N + htid[2:0];
     end else s = htid[5:0];
+    // An aborted job hears a late answer from a core it has snooped
+    if (job[s].open && job[s].aborted && job[s].gen == htid[7:6] && src < 32 &&
+        job[s].sent[src] && !job[s].answered[src] && !job[s].heard[src]) begin
+      job[s].heard[src] = 1'b1;
+      job[s].heard_new[src] = 1'b1;
+    end
     if (!job[s].open || job[s].finished || job[s].gen != htid[7:6]) return 1'b1;
     if (src >= 32) return 1'b1;
     if (!job[s].sent[src] || job[s].answered[src]) return 1'b1;
@@ -391,7 +424,15 @@ module tb_snp;
     if (f[75:69] != job[s].fwd_node) fail("snoop fwd node");
     if (f[83:76] != job[s].fwd_txnid) fail("snoop fwd txnid");
     job[s].sent[tgt[4:0]] = 1'b1;
-    if (s == REUSE_SLOT && reuse_silent) begin
+    if (s == HOLD_SLOT && phase == 4 || s == TRK_N + HOLD_BI && phase == 4) begin
+      rsp_t r;
+      if (s == HOLD_SLOT) hold_trk_flits[tgt[4:0]] = 1'b1;
+      else hold_bi_flits[tgt[4:0]] = 1'b1;
+      if (cycle >= HOLD_CREDIT_ON) hold_late_flits++;
+      r.due  = (cycle < HOLD_ABORT) ? HOLD_ANSWER : cycle + $urandom_range(1, 24);
+      r.flit = make_rsp(RSP_SNP_RESP, tgt, htid, ST_I, 0, 0, 0, 0);
+      pending.push_back(r);
+    end else if (s == REUSE_SLOT && reuse_silent) begin
       late_answer(tgt, htid, LATE_WAIT);
       reuse_abort_at = cycle + 2;
     end else if (!job[s].aborted) begin
@@ -420,17 +461,36 @@ module tb_snp;
     pending.push_back(r);
   endfunction
 
+  // An aborted job reports only once every target has been picked. The last one may still
+  // wait in the egress register.
+  function automatic void check_all_picked(int s);
+    bit [31:0] unsent = job[s].targets & ~job[s].sent & ~job[s].answered & ~job[s].fenced &
+        ~job[s].skipped;
+    bit [31:0] held = '0;
+    if (snp_egr_valid && snp_egr_flit[26:18] == htid_of(s, job[s].gen))
+      held = 32'd1 << snp_egr_flit[15:11];
+    if ((unsent & ~held) != 0)
+      fail($sformatf("slot %0d reported with snoops %h never sent", s, unsent & ~held));
+  endfunction
+
   function automatic void check_trk_done();
     int s = snp_trk_done_trk;
     bit [31:0] unanswered;
+    bit [31:0] heard;
     if ($test$plusargs("trace")) $display("%0d trk done %0d", cycle, s);
     if (!job[s].open || !job[s].finished) begin
       fail($sformatf("tracker %0d done before its job finished", s));
       return;
     end
-    unanswered = job[s].targets & ~job[s].answered;
-    if (snp_trk_done_unanswered != unanswered) fail($sformatf("trk %0d unanswered", s));
-    if (snp_trk_done_keep_vec != (job[s].keep | unanswered)) fail($sformatf("trk %0d keep", s));
+    if (job[s].aborted) check_all_picked(s);
+    if (s == HOLD_SLOT && phase == 4) hold_trk_report = cycle;
+    // A core heard late is no longer unanswered, but it stays listed
+    heard = job[s].heard & ~job[s].heard_new;
+    unanswered = job[s].targets & ~job[s].answered & ~heard;
+    if (snp_trk_done_unanswered != unanswered)
+      fail($sformatf("trk %0d unanswered %h, expected %h", s, snp_trk_done_unanswered, unanswered));
+    if (snp_trk_done_keep_vec != (job[s].keep | unanswered | heard))
+      fail($sformatf("trk %0d keep", s));
     if (snp_trk_done_owner_valid != job[s].owner_valid) fail($sformatf("trk %0d owner valid", s));
     if (job[s].owner_valid && (snp_trk_done_owner != job[s].owner ||
                                snp_trk_done_owner_dirty != job[s].owner_dirty))
@@ -450,12 +510,19 @@ module tb_snp;
   function automatic void check_sf_done();
     int s = TRK_N + snp_sf_done_bi;
     bit [31:0] unanswered;
+    bit [31:0] heard;
     if (!job[s].open || !job[s].finished) begin
       fail($sformatf("bi %0d done before its job finished", snp_sf_done_bi));
       return;
     end
+    if (job[s].aborted) check_all_picked(s);
+    if (s == TRK_N + HOLD_BI && phase == 4) hold_bi_report = cycle;
+    // A core heard late is still reported unanswered, but it owes nothing
     unanswered = job[s].targets & ~job[s].answered;
     if (snp_sf_done_unanswered != unanswered) fail("bi unanswered");
+    heard = job[s].heard & ~job[s].heard_new;
+    if (snp_sf_done_owed != (unanswered & ~heard))
+      fail($sformatf("bi owed %h, expected %h", snp_sf_done_owed, unanswered & ~heard));
     if (snp_sf_done_dhome != (job[s].dhome || job[s].lost)) fail("bi dhome");
     if (job[s].lost) lost_reports++;
     if (snp_sf_done_pdirty != job[s].pdirty) fail("bi pdirty");
@@ -571,9 +638,27 @@ module tb_snp;
       for (int n = 0; n < 32; n++)
       if (snp_wbpend_nz[n] != (wbpend[n] != 0)) fail($sformatf("wbpend nz of core %0d", n));
 
-      // Phase control: fan-out, then interleave, then random traffic
+      // Phase control: fan-out, interleave, credit hold, then random traffic
       if (phase == 0 && cycle == 60) phase = 1;
-      if (phase == 1 && cycle == 160) phase = 2;
+      if (phase == 1 && cycle == 160) phase = 4;
+      if (phase == 4 && cycle == HOLD_END) begin
+        if (hold_trk_flits != HOLD_TRK_VEC || hold_bi_flits != HOLD_BI_VEC)
+          fail($sformatf(
+               "credit hold: snooped %h and %h, expected %h and %h",
+               hold_trk_flits,
+               hold_bi_flits,
+               HOLD_TRK_VEC,
+               HOLD_BI_VEC
+               ));
+        if (hold_late_flits == 0) fail("credit hold: no snoop was left unsent at the abort");
+        if (hold_trk_report < HOLD_CREDIT_ON || hold_bi_report < HOLD_CREDIT_ON)
+          fail($sformatf(
+               "credit hold: reports at %0d and %0d, before credit returned",
+               hold_trk_report,
+               hold_bi_report
+               ));
+        phase = 2;
+      end
       if (phase == 2 && cycle == CYCLES - 1500) phase = 3;
 
       // Inputs for the next edge
@@ -582,7 +667,8 @@ module tb_snp;
       sf_snp_abort_valid = 1'b0;
       ing_rsp_valid = 1'b0;
       dir_p4_wbpend_dec_valid = 1'b0;
-      egr_snp_ready = (phase != 2) ? 1'b1 : ($urandom_range(0, 99) < 75);
+      egr_snp_ready = (phase == 2) ? ($urandom_range(0, 99) < 75) :
+          !(phase == 4 && cycle >= HOLD_CREDIT_OFF && cycle < HOLD_CREDIT_ON);
       if (cycle == FENCE_AT_1) fence_nodes = FENCE_1;
       if (cycle == FENCE_AT_2) fence_nodes = FENCE_2;
       fence_pre = fence_nodes[31:0];
@@ -595,6 +681,10 @@ module tb_snp;
       end else if (phase == 1 && cycle == 62) begin
         dir_slot = 6;
         start_job(6, 32'h0000_ffff);
+      end else if (phase == 4 && cycle == HOLD_START) begin
+        dir_slot = HOLD_SLOT;
+        start_job(HOLD_SLOT, HOLD_TRK_VEC);
+        job[HOLD_SLOT].sf_owner_valid = 1'b0;
       end else if (phase == 2 && $urandom_range(0, 99) < 6) begin
         automatic int s = $urandom_range(0, TRK_N - 1);
         if (!job[s].open && cycle >= idle_until[s] && !snp_trk_owed[s] && s != REUSE_SLOT) begin
@@ -629,14 +719,15 @@ module tb_snp;
       if (!sf_snp_job_valid) begin
         automatic int b = -1;
         if (phase == 1 && cycle == 62) b = 1;
+        else if (phase == 4 && cycle == HOLD_START) b = HOLD_BI;
         else if (phase == 2 && $urandom_range(0, 99) < 2) b = $urandom_range(0, 7);
         if (b >= 0 && !job[TRK_N+b].open && cycle >= idle_until[TRK_N+b]) begin
           sf_snp_job_valid = 1'b1;
           sf_snp_job_bi = 3'(b);
           sf_snp_job_gen = job[TRK_N+b].gen + 2'd1;
           sf_snp_job_line = {$urandom, $urandom};
-          sf_snp_job_vec = (phase == 1) ? 32'hffff_0000 : random_vec();
-          sf_snp_job_owner_valid = $urandom_range(0, 1);
+          sf_snp_job_vec = (phase == 1) ? 32'hffff_0000 : (phase == 4) ? HOLD_BI_VEC : random_vec();
+          sf_snp_job_owner_valid = (phase == 4) ? 1'b0 : 1'($urandom_range(0, 1));
           sf_snp_job_owner = 5'($urandom);
         end
       end
@@ -646,6 +737,12 @@ module tb_snp;
         automatic int s = $urandom_range(0, TRK_N - 1);
         trk_snp_abort_valid = (s != dir_slot) && (s != REUSE_SLOT);
         trk_snp_abort_trk   = 6'(s);
+      end
+      if (phase == 4 && cycle == HOLD_ABORT) begin
+        trk_snp_abort_valid = 1'b1;
+        trk_snp_abort_trk = 6'(HOLD_SLOT);
+        sf_snp_abort_valid = 1'b1;
+        sf_snp_abort_bi = 3'(HOLD_BI);
       end
       if (cycle == reuse_abort_at) begin
         trk_snp_abort_valid = 1'b1;
@@ -702,6 +799,7 @@ module tb_snp;
       end
       stray_now = 1'b0;
       inc_core  = -1;
+      for (int s = 0; s < SLOT_N; s++) job[s].heard_new = '0;
       // Cores that the fence answers at this edge, seen before the response
       for (int s = 0; s < SLOT_N; s++) begin
         fence_due[s] = '0;
@@ -710,6 +808,10 @@ module tb_snp;
       end
       if (ing_rsp_valid) stray_now = model_rsp(ing_rsp_flit);
       for (int s = 0; s < SLOT_N; s++) if (fence_due[s] != 0) fence_answer(s, fence_due[s]);
+      // An aborted job never snoops a fenced core that it has not snooped yet
+      for (int s = 0; s < SLOT_N; s++)
+      if (job[s].open && job[s].aborted)
+        job[s].skipped |= job[s].targets & ~job[s].sent & ~job[s].answered & fence_pre;
       if (stray_now) stray_expected++;
       stray_last = stray_now;
       stray_node_last = ing_rsp_flit[10:4];
