@@ -1,6 +1,8 @@
-// Data side of the memory write queue: the coded line RAM of LLC-sourced writes, the W beat
-// fetch from that RAM or a line buffer at one beat per cycle, the decode, and the W FIFO. The
-// RAM also answers restore reads and serve reads, which go ahead of W fetches.
+// Data side of the memory write queue: the coded line RAM, the W beat fetch from that RAM or
+// a line buffer at one beat per cycle, the decode, and the W FIFO. An LLC-sourced write is
+// filled into the RAM by the LLC return, and a buffer-sourced one is copied in as its beats
+// pass to the W FIFO, so a failed write of either kind keeps its line. The RAM also answers
+// restore reads and serve reads, which go ahead of W fetches.
 `include "vh_widths.vh"
 
 module vh_mem_wd (
@@ -11,7 +13,6 @@ module vh_mem_wd (
     output wire order_ready,
     input wire order_from_ram,
     input wire [`VH_BUF_W-1:0] order_buffer,
-    input wire [`VH_WQ_SLOT_N-1:0] wq_src_llc,
     output wire [`VH_BEAT_W-1:0] axi_wdata,
     output wire [`VH_BE_W-1:0] axi_wstrb,
     output wire axi_wlast,
@@ -66,6 +67,11 @@ module vh_mem_wd (
   localparam W_FIFO_AW = 2;
   localparam W_FIFO_W = VH_BEAT_W + VH_PSN_W + 1;
 
+  // Buffer beats waiting for the RAM write port
+  localparam COPY_DEPTH = 3;
+  localparam COPY_AW = 2;
+  localparam COPY_W = SLOT_W + 1 + VH_BEAT_W + VH_PSN_W;
+
   // RAM read users
   localparam RAM_USER_W = 2;
   localparam [RAM_USER_W-1:0] USER_WRITE = 2'd0;
@@ -78,7 +84,8 @@ module vh_mem_wd (
   wire [W_FIFO_AW:0] w_level;
   wire [W_FIFO_AW:0] w_room = W_FIFO_DEPTH[W_FIFO_AW:0] - w_level - {{W_FIFO_AW{1'b0}}, w_in_flight[0]}
       - {{W_FIFO_AW{1'b0}}, w_in_flight[1]};
-  wire w_want = order_valid && (w_room != {(W_FIFO_AW + 1) {1'b0}});
+  wire copy_room;
+  wire w_want = order_valid && (w_room != {(W_FIFO_AW + 1) {1'b0}}) && (order_from_ram || copy_room);
   wire ram_free_for_write = !lld_mem_rd_valid && !serve_read_valid;
   wire w_issue = w_want && (order_from_ram ? ram_free_for_write : dbuf_mem_rd_ready);
   assign order_ready = w_issue && w_beat;
@@ -87,22 +94,61 @@ module vh_mem_wd (
   assign mem_dbuf_rd_buf = order_buffer;
   assign mem_dbuf_rd_beat = w_beat;
 
-  // Data RAM
-  wire ram_re = lld_mem_rd_valid || serve_read_valid || (w_issue && order_from_ram);
+  // Data RAM. Restore and serve reads wait while a buffer beat is queued for the RAM, because
+  // it may be part of the failed line they read.
+  wire copy_queued;
+  wire lld_read = lld_mem_rd_valid && !copy_queued;
+  wire serve_read = serve_read_valid && !lld_mem_rd_valid && !copy_queued;
+  wire ram_re = lld_read || serve_read || (w_issue && order_from_ram);
   wire [SLOT_W-1:0] ram_rslot = lld_mem_rd_valid ? lld_mem_rd_slot : serve_read_valid ? serve_read_slot : order_slot;
   wire ram_rbeat = lld_mem_rd_valid ? lld_mem_rd_beat : serve_read_valid ? serve_read_beat : w_beat;
   wire [RAM_USER_W-1:0] ram_user = lld_mem_rd_valid ? USER_RESTORE : serve_read_valid ? USER_SERVE : USER_WRITE;
-  assign mem_lld_rd_ready = 1'b1;
-  assign serve_read_ready = !lld_mem_rd_valid;
+  assign mem_lld_rd_ready = !copy_queued;
+  assign serve_read_ready = !lld_mem_rd_valid && !copy_queued;
 
-  wire ram_we = lld_rtn_valid && (lld_rtn_dst == VH_DST_WQ);
   wire [VH_BEAT_CW-1:0] ram_wdata;
   wire [VH_BEAT_CW-1:0] ram_rdata;
 
+  // RAM write port: LLC returns, then queued buffer beats, then the buffer beat of this cycle
+  wire lld_we = lld_rtn_valid && (lld_rtn_dst == VH_DST_WQ);
+  wire copy_in;
+  wire [SLOT_W-1:0] copy_in_slot;
+  wire copy_in_beat;
+  wire [COPY_W-1:0] copy_head;
+  wire [COPY_AW:0] copy_level;
+  wire copy_direct = copy_in && !lld_we && !copy_queued;
+  wire copy_push = copy_in && (lld_we || copy_queued);
+  wire copy_pop = copy_queued && !lld_we;
+
+  wire [VH_BEAT_W-1:0] copy_data = copy_queued ? copy_head[VH_BEAT_W-1:0] : dbuf_rd_data;
+  wire [VH_PSN_W-1:0] copy_poison = copy_queued ? copy_head[VH_BEAT_W+:VH_PSN_W] : dbuf_rd_poison;
+  wire [SLOT_W:0] copy_addr = copy_queued ? copy_head[COPY_W-1-:SLOT_W+1] : {copy_in_slot, copy_in_beat};
+
+  wire ram_we = lld_we || copy_pop || copy_direct;
+  wire [SLOT_W:0] ram_waddr = lld_we ? {lld_rtn_idx[SLOT_W-1:0], lld_rtn_beat} : copy_addr;
+
   vh_secded_beat_enc u_enc (
-      .beat_data_i  (lld_rtn_data),
-      .beat_poison_i(lld_rtn_poison),
+      .beat_data_i  (lld_we ? lld_rtn_data : copy_data),
+      .beat_poison_i(lld_we ? lld_rtn_poison : copy_poison),
       .beat_coded_o (ram_wdata)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire copy_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  vh_fifo #(
+      .W(COPY_W),
+      .DEPTH(COPY_DEPTH)
+  ) u_copy_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(copy_push),
+      .fifo_in_ready(copy_in_ready),
+      .fifo_in_data({copy_in_slot, copy_in_beat, dbuf_rd_poison, dbuf_rd_data}),
+      .fifo_out_valid(copy_queued),
+      .fifo_out_ready(copy_pop),
+      .fifo_out_data(copy_head),
+      .fifo_level(copy_level)
   );
 
   vh_ram_1r1w #(
@@ -114,7 +160,7 @@ module vh_mem_wd (
       .ram_raddr({ram_rslot, ram_rbeat}),
       .ram_rdata(ram_rdata),
       .ram_we(ram_we),
-      .ram_waddr({lld_rtn_idx[SLOT_W-1:0], lld_rtn_beat}),
+      .ram_waddr(ram_waddr),
       .ram_wdata(ram_wdata)
   );
 
@@ -131,14 +177,15 @@ module vh_mem_wd (
   // Stage 1 tags go with the RAM output and stage 2 tags with the registered result
   reg read_valid_s1;
   reg [RAM_USER_W-1:0] read_user_s1;
-  reg read_keep_s1;
   reg read_beat_s1;
   reg [SLOT_W-1:0] read_slot_s1;
   reg buffer_read_s1;
+  reg [SLOT_W-1:0] buffer_slot_s1;
   reg read_valid_s2;
   reg [RAM_USER_W-1:0] read_user_s2;
   reg read_beat_s2;
   reg buffer_read_s2;
+  reg [SLOT_W-1:0] buffer_slot_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,16 +201,22 @@ module vh_mem_wd (
     end
   end
 
-  // A failed write whose data came from a line buffer has no copy here, so it is answered
-  // with zero data; every chunk is poisoned either way.
   always @(posedge clk) begin
-    read_user_s1 <= ram_user;
-    read_keep_s1 <= wq_src_llc[ram_rslot];
-    read_beat_s1 <= (w_issue && !order_from_ram) ? w_beat : ram_rbeat;
-    read_slot_s1 <= ram_rslot;
-    read_user_s2 <= read_user_s1;
-    read_beat_s2 <= read_beat_s1;
+    read_user_s1   <= ram_user;
+    read_beat_s1   <= (w_issue && !order_from_ram) ? w_beat : ram_rbeat;
+    read_slot_s1   <= ram_rslot;
+    buffer_slot_s1 <= order_slot;
+    read_user_s2   <= read_user_s1;
+    read_beat_s2   <= read_beat_s1;
+    buffer_slot_s2 <= buffer_slot_s1;
   end
+
+  // Buffer beats to copy into the RAM, with room kept for every beat already fetched
+  assign copy_in = buffer_read_s2;
+  assign copy_in_slot = buffer_slot_s2;
+  assign copy_in_beat = read_beat_s2;
+  assign copy_room = ({1'b0, copy_level} + {3'b000, buffer_read_s1} + {3'b000, buffer_read_s2}) <
+      COPY_DEPTH[COPY_AW+1:0];
 
   // Decode
   wire [VH_BEAT_W-1:0] decode_data;
@@ -186,7 +239,7 @@ module vh_mem_wd (
   reg [VH_BEAT_W-1:0] read_data_s2;
   reg [ VH_PSN_W-1:0] read_poison_s2;
   always @(posedge clk) begin
-    read_data_s2   <= read_keep_s1 ? decode_data : {VH_BEAT_W{1'b0}};
+    read_data_s2   <= decode_data;
     read_poison_s2 <= decode_poison;
   end
 
@@ -201,7 +254,7 @@ module vh_mem_wd (
     end
   end
 
-  always @(posedge clk) mem_lld_rd_data <= read_keep_s1 ? decode_data : {VH_BEAT_W{1'b0}};
+  always @(posedge clk) mem_lld_rd_data <= decode_data;
   assign mem_lld_rd_poison = {VH_PSN_W{1'b1}};
   assign serve_rdata = read_data_s2;
 
@@ -235,7 +288,7 @@ module vh_mem_wd (
   assign axi_wstrb = {VH_BE_W{1'b1}};
 
   // Data RAM errors, reported with the first bad chunk
-  assign ecc_valid = read_valid_s1 && read_keep_s1 && ((|decode_ce) || (|decode_ue));
+  assign ecc_valid = read_valid_s1 && ((|decode_ce) || (|decode_ue));
   assign ecc_slot = read_slot_s1;
   assign ecc_ue = |decode_ue;
 

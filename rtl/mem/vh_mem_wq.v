@@ -514,7 +514,6 @@ module vh_mem_wq (
       .order_ready(write_order_ready),
       .order_from_ram(wq_src_llc[write_order_slot]),
       .order_buffer(wq_buf[write_order_slot]),
-      .wq_src_llc(wq_src_llc),
       .axi_wdata(axi_wdata),
       .axi_wstrb(axi_wstrb),
       .axi_wlast(axi_wlast),

@@ -331,6 +331,9 @@ module tb_mem;
   int n_taken = 0;
   int n_restore = 0;
   int n_restore_drop = 0;
+  int n_restore_buffer = 0;
+  int n_served_buffer = 0;
+  int n_clash = 0;
   int n_detach = 0;
   int n_detach_taken = 0;
   int detach_wid[64];
@@ -504,6 +507,11 @@ module tb_mem;
     dbuf_rd_be <= '1;
   end
 
+  // A buffer beat and an LLC beat for the write queue in one cycle
+  always @(posedge clk)
+    if (rst_n && dbuf_mem_rd_rvalid && lld_rtn_valid && lld_rtn_dst == DST_WQ)
+      n_clash++;
+
   // LLC return bus: queued victim beats go out two at a time
   typedef struct {
     int wid;
@@ -654,8 +662,9 @@ module tb_mem;
           ed = wrec[r.wid].data[mem_rtn_beat];
           ep = wrec[r.wid].psn[mem_rtn_beat];
         end else begin
+          // A held read gets the written data with every chunk poisoned, whichever the source
           served = 1;
-          ed = wrec[r.wid].src_llc ? wrec[r.wid].data[mem_rtn_beat] : '0;
+          ed = wrec[r.wid].data[mem_rtn_beat];
           ep = 4'hf;
         end
         rerr = !served && rerr_flag.exists(r.line) && rerr_flag[r.line][mem_rtn_beat];
@@ -681,6 +690,7 @@ module tb_mem;
           fail($sformatf("dirty notice for trk %0d, which cannot take the line", t));
         end
         if (served) served_wid[r.wid] = 1;
+        if (served && !wrec[r.wid].src_llc) n_served_buffer++;
         if (served && mem_rtn_beat == 0) n_served++;
         rrec[t].beats++;
         rrec[t].psn_any |= |mem_rtn_poison;
@@ -809,7 +819,13 @@ module tb_mem;
       w = wrec[rs_check[0].wid];
       if (!mem_lld_rd_rvalid) fail("restore data missing");
       if (mem_lld_rd_poison != 4'hf) fail("restore data not poisoned");
-      if (mem_lld_rd_data != (w.src_llc ? w.data[rs_check[0].beat] : 256'd0)) fail("restore data");
+      if (mem_lld_rd_data != w.data[rs_check[0].beat])
+        fail($sformatf(
+             "restore data of write %0d from the %s",
+             rs_check[0].wid,
+             w.src_llc ? "LLC" : "line buffer"
+             ));
+      if (!w.src_llc) n_restore_buffer++;
       void'(rs_check.pop_front());
     end
   end
@@ -1188,6 +1204,11 @@ module tb_mem;
              ));
     end
     if (n_reads < 500 || n_writes < 500) fail("too little traffic");
+    $display(
+        "buffer-sourced failed writes: %0d served beats, %0d restored beats, %0d beats met an LLC return",
+        n_served_buffer, n_restore_buffer, n_clash);
+    if (n_served_buffer == 0 || n_restore_buffer == 0 || n_clash == 0)
+      fail("failed buffer-sourced writes not exercised");
     if (n_served == 0 || n_restore == 0 || n_taken == 0) fail("failed-write paths not exercised");
     if (resets_done != 1) fail("reset under traffic did not run");
 
