@@ -19,6 +19,8 @@ set_input_delay -clock core_clock -min 20 {*}$io_reference $io_ports_in
 set_output_delay -clock core_clock -max [expr $clk_period * 0.25] {*}$io_reference [all_outputs]
 set_output_delay -clock core_clock -min 20 {*}$io_reference [all_outputs]
 
-# Every reset port is timed like any other input, so recovery and removal are checked on
-# every reset pin. The slice's rst_n feeds the synchronizer and also the egress credit
-# counters, which leave reset with it, so it has to rise synchronously to the clock.
+# Reset ports are timed like any other input, and no reset pin is a false path, so every
+# layout step checks recovery and removal on every reset pin (OpenSTA's default, which
+# syn/signoff.tcl sets again). The slice's rst_n feeds the synchronizer and also the egress
+# credit counters, which leave reset with it, so the mesh must release it synchronously to
+# the clock. In a vh_egr layout that arc starts at the crd_rst_n port.
