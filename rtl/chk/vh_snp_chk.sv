@@ -148,7 +148,7 @@ module vh_snp_chk (
 
   // Cores snooped with each HTID since a job of that HTID started. An answer, late ones
   // included, never makes a core a target again.
-  logic [512*32-1:0] snooped;
+  logic [31:0] snooped[512];
   logic [8:0] start_htid_trk;
   logic [8:0] start_htid_bi;
 
@@ -158,17 +158,18 @@ module vh_snp_chk (
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) snooped <= '0;
-    else begin
-      if (dir_p4_snp_valid) snooped[start_htid_trk*32+:32] <= '0;
-      if (sf_snp_job_valid && snp_sf_job_ready) snooped[start_htid_bi*32+:32] <= '0;
-      if (snp_out && out_tgt < 7'd32) snooped[out_htid*32+out_tgt[4:0]] <= 1'b1;
+    if (!rst_n) begin
+      for (int h = 0; h < 512; h++) snooped[h] <= '0;
+    end else begin
+      if (dir_p4_snp_valid) snooped[start_htid_trk] <= '0;
+      if (sf_snp_job_valid && snp_sf_job_ready) snooped[start_htid_bi] <= '0;
+      if (snp_out && out_tgt < 7'd32) snooped[out_htid][out_tgt[4:0]] <= 1'b1;
     end
   end
 
   a_snoop_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snp_out && out_tgt < 7'd32 |-> !snooped[out_htid*32+out_tgt[4:0]]);
+      snp_out && out_tgt < 7'd32 |-> !snooped[out_htid][out_tgt[4:0]]);
 
   a_trk_done_out :
   assert property (@(posedge clk) disable iff (!rst_n)
