@@ -36,7 +36,13 @@ module vh_trk_seq_chk (
     input wire        release_valid,
     input wire [ 5:0] release_idx,
     input wire        trk_arb_free_valid,
-    input wire [ 5:0] trk_arb_free_idx
+    input wire [ 5:0] trk_arb_free_idx,
+
+    input wire [ 63:0] e_wr_mem,
+    input wire [ 63:0] e_wr_err,
+    input wire [127:0] e_rsp_err,
+    input wire         timeout_valid,
+    input wire [  5:0] timeout_pick
 );
 
   // Every wait and every pending send of an entry ends before it frees
@@ -100,6 +106,30 @@ module vh_trk_seq_chk (
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !returning[release_idx]);
 
+  // A memory write whose wait the timeout closed counts as failed, and a completion of a
+  // tracker whose write failed carries DERR
+  logic timed_write;
+  logic [5:0] timed_write_idx;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) timed_write <= 1'b0;
+    else
+      timed_write <= timeout_valid && e_valid[timeout_pick] && e_wait_wr[timeout_pick] &&
+          e_wr_mem[timeout_pick];
+  end
+
+  always_ff @(posedge clk) timed_write_idx <= timeout_pick;
+
+  a_timeout_write_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) timed_write |-> e_wr_err[timed_write_idx]);
+
+  generate
+    for (genvar t = 0; t < 64; t++) begin : g_wr_err
+      a_failed_write_derr :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          e_valid[t] && e_wr_err[t] && e_rsp_pend[t] |-> e_rsp_err[t*2+:2] == 2'd3);
+    end
+  endgenerate
+
 endmodule
 
 bind vh_trk_seq vh_trk_seq_chk u_vh_trk_seq_chk (
@@ -134,7 +164,12 @@ bind vh_trk_seq vh_trk_seq_chk u_vh_trk_seq_chk (
     .release_valid(release_valid),
     .release_idx(release_idx),
     .trk_arb_free_valid(trk_arb_free_valid),
-    .trk_arb_free_idx(trk_arb_free_idx)
+    .trk_arb_free_idx(trk_arb_free_idx),
+    .e_wr_mem(u_progress.ent_wr_mem),
+    .e_wr_err(u_pend.e_wr_err),
+    .e_rsp_err(u_pend.ent_rsp_err_flat),
+    .timeout_valid(u_pend.timeout_valid),
+    .timeout_pick(u_pend.timeout_pick)
 );
 
 `default_nettype wire

@@ -197,8 +197,9 @@ module vh_dir_io (
         io_p3_sf_owner   = ent_p3_owner;
         io_p3_sf_state   = ent_p3_owner_valid ? (ent_p3_owner_dirty ? VH_SF_O : VH_SF_U) : VH_SF_S;
         // Dirty data that came only in part is written all the same, with the beats closed
-        // as missing poisoned, because the owner now holds the line clean
-        if (data_home && ent_p3_passed_dirty) begin
+        // as missing poisoned, because the owner now holds the line clean. A silent owner's
+        // line is written poisoned whole, because it may clean its copy and then drop it.
+        if (data_home && (ent_p3_passed_dirty || owner_lost)) begin
           io_p3_write_queue_valid = 1'b1;
           io_p3_write_queue_notify = 1'b1;
           io_p3_wait_write = 1'b1;

@@ -2,7 +2,7 @@
 // The directory decision sets the completions, CompData, ALU starts and header rewrites at the
 // end of P3, answers and the timeout add arms, closes and CompData, and vh_trk_send picks one
 // request of each kind per cycle and clears it here. A completion held for a memory write is
-// released once the write is done, with DERR if the write failed.
+// released once the write is done, with DERR if the write failed or its wait timed out.
 `include "vh_widths.vh"
 
 module vh_trk_pend (
@@ -434,6 +434,8 @@ module vh_trk_pend (
             // The buffer fills what never came with poisoned zeros and then reports done, so the
             // tracker goes on as if the data had arrived
             if (ent_dat_wait[e] && !ent_closing[e]) e_close_req[e] <= 1'b1;
+            // A memory write whose response never came counts as failed
+            if (ent_wait_wr[e] && ent_wr_mem[e]) e_wr_err[e] <= 1'b1;
             if (ent_wait_rd[e] && ent_rd_mem[e] && !ent_rd_buf[e]) begin
               e_cdat_pend[e] <= 1'b1;
               e_cdat_src[e] <= 1'b0;

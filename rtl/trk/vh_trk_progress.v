@@ -360,15 +360,17 @@ module vh_trk_progress (
       .ev_ack_htid(ev_ack_htid)
   );
 
-  // CleanShareds whose owner's data took a B error in memory pass again before their Comp.
-  // So do those whose wait for the B the timeout closed, because a late B error would find
-  // the owner still holding the only good copy clean after the tracker has gone.
+  // CleanShareds whose memory write took a B error pass again before their Comp, which then
+  // carries DERR. So do those whose wait for the B the timeout closed, because a late B error
+  // would find an owner still holding the only good copy clean after the tracker has gone.
+  // This covers the write of an owner's data and that of a dirty LLC line.
   reg [N-1:0] clean_berr;
   always @* begin
     for (i = 0; i < N; i = i + 1)
     clean_berr[i] = ((mem_trk_wr_done_valid && mem_trk_wr_done_err &&
         (mem_trk_wr_done_trk == i[5:0])) || (timeout_valid && (timeout_pick == i[5:0]))) &&
-        e_wait_wr[i] && e_wr_mem[i] && (e_step[i] == STEP_COMMIT) &&
+        e_wait_wr[i] && e_wr_mem[i] &&
+        ((e_step[i] == STEP_COMMIT) || (e_step[i] == STEP_LOOKUP)) &&
         (ent_opc_flat[i*5+:5] == VH_REQ_CLEAN_SHARED);
   end
 

@@ -168,6 +168,8 @@ module tb_trk;
   wire  [      3:0] dir_p4_lld_wr_way;
   wire  [      6:0] dir_p4_lld_wr_buf;
   wire              dir_p4_lld_wr_wq;
+  wire              dir_p4_poison_valid;
+  wire  [      5:0] dir_p4_poison_trk;
   wire              dir_p4_wq_valid;
   wire  [     41:0] dir_p4_wq_line;
   wire              dir_p4_wq_src_llc;
@@ -734,6 +736,50 @@ module tb_trk;
 
   bit bia_pending[8];
   bit berr_pending[32];
+
+  // CleanShared cases of the tracker timeout. The watched tracker's memory write can be left
+  // unanswered, and its writes and its Comp are recorded. The agent sends nothing else.
+  localparam bit [6:0] CLEAN_AGENT = 7'd37;
+  int clean_trk = -1;
+  bit clean_write_drop = 0;
+  int clean_buffer_writes = 0;
+  int clean_comps = 0;
+  bit [1:0] clean_comp_err;
+
+  function automatic bit clean_write_lost(input int t);
+    if (t != clean_trk || !clean_write_drop) return 0;
+    t_loss[t] = 1;
+    n_loss++;
+    return 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && clean_trk >= 0) begin
+      if (dir_p4_wq_valid && !dir_p4_wq_src_llc && int'(dir_p4_wq_trk) == clean_trk)
+        clean_buffer_writes++;
+      if (trk_cmp_rsp_valid && cmp_trk_rsp_ready && trk_cmp_rsp_tgt == CLEAN_AGENT) begin
+        clean_comps++;
+        clean_comp_err = trk_cmp_rsp_err;
+      end
+    end
+  end
+
+  task automatic clean_case(input bit [36:0] l, input bit drop, input bit silent, output int writes,
+                            output int comps, output bit [1:0] err);
+    clean_trk = free_pool[0];
+    clean_write_drop = drop;
+    clean_buffer_writes = 0;
+    clean_comps = 0;
+    force_snp_loss = silent;
+    alloc_req(VH_REQ_CLEAN_SHARED, CLEAN_AGENT, l, 3'd6, 0, clean_trk);
+    drain(20000);
+    writes = clean_buffer_writes;
+    comps = clean_comps;
+    err = clean_comp_err;
+    clean_trk = -1;
+    clean_write_drop = 0;
+    force_snp_loss = 0;
+  endtask
 
   function automatic bit [36:0] line_sla(input int n);
     // three lines per set
@@ -1413,7 +1459,8 @@ module tb_trk;
           if (dir_p4_mem_rd_dst == VH_DST_EGR) add(d + 2, K_SENT, t);
         end
       end
-      if (dir_p4_wq_valid && dir_p4_wq_notify) add(10 + $urandom % 20, K_MWR, int'(dir_p4_wq_trk));
+      if (dir_p4_wq_valid && dir_p4_wq_notify && !clean_write_lost(int'(dir_p4_wq_trk)))
+        add(10 + $urandom % 20, K_MWR, int'(dir_p4_wq_trk));
       if (trk_amo_valid) add(3, K_AMO, int'(trk_amo_trk));
 
       // Completions
@@ -1914,11 +1961,50 @@ module tb_trk;
     $display("tracker %0d reused after its silent core answered, snoops %p", reuse_trk,
              reuse_snoops);
     reuse_trk = -1;
-    late_min = 1;
-    late_max = 600;
+    late_min  = 1;
+    late_max  = 600;
+
+    // CleanShared of a dirty LLC line with no owner, whose B the timeout waits for in vain
+    begin
+      automatic bit [36:0] l = line_sla(7);
+      automatic int s = int'(l[SET_W-1:0]);
+      automatic int writes, comps;
+      automatic bit [1:0] err;
+      llc_v[s][0]   = 1;
+      llc_tag[s][0] = l;
+      llc_d[s][0]   = 1;
+      clean_case(l, 1, 0, writes, comps, err);
+      if (comps != 1 || err != VH_ERR_DERR)
+        fail($sformatf(
+             "CleanShared of a dirty LLC line, write timed out: %0d Comps, err %0d", comps, err));
+    end
+
+    // CleanShared whose owner never answers: its line goes to memory with every chunk poisoned
+    // and the Comp follows the write with DERR
+    begin
+      automatic bit [36:0] l = line_sla(8);
+      automatic int s = int'(l[SET_W-1:0]);
+      automatic int writes, comps;
+      automatic bit [1:0] err;
+      sf_v[s][0]   = 1;
+      sf_tag[s][0] = l;
+      sf_st[s][0]  = VH_SF_U;
+      sf_own[s][0] = 5'd4;
+      sf_sh[s][0]  = 32'd1 << 4;
+      clean_case(l, 0, 1, writes, comps, err);
+      if (writes != 1 || comps != 1 || err != VH_ERR_DERR)
+        fail($sformatf(
+             "CleanShared with a silent owner: %0d writes, %0d Comps, err %0d", writes, comps, err
+             ));
+      if (!(sf_v[s][0] && sf_st[s][0] == VH_SF_U && sf_own[s][0] == 5'd4))
+        fail("CleanShared with a silent owner changed the SF entry");
+      // The random checks below do not follow the unconfirmed mark that the silent owner left
+      sf_v[s][0]   = 0;
+      sf_unc[s][0] = 0;
+    end
 
     // Random traffic with losses, replays and side passes
-    gen_on = 1;
+    gen_on   = 1;
     loss_pct = 2;
     for (int i = 0; i < 3000; i++) begin
       bit [4:0] opc;
