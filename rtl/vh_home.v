@@ -200,6 +200,8 @@ module vh_home #(
   wire [               VH_WAY_W-1:0] dir_p4_lld_wr_way;
   wire [               VH_BUF_W-1:0] dir_p4_lld_wr_buf;
   wire                               dir_p4_lld_wr_wq;
+  wire                               dir_p4_poison_valid;
+  wire [               VH_TRK_W-1:0] dir_p4_poison_trk;
   wire                               dir_p4_wq_valid;
   wire [              VH_LINE_W-1:0] dir_p4_wq_line;
   wire                               dir_p4_wq_src_llc;
@@ -869,6 +871,8 @@ module vh_home #(
       .dir_p4_lld_wr_way(dir_p4_lld_wr_way),
       .dir_p4_lld_wr_buf(dir_p4_lld_wr_buf),
       .dir_p4_lld_wr_wq(dir_p4_lld_wr_wq),
+      .dir_p4_poison_valid(dir_p4_poison_valid),
+      .dir_p4_poison_trk(dir_p4_poison_trk),
       .dir_p4_wq_valid(dir_p4_wq_valid),
       .dir_p4_wq_line(dir_p4_wq_line),
       .dir_p4_wq_src_llc(dir_p4_wq_src_llc),
@@ -1361,6 +1365,8 @@ module vh_home #(
       .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
       .dir_p4_mem_rd_trk(dir_p4_mem_rd_trk),
       .dir_p4_mem_rd_dst(dir_p4_mem_rd_dst),
+      .dir_p4_poison_valid(dir_p4_poison_valid),
+      .dir_p4_poison_trk(dir_p4_poison_trk),
       .trk_mem_detach_valid(trk_mem_detach_valid),
       .trk_mem_detach_trk(trk_mem_detach_trk),
       .lld_rtn_valid(lld_rtn_valid),

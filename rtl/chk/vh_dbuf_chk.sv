@@ -68,7 +68,17 @@ module vh_dbuf_chk (
     input wire         mq_pop,
     input wire         dbuf_ev_valid,
     input wire [  3:0] evq_level,
-    input wire [  3:0] ev_total
+    input wire [  3:0] ev_total,
+    input wire         ing_rsp_valid,
+    input wire [ 45:0] ing_rsp_flit,
+    input wire         owe_snp_valid,
+    input wire [  5:0] owe_trk,
+    input wire         owe_bi_valid,
+    input wire [  2:0] owe_bi,
+    input wire         dir_p4_poison_valid,
+    input wire [  5:0] dir_p4_poison_trk,
+    input wire [143:0] bs_fill,
+    input wire [143:0] bs_fill_psn
 );
 
   // One write per half and cycle
@@ -310,6 +320,51 @@ module vh_dbuf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       amo_dbuf_wr_valid && !dbuf_amo_wr_ready |=> amo_dbuf_wr_valid);
 
+  // A SnpResp with dhome clear from the sender of an open SnpData arm, in its generation.
+  // The sender owes no data when that arm is closed later, or in the same cycle.
+  wire rsp_snp = ing_rsp_valid && ing_rsp_flit[3:0] == 4'h1 && !ing_rsp_flit[41];
+  wire [8:0] rsp_htid = ing_rsp_flit[34:26];
+  wire [6:0] rsp_buf = rsp_htid[8] ? 7'd64 + {4'd0, rsp_htid[2:0]} : {1'b0, rsp_htid[5:0]};
+  wire rsp_quiet = rsp_snp && (!rsp_htid[8] || rsp_htid[5:3] == 3'd0) &&
+      exp_snp[rsp_buf] != 2'd0 && got_snp[rsp_buf] != exp_snp[rsp_buf] &&
+      gen_snp[rsp_buf] == rsp_htid[7:6] && node_snp[rsp_buf] == ing_rsp_flit[10:4];
+  reg quiet[0:71];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (b = 0; b < 72; b = b + 1) quiet[b] <= 1'b0;
+    end else begin
+      if (rsp_quiet) quiet[rsp_buf] <= 1'b1;
+      if (trk_dbuf_arm_valid && trk_dbuf_arm_kind == 2'd3) quiet[arm_buf] <= 1'b0;
+      if (sf_dbuf_arm_valid) quiet[bi_buf] <= 1'b0;
+    end
+  end
+
+  a_quiet_sender_owes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owe_snp_valid |-> !quiet[{1'b0, owe_trk}] && !(rsp_quiet && rsp_buf == {1'b0, owe_trk}));
+
+  a_quiet_core_owes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owe_bi_valid |-> !quiet[7'd64+{4'd0, owe_bi}] &&
+      !(rsp_quiet && rsp_buf == 7'd64 + {4'd0, owe_bi}));
+
+
+  // A buffer that a fenced pass writes to the LLC poisoned reads as missing fill only
+  reg poisoned;
+  reg [5:0] poisoned_trk;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) poisoned <= 1'b0;
+    else poisoned <= dir_p4_poison_valid;
+  end
+  always @(posedge clk) poisoned_trk <= dir_p4_poison_trk;
+  wire [7:0] poisoned_beat = {1'b0, poisoned_trk, 1'b0};
+
+  a_poisoned_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      poisoned |-> bs_fill[poisoned_beat+:2] == 2'b11 && bs_fill_psn[poisoned_beat+:2] == 2'b11 &&
+      bs_wr[poisoned_beat+:2] == 2'b00);
+
   // Events waiting for the log stay within the queue, and every cycle with an event waiting
   // or new offers one
   a_event_queue_bound :
@@ -388,7 +443,17 @@ bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
     .mq_pop(u_place.mq_pop),
     .dbuf_ev_valid(dbuf_ev_valid),
     .evq_level(evq_level),
-    .ev_total(ev_total)
+    .ev_total(ev_total),
+    .ing_rsp_valid(ing_rsp_valid),
+    .ing_rsp_flit(ing_rsp_flit),
+    .owe_snp_valid(owe_snp_valid),
+    .owe_trk(owe_trk),
+    .owe_bi_valid(owe_bi_valid),
+    .owe_bi(owe_bi),
+    .dir_p4_poison_valid(dir_p4_poison_valid),
+    .dir_p4_poison_trk(dir_p4_poison_trk),
+    .bs_fill(bs_fill),
+    .bs_fill_psn(bs_fill_psn)
 );
 
 `default_nettype wire

@@ -35,6 +35,11 @@ module vh_dbuf (
     input wire                 dir_p4_mem_rd_valid,
     input wire [`VH_TRK_W-1:0] dir_p4_mem_rd_trk,
     input wire [`VH_DST_W-1:0] dir_p4_mem_rd_dst,
+
+    // Tracker buffers that a fenced pass writes to the LLC with every chunk poisoned
+    input wire                 dir_p4_poison_valid,
+    input wire [`VH_TRK_W-1:0] dir_p4_poison_trk,
+
     input wire                 trk_mem_detach_valid,
     input wire [`VH_TRK_W-1:0] trk_mem_detach_trk,
 
@@ -209,6 +214,8 @@ module vh_dbuf (
       .rst_n(rst_n),
       .ing_dat_valid(ing_dat_valid),
       .ing_dat_flit(ing_dat_flit),
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_flit(ing_rsp_flit),
       .trk_dbuf_arm_valid(trk_dbuf_arm_valid),
       .trk_dbuf_arm_trk(trk_dbuf_arm_trk),
       .trk_dbuf_arm_gen(trk_dbuf_arm_gen),
@@ -317,6 +324,8 @@ module vh_dbuf (
       .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
       .dir_p4_mem_rd_trk(dir_p4_mem_rd_trk),
       .dir_p4_mem_rd_dst(dir_p4_mem_rd_dst),
+      .dir_p4_poison_valid(dir_p4_poison_valid),
+      .dir_p4_poison_trk(dir_p4_poison_trk),
       .trk_mem_detach_valid(trk_mem_detach_valid),
       .trk_mem_detach_trk(trk_mem_detach_trk),
       .lld_rtn_valid(lld_rtn_valid),

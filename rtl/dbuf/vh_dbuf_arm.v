@@ -15,6 +15,12 @@ module vh_dbuf_arm (
     input wire [`VH_DAT_W-1:0] ing_dat_flit,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Inbound RSP; only the SnpResp header fields are read
+    input wire ing_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`VH_RSP_W-1:0] ing_rsp_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Arms, clears and closes
     input wire                  trk_dbuf_arm_valid,
     input wire [ `VH_TRK_W-1:0] trk_dbuf_arm_trk,
@@ -125,6 +131,21 @@ module vh_dbuf_arm (
   reg [1:0] sa_rcv[0:VH_BUF_N-1];
   reg sa_pdirty[0:VH_BUF_N-1];
   reg sa_poison[0:VH_BUF_N-1];
+  reg sa_quiet[0:VH_BUF_N-1];
+
+  // A SnpResp with dhome clear from the sender of an open SnpData arm means that no data
+  // comes for it. The arm stays open until its job ends, but a close then leaves no debt.
+  wire [VH_HTID_W-1:0] rsp_htid = ing_rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+  wire rsp_bi = rsp_htid[VH_HTID_BI_BIT];
+  wire [VH_TRK_W-1:0] rsp_idx = rsp_htid[VH_TRK_W-1:0];
+  wire [VH_BUF_W-1:0] rsp_buf = rsp_bi ?
+      {1'b1, {(VH_BUF_W - 1 - VH_BI_W) {1'b0}}, rsp_idx[VH_BI_W-1:0]} : {1'b0, rsp_idx};
+  wire rsp_idx_ok = !rsp_bi || (rsp_idx[VH_TRK_W-1:VH_BI_W] == {(VH_TRK_W - VH_BI_W) {1'b0}});
+  wire rsp_quiet = ing_rsp_valid && rsp_idx_ok &&
+      (ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_SNP_RESP) &&
+      !ing_rsp_flit[VH_RSP_DHOME_BIT] && sa_on[rsp_buf] &&
+      (sa_gen[rsp_buf] == rsp_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) &&
+      (sa_node[rsp_buf] == ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W]);
 
   wire in_is_wr = (in_opc == VH_DAT_WR_DATA);
   wire in_is_snp = (in_opc == VH_DAT_SNP_DATA);
@@ -183,8 +204,11 @@ module vh_dbuf_arm (
   wire [1:0] bc_miss = sa_on[sf_close_buf] ? ~bc_rcv : 2'b00;
   wire bc_close = sf_dbuf_close_valid && (bc_miss != 2'b00) && !snp_reset[sf_close_buf];
 
+  wire cs_quiet = sa_quiet[trk_close_buf] || (rsp_quiet && (rsp_buf == trk_close_buf));
+  wire bc_quiet = sa_quiet[sf_close_buf] || (rsp_quiet && (rsp_buf == sf_close_buf));
+
   assign owe_wr_valid  = cw_close;
-  assign owe_snp_valid = cs_close;
+  assign owe_snp_valid = cs_close && !cs_quiet;
   assign owe_trk       = trk_dbuf_close_trk;
   assign owe_wr_node   = wa_node[trk_close_buf];
   assign owe_wr_gen    = wa_gen[trk_close_buf];
@@ -192,7 +216,7 @@ module vh_dbuf_arm (
   assign owe_snp_node  = sa_node[trk_close_buf];
   assign owe_snp_gen   = sa_gen[trk_close_buf];
   assign owe_snp_miss  = cs_miss;
-  assign owe_bi_valid  = bc_close;
+  assign owe_bi_valid  = bc_close && !bc_quiet;
   assign owe_bi        = sf_dbuf_close_bi;
   assign owe_bi_node   = sa_node[sf_close_buf];
   assign owe_bi_gen    = sa_gen[sf_close_buf];
@@ -221,6 +245,7 @@ module vh_dbuf_arm (
         sa_rcv[b]    <= 2'b00;
         sa_pdirty[b] <= 1'b0;
         sa_poison[b] <= 1'b0;
+        sa_quiet[b]  <= 1'b0;
       end
     end else begin
       for (b = 0; b < VH_BUF_N; b = b + 1) begin
@@ -253,6 +278,7 @@ module vh_dbuf_arm (
           sa_rcv[b] <= 2'b00;
           sa_pdirty[b] <= 1'b0;
           sa_poison[b] <= 1'b0;
+          sa_quiet[b] <= 1'b0;
         end else if (snp_reset[b]) begin
           sa_on[b] <= 1'b0;
         end else if (in_dec[b] && in_is_snp) begin
@@ -265,6 +291,8 @@ module vh_dbuf_arm (
           sa_rcv[b]    <= 2'b11;
           sa_poison[b] <= 1'b1;
         end
+        if (rsp_quiet && (rsp_buf == b[VH_BUF_W-1:0]) && !trk_arm_dec[b] && !sf_arm_dec[b])
+          sa_quiet[b] <= 1'b1;
       end
     end
   end

@@ -32,6 +32,8 @@ module vh_dbuf_place (
     input wire                 dir_p4_mem_rd_valid,
     input wire [`VH_TRK_W-1:0] dir_p4_mem_rd_trk,
     input wire [`VH_DST_W-1:0] dir_p4_mem_rd_dst,
+    input wire                 dir_p4_poison_valid,
+    input wire [`VH_TRK_W-1:0] dir_p4_poison_trk,
     input wire                 trk_mem_detach_valid,
     input wire [`VH_TRK_W-1:0] trk_mem_detach_trk,
 
@@ -453,6 +455,13 @@ module vh_dbuf_place (
           bs_wr_psn[e]  <= 1'b1;
         end
         if (close_fill_beat[e] || close_mem_beat[e]) begin
+          bs_fill[e]     <= 1'b1;
+          bs_fill_psn[e] <= 1'b1;
+        end
+        // The LLC reads the buffer no earlier than the cycle after this command
+        if (dir_p4_poison_valid && (e < 2 * VH_TRK_N) && (dir_p4_poison_trk == e[6:1])) begin
+          bs_wr[e]       <= 1'b0;
+          bs_wr_full[e]  <= 1'b0;
           bs_fill[e]     <= 1'b1;
           bs_fill_psn[e] <= 1'b1;
         end

@@ -129,7 +129,8 @@ module vh_dir_dec (
     output reg [`VH_PIN_OP_W-1:0] dec_p3_pin_sf,
     output reg [`VH_PIN_OP_W-1:0] dec_p3_pin_llt,
     output wire dec_p3_restore_drop,
-    output wire dec_p3_fenced
+    output wire dec_p3_fenced,
+    output wire dec_p3_buffer_poison
 );
 
   // The shared include files define names for every unit
@@ -146,6 +147,7 @@ module vh_dir_dec (
   // A CleanShared that took its line back after a B error writes the LLC from its buffer
   localparam [VH_STEP_W-1:0] STEP_RECALLED = 2'd3;
   localparam [VH_STEP_W-1:0] STEP_LOOKUP = 2'd0;
+  localparam [VH_STEP_W-1:0] STEP_COMMIT = 2'd1;
   localparam [VH_STEP_W-1:0] STEP_FINAL = 2'd2;
 
   wire is_req = (op_kind == VH_OPK_REQ);
@@ -429,8 +431,9 @@ module vh_dir_dec (
       (ent_p3_opcode == VH_REQ_PREFETCH);
   wire fenced_atomic = (ent_p3_opcode >= VH_REQ_ATOM_ADD) && (ent_p3_opcode <= VH_REQ_ATOM_UMAX);
   wire fenced_writeback = (ent_p3_opcode == VH_REQ_WB_DIRTY) || (ent_p3_opcode == VH_REQ_WB_CLEAN);
-  wire completion_left = (fenced_writeback && (ent_p3_step != STEP_LOOKUP)) ||
-      (ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) || (ent_p3_opcode == VH_REQ_WR_NOSNP_PTL) ||
+  wire op_write_no_snoop = (ent_p3_opcode == VH_REQ_WR_NOSNP_FULL) ||
+      (ent_p3_opcode == VH_REQ_WR_NOSNP_PTL);
+  wire completion_left = (fenced_writeback && (ent_p3_step != STEP_LOOKUP)) || op_write_no_snoop ||
       (fenced_atomic && (ent_p3_step == STEP_FINAL)) ||
       (fenced_read && ent_p3_mark_forward && ent_p3_forwarded);
   wire fenced_upgrade = (ent_p3_opcode == VH_REQ_UPGRADE) || (ent_p3_opcode == VH_REQ_EXCL_STORE);
@@ -439,10 +442,28 @@ module vh_dir_dec (
 
   // A snooped owner's dirty data in the buffer is the only copy left, because the owner
   // gave its line up to the snoop. The pass puts it into the LLC dirty instead of dropping it.
-  wire fenced_keep_line = fenced_pass && (fenced_read || fenced_upgrade) && request_data_home &&
-      (ent_p3_passed_dirty || ent_p3_data_missing);
+  // A ReadNoSnp is left out, because SnpOnce leaves the owner its copy.
+  wire owner_line_home = request_data_home && (ent_p3_passed_dirty || ent_p3_data_missing);
+  wire fenced_keep_line = fenced_pass && ((owner_line_home && (fenced_read || fenced_upgrade) &&
+      (ent_p3_opcode != VH_REQ_RD_NOSNP)) || (request_data_ok && ent_p3_passed_dirty &&
+      (ent_p3_opcode == VH_REQ_CLEAN_SHARED) && (ent_p3_step == STEP_RECALLED)));
+
+  // The owner's line is also the only copy when it forwarded its dirty line to the fenced
+  // requester and gave up its own, or when the buffer may hold the fenced node's bytes merged
+  // over it. The LLC then takes the line with every chunk poisoned.
+  wire forward_dirty = ent_p3_mark_forward && ent_p3_forwarded && ent_p3_passed_dirty &&
+      !ent_p3_owner_valid && !request_data_home;
+  wire fenced_poison_line = fenced_pass && (((fenced_read || fenced_upgrade) && forward_dirty) ||
+      ((op_write_no_snoop || fenced_atomic) && owner_line_home));
+
+  // A CleanShared writes the owner's dirty data to memory as usual, because the owner keeps
+  // the line clean. Its Comp follows the write response.
+  wire fenced_clean_write = fenced_pass && (ent_p3_opcode == VH_REQ_CLEAN_SHARED) &&
+      (ent_p3_step == STEP_COMMIT) && io_p3_write_queue_valid;
+  wire fenced_write = fenced_keep_line || fenced_poison_line || fenced_clean_write;
 
   assign dec_p3_fenced = op_valid && fenced_pass;
+  assign dec_p3_buffer_poison = fenced_poison_line;
   assign dec_p3_excl_set = !fenced_pass && req_p3_excl_set;
   assign dec_p3_writeback_pending_decrement = !fenced_pass && req_p3_writeback_pending_decrement;
   assign dec_p3_header_state = fenced_pass ? VH_ST_I : req_p3_header_state;
@@ -466,7 +487,8 @@ module vh_dir_dec (
   assign dec_p3_llc_read_destination = request_io ? io_p3_llc_read_destination : req_p3_llc_read_destination;
   assign dec_p3_memory_read_valid = !fenced_pass && (request_io ? io_p3_memory_read_valid : req_p3_memory_read_valid);
   assign dec_p3_memory_read_destination = request_io ? io_p3_memory_read_destination : req_p3_memory_read_destination;
-  assign request_write_queue_valid = !fenced_pass && (request_io ? io_p3_write_queue_valid : req_p3_write_queue_valid);
+  assign request_write_queue_valid = (!fenced_pass || fenced_clean_write) &&
+      (request_io ? io_p3_write_queue_valid : req_p3_write_queue_valid);
   assign request_write_queue_from_llc = request_io ? io_p3_write_queue_from_llc : req_p3_write_queue_from_llc;
   assign request_write_queue_notify = request_io ? io_p3_write_queue_notify : req_p3_write_queue_notify;
   assign dec_p3_header_valid = fenced_pass ? fenced_data : (request_io ? io_p3_header_valid : req_p3_header_valid);
@@ -475,21 +497,26 @@ module vh_dir_dec (
   assign dec_p3_wait_read = !fenced_pass && (request_io ? io_p3_wait_read : req_p3_wait_read);
   assign dec_p3_read_memory = !fenced_pass && (request_io ? io_p3_read_memory : req_p3_read_memory);
   assign dec_p3_read_buffer = !fenced_pass && (request_io ? io_p3_read_buffer : req_p3_read_buffer);
-  assign request_wait_write = !fenced_pass && (request_io ? io_p3_wait_write : req_p3_wait_write);
-  assign dec_p3_write_memory = !fenced_pass && (request_io ? io_p3_write_memory : req_p3_write_memory);
+  assign request_wait_write = (!fenced_pass || fenced_clean_write) &&
+      (request_io ? io_p3_wait_write : req_p3_wait_write);
+  assign dec_p3_write_memory = (!fenced_pass || fenced_clean_write) &&
+      (request_io ? io_p3_write_memory : req_p3_write_memory);
   assign dec_p3_wait_sent = fenced_pass ? fenced_data : (request_io ? io_p3_wait_sent : req_p3_wait_sent);
   assign dec_p3_atomic = !fenced_pass && (request_io ? io_p3_atomic : req_p3_atomic);
   assign dec_p3_comp_data = fenced_pass ? fenced_data : (request_io ? io_p3_comp_data : req_p3_comp_data);
   assign dec_p3_comp_data_source = fenced_pass ? fenced_atomic : (request_io ? io_p3_comp_data_source : req_p3_comp_data_source);
   assign dec_p3_comp_data_poison = fenced_pass || (request_io ? io_p3_comp_data_poison : req_p3_comp_data_poison);
-  assign dec_p3_response = fenced_pass ? fenced_comp : (request_io ? io_p3_response : req_p3_response);
-  assign dec_p3_response_end = !fenced_pass && (request_io ? io_p3_response_end : req_p3_response_end);
+  assign dec_p3_response = fenced_pass ? (fenced_comp && !fenced_clean_write) :
+      (request_io ? io_p3_response : req_p3_response);
+  assign dec_p3_response_end = fenced_pass ? fenced_clean_write :
+      (request_io ? io_p3_response_end : req_p3_response_end);
   assign dec_p3_response_error = fenced_pass ? VH_ERR_DERR : (request_io ? io_p3_response_error : req_p3_response_error);
   assign sf_write = !fenced_pass && (request_io ? io_p3_sf_write : req_p3_sf_write);
   assign sf_new_state = request_io ? io_p3_sf_state : req_p3_sf_state;
   assign sf_new_owner = request_io ? io_p3_sf_owner : req_p3_sf_owner;
   assign sf_new_sharers = request_io ? io_p3_sf_sharers : req_p3_sf_sharers;
-  assign request_llc_write = fenced_pass ? fenced_keep_line : (request_io ? io_p3_llc_write : req_p3_llc_write);
+  assign request_llc_write = fenced_pass ? (fenced_keep_line || fenced_poison_line) :
+      (request_io ? io_p3_llc_write : req_p3_llc_write);
   assign request_llc_write_dirty = fenced_pass || (request_io ? io_p3_llc_write_dirty : req_p3_llc_write_dirty);
   assign llc_invalidate = !fenced_pass && (request_io ? io_p3_llc_invalidate : req_p3_llc_invalidate);
   assign llc_touch = !fenced_pass && (request_io ? io_p3_llc_touch : req_p3_llc_touch);
@@ -617,7 +644,7 @@ module vh_dir_dec (
         dec_p3_replay = 1'b1;
       if (is_req && trk_p3_restore_wait) dec_p3_replay = 1'b1;
     end
-    if (!op_valid || (fenced_pass && !fenced_keep_line)) begin
+    if (!op_valid || (fenced_pass && !fenced_write)) begin
       dec_p3_replay = 1'b0;
       dec_p3_park   = 1'b0;
     end

@@ -148,6 +148,8 @@ module vh_dir_stage #(
     output reg [`VH_WAY_W-1:0] dir_p4_lld_wr_way,
     output reg [`VH_BUF_W-1:0] dir_p4_lld_wr_buf,
     output reg dir_p4_lld_wr_wq,
+    output reg dir_p4_poison_valid,
+    output reg [`VH_TRK_W-1:0] dir_p4_poison_trk,
     output reg dir_p4_wq_valid,
     output reg [`VH_LINE_W-1:0] dir_p4_wq_line,
     output reg dir_p4_wq_src_llc,
@@ -274,6 +276,7 @@ module vh_dir_stage #(
   wire                      dec_p3_perf_hit;
   wire                      dec_p3_perf_miss;
   wire                      dec_p3_restore_drop;
+  wire                      dec_p3_buffer_poison;
 
   vh_dir_dec u_dec (
       .op_valid(p3_valid),
@@ -389,7 +392,8 @@ module vh_dir_stage #(
       .dec_p3_pin_sf(dec_p3_pin_sf),
       .dec_p3_pin_llt(dec_p3_pin_llt),
       .dec_p3_restore_drop(dec_p3_restore_drop),
-      .dec_p3_fenced(dec_p3_fenced)
+      .dec_p3_fenced(dec_p3_fenced),
+      .dec_p3_buffer_poison(dec_p3_buffer_poison)
   );
 
   // P4 command registers
@@ -402,6 +406,7 @@ module vh_dir_stage #(
       dir_p4_snp_valid <= 1'b0;
       dir_p4_lld_rd_valid <= 1'b0;
       dir_p4_lld_wr_valid <= 1'b0;
+      dir_p4_poison_valid <= 1'b0;
       dir_p4_wq_valid <= 1'b0;
       dir_p4_mem_rd_valid <= 1'b0;
       dir_p4_restore_drop_valid <= 1'b0;
@@ -417,6 +422,7 @@ module vh_dir_stage #(
       dir_p4_snp_valid <= dec_p3_write && dec_p3_snoop_valid;
       dir_p4_lld_rd_valid <= dec_p3_write && dec_p3_llc_read_valid;
       dir_p4_lld_wr_valid <= dec_p3_write && dec_p3_llc_write_valid;
+      dir_p4_poison_valid <= dec_p3_write && dec_p3_buffer_poison;
       dir_p4_wq_valid <= dec_p3_write && dec_p3_write_queue_valid;
       dir_p4_mem_rd_valid <= dec_p3_write && dec_p3_memory_read_valid;
       dir_p4_restore_drop_valid <= dec_p3_write && dec_p3_restore_drop;
@@ -454,6 +460,7 @@ module vh_dir_stage #(
     dir_p4_lld_wr_way <= llt_p3_way;
     dir_p4_lld_wr_buf <= dec_p3_llc_write_buffer;
     dir_p4_lld_wr_wq <= dec_p3_llc_write_queue;
+    dir_p4_poison_trk <= p3_idx;
     dir_p4_wq_line <= dec_p3_write_queue_line;
     dir_p4_wq_src_llc <= dec_p3_write_queue_from_llc;
     dir_p4_wq_set <= p3_set;

@@ -97,6 +97,12 @@ module tb_dbuf;
   logic trk_cmp_dat_poison;
   logic egr_cmp_rsp_ready;
   logic egr_cmp_dat_ready;
+  logic ing_rsp_valid;
+  logic [VH_RSP_W-1:0] ing_rsp_flit;
+  logic dir_p4_poison_valid;
+  logic [5:0] dir_p4_poison_trk;
+  wire [63:0] dbuf_trk_owed;
+  wire [31:0] dbuf_sf_owed_use;
 
   wire dbuf_trk_done_valid;
   wire [5:0] dbuf_trk_done_trk;
@@ -171,6 +177,8 @@ module tb_dbuf;
       .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
       .dir_p4_mem_rd_trk(dir_p4_mem_rd_trk),
       .dir_p4_mem_rd_dst(dir_p4_mem_rd_dst),
+      .dir_p4_poison_valid(dir_p4_poison_valid),
+      .dir_p4_poison_trk(dir_p4_poison_trk),
       .trk_mem_detach_valid(trk_mem_detach_valid),
       .trk_mem_detach_trk(trk_mem_detach_trk),
       .lld_rtn_valid(lld_rtn_valid),
@@ -238,13 +246,13 @@ module tb_dbuf;
       .dbuf_ev_node(dbuf_ev_node),
       .dbuf_ev_info(dbuf_ev_info),
       .dbuf_ev_cnt(dbuf_ev_cnt),
-      .ing_rsp_valid(1'b0),
-      .ing_rsp_flit('0),
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_flit(ing_rsp_flit),
       .fence_nodes('0),
       .fence_new_valid(1'b0),
       .fence_new_node('0),
-      .dbuf_trk_owed(),
-      .dbuf_sf_owed_use(),
+      .dbuf_trk_owed(dbuf_trk_owed),
+      .dbuf_sf_owed_use(dbuf_sf_owed_use),
       .dbuf_sf_owed_core(),
       .dbuf_fence_owed()
   );
@@ -972,6 +980,10 @@ module tb_dbuf;
     sf_dbuf_close_valid  = 1'b0;
     dir_p4_mem_rd_valid  = 1'b0;
     trk_mem_detach_valid = 1'b0;
+    ing_rsp_valid        = 1'b0;
+    ing_rsp_flit         = '0;
+    dir_p4_poison_valid  = 1'b0;
+    dir_p4_poison_trk    = '0;
     lld_cmp_book_valid   = 1'b0;
     lld_cmp_unbook_valid = 1'b0;
     lld_dbuf_rd_valid    = 1'b0;
@@ -1274,6 +1286,115 @@ module tb_dbuf;
     repeat (6) @(posedge clk);
     if (sf_done_cnt[5] != 1) fail("second back-invalidation close answered");
     if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
+  endtask
+
+  // SnpResp of a snoop in one of the buffer's jobs
+  task automatic snp_resp(input logic [8:0] htid, input logic [6:0] src, input bit dhome);
+    @(negedge clk);
+    ing_rsp_valid = 1'b1;
+    ing_rsp_flit = '0;
+    ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] = VH_RSP_SNP_RESP;
+    ing_rsp_flit[VH_RSP_SRC_LSB+:7] = src;
+    ing_rsp_flit[VH_RSP_TGT_LSB+:7] = HOME_ID;
+    ing_rsp_flit[VH_RSP_HTID_LSB+:9] = htid;
+    ing_rsp_flit[VH_RSP_DHOME_BIT] = dhome;
+    @(negedge clk);
+    ing_rsp_valid = 1'b0;
+  endtask
+
+  // Close of a SnpData arm after its job, with and without the sender's SnpResp
+  task automatic snp_close_owes(input int trk, input logic [1:0] gen, input int rsp_kind,
+                                input bit owes);
+    int prior;
+    ctl_clr(trk);
+    ctl_arm(trk, gen, 2'd3);
+    prior = done_cnt[trk];
+    case (rsp_kind)
+      1: snp_resp({1'b0, gen, 6'(trk)}, snp_node_of(trk), 1'b0);
+      2: snp_resp({1'b0, gen, 6'(trk)}, snp_node_of(trk), 1'b1);
+      3: snp_resp({1'b0, gen, 6'(trk)}, snp_node_of(trk) ^ 7'd1, 1'b0);
+      4: snp_resp({1'b0, gen + 2'd1, 6'(trk)}, snp_node_of(trk), 1'b0);
+      default: ;
+    endcase
+    if (rsp_kind == 5) begin
+      // The SnpResp and the close meet in one cycle
+      ctl_sem.get(1);
+      @(negedge clk);
+      ing_rsp_valid = 1'b1;
+      ing_rsp_flit = '0;
+      ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] = VH_RSP_SNP_RESP;
+      ing_rsp_flit[VH_RSP_SRC_LSB+:7] = snp_node_of(trk);
+      ing_rsp_flit[VH_RSP_HTID_LSB+:9] = {1'b0, gen, 6'(trk)};
+      trk_dbuf_close_valid = 1'b1;
+      trk_dbuf_close_trk = trk[5:0];
+      @(negedge clk);
+      ing_rsp_valid = 1'b0;
+      trk_dbuf_close_valid = 1'b0;
+      ctl_sem.put(1);
+    end else begin
+      ctl_close(trk);
+    end
+    model_missing_fill(trk, 0);
+    model_missing_fill(trk, 1);
+    wait_done(trk, prior);
+    repeat (4) @(posedge clk);
+    if (dbuf_trk_owed[trk] !== owes)
+      fail($sformatf(
+           "buffer %0d SnpResp kind %0d: owed %0b, expected %0b",
+           trk,
+           rsp_kind,
+           dbuf_trk_owed[trk],
+           owes
+           ));
+    check_buffer(trk);
+    // A late SnpResp with dhome clear ends any debt
+    if (owes) begin
+      snp_resp({1'b0, gen, 6'(trk)}, snp_node_of(trk), 1'b0);
+      repeat (2) @(posedge clk);
+      if (dbuf_trk_owed[trk]) fail("debt kept after the late SnpResp");
+    end
+  endtask
+
+  // A sender whose SnpResp said no data home owes none when the timeout closes its arm
+  task automatic directed_quiet_sender();
+    snp_close_owes(32, 2'd1, 0, 1'b1);
+    snp_close_owes(33, 2'd2, 1, 1'b0);
+    snp_close_owes(34, 2'd3, 2, 1'b1);
+    snp_close_owes(35, 2'd0, 3, 1'b1);
+    snp_close_owes(36, 2'd1, 4, 1'b1);
+    snp_close_owes(37, 2'd2, 5, 1'b0);
+
+    // Back-invalidation entry 6: the core said no data, then the entry's timeout closes it
+    @(negedge clk);
+    sf_dbuf_arm_valid = 1'b1;
+    sf_dbuf_arm_bi    = 3'd6;
+    sf_dbuf_arm_gen   = 2'd2;
+    sf_dbuf_arm_node  = snp_node_of(70);
+    @(negedge clk);
+    sf_dbuf_arm_valid = 1'b0;
+    snp_resp({1'b1, 2'd2, 6'd6}, snp_node_of(70), 1'b0);
+    @(negedge clk);
+    sf_dbuf_close_valid = 1'b1;
+    sf_dbuf_close_bi    = 3'd6;
+    @(negedge clk);
+    sf_dbuf_close_valid = 1'b0;
+    repeat (6) @(posedge clk);
+    if (dbuf_sf_owed_use[6*4+2]) fail("back-invalidation debt on a core that said no data");
+
+    // A buffer written to the LLC poisoned whole drops its writer bytes and its fill
+    ctl_clr(38);
+    partial_write_first(38, 2'd1);
+    do_fill(38);
+    @(negedge clk);
+    dir_p4_poison_valid = 1'b1;
+    dir_p4_poison_trk   = 6'd38;
+    @(negedge clk);
+    dir_p4_poison_valid = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      model[38][b].wr = 0;
+      model_missing_fill(38, b);
+    end
+    check_buffer(38);
   endtask
 
   // Beats that must never land: a third beat, a beat after the line is complete, a beat for a
@@ -2257,6 +2378,7 @@ module tb_dbuf;
     directed_queued_read();
     directed_late_run();
     directed_cmp();
+    directed_quiet_sender();
 
     // Random transactions on sixteen trackers at a time, with egress backpressure
     fork
