@@ -530,9 +530,12 @@ does not hold it). "Others" are the listed cores other than the requester.
        otherwise. Comp carries err DERR when that write got an error response or the
        tracker timeout closed the wait for it, and also when the timeout closed the wait
        for some or all of the owner's dirty data or for its SnpResp (see
-       `Tracker timeout`_). When the write of the owner's data
-       fails or its wait is closed by the timeout, and the owner is still listed in U, the
-       owner gets SnpUnique before the Comp (see `Memory port`_).
+       `Tracker timeout`_). This holds for the write of the owner's data and for that of
+       the dirty LLC line alike. When the write of the owner's data fails or its wait is
+       closed by the timeout, and the owner answered and is still listed in U, the owner
+       gets SnpUnique before the Comp (see `Memory port`_). An owner that never answered
+       is not sent it, because it still owes a SnpResp with the tracker's htid. Its line
+       is written to memory with every chunk poisoned instead (see `Tracker timeout`_).
    * - MakeInvalid
      - Every listed core, the requester included, gets SnpMakeInvalid, then Comp. The LLC
        copy is dropped without a memory write, even when dirty.
@@ -635,9 +638,10 @@ The answer depends on what the SF said about the core when the job was built.
        missing-owner rule of the SnpResps row in `Tracker timeout`_ applies at once. A
        ReadShared, ExclLoad or PrefetchRead gets CompData with every poison bit set and
        puts the line into the LLC dirty with every chunk poisoned, a ReadUnique (or an
-       Upgrade or ExclStore handled as one) is granted UD with every poison bit set, and
-       an atomic returns poison and writes its poisoned line into the LLC. The core stays
-       listed as a silent snoopee does, and the line is marked unconfirmed.
+       Upgrade or ExclStore handled as one) is granted UD with every poison bit set, an
+       atomic returns poison and writes its poisoned line into the LLC, and a CleanShared
+       writes its poisoned line to memory. The core stays listed as a silent snoopee
+       does, and the line is marked unconfirmed.
    * - Owner (U or O) of a back-invalidation
      - A core that answered and promised its data home. The fenced core is not put back
        into the SF. Its data never comes, so the entry's timer runs out on the data wait
@@ -845,10 +849,12 @@ wait gets its own limit.
        may hold the only current copy, and its data counts as promised home and missing
        (next row). A ReadShared, ExclLoad or PrefetchRead then also puts the line into
        the LLC dirty with every chunk poisoned, a ReadUnique is granted UD, an atomic
-       still writes its poisoned line into the LLC, and a ReadNoSnp or CleanShared leaves
-       the SF entry as it was, except that the recall of a CleanShared lists the owner as a
-       sharer (see `Memory port`_). When no silent core was the owner, the LLC or memory
-       copy is used as if no data had been promised
+       still writes its poisoned line into the LLC, a CleanShared writes its poisoned line
+       to memory, and a ReadNoSnp or CleanShared leaves the SF entry as it was, except that
+       the recall of a CleanShared lists the owner as a sharer (see `Memory port`_). When
+       no silent core was the owner, the LLC or memory copy is used as if no data had been
+       promised. An owner that answered with dhome clear is not silent, also when another
+       core's silence ends the job, and it owes no data (see `Owing`_)
    * - WrData, SnpData
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        An atomic returns one CompData beat of that form and writes nothing. A writeback
@@ -859,9 +865,12 @@ wait gets its own limit.
        the line clean and memory would otherwise keep an older copy without poison. Its
        Comp follows the write response and carries DERR. For example, when the owner sends
        only its first SnpData beat, memory gets that beat and chunks 4 to 7 poisoned. A
-       CleanShared whose owner never answered writes nothing and completes with Comp DERR,
-       because that owner may still hold the line dirty. SnpData counts as missing only
-       when a snoopee promised it home, or under the owner rule of the row above
+       CleanShared whose owner never answered writes the line to memory with every chunk
+       poisoned in the same way, and its Comp follows the write response with DERR. The
+       owner keeps its copy and stays listed. It may have cleaned it on the late snoop
+       and may then drop it silently, which would otherwise leave memory's older copy
+       without poison. SnpData counts as missing only when a snoopee promised it home, or
+       under the owner rule of the row above
    * - Memory read streamed to the requester
      - CompData with data 0 and every poison bit set for each beat that memory has not
        already sent to the requester. A beat is never sent twice, so when the timeout
@@ -875,9 +884,9 @@ wait gets its own limit.
      - As missing data. A partial write writes the line with its own bytes, and every
        chunk that it does not cover completely is poisoned
    * - Memory write response
-     - The tracker stops waiting. The write itself completes on AXI. A CleanShared
-       then takes its line back from the owner it left in U, as after an error response
-       (see `Memory port`_)
+     - The tracker stops waiting, and the write counts as failed. The write itself
+       completes on AXI. A CleanShared then takes its line back from the owner it left in
+       U, as after an error response (see `Memory port`_), and its Comp carries DERR
    * - CompAck
      - The tracker frees and the next request of the line's chain goes ahead, unless the
        requester still expects data, in which case the CompAck is still awaited
@@ -912,7 +921,9 @@ then on. There are three kinds of debt:
 * A core that was sent a snoop of the job and has not answered owes its SnpResp.
 * The expected sender of SnpData (see `Malformed and unexpected input`_) owes the beats it
   has not sent when it promised data home (dhome set in its SnpResp), or when it is the
-  silent owner under the owner rule of `Tracker timeout`_. A silent owner that later pays
+  silent owner under the owner rule of `Tracker timeout`_. A sender whose SnpResp came
+  with dhome clear owes no data, whether the job ended normally or by a tracker or
+  back-invalidation timeout while another core was silent. A silent owner that later pays
   its SnpResp debt with dhome clear owes no data from then.
 * The requester of a write or an atomic owes the WrData beats it has not sent (two beats,
   or one for an atomic).
@@ -1010,16 +1021,31 @@ leaves the second stage of the directory pipeline, a cycle before the decision. 
 that is further on runs as usual. The fenced pass does not wait for a CompAck, and the
 tracker then frees as after any error completion.
 
-Two cases keep something that the table above would drop:
+The cases below keep something that the table above would drop. In each of them the
+SF is still not written.
 
 * A completion that has already left is not sent again. This is the CompDBIDResp of a
   writeback after its first pass and of a WriteNoSnpFull or WriteNoSnpPtl, the CompData
   of an atomic at its final pass, and the CompData that a snooped core forwarded to a
   ReadShared, ExclLoad, PrefetchRead or ReadUnique. Such a pass sends nothing.
-* When the snoop job of a read, an Upgrade or an ExclStore brought an owner's dirty line
-  home, or the line counts as missing from a silent or fenced owner, the pass writes the
-  buffer into the LLC dirty. The owner gave its copy up to the snoop, so the buffer holds
-  the only current data. The SF is still not written.
+* When the snoop job of a read other than ReadNoSnp, of an Upgrade or of an ExclStore
+  brought an owner's dirty line home, or the line counts as missing from a silent or
+  fenced owner, the pass writes the buffer into the LLC dirty. The owner gave its copy
+  up to the snoop, so the buffer holds the only current data. The same holds for the
+  recall of a CleanShared that brought a newer dirty line home.
+* When the job forwarded an owner's dirty line to the fenced requester (SnpResp with fwd
+  and pdirty, the owner no longer listed as owner by its answer, no data home), the only
+  current copy is in a cache outside coherence. The pass puts the line into the LLC
+  dirty with every chunk poisoned.
+* When the snoop job of a WriteNoSnpFull, WriteNoSnpPtl or atomic brought an owner's
+  dirty line home, or the line counts as missing from a silent or fenced owner, the
+  buffer may also hold the fenced node's own bytes. The pass puts the line into the LLC
+  dirty with every chunk poisoned.
+* A CleanShared whose owner sent dirty data home, or whose line counts as missing from a
+  silent or fenced owner, writes its buffer to memory as a CleanShared always does,
+  because the buffer holds only the owner's data and the owner keeps the line clean. The
+  LLC gets no dirty copy beside that owner. The error completion follows the write
+  response.
 
 For example, core 4 sends ReadUnique for line X, which core 9 holds in M. The first pass
 sends SnpUnique to core 9, and core 4 is fenced before the SnpResp comes. Core 9 answers
@@ -1487,7 +1513,8 @@ then has a single dirty owner, chosen as follows.
      - The newer write or the owning core, whose copy replaces the failed line. The line
        is not put back into the LLC. An owner that a CleanShared left in U beside its own
        failed write does not count, because the CleanShared takes the line back from it
-       first (see below)
+       first (see below). An owner that never answered the CleanShared's snoop does count,
+       because it is not recalled
 
 For example, a core whose ReadUnique waits behind a failed victim write receives UD
 poisoned data and becomes the owner in the SF, and a later ReadShared from another core

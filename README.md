@@ -199,14 +199,11 @@ found by review, with its reason.
   back-invalidation entry that is never closed; it is not traced. `fence_request_chained`
   and `fence_request_mid_pass` fail on the monitor's check of the error completion that a
   fenced node's request gets at its next pass, and pass with `+noref`.
-- A fenced node's WriteNoSnp, atomic or CleanShared whose snoop brought an owner's dirty
-  line home drops that line with the request at its fenced pass, because the buffer may
-  already hold the request's own bytes merged into it. Reads, Upgrades and ExclStores keep
-  such a line in the LLC. The tracker testbench (`unit_trk`) ties `fence_nodes` to 0. A
-  forged SnpResp with the owed HTID from the owing core cannot be told from the late answer
-  and ends its SnpResp debt, and with dhome clear its data debt too. A core that keeps
-  answering late, but never owes for a whole fence limit, is never fenced, and the
-  back-invalidation storm it can keep up on a full set has no bound.
+- The tracker testbench (`unit_trk`) ties `fence_nodes` to 0. A forged SnpResp with the
+  owed HTID from the owing core cannot be told from the late answer and ends its SnpResp
+  debt, and with dhome clear its data debt too. A core that keeps answering late, but never
+  owes for a whole fence limit, is never fenced, and the back-invalidation storm it can
+  keep up on a full set has no bound.
 - The `FENCED_OWNER` record takes its line address from the tracker or back-invalidation
   entry through a combinational path out of the snoop engine and back, and when a stray
   SnpResp is logged in the same cycle only the stray gets a record.
