@@ -164,9 +164,9 @@ task t_clean_shared_recall_uc();
 endtask
 
 // The dirty owner of a line never answers the SnpCleanShared of an I/O agent, and the
-// tracker timeout closes the request. Memory may now be older than the owner's data, so
-// nothing is written and the Comp carries DERR. The SF entry stays as it was, so the owner
-// still serves the next read.
+// tracker timeout closes the request. The owner may clean its copy on the late snoop and drop
+// it, so the line is written to memory with every chunk poisoned and the Comp carries DERR.
+// The SF entry stays as it was, so the owner still serves the next read.
 task t_clean_shared_owner_timeout();
   line_t x = env.line_at(666, 40);
   vh_tb_txn t;
@@ -193,13 +193,15 @@ task t_clean_shared_owner_timeout();
   expect_that(t.err == VH_ERR_DERR, $sformatf(
               "CleanShared whose owner never answered completes with err %0d, expected DERR", t.err
               ));
-  expect_that(wr_count(x) == writes, $sformatf(
+  expect_that(wr_count(x) == writes + 1, $sformatf(
               "CleanShared whose owner never answered wrote line %h to memory %0d times",
               x,
               wr_count(
                   x
               ) - writes
               ));
+  expect_that(env.mem.data.exists(x) && env.mem.psn[x] == '1, $sformatf(
+              "memory holds line %h without every chunk poisoned after the silent owner", x));
   expect_that(t.resp == VH_ST_I, $sformatf("CleanShared Comp carries resp %s", st_name(t.resp)));
   expect_count(VH_EV_TRK_TIMEOUT, 1, "CleanShared whose owner never answered");
   expect_count(VH_EV_RSP_STRAY, 1, "SnpResp with state 5");
