@@ -160,6 +160,7 @@ module vh_ref_mon (
     bit data_lost;
     bit fill_lost;
     bit [1:0] beats_sent;
+    bit [1:0] beats_taken;
     bit [1:0] lost_beats;
     bit data_home;
     longint final_at;
@@ -385,8 +386,8 @@ module vh_ref_mon (
   localparam longint BOUND_EGRESS = 63 * 2 + 2 + 2;
   localparam longint BOUND_BI_FREE = 32;
 
-  // Cycles between an answer at the ports and the tracker counting it, and between a timeout
-  // and the monitor giving up on an answer. Every timeout in the tests lasts far longer.
+  // Cycles between a timeout and the monitor giving up on an answer. The tracker hears an
+  // answer in the cycle it is taken at the port. Every timeout in the tests lasts far longer.
   localparam longint TIMER_SLACK = 16;
 
   function automatic longint at_least_one(int unsigned n);
@@ -642,6 +643,16 @@ module vh_ref_mon (
     if (!waits(idx)) reqs[idx].t_hi = now;
   endfunction
 
+  // A CompAck or WrData wait opens only once the Comp, CompDBIDResp or DBIDResp that it
+  // answers has left. Until then the tracker waits on nothing outside unless another wait
+  // is open, so its count starts here. Egress takes the flit a cycle or two before the port.
+  function automatic void own_message_left(int idx);
+    if (waits(idx)) return;
+    reqs[idx].t_lo = now - 2;
+    reqs[idx].t_hi = now;
+    reqs[idx].older_fire = -1;
+  endfunction
+
   function automatic bit acks_due(int idx);
     return reqs[idx].kind inside {K_READ, K_READ_UNIQUE, K_UPGRADE, K_EXCL_STORE}
         && reqs[idx].final_sent && !reqs[idx].acked;
@@ -737,8 +748,9 @@ module vh_ref_mon (
       if (reqs[idx].kind == K_WRITE_NOSNP) reqs[idx].fill_lost = 1;
       else begin
         reqs[idx].data_lost  = 1;
-        // A beat that left before the timeout is memory's own
-        reqs[idx].lost_beats = ~reqs[idx].beats_sent;
+        // A beat taken from R before the timeout is memory's own, even while it waits for
+        // DAT credit
+        reqs[idx].lost_beats = ~(reqs[idx].beats_sent | reqs[idx].beats_taken);
       end
       foreach (read_owner[id]) if (read_owner[id] == reqs[idx].serial) read_owner.delete(id);
     end
@@ -2553,6 +2565,7 @@ module vh_ref_mon (
     req.data_lost = 0;
     req.fill_lost = 0;
     req.beats_sent = '0;
+    req.beats_taken = '0;
     req.lost_beats = '0;
     req.data_home = 0;
     req.final_at = 0;
@@ -2755,7 +2768,7 @@ module vh_ref_mon (
         else pass();
         reqs[idx].responded = 1;
       end
-      starts_wait(idx);
+      own_message_left(idx);
       reqs[idx].dbid_sent = 1;
       reqs[idx].dbid_at = now;
       reqs[idx].htid = htid;
@@ -2791,6 +2804,7 @@ module vh_ref_mon (
       K_WRITEBACK: begin
         expect_eq(opc == VH_RSP_COMP_DBID && err == VH_ERR_OK,
                   "writeback answered other than by CompDBIDResp");
+        own_message_left(idx);
         reqs[idx].need_wrdata = 1;
         reqs[idx].wr_needed   = 2;
         reqs[idx].dbid_at     = now;
@@ -2822,6 +2836,7 @@ module vh_ref_mon (
     reqs[idx].htid = htid;
     reqs[idx].htid_valid = 1;
     first_response(idx);
+    if (reqs[idx].kind inside {K_UPGRADE, K_EXCL_STORE}) own_message_left(idx);
     completed(idx);
     retire_if_done(idx);
   endfunction
@@ -3888,6 +3903,10 @@ module vh_ref_mon (
     psn  = (axi_rresp[1]) ? 4'hf : axi_ruser;
     if (read_beat[int'(axi_rid)] == 0) read_psn[line] = {4'h0, psn};
     else if (read_psn.exists(line)) read_psn[line][7:4] = psn;
+    if (read_owner.exists(int'(axi_rid)))
+      foreach (reqs[i])
+      if (reqs[i].serial == read_owner[int'(axi_rid)] && read_beat[int'(axi_rid)] < 2)
+        reqs[i].beats_taken[read_beat[int'(axi_rid)]] = 1'b1;
     read_beat[int'(axi_rid)]++;
     if (axi_rlast) begin
       read_line.delete(int'(axi_rid));
