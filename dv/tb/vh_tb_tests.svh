@@ -249,6 +249,19 @@ class vh_tb_tests;
       "fence_late_data_fenced": t_fence_late_data_fenced();
       "fence_request_chained": t_fence_request_chained();
       "fence_request_mid_pass": t_fence_request_mid_pass();
+      "credit_wait_read": t_credit_wait_read();
+      "credit_wait_comp": t_credit_wait_comp();
+      "credit_wait_dbid": t_credit_wait_dbid();
+      "p0_wait_traffic": t_p0_wait_traffic();
+      "answer_race_wrdata": t_answer_race_wrdata();
+      "answer_race_clean_shared": t_answer_race_clean_shared();
+      "answer_race_read": t_answer_race_read();
+      "answer_race_bi": t_answer_race_bi();
+      "bi_timer_records": t_bi_timer_records();
+      "bi_timer_lowered": t_bi_timer_lowered();
+      "clean_shared_llc_b_timeout": t_clean_shared_llc_b_timeout();
+      "berr_buffer_write_data": t_berr_buffer_write_data();
+      "atomic_contention_classes": t_atomic_contention_classes();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1005,4 +1018,11 @@ class vh_tb_tests;
   `include "vh_tb_tests_grant.svh"
   `include "vh_tb_tests_fence.svh"
   `include "vh_tb_tests_fence_requests.svh"
+  `include "vh_tb_tests_credit_wait.svh"
+  `include "vh_tb_tests_p0_wait.svh"
+  `include "vh_tb_tests_answer_race.svh"
+  `include "vh_tb_tests_bi_timer.svh"
+  `include "vh_tb_tests_clean_shared_wait.svh"
+  `include "vh_tb_tests_berr_write_data.svh"
+  `include "vh_tb_tests_amo_classes.svh"
 endclass

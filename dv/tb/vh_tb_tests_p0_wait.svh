@@ -1,0 +1,43 @@
+// Passes waiting in P0 under random traffic on few sets, included in vh_tb_tests
+
+// Many cores on four sets, memory answering every read within 8 to 30 cycles and a tracker
+// timeout of 4 ticks of 64 cycles. Every wait on an outside agent here ends in far less than
+// 193 cycles, and a pass waits in P0 at most 76 cycles, so nothing may time out: no read is
+// poisoned (the memory-value checker sees every read), and no R beat comes too late.
+task t_p0_wait_traffic();
+  int sets = 4;
+  int len = 30000;
+  int timeouts;
+  int late;
+  void'($value$plusargs("sets=%d", sets));
+  void'($value$plusargs("cycles=%d", len));
+  start();
+  set_timeout(64, 4);
+  env.mem.rd_lat_min = 8;
+  env.mem.rd_lat_max = 30;
+  env.mem.wr_lat_min = 8;
+  env.mem.wr_lat_max = 30;
+  env.gen.build(sets, 64, 32, 8, 8);
+  env.gen.w_core = '{20, 20, 45, 8, 4, 3};
+  env.gen.cached_pct = 30;
+  foreach (nd[n]) begin
+    nd[n].l2_sets = 4;
+    nd[n].l2_ways = 4;
+    nd[n].max_out = 4;
+    nd[n].snp_delay_max = 8;
+    nd[n].qos = 2'(env.rng.range(0, 3));
+    env.gen.rate_pct[n] = 25;
+  end
+  env.gen.enable = 1;
+  env.cycles(len);
+  env.drain();
+  read_count(VH_EV_TRK_TIMEOUT, timeouts);
+  read_count(VH_EV_AXI_LATE, late);
+  $display("p0_wait_traffic: %0d requests, TRK_TIMEOUT %0d, AXI_LATE %0d", env.gen.issued,
+           timeouts, late);
+  expect_that(timeouts == 0, $sformatf(
+              "%0d tracker timeouts with every agent answering promptly", timeouts));
+  expect_that(late == 0, $sformatf("%0d R beats dropped as AXI_LATE", late));
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.finish();
+endtask
