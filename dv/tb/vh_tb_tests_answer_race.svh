@@ -93,6 +93,8 @@ task t_answer_race_clean_shared();
     int t1;
     int r0;
     int r1;
+    int s0;
+    int s1;
     longint snooped;
     vh_tb_txn t;
     string what;
@@ -100,6 +102,7 @@ task t_answer_race_clean_shared();
     env.cycles(env.rng.range(0, 63));
     read_count(VH_EV_TRK_TIMEOUT, t0);
     read_count(VH_EV_RSP_STRAY, r0);
+    read_count(VH_EV_DAT_STRAY, s0);
     nd[owner].hold_rsp_next  = 1;
     nd[owner].hold_data_next = 1;
     t = nd[32].clean_shared(x);
@@ -114,22 +117,26 @@ task t_answer_race_clean_shared();
     settle();
     read_count(VH_EV_TRK_TIMEOUT, t1);
     read_count(VH_EV_RSP_STRAY, r1);
+    read_count(VH_EV_DAT_STRAY, s1);
     what = $sformatf("CleanShared round %0d, owner's answer %0d cycles after the snoop", k, delay);
     if (t1 == t0) begin
       taken++;
-      expect_that(t.err == VH_ERR_OK && r1 == r0, $sformatf(
-                  "%s: no TRK_TIMEOUT, yet Comp err %0d and %0d SnpResps were strays",
+      expect_that(t.err == VH_ERR_OK && r1 == r0 && s1 == s0, $sformatf(
+                  "%s: no TRK_TIMEOUT, yet Comp err %0d, %0d SnpResps and %0d beats were strays",
                   what,
                   t.err,
-                  r1 - r0
+                  r1 - r0,
+                  s1 - s0
                   ));
     end else begin
       closed++;
-      expect_that(r1 - r0 == 1 && t.err == VH_ERR_DERR, $sformatf(
-                  "%s: TRK_TIMEOUT logged and Comp err %0d, yet the owner's SnpResp was taken (%0d strays)",
+      // The owner's SnpResp and both SnpData beats are strays, or the answer was taken
+      expect_that(r1 - r0 == 1 && s1 - s0 == 2 && t.err == VH_ERR_DERR, $sformatf(
+                  "%s: TRK_TIMEOUT logged and Comp err %0d, yet %0d SnpResps and %0d SnpData beats were strays",
                   what,
                   t.err,
-                  r1 - r0
+                  r1 - r0,
+                  s1 - s0
                   ));
     end
 

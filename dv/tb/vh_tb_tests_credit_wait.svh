@@ -15,21 +15,22 @@ task credit_counts(output credit_counts_t c);
   read_count(VH_EV_AXI_LATE, c.late);
 endtask
 
-task credit_expect_quiet(credit_counts_t earlier, string what);
+// Every symptom goes into one message, so a failure shows the whole case
+task credit_expect_quiet(credit_counts_t earlier, string what, string more = "");
   credit_counts_t later;
+  string found = more;
   credit_counts(later);
-  expect_that(later.timeouts == earlier.timeouts, $sformatf(
-              "%s: %0d TRK_TIMEOUT while the only wait was for the slice's own link credit",
-              what,
-              later.timeouts - earlier.timeouts
-              ));
-  expect_that(later.ack_strays == earlier.ack_strays, $sformatf(
-              "%s: the CompAck was logged ACK_STRAY, so the tracker freed before its completion left",
-              what));
-  expect_that(later.dat_strays == earlier.dat_strays, $sformatf(
-              "%s: %0d beats logged DAT_STRAY", what, later.dat_strays - earlier.dat_strays));
-  expect_that(later.late == earlier.late, $sformatf(
-              "%s: %0d beats logged AXI_LATE", what, later.late - earlier.late));
+  if (later.timeouts != earlier.timeouts)
+    found = {found, $sformatf(", %0d TRK_TIMEOUT", later.timeouts - earlier.timeouts)};
+  if (later.ack_strays != earlier.ack_strays)
+    found = {found, $sformatf(", %0d ACK_STRAY", later.ack_strays - earlier.ack_strays)};
+  if (later.dat_strays != earlier.dat_strays)
+    found = {found, $sformatf(", %0d DAT_STRAY", later.dat_strays - earlier.dat_strays)};
+  if (later.late != earlier.late)
+    found = {found, $sformatf(", %0d AXI_LATE", later.late - earlier.late)};
+  if (found != "")
+    env.fail({what, ", while the slice waited only for its own link credit: ", found.substr(
+              2, found.len() - 1)});
 endtask
 
 // The mesh hands out `count` credits of the channel once initialization is over. A test that
@@ -91,13 +92,11 @@ task t_credit_wait_read();
     env.mem.peek(x, d, p);
     $display("credit_wait_read: hold %0d, CompData psn %b, beat 1 %s", holds[r], t.psn,
              t.data[511:256] == d[511:256] ? "memory's" : "other");
-    expect_that(t.psn == 0 && t.data == d, $sformatf(
-                "%s: CompData psn %b, data %s memory's line",
-                what,
-                t.psn,
-                t.data == d ? "equal to" : "differs from"
-                ));
-    credit_expect_quiet(earlier, what);
+    credit_expect_quiet(earlier, what, (t.psn == 0 && t.data == d) ? "" : $sformatf(
+                        ", CompData psn %b, data %s memory's line",
+                        t.psn,
+                        t.data == d ? "equal to" : "differs from"
+                        ));
   end
   env.mem.rd_lat_min = 8;
   env.mem.rd_lat_max = 40;

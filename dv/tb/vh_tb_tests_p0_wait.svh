@@ -7,17 +7,21 @@
 task t_p0_wait_traffic();
   int sets = 4;
   int len = 30000;
+  int rate = 25;
+  int shared = 32;
   int timeouts;
   int late;
   void'($value$plusargs("sets=%d", sets));
   void'($value$plusargs("cycles=%d", len));
+  void'($value$plusargs("rate=%d", rate));
+  void'($value$plusargs("shared=%d", shared));
   start();
   set_timeout(64, 4);
   env.mem.rd_lat_min = 8;
   env.mem.rd_lat_max = 30;
   env.mem.wr_lat_min = 8;
   env.mem.wr_lat_max = 30;
-  env.gen.build(sets, 64, 32, 8, 8);
+  env.gen.build(sets, 64, shared, 8, 8);
   env.gen.w_core = '{20, 20, 45, 8, 4, 3};
   env.gen.cached_pct = 30;
   foreach (nd[n]) begin
@@ -26,7 +30,7 @@ task t_p0_wait_traffic();
     nd[n].max_out = 4;
     nd[n].snp_delay_max = 8;
     nd[n].qos = 2'(env.rng.range(0, 3));
-    env.gen.rate_pct[n] = 25;
+    env.gen.rate_pct[n] = rate;
   end
   env.gen.enable = 1;
   env.cycles(len);
