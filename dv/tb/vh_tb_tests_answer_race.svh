@@ -28,7 +28,8 @@ task t_answer_race_wrdata();
     vh_tb_txn t;
     vh_tb_txn rb;
     bit good;
-    bit poisoned;
+    int dropped;
+    bit kept;
     string what;
     env.cycles(env.rng.range(0, 63));
     read_count(VH_EV_TRK_TIMEOUT, t0);
@@ -49,7 +50,13 @@ task t_answer_race_wrdata();
     rb = nd[33].read_nosnp(addr_of(y), VH_SIZE_LINE);
     env.wait_done(rb);
     good = rb.psn == 0 && rb.data == d;
-    poisoned = rb.psn == 8'hff;
+
+    // A timeout between the two beats keeps the first and poisons the second
+    dropped = 0;
+    kept = 1;
+    for (int b = 0; b < 2; b++)
+    if (rb.psn[b*4+:4] == 4'hf) dropped++;
+    else if (rb.psn[b*4+:4] != 0 || rb.data[b*256+:256] != d[b*256+:256]) kept = 0;
     what = $sformatf("WriteNoSnpFull round %0d, WrData %0d cycles after the CompDBIDResp", k, delay);
     if (t1 == t0) begin
       taken++;
@@ -61,7 +68,7 @@ task t_answer_race_wrdata();
                   ));
     end else begin
       closed++;
-      expect_that(poisoned && s1 - s0 == 2, $sformatf(
+      expect_that(dropped > 0 && kept && s1 - s0 == dropped, $sformatf(
                   "%s: TRK_TIMEOUT logged, yet the line reads psn %b%s and %0d beats were strays",
                   what,
                   rb.psn,
@@ -130,9 +137,10 @@ task t_answer_race_clean_shared();
                   ));
     end else begin
       closed++;
-      // The owner's SnpResp and both SnpData beats are strays, or the answer was taken
-      expect_that(r1 - r0 == 1 && s1 - s0 == 2 && t.err == VH_ERR_DERR, $sformatf(
-                  "%s: TRK_TIMEOUT logged and Comp err %0d, yet %0d SnpResps and %0d SnpData beats were strays",
+      // The three flits reach the ports over two or three cycles, so a timeout can fall
+      // among them, but at least the last one must be a stray
+      expect_that(r1 - r0 + s1 - s0 > 0 && t.err == VH_ERR_DERR, $sformatf(
+                  "%s: TRK_TIMEOUT logged with Comp err %0d, %0d SnpResps and %0d SnpData beats strays",
                   what,
                   t.err,
                   r1 - r0,
@@ -165,6 +173,7 @@ task t_answer_race_read();
     int t1;
     int l0;
     int l1;
+    int dropped;
     bit poisoned;
     vh_tb_txn t;
     string what;
@@ -183,6 +192,8 @@ task t_answer_race_read();
     read_count(VH_EV_TRK_TIMEOUT, t1);
     read_count(VH_EV_AXI_LATE, l1);
     poisoned = t.psn != 0;
+    dropped = 0;
+    for (int b = 0; b < 2; b++) if (t.psn[b*4+:4] == 4'hf && t.data[b*256+:256] == '0) dropped++;
     what = $sformatf("ReadShared round %0d, memory latency %0d", k, lat);
     if (t1 == t0) begin
       taken++;
@@ -194,7 +205,8 @@ task t_answer_race_read();
                   ));
     end else begin
       closed++;
-      expect_that(poisoned && l1 > l0, $sformatf(
+      // Each beat not taken from R before the timeout is zero, poisoned and AXI_LATE
+      expect_that(dropped > 0 && l1 - l0 == dropped, $sformatf(
                   "%s: TRK_TIMEOUT logged, yet CompData psn %b and %0d beats AXI_LATE",
                   what,
                   t.psn,
