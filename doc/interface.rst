@@ -195,7 +195,9 @@ bits 7:6 and its number in bits 2:0.
    * - 34:26
      - htid
      - HTID: for CompDBIDResp and DBIDResp the ID to put in the data, for Comp the ID
-       the CompAck must carry; inbound, the HTID being answered
+       the CompAck must carry; inbound, the HTID being answered. A completion that no
+       CompAck follows carries the tracker's HTID all the same (0 for an error
+       completion), and the requester ignores it
    * - 37:35
      - resp
      - Cache state: 0 I, 1 SC, 2 UC, 3 UD, 4 SD. Granted state (Comp) or the snoopee's
@@ -268,7 +270,9 @@ bits 7:6 and its number in bits 2:0.
      - Requester transaction ID (CompData)
    * - 33:25
      - htid
-     - HTID (CompData: the ID for the CompAck; WrData and SnpData: the home ID addressed)
+     - HTID (CompData: the ID for the CompAck; WrData and SnpData: the home ID addressed).
+       A CompData that no CompAck follows carries the tracker's HTID all the same (0 for
+       an error completion), and the requester ignores it
    * - 36:34
      - resp
      - Granted state (CompData)
@@ -300,7 +304,7 @@ Addresses
 Lines are 64 bytes. A line belongs to the slice whose index equals the XOR of the 5-bit
 groups of PA[47:6], taken from bit 6 upward (the last group has two bits). Inside the
 slice the line is named by PA[47:11]. The SF and the LLC each have 1,024 sets of 16 ways,
-indexed by PA[20:11]. A request whose address belongs to another slice is malformed.
+indexed by PA[20:11], or by its low SET_W bits in a reduced build (PA[16:11] at SET_W=6). A request whose address belongs to another slice is malformed.
 
 Requests
 --------
@@ -396,8 +400,8 @@ outside the table is malformed, and so is an allowed opcode from the wrong kind 
 
 A size is log2 of the byte count and the address must be aligned to it. An atomic's
 WrData beat (beat 0) carries the operand in its low bytes, and for compare-and-swap the
-compare value in bytes 15:8 (or 11:8 for 32 bits). The CompData beat of an atomic carries
-the old value in its low bytes, zero elsewhere, and poison bit 0 set when the target
+compare value in bytes 15:8 (or 11:8 for 32 bits). The CompData beat of an atomic has
+resp I, err OK and beat 0. It carries the old value in its low bytes, zero elsewhere, and poison bit 0 set when the target
 chunk was poisoned. Data of a ReadNoSnp and of a ReadShared always cover the whole line.
 
 CompAck follows every CompData or Comp for ReadShared, ReadUnique, Upgrade, ExclLoad,
@@ -538,8 +542,9 @@ does not hold it). "Others" are the listed cores other than the requester.
        copy is dropped without a memory write, even when dirty.
    * - ReadNoSnp
      - Owner in U or O: SnpOnce to it, and dirty data it sends home is returned. Otherwise,
-       or when the owner sends nothing, the LLC copy, else memory. No state changes and the
-       LLC keeps the line. CompData resp I, always the whole line.
+       or when the owner sends nothing, the LLC copy, else memory. No state changes, also
+       when the owner answers I, and the LLC keeps the line. CompData resp I, always the
+       whole line.
    * - WriteNoSnpFull, WriteNoSnpPtl
      - Every listed core gets SnpUnique. A full write, or a partial write merged over dirty
        data sent home, is written to the LLC dirty on a hit and to memory on a miss. A
@@ -570,6 +575,9 @@ Every snoop gets exactly one SnpResp from its target. Data sent to the home is t
 SnpData beats with the snoop's htid. Data forwarded to a requester is two CompData beats
 from the snoopee, with tgt = fwd_node, txnid = fwd_txnid, htid = the snoop's htid and
 resp = the granted state. The requester then sends CompAck to the home with that htid.
+A requester drops a forwarded CompData whose htid is that of a completion it has already
+taken, because a snoopee can act on its snoop after the tracker timeout has completed the
+read.
 
 .. list-table::
    :header-rows: 1
@@ -770,11 +778,13 @@ field that the message does not use is 0.
 
 The requester resends one of its retried requests of that class with the credited bit set.
 A credited request from a requester holding a live grant of its class is always accepted,
-into the held tracker. The grants of one requester and class are interchangeable, and a
+into the held tracker. A credited request that is malformed gets its error completion and
+leaves the grant for a later resend. The grants of one requester and class are interchangeable, and a
 credited request uses the one whose PCrdGrant left the slice first. A grant that is not used
 within ``GRANT_RECLAIM`` cycles after its PCrdGrant left the slice is reclaimed and logged
 (``GRANT_RECLAIM``), and its tracker is freed. ``GRANT_RECLAIM`` is never below 256 cycles,
-because a write of less stores 0x100. A requester that resends within that time after each
+because a write of less stores 0x100. A grant is reclaimed by the value in force when its
+PCrdGrant left. A requester that resends within that time after each
 PCrdGrant always finds a grant, however many grants of the class it holds at once, while
 one that is reclaimed would lose it again on every retry. For example, a core that holds
 five grants of class 3 and resends one request 20 cycles after each PCrdGrant never has a
@@ -826,7 +836,9 @@ and its count restarts at every answer it gets (snoop job complete, data complet
 read or write complete, its CompData sent, CompAck) and whenever it waits on nothing
 outside. Its CompData counts as sent when egress takes the last beat, a cycle before the
 beat is at the port. The timeout fires on the ``limit``-th tick (0 acts as 1), so between
-(limit - 1) x tick_div + 1 and limit x tick_div cycles after the last answer. An answer
+(limit - 1) x tick_div + 1 and limit x tick_div cycles after the last answer. Each tick is
+counted against the value in force, so a limit lowered below a wait's count ends the wait
+at its next tick. An answer
 that arrives before the timeout is acted on cancels it.
 
 A timeout closes everything outstanding at once and is logged (``TRK_TIMEOUT``) with the
@@ -851,6 +863,8 @@ wait gets its own limit.
        copy is used as if no data had been promised
    * - WrData, SnpData
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
+       Such a CompData carries err OK (EXOK for ExclLoad), and its poison bits carry the
+       error.
        An atomic returns one CompData beat of that form and writes nothing. A writeback
        or I/O write writes the line with every missing chunk poisoned, and a writeback
        still removes its writer from the SF. A CleanShared whose owner answered with
@@ -1085,8 +1099,8 @@ Each term comes from the latencies in this document and in the architecture docu
    * - Back-invalidations
      - 2 x (2 x B x D + 32 + F)
      - The lookup pass can wait for a back-invalidation of its own line and then for an
-       entry of a full buffer. An entry's timer runs once for its SnpResps and once more for
-       data promised home, B x D cycles each, and the entry frees at most 32 cycles later.
+       entry of a full buffer. An entry's timer runs once for its SnpResps and, restarted when
+       the snoop job ends, once more for data promised home, B x D cycles each, and the entry frees at most 32 cycles later.
        A free entry whose generations are all owed becomes usable within F cycles, when
        the owing cores pay or are fenced (a fence comes at most 8 cycles after the clock runs
        out, and up to 40 nodes are fenced one per cycle)
@@ -1132,8 +1146,10 @@ without ever owing for L ticks in a row can sustain it, and then neither wait ha
 A back-invalidation job starts in the cycle in which the snoop engine takes it from its
 entry, and the entry's timer counts prescaler ticks from the next cycle on. The time the
 entry waits for the snoop engine before that is not counted. The job times out on the B-th
-tick after it starts, so between (B - 1) x D + 1 and B x D cycles later. The timer keeps
-counting while the job's snoops wait for SNP credit or for the snoops of other jobs.
+tick after it starts, so between (B - 1) x D + 1 and B x D cycles later. Each tick is counted
+against the value in force, so a limit lowered below a wait's count ends the wait at its
+next tick. The timer keeps counting while the job's snoops wait for SNP credit or for the
+snoops of other jobs.
 
 The snoops of all jobs leave through one round-robin pick over the 64 tracker jobs and the
 8 back-invalidation jobs, one snoop per cycle. Counted from a job start in cycle J, the
@@ -1402,7 +1418,8 @@ its poison bit.
        correctable beat
      - ``LLD_UE``
    * - AXI SLVERR or DECERR on R
-     - Every chunk of the beat is poisoned
+     - Every chunk of the beat is poisoned. A CompData of such a beat carries err OK
+       (EXOK for ExclLoad), and its poison bits carry the error
      - ``AXI_RERR``
    * - AXI error on B
      - The line keeps exactly one dirty copy, with every chunk poisoned unless a newer
@@ -1426,8 +1443,8 @@ its poison bit.
        snoopee's SnpResp never counted (one in an undefined state, for example). When
        the timeout ends the job and no SnpResp promised data, the entry closes its line
        buffer. Beats that arrived go into the LLC dirty with any missing chunk poisoned,
-       and a SnpData beat arriving after the close is a stray. Data that a snoopee
-       promised home and that is still missing when the timeout runs out a second time is
+       and a SnpData beat arriving after the close is a stray. The timer restarts when the
+       snoop job ends, and promised data still missing on the B-th tick after that is
        completed with every missing chunk poisoned, and a dirty line then goes into the
        LLC. Either way of filling missing chunks with poison is also logged as
        uncontained (``UNCONTAINED``), once for the entry: when the close poisons a chunk
@@ -1440,10 +1457,15 @@ its poison bit.
        follows its ``BI_TIMEOUT`` records
      - ``BI_TIMEOUT``
    * - Poisoned chunk under a partial write
-     - The poison is cleared only for a chunk that the write covers completely
+     - The poison is cleared only for a chunk that the write covers completely. A WrData
+       poison bit poisons its chunk even when the beat enables no byte of it
      - 
    * - Atomic on a poisoned chunk
      - The old value returns poisoned and nothing is written
+     - 
+   * - Atomic whose operand or compare value is poisoned
+     - The result is written with the target chunk poisoned, and the old value returns
+       as read
      - 
 
 Memory port
@@ -1456,7 +1478,8 @@ reads and 32 writes are outstanding. The W beats of a write are sent after its A
 handshake, in AW order and never interleaved. ARUSER is unused. WUSER and RUSER carry the four
 poison bits of the beat. A read or a write to a line with an earlier write still waiting
 for its B response is held until that response, whatever the response. RREADY and BREADY
-are high only while a read or write is outstanding. A B whose ID names no outstanding
+are high only while a read or write is outstanding, counted from its ARVALID or AWVALID. A
+B whose ID names no outstanding
 write is dropped. A read whose tracker timed out keeps its slot until RLAST. Each of its
 beats that has not reached the requester or the line buffer by then is dropped and logged
 once (``AXI_LATE``), whether it arrives after the timeout or was already taken from R and
@@ -1488,6 +1511,9 @@ then has a single dirty owner, chosen as follows.
        is not put back into the LLC. An owner that a CleanShared left in U beside its own
        failed write does not count, because the CleanShared takes the line back from it
        first (see below)
+
+A held read that its timeout closed before the B response gets no beats made from the
+failed write.
 
 For example, a core whose ReadUnique waits behind a failed victim write receives UD
 poisoned data and becomes the owner in the SF, and a later ReadShared from another core
@@ -1680,6 +1706,9 @@ PREADY is high. Reserved bits read 0 and ignore writes. PPROT is ignored.
      - Any write, whatever its data and PSTRB, clears the whole register. An event in the
        same cycle is counted after the clear
 
+A floor (``GRANT_RECLAIM``, ``QOS_AGING``, ``BI_TIMEOUT``, ``FENCE_LIMIT``) applies to the
+value after the PSTRB byte merge.
+
 A read or write of an offset that is not in the table, or that is not 4-byte aligned,
 completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
 
@@ -1793,7 +1822,8 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
        9 SF evictions, 10 tracker busy cycles (sum of busy trackers), 11 cycles. Wrapping
 
 LLC hits and misses are counted once per ReadShared, ExclLoad, PrefetchRead, ReadUnique,
-Upgrade handled as ReadUnique, ReadNoSnp and atomic, when it first passes the directory.
+Upgrade handled as ReadUnique, ExclStore handled as ReadUnique, ReadNoSnp and atomic, when
+it first passes the directory.
 
 Every event of a class adds one to ERR_CNT of that class and sets its RAS_STATUS bit a few
 cycles after the event, and events of one class from several units in one cycle are all
@@ -1940,11 +1970,12 @@ Targets
    * - Target
      - Value
    * - Unloaded LLC-hit read with no sharers, REQ flit in to first DAT flit out
-     - at most 14 cycles
+     - at most 14 cycles, with no other op in the slice, a scrub pass included
    * - 32 cores issuing LLC-hit reads at uniform random addresses, over 20,000 cycles
      - at least 0.45 lines per cycle
    * - All 32 cores doing atomics on one line
-     - each request within 3,000 cycles
+     - each request within 3,000 cycles, from its first REQ flit (retries included) to its
+       CompData, with up to four atomics outstanding per core in any QoS classes
    * - Two agents injecting one malformed message per 100
      - every well-formed transaction completes with correct data, every injection is
        logged in its class, and all 64 trackers are free at drain
