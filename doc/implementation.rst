@@ -449,7 +449,8 @@ The synchronizer in ``vh_home`` releases the reset, and its output drives only
 asynchronous reset pins. The port handshakes that must be low in reset (link credits, mesh
 and AXI valids, AXI readies and PREADY) are gated by four enable flops, one per port group,
 which the reset clears and which rise one cycle after its release. The slice's ``rst_n``
-port feeds only the synchronizer and is not timed. A unit's ``rst_n`` port is the
+port feeds the synchronizer and also clears the egress credit counters, so the constraints
+time it as a synchronous input. A unit's ``rst_n`` port is the
 synchronizer's output and is timed like the other inputs, so recovery and removal are
 checked on every reset pin of a unit layout (``syn/signoff.tcl`` turns the checks on).
 Before placement the reset net is one ideal net, so ``syn/timing.tcl`` times data pins only.
@@ -653,7 +654,8 @@ Layout
 
 The slice is laid out unit by unit (``make pnr``, or ``make pnr UNIT=<unit>``), each unit
 with the configuration and constraints of ``make synth``, at the reduced set count
-``SET_W=6`` (64 sets in the SF, LLC tags and LLC data, every other figure unchanged).
+``SET_W=6`` (64 sets in the SF, LLC tags and LLC data, indexed by PA[16:11], every other
+figure unchanged).
 ``syn/signoff.tcl`` then checks that every net is routed, that the router reports no DRC
 violation, and that setup and hold (with recovery and removal) have no negative slack at
 the WC and BC corners after routing, with extracted parasitics. It prints the worst setup
