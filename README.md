@@ -68,7 +68,7 @@ the registers through `sw/vh_regs.h`.
 | LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
 | Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used. In `dbuf_shared_mix` the slot took its turn 4 times in 3,000 cycles and never needed the hold | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
-| 32 cores doing atomics on one line, worst request, 1 / 2 / 4 outstanding per core | 745 / 1,471 / 2,943 cycles | at most 3,000 | `make test` (`atomic_contention_1`, `_2`, `_4`) |
+| 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData, 1 / 2 / 4 outstanding per core, every core in QoS class 0 | 745 / 1,471 / 2,943 cycles | at most 3,000 in any QoS classes | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request | within the bound of the specification in every passing test of commit db45c65; longest completion 15,946 cycles (`bi_storm_reset_timeout`), least margin 647,721 cycles in the same test, because every bound now holds the fence term (at least 663,667 cycles with the reset values) | within the bound | `make test` (reference monitor) |
 | Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,606 of 4,624), 99.3% of branches (1,898 of 1,912), 88 of 88 cover points of the test plan, 4 exclusions, on commit db45c65 | 90%, every cover point | `make coverage` |
@@ -240,10 +240,6 @@ found by review, with its reason.
   show when a back-invalidation job starts, so a job whose snoop waits long for SNP credit
   leaves the monitor unsure whether it timed out, and `bi_snoop_credit_wait` expects its
   timeout from the time of the miss.
-- The specification does not say which `TRK_TIMEOUT` or `BI_TIMEOUT` setting applies to a
-  wait that is open when the register is written. The slice counts each tick against the
-  setting in force (`timeout_regs_open_wait`), and the reference monitor accepts any firing
-  between the smallest and largest settings of the wait's life.
 - F2 and F3 each need a build of the top-level testbench in `make mutants`, and F1 stops
   `unit_sf` in the cycle in which the testbench's own job check also reports the fault.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
