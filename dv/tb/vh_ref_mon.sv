@@ -147,6 +147,7 @@ module vh_ref_mon (
     longint starved_arrive;
     int ahead;
     longint step;
+    int unsigned fence_limit;
     bit final_sent;
     bit late;
 
@@ -498,12 +499,15 @@ module vh_ref_mon (
         limit
     ) * div + 2 * (2 * at_least_one(
         bi_limit
-    ) * div + BOUND_BI_FREE + fence_term()) + write_wait + BOUND_PASSES + BOUND_READ + BOUND_EGRESS;
+    ) * div + BOUND_BI_FREE) + write_wait + BOUND_PASSES + BOUND_READ + BOUND_EGRESS;
   endfunction
 
+  // The fence term counts only for a request during which some node owed, with the largest
+  // limit that a fence clock took meanwhile
   function automatic longint bound_of(int idx);
     longint step;
     step = (reqs[idx].step > step_cycles()) ? reqs[idx].step : step_cycles();
+    step += 2 * fence_term(reqs[idx].fence_limit);
     return BOUND_ACCEPT + longint'(reqs[idx].ahead + 1) * step;
   endfunction
 
@@ -1596,7 +1600,7 @@ module vh_ref_mon (
   bit [1:0] early_beats[int];
   longint snoop_earliest[int];
   int unsigned fence_limit;
-  int unsigned fence_limit_max;
+  int unsigned fence_owing_limit;
   longint clock_lo[VH_RQ_N];
   longint clock_hi[VH_RQ_N];
   int unsigned clock_min[VH_RQ_N];
@@ -1613,7 +1617,7 @@ module vh_ref_mon (
     early_beats.delete();
     snoop_earliest.delete();
     fence_limit = FENCE_RESET;
-    fence_limit_max = FENCE_RESET;
+    fence_owing_limit = 0;
     for (int n = 0; n < VH_RQ_N; n++) begin
       clock_lo[n] = -1;
       clock_hi[n] = -1;
@@ -1626,8 +1630,8 @@ module vh_ref_mon (
     fenced_high = 0;
   endfunction
 
-  function automatic longint fence_term();
-    return FENCE_TICK * longint'(fence_limit_max) + 48;
+  function automatic longint fence_term(int unsigned clock_limit);
+    return (clock_limit == 0) ? 0 : FENCE_TICK * longint'(clock_limit) + 48;
   endfunction
 
   function automatic bit fenced_now(logic [6:0] node);
@@ -1762,6 +1766,7 @@ module vh_ref_mon (
     longint start[VH_RQ_N];
     bit sure[VH_RQ_N];
     int node;
+    int unsigned owing_limit;
     for (int n = 0; n < VH_RQ_N; n++) begin
       start[n] = -1;
       sure[n]  = 0;
@@ -1804,6 +1809,22 @@ module vh_ref_mon (
       if (clock_hi[n] >= 0 && now > clock_hi[n] + longint'(clock_max[n]) * FENCE_TICK + FENCE_SLACK)
         fence_release(n);
     end
+
+    // Open requests see the largest limit of any clock that may run, and a request that
+    // arrives later takes the value at its arrival. A node that may be fenced has had its
+    // debts dropped here, but the slice holds them until the fence, which comes within one
+    // more limit.
+    owing_limit = 0;
+    for (int n = 0; n < VH_RQ_N; n++)
+    if (!fence_sure[n] && (clock_lo[n] >= 0 || (fence_maybe[n]
+        && now < fence_maybe_at[n] + FENCE_TICK * longint'(clock_max[n]) + FENCE_SLACK))
+        && clock_max[n] > owing_limit)
+      owing_limit = clock_max[n];
+    if (owing_limit > fence_owing_limit)
+      foreach (reqs[i])
+      if (!reqs[i].closed && !reqs[i].final_sent && reqs[i].fence_limit < owing_limit)
+        reqs[i].fence_limit = owing_limit;
+    fence_owing_limit = owing_limit;
   endfunction
 
   // Inbound RSP and DAT. Returns 1 for a flit the slice surely drops.
@@ -1952,7 +1973,6 @@ module vh_ref_mon (
         if (apb_pstrb[0]) value[7:0] = apb_pwdata[7:0];
         if (apb_pstrb[1]) value[11:8] = apb_pwdata[11:8];
         fence_limit = (value[11:0] < FENCE_FLOOR) ? FENCE_FLOOR : int'(value[11:0]);
-        if (fence_limit > fence_limit_max) fence_limit_max = fence_limit;
         set_step();
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * EV_FENCED)) begin
@@ -2542,6 +2562,7 @@ module vh_ref_mon (
     req.starved_arrive = starved;
     req.ahead = 0;
     req.step = arrival_step(req.line);
+    req.fence_limit = fence_owing_limit;
     req.final_sent = 0;
     req.late = 0;
     req.t_lo = now;
