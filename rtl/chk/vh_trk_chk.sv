@@ -1,14 +1,10 @@
 // Tracker checks: line ownership, chains, set interlock, pins, handshakes and lifetime
 `default_nettype none
 module vh_trk_chk #(
-    parameter SET_W = 10,
-    // Longest time the memory around the slice takes to answer a write, AWVALID to B
-    parameter MEM_WRITE_WAIT = 4096
+    parameter SET_W = 10
 ) (
     input wire clk,
     input wire rst_n,
-    input wire [15:0] cfg_tick_div,
-    input wire [3:0] cfg_timeout,
 
     input wire       arb_trk_alloc_valid,
     input wire [5:0] arb_trk_alloc_idx,
@@ -102,68 +98,31 @@ module vh_trk_chk #(
   localparam N = 64;
   localparam [1:0] AOP_ALLOC = 2'd2;
 
-  // Lifetime bound of the specification: one step per live tracker ahead on the line and one
-  // of its own. BI_TIMEOUT and FENCE_LIMIT are not seen here, so their largest limits are
-  // taken. The LLC data read term includes the reads held for the line buffers' write slot.
-  localparam [31:0] FENCE_TERM = 256 * 4095 + 48;
-  localparam [31:0] STEP_FIXED = 2 * (32 + FENCE_TERM) + 4 * (63 + 8 + 1 + 4 + 4 + 31) + 395 +
-      (63 * 2 + 2 + 2) + MEM_WRITE_WAIT;
-  wire [31:0] tick = (cfg_tick_div == 16'd0) ? 32'd1 : {16'd0, cfg_tick_div};
-  wire [31:0] limit = (cfg_timeout == 4'd0) ? 32'd1 : {28'd0, cfg_timeout};
-  wire [31:0] step = 5 * limit * tick + 4 * 15 * tick + STEP_FIXED;
-  reg [6:0] ahead;
-  reg [31:0] step_max[0:N-1];
-  reg [6:0] ahead_of[0:N-1];
-
-  // One owner per line, chain order and lifetime. Ownership is checked when an entry becomes
-  // owner, at allocation without an older match or when its predecessor hands the line on.
+  // One owner per line and chain order. Ownership is checked when an entry becomes owner,
+  // at allocation without an older match or when its predecessor hands the line on.
   reg [31:0] cycle;
   reg [31:0] stamp[0:N-1];
-  reg [31:0] life[0:N-1];
   reg two_owners;
   reg bad_chain;
-  reg too_old;
   wire new_owner = (arb_trk_alloc_valid && !alloc_wait) || wake_valid;
   wire [5:0] owner_idx = wake_valid ? wake_idx : arb_trk_alloc_idx;
   wire [36:0] owner_sla = wake_valid ? ent_sla_flat[wake_idx*37+:37] : alloc_sla;
   integer i;
-  integer k;
-
-  always @* begin
-    ahead = 7'd0;
-    for (k = 0; k < N; k = k + 1)
-    if (ent_live[k] && (ent_sla_flat[k*37+:37] == alloc_sla)) ahead = ahead + 7'd1;
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle <= 32'd0;
-      for (i = 0; i < N; i = i + 1) begin
-        stamp[i] <= 32'd0;
-        life[i] <= 32'd0;
-        step_max[i] <= 32'd0;
-        ahead_of[i] <= 7'd0;
-      end
+      for (i = 0; i < N; i = i + 1) stamp[i] <= 32'd0;
     end else begin
       cycle <= cycle + 1;
-      for (i = 0; i < N; i = i + 1) begin
-        life[i] <= ent_live[i] ? life[i] + 1 : 32'd0;
-        if (step > step_max[i]) step_max[i] <= step;
-      end
-      if (arb_trk_alloc_valid) begin
-        stamp[arb_trk_alloc_idx] <= cycle;
-        step_max[arb_trk_alloc_idx] <= step;
-        ahead_of[arb_trk_alloc_idx] <= ahead;
-      end
+      if (arb_trk_alloc_valid) stamp[arb_trk_alloc_idx] <= cycle;
     end
   end
 
   always @* begin
     two_owners = 1'b0;
     bad_chain  = 1'b0;
-    too_old    = 1'b0;
     for (i = 0; i < N; i = i + 1) begin
-      if (life[i] > ({25'd0, ahead_of[i]} + 32'd1) * step_max[i]) too_old = 1'b1;
       if (new_owner && ent_owned[i] && !cam_wait[i] && (i[5:0] != owner_idx) &&
           !(leave_valid && (leave_idx == i[5:0])) && (ent_sla_flat[i*37+:37] == owner_sla))
         two_owners = 1'b1;
@@ -187,9 +146,6 @@ module vh_trk_chk #(
   a_leave_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       leave_valid |-> (ent_owned[leave_idx] && !cam_wait[leave_idx]));
-
-  a_entry_frees :
-  assert property (@(posedge clk) disable iff (!rst_n) !too_old);
 
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -438,8 +394,6 @@ bind vh_trk vh_trk_chk #(
 ) u_vh_trk_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .cfg_tick_div(cfg_tick_div),
-    .cfg_timeout(cfg_timeout),
     .arb_trk_alloc_valid(arb_trk_alloc_valid),
     .arb_trk_alloc_idx(arb_trk_alloc_idx),
     .trk_arb_free_valid(trk_arb_free_valid),
@@ -516,6 +470,159 @@ bind vh_trk vh_trk_chk #(
     .cmp_trk_dat_ready(cmp_trk_dat_ready),
     .trk_cmp_dat_trk(trk_cmp_dat_trk),
     .dir_init_done(dir_init_done)
+);
+
+// Tracker lifetime against the completion bound. Each tracker gets one step per live tracker
+// ahead of it on its line and one of its own, from its allocation. A step carries the fence
+// term only while some node owes the slice, and then with the largest FENCE_LIMIT seen while
+// owing, because every fence clock took its limit from the register at its start.
+module vh_trk_life_chk #(
+    // Longest time the memory around the slice takes to answer a write, AWVALID to B
+    parameter MEM_WRITE_WAIT = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [15:0] cfg_tick_div,
+    input wire [3:0] cfg_timeout,
+    input wire [3:0] cfg_bi_timeout,
+    input wire [11:0] cfg_fence_limit,
+    input wire [31:0] snp_fence_owed,
+    input wire [31:0] sf_fence_owed,
+    input wire [39:0] dbuf_fence_owed,
+
+    input wire snp_out_valid,
+    input wire snp_out_crd,
+    input wire rsp_out_valid,
+    input wire rsp_out_crd,
+    input wire dat_out_valid,
+    input wire dat_out_crd,
+
+    input wire             arb_trk_alloc_valid,
+    input wire [      5:0] arb_trk_alloc_idx,
+    input wire [     63:0] ent_live,
+    input wire [64*37-1:0] ent_sla_flat,
+    input wire [     36:0] alloc_sla
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = 64;
+
+  // The LLC data read term includes the reads held for the line buffers' write slot
+  localparam [31:0] STEP_FIXED = 2 * 32 + 4 * (63 + 8 + 1 + 4 + 4 + 31) + 395 +
+      (63 * 2 + 2 + 2) + MEM_WRITE_WAIT;
+
+  // Fence term
+  wire owing = (snp_fence_owed != 32'd0) || (sf_fence_owed != 32'd0) || (dbuf_fence_owed != 40'd0);
+  reg [11:0] owing_limit;
+  wire [11:0] fence_limit = (owing_limit > cfg_fence_limit) ? owing_limit : cfg_fence_limit;
+  wire [31:0] fence_term = owing ? 2 * (256 * {20'd0, fence_limit} + 48) : 32'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owing_limit <= 12'd0;
+    else owing_limit <= owing ? fence_limit : 12'd0;
+  end
+
+  // Step
+  wire [31:0] tick = (cfg_tick_div == 16'd0) ? 32'd1 : {16'd0, cfg_tick_div};
+  wire [31:0] limit = (cfg_timeout == 4'd0) ? 32'd1 : {28'd0, cfg_timeout};
+  wire [31:0] bi_limit = (cfg_bi_timeout == 4'd0) ? 32'd1 : {28'd0, cfg_bi_timeout};
+  wire [31:0] step = 5 * limit * tick + 4 * bi_limit * tick + fence_term + STEP_FIXED;
+
+  // Cycles without an outbound credit are the mesh's, not the slice's
+  reg [7:0] snp_credit;
+  reg [7:0] rsp_credit;
+  reg [7:0] dat_credit;
+  wire starved = (snp_credit == 8'd0) || (rsp_credit == 8'd0) || (dat_credit == 8'd0);
+
+  function automatic [7:0] credit_next(input [7:0] count, input returned, input used);
+    reg [8:0] sum;
+    begin
+      sum = {1'b0, count} + {8'd0, returned};
+      if (used && (sum != 9'd0)) sum = sum - 9'd1;
+      credit_next = (sum > VH_EGR_CRD_MAX) ? VH_EGR_CRD_MAX[7:0] : sum[7:0];
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_credit <= 8'd0;
+      rsp_credit <= 8'd0;
+      dat_credit <= 8'd0;
+    end else begin
+      snp_credit <= credit_next(snp_credit, snp_out_crd, snp_out_valid);
+      rsp_credit <= credit_next(rsp_credit, rsp_out_crd, rsp_out_valid);
+      dat_credit <= credit_next(dat_credit, dat_out_crd, dat_out_valid);
+    end
+  end
+
+  // Lifetime
+  reg [6:0] ahead;
+  reg [31:0] step_max[0:N-1];
+  reg [6:0] ahead_of[0:N-1];
+  reg [31:0] life[0:N-1];
+  reg too_old;
+  integer i;
+
+  always @* begin
+    ahead = 7'd0;
+    for (i = 0; i < N; i = i + 1)
+    if (ent_live[i] && (ent_sla_flat[i*37+:37] == alloc_sla)) ahead = ahead + 7'd1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < N; i = i + 1) begin
+        life[i] <= 32'd0;
+        step_max[i] <= 32'd0;
+        ahead_of[i] <= 7'd0;
+      end
+    end else begin
+      for (i = 0; i < N; i = i + 1) begin
+        life[i] <= !ent_live[i] ? 32'd0 : starved ? life[i] : life[i] + 1;
+        if (step > step_max[i]) step_max[i] <= step;
+      end
+      if (arb_trk_alloc_valid) begin
+        step_max[arb_trk_alloc_idx] <= step;
+        ahead_of[arb_trk_alloc_idx] <= ahead;
+      end
+    end
+  end
+
+  always @* begin
+    too_old = 1'b0;
+    for (i = 0; i < N; i = i + 1)
+    if (life[i] > ({25'd0, ahead_of[i]} + 32'd1) * step_max[i]) too_old = 1'b1;
+  end
+
+  a_entry_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) !too_old);
+
+endmodule
+
+bind vh_home vh_trk_life_chk u_trk_life_chk (
+    .clk(clk),
+    .rst_n(u_trk.rst_n),
+    .cfg_tick_div(cfg_tick_div),
+    .cfg_timeout(cfg_timeout),
+    .cfg_bi_timeout(cfg_bi_timeout),
+    .cfg_fence_limit(cfg_fence_limit),
+    .snp_fence_owed(snp_fence_owed),
+    .sf_fence_owed(sf_fence_owed),
+    .dbuf_fence_owed(dbuf_fence_owed),
+    .snp_out_valid(snp_out_valid),
+    .snp_out_crd(snp_out_crd),
+    .rsp_out_valid(rsp_out_valid),
+    .rsp_out_crd(rsp_out_crd),
+    .dat_out_valid(dat_out_valid),
+    .dat_out_crd(dat_out_crd),
+    .arb_trk_alloc_valid(u_trk.arb_trk_alloc_valid),
+    .arb_trk_alloc_idx(u_trk.arb_trk_alloc_idx),
+    .ent_live(u_trk.ent_live),
+    .ent_sla_flat(u_trk.ent_sla_flat),
+    .alloc_sla(u_trk.alloc_sla)
 );
 
 `default_nettype wire
