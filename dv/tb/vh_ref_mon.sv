@@ -466,12 +466,18 @@ module vh_ref_mon (
 
   // Waits that started before a lowered setting still run on the old one. A request that
   // arrives within one old step of the write keeps the old step, and no request takes a
-  // shorter step than one ahead of it on its line. A changed divider can also cut short or
-  // stretch the tick of a running back-invalidation job, which costs it one tick each way.
+  // shorter step than one ahead of it on its line. With no request and no back-invalidation
+  // job open at the write, no wait runs on the old setting and the new step holds at once.
+  // A changed divider can also cut short or stretch the tick of a running
+  // back-invalidation job, which costs it one tick each way.
   function automatic void timeout_settings_written();
     longint step = step_cycles();
     int unsigned div_before = tmo_settings[$].div;
-    if (step < step_last && !(now < step_hold_until && step_hold >= step_last)) begin
+    bit busy = 0;
+    foreach (reqs[i]) if (!reqs[i].closed) busy = 1;
+    foreach (bi_jobs[j]) if (!bi_jobs[j].ended) busy = 1;
+    if (!busy) step_hold_until = 0;
+    if (busy && step < step_last && !(now < step_hold_until && step_hold >= step_last)) begin
       step_hold = step_last;
       step_hold_until = now + step_last;
     end
