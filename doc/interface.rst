@@ -1067,9 +1067,9 @@ Here n is the number of earlier accepted requests to the same line still in the 
 the REQ flit arrives, T the ``TRK_TIMEOUT`` limit and D its tick divider, each counted as
 1 when it is 0, and B the ``BI_TIMEOUT`` limit. F is 256 x L + 48, where L is the largest
 ``FENCE_LIMIT`` value that a node's fence clock took during the request (see `Failed
-nodes`_). W is the longest time memory takes to answer a write, from AWVALID to its B, and A
-is 10. A cycle in which the slice holds no
-credit on one of its outbound channels is not counted, because a completion that waits for
+nodes`_), and F is 0 for a request during which no node owed anything. W is the longest
+time memory takes to answer a write, from AWVALID to its B, and A is 10. A cycle in which
+the slice holds no credit on one of its outbound channels is not counted, because a completion that waits for
 a credit waits for the mesh. The last message is the last CompData beat, the Comp, or the
 CompDBIDResp of a writeback or I/O write. A read whose data a snoopee forwards completes
 with that snoopee's SnpResp.
@@ -1189,26 +1189,26 @@ snoops for 32 holders). A small ``tick_div`` leaves the cores little time even a
 largest limit (14 x D cycles), and a core that never answers can start a storm at any
 setting.
 
-With the reset values (T = 15, D = 1,024, B = 15, L = 1,024), S is 663,657 + W cycles.
-Without the fence term it would be 139,273 + W. The timeouts and the fence limit
-dominate, and with every agent answering promptly a step is far shorter. For example, the
-atomic chain step, from one tracker handing the line on to its successor doing the same
+With the reset values (T = 15, D = 1,024, B = 15) and no node owing, S is 139,273 + W
+cycles. While a node owes with L = 1,024, S is 663,657 + W. The timeouts and the fence
+limit dominate, and with every agent answering promptly a step is far shorter. For
+example, the atomic chain step, from one tracker handing the line on to its successor doing the same
 with the line in the LLC and no sharers, is 23 cycles, measured as the shortest spacing of
 consecutive CompData on the line in ``atomic_contention_1``, ``_2`` and ``_4``. A chain of
 64 atomics then completes within 64 x 23 = 1,472 cycles of the first hand-over.
 
 The testbench checks every accepted request of every top-level test against this bound,
-with the register values the test writes and W as measured. Against the earlier form of the
-bound, which counted four outside waits and had no fence term, the longest completion took 1,795 cycles
-(``retry40``) against a bound of 123,660, and the least margin was 1,830 cycles, in
-``mem_timeout_reuse``, whose registers gave a bound of 1,868 cycles. The fifth wait and the fence term only
-raise the bound.
-The longest write answer was 3,007 cycles (``axi_write_limit``).
+with the register values the test writes, W as measured, and F only for a request that was
+open while its model of the fence clocks shows a node that may owe. The README gives the
+longest completion and the least margin. The longest write answer was 3,007 cycles
+(``axi_write_limit``).
 
 The tracker checker holds every tracker to (n + 1) x S cycles from its allocation, with n
-counted over the live trackers of its line. It does not see ``BI_TIMEOUT`` or
-``FENCE_LIMIT`` and takes B as 15 and L as 4,095, their largest values, and it takes W as
-4,096 cycles, above the longest write answer of the test memory.
+counted over the live trackers of its line and without the cycles in which an outbound
+credit count is zero. It takes T, D and B from the registers and W as 4,096 cycles, above
+the longest write answer of the test memory. It counts F only while the fence's debtor
+vectors name a node, with the largest ``FENCE_LIMIT`` value held since they last named
+none.
 
 A back-invalidation entry that has nothing left to do after its timeout but put the
 unanswered cores back into the SF frees at most 32 cycles after the timeout fires. This

@@ -254,8 +254,10 @@ clock could have taken (a write of less than 64 stores 64).
    * - Snoops
      - None goes to a core more than 2 cycles after the monitor knows it is fenced
    * - Completion bound
-     - The step gains 2 x F, with F = 256 x L + 48 and L the largest ``FENCE_LIMIT`` held
-       since reset
+     - The step of a request that was open while some node's clock may have run gains
+       2 x F, with F = 256 x L + 48 and L the largest limit such a clock may have taken. A
+       node that may be fenced keeps its clock for one more limit, because the slice holds
+       its debts until the fence
 
 The monitor knows a node is fenced once its clock has surely run out, or once a register
 read or log record has shown it. From then it drops the node's RSP and DAT flits unseen,
