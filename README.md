@@ -70,11 +70,11 @@ the registers through `sw/vh_regs.h`.
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData, 1 / 2 / 4 outstanding per core, every core in QoS class 0 | 745 / 1,471 / 2,943 cycles | at most 3,000 in any QoS classes | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request | within the bound of the specification in every passing test of commit db45c65; longest completion 15,946 cycles (`bi_storm_reset_timeout`), least margin 647,721 cycles in the same test, because every bound now holds the fence term (at least 663,667 cycles with the reset values) | within the bound | `make test` (reference monitor) |
+| Completion of every accepted request | within the bound of the specification in 88 runs of 50 top-level tests (the timeout, back-invalidation, fence, B-error and random tests) on commit 7014344, with the fence term only while a node may owe; least margin 1,460 cycles, 8 against a bound of 1,468 (`snp_data_timeout_clean`); longest completion 15,946 cycles against 559,987, with a node owing (`bi_storm_reset_timeout`) | within the bound | `scripts/run_tests.py --only` on those tests (reference monitor) |
 | Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,606 of 4,624), 99.3% of branches (1,898 of 1,912), 88 of 88 cover points of the test plan, 4 exclusions, on commit db45c65 | 90%, every cover point | `make coverage` |
 | Formal proofs | 97 proofs passed on commit db45c65, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived, on commit db45c65 | 30 of 30, at most two waived | `make mutants` |
-| Checker faults | F1 to F5 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the assertion its row names: F1, F3, F4 and F5 on commit db45c65, and F2 against `bi_storm_min_timeout` on commit bab9322 after it passed its old test `bi_late_answer_reuse` on db45c65 | every named assertion fires | `make mutants` |
+| Checker faults | F1 to F5 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the assertion its row names: F1, F3, F4 and F5 on commit db45c65, and F2 against `bi_storm_min_timeout` on commit bab9322 after it passed its old test `bi_late_answer_reuse` on db45c65. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts` and pass the checks of commit 57ebca7 (longest completion 40,379 cycles against a bound of 1,990,981). On commit 7014344 the reference monitor stops F6 (a request at 5,261 cycles against its bound of 5,260) and `a_entry_frees` stops F7, which runs without the monitor | every named assertion fires, and a stalled request fails its bound | `make mutants` (F6 and F7 by `scripts/mutants.py run --only F6,F7`) |
 | Seed sweep of the random tests | on commit db45c65, stopped at the end of the session after seeds 1 to 16 of each of the 19 random tests and seed 17 of ten of them: 298 runs passed, 16 failed, all of them `fence_silent_storm` (seeds 1 to 16) on the known `UNCONTAINED` count of the reference monitor; 3 runs cut short are not counted. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +152.1 ps, no failing endpoint of 141,653, on commit cda910c (its RTL is that of this release); 745,514 cells (72,834 flops) and 517 macros, 634,719 um2 of which 542,334 in macros, 33 minutes | 0 ps or more | `make synth` |
