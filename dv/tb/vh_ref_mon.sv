@@ -147,6 +147,7 @@ module vh_ref_mon (
     longint starved_arrive;
     int ahead;
     longint step;
+    int unsigned fence_limit;
     bit final_sent;
     bit late;
 
@@ -466,12 +467,18 @@ module vh_ref_mon (
 
   // Waits that started before a lowered setting still run on the old one. A request that
   // arrives within one old step of the write keeps the old step, and no request takes a
-  // shorter step than one ahead of it on its line. A changed divider can also cut short or
-  // stretch the tick of a running back-invalidation job, which costs it one tick each way.
+  // shorter step than one ahead of it on its line. With no request and no back-invalidation
+  // job open at the write, no wait runs on the old setting and the new step holds at once.
+  // A changed divider can also cut short or stretch the tick of a running
+  // back-invalidation job, which costs it one tick each way.
   function automatic void timeout_settings_written();
     longint step = step_cycles();
     int unsigned div_before = tmo_settings[$].div;
-    if (step < step_last && !(now < step_hold_until && step_hold >= step_last)) begin
+    bit busy = 0;
+    foreach (reqs[i]) if (!reqs[i].closed) busy = 1;
+    foreach (bi_jobs[j]) if (!bi_jobs[j].ended) busy = 1;
+    if (!busy) step_hold_until = 0;
+    if (busy && step < step_last && !(now < step_hold_until && step_hold >= step_last)) begin
       step_hold = step_last;
       step_hold_until = now + step_last;
     end
@@ -499,12 +506,15 @@ module vh_ref_mon (
         limit
     ) * div + 2 * (2 * at_least_one(
         bi_limit
-    ) * div + BOUND_BI_FREE + fence_term()) + write_wait + BOUND_PASSES + BOUND_READ + BOUND_EGRESS;
+    ) * div + BOUND_BI_FREE) + write_wait + BOUND_PASSES + BOUND_READ + BOUND_EGRESS;
   endfunction
 
+  // The fence term counts only for a request during which some node owed, with the largest
+  // limit that a fence clock took meanwhile
   function automatic longint bound_of(int idx);
     longint step;
     step = (reqs[idx].step > step_cycles()) ? reqs[idx].step : step_cycles();
+    step += 2 * fence_term(reqs[idx].fence_limit);
     return BOUND_ACCEPT + longint'(reqs[idx].ahead + 1) * step;
   endfunction
 
@@ -1608,7 +1618,7 @@ module vh_ref_mon (
   bit [1:0] early_beats[int];
   longint snoop_earliest[int];
   int unsigned fence_limit;
-  int unsigned fence_limit_max;
+  int unsigned fence_owing_limit;
   longint clock_lo[VH_RQ_N];
   longint clock_hi[VH_RQ_N];
   int unsigned clock_min[VH_RQ_N];
@@ -1625,7 +1635,7 @@ module vh_ref_mon (
     early_beats.delete();
     snoop_earliest.delete();
     fence_limit = FENCE_RESET;
-    fence_limit_max = FENCE_RESET;
+    fence_owing_limit = 0;
     for (int n = 0; n < VH_RQ_N; n++) begin
       clock_lo[n] = -1;
       clock_hi[n] = -1;
@@ -1638,8 +1648,8 @@ module vh_ref_mon (
     fenced_high = 0;
   endfunction
 
-  function automatic longint fence_term();
-    return FENCE_TICK * longint'(fence_limit_max) + 48;
+  function automatic longint fence_term(int unsigned clock_limit);
+    return (clock_limit == 0) ? 0 : FENCE_TICK * longint'(clock_limit) + 48;
   endfunction
 
   function automatic bit fenced_now(logic [6:0] node);
@@ -1774,6 +1784,7 @@ module vh_ref_mon (
     longint start[VH_RQ_N];
     bit sure[VH_RQ_N];
     int node;
+    int unsigned owing_limit;
     for (int n = 0; n < VH_RQ_N; n++) begin
       start[n] = -1;
       sure[n]  = 0;
@@ -1816,6 +1827,22 @@ module vh_ref_mon (
       if (clock_hi[n] >= 0 && now > clock_hi[n] + longint'(clock_max[n]) * FENCE_TICK + FENCE_SLACK)
         fence_release(n);
     end
+
+    // Open requests see the largest limit of any clock that may run, and a request that
+    // arrives later takes the value at its arrival. A node that may be fenced has had its
+    // debts dropped here, but the slice holds them until the fence, which comes within one
+    // more limit.
+    owing_limit = 0;
+    for (int n = 0; n < VH_RQ_N; n++)
+    if (!fence_sure[n] && (clock_lo[n] >= 0 || (fence_maybe[n]
+        && now < fence_maybe_at[n] + FENCE_TICK * longint'(clock_max[n]) + FENCE_SLACK))
+        && clock_max[n] > owing_limit)
+      owing_limit = clock_max[n];
+    if (owing_limit > fence_owing_limit)
+      foreach (reqs[i])
+      if (!reqs[i].closed && !reqs[i].final_sent && reqs[i].fence_limit < owing_limit)
+        reqs[i].fence_limit = owing_limit;
+    fence_owing_limit = owing_limit;
   endfunction
 
   // Inbound RSP and DAT. Returns 1 for a flit the slice surely drops.
@@ -1964,7 +1991,6 @@ module vh_ref_mon (
         if (apb_pstrb[0]) value[7:0] = apb_pwdata[7:0];
         if (apb_pstrb[1]) value[11:8] = apb_pwdata[11:8];
         fence_limit = (value[11:0] < FENCE_FLOOR) ? FENCE_FLOOR : int'(value[11:0]);
-        if (fence_limit > fence_limit_max) fence_limit_max = fence_limit;
         set_step();
       end
       if (apb_paddr == 12'(VH_REG_ERR_CNT_BASE + 4 * EV_FENCED)) begin
@@ -2554,6 +2580,7 @@ module vh_ref_mon (
     req.starved_arrive = starved;
     req.ahead = 0;
     req.step = arrival_step(req.line);
+    req.fence_limit = fence_owing_limit;
     req.final_sent = 0;
     req.late = 0;
     req.t_lo = now;
