@@ -3056,6 +3056,13 @@ module vh_ref_mon (
     closed = home_write_open(idx);
     if (closed) home_wait_closed(idx);
     late_ok = reqs[idx].home_b_at >= 0 && reqs[idx].home_b_at >= first_firing(idx);
+    // A dirty LLC line written for the request whose B is still out: the timeout closed the wait
+    foreach (writes[i])
+    if (writes[i].line == line && writes[i].aw_at >= reqs[idx].t_arrive
+        && now >= writes[i].aw_at + timeout_earliest(
+            writes[i].aw_at
+        ) - 2)
+      late_ok = 1;
     if (opc != VH_RSP_COMP) fail("CleanShared answered other than by Comp");
     else if (lost || closed || reqs[idx].recalled)
       expect_eq(err == VH_ERR_DERR, $sformatf(
