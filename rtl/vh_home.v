@@ -223,6 +223,7 @@ module vh_home #(
   wire [                        3:0] trk_cmp_rsp_opc;
   wire [              VH_NODE_W-1:0] trk_cmp_rsp_tgt;
   wire [               VH_TXN_W-1:0] trk_cmp_rsp_txnid;
+  wire [               VH_TRK_W-1:0] trk_cmp_rsp_trk;
   wire [              VH_HTID_W-1:0] trk_cmp_rsp_htid;
   wire [              VH_RESP_W-1:0] trk_cmp_rsp_resp;
   wire [               VH_ERR_W-1:0] trk_cmp_rsp_err;
@@ -898,6 +899,7 @@ module vh_home #(
       .trk_cmp_hdr_valid(trk_cmp_hdr_valid),
       .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
       .trk_cmp_hdr_tgt(trk_cmp_hdr_tgt),
+      .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
       .trk_cmp_hdr_txnid(trk_cmp_hdr_txnid),
       .trk_cmp_hdr_htid(trk_cmp_hdr_htid),
       .trk_cmp_hdr_resp(trk_cmp_hdr_resp),
@@ -1467,6 +1469,7 @@ module vh_home #(
       .trk_cmp_hdr_htid(trk_cmp_hdr_htid),
       .trk_cmp_hdr_resp(trk_cmp_hdr_resp),
       .trk_cmp_hdr_err(trk_cmp_hdr_err),
+      .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
       .trk_cmp_dat_valid(trk_cmp_dat_valid),
       .trk_cmp_dat_trk(trk_cmp_dat_trk),
       .trk_cmp_dat_src(trk_cmp_dat_src),

@@ -27,6 +27,13 @@ module vh_trk_send_chk (
     input wire       close_valid,
     input wire [5:0] close_pick,
 
+    input wire        p3_hdr,
+    input wire        decision_fenced,
+    input wire [63:0] error_rsp,
+    input wire [ 5:0] trk_cmp_rsp_trk,
+    input wire [ 8:0] trk_cmp_rsp_htid,
+    input wire [ 8:0] trk_cmp_hdr_htid,
+
     input wire       trk_cmp_rsp_valid,
     input wire       cmp_trk_rsp_ready,
     input wire [6:0] trk_cmp_rsp_tgt,
@@ -58,6 +65,24 @@ module vh_trk_send_chk (
 
   a_close_requested :
   assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> send_close_req[close_pick]);
+
+  // Error completions carry htid 0, and every other one its tracker's htid
+  wire pick_error = error_rsp[rsp_pick];
+  reg [5:0] last_pick;
+  reg last_error;
+  always @(posedge clk) begin
+    last_pick  <= rsp_pick;
+    last_error <= pick_error;
+  end
+
+  a_error_rsp_htid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_load |=> (trk_cmp_rsp_trk == last_pick) &&
+      (last_error ? (trk_cmp_rsp_htid == 9'd0) : (trk_cmp_rsp_htid[5:0] == last_pick)));
+
+  a_error_hdr_htid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p3_hdr && decision_fenced |=> trk_cmp_hdr_htid == 9'd0);
 
   a_rsp_fields_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -103,6 +128,12 @@ bind vh_trk_send vh_trk_send_chk u_vh_trk_send_chk (
     .arm_pick(arm_pick),
     .close_valid(close_valid),
     .close_pick(close_pick),
+    .p3_hdr(p3_hdr),
+    .decision_fenced(decision_fenced),
+    .error_rsp(error_rsp),
+    .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
+    .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
+    .trk_cmp_hdr_htid(trk_cmp_hdr_htid),
     .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
     .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
     .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),

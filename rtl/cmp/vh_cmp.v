@@ -24,6 +24,7 @@ module vh_cmp (
     input wire [`VH_RSP_OPC_W-1:0] trk_cmp_rsp_opc,
     input wire [`VH_NODE_W-1:0] trk_cmp_rsp_tgt,
     input wire [`VH_TXN_W-1:0] trk_cmp_rsp_txnid,
+    input wire [`VH_TRK_W-1:0] trk_cmp_rsp_trk,
     input wire [`VH_HTID_W-1:0] trk_cmp_rsp_htid,
     input wire [`VH_RESP_W-1:0] trk_cmp_rsp_resp,
     input wire [`VH_ERR_W-1:0] trk_cmp_rsp_err,
@@ -235,8 +236,10 @@ module vh_cmp (
   assign cmp_arb_rsp_ready = rsp_out_free && rsp_grant[1];
   assign cmp_trk_rsp_ready = rsp_out_free && rsp_grant[2];
 
-  // Tracker flits report when egress takes them, so a tracker hands its line on only then
+  // Tracker flits report when egress takes them, so a tracker hands its line on only then.
+  // The tracker travels beside the flit because an error completion carries htid 0.
   reg rsp_out_from_trk;
+  reg [VH_TRK_W-1:0] rsp_out_trk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,7 +252,8 @@ module vh_cmp (
   end
 
   always @(posedge clk) begin
-    cmp_trk_rsp_sent_trk <= cmp_egr_rsp_flit[VH_RSP_HTID_LSB+:VH_TRK_W];
+    if (rsp_out_free && rsp_any) rsp_out_trk <= trk_cmp_rsp_trk;
+    cmp_trk_rsp_sent_trk <= rsp_out_trk;
   end
 
   // Error CompData job

@@ -63,6 +63,7 @@ module vh_trk_pend (
     input wire                     dec_p3_header_valid,
     input wire [   `VH_RESP_W-1:0] dec_p3_header_state,
     input wire [    `VH_ERR_W-1:0] dec_p3_header_error,
+    input wire                     dec_p3_fenced,
 
     // answers
     input wire                 snp_trk_done_valid,
@@ -112,6 +113,7 @@ module vh_trk_pend (
     output wire [ `VH_RSP_OPC_W-1:0] trk_cmp_rsp_opc,
     output wire [    `VH_NODE_W-1:0] trk_cmp_rsp_tgt,
     output wire [     `VH_TXN_W-1:0] trk_cmp_rsp_txnid,
+    output wire [     `VH_TRK_W-1:0] trk_cmp_rsp_trk,
     output wire [    `VH_HTID_W-1:0] trk_cmp_rsp_htid,
     output wire [    `VH_RESP_W-1:0] trk_cmp_rsp_resp,
     output wire [     `VH_ERR_W-1:0] trk_cmp_rsp_err,
@@ -252,6 +254,8 @@ module vh_trk_pend (
       .decision_arm_snoop(dec_p3_arm_snoop),
       .decision_arm_write(dec_p3_arm_write),
       .decision_arm_node(dec_p3_arm_node),
+      .decision_fenced(dec_p3_fenced),
+      .decision_response(dec_p3_response),
       .decision_header_valid(dec_p3_header_valid),
       .decision_header_resp(dec_p3_header_state),
       .decision_header_err(dec_p3_header_error),
@@ -282,6 +286,7 @@ module vh_trk_pend (
       .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
       .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),
       .trk_cmp_rsp_txnid(trk_cmp_rsp_txnid),
+      .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
       .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
       .trk_cmp_rsp_resp(trk_cmp_rsp_resp),
       .trk_cmp_rsp_err(trk_cmp_rsp_err),

@@ -51,6 +51,8 @@ module vh_trk_send (
     input wire                  decision_arm_snoop,
     input wire                  decision_arm_write,
     input wire [`VH_NODE_W-1:0] decision_arm_node,
+    input wire                  decision_fenced,
+    input wire                  decision_response,
     input wire                  decision_header_valid,
     input wire [`VH_RESP_W-1:0] decision_header_resp,
     input wire [ `VH_ERR_W-1:0] decision_header_err,
@@ -86,6 +88,7 @@ module vh_trk_send (
     output reg [ `VH_RSP_OPC_W-1:0] trk_cmp_rsp_opc,
     output reg [    `VH_NODE_W-1:0] trk_cmp_rsp_tgt,
     output reg [     `VH_TXN_W-1:0] trk_cmp_rsp_txnid,
+    output reg [     `VH_TRK_W-1:0] trk_cmp_rsp_trk,
     output reg [    `VH_HTID_W-1:0] trk_cmp_rsp_htid,
     output reg [    `VH_RESP_W-1:0] trk_cmp_rsp_resp,
     output reg [     `VH_ERR_W-1:0] trk_cmp_rsp_err,
@@ -151,6 +154,22 @@ module vh_trk_send (
   wire         p3_ok = update_valid && !update_replay;
   wire         p3_arm = p3_ok && (decision_arm_snoop || decision_arm_write);
   wire         p3_hdr = p3_ok && decision_header_valid;
+
+  // Error completions carry htid 0, so a requester that still runs sends no CompAck for them.
+  // A Comp is sent after its decision, so the entry keeps the mark until then.
+  reg  [N-1:0] error_rsp;
+  wire [  8:0] update_htid = {1'b0, ent_gen_flat[update_idx*2+:2], update_idx};
+  wire [  8:0] pick_htid = {1'b0, ent_gen_flat[rsp_pick*2+:2], rsp_pick};
+  wire [  8:0] header_htid = decision_fenced ? 9'd0 : update_htid;
+  wire [  8:0] rsp_htid = error_rsp[rsp_pick] ? 9'd0 : pick_htid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) error_rsp <= {N{1'b0}};
+    else begin
+      if (p3_ok && decision_response) error_rsp[update_idx] <= decision_fenced;
+      if (alloc_valid) error_rsp[alloc_idx] <= 1'b0;
+    end
+  end
 
   assign rsp_load = rsp_any && (!trk_cmp_rsp_valid || cmp_trk_rsp_ready);
   assign dat_load = dat_any && (!trk_cmp_dat_valid || cmp_trk_dat_ready);
@@ -335,7 +354,8 @@ module vh_trk_send (
       trk_cmp_rsp_opc   <= ent_rsp_opc_flat[rsp_pick*4+:4];
       trk_cmp_rsp_tgt   <= ent_src_flat[rsp_pick*7+:7];
       trk_cmp_rsp_txnid <= ent_txnid_flat[rsp_pick*8+:8];
-      trk_cmp_rsp_htid  <= {1'b0, ent_gen_flat[rsp_pick*2+:2], rsp_pick};
+      trk_cmp_rsp_trk   <= rsp_pick;
+      trk_cmp_rsp_htid  <= rsp_htid;
       trk_cmp_rsp_resp  <= ent_rsp_resp_flat[rsp_pick*3+:3];
       trk_cmp_rsp_err   <= ent_rsp_err_flat[rsp_pick*2+:2];
     end
@@ -348,7 +368,7 @@ module vh_trk_send (
       trk_cmp_hdr_trk   <= update_idx;
       trk_cmp_hdr_tgt   <= ent_src_flat[update_idx*7+:7];
       trk_cmp_hdr_txnid <= ent_txnid_flat[update_idx*8+:8];
-      trk_cmp_hdr_htid  <= {1'b0, ent_gen_flat[update_idx*2+:2], update_idx};
+      trk_cmp_hdr_htid  <= header_htid;
       trk_cmp_hdr_resp  <= decision_header_resp;
       trk_cmp_hdr_err   <= decision_header_err;
     end else begin
