@@ -89,8 +89,9 @@ module vh_trk_timer (
             else count[e] <= count[e] + 1'b1;
           end
 
-          // An answer shows the agent is alive, so a pending timeout is dropped
-          if (ent_answered[e]) ent_timeout_pending[e] <= 1'b0;
+          // An answer shows the agent is alive, so a pending timeout is dropped, and so is one
+          // that has nothing outside left to close
+          if (ent_answered[e] || !ent_outside[e]) ent_timeout_pending[e] <= 1'b0;
 
           if (timeout_valid && (timeout_pick == e[5:0])) begin
             ent_timeout_pending[e] <= 1'b0;

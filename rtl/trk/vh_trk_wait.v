@@ -58,6 +58,13 @@ module vh_trk_wait (
     input wire [`VH_TICK_DIV_W-1:0] cfg_tick_div,
     input wire [ `VH_TIMEOUT_W-1:0] cfg_timeout,
 
+    // own work of the entry
+    input wire [`VH_TRK_N-1:0] ent_need_pass,
+    input wire [`VH_TRK_N-1:0] ent_in_pipe,
+    input wire [`VH_TRK_N-1:0] ent_cdat_pend,
+    input wire [`VH_TRK_N-1:0] ent_rsp_pend,
+    input wire [`VH_TRK_N-1:0] ent_rsp_end,
+
     // sends of the entry
     input wire                 rsp_load,
     input wire [`VH_TRK_W-1:0] rsp_pick,
@@ -145,13 +152,22 @@ module vh_trk_wait (
   assign ev_ack_node  = ack_node;
   assign ev_ack_htid  = ack_htid;
 
-  // Waits on an outside agent
+  // Waits on an outside agent. A wait opens only once the message it answers has left, so
+  // the CompAck wait counts only when the entry has nothing of its own left to send or pass,
+  // and nothing counts while the entry's own Comp, DBID response or CompData waits to leave
+  // (for link credit, mostly). The WrData wait then starts when the DBID response has left.
+  reg [N-1:0] own_held;
+  reg [N-1:0] ack_open;
   reg [N-1:0] outside;
   integer i;
   always @* begin
-    for (i = 0; i < N; i = i + 1)
-    outside[i] = e_wait_snp[i] || (e_dat_wait[i] && !e_closing[i]) || e_wait_ack[i] ||
-        (e_wait_rd[i] && e_rd_mem[i]) || (e_wait_wr[i] && e_wr_mem[i]);
+    for (i = 0; i < N; i = i + 1) begin
+      own_held[i] = ent_rsp_pend[i] || e_wait_rsp_sent[i] || ent_cdat_pend[i];
+      ack_open[i] = e_wait_ack[i] && !own_held[i] && !e_wait_sent[i] && !ent_rsp_end[i] &&
+          !ent_need_pass[i] && !ent_in_pipe[i];
+      outside[i] = !own_held[i] && (e_wait_snp[i] || (e_dat_wait[i] && !e_closing[i]) ||
+          ack_open[i] || (e_wait_rd[i] && e_rd_mem[i]) || (e_wait_wr[i] && e_wr_mem[i]));
+    end
   end
 
   vh_trk_timer u_timer (
@@ -274,8 +290,8 @@ module vh_trk_wait (
 
           // A timeout closes the outside waits
           if (timeout_valid && (timeout_pick == e[5:0])) begin
-            // A requester that still gets data will still acknowledge it
-            if (!(e_wait_snp[e] || e_dat_wait[e] || (e_wait_rd[e] && e_rd_mem[e])))
+            // A requester that still gets data or a completion will still acknowledge it
+            if (ack_open[e] && !(e_wait_snp[e] || e_dat_wait[e] || (e_wait_rd[e] && e_rd_mem[e])))
               e_wait_ack[e] <= 1'b0;
             // The buffer fills what never came with poisoned zeros and then reports done
             if (e_dat_wait[e] && !e_closing[e]) e_closing[e] <= 1'b1;
