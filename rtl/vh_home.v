@@ -401,6 +401,10 @@ module vh_home #(
   wire                               mem_trk_rd_done_valid;
   wire [               VH_TRK_W-1:0] mem_trk_rd_done_trk;
   wire                               mem_trk_rd_done_poison;
+  wire                               mem_trk_rd_taken_valid;
+  wire [               VH_TRK_W-1:0] mem_trk_rd_taken_trk;
+  wire [                        1:0] mem_cmp_rtn_valid;
+  wire [             2*VH_TRK_W-1:0] mem_cmp_rtn_trk;
   wire                               mem_trk_wr_done_valid;
   wire [               VH_TRK_W-1:0] mem_trk_wr_done_trk;
   wire                               mem_trk_wr_done_err;
@@ -794,6 +798,8 @@ module vh_home #(
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
       .mem_trk_rd_done_poison(mem_trk_rd_done_poison),
+      .mem_trk_rd_taken_valid(mem_trk_rd_taken_valid),
+      .mem_trk_rd_taken_trk(mem_trk_rd_taken_trk),
       .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
       .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
       .mem_trk_wr_done_err(mem_trk_wr_done_err),
@@ -893,13 +899,13 @@ module vh_home #(
       .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
       .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),
       .trk_cmp_rsp_txnid(trk_cmp_rsp_txnid),
+      .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
       .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
       .trk_cmp_rsp_resp(trk_cmp_rsp_resp),
       .trk_cmp_rsp_err(trk_cmp_rsp_err),
       .trk_cmp_hdr_valid(trk_cmp_hdr_valid),
       .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
       .trk_cmp_hdr_tgt(trk_cmp_hdr_tgt),
-      .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
       .trk_cmp_hdr_txnid(trk_cmp_hdr_txnid),
       .trk_cmp_hdr_htid(trk_cmp_hdr_htid),
       .trk_cmp_hdr_resp(trk_cmp_hdr_resp),
@@ -1319,6 +1325,10 @@ module vh_home #(
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
       .mem_trk_rd_done_poison(mem_trk_rd_done_poison),
+      .mem_trk_rd_taken_valid(mem_trk_rd_taken_valid),
+      .mem_trk_rd_taken_trk(mem_trk_rd_taken_trk),
+      .mem_cmp_rtn_valid(mem_cmp_rtn_valid),
+      .mem_cmp_rtn_trk(mem_cmp_rtn_trk),
       .mem_trk_rd_dirty_valid(mem_trk_rd_dirty_valid),
       .mem_trk_rd_dirty_trk(mem_trk_rd_dirty_trk),
       .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
@@ -1459,6 +1469,7 @@ module vh_home #(
       .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
       .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),
       .trk_cmp_rsp_txnid(trk_cmp_rsp_txnid),
+      .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
       .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
       .trk_cmp_rsp_resp(trk_cmp_rsp_resp),
       .trk_cmp_rsp_err(trk_cmp_rsp_err),
@@ -1469,7 +1480,6 @@ module vh_home #(
       .trk_cmp_hdr_htid(trk_cmp_hdr_htid),
       .trk_cmp_hdr_resp(trk_cmp_hdr_resp),
       .trk_cmp_hdr_err(trk_cmp_hdr_err),
-      .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
       .trk_cmp_dat_valid(trk_cmp_dat_valid),
       .trk_cmp_dat_trk(trk_cmp_dat_trk),
       .trk_cmp_dat_src(trk_cmp_dat_src),
@@ -1491,6 +1501,8 @@ module vh_home #(
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
       .mem_cmp_rd_dirty_valid(mem_trk_rd_dirty_valid),
+      .mem_cmp_rtn_valid(mem_cmp_rtn_valid),
+      .mem_cmp_rtn_trk(mem_cmp_rtn_trk),
       .mem_cmp_rd_dirty_trk(mem_trk_rd_dirty_trk),
       .egr_cmp_rsp_ready(egr_cmp_rsp_ready),
       .egr_cmp_dat_ready(egr_cmp_dat_ready),

@@ -58,6 +58,8 @@ module vh_cmp (
     input wire mem_rtn_last,
     input wire [`VH_BEAT_W-1:0] mem_rtn_data,
     input wire [`VH_PSN_W-1:0] mem_rtn_poison,
+    input wire [1:0] mem_cmp_rtn_valid,
+    input wire [2*`VH_TRK_W-1:0] mem_cmp_rtn_trk,
     input wire mem_cmp_rd_dirty_valid,
     input wire [`VH_TRK_W-1:0] mem_cmp_rd_dirty_trk,
     input wire egr_cmp_rsp_ready,
@@ -453,9 +455,11 @@ module vh_cmp (
   wire mem_egr = mem_rtn_valid && (mem_rtn_dst == VH_DST_EGR);
   assign cmp_mem_rtn_ready = dat_load && (selected == SOURCE_MEM);
 
-  // Streamed beats per tracker. The detach reaches the return queue a cycle before the
-  // tracker can hand us the close, so no beat of the read loads once the job is taken and
-  // these bits are exact when we look at them.
+  // Streamed beats per tracker. A close waits until the return queue holds no live beat of its
+  // tracker, because beats taken from R before the timeout still go out. The detach reaches
+  // the queue a cycle before the tracker can hand us the close, so the queue shows only those
+  // beats by then, no beat of the read loads once the job is taken, and these bits are exact
+  // when we look at them.
   wire mem_load = dat_load && (selected == SOURCE_MEM);
   wire job_take;
   reg [VH_TRK_N-1:0] streamed_first;
@@ -495,10 +499,13 @@ module vh_cmp (
   reg job_send_beat;
   reg [VH_BEAT_W-1:0] landed_data[0:1];
   reg [VH_PSN_W-1:0] landed_poison[0:1];
-  assign job_take = trk_cmp_dat_valid && (job_state == JOB_IDLE);
+  wire job_queued = (mem_cmp_rtn_valid[0] && (mem_cmp_rtn_trk[0+:VH_TRK_W] == trk_cmp_dat_trk)) ||
+      (mem_cmp_rtn_valid[1] && (mem_cmp_rtn_trk[VH_TRK_W+:VH_TRK_W] == trk_cmp_dat_trk));
+  wire job_hold = trk_cmp_dat_poison && !trk_cmp_dat_src && job_queued;
+  assign job_take = trk_cmp_dat_valid && (job_state == JOB_IDLE) && !job_hold;
   wire job_two = !job_source;
 
-  assign cmp_trk_dat_ready = (job_state == JOB_IDLE);
+  assign cmp_trk_dat_ready = (job_state == JOB_IDLE) && !job_hold;
   assign cmp_dbuf_rd_valid = (job_state == JOB_READ) && !job_source;
   assign cmp_dbuf_rd_trk = job_trk;
   assign cmp_dbuf_rd_beat = job_read_beat;

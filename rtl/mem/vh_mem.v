@@ -114,6 +114,10 @@ module vh_mem #(
     output wire mem_trk_rd_done_valid,
     output wire [`VH_TRK_W-1:0] mem_trk_rd_done_trk,
     output wire mem_trk_rd_done_poison,
+    output wire mem_trk_rd_taken_valid,
+    output wire [`VH_TRK_W-1:0] mem_trk_rd_taken_trk,
+    output wire [1:0] mem_cmp_rtn_valid,
+    output wire [2*`VH_TRK_W-1:0] mem_cmp_rtn_trk,
     output wire mem_trk_rd_dirty_valid,
     output wire [`VH_TRK_W-1:0] mem_trk_rd_dirty_trk,
     output wire mem_trk_wr_done_valid,
@@ -575,7 +579,11 @@ module vh_mem #(
       .mem_rtn_line(mem_rtn_line),
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
-      .mem_trk_rd_done_poison(mem_trk_rd_done_poison)
+      .mem_trk_rd_done_poison(mem_trk_rd_done_poison),
+      .mem_trk_rd_taken_valid(mem_trk_rd_taken_valid),
+      .mem_trk_rd_taken_trk(mem_trk_rd_taken_trk),
+      .mem_cmp_rtn_valid(mem_cmp_rtn_valid),
+      .mem_cmp_rtn_trk(mem_cmp_rtn_trk)
   );
 
   // Events

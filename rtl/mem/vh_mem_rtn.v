@@ -1,9 +1,8 @@
 // Return queue of the memory interface: two entries from serve beats and R beats, in order
-// to the egress or a line buffer, and the read-done report once both beats have left. An
-// entry whose tracker detaches is marked and dropped at the head, so a reused tracker never
-// sees beats of its old read, and the drop is reported with the beat's own fields. An entry
-// carries its line for those reports. The line of an R beat comes from the event rows a
-// cycle after the push, so an entry pushed in the last cycle takes it from there.
+// to the egress or a line buffer. A streamed read is reported complete as its last beat
+// enters, a buffer read once both beats have left. A detach drops its tracker's entries at
+// the head with the beat's own fields in the report: every beat of a buffer read, but of a
+// streamed read only the beats that entered too late for the tracker to hear them.
 `include "vh_widths.vh"
 
 module vh_mem_rtn (
@@ -41,7 +40,11 @@ module vh_mem_rtn (
     output wire [`VH_LINE_W-1:0] mem_rtn_line,
     output reg mem_trk_rd_done_valid,
     output reg [`VH_TRK_W-1:0] mem_trk_rd_done_trk,
-    output reg mem_trk_rd_done_poison
+    output reg mem_trk_rd_done_poison,
+    output reg mem_trk_rd_taken_valid,
+    output reg [`VH_TRK_W-1:0] mem_trk_rd_taken_trk,
+    output wire [1:0] mem_cmp_rtn_valid,
+    output wire [2*`VH_TRK_W-1:0] mem_cmp_rtn_trk
 );
 
   // Shared definitions, not all of them are used here
@@ -73,10 +76,14 @@ module vh_mem_rtn (
     rtn_in_poison,
     rtn_in_data
   };
+  reg [1:0] rtn_fresh;
   wire [VH_TRK_W-1:0] rtn_second_trk = rtn_data[1][BEAT_BIT+1+:VH_TRK_W];
+  wire [VH_DST_W-1:0] rtn_second_dst = rtn_data[1][RTN_W-1-:VH_DST_W];
   wire detach_in = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_in_trk);
-  wire detach_head = trk_mem_detach_valid && (trk_mem_detach_trk == mem_rtn_trk);
-  wire detach_second = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_second_trk);
+  wire detach_head = trk_mem_detach_valid && (trk_mem_detach_trk == mem_rtn_trk) &&
+      ((mem_rtn_dst != VH_DST_EGR) || rtn_fresh[0]);
+  wire detach_second = trk_mem_detach_valid && (trk_mem_detach_trk == rtn_second_trk) &&
+      ((rtn_second_dst != VH_DST_EGR) || rtn_fresh[1]);
 
   assign rtn_in_ready = !rtn_full[1];
   assign rtn_empty = !rtn_full[0] && !rtn_full[1];
@@ -122,7 +129,23 @@ module vh_mem_rtn (
     end
   end
 
-  // Entry lines
+  // Entries pushed in the last cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rtn_fresh <= 2'b00;
+    else if (rtn_leave) rtn_fresh <= {rtn_full[1] && rtn_push, !rtn_full[1] && rtn_push};
+    else if (!rtn_full[0]) rtn_fresh <= {1'b0, rtn_push};
+    else rtn_fresh <= {rtn_push, 1'b0};
+  end
+
+  // Streamed beats still to leave, for the close of a timed-out read
+  assign mem_cmp_rtn_valid = {
+    rtn_full[1] && !rtn_drop[1] && (rtn_second_dst == VH_DST_EGR),
+    rtn_full[0] && !rtn_drop[0] && (mem_rtn_dst == VH_DST_EGR)
+  };
+  assign mem_cmp_rtn_trk = {rtn_second_trk, mem_rtn_trk};
+
+  // Entry lines. An R beat's line comes from the event rows a cycle after the push, so an
+  // entry pushed in the last cycle takes it from there.
   reg [VH_LINE_W-1:0] rtn_line[0:1];
   reg [1:0] rtn_line_late_pend;
   wire [VH_LINE_W-1:0] line_now0 = rtn_line_late_pend[0] ? rtn_line_late : rtn_line[0];
@@ -167,21 +190,25 @@ module vh_mem_rtn (
   assign rtn_out_ready = (mem_rtn_dst == VH_DST_EGR) ? cmp_mem_rtn_ready : dbuf_mem_rtn_ready;
   wire rtn_pop = rtn_out_valid && rtn_out_ready;
 
-  // Read completion once both beats are delivered
+  // Read completion: a buffer read once both beats are in the buffer, a streamed read once
+  // its last beat is in the queue
   reg [VH_TRK_N-1:0] read_poison_seen;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_poison_seen <= {VH_TRK_N{1'b0}};
       mem_trk_rd_done_valid <= 1'b0;
+      mem_trk_rd_taken_valid <= 1'b0;
     end else begin
       if (rtn_pop && !mem_rtn_beat) read_poison_seen[mem_rtn_trk] <= |mem_rtn_poison;
-      mem_trk_rd_done_valid <= rtn_pop && mem_rtn_beat;
+      mem_trk_rd_done_valid <= rtn_pop && mem_rtn_beat && (mem_rtn_dst != VH_DST_EGR);
+      mem_trk_rd_taken_valid <= rtn_push && rtn_in_beat && (rtn_in_dst == VH_DST_EGR) && !detach_in;
     end
   end
 
   always @(posedge clk) begin
     mem_trk_rd_done_trk <= mem_rtn_trk;
     mem_trk_rd_done_poison <= read_poison_seen[mem_rtn_trk] || (|mem_rtn_poison);
+    mem_trk_rd_taken_trk <= rtn_in_trk;
   end
 
 endmodule

@@ -23,6 +23,8 @@ module vh_trk_timer (
     input wire [`VH_TRK_W-1:0] dbuf_trk_done_trk,
     input wire mem_trk_rd_done_valid,
     input wire [`VH_TRK_W-1:0] mem_trk_rd_done_trk,
+    input wire mem_trk_rd_taken_valid,
+    input wire [`VH_TRK_W-1:0] mem_trk_rd_taken_trk,
     input wire mem_trk_wr_done_valid,
     input wire [`VH_TRK_W-1:0] mem_trk_wr_done_trk,
     input wire cmp_trk_sent_valid,
@@ -64,6 +66,7 @@ module vh_trk_timer (
     if (snp_trk_done_valid) ent_answered[snp_trk_done_trk] = 1'b1;
     if (dbuf_trk_done_valid) ent_answered[dbuf_trk_done_trk] = 1'b1;
     if (mem_trk_rd_done_valid) ent_answered[mem_trk_rd_done_trk] = 1'b1;
+    if (mem_trk_rd_taken_valid) ent_answered[mem_trk_rd_taken_trk] = 1'b1;
     if (mem_trk_wr_done_valid) ent_answered[mem_trk_wr_done_trk] = 1'b1;
     if (cmp_trk_sent_valid) ent_answered[cmp_trk_sent_trk] = 1'b1;
     ent_answered = ent_answered | ack_hit;

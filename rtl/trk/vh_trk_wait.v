@@ -47,6 +47,8 @@ module vh_trk_wait (
     input wire [     `VH_BUF_W-1:0] lld_wr_done_buf,
     input wire                      mem_trk_rd_done_valid,
     input wire [     `VH_TRK_W-1:0] mem_trk_rd_done_trk,
+    input wire                      mem_trk_rd_taken_valid,
+    input wire [     `VH_TRK_W-1:0] mem_trk_rd_taken_trk,
     input wire                      mem_trk_wr_done_valid,
     input wire [     `VH_TRK_W-1:0] mem_trk_wr_done_trk,
     input wire                      amo_trk_done_valid,
@@ -185,6 +187,8 @@ module vh_trk_wait (
       .dbuf_trk_done_trk(dbuf_trk_done_trk),
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
+      .mem_trk_rd_taken_valid(mem_trk_rd_taken_valid),
+      .mem_trk_rd_taken_trk(mem_trk_rd_taken_trk),
       .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
       .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
       .cmp_trk_sent_valid(cmp_trk_sent_valid),
@@ -265,6 +269,10 @@ module vh_trk_wait (
             e_wait_rd[e] <= 1'b0;
           if (mem_trk_rd_done_valid && (mem_trk_rd_done_trk == e[5:0]) && e_wait_rd[e] &&
               e_rd_mem[e])
+            e_wait_rd[e] <= 1'b0;
+          // A streamed read is complete once its last beat is taken from R
+          if (mem_trk_rd_taken_valid && (mem_trk_rd_taken_trk == e[5:0]) && e_wait_rd[e] &&
+              e_rd_mem[e] && !e_rd_buf[e])
             e_wait_rd[e] <= 1'b0;
           if (lld_wr_done_valid && !lld_wr_done_buf[6] && (lld_wr_done_buf[5:0] == e[5:0]) &&
               e_wait_wr[e] && !e_wr_mem[e])
