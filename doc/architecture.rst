@@ -577,25 +577,30 @@ chunk poisoned, so the writer's bytes still win over it. A memory beat for a rea
 longer expected is dropped and logged (``AXI_LATE``). A buffer close from the tracker covers
 an outstanding memory read in the same way.
 
+A streamed read is reported complete in the cycle after its last beat enters the return
+queue, whether or not its beats have left for egress, because a beat that R has given must
+reach the requester even while it waits for DAT credit.
+
 The memory interface drops the beats of a detached read in two places. A beat that R
-delivers after the detach never enters the return queue, and a beat already waiting in
-the queue is marked and leaves at the head without being sent. Either way the beat is
-logged with its own line, tracker, RID, RRESP and RLAST. A queue entry carries its RID and
+delivers after the detach never enters the return queue. A beat already waiting in the queue
+is marked and leaves at the head without being sent when its read goes to a line buffer, or
+when it entered the queue in the cycle before the detach. The tracker acted on its timeout
+in that cycle and could not have heard the beat, so the beat is late. Other queued beats of
+a streamed read still go to the requester. A dropped beat is logged with its own line, tracker, RID, RRESP and RLAST. A queue entry carries its RID and
 RRESP from R, and its line from the event copy of the address rows, which is read in the
 cycle after the beat is taken, so an entry pushed in the last cycle takes its line from that
 read. RREADY is low in a cycle in which the queue drops a beat, so the two drop points never
 report in the same cycle. The same fields travel with every beat on the return bus, so a
 beat that the line buffers drop is logged with them too.
 
-A streamed read can time out after its beat 0 has left for the requester. The completion
-generator keeps two bits per tracker for this. One is set while beat 0 of a streamed line has
-left and beat 1 has not, and the other once the whole line has left, until the tracker's
-next header. The poisoned CompData of the timeout then starts at beat 1 in the first case
-and sends nothing in the second, so no beat reaches the requester twice. The bits are exact
-because the detach reaches the return queue a cycle before the tracker can hand the close to
-the completion generator, and a queued beat can leave in that cycle but not later. The
-whole-line case happens only when beat 1 leaves in the cycle of the timeout or the one
-after, because its read-done report then comes too late to cancel the timeout.
+A streamed read can time out after R has given its beat 0. The completion generator keeps
+two bits per tracker for this. One is set while beat 0 of a streamed line has left and beat
+1 has not, and the other once the whole line has left, until the tracker's next header. The
+poisoned CompData of the timeout waits while the return queue still holds a beat of its
+tracker that will be sent, and then starts at beat 1 in the first case and sends nothing in
+the second, so no beat reaches the requester twice. The bits are exact because the detach
+reaches the return queue a cycle before the tracker can hand the close to the completion
+generator, so by then the queue holds only the beats that still go out.
 
 A streamed read served from a failed write's data is granted UD, but its header is written
 UC in P4 and rewritten later. The memory interface tells the tracker and the completion

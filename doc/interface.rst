@@ -820,14 +820,67 @@ Tracker timeout
 
 A tracker that waits on an outside agent is closed by its timeout. The waits that count
 are the SnpResps of its snoops, data into its buffer (WrData or SnpData), a memory read, a
-memory write response and a CompAck. A prescaler ticks once every ``tick_div`` cycles of
-``TRK_TIMEOUT`` (0 acts as 1). Each tracker counts ticks while it waits on an outside agent,
-and its count restarts at every answer it gets (snoop job complete, data complete, memory
-read or write complete, its CompData sent, CompAck) and whenever it waits on nothing
-outside. Its CompData counts as sent when egress takes the last beat, a cycle before the
-beat is at the port. The timeout fires on the ``limit``-th tick (0 acts as 1), so between
-(limit - 1) x tick_div + 1 and limit x tick_div cycles after the last answer. An answer
-that arrives before the timeout is acted on cancels it.
+memory write response and a CompAck. A wait opens only when the slice's message that it
+answers has left the slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Wait
+     - Opens when
+   * - SnpResps and SnpData
+     - The directory decides the snoops. Time that a snoop spends waiting for SNP credit
+       counts
+   * - WrData
+     - Egress takes the CompDBIDResp of a writeback or I/O write, or the DBIDResp of an
+       atomic
+   * - Memory read or write response
+     - The directory decides the read or the write
+   * - CompAck
+     - Egress takes the tracker's Comp or the last beat of its CompData, and the tracker has
+       no pass left to make. A read whose data a snoopee forwarded opens it after the pass
+       that follows the snoop
+
+While the tracker's own Comp, CompDBIDResp, DBIDResp or CompData has been decided but egress
+has not taken it yet (it waits for link credit, mostly), the tracker waits on nothing
+outside.
+
+A prescaler ticks once every ``tick_div`` cycles of ``TRK_TIMEOUT`` (0 acts as 1). Each
+tracker counts ticks while one of its waits is open, and its count restarts at every answer
+it gets and whenever no wait is open. The answers are the following, each heard in the
+cycle given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Answer
+     - Heard by the tracker
+   * - Snoop job complete
+     - When the snoop engine reports the job
+   * - Data complete
+     - When the line buffer reports both beats (one for an atomic) written
+   * - Memory read streamed to the requester
+     - In the cycle after its last beat is taken from R
+   * - Memory read into the buffer
+     - When both beats are in the buffer
+   * - Memory write response
+     - When the memory interface reports the B response
+   * - CompData sent
+     - When egress takes the last beat, a cycle before the beat is at the port
+   * - Comp, CompDBIDResp or DBIDResp sent
+     - In the cycle after egress takes it
+   * - CompAck
+     - In the cycle after it is taken at the RSP port
+
+The timeout fires on the ``limit``-th tick (0 acts as 1), so between (limit - 1) x tick_div
++ 1 and limit x tick_div cycles after the last answer. An answer that the tracker hears
+before the timeout acts cancels it. A streamed memory read is therefore either complete or
+closed, never both. An R beat taken before the cycle in which the timeout acts is heard in
+time or reaches the requester, and one taken in that cycle or later is late. The snoop job,
+data and write reports reach the tracker a few cycles after their last flit is at the port,
+and a flit that arrives in those cycles can still be taken while the timeout closes its wait.
 
 A timeout closes everything outstanding at once and is logged (``TRK_TIMEOUT``) with the
 request's address, the requester and the tracker. The count then restarts, so each later
@@ -863,11 +916,12 @@ wait gets its own limit.
        because that owner may still hold the line dirty. SnpData counts as missing only
        when a snoopee promised it home, or under the owner rule of the row above
    * - Memory read streamed to the requester
-     - CompData with data 0 and every poison bit set for each beat that memory has not
-       already sent to the requester. A beat is never sent twice, so when the timeout
-       falls between the two beats the requester gets memory's beat 0 and then a zero
-       beat 1 with every poison bit set. The AXI read keeps its slot until RLAST, and its
-       late beats are dropped and logged (``AXI_LATE``). A read granted UC that is still
+     - CompData with data 0 and every poison bit set for each beat that R had not given
+       the slice before the timeout acted. A beat taken from R earlier still goes to the
+       requester, also when it waits for DAT credit, and it is never replaced or sent
+       twice. So when the timeout falls between the two beats the requester gets memory's
+       beat 0 and then a zero beat 1 with every poison bit set. The AXI read keeps its slot
+       until RLAST, and its late beats are dropped and logged (``AXI_LATE``). A read granted UC that is still
        held behind a write of its line gets no data from memory, so its CompData carries
        UD and the requester takes the line as if it had been served from the failed
        write (see `Memory port`_)
@@ -879,11 +933,15 @@ wait gets its own limit.
        then takes its line back from the owner it left in U, as after an error response
        (see `Memory port`_)
    * - CompAck
-     - The tracker frees and the next request of the line's chain goes ahead, unless the
-       requester still expects data, in which case the CompAck is still awaited
+     - The tracker frees and the next request of the line's chain goes ahead. A timeout
+       that comes before the CompAck wait is open leaves it, because the requester still
+       expects its data or its Comp, and the CompAck is still awaited
 
-Note that the CompAck wait starts when the directory decides to send the data, so time
-that the CompData spends waiting for DAT link credit counts towards the timeout.
+For example, with ``TRK_TIMEOUT`` at limit 2 and ``tick_div`` 64, take a ReadShared served
+from memory whose CompData waits 300 cycles for DAT credit. Its memory read is complete when
+R gives the last beat, and nothing counts while the CompData waits. Its CompAck wait opens
+when egress takes the last beat, so the CompAck that follows is awaited, and the tracker
+keeps the line until it comes.
 
 A core that was sent a snoop and had not answered when the timeout ended the job still
 owes a SnpResp with the tracker's htid, and the tracker's generation comes round again
@@ -1000,7 +1058,8 @@ After the fence the slice treats the node as follows.
      - Error completion as for a malformed request, without touching the line or a
        tracker, logged (``FENCED``)
    * - Its request already in a tracker
-     - Ends at its next pass with the error completion of a malformed request. The pass
+     - Ends at its next pass with the error completion of a malformed request (htid 0),
+       also when the request still waits in its line's chain. The pass
        sends no snoop and grants nothing, and it leaves the SF, the LLC and memory as they
        were. Data that the request wrote into its buffer is dropped. A request that has
        made its last pass completes as it would have
@@ -1076,7 +1135,8 @@ Each term comes from the latencies in this document and in the architecture docu
    * - Outside waits
      - 5 x T x D
      - A wait on an outside agent ends at most T x D cycles after the tracker's last
-       answer, when the timeout closes it. At most five such waits follow one another in a
+       answer, when the timeout closes it. It counts only while it is open, from the
+       cycle the message that it answers has left (see `Tracker timeout`_). At most five such waits follow one another in a
        step. A CleanShared that recalls its owner (see `Memory port`_) waits for the
        SnpResp, the SnpData and the write response, and then for the SnpResp and SnpData of
        the recall. A partial write waits for its WrData, the SnpResps, a memory read or
@@ -1457,11 +1517,12 @@ handshake, in AW order and never interleaved. ARUSER is unused. WUSER and RUSER 
 poison bits of the beat. A read or a write to a line with an earlier write still waiting
 for its B response is held until that response, whatever the response. RREADY and BREADY
 are high only while a read or write is outstanding. A B whose ID names no outstanding
-write is dropped. A read whose tracker timed out keeps its slot until RLAST. Each of its
-beats that has not reached the requester or the line buffer by then is dropped and logged
-once (``AXI_LATE``), whether it arrives after the timeout or was already taken from R and
-waiting in the slice. An R beat whose ID names no outstanding read is dropped and logged
-the same way. A dropped beat with SLVERR or DECERR is counted as ``AXI_RERR`` as well, and
+write is dropped. A read whose tracker timed out keeps its slot until RLAST, and each beat
+that R gives it from the cycle in which the timeout acts is dropped and logged once
+(``AXI_LATE``). A beat taken from R earlier still goes to the requester when the read is
+streamed. When the read goes to a line buffer, such a beat that still waits in the slice
+for the buffer is dropped and logged the same way. An R beat whose ID names no outstanding
+read is dropped and logged the same way. A dropped beat with SLVERR or DECERR is counted as ``AXI_RERR`` as well, and
 its log record is the ``AXI_LATE`` one.
 
 A write whose B carries SLVERR or DECERR keeps its data in the write queue, and the line
