@@ -866,7 +866,7 @@ cycle given.
    * - Memory read into the buffer
      - When both beats are in the buffer
    * - Memory write response
-     - When the memory interface reports the B response
+     - In the cycle after the B response is taken at the AXI port
    * - CompData sent
      - When egress takes the last beat, a cycle before the beat is at the port
    * - Comp, CompDBIDResp or DBIDResp sent
@@ -878,9 +878,11 @@ The timeout fires on the ``limit``-th tick (0 acts as 1), so between (limit - 1)
 + 1 and limit x tick_div cycles after the last answer. An answer that the tracker hears
 before the timeout acts cancels it. A streamed memory read is therefore either complete or
 closed, never both. An R beat taken before the cycle in which the timeout acts is heard in
-time or reaches the requester, and one taken in that cycle or later is late. The snoop job,
-data and write reports reach the tracker a few cycles after their last flit is at the port,
-and a flit that arrives in those cycles can still be taken while the timeout closes its wait.
+time or reaches the requester, and one taken in that cycle or later is late. In the same way
+a B response taken before that cycle is heard in time, and a later one only completes the
+write. The snoop job and data reports reach the tracker a few cycles after their last flit
+is at the port, and a flit that arrives in those cycles can still be taken while the timeout
+closes its wait.
 
 A timeout closes everything outstanding at once and is logged (``TRK_TIMEOUT``) with the
 request's address, the requester and the tracker. The count then restarts, so each later
