@@ -101,6 +101,8 @@ module tb_trk;
   logic [      5:0] cmp_trk_sent_trk = 0;
   logic             cmp_trk_rsp_sent_valid = 0;
   logic [      5:0] cmp_trk_rsp_sent_trk = 0;
+  logic             mem_trk_rd_taken_valid = 0;
+  logic [      5:0] mem_trk_rd_taken_trk = 0;
   logic             cmp_trk_rsp_ready = 0;
   logic             cmp_trk_dat_ready = 0;
   logic             sf_p0_req_valid = 0;
@@ -191,6 +193,7 @@ module tb_trk;
   wire  [      3:0] trk_cmp_rsp_opc;
   wire  [      6:0] trk_cmp_rsp_tgt;
   wire  [      7:0] trk_cmp_rsp_txnid;
+  wire  [      5:0] trk_cmp_rsp_trk;
   wire  [      8:0] trk_cmp_rsp_htid;
   wire  [      2:0] trk_cmp_rsp_resp;
   wire  [      1:0] trk_cmp_rsp_err;
@@ -247,7 +250,7 @@ module tb_trk;
   // Timeout count
   // A timer of its own takes the restart events one at a time, so each can be timed alone
   localparam EV_SNOOP = 0, EV_DATA = 1, EV_MEM_READ = 2, EV_MEM_WRITE = 3, EV_SENT = 4,
-      EV_ACK = 5, EV_IDLE = 6, EV_NUM = 7;
+      EV_MEM_TAKEN = 5, EV_ACK = 6, EV_IDLE = 7, EV_NUM = 8;
 
   logic [15:0] count_tick_div = 16'd1;
   logic [3:0] count_limit = 4'd1;
@@ -255,7 +258,7 @@ module tb_trk;
   logic [5:0] count_entry = 0;
   logic [63:0] count_live = 0;
   logic [63:0] count_outside = 0;
-  logic [4:0] count_answer = 0;
+  logic [5:0] count_answer = 0;
   logic [5:0] count_answer_idx = 0;
   logic [63:0] count_ack = 0;
   logic count_grant = 1;
@@ -279,6 +282,8 @@ module tb_trk;
       .dbuf_trk_done_trk(count_answer_idx),
       .mem_trk_rd_done_valid(count_answer[EV_MEM_READ]),
       .mem_trk_rd_done_trk(count_answer_idx),
+      .mem_trk_rd_taken_valid(count_answer[EV_MEM_TAKEN]),
+      .mem_trk_rd_taken_trk(count_answer_idx),
       .mem_trk_wr_done_valid(count_answer[EV_MEM_WRITE]),
       .mem_trk_wr_done_trk(count_answer_idx),
       .cmp_trk_sent_valid(count_answer[EV_SENT]),
@@ -291,6 +296,125 @@ module tb_trk;
       .ent_timeout_pending(count_pending)
   );
 
+  // Home ID of the tracker's completions, on a send stage of its own. An error completion
+  // carries htid 0, every other one the tracker's htid.
+  logic [63:0] send_rsp_req = 0;
+  logic send_alloc = 0;
+  logic [5:0] send_alloc_idx = 0;
+  logic send_update = 0;
+  logic [5:0] send_update_idx = 0;
+  logic send_fenced = 0;
+  logic send_response = 0;
+  logic send_header = 0;
+  wire send_rsp_valid;
+  wire [5:0] send_rsp_trk;
+  wire [8:0] send_rsp_htid;
+  wire send_hdr_valid;
+  wire [5:0] send_hdr_trk;
+  wire [8:0] send_hdr_htid;
+  int send_checks = 0;
+
+  vh_trk_send u_send_htid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .send_free_req(64'd0),
+      .send_leave_req(64'd0),
+      .send_rsp_req(send_rsp_req),
+      .send_dat_req(64'd0),
+      .send_amo_req(64'd0),
+      .send_arm_req(64'd0),
+      .send_rewrite_req(64'd0),
+      .send_timeout_req(64'd0),
+      .send_close_req(64'd0),
+      .handoff_valid(1'b0),
+      .handoff_idx(6'd0),
+      .ent_src_flat({64{7'd3}}),
+      .ent_txnid_flat('0),
+      .ent_gen_flat({64{2'd1}}),
+      .ent_opc_flat('0),
+      .ent_size_flat('0),
+      .ent_offset_flat('0),
+      .ent_rsp_opc_flat({64{VH_RSP_COMP}}),
+      .ent_rsp_resp_flat('0),
+      .ent_rsp_err_flat({64{VH_ERR_DERR}}),
+      .ent_hdr_resp_flat('0),
+      .ent_hdr_err_flat('0),
+      .ent_arm_kind_flat('0),
+      .ent_cdat_src(64'd0),
+      .ent_cdat_poison(64'd0),
+      .ent_amo_now(64'd0),
+      .ent_read_missing(64'd0),
+      .ent_memory_read(64'd0),
+      .ent_wait_snoop(64'd0),
+      .ent_live({64{1'b1}}),
+      .alloc_valid(send_alloc),
+      .alloc_idx(send_alloc_idx),
+      .update_valid(send_update),
+      .update_replay(1'b0),
+      .update_idx(send_update_idx),
+      .decision_arm_snoop(1'b0),
+      .decision_arm_write(1'b0),
+      .decision_arm_node(7'd0),
+      .decision_fenced(send_fenced),
+      .decision_response(send_response),
+      .decision_header_valid(send_header),
+      .decision_header_resp(VH_ST_I),
+      .decision_header_err(VH_ERR_DERR),
+      .cmp_trk_rsp_ready(1'b1),
+      .cmp_trk_dat_ready(1'b1),
+      .trk_cmp_rsp_valid(send_rsp_valid),
+      .trk_cmp_rsp_trk(send_rsp_trk),
+      .trk_cmp_rsp_htid(send_rsp_htid),
+      .trk_cmp_hdr_valid(send_hdr_valid),
+      .trk_cmp_hdr_trk(send_hdr_trk),
+      .trk_cmp_hdr_htid(send_hdr_htid)
+  );
+
+  // From a falling edge: a pass of the entry, fenced or not, that may decide a Comp and a
+  // CompData header, then the Comp that the entry has pending
+  task automatic send_htid_case(input int entry, input bit realloc, input bit fenced,
+                                input bit response, input bit header, input bit [8:0] want_hdr,
+                                input bit [8:0] want_rsp);
+    if (realloc) begin
+      send_alloc = 1;
+      send_alloc_idx = 6'(entry);
+      @(negedge clk);
+      send_alloc = 0;
+    end
+    send_update = 1;
+    send_update_idx = 6'(entry);
+    send_fenced = fenced;
+    send_response = response;
+    send_header = header;
+    @(negedge clk);
+    send_update   = 0;
+    send_fenced   = 0;
+    send_response = 0;
+    send_header   = 0;
+    if (header && !(send_hdr_valid && send_hdr_trk == 6'(entry) && send_hdr_htid == want_hdr))
+      fail($sformatf(
+           "header of tracker %0d (fenced %0d) with htid %h, expected %h",
+           entry,
+           fenced,
+           send_hdr_htid,
+           want_hdr
+           ));
+    send_rsp_req[entry] = 1;
+    @(negedge clk);
+    send_rsp_req[entry] = 0;
+    if (!(send_rsp_valid && send_rsp_trk == 6'(entry) && send_rsp_htid == want_rsp))
+      fail($sformatf(
+           "Comp of tracker %0d (fenced %0d, decided %0d) with htid %h, expected %h",
+           entry,
+           fenced,
+           response,
+           send_rsp_htid,
+           want_rsp
+           ));
+    @(negedge clk);
+    send_checks++;
+  endtask
+
   int count_trials = 0;
 
   function automatic string event_name(input int kind);
@@ -300,6 +424,7 @@ module tb_trk;
       EV_MEM_READ: return "memory read complete";
       EV_MEM_WRITE: return "memory write complete";
       EV_SENT: return "CompData sent";
+      EV_MEM_TAKEN: return "streamed read taken";
       EV_ACK: return "CompAck";
       default: return "waiting on nothing outside";
     endcase
@@ -735,6 +860,17 @@ module tb_trk;
   bit bia_pending[8];
   bit berr_pending[32];
 
+  // Holds of the slice's own messages: RSP credit until a cycle, DAT credit for streamed
+  // reads, WrData sent only once the DBID response has left, and the later passes of one
+  // tracker replayed until a cycle once it has snooped
+  int unsigned rsp_hold_until = 0;
+  int sent_hold = 0;
+  bit wr_after_dbid = 0;
+  bit wr_after_dbid_due[N];
+  int replay_trk = -1;
+  bit replay_armed = 0;
+  int unsigned replay_until = 0;
+
   function automatic bit [36:0] line_sla(input int n);
     // three lines per set
     return {32'(n / SETS + 1), 5'(0)} | 37'(n % SETS);
@@ -1056,6 +1192,7 @@ module tb_trk;
       lld_trk_rd_done_valid <= 0;
       lld_wr_done_valid <= 0;
       mem_trk_rd_done_valid <= 0;
+      mem_trk_rd_taken_valid <= 0;
       mem_trk_wr_done_valid <= 0;
       mem_trk_rd_dirty_valid <= 0;
       amo_trk_done_valid <= 0;
@@ -1076,12 +1213,13 @@ module tb_trk;
       lld_trk_rd_done_valid <= 0;
       lld_wr_done_valid <= 0;
       mem_trk_rd_done_valid <= 0;
+      mem_trk_rd_taken_valid <= 0;
       mem_trk_rd_dirty_valid <= 0;
       mem_trk_wr_done_valid <= 0;
       amo_trk_done_valid <= 0;
       cmp_trk_sent_valid <= 0;
       cmp_trk_rsp_sent_valid <= 0;
-      cmp_trk_rsp_ready <= chain_mode || chance(75);
+      cmp_trk_rsp_ready <= (chain_mode || chance(75)) && (cycle >= rsp_hold_until);
       cmp_trk_dat_ready <= chain_mode || chance(75);
       sf_bi_freed <= chance(3);
 
@@ -1327,11 +1465,16 @@ module tb_trk;
             t_wrloss[t] = 1;
             t_loss[t]   = 1;
             n_loss++;
-          end else add(6 + $urandom % 25, K_DBUF, t);
+          end else if (wr_after_dbid) wr_after_dbid_due[t] = 1;
+          else add(6 + $urandom % 25, K_DBUF, t);
         end
       end
 
       // Snoops
+      if (dir_p4_snp_valid && int'(dir_p4_snp_htid[5:0]) == replay_trk && !replay_armed) begin
+        replay_armed = 1;
+        replay_until = cycle + 8 * TIMEOUT * TICK_DIV;
+      end
       if (dir_p4_snp_valid) begin
         automatic int t = int'(dir_p4_snp_htid[5:0]);
         automatic
@@ -1409,8 +1552,8 @@ module tb_trk;
           automatic int d = 8 + $urandom % 25;
           automatic bit rdd = dir_p4_mem_rd_dst == VH_DST_EGR && chance(10);
           if (rdd) add(d - 3, K_RDD, t);
-          add(d, K_MRD, t);
-          if (dir_p4_mem_rd_dst == VH_DST_EGR) add(d + 2, K_SENT, t);
+          add(d, K_MRD, t, 0, dir_p4_mem_rd_dst == VH_DST_EGR);
+          if (dir_p4_mem_rd_dst == VH_DST_EGR) add(d + 2 + sent_hold, K_SENT, t);
         end
       end
       if (dir_p4_wq_valid && dir_p4_wq_notify) add(10 + $urandom % 20, K_MWR, int'(dir_p4_wq_trk));
@@ -1418,9 +1561,9 @@ module tb_trk;
 
       // Completions
       if (trk_cmp_rsp_valid && cmp_trk_rsp_ready) begin
-        automatic int t = int'(trk_cmp_rsp_htid[5:0]);
+        automatic int t = int'(trk_cmp_rsp_trk);
         t_rsp[t]++;
-        if (trk_cmp_rsp_htid[7:6] != t_gen[t]) fail("response generation");
+        if (trk_cmp_rsp_htid != {1'b0, t_gen[t], 6'(t)}) fail("response home ID");
         if (trk_cmp_rsp_tgt != t_src[t]) fail("response target");
         rsp_sent_due = (rsp_sent_due > cycle) ? rsp_sent_due + 1 :
             cycle + 1 + (chain_mode ? 0 : $urandom % 8);
@@ -1562,8 +1705,15 @@ module tb_trk;
               lld_wr_done_buf   <= 7'(e.idx);
             end
             K_MRD: begin
-              mem_trk_rd_done_valid <= 1;
-              mem_trk_rd_done_trk   <= 6'(e.idx);
+              // A streamed read is complete when R has its last beat, a buffer read when the
+              // buffer has both
+              if (e.flag) begin
+                mem_trk_rd_taken_valid <= 1;
+                mem_trk_rd_taken_trk   <= 6'(e.idx);
+              end else begin
+                mem_trk_rd_done_valid <= 1;
+                mem_trk_rd_done_trk   <= 6'(e.idx);
+              end
             end
             K_MWR: begin
               mem_trk_wr_done_valid <= 1;
@@ -1598,6 +1748,10 @@ module tb_trk;
             K_RSENT: begin
               cmp_trk_rsp_sent_valid <= 1;
               cmp_trk_rsp_sent_trk   <= 6'(e.idx);
+              if (wr_after_dbid_due[e.idx]) begin
+                wr_after_dbid_due[e.idx] = 0;
+                add(5 + $urandom % 15, K_DBUF, e.idx);
+              end
               if (t_opc[e.idx] < VH_REQ_ATOM_ADD) completion_out(e.idx);
             end
             K_RDD: begin
@@ -1657,6 +1811,9 @@ module tb_trk;
           o.lld_busy = chance(4);
           if (o.sf_replay || o.llt_replay || o.bi_hit) n_replay_inj++;
         end
+        if (replay_trk >= 0 && replay_armed && int'(o.idx) == replay_trk && cycle < replay_until &&
+            dir_p1_kind == VH_OPK_REQ)
+          o.sf_replay = 1;
         o.excl_ok = chance(50);
         p2_op <= o;
       end
@@ -1686,6 +1843,7 @@ module tb_trk;
       if (snp_trk_done_valid) answer_edge[snp_trk_done_trk] = edges;
       if (dbuf_trk_done_valid) answer_edge[dbuf_trk_done_trk] = edges;
       if (mem_trk_rd_done_valid) answer_edge[mem_trk_rd_done_trk] = edges;
+      if (mem_trk_rd_taken_valid) answer_edge[mem_trk_rd_taken_trk] = edges;
       if (mem_trk_wr_done_valid) answer_edge[mem_trk_wr_done_trk] = edges;
       if (cmp_trk_sent_valid) answer_edge[cmp_trk_sent_trk] = edges;
     end
@@ -1838,6 +1996,63 @@ module tb_trk;
     end
   endtask
 
+  // Waits open only once the message they answer has left the slice, and nothing counts
+  // while the tracker's own Comp, DBID response or CompData waits for link credit. Each
+  // hold below lasts several timeouts, and every agent answers at once.
+  task automatic held_completions();
+    automatic int tmo_before = n_tmo_ev;
+    automatic int stray_before = n_stray_ev;
+    automatic int hold = 8 * TIMEOUT * TICK_DIV;
+    automatic bit [36:0] l;
+    automatic int s;
+
+    // Upgrade of the only sharer, its Comp held for RSP credit
+    l = line_sla(7);
+    s = int'(l[SET_W-1:0]);
+    sf_v[s][0] = 1;
+    sf_tag[s][0] = l;
+    sf_st[s][0] = VH_SF_S;
+    sf_own[s][0] = 5'd0;
+    sf_sh[s][0] = 32'd1 << 4;
+    rsp_hold_until = cycle + hold;
+    alloc_req(VH_REQ_UPGRADE, 7'd4, l, 3'd6);
+    drain(20000);
+
+    // I/O write whose agent sends WrData once its held CompDBIDResp has arrived
+    wr_after_dbid  = 1;
+    rsp_hold_until = cycle + hold;
+    alloc_req(VH_REQ_WR_NOSNP_FULL, 7'd33, line_sla(8), 3'd6);
+    drain(20000);
+    wr_after_dbid = 0;
+
+    // ReadShared miss streamed from memory, its CompData held for DAT credit
+    sent_hold = hold;
+    alloc_req(VH_REQ_RD_SHARED, 7'd5, line_sla(9), 3'd6);
+    drain(20000);
+    sent_hold = 0;
+
+    // ReadUnique that snoops a sharer and then waits long in P0 for its commit pass
+    l = line_sla(10);
+    s = int'(l[SET_W-1:0]);
+    sf_v[s][1] = 1;
+    sf_tag[s][1] = l;
+    sf_st[s][1] = VH_SF_S;
+    sf_own[s][1] = 5'd0;
+    sf_sh[s][1] = 32'd1 << 2;
+    replay_trk = free_pool[0];
+    replay_armed = 0;
+    alloc_req(VH_REQ_RD_UNIQUE, 7'd6, l, 3'd6, 0, replay_trk);
+    drain(20000);
+    if (!replay_armed) fail("ReadUnique of a shared line sent no snoop");
+    replay_trk = -1;
+
+    if (n_tmo_ev != tmo_before)
+      fail($sformatf(
+           "%0d timeouts while only the slice's own messages waited", n_tmo_ev - tmo_before));
+    if (n_stray_ev != stray_before)
+      fail($sformatf("%0d stray CompAcks after held completions", n_stray_ev - stray_before));
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1857,6 +2072,14 @@ module tb_trk;
     count_check(2, 15);
     count_check(TICK_DIV, TIMEOUT);
     $display("timeout count: %0d trials", count_trials);
+
+    // Error completions of fenced passes carry htid 0. A DBID response that a fenced pass
+    // finds still pending is no error completion, and a new request clears the mark.
+    send_htid_case(5, 1, 1, 1, 1, 9'h000, 9'h000);
+    send_htid_case(6, 1, 0, 1, 1, 9'h046, 9'h046);
+    send_htid_case(7, 1, 1, 0, 0, 9'h000, 9'h047);
+    send_htid_case(5, 1, 0, 1, 1, 9'h045, 9'h045);
+    send_htid_case(0, 1, 1, 1, 1, 9'h000, 9'h000);
 
     // Unloaded read that hits the LLC: pass issue the cycle after allocation
     llc_v[1][0]   = 1;
@@ -1914,11 +2137,13 @@ module tb_trk;
     $display("tracker %0d reused after its silent core answered, snoops %p", reuse_trk,
              reuse_snoops);
     reuse_trk = -1;
-    late_min = 1;
-    late_max = 600;
+    late_min  = 1;
+    late_max  = 600;
+
+    held_completions();
 
     // Random traffic with losses, replays and side passes
-    gen_on = 1;
+    gen_on   = 1;
     loss_pct = 2;
     for (int i = 0; i < 3000; i++) begin
       bit [4:0] opc;
