@@ -33,6 +33,10 @@ module tb_cmp;
   logic [255:0] mem_rtn_data;
   logic [3:0] mem_rtn_poison;
   logic egr_cmp_dat_ready;
+  logic [1:0] mem_cmp_rtn_valid;
+  logic [11:0] mem_cmp_rtn_trk;
+  logic trk_cmp_rsp_valid;
+  logic [5:0] trk_cmp_rsp_trk;
   logic dbuf_cmp_rd_rvalid;
   logic [255:0] dbuf_rd_data;
 
@@ -70,13 +74,14 @@ module tb_cmp;
       .arb_cmp_rsp_tgt('0),
       .arb_cmp_rsp_txnid('0),
       .arb_cmp_rsp_qos('0),
-      .trk_cmp_rsp_valid(1'b0),
-      .trk_cmp_rsp_opc('0),
-      .trk_cmp_rsp_tgt('0),
-      .trk_cmp_rsp_txnid('0),
+      .trk_cmp_rsp_valid(trk_cmp_rsp_valid),
+      .trk_cmp_rsp_opc(VH_RSP_COMP),
+      .trk_cmp_rsp_tgt(7'd5),
+      .trk_cmp_rsp_txnid(8'h3c),
+      .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
       .trk_cmp_rsp_htid('0),
       .trk_cmp_rsp_resp('0),
-      .trk_cmp_rsp_err('0),
+      .trk_cmp_rsp_err(VH_ERR_DERR),
       .trk_cmp_hdr_valid(trk_cmp_hdr_valid),
       .trk_cmp_hdr_trk(trk_cmp_hdr_trk),
       .trk_cmp_hdr_tgt(trk_cmp_hdr_tgt),
@@ -104,6 +109,8 @@ module tb_cmp;
       .mem_rtn_last(mem_rtn_beat),
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
+      .mem_cmp_rtn_valid(mem_cmp_rtn_valid),
+      .mem_cmp_rtn_trk(mem_cmp_rtn_trk),
       .mem_cmp_rd_dirty_valid(mem_cmp_rd_dirty_valid),
       .mem_cmp_rd_dirty_trk(mem_cmp_rd_dirty_trk),
       .egr_cmp_rsp_ready(1'b1),
@@ -153,13 +160,16 @@ module tb_cmp;
 
   // Egress and sent reports
   logic [VH_DAT_W-1:0] dat_q[$];
+  logic [VH_RSP_W-1:0] rsp_q[$];
   int sent_cnt[64];
+  int rsp_sent_cnt[64];
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (cmp_egr_dat_valid && egr_cmp_dat_ready) dat_q.push_back(cmp_egr_dat_flit);
       if (cmp_trk_sent_valid) sent_cnt[cmp_trk_sent_trk]++;
-      if (cmp_egr_rsp_valid) fail("RSP flit without a source");
+      if (cmp_egr_rsp_valid) rsp_q.push_back(cmp_egr_rsp_flit);
+      if (cmp_trk_rsp_sent_valid) rsp_sent_cnt[cmp_trk_rsp_sent_trk]++;
     end
   end
 
@@ -169,6 +179,7 @@ module tb_cmp;
     case (stall_mode)
       0: egr_cmp_dat_ready <= 1'b1;
       1: egr_cmp_dat_ready <= ($urandom_range(0, 2) != 0);
+      3: egr_cmp_dat_ready <= 1'b0;
       default: egr_cmp_dat_ready <= ($urandom_range(0, 7) == 0);
     endcase
   end
@@ -274,6 +285,7 @@ module tb_cmp;
     repeat (10) @(posedge clk);
     if (dat_q.size() != expected.size())
       fail($sformatf("%s: %0d CompData beats, expected %0d", what, dat_q.size(), expected.size()));
+    if (rsp_q.size() != 0) fail($sformatf("%s: RSP flit without a source", what));
     for (int t = 0; t < 64; t++) begin
       beat_t want[$] = expected.find(e) with (e.trk == t);
       int n = 0;
@@ -381,6 +393,71 @@ module tb_cmp;
     drain("close beside a line buffer job");
   endtask
 
+  // A close whose beat 0 was taken from R before the timeout but still waits in the return
+  // queue, here behind a line buffer job that egress holds. The close waits for that beat and
+  // then sends only a poisoned zero beat 1.
+  task automatic close_behind_queued_beat(input int trk, input int other);
+    stall_mode = 3;
+    write_hdr(other);
+    write_hdr(trk);
+    dat_job(other, 1'b0, 1'b0);
+    expect_beat(other, 1'b0, buffer_beat(other, 1'b0), 4'd0);
+    expect_beat(other, 1'b1, buffer_beat(other, 1'b1), 4'd0);
+    expected_sent[other]++;
+    while (!cmp_egr_dat_valid) @(negedge clk);
+    mem_data[trk][0] = {8{$urandom()}};
+    mem_psn[trk][0] = 4'd0;
+    mem_rtn_valid = 1'b1;
+    mem_rtn_trk = 6'(trk);
+    mem_rtn_beat = 1'b0;
+    mem_rtn_data = mem_data[trk][0];
+    mem_rtn_poison = 4'd0;
+    mem_cmp_rtn_valid = 2'b01;
+    mem_cmp_rtn_trk = {6'd0, 6'(trk)};
+    expect_beat(trk, 1'b0, mem_data[trk][0], 4'd0);
+    trk_cmp_dat_valid = 1'b1;
+    trk_cmp_dat_trk = 6'(trk);
+    trk_cmp_dat_src = 1'b0;
+    trk_cmp_dat_poison = 1'b1;
+    expect_beat(trk, 1'b1, '0, 4'hf);
+    expected_sent[trk]++;
+    repeat (20) @(negedge clk);
+    stall_mode = 1;
+    fork
+      begin
+        @(posedge clk);
+        while (!cmp_mem_rtn_ready) @(posedge clk);
+        @(negedge clk);
+        mem_rtn_valid = 1'b0;
+        mem_cmp_rtn_valid = 2'b00;
+      end
+      begin
+        @(posedge clk);
+        while (!cmp_trk_dat_ready) @(posedge clk);
+        @(negedge clk);
+        trk_cmp_dat_valid = 1'b0;
+      end
+    join
+    drain("close behind a queued memory beat");
+  endtask
+
+  // An error Comp carries htid 0, and its sent report still names the tracker
+  task automatic error_comp(input int trk);
+    @(negedge clk);
+    trk_cmp_rsp_valid = 1'b1;
+    trk_cmp_rsp_trk   = 6'(trk);
+    @(posedge clk);
+    while (!cmp_trk_rsp_ready) @(posedge clk);
+    @(negedge clk);
+    trk_cmp_rsp_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    if (rsp_q.size() != 1 || rsp_q[0][VH_RSP_HTID_LSB+:VH_HTID_W] != '0 ||
+        rsp_q[0][VH_RSP_TXN_LSB+:VH_TXN_W] != 8'h3c)
+      fail("error Comp flit");
+    if (rsp_sent_cnt[trk] != 1) fail($sformatf("error Comp of tracker %0d not reported sent", trk));
+    rsp_q.delete();
+  endtask
+
   // Beats loaded for egress per tracker, and where each rewrite landed among the beats of its
   // line: before beat 0, with beat 0, between the beats, with beat 1, after both
   int loaded_cnt[64];
@@ -480,10 +557,16 @@ module tb_cmp;
     trk_cmp_dat_valid = 1'b0;
     mem_rtn_valid = 1'b0;
     mem_cmp_rd_dirty_valid = 1'b0;
+    mem_cmp_rtn_valid = 2'b00;
+    mem_cmp_rtn_trk = '0;
+    trk_cmp_rsp_valid = 1'b0;
+    trk_cmp_rsp_trk = '0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
+    error_comp(9);
+    close_behind_queued_beat(40, 41);
     directed();
     random_lines();
     served_lines();

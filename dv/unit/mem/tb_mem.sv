@@ -111,6 +111,10 @@ module tb_mem;
   wire mem_trk_rd_done_valid;
   wire [5:0] mem_trk_rd_done_trk;
   wire mem_trk_rd_done_poison;
+  wire mem_trk_rd_taken_valid;
+  wire [5:0] mem_trk_rd_taken_trk;
+  wire [1:0] mem_cmp_rtn_valid;
+  wire [11:0] mem_cmp_rtn_trk;
   wire mem_trk_rd_dirty_valid;
   wire [5:0] mem_trk_rd_dirty_trk;
   wire mem_trk_wr_done_valid;
@@ -230,6 +234,10 @@ module tb_mem;
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
       .mem_trk_rd_done_poison(mem_trk_rd_done_poison),
+      .mem_trk_rd_taken_valid(mem_trk_rd_taken_valid),
+      .mem_trk_rd_taken_trk(mem_trk_rd_taken_trk),
+      .mem_cmp_rtn_valid(mem_cmp_rtn_valid),
+      .mem_cmp_rtn_trk(mem_cmp_rtn_trk),
       .mem_trk_rd_dirty_valid(mem_trk_rd_dirty_valid),
       .mem_trk_rd_dirty_trk(mem_trk_rd_dirty_trk),
       .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
@@ -616,6 +624,50 @@ module tb_mem;
     end
   end
 
+  // A read streamed to the requester is complete once its last beat is in the return queue,
+  // and it retires here once that report has come and both beats have left. A streamed read
+  // that is detached keeps the beats that R gave it earlier, so they may still leave.
+  bit egr_taken[64];
+  bit detached_egr[64];
+  bit late_rounds = 0;
+
+  function automatic void finish_egr(input int t);
+    if (!(egr_taken[t] && rrec[t].beats == 2)) return;
+    if (rrec[t].dirty_cyc >= 0) begin
+      retire(rrec[t].line);
+      taken_wid[rrec[t].wid] = 1;
+      n_taken++;
+    end
+    line_reading.delete(rrec[t].line);
+    rrec.delete(t);
+    trk_busy[t]  = 0;
+    egr_taken[t] = 0;
+    n_reads++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && dir_p4_mem_rd_valid) begin
+      egr_taken[dir_p4_mem_rd_trk] = 0;
+      detached_egr[dir_p4_mem_rd_trk] = 0;
+    end
+    if (rst_n && mem_trk_rd_taken_valid) begin
+      int t;
+      t = mem_trk_rd_taken_trk;
+      if (!rrec.exists(t)) begin
+        if (cyc - trk_quiet[t] > 4 && !late_rounds) fail("streamed read taken with no read");
+      end else begin
+        if (rrec[t].dst != DST_EGR) fail("buffer read reported as streamed");
+        if (egr_taken[t]) fail("streamed read taken twice");
+        egr_taken[t] = 1;
+        finish_egr(t);
+      end
+    end
+    if (rst_n && mem_trk_rd_done_valid && rrec.exists(
+            mem_trk_rd_done_trk
+        ) && rrec[mem_trk_rd_done_trk].dst == DST_EGR)
+      fail("streamed read reported done");
+  end
+
   // Read returns
   always @(posedge clk) begin
     if (rst_n && mem_trk_rd_dirty_valid) begin
@@ -633,7 +685,8 @@ module tb_mem;
       int t;
       t = mem_rtn_trk;
       if (!rrec.exists(t)) begin
-        if (cyc - trk_quiet[t] > 4) fail($sformatf("beat for tracker %0d with no read", t));
+        if (cyc - trk_quiet[t] > (detached_egr[t] ? 40 : 4))
+          fail($sformatf("beat for tracker %0d with no read", t));
       end else begin
         rrec_t r;
         reg [255:0] ed;
@@ -684,6 +737,7 @@ module tb_mem;
         if (served && mem_rtn_beat == 0) n_served++;
         rrec[t].beats++;
         rrec[t].psn_any |= |mem_rtn_poison;
+        if (r.dst == DST_EGR) finish_egr(t);
       end
     end
     if (rst_n && mem_trk_rd_done_valid) begin
@@ -1066,6 +1120,8 @@ module tb_mem;
         detached_line[t] = rrec[t].line;
         detach_wid[t] = take_expected(rrec[t]) ? rrec[t].wid : -1;
         detach_cyc[t] = cyc;
+        detached_egr[t] = rrec[t].dst == DST_EGR;
+        egr_taken[t] = 0;
         line_reading.delete(rrec[t].line);
         retire(rrec[t].line);
         rrec.delete(t);
@@ -1138,9 +1194,10 @@ module tb_mem;
     rbeat_open.delete();
     late_unclaimed = 0;
 
-    // Beats of a read that wait in the return queue when its tracker times out are dropped
-    // and logged one by one with their own RID, RRESP and RLAST, and a beat arriving after
-    // the timeout is logged the same way
+    // Beats of a buffer read that wait in the return queue when its tracker times out are
+    // dropped and logged one by one with their own RID, RRESP and RLAST. Beats of a streamed
+    // read that R gave a few cycles before the timeout still leave.
+    late_rounds = 1;
     for (int round = 0; round < 2; round++) begin
       reg [41:0] line;
       int t;
@@ -1172,6 +1229,7 @@ module tb_mem;
       repeat (round ? 0 : 3) @(posedge clk);
       if (rbeat_open.size() < taken0 + 1) fail($sformatf("round %0d: R beats not taken", round));
       detached_line[t] = line;
+      detached_egr[t] = !round;
       trk_quiet[t] = cyc + 1;
       trk_mem_detach_valid <= 1;
       trk_mem_detach_trk   <= t[5:0];
@@ -1180,9 +1238,11 @@ module tb_mem;
       sink_hold = 0;
       repeat (80) @(posedge clk);
       rresp_forced = 0;
-      if (late_logged != late0 + 2)
-        fail($sformatf("round %0d: %0d late records, expected 2", round, late_logged - late0));
-      if (ev_late != 2) fail($sformatf("round %0d: %0d late events, expected 2", round, ev_late));
+      if (late_logged != late0 + 2 * round)
+        fail($sformatf(
+             "round %0d: %0d late records, expected %0d", round, late_logged - late0, 2 * round));
+      if (ev_late != 2 * round)
+        fail($sformatf("round %0d: %0d late events, expected %0d", round, ev_late, 2 * round));
       if (rbeat_open.size() != 0)
         fail($sformatf("round %0d: %0d beats neither delivered nor logged", round, rbeat_open.size()
              ));
