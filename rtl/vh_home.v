@@ -225,6 +225,7 @@ module vh_home #(
   wire [                        3:0] trk_cmp_rsp_opc;
   wire [              VH_NODE_W-1:0] trk_cmp_rsp_tgt;
   wire [               VH_TXN_W-1:0] trk_cmp_rsp_txnid;
+  wire [               VH_TRK_W-1:0] trk_cmp_rsp_trk;
   wire [              VH_HTID_W-1:0] trk_cmp_rsp_htid;
   wire [              VH_RESP_W-1:0] trk_cmp_rsp_resp;
   wire [               VH_ERR_W-1:0] trk_cmp_rsp_err;
@@ -402,6 +403,10 @@ module vh_home #(
   wire                               mem_trk_rd_done_valid;
   wire [               VH_TRK_W-1:0] mem_trk_rd_done_trk;
   wire                               mem_trk_rd_done_poison;
+  wire                               mem_trk_rd_taken_valid;
+  wire [               VH_TRK_W-1:0] mem_trk_rd_taken_trk;
+  wire [                        1:0] mem_cmp_rtn_valid;
+  wire [             2*VH_TRK_W-1:0] mem_cmp_rtn_trk;
   wire                               mem_trk_wr_done_valid;
   wire [               VH_TRK_W-1:0] mem_trk_wr_done_trk;
   wire                               mem_trk_wr_done_err;
@@ -795,6 +800,8 @@ module vh_home #(
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
       .mem_trk_rd_done_poison(mem_trk_rd_done_poison),
+      .mem_trk_rd_taken_valid(mem_trk_rd_taken_valid),
+      .mem_trk_rd_taken_trk(mem_trk_rd_taken_trk),
       .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
       .mem_trk_wr_done_trk(mem_trk_wr_done_trk),
       .mem_trk_wr_done_err(mem_trk_wr_done_err),
@@ -896,6 +903,7 @@ module vh_home #(
       .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
       .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),
       .trk_cmp_rsp_txnid(trk_cmp_rsp_txnid),
+      .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
       .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
       .trk_cmp_rsp_resp(trk_cmp_rsp_resp),
       .trk_cmp_rsp_err(trk_cmp_rsp_err),
@@ -1321,6 +1329,10 @@ module vh_home #(
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_trk(mem_trk_rd_done_trk),
       .mem_trk_rd_done_poison(mem_trk_rd_done_poison),
+      .mem_trk_rd_taken_valid(mem_trk_rd_taken_valid),
+      .mem_trk_rd_taken_trk(mem_trk_rd_taken_trk),
+      .mem_cmp_rtn_valid(mem_cmp_rtn_valid),
+      .mem_cmp_rtn_trk(mem_cmp_rtn_trk),
       .mem_trk_rd_dirty_valid(mem_trk_rd_dirty_valid),
       .mem_trk_rd_dirty_trk(mem_trk_rd_dirty_trk),
       .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
@@ -1463,6 +1475,7 @@ module vh_home #(
       .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
       .trk_cmp_rsp_tgt(trk_cmp_rsp_tgt),
       .trk_cmp_rsp_txnid(trk_cmp_rsp_txnid),
+      .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
       .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
       .trk_cmp_rsp_resp(trk_cmp_rsp_resp),
       .trk_cmp_rsp_err(trk_cmp_rsp_err),
@@ -1494,6 +1507,8 @@ module vh_home #(
       .mem_rtn_data(mem_rtn_data),
       .mem_rtn_poison(mem_rtn_poison),
       .mem_cmp_rd_dirty_valid(mem_trk_rd_dirty_valid),
+      .mem_cmp_rtn_valid(mem_cmp_rtn_valid),
+      .mem_cmp_rtn_trk(mem_cmp_rtn_trk),
       .mem_cmp_rd_dirty_trk(mem_trk_rd_dirty_trk),
       .egr_cmp_rsp_ready(egr_cmp_rsp_ready),
       .egr_cmp_dat_ready(egr_cmp_dat_ready),

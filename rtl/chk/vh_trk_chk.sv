@@ -84,6 +84,7 @@ module vh_trk_chk #(
     input wire       cmp_trk_rsp_ready,
     input wire [3:0] trk_cmp_rsp_opc,
     input wire [8:0] trk_cmp_rsp_htid,
+    input wire [5:0] trk_cmp_rsp_trk,
     input wire       trk_cmp_dat_valid,
     input wire       cmp_trk_dat_ready,
     input wire [5:0] trk_cmp_dat_trk,
@@ -276,7 +277,7 @@ module vh_trk_chk #(
 
   a_clean_berr_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      comp_taken |-> !clean_failed[trk_cmp_rsp_htid[5:0]]);
+      comp_taken |-> !clean_failed[trk_cmp_rsp_trk]);
 
   a_restore_after_writer :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -466,6 +467,7 @@ bind vh_trk vh_trk_chk #(
     .cmp_trk_rsp_ready(cmp_trk_rsp_ready),
     .trk_cmp_rsp_opc(trk_cmp_rsp_opc),
     .trk_cmp_rsp_htid(trk_cmp_rsp_htid),
+    .trk_cmp_rsp_trk(trk_cmp_rsp_trk),
     .trk_cmp_dat_valid(trk_cmp_dat_valid),
     .cmp_trk_dat_ready(cmp_trk_dat_ready),
     .trk_cmp_dat_trk(trk_cmp_dat_trk),

@@ -24,6 +24,7 @@ module vh_cmp (
     input wire [`VH_RSP_OPC_W-1:0] trk_cmp_rsp_opc,
     input wire [`VH_NODE_W-1:0] trk_cmp_rsp_tgt,
     input wire [`VH_TXN_W-1:0] trk_cmp_rsp_txnid,
+    input wire [`VH_TRK_W-1:0] trk_cmp_rsp_trk,
     input wire [`VH_HTID_W-1:0] trk_cmp_rsp_htid,
     input wire [`VH_RESP_W-1:0] trk_cmp_rsp_resp,
     input wire [`VH_ERR_W-1:0] trk_cmp_rsp_err,
@@ -57,6 +58,8 @@ module vh_cmp (
     input wire mem_rtn_last,
     input wire [`VH_BEAT_W-1:0] mem_rtn_data,
     input wire [`VH_PSN_W-1:0] mem_rtn_poison,
+    input wire [1:0] mem_cmp_rtn_valid,
+    input wire [2*`VH_TRK_W-1:0] mem_cmp_rtn_trk,
     input wire mem_cmp_rd_dirty_valid,
     input wire [`VH_TRK_W-1:0] mem_cmp_rd_dirty_trk,
     input wire egr_cmp_rsp_ready,
@@ -235,8 +238,10 @@ module vh_cmp (
   assign cmp_arb_rsp_ready = rsp_out_free && rsp_grant[1];
   assign cmp_trk_rsp_ready = rsp_out_free && rsp_grant[2];
 
-  // Tracker flits report when egress takes them, so a tracker hands its line on only then
+  // Tracker flits report when egress takes them, so a tracker hands its line on only then.
+  // The tracker travels beside the flit because an error completion carries htid 0.
   reg rsp_out_from_trk;
+  reg [VH_TRK_W-1:0] rsp_out_trk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,7 +254,8 @@ module vh_cmp (
   end
 
   always @(posedge clk) begin
-    cmp_trk_rsp_sent_trk <= cmp_egr_rsp_flit[VH_RSP_HTID_LSB+:VH_TRK_W];
+    if (rsp_out_free && rsp_any) rsp_out_trk <= trk_cmp_rsp_trk;
+    cmp_trk_rsp_sent_trk <= rsp_out_trk;
   end
 
   // Error CompData job
@@ -449,9 +455,11 @@ module vh_cmp (
   wire mem_egr = mem_rtn_valid && (mem_rtn_dst == VH_DST_EGR);
   assign cmp_mem_rtn_ready = dat_load && (selected == SOURCE_MEM);
 
-  // Streamed beats per tracker. The detach reaches the return queue a cycle before the
-  // tracker can hand us the close, so no beat of the read loads once the job is taken and
-  // these bits are exact when we look at them.
+  // Streamed beats per tracker. A close waits until the return queue holds no live beat of its
+  // tracker, because beats taken from R before the timeout still go out. The detach reaches
+  // the queue a cycle before the tracker can hand us the close, so the queue shows only those
+  // beats by then, no beat of the read loads once the job is taken, and these bits are exact
+  // when we look at them.
   wire mem_load = dat_load && (selected == SOURCE_MEM);
   wire job_take;
   reg [VH_TRK_N-1:0] streamed_first;
@@ -491,10 +499,13 @@ module vh_cmp (
   reg job_send_beat;
   reg [VH_BEAT_W-1:0] landed_data[0:1];
   reg [VH_PSN_W-1:0] landed_poison[0:1];
-  assign job_take = trk_cmp_dat_valid && (job_state == JOB_IDLE);
+  wire job_queued = (mem_cmp_rtn_valid[0] && (mem_cmp_rtn_trk[0+:VH_TRK_W] == trk_cmp_dat_trk)) ||
+      (mem_cmp_rtn_valid[1] && (mem_cmp_rtn_trk[VH_TRK_W+:VH_TRK_W] == trk_cmp_dat_trk));
+  wire job_hold = trk_cmp_dat_poison && !trk_cmp_dat_src && job_queued;
+  assign job_take = trk_cmp_dat_valid && (job_state == JOB_IDLE) && !job_hold;
   wire job_two = !job_source;
 
-  assign cmp_trk_dat_ready = (job_state == JOB_IDLE);
+  assign cmp_trk_dat_ready = (job_state == JOB_IDLE) && !job_hold;
   assign cmp_dbuf_rd_valid = (job_state == JOB_READ) && !job_source;
   assign cmp_dbuf_rd_trk = job_trk;
   assign cmp_dbuf_rd_beat = job_read_beat;

@@ -23,6 +23,8 @@ module vh_trk_timer (
     input wire [`VH_TRK_W-1:0] dbuf_trk_done_trk,
     input wire mem_trk_rd_done_valid,
     input wire [`VH_TRK_W-1:0] mem_trk_rd_done_trk,
+    input wire mem_trk_rd_taken_valid,
+    input wire [`VH_TRK_W-1:0] mem_trk_rd_taken_trk,
     input wire mem_trk_wr_done_valid,
     input wire [`VH_TRK_W-1:0] mem_trk_wr_done_trk,
     input wire cmp_trk_sent_valid,
@@ -64,6 +66,7 @@ module vh_trk_timer (
     if (snp_trk_done_valid) ent_answered[snp_trk_done_trk] = 1'b1;
     if (dbuf_trk_done_valid) ent_answered[dbuf_trk_done_trk] = 1'b1;
     if (mem_trk_rd_done_valid) ent_answered[mem_trk_rd_done_trk] = 1'b1;
+    if (mem_trk_rd_taken_valid) ent_answered[mem_trk_rd_taken_trk] = 1'b1;
     if (mem_trk_wr_done_valid) ent_answered[mem_trk_wr_done_trk] = 1'b1;
     if (cmp_trk_sent_valid) ent_answered[cmp_trk_sent_trk] = 1'b1;
     ent_answered = ent_answered | ack_hit;
@@ -89,8 +92,9 @@ module vh_trk_timer (
             else count[e] <= count[e] + 1'b1;
           end
 
-          // An answer shows the agent is alive, so a pending timeout is dropped
-          if (ent_answered[e]) ent_timeout_pending[e] <= 1'b0;
+          // An answer shows the agent is alive, so a pending timeout is dropped, and so is one
+          // that has nothing outside left to close
+          if (ent_answered[e] || !ent_outside[e]) ent_timeout_pending[e] <= 1'b0;
 
           if (timeout_valid && (timeout_pick == e[5:0])) begin
             ent_timeout_pending[e] <= 1'b0;
