@@ -249,6 +249,8 @@ class vh_tb_tests;
       "fence_late_data_fenced": t_fence_late_data_fenced();
       "fence_request_chained": t_fence_request_chained();
       "fence_request_mid_pass": t_fence_request_mid_pass();
+      "bi_late_owner": t_bi_late_owner();
+      "clean_shared_late_owner": t_clean_shared_late_owner();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1005,4 +1007,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_grant.svh"
   `include "vh_tb_tests_fence.svh"
   `include "vh_tb_tests_fence_requests.svh"
+  `include "vh_tb_tests_late_owner.svh"
 endclass
