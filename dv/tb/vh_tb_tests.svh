@@ -251,6 +251,10 @@ class vh_tb_tests;
       "fence_request_mid_pass": t_fence_request_mid_pass();
       "bi_late_owner": t_bi_late_owner();
       "clean_shared_late_owner": t_clean_shared_late_owner();
+      "fence_bi_owner_lost": t_fence_bi_owner_lost();
+      "fence_fwd_owner_lost": t_fence_fwd_owner_lost();
+      "fence_write_owner_lost": t_fence_write_owner_lost();
+      "fence_error_htid": t_fence_error_htid();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1008,4 +1012,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_fence.svh"
   `include "vh_tb_tests_fence_requests.svh"
   `include "vh_tb_tests_late_owner.svh"
+  `include "vh_tb_tests_fence_loss.svh"
 endclass
