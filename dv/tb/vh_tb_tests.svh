@@ -255,6 +255,8 @@ class vh_tb_tests;
       "fence_fwd_owner_lost": t_fence_fwd_owner_lost();
       "fence_write_owner_lost": t_fence_write_owner_lost();
       "fence_error_htid": t_fence_error_htid();
+      "owner_debt_clean_answer": t_owner_debt_clean_answer();
+      "owner_debt_random": t_owner_debt_random();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1013,4 +1015,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_fence_requests.svh"
   `include "vh_tb_tests_late_owner.svh"
   `include "vh_tb_tests_fence_loss.svh"
+  `include "vh_tb_tests_owner_debt.svh"
 endclass
