@@ -257,6 +257,7 @@ class vh_tb_tests;
       "fence_error_htid": t_fence_error_htid();
       "owner_debt_clean_answer": t_owner_debt_clean_answer();
       "owner_debt_random": t_owner_debt_random();
+      "snoop_abort_credit": t_snoop_abort_credit();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1016,4 +1017,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_late_owner.svh"
   `include "vh_tb_tests_fence_loss.svh"
   `include "vh_tb_tests_owner_debt.svh"
+  `include "vh_tb_tests_snoop_abort.svh"
 endclass
