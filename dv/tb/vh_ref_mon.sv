@@ -752,6 +752,7 @@ module vh_ref_mon (
   function automatic void check_timers();
     foreach (reqs[i])
     if (!reqs[i].closed && now > reqs[i].t_hi + timeout_cycles(reqs[i].t_lo) + TIMER_SLACK) begin
+      if (fence_ack_end(i)) continue;
       if (waits(i)) time_out(i);
       else reqs[i].t_hi = now;
     end
@@ -766,6 +767,7 @@ module vh_ref_mon (
               i
           ))
         continue;
+      if (fence_ack_end(i)) continue;
       if (can_close(i)) time_out(i);
       else if (acks_due(i) || (reqs[i].kind == K_WRITEBACK && wrdata_due(i)))
         fail($sformatf(
@@ -1873,14 +1875,35 @@ module vh_ref_mon (
   endfunction
 
   // A request of a fenced node that was in a tracker ends with the error completion of a
-  // malformed request
+  // malformed request, which carries htid 0. Only a CleanShared also ends with DERR of its
+  // own, and that one carries its tracker's htid.
   function automatic void fence_error_end(int idx, logic [8:0] htid, logic [1:0] err);
-    if (htid == 0 && err == VH_ERR_DERR && fenced_now(
-            reqs[idx].src
-        ) && reqs[idx].kind != K_MALFORMED) begin
-      note($sformatf("%s ended by the fence of its requester", describe(idx)));
-      reqs[idx].kind = K_MALFORMED;
-    end
+    if (err != VH_ERR_DERR || !fenced_now(reqs[idx].src) || reqs[idx].kind == K_MALFORMED) return;
+    if (htid != 0 && reqs[idx].kind == K_CLEAN_SHARED) return;
+    note($sformatf("%s ended by the fence of its requester", describe(idx)));
+    if (htid != 0)
+      fail($sformatf("error completion of %s at its fenced pass carries htid %h", describe(idx), htid
+           ));
+    reqs[idx].kind = K_MALFORMED;
+  endfunction
+
+  // The fenced pass of a request waits for no CompAck, and the requester's CompAck is
+  // dropped anyway, so its wait ends without a timeout
+  function automatic bit fence_ack_end(int idx);
+    timeout_t rec;
+    if (!fenced_now(reqs[idx].src) || !acks_due(idx) || wrdata_due(idx) || reqs[idx].mem_reads > 0
+        || snoops_due(idx))
+      return 0;
+    note($sformatf("%s waits for no CompAck from its fenced requester", describe(idx)));
+    // The pass may have come before the fence and then timed out, so a record may follow
+    rec.addr = reqs[idx].addr;
+    rec.node = reqs[idx].src;
+    rec.htid = reqs[idx].htid;
+    rec.htid_valid = reqs[idx].htid_valid;
+    timeouts.push_back(rec);
+    reqs[idx].acked = 1;
+    close_req(idx);
+    return 1;
   endfunction
 
   // A tracker that a node owes data is given out again only once the data is in or the node
@@ -3557,7 +3580,13 @@ module vh_ref_mon (
         reqs[idx].fwd_done = 1;
         completed(idx);
         if (reqs[idx].src < VH_CORE_N) relisted(line, reqs[idx].src);
-        if (snoops[sidx].opc == VH_SNP_UNIQUE_FWD) begin
+        // The fenced pass of a fenced requester does not write the SF, so the snoopee may
+        // stay listed, and the line goes into the LLC poisoned
+        if (fenced_now(reqs[idx].src) && src < VH_CORE_N) begin
+          lines[line].listed[src[4:0]] = 1'b1;
+          lines[line].kept[src[4:0]]   = 1'b1;
+          lines[line].value_known = 0;
+        end else if (snoops[sidx].opc == VH_SNP_UNIQUE_FWD) begin
           lines[line].owner = int'(reqs[idx].src);
           lines[line].value_known = 0;
         end
