@@ -204,6 +204,7 @@ module vh_ref_mon (
     logic [7:0] psn;
     bit pdirty;
     longint sent_at;
+    bit late_owner;
   } snoop_t;
 
   typedef struct {
@@ -231,6 +232,7 @@ module vh_ref_mon (
     longint resp_at[32];
     bit promised;
     bit promised_sure;
+    int owner;
     int data_beats;
     longint data_first_at;
     longint data_at;
@@ -936,7 +938,7 @@ module vh_ref_mon (
     longint end_lo;
     longint end_hi;
     longint lo;
-    if (!bi_jobs[j].promised) return 0;
+    if (!bi_jobs[j].promised && !bi_owner_silent(j, 0)) return 0;
     bi_end(j, end_lo, end_hi);
     lo = bi_fire_lo(end_lo, j);
     return at >= lo && (bi_jobs[j].data_at < 0 || bi_jobs[j].data_at >= lo);
@@ -946,7 +948,7 @@ module vh_ref_mon (
     longint end_lo;
     longint end_hi;
     longint hi;
-    if (!bi_jobs[j].promised_sure) return 0;
+    if (!bi_jobs[j].promised_sure && !(bi_owner_silent(j, 1) && bi_first_sure(j, at))) return 0;
     bi_end(j, end_lo, end_hi);
     hi = bi_fire_hi(end_hi, j);
     return at > hi && (bi_jobs[j].data_at < 0 || bi_jobs[j].data_at > hi);
@@ -1026,6 +1028,7 @@ module vh_ref_mon (
       foreach (job.resp_at[c]) job.resp_at[c] = -1;
       job.promised = 0;
       job.promised_sure = 0;
+      job.owner = -1;
       job.data_beats = 0;
       job.data_first_at = -1;
       job.data_at = -1;
@@ -1035,6 +1038,22 @@ module vh_ref_mon (
       j = bi_jobs.size() - 1;
     end
     if (tgt < VH_CORE_N) bi_jobs[j].snooped[tgt[4:0]] = 1'b1;
+    if (tgt < VH_CORE_N && lines.exists(line) && lines[line].owner == int'(tgt))
+      bi_jobs[j].owner = int'(tgt);
+  endfunction
+
+  // An owner that has not answered when the first run fires counts as having promised its
+  // data home, and the entry waits for that data once more
+  function automatic bit bi_owner_silent(int j, bit sure);
+    int o = bi_jobs[j].owner;
+    if (o < 0) return 0;
+    if (sure) return bi_jobs[j].resp_at[o] < 0;
+    return bi_jobs[j].resp_at[o] < 0 || bi_jobs[j].resp_at[o] >= bi_fire_lo(bi_jobs[j].start_lo, j);
+  endfunction
+
+  function automatic int bi_owner_of(logic [8:0] htid);
+    int j = bi_live(htid);
+    return (j < 0) ? -1 : bi_jobs[j].owner;
   endfunction
 
   // How a SnpResp of a job counts: 0 before any timeout can fire, 1 when it may come after
@@ -1071,7 +1090,7 @@ module vh_ref_mon (
     foreach (bi_jobs[j]) begin
       if (bi_first_possible(j, now) && bi_fire_hi(bi_jobs[j].start_hi, j) > bi_cleared_at) high++;
       if (bi_first_sure(j, now - 8) && bi_fire_lo(bi_jobs[j].start_lo, j) > bi_cleared_at) low++;
-      if (bi_jobs[j].promised) begin
+      if (bi_jobs[j].promised || bi_owner_silent(j, 0)) begin
         bi_end(j, end_lo, end_hi);
         if (bi_second_possible(j, now) && bi_fire_hi(end_hi, j) > bi_cleared_at) high++;
         if (bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > bi_cleared_at) low++;
@@ -1104,7 +1123,7 @@ module vh_ref_mon (
 
       second_sure = 0;
       second_possible = 0;
-      if (bi_jobs[j].promised) begin
+      if (bi_jobs[j].promised || bi_owner_silent(j, 0)) begin
         bi_end(j, end_lo, end_hi);
         second_sure = bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > uncontained_cleared_at;
         second_possible = bi_second_possible(j, now) &&
@@ -3349,6 +3368,7 @@ module vh_ref_mon (
     snp.psn = '0;
     snp.pdirty = 0;
     snp.sent_at = now;
+    snp.late_owner = 0;
     line = snp.line;
     touch(line);
     // Of the cores a snoop fans out to, only the owner may send data home. The monitor drops
@@ -3528,6 +3548,13 @@ module vh_ref_mon (
       if (idx >= 0 && !reqs[idx].closed && can_close(idx)) late = 1;
     end
     if (late == 2) begin
+      // The entry still takes the data of an owner that was silent at the timeout
+      if (htid[VH_HTID_BI_BIT] && flit[VH_RSP_DHOME_BIT] && bi_owner_of(htid) == int'(src)
+          && snoops[sidx].data_beats < 2) begin
+        snoops[sidx].data_due = 1;
+        snoops[sidx].late_owner = 1;
+        return;
+      end
       snoops.delete(sidx);
       return;
     end
@@ -3675,7 +3702,9 @@ module vh_ref_mon (
 
       if (snoops[sidx].data_beats == 2) begin
         line = snoops[sidx].line;
-        set_value(line, snoops[sidx].data, snoops[sidx].psn);
+        // The late owner's data may come after its entry has filled the line with poison
+        if (snoops[sidx].late_owner) lines[line].value_known = 0;
+        else set_value(line, snoops[sidx].data, snoops[sidx].psn);
         idx = find_line_htid(line, htid);
         if (idx >= 0 && !htid[VH_HTID_BI_BIT]) begin
           if (!reqs[idx].data_home) reqs[idx].home_at = now;
