@@ -3338,6 +3338,15 @@ module vh_ref_mon (
 
   // A non-forwarding snoop names its transaction only by HTID. One not seen before belongs
   // to the oldest request on the line that is still unnamed and calls for that snoop.
+  // A job that the timeout ended still sends the snoops that waited for SNP credit, after its
+  // request may have completed
+  function automatic bit aborted_job(line_t line, logic [8:0] htid);
+    foreach (timeouts[i])
+    if (timeouts[i].htid_valid && timeouts[i].htid == htid && timeouts[i].addr[47:6] == line)
+      return 1;
+    return 0;
+  endfunction
+
   function automatic int snoop_owner(line_t line, logic [3:0] opc, logic [8:0] htid);
     int idx;
     idx = find_line_htid(line, htid);
@@ -3453,7 +3462,9 @@ module vh_ref_mon (
         end
       end else begin
         idx = snoop_owner(line, snp.opc, snp.htid);
-        if (idx < 0) begin
+        if (idx < 0 && aborted_job(line, snp.htid)) begin
+          note($sformatf("late snoop of an ended job with HTID %h to core %0d", snp.htid, snp.tgt));
+        end else if (idx < 0) begin
           fail($sformatf(
                "snoop opcode %0d on line %h that no outstanding request calls for", snp.opc, line));
         end else begin
