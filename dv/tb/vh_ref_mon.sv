@@ -1900,6 +1900,9 @@ module vh_ref_mon (
     if (err != VH_ERR_DERR || !fenced_now(reqs[idx].src) || reqs[idx].kind == K_MALFORMED) return;
     if (htid != 0 && reqs[idx].kind == K_CLEAN_SHARED) return;
     note($sformatf("%s ended by the fence of its requester", describe(idx)));
+    // Its pass may have put an owner's line into the LLC poisoned
+    touch(reqs[idx].line);
+    lines[reqs[idx].line].value_known = 0;
     if (htid != 0)
       fail($sformatf("error completion of %s at its fenced pass carries htid %h", describe(idx), htid
            ));
@@ -2424,6 +2427,13 @@ module vh_ref_mon (
               line,
               lines[line].listed & ~lines[line].kept & ~lines[line].loose
               ));
+    // The fenced pass of a fenced agent's write drops its data and writes no SF, and it may
+    // put an owner's line into the LLC poisoned
+    if (fenced_now(reqs[idx].src)) begin
+      lines[line].value_known = 0;
+      close_req(idx);
+      return;
+    end
     // An owner whose snoop was dropped may have held the only current copy, so every chunk
     // that the write does not cover is poisoned
     if (lines[line].owner >= 0 && lines[line].kept[lines[line].owner]) begin
@@ -3608,6 +3618,15 @@ module vh_ref_mon (
       lines[line].owner = int'(src);
     end else if (lines[line].owner == int'(src)) begin
       lines[line].owner = -1;
+    end
+
+    // The fenced pass of a fenced node's request writes no SF, so the snoopee stays listed
+    if (!htid[VH_HTID_BI_BIT] && src < VH_CORE_N) begin
+      idx = find_line_htid(line, htid);
+      if (idx >= 0 && fenced_now(reqs[idx].src)) begin
+        lines[line].listed[src[4:0]] = 1'b1;
+        lines[line].kept[src[4:0]]   = 1'b1;
+      end
     end
 
     // Forwarded data goes to the requester, which is then listed
