@@ -938,7 +938,7 @@ module vh_ref_mon (
     longint end_lo;
     longint end_hi;
     longint lo;
-    if (!bi_jobs[j].promised && !bi_owner_silent(j, 0)) return 0;
+    if (!bi_jobs[j].promised && !bi_owner_silent(j)) return 0;
     bi_end(j, end_lo, end_hi);
     lo = bi_fire_lo(end_lo, j);
     return at >= lo && (bi_jobs[j].data_at < 0 || bi_jobs[j].data_at >= lo);
@@ -948,7 +948,7 @@ module vh_ref_mon (
     longint end_lo;
     longint end_hi;
     longint hi;
-    if (!bi_jobs[j].promised_sure && !(bi_owner_silent(j, 1) && bi_first_sure(j, at))) return 0;
+    if (!bi_jobs[j].promised_sure) return 0;
     bi_end(j, end_lo, end_hi);
     hi = bi_fire_hi(end_hi, j);
     return at > hi && (bi_jobs[j].data_at < 0 || bi_jobs[j].data_at > hi);
@@ -1043,11 +1043,11 @@ module vh_ref_mon (
   endfunction
 
   // An owner that has not answered when the first run fires counts as having promised its
-  // data home, and the entry waits for that data once more
-  function automatic bit bi_owner_silent(int j, bit sure);
+  // data home, and the entry waits for that data once more. Its late SnpResp with dhome clear
+  // may end that wait without a fill, so the second run is only ever possible.
+  function automatic bit bi_owner_silent(int j);
     int o = bi_jobs[j].owner;
     if (o < 0) return 0;
-    if (sure) return bi_jobs[j].resp_at[o] < 0;
     return bi_jobs[j].resp_at[o] < 0 || bi_jobs[j].resp_at[o] >= bi_fire_lo(bi_jobs[j].start_lo, j);
   endfunction
 
@@ -1090,7 +1090,7 @@ module vh_ref_mon (
     foreach (bi_jobs[j]) begin
       if (bi_first_possible(j, now) && bi_fire_hi(bi_jobs[j].start_hi, j) > bi_cleared_at) high++;
       if (bi_first_sure(j, now - 8) && bi_fire_lo(bi_jobs[j].start_lo, j) > bi_cleared_at) low++;
-      if (bi_jobs[j].promised || bi_owner_silent(j, 0)) begin
+      if (bi_jobs[j].promised || bi_owner_silent(j)) begin
         bi_end(j, end_lo, end_hi);
         if (bi_second_possible(j, now) && bi_fire_hi(end_hi, j) > bi_cleared_at) high++;
         if (bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > bi_cleared_at) low++;
@@ -1123,7 +1123,7 @@ module vh_ref_mon (
 
       second_sure = 0;
       second_possible = 0;
-      if (bi_jobs[j].promised || bi_owner_silent(j, 0)) begin
+      if (bi_jobs[j].promised || bi_owner_silent(j)) begin
         bi_end(j, end_lo, end_hi);
         second_sure = bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > uncontained_cleared_at;
         second_possible = bi_second_possible(j, now) &&
