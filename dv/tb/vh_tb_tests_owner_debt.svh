@@ -53,54 +53,64 @@ task t_owner_debt_clean_answer();
   env.finish();
 endtask
 
-// The random traffic of snp_late_random with the smallest fence limit, run for longer than
-// the limit. Late answers come within 2,000 cycles, so no core may ever be fenced.
+// Twelve rounds on lines of four sets, each with its own owner o (cores 8 to 19) and taker r
+// (cores 20 to 31), and sharers s and l drawn from cores 0 to 7. The owner writes the line
+// or keeps it clean, the late sharer answers 0 to 1,500 cycles after each timeout, and the
+// taker finds it late or on time, as the seed draws. No core may be fenced.
 task t_owner_debt_random();
-  int sets = 32;
-  int len = 24000;
-  int late = 0;
-  bit [31:0] cores;
-  void'($value$plusargs("sets=%d", sets));
-  void'($value$plusargs("cycles=%d", len));
-  env.mesh.limit = '{4, 6, 8};
-  env.mesh.ret_delay_max = 6;
+  int pool[$];
+  int owners[$];
+  vh_tb_txn ts[$];
+  vh_tb_txn t;
+  int uncontained;
+  int prior;
   start();
   set_fence_limit(FENCE_FLOOR);
-  set_timeout(64, 8);
-  env.gen.build(sets, 256, 32, 16, 16);
-  foreach (nd[n]) begin
-    nd[n].l2_sets = 16;
-    nd[n].l2_ways = 4;
-    nd[n].max_out = 4;
-    nd[n].snp_delay_max = 12;
-    nd[n].qos = 2'(env.rng.range(0, 3));
-    env.gen.rate_pct[n] = 8;
-  end
-  env.gen.w_core = '{20, 15, 45, 8, 8, 4};
-  env.gen.cached_pct = 30;
-  for (int k = 0; k < 8; k++) begin
-    int n = env.rng.range(0, VH_CORE_N - 1);
-    nd[n].late_pct  = 50;
-    nd[n].late_min  = 50;
-    nd[n].late_max  = 2000;
-    nd[n].late_busy = 1;
-  end
-  env.mem.rd_lat_max = 120;
-  env.mem.wr_lat_max = 120;
-  env.gen.enable = 1;
+  set_timeout(64, 2);
+  read_count(VH_EV_UNCONTAINED, uncontained);
+  for (int n = 0; n < 8; n++) pool.push_back(n);
+  for (int round = 0; round < 12; round++) begin
+    line_t x = env.line_at(670 + round % 4, 98 + round / 4);
+    int o = 8 + round;
+    int r = 20 + round;
+    int s;
+    int l;
+    bit late;
+    s = pool[env.rng.range(0, pool.size() - 1)];
+    do l = pool[env.rng.range(0, pool.size() - 1)]; while (l == s);
+    owners.push_back(o);
+    own_clean(s, x);
+    read_expect(l, x, VH_ST_SC, s, "second reader of a clean line");
+    settle();
 
-  // A fenced core's next request would fail on its error completion, so we look first
-  for (int done = 0; done < len + fence_earliest(FENCE_FLOOR); done += 1000) begin
-    if (done >= len) env.gen.enable = 0;
-    env.cycles(1000);
-    env.reg_read(VH_REG_FENCE_CORES, cores);
-    expect_that(cores == 0, $sformatf(
-                "FENCE_CORES reads %h at cycle %0d of late-sharer traffic", cores, done + 1000));
+    timeouts_now(prior);
+    nd[l].hold_rsp_next = 1;
+    t = nd[o].read_unique(x);
+    env.wait_done(t);
+    if (env.rng.chance(40)) nd[o].write_local(x);
+    wait_timeout_after(prior);
+    env.cycles(env.rng.range(0, 1500));
+    nd[l].release_rsp();
+    settle();
+
+    timeouts_now(prior);
+    late = env.rng.chance(75);
+    if (late) nd[l].hold_rsp_next = 1;
+    t = nd[r].read_unique(x);
+    env.wait_done(t);
+    if (late) begin
+      wait_timeout_after(prior);
+      env.cycles(env.rng.range(0, 1500));
+      nd[l].release_rsp();
+    end
+    settle();
   end
-  env.drain();
-  foreach (nd[n]) late += nd[n].late_count;
-  expect_that(late > 0, "no snoop was answered late");
-  expect_none_fenced("late-sharer traffic");
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+
+  env.cycles(fence_earliest(FENCE_FLOOR) + 2 * FENCE_TICK);
+  expect_none_fenced("owners beside late sharers");
+  expect_count(VH_EV_UNCONTAINED, uncontained, "owners beside late sharers");
+  foreach (owners[k]) ts.push_back(nd[owners[k]].read_shared(env.line_at(680 + k, 98)));
+  env.wait_all(ts);
   env.finish();
 endtask
