@@ -206,6 +206,7 @@ module vh_ref_mon (
     logic [7:0] psn;
     bit pdirty;
     longint sent_at;
+    bit late_owner;
   } snoop_t;
 
   typedef struct {
@@ -233,6 +234,7 @@ module vh_ref_mon (
     longint resp_at[32];
     bit promised;
     bit promised_sure;
+    int owner;
     int data_beats;
     longint data_first_at;
     longint data_at;
@@ -774,6 +776,7 @@ module vh_ref_mon (
   function automatic void check_timers();
     foreach (reqs[i])
     if (!reqs[i].closed && now > reqs[i].t_hi + timeout_cycles(reqs[i].t_lo) + TIMER_SLACK) begin
+      if (fence_ack_end(i)) continue;
       if (waits(i)) time_out(i);
       else reqs[i].t_hi = now;
     end
@@ -788,6 +791,7 @@ module vh_ref_mon (
               i
           ))
         continue;
+      if (fence_ack_end(i)) continue;
       if (can_close(i)) time_out(i);
       else if (acks_due(i) || (reqs[i].kind == K_WRITEBACK && wrdata_due(i)))
         fail($sformatf(
@@ -956,7 +960,7 @@ module vh_ref_mon (
     longint end_lo;
     longint end_hi;
     longint lo;
-    if (!bi_jobs[j].promised) return 0;
+    if (!bi_jobs[j].promised && !bi_owner_silent(j)) return 0;
     bi_end(j, end_lo, end_hi);
     lo = bi_fire_lo(end_lo, j);
     return at >= lo && (bi_jobs[j].data_at < 0 || bi_jobs[j].data_at >= lo);
@@ -1046,6 +1050,7 @@ module vh_ref_mon (
       foreach (job.resp_at[c]) job.resp_at[c] = -1;
       job.promised = 0;
       job.promised_sure = 0;
+      job.owner = -1;
       job.data_beats = 0;
       job.data_first_at = -1;
       job.data_at = -1;
@@ -1055,6 +1060,22 @@ module vh_ref_mon (
       j = bi_jobs.size() - 1;
     end
     if (tgt < VH_CORE_N) bi_jobs[j].snooped[tgt[4:0]] = 1'b1;
+    if (tgt < VH_CORE_N && lines.exists(line) && lines[line].owner == int'(tgt))
+      bi_jobs[j].owner = int'(tgt);
+  endfunction
+
+  // An owner that has not answered when the first run fires counts as having promised its
+  // data home, and the entry waits for that data once more. Its late SnpResp with dhome clear
+  // may end that wait without a fill, so the second run is only ever possible.
+  function automatic bit bi_owner_silent(int j);
+    int o = bi_jobs[j].owner;
+    if (o < 0) return 0;
+    return bi_jobs[j].resp_at[o] < 0 || bi_jobs[j].resp_at[o] >= bi_fire_lo(bi_jobs[j].start_lo, j);
+  endfunction
+
+  function automatic int bi_owner_of(logic [8:0] htid);
+    int j = bi_live(htid);
+    return (j < 0) ? -1 : bi_jobs[j].owner;
   endfunction
 
   // How a SnpResp of a job counts: 0 before any timeout can fire, 1 when it may come after
@@ -1091,7 +1112,7 @@ module vh_ref_mon (
     foreach (bi_jobs[j]) begin
       if (bi_first_possible(j, now) && bi_fire_hi(bi_jobs[j].start_hi, j) > bi_cleared_at) high++;
       if (bi_first_sure(j, now - 8) && bi_fire_lo(bi_jobs[j].start_lo, j) > bi_cleared_at) low++;
-      if (bi_jobs[j].promised) begin
+      if (bi_jobs[j].promised || bi_owner_silent(j)) begin
         bi_end(j, end_lo, end_hi);
         if (bi_second_possible(j, now) && bi_fire_hi(end_hi, j) > bi_cleared_at) high++;
         if (bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > bi_cleared_at) low++;
@@ -1124,7 +1145,7 @@ module vh_ref_mon (
 
       second_sure = 0;
       second_possible = 0;
-      if (bi_jobs[j].promised) begin
+      if (bi_jobs[j].promised || bi_owner_silent(j)) begin
         bi_end(j, end_lo, end_hi);
         second_sure = bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > uncontained_cleared_at;
         second_possible = bi_second_possible(j, now) &&
@@ -1912,14 +1933,38 @@ module vh_ref_mon (
   endfunction
 
   // A request of a fenced node that was in a tracker ends with the error completion of a
-  // malformed request
+  // malformed request, which carries htid 0. Only a CleanShared also ends with DERR of its
+  // own, and that one carries its tracker's htid.
   function automatic void fence_error_end(int idx, logic [8:0] htid, logic [1:0] err);
-    if (htid == 0 && err == VH_ERR_DERR && fenced_now(
-            reqs[idx].src
-        ) && reqs[idx].kind != K_MALFORMED) begin
-      note($sformatf("%s ended by the fence of its requester", describe(idx)));
-      reqs[idx].kind = K_MALFORMED;
-    end
+    if (err != VH_ERR_DERR || !fenced_now(reqs[idx].src) || reqs[idx].kind == K_MALFORMED) return;
+    if (htid != 0 && reqs[idx].kind == K_CLEAN_SHARED) return;
+    note($sformatf("%s ended by the fence of its requester", describe(idx)));
+    // Its pass may have put an owner's line into the LLC poisoned
+    touch(reqs[idx].line);
+    lines[reqs[idx].line].value_known = 0;
+    if (htid != 0)
+      fail($sformatf("error completion of %s at its fenced pass carries htid %h", describe(idx), htid
+           ));
+    reqs[idx].kind = K_MALFORMED;
+  endfunction
+
+  // The fenced pass of a request waits for no CompAck, and the requester's CompAck is
+  // dropped anyway, so its wait ends without a timeout
+  function automatic bit fence_ack_end(int idx);
+    timeout_t rec;
+    if (!fenced_now(reqs[idx].src) || !acks_due(idx) || wrdata_due(idx) || reqs[idx].mem_reads > 0
+        || snoops_due(idx))
+      return 0;
+    note($sformatf("%s waits for no CompAck from its fenced requester", describe(idx)));
+    // The pass may have come before the fence and then timed out, so a record may follow
+    rec.addr = reqs[idx].addr;
+    rec.node = reqs[idx].src;
+    rec.htid = reqs[idx].htid;
+    rec.htid_valid = reqs[idx].htid_valid;
+    timeouts.push_back(rec);
+    reqs[idx].acked = 1;
+    close_req(idx);
+    return 1;
   endfunction
 
   // A tracker that a node owes data is given out again only once the data is in or the node
@@ -2420,6 +2465,13 @@ module vh_ref_mon (
               line,
               lines[line].listed & ~lines[line].kept & ~lines[line].loose
               ));
+    // The fenced pass of a fenced agent's write drops its data and writes no SF, and it may
+    // put an owner's line into the LLC poisoned
+    if (fenced_now(reqs[idx].src)) begin
+      lines[line].value_known = 0;
+      close_req(idx);
+      return;
+    end
     // An owner whose snoop was dropped may have held the only current copy, so every chunk
     // that the write does not cover is poisoned
     if (lines[line].owner >= 0 && lines[line].kept[lines[line].owner]) begin
@@ -3345,6 +3397,15 @@ module vh_ref_mon (
 
   // A non-forwarding snoop names its transaction only by HTID. One not seen before belongs
   // to the oldest request on the line that is still unnamed and calls for that snoop.
+  // A job that the timeout ended still sends the snoops that waited for SNP credit, after its
+  // request may have completed
+  function automatic bit aborted_job(line_t line, logic [8:0] htid);
+    foreach (timeouts[i])
+    if (timeouts[i].htid_valid && timeouts[i].htid == htid && timeouts[i].addr[47:6] == line)
+      return 1;
+    return 0;
+  endfunction
+
   function automatic int snoop_owner(line_t line, logic [3:0] opc, logic [8:0] htid);
     int idx;
     idx = find_line_htid(line, htid);
@@ -3375,6 +3436,7 @@ module vh_ref_mon (
     snp.psn = '0;
     snp.pdirty = 0;
     snp.sent_at = now;
+    snp.late_owner = 0;
     line = snp.line;
     touch(line);
     // Of the cores a snoop fans out to, only the owner may send data home. The monitor drops
@@ -3459,7 +3521,9 @@ module vh_ref_mon (
         end
       end else begin
         idx = snoop_owner(line, snp.opc, snp.htid);
-        if (idx < 0) begin
+        if (idx < 0 && aborted_job(line, snp.htid)) begin
+          note($sformatf("late snoop of an ended job with HTID %h to core %0d", snp.htid, snp.tgt));
+        end else if (idx < 0) begin
           fail($sformatf(
                "snoop opcode %0d on line %h that no outstanding request calls for", snp.opc, line));
         end else begin
@@ -3554,6 +3618,13 @@ module vh_ref_mon (
       if (idx >= 0 && !reqs[idx].closed && can_close(idx)) late = 1;
     end
     if (late == 2) begin
+      // The entry still takes the data of an owner that was silent at the timeout
+      if (htid[VH_HTID_BI_BIT] && flit[VH_RSP_DHOME_BIT] && bi_owner_of(htid) == int'(src)
+          && snoops[sidx].data_beats < 2) begin
+        snoops[sidx].data_due = 1;
+        snoops[sidx].late_owner = 1;
+        return;
+      end
       snoops.delete(sidx);
       return;
     end
@@ -3598,6 +3669,15 @@ module vh_ref_mon (
       lines[line].owner = -1;
     end
 
+    // The fenced pass of a fenced node's request writes no SF, so the snoopee stays listed
+    if (!htid[VH_HTID_BI_BIT] && src < VH_CORE_N) begin
+      idx = find_line_htid(line, htid);
+      if (idx >= 0 && fenced_now(reqs[idx].src)) begin
+        lines[line].listed[src[4:0]] = 1'b1;
+        lines[line].kept[src[4:0]]   = 1'b1;
+      end
+    end
+
     // Forwarded data goes to the requester, which is then listed
     if (flit[VH_RSP_FWD_BIT]) begin
       idx = find_req(snoops[sidx].fwd_node, snoops[sidx].fwd_txnid);
@@ -3606,7 +3686,13 @@ module vh_ref_mon (
         reqs[idx].fwd_done = 1;
         completed(idx);
         if (reqs[idx].src < VH_CORE_N) relisted(line, reqs[idx].src);
-        if (snoops[sidx].opc == VH_SNP_UNIQUE_FWD) begin
+        // The fenced pass of a fenced requester does not write the SF, so the snoopee may
+        // stay listed, and the line goes into the LLC poisoned
+        if (fenced_now(reqs[idx].src) && src < VH_CORE_N) begin
+          lines[line].listed[src[4:0]] = 1'b1;
+          lines[line].kept[src[4:0]]   = 1'b1;
+          lines[line].value_known = 0;
+        end else if (snoops[sidx].opc == VH_SNP_UNIQUE_FWD) begin
           lines[line].owner = int'(reqs[idx].src);
           lines[line].value_known = 0;
         end
@@ -3695,7 +3781,9 @@ module vh_ref_mon (
 
       if (snoops[sidx].data_beats == 2) begin
         line = snoops[sidx].line;
-        set_value(line, snoops[sidx].data, snoops[sidx].psn);
+        // The late owner's data may come after its entry has filled the line with poison
+        if (snoops[sidx].late_owner) lines[line].value_known = 0;
+        else set_value(line, snoops[sidx].data, snoops[sidx].psn);
         idx = find_line_htid(line, htid);
         if (idx >= 0 && !htid[VH_HTID_BI_BIT]) begin
           if (!reqs[idx].data_home) reqs[idx].home_at = now;

@@ -262,6 +262,15 @@ class vh_tb_tests;
       "clean_shared_llc_b_timeout": t_clean_shared_llc_b_timeout();
       "berr_buffer_write_data": t_berr_buffer_write_data();
       "atomic_contention_classes": t_atomic_contention_classes();
+      "bi_late_owner": t_bi_late_owner();
+      "clean_shared_late_owner": t_clean_shared_late_owner();
+      "fence_bi_owner_lost": t_fence_bi_owner_lost();
+      "fence_fwd_owner_lost": t_fence_fwd_owner_lost();
+      "fence_write_owner_lost": t_fence_write_owner_lost();
+      "fence_error_htid": t_fence_error_htid();
+      "owner_debt_clean_answer": t_owner_debt_clean_answer();
+      "owner_debt_random": t_owner_debt_random();
+      "snoop_abort_credit": t_snoop_abort_credit();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1025,4 +1034,8 @@ class vh_tb_tests;
   `include "vh_tb_tests_clean_shared_wait.svh"
   `include "vh_tb_tests_berr_write_data.svh"
   `include "vh_tb_tests_amo_classes.svh"
+  `include "vh_tb_tests_late_owner.svh"
+  `include "vh_tb_tests_fence_loss.svh"
+  `include "vh_tb_tests_owner_debt.svh"
+  `include "vh_tb_tests_snoop_abort.svh"
 endclass
