@@ -29,8 +29,11 @@ task credit_expect_quiet(credit_counts_t earlier, string what, string more = "")
   if (later.late != earlier.late)
     found = {found, $sformatf(", %0d AXI_LATE", later.late - earlier.late)};
   if (found != "")
-    env.fail({what, ", while the slice waited only for its own link credit: ", found.substr(
-              2, found.len() - 1)});
+    env.fail({
+             what,
+             ", while the slice waited only for its own link credit: ",
+             found.substr(2, found.len() - 1)
+             });
 endtask
 
 // The mesh hands out `count` credits of the channel once initialization is over. A test that
@@ -68,6 +71,13 @@ endtask
 // get memory's line without poison, and the tracker must wait for the CompAck.
 task t_credit_wait_read();
   int holds[2] = '{142, 250};
+  line_t x;
+  credit_counts_t earlier;
+  vh_tb_txn t;
+  ldata_t d;
+  lpsn_t p;
+  string what;
+  string symptom;
   env.mesh.limit[OUT_DAT] = 0;
   start();
   credit_give(OUT_DAT, 2);
@@ -75,12 +85,8 @@ task t_credit_wait_read();
   env.mem.rd_lat_min = 24;
   env.mem.rd_lat_max = 24;
   foreach (holds[r]) begin
-    line_t x = env.line_at(520 + r, 30);
-    credit_counts_t earlier;
-    vh_tb_txn t;
-    ldata_t d;
-    lpsn_t p;
-    string what = $sformatf("ReadShared with DAT credit held %0d cycles", holds[r]);
+    x = env.line_at(520 + r, 30);
+    what = $sformatf("ReadShared with DAT credit held %0d cycles", holds[r]);
     credit_spend(OUT_DAT, r);
     credit_counts(earlier);
     t = nd[3].read_shared(x);
@@ -92,11 +98,14 @@ task t_credit_wait_read();
     env.mem.peek(x, d, p);
     $display("credit_wait_read: hold %0d, CompData psn %b, beat 1 %s", holds[r], t.psn,
              t.data[511:256] == d[511:256] ? "memory's" : "other");
-    credit_expect_quiet(earlier, what, (t.psn == 0 && t.data == d) ? "" : $sformatf(
-                        ", CompData psn %b, data %s memory's line",
-                        t.psn,
-                        t.data == d ? "equal to" : "differs from"
-                        ));
+    symptom = "";
+    if (t.psn != 0 || t.data != d)
+      symptom = $sformatf(
+          ", CompData psn %b, data %s memory's line",
+          t.psn,
+          t.data == d ? "equal to" : "differs from"
+      );
+    credit_expect_quiet(earlier, what, symptom);
   end
   env.mem.rd_lat_min = 8;
   env.mem.rd_lat_max = 40;
