@@ -149,7 +149,11 @@ moves ahead of tracker passes. A new request bypasses P0 only when its line has 
 tracker, and WriteNoSnp and atomics never bypass, because they first wait for their data.
 
 The pool sees only readiness built from entry registers, because the choice behind it
-fills the cycle. Two ports of one entry each go ahead of the pool so that the atomic chain
+fills the cycle. Its round-robin pointer moves only as far as the first ready tracker after
+it. When that tracker is held by the set interlock, the pointer stays on it, so it keeps its
+turn and issues as soon as its set is free, while trackers behind it go ahead in the
+meantime. A pointer that moved past it would let trackers of the same set that happen to be
+ready in the cycle the set frees pass it again and again. Two ports of one entry each go ahead of the pool so that the atomic chain
 step keeps its length: the final pass of an atomic in the cycle its ALU result arrives,
 and the successor of a tracker whose last outstanding report (its CompData leaving) arrives
 in that cycle, which hands the line on at the same time. The set interlock compares with its

@@ -192,12 +192,38 @@ module vh_trk_p0 #(
   wire sel_scrub = sel_scrub_hi ||
       (dir_init_done && !side_req && !scrub_urgent && !tracker_any && !byp_go && scrub_go);
 
-  // Pool arbiter. The index is an OR of the one-hot grant and the op fields are an AND-OR
-  // over it, because a priority encoder over 64 requests is too slow here.
-  reg [N-1:0] pool_mask;
-  wire [N-1:0] pool_req_high = ent_open & pool_mask;
-  wire [N-1:0] pool_src = (|pool_req_high) ? pool_req_high : ent_open;
-  assign pool_gnt = pool_src & ~(pool_src - 1'b1);
+  // Pool arbiter. The open tracker that passed P0 longest ago goes first, so a tracker held by
+  // the interlock keeps its place and every other tracker passes it at most once. One bit per
+  // pair of trackers records which of the two passed last, and a grant bit is an AND-OR over
+  // the open trackers, which is shallower than a round-robin search. The index is an OR of
+  // the one-hot grant and the op fields are an AND-OR over it.
+  localparam PAIR_N = N * (N - 1) / 2;
+  reg [PAIR_N-1:0] pair_low_last;
+  reg [N-1:0] older_open;
+  reg [N-1:0] pool_grant_one;
+  reg [N-1:0] passed_onehot;
+  integer a;
+  integer b;
+  integer pair;
+  integer c;
+  integer d;
+  integer pair_next;
+  reg [PAIR_N-1:0] pair_low_last_next;
+
+  always @* begin
+    for (a = 0; a < N; a = a + 1) older_open[a] = 1'b0;
+    pair = 0;
+    for (a = 0; a < N; a = a + 1) begin
+      for (b = a + 1; b < N; b = b + 1) begin
+        if (pair_low_last[pair]) older_open[a] = older_open[a] | ent_open[b];
+        else older_open[b] = older_open[b] | ent_open[a];
+        pair = pair + 1;
+      end
+    end
+    for (a = 0; a < N; a = a + 1) pool_grant_one[a] = ent_open[a] && !older_open[a];
+  end
+
+  assign pool_gnt = pool_grant_one;
   assign pool_any = |ent_open;
 
   reg [5:0] pool_idx_or;
@@ -216,9 +242,26 @@ module vh_trk_p0 #(
   end
   assign pool_idx = pool_idx_or;
 
+  // Every tracker op that enters P1 moves its tracker to the back of the order
+  always @* begin
+    passed_onehot = sel_pool ? pool_gnt : {N{1'b0}};
+    if (sel_amo) passed_onehot[amo_done_idx] = 1'b1;
+    if (sel_succ) passed_onehot[handoff_succ] = 1'b1;
+    if (sel_byp) passed_onehot[byp_idx] = 1'b1;
+    pair_next = 0;
+    for (c = 0; c < N; c = c + 1) begin
+      for (d = c + 1; d < N; d = d + 1) begin
+        if (passed_onehot[c]) pair_low_last_next[pair_next] = 1'b1;
+        else if (passed_onehot[d]) pair_low_last_next[pair_next] = 1'b0;
+        else pair_low_last_next[pair_next] = pair_low_last[pair_next];
+        pair_next = pair_next + 1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pool_mask <= {N{1'b1}};
-    else if (sel_pool) pool_mask <= ~((pool_gnt << 1) - 1'b1);
+    if (!rst_n) pair_low_last <= {PAIR_N{1'b0}};
+    else pair_low_last <= pair_low_last_next;
   end
 
   assign issue_valid = sel_amo || sel_succ || sel_pool;
