@@ -21,5 +21,6 @@ rtl/chk/vh_snp_chk.sv
 rtl/chk/vh_trk_cam_chk.sv
 rtl/chk/vh_trk_chk.sv
 rtl/chk/vh_trk_fence_chk.sv
+rtl/chk/vh_trk_p0_chk.sv
 rtl/chk/vh_trk_seq_chk.sv
 rtl/chk/vh_trk_send_chk.sv

@@ -22,6 +22,7 @@ rtl/trk/vh_trk.v
 rtl/chk/vh_trk_cam_chk.sv
 rtl/chk/vh_trk_chk.sv
 rtl/chk/vh_trk_fence_chk.sv
+rtl/chk/vh_trk_p0_chk.sv
 rtl/chk/vh_trk_seq_chk.sv
 rtl/chk/vh_trk_send_chk.sv
 dv/unit/trk/tb_trk.sv
