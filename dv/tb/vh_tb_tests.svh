@@ -103,6 +103,7 @@ class vh_tb_tests;
       "atomic_contention_1": t_atomic_contention(1);
       "atomic_contention_2": t_atomic_contention(2);
       "atomic_contention_4": t_atomic_contention(4);
+      "atomic_contention_4_classes": t_atomic_contention_classes(4);
       "malformed_mix": t_malformed_mix(1);
       "malformed_mix_qos0": t_malformed_mix(0);
       "axi_rerr": t_axi_rerr();
@@ -1005,4 +1006,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_grant.svh"
   `include "vh_tb_tests_fence.svh"
   `include "vh_tb_tests_fence_requests.svh"
+  `include "vh_tb_tests_amo_contention.svh"
 endclass
