@@ -143,20 +143,25 @@ Directory pipeline
        completion generator.
 
 P0 picks one op per cycle in a fixed order: init ops, back-invalidation allocation and
-B-error restore passes (a replayed one first), tracker passes from the pool in round-robin
-order, the new-request bypass and scrub passes. A scrub pass that has waited 63 cycles
-moves ahead of tracker passes. A new request bypasses P0 only when its line has no older
+B-error restore passes (a replayed one first), tracker passes from the pool, the new-request
+bypass and scrub passes. A scrub pass that has waited 63 cycles moves ahead of tracker
+passes. A new request bypasses P0 only when its line has no older
 tracker, and WriteNoSnp and atomics never bypass, because they first wait for their data.
 
 The pool sees only readiness built from entry registers, because the choice behind it
-fills the cycle. Its round-robin pointer moves only as far as the first ready tracker after
-it. When that tracker is held by the set interlock, the pointer stays on it, so it keeps its
-turn and issues as soon as its set is free, while trackers behind it go ahead in the
-meantime. A pointer that moved past it would let trackers of the same set that happen to be
-ready in the cycle the set frees pass it again and again. Two ports of one entry each go ahead of the pool so that the atomic chain
-step keeps its length: the final pass of an atomic in the cycle its ALU result arrives,
-and the successor of a tracker whose last outstanding report (its CompData leaving) arrives
-in that cycle, which hands the line on at the same time. The set interlock compares with its
+fills the cycle. Among the open trackers (ready and outside the set interlock) the pool
+grants the one whose last pass through P0 is oldest. We keep one bit per pair of trackers
+that says which of the two passed last, so a grant bit is an AND-OR over the open trackers.
+A tracker held by the interlock keeps its place in this order, and every other tracker can
+pass it at most once from the pool before it issues. A round-robin pointer would move past
+a held tracker, and trackers of its set that happen to be ready in the cycle the set frees
+could then pass it again and again.
+
+Two ports of one entry each go ahead of the pool so that the atomic chain step keeps its
+length: the final pass of an atomic in the cycle its ALU result arrives, and the successor
+of a tracker whose last outstanding report (its CompData leaving) arrives in that cycle,
+which hands the line on at the same time. A pass through either port, or through the
+bypass, also moves its tracker to the back of the pool order. The set interlock compares with its
 own copies of the P1 to P4 sets, which keeps the fan-out of ``dir_p1_sla`` to the tag macros
 off the choice.
 

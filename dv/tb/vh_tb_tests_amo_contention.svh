@@ -51,9 +51,15 @@ task t_atomic_contention_classes(int classes);
     end
   end
   for (int k = 0; k < classes; k++)
-  $display("FIGURE atomic_worst_class_%0d %0d cycles (wire %0d accept %0d done %0d retries %0d)",
-           k, worst[k], worst_txn[k].t_wire, worst_txn[k].t_accept, worst_txn[k].t_done,
-           worst_txn[k].retries);
+    $display(
+        "FIGURE atomic_worst_class_%0d %0d cycles (wire %0d accept %0d done %0d retries %0d)",
+        k,
+        worst[k],
+        worst_txn[k].t_wire,
+        worst_txn[k].t_accept,
+        worst_txn[k].t_done,
+        worst_txn[k].retries
+    );
 
   // Final line from the operands, whatever the order
   sum  = get_bytes(init_d, 0, 8);
@@ -72,7 +78,7 @@ task t_atomic_contention_classes(int classes);
   expect_d[191:128] = smin;
   env.chk.home_end(z, expect_d, init_p, first);
   for (int k = 0; k < classes; k++)
-  expect_that(worst[k] <= 3000, $sformatf(
-              "class %0d atomic took %0d cycles, over the target of 3000", k, worst[k]));
+    expect_that(worst[k] <= 3000, $sformatf(
+                "class %0d atomic took %0d cycles, over the target of 3000", k, worst[k]));
   env.finish();
 endtask

@@ -112,7 +112,7 @@ module tb_p0;
   always_comb begin
     for (int i = 0; i < N; i++) begin
       ent_sla_flat[i*37+:37] = 37'(set_of[i]);
-      ent_src_flat[i*7+:7] = 7'(i % 40);
+      ent_src_flat[i*7+:7]   = 7'(i % 40);
     end
   end
 
@@ -130,7 +130,7 @@ module tb_p0;
           count[i] <= next_delay(i);
         end else if (!ent_ready[i]) begin
           if (count[i] == 0) begin
-            ent_ready[i] <= 1'b1;
+            ent_ready[i]  <= 1'b1;
             wait_start[i] <= cycle + 1;
           end else count[i] <= count[i] - 1;
         end
