@@ -542,6 +542,7 @@ module tb_trk;
   bit [1:0] p4_sst;
   bit [4:0] p4_sown;
   bit [31:0] p4_ssh;
+  bit p4_sunc;
   bit p4_ld;
   bit p4_wq_match;
 
@@ -721,6 +722,7 @@ module tb_trk;
   int n_replay_inj = 0, n_pass = 0, n_victim_wb = 0, n_pin_checks = 0;
   int n_close_wr = 0, n_close_snp = 0;
   int n_fenced = 0;
+  int n_unconfirmed_upgrade = 0;
   int lat_first = -1;
   bit directed = 1;
   bit gen_on = 0;
@@ -837,7 +839,15 @@ module tb_trk;
     bit lh = p4_look.llc_hit;
     bit ld = lh && p4_ld;
     bit listed = (hold & rb) != 0;
+    bit unconfirmed = hit && p4_sunc;
+    // An Upgrade or ExclStore from a listed core of an unconfirmed line is served as
+    // ReadUnique, and a requester that the SF lists as owner is snooped as well
+    bit confirmed_listed = listed && !unconfirmed;
+    bit owner_self = hit && (p4_sst == VH_SF_U || p4_sst == VH_SF_O) && core && p4_sown == src[4:0];
+    bit [31:0] unique_vec = oth | (owner_self ? rb : 32'd0);
     string who = $sformatf("tracker %0d op %0h", t, opc);
+    if ((opc == VH_REQ_UPGRADE || opc == VH_REQ_EXCL_STORE) && listed && unconfirmed)
+      n_unconfirmed_upgrade++;
     case (opc)
       VH_REQ_RD_SHARED, VH_REQ_EXCL_LOAD, VH_REQ_PREFETCH: begin
         if (own_oth) begin
@@ -910,15 +920,22 @@ module tb_trk;
       end
       VH_REQ_UPGRADE: begin
         if (!dir_p4_excl_clr_valid) fail({who, ": monitors not cleared"});
-        if (listed && oth != 0) begin
+        if (confirmed_listed && oth != 0) begin
           if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_MAKE_INVALID && dir_p4_snp_vec == oth))
             fail({who, ": other holders not invalidated"});
-        end else if (listed) begin
+        end else if (confirmed_listed) begin
           if (dir_p4_snp_valid || !(dir_p4_sf_state == VH_SF_U && dir_p4_sf_sharers == rb))
             fail({who, ": listed requester not made owner"});
           if (lh && dir_p4_llt_op != VH_AOP_INV) fail({who, ": LLC copy kept"});
-        end else if (oth == 0 && !(lh ? dir_p4_lld_rd_valid : dir_p4_mem_rd_valid))
-          fail({who, ": unlisted requester not given data"});
+        end else if (own_oth && oth == (32'd1 << p4_sown)) begin
+          if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_UNIQUE_FWD))
+            fail({who, ": no SnpUniqueFwd"});
+        end else if (unique_vec != 0) begin
+          if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_UNIQUE &&
+                dir_p4_snp_vec == unique_vec))
+            fail({who, ": holders not invalidated before the data"});
+        end else if (!(lh ? dir_p4_lld_rd_valid : dir_p4_mem_rd_valid))
+          fail({who, ": requester not given data"});
       end
       VH_REQ_EXCL_STORE: begin
         if (!p4_op.excl_ok) begin
@@ -927,17 +944,18 @@ module tb_trk;
             fail({who, ": failed store changed state"});
         end else begin
           if (!dir_p4_excl_clr_valid) fail({who, ": monitors not cleared"});
-          if (listed && oth != 0) begin
+          if (confirmed_listed && oth != 0) begin
             if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_MAKE_INVALID &&
                   dir_p4_snp_vec == oth))
               fail({who, ": other holders not invalidated"});
-          end else if (listed) begin
+          end else if (confirmed_listed) begin
             if (dir_p4_snp_valid || !(dir_p4_sf_state == VH_SF_U && dir_p4_sf_sharers == rb))
               fail({who, ": listed requester not made owner"});
-          end else if (oth != 0) begin
+          end else if (unique_vec != 0) begin
             // Never forwarded, the home sends the data with EXOK
-            if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_UNIQUE && dir_p4_snp_vec == oth))
-              fail({who, ": unlisted store not served by invalidation"});
+            if (!(dir_p4_snp_valid && dir_p4_snp_opc == VH_SNP_UNIQUE &&
+                  dir_p4_snp_vec == unique_vec))
+              fail({who, ": store not served by invalidation"});
           end else if (!((lh ? dir_p4_lld_rd_valid : dir_p4_mem_rd_valid) && trk_cmp_hdr_valid &&
                          trk_cmp_hdr_err == VH_ERR_EXOK))
             fail({who, ": unlisted store not given data with EXOK"});
@@ -1636,6 +1654,7 @@ module tb_trk;
       p4_sst <= sf_p3_state;
       p4_sown <= sf_p3_owner;
       p4_ssh <= sf_p3_sharers;
+      p4_sunc <= sf_p3_unconfirmed;
       p4_ld <= llt_p3_dirty;
       p4_wq_match <= mem_p3_wq_match;
       p3_op <= p2_op;
@@ -1914,11 +1933,28 @@ module tb_trk;
     $display("tracker %0d reused after its silent core answered, snoops %p", reuse_trk,
              reuse_snoops);
     reuse_trk = -1;
-    late_min = 1;
-    late_max = 600;
+    late_min  = 1;
+    late_max  = 600;
+
+    // Upgrades from listed cores of an unconfirmed line. Core 4 is listed beside owner core 0
+    // and gets the line through SnpUniqueFwd, then core 4 as the owner snoops itself.
+    for (int k = 0; k < 2; k++) begin
+      automatic bit [36:0] l = line_sla(7);
+      automatic int s = int'(l[SET_W-1:0]);
+      sf_v[s][0]   = 1;
+      sf_tag[s][0] = l;
+      sf_st[s][0]  = (k == 0) ? VH_SF_U : VH_SF_O;
+      sf_own[s][0] = (k == 0) ? 5'd0 : 5'd4;
+      sf_sh[s][0]  = (32'd1 << 0) | (32'd1 << 4);
+      sf_unc[s][0] = 1;
+      alloc_req(VH_REQ_UPGRADE, 7'd4, l, 3'd6);
+      drain(20000);
+    end
+    if (n_unconfirmed_upgrade != 2)
+      fail($sformatf("%0d upgrades on unconfirmed lines, expected 2", n_unconfirmed_upgrade));
 
     // Random traffic with losses, replays and side passes
-    gen_on = 1;
+    gen_on   = 1;
     loss_pct = 2;
     for (int i = 0; i < 3000; i++) begin
       bit [4:0] opc;
@@ -2009,6 +2045,7 @@ module tb_trk;
              n_victim_wb, n_bia_done, n_berr_done, n_berr_drop);
     $display("closes of WrData %0d, of SnpData %0d, fenced owners %0d", n_close_wr, n_close_snp,
              n_fenced);
+    $display("upgrades of listed cores on unconfirmed lines %0d", n_unconfirmed_upgrade);
     if (n_fenced == 0) fail("no fenced owner seen");
     if (n_bia_req == 0 || n_berr_req == 0) fail("no side passes requested");
     if (n_berr_bi_wait == 0) fail("no restore pass met its line in the back-invalidation buffer");
