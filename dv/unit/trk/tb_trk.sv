@@ -723,6 +723,7 @@ module tb_trk;
   int n_close_wr = 0, n_close_snp = 0;
   int n_fenced = 0;
   int n_unconfirmed_upgrade = 0;
+  int random_upgrades = 0;
   int lat_first = -1;
   bit directed = 1;
   bit gen_on = 0;
@@ -1933,28 +1934,11 @@ module tb_trk;
     $display("tracker %0d reused after its silent core answered, snoops %p", reuse_trk,
              reuse_snoops);
     reuse_trk = -1;
-    late_min  = 1;
-    late_max  = 600;
-
-    // Upgrades from listed cores of an unconfirmed line. Core 4 is listed beside owner core 0
-    // and gets the line through SnpUniqueFwd, then core 4 as the owner snoops itself.
-    for (int k = 0; k < 2; k++) begin
-      automatic bit [36:0] l = line_sla(7);
-      automatic int s = int'(l[SET_W-1:0]);
-      sf_v[s][0]   = 1;
-      sf_tag[s][0] = l;
-      sf_st[s][0]  = (k == 0) ? VH_SF_U : VH_SF_O;
-      sf_own[s][0] = (k == 0) ? 5'd0 : 5'd4;
-      sf_sh[s][0]  = (32'd1 << 0) | (32'd1 << 4);
-      sf_unc[s][0] = 1;
-      alloc_req(VH_REQ_UPGRADE, 7'd4, l, 3'd6);
-      drain(20000);
-    end
-    if (n_unconfirmed_upgrade != 2)
-      fail($sformatf("%0d upgrades on unconfirmed lines, expected 2", n_unconfirmed_upgrade));
+    late_min = 1;
+    late_max = 600;
 
     // Random traffic with losses, replays and side passes
-    gen_on   = 1;
+    gen_on = 1;
     loss_pct = 2;
     for (int i = 0; i < 3000; i++) begin
       bit [4:0] opc;
@@ -2018,6 +2002,28 @@ module tb_trk;
     while (req_q.size() > 0) @(posedge clk);
     gen_on = 0;
     drain(40000);
+
+    // Upgrades from listed cores of an unconfirmed line. Core 4 is listed beside owner core 0
+    // and gets the line through SnpUniqueFwd, then core 4 as the owner snoops itself. They
+    // run last so that the random sections keep their draws.
+    random_upgrades = n_unconfirmed_upgrade;
+    for (int k = 0; k < 2; k++) begin
+      automatic bit [36:0] l = line_sla(7);
+      automatic int s = int'(l[SET_W-1:0]);
+      for (int w = 0; w < WAYS; w++) if (sf_tag[s][w] == l) sf_v[s][w] = 0;
+      sf_v[s][0]   = 1;
+      sf_tag[s][0] = l;
+      sf_st[s][0]  = (k == 0) ? VH_SF_U : VH_SF_O;
+      sf_own[s][0] = (k == 0) ? 5'd0 : 5'd4;
+      sf_sh[s][0]  = (32'd1 << 0) | (32'd1 << 4);
+      sf_unc[s][0] = 1;
+      alloc_req(VH_REQ_UPGRADE, 7'd4, l, 3'd6);
+      drain(20000);
+    end
+    if (n_unconfirmed_upgrade - random_upgrades != 2)
+      fail($sformatf(
+           "%0d upgrades on unconfirmed lines, expected 2", n_unconfirmed_upgrade - random_upgrades
+           ));
 
     // Final checks, once the held trackers are back
     for (int c = 0; c < 2000 && free_pool.size() != N; c++) @(posedge clk);
