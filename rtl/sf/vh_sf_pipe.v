@@ -146,7 +146,6 @@ module vh_sf_pipe #(
 
   // Event info word fields
   localparam [2:0] EW_PLRU = 3'd3;
-  localparam [2:0] EW_BI = 3'd4;
 
   // Every core that may hold the line, owner included
   function [VH_CORE_N-1:0] holder_vec;
@@ -618,7 +617,7 @@ module vh_sf_pipe #(
       end else if (ev_bi) begin
         sf_ev_class <= pipe_bi_timeout ? VH_EV_BI_TIMEOUT : VH_EV_UNCONTAINED;
         sf_ev_addr  <= {pipe_bi_line, 6'd0};
-        sf_ev_info  <= {8'd0, 1'b0, EW_BI, 1'b0, pipe_bi_idx};
+        sf_ev_info  <= {13'd0, pipe_bi_idx};
       end else if (ev_ce) begin
         sf_ev_class <= VH_EV_SF_CE;
         sf_ev_addr  <= ev_set_pa;
