@@ -175,6 +175,7 @@ module vh_ref_mon (
     bit home_b_closed;
     int left_owner;
     bit recalled;
+    bit owner_raced;
   } req_t;
 
   // Directory view of one line, a superset of what the slice may list
@@ -1942,9 +1943,12 @@ module vh_ref_mon (
     // Its pass may have put an owner's line into the LLC poisoned
     touch(reqs[idx].line);
     lines[reqs[idx].line].value_known = 0;
+    // The fenced pass waits for no CompAck, so the line goes on to the next request
+    if (lines[reqs[idx].line].active && lines[reqs[idx].line].active_serial == reqs[idx].serial)
+      lines[reqs[idx].line].active = 0;
     if (htid != 0)
-      fail($sformatf("error completion of %s at its fenced pass carries htid %h", describe(idx), htid
-           ));
+      fail($sformatf(
+           "error completion of %s at its fenced pass carries htid %h", describe(idx), htid));
     reqs[idx].kind = K_MALFORMED;
   endfunction
 
@@ -1952,8 +1956,15 @@ module vh_ref_mon (
   // dropped anyway, so its wait ends without a timeout
   function automatic bit fence_ack_end(int idx);
     timeout_t rec;
-    if (!fenced_now(reqs[idx].src) || !acks_due(idx) || wrdata_due(idx) || reqs[idx].mem_reads > 0
-        || snoops_due(idx))
+    if (!fenced_now(
+            reqs[idx].src
+        ) || !acks_due(
+            idx
+        ) || wrdata_due(
+            idx
+        ) || reqs[idx].mem_reads > 0 || snoops_due(
+            idx
+        ))
       return 0;
     note($sformatf("%s waits for no CompAck from its fenced requester", describe(idx)));
     // The pass may have come before the fence and then timed out, so a record may follow
@@ -2656,6 +2667,7 @@ module vh_ref_mon (
     req.home_b_closed = 0;
     req.left_owner = -1;
     req.recalled = 0;
+    req.owner_raced = 0;
 
     note($sformatf(
          "REQ opc %0h src %0d txnid %0d addr %h credited %0d",
@@ -3085,6 +3097,16 @@ module vh_ref_mon (
     if (lines[line].value_known && lines[line].owner < 0) set_value(line, lines[line].value, '1);
   endfunction
 
+  // The owner's answer of a CleanShared came once the timeout could have fired. The tracker
+  // hears the job and the data a few cycles after the port, so the timeout may still have
+  // closed the wait and written the line poisoned, and the Comp may then carry DERR.
+  function automatic void owner_raced(int idx);
+    if (reqs[idx].kind != K_CLEAN_SHARED) return;
+    reqs[idx].owner_raced = 1;
+    touch(reqs[idx].line);
+    lines[reqs[idx].line].value_known = 0;
+  endfunction
+
   // CleanShared completes DERR when its write failed or the timeout closed the wait for the
   // B, and when the timeout leaves the owner's dirty data unwritten: the owner, the only core
   // it snoops, never answered, or its data never came. A B error on the line while it ran
@@ -3107,7 +3129,8 @@ module vh_ref_mon (
     failed = berr_at.exists(line) && berr_at[line] >= reqs[idx].t_arrive;
     closed = home_write_open(idx);
     if (closed) home_wait_closed(idx);
-    late_ok = reqs[idx].home_b_at >= 0 && reqs[idx].home_b_at >= first_firing(idx);
+    late_ok = reqs[idx].owner_raced ||
+        (reqs[idx].home_b_at >= 0 && reqs[idx].home_b_at >= first_firing(idx));
     // A dirty LLC line written for the request whose B is still out: the timeout closed the wait
     foreach (writes[i])
     if (writes[i].line == line && writes[i].aw_at >= reqs[idx].t_arrive
@@ -3615,13 +3638,17 @@ module vh_ref_mon (
     else begin
       idx = find_line_htid(line, htid);
       // The job waited for this answer, even when it was the last one
-      if (idx >= 0 && !reqs[idx].closed && can_close(idx)) late = 1;
+      if (idx >= 0 && !reqs[idx].closed && can_close(idx)) begin
+        late = 1;
+        owner_raced(idx);
+      end
     end
     if (late == 2) begin
       // The entry still takes the data of an owner that was silent at the timeout
-      if (htid[VH_HTID_BI_BIT] && flit[VH_RSP_DHOME_BIT] && bi_owner_of(htid) == int'(src)
-          && snoops[sidx].data_beats < 2) begin
-        snoops[sidx].data_due = 1;
+      if (htid[VH_HTID_BI_BIT] && flit[VH_RSP_DHOME_BIT] && bi_owner_of(
+              htid
+          ) == int'(src) && snoops[sidx].data_beats < 2) begin
+        snoops[sidx].data_due   = 1;
         snoops[sidx].late_owner = 1;
         return;
       end
@@ -3690,7 +3717,7 @@ module vh_ref_mon (
         // stay listed, and the line goes into the LLC poisoned
         if (fenced_now(reqs[idx].src) && src < VH_CORE_N) begin
           lines[line].listed[src[4:0]] = 1'b1;
-          lines[line].kept[src[4:0]]   = 1'b1;
+          lines[line].kept[src[4:0]] = 1'b1;
           lines[line].value_known = 0;
         end else if (snoops[sidx].opc == VH_SNP_UNIQUE_FWD) begin
           lines[line].owner = int'(reqs[idx].src);
@@ -3786,9 +3813,18 @@ module vh_ref_mon (
         else set_value(line, snoops[sidx].data, snoops[sidx].psn);
         idx = find_line_htid(line, htid);
         if (idx >= 0 && !htid[VH_HTID_BI_BIT]) begin
-          if (!reqs[idx].data_home) reqs[idx].home_at = now;
-          reqs[idx].data_home = 1;
-          answered(idx);
+          if (!reqs[idx].closed && can_close(idx)) owner_raced(idx);
+          // A write of the line that left before the data is the timeout's poisoned one, so
+          // the beats were strays and no write of them follows
+          if (reqs[idx].owner_raced && !reqs[idx].data_home && last_aw.exists(
+                  line
+              ) && last_aw[line] >= reqs[idx].t_arrive)
+            note($sformatf("SnpData of %s came after its line was written", describe(idx)));
+          else begin
+            if (!reqs[idx].data_home) reqs[idx].home_at = now;
+            reqs[idx].data_home = 1;
+            answered(idx);
+          end
         end
         if (snoops[sidx].answered) snoops.delete(sidx);
       end
