@@ -55,7 +55,7 @@ the registers through `sw/vh_regs.h`.
 | Line buffers with byte strobes and poison merging, stray and stale beats dropped, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line` |
 | Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, its RSP and DAT flits are dropped and its REQ flits refused (`FENCED`), and its requests already in trackers end with the error completion | `unit_regs`, `unit_ing`, `unit_snp`, the checkers of `vh_fence` and `vh_trk`, `fence_timeouts_64`, `fence_limit_floor`, `fence_limit_lowered`, `fence_late_data_reuse`, `fence_late_data_fenced`, `snp_data_after_reuse`; `fence_silent_storm`, `fence_dirty_owner_inflight` and `fence_request_*` are known issues |
+| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, its RSP and DAT flits are dropped and its REQ flits refused (`FENCED`), and its requests already in trackers end with the error completion | `unit_regs`, `unit_ing`, `unit_snp`, the checkers of `vh_fence` and `vh_trk`, `fence_timeouts_64`, `fence_limit_floor`, `fence_limit_lowered`, `fence_late_data_reuse`, `fence_late_data_fenced`, `snp_data_after_reuse`; `fence_silent_storm`, `fence_dirty_owner_inflight` and `fence_write_owner_lost` are known issues |
 | Fenced snoopees and unconfirmed lines: no snoop goes to a fenced core, a fenced owner counts as having promised its data and sent none (`FENCED_OWNER`), and an Upgrade or ExclStore on a line whose SF entry may list a core that lost its copy is served as ReadUnique | `unit_snp`, `unit_sf`, `ucl_upgrade_retried`, `ucl_upgrade_chained`, `ucl_owner_upgrade`, `snp_late_random`, `make model` |
 | RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
 | APB4 registers and performance counters | `unit_regs`, `registers`, `perf_counters`, `ras_controls`, `ras_same_cycle`, `reset_regs_mid` |
@@ -196,9 +196,9 @@ found by review, with its reason.
   reference monitor's `UNCONTAINED` count, which does not include back-invalidations whose
   owner is fenced. `fence_dirty_owner_inflight` finds no poisoned line of the fenced owner's
   set in the LLC long after the back-invalidation's data timeout, which may be a
-  back-invalidation entry that is never closed; it is not traced. `fence_request_chained`
-  and `fence_request_mid_pass` fail on the monitor's check of the error completion that a
-  fenced node's request gets at its next pass, and pass with `+noref`.
+  back-invalidation entry that is never closed; it is not traced. In
+  `fence_write_owner_lost` the fenced agent's CleanShared writes its owner's line to memory
+  as it should, but its error completion carries the tracker's htid instead of 0.
 - The tracker testbench (`unit_trk`) ties `fence_nodes` to 0. A forged SnpResp with the
   owed HTID from the owing core cannot be told from the late answer and ends its SnpResp
   debt, and with dhome clear its data debt too. A core that keeps answering late, but never
