@@ -156,7 +156,8 @@ module vh_trk_send (
   wire         p3_hdr = p3_ok && decision_header_valid;
 
   // Error completions carry htid 0, so a requester that still runs sends no CompAck for them.
-  // A Comp is sent after its decision, so the entry keeps the mark until then.
+  // The mark stays from the fenced pass to the next allocation, because a fenced CleanShared
+  // decides its Comp at a later pass, once its write is answered.
   reg  [N-1:0] error_rsp;
   wire [  8:0] update_htid = {1'b0, ent_gen_flat[update_idx*2+:2], update_idx};
   wire [  8:0] pick_htid = {1'b0, ent_gen_flat[rsp_pick*2+:2], rsp_pick};
@@ -166,7 +167,7 @@ module vh_trk_send (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) error_rsp <= {N{1'b0}};
     else begin
-      if (p3_ok && decision_response) error_rsp[update_idx] <= decision_fenced;
+      if (p3_ok && decision_fenced) error_rsp[update_idx] <= 1'b1;
       if (alloc_valid) error_rsp[alloc_idx] <= 1'b0;
     end
   end
