@@ -156,19 +156,27 @@ module vh_trk_send (
   wire         p3_hdr = p3_ok && decision_header_valid;
 
   // Error completions carry htid 0, so a requester that still runs sends no CompAck for them.
-  // The mark stays from the fenced pass to the next allocation, because a fenced CleanShared
-  // decides its Comp at a later pass, once its write is answered.
+  // A response decided after a fenced pass is one too, because a fenced CleanShared decides
+  // its Comp at a later pass, once its write is answered.
   reg  [N-1:0] error_rsp;
+  reg  [N-1:0] fenced_seen;
   wire [  8:0] update_htid = {1'b0, ent_gen_flat[update_idx*2+:2], update_idx};
   wire [  8:0] pick_htid = {1'b0, ent_gen_flat[rsp_pick*2+:2], rsp_pick};
   wire [  8:0] header_htid = decision_fenced ? 9'd0 : update_htid;
   wire [  8:0] rsp_htid = error_rsp[rsp_pick] ? 9'd0 : pick_htid;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) error_rsp <= {N{1'b0}};
-    else begin
-      if (p3_ok && decision_fenced) error_rsp[update_idx] <= 1'b1;
-      if (alloc_valid) error_rsp[alloc_idx] <= 1'b0;
+    if (!rst_n) begin
+      error_rsp   <= {N{1'b0}};
+      fenced_seen <= {N{1'b0}};
+    end else begin
+      if (p3_ok && decision_response)
+        error_rsp[update_idx] <= decision_fenced || fenced_seen[update_idx];
+      if (p3_ok && decision_fenced) fenced_seen[update_idx] <= 1'b1;
+      if (alloc_valid) begin
+        error_rsp[alloc_idx]   <= 1'b0;
+        fenced_seen[alloc_idx] <= 1'b0;
+      end
     end
   end
 

@@ -2147,6 +2147,7 @@ module tb_trk;
     send_htid_case(5, 1, 1, 1, 1, 9'h000, 9'h000);
     send_htid_case(6, 1, 0, 1, 1, 9'h046, 9'h046);
     send_htid_case(7, 1, 1, 0, 0, 9'h000, 9'h047);
+    send_htid_case(7, 0, 0, 1, 0, 9'h000, 9'h000);
     send_htid_case(5, 1, 0, 1, 1, 9'h045, 9'h045);
     send_htid_case(0, 1, 1, 1, 1, 9'h000, 9'h000);
 
