@@ -2143,7 +2143,8 @@ module tb_trk;
     $display("timeout count: %0d trials", count_trials);
 
     // Error completions of fenced passes carry htid 0. A DBID response that a fenced pass
-    // finds still pending is no error completion, and a new request clears the mark.
+    // finds still pending is no error completion, a response decided at a later pass is one,
+    // and a new request clears the mark.
     send_htid_case(5, 1, 1, 1, 1, 9'h000, 9'h000);
     send_htid_case(6, 1, 0, 1, 1, 9'h046, 9'h046);
     send_htid_case(7, 1, 1, 0, 0, 9'h000, 9'h047);
