@@ -89,8 +89,8 @@ module vh_snp_rsp (
 
   always @(posedge clk) begin
     if (bi_late) begin
-      snp_sf_late_bi   <= rsp_htid[VH_BI_W-1:0];
-      snp_sf_late_gen  <= rsp_gen;
+      snp_sf_late_bi <= rsp_htid[VH_BI_W-1:0];
+      snp_sf_late_gen <= rsp_gen;
       snp_sf_late_core <= rsp_core;
       snp_sf_late_dhome <= rsp_dhome;
     end

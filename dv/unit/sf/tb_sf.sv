@@ -842,15 +842,26 @@ module tb_sf;
         if (i >= 0) begin
           automatic bit [31:0] obit = owner_bit_of(i);
           automatic bit silent = (snp_q[k].unanswered & obit) != 0 && !bim[i].own_clear;
-          automatic bit timed_out = bim[i].expired &&
-              (snp_q[k].unanswered & ~(fence_cores & obit)) != 0;
+          automatic
+          bit
+          timed_out = bim[i].expired && (snp_q[k].unanswered & ~(fence_cores & obit)) != 0;
           m_owed[bim[i].bi][bim[i].gen] |= snp_q[k].unanswered;
           if (late_answers)
             for (int c = 0; c < 32; c++)
             if (snp_q[k].unanswered[c])
-              late_q.push_back('{at: (obit[c] && owner_late_at > 0) ? cyc + owner_late_at :
-                                   cyc + $urandom_range(1, 40), bi: bim[i].bi, gen: bim[i].gen,
-                               core: c, dhome: !(obit[c] && owner_late_clear)});
+              late_q.push_back('{
+                               at:
+                               (
+                               obit[c] && owner_late_at > 0
+                               ) ?
+                               cyc + owner_late_at
+                               :
+                               cyc
+                               + $urandom_range(
+                                   1, 40
+                               ),
+                               bi: bim[i].bi, gen: bim[i].gen, core: c,
+                               dhome: !(obit[c] && owner_late_clear)});
           bim[i].dirty |= snp_sf_done_pdirty;
           bim[i].snp_done = 1;
           bim[i].dhome = snp_q[k].dhome || silent;
@@ -1794,7 +1805,8 @@ module tb_sf;
     ev_expect[VH_EV_UNCONTAINED]++;
     check_events("silent owner, data never comes");
     if (closes != 1) fail($sformatf("%0d closes for a silent owner's lost data", closes));
-    if (watch_bia != 1) fail($sformatf("silent owner's line written to the LLC %0d times", watch_bia));
+    if (watch_bia != 1)
+      fail($sformatf("silent owner's line written to the LLC %0d times", watch_bia));
     expect_replay(line, 0);
     check_reinstalled(line, holders, "silent owner, data never comes");
 
@@ -1892,7 +1904,8 @@ module tb_sf;
     fence_cores = 32'd1 << 20;
     report_lost = 1;
     bim[bim.size()-1].mode = MODE_ANSWER;
-    snp_q.push_back('{at: cyc + 2, bi: bim[bim.size()-1].bi, dhome: 1, unanswered: 32'd1 << 20});
+    snp_q.push_back('{at: cyc + 2, bi: bim[bim.size()-1].bi, dhome: 1, unanswered: 32'd1 << 20
+                    });
     tick_period = 10;
     drain_all();
     report_lost = 0;
@@ -1901,7 +1914,8 @@ module tb_sf;
     ev_expect[VH_EV_UNCONTAINED]++;
     check_events("fenced owner");
     if (closes != 1) fail($sformatf("%0d closes for a fenced owner's line", closes));
-    if (watch_bia != 1) fail($sformatf("fenced owner's line written to the LLC %0d times", watch_bia));
+    if (watch_bia != 1)
+      fail($sformatf("fenced owner's line written to the LLC %0d times", watch_bia));
     if (m_hit_way(line) >= 0) fail("fenced owner put back");
 
     // A limit lowered below the ticks that a job has counted ends the job at the next tick
@@ -2187,7 +2201,8 @@ module tb_sf;
       // Every late answer clears its core
       for (int b = 0; b < VH_BI_N; b++)
       for (int g = 0; g < 4; g++)
-      if (m_owed[b][g][5]) late_q.push_back('{at: cyc + 1 + b * 4 + g, bi: b, gen: g, core: 5, dhome: 1});
+      if (m_owed[b][g][5])
+        late_q.push_back('{at: cyc + 1 + b * 4 + g, bi: b, gen: g, core: 5, dhome: 1});
       drain_all();
       if (dut.u_bi.u_slot.use_owed_any != 0) fail("owed cores left after every late answer");
       tick_period  = 0;
