@@ -88,9 +88,15 @@ module vh_mem_rtn (
   assign rtn_in_ready = !rtn_full[1];
   assign rtn_empty = !rtn_full[0] && !rtn_full[1];
   assign rtn_out = rtn_data[0];
-  assign rtn_out_valid = rtn_full[0] && !rtn_drop[0];
+
+  // The detach comes a cycle after the timeout, so a streamed beat taken from R in the
+  // timeout's cycle reaches the head just then. We hold it back that cycle and drop it next,
+  // because it is late and must not also reach the requester. Such a beat was not at the head
+  // before, so no waiting beat is withdrawn.
+  wire detach_stream = detach_head && (mem_rtn_dst == VH_DST_EGR);
+  assign rtn_out_valid = rtn_full[0] && !rtn_drop[0] && !detach_stream;
   assign rtn_head_drop = rtn_full[0] && rtn_drop[0];
-  wire rtn_leave = rtn_full[0] && (rtn_drop[0] || rtn_out_ready);
+  wire rtn_leave = rtn_full[0] && (rtn_drop[0] || (rtn_out_ready && !detach_stream));
   wire rtn_push = rtn_in_valid && rtn_in_ready;
 
   always @(posedge clk or negedge rst_n) begin
