@@ -22,10 +22,12 @@ function vh_tb_txn classes_op(int core, line_t line);
     VH_REQ_ATOM_UMIN: if (operand < amo_words[pick]) amo_words[pick] = operand;
     VH_REQ_ATOM_SMIN: begin
       if (size == 3 && $signed(operand) < $signed(amo_words[pick])) amo_words[pick] = operand;
-      if (size == 2 && $signed(operand[31:0]) < $signed(amo_words[pick][31:0])) amo_words[pick] = operand;
+      if (size == 2 && $signed(operand[31:0]) < $signed(amo_words[pick][31:0]))
+        amo_words[pick] = operand;
     end
     default:
-    if ($signed(operand[31:0]) > $signed(amo_words[pick][31:0])) amo_words[pick] = 64'(operand[31:0]);
+    if ($signed(operand[31:0]) > $signed(amo_words[pick][31:0]))
+      amo_words[pick] = 64'(operand[31:0]);
   endcase
   if (size == 2) amo_words[pick] = 64'(amo_words[pick][31:0]);
   return nd[core].atomic(opc, addr_of(line) | 48'(8 * pick), size, operand, 0);
@@ -48,7 +50,8 @@ task t_atomic_contention_classes();
   void'($value$plusargs("per_core=%d", per_core));
   start();
   init_d = env.chk.current(z);
-  for (int w = 0; w < 8; w++) amo_words[w] = (w % 2 == 0) ? init_d[w*64+:64] : 64'(init_d[w*64+:32]);
+  for (int w = 0; w < 8; w++)
+    amo_words[w] = (w % 2 == 0) ? init_d[w*64+:64] : 64'(init_d[w*64+:32]);
   foreach (issued[c]) begin
     issued[c] = 0;
     nd[c].qos = 2'(c % 4);
@@ -82,8 +85,8 @@ task t_atomic_contention_classes();
   // Only the words the atomics touched change
   expect_d = init_d;
   for (int w = 0; w < 8; w++)
-  if (w % 2 == 0) expect_d[w*64+:64] = amo_words[w];
-  else expect_d[w*64+:32] = amo_words[w][31:0];
+    if (w % 2 == 0) expect_d[w*64+:64] = amo_words[w];
+    else expect_d[w*64+:32] = amo_words[w][31:0];
   env.chk.home_end(z, expect_d, env.chk.current_psn(z), first);
   t = nd[0].read_shared(z);
   env.wait_done(t);

@@ -21,7 +21,7 @@ task berr_write_round(int round, bit cached, ref int berrs);
   env.mem.berr[x] = 1;
   env.chk.home_begin(x);
   aws = env.mem.aw_lines.size();
-  t = nd[34].write_nosnp(addr_of(x), VH_SIZE_LINE, d, '1);
+  t   = nd[34].write_nosnp(addr_of(x), VH_SIZE_LINE, d, '1);
   env.wait_done(t);
   while (!(env.mem.aw_lines.size() > aws && env.mem.aw_lines[$] == x)) @(posedge env.vif.clk);
   rb = cached ? nd[6].read_shared(x) : nd[33].read_nosnp(addr_of(x), VH_SIZE_LINE);

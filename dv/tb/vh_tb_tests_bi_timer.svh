@@ -61,7 +61,8 @@ task t_bi_timer_records();
     expect_that(infos[i][15:0] == 16'(infos[i][2:0]), $sformatf(
                 "BI_TIMEOUT record info %h, expected the entry alone in [2:0]", infos[i][15:0]));
     expect_that(named, $sformatf(
-                "BI_TIMEOUT record address %h names no line that core 5 left unanswered", addrs[i]));
+                "BI_TIMEOUT record address %h names no line that core 5 left unanswered", addrs[i]
+                ));
   end
 
   // Half the dirty data of a back-invalidation: the close poisons the rest

@@ -25,7 +25,7 @@ task t_clean_shared_llc_b_timeout();
   env.mem.wr_lat_max = 300;
   if (fail_write) begin
     env.mem.berr_once = 1;
-    env.mem.berr[x] = 1;
+    env.mem.berr[x]   = 1;
   end
   t = nd[32].clean_shared(x);
   t.expect_err = 1;

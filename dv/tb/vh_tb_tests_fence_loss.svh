@@ -4,7 +4,7 @@
 // I/O agent n holds back the WrData of a full write until the tracker timeout has closed it,
 // so it owes both beats from then on
 task owe_write_data(int n, line_t x);
-  ldata_t d = '0;
+  ldata_t   d = '0;
   vh_tb_txn t;
   nd[n].hold_wrdata_next = 1;
   t = nd[n].write_nosnp(addr_of(x), VH_SIZE_LINE, d, '1);
@@ -78,8 +78,8 @@ task t_fence_fwd_owner_lost();
   hold_snoops(9);
   t = nd[4].read_unique(z);
   wait_snoop_held(9, s);
-  expect_that(s.opc == VH_SNP_UNIQUE_FWD, $sformatf("core 9 got snoop opcode %0d, expected SnpUniqueFwd",
-                                                     s.opc));
+  expect_that(s.opc == VH_SNP_UNIQUE_FWD, $sformatf(
+              "core 9 got snoop opcode %0d, expected SnpUniqueFwd", s.opc));
   wait_fenced(4, 40000, at);
   expect_that(at >= 0, "core 4 never fenced while its ReadUnique waited");
   free_snoops(9);
@@ -158,9 +158,9 @@ task t_fence_write_owner_lost();
     int i = agents[k] - 34;
     what = i == 0 ? "partial write" : i == 1 ? "atomic" : "CleanShared";
     if (i == 2) begin
-      expect_that(nd[9].state(z[2]) == VH_ST_UC, $sformatf(
-                  "core 9 holds the CleanShared's line in %s, expected UC",
-                  st_name(nd[9].state(z[2]))));
+      expect_that(
+          nd[9].state(z[2]) == VH_ST_UC, $sformatf(
+          "core 9 holds the CleanShared's line in %s, expected UC", st_name(nd[9].state(z[2]))));
       nd[9].silent_drop(z[2]);
     end
     read_owner_or_poison(33, z[i], owner[i], 0, {what, " of a fenced agent"});

@@ -14,12 +14,17 @@ task read_owner_or_poison(int io, line_t x, ldata_t owner, bit poison_only, stri
   end
   env.chk.home_abort(x);
   if (poison_only)
-    expect_that(0, $sformatf("%s: ReadNoSnp of line %h returned poison %b, expected every chunk",
-                             what, x, t.psn));
+    expect_that(0, $sformatf(
+                "%s: ReadNoSnp of line %h returned poison %b, expected every chunk", what, x, t.psn
+                ));
   else
     expect_that(t.psn == 0 && t.data == owner, $sformatf(
-                "%s: ReadNoSnp of line %h returned poison %b and %s", what, x, t.psn,
-                t.data == owner ? "the owner's data" : "data other than the owner's"));
+                "%s: ReadNoSnp of line %h returned poison %b and %s",
+                what,
+                x,
+                t.psn,
+                t.data == owner ? "the owner's data" : "data other than the owner's"
+                ));
 endtask
 
 task wait_bi_timeout_after(int prior, int limit, string what);
