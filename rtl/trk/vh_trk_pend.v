@@ -255,7 +255,7 @@ module vh_trk_pend (
       .decision_arm_write(dec_p3_arm_write),
       .decision_arm_node(dec_p3_arm_node),
       .decision_fenced(dec_p3_fenced),
-      .decision_response(dec_p3_response),
+      .decision_response(dec_p3_response || dec_p3_response_end),
       .decision_header_valid(dec_p3_header_valid),
       .decision_header_resp(dec_p3_header_state),
       .decision_header_err(dec_p3_header_error),
