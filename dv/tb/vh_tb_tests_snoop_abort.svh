@@ -37,8 +37,10 @@ task t_snoop_abort_credit();
   foreach (sharers[k]) begin
     int n = sharers[k];
     expect_that(nd[n].snp_seen[VH_SNP_UNIQUE[2:0]] == seen[k] + 1, $sformatf(
-                "core %0d got %0d SnpUnique after SNP credit returned, expected 1", n,
-                nd[n].snp_seen[VH_SNP_UNIQUE[2:0]] - seen[k]));
+                "core %0d got %0d SnpUnique after SNP credit returned, expected 1",
+                n,
+                nd[n].snp_seen[VH_SNP_UNIQUE[2:0]] - seen[k]
+                ));
     expect_that(nd[n].state(x) == VH_ST_I, $sformatf(
                 "core %0d holds line %h in %s beside core 1", n, x, st_name(nd[n].state(x))));
   end
