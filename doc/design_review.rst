@@ -674,3 +674,61 @@ fix at seeds 1 to 20.
        the tracker), ``fence_late_data_fenced`` (the same beats sent after the fence): both
        pass on the fence RTL. On main the reference monitor failed the reuse of the owed
        tracker
+   * - 19
+     - Core A holds the lines of a full SF set in M, and its SnpCleanInvalid reaches it only
+       after ``BI_TIMEOUT``. A is put back as owner, then answers I with its dirty data,
+       which is dropped as a stray. A later ReadNoSnp finds A empty and returns memory's
+       older copy. A CleanShared whose owner answers after the tracker timeout loses the
+       cleaned line in the same way once the owner drops its clean copy.
+     - silent corruption
+     - A CleanShared whose owner never answered writes the line to memory with every chunk
+       poisoned and completes DERR. The back-invalidation case has no fix yet, because the
+       rule tried (a silent owner back as a sharer with a second data run) broke older
+       back-invalidation tests and was backed out.
+     - ``clean_shared_late_owner``: passes, and failed on main with memory's old line
+       unpoisoned. ``bi_late_owner`` is a known issue
+   * - 20
+     - A dirty owner is fenced while its back-invalidation waits, forwards UD to a
+       requester that is fenced before the SnpResp, or sends its line home for a fenced
+       agent's partial write. Each line ends with memory's older copy and no poison.
+     - silent corruption
+     - A fenced pass whose job forwarded dirty data to the requester or brought it into a
+       buffer that may hold the requester's bytes puts the line into the LLC poisoned. The
+       back-invalidation case has no fix yet.
+     - ``fence_fwd_owner_lost``, ``fence_write_owner_lost``: pass, and both failed on main.
+       ``fence_bi_owner_lost`` is a known issue
+   * - 21
+     - Cores S and L share X. O's ReadUnique finds L late, so O is owner beside L. R's
+       ReadUnique snoops both, O answers I with dhome clear at once and L is late again.
+       The timeout closes the owner's data arm as missing and records a debt that nothing
+       pays, and O is fenced 16,400 cycles later.
+     - false fence, lost requests
+     - An owner whose SnpResp comes with dhome clear owes no data and is not waited for, in
+       tracker jobs and back-invalidations alike.
+     - ``owner_debt_clean_answer``, ``owner_debt_random``: pass, and both fenced healthy
+       cores on main
+   * - 22
+     - The mesh holds the slice's DAT or RSP credit past the tracker timeout. The timeout
+       replaces a memory beat already taken from R with poison, frees the tracker before the
+       CompData left, or closes the WrData wait of a write whose CompDBIDResp has not left.
+     - poisoned good data, early free
+     - A wait opens only when the slice's own message has left, a streamed read is complete
+       when R gives its last beat, and a completion waiting for credit is no outside wait.
+     - ``credit_wait_read``, ``credit_wait_comp``, ``credit_wait_dbid``,
+       ``answer_race_read``: pass, and all failed on main
+   * - 23
+     - SNP credit is 0 when a ReadUnique snoops two sharers. The timeout aborts the job, and
+       only the snoop already in the egress register ever leaves, so one sharer keeps SC
+       beside the new UC owner.
+     - two writers
+     - An aborted job still sends its unsent snoops, and their answers are strays.
+     - ``snoop_abort_credit``: passes, and failed on main
+   * - 24
+     - An answer reaches the port a few cycles before the tracker or back-invalidation
+       timeout acts, is taken, and the timeout is logged as well.
+     - wrong log, wrong error
+     - The tracker hears R beats and B responses in time. Snoop job and data reports still
+       come a few cycles after the port, which the specification states, and the
+       back-invalidation timer has no fix yet.
+     - ``answer_race_read``, ``answer_race_clean_shared``: pass. ``answer_race_wrdata`` and
+       ``answer_race_bi`` are known issues

@@ -814,6 +814,46 @@ Error, robustness and target tests
      - Every writable register holds a value other than its reset value and ``irq`` is
        high when a reset comes in mid-traffic. Afterwards every register, counter and log
        word reads its reset value, ``irq`` is low, and traffic runs again
+   * - ``bi_late_owner``, ``clean_shared_late_owner``
+     - A dirty owner answers its back-invalidation or a CleanShared's snoop after the
+       timeout and then drops its copy. A later ReadNoSnp must return the owner's data or
+       every chunk poisoned, never the older copy in memory
+   * - ``fence_bi_owner_lost``, ``fence_fwd_owner_lost``, ``fence_write_owner_lost``
+     - A dirty owner is fenced while its back-invalidation waits, forwards UD to a requester
+       that is fenced meanwhile, or sends its line home for a fenced agent's partial write,
+       atomic or CleanShared. Later reads see the owner's data or poison
+   * - ``fence_error_htid``
+     - Nine requests of a fenced core and a fenced agent, two of them waiting in a line's
+       chain, each end with an error completion that carries htid 0
+   * - ``owner_debt_clean_answer``, ``owner_debt_random``
+     - A clean owner answers in time while a sharer beside it answers after the timeout,
+       directed and in random rounds. No core is fenced after more than a fence limit
+   * - ``snoop_abort_credit``
+     - SNP credit is held past the timeout of a ReadUnique with two sharers. Both snoops
+       leave once credit returns, both sharers end without the line, and their answers are
+       strays
+   * - ``credit_wait_read``, ``credit_wait_comp``, ``credit_wait_dbid``
+     - CompData, Comp and CompDBIDResp held for link credit past the tracker timeout. The
+       line comes unpoisoned, the CompAck is still awaited, the written data reaches
+       memory, and nothing is logged
+   * - ``answer_race_read``, ``answer_race_wrdata``, ``answer_race_clean_shared``,
+       ``answer_race_bi``
+     - Memory reads, WrData, a CleanShared owner's answer and a back-invalidation answer
+       drawn over delays around the timeout. Each either cancels its timeout or is closed
+       by it, never both
+   * - ``p0_wait_traffic``
+     - Random traffic on two sets from many cores with memory answering within 30 cycles
+       and a tracker timeout of 4 x 64 cycles. No timeout, late beat or poisoned read
+   * - ``bi_timer_records``, ``bi_timer_lowered``
+     - ``BI_TIMEOUT`` and ``UNCONTAINED`` records carry the entry alone in their info, and
+       a ``BI_TIMEOUT`` lowered during a wait ends it at the next tick
+   * - ``clean_shared_llc_b_timeout``, ``berr_buffer_write_data``
+     - A CleanShared of a dirty LLC line whose B comes after the timeout completes DERR. A
+       read held behind a failed I/O write gets the written data with every chunk poisoned,
+       and so does the restored line
+   * - ``atomic_contention_classes``
+     - 32 cores keep four atomics each on one line, core c in QoS class c mod 4. Every
+       atomic must complete within 3,000 cycles of its first REQ flit
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
@@ -868,6 +908,10 @@ built and run by ``make test``.
 
    * - Test
      - Scope
+   * - ``unit_p0``
+     - The P0 issue stage alone, with 64 trackers on a few sets, half of them on one set and
+       ready again just as it frees. ``a_p0_turn`` must hold: the pool never lets another
+       tracker pass a ready one twice
    * - ``unit_trk``
      - Tracker with behavioral SF, LLC, snoop, data, memory and completion units:
        decision table, CAM, wait chains in acceptance order, pin lifetimes, replays,

@@ -47,15 +47,15 @@ the registers through `sw/vh_regs.h`.
 |---|---|
 | Four credited mesh channels, outbound credits counted from the first cycle after reset, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node`, `reset_credit`, `reset_flit_no_credit`, `make formal` (egress credits across the reset release) |
 | Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, aging across four QoS classes (restarted when a share or the aging setting changes), grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `prefetch`, `grant_reclaim_egress_held`, `make formal` (grant order with the settings free) |
-| 64 trackers with an address CAM, per-line wait chains, pinned ways, timeouts that close missing data poisoned, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
+| 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `p0_wait_traffic`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_snoop_credit_wait` |
+| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_snoop_credit_wait` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, and a restore pass after a B error that puts the failed line back poisoned. A held UC read closed by its timeout takes the line dirty, a CleanShared recalls the owner when its write fails, and the restore waits only for the tracker's own free | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `cmp_timeout_dirty_stream`, `berr_two_restores`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `clean_shared_recall_evicted`, `clean_shared_silent_recall`, `berr_bi_buffer` |
-| Line buffers with byte strobes and poison merging, stray and stale beats dropped, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
+| Line buffers with byte strobes and poison merging, stray and stale beats dropped, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `unit_mem`, `berr_buffer_write_data`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line` |
-| Snoop engine with fan-out to 32 cores | `unit_snp`, `ru_31_sharers` |
-| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, its RSP and DAT flits are dropped and its REQ flits refused (`FENCED`), and its requests already in trackers end with the error completion | `unit_regs`, `unit_ing`, `unit_snp`, the checkers of `vh_fence` and `vh_trk`, `fence_timeouts_64`, `fence_limit_floor`, `fence_limit_lowered`, `fence_late_data_reuse`, `fence_late_data_fenced`, `snp_data_after_reuse`; `fence_silent_storm`, `fence_dirty_owner_inflight` and `fence_write_owner_lost` are known issues |
+| Snoop engine with fan-out to 32 cores, whose aborted jobs still send their last snoops | `unit_snp`, `ru_31_sharers`, `snoop_abort_credit` |
+| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, its RSP and DAT flits are dropped and its REQ flits refused (`FENCED`), and its requests already in trackers end with the error completion | `unit_regs`, `unit_ing`, `unit_snp`, the checkers of `vh_fence` and `vh_trk`, `fence_timeouts_64`, `fence_limit_floor`, `fence_limit_lowered`, `fence_late_data_reuse`, `fence_late_data_fenced`, `snp_data_after_reuse`, `fence_silent_storm`, `fence_fwd_owner_lost`, `fence_write_owner_lost`, `fence_error_htid`, `fence_request_chained`, `fence_request_mid_pass`, `owner_debt_clean_answer`, `owner_debt_random` |
 | Fenced snoopees and unconfirmed lines: no snoop goes to a fenced core, a fenced owner counts as having promised its data and sent none (`FENCED_OWNER`), and an Upgrade or ExclStore on a line whose SF entry may list a core that lost its copy is served as ReadUnique | `unit_snp`, `unit_sf`, `ucl_upgrade_retried`, `ucl_upgrade_chained`, `ucl_owner_upgrade`, `snp_late_random`, `make model` |
 | RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
 | APB4 registers and performance counters | `unit_regs`, `registers`, `perf_counters`, `ras_controls`, `ras_same_cycle`, `reset_regs_mid` |
@@ -70,15 +70,15 @@ the registers through `sw/vh_regs.h`.
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData, 1 / 2 / 4 outstanding per core, every core in QoS class 0 | 745 / 1,471 / 2,943 cycles | at most 3,000 in any QoS classes | `make test` (`atomic_contention_1`, `_2`, `_4`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request | within the bound of the specification in 88 runs of 50 top-level tests (the timeout, back-invalidation, fence, B-error and random tests) on commit 7014344, with the fence term only while a node may owe; least margin 1,460 cycles, 8 against a bound of 1,468 (`snp_data_timeout_clean`); longest completion 15,946 cycles against 559,987, with a node owing (`bi_storm_reset_timeout`) | within the bound | `scripts/run_tests.py --only` on those tests (reference monitor) |
-| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,606 of 4,624), 99.3% of branches (1,898 of 1,912), 88 of 88 cover points of the test plan, 4 exclusions, on commit db45c65 | 90%, every cover point | `make coverage` |
-| Formal proofs | 97 proofs passed on commit db45c65, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
+| Completion of every accepted request | within the bound of the specification in every top-level run of `make test` on commit e0db5c3 that reached its end (317 runs report the figure), with the fence term only while a node may owe; least margin 1,460 cycles, 8 against a bound of 1,468 (`snp_data_timeout_clean`); longest completion 19,664 cycles against 559,987, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
+| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,705 of 4,722), 99.3% of branches (1,949 of 1,962), 88 of 88 cover points of the test plan, 4 exclusions, on commit e0db5c3 | 90%, every cover point | `make coverage` |
+| Formal proofs | 97 proofs passed on commit e0db5c3, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived, on commit db45c65 | 30 of 30, at most two waived | `make mutants` |
 | Checker faults | F1 to F5 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the assertion its row names: F1, F3, F4 and F5 on commit db45c65, and F2 against `bi_storm_min_timeout` on commit bab9322 after it passed its old test `bi_late_answer_reuse` on db45c65. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts` and pass the checks of commit 57ebca7 (longest completion 40,379 cycles against a bound of 1,990,981). On commit 7014344 the reference monitor stops F6 (a request at 5,261 cycles against its bound of 5,260) and `a_entry_frees` stops F7, which runs without the monitor | every named assertion fires, and a stalled request fails its bound | `make mutants` (F6 and F7 by `scripts/mutants.py run --only F6,F7`) |
 | Seed sweep of the random tests | on commit db45c65, stopped at the end of the session after seeds 1 to 16 of each of the 19 random tests and seed 17 of ten of them: 298 runs passed, 16 failed, all of them `fence_silent_storm` (seeds 1 to 16) on the known `UNCONTAINED` count of the reference monitor; 3 runs cut short are not counted. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +152.1 ps, no failing endpoint of 141,653, on commit cda910c (its RTL is that of this release); 745,514 cells (72,834 flops) and 517 macros, 634,719 um2 of which 542,334 in macros, 33 minutes | 0 ps or more | `make synth` |
-| Unit layouts at `SET_W=6` | 24 of 41 units and submodules passed with figures (7 of them this time: `vh_amo`, `vh_trk_cam`, `vh_trk_request`, `vh_trk_result`, `vh_trk_pin`, `vh_lld_rtn`, `vh_fence`), 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 26 of 41 units and submodules passed with figures (`vh_llt` and `vh_ras` this time, on commit 57ebca7, whose RTL of both is this tree's), 2 of them on RTL that this tree changes, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time | commit db45c65 (this tree's RTL, and its tests but for the test of checker fault F2), in fresh clones with an empty HOME, both at once beside layouts and the seed sweep. On 2 CPUs (`taskset -c 0,1`): lint 279 s, elab 138 s, formal 406 s (97 passed), test 2,912 s (314 passed, 0 failed, 5 known), coverage 9 s, mutants 1,560 s (30 of 30 killed; F2 survived its old test), 4,477 s (75 minutes) in all. On the other 6 CPUs: lint 308 s, elab 115 s, formal 449 s, test 1,603 s, coverage 8 s, mutants 882 s (30 of 30 killed; checker fault F2 survived its old test, since moved), 2,492 s in all | about half an hour, at most 120 minutes | `.ci/run` |
 
@@ -95,35 +95,35 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 
 | Unit or submodule | Cells | Core area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time (min) | State |
 |---|---|---|---|---|---|---|---|
-| `vh_egr` | 2,551 | 687 | +1,437 | +12.4 | 0 | 97 | passed, before per-corner reporting (worst of both corners) |
+| `vh_egr` | 2,551 | 687 | +1,437 | +12.4 | 0 | 97 | passed, before per-corner reporting (worst of both corners) and before its credit counters took `rst_n` |
 | `vh_regs` | 4,811 | 1,338 | +955 | +21.9 | 0 | 128 | passed, before the register floors (worst of both corners) |
 | `vh_ing` | 7,514 | 2,372 | +546 | +7.9 | 0 | 171 | passed (worst of both corners) |
 | `vh_amo` | 12,820 | 5,054 | +892 / +1,535 | +33.0 / +19.4 | 0 | 47 | passed, commit 52379fd, with the 25 ps hold margin (the first run, on commit 22423c7, failed hold at BC by 2.8 ps) |
 | `vh_excl` | 12,208 | 4,036 | +946 / +1,111 | +27.0 / +18.0 | 0 | 141 | passed, commit 22423c7 |
 | `vh_fence` | 5,527 | 1,584 | +1,421 / +1,660 | +36.5 / +25.8 | 0 | 12 | passed, commit f484a48 |
-| `vh_ras` |  |  |  |  |  |  | killed out of memory in detailed routing three times, no figure |
-| `vh_llt` |  |  |  |  |  |  | stopped to leave memory to other runs, no figure |
-| `vh_cmp` |  |  |  |  |  |  | killed out of memory in detailed routing, no figure |
-| `vh_arb` |  |  |  |  |  |  | run on commit 3c5ca73 not finished when this table was written |
+| `vh_ras` | 21,436 | 6,068 | +627 / +1,268 | +39.8 / +27.2 | 0 | 24 | passed, commit 57ebca7 |
+| `vh_llt` | 31,100 | 16,330 | +343 / +913 | +16.8 / +26.5 | 0 | 88 | passed, commit 57ebca7, 12.6 GB at its peak |
+| `vh_cmp` |  |  |  |  |  |  | killed out of memory in detailed routing, no figure; the RTL has changed since |
+| `vh_arb` |  |  |  |  |  |  | stopped in global routing on commit 57ebca7 to free memory for the full-size synthesis, no figure |
 | `vh_trk_address` |  |  |  |  |  |  | not run |
 | `vh_trk_request` | 10,442 | 3,130 | +387 / +804 | +63.6 / +40.5 | 0 | 41 | passed, commit 52379fd |
 | `vh_trk_result` | 21,132 | 6,614 | +350 / +789 | +41.9 / +33.8 | 0 | 27 | passed, commit cda910c |
 | `vh_trk_pin` | 12,919 | 4,681 | +1,022 / +1,459 | +47.2 / +30.7 | 0 | 30 | passed, commit f484a48, at 30% utilization for its 2,506 pins |
 | `vh_trk_cam` | 14,323 | 4,755 | +283 / +758 | +52.9 / +33.5 | 0 | 70 | passed, commit 1b16497, at 30% utilization for its 2,634 pins |
-| `vh_trk_p0` |  |  |  |  |  |  | killed out of memory in detailed routing (70% of the first pass, 7.0 GB) at 30% utilization on commit 8fa38a5; the run before stopped at pin placement at 40%. Two attempts, no figure |
+| `vh_trk_p0` |  |  |  |  |  |  | killed out of memory in detailed routing (70% of the first pass, 7.0 GB) at 30% utilization on commit 8fa38a5; the run before stopped at pin placement at 40%. Two attempts, no figure; the RTL has changed since |
 | `vh_trk_hold` | 1,644 | 448 | +416 / +1,200 | +42.1 / +29.7 | 0 | 19 | passed, commit 8fa38a5 |
 | `vh_trk_restore` | 359 | 85 | +1,532 / +1,730 | +32.0 / +26.0 | 0 | 4 | passed, commit 3c5ca73 |
-| `vh_trk_progress` |  |  |  |  |  |  | run on commit 3c5ca73 not finished when this table was written |
-| `vh_trk_pend` |  |  |  |  |  |  | run on commit 8fa38a5 not finished when this table was written |
-| `vh_dir_stage` |  |  |  |  |  |  | not run |
-| `vh_sf_pipe` |  |  |  |  |  |  | not run |
+| `vh_trk_progress` |  |  |  |  |  |  | run on commit 3c5ca73 not finished when this table was written; the RTL has changed since |
+| `vh_trk_pend` |  |  |  |  |  |  | run on commit 8fa38a5 not finished when this table was written; the RTL has changed since |
+| `vh_dir_stage` |  |  |  |  |  |  | not run; the RTL has changed since |
+| `vh_sf_pipe` |  |  |  |  |  |  | not run; the RTL has changed since |
 | `vh_sf_bi` |  |  |  |  |  |  | with vh_sf_bi_slot and vh_sf_bi_send since the split; stopped twice in detailed routing to free memory before it, no figure |
 | `vh_dbuf_read` |  |  |  |  |  |  | failed in clock tree synthesis on commit cda910c (repair stopped at its maximum buffer count), one attempt, no figure |
-| `vh_dbuf_arm` |  |  |  |  |  |  | killed out of memory in detailed routing (9.9 GB, second pass) after 2 hours 19 minutes on commit 8fa38a5; the run before did not finish. Two attempts, no figure |
-| `vh_dbuf_place` |  |  |  |  |  |  | killed out of memory in detailed routing after 2 hours (6.9 GB) on commit 8fa38a5; the run before did not finish. Two attempts, no figure |
+| `vh_dbuf_arm` |  |  |  |  |  |  | killed out of memory in detailed routing (9.9 GB, second pass) after 2 hours 19 minutes on commit 8fa38a5; the run before did not finish. Two attempts, no figure; the RTL has changed since |
+| `vh_dbuf_place` |  |  |  |  |  |  | killed out of memory in detailed routing after 2 hours (6.9 GB) on commit 8fa38a5; the run before did not finish. Two attempts, no figure; the RTL has changed since |
 | `vh_dbuf_owe` |  |  |  |  |  |  | run on commit db45c65 not finished when this table was written |
-| `vh_mem_wq` |  |  |  |  |  |  | run on commit 7a68438 not finished when this table was written |
-| `vh_mem_rtn` | 4,693 | 1,419 | +1,134 / +1,197 | +30.8 / +24.5 | 0 | 25 | passed, commit 8fa38a5 |
+| `vh_mem_wq` |  |  |  |  |  |  | run on commit 7a68438 not finished when this table was written; the RTL has changed since |
+| `vh_mem_rtn` | 4,693 | 1,419 | +1,134 / +1,197 | +30.8 / +24.5 | 0 | 25 | passed, commit 8fa38a5; the RTL has changed since |
 | `vh_mem_ev` | 1,660 | 1,689 | +1,504 / +1,648 | +33.5 / +18.5 | 0 | 14 | passed, commit 0164f6d |
 | `vh_mem_rows` | 2,293 | 1,920 | +386 / +1,187 | +53.4 / +16.7 | 0 | 31 | passed, commit 8fa38a5, at 25% utilization after the first run at 40% stopped in macro placement |
 | `vh_mem_serve` | 460 | 85 | +581 / +928 | +39.7 / +29.8 | 0 | 3 | passed, commit 342ccd9 |
@@ -132,10 +132,10 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_lld_rtn` | 14,636 | 4,905 | +614 / +1,300 | +48.5 / +30.4 | 0 | 61 | passed, commit 64665cf |
 | `vh_lld_fill` | 3,075 | 901 | +719 / +1,008 | +44.2 / +30.0 | 0 | 24 | passed, commit 8fa38a5 |
 | `vh_lld_scrub` | 793 | 199 | +1,134 / +1,544 | +18.1 / +15.5 | 0 | 102 | passed, commit b4afb9d |
-| `vh_snp_jobs` |  |  |  |  |  |  | not run |
+| `vh_snp_jobs` |  |  |  |  |  |  | not run; the RTL has changed since |
 | `vh_snp_rsp` | 1,974 | 495 | +475 / +905 | +37.9 / +25.8 | 0 | 11 | passed, commit 0164f6d |
 | `vh_snp_send` | 2,116 | 1,740 | +274 / +793 | +40.0 / +18.6 | 0 | 17 | passed, commit 342ccd9 |
-| `vh_snp_report` | 1,898 | 471 | +166 / +749 | +39.8 / +26.9 | 0 | 12 | passed, commit 0164f6d |
+| `vh_snp_report` | 1,898 | 471 | +166 / +749 | +39.8 / +26.9 | 0 | 12 | passed, commit 0164f6d; the RTL has changed since |
 
 ## Build and test
 
@@ -163,42 +163,78 @@ as `nproc` reports (`JOBS=4` overrides it).
 
 ## Release status
 
-This is not release 1.0. Between the design and the release stand the layouts of the
-units and submodules without a passing `make pnr` run, the assembly of the laid-out parts
-of the six large units, a `make gate` run on the netlist of this tree's RTL, and the
-failed-node tests that still fail (`fence_dirty_owner_inflight` may show a
-back-invalidation entry that never closes after its owner is fenced, which would be a
-hang of that entry).
+This is not release 1.0. Between the design and the release stand new layouts of the
+rows this tree changes and of those without a passing `make pnr` run, the assembly of the
+laid-out parts of the six large units, a `make gate` run on the netlist of this tree's RTL,
+the back-invalidation faults below, one of which loses a late owner's dirty line, the answer
+that can still be taken while its timeout is logged (`answer_race_wrdata`), the
+atomic-contention target across QoS classes, and the two double faults of CleanShared
+writes listed below, which can leave a line without its current copy.
 
 ## Known issues
 
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- Of the 41 units and submodules of the layout table, 24 have passed `make pnr` with their
-  figures, on the commits the table names. `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm`
-  were killed out of memory in detailed routing at their second attempt and have no figure.
-  `vh_dbuf_read` failed its first attempt in clock tree synthesis, where the repair stopped
-  at its maximum buffer count. `vh_ras` and `vh_cmp` were killed out of memory before,
-  `vh_llt` and `vh_sf_bi` were stopped to free memory, four runs of earlier trees never
-  finished, `vh_dbuf_owe` was running when this tree was landed, and `vh_trk_address`,
-  `vh_dir_stage`, `vh_sf_pipe` and `vh_snp_jobs` have no run. The figures of `vh_egr`, `vh_lld_rtn` and the other line
-  buffer and LLC submodules predate the egress counters on `rst_n` and the line buffer
-  hold. The assembly of the laid-out submodules of the six large units is not built.
-- `make gate` passed on the netlist of commit 488fc50, whose RTL predates this tree's fixes
-  to the held-read timeout, the restore release, the arbiter settings, the split modules and
-  the line buffer read address, and the failed-node fence of this tree. It was not run this
-  time, because the layouts had the memory. The model of the flattened netlist now follows the reset
-  level from time zero (`async2sync`), and the RTL reset checks start at the second clock
-  edge of the power-up reset, because an edge-triggered simulation model never sees a reset
-  that is already asserted at time zero.
-- The failed-node tests that still fail. `fence_silent_storm` (every seed run) fails on the
-  reference monitor's `UNCONTAINED` count, which does not include back-invalidations whose
-  owner is fenced. `fence_dirty_owner_inflight` finds no poisoned line of the fenced owner's
-  set in the LLC long after the back-invalidation's data timeout, which may be a
-  back-invalidation entry that is never closed; it is not traced. In
-  `fence_write_owner_lost` the fenced agent's CleanShared writes its owner's line to memory
-  as it should, but its error completion carries the tracker's htid instead of 0.
+- Of the 41 units and submodules of the layout table, 26 have passed `make pnr` with their
+  figures, on the commits the table names, but this tree changes the RTL of 12 rows:
+  `vh_cmp`, `vh_trk_p0`, `vh_trk_pend`, `vh_trk_progress`, `vh_dir_stage`, `vh_sf_pipe`,
+  `vh_dbuf_arm`, `vh_dbuf_place`, `vh_mem_rtn`, `vh_mem_wq`, `vh_snp_jobs` and
+  `vh_snp_report`. The passing figures of `vh_mem_rtn` and `vh_snp_report` are therefore of
+  earlier RTL, every changed row needs a new run, and
+  `vh_egr` needs one because its figure predates the egress counters on `rst_n`, whose
+  recovery and removal the signoff report times. `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm` were
+  killed out of memory in detailed routing at their second attempt on earlier RTL, and
+  `vh_dbuf_read` failed its first attempt in clock tree synthesis. `vh_cmp` was killed out
+  of memory, `vh_sf_bi` and `vh_arb` were stopped to free memory (`vh_arb` for the
+  full-size synthesis of this tree), and `vh_trk_address`, `vh_dir_stage`, `vh_sf_pipe` and
+  `vh_snp_jobs` have no run. The figures of `vh_lld_rtn` and the other line buffer and LLC
+  submodules predate the line buffer hold. The assembly of the laid-out submodules of the
+  six large units is not built.
+- `make gate` passed on the netlist of commit 488fc50, whose RTL predates the fixes and the
+  failed-node fence of the last two trees and the changes of this one. It was not run this
+  time, because the full-size synthesis and the layouts had the memory. The model of the
+  flattened netlist follows the reset level from time zero (`async2sync`), and the RTL reset
+  checks start at the second clock edge of the power-up reset, because an edge-triggered
+  simulation model never sees a reset that is already asserted at time zero.
+- `answer_race_wrdata` (both seeds) fails. A WrData pair that reaches the port a few cycles
+  before the tracker timeout acts is written unpoisoned while `TRK_TIMEOUT` is also logged,
+  because the line buffer and the snoop engine report complete data and complete jobs to
+  the tracker a few cycles after the last flit is at the port. The specification states this
+  window, so an answer either cancels its timeout or is a stray only for memory reads and
+  write responses. No test races a SnpResp or SnpData against its timeout at the top level.
+- `atomic_contention_classes` (both seeds) misses the atomic-contention target: with core c
+  in QoS class c mod 4, four atomics outstanding per core and the reset registers, the worst
+  atomic takes 4,967 cycles against 3,000. The specified grant order gives class 3 most of
+  the shared pool, and a chain of 128 atomics on one line at about 23 cycles a step already
+  takes 2,944 cycles. No change to the grant order or the chain step was made or tried.
+- The back-invalidation faults are open. A silent owner is put back as owner, so one that
+  answers late with its dirty data, which is dropped as a stray, and then holds nothing
+  leaves memory's older copy to be read unpoisoned (`bi_late_owner`, both seeds). A fenced
+  dirty owner's line is not filled poisoned into the LLC when the entry's data wait ends
+  (`fence_bi_owner_lost`, `fence_dirty_owner_inflight`). An answer taken a few cycles
+  before the entry's timer acts is still logged as `BI_TIMEOUT` (`answer_race_bi`, both
+  seeds), a `BI_TIMEOUT` lowered below a job's count takes effect only when the count wraps
+  (`bi_timer_lowered`), and a buffer armed for an owner that answered with dhome clear is
+  still closed with poison when another core of the job is late. A rule that put a silent
+  owner back as a sharer with a second data run was built and backed out, because ten runs
+  of older back-invalidation tests failed with it, one on the single-writer check.
+- The wait in P0 that the completion bound allows (one pass of each other tracker, 76
+  cycles in all) is below what the issue order by last pass gives when many trackers of one
+  set wait, because each pass of that set ahead adds the 4 cycles of the set interlock: up
+  to about 364 cycles by reasoning, and 154 cycles measured by `unit_p0` with 32 trackers on
+  one set. The specification and the reference monitor still use 76. The atomic and
+  successor ports of P0 go ahead of the pool order.
+- A tracker whose aborted snoop job still waits for SNP credit keeps counting, so a long
+  credit hold times it out again, with one `TRK_TIMEOUT` record each time. The SnpResp wait
+  of a tracker counts while its snoops wait for SNP credit.
+- Two double faults can still leave a line without its current copy. When the poisoned
+  memory write of a CleanShared whose owner never answered gets a B error, the restore yields
+  to the owner that is still listed, and a fenced CleanShared whose owner write fails sends
+  no recall, so the restore yields to a clean owner as well.
+- The tracker lifetime assertion (`a_entry_frees`) now needs the slice top, so it no longer
+  runs in `unit_trk`. The reference monitor adds the fence term to every open request while
+  any node may owe, with the largest limit such a clock may have taken, which is loose.
 - The tracker testbench (`unit_trk`) ties `fence_nodes` to 0. A forged SnpResp with the
   owed HTID from the owing core cannot be told from the late answer and ends its SnpResp
   debt, and with dhome clear its data debt too. A core that keeps answering late, but never
