@@ -288,13 +288,21 @@ macros.
 
 The fence, the unconfirmed mark in the SF state word and the line buffer hold were then
 synthesized twice. On commit 1af60a4 the worst slack was +183.4 ps with no failing endpoint
-of 141,684 and 742,260 cells. On commit cda910c, whose RTL is that of this release (it adds
-the error completion of fenced requests and the SF victim fix), the worst slack is +152.1 ps
-with no failing endpoint of 141,653. The slice has 745,514 cells (72,834 flops) and 517
-macros, and 92,385 um2 of cell area beside 542,334 um2 of macros, so the fence and its debt
-records cost about 83,000 cells and 3,100 flops. The worst paths run from the read pointer
-of the line buffers' inbound queue (``u_dbuf/u_arm/u_ing_queue``) through the writer turn
-to the event queue in front of the RAS log (``u_dbuf/evq_mem``). The run took 33 minutes.
+of 141,684 and 742,260 cells. On commit cda910c (the error completion of fenced requests and the SF
+victim fix) the worst slack was +152.1 ps with no failing endpoint of 141,653, and the slice
+had 745,514 cells (72,834 flops), so the fence and its debt records cost about 83,000 cells
+and 3,100 flops.
+
+The waits that open when the slice's own message leaves, the P0 order by last pass, the
+aborted snoop jobs that still send, the kept data of buffer-sourced writes and the fenced
+passes were synthesized on commit 95274d9. Its RTL is that of this release but for a
+back-invalidation rule that was backed out afterwards and two later small fixes (the return
+queue's detach and the fenced CleanShared's htid). The worst slack is +102.5 ps with no
+failing endpoint of 147,209. The slice has 770,681 cells (76,029 flops) and 517 macros, and
+96,043 um2 of cell area beside 542,334 um2 of macros. The worst paths still run from the read
+pointer of the line buffers' inbound queue (``u_dbuf/u_arm/u_ing_queue``) through the writer
+turn to the event queue in front of the RAS log (``u_dbuf/evq_mem``). The run took 62
+minutes beside test builds.
 
 ALU read request
 ----------------
