@@ -74,13 +74,13 @@ the registers through `sw/vh_regs.h`.
 | Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,705 of 4,722), 99.3% of branches (1,949 of 1,962), 88 of 88 cover points of the test plan, 4 exclusions, on commit e0db5c3 | 90%, every cover point | `make coverage` |
 | Formal proofs | 97 proofs passed on commit e0db5c3, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived, on commit e0db5c3 | 30 of 30, at most two waived | `make mutants` |
-| Checker faults | F1 to F5 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the assertion its row names: F1, F3, F4 and F5 on commit db45c65, and F2 against `bi_storm_min_timeout` on commit bab9322 after it passed its old test `bi_late_answer_reuse` on db45c65. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts` and pass the checks of commit 57ebca7 (longest completion 40,379 cycles against a bound of 1,990,981). On commit 7014344 the reference monitor stops F6 (a request at 5,261 cycles against its bound of 5,260) and `a_entry_frees` stops F7, which runs without the monitor | every named assertion fires, and a stalled request fails its bound | `make mutants` (F6 and F7 by `scripts/mutants.py run --only F6,F7`) |
+| Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names on commit e0db5c3. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`; they passed the checks of commit 57ebca7 (longest completion 40,379 cycles against a bound of 1,990,981), and now the reference monitor stops F6 and `a_entry_frees` stops F7, which runs without the monitor | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | on commit db45c65, stopped at the end of the session after seeds 1 to 16 of each of the 19 random tests and seed 17 of ten of them: 298 runs passed, 16 failed, all of them `fence_silent_storm` (seeds 1 to 16) on the known `UNCONTAINED` count of the reference monitor; 3 runs cut short are not counted. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit layouts at `SET_W=6` | 26 of 41 units and submodules passed with figures (`vh_llt` and `vh_ras` this time, on commit 57ebca7, whose RTL of both is this tree's), 2 of them on RTL that this tree changes, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time | On commit e0db5c3 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside the full-size synthesis and a 2-CPU run: lint 204 s, elab 122 s, formal 363 s (97 passed), test 1,281 s (333 passed, 12 failed, 6 known), coverage 12 s, mutants 30 of 30 killed. The 12 failures were ten runs of back-invalidation tests under a rule since backed out and `fence_write_owner_lost`, fixed since; the checker faults had not finished when this was written. On 2 CPUs (`taskset -c 0,1`) on the earlier commit 4d69c06: lint 297 s, elab 139 s, formal 493 s, test 3,569 s, with 22 of 30 mutants killed when this was written. A whole `.ci/run` of the final commit was not made | about half an hour, at most 120 minutes | `.ci/run` |
+| `.ci/run` wall time | On commit e0db5c3 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside the full-size synthesis and a 2-CPU run: lint 204 s, elab 122 s, formal 363 s (97 passed), test 1,281 s (333 passed, 12 failed, 6 known), coverage 12 s, mutants 1,311 s (30 of 30 killed, checker faults F1 to F7 all stopped), about 44 minutes in all. The 12 failures were ten runs of back-invalidation tests under a rule since backed out and `fence_write_owner_lost`, fixed since. On 2 CPUs (`taskset -c 0,1`) on the earlier commit 4d69c06: lint 297 s, elab 139 s, formal 493 s, test 3,569 s, with 22 of 30 mutants killed when this was written. A whole `.ci/run` of the final commit was not made | about half an hour, at most 120 minutes | `.ci/run` |
 
 ## Layout
 
