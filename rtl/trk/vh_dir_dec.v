@@ -144,10 +144,7 @@ module vh_dir_dec (
   localparam [VH_PIN_OP_W-1:0] PIN_SET = 2'd1;
   localparam [VH_PIN_OP_W-1:0] PIN_CLEAR = 2'd2;
 
-  // A CleanShared that took its line back after a B error writes the LLC from its buffer
-  localparam [VH_STEP_W-1:0] STEP_RECALLED = 2'd3;
   localparam [VH_STEP_W-1:0] STEP_LOOKUP = 2'd0;
-  localparam [VH_STEP_W-1:0] STEP_COMMIT = 2'd1;
   localparam [VH_STEP_W-1:0] STEP_FINAL = 2'd2;
 
   wire is_req = (op_kind == VH_OPK_REQ);
@@ -425,7 +422,15 @@ module vh_dir_dec (
   // request, sends no snoop and leaves the SF and memory alone. A completion that has already
   // left (the CompDBIDResp of a write, the CompData of an atomic or of a forwarded read) is not
   // sent a second time.
-  wire fenced_pass = is_req && ent_p3_fenced;
+  wire fenced_request = is_req && ent_p3_fenced;
+
+  // A CleanShared past its lookup runs on as usual, because its later passes only record the
+  // owner's answer, write the line home and take it back after a failed write. Cutting it short
+  // would leave a clean owner listed in U beside the failed write. Only its Comp is the error
+  // completion.
+  wire fenced_clean = fenced_request && (ent_p3_opcode == VH_REQ_CLEAN_SHARED) &&
+      (ent_p3_step != STEP_LOOKUP);
+  wire fenced_pass = fenced_request && !fenced_clean;
   wire fenced_read = (ent_p3_opcode == VH_REQ_RD_SHARED) || (ent_p3_opcode == VH_REQ_RD_UNIQUE) ||
       (ent_p3_opcode == VH_REQ_RD_NOSNP) || (ent_p3_opcode == VH_REQ_EXCL_LOAD) ||
       (ent_p3_opcode == VH_REQ_PREFETCH);
@@ -444,9 +449,8 @@ module vh_dir_dec (
   // gave its line up to the snoop. The pass puts it into the LLC dirty instead of dropping it.
   // A ReadNoSnp is left out, because SnpOnce leaves the owner its copy.
   wire owner_line_home = request_data_home && (ent_p3_passed_dirty || ent_p3_data_missing);
-  wire fenced_keep_line = fenced_pass && ((owner_line_home && (fenced_read || fenced_upgrade) &&
-      (ent_p3_opcode != VH_REQ_RD_NOSNP)) || (request_data_ok && ent_p3_passed_dirty &&
-      (ent_p3_opcode == VH_REQ_CLEAN_SHARED) && (ent_p3_step == STEP_RECALLED)));
+  wire fenced_keep_line = fenced_pass && owner_line_home && (fenced_read || fenced_upgrade) &&
+      (ent_p3_opcode != VH_REQ_RD_NOSNP);
 
   // The owner's line is also the only copy when it forwarded its dirty line to the fenced
   // requester and gave up its own, or when the buffer may hold the fenced node's bytes merged
@@ -455,26 +459,21 @@ module vh_dir_dec (
       !ent_p3_owner_valid && !request_data_home;
   wire fenced_poison_line = fenced_pass && (((fenced_read || fenced_upgrade) && forward_dirty) ||
       ((op_write_no_snoop || fenced_atomic) && owner_line_home));
+  wire fenced_write = fenced_keep_line || fenced_poison_line;
 
-  // A CleanShared writes the owner's dirty data to memory as usual, because the owner keeps
-  // the line clean. Its Comp follows the write response.
-  wire fenced_clean_write = fenced_pass && (ent_p3_opcode == VH_REQ_CLEAN_SHARED) &&
-      (ent_p3_step == STEP_COMMIT) && io_p3_write_queue_valid;
-  wire fenced_write = fenced_keep_line || fenced_poison_line || fenced_clean_write;
-
-  assign dec_p3_fenced = op_valid && fenced_pass;
+  assign dec_p3_fenced = op_valid && fenced_request;
   assign dec_p3_buffer_poison = fenced_poison_line;
   assign dec_p3_excl_set = !fenced_pass && req_p3_excl_set;
   assign dec_p3_writeback_pending_decrement = !fenced_pass && req_p3_writeback_pending_decrement;
-  assign dec_p3_header_state = fenced_pass ? VH_ST_I : req_p3_header_state;
-  assign dec_p3_header_error = fenced_pass ? VH_ERR_DERR : req_p3_header_error;
+  assign dec_p3_header_state = fenced_request ? VH_ST_I : req_p3_header_state;
+  assign dec_p3_header_error = fenced_request ? VH_ERR_DERR : req_p3_header_error;
   assign dec_p3_arm_write = !fenced_pass && req_p3_arm_write;
   assign dec_p3_event_unlisted = !fenced_pass && req_p3_event_unlisted;
   assign dec_p3_perf_hit = !fenced_pass && req_p3_perf_hit;
   assign dec_p3_perf_miss = !fenced_pass && req_p3_perf_miss;
   assign dec_p3_wait_ack = !fenced_pass && req_p3_wait_ack;
-  assign dec_p3_response_opcode = fenced_pass ? VH_RSP_COMP : req_p3_response_opcode;
-  assign dec_p3_response_state = fenced_pass ? VH_ST_I : req_p3_response_state;
+  assign dec_p3_response_opcode = fenced_request ? VH_RSP_COMP : req_p3_response_opcode;
+  assign dec_p3_response_state = fenced_request ? VH_ST_I : req_p3_response_state;
 
   assign dec_p3_snoop_valid = !fenced_pass && (request_io ? io_p3_snoop_valid : req_p3_snoop_valid);
   assign dec_p3_snoop_opcode = request_io ? io_p3_snoop_opcode : req_p3_snoop_opcode;
@@ -487,7 +486,7 @@ module vh_dir_dec (
   assign dec_p3_llc_read_destination = request_io ? io_p3_llc_read_destination : req_p3_llc_read_destination;
   assign dec_p3_memory_read_valid = !fenced_pass && (request_io ? io_p3_memory_read_valid : req_p3_memory_read_valid);
   assign dec_p3_memory_read_destination = request_io ? io_p3_memory_read_destination : req_p3_memory_read_destination;
-  assign request_write_queue_valid = (!fenced_pass || fenced_clean_write) &&
+  assign request_write_queue_valid = !fenced_pass &&
       (request_io ? io_p3_write_queue_valid : req_p3_write_queue_valid);
   assign request_write_queue_from_llc = request_io ? io_p3_write_queue_from_llc : req_p3_write_queue_from_llc;
   assign request_write_queue_notify = request_io ? io_p3_write_queue_notify : req_p3_write_queue_notify;
@@ -497,20 +496,19 @@ module vh_dir_dec (
   assign dec_p3_wait_read = !fenced_pass && (request_io ? io_p3_wait_read : req_p3_wait_read);
   assign dec_p3_read_memory = !fenced_pass && (request_io ? io_p3_read_memory : req_p3_read_memory);
   assign dec_p3_read_buffer = !fenced_pass && (request_io ? io_p3_read_buffer : req_p3_read_buffer);
-  assign request_wait_write = (!fenced_pass || fenced_clean_write) &&
-      (request_io ? io_p3_wait_write : req_p3_wait_write);
-  assign dec_p3_write_memory = (!fenced_pass || fenced_clean_write) &&
+  assign request_wait_write = !fenced_pass && (request_io ? io_p3_wait_write : req_p3_wait_write);
+  assign dec_p3_write_memory = !fenced_pass &&
       (request_io ? io_p3_write_memory : req_p3_write_memory);
   assign dec_p3_wait_sent = fenced_pass ? fenced_data : (request_io ? io_p3_wait_sent : req_p3_wait_sent);
   assign dec_p3_atomic = !fenced_pass && (request_io ? io_p3_atomic : req_p3_atomic);
   assign dec_p3_comp_data = fenced_pass ? fenced_data : (request_io ? io_p3_comp_data : req_p3_comp_data);
   assign dec_p3_comp_data_source = fenced_pass ? fenced_atomic : (request_io ? io_p3_comp_data_source : req_p3_comp_data_source);
   assign dec_p3_comp_data_poison = fenced_pass || (request_io ? io_p3_comp_data_poison : req_p3_comp_data_poison);
-  assign dec_p3_response = fenced_pass ? (fenced_comp && !fenced_clean_write) :
+  assign dec_p3_response = fenced_pass ? fenced_comp :
       (request_io ? io_p3_response : req_p3_response);
-  assign dec_p3_response_end = fenced_pass ? fenced_clean_write :
+  assign dec_p3_response_end = fenced_pass ? 1'b0 :
       (request_io ? io_p3_response_end : req_p3_response_end);
-  assign dec_p3_response_error = fenced_pass ? VH_ERR_DERR : (request_io ? io_p3_response_error : req_p3_response_error);
+  assign dec_p3_response_error = fenced_request ? VH_ERR_DERR : (request_io ? io_p3_response_error : req_p3_response_error);
   assign sf_write = !fenced_pass && (request_io ? io_p3_sf_write : req_p3_sf_write);
   assign sf_new_state = request_io ? io_p3_sf_state : req_p3_sf_state;
   assign sf_new_owner = request_io ? io_p3_sf_owner : req_p3_sf_owner;
@@ -589,11 +587,12 @@ module vh_dir_dec (
       dec_p3_sf_unconfirmed = 1'b1;
     end
 
-    // LLC command, with the fill from the buffer when data is written
+    // LLC command, with the fill from the buffer when data is written. A CleanShared at
+    // lookup only cleans the tag, and later fills come from its buffer after a failed write.
     if (llc_write) begin
       dec_p3_llt_op = llc_hit ? VH_AOP_UPD : VH_AOP_ALLOC;
       dec_p3_llt_dirty = llc_write_dirty;
-      if (!(is_req && (ent_p3_opcode == VH_REQ_CLEAN_SHARED) && (ent_p3_step != STEP_RECALLED))) begin
+      if (!(is_req && (ent_p3_opcode == VH_REQ_CLEAN_SHARED) && (ent_p3_step == STEP_LOOKUP))) begin
         dec_p3_llc_write_valid = 1'b1;
         dec_p3_wait_write = 1'b1;
       end

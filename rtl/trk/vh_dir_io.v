@@ -164,6 +164,7 @@ module vh_dir_io (
         // hold the only good copy clean and drop it silently, and the restore would yield to
         // it, so we take the line back.
         io_p3_response_error = VH_ERR_DERR;
+        io_p3_response = !clean_owner_listed;
         if (clean_owner_listed) begin
           io_p3_snoop_valid = 1'b1;
           io_p3_snoop_opcode = VH_SNP_UNIQUE;
@@ -173,8 +174,13 @@ module vh_dir_io (
           io_p3_pass = 1'b1;
           io_p3_step = STEP_RECALLED;
           io_p3_snoop_target = sf_p3_owner;
-        end else begin
-          io_p3_response = 1'b1;
+        end else if (owner_lost) begin
+          // A silent owner still owes a SnpResp with our HTID, so it cannot be recalled, and
+          // it may still hold the line unique, so it stays the owner. The poisoned line in our
+          // buffer goes into the LLC dirty, and the restore yields to that copy. A later
+          // reader snoops the owner first and falls back on the LLC.
+          io_p3_llc_write = 1'b1;
+          io_p3_llc_write_dirty = 1'b1;
         end
       end else if (ent_p3_step == STEP_RECALLED) begin
         // Data the owner wrote since goes into the LLC, and the restore then yields to it.

@@ -873,6 +873,21 @@ module tb_trk;
   int clean_buffer_writes = 0;
   int clean_comps = 0;
   bit [1:0] clean_comp_err;
+  bit [8:0] clean_comp_htid;
+
+  // Owner 4 answers the watched CleanShared's snoops: UC with its dirty line home, and I
+  // without data to the recall. Its write can be answered with a B error, and its requester
+  // fenced once its snoop (1) or its memory write (2) has left.
+  bit clean_owner_answers = 0;
+  bit clean_write_err = 0;
+  int clean_fence_at = 0;
+  bit [3:0] clean_snoop_opcodes[$];
+
+  // Restore pass watched by line, and whether it yielded
+  bit [36:0] restore_line;
+  bit restore_watch = 0;
+  bit restore_seen = 0;
+  bit restore_dropped = 0;
 
   function automatic bit clean_write_lost(input int t);
     if (t != clean_trk || !clean_write_drop) return 0;
@@ -887,7 +902,8 @@ module tb_trk;
         clean_buffer_writes++;
       if (trk_cmp_rsp_valid && cmp_trk_rsp_ready && trk_cmp_rsp_tgt == CLEAN_AGENT) begin
         clean_comps++;
-        clean_comp_err = trk_cmp_rsp_err;
+        clean_comp_err  = trk_cmp_rsp_err;
+        clean_comp_htid = trk_cmp_rsp_htid;
       end
     end
   end
@@ -907,6 +923,88 @@ module tb_trk;
     clean_trk = -1;
     clean_write_drop = 0;
     force_snp_loss = 0;
+  endtask
+
+  // A restore pass of the line from write-queue slot 3, once the line's trackers are done
+  task automatic restore_case(input bit [36:0] l, output bit seen, output bit dropped);
+    int w = 0;
+    restore_line  = l;
+    restore_watch = 1;
+    restore_seen  = 0;
+    @(negedge clk);
+    mem_p0_req_valid = 1;
+    mem_p0_req_slot  = 5'd3;
+    mem_p0_req_sla   = l;
+    n_berr_req++;
+    while (!restore_seen && w < 2000) begin
+      @(posedge clk);
+      w++;
+    end
+    seen = restore_seen;
+    dropped = restore_dropped;
+    restore_watch = 0;
+  endtask
+
+  // CleanShared of a line that core 4 holds in U, whose memory write then fails, followed by
+  // the restore pass of that write. An owner that answered is recalled, and the restore puts
+  // the poisoned line back. A silent owner stays listed, and the CleanShared puts the poisoned
+  // line into the LLC dirty itself, so the restore yields to that copy.
+  task automatic clean_failed_write(input string name, input int line, input bit silent,
+                                    input bit write_err, input int fence_at, input int want_snoops);
+    automatic bit [36:0] l = line_sla(line);
+    automatic int s = int'(l[SET_W-1:0]);
+    automatic int writes, comps;
+    automatic bit [1:0] err;
+    automatic bit seen, dropped;
+    automatic bit owner_left, llc_dirty;
+    for (int w = 0; w < WAYS; w++) begin
+      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
+      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
+    end
+    sf_v[s][0] = 1;
+    sf_tag[s][0] = l;
+    sf_st[s][0] = VH_SF_U;
+    sf_own[s][0] = 5'd4;
+    sf_sh[s][0] = 32'd1 << 4;
+    sf_unc[s][0] = 0;
+    clean_owner_answers = !silent;
+    clean_write_err = write_err;
+    clean_fence_at = fence_at;
+    clean_snoop_opcodes.delete();
+    clean_case(l, !write_err, silent, writes, comps, err);
+    owner_left = !sf_v[s][0] || !(sf_st[s][0] == VH_SF_U || sf_st[s][0] == VH_SF_O);
+    llc_dirty  = 0;
+    for (int w = 0; w < WAYS; w++)
+      if (llc_v[s][w] && llc_tag[s][w] == l && llc_d[s][w]) llc_dirty = 1;
+    if (comps != 1 || err != VH_ERR_DERR)
+      fail($sformatf("%s: %0d Comps, err %0d", name, comps, err));
+    if (fence_at != 0 && clean_comp_htid != 9'd0)
+      fail($sformatf("%s: Comp htid %h, expected 0", name, clean_comp_htid));
+    if (clean_snoop_opcodes.size() != want_snoops ||
+        (want_snoops == 2 && clean_snoop_opcodes[1] != VH_SNP_UNIQUE))
+      fail($sformatf("%s: snoops %p, expected %0d", name, clean_snoop_opcodes, want_snoops));
+    if (silent) begin
+      if (owner_left || sf_own[s][0] != 5'd4)
+        fail($sformatf("%s: silent core 4 no longer listed as owner", name));
+      if (!llc_dirty) fail($sformatf("%s: poisoned line not in the LLC dirty", name));
+    end else begin
+      if (!owner_left)
+        fail($sformatf("%s: core 4 still listed as owner (SF state %0d)", name, sf_st[s][0]));
+      if (llc_dirty) fail($sformatf("%s: LLC dirty after a recall without data", name));
+    end
+    restore_case(l, seen, dropped);
+    if (!seen) fail($sformatf("%s: no restore pass", name));
+    else if (dropped != silent)
+      fail($sformatf("%s: restore pass %s", name, dropped ? "yielded" : "filled"));
+    $display("%s: snoops %p, SF valid %0d state %0d sharers %h, LLC dirty %0d, restore %s", name,
+             clean_snoop_opcodes, sf_v[s][0], sf_st[s][0], sf_sh[s][0], llc_dirty,
+             dropped ? "yielded" : "filled");
+    clean_owner_answers = 0;
+    clean_write_err = 0;
+    clean_fence_at = 0;
+    fence_nodes = 0;
+    sf_v[s][0] = 0;
+    sf_unc[s][0] = 0;
   endtask
 
   // Holds of the slice's own messages: RSP credit until a cycle, DAT credit for streamed
@@ -1281,6 +1379,7 @@ module tb_trk;
       mem_trk_rd_taken_valid <= 0;
       mem_trk_rd_dirty_valid <= 0;
       mem_trk_wr_done_valid <= 0;
+      mem_trk_wr_done_err <= 0;
       amo_trk_done_valid <= 0;
       cmp_trk_sent_valid <= 0;
       cmp_trk_rsp_sent_valid <= 0;
@@ -1468,6 +1567,10 @@ module tb_trk;
             bia_pending[dir_p4_bi] = 0;
           end
           // A dirty LLC copy or an SF owner is newer than the failed write
+          if (dir_p4_kind == VH_OPK_BERR && restore_watch && p4_op.sla == restore_line) begin
+            restore_seen = 1;
+            restore_dropped = dir_p4_restore_drop_valid;
+          end
           if (dir_p4_kind == VH_OPK_BERR) begin
             if ((p4_look.llc_hit && p4_ld) || (p4_look.sf_hit && (p4_sst == VH_SF_U || p4_sst == VH_SF_O))) begin
               if (!(dir_p4_restore_drop_valid && dir_p4_restore_drop_slot == p4_op.idx[4:0]))
@@ -1545,9 +1648,18 @@ module tb_trk;
         automatic
         bit
         fwd_snp = dir_p4_snp_opc == VH_SNP_SHARED_FWD || dir_p4_snp_opc == VH_SNP_UNIQUE_FWD;
+        automatic bit clean_forced = t == clean_trk && clean_owner_answers;
         automatic bit fwd = fwd_snp && chance(75);
         automatic bit may_come = data_may_come(t, dir_p4_snp_opc);
-        automatic bit dhome = !fwd && may_come && chance(30);
+        automatic
+        bit
+        dhome = clean_forced ? dir_p4_snp_opc == VH_SNP_CLEAN_SHARED : !fwd && may_come && chance(
+            30
+        );
+        if (t == clean_trk) begin
+          clean_snoop_opcodes.push_back(dir_p4_snp_opc);
+          if (clean_fence_at == 1) fence_nodes[CLEAN_AGENT] = 1'b1;
+        end
         if (may_come != (trk_dbuf_arm_valid && int'(trk_dbuf_arm_trk) == t &&
                          trk_dbuf_arm_kind == ARM_SNP_LINE))
           fail($sformatf(
@@ -1578,7 +1690,9 @@ module tb_trk;
           n_loss++;
         end else begin
           automatic int d = 4 + $urandom % 30;
-          add(d, K_SNP, t, chance(10) ? dir_p4_snp_vec : 32'd0, fwd, dhome);
+          automatic bit [31:0] keep = chance(10) ? dir_p4_snp_vec : 32'd0;
+          if (clean_forced) keep = dhome ? dir_p4_snp_vec : 32'd0;
+          add(d, K_SNP, t, keep, fwd, dhome);
           if (dhome && chance(loss_pct)) begin
             snp_dat_lost[t] = 1;
             t_loss[t] = 1;
@@ -1621,6 +1735,9 @@ module tb_trk;
           if (dir_p4_mem_rd_dst == VH_DST_EGR) add(d + 2 + sent_hold, K_SENT, t);
         end
       end
+      if (dir_p4_wq_valid && dir_p4_wq_notify && int'(dir_p4_wq_trk) == clean_trk &&
+          clean_fence_at == 2)
+        fence_nodes[CLEAN_AGENT] = 1'b1;
       if (dir_p4_wq_valid && dir_p4_wq_notify && !clean_write_lost(int'(dir_p4_wq_trk)))
         add(10 + $urandom % 20, K_MWR, int'(dir_p4_wq_trk));
       if (trk_amo_valid) add(3, K_AMO, int'(trk_amo_trk));
@@ -1629,7 +1746,9 @@ module tb_trk;
       if (trk_cmp_rsp_valid && cmp_trk_rsp_ready) begin
         automatic int t = int'(trk_cmp_rsp_trk);
         t_rsp[t]++;
-        if (trk_cmp_rsp_htid != {1'b0, t_gen[t], 6'(t)}) fail("response home ID");
+        if (trk_cmp_rsp_htid != {1'b0, t_gen[t], 6'(t)} &&
+            !(trk_cmp_rsp_htid == 9'd0 && t_src[t] < 40 && fence_nodes[t_src[t]]))
+          fail("response home ID");
         if (trk_cmp_rsp_tgt != t_src[t]) fail("response target");
         rsp_sent_due = (rsp_sent_due > cycle) ? rsp_sent_due + 1 :
             cycle + 1 + (chain_mode ? 0 : $urandom % 8);
@@ -1733,6 +1852,14 @@ module tb_trk;
               snp_trk_done_fwd <= e.flag;
               snp_trk_done_dhome <= e.flag2;
               snp_trk_done_pdirty <= chance(50);
+              // A silent owner is never reported as owner, and a forced answer is exact
+              if (e.idx == clean_trk && (clean_owner_answers || snp_aborted[e.idx])) begin
+                t_a_own_v[e.idx] = clean_owner_answers && e.flag2;
+                snp_trk_done_owner_valid <= t_a_own_v[e.idx];
+                snp_trk_done_owner <= 5'd4;
+                snp_trk_done_owner_dirty <= 1'b0;
+                snp_trk_done_pdirty <= e.flag2;
+              end
               snp_trk_done_lost <= t_fenced[e.idx];
               // Every snooped core of a timed-out job owes its SnpResp until it comes late
               if (snp_aborted[e.idx]) begin
@@ -1784,6 +1911,7 @@ module tb_trk;
             K_MWR: begin
               mem_trk_wr_done_valid <= 1;
               mem_trk_wr_done_trk   <= 6'(e.idx);
+              mem_trk_wr_done_err   <= e.idx == clean_trk && clean_write_err;
             end
             K_AMO: begin
               amo_trk_done_valid <= 1;
@@ -2339,6 +2467,15 @@ module tb_trk;
       fail($sformatf(
            "%0d upgrades on unconfirmed lines, expected 2", n_unconfirmed_upgrade - random_upgrades
            ));
+
+    // Failed writes of CleanShared, on lines that the random sections never use, also when
+    // the requester is fenced
+    clean_failed_write("silent owner, B error", LINES, 1, 1, 0, 1);
+    clean_failed_write("silent owner, B timeout", LINES + 1, 1, 0, 0, 1);
+    clean_failed_write("owner recalled, B error", LINES + 2, 0, 1, 0, 2);
+    clean_failed_write("fenced at snoop, B error", LINES + 3, 0, 1, 1, 2);
+    clean_failed_write("fenced at write, B error", LINES + 4, 0, 1, 2, 2);
+    clean_failed_write("fenced at snoop, silent owner", LINES + 5, 1, 1, 1, 1);
 
     // Final checks, once the held trackers are back
     for (int c = 0; c < 2000 && free_pool.size() != N; c++) @(posedge clk);
