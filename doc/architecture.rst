@@ -255,6 +255,17 @@ no longer names the owner. The tracker checker
 asserts both (``a_clean_berr_pass``, ``a_restore_after_writer``), and that step 3 writes the
 SF in state S whenever it lists anybody (``a_recall_no_owner``).
 
+An owner that never answered the SnpCleanShared cannot be recalled, because it still owes a
+SnpResp with our htid, and we cannot demote it to a sharer, because the late snoop leaves it
+in UC and a reader beside it would break the single-writer rule. For it the step 2 pass
+sends nothing, leaves the SF alone and writes the tracker's own buffer, which holds the line
+that went to memory with every chunk poisoned, into the LLC dirty. ``owner_lost`` from
+``vh_dir_req`` tells us this case, as it does at step 1, and a fenced owner is caught by the
+same term. The restore pass then yields to the dirty LLC copy. Later requests snoop the owner
+first and fall back on the LLC when it answers without data. A ReadUnique that the owner
+forwards keeps such a dirty LLC copy instead of dropping it, because the forwarded copy may
+be clean.
+
 The write queue hears the free straight from the tracker (``trk_mem_free_valid``), not the
 later return to the arbiter. A recalled owner that never answers keeps its tracker held in
 ``vh_trk_hold`` until its SnpResp comes, which may be never. Waiting for that return would
@@ -350,6 +361,13 @@ and keeps its LLC pin, and it replays like any LLC fill. The tracker fence check
 (``vh_trk_fence_chk``) samples the fence in P2 by itself and asserts that such a pass
 sends no snoop, writes neither the SF nor memory (a dirty LLC victim aside), changes the
 LLC only by a dirty fill from its own buffer, and ends the request.
+
+A CleanShared past its lookup pass is left out of all this (``fenced_clean`` in
+``vh_dir_dec``) and runs on as if its requester were not fenced. Cutting it short at step
+1 or 2 would leave the owner listed in U with a clean copy beside a failed write, and the
+restore pass would yield to it. Its passes still raise ``dec_p3_fenced``, so the Comp takes
+the error format (DERR, state I) and ``vh_trk_send`` gives it htid 0. The fence checker
+leaves these passes out as well.
 
 The snoop engine keeps a job's line only in its payload RAM, so a ``FENCED_OWNER`` record
 takes its line from elsewhere. The tracker or the back-invalidation entry of the job still

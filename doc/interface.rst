@@ -921,8 +921,9 @@ wait gets its own limit.
        (next row). A ReadShared, ExclLoad or PrefetchRead then also puts the line into
        the LLC dirty with every chunk poisoned, a ReadUnique is granted UD, an atomic
        still writes its poisoned line into the LLC, a CleanShared writes its poisoned line
-       to memory, and a ReadNoSnp or CleanShared leaves the SF entry as it was, except that
-       the recall of a CleanShared lists the owner as a sharer (see `Memory port`_). When
+       to memory, and a ReadNoSnp or CleanShared leaves the SF entry as it was. A CleanShared
+       whose memory write then fails also puts its poisoned line into the LLC dirty (see
+       `Memory port`_). When
        no silent core was the owner, the LLC or memory copy is used as if no data had been
        promised. An owner that answered with dhome clear is not silent, also when another
        core's silence ends the job, and it owes no data (see `Owing`_)
@@ -942,8 +943,9 @@ wait gets its own limit.
        poisoned in the same way, and its Comp follows the write response with DERR. The
        owner keeps its copy and stays listed. It may have cleaned it on the late snoop
        and may then drop it silently, which would otherwise leave memory's older copy
-       without poison. SnpData counts as missing only when a snoopee promised it home, or
-       under the owner rule of the row above
+       without poison. If that write fails, the CleanShared puts the same poisoned line
+       into the LLC dirty (see `Memory port`_). SnpData counts as missing only when a
+       snoopee promised it home, or under the owner rule of the row above
    * - Memory read streamed to the requester
      - CompData with data 0 and every poison bit set for each beat that R had not given
        the slice before the timeout acted. A beat taken from R earlier still goes to the
@@ -1099,7 +1101,8 @@ After the fence the slice treats the node as follows.
        also when the request still waits in its line's chain. The pass
        sends no snoop and grants nothing, and it leaves the SF, the LLC and memory as they
        were. Data that the request wrote into its buffer is dropped. A request that has
-       made its last pass completes as it would have
+       made its last pass completes as it would have, and a CleanShared that has made its
+       lookup pass runs on (see below)
 
 A pass counts as the request's next pass when the node's bit is set before the pass
 leaves the second stage of the directory pipeline, a cycle before the decision. A pass
@@ -1116,8 +1119,7 @@ SF is still not written.
 * When the snoop job of a read other than ReadNoSnp, of an Upgrade or of an ExclStore
   brought an owner's dirty line home, or the line counts as missing from a silent or
   fenced owner, the pass writes the buffer into the LLC dirty. The owner gave its copy
-  up to the snoop, so the buffer holds the only current data. The same holds for the
-  recall of a CleanShared that brought a newer dirty line home.
+  up to the snoop, so the buffer holds the only current data.
 * When the job forwarded an owner's dirty line to the fenced requester (SnpResp with fwd
   and pdirty, the owner no longer listed as owner by its answer, no data home), the only
   current copy is in a cache outside coherence. The pass puts the line into the LLC
@@ -1126,11 +1128,15 @@ SF is still not written.
   dirty line home, or the line counts as missing from a silent or fenced owner, the
   buffer may also hold the fenced node's own bytes. The pass puts the line into the LLC
   dirty with every chunk poisoned.
-* A CleanShared whose owner sent dirty data home, or whose line counts as missing from a
-  silent or fenced owner, writes its buffer to memory as a CleanShared always does,
-  because the buffer holds only the owner's data and the owner keeps the line clean. The
-  LLC gets no dirty copy beside that owner. The error completion follows the write
-  response.
+
+A CleanShared whose lookup pass has sent its SnpCleanShared runs its later passes as if
+its requester were not fenced. These passes only record the owner's answer, write the
+owner's data or the poisoned line to memory and, after a failed write, take the line back
+from the owner or put the poisoned line into the LLC (see `Memory port`_). The fenced node
+gets nothing from them. Cutting them short would leave an owner listed in U with a clean
+copy beside a failed write, and the restore pass would yield to it. Only the Comp differs,
+which is the error completion (DERR, htid 0) and follows the write response or the answer
+to the recall.
 
 For example, core 4 sends ReadUnique for line X, which core 9 holds in M. The first pass
 sends SnpUnique to core 9, and core 4 is fenced before the SnpResp comes. Core 9 answers
@@ -1610,8 +1616,9 @@ then has a single dirty owner, chosen as follows.
      - The newer write or the owning core, whose copy replaces the failed line. The line
        is not put back into the LLC. An owner that a CleanShared left in U beside its own
        failed write does not count, because the CleanShared takes the line back from it
-       first (see below). An owner that never answered the CleanShared's snoop does count,
-       because it is not recalled
+       first (see below). An owner that never answered the CleanShared's snoop stays
+       listed, and the CleanShared puts the failed line into the LLC dirty beside it, so
+       the LLC copy counts as the newer write
 
 A held read that its timeout closed before the B response gets no beats made from the
 failed write.
@@ -1691,6 +1698,24 @@ Dirty data that did come home goes into the LLC as above. The restore pass then 
 owner and puts the failed line back poisoned, so a silent drop by that core cannot lose the
 line.
 
+An owner that never answered the SnpCleanShared cannot be recalled, because it still owes
+a SnpResp with the tracker's htid (see `Tracker timeout`_). It cannot be listed as a sharer
+either, because the late snoop leaves it in UC, or it may not have seen the snoop yet and
+still hold the line in UD. The CleanShared has written the line to memory with every chunk
+poisoned, and when that write fails, or the timeout closes its wait for the B response, it
+puts the same line from its buffer into the LLC dirty, sends no snoop and leaves the SF as
+it was. Its Comp carries DERR. The restore pass then finds the LLC holding the line dirty
+and writes nothing. This also covers an owner that is fenced, to which no snoop goes at
+all.
+
+The owner stays listed in U (or O), so a later request of another core snoops it first.
+If the owner still holds the line, its answer decides as usual, and dirty data that it sends
+home replaces the LLC copy. If it has dropped its clean copy, it answers without data and the
+request is served from the LLC with the poison. While the LLC holds the line dirty beside
+an owner, a ReadUnique whose data the owner forwards leaves the LLC copy in place, because
+the forwarded copy may be clean and the new owner could drop it silently. When the memory
+write succeeds after all, the LLC copy is dirty but equal to memory, which costs one write.
+
 A core that keeps the line through the recall holds it as SC from then on, whatever state
 its SnpResp named. It may read its copy and drop it, silently or with Evict, but it must
 not write the line until an Upgrade or a ReadUnique has made it the owner again. We list it
@@ -1741,6 +1766,12 @@ gets SLVERR. The slice sends core 0 SnpUnique, core 0 answers I without data, an
 CleanShared completes with DERR. The restore pass then finds no owner and puts the line
 into the LLC dirty with every chunk poisoned, so a later ReadShared gets the poison. If
 core 0 had dropped its clean copy before the SnpUnique, it answers I all the same.
+
+Had core 0 never answered the SnpCleanShared, the CleanShared writes the line to memory
+with every chunk poisoned. After the SLVERR it puts that line into the LLC dirty, sends no
+snoop, and completes with DERR, and the restore pass writes nothing. A ReadShared of core 5
+then snoops core 0. If core 0 has cleaned and dropped its copy meanwhile, it answers I
+without data and core 5 gets the poisoned line from the LLC.
 
 Line buffer writes
 ------------------
