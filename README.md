@@ -167,9 +167,8 @@ This is not release 1.0. Between the design and the release stand new layouts of
 rows this tree changes and of those without a passing `make pnr` run, the assembly of the
 laid-out parts of the six large units, a `make gate` run on the netlist of this tree's RTL,
 the back-invalidation faults below, one of which loses a late owner's dirty line, the answer
-that can still be taken while its timeout is logged (`answer_race_wrdata`), the
-atomic-contention target across QoS classes, and the two double faults of CleanShared
-writes listed below, which can leave a line without its current copy.
+that can still be taken while its timeout is logged (`answer_race_wrdata`) and the
+atomic-contention target across QoS classes.
 
 ## Known issues
 
@@ -228,10 +227,6 @@ found by review, with its reason.
 - A tracker whose aborted snoop job still waits for SNP credit keeps counting, so a long
   credit hold times it out again, with one `TRK_TIMEOUT` record each time. The SnpResp wait
   of a tracker counts while its snoops wait for SNP credit.
-- Two double faults can still leave a line without its current copy. When the poisoned
-  memory write of a CleanShared whose owner never answered gets a B error, the restore yields
-  to the owner that is still listed, and a fenced CleanShared whose owner write fails sends
-  no recall, so the restore yields to a clean owner as well.
 - The tracker lifetime assertion (`a_entry_frees`) now needs the slice top, so it no longer
   runs in `unit_trk`. The reference monitor adds the fence term to every open request while
   any node may owe, with the largest limit such a clock may have taken, which is loose.
