@@ -2469,7 +2469,8 @@ module tb_trk;
            ));
 
     // Failed writes of CleanShared, on lines that the random sections never use, also when
-    // the requester is fenced
+    // the requester is fenced. Nothing else is lost meanwhile, so every answer comes.
+    loss_pct = 0;
     clean_failed_write("silent owner, B error", LINES, 1, 1, 0, 1);
     clean_failed_write("silent owner, B timeout", LINES + 1, 1, 0, 0, 1);
     clean_failed_write("owner recalled, B error", LINES + 2, 0, 1, 0, 2);
