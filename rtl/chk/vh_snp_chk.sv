@@ -30,6 +30,7 @@ module vh_snp_chk (
     // Internal state
     input wire [     71:0] slot_live,
     input wire [     71:0] slot_aborted,
+    input wire [     71:0] job_abort,
     input wire [72*32-1:0] slot_unanswered,
     input wire [72*32-1:0] slot_sent,
     input wire [     71:0] slot_to_send,
@@ -72,6 +73,10 @@ module vh_snp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       dir_p4_snp_valid |-> !snp_trk_owed[dir_p4_snp_htid[5:0]]);
 
+  // Nothing is taken for a job in the cycle of its abort
+  a_rsp_abort_late :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> !job_abort[rsp_slot]);
+
   a_rsp_core :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> rsp_src < 7'd32);
 
@@ -100,10 +105,13 @@ module vh_snp_chk (
           job_gen[s*2+:2] <= (s < TRK_N) ? dir_p4_snp_htid[7:6] : sf_snp_job_gen;
         end else begin
           if (slot_report[s]) open_job[s] <= 1'b0;
-          // The engine answers for a fenced core of a running job
+          // The engine answers for a fenced core of a running job. A SnpResp that comes with
+          // the abort is heard late.
           if (slot_live[s] && !slot_aborted[s])
             answered[s*32+:32] <= answered[s*32+:32] | (target[s*32+:32] & fence_nodes[31:0]) |
-                ((rsp_take && rsp_slot == s) ? (32'd1 << rsp_src[4:0]) : 32'd0);
+                ((rsp_take && rsp_slot == s) ? (32'd1 << rsp_src[4:0]) : 32'd0) |
+                ((rsp_late && rsp_slot == s && job_abort[s] && job_gen[s*2+:2] == rsp_gen &&
+                  slot_sent[s*32+rsp_src[4:0]]) ? (32'd1 << rsp_src[4:0]) : 32'd0);
           else if (rsp_take && rsp_slot == s) answered[s*32+rsp_src[4:0]] <= 1'b1;
           // An aborted job hears a late answer from a core it has sent a snoop
           else if (rsp_late && rsp_slot == s && slot_live[s] && slot_aborted[s] &&

@@ -133,7 +133,7 @@ module vh_snp_jobs #(
       jobs_rsp_wait = jobs_rsp_wait | (slot_unanswered[k*VEC_W+:VEC_W] &
           slot_sent[k*VEC_W+:VEC_W] & {VEC_W{rsp_select[k]}});
       jobs_rsp_match = jobs_rsp_match | (rsp_select[k] && slot_live[k] && !slot_aborted[k] &&
-          slot_gen[k*VH_GEN_W+:VH_GEN_W] == rsp_gen);
+          !job_abort[k] && slot_gen[k*VH_GEN_W+:VH_GEN_W] == rsp_gen);
       jobs_report_unanswered = jobs_report_unanswered |
           (slot_unanswered[k*VEC_W+:VEC_W] & {VEC_W{report_select[k]}});
       jobs_report_late = jobs_report_late | (slot_late[k*VEC_W+:VEC_W] & {VEC_W{report_select[k]}});
@@ -174,9 +174,11 @@ module vh_snp_jobs #(
       wire [VEC_W-1:0] answer_bit = answered ? rsp_bit : {VEC_W{1'b0}};
       // An aborted job still hears its cores until it reports, and an owed slot after that.
       // A core heard then owes nothing and stays listed, and it is never snooped again for
-      // the job, so it leaves the unanswered vector but keeps its sent bit.
-      wire heard = rsp_late && rsp_select[s] && ((slot_live[s] && slot_aborted[s]) ||
-          slot_owed[s]) && slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
+      // the job, so it leaves the unanswered vector but keeps its sent bit. A SnpResp that comes
+      // with the abort is already late, because the timeout was decided a cycle earlier
+      // without it.
+      wire heard = rsp_late && rsp_select[s] && ((slot_live[s] && (slot_aborted[s] ||
+          job_abort[s])) || slot_owed[s]) && slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
       wire [VEC_W-1:0] heard_bit = heard ? (rsp_bit & unanswered_q & sent_q) : {VEC_W{1'b0}};
       wire [VEC_W-1:0] sent_clr = rsp_keep ? {VEC_W{1'b0}} : answer_bit;
       wire owes = |(unanswered_q & sent_q & ~jobs_fence);
@@ -262,8 +264,8 @@ module vh_snp_jobs #(
       reg [N*VEC_W-1:0] late_q;
 
       for (s = 0; s < N; s = s + 1) begin : g_slot
-        wire heard = rsp_late && rsp_select[s] && slot_live[s] && slot_aborted[s] &&
-            slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
+        wire heard = rsp_late && rsp_select[s] && slot_live[s] &&
+            (slot_aborted[s] || job_abort[s]) && slot_gen[s*VH_GEN_W+:VH_GEN_W] == rsp_gen;
         wire [VEC_W-1:0] heard_bit = heard ?
             (rsp_bit & slot_unanswered[s*VEC_W+:VEC_W] & slot_sent[s*VEC_W+:VEC_W]) :
             {VEC_W{1'b0}};

@@ -229,8 +229,9 @@ module tb_snp;
 
   // Directed credit hold: a tracker job and a back-invalidation job start while the mesh
   // holds SNP credit and are aborted with snoops unsent. Their cores that were snooped before
-  // the hold answer between the abort and the report. Every unsent snoop must still leave
-  // once credit returns, each core exactly once, and neither job may report before then.
+  // the hold answer between the abort and the report, one of the tracker job's in the abort
+  // cycle itself, which is late. Every unsent snoop must still leave once credit returns, each
+  // core exactly once, and neither job may report before then.
   localparam HOLD_SLOT = 20;
   localparam HOLD_BI = 2;
   localparam [31:0] HOLD_TRK_VEC = 32'h0000_001e;
@@ -246,6 +247,8 @@ module tb_snp;
   int hold_trk_report = -1;
   int hold_bi_report = -1;
   int hold_late_flits = 0;
+  int abort_race_sent = 0;
+  int abort_race_heard = 0;
 
   // Directed reuse: a job of one tracker slot whose core stays silent until long after the
   // abort, then four more jobs of the slot to that core, the last with the silent HTID
@@ -308,25 +311,36 @@ module tb_snp;
     );
   endfunction
 
+  // Abort of a running job at the next edge
+  function automatic bit aborting(int s);
+    if (!job[s].open || job[s].finished) return 1'b0;
+    if (s < TRK_N) return trk_snp_abort_valid && trk_snp_abort_trk == s;
+    return sf_snp_abort_valid && sf_snp_abort_bi == s - TRK_N;
+  endfunction
+
   // Model of one response arriving at the next edge, returning 1 for a stray
   function automatic bit model_rsp(bit [45:0] f);
     bit [3:0] opc = f[3:0];
     bit [6:0] src = f[10:4];
     bit [8:0] htid = f[34:26];
     bit [2:0] state = f[37:35];
+    bit abort_now;
     int s;
     if (opc != RSP_SNP_RESP) return 1'b0;
     if (htid[8]) begin
       if (htid[5:3] != 3'b000) return 1'b1;
       s = TRK_N + htid[2:0];
     end else s = htid[5:0];
-    // An aborted job hears a late answer from a core it has snooped
-    if (job[s].open && job[s].aborted && job[s].gen == htid[7:6] && src < 32 &&
+    // An aborted job hears a late answer from a core it has snooped, and an answer that
+    // comes with the abort is already late
+    abort_now = aborting(s);
+    if (job[s].open && (job[s].aborted || abort_now) && job[s].gen == htid[7:6] && src < 32 &&
         job[s].sent[src] && !job[s].answered[src] && !job[s].heard[src]) begin
       job[s].heard[src] = 1'b1;
       job[s].heard_new[src] = 1'b1;
+      if (abort_now && s == HOLD_SLOT && phase == 4) abort_race_heard++;
     end
-    if (!job[s].open || job[s].finished || job[s].gen != htid[7:6]) return 1'b1;
+    if (!job[s].open || job[s].finished || abort_now || job[s].gen != htid[7:6]) return 1'b1;
     if (src >= 32) return 1'b1;
     if (!job[s].sent[src] || job[s].answered[src]) return 1'b1;
     job[s].answered[src] = 1'b1;
@@ -651,6 +665,12 @@ module tb_snp;
                HOLD_BI_VEC
                ));
         if (hold_late_flits == 0) fail("credit hold: no snoop was left unsent at the abort");
+        if (abort_race_sent != 1 || abort_race_heard != 1)
+          fail($sformatf(
+               "credit hold: %0d answers sent with the abort, %0d heard late",
+               abort_race_sent,
+               abort_race_heard
+               ));
         if (hold_trk_report < HOLD_CREDIT_ON || hold_bi_report < HOLD_CREDIT_ON)
           fail($sformatf(
                "credit hold: reports at %0d and %0d, before credit returned",
@@ -761,12 +781,22 @@ module tb_snp;
       // One response: the oldest due answer, else sometimes a stray
       begin
         automatic int pick = -1;
+        automatic bit race = 1'b0;
         for (int i = 0; i < pending.size(); i++)
         if (pending[i].due <= cycle) begin
           pick = i;
           break;
         end
-        if (pick >= 0 && $urandom_range(0, 99) < 85) begin
+        if (phase == 4 && cycle == HOLD_ABORT) begin
+          for (int i = 0; i < pending.size(); i++)
+          if (pending[i].flit[34:26] == htid_of(HOLD_SLOT, job[HOLD_SLOT].gen)) begin
+            pick = i;
+            race = 1'b1;
+            abort_race_sent++;
+            break;
+          end
+        end
+        if (pick >= 0 && (race || $urandom_range(0, 99) < 85)) begin
           ing_rsp_valid = 1'b1;
           ing_rsp_flit  = pending[pick].flit;
           pending.delete(pick);
