@@ -129,6 +129,8 @@ module vh_home #(
   wire [               VH_RSP_W-1:0] ing_rsp_flit;
   wire                               ing_dat_valid;
   wire [               VH_DAT_W-1:0] ing_dat_flit;
+  wire                               ing_dat_hint_valid;
+  wire [               VH_TRK_W-1:0] ing_dat_hint_trk;
 
   // Arbiter
   wire                               arb_ing_req_ready;
@@ -249,6 +251,8 @@ module vh_home #(
   wire [               VH_TRK_W-1:0] trk_dbuf_clr_trk;
   wire                               trk_dbuf_close_valid;
   wire [               VH_TRK_W-1:0] trk_dbuf_close_trk;
+  wire                               trk_dbuf_tmo_valid;
+  wire [               VH_TRK_W-1:0] trk_dbuf_tmo_trk;
   wire                               trk_amo_valid;
   wire [               VH_TRK_W-1:0] trk_amo_trk;
   wire [           VH_REQ_OPC_W-1:0] trk_amo_opc;
@@ -659,6 +663,8 @@ module vh_home #(
       .ing_rsp_flit(ing_rsp_flit),
       .ing_dat_valid(ing_dat_valid),
       .ing_dat_flit(ing_dat_flit),
+      .ing_dat_hint_valid(ing_dat_hint_valid),
+      .ing_dat_hint_trk(ing_dat_hint_trk),
       .ing_ev_valid(ing_ev_valid),
       .ing_ev_class(ing_ev_class),
       .ing_ev_addr(ing_ev_addr),
@@ -786,6 +792,8 @@ module vh_home #(
       .snp_trk_done_lost(snp_trk_done_lost),
       .snp_trk_done_unanswered(snp_trk_done_unanswered),
       .snp_trk_owed(snp_trk_owed),
+      .ing_dat_hint_valid(ing_dat_hint_valid),
+      .ing_dat_hint_trk(ing_dat_hint_trk),
       .dbuf_trk_owed(dbuf_trk_owed),
       .dbuf_trk_done_valid(dbuf_trk_done_valid),
       .dbuf_trk_done_trk(dbuf_trk_done_trk),
@@ -835,6 +843,8 @@ module vh_home #(
       .cfg_timeout(cfg_timeout),
       .dir_init_done(dir_init_done),
       .trk_tick(trk_tick),
+      .trk_dbuf_tmo_valid(trk_dbuf_tmo_valid),
+      .trk_dbuf_tmo_trk(trk_dbuf_tmo_trk),
       .dir_p1_valid(dir_p1_valid),
       .dir_p1_kind(dir_p1_kind),
       .dir_p1_sla(dir_p1_sla),
@@ -1372,6 +1382,8 @@ module vh_home #(
       .sf_dbuf_arm_node(sf_dbuf_arm_node),
       .trk_dbuf_close_valid(trk_dbuf_close_valid),
       .trk_dbuf_close_trk(trk_dbuf_close_trk),
+      .trk_dbuf_tmo_valid(trk_dbuf_tmo_valid),
+      .trk_dbuf_tmo_trk(trk_dbuf_tmo_trk),
       .sf_dbuf_close_valid(sf_dbuf_close_valid),
       .sf_dbuf_close_bi(sf_dbuf_close_bi),
       .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),

@@ -28,6 +28,8 @@ module vh_dbuf (
     input wire [`VH_NODE_W-1:0] sf_dbuf_arm_node,
     input wire                  trk_dbuf_close_valid,
     input wire [ `VH_TRK_W-1:0] trk_dbuf_close_trk,
+    input wire                  trk_dbuf_tmo_valid,
+    input wire [ `VH_TRK_W-1:0] trk_dbuf_tmo_trk,
     input wire                  sf_dbuf_close_valid,
     input wire [  `VH_BI_W-1:0] sf_dbuf_close_bi,
 
@@ -229,6 +231,8 @@ module vh_dbuf (
       .sf_dbuf_arm_node(sf_dbuf_arm_node),
       .trk_dbuf_close_valid(trk_dbuf_close_valid),
       .trk_dbuf_close_trk(trk_dbuf_close_trk),
+      .trk_dbuf_tmo_valid(trk_dbuf_tmo_valid),
+      .trk_dbuf_tmo_trk(trk_dbuf_tmo_trk),
       .sf_dbuf_close_valid(sf_dbuf_close_valid),
       .sf_dbuf_close_bi(sf_dbuf_close_bi),
       .iq_valid(iq_valid),

@@ -35,6 +35,8 @@ module vh_dbuf_arm (
     input wire [`VH_NODE_W-1:0] sf_dbuf_arm_node,
     input wire                  trk_dbuf_close_valid,
     input wire [ `VH_TRK_W-1:0] trk_dbuf_close_trk,
+    input wire                  trk_dbuf_tmo_valid,
+    input wire [ `VH_TRK_W-1:0] trk_dbuf_tmo_trk,
     input wire                  sf_dbuf_close_valid,
     input wire [  `VH_BI_W-1:0] sf_dbuf_close_bi,
 
@@ -147,6 +149,14 @@ module vh_dbuf_arm (
       (sa_gen[rsp_buf] == rsp_htid[VH_HTID_GEN_LSB+:VH_GEN_W]) &&
       (sa_node[rsp_buf] == ing_rsp_flit[VH_RSP_SRC_LSB+:VH_NODE_W]);
 
+  // Tracker timeout. The timeout is decided a cycle before its notice arrives here, and its
+  // close comes later still. From the notice until the close or a new arm we refuse beats for
+  // that tracker, so a beat that the timeout could not hear is a stray and is never written
+  // while TRK_TIMEOUT is logged.
+  reg [VH_TRK_N-1:0] trk_timed_out;
+  wire in_timed_out = !in_bi && ((trk_dbuf_tmo_valid && (trk_dbuf_tmo_trk == in_idx)) ||
+      trk_timed_out[in_idx]);
+
   wire in_is_wr = (in_opc == VH_DAT_WR_DATA);
   wire in_is_snp = (in_opc == VH_DAT_SNP_DATA);
   wire [1:0] in_wa_kind = wa_kind[in_buf];
@@ -159,7 +169,8 @@ module vh_dbuf_arm (
   wire [1:0] in_beat_bit = in_beat ? 2'b10 : 2'b01;
   wire [1:0] in_expect = (in_is_wr && in_wa_kind == ARM_WR_OPND) ? 2'b01 : 2'b11;
   wire in_accept = ing_dat_valid && in_idx_ok && in_armed && (in_arm_gen == in_gen) &&
-      in_node_ok && ((in_beat_bit & in_expect) != 2'b00) && ((in_beat_bit & in_rcv) == 2'b00);
+      in_node_ok && ((in_beat_bit & in_expect) != 2'b00) && ((in_beat_bit & in_rcv) == 2'b00) &&
+      !in_timed_out;
   assign in_stray   = ing_dat_valid && !in_accept;
   assign stray_node = in_src;
   assign stray_info = {in_opc, in_beat, 3'd0, in_htid};
@@ -295,6 +306,17 @@ module vh_dbuf_arm (
           sa_quiet[b] <= 1'b1;
       end
     end
+  end
+
+  // Trackers timed out and not yet closed
+  wire [VH_TRK_N-1:0] tmo_dec = trk_dbuf_tmo_valid ? trk_dec(trk_dbuf_tmo_trk) : {VH_TRK_N{1'b0}};
+  wire [VH_TRK_N-1:0] tmo_end = (trk_dbuf_close_valid ? trk_dec(
+      trk_dbuf_close_trk
+  ) : {VH_TRK_N{1'b0}}) | wr_reset[VH_TRK_N-1:0] | snp_reset[VH_TRK_N-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) trk_timed_out <= {VH_TRK_N{1'b0}};
+    else trk_timed_out <= (trk_timed_out & ~tmo_end) | tmo_dec;
   end
 
   // Inbound queue; it only fills when both halves are taken by constrained writes

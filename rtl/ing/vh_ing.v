@@ -48,6 +48,9 @@ module vh_ing (
     output reg [`VH_RSP_W-1:0] ing_rsp_flit,
     output reg ing_dat_valid,
     output reg [`VH_DAT_W-1:0] ing_dat_flit,
+    // Tracker named by a beat passed on this cycle, for its timeout
+    output reg ing_dat_hint_valid,
+    output reg [`VH_TRK_W-1:0] ing_dat_hint_trk,
     output reg ing_ev_valid,
     output reg [`VH_EV_W-1:0] ing_ev_class,
     output reg [`VH_PA_W-1:0] ing_ev_addr,
@@ -319,6 +322,16 @@ module vh_ing (
   wire [VH_PA_W-1:0] snp_in_addr = {snp_in_flit[VH_SNP_LINE_LSB+:VH_LINE_W], {VH_LINE_LSB{1'b0}}};
   wire [VH_HTID_W-1:0] rsp_htid = rsp_in_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
   wire [VH_HTID_W-1:0] dat_htid = dat_in_flit[VH_DAT_HTID_LSB+:VH_HTID_W];
+
+  // Data hint for the tracker timeout
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ing_dat_hint_valid <= 1'b0;
+    else ing_dat_hint_valid <= dat_pass && !dat_htid[VH_HTID_BI_BIT];
+  end
+
+  always @(posedge clk) begin
+    if (dat_pass) ing_dat_hint_trk <= dat_htid[VH_TRK_W-1:0];
+  end
 
   // Channel records carry the txnid of a request and the low htid bits of the other channels
   function [VH_EV_INFO_W-1:0] ev_info_of;

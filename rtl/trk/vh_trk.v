@@ -67,6 +67,8 @@ module vh_trk #(
     input wire                  snp_trk_done_dhome,
     input wire                  snp_trk_done_pdirty,
     input wire                  snp_trk_done_lost,
+    input wire                  ing_dat_hint_valid,
+    input wire [ `VH_TRK_W-1:0] ing_dat_hint_trk,
     input wire [`VH_CORE_N-1:0] snp_trk_done_unanswered,
     input wire [ `VH_TRK_N-1:0] snp_trk_owed,
     input wire [ `VH_TRK_N-1:0] dbuf_trk_owed,
@@ -122,6 +124,8 @@ module vh_trk #(
 
     output wire dir_init_done,
     output wire trk_tick,
+    output wire trk_dbuf_tmo_valid,
+    output wire [`VH_TRK_W-1:0] trk_dbuf_tmo_trk,
 
     // P1 and P2
     output wire                  dir_p1_valid,
@@ -578,6 +582,8 @@ module vh_trk #(
       .snp_trk_done_dhome(snp_trk_done_dhome),
       .snp_trk_done_pdirty(snp_trk_done_pdirty),
       .snp_trk_done_lost(snp_trk_done_lost),
+      .ing_dat_hint_valid(ing_dat_hint_valid),
+      .ing_dat_hint_trk(ing_dat_hint_trk),
       .snp_trk_owed(snp_trk_owed),
       .dbuf_trk_owed(dbuf_trk_owed),
       .dbuf_trk_done_valid(dbuf_trk_done_valid),
@@ -652,6 +658,8 @@ module vh_trk #(
       .trk_snp_abort_valid(trk_snp_abort_valid),
       .trk_snp_abort_trk(trk_snp_abort_trk),
       .trk_tick(trk_tick),
+      .trk_dbuf_tmo_valid(trk_dbuf_tmo_valid),
+      .trk_dbuf_tmo_trk(trk_dbuf_tmo_trk),
       .ev_ack_stray(ev_ack_stray),
       .ev_ack_node(ev_ack_node),
       .ev_ack_htid(ev_ack_htid),

@@ -1,7 +1,10 @@
 // Tracker timeouts.
 // A prescaler makes the timeout tick. Each entry counts ticks while an outside agent owes it
 // an answer, restarting from every answer, and asks for a timeout once the count reaches the
-// limit. An answer that arrives before the timeout is sent drops the request again.
+// limit. An answer that arrives before the timeout is sent drops the request again. Because
+// the line buffer and the snoop engine report an answer a few cycles after its flit is at the
+// port, a flit for the entry holds the request for those cycles so that its report can still
+// cancel it.
 `include "vh_widths.vh"
 
 module vh_trk_timer (
@@ -30,14 +33,18 @@ module vh_trk_timer (
     input wire cmp_trk_sent_valid,
     input wire [`VH_TRK_W-1:0] cmp_trk_sent_trk,
     input wire [`VH_TRK_N-1:0] ack_hit,
+    // SnpResp or data flit for the entry, a cycle after it was at the port
+    input wire [`VH_TRK_N-1:0] ent_hint,
 
     // timeout sent
     input wire timeout_valid,
     input wire [`VH_TRK_W-1:0] timeout_pick,
 
     output reg trk_tick,
-    output reg [`VH_TRK_N-1:0] ent_answered,
-    output reg [`VH_TRK_N-1:0] ent_timeout_pending
+    output wire [`VH_TRK_N-1:0] ent_answered,
+    output reg [`VH_TRK_N-1:0] ent_timeout_pending,
+    output reg trk_dbuf_tmo_valid,
+    output reg [`VH_TRK_W-1:0] trk_dbuf_tmo_trk
 );
 
   // The shared include files define names for every unit
@@ -61,15 +68,66 @@ module vh_trk_timer (
   end
 
   // Any answer for an entry restarts its timeout count
+  reg [N-1:0] answer_now;
   always @* begin
-    ent_answered = {N{1'b0}};
-    if (snp_trk_done_valid) ent_answered[snp_trk_done_trk] = 1'b1;
-    if (dbuf_trk_done_valid) ent_answered[dbuf_trk_done_trk] = 1'b1;
-    if (mem_trk_rd_done_valid) ent_answered[mem_trk_rd_done_trk] = 1'b1;
-    if (mem_trk_rd_taken_valid) ent_answered[mem_trk_rd_taken_trk] = 1'b1;
-    if (mem_trk_wr_done_valid) ent_answered[mem_trk_wr_done_trk] = 1'b1;
-    if (cmp_trk_sent_valid) ent_answered[cmp_trk_sent_trk] = 1'b1;
-    ent_answered = ent_answered | ack_hit;
+    answer_now = {N{1'b0}};
+    if (snp_trk_done_valid) answer_now[snp_trk_done_trk] = 1'b1;
+    if (dbuf_trk_done_valid) answer_now[dbuf_trk_done_trk] = 1'b1;
+    if (mem_trk_rd_done_valid) answer_now[mem_trk_rd_done_trk] = 1'b1;
+    if (mem_trk_rd_taken_valid) answer_now[mem_trk_rd_taken_trk] = 1'b1;
+    if (mem_trk_wr_done_valid) answer_now[mem_trk_wr_done_trk] = 1'b1;
+    if (cmp_trk_sent_valid) answer_now[cmp_trk_sent_trk] = 1'b1;
+    answer_now = answer_now | ack_hit;
+  end
+
+  // Report hold. A flit for the entry holds its timeout request for HOLD_CYCLES, which covers
+  // the report delay of the line buffer and the snoop engine. Once the timeout is pending a
+  // flit can restart the hold only once, so a stream of strays with the entry's htid delays
+  // the timeout by at most two holds.
+  localparam [3:0] HOLD_CYCLES = 4'd8;
+  reg [3:0] hold[0:N-1];
+  reg [N-1:0] hold_spent;
+  reg [N-1:0] hold_load;
+  reg [N-1:0] held;
+  integer h;
+  always @* begin
+    for (h = 0; h < N; h = h + 1) begin
+      hold_load[h] = ent_hint[h] && !(ent_timeout_pending[h] && hold_spent[h]);
+      held[h] = hold_load[h] || (hold[h] != 4'd0);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_spent <= {N{1'b0}};
+      for (h = 0; h < N; h = h + 1) hold[h] <= 4'd0;
+    end else begin
+      for (h = 0; h < N; h = h + 1) begin
+        if (alloc_valid && (alloc_idx == h[5:0])) begin
+          hold[h] <= 4'd0;
+          hold_spent[h] <= 1'b0;
+        end else begin
+          if (hold_load[h]) hold[h] <= HOLD_CYCLES;
+          else if (hold[h] != 4'd0) hold[h] <= hold[h] - 4'd1;
+
+          if (!ent_timeout_pending[h]) hold_spent[h] <= 1'b0;
+          else if (hold_load[h]) hold_spent[h] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Requests that may not be sent this cycle
+  assign ent_answered = answer_now | held | ~ent_outside;
+
+  // Timeout notice for the line buffer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) trk_dbuf_tmo_valid <= 1'b0;
+    else trk_dbuf_tmo_valid <= timeout_valid;
+  end
+
+  always @(posedge clk) begin
+    if (timeout_valid) trk_dbuf_tmo_trk <= timeout_pick;
   end
 
   // Per-entry counts
@@ -86,7 +144,7 @@ module vh_trk_timer (
           ent_timeout_pending[e] <= 1'b0;
         end else if (ent_live[e]) begin
           // Count runs only while an outside agent owes an answer, from the last one
-          if (!ent_outside[e] || ent_answered[e]) count[e] <= 4'd0;
+          if (!ent_outside[e] || answer_now[e]) count[e] <= 4'd0;
           else if (tick_now && !ent_timeout_pending[e]) begin
             if ({1'b0, count[e]} + 5'd1 >= {1'b0, cfg_timeout}) ent_timeout_pending[e] <= 1'b1;
             else count[e] <= count[e] + 1'b1;
@@ -94,7 +152,7 @@ module vh_trk_timer (
 
           // An answer shows the agent is alive, so a pending timeout is dropped, and so is one
           // that has nothing outside left to close
-          if (ent_answered[e] || !ent_outside[e]) ent_timeout_pending[e] <= 1'b0;
+          if (answer_now[e] || !ent_outside[e]) ent_timeout_pending[e] <= 1'b0;
 
           if (timeout_valid && (timeout_pick == e[5:0])) begin
             ent_timeout_pending[e] <= 1'b0;

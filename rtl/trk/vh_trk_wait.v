@@ -39,6 +39,8 @@ module vh_trk_wait (
     input wire [     `VH_TRK_W-1:0] snp_trk_done_trk,
     input wire                      snp_trk_done_dhome,
     input wire                      snp_trk_done_lost,
+    input wire                      ing_dat_hint_valid,
+    input wire [     `VH_TRK_W-1:0] ing_dat_hint_trk,
     input wire                      dbuf_trk_done_valid,
     input wire [     `VH_TRK_W-1:0] dbuf_trk_done_trk,
     input wire                      lld_trk_rd_done_valid,
@@ -91,6 +93,8 @@ module vh_trk_wait (
     output wire [`VH_TRK_N-1:0] ent_answered,
     output wire [`VH_TRK_N-1:0] ent_timeout_pending,
     output wire                 trk_tick,
+    output wire                 trk_dbuf_tmo_valid,
+    output wire [`VH_TRK_W-1:0] trk_dbuf_tmo_trk,
 
     // events
     output wire                  ev_ack_stray,
@@ -172,6 +176,18 @@ module vh_trk_wait (
     end
   end
 
+  // SnpResp and data flits for a tracker, a cycle after the port
+  wire [VH_HTID_W-1:0] hint_htid = ing_rsp_flit[VH_RSP_HTID_LSB+:VH_HTID_W];
+  wire rsp_hint = ing_rsp_valid &&
+      (ing_rsp_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W] == VH_RSP_SNP_RESP) && !hint_htid[VH_HTID_BI_BIT];
+  reg [N-1:0] hint_vec;
+  integer t;
+  always @* begin
+    for (t = 0; t < N; t = t + 1)
+    hint_vec[t] = (rsp_hint && (hint_htid[5:0] == t[5:0])) ||
+        (ing_dat_hint_valid && (ing_dat_hint_trk == t[5:0]));
+  end
+
   vh_trk_timer u_timer (
       .clk(clk),
       .rst_n(rst_n),
@@ -194,11 +210,14 @@ module vh_trk_wait (
       .cmp_trk_sent_valid(cmp_trk_sent_valid),
       .cmp_trk_sent_trk(cmp_trk_sent_trk),
       .ack_hit(ack_hit_vec),
+      .ent_hint(hint_vec),
       .timeout_valid(timeout_valid),
       .timeout_pick(timeout_pick),
       .trk_tick(trk_tick),
       .ent_answered(ent_answered),
-      .ent_timeout_pending(ent_timeout_pending)
+      .ent_timeout_pending(ent_timeout_pending),
+      .trk_dbuf_tmo_valid(trk_dbuf_tmo_valid),
+      .trk_dbuf_tmo_trk(trk_dbuf_tmo_trk)
   );
 
   // Wait state

@@ -143,6 +143,8 @@ module tb_amo;
       .sf_dbuf_arm_node(7'd0),
       .trk_dbuf_close_valid(1'b0),
       .trk_dbuf_close_trk(6'd0),
+      .trk_dbuf_tmo_valid(1'b0),
+      .trk_dbuf_tmo_trk(6'd0),
       .sf_dbuf_close_valid(1'b0),
       .sf_dbuf_close_bi(3'd0),
       .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),

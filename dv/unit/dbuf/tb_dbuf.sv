@@ -172,6 +172,8 @@ module tb_dbuf;
       .sf_dbuf_arm_node(sf_dbuf_arm_node),
       .trk_dbuf_close_valid(trk_dbuf_close_valid),
       .trk_dbuf_close_trk(trk_dbuf_close_trk),
+      .trk_dbuf_tmo_valid(1'b0),
+      .trk_dbuf_tmo_trk(6'd0),
       .sf_dbuf_close_valid(sf_dbuf_close_valid),
       .sf_dbuf_close_bi(sf_dbuf_close_bi),
       .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),

@@ -74,6 +74,8 @@ module tb_trk;
   logic [     31:0] snp_trk_done_unanswered = 0;
   logic             snp_trk_done_lost = 0;
   logic [     63:0] snp_trk_owed = 0;
+  logic             ing_dat_hint_valid = 0;
+  logic [      5:0] ing_dat_hint_trk = 0;
   logic [     63:0] dbuf_trk_owed = 0;
   logic             dbuf_trk_done_valid = 0;
   logic [      5:0] dbuf_trk_done_trk = 0;
@@ -219,6 +221,8 @@ module tb_trk;
   wire  [      5:0] trk_dbuf_clr_trk;
   wire              trk_dbuf_close_valid;
   wire  [      5:0] trk_dbuf_close_trk;
+  wire              trk_dbuf_tmo_valid;
+  wire  [      5:0] trk_dbuf_tmo_trk;
   wire              trk_amo_valid;
   wire  [      5:0] trk_amo_trk;
   wire  [      4:0] trk_amo_opc;
@@ -263,6 +267,7 @@ module tb_trk;
   logic [5:0] count_answer = 0;
   logic [5:0] count_answer_idx = 0;
   logic [63:0] count_ack = 0;
+  logic [63:0] count_hint = 0;
   logic count_grant = 1;
   wire count_tick;
   wire [63:0] count_answered;
@@ -291,11 +296,14 @@ module tb_trk;
       .cmp_trk_sent_valid(count_answer[EV_SENT]),
       .cmp_trk_sent_trk(count_answer_idx),
       .ack_hit(count_ack),
+      .ent_hint(count_hint),
       .timeout_valid(count_fire),
       .timeout_pick(count_entry),
       .trk_tick(count_tick),
       .ent_answered(count_answered),
-      .ent_timeout_pending(count_pending)
+      .ent_timeout_pending(count_pending),
+      .trk_dbuf_tmo_valid(),
+      .trk_dbuf_tmo_trk()
   );
 
   // Home ID of the tracker's completions, on a send stage of its own. An error completion
@@ -571,6 +579,72 @@ module tb_trk;
     @(negedge clk);
   endtask
 
+  // Makes the entry's timeout due while it may not be sent
+  task automatic count_due(input int entry);
+    count_entry = 6'(entry);
+    count_alloc = 1'b1;
+    count_live[entry] = 1'b1;
+    count_outside[entry] = 1'b1;
+    count_grant = 1'b0;
+    @(negedge clk);
+    count_alloc = 1'b0;
+    repeat (count_lim() * count_div() + 4) @(negedge clk);
+    if (!count_pending[entry]) fail("hold: no waiting timeout");
+  endtask
+
+  // A SnpResp or data flit holds a due timeout in its own cycle and the 8 after it, and the
+  // report that follows cancels it. Flits in every cycle hold a due timeout off for at most
+  // 16 cycles.
+  task automatic count_hold(input int entry);
+    int unsigned start;
+    int fired;
+
+    // One flit
+    count_due(entry);
+    count_hint[entry] = 1'b1;
+    count_grant = 1'b1;
+    start = cycle;
+    @(negedge clk);
+    count_hint[entry] = 1'b0;
+    count_wait_fire(entry, start + 20, fired);
+    if (fired != int'(start) + 9)
+      fail($sformatf("hold: timeout %0d cycles after the flit, expected 9", fired - int'(start)));
+    @(negedge clk);
+
+    // A flit and its report two cycles later, which restarts the count
+    if (count_lim() >= 2) begin
+      count_due(entry);
+      count_hint[entry] = 1'b1;
+      count_grant = 1'b1;
+      @(negedge clk);
+      count_hint[entry] = 1'b0;
+      @(negedge clk);
+      count_event(EV_DATA, entry);
+      start = cycle;
+      count_wait_fire(entry, start + (count_lim() - 1) * count_div(), fired);
+      if (fired >= 0)
+        fail($sformatf(
+             "hold: timeout %0d cycles after the report that followed its flit", fired - int'(start)
+             ));
+      count_live[entry] = 1'b0;
+      count_outside[entry] = 1'b0;
+      @(negedge clk);
+    end
+
+    // Strays in every cycle
+    count_due(entry);
+    count_hint[entry] = 1'b1;
+    count_grant = 1'b1;
+    start = cycle;
+    count_wait_fire(entry, start + 20, fired);
+    count_hint[entry] = 1'b0;
+    if (fired < 0 || fired > int'(start) + 16)
+      fail($sformatf("hold: strays held the timeout off until %0d cycles", fired - int'(start)));
+    count_live[entry] = 1'b0;
+    count_outside[entry] = 1'b0;
+    @(negedge clk);
+  endtask
+
   // Every event at every prescaler phase, timed against the window of the specification, with
   // both ends of the window reached
   task automatic count_check(input int tick_div, input int limit);
@@ -622,6 +696,7 @@ module tb_trk;
       end
       if (count_lim() >= 2 && kind != EV_IDLE) count_cancel(kind, (kind * 9) % N);
     end
+    count_hold(5);
   endtask
 
   // Behavioral SF and LLC tag arrays
