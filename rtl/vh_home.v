@@ -333,6 +333,7 @@ module vh_home #(
   wire                               snp_trk_done_lost;
   wire [              VH_CORE_N-1:0] snp_trk_done_unanswered;
   wire [               VH_TRK_N-1:0] snp_trk_owed;
+  wire [               VH_TRK_N-1:0] snp_trk_unsent;
   wire                               snp_sf_done_valid;
   wire [                VH_BI_W-1:0] snp_sf_done_bi;
   wire                               snp_sf_done_dhome;
@@ -792,6 +793,7 @@ module vh_home #(
       .snp_trk_done_lost(snp_trk_done_lost),
       .snp_trk_done_unanswered(snp_trk_done_unanswered),
       .snp_trk_owed(snp_trk_owed),
+      .snp_trk_unsent(snp_trk_unsent),
       .ing_dat_hint_valid(ing_dat_hint_valid),
       .ing_dat_hint_trk(ing_dat_hint_trk),
       .dbuf_trk_owed(dbuf_trk_owed),
@@ -1131,6 +1133,7 @@ module vh_home #(
       .snp_trk_done_unanswered(snp_trk_done_unanswered),
       .snp_trk_owed(snp_trk_owed),
       .snp_fence_owed(snp_fence_owed),
+      .snp_trk_unsent(snp_trk_unsent),
       .snp_sf_done_valid(snp_sf_done_valid),
       .snp_sf_done_bi(snp_sf_done_bi),
       .snp_sf_done_dhome(snp_sf_done_dhome),

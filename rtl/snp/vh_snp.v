@@ -67,6 +67,8 @@ module vh_snp (
     output wire [ `VH_TRK_N-1:0] snp_trk_owed,
     // Cores that owe those SnpResps
     output wire [`VH_CORE_N-1:0] snp_fence_owed,
+    // Tracker jobs with a snoop not yet picked for the egress register
+    output wire [ `VH_TRK_N-1:0] snp_trk_unsent,
     output wire                  snp_trk_done_owner_valid,
     output wire [`VH_CORE_W-1:0] snp_trk_done_owner,
     output wire                  snp_trk_done_owner_dirty,
@@ -143,6 +145,8 @@ module vh_snp (
   wire [VH_CORE_W-1:0] bi_report_sf_owner;
   wire [SLOT_N-1:0] slot_lost;
   wire [VEC_W-1:0] fence_cores = fence_nodes[VEC_W-1:0];
+
+  assign snp_trk_unsent = slot_sendable[VH_TRK_N-1:0];
 
   // Job starts
   wire sf_job_take;

@@ -39,6 +39,7 @@ module vh_trk_wait (
     input wire [     `VH_TRK_W-1:0] snp_trk_done_trk,
     input wire                      snp_trk_done_dhome,
     input wire                      snp_trk_done_lost,
+    input wire [     `VH_TRK_N-1:0] snp_trk_unsent,
     input wire                      ing_dat_hint_valid,
     input wire [     `VH_TRK_W-1:0] ing_dat_hint_trk,
     input wire                      dbuf_trk_done_valid,
@@ -122,6 +123,8 @@ module vh_trk_wait (
   reg [N-1:0] e_wait_amo;
   reg [N-1:0] e_wait_sent;
   reg [N-1:0] e_wait_rsp_sent;
+  // SnpResp wait closed by a timeout while its aborted job still runs
+  reg [N-1:0] e_snp_closed;
 
   assign ent_wait_snp = e_wait_snp;
   assign ent_dat_wait = e_dat_wait;
@@ -161,18 +164,22 @@ module vh_trk_wait (
   // Waits on an outside agent. A wait opens only once the message it answers has left, so
   // the CompAck wait counts only when the entry has nothing of its own left to send or pass,
   // and nothing counts while the entry's own Comp, DBID response or CompData waits to leave
-  // (for link credit, mostly). The WrData wait then starts when the DBID response has left.
+  // (for link credit, mostly), or while a snoop of its job waits for the SNP egress register.
+  // The WrData wait then starts when the DBID response has left, and the SnpResp wait when
+  // the last snoop has been picked.
   reg [N-1:0] own_held;
   reg [N-1:0] ack_open;
   reg [N-1:0] outside;
   integer i;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
-      own_held[i] = ent_rsp_pend[i] || e_wait_rsp_sent[i] || ent_cdat_pend[i];
+      own_held[i] = ent_rsp_pend[i] || e_wait_rsp_sent[i] || ent_cdat_pend[i] ||
+          (e_wait_snp[i] && snp_trk_unsent[i]);
       ack_open[i] = e_wait_ack[i] && !own_held[i] && !e_wait_sent[i] && !ent_rsp_end[i] &&
           !ent_need_pass[i] && !ent_in_pipe[i];
-      outside[i] = !own_held[i] && (e_wait_snp[i] || (e_dat_wait[i] && !e_closing[i]) ||
-          ack_open[i] || (e_wait_rd[i] && e_rd_mem[i]) || (e_wait_wr[i] && e_wr_mem[i]));
+      outside[i] = !own_held[i] && ((e_wait_snp[i] && !e_snp_closed[i]) ||
+          (e_dat_wait[i] && !e_closing[i]) || ack_open[i] || (e_wait_rd[i] && e_rd_mem[i]) ||
+          (e_wait_wr[i] && e_wr_mem[i]));
     end
   end
 
@@ -236,6 +243,7 @@ module vh_trk_wait (
       e_wait_amo <= {N{1'b0}};
       e_wait_sent <= {N{1'b0}};
       e_wait_rsp_sent <= {N{1'b0}};
+      e_snp_closed <= {N{1'b0}};
     end else begin
       for (e = 0; e < N; e = e + 1) begin
         if (alloc_valid && (alloc_idx == e[5:0])) begin
@@ -252,10 +260,14 @@ module vh_trk_wait (
           e_wait_amo[e] <= 1'b0;
           e_wait_sent[e] <= 1'b0;
           e_wait_rsp_sent[e] <= 1'b0;
+          e_snp_closed[e] <= 1'b0;
         end else if (ent_live[e]) begin
           // Decision at the end of P3
           if (upd_valid && (upd_idx == e[5:0]) && !upd_replay) begin
-            if (dec_p3_wait_snoop) e_wait_snp[e] <= 1'b1;
+            if (dec_p3_wait_snoop) begin
+              e_wait_snp[e]   <= 1'b1;
+              e_snp_closed[e] <= 1'b0;
+            end
             if (dec_p3_arm_snoop || dec_p3_arm_write) e_dat_wait[e] <= 1'b1;
             if (dec_p3_wait_read) begin
               e_wait_rd[e] <= 1'b1;
@@ -274,7 +286,8 @@ module vh_trk_wait (
 
           // Answers
           if (snp_trk_done_valid && (snp_trk_done_trk == e[5:0]) && e_wait_snp[e]) begin
-            e_wait_snp[e] <= 1'b0;
+            e_wait_snp[e]   <= 1'b0;
+            e_snp_closed[e] <= 1'b0;
             if (e_dat_wait[e] && !e_closing[e] && !snp_trk_done_dhome) e_dat_wait[e] <= 1'b0;
             // A fenced owner's data is closed at once, as a timeout would
             if (e_dat_wait[e] && !e_closing[e] && snp_trk_done_lost) e_closing[e] <= 1'b1;
@@ -322,6 +335,8 @@ module vh_trk_wait (
               e_wait_ack[e] <= 1'b0;
             // The buffer fills what never came with poisoned zeros and then reports done
             if (e_dat_wait[e] && !e_closing[e]) e_closing[e] <= 1'b1;
+            // The aborted job still sends its last snoops and then reports
+            if (e_wait_snp[e]) e_snp_closed[e] <= 1'b1;
             if (e_wait_rd[e] && e_rd_mem[e]) e_wait_rd[e] <= 1'b0;
             if (e_wait_wr[e] && e_wr_mem[e]) e_wait_wr[e] <= 1'b0;
           end

@@ -74,6 +74,7 @@ module tb_trk;
   logic [     31:0] snp_trk_done_unanswered = 0;
   logic             snp_trk_done_lost = 0;
   logic [     63:0] snp_trk_owed = 0;
+  logic [     63:0] snp_trk_unsent = 0;
   logic             ing_dat_hint_valid = 0;
   logic [      5:0] ing_dat_hint_trk = 0;
   logic [     63:0] dbuf_trk_owed = 0;
