@@ -283,6 +283,30 @@ of a completion that waits for credit. The completion generator reports each tra
 flit and the last beat of each CompData when egress takes it, and the tracker counts the
 report in the cycle it arrives. A tracker frees itself when nothing is left.
 
+The tracker timer (``vh_trk_timer``) hears a SnpResp or data beat only through the report
+of the snoop engine or the line buffer, a few cycles after the flit has passed
+ingress, and a timeout that acts in between would close a wait whose answer is already
+being taken. So ingress tells the timer which tracker each inbound DAT flit names
+(``ing_dat_hint_valid``), and the timer reads the SnpResp htid from the RSP register it
+already watches for CompAcks. Such a flit holds the tracker's timeout request for 8 cycles,
+which covers the report delay when neither unit is busy, and the report then restarts the
+count. The hold does not
+restart the count itself, and once the timeout is due a flit can renew the hold only once,
+so strays with the tracker's htid delay the timeout by at most 16 cycles. The other half is
+the flit that arrives while the timeout acts. The snoop engine treats a SnpResp that comes
+with the abort as late, and the timer sends the line buffer a notice in the cycle after the
+timeout (``trk_dbuf_tmo_valid``), after which the buffer refuses beats for that tracker
+until the close or a new arm arrives. A flit is then either heard before the timeout acts or
+is a stray, never both. If the snoop engine or the line buffer is busy enough that a
+report comes more than 8 cycles after its flit, the window opens again, which we accept
+because it needs many reports at once.
+
+The SnpResp wait opens only once the last snoop of the job has been picked for the SNP
+egress register. The snoop engine exports its per-slot to-send flag (``snp_trk_unsent``),
+and while it is set the tracker waits on nothing outside. A timeout marks the tracker's
+snoop wait closed (``e_snp_closed`` in ``vh_trk_wait``), so an aborted job that still
+sends its last snoops is not timed out again.
+
 A tracker whose snoop job timed out can still get late SnpResps with its htid, and four
 frees later it carries that htid again. Instead of keeping owed cores per tracker and
 generation (8,192 bits), we keep the job slot. When the snoop engine reports an aborted job
@@ -573,8 +597,10 @@ When a wait times out, the tracker (or the back-invalidation buffer) closes the 
 writer has not sent then reads as data 0 with full byte strobes and every chunk poisoned,
 the arm takes no further beats, and the usual done report follows with poison set once the
 beats queued ahead of the close have been written. Missing SnpData is marked as fill data,
-so the writer's bytes still win over it. A beat that arrives in the same cycle as the close
-is kept, and a close of a buffer with nothing outstanding does nothing.
+so the writer's bytes still win over it. A beat that reaches a back-invalidation buffer in
+the same cycle as its close is kept. A tracker buffer refuses beats from the timeout notice
+on until the close, so a beat that the timeout did not hear is a stray. A close of a buffer
+with nothing outstanding does nothing.
 
 A memory read into a buffer (the fill of a partial write, a refetch or an atomic's line) is
 recorded when the directory issues it in P4, and each beat is taken into the buffer's memory

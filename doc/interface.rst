@@ -846,8 +846,8 @@ answers has left the slice.
    * - Wait
      - Opens when
    * - SnpResps and SnpData
-     - The directory decides the snoops. Time that a snoop spends waiting for SNP credit
-       counts
+     - The last snoop of the job is picked for the SNP egress register. Time that its
+       snoops spend waiting for SNP credit or for their turn does not count
    * - WrData
      - Egress takes the CompDBIDResp of a writeback or I/O write, or the DBIDResp of an
        atomic
@@ -859,8 +859,8 @@ answers has left the slice.
        that follows the snoop
 
 While the tracker's own Comp, CompDBIDResp, DBIDResp or CompData has been decided but egress
-has not taken it yet (it waits for link credit, mostly), the tracker waits on nothing
-outside.
+has not taken it yet (it waits for link credit, mostly), or a snoop of its job has not been
+picked yet, the tracker waits on nothing outside.
 
 A prescaler ticks once every ``tick_div`` cycles of ``TRK_TIMEOUT`` (0 acts as 1). Each
 tracker counts ticks while one of its waits is open, and its count restarts at every answer
@@ -873,6 +873,10 @@ cycle given.
 
    * - Answer
      - Heard by the tracker
+   * - SnpResp, WrData or SnpData beat
+     - In the cycle after it is at the port. It does not restart the count, but a timeout
+       does not act in that cycle or in the 8 cycles after it, so that the report below
+       can still cancel it
    * - Snoop job complete
      - When the snoop engine reports the job
    * - Data complete
@@ -897,9 +901,17 @@ An answer that the tracker hears before the timeout acts cancels it. A streamed 
 closed, never both. An R beat taken before the cycle in which the timeout acts is heard in
 time or reaches the requester, and one taken in that cycle or later is late. In the same way
 a B response taken before that cycle is heard in time, and a later one only completes the
-write. The snoop job and data reports reach the tracker a few cycles after their last flit
-is at the port, and a flit that arrives in those cycles can still be taken while the timeout
-closes its wait.
+write. A SnpResp, WrData or SnpData flit that is at the port before that cycle holds the
+timeout off for those 8 cycles, which cover its report unless many other job reports or
+beats are queued ahead of it, and one that arrives in that cycle or later is a stray
+(``RSP_STRAY``, ``DAT_STRAY``). Once the timeout is due, a flit can renew the hold
+only once, so a stream of flits with the tracker's htid holds it off for at most 16 cycles.
+
+For example, with ``TRK_TIMEOUT`` at limit 2 and ``tick_div`` 64, an I/O write whose WrData
+reaches the port in cycle 100, a cycle before its timeout would act, has its line written
+unpoisoned and no ``TRK_TIMEOUT``, because the data report that follows a few cycles later
+restarts the count. Had the beats come in cycle 101, both would be strays and the line
+would be written with every chunk poisoned.
 
 A timeout closes everything outstanding at once and is logged (``TRK_TIMEOUT``) with the
 request's address, the requester and the tracker. The count then restarts, so each later
@@ -914,7 +926,8 @@ wait gets its own limit.
    * - SnpResps
      - The snoop job is aborted. Snoops of it that have not left yet (waiting for SNP
        credit or for their turn) are still sent, and the job ends once the last of them
-       has been picked for the SNP egress register. Every core that has not answered
+       has been picked for the SNP egress register. Nothing of the aborted job counts as
+       an outside wait. Every core that has not answered
        stays listed, a core that answers after the abort included. When the SF
        listed one of them as the owner (U or O) and its SnpData is missing too, that core
        may hold the only current copy, and its data counts as promised home and missing
@@ -971,10 +984,6 @@ from memory whose CompData waits 300 cycles for DAT credit. Its memory read is c
 R gives the last beat, and nothing counts while the CompData waits. Its CompAck wait opens
 when egress takes the last beat, so the CompAck that follows is awaited, and the tracker
 keeps the line until it comes.
-
-The tracker waits for its aborted job to end as for any snoop job, and its count runs on
-meanwhile. A job whose last snoops wait long for SNP credit can therefore time the tracker
-out again, with one more ``TRK_TIMEOUT`` record each time.
 
 A core that was sent a snoop and had not answered when the timeout aborted the job still
 owes a SnpResp with the tracker's htid, and the tracker's generation comes round again
@@ -1158,7 +1167,7 @@ turn. With memory answering every AXI request and the mesh returning link credit
 accepted request sends its last message to the requester within A + (n + 1) x S cycles of
 its REQ flit reaching the slice, where
 
-   S = 5 x T x D + 2 x (2 x B x D + 32 + F) + W + 969
+   S = 5 x T x D + 2 x (2 x B x D + 32 + F) + W + 3425
 
 Here n is the number of earlier accepted requests to the same line still in the slice when
 the REQ flit arrives, T the ``TRK_TIMEOUT`` limit and D its tick divider, each counted as
@@ -1185,9 +1194,10 @@ Each term comes from the latencies in this document and in the architecture docu
      - The REQ flit is accepted 3 cycles after it arrives (latency budget), and up to 7
        requests ahead of it in the REQ buffer are released one per cycle
    * - Outside waits
-     - 5 x T x D
-     - A wait on an outside agent ends at most T x D cycles after the tracker's last
-       answer, when the timeout closes it. It counts only while it is open, from the
+     - 5 x (T x D + 16)
+     - A wait on an outside agent ends at most T x D + 16 cycles after the tracker's last
+       answer, when the timeout closes it after any hold by flits with the tracker's htid.
+       It counts only while it is open, from the
        cycle the message that it answers has left (see `Tracker timeout`_). At most five such waits follow one another in a
        step. A CleanShared that recalls its owner (see `Memory port`_) waits for the
        SnpResp, the SnpData and the write response, and then for the SnpResp and SnpData of
@@ -1202,6 +1212,11 @@ Each term comes from the latencies in this document and in the architecture docu
        A free entry whose generations are all owed becomes usable within F cycles, when
        the owing cores pay or are fenced (a fence comes at most 8 cycles after the clock runs
        out, and up to 40 nodes are fenced one per cycle)
+   * - Snoop sends
+     - 72 x 33 = 2376
+     - The snoops of all jobs leave through one round-robin pick over the 72 job slots, so
+       the last snoop of a job with k targets is picked within 72 x k cycles, and a step
+       runs at most one job of up to 32 targets and the recall of one core
    * - Write queue
      - W
      - A pass that finds fewer than two write-queue slots free replays until memory
@@ -1226,7 +1241,8 @@ Each term comes from the latencies in this document and in the architecture docu
        every other tracker, then sends its own two, with one cycle each to build the flit
        and in the egress register
 
-The last three rows add up to the 969 of the formula. The bound assumes that a pass which
+The last three rows add up to 969, which with 80 from the outside waits and the snoop
+sends gives the 3425 of the formula. The bound assumes that a pass which
 replays for a resource (a free way in a set whose ways are all pinned, an entry of the
 back-invalidation buffer, write-queue slots, a data-array queue) gets it once it is free
 and its backoff has run, so it says nothing about a set whose ways stay pinned for good.

@@ -514,7 +514,7 @@ module vh_trk_life_chk #(
 
   // The LLC data read term includes the reads held for the line buffers' write slot
   localparam [31:0] STEP_FIXED = 2 * 32 + 4 * (63 + 8 + 1 + 4 + 4 + 31) + 395 +
-      (63 * 2 + 2 + 2) + MEM_WRITE_WAIT;
+      (63 * 2 + 2 + 2) + 5 * 16 + 72 * 33 + MEM_WRITE_WAIT;
 
   // Fence term
   wire owing = (snp_fence_owed != 32'd0) || (sf_fence_owed != 32'd0) || (dbuf_fence_owed != 40'd0);

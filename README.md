@@ -47,7 +47,7 @@ the registers through `sw/vh_regs.h`.
 |---|---|
 | Four credited mesh channels, outbound credits counted from the first cycle after reset, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node`, `reset_credit`, `reset_flit_no_credit`, `make formal` (egress credits across the reset release) |
 | Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, aging across four QoS classes (restarted when a share or the aging setting changes), grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `prefetch`, `grant_reclaim_egress_held`, `make formal` (grant order with the settings free) |
-| 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `p0_wait_traffic`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
+| 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `answer_race_wrdata`, `p0_wait_traffic`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_snoop_credit_wait` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
@@ -166,8 +166,7 @@ as `nproc` reports (`JOBS=4` overrides it).
 This is not release 1.0. Between the design and the release stand new layouts of the
 rows this tree changes and of those without a passing `make pnr` run, the assembly of the
 laid-out parts of the six large units, a `make gate` run on the netlist of this tree's RTL,
-the back-invalidation faults below, one of which loses a late owner's dirty line, the answer
-that can still be taken while its timeout is logged (`answer_race_wrdata`), the
+the back-invalidation faults below, one of which loses a late owner's dirty line, the
 atomic-contention target across QoS classes, and the two double faults of CleanShared
 writes listed below, which can leave a line without its current copy.
 
@@ -197,12 +196,16 @@ found by review, with its reason.
   flattened netlist follows the reset level from time zero (`async2sync`), and the RTL reset
   checks start at the second clock edge of the power-up reset, because an edge-triggered
   simulation model never sees a reset that is already asserted at time zero.
-- `answer_race_wrdata` (both seeds) fails. A WrData pair that reaches the port a few cycles
-  before the tracker timeout acts is written unpoisoned while `TRK_TIMEOUT` is also logged,
-  because the line buffer and the snoop engine report complete data and complete jobs to
-  the tracker a few cycles after the last flit is at the port. The specification states this
-  window, so an answer either cancels its timeout or is a stray only for memory reads and
-  write responses. No test races a SnpResp or SnpData against its timeout at the top level.
+- A SnpResp or data beat holds its tracker's timeout for 8 cycles, which covers the report
+  delay of an idle snoop engine and line buffer. When many job reports or buffered beats
+  are queued, a report can come later than that, and an answer can then still be taken
+  while its timeout is logged. Once the timeout is due, a flit renews the hold only once, so
+  a real answer that comes after a stray with the tracker's htid may find no hold. No test
+  reaches either case.
+- `snoop_abort_credit` fails. It expects the tracker timeout to abort a ReadUnique whose
+  snoops wait 384 cycles for SNP credit. The SnpResp wait now opens only when the job's last
+  snoop has been picked for the SNP egress register, so the job is not timed out and both
+  sharers answer it in time.
 - `atomic_contention_classes` (both seeds) misses the atomic-contention target: with core c
   in QoS class c mod 4, four atomics outstanding per core and the reset registers, the worst
   atomic takes 4,967 cycles against 3,000. The specified grant order gives class 3 most of
@@ -225,9 +228,6 @@ found by review, with its reason.
   to about 364 cycles by reasoning, and 154 cycles measured by `unit_p0` with 32 trackers on
   one set. The specification and the reference monitor still use 76. The atomic and
   successor ports of P0 go ahead of the pool order.
-- A tracker whose aborted snoop job still waits for SNP credit keeps counting, so a long
-  credit hold times it out again, with one `TRK_TIMEOUT` record each time. The SnpResp wait
-  of a tracker counts while its snoops wait for SNP credit.
 - Two double faults can still leave a line without its current copy. When the poisoned
   memory write of a CleanShared whose owner never answered gets a B error, the restore yields
   to the owner that is still listed, and a fenced CleanShared whose owner write fails sends
