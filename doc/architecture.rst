@@ -761,15 +761,46 @@ Atomic contention
 The chain serializes atomics on one line. An atomic takes its operand while it waits in
 the chain, so its step is one lookup pass, one LLC read, the two-stage ALU and the final
 pass, and it ends when the CompData beat with the old value has left for egress. The
-tracker asks for that CompData in the cycle the ALU reports done, so the beat usually
-leaves a cycle or two after the final pass. Each step, from one tracker handing the line on
-to its successor doing the same with the line in the LLC and no sharers, was budgeted at
-20 cycles, and a chain is at most 64 deep (1,280 cycles). The step measures 23 cycles at the
-ports in ``atomic_contention_1``, ``_2`` and ``_4`` (``make test``), because the CompData
-leaves a few cycles after the final pass, so a full chain takes 64 x 23 = 1,472 cycles.
-The completion bound uses the measured step. Declined requests are granted in the
-order they were declined, so a core's later retried requests do not fall behind every
-other core's.
+tracker asks for that CompData in the cycle the ALU reports done. Each step, from one
+tracker handing the line on to its successor doing the same with the line in the LLC and
+no sharers, was budgeted at 20 cycles, and a chain is at most 64 deep (1,280 cycles).
+
+The step measures 21 cycles at the ports in ``atomic_contention_1``, ``_2`` and ``_4``
+(``make test``), so a full chain takes 64 x 21 = 1,344 cycles. The cycles go as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - Successor issues its lookup pass
+     - Line in the buffer, atomic posted to the ALU
+     - 10
+   * - Post
+     - Result written to the buffer, done reported, final pass issued
+     - 5
+   * - Done
+     - CompData beat leaves egress
+     - 5
+   * - CompData leaves
+     - Report reaches the tracker, successor issues
+     - 1
+
+The final pass leaves the set interlock five cycles after it issues, one cycle before the
+report arrives, so one more cycle off the CompData path would bring the step to 20. A
+report that arrived while the final pass still held the set would miss the successor
+port and wake the successor through the pool a few cycles later.
+
+With four atomics outstanding per core, 128 atomics compete for the line and 64 of them
+wait for a grant at any time, so a request waits for about 128 steps whatever the grant
+order. The order then decides how the wait is shared. With the reset ``QOS_AGING`` of 1
+the classes take turns whenever all four are owed grants, and each class serves its own
+retries in order, so no class falls far behind the others. With a larger value the higher
+classes take most of the freed trackers and class 0 waits well past the target (4,963
+cycles at 16 in ``atomic_contention_classes``). The completion bound uses the measured
+step. Declined requests are granted in the order they were declined, so a core's later
+retried requests do not fall behind every other core's.
 
 Flow control
 ------------

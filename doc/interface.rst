@@ -741,7 +741,10 @@ RetryAck or Declined, which wait for the next cycle in which no grant is sent.
 This order bounds the wait of every class. While a class is owed a grant and has room for
 it, at most ``QOS_AGING`` + 3 grants go to other classes before it gets one. For example,
 with ``QOS_AGING`` at 1 and all four classes owed grants with room, the grants go round the
-classes in the order 3, 2, 1, 0.
+classes in the order 3, 2, 1, 0. This is the reset value, so under full load the classes
+take turns and a higher class only goes first within a turn. The atomic contention target
+(see `Targets`_) assumes the reset value. A larger value gives the higher classes more of
+the freed trackers at the cost of a longer wait in the lower ones.
 
 The arbiter takes up a new value of ``QOS_SHARE`` or ``QOS_AGING`` one cycle after the
 register holds it. In the first cycle in which the register holds the new value, grants
@@ -1855,7 +1858,7 @@ completes with PSLVERR, and a read returns 0. PRDATA is 0 for every write.
    * - 0x020
      - QOS_AGING
      - RW
-     - grants [7:0] = 16. A write of 0 stores 1, without PSLVERR. A changed value is used
+     - grants [7:0] = 1. A write of 0 stores 1, without PSLVERR. A changed value is used
        from the next cycle and restarts the aging counts and the grant-order bound (see
        `Retry and credit grants`_)
    * - 0x024

@@ -56,7 +56,7 @@
 
 #define VH_QOS_AGING_SHIFT           0
 #define VH_QOS_AGING_MASK            0x000000FFu
-#define VH_QOS_AGING_RESET           0x00000010u
+#define VH_QOS_AGING_RESET           0x00000001u
 /* A write of 0 stores 1, without PSLVERR */
 #define VH_QOS_AGING_MIN             0x00000001u
 

@@ -483,7 +483,7 @@ task t_reset_regs_mid();
   expect_reg(VH_REG_PF_THRESH, 32'h8, "PF_THRESH after reset");
   expect_reg(VH_REG_QOS_SHARE, 32'h0808_0808, "QOS_SHARE after reset");
   expect_reg(VH_REG_GRANT_RECLAIM, 32'h1000, "GRANT_RECLAIM after reset");
-  expect_reg(VH_REG_QOS_AGING, 32'h10, "QOS_AGING after reset");
+  expect_reg(VH_REG_QOS_AGING, 32'h1, "QOS_AGING after reset");
   expect_reg(VH_REG_SCRUB_CTRL, 32'h0100_0000, "SCRUB_CTRL after reset");
   expect_reg(VH_REG_BI_TIMEOUT, 32'hf, "BI_TIMEOUT after reset");
   expect_reg(VH_REG_RAS_STATUS, 0, "RAS_STATUS after reset");

@@ -3,6 +3,7 @@ module tb_arb;
 
   `include "vh_params.vh"
   `include "vh_flit.vh"
+  `include "vh_regmap.vh"
 
   // Figures of the specification that the model needs
   localparam int GRANT_SLOTS = 16;
@@ -410,7 +411,7 @@ module tb_arb;
     end
     gr_m.delete();
     share_use_m = {4{7'd8}};
-    aging_use_m = 8'd16;
+    aging_use_m = VH_RST_QOS_AGING;
     exp_alloc = 0;
     exp_rsp = 0;
     exp_late = 0;
