@@ -797,8 +797,8 @@ wait for a grant at any time, so a request waits for about 128 steps whatever th
 order. The order then decides how the wait is shared. With the reset ``QOS_AGING`` of 1
 the classes take turns whenever all four are owed grants, and each class serves its own
 retries in order, so no class falls far behind the others. With a larger value the higher
-classes take most of the freed trackers and class 0 waits well past the target (4,963
-cycles at 16 in ``atomic_contention_classes``). The completion bound uses the measured
+classes take most of the freed trackers and class 0 waits well past the target (4,967
+cycles at 16 with the older 23-cycle step in ``atomic_contention_classes``). The completion bound uses the measured
 step. Declined requests are granted in the order they were declined, so a core's later
 retried requests do not fall behind every other core's.
 
