@@ -639,15 +639,6 @@ buffer holds off the write, the last stage waits and the operation behind it goe
 pending and is read again later. Nothing else writes a buffer while its atomic runs, so a
 second read finds the same data.
 
-Two shortcuts take a cycle each off an atomic's step. A post that finds the read register
-empty and nothing pending drives the buffer's read port in its own cycle. The field RAM is
-written in that same cycle, so the fields of a bypassed post ride down the pipeline in a
-register instead. The old value of every atomic is kept for its CompData in a 64-entry RAM
-with ECC, and we also keep a copy of the last old value written. A CompData read of that
-tracker, which is the normal case in a chain, is answered from the copy one cycle after
-the request rather than two. The completion generator has one read outstanding at a time,
-so the two answers never meet.
-
 When the tracker timeout ends a wait for WrData or SnpData, the tracker closes the arm
 instead of dropping it. The line buffer then fills every chunk that the sender has not fully
 delivered with zeros, full byte strobes and poison, takes no more beats for that arm and

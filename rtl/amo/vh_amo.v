@@ -1,9 +1,8 @@
 // Far atomic ALU. The tracker posts one operation per tracker, and we start one pending
 // operation per cycle in round-robin order: read the target beat and the operand from the
 // line buffer, align, compute, and write the beat back through the buffer's second write
-// port. The read request leaves from a register that is loaded with the next pick, so the
-// buffer's read port sees no arbiter delay, and a post that finds nothing ahead of it goes
-// straight to the port. A write that meets backpressure holds the last stage, and
+// port. The read request leaves from a register that is loaded with the next pick, or with a
+// new post when nothing is pending, so the buffer's read port sees no arbiter delay. A write that meets backpressure holds the last stage, and
 // the operations behind it are sent back to pending and read again later, which is safe
 // because nothing else writes a buffer while its atomic runs.
 `include "vh_widths.vh"
@@ -124,26 +123,20 @@ module vh_amo (
     else hold_q <= hold;
   end
 
-  // A post that finds the register and the pending set empty reads the buffer in its own
-  // cycle. The post comes from a tracker register, so the bypass adds one mux level to the
-  // read port and saves a cycle on every step of an atomic chain.
-  wire post_bypass = !rq_valid && !pick_any && trk_amo_valid;
-  wire rq_or_bypass = rq_valid || post_bypass;
-
-  assign amo_dbuf_rd_valid = rq_or_bypass && !hold_q;
-  assign amo_dbuf_rd_trk = rq_valid ? rq_trk : trk_amo_trk;
-  assign amo_dbuf_rd_beat = rq_valid ? rq_beat : trk_amo_offset[5];
+  assign amo_dbuf_rd_valid = rq_valid && !hold_q;
+  assign amo_dbuf_rd_trk = rq_trk;
+  assign amo_dbuf_rd_beat = rq_beat;
   assign rd_take = amo_dbuf_rd_valid && dbuf_amo_rd_ready;
-  wire bypass_take = rd_take && !rq_valid;
 
   // A post skips the pending set only when that is empty, which keeps the round-robin order
+  // and gives a lone atomic the same read cycle as a combinational pick would
   assign rq_free = !rq_valid || rd_take;
   assign pick_take = rq_free && pick_any;
-  assign post_direct = rq_free && !pick_any && trk_amo_valid && !bypass_take;
+  assign post_direct = rq_free && !pick_any && trk_amo_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rq_valid <= 1'b0;
-    else if (rq_free) rq_valid <= pick_any || (trk_amo_valid && !bypass_take);
+    else if (rq_free) rq_valid <= pick_any || trk_amo_valid;
   end
 
   always @(posedge clk) begin
@@ -156,8 +149,8 @@ module vh_amo (
     end
   end
 
-  wire [VH_TRK_N-1:0] post_onehot = {{(VH_TRK_N - 1) {1'b0}}, trk_amo_valid && !post_direct &&
-      !bypass_take} << trk_amo_trk;
+  wire [VH_TRK_N-1:0] post_onehot = {{(VH_TRK_N - 1) {1'b0}}, trk_amo_valid && !post_direct} <<
+      trk_amo_trk;
   wire [VH_TRK_N-1:0] replay_onehot = {{(VH_TRK_N - 1) {1'b0}}, replay} << s1_trk;
 
   always @(posedge clk or negedge rst_n) begin
@@ -181,7 +174,7 @@ module vh_amo (
       .WIDTH(FIELD_W)
   ) u_fields (
       .clk(clk),
-      .ram_re(rd_take && rq_valid),
+      .ram_re(rd_take),
       .ram_raddr(rq_trk),
       .ram_rdata(field_rdata),
       .ram_we(trk_amo_valid),
@@ -189,14 +182,11 @@ module vh_amo (
       .ram_wdata(post_fields)
   );
 
-  // Stages Q1 and Q2: the buffer answers two cycles after it takes the read. A bypassed
-  // post is written to the field store in the cycle of its read, so its fields ride along.
+  // Stages Q1 and Q2: the buffer answers two cycles after it takes the read
   reg q1_valid;
   reg q2_valid;
   reg [VH_TRK_W-1:0] q1_trk;
   reg [VH_TRK_W-1:0] q2_trk;
-  reg q1_bypass;
-  reg [FIELD_W-1:0] q1_fields;
   reg [FIELD_W-1:0] q2_fields;
 
   always @(posedge clk or negedge rst_n) begin
@@ -210,13 +200,9 @@ module vh_amo (
   end
 
   always @(posedge clk) begin
-    if (rd_take) begin
-      q1_trk    <= amo_dbuf_rd_trk;
-      q1_bypass <= !rq_valid;
-      q1_fields <= post_fields;
-    end
+    if (rd_take) q1_trk <= rq_trk;
     q2_trk    <= q1_trk;
-    q2_fields <= q1_bypass ? q1_fields : field_rdata;
+    q2_fields <= field_rdata;
   end
 
   // Stage S1: align the target word and the operands
@@ -392,47 +378,20 @@ module vh_amo (
       .dec_syndrome_o(old_syndrome)
   );
 
-  // Copy of the last old value written. A CompData read of that tracker is answered from
-  // here a cycle early, which is the common case in an atomic chain. The completion
-  // generator has one read outstanding, so the two answers never meet.
-  reg last_valid;
-  reg [VH_TRK_W-1:0] last_trk;
-  reg [VH_CHUNK_W-1:0] last_old;
-  reg last_poison;
-  wire last_hit = cmp_amo_rd_valid && last_valid && (cmp_amo_rd_trk == last_trk);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) last_valid <= 1'b0;
-    else if (s2_done) last_valid <= 1'b1;
-  end
-
-  always @(posedge clk) begin
-    if (s2_done) begin
-      last_trk    <= s2_trk;
-      last_old    <= s2_old;
-      last_poison <= s2_tgt_poison;
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       old_rd_valid      <= 1'b0;
       amo_cmp_rd_rvalid <= 1'b0;
     end else begin
-      old_rd_valid      <= cmp_amo_rd_valid && !last_hit;
-      amo_cmp_rd_rvalid <= old_rd_valid || last_hit;
+      old_rd_valid      <= cmp_amo_rd_valid;
+      amo_cmp_rd_rvalid <= old_rd_valid;
     end
   end
 
   // An uncorrectable old value goes out poisoned
   always @(posedge clk) begin
-    if (last_hit) begin
-      amo_cmp_rd_data   <= last_old;
-      amo_cmp_rd_poison <= last_poison;
-    end else begin
-      amo_cmp_rd_data   <= old_fixed[VH_CHUNK_W-1:0];
-      amo_cmp_rd_poison <= old_fixed[VH_CHUNK_W] | old_ue;
-    end
+    amo_cmp_rd_data   <= old_fixed[VH_CHUNK_W-1:0];
+    amo_cmp_rd_poison <= old_fixed[VH_CHUNK_W] | old_ue;
   end
 
 endmodule

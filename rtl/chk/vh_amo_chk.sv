@@ -31,11 +31,7 @@ module vh_amo_chk (
     input wire [  5:0] amo_dbuf_wr_trk,
     input wire         dbuf_amo_wr_ready,
     input wire         s2_tgt_poison,
-    input wire         dbuf_amo_rd_rvalid,
-    input wire         cmp_amo_rd_valid,
-    input wire         old_rd_valid,
-    input wire         last_hit,
-    input wire         amo_cmp_rd_rvalid
+    input wire         dbuf_amo_rd_rvalid
 );
 
   function automatic bit in_flight(input bit [5:0] trk);
@@ -115,36 +111,6 @@ module vh_amo_chk (
   c_replay :
   cover property (@(posedge clk) disable iff (!rst_n) replay);
 
-  // Old value reads: one at a time, so the early answer from the copy never meets a RAM answer
-  a_old_read_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmp_amo_rd_valid |-> !old_rd_valid && !amo_cmp_rd_rvalid);
-
-  a_old_copy_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmp_amo_rd_valid && last_hit |=> amo_cmp_rd_rvalid);
-
-  a_old_ram_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmp_amo_rd_valid && !last_hit |=> !amo_cmp_rd_rvalid ##1 amo_cmp_rd_rvalid);
-
-  // A post read in its own cycle is neither pending nor waiting in the request register
-  a_bypass_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      amo_dbuf_rd_valid && dbuf_amo_rd_ready && !rq_valid |=>
-      !op_pending[$past(
-      trk_amo_trk
-  )] && !(rq_valid && rq_trk == $past(
-      trk_amo_trk
-  )));
-
-  c_post_bypass :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      amo_dbuf_rd_valid && dbuf_amo_rd_ready && !rq_valid);
-
-  c_old_copy :
-  cover property (@(posedge clk) disable iff (!rst_n) last_hit);
-
 endmodule
 
 bind vh_amo vh_amo_chk u_vh_amo_chk (
@@ -178,11 +144,7 @@ bind vh_amo vh_amo_chk u_vh_amo_chk (
     .amo_dbuf_wr_trk(amo_dbuf_wr_trk),
     .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
     .s2_tgt_poison(s2_tgt_poison),
-    .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid),
-    .cmp_amo_rd_valid(cmp_amo_rd_valid),
-    .old_rd_valid(old_rd_valid),
-    .last_hit(last_hit),
-    .amo_cmp_rd_rvalid(amo_cmp_rd_rvalid)
+    .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid)
 );
 
 `default_nettype wire
