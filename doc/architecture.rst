@@ -756,8 +756,8 @@ tracker asks for that CompData in the cycle the ALU reports done. Each step, fro
 tracker handing the line on to its successor doing the same with the line in the LLC and
 no sharers, was budgeted at 20 cycles, and a chain is at most 64 deep (1,280 cycles).
 
-The step measures 21 cycles at the ports in ``atomic_contention_1``, ``_2`` and ``_4``
-(``make test``), so a full chain takes 64 x 21 = 1,344 cycles. The cycles go as follows.
+The step measures 23 cycles at the ports in ``atomic_contention_1``, ``_2`` and ``_4``
+(``run_tests.py``), so a full chain takes 64 x 23 = 1,472 cycles. The cycles go as follows.
 
 .. list-table::
    :header-rows: 1
@@ -770,18 +770,18 @@ The step measures 21 cycles at the ports in ``atomic_contention_1``, ``_2`` and 
      - 10
    * - Post
      - Result written to the buffer, done reported, final pass issued
-     - 5
+     - 6
    * - Done
      - CompData beat leaves egress
-     - 5
+     - 6
    * - CompData leaves
      - Report reaches the tracker, successor issues
      - 1
 
-The final pass leaves the set interlock five cycles after it issues, one cycle before the
-report arrives, so one more cycle off the CompData path would bring the step to 20. A
-report that arrived while the final pass still held the set would miss the successor
-port and wake the successor through the pool a few cycles later.
+The final pass leaves the set interlock five cycles after it issues, two cycles before the
+report arrives. A cycle taken off both the ALU and the CompData path would therefore bring
+the step to 21. A report that arrived while the final pass still held the set would miss
+the successor port and wake the successor through the pool a few cycles later.
 
 With four atomics outstanding per core, 128 atomics compete for the line and 64 of them
 wait for a grant at any time, so a request waits for about 128 steps whatever the grant
