@@ -787,7 +787,9 @@ With four atomics outstanding per core, 128 atomics compete for the line and 64 
 wait for a grant at any time, so a request waits for about 128 steps whatever the grant
 order. The order then decides how the wait is shared. With the reset ``QOS_AGING`` of 1
 the classes take turns whenever all four are owed grants, and each class serves its own
-retries in order, so no class falls far behind the others. With a larger value the higher
+retries in order, so no class falls far behind the others. The worst atomic of
+``atomic_contention_classes`` then takes 3,150 cycles, still over the target, because 128
+steps of 23 cycles already take 2,944. With a larger value the higher
 classes take most of the freed trackers and class 0 waits well past the target (4,967
 cycles at 16 with the older 23-cycle step in ``atomic_contention_classes``). The completion bound uses the measured
 step. Declined requests are granted in the order they were declined, so a core's later
