@@ -435,52 +435,57 @@ SnpCleanInvalid sets it for its target and htid, and a SnpResp with that htid fr
 clears it. The checker asserts that no SnpCleanInvalid goes to a core that owes its htid
 (``a_bi_snoop_unowed``).
 
-The state a reinstall writes depends on where the current data is and on who the evicted
-line named as owner. If a snoopee promised data home or sent dirty data, or the LLC holds
-the line dirty, the silent cores go back as sharers (S) with no owner, and later requests
-get the data from the LLC. We need this because an owner in U that is really an SC copy
-would forward clean data on SnpUniqueFwd, and the home would then drop the dirty LLC copy
-as stale. Otherwise a silent owner of the evicted line goes back as owner in its old state
-(U or O) with the other silent cores as sharers, and without one they all go back as
-sharers. We never pick an owner among the silent cores, because the one we pick may hold
-an SC copy beside another core's SD copy. It would forward on SnpSharedFwd and leave the
-line S, and the real owner could later upgrade its dirty copy to a clean UC. Every silent
-core goes into the sharer vector, the owner included, because the tracker takes a core as
-listed only from that vector. The insert stores the victim's owner and state with its
-vector (``ent_owner``, ``ent_own_state``), and the state drops to S when the job ends with
-the owner answered. The entry hands its flag (``ent_dhome`` or ``ent_dirty``), the owner
-and its state to P3 with its vector and tag. The op that carries the reinstall can belong
-to another line of the set, so the LLC tag stage cannot use its own hit. Instead the SF
-sends the reinstalled tag (``sf_p4_re_tag``, a P4 register) and the LLC tag stage compares
-it with every way of its P4 row, which holds the same set. It answers ``llt_p4_re_dirty``
-in the same cycle, and a way with an uncorrectable tag does not count. The SF folds the
-answer into the row it builds in P4, so the pass takes no extra cycle and the 32-cycle
-free bound is unchanged.
+A reinstall puts every silent core back as a sharer (S) with no owner and marks the line
+unconfirmed. An owner that did not answer counts as having promised its data home (see
+below), so the current data is in the LLC or on its way there, and an owner in U that is
+really an SC copy would forward clean data on SnpUniqueFwd while the home dropped the
+dirty LLC copy as stale. We never pick an owner among the silent cores either, because the
+one we pick may hold an SC copy beside another core's SD copy. Every silent core goes into
+the sharer vector, the owner included, because the tracker takes a core as listed only
+from that vector. The insert stores the victim's owner and state with its vector
+(``ent_owner``, ``ent_own_state``), and the state drops to S at every job end.
 
-If a core promised data home and it has not arrived when the timer runs out a second time,
-the SF pulses ``sf_dbuf_close_valid`` with the entry in ``sf_dbuf_close_bi``. The line
-buffer fills every missing chunk with 0 and sets its poison, and answers with its usual
-``dbuf_sf_done_valid``. The entry then carries on as if the data had arrived. The line
-buffer must ignore a close for a buffer that has already reported done, because the data
-can complete in the cycle the close is sent.
+The P4 row builder still carries the older rule, which kept a silent owner in U or O when
+no dirty data was beside the line (``re_keep_owner``). For it the entry hands its flag
+(``ent_dhome`` or ``ent_dirty``), owner and state to P3, and the LLC tag stage compares
+the reinstalled tag (``sf_p4_re_tag``) with every way of its P4 row and answers
+``llt_p4_re_dirty`` in the same cycle. Since the state is S before any reinstall is made,
+that path is never taken, and the row is always built as S.
 
-A core can send its SnpData while its SnpResp never counts, for example one in an
-undefined state that the ingress drops. The beats still land in the entry's buffer, and
-for a back-invalidation they may be the only dirty copy. So when the first timeout ends
-the job without a promise of data, the entry closes its buffer at once instead of
-freeing. A buffer that took nothing reports done clean, and the entry goes on to its
-reinstall. A buffer that took dirty beats reports done with ``dbuf_sf_done_pdirty`` set,
-and the entry asks for a BIA pass like any entry with data home, with a missing beat
-poisoned. The close adds a few cycles to a timeout without data, and ``unit_sf`` still
-sees such an entry free within 15 to 18 cycles of its timeout, inside the 32-cycle bound.
+When the job ends, an owner that has not answered counts as having promised its data,
+unless its late SnpResp has already said that none went home. The entry then waits for
+the line buffer as for any data promised home, and SnpData that arrives in this second run
+of the timer is taken as usual. A late SnpResp of the owner with dhome clear
+(``snp_sf_late_dhome``) ends the wait without a fill (``ent_own_clear`` before the job end,
+``ent_data_wait`` after). An owner that answered with dhome clear leaves nothing to wait
+for, and its buffer is never closed.
+
+If promised data has not arrived when the timer runs out a second time, the SF pulses
+``sf_dbuf_close_valid`` with the entry in ``sf_dbuf_close_bi``. The line buffer fills
+every missing chunk with 0 and sets its poison, and answers with its usual
+``dbuf_sf_done_valid``. The entry then puts the line into the LLC dirty whatever came. The
+line buffer must ignore a close for a buffer that has already reported done, because the
+data can complete in the cycle the close is sent.
+
+A buffer that is not armed for an owner (``ent_named`` clear, as after a lost state word)
+can take SnpData from a core whose SnpResp never counts, for example one in an undefined
+state that the ingress drops. For a back-invalidation those beats may be the only dirty
+copy. So when the first timeout ends such a job without a promise of data, the entry closes
+its buffer at once instead of freeing. A buffer that took nothing reports done clean, and
+the entry goes on to its reinstall. A buffer that took dirty beats reports done with
+``dbuf_sf_done_pdirty`` set, and the entry asks for a BIA pass like any entry with data
+home, with a missing beat poisoned. The close adds a few cycles to a timeout without data,
+and ``unit_sf`` still sees such an entry free within 15 to 18 cycles of its timeout, inside
+the 32-cycle bound.
 
 The line buffer marks a done that comes from a close with ``dbuf_sf_done_closed``. A closed
-arm never completes with a beat, so the flag is set exactly for close reports. When a
-closed buffer reports dirty data after the first timeout, the entry has made poison out of
-missing chunks and queues an ``UNCONTAINED`` record. A second timeout with data still
-missing queues one as well. The entry offers its records to the log one per cycle, its
-``BI_TIMEOUT`` records first, and keeps its slot until the last one is taken, because the
-record reads the entry's line.
+arm never completes with a beat, so the flag is set exactly for close reports. The entry
+queues ``BI_TIMEOUT`` when the job ends with a core other than a fenced owner unanswered,
+not when the timer runs out, because an answer taken before the abort reaches the job
+cancels the timeout. A close after the second run queues a second ``BI_TIMEOUT`` and an
+``UNCONTAINED``, and a close at the job end queues ``UNCONTAINED`` when any beat was dirty.
+The entry offers its records to the log one per cycle, its ``BI_TIMEOUT`` records first,
+and keeps its slot until the last one is taken, because the record reads the entry's line.
 
 Data path
 ---------

@@ -653,12 +653,13 @@ when the job was built.
        writes its poisoned line to memory. The core stays listed as a silent snoopee
        does, and the line is marked unconfirmed.
    * - Owner (U or O) of a back-invalidation
-     - A core that answered and promised its data home. The fenced core is not put back
-       into the SF. Its data never comes, so the entry's timer runs out on the data wait
-       as for any data promised home (see ``BI_TIMEOUT`` in `Errors, ECC and poison`_),
-       the missing chunks are filled with poison, the line goes into the LLC dirty, and
-       ``BI_TIMEOUT`` and ``UNCONTAINED`` are logged. The line therefore ends in the LLC
-       with every chunk poisoned and never frees without a fill.
+     - A core that promised its data home, whether the snoop engine answers for it or the
+       job had already been aborted and ends with it unanswered. In the first case it is
+       not put back into the SF, and in the second it goes back as S with the other silent
+       cores. A fenced owner alone left unanswered does not make the job end a timeout.
+       Its data never comes, so on the second run of the entry's timer the missing chunks
+       are filled with poison, the line goes into the LLC dirty, and ``BI_TIMEOUT`` and
+       ``UNCONTAINED`` are logged (see ``BI_TIMEOUT`` in `Errors, ECC and poison`_).
 
 Each fenced owner counted this way is logged (``FENCED_OWNER``) with the core and the job,
 one record per job, when the job ends. Data beats from a fenced core are dropped
@@ -1004,10 +1005,11 @@ then on. There are three kinds of debt:
 * A core that was sent a snoop of the job and has not answered owes its SnpResp.
 * The expected sender of SnpData (see `Malformed and unexpected input`_) owes the beats it
   has not sent when it promised data home (dhome set in its SnpResp), or when it is the
-  silent owner under the owner rule of `Tracker timeout`_. A sender whose SnpResp came
-  with dhome clear owes no data, whether the job ended normally or by a tracker or
-  back-invalidation timeout while another core was silent. A silent owner that later pays
-  its SnpResp debt with dhome clear owes no data from then.
+  silent owner under the owner rule of `Tracker timeout`_ or of a back-invalidation (see
+  ``BI_TIMEOUT`` in `Errors, ECC and poison`_). A sender whose SnpResp came with dhome
+  clear owes no data, whether the job ended normally or by a tracker or back-invalidation
+  timeout while another core was silent. A silent owner that later pays its SnpResp debt
+  with dhome clear owes no data from then.
 * The requester of a write or an atomic owes the WrData beats it has not sent (two beats,
   or one for an atomic).
 
@@ -1526,34 +1528,40 @@ its poison bit.
      - ``AXI_BERR``
    * - Back-invalidation not answered within ``BI_TIMEOUT``
      - The snoop job is aborted and ends once its last snoop has been picked for the SNP
-       egress register, as a tracker's does. The line goes back into the SF with the cores
-       that did not answer listed, through a directory pass that the entry asks for itself
-       unless an op in its set gets there first. When the evicted entry named an owner (U or O) and
-       that owner did not answer, it is the owner again in the same state, and the other
-       cores are sharers. Otherwise they are sharers with no owner (S), because only the
-       owner can hold the line in UC, UD or SD. For example, a line held SD by core 5 and
-       SC by core 2 goes back as O with owner 5 when neither answers. A way lost to an
-       uncorrectable state word names no owner. When a snoopee of the job promised data
-       home or sent dirty data, or the LLC holds the line dirty, the cores go back as S in
-       every case. The current data is then in the LLC or on its way there, and none of
-       them can hold the line in UC, UD or SD, because only one copy is ever dirty. An
-       owner would forward its clean copy and the dirty data would be dropped as stale.
-       SnpData that the entry's line buffer has taken counts as sent home even when the
-       snoopee's SnpResp never counted (one in an undefined state, for example). When
-       the timeout ends the job and no SnpResp promised data, the entry closes its line
-       buffer. Beats that arrived go into the LLC dirty with any missing chunk poisoned,
-       and a SnpData beat arriving after the close is a stray. The timer restarts when the
-       snoop job ends, and promised data still missing on the B-th tick after that is
-       completed with every missing chunk poisoned, and a dirty line then goes into the
-       LLC. Either way of filling missing chunks with poison is also logged as
-       uncontained (``UNCONTAINED``), once for the entry: when the close poisons a chunk
-       of a line that then goes into the LLC, and when the second timeout runs out,
-       whether or not any beat arrived. For example, when a core sends only the first SnpData beat and a SnpResp
-       in state 6, the line goes into the LLC with chunks 4 to 7 poisoned, and the log
-       holds ``BI_TIMEOUT`` and then ``UNCONTAINED`` for it. Every timeout is counted and
-       offered to the log on its own, one per cycle, so entries that time out together
-       are reported in turn, lowest entry first. The ``UNCONTAINED`` record of an entry
-       follows its ``BI_TIMEOUT`` records
+       egress register, as a tracker's does. The cores that did not answer go back into the
+       SF as sharers with no owner (S), through a directory pass that the entry asks for
+       itself unless an op in its set gets there first. No core goes back as owner, because
+       the current data may be in the LLC or on its way there, and an owner would forward
+       its clean copy while the dirty data was dropped as stale.
+       An owner (U or O) that has not answered when the job ends counts as having promised
+       its data home, as one that answered with dhome set does. The timer then runs once
+       more, and SnpData taken in that run goes into the LLC as usual. Promised data still
+       missing on the B-th tick after the job end is completed with every missing chunk
+       poisoned, the line goes into the LLC dirty, and ``BI_TIMEOUT`` and ``UNCONTAINED``
+       are logged. A late SnpResp of the owner with dhome clear ends that wait without a
+       fill. An owner that answered with dhome clear is not waited for, and its buffer is
+       never closed.
+       When the evicted line named no owner (a way lost to an uncorrectable state word,
+       for example), SnpData that the line buffer has taken counts as sent home even when
+       the snoopee's SnpResp never counted (one in an undefined state, for example). When
+       the timeout ends such a job and no SnpResp promised data, the entry closes its line
+       buffer at once. Beats that arrived go into the LLC dirty with any missing chunk
+       poisoned and ``UNCONTAINED`` is logged, and a SnpData beat arriving after the close
+       is a stray.
+       The ``BI_TIMEOUT`` of the first run is recorded when the job ends, and only when a
+       core other than a fenced owner is still unanswered then, so an answer taken after
+       the timer ran out but before the abort reached the job cancels it. The one of the
+       second run is recorded when the closed buffer reports, and data that completes the
+       buffer before the close cancels it.
+       For example, core 5 holds a line in UD and answers the back-invalidation with the
+       first SnpData beat and a SnpResp in state 6, which the ingress drops. The job ends
+       with core 5 silent, and ``BI_TIMEOUT`` is logged. Core 5 goes back as S, and the
+       buffer waits one more run for the second beat. When it does not come, the line goes
+       into the LLC dirty with chunks 4 to 7 poisoned, and the log holds a second
+       ``BI_TIMEOUT`` and then ``UNCONTAINED``.
+       The buffer offers its records to the log one per cycle. Entries with records
+       pending at once are reported lowest entry first, and each entry gives its first-run
+       ``BI_TIMEOUT``, then its second-run ``BI_TIMEOUT``, then its ``UNCONTAINED``
      - ``BI_TIMEOUT``
    * - Poisoned chunk under a partial write
      - The poison is cleared only for a chunk that the write covers completely. A WrData

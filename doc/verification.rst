@@ -1247,10 +1247,10 @@ The models cover four rules that earlier runs did not:
 - Back-invalidation snoops can be lost, several of one entry at once. When every snoop
   still unanswered was lost, the entry times out, puts those cores back into the SF
   through its own reinstall pass and then retires. The reinstall lists them as sharers
-  with no owner when a snoopee sent dirty data home or promised it, or the LLC holds the
-  line dirty. Otherwise the evicted line's owner, when it is among them, is the owner
-  again in its old state (U or O), and without it they are all sharers. A snoop is lost
-  rather than delayed, so no late answer races the timeout.
+  with no owner. A silent owner among them counts as having promised its data, so the
+  entry waits one more run for it and then puts the line into the LLC dirty with the
+  missing chunks poisoned. A snoop is lost rather than delayed, so no late answer races
+  the timeout.
 - A tracker snoop can be answered after the tracker timeout, once per run, by a core with
   an Upgrade or ExclStore outstanding that gave up its copy without data. The core stays
   listed, its SnpResp is dropped as a stray, and the line is marked unconfirmed. The mark

@@ -339,6 +339,7 @@ module vh_home #(
   wire [                VH_BI_W-1:0] snp_sf_late_bi;
   wire [               VH_GEN_W-1:0] snp_sf_late_gen;
   wire [              VH_CORE_W-1:0] snp_sf_late_core;
+  wire                               snp_sf_late_dhome;
   wire [              VH_CORE_N-1:0] snp_wbpend_nz;
 
   // Failed-node fence
@@ -1006,6 +1007,7 @@ module vh_home #(
       .snp_sf_late_bi(snp_sf_late_bi),
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
+      .snp_sf_late_dhome(snp_sf_late_dhome),
       .dbuf_sf_owed_use(dbuf_sf_owed_use),
       .dbuf_sf_owed_core(dbuf_sf_owed_core),
       .sf_fence_owed(sf_fence_owed),
@@ -1131,6 +1133,7 @@ module vh_home #(
       .snp_sf_late_bi(snp_sf_late_bi),
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
+      .snp_sf_late_dhome(snp_sf_late_dhome),
       .snp_wbpend_nz(snp_wbpend_nz),
       .snp_ev_valid(snp_ev_valid),
       .snp_ev_class(snp_ev_class),

@@ -80,6 +80,19 @@ class vh_tb_check;
     writes_seen++;
   endfunction
 
+  // A back-invalidation that an owner leaves unanswered fills the missing data with poison,
+  // unless a late answer brings it. The poisoned line is kept beside the current version,
+  // so that both are accepted until the next write after it.
+  function void home_poison(line_t line);
+    vh_tb_history h = get(line);
+    vh_tb_version v = new();
+    v.d = '0;
+    v.p = '1;
+    v.from = env.now;
+    v.ends = FOREVER;
+    h.v.insert(h.v.size() - 1, v);
+  endfunction
+
   // Writes done by the slice (I/O writes, atomics) are known to have happened
   // only when a later completion proves it, so the new value may show from the
   // issue time and the old one until the proof.

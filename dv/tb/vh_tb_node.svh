@@ -689,6 +689,7 @@ class vh_tb_node;
   function void receive_snp(snp_t s);
     if (!is_core) env.fail($sformatf("snoop to I/O node %0d", id));
     if (silent) begin
+      if (s.opc == VH_SNP_CLEAN_INVALID) bi_owner_silent(s.line);
       silent_snp.push_back(s);
       silent_snp_at.push_back(env.now);
       return;
@@ -699,12 +700,14 @@ class vh_tb_node;
       if (hold_bi_valid && s.line == hold_bi_line) begin
         hold_bi_valid = 0;
         lost_bi = s;
+        bi_owner_silent(s.line);
         lost_bi_at = env.now;
         return;
       end
       if (late_bi_state == 1) begin
         late_bi_state = 2;
         late_bi = s;
+        bi_owner_silent(s.line);
         late_bi_reuses = 0;
         return;
       end
@@ -716,6 +719,7 @@ class vh_tb_node;
           late_bi_state = 3;
           late_bi_at = env.now;
           lost_bi = s;
+          bi_owner_silent(s.line);
           lost_bi_at = env.now;
           return;
         end
@@ -723,12 +727,19 @@ class vh_tb_node;
       if (lose_bi_next > 0) begin
         lose_bi_next--;
         lost_bi = s;
+        bi_owner_silent(s.line);
+        // The slice puts a silent owner back as a sharer, so the lost copy is one too
+        if (state(s.line) inside {VH_ST_UC, VH_ST_UD, VH_ST_SD}) set_line_state(s.line, VH_ST_SC);
         lost_bi_at = env.now;
         return;
       end
     end
     snpq.push_back(s);
     snp_due.push_back(env.now + env.rng.range(snp_delay_min, snp_delay_max));
+  endfunction
+
+  function void bi_owner_silent(line_t line);
+    if (state(line) inside {VH_ST_UC, VH_ST_UD, VH_ST_SD}) env.chk.home_poison(line);
   endfunction
 
   function void step();

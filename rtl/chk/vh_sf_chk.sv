@@ -157,6 +157,8 @@ module vh_sf_bi_chk (
     input wire [ 7:0] ent_busy,
     input wire [ 7:0] ent_idle,
     input wire [ 7:0] ent_close_pend,
+    input wire [ 7:0] ent_named,
+    input wire [ 7:0] ent_dhome,
     input wire [ 7:0] ent_ev_pend,
     input wire [ 7:0] ent_waiting,
     input wire [15:0] ent_gen,
@@ -238,6 +240,12 @@ module vh_sf_bi_chk (
   a_close_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
       sf_dbuf_close_valid |-> !ent_close_pend[sf_dbuf_close_bi]);
+
+  // A buffer armed for the owner is closed only on data promised home, so an owner that
+  // answered with dhome clear is never filled with poison
+  a_close_named_promised :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sf_dbuf_close_valid && ent_named[sf_dbuf_close_bi]) |-> ent_dhome[sf_dbuf_close_bi]);
 
   a_arm_after_insert :
   assert property (@(posedge clk) disable iff (!rst_n) sf_dbuf_arm_valid |-> ($past(
@@ -384,6 +392,8 @@ bind vh_sf_bi vh_sf_bi_chk u_vh_sf_bi_chk (
     .ent_busy(ent_busy),
     .ent_idle(ent_idle),
     .ent_close_pend(ent_close_pend),
+    .ent_named(ent_named),
+    .ent_dhome(ent_dhome),
     .ent_ev_pend(ent_ev_pend),
     .ent_waiting(ent_waiting),
     .ent_gen({

@@ -77,6 +77,7 @@ module vh_sf #(
     input  wire [  `VH_BI_W-1:0] snp_sf_late_bi,
     input  wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
     input  wire [`VH_CORE_W-1:0] snp_sf_late_core,
+    input  wire                  snp_sf_late_dhome,
 
     // Data owed to ended uses by one core each
     input  wire [           `VH_BI_USE_N-1:0] dbuf_sf_owed_use,
@@ -589,6 +590,7 @@ module vh_sf #(
       .snp_sf_late_bi(snp_sf_late_bi),
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
+      .snp_sf_late_dhome(snp_sf_late_dhome),
       .fence_nodes(fence_nodes),
       .dbuf_sf_owed_use(dbuf_sf_owed_use),
       .dbuf_sf_owed_core(dbuf_sf_owed_core),

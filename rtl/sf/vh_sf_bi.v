@@ -3,11 +3,11 @@
 // with an uncorrectable state word) until every listed core has been invalidated. An entry sends
 // one SnpCleanInvalid job, collects the snoop and data completions, asks for a BIA pass when dirty
 // data came home, and retires on the fill of its line buffer. An entry that times out aborts its
-// job, closes a line buffer still missing data, and puts the unanswered cores back into the filter
-// with a pass of its own unless another op in its set does it first. The evicted line's owner is
-// kept for that reinstall, so only a core that the filter already named can become owner again.
-// A core that was snooped by a timed-out job owes its SnpResp, and no later job of that entry and
-// generation snoops it until the answer has come.
+// job and puts the unanswered cores back into the filter as sharers, with a pass of its own unless
+// another op in its set does it first. An owner that never answered counts as having promised its
+// data, so the entry waits once more for the line buffer and closes it with poison if the data is
+// still missing. A core that was snooped by a timed-out job owes its SnpResp, and no later job of
+// that entry and generation snoops it until the answer has come.
 // vh_sf_bi_slot picks the entry and generation of each new victim, and vh_sf_bi_send holds
 // what leaves the buffer.
 `include "vh_widths.vh"
@@ -86,6 +86,7 @@ module vh_sf_bi #(
     input  wire [  `VH_BI_W-1:0] snp_sf_late_bi,
     input  wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
     input  wire [`VH_CORE_W-1:0] snp_sf_late_core,
+    input  wire                  snp_sf_late_dhome,
 
     // Fence, and data owed to ended uses by one core each
     input  wire [               `VH_RQ_N-1:0] fence_nodes,
@@ -173,11 +174,16 @@ module vh_sf_bi #(
   reg  [     VH_SLA_W-1:0] ent_sla             [0:VH_BI_N-1];
   // Cores to snoop until the job ends, then the cores that did not answer
   reg  [    VH_CORE_N-1:0] ent_vec             [0:VH_BI_N-1];
-  // Owner of the evicted line and its state, U or O while the owner has not answered, else S
+  // Owner of the evicted line and its state, U or O until the job ends, else S
   reg  [VH_SF_STATE_W-1:0] ent_own_state       [0:VH_BI_N-1];
   reg  [    VH_CORE_W-1:0] ent_owner           [0:VH_BI_N-1];
   reg  [      VH_BI_N-1:0] ent_snp_done;
   reg  [      VH_BI_N-1:0] ent_dhome;
+  // The line buffer is armed for the owner, which alone can send data
+  reg  [      VH_BI_N-1:0] ent_named;
+  // A late SnpResp of the owner said that no data went home
+  reg  [      VH_BI_N-1:0] ent_own_clear;
+  reg  [      VH_BI_N-1:0] ent_data_wait;
   reg  [      VH_BI_N-1:0] ent_data_done;
   reg  [      VH_BI_N-1:0] ent_dirty;
   reg  [      VH_BI_N-1:0] ent_expired;
@@ -208,6 +214,7 @@ module vh_sf_bi #(
   wire [      VH_BI_N-1:0] ent_data_now;
   wire [      VH_BI_N-1:0] ent_ev_pend;
   wire [      VH_BI_N-1:0] ent_waiting;
+  wire [      VH_BI_N-1:0] ent_late_clear;
 
   // Lookup addresses, kept apart from the pipeline's own copies so the compares load nothing else
   reg  [     VH_SLA_W-1:0] look_p2_sla;
@@ -216,7 +223,8 @@ module vh_sf_bi #(
   reg  [      VH_BI_N-1:0] look_p3_match;
   wire [     VH_SLA_W-1:0] ins_sla;
 
-  // A run ends on the limit-th tick, 0 acting as 1, as the tracker timeout does
+  // A run ends on the limit-th tick, 0 acting as 1, as the tracker timeout does. The compare is
+  // >= so that a limit lowered below the ticks already counted ends the run at the next tick.
   wire [              3:0] timer_last;
 
   assign timer_last = (cfg_bi_timeout == 4'd0) ? 4'd0 : cfg_bi_timeout - 4'd1;
@@ -250,14 +258,15 @@ module vh_sf_bi #(
       // The timer runs twice at most: once for the snoop responses, and once more for data that
       // a snoopee promised home
       assign ent_expire[gi] = (ent_state[gi] == ST_WAIT) && trk_tick &&
-          (ent_timer[gi] == timer_last) && (ent_snp_done[gi] ?
-          (ent_dhome[gi] && !ent_lost[gi] && !ent_data_now[gi]) : !ent_expired[gi]);
-      // After a timeout the line buffer is always waited for, because a core whose SnpResp never
-      // counted may still have sent the only dirty copy
-      assign ent_has_data[gi] = (ent_dhome[gi] || ent_expired[gi]) && ent_data_done[gi] &&
-          ent_dirty[gi];
+          (ent_timer[gi] >= timer_last) && (ent_snp_done[gi] ?
+          (ent_dhome[gi] && ent_data_wait[gi] && !ent_lost[gi] && !ent_data_now[gi]) :
+          !ent_expired[gi]);
+      assign ent_has_data[gi] = ent_data_wait[gi] && ent_data_done[gi] && ent_dirty[gi];
       assign ent_complete[gi] = (ent_state[gi] == ST_WAIT) && ent_snp_done[gi] &&
-          (!(ent_dhome[gi] || ent_expired[gi]) || ent_data_done[gi]);
+          (!ent_data_wait[gi] || ent_data_done[gi]);
+      assign ent_late_clear[gi] = snp_sf_late_valid && !snp_sf_late_dhome &&
+          snp_sf_late_bi == gi && snp_sf_late_gen == ent_gen[gi] && ent_named[gi] &&
+          snp_sf_late_core == ent_owner[gi];
       assign ent_waiting[gi] = ent_backoff[gi] != {BACKOFF_W{1'b0}};
     end
   endgenerate
@@ -383,6 +392,16 @@ module vh_sf_bi #(
       (ent_own_state[snp_sf_done_bi] == VH_SF_O);
   wire [VH_CORE_N-1:0] done_owner_bit = done_owned ?
       ({{(VH_CORE_N - 1) {1'b0}}, 1'b1} << ent_owner[snp_sf_done_bi]) : {VH_CORE_N{1'b0}};
+
+  // Job end. An owner that did not answer, silent or fenced, counts as having promised its data,
+  // unless its late SnpResp has already said that none went home. The timeout stands only when a
+  // core other than a fenced owner is still unanswered. A job whose every answer was taken before
+  // the abort reached it ends as if the timer had not run out, so no answer is both taken and late.
+  wire done_owner_silent = |(snp_sf_done_unanswered & done_owner_bit) &&
+      !ent_own_clear[snp_sf_done_bi];
+  wire done_promised = snp_sf_done_dhome || done_owner_silent;
+  wire done_timed_out = (ent_expired[snp_sf_done_bi] || ent_expire[snp_sf_done_bi]) &&
+      |(snp_sf_done_unanswered & ~(fence_cores & done_owner_bit));
   assign bi_look_reinstall_shared = ent_dhome[bi_look_reinstall_idx] ||
       ent_dirty[bi_look_reinstall_idx];
   assign bi_look_reinstall_state = ent_own_state[bi_look_reinstall_idx];
@@ -476,6 +495,9 @@ module vh_sf_bi #(
       ent_ev_unc     <= {VH_BI_N{1'b0}};
       ent_snp_done   <= {VH_BI_N{1'b0}};
       ent_dhome      <= {VH_BI_N{1'b0}};
+      ent_named      <= {VH_BI_N{1'b0}};
+      ent_own_clear  <= {VH_BI_N{1'b0}};
+      ent_data_wait  <= {VH_BI_N{1'b0}};
       ent_data_done  <= {VH_BI_N{1'b0}};
       ent_dirty      <= {VH_BI_N{1'b0}};
       ent_expired    <= {VH_BI_N{1'b0}};
@@ -502,36 +524,54 @@ module vh_sf_bi #(
           ST_WAIT: begin
             if (trk_tick && (ent_snp_done[k] || !ent_expired[k]))
               ent_timer[k] <= ent_timer[k] + 4'd1;
+            // The records wait for the job end and for the closed buffer, since an answer taken
+            // in the meantime cancels the timeout
             if (ent_expire[k]) begin
               if (ent_snp_done[k]) begin
                 ent_lost[k] <= 1'b1;
                 ent_close_pend[k] <= 1'b1;
-                ent_ev_lost[k] <= 1'b1;
-                ent_ev_unc[k] <= 1'b1;
               end else begin
-                ent_expired[k]  <= 1'b1;
-                ent_ev_first[k] <= 1'b1;
+                ent_expired[k] <= 1'b1;
                 if (!(snp_sf_done_valid && snp_sf_done_bi == k[2:0])) ent_abort_pend[k] <= 1'b1;
               end
             end
+
+            // Late owner with nothing home
+            if (ent_late_clear[k]) begin
+              if (!ent_snp_done[k]) ent_own_clear[k] <= 1'b1;
+              else if (!ent_lost[k] && !ent_data_done[k] && !ent_data_now[k])
+                ent_data_wait[k] <= 1'b0;
+            end
+
+            // Job end. Without a promise after a timeout a buffer open to any core is closed, so
+            // that beats taken from a core whose SnpResp was dropped are reported with any
+            // missing chunk poisoned. A buffer armed for an owner that answered gets nothing more.
             if (snp_sf_done_valid && snp_sf_done_bi == k[2:0]) begin
-              ent_timer[k]    <= 4'd0;
-              ent_snp_done[k] <= 1'b1;
-              ent_dhome[k]    <= snp_sf_done_dhome;
+              ent_timer[k]     <= 4'd0;
+              ent_snp_done[k]  <= 1'b1;
+              ent_dhome[k]     <= done_promised;
+              ent_data_wait[k] <= done_promised || (done_timed_out && !ent_named[k]);
+              ent_expired[k]   <= done_timed_out;
+              ent_ev_first[k]  <= done_timed_out;
               if (snp_sf_done_pdirty) ent_dirty[k] <= 1'b1;
-              // Nothing promised after a timeout: close the buffer, so that beats taken from a
-              // core whose SnpResp was dropped are reported, with any missing chunk poisoned
-              if ((ent_expired[k] || ent_expire[k]) && !snp_sf_done_dhome && !ent_data_done[k] &&
+              if (done_timed_out && !done_promised && !ent_named[k] && !ent_data_done[k] &&
                   !ent_data_now[k])
                 ent_close_pend[k] <= 1'b1;
             end
+
+            // A close after the second run poisoned promised data that never came, and the line
+            // goes into the LLC whatever came. A close at the job end does so when a beat was
+            // dirty. Data that completes the buffer before the close cancels the timeout.
             if (ent_data_now[k]) begin
               ent_data_done[k] <= 1'b1;
               if (dbuf_sf_done_pdirty) ent_dirty[k] <= 1'b1;
-              // A close after the first timeout poisoned the chunks that never came, and the
-              // line goes into the LLC when any beat was dirty. Lost data is logged already.
-              if (dbuf_sf_done_closed && !ent_lost[k] && (dbuf_sf_done_pdirty || ent_dirty[k]))
+              if (dbuf_sf_done_closed && ent_lost[k]) begin
+                ent_dirty[k]   <= 1'b1;
+                ent_ev_lost[k] <= 1'b1;
+                ent_ev_unc[k]  <= 1'b1;
+              end else if (dbuf_sf_done_closed && (dbuf_sf_done_pdirty || ent_dirty[k])) begin
                 ent_ev_unc[k] <= 1'b1;
+              end
             end
             if (ent_complete[k]) begin
               ent_reinstall[k] <= ent_expired[k] && (ent_vec[k] != {VH_CORE_N{1'b0}});
@@ -593,6 +633,9 @@ module vh_sf_bi #(
           ent_timer[k]        <= 4'd0;
           ent_snp_done[k]     <= 1'b0;
           ent_dhome[k]        <= 1'b0;
+          ent_named[k]        <= bi_ins_state == VH_SF_U || bi_ins_state == VH_SF_O;
+          ent_own_clear[k]    <= 1'b0;
+          ent_data_wait[k]    <= 1'b0;
           ent_data_done[k]    <= 1'b0;
           ent_dirty[k]        <= 1'b0;
           ent_expired[k]      <= 1'b0;
@@ -615,8 +658,8 @@ module vh_sf_bi #(
     end
   end
 
-  // Entry payload. An owner that answered has given the line up, so it is dropped here and the
-  // reinstall then names no owner.
+  // Entry payload. The job end drops the owner, since it has either given the line up or counts
+  // as having sent it home, so every reinstall names no owner.
   always @(posedge clk) begin
     if (bi_ins_valid) begin
       ent_sla[bi_ins_idx] <= ins_sla;
@@ -628,8 +671,7 @@ module vh_sf_bi #(
     // A fenced sharer is not put back, but a fenced owner still is, since its line may be dirty
     if (snp_sf_done_valid) begin
       ent_vec[snp_sf_done_bi] <= snp_sf_done_unanswered & ~(fence_cores & ~done_owner_bit);
-      if (!snp_sf_done_unanswered[ent_owner[snp_sf_done_bi]])
-        ent_own_state[snp_sf_done_bi] <= VH_SF_S;
+      ent_own_state[snp_sf_done_bi] <= VH_SF_S;
     end
   end
 

@@ -90,6 +90,7 @@ module vh_snp (
     output wire [  `VH_BI_W-1:0] snp_sf_late_bi,
     output wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
     output wire [`VH_CORE_W-1:0] snp_sf_late_core,
+    output wire                  snp_sf_late_dhome,
 
     output wire [`VH_CORE_N-1:0] snp_wbpend_nz,
 
@@ -238,6 +239,7 @@ module vh_snp (
       .snp_sf_late_bi         (snp_sf_late_bi),
       .snp_sf_late_gen        (snp_sf_late_gen),
       .snp_sf_late_core       (snp_sf_late_core),
+      .snp_sf_late_dhome      (snp_sf_late_dhome),
       .snp_ev_valid           (rsp_ev_valid),
       .snp_ev_class           (rsp_ev_class),
       .snp_ev_addr            (rsp_ev_addr),

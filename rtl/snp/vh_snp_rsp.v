@@ -36,6 +36,7 @@ module vh_snp_rsp (
     output reg [  `VH_BI_W-1:0] snp_sf_late_bi,
     output reg [ `VH_GEN_W-1:0] snp_sf_late_gen,
     output reg [`VH_CORE_W-1:0] snp_sf_late_core,
+    output reg                  snp_sf_late_dhome,
 
     // RAS event port
     output reg                      snp_ev_valid,
@@ -88,9 +89,10 @@ module vh_snp_rsp (
 
   always @(posedge clk) begin
     if (bi_late) begin
-      snp_sf_late_bi   <= rsp_htid[VH_BI_W-1:0];
-      snp_sf_late_gen  <= rsp_gen;
+      snp_sf_late_bi <= rsp_htid[VH_BI_W-1:0];
+      snp_sf_late_gen <= rsp_gen;
       snp_sf_late_core <= rsp_core;
+      snp_sf_late_dhome <= rsp_dhome;
     end
   end
 

@@ -83,6 +83,7 @@ module tb_sf;
   logic [      2:0] snp_sf_late_bi;
   logic [      1:0] snp_sf_late_gen;
   logic [      4:0] snp_sf_late_core;
+  logic             snp_sf_late_dhome;
   wire              sf_dbuf_arm_valid;
   wire  [      2:0] sf_dbuf_arm_bi;
   wire  [      1:0] sf_dbuf_arm_gen;
@@ -166,6 +167,7 @@ module tb_sf;
       .snp_sf_late_bi(snp_sf_late_bi),
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
+      .snp_sf_late_dhome(snp_sf_late_dhome),
       .dbuf_sf_owed_use('0),
       .dbuf_sf_owed_core('0),
       .sf_fence_owed(),
@@ -228,6 +230,12 @@ module tb_sf;
     bit dirty;
     bit reinstall;
     bit expired;
+    // Line buffer armed for the owner, buffer still waited for, owner said late that it sent
+    // nothing, and close sent
+    bit named;
+    bit wait_data;
+    bit own_clear;
+    bit closed;
     bit [1:0] own_state;
     bit [4:0] owner;
     bit [31:0] keep;
@@ -245,12 +253,17 @@ module tb_sf;
     int bi;
     int gen;
     int core;
+    bit dhome;
   } late_t;
 
   bit [31:0] m_owed[VH_BI_N][4];
   int m_owed_heard[VH_BI_N][4];
   late_t late_q[$];
   bit late_answers = 1;
+  // Late answer of a silent owner: its delay after the job end when nonzero, and whether it says
+  // that nothing went home
+  int owner_late_at = 0;
+  bit owner_late_clear = 0;
 
   // Lines the LLC holds dirty, as the LLC tag stage would report them
   bit llc_dirty[bit [36:0]];
@@ -317,6 +330,10 @@ module tb_sf;
   bit timeout_dhome = 0;
   bit timeout_no_data = 0;
   bit timeout_data_uncounted = 0;
+  // Data of a silent owner that comes after the job end
+  bit timeout_late_data = 0;
+  // The job report of a fenced owner promises data that is not dirty yet
+  bit report_lost = 0;
   // A closed buffer had taken one dirty beat, so its other half is poisoned
   bit close_dirty = 0;
   int tick_period = 0;
@@ -554,6 +571,7 @@ module tb_sf;
     e.sla = sla;
     e.vec = vec;
     e.own_state = (state == VH_SF_U || state == VH_SF_O) ? state : VH_SF_S;
+    e.named = e.own_state != VH_SF_S;
     e.owner = owner;
     e.bi = -1;
     e.mode = snp_mode;
@@ -816,22 +834,42 @@ module tb_sf;
         snp_sf_done_valid = 1;
         snp_sf_done_bi = 3'(snp_q[k].bi);
         snp_sf_done_dhome = snp_q[k].dhome;
-        snp_sf_done_pdirty = snp_q[k].dhome && !(i >= 0 && bim[i].clean);
+        snp_sf_done_pdirty = snp_q[k].dhome && !(i >= 0 && bim[i].clean) && !report_lost;
         snp_sf_done_unanswered = snp_q[k].unanswered;
         snp_sf_done_owed = snp_q[k].unanswered;
+        // An owner left unanswered, silent or fenced, counts as having promised its data. The
+        // timeout stands only while a core other than a fenced owner is unanswered.
         if (i >= 0) begin
+          automatic bit [31:0] obit = owner_bit_of(i);
+          automatic bit silent = (snp_q[k].unanswered & obit) != 0 && !bim[i].own_clear;
+          automatic
+          bit
+          timed_out = bim[i].expired && (snp_q[k].unanswered & ~(fence_cores & obit)) != 0;
           m_owed[bim[i].bi][bim[i].gen] |= snp_q[k].unanswered;
           if (late_answers)
             for (int c = 0; c < 32; c++)
             if (snp_q[k].unanswered[c])
-              late_q.push_back('{at: cyc + $urandom_range(1, 40), bi: bim[i].bi, gen: bim[i].gen,
-                               core: c});
+              late_q.push_back('{
+                               at:
+                               (
+                               obit[c] && owner_late_at > 0
+                               ) ?
+                               cyc + owner_late_at
+                               :
+                               cyc
+                               + $urandom_range(
+                                   1, 40
+                               ),
+                               bi: bim[i].bi, gen: bim[i].gen, core: c,
+                               dhome: !(obit[c] && owner_late_clear)});
           bim[i].dirty |= snp_sf_done_pdirty;
           bim[i].snp_done = 1;
-          bim[i].dhome = snp_q[k].dhome;
-          bim[i].keep = snp_q[k].unanswered & ~(fence_cores & ~owner_bit_of(i));
-          bim[i].reinstall = bim[i].keep != 0;
-          if (!snp_q[k].unanswered[bim[i].owner]) bim[i].own_state = VH_SF_S;
+          bim[i].dhome = snp_q[k].dhome || silent;
+          bim[i].expired = timed_out;
+          bim[i].wait_data = bim[i].dhome || (timed_out && !bim[i].named);
+          bim[i].keep = snp_q[k].unanswered & ~(fence_cores & ~obit);
+          bim[i].reinstall = timed_out && bim[i].keep != 0;
+          bim[i].own_state = VH_SF_S;
         end
         snp_q.delete(k);
         break;
@@ -844,7 +882,17 @@ module tb_sf;
         snp_sf_late_bi = 3'(late_q[k].bi);
         snp_sf_late_gen = 2'(late_q[k].gen);
         snp_sf_late_core = 5'(late_q[k].core);
+        snp_sf_late_dhome = late_q[k].dhome;
         m_owed[late_q[k].bi][late_q[k].gen][late_q[k].core] = 1'b0;
+        // The owner's late word that nothing went home ends the wait for its data
+        foreach (bim[j]) begin
+          if (bim[j].bi == late_q[k].bi && bim[j].gen == late_q[k].gen && bim[j].named &&
+              bim[j].phase == PH_SNOOPING && int'(bim[j].owner) == late_q[k].core &&
+              !late_q[k].dhome) begin
+            if (!bim[j].snp_done) bim[j].own_clear = 1;
+            else if (!bim[j].closed && !bim[j].data_done) bim[j].wait_data = 0;
+          end
+        end
         m_owed_heard[late_q[k].bi][late_q[k].gen] = cyc;
         late_q.delete(k);
         break;
@@ -878,7 +926,7 @@ module tb_sf;
           dbuf_sf_done_closed = 1;
           if (i >= 0) begin
             bim[i].data_done = 1;
-            bim[i].dirty |= close_dirty;
+            bim[i].dirty |= close_dirty || bim[i].dhome;
           end
           close_q.delete(k);
           break;
@@ -901,8 +949,8 @@ module tb_sf;
 
     // Completion seen: the entry either wants a pass for dirty data or retires
     foreach (bim[i]) begin
-      if (bim[i].phase == PH_SNOOPING && bim[i].snp_done &&
-          ((!bim[i].dhome && !bim[i].expired) || bim[i].data_done)) begin
+      if (bim[i].phase == PH_SNOOPING && bim[i].snp_done && (!bim[i].wait_data || bim[i].data_done))
+      begin
         if (bim[i].data_done && bim[i].dirty) bim[i].phase = PH_DONE;
         else if (bim[i].reinstall) bim[i].phase = PH_HOLD;
         else bim_retire(i);
@@ -966,6 +1014,7 @@ module tb_sf;
           dbuf_q.push_back('{at: cyc + abort_delay + 1, bi: bim[i].bi});
         // Data from a core whose SnpResp never counts, in the buffer before the job ends
         if (timeout_data_uncounted) dbuf_q.push_back('{at: cyc + 1, bi: bim[i].bi});
+        if (timeout_late_data) dbuf_q.push_back('{at: cyc + abort_delay + 8, bi: bim[i].bi});
       end
     end
 
@@ -975,8 +1024,9 @@ module tb_sf;
       i = bim_find_bi(int'(sf_dbuf_close_bi));
       if (i < 0) fail("close for an entry the model does not hold");
       else begin
-        if (!bim[i].snp_done || !(bim[i].dhome || bim[i].expired) || bim[i].data_done)
+        if (!bim[i].snp_done || !bim[i].wait_data || bim[i].data_done)
           fail("close for an entry not missing data");
+        bim[i].closed = 1;
         foreach (dbuf_q[k]) if (dbuf_q[k].bi == bim[i].bi) fail("close with data on its way");
         close_q.push_back('{at: cyc + $urandom_range(1, 4), bi: bim[i].bi});
       end
@@ -1174,6 +1224,12 @@ module tb_sf;
     if (rst_n && sf_ev_valid && sf_ev_class == VH_EV_BI_TIMEOUT)
       bi_logged.push_back('{bi: int'(sf_ev_info[2:0]), addr: sf_ev_addr});
 
+  // A back-invalidation record carries the entry in info[2:0] and 0 above it
+  always @(posedge clk)
+    if (rst_n && sf_ev_valid && (sf_ev_class == VH_EV_BI_TIMEOUT ||
+        sf_ev_class == VH_EV_UNCONTAINED) && sf_ev_info[15:3] != 13'd0)
+      fail($sformatf("back-invalidation record %0d with info %h", sf_ev_class, sf_ev_info));
+
   // Cycle of the last logged back-invalidation timeout
   int last_timeout_cyc = 0;
   always @(posedge clk) if (rst_n && sf_ev_cnt[VH_EV_BI_TIMEOUT]) last_timeout_cyc = cyc;
@@ -1196,28 +1252,18 @@ module tb_sf;
     drain_pipe();
   endtask
 
-  // State a reinstalled line must have in the model, which the DUT row is compared against
-  // The evicted line's owner stays owner in its own state only when it did not answer and nothing
-  // dirty is home
-  task automatic check_reinstalled(bit [36:0] line, bit [31:0] keep, bit shared, bit [1:0] state,
-                                   bit [4:0] owner, string where);
+  // A reinstalled line lists the unanswered cores as sharers with no owner
+  task automatic check_reinstalled(bit [36:0] line, bit [31:0] keep, string where);
     int set = int'(line[SET_W-1:0]);
     int hw = m_hit_way(line);
-    bit own = !shared && (state == VH_SF_U || state == VH_SF_O) && keep[owner];
-    bit [1:0] want = own ? state : VH_SF_S;
-    // The owner stays in the sharer vector, where the tracker looks for listed cores
-    bit [31:0] want_sharers = keep;
     if (hw < 0) fail($sformatf("%s: reinstalled line missing", where));
-    else if (m_state[set][hw] != want || m_holders(
-            set, hw
-        ) !== keep || m_sharers[set][hw] !== want_sharers || (own && m_owner[set][hw] != owner))
+    else if (m_state[set][hw] != VH_SF_S || m_sharers[set][hw] !== keep)
       fail($sformatf(
-           "%s: reinstalled as %0d/%0d/%h, expected state %0d holding %h",
+           "%s: reinstalled as %0d/%0d/%h, expected S holding %h",
            where,
            m_state[set][hw],
            m_owner[set][hw],
            m_sharers[set][hw],
-           want,
            keep
            ));
   endtask
@@ -1315,6 +1361,19 @@ module tb_sf;
     drain_pipe();
   endtask
 
+  // Every line of the set held in O by one core beside the given sharers
+  task automatic set_owned(int set, bit [4:0] owner, bit [31:0] sharers);
+    for (int w = 0; w < WAYS; w++) begin
+      automatic op_t op = make_op(VH_OPK_REQ, {m_tag[set][w], SET_W'(set)}, 16'd0);
+      op.forced = 1;
+      op.f_state = VH_SF_O;
+      op.f_owner = owner;
+      op.f_sharers = sharers;
+      pending.push_back(op);
+    end
+    drain_pipe();
+  endtask
+
   initial begin
     repeat (600000) @(posedge clk);
     $display("TEST FAILED: watchdog");
@@ -1358,6 +1417,7 @@ module tb_sf;
     snp_sf_late_bi = 0;
     snp_sf_late_gen = 0;
     snp_sf_late_core = 0;
+    snp_sf_late_dhome = 1;
     dbuf_sf_done_valid = 0;
     dbuf_sf_done_bi = 0;
     dbuf_sf_done_pdirty = 0;
@@ -1510,6 +1570,7 @@ module tb_sf;
     snp_mode = MODE_TIMEOUT;
     set = 5;
     fill_set(set);
+    set_holders(set, 32'h0000_0611);
     timeout_dhome = 0;
     timeout_keep = 32'hffff_ffff;
     aborts = 0;
@@ -1528,7 +1589,7 @@ module tb_sf;
     if (m_hit_way(line) < 0) fail("reinstalled line missing from the model");
     else if (m_holders(set, m_hit_way(line)) !== holders) fail("reinstalled holders");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 0, ev_state, ev_owner, "nothing home, line not in the LLC");
+    check_reinstalled(line, holders, "nothing home, line not in the LLC");
     drain_all();
 
     // A fenced sharer that did not answer stays out, and the other silent sharer goes back
@@ -1555,6 +1616,7 @@ module tb_sf;
     snp_mode = MODE_TIMEOUT;
     set = 8;
     fill_set(set);
+    set_holders(set, 32'h0010_0040);
     force_victim(set, 150);
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
@@ -1566,7 +1628,7 @@ module tb_sf;
     ev_expect[VH_EV_BI_TIMEOUT]++;
     check_events("timeout beside a dirty LLC copy");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 1, ev_state, ev_owner, "nothing home, line dirty in the LLC");
+    check_reinstalled(line, holders, "nothing home, line dirty in the LLC");
     drain_all();
 
     // The same with the pass held back: a request in the set carries the reinstall and is
@@ -1574,6 +1636,7 @@ module tb_sf;
     snp_mode = MODE_TIMEOUT;
     set = 10;
     fill_set(set);
+    set_holders(set, 32'h8000_0001);
     gnt_block = 1;
     force_victim(set, 400);
     snp_mode = MODE_ANSWER;
@@ -1593,13 +1656,14 @@ module tb_sf;
     if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
       fail("reinstall by a request");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 0, ev_state, ev_owner, "reinstall by a request");
+    check_reinstalled(line, holders, "reinstall by a request");
 
     // A request for another line of the set carries a reinstall beside a dirty LLC copy, so the
     // LLC is asked about the reinstalled line and not about the request's own
     snp_mode = MODE_TIMEOUT;
     set = 1;
     fill_set(set);
+    set_holders(set, 32'h0000_0003);
     gnt_block = 1;
     force_victim(set, 450);
     snp_mode = MODE_ANSWER;
@@ -1618,13 +1682,13 @@ module tb_sf;
     ev_expect[VH_EV_BI_TIMEOUT]++;
     check_events("reinstall beside a dirty LLC copy by a request");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 1, ev_state, ev_owner,
-                      "reinstall beside a dirty LLC copy by a request");
+    check_reinstalled(line, holders, "reinstall beside a dirty LLC copy by a request");
 
     // A holding entry in a full buffer hands its own slot to the victim of its reinstall
     snp_mode = MODE_TIMEOUT;
     set = 11;
     fill_set(set);
+    set_holders(set, 32'h0000_4000);
     gnt_block = 1;
     force_victim(set, 500);
     snp_mode = MODE_ANSWER;
@@ -1680,7 +1744,7 @@ module tb_sf;
     if (m_hit_way(line) < 0) fail("reinstalled line missing from the model");
     else if (m_holders(set, m_hit_way(line)) !== timeout_keep) fail("reinstalled holders");
     expect_replay(line, 0);
-    check_reinstalled(line, timeout_keep, 1, ev_state, ev_owner, "dirty data home");
+    check_reinstalled(line, timeout_keep, "dirty data home");
     drain_all();
 
     // Data promised home never arrives: the second timeout closes the line buffer, which fills the
@@ -1711,40 +1775,173 @@ module tb_sf;
     if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
       fail("reinstall after lost data");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 1, ev_state, ev_owner, "data promised home and lost");
+    check_reinstalled(line, holders, "data promised home and lost");
     tick_period = 0;
     timeout_no_data = 0;
     abort_delay = 25;
 
-    // Two silent cores, the higher-numbered one the owner in O: the reinstall keeps that owner
+    // Silent owner in O with a silent sharer. The owner counts as having promised its data, both
+    // go back as sharers, and the entry waits once more for the data. It never comes, so the
+    // close fills the line with poison and it goes into the LLC.
     tick_period = 10;
     set = 2;
     fill_set(set);
-    for (int w = 0; w < WAYS; w++) begin
-      automatic op_t op = make_op(VH_OPK_REQ, {m_tag[set][w], SET_W'(set)}, 16'd0);
-      op.forced = 1;
-      op.f_state = VH_SF_O;
-      op.f_owner = 5'd20;
-      op.f_sharers = 32'd1 << 3;
-      pending.push_back(op);
-      drain_pipe();
-    end
+    set_owned(set, 5'd20, 32'd1 << 3);
     snp_mode = MODE_TIMEOUT;
     timeout_dhome = 0;
     timeout_keep = 32'hffff_ffff;
     abort_delay = 2;
+    closes = 0;
     force_victim(set, 1000);
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
+    watch_sla = line;
+    watch_bia = 0;
     holders = bim[bim.size()-1].vec;
     if (holders !== ((32'd1 << 20) | (32'd1 << 3)) || bim[bim.size()-1].own_state != VH_SF_O)
       fail("victim is not the forced O line");
-    wait_free(bim[bim.size()-1].bi, 1);
-    ev_expect[VH_EV_BI_TIMEOUT]++;
-    check_events("timeout with a silent owner above a silent sharer");
-    expect_replay(line, 0);
-    check_reinstalled(line, holders, 0, VH_SF_O, 5'd20, "silent owner above a silent sharer");
     drain_all();
+    ev_expect[VH_EV_BI_TIMEOUT] += 2;
+    ev_expect[VH_EV_UNCONTAINED]++;
+    check_events("silent owner, data never comes");
+    if (closes != 1) fail($sformatf("%0d closes for a silent owner's lost data", closes));
+    if (watch_bia != 1)
+      fail($sformatf("silent owner's line written to the LLC %0d times", watch_bia));
+    expect_replay(line, 0);
+    check_reinstalled(line, holders, "silent owner, data never comes");
+
+    // The silent owner's data comes after the job end: the line goes into the LLC unpoisoned
+    set_owned(set, 5'd20, 32'd1 << 3);
+    snp_mode = MODE_TIMEOUT;
+    timeout_late_data = 1;
+    closes = 0;
+    force_victim(set, 1001);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    watch_sla = line;
+    watch_bia = 0;
+    holders = bim[bim.size()-1].vec;
+    drain_all();
+    timeout_late_data = 0;
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("silent owner, late data");
+    if (closes != 0) fail($sformatf("%0d closes before a silent owner's late data", closes));
+    if (watch_bia != 1) fail($sformatf("silent owner's late data written %0d times", watch_bia));
+    expect_replay(line, 0);
+    check_reinstalled(line, holders, "silent owner, late data");
+
+    // The silent owner answers late that it sent nothing home: the wait ends without a close
+    set_owned(set, 5'd20, 32'd1 << 3);
+    snp_mode = MODE_TIMEOUT;
+    owner_late_at = 6;
+    owner_late_clear = 1;
+    closes = 0;
+    force_victim(set, 1002);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    watch_sla = line;
+    watch_bia = 0;
+    holders = bim[bim.size()-1].vec;
+    wait_free(bim[bim.size()-1].bi, 1);
+    drain_all();
+    owner_late_at = 0;
+    owner_late_clear = 0;
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("silent owner, late answer without data");
+    if (closes != 0) fail($sformatf("%0d closes after the owner said no data", closes));
+    if (watch_bia != 0) fail("line written to the LLC after the owner said no data");
+    expect_replay(line, 0);
+    check_reinstalled(line, holders, "silent owner, late answer without data");
+
+    // The owner answers in time without data and the sharer is silent: nothing is owed by the
+    // owner, so the buffer is neither waited for nor closed
+    set_owned(set, 5'd20, 32'd1 << 3);
+    snp_mode = MODE_TIMEOUT;
+    timeout_keep = 32'd1 << 3;
+    closes = 0;
+    force_victim(set, 1003);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    watch_sla = line;
+    watch_bia = 0;
+    wait_free(bim[bim.size()-1].bi, 1);
+    drain_all();
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("owner answered, sharer silent");
+    if (closes != 0) fail($sformatf("%0d closes of a buffer the owner owes nothing to", closes));
+    if (watch_bia != 0) fail("line written to the LLC without data");
+    expect_replay(line, 0);
+    check_reinstalled(line, 32'd1 << 3, "owner answered, sharer silent");
+
+    // Every core answers after the timer ran out but before the abort reached the job: the
+    // answers cancel the timeout, so nothing is logged, closed or put back
+    set_owned(set, 5'd20, 32'd1 << 3);
+    snp_mode = MODE_TIMEOUT;
+    timeout_keep = 32'd0;
+    closes = 0;
+    aborts = 0;
+    force_victim(set, 1004);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    drain_all();
+    check_events("answers taken before the abort");
+    if (aborts != 1) fail("no abort for the late job");
+    if (closes != 0) fail($sformatf("%0d closes after every core answered", closes));
+    if (m_hit_way(line) >= 0) fail("line put back after every core answered");
+
+    // The owner is fenced while the job waits. It counts as having promised its data, the close
+    // fills the line with poison and the line goes into the LLC, without the owner put back.
+    set_owned(set, 5'd20, 32'd1 << 3);
+    tick_period = 0;
+    snp_mode = MODE_HOLD;
+    closes = 0;
+    force_victim(set, 1005);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    watch_sla = line;
+    watch_bia = 0;
+    for (int n = 0; n < 100 && bim[bim.size()-1].phase != PH_SNOOPING; n++) step();
+    fence_cores = 32'd1 << 20;
+    report_lost = 1;
+    bim[bim.size()-1].mode = MODE_ANSWER;
+    snp_q.push_back('{at: cyc + 2, bi: bim[bim.size()-1].bi, dhome: 1, unanswered: 32'd1 << 20
+                    });
+    tick_period = 10;
+    drain_all();
+    report_lost = 0;
+    fence_cores = 32'd0;
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    ev_expect[VH_EV_UNCONTAINED]++;
+    check_events("fenced owner");
+    if (closes != 1) fail($sformatf("%0d closes for a fenced owner's line", closes));
+    if (watch_bia != 1)
+      fail($sformatf("fenced owner's line written to the LLC %0d times", watch_bia));
+    if (m_hit_way(line) >= 0) fail("fenced owner put back");
+
+    // A limit lowered below the ticks that a job has counted ends the job at the next tick
+    begin
+      automatic int lowered;
+      set_holders(set, 32'd1 << 3);
+      cfg_bi_timeout = 4'hf;
+      snp_mode = MODE_TIMEOUT;
+      timeout_keep = 32'hffff_ffff;
+      aborts = 0;
+      force_victim(set, 1006);
+      snp_mode = MODE_ANSWER;
+      for (int n = 0; n < 100 && bim[bim.size()-1].phase != PH_SNOOPING; n++) step();
+      repeat (8 * 10) step();
+      if (aborts != 0) fail("job aborted before the limit was lowered");
+      cfg_bi_timeout = 4'd3;
+      lowered = cyc;
+      for (int n = 0; n < 400 && aborts == 0; n++) step();
+      if (aborts == 0 || cyc - lowered > 10 + 4)
+        fail($sformatf("lowered limit ended the job %0d cycles later", cyc - lowered));
+      drain_all();
+      ev_expect[VH_EV_BI_TIMEOUT]++;
+      check_events("limit lowered");
+    end
+    abort_delay = 25;
+    timeout_keep = 32'hffff_ffff;
 
     // Data home from a core whose SnpResp never counts: after the timeout the data still fills
     // the LLC, and the silent cores go back as sharers
@@ -1770,7 +1967,7 @@ module tb_sf;
     if (closes != 0) fail($sformatf("%0d closes of a buffer whose data had come", closes));
     if (watch_bia != 1) fail($sformatf("uncounted data written to the LLC %0d times", watch_bia));
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 1, ev_state, ev_owner, "data home without a counted SnpResp");
+    check_reinstalled(line, holders, "data home without a counted SnpResp");
     tick_period = 0;
     timeout_data_uncounted = 0;
 
@@ -1780,6 +1977,7 @@ module tb_sf;
     snp_mode = MODE_TIMEOUT;
     set = 12;
     fill_set(set);
+    set_owned(set, 5'd9, 32'd1 << 4);
     timeout_dhome = 0;
     timeout_keep = 32'hffff_ffff;
     close_dirty = 1;
@@ -1793,13 +1991,13 @@ module tb_sf;
     ev_state = bim[bim.size()-1].own_state;
     ev_owner = bim[bim.size()-1].owner;
     drain_all();
-    ev_expect[VH_EV_BI_TIMEOUT]++;
+    ev_expect[VH_EV_BI_TIMEOUT] += 2;
     ev_expect[VH_EV_UNCONTAINED]++;
     check_events("half the data from a core whose SnpResp never counts");
     if (closes != 1) fail($sformatf("%0d closes for a half-filled buffer", closes));
     if (watch_bia != 1) fail($sformatf("half-filled line written to the LLC %0d times", watch_bia));
     expect_replay(line, 0);
-    check_reinstalled(line, holders, 1, ev_state, ev_owner, "half the data without a SnpResp");
+    check_reinstalled(line, holders, "half the data without a SnpResp");
     tick_period = 0;
     close_dirty = 0;
 
@@ -1811,9 +2009,10 @@ module tb_sf;
       automatic int snooping = 0;
       snp_mode = MODE_TIMEOUT;
       timeout_dhome = 0;
-      timeout_keep = 32'd0;
+      timeout_keep = 32'hffff_ffff;
       abort_delay = 2;
       for (int k = 0; k < 3; k++) fill_set(13 + k);
+      for (int k = 0; k < 3; k++) set_holders(13 + k, 32'd1 << (k + 1));
       for (int k = 0; k < 3; k++)
       pending.push_back(make_op(VH_OPK_REQ, pool_sla(13 + k, 800 + k), 16'd0));
       drain_pipe();
@@ -1853,6 +2052,7 @@ module tb_sf;
       snp_mode = MODE_TIMEOUT;
       set = 9;
       fill_set(set);
+      set_holders(set, 32'h0000_0300);
       timeout_dhome = 0;
       timeout_keep = 32'hffff_ffff;
       abort_delay = 2;
@@ -1986,7 +2186,7 @@ module tb_sf;
         force_victim(set, 1440 + k, pin);
       end
       if (bim.size() != size) fail("pinned victim held by core 5 took an entry that core 5 owes");
-      late_q.push_back('{at: cyc + 1, bi: 6, gen: 2, core: 5});
+      late_q.push_back('{at: cyc + 1, bi: 6, gen: 2, core: 5, dhome: 1});
       drain_all();
       for (int k = 0; k < 40 && bim.size() == size; k++) force_victim(set, 1390 + k);
       if (bim.size() == size) fail("victim held by core 5 found no entry after the late answer");
@@ -2001,7 +2201,8 @@ module tb_sf;
       // Every late answer clears its core
       for (int b = 0; b < VH_BI_N; b++)
       for (int g = 0; g < 4; g++)
-      if (m_owed[b][g][5]) late_q.push_back('{at: cyc + 1 + b * 4 + g, bi: b, gen: g, core: 5});
+      if (m_owed[b][g][5])
+        late_q.push_back('{at: cyc + 1 + b * 4 + g, bi: b, gen: g, core: 5, dhome: 1});
       drain_all();
       if (dut.u_bi.u_slot.use_owed_any != 0) fail("owed cores left after every late answer");
       tick_period  = 0;
