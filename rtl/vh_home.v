@@ -340,6 +340,10 @@ module vh_home #(
   wire [               VH_GEN_W-1:0] snp_sf_late_gen;
   wire [              VH_CORE_W-1:0] snp_sf_late_core;
   wire                               snp_sf_late_dhome;
+  wire                               snp_sf_late_owed;
+  wire [                VH_BI_N-1:0] sf_snp_owed_open;
+  wire [       VH_BI_N*VH_GEN_W-1:0] sf_snp_owed_gen;
+  wire [      VH_BI_N*VH_CORE_W-1:0] sf_snp_owed_core;
   wire [              VH_CORE_N-1:0] snp_wbpend_nz;
 
   // Failed-node fence
@@ -1008,6 +1012,10 @@ module vh_home #(
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
       .snp_sf_late_dhome(snp_sf_late_dhome),
+      .snp_sf_late_owed(snp_sf_late_owed),
+      .sf_snp_owed_open(sf_snp_owed_open),
+      .sf_snp_owed_gen(sf_snp_owed_gen),
+      .sf_snp_owed_core(sf_snp_owed_core),
       .dbuf_sf_owed_use(dbuf_sf_owed_use),
       .dbuf_sf_owed_core(dbuf_sf_owed_core),
       .sf_fence_owed(sf_fence_owed),
@@ -1134,6 +1142,10 @@ module vh_home #(
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
       .snp_sf_late_dhome(snp_sf_late_dhome),
+      .snp_sf_late_owed(snp_sf_late_owed),
+      .sf_snp_owed_open(sf_snp_owed_open),
+      .sf_snp_owed_gen(sf_snp_owed_gen),
+      .sf_snp_owed_core(sf_snp_owed_core),
       .snp_wbpend_nz(snp_wbpend_nz),
       .snp_ev_valid(snp_ev_valid),
       .snp_ev_class(snp_ev_class),

@@ -23,8 +23,6 @@ module vh_sf_pipe_chk #(
     input wire             p4_op_live,
     input wire             p4_re,
     input wire [      3:0] p4_re_way,
-    input wire             p4_re_shared,
-    input wire             pipe_llt_p4_re_dirty,
     input wire [      1:0] re_new_sf_state,
     input wire [      4:0] re_new_sf_owner,
     input wire             re_new_sf_unconfirmed,
@@ -81,12 +79,6 @@ module vh_sf_pipe_chk #(
 
   a_reinstall_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n) p4_re |-> !pin_p4[p4_re_way]);
-
-  // A line reinstalled beside dirty data has no owner that could forward a stale copy
-  a_reinstall_beside_dirty_shared :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (p4_re && (p4_re_shared || pipe_llt_p4_re_dirty)) |->
-      (re_new_sf_state == SF_S || re_new_sf_state == SF_I));
 
   // A reinstall names no owner that the evicted line did not name, in the state it had
   a_reinstall_owner_evicted :
@@ -159,6 +151,11 @@ module vh_sf_bi_chk (
     input wire [ 7:0] ent_close_pend,
     input wire [ 7:0] ent_named,
     input wire [ 7:0] ent_dhome,
+    input wire [ 7:0] ent_lost,
+    input wire [ 7:0] ent_dirty,
+    input wire        bi_look_reinstall,
+    input wire [ 2:0] bi_look_reinstall_idx,
+    input wire [ 1:0] bi_look_reinstall_state,
     input wire [ 7:0] ent_ev_pend,
     input wire [ 7:0] ent_waiting,
     input wire [15:0] ent_gen,
@@ -246,6 +243,12 @@ module vh_sf_bi_chk (
   a_close_named_promised :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sf_dbuf_close_valid && ent_named[sf_dbuf_close_bi]) |-> ent_dhome[sf_dbuf_close_bi]);
+
+  // An owner is handed to a reinstall only after its data run closed with the line poisoned
+  a_reinstall_owner_poisoned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bi_look_reinstall && bi_look_reinstall_state[1]) |->
+      (ent_lost[bi_look_reinstall_idx] && ent_dirty[bi_look_reinstall_idx]));
 
   a_arm_after_insert :
   assert property (@(posedge clk) disable iff (!rst_n) sf_dbuf_arm_valid |-> ($past(
@@ -357,8 +360,6 @@ bind vh_sf_pipe vh_sf_pipe_chk #(
     .p4_op_live(p4_op_live),
     .p4_re(p4_re),
     .p4_re_way(p4_re_way),
-    .p4_re_shared(p4_re_shared),
-    .pipe_llt_p4_re_dirty(pipe_llt_p4_re_dirty),
     .re_new_sf_state(re_new_state[SD_ST_LSB+:2]),
     .re_new_sf_owner(re_new_state[SD_OWN_LSB+:5]),
     .re_new_sf_unconfirmed(re_new_state[SD_UNC_BIT]),
@@ -394,6 +395,11 @@ bind vh_sf_bi vh_sf_bi_chk u_vh_sf_bi_chk (
     .ent_close_pend(ent_close_pend),
     .ent_named(ent_named),
     .ent_dhome(ent_dhome),
+    .ent_lost(ent_lost),
+    .ent_dirty(ent_dirty),
+    .bi_look_reinstall(bi_look_reinstall),
+    .bi_look_reinstall_idx(bi_look_reinstall_idx),
+    .bi_look_reinstall_state(bi_look_reinstall_state),
     .ent_ev_pend(ent_ev_pend),
     .ent_waiting(ent_waiting),
     .ent_gen({

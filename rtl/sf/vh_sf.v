@@ -52,32 +52,39 @@ module vh_sf #(
     input wire [    `VH_CORE_N-1:0] dir_p4_sf_sharers,
     input wire                      dir_p4_sf_unconfirmed,
 
-    // LLC state of a line reinstalled at P4
+    // LLC state of a line reinstalled at P4. No reinstall depends on it since a silent owner is
+    // kept beside its own poisoned fill, and the LLC's compare is left for its next layout.
     output wire [36-SET_W:0] sf_p4_re_tag,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire              llt_p4_re_dirty,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Snoop engine
-    output wire                  sf_snp_job_valid,
-    output wire [  `VH_BI_W-1:0] sf_snp_job_bi,
-    output wire [ `VH_GEN_W-1:0] sf_snp_job_gen,
-    output wire [`VH_LINE_W-1:0] sf_snp_job_line,
-    output wire [`VH_CORE_N-1:0] sf_snp_job_vec,
-    output wire                  sf_snp_job_owner_valid,
-    output wire [`VH_CORE_W-1:0] sf_snp_job_owner,
-    input  wire                  snp_sf_job_ready,
-    output wire                  sf_snp_abort_valid,
-    output wire [  `VH_BI_W-1:0] sf_snp_abort_bi,
-    input  wire                  snp_sf_done_valid,
-    input  wire [  `VH_BI_W-1:0] snp_sf_done_bi,
-    input  wire                  snp_sf_done_dhome,
-    input  wire                  snp_sf_done_pdirty,
-    input  wire [`VH_CORE_N-1:0] snp_sf_done_unanswered,
-    input  wire [`VH_CORE_N-1:0] snp_sf_done_owed,
-    input  wire                  snp_sf_late_valid,
-    input  wire [  `VH_BI_W-1:0] snp_sf_late_bi,
-    input  wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
-    input  wire [`VH_CORE_W-1:0] snp_sf_late_core,
-    input  wire                  snp_sf_late_dhome,
+    output wire                           sf_snp_job_valid,
+    output wire [           `VH_BI_W-1:0] sf_snp_job_bi,
+    output wire [          `VH_GEN_W-1:0] sf_snp_job_gen,
+    output wire [         `VH_LINE_W-1:0] sf_snp_job_line,
+    output wire [         `VH_CORE_N-1:0] sf_snp_job_vec,
+    output wire                           sf_snp_job_owner_valid,
+    output wire [         `VH_CORE_W-1:0] sf_snp_job_owner,
+    input  wire                           snp_sf_job_ready,
+    output wire                           sf_snp_abort_valid,
+    output wire [           `VH_BI_W-1:0] sf_snp_abort_bi,
+    input  wire                           snp_sf_done_valid,
+    input  wire [           `VH_BI_W-1:0] snp_sf_done_bi,
+    input  wire                           snp_sf_done_dhome,
+    input  wire                           snp_sf_done_pdirty,
+    input  wire [         `VH_CORE_N-1:0] snp_sf_done_unanswered,
+    input  wire [         `VH_CORE_N-1:0] snp_sf_done_owed,
+    input  wire                           snp_sf_late_valid,
+    input  wire [           `VH_BI_W-1:0] snp_sf_late_bi,
+    input  wire [          `VH_GEN_W-1:0] snp_sf_late_gen,
+    input  wire [         `VH_CORE_W-1:0] snp_sf_late_core,
+    input  wire                           snp_sf_late_dhome,
+    input  wire                           snp_sf_late_owed,
+    output wire [           `VH_BI_N-1:0] sf_snp_owed_open,
+    output wire [ `VH_BI_N*`VH_GEN_W-1:0] sf_snp_owed_gen,
+    output wire [`VH_BI_N*`VH_CORE_W-1:0] sf_snp_owed_core,
 
     // Data owed to ended uses by one core each
     input  wire [           `VH_BI_USE_N-1:0] dbuf_sf_owed_use,
@@ -358,7 +365,6 @@ module vh_sf #(
   wire bi_look_own_miss;
   wire [31:0] bi_look_reinstall_vec;
   wire [TAG_W-1:0] bi_look_reinstall_tag;
-  wire bi_look_reinstall_shared;
   wire [VH_SF_STATE_W-1:0] bi_look_reinstall_state;
   wire [VH_CORE_W-1:0] bi_look_reinstall_owner;
   wire bi_look_re_ok;
@@ -443,11 +449,9 @@ module vh_sf #(
       .pipe_look_own_miss(bi_look_own_miss),
       .pipe_look_reinstall_vec(bi_look_reinstall_vec),
       .pipe_look_reinstall_tag(bi_look_reinstall_tag),
-      .pipe_look_reinstall_shared(bi_look_reinstall_shared),
       .pipe_look_reinstall_state(bi_look_reinstall_state),
       .pipe_look_reinstall_owner(bi_look_reinstall_owner),
       .pipe_p4_re_tag(sf_p4_re_tag),
-      .pipe_llt_p4_re_dirty(llt_p4_re_dirty),
       .pipe_look_re_ok(bi_look_re_ok),
       .pipe_ins_valid(bi_ins_valid),
       .pipe_ins_idx(bi_ins_idx),
@@ -554,7 +558,6 @@ module vh_sf #(
       .bi_look_own_miss(bi_look_own_miss),
       .bi_look_reinstall_vec(bi_look_reinstall_vec),
       .bi_look_reinstall_tag(bi_look_reinstall_tag),
-      .bi_look_reinstall_shared(bi_look_reinstall_shared),
       .bi_look_reinstall_state(bi_look_reinstall_state),
       .bi_look_reinstall_owner(bi_look_reinstall_owner),
       .bi_ins_valid(bi_ins_valid),
@@ -591,6 +594,10 @@ module vh_sf #(
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
       .snp_sf_late_dhome(snp_sf_late_dhome),
+      .snp_sf_late_owed(snp_sf_late_owed),
+      .sf_snp_owed_open(sf_snp_owed_open),
+      .sf_snp_owed_gen(sf_snp_owed_gen),
+      .sf_snp_owed_core(sf_snp_owed_core),
       .fence_nodes(fence_nodes),
       .dbuf_sf_owed_use(dbuf_sf_owed_use),
       .dbuf_sf_owed_core(dbuf_sf_owed_core),

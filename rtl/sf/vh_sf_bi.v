@@ -2,12 +2,13 @@
 // Each of the eight entries holds a line that has left the filter (an eviction victim or a way
 // with an uncorrectable state word) until every listed core has been invalidated. An entry sends
 // one SnpCleanInvalid job, collects the snoop and data completions, asks for a BIA pass when dirty
-// data came home, and retires on the fill of its line buffer. An entry that times out aborts its
-// job and puts the unanswered cores back into the filter as sharers, with a pass of its own unless
-// another op in its set does it first. An owner that never answered counts as having promised its
-// data, so the entry waits once more for the line buffer and closes it with poison if the data is
-// still missing. A core that was snooped by a timed-out job owes its SnpResp, and no later job of
-// that entry and generation snoops it until the answer has come.
+// data came home, and retires on the fill of its line buffer. An owner that has not answered when
+// the job ends owes its data, so the entry keeps the line for one more timer run and takes the
+// owner's late SnpResp and SnpData in it. Whatever is still missing then is poisoned and the line
+// goes into the LLC dirty. After a timeout the unanswered cores go back into the filter, a silent
+// owner that sent nothing as owner and every other core as a sharer, with a pass of the entry's own
+// unless another op in its set does it first. A core that was snooped by a timed-out job owes its
+// SnpResp, and no later job of that entry and generation snoops it until the answer has come.
 // vh_sf_bi_slot picks the entry and generation of each new victim, and vh_sf_bi_send holds
 // what leaves the buffer.
 `include "vh_widths.vh"
@@ -43,7 +44,6 @@ module vh_sf_bi #(
     output wire [    `VH_CORE_N-1:0] bi_look_own_owed,
     input  wire                      bi_look_own_miss,
     output wire [    `VH_CORE_N-1:0] bi_look_reinstall_vec,
-    output wire                      bi_look_reinstall_shared,
     output wire [`VH_SF_STATE_W-1:0] bi_look_reinstall_state,
     output wire [    `VH_CORE_W-1:0] bi_look_reinstall_owner,
     output wire [        36-SET_W:0] bi_look_reinstall_tag,
@@ -87,6 +87,12 @@ module vh_sf_bi #(
     input  wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
     input  wire [`VH_CORE_W-1:0] snp_sf_late_core,
     input  wire                  snp_sf_late_dhome,
+    input  wire                  snp_sf_late_owed,
+
+    // Silent owners whose data run is open, for the snoop engine's stray check
+    output wire [           `VH_BI_N-1:0] sf_snp_owed_open,
+    output wire [ `VH_BI_N*`VH_GEN_W-1:0] sf_snp_owed_gen,
+    output wire [`VH_BI_N*`VH_CORE_W-1:0] sf_snp_owed_core,
 
     // Fence, and data owed to ended uses by one core each
     input  wire [               `VH_RQ_N-1:0] fence_nodes,
@@ -174,7 +180,8 @@ module vh_sf_bi #(
   reg  [     VH_SLA_W-1:0] ent_sla             [0:VH_BI_N-1];
   // Cores to snoop until the job ends, then the cores that did not answer
   reg  [    VH_CORE_N-1:0] ent_vec             [0:VH_BI_N-1];
-  // Owner of the evicted line and its state, U or O until the job ends, else S
+  // Owner of the evicted line and its state. U or O stays only while that owner is silent and has
+  // sent no data, else S.
   reg  [VH_SF_STATE_W-1:0] ent_own_state       [0:VH_BI_N-1];
   reg  [    VH_CORE_W-1:0] ent_owner           [0:VH_BI_N-1];
   reg  [      VH_BI_N-1:0] ent_snp_done;
@@ -183,6 +190,8 @@ module vh_sf_bi #(
   reg  [      VH_BI_N-1:0] ent_named;
   // A late SnpResp of the owner said that no data went home
   reg  [      VH_BI_N-1:0] ent_own_clear;
+  // The owner had not answered when the job ended, and its SnpResp has not come since
+  reg  [      VH_BI_N-1:0] ent_own_silent;
   reg  [      VH_BI_N-1:0] ent_data_wait;
   reg  [      VH_BI_N-1:0] ent_data_done;
   reg  [      VH_BI_N-1:0] ent_dirty;
@@ -215,6 +224,8 @@ module vh_sf_bi #(
   wire [      VH_BI_N-1:0] ent_ev_pend;
   wire [      VH_BI_N-1:0] ent_waiting;
   wire [      VH_BI_N-1:0] ent_late_clear;
+  wire [      VH_BI_N-1:0] ent_owner_owes;
+  wire [      VH_BI_N-1:0] ent_late_owner;
 
   // Lookup addresses, kept apart from the pipeline's own copies so the compares load nothing else
   reg  [     VH_SLA_W-1:0] look_p2_sla;
@@ -266,7 +277,11 @@ module vh_sf_bi #(
           (!ent_data_wait[gi] || ent_data_done[gi]);
       assign ent_late_clear[gi] = snp_sf_late_valid && !snp_sf_late_dhome &&
           snp_sf_late_bi == gi && snp_sf_late_gen == ent_gen[gi] && ent_named[gi] &&
-          snp_sf_late_core == ent_owner[gi];
+          snp_sf_late_core == ent_owner[gi] && !ent_snp_done[gi];
+      assign ent_owner_owes[gi] = (ent_state[gi] == ST_WAIT) && ent_snp_done[gi] &&
+          ent_own_silent[gi];
+      assign ent_late_owner[gi] = snp_sf_late_valid && snp_sf_late_owed &&
+          snp_sf_late_bi == gi && snp_sf_late_gen == ent_gen[gi];
       assign ent_waiting[gi] = ent_backoff[gi] != {BACKOFF_W{1'b0}};
     end
   endgenerate
@@ -318,6 +333,16 @@ module vh_sf_bi #(
       assign ent_vec_flat[gi*VH_CORE_N+:VH_CORE_N] = ent_vec[gi];
     end
   endgenerate
+
+  // Open data runs
+  generate
+    for (gi = 0; gi < VH_BI_N; gi = gi + 1) begin : g_owed
+      assign sf_snp_owed_core[gi*VH_CORE_W+:VH_CORE_W] = ent_owner[gi];
+    end
+  endgenerate
+
+  assign sf_snp_owed_open = ent_owner_owes;
+  assign sf_snp_owed_gen  = ent_gen_flat;
 
   // The entry waits for its job to be reported, so its line is still there for the record
   assign sf_owner_ev_line = vh_line_of_sla(ent_sla[snp_owner_ev_bi], strap_slice_idx);
@@ -388,9 +413,7 @@ module vh_sf_bi #(
   assign sf_snp_job_owner_valid = (ent_own_state[sf_snp_job_bi] == VH_SF_U) ||
       (ent_own_state[sf_snp_job_bi] == VH_SF_O);
   assign sf_snp_job_owner = ent_owner[sf_snp_job_bi];
-  wire done_owned = (ent_own_state[snp_sf_done_bi] == VH_SF_U) ||
-      (ent_own_state[snp_sf_done_bi] == VH_SF_O);
-  wire [VH_CORE_N-1:0] done_owner_bit = done_owned ?
+  wire [VH_CORE_N-1:0] done_owner_bit = ent_named[snp_sf_done_bi] ?
       ({{(VH_CORE_N - 1) {1'b0}}, 1'b1} << ent_owner[snp_sf_done_bi]) : {VH_CORE_N{1'b0}};
 
   // Job end. An owner that did not answer, silent or fenced, counts as having promised its data,
@@ -402,11 +425,9 @@ module vh_sf_bi #(
   wire done_promised = snp_sf_done_dhome || done_owner_silent;
   wire done_timed_out = (ent_expired[snp_sf_done_bi] || ent_expire[snp_sf_done_bi]) &&
       |(snp_sf_done_unanswered & ~(fence_cores & done_owner_bit));
-  assign bi_look_reinstall_shared = ent_dhome[bi_look_reinstall_idx] ||
-      ent_dirty[bi_look_reinstall_idx];
   assign bi_look_reinstall_state = ent_own_state[bi_look_reinstall_idx];
   assign bi_look_reinstall_owner = ent_owner[bi_look_reinstall_idx];
-  assign bi_look_reinstall_tag = ent_sla[bi_look_reinstall_idx][36:SET_W];
+  assign bi_look_reinstall_tag   = ent_sla[bi_look_reinstall_idx][36:SET_W];
 
   // Jobs, pass requests, aborts, closes, arms and events
   wire [VH_BI_W-1:0] job_idx;
@@ -497,6 +518,7 @@ module vh_sf_bi #(
       ent_dhome      <= {VH_BI_N{1'b0}};
       ent_named      <= {VH_BI_N{1'b0}};
       ent_own_clear  <= {VH_BI_N{1'b0}};
+      ent_own_silent <= {VH_BI_N{1'b0}};
       ent_data_wait  <= {VH_BI_N{1'b0}};
       ent_data_done  <= {VH_BI_N{1'b0}};
       ent_dirty      <= {VH_BI_N{1'b0}};
@@ -537,9 +559,10 @@ module vh_sf_bi #(
             end
 
             // Late owner with nothing home
-            if (ent_late_clear[k]) begin
-              if (!ent_snp_done[k]) ent_own_clear[k] <= 1'b1;
-              else if (!ent_lost[k] && !ent_data_done[k] && !ent_data_now[k])
+            if (ent_late_clear[k]) ent_own_clear[k] <= 1'b1;
+            if (ent_late_owner[k]) begin
+              ent_own_silent[k] <= 1'b0;
+              if (!snp_sf_late_dhome && !ent_lost[k] && !ent_data_done[k] && !ent_data_now[k])
                 ent_data_wait[k] <= 1'b0;
             end
 
@@ -547,27 +570,29 @@ module vh_sf_bi #(
             // that beats taken from a core whose SnpResp was dropped are reported with any
             // missing chunk poisoned. A buffer armed for an owner that answered gets nothing more.
             if (snp_sf_done_valid && snp_sf_done_bi == k[2:0]) begin
-              ent_timer[k]     <= 4'd0;
-              ent_snp_done[k]  <= 1'b1;
-              ent_dhome[k]     <= done_promised;
-              ent_data_wait[k] <= done_promised || (done_timed_out && !ent_named[k]);
-              ent_expired[k]   <= done_timed_out;
-              ent_ev_first[k]  <= done_timed_out;
+              ent_timer[k]      <= 4'd0;
+              ent_snp_done[k]   <= 1'b1;
+              ent_dhome[k]      <= done_promised;
+              ent_own_silent[k] <= done_owner_silent;
+              ent_data_wait[k]  <= done_promised || (done_timed_out && !ent_named[k]);
+              ent_expired[k]    <= done_timed_out;
+              ent_ev_first[k]   <= done_timed_out;
               if (snp_sf_done_pdirty) ent_dirty[k] <= 1'b1;
               if (done_timed_out && !done_promised && !ent_named[k] && !ent_data_done[k] &&
                   !ent_data_now[k])
                 ent_close_pend[k] <= 1'b1;
             end
 
-            // A close after the second run poisoned promised data that never came, and the line
-            // goes into the LLC whatever came. A close at the job end does so when a beat was
-            // dirty. Data that completes the buffer before the close cancels the timeout.
+            // A close after the data run poisoned promised data that never came, and the line
+            // goes into the LLC whatever came. BI_TIMEOUT is logged there only for a job that
+            // ended in time. A close at the job end fills the LLC when a beat was dirty. Data
+            // that completes the buffer before the close cancels the timeout.
             if (ent_data_now[k]) begin
               ent_data_done[k] <= 1'b1;
               if (dbuf_sf_done_pdirty) ent_dirty[k] <= 1'b1;
               if (dbuf_sf_done_closed && ent_lost[k]) begin
                 ent_dirty[k]   <= 1'b1;
-                ent_ev_lost[k] <= 1'b1;
+                ent_ev_lost[k] <= !ent_expired[k];
                 ent_ev_unc[k]  <= 1'b1;
               end else if (dbuf_sf_done_closed && (dbuf_sf_done_pdirty || ent_dirty[k])) begin
                 ent_ev_unc[k] <= 1'b1;
@@ -635,6 +660,7 @@ module vh_sf_bi #(
           ent_dhome[k]        <= 1'b0;
           ent_named[k]        <= bi_ins_state == VH_SF_U || bi_ins_state == VH_SF_O;
           ent_own_clear[k]    <= 1'b0;
+          ent_own_silent[k]   <= 1'b0;
           ent_data_wait[k]    <= 1'b0;
           ent_data_done[k]    <= 1'b0;
           ent_dirty[k]        <= 1'b0;
@@ -658,8 +684,9 @@ module vh_sf_bi #(
     end
   end
 
-  // Entry payload. The job end drops the owner, since it has either given the line up or counts
-  // as having sent it home, so every reinstall names no owner.
+  // Entry payload. An owner that answered, or whose data came home, goes back as a sharer at most.
+  // A silent owner that sent nothing stays owner, because its snoop may only be late and it may
+  // still hold the line unique.
   always @(posedge clk) begin
     if (bi_ins_valid) begin
       ent_sla[bi_ins_idx] <= ins_sla;
@@ -671,7 +698,14 @@ module vh_sf_bi #(
     // A fenced sharer is not put back, but a fenced owner still is, since its line may be dirty
     if (snp_sf_done_valid) begin
       ent_vec[snp_sf_done_bi] <= snp_sf_done_unanswered & ~(fence_cores & ~done_owner_bit);
-      ent_own_state[snp_sf_done_bi] <= VH_SF_S;
+      if (!done_owner_silent) ent_own_state[snp_sf_done_bi] <= VH_SF_S;
+    end
+    if (dbuf_sf_done_valid && dbuf_sf_done_pdirty) ent_own_state[dbuf_sf_done_bi] <= VH_SF_S;
+
+    // Late answer of a silent owner in its data run
+    if (snp_sf_late_valid && snp_sf_late_owed && snp_sf_late_gen == ent_gen[snp_sf_late_bi]) begin
+      ent_vec[snp_sf_late_bi][snp_sf_late_core] <= 1'b0;
+      ent_own_state[snp_sf_late_bi] <= VH_SF_S;
     end
   end
 

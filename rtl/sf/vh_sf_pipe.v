@@ -71,11 +71,9 @@ module vh_sf_pipe #(
     output wire                      pipe_look_own_miss,
     input  wire [    `VH_CORE_N-1:0] pipe_look_reinstall_vec,
     input  wire [         TAG_W-1:0] pipe_look_reinstall_tag,
-    input  wire                      pipe_look_reinstall_shared,
     input  wire [`VH_SF_STATE_W-1:0] pipe_look_reinstall_state,
     input  wire [    `VH_CORE_W-1:0] pipe_look_reinstall_owner,
     output wire [         TAG_W-1:0] pipe_p4_re_tag,
-    input  wire                      pipe_llt_p4_re_dirty,
     output wire                      pipe_look_re_ok,
     output wire                      pipe_ins_valid,
     output wire [      `VH_BI_W-1:0] pipe_ins_idx,
@@ -393,7 +391,6 @@ module vh_sf_pipe #(
   reg [2:0] p4_re_idx;
   reg [31:0] p4_re_vec;
   reg [TAG_W-1:0] p4_re_tag;
-  reg p4_re_shared;
   reg [VH_SF_STATE_W-1:0] p4_re_state;
   reg [VH_CORE_W-1:0] p4_re_owner;
   reg [3:0] p4_re_way;
@@ -462,7 +459,6 @@ module vh_sf_pipe #(
     p4_re_idx <= pipe_look_reinstall_idx;
     p4_re_vec <= pipe_look_reinstall_vec;
     p4_re_tag <= pipe_look_reinstall_tag;
-    p4_re_shared <= pipe_look_reinstall_shared;
     p4_re_state <= pipe_look_reinstall_state;
     p4_re_owner <= pipe_look_reinstall_owner;
     p4_re_way <= p3_alloc_way;
@@ -498,16 +494,14 @@ module vh_sf_pipe #(
   wire [SD_ST_LSB+1:0] p4_ins_statew = p4_statew[p4_ins_way*SD_W+:SD_ST_LSB+2];
   wire [TAG_W-1:0] p4_rec_tag = p4_tagw[p4_rec_way*TD_W+:TAG_W];
 
-  // Reinstalled line: the evicted line's owner keeps its place and its U or O state when it did
-  // not answer. Any other silent core held at most a clean shared copy, so without that owner
-  // they all go back as sharers with no owner. When dirty data came home or the LLC holds the
-  // line dirty they are sharers in any case, because the current data is then in the LLC. An
-  // owner there would forward its clean copy and the dirty LLC copy would be dropped as stale.
-  // The sharer vector keeps the owner's bit, because the tracker takes a core as listed only
-  // from that vector. Every reinstalled line is unconfirmed, since its cores never answered.
+  // Reinstalled line: the buffer hands over U or O only for an owner that stayed silent and sent
+  // no data. The entry has then put the line into the LLC with every chunk poisoned, so the owner
+  // is kept beside a dirty LLC copy on purpose. Its own copy, if it still has one, is the newer
+  // one. Every other silent core held at most a clean shared copy and goes back as a sharer. The
+  // sharer vector keeps the owner's bit, because the tracker takes a core as listed only from
+  // that vector. Every reinstalled line is unconfirmed, since its cores never answered.
   wire re_any = |p4_re_vec;
-  wire re_beside_dirty = p4_re_shared || pipe_llt_p4_re_dirty;
-  wire re_keep_owner = (p4_re_state == VH_SF_U || p4_re_state == VH_SF_O) && !re_beside_dirty;
+  wire re_keep_owner = p4_re_state == VH_SF_U || p4_re_state == VH_SF_O;
   reg [SD_W-1:0] re_new_state;
 
   always @* begin

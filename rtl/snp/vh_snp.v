@@ -86,11 +86,15 @@ module vh_snp (
     output wire [`VH_CORE_N-1:0] snp_sf_done_owed,
 
     // SnpResp naming a back-invalidation entry that no running job took
-    output wire                  snp_sf_late_valid,
-    output wire [  `VH_BI_W-1:0] snp_sf_late_bi,
-    output wire [ `VH_GEN_W-1:0] snp_sf_late_gen,
-    output wire [`VH_CORE_W-1:0] snp_sf_late_core,
-    output wire                  snp_sf_late_dhome,
+    output wire                           snp_sf_late_valid,
+    output wire [           `VH_BI_W-1:0] snp_sf_late_bi,
+    output wire [          `VH_GEN_W-1:0] snp_sf_late_gen,
+    output wire [         `VH_CORE_W-1:0] snp_sf_late_core,
+    output wire                           snp_sf_late_dhome,
+    output wire                           snp_sf_late_owed,
+    input  wire [           `VH_BI_N-1:0] sf_snp_owed_open,
+    input  wire [ `VH_BI_N*`VH_GEN_W-1:0] sf_snp_owed_gen,
+    input  wire [`VH_BI_N*`VH_CORE_W-1:0] sf_snp_owed_core,
 
     output wire [`VH_CORE_N-1:0] snp_wbpend_nz,
 
@@ -240,6 +244,10 @@ module vh_snp (
       .snp_sf_late_gen        (snp_sf_late_gen),
       .snp_sf_late_core       (snp_sf_late_core),
       .snp_sf_late_dhome      (snp_sf_late_dhome),
+      .snp_sf_late_owed       (snp_sf_late_owed),
+      .sf_snp_owed_open       (sf_snp_owed_open),
+      .sf_snp_owed_gen        (sf_snp_owed_gen),
+      .sf_snp_owed_core       (sf_snp_owed_core),
       .snp_ev_valid           (rsp_ev_valid),
       .snp_ev_class           (rsp_ev_class),
       .snp_ev_addr            (rsp_ev_addr),

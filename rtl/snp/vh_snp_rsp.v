@@ -1,6 +1,7 @@
 // SnpResp collection: decode of every SnpResp against the job table, the stray log for
-// answers that match no awaited core of a live job, and the per-core count of WriteBack-pending
-// answers to back-invalidations.
+// answers that match no awaited core of a live job and pay no open data run of a silent
+// back-invalidation owner, and the per-core count of WriteBack-pending answers to
+// back-invalidations.
 `include "vh_widths.vh"
 
 module vh_snp_rsp (
@@ -37,6 +38,12 @@ module vh_snp_rsp (
     output reg [ `VH_GEN_W-1:0] snp_sf_late_gen,
     output reg [`VH_CORE_W-1:0] snp_sf_late_core,
     output reg                  snp_sf_late_dhome,
+    output reg                  snp_sf_late_owed,
+
+    // Back-invalidation entries whose silent owner may still answer in a data run
+    input wire [           `VH_BI_N-1:0] sf_snp_owed_open,
+    input wire [ `VH_BI_N*`VH_GEN_W-1:0] sf_snp_owed_gen,
+    input wire [`VH_BI_N*`VH_CORE_W-1:0] sf_snp_owed_core,
 
     // RAS event port
     output reg                      snp_ev_valid,
@@ -77,9 +84,16 @@ module vh_snp_rsp (
   wire rsp_job = rsp_idx_ok && rsp_slot_match;
   wire rsp_awaited = rsp_from_core && |(rsp_wait & rsp_bit);
   assign rsp_take = rsp_snoop && rsp_job && rsp_awaited;
-  wire rsp_stray = rsp_snoop && !(rsp_job && rsp_awaited);
-  assign rsp_late = rsp_stray && rsp_idx_ok && rsp_from_core;
+  wire rsp_unmatched = rsp_snoop && !(rsp_job && rsp_awaited);
+  assign rsp_late = rsp_unmatched && rsp_idx_ok && rsp_from_core;
   wire bi_late = rsp_late && rsp_is_bi;
+
+  // Silent owner paying its debt in the data run
+  wire [VH_BI_W-1:0] owed_idx = rsp_htid[VH_BI_W-1:0];
+  wire owed_run = bi_late && sf_snp_owed_open[owed_idx] &&
+      sf_snp_owed_gen[owed_idx*VH_GEN_W+:VH_GEN_W] == rsp_gen &&
+      sf_snp_owed_core[owed_idx*VH_CORE_W+:VH_CORE_W] == rsp_core;
+  wire rsp_stray = rsp_unmatched && !owed_run;
 
   // Late answers to back-invalidations, so that the entry knows which cores still owe one
   always @(posedge clk or negedge rst_n) begin
@@ -93,6 +107,7 @@ module vh_snp_rsp (
       snp_sf_late_gen <= rsp_gen;
       snp_sf_late_core <= rsp_core;
       snp_sf_late_dhome <= rsp_dhome;
+      snp_sf_late_owed <= owed_run;
     end
   end
 

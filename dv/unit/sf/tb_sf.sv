@@ -84,6 +84,10 @@ module tb_sf;
   logic [      1:0] snp_sf_late_gen;
   logic [      4:0] snp_sf_late_core;
   logic             snp_sf_late_dhome;
+  logic             snp_sf_late_owed;
+  wire  [      7:0] sf_snp_owed_open;
+  wire  [     15:0] sf_snp_owed_gen;
+  wire  [     39:0] sf_snp_owed_core;
   wire              sf_dbuf_arm_valid;
   wire  [      2:0] sf_dbuf_arm_bi;
   wire  [      1:0] sf_dbuf_arm_gen;
@@ -168,6 +172,10 @@ module tb_sf;
       .snp_sf_late_gen(snp_sf_late_gen),
       .snp_sf_late_core(snp_sf_late_core),
       .snp_sf_late_dhome(snp_sf_late_dhome),
+      .snp_sf_late_owed(snp_sf_late_owed),
+      .sf_snp_owed_open(sf_snp_owed_open),
+      .sf_snp_owed_gen(sf_snp_owed_gen),
+      .sf_snp_owed_core(sf_snp_owed_core),
       .dbuf_sf_owed_use('0),
       .dbuf_sf_owed_core('0),
       .sf_fence_owed(),
@@ -231,10 +239,11 @@ module tb_sf;
     bit reinstall;
     bit expired;
     // Line buffer armed for the owner, buffer still waited for, owner said late that it sent
-    // nothing, and close sent
+    // nothing, owner still silent after the job end, and close sent
     bit named;
     bit wait_data;
     bit own_clear;
+    bit silent;
     bit closed;
     bit [1:0] own_state;
     bit [4:0] owner;
@@ -534,8 +543,7 @@ module tb_sf;
   endfunction
 
   // Puts the unanswered cores back, every one in the sharer vector. The evicted line's owner keeps
-  // its state when it did not answer, and beside data that came home or a dirty LLC copy there is
-  // no owner.
+  // its state only when it stayed silent and sent no data.
   task automatic do_reinstall(op_t op);
     int i = bim_find_bi(op.re_bi);
     int set = int'(op.sla[SET_W-1:0]);
@@ -547,9 +555,7 @@ module tb_sf;
     keep = bim[i].keep;
     m_valid[set][op.way] = 1;
     m_tag[set][op.way] = bim[i].sla[36:SET_W];
-    if (bim[i].dhome || bim[i].dirty || llc_dirty.exists(
-            bim[i].sla
-        ) || bim[i].own_state == VH_SF_S) begin
+    if (bim[i].own_state == VH_SF_S) begin
       m_state[set][op.way]   = VH_SF_S;
       m_owner[set][op.way]   = 0;
       m_sharers[set][op.way] = keep;
@@ -581,7 +587,7 @@ module tb_sf;
   endfunction
 
   function automatic bit [31:0] owner_bit_of(int i);
-    if (bim[i].own_state != VH_SF_U && bim[i].own_state != VH_SF_O) return 32'd0;
+    if (!bim[i].named) return 32'd0;
     return 32'd1 << bim[i].owner;
   endfunction
 
@@ -822,6 +828,7 @@ module tb_sf;
   task automatic drive_env();
     snp_sf_done_valid = 0;
     snp_sf_late_valid = 0;
+    snp_sf_late_owed = 0;
     dbuf_sf_done_valid = 0;
     lld_wr_done_valid = 0;
     trk_sf_p0_gnt = 0;
@@ -869,7 +876,8 @@ module tb_sf;
           bim[i].wait_data = bim[i].dhome || (timed_out && !bim[i].named);
           bim[i].keep = snp_q[k].unanswered & ~(fence_cores & ~obit);
           bim[i].reinstall = timed_out && bim[i].keep != 0;
-          bim[i].own_state = VH_SF_S;
+          bim[i].silent = silent;
+          if (!silent) bim[i].own_state = VH_SF_S;
         end
         snp_q.delete(k);
         break;
@@ -884,13 +892,21 @@ module tb_sf;
         snp_sf_late_core = 5'(late_q[k].core);
         snp_sf_late_dhome = late_q[k].dhome;
         m_owed[late_q[k].bi][late_q[k].gen][late_q[k].core] = 1'b0;
-        // The owner's late word that nothing went home ends the wait for its data
+        // A silent owner answering in its data run is not put back, and its word that nothing
+        // went home ends the wait for its data
         foreach (bim[j]) begin
           if (bim[j].bi == late_q[k].bi && bim[j].gen == late_q[k].gen && bim[j].named &&
-              bim[j].phase == PH_SNOOPING && int'(bim[j].owner) == late_q[k].core &&
-              !late_q[k].dhome) begin
-            if (!bim[j].snp_done) bim[j].own_clear = 1;
-            else if (!bim[j].closed && !bim[j].data_done) bim[j].wait_data = 0;
+              bim[j].phase == PH_SNOOPING && int'(bim[j].owner) == late_q[k].core) begin
+            if (!bim[j].snp_done) begin
+              if (!late_q[k].dhome) bim[j].own_clear = 1;
+            end else if (bim[j].silent) begin
+              snp_sf_late_owed = 1;
+              bim[j].silent = 0;
+              bim[j].own_state = VH_SF_S;
+              bim[j].keep[late_q[k].core] = 1'b0;
+              bim[j].reinstall = bim[j].reinstall && bim[j].keep != 0;
+              if (!late_q[k].dhome && !bim[j].closed && !bim[j].data_done) bim[j].wait_data = 0;
+            end
           end
         end
         m_owed_heard[late_q[k].bi][late_q[k].gen] = cyc;
@@ -909,6 +925,7 @@ module tb_sf;
         if (i >= 0) begin
           bim[i].data_done = 1;
           bim[i].dirty |= dbuf_sf_done_pdirty;
+          if (dbuf_sf_done_pdirty) bim[i].own_state = VH_SF_S;
         end
         dbuf_q.delete(k);
         break;
@@ -927,6 +944,7 @@ module tb_sf;
           if (i >= 0) begin
             bim[i].data_done = 1;
             bim[i].dirty |= close_dirty || bim[i].dhome;
+            if (close_dirty) bim[i].own_state = VH_SF_S;
           end
           close_q.delete(k);
           break;
@@ -1234,6 +1252,10 @@ module tb_sf;
   int last_timeout_cyc = 0;
   always @(posedge clk) if (rst_n && sf_ev_cnt[VH_EV_BI_TIMEOUT]) last_timeout_cyc = cyc;
 
+  // Cycles in which some entry waits for a silent owner's late answer
+  int owed_open_cycles = 0;
+  always @(posedge clk) if (rst_n && sf_snp_owed_open != 8'd0) owed_open_cycles++;
+
   // Waits for a DUT entry to free and, when asked, checks the bound from its timeout
   // Waits for a DUT entry to free, or to be taken again by the victim of its own reinstall, and
   // when asked checks the bound from its timeout
@@ -1252,18 +1274,22 @@ module tb_sf;
     drain_pipe();
   endtask
 
-  // A reinstalled line lists the unanswered cores as sharers with no owner
-  task automatic check_reinstalled(bit [36:0] line, bit [31:0] keep, string where);
+  // A reinstalled line lists the unanswered cores, as sharers with no owner unless one is given
+  task automatic check_reinstalled(bit [36:0] line, bit [31:0] keep, string where,
+                                   bit [1:0] state = VH_SF_S, bit [4:0] owner = 0);
     int set = int'(line[SET_W-1:0]);
     int hw = m_hit_way(line);
     if (hw < 0) fail($sformatf("%s: reinstalled line missing", where));
-    else if (m_state[set][hw] != VH_SF_S || m_sharers[set][hw] !== keep)
+    else if (m_state[set][hw] != state || m_sharers[set][hw] !== keep ||
+             (state != VH_SF_S && m_owner[set][hw] != owner))
       fail($sformatf(
-           "%s: reinstalled as %0d/%0d/%h, expected S holding %h",
+           "%s: reinstalled as %0d/%0d/%h, expected %0d/%0d holding %h",
            where,
            m_state[set][hw],
            m_owner[set][hw],
            m_sharers[set][hw],
+           state,
+           owner,
            keep
            ));
   endtask
@@ -1389,6 +1415,7 @@ module tb_sf;
     bit [31:0] holders;
     bit [1:0] ev_state;
     bit [4:0] ev_owner;
+    int open_start;
 
     trk_tick = 0;
     cfg_bi_timeout = 4'hf;
@@ -1418,6 +1445,7 @@ module tb_sf;
     snp_sf_late_gen = 0;
     snp_sf_late_core = 0;
     snp_sf_late_dhome = 1;
+    snp_sf_late_owed = 0;
     dbuf_sf_done_valid = 0;
     dbuf_sf_done_bi = 0;
     dbuf_sf_done_pdirty = 0;
@@ -1658,8 +1686,7 @@ module tb_sf;
     expect_replay(line, 0);
     check_reinstalled(line, holders, "reinstall by a request");
 
-    // A request for another line of the set carries a reinstall beside a dirty LLC copy, so the
-    // LLC is asked about the reinstalled line and not about the request's own
+    // A request for another line of the set carries a reinstall beside a dirty LLC copy
     snp_mode = MODE_TIMEOUT;
     set = 1;
     fill_set(set);
@@ -1758,6 +1785,7 @@ module tb_sf;
     timeout_keep = 32'hffff_ffff;
     aborts = 0;
     closes = 0;
+    owner_late_at = 200;
     force_victim(set, 300);
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
@@ -1767,7 +1795,7 @@ module tb_sf;
     ev_state = bim[bim.size()-1].own_state;
     ev_owner = bim[bim.size()-1].owner;
     drain_all();
-    ev_expect[VH_EV_BI_TIMEOUT] += 2;
+    ev_expect[VH_EV_BI_TIMEOUT]++;
     ev_expect[VH_EV_UNCONTAINED]++;
     check_events("timeout with lost data");
     if (closes != 1) fail($sformatf("%0d closes for one lost line", closes));
@@ -1775,14 +1803,15 @@ module tb_sf;
     if (m_hit_way(line) < 0 || m_holders(set, m_hit_way(line)) !== holders)
       fail("reinstall after lost data");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, "data promised home and lost");
+    check_reinstalled(line, holders, "data promised home and lost", ev_state, ev_owner);
+    owner_late_at = 0;
     tick_period = 0;
     timeout_no_data = 0;
     abort_delay = 25;
 
-    // Silent owner in O with a silent sharer. The owner counts as having promised its data, both
-    // go back as sharers, and the entry waits once more for the data. It never comes, so the
-    // close fills the line with poison and it goes into the LLC.
+    // Silent owner in O with a silent sharer. The owner counts as having promised its data, and
+    // the entry waits once more for it. It never comes, so the close fills the line with poison,
+    // the line goes into the LLC, and the owner goes back as owner beside the sharer.
     tick_period = 10;
     set = 2;
     fill_set(set);
@@ -1792,6 +1821,7 @@ module tb_sf;
     timeout_keep = 32'hffff_ffff;
     abort_delay = 2;
     closes = 0;
+    owner_late_at = 200;
     force_victim(set, 1000);
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
@@ -1801,14 +1831,15 @@ module tb_sf;
     if (holders !== ((32'd1 << 20) | (32'd1 << 3)) || bim[bim.size()-1].own_state != VH_SF_O)
       fail("victim is not the forced O line");
     drain_all();
-    ev_expect[VH_EV_BI_TIMEOUT] += 2;
+    ev_expect[VH_EV_BI_TIMEOUT]++;
     ev_expect[VH_EV_UNCONTAINED]++;
     check_events("silent owner, data never comes");
     if (closes != 1) fail($sformatf("%0d closes for a silent owner's lost data", closes));
     if (watch_bia != 1)
       fail($sformatf("silent owner's line written to the LLC %0d times", watch_bia));
     expect_replay(line, 0);
-    check_reinstalled(line, holders, "silent owner, data never comes");
+    check_reinstalled(line, holders, "silent owner, data never comes", VH_SF_O, 5'd20);
+    owner_late_at = 0;
 
     // The silent owner's data comes after the job end: the line goes into the LLC unpoisoned
     set_owned(set, 5'd20, 32'd1 << 3);
@@ -1830,7 +1861,8 @@ module tb_sf;
     expect_replay(line, 0);
     check_reinstalled(line, holders, "silent owner, late data");
 
-    // The silent owner answers late that it sent nothing home: the wait ends without a close
+    // The silent owner answers late that it sent nothing home: the wait ends without a close,
+    // and only the sharer goes back
     set_owned(set, 5'd20, 32'd1 << 3);
     snp_mode = MODE_TIMEOUT;
     owner_late_at = 6;
@@ -1851,7 +1883,36 @@ module tb_sf;
     if (closes != 0) fail($sformatf("%0d closes after the owner said no data", closes));
     if (watch_bia != 0) fail("line written to the LLC after the owner said no data");
     expect_replay(line, 0);
-    check_reinstalled(line, holders, "silent owner, late answer without data");
+    check_reinstalled(line, 32'd1 << 3, "silent owner, late answer without data");
+
+    // The silent owner answers late with data in its run. The entry waits for the owner's
+    // answer only while the run is open, the data goes into the LLC, and only the sharer goes
+    // back.
+    set_owned(set, 5'd20, 32'd1 << 3);
+    snp_mode = MODE_TIMEOUT;
+    timeout_late_data = 1;
+    owner_late_at = 4;
+    closes = 0;
+    force_victim(set, 1007);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    watch_sla = line;
+    watch_bia = 0;
+    open_start = owed_open_cycles;
+    drain_all();
+    timeout_late_data = 0;
+    owner_late_at = 0;
+    ev_expect[VH_EV_BI_TIMEOUT]++;
+    check_events("silent owner, late answer and data");
+    if (owed_open_cycles - open_start < 4 || owed_open_cycles - open_start > 6)
+      fail($sformatf(
+           "owner's run shown open %0d cycles for an answer 4 cycles after the job end",
+           owed_open_cycles - open_start
+           ));
+    if (closes != 0) fail($sformatf("%0d closes before a silent owner's late data", closes));
+    if (watch_bia != 1) fail($sformatf("silent owner's late data written %0d times", watch_bia));
+    expect_replay(line, 0);
+    check_reinstalled(line, 32'd1 << 3, "silent owner, late answer and data");
 
     // The owner answers in time without data and the sharer is silent: nothing is owed by the
     // owner, so the buffer is neither waited for nor closed
@@ -1982,6 +2043,7 @@ module tb_sf;
     timeout_keep = 32'hffff_ffff;
     close_dirty = 1;
     closes = 0;
+    owner_late_at = 200;
     force_victim(set, 1200);
     snp_mode = MODE_ANSWER;
     line = bim[bim.size()-1].sla;
@@ -1991,15 +2053,16 @@ module tb_sf;
     ev_state = bim[bim.size()-1].own_state;
     ev_owner = bim[bim.size()-1].owner;
     drain_all();
-    ev_expect[VH_EV_BI_TIMEOUT] += 2;
+    ev_expect[VH_EV_BI_TIMEOUT]++;
     ev_expect[VH_EV_UNCONTAINED]++;
     check_events("half the data from a core whose SnpResp never counts");
     if (closes != 1) fail($sformatf("%0d closes for a half-filled buffer", closes));
     if (watch_bia != 1) fail($sformatf("half-filled line written to the LLC %0d times", watch_bia));
     expect_replay(line, 0);
     check_reinstalled(line, holders, "half the data without a SnpResp");
-    tick_period = 0;
-    close_dirty = 0;
+    owner_late_at = 0;
+    tick_period   = 0;
+    close_dirty   = 0;
 
     // Three back-invalidations time out on the same tick: each is counted and logged with its own
     // entry and line
