@@ -204,8 +204,8 @@ copy. In P4 the pass then tells the write queue to free the slot
 A restore pass also replays while its line is in the back-invalidation buffer, on the same
 ``sf_p3_bi_hit`` that replays a request. The entry may hold the line's only owner, which the
 SF lookup cannot see, and a silent owner goes back into the SF only with the entry's
-reinstall. If the pass wrote first, the reinstall would find the LLC dirty and list the
-owner as a sharer beside its own UD copy. P0 keeps the replayed pass and retries it only
+reinstall. If the pass wrote first, the failed line would sit dirty in the LLC in place of
+the entry's poisoned fill, beside the owner's UD copy. P0 keeps the replayed pass and retries it only
 after an entry of the buffer has freed (``sf_bi_freed``, raised when an entry's generation
 moves on). A free seen while the pass was in flight counts as well, because the buffer check
 in P3 may be older than it. The tracker checker asserts that no restore decides while the
@@ -435,37 +435,57 @@ SnpCleanInvalid sets it for its target and htid, and a SnpResp with that htid fr
 clears it. The checker asserts that no SnpCleanInvalid goes to a core that owes its htid
 (``a_bi_snoop_unowed``).
 
-A reinstall puts every silent core back as a sharer (S) with no owner and marks the line
-unconfirmed. An owner that did not answer counts as having promised its data home (see
-below), so the current data is in the LLC or on its way there, and an owner in U that is
-really an SC copy would forward clean data on SnpUniqueFwd while the home dropped the
-dirty LLC copy as stale. We never pick an owner among the silent cores either, because the
-one we pick may hold an SC copy beside another core's SD copy. Every silent core goes into
-the sharer vector, the owner included, because the tracker takes a core as listed only
-from that vector. The insert stores the victim's owner and state with its vector
-(``ent_owner``, ``ent_own_state``), and the state drops to S at every job end.
+When the job ends with the evicted line's owner unanswered, the owner still owes its data,
+so the entry does not free and does not put anything back yet. It restarts its timer for one
+more run and leaves the line buffer armed for the owner. The owner's snoop may only be
+late, so while this run lasts the line stays in the buffer and every request of it replays.
+The run ends in one of three ways.
 
-The P4 row builder still carries the older rule, which kept a silent owner in U or O when
-no dirty data was beside the line (``re_keep_owner``). For it the entry hands its flag
-(``ent_dhome`` or ``ent_dirty``), owner and state to P3, and the LLC tag stage compares
-the reinstalled tag (``sf_p4_re_tag``) with every way of its P4 row and answers
-``llt_p4_re_dirty`` in the same cycle. Since the state is S before any reinstall is made,
-that path is never taken, and the row is always built as S.
+- SnpData arrives. The line goes into the LLC dirty through the usual BIA pass, with any
+  missing chunk poisoned when the run closed the buffer early.
+- A late SnpResp of the owner with dhome clear arrives (``snp_sf_late_dhome``). The owner
+  owed no data, so the wait ends without a fill (``ent_own_clear`` before the job end,
+  ``ent_data_wait`` after).
+- Nothing arrives by the B-th tick. The SF closes the line buffer, which fills every chunk
+  with poison, and the line goes into the LLC dirty.
 
-When the job ends, an owner that has not answered counts as having promised its data,
-unless its late SnpResp has already said that none went home. The entry then waits for
-the line buffer as for any data promised home, and SnpData that arrives in this second run
-of the timer is taken as usual. A late SnpResp of the owner with dhome clear
-(``snp_sf_late_dhome``) ends the wait without a fill (``ent_own_clear`` before the job end,
-``ent_data_wait`` after). An owner that answered with dhome clear leaves nothing to wait
-for, and its buffer is never closed.
+A core that answers is not put back, but in the third case the silent owner goes back as
+owner in its old state (U or O), beside the poisoned LLC copy. We keep it as owner because
+it may still hold the line unique, and a reader must snoop it rather than be served from the
+LLC. For example, core 20 holds a line in SD beside sharer 3 and neither answers. The line
+goes into the LLC with every chunk poisoned, and the reinstall writes O with owner 20 and
+sharers 3 and 20. A later ReadShared snoops core 20 and gets its data if it still has it, and
+the poisoned copy otherwise. This breaks the rule that a valid LLC copy means no core is
+owner, but only with a poisoned copy, and it is the one case where a reinstall names an
+owner. In every other case the silent cores go back as sharers (S) with no owner.
 
-If promised data has not arrived when the timer runs out a second time, the SF pulses
-``sf_dbuf_close_valid`` with the entry in ``sf_dbuf_close_bi``. The line buffer fills
-every missing chunk with 0 and sets its poison, and answers with its usual
-``dbuf_sf_done_valid``. The entry then puts the line into the LLC dirty whatever came. The
-line buffer must ignore a close for a buffer that has already reported done, because the
-data can complete in the cycle the close is sent.
+The insert stores the victim's owner and state (``ent_owner``, ``ent_own_state``) and marks
+a buffer armed for the owner (``ent_named``). The state drops to S when the owner answers
+in time, when dirty data reaches the buffer, and when the owner's late SnpResp comes in the
+run. ``ent_own_silent`` says that the run is still waiting for the owner's SnpResp. Every
+silent core goes into the sharer vector, the owner included, because the tracker takes a
+core as listed only from that vector, and the line is marked unconfirmed. The P4 row builder
+keeps an owner exactly when the entry hands it U or O (``re_keep_owner``). The LLC still
+answers the reinstalled tag (``sf_p4_re_tag``, ``llt_p4_re_dirty``), but the row builder no
+longer uses the answer, because a kept owner always sits beside the entry's own fill.
+
+The owner's late SnpResp in the run pays its debt and is not a stray. The buffer shows the
+snoop engine which entries wait for which owner and generation (``sf_snp_owed_open``,
+``sf_snp_owed_gen``, ``sf_snp_owed_core``), and ``vh_snp_rsp`` leaves a matching answer out
+of the ``RSP_STRAY`` log and marks it when it passes it on (``snp_sf_late_owed``). The owner's
+SnpData needs nothing extra, because the buffer is still armed for it.
+
+A fenced owner follows the same path. The snoop engine answers for it with its data
+promised, or the job had been aborted and ends with it unanswered. Its beats are dropped
+at the ingress, so the run always ends with the close and the poisoned line in the LLC.
+When the fenced owner is the only core left unanswered, the job end is not a timeout, so the
+entry puts nothing back.
+
+The close is a pulse of ``sf_dbuf_close_valid`` with the entry in ``sf_dbuf_close_bi``. The
+line buffer fills every missing chunk with 0 and sets its poison, and answers with its usual
+``dbuf_sf_done_valid``. The line buffer must ignore a close for a buffer that has already
+reported done, because the data can complete in the cycle the close is sent. The same close
+ends the wait for data that an owner promised in time (dhome set) and never sent.
 
 A buffer that is not armed for an owner (``ent_named`` clear, as after a lost state word)
 can take SnpData from a core whose SnpResp never counts, for example one in an undefined
@@ -482,10 +502,11 @@ The line buffer marks a done that comes from a close with ``dbuf_sf_done_closed`
 arm never completes with a beat, so the flag is set exactly for close reports. The entry
 queues ``BI_TIMEOUT`` when the job ends with a core other than a fenced owner unanswered,
 not when the timer runs out, because an answer taken before the abort reaches the job
-cancels the timeout. A close after the second run queues a second ``BI_TIMEOUT`` and an
-``UNCONTAINED``, and a close at the job end queues ``UNCONTAINED`` when any beat was dirty.
-The entry offers its records to the log one per cycle, its ``BI_TIMEOUT`` records first,
-and keeps its slot until the last one is taken, because the record reads the entry's line.
+cancels the timeout. A close at the end of the data run queues ``UNCONTAINED``, and also
+``BI_TIMEOUT`` when the job itself ended in time, so every job counts one ``BI_TIMEOUT`` at
+most. A close at the job end queues ``UNCONTAINED`` when any beat was dirty. The entry offers
+its records to the log one per cycle, its ``BI_TIMEOUT`` first, and keeps its slot until the
+last one is taken, because the record reads the entry's line.
 
 Data path
 ---------

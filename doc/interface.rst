@@ -434,7 +434,10 @@ the caches and never a subset.
 
 The LLC is non-inclusive. A valid LLC copy, clean or dirty, means that no core holds the
 line in E, M or O (UC, UD or SD), so at most one dirty copy ever exists and a dirty LLC
-copy is the current data. A core in SD beside a clean LLC copy is not allowed. The clean
+copy is the current data. The one exception is a back-invalidation whose silent owner sent
+nothing. The owner goes back into the SF as owner beside an LLC copy with every chunk
+poisoned, and its own copy, if it still has one, is the newer one (see ``BI_TIMEOUT`` in
+`Errors, ECC and poison`_). A core in SD beside a clean LLC copy is not allowed. The clean
 copy equals memory while the SD copy is newer, so the LLC would hold a stale line, and a
 read that the slice serves from the LLC because the owner never answered its snoop would
 return it. No flow creates the pair either. A WriteBackClean allocates only when no other
@@ -653,13 +656,16 @@ when the job was built.
        writes its poisoned line to memory. The core stays listed as a silent snoopee
        does, and the line is marked unconfirmed.
    * - Owner (U or O) of a back-invalidation
-     - A core that promised its data home, whether the snoop engine answers for it or the
-       job had already been aborted and ends with it unanswered. In the first case it is
-       not put back into the SF, and in the second it goes back as S with the other silent
-       cores. A fenced owner alone left unanswered does not make the job end a timeout.
-       Its data never comes, so on the second run of the entry's timer the missing chunks
-       are filled with poison, the line goes into the LLC dirty, and ``BI_TIMEOUT`` and
-       ``UNCONTAINED`` are logged (see ``BI_TIMEOUT`` in `Errors, ECC and poison`_).
+     - A core that promised its data home and whose data is dirty, whether the snoop
+       engine answers for it or the job had already been aborted and ends with it
+       unanswered. Its data never comes, so at the end of the entry's data run every chunk
+       is filled with poison, the line goes into the LLC dirty, and ``UNCONTAINED`` is
+       logged, with ``BI_TIMEOUT`` once for the job (see ``BI_TIMEOUT`` in
+       `Errors, ECC and poison`_). The line therefore ends in the LLC with every chunk
+       poisoned. When the snoop engine answered for the owner, it is not put back into the
+       SF. When it was left unanswered beside other silent cores, it goes back as owner
+       like any silent owner that sent nothing. A fenced owner alone left unanswered does
+       not make the job end a timeout, and nothing is put back.
 
 Each fenced owner counted this way is logged (``FENCED_OWNER``) with the core and the job,
 one record per job, when the job ends. Data beats from a fenced core are dropped
@@ -1009,7 +1015,8 @@ then on. There are three kinds of debt:
   ``BI_TIMEOUT`` in `Errors, ECC and poison`_). A sender whose SnpResp came with dhome
   clear owes no data, whether the job ended normally or by a tracker or back-invalidation
   timeout while another core was silent. A silent owner that later pays its SnpResp debt
-  with dhome clear owes no data from then.
+  with dhome clear owes no data from then. The SnpResp and SnpData of a silent
+  back-invalidation owner that arrive in the entry's data run are taken and are not strays.
 * The requester of a write or an atomic owes the WrData beats it has not sent (two beats,
   or one for an atomic).
 
@@ -1026,8 +1033,8 @@ A tracker stays out of reuse while any node owes it anything, data included. It 
 usual, and it is not given out again by acceptance or by PCrdGrant until every debt on it
 is paid or cancelled. Until then it counts against its QoS class and does not count as
 free for ``PF_THRESH``. A back-invalidation generation follows the rule of `Completion
-bound`_ for SnpResps, and a core that owes it data counts as owing it. So a late beat is
-always dropped as stale and can never be taken by a reused generation.
+bound`_ for SnpResps, and a core that owes it data counts as owing it. So a beat that comes
+after the data run is always dropped as stale and can never be taken by a reused generation.
 
 For example, core 3 owns line X in M and is sent SnpUnique for an atomic. It answers
 SnpResp I with dhome set in time but its SnpData never comes. The tracker timeout closes
@@ -1528,19 +1535,27 @@ its poison bit.
      - ``AXI_BERR``
    * - Back-invalidation not answered within ``BI_TIMEOUT``
      - The snoop job is aborted and ends once its last snoop has been picked for the SNP
-       egress register, as a tracker's does. The cores that did not answer go back into the
-       SF as sharers with no owner (S), through a directory pass that the entry asks for
-       itself unless an op in its set gets there first. No core goes back as owner, because
-       the current data may be in the LLC or on its way there, and an owner would forward
-       its clean copy while the dirty data was dropped as stale.
-       An owner (U or O) that has not answered when the job ends counts as having promised
-       its data home, as one that answered with dhome set does. The timer then runs once
-       more, and SnpData taken in that run goes into the LLC as usual. Promised data still
-       missing on the B-th tick after the job end is completed with every missing chunk
-       poisoned, the line goes into the LLC dirty, and ``BI_TIMEOUT`` and ``UNCONTAINED``
-       are logged. A late SnpResp of the owner with dhome clear ends that wait without a
-       fill. An owner that answered with dhome clear is not waited for, and its buffer is
-       never closed.
+       egress register, as a tracker's does. The timer then runs once more (B ticks) when
+       data is still owed: by an owner (U or O) that has not answered, which counts as having
+       promised its data home, or by a core that answered with dhome set. While it runs, the
+       line is not put back into the SF and no request of the line is served. A late
+       SnpResp and SnpData of the owing owner with the entry's htid are taken in that run.
+       They pay its debt and are not strays. A core that answered, in time or in the run,
+       is not put back. The run ends in one of three ways.
+       Data arrives: the line goes into the LLC dirty, any chunk still missing at the end
+       of the run poisoned. The owner answers with dhome clear: nothing is filled, because
+       it owed no data. Nothing arrives: the line goes into the LLC dirty with every chunk
+       poisoned, and ``UNCONTAINED`` is logged.
+       Then the cores that did not answer go back into the SF, through a directory pass
+       that the entry asks for itself unless an op in its set gets there first. An owner
+       that sent nothing goes back as owner in its old state, because its snoop may only
+       be late and it may still hold the line unique. Every other core goes back as a
+       sharer with no owner (S). For example, a line held SD by core 5 and SC by core 2
+       goes back as O with owner 5 when neither answers, beside an LLC copy with every
+       chunk poisoned. This is the one case in which the LLC holds a copy while a core is
+       owner (see `Coherence`_). A read snoops the owner and gets its data when it still
+       has the line, and the poisoned copy otherwise, so no data is lost silently and the
+       line keeps one writer.
        When the evicted line named no owner (a way lost to an uncorrectable state word,
        for example), SnpData that the line buffer has taken counts as sent home even when
        the snoopee's SnpResp never counted (one in an undefined state, for example). When
@@ -1548,20 +1563,21 @@ its poison bit.
        buffer at once. Beats that arrived go into the LLC dirty with any missing chunk
        poisoned and ``UNCONTAINED`` is logged, and a SnpData beat arriving after the close
        is a stray.
-       The ``BI_TIMEOUT`` of the first run is recorded when the job ends, and only when a
-       core other than a fenced owner is still unanswered then, so an answer taken after
-       the timer ran out but before the abort reached the job cancels it. The one of the
-       second run is recorded when the closed buffer reports, and data that completes the
-       buffer before the close cancels it.
+       ``BI_TIMEOUT`` is counted once per job and ``UNCONTAINED`` once per entry. A job
+       that times out records ``BI_TIMEOUT`` when it ends, and only when a core other than
+       a fenced owner is still unanswered then, so an answer taken after the timer ran out
+       but before the abort reached the job cancels it. A job that ended in time and whose
+       promised data is still missing on the B-th tick records it when the closed buffer
+       reports, and data that completes the buffer before the close cancels it.
        For example, core 5 holds a line in UD and answers the back-invalidation with the
        first SnpData beat and a SnpResp in state 6, which the ingress drops. The job ends
-       with core 5 silent, and ``BI_TIMEOUT`` is logged. Core 5 goes back as S, and the
-       buffer waits one more run for the second beat. When it does not come, the line goes
-       into the LLC dirty with chunks 4 to 7 poisoned, and the log holds a second
-       ``BI_TIMEOUT`` and then ``UNCONTAINED``.
+       with core 5 silent, and ``BI_TIMEOUT`` is logged. The buffer waits one more run for
+       the second beat. When it does not come, the line goes into the LLC dirty with chunks
+       4 to 7 poisoned, ``UNCONTAINED`` is logged, and core 5 goes back as S, because its
+       data came home.
        The buffer offers its records to the log one per cycle. Entries with records
-       pending at once are reported lowest entry first, and each entry gives its first-run
-       ``BI_TIMEOUT``, then its second-run ``BI_TIMEOUT``, then its ``UNCONTAINED``
+       pending at once are reported lowest entry first, and each entry gives its
+       ``BI_TIMEOUT`` before its ``UNCONTAINED``
      - ``BI_TIMEOUT``
    * - Poisoned chunk under a partial write
      - The poison is cleared only for a chunk that the write covers completely. A WrData
@@ -1643,12 +1659,11 @@ write-queue slot is freed.
 
 While the line is in the back-invalidation buffer, the SF cannot show its owner, so the
 pass waits until the entry has finished and checks the line then. By that time the entry
-has put any dirty data into the LLC, or put its silent cores back into the SF, the silent
-owner as owner. For example, when the SF evicts a line whose owner got UD by an Upgrade
-while the victim write was queued, and the owner never answers the back-invalidation, the
-pass yields to the reinstalled owner. Had it written before the reinstall, the LLC would
-hold the failed line dirty beside the owner's UD copy, and the reinstall would have listed
-the owner as a sharer only. The pass is retried when an entry of the buffer frees. No
+has put any dirty data into the LLC and its silent cores back into the SF, a silent owner
+that sent nothing as owner beside its poisoned LLC copy. For example, when the SF evicts a
+line whose owner got UD by an Upgrade while the victim write was queued, and the owner
+never answers the back-invalidation, the pass yields to the reinstalled owner. The pass is
+retried when an entry of the buffer frees. No
 other restore pass runs while this one waits, because the requests of its line are held
 from the moment the entry frees until the pass has run, and the slice holds the requests of
 one such line at a time.

@@ -144,10 +144,12 @@ the credit pulses and the flits, one cycle behind the pulse as the Link layer se
 While the snoop waits for SNP credit, t stays where the credit ran out, so the window
 widens to cover the wait. With B and D read from the registers at the first snoop, the
 first run of the entry's timer fires between (B - 1) x D + 1 cycles after the earliest start
-and B x D cycles after the latest, unless every SnpResp of the job came before. A second run covers data
-promised home (SnpResp with dhome) and fires in the same window counted from the end of the
-job, unless both SnpData beats came before. Four cycles of slack cover a SnpResp that is at
-the port but not yet counted.
+and B x D cycles after the latest, unless every SnpResp of the job came before. A second run
+covers data still owed (a SnpResp with dhome, or an owner that had not answered when the job
+ended) and fires in the same window counted from the end of the job, unless both SnpData
+beats or the owner's SnpResp with dhome clear came before. It logs ``UNCONTAINED`` and
+logs ``BI_TIMEOUT`` only when the first run did not. Four cycles of slack cover a SnpResp
+that is at the port but not yet counted.
 
 From this the monitor checks:
 
@@ -932,13 +934,14 @@ built and run by ``make test``.
      - Allocation, victim choice and pins, reads of a row in the cycle it is written,
        back-invalidation buffer, its timeout (also several entries on one tick, each
        counted and logged), the reinstall pass with the set idle and its free bound, the
-       state it writes with and without dirty data home or in the LLC, a silent owner above
-       a silent sharer kept as owner, its backoff with every way pinned, the close of a
-       line buffer missing data, data taken home without a counted SnpResp (whole, and half
-       with the close logged ``UNCONTAINED``), clean data sent home, the generation of a
-       timed-out job never used again for its silent core however many ticks pass, a victim
-       that misses the silent core taking a generation that it owes on every entry, and one
-       that lists it replaying until it answers, ECC correction and recovery, and the
+       state it writes with and without dirty data home, a silent owner that sent nothing
+       kept as owner beside its poisoned fill with one ``BI_TIMEOUT``, a silent owner whose
+       late SnpResp and data come in its data run filled and not put back, its backoff with
+       every way pinned, the close of a line buffer missing data, data taken home without a
+       counted SnpResp (whole, and half with the close logged ``UNCONTAINED``), clean data
+       sent home, the generation of a timed-out job never used again for its silent core
+       however many ticks pass, a victim that misses the silent core taking a generation
+       that it owes on every entry, and one that lists it replaying until it answers, ECC correction and recovery, and the
        unconfirmed mark written with the state word, returned at lookup and set by every
        reinstall, and a fenced sharer left out of a reinstall while the other silent sharer
        goes back
