@@ -32,6 +32,7 @@ class vh_tb_check;
   int uniq[line_t];
   int owners[line_t];
   int dirty_cores[line_t];
+  bit poison_beside[line_t];
 
   // Count a dirty LLC copy as a holder too, read through the backdoor every cycle
   bit llc_holder;
@@ -71,7 +72,7 @@ class vh_tb_check;
   function void core_write(line_t line, ldata_t d, lpsn_t p);
     vh_tb_history h = get(line);
     vh_tb_version v = new();
-    h.v[h.v.size()-1].ends = env.now;
+    end_open(h);
     v.d = d;
     v.p = p;
     v.from = env.now;
@@ -80,9 +81,10 @@ class vh_tb_check;
     writes_seen++;
   endfunction
 
-  // A back-invalidation that an owner leaves unanswered fills the missing data with poison,
-  // unless a late answer brings it. The poisoned line is kept beside the current version,
-  // so that both are accepted until the next write after it.
+  // A back-invalidation that an owner leaves unanswered puts the line into the LLC dirty with
+  // every chunk poisoned, unless a late answer brings the data, and the owner keeps its copy.
+  // The poisoned line is kept beside the current version, so that both are accepted until the
+  // next write, and the dirty LLC copy may sit beside the owner's dirty copy until it leaves.
   function void home_poison(line_t line);
     vh_tb_history h = get(line);
     vh_tb_version v = new();
@@ -91,6 +93,11 @@ class vh_tb_check;
     v.from = env.now;
     v.ends = FOREVER;
     h.v.insert(h.v.size() - 1, v);
+    poison_beside[line] = 1;
+  endfunction
+
+  function void end_open(vh_tb_history h);
+    foreach (h.v[i]) if (h.v[i].ends == FOREVER) h.v[i].ends = env.now;
   endfunction
 
   // Writes done by the slice (I/O writes, atomics) are known to have happened
@@ -106,7 +113,7 @@ class vh_tb_check;
   function void home_end(line_t line, ldata_t d, lpsn_t p, longint t_issue);
     vh_tb_history h = get(line);
     vh_tb_version v = new();
-    h.v[h.v.size()-1].ends = env.now;
+    end_open(h);
     v.d = d;
     v.p = p;
     v.from = t_issue;
@@ -213,8 +220,10 @@ class vh_tb_check;
                uniq[line],
                owners[line]
                ));
-    if (is_dirty(old_st) && dirty_cores.exists(line) && --dirty_cores[line] == 0)
+    if (is_dirty(old_st) && dirty_cores.exists(line) && --dirty_cores[line] == 0) begin
       dirty_cores.delete(line);
+      poison_beside.delete(line);
+    end
     if (is_dirty(new_st)) dirty_cores[line] = dirty_cores.exists(line) ? dirty_cores[line] + 1 : 1;
     if (llc_holder) check_llc_dirty();
     if (holders[line] == 0) begin
@@ -224,12 +233,17 @@ class vh_tb_check;
     end
   endfunction
 
+  // The poisoned fill of a silent owner's line may sit beside the owner's dirty copy. The
+  // tests that reach such a line check its poison themselves.
   function void check_llc_dirty();
     foreach (dirty_cores[line])
-    if (env.arrays.llc_dirty(line))
+    if (env.arrays.llc_dirty(line) && !poison_beside.exists(line))
       env.fail($sformatf(
-               "single writer broken on line %h: dirty in the LLC and in %0d cores",
+               "single writer broken on line %h: dirty in the LLC with poison %b and in %0d cores",
                line,
+               env.arrays.llc_poison(
+                   line
+               ),
                dirty_cores[line]
                ));
   endfunction
@@ -237,6 +251,7 @@ class vh_tb_check;
   function void reset();
     check_deferred(1);
     dirty_cores.delete();
+    poison_beside.delete();
     hist.delete();
     holders.delete();
     uniq.delete();

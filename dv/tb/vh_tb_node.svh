@@ -728,8 +728,6 @@ class vh_tb_node;
         lose_bi_next--;
         lost_bi = s;
         bi_owner_silent(s.line);
-        // The slice puts a silent owner back as a sharer, so the lost copy is one too
-        if (state(s.line) inside {VH_ST_UC, VH_ST_UD, VH_ST_SD}) set_line_state(s.line, VH_ST_SC);
         lost_bi_at = env.now;
         return;
       end
