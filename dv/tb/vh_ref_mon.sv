@@ -1103,21 +1103,41 @@ module vh_ref_mon (
     if (bi_jobs[j].data_beats == 2) bi_jobs[j].data_at = now;
   endfunction
 
+  // A job logs one timeout at most. The data run logs it only when every SnpResp came in
+  // time, so that the first run never fired.
+  function automatic bit bi_first_never(int j);
+    longint last = bi_last_answer(j);
+    return last >= 0 && last < bi_fire_lo(bi_jobs[j].start_lo, j);
+  endfunction
+
+  function automatic bit bi_first_always(int j);
+    longint last = bi_last_answer(j);
+    return last < 0 || last > bi_fire_hi(bi_jobs[j].start_hi, j);
+  endfunction
+
+  function automatic bit bi_data_run_possible(int j, longint at);
+    return (bi_jobs[j].promised || bi_owner_silent(j)) && !bi_first_always(j) &&
+        bi_second_possible(j, at);
+  endfunction
+
   // Timeouts counted since the last clear: low those that surely fired after it, high those
   // that may have
   function automatic void bi_counts(output longint low, output longint high);
     longint end_lo;
     longint end_hi;
+    bit may;
+    bit sure;
     low  = 0;
     high = 0;
     foreach (bi_jobs[j]) begin
-      if (bi_first_possible(j, now) && bi_fire_hi(bi_jobs[j].start_hi, j) > bi_cleared_at) high++;
-      if (bi_first_sure(j, now - 8) && bi_fire_lo(bi_jobs[j].start_lo, j) > bi_cleared_at) low++;
-      if (bi_jobs[j].promised || bi_owner_silent(j)) begin
-        bi_end(j, end_lo, end_hi);
-        if (bi_second_possible(j, now) && bi_fire_hi(end_hi, j) > bi_cleared_at) high++;
-        if (bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > bi_cleared_at) low++;
-      end
+      bi_end(j, end_lo, end_hi);
+      may = bi_first_possible(j, now) && bi_fire_hi(bi_jobs[j].start_hi, j) > bi_cleared_at;
+      if (bi_data_run_possible(j, now) && bi_fire_hi(end_hi, j) > bi_cleared_at) may = 1;
+      sure = bi_first_sure(j, now - 8) && bi_fire_lo(bi_jobs[j].start_lo, j) > bi_cleared_at;
+      if (bi_first_never(j) && bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > bi_cleared_at)
+        sure = 1;
+      if (may) high++;
+      if (sure) low++;
     end
   endfunction
 
@@ -1293,7 +1313,7 @@ module vh_ref_mon (
       addr = {bi_jobs[j].line, 6'd0};
       if (bi_jobs[j].htid[2:0] == entry && addr[31:0] == addr_lo && (bi_first_possible(
               j, now
-          ) || bi_second_possible(
+          ) || bi_data_run_possible(
               j, now
           )))
         return 1;
