@@ -106,10 +106,11 @@ task bi_use(int reader, line_t l, output bit [8:0] htid);
   env.cycles(100);
 endtask
 
-// Core 0 answers a back-invalidation only after its job timed out. By then the entry has had
-// three more uses, and its fourth snoops core 0 about another line. The late SnpResp carries the
-// htid that the fourth use would carry with the same generation, so the entry must take another
-// generation or another entry, and core 0 must stay listed for the second line.
+// Core 0 answers a back-invalidation only after its job and the data run that follows have
+// timed out. By then the entry has had three more uses, and its fourth snoops core 0 about
+// another line. The late SnpResp carries the htid that the fourth use would carry with the same
+// generation, so the entry must take another generation or another entry, and core 0 must stay
+// listed for the second line.
 task t_bi_late_answer_reuse();
   int tick = 512;
   int limit = 6;
@@ -142,14 +143,14 @@ task t_bi_late_answer_reuse();
   held.delete();
   fill_sf_set(0, set_d, 20, 0, held);
 
-  // The first use: core 0 keeps the snoop of A0 and the job times out
+  // The first use: core 0 keeps the snoop of A0, and the job and its data run time out
   nd[0].lose_bi_next = 1;
   t = nd[9].read_shared(env.line_at(set_a, 60));
   while (nd[0].lose_bi_next > 0) @(posedge env.vif.clk);
   late = nd[0].lost_bi;
   expect_that(late.line == a0, $sformatf("set A evicted line %h, expected %h", late.line, a0));
   env.wait_done(t);
-  while (env.now < nd[0].lost_bi_at + limit * tick + 200) @(posedge env.vif.clk);
+  while (env.now < nd[0].lost_bi_at + 2 * limit * tick + 400) @(posedge env.vif.clk);
   expect_count(VH_EV_BI_TIMEOUT, 1, "back-invalidation kept by core 0");
   settle();
   env.cycles(100);
@@ -174,12 +175,9 @@ task t_bi_late_answer_reuse();
               fourth.line,
               late.htid
               ));
-  // The generation stays owed for the limit once more after the job ended
-  expect_that(env.now + 100 < nd[0].bi_seen_at[0] + 2 * (limit - 1) * tick,
-              "the uses took longer than the test assumes");
-
   // Core 0 answers the first snoop now. It must count as a stray and leave core 0 listed for
-  // the line of the fourth use, which it still holds.
+  // the line of the fourth use, which it still holds. The ReadUnique waits for both runs of
+  // the fourth job.
   nd[0].serve_snoop(late);
   env.cycles(200);
   expect_that(nd[0].state(fourth.line) != VH_ST_I, "core 0 no longer holds the fourth line");
@@ -201,9 +199,10 @@ endtask
 
 // The sharer of a line whose victim write fails upgrades, is granted UD and writes the line.
 // The SF then evicts the line, the core keeps the back-invalidation unanswered, and the B
-// error comes while the entry waits. The restore must wait for the entry, whose timeout puts
-// the core back as owner, and then yield to it, so the LLC never holds the failed line dirty
-// beside the core's copy.
+// error comes while the entry waits. The restore must wait for the entry and then yield to it.
+// Nothing comes in the data run, so the entry fills the line into the LLC dirty with every
+// chunk poisoned and puts the core back as owner in UD. The failed line's own data must never
+// show beside the core's copy.
 task t_berr_restore_bi_owner();
   int set = 674;
   int reader = 20;
@@ -251,12 +250,16 @@ task t_berr_restore_bi_owner();
   env.cycles(300);
   settle();
   expect_count(VH_EV_BI_TIMEOUT, 1, "back-invalidation kept by the owner");
-  expect_that(env.arrays.llt_way(v) < 0 || !env.arrays.llc_dirty(v), $sformatf(
-              "line %h dirty in the LLC beside core %0d, which holds it %s",
+  expect_that(env.arrays.llc_dirty(v) && env.arrays.llc_poison(v) == '1, $sformatf(
+              "line %h is %s in the LLC with poison %b after the data run of its silent owner, expected dirty with every chunk poisoned",
               v,
-              reader,
-              st_name(
-                  nd[reader].state(v)
+              env.arrays.llt_way(
+                  v
+              ) < 0 ? "missing" : env.arrays.llc_dirty(
+                  v
+              ) ? "dirty" : "clean",
+              env.arrays.llc_poison(
+                  v
               )
               ));
   expect_that(nd[reader].state(v) == VH_ST_UD, $sformatf(
@@ -272,7 +275,7 @@ task t_berr_restore_bi_owner();
               t.data == d ? "the owner's" : "other"
               ));
   expect_count(VH_EV_AXI_BERR, 1, "victim write with a B error");
-  expect_count(VH_EV_UNCONTAINED, 1, "victim write with a B error");
+  expect_count(VH_EV_UNCONTAINED, 2, "victim write with a B error and a poisoned fill");
   restore_memory_latency();
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.finish();

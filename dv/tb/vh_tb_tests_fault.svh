@@ -329,8 +329,8 @@ task t_bi_lost_response();
   lost = nd[0].lost_bi;
   env.wait_done(t);
   while (env.now < nd[0].lost_bi_at + bound) @(posedge env.vif.clk);
-  // Core 0 is the silent owner, so the data run times out too
-  expect_count(VH_EV_BI_TIMEOUT, 2, "back-invalidation not answered");
+  // The data run of the silent owner logs no second timeout
+  expect_count(VH_EV_BI_TIMEOUT, 1, "back-invalidation not answered");
 
   // Eight back-invalidations at once, each held by a slow answer, need every entry
   for (int s = 1; s < 9; s++) begin
@@ -360,7 +360,7 @@ task t_bi_lost_response();
   env.wait_all(ts);
   settle();
 
-  // The core that never answered is still listed, as a sharer that a ReadUnique invalidates
+  // The core that never answered is listed again as owner, so a ReadUnique snoops it
   snoops = snoops_of(0);
   t = nd[20].read_unique(lost.line);
   env.wait_done(t);

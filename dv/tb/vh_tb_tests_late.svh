@@ -80,7 +80,9 @@ endtask
 // data at the given offset from the B response, or never when lose is set. The B response
 // thus arrives while the line and its newest data are in the back-invalidation buffer or
 // still with the core. Reads afterwards must see that data or poison, and no core may hold
-// the line dirty beside a dirty LLC copy.
+// the line dirty beside a dirty LLC copy. The one exception is a core that never answers. Its
+// job and data run time out, the line goes into the LLC dirty with every chunk poisoned, and
+// the core is owner again in UD.
 task berr_bi_round(int round, int offset, bit lose);
   int set = 720 + round;
   int reader = 20;
@@ -135,23 +137,40 @@ task berr_bi_round(int round, int offset, bit lose);
   while (env.mem.berr_seen == 0 && env.now < limit) @(posedge env.vif.clk);
   expect_that(env.mem.berr_seen > 0, {what, ": no B error"});
   env.cycles(300);
-  if (lose) while (env.now < nd[reader].lost_bi_at + 16 * 256 + 500) @(posedge env.vif.clk);
+  if (lose) while (env.now < nd[reader].lost_bi_at + 32 * 256 + 500) @(posedge env.vif.clk);
   settle();
   llc = "misses";
   if (env.arrays.llt_way(v) >= 0) llc = env.arrays.llc_dirty(v) ? "dirty" : "clean";
   $display("berr_bi_buffer: %s, line %h, LLC %s, core %0d holds %s", what, v, llc, reader, st_name(
            nd[reader].state(v)));
 
-  // A dirty LLC copy means no core holds the line dirty
-  expect_that(!(env.arrays.llc_dirty(v) && is_dirty(nd[reader].state(v))), $sformatf(
-              "%s: line %h dirty in the LLC while core %0d holds it %s",
-              what,
-              v,
-              reader,
-              st_name(
-                  nd[reader].state(v)
-              )
-              ));
+  // A dirty LLC copy means no core holds the line dirty, except a silent owner beside its
+  // poisoned fill
+  if (lose)
+    expect_that(env.arrays.llc_dirty(v) && env.arrays.llc_poison(v) == '1 && nd[reader].state(v
+                ) == VH_ST_UD, $sformatf(
+                "%s: line %h is %s in the LLC with poison %b and core %0d holds it %s, expected a dirty poisoned LLC copy and UD",
+                what,
+                v,
+                llc,
+                env.arrays.llc_poison(
+                    v
+                ),
+                reader,
+                st_name(
+                    nd[reader].state(v)
+                )
+                ));
+  else
+    expect_that(!(env.arrays.llc_dirty(v) && is_dirty(nd[reader].state(v))), $sformatf(
+                "%s: line %h dirty in the LLC while core %0d holds it %s",
+                what,
+                v,
+                reader,
+                st_name(
+                    nd[reader].state(v)
+                )
+                ));
   read_poison_or(21, v, d, 0, {what, ": ReadShared"});
   settle();
   read_poison_or(33, v, d, 1, {what, ": ReadNoSnp"});

@@ -40,7 +40,9 @@ endtask
 // Core 0 holds every line of an SF set in M, and a 17th line evicts one. Its SnpCleanInvalid
 // reaches core 0 only after the job has timed out, and core 0 then gives up the line and sends
 // its dirty data home. With an odd seed the answer comes as soon as the timeout is counted,
-// while the entry may still take the data, and with an even seed 2,000 cycles later.
+// inside the data run, so the entry must take the data and the line reads back unpoisoned.
+// With an even seed it comes 2,000 cycles later, after the data run has filled the line with
+// poison, and the late data is a stray.
 task t_bi_late_owner();
   int set = 560;
   int seed = 1;
@@ -68,7 +70,18 @@ task t_bi_late_owner();
   nd[0].serve_snoop(nd[0].lost_bi);
   settle();
   expect_that(nd[0].state(x) == VH_ST_I, "core 0 kept the back-invalidated line");
-  read_owner_or_poison(33, x, owner, 0, "owner that answered its back-invalidation late");
+  if (seed % 2 == 0)
+    read_owner_or_poison(33, x, owner, 1, "owner that answered after the data run");
+  else begin
+    t = nd[33].read_nosnp(addr_of(x), VH_SIZE_LINE);
+    env.wait_done(t);
+    expect_that(t.psn == 0 && t.data == owner, $sformatf(
+                "ReadNoSnp of line %h after its owner answered in the data run: poison %b and %s",
+                x,
+                t.psn,
+                t.data == owner ? "the owner's data" : "data other than the owner's"
+                ));
+  end
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.apb_write(VH_REG_BI_TIMEOUT, 32'(VH_RST_BI_TIMEOUT));
   env.finish();
