@@ -271,6 +271,10 @@ class vh_tb_tests;
       "owner_debt_clean_answer": t_owner_debt_clean_answer();
       "owner_debt_random": t_owner_debt_random();
       "snoop_abort_credit": t_snoop_abort_credit();
+      "bi_late_reader_waits": t_bi_late_reader_waits();
+      "bi_late_clean_answer": t_bi_late_clean_answer();
+      "bi_silent_owner_fill": t_bi_silent_owner_fill();
+      "bi_clean_owner_late_sharer": t_bi_clean_owner_late_sharer();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1038,4 +1042,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_fence_loss.svh"
   `include "vh_tb_tests_owner_debt.svh"
   `include "vh_tb_tests_snoop_abort.svh"
+  `include "vh_tb_tests_bi_late.svh"
 endclass
