@@ -526,8 +526,9 @@ Error, robustness and target tests
    * - ``bi_lost_response``
      - A back-invalidation whose SnpResp never comes, with its set idle afterwards. Within
        ``BI_TIMEOUT`` plus 1,000 cycles its entry is free again, which eight simultaneous
-       back-invalidations held by slow answers show by using all eight entries, and a later
-       read of the line snoops the core that never answered
+       back-invalidations held by slow answers show by using all eight entries. The job and
+       the silent owner's data run log one ``BI_TIMEOUT``, and a later ReadUnique of the
+       line snoops the core that never answered
    * - ``bi_timeout_dirty_home``
      - Every line of an SF set is held SD by core 1 and SC by core 2, and a new line evicts
        one of them. Core 1 sends its dirty data home and core 2 keeps its copy and never
@@ -817,7 +818,19 @@ Error, robustness and target tests
    * - ``bi_late_owner``, ``clean_shared_late_owner``
      - A dirty owner answers its back-invalidation or a CleanShared's snoop after the
        timeout and then drops its copy. A later ReadNoSnp must return the owner's data or
-       every chunk poisoned, never the older copy in memory
+       every chunk poisoned, never the older copy in memory. For the back-invalidation the
+       first seed answers inside the data run and must read back the owner's data, and the
+       second answers after it and must read back every chunk poisoned
+   * - ``bi_late_reader_waits``, ``bi_late_clean_answer``, ``bi_silent_owner_fill``,
+       ``bi_clean_owner_late_sharer``
+     - The owner of a timed-out back-invalidation in the data run. Its late data is taken
+       while a ReadShared of the line waits, which then gets that data unpoisoned. A clean
+       owner's late answer with dhome clear fills nothing and leaves the owner neither
+       listed nor fenced. With no answer the line goes into the LLC dirty with every chunk
+       poisoned, and a ReadUnique snoops the owner for its data. An owner that answers in
+       time with dhome clear beside a late sharer is not fenced. Each job logs one
+       ``BI_TIMEOUT``, no ``RSP_STRAY`` or ``DAT_STRAY`` comes from an answer taken in the
+       data run, and ``UNCONTAINED`` is logged only for the poisoned fill
    * - ``fence_bi_owner_lost``, ``fence_fwd_owner_lost``, ``fence_write_owner_lost``
      - A dirty owner is fenced while its back-invalidation waits, forwards UD to a requester
        that is fenced meanwhile, or sends its line home for a fenced agent's partial write,
@@ -1247,10 +1260,10 @@ The models cover four rules that earlier runs did not:
 - Back-invalidation snoops can be lost, several of one entry at once. When every snoop
   still unanswered was lost, the entry times out, puts those cores back into the SF
   through its own reinstall pass and then retires. The reinstall lists them as sharers
-  with no owner. A silent owner among them counts as having promised its data, so the
-  entry waits one more run for it and then puts the line into the LLC dirty with the
-  missing chunks poisoned. A snoop is lost rather than delayed, so no late answer races
-  the timeout.
+  with no owner when a snoopee sent dirty data home or promised it, or the LLC holds the
+  line dirty. Otherwise the evicted line's owner, when it is among them, is the owner
+  again in its old state (U or O), and without it they are all sharers. A snoop is lost
+  rather than delayed, so no late answer races the timeout.
 - A tracker snoop can be answered after the tracker timeout, once per run, by a core with
   an Upgrade or ExclStore outstanding that gave up its copy without data. The core stays
   listed, its SnpResp is dropped as a stray, and the line is marked unconfirmed. The mark
