@@ -236,6 +236,7 @@ module vh_ref_mon (
     bit promised;
     bit promised_sure;
     int owner;
+    bit owner_heard;
     int data_beats;
     longint data_first_at;
     longint data_at;
@@ -1030,6 +1031,18 @@ module vh_ref_mon (
              line,
              bi_jobs[j].line
              ));
+      // The entry keeps the line for the data run of an owner that has not answered at all
+      else if (bi_owner_silent(
+              j
+          ) && !bi_jobs[j].owner_heard && bi_jobs[j].data_beats < 2 && !bi_second_possible(
+              j, now
+          ))
+        fail($sformatf(
+             "back-invalidation entry %0d snoops line %h before the data run of the silent owner of line %h could end",
+             htid[2:0],
+             line,
+             bi_jobs[j].line
+             ));
       else pass();
     end
   endfunction
@@ -1052,6 +1065,7 @@ module vh_ref_mon (
       job.promised = 0;
       job.promised_sure = 0;
       job.owner = -1;
+      job.owner_heard = 0;
       job.data_beats = 0;
       job.data_first_at = -1;
       job.data_at = -1;
@@ -1085,6 +1099,7 @@ module vh_ref_mon (
     int j = bi_live(htid);
     int late;
     if (j < 0 || src >= VH_CORE_N || !bi_jobs[j].snooped[src[4:0]]) return 2;
+    if (int'(src) == bi_jobs[j].owner) bi_jobs[j].owner_heard = 1;
     if (bi_jobs[j].resp_at[src[4:0]] >= 0) return 2;
     if (now > bi_fire_hi(bi_jobs[j].start_hi, j)) late = 2;
     else if (now >= bi_fire_lo(bi_jobs[j].start_lo, j)) late = 1;
