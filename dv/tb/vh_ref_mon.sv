@@ -236,6 +236,7 @@ module vh_ref_mon (
     bit promised;
     bit promised_sure;
     int owner;
+    bit owner_heard;
     int data_beats;
     longint data_first_at;
     longint data_at;
@@ -1030,6 +1031,18 @@ module vh_ref_mon (
              line,
              bi_jobs[j].line
              ));
+      // The entry keeps the line for the data run of an owner that has not answered at all
+      else if (bi_owner_silent(
+              j
+          ) && !bi_jobs[j].owner_heard && bi_jobs[j].data_beats < 2 && !bi_second_possible(
+              j, now
+          ))
+        fail($sformatf(
+             "back-invalidation entry %0d snoops line %h before the data run of the silent owner of line %h could end",
+             htid[2:0],
+             line,
+             bi_jobs[j].line
+             ));
       else pass();
     end
   endfunction
@@ -1052,6 +1065,7 @@ module vh_ref_mon (
       job.promised = 0;
       job.promised_sure = 0;
       job.owner = -1;
+      job.owner_heard = 0;
       job.data_beats = 0;
       job.data_first_at = -1;
       job.data_at = -1;
@@ -1085,6 +1099,7 @@ module vh_ref_mon (
     int j = bi_live(htid);
     int late;
     if (j < 0 || src >= VH_CORE_N || !bi_jobs[j].snooped[src[4:0]]) return 2;
+    if (int'(src) == bi_jobs[j].owner) bi_jobs[j].owner_heard = 1;
     if (bi_jobs[j].resp_at[src[4:0]] >= 0) return 2;
     if (now > bi_fire_hi(bi_jobs[j].start_hi, j)) late = 2;
     else if (now >= bi_fire_lo(bi_jobs[j].start_lo, j)) late = 1;
@@ -1103,21 +1118,41 @@ module vh_ref_mon (
     if (bi_jobs[j].data_beats == 2) bi_jobs[j].data_at = now;
   endfunction
 
+  // A job logs one timeout at most. The data run logs it only when every SnpResp came in
+  // time, so that the first run never fired.
+  function automatic bit bi_first_never(int j);
+    longint last = bi_last_answer(j);
+    return last >= 0 && last < bi_fire_lo(bi_jobs[j].start_lo, j);
+  endfunction
+
+  function automatic bit bi_first_always(int j);
+    longint last = bi_last_answer(j);
+    return last < 0 || last > bi_fire_hi(bi_jobs[j].start_hi, j);
+  endfunction
+
+  function automatic bit bi_data_run_possible(int j, longint at);
+    return (bi_jobs[j].promised || bi_owner_silent(j)) && !bi_first_always(j) &&
+        bi_second_possible(j, at);
+  endfunction
+
   // Timeouts counted since the last clear: low those that surely fired after it, high those
   // that may have
   function automatic void bi_counts(output longint low, output longint high);
     longint end_lo;
     longint end_hi;
+    bit may;
+    bit sure;
     low  = 0;
     high = 0;
     foreach (bi_jobs[j]) begin
-      if (bi_first_possible(j, now) && bi_fire_hi(bi_jobs[j].start_hi, j) > bi_cleared_at) high++;
-      if (bi_first_sure(j, now - 8) && bi_fire_lo(bi_jobs[j].start_lo, j) > bi_cleared_at) low++;
-      if (bi_jobs[j].promised || bi_owner_silent(j)) begin
-        bi_end(j, end_lo, end_hi);
-        if (bi_second_possible(j, now) && bi_fire_hi(end_hi, j) > bi_cleared_at) high++;
-        if (bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > bi_cleared_at) low++;
-      end
+      bi_end(j, end_lo, end_hi);
+      may = bi_first_possible(j, now) && bi_fire_hi(bi_jobs[j].start_hi, j) > bi_cleared_at;
+      if (bi_data_run_possible(j, now) && bi_fire_hi(end_hi, j) > bi_cleared_at) may = 1;
+      sure = bi_first_sure(j, now - 8) && bi_fire_lo(bi_jobs[j].start_lo, j) > bi_cleared_at;
+      if (bi_first_never(j) && bi_second_sure(j, now - 8) && bi_fire_lo(end_lo, j) > bi_cleared_at)
+        sure = 1;
+      if (may) high++;
+      if (sure) low++;
     end
   endfunction
 
@@ -1293,7 +1328,7 @@ module vh_ref_mon (
       addr = {bi_jobs[j].line, 6'd0};
       if (bi_jobs[j].htid[2:0] == entry && addr[31:0] == addr_lo && (bi_first_possible(
               j, now
-          ) || bi_second_possible(
+          ) || bi_data_run_possible(
               j, now
           )))
         return 1;
