@@ -1158,7 +1158,7 @@ turn. With memory answering every AXI request and the mesh returning link credit
 accepted request sends its last message to the requester within A + (n + 1) x S cycles of
 its REQ flit reaching the slice, where
 
-   S = 5 x T x D + 2 x (2 x B x D + 32 + F) + W + 969
+   S = 5 x T x D + 2 x (2 x B x D + 32 + F) + W + 3,601
 
 Here n is the number of earlier accepted requests to the same line still in the slice when
 the REQ flit arrives, T the ``TRK_TIMEOUT`` limit and D its tick divider, each counted as
@@ -1207,12 +1207,11 @@ Each term comes from the latencies in this document and in the architecture docu
      - A pass that finds fewer than two write-queue slots free replays until memory
        answers a write
    * - Directory passes
-     - 4 x (76 + 4 + 31) = 444
+     - 4 x (734 + 4 + 31) = 3,076
      - Up to four passes (lookup, commit, final, and the refetch of a clean line with a bad
-       chunk). Each can wait in P0 behind one pass of each of the other 63 trackers, one per
-       back-invalidation entry, one scrub pass and the 4 cycles of the set interlock (76),
-       then takes P1 to P4 (4). After a replay it backs off at most 31 cycles once the
-       resource it waited for is free
+       chunk). Each waits in P0 for at most 734 cycles (see below), then takes P1 to P4
+       (4). After a replay it backs off at most 31 cycles once the resource it waited for
+       is free
    * - LLC data read
      - 32 x 12 + 7 + 4 = 395
      - A line read holds its bank for 2 cycles and can queue behind a read of every other
@@ -1226,10 +1225,36 @@ Each term comes from the latencies in this document and in the architecture docu
        every other tracker, then sends its own two, with one cycle each to build the flit
        and in the egress register
 
-The last three rows add up to the 969 of the formula. The bound assumes that a pass which
-replays for a resource (a free way in a set whose ways are all pinned, an entry of the
-back-invalidation buffer, write-queue slots, a data-array queue) gets it once it is free
-and its backoff has run, so it says nothing about a set whose ways stay pinned for good.
+The last three rows add up to the 3,601 of the formula.
+
+The P0 wait follows from the issue order of the architecture document. In every cycle
+that a ready pass does not issue, either another op issues ahead of it or the set
+interlock holds it. The interlock holds an op while an op of its set is in P1 to P4, so
+an op of the same set that issues ahead of the pass costs it 5 cycles, its own and 4 held
+ones, and an op of the set issued just before the pass became ready holds it for up to 4
+cycles. The ops that can issue ahead of a waiting pass are:
+
+* each of the other 63 trackers once, either from the pool, which then keeps it behind the
+  waiting pass, or through the successor port, which carries only the first pass after a
+  hand-over
+* each of the other 63 trackers once more through the atomic port, which carries only the
+  final pass of an atomic
+* one pass of each of the 8 back-invalidation entries
+* scrub passes that have waited 63 cycles, which come at most once in 64 cycles, so 12 in
+  a wait of 734 cycles
+
+That makes 146 ops, and with all of them in the set of the pass the wait is 5 x 146 + 4 =
+734 cycles. For example, 32 trackers of one set that become ready together issue 5 cycles
+apart, so the last of them waits about 31 x 5 = 155 cycles (``unit_p0`` measures 154). The
+count takes one request per tracker, one pass per back-invalidation entry and no B-error
+restore pass. A tracker that frees during the wait and comes back
+through a port with a new request, a further reinstall pass of an entry whose set was
+pinned, and a restore pass also go ahead of the pool, and each adds up to 5 cycles.
+
+The bound assumes that a pass which replays for a resource (a free way in a set whose ways
+are all pinned, an entry of the back-invalidation buffer, write-queue slots, a data-array
+queue) gets it once it is free and its backoff has run, so it says nothing about a set
+whose ways stay pinned for good.
 
 Nor does the bound cover a full set whose back-invalidations keep timing out while their
 cores answer late but within their fence limit. The reinstall after a timeout needs a way,
@@ -1287,8 +1312,8 @@ snoops for 32 holders). A small ``tick_div`` leaves the cores little time even a
 largest limit (14 x D cycles), and a core that never answers can start a storm at any
 setting.
 
-With the reset values (T = 15, D = 1,024, B = 15) and no node owing, S is 139,273 + W
-cycles. While a node owes with L = 1,024, S is 663,657 + W. The timeouts and the fence
+With the reset values (T = 15, D = 1,024, B = 15) and no node owing, S is 141,905 + W
+cycles. While a node owes with L = 1,024, S is 666,289 + W. The timeouts and the fence
 limit dominate, and with every agent answering promptly a step is far shorter. For
 example, the atomic chain step, from one tracker handing the line on to its successor doing the same
 with the line in the LLC and no sharers, is 23 cycles, measured as the shortest spacing of
