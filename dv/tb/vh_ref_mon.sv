@@ -380,12 +380,15 @@ module vh_ref_mon (
 
   // Completion bound, in cycles: acceptance, then one step per request ahead on the line and
   // one of its own, with five outside waits in a step. The passes term holds four passes,
-  // each with a P0 wait behind the other 63 trackers, the eight back-invalidation entries, a
-  // scrub pass and the set interlock, P1 to P4, and one replay backoff. An LLC read can be
-  // held for a waiting line buffer write in 7 of every 12 cycles, with two reads started in
-  // every 12.
+  // each with a P0 wait, P1 to P4, and one replay backoff. In the P0 wait every op ahead
+  // may be of the same set and then costs the pass 5 cycles with the set interlock: two
+  // passes of each other tracker (pool or successor port, and atomic port), one per
+  // back-invalidation entry and twelve aged scrub passes, plus 4 cycles for an op of the set
+  // issued just before. An LLC read can be held for a waiting line buffer write in 7 of
+  // every 12 cycles, with two reads started in every 12.
   localparam longint BOUND_ACCEPT = 3 + 7;
-  localparam longint BOUND_PASSES = 4 * ((63 + 8 + 1 + 4) + 4 + 31);
+  localparam longint BOUND_P0_WAIT = 5 * (2 * 63 + 8 + 12) + 4;
+  localparam longint BOUND_PASSES = 4 * (BOUND_P0_WAIT + 4 + 31);
   localparam longint BOUND_READ = 32 * 12 + 7 + 4;
   localparam longint BOUND_EGRESS = 63 * 2 + 2 + 2;
   localparam longint BOUND_BI_FREE = 32;

@@ -512,9 +512,12 @@ module vh_trk_life_chk #(
 
   localparam N = 64;
 
-  // The LLC data read term includes the reads held for the line buffers' write slot
-  localparam [31:0] STEP_FIXED = 2 * 32 + 4 * (63 + 8 + 1 + 4 + 4 + 31) + 395 +
-      (63 * 2 + 2 + 2) + MEM_WRITE_WAIT;
+  // A P0 wait counts two passes of each other tracker, one per back-invalidation entry and
+  // twelve aged scrub passes, all of the same set and 5 cycles each with the set interlock.
+  // The LLC data read term includes the reads held for the line buffers' write slot.
+  localparam [31:0] P0_WAIT = 5 * (2 * 63 + 8 + 12) + 4;
+  localparam [31:0] STEP_FIXED = 2 * 32 + 4 * (P0_WAIT + 4 + 31) + 395 + (63 * 2 + 2 + 2) +
+      MEM_WRITE_WAIT;
 
   // Fence term
   wire owing = (snp_fence_owed != 32'd0) || (sf_fence_owed != 32'd0) || (dbuf_fence_owed != 40'd0);
