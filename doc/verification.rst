@@ -844,6 +844,11 @@ Error, robustness and target tests
    * - ``p0_wait_traffic``
      - Random traffic on two sets from many cores with memory answering within 30 cycles
        and a tracker timeout of 4 x 64 cycles. No timeout, late beat or poisoned read
+   * - ``p0_wait_one_set``
+     - Rounds of reads of 24 lines of one SF set, each line shared by three cores and then
+       read by three more at once, with snoops answered at once and memory within 4 cycles.
+       No tracker sends its next message more than one pass, an LLC data read, the
+       completion and a memory read after its last answer (1,298 cycles)
    * - ``bi_timer_records``, ``bi_timer_lowered``
      - ``BI_TIMEOUT`` and ``UNCONTAINED`` records carry the entry alone in their info, and
        a ``BI_TIMEOUT`` lowered during a wait ends it at the next tick

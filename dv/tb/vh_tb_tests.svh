@@ -253,6 +253,7 @@ class vh_tb_tests;
       "credit_wait_comp": t_credit_wait_comp();
       "credit_wait_dbid": t_credit_wait_dbid();
       "p0_wait_traffic": t_p0_wait_traffic();
+      "p0_wait_one_set": t_p0_wait_one_set();
       "answer_race_wrdata": t_answer_race_wrdata();
       "answer_race_clean_shared": t_answer_race_clean_shared();
       "answer_race_read": t_answer_race_read();
