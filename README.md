@@ -47,7 +47,7 @@ the registers through `sw/vh_regs.h`.
 |---|---|
 | Four credited mesh channels, outbound credits counted from the first cycle after reset, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node`, `reset_credit`, `reset_flit_no_credit`, `make formal` (egress credits across the reset release) |
 | Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, aging across four QoS classes (restarted when a share or the aging setting changes), grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `prefetch`, `grant_reclaim_egress_held`, `make formal` (grant order with the settings free) |
-| 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `p0_wait_traffic`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
+| 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `p0_wait_traffic`, `p0_wait_one_set`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_snoop_credit_wait` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
@@ -69,6 +69,7 @@ the registers through `sw/vh_regs.h`.
 | Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used. In `dbuf_shared_mix` the slot took its turn 4 times in 3,000 cycles and never needed the hold | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
 | 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData, 1 / 2 / 4 outstanding per core, every core in QoS class 0 | 745 / 1,471 / 2,943 cycles | at most 3,000 in any QoS classes | `make test` (`atomic_contention_1`, `_2`, `_4`) |
+| Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request | within the bound of the specification in every top-level run of `make test` on commit e0db5c3 that reached its end (317 runs report the figure), with the fence term only while a node may owe; least margin 1,460 cycles, 8 against a bound of 1,468 (`snp_data_timeout_clean`); longest completion 19,664 cycles against 559,987, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
 | Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,705 of 4,722), 99.3% of branches (1,949 of 1,962), 88 of 88 cover points of the test plan, 4 exclusions, on commit e0db5c3 | 90%, every cover point | `make coverage` |
@@ -219,12 +220,11 @@ found by review, with its reason.
   still closed with poison when another core of the job is late. A rule that put a silent
   owner back as a sharer with a second data run was built and backed out, because ten runs
   of older back-invalidation tests failed with it, one on the single-writer check.
-- The wait in P0 that the completion bound allows (one pass of each other tracker, 76
-  cycles in all) is below what the issue order by last pass gives when many trackers of one
-  set wait, because each pass of that set ahead adds the 4 cycles of the set interlock: up
-  to about 364 cycles by reasoning, and 154 cycles measured by `unit_p0` with 32 trackers on
-  one set. The specification and the reference monitor still use 76. The atomic and
-  successor ports of P0 go ahead of the pool order.
+- The P0 wait of the completion bound (734 cycles per pass) counts one request per tracker,
+  one pass per back-invalidation entry and no B-error restore pass. A tracker that frees
+  during the wait and comes back through the successor or atomic port with a new request, a
+  reinstall pass repeated because its set is pinned, and a restore pass can each lengthen
+  the wait by 5 cycles, and no figure bounds how many of them come.
 - A tracker whose aborted snoop job still waits for SNP credit keeps counting, so a long
   credit hold times it out again, with one `TRK_TIMEOUT` record each time. The SnpResp wait
   of a tracker counts while its snoops wait for SNP credit.
