@@ -1,11 +1,12 @@
-// Snoops of a job that the timeout ends while they wait for SNP credit, included in
-// vh_tb_tests
+// Snoops of a job that wait for SNP credit, included in vh_tb_tests
 
 // Cores 0 and 2 share x from the LLC, and the slice holds no SNP credit. Core 1's ReadUnique
-// times out on both snoops, and the mesh returns four SNP credits 384 cycles after the request.
-// Both snoops must then leave, so that neither sharer keeps the line beside core 1, and their
-// answers are strays. The slice has one DAT credit, which the mesh keeps back after the first
-// CompData beat until both sharers have answered, so core 1 takes the line after them.
+// must snoop both, and the mesh returns four SNP credits 384 cycles after the request, far
+// beyond the timeout. The SnpResp wait opens only once the last snoop has been picked for the
+// SNP egress register, so the credit hold alone times nothing out: both snoops leave, their
+// answers are taken, and neither sharer keeps the line beside core 1. The slice has one DAT
+// credit, which the mesh keeps back after the first CompData beat until both sharers have
+// answered, so core 1 takes the line after them.
 task t_snoop_abort_credit();
   line_t x = env.line_at(660, 97);
   int sharers[$] = '{0, 2};
@@ -45,8 +46,8 @@ task t_snoop_abort_credit();
                 "core %0d holds line %h in %s beside core 1", n, x, st_name(nd[n].state(x))));
   end
   expect_that(is_unique(t.resp), $sformatf("ReadUnique granted %s", st_name(t.resp)));
-  expect_count_min(VH_EV_TRK_TIMEOUT, prior + 1, "snoop job without SNP credit");
-  expect_count(VH_EV_RSP_STRAY, strays + 2, "answers to snoops of an ended job");
+  expect_count(VH_EV_TRK_TIMEOUT, prior, "snoop job waiting for SNP credit");
+  expect_count(VH_EV_RSP_STRAY, strays, "answers to snoops sent after the credit hold");
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.finish();
 endtask
