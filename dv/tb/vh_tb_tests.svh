@@ -271,6 +271,11 @@ class vh_tb_tests;
       "owner_debt_clean_answer": t_owner_debt_clean_answer();
       "owner_debt_random": t_owner_debt_random();
       "snoop_abort_credit": t_snoop_abort_credit();
+      "answer_race_snoop": t_answer_race_snoop();
+      "snoop_credit_hold": t_snoop_credit_hold();
+      "snoop_credit_hold_abort": t_snoop_credit_hold_abort();
+      "clean_shared_timeout_berr": t_clean_shared_timeout_berr();
+      "clean_shared_fenced_berr": t_clean_shared_fenced_berr();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1038,4 +1043,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_fence_loss.svh"
   `include "vh_tb_tests_owner_debt.svh"
   `include "vh_tb_tests_snoop_abort.svh"
+  `include "vh_tb_tests_timeout_race.svh"
 endclass
