@@ -26,8 +26,8 @@ endtask
 // Rounds alternate between a CleanShared of a line the owner holds in M and a ReadUnique of a
 // line the owner holds in SD beside one sharer, so that both snoops ask for data home. The
 // owner answers 55 to 135 cycles after its snoop against 2 ticks of 64 cycles. A round either
-// takes all three flits without TRK_TIMEOUT, or logs the timeout, drops the SnpResp and both
-// SnpData beats as strays and ends as the timeout table gives for a silent owner.
+// takes all three flits without TRK_TIMEOUT, or logs the timeout, drops the SnpResp and every
+// SnpData beat not yet taken as strays and ends as the timeout table gives for a silent owner.
 task t_answer_race_snoop();
   int rounds = race_rounds(60);
   int taken = 0;
@@ -49,6 +49,7 @@ task t_answer_race_snoop();
     vh_tb_txn t;
     bit was_closed;
     bit ok;
+    int poisoned;
     string what;
     string found;
 
@@ -110,15 +111,22 @@ task t_answer_race_snoop();
             mem_data == owned ? "with the owner's data" : "with other data"
         )
       };
-      if (was_closed) ok = t.err == VH_ERR_DERR && mem_psn == 8'hff;
-      else ok = t.err == VH_ERR_OK && mem_psn == 0 && mem_data == owned;
+      if (was_closed) begin
+        // A beat taken before the timeout may reach memory, and a late one is poisoned
+        poisoned = 0;
+        ok = t.err == VH_ERR_DERR;
+        for (int b = 0; b < 2; b++)
+        if (mem_psn[b*4+:4] == 4'hf) poisoned++;
+        else if (mem_psn[b*4+:4] != 0 || mem_data[b*256+:256] != owned[b*256+:256]) ok = 0;
+        ok &= poisoned > 0 && poisoned >= later.dat_strays - earlier.dat_strays;
+      end else ok = t.err == VH_ERR_OK && mem_psn == 0 && mem_data == owned;
     end
 
-    // Either every flit was taken or every flit was late
+    // A timeout leaves the SnpResp and at least the last beat late
     if (was_closed) begin
       closed++;
       ok &= later.timeouts - earlier.timeouts == 1 && later.rsp_strays - earlier.rsp_strays == 1 &&
-          later.dat_strays - earlier.dat_strays == 2;
+          later.dat_strays - earlier.dat_strays inside {1, 2};
     end else begin
       taken++;
       ok &= later.rsp_strays == earlier.rsp_strays && later.dat_strays == earlier.dat_strays;
@@ -224,58 +232,66 @@ task t_snoop_credit_hold();
   env.finish();
 endtask
 
-// Cores 0 and 1 share x, and the slice has one SNP credit, which the first snoop of core 2's
-// ReadUnique takes. Its core holds back the answer until long after the timeout, while the
-// second snoop waits about 1,500 cycles for credit. The job is aborted once, and waiting for
-// that snoop to leave must not time the tracker out again.
+// Cores 0, 1 and 3 share x, and the slice has one SNP credit, which the first snoop of core
+// 2's ReadUnique takes. That core holds back its answer until after the ReadUnique completes,
+// and the mesh keeps the credit for 1,500 cycles, so one snoop waits in egress and the last
+// one behind it. The timeout aborts the job once, and waiting for the last snoop to be picked
+// must not time the tracker out again. An aborted job ends when its last snoop is picked for
+// the SNP egress register, which can be long before it leaves, so the mesh also keeps the only
+// DAT credit until both other sharers have answered. Otherwise core 2 would take the line UC
+// while a sharer still holds it SC.
 task t_snoop_credit_hold_abort();
   line_t x = env.line_at(750, 61);
+  int sharers[$] = '{0, 1, 3};
+  int seen[$];
   int late = -1;
-  int other;
-  int seen[2];
   int prior;
   int now_count;
   longint first_at;
   vh_tb_txn t;
+  env.mesh.limit[OUT_DAT] = 1;
   snoop_credit_single();
   share_pair(0, 1, x);
-  for (int n = 0; n < 2; n++) seen[n] = nd[n].snp_seen[VH_SNP_UNIQUE[2:0]];
+  read_expect(3, x, VH_ST_SC, 0, "third sharer");
+  settle();
+  foreach (sharers[k]) seen.push_back(nd[sharers[k]].snp_seen[VH_SNP_UNIQUE[2:0]]);
   timeouts_now(prior);
   set_timeout(64, 2);
 
-  // Whichever core is snooped first answers late, and the other at once
-  nd[0].hold_rsp_next = 1;
-  nd[1].hold_rsp_next = 1;
+  // Whichever core is snooped first answers late, and the others at once
+  foreach (sharers[k]) nd[sharers[k]].hold_rsp_next = 1;
   env.mesh.hold_until[OUT_SNP] = env.now + 1_000_000;
+  env.mesh.hold_until[OUT_DAT] = env.now + 1_000_000;
   t = nd[2].read_unique(x);
   while (late < 0) begin
     @(posedge env.vif.clk);
-    for (int n = 0; n < 2; n++) if (nd[n].held_snp.size() > 0) late = n;
+    foreach (sharers[k]) if (nd[sharers[k]].held_snp.size() > 0) late = k;
   end
   first_at = env.now;
-  other = 1 - late;
-  nd[other].hold_rsp_next = 0;
+  foreach (sharers[k]) if (k != late) nd[sharers[k]].hold_rsp_next = 0;
 
   while (env.now < first_at + 1500) @(posedge env.vif.clk);
-  expect_that(nd[other].snp_seen[VH_SNP_UNIQUE[2:0]] == seen[other], $sformatf(
-              "core %0d was snooped while the slice held no SNP credit", other));
   read_count(VH_EV_TRK_TIMEOUT, now_count);
   $display("snoop_credit_hold_abort: core %0d silent, %0d TRK_TIMEOUT before the credit returned",
-           late, now_count - prior);
+           sharers[late], now_count - prior);
   env.mesh.hold_until[OUT_SNP] = env.now;
+  foreach (sharers[k])
+    if (k != late)
+      while (nd[sharers[k]].snp_seen[VH_SNP_UNIQUE[2:0]] == seen[k]) @(posedge env.vif.clk);
+  env.cycles(20);
+  env.mesh.hold_until[OUT_DAT] = env.now;
   env.wait_done(t);
   env.cycles(200);
-  nd[late].release_rsp();
+  nd[sharers[late]].release_rsp();
   env.cycles(300);
   settle();
 
   read_count(VH_EV_TRK_TIMEOUT, now_count);
   expect_that(now_count == prior + 1, $sformatf(
-              "aborted job whose second snoop waited 1,500 cycles for SNP credit: %0d TRK_TIMEOUT records, expected 1",
+              "aborted job whose last snoops waited 1,500 cycles for SNP credit: %0d TRK_TIMEOUT records, expected 1",
               now_count - prior
               ));
-  expect_snooped_once(late, x, seen[late], "sharer that answered late");
-  expect_snooped_once(other, x, seen[other], "sharer snooped after the credit hold");
+  foreach (sharers[k]) expect_snooped_once(sharers[k], x, seen[k], "sharer of the ReadUnique");
   expect_that(is_unique(t.resp) && t.psn == 0, $sformatf(
               "ReadUnique after the aborted job granted %s with poison %b", st_name(t.resp), t.psn
               ));
@@ -288,8 +304,8 @@ endtask
 
 // Core 0 holds x in M and answers the SnpCleanShared only after the tracker timeout, so the
 // slice writes x to memory with every chunk poisoned, and that write gets SLVERR. The Comp
-// carries DERR and the restore puts the line into the LLC dirty and poisoned. Core 0 keeps its
-// clean copy (odd seed) or drops it, after which core 5 reads the line (even seed).
+// carries DERR, the line goes into the LLC dirty and poisoned, and core 0 stays listed. Core 0
+// keeps its clean copy (odd seed) or drops it, after which core 5 reads the line (even seed).
 task t_clean_shared_timeout_berr();
   line_t x = env.line_at(770, 62);
   int seed = 1;
@@ -324,10 +340,17 @@ task t_clean_shared_timeout_berr();
   wait_restored(x, "failed write of a silent owner's line");
   settle();
 
+  // The ReadShared snoops core 0 first, which answers I, and then gets the LLC's line
   if (dropped) begin
     vh_tb_txn rs;
     nd[0].silent_drop(x);
-    read_poisoned(5, x, 0, "ReadShared after the restore", rs);
+    env.chk.home_begin(x);
+    rs = nd[5].read_shared(x);
+    rs.allow_ud = 1;
+    env.wait_done(rs);
+    expect_that(rs.psn == 8'hff, $sformatf(
+                "ReadShared after the failed write of line %h has poison %b", x, rs.psn));
+    env.chk.home_end(x, rs.data, 8'hff, rs.t_issue);
   end
   read_owner_or_poison(34, x, owned, 0, "CleanShared of a silent owner, write failed");
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
