@@ -841,6 +841,27 @@ Error, robustness and target tests
      - Memory reads, WrData, a CleanShared owner's answer and a back-invalidation answer
        drawn over delays around the timeout. Each either cancels its timeout or is closed
        by it, never both
+   * - ``answer_race_snoop``
+     - A CleanShared of a line Modified in a core and a ReadUnique of a line that a core
+       holds SD beside a sharer. The owner sends its SnpResp (dhome, pdirty) and SnpData
+       together 55 to 135 cycles after its snoop, against 2 ticks of 64 cycles. A round
+       either takes all three flits with no ``TRK_TIMEOUT`` and the owner's data unpoisoned,
+       or logs one ``TRK_TIMEOUT``, counts the SnpResp and both beats as strays and ends as
+       for a silent owner: a ReadUnique is granted UD with zero data and every poison bit,
+       and a CleanShared completes with DERR after memory gets every chunk poisoned
+   * - ``snoop_credit_hold``, ``snoop_credit_hold_abort``
+     - The mesh keeps the slice's only SNP credit for 300 to 800 cycles while a ReadUnique
+       must snoop two sharers. Nothing times out, both sharers are invalidated and the
+       requester gets UC or UD without poison. In the second test three cores share the line,
+       the first one snooped answers long after the timeout, and the credit is kept for 1,500
+       cycles after that snoop. Exactly one ``TRK_TIMEOUT`` is logged
+   * - ``clean_shared_timeout_berr``, ``clean_shared_fenced_berr``
+     - A CleanShared whose write to memory gets SLVERR after a second fault: the owner
+       answered its SnpCleanShared only after the timeout, so the write carries every chunk
+       poisoned, or the requester was fenced after the snoop left. The owner of the fenced
+       request is recalled, and its Comp carries DERR and htid 0. The LLC then holds the
+       line dirty with every chunk poisoned, or the owner's newer line, and a ReadNoSnp
+       never returns memory's older line unpoisoned
    * - ``p0_wait_traffic``
      - Random traffic on two sets from many cores with memory answering within 30 cycles
        and a tracker timeout of 4 x 64 cycles. No timeout, late beat or poisoned read
