@@ -276,6 +276,11 @@ class vh_tb_tests;
       "bi_late_clean_answer": t_bi_late_clean_answer();
       "bi_silent_owner_fill": t_bi_silent_owner_fill();
       "bi_clean_owner_late_sharer": t_bi_clean_owner_late_sharer();
+      "answer_race_snoop": t_answer_race_snoop();
+      "snoop_credit_hold": t_snoop_credit_hold();
+      "snoop_credit_hold_abort": t_snoop_credit_hold_abort();
+      "clean_shared_timeout_berr": t_clean_shared_timeout_berr();
+      "clean_shared_fenced_berr": t_clean_shared_fenced_berr();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1044,4 +1049,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_owner_debt.svh"
   `include "vh_tb_tests_snoop_abort.svh"
   `include "vh_tb_tests_bi_late.svh"
+  `include "vh_tb_tests_timeout_race.svh"
 endclass
