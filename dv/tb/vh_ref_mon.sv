@@ -299,6 +299,7 @@ module vh_ref_mon (
   longint qos_changed_at;
   longint order_checked;
   longint snp_idle_at;
+  longint snp_busy_at;
   longint snp_zero_cycles;
   longint snp_zero_at_idle;
   bit snp_crd_prev;
@@ -782,7 +783,9 @@ module vh_ref_mon (
     foreach (reqs[i])
     if (!reqs[i].closed && now > reqs[i].t_hi + timeout_cycles(reqs[i].t_lo) + TIMER_SLACK) begin
       if (fence_ack_end(i)) continue;
-      if (waits(i)) time_out(i);
+      // A SnpResp wait opens only once the job's last snoop is picked for the SNP egress
+      // register, which the ports do not show, so we count nothing while snoops may queue
+      if (waits(i) && !(snoops_due(i) && now - snp_busy_at < 4)) time_out(i);
       else reqs[i].t_hi = now;
     end
   endfunction
@@ -893,6 +896,7 @@ module vh_ref_mon (
   // The slice's SNP counter in the previous cycle takes a credit one cycle after its pulse
   function automatic void track_snp_port();
     int counter = int'(crd_out[0]) - int'(snp_crd_prev);
+    if (counter <= 0 || snp_out_valid) snp_busy_at = now;
     if (counter <= 0) snp_zero_cycles++;
     else if (!snp_out_valid) begin
       snp_idle_at = now;
