@@ -271,6 +271,17 @@ class vh_tb_tests;
       "owner_debt_clean_answer": t_owner_debt_clean_answer();
       "owner_debt_random": t_owner_debt_random();
       "snoop_abort_credit": t_snoop_abort_credit();
+      "atomic_mix_class3": t_atomic_mix(name, MIX_ALL_HIGH, 4);
+      "atomic_mix_half": t_atomic_mix(name, MIX_HALF, 4);
+      "atomic_mix_one_low": t_atomic_mix(name, MIX_ONE_LOW, 4);
+      "atomic_mix_mod4_1": t_atomic_mix(name, MIX_MOD4, 1);
+      "atomic_mix_mod4_2": t_atomic_mix(name, MIX_MOD4, 2);
+      "atomic_mix_random": t_atomic_mix(name, MIX_PER_REQUEST, 4);
+      "atomic_mix_share0_aging1": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h0, 1);
+      "atomic_mix_share0_aging255": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h0, 255);
+      "atomic_mix_share127_aging1": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h7f7f_7f7f, 1);
+      "atomic_mix_share127_aging255": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h7f7f_7f7f, 255);
+      "atomic_mix_high_share_aging255": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h7f00_0000, 255);
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1038,4 +1049,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_fence_loss.svh"
   `include "vh_tb_tests_owner_debt.svh"
   `include "vh_tb_tests_snoop_abort.svh"
+  `include "vh_tb_tests_atomic_mix.svh"
 endclass
