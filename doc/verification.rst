@@ -854,6 +854,11 @@ Error, robustness and target tests
    * - ``atomic_contention_classes``
      - 32 cores keep four atomics each on one line, core c in QoS class c mod 4. Every
        atomic must complete within 3,000 cycles of its first REQ flit
+   * - ``atomic_mix_*``
+     - The same target with all cores in class 3, half in class 3 and half in class 0, one
+       core in class 0, classes c mod 4 with one or two in flight, and a class drawn per
+       request with ``QOS_SHARE`` and ``QOS_AGING`` at reset or at their extremes. Random
+       operations and sizes, and every CompData must fit a serial order of its chunk
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
