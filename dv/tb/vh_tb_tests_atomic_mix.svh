@@ -127,12 +127,24 @@ task t_atomic_mix(string name, class_mix_e mix, int depth, int share = -1, int a
   int cas = 0;
   int swapped = 0;
   string classes = "";
+  bit [31:0] value;
   vh_tb_txn t;
 
   void'($value$plusargs("per_core=%d", per_core));
   start();
-  if (share >= 0) env.apb_write(VH_REG_QOS_SHARE, 32'(share));
-  if (aging >= 0) env.apb_write(VH_REG_QOS_AGING, 32'(aging));
+
+  // Grant registers, read back
+  if (share >= 0) begin
+    env.apb_write(VH_REG_QOS_SHARE, 32'(share));
+    env.reg_read(VH_REG_QOS_SHARE, value);
+    expect_that(value == 32'(share), $sformatf("QOS_SHARE reads %h", value));
+  end
+  if (aging >= 0) begin
+    env.apb_write(VH_REG_QOS_AGING, 32'(aging));
+    env.reg_read(VH_REG_QOS_AGING, value);
+    expect_that(value == 32'(aging), $sformatf("QOS_AGING reads %0d", value));
+  end
+
   low_core = env.rng.range(0, VH_CORE_N - 1);
   init_d   = env.chk.current(z);
   for (int w = 0; w < 8; w++) mix_seen[w] = init_d[w*64+:64];
