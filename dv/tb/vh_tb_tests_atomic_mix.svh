@@ -195,7 +195,15 @@ task t_atomic_mix(string name, class_mix_e mix, int depth, int share = -1, int a
   end
   for (int q = 0; q < 4; q++) if (worst[q] > worst[worst_class]) worst_class = q;
 
-  // Old values and final line against a serial order
+  // Worst of every class
+  for (int q = 3; q >= 0; q--)
+    if (count[q] > 0) classes = {classes, $sformatf(" class%0d %0d/%0d", q, worst[q], count[q])};
+  $display("FIGURE %s %0d cycles target <= 3000 (%s, class %0d, %0d retries) worst/atomics:%s",
+           name, worst[worst_class], worst_txn[worst_class].describe(), worst_class,
+           worst_txn[worst_class].retries, classes);
+
+  // Old values and final line against a serial order, after the figure so a data fault
+  // still reports the latency
   expect_d = init_d;
   for (int w = 0; w < 8; w++)
     expect_d[w*64+:64] = replay_chunk(w, init_d[w*64+:64], by_chunk[w], swapped);
@@ -203,14 +211,9 @@ task t_atomic_mix(string name, class_mix_e mix, int depth, int share = -1, int a
   t = nd[0].read_shared(z);
   env.wait_done(t);
   expect_that(t.data == expect_d, "line after the atomics differs from the serial replay");
-
-  for (int q = 3; q >= 0; q--)
-    if (count[q] > 0) classes = {classes, $sformatf(" class%0d %0d/%0d", q, worst[q], count[q])};
-  $display("FIGURE %s %0d cycles target <= 3000 (%s, class %0d, %0d retries) worst/atomics:%s",
-           name, worst[worst_class], worst_txn[worst_class].describe(), worst_class,
-           worst_txn[worst_class].retries, classes);
   $display("NOTE %s: %0d atomics, %0d CAS of which %0d swapped%s", name, all.size(), cas, swapped,
            (mix == MIX_ONE_LOW) ? $sformatf(", core %0d in class 0", low_core) : "");
+
   expect_that(worst[worst_class] <= 3000, $sformatf(
               "atomic completion took %0d cycles (%s, class %0d), over the target of 3000",
               worst[worst_class],
