@@ -281,6 +281,17 @@ class vh_tb_tests;
       "snoop_credit_hold_abort": t_snoop_credit_hold_abort();
       "clean_shared_timeout_berr": t_clean_shared_timeout_berr();
       "clean_shared_fenced_berr": t_clean_shared_fenced_berr();
+      "atomic_mix_class3": t_atomic_mix(name, MIX_ALL_HIGH, 4);
+      "atomic_mix_half": t_atomic_mix(name, MIX_HALF, 4);
+      "atomic_mix_one_low": t_atomic_mix(name, MIX_ONE_LOW, 4);
+      "atomic_mix_mod4_1": t_atomic_mix(name, MIX_MOD4, 1);
+      "atomic_mix_mod4_2": t_atomic_mix(name, MIX_MOD4, 2);
+      "atomic_mix_random": t_atomic_mix(name, MIX_PER_REQUEST, 4);
+      "atomic_mix_share0_aging1": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h0, 1);
+      "atomic_mix_share0_aging255": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h0, 255);
+      "atomic_mix_share127_aging1": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h7f7f_7f7f, 1);
+      "atomic_mix_share127_aging255": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h7f7f_7f7f, 255);
+      "atomic_mix_high_share_aging255": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h7f00_0000, 255);
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1050,4 +1061,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_snoop_abort.svh"
   `include "vh_tb_tests_bi_late.svh"
   `include "vh_tb_tests_timeout_race.svh"
+  `include "vh_tb_tests_atomic_mix.svh"
 endclass
