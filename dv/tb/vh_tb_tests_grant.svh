@@ -41,6 +41,6 @@ task t_grant_order_classes();
   env.mem.rd_lat_max = 40;
   settle();
   env.apb_write(VH_REG_QOS_SHARE, 32'h0808_0808);
-  env.apb_write(VH_REG_QOS_AGING, 32'd16);
+  env.apb_write(VH_REG_QOS_AGING, 32'(VH_RST_QOS_AGING));
   env.finish();
 endtask

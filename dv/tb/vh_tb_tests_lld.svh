@@ -102,7 +102,7 @@ task t_qos_aging_zero();
   expect_count(VH_EV_LATE_GRANT, 0, "grant order with QOS_AGING at its floor");
   settle();
   env.apb_write(VH_REG_QOS_SHARE, 32'h0808_0808);
-  env.apb_write(VH_REG_QOS_AGING, 32'h10);
+  env.apb_write(VH_REG_QOS_AGING, 32'(VH_RST_QOS_AGING));
   env.finish();
 endtask
 

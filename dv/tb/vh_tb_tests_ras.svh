@@ -300,7 +300,7 @@ task t_registers();
   expect_reg(VH_REG_PF_THRESH, 32'h8, "PF_THRESH");
   expect_reg(VH_REG_QOS_SHARE, 32'h0808_0808, "QOS_SHARE");
   expect_reg(VH_REG_GRANT_RECLAIM, 32'h1000, "GRANT_RECLAIM");
-  expect_reg(VH_REG_QOS_AGING, 32'h10, "QOS_AGING");
+  expect_reg(VH_REG_QOS_AGING, 32'h1, "QOS_AGING");
   expect_reg(VH_REG_SCRUB_CTRL, 32'h0100_0000, "SCRUB_CTRL");
   expect_reg(VH_REG_BI_TIMEOUT, 32'hf, "BI_TIMEOUT");
   expect_reg(VH_REG_RAS_STATUS, 0, "RAS_STATUS");
@@ -336,7 +336,7 @@ task t_registers();
   env.apb_write(VH_REG_PF_THRESH, 32'h8);
   env.apb_write(VH_REG_QOS_SHARE, 32'h0808_0808);
   env.apb_write(VH_REG_GRANT_RECLAIM, 32'h1000);
-  env.apb_write(VH_REG_QOS_AGING, 32'h10);
+  env.apb_write(VH_REG_QOS_AGING, 32'(VH_RST_QOS_AGING));
   env.apb_write(VH_REG_SCRUB_CTRL, 32'h0100_0000);
 
   // Read-only registers ignore writes without an error
