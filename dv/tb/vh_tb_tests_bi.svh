@@ -575,7 +575,9 @@ endtask
 // in a full SF set back-invalidates a line of core 0. The entry's timer counts from the job
 // start and keeps counting during the wait. Core 0 answers at once in the first round, well
 // within the timeout, and 600 cycles after the snoop in the second, which is past the timeout
-// counted from the job start but not from the snoop.
+// counted from the job start but not from the snoop. Core 0 owns the line, so the entry
+// waits one more timer run for it, and that late answer is taken rather than logged as a
+// stray.
 task t_bi_snoop_credit_wait();
   int tick = 64;
   int limit = 15;
@@ -636,7 +638,7 @@ task t_bi_snoop_credit_wait();
                  (r == 0) ? 0 : hold,
                  snoop_at - trigger_at
                  ));
-    expect_count(VH_EV_RSP_STRAY, strays + r, "back-invalidation answered after its timeout");
+    expect_count(VH_EV_RSP_STRAY, strays, "owner answering in the data run after its timeout");
   end
   nd[0].snp_delay_min = 0;
   nd[0].snp_delay_max = 4;

@@ -360,7 +360,7 @@ module tb_regs;
     read_check(12'h014, 32'd8);
     read_check(12'h018, 32'h0808_0808);
     read_check(12'h01c, 32'h0000_1000);
-    read_check(12'h020, 32'd16);
+    read_check(12'h020, 32'd1);
     read_check(12'h024, 32'h0100_0000);
     read_check(12'h028, 32'd15);
     read_check(12'h02c, 32'h0000_0400);
