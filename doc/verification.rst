@@ -684,10 +684,10 @@ Error, robustness and target tests
        at the smallest ``BI_TIMEOUT`` and at its reset value. Every read completes, the set
        settles once the cores answer again, and no tracker stays busy
    * - ``bi_late_answer_reuse``
-     - A core answers a back-invalidation after its job timed out, while the entry's
-       fourth later job waits for the same core about another line. The late SnpResp is
-       counted ``RSP_STRAY``, the later job does not carry its htid, and the core stays
-       listed for the other line
+     - A core answers a back-invalidation after its job timed out, while a later job that
+       would have come round to the owed generation waits for the same core about another
+       line. The late SnpResp is counted ``RSP_STRAY``, no later job carries its htid, and
+       the core stays listed for the other line
    * - ``berr_restore_bi_owner``
      - A failed victim write whose line has meanwhile been upgraded to UD and then evicted
        from the SF, with the owner silent on the back-invalidation. The restore pass waits

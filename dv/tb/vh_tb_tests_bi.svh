@@ -107,10 +107,9 @@ task bi_use(int reader, line_t l, output bit [8:0] htid);
 endtask
 
 // Core 0 answers a back-invalidation only after its job and the data run that follows have
-// timed out. By then the entry has had three more uses, and its fourth snoops core 0 about
-// another line. The late SnpResp carries the htid that the fourth use would carry with the same
-// generation, so the entry must take another generation or another entry, and core 0 must stay
-// listed for the second line.
+// timed out. By then the entry has been used until its next generation is the owed one, and
+// the next use snoops core 0 about another line. That use must take another generation or
+// another entry, and core 0 must stay listed for the second line.
 task t_bi_late_answer_reuse();
   int tick = 512;
   int limit = 6;
@@ -120,8 +119,9 @@ task t_bi_late_answer_reuse();
   line_t held[$];
   line_t a0 = env.line_at(set_a, 20);
   snp_t late;
-  snp_t fourth;
-  bit [8:0] htid[3];
+  snp_t owing_use;
+  bit [8:0] htid;
+  bit came_round = 0;
   int snoops;
   vh_tb_txn t;
   start();
@@ -155,40 +155,48 @@ task t_bi_late_answer_reuse();
   settle();
   env.cycles(100);
 
-  // The reinstall of A0 has evicted core 9's line with the entry's next generation. Two more
-  // answered uses bring the entry back to the generation of the late job.
-  bi_use(10, env.line_at(set_b, 60), htid[0]);
-  bi_use(11, env.line_at(set_b, 61), htid[1]);
-  for (int k = 0; k < 2; k++)
-    expect_that(htid[k][2:0] == late.htid[2:0] && htid[k][7:6] == late.htid[7:6] + 2'(k + 2),
-                $sformatf(
-                "use %0d after the late job had htid %h, late job %h", k + 2, htid[k], late.htid));
+  // Answered uses of set B until the late entry has carried the generation before the owed
+  // one. A free entry always has a generation that nobody owes, so none of them may carry
+  // the late htid.
+  for (int k = 0; k < 6 && !came_round; k++) begin
+    bi_use(14 + k, env.line_at(set_b, 60 + k), htid);
+    expect_that(
+        htid != late.htid, $sformatf(
+        "answered back-invalidation %0d of set B carries htid %h, which core 0 still owes", k, htid
+        ));
+    came_round = htid[2:0] == late.htid[2:0] && htid[7:6] == late.htid[7:6] - 2'd1;
+  end
+  expect_that(
+      came_round, $sformatf(
+      "entry %0d never came round to the generation before htid %h", late.htid[2:0], late.htid));
 
-  // The fourth use snoops core 0 about a line of set D, and core 0 keeps that snoop too
+  // The next use snoops core 0 about a line of set D, and core 0 keeps that snoop too
   nd[0].lose_bi_next = 1;
   t = nd[12].read_shared(env.line_at(set_d, 60));
   while (nd[0].lose_bi_next > 0) @(posedge env.vif.clk);
-  fourth = nd[0].lost_bi;
+  owing_use = nd[0].lost_bi;
   env.wait_done(t);
-  expect_that(fourth.htid != late.htid, $sformatf(
+  expect_that(owing_use.htid != late.htid, $sformatf(
               "back-invalidation of line %h reuses htid %h while core 0 still owes its answer",
-              fourth.line,
+              owing_use.line,
               late.htid
               ));
   // Core 0 answers the first snoop now. It must count as a stray and leave core 0 listed for
-  // the line of the fourth use, which it still holds. The ReadUnique waits for both runs of
-  // the fourth job.
+  // the line of the next use, which it still holds. The ReadUnique waits for both runs of
+  // that job.
   nd[0].serve_snoop(late);
   env.cycles(200);
-  expect_that(nd[0].state(fourth.line) != VH_ST_I, "core 0 no longer holds the fourth line");
+  expect_that(nd[0].state(owing_use.line) != VH_ST_I,
+              "core 0 no longer holds the line of the next use");
   snoops = snoops_of(0);
-  t = nd[13].read_unique(fourth.line);
+  t = nd[13].read_unique(owing_use.line);
   env.wait_done(t);
-  expect_that(snoops_of(0) > snoops && nd[0].state(fourth.line) == VH_ST_I, $sformatf(
-              "ReadUnique of line %h did not invalidate core 0, which still held it", fourth.line));
+  expect_that(snoops_of(0) > snoops && nd[0].state(owing_use.line) == VH_ST_I, $sformatf(
+              "ReadUnique of line %h did not invalidate core 0, which still held it", owing_use.line
+              ));
 
   // Core 0 answers the second snoop as well, which is a stray by now
-  nd[0].serve_snoop(fourth);
+  nd[0].serve_snoop(owing_use);
   settle();
   expect_count(VH_EV_RSP_STRAY, 2, "two late answers to back-invalidations");
   expect_count(VH_EV_BI_TIMEOUT, 2, "two back-invalidations kept by core 0");
