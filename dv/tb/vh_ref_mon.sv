@@ -1250,10 +1250,11 @@ module vh_ref_mon (
   endfunction
 
   // Every fence logs one too. A node known to be fenced before the count was cleared is left
-  // out, and one that may have been fenced before it counts only towards the upper bound.
+  // out, and one that may have been fenced before it counts only towards the upper bound, as
+  // does every line that a fenced core may own.
   function automatic void fence_uncontained(output longint low, output longint high);
     low  = 0;
-    high = 0;
+    high = longint'(fenced_owner_line.num());
     for (int n = 0; n < VH_RQ_N; n++) begin
       if (!fence_maybe[n] || (fence_sure[n] && fence_sure_at[n] < uncontained_cleared_at)) continue;
       high++;
@@ -1308,6 +1309,10 @@ module vh_ref_mon (
     if (syn[15:0] == 16'h8000 && fenced_now(info[14:8])) return;
     foreach (berrs[i]) if (berrs[i].addr_lo == addr_lo && berrs[i].info == syn[15:0]) found = 1;
     if (bi_uncontained_record(addr_lo, syn[2:0])) found = 1;
+    foreach (fenced_owner_line[line]) begin
+      logic [47:0] addr = {line, 6'd0};
+      if (addr[31:0] == addr_lo) found = 1;
+    end
     expect_eq(info[14:8] == 0 && found, $sformatf(
               "UNCONTAINED record with node %0d address %h info %h, which matches no B error or back-invalidation",
               info[14:8],
@@ -1694,8 +1699,19 @@ module vh_ref_mon (
   longint fenced_low;
   longint fenced_high;
 
+  // Lines whose owner may be fenced. The back-invalidation of such a line snoops nobody for
+  // the owner, so we see no job, yet its data run fills the line with poison and logs
+  // UNCONTAINED once.
+  longint fenced_owner_line[line_t];
+
+  function automatic void fence_owner_lines(int node);
+    foreach (lines[line])
+    if (lines[line].owner == node && !fenced_owner_line.exists(line)) fenced_owner_line[line] = now;
+  endfunction
+
   function automatic void fence_clear();
     data_debts.delete();
+    fenced_owner_line.delete();
     early_beats.delete();
     snoop_earliest.delete();
     fence_limit = FENCE_RESET;
@@ -1788,6 +1804,7 @@ module vh_ref_mon (
     logic [8:0] htid;
     if (fence_sure[node]) return;
     fence_sure[node] = 1;
+    fence_owner_lines(node);
     if (!fence_maybe[node]) fence_maybe_at[node] = now;
     fence_maybe[node]   = 1;
     fence_sure_at[node] = now;
@@ -1828,6 +1845,7 @@ module vh_ref_mon (
     if (fence_maybe[node]) return;
     fence_maybe[node] = 1;
     fence_maybe_at[node] = now;
+    fence_owner_lines(node);
     note($sformatf("node %0d may be fenced", node));
 
     // The fence cancels the node's debts, so from now on the slice may reuse what they held
