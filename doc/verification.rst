@@ -829,7 +829,7 @@ Error, robustness and target tests
        while a ReadShared of the line waits, which then gets that data unpoisoned. A clean
        owner's late answer with dhome clear fills nothing and leaves the owner neither
        listed nor fenced. With no answer the line goes into the LLC dirty with every chunk
-       poisoned, and a ReadUnique snoops the owner for its data. An owner that answers in
+       poisoned, and a ReadUnique snoops the owner for its data and drops that copy. An owner that answers in
        time with dhome clear beside a late sharer is not fenced. Each job logs one
        ``BI_TIMEOUT``, no ``RSP_STRAY`` or ``DAT_STRAY`` comes from an answer taken in the
        data run, and ``UNCONTAINED`` is logged only for the poisoned fill

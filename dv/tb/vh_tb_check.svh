@@ -32,7 +32,16 @@ class vh_tb_check;
   int uniq[line_t];
   int owners[line_t];
   int dirty_cores[line_t];
-  bit poison_beside[line_t];
+
+  // Poisoned LLC fill beside a silent owner: written, then kept while the owner holds the line,
+  // then carried once to the next dirty holder until the LLC copy is dropped
+  typedef enum {
+    BESIDE_FILL,
+    BESIDE_OWNER,
+    BESIDE_HANDED,
+    BESIDE_NEXT
+  } beside_t;
+  beside_t poison_beside[line_t];
 
   // Count a dirty LLC copy as a holder too, read through the backdoor every cycle
   bit llc_holder;
@@ -84,7 +93,7 @@ class vh_tb_check;
   // A back-invalidation that an owner leaves unanswered puts the line into the LLC dirty with
   // every chunk poisoned, unless a late answer brings the data, and the owner keeps its copy.
   // The poisoned line is kept beside the current version, so that both are accepted until the
-  // next write, and the dirty LLC copy may sit beside the owner's dirty copy until it leaves.
+  // next write.
   function void home_poison(line_t line);
     vh_tb_history h = get(line);
     vh_tb_version v = new();
@@ -93,7 +102,7 @@ class vh_tb_check;
     v.from = env.now;
     v.ends = FOREVER;
     h.v.insert(h.v.size() - 1, v);
-    poison_beside[line] = 1;
+    poison_beside[line] = BESIDE_FILL;
   endfunction
 
   function void end_open(vh_tb_history h);
@@ -222,9 +231,18 @@ class vh_tb_check;
                ));
     if (is_dirty(old_st) && dirty_cores.exists(line) && --dirty_cores[line] == 0) begin
       dirty_cores.delete(line);
-      poison_beside.delete(line);
+      if (poison_beside.exists(line)) begin
+        if (poison_beside[line] inside {BESIDE_FILL, BESIDE_OWNER})
+          poison_beside[line] = BESIDE_HANDED;
+        else poison_beside.delete(line);
+      end
     end
-    if (is_dirty(new_st)) dirty_cores[line] = dirty_cores.exists(line) ? dirty_cores[line] + 1 : 1;
+    if (is_dirty(new_st)) begin
+      bit first = !dirty_cores.exists(line);
+      if (first && poison_beside.exists(line) && poison_beside[line] == BESIDE_HANDED)
+        poison_beside[line] = BESIDE_NEXT;
+      dirty_cores[line] = first ? 1 : dirty_cores[line] + 1;
+    end
     if (llc_holder) check_llc_dirty();
     if (holders[line] == 0) begin
       holders.delete(line);
@@ -233,19 +251,37 @@ class vh_tb_check;
     end
   endfunction
 
-  // The poisoned fill of a silent owner's line may sit beside the owner's dirty copy. The
-  // tests that reach such a line check its poison themselves.
+  // A silent owner put back beside its poisoned fill is allowed, and so is the owner that
+  // takes the line from it by forwarding, because the ReadUnique drops the LLC copy only after
+  // the forwarded data has reached the new owner. The fill writes its chunks over a few cycles,
+  // so every chunk must be poisoned only from the first cycle in which all of them are.
   function void check_llc_dirty();
-    foreach (dirty_cores[line])
-    if (env.arrays.llc_dirty(line) && !poison_beside.exists(line))
-      env.fail($sformatf(
-               "single writer broken on line %h: dirty in the LLC with poison %b and in %0d cores",
-               line,
-               env.arrays.llc_poison(
-                   line
-               ),
-               dirty_cores[line]
-               ));
+    line_t handed[$];
+    foreach (poison_beside[line]) begin
+      bit dirty = env.arrays.llc_dirty(line);
+      bit poisoned = env.arrays.llc_poison(line) == '1;
+      if (poison_beside[line] == BESIDE_FILL && dirty && poisoned)
+        poison_beside[line] = BESIDE_OWNER;
+      if (poison_beside[line] inside {BESIDE_HANDED, BESIDE_NEXT} && !dirty) handed.push_back(line);
+    end
+    foreach (handed[i]) poison_beside.delete(handed[i]);
+
+    foreach (dirty_cores[line]) begin
+      bit allowed = poison_beside.exists(
+          line
+      ) && (poison_beside[line] == BESIDE_FILL || env.arrays.llc_poison(
+          line
+      ) == '1);
+      if (env.arrays.llc_dirty(line) && !allowed)
+        env.fail($sformatf(
+                 "single writer broken on line %h: dirty in the LLC with poison %b and in %0d cores",
+                 line,
+                 env.arrays.llc_poison(
+                     line
+                 ),
+                 dirty_cores[line]
+                 ));
+    end
   endfunction
 
   function void reset();

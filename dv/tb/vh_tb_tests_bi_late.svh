@@ -130,7 +130,7 @@ endtask
 
 // Core 0 holds the line in UD and never answers. After the data run the line is in the LLC
 // dirty with every chunk poisoned, logged UNCONTAINED once, and core 0 is owner again, so a
-// ReadUnique of core 5 snoops it and gets core 0's data.
+// ReadUnique of core 5 snoops it, gets core 0's data and drops the poisoned LLC copy.
 task t_bi_silent_owner_fill();
   int tick = 64;
   int limit = 3;
@@ -174,6 +174,15 @@ task t_bi_silent_owner_fill();
               lost.line,
               t.psn,
               t.data == owner ? "the owner's data" : "data other than the owner's"
+              ));
+  settle();
+  env.cycles(1000);
+  expect_that(!env.arrays.llc_dirty(lost.line), $sformatf(
+              "line %h still dirty in the LLC with poison %b after a ReadUnique",
+              lost.line,
+              env.arrays.llc_poison(
+                  lost.line
+              )
               ));
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.apb_write(VH_REG_BI_TIMEOUT, 32'(VH_RST_BI_TIMEOUT));
