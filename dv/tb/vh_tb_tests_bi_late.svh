@@ -86,6 +86,7 @@ task t_bi_late_clean_answer();
   int timeouts;
   int uncontained;
   int snoops;
+  int evictions;
   snp_t lost;
   ldata_t owner;
   vh_tb_txn t;
@@ -111,9 +112,14 @@ task t_bi_late_clean_answer();
 
   env.cycles(fence_earliest(FENCE_FLOOR) + 2 * FENCE_TICK);
   expect_none_fenced("owner that answered without data in the data run");
+  // The ReadUnique may evict another line of core 0 from the full set, so only a snoop
+  // about this line counts
   snoops = snoops_of(0);
+  evictions = nd[0].bi_seen.size();
   t = nd[5].read_unique(lost.line);
   env.wait_done(t);
+  for (int k = evictions; k < nd[0].bi_seen.size(); k++)
+    if (nd[0].bi_seen[k].line != lost.line) snoops++;
   expect_that(
       snoops_of(0) == snoops, $sformatf(
       "ReadUnique of line %h snooped core 0, which had answered its back-invalidation", lost.line));
