@@ -255,7 +255,10 @@ task t_berr_restore_bi_owner();
     env.cycles(200);
     read_count(VH_EV_BI_TIMEOUT, n);
   end while (n == 0 && env.now < nd[reader].lost_bi_at + 20 * tick);
-  env.cycles(300);
+
+  // The fill comes at the end of the data run, one more BI_TIMEOUT after the job ends
+  while (env.now < nd[reader].lost_bi_at + 2 * (VH_RST_BI_TIMEOUT + 1) * tick + 300)
+    @(posedge env.vif.clk);
   settle();
   expect_count(VH_EV_BI_TIMEOUT, 1, "back-invalidation kept by the owner");
   expect_that(env.arrays.llc_dirty(v) && env.arrays.llc_poison(v) == '1, $sformatf(
