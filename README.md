@@ -206,6 +206,9 @@ found by review, with its reason.
   snoops wait 384 cycles for SNP credit. The SnpResp wait now opens only when the job's last
   snoop has been picked for the SNP egress register, so the job is not timed out and both
   sharers answer it in time.
+- `bi_silent_owner_fill` (both seeds) fails. When the silent owner put back beside its
+  poisoned LLC fill forwards the line to a ReadUnique, the poisoned copy stays dirty in the
+  LLC beside the new owner in UD, although a ReadUnique drops the LLC copy.
 - `atomic_contention_classes` (both seeds) misses the atomic-contention target: with core c
   in QoS class c mod 4, four atomics outstanding per core and the reset registers, the worst
   atomic takes 4,967 cycles against 3,000. The specified grant order gives class 3 most of
