@@ -684,10 +684,10 @@ Error, robustness and target tests
        at the smallest ``BI_TIMEOUT`` and at its reset value. Every read completes, the set
        settles once the cores answer again, and no tracker stays busy
    * - ``bi_late_answer_reuse``
-     - A core answers a back-invalidation after its job timed out, while the entry's
-       fourth later job waits for the same core about another line. The late SnpResp is
-       counted ``RSP_STRAY``, the later job does not carry its htid, and the core stays
-       listed for the other line
+     - A core answers a back-invalidation after its job timed out, while a later job that
+       would have come round to the owed generation waits for the same core about another
+       line. The late SnpResp is counted ``RSP_STRAY``, no later job carries its htid, and
+       the core stays listed for the other line
    * - ``berr_restore_bi_owner``
      - A failed victim write whose line has meanwhile been upgraded to UD and then evicted
        from the SF, with the owner silent on the back-invalidation. The restore pass waits
@@ -829,7 +829,7 @@ Error, robustness and target tests
        while a ReadShared of the line waits, which then gets that data unpoisoned. A clean
        owner's late answer with dhome clear fills nothing and leaves the owner neither
        listed nor fenced. With no answer the line goes into the LLC dirty with every chunk
-       poisoned, and a ReadUnique snoops the owner for its data. An owner that answers in
+       poisoned, and a ReadUnique snoops the owner for its data and drops that copy. An owner that answers in
        time with dhome clear beside a late sharer is not fenced. Each job logs one
        ``BI_TIMEOUT``, no ``RSP_STRAY`` or ``DAT_STRAY`` comes from an answer taken in the
        data run, and ``UNCONTAINED`` is logged only for the poisoned fill

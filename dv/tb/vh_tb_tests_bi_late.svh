@@ -86,6 +86,7 @@ task t_bi_late_clean_answer();
   int timeouts;
   int uncontained;
   int snoops;
+  int evictions;
   snp_t lost;
   ldata_t owner;
   vh_tb_txn t;
@@ -111,9 +112,14 @@ task t_bi_late_clean_answer();
 
   env.cycles(fence_earliest(FENCE_FLOOR) + 2 * FENCE_TICK);
   expect_none_fenced("owner that answered without data in the data run");
+  // The ReadUnique may evict another line of core 0 from the full set, so only a snoop
+  // about this line counts
   snoops = snoops_of(0);
+  evictions = nd[0].bi_seen.size();
   t = nd[5].read_unique(lost.line);
   env.wait_done(t);
+  for (int k = evictions; k < nd[0].bi_seen.size(); k++)
+    if (nd[0].bi_seen[k].line != lost.line) snoops++;
   expect_that(
       snoops_of(0) == snoops, $sformatf(
       "ReadUnique of line %h snooped core 0, which had answered its back-invalidation", lost.line));
@@ -130,7 +136,7 @@ endtask
 
 // Core 0 holds the line in UD and never answers. After the data run the line is in the LLC
 // dirty with every chunk poisoned, logged UNCONTAINED once, and core 0 is owner again, so a
-// ReadUnique of core 5 snoops it and gets core 0's data.
+// ReadUnique of core 5 snoops it, gets core 0's data and drops the poisoned LLC copy.
 task t_bi_silent_owner_fill();
   int tick = 64;
   int limit = 3;
@@ -174,6 +180,15 @@ task t_bi_silent_owner_fill();
               lost.line,
               t.psn,
               t.data == owner ? "the owner's data" : "data other than the owner's"
+              ));
+  settle();
+  env.cycles(1000);
+  expect_that(!env.arrays.llc_dirty(lost.line), $sformatf(
+              "line %h still dirty in the LLC with poison %b after a ReadUnique",
+              lost.line,
+              env.arrays.llc_poison(
+                  lost.line
+              )
               ));
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.apb_write(VH_REG_BI_TIMEOUT, 32'(VH_RST_BI_TIMEOUT));
