@@ -1779,8 +1779,9 @@ The owner stays listed in U (or O), so a later request of another core snoops it
 If the owner still holds the line, its answer decides as usual, and dirty data that it sends
 home replaces the LLC copy. If it has dropped its clean copy, it answers without data and the
 request is served from the LLC with the poison. While the LLC holds the line dirty beside
-an owner, a ReadUnique whose data the owner forwards leaves the LLC copy in place, because
-the forwarded copy may be clean and the new owner could drop it silently. When the memory
+an owner, a ReadUnique whose data the owner forwards clean (without pdirty) leaves the LLC
+copy in place, because the new owner could drop that copy silently. A forward with pdirty
+hands the dirty line on, and the LLC copy is dropped as usual. When the memory
 write succeeds after all, the LLC copy is dirty but equal to memory, which costs one write.
 
 A core that keeps the line through the recall holds it as SC from then on, whatever state

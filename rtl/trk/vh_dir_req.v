@@ -391,8 +391,10 @@ module vh_dir_req (
           sf_new_owner = requester_core;
           sf_new_sharers = requester_bit | ent_p3_keep_sharers;
           // A dirty LLC copy beside an owner is a failed write's poisoned line. A clean
-          // forwarded copy could be dropped silently, so the LLC keeps that line.
-          llc_invalidate = !(ent_p3_mark_forward && ent_p3_forwarded && llc_dirty);
+          // forwarded copy could be dropped silently, so the LLC keeps that line until the
+          // forward passes the line on dirty.
+          llc_invalidate = !(ent_p3_mark_forward && ent_p3_forwarded && llc_dirty &&
+              !ent_p3_passed_dirty);
           // A forwarded unique copy already carries any dirtiness, so data sent home is dropped
           supply = !(ent_p3_mark_forward && ent_p3_forwarded);
         end
