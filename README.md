@@ -47,11 +47,11 @@ the registers through `sw/vh_regs.h`.
 |---|---|
 | Four credited mesh channels, outbound credits counted from the first cycle after reset, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node`, `reset_credit`, `reset_flit_no_credit`, `make formal` (egress credits across the reset release) |
 | Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, aging across four QoS classes (restarted when a share or the aging setting changes), grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `prefetch`, `grant_reclaim_egress_held`, `make formal` (grant order with the settings free) |
-| 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `answer_race_wrdata`, `p0_wait_traffic`, `p0_wait_one_set`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
+| 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `answer_race_wrdata`, `answer_race_snoop`, `snoop_credit_hold`, `snoop_credit_hold_abort`, `p0_wait_traffic`, `p0_wait_one_set`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation | `unit_sf`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_snoop_credit_wait` |
+| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation, and an owner that still owes data at the timeout gets one more timer run, after which a silent owner stays listed beside its line filled poisoned into the LLC | `unit_sf`, `bi_late_owner`, `bi_late_reader_waits`, `bi_late_clean_answer`, `bi_silent_owner_fill`, `bi_clean_owner_late_sharer`, `fence_bi_owner_lost`, `fence_dirty_owner_inflight`, `answer_race_bi`, `bi_timer_lowered`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_snoop_credit_wait` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
-| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, and a restore pass after a B error that puts the failed line back poisoned. A held UC read closed by its timeout takes the line dirty, a CleanShared recalls the owner when its write fails, and the restore waits only for the tracker's own free | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `cmp_timeout_dirty_stream`, `berr_two_restores`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `clean_shared_recall_evicted`, `clean_shared_silent_recall`, `berr_bi_buffer` |
+| AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, and a restore pass after a B error that puts the failed line back poisoned. A held UC read closed by its timeout takes the line dirty, a CleanShared recalls the owner when its write fails, and the restore waits only for the tracker's own free | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `cmp_timeout_dirty_stream`, `berr_two_restores`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `clean_shared_recall_evicted`, `clean_shared_silent_recall`, `clean_shared_timeout_berr`, `clean_shared_fenced_berr`, `berr_bi_buffer` |
 | Line buffers with byte strobes and poison merging, stray and stale beats dropped, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `unit_mem`, `berr_buffer_write_data`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
 | Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line` |
 | Snoop engine with fan-out to 32 cores, whose aborted jobs still send their last snoops | `unit_snp`, `ru_31_sharers`, `snoop_abort_credit` |
@@ -68,18 +68,18 @@ the registers through `sw/vh_regs.h`.
 | LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
 | Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used. In `dbuf_shared_mix` the slot took its turn 4 times in 3,000 cycles and never needed the hold | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
-| 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData, 1 / 2 / 4 outstanding per core, every core in QoS class 0 | 745 / 1,471 / 2,943 cycles | at most 3,000 in any QoS classes | `make test` (`atomic_contention_1`, `_2`, `_4`) |
+| 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 745 / 1,471 / 2,943 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, 2,943 with every core in class 3. With four outstanding and core c in class c mod 4, 3,173 cycles (3,104 with seed 2); other class mixes 3,012 to 5,013 at the reset registers and up to 14,143 with `QOS_SHARE` and `QOS_AGING` at their extremes. The target is missed across classes (known issues) | at most 3,000 in any QoS classes | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
 | Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request | within the bound of the specification in every top-level run of `make test` on commit e0db5c3 that reached its end (317 runs report the figure), with the fence term only while a node may owe; least margin 1,460 cycles, 8 against a bound of 1,468 (`snp_data_timeout_clean`); longest completion 19,664 cycles against 559,987, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
+| Completion of every accepted request | within the bound of the specification in every top-level run of `make test` on commit c54714d that reached its end (353 runs report the figure), with the fence term only while a node may owe; least margin 4,092 cycles, 8 against a bound of 4,100 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 562,619, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
 | Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,705 of 4,722), 99.3% of branches (1,949 of 1,962), 88 of 88 cover points of the test plan, 4 exclusions, on commit e0db5c3 | 90%, every cover point | `make coverage` |
 | Formal proofs | 97 proofs passed on commit e0db5c3, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived, on commit e0db5c3 | 30 of 30, at most two waived | `make mutants` |
-| Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names on commit e0db5c3. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`; they passed the checks of commit 57ebca7 (longest completion 40,379 cycles against a bound of 1,990,981), and now the reference monitor stops F6 and `a_entry_frees` stops F7, which runs without the monitor | every named assertion fires, and a stalled request fails its bound | `make mutants` |
+| Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and names no check (a rerun on this tree's bound stopped on `a_entry_frees` first), and F7 runs without the monitor and is stopped by `a_entry_frees` | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | on commit db45c65, stopped at the end of the session after seeds 1 to 16 of each of the 19 random tests and seed 17 of ten of them: 298 runs passed, 16 failed, all of them `fence_silent_storm` (seeds 1 to 16) on the known `UNCONTAINED` count of the reference monitor; 3 runs cut short are not counted. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
-| Unit layouts at `SET_W=6` | 26 of 41 units and submodules passed with figures (`vh_llt` and `vh_ras` this time, on commit 57ebca7, whose RTL of both is this tree's), 2 of them on RTL that this tree changes, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 26 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_egr`, `vh_mem_rtn` and `vh_snp_report` this time, on commit f29d2b6, whose RTL of the three is this tree's), 3 of the passed rows (`vh_regs`, `vh_ing`, `vh_snp_rsp`) on RTL that this tree changes, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time | On commit e0db5c3 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside the full-size synthesis and a 2-CPU run: lint 204 s, elab 122 s, formal 363 s (97 passed), test 1,281 s (333 passed, 12 failed, 6 known), coverage 12 s, mutants 1,311 s (30 of 30 killed, checker faults F1 to F7 all stopped), about 44 minutes in all. The 12 failures were ten runs of back-invalidation tests under a rule since backed out and `fence_write_owner_lost`, fixed since. On 2 CPUs (`taskset -c 0,1`) on the earlier commit 4d69c06: lint 297 s, elab 139 s, formal 493 s, test 3,569 s, with 22 of 30 mutants killed when this was written. A whole `.ci/run` of the final commit was not made | about half an hour, at most 120 minutes | `.ci/run` |
 
@@ -96,9 +96,9 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 
 | Unit or submodule | Cells | Core area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time (min) | State |
 |---|---|---|---|---|---|---|---|
-| `vh_egr` | 2,551 | 687 | +1,437 | +12.4 | 0 | 97 | passed, before per-corner reporting (worst of both corners) and before its credit counters took `rst_n` |
-| `vh_regs` | 4,811 | 1,338 | +955 | +21.9 | 0 | 128 | passed, before the register floors (worst of both corners) |
-| `vh_ing` | 7,514 | 2,372 | +546 | +7.9 | 0 | 171 | passed (worst of both corners) |
+| `vh_egr` | 2,768 | 687 | +1,366 / +1,649 | +32.8 / +24.7 | 0 | 30 | passed, commit f29d2b6; `rst_n` to the egress credit counters +1,816 ps recovery (WC) and +27.0 ps removal (BC) |
+| `vh_regs` | 4,811 | 1,338 | +955 | +21.9 | 0 | 128 | passed, before the register floors (worst of both corners); this tree changes the `QOS_AGING` reset value |
+| `vh_ing` | 7,514 | 2,372 | +546 | +7.9 | 0 | 171 | passed (worst of both corners); the RTL has changed since |
 | `vh_amo` | 12,820 | 5,054 | +892 / +1,535 | +33.0 / +19.4 | 0 | 47 | passed, commit 52379fd, with the 25 ps hold margin (the first run, on commit 22423c7, failed hold at BC by 2.8 ps) |
 | `vh_excl` | 12,208 | 4,036 | +946 / +1,111 | +27.0 / +18.0 | 0 | 141 | passed, commit 22423c7 |
 | `vh_fence` | 5,527 | 1,584 | +1,421 / +1,660 | +36.5 / +25.8 | 0 | 12 | passed, commit f484a48 |
@@ -115,7 +115,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_trk_hold` | 1,644 | 448 | +416 / +1,200 | +42.1 / +29.7 | 0 | 19 | passed, commit 8fa38a5 |
 | `vh_trk_restore` | 359 | 85 | +1,532 / +1,730 | +32.0 / +26.0 | 0 | 4 | passed, commit 3c5ca73 |
 | `vh_trk_progress` |  |  |  |  |  |  | run on commit 3c5ca73 not finished when this table was written; the RTL has changed since |
-| `vh_trk_pend` |  |  |  |  |  |  | run on commit 8fa38a5 not finished when this table was written; the RTL has changed since |
+| `vh_trk_pend` |  |  |  |  |  |  | run on commit f29d2b6 (this tree's RTL of the unit) in detailed routing at 12 GB when this table was written |
 | `vh_dir_stage` |  |  |  |  |  |  | not run; the RTL has changed since |
 | `vh_sf_pipe` |  |  |  |  |  |  | not run; the RTL has changed since |
 | `vh_sf_bi` |  |  |  |  |  |  | with vh_sf_bi_slot and vh_sf_bi_send since the split; stopped twice in detailed routing to free memory before it, no figure |
@@ -123,8 +123,8 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_dbuf_arm` |  |  |  |  |  |  | killed out of memory in detailed routing (9.9 GB, second pass) after 2 hours 19 minutes on commit 8fa38a5; the run before did not finish. Two attempts, no figure; the RTL has changed since |
 | `vh_dbuf_place` |  |  |  |  |  |  | killed out of memory in detailed routing after 2 hours (6.9 GB) on commit 8fa38a5; the run before did not finish. Two attempts, no figure; the RTL has changed since |
 | `vh_dbuf_owe` |  |  |  |  |  |  | run on commit db45c65 not finished when this table was written |
-| `vh_mem_wq` |  |  |  |  |  |  | run on commit 7a68438 not finished when this table was written; the RTL has changed since |
-| `vh_mem_rtn` | 4,693 | 1,419 | +1,134 / +1,197 | +30.8 / +24.5 | 0 | 25 | passed, commit 8fa38a5; the RTL has changed since |
+| `vh_mem_wq` |  |  |  |  |  |  | run on commit f29d2b6 (this tree's RTL of the unit) not finished when this table was written |
+| `vh_mem_rtn` | 5,001 | 1,556 | +897 / +1,141 | +35.7 / +24.7 | 0 | 28 | passed, commit f29d2b6 |
 | `vh_mem_ev` | 1,660 | 1,689 | +1,504 / +1,648 | +33.5 / +18.5 | 0 | 14 | passed, commit 0164f6d |
 | `vh_mem_rows` | 2,293 | 1,920 | +386 / +1,187 | +53.4 / +16.7 | 0 | 31 | passed, commit 8fa38a5, at 25% utilization after the first run at 40% stopped in macro placement |
 | `vh_mem_serve` | 460 | 85 | +581 / +928 | +39.7 / +29.8 | 0 | 3 | passed, commit 342ccd9 |
@@ -133,10 +133,10 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_lld_rtn` | 14,636 | 4,905 | +614 / +1,300 | +48.5 / +30.4 | 0 | 61 | passed, commit 64665cf |
 | `vh_lld_fill` | 3,075 | 901 | +719 / +1,008 | +44.2 / +30.0 | 0 | 24 | passed, commit 8fa38a5 |
 | `vh_lld_scrub` | 793 | 199 | +1,134 / +1,544 | +18.1 / +15.5 | 0 | 102 | passed, commit b4afb9d |
-| `vh_snp_jobs` |  |  |  |  |  |  | not run; the RTL has changed since |
-| `vh_snp_rsp` | 1,974 | 495 | +475 / +905 | +37.9 / +25.8 | 0 | 11 | passed, commit 0164f6d |
+| `vh_snp_jobs` |  |  |  |  |  |  | run on commit f29d2b6 stopped because this tree changes the unit, no figure |
+| `vh_snp_rsp` | 1,974 | 495 | +475 / +905 | +37.9 / +25.8 | 0 | 11 | passed, commit 0164f6d; the RTL has changed since |
 | `vh_snp_send` | 2,116 | 1,740 | +274 / +793 | +40.0 / +18.6 | 0 | 17 | passed, commit 342ccd9 |
-| `vh_snp_report` | 1,898 | 471 | +166 / +749 | +39.8 / +26.9 | 0 | 12 | passed, commit 0164f6d; the RTL has changed since |
+| `vh_snp_report` | 2,361 | 533 | +42 / +691 | +39.6 / +22.5 | 0 | 7 | passed, commit f29d2b6 |
 
 ## Build and test
 
@@ -167,8 +167,7 @@ as `nproc` reports (`JOBS=4` overrides it).
 This is not release 1.0. Between the design and the release stand new layouts of the
 rows this tree changes and of those without a passing `make pnr` run, the assembly of the
 laid-out parts of the six large units, a `make gate` run on the netlist of this tree's RTL,
-the back-invalidation faults below, one of which loses a late owner's dirty line, and the
-atomic-contention target across QoS classes.
+and the atomic-contention target across QoS classes.
 
 ## Known issues
 
@@ -176,20 +175,19 @@ Each line names a failing test, a missed target, a feature not yet built or a we
 found by review, with its reason.
 
 - Of the 41 units and submodules of the layout table, 26 have passed `make pnr` with their
-  figures, on the commits the table names, but this tree changes the RTL of 12 rows:
+  figures, on the commits the table names. This tree changes the RTL of 14 rows:
   `vh_cmp`, `vh_trk_p0`, `vh_trk_pend`, `vh_trk_progress`, `vh_dir_stage`, `vh_sf_pipe`,
-  `vh_dbuf_arm`, `vh_dbuf_place`, `vh_mem_rtn`, `vh_mem_wq`, `vh_snp_jobs` and
-  `vh_snp_report`. The passing figures of `vh_mem_rtn` and `vh_snp_report` are therefore of
-  earlier RTL, every changed row needs a new run, and
-  `vh_egr` needs one because its figure predates the egress counters on `rst_n`, whose
-  recovery and removal the signoff report times. `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm` were
-  killed out of memory in detailed routing at their second attempt on earlier RTL, and
-  `vh_dbuf_read` failed its first attempt in clock tree synthesis. `vh_cmp` was killed out
-  of memory, `vh_sf_bi` and `vh_arb` were stopped to free memory (`vh_arb` for the
-  full-size synthesis of this tree), and `vh_trk_address`, `vh_dir_stage`, `vh_sf_pipe` and
-  `vh_snp_jobs` have no run. The figures of `vh_lld_rtn` and the other line buffer and LLC
-  submodules predate the line buffer hold. The assembly of the laid-out submodules of the
-  six large units is not built.
+  `vh_sf_bi`, `vh_dbuf_arm`, `vh_dbuf_place`, `vh_mem_wq`, `vh_snp_jobs`, `vh_snp_rsp`,
+  `vh_ing` and `vh_regs` against their last runs, and the passing figures of `vh_regs`,
+  `vh_ing` and `vh_snp_rsp` are therefore of earlier RTL. Runs of `vh_trk_pend` and
+  `vh_mem_wq` on this tree's RTL of those units were not finished when this was written.
+  `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm` were killed out of memory in detailed
+  routing on earlier RTL beside other runs, and `vh_dbuf_read` failed its first attempt in
+  clock tree synthesis. `vh_cmp` was killed out of memory, `vh_sf_bi`, `vh_arb` and
+  `vh_snp_jobs` were stopped, and `vh_trk_address`, `vh_dir_stage` and `vh_sf_pipe` have no
+  run. The figures of `vh_lld_rtn` and the other line buffer and LLC submodules predate the
+  line buffer hold. The assembly of the laid-out submodules of the six large units is not
+  built.
 - `make gate` passed on the netlist of commit 488fc50, whose RTL predates the fixes and the
   failed-node fence of the last two trees and the changes of this one. It was not run this
   time, because the full-size synthesis and the layouts had the memory. The model of the
@@ -201,30 +199,34 @@ found by review, with its reason.
   are queued, a report can come later than that, and an answer can then still be taken
   while its timeout is logged. Once the timeout is due, a flit renews the hold only once, so
   a real answer that comes after a stray with the tracker's htid may find no hold. No test
-  reaches either case.
-- `snoop_abort_credit` fails. It expects the tracker timeout to abort a ReadUnique whose
-  snoops wait 384 cycles for SNP credit. The SnpResp wait now opens only when the job's last
-  snoop has been picked for the SNP egress register, so the job is not timed out and both
-  sharers answer it in time.
-- `bi_silent_owner_fill` (both seeds) fails. When the silent owner put back beside its
-  poisoned LLC fill forwards the line to a ReadUnique, the poisoned copy stays dirty in the
-  LLC beside the new owner in UD, although a ReadUnique drops the LLC copy.
-- `atomic_contention_classes` (both seeds) misses the atomic-contention target: with core c
-  in QoS class c mod 4, four atomics outstanding per core and the reset registers, the worst
-  atomic takes 4,967 cycles against 3,000. The specified grant order gives class 3 most of
-  the shared pool, and a chain of 128 atomics on one line at about 23 cycles a step already
-  takes 2,944 cycles. No change to the grant order or the chain step was made or tried.
-- The back-invalidation faults are open. A silent owner is put back as owner, so one that
-  answers late with its dirty data, which is dropped as a stray, and then holds nothing
-  leaves memory's older copy to be read unpoisoned (`bi_late_owner`, both seeds). A fenced
-  dirty owner's line is not filled poisoned into the LLC when the entry's data wait ends
-  (`fence_bi_owner_lost`, `fence_dirty_owner_inflight`). An answer taken a few cycles
-  before the entry's timer acts is still logged as `BI_TIMEOUT` (`answer_race_bi`, both
-  seeds), a `BI_TIMEOUT` lowered below a job's count takes effect only when the count wraps
-  (`bi_timer_lowered`), and a buffer armed for an owner that answered with dhome clear is
-  still closed with poison when another core of the job is late. A rule that put a silent
-  owner back as a sharer with a second data run was built and backed out, because ten runs
-  of older back-invalidation tests failed with it, one on the single-writer check.
+  reaches either case. While a job still has snoops to send, none of the tracker's waits
+  count, its WrData and memory waits included. The reference monitor counts no tracker
+  timeout as due while the SNP port is busy or without credit, and its bound leaves out
+  the snoop-send and hold terms that the specification adds, so it is looser in the first
+  and stricter in the second.
+- The atomic-contention target of 3,000 cycles is missed across QoS classes after two
+  attempts. With four atomics outstanding per core, `atomic_contention_classes` (core c in
+  class c mod 4) takes 3,173 cycles and the `atomic_mix_*` tests take 3,012 to 5,013 at the
+  reset registers, 4,507 with every `QOS_AGING` 1 and 7,405 to 14,143 with `QOS_AGING` 255
+  or `QOS_SHARE` giving class 3 the pool. The first attempt lowered the `QOS_AGING` reset
+  value from 16 to 1 (4,967 cycles before), and is kept, so under full load the classes
+  are served nearly in turn. The second cut the chain step of 23 cycles to 21 with an ALU
+  read bypass and returned stale old values, so it was taken out. A chain of 128 atomics at
+  23 cycles already takes 2,944 cycles, and the aging counts per class, so a retried atomic
+  can be passed by later ones of other classes. Aging per request would bound that, at the
+  cost of a stamp per owed grant and new proofs.
+- A silent back-invalidation owner stays listed in its state beside its line filled into
+  the LLC dirty and poisoned, so the LLC copy and the owner's own dirty copy, if it still has
+  one, are both dirty until the owner answers a snoop, writes the line back or forwards it
+  dirty. A sharer that answers late in the data run is still put back. A late SnpResp with
+  wbpend from the owner in its data run takes it out of the reinstall without counting it as
+  a writeback-pending answer, and an answer that comes in the cycle in which the entry
+  completes can leave the reinstall with an empty vector. `vh_llt` still computes the
+  reinstall's LLC dirty compare, which nothing uses now.
+- After a failed CleanShared write the LLC holds the line dirty beside the owner that is
+  still listed. A later CleanShared of that line snoops the owner and does not write the LLC
+  copy to memory. The recall of a CleanShared reuses the tracker's htid while an owner that
+  answered with dhome may still owe SnpData of the SnpCleanShared.
 - The P0 wait of the completion bound (734 cycles per pass) counts one request per tracker,
   one pass per back-invalidation entry and no B-error restore pass. A tracker that frees
   during the wait and comes back through the successor or atomic port with a new request, a
