@@ -71,17 +71,17 @@ the registers through `sw/vh_regs.h`.
 | 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 745 / 1,471 / 2,943 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, 2,943 with every core in class 3. With four outstanding and core c in class c mod 4, 3,173 cycles (3,104 with seed 2); other class mixes 3,012 to 5,013 at the reset registers and up to 14,143 with `QOS_SHARE` and `QOS_AGING` at their extremes. The target is missed across classes (known issues) | at most 3,000 in any QoS classes | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
 | Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request | within the bound of the specification in every top-level run of `make test` on commit c54714d that reached its end (353 runs report the figure), with the fence term only while a node may owe; least margin 4,092 cycles, 8 against a bound of 4,100 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 562,619, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
-| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,705 of 4,722), 99.3% of branches (1,949 of 1,962), 88 of 88 cover points of the test plan, 4 exclusions, on commit e0db5c3 | 90%, every cover point | `make coverage` |
-| Formal proofs | 97 proofs passed on commit e0db5c3, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
-| Mutants | 30 of 30 killed, none waived, on commit e0db5c3 | 30 of 30, at most two waived | `make mutants` |
+| Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit f863827 (353 runs report the figure), with the fence term only while a node may owe; least margin 4,092 cycles, 8 against a bound of 4,100 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 562,619, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
+| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,753 of 4,773), 99.2% of branches (1,977 of 1,992), 88 of 88 cover points of the test plan, 4 exclusions, on commit f863827 (`.ci/run`) | 90%, every cover point | `make coverage` |
+| Formal proofs | 97 proofs passed on commit f863827, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
+| Mutants | 30 of 30 killed, none waived, on commit f863827 | 30 of 30, at most two waived | `make mutants` |
 | Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and names no check (a rerun on this tree's bound stopped on `a_entry_frees` first), and F7 runs without the monitor and is stopped by `a_entry_frees` | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | on commit db45c65, stopped at the end of the session after seeds 1 to 16 of each of the 19 random tests and seed 17 of ten of them: 298 runs passed, 16 failed, all of them `fence_silent_storm` (seeds 1 to 16) on the known `UNCONTAINED` count of the reference monitor; 3 runs cut short are not counted. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
-| Unit layouts at `SET_W=6` | 26 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_egr`, `vh_mem_rtn` and `vh_snp_report` this time, on commit f29d2b6, whose RTL of the three is this tree's), 3 of the passed rows (`vh_regs`, `vh_ing`, `vh_snp_rsp`) on RTL that this tree changes, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 27 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_egr`, `vh_mem_rtn`, `vh_snp_report` and `vh_trk_pend` this time, on commit f29d2b6, whose RTL of the four is this tree's), 3 of the passed rows (`vh_regs`, `vh_ing`, `vh_snp_rsp`) on RTL that this tree changes, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time | On commit e0db5c3 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside the full-size synthesis and a 2-CPU run: lint 204 s, elab 122 s, formal 363 s (97 passed), test 1,281 s (333 passed, 12 failed, 6 known), coverage 12 s, mutants 1,311 s (30 of 30 killed, checker faults F1 to F7 all stopped), about 44 minutes in all. The 12 failures were ten runs of back-invalidation tests under a rule since backed out and `fence_write_owner_lost`, fixed since. On 2 CPUs (`taskset -c 0,1`) on the earlier commit 4d69c06: lint 297 s, elab 139 s, formal 493 s, test 3,569 s, with 22 of 30 mutants killed when this was written. A whole `.ci/run` of the final commit was not made | about half an hour, at most 120 minutes | `.ci/run` |
+| `.ci/run` wall time | On commit f863827 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside two layouts: lint 203 s, elab 110 s, formal 312 s (97 passed), test 1,365 s (369 passed, 0 failed, 11 known), coverage 10 s, mutants 1,126 s (30 of 30 killed, checker faults F1 to F7 all stopped), 2,495 s (42 minutes) in all. On 2 CPUs (`taskset -c 0,1`) on the earlier commit f29d2b6, beside layouts and up to eight other builds: lint 226 s, elab 143 s, formal 432 s, test 5,602 s, mutants 3,814 s, 157 minutes in all, and F1 and F4 undecided because their runs ended with no output while memory was short. No 2-CPU run was made on an idle machine | about half an hour, at most 120 minutes | `.ci/run` |
 
 ## Layout
 
@@ -115,7 +115,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_trk_hold` | 1,644 | 448 | +416 / +1,200 | +42.1 / +29.7 | 0 | 19 | passed, commit 8fa38a5 |
 | `vh_trk_restore` | 359 | 85 | +1,532 / +1,730 | +32.0 / +26.0 | 0 | 4 | passed, commit 3c5ca73 |
 | `vh_trk_progress` |  |  |  |  |  |  | run on commit 3c5ca73 not finished when this table was written; the RTL has changed since |
-| `vh_trk_pend` |  |  |  |  |  |  | run on commit f29d2b6 (this tree's RTL of the unit) in detailed routing at 12 GB when this table was written |
+| `vh_trk_pend` | 38,946 | 9,453 | +4 / +660 | +48.1 / +32.2 | 0 | 183 | passed, commit f29d2b6, 12.6 GB at its peak |
 | `vh_dir_stage` |  |  |  |  |  |  | not run; the RTL has changed since |
 | `vh_sf_pipe` |  |  |  |  |  |  | not run; the RTL has changed since |
 | `vh_sf_bi` |  |  |  |  |  |  | with vh_sf_bi_slot and vh_sf_bi_send since the split; stopped twice in detailed routing to free memory before it, no figure |
@@ -174,13 +174,14 @@ and the atomic-contention target across QoS classes.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- Of the 41 units and submodules of the layout table, 26 have passed `make pnr` with their
-  figures, on the commits the table names. This tree changes the RTL of 14 rows:
-  `vh_cmp`, `vh_trk_p0`, `vh_trk_pend`, `vh_trk_progress`, `vh_dir_stage`, `vh_sf_pipe`,
+- Of the 41 units and submodules of the layout table, 27 have passed `make pnr` with their
+  figures, on the commits the table names. This tree changes the RTL of 13 rows:
+  `vh_cmp`, `vh_trk_p0`, `vh_trk_progress`, `vh_dir_stage`, `vh_sf_pipe`,
   `vh_sf_bi`, `vh_dbuf_arm`, `vh_dbuf_place`, `vh_mem_wq`, `vh_snp_jobs`, `vh_snp_rsp`,
   `vh_ing` and `vh_regs` against their last runs, and the passing figures of `vh_regs`,
-  `vh_ing` and `vh_snp_rsp` are therefore of earlier RTL. Runs of `vh_trk_pend` and
-  `vh_mem_wq` on this tree's RTL of those units were not finished when this was written.
+  `vh_ing` and `vh_snp_rsp` are therefore of earlier RTL. `vh_trk_pend` has passed on this
+  tree's RTL with 4 ps of setup slack at WC, and a run of `vh_mem_wq` was not finished when
+  this was written.
   `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm` were killed out of memory in detailed
   routing on earlier RTL beside other runs, and `vh_dbuf_read` failed its first attempt in
   clock tree synthesis. `vh_cmp` was killed out of memory, `vh_sf_bi`, `vh_arb` and
@@ -188,6 +189,9 @@ found by review, with its reason.
   run. The figures of `vh_lld_rtn` and the other line buffer and LLC submodules predate the
   line buffer hold. The assembly of the laid-out submodules of the six large units is not
   built.
+- `.ci/run` on 2 CPUs took 157 minutes on a loaded machine, past the limit of 120. By the
+  CPU time of the 6-CPU run it would take close to two hours on an idle 2-CPU machine, so
+  the test and mutant steps need cutting for such a machine.
 - `make gate` passed on the netlist of commit 488fc50, whose RTL predates the fixes and the
   failed-node fence of the last two trees and the changes of this one. It was not run this
   time, because the full-size synthesis and the layouts had the memory. The model of the
