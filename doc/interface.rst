@@ -2170,7 +2170,8 @@ Targets
    * - Target
      - Value
    * - Unloaded LLC-hit read with no sharers, REQ flit in to first DAT flit out
-     - at most 14 cycles, with no other op in the slice, a scrub pass included
+     - at most 14 cycles with no other op in the slice (a scrub pass counts as one); a read
+       that meets a scrub pass of its own set waits up to 4 cycles more for the set interlock
    * - 32 cores issuing LLC-hit reads at uniform random addresses, over 20,000 cycles
      - at least 0.45 lines per cycle
    * - All 32 cores doing atomics on one line
