@@ -134,6 +134,9 @@ module vh_dbuf_arm (
   reg sa_pdirty[0:VH_BUF_N-1];
   reg sa_poison[0:VH_BUF_N-1];
   reg sa_quiet[0:VH_BUF_N-1];
+  // Beats that a timed-out tracker refused from the arm's sender, kept for the close
+  reg [1:0] wa_late[0:VH_TRK_N-1];
+  reg [1:0] sa_late[0:VH_TRK_N-1];
 
   // A SnpResp with dhome clear from the sender of an open SnpData arm means that no data
   // comes for it. The arm stays open until its job ends, but a close then leaves no debt.
@@ -168,9 +171,12 @@ module vh_dbuf_arm (
   wire [1:0] in_rcv = in_is_wr ? wa_rcv[in_buf] : sa_rcv[in_buf];
   wire [1:0] in_beat_bit = in_beat ? 2'b10 : 2'b01;
   wire [1:0] in_expect = (in_is_wr && in_wa_kind == ARM_WR_OPND) ? 2'b01 : 2'b11;
-  wire in_accept = ing_dat_valid && in_idx_ok && in_armed && (in_arm_gen == in_gen) &&
-      in_node_ok && ((in_beat_bit & in_expect) != 2'b00) && ((in_beat_bit & in_rcv) == 2'b00) &&
-      !in_timed_out;
+  wire in_fits = ing_dat_valid && in_idx_ok && in_armed && (in_arm_gen == in_gen) && in_node_ok &&
+      ((in_beat_bit & in_expect) != 2'b00);
+  wire in_accept = in_fits && ((in_beat_bit & in_rcv) == 2'b00) && !in_timed_out;
+  // A beat refused only because its tracker has timed out is a stray, but it still pays the
+  // sender's debt. We keep it per arm until the close, which then leaves it out of the debt.
+  wire in_late = in_fits && in_timed_out;
   assign in_stray   = ing_dat_valid && !in_accept;
   assign stray_node = in_src;
   assign stray_info = {in_opc, in_beat, 3'd0, in_htid};
@@ -218,15 +224,25 @@ module vh_dbuf_arm (
   wire cs_quiet = sa_quiet[trk_close_buf] || (rsp_quiet && (rsp_buf == trk_close_buf));
   wire bc_quiet = sa_quiet[sf_close_buf] || (rsp_quiet && (rsp_buf == sf_close_buf));
 
-  assign owe_wr_valid  = cw_close;
-  assign owe_snp_valid = cs_close && !cs_quiet;
+  // Debts left by a tracker close, without the late beats of the timed-out window
+  wire [1:0] in_late_bit = in_late ? in_beat_bit : 2'b00;
+  wire in_close_trk = !in_bi && (in_idx == trk_dbuf_close_trk);
+  wire [1:0] cw_late = wa_late[trk_dbuf_close_trk] | ((in_is_wr && in_close_trk) ? in_late_bit :
+      2'b00);
+  wire [1:0] cs_late = sa_late[trk_dbuf_close_trk] | ((in_is_snp && in_close_trk) ? in_late_bit :
+      2'b00);
+  wire [1:0] cw_owed = cw_miss & ~cw_late;
+  wire [1:0] cs_owed = cs_miss & ~cs_late;
+
+  assign owe_wr_valid  = cw_close && (cw_owed != 2'b00);
+  assign owe_snp_valid = cs_close && !cs_quiet && (cs_owed != 2'b00);
   assign owe_trk       = trk_dbuf_close_trk;
   assign owe_wr_node   = wa_node[trk_close_buf];
   assign owe_wr_gen    = wa_gen[trk_close_buf];
-  assign owe_wr_miss   = cw_miss;
+  assign owe_wr_miss   = cw_owed;
   assign owe_snp_node  = sa_node[trk_close_buf];
   assign owe_snp_gen   = sa_gen[trk_close_buf];
-  assign owe_snp_miss  = cs_miss;
+  assign owe_snp_miss  = cs_owed;
   assign owe_bi_valid  = bc_close && !bc_quiet;
   assign owe_bi        = sf_dbuf_close_bi;
   assign owe_bi_node   = sa_node[sf_close_buf];
@@ -304,6 +320,27 @@ module vh_dbuf_arm (
         end
         if (rsp_quiet && (rsp_buf == b[VH_BUF_W-1:0]) && !trk_arm_dec[b] && !sf_arm_dec[b])
           sa_quiet[b] <= 1'b1;
+      end
+    end
+  end
+
+  // Late beats of timed-out trackers, by arm
+  integer l;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (l = 0; l < VH_TRK_N; l = l + 1) begin
+        wa_late[l] <= 2'b00;
+        sa_late[l] <= 2'b00;
+      end
+    end else begin
+      for (l = 0; l < VH_TRK_N; l = l + 1) begin
+        if (wr_reset[l]) wa_late[l] <= 2'b00;
+        else if (in_is_wr && !in_bi && in_idx == l[VH_TRK_W-1:0])
+          wa_late[l] <= wa_late[l] | in_late_bit;
+        if (snp_reset[l]) sa_late[l] <= 2'b00;
+        else if (in_is_snp && !in_bi && in_idx == l[VH_TRK_W-1:0])
+          sa_late[l] <= sa_late[l] | in_late_bit;
       end
     end
   end

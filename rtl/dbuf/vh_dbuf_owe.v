@@ -1,6 +1,8 @@
 // Data owed after a timeout. When a close leaves beats of a WrData or SnpData arm missing, the
 // arm's sender owes them from then on, and we keep the tracker from reuse, or mark the
 // back-invalidation generation as owed by that core, until the beats come with the old htid.
+// The arm leaves out of the record every beat that a timed-out tracker refused up to and
+// including the close, so a beat pays here only from the cycle after the record.
 // A late SnpResp with dhome clear from the owing snoopee ends its debt, and a fence ends every
 // debt of the fenced node.
 `include "vh_widths.vh"
