@@ -71,10 +71,18 @@ module vh_dbuf_chk (
     input wire [  3:0] ev_total,
     input wire         ing_rsp_valid,
     input wire [ 45:0] ing_rsp_flit,
+    input wire         owe_wr_valid,
+    input wire [  1:0] owe_wr_miss,
     input wire         owe_snp_valid,
+    input wire [  1:0] owe_snp_miss,
     input wire [  5:0] owe_trk,
     input wire         owe_bi_valid,
+    input wire [  1:0] owe_bi_miss,
     input wire [  2:0] owe_bi,
+    input wire         in_valid,
+    input wire         in_idx_ok,
+    input wire         in_is_wr,
+    input wire         in_beat,
     input wire         dir_p4_poison_valid,
     input wire [  5:0] dir_p4_poison_trk,
     input wire [143:0] bs_fill,
@@ -349,6 +357,75 @@ module vh_dbuf_chk (
       owe_bi_valid |-> !quiet[7'd64+{4'd0, owe_bi}] &&
       !(rsp_quiet && rsp_buf == 7'd64 + {4'd0, owe_bi}));
 
+  // Beats of each arm's sender in the arm's generation, taken or not. A debt left by a close
+  // covers exactly the expected beats that have not come by the end of the close cycle, so a
+  // beat refused after the tracker timeout, or in the close cycle, is never owed again.
+  reg [1:0] paid_wr[0:71];
+  reg [1:0] paid_snp[0:71];
+  wire [1:0] in_bit = in_beat ? 2'b10 : 2'b01;
+  wire in_pays_wr = in_valid && in_idx_ok && in_is_wr && exp_wr[in_buf] != 2'd0 &&
+      gen_wr[in_buf] == in_gen && node_wr[in_buf] == in_src;
+  wire in_pays_snp = in_valid && in_idx_ok && in_is_snp && exp_snp[in_buf] != 2'd0 &&
+      gen_snp[in_buf] == in_gen && (node_snp[in_buf] == in_src || node_snp[in_buf] == NODE_ANY);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (b = 0; b < 72; b = b + 1) begin
+        paid_wr[b]  <= 2'b00;
+        paid_snp[b] <= 2'b00;
+      end
+    end else begin
+      if (in_pays_wr) paid_wr[in_buf] <= paid_wr[in_buf] | in_bit;
+      if (in_pays_snp) paid_snp[in_buf] <= paid_snp[in_buf] | in_bit;
+      if (trk_dbuf_clr_valid) begin
+        paid_wr[clr_buf]  <= 2'b00;
+        paid_snp[clr_buf] <= 2'b00;
+      end
+      if (trk_dbuf_arm_valid && trk_dbuf_arm_kind != 2'd3) paid_wr[arm_buf] <= 2'b00;
+      if (trk_dbuf_arm_valid && trk_dbuf_arm_kind != 2'd1 && trk_dbuf_arm_kind != 2'd2)
+        paid_snp[arm_buf] <= 2'b00;
+      if (sf_dbuf_arm_valid) paid_snp[bi_buf] <= 2'b00;
+    end
+  end
+
+  function automatic logic [1:0] beats_of(input logic [1:0] count);
+    return (count == 2'd1) ? 2'b01 : (count == 2'd2) ? 2'b11 : 2'b00;
+  endfunction
+
+  wire [1:0] wr_unpaid = beats_of(
+      exp_wr[close_buf]
+  ) & ~paid_wr[close_buf] & ~((in_pays_wr && in_buf == close_buf) ? in_bit : 2'b00);
+  wire [1:0] snp_unpaid = beats_of(
+      exp_snp[close_buf]
+  ) & ~paid_snp[close_buf] & ~((in_pays_snp && in_buf == close_buf) ? in_bit : 2'b00);
+  wire [1:0] bi_unpaid = beats_of(
+      exp_snp[bi_close_buf]
+  ) & ~paid_snp[bi_close_buf] & ~((in_pays_snp && in_buf == bi_close_buf) ? in_bit : 2'b00);
+  wire wr_close_open = trk_dbuf_close_valid && got_wr[close_buf] != exp_wr[close_buf] &&
+      !(trk_dbuf_clr_valid && clr_buf == close_buf) &&
+      !(trk_dbuf_arm_valid && arm_buf == close_buf && trk_dbuf_arm_kind != 2'd3);
+  wire snp_close_open = trk_dbuf_close_valid && got_snp[close_buf] != exp_snp[close_buf] &&
+      !(trk_dbuf_clr_valid && clr_buf == close_buf) && !(trk_dbuf_arm_valid &&
+      arm_buf == close_buf && trk_dbuf_arm_kind != 2'd1 && trk_dbuf_arm_kind != 2'd2) &&
+      !quiet[close_buf] && !(rsp_quiet && rsp_buf == close_buf);
+
+  a_wr_debt_unpaid :
+  assert property (@(posedge clk) disable iff (!rst_n) owe_wr_valid |-> owe_wr_miss == wr_unpaid);
+
+  a_wr_debt_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_close_open && wr_unpaid != 2'b00 |-> owe_wr_valid);
+
+  a_snp_debt_unpaid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owe_snp_valid |-> owe_snp_miss == snp_unpaid);
+
+  a_snp_debt_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_close_open && snp_unpaid != 2'b00 |-> owe_snp_valid);
+
+  a_bi_debt_unpaid :
+  assert property (@(posedge clk) disable iff (!rst_n) owe_bi_valid |-> owe_bi_miss == bi_unpaid);
 
   // A buffer that a fenced pass writes to the LLC poisoned reads as missing fill only
   reg poisoned;
@@ -446,10 +523,18 @@ bind vh_dbuf vh_dbuf_chk u_vh_dbuf_chk (
     .ev_total(ev_total),
     .ing_rsp_valid(ing_rsp_valid),
     .ing_rsp_flit(ing_rsp_flit),
+    .owe_wr_valid(owe_wr_valid),
+    .owe_wr_miss(owe_wr_miss),
     .owe_snp_valid(owe_snp_valid),
+    .owe_snp_miss(owe_snp_miss),
     .owe_trk(owe_trk),
     .owe_bi_valid(owe_bi_valid),
+    .owe_bi_miss(owe_bi_miss),
     .owe_bi(owe_bi),
+    .in_valid(ing_dat_valid),
+    .in_idx_ok(u_arm.in_idx_ok),
+    .in_is_wr(u_arm.in_is_wr),
+    .in_beat(u_arm.in_beat),
     .dir_p4_poison_valid(dir_p4_poison_valid),
     .dir_p4_poison_trk(dir_p4_poison_trk),
     .bs_fill(bs_fill),
