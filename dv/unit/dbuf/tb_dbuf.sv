@@ -30,6 +30,8 @@ module tb_dbuf;
   logic [6:0] sf_dbuf_arm_node;
   logic trk_dbuf_close_valid;
   logic [5:0] trk_dbuf_close_trk;
+  logic trk_dbuf_tmo_valid;
+  logic [5:0] trk_dbuf_tmo_trk;
   logic sf_dbuf_close_valid;
   logic [2:0] sf_dbuf_close_bi;
   logic dir_p4_mem_rd_valid;
@@ -172,8 +174,8 @@ module tb_dbuf;
       .sf_dbuf_arm_node(sf_dbuf_arm_node),
       .trk_dbuf_close_valid(trk_dbuf_close_valid),
       .trk_dbuf_close_trk(trk_dbuf_close_trk),
-      .trk_dbuf_tmo_valid(1'b0),
-      .trk_dbuf_tmo_trk(6'd0),
+      .trk_dbuf_tmo_valid(trk_dbuf_tmo_valid),
+      .trk_dbuf_tmo_trk(trk_dbuf_tmo_trk),
       .sf_dbuf_close_valid(sf_dbuf_close_valid),
       .sf_dbuf_close_bi(sf_dbuf_close_bi),
       .dir_p4_mem_rd_valid(dir_p4_mem_rd_valid),
@@ -979,6 +981,8 @@ module tb_dbuf;
     trk_dbuf_clr_valid   = 1'b0;
     sf_dbuf_arm_valid    = 1'b0;
     trk_dbuf_close_valid = 1'b0;
+    trk_dbuf_tmo_valid   = 1'b0;
+    trk_dbuf_tmo_trk     = '0;
     sf_dbuf_close_valid  = 1'b0;
     dir_p4_mem_rd_valid  = 1'b0;
     trk_mem_detach_valid = 1'b0;
@@ -2354,6 +2358,129 @@ module tb_dbuf;
     wait_done(trk, prior);
   endtask
 
+
+  // Late beats around the close of a timed-out tracker. Beats in the window between the timeout
+  // notice and the close are strays, and so is a beat in the close cycle, but each still pays its
+  // beat of the debt. The beats still missing after the close follow in the next cycle and pay
+  // the rest.
+  task automatic late_close(input int trk, input logic [1:0] gen, input logic [1:0] kind,
+                            input logic [1:0] early, input logic [1:0] closing);
+    int prior;
+    logic [2:0] opc = (kind == 2'd3) ? VH_DAT_SNP_DATA : VH_DAT_WR_DATA;
+    logic [8:0] htid = {1'b0, gen, 6'(trk)};
+    logic [1:0] owed = 2'b11 & ~early & ~closing;
+    logic [1:0] recorded;
+    ctl_clr(trk);
+    ctl_arm(trk, gen, kind);
+    prior = done_cnt[trk];
+    ctl_sem.get(1);
+    @(negedge clk);
+    trk_dbuf_tmo_valid = 1'b1;
+    trk_dbuf_tmo_trk   = trk[5:0];
+    @(negedge clk);
+    trk_dbuf_tmo_valid = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int b = 0; b < 2; b++)
+      if (early[b]) in_mb.put(dat_flit(opc, htid, 1'(b), '1, 4'd0, rand_beat(), 1'b0, 1'b0));
+    @(negedge clk);
+    @(posedge clk);
+    for (int b = 0; b < 2; b++)
+      if (closing[b]) in_mb.put(dat_flit(opc, htid, 1'(b), '1, 4'd0, rand_beat(), 1'b0, 1'b0));
+    @(negedge clk);
+    trk_dbuf_close_valid = 1'b1;
+    trk_dbuf_close_trk   = trk[5:0];
+    @(posedge clk);
+    if ((closing != 2'b00) && !(ing_dat_valid && trk_dbuf_close_valid))
+      fail("close and late beat not in one cycle");
+    for (int b = 0; b < 2; b++)
+      if (owed[b]) in_mb.put(dat_flit(opc, htid, 1'(b), '1, 4'd0, rand_beat(), 1'b0, 1'b0));
+    @(negedge clk);
+    trk_dbuf_close_valid = 1'b0;
+    ctl_sem.put(1);
+    recorded = (kind == 2'd3) ? u_dbuf.u_owe.snp_miss[trk] : u_dbuf.u_owe.wr_miss[trk];
+    exp_strays += 2;
+    for (int b = 0; b < 2; b++) begin
+      if (kind == 2'd3) model_missing_fill(trk, b);
+      else model_missing_wr(trk, b);
+    end
+    wait_done(trk, prior);
+    if (last_flags[trk][0] !== 1'b1) fail("late close done without poison");
+    if (recorded !== owed)
+      fail($sformatf("buffer %0d kind %0d: debt %b recorded, %b owed", trk, kind, recorded, owed));
+    repeat (4) @(posedge clk);
+    if (dbuf_trk_owed[trk]) fail($sformatf("buffer %0d: debt kept after every beat came", trk));
+    check_buffer(trk);
+  endtask
+
+  // The same beats into a back-invalidation buffer are taken, up to the close cycle
+  task automatic late_close_bi(input int bi, input logic [1:0] gen, input logic [1:0] early,
+                               input logic [1:0] closing);
+    int prior = sf_done_cnt[bi];
+    int buf_idx = 64 + bi;
+    logic [8:0] htid = {1'b1, gen, 6'(bi)};
+    logic [1:0] owed = 2'b11 & ~early & ~closing;
+    logic [1:0] recorded;
+    logic [255:0] data;
+    sf_arm(bi, gen, snp_node_of(buf_idx));
+    for (int b = 0; b < 2; b++) begin
+      model[buf_idx][b] = '{0, '0, '0, 4'd0, 0, '0, 4'd0};
+      if (owed[b]) model_missing_fill(buf_idx, b);
+    end
+    repeat (2) @(posedge clk);
+    for (int b = 0; b < 2; b++)
+      if (early[b]) begin
+        data = rand_beat();
+        model[buf_idx][b] = '{0, '0, '0, 4'd0, 1, data, 4'd0};
+        in_mb.put(dat_flit(VH_DAT_SNP_DATA, htid, 1'(b), '1, 4'd0, data, 1'b0, 1'b0));
+      end
+    @(negedge clk);
+    @(posedge clk);
+    for (int b = 0; b < 2; b++)
+      if (closing[b]) begin
+        data = rand_beat();
+        model[buf_idx][b] = '{0, '0, '0, 4'd0, 1, data, 4'd0};
+        in_mb.put(dat_flit(VH_DAT_SNP_DATA, htid, 1'(b), '1, 4'd0, data, 1'b0, 1'b0));
+      end
+    @(negedge clk);
+    sf_dbuf_close_valid = 1'b1;
+    sf_dbuf_close_bi    = 3'(bi);
+    @(posedge clk);
+    if ((closing != 2'b00) && !(ing_dat_valid && sf_dbuf_close_valid))
+      fail("back-invalidation close and late beat not in one cycle");
+    for (int b = 0; b < 2; b++)
+      if (owed[b]) begin
+        in_mb.put(dat_flit(VH_DAT_SNP_DATA, htid, 1'(b), '1, 4'd0, rand_beat(), 1'b0, 1'b0));
+        exp_strays++;
+      end
+    @(negedge clk);
+    sf_dbuf_close_valid = 1'b0;
+    recorded = u_dbuf.u_owe.bi_miss[{bi[2:0], gen}];
+    if (recorded !== owed)
+      fail($sformatf("entry %0d: debt %b recorded, %b owed", bi, recorded, owed));
+    repeat (8) @(posedge clk);
+    if (sf_done_cnt[bi] != prior + 1) fail("back-invalidation close not reported once");
+    if (dbuf_sf_owed_use[{bi[2:0], gen}])
+      fail($sformatf("entry %0d: debt kept after every beat came", bi));
+    check_buffer(buf_idx);
+  endtask
+
+  task automatic directed_late_payment();
+    // WrData
+    late_close(40, 2'd1, 2'd1, 2'b01, 2'b10);
+    late_close(41, 2'd2, 2'd1, 2'b00, 2'b01);
+    late_close(42, 2'd3, 2'd1, 2'b10, 2'b00);
+    late_close(43, 2'd0, 2'd1, 2'b00, 2'b00);
+    // SnpData
+    late_close(44, 2'd1, 2'd3, 2'b01, 2'b10);
+    late_close(45, 2'd2, 2'd3, 2'b00, 2'b10);
+    late_close(46, 2'd3, 2'd3, 2'b10, 2'b00);
+    // Back-invalidation SnpData
+    late_close_bi(2, 2'd1, 2'b01, 2'b10);
+    late_close_bi(3, 2'd2, 2'b00, 2'b01);
+    late_close_bi(4, 2'd3, 2'b10, 2'b00);
+    if (strays != exp_strays) fail($sformatf("strays %0d, expected %0d", strays, exp_strays));
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -2381,6 +2508,7 @@ module tb_dbuf;
     directed_late_run();
     directed_cmp();
     directed_quiet_sender();
+    directed_late_payment();
 
     // Random transactions on sixteen trackers at a time, with egress backpressure
     fork
