@@ -354,6 +354,20 @@ adds its core to that generation's owed cores in ``vh_sf_bi_slot``. A late SnpRe
 dhome clear from the debtor of a SnpData record ends the record, because a silent owner
 that answers without data has nothing more to send.
 
+The tracker close reaches the line buffers a few cycles after the timeout notice, and from
+the notice on ``vh_dbuf_arm`` refuses the tracker's beats. A beat refused in that window, or
+in the close cycle, would come too early to pay a record that does not exist yet, so the
+arm keeps two bits per arm of such beats from the arm's sender and generation, and the close
+leaves them out of the record. A close whose missing beats all came this way records nothing.
+This costs four flops per tracker and no longer path, because the late test shares the
+decode of the accept test. The line buffer checker keeps its own set of the beats each arm's
+sender has sent and asserts that every record holds exactly the expected beats not among them
+(``a_wr_debt_unpaid``, ``a_snp_debt_unpaid``, ``a_bi_debt_unpaid``) and that a tracker close
+with such beats always records them (``a_wr_debt_recorded``, ``a_snp_debt_recorded``).
+Late SnpResps need nothing of this kind, because an aborted job hears them from the abort
+on, in the report cycle too, and a back-invalidation job's report and its late answers
+reach ``vh_sf_bi_slot`` in the same cycle, where the answer wins.
+
 Debts would still last for ever if a node never paid, so ``vh_fence`` gives each of the 40
 requesters a fence clock. We take the set of debtors from three places (the owed job slots
 of ``vh_snp_jobs``, the owed generations of ``vh_sf_bi_slot`` and the records of

@@ -1037,11 +1037,23 @@ then on. There are three kinds of debt:
 A back-invalidation of a line whose SF state word was lost names no owner, so it leaves a
 data debt only when one beat has come, and the core that sent it owes the other.
 
-A SnpResp debt is paid by a SnpResp with the owed htid from that core. A data debt is paid
-when every owed beat (by its beat field) has come from that node with the owed htid. The
-late flits are still strays and are dropped and logged as before (``RSP_STRAY``,
-``DAT_STRAY``). A debt starts at a timeout, so it never starts before the snoop or the
-DBID response that it answers.
+A debt starts in the cycle in which the timeout acts, and it covers what has not come
+before that cycle. A SnpResp debt is paid by a SnpResp with the owed htid from that core. A
+data debt is paid when every owed beat (by its beat field) has come from that node with the
+owed htid. Every such flit that is at the port in the cycle in which the timeout acts or
+later pays, including one that comes while the slice is still closing the wait. So a late
+answer is either heard before the timeout acts or pays the debt, and it is never lost
+between the two. The late flits are still strays and are dropped and logged as before
+(``RSP_STRAY``, ``DAT_STRAY``). A debt starts at a timeout, so it never starts before the
+snoop or the DBID response that it answers. For a back-invalidation data run the timeout
+acts when the entry closes its buffer, and a beat that comes before that is taken into the
+buffer.
+
+For example, with ``TRK_TIMEOUT`` at limit 2 and ``tick_div`` 64, an I/O agent whose
+WriteNoSnpFull has timed out sends its two WrData beats so that they reach the port in the
+cycle after the timeout acts and in the cycle after that. Both beats are strays and the
+line is written with every chunk poisoned, but the agent owes nothing afterwards and its
+fence clock never starts.
 
 A tracker stays out of reuse while any node owes it anything, data included. It frees as
 usual, and it is not given out again by acceptance or by PCrdGrant until every debt on it
