@@ -359,8 +359,9 @@ the notice on ``vh_dbuf_arm`` refuses the tracker's beats. A beat refused in tha
 in the close cycle, would come too early to pay a record that does not exist yet, so the
 arm keeps two bits per arm of such beats from the arm's sender and generation, and the close
 leaves them out of the record. A close whose missing beats all came this way records nothing.
-This costs four flops per tracker and no longer path, because the late test shares the
-decode of the accept test. The line buffer checker keeps its own set of the beats each arm's
+This costs four flops per tracker, and the late test reuses the decode of the accept test.
+The record's valid gains an AND and a 2-bit OR after the close lookup, which synthesis has
+not yet measured. The line buffer checker keeps its own set of the beats each arm's
 sender has sent and asserts that every record holds exactly the expected beats not among them
 (``a_wr_debt_unpaid``, ``a_snp_debt_unpaid``, ``a_bi_debt_unpaid``) and that a tracker close
 with such beats always records them (``a_wr_debt_recorded``, ``a_snp_debt_recorded``).
