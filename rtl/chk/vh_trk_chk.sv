@@ -88,7 +88,10 @@ module vh_trk_chk #(
     input wire       trk_cmp_dat_valid,
     input wire       cmp_trk_dat_ready,
     input wire [5:0] trk_cmp_dat_trk,
-    input wire       dir_init_done
+    input wire       dir_init_done,
+
+    input wire [63:0] cam_held,
+    input wire [63:0] left_unsent
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -388,6 +391,23 @@ module vh_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       dir_p4_snp_valid |-> !snp_trk_owed[dir_p4_snp_htid[5:0]]);
 
+  // An atomic that handed its line on before its CompData left holds exactly one live
+  // successor, which sends no completion until that CompData has left
+  a_held_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      cam_held
+  ) == $countones(
+      left_unsent
+  ) && (cam_held & ~ent_live) == 64'd0 && (left_unsent & ~ent_live) == 64'd0);
+
+  a_held_no_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(trk_cmp_dat_valid && cam_held[trk_cmp_dat_trk]) &&
+          !(trk_cmp_rsp_valid && cam_held[trk_cmp_rsp_trk]));
+
+  c_chain_early :
+  cover property (@(posedge clk) disable iff (!rst_n) |left_unsent);
+
 endmodule
 
 bind vh_trk vh_trk_chk #(
@@ -471,7 +491,9 @@ bind vh_trk vh_trk_chk #(
     .trk_cmp_dat_valid(trk_cmp_dat_valid),
     .cmp_trk_dat_ready(cmp_trk_dat_ready),
     .trk_cmp_dat_trk(trk_cmp_dat_trk),
-    .dir_init_done(dir_init_done)
+    .dir_init_done(dir_init_done),
+    .cam_held(cam_held),
+    .left_unsent(left_unsent)
 );
 
 // Tracker lifetime against the completion bound. Each tracker gets one step per live tracker

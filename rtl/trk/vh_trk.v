@@ -262,14 +262,17 @@ module vh_trk #(
   wire [`VH_SLA_W-1:0] alloc_sla = alloc_addr[`VH_PA_W-1:VH_SLA_LSB];
 
   // I/O writes and atomics wait for their data first, so only the others bypass
+  wire alloc_atomic = (alloc_opc >= VH_REQ_ATOM_ADD) && (alloc_opc <= VH_REQ_ATOM_UMAX);
   wire alloc_late = (alloc_opc == VH_REQ_WR_NOSNP_FULL) || (alloc_opc == VH_REQ_WR_NOSNP_PTL) ||
-      ((alloc_opc >= VH_REQ_ATOM_ADD) && (alloc_opc <= VH_REQ_ATOM_UMAX));
+      alloc_atomic;
 
   wire [`VH_TRK_N-1:0] ent_ready;
   wire [`VH_TRK_N-1:0] ent_amo_ready;
   wire [`VH_TRK_N-1:0] ent_wait_ready;
   wire [`VH_TRK_N-1:0] ent_handoff_ready;
   wire [`VH_TRK_N-1:0] cam_has_succ;
+  wire [`VH_TRK_N-1:0] cam_succ_atomic;
+  wire [`VH_TRK_N-1:0] ent_wait_sent;
   wire [`VH_TRK_W-1:0] handoff_succ;
   wire handoff_valid;
   wire [`VH_TRK_N-1:0] ent_live;
@@ -295,17 +298,45 @@ module vh_trk #(
       .alloc_valid(arb_trk_alloc_valid),
       .alloc_idx(arb_trk_alloc_idx),
       .alloc_sla(alloc_sla),
+      .alloc_atomic(alloc_atomic),
       .leave_valid(leave_valid),
       .leave_idx(leave_idx),
       .alloc_match(alloc_match),
       .alloc_wait(alloc_wait),
       .cam_wait(cam_wait),
       .cam_has_succ(cam_has_succ),
+      .cam_succ_atomic(cam_succ_atomic),
       .cam_handoff_succ(handoff_succ),
       .cam_handoff_idx(cmp_trk_sent_trk),
       .wake_valid(wake_valid),
       .wake_idx(wake_idx)
   );
+
+  // Atomic chain hand-over ahead of the CompData. A tracker that leaves while its CompData
+  // is still to go marks its successor held, and the report of that CompData leaving
+  // releases it. The CAM keeps the successor index of a released tracker until it is
+  // allocated again, so the report can find it.
+  reg [`VH_TRK_N-1:0] left_unsent;
+  reg [`VH_TRK_N-1:0] cam_held;
+  wire leave_unsent = leave_valid && cam_has_succ[leave_idx] && ent_wait_sent[leave_idx] &&
+      !(cmp_trk_sent_valid && (cmp_trk_sent_trk == leave_idx));
+  wire sent_release = cmp_trk_sent_valid && left_unsent[cmp_trk_sent_trk];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_unsent <= {`VH_TRK_N{1'b0}};
+      cam_held <= {`VH_TRK_N{1'b0}};
+    end else begin
+      if (sent_release) begin
+        left_unsent[cmp_trk_sent_trk] <= 1'b0;
+        cam_held[handoff_succ] <= 1'b0;
+      end
+      if (leave_unsent) begin
+        left_unsent[leave_idx] <= 1'b1;
+        cam_held[wake_idx] <= 1'b1;
+      end
+    end
+  end
 
   // Pipeline op registers
   wire [`VH_TRK_W-1:0] p1_idx;
@@ -494,6 +525,9 @@ module vh_trk #(
       .alloc_addr(alloc_addr),
       .alloc_byp(byp_take),
       .cam_wait(cam_wait),
+      .cam_succ_atomic(cam_succ_atomic),
+      .cam_held(cam_held),
+      .ent_wait_sent(ent_wait_sent),
       .issue_valid(issue_valid),
       .issue_idx(issue_idx),
       .ent_ready(ent_ready),
@@ -844,7 +878,6 @@ module vh_trk #(
     ent_live,
     alloc_wait,
     wake_valid,
-    wake_idx,
     arb_trk_alloc_flit[29:27],
     arb_trk_alloc_flit[18:12],
     snp_trk_done_unanswered,

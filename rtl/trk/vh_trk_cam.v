@@ -14,6 +14,7 @@ module vh_trk_cam (
     input wire                 alloc_valid,
     input wire [`VH_TRK_W-1:0] alloc_idx,
     input wire [`VH_SLA_W-1:0] alloc_sla,
+    input wire                 alloc_atomic,
 
     input wire                 leave_valid,
     input wire [`VH_TRK_W-1:0] leave_idx,
@@ -22,6 +23,7 @@ module vh_trk_cam (
     output wire                 alloc_wait,
     output reg  [`VH_TRK_N-1:0] cam_wait,
     output reg  [`VH_TRK_N-1:0] cam_has_succ,
+    output wire [`VH_TRK_N-1:0] cam_succ_atomic,
     output wire [`VH_TRK_W-1:0] cam_handoff_succ,
     input  wire [`VH_TRK_W-1:0] cam_handoff_idx,
     output wire                 wake_valid,
@@ -30,7 +32,8 @@ module vh_trk_cam (
 
   localparam N = 64;
 
-  reg     [  5:0] succ      [0:N-1];
+  reg     [  5:0] succ        [0:N-1];
+  reg     [N-1:0] succ_atomic;
   reg     [N-1:0] match_vec;
   reg     [N-1:0] tail_vec;
   reg     [  5:0] tail_idx;
@@ -79,8 +82,13 @@ module vh_trk_cam (
     end
   end
 
+  assign cam_succ_atomic = cam_has_succ & succ_atomic;
+
   always @(posedge clk) begin
-    if (alloc_valid && link) succ[tail_idx] <= alloc_idx;
+    if (alloc_valid && link) begin
+      succ[tail_idx] <= alloc_idx;
+      succ_atomic[tail_idx] <= alloc_atomic;
+    end
   end
 
 endmodule

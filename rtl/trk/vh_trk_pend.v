@@ -15,6 +15,8 @@ module vh_trk_pend (
     input wire                 alloc_data,
     input wire                 alloc_atomic,
     input wire [`VH_TRK_N-1:0] ent_live,
+    // held until the CompData of the atomic ahead on the line has left
+    input wire [`VH_TRK_N-1:0] ent_held,
 
     // requests raised by the entry table
     input wire [`VH_TRK_N-1:0] send_free_req,
@@ -218,8 +220,8 @@ module vh_trk_pend (
       .rst_n(rst_n),
       .send_free_req(send_free_req),
       .send_leave_req(send_leave_req),
-      .send_rsp_req(e_rsp_pend & ~e_arm_req),
-      .send_dat_req(e_cdat_pend | ent_amo_now),
+      .send_rsp_req(e_rsp_pend & ~e_arm_req & ~ent_held),
+      .send_dat_req((e_cdat_pend | ent_amo_now) & ~ent_held),
       .send_amo_req(send_amo_req),
       .send_arm_req(e_arm_req),
       .send_rewrite_req(e_hdr_rewrite),

@@ -14,6 +14,7 @@ module vh_trk_progress (
     input wire [`VH_TRK_W-1:0] alloc_idx,
     input wire                 alloc_byp,
     input wire [`VH_TRK_N-1:0] cam_wait,
+    input wire [`VH_TRK_N-1:0] cam_succ_atomic,
     input wire                 issue_valid,
     input wire [`VH_TRK_W-1:0] issue_idx,
 
@@ -108,6 +109,7 @@ module vh_trk_progress (
     output wire [ `VH_TRK_N-1:0] ent_wait_wr,
     output wire [ `VH_TRK_N-1:0] ent_wr_mem,
     output wire [ `VH_TRK_N-1:0] ent_wait_amo,
+    output wire [ `VH_TRK_N-1:0] ent_wait_sent,
     output wire [ `VH_TRK_N-1:0] ent_answered,
     output wire [ `VH_TRK_N-1:0] ent_timeout_pending,
     output wire                  trk_tick,
@@ -238,17 +240,26 @@ module vh_trk_progress (
   // The line passes to the successor once only array writes remain, because the data array
   // keeps the order of its commands per bank. The completion flit must have left for egress
   // first, on its own channel, or the successor's snoops and completions could pass it at the
-  // ports. A report of the flit leaving counts in its own cycle, which keeps an atomic chain
-  // step short.
+  // ports. A report of the flit leaving counts in its own cycle.
+  //
+  // An atomic followed by another atomic hands the line on as soon as its final pass has
+  // left P3, with its CompData still to go. The successor then holds its own completions
+  // until that CompData has left (vh_trk), so line order is kept at the ports. A read could
+  // not be held that way, because its data may stream from the LLC or come from a snoopee.
   reg [N-1:0] sent_now;
+  reg [N-1:0] chain_early;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
       sent_now[i] = !(e_wait_sent[i] && !(cmp_trk_sent_valid && (cmp_trk_sent_trk == i[5:0]))) &&
           !(e_wait_rsp_sent[i] && !(cmp_trk_rsp_sent_valid && (cmp_trk_rsp_sent_trk == i[5:0])));
+      chain_early[i] = cam_succ_atomic[i] && (ent_opc_flat[i*5+:5] >= VH_REQ_ATOM_ADD) &&
+          (ent_opc_flat[i*5+:5] <= VH_REQ_ATOM_UMAX) && (e_step[i] == STEP_FINAL) &&
+          e_wait_sent[i] && !e_wait_rsp_sent[i];
       leave_cand[i] = e_valid[i] && !e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !blocked[i] && !e_wait_ack[i] && !(e_wait_wr[i] && e_wr_mem[i]) &&
           !ent_amo_pend[i] && !ent_rsp_end[i] && !ent_hdr_rewrite[i] && !e_tmo_pend[i] &&
-          sent_now[i] && !ent_cdat_pend[i] && !ent_rsp_pend[i] && (e_backoff[i] == 5'd0);
+          ((sent_now[i] && !ent_cdat_pend[i]) || chain_early[i]) && !ent_rsp_pend[i] &&
+          (e_backoff[i] == 5'd0);
       handoff_ready[i] = e_valid[i] && !e_released[i] && !cam_wait[i] && !e_need_pass[i] &&
           !e_in_pipe[i] && !blocked[i] && !e_wait_ack[i] && !(e_wait_wr[i] && e_wr_mem[i]) &&
           !ent_amo_pend[i] && !ent_rsp_end[i] && !ent_hdr_rewrite[i] && !e_tmo_pend[i] &&
@@ -273,6 +284,7 @@ module vh_trk_progress (
   assign ent_wait_wr = e_wait_wr;
   assign ent_wr_mem = e_wr_mem;
   assign ent_wait_amo = e_wait_amo;
+  assign ent_wait_sent = e_wait_sent;
   assign ent_answered = answered;
   assign ent_timeout_pending = e_tmo_pend;
 
