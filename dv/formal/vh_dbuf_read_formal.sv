@@ -44,6 +44,7 @@ module vh_dbuf_read_formal (
       .dbuf_mem_rd_ready(ready[1]),
       .dbuf_cmp_rd_ready(ready[2]),
       .dbuf_amo_rd_ready(ready[3]),
+      .amo_dbuf_wr_valid(1'b0),
       .wr_en(2'b00),
       .mq_valid(mq_valid),
       .mq_level(mq_level),

@@ -277,12 +277,9 @@ module vh_amo (
   reg s2_beat_sel;
   reg [VH_BEAT_W-1:0] s2_beat;
   reg [VH_PSN_W-1:0] s2_beat_poison;
-  reg [VH_CHUNK_W-1:0] s2_old;
-  reg s2_tgt_poison;
   reg s2_write;
 
-  assign hold = s2_valid && s2_write && !dbuf_amo_wr_ready;
-  wire s2_done = s2_valid && !hold;
+  assign hold   = s2_valid && s2_write && !dbuf_amo_wr_ready;
   assign replay = s1_valid && hold;
 
   always @(posedge clk or negedge rst_n) begin
@@ -293,11 +290,9 @@ module vh_amo (
   integer c;
   always @(posedge clk) begin
     if (s1_valid && !hold) begin
-      s2_trk        <= s1_trk;
-      s2_beat_sel   <= s1_word[WORD_W-1];
-      s2_old        <= s1_a;
-      s2_tgt_poison <= s1_tgt_poison;
-      s2_write      <= s1_write;
+      s2_trk      <= s1_trk;
+      s2_beat_sel <= s1_word[WORD_W-1];
+      s2_write    <= s1_write;
       for (c = 0; c < VH_CHUNK_N; c = c + 1) begin
         if (s1_word[2:1] == c[1:0]) begin
           s2_beat[c*VH_CHUNK_W+:VH_CHUNK_W] <= s1_new_chunk;
@@ -319,16 +314,21 @@ module vh_amo (
   assign amo_dbuf_wr_poison = s2_beat_poison;
 
   // Completion
+  // An operation is reported done as it enters S2, a cycle before its write can land. Once
+  // there it is never replayed, and the buffer holds every other read of the beat while the
+  // write is outstanding, so the final pass may start at once.
+  wire s2_enter = s1_valid && !hold;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) amo_trk_done_valid <= 1'b0;
-    else amo_trk_done_valid <= s2_done;
+    else amo_trk_done_valid <= s2_enter;
   end
 
   always @(posedge clk) begin
-    if (s2_done) begin
-      amo_trk_done_trk    <= s2_trk;
-      amo_trk_done_poison <= s2_tgt_poison;
-      amo_trk_done_wrote  <= s2_write;
+    if (s2_enter) begin
+      amo_trk_done_trk    <= s1_trk;
+      amo_trk_done_poison <= s1_tgt_poison;
+      amo_trk_done_wrote  <= s1_write;
     end
   end
 
@@ -340,7 +340,7 @@ module vh_amo (
       .DW(OLD_DW),
       .CW(VH_ECC_W)
   ) u_old_enc (
-      .enc_data_i ({s2_tgt_poison, s2_old}),
+      .enc_data_i ({s1_tgt_poison, s1_a}),
       .enc_check_o(old_check)
   );
 
@@ -352,9 +352,9 @@ module vh_amo (
       .ram_re(cmp_amo_rd_valid),
       .ram_raddr(cmp_amo_rd_trk),
       .ram_rdata(old_rdata),
-      .ram_we(s2_done),
-      .ram_waddr(s2_trk),
-      .ram_wdata({old_check, s2_tgt_poison, s2_old})
+      .ram_we(s2_enter),
+      .ram_waddr(s1_trk),
+      .ram_wdata({old_check, s1_tgt_poison, s1_a})
   );
 
   reg                 old_rd_valid;

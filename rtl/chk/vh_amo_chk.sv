@@ -19,7 +19,7 @@ module vh_amo_chk (
     input wire [  5:0] s1_trk,
     input wire         s2_valid,
     input wire [  5:0] s2_trk,
-    input wire         s2_done,
+    input wire         hold,
     input wire         replay,
     input wire         amo_trk_done_valid,
     input wire [  5:0] amo_trk_done_trk,
@@ -30,9 +30,15 @@ module vh_amo_chk (
     input wire [255:0] amo_dbuf_wr_data,
     input wire [  5:0] amo_dbuf_wr_trk,
     input wire         dbuf_amo_wr_ready,
-    input wire         s2_tgt_poison,
+    input wire         s1_tgt_poison,
     input wire         dbuf_amo_rd_rvalid
 );
+
+  wire  s2_enter = s1_valid && !hold;
+  wire  s2_done = s2_valid && !hold;
+  logic s2_poison;
+
+  always_ff @(posedge clk) if (s2_enter) s2_poison <= s1_tgt_poison;
 
   function automatic bit in_flight(input bit [5:0] trk);
     return (rq_valid && rq_trk == trk) || (q1_valid && q1_trk == trk) ||
@@ -72,7 +78,7 @@ module vh_amo_chk (
 
   // A poisoned target is never written
   a_no_write_poisoned :
-  assert property (@(posedge clk) disable iff (!rst_n) amo_dbuf_wr_valid |-> !s2_tgt_poison);
+  assert property (@(posedge clk) disable iff (!rst_n) amo_dbuf_wr_valid |-> !s2_poison);
 
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -93,17 +99,18 @@ module vh_amo_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       replay |-> amo_dbuf_wr_valid && !dbuf_amo_wr_ready);
 
-  // One done per operation, from the last stage
+  // One done per operation, as it enters the last stage, and its write is then in place
   a_done_after_op :
   assert property (@(posedge clk) disable iff (!rst_n) amo_trk_done_valid |-> $past(
-      s2_done
+      s2_enter
   ) && amo_trk_done_trk == $past(
-      s2_trk
+      s1_trk
   ));
 
   a_wrote_means_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_done && amo_dbuf_wr_valid |-> !s2_tgt_poison);
+      amo_trk_done_valid && amo_trk_done_wrote |->
+      amo_dbuf_wr_valid && amo_dbuf_wr_trk == amo_trk_done_trk);
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) s2_done && s1_valid && q2_valid && q1_valid);
@@ -132,7 +139,7 @@ bind vh_amo vh_amo_chk u_vh_amo_chk (
     .s1_trk(s1_trk),
     .s2_valid(s2_valid),
     .s2_trk(s2_trk),
-    .s2_done(s2_done),
+    .hold(hold),
     .replay(replay),
     .amo_trk_done_valid(amo_trk_done_valid),
     .amo_trk_done_trk(amo_trk_done_trk),
@@ -143,7 +150,7 @@ bind vh_amo vh_amo_chk u_vh_amo_chk (
     .amo_dbuf_wr_data(amo_dbuf_wr_data),
     .amo_dbuf_wr_trk(amo_dbuf_wr_trk),
     .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
-    .s2_tgt_poison(s2_tgt_poison),
+    .s1_tgt_poison(s1_tgt_poison),
     .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid)
 );
 

@@ -26,6 +26,11 @@ module vh_dbuf_read (
     output wire                 dbuf_cmp_rd_ready,
     output wire                 dbuf_amo_rd_ready,
 
+    // ALU write still to be placed
+    input wire                 amo_dbuf_wr_valid,
+    input wire [`VH_TRK_W-1:0] amo_dbuf_wr_trk,
+    input wire                 amo_dbuf_wr_beat,
+
     // Write ports of the two halves, beat state and queued memory beats
     input wire [               1:0] wr_en,
     input wire [              15:0] wr_addr,
@@ -84,12 +89,19 @@ module vh_dbuf_read (
   wire [BA_W-1:0] cmp_rd_addr = {1'b0, cmp_dbuf_rd_trk, cmp_dbuf_rd_beat};
   wire [BA_W-1:0] amo_rd_addr = {1'b0, amo_dbuf_rd_trk, amo_dbuf_rd_beat};
   wire mq_two = (mq_level == 2'd2);
+
+  // The ALU reports an operation done before its write is placed, so a read of that beat
+  // waits for the write in the same way
+  wire [BA_W-1:0] alu_wr_addr = {1'b0, amo_dbuf_wr_trk, amo_dbuf_wr_beat};
   wire lld_rd_wait = (mq_valid && (mq_head_addr == lld_rd_addr)) ||
-      (mq_two && (mq_tail_addr == lld_rd_addr));
+      (mq_two && (mq_tail_addr == lld_rd_addr)) ||
+      (amo_dbuf_wr_valid && (alu_wr_addr == lld_rd_addr));
   wire mem_rd_wait = (mq_valid && (mq_head_addr == mem_rd_addr)) ||
-      (mq_two && (mq_tail_addr == mem_rd_addr));
+      (mq_two && (mq_tail_addr == mem_rd_addr)) ||
+      (amo_dbuf_wr_valid && (alu_wr_addr == mem_rd_addr));
   wire cmp_rd_wait = (mq_valid && (mq_head_addr == cmp_rd_addr)) ||
-      (mq_two && (mq_tail_addr == cmp_rd_addr));
+      (mq_two && (mq_tail_addr == cmp_rd_addr)) ||
+      (amo_dbuf_wr_valid && (alu_wr_addr == cmp_rd_addr));
   wire amo_rd_wait = (mq_valid && (mq_head_addr == amo_rd_addr)) ||
       (mq_two && (mq_tail_addr == amo_rd_addr));
 
