@@ -392,7 +392,7 @@ module vh_trk_chk #(
       dir_p4_snp_valid |-> !snp_trk_owed[dir_p4_snp_htid[5:0]]);
 
   // An atomic that handed its line on before its CompData left holds exactly one live
-  // successor, which sends no completion until that CompData has left
+  // successor, which sends no CompData until that CompData has left
   a_held_pairs :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       cam_held
@@ -402,8 +402,7 @@ module vh_trk_chk #(
 
   a_held_no_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(trk_cmp_dat_valid && cam_held[trk_cmp_dat_trk]) &&
-          !(trk_cmp_rsp_valid && cam_held[trk_cmp_rsp_trk]));
+      !(trk_cmp_dat_valid && cam_held[trk_cmp_dat_trk]));
 
   c_chain_early :
   cover property (@(posedge clk) disable iff (!rst_n) |left_unsent);

@@ -15,7 +15,8 @@ module vh_trk_pend (
     input wire                 alloc_data,
     input wire                 alloc_atomic,
     input wire [`VH_TRK_N-1:0] ent_live,
-    // held until the CompData of the atomic ahead on the line has left
+    // CompData held until that of the atomic ahead on the line has left. An atomic sends no
+    // other completion, and its DBIDResp goes out while it waits in the chain.
     input wire [`VH_TRK_N-1:0] ent_held,
 
     // requests raised by the entry table
@@ -220,7 +221,7 @@ module vh_trk_pend (
       .rst_n(rst_n),
       .send_free_req(send_free_req),
       .send_leave_req(send_leave_req),
-      .send_rsp_req(e_rsp_pend & ~e_arm_req & ~ent_held),
+      .send_rsp_req(e_rsp_pend & ~e_arm_req),
       .send_dat_req((e_cdat_pend | ent_amo_now) & ~ent_held),
       .send_amo_req(send_amo_req),
       .send_arm_req(e_arm_req),

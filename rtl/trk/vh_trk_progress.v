@@ -243,9 +243,11 @@ module vh_trk_progress (
   // ports. A report of the flit leaving counts in its own cycle.
   //
   // An atomic followed by another atomic hands the line on as soon as its final pass has
-  // left P3, with its CompData still to go. The successor then holds its own completions
-  // until that CompData has left (vh_trk), so line order is kept at the ports. A read could
-  // not be held that way, because its data may stream from the LLC or come from a snoopee.
+  // left P3, with its CompData still to go. The successor then holds its own CompData until
+  // that one has left (vh_trk), so completions keep line order at the ports. Its snoops may
+  // still pass the CompData. They reach only cores that kept the line or never answered, and
+  // a far atomic's CompData hands no copy of the line to anyone. A read could not be held
+  // that way, because its data may stream from the LLC or come from a snoopee.
   reg [N-1:0] sent_now;
   reg [N-1:0] chain_early;
   always @* begin
