@@ -90,7 +90,7 @@ module vh_amo (
   wire pick_take;
   wire hold;
   wire replay;
-  reg [VH_TRK_W-1:0] s1_trk;
+  wire [VH_TRK_W-1:0] replay_trk;
 
   // Read request register
   reg rq_valid;
@@ -151,7 +151,7 @@ module vh_amo (
 
   wire [VH_TRK_N-1:0] post_onehot = {{(VH_TRK_N - 1) {1'b0}}, trk_amo_valid && !post_direct} <<
       trk_amo_trk;
-  wire [VH_TRK_N-1:0] replay_onehot = {{(VH_TRK_N - 1) {1'b0}}, replay} << s1_trk;
+  wire [VH_TRK_N-1:0] replay_onehot = {{(VH_TRK_N - 1) {1'b0}}, replay} << replay_trk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) op_pending <= {VH_TRK_N{1'b0}};
@@ -205,7 +205,11 @@ module vh_amo (
     q2_fields <= field_rdata;
   end
 
-  // Stage S1: align the target word and the operands
+  assign replay_trk = q2_trk;
+
+  // Stage S1: align the target word and the operands, then one add and the compares side by
+  // side, and merge the result into the beat. The beat and the operands come from flops at
+  // the buffer's read output, so the alignment costs only a few mux levels ahead of the add.
   wire [OPC_W-1:0] q2_opc = q2_fields[FIELD_W-1-:OPC_W];
   wire q2_wide = q2_fields[WORD_W];
   wire [WORD_W-1:0] q2_word = q2_fields[WORD_W-1:0];
@@ -213,40 +217,15 @@ module vh_amo (
   wire [VH_CHUNK_W-1:0] rd_chunk = dbuf_rd_data[q2_chunk_sel*VH_CHUNK_W+:VH_CHUNK_W];
   wire [31:0] rd_half = q2_word[0] ? rd_chunk[63:32] : rd_chunk[31:0];
 
-  reg s1_valid;
-  reg [OPC_W-1:0] s1_opc;
-  reg s1_wide;
-  reg [WORD_W-1:0] s1_word;
-  reg [VH_BEAT_W-1:0] s1_beat;
-  reg [VH_PSN_W-1:0] s1_beat_poison;
-  reg [VH_CHUNK_W-1:0] s1_a;
-  reg [VH_CHUNK_W-1:0] s1_b;
-  reg [VH_CHUNK_W-1:0] s1_c;
-  reg s1_b_poison;
+  wire [VH_CHUNK_W-1:0] s1_a = q2_wide ? rd_chunk : {32'd0, rd_half};
+  wire [VH_CHUNK_W-1:0] s1_b = q2_wide ? dbuf_amo_opnd_data[63:0] :
+      {32'd0, dbuf_amo_opnd_data[31:0]};
+  wire [VH_CHUNK_W-1:0] s1_c = q2_wide ? dbuf_amo_opnd_data[127:64] :
+      {32'd0, dbuf_amo_opnd_data[95:64]};
+  wire s1_b_poison = dbuf_amo_opnd_poison[0] | ((q2_opc == OP_CAS) & dbuf_amo_opnd_poison[1]);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s1_valid <= 1'b0;
-    else s1_valid <= q2_valid;
-  end
-
-  always @(posedge clk) begin
-    if (q2_valid) begin
-      s1_trk         <= q2_trk;
-      s1_opc         <= q2_opc;
-      s1_wide        <= q2_wide;
-      s1_word        <= q2_word;
-      s1_beat        <= dbuf_rd_data;
-      s1_beat_poison <= dbuf_rd_poison;
-      s1_a           <= q2_wide ? rd_chunk : {32'd0, rd_half};
-      s1_b           <= q2_wide ? dbuf_amo_opnd_data[63:0] : {32'd0, dbuf_amo_opnd_data[31:0]};
-      s1_c           <= q2_wide ? dbuf_amo_opnd_data[127:64] : {32'd0, dbuf_amo_opnd_data[95:64]};
-      s1_b_poison    <= dbuf_amo_opnd_poison[0] | ((q2_opc == OP_CAS) & dbuf_amo_opnd_poison[1]);
-    end
-  end
-
-  // Stage S2: one add and the compares side by side, then the result is merged into the beat
   // Flipping the sign bit turns the signed compare into an unsigned one
-  wire [VH_CHUNK_W-1:0] sign_flip = s1_wide ? {1'b1, 63'd0} : {32'd0, 1'b1, 31'd0};
+  wire [VH_CHUNK_W-1:0] sign_flip = q2_wide ? {1'b1, 63'd0} : {32'd0, 1'b1, 31'd0};
   wire [VH_CHUNK_W-1:0] s1_sum = s1_a + s1_b;
   wire s1_ult = s1_a < s1_b;
   wire s1_slt = (s1_a ^ sign_flip) < (s1_b ^ sign_flip);
@@ -254,7 +233,7 @@ module vh_amo (
 
   reg [VH_CHUNK_W-1:0] s1_result;
   always @* begin
-    case (s1_opc)
+    case (q2_opc)
       OP_ADD:  s1_result = s1_sum;
       OP_SWAP: s1_result = s1_b;
       OP_CAS:  s1_result = s1_b;
@@ -266,11 +245,10 @@ module vh_amo (
     endcase
   end
 
-  wire [VH_CHUNK_W-1:0] s1_chunk = s1_beat[s1_word[2:1]*VH_CHUNK_W+:VH_CHUNK_W];
-  wire s1_tgt_poison = s1_beat_poison[s1_word[2:1]];
-  wire [VH_CHUNK_W-1:0] s1_new_chunk = s1_wide ? s1_result :
-      (s1_word[0] ? {s1_result[31:0], s1_chunk[31:0]} : {s1_chunk[63:32], s1_result[31:0]});
-  wire s1_write = !s1_tgt_poison && ((s1_opc != OP_CAS) || s1_eq);
+  wire s1_tgt_poison = dbuf_rd_poison[q2_chunk_sel];
+  wire [VH_CHUNK_W-1:0] s1_new_chunk = q2_wide ? s1_result :
+      (q2_word[0] ? {s1_result[31:0], rd_chunk[31:0]} : {rd_chunk[63:32], s1_result[31:0]});
+  wire s1_write = !s1_tgt_poison && ((q2_opc != OP_CAS) || s1_eq);
 
   reg s2_valid;
   reg [VH_TRK_W-1:0] s2_trk;
@@ -280,27 +258,27 @@ module vh_amo (
   reg s2_write;
 
   assign hold   = s2_valid && s2_write && !dbuf_amo_wr_ready;
-  assign replay = s1_valid && hold;
+  assign replay = q2_valid && hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) s2_valid <= 1'b0;
-    else if (!hold) s2_valid <= s1_valid;
+    else if (!hold) s2_valid <= q2_valid;
   end
 
   integer c;
   always @(posedge clk) begin
-    if (s1_valid && !hold) begin
-      s2_trk      <= s1_trk;
-      s2_beat_sel <= s1_word[WORD_W-1];
+    if (q2_valid && !hold) begin
+      s2_trk      <= q2_trk;
+      s2_beat_sel <= q2_word[WORD_W-1];
       s2_write    <= s1_write;
       for (c = 0; c < VH_CHUNK_N; c = c + 1) begin
-        if (s1_word[2:1] == c[1:0]) begin
+        if (q2_chunk_sel == c[1:0]) begin
           s2_beat[c*VH_CHUNK_W+:VH_CHUNK_W] <= s1_new_chunk;
           // A poisoned operand leaves its result poisoned rather than silently good
           s2_beat_poison[c] <= s1_b_poison;
         end else begin
-          s2_beat[c*VH_CHUNK_W+:VH_CHUNK_W] <= s1_beat[c*VH_CHUNK_W+:VH_CHUNK_W];
-          s2_beat_poison[c] <= s1_beat_poison[c];
+          s2_beat[c*VH_CHUNK_W+:VH_CHUNK_W] <= dbuf_rd_data[c*VH_CHUNK_W+:VH_CHUNK_W];
+          s2_beat_poison[c] <= dbuf_rd_poison[c];
         end
       end
     end
@@ -317,7 +295,7 @@ module vh_amo (
   // An operation is reported done as it enters S2, a cycle before its write can land. Once
   // there it is never replayed, and the buffer holds every other read of the beat while the
   // write is outstanding, so the final pass may start at once.
-  wire s2_enter = s1_valid && !hold;
+  wire s2_enter = q2_valid && !hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) amo_trk_done_valid <= 1'b0;
@@ -326,7 +304,7 @@ module vh_amo (
 
   always @(posedge clk) begin
     if (s2_enter) begin
-      amo_trk_done_trk    <= s1_trk;
+      amo_trk_done_trk    <= q2_trk;
       amo_trk_done_poison <= s1_tgt_poison;
       amo_trk_done_wrote  <= s1_write;
     end
@@ -353,7 +331,7 @@ module vh_amo (
       .ram_raddr(cmp_amo_rd_trk),
       .ram_rdata(old_rdata),
       .ram_we(s2_enter),
-      .ram_waddr(s1_trk),
+      .ram_waddr(q2_trk),
       .ram_wdata({old_check, s1_tgt_poison, s1_a})
   );
 

@@ -15,8 +15,6 @@ module vh_amo_chk (
     input wire [  5:0] q1_trk,
     input wire         q2_valid,
     input wire [  5:0] q2_trk,
-    input wire         s1_valid,
-    input wire [  5:0] s1_trk,
     input wire         s2_valid,
     input wire [  5:0] s2_trk,
     input wire         hold,
@@ -34,7 +32,7 @@ module vh_amo_chk (
     input wire         dbuf_amo_rd_rvalid
 );
 
-  wire  s2_enter = s1_valid && !hold;
+  wire  s2_enter = q2_valid && !hold;
   wire  s2_done = s2_valid && !hold;
   logic s2_poison;
 
@@ -42,7 +40,7 @@ module vh_amo_chk (
 
   function automatic bit in_flight(input bit [5:0] trk);
     return (rq_valid && rq_trk == trk) || (q1_valid && q1_trk == trk) ||
-        (q2_valid && q2_trk == trk) || (s1_valid && s1_trk == trk) || (s2_valid && s2_trk == trk);
+        (q2_valid && q2_trk == trk) || (s2_valid && s2_trk == trk);
   endfunction
 
   // Requests are well formed and never posted twice
@@ -64,7 +62,7 @@ module vh_amo_chk (
   // A tracker is pending or in exactly one stage, never both
   a_one_place :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid |-> !op_pending[s1_trk] && !(s2_valid && s2_trk == s1_trk));
+      q2_valid |-> !op_pending[q2_trk] && !(s2_valid && s2_trk == q2_trk));
 
   a_request_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n) rq_valid |-> !op_pending[rq_trk]);
@@ -104,7 +102,7 @@ module vh_amo_chk (
   assert property (@(posedge clk) disable iff (!rst_n) amo_trk_done_valid |-> $past(
       s2_enter
   ) && amo_trk_done_trk == $past(
-      s1_trk
+      q2_trk
   ));
 
   a_wrote_means_write :
@@ -113,7 +111,7 @@ module vh_amo_chk (
       amo_dbuf_wr_valid && amo_dbuf_wr_trk == amo_trk_done_trk);
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) s2_done && s1_valid && q2_valid && q1_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) s2_done && q2_valid && q1_valid && rq_valid);
 
   c_replay :
   cover property (@(posedge clk) disable iff (!rst_n) replay);
@@ -135,8 +133,6 @@ bind vh_amo vh_amo_chk u_vh_amo_chk (
     .q1_trk(q1_trk),
     .q2_valid(q2_valid),
     .q2_trk(q2_trk),
-    .s1_valid(s1_valid),
-    .s1_trk(s1_trk),
     .s2_valid(s2_valid),
     .s2_trk(s2_trk),
     .hold(hold),

@@ -626,7 +626,7 @@ module tb_amo;
   endtask
 
   // Cycles from a lone operation's post to its done
-  localparam int LONE_LATENCY = 5;
+  localparam int LONE_LATENCY = 4;
 
   // One atomic from operand to CompData, checked against the model
   task automatic run_case(input int trk, input logic [4:0] opc, input bit wide,
