@@ -157,11 +157,13 @@ pass it at most once from the pool before it issues. A round-robin pointer would
 a held tracker, and trackers of its set that happen to be ready in the cycle the set frees
 could then pass it again and again.
 
-Two ports of one entry each go ahead of the pool so that the atomic chain step keeps its
-length: the final pass of an atomic in the cycle its ALU result arrives, and the successor
-of a tracker whose last outstanding report (its CompData leaving) arrives in that cycle,
-which hands the line on at the same time. A pass through either port, or through the
-bypass, also moves its tracker to the back of the pool order. The set interlock compares with its
+Two ports of one entry each go ahead of the pool so that a chain step keeps its length: the
+final pass of an atomic in the cycle its ALU result arrives, and the successor of a tracker
+whose last outstanding report (its CompData leaving) arrives in that cycle, which hands the
+line on at the same time. An atomic followed by another atomic hands the line on before its
+CompData leaves (see `Atomic contention`_), and that successor issues from the pool. A pass
+through either port, or through the bypass, also moves its tracker to the back of the pool
+order. The set interlock compares with its
 own copies of the P1 to P4 sets, which keeps the fan-out of ``dir_p1_sla`` to the tag macros
 off the choice.
 
@@ -702,12 +704,13 @@ completion generator directly must keep to the same rule, because two lines unde
 header look like one line sent twice.
 
 The atomic ALU is a pipeline that starts one operation per cycle. A pending operation is
-picked in round-robin order and its fields are read from a small RAM, the target beat and
-the operand are read from the line buffer, the target word is aligned, and one stage then
-does the add and both compares side by side and merges the result into the beat. When the
-buffer holds off the write, the last stage waits and the operation behind it goes back to
-pending and is read again later. Nothing else writes a buffer while its atomic runs, so a
-second read finds the same data.
+picked in round-robin order and its fields are read from a small RAM, and the target beat
+and the operand are read from the line buffer. One stage then aligns the target word, does
+the add and both compares side by side and merges the result into the beat, and the last
+stage offers the beat to the buffer. The operation is reported done and its old value
+stored as it enters that last stage. When the buffer holds off the write, the last stage
+waits and the operation behind it goes back to pending and is read again later. Nothing else
+writes a buffer while its atomic runs, so a second read finds the same data.
 
 When the tracker timeout ends a wait for WrData or SnpData, the tracker closes the arm
 instead of dropping it. The line buffer then fills every chunk that the sender has not fully
@@ -820,14 +823,22 @@ Atomic contention
 -----------------
 
 The chain serializes atomics on one line. An atomic takes its operand while it waits in
-the chain, so its step is one lookup pass, one LLC read, the two-stage ALU and the final
-pass, and it ends when the CompData beat with the old value has left for egress. The
-tracker asks for that CompData in the cycle the ALU reports done. Each step, from one
-tracker handing the line on to its successor doing the same with the line in the LLC and
-no sharers, was budgeted at 20 cycles, and a chain is at most 64 deep (1,280 cycles).
+the chain, so its step is one lookup pass, one LLC read, the ALU and the final pass. Each
+step, from one tracker handing the line on to its successor doing the same with the line in
+the LLC and no sharers, was budgeted at 20 cycles, and a chain is at most 64 deep (1,280
+cycles).
 
-The step measures 23 cycles at the ports in ``atomic_contention_1``, ``_2`` and ``_4``
-(``run_tests.py``), so a full chain takes 64 x 23 = 1,472 cycles. The cycles go as follows.
+When the next tracker on the line is also an atomic, a tracker hands the line on as soon as
+its final pass has left P3, while its CompData with the old value may still wait for
+egress. By then the final pass has queued the LLC write of the result, and the data array
+keeps the order of its commands per bank, so the successor's LLC read returns the new
+value. The successor sends no CompData until the report of that CompData leaving has
+arrived, which keeps the completion order of the line at the ports. We cannot hold a read
+that way, because its data can stream from the LLC or come straight from a snoopee, so any
+other successor still waits for the CompData to leave.
+
+The step measures 20 cycles at the ports in ``atomic_contention_1``, ``_2`` and ``_4``
+(``run_tests.py``), which meets the budget. The cycles go as follows.
 
 .. list-table::
    :header-rows: 1
@@ -836,34 +847,42 @@ The step measures 23 cycles at the ports in ``atomic_contention_1``, ``_2`` and 
      - To
      - Cycles
    * - Successor issues its lookup pass
-     - Line in the buffer, atomic posted to the ALU
+     - LLC read done, line in the buffer
      - 10
+   * - Line in the buffer
+     - Atomic posted to the ALU
+     - 1
    * - Post
-     - Result written to the buffer, done reported, final pass issued
-     - 6
-   * - Done
-     - CompData beat leaves egress
-     - 6
-   * - CompData leaves
-     - Report reaches the tracker, successor issues
+     - Done reported, final pass issued
+     - 4
+   * - Final pass issued
+     - Final pass leaves P3, line handed on
+     - 4
+   * - Hand-over
+     - Successor issues its lookup pass
      - 1
 
-The final pass leaves the set interlock five cycles after it issues, two cycles before the
-report arrives. A cycle taken off both the ALU and the CompData path would therefore bring
-the step to 21. A report that arrived while the final pass still held the set would miss
-the successor port and wake the successor through the pool a few cycles later.
+The successor issues in the first cycle that the set interlock allows, five cycles after
+the final pass, so the hand-over adds nothing beyond the interlock. The CompData leaves 6
+cycles after done, outside the step. The ALU reports done as an operation enters its last
+stage, when its write is first offered to the line buffer, and the buffer holds every read
+of that beat until the write is placed. A write that waits for the shared write slot
+therefore delays the LLC write of the final pass, never its value. The first read of the
+ALU cannot move up to the cycle of the post, because the LLC fill writes the last beat into
+the buffer in that very cycle and the read would return the beat from before the fill.
 
 With four atomics outstanding per core, 128 atomics compete for the line and 64 of them
 wait for a grant at any time, so a request waits for about 128 steps whatever the grant
 order. The order then decides how the wait is shared. With the reset ``QOS_AGING`` of 1
 the classes take turns whenever all four are owed grants, and each class serves its own
 retries in order, so no class falls far behind the others. The worst atomic of
-``atomic_contention_classes`` then takes 3,150 cycles, still over the target, because 128
-steps of 23 cycles already take 2,944. With a larger value the higher
-classes take most of the freed trackers and class 0 waits well past the target (4,967
-cycles at 16 with the older 23-cycle step in ``atomic_contention_classes``). The completion bound uses the measured
-step. Declined requests are granted in the order they were declined, so a core's later
-retried requests do not fall behind every other core's.
+``atomic_contention_classes`` then takes 2,739 cycles, within the target, because 128
+steps of 20 cycles take 2,560. Class mixes that leave one class owed for longer
+still miss the target, for example a class drawn per request (``atomic_mix_random``). With
+a larger ``QOS_AGING`` the higher classes take most of the freed trackers and class 0 waits
+well past the target (4,967 cycles at 16 with a 23-cycle step in
+``atomic_contention_classes``). Declined requests are granted in the order they were
+declined, so a core's later retried requests do not fall behind every other core's.
 
 Flow control
 ------------

@@ -371,6 +371,24 @@ fails. The worst path now starts at the scrub counter of ``u_lld/u_scrub``
 and the next are the P5 write address of ``u_sf`` into the SF state macros (+228 ps, the
 same path as in the unit run).
 
+ALU stages
+----------
+
+The ALU aligns the target word and computes in one stage, straight from the line buffer's
+read output flops (``dbuf_rd_data``, ``dbuf_amo_opnd_data``). The alignment puts a 4:1
+chunk mux, a 2:1 word mux and the 32/64-bit operand select in front of the add and the
+compares. In a generic Yosys run of ``vh_amo`` (``synth -flatten`` and ``abc`` to simple
+gates) the longest path is 134 gates, from ``q2_fields`` to ``s2_beat``, against 125 with
+the alignment in a stage of its own. The old value RAM and the done register are written
+from the same stage, behind the ECC encoder. The change has not been through ``make synth`` or a unit
+layout yet. The last ``vh_amo`` layout had +892 ps of setup slack at WC, and the full-size
+run had its worst paths in the line buffers, away from the ALU.
+
+The line buffer read port also compares the LLC, memory and CompData read addresses
+with the ALU write that waits for its slot (``amo_dbuf_wr_valid``). That compare is built
+from registers of ``vh_amo`` and sits beside the memory queue compares, so it adds one
+input to the OR in front of the read arbiter.
+
 Line buffer read address
 ------------------------
 

@@ -1181,9 +1181,11 @@ Completion bound
 The slice serializes requests to one line, so the time a request takes depends on its
 place in the line's chain. It first waits for every earlier request to the line to hand
 the line on, and then takes one step of its own, which ends when it hands the line on in
-turn. With memory answering every AXI request and the mesh returning link credits, every
-accepted request sends its last message to the requester within A + (n + 1) x S cycles of
-its REQ flit reaching the slice, where
+turn. An atomic whose successor is also an atomic hands the line on before its CompData
+leaves, and that CompData then leaves within the completion term of the step, while the
+successor holds its own CompData until it has. With memory answering every AXI request
+and the mesh returning link credits, every accepted request sends its last message to the
+requester within A + (n + 1) x S cycles of its REQ flit reaching the slice, where
 
    S = 5 x T x D + 2 x (2 x B x D + 32 + F) + W + 6,057
 
@@ -1349,10 +1351,11 @@ setting.
 With the reset values (T = 15, D = 1,024, B = 15) and no node owing, S is 144,361 + W
 cycles. While a node owes with L = 1,024, S is 668,745 + W. The timeouts and the fence
 limit dominate, and with every agent answering promptly a step is far shorter. For
-example, the atomic chain step, from one tracker handing the line on to its successor doing the same
-with the line in the LLC and no sharers, is 23 cycles, measured as the shortest spacing of
-consecutive CompData on the line in ``atomic_contention_1``, ``_2`` and ``_4``. A chain of
-64 atomics then completes within 64 x 23 = 1,472 cycles of the first hand-over.
+example, the atomic chain step, from one tracker handing the line on to its successor doing the
+same with the line in the LLC and no sharers, is 20 cycles, measured as the shortest
+spacing of consecutive CompData on the line in ``atomic_contention_1``, ``_2`` and ``_4``.
+A chain of 64 atomics then completes within 64 x 20 = 1,280 cycles of the first
+hand-over.
 
 The testbench checks every accepted request of every top-level test against this bound,
 with the register values the test writes, W as measured, and F only for a request that was

@@ -68,7 +68,7 @@ the registers through `sw/vh_regs.h`.
 | LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
 | Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used. In `dbuf_shared_mix` the slot took its turn 4 times in 3,000 cycles and never needed the hold | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
-| 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 745 / 1,471 / 2,943 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, 2,943 with every core in class 3. With four outstanding and core c in class c mod 4, 3,173 cycles (3,104 with seed 2); other class mixes 3,012 to 5,013 at the reset registers and up to 14,143 with `QOS_SHARE` and `QOS_AGING` at their extremes. The target is missed across classes (known issues) | at most 3,000 in any QoS classes | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
+| 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, 2,549 with every core in class 3, at a chain step of 20 cycles. With four outstanding and core c in class c mod 4, 2,739 cycles (both seeds), 2,601 with cores alternating between classes 3 and 0 and 2,776 with one core in class 0. A class drawn per request takes 3,716 (4,352 with seed 2), and the register extremes 3,775 to 13,999, so the target is still missed across some class mixes (known issues) | at most 3,000 in any QoS classes | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
 | Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit f863827 (353 runs report the figure), with the fence term only while a node may owe; least margin 4,092 cycles, 8 against a bound of 4,100 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 562,619, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
@@ -208,17 +208,15 @@ found by review, with its reason.
   timeout as due while the SNP port is busy or without credit, and its bound leaves out
   the snoop-send and hold terms that the specification adds, so it is looser in the first
   and stricter in the second.
-- The atomic-contention target of 3,000 cycles is missed across QoS classes after two
-  attempts. With four atomics outstanding per core, `atomic_contention_classes` (core c in
-  class c mod 4) takes 3,173 cycles and the `atomic_mix_*` tests take 3,012 to 5,013 at the
-  reset registers, 4,507 with every `QOS_AGING` 1 and 7,405 to 14,143 with `QOS_AGING` 255
-  or `QOS_SHARE` giving class 3 the pool. The first attempt lowered the `QOS_AGING` reset
-  value from 16 to 1 (4,967 cycles before), and is kept, so under full load the classes
-  are served nearly in turn. The second cut the chain step of 23 cycles to 21 with an ALU
-  read bypass and returned stale old values, so it was taken out. A chain of 128 atomics at
-  23 cycles already takes 2,944 cycles, and the aging counts per class, so a retried atomic
-  can be passed by later ones of other classes. Aging per request would bound that, at the
-  cost of a stamp per owed grant and new proofs.
+- The atomic-contention target of 3,000 cycles is still missed for some QoS class mixes.
+  With four atomics outstanding per core and the chain step at 20 cycles, a class drawn per
+  atomic (`atomic_mix_random`) takes 3,716 cycles (4,352 with seed 2), every `QOS_AGING` 1
+  takes 3,775, and `QOS_AGING` 255 or `QOS_SHARE` giving class 3 the pool 6,246 to 13,999.
+  Core c in class c mod 4 (2,739) and the other fixed mixes meet it. A chain of 128
+  atomics takes 2,560 cycles, and the aging counts per class, so a retried atomic can be
+  passed by later ones of other classes. Aging per request would bound that, at the cost of
+  a stamp per owed grant and new proofs. The ALU stage that aligns and computes in one
+  cycle has not been through `make synth` or a layout of `vh_amo` yet.
 - A silent back-invalidation owner stays listed in its state beside its line filled into
   the LLC dirty and poisoned, so the LLC copy and the owner's own dirty copy, if it still has
   one, are both dirty until the owner answers a snoop, writes the line back or forwards it
