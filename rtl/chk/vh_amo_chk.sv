@@ -15,11 +15,9 @@ module vh_amo_chk (
     input wire [  5:0] q1_trk,
     input wire         q2_valid,
     input wire [  5:0] q2_trk,
-    input wire         s1_valid,
-    input wire [  5:0] s1_trk,
     input wire         s2_valid,
     input wire [  5:0] s2_trk,
-    input wire         s2_done,
+    input wire         hold,
     input wire         replay,
     input wire         amo_trk_done_valid,
     input wire [  5:0] amo_trk_done_trk,
@@ -30,13 +28,19 @@ module vh_amo_chk (
     input wire [255:0] amo_dbuf_wr_data,
     input wire [  5:0] amo_dbuf_wr_trk,
     input wire         dbuf_amo_wr_ready,
-    input wire         s2_tgt_poison,
+    input wire         s1_tgt_poison,
     input wire         dbuf_amo_rd_rvalid
 );
 
+  wire  s2_enter = q2_valid && !hold;
+  wire  s2_done = s2_valid && !hold;
+  logic s2_poison;
+
+  always_ff @(posedge clk) if (s2_enter) s2_poison <= s1_tgt_poison;
+
   function automatic bit in_flight(input bit [5:0] trk);
     return (rq_valid && rq_trk == trk) || (q1_valid && q1_trk == trk) ||
-        (q2_valid && q2_trk == trk) || (s1_valid && s1_trk == trk) || (s2_valid && s2_trk == trk);
+        (q2_valid && q2_trk == trk) || (s2_valid && s2_trk == trk);
   endfunction
 
   // Requests are well formed and never posted twice
@@ -58,7 +62,7 @@ module vh_amo_chk (
   // A tracker is pending or in exactly one stage, never both
   a_one_place :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid |-> !op_pending[s1_trk] && !(s2_valid && s2_trk == s1_trk));
+      q2_valid |-> !op_pending[q2_trk] && !(s2_valid && s2_trk == q2_trk));
 
   a_request_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n) rq_valid |-> !op_pending[rq_trk]);
@@ -72,7 +76,7 @@ module vh_amo_chk (
 
   // A poisoned target is never written
   a_no_write_poisoned :
-  assert property (@(posedge clk) disable iff (!rst_n) amo_dbuf_wr_valid |-> !s2_tgt_poison);
+  assert property (@(posedge clk) disable iff (!rst_n) amo_dbuf_wr_valid |-> !s2_poison);
 
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -93,20 +97,21 @@ module vh_amo_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       replay |-> amo_dbuf_wr_valid && !dbuf_amo_wr_ready);
 
-  // One done per operation, from the last stage
+  // One done per operation, as it enters the last stage, and its write is then in place
   a_done_after_op :
   assert property (@(posedge clk) disable iff (!rst_n) amo_trk_done_valid |-> $past(
-      s2_done
+      s2_enter
   ) && amo_trk_done_trk == $past(
-      s2_trk
+      q2_trk
   ));
 
   a_wrote_means_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_done && amo_dbuf_wr_valid |-> !s2_tgt_poison);
+      amo_trk_done_valid && amo_trk_done_wrote |->
+      amo_dbuf_wr_valid && amo_dbuf_wr_trk == amo_trk_done_trk);
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) s2_done && s1_valid && q2_valid && q1_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) s2_done && q2_valid && q1_valid && rq_valid);
 
   c_replay :
   cover property (@(posedge clk) disable iff (!rst_n) replay);
@@ -128,11 +133,9 @@ bind vh_amo vh_amo_chk u_vh_amo_chk (
     .q1_trk(q1_trk),
     .q2_valid(q2_valid),
     .q2_trk(q2_trk),
-    .s1_valid(s1_valid),
-    .s1_trk(s1_trk),
     .s2_valid(s2_valid),
     .s2_trk(s2_trk),
-    .s2_done(s2_done),
+    .hold(hold),
     .replay(replay),
     .amo_trk_done_valid(amo_trk_done_valid),
     .amo_trk_done_trk(amo_trk_done_trk),
@@ -143,7 +146,7 @@ bind vh_amo vh_amo_chk u_vh_amo_chk (
     .amo_dbuf_wr_data(amo_dbuf_wr_data),
     .amo_dbuf_wr_trk(amo_dbuf_wr_trk),
     .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
-    .s2_tgt_poison(s2_tgt_poison),
+    .s1_tgt_poison(s1_tgt_poison),
     .dbuf_amo_rd_rvalid(dbuf_amo_rd_rvalid)
 );
 
