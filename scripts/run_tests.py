@@ -66,6 +66,13 @@ def build(name, top, flists, build_dir, jobs, coverage, groups):
     return rc == 0, obj / ("V" + top), log
 
 
+def timed(times, name, func, *args):
+    start = time.time()
+    result = func(*args)
+    times[name] = time.time() - start
+    return result
+
+
 def run(binary, args, log, timeout, coverage, seed=None):
     coverage.unlink(missing_ok=True)
     args = args + ["+verilator+rand+reset+2", "+verilator+coverage+file+" + str(coverage)]
@@ -90,6 +97,19 @@ def known_issues():
                 name, _, reason = line.partition(" ")
                 known[name] = reason.strip()
     return known
+
+
+def longest_first(names):
+    """Names ordered by the seconds of an earlier run, longest first. A name missing from
+    dv/tests/run_seconds.txt counts as long, so that a new test does not end the pool."""
+    seconds = {}
+    path = ROOT / "dv/tests/run_seconds.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.rsplit(None, 1)
+            if len(fields) == 2 and not line.startswith("#"):
+                seconds[fields[0]] = float(fields[1])
+    return sorted(names, key=lambda name: -seconds.get(name, float("inf")))
 
 
 def seeds_of(field):
@@ -137,22 +157,32 @@ def main():
     cov_dir.mkdir(parents=True, exist_ok=True)
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
 
-    top_tests = expand(ROOT / opts.list, only, opts.list == "dv/tests/list.txt")
+    regression = opts.list == "dv/tests/list.txt"
+    top_tests = expand(ROOT / opts.list, only, regression)
     units = [p.parent.name for p in sorted(ROOT.glob("dv/unit/*/files.f"))
              if not opts.no_units and (not only or "unit_" + p.parent.name in only)]
+    # The regression starts its longest runs first, so that the pool does not end on one
+    # long run. A sweep keeps its order by seed.
+    if regression:
+        rank = {name: i for i, name in enumerate(longest_first([r[0] for r in top_tests]))}
+        top_tests.sort(key=lambda r: rank[r[0]])
+        units = [u[len("build unit_"):] for u in
+                 longest_first(["build unit_" + u for u in units])]
 
     # The top-level build is the longest, so it starts first and compiles with as many
     # jobs as there are workers, while the unit builds take one worker each
     jobs = {}
     results = {}
+    times = {}
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         top = None
         if top_tests:
-            top = pool.submit(build, "tb_top", "tb_top",
+            top = pool.submit(timed, times, "build tb_top", build, "tb_top", "tb_top",
                               ["rtl/vh_home.f", "rtl/vh_chk.f", "dv/tb/tb.f"], build_dir,
                               opts.jobs, not opts.no_coverage, GROUPS_TOP)
         for unit in units:
-            jobs["unit_" + unit] = pool.submit(build, "unit_" + unit, "tb_" + unit,
+            jobs["unit_" + unit] = pool.submit(timed, times, "build unit_" + unit, build,
+                                               "unit_" + unit, "tb_" + unit,
                                                ["dv/unit/%s/files.f" % unit], build_dir, 1,
                                                not opts.no_coverage, GROUPS_UNIT)
 
@@ -162,7 +192,8 @@ def main():
             if not ok:
                 results[name] = "build failed (%s)" % log.relative_to(ROOT)
                 continue
-            runs[name] = pool.submit(run, binary, [], build_dir / name / "run.log", 600,
+            runs[name] = pool.submit(timed, times, name, run, binary, [],
+                                     build_dir / name / "run.log", 600,
                                      cov_dir / (name + ".dat"))
 
         if top is not None:
@@ -171,7 +202,7 @@ def main():
                 if not ok:
                     results[ident] = "build failed (%s)" % log.relative_to(ROOT)
                     continue
-                runs[ident] = pool.submit(run, binary,
+                runs[ident] = pool.submit(timed, times, ident, run, binary,
                                           ["+test=" + name, "+seed=%d" % seed] + extra,
                                           build_dir / ("run_" + ident + ".log"), opts.timeout,
                                           cov_dir / (ident + ".dat"), seed)
@@ -205,6 +236,9 @@ def main():
         for name in sorted(results):
             out.write("%s %s\n" % (name, "pass" if results[name] is None else "fail"))
         out.write(summary + "\n")
+    with open(build_dir / "times.txt", "w") as out:
+        for name, seconds in sorted(times.items(), key=lambda item: -item[1]):
+            out.write("%s %.1f\n" % (name, seconds))
     print(summary)
     return 1 if failed else 0
 
