@@ -345,7 +345,7 @@ traffic generator (shared instruction streams replayed by many cores, private da
 and false sharing, atomic contention) with backpressure on every channel, starting from
 random initial state. Each confines the traffic to the given number of sets, so that the
 small ones force SF and LLC victims and back-invalidations. ``make test`` runs each of them
-on four seeds of its own.
+on two seeds of its own, and ``make sweep`` on many more.
 
 The ``mix_*`` tests run the same generator with what the plain random test leaves out.
 In ``mix_cached_atomics`` and ``mix_excl_bi`` the I/O writes and atomics go to lines that

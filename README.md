@@ -81,7 +81,7 @@ the registers through `sw/vh_regs.h`.
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit layouts at `SET_W=6` | 27 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_egr`, `vh_mem_rtn`, `vh_snp_report` and `vh_trk_pend` this time, on commit f29d2b6, whose RTL of the four is this tree's), 3 of the passed rows (`vh_regs`, `vh_ing`, `vh_snp_rsp`) on RTL that this tree changes, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time | On commit f863827 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside two layouts: lint 203 s, elab 110 s, formal 312 s (97 passed), test 1,365 s (369 passed, 0 failed, 11 known), coverage 10 s, mutants 1,126 s (30 of 30 killed, checker faults F1 to F7 all stopped), 2,495 s (42 minutes) in all. On 2 CPUs (`taskset -c 0,1`) on the earlier commit f29d2b6, beside layouts and up to eight other builds: lint 226 s, elab 143 s, formal 432 s, test 5,602 s, mutants 3,814 s, 157 minutes in all, and F1 and F4 undecided because their runs ended with no output while memory was short. No 2-CPU run was made on an idle machine | about half an hour, at most 120 minutes | `.ci/run` |
+| `.ci/run` wall time | On commit f863827 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside two layouts: lint 203 s, elab 110 s, formal 312 s (97 passed), test 1,365 s (369 passed, 0 failed, 11 known), coverage 10 s, mutants 1,126 s (30 of 30 killed, checker faults F1 to F7 all stopped), 2,495 s (42 minutes) in all. On 2 CPUs (`taskset -c 0,1`) on the earlier commit f29d2b6, beside layouts and up to eight other builds: lint 226 s, elab 143 s, formal 432 s, test 5,602 s, mutants 3,814 s, 157 minutes in all, and F1 and F4 undecided because their runs ended with no output while memory was short. No 2-CPU run was made on an idle machine. `make test` alone on 2 CPUs (`taskset -c 6,7`, 2 jobs), beside layouts and other test builds at a load average of 13 to 16 on 8 cores: 2,825 s on commit 0195017 with an empty object cache (380 runs, 11 minutes of builds), and 1,576 s on this tree with a warm cache (365 runs, 3.4 minutes of builds) | about half an hour, at most 120 minutes | `.ci/run` |
 
 ## Layout
 
@@ -162,6 +162,21 @@ After `make test`, one top-level test runs as `build/test/tb_top/Vtb_top +test=<
 +seed=<n>`, and `+trace` prints every flit. `make test` and `make mutants` use as many jobs
 as `nproc` reports (`JOBS=4` overrides it).
 
+`make test` starts the longest builds and runs first, so that the pool does not end on one
+long run. The order comes from `dv/tests/run_seconds.txt`, which holds the wall seconds of
+every build and run of a 2-job `make test`. A test missing from it starts first. Every run of
+`make test` writes the same figures to `build/test/times.txt`, and the file is refreshed
+from there when the list or the long tests change.
+
+Most multi-seed rows of `dv/tests/list.txt` keep every seed in CI. Fifteen seeds of the traffic
+tests were folded into `make sweep`, because with them the 380 runs of a full `make test` hit
+6,819 of the 6,853 line, branch and cover points and without them the same 6,819. These are
+the third and fourth seeds of every `random_sets*` row (seeds 6 and 10 of `random_sets16`,
+because seed 14 alone hits the `BI_TIMEOUT` 0 branch of `vh_sf_bi`), the second seed of
+`p0_wait_traffic`, `malformed_mix_qos0`, `timeout_regs_traffic`, `mix_qos_regs`,
+`mix_axi_extreme` and `fence_silent_storm`, and the third of `snp_late_random`. The sweep runs
+each of these tests on 20 or 50 seeds.
+
 ## Release status
 
 This is not release 1.0. Between the design and the release stand new layouts of the
@@ -191,7 +206,11 @@ found by review, with its reason.
   built.
 - `.ci/run` on 2 CPUs took 157 minutes on a loaded machine, past the limit of 120. By the
   CPU time of the 6-CPU run it would take close to two hours on an idle 2-CPU machine, so
-  the test and mutant steps need cutting for such a machine.
+  the test and mutant steps need cutting for such a machine. The test step of this tree
+  took 26 minutes on 2 loaded CPUs with a warm object cache. `.ci/run` starts from an empty
+  cache, and the builds then take about 8 minutes longer (the unit testbenches 16 minutes of
+  one CPU and `tb_top` 5 minutes against 3 and 1.4 warm), so we expect about 34 minutes. The
+  whole `.ci/run` has not been run on 2 CPUs on this tree.
 - `make gate` passed on the netlist of commit 488fc50, whose RTL predates the fixes and the
   failed-node fence of the last two trees and the changes of this one. It was not run this
   time, because the full-size synthesis and the layouts had the memory. The model of the
