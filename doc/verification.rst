@@ -224,6 +224,15 @@ well. ``grant_order_classes`` and ``mix_qos_regs`` give these checks their load.
 writes every share 0, or one share of 64 or more, in three of ten draws. The monitor prints
 the number of grant decisions it checked in an ``ORDER`` line.
 
+Within a class the order is fixed at the ports whatever the shares. The ``bw_llc_hit_classes``
+tests, ``io_write_mix_classes`` and the ``atomic_mix_*`` tests keep a queue per class of the
+requesters that got RetryAck, in the order the RetryAcks leave, and a PCrdGrant of the class
+must go to the requester at the front. The rule holds while no more than 128 retried
+requests of a class wait, and these tests keep at most 128 requests outstanding in all, so
+a deeper queue fails too. They also check that RetryAck, PCrdGrant and Declined carry htid
+0 with resp, err and the four flags 0, that PCrdGrant carries txnid 0, and that no grant is
+still owed at the end. Each test prints its retries, grants and deepest queue per class.
+
 Failed nodes
 ------------
 
@@ -433,6 +442,16 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
      - Atomic throughput: every core keeps an AtomicAdd in flight on each of its four
        LLC-resident lines for 6,000 cycles, in operations per cycle
      - none yet
+   * - ``bw_llc_hit_classes``, ``bw_llc_hit_classes_scrub``
+     - As ``bw_llc_hit``, but every core keeps three ReadShared in flight, each in a QoS
+       class drawn per request, and drops every line as soon as it has read it. The registers
+       stay at reset, and the second test enables the scrubber at interval 0
+     - at least 0.45 lines per cycle
+   * - ``io_write_mix_classes``
+     - The 8 I/O agents keep 16 WriteNoSnp each in flight to random LLC-resident lines,
+       half of them full lines and half 1 to 32 bytes, each in a class drawn per request.
+       Completed writes per cycle over 20,000 cycles, after which every line is read back
+     - none (a measurement for comparing trees)
 
 Error, robustness and target tests
 ----------------------------------
@@ -897,9 +916,13 @@ Error, robustness and target tests
        atomic must complete within 3,000 cycles of its first REQ flit
    * - ``atomic_mix_*``
      - The same target with all cores in class 3, half in class 3 and half in class 0, one
-       core in class 0, classes c mod 4 with one or two in flight, and a class drawn per
-       request with ``QOS_SHARE`` and ``QOS_AGING`` at reset or at their extremes. Random
-       operations and sizes, and every CompData must fit a serial order of its chunk
+       core in class 0, one core in class 3 and the rest in class 0, classes c mod 4 with
+       one or two in flight, and a class drawn per request with ``QOS_SHARE`` and
+       ``QOS_AGING`` at reset or at their extremes. In ``atomic_mix_two_classes`` the even
+       and odd cores take two classes that the seed picks, so that seeds 1 to 5 cover the
+       five pairs other than 3 and 0. In ``atomic_mix_same_class`` every core takes class
+       seed mod 4. Random operations and sizes, and every CompData must fit a serial order
+       of its chunk
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so

@@ -5,11 +5,17 @@ typedef enum int {
   MIX_HALF,
   MIX_ONE_LOW,
   MIX_MOD4,
-  MIX_PER_REQUEST
+  MIX_PER_REQUEST,
+  MIX_PAIR,
+  MIX_SAME,
+  MIX_ONE_HIGH
 } class_mix_e;
 
 // Chunk state after the latest completion seen, the source of CAS compare values
 bit [63:0] mix_seen[8];
+
+// Classes of the even and odd cores in MIX_PAIR, and of every core in MIX_SAME
+bit [1:0] mix_pair[2];
 
 function bit [1:0] mix_class(class_mix_e mix, int core, int low_core);
   case (mix)
@@ -17,6 +23,9 @@ function bit [1:0] mix_class(class_mix_e mix, int core, int low_core);
     MIX_HALF: return (core % 2 == 0) ? 2'd3 : 2'd0;
     MIX_ONE_LOW: return (core == low_core) ? 2'd0 : 2'd3;
     MIX_MOD4: return 2'(core % 4);
+    MIX_PAIR: return mix_pair[core%2];
+    MIX_SAME: return mix_pair[0];
+    MIX_ONE_HIGH: return (core == low_core) ? 2'd3 : 2'd0;
     default: return 2'(env.rng.range(0, 3));
   endcase
 endfunction
@@ -126,7 +135,11 @@ task t_atomic_mix(string name, class_mix_e mix, int depth, int share = -1, int a
   int count[4] = '{default: 0};
   int cas = 0;
   int swapped = 0;
+  int seed = 1;
   string classes = "";
+  string drawn = "";
+  bit [1:0] pair_high[5] = '{3, 3, 2, 2, 1};
+  bit [1:0] pair_low[5] = '{2, 1, 1, 0, 0};
   bit [31:0] value;
   vh_tb_txn t;
 
@@ -145,8 +158,22 @@ task t_atomic_mix(string name, class_mix_e mix, int depth, int share = -1, int a
     expect_that(value == 32'(aging), $sformatf("QOS_AGING reads %0d", value));
   end
 
+  // The seed picks the classes, so that seeds 1 to 5 of MIX_PAIR cover every pair other than
+  // 3 and 0, and seeds 1 to 4 of MIX_SAME every class
+  void'($value$plusargs("seed=%d", seed));
+  mix_pair[0] = pair_high[(seed-1)%5];
+  mix_pair[1] = pair_low[(seed-1)%5];
+  if (mix == MIX_SAME) mix_pair[0] = 2'(seed % 4);
   low_core = env.rng.range(0, VH_CORE_N - 1);
-  init_d   = env.chk.current(z);
+  case (mix)
+    MIX_ONE_LOW: drawn = $sformatf(", core %0d in class 0", low_core);
+    MIX_ONE_HIGH: drawn = $sformatf(", core %0d in class 3", low_core);
+    MIX_PAIR: drawn = $sformatf(", classes %0d and %0d", mix_pair[0], mix_pair[1]);
+    MIX_SAME: drawn = $sformatf(", class %0d", mix_pair[0]);
+    default: drawn = "";
+  endcase
+  watch_grants();
+  init_d = env.chk.current(z);
   for (int w = 0; w < 8; w++) mix_seen[w] = init_d[w*64+:64];
   foreach (issued[c]) issued[c] = 0;
 
@@ -212,7 +239,8 @@ task t_atomic_mix(string name, class_mix_e mix, int depth, int share = -1, int a
   env.wait_done(t);
   expect_that(t.data == expect_d, "line after the atomics differs from the serial replay");
   $display("NOTE %s: %0d atomics, %0d CAS of which %0d swapped%s", name, all.size(), cas, swapped,
-           (mix == MIX_ONE_LOW) ? $sformatf(", core %0d in class 0", low_core) : "");
+           drawn);
+  book_report(name);
 
   expect_that(worst[worst_class] <= 3000, $sformatf(
               "atomic completion took %0d cycles (%s, class %0d), over the target of 3000",
@@ -220,5 +248,6 @@ task t_atomic_mix(string name, class_mix_e mix, int depth, int share = -1, int a
               worst_txn[worst_class].describe(),
               worst_class
               ));
+  book_check();
   env.finish();
 endtask
