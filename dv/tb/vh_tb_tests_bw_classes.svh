@@ -12,8 +12,8 @@ function void book_flag(string msg);
 endfunction
 
 // While no more than 128 retried requests of a class wait, the grants of the class must follow
-// its RetryAcks in order. Every test here keeps 128 requests or fewer outstanding, so a deeper
-// queue means the slice sent RetryAcks it should not have, and the order check stops there.
+// its RetryAcks in order. Every test that uses this keeps 128 requests or fewer outstanding, so
+// a deeper queue can only come from RetryAcks the slice should not have sent, and fails too.
 function void book_rsp(rsp_t r);
   int q = int'(r.qos);
   if (!(r.opc inside {VH_RSP_RETRY_ACK, VH_RSP_PCRD_GRANT, VH_RSP_DECLINED})) return;
