@@ -292,6 +292,8 @@ class vh_tb_tests;
       "atomic_mix_share127_aging1": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h7f7f_7f7f, 1);
       "atomic_mix_share127_aging255": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h7f7f_7f7f, 255);
       "atomic_mix_high_share_aging255": t_atomic_mix(name, MIX_PER_REQUEST, 4, 32'h7f00_0000, 255);
+      "bw_classes": t_bw_classes(name, 0);
+      "bw_classes_scrub": t_bw_classes(name, 1);
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1062,4 +1064,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_bi_late.svh"
   `include "vh_tb_tests_timeout_race.svh"
   `include "vh_tb_tests_atomic_mix.svh"
+  `include "vh_tb_tests_bw_classes.svh"
 endclass
