@@ -855,15 +855,20 @@ the successor port and wake the successor through the pool a few cycles later.
 
 With four atomics outstanding per core, 128 atomics compete for the line and 64 of them
 wait for a grant at any time, so a request waits for about 128 steps whatever the grant
-order. The order then decides how the wait is shared. With the reset ``QOS_AGING`` of 1
-the classes take turns whenever all four are owed grants, and each class serves its own
-retries in order, so no class falls far behind the others. The worst atomic of
-``atomic_contention_classes`` then takes 3,150 cycles, still over the target, because 128
-steps of 23 cycles already take 2,944. With a larger value the higher
-classes take most of the freed trackers and class 0 waits well past the target (4,967
-cycles at 16 with the older 23-cycle step in ``atomic_contention_classes``). The completion bound uses the measured
-step. Declined requests are granted in the order they were declined, so a core's later
-retried requests do not fall behind every other core's.
+order, and 128 steps of 23 cycles already take 2,944 of the 3,000 cycles of the target. The
+order then decides how the wait is shared, and there is room for only about two grants to
+later requests. An order by class alone cannot give that, because with a class drawn per
+request one class can hold more of the waiting retries than the others, and its retries
+then wait for several turns of the other classes.
+
+We therefore age per class but restart the count only when the class is owed nothing, and
+serve the aged classes by the age of their oldest retry. Under contention every class ages
+after ``QOS_AGING`` grants, and from then on the retries are granted in the order they were
+sent, so a retry is passed by at most ``QOS_AGING`` later ones. To compare ages across
+classes, all retries share one queue, and a grant takes its entry out of the middle of the
+queue and moves the younger entries up. A queue per class would need an age stamp per entry
+that cannot wrap, although a class without room can wait for any number of retries of the
+others.
 
 Flow control
 ------------
@@ -896,8 +901,9 @@ the grant. The count
 lives per requester and class rather than per request, so no search over the buffer is
 needed, and a resend that finds a grant uses it at once, so a hold ends with the decision.
 
-Each class keeps its retries in a 128-entry queue in retry order, and once the queue is
-full, in a 9-bit overflow count per requester, which is granted round robin by node after
-the queue drains. A requester has at most 256 requests outstanding, so the count never
-saturates, and recording a retry never stalls the REQ path. A lost retry would leave its
+All classes keep their retries in one 128-entry queue in retry order, and once the queue is
+full, in a 9-bit overflow count per requester and class. No retry joins the queue while any
+overflow remains, so the queue drains first, and the overflow is then granted by classes in
+turn and round robin by node within a class. A requester has at most 256 requests
+outstanding, so the count never saturates, and recording a retry never stalls the REQ path. A lost retry would leave its
 requester waiting for a grant that never comes, so none is ever dropped.

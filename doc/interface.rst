@@ -727,57 +727,66 @@ with its qos, and its requester is owed one more grant in that class. When the s
 to 63 or more, a class with share 0 is served only from the one pool tracker, and a class
 below its share may wait for trackers of other classes to free.
 
-Each class records its retries in two places. A queue holds up to 128 retries, one entry per
-RetryAck, in the order they were sent. A RetryAck joins the back of the queue when the queue
-has room and the class has no overflow. Otherwise it adds one to the overflow count of its
-requester in that class. A requester has one request outstanding per txnid, so an overflow
-count never exceeds 256, and a RetryAck that would take it past 256 is not counted.
-Recording a retry never makes the REQ path wait.
+Retries are recorded in two places. A queue holds up to 128 retries of all classes, one
+entry per RetryAck, in the order they were sent. A RetryAck joins the back of the queue when
+the queue has room and no overflow count is nonzero in any class. Otherwise it adds one to
+the overflow count of its requester in its class. A requester has one request outstanding
+per txnid, so an overflow count never exceeds 256, and a RetryAck that would take it past
+256 is not counted. Recording a retry never makes the REQ path wait. Because no retry joins
+the queue while any overflow remains, every queued retry is older than every retry in
+overflow.
 
 A class has room when it is below its share or the pool has room. When a tracker is free
 and a class with owed grants has room, the slice sends PCrdGrant with that class and holds a
-tracker for it. The highest such class is served, except that an aged class is served
-first, and among several aged classes the highest goes first. Each class keeps an aging
-count, which goes up by one for every grant to a higher class sent in a cycle in which the
-class is owed a grant and has room. The count saturates at 255 and restarts from 0 when the
-class gets a grant. A class has aged while its count is at least ``QOS_AGING``, which is
-never below 1, because a write of 0 stores 1. At most 16 grants are outstanding, and a grant
-and a new acceptance in one cycle need two free trackers. A grant goes out before a
-RetryAck or Declined, which wait for the next cycle in which no grant is sent.
+tracker for it. Each class keeps an aging count, which goes up by one for every grant to
+another class sent in a cycle in which the class is owed a grant and has room. The count
+saturates at 255 and restarts from 0 only when the class is owed no grant at all, so a grant
+to the class itself leaves it as it is. A class has aged while its count is at least
+``QOS_AGING``, which is never below 1, because a write of 0 stores 1. While any class with
+room has a queued retry, the grant goes to one of them, as follows.
 
-This order bounds the wait of every class. While a class is owed a grant and has room for
-it, at most ``QOS_AGING`` + 3 grants go to other classes before it gets one. For example,
-with ``QOS_AGING`` at 1 and all four classes owed grants with room, the grants go round the
-classes in the order 3, 2, 1, 0. This is the reset value, so under full load the classes
-take turns and a higher class only goes first within a turn. The atomic contention target
-(see `Targets`_) assumes the reset value. A larger value gives the higher classes more of
-the freed trackers at the cost of a longer wait in the lower ones.
+* If a class with room and a queued retry has aged, the oldest queued retry of all such aged
+  classes is granted.
+* Otherwise the oldest queued retry of the highest class with room is granted.
+
+The higher classes therefore go first while retries wait briefly, and under sustained load
+every class ages and retries are granted in the order they were sent. While a queued retry
+waits and its class has room, at most ``QOS_AGING`` grants go to retries sent after it. For
+example, with ``QOS_AGING`` at 1, suppose a class 0 retry A is queued, then class 3 retries B
+and C, and both classes have room. The first grant goes to B, which ages class 0, so the
+second goes to A although C is of a higher class, and the third to C.
+
+When no class with room has a queued retry, the overflow is served. The classes with room
+and overflow take turns, from the class below the one last served from overflow and counting
+downward, wrapping from class 0 to class 3. After reset the turns start at class 3. Within a
+class the PCrdGrant goes round robin by node to a requester with a nonzero overflow count,
+taking one from it: the first such requester after the one that the class granted from
+overflow last, counting upward and wrapping from node 39 to node 0. After reset the count
+starts from node 0. For example, if requesters 3, 9 and 20 of class 1 each have an overflow
+count of 2, and the last overflow grant of class 1 went to node 9, the next six overflow
+grants of class 1 go to 20, 3, 9, 20, 3 and 9.
+
+At most 16 grants are outstanding, and a grant and a new acceptance in one cycle need two
+free trackers. The response register carries one RetryAck, Declined or PCrdGrant per
+cycle. A request that needs RetryAck or Declined takes it ahead of a grant, which is then
+sent in the next cycle. A grant that has waited a cycle goes first, and the request waits
+for the next cycle instead.
 
 The arbiter takes up a new value of ``QOS_SHARE`` or ``QOS_AGING`` one cycle after the
 register holds it. In the first cycle in which the register holds the new value, grants
 still follow the old shares, pool size and ``QOS_AGING``. In the first cycle that uses a
 changed value the aging count of every class is 0, and the bound starts again. Counted from
-that cycle, at most the new ``QOS_AGING`` + 3 grants go to other classes before a class that
-is owed a grant and has room gets one, and the grants sent before it count only against the
-bound of the old values. A write that stores the value already held changes nothing. The
-counts restart because grants already sent cannot be undone when ``QOS_AGING`` is lowered,
-and because a class that aged before a share change and lost its room through it could
-otherwise overtake other classes beyond the bound once its room returns. For example, if
-``QOS_AGING`` is lowered from 8 to 1 while class 0 has been passed over seven times, class 0
-gets a grant before a fifth further grant goes to another class.
+that cycle, at most the new ``QOS_AGING`` grants go to retries sent after a queued retry
+while its class has room, and the grants sent before it count only against the bound of the
+old values. A write that stores the value already held changes nothing. The counts restart
+because grants already sent cannot be undone when ``QOS_AGING`` is lowered. For example, if
+``QOS_AGING`` is lowered from 8 to 1 while a class 0 retry has been passed over seven times,
+at most one further grant goes to a younger retry before it while class 0 has room.
 
-Within a class a PCrdGrant goes to the requester at the front of the queue, which leaves
-the queue. When the queue is empty it goes round robin by node number to a requester with
-a nonzero overflow count, taking one from it: the first such requester after the one that
-the class granted from overflow last, counting upward and wrapping from node 39 to node 0.
-After reset the count starts from node 0. For example, if class 1 has an empty queue and
-requesters 3, 9 and 20 each have an overflow count of 2, and its last overflow grant went
-to node 9, the next six grants of class 1 go to 20, 3, 9, 20, 3 and 9.
-
-Because new retries go to overflow while any overflow remains, the queue drains before the
-overflow is served, and every retried request is granted in bounded time. While no more
-than 128 retried requests of a class wait at once, the overflow stays empty and the grants of
-the class follow the retry order exactly.
+Because no retry joins the queue while overflow remains, the queue drains before the
+overflow is served, and every retried request is granted in bounded time. While no more than
+128 retried requests wait at once, the overflow stays empty and every grant follows the
+order above.
 
 No register setting can keep a requester waiting without bound. The shares only decide
 which class a freed tracker goes to, and the pool keeps at least one tracker, so a class

@@ -206,23 +206,20 @@ With every share 0 the pool holds all 64 trackers, so every class has room whene
 goes out, and a class with a share of 64 or more always has room then. The monitor checks
 the order only against such classes.
 
-Grants leave in the order the arbiter picks them, but a grant can wait in RSP egress. Egress
-holds nothing in a cycle in which the RSP port is idle while the counter was nonzero the
-cycle before, so a grant that leaves after such a cycle t was picked no earlier than a few
-cycles before t. A class whose RetryAck left 16 or more cycles before t was then surely
-owed a grant. For each class the monitor keeps a low and a high bound of its aging count. The
-low bound counts grants to higher classes while the class was surely owed a grant with room,
-and the high bound counts those while it may have been owed one, which takes in every
-request of the class not yet answered. Both restart when the class gets a grant, and a
-changed ``QOS_SHARE`` or ``QOS_AGING`` restarts the low bound and suspends the checks until
-a grant is surely picked under the new value.
-
-A grant to class x fails when a class y that is surely owed a grant with room is higher and x
-cannot have aged, or when y has surely aged and is higher or x cannot have aged. A class
-surely owed a grant with room that sees ``QOS_AGING`` + 4 grants go to other classes fails as
-well. ``grant_order_classes`` and ``mix_qos_regs`` give these checks their load. The latter
-writes every share 0, or one share of 64 or more, in three of ten draws. The monitor prints
-the number of grant decisions it checked in an ``ORDER`` line.
+Grants leave in the order the arbiter picks them, but a grant can wait in RSP egress.
+Egress holds nothing in a cycle in which the RSP port is idle while the counter was nonzero
+the cycle before, so a grant that leaves after such a cycle t was picked no earlier than a
+few cycles before t. A retry whose RetryAck left 16 or more cycles before t was then surely
+queued. The monitor keeps the retries in the order their RetryAcks left and takes each
+grant to the oldest retry of its class. The grant fails when that retry is of another node,
+and every older retry surely queued with room counts the grant as one that passed it over.
+A retry passed over by more than ``QOS_AGING`` grants fails. A changed ``QOS_SHARE`` or
+``QOS_AGING`` restarts these counts and suspends the checks until a grant is surely picked
+under the new value. Once more than 112 retries are owed the overflow may be in use, and
+the checks stay off until none is owed. ``grant_order_classes`` and ``mix_qos_regs`` give
+these checks their load. The latter writes every share 0, or one share of 64 or more, in
+three of ten draws. The monitor prints the number of grants it checked in an ``ORDER``
+line.
 
 Failed nodes
 ------------
@@ -1061,8 +1058,8 @@ chain order, no reuse of a live entry, set interlock, a lifetime within the comp
 bound for the tracker's place in its chain), pinned ways never chosen as
 victims, inbound beats taken into a line buffer only with the generation of its arm, and at
 most one write per line-buffer port per cycle. Two of them check bounds
-of the specification in every test: a class that is owed a grant and has room sees at most
-``QOS_AGING`` + 3 grants go to other classes, and a scrub access whose wait has run out
+of the specification in every test: a queued retry whose class has room sees at most
+``QOS_AGING`` grants go to younger retries, and a scrub access whose wait has run out
 gets its bank cycle within 8 more cycles.
 
 A bind connection names a signal inside the target module, and if that signal is renamed
@@ -1099,11 +1096,11 @@ macros. ``dv/formal/vh_arb_owed_sizes.vh`` sets three requesters and two classes
 read ahead of the RTL as one compilation unit (``--single-unit``), so the include guard
 keeps the smaller values. Three requesters are the fewest at which the round robin both
 skips a requester without a count and wraps past the last node, and two classes show
-that the rows stay apart. The owed-grant proof keeps the default queue depth of 128, and
-the overflow counts keep their 8-bit field (up to 256 owed).
+that the rows stay apart. The owed-grant wrapper sets a queue of 4 entries, and the
+overflow counts keep their 8-bit field (up to 256 owed).
 
 ``vh_arb`` takes its grant slot count and owed queue depth as parameters (16 and 128 by
-default), and its wrapper sets 4 slots and 2-entry queues. ``dv/formal/vh_arb_sizes.vh``
+default), and its wrapper sets 4 slots and a 4-entry queue. ``dv/formal/vh_arb_sizes.vh``
 sets 8 trackers and 2 requesters, and 4-bit share fields, because the class accounting
 needs the share field one bit wider than the tracker index. The shares then still reach
 past the tracker count, so the pool of one tracker is covered. ``QOS_AGING`` keeps its 8-bit
@@ -1158,18 +1155,19 @@ that may change in any cycle, with ``QOS_AGING`` anywhere from 1 to 255.
      - 64 entries with 6 in use, lines that differ in one bit
      - prove, induction 3
    * - ``vh_arb_owed``
-     - A retry that joins the queue behind L entries is granted to its requester at the
-       (L + 1)th grant of its class. Overflow grants go round robin by node from the last
-       one, and a retry that goes to overflow is granted within Q + nR grants of its
-       class, where Q is the queue level at the retry, n what its requester then owes in
-       overflow (this retry included) and R the number of requesters
-     - 3 requesters, 2 classes, 128-entry queues
+     - A queued retry is granted to its requester before every younger queued retry of
+       its class, and no retry joins the queue while overflow waits. Overflow grants go
+       round robin by node from the last one, and a retry that goes to overflow is granted
+       within Q + nR grants of its class, where Q is the number of queued retries of the
+       class at the retry, n what its requester then owes in overflow (this retry
+       included) and R the number of requesters
+     - 3 requesters, 2 classes, 4-entry queue
      - prove, induction 2
    * - ``vh_arb``
-     - While a class is owed a grant and has room for it, at most ``QOS_AGING`` + 3 grants
-       go to other classes before it gets one. The shares and ``QOS_AGING`` change freely,
-       and the count restarts in the cycle after a change, with the new ``QOS_AGING``
-     - 8 trackers, 2 requesters, 4 grant slots, 2-entry owed queues
+     - While a queued retry waits and its class has room, at most ``QOS_AGING`` grants go
+       to younger retries. The shares and ``QOS_AGING`` change freely, and the count
+       restarts in the cycle after a change, with the new ``QOS_AGING``
+     - 8 trackers, 2 requesters, 4 grant slots, 4-entry owed queue
      - prove, induction 2
    * - ``vh_secded_beat_enc`` and ``_dec``
      - Every single flipped bit of the 292-bit beat is corrected and flagged correctable
@@ -1191,29 +1189,26 @@ fixed. The wrapper used to keep them in registers that only load their own value
 ``prep`` and ``opt`` replace such a register by an undefined value, so the watched pair of
 the depth-10 proof was free in every cycle.
 
-The wrapper restarts its counts from its own copy of the register values of the cycle
-before, not from the arbiter's change signal, so an arbiter that restarted its ages in
-every cycle would not pass the bound unnoticed. Its counts run while a class is owed a
-grant and has room, whether or not a tracker is free.
+The wrapper keeps a count beside every queue entry of the grants to younger retries sent
+while the entry's class had room, and moves the counts up with their entries. It restarts
+them from its own copy of the register values of the cycle before, not from the arbiter's
+change signal, so an arbiter that restarted its ages in every cycle would not pass the bound
+unnoticed.
 
 The grant-order proof of ``vh_arb`` needs the arbiter's bookkeeping as helper invariants:
 every tracker is free, held for a grant, on its way to the tracker unit or busy there,
 exactly one of these, and counts against the class it was given to. A cycle after reset the
 settings in use are those the registers held a cycle before, the room flags and the pool
-size match the class counts under them, and the owed queues stay within their depth. The
-pool can hold more than its size after a share change, until enough trackers free. Four
-facts about the ages follow. Class 3 never ages, class 2 never counts past ``QOS_AGING``, a
-class owed nothing has a count of 0, and an aged class 2 without room means that class 3
-holds the pool tracker whose grant aged it and that the pool is exactly full. The last
-needs the ages cleared at a share change, because a change can overfill the pool. The budget invariant then bounds, for each class, the grants that can still overtake it
-from the ages of the others. For example, while class 2 waits, class 1 can pass it at most
-once and class 0 at most twice, and the grants to class 3 are counted in class 2's own age,
-which gives ``QOS_AGING`` + 3. For class 1 the budget gives ``QOS_AGING`` + 2. We did not
-check by cover traces whether the bounds are reached.
+size match the class counts under them, and the owed queue stays within its depth. The
+pool can hold more than its size after a share change, until enough trackers free. One
+fact ties the order to the ages: the count of every queued retry is at most the aging
+count of its class (``a_arb_passed``). A grant that passes a retry over also counts towards
+its class, whose count is not restarted while the retry waits, and an aged class with room
+is never passed over, so the count of a retry stops at ``QOS_AGING``.
 
 The owed-grant wrapper watches any one retry that the unit counts (a retry past 256 owed
 in overflow is not counted, as the specification allows). For a queued retry it keeps
-the number of entries ahead, and for one in overflow the units its requester owes up to
+its place in the queue, and for one in overflow the units its requester owes up to
 it, the other overflow grants since that requester's last one, and how many more grants of
 its class it may wait for. The helper invariants tie these to the queue slot, the overflow
 count and the round-robin pointer, and with them the induction closes at depth 2. The induction
@@ -1225,11 +1220,9 @@ answer, the chain tail taken from any matching entry, a decoder that never flags
 uncorrectable, an overflow search that starts at the last requester granted, retries that
 join the queue while overflow waits), and each proof failed with a trace. The two
 owed-grant faults failed in the induction step. Against the induction proofs of this
-release, an aged class taken one grant late (its count above ``QOS_AGING`` rather than at
-it) failed ``a_grant_order`` and ``a_arb_ages`` of ``vh_arb``, and the chain tail taken
+release, the chain tail taken
 from any matching entry failed ``a_cam_wait_new`` of the CAM (``a_cam_link_next`` and
-``a_cam_one_pred`` with four trackers in use), both in the induction step. An arbiter that
-keeps its ages across a change of the settings failed ``a_arb_ages`` in the induction step.
+``a_cam_one_pred`` with four trackers in use), in the induction step.
 
 ``make formal`` (``JOBS=2``) took 589 s and passed all 94 rows, on the shared 8-core
 machine at a load average of about 41 from other runs. The arbiter's grant order took 308 s,
@@ -1240,9 +1233,8 @@ for such load.
 These are not proved:
 
 - the grant order at full size (64 trackers, 40 requesters, 16 grant slots, 128-entry
-  queues), and the wait of a class whose room comes and goes, which the bound counts only
-  over one stretch of room (a class with share 0 when the shares add up to 63 or more, for
-  example);
+  queue), and the wait of a retry while its class has no room, which the bound does not
+  count (a class with share 0 when the shares add up to 63 or more, for example);
 - anything above a single unit. The pipeline and the message protocol are covered by the
   rumur models below, not by proofs of the RTL;
 - the SECDED pair has no bound checker, because it is combinational and has no handshake.
@@ -1253,23 +1245,21 @@ credit steps (``vh_egr_chk``), the inbound credit sums (``vh_ing_chk``, per chan
 the REQ buffer counted), the arbiter's single grant and bounded wait (``vh_rr_arb_chk``)
 and the exclusive answer (``vh_excl_chk``). The tracker CAM's seven properties sit in
 ``vh_trk_cam_chk`` under the same names, with the watched pair widened to every pair of
-trackers and the acceptance order kept as a 64 by 64 matrix. The nine owed-grant
-properties, helper invariants included, sit in ``vh_arb_owed_chk`` at full size, where
-the watched retry is the next counted one whenever none is watched. ``vh_trk_cam_chk``
+trackers and the acceptance order kept as a 64 by 64 matrix. ``vh_arb_owed_chk`` holds
+the order of the owed-grant proof at full size as a check of every pick (the oldest entry
+of its class and of every aged class with room), the overflow turns and the round robin. ``vh_trk_cam_chk``
 also asserts what the CAM proof assumes of the trackers (``a_env_alloc_free`` and
 ``a_env_leave_owner``), and the chain invariants of the CAM induction for every tracker
 (all of them but the transitivity of the order, left out to keep the checker to loops
-over pairs of trackers). The grant order and its age and budget invariants sit in
-``vh_arb_chk`` (``a_grant_order``, ``a_arb_ages``, ``a_arb_age_top``, ``a_arb_aged_room``,
-``a_arb_budget`` and ``a_arb_slot_class``) from the first cycle after reset, with the count
+over pairs of trackers). The grant order and its invariant sit in ``vh_arb_chk``
+(``a_grant_order``, ``a_arb_passed_age`` and ``a_arb_slot_class``), over a model of the
+retry queue, from the first cycle after reset, with the count
 restarted and the settings taken up as in the proof (``a_settings_taken`` and
 ``a_ages_cleared``). ``a_room_flags``, ``a_class_sum``, ``a_conserve`` and ``a_free_count``
 already stood for the bookkeeping part. ``unit_trk`` and ``unit_arb`` run them, and so does every
 top-level test. In copies of the tree, a link that ignores a leaving tail made
 ``unit_trk`` fail on ``a_cam_wait_new``, the overflow search that starts at the last
-requester granted made ``unit_arb`` fail on ``a_owed_over_order``, and an aged class taken
-one grant late made ``unit_arb`` fail on ``a_arb_age_top``. An arbiter that keeps its ages
-across a change of the settings made ``unit_arb`` fail on ``a_ages_cleared``.
+requester granted made ``unit_arb`` fail on ``a_owed_over_order``.
 
 Protocol models
 ---------------

@@ -28,7 +28,8 @@ module vh_arb_formal (
   `include "vh_flit.vh"
 
   localparam SLOT_N = 4;
-  localparam QUEUE_N = 2;
+  localparam QUEUE_N = 4;
+  localparam QUEUE_AW = 2;
   localparam COUNT_W = 10;
 
   reg started = 1'b0;
@@ -61,7 +62,7 @@ module vh_arb_formal (
       .SLOT_N  (SLOT_N),
       .SLOT_W  (2),
       .QUEUE_N (QUEUE_N),
-      .QUEUE_AW(1)
+      .QUEUE_AW(QUEUE_AW)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -118,10 +119,9 @@ module vh_arb_formal (
         (arb_trk_alloc_valid && arb_trk_alloc_idx == trk_arb_free_idx));
   end
 
-  wire [VH_QOS_N-1:0] room_ok = u_dut.pending_valid & (u_dut.own_room | {VH_QOS_N{u_dut.shared_room}});
   wire [VH_QOS_N-1:0] pending = u_dut.pending_valid;
+  wire [VH_QOS_N-1:0] grant_ok = u_dut.grant_ok;
   wire grant_fire = u_dut.grant_fire;
-  wire [VH_QOS_W-1:0] grant_class = u_dut.grant_class;
   wire [VH_QOS_N*VH_QOS_SHARE_W-1:0] share = u_dut.share_applied;
   wire [COUNT_W-1:0] aging = {2'b00, u_dut.aging_applied};
 
@@ -135,27 +135,35 @@ module vh_arb_formal (
 
   wire setting_change = (cfg_qos_share != share_past) || (cfg_qos_aging != aging_past);
 
-  // Grants to other classes while a class has room, restarted when it loses room and when
-  // the arbiter takes up new settings
-  reg [VH_QOS_N-1:0] order_ok;
-  wire [COUNT_W-1:0] count[0:VH_QOS_N-1];
+  // Grants to younger retries for every queued retry, counted while its class could take a
+  // grant. The counts move up the queue with their entries and restart when the arbiter
+  // takes up new settings.
+  wire [QUEUE_AW:0] level = u_dut.u_owed.queue_level;
+  wire [QUEUE_N-1:0] valid = u_dut.u_owed.entry_valid;
+  wire [QUEUE_N*VH_QOS_W-1:0] queue_class = u_dut.u_owed.queue_class;
+  wire [QUEUE_N-1:0] shift_up = u_dut.u_owed.shift_up;
+  wire [QUEUE_AW-1:0] pick_idx = u_dut.u_owed.pick_idx;
+  wire take_queued = u_dut.u_owed.take_queued;
+  wire add_queue = u_dut.u_owed.add_queue;
 
-  genvar gc;
-  generate
-    for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_class
-      reg [COUNT_W-1:0] passed;
-      wire granted = grant_fire && grant_class == gc;
+  reg [COUNT_W-1:0] passed[0:QUEUE_N-1];
+  reg [QUEUE_N-1:0] passed_now;
+  integer q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) passed <= {COUNT_W{1'b0}};
-        else if (!room_ok[gc] || granted || setting_change) passed <= {COUNT_W{1'b0}};
-        else if (grant_fire) passed <= passed + 1'b1;
-      end
+  always @* begin
+    for (q = 0; q < QUEUE_N; q = q + 1)
+    passed_now[q] = grant_fire && valid[q] && (!take_queued || q < pick_idx) &&
+        grant_ok[queue_class[q*VH_QOS_W+:VH_QOS_W]];
+  end
 
-      assign count[gc] = passed;
-      always @* order_ok[gc] = passed <= aging + 10'd3;
+  always @(posedge clk) begin
+    for (q = 0; q < QUEUE_N; q = q + 1) begin
+      if (setting_change) passed[q] <= {COUNT_W{1'b0}};
+      else if (shift_up[q]) passed[q] <= (q < QUEUE_N - 1) ? passed[q+1] + passed_now[q+1] : 0;
+      else if (add_queue && level == q) passed[q] <= {COUNT_W{1'b0}};
+      else passed[q] <= passed[q] + passed_now[q];
     end
-  endgenerate
+  end
 
   // Helper invariants. From one cycle after reset the settings in use are those of the
   // cycle before, and the room flags and the pool size match the class counts under them. Only a share change can leave the pool
@@ -226,62 +234,31 @@ module vh_arb_formal (
     if (held_direct[c] != u_dut.held_count[c]) owners_ok = 1'b0;
   end
 
-  // Owed queues within their depth
-  reg levels_ok;
-  always @* begin
-    levels_ok = 1'b1;
-    for (c = 0; c < VH_QOS_N; c = c + 1) begin
-      if (u_dut.u_owed.owed_level[c] > QUEUE_N) levels_ok = 1'b0;
-      if (u_dut.u_owed.owed_tail[c] - u_dut.u_owed.owed_head[c] != u_dut.u_owed.owed_level[c][0])
-        levels_ok = 1'b0;
-    end
-  end
+  // Owed queue within its depth
+  wire levels_ok = level <= QUEUE_N;
 
   wire counts_ok = owners_ok && levels_ok && ($countones(u_dut.free_trackers) == u_dut.free_count);
 
-  // Ages: class 3 has no higher class, and class 2 waits for no grant once aged, so neither
-  // count passes the setting. A class owed nothing has just been granted, so its count is 0.
-  // A class 2 that has aged keeps room unless the grant to class 3 that aged it filled the
-  // pool, and class 3 then gets room back only by giving the pool tracker back. The pool
-  // cannot be overfull then, because a share change clears the ages.
-  wire [COUNT_W-1:0] age0 = {2'b00, u_dut.age_count[0]};
-  wire [COUNT_W-1:0] age1 = {2'b00, u_dut.age_count[1]};
-  wire [COUNT_W-1:0] age2 = {2'b00, u_dut.age_count[2]};
-  wire [COUNT_W-1:0] age3 = {2'b00, u_dut.age_count[3]};
-  wire aged0 = age0 >= aging;
-  wire aged1 = age1 >= aging;
-  wire aged2 = age2 >= aging;
-  wire ages_ok = (age3 == 0) && (age2 <= aging) && (pending[0] || age0 == 0) &&
-      (pending[1] || age1 == 0) && (pending[2] || age2 == 0);
-  wire aged_room = !(settled && pending[2] && aged2) || u_dut.own_room[2] || u_dut.shared_room ||
-      ((u_dut.held_count[3] > share[3*SHARE_W+:SHARE_W]) && (u_dut.shared_used == u_dut.shared_size));
-
-  // Grants that can still overtake each class, from the ages of the classes able to do it.
-  // With them a class owed a grant with room sees at most QOS_AGING + 3 grants to others.
-  wire [COUNT_W-1:0] left0 = aged0 ? 10'd2 * aged2 + aged1 : 10'd0;
-  wire [COUNT_W-1:0] left1 = {9'd0, age0 > age1} + (aged1 ? {9'd0, aged2} : 10'd0);
-  wire [COUNT_W-1:0] left2 = 10'd2 * (age1 > age2) + (age0 > age2);
-
-  function automatic [COUNT_W-1:0] after_one(input [COUNT_W-1:0] x1, input [COUNT_W-1:0] x0);
-    after_one = (x1 >= aging) + (x0 >= aging) +
-        ((x1 >= aging) && (((x0 >= aging) && aging == 1) || ((x0 < aging) && (x0 + 1 >= aging))));
-  endfunction
-
-  wire [COUNT_W-1:0] left3 = aged2 ? 10'd1 + after_one(age1 + 1, age0 + 1) : after_one(age1, age0);
-
-  wire budget0 = aged0 ? count[0] + left0 <= aging + 10'd3 : count[0] <= age0;
-  wire budget1 = aged1 ? count[1] + left1 <= aging + 10'd2 : count[1] + left1 <= age1 + 10'd1;
-  wire budget2 = count[2] + left2 <= age2 + 10'd3;
-  wire budget3 = count[3] + left3 <= aging + 10'd3;
+  // A retry is passed over only while its class has not aged, and every grant that passes it
+  // over also counts towards the age of its class
+  reg  order_ok;
+  reg  passed_ok;
+  always @* begin
+    order_ok  = 1'b1;
+    passed_ok = 1'b1;
+    for (q = 0; q < QUEUE_N; q = q + 1) begin
+      if (valid[q] && passed[q] > aging) order_ok = 1'b0;
+      if (valid[q] && passed[q] > {2'b00, u_dut.age_count[queue_class[q*VH_QOS_W+:VH_QOS_W]]})
+        passed_ok = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
-      a_grant_order : assert (&order_ok);
+      a_grant_order : assert (order_ok);
       a_arb_rooms : assert (rooms_ok);
       a_arb_counts : assert (counts_ok);
-      a_arb_ages : assert (ages_ok);
-      a_arb_aged_room : assert (aged_room);
-      a_arb_budget : assert (budget0 && budget1 && budget2 && budget3);
+      a_arb_passed : assert (passed_ok);
     end
   end
 

@@ -290,10 +290,15 @@ module vh_ref_mon (
   int unsigned array_uncontained_maybe;
   longint rsp_idle_at;
   bit rsp_crd_prev;
-  longint retry_acks[VH_QOS_N][$];
-  int unsigned age_lo[VH_QOS_N];
-  int unsigned age_hi[VH_QOS_N];
-  int unsigned passed_over[VH_QOS_N];
+  typedef struct {
+    longint at;
+    int node;
+    int qos;
+    int unsigned passed;
+  } retry_seen_t;
+  retry_seen_t retry_acks[$];
+  int retry_owed;
+  bit retry_overflow;
   logic [31:0] qos_share;
   logic [7:0] qos_aging;
   longint qos_changed_at;
@@ -1521,15 +1526,17 @@ module vh_ref_mon (
 
   // Cross-class grant order
   // Room is known at the ports only for a class whose share is 64 or more, or when every share
-  // is 0, because a grant is sent only while a tracker is free. For such classes we check that
-  // the grant goes to the highest class, an aged class first, and that no class owed a grant
-  // waits for more than QOS_AGING + 3 grants to others.
+  // is 0, because a grant is sent only while a tracker is free. While the retries owed stay
+  // well inside the 128-entry queue, we check that every grant of a class goes to its oldest
+  // retry, and that a retry surely owed with room sees at most QOS_AGING grants go to younger
+  // retries.
   //
   // We take the grants in the order they leave, which is the arbiter's order. A grant left
   // after an RSP cycle that was idle with a nonzero counter the cycle before, since egress
   // holds nothing then, so it was picked after that cycle less the arbiter's latency. A retry
   // whose RetryAck left ORDER_MARGIN cycles before that idle cycle was owed when the grant was
-  // picked. Aging counts are kept as a low and a high bound.
+  // picked. Retries are checked only while at most 128 less ORDER_MARGIN are owed, and the
+  // checks stay off after more until none is owed, because the overflow has no retry order.
   localparam longint ORDER_MARGIN = 16;
 
   function automatic int unsigned class_share(int c);
@@ -1540,89 +1547,64 @@ module vh_ref_mon (
     return (qos_share & 32'h7f7f_7f7f) == 0 || class_share(c) >= 64;
   endfunction
 
-  function automatic int owed_sure(int c);
-    int n = 0;
-    foreach (retry_acks[c][i]) if (retry_acks[c][i] <= rsp_idle_at - ORDER_MARGIN) n++;
-    return n;
-  endfunction
-
-  // A request not yet answered may have been retried already
-  function automatic bit owed_maybe(int c);
-    if (retry_acks[c].size() > 0) return 1;
-    foreach (reqs[i])
-    if (int'(reqs[i].qos) == c && reqs[i].kind != K_MALFORMED && !reqs[i].closed
-          && !reqs[i].retried && !reqs[i].responded && !reqs[i].dbid_sent && !reqs[i].htid_valid)
-      return 1;
-    return 0;
-  endfunction
-
   function automatic void track_rsp_port();
     int counter = int'(crd_out[1]) - int'(rsp_crd_prev);
     if (counter > 0 && !rsp_out_valid) rsp_idle_at = now;
     rsp_crd_prev = rsp_out_crd;
   endfunction
 
-  function automatic void order_retry(int c);
-    retry_acks[c].push_back(now);
+  function automatic void order_retry(int node, int c);
+    retry_seen_t r;
+    r.at = now;
+    r.node = node;
+    r.qos = c;
+    r.passed = 0;
+    retry_acks.push_back(r);
+    retry_owed++;
+    if (retry_owed > 128 - int'(ORDER_MARGIN)) retry_overflow = 1;
   endfunction
 
-  function automatic void order_grant(int x);
+  function automatic void order_grant(int node, int x);
     bit settled = rsp_idle_at - ORDER_MARGIN > qos_changed_at + 1;
     int unsigned aging = at_least_one(qos_aging);
-    bit x_maybe_aged = age_hi[x] >= aging;
-    bit sure[VH_QOS_N];
-    for (int y = 0; y < VH_QOS_N; y++) sure[y] = settled && room_sure(y) && owed_sure(y) > 0;
+    int pick = -1;
 
-    // Order against every class that surely had a claim
-    if (settled)
-      for (int y = 0; y < VH_QOS_N; y++) begin
-        if (y == x || !sure[y]) continue;
-        order_checked++;
-        if (y > x && !x_maybe_aged)
+    foreach (retry_acks[i]) if (pick < 0 && retry_acks[i].qos == x) pick = i;
+    retry_owed--;
+    if (retry_owed <= 0) begin
+      retry_owed = 0;
+      retry_overflow = 0;
+    end
+    if (pick < 0) return;
+
+    if (settled && !retry_overflow) begin
+      order_checked++;
+      if (retry_acks[pick].node != node)
+        fail($sformatf(
+             "PCrdGrant of class %0d to node %0d, while the oldest retry of the class is of node %0d",
+             x,
+             node,
+             retry_acks[pick].node
+             ));
+      else pass();
+      for (int i = 0; i < pick; i++) begin
+        if (!room_sure(retry_acks[i].qos) || retry_acks[i].at > rsp_idle_at - ORDER_MARGIN)
+          continue;
+        retry_acks[i].passed++;
+        if (retry_acks[i].passed > aging)
           fail($sformatf(
-               "PCrdGrant to class %0d, which cannot have aged (count at most %0d of %0d), while higher class %0d is owed a grant with room",
-               x,
-               age_hi[x],
-               aging,
-               y
-               ));
-        else if (age_lo[y] >= aging && (y > x || !x_maybe_aged))
-          fail($sformatf(
-               "PCrdGrant to class %0d while class %0d has aged (count at least %0d of %0d) and is owed a grant with room",
-               x,
-               y,
-               age_lo[y],
+               "retry of node %0d class %0d owed a grant with room has been passed over by %0d younger retries, QOS_AGING is %0d",
+               retry_acks[i].node,
+               retry_acks[i].qos,
+               retry_acks[i].passed,
                aging
                ));
-        else pass();
       end
-
-    // Bound on the wait of every class with a sure claim
-    for (int y = 0; y < VH_QOS_N; y++) begin
-      if (y == x || !sure[y]) continue;
-      passed_over[y]++;
-      if (passed_over[y] == aging + 4)
-        fail($sformatf(
-             "class %0d owed a grant with room has been passed over by %0d grants, QOS_AGING is %0d",
-             y,
-             passed_over[y],
-             aging
-             ));
     end
-
-    // Aging counts go up for lower classes with a claim, and restart for the class served
-    for (int y = 0; y < x; y++) begin
-      if (owed_maybe(y) && age_hi[y] < 255) age_hi[y]++;
-      if (sure[y] && age_lo[y] < 255) age_lo[y]++;
-    end
-    age_lo[x] = 0;
-    age_hi[x] = 0;
-    passed_over[x] = 0;
-    if (retry_acks[x].size() > 0) void'(retry_acks[x].pop_front());
+    retry_acks.delete(pick);
   endfunction
 
-  // A changed value restarts the counts once the arbiter takes it up. The high bounds are
-  // left as they are, which only makes them looser.
+  // A changed value restarts the counts once the arbiter takes it up
   function automatic void order_settings();
     logic [31:0] share = qos_share;
     logic [ 7:0] aging = qos_aging;
@@ -1636,10 +1618,7 @@ module vh_ref_mon (
       qos_aging = aging;
     end
     qos_changed_at = now;
-    for (int c = 0; c < VH_QOS_N; c++) begin
-      age_lo[c] = 0;
-      passed_over[c] = 0;
-    end
+    foreach (retry_acks[i]) retry_acks[i].passed = 0;
   endfunction
 
   function automatic void order_reset();
@@ -1648,12 +1627,9 @@ module vh_ref_mon (
     qos_share = {4{1'b0, VH_RST_QOS_SHARE}};
     qos_aging = VH_RST_QOS_AGING;
     qos_changed_at = 0;
-    for (int c = 0; c < VH_QOS_N; c++) begin
-      retry_acks[c].delete();
-      age_lo[c] = 0;
-      age_hi[c] = 0;
-      passed_over[c] = 0;
-    end
+    retry_acks.delete();
+    retry_owed = 0;
+    retry_overflow = 0;
   endfunction
 
   // Failed-node fence
@@ -2825,7 +2801,7 @@ module vh_ref_mon (
         pending_grants[key]--;
         live_grants[key] = live_grants.exists(key) ? live_grants[key] + 1 : 1;
         offer_grant(key, now);
-        order_grant(int'(qos));
+        order_grant(int'(tgt), int'(qos));
         pass();
       end
       return;
@@ -2860,7 +2836,7 @@ module vh_ref_mon (
         if (opc == VH_RSP_RETRY_ACK) begin
           key = int'(tgt) * 4 + int'(qos);
           pending_grants[key] = pending_grants.exists(key) ? pending_grants[key] + 1 : 1;
-          order_retry(int'(qos));
+          order_retry(int'(tgt), int'(qos));
         end
       end
       // The request was not accepted, so it no longer counts for line order, and a snoop
@@ -4264,9 +4240,7 @@ module vh_ref_mon (
       );
     if (write_wait != 0) $display("BOUND longest memory write answer %0d cycles", write_wait);
     if (order_checked != 0)
-      $display(
-          "ORDER %0d grant decisions checked against a class owed a grant with room", order_checked
-      );
+      $display("ORDER %0d grants checked against the retry order", order_checked);
     if (atomic_step_min != 64'h7fff_ffff_ffff_ffff)
       $display("BOUND atomic chain step %0d cycles", atomic_step_min);
   end

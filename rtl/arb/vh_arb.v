@@ -1,9 +1,8 @@
 // Request arbiter: accepts a request into a free tracker, answers RetryAck or Declined, and
 // later hands out PCrdGrants with a tracker held for each. Each QoS class is guaranteed its
-// configured share of the 64 trackers and the rest are shared. Every RetryAck adds a grant
-// owed to its requester and class, and a freed tracker goes to the highest class owed one
-// unless a lower class has aged past the configured number of grants. A change of the
-// shares or the aging setting takes effect a cycle later and restarts every aging count.
+// configured share of the 64 trackers and the rest are shared. A freed tracker goes to the
+// highest class owed a grant, but a class that has been passed over QOS_AGING times since it
+// last had nothing owed is aged, and aged classes are served in the order of their retries.
 `include "vh_widths.vh"
 
 module vh_arb #(
@@ -222,6 +221,9 @@ module vh_arb #(
   reg [AGE_W-1:0] age_count[0:VH_QOS_N-1];
   reg [VH_QOS_N-1:0] grant_ok;
   reg [VH_QOS_N-1:0] grant_aged;
+  wire [VH_QOS_W-1:0] grant_class;
+  wire request_reply_first;
+  reg grant_waited;
 
   always @* begin : b_grant_ok
     integer i;
@@ -231,17 +233,12 @@ module vh_arb #(
     end
   end
 
-  wire [VH_QOS_N-1:0] grant_pool = (|grant_aged) ? grant_aged : grant_ok;
-  reg  [VH_QOS_W-1:0] grant_class;
-
-  always @* begin : b_grant_class
-    integer i;
-    grant_class = {VH_QOS_W{1'b0}};
-    for (i = 0; i < VH_QOS_N; i = i + 1) if (grant_pool[i]) grant_class = i[VH_QOS_W-1:0];
-  end
-
+  // A request that needs a reply takes the response register ahead of a grant, unless the
+  // grant already waited the cycle before. Under load the REQ path would otherwise stop at
+  // every grant, and the credited resends behind a stopped request keep their slots taken.
   wire rsp_slot_free = !arb_cmp_rsp_valid || cmp_arb_rsp_ready;
-  wire grant_fire = (|grant_ok) && slot_free_any && rsp_slot_free;
+  wire grant_ready = (|grant_ok) && slot_free_any && rsp_slot_free;
+  wire grant_fire = grant_ready && (grant_waited || !request_reply_first);
 
   // Send order among the sent grants of one requester and class. A credited request takes
   // the grant that left first, because the reclaim timers run per grant and a requester that
@@ -289,13 +286,20 @@ module vh_arb #(
 
   // Request decision. A new request queues behind earlier retries of its class, and takes a
   // shared tracker only while no class waits for a grant, so a retried request is never
-  // overtaken. A grant has the response register first, and a request that needs a reply waits.
+  // overtaken. A request that needs a reply waits while a grant has the response register.
   wire request_use = request_credited && use_hit;
   wire request_prefetch_decline = (request_opc == VH_REQ_PREFETCH) && (free_count < cfg_pf_thresh);
   wire request_class_ok = !pending_valid[request_qos] && (own_room[request_qos] || (shared_room && !pending_any));
+  assign request_reply_first = ing_req_valid && dir_init_done && !request_use &&
+      (request_prefetch_decline || !(request_class_ok && free_any));
   wire request_trk_ok = free_any && (!grant_fire || free_two);
   wire request_new_ok = request_class_ok && request_trk_ok;
   wire request_reply_ok = rsp_slot_free && !grant_fire;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grant_waited <= 1'b0;
+    else grant_waited <= grant_ready && !grant_fire;
+  end
 
   reg request_ready;
   always @* begin
@@ -325,8 +329,10 @@ module vh_arb #(
       .owed_add_class(request_qos),
       .owed_add_requester(request_requester),
       .owed_take_valid(grant_fire),
-      .owed_take_class(grant_class),
+      .owed_take_room(grant_ok),
+      .owed_take_aged(grant_aged),
       .owed_class_any(pending_valid),
+      .owed_take_class(grant_class),
       .owed_take_requester(grant_requester)
   );
 
@@ -491,17 +497,19 @@ module vh_arb #(
     end
   end
 
-  // Aging counts grants that went to a higher class while this class could have taken one
+  // Aging counts the grants to other classes while a class could have taken one. The count
+  // is not restarted by a grant to its own class, so every retry of the class sees it.
   always @(posedge clk or negedge rst_n) begin : b_age
     integer i;
     if (!rst_n) begin
       for (i = 0; i < VH_QOS_N; i = i + 1) age_count[i] <= {AGE_W{1'b0}};
     end else if (setting_change) begin
       for (i = 0; i < VH_QOS_N; i = i + 1) age_count[i] <= {AGE_W{1'b0}};
-    end else if (grant_fire) begin
+    end else begin
       for (i = 0; i < VH_QOS_N; i = i + 1) begin
-        if (grant_class == i[VH_QOS_W-1:0]) age_count[i] <= {AGE_W{1'b0}};
-        else if (grant_ok[i] && (grant_class > i[VH_QOS_W-1:0]) && (age_count[i] != {AGE_W{1'b1}}))
+        if (!pending_valid[i]) age_count[i] <= {AGE_W{1'b0}};
+        else if (grant_fire && grant_ok[i] && (grant_class != i[VH_QOS_W-1:0]) &&
+                 (age_count[i] != {AGE_W{1'b1}}))
           age_count[i] <= age_count[i] + 1'b1;
       end
     end

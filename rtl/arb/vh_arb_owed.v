@@ -1,8 +1,8 @@
-// Grants owed to retried requesters. Each class queues up to 128 retries in the order they
-// came, and further retries only add to an overflow count per requester, kept as a live bit
-// and the count less one. While a class has any overflow, its new retries go there too, so
-// the queue drains first and the overflow is then granted round robin by node number.
-// A retry and a grant never come in the same cycle because both need the reply register.
+// Grants owed to retried requesters. Retries of every class join one 128-entry queue in the
+// order they were sent, and once the queue is full they only add to an overflow count per
+// requester and class. While any overflow remains, every new retry goes there too, so every
+// queued retry is older than every overflow one, and the overflow is served when no class
+// that can take a grant has a queued retry. A retry and a grant never come in the same cycle.
 `include "vh_widths.vh"
 
 module vh_arb_owed #(
@@ -15,14 +15,15 @@ module vh_arb_owed #(
     input wire [`VH_QOS_W-1:0] owed_add_class,
     input wire [`VH_RQ_W-1:0] owed_add_requester,
     input wire owed_take_valid,
-    input wire [`VH_QOS_W-1:0] owed_take_class,
+    input wire [`VH_QOS_N-1:0] owed_take_room,
+    input wire [`VH_QOS_N-1:0] owed_take_aged,
     output wire [`VH_QOS_N-1:0] owed_class_any,
+    output wire [`VH_QOS_W-1:0] owed_take_class,
     output wire [`VH_RQ_W-1:0] owed_take_requester
 );
 
   `include "vh_params.vh"
 
-  localparam QUEUE_W = QUEUE_N * VH_RQ_W;
   localparam EXTRA_W = VH_TXN_W;
   localparam ROW_W = VH_RQ_N * EXTRA_W;
   localparam [VH_RQ_W-1:0] REQUESTER_LAST = VH_RQ_N - 1;
@@ -30,36 +31,97 @@ module vh_arb_owed #(
 
   genvar gc;
 
-  // Queues and overflow, one row per class
-  reg [QUEUE_W-1:0] owed_queue[0:VH_QOS_N-1];
-  reg [QUEUE_AW-1:0] owed_head[0:VH_QOS_N-1];
-  reg [QUEUE_AW-1:0] owed_tail[0:VH_QOS_N-1];
-  reg [QUEUE_AW:0] owed_level[0:VH_QOS_N-1];
+  // Retry queue, oldest entry at position 0
+  reg [QUEUE_N*VH_RQ_W-1:0] queue_requester;
+  reg [QUEUE_N*VH_QOS_W-1:0] queue_class;
+  reg [QUEUE_AW:0] queue_level;
+
+  reg [QUEUE_N-1:0] entry_valid;
+  reg [VH_QOS_N-1:0] queue_any;
+
+  always @* begin : b_entries
+    integer i;
+    queue_any = {VH_QOS_N{1'b0}};
+    for (i = 0; i < QUEUE_N; i = i + 1) begin
+      entry_valid[i] = (i[QUEUE_AW:0] < queue_level);
+      if (entry_valid[i]) queue_any[queue_class[i*VH_QOS_W+:VH_QOS_W]] = 1'b1;
+    end
+  end
+
+  // Overflow counts, one row per class, kept as a live bit and the count less one
   reg [VH_RQ_N-1:0] owed_live[0:VH_QOS_N-1];
   reg [ROW_W-1:0] owed_extra[0:VH_QOS_N-1];
   reg [VH_RQ_W-1:0] owed_last[0:VH_QOS_N-1];
+  reg [VH_QOS_W-1:0] over_class_last;
 
-  wire [VH_QOS_N-1:0] queue_any;
   wire [VH_QOS_N-1:0] over_any;
 
   generate
     for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_any
-      assign queue_any[gc] = (owed_level[gc] != {(QUEUE_AW + 1) {1'b0}});
       assign over_any[gc] = |owed_live[gc];
       assign owed_class_any[gc] = queue_any[gc] || over_any[gc];
     end
   endgenerate
 
-  // Front of the queue of the class offered for a grant
-  wire [QUEUE_W-1:0] take_queue = owed_queue[owed_take_class];
-  wire [QUEUE_AW-1:0] take_head = owed_head[owed_take_class];
-  wire [VH_RQ_W-1:0] queue_requester = take_queue[take_head*VH_RQ_W+:VH_RQ_W];
-  wire take_queued = queue_any[owed_take_class];
+  wire over_mode = |over_any;
+
+  // Queued candidates: the oldest entry of an aged class, else the oldest of the highest class
+  wire [VH_QOS_N-1:0] cand_queue = owed_take_room & queue_any;
+  wire [VH_QOS_N-1:0] cand_aged = cand_queue & owed_take_aged;
+  reg [VH_QOS_N-1:0] cand_top;
+
+  always @* begin : b_top
+    integer c;
+    cand_top = {VH_QOS_N{1'b0}};
+    for (c = 0; c < VH_QOS_N; c = c + 1)
+    if (cand_queue[c]) cand_top = {{(VH_QOS_N - 1) {1'b0}}, 1'b1} << c;
+  end
+
+  wire [VH_QOS_N-1:0] pick_classes = (|cand_aged) ? cand_aged : cand_top;
+  reg  [ QUEUE_N-1:0] pick_match;
+
+  always @* begin : b_pick_match
+    integer i;
+    for (i = 0; i < QUEUE_N; i = i + 1)
+    pick_match[i] = entry_valid[i] && pick_classes[queue_class[i*VH_QOS_W+:VH_QOS_W]];
+  end
+
+  wire [QUEUE_N-1:0] pick_onehot;
+  wire [QUEUE_AW-1:0] pick_idx;
+  wire take_queued;
+
+  vh_ffs #(
+      .N(QUEUE_N)
+  ) u_pick (
+      .ffs_in(pick_match),
+      .ffs_onehot(pick_onehot),
+      .ffs_idx(pick_idx),
+      .ffs_any(take_queued)
+  );
+
+  wire [VH_QOS_W-1:0] queue_take_class = queue_class[pick_idx*VH_QOS_W+:VH_QOS_W];
+  wire [ VH_RQ_W-1:0] queue_take_requester = queue_requester[pick_idx*VH_RQ_W+:VH_RQ_W];
+
+  // Overflow classes take turns downward from the one served last, wrapping from 0 to 3
+  wire [VH_QOS_N-1:0] cand_over = owed_take_room & over_any;
+  reg  [VH_QOS_W-1:0] over_class;
+
+  always @* begin : b_over_class
+    integer k;
+    reg [VH_QOS_W-1:0] c;
+    over_class = {VH_QOS_W{1'b0}};
+    for (k = VH_QOS_N; k >= 1; k = k - 1) begin
+      c = over_class_last - k[VH_QOS_W-1:0];
+      if (cand_over[c]) over_class = c;
+    end
+  end
+
+  assign owed_take_class = take_queued ? queue_take_class : over_class;
 
   // Next overflow requester of that class, after the one granted last
   wire [VH_RQ_N-1:0] take_live = owed_live[owed_take_class];
   wire [VH_RQ_W-1:0] take_last = owed_last[owed_take_class];
-  reg [VH_RQ_N-1:0] take_after;
+  reg  [VH_RQ_N-1:0] take_after;
 
   always @* begin : b_after
     integer r;
@@ -96,43 +158,34 @@ module vh_arb_owed #(
   );
 
   wire [VH_RQ_W-1:0] over_requester = after_any ? after_idx : wrap_idx;
-  assign owed_take_requester = take_queued ? queue_requester : over_requester;
+  assign owed_take_requester = take_queued ? queue_take_requester : over_requester;
 
   // Where this cycle's retry or grant goes
-  wire add_queue = owed_add_valid && (owed_level[owed_add_class] != QUEUE_FULL) &&
-      !over_any[owed_add_class];
+  wire add_queue = owed_add_valid && (queue_level != QUEUE_FULL) && !over_mode;
   wire take_queue_pop = owed_take_valid && !owed_add_valid && take_queued;
   wire take_over = owed_take_valid && !owed_add_valid && !take_queued;
   wire over_valid = (owed_add_valid && !add_queue) || take_over;
 
-  // Queue update
-  always @(posedge clk or negedge rst_n) begin : b_queue_ptr
-    integer c;
-    if (!rst_n) begin
-      for (c = 0; c < VH_QOS_N; c = c + 1) begin
-        owed_head[c]  <= {QUEUE_AW{1'b0}};
-        owed_tail[c]  <= {QUEUE_AW{1'b0}};
-        owed_level[c] <= {(QUEUE_AW + 1) {1'b0}};
-      end
-    end else begin
-      if (add_queue) begin
-        owed_tail[owed_add_class]  <= owed_tail[owed_add_class] + 1'b1;
-        owed_level[owed_add_class] <= owed_level[owed_add_class] + 1'b1;
-      end
-      if (take_queue_pop) begin
-        owed_head[owed_take_class]  <= take_head + 1'b1;
-        owed_level[owed_take_class] <= owed_level[owed_take_class] - 1'b1;
-      end
-    end
+  // Queue update. A grant takes its entry out and the younger ones move up by one.
+  wire [QUEUE_N-1:0] shift_up = take_queue_pop ? ~(pick_onehot - 1'b1) : {QUEUE_N{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) queue_level <= {(QUEUE_AW + 1) {1'b0}};
+    else if (add_queue) queue_level <= queue_level + 1'b1;
+    else if (take_queue_pop) queue_level <= queue_level - 1'b1;
   end
 
   always @(posedge clk) begin : b_queue
-    integer c;
-    integer k;
-    for (c = 0; c < VH_QOS_N; c = c + 1) begin
-      for (k = 0; k < QUEUE_N; k = k + 1) begin
-        if (add_queue && (owed_add_class == c[VH_QOS_W-1:0]) && (owed_tail[c] == k[QUEUE_AW-1:0]))
-          owed_queue[c][k*VH_RQ_W+:VH_RQ_W] <= owed_add_requester;
+    integer i;
+    for (i = 0; i < QUEUE_N; i = i + 1) begin
+      if (shift_up[i]) begin
+        if (i < QUEUE_N - 1) begin
+          queue_requester[i*VH_RQ_W+:VH_RQ_W] <= queue_requester[(i+1)*VH_RQ_W+:VH_RQ_W];
+          queue_class[i*VH_QOS_W+:VH_QOS_W]   <= queue_class[(i+1)*VH_QOS_W+:VH_QOS_W];
+        end
+      end else if (add_queue && (queue_level == i[QUEUE_AW:0])) begin
+        queue_requester[i*VH_RQ_W+:VH_RQ_W] <= owed_add_requester;
+        queue_class[i*VH_QOS_W+:VH_QOS_W]   <= owed_add_class;
       end
     end
   end
@@ -185,8 +238,10 @@ module vh_arb_owed #(
     integer c;
     if (!rst_n) begin
       for (c = 0; c < VH_QOS_N; c = c + 1) owed_last[c] <= REQUESTER_LAST;
+      over_class_last <= {VH_QOS_W{1'b0}};
     end else if (take_over) begin
       owed_last[owed_take_class] <= over_requester;
+      over_class_last <= owed_take_class;
     end
   end
 

@@ -43,7 +43,12 @@ module vh_arb_chk (
     input wire [`VH_QOS_W-1:0] grant_class,
     input wire [`VH_QOS_AGING_W-1:0] age_count[0:3],
     input wire [`VH_QOS_N-1:0] pending_valid,
-    input wire shared_room,
+    input wire [`VH_QOS_N-1:0] grant_ok,
+    input wire [`VH_RQ_W-1:0] grant_requester,
+    input wire take_retry,
+    input wire [`VH_QOS_W-1:0] request_qos,
+    input wire [`VH_RQ_W-1:0] request_requester,
+    input wire setting_change,
     input wire [`VH_QOS_W-1:0] trk_class[0:`VH_TRK_N-1]
 );
 
@@ -221,81 +226,82 @@ module vh_arb_chk (
   a_pool_floor :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> shared_size != 0);
 
-  // Grant order: while a class is owed a grant and has room, at most QOS_AGING + 3 grants go
-  // to other classes before it gets one. The count restarts when the arbiter takes up new
-  // settings, and the limit is the aging setting in use. A cycle without a free tracker
-  // sends no grant and does not restart the count.
-  wire [VH_QOS_N-1:0] room_ok = pending_valid & (own_room | {VH_QOS_N{shared_room}});
-  reg [9:0] passed[0:VH_QOS_N-1];
-  always @(posedge clk or negedge rst_n) begin : b_passed
-    integer c;
+  // Grant order. A model of the retry queue counts, for every queued retry, the grants to
+  // younger retries sent while its class could take one. No count may pass the aging setting
+  // in use, and every count restarts when the arbiter takes up new settings.
+  localparam QUEUE_N = 128;
+
+  reg [VH_QOS_W-1:0] model_class[0:QUEUE_N-1];
+  reg [VH_RQ_W-1:0] model_requester[0:QUEUE_N-1];
+  reg [8:0] model_passed[0:QUEUE_N-1];
+  integer model_level;
+  integer model_over;
+  integer pick;
+  reg order_late;
+  reg age_low;
+
+  always @* begin : b_model_pick
+    integer k;
+    pick = -1;
+    for (k = QUEUE_N - 1; k >= 0; k = k - 1)
+    if (k < model_level && model_class[k] == grant_class) pick = k;
+    order_late = 1'b0;
+    if (grant_fire && !settings_moved)
+      for (k = 0; k < QUEUE_N; k = k + 1)
+      if (k < model_level && (pick < 0 || k < pick) && grant_ok[model_class[k]] &&
+          model_passed[k] >= {1'b0, aging_applied})
+        order_late = 1'b1;
+    age_low = 1'b0;
+    for (k = 0; k < QUEUE_N; k = k + 1)
+    if (k < model_level && model_passed[k] > {1'b0, age_count[model_class[k]]}) age_low = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_model
+    integer k;
     if (!rst_n) begin
-      for (c = 0; c < VH_QOS_N; c = c + 1) passed[c] <= 10'd0;
+      model_level = 0;
+      model_over  = 0;
     end else begin
-      for (c = 0; c < VH_QOS_N; c = c + 1) begin
-        if (!room_ok[c] || settings_moved) passed[c] <= 10'd0;
-        else if (grant_fire) passed[c] <= (grant_class == c) ? 10'd0 : passed[c] + 10'd1;
+      if (take_retry) begin
+        if (model_level < QUEUE_N && model_over == 0) begin
+          model_class[model_level] = request_qos;
+          model_requester[model_level] = request_requester;
+          model_passed[model_level] = 9'd0;
+          model_level = model_level + 1;
+        end else begin
+          model_over = model_over + 1;
+        end
       end
+      if (grant_fire) begin
+        for (k = 0; k < QUEUE_N; k = k + 1)
+        if (k < model_level && (pick < 0 || k < pick) && grant_ok[model_class[k]] &&
+            model_passed[k] != 9'h1ff)
+          model_passed[k] = model_passed[k] + 9'd1;
+        if (pick >= 0) begin
+          for (k = 0; k < QUEUE_N - 1; k = k + 1)
+          if (k >= pick) begin
+            model_class[k] = model_class[k+1];
+            model_requester[k] = model_requester[k+1];
+            model_passed[k] = model_passed[k+1];
+          end
+          model_level = model_level - 1;
+        end else if (model_over > 0) begin
+          model_over = model_over - 1;
+        end
+      end
+      if (setting_change) for (k = 0; k < QUEUE_N; k = k + 1) model_passed[k] = 9'd0;
     end
   end
 
-  genvar gq;
-  generate
-    for (gq = 0; gq < VH_QOS_N; gq = gq + 1) begin : g_order
-      a_grant_order :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (aging_applied != 0) |-> passed[gq] <= {2'b00, aging_applied} + 10'd3);
-    end
-  endgenerate
-
-  // Invariants of the grant-order proof. The register never stores an aging setting of 0,
-  // but the checks skip it in case a force does.
-  wire [9:0] aging = {2'b00, aging_applied};
-  wire [9:0] age0 = {2'b00, age_count[0]};
-  wire [9:0] age1 = {2'b00, age_count[1]};
-  wire [9:0] age2 = {2'b00, age_count[2]};
-  wire aged0 = age0 >= aging;
-  wire aged1 = age1 >= aging;
-  wire aged2 = age2 >= aging;
-
-  // Grants that can still overtake each class, from the ages of the classes able to do it
-  function automatic [9:0] after_one(input [9:0] x1, input [9:0] x0, input [9:0] limit);
-    after_one = {9'd0, x1 >= limit} + {9'd0, x0 >= limit} +
-        {9'd0, (x1 >= limit) && (((x0 >= limit) && limit == 10'd1) || ((x0 < limit) && (x0 + 10'd1 >= limit)))};
-  endfunction
-
-  wire [9:0] left0 = aged0 ? 10'd2 * {9'd0, aged2} + {9'd0, aged1} : 10'd0;
-  wire [9:0] left1 = {9'd0, age0 > age1} + (aged1 ? {9'd0, aged2} : 10'd0);
-  wire [9:0] left2 = 10'd2 * {9'd0, age1 > age2} + {9'd0, age0 > age2};
-  wire [9:0] left3 = aged2 ? 10'd1 + after_one(
-      age1 + 10'd1, age0 + 10'd1, aging
-  ) : after_one(
-      age1, age0, aging
-  );
-
-  wire budget_ok = (aged0 ? passed[0] + left0 <= aging + 10'd3 : passed[0] <= age0) &&
-      (aged1 ? passed[1] + left1 <= aging + 10'd2 : passed[1] + left1 <= age1 + 10'd1) &&
-      (passed[2] + left2 <= age2 + 10'd3) && (passed[3] + left3 <= aging + 10'd3);
-
-  a_arb_ages :
+  a_grant_requester :
   assert property (@(posedge clk) disable iff (!rst_n)
-      age_count[3] == 0 && (pending_valid[0] || age0 == 0) && (pending_valid[1] || age1 == 0) &&
-      (pending_valid[2] || age2 == 0));
+      grant_fire && pick >= 0 |-> grant_requester == model_requester[pick]);
 
-  a_arb_age_top :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && aging != 0 |-> age2 <= aging);
+  a_grant_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_late);
 
-  // A class 2 that has aged keeps room, unless the grant to class 3 that aged it filled the
-  // pool, and class 3 gets room back only by handing that pool tracker back. A share change
-  // can overfill the pool, but it also clears the ages.
-  a_arb_aged_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      settled && aging != 0 && pending_valid[2] && aged2 |->
-      own_room[2] || shared_room || (held_count[3] > share_applied[3*7+:7] &&
-      shared_used == {2'b00, shared_size}));
-
-  a_arb_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && aging != 0 |-> budget_ok);
+  a_arb_passed_age :
+  assert property (@(posedge clk) disable iff (!rst_n) !age_low);
 
   // A held grant's tracker counts against the grant's class
   reg slot_class_ok;

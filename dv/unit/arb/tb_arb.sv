@@ -378,9 +378,15 @@ module tb_arb;
   int age_m[VH_QOS_N];
   logic [27:0] share_use_m;
   logic [7:0] aging_use_m;
-  int queue_m[VH_QOS_N][$];
+  typedef struct {
+    int rq;
+    int qos;
+  } owed_t;
+  owed_t queue_m[$];
   int over_m[VH_QOS_N][VH_RQ_N];
   int last_m[VH_QOS_N];
+  int over_class_m;
+  bit waited_m;
   int trk_class_m[VH_TRK_N];
   typedef struct {
     int rq;
@@ -405,11 +411,13 @@ module tb_arb;
     foreach (held_m[c]) begin
       held_m[c] = 0;
       age_m[c]  = 0;
-      queue_m[c].delete();
       last_m[c] = VH_RQ_N - 1;
       foreach (over_m[c][r]) over_m[c][r] = 0;
     end
     gr_m.delete();
+    queue_m.delete();
+    over_class_m = 0;
+    waited_m = 0;
     share_use_m = {4{7'd8}};
     aging_use_m = VH_RST_QOS_AGING;
     exp_alloc = 0;
@@ -435,8 +443,20 @@ module tb_arb;
     return n;
   endfunction
 
+  function automatic bit over_any();
+    for (int c = 0; c < VH_QOS_N; c++) if (over_total(c) > 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic int queued(input int c);
+    int n;
+    n = 0;
+    foreach (queue_m[i]) if (queue_m[i].qos == c) n++;
+    return n;
+  endfunction
+
   function automatic int owed_total(input int c);
-    return queue_m[c].size() + over_total(c);
+    return queued(c) + over_total(c);
   endfunction
 
   // Grants of a requester and class whose PCrdGrant has left, the only ones a resend can use
@@ -455,10 +475,12 @@ module tb_arb;
       bit own [VH_QOS_N];
       bit elig[VH_QOS_N];
       bit aged[VH_QOS_N];
-      bit any_aged, any_elig, any_pend, shared_room, rsp_free, gfire;
-      int gclass;
+      bit cand[VH_QOS_N];
+      bit any_aged, any_elig, any_pend, any_queued, shared_room, rsp_free, gfire;
+      bit grant_ready, reply_first;
+      int gclass, pick;
       int free0;
-      int pend0  [VH_QOS_N];
+      int pend0 [VH_QOS_N];
       int hit0;
 
       // Outputs that show the previous cycle's decisions
@@ -546,22 +568,57 @@ module tb_arb;
       end
       shared_size = (sum >= VH_TRK_N - 1) ? 1 : VH_TRK_N - sum;
       shared_room = shared_used < shared_size;
-      any_aged = 0;
       any_elig = 0;
       for (int c = 0; c < VH_QOS_N; c++) begin
         elig[c] = owed_total(c) > 0 && free_m > 0 && (own[c] || shared_room);
         aged[c] = elig[c] && age_m[c] >= aging_use_m;
-        any_aged |= aged[c];
         any_elig |= elig[c];
       end
+      // Queued retries first: the oldest of an aged class, else the oldest of the highest
+      // class. Without any, the overflow classes take turns downward.
       gclass = 0;
-      for (int c = 0; c < VH_QOS_N; c++) if (any_aged ? aged[c] : elig[c]) gclass = c;
+      pick = -1;
+      any_queued = 0;
+      any_aged = 0;
+      for (int c = 0; c < VH_QOS_N; c++) begin
+        cand[c] = elig[c] && queued(c) > 0;
+        if (cand[c]) begin
+          any_queued = 1;
+          gclass = c;
+          if (aged[c]) any_aged = 1;
+        end
+      end
+      if (any_queued) begin
+        foreach (queue_m[i])
+        if (pick < 0 && (any_aged ? cand[queue_m[i].qos] && aged[queue_m[i].qos] :
+                           queue_m[i].qos == gclass))
+          pick = i;
+        gclass = queue_m[pick].qos;
+      end else begin
+        for (int k = VH_QOS_N; k >= 1; k--)
+        if (elig[(over_class_m+4*VH_QOS_N-k)%VH_QOS_N])
+          gclass = (over_class_m + 4 * VH_QOS_N - k) % VH_QOS_N;
+      end
       rsp_free = !arb_cmp_rsp_valid || cmp_arb_rsp_ready;
-      gfire = any_elig && gr_m.size() < GRANT_SLOTS && rsp_free;
       free0 = free_m;
       for (int c = 0; c < VH_QOS_N; c++) pend0[c] = owed_total(c);
       hit0 = key_count(int'(ing_req_flit[VH_REQ_SRC_LSB+:VH_NODE_W]),
                        int'(ing_req_flit[VH_REQ_QOS_LSB+:VH_QOS_W]));
+
+      // A request that needs a reply goes ahead of a grant that did not wait the cycle before
+      begin
+        int q0;
+        bit pf0, class0;
+        q0 = ing_req_flit[VH_REQ_QOS_LSB+:VH_QOS_W];
+        pf0 = ing_req_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W] == VH_REQ_PREFETCH &&
+            free0 < cfg_pf_thresh;
+        class0 = pend0[q0] == 0 && (own[q0] || (shared_room && !any_pend));
+        reply_first = ing_req_valid && dir_init_done &&
+            !(ing_req_flit[VH_REQ_CRD_BIT] && hit0 > 0) && (pf0 || !(class0 && free0 > 0));
+      end
+      grant_ready = any_elig && gr_m.size() < GRANT_SLOTS && rsp_free;
+      gfire = grant_ready && (waited_m || !reply_first);
+      waited_m = grant_ready && !gfire;
 
       exp_alloc = 0;
       exp_rsp = 0;
@@ -573,14 +630,17 @@ module tb_arb;
       // Grant
       if (gfire) begin
         grant_t g;
-        if (queue_m[gclass].size() > 0) g.rq = queue_m[gclass].pop_front();
-        else begin
+        if (pick >= 0) begin
+          g.rq = queue_m[pick].rq;
+          queue_m.delete(pick);
+        end else begin
           for (int k = 1; k <= VH_RQ_N; k++) begin
             g.rq = (last_m[gclass] + k) % VH_RQ_N;
             if (over_m[gclass][g.rq] > 0) break;
           end
           over_m[gclass][g.rq]--;
           last_m[gclass] = g.rq;
+          over_class_m   = gclass;
         end
         g.qos = gclass;
         g.sent = 0;
@@ -596,11 +656,13 @@ module tb_arb;
         free_m--;
         held_m[gclass]++;
         for (int c = 0; c < VH_QOS_N; c++) begin
-          if (c == gclass) age_m[c] = 0;
-          else if (elig[c] && gclass > c && age_m[c] < 255) age_m[c]++;
+          if (c != gclass && elig[c] && age_m[c] < 255) age_m[c]++;
           if (age_m[c] > age_top) age_top = age_m[c];
         end
       end
+
+      // A class owed nothing at the start of the cycle restarts its aging count
+      for (int c = 0; c < VH_QOS_N; c++) if (pend0[c] == 0) age_m[c] = 0;
 
       // Request
       if (ing_req_valid) begin
@@ -667,7 +729,7 @@ module tb_arb;
             exp_rsp_txn = txn;
             exp_rsp_qos = q;
             exp_retry = 1;
-            if (queue_m[q].size() < QUEUE_N && over_total(q) == 0) queue_m[q].push_back(src);
+            if (queue_m.size() < QUEUE_N && !over_any()) queue_m.push_back('{rq: src, qos: q});
             else begin
               over_m[q][src]++;
               over_seen = 1'b1;
@@ -772,7 +834,7 @@ module tb_arb;
           gr_m[i].sent,
           gr_m[i].ts
       );
-      foreach (queue_m[c]) $display("  class %0d held %0d owed %0d", c, held_m[c], owed_total(c));
+      foreach (held_m[c]) $display("  class %0d held %0d owed %0d", c, held_m[c], owed_total(c));
       foreach (trk_busy[t])
       if (trk_busy[t]) $display("  tracker %0d busy, life %0d", t, trk_life[t]);
       $display("  design slots %h sent %h", dut.slot_live, dut.slot_sent);
@@ -979,7 +1041,9 @@ module tb_arb;
     if (n_late != 0) fail($sformatf("%0d credited resends found no grant", n_late));
   endtask
 
-  // Aging at its largest: one class 0 request waits behind 300 retried class 3 requests
+  // Aging at its largest: one class 0 request waits behind 300 retried class 3 requests. It
+  // and the first 127 of them fill the queue, the rest go to overflow, and the class 0 grant
+  // comes once the queued class 3 retries are granted, before its count reaches 255.
   task automatic test_aging_max();
     int first;
     start_test("aging_max", 28'h0, 255, 16'h1000, 0);
@@ -998,9 +1062,11 @@ module tb_arb;
     drain(50000);
     first = -1;
     foreach (grant_class_log[i]) if (first < 0 && grant_class_log[i] == 0) first = i;
-    if (first != 255)
-      fail($sformatf("the class 0 grant came after %0d class 3 grants, not 255", first));
-    if (age_top != 255) fail($sformatf("the passed-over count reached only %0d", age_top));
+    if (first != QUEUE_N - 1)
+      fail($sformatf("the class 0 grant came after %0d class 3 grants, not %0d", first, QUEUE_N - 1
+           ));
+    if (age_top != QUEUE_N - 1)
+      fail($sformatf("the passed-over count reached %0d, not %0d", age_top, QUEUE_N - 1));
   endtask
 
   task automatic check_every_class();
