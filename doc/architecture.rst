@@ -816,6 +816,15 @@ The DAT egress ceiling is 0.5 lines per cycle, so the 0.45 lines per cycle targe
 egress 90% busy with no bubble between lines. The pipeline needs 0.45 ops per cycle (one
 pass per hit) and about 16 trackers in use at an occupancy near 35 cycles.
 
+With 32 cores keeping three reads each in flight, more reads are outstanding than trackers,
+so nearly every read is retried once and comes back as a credited resend. Each line then
+costs two REQ decisions, and the arbiter takes close to one request in every cycle while
+about 35 trackers stay free. A request that needs RetryAck therefore takes the response
+register ahead of a grant that has not waited. If it waited for every grant, the REQ path
+would stop in about a fifth of the cycles, the credited resends queued behind the stopped
+request would keep their grant slots, and the 16 slots rather than DAT egress would set
+the rate.
+
 Atomic contention
 -----------------
 

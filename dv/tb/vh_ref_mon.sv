@@ -1568,16 +1568,17 @@ module vh_ref_mon (
     bit settled = rsp_idle_at - ORDER_MARGIN > qos_changed_at + 1;
     int unsigned aging = at_least_one(qos_aging);
     int pick = -1;
+    int own = -1;
 
-    foreach (retry_acks[i]) if (pick < 0 && retry_acks[i].qos == x) pick = i;
-    retry_owed--;
-    if (retry_owed <= 0) begin
-      retry_owed = 0;
-      retry_overflow = 0;
+    // The retry taken out is the oldest of its node and class, so the list stays exact
+    // while the overflow is served out of retry order
+    foreach (retry_acks[i]) begin
+      if (pick < 0 && retry_acks[i].qos == x) pick = i;
+      if (own < 0 && retry_acks[i].qos == x && retry_acks[i].node == node) own = i;
     end
-    if (pick < 0) return;
+    if (own < 0) own = pick;
 
-    if (settled && !retry_overflow) begin
+    if (pick >= 0 && settled && !retry_overflow) begin
       order_checked++;
       if (retry_acks[pick].node != node)
         fail($sformatf(
@@ -1601,7 +1602,12 @@ module vh_ref_mon (
                ));
       end
     end
-    retry_acks.delete(pick);
+    if (own >= 0) retry_acks.delete(own);
+    retry_owed--;
+    if (retry_owed <= 0) begin
+      retry_owed = 0;
+      retry_overflow = 0;
+    end
   endfunction
 
   // A changed value restarts the counts once the arbiter takes it up
