@@ -333,8 +333,8 @@ where a row does not say otherwise.
        ``GRANT_RECLAIM`` below the resend time reclaims every grant before it is used.
      - starvation
      - A write of 0 to ``QOS_AGING`` stores 1, and a write below 0x100 to
-       ``GRANT_RECLAIM`` stores 0x100. A class owed a grant sees at most ``QOS_AGING`` + 3
-       grants to other classes, which a bound assertion checks.
+       ``GRANT_RECLAIM`` stores 0x100. A queued retry whose class has room sees at most
+       ``QOS_AGING`` grants to younger retries, which a bound assertion checks.
      - ``qos_aging_zero``, ``qos_aging_zero_load``, ``unit_regs``, ``unit_arb``, and the
        ``vh_arb`` proof with the shares and ``QOS_AGING`` free to change: all pass
    * - C7
