@@ -24,15 +24,27 @@ CHK_F := rtl/vh_chk.f
 # checker lint reads the whole design as one unit under `default_nettype none`
 NETTYPE_VH := rtl/chk/vh_nettype.vh
 
-.PHONY: all lint lint-verilator lint-slang lint-format test sweep coverage elab formal model mutants synth pnr gate clean
+.PHONY: all lint lint-verilator lint-verilator-full lint-verilator-pnr lint-verilator-chk \
+  lint-slang lint-format test sweep coverage elab formal model mutants synth pnr gate clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format
+# The passes are independent, so they run side by side and the checker pass, the longest,
+# sets the time. Each pass prints its messages in one piece.
+LINT_PASSES := lint-verilator-full lint-verilator-pnr lint-verilator-chk lint-slang lint-format
 
-lint-verilator:
+lint:
+	@$(MAKE) --no-print-directory -j$(words $(LINT_PASSES)) -Otarget $(LINT_PASSES)
+
+lint-verilator: lint-verilator-full lint-verilator-pnr lint-verilator-chk
+
+lint-verilator-full:
 	verilator --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module vh_home
+
+lint-verilator-pnr:
 	verilator --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module vh_home -GSET_W=$(SET_W_PNR)
+
+lint-verilator-chk:
 	verilator --lint-only --assert -Wno-lint -Wno-style -Irtl/include -f $(RTL_F) -f $(CHK_F) \
 	  --top-module vh_home
 
@@ -68,10 +80,13 @@ formal:
 model:
 	python3 scripts/run_models.py --build $(BUILD)/model --threads $(JOBS)
 
+# Both tables share one pool, so the top-level builds of either start first. A script
+# ended by a signal prints nothing itself, so it is named here.
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS); drawn=$$?; \
-	python3 scripts/mutants.py run --table dv/mutants/checkers.tsv --build $(BUILD)/mutants_chk \
-	  --jobs $(JOBS) && exit $$drawn
+	python3 scripts/mutants.py run --table dv/mutants/table.tsv --table dv/mutants/checkers.tsv \
+	  --build $(BUILD)/mutants --jobs $(JOBS); rc=$$?; \
+	if [ $$rc -gt 128 ]; then echo "mutants.py ended by signal $$((rc - 128))"; fi; \
+	exit $$rc
 
 synth:
 	$(MAKE) -C syn synth $(if $(UNIT),UNIT=$(UNIT))

@@ -5,13 +5,16 @@ draw: picks lines with shuf across the units (half control, half data) and the f
       operator from a fixed list that applies; only adds rows, never rewrites old ones.
 run:  applies each row to a copy of the tree and runs its test there. A row that names an
       assertion in its last column is killed only when that assertion fails in the test.
+      A run that prints neither a pass nor a failure fails the step with its reason.
 """
 import argparse
 import concurrent.futures as cf
+import importlib.util
 import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -103,32 +106,74 @@ def draw(count, seed, test_for):
     print("added %d rows to %s" % (len(picked), TABLE.relative_to(ROOT)))
 
 
-def run_log(tree, test):
+def load_runner(tree):
+    """The copy's own run_tests.py, so that its builds use the flags of `make test` and
+    take their objects from the cache that the test run filled."""
+    spec = importlib.util.spec_from_file_location("run_tests_" + tree.name,
+                                                  tree / "scripts/run_tests.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def runs_of(runner, tree, test):
+    """Build arguments and the runs of one test, in the order of its seeds."""
+    build_dir = tree / "build/test"
     if test.startswith("unit_"):
-        return tree / "build/test" / test / "run.log"
-    return tree / "build/test" / ("run_" + test + ".log")
+        unit = test[len("unit_"):]
+        target = (test, "tb_" + unit, ["dv/unit/%s/files.f" % unit], build_dir, 1, True,
+                  runner.GROUPS_UNIT)
+        return target, [(test, [], 600, None)]
+    target = ("tb_top", "tb_top", ["rtl/vh_home.f", "rtl/vh_chk.f", "dv/tb/tb.f"], build_dir,
+              1, True, runner.GROUPS_TOP)
+    runs = [(ident, ["+test=" + name, "+seed=%d" % seed] + extra, 900, seed)
+            for ident, name, seed, extra in runner.expand(tree / "dv/tests/list.txt", {test},
+                                                          True)]
+    return target, runs
+
+
+def build_failure(log):
+    text = log.read_text(errors="replace") if log.exists() else ""
+    for pattern in (r"TIMEOUT after \d+ s", r"Killed signal terminated program \S+",
+                    r"virtual memory exhausted.*", r"[Cc]annot allocate memory.*",
+                    r"%Error.*", r".*\berror:.*"):
+        found = re.search(pattern, text)
+        if found:
+            return found.group(0).strip()
+    lines = [line for line in text.splitlines() if line.strip()]
+    return "ended without a message" + (" after: " + lines[-1].strip() if lines else "")
+
+
+def simulate(tree, binary, args, timeout, seed, log):
+    """Run one test. The verdict comes from what the run printed: a pass needs TEST PASSED,
+    a kill needs TEST FAILED or a Verilator error, and anything else is no verdict."""
+    args = args + ["+verilator+rand+reset+2",
+                   "+verilator+coverage+file+" + str(log.with_suffix(".dat"))]
+    if seed is not None:
+        args.append("+verilator+seed+%d" % seed)
+    with open(log, "w") as out:
+        try:
+            rc = subprocess.run([str(binary)] + args, cwd=tree, stdout=out,
+                                stderr=subprocess.STDOUT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "timeout", "no verdict within %d s" % timeout
+    text = log.read_text(errors="replace")
+    if rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text:
+        return "pass", ""
+    if "TEST FAILED" in text or re.search(r"%(Error|Fatal)", text):
+        return "fail", ""
+    if rc < 0:
+        reason = "ended by signal %d" % -rc
+        if rc == -signal.SIGKILL:
+            reason += " (killed from outside, out of memory?)"
+    else:
+        reason = "exit %d" % rc
+    return "none", reason + " with no verdict in its log"
 
 
 def assertion_failed(log, name):
     text = log.read_text(errors="replace") if log.exists() else ""
     return re.search(r"Assertion failed in \S*\." + re.escape(name) + r"\b", text) is not None
-
-
-def run_test(tree, test, log):
-    cmd = [sys.executable, "scripts/run_tests.py", "--build", "build", "--jobs", "1",
-           "--only", test]
-    with open(log, "w") as out:
-        try:
-            rc = subprocess.run(cmd, cwd=tree, stdout=out, stderr=subprocess.STDOUT,
-                                timeout=1800).returncode
-        except subprocess.TimeoutExpired:
-            return "timeout"
-    text = pathlib.Path(log).read_text(errors="replace")
-    if "build failed" in text:
-        return "build"
-    if "timed out" in text:
-        return "timeout"
-    return "pass" if rc == 0 else "fail"
 
 
 def copy_tree(dest):
@@ -140,9 +185,19 @@ def copy_tree(dest):
 
 
 def one(row, build):
+    ident = row[0]
+    start = time.time()
+    try:
+        verdict = apply_and_run(row, build)
+    except Exception as exc:
+        verdict = "error in the script: %s" % exc
+    seconds[ident] = time.time() - start
+    return ident, verdict
+
+
+def apply_and_run(row, build):
     ident, unit, path, number, kind, old, new, test = row[:8]
     fires = row[9].strip() if len(row) > 9 else ""
-    start = time.time()
     tree = build / ident
     copy_tree(tree)
     target = tree / path
@@ -150,17 +205,37 @@ def one(row, build):
     # Edits elsewhere move lines, so the row is found by its text nearest the drawn number
     hits = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == old]
     if not hits:
-        return ident, "line gone"
+        return "line gone"
     index = min(hits, key=lambda i: abs(i + 1 - int(number)))
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
-    verdict = run_test(tree, test, build / (ident + ".log"))
-    seconds[ident] = time.time() - start
-    # A kill by some other check leaves the named assertion unshown, so it is no kill
-    if verdict == "fail" and fires and not assertion_failed(run_log(tree, test), fires):
-        return ident, "killed, but not by " + fires
-    return ident, {"fail": "killed", "pass": "SURVIVED", "build": "does not build",
-                   "timeout": "timeout (not a kill)"}[verdict]
+
+    runner = load_runner(tree)
+    build_args, runs = runs_of(runner, tree, test)
+    if not runs:
+        return "no such test: " + test
+    built = time.time()
+    ok, binary, log = runner.build(*build_args)
+    build_seconds[ident] = time.time() - built
+    if not ok:
+        return "does not build: %s (%s)" % (build_failure(log), log.relative_to(build))
+
+    # Seeds run one at a time, and the first run that fails decides
+    for name, args, timeout, seed in runs:
+        log = build / ("%s_%s.log" % (ident, name.replace("@", "_")))
+        verdict, reason = simulate(tree, binary, args, timeout, seed, log)
+        if verdict == "pass":
+            continue
+        where = " (%s)" % log.relative_to(build)
+        if verdict == "timeout":
+            return "timeout, not a kill: " + reason + where
+        if verdict == "none":
+            return "no verdict: " + reason + where
+        # A kill by some other check leaves the named assertion unshown, so it is no kill
+        if fires and not assertion_failed(log, fires):
+            return "killed, but not by " + fires + where
+        return "killed"
+    return "SURVIVED"
 
 
 def run_seconds(test):
@@ -171,10 +246,15 @@ def run_seconds(test):
 
 
 seconds = {}
+build_seconds = {}
 
 
-def run(build, jobs, only, table):
-    rows = read_table(table)
+def run(build, jobs, only, tables):
+    rows = sum((read_table(table) for table in tables), [])
+    repeated = sorted({r[0] for r in rows if [x[0] for x in rows].count(r[0]) > 1})
+    if repeated:
+        print("mutant listed twice: " + " ".join(repeated))
+        return 1
     if only:
         missing = only - {r[0] for r in rows}
         if missing:
@@ -211,13 +291,16 @@ def run(build, jobs, only, table):
                            stdout=out, stderr=subprocess.STDOUT, timeout=3600)
         passed |= {line.split()[1] for line in log.read_text().splitlines()
                    if line.startswith("PASS ")}
-    clean = {t: t in passed for t in tests}
+    # A test of several seeds passes only when every seed does
+    clean = {t: t in passed and not any(v.startswith(t + "@") and v not in passed
+                                        for v in verdicts) for t in tests}
     active = [r for r in rows if clean[r[7]]]
     for r in rows:
         if not clean[r[7]]:
             print("%s  not run: %s does not pass on the unchanged design" % (r[0], r[7]))
-    # Longest clean runs first, so that the last mutants to finish are short ones
-    order = sorted(active, key=lambda r: -run_seconds(r[7]))
+
+    # Top-level builds first, then the longest unit runs, so that short ones finish last
+    order = sorted(active, key=lambda r: (r[7].startswith("unit_"), -run_seconds(r[7])))
     with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = dict(pool.map(lambda r: one(r, build), order))
     survivors = 0
@@ -225,16 +308,16 @@ def run(build, jobs, only, table):
     for r in active:
         status = r[8] if len(r) > 8 else ""
         verdict = results[r[0]]
-        # A waived row or one listed as a known survivor does not fail the run. A mutant
-        # that does not build, times out or whose line is gone is no kill, so it fails it
+        # A waived row or one listed as a known survivor does not fail the run. Every
+        # other verdict but a kill fails it, with the reason printed
         listed = status.startswith("waived") or status.startswith("known")
         if verdict == "SURVIVED" and not listed:
             survivors += 1
         elif verdict not in ("killed", "SURVIVED") and not listed:
             undecided += 1
-        print("%s  %-8s %-28s %s%s, %.0f s" % (r[0], r[1], r[7], verdict,
-                                              ("  (" + status + ")") if status else "",
-                                              seconds.get(r[0], 0.0)))
+        print("%s  %-8s %-28s %s%s, build %.0f s, %.0f s in all" % (
+            r[0], r[1], r[7], verdict, ("  (" + status + ")") if status else "",
+            build_seconds.get(r[0], 0.0), seconds.get(r[0], 0.0)))
     killed = sum(1 for v in results.values() if v == "killed")
     print("mutants: %d run, %d killed, %d unlisted survivors, %d undecided, %d not run" %
           (len(active), killed, survivors, undecided, len(rows) - len(active)))
@@ -252,14 +335,14 @@ def main():
     r.add_argument("--build", default="build/mutants")
     r.add_argument("--jobs", type=int, default=2)
     r.add_argument("--only", default="", help="comma-separated mutant ids, e.g. M01,M02")
-    r.add_argument("--table", default=str(TABLE.relative_to(ROOT)),
-                   help="dv/mutants/checkers.tsv for the faults aimed at named assertions")
+    r.add_argument("--table", action="append", default=[],
+                   help="table to run, once per table (default %s)" % TABLE.relative_to(ROOT))
     opts = ap.parse_args()
     if opts.cmd == "draw":
         draw(opts.count, opts.seed, dict(t.split("=", 1) for t in opts.test))
         return 0
     return run((ROOT / opts.build).resolve(), opts.jobs, set(filter(None, opts.only.split(","))),
-               ROOT / opts.table)
+               [ROOT / t for t in opts.table or [str(TABLE.relative_to(ROOT))]])
 
 
 if __name__ == "__main__":
