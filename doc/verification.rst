@@ -1535,9 +1535,20 @@ units, half of them in control logic, and kept in ``dv/mutants/table.tsv`` with 
 text, the new text and the test that must catch each. These are deliberate test bugs,
 applied only to a copy of the tree. A unit's rows run in CI once that unit's own test
 passes on the unchanged design. A mutant counts as killed only when its test fails, by a
-check or by the cycle watchdog of its testbench. One that does not build, runs into the
-wall-clock limit of ``scripts/run_tests.py``, or is not run fails ``make mutants`` like a
-survivor, unless its row is waived.
+check or by the cycle watchdog of its testbench, and the failure must show in the run's
+log (``TEST FAILED`` or a Verilator ``%Error``). One that does not build, runs into the
+wall-clock limit (600 s for a unit test, 900 s for a top-level run), ends without a
+verdict in its log (killed by a signal or out of memory, for example), or is not run
+fails ``make mutants`` like a survivor, unless its row is waived. The reason is printed
+on the mutant's line, with the log to read.
+
+Each mutant is built in its copy of the tree by the build function of
+``scripts/run_tests.py``, with the flags of ``make test``, so the compiler cache that the
+test run filled serves every C++ group that the mutated line does not reach. A one-line
+change recompiles one or two groups, and Verilator itself takes most of a mutant's build
+time. A test of several seeds runs them one at a time and stops at the first run that
+fails. ``make mutants`` runs both tables in one pool and starts the rows that need the
+top-level testbench first, because their builds are the longest.
 
 Five more faults (F1 to F5) are written by hand in ``dv/mutants/checkers.tsv``, one for
 each assertion that no drawn mutant or test had made fail, and are kept apart from the
@@ -1545,7 +1556,7 @@ drawn table. Such a row names its assertion in the ``fires`` column, and it coun
 killed only when its test fails on that assertion. A failure by any other check leaves the
 assertion unshown, so ``make mutants``, which runs both tables, fails on it as on a
 survivor. ``scripts/mutants.py run --table dv/mutants/checkers.tsv --only F1,F5`` runs just
-the rows given.
+the rows given, and ``--table`` may be given once per table.
 
 .. list-table::
    :header-rows: 1

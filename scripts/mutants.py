@@ -299,10 +299,18 @@ def run(build, jobs, only, tables):
         if not clean[r[7]]:
             print("%s  not run: %s does not pass on the unchanged design" % (r[0], r[7]))
 
+    # Rows that edit the same line run one after the other in one worker. A new signal in a
+    # header (a force, for example) changes the precompiled header, so the first of them
+    # compiles every group again, and the next then takes nearly all of them from the cache.
+    chains = {}
+    for r in active:
+        chains.setdefault((r[2], r[3]), []).append(r)
     # Top-level builds first, then the longest unit runs, so that short ones finish last
-    order = sorted(active, key=lambda r: (r[7].startswith("unit_"), -run_seconds(r[7])))
+    order = sorted(chains.values(), key=lambda rows: (
+        all(r[7].startswith("unit_") for r in rows), -sum(run_seconds(r[7]) for r in rows)))
     with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = dict(pool.map(lambda r: one(r, build), order))
+        finished = pool.map(lambda rows: [one(r, build) for r in rows], order)
+        results = dict(sum(finished, []))
     survivors = 0
     undecided = 0
     for r in active:
