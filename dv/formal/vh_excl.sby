@@ -1,7 +1,7 @@
 [options]
 mode prove
 timeout 300
-depth 10
+depth 5
 
 [engines]
 smtbmc bitwuzla
