@@ -1151,12 +1151,12 @@ that may change in any cycle, with ``QOS_AGING`` anywhere from 1 to 255.
        command ahead of the op has updated, and it is never set for a node without a
        monitor or without an op
      - full size (40 monitors)
-     - prove, induction 10
+     - prove, induction 5
    * - ``vh_trk_cam``
      - One owner per line, a waiting tracker always has an owner on its line, the match
        output, and wake-ups go to waiting trackers in acceptance order
      - 64 entries with 6 in use, lines that differ in one bit
-     - prove, induction 3
+     - prove, induction 2
    * - ``vh_arb_owed``
      - A retry that joins the queue behind L entries is granted to its requester at the
        (L + 1)th grant of its class. Overflow grants go round robin by node from the last
@@ -1186,10 +1186,10 @@ the younger and skips none of that line, every waiting tracker has exactly one l
 each line has one tail, and the owner of a line is its oldest tracker. The acceptance
 order is kept as in ``vh_trk_cam_chk`` (older when it owned the line as the younger one was
 accepted), and it is irreflexive, antisymmetric and transitive on each line. With these the
-induction closes at depth 3. The two watched trackers are inputs that an assumption holds
+induction closes at depth 2. The two watched trackers are inputs that an assumption holds
 fixed. The wrapper used to keep them in registers that only load their own value, and
 ``prep`` and ``opt`` replace such a register by an undefined value, so the watched pair of
-the depth-10 proof was free in every cycle.
+an earlier proof of depth 10 was free in every cycle.
 
 The wrapper restarts its counts from its own copy of the register values of the cycle
 before, not from the arbiter's change signal, so an arbiter that restarted its ages in
@@ -1236,6 +1236,39 @@ machine at a load average of about 41 from other runs. The arbiter's grant order
 the exclusive monitors 160 s, the tracker CAM 51 s, the owed grants 31 s and the ten SECDED
 tasks 38 to 81 s each. The timeouts (900 s for the arbiter, 600 s for the CAM) leave room
 for such load.
+
+On two cores (``taskset``) of the same machine under a lighter load, the 97 rows took 170 s
+and 183 s of process time. The arbiter took 43 s, the ten SECDED tasks 16 to 28 s each,
+the exclusive monitors 28 s and the CAM 22 s. The exclusive monitors close at depth 5 and the
+CAM at depth 2, which took 6 s and 13 s, so the files use those depths. Other engines were
+slower on every task we tried:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Task
+     - In use
+     - bitwuzla, depth 1
+     - yices
+   * - SECDED, chunks 0 and 1
+     - 12.5 s (PDR)
+     - 16.3 s
+     - 34.5 s (depth 1)
+   * - SECDED, chunk 0
+     - 16.0 s (PDR)
+     - 82.2 s
+     - stopped unfinished
+   * - ``vh_excl``, depth 10
+     - 28.5 s (bitwuzla)
+     -
+     - 30.6 s
+   * - ``vh_trk_cam``, depth 3
+     - 21.5 s (bitwuzla)
+     -
+     - 119.6 s
+
+PDR gives no verdict on the exclusive monitor wrapper.
 
 These are not proved:
 
@@ -1548,7 +1581,11 @@ test run filled serves every C++ group that the mutated line does not reach. A o
 change recompiles one or two groups, and Verilator itself takes most of a mutant's build
 time. A test of several seeds runs them one at a time and stops at the first run that
 fails. ``make mutants`` runs both tables in one pool and starts the rows that need the
-top-level testbench first, because their builds are the longest.
+top-level testbench first, because their builds are the longest. A mutant that adds a
+signal to a header (a force or a new constant, for example) changes the precompiled header,
+and then every group of its testbench compiles again. Rows that edit the same line run one
+after the other, so F7 takes nearly all of its objects from the build of F6 (97 s against
+532 s when the two ran side by side).
 
 Five more faults (F1 to F5) are written by hand in ``dv/mutants/checkers.tsv``, one for
 each assertion that no drawn mutant or test had made fail, and are kept apart from the

@@ -81,6 +81,7 @@ the registers through `sw/vh_regs.h`.
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit layouts at `SET_W=6` | 27 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_egr`, `vh_mem_rtn`, `vh_snp_report` and `vh_trk_pend` this time, on commit f29d2b6, whose RTL of the four is this tree's), 3 of the passed rows (`vh_regs`, `vh_ing`, `vh_snp_rsp`) on RTL that this tree changes, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
+| Check steps on 2 CPUs | Each step alone on two cores (`taskset`) of the shared machine beside other builds, after the builds of `make test` had filled the object cache. `make mutants`: 1,234 s, 2,198 s of CPU, 37 of 37 killed. A unit mutant took 5 to 59 s (F1 83 s and F4 137 s, whose new constants change a header, so the whole unit compiles again), a `unit_trk` mutant 46 to 160 s (its test runs about a minute before it fails), a top-level one 91 to 144 s, F6 544 s because it compiles the whole testbench again, and F7 102 s after it. `make formal`: 170 s, 183 s of CPU, before the CAM and exclusive monitor proofs were cut to depths 2 and 5 (together 50 s down to 19 s). `make lint`: 62 s with its passes side by side, 80 s of CPU. `make elab`: 40 to 58 s on one core | the whole `.ci/run` within 120 minutes on 2 CPUs | `make mutants`, `make formal`, `make lint`, `make elab` |
 | `.ci/run` wall time | On commit f863827 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside two layouts: lint 203 s, elab 110 s, formal 312 s (97 passed), test 1,365 s (369 passed, 0 failed, 11 known), coverage 10 s, mutants 1,126 s (30 of 30 killed, checker faults F1 to F7 all stopped), 2,495 s (42 minutes) in all. On 2 CPUs (`taskset -c 0,1`) on the earlier commit f29d2b6, beside layouts and up to eight other builds: lint 226 s, elab 143 s, formal 432 s, test 5,602 s, mutants 3,814 s, 157 minutes in all, and F1 and F4 undecided because their runs ended with no output while memory was short. No 2-CPU run was made on an idle machine | about half an hour, at most 120 minutes | `.ci/run` |
 
 ## Layout
@@ -146,11 +147,11 @@ and rumur, and the OpenROAD flow with ASAP7 for `make synth`, `make pnr` and `ma
 | Command | What it does |
 |---|---|
 | `make test` | builds and runs every unit test and every top-level test from random initial state, and prints `N passed, N failed`; tests in `dv/tests/known_issues.txt` are reported but do not fail the run |
-| `make lint` | Verilator `-Wall` and slang at full size and at `SET_W=6`, with and without the checkers, and the Verible format check of every `.v`, `.sv`, `.svh` and `.vh` file |
+| `make lint` | Verilator `-Wall` and slang at full size and at `SET_W=6`, with and without the checkers, and the Verible format check of every `.v`, `.sv`, `.svh` and `.vh` file; the five passes run side by side |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | every SymbiYosys proof in `dv/formal`; fails on anything but a proof |
 | `make coverage` | merges the coverage files of `make test`, fails under 90% or on an unhit cover point of the test plan; a known failing run that stopped on an assertion leaves no file and is named and left out |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` and `dv/mutants/checkers.tsv`, each applied to a copy |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` and `dv/mutants/checkers.tsv`, each applied to a copy and built with the flags and object cache of `make test`; a run that ends without a verdict in its log fails the step with its reason |
 | `make sweep` | the random tests over the seeds of `dv/tests/sweep.txt` (outside CI) |
 | `make model` | the two protocol models under rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the full slice and its timing report (outside CI); `UNIT=vh_snp` for one unit |
@@ -191,7 +192,9 @@ found by review, with its reason.
   built.
 - `.ci/run` on 2 CPUs took 157 minutes on a loaded machine, past the limit of 120. By the
   CPU time of the 6-CPU run it would take close to two hours on an idle 2-CPU machine, so
-  the test and mutant steps need cutting for such a machine.
+  the test step needs cutting for such a machine. `make mutants` takes about 2,200 s of CPU
+  (21 minutes on two loaded cores), and lint, elab and formal together about 300 s beside
+  the tests.
 - `make gate` passed on the netlist of commit 488fc50, whose RTL predates the fixes and the
   failed-node fence of the last two trees and the changes of this one. It was not run this
   time, because the full-size synthesis and the layouts had the memory. The model of the
@@ -277,8 +280,12 @@ found by review, with its reason.
   show when a back-invalidation job starts, so a job whose snoop waits long for SNP credit
   leaves the monitor unsure whether it timed out, and `bi_snoop_credit_wait` expects its
   timeout from the time of the miss.
-- F2 and F3 each need a build of the top-level testbench in `make mutants`, and F1 stops
-  `unit_sf` in the cycle in which the testbench's own job check also reports the fault.
+- M26, F2, F3, F6 and F7 each need a build of the top-level testbench in `make mutants`,
+  and F1 stops `unit_sf` in the cycle in which the testbench's own job check also reports
+  the fault. The force of F6 changes the precompiled header, so F6 compiles every group of
+  the testbench again and is the longest row. `unit_trk` also kills M26, but only at its
+  watchdog after 20,000,000 cycles (280 s against 144 s for the top-level build and run),
+  so the row keeps `lld_clean_ue_once`.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
   (the three field stores come to 53,752 cells at `SET_W=6`), the SF, `vh_snp` and `vh_mem`.
 - `vh_trk` has 818 lines, nearly all ports and instance connections (about 40 lines of its
