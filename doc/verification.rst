@@ -1573,7 +1573,8 @@ log (``TEST FAILED`` or a Verilator ``%Error``). One that does not build, runs i
 wall-clock limit (600 s for a unit test, 900 s for a top-level run), ends without a
 verdict in its log (killed by a signal or out of memory, for example), or is not run
 fails ``make mutants`` like a survivor, unless its row is waived. The reason is printed
-on the mutant's line, with the log to read.
+on the mutant's line, with the log to read. The copy of a killed mutant is deleted after
+its run, and every other copy is kept under ``build/mutants`` for a look.
 
 Each mutant is built in its copy of the tree by the build function of
 ``scripts/run_tests.py``, with the flags of ``make test``, so the compiler cache that the

@@ -191,6 +191,9 @@ def one(row, build):
         verdict = apply_and_run(row, build)
     except Exception as exc:
         verdict = "error in the script: %s" % exc
+    # A copy with its build takes up to 500 MB, so only those left without a kill are kept
+    if verdict == "killed":
+        shutil.rmtree(build / ident, ignore_errors=True)
     seconds[ident] = time.time() - start
     return ident, verdict
 
