@@ -570,9 +570,13 @@ when no owner remains. An entry with nobody listed is freed.
 
 When a writeback, clean writeback or Evict comes from a core the SF does not list, it is
 a legal race only if a back-invalidation of that line was answered by that core with
-wbpend set. The slice counts such answers per core. The request completes as usual, its
-data is dropped and the count is decreased. Without such a count the request is a
-violation: it completes, its data is dropped, and it is logged (class ``WB_UNLISTED``).
+wbpend set. The slice counts such answers per core. An answer counts when the
+back-invalidation takes it, in its job or, from a silent owner, in the entry's data run
+(see ``BI_TIMEOUT`` in `Errors, ECC and poison`_), because the core is then not put back
+into the SF. A SnpResp that is dropped as a stray (``RSP_STRAY``) is not counted. The
+request completes as usual, its data is dropped and the count is decreased. Without such a
+count the request is a violation: it completes, its data is dropped, and it is logged
+(class ``WB_UNLISTED``).
 
 Snoops and snoop responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

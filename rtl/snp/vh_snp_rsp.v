@@ -1,7 +1,7 @@
 // SnpResp collection: decode of every SnpResp against the job table, the stray log for
 // answers that match no awaited core of a live job and pay no open data run of a silent
-// back-invalidation owner, and the per-core count of WriteBack-pending answers to
-// back-invalidations.
+// back-invalidation owner, and the per-core count of WriteBack-pending answers that a
+// back-invalidation took, in its job or in its data run.
 `include "vh_widths.vh"
 
 module vh_snp_rsp (
@@ -136,14 +136,25 @@ module vh_snp_rsp (
     end
   end
 
-  // Writeback-pending answers to back-invalidations, per core
+  // Writeback-pending answers to back-invalidations, per core. An answer taken by its job or by
+  // the data run of a silent owner counts, since the core then leaves the SF, and a stray does
+  // not. The count lags the answer by a cycle, long before the entry can free its line.
   reg [VH_CORE_N*WBPEND_W-1:0] wbpend_count;
+  reg wbpend_take;
+  reg [VH_CORE_W-1:0] wbpend_core;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wbpend_take <= 1'b0;
+    else wbpend_take <= rsp_is_bi && rsp_wbpend && (rsp_take || owed_run);
+  end
+
+  always @(posedge clk) if (rsp_snoop) wbpend_core <= rsp_core;
 
   genvar c;
   generate
     for (c = 0; c < VH_CORE_N; c = c + 1) begin : g_wbpend
       wire [WBPEND_W-1:0] count_q = wbpend_count[c*WBPEND_W+:WBPEND_W];
-      wire increment = rsp_take && rsp_is_bi && rsp_wbpend && rsp_core == c;
+      wire increment = wbpend_take && wbpend_core == c;
       wire decrement = dir_p4_wbpend_dec_valid && dir_p4_wbpend_dec_node == c;
 
       assign snp_wbpend_nz[c] = |count_q;

@@ -49,6 +49,9 @@ module tb_snp;
   logic [ 5:0] trk_snp_abort_trk = '0;
   logic        dir_p4_wbpend_dec_valid = 1'b0;
   logic [ 4:0] dir_p4_wbpend_dec_node = '0;
+  logic [ 7:0] sf_snp_owed_open = '0;
+  logic [15:0] sf_snp_owed_gen = '0;
+  logic [39:0] sf_snp_owed_core = '0;
   logic        snp_egr_valid;
   logic [83:0] snp_egr_flit;
   logic        egr_snp_ready = 1'b0;
@@ -71,6 +74,8 @@ module tb_snp;
   logic [31:0] snp_sf_done_unanswered;
   logic [31:0] snp_sf_done_owed;
   logic [31:0] snp_wbpend_nz;
+  logic        snp_sf_late_valid;
+  logic        snp_sf_late_owed;
   logic        snp_ev_valid;
   logic [ 4:0] snp_ev_class;
   logic [47:0] snp_ev_addr;
@@ -138,9 +143,15 @@ module tb_snp;
       .snp_sf_done_pdirty      (snp_sf_done_pdirty),
       .snp_sf_done_unanswered  (snp_sf_done_unanswered),
       .snp_sf_done_owed        (snp_sf_done_owed),
-      .sf_snp_owed_open        ('0),
-      .sf_snp_owed_gen         ('0),
-      .sf_snp_owed_core        ('0),
+      .snp_sf_late_valid       (snp_sf_late_valid),
+      .snp_sf_late_bi          (),
+      .snp_sf_late_gen         (),
+      .snp_sf_late_core        (),
+      .snp_sf_late_dhome       (),
+      .snp_sf_late_owed        (snp_sf_late_owed),
+      .sf_snp_owed_open        (sf_snp_owed_open),
+      .sf_snp_owed_gen         (sf_snp_owed_gen),
+      .sf_snp_owed_core        (sf_snp_owed_core),
       .snp_wbpend_nz           (snp_wbpend_nz),
       .snp_ev_valid            (snp_ev_valid),
       .snp_ev_class            (snp_ev_class),
@@ -201,6 +212,7 @@ module tb_snp;
 
   int wbpend[32];
   int inc_core;
+  int inc_core_last = -1;
   int dir_slot;
   bit sf_taken = 1'b0;
   int errors = 0;
@@ -470,11 +482,12 @@ module tb_snp;
     end
   endfunction
 
-  // A snoop of an aborted job is answered late, which the engine logs as a stray
+  // A snoop of an aborted job is answered late, which the engine logs as a stray and never
+  // counts as writeback-pending
   function automatic void late_answer(bit [6:0] tgt, bit [8:0] htid, int least);
     rsp_t r;
     r.due  = cycle + least + $urandom_range(0, 300);
-    r.flit = make_rsp(RSP_SNP_RESP, tgt, htid, ST_I, 0, 0, 0, 0);
+    r.flit = make_rsp(RSP_SNP_RESP, tgt, htid, ST_I, 0, 0, 0, 1'($urandom_range(0, 1)));
     pending.push_back(r);
   endfunction
 
@@ -547,6 +560,71 @@ module tb_snp;
     idle_until[s] = cycle + $urandom_range(1, 30);
     jobs_done++;
   endfunction
+
+  // Directed data run after the drain. Entry DATA_RUN_BI waits for its silent owner, which
+  // answers I from its writeback buffer with wbpend, dhome and pdirty. That answer pays the run,
+  // so it is no stray and counts as writeback-pending. The same answer from another core, with
+  // another generation, or once the run has closed is a stray and counts nothing.
+  localparam DATA_RUN_BI = 3;
+  localparam [4:0] DATA_RUN_OWNER = 5'd11;
+  localparam [4:0] DATA_RUN_OTHER = 5'd12;
+
+  task automatic data_run_answer(bit [4:0] core, bit [1:0] gen, bit stray, string what);
+    ing_rsp_valid = 1'b1;
+    ing_rsp_flit =
+        make_rsp(RSP_SNP_RESP, 7'(core), htid_of(TRK_N + DATA_RUN_BI, gen), ST_I, 0, 1, 1, 1);
+    @(negedge clk);
+    ing_rsp_valid = 1'b0;
+    if (snp_ev_valid != stray || (stray && snp_ev_class != EV_RSP_STRAY))
+      fail($sformatf("data run: %s %s", what, stray ? "not logged as a stray" : "logged as a stray"
+           ));
+    if (!snp_sf_late_valid || snp_sf_late_owed != !stray)
+      fail($sformatf(
+           "data run: %s passed on as late %b, owed %b", what, snp_sf_late_valid, snp_sf_late_owed
+           ));
+    @(negedge clk);
+  endtask
+
+  task automatic data_run_check();
+    bit [1:0] gen = job[TRK_N+DATA_RUN_BI].gen;
+    ing_rsp_valid = 1'b0;
+    trk_snp_abort_valid = 1'b0;
+    sf_snp_abort_valid = 1'b0;
+    dir_p4_snp_valid = 1'b0;
+    egr_snp_ready = 1'b1;
+
+    // Both counts to zero
+    for (int i = 0; i < 32; i++) begin
+      dir_p4_wbpend_dec_valid = 1'b1;
+      dir_p4_wbpend_dec_node  = (i < 16) ? DATA_RUN_OWNER : DATA_RUN_OTHER;
+      @(negedge clk);
+    end
+    dir_p4_wbpend_dec_valid = 1'b0;
+    @(negedge clk);
+    if (snp_wbpend_nz[DATA_RUN_OWNER] || snp_wbpend_nz[DATA_RUN_OTHER])
+      fail("data run: counts not cleared");
+
+    // Open run of the silent owner
+    sf_snp_owed_open[DATA_RUN_BI] = 1'b1;
+    sf_snp_owed_gen[DATA_RUN_BI*2+:2] = gen;
+    sf_snp_owed_core[DATA_RUN_BI*5+:5] = DATA_RUN_OWNER;
+    data_run_answer(DATA_RUN_OTHER, gen, 1'b1, "answer of a core that owes no run");
+    data_run_answer(DATA_RUN_OWNER, gen + 2'd1, 1'b1, "answer with another generation");
+    if (snp_wbpend_nz[DATA_RUN_OWNER] || snp_wbpend_nz[DATA_RUN_OTHER])
+      fail("data run: a stray was counted as writeback-pending");
+    data_run_answer(DATA_RUN_OWNER, gen, 1'b0, "owner answer");
+    if (!snp_wbpend_nz[DATA_RUN_OWNER]) fail("data run: owner answer with wbpend not counted");
+
+    // Closed run
+    sf_snp_owed_open[DATA_RUN_BI] = 1'b0;
+    data_run_answer(DATA_RUN_OWNER, gen, 1'b1, "owner answer after the run");
+    dir_p4_wbpend_dec_valid = 1'b1;
+    dir_p4_wbpend_dec_node  = DATA_RUN_OWNER;
+    @(negedge clk);
+    dir_p4_wbpend_dec_valid = 1'b0;
+    if (snp_wbpend_nz[DATA_RUN_OWNER] || snp_wbpend_nz[DATA_RUN_OTHER])
+      fail("data run: owner counted more than once");
+  endtask
 
   // No valid output while in reset or before the first edge out of it
   function automatic void check_quiet(string when);
@@ -867,12 +945,15 @@ module tb_snp;
           aborts++;
         end
       end
-      // An increment and a decrement of one core in one cycle cancel
-      if (!(inc_core >= 0 && dir_p4_wbpend_dec_valid && inc_core == dir_p4_wbpend_dec_node)) begin
-        if (inc_core >= 0 && wbpend[inc_core] < 15) wbpend[inc_core]++;
+      // The count takes an answer at the edge after it, and an increment and a decrement of one
+      // core at the same edge cancel
+      if (!(inc_core_last >= 0 && dir_p4_wbpend_dec_valid &&
+            inc_core_last == dir_p4_wbpend_dec_node)) begin
+        if (inc_core_last >= 0 && wbpend[inc_core_last] < 15) wbpend[inc_core_last]++;
         if (dir_p4_wbpend_dec_valid && wbpend[dir_p4_wbpend_dec_node] > 0)
           wbpend[dir_p4_wbpend_dec_node]--;
       end
+      inc_core_last = inc_core;
     end
 
     // Drain: stop new work and deliver every answer
@@ -899,6 +980,7 @@ module tb_snp;
     if (pending.size() != 0) fail("answers left undelivered");
     for (int s = 0; s < SLOT_N; s++) if (job[s].open) fail($sformatf("slot %0d never reported", s));
     if (sf_snp_job_valid) fail("back-invalidation job never accepted");
+    data_run_check();
 
     $display("snoops %0d, responses counted %0d, strays %0d, jobs reported %0d, aborts %0d", flits,
              counted, stray_seen, jobs_done, aborts);
