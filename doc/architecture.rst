@@ -517,6 +517,15 @@ snoop engine which entries wait for which owner and generation (``sf_snp_owed_op
 of the ``RSP_STRAY`` log and marks it when it passes it on (``snp_sf_late_owed``). The owner's
 SnpData needs nothing extra, because the buffer is still armed for it.
 
+An owner that had already sent a writeback answers from its writeback buffer with wbpend
+set, and its writeback will find it unlisted. ``vh_snp_rsp`` therefore counts a data-run
+answer with wbpend just as it counts one that the job takes. We load the count from a
+registered copy of the answer, a cycle later, to keep the job table read off the 32
+counters. The buffer applies the answer in that same cycle, so the reinstall read of that
+cycle already leaves the owner out and names it S. Otherwise an op of the set in P3 could
+put back an owner whose answer has been counted, and the extra count would later excuse a
+real ``WB_UNLISTED``.
+
 A fenced owner follows the same path. The snoop engine answers for it with its data
 promised, or the job had been aborted and ends with it unanswered. Its beats are dropped
 at the ingress, so the run always ends with the close and the poisoned line in the LLC.

@@ -407,7 +407,20 @@ module vh_sf_bi #(
       own_valid && own_idx == bi_look_reinstall_idx;
   assign bi_look_reinstall_gen = own_gen;
 
-  assign bi_look_reinstall_vec = ent_vec[bi_look_reinstall_idx];
+  // A silent owner whose data-run answer is being written this cycle has been counted as
+  // writeback-pending, so a reinstall read now must already leave it out
+  wire [VH_CORE_N-1:0] late_owner_bit = {{(VH_CORE_N - 1) {1'b0}}, 1'b1} << snp_sf_late_core;
+  wire [VH_CORE_N-1:0] ent_re_vec[0:VH_BI_N-1];
+  wire [VH_SF_STATE_W-1:0] ent_re_state[0:VH_BI_N-1];
+
+  generate
+    for (gi = 0; gi < VH_BI_N; gi = gi + 1) begin : g_re_view
+      assign ent_re_vec[gi]   = ent_late_owner[gi] ? (ent_vec[gi] & ~late_owner_bit) : ent_vec[gi];
+      assign ent_re_state[gi] = ent_late_owner[gi] ? VH_SF_S : ent_own_state[gi];
+    end
+  endgenerate
+
+  assign bi_look_reinstall_vec = ent_re_vec[bi_look_reinstall_idx];
 
   // Owner of a job, for the snoop engine's answer on a fenced core
   assign sf_snp_job_owner_valid = (ent_own_state[sf_snp_job_bi] == VH_SF_U) ||
@@ -425,7 +438,7 @@ module vh_sf_bi #(
   wire done_promised = snp_sf_done_dhome || done_owner_silent;
   wire done_timed_out = (ent_expired[snp_sf_done_bi] || ent_expire[snp_sf_done_bi]) &&
       |(snp_sf_done_unanswered & ~(fence_cores & done_owner_bit));
-  assign bi_look_reinstall_state = ent_own_state[bi_look_reinstall_idx];
+  assign bi_look_reinstall_state = ent_re_state[bi_look_reinstall_idx];
   assign bi_look_reinstall_owner = ent_owner[bi_look_reinstall_idx];
   assign bi_look_reinstall_tag   = ent_sla[bi_look_reinstall_idx][36:SET_W];
 
