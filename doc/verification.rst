@@ -824,7 +824,7 @@ Error, robustness and target tests
        first seed answers inside the data run and must read back the owner's data, and the
        second answers after it and must read back every chunk poisoned
    * - ``bi_late_reader_waits``, ``bi_late_clean_answer``, ``bi_silent_owner_fill``,
-       ``bi_clean_owner_late_sharer``
+       ``bi_clean_owner_late_sharer``, ``bi_data_run_wbpend``
      - The owner of a timed-out back-invalidation in the data run. Its late data is taken
        while a ReadShared of the line waits, which then gets that data unpoisoned. A clean
        owner's late answer with dhome clear fills nothing and leaves the owner neither
@@ -832,7 +832,9 @@ Error, robustness and target tests
        poisoned, and a ReadUnique snoops the owner for its data and drops that copy. An owner that answers in
        time with dhome clear beside a late sharer is not fenced. Each job logs one
        ``BI_TIMEOUT``, no ``RSP_STRAY`` or ``DAT_STRAY`` comes from an answer taken in the
-       data run, and ``UNCONTAINED`` is logged only for the poisoned fill
+       data run, and ``UNCONTAINED`` is logged only for the poisoned fill. An owner that
+       has sent WriteBackDirty answers in the data run from its writeback buffer with wbpend
+       set, and its writeback then completes without ``WB_UNLISTED``
    * - ``fence_bi_owner_lost``, ``fence_fwd_owner_lost``, ``fence_write_owner_lost``
      - A dirty owner is fenced while its back-invalidation waits, forwards UD to a requester
        that is fenced meanwhile, or sends its line home for a fenced agent's partial write,
@@ -1008,7 +1010,11 @@ built and run by ``make test``.
        fences during random traffic check that no snoop leaves for a fenced core, that the
        engine answers for it in running and new jobs (a fenced owner kept listed, reported
        lost with dhome set and logged ``FENCED_OWNER`` with the line of its tracker or
-       entry, any other core dropped), and that a SnpResp from it afterwards is a stray
+       entry, any other core dropped), and that a SnpResp from it afterwards is a stray.
+       Late answers with wbpend are strays and never counted. After the drain a directed
+       data run checks that the silent owner's answer with wbpend counts once and is no
+       stray, while the same answer from another core, with another generation or after
+       the run is a stray and counts nothing
    * - ``unit_mem``
      - AXI read slots and write queue, holds on unacknowledged writes, B-error serve with
        exactly one dirty owner (a reader granted UC or the LLC restore), R event addresses,

@@ -274,6 +274,7 @@ class vh_tb_tests;
       "snoop_abort_credit": t_snoop_abort_credit();
       "bi_late_reader_waits": t_bi_late_reader_waits();
       "bi_late_clean_answer": t_bi_late_clean_answer();
+      "bi_data_run_wbpend": t_bi_data_run_wbpend();
       "bi_silent_owner_fill": t_bi_silent_owner_fill();
       "bi_clean_owner_late_sharer": t_bi_clean_owner_late_sharer();
       "answer_race_snoop": t_answer_race_snoop();
@@ -1060,6 +1061,7 @@ class vh_tb_tests;
   `include "vh_tb_tests_owner_debt.svh"
   `include "vh_tb_tests_snoop_abort.svh"
   `include "vh_tb_tests_bi_late.svh"
+  `include "vh_tb_tests_bi_wbpend.svh"
   `include "vh_tb_tests_timeout_race.svh"
   `include "vh_tb_tests_atomic_mix.svh"
 endclass
