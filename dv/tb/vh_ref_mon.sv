@@ -321,6 +321,21 @@ module vh_ref_mon (
   bit reclaim_keys[int];
   int unsigned wbpend_count[int];
   int unsigned serial_next;
+
+  // Each writeback or Evict keeps a lower bound on the wbpend answers its core has counted
+  // when the slice takes it: the answers surely taken before it arrived, less one for every
+  // writeback of the core that arrived before or after it. An answer taken while the
+  // back-invalidation still holds the line of a waiting writeback counts for that writeback.
+  typedef struct {
+    int src;
+    line_t line;
+    longint at;
+    int base;
+    int arrivals;
+  } wb_cover_t;
+  wb_cover_t wb_covers[$];
+  int wbpend_sure[int];
+  int wb_arrivals[int];
   int unsigned crd_in[4];
   int unsigned crd_out[3];
   bit init_wait;
@@ -2185,6 +2200,13 @@ module vh_ref_mon (
         log_addr[entry] = value;
         log_addr_valid[entry] = 1;
         if (log_info_valid[entry] && log_info[entry][31]
+            && log_info[entry][4:0] == VH_EV_WB_UNLISTED)
+          expect_eq(wb_unlisted_possible(log_info[entry][14:8], value), $sformatf(
+                    "WB_UNLISTED record for core %0d address %h, whose writebacks of the line all found a counted wbpend answer",
+                    log_info[entry][14:8],
+                    value
+                    ));
+        if (log_info_valid[entry] && log_info[entry][31]
             && log_info[entry][4:0] == VH_EV_TRK_TIMEOUT)
           expect_eq(timeout_possible(value, log_info[entry][14:8]), $sformatf(
                     "TRK_TIMEOUT record for node %0d address %h, which no request could have had",
@@ -2761,6 +2783,7 @@ module vh_ref_mon (
       req.kind = kind_of(req.opc);
     end
     if (fence_refuses(req.src)) req.kind = K_MALFORMED;
+    if (req.kind inside {K_WRITEBACK, K_EVICT}) wb_arrival(int'(req.src), req.line);
 
     // A credited resend without a live grant is legal, and the slice treats it as new
     if (flit[VH_REQ_CRD_BIT] && req.kind != K_MALFORMED) begin
@@ -3710,6 +3733,12 @@ module vh_ref_mon (
           ) == int'(src) && snoops[sidx].data_beats < 2) begin
         snoops[sidx].data_due   = 1;
         snoops[sidx].late_owner = 1;
+        // The run takes the owner's wbpend answer and counts it as one in time
+        if (resp == VH_ST_I && flit[VH_RSP_WBPEND_BIT] && src < VH_CORE_N) begin
+          wbpend_count[int'(src)] = wbpend_count.exists(int'(src)) ? wbpend_count[int'(src)] + 1 :
+              1;
+          if (!bi_second_possible(bi_live(htid), now)) wbpend_taken(int'(src), line, htid);
+        end
         return;
       end
       snoops.delete(sidx);
@@ -3740,10 +3769,11 @@ module vh_ref_mon (
         else lines[line].listed[src[4:0]] = 1'b0;
         lines[line].loose[src[4:0]] = late[0];
         if (late == 1) lines[line].listed[src[4:0]] = 1'b1;
-        if (flit[VH_RSP_WBPEND_BIT] && snoops[sidx].opc == VH_SNP_CLEAN_INVALID)
-          wbpend_count[int'(src)] = wbpend_count.exists(
-              int'(src)
-          ) ? wbpend_count[int'(src)] + 1 : 1;
+        if (flit[VH_RSP_WBPEND_BIT] && snoops[sidx].opc == VH_SNP_CLEAN_INVALID) begin
+          wbpend_count[int'(src)] = wbpend_count.exists(int'(src)) ? wbpend_count[int'(src)] + 1 :
+              1;
+          if (late == 0) wbpend_taken(int'(src), line, htid);
+        end
       end
       if (lines[line].owner == int'(src)) lines[line].owner = -1;
     end else if (recall) begin
@@ -3889,6 +3919,46 @@ module vh_ref_mon (
         if (snoops[sidx].answered) snoops.delete(sidx);
       end
     end
+  endfunction
+
+  function automatic void wb_arrival(int src, line_t line);
+    wb_cover_t item;
+    int sure = wbpend_sure.exists(src) ? wbpend_sure[src] : 0;
+    if (!wb_arrivals.exists(src)) wb_arrivals[src] = 0;
+    item.src = src;
+    item.line = line;
+    item.at = now;
+    item.base = sure - 1;
+    item.arrivals = wb_arrivals[src];
+    wb_covers.push_back(item);
+    wb_arrivals[src]++;
+    if (sure > 0) wbpend_sure[src] = sure - 1;
+  endfunction
+
+  // A writeback of the line that arrived after the job's first snoop waits for the job, so
+  // the answer is counted before the slice takes it
+  function automatic void wbpend_taken(int src, line_t line, logic [8:0] htid);
+    int j = bi_live(htid);
+    foreach (wb_covers[i])
+    if (j >= 0 && wb_covers[i].src == src && wb_covers[i].line == line
+          && wb_covers[i].at > bi_jobs[j].start_hi + BI_FIRST_SNOOP_MIN) begin
+      wb_covers[i].base++;
+      return;
+    end
+    wbpend_sure[src] = wbpend_sure.exists(src) ? wbpend_sure[src] + 1 : 1;
+  endfunction
+
+  // A WB_UNLISTED record needs one writeback of the core and line that may have found no
+  // counted answer
+  function automatic bit wb_unlisted_possible(logic [6:0] node, logic [31:0] addr_lo);
+    int seen = 0;
+    foreach (wb_covers[i])
+    if (wb_covers[i].src == int'(node) && 32'({wb_covers[i].line, 6'd0}) == {addr_lo[31:6], 6'd0})
+    begin
+      seen++;
+      if (wb_covers[i].base - (wb_arrivals[int'(node)] - wb_covers[i].arrivals - 1) < 0) return 1;
+    end
+    return seen == 0;
   endfunction
 
   function automatic void write_complete(int idx, bit inval);
@@ -4210,6 +4280,9 @@ module vh_ref_mon (
     reclaim_keys.delete();
     grant_frozen_at.delete();
     wbpend_count.delete();
+    wbpend_sure.delete();
+    wb_covers.delete();
+    wb_arrivals.delete();
     serial_next = 1;
     for (int c = 0; c < 4; c++) crd_in[c] = 0;
     for (int c = 0; c < 3; c++) crd_out[c] = 0;
