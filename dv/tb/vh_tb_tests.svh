@@ -281,6 +281,13 @@ class vh_tb_tests;
       "snoop_credit_hold_abort": t_snoop_credit_hold_abort();
       "clean_shared_timeout_berr": t_clean_shared_timeout_berr();
       "clean_shared_fenced_berr": t_clean_shared_fenced_berr();
+      "late_pay_write": t_late_pay_write();
+      "late_pay_atomic": t_late_pay_atomic();
+      "late_pay_snp_data": t_late_pay_snp_data();
+      "late_pay_snp_resp": t_late_pay_snp_resp();
+      "late_pay_bi": t_late_pay_bi();
+      "late_pay_bi_run": t_late_pay_bi_run();
+      "bi_wbpend_data_run": t_bi_wbpend_data_run();
       "atomic_mix_class3": t_atomic_mix(name, MIX_ALL_HIGH, 4);
       "atomic_mix_half": t_atomic_mix(name, MIX_HALF, 4);
       "atomic_mix_one_low": t_atomic_mix(name, MIX_ONE_LOW, 4);
@@ -1062,4 +1069,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_bi_late.svh"
   `include "vh_tb_tests_timeout_race.svh"
   `include "vh_tb_tests_atomic_mix.svh"
+  `include "vh_tb_tests_late_pay.svh"
 endclass
