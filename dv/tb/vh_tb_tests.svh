@@ -285,6 +285,7 @@ class vh_tb_tests;
       "late_pay_atomic": t_late_pay_atomic();
       "late_pay_snp_data": t_late_pay_snp_data();
       "late_pay_snp_resp": t_late_pay_snp_resp();
+      "late_pay_owner_resp": t_late_pay_owner_resp();
       "late_pay_bi": t_late_pay_bi();
       "late_pay_bi_run": t_late_pay_bi_run();
       "bi_wbpend_data_run": t_bi_wbpend_data_run();

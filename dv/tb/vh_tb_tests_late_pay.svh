@@ -11,6 +11,7 @@ typedef enum int {
   PAY_ATOMIC,
   PAY_SNP_DATA,
   PAY_SNP_RESP,
+  PAY_OWNER_RESP,
   PAY_BI,
   PAY_BI_RUN
 } pay_kind_e;
@@ -18,7 +19,7 @@ typedef enum int {
 localparam int PAY_BELOW = 12;
 localparam int PAY_ABOVE = 24;
 
-// Node that answers late in a round, and for PAY_SNP_RESP the sharer that answers at once
+// Node that answers late in a round
 function int pay_node(pay_kind_e kind, int round);
   int agents[7] = '{32, 34, 35, 36, 37, 38, 39};
   case (kind)
@@ -34,6 +35,7 @@ function string pay_name(pay_kind_e kind);
     PAY_ATOMIC: return "atomic WrData";
     PAY_SNP_DATA: return "SnpData of a SnpOnce";
     PAY_SNP_RESP: return "SnpResp of a SnpUnique";
+    PAY_OWNER_RESP: return "SnpResp of a clean owner";
     PAY_BI: return "back-invalidation SnpResp and SnpData";
     default: return "SnpResp and SnpData at the end of a data run";
   endcase
@@ -52,7 +54,6 @@ endtask
 task pay_wait_until(longint at);
   while (env.now < at) @(posedge env.vif.clk);
 endtask
-
 
 // Timeouts of the kind's wait, and stray SnpResps and DAT beats, as the slice counts them
 task pay_counts(pay_kind_e kind, output int timeouts, output int strays);
@@ -246,9 +247,45 @@ task pay_snp_resp(int round, int delay, string what, output bit closed);
               ));
 endtask
 
+// Core l holds x in UC and answers the SnpUnique of an I/O write late, with I and dhome clear.
+// A silent owner counts as owing its data as well, and the late answer pays both.
+task pay_owner_resp(int round, int delay, string what, output bit closed);
+  int late = pay_node(PAY_OWNER_RESP, round);
+  line_t x = env.line_at(640 + round % 48, 110 + round / 48);
+  ldata_t d = pay_random_line();
+  vh_tb_txn t;
+  int t0;
+  int t1;
+  int s0;
+  int s1;
+  own_clean(late, x);
+  settle();
+  pay_counts(PAY_OWNER_RESP, t0, s0);
+  pay_align();
+  nd[late].hold_rsp_next = 1;
+  env.chk.home_begin(x);
+  t = nd[34+round%6].write_nosnp(addr_of(x), VH_SIZE_LINE, d, '1);
+  while (nd[late].held_rsp.size() == 0) @(posedge env.vif.clk);
+  pay_wait_until(env.now + delay);
+  nd[late].release_rsp();
+  env.wait_done(t);
+  env.cycles(300);
+  settle();
+  env.chk.home_end(x, d, '0, t.t_issue);
+  pay_counts(PAY_OWNER_RESP, t1, s1);
+  closed = t1 != t0;
+  expect_that(s1 - s0 == int'(closed), $sformatf(
+              "%s: TRK_TIMEOUT %s, and %0d SnpResps were strays",
+              what,
+              closed ? "logged" : "not logged",
+              s1 - s0
+              ));
+endtask
+
 // Core c holds the 16 lines of a set in UD, and a read of a 17th line back-invalidates one of
-// them. Core c answers with its data after the delay, in the job or in the entry's data run,
-// and either way the line must read core c's data.
+// them. Core c answers with its data after the delay. For PAY_BI the answer falls in the job
+// or in the entry's data run, and either way the line must read core c's data. For PAY_BI_RUN
+// it falls in the data run or after it, when the line is filled with poison.
 task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit closed);
   int core = pay_node(kind, round);
   int set = 300 + round;
@@ -257,12 +294,16 @@ task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit close
   ldata_t d;
   vh_tb_txn t;
   vh_tb_txn rb;
-  int t0;
-  int t1;
-  int s0;
-  int s1;
+  int earlier[3];
+  int later[3];
+  int rsp;
+  int dat;
+  int poisoned = 0;
+  bit beats_ok = 1;
   fill_sf_set(core, set, 20, 1, held);
-  pay_counts(kind, t0, s0);
+  read_count(kind == PAY_BI ? VH_EV_BI_TIMEOUT : VH_EV_UNCONTAINED, earlier[0]);
+  read_count(VH_EV_RSP_STRAY, earlier[1]);
+  read_count(VH_EV_DAT_STRAY, earlier[2]);
   pay_align();
   nd[core].lose_bi_next = 1;
   t = nd[16+round%16].read_shared(env.line_at(set, 60));
@@ -276,35 +317,48 @@ task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit close
   settle();
   env.chk.home_begin(x);
   pay_readback(x, rb);
-  pay_counts(kind, t1, s1);
-  closed = t1 != t0;
+  read_count(kind == PAY_BI ? VH_EV_BI_TIMEOUT : VH_EV_UNCONTAINED, later[0]);
+  read_count(VH_EV_RSP_STRAY, later[1]);
+  read_count(VH_EV_DAT_STRAY, later[2]);
+  closed = later[0] != earlier[0];
+  rsp = later[1] - earlier[1];
+  dat = later[2] - earlier[2];
+  for (int b = 0; b < 2; b++)
+    if (rb.psn[b*4+:4] == 4'hf) poisoned++;
+    else if (rb.psn[b*4+:4] != 0 || rb.data[b*256+:256] != d[b*256+:256]) beats_ok = 0;
 
-  // Past the data run the line is filled with poison, and the answer is three strays
-  if (kind == PAY_BI_RUN && closed)
-    expect_that(rb.psn == 8'hff && s1 - s0 == 3 && t1 - t0 == 1, $sformatf(
-                "%s: UNCONTAINED counted %0d, yet the line reads poison %b and %0d flits were strays",
+  // The SnpResp and the beats travel on two channels, so near the end of the job or of the
+  // data run the SnpResp may fall on the other side of it than the beats
+  if (!closed)
+    expect_that(rb.psn == 0 && rb.data == d && rsp == 0 && dat == 0, $sformatf(
+                "%s: %s not counted, yet the line reads poison %b and %s, with %0d SnpResp and %0d beats strays",
                 what,
-                t1 - t0,
+                kind == PAY_BI ? "BI_TIMEOUT" : "UNCONTAINED",
                 rb.psn,
-                s1 - s0
+                rb.data == d ? "the core's data" : "other data",
+                rsp,
+                dat
                 ));
-  else if (kind == PAY_BI_RUN)
-    expect_that(rb.psn == 0 && rb.data == d && s1 == s0, $sformatf(
-                "%s: no UNCONTAINED, yet the line reads poison %b and %s, and %0d flits were strays",
+  else if (kind == PAY_BI)
+    expect_that(rb.psn == 0 && rb.data == d && rsp <= 1 && dat == 0, $sformatf(
+                "%s: BI_TIMEOUT counted, yet the line reads poison %b and %s, with %0d SnpResp and %0d beats strays",
                 what,
                 rb.psn,
                 rb.data == d ? "the core's data" : "other data",
-                s1 - s0
+                rsp,
+                dat
                 ));
   else
-    expect_that(rb.psn == 0 && rb.data == d && s1 == s0, $sformatf(
-                "%s: BI_TIMEOUT %s, yet the line reads poison %b and %s, and %0d flits were strays",
-                what,
-                closed ? "logged" : "not logged",
-                rb.psn,
-                rb.data == d ? "the core's data" : "other data",
-                s1 - s0
-                ));
+    expect_that(
+        later[0] - earlier[0] == 1 && poisoned > 0 && beats_ok && dat == poisoned && rsp <= 1,
+        $sformatf(
+        "%s: UNCONTAINED counted %0d, yet the line reads poison %b, with %0d SnpResp and %0d beats strays",
+        what,
+        later[0] - earlier[0],
+        rb.psn,
+        rsp,
+        dat
+        ));
 endtask
 
 // Delays of the late answers of each node so far
@@ -347,6 +401,7 @@ task pay_round(pay_kind_e kind, int round, int delay, output bit closed);
     PAY_ATOMIC: pay_atomic(round, delay, what, closed);
     PAY_SNP_DATA: pay_snp_data(round, delay, what, closed);
     PAY_SNP_RESP: pay_snp_resp(round, delay, what, closed);
+    PAY_OWNER_RESP: pay_owner_resp(round, delay, what, closed);
     default: pay_bi(kind, round, delay, what, closed);
   endcase
   $display("late_pay: %s, %s (cycle %0d)", what, closed ? "closed" : "taken", env.now);
@@ -442,6 +497,12 @@ task t_late_pay_snp_resp();
 endtask
 
 // The answer at the end of the search range still falls inside the entry's data run
+task t_late_pay_owner_resp();
+  pay_start(64, 2);
+  pay_sweep(PAY_OWNER_RESP, 30, 220);
+  pay_finish();
+endtask
+
 task t_late_pay_bi();
   pay_start(64, 15);
   env.apb_write(VH_REG_BI_TIMEOUT, 32'd3);
