@@ -288,6 +288,7 @@ class vh_tb_tests;
       "late_pay_owner_resp": t_late_pay_owner_resp();
       "late_pay_bi": t_late_pay_bi();
       "late_pay_bi_run": t_late_pay_bi_run();
+      "late_pay_bi_data": t_late_pay_bi_data();
       "bi_wbpend_data_run": t_bi_wbpend_data_run();
       "atomic_mix_class3": t_atomic_mix(name, MIX_ALL_HIGH, 4);
       "atomic_mix_half": t_atomic_mix(name, MIX_HALF, 4);

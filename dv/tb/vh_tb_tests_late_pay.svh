@@ -13,7 +13,8 @@ typedef enum int {
   PAY_SNP_RESP,
   PAY_OWNER_RESP,
   PAY_BI,
-  PAY_BI_RUN
+  PAY_BI_RUN,
+  PAY_BI_DATA
 } pay_kind_e;
 
 localparam int PAY_BELOW = 12;
@@ -24,7 +25,7 @@ function int pay_node(pay_kind_e kind, int round);
   int agents[7] = '{32, 34, 35, 36, 37, 38, 39};
   case (kind)
     PAY_WRITE, PAY_ATOMIC: return agents[round%7];
-    PAY_BI, PAY_BI_RUN: return round % 16;
+    PAY_BI, PAY_BI_RUN, PAY_BI_DATA: return round % 16;
     default: return 8 + round % 16;
   endcase
 endfunction
@@ -37,7 +38,8 @@ function string pay_name(pay_kind_e kind);
     PAY_SNP_RESP: return "SnpResp of a SnpUnique";
     PAY_OWNER_RESP: return "SnpResp of a clean owner";
     PAY_BI: return "back-invalidation SnpResp and SnpData";
-    default: return "SnpResp and SnpData at the end of a data run";
+    PAY_BI_RUN: return "SnpResp and SnpData at the end of a data run";
+    default: return "back-invalidation SnpData after a timely SnpResp";
   endcase
 endfunction
 
@@ -285,7 +287,9 @@ endtask
 // Core c holds the 16 lines of a set in UD, and a read of a 17th line back-invalidates one of
 // them. Core c answers with its data after the delay. For PAY_BI the answer falls in the job
 // or in the entry's data run, and either way the line must read core c's data. For PAY_BI_RUN
-// it falls in the data run or after it, when the line is filled with poison.
+// it falls in the data run or after it, when the line is filled with poison. For PAY_BI_DATA
+// the SnpResp comes at once with dhome set and only the beats are late, across the end of the
+// data run.
 task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit closed);
   int core = pay_node(kind, round);
   int set = 300 + round;
@@ -300,18 +304,32 @@ task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit close
   int dat;
   int poisoned = 0;
   bit beats_ok = 1;
+  dat_t beat;
   fill_sf_set(core, set, 20, 1, held);
   read_count(kind == PAY_BI ? VH_EV_BI_TIMEOUT : VH_EV_UNCONTAINED, earlier[0]);
   read_count(VH_EV_RSP_STRAY, earlier[1]);
   read_count(VH_EV_DAT_STRAY, earlier[2]);
   pay_align();
-  nd[core].lose_bi_next = 1;
-  t = nd[16+round%16].read_shared(env.line_at(set, 60));
-  while (nd[core].lose_bi_next > 0) @(posedge env.vif.clk);
-  x = nd[core].lost_bi.line;
-  d = nd[core].lines[x].data;
-  pay_wait_until(nd[core].lost_bi_at + delay);
-  nd[core].serve_snoop(nd[core].lost_bi);
+  if (kind == PAY_BI_DATA) begin
+    nd[core].hold_data_next = 1;
+    t = nd[16+round%16].read_shared(env.line_at(set, 60));
+    while (nd[core].held_dat.size() < 2) @(posedge env.vif.clk);
+    x = nd[core].bi_seen[$].line;
+    for (int b = 0; b < 2; b++) begin
+      beat = dat_unpack(nd[core].held_dat[b]);
+      d[b*256+:256] = beat.data;
+    end
+    pay_wait_until(env.now + delay);
+    nd[core].release_data();
+  end else begin
+    nd[core].lose_bi_next = 1;
+    t = nd[16+round%16].read_shared(env.line_at(set, 60));
+    while (nd[core].lose_bi_next > 0) @(posedge env.vif.clk);
+    x = nd[core].lost_bi.line;
+    d = nd[core].lines[x].data;
+    pay_wait_until(nd[core].lost_bi_at + delay);
+    nd[core].serve_snoop(nd[core].lost_bi);
+  end
   env.wait_done(t);
   env.cycles(600);
   settle();
@@ -329,7 +347,16 @@ task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit close
 
   // The SnpResp and the beats travel on two channels, so near the end of the job or of the
   // data run the SnpResp may fall on the other side of it than the beats
-  if (!closed)
+  // A beat that misses the end of the data run poisons its half, and the other half is taken
+  if (!closed && kind != PAY_BI)
+    expect_that(beats_ok && dat == poisoned && rsp == 0, $sformatf(
+                "%s: UNCONTAINED not counted, yet the line reads poison %b, with %0d SnpResp and %0d beats strays",
+                what,
+                rb.psn,
+                rsp,
+                dat
+                ));
+  else if (!closed)
     expect_that(rb.psn == 0 && rb.data == d && rsp == 0 && dat == 0, $sformatf(
                 "%s: %s not counted, yet the line reads poison %b and %s, with %0d SnpResp and %0d beats strays",
                 what,
@@ -373,13 +400,15 @@ task pay_expect_none_fenced(string what);
   env.reg_read(FENCE_CORES_REG, cores);
   env.reg_read(FENCE_IO_REG, io);
   if (cores == 0 && io == 0) return;
-  env.cycles(4);
   foreach (pay_delays[n])
     if (n < VH_CORE_N ? cores[n] : io[n%VH_CORE_N]) begin
       list = {list, $sformatf(" node %0d answered", n)};
       foreach (pay_delays[n][k]) list = {list, $sformatf(" %0d", pay_delays[n][k])};
       list = {list, " cycles late,"};
     end
+  $display("late_pay: %s: FENCE_CORES reads %h and FENCE_IO %h, and%s with every answer sent",
+           what, cores, io, list);
+  env.cycles(4);
   expect_that(0, $sformatf(
               "%s: FENCE_CORES reads %h and FENCE_IO %h, and%s with every answer sent",
               what,
@@ -446,7 +475,7 @@ task pay_sweep(pay_kind_e kind, int low, int high);
   // Only an answer past the data run leaves a poisoned line behind
   env.cycles(fence_earliest(FENCE_FLOOR) + 2 * FENCE_TICK);
   pay_expect_none_fenced({pay_name(kind), " sent late, after the last round"});
-  if (kind != PAY_BI_RUN) poisoned = 0;
+  if (kind != PAY_BI_RUN && kind != PAY_BI_DATA) poisoned = 0;
   else poisoned += closed_count;
   expect_count(VH_EV_UNCONTAINED, uncontained + poisoned, {pay_name(kind), " sent late"});
 endtask
@@ -512,6 +541,13 @@ endtask
 
 // The answer comes in the entry's data run or after it, when it is three strays and the line
 // is filled with poison
+task t_late_pay_bi_data();
+  pay_start(64, 15);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'd3);
+  pay_sweep(PAY_BI_DATA, 40, 400);
+  pay_finish();
+endtask
+
 task t_late_pay_bi_run();
   pay_start(64, 15);
   env.apb_write(VH_REG_BI_TIMEOUT, 32'd3);
