@@ -3706,6 +3706,8 @@ module vh_ref_mon (
 
     // States 5 to 7 are undefined, and the slice drops such a SnpResp unseen
     if (resp > VH_ST_SD) return;
+    if (htid[VH_HTID_BI_BIT] && resp == VH_ST_I && flit[VH_RSP_WBPEND_BIT] && src < VH_CORE_N)
+      wbpend_in_run(int'(src), htid);
     sidx = find_snoop(src, htid);
     if (sidx < 0 || snoops[sidx].answered) return;
     snoops[sidx].answered = 1;
@@ -3733,12 +3735,6 @@ module vh_ref_mon (
           ) == int'(src) && snoops[sidx].data_beats < 2) begin
         snoops[sidx].data_due   = 1;
         snoops[sidx].late_owner = 1;
-        // The run takes the owner's wbpend answer and counts it as one in time
-        if (resp == VH_ST_I && flit[VH_RSP_WBPEND_BIT] && src < VH_CORE_N) begin
-          wbpend_count[int'(src)] = wbpend_count.exists(int'(src)) ? wbpend_count[int'(src)] + 1 :
-              1;
-          if (!bi_second_possible(bi_live(htid), now)) wbpend_taken(int'(src), line, htid);
-        end
         return;
       end
       snoops.delete(sidx);
@@ -3938,7 +3934,7 @@ module vh_ref_mon (
   // A writeback of the line that arrived after the job's first snoop waits for the job, so
   // the answer is counted before the slice takes it
   function automatic void wbpend_taken(int src, line_t line, logic [8:0] htid);
-    int j = bi_live(htid);
+    int j = bi_job_of(htid);
     foreach (wb_covers[i])
     if (j >= 0 && wb_covers[i].src == src && wb_covers[i].line == line
           && wb_covers[i].at > bi_jobs[j].start_hi + BI_FIRST_SNOOP_MIN) begin
@@ -3946,6 +3942,16 @@ module vh_ref_mon (
       return;
     end
     wbpend_sure[src] = wbpend_sure.exists(src) ? wbpend_sure[src] + 1 : 1;
+  endfunction
+
+  // An owner's answer that may have come after the timeout is taken all the same, in the job
+  // or in its data run, so a wbpend answer before the earliest end of the run is counted
+  function automatic void wbpend_in_run(int src, logic [8:0] htid);
+    int j = bi_job_of(htid);
+    if (j < 0 || bi_jobs[j].owner != src || bi_jobs[j].resp_at[src] >= 0) return;
+    if (now < bi_fire_lo(bi_jobs[j].start_lo, j) || bi_second_possible(j, now)) return;
+    wbpend_count[src] = wbpend_count.exists(src) ? wbpend_count[src] + 1 : 1;
+    wbpend_taken(src, bi_jobs[j].line, htid);
   endfunction
 
   // A WB_UNLISTED record needs one writeback of the core and line that may have found no

@@ -592,6 +592,10 @@ task t_bi_wbpend_data_run();
   expect_that(nd[0].wbpend_sent == answers + 1, "core 0 answered without wbpend");
   env.wait_done(wb);
   settle();
+
+  // The log goes first, so that the reference monitor judges any WB_UNLISTED record itself
+  env.read_ras_log();
+  env.cycles(4);
   expect_count(VH_EV_WB_UNLISTED, unlisted,
                "WriteBackDirty after a wbpend answer taken in the data run");
 
