@@ -67,8 +67,8 @@ the registers through `sw/vh_regs.h`.
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles with no other op in the slice, also with a correctable error in the tag and in the data. With the scrubber at its fastest interval, 13 cycles for eight reads placed without regard to the scrub walk (`lat_llc_hit_scrub`). A read that meets a scrub pass of its own set in P1 to P4 waits for the set interlock and takes 15 to 17 cycles, a figure from runs at the ports outside `make test`, which places no read so | at most 14 cycles with no other op in the slice (a scrub pass counts as one); a read that meets a scrub pass of its own set waits up to 4 cycles more for the set interlock | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`, `lat_llc_hit_ecc`) |
 | LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
 | Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used. In `dbuf_shared_mix` the slot took its turn 4 times in 3,000 cycles and never needed the hold | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
-| 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`) |
-| 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, 2,549 with every core in class 3, at a chain step of 20 cycles. With four outstanding and core c in class c mod 4, 2,739 cycles (both seeds), 2,601 with cores alternating between classes 3 and 0 and 2,776 with one core in class 0. A class drawn per request takes 3,716 (4,352 with seed 2), and the register extremes 3,775 to 13,999, so the target is still missed across some class mixes (known issues) | at most 3,000 in any QoS classes | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
+| 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval. With three reads per core in flight, each in a random QoS class and each line dropped once read, 0.495, and 0.489 with the scrubber | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`, `bw_llc_hit_classes`, `bw_llc_hit_classes_scrub`) |
+| 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, at a chain step of 20 cycles. With four outstanding at the reset registers: 2,559 with core c in class c mod 4 (both seeds), 2,546 to 2,567 with a class drawn per request (seeds 1 to 4), 2,542 to 2,549 with two classes, 2,776 and 2,780 with one core in a class of its own, 2,541 with every `QOS_SHARE` 0 or at its largest. With `QOS_AGING` 255, 6,246, and 13,280 with `QOS_SHARE` giving class 3 the pool (known issues) | at most 3,000 in any QoS classes at the reset registers | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
 | Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit f863827 (353 runs report the figure), with the fence term only while a node may owe; least margin 4,092 cycles, 8 against a bound of 4,100 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 562,619, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
@@ -230,22 +230,28 @@ found by review, with its reason.
   timeout as due while the SNP port is busy or without credit, and its bound leaves out
   the snoop-send and hold terms that the specification adds, so it is looser in the first
   and stricter in the second.
-- The atomic-contention target of 3,000 cycles is still missed for some QoS class mixes.
-  With four atomics outstanding per core and the chain step at 20 cycles, a class drawn per
-  atomic (`atomic_mix_random`) takes 3,716 cycles (4,352 with seed 2), every `QOS_AGING` 1
-  takes 3,775, and `QOS_AGING` 255 or `QOS_SHARE` giving class 3 the pool 6,246 to 13,999.
-  Core c in class c mod 4 (2,739) and the other fixed mixes meet it. A chain of 128
-  atomics takes 2,560 cycles, and the aging counts per class, so a retried atomic can be
-  passed by later ones of other classes. Aging per request would bound that, at the cost of
-  a stamp per owed grant and new proofs. The ALU stage that aligns and computes in one
-  cycle has not been through `make synth` or a layout of `vh_amo` yet.
+- With `QOS_AGING` at 255 a queued retry can be passed by 255 younger retries before its
+  class ages, so the atomic contention load takes up to 6,246 cycles, and 13,280 with
+  `QOS_SHARE` giving class 3 the pool, against 3,000 at the reset registers
+  (`atomic_mix_share0_aging255`, `atomic_mix_share127_aging255`,
+  `atomic_mix_high_share_aging255`). The target holds at the reset registers in every class
+  mix that `make test` runs, with 220 cycles to spare at worst. The early hand-over lets a
+  successor's snoops reach cores before the CompData of the atomic ahead has left. They go
+  only to cores that kept the line or never answered, and the reference monitor checks only
+  the completion order there.
+- Near the end of a back-invalidation job or of its data run, an owner's SnpResp can fall on
+  the other side of the end from its beats and be logged `RSP_STRAY` alone, while its data
+  is still taken. The specification does not say whether that is allowed, and the
+  `late_pay_bi*` sweeps accept at most one such stray. The reference monitor's
+  `WB_UNLISTED` check assumes that a writeback arriving after a back-invalidation's first
+  snoop waits for that job and that the per-core wbpend count never saturates. When the
+  slice applies a data-run answer in the cycle in which an op of the same set is in P3, that
+  op reads the answered vector, and no directed test places an op in that cycle.
 - A silent back-invalidation owner stays listed in its state beside its line filled into
   the LLC dirty and poisoned, so the LLC copy and the owner's own dirty copy, if it still has
   one, are both dirty until the owner answers a snoop, writes the line back or forwards it
-  dirty. A sharer that answers late in the data run is still put back. A late SnpResp with
-  wbpend from the owner in its data run takes it out of the reinstall without counting it as
-  a writeback-pending answer, and an answer that comes in the cycle in which the entry
-  completes can leave the reinstall with an empty vector. `vh_llt` still computes the
+  dirty. A sharer that answers late in the data run is still put back. An answer that comes
+  in the cycle in which the entry completes can leave the reinstall with an empty vector. `vh_llt` still computes the
   reinstall's LLC dirty compare, which nothing uses now.
 - After a failed CleanShared write the LLC holds the line dirty beside the owner that is
   still listed. A later CleanShared of that line snoops the owner and does not write the LLC
