@@ -234,8 +234,18 @@ module vh_arb_formal (
     if (held_direct[c] != u_dut.held_count[c]) owners_ok = 1'b0;
   end
 
-  // Owed queue within its depth
-  wire levels_ok = level <= QUEUE_N;
+  // Owed queue within its depth, with the class levels counting its entries
+  reg levels_ok;
+  reg [QUEUE_AW:0] queued[0:VH_QOS_N-1];
+  always @* begin
+    for (c = 0; c < VH_QOS_N; c = c + 1) queued[c] = 0;
+    for (q = 0; q < QUEUE_N; q = q + 1)
+    if (valid[q])
+      queued[queue_class[q*VH_QOS_W+:VH_QOS_W]] = queued[queue_class[q*VH_QOS_W+:VH_QOS_W]] + 1'b1;
+    levels_ok = level <= QUEUE_N;
+    for (c = 0; c < VH_QOS_N; c = c + 1)
+    if (u_dut.u_owed.class_level[c] != queued[c]) levels_ok = 1'b0;
+  end
 
   wire counts_ok = owners_ok && levels_ok && ($countones(u_dut.free_trackers) == u_dut.free_count);
 

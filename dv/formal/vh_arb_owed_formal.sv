@@ -188,6 +188,8 @@ module vh_arb_owed_formal (
     if (model_last[k] != u_dut.owed_last[k] || model_last[k] >= VH_RQ_N) last_ok = 1'b0;
     for (k = 0; k < QUEUE_N; k = k + 1)
     if (k < level && queue_class[k*VH_QOS_W+:VH_QOS_W] >= VH_QOS_N) class_ok = 1'b0;
+    for (k = 0; k < VH_QOS_N; k = k + 1)
+    if (u_dut.class_level[k] != queued_of(k[VH_QOS_W-1:0])) class_ok = 1'b0;
   end
 
   always @(posedge clk) begin

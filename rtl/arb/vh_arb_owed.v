@@ -37,16 +37,15 @@ module vh_arb_owed #(
   reg [QUEUE_AW:0] queue_level;
 
   reg [QUEUE_N-1:0] entry_valid;
-  reg [VH_QOS_N-1:0] queue_any;
 
   always @* begin : b_entries
     integer i;
-    queue_any = {VH_QOS_N{1'b0}};
-    for (i = 0; i < QUEUE_N; i = i + 1) begin
-      entry_valid[i] = (i[QUEUE_AW:0] < queue_level);
-      if (entry_valid[i]) queue_any[queue_class[i*VH_QOS_W+:VH_QOS_W]] = 1'b1;
-    end
+    for (i = 0; i < QUEUE_N; i = i + 1) entry_valid[i] = (i[QUEUE_AW:0] < queue_level);
   end
+
+  // Queued retries per class, so that the owed flags come straight from flops
+  reg [QUEUE_AW:0] class_level[0:VH_QOS_N-1];
+  wire [VH_QOS_N-1:0] queue_any;
 
   // Overflow counts, one row per class, kept as a live bit and the count less one
   reg [VH_RQ_N-1:0] owed_live[0:VH_QOS_N-1];
@@ -58,6 +57,7 @@ module vh_arb_owed #(
 
   generate
     for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_any
+      assign queue_any[gc] = (class_level[gc] != {(QUEUE_AW + 1) {1'b0}});
       assign over_any[gc] = |owed_live[gc];
       assign owed_class_any[gc] = queue_any[gc] || over_any[gc];
     end
@@ -86,21 +86,43 @@ module vh_arb_owed #(
     pick_match[i] = entry_valid[i] && pick_classes[queue_class[i*VH_QOS_W+:VH_QOS_W]];
   end
 
-  wire [QUEUE_N-1:0] pick_onehot;
-  wire [QUEUE_AW-1:0] pick_idx;
-  wire take_queued;
+  // Oldest match by a prefix OR, and its entry by an AND-OR select
+  reg [QUEUE_N-1:0] pick_seen;
 
-  vh_ffs #(
-      .N(QUEUE_N)
-  ) u_pick (
-      .ffs_in(pick_match),
-      .ffs_onehot(pick_onehot),
-      .ffs_idx(pick_idx),
-      .ffs_any(take_queued)
-  );
+  always @* begin : b_pick_seen
+    integer s;
+    pick_seen = pick_match;
+    for (s = 1; s < QUEUE_N; s = s * 2) pick_seen = pick_seen | (pick_seen << s);
+  end
 
-  wire [VH_QOS_W-1:0] queue_take_class = queue_class[pick_idx*VH_QOS_W+:VH_QOS_W];
-  wire [ VH_RQ_W-1:0] queue_take_requester = queue_requester[pick_idx*VH_RQ_W+:VH_RQ_W];
+  wire [QUEUE_N-1:0] pick_onehot = pick_match & ~(pick_seen << 1);
+  wire take_queued = pick_seen[QUEUE_N-1];
+  reg [VH_QOS_W-1:0] queue_take_class;
+  reg [VH_RQ_W-1:0] queue_take_requester;
+
+  always @* begin : b_take_entry
+    integer i;
+    queue_take_class = {VH_QOS_W{1'b0}};
+    queue_take_requester = {VH_RQ_W{1'b0}};
+    for (i = 0; i < QUEUE_N; i = i + 1) begin
+      queue_take_class = queue_take_class |
+          ({VH_QOS_W{pick_onehot[i]}} & queue_class[i*VH_QOS_W+:VH_QOS_W]);
+      queue_take_requester = queue_take_requester |
+          ({VH_RQ_W{pick_onehot[i]}} & queue_requester[i*VH_RQ_W+:VH_RQ_W]);
+    end
+  end
+
+  // The index is only watched by the checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [QUEUE_AW-1:0] pick_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin : b_pick_idx
+    integer i;
+    pick_idx = {QUEUE_AW{1'b0}};
+    for (i = 0; i < QUEUE_N; i = i + 1)
+    pick_idx = pick_idx | ({QUEUE_AW{pick_onehot[i]}} & i[QUEUE_AW-1:0]);
+  end
 
   // Overflow classes take turns downward from the one served last, wrapping from 0 to 3
   wire [VH_QOS_N-1:0] cand_over = owed_take_room & over_any;
@@ -118,9 +140,10 @@ module vh_arb_owed #(
 
   assign owed_take_class = take_queued ? queue_take_class : over_class;
 
-  // Next overflow requester of that class, after the one granted last
-  wire [VH_RQ_N-1:0] take_live = owed_live[owed_take_class];
-  wire [VH_RQ_W-1:0] take_last = owed_last[owed_take_class];
+  // Next overflow requester of the overflow class, after the one granted last. This uses
+  // over_class rather than owed_take_class to keep the queue search off the overflow path.
+  wire [VH_RQ_N-1:0] take_live = owed_live[over_class];
+  wire [VH_RQ_W-1:0] take_last = owed_last[over_class];
   reg  [VH_RQ_N-1:0] take_after;
 
   always @* begin : b_after
@@ -167,12 +190,26 @@ module vh_arb_owed #(
   wire over_valid = (owed_add_valid && !add_queue) || take_over;
 
   // Queue update. A grant takes its entry out and the younger ones move up by one.
-  wire [QUEUE_N-1:0] shift_up = take_queue_pop ? ~(pick_onehot - 1'b1) : {QUEUE_N{1'b0}};
+  wire [QUEUE_N-1:0] shift_up = take_queue_pop ? pick_seen : {QUEUE_N{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) queue_level <= {(QUEUE_AW + 1) {1'b0}};
     else if (add_queue) queue_level <= queue_level + 1'b1;
     else if (take_queue_pop) queue_level <= queue_level - 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_class_level
+    integer c;
+    if (!rst_n) begin
+      for (c = 0; c < VH_QOS_N; c = c + 1) class_level[c] <= {(QUEUE_AW + 1) {1'b0}};
+    end else begin
+      for (c = 0; c < VH_QOS_N; c = c + 1) begin
+        if (add_queue && (owed_add_class == c[VH_QOS_W-1:0]))
+          class_level[c] <= class_level[c] + 1'b1;
+        else if (take_queue_pop && (queue_take_class == c[VH_QOS_W-1:0]))
+          class_level[c] <= class_level[c] - 1'b1;
+      end
+    end
   end
 
   always @(posedge clk) begin : b_queue
@@ -191,7 +228,7 @@ module vh_arb_owed #(
   end
 
   // Overflow count update
-  wire [VH_QOS_W-1:0] update_class = owed_add_valid ? owed_add_class : owed_take_class;
+  wire [VH_QOS_W-1:0] update_class = owed_add_valid ? owed_add_class : over_class;
   wire [VH_RQ_W-1:0] update_requester = owed_add_valid ? owed_add_requester : over_requester;
   wire [VH_RQ_N-1:0] update_row_live = owed_live[update_class];
   wire [ROW_W-1:0] update_row_extra = owed_extra[update_class];
@@ -240,8 +277,8 @@ module vh_arb_owed #(
       for (c = 0; c < VH_QOS_N; c = c + 1) owed_last[c] <= REQUESTER_LAST;
       over_class_last <= {VH_QOS_W{1'b0}};
     end else if (take_over) begin
-      owed_last[owed_take_class] <= over_requester;
-      over_class_last <= owed_take_class;
+      owed_last[over_class] <= over_requester;
+      over_class_last <= over_class;
     end
   end
 

@@ -25,6 +25,7 @@ module vh_arb_owed_chk (
     input wire [`VH_RQ_N-1:0] owed_live[0:`VH_QOS_N-1],
     input wire [`VH_RQ_W-1:0] owed_last[0:`VH_QOS_N-1],
     input wire [`VH_QOS_W-1:0] over_class_last,
+    input wire [7:0] class_level[0:`VH_QOS_N-1],
     input wire [`VH_QOS_N-1:0] queue_any,
     input wire [`VH_QOS_N-1:0] over_any
 );
@@ -48,6 +49,21 @@ module vh_arb_owed_chk (
 
   a_queue_level :
   assert property (@(posedge clk) disable iff (!rst_n) queue_level <= QUEUE_N);
+
+  // Class levels count the queued retries of each class
+  reg [7:0] queued[0:VH_QOS_N-1];
+  reg levels_ok;
+
+  always @* begin
+    for (c = 0; c < VH_QOS_N; c = c + 1) queued[c] = 8'd0;
+    for (k = 0; k < QUEUE_N; k = k + 1)
+    if (k < queue_level) queued[queue_class[k*VH_QOS_W+:VH_QOS_W]] += 8'd1;
+    levels_ok = 1'b1;
+    for (c = 0; c < VH_QOS_N; c = c + 1) if (class_level[c] != queued[c]) levels_ok = 1'b0;
+  end
+
+  a_class_level :
+  assert property (@(posedge clk) disable iff (!rst_n) levels_ok);
 
   // Queued retries are all older than the overflow, so none joins while any overflow is left
   a_overflow_last :
