@@ -85,13 +85,15 @@ module vh_arb #(
 
   wire [VH_TRK_N-1:0] free_low_onehot;
   wire [VH_TRK_W-1:0] free_low_idx;
-  wire free_any;
   wire [VH_TRK_N-1:0] free_reversed_onehot;
   wire [VH_TRK_W-1:0] free_reversed_idx;
-  // The low search already says whether any tracker is free
+  // Whether a tracker is free is read from the count, which is much shallower than an OR
+  // over the list and starts the grant path
   /* verilator lint_off UNUSEDSIGNAL */
+  wire free_low_any;
   wire free_reversed_any;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire free_any = (free_count != {COUNT_W{1'b0}});
   reg [VH_TRK_N-1:0] free_reversed;
 
   always @* begin : b_free_reversed
@@ -105,7 +107,7 @@ module vh_arb #(
       .ffs_in(free_trackers),
       .ffs_onehot(free_low_onehot),
       .ffs_idx(free_low_idx),
-      .ffs_any(free_any)
+      .ffs_any(free_low_any)
   );
 
   vh_ffs #(
@@ -462,24 +464,56 @@ module vh_arb #(
     end
   end
 
-  reg [2:0] held_step[0:VH_QOS_N-1];
+  // The new request and the grant class come last, so the pool use is summed at the steps
+  // of the freed trackers alone. A new request or a grant then raises the sum by at most one
+  // for its class, or two when both go to one class, and the raise picks a presummed value.
+  reg [2:0] held_base[0:VH_QOS_N-1];
+  reg [VH_QOS_N-1:0] grant_to;
+  reg [VH_QOS_N-1:0] new_to;
+  reg [COUNT_W-1:0] held_plain[0:VH_QOS_N-1];
   reg [VH_QOS_N-1:0] own_room_next;
+  reg [VH_QOS_N-1:0] up_one;
+  reg [1:0] up_two[0:VH_QOS_N-1];
+  reg [COUNT_W+1:0] used_fixed;
+  reg [1:0] used_rise;
   reg [COUNT_W+1:0] shared_used_next;
 
   always @* begin : b_held_step
     integer i;
+    reg [2:0] fixed;
     reg [4:0] pick;
-    shared_used_next = {(COUNT_W + 2) {1'b0}};
+    reg [COUNT_W-1:0] at_fixed;
+    reg [COUNT_W-1:0] at_one;
+    reg [1:0] at_two;
+    used_fixed = {(COUNT_W + 2) {1'b0}};
+    used_rise  = 2'd0;
     for (i = 0; i < VH_QOS_N; i = i + 1) begin
-      held_step[i] = STEP_ZERO
-          + {2'b00, take_new && (request_qos == i[VH_QOS_W-1:0])}
-          + {2'b00, grant_fire && (grant_class == i[VH_QOS_W-1:0])}
+      fixed = STEP_ZERO
           - {2'b00, trk_arb_free_valid && (free_class == i[VH_QOS_W-1:0])}
           - {2'b00, reclaim_fire && (reclaim_qos == i[VH_QOS_W-1:0])};
-      own_room_next[i] = room_step[i][held_step[i]];
-      pick = i[4:0] * STEP_N[4:0] + {2'b00, held_step[i]};
-      shared_used_next = shared_used_next + {2'b00, over_step[pick]};
+      new_to[i] = take_new && (request_qos == i[VH_QOS_W-1:0]);
+      grant_to[i] = grant_fire && (grant_class == i[VH_QOS_W-1:0]);
+      held_base[i] = fixed + {2'b00, new_to[i]};
+      held_plain[i] = held_count[i] + {{(COUNT_W - 3) {1'b0}}, held_base[i]} -
+          {{(COUNT_W - 3) {1'b0}}, STEP_ZERO};
+      own_room_next[i] = grant_to[i] ? room_step[i][held_base[i]+3'd1] : room_step[i][held_base[i]];
+
+      pick = i[4:0] * STEP_N[4:0] + {2'b00, fixed};
+      at_fixed = over_step[pick];
+      at_one = over_step[pick+5'd1];
+      at_two = over_step[pick+5'd2][1:0];
+      used_fixed = used_fixed + {2'b00, at_fixed};
+      up_one[i] = (at_one != at_fixed);
+      up_two[i] = at_two - at_fixed[1:0];
+      if (new_to[i] && grant_to[i]) used_rise = used_rise + up_two[i];
+      else if (new_to[i] || grant_to[i]) used_rise = used_rise + {1'b0, up_one[i]};
     end
+    case (used_rise)
+      2'd0: shared_used_next = used_fixed;
+      2'd1: shared_used_next = used_fixed + {{COUNT_W{1'b0}}, 2'd1};
+      2'd2: shared_used_next = used_fixed + {{COUNT_W{1'b0}}, 2'd2};
+      default: shared_used_next = used_fixed + {{COUNT_W{1'b0}}, 2'd3};
+    endcase
   end
 
   always @(posedge clk or negedge rst_n) begin : b_held
@@ -490,8 +524,7 @@ module vh_arb #(
       shared_used <= {(COUNT_W + 2) {1'b0}};
     end else begin
       for (i = 0; i < VH_QOS_N; i = i + 1)
-      held_count[i] <= held_count[i] + {{(COUNT_W - 3) {1'b0}}, held_step[i]} -
-          {{(COUNT_W - 3) {1'b0}}, STEP_ZERO};
+      held_count[i] <= grant_to[i] ? held_plain[i] + 1'b1 : held_plain[i];
       own_room    <= own_room_next;
       shared_used <= shared_used_next;
     end
