@@ -105,7 +105,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_fence` | 5,527 | 1,584 | +1,421 / +1,660 | +36.5 / +25.8 | 0 | 12 | passed, commit f484a48 |
 | `vh_ras` | 21,436 | 6,068 | +627 / +1,268 | +39.8 / +27.2 | 0 | 24 | passed, commit 57ebca7 |
 | `vh_llt` | 31,100 | 16,330 | +343 / +913 | +16.8 / +26.5 | 0 | 88 | passed, commit 57ebca7, 12.6 GB at its peak |
-| `vh_cmp` |  |  |  |  |  |  | killed out of memory in detailed routing, no figure; the RTL has changed since |
+| `vh_cmp` | 26,587 | 9,670 | +386 / +995 | +42.3 / +28.1 | 0 | 38 | passed, commit 0195017, whose RTL of the unit is this tree's, 10.7 GB at its peak |
 | `vh_arb` |  |  |  |  |  |  | stopped in global routing on commit 57ebca7 to free memory for the full-size synthesis, no figure |
 | `vh_trk_address` |  |  |  |  |  |  | not run |
 | `vh_trk_request` | 10,442 | 3,130 | +387 / +804 | +63.6 / +40.5 | 0 | 41 | passed, commit 52379fd |
@@ -124,7 +124,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_dbuf_arm` |  |  |  |  |  |  | killed out of memory in detailed routing (9.9 GB, second pass) after 2 hours 19 minutes on commit 8fa38a5; the run before did not finish. Two attempts, no figure; the RTL has changed since |
 | `vh_dbuf_place` |  |  |  |  |  |  | killed out of memory in detailed routing after 2 hours (6.9 GB) on commit 8fa38a5; the run before did not finish. Two attempts, no figure; the RTL has changed since |
 | `vh_dbuf_owe` |  |  |  |  |  |  | run on commit db45c65 not finished when this table was written |
-| `vh_mem_wq` |  |  |  |  |  |  | run on commit f29d2b6 (this tree's RTL of the unit) not finished when this table was written |
+| `vh_mem_wq` | 44,106 | 16,483 | +16 / +677 | +35.1 / +11.0 | 0 | 107 | passed, commit 0195017, whose RTL of the unit is this tree's, 16.4 GB at its peak |
 | `vh_mem_rtn` | 5,001 | 1,556 | +897 / +1,141 | +35.7 / +24.7 | 0 | 28 | passed, commit f29d2b6 |
 | `vh_mem_ev` | 1,660 | 1,689 | +1,504 / +1,648 | +33.5 / +18.5 | 0 | 14 | passed, commit 0164f6d |
 | `vh_mem_rows` | 2,293 | 1,920 | +386 / +1,187 | +53.4 / +16.7 | 0 | 31 | passed, commit 8fa38a5, at 25% utilization after the first run at 40% stopped in macro placement |
@@ -135,7 +135,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_lld_fill` | 3,075 | 901 | +719 / +1,008 | +44.2 / +30.0 | 0 | 24 | passed, commit 8fa38a5 |
 | `vh_lld_scrub` | 793 | 199 | +1,134 / +1,544 | +18.1 / +15.5 | 0 | 102 | passed, commit b4afb9d |
 | `vh_snp_jobs` |  |  |  |  |  |  | run on commit f29d2b6 stopped because this tree changes the unit, no figure |
-| `vh_snp_rsp` | 1,974 | 495 | +475 / +905 | +37.9 / +25.8 | 0 | 11 | passed, commit 0164f6d; the RTL has changed since |
+| `vh_snp_rsp` | 2,124 | 529 | +678 / +1,003 | +37.4 / +24.7 | 0 | 7 | passed, commit 06615b9, whose RTL of the unit is this tree's |
 | `vh_snp_send` | 2,116 | 1,740 | +274 / +793 | +40.0 / +18.6 | 0 | 17 | passed, commit 342ccd9 |
 | `vh_snp_report` | 2,361 | 533 | +42 / +691 | +39.6 / +22.5 | 0 | 7 | passed, commit f29d2b6 |
 
