@@ -46,16 +46,16 @@ the registers through `sw/vh_regs.h`.
 | Feature | Checked by |
 |---|---|
 | Four credited mesh channels, outbound credits counted from the first cycle after reset, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node`, `reset_credit`, `reset_flit_no_credit`, `make formal` (egress credits across the reset release) |
-| Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, aging across four QoS classes (restarted when a share or the aging setting changes), grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `prefetch`, `grant_reclaim_egress_held`, `make formal` (grant order with the settings free) |
+| Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, one retry queue across the four QoS classes in which an aged class is granted by the age of its oldest retry, so a waiting retry is passed by at most `QOS_AGING` younger ones, grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `prefetch`, `grant_reclaim_egress_held`, `bw_llc_hit_classes`, `atomic_mix_*`, `make formal` (grant order with the settings free) |
 | 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `answer_race_wrdata`, `answer_race_snoop`, `snoop_credit_hold`, `snoop_credit_hold_abort`, `p0_wait_traffic`, `p0_wait_one_set`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation, and an owner that still owes data at the timeout gets one more timer run, after which a silent owner stays listed beside its line filled poisoned into the LLC | `unit_sf`, `bi_late_owner`, `bi_late_reader_waits`, `bi_late_clean_answer`, `bi_silent_owner_fill`, `bi_clean_owner_late_sharer`, `fence_bi_owner_lost`, `fence_dirty_owner_inflight`, `answer_race_bi`, `bi_timer_lowered`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_snoop_credit_wait` |
+| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation, and an owner that still owes data at the timeout gets one more timer run, after which a silent owner stays listed beside its line filled poisoned into the LLC | `unit_sf`, `bi_late_owner`, `bi_late_reader_waits`, `bi_late_clean_answer`, `bi_silent_owner_fill`, `bi_clean_owner_late_sharer`, `fence_bi_owner_lost`, `fence_dirty_owner_inflight`, `answer_race_bi`, `bi_timer_lowered`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_snoop_credit_wait`, `bi_wbpend_data_run`, `bi_data_run_wbpend` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, and a restore pass after a B error that puts the failed line back poisoned. A held UC read closed by its timeout takes the line dirty, a CleanShared recalls the owner when its write fails, and the restore waits only for the tracker's own free | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `cmp_timeout_dirty_stream`, `berr_two_restores`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `clean_shared_recall_evicted`, `clean_shared_silent_recall`, `clean_shared_timeout_berr`, `clean_shared_fenced_berr`, `berr_bi_buffer` |
-| Line buffers with byte strobes and poison merging, stray and stale beats dropped, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `unit_mem`, `berr_buffer_write_data`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
-| Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line` |
+| Line buffers with byte strobes and poison merging, stray and stale beats dropped, late beats that a timed-out tracker refuses counted as payment of the debt its close records, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `unit_mem`, `berr_buffer_write_data`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
+| Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) with a 20-cycle chain step on one line, in which an atomic hands the line to a following atomic once its final pass has left P3, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line`, `atomic_contention_*`, `atomic_mix_*` |
 | Snoop engine with fan-out to 32 cores, whose aborted jobs still send their last snoops | `unit_snp`, `ru_31_sharers`, `snoop_abort_credit` |
-| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, its RSP and DAT flits are dropped and its REQ flits refused (`FENCED`), and its requests already in trackers end with the error completion | `unit_regs`, `unit_ing`, `unit_snp`, the checkers of `vh_fence` and `vh_trk`, `fence_timeouts_64`, `fence_limit_floor`, `fence_limit_lowered`, `fence_late_data_reuse`, `fence_late_data_fenced`, `snp_data_after_reuse`, `fence_silent_storm`, `fence_fwd_owner_lost`, `fence_write_owner_lost`, `fence_error_htid`, `fence_request_chained`, `fence_request_mid_pass`, `owner_debt_clean_answer`, `owner_debt_random` |
+| Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, its RSP and DAT flits are dropped and its REQ flits refused (`FENCED`), and its requests already in trackers end with the error completion | `unit_regs`, `unit_ing`, `unit_snp`, the checkers of `vh_fence` and `vh_trk`, `fence_timeouts_64`, `fence_limit_floor`, `fence_limit_lowered`, `fence_late_data_reuse`, `fence_late_data_fenced`, `snp_data_after_reuse`, `fence_silent_storm`, `fence_fwd_owner_lost`, `fence_write_owner_lost`, `fence_error_htid`, `fence_request_chained`, `fence_request_mid_pass`, `owner_debt_clean_answer`, `owner_debt_random`, `late_pay_*` |
 | Fenced snoopees and unconfirmed lines: no snoop goes to a fenced core, a fenced owner counts as having promised its data and sent none (`FENCED_OWNER`), and an Upgrade or ExclStore on a line whose SF entry may list a core that lost its copy is served as ReadUnique | `unit_snp`, `unit_sf`, `ucl_upgrade_retried`, `ucl_upgrade_chained`, `ucl_owner_upgrade`, `snp_late_random`, `make model` |
 | RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
 | APB4 registers and performance counters | `unit_regs`, `registers`, `perf_counters`, `ras_controls`, `ras_same_cycle`, `reset_regs_mid` |
@@ -79,7 +79,8 @@ the registers through `sw/vh_regs.h`.
 | Seed sweep of the random tests | on commit db45c65, stopped at the end of the session after seeds 1 to 16 of each of the 19 random tests and seed 17 of ten of them: 298 runs passed, 16 failed, all of them `fence_silent_storm` (seeds 1 to 16) on the known `UNCONTAINED` count of the reference monitor; 3 runs cut short are not counted. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
-| Unit layouts at `SET_W=6` | 27 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_egr`, `vh_mem_rtn`, `vh_snp_report` and `vh_trk_pend` this time, on commit f29d2b6, whose RTL of the four is this tree's), 3 of the passed rows (`vh_regs`, `vh_ing`, `vh_snp_rsp`) on RTL that this tree changes, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
+| Unit layouts at `SET_W=6` | 29 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_mem_wq`, `vh_cmp` and `vh_snp_rsp` this time, on commits whose RTL of the three is this tree's), 5 of the passed rows (`vh_amo`, `vh_trk_cam`, `vh_trk_pend`, `vh_regs`, `vh_ing`) on RTL that has changed since, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | Check steps on 2 CPUs | Each step alone on two cores (`taskset`) of the shared machine beside other builds, after the builds of `make test` had filled the object cache. `make mutants`: 1,234 s, 2,198 s of CPU, 37 of 37 killed. A unit mutant took 5 to 59 s (F1 83 s and F4 137 s, whose new constants change a header, so the whole unit compiles again), a `unit_trk` mutant 46 to 160 s (its test runs about a minute before it fails), a top-level one 91 to 144 s, F6 544 s because it compiles the whole testbench again, and F7 102 s after it. `make formal`: 170 s, 183 s of CPU, before the CAM and exclusive monitor proofs were cut to depths 2 and 5 (together 50 s down to 19 s). `make lint`: 62 s with its passes side by side, 80 s of CPU. `make elab`: 40 to 58 s on one core | the whole `.ci/run` within 120 minutes on 2 CPUs | `make mutants`, `make formal`, `make lint`, `make elab` |
 | `.ci/run` wall time | On commit f863827 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside two layouts: lint 203 s, elab 110 s, formal 312 s (97 passed), test 1,365 s (369 passed, 0 failed, 11 known), coverage 10 s, mutants 1,126 s (30 of 30 killed, checker faults F1 to F7 all stopped), 2,495 s (42 minutes) in all. On 2 CPUs (`taskset -c 0,1`) on the earlier commit f29d2b6, beside layouts and up to eight other builds: lint 226 s, elab 143 s, formal 432 s, test 5,602 s, mutants 3,814 s, 157 minutes in all, and F1 and F4 undecided because their runs ended with no output while memory was short. No 2-CPU run was made on an idle machine. `make test` alone on 2 CPUs (`taskset -c 6,7`, 2 jobs), beside layouts and other test builds at a load average of 13 to 16 on 8 cores: 2,825 s on commit 0195017 with an empty object cache (380 runs, 11 minutes of builds), and 1,576 s on this tree with a warm cache (365 runs, 3.4 minutes of builds) | about half an hour, at most 120 minutes | `.ci/run` |
@@ -100,7 +101,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_egr` | 2,768 | 687 | +1,366 / +1,649 | +32.8 / +24.7 | 0 | 30 | passed, commit f29d2b6; `rst_n` to the egress credit counters +1,816 ps recovery (WC) and +27.0 ps removal (BC) |
 | `vh_regs` | 4,811 | 1,338 | +955 | +21.9 | 0 | 128 | passed, before the register floors (worst of both corners); this tree changes the `QOS_AGING` reset value |
 | `vh_ing` | 7,514 | 2,372 | +546 | +7.9 | 0 | 171 | passed (worst of both corners); the RTL has changed since |
-| `vh_amo` | 12,820 | 5,054 | +892 / +1,535 | +33.0 / +19.4 | 0 | 47 | passed, commit 52379fd, with the 25 ps hold margin (the first run, on commit 22423c7, failed hold at BC by 2.8 ps) |
+| `vh_amo` | 12,820 | 5,054 | +892 / +1,535 | +33.0 / +19.4 | 0 | 47 | passed, commit 52379fd, with the 25 ps hold margin (the first run, on commit 22423c7, failed hold at BC by 2.8 ps); the RTL has changed since |
 | `vh_excl` | 12,208 | 4,036 | +946 / +1,111 | +27.0 / +18.0 | 0 | 141 | passed, commit 22423c7 |
 | `vh_fence` | 5,527 | 1,584 | +1,421 / +1,660 | +36.5 / +25.8 | 0 | 12 | passed, commit f484a48 |
 | `vh_ras` | 21,436 | 6,068 | +627 / +1,268 | +39.8 / +27.2 | 0 | 24 | passed, commit 57ebca7 |
@@ -111,12 +112,12 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_trk_request` | 10,442 | 3,130 | +387 / +804 | +63.6 / +40.5 | 0 | 41 | passed, commit 52379fd |
 | `vh_trk_result` | 21,132 | 6,614 | +350 / +789 | +41.9 / +33.8 | 0 | 27 | passed, commit cda910c |
 | `vh_trk_pin` | 12,919 | 4,681 | +1,022 / +1,459 | +47.2 / +30.7 | 0 | 30 | passed, commit f484a48, at 30% utilization for its 2,506 pins |
-| `vh_trk_cam` | 14,323 | 4,755 | +283 / +758 | +52.9 / +33.5 | 0 | 70 | passed, commit 1b16497, at 30% utilization for its 2,634 pins |
+| `vh_trk_cam` | 14,323 | 4,755 | +283 / +758 | +52.9 / +33.5 | 0 | 70 | passed, commit 1b16497, at 30% utilization for its 2,634 pins; the RTL has changed since |
 | `vh_trk_p0` |  |  |  |  |  |  | killed out of memory in detailed routing (70% of the first pass, 7.0 GB) at 30% utilization on commit 8fa38a5; the run before stopped at pin placement at 40%. Two attempts, no figure; the RTL has changed since |
 | `vh_trk_hold` | 1,644 | 448 | +416 / +1,200 | +42.1 / +29.7 | 0 | 19 | passed, commit 8fa38a5 |
 | `vh_trk_restore` | 359 | 85 | +1,532 / +1,730 | +32.0 / +26.0 | 0 | 4 | passed, commit 3c5ca73 |
 | `vh_trk_progress` |  |  |  |  |  |  | run on commit 3c5ca73 not finished when this table was written; the RTL has changed since |
-| `vh_trk_pend` | 38,946 | 9,453 | +4 / +660 | +48.1 / +32.2 | 0 | 183 | passed, commit f29d2b6, 12.6 GB at its peak |
+| `vh_trk_pend` | 38,946 | 9,453 | +4 / +660 | +48.1 / +32.2 | 0 | 183 | passed, commit f29d2b6, 12.6 GB at its peak; the RTL has changed since |
 | `vh_dir_stage` |  |  |  |  |  |  | not run; the RTL has changed since |
 | `vh_sf_pipe` |  |  |  |  |  |  | not run; the RTL has changed since |
 | `vh_sf_bi` |  |  |  |  |  |  | with vh_sf_bi_slot and vh_sf_bi_send since the split; stopped twice in detailed routing to free memory before it, no figure |
@@ -182,29 +183,29 @@ each of these tests on 20 or 50 seeds.
 
 This is not release 1.0. Between the design and the release stand new layouts of the
 rows this tree changes and of those without a passing `make pnr` run, the assembly of the
-laid-out parts of the six large units, a `make gate` run on the netlist of this tree's RTL,
-and the atomic-contention target across QoS classes.
+laid-out parts of the six large units, a full-size `make synth` and a `make gate` run on
+the netlist of this tree's RTL.
 
 ## Known issues
 
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- Of the 41 units and submodules of the layout table, 27 have passed `make pnr` with their
-  figures, on the commits the table names. This tree changes the RTL of 13 rows:
-  `vh_cmp`, `vh_trk_p0`, `vh_trk_progress`, `vh_dir_stage`, `vh_sf_pipe`,
-  `vh_sf_bi`, `vh_dbuf_arm`, `vh_dbuf_place`, `vh_mem_wq`, `vh_snp_jobs`, `vh_snp_rsp`,
-  `vh_ing` and `vh_regs` against their last runs, and the passing figures of `vh_regs`,
-  `vh_ing` and `vh_snp_rsp` are therefore of earlier RTL. `vh_trk_pend` has passed on this
-  tree's RTL with 4 ps of setup slack at WC, and a run of `vh_mem_wq` was not finished when
-  this was written.
-  `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm` were killed out of memory in detailed
-  routing on earlier RTL beside other runs, and `vh_dbuf_read` failed its first attempt in
-  clock tree synthesis. `vh_cmp` was killed out of memory, `vh_sf_bi`, `vh_arb` and
-  `vh_snp_jobs` were stopped, and `vh_trk_address`, `vh_dir_stage` and `vh_sf_pipe` have no
-  run. The figures of `vh_lld_rtn` and the other line buffer and LLC submodules predate the
-  line buffer hold. The assembly of the laid-out submodules of the six large units is not
-  built.
+- Of the 41 units and submodules of the layout table, 29 have passed `make pnr` on this
+  tree's RTL of the unit or on the commits the table names. This tree changes the RTL of
+  `vh_amo`, `vh_arb`, `vh_trk_cam`, `vh_trk_pend`, `vh_trk_progress`, `vh_dbuf_read`,
+  `vh_dbuf_arm` and `vh_sf_bi`, so the passing figures of `vh_amo`, `vh_trk_cam` and
+  `vh_trk_pend` are of earlier RTL, as are those of `vh_regs` and `vh_ing`. The rows without
+  a pass on this tree's RTL are queued one at a time, and their runs were not finished when
+  this was written. `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm` were killed out of memory
+  in detailed routing on earlier RTL beside other runs, and `vh_dbuf_read` failed its first
+  attempt in clock tree synthesis. The figures of `vh_lld_rtn` and the other line buffer and
+  LLC submodules predate the line buffer hold. The assembly of the laid-out submodules of the
+  six large units is not built. The full-size `make synth` figure is of commit 95274d9, and
+  only the units this tree changes were synthesized on their own.
+- `vh_ffs` finds the lowest set bit through a ripple, which the laid-out units were signed
+  off with. A log-depth form lifts the unit synthesis slack of `vh_arb` from +75.5 ps to
+  +266.6 ps, but it would change eight laid-out units, so it waits for their next layout.
 - `.ci/run` on 2 CPUs took 157 minutes on a loaded machine, past the limit of 120. By the
   CPU time of the 6-CPU run it would take close to two hours on an idle 2-CPU machine, so
   the test and mutant steps need cutting for such a machine. `make mutants` takes about 2,200 s
