@@ -430,11 +430,6 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
        at least 20,000 cycles. The walk time is printed as ``scrub_walk_loaded``
      - as above, and the walk within 1,024 x (74 x 2 + 96) cycles with one ``LLD_CE``
        per marker
-   * - ``bw_classes``, ``bw_classes_scrub``
-     - As ``bw_llc_hit``, with three reads in flight per core, a QoS class drawn per read,
-       and every line dropped once its data has come. ``bw_classes_scrub`` runs the
-       scrubber at interval 0
-     - at least 0.45 lines per cycle
    * - ``lat_llc_hit_wb_pending``
      - LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits in the
        write-back queue of the data array, worst over the offsets, and the same pairs of
