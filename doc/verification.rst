@@ -445,7 +445,7 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
        stay at reset, and the second test enables the scrubber at interval 0
      - at least 0.45 lines per cycle
    * - ``io_write_mix_classes``
-     - The 8 I/O agents keep 16 WriteNoSnp each in flight to random LLC-resident lines,
+     - The 8 I/O agents keep 16 WriteNoSnp each in flight to random lines that no cache holds,
        half of them full lines and half 1 to 32 bytes, each in a class drawn per request.
        Completed writes per cycle over 20,000 cycles, after which every line is read back
      - none (a measurement for comparing trees)
