@@ -1630,7 +1630,7 @@ the rows given, and ``--table`` may be given once per table.
    * - F2
      - A timed-out back-invalidation job reports as owed the cores it never snooped,
        instead of those that stayed silent
-     - ``bi_storm_min_timeout``
+     - ``bi_storm_silent_sharers``
      - ``a_bi_snoop_unowed``
    * - F3
      - A tracker's header rewrite for a read served dirty keeps UC
@@ -1647,9 +1647,13 @@ the rows given, and ``--table`` may be given once per table.
 
 F2 kills at the port checker because the SF and its own checker both take the owed
 cores from the snoop engine's report, so neither sees a job that snoops a core still owing
-its htid. Since the fence was added, F2 passes ``bi_late_answer_reuse`` (why was not traced), so it
-runs against ``bi_storm_min_timeout``, whose cores answer late on every line of a full set
-and which stops on ``a_bi_snoop_unowed`` with F2. For F4 the checker leaves the beats of a timeout close out of ``a_beat_once``,
+its htid. F2 runs against ``bi_storm_silent_sharers``, in which every line of a full set is
+shared by a core that never answers a back-invalidation and one that answers late, so a
+silent core owes only its SnpResp and not data. The storm of 576 reads brings the buffer
+back to each entry and generation while those cores still owe, and the test stops on
+``a_bi_snoop_unowed`` with F2. ``bi_storm_min_timeout`` no longer does, because its silent
+cores are owners, whose data debt keeps the generation owed by itself, and its 144 reads
+reuse too few entries and generations. For F4 the checker leaves the beats of a timeout close out of ``a_beat_once``,
 which would otherwise fail in the same cycle as ``a_close_no_resend``.
 
 Cover points

@@ -155,6 +155,7 @@ class vh_tb_tests;
       "axi_late_detached": t_axi_late_detached();
       "axi_late_rresp": t_axi_late_rresp();
       "bi_storm_min_timeout": t_bi_storm_min_timeout();
+      "bi_storm_silent_sharers": t_bi_storm_silent_sharers();
       "bi_storm_reset_timeout": t_bi_storm_reset_timeout();
       "dat_wrong_node": t_dat_wrong_node();
       "bi_data_uncounted_resp": t_bi_data_uncounted_resp();

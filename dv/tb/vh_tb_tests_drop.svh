@@ -482,8 +482,9 @@ localparam int PERF_SF_EVICTIONS = 9;
 
 // Every miss in one full SF set evicts a line and back-invalidates its core. Cores 0 to 3 never
 // answer a back-invalidation and cores 4 to 7 answer late, so their entries time out, and the
-// reinstall of a silent core needs a way of the same full set.
-task bi_storm(bit smallest);
+// reinstall of a silent core needs a way of the same full set. With shared set, each line is
+// shared by a silent core and a late one, so a silent core owes only its SnpResp.
+task bi_storm(bit smallest, bit shared = 0);
   int set = 500;
   int tick = 256;
   int per_reader = 6;
@@ -496,11 +497,16 @@ task bi_storm(bit smallest);
   bit [31:0] evictions1;
   bit err;
   line_t held[$];
+  int held_core[$];
   vh_tb_txn storm[$];
   vh_tb_txn t;
   longint began;
   longint worst = 0;
   void'($value$plusargs("tick=%d", tick));
+  // The shared storm runs long enough for the buffer to come back to each entry and
+  // generation while the silent cores still owe
+  if (shared) per_reader = 24;
+  void'($value$plusargs("per_reader=%d", per_reader));
   start();
   set_timeout(tick, 15);
   if (smallest) begin
@@ -511,12 +517,20 @@ task bi_storm(bit smallest);
   expect_that(smallest || v == 32'(VH_RST_BI_TIMEOUT), $sformatf("BI_TIMEOUT reads %0d", v));
   $display("%s: BI_TIMEOUT reads %0d, tick %0d cycles", env.test_name, v, tick);
 
-  // Two lines of the set in each of cores 0 to 7, clean and unique
+  // Two lines of the set in each of cores 0 to 7, clean and unique, or four lines in each
+  // pair of a silent and a late core, shared
   for (int k = 0; k < VH_WAY_N; k++) begin
     line_t l = env.line_at(set, 20 + k);
-    nd[k/2].l2_ways = 1000;
-    own_clean(k / 2, l);
+    int n = shared ? (k / 2) % 4 : k / 2;
+    nd[n].l2_ways = 1000;
+    if (shared) begin
+      nd[n+4].l2_ways = 1000;
+      share_pair(n, n + 4, l);
+    end else begin
+      own_clean(n, l);
+    end
     held.push_back(l);
+    held_core.push_back(n);
   end
   settle();
   for (int n = 0; n < 4; n++) nd[n].lose_bi_next = 1_000_000;
@@ -581,7 +595,7 @@ task bi_storm(bit smallest);
 
   // A silent core that still holds its line is listed, so a ReadUnique invalidates it
   foreach (held[k]) begin
-    int n = k / 2;
+    int n = held_core[k];
     if (nd[n].state(held[k]) == VH_ST_I) continue;
     t = nd[8].read_unique(held[k]);
     env.wait_done(t);
@@ -596,6 +610,10 @@ endtask
 
 task t_bi_storm_min_timeout();
   bi_storm(1);
+endtask
+
+task t_bi_storm_silent_sharers();
+  bi_storm(1, 1);
 endtask
 
 task t_bi_storm_reset_timeout();
