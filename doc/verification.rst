@@ -1651,9 +1651,8 @@ its htid. F2 runs against ``bi_storm_silent_sharers``, in which every line of a 
 shared by a core that never answers a back-invalidation and one that answers late, so a
 silent core owes only its SnpResp and not data. The storm of 576 reads brings the buffer
 back to each entry and generation while those cores still owe, and the test stops on
-``a_bi_snoop_unowed`` with F2. ``bi_storm_min_timeout`` no longer does, because its silent
-cores are owners, whose data debt keeps the generation owed by itself, and its 144 reads
-reuse too few entries and generations. For F4 the checker leaves the beats of a timeout close out of ``a_beat_once``,
+``a_bi_snoop_unowed`` with F2. With F2, ``bi_storm_min_timeout`` (silent owners, 144 reads)
+and the shared storm cut to 144 reads both pass on this tree, which was not traced further. For F4 the checker leaves the beats of a timeout close out of ``a_beat_once``,
 which would otherwise fail in the same cycle as ``a_close_no_resend``.
 
 Cover points
