@@ -49,7 +49,7 @@ the registers through `sw/vh_regs.h`.
 | Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, one retry queue across the four QoS classes in which an aged class is granted by the age of its oldest retry, so a waiting retry is passed by at most `QOS_AGING` younger ones, grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `prefetch`, `grant_reclaim_egress_held`, `bw_llc_hit_classes`, `atomic_mix_*`, `make formal` (grant order with the settings free) |
 | 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `answer_race_wrdata`, `answer_race_snoop`, `snoop_credit_hold`, `snoop_credit_hold_abort`, `p0_wait_traffic`, `p0_wait_one_set`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
-| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation, and an owner that still owes data at the timeout gets one more timer run, after which a silent owner stays listed beside its line filled poisoned into the LLC | `unit_sf`, `bi_late_owner`, `bi_late_reader_waits`, `bi_late_clean_answer`, `bi_silent_owner_fill`, `bi_clean_owner_late_sharer`, `fence_bi_owner_lost`, `fence_dirty_owner_inflight`, `answer_race_bi`, `bi_timer_lowered`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_snoop_credit_wait`, `bi_wbpend_data_run`, `bi_data_run_wbpend` |
+| Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation, and an owner that still owes data at the timeout gets one more timer run, after which a silent owner stays listed beside its line filled poisoned into the LLC | `unit_sf`, `bi_late_owner`, `bi_late_reader_waits`, `bi_late_clean_answer`, `bi_silent_owner_fill`, `bi_clean_owner_late_sharer`, `fence_bi_owner_lost`, `fence_dirty_owner_inflight`, `answer_race_bi`, `bi_timer_lowered`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_storm_silent_sharers`, `bi_snoop_credit_wait`, `bi_wbpend_data_run`, `bi_data_run_wbpend` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, and a restore pass after a B error that puts the failed line back poisoned. A held UC read closed by its timeout takes the line dirty, a CleanShared recalls the owner when its write fails, and the restore waits only for the tracker's own free | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `cmp_timeout_dirty_stream`, `berr_two_restores`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `clean_shared_recall_evicted`, `clean_shared_silent_recall`, `clean_shared_timeout_berr`, `clean_shared_fenced_berr`, `berr_bi_buffer` |
 | Line buffers with byte strobes and poison merging, stray and stale beats dropped, late beats that a timed-out tracker refuses counted as payment of the debt its close records, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `unit_mem`, `berr_buffer_write_data`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
