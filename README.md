@@ -80,7 +80,7 @@ the registers through `sw/vh_regs.h`.
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
-| Unit layouts at `SET_W=6` | 29 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_mem_wq`, `vh_cmp` and `vh_snp_rsp` this time, on commits whose RTL of the three is this tree's), 5 of the passed rows (`vh_amo`, `vh_trk_cam`, `vh_trk_pend`, `vh_regs`, `vh_ing`) on RTL that has changed since, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 31 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_mem_wq`, `vh_cmp`, `vh_snp_rsp`, `vh_snp_jobs` and `vh_dir_stage` this time, on commits whose RTL of the five is this tree's), 5 of the passed rows (`vh_amo`, `vh_trk_cam`, `vh_trk_pend`, `vh_regs`, `vh_ing`) on RTL that has changed since, `vh_sf_pipe` failed setup by 197 ps at WC, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | Check steps on 2 CPUs | Each step alone on two cores (`taskset`) of the shared machine beside other builds, after the builds of `make test` had filled the object cache. `make mutants`: 1,234 s, 2,198 s of CPU, 37 of 37 killed. A unit mutant took 5 to 59 s (F1 83 s and F4 137 s, whose new constants change a header, so the whole unit compiles again), a `unit_trk` mutant 46 to 160 s (its test runs about a minute before it fails), a top-level one 91 to 144 s, F6 544 s because it compiles the whole testbench again, and F7 102 s after it. `make formal`: 170 s, 183 s of CPU, before the CAM and exclusive monitor proofs were cut to depths 2 and 5 (together 50 s down to 19 s). `make lint`: 62 s with its passes side by side, 80 s of CPU. `make elab`: 40 to 58 s on one core | the whole `.ci/run` within 120 minutes on 2 CPUs | `make mutants`, `make formal`, `make lint`, `make elab` |
 | `.ci/run` wall time | On commit f863827 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside two layouts: lint 203 s, elab 110 s, formal 312 s (97 passed), test 1,365 s (369 passed, 0 failed, 11 known), coverage 10 s, mutants 1,126 s (30 of 30 killed, checker faults F1 to F7 all stopped), 2,495 s (42 minutes) in all. On 2 CPUs (`taskset -c 0,1`) on the earlier commit f29d2b6, beside layouts and up to eight other builds: lint 226 s, elab 143 s, formal 432 s, test 5,602 s, mutants 3,814 s, 157 minutes in all, and F1 and F4 undecided because their runs ended with no output while memory was short. No 2-CPU run was made on an idle machine. `make test` alone on 2 CPUs (`taskset -c 6,7`, 2 jobs), beside layouts and other test builds at a load average of 13 to 16 on 8 cores: 2,825 s on commit 0195017 with an empty object cache (380 runs, 11 minutes of builds), and 1,576 s on this tree with a warm cache (365 runs, 3.4 minutes of builds) | about half an hour, at most 120 minutes | `.ci/run` |
@@ -118,8 +118,8 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_trk_restore` | 359 | 85 | +1,532 / +1,730 | +32.0 / +26.0 | 0 | 4 | passed, commit 3c5ca73 |
 | `vh_trk_progress` |  |  |  |  |  |  | run on commit 3c5ca73 not finished when this table was written; the RTL has changed since |
 | `vh_trk_pend` | 38,946 | 9,453 | +4 / +660 | +48.1 / +32.2 | 0 | 183 | passed, commit f29d2b6, 12.6 GB at its peak; the RTL has changed since |
-| `vh_dir_stage` |  |  |  |  |  |  | not run; the RTL has changed since |
-| `vh_sf_pipe` |  |  |  |  |  |  | not run; the RTL has changed since |
+| `vh_dir_stage` | 5,620 | 1,313 | +12 / +667 | +30.2 / +23.4 | 0 | 9 | passed, commit 06615b9, whose RTL of the unit is this tree's |
+| `vh_sf_pipe` | 27,698 | 7,705 | -197 / +579 | +29.2 / +24.0 | 0 | 40 | failed setup at WC, commit 06615b9 (this tree's RTL of the unit), first attempt. The failing paths run through the unit from the input `pipe_look_free_clean` to the outputs `sf_p3_replay`, `pipe_look_miss`, `sf_p3_victim_valid`, `pipe_look_own_miss` and `sf_p3_bi_full`, which the unit constraints give both an input and an output budget |
 | `vh_sf_bi` |  |  |  |  |  |  | with vh_sf_bi_slot and vh_sf_bi_send since the split; stopped twice in detailed routing to free memory before it, no figure |
 | `vh_dbuf_read` |  |  |  |  |  |  | failed in clock tree synthesis on commit cda910c (repair stopped at its maximum buffer count), one attempt, no figure |
 | `vh_dbuf_arm` |  |  |  |  |  |  | killed out of memory in detailed routing (9.9 GB, second pass) after 2 hours 19 minutes on commit 8fa38a5; the run before did not finish. Two attempts, no figure; the RTL has changed since |
@@ -135,7 +135,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_lld_rtn` | 14,636 | 4,905 | +614 / +1,300 | +48.5 / +30.4 | 0 | 61 | passed, commit 64665cf |
 | `vh_lld_fill` | 3,075 | 901 | +719 / +1,008 | +44.2 / +30.0 | 0 | 24 | passed, commit 8fa38a5 |
 | `vh_lld_scrub` | 793 | 199 | +1,134 / +1,544 | +18.1 / +15.5 | 0 | 102 | passed, commit b4afb9d |
-| `vh_snp_jobs` |  |  |  |  |  |  | run on commit f29d2b6 stopped because this tree changes the unit, no figure |
+| `vh_snp_jobs` | 43,984 | 11,693 | +458 / +868 | +58.2 / +40.8 | 0 | 86 | passed, commit 06615b9, whose RTL of the unit is this tree's, 14.2 GB at its peak |
 | `vh_snp_rsp` | 2,124 | 529 | +678 / +1,003 | +37.4 / +24.7 | 0 | 7 | passed, commit 06615b9, whose RTL of the unit is this tree's |
 | `vh_snp_send` | 2,116 | 1,740 | +274 / +793 | +40.0 / +18.6 | 0 | 17 | passed, commit 342ccd9 |
 | `vh_snp_report` | 2,361 | 533 | +42 / +691 | +39.6 / +22.5 | 0 | 7 | passed, commit f29d2b6 |
@@ -191,11 +191,15 @@ the netlist of this tree's RTL.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- Of the 41 units and submodules of the layout table, 29 have passed `make pnr` on this
+- Of the 41 units and submodules of the layout table, 31 have passed `make pnr` on this
   tree's RTL of the unit or on the commits the table names. This tree changes the RTL of
   `vh_amo`, `vh_arb`, `vh_trk_cam`, `vh_trk_pend`, `vh_trk_progress`, `vh_dbuf_read`,
   `vh_dbuf_arm` and `vh_sf_bi`, so the passing figures of `vh_amo`, `vh_trk_cam` and
-  `vh_trk_pend` are of earlier RTL, as are those of `vh_regs` and `vh_ing`. The rows without
+  `vh_trk_pend` are of earlier RTL, as are those of `vh_regs` and `vh_ing`. `vh_sf_pipe`
+  failed its first attempt on this tree's RTL with -197 ps of setup slack at WC, on
+  combinational paths through the unit from the back-invalidation buffer's lookup result to
+  the P3 replay and victim outputs, which the unit constraints give both an input and an
+  output budget, so they are tighter there than in the slice. The rows without
   a pass on this tree's RTL are queued one at a time, and their runs were not finished when
   this was written. `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm` were killed out of memory
   in detailed routing on earlier RTL beside other runs, and `vh_dbuf_read` failed its first
