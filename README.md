@@ -199,7 +199,7 @@ found by review, with its reason.
   failed its first attempt on this tree's RTL with -197 ps of setup slack at WC, on
   combinational paths through the unit from the back-invalidation buffer's lookup result to
   the P3 replay and victim outputs, which the unit constraints give both an input and an
-  output budget, so they are tighter there than in the slice. The rows without
+  output budget. Whether the same paths close in the slice was not checked. The rows without
   a pass on this tree's RTL are queued one at a time, and their runs were not finished when
   this was written. `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm` were killed out of memory
   in detailed routing on earlier RTL beside other runs, and `vh_dbuf_read` failed its first
