@@ -80,7 +80,7 @@ the registers through `sw/vh_regs.h`.
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
-| Unit layouts at `SET_W=6` | 31 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_mem_wq`, `vh_cmp`, `vh_snp_rsp`, `vh_snp_jobs` and `vh_dir_stage` this time, on commits whose RTL of the five is this tree's), 5 of the passed rows (`vh_amo`, `vh_trk_cam`, `vh_trk_pend`, `vh_regs`, `vh_ing`) on RTL that has changed since, `vh_sf_pipe` failed setup by 197 ps at WC, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 32 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_mem_wq`, `vh_cmp`, `vh_snp_rsp`, `vh_snp_jobs`, `vh_dir_stage` and `vh_trk_address` this time, on commits whose RTL of the six is this tree's), 5 of the passed rows (`vh_amo`, `vh_trk_cam`, `vh_trk_pend`, `vh_regs`, `vh_ing`) on RTL that has changed since, `vh_sf_pipe` failed setup by 197 ps at WC, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | Check steps on 2 CPUs | Each step alone on two cores (`taskset`) of the shared machine beside other builds, after the builds of `make test` had filled the object cache. `make mutants`: 1,234 s, 2,198 s of CPU, 37 of 37 killed. A unit mutant took 5 to 59 s (F1 83 s and F4 137 s, whose new constants change a header, so the whole unit compiles again), a `unit_trk` mutant 46 to 160 s (its test runs about a minute before it fails), a top-level one 91 to 144 s, F6 544 s because it compiles the whole testbench again, and F7 102 s after it. `make formal`: 170 s, 183 s of CPU, before the CAM and exclusive monitor proofs were cut to depths 2 and 5 (together 50 s down to 19 s). `make lint`: 62 s with its passes side by side, 80 s of CPU. `make elab`: 40 to 58 s on one core | the whole `.ci/run` within 120 minutes on 2 CPUs | `make mutants`, `make formal`, `make lint`, `make elab` |
 | `.ci/run` wall time | On commit f863827 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside two layouts: lint 203 s, elab 110 s, formal 312 s (97 passed), test 1,365 s (369 passed, 0 failed, 11 known), coverage 10 s, mutants 1,126 s (30 of 30 killed, checker faults F1 to F7 all stopped), 2,495 s (42 minutes) in all. On 2 CPUs (`taskset -c 0,1`) on the earlier commit f29d2b6, beside layouts and up to eight other builds: lint 226 s, elab 143 s, formal 432 s, test 5,602 s, mutants 3,814 s, 157 minutes in all, and F1 and F4 undecided because their runs ended with no output while memory was short. No 2-CPU run was made on an idle machine. `make test` alone on 2 CPUs (`taskset -c 6,7`, 2 jobs), beside layouts and other test builds at a load average of 13 to 16 on 8 cores: 2,825 s on commit 0195017 with an empty object cache (380 runs, 11 minutes of builds), and 1,576 s on this tree with a warm cache (365 runs, 3.4 minutes of builds) | about half an hour, at most 120 minutes | `.ci/run` |
@@ -108,7 +108,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_llt` | 31,100 | 16,330 | +343 / +913 | +16.8 / +26.5 | 0 | 88 | passed, commit 57ebca7, 12.6 GB at its peak |
 | `vh_cmp` | 26,587 | 9,670 | +386 / +995 | +42.3 / +28.1 | 0 | 38 | passed, commit 0195017, whose RTL of the unit is this tree's, 10.7 GB at its peak |
 | `vh_arb` |  |  |  |  |  |  | stopped in global routing on commit 57ebca7 to free memory for the full-size synthesis, no figure |
-| `vh_trk_address` |  |  |  |  |  |  | not run |
+| `vh_trk_address` | 31,216 | 9,558 | +288 / +777 | +55.6 / +35.6 | 0 | 38 | passed, commit 06615b9, whose RTL of the unit is this tree's, 9.8 GB at its peak |
 | `vh_trk_request` | 10,442 | 3,130 | +387 / +804 | +63.6 / +40.5 | 0 | 41 | passed, commit 52379fd |
 | `vh_trk_result` | 21,132 | 6,614 | +350 / +789 | +41.9 / +33.8 | 0 | 27 | passed, commit cda910c |
 | `vh_trk_pin` | 12,919 | 4,681 | +1,022 / +1,459 | +47.2 / +30.7 | 0 | 30 | passed, commit f484a48, at 30% utilization for its 2,506 pins |
@@ -191,7 +191,7 @@ the netlist of this tree's RTL.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- Of the 41 units and submodules of the layout table, 31 have passed `make pnr` on this
+- Of the 41 units and submodules of the layout table, 32 have passed `make pnr` on this
   tree's RTL of the unit or on the commits the table names. This tree changes the RTL of
   `vh_amo`, `vh_arb`, `vh_trk_cam`, `vh_trk_pend`, `vh_trk_progress`, `vh_dbuf_read`,
   `vh_dbuf_arm` and `vh_sf_bi`, so the passing figures of `vh_amo`, `vh_trk_cam` and
