@@ -71,19 +71,18 @@ the registers through `sw/vh_regs.h`.
 | 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, at a chain step of 20 cycles. With four outstanding at the reset registers: 2,559 with core c in class c mod 4 (both seeds), 2,546 to 2,567 with a class drawn per request (seeds 1 to 4), 2,542 to 2,549 with two classes, 2,776 and 2,780 with one core in a class of its own, 2,541 with every `QOS_SHARE` 0 or at its largest. With `QOS_AGING` 255, 6,246, and 13,280 with `QOS_SHARE` giving class 3 the pool (known issues) | at most 3,000 in any QoS classes at the reset registers | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
 | Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
-| Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit f863827 (353 runs report the figure), with the fence term only while a node may owe; least margin 4,092 cycles, 8 against a bound of 4,100 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 562,619, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
-| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,753 of 4,773), 99.2% of branches (1,977 of 1,992), 88 of 88 cover points of the test plan, 4 exclusions, on commit f863827 (`.ci/run`) | 90%, every cover point | `make coverage` |
-| Formal proofs | 97 proofs passed on commit f863827, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
-| Mutants | 30 of 30 killed, none waived, on commit f863827 | 30 of 30, at most two waived | `make mutants` |
-| Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and names no check (a rerun on this tree's bound stopped on `a_entry_frees` first), and F7 runs without the monitor and is stopped by `a_entry_frees` | every named assertion fires, and a stalled request fails its bound | `make mutants` |
+| Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit ca31858 (375 runs report the figure), with the fence term only while a node may owe; least margin 4,092 cycles, 8 against a bound of 4,100 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 562,619, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
+| Line and branch coverage, unit and top-level tests merged | 99.5% of lines (4,835 of 4,857), 99.4% of branches (2,012 of 2,024), 88 of 88 cover points of the test plan, 4 exclusions, on commit ca31858 (`.ci/run`) | 90%, every cover point | `make coverage` |
+| Formal proofs | 97 proofs passed on commit ca31858, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
+| Mutants | 30 of 30 killed, none waived, on commit ca31858 | 30 of 30, at most two waived | `make mutants` |
+| Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit ca31858. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and names no check (a rerun on an earlier tree's bound stopped on `a_entry_frees` first), and F7 runs without the monitor and is stopped by `a_entry_frees` | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | on commit db45c65, stopped at the end of the session after seeds 1 to 16 of each of the 19 random tests and seed 17 of ten of them: 298 runs passed, 16 failed, all of them `fence_silent_storm` (seeds 1 to 16) on the known `UNCONTAINED` count of the reference monitor; 3 runs cut short are not counted. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 32 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_mem_wq`, `vh_cmp`, `vh_snp_rsp`, `vh_snp_jobs`, `vh_dir_stage` and `vh_trk_address` this time, on commits whose RTL of the six is this tree's), 5 of the passed rows (`vh_amo`, `vh_trk_cam`, `vh_trk_pend`, `vh_regs`, `vh_ing`) on RTL that has changed since, `vh_sf_pipe` failed setup by 197 ps at WC, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| Check steps on 2 CPUs | Each step alone on two cores (`taskset`) of the shared machine beside other builds, after the builds of `make test` had filled the object cache. `make mutants`: 1,234 s, 2,198 s of CPU, 37 of 37 killed. A unit mutant took 5 to 59 s (F1 83 s and F4 137 s, whose new constants change a header, so the whole unit compiles again), a `unit_trk` mutant 46 to 160 s (its test runs about a minute before it fails), a top-level one 91 to 144 s, F6 544 s because it compiles the whole testbench again, and F7 102 s after it. `make formal`: 170 s, 183 s of CPU, before the CAM and exclusive monitor proofs were cut to depths 2 and 5 (together 50 s down to 19 s). `make lint`: 62 s with its passes side by side, 80 s of CPU. `make elab`: 40 to 58 s on one core | the whole `.ci/run` within 120 minutes on 2 CPUs | `make mutants`, `make formal`, `make lint`, `make elab` |
-| `.ci/run` wall time | On commit f863827 in a fresh clone with an empty HOME on 6 CPUs (`taskset -c 2-7`), beside two layouts: lint 203 s, elab 110 s, formal 312 s (97 passed), test 1,365 s (369 passed, 0 failed, 11 known), coverage 10 s, mutants 1,126 s (30 of 30 killed, checker faults F1 to F7 all stopped), 2,495 s (42 minutes) in all. On 2 CPUs (`taskset -c 0,1`) on the earlier commit f29d2b6, beside layouts and up to eight other builds: lint 226 s, elab 143 s, formal 432 s, test 5,602 s, mutants 3,814 s, 157 minutes in all, and F1 and F4 undecided because their runs ended with no output while memory was short. No 2-CPU run was made on an idle machine. `make test` alone on 2 CPUs (`taskset -c 6,7`, 2 jobs), beside layouts and other test builds at a load average of 13 to 16 on 8 cores: 2,825 s on commit 0195017 with an empty object cache (380 runs, 11 minutes of builds), and 1,576 s on this tree with a warm cache (365 runs, 3.4 minutes of builds) | about half an hour, at most 120 minutes | `.ci/run` |
+| `.ci/run` wall time | On commit ca31858 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside one layout on the other six cores: lint 157 s, elab 127 s and formal 312 s (97 passed) beside the test step, test 1,991 s (391 passed, 0 failed, 3 known), coverage 10 s, mutants 975 s (37 of 37 killed: 30 mutants and the checker faults F1 to F7), 2,970 s (49 minutes) in all. The run before it, on commit 3cc9b9c, took 52 minutes and failed only on F2, which `bi_storm_min_timeout` no longer stopped | about half an hour, at most 120 minutes | `.ci/run` |
 
 ## Layout
 
@@ -210,15 +209,6 @@ found by review, with its reason.
 - `vh_ffs` finds the lowest set bit through a ripple, which the laid-out units were signed
   off with. A log-depth form lifts the unit synthesis slack of `vh_arb` from +75.5 ps to
   +266.6 ps, but it would change eight laid-out units, so it waits for their next layout.
-- `.ci/run` on 2 CPUs took 157 minutes on a loaded machine, past the limit of 120. By the
-  CPU time of the 6-CPU run it would take close to two hours on an idle 2-CPU machine, so
-  the test and mutant steps need cutting for such a machine. `make mutants` takes about 2,200 s
-  of CPU (21 minutes on two loaded cores), and lint, elab and formal together about 300 s beside
-  the tests. The test step of this tree
-  took 26 minutes on 2 loaded CPUs with a warm object cache. `.ci/run` starts from an empty
-  cache, and the builds then take about 8 minutes longer (the unit testbenches 16 minutes of
-  one CPU and `tb_top` 5 minutes against 3 and 1.4 warm), so we expect about 34 minutes. The
-  whole `.ci/run` has not been run on 2 CPUs on this tree.
 - `make gate` passed on the netlist of commit 488fc50, whose RTL predates the fixes and the
   failed-node fence of the last two trees and the changes of this one. It was not run this
   time, because the full-size synthesis and the layouts had the memory. The model of the
