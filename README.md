@@ -80,7 +80,7 @@ the registers through `sw/vh_regs.h`.
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
-| Unit layouts at `SET_W=6` | 32 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_mem_wq`, `vh_cmp`, `vh_snp_rsp`, `vh_snp_jobs`, `vh_dir_stage`, `vh_trk_address`, `vh_amo` and `vh_regs` this time, on commits whose RTL of the eight is this tree's), 3 of the passed rows (`vh_trk_cam`, `vh_trk_pend`, `vh_ing`) on RTL that has changed since, `vh_sf_pipe` failed setup by 197 ps at WC, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 32 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_mem_wq`, `vh_cmp`, `vh_snp_rsp`, `vh_snp_jobs`, `vh_dir_stage`, `vh_trk_address`, `vh_amo`, `vh_regs` and `vh_trk_cam` this time, on commits whose RTL of the nine is this tree's), 2 of the passed rows (`vh_trk_pend`, `vh_ing`) on RTL that has changed since, `vh_sf_pipe` failed setup by 197 ps at WC, 1 failed in clock tree synthesis, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time | On commit ca31858 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside one layout on the other six cores: lint 157 s, elab 127 s and formal 312 s (97 passed) beside the test step, test 1,991 s (391 passed, 0 failed, 3 known), coverage 10 s, mutants 975 s (37 of 37 killed: 30 mutants and the checker faults F1 to F7), 2,970 s (49 minutes) in all. The run before it, on commit 3cc9b9c, took 52 minutes and failed only on F2, which `bi_storm_min_timeout` no longer stopped | about half an hour, at most 120 minutes | `.ci/run` |
 
@@ -111,7 +111,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_trk_request` | 10,442 | 3,130 | +387 / +804 | +63.6 / +40.5 | 0 | 41 | passed, commit 52379fd |
 | `vh_trk_result` | 21,132 | 6,614 | +350 / +789 | +41.9 / +33.8 | 0 | 27 | passed, commit cda910c |
 | `vh_trk_pin` | 12,919 | 4,681 | +1,022 / +1,459 | +47.2 / +30.7 | 0 | 30 | passed, commit f484a48, at 30% utilization for its 2,506 pins |
-| `vh_trk_cam` | 14,323 | 4,755 | +283 / +758 | +52.9 / +33.5 | 0 | 70 | passed, commit 1b16497, at 30% utilization for its 2,634 pins; the RTL has changed since |
+| `vh_trk_cam` | 14,038 | 4,722 | +248 / +762 | +50.9 / +31.5 | 0 | 20 | passed, commit 28e9134, whose RTL of the unit is this tree's, at 30% utilization for its pins |
 | `vh_trk_p0` |  |  |  |  |  |  | killed out of memory in detailed routing (70% of the first pass, 7.0 GB) at 30% utilization on commit 8fa38a5; the run before stopped at pin placement at 40%. Two attempts, no figure; the RTL has changed since |
 | `vh_trk_hold` | 1,644 | 448 | +416 / +1,200 | +42.1 / +29.7 | 0 | 19 | passed, commit 8fa38a5 |
 | `vh_trk_restore` | 359 | 85 | +1,532 / +1,730 | +32.0 / +26.0 | 0 | 4 | passed, commit 3c5ca73 |
@@ -193,8 +193,8 @@ found by review, with its reason.
 - Of the 41 units and submodules of the layout table, 32 have passed `make pnr` on this
   tree's RTL of the unit or on the commits the table names. This tree changes the RTL of
   `vh_amo`, `vh_arb`, `vh_trk_cam`, `vh_trk_pend`, `vh_trk_progress`, `vh_dbuf_read`,
-  `vh_dbuf_arm` and `vh_sf_bi`, so the passing figures of `vh_trk_cam` and `vh_trk_pend`
-  are of earlier RTL, as are those of `vh_ing`. `vh_amo` passed again on this tree's RTL. `vh_sf_pipe`
+  `vh_dbuf_arm` and `vh_sf_bi`, so the passing figure of `vh_trk_pend` is of earlier RTL,
+  as is that of `vh_ing`. `vh_amo` and `vh_trk_cam` passed again on this tree's RTL. `vh_sf_pipe`
   failed its first attempt on this tree's RTL with -197 ps of setup slack at WC, on
   combinational paths through the unit from the back-invalidation buffer's lookup result to
   the P3 replay and victim outputs, which the unit constraints give both an input and an
