@@ -33,9 +33,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
-# The event log and the row store of vh_mem and the send side of vh_snp are little more
-# than their register file macros, which are taller than the core that 40% gives them
-ifneq ($(filter $(UNIT),vh_mem_ev vh_mem_rows vh_snp_send),)
+# The event log and the row store of vh_mem, the send side of vh_snp and the read side of
+# the line buffers are little more than their register file macros, which are taller than
+# the core that 40% gives them (vh_dbuf_read left 26 cells without a place beside them)
+ifneq ($(filter $(UNIT),vh_mem_ev vh_mem_rows vh_snp_send vh_dbuf_read),)
 export CORE_UTILIZATION = 25
 endif
 # The tracker issue stage, the address CAM and the pin masks have more pins than the
