@@ -68,7 +68,7 @@ the registers through `sw/vh_regs.h`.
 | LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
 | Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used. In `dbuf_shared_mix` the slot took its turn 4 times in 3,000 cycles and never needed the hold | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval. With three reads per core in flight, each in a random QoS class and each line dropped once read, 0.495, and 0.489 with the scrubber | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`, `bw_llc_hit_classes`, `bw_llc_hit_classes_scrub`) |
-| 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, at a chain step of 20 cycles. With four outstanding at the reset registers: 2,559 with core c in class c mod 4 (both seeds), 2,546 to 2,567 with a class drawn per request (seeds 1 to 4), 2,542 to 2,549 with two classes, 2,776 and 2,780 with one core in a class of its own, 2,541 with every `QOS_SHARE` 0 or at its largest. With `QOS_AGING` 255, 6,246, and 13,280 with `QOS_SHARE` giving class 3 the pool (known issues) | at most 3,000 in any QoS classes at the reset registers | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
+| 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, at a chain step of 20 cycles. With four outstanding at the reset registers: 2,559 with core c in class c mod 4 (both seeds), 2,546 to 2,567 with a class drawn per request (seeds 1 to 4), 2,542 to 2,549 with two classes, 2,776 and 2,780 with one core in a class of its own, 2,541 with every `QOS_SHARE` 0 or at its largest. With `QOS_AGING` 255, 6,246, and 13,280 with `QOS_SHARE` giving class 3 the pool (known issues) | at most 3,000 with up to four outstanding per core in any QoS classes (specification) | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
 | Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit ca31858 (375 runs report the figure), with the fence term only while a node may owe; least margin 4,092 cycles, 8 against a bound of 4,100 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 562,619, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
@@ -227,12 +227,14 @@ found by review, with its reason.
   timeout as due while the SNP port is busy or without credit, and its bound leaves out
   the snoop-send and hold terms that the specification adds, so it is looser in the first
   and stricter in the second.
-- With `QOS_AGING` at 255 a queued retry can be passed by 255 younger retries before its
-  class ages, so the atomic contention load takes up to 6,246 cycles, and 13,280 with
-  `QOS_SHARE` giving class 3 the pool, against 3,000 at the reset registers
+- The atomic contention target (3,000 cycles) is missed with `QOS_AGING` at 255: 6,246
+  cycles, and 13,280 with `QOS_SHARE` giving class 3 the pool
   (`atomic_mix_share0_aging255`, `atomic_mix_share127_aging255`,
-  `atomic_mix_high_share_aging255`). The target holds at the reset registers in every class
-  mix that `make test` runs, with 220 cycles to spare at worst. The early hand-over lets a
+  `atomic_mix_high_share_aging255`). A queued retry can then be passed by 255 younger
+  retries before its class ages. While every tracker is held, each of those grants waits for
+  a tracker to free, which on this load is one atomic every 20 cycles, so the register's own
+  rule lets that wait reach 5,100 cycles. The target holds at the reset registers in every class mix that
+  `make test` runs, with 220 cycles to spare at worst. The early hand-over lets a
   successor's snoops reach cores before the CompData of the atomic ahead has left. They go
   only to cores that kept the line or never answered, and the reference monitor checks only
   the completion order there.
