@@ -36,9 +36,11 @@ Units
      - ``vh_egr``, ``vh_egr_chan``
      - Per-channel credit counters and output registers
    * - Request arbiter
-     - ``vh_arb``
-     - Accept or retry, QoS shares, pending grants, PCrdGrant order, prefetch decline;
-       owns the tracker free list
+     - ``vh_arb``, ``vh_arb_owed``, ``vh_arb_hold``
+     - Accept or retry, QoS shares, the tracker free list, grant slots and PCrdGrant order,
+       prefetch decline. The retry queue and overflow counts of the owed grants
+       (``vh_arb_owed``) and the counts of credited requests on their way from the port
+       (``vh_arb_hold``)
    * - Transaction tracker
      - ``vh_trk``, ``vh_trk_cam``, ``vh_trk_p0``, ``vh_trk_seq``, ``vh_trk_progress``,
        ``vh_trk_wait``, ``vh_trk_timer``, ``vh_trk_hold``, ``vh_trk_address``,
@@ -204,14 +206,14 @@ copy. In P4 the pass then tells the write queue to free the slot
 (``dir_p4_restore_drop_valid``) in place of the data-array read that would end it.
 
 A restore pass also replays while its line is in the back-invalidation buffer, on the same
-``sf_p3_bi_hit`` that replays a request. The entry may hold the line's only owner, which the
-SF lookup cannot see, and a silent owner goes back into the SF only with the entry's
+``sf_p3_bi_hit`` that replays a request. The entry may hold the line's only owner, which
+the SF lookup cannot see, and a silent owner goes back into the SF only with the entry's
 reinstall. If the pass wrote first, the failed line would sit dirty in the LLC in place of
-the entry's poisoned fill, beside the owner's UD copy. P0 keeps the replayed pass and retries it only
-after an entry of the buffer has freed (``sf_bi_freed``, raised when an entry's generation
-moves on). A free seen while the pass was in flight counts as well, because the buffer check
-in P3 may be older than it. The tracker checker asserts that no restore decides while the
-line is in the buffer (``a_restore_after_bi``).
+the entry's poisoned fill, beside the owner's UD copy. P0 keeps the replayed pass and
+retries it only after an entry of the buffer has freed (``sf_bi_freed``, raised when an
+entry's generation moves on). A free seen while the pass was in flight counts as well,
+because the buffer check in P3 may be older than it. The tracker checker asserts that no
+restore decides while the line is in the buffer (``a_restore_after_bi``).
 
 No other restore pass runs while this one waits, although the entry can take two
 ``BI_TIMEOUT`` runs. The requests of the waiting line must stay held from the moment the
@@ -258,15 +260,15 @@ asserts both (``a_clean_berr_pass``, ``a_restore_after_writer``), and that step 
 SF in state S whenever it lists anybody (``a_recall_no_owner``).
 
 An owner that never answered the SnpCleanShared cannot be recalled, because it still owes a
-SnpResp with our htid, and we cannot demote it to a sharer, because the late snoop leaves it
-in UC and a reader beside it would break the single-writer rule. For it the step 2 pass
-sends nothing, leaves the SF alone and writes the tracker's own buffer, which holds the line
-that went to memory with every chunk poisoned, into the LLC dirty. ``owner_lost`` from
-``vh_dir_req`` tells us this case, as it does at step 1, and a fenced owner is caught by the
-same term. The restore pass then yields to the dirty LLC copy. Later requests snoop the owner
-first and fall back on the LLC when it answers without data. A ReadUnique that the owner
-forwards keeps such a dirty LLC copy instead of dropping it, because the forwarded copy may
-be clean.
+SnpResp with our htid, and we cannot demote it to a sharer, because the late snoop leaves
+it in UC and a reader beside it would break the single-writer rule. For it the step 2 pass
+sends nothing, leaves the SF alone and writes the tracker's own buffer, which holds the
+line that went to memory with every chunk poisoned, into the LLC dirty. ``owner_lost`` from
+``vh_dir_req`` tells us this case, as it does at step 1, and a fenced owner is caught by
+the same term. The restore pass then yields to the dirty LLC copy. Later requests snoop the
+owner first and fall back on the LLC when it answers without data. A ReadUnique that the
+owner forwards keeps such a dirty LLC copy instead of dropping it, because the forwarded
+copy may be clean.
 
 The write queue hears the free straight from the tracker (``trk_mem_free_valid``), not the
 later return to the arbiter. A recalled owner that never answers keeps its tracker held in
@@ -281,12 +283,12 @@ holds the line of the waiting pass. The tracker checker asserts this
 (``a_restore_single``).
 
 The back-invalidation buffer check gives the same answer as a compare in P3, but we make
-the line compares a cycle early to keep them off the path to the SF output. While an op is in
-P2, its line is compared with every entry as it will be in P3 (an entry written in that
-cycle counts with its new line). A line can also move into the buffer in the very cycle
-the op is in P3, from the op ahead of it in P4, and such a request must replay too. For
-that case the op ahead compares the tag of every way of its row with the P2 line while it
-is in P3, and in P4 its insert selects the result for the way it moves out.
+the line compares a cycle early to keep them off the path to the SF output. While an op is
+in P2, its line is compared with every entry as it will be in P3 (an entry written in that
+cycle counts with its new line). A line can also move into the buffer in the very cycle the
+op is in P3, from the op ahead of it in P4, and such a request must replay too. For that
+case the op ahead compares the tag of every way of its row with the P2 line while it is in
+P3, and in P4 its insert selects the result for the way it moves out.
 
 A tracker hands its line to the next tracker in the chain once only array writes remain
 and its completion has left for egress. The array writes can stay behind because the data
@@ -357,19 +359,20 @@ dhome clear from the debtor of a SnpData record ends the record, because a silen
 that answers without data has nothing more to send.
 
 The tracker close reaches the line buffers a few cycles after the timeout notice, and from
-the notice on ``vh_dbuf_arm`` refuses the tracker's beats. A beat refused in that window, or
-in the close cycle, would come too early to pay a record that does not exist yet, so the
-arm keeps two bits per arm of such beats from the arm's sender and generation, and the close
-leaves them out of the record. A close whose missing beats all came this way records nothing.
-This costs four flops per tracker, and the late test reuses the decode of the accept test.
-The record's valid gains an AND and a 2-bit OR after the close lookup, which synthesis has
-not yet measured. The line buffer checker keeps its own set of the beats each arm's
-sender has sent and asserts that every record holds exactly the expected beats not among them
-(``a_wr_debt_unpaid``, ``a_snp_debt_unpaid``, ``a_bi_debt_unpaid``) and that a tracker close
-with such beats always records them (``a_wr_debt_recorded``, ``a_snp_debt_recorded``).
-Late SnpResps need nothing of this kind, because an aborted job hears them from the abort
-on, in the report cycle too, and a back-invalidation job's report and its late answers
-reach ``vh_sf_bi_slot`` in the same cycle, where the answer wins.
+the notice on ``vh_dbuf_arm`` refuses the tracker's beats. A beat refused in that window,
+or in the close cycle, would come too early to pay a record that does not exist yet, so the
+arm keeps two bits per arm of such beats from the arm's sender and generation, and the
+close leaves them out of the record. A close whose missing beats all came this way records
+nothing. This costs four flops per tracker, and the late test reuses the decode of the
+accept test. The record's valid gains an AND and a 2-bit OR after the close lookup, and the
+unit meets the clock with it (``make synth UNIT=vh_dbuf_arm``). The line buffer checker
+keeps its own set of the beats each arm's sender has sent and asserts that every record
+holds exactly the expected beats not among them (``a_wr_debt_unpaid``,
+``a_snp_debt_unpaid``, ``a_bi_debt_unpaid``) and that a tracker close with such beats
+always records them (``a_wr_debt_recorded``, ``a_snp_debt_recorded``). Late SnpResps need
+nothing of this kind, because an aborted job hears them from the abort on, in the report
+cycle too, and a back-invalidation job's report and its late answers reach
+``vh_sf_bi_slot`` in the same cycle, where the answer wins.
 
 Debts would still last for ever if a node never paid, so ``vh_fence`` gives each of the 40
 requesters a fence clock. We take the set of debtors from three places (the owed job slots
@@ -456,7 +459,7 @@ do not search the 32 vectors for it, because the victim is known only after the 
 Instead the buffer registers an offer each cycle, and the pipeline checks the victim against
 that one vector. The offer is the lowest free entry that has a generation with an empty
 vector, with the first such generation from the entry's next one, so with every core
-answering the generations step as they always did and every victim fits. The second lowest
+answering the generations step in order and every victim fits. The second lowest
 such entry is kept as a spare, because the offer is a cycle old and the insert in P4 may be
 taking it (``offer_taken``). When no free entry has a clean generation, the offer walks the
 entry and generation pairs (``scan_use``), one pair per cycle while the pair's entry is
@@ -488,8 +491,9 @@ reinstall in a full set needs a victim and no entry would be free to take it.
 The SF checker keeps its own copy of the vectors, taken from the job and report ports,
 and asserts that no job snoops a core in the vector of its generation
 (``a_job_skips_owed``). Like the buffer, it clears a fenced core from every vector, because
-the fence cancels the core's debts and a later job may list it again. A second checker, bound to the slice top because the rule needs the
-SF and the snoop engine together, rebuilds the debt from the flits at the ports. A
+the fence cancels the core's debts and a later job may list it again. A second checker,
+bound to the slice top because the rule needs the SF and the snoop engine together, rebuilds
+the debt from the flits at the ports. A
 SnpCleanInvalid sets it for its target and htid, and a SnpResp with that htid from that core
 clears it. The checker asserts that no SnpCleanInvalid goes to a core that owes its htid
 (``a_bi_snoop_unowed``).
@@ -510,13 +514,13 @@ The run ends in one of three ways.
 
 A core that answers is not put back, but in the third case the silent owner goes back as
 owner in its old state (U or O), beside the poisoned LLC copy. We keep it as owner because
-it may still hold the line unique, and a reader must snoop it rather than be served from the
-LLC. For example, core 20 holds a line in SD beside sharer 3 and neither answers. The line
-goes into the LLC with every chunk poisoned, and the reinstall writes O with owner 20 and
-sharers 3 and 20. A later ReadShared snoops core 20 and gets its data if it still has it, and
-the poisoned copy otherwise. This breaks the rule that a valid LLC copy means no core is
-owner, but only with a poisoned copy, and it is the one case where a reinstall names an
-owner. In every other case the silent cores go back as sharers (S) with no owner.
+it may still hold the line unique, and a reader must snoop it rather than be served from
+the LLC. For example, core 20 holds a line in SD beside sharer 3 and neither answers. The
+line goes into the LLC with every chunk poisoned, and the reinstall writes O with owner 20
+and sharers 3 and 20. A later ReadShared snoops core 20 and gets its data if it still has
+it, and the poisoned copy otherwise. This breaks the rule that a valid LLC copy means no
+core is owner, but only with a poisoned copy, and it is the one case where a reinstall
+names an owner. In every other case the silent cores go back as sharers (S) with no owner.
 
 The insert stores the victim's owner and state (``ent_owner``, ``ent_own_state``) and marks
 a buffer armed for the owner (``ent_named``). The state drops to S when the owner answers
@@ -524,15 +528,15 @@ in time, when dirty data reaches the buffer, and when the owner's late SnpResp c
 run. ``ent_own_silent`` says that the run is still waiting for the owner's SnpResp. Every
 silent core goes into the sharer vector, the owner included, because the tracker takes a
 core as listed only from that vector, and the line is marked unconfirmed. The P4 row builder
-keeps an owner exactly when the entry hands it U or O (``re_keep_owner``). The LLC still
-answers the reinstalled tag (``sf_p4_re_tag``, ``llt_p4_re_dirty``), but the row builder no
-longer uses the answer, because a kept owner always sits beside the entry's own fill.
+keeps an owner exactly when the entry hands it U or O (``re_keep_owner``). The LLC
+answers the reinstalled tag (``sf_p4_re_tag``, ``llt_p4_re_dirty``), but the row builder
+leaves the answer unused, because a kept owner always sits beside the entry's own fill.
 
 The owner's late SnpResp in the run pays its debt and is not a stray. The buffer shows the
 snoop engine which entries wait for which owner and generation (``sf_snp_owed_open``,
 ``sf_snp_owed_gen``, ``sf_snp_owed_core``), and ``vh_snp_rsp`` leaves a matching answer out
-of the ``RSP_STRAY`` log and marks it when it passes it on (``snp_sf_late_owed``). The owner's
-SnpData needs nothing extra, because the buffer is still armed for it.
+of the ``RSP_STRAY`` log and marks it when it passes it on (``snp_sf_late_owed``). The
+owner's SnpData needs nothing extra, because the buffer is still armed for it.
 
 An owner that had already sent a writeback answers from its writeback buffer with wbpend
 set, and its writeback will find it unlisted. ``vh_snp_rsp`` therefore counts a data-run
@@ -563,8 +567,8 @@ its buffer at once instead of freeing. A buffer that took nothing reports done c
 the entry goes on to its reinstall. A buffer that took dirty beats reports done with
 ``dbuf_sf_done_pdirty`` set, and the entry asks for a BIA pass like any entry with data
 home, with a missing beat poisoned. The close adds a few cycles to a timeout without data,
-and ``unit_sf`` still sees such an entry free within 15 to 18 cycles of its timeout, inside
-the 32-cycle bound.
+and in ``unit_sf`` (``make test``) such an entry frees within 15 to 18 cycles of its
+timeout, inside the 32-cycle bound.
 
 The line buffer marks a done that comes from a close with ``dbuf_sf_done_closed``. A closed
 arm never completes with a beat, so the flag is set exactly for close reports. The entry
@@ -572,9 +576,9 @@ queues ``BI_TIMEOUT`` when the job ends with a core other than a fenced owner un
 not when the timer runs out, because an answer taken before the abort reaches the job
 cancels the timeout. A close at the end of the data run queues ``UNCONTAINED``, and also
 ``BI_TIMEOUT`` when the job itself ended in time, so every job counts one ``BI_TIMEOUT`` at
-most. A close at the job end queues ``UNCONTAINED`` when any beat was dirty. The entry offers
-its records to the log one per cycle, its ``BI_TIMEOUT`` first, and keeps its slot until the
-last one is taken, because the record reads the entry's line.
+most. A close at the job end queues ``UNCONTAINED`` when any beat was dirty. The entry
+offers its records to the log one per cycle, its ``BI_TIMEOUT`` first, and keeps its slot
+until the last one is taken, because the record reads the entry's line.
 
 Data path
 ---------
@@ -628,31 +632,33 @@ queue busy for as long as reads stream in and would otherwise hold an atomic ind
 A fill's poison survives only in chunks that the writer did not fully cover.
 
 LLC returns and inbound beats can take both halves in every cycle for as long as the
-traffic lasts, so the shared slot keeps an age. After 4 refused cycles it is placed ahead of
-the inbound queue head, whose beat waits in the queue. That is enough unless the LLC return
-of the same cycle is bound to the half the shared write needs, which happens when both are
-fills of beats whose writer data sits in the other half. For that case the buffers raise
-``dbuf_lld_hold`` after one more refused cycle, and the bank scheduler starts no read into a
-line buffer while it is high. The hold comes from a flop and gates only reads into a line
-buffer, in the same term as the booking check of egress reads. Reads already started return within 6 cycles, so the slot is refused at
-most 11 cycles in a row, which the checker asserts (``a_shared_slot_bound``), together with
-24 cycles for each of the two writers that take it in turn. A displaced inbound beat costs
-the inbound queue one entry, at most once in every 5 cycles.
+traffic lasts, so the shared slot keeps an age. After 4 refused cycles it is placed ahead
+of the inbound queue head, whose beat waits in the queue. That is enough unless the LLC
+return of the same cycle is bound to the half the shared write needs, which happens when
+both are fills of beats whose writer data sits in the other half. For that case the buffers
+raise ``dbuf_lld_hold`` after one more refused cycle, and the bank scheduler starts no read
+into a line buffer while it is high. The hold comes from a flop and gates only reads into a
+line buffer, in the same term as the booking check of egress reads. Reads already started
+return within 6 cycles, so the slot is refused at most 11 cycles in a row, which the
+checker asserts (``a_shared_slot_bound``), together with 24 cycles for each of the two
+writers that take it in turn. A displaced inbound beat costs the inbound queue one entry,
+at most once in every 5 cycles.
 
 Each buffer is armed by its owner for WrData (a line or an atomic operand) and for SnpData,
 and an inbound beat is accepted only when its HTID names an armed buffer with the same
 generation, it comes from the node that the arm names and its beat is still expected. The
 tracker arms WrData with its requester and SnpData with the core that P3 picks as the only
 possible sender of dirty data (the forwarding target of a read, else the SF owner). The
-back-invalidation buffer arms with the victim's owner, or with "any core" after a lost state
-word, and such an arm then keeps the sender of its first beat. Node codes 126 (any core) and
-127 (no node) can never arrive, because ingress drops every flit from a node above 39. The
-sender compare runs in parallel with the generation compare on the registered DAT flit, so
-it puts no compare in series on the accept path. Accepted beats can wait in the inbound queue,
-so a beat is checked once more against the buffer's arm when it is written, and dropped and
-logged (``DAT_STRAY``) if the tracker was freed or armed again meanwhile. The counter takes one
-event of a class per cycle, so such a drop is counted in a later cycle without an inbound
-stray. Its log record is queued in the cycle of the drop like any other.
+back-invalidation buffer arms with the victim's owner, or with "any core" after a lost
+state word, and such an arm then keeps the sender of its first beat. Node codes 126 (any
+core) and 127 (no node) can never arrive, because ingress drops every flit from a node
+above 39. The sender compare runs in parallel with the generation compare on the registered
+DAT flit, so it puts no compare in series on the accept path. Accepted beats can wait in
+the inbound queue, so a beat is checked once more against the buffer's arm when it is
+written, and dropped and logged (``DAT_STRAY``) if the tracker was freed or armed again
+meanwhile. The counter takes one event of a class per cycle, so such a drop is counted in a
+later cycle without an inbound stray. Its log record is queued in the cycle of the drop
+like any other.
 
 The line buffers can raise five events in one cycle: ``BUF_UE``, an inbound stray, a stale
 drop, ``AXI_LATE`` and ``BUF_CE``. Each is counted in its own cycle (the stale drop aside),
@@ -663,14 +669,16 @@ past eight. An event that finds the queue full is only counted. For example, str
 cycle together with a late memory beat every other cycle fill the queue after 16 cycles,
 and from then on one event in three is only counted.
 
-When a wait times out, the tracker (or the back-invalidation buffer) closes the buffer. Every beat that the
-writer has not sent then reads as data 0 with full byte strobes and every chunk poisoned,
-the arm takes no further beats, and the usual done report follows with poison set once the
-beats queued ahead of the close have been written. Missing SnpData is marked as fill data,
-so the writer's bytes still win over it. A beat that reaches a back-invalidation buffer in
-the same cycle as its close is kept. A tracker buffer refuses beats from the timeout notice
-on until the close, so a beat that the timeout did not hear is a stray. A close of a buffer
-with nothing outstanding does nothing.
+When a wait times out, the tracker (or the back-invalidation buffer) closes the buffer
+instead of dropping it. Every beat that the writer has not sent then reads as data 0 with
+full byte strobes and every chunk poisoned, the arm takes no further beats, and the usual
+done report follows with poison set once the beats queued ahead of the close have been
+written. Missing SnpData is marked as fill data, so the writer's bytes still win over it. A
+beat that reaches a back-invalidation buffer in the same cycle as its close is kept. A
+tracker buffer refuses beats from the timeout notice on until the close, so a beat that the
+timeout did not hear is a stray, and it pays its sender's debt as described under the
+tracker above. A close that finds every beat of the arm already received changes nothing,
+and the arm reports done exactly once either way.
 
 A memory read into a buffer (the fill of a partial write, a refetch or an atomic's line) is
 recorded when the directory issues it in P4, and each beat is taken into the buffer's memory
@@ -687,14 +695,15 @@ queue, whether or not its beats have left for egress, because a beat that R has 
 reach the requester even while it waits for DAT credit.
 
 The memory interface drops the beats of a detached read in two places. A beat that R
-delivers after the detach never enters the return queue. A beat already waiting in the queue
-is marked and leaves at the head without being sent when its read goes to a line buffer, or
-when it entered the queue in the cycle before the detach. The tracker acted on its timeout
-in that cycle and could not have heard the beat, so the beat is late. Other queued beats of
-a streamed read still go to the requester. A dropped beat is logged with its own line, tracker, RID, RRESP and RLAST. A queue entry carries its RID and
-RRESP from R, and its line from the event copy of the address rows, which is read in the
-cycle after the beat is taken, so an entry pushed in the last cycle takes its line from that
-read. RREADY is low in a cycle in which the queue drops a beat, so the two drop points never
+delivers after the detach never enters the return queue. A beat already waiting in the
+queue is marked and leaves at the head without being sent when its read goes to a line
+buffer, or when it entered the queue in the cycle before the detach. The tracker acted on
+its timeout in that cycle and could not have heard the beat, so the beat is late. Other
+queued beats of a streamed read still go to the requester. A dropped beat is logged with
+its own line, tracker, RID, RRESP and RLAST. A queue entry carries its RID and RRESP from
+R, and its line from the event copy of the address rows, which is read in the cycle after
+the beat is taken, so an entry pushed in the last cycle takes its line from that read.
+RREADY is low in a cycle in which the queue drops a beat, so the two drop points never
 report in the same cycle. The same fields travel with every beat on the return bus, so a
 beat that the line buffers drop is logged with them too.
 
@@ -711,10 +720,11 @@ A streamed read served from a failed write's data is granted UD, but its header 
 UC in P4 and rewritten later. The memory interface tells the tracker and the completion
 generator when it takes the line, at least three cycles before the first beat can enter the
 return queue. The tracker's rewrite then waits for a cycle in which the pipeline writes no
-header, so it can land before, between or after the two beats. We therefore keep a rewrite-due bit per
-tracker from that notice until the rewrite is written, send every beat loaded meanwhile
-with UC turned into UD, and do not take the rewrite as the start of the next line. Both
-beats and any close then carry UD, and a close after the whole line still sends nothing.
+header, so it can land before, between or after the two beats. We therefore keep a
+rewrite-due bit per tracker from that notice until the rewrite is written, send every beat
+loaded meanwhile with UC turned into UD, and do not take the rewrite as the start of the
+next line. Both beats and any close then carry UD, and a close after the whole line still
+sends nothing.
 
 The checker relies on a rule of the tracker side. A tracker writes a header for every
 CompData line it sends, and it writes the next one only after the line has left, so the
@@ -722,8 +732,8 @@ first header other than a rewrite written after a tracker's last beat starts its
 A header written while a rewrite is due must carry UD (``a_rewrite_ud``). With that, the
 checker asserts that a timeout close sends none of the beats already streamed
 (``a_close_no_resend``), that no other beat of a line is loaded twice (``a_beat_once``) and
-that the two beats of a line leave with the same resp (``a_line_one_resp``). A close that finds
-its whole line gone sends nothing and needs no header. A testbench that drives the
+that the two beats of a line leave with the same resp (``a_line_one_resp``). A close that
+finds its whole line gone sends nothing and needs no header. A testbench that drives the
 completion generator directly must keep to the same rule, because two lines under one
 header look like one line sent twice.
 
@@ -736,17 +746,12 @@ stored as it enters that last stage. When the buffer holds off the write, the la
 waits and the operation behind it goes back to pending and is read again later. Nothing else
 writes a buffer while its atomic runs, so a second read finds the same data.
 
-When the tracker timeout ends a wait for WrData or SnpData, the tracker closes the arm
-instead of dropping it. The line buffer then fills every chunk that the sender has not fully
-delivered with zeros, full byte strobes and poison, takes no more beats for that arm and
-reports done as usual, with poison set. A close that finds every beat of the arm already
-received changes nothing, and the arm reports done exactly once either way. The tracker goes
-on as if the data had arrived, so a writeback or an I/O write puts the line away poisoned
-where data was missing, and a writeback still removes its writer from the SF. A read or an
-atomic whose data was closed sends CompData with data 0 and every poison bit set, and the
-atomic writes nothing. A partial write whose memory fill was ended by the timeout makes
-its final pass as usual and writes the merged line, so the chunks it covers keep its bytes
-and the others are poisoned.
+After a close of its WrData or SnpData arm the tracker goes on as if the data had arrived,
+so a writeback or an I/O write puts the line away poisoned where data was missing, and a
+writeback still removes its writer from the SF. A read or an atomic whose data was closed
+sends CompData with data 0 and every poison bit set, and the atomic writes nothing. A
+partial write whose memory fill was ended by the timeout makes its final pass as usual and
+writes the merged line, so the chunks it covers keep its bytes and the others are poisoned.
 
 SnpData that nobody promised is closed with the snoop job, and the decision then normally
 ignores the buffer and uses the LLC or memory copy, because a silent sharer holds nothing
@@ -786,9 +791,9 @@ its bank. That is safe for the same reasons as on an idle bank. A fill decided a
 pass marks its way, and a fill that lands after the read drops the scrub write-back.
 
 Each scrub beat then costs the demand reads one start cycle, which is half a line at the
-egress limit. In ``bw_llc_hit_scrub`` every set holds two valid ways and the reads keep
-egress busy. A set then takes about 69 cycles, a walk of the slice about 71,000, and the
-reads lose about 6% (0.471 lines per cycle against 0.500 without the scrubber).
+egress limit. ``bw_llc_hit_scrub`` measures this load in ``make test``. Every set holds two
+valid ways, the reads keep egress busy, and the test prints the walk time
+(``scrub_walk_loaded``) and the read bandwidth with the scrubber.
 
 The RAS unit asks for the next pass only once the engine reports the end of the current
 one, so at interval 0 the walk moves as fast as idle bank cycles and the scrubber's share
@@ -858,7 +863,7 @@ Atomic contention
 The chain serializes atomics on one line. An atomic takes its operand while it waits in
 the chain, so its step is one lookup pass, one LLC read, the ALU and the final pass. Each
 step, from one tracker handing the line on to its successor doing the same with the line in
-the LLC and no sharers, was budgeted at 20 cycles, and a chain is at most 64 deep (1,280
+the LLC and no sharers, is budgeted at 20 cycles, and a chain is at most 64 deep (1,280
 cycles).
 
 When the next tracker on the line is also an atomic, a tracker hands the line on as soon as
@@ -871,7 +876,8 @@ that way, because its data can stream from the LLC or come straight from a snoop
 other successor still waits for the CompData to leave.
 
 The step measures 20 cycles at the ports in ``atomic_contention_1``, ``_2`` and ``_4``
-(``run_tests.py``), which meets the budget. The cycles go as follows.
+(``make test``, the shortest step in the monitor's ``BOUND`` line), which meets the budget.
+The cycles go as follows.
 
 .. list-table::
    :header-rows: 1
@@ -952,9 +958,9 @@ the grant. The count
 lives per requester and class rather than per request, so no search over the buffer is
 needed, and a resend that finds a grant uses it at once, so a hold ends with the decision.
 
-All classes keep their retries in one 128-entry queue in retry order, and once the queue is
-full, in a 9-bit overflow count per requester and class. No retry joins the queue while any
-overflow remains, so the queue drains first, and the overflow is then granted by classes in
-turn and round robin by node within a class. A requester has at most 256 requests
-outstanding, so the count never saturates, and recording a retry never stalls the REQ path. A lost retry would leave its
-requester waiting for a grant that never comes, so none is ever dropped.
+The retry queue (``vh_arb_owed``) holds 128 entries. Once it is full, a retry only adds to a
+9-bit overflow count of its requester and class. No retry joins the queue while any overflow
+remains, so the queue drains first, and the overflow is then granted by classes in turn and
+round robin by node within a class. A requester has at most 256 requests outstanding, so the
+count never saturates, and recording a retry never stalls the REQ path. A lost retry would
+leave its requester waiting for a grant that never comes, so none is ever dropped.
