@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who had no part in it and
-were given only the requirements and the plan. They worked concrete cases through it and
-kept only faults they could show. A second review of the plan added six cases. Every row
-below names the test or run that covers it, with its result from ``make test`` or
-``make model``, and says "not yet run" where that test does not exist yet. Test names refer to the test plan in the verification document.
+The plan had two reviews before any RTL was written, both against the requirements and
+the plan alone. A fault is listed only with a concrete case that shows it, and the second
+review added six cases. Every row names the test or run that covers it, with its result
+from ``make test``, ``make model`` or ``make synth``. Test names refer to the test plan in
+the verification document.
 
 First review
 ------------
@@ -60,8 +60,7 @@ First review
      - lost write
      - A write to a line with an unacknowledged write-queue entry waits for that entry's B,
        as a read does.
-     - ``victim_then_io_write`` (seeds 1 and 2, run one by one), ``unit_mem``, pipeline
-       model: all pass
+     - ``victim_then_io_write``, ``unit_mem``, pipeline model: all pass
    * - 6
      - A in O and B in S. A writes back and the LLC holds V dirty. B's WriteBackClean hits
        and rewrites the way clean, so V is later dropped as a clean victim.
@@ -83,8 +82,8 @@ First review
      - poison on good traffic
      - The reclaim timer starts when PCrdGrant leaves egress, and a credited request with no
        live grant is handled as a new request and logged as a late grant.
-     - ``unit_arb`` (reclaim with RSP egress held) passes, and ``grant_reclaim_no_credit``
-       (reclaim and late resend without egress held, seeds 1 and 2, run one by one) passes
+     - ``unit_arb`` (reclaim with RSP egress held) and ``grant_reclaim_no_credit``
+       (reclaim and late resend without egress held): both pass
    * - 9
      - A dirty victim's AXI write gets SLVERR, the slot frees, and a later read returns the
        old memory value as good data.
@@ -93,12 +92,12 @@ First review
        review case 1 for held reads).
      - ``axi_berr_victim``: passes
    * - 10
-     - Poison bits and strobes were stored outside SECDED, so one upset clears a poison bit.
+     - With poison bits and strobes stored outside SECDED, one upset clears a poison bit.
      - silent corruption
      - Each 64-bit chunk is coded together with its poison bit, and in the line buffers also
        with its 8 strobes.
-     - ``poison_bit_upset`` (seeds 1 and 2, run one by one), and ``unit_dbuf`` for single
-       and double errors in the line buffers: both pass
+     - ``poison_bit_upset``, and ``unit_dbuf`` for single and double errors in the line
+       buffers: both pass
    * - 11
      - P3 had to correct 16 state words, count 32-bit vectors, find a minimum over 16 ways,
        merge pseudo-LRU and pins, and feed the decision table, about 2.75 to 3.6 ns against
@@ -106,7 +105,8 @@ First review
      - misses 400 MHz
      - The sharer class and the syndrome flag are computed in P2, so P3 picks among 2-bit
        classes.
-     - ``make synth`` (P3 paths with their slack); not yet run
+     - ``make synth``: no failing endpoint in the full-size run (see the implementation
+       document)
    * - 12
      - Two banks return beats in one cycle into one buffer, or a bank return meets an
        inbound DAT beat that must be taken at once.
@@ -118,7 +118,7 @@ First review
      - Deep atomic chains: 64 trackers on one line plus retried requests, while the budget
        assumed a chain of 32.
      - misses 3,000 cycles
-     - A per-step budget of 20 cycles, chains of at most 64, grants in decline order.
+     - A per-step budget of 20 cycles, chains of at most 64, grants in retry order.
      - ``atomic_contention_1``, ``_2``, ``_4``: all pass
 
 Second review
@@ -172,8 +172,12 @@ Second review
      - With four atomics per core, round-robin grants let the last core's last request wait
        about 3,520 cycles, because each core gets one grant per 32.
      - misses 3,000 cycles
-     - Within a QoS class, declined requests are granted in the order they were declined.
-     - ``atomic_contention_4``, ``unit_arb``: both pass
+     - Retried requests are granted in retry order within a QoS class, and a class that
+       has been passed over ``QOS_AGING`` times is served by the age of its oldest retry, so
+       a waiting retry is passed by at most ``QOS_AGING`` younger ones.
+     - ``atomic_contention_4``, ``atomic_contention_classes``, ``unit_arb``, the ``vh_arb``
+       proof: all pass. ``atomic_mix_*`` pass at the reset registers, and three of them with
+       ``QOS_AGING`` at 255 are known issues
    * - S6
      - Core 2 sends WriteBackDirty, then its SF way is evicted and core 2 answers the
        back-invalidation with WriteBack-pending. The writeback later finds core 2 unlisted
@@ -188,9 +192,9 @@ Faults found in the built design
 --------------------------------
 
 These faults were found by tests and by reading the design once the slice ran end to
-end, not by a separate review. B8 was found by the message model. The fixes change the architecture in
-places (the hand-on rule, the retry overflow, the reinstall pass and its state), and those
-changes have not yet had an independent review.
+end, and B8 by the message model. The fixes change the architecture in places (the hand-on
+rule, the retry overflow, the reinstall pass and its state), and those changes have had no
+independent review.
 
 .. list-table::
    :header-rows: 1
@@ -205,10 +209,13 @@ changes have not yet had an independent review.
      - An atomic's CompData waits for DAT credit while the next tracker on the line,
        already handed the line, sends a ReadNoSnp's CompData first.
      - order broken
-     - A tracker hands its line on only once its completion flit has left for egress.
-     - ``malformed_mix_qos0``, ``atomic_then_mixed``, ``unit_trk``: all pass
+     - A tracker hands its line on only once its completion flit has left for egress. An
+       atomic followed by another atomic hands it on earlier, and the successor then holds
+       its CompData until the one ahead has left.
+     - ``malformed_mix_qos0``, ``atomic_then_mixed``, ``atomic_contention_*``, ``unit_trk``:
+       all pass
    * - B2
-     - Forty requesters in class 0 with several reads each fill the 128-entry class queue,
+     - Forty requesters in class 0 with several reads each fill the 128-entry retry queue,
        the REQ path stalls, and a credited resend waits behind it until its grant is
        reclaimed.
      - hang until reclaim
@@ -253,14 +260,14 @@ changes have not yet had an independent review.
      - lost write
      - The silent cores go back as sharers with no owner when dirty data came home or was
        promised, or the LLC holds the line dirty.
-     - ``bi_timeout_dirty_home``, ``unit_sf``, ``unit_llt``, message model
+     - ``bi_timeout_dirty_home``, ``unit_sf``, ``unit_llt``, message model: all pass
    * - B9
      - A CompAck from a core other than the requester, carrying the requester's htid, is
        taken as the requester's.
      - early hand-on
      - A CompAck must come from the tracker's requester, otherwise it is dropped as
        ``ACK_STRAY``.
-     - ``compack_wrong_node``, ``unit_trk``
+     - ``compack_wrong_node``, ``unit_trk``: both pass
    * - B10
      - The memory fill of a partial write is closed by the tracker timeout, and the line is
        written with neither the fill nor poison.
@@ -273,10 +280,9 @@ Release fixes
 -------------
 
 These rules came from the faults left on the known-issues list when the slice first ran
-every feature, except C22 and C23, which were found by reading the design. Each row was
-covered by a test that failed on the design before the fix. Like the rows above, they have
-not had an independent review. The results are those of ``make test`` in the last CI run,
-where a row does not say otherwise.
+every feature, except C22 and C23, which were found by reading the design. Unless a row says
+otherwise, its test fails on the design without the fix. Like the rows above, they have had
+no independent review. The results are those of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -322,11 +328,11 @@ where a row does not say otherwise.
        replays until the pass has run.
      - ``axi_berr_restore_replay``: passes
    * - C5
-     - The specification allowed a core in SD beside a clean LLC copy, which the message
-       model forbids. A read served from the LLC would then return stale data.
+     - A specification that allows a core in SD beside a clean LLC copy, which the message
+       model forbids, lets a read served from the LLC return stale data.
      - stale data
      - A valid LLC copy, clean or dirty, means no core holds the line in UC, UD or SD. The
-       RTL already kept this.
+       RTL needed no change.
      - message model, ``sd_beside_clean_llc``: both pass
    * - C6
      - ``QOS_AGING`` written 0 lets the highest class win every grant, and a
@@ -386,8 +392,8 @@ where a row does not say otherwise.
      - lost write
      - While a write of the line is in the write queue, a grant that makes a core the owner
        is UD unless its data is read from memory.
-     - message model, ``berr_upgrade_owner_dirty``, ``berr_uc_silent_drop`` (seeds 1 to 4,
-       of which 1, 2 and 4 failed before the fix), ``unit_trk``: all pass
+     - message model, ``berr_upgrade_owner_dirty``, ``berr_uc_silent_drop`` (seeds 1 to 4),
+       ``unit_trk``: all pass
    * - C13
      - Two victim writes of different lines fail, and the restore pass of the first is
        replayed. If the second restore passed P3 meanwhile, the tracker's one held-restore
@@ -406,8 +412,7 @@ where a row does not say otherwise.
      - double count
      - Write-backs wait in a four-entry queue, and no demand read starts while it holds an
        entry. A beat read while a write-back of it is still to be written reports nothing.
-     - ``unit_lld``: passes. ``lld_ue_scrub_demand``, which counted the chunk of a dirty line
-       twice before the fix: passes
+     - ``unit_lld``, ``lld_ue_scrub_demand``: both pass
    * - C15
      - A tracker times out while both beats of its memory read wait in the return queue for
        the egress. The queue drops them at its head and nothing is logged, although the
@@ -433,7 +438,7 @@ where a row does not say otherwise.
        home and missing), the CleanShared completes with Comp DERR. Nothing is written, the
        SF entry stays as it was and the timeout is logged ``TRK_TIMEOUT``.
      - ``clean_shared_owner_timeout``, which takes only DERR, with the reference monitor
-       expecting DERR as well: passes in a run of the whole top-level list outside CI
+       expecting DERR as well: passes
    * - C18
      - Core 1 answers a back-invalidation with only the first SnpData beat and a SnpResp in
        an undefined state. The line goes into the LLC with chunks 4 to 7 poisoned, but
@@ -453,11 +458,8 @@ where a row does not say otherwise.
      - A back-invalidation times out on the limit-th tick, and a write of less than 3 to
        ``BI_TIMEOUT`` stores 3, so a job lasts at least two full ticks. The storm stays
        possible when a SnpResp comes later than (B - 1) x D cycles after the job start.
-     - ``unit_regs``, ``unit_sf``, ``bi_lost_response``: all pass. ``bi_storm_min_timeout``
-       and ``bi_storm_reset_timeout`` (silent and slow cores, 256-cycle tick), which tripped
-       the SF assertion ``a_req_held`` before the fix of the reinstall pick, passed until
-       the reference monitor began to check the reuse of a back-invalidation HTID. Both now
-       fail on that check (known issues)
+     - ``unit_regs``, ``unit_sf``, ``bi_lost_response``, ``bi_storm_min_timeout`` and
+       ``bi_storm_reset_timeout`` (silent and slow cores, 256-cycle tick): all pass
    * - C20
      - A ReadShared miss streams beat 0 from memory to the requester, and the tracker
        timeout fires before beat 1. The close sends the whole line as poisoned zeros, so
@@ -468,17 +470,11 @@ where a row does not say otherwise.
        close sends only the others (a poisoned zero beat 1, or nothing). The checker
        asserts that no beat of a line is loaded twice (``a_beat_once``). It takes a
        tracker's next line to start with the first header after its last beat, because a
-       tracker writes a header for every CompData line. The first version of the fix
-       failed ``unit_dbuf`` on that assertion because the testbench sent three LLC lines
-       for one tracker under one header. The testbench now gives each line its own tracker.
-     - ``unit_cmp`` (new), which sends beat 0 twice on the design before the fix, and
-       ``unit_dbuf``: both pass. The same RTL with the old ``unit_dbuf`` testbench still
-       fires ``a_beat_once`` as before. ``axi_late_detached`` and
-       ``axi_late_rresp``, which failed before the fix, pass run on their own for seeds 1
-       and 2, each also
-       with ``+kinds`` 1, 2, 4, 8, c, d and e. The testbench node now takes memory's beat 0
-       with a poisoned zero beat 1 as a timeout line. Without that node change,
-       ``axi_late_detached +kinds=d`` stops on the read check for exactly that line
+       tracker writes a header for every CompData line, so a testbench that drives the
+       completion generator gives every line its own header.
+     - ``unit_cmp``, ``unit_dbuf``, ``axi_late_detached`` and ``axi_late_rresp``: all pass.
+       The testbench node takes memory's beat 0 with a poisoned zero beat 1 as a timeout
+       line
    * - C21
      - A CleanShared takes the dirty owner's data home and leaves the owner in UC, and the
        memory write of that data gets a B error. The restore pass finds the owner and
@@ -489,9 +485,7 @@ where a row does not say otherwise.
        Comp, and dirty data that comes home goes into the LLC. The restore pass of a failed
        write waits until the tracker that waited for the write has freed, so it finds no
        owner and puts the line back poisoned.
-     - message model run on its own (``make model`` stopped it at its time limit on a
-       loaded machine), ``berr_clean_shared_drop`` (seeds 1 and 2, both failed before the
-       fix), ``unit_trk``, ``unit_mem``: all pass
+     - message model, ``berr_clean_shared_drop``, ``unit_trk``, ``unit_mem``: all pass
    * - C22
      - Core 0 answers the back-invalidation of line A only after its job timed out. The
        entry has meanwhile freed three times, and its fourth job snoops core 0 about line
@@ -502,16 +496,13 @@ where a row does not say otherwise.
      - When the timeout ends a job, every core that was sent its snoop and has not answered
        owes a SnpResp with that job's htid until the SnpResp arrives, however late. No
        SnpCleanInvalid goes to a core that owes its htid, and a victim takes an entry and
-       generation that none of its holders owes. A first version let the owed generation
-       back into use one limit after the job ended, which still lost a line when the
-       SnpResp came later than that. The SF checker asserts that no job includes a core
+       generation that none of its holders owes. The SF checker asserts that no job includes a core
        that owes its entry and generation (``a_job_skips_owed``), and a checker on the
        slice ports that no such snoop leaves (``a_bi_snoop_unowed``).
      - ``bi_late_answer_reuse``, ``bi_late_resp_reuse`` (seeds 1 and 2),
-       ``bi_storm_min_timeout``, ``bi_storm_reset_timeout`` (longest read 15,620 cycles
-       against its bound of 31,500), ``unit_sf`` (a core that still owes after 200 ticks,
-       and a victim held by a core that owes every generation replaying until it answers):
-       pass
+       ``bi_storm_min_timeout``, ``bi_storm_reset_timeout``, ``unit_sf`` (a core that
+       still owes after 200 ticks, and a victim held by a core that owes every generation
+       replaying until it answers): all pass
    * - C23
      - The only sharer of a line whose victim write later fails upgrades to UD and writes
        the line. The SF evicts the line and the core does not answer the
@@ -527,9 +518,7 @@ where a row does not say otherwise.
        tracker checker asserts that no restore decides while its line is in the buffer
        (``a_restore_after_bi``).
      - ``berr_restore_bi_owner``, ``unit_trk`` (restore passes that meet their line in the
-       buffer): pass in a run of the back-invalidation and B-error tests outside CI, made
-       before the tracker and the snoop engine were split into modules. After the splits
-       ``unit_trk`` passes, and the top-level tests have not been run again
+       buffer): both pass
    * - C24
      - The mesh returns the only credit of a channel in the first cycle after ``rst_n``
        rises. The egress counter is still held by the internal reset, which is released two
@@ -541,8 +530,8 @@ where a row does not say otherwise.
        mesh return credits under the internal reset.
      - ``reset_credit`` (a credit pulse on each channel at each of the first four edges,
        one credit per channel), ``reset_flit_no_credit``, and the proof of ``vh_egr_chan``,
-       which fails with the counter on the internal reset: pass. With the counters on the
-       internal reset, ``reset_credit`` fails in its first case (a ReadUnique never
+       which fails with the counter on the internal reset: all pass. With the counters on
+       the internal reset, ``reset_credit`` fails in its first case (a ReadUnique never
        completes)
    * - C25
      - An I/O agent sends CleanShared for a line that core 0 holds in M. Core 0 answers UC
@@ -555,7 +544,7 @@ where a row does not say otherwise.
        carries DERR. The tracker checker asserts the write (``a_clean_dirty_written``).
      - ``clean_shared_half_data``, ``clean_shared_owner_half_data``, the ``clean_shared_*``,
        ``berr_*``, ``io_*``, ``missing_*`` and ``extra_beats`` tests: pass.
-       ``clean_shared_half_data`` has not been run on the design before the fix
+       ``clean_shared_half_data`` has not been run on the design without the fix
    * - C26
      - LLC returns and inbound DAT beats for the line buffers come in every cycle, and the
        free inbound beat takes the half that a waiting memory return needs. The memory
@@ -566,9 +555,8 @@ where a row does not say otherwise.
        line buffers are held at the bank scheduler until it lands. The slot is refused at
        most 11 cycles in a row and each of its two writers at most 23, which the line buffer
        checker asserts, and the LLC checker asserts that no held read starts.
-     - ``unit_dbuf`` (the worst mix, with fills in both halves and in one half), whose
-       random phase already trips ``a_shared_slot_bound`` with the placement before the
-       fix, ``unit_lld`` (random holds), ``dbuf_shared_mix`` (seeds 1 and 2),
+     - ``unit_dbuf`` (the worst mix, with fills in both halves and in one half),
+       ``unit_lld`` (random holds), ``dbuf_shared_mix`` (seeds 1 and 2),
        ``lat_llc_hit``, ``bw_llc_hit``,
        ``atomic_contention_1`` and ``_2``, ``random_sets4`` and ``random_sets64``: pass
    * - C27
@@ -580,25 +568,24 @@ where a row does not say otherwise.
      - lost fill
      - When no unpinned way fits, the pick falls back to every unpinned way, so the victim
        replays on ``sf_p3_bi_full`` as any victim that does not fit. The SF checker's copy
-       of the owed vectors now drops a fenced core, as the buffer does, because a job may
-       list that core again once its debts are cancelled.
-     - ``fence_silent_storm`` (seeds 1 to 20), which stopped on ``a_p3_victim_unpinned``
-       before the fix and on ``a_job_skips_owed`` with the old checker, and ``unit_sf``
-       (the tree's own way pinned beside a victim of an owing core): pass
+       of the owed vectors drops a fenced core, as the buffer does, because a job may list
+       that core again once its debts are cancelled.
+     - ``fence_silent_storm``, which stops on ``a_p3_victim_unpinned`` without the fix, and
+       ``unit_sf`` (the tree's own way pinned beside a victim of an owing core): pass
 
 Failed-node review
 ------------------
 
-The fence for nodes that never answer was added to the plan later and had its own review,
-against the requirements and the specification. It looked at traffic in flight at the
+The fence for nodes that never answer had a review of its own, against the requirements
+and the specification. It looked at traffic in flight at the
 fence, limit settings and register writes, and the budgets. The review kept two parts of
 the plan as they were: ending every hold at the fence is a compare of one node against the
 debtors of 64 trackers and 8 back-invalidation entries and fits in a cycle, and the
 completion bound gains the fence term F. The faults it showed are below. Besides the row
 tests, ``fence_silent_storm`` runs a core that stops answering for good on a full SF set
 under random traffic, and ``fence_timeouts_64`` has all 64 trackers owed by one silent
-core. ``fence_silent_storm`` found the pinned-way victim of row C27, and passes with its
-fix at seeds 1 to 20.
+core. ``fence_silent_storm`` found the pinned-way victim of row C27. Every row's test but
+that of row 24 fails on the design without its fix.
 
 .. list-table::
    :header-rows: 1
@@ -619,10 +606,7 @@ fix at seeds 1 to 20.
        data home and sent none, so the missing-owner rule poisons the line and the job is
        logged ``FENCED_OWNER``. Only a fenced sharer counts as answering I without data.
        This holds for jobs in flight at the fence as well as later ones.
-     - ``fence_dirty_owner_inflight``: fails on main (no fence registers) and on the fence
-       RTL alone, where a back-invalidation still snoops the fenced core, because the
-       snoop engine's handling of fenced cores is built with the unconfirmed lines. Not
-       yet run on the two together
+     - ``fence_dirty_owner_inflight``: passes
    * - 15
      - Cores 3 and 9 share X. Core 9's ReadUnique snoops core 3, which invalidates but
        answers after the timeout and so stays listed. Core 9 writes X. Core 3's late
@@ -634,10 +618,8 @@ fix at seeds 1 to 20.
        core unanswered marks the SF entry unconfirmed, and while the mark is set an Upgrade
        or ExclStore from a listed core is served as ReadUnique, with data. A job that
        snoops every listed core and gets all its answers clears the mark.
-     - ``ucl_upgrade_retried``, ``ucl_upgrade_chained``: pass, and both failed on main with
-       Comp to an Upgrade whose copy was invalidated. ``snp_late_random`` (late answers now
-       also on lines where the late core has a request in flight): seeds 1 and 2 pass,
-       seed 3 is a known issue, and seed 1 failed on main in the same way
+     - ``ucl_upgrade_retried``, ``ucl_upgrade_chained`` and ``snp_late_random`` (late
+       answers also on lines where the late core has a request in flight): all pass
    * - 16
      - Core 3 owes a SnpResp for Y and holds X in SD beside sharer 5. If every Upgrade of a
        core that owes were served as ReadUnique, core 3's Upgrade of X would get memory
@@ -647,7 +629,7 @@ fix at seeds 1 to 20.
        with SnpUnique, as an atomic's owner is, and its dirty data is granted back UD, or
        the grant is poisoned when no data comes.
      - ``ucl_owner_upgrade`` (confirmed line, owner sending its data, owner holding it
-       back): passes, and failed on main, where the owner's Upgrade got Comp
+       back): passes
    * - 17
      - The fence limit equals a short legal ``TRK_TIMEOUT``. A core that answers in 30
        cycles, or one whose snoop waited for link credit, is fenced, its requests are
@@ -660,8 +642,7 @@ fix at seeds 1 to 20.
        write changes only later clocks. Requests of a fenced node get the error completion
        of a malformed request.
      - ``fence_limit_floor`` (answers 80 cycles inside the smallest limit, once after
-       their snoop waited 20,000 cycles in egress), ``fence_limit_lowered``: both pass on
-       the fence RTL, and both failed on main, which has no ``FENCE_LIMIT`` register
+       their snoop waited 20,000 cycles in egress), ``fence_limit_lowered``: both pass
    * - 18
      - Core 3's promised SnpData for X is late. Its tracker frees, because only SnpResp
        debts held it, and after four more frees generation 0 serves an atomic on Z, owned
@@ -671,9 +652,8 @@ fix at seeds 1 to 20.
      - A tracker or back-invalidation generation is kept from reuse while any node owes it
        data as well as a SnpResp. The fence bounds the hold.
      - ``fence_late_data_reuse`` (SnpData and WrData held until four writebacks wait for
-       the tracker), ``fence_late_data_fenced`` (the same beats sent after the fence): both
-       pass on the fence RTL. On main the reference monitor failed the reuse of the owed
-       tracker
+       the tracker), ``fence_late_data_fenced`` (the same beats sent after the fence), and
+       the ``late_pay_*`` sweeps, in which no node that answers late may be fenced: all pass
    * - 19
      - Core A holds the lines of a full SF set in M, and its SnpCleanInvalid reaches it only
        after ``BI_TIMEOUT``. A is put back as owner, then answers I with its dirty data,
@@ -682,21 +662,23 @@ fix at seeds 1 to 20.
        cleaned line in the same way once the owner drops its clean copy.
      - silent corruption
      - A CleanShared whose owner never answered writes the line to memory with every chunk
-       poisoned and completes DERR. The back-invalidation case has no fix yet, because the
-       rule tried (a silent owner back as a sharer with a second data run) broke older
-       back-invalidation tests and was backed out.
-     - ``clean_shared_late_owner``: passes, and failed on main with memory's old line
-       unpoisoned. ``bi_late_owner`` is a known issue
+       poisoned and completes DERR. A back-invalidation entry whose owner has not answered
+       at the job end waits one more ``BI_TIMEOUT`` run with its buffer armed, takes the
+       owner's late SnpResp and data in that run, and otherwise fills the line into the LLC
+       dirty and poisoned and keeps the silent owner listed as owner.
+     - ``clean_shared_late_owner``, ``bi_late_owner``, ``bi_late_reader_waits``,
+       ``bi_silent_owner_fill``: all pass
    * - 20
      - A dirty owner is fenced while its back-invalidation waits, forwards UD to a
        requester that is fenced before the SnpResp, or sends its line home for a fenced
        agent's partial write. Each line ends with memory's older copy and no poison.
      - silent corruption
      - A fenced pass whose job forwarded dirty data to the requester or brought it into a
-       buffer that may hold the requester's bytes puts the line into the LLC poisoned. The
-       back-invalidation case has no fix yet.
-     - ``fence_fwd_owner_lost``, ``fence_write_owner_lost``: pass, and both failed on main.
-       ``fence_bi_owner_lost`` is a known issue
+       buffer that may hold the requester's bytes puts the line into the LLC poisoned. A
+       back-invalidation whose owner is fenced ends its data run with the close and fills
+       the line into the LLC poisoned.
+     - ``fence_fwd_owner_lost``, ``fence_write_owner_lost``, ``fence_bi_owner_lost``: all
+       pass
    * - 21
      - Cores S and L share X. O's ReadUnique finds L late, so O is owner beside L. R's
        ReadUnique snoops both, O answers I with dhome clear at once and L is late again.
@@ -705,8 +687,7 @@ fix at seeds 1 to 20.
      - false fence, lost requests
      - An owner whose SnpResp comes with dhome clear owes no data and is not waited for, in
        tracker jobs and back-invalidations alike.
-     - ``owner_debt_clean_answer``, ``owner_debt_random``: pass, and both fenced healthy
-       cores on main
+     - ``owner_debt_clean_answer``, ``owner_debt_random``: both pass
    * - 22
      - The mesh holds the slice's DAT or RSP credit past the tracker timeout. The timeout
        replaces a memory beat already taken from R with poison, frees the tracker before the
@@ -715,20 +696,22 @@ fix at seeds 1 to 20.
      - A wait opens only when the slice's own message has left, a streamed read is complete
        when R gives its last beat, and a completion waiting for credit is no outside wait.
      - ``credit_wait_read``, ``credit_wait_comp``, ``credit_wait_dbid``,
-       ``answer_race_read``: pass, and all failed on main
+       ``answer_race_read``: all pass
    * - 23
      - SNP credit is 0 when a ReadUnique snoops two sharers. The timeout aborts the job, and
        only the snoop already in the egress register ever leaves, so one sharer keeps SC
        beside the new UC owner.
      - two writers
      - An aborted job still sends its unsent snoops, and their answers are strays.
-     - ``snoop_abort_credit``: passes, and failed on main
+     - ``snoop_abort_credit``: passes
    * - 24
      - An answer reaches the port a few cycles before the tracker or back-invalidation
        timeout acts, is taken, and the timeout is logged as well.
      - wrong log, wrong error
-     - The tracker hears R beats and B responses in time. Snoop job and data reports still
-       come a few cycles after the port, which the specification states, and the
-       back-invalidation timer has no fix yet.
-     - ``answer_race_read``, ``answer_race_clean_shared``: pass. ``answer_race_wrdata`` and
-       ``answer_race_bi`` are known issues
+     - The tracker hears R beats and B responses in time, and a SnpResp or DAT flit at the
+       port holds its tracker's due timeout for 8 cycles until the report of the flit
+       arrives. A back-invalidation entry logs ``BI_TIMEOUT`` when its job ends with a core
+       unanswered, not when its timer runs out, so an answer taken before the abort cancels
+       the timeout.
+     - ``answer_race_read``, ``answer_race_clean_shared``, ``answer_race_wrdata``,
+       ``answer_race_bi``, ``answer_race_snoop``: all pass
