@@ -1056,7 +1056,7 @@ data debt is paid when every owed beat (by its beat field) has come from that no
 owed htid. Every such flit that is at the port in the cycle in which the timeout acts or
 later pays, including one that comes while the slice is still closing the wait. So a late
 answer is either heard before the timeout acts or pays the debt, and it is never lost
-between the two. The late flits are still strays and are dropped and logged as before
+between the two. The late flits are still strays and are dropped and logged like any other
 (``RSP_STRAY``, ``DAT_STRAY``). A debt starts at a timeout, so it never starts before the
 snoop or the DBID response that it answers. For a back-invalidation data run the timeout
 acts when the entry closes its buffer, and a beat that comes before that is taken into the
@@ -1378,15 +1378,16 @@ cycles. While a node owes with L = 1,024, S is 668,745 + W. The timeouts and the
 limit dominate, and with every agent answering promptly a step is far shorter. For
 example, the atomic chain step, from one tracker handing the line on to its successor doing the
 same with the line in the LLC and no sharers, is 20 cycles, measured as the shortest
-spacing of consecutive CompData on the line in ``atomic_contention_1``, ``_2`` and ``_4``.
+spacing of consecutive CompData on the line in ``atomic_contention_1``, ``_2`` and ``_4``
+(``make test``).
 A chain of 64 atomics then completes within 64 x 20 = 1,280 cycles of the first
 hand-over.
 
 The testbench checks every accepted request of every top-level test against this bound,
 with the register values the test writes, W as measured, and F only for a request that was
 open while its model of the fence clocks shows a node that may owe. The README gives the
-longest completion and the least margin. The longest write answer was 3,007 cycles
-(``axi_write_limit``).
+longest completion and the least margin. The longest write answer is 3,007 cycles
+(``axi_write_limit`` in ``make test``).
 
 The tracker checker holds every tracker to (n + 1) x S cycles from its allocation, with n
 counted over the live trackers of its line and without the cycles in which an outbound

@@ -2,7 +2,7 @@ Verification plan
 =================
 
 The slice is checked at three levels. Protocol models under rumur check the message
-protocol and the directory pipeline before and beside the RTL. Thirteen unit testbenches
+protocol and the directory pipeline before and beside the RTL. Fourteen unit testbenches
 cover the units, the hardest being the tracker, the snoop filter and the memory interface. The
 top-level testbench drives ``vh_home`` through its ports only, with behavioral models of
 every outside device, a transaction-level reference model and global checkers. Expected
@@ -113,8 +113,8 @@ while the CleanShared ran, because that error may be a victim write's, or when t
 late enough for the timeout to have fired first.
 
 A recalled owner that answers I leaves the SF, unless it sets wbpend. One that answers in
-any other state, or never answers, stays listed as a sharer only, and the monitor no longer
-takes it as the owner. When the recall brings no data home, the restore pass puts the
+any other state, or never answers, stays listed as a sharer only, and from then on the
+monitor does not take it as the owner. When the recall brings no data home, the restore pass puts the
 failed line back poisoned. Once the write has failed, whether its B error came before the
 recall or after the Comp, the monitor therefore marks every chunk of the line poisoned, and
 every later read must carry poison in each chunk. A newer value of the line seen before a
@@ -225,8 +225,8 @@ Within a class the order is fixed at the ports whatever the shares. The ``bw_llc
 tests, ``io_write_mix_classes`` and the ``atomic_mix_*`` tests keep a queue per class of the
 requesters that got RetryAck, in the order the RetryAcks leave, and a PCrdGrant of the class
 must go to the requester at the front. The rule holds while no more than 128 retried
-requests of a class wait, and these tests keep at most 128 requests outstanding in all, so
-a deeper queue fails too. They also check that RetryAck, PCrdGrant and Declined carry htid
+requests wait in all, and these tests keep at most 128 requests outstanding, so a deeper
+queue fails too. They also check that RetryAck, PCrdGrant and Declined carry htid
 0 with resp, err and the four flags 0, that PCrdGrant carries txnid 0, and that no grant is
 still owed at the end. Each test prints its retries, grants and deepest queue per class.
 
@@ -364,8 +364,7 @@ both with the scrubber on. ``mix_qos_regs`` writes random ``QOS_SHARE``, ``QOS_A
 In ``mix_axi_extreme`` memory takes an AXI handshake in 8 % of cycles, leaves a gap before
 60 % of its responses and answers after 1 to 900 cycles, so responses come back far out of
 order, and the mesh gives one outbound credit per channel. The mesh returns that credit only
-once the slice advertises its own after initialization, because the slice leaves reset two
-edges after ``rst_n`` rises and can miss a pulse sent earlier. Nothing may time out. Under
+once the slice advertises its own after initialization. Nothing may time out. Under
 this load credited resends wait long in the REQ buffer, and the slice reclaims no grant of a
 requester and class while one of their credited requests waits there. A resend takes its
 grant when it leaves the REQ buffer, so one that arrived after its own grant was reclaimed
@@ -389,25 +388,13 @@ exactly one credited resend that finds no live grant, so at drain such a run exp
 neither event when every value it stored was 0x400 or more. The sweep list does not pass
 ``+draw_reclaim``, so the sweep keeps the reset value of 0x1000.
 
-``make sweep`` runs 50 seeds of every random test (the four above, ``bank_mix``,
-``malformed_mix`` and ``malformed_mix_qos0``) and 20 seeds of each ``mix_*`` test from
-``dv/tests/sweep.txt``, outside CI, in a build of its own without coverage. Every run there is named ``test@seed``. A seed that
-fails stays in the sweep and is listed in ``dv/tests/known_issues.txt`` with its reason.
-
-The last full sweep, on an earlier tree, ran all 350 seeds, and 344 passed. The six that
-failed were ``malformed_mix`` seeds 4, 12, 22, 30, 32 and 47, each because a credited resend
-from one of the two injecting agents got RetryAck although the agent sent it on a PCrdGrant
-of its class. The arbiter then took the lowest matching grant slot, and with grants taken in
-the order they left the slice those six seeds pass.
-
-On this tree the sweep was stopped after 212 of its 350 runs, seeds 1 to 30 of every test
-and seed 31 of ``random_sets4`` and ``random_sets16``, with ``make sweep JOBS=2`` on a
-machine at a load average of about 30. All 212 passed. The build took about 28 minutes and
-the runs about 55. The longest completion took 2,007 cycles (``random_sets4``, seed 29)
-against a bound of 123,790, which then counted four outside waits. The other seeds up to 50 and the ``mix_*`` rows have not been
-swept. Each ``mix_*`` test has run on seed 1 only, and ``mix_excl_bi`` and
-``mix_short_timeouts`` fail there on the reference monitor (see
-``dv/tests/known_issues.txt``).
+``make sweep`` runs the seeds of ``dv/tests/sweep.txt`` outside CI, in a build of its own
+without coverage: 50 seeds of the four tests above, ``bank_mix``, ``malformed_mix`` and
+``malformed_mix_qos0``, and 20 seeds of each ``mix_*`` test, ``timeout_regs_traffic``,
+``dbuf_writer_mix``, ``dbuf_shared_mix``, ``snp_late_random``, ``fence_silent_storm`` and
+``p0_wait_traffic``. Every run there is named ``test@seed``. A seed that fails stays in the
+sweep and is listed in ``dv/tests/known_issues.txt`` with its reason. The README gives the
+result of the last sweep.
 
 The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
 
@@ -438,7 +425,7 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
    * - ``atomic_distinct``
      - Atomic throughput: every core keeps an AtomicAdd in flight on each of its four
        LLC-resident lines for 6,000 cycles, in operations per cycle
-     - none yet
+     - none (a measurement)
    * - ``bw_llc_hit_classes``, ``bw_llc_hit_classes_scrub``
      - As ``bw_llc_hit``, but every core keeps three ReadShared in flight, each in a QoS
        class drawn per request, and drops every line as soon as it has read it. The registers
@@ -922,6 +909,103 @@ Error, robustness and target tests
        five pairs other than 3 and 0. In ``atomic_mix_same_class`` every core takes class
        seed mod 4. Random operations and sizes, and every CompData must fit a serial order
        of its chunk
+   * - ``late_pay_write``, ``late_pay_atomic``, ``late_pay_snp_data``, ``late_pay_snp_resp``,
+       ``late_pay_owner_resp``
+     - One answer held back across the tracker timeout (limit 2, ticks of 64 cycles): the
+       WrData of an I/O write, the operand of an atomic, the SnpData of an owner that
+       promised its data home, the SnpResp of one of two sharers, and the I answer with
+       dhome clear of a silent owner. Every round starts at the same prescaler phase, a
+       search finds the shortest delay that the timeout closes, and the sweep runs every
+       delay from 12 below it to 24 above it. The node that answered late is never fenced,
+       because its late answer pays what it owes
+   * - ``late_pay_bi``, ``late_pay_bi_run``, ``late_pay_bi_data``
+     - The same sweep for the back-invalidation of one of 16 lines that a core holds UD in
+       a full SF set, with ``BI_TIMEOUT`` at 3. An answer in the job or in the entry's data
+       run must read back the core's data, and one after the data run leaves the line
+       poisoned. In ``late_pay_bi_data`` the SnpResp comes at once with dhome set and only
+       the beats are late, across the end of the data run, where a beat that misses it
+       poisons its half
+   * - ``bi_wbpend_data_run``
+     - A core holds the 16 lines of an SF set in UD and writes back the line that a miss
+       back-invalidates. The snoop reaches it in the entry's data run, and it answers from
+       its writeback buffer with I, wbpend, dhome and pdirty and both SnpData beats. The
+       WriteBackDirty then finds the core unlisted and completes without ``WB_UNLISTED``
+   * - ``atomic_own_line``
+     - A core sends an atomic to a line that it holds Modified, clean unique, shared, SD
+       beside a sharer, or SC beside a dirty owner. The requester is snooped like every
+       other holder, ends without a copy, and the atomic runs on the newest data
+   * - ``excl_monitor_clears``, ``excl_store_unlisted``, ``bi_victim_while_excl``
+     - Every request that the ordering rules name clears another core's monitor, and a read
+       granted SC does not. An ExclStore from a core that evicted its line is served as a
+       ReadUnique without forwarding and gets CompData with EXOK. ExclStores sent while a
+       back-invalidation of one of the lines runs all succeed
+   * - ``wb_cross_upgrade``, ``io_write_vs_upgrade``
+     - An Upgrade sent from 3 cycles before to 4 after a writeback of the SD owner, or to 2
+       after a full I/O write of the line. The upgrader is granted UD, or gets CompData with
+       the written data when the write goes first, and a stale writeback never fills the
+       LLC beside its copy
+   * - ``berr_newer_writeback``, ``berr_newer_upgrade``, ``berr_newer_io_write``
+     - A newer write of a failed victim line before its B response (a sharer's upgrade and
+       writeback, an upgrade still held UD, a full I/O write). The restore leaves the newer
+       line in place
+   * - ``berr_restore_fwd_miss``, ``berr_restore_replay_uc``, ``berr_two_restores``,
+       ``berr_uc_silent_drop``, ``cmp_timeout_dirty_stream``
+     - Restore passes that meet a late forwarding answer, a write queue held full, a pinned
+       set or a second failed write, and reads of the failed line at every offset around
+       the B response, also closed by the tracker timeout while the beats wait for DAT
+       credit. No read gets a clean unique grant beside the failed write, each beat leaves
+       once, and later reads see poison or the newer data
+   * - ``berr_clean_shared_llc``, ``berr_clean_shared_write``, ``clean_shared_recall_kept``,
+       ``clean_shared_recall_writeback``
+     - A failed CleanShared write of a dirty LLC line with no owner, and of an owner's data
+       when the owner writes back, evicts, keeps or later gives up its copy around the
+       recall. The line stays dirty and poisoned in the LLC or comes from the owner
+   * - ``clean_shared_half_data``, ``clean_shared_owner_half_data``,
+       ``clean_shared_owner_timeout``
+     - The owner of a CleanShared sends half its SnpData, or never answers. Memory gets the
+       line with every missing chunk poisoned, the Comp carries DERR, and later reads see
+       the owner's line or poison
+   * - ``bi_data_uncounted_resp``, ``bi_half_data_uncounted_resp``,
+       ``bi_reinstall_dirty_high``, ``sd_beside_clean_llc``
+     - Back-invalidation data that comes with a SnpResp in an undefined state (whole, and
+       half with ``UNCONTAINED`` logged once), two silent holders of which the higher is
+       dirty, and an SD copy beside a clean LLC copy. The dirty data always reaches home
+       and no clean core is made owner
+   * - ``snp_data_timeout_clean``, ``snp_data_timeout_owner``
+     - Sharers, and then the owner, of a line that a partial write or an atomic snoops
+       answer long after the tracker timeout. Only the silent owner makes the home copy
+       poisoned, and its late data is a stray
+   * - ``stray_wrong_node_wb``, ``stray_wrong_node_io``, ``stray_wrong_node_amo``,
+       ``stray_wrong_node_snp``
+     - WrData, an atomic's operand and SnpData from a node other than the expected one,
+       each ahead of the real data. Each is logged ``DAT_STRAY`` and only the real data is
+       written
+   * - ``grant_egress_late_resend``
+     - A resend whose grant was reclaimed meets the PCrdGrant of the same node's second
+       retry still waiting in RSP egress. The late resend is retried, and the second read
+       takes the tracker held for its grant
+   * - ``qos_aging_zero_load``
+     - ``QOS_AGING`` written 0 keeps 1, and every class is served while class 3 alone
+       would take every grant
+   * - ``lat_llc_hit_ecc``, ``lat_llc_hit_behind_writeback``
+     - The LLC-hit latency target with a single-bit error in the tag and in the data, and
+       the latency of a read of the same bank 0 to 12 cycles behind a read whose corrected
+       beat is written back
+   * - ``llc_clean_ue_once``, ``llc_dirty_ue_demand``
+     - An uncorrectable chunk of a clean line found by the scrubber while a read of it
+       waits, and one of a dirty line found by a demand read. Each is counted and logged
+       once
+   * - ``dbuf_writer_mix``
+     - Partial writes, atomics, dirty writebacks and LLC-hit reads together, so that memory
+       returns and ALU results wait for the line buffer ports. A memory return waits at
+       most 24 cycles at R
+   * - ``link_reset_credit``
+     - Every outbound credit at each of the first four edges after reset, all channels
+       together and then staggered
+   * - ``timeout_regs_open_wait``, ``timeout_regs_traffic``
+     - ``TRK_TIMEOUT`` and ``BI_TIMEOUT`` rewritten while a SnpResp is held, and under
+       traffic with late snoop answers. A wait follows either the setting in force at each
+       tick or the one it started with, and prompt agents never time out
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so
@@ -955,7 +1039,7 @@ address gives set PA[20:11] and tag PA[47:21].
      - ``u_lld.g_bank[set % 4].u_ram.mem[{set[9:2], way, beat}]``
      - four 73-bit chunks per beat, {check[7:0], poison, data[63:0]}
    * - Line buffers, write-queue data, LLC RRIP state, SF PLRU state
-     - ``u_dbuf.g_half[h].u_ram.mem``, ``u_mem.u_wq.u_wd.u_data.mem``,
+     - ``u_dbuf.u_read.g_half[h].u_ram.mem``, ``u_mem.u_wq.u_wd.u_data.mem``,
        ``u_llt.u_rrip.mem``, ``u_sf.u_plru.mem``
      - not used: a test flips one bit in every word
 
@@ -1214,9 +1298,9 @@ each line has one tail, and the owner of a line is its oldest tracker. The accep
 order is kept as in ``vh_trk_cam_chk`` (older when it owned the line as the younger one was
 accepted), and it is irreflexive, antisymmetric and transitive on each line. With these the
 induction closes at depth 2. The two watched trackers are inputs that an assumption holds
-fixed. The wrapper used to keep them in registers that only load their own value, and
-``prep`` and ``opt`` replace such a register by an undefined value, so the watched pair of
-an earlier proof of depth 10 was free in every cycle.
+fixed, not registers that only load their own value, because ``prep`` and ``opt`` replace
+such a register by an undefined value and the watched pair would then be free in every
+cycle.
 
 The wrapper keeps a count beside every queue entry of the grants to younger retries sent
 while the entry's class had room, and moves the counts up with their entries. It restarts
@@ -1240,30 +1324,24 @@ in overflow is not counted, as the specification allows). For a queued retry it 
 its place in the queue, and for one in overflow the units its requester owes up to
 it, the other overflow grants since that requester's last one, and how many more grants of
 its class it may wait for. The helper invariants tie these to the queue slot, the overflow
-count and the round-robin pointer, and with them the induction closes at depth 2. The induction
-step did not finish within the timeout while the queue rows were an SMT array, so the
-script maps them to flip-flops (``memory_map``). We checked each wrapper against a
-seeded fault in the unit (a wrong ready, an arbiter mask that keeps the last winner, one
-credit too few, an output valid taken without its credit, a missing term of the exclusive
-answer, the chain tail taken from any matching entry, a decoder that never flags
-uncorrectable, an overflow search that starts at the last requester granted, retries that
-join the queue while overflow waits), and each proof failed with a trace. The two
-owed-grant faults failed in the induction step. Against the induction proofs of this
-release, the chain tail taken
-from any matching entry failed ``a_cam_wait_new`` of the CAM (``a_cam_link_next`` and
-``a_cam_one_pred`` with four trackers in use), in the induction step.
+count and the round-robin pointer, and with them the induction closes at depth 2. The
+script maps the queue rows to flip-flops (``memory_map``), because with the rows as an SMT
+array the induction step does not finish within the timeout.
 
-``make formal`` (``JOBS=2``) took 589 s and passed all 94 rows, on the shared 8-core
-machine at a load average of about 41 from other runs. The arbiter's grant order took 308 s,
-the exclusive monitors 160 s, the tracker CAM 51 s, the owed grants 31 s and the ten SECDED
-tasks 38 to 81 s each. The timeouts (900 s for the arbiter, 600 s for the CAM) leave room
-for such load.
+Each wrapper was run by hand against a seeded fault in the unit (a wrong ready, an arbiter
+mask that keeps the last winner, one credit too few, an output valid taken without its
+credit, a missing term of the exclusive answer, the chain tail taken from any matching
+entry, a decoder that never flags uncorrectable, an overflow search that starts at the last
+requester granted, retries that join the queue while overflow waits), and each proof failed
+with a trace. The two owed-grant faults and the chain tail fail in the induction step, the
+last on ``a_cam_wait_new`` (and on ``a_cam_link_next`` and ``a_cam_one_pred`` with four
+trackers in use). These seeded faults are not in ``make mutants``.
 
-On two cores (``taskset``) of the same machine under a lighter load, the 97 rows took 170 s
-and 183 s of process time. The arbiter took 43 s, the ten SECDED tasks 16 to 28 s each,
-the exclusive monitors 28 s and the CAM 22 s. The exclusive monitors close at depth 5 and the
-CAM at depth 2, which took 6 s and 13 s, so the files use those depths. Other engines were
-slower on every task we tried:
+The README gives the time of ``make formal``. Each SymbiYosys file sets its own timeout
+(300 s, 600 s for the CAM and 900 s for the arbiter), which leaves room for a loaded
+machine. The exclusive monitors close at depth 5 and
+the CAM at depth 2, so the files use those depths. Other engines, tried by hand on two
+cores, were slower on every task:
 
 .. list-table::
    :header-rows: 1
@@ -1318,7 +1396,7 @@ over pairs of trackers). The grant order and its invariant sit in ``vh_arb_chk``
 retry queue, from the first cycle after reset, with the count
 restarted and the settings taken up as in the proof (``a_settings_taken`` and
 ``a_ages_cleared``). ``a_room_flags``, ``a_class_sum``, ``a_conserve`` and ``a_free_count``
-already stood for the bookkeeping part. ``unit_trk`` and ``unit_arb`` run them, and so does every
+stand for the bookkeeping part. ``unit_trk`` and ``unit_arb`` run them, and so does every
 top-level test. In copies of the tree, a link that ignores a leaving tail made
 ``unit_trk`` fail on ``a_cam_wait_new``, the overflow search that starts at the last
 requester granted made ``unit_arb`` fail on ``a_owed_over_order``.
@@ -1605,7 +1683,7 @@ top-level testbench first, because their builds are the longest. A mutant that a
 signal to a header (a force or a new constant, for example) changes the precompiled header,
 and then every group of its testbench compiles again. Rows that edit the same line run one
 after the other, so F7 takes nearly all of its objects from the build of F6 (97 s against
-532 s when the two ran side by side).
+532 s side by side, in ``make mutants``).
 
 Five more faults (F1 to F5) are written by hand in ``dv/mutants/checkers.tsv``, one for
 each assertion that no drawn mutant or test had made fail, and are kept apart from the
@@ -1750,9 +1828,8 @@ A line counts as hit when any block that holds it ran, and a branch is each arm 
 ``if``, ``case`` item or ``?:`` that Verilator instruments. A module used in several
 places counts once, hit when any instance hit it.
 
-In the last CI run a full run of ``scripts/run_tests.py`` reached 99.6% of lines (4,211 of
-4,228) and 99.1% of branches (1,686 of 1,702), and all 88 cover points, so ``make coverage``
-passed. ``cp_axi_writes_max`` is hit by the second wave of
+The README gives the figures of the last ``make coverage``. ``cp_axi_writes_max`` is hit by
+the second wave of
 ``axi_write_limit``, ``cp_ras_wq_ecc`` by ``write_queue_ecc`` and ``write_queue_ecc_held``,
 and ``cp_ras_buf_ue`` by ``line_buffer_ue``.
 
@@ -1760,8 +1837,3 @@ Lines and branches that no legal stimulus can reach are excluded in
 ``dv/cov/exclude.tsv``, one row per line or range with the text of its first line and the
 reason. A row is found by its text nearest the given line number, so edits elsewhere in
 the file do not move it, and a row whose text is gone fails the run.
-
-Not yet in place
-----------------
-
-CI runs ``make formal`` and ``make coverage`` beside the tests and the mutants.
