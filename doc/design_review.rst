@@ -105,8 +105,7 @@ First review
      - misses 400 MHz
      - The sharer class and the syndrome flag are computed in P2, so P3 picks among 2-bit
        classes.
-     - ``make synth``: no failing endpoint in the full-size run (see the implementation
-       document)
+     - ``make synth``: no failing endpoint in the last full-size run (README)
    * - 12
      - Two banks return beats in one cycle into one buffer, or a bank return meets an
        inbound DAT beat that must be taken at once.
@@ -276,8 +275,8 @@ independent review.
        tracker's final pass writes the merged line.
      - ``fill_closed_by_timeout``, ``unit_dbuf``: both pass
 
-Release fixes
--------------
+Faults from the known-issues list
+---------------------------------
 
 These rules came from the faults left on the known-issues list when the slice first ran
 every feature, except C22 and C23, which were found by reading the design. Unless a row says

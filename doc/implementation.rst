@@ -304,13 +304,11 @@ read registers is the state copy followed by the 144-way lookup of ``r1_fill_psn
 Full slice
 ----------
 
-The last full-size run (``make synth``) is of commit 95274d9, and the RTL of many units has
-changed since (``git log 95274d9.. -- rtl``). It has no failing
-endpoint of 147,209 and a worst slack of +102.5 ps. The slice has 770,681 cells (76,029
-flops) and 517 macros, with 96,043 um2 of cell area beside 542,334 um2 of macros. The
-worst paths run from the read pointer of the line buffers' inbound queue
-(``u_dbuf/u_arm/u_ing_queue``) through the writer turn to the event queue in front of the
-RAS log (``u_dbuf/evq_mem``). The run took 62 minutes beside test builds.
+The README gives the figures of the last full-size run (``make synth`` on commit 95274d9),
+and the RTL of many units has changed since (``git log 95274d9.. -- rtl``). The worst paths
+of that run start at the read pointer of the line buffers' inbound queue
+(``u_dbuf/u_arm/u_ing_queue``) and run through the writer turn to the event queue in front
+of the RAS log (``u_dbuf/evq_mem``).
 
 The fence and its debt records cost about 83,000 cells and 3,100 flops. ``make synth`` gave
 662,234 cells (69,767 flops) on commit cca7ca3, just before the fence, and 745,514 cells

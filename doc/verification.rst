@@ -682,10 +682,11 @@ Error, robustness and target tests
      - Reads swept across a short tracker timeout, one at a time. Every memory beat that
        reaches neither the requester nor the line is counted and logged ``AXI_LATE`` once
        with its own line, tracker, RID, RRESP and RLAST
-   * - ``bi_storm_min_timeout``, ``bi_storm_reset_timeout``
+   * - ``bi_storm_min_timeout``, ``bi_storm_reset_timeout``, ``bi_storm_silent_sharers``
      - Misses that keep evicting lines of one full SF set whose holders are silent or slow,
-       at the smallest ``BI_TIMEOUT`` and at its reset value. Every read completes, the set
-       settles once the cores answer again, and no tracker stays busy
+       at the smallest ``BI_TIMEOUT`` and at its reset value, and in the third test with
+       every line shared by a core that never answers and one that answers late. Every read
+       completes, the set settles once the cores answer again, and no tracker stays busy
    * - ``bi_late_answer_reuse``
      - A core answers a back-invalidation after its job timed out, while a later job that
        would have come round to the owed generation waits for the same core about another
@@ -1180,12 +1181,11 @@ the connection would quietly become an implicit net. Every checker file therefor
 ```default_nettype none`` around its module and bind, which Verilator applies at the bind
 in the test builds and in ``make lint``. slang takes the net type of the target module
 instead, so its checker lint reads ``rtl/chk/vh_nettype.vh`` and the whole design as one
-compilation unit under ``none``. The RTL has no implicit nets and needed no change. With
-``link`` renamed to ``cam_link`` in ``vh_trk_cam.v`` in a copy of the tree, ``make lint``
-stopped at the Verilator checker lint with ``%Error: rtl/chk/vh_trk_cam_chk.sv:132:11:
-Signal definition not found, and implicit disabled with `default_nettype: 'link'``, and
-``make lint-slang`` with ``rtl/chk/vh_trk_cam_chk.sv:132:11: error: use of
-undeclared identifier 'link'``.
+compilation unit under ``none``. The RTL has no implicit nets. With ``link`` renamed to
+``cam_link`` in ``vh_trk_cam.v`` in a copy of the tree, ``make lint`` stopped at the
+Verilator checker lint on the bind connection of ``rtl/chk/vh_trk_cam_chk.sv`` with
+``Signal definition not found, and implicit disabled with `default_nettype``, and
+``make lint-slang`` with ``use of undeclared identifier 'link'``.
 
 Formal proofs
 -------------
