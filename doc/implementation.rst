@@ -179,13 +179,13 @@ ALU read request
 ----------------
 
 ``vh_amo`` keeps its line buffer read request in a register (``rq_valid``, ``rq_trk``,
-``rq_beat``), because the read port of ``vh_dbuf_read`` compares, arbitrates and selects the
-beat state from that request in the same cycle. The pick arbiter of ``vh_amo`` takes about
-1,450 ps to a combinational request, the read port about 1,280 ps more to its P1 registers,
-and each unit meets the clock on its own only because the SDC gives each of its ports a
-quarter of the period. The full-size run of commit b4afb9d, with a combinational request,
-failed on 33 endpoints from ``u_amo/op_pending`` into the read registers of ``u_dbuf.u_read``
-(-230 ps on ``r1_wr``) and the read address of its macros (-49 ps).
+``rq_beat``), because the read port of ``vh_dbuf_read`` compares, arbitrates and selects
+the beat state from that request in the same cycle. The pick arbiter of ``vh_amo`` takes
+about 1,450 ps to a combinational request, the read port about 1,280 ps more to its P1
+registers, and each unit meets the clock on its own only because the SDC gives each of its
+ports a quarter of the period. The full-size run of commit b4afb9d, with a combinational
+request, failed on 33 endpoints from ``u_amo/op_pending`` into the read registers of
+``u_dbuf.u_read`` (-230 ps on ``r1_wr``) and the read address of its macros (-49 ps).
 
 The register is loaded with the arbiter's pick whenever it is empty or being taken, so the
 ALU still starts one operation per cycle. When nothing is pending, a new post from the
@@ -363,10 +363,10 @@ quarter of the clock, so the submodule runs do not time these paths, and
 The back-invalidation bank never reports an owner, so it is built with ``OWNER_FIELDS=0``,
 which leaves out the owner, owner-dirty and forward fields of its slots and ties their
 reads to 0. In ``make synth UNIT=vh_snp`` on commit 5ec1e8a and after that change,
-``u_jobs_bi`` goes from 5,203 cells (632 flops) to 4,919 cells (568 flops), and the unit from
-52,880 cells (6,218 flops) to 52,798 cells (6,154 flops). The unit saves less than the bank
-because the two tracker banks, whose RTL is the same in both, were mapped to 219 more cells
-in the second run. Both runs have no failing endpoint, and their worst path runs from
+``u_jobs_bi`` goes from 5,203 cells (632 flops) to 4,919 cells (568 flops), and the unit
+from 52,880 cells (6,218 flops) to 52,798 cells (6,154 flops). The unit saves less than the
+bank because the two tracker banks, whose RTL is the same in both, were mapped to 219 more
+cells in the second run. Both runs have no failing endpoint, and their worst path runs from
 ``ing_rsp_flit`` to the sent bits of ``u_jobs_high`` (+627 and +624 ps).
 
 Layout
@@ -556,13 +556,13 @@ models, whose unknown start values it accepts before the third cycle of reset.
 
 The flattening also runs ``opt_clean -purge``, which removes the wires that ``flatten``
 leaves for every cell pin without changing any cell. On the netlist of commit 342ccd9 it
-takes the flat file of the whole slice from 229 MB to 119 MB and removes 2.07 million of its
-3.36 million wires. The model of the flat netlist is compiled with ``OPT_FAST=-O0``,
-because the C++ compile, not the short test, takes most of the time. The model files of ``vh_regs``
-compile in 11.8 s at ``-O0`` against 27.5 s at ``-O1`` on one job, with the same peak
-memory, and the simulation runs about three times slower, which matters little for one
-short test. These unit comparisons were made by hand on the flattened units and have no
-make target.
+takes the flat file of the whole slice from 229 MB to 119 MB and removes 2.07 million of
+its 3.36 million wires. The model of the flat netlist is compiled with ``OPT_FAST=-O0``,
+because the C++ compile, not the short test, takes most of the time. The model files of
+``vh_regs`` compile in 11.8 s at ``-O0`` against 27.5 s at ``-O1`` on one job, with the
+same peak memory, and the simulation runs about three times slower, which matters little
+for one short test. These unit comparisons were made by hand on the flattened units and
+have no make target.
 
 RTL simulation has the same gap at power-up, because the RTL flops are edge-triggered
 processes as well. We leave the RTL alone and place the checks instead. The reference

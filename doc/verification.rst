@@ -51,15 +51,16 @@ Completion bound and tracker timeout
 ------------------------------------
 
 The reference monitor holds every accepted request to the completion bound of the
-specification. It takes the register values from the APB writes it sees, W from the
-longest AXI write answer so far, and the request's place in its line's chain from the
-requests to the line that are still open when the REQ flit arrives (less any of them that
-are retried later). Time runs from the REQ flit to the request's last message, without the
-cycles in which an outbound credit count is zero. A request that is still open past its
-bound fails the test at once, with its source, txnid, opcode and address. Each step counts
-five outside waits, as the specification does, so the recall of a CleanShared needs no
-allowance of its own. At the end of a run the monitor prints ``BOUND`` lines with the longest completion, the least margin to a
-bound, the longest memory write answer and the shortest atomic chain step it saw.
+specification. It takes the register values from the APB writes it sees, W from the longest
+AXI write answer so far, and the request's place in its line's chain from the requests to
+the line that are still open when the REQ flit arrives (less any of them that are retried
+later). Time runs from the REQ flit to the request's last message, without the cycles in
+which an outbound credit count is zero. A request that is still open past its bound fails
+the test at once, with its source, txnid, opcode and address. Each step counts five outside
+waits, as the specification does, so the recall of a CleanShared needs no allowance of its
+own. At the end of a run the monitor prints ``BOUND`` lines with the longest completion,
+the least margin to a bound, the longest memory write answer and the shortest atomic chain
+step it saw.
 
 The monitor also models the tracker timeout from the ports. For each request it follows
 the waits it can see (the SnpResps of its snoops, SnpData promised home, WrData, an AXI
@@ -114,11 +115,12 @@ late enough for the timeout to have fired first.
 
 A recalled owner that answers I leaves the SF, unless it sets wbpend. One that answers in
 any other state, or never answers, stays listed as a sharer only, and from then on the
-monitor does not take it as the owner. When the recall brings no data home, the restore pass puts the
-failed line back poisoned. Once the write has failed, whether its B error came before the
-recall or after the Comp, the monitor therefore marks every chunk of the line poisoned, and
-every later read must carry poison in each chunk. A newer value of the line seen before a
-late B error (a writeback or an I/O write, for example) takes over and cancels the marking.
+monitor does not take it as the owner. When the recall brings no data home, the restore
+pass puts the failed line back poisoned. Once the write has failed, whether its B error
+came before the recall or after the Comp, the monitor therefore marks every chunk of the
+line poisoned, and every later read must carry poison in each chunk. A newer value of the
+line seen before a late B error (a writeback or an I/O write, for example) takes over and
+cancels the marking.
 
 A grant that makes a core the owner of a line while a write of that line is in the write
 queue must be UD, unless the slice read its data from memory. The monitor counts a write
