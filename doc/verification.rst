@@ -911,7 +911,8 @@ Error, robustness and target tests
        and odd cores take two classes that the seed picks, so that seeds 1 to 5 cover the
        five pairs other than 3 and 0. In ``atomic_mix_same_class`` every core takes class
        seed mod 4. Random operations and sizes, and every CompData must fit a serial order
-       of its chunk
+       of its chunk. The three mixes with ``QOS_AGING`` at 255 miss the target and are
+       listed in ``dv/tests/known_issues.txt``
    * - ``late_pay_write``, ``late_pay_atomic``, ``late_pay_snp_data``, ``late_pay_snp_resp``,
        ``late_pay_owner_resp``
      - One answer held back across the tracker timeout (limit 2, ticks of 64 cycles): the
