@@ -933,7 +933,7 @@ Flow control
 Every inbound RSP and DAT flit is consumed at once by a tracker, the back-invalidation
 buffer or the drop path, and a REQ flit is accepted, retried or rejected, so ingress
 never waits on internal state except while the response register is busy for a cycle or
-the completion queue pushes back for a few. Trackers
+the completion queue pushes back briefly. Trackers
 never need another tracker. Back-invalidations and victims use their own buffers, which
 drain through snoop responses and AXI, and those never depend on new requests.
 
