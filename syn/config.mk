@@ -44,6 +44,13 @@ endif
 ifneq ($(filter $(UNIT),vh_trk_p0 vh_trk_cam vh_trk_pin),)
 export CORE_UTILIZATION = 30
 endif
+# The write data of the line buffer RAMs comes straight from the ports of vh_dbuf_read, so
+# every one of about 1,400 macro data pins needs hold delay against the 50 ps macro hold
+# time, which takes more buffers than the resizer's default cap of a unit this small
+ifneq ($(filter $(UNIT),vh_dbuf_read),)
+export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
+endif
 export PLACE_DENSITY = 0.5
 # Hold is repaired to a margin, because flops that write a register file macro directly
 # otherwise end a few picoseconds short at the fast corner after routing (vh_amo, -2.8 ps)
