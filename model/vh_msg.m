@@ -34,6 +34,14 @@ const
   -- ReadUnique; false takes a listed requester's copy on trust
   UNCONFIRMED_UPGRADE_AS_UNIQUE: true;
 
+  -- A SnpResp, SnpData or WrData flit that comes after its timeout has acted still pays the
+  -- sender's debt; false drops it as a stray and leaves the debt standing
+  STRAY_PAYS_DEBT: true;
+
+  -- A wbpend answer that a back-invalidation data run takes counts for the core's crossing
+  -- writeback; false counts only answers taken in the job
+  DATA_RUN_COUNTS_WBPEND: true;
+
 type
   Core: scalarset(CORE_COUNT);
   CacheState: enum { C_I, C_SC, C_UC, C_UD, C_SD };
@@ -140,6 +148,8 @@ type
     wr_inval: boolean;
     wr_data: boolean;
     unlisted: boolean;
+    -- WrData closed by the timeout, so the line is written poisoned
+    wr_missing: boolean;
     -- A snoopee answered after the timeout and stays listed
     late: boolean;
     -- The lookup snooped every listed core but the requester
@@ -160,7 +170,12 @@ type
     buf_valid: boolean;
     buf_data: boolean;
     lost: array [Core] of boolean;
+    -- Snoop still on its way when the timeout acts
+    late: array [Core] of boolean;
     timed_out: boolean;
+    -- Second timer run for the data of a silent owner whose snoop is late
+    run: boolean;
+    run_owner: Core;
     reinstall: array [Core] of boolean;
     owner_valid: boolean;
     owner: Core;
@@ -197,8 +212,14 @@ var
   retry_queue_length: QueueLength;
   retry_overflow: array [Core] of OverflowCount;
   bi: BiRec;
-  -- Set by the first lost snoop or late tracker snoop answer
+  -- Set by the first lost or late snoop, late tracker snoop answer or WrData timeout
   lost_once: boolean;
+
+  -- Debts the home records at a timeout; a node's fence clock runs while it has one
+  owe_rsp: array [Core] of boolean;
+  owe_wr: array [Core] of boolean;
+  owe_bi_rsp: array [Core] of boolean;
+  owe_bi_data: array [Core] of boolean;
 
   -- An LLC victim write that fails, from its eviction until the restore pass or a reader
   -- granted UC takes the failed line. Writes that succeed reach memory at once.
@@ -329,17 +350,43 @@ begin
   return forall c: Core do !bi.waiting[c] & !bi.data_wait[c] & !bi.data_early[c] endforall;
 end;
 
--- The timer runs out only on snoops that were lost, so no late answer races it
+-- The timer runs out only on snoops that were lost or are late
 function BiCanTimeOut(): boolean;
 begin
   return bi.busy & !bi.timed_out
        & (exists c: Core do bi.waiting[c] endexists)
-       & (forall c: Core do bi.waiting[c] -> bi.lost[c] endforall);
+       & (forall c: Core do bi.waiting[c] -> (bi.lost[c] | bi.late[c]) endforall);
+end;
+
+function BiRunning(): boolean;
+begin
+  return bi.busy & bi.run;
+end;
+
+-- The data run ends once the late owner has paid. An owner whose answer came with dhome
+-- clear owes no data, so the run then fills nothing.
+function BiRunCanEnd(): boolean;
+begin
+  return BiRunning() & !owe_bi_rsp[bi.run_owner] & !owe_bi_data[bi.run_owner];
 end;
 
 function BiReinstallWaiting(): boolean;
 begin
-  return bi.busy & exists c: Core do bi.reinstall[c] endexists;
+  return bi.busy & !bi.run & exists c: Core do bi.reinstall[c] endexists;
+end;
+
+-- The tracker is not given out again while a node owes it a SnpResp or WrData
+function TrkOwed(): boolean;
+begin
+  return exists c: Core do owe_rsp[c] | owe_wr[c] endexists;
+end;
+
+-- With one generation in the model, the next back-invalidation and the next lookup wait
+-- for the late answers of the last one. A core whose snoop was lost never pays, and its
+-- debt is not recorded, because it would only hold a generation that the model never reuses.
+function BiStrayDue(): boolean;
+begin
+  return exists c: Core do owe_bi_rsp[c] | owe_bi_data[c] endexists;
 end;
 
 function NeedsSharerChoice(): boolean;
@@ -512,6 +559,7 @@ end;
 
 procedure StartTracker(c: Core; op: ReqOp);
 begin
+  assert !TrkOwed() "tracker given out while a node owes it";
   undefine trk;
   trk.phase := T_WAIT;
   trk.op := op;
@@ -535,6 +583,7 @@ begin
   trk.wr_wait := false;
   trk.wr_got := false;
   trk.unlisted := false;
+  trk.wr_missing := false;
   trk.late := false;
   trk.covered := false;
 end;
@@ -1037,11 +1086,12 @@ end;
 
 function HomeCanStep(): boolean;
 begin
-  return (trk.phase = T_IDLE & !reserved & AnyRetryWaiting())
-       | (trk.phase = T_WAIT & !bi.busy)
+  return (trk.phase = T_IDLE & !reserved & AnyRetryWaiting() & !TrkOwed())
+       | (trk.phase = T_WAIT & !bi.busy & !BiStrayDue())
        | (trk.phase = T_ACTIVE & trk.responded & TrkSnoopsDone()
           & (!trk.need_ack | trk.acked) & (!trk.wr_wait | trk.wr_got))
-       | (bi.busy & BiSnoopsDone() & !BiReinstallWaiting())
+       | (bi.busy & !bi.run & BiSnoopsDone() & !BiReinstallWaiting())
+       | BiRunCanEnd()
        | BiCanTimeOut()
        | BiReinstallWaiting()
        | CanRespond()
@@ -1089,6 +1139,10 @@ begin
     monitor[c] := false;
     wbpend_count[c] := 0;
     retry_overflow[c] := 0;
+    owe_rsp[c] := false;
+    owe_wr[c] := false;
+    owe_bi_rsp[c] := false;
+    owe_bi_data[c] := false;
   endfor;
   for i: QueueIndex do
     undefine retry_queue[i];
@@ -1222,7 +1276,7 @@ ruleset c: Core do
   end;
 
   rule "cache receives a snoop"
-    snp_ch[c].valid
+    snp_ch[c].valid & !(snp_ch[c].bi & bi.busy & !bi.timed_out & bi.late[c])
   ==>
   begin
     CacheSnoop(c);
@@ -1351,7 +1405,7 @@ ruleset c: Core do
       reserved := false;
       undefine reserved_for;
       StartTracker(c, op);
-    elsif trk.phase = T_IDLE & !reserved & !AnyRetryWaiting() then
+    elsif trk.phase = T_IDLE & !reserved & !AnyRetryWaiting() & !TrkOwed() then
       StartTracker(c, op);
     else
       assert !retry_ch[c] "RetryAck slot already in use";
@@ -1363,7 +1417,7 @@ ruleset c: Core do
   -- Overflow is granted round robin by node number. The model takes any requester with a
   -- count, because node order would break the symmetry of the caches.
   rule "home grants a credit from the overflow"
-    trk.phase = T_IDLE & !reserved & retry_queue_length = 0 & retry_overflow[c] > 0
+    trk.phase = T_IDLE & !reserved & !TrkOwed() & retry_queue_length = 0 & retry_overflow[c] > 0
   ==>
   begin
     retry_overflow[c] := retry_overflow[c] - 1;
@@ -1373,7 +1427,7 @@ ruleset c: Core do
 endruleset;
 
 rule "home grants a credit to the front of the retry queue"
-  trk.phase = T_IDLE & !reserved & retry_queue_length > 0
+  trk.phase = T_IDLE & !reserved & !TrkOwed() & retry_queue_length > 0
 ==>
 var c: Core;
 begin
@@ -1395,7 +1449,7 @@ begin
 end;
 
 rule "tracker looks up the line"
-  trk.phase = T_WAIT & !bi.busy & !NeedsSharerChoice() & !LookupHeld()
+  trk.phase = T_WAIT & !bi.busy & !BiStrayDue() & !NeedsSharerChoice() & !LookupHeld()
 ==>
 begin
   Lookup(trk.src);
@@ -1403,7 +1457,8 @@ end;
 
 ruleset x: Core do
   rule "tracker looks up the line and picks a sharer to forward"
-    trk.phase = T_WAIT & !bi.busy & NeedsSharerChoice() & sf_list[x] & x != trk.src
+    trk.phase = T_WAIT & !bi.busy & !BiStrayDue() & NeedsSharerChoice() & sf_list[x]
+    & x != trk.src
   ==>
   begin
     Lookup(x);
@@ -1426,10 +1481,31 @@ ruleset c: Core do
       if trk.src != c | !trk.need_ack | trk.acked then error "unexpected CompAck"; endif;
       trk.acked := true;
 
+    elsif msg.bi & (msg.fwd | msg.resp != C_I) then
+      error "back-invalidation answered with a copy kept";
+
+    elsif msg.bi & BiRunning() & bi.run_owner = c & owe_bi_rsp[c] then
+      -- Taken in the data run: the owner is not put back, and its wbpend counts
+      owe_bi_rsp[c] := false;
+      bi.reinstall[c] := false;
+      bi.owner_valid := false;
+      undefine bi.owner;
+      undefine bi.owner_state;
+      if !msg.dhome then
+        if bi.buf_valid then error "snoop data without dhome"; endif;
+        owe_bi_data[c] := false;
+      endif;
+      if msg.wbpend & DATA_RUN_COUNTS_WBPEND then
+        assert wbpend_count[c] < COUNT_MAX "writeback-pending count overflow";
+        wbpend_count[c] := wbpend_count[c] + 1;
+      endif;
+
+    elsif msg.bi & !(bi.busy & bi.waiting[c]) then
+      -- A stray, neither taken nor counted
+      if !owe_bi_rsp[c] then error "stray back-invalidation SnpResp that pays no debt"; endif;
+      if STRAY_PAYS_DEBT then owe_bi_rsp[c] := false; endif;
+
     elsif msg.bi then
-      if !bi.busy then error "SnpResp for an idle back-invalidation entry"; endif;
-      if !bi.waiting[c] then error "SnpResp from a node the entry did not snoop"; endif;
-      if msg.fwd | msg.resp != C_I then error "back-invalidation answered with a copy kept"; endif;
       bi.waiting[c] := false;
       -- An owner that answered gave the line up, and forgetting it merges states
       if bi.owner_valid then
@@ -1449,9 +1525,11 @@ ruleset c: Core do
         wbpend_count[c] := wbpend_count[c] + 1;
       endif;
 
+    elsif !(trk.phase = T_ACTIVE & trk.waiting[c]) then
+      if !owe_rsp[c] then error "stray SnpResp that pays no debt"; endif;
+      if STRAY_PAYS_DEBT then owe_rsp[c] := false; endif;
+
     else
-      if trk.phase != T_ACTIVE then error "SnpResp with no tracker"; endif;
-      if !trk.waiting[c] then error "SnpResp from a node the tracker did not snoop"; endif;
       trk.waiting[c] := false;
       if msg.dhome then
         if trk.data_early[c] then trk.data_early[c] := false; else trk.data_wait[c] := true; endif;
@@ -1481,9 +1559,11 @@ ruleset c: Core do
     undefine up_dat_ch[c];
     up_dat_ch[c].valid := false;
 
-    if msg.op = DAT_WR then
-      if trk.phase != T_ACTIVE then error "WrData with no tracker"; endif;
-      if trk.src != c | !trk.wr_wait | trk.wr_got then error "unexpected WrData"; endif;
+    if msg.op = DAT_WR & !(trk.phase = T_ACTIVE & trk.src = c & trk.wr_wait & !trk.wr_got) then
+      if !owe_wr[c] then error "stray WrData that pays no debt"; endif;
+      if STRAY_PAYS_DEBT then owe_wr[c] := false; endif;
+
+    elsif msg.op = DAT_WR then
       trk.wr_got := true;
       trk.wr_inval := msg.inval;
       if !msg.inval then trk.wr_data := msg.data; endif;
@@ -1492,6 +1572,9 @@ ruleset c: Core do
       if !bi.busy then error "snoop data for an idle back-invalidation entry"; endif;
       if bi.data_wait[c] then
         bi.data_wait[c] := false;
+        owe_bi_data[c] := false;
+      elsif BiRunning() & bi.run_owner = c & owe_bi_data[c] then
+        owe_bi_data[c] := false;
       elsif bi.waiting[c] & !bi.data_early[c] then
         bi.data_early[c] := true;
       else
@@ -1518,11 +1601,11 @@ ruleset c: Core do
 
 endruleset;
 
--- A snoopee that gave its copy up answers after the tracker timeout, so it stays listed and
--- its SnpResp is dropped as a stray. To keep the run under five minutes this happens once per
--- run, only to a core with an upgrade outstanding and only while no other snoop was lost.
+-- A snoopee that gave its copy up answers after the tracker timeout, so it stays listed, owes
+-- its SnpResp and pays with the stray. To keep the run under five minutes this happens once
+-- per run, only to a core with an upgrade outstanding and only while no other snoop was lost.
 ruleset c: Core do
-  rule "tracker snoop answered after the timeout"
+  rule "tracker times out on a SnpResp"
     trk.phase = T_ACTIVE & trk.waiting[c] & !lost_once & cache[c].pending
     & (cache[c].op = OP_UPG | cache[c].op = OP_ES)
     & up_rsp_ch[c].valid & up_rsp_ch[c].op = UP_SNP_RESP
@@ -1530,9 +1613,8 @@ ruleset c: Core do
   begin
     if !up_rsp_ch[c].bi & !up_rsp_ch[c].dhome & !up_rsp_ch[c].fwd & !up_rsp_ch[c].wbpend
        & up_rsp_ch[c].resp = C_I then
-      undefine up_rsp_ch[c];
-      up_rsp_ch[c].valid := false;
       lost_once := true;
+      owe_rsp[c] := true;
       trk.waiting[c] := false;
       trk.keep[c] := true;
       trk.late := true;
@@ -1540,6 +1622,30 @@ ruleset c: Core do
     endif;
   end;
 endruleset;
+
+-- WrData on its way from a writer that has dropped its current copy, once per run under the
+-- same limit. A writeback that crossed a snoop is not timed out here.
+function WriteLive(c: Core): boolean;
+begin
+  if up_dat_ch[c].valid then
+    if up_dat_ch[c].op = DAT_WR then return !up_dat_ch[c].inval; endif;
+  endif;
+  return false;
+end;
+
+rule "tracker times out on WrData"
+  trk.phase = T_ACTIVE & trk.path = P_WB & trk.op = OP_WBD & trk.wr_wait & !trk.wr_got
+  & !lost_once & !berr_once & (trk.unlisted | WriteLive(trk.src))
+==>
+begin
+  lost_once := true;
+  owe_wr[trk.src] := true;
+  trk.wr_got := true;
+  trk.wr_missing := true;
+  trk.wr_inval := false;
+  -- Written with every chunk poisoned, which a reader sees, so it counts as current
+  trk.wr_data := true;
+end;
 
 rule "tracker answers once memory is free"
   CanRespond()
@@ -1621,12 +1727,14 @@ end;
 -- under five minutes
 rule "snoop filter evicts the line"
   sf_state != SF_I & !bi.busy & trk.phase != T_ACTIVE & PendingCount() <= 1
+  & !TrkOwed() & !BiStrayDue()
 ==>
 begin
   undefine bi;
   bi.busy := true;
   bi.buf_valid := false;
   bi.timed_out := false;
+  bi.run := false;
   bi.owner_valid := HasOwner();
   if HasOwner() then
     bi.owner := sf_owner;
@@ -1638,6 +1746,7 @@ begin
     bi.data_wait[c] := false;
     bi.data_early[c] := false;
     bi.lost[c] := false;
+    bi.late[c] := false;
     bi.reinstall[c] := false;
     if sf_list[c] then
       assert !snp_ch[c].valid "snoop slot already in use";
@@ -1652,13 +1761,19 @@ begin
   undefine sf_owner;
 end;
 
+function BiLossOpen(): boolean;
+begin
+  return !lost_once
+       | (bi.busy & !bi.timed_out & exists d: Core do bi.lost[d] | bi.late[d] endexists);
+end;
+
 -- A core that never gets its snoop keeps its copy. To keep the run under five minutes,
--- snoops are lost from one back-invalidation per run, and only while no request is in
--- flight. Any of its snoops may be lost, so several cores can stay silent at once.
+-- snoops are lost or late from one back-invalidation per run, and only while no request is
+-- in flight. Any of its snoops may be lost or late, so several cores can stay silent at once.
 ruleset c: Core do
   rule "a back-invalidation snoop is lost"
-    snp_ch[c].valid & snp_ch[c].bi & PendingCount() = 0 & !berr_once
-    & (!lost_once | (bi.busy & !bi.timed_out & exists d: Core do bi.lost[d] endexists))
+    snp_ch[c].valid & snp_ch[c].bi & PendingCount() = 0 & !berr_once & BiLossOpen()
+    & !bi.late[c]
   ==>
   begin
     lost_once := true;
@@ -1666,17 +1781,48 @@ ruleset c: Core do
     snp_ch[c].valid := false;
     bi.lost[c] := true;
   end;
+
+  -- The snoop reaches the core only after the timeout, under the same limits as a loss
+  rule "a back-invalidation snoop is late"
+    snp_ch[c].valid & snp_ch[c].bi & PendingCount() = 0 & !berr_once & BiLossOpen()
+    & !bi.late[c]
+  ==>
+  begin
+    lost_once := true;
+    bi.late[c] := true;
+  end;
 endruleset;
 
+-- A late core owes its SnpResp, and a late owner and a core that promised data owe the
+-- data. A late owner gets a second timer run for its answer.
 rule "back-invalidation entry times out"
   BiCanTimeOut()
 ==>
 begin
   bi.timed_out := true;
   for c: Core do
+    if bi.late[c] then owe_bi_rsp[c] := true; endif;
+    if bi.data_wait[c] then owe_bi_data[c] := true; endif;
+  endfor;
+  if bi.owner_valid then
+    if bi.late[bi.owner] then
+      owe_bi_data[bi.owner] := true;
+      bi.run := true;
+      bi.run_owner := bi.owner;
+    endif;
+  endif;
+  for c: Core do
     bi.reinstall[c] := bi.waiting[c] & BI_TIMEOUT_REINSTALLS;
     bi.waiting[c] := false;
   endfor;
+end;
+
+rule "back-invalidation data run ends"
+  BiRunCanEnd()
+==>
+begin
+  bi.run := false;
+  undefine bi.run_owner;
 end;
 
 -- Reinstall pass: the entry asks for it itself, because requests to the line wait for
@@ -1745,7 +1891,7 @@ ruleset x: Core do
 endruleset;
 
 rule "back-invalidation entry retires"
-  bi.busy & BiSnoopsDone() & !BiReinstallWaiting()
+  bi.busy & !bi.run & BiSnoopsDone() & !BiReinstallWaiting()
 ==>
 begin
   -- Dirty data goes into the LLC through its own pipeline pass
@@ -1856,6 +2002,79 @@ invariant "every retry owed is recorded once"
        -> (InRetryQueue(c) | retry_overflow[c] > 0))
   endforall;
 
+-- What each node still has to send, seen from the node
+
+function TrkAnswerDue(c: Core): boolean;
+begin
+  if snp_ch[c].valid then
+    if !snp_ch[c].bi then return true; endif;
+  endif;
+  if up_rsp_ch[c].valid then
+    if up_rsp_ch[c].op = UP_SNP_RESP & !up_rsp_ch[c].bi then return true; endif;
+  endif;
+  return false;
+end;
+
+function WrDataDue(c: Core): boolean;
+begin
+  if rsp_ch[c].valid then
+    if rsp_ch[c].op = RSP_COMP_DBID then return true; endif;
+  endif;
+  if up_dat_ch[c].valid then
+    if up_dat_ch[c].op = DAT_WR then return true; endif;
+  endif;
+  return false;
+end;
+
+function BiAnswerDue(c: Core): boolean;
+begin
+  if snp_ch[c].valid then
+    if snp_ch[c].bi then return true; endif;
+  endif;
+  if up_rsp_ch[c].valid then
+    if up_rsp_ch[c].op = UP_SNP_RESP & up_rsp_ch[c].bi then return true; endif;
+  endif;
+  return false;
+end;
+
+-- A SnpResp with dhome clear on its way also settles the data
+function BiDataDue(c: Core): boolean;
+begin
+  if BiAnswerDue(c) then return true; endif;
+  if up_dat_ch[c].valid then
+    if up_dat_ch[c].op = DAT_SNP & up_dat_ch[c].bi then return true; endif;
+  endif;
+  return false;
+end;
+
+-- The fence clock runs while the home holds a debt, so a debt that outlives its payment
+-- would fence a node that owes nothing
+invariant "no node is fenced while it owes nothing"
+  forall c: Core do
+    (owe_rsp[c] -> TrkAnswerDue(c)) & (owe_wr[c] -> WrDataDue(c))
+    & (owe_bi_rsp[c] -> BiAnswerDue(c)) & (owe_bi_data[c] -> BiDataDue(c))
+  endforall;
+
+-- A writeback, clean writeback or Evict not yet looked up from a core the SF does not list
+function UnlistedWriteWaits(c: Core): boolean;
+begin
+  if !cache[c].pending | sf_list[c] | rsp_ch[c].valid then return false; endif;
+  if cache[c].op != OP_WBD & cache[c].op != OP_WBC & cache[c].op != OP_EVICT then
+    return false;
+  endif;
+  if bi.busy then
+    if bi.target[c] then return false; endif;
+  endif;
+  if trk.phase = T_ACTIVE then
+    if trk.src = c then return false; endif;
+  endif;
+  return true;
+end;
+
+invariant "every legal wbpend race is accepted"
+  forall c: Core do
+    UnlistedWriteWaits(c) -> wbpend_count[c] > 0
+  endforall;
 
 -- Free-running caches keep rumur's own deadlock check from firing, so a stuck
 -- transaction is caught here: pending work needs a message or a home step.
