@@ -1326,7 +1326,7 @@ requester granted made ``unit_arb`` fail on ``a_owed_over_order``.
 Protocol models
 ---------------
 
-``make model`` runs two Murphi models under rumur, outside CI, with as many checker
+``make model`` runs three Murphi models under rumur, outside CI, with as many checker
 threads as ``JOBS``. The message model has one home, three caches and one line, with retry
 and credit grants, back-invalidation, writebacks and evicts crossing snoops, forwarding
 with its fallback, upgrades from a lost copy and the exclusive pair. A message that a state
@@ -1334,9 +1334,10 @@ does not expect is an error. The pipeline model steps the directory pipeline cyc
 with its set interlock, pinned ways, chains, back-invalidation buffer, write-queue holds
 and DAT egress. Both check single writer or many readers, data values, per-line order and
 deadlock. The message model also checks that no core holds UC, UD or SD beside a valid
-LLC copy, clean or dirty, which the specification states as a rule of the protocol.
+LLC copy, clean or dirty, which the specification states as a rule of the protocol. The
+QoS model holds the retry queue and the credit grants on their own, described below.
 
-The models cover four rules that earlier runs did not:
+The message and pipeline models also cover these rules:
 
 - Retries are recorded in a class queue of one entry, and a retry that finds the queue full
   or any overflow waiting adds to its requester's overflow count. The queue is granted
@@ -1344,15 +1345,19 @@ The models cover four rules that earlier runs did not:
   from overflow to any requester with a count, because the order by node number would break
   the symmetry of the caches, so the round-robin order itself is not checked.
 - Back-invalidation snoops can be lost, several of one entry at once. When every snoop
-  still unanswered was lost, the entry times out, puts those cores back into the SF
-  through its own reinstall pass and then retires. The reinstall lists them as sharers
-  with no owner when a snoopee sent dirty data home or promised it, or the LLC holds the
-  line dirty. Otherwise the evicted line's owner, when it is among them, is the owner
-  again in its old state (U or O), and without it they are all sharers. A snoop is lost
-  rather than delayed, so no late answer races the timeout.
+  still unanswered was lost or is late, the entry times out, puts those cores back into
+  the SF through its own reinstall pass and then retires. The reinstall lists them as
+  sharers with no owner when a snoopee sent dirty data home or promised it, or the LLC
+  holds the line dirty. Otherwise the evicted line's owner, when it is among them, is the
+  owner again in its old state (U or O), and without it they are all sharers.
+- A back-invalidation snoop can also be late, reaching its core only after the entry's
+  timeout. For a late owner the entry runs its timer once more, takes the owner's SnpResp
+  and SnpData in that data run and does not put the owner back. A wbpend answer taken
+  there counts for the core's crossing writeback, as one taken in the job does. The late
+  answer of any other core is a stray, and that core is put back as a sharer.
 - A tracker snoop can be answered after the tracker timeout, once per run, by a core with
   an Upgrade or ExclStore outstanding that gave up its copy without data. The core stays
-  listed, its SnpResp is dropped as a stray, and the line is marked unconfirmed. The mark
+  listed, its SnpResp is a stray, and the line is marked unconfirmed. The mark
   clears when a later request snoops every listed core but its requester and hears from
   all of them, when the line leaves the SF, and it is set by a back-invalidation reinstall.
   While it is set, an Upgrade or ExclStore from a listed core is served as ReadUnique, and
@@ -1371,6 +1376,34 @@ The models cover four rules that earlier runs did not:
   write of the owner's data can be the one that fails. After its B response the
   CleanShared sends SnpUnique to the owner it left in UC, puts any dirty data that comes
   home into the LLC and completes with DERR, and the restore runs after it.
+- The WrData of a WriteBackDirty can come after its tracker timeout, once per run. The
+  line goes into the LLC dirty with every chunk poisoned, which the model counts as
+  current because a reader sees the poison, and the beats that come later are strays.
+- At each timeout the home records what every node still owes: the late SnpResp of a
+  tracker or back-invalidation snoop, the SnpData of a late owner and the WrData of a timed
+  out writeback. A stray SnpResp, SnpData or WrData pays its debt, and the tracker is not
+  given out again while a node owes it. Since the fence clock of a node runs while the
+  home holds a debt of it, the invariant "no node is fenced while it owes nothing" holds
+  every recorded debt to a flit that the node still has to send. The invariant "every
+  legal wbpend race is accepted" requires a wbpend count for every writeback, clean
+  writeback or Evict from a core that the SF does not list, from the end of the
+  back-invalidation until the lookup of the request.
+
+The QoS model (``model/vh_qos.m``) has five requesters, one tracker and a retry queue of
+three entries, so that retries also overflow. Each request draws its class, and every
+setting with each ``QOS_SHARE`` field 0 or 1 and ``QOS_AGING`` 1 or 2 is a start state.
+Acceptance, room, the pool, the aging counts and the grant order follow the specification,
+and each queued retry counts the grants that go to younger retries while its class has
+room. The invariant "a retry is passed by at most QOS_AGING younger ones" checks the
+bound. The model also checks that each retry is recorded exactly once and that no more
+trackers are held than exist, and rumur's own deadlock check fails a run in which every
+requester waits for a grant that never comes. Aging counts stop at 2, which decides as 255
+does because no larger ``QOS_AGING`` is modeled. The overflow is granted to any requester
+with a count whose class has room, as in the message model, so the turns between classes
+and the round robin by node are not checked. The settings do not change during a run, and
+the limit of 16 grants and the single response per cycle are not modeled. The bound needs
+three retries queued behind a busy tracker, so the message model, with two requests in
+flight, could not reach it.
 
 .. list-table::
    :header-rows: 1
@@ -1380,24 +1413,22 @@ The models cover four rules that earlier runs did not:
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 3,952,861
-     - 115 s in ``make model`` at a load average near 20 (227 s on its own near 26)
+     - 4,483,972
+     - 99 s
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 42 s
+     - 33 s
+     - no error
+   * - QoS (``model/vh_qos.m``)
+     - 3,086,860
+     - 44 s
      - no error
 
-The pipeline figures come from the last ``make model JOBS=2``, which passed in 182 s while
-the load average of the 8-core machine stayed between 6 and 7, with 3,394,168 states of the
-message model before it had CleanShared. The message model with CleanShared was run on its
-own, built by rumur with two threads as ``make model`` builds it, at a load average near 30
-(218 s of CPU time). In ``make model JOBS=2`` at a load average near 21 it was stopped at
-the 300-second limit after 3,680,000 states, and the pipeline model passed in 99 s. The
-message model with CleanShared has not been timed at a normal load. Before the cut described below, the
-message model had 6,479,078 states and took 566 s on its own on a loaded machine, and in
-``make model JOBS=2`` at a load average near 30 it was stopped at the 300-second limit
-after about 4,060,000 states. The cut model has not been timed at that load.
+The figures come from one ``make model JOBS=2`` on the 8-core machine beside test runs,
+at a load average between 6 and 10. It took 203 s in all, the rumur and C compile steps
+included. The late back-invalidation snoops, the WrData timeout and the debts took the
+message model from 3,952,861 states to 4,483,972.
 
 Before the reinstall rule was changed, the message model failed "memory is current when
 nothing is dirty". Core 1 holds the line in M and core 2 gets it by forwarding, so core 1
@@ -1408,9 +1439,9 @@ found core 2 as the one other holder and sent it SnpUniqueFwd. Core 2 forwarded 
 clean copy as UC, the dirty LLC copy was dropped, and memory was stale with no dirty copy
 anywhere. ``bi_timeout_dirty_home`` replays this sequence at the top level. With the
 present owner rule below, a silent sharer is never made owner, so setting
-``REINSTALL_SHARED_BESIDE_LLC`` to false alone finds no error in the full 3,394,168 states.
-With ``REINSTALL_KEEPS_OWNER`` also false, the model fails this invariant again after
-106,779 states.
+``REINSTALL_SHARED_BESIDE_LLC`` to false alone finds no error in the full 4,483,972 states.
+With ``REINSTALL_KEEPS_OWNER`` also false, the model fails "snoop filter owner matches a
+unique or dirty copy" first, after 77,774 states, as the earlier owner rule below does.
 
 A first candidate for the dirty-data rule reinstalled as sharers only when the LLC held
 the line or the entry had received snoop data. It fails the same invariant when the
@@ -1418,14 +1449,14 @@ timeout and the reinstall fall between a SnpResp with dhome and its SnpData, bec
 data then reaches the LLC after core 2 has been made owner. The run that found it lost
 snoops only while no request was in flight (1,066,285 states, 45 s on one thread). The
 rule in the specification therefore also counts data that was promised, and the model
-follows it. In the present model this first candidate, run with the earlier owner rule,
-fails "snoop filter owner matches a unique or dirty copy" first (102,815 states), so its
-own sequence has not been rechecked in the present model.
+follows it. In the model before late back-invalidation snoops, this first candidate, run
+with the earlier owner rule, failed "snoop filter owner matches a unique or dirty copy"
+first (102,815 states), so its own sequence has not been rechecked since.
 
 An earlier rule made one of the silent cores the owner (the lowest-numbered in the RTL,
 any of them in the model), in U when alone and in O otherwise. With two snoops of one
 entry lost, the message model fails "snoop filter owner matches a unique or dirty copy"
-after 100,092 states (2 s). Core 1 holds the line in M and core 2 gets it by forwarding, so
+after 52,587 states (1 s). Core 1 holds the line in M and core 2 gets it by forwarding, so
 core 1 is SD and core 2 SC. An SF eviction back-invalidates both and both snoops are lost.
 The reinstall makes core 2 the owner in O, and once the entry retires the SF names core 2
 while core 1 holds the dirty copy. A later read is forwarded by core 2, the line becomes
@@ -1436,67 +1467,99 @@ top level.
 
 With the constant ``OWNER_DIRTY_BESIDE_WRITE`` set to false, an Upgrade beside the failing
 write is granted UC as before, and the message model fails "memory is current when nothing
-is dirty" after 120,391 states (3 s on two threads). Core 1 holds the line SC beside a
+is dirty" after 253,791 states (5 s on two threads). Core 1 holds the line SC beside a
 dirty LLC copy, and the LLC evicts it into a write that will fail. Core 1 upgrades and is
 granted UC, the B error comes back, and the restore pass finds core 1 as the owner and
 writes nothing. Core 1 then holds the only current copy clean and could drop it silently.
 ``berr_upgrade_owner_dirty`` checks the UD grant at the top level.
 
 With ``UNCONFIRMED_UPGRADE_AS_UNIQUE`` set to false, a listed core's Upgrade is taken on
-trust as before, and the message model fails "memory is current when nothing is dirty"
-after 133,491 states (7 s on two threads). Core 1 holds the line in M and core 2 reads it
-by forwarding, so core 1 is SD and core 2 SC, and both send Upgrade. Core 2 goes first,
-core 1 drops its copy on the SnpMakeInvalid but answers after the timeout and stays listed,
-and core 2 is granted UD, because the line was O. Core 1's Upgrade then finds itself
-listed, core 2 is invalidated by SnpMakeInvalid without sending data, and the only dirty
-copy is lost. The same model with the constant
-true and without the late answer rule (the model before this change) passes with
-3,871,094 states in 153 s at the same load.
+trust as before. The message model then fails after 303,331 states (6 s on two threads)
+with "Comp for an upgrade whose copy was lost", through a late back-invalidation snoop.
+Core 1 holds the line SC, and the snoop filter evicts it. The SnpCleanInvalid to core 1 is
+late, core 1 sends ExclStore, the entry times out and core 1 then drops its copy on the
+snoop. Its SnpResp is a stray, the reinstall lists core 1 again, and its ExclStore is
+served as an upgrade with a Comp for a copy it no longer has. In the model before late
+back-invalidation snoops, the same constant failed "memory is current when nothing is
+dirty" after 133,491 states, through the late tracker answer. Core 1 holds the line in M
+and core 2 reads it by forwarding, so core 1 is SD and core 2 SC, and both send Upgrade.
+Core 2 goes first, core 1 drops its copy on the SnpMakeInvalid but answers after the
+timeout and stays listed, and core 2 is granted UD, because the line was O. Core 1's
+Upgrade then finds itself listed, core 2 is invalidated by SnpMakeInvalid without sending
+data, and the only dirty copy is lost.
 
-With ``CLEAN_SHARED_RECALLS_OWNER`` set to false, a CleanShared whose write fails completes
-at once and leaves its owner listed, and the message model fails "memory is current when
-nothing is dirty" after 37,154 states (one thread). Core 1 reads the line, is granted UC
-and writes it. Core 0 sends CleanShared, core 1 answers SnpCleanShared with UC and sends its
-data home, and the memory write of that data fails. The CleanShared completes with DERR,
-and the restore pass finds core 1 as the owner and writes nothing, so memory is stale while
-no copy is dirty. ``berr_clean_shared_drop`` checks the recall at the top level.
+With ``CLEAN_SHARED_RECALLS_OWNER`` set to false, a CleanShared whose write fails
+completes at once and leaves its owner listed, and the message model fails "memory is
+current when nothing is dirty" after 75,529 states (2 s on two threads). Core 1 reads the
+line, is granted UC and writes it. Core 0 sends CleanShared, core 1 answers SnpCleanShared
+with UC and sends its data home, and the memory write of that data fails. The CleanShared
+completes with DERR, and the restore pass finds core 1 as the owner and writes nothing, so
+memory is stale while no copy is dirty. ``berr_clean_shared_drop`` checks the recall at
+the top level.
 
 The message model is cut down to one line, one tracker and one back-invalidation entry,
 with at most two requests in flight (the third cache only holds and answers). It leaves
 out I/O requests (a cache without the line sends CleanShared in their place), atomics,
-MakeInvalid, prefetch decline, QoS classes, timeouts other than the back-invalidation one
-and the late tracker snoop answer above,
-missing snoop data, errors other than the B error of one memory write, poison and
-malformed input, treats snoop fan-out and the two data beats as single steps, and
-abstracts data to a current or stale bit. Writebacks, evicts, ExclLoad and ExclStore are
-issued only while no other request is in flight, so the second of two requests is always a
-ReadShared, ReadUnique or Upgrade. A read issued after one of them still races it. The SF
-and the LLC evict the line only while at most one request is in flight. So the model does
-not check a writeback, evict or exclusive request issued behind another request, or an
-eviction beside two requests. Retry overflow is still reached, and the model still fails
-with ``INVAL_ON_ANY_LOSS``, ``UNIQUE_GRANT_CLEARS_MONITORS`` or
-``EXCL_STORE_NEVER_FORWARDS`` set to false (after 249,983, 295,502 and 100,639 states),
-and with ``BI_TIMEOUT_REINSTALLS`` set to false (after 2,246 states). Lost snoops are
-limited so that the run stays under five minutes on two threads. Snoops are lost from one back-invalidation per run, any
-number of them, only while no request is in flight, and from then on the caches send one
-request at a time. So the model does not check a request that races a lost snoop, its
-timeout or its reinstall, or two requests on a line after a reinstall. With two requests
-in flight after the loss, runs passed 10 million states without an error and without
-finishing. The B error is cut down in the same way. One dirty LLC victim write per run
-fails, evicted while no request is in flight and only in a run that loses no snoop, and
+MakeInvalid, prefetch decline, QoS classes, timeouts other than the back-invalidation one,
+the late tracker snoop answer and the WrData timeout above, missing snoop data, errors
+other than the B error of one memory write, poison and malformed input, treats snoop
+fan-out and the two data beats as single steps, and abstracts data to a current or stale
+bit. Writebacks, evicts, ExclLoad and ExclStore are issued only while no other request is
+in flight, so the second of two requests is always a ReadShared, ReadUnique or Upgrade. A
+read issued after one of them still races it. The SF and the LLC evict the line only while
+at most one request is in flight. So the model does not check a writeback, evict or
+exclusive request issued behind another request, or an eviction beside two requests.
+Retry overflow is still reached, and the model still fails with ``INVAL_ON_ANY_LOSS``,
+``UNIQUE_GRANT_CLEARS_MONITORS`` or ``EXCL_STORE_NEVER_FORWARDS`` set to false (after
+874,640, 295,684 and 443,262 states), and with ``BI_TIMEOUT_REINSTALLS`` set to false
+(after 4,070 states).
+
+Timeouts are limited so that the run stays under five minutes on two threads. Each run
+has at most one of three events: snoops of one back-invalidation lost or late (any number
+of them, only while no request is in flight), one late tracker snoop answer, or one WrData
+timeout. From then on the caches send one request at a time. So the model does not check
+a request that races a lost or late snoop, its timeout or its reinstall, or two requests
+on a line after a reinstall. With two requests in flight after the loss, runs passed 10
+million states without an error and without finishing. The WrData timeout takes only a
+WriteBackDirty whose data is current and already on its way, or one from an unlisted
+core. A writeback that crossed a snoop and sends its data with inval set is not timed out,
+nor is the WrData of an atomic or an I/O write, which the model does not have. With that
+writeback timed out too, the model fails "no unique or dirty core copy beside an LLC copy"
+after 149,687 states. Core 1 holds the line in M and sends WriteBackDirty, and core 0's
+ReadUnique is forwarded by core 1 from its writeback buffer with wbpend set, so core 1
+stays listed. Its writeback is then accepted, and when its WrData (inval set) comes after
+the timeout, the line is written into the LLC dirty with every chunk poisoned beside core
+0's UD copy. The specification writes such a line as it writes any timed-out writeback,
+which breaks its rule that a valid LLC copy means that no core holds UC, UD or SD.
+
+The debts are cut down too. No node is fenced, so the fence itself, the
+cancelled debts and the dropped flits of a fenced node are left to the RTL tests. A core
+whose snoop was lost never pays, and its debt is not recorded, because it would hold only
+a generation that the model never reuses. The model has one generation of the tracker and
+of the back-invalidation entry, so the next eviction and the next lookup of the line wait
+until every late answer has come, and a late answer never meets a reused generation. A
+late owner always answers within its data run, so a run that ends with nothing, its
+poisoned fill and the owner put back beside it are not modeled. A lost owner is still put
+back without the fill.
+
+The B error is cut down as the lost snoops are. One dirty LLC victim write per run
+fails, evicted while no request is in flight and only in a run that has no timeout, and
 from that eviction on the caches send one request at a time. The memory write of a
 CleanShared can fail in place of the victim write, and a CleanShared is sent only while
-no other request is in flight. Every other victim write
-reaches memory at once, so a write that waits for an OK B response is not modeled, nor is
-a newer victim write queued behind the failed one. The restore pass runs only while no
-tracker is active and no back-invalidation is in flight. So the model does not check two
-requests racing the failed write, a restore pass between two passes of one request, or a
-restore beside a back-invalidation of its line. With two requests in flight until the B
-response, a run passed 8,850,000 states in 1,088 s without an error and was stopped. The pipeline model has two cores and one I/O agent that writes or reads line 0,
-three lines in two sets with one SF and one LLC way each, two trackers, one
-back-invalidation entry and two write-queue slots. Cores run unique reads only, and it
-leaves out sharers, writebacks, partial writes, replacement, ECC, scrub, B-error passes,
-RSP and SNP egress and the retry path.
+no other request is in flight. Every other victim write reaches memory at once, so a
+write that waits for an OK B response is not modeled, nor is a newer victim write queued
+behind the failed one. The restore pass runs only while no tracker is active and no
+back-invalidation is in flight. So the model does not check two requests racing the
+failed write, a restore pass between two passes of one request, or a restore beside a
+back-invalidation of its line. With two requests in flight until the B response, a run
+passed 8,850,000 states in 1,088 s without an error and was stopped.
+
+The pipeline model has two cores and one I/O agent that writes or reads line 0, three
+lines in two sets with one SF and one LLC way each, two trackers, one back-invalidation
+entry and two write-queue slots. Cores run unique reads only, and it leaves out sharers,
+writebacks, partial writes, replacement, ECC, scrub, B-error passes, RSP and SNP egress,
+the retry path and every timeout, so the debts, the data run and the grant order are left
+to the other two models.
 
 Each rule below was switched off in a variant run and the checker found the
 counterexample shown. The rules are in the specification.
@@ -1578,6 +1641,28 @@ counterexample shown. The rules are in the specification.
      - The tracker's fourth later transaction snoops the silent core with the same htid,
        and the late SnpResp is counted for it
      - ``unit_trk``, ``unit_snp``
+   * - A SnpResp, SnpData or WrData flit that comes after its timeout has acted pays the
+       debt, although it is dropped as a stray
+     - The WrData of a WriteBackDirty comes just after the timeout, and the home still
+       holds the writer in debt, so its fence clock runs out although it sent everything
+       (message model, ``STRAY_PAYS_DEBT``)
+     - ``late_pay_write``, ``late_pay_snp_resp``, ``late_pay_bi``
+   * - A wbpend answer that a back-invalidation data run takes is counted
+     - A UC owner's SnpCleanInvalid is late and the owner sends WriteBackClean. Its wbpend
+       answer is taken in the data run, so it is not put back, and its writeback then
+       comes from an unlisted core with no count (message model,
+       ``DATA_RUN_COUNTS_WBPEND``)
+     - ``bi_data_run_wbpend``, ``bi_wbpend_data_run``
+   * - Aged classes are granted by the age of their oldest retry
+     - With ``QOS_AGING`` at 1, retries of classes 0, 1 and 2 queue in that order. Class 2
+       goes first and ages both others, and a grant to the highest aged class then passes
+       the class 0 retry a second time (QoS model, ``AGED_BY_AGE``)
+     - ``unit_arb``, ``make formal``
+   * - Every class that is owed a grant and has room ages on a grant to another class
+     - With ``QOS_AGING`` at 1 and only grants to lower classes counted, two class 1
+       retries are granted ahead of an older class 0 retry (QoS model,
+       ``AGING_COUNTS_EVERY_CLASS``)
+     - ``unit_arb``, ``make formal``
 
 Mutants
 -------
