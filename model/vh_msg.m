@@ -217,6 +217,7 @@ var
 
   -- Debts the home records at a timeout; a node's fence clock runs while it has one
   owe_rsp: array [Core] of boolean;
+  owe_data: array [Core] of boolean;
   owe_wr: array [Core] of boolean;
   owe_bi_rsp: array [Core] of boolean;
   owe_bi_data: array [Core] of boolean;
@@ -375,10 +376,10 @@ begin
   return bi.busy & !bi.run & exists c: Core do bi.reinstall[c] endexists;
 end;
 
--- The tracker is not given out again while a node owes it a SnpResp or WrData
+-- The tracker is not given out again while a node owes it a SnpResp, SnpData or WrData
 function TrkOwed(): boolean;
 begin
-  return exists c: Core do owe_rsp[c] | owe_wr[c] endexists;
+  return exists c: Core do owe_rsp[c] | owe_data[c] | owe_wr[c] endexists;
 end;
 
 -- With one generation in the model, the next back-invalidation and the next lookup wait
@@ -1140,6 +1141,7 @@ begin
     wbpend_count[c] := 0;
     retry_overflow[c] := 0;
     owe_rsp[c] := false;
+    owe_data[c] := false;
     owe_wr[c] := false;
     owe_bi_rsp[c] := false;
     owe_bi_data[c] := false;
@@ -1583,8 +1585,11 @@ ruleset c: Core do
       bi.buf_valid := true;
       bi.buf_data := msg.data;
 
+    elsif !(trk.phase = T_ACTIVE & (trk.data_wait[c] | trk.waiting[c] & !trk.data_early[c])) then
+      if !owe_data[c] then error "stray snoop data that pays no debt"; endif;
+      if STRAY_PAYS_DEBT then owe_data[c] := false; endif;
+
     else
-      if trk.phase != T_ACTIVE then error "snoop data with no tracker"; endif;
       if trk.data_wait[c] then
         trk.data_wait[c] := false;
       elsif trk.waiting[c] & !trk.data_early[c] then
@@ -1632,6 +1637,24 @@ begin
   endif;
   return false;
 end;
+
+-- SnpData promised home and still on its way, once per run under the same limit. The
+-- buffer is closed with every chunk poisoned, which a reader sees, so it counts as current.
+ruleset c: Core do
+  rule "tracker times out on SnpData"
+    trk.phase = T_ACTIVE & trk.data_wait[c] & !lost_once & !berr_once
+    & up_dat_ch[c].valid & up_dat_ch[c].op = DAT_SNP & !up_dat_ch[c].bi
+  ==>
+  begin
+    lost_once := true;
+    owe_data[c] := true;
+    trk.data_wait[c] := false;
+    trk.buf_valid := true;
+    trk.buf_data := true;
+    trk.buf_dirty := true;
+    TryRespond();
+  end;
+endruleset;
 
 rule "tracker times out on WrData"
   trk.phase = T_ACTIVE & trk.path = P_WB & trk.op = OP_WBD & trk.wr_wait & !trk.wr_got
@@ -2015,6 +2038,14 @@ begin
   return false;
 end;
 
+function TrkDataDue(c: Core): boolean;
+begin
+  if up_dat_ch[c].valid then
+    if up_dat_ch[c].op = DAT_SNP & !up_dat_ch[c].bi then return true; endif;
+  endif;
+  return false;
+end;
+
 function WrDataDue(c: Core): boolean;
 begin
   if rsp_ch[c].valid then
@@ -2051,7 +2082,8 @@ end;
 -- would fence a node that owes nothing
 invariant "no node is fenced while it owes nothing"
   forall c: Core do
-    (owe_rsp[c] -> TrkAnswerDue(c)) & (owe_wr[c] -> WrDataDue(c))
+    (owe_rsp[c] -> TrkAnswerDue(c)) & (owe_data[c] -> TrkDataDue(c))
+    & (owe_wr[c] -> WrDataDue(c))
     & (owe_bi_rsp[c] -> BiAnswerDue(c)) & (owe_bi_data[c] -> BiDataDue(c))
   endforall;
 
