@@ -1376,18 +1376,20 @@ The message and pipeline models also cover these rules:
   write of the owner's data can be the one that fails. After its B response the
   CleanShared sends SnpUnique to the owner it left in UC, puts any dirty data that comes
   home into the LLC and completes with DERR, and the restore runs after it.
-- The WrData of a WriteBackDirty can come after its tracker timeout, once per run. The
-  line goes into the LLC dirty with every chunk poisoned, which the model counts as
-  current because a reader sees the poison, and the beats that come later are strays.
+- The WrData of a WriteBackDirty, or the SnpData that a tracker's snoopee promised home,
+  can come after the tracker timeout, once per run. The writeback's line goes into the LLC
+  dirty with every chunk poisoned, and the snooping request takes a line with every chunk
+  poisoned, as dirty data. The model counts such a line as current because a reader sees
+  the poison, and the beats that come later are strays.
 - At each timeout the home records what every node still owes: the late SnpResp of a
-  tracker or back-invalidation snoop, the SnpData of a late owner and the WrData of a timed
-  out writeback. A stray SnpResp, SnpData or WrData pays its debt, and the tracker is not
-  given out again while a node owes it. Since the fence clock of a node runs while the
-  home holds a debt of it, the invariant "no node is fenced while it owes nothing" holds
-  every recorded debt to a flit that the node still has to send. The invariant "every
-  legal wbpend race is accepted" requires a wbpend count for every writeback, clean
-  writeback or Evict from a core that the SF does not list, from the end of the
-  back-invalidation until the lookup of the request.
+  tracker or back-invalidation snoop, the SnpData promised home or owed by a late owner,
+  and the WrData of a timed out writeback. A stray SnpResp, SnpData or WrData pays its
+  debt, and the tracker is not given out again while a node owes it. Since the fence clock
+  of a node runs while the home holds a debt of it, the invariant "no node is fenced while
+  it owes nothing" holds every recorded debt to a flit that the node still has to send.
+  The invariant "every legal wbpend race is accepted" requires a wbpend count for every
+  writeback, clean writeback or Evict from a core that the SF does not list, from the end
+  of the back-invalidation until the lookup of the request.
 
 The QoS model (``model/vh_qos.m``) has five requesters, one tracker and a retry queue of
 three entries, so that retries also overflow. Each request draws its class, and every
@@ -1413,22 +1415,24 @@ flight, could not reach it.
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 4,483,972
-     - 99 s
+     - 4,572,593
+     - 108 s
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 33 s
+     - 29 s
      - no error
    * - QoS (``model/vh_qos.m``)
      - 3,086,860
-     - 44 s
+     - 47 s
      - no error
 
 The figures come from one ``make model JOBS=2`` on the 8-core machine beside test runs,
-at a load average between 6 and 10. It took 203 s in all, the rumur and C compile steps
-included. The late back-invalidation snoops, the WrData timeout and the debts took the
-message model from 3,952,861 states to 4,483,972.
+at a load average between 9 and 10. It took 211 s in all, the rumur and C compile steps
+included. The late back-invalidation snoops, the SnpData and WrData timeouts and the debts
+took the message model from 3,952,861 states to 4,572,593. The state counts of the
+counterexamples below come from single runs on two threads. They change from run to run,
+because the threads share the search, and a run can stop on a different first error.
 
 Before the reinstall rule was changed, the message model failed "memory is current when
 nothing is dirty". Core 1 holds the line in M and core 2 gets it by forwarding, so core 1
@@ -1439,9 +1443,9 @@ found core 2 as the one other holder and sent it SnpUniqueFwd. Core 2 forwarded 
 clean copy as UC, the dirty LLC copy was dropped, and memory was stale with no dirty copy
 anywhere. ``bi_timeout_dirty_home`` replays this sequence at the top level. With the
 present owner rule below, a silent sharer is never made owner, so setting
-``REINSTALL_SHARED_BESIDE_LLC`` to false alone finds no error in the full 4,483,972 states.
+``REINSTALL_SHARED_BESIDE_LLC`` to false alone finds no error in the full 4,572,593 states.
 With ``REINSTALL_KEEPS_OWNER`` also false, the model fails "snoop filter owner matches a
-unique or dirty copy" first, after 77,774 states, as the earlier owner rule below does.
+unique or dirty copy" first, after 21,298 states, as the earlier owner rule below does.
 
 A first candidate for the dirty-data rule reinstalled as sharers only when the LLC held
 the line or the entry had received snoop data. It fails the same invariant when the
@@ -1456,25 +1460,25 @@ first (102,815 states), so its own sequence has not been rechecked since.
 An earlier rule made one of the silent cores the owner (the lowest-numbered in the RTL,
 any of them in the model), in U when alone and in O otherwise. With two snoops of one
 entry lost, the message model fails "snoop filter owner matches a unique or dirty copy"
-after 52,587 states (1 s). Core 1 holds the line in M and core 2 gets it by forwarding, so
-core 1 is SD and core 2 SC. An SF eviction back-invalidates both and both snoops are lost.
-The reinstall makes core 2 the owner in O, and once the entry retires the SF names core 2
-while core 1 holds the dirty copy. A later read is forwarded by core 2, the line becomes
-S, and core 1 can then upgrade its dirty copy to a clean UC. The model now remembers the
-owner and state of the evicted line, and the constant ``REINSTALL_KEEPS_OWNER`` set to
-false brings the earlier rule back. ``bi_timeout_dirty_owner`` replays the sequence at the
-top level.
+after 52,587 states (1 s), or the assertion "read from the listed owner" after 112,623.
+Core 1 holds the line in M and core 2 gets it by forwarding, so core 1 is SD and core 2
+SC. An SF eviction back-invalidates both and both snoops are lost. The reinstall makes
+core 2 the owner in O, and once the entry retires the SF names core 2 while core 1 holds
+the dirty copy. A later read is forwarded by core 2, the line becomes S, and core 1 can
+then upgrade its dirty copy to a clean UC. The model now remembers the owner and state of
+the evicted line, and the constant ``REINSTALL_KEEPS_OWNER`` set to false brings the
+earlier rule back. ``bi_timeout_dirty_owner`` replays the sequence at the top level.
 
 With the constant ``OWNER_DIRTY_BESIDE_WRITE`` set to false, an Upgrade beside the failing
 write is granted UC as before, and the message model fails "memory is current when nothing
-is dirty" after 253,791 states (5 s on two threads). Core 1 holds the line SC beside a
+is dirty" after 173,523 states (3 s on two threads). Core 1 holds the line SC beside a
 dirty LLC copy, and the LLC evicts it into a write that will fail. Core 1 upgrades and is
 granted UC, the B error comes back, and the restore pass finds core 1 as the owner and
 writes nothing. Core 1 then holds the only current copy clean and could drop it silently.
 ``berr_upgrade_owner_dirty`` checks the UD grant at the top level.
 
 With ``UNCONFIRMED_UPGRADE_AS_UNIQUE`` set to false, a listed core's Upgrade is taken on
-trust as before. The message model then fails after 303,331 states (6 s on two threads)
+trust as before. The message model then fails after 116,076 states (2 s on two threads)
 with "Comp for an upgrade whose copy was lost", through a late back-invalidation snoop.
 Core 1 holds the line SC, and the snoop filter evicts it. The SnpCleanInvalid to core 1 is
 late, core 1 sends ExclStore, the entry times out and core 1 then drops its copy on the
@@ -1490,7 +1494,7 @@ data, and the only dirty copy is lost.
 
 With ``CLEAN_SHARED_RECALLS_OWNER`` set to false, a CleanShared whose write fails
 completes at once and leaves its owner listed, and the message model fails "memory is
-current when nothing is dirty" after 75,529 states (2 s on two threads). Core 1 reads the
+current when nothing is dirty" after 37,489 states (1 s on two threads). Core 1 reads the
 line, is granted UC and writes it. Core 0 sends CleanShared, core 1 answers SnpCleanShared
 with UC and sends its data home, and the memory write of that data fails. The CleanShared
 completes with DERR, and the restore pass finds core 1 as the owner and writes nothing, so
@@ -1501,36 +1505,37 @@ The message model is cut down to one line, one tracker and one back-invalidation
 with at most two requests in flight (the third cache only holds and answers). It leaves
 out I/O requests (a cache without the line sends CleanShared in their place), atomics,
 MakeInvalid, prefetch decline, QoS classes, timeouts other than the back-invalidation one,
-the late tracker snoop answer and the WrData timeout above, missing snoop data, errors
-other than the B error of one memory write, poison and malformed input, treats snoop
-fan-out and the two data beats as single steps, and abstracts data to a current or stale
-bit. Writebacks, evicts, ExclLoad and ExclStore are issued only while no other request is
-in flight, so the second of two requests is always a ReadShared, ReadUnique or Upgrade. A
-read issued after one of them still races it. The SF and the LLC evict the line only while
-at most one request is in flight. So the model does not check a writeback, evict or
-exclusive request issued behind another request, or an eviction beside two requests.
-Retry overflow is still reached, and the model still fails with ``INVAL_ON_ANY_LOSS``,
-``UNIQUE_GRANT_CLEARS_MONITORS`` or ``EXCL_STORE_NEVER_FORWARDS`` set to false (after
-874,640, 295,684 and 443,262 states), and with ``BI_TIMEOUT_REINSTALLS`` set to false
-(after 4,070 states).
+the late tracker snoop answer and the SnpData and WrData timeouts above, a tracker snoop
+that is never answered, errors other than the B error of one memory write, poison and
+malformed input, treats snoop fan-out and the two data beats as single steps, and
+abstracts data to a current or stale bit. Writebacks, evicts, ExclLoad and ExclStore are
+issued only while no other request is in flight, so the second of two requests is always a
+ReadShared, ReadUnique or Upgrade. A read issued after one of them still races it. The SF
+and the LLC evict the line only while at most one request is in flight. So the model does
+not check a writeback, evict or exclusive request issued behind another request, or an
+eviction beside two requests. Retry overflow is still reached, and the model still fails
+with ``INVAL_ON_ANY_LOSS``, ``UNIQUE_GRANT_CLEARS_MONITORS`` or
+``EXCL_STORE_NEVER_FORWARDS`` set to false (after 242,759, 409,385 and 407,748 states),
+and with ``BI_TIMEOUT_REINSTALLS`` set to false (after 4,217 states).
 
-Timeouts are limited so that the run stays under five minutes on two threads. Each run
-has at most one of three events: snoops of one back-invalidation lost or late (any number
-of them, only while no request is in flight), one late tracker snoop answer, or one WrData
-timeout. From then on the caches send one request at a time. So the model does not check
-a request that races a lost or late snoop, its timeout or its reinstall, or two requests
-on a line after a reinstall. With two requests in flight after the loss, runs passed 10
-million states without an error and without finishing. The WrData timeout takes only a
-WriteBackDirty whose data is current and already on its way, or one from an unlisted
-core. A writeback that crossed a snoop and sends its data with inval set is not timed out,
-nor is the WrData of an atomic or an I/O write, which the model does not have. With that
-writeback timed out too, the model fails "no unique or dirty core copy beside an LLC copy"
-after 149,687 states. Core 1 holds the line in M and sends WriteBackDirty, and core 0's
-ReadUnique is forwarded by core 1 from its writeback buffer with wbpend set, so core 1
-stays listed. Its writeback is then accepted, and when its WrData (inval set) comes after
-the timeout, the line is written into the LLC dirty with every chunk poisoned beside core
-0's UD copy. The specification writes such a line as it writes any timed-out writeback,
-which breaks its rule that a valid LLC copy means that no core holds UC, UD or SD.
+Timeouts are limited so that the run stays under five minutes on two threads. Each run has
+at most one of four events: snoops of one back-invalidation lost or late (any number of
+them, only while no request is in flight), one late tracker snoop answer, one SnpData
+timeout or one WrData timeout. From then on the caches send one request at a time. So the
+model does not check a request that races a lost or late snoop, its timeout or its
+reinstall, or two requests on a line after a reinstall. With two requests in flight after
+the loss, runs passed 10 million states without an error and without finishing. The WrData
+timeout takes only a WriteBackDirty whose data is current and already on its way, or one
+from an unlisted core. A writeback that crossed a snoop and sends its data with inval set
+is not timed out, nor is the WrData of an atomic or an I/O write, which the model does not
+have. With that writeback timed out too, the model fails "no unique or dirty core copy
+beside an LLC copy" after 153,700 states. Core 1 holds the line in M and sends
+WriteBackDirty, and core 0's ReadUnique is forwarded by core 1 from its writeback buffer
+with wbpend set, so core 1 stays listed. Its writeback is then accepted, and when its
+WrData (inval set) comes after the timeout, the line is written into the LLC dirty with
+every chunk poisoned beside core 0's UD copy. The specification writes such a line as it
+writes any timed-out writeback, which breaks its rule that a valid LLC copy means that no
+core holds UC, UD or SD.
 
 The debts are cut down too. No node is fenced, so the fence itself, the
 cancelled debts and the dropped flits of a fenced node are left to the RTL tests. A core
