@@ -1416,19 +1416,19 @@ flight, could not reach it.
      - Result
    * - message (``model/vh_msg.m``)
      - 4,572,593
-     - 108 s
+     - 104 s
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 29 s
+     - 28 s
      - no error
    * - QoS (``model/vh_qos.m``)
      - 3,086,860
-     - 47 s
+     - 43 s
      - no error
 
 The figures come from one ``make model JOBS=2`` on the 8-core machine beside test runs,
-at a load average between 9 and 10. It took 211 s in all, the rumur and C compile steps
+at a load average between 6 and 8. It took 204 s in all, the rumur and C compile steps
 included. The late back-invalidation snoops, the SnpData and WrData timeouts and the debts
 took the message model from 3,952,861 states to 4,572,593. The state counts of the
 counterexamples below come from single runs on two threads. They change from run to run,
