@@ -77,7 +77,7 @@ the registers through `sw/vh_regs.h`.
 | Mutants | 30 of 30 killed, none waived, on commit ca31858 | 30 of 30, at most two waived | `make mutants` |
 | Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit ca31858. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and names no check (a rerun on an earlier tree's bound stopped on `a_entry_frees` first), and F7 runs without the monitor and is stopped by `a_entry_frees` | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | on commit db45c65, stopped at the end of the session after seeds 1 to 16 of each of the 19 random tests and seed 17 of ten of them: 298 runs passed, 16 failed, all of them `fence_silent_storm` (seeds 1 to 16) on the known `UNCONTAINED` count of the reference monitor; 3 runs cut short are not counted. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
-| Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Protocol models | message model 4,572,593 states in 104 s, pipeline model 1,923,988 states in 28 s, QoS model 3,086,860 states in 43 s, no error, on commit b117c90, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 33 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_mem_wq`, `vh_cmp`, `vh_snp_rsp`, `vh_snp_jobs`, `vh_dir_stage`, `vh_trk_address`, `vh_amo`, `vh_regs`, `vh_trk_cam` and `vh_trk_progress` this time, on commits whose RTL of the ten is this tree's), 2 of the passed rows (`vh_trk_pend`, `vh_ing`) on RTL that has changed since, `vh_sf_pipe` failed setup by 197 ps at WC, `vh_dbuf_read` failed in placement during global routing, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
@@ -153,7 +153,7 @@ and rumur, and the OpenROAD flow with ASAP7 for `make synth`, `make pnr` and `ma
 | `make coverage` | merges the coverage files of `make test`, fails under 90% or on an unhit cover point of the test plan; a known failing run that stopped on an assertion leaves no file and is named and left out |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` and `dv/mutants/checkers.tsv`, each applied to a copy and built with the flags and object cache of `make test`; a run that ends without a verdict in its log fails the step with its reason |
 | `make sweep` | the random tests over the seeds of `dv/tests/sweep.txt` (outside CI) |
-| `make model` | the two protocol models under rumur (outside CI) |
+| `make model` | the three protocol models under rumur (outside CI; rumur is the distribution's package) |
 | `make synth` | ASAP7 synthesis of the full slice and its timing report (outside CI); `UNIT=vh_snp` for one unit |
 | `make pnr` | layout unit by unit at `SET_W=6` (outside CI); `UNIT=vh_excl` for one unit |
 | `make gate` | the slice's netlist at `SET_W=6` from unknown state through reset in Icarus, then one top-level test on it in Verilator (outside CI) |
@@ -320,4 +320,11 @@ found by review, with its reason.
   or exclusive request only while nothing else is in flight, and evicts from the SF or LLC
   only beside at most one request. It has no back-invalidation generations. A tracker snoop
   is answered after its timeout at most once per run, only by a core with an Upgrade or
-  ExclStore outstanding, and never in a run that loses a back-invalidation snoop.
+  ExclStore outstanding, and never in a run that loses a back-invalidation snoop. Each run
+  has at most one timeout event, no node is fenced, and a lost snoop records no debt. The
+  QoS model has five requesters, one tracker and three queue entries, with fixed settings,
+  and does not check the overflow turns between classes or the round robin by node.
+- The message model fails "no unique or dirty core copy beside an LLC copy" when a
+  writeback may time out after its writer has answered a ReadUnique's snoop with wbpend:
+  the timeout writes the line into the LLC dirty and poisoned beside the new owner's UD
+  copy. The model leaves writeback timeouts out, and no RTL test places this case.
