@@ -287,10 +287,13 @@ module vh_sf_pipe #(
   // P3 allocation way: a free unpinned way, else the fewest holders with the pseudo-LRU as tiebreak.
   // While no free entry has a generation that nobody owes, a way whose holders owe the offered
   // generation is passed over, so that a silent core cannot hold up the whole set.
+  // The clean flag of the offer arrives late in the cycle, so we pick a way both with and without
+  // the owed filter and let the flag choose between them.
   wire [WAYS-1:0] p3_free_cand = ~p3_validv & ~p3_pin;
   wire [3:0] p3_free_way;
   wire p3_free_any;
-  reg [WAYS-1:0] p3_class_cand;
+  reg [WAYS-1:0] p3_cand_all;
+  reg [WAYS-1:0] p3_cand_fit;
   reg [WAYS-1:0] p3_class_mask[0:3];
   reg [WAYS-1:0] p3_class_any[0:3];
   reg p3_class_fit;
@@ -305,22 +308,37 @@ module vh_sf_pipe #(
   always @* begin
     for (cc = 0; cc < 4; cc = cc + 1) begin
       for (cw = 0; cw < WAYS; cw = cw + 1) begin
-        p3_class_any[cc][cw] = p3_validv[cw] && !p3_pin[cw] && (p3_class[cw*2+:2] == cc[1:0]);
-        p3_class_mask[cc][cw] = p3_class_any[cc][cw] &&
-            (p3_fits[cw] || p3_own_fits[cw] || pipe_look_free_clean);
+        p3_class_any[cc][cw]  = p3_validv[cw] && !p3_pin[cw] && (p3_class[cw*2+:2] == cc[1:0]);
+        p3_class_mask[cc][cw] = p3_class_any[cc][cw] && (p3_fits[cw] || p3_own_fits[cw]);
       end
     end
     p3_class_fit = |(p3_class_mask[0] | p3_class_mask[1] | p3_class_mask[2] | p3_class_mask[3]);
     if (!p3_class_fit) for (cc = 0; cc < 4; cc = cc + 1) p3_class_mask[cc] = p3_class_any[cc];
-    if (|p3_class_mask[0]) p3_class_cand = p3_class_mask[0];
-    else if (|p3_class_mask[1]) p3_class_cand = p3_class_mask[1];
-    else if (|p3_class_mask[2]) p3_class_cand = p3_class_mask[2];
-    else p3_class_cand = p3_class_mask[3];
+
+    if (|p3_class_any[0]) p3_cand_all = p3_class_any[0];
+    else if (|p3_class_any[1]) p3_cand_all = p3_class_any[1];
+    else if (|p3_class_any[2]) p3_cand_all = p3_class_any[2];
+    else p3_cand_all = p3_class_any[3];
+
+    if (|p3_class_mask[0]) p3_cand_fit = p3_class_mask[0];
+    else if (|p3_class_mask[1]) p3_cand_fit = p3_class_mask[1];
+    else if (|p3_class_mask[2]) p3_cand_fit = p3_class_mask[2];
+    else p3_cand_fit = p3_class_mask[3];
   end
 
-  wire [3:0] p3_alloc_way = p3_free_any ? p3_free_way : plru_pick(p3_plru, p3_class_cand);
+  // Way, victim and fits bits for a clean offer (all) and for an owed one (fit)
+  wire [3:0] p3_way_all = p3_free_any ? p3_free_way : plru_pick(p3_plru, p3_cand_all);
+  wire [3:0] p3_way_fit = p3_free_any ? p3_free_way : plru_pick(p3_plru, p3_cand_fit);
+  wire p3_victim_all = p3_validv[p3_way_all];
+  wire p3_victim_fit = p3_validv[p3_way_fit];
+  wire p3_fits_fit = p3_fits[p3_way_fit];
+  wire p3_own_fits_all = p3_own_fits[p3_way_all];
+  wire p3_own_fits_fit = p3_own_fits[p3_way_fit];
+
+  wire [3:0] p3_alloc_way = pipe_look_free_clean ? p3_way_all : p3_way_fit;
+  wire p3_alloc_victim = pipe_look_free_clean ? p3_victim_all : p3_victim_fit;
+  wire p3_alloc_own_fits = pipe_look_free_clean ? p3_own_fits_all : p3_own_fits_fit;
   wire p3_alloc_ok = |(~p3_pin);
-  wire p3_alloc_victim = p3_validv[p3_alloc_way];
   wire [3:0] p3_way = p3_hit_any ? p3_hit_way : p3_alloc_way;
   wire [SD_W-1:0] p3_hit_state = p3_hit_any ? p3_statew[p3_hit_way*SD_W+:SD_W] : {SD_W{1'b0}};
 
@@ -336,12 +354,12 @@ module vh_sf_pipe #(
 
   // An entry for the victim at the allocation way, and for a lost state word, which may have been
   // held by any core. The way fits only when the offer it was compared with in P2 still stands.
-  wire p3_victim_fits = pipe_look_free_clean || (p3_fits[p3_alloc_way] && !pipe_look_free_moved);
+  wire p3_victim_fits = pipe_look_free_clean || (p3_fits_fit && !pipe_look_free_moved);
   wire p3_free_victim = pipe_look_free_any && p3_victim_fits;
   wire p3_free_lost = pipe_look_free_any && pipe_look_free_clean;
 
-  assign pipe_look_miss = p3_valid && p3_alloc_victim && pipe_look_free_any &&
-      !pipe_look_free_clean && !pipe_look_free_moved && !p3_fits[p3_alloc_way];
+  assign pipe_look_miss = p3_valid && p3_victim_fit && pipe_look_free_any &&
+      !pipe_look_free_clean && !pipe_look_free_moved && !p3_fits_fit;
 
   // P3 recovery: one lost state word per pass, any number of lost tags
   wire [3:0] p3_rec_way = first_of16(p3_state_ue);
@@ -359,9 +377,9 @@ module vh_sf_pipe #(
   // entry with nothing else left hands its own slot to the victim, so a full buffer cannot hold
   // the reinstall up.
   wire p3_re_try = pipe_look_reinstall && !p3_recover;
-  wire p3_re_own = p3_re_try && pipe_look_reinstall_own && p3_own_fits[p3_alloc_way];
+  wire p3_re_own = p3_re_try && pipe_look_reinstall_own && p3_alloc_own_fits;
   assign pipe_look_own_miss = p3_re_try && pipe_look_reinstall_own && p3_alloc_victim &&
-      !p3_own_fits[p3_alloc_way];
+      !p3_alloc_own_fits;
   wire p3_re_do = p3_re_try && p3_alloc_ok && (!p3_alloc_victim || p3_free_victim || p3_re_own);
   wire p3_replay = p3_recover || (p3_re_do && p3_kind == VH_OPK_REQ);
 
