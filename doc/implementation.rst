@@ -448,6 +448,53 @@ copy drives the 12 macro pins of its half (60 fF) in 210 ps. The path to the rea
 is the state copy followed by the 144-way lookup of ``r1_fill_psn``. The whole slice was not
 synthesized again with the change.
 
+Snoop filter allocation way
+---------------------------
+
+The unit layout of ``vh_sf_pipe`` at ``SET_W=6`` failed setup at WC by 197 ps. Every failing
+path ran from ``pipe_look_free_clean`` to ``sf_p3_replay``, ``pipe_look_miss``,
+``sf_p3_victim_valid``, ``pipe_look_own_miss`` or ``sf_p3_bi_full``. The flag tells whether the
+buffer entry offered to the next victim has a generation that no core owes. It entered the
+class masks of the allocation way, so the class priority, the pseudo-LRU walk and the lookups
+of the victim and fits bits at the chosen way all lay between the flag and the outputs.
+
+The way is now picked twice from the P3 registers, once from the unfiltered classes for a
+clean offer (``p3_way_all``) and once without the ways whose holders owe the offer
+(``p3_way_fit``). The flag selects the way, its victim bit and its own-slot fits bit, and only
+a few gates of the replay and buffer decisions follow. The fits bit for the offer itself is
+read only when the flag is low, so it needs no select. The behaviour is unchanged, and a Yosys
+equivalence run (``equiv_make``, ``equiv_simple`` and ``equiv_induct``) of the old and new
+module proves every output and register equal at ``SET_W`` 6 and 10.
+
+In the slice the flag is the register ``offer_clean`` of ``vh_sf_bi_slot``, wired through
+``vh_sf_bi`` and ``vh_sf`` without logic. ``pipe_look_miss`` and ``pipe_look_own_miss`` go
+straight into registers of ``vh_sf_bi_slot`` (``miss_last`` and ``own_miss_last``). The three
+``sf_p3`` outputs pass through the replay decision of ``vh_dir_dec`` before they reach
+registers, among them the enables of the 64 tracker entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth UNIT=vh_sf_pipe SET_W=6``
+     - Cells
+     - Worst slack (ps)
+     - Failing endpoints
+     - From ``pipe_look_free_clean`` (ps)
+   * - Before
+     - 23,405
+     - -215
+     - 6 of 4,389
+     - -215
+   * - After
+     - 24,082
+     - +306
+     - 0 of 4,389
+     - +959
+
+The worst path is now a register to output path of 1,569 ps, from ``p3_pin`` through the
+filtered class masks and the tree walk to ``sf_p3_replay``. The unit has not been laid out
+again with the change.
+
 Flow and constraints
 --------------------
 
