@@ -369,6 +369,30 @@ bank because the two tracker banks, whose RTL is the same in both, were mapped t
 cells in the second run. Both runs have no failing endpoint, and their worst path runs from
 ``ing_rsp_flit`` to the sent bits of ``u_jobs_high`` (+627 and +624 ps).
 
+Snoop filter allocation way
+---------------------------
+
+The flag ``pipe_look_free_clean`` tells whether the back-invalidation entry offered to the
+next victim has a generation that no core owes. It is the register ``offer_clean`` of
+``vh_sf_bi_slot``, wired through ``vh_sf_bi`` and ``vh_sf`` without logic, but it arrives at
+``vh_sf_pipe`` through a unit port. Filtering the class masks with it would put the class
+priority, the pseudo-LRU walk and the victim and fits lookups between the port and the P3
+outputs, which is more than the quarter clock that the unit constraints leave such a path.
+P3 therefore picks the allocation way twice from its own registers, once from every class
+(``p3_way_all``, used for a clean offer) and once without the ways whose holders owe the
+offer (``p3_way_fit``), and the flag only selects the way, its victim bit and its own-slot
+fits bit. ``pipe_look_miss`` and ``pipe_look_own_miss`` go straight into registers of
+``vh_sf_bi_slot``, and the three ``sf_p3`` outputs pass through the replay decision of
+``vh_dir_dec`` before they reach registers. A Yosys equivalence run (``equiv_make``,
+``equiv_simple -seq 2``, ``equiv_induct``) showed the two-pick form equal to the single pick
+at every output and register at ``SET_W`` 6 and 10. It was run by hand and is not part of
+``make formal``.
+
+``make synth UNIT=vh_sf_pipe SET_W=6`` gives 24,082 cells and +306 ps worst slack with no
+failing endpoint of 4,389. The worst path runs from ``p3_pin`` through the owed filter, the
+class priority and the tree walk to ``sf_p3_replay``, and the paths from
+``pipe_look_free_clean`` have +959 ps.
+
 Layout
 ------
 
