@@ -78,7 +78,7 @@ the registers through `sw/vh_regs.h`.
 | Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit ca31858. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and names no check (a rerun on an earlier tree's bound stopped on `a_entry_frees` first), and F7 runs without the monitor and is stopped by `a_entry_frees` | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | on commit db45c65, stopped at the end of the session after seeds 1 to 16 of each of the 19 random tests and seed 17 of ten of them: 298 runs passed, 16 failed, all of them `fence_silent_storm` (seeds 1 to 16) on the known `UNCONTAINED` count of the reference monitor; 3 runs cut short are not counted. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
 | Protocol models | message model 4,572,593 states in 104 s, pipeline model 1,923,988 states in 28 s, QoS model 3,086,860 states in 43 s, no error, on commit b117c90, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
-| Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
+| Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, whose RTL of many units has changed since; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 33 of 41 units and submodules passed with figures on this tree's RTL of the unit or on earlier RTL (`vh_mem_wq`, `vh_cmp`, `vh_snp_rsp`, `vh_snp_jobs`, `vh_dir_stage`, `vh_trk_address`, `vh_amo`, `vh_regs`, `vh_trk_cam` and `vh_trk_progress` this time, on commits whose RTL of the ten is this tree's), 2 of the passed rows (`vh_trk_pend`, `vh_ing`) on RTL that has changed since, `vh_sf_pipe` failed setup by 197 ps at WC, `vh_dbuf_read` failed in placement during global routing, the rest killed out of memory, stopped, unfinished or not run; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
@@ -211,9 +211,9 @@ found by review, with its reason.
 - `vh_ffs` finds the lowest set bit through a ripple, which the laid-out units were signed
   off with. A log-depth form lifts the unit synthesis slack of `vh_arb` from +75.5 ps to
   +266.6 ps, but it would change eight laid-out units, so it waits for their next layout.
-- `make gate` passed on the netlist of commit 488fc50, whose RTL predates the fixes and the
-  failed-node fence of the last two trees and the changes of this one. It was not run this
-  time, because the full-size synthesis and the layouts had the memory. The model of the
+- `make gate` passed on the netlist of commit 488fc50, whose RTL predates the failed-node
+  fence and many later fixes. It has not been run on this tree's netlist, because the
+  layouts hold the memory it needs. The model of the
   flattened netlist follows the reset level from time zero (`async2sync`), and the RTL reset
   checks start at the second clock edge of the power-up reset, because an edge-triggered
   simulation model never sees a reset that is already asserted at time zero.
@@ -250,8 +250,8 @@ found by review, with its reason.
   the LLC dirty and poisoned, so the LLC copy and the owner's own dirty copy, if it still has
   one, are both dirty until the owner answers a snoop, writes the line back or forwards it
   dirty. A sharer that answers late in the data run is still put back. An answer that comes
-  in the cycle in which the entry completes can leave the reinstall with an empty vector. `vh_llt` still computes the
-  reinstall's LLC dirty compare, which nothing uses now.
+  in the cycle in which the entry completes can leave the reinstall with an empty vector. `vh_llt` computes the
+  reinstall's LLC dirty compare (`llt_p4_re_dirty`), which nothing uses.
 - After a failed CleanShared write the LLC holds the line dirty beside the owner that is
   still listed. A later CleanShared of that line snoops the owner and does not write the LLC
   copy to memory. The recall of a CleanShared reuses the tracker's htid while an owner that
@@ -261,8 +261,8 @@ found by review, with its reason.
   during the wait and comes back through the successor or atomic port with a new request, a
   reinstall pass repeated because its set is pinned, and a restore pass can each lengthen
   the wait by 5 cycles, and no figure bounds how many of them come.
-- The tracker lifetime assertion (`a_entry_frees`) now needs the slice top, so it no longer
-  runs in `unit_trk`. The reference monitor adds the fence term to every open request while
+- The tracker lifetime assertion (`a_entry_frees`) needs the slice top, so it does not
+  run in `unit_trk`. The reference monitor adds the fence term to every open request while
   any node may owe, with the largest limit such a clock may have taken, which is loose.
 - The tracker testbench (`unit_trk`) ties `fence_nodes` to 0. A forged SnpResp with the
   owed HTID from the owing core cannot be told from the late answer and ends its SnpResp
