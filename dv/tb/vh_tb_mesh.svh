@@ -25,8 +25,7 @@ class vh_tb_mesh;
   int ret_delay_max;
   int hold_pct;
   longint hold_until[3];
-  // Return no credit before the slice advertises its own after initialization. The slice
-  // comes out of reset two edges after rst_n rises, so an earlier pulse can be lost.
+  // Return no credit before the slice advertises its own after initialization
   bit crd_after_init;
   int recv[3];
   longint last_recv_dat;
