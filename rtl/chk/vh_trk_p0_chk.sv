@@ -1,4 +1,4 @@
-// P0 issue checks: a tracker waiting in P0 loses its turn to each other tracker at most once
+// P0 issue checks: turn order of the pool and the wait of a tracker pass
 `default_nettype none
 `include "vh_widths.vh"
 
@@ -7,10 +7,23 @@ module vh_trk_p0_chk (
     input wire rst_n,
     input wire [`VH_TRK_N-1:0] ent_ready,
     input wire [`VH_TRK_N-1:0] ent_open,
+    input wire [`VH_TRK_N-1:0] ent_amo_ready,
+    input wire amo_done_valid,
+    input wire [`VH_TRK_W-1:0] amo_done_idx,
+    input wire handoff_valid,
+    input wire [`VH_TRK_W-1:0] handoff_succ,
     input wire issue_valid,
     input wire [`VH_TRK_W-1:0] issue_idx,
-    input wire sel_pool
+    input wire sel_pool,
+    input wire p3_valid,
+    input wire [`VH_OPK_W-1:0] p3_kind,
+    input wire [`VH_TRK_W-1:0] p3_idx,
+    input wire p3_replay
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vh_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam N = `VH_TRK_N;
 
@@ -45,6 +58,105 @@ module vh_trk_p0_chk (
   // A ready tracker issues before the pool lets any other tracker pass it twice
   a_p0_turn :
   assert property (@(posedge clk) disable iff (!rst_n) !(|passed_twice));
+
+  // Completion bound of the interface specification: a pass waits at most 734 cycles in P0
+  localparam [15:0] P0_WAIT_MAX = 16'd734;
+
+  // A pass asks from the first cycle it is ready in the pool, or from the cycle its atomic
+  // result or its hand-over reaches its own port, until the cycle it issues. The wait is the
+  // issue cycle less the first cycle, so a pass that issues at once waits 0 cycles.
+  reg [N-1:0] asking;
+  reg [N-1:0] issued;
+  reg [15:0] waited[0:N-1];
+  reg over_wait;
+
+  always @* begin : b_asking
+    integer x;
+    over_wait = 1'b0;
+    for (x = 0; x < N; x = x + 1) begin
+      issued[x] = issue_valid && (issue_idx == x[`VH_TRK_W-1:0]);
+      asking[x] = ent_ready[x] ||
+          (amo_done_valid && (amo_done_idx == x[`VH_TRK_W-1:0]) && ent_amo_ready[x]) ||
+          (handoff_valid && (handoff_succ == x[`VH_TRK_W-1:0]));
+      if (asking[x] && (waited[x] > P0_WAIT_MAX)) over_wait = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_waited
+    integer x;
+    if (!rst_n) begin
+      for (x = 0; x < N; x = x + 1) waited[x] <= 16'd0;
+    end else begin
+      for (x = 0; x < N; x = x + 1)
+      if (!asking[x] || issued[x]) waited[x] <= 16'd0;
+      else if (waited[x] != 16'hffff) waited[x] <= waited[x] + 16'd1;
+    end
+  end
+
+  a_p0_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !over_wait);
+
+  // Replays in a row of one tracker pass. The specification gives them no count, because a
+  // pass replays until its resource is free, so the longest run is only kept as a figure.
+  // A replayed tracker cannot free before a pass of it passes P3 without a replay, so the
+  // run ends there.
+  reg [15:0] replays[0:N-1];
+  wire p3_req = p3_valid && (p3_kind == VH_OPK_REQ);
+
+  always @(posedge clk or negedge rst_n) begin : b_replays
+    integer x;
+    if (!rst_n) begin
+      for (x = 0; x < N; x = x + 1) replays[x] <= 16'd0;
+    end else if (p3_req) begin
+      if (!p3_replay) replays[p3_idx] <= 16'd0;
+      else if (replays[p3_idx] != 16'hffff) replays[p3_idx] <= replays[p3_idx] + 16'd1;
+    end
+  end
+
+  // Longest P0 wait and replay run, printed at the end of a simulation
+  reg [15:0] wait_longest;
+  reg [`VH_TRK_W-1:0] wait_longest_idx;
+  time wait_longest_at;
+  reg [15:0] replay_longest;
+  reg [`VH_TRK_W-1:0] replay_longest_idx;
+  time replay_longest_at;
+  reg seen_issue;
+
+  initial begin
+    wait_longest = 16'd0;
+    wait_longest_idx = '0;
+    wait_longest_at = 0;
+    replay_longest = 16'd0;
+    replay_longest_idx = '0;
+    replay_longest_at = 0;
+    seen_issue = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && issue_valid) begin
+      seen_issue <= 1'b1;
+      if (waited[issue_idx] > wait_longest) begin
+        wait_longest <= waited[issue_idx];
+        wait_longest_idx <= issue_idx;
+        wait_longest_at <= $time;
+      end
+    end
+    if (rst_n && p3_req && p3_replay && (replays[p3_idx] + 16'd1 > replay_longest)) begin
+      replay_longest <= replays[p3_idx] + 16'd1;
+      replay_longest_idx <= p3_idx;
+      replay_longest_at <= $time;
+    end
+  end
+
+  final begin
+    if (seen_issue) begin
+      $display(
+          "BOUND longest P0 wait %0d cycles against a bound of %0d (tracker %0d, issued at %0t)",
+          wait_longest, P0_WAIT_MAX, wait_longest_idx, wait_longest_at);
+      $display("BOUND longest replay run %0d passes (tracker %0d, last replay at %0t)",
+               replay_longest, replay_longest_idx, replay_longest_at);
+    end
+  end
 
 endmodule
 
