@@ -113,16 +113,19 @@ module vh_trk_p0_chk (
     end
   end
 
-  // Longest P0 wait and replay run, printed at the end of a simulation
+  // Longest P0 wait and replay run, printed at the end of a simulation. Cycles are counted
+  // from the first clock edge, reset or not, as the reference monitor counts them.
+  longint now;
   reg [15:0] wait_longest;
   reg [`VH_TRK_W-1:0] wait_longest_idx;
-  time wait_longest_at;
+  longint wait_longest_at;
   reg [15:0] replay_longest;
   reg [`VH_TRK_W-1:0] replay_longest_idx;
-  time replay_longest_at;
+  longint replay_longest_at;
   reg seen_issue;
 
   initial begin
+    now = 0;
     wait_longest = 16'd0;
     wait_longest_idx = '0;
     wait_longest_at = 0;
@@ -133,28 +136,28 @@ module vh_trk_p0_chk (
   end
 
   always @(posedge clk) begin
+    now <= now + 1;
     if (rst_n && issue_valid) begin
       seen_issue <= 1'b1;
       if (waited[issue_idx] > wait_longest) begin
         wait_longest <= waited[issue_idx];
         wait_longest_idx <= issue_idx;
-        wait_longest_at <= $time;
+        wait_longest_at <= now + 1;
       end
     end
     if (rst_n && p3_req && p3_replay && (replays[p3_idx] + 16'd1 > replay_longest)) begin
       replay_longest <= replays[p3_idx] + 16'd1;
       replay_longest_idx <= p3_idx;
-      replay_longest_at <= $time;
+      replay_longest_at <= now + 1;
     end
   end
 
   final begin
     if (seen_issue) begin
-      $display(
-          "BOUND longest P0 wait %0d cycles against a bound of %0d (tracker %0d, issued at %0t)",
-          wait_longest, P0_WAIT_MAX, wait_longest_idx, wait_longest_at);
-      $display("BOUND longest replay run %0d passes (tracker %0d, last replay at %0t)",
-               replay_longest, replay_longest_idx, replay_longest_at);
+      $display("BOUND longest P0 wait %0d cycles against a bound of %0d (tracker %0d, cycle %0d)",
+               wait_longest, P0_WAIT_MAX, wait_longest_idx, wait_longest_at);
+      $display("BOUND longest replay run %0d passes (tracker %0d, cycle %0d)", replay_longest,
+               replay_longest_idx, replay_longest_at);
     end
   end
 
