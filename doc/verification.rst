@@ -1067,7 +1067,8 @@ built and run by ``make test``.
    * - ``unit_p0``
      - The P0 issue stage alone, with 64 trackers on a few sets, half of them on one set and
        ready again just as it frees. ``a_p0_turn`` must hold: the pool never lets another
-       tracker pass a ready one twice
+       tracker pass a ready one twice. ``a_p0_wait`` must hold too: no pass waits more than
+       the 734 cycles of the completion bound in P0 (the test measures 154)
    * - ``unit_trk``
      - Tracker with behavioral SF, LLC, snoop, data, memory and completion units:
        decision table, CAM, wait chains in acceptance order, pin lifetimes, replays,
@@ -1778,9 +1779,9 @@ and then every group of its testbench compiles again. Rows that edit the same li
 after the other, so F7 takes nearly all of its objects from the build of F6 (97 s against
 532 s side by side, in ``make mutants``).
 
-Five more faults (F1 to F5) are written by hand in ``dv/mutants/checkers.tsv``, one for
-each assertion that no drawn mutant or test had made fail, and are kept apart from the
-drawn table. Such a row names its assertion in the ``fires`` column, and it counts as
+Seven more faults (F1 to F7) are written by hand in ``dv/mutants/checkers.tsv`` and kept
+apart from the drawn table. F1 to F5 each target an assertion that no drawn mutant or test
+had made fail, and F6 and F7 stall every directory pass. Such a row names its assertion in the ``fires`` column, and it counts as
 killed only when its test fails on that assertion. A failure by any other check leaves the
 assertion unshown, so ``make mutants``, which runs both tables, fails on it as on a
 survivor. ``scripts/mutants.py run --table dv/mutants/checkers.tsv --only F1,F5`` runs just
@@ -1815,6 +1816,15 @@ the rows given, and ``--table`` may be given once per table.
      - Beat 0 of a read served dirty leaves UC while its rewrite is due
      - ``unit_cmp``
      - ``a_line_one_resp``
+   * - F6
+     - Every directory pass replays for 40,000 cycles (``sf_p3_replay`` held at 1), with the
+       reference monitor on
+     - ``mix_short_timeouts``
+     - none, the reference monitor's completion bound stops it
+   * - F7
+     - As F6, with the reference monitor off
+     - ``mix_short_timeouts``
+     - ``a_entry_frees``
 
 F2 kills at the port checker because the SF and its own checker both take the owed
 cores from the snoop engine's report, so neither sees a job that snoops a core still owing
@@ -1825,6 +1835,12 @@ back to each entry and generation while those cores still owe, and the test stop
 ``a_bi_snoop_unowed`` with F2. With F2, ``bi_storm_min_timeout`` (silent owners, 144 reads)
 and the shared storm cut to 144 reads both pass on this tree, which was not traced further. For F4 the checker leaves the beats of a timeout close out of ``a_beat_once``,
 which would otherwise fail in the same cycle as ``a_close_no_resend``.
+
+F6 and F7 leave ``a_p0_wait`` quiet. A replayed pass goes back into the pool behind the
+passes that issued while it waited, so in F7 no pass waits more than 52 cycles in P0 while
+one pass replays 250 times in a row. The specification gives replays no count, only the
+time after the resource frees, and legal runs reach 196 replays in a row
+(``bi_storm_reset_timeout``), so the fault shows in a tracker's lifetime.
 
 Cover points
 ------------
