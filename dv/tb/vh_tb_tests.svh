@@ -309,6 +309,8 @@ class vh_tb_tests;
       "bw_llc_hit_classes": t_bw_llc_hit_classes(0);
       "bw_llc_hit_classes_scrub": t_bw_llc_hit_classes(1);
       "io_write_mix_classes": t_io_write_mix_classes();
+      "amo_mix_line": t_amo_mix(name, 1);
+      "amo_mix_set": t_amo_mix(name, 4);
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1082,4 +1084,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_atomic_mix.svh"
   `include "vh_tb_tests_bw_classes.svh"
   `include "vh_tb_tests_late_pay.svh"
+  `include "vh_tb_tests_amo_mix.svh"
 endclass
