@@ -292,6 +292,10 @@ class vh_tb_tests;
       "late_pay_bi_run": t_late_pay_bi_run();
       "late_pay_bi_data": t_late_pay_bi_data();
       "bi_wbpend_data_run": t_bi_wbpend_data_run();
+      "bi_race_sharer_run": t_bi_race_sharer_run();
+      "bi_race_owner_end": t_bi_race_end(BIRACE_ALONE, name);
+      "bi_race_owner_end_sharer": t_bi_race_end(BIRACE_SHARER, name);
+      "bi_race_wbpend_end": t_bi_race_end(BIRACE_WBPEND, name);
       "atomic_mix_class3": t_atomic_mix(name, MIX_ALL_HIGH, 4);
       "atomic_mix_half": t_atomic_mix(name, MIX_HALF, 4);
       "atomic_mix_one_low": t_atomic_mix(name, MIX_ONE_LOW, 4);
@@ -1082,4 +1086,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_atomic_mix.svh"
   `include "vh_tb_tests_bw_classes.svh"
   `include "vh_tb_tests_late_pay.svh"
+  `include "vh_tb_tests_birace.svh"
 endclass

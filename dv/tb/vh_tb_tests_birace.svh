@@ -1,0 +1,529 @@
+// Late back-invalidation answers around the data run while the set is busy, included in
+// vh_tb_tests
+
+typedef enum int {
+  BIRACE_ALONE,
+  BIRACE_SHARER,
+  BIRACE_WBPEND
+} birace_kind_e;
+
+typedef struct {
+  longint at;
+  int ch;
+  int node;
+  bit [3:0] opc;
+  bit [8:0] htid;
+  line_t line;
+} birace_flit_t;
+
+// Snoops out, and SnpResps and SnpData in, as seen at the ports
+birace_flit_t birace_seen[$];
+bit birace_watching;
+// Rounds that broke a rule, kept so that one run gives the whole figure
+int birace_bad;
+string birace_bad_list;
+
+task birace_watch();
+  snp_t s;
+  rsp_t r;
+  dat_t d;
+  birace_flit_t f;
+  while (birace_watching) begin
+    @(negedge env.vif.clk);
+    #2;
+    if (!env.vif.rst_n) continue;
+    f.at = env.now;
+    if (env.vif.snp_out_valid) begin
+      s = snp_unpack(env.vif.snp_out_flit);
+      f.ch = CH_SNP;
+      f.node = int'(s.tgt);
+      f.opc = s.opc;
+      f.htid = s.htid;
+      f.line = s.line;
+      birace_seen.push_back(f);
+    end
+    if (env.vif.rsp_in_valid) begin
+      r = rsp_unpack(env.vif.rsp_in_flit);
+      if (r.opc == VH_RSP_SNP_RESP) begin
+        f.ch   = CH_RSP;
+        f.node = int'(r.src);
+        f.opc  = r.opc;
+        f.htid = r.htid;
+        f.line = '0;
+        birace_seen.push_back(f);
+      end
+    end
+    if (env.vif.dat_in_valid) begin
+      d = dat_unpack(fbits_t'(env.vif.dat_in_flit));
+      if (d.opc == VH_DAT_SNP_DATA) begin
+        f.ch   = CH_DAT;
+        f.node = int'(d.src);
+        f.opc  = 4'(d.opc);
+        f.htid = d.htid;
+        f.line = '0;
+        birace_seen.push_back(f);
+      end
+    end
+  end
+endtask
+
+// Tracker snoops of line x to a node, every snoop but the back-invalidation
+function int birace_snoops(int node, line_t x);
+  int n = 0;
+  foreach (birace_seen[i])
+  if (birace_seen[i].ch == CH_SNP && birace_seen[i].node == node && birace_seen[i].line == x &&
+      birace_seen[i].opc != VH_SNP_CLEAN_INVALID)
+    n++;
+  return n;
+endfunction
+
+// First SnpResp or SnpData beat of the node with the HTID, or -1
+function longint birace_answer_at(int ch, int node, bit [8:0] htid);
+  foreach (birace_seen[i])
+  if (birace_seen[i].ch == ch && birace_seen[i].node == node && birace_seen[i].htid == htid)
+    return birace_seen[i].at;
+  return -1;
+endfunction
+
+// Lines of the set other than x back-invalidated before the cut, which only a reinstall of x
+// can have evicted here
+function int birace_victims(int set, line_t x, longint cut, output longint first);
+  bit seen[line_t];
+  first = -1;
+  foreach (birace_seen[i])
+  if (birace_seen[i].ch == CH_SNP && birace_seen[i].opc == VH_SNP_CLEAN_INVALID &&
+      birace_seen[i].at < cut && birace_seen[i].line != x &&
+      env.arrays.set_of(
+          birace_seen[i].line
+      ) == set && !seen.exists(
+          birace_seen[i].line
+      )) begin
+    seen[birace_seen[i].line] = 1;
+    if (first < 0) first = birace_seen[i].at;
+  end
+  return seen.num();
+endfunction
+
+// RSP_STRAY and DAT_STRAY records of a node since the last log clear
+task birace_strays_of(int node, output int rsp, output int dat);
+  bit [31:0] count;
+  bit [31:0] w0;
+  rsp = 0;
+  dat = 0;
+  env.reg_read(VH_REG_RAS_LOG_CTRL, count);
+  expect_that(
+      count[3:0] < 8, $sformatf(
+      "the RAS log filled up in one round (%0d records), so strays cannot be told apart", count[3:0]
+      ));
+  for (int i = 0; i < 8 && i < int'(count[3:0]); i++) begin
+    env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i), w0);
+    if (w0[14:8] == 7'(node) && w0[4:0] == VH_EV_RSP_STRAY) rsp++;
+    if (w0[14:8] == 7'(node) && w0[4:0] == VH_EV_DAT_STRAY) dat++;
+  end
+endtask
+
+task birace_counts(output int counts[4]);
+  read_count(VH_EV_BI_TIMEOUT, counts[0]);
+  read_count(VH_EV_UNCONTAINED, counts[1]);
+  read_count(VH_EV_RSP_STRAY, counts[2]);
+  read_count(VH_EV_DAT_STRAY, counts[3]);
+endtask
+
+function void birace_judge(bit ok, string what);
+  if (ok) return;
+  birace_bad++;
+  birace_bad_list = {birace_bad_list, "\n  ", what};
+  $display("bi_race: FAIL %s", what);
+endfunction
+
+// I/O reads of lines of the set that no core holds. They take no SF way and snoop nobody,
+// but keep passes of the set going through the directory pipeline.
+task birace_stream(int set, longint stop_at);
+  int k = 0;
+  while (env.now < stop_at) begin
+    int agent = 32 + k % 8;
+    if (nd[agent].outstanding() < 2)
+      void'(nd[agent].read_nosnp(addr_of(env.line_at(set, 200 + k % 48)), VH_SIZE_LINE));
+    k++;
+    @(posedge env.vif.clk);
+  end
+endtask
+
+// Sixteen lines of one SF set written by the owner, and read by the sharer when there is one,
+// so that the owner holds them SD and the sharer SC
+task birace_fill(int owner, int sharer, int set);
+  vh_tb_txn ts[$];
+  nd[owner].l2_ways = 1000;
+  for (int w = 0; w < VH_WAY_N; w++) ts.push_back(nd[owner].read_unique(env.line_at(set, 20 + w)));
+  env.wait_all(ts);
+  for (int w = 0; w < VH_WAY_N; w++) nd[owner].write_local(env.line_at(set, 20 + w));
+  if (sharer >= 0) begin
+    ts.delete();
+    nd[sharer].l2_ways = 1000;
+    for (int w = 0; w < VH_WAY_N; w++)
+    ts.push_back(nd[sharer].read_shared(env.line_at(set, 20 + w)));
+    env.wait_all(ts);
+  end
+  settle();
+endtask
+
+// A miss of a 17th line back-invalidates one line of the set, and the cores in keep hold
+// their SnpCleanInvalid back
+task birace_evict(int set, int miss, int keep[$], output line_t x);
+  vh_tb_txn t;
+  bit waiting = 1;
+  foreach (keep[i]) nd[keep[i]].lose_bi_next = 1;
+  t = nd[miss].read_shared(env.line_at(set, 60));
+  while (waiting) begin
+    @(posedge env.vif.clk);
+    waiting = 0;
+    foreach (keep[i]) if (nd[keep[i]].lose_bi_next > 0) waiting = 1;
+  end
+  x = nd[keep[0]].lost_bi.line;
+  foreach (keep[i])
+    expect_that(nd[keep[i]].lost_bi.line == x, $sformatf(
+                "cores %0d and %0d kept back-invalidations of different lines", keep[0], keep[i]));
+  env.wait_done(t);
+endtask
+
+// Core o holds x SD and core s SC. Both keep the back-invalidation past its timeout, so the
+// entry waits in its data run for o. Core o answers with its data 40 cycles after the timeout
+// is counted, and s answers I without data at the given offset from it. An answer in the run
+// keeps s out of the SF, and one that comes after the reinstall has evicted a victim finds s
+// put back. Core r then takes x unique.
+task birace_sharer_round(int round, int offset);
+  int owner = round % 8;
+  int sharer = 8 + round % 8;
+  int miss = 16 + round % 8;
+  int taker = 24 + round % 8;
+  int set = 400 + round;
+  int keep[$];
+  int earlier[4];
+  int later[4];
+  int owner_rsp;
+  int owner_dat;
+  int sharer_rsp;
+  int sharer_dat;
+  int victims;
+  longint victim_at;
+  longint owner_at;
+  longint sharer_at;
+  longint answer_at;
+  longint cut;
+  line_t x;
+  ldata_t d;
+  vh_tb_txn t;
+  bit in_run;
+  bit after_victim;
+  bit sharer_listed;
+  bit owner_listed;
+  string what;
+
+  birace_fill(owner, sharer, set);
+  birace_counts(earlier);
+  clear_log();
+  pay_align();
+  birace_seen.delete();
+  keep.push_back(owner);
+  keep.push_back(sharer);
+  birace_evict(set, miss, keep, x);
+  d = nd[owner].lines[x].data;
+  wait_bi_timeout_after(earlier[0], 2000, "back-invalidation kept by its owner and sharer");
+
+  answer_at = env.now + 40;
+  fork
+    birace_stream(set, answer_at + (offset > 0 ? offset : 0) + 80);
+  join_none
+  if (offset < 0) begin
+    pay_wait_until(answer_at + offset);
+    nd[sharer].serve_snoop(nd[sharer].lost_bi);
+  end
+  pay_wait_until(answer_at);
+  nd[owner].serve_snoop(nd[owner].lost_bi);
+  if (offset >= 0) begin
+    pay_wait_until(answer_at + offset);
+    nd[sharer].serve_snoop(nd[sharer].lost_bi);
+  end
+  pay_wait_until(answer_at + (offset > 0 ? offset : 0) + 80);
+  settle();
+  birace_counts(later);
+  birace_strays_of(owner, owner_rsp, owner_dat);
+  birace_strays_of(sharer, sharer_rsp, sharer_dat);
+
+  cut = env.now;
+  t   = nd[taker].read_unique(x);
+  env.wait_done(t);
+  settle();
+
+  owner_at  = birace_answer_at(CH_RSP, owner, nd[owner].lost_bi.htid);
+  sharer_at = birace_answer_at(CH_RSP, sharer, nd[sharer].lost_bi.htid);
+  for (int ch = CH_RSP; ch <= CH_DAT; ch++) begin
+    longint at = birace_answer_at(ch, owner, nd[owner].lost_bi.htid);
+    if (at >= 0 && at < owner_at) owner_at = at;
+  end
+  victims = birace_victims(set, x, cut, victim_at);
+  in_run = sharer_at < owner_at;
+  after_victim = victim_at >= 0 && sharer_at > victim_at;
+  sharer_listed = birace_snoops(sharer, x) > 0;
+  owner_listed = birace_snoops(owner, x) > 0;
+  what = $sformatf(
+      "sharer offset %0d, round %0d (line %h, owner %0d, sharer %0d): sharer SnpResp %0d cycles after the owner's answer",
+      offset,
+      round,
+      x,
+      owner,
+      sharer,
+      sharer_at - owner_at
+  );
+  $display(
+      "bi_race: %s, %0d reinstall victims%s, sharer %s, owner %s, strays %0d/%0d, data %s (cycle %0d)",
+      what, victims, victim_at >= 0 ? $sformatf(" (first %0d after the sharer)",
+                                                victim_at - sharer_at) : "",
+      sharer_listed ? "snooped" : "not snooped", owner_listed ? "snooped" : "not snooped",
+      sharer_rsp, owner_rsp, t.psn == 0 && t.data == d ? "the owner's" : "other", env.now);
+
+  birace_judge(owner_at >= 0 && sharer_at >= 0, {what, ": an answer never reached the port"});
+  birace_judge(!in_run || !sharer_listed, {
+               what, ": the sharer answered in the data run and was put back into the SF"});
+  birace_judge(!after_victim || sharer_listed, {
+               what, ": the sharer answered after the reinstall and was left out of the SF"});
+  birace_judge(!owner_listed, {what, ": the owner answered in the data run and was put back"});
+  birace_judge(victims == (sharer_listed || owner_listed ? 1 : 0), $sformatf(
+               "%s: %0d victims for a reinstall of %s",
+               what,
+               victims,
+               sharer_listed || owner_listed ? "one core" : "nobody"
+               ));
+  birace_judge(t.psn == 0 && t.data == d, $sformatf(
+               "%s: ReadUnique got poison %b and %s",
+               what,
+               t.psn,
+               t.data == d ? "the owner's data" : "data other than the owner's"
+               ));
+  birace_judge(later[0] == earlier[0] + 1 && later[1] == earlier[1] && later[3] == earlier[3],
+               $sformatf(
+               "%s: BI_TIMEOUT, UNCONTAINED and DAT_STRAY moved by %0d, %0d and %0d, expected 1, 0 and 0",
+               what,
+               later[0] - earlier[0],
+               later[1] - earlier[1],
+               later[3] - earlier[3]
+               ));
+  birace_judge(later[2] == earlier[2] + 1 && sharer_rsp == 1 && owner_rsp == 0, $sformatf(
+               "%s: RSP_STRAY moved by %0d with %0d records of the sharer and %0d of the owner, expected the sharer's alone",
+               what,
+               later[2] - earlier[2],
+               sharer_rsp,
+               owner_rsp
+               ));
+endtask
+
+// The owner alone (BIRACE_ALONE), beside a sharer that answers only after the check
+// (BIRACE_SHARER), or with a WriteBackDirty of x sent while it keeps the snoop (BIRACE_WBPEND),
+// answers the back-invalidation the given delay after its SnpCleanInvalid. Near the end of
+// the data run its SnpResp and beats can each fall on either side of the close. A beat taken
+// is the owner's data and a late one a stray that leaves its half poisoned, and a SnpResp
+// taken keeps the owner out of the SF while a stray one puts it back.
+task birace_end_round(birace_kind_e kind, int round, int delay, output bit closed);
+  int owner = round % 8;
+  int sharer = kind == BIRACE_SHARER ? 8 + round % 8 : -1;
+  int miss = 16 + round % 8;
+  int taker = 24 + round % 8;
+  int set = 500 + 100 * int'(kind) + round % 100;
+  int keep[$];
+  int earlier[4];
+  int later[4];
+  int unlisted;
+  int owner_rsp;
+  int owner_dat;
+  int sharer_rsp;
+  int sharer_dat;
+  int victims;
+  int poisoned = 0;
+  int expect_victims;
+  int wbpend;
+  longint victim_at;
+  longint answer_at;
+  longint cut;
+  line_t x;
+  ldata_t d;
+  vh_tb_txn t;
+  vh_tb_txn wb;
+  bit beats_ok = 1;
+  bit owner_listed;
+  bit sharer_listed;
+  string what;
+
+  birace_fill(owner, sharer, set);
+  birace_counts(earlier);
+  read_count(VH_EV_WB_UNLISTED, unlisted);
+  clear_log();
+  pay_align();
+  birace_seen.delete();
+  keep.push_back(owner);
+  if (sharer >= 0) keep.push_back(sharer);
+  birace_evict(set, miss, keep, x);
+  d = nd[owner].lines[x].data;
+  if (kind == BIRACE_WBPEND) wb = nd[owner].evict_line(x, WB_DIRTY);
+
+  answer_at = nd[owner].lost_bi_at + delay;
+  pay_wait_until(answer_at - 40);
+  fork
+    birace_stream(set, answer_at + 100);
+  join_none
+  pay_wait_until(answer_at);
+  wbpend = nd[owner].wbpend_sent;
+  nd[owner].serve_snoop(nd[owner].lost_bi);
+  pay_wait_until(answer_at + 100);
+  if (kind == BIRACE_WBPEND) env.wait_done(wb);
+  settle();
+  birace_counts(later);
+  birace_strays_of(owner, owner_rsp, owner_dat);
+
+  cut = env.now;
+  env.chk.home_begin(x);
+  t = nd[taker].read_unique(x);
+  env.wait_done(t);
+  env.chk.home_end(x, t.data, t.psn, t.t_issue);
+  settle();
+  if (sharer >= 0) begin
+    nd[sharer].serve_snoop(nd[sharer].lost_bi);
+    settle();
+    birace_strays_of(sharer, sharer_rsp, sharer_dat);
+  end
+
+  closed = later[1] != earlier[1];
+  for (int b = 0; b < 2; b++)
+    if (t.psn[b*4+:4] == 4'hf) poisoned++;
+    else if (t.psn[b*4+:4] != 0 || t.data[b*256+:256] != d[b*256+:256]) beats_ok = 0;
+  victims = birace_victims(set, x, cut, victim_at);
+  owner_listed = birace_snoops(owner, x) > 0;
+  sharer_listed = sharer >= 0 && birace_snoops(sharer, x) > 0;
+  // A writeback takes its writer out of the SF whether the reinstall put it back or not
+  expect_victims = owner_rsp > 0 || sharer >= 0 ? 1 : 0;
+  what = $sformatf(
+      "%s, owner answer %0d cycles after its snoop, round %0d (line %h, owner %0d)",
+      kind == BIRACE_ALONE ? "owner alone" :
+                   kind == BIRACE_SHARER ? "owner beside a silent sharer" :
+                   "owner writing the line back",
+      delay,
+      round,
+      x,
+      owner
+  );
+  $display(
+      "bi_race: %s, %s, SnpResp %s, %0d beats strays, %0d reinstall victims, owner %s, ReadUnique poison %b (cycle %0d)",
+      what, closed ? "closed" : "taken", owner_rsp > 0 ? "a stray" : "taken", owner_dat, victims,
+      owner_listed ? "snooped" : "not snooped", t.psn, env.now);
+
+  birace_judge(kind != BIRACE_WBPEND || nd[owner].wbpend_sent == wbpend + 1, {
+               what, ": the owner answered without wbpend"});
+  birace_judge(beats_ok && owner_dat == poisoned && later[3] - earlier[3] == owner_dat, $sformatf(
+               "%s: ReadUnique got poison %b with %s in its whole halves, and %0d DAT_STRAY counted with %0d records of the owner",
+               what,
+               t.psn,
+               beats_ok ? "the owner's data" : "other data",
+               later[3] - earlier[3],
+               owner_dat
+               ));
+  birace_judge(
+      later[1] - earlier[1] == (poisoned > 0 ? 1 : 0), $sformatf(
+      "%s: UNCONTAINED moved by %0d with %0d poisoned halves", what, later[1] - earlier[1], poisoned
+      ));
+  birace_judge(later[0] == earlier[0] + 1, $sformatf(
+               "%s: BI_TIMEOUT moved by %0d, expected 1", what, later[0] - earlier[0]));
+  birace_judge(owner_rsp <= 1 && later[2] - earlier[2] == owner_rsp, $sformatf(
+               "%s: RSP_STRAY moved by %0d with %0d records of the owner",
+               what,
+               later[2] - earlier[2],
+               owner_rsp
+               ));
+  if (kind != BIRACE_WBPEND)
+    birace_judge(owner_listed == (owner_rsp > 0), $sformatf(
+                 "%s: the owner's SnpResp was %s and the owner was %s by the ReadUnique",
+                 what,
+                 owner_rsp > 0 ? "a stray" : "taken",
+                 owner_listed ? "snooped" : "not snooped"
+                 ));
+  birace_judge(victims == expect_victims, $sformatf(
+               "%s: %0d victims for a reinstall, expected %0d", what, victims, expect_victims));
+  if (sharer >= 0) begin
+    birace_judge(sharer_listed, {what, ": the silent sharer was not snooped by the ReadUnique"});
+    birace_judge(
+        sharer_rsp == 1, $sformatf(
+        "%s: %0d RSP_STRAY records of the sharer's answer after the ReadUnique", what, sharer_rsp));
+  end
+  if (kind == BIRACE_WBPEND) begin
+    read_count(VH_EV_WB_UNLISTED, later[0]);
+    birace_judge(later[0] == unlisted, $sformatf(
+                 "%s: WB_UNLISTED moved by %0d after a wbpend answer", what, later[0] - unlisted));
+  end
+endtask
+
+task birace_start();
+  pay_start(64, 15);
+  env.apb_write(VH_REG_BI_TIMEOUT, 32'd4);
+  birace_bad = 0;
+  birace_bad_list = "";
+  birace_watching = 1;
+  fork
+    birace_watch();
+  join_none
+endtask
+
+// No node owes anything once the rounds are over, so none may be fenced a fence limit later
+task birace_finish(string name);
+  int timeouts;
+  env.cycles(fence_earliest(FENCE_FLOOR) + 2 * FENCE_TICK);
+  expect_none_fenced({name, ", a fence limit after the last round"});
+  read_count(VH_EV_TRK_TIMEOUT, timeouts);
+  expect_that(timeouts == 0, $sformatf("%s: %0d tracker timeouts", name, timeouts));
+  expect_that(birace_bad == 0, $sformatf(
+              "%s: %0d rounds broke a rule:%s", name, birace_bad, birace_bad_list));
+  birace_watching = 0;
+  pay_finish();
+endtask
+
+task t_bi_race_sharer_run();
+  int low = -24;
+  int high = 48;
+  int round = 0;
+  void'($value$plusargs("from=%d", low));
+  void'($value$plusargs("to=%d", high));
+  birace_start();
+  for (int offset = low; offset <= high; offset++) birace_sharer_round(round++, offset);
+  birace_finish("bi_race_sharer_run");
+endtask
+
+// A search finds the shortest delay that the data run closes, and the sweep runs from 8 below
+// it to 40 above it, past the reinstall
+task t_bi_race_end(birace_kind_e kind, string name);
+  int low = 300;
+  int high = 640;
+  int round = 0;
+  int below = 8;
+  int above = 40;
+  int taken = 0;
+  int closed_count = 0;
+  bit closed;
+  void'($value$plusargs("below=%d", below));
+  void'($value$plusargs("above=%d", above));
+  birace_start();
+  birace_end_round(kind, round++, low, closed);
+  expect_that(!closed, $sformatf("%s: the data run closed before %0d cycles", name, low));
+  birace_end_round(kind, round++, high, closed);
+  expect_that(closed, $sformatf("%s: the data run still open at %0d cycles", name, high));
+  while (high - low > 1) begin
+    int middle = (low + high) / 2;
+    birace_end_round(kind, round++, middle, closed);
+    if (closed) high = middle;
+    else low = middle;
+  end
+  for (int delay = high - below; delay <= high + above; delay++) begin
+    birace_end_round(kind, round++, delay, closed);
+    if (closed) closed_count++;
+    else taken++;
+  end
+  $display("bi_race: %s, data run closes from %0d cycles, %0d rounds taken and %0d closed", name,
+           high, taken, closed_count);
+  birace_finish(name);
+endtask
