@@ -21,6 +21,7 @@ birace_flit_t birace_seen[$];
 bit birace_watching;
 // Rounds that broke a rule, kept so that one run gives the whole figure
 int birace_bad;
+int birace_tick;
 string birace_bad_list;
 
 task birace_watch();
@@ -257,9 +258,9 @@ task birace_sharer_round(int round, int offset);
 
   owner_at  = birace_answer_at(CH_RSP, owner, nd[owner].lost_bi.htid);
   sharer_at = birace_answer_at(CH_RSP, sharer, nd[sharer].lost_bi.htid);
-  for (int ch = CH_RSP; ch <= CH_DAT; ch++) begin
-    longint at = birace_answer_at(ch, owner, nd[owner].lost_bi.htid);
-    if (at >= 0 && at < owner_at) owner_at = at;
+  begin
+    longint beat_at = birace_answer_at(CH_DAT, owner, nd[owner].lost_bi.htid);
+    if (beat_at >= 0 && (owner_at < 0 || beat_at < owner_at)) owner_at = beat_at;
   end
   victims = birace_victims(set, x, cut, victim_at);
   in_run = sharer_at < owner_at;
@@ -459,8 +460,12 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   end
 endtask
 
+// Ticks of 32 cycles keep the rounds short. A data run of four of them still ends long after
+// the owner's answer in bi_race_sharer_run.
 task birace_start();
-  pay_start(64, 15);
+  birace_tick = 32;
+  void'($value$plusargs("tick=%d", birace_tick));
+  pay_start(birace_tick, 15);
   env.apb_write(VH_REG_BI_TIMEOUT, 32'd4);
   birace_bad = 0;
   birace_bad_list = "";
@@ -497,8 +502,8 @@ endtask
 // A search finds the shortest delay that the data run closes, and the sweep runs from 8 below
 // it to 40 above it, past the reinstall
 task t_bi_race_end(birace_kind_e kind, string name);
-  int low = 300;
-  int high = 640;
+  int low;
+  int high;
   int round = 0;
   int below = 8;
   int above = 40;
@@ -508,6 +513,8 @@ task t_bi_race_end(birace_kind_e kind, string name);
   void'($value$plusargs("below=%d", below));
   void'($value$plusargs("above=%d", above));
   birace_start();
+  low  = 4 * birace_tick + 44;
+  high = 10 * birace_tick;
   birace_end_round(kind, round++, low, closed);
   expect_that(!closed, $sformatf("%s: the data run closed before %0d cycles", name, low));
   birace_end_round(kind, round++, high, closed);
