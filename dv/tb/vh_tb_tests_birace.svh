@@ -399,7 +399,6 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   victims = birace_victims(set, x, cut, victim_at);
   owner_listed = birace_snoops(owner, x) > 0;
   sharer_listed = sharer >= 0 && birace_snoops(sharer, x) > 0;
-  // A writeback takes its writer out of the SF whether the reinstall put it back or not
   expect_victims = owner_rsp > 0 || sharer >= 0 ? 1 : 0;
   what = $sformatf(
       "%s, owner answer %0d cycles after its snoop, round %0d (line %h, owner %0d)",
@@ -438,6 +437,7 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
                later[2] - earlier[2],
                owner_rsp
                ));
+  // The writeback takes its writer out of the SF whether the reinstall put it back or not
   if (kind != BIRACE_WBPEND)
     birace_judge(owner_listed == (owner_rsp > 0), $sformatf(
                  "%s: the owner's SnpResp was %s and the owner was %s by the ReadUnique",
