@@ -22,6 +22,7 @@ bit birace_watching;
 // Rounds that broke a rule, kept so that one run gives the whole figure
 int birace_bad;
 int birace_tick;
+int birace_phase;
 string birace_bad_list;
 
 task birace_watch();
@@ -210,6 +211,7 @@ task birace_sharer_round(int round, int offset);
   longint owner_at;
   longint sharer_at;
   longint answer_at;
+  longint counted;
   longint cut;
   line_t x;
   ldata_t d;
@@ -224,14 +226,19 @@ task birace_sharer_round(int round, int offset);
   birace_counts(earlier);
   clear_log();
   pay_align();
+  env.cycles(birace_phase);
   birace_seen.delete();
   keep.push_back(owner);
   keep.push_back(sharer);
   birace_evict(set, miss, keep, x);
   d = nd[owner].lines[x].data;
   wait_bi_timeout_after(earlier[0], 2000, "back-invalidation kept by its owner and sharer");
+  counted   = env.now - nd[owner].lost_bi_at;
 
-  answer_at = env.now + 40;
+  // The reference monitor keeps a core listed when its SnpResp comes after the latest cycle
+  // in which the job's timeout may fire, B x D - 3 cycles after the snoop, also when it is the
+  // owner's answer in the data run. The owner therefore answers shortly before that cycle.
+  answer_at = nd[owner].lost_bi_at + 4 * birace_tick - 12;
   fork
     birace_stream(set, answer_at + (offset > 0 ? offset : 0) + 80);
   join_none
@@ -284,6 +291,11 @@ task birace_sharer_round(int round, int offset);
       sharer_rsp, owner_rsp, t.psn == 0 && t.data == d ? "the owner's" : "other", env.now);
 
   birace_judge(owner_at >= 0 && sharer_at >= 0, {what, ": an answer never reached the port"});
+  birace_judge(counted < 4 * birace_tick - 12 + (offset < 0 ? offset : 0), $sformatf(
+               "%s: BI_TIMEOUT was counted only %0d cycles after the snoop, after the first answer",
+               what,
+               counted
+               ));
   birace_judge(!in_run || !sharer_listed, {
                what, ": the sharer answered in the data run and was put back into the SF"});
   birace_judge(!after_victim || sharer_listed, {
@@ -351,7 +363,6 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   vh_tb_txn wb;
   bit beats_ok = 1;
   bit owner_listed;
-  bit sharer_listed;
   string what;
 
   birace_fill(owner, sharer, set);
@@ -359,6 +370,7 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   read_count(VH_EV_WB_UNLISTED, unlisted);
   clear_log();
   pay_align();
+  env.cycles(birace_phase);
   birace_seen.delete();
   keep.push_back(owner);
   if (sharer >= 0) keep.push_back(sharer);
@@ -382,7 +394,7 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
 
   cut = env.now;
   env.chk.home_begin(x);
-  t = nd[taker].read_unique(x);
+  t = nd[taker].read_shared(x);
   env.wait_done(t);
   env.chk.home_end(x, t.data, t.psn, t.t_issue);
   settle();
@@ -398,7 +410,6 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
     else if (t.psn[b*4+:4] != 0 || t.data[b*256+:256] != d[b*256+:256]) beats_ok = 0;
   victims = birace_victims(set, x, cut, victim_at);
   owner_listed = birace_snoops(owner, x) > 0;
-  sharer_listed = sharer >= 0 && birace_snoops(sharer, x) > 0;
   expect_victims = owner_rsp > 0 || sharer >= 0 ? 1 : 0;
   what = $sformatf(
       "%s, owner answer %0d cycles after its snoop, round %0d (line %h, owner %0d)",
@@ -411,14 +422,14 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
       owner
   );
   $display(
-      "bi_race: %s, %s, SnpResp %s, %0d beats strays, %0d reinstall victims, owner %s, ReadUnique poison %b (cycle %0d)",
+      "bi_race: %s, %s, SnpResp %s, %0d beats strays, %0d reinstall victims, owner %s, ReadShared poison %b (cycle %0d)",
       what, closed ? "closed" : "taken", owner_rsp > 0 ? "a stray" : "taken", owner_dat, victims,
       owner_listed ? "snooped" : "not snooped", t.psn, env.now);
 
   birace_judge(kind != BIRACE_WBPEND || nd[owner].wbpend_sent == wbpend + 1, {
                what, ": the owner answered without wbpend"});
   birace_judge(beats_ok && owner_dat == poisoned && later[3] - earlier[3] == owner_dat, $sformatf(
-               "%s: ReadUnique got poison %b with %s in its whole halves, and %0d DAT_STRAY counted with %0d records of the owner",
+               "%s: ReadShared got poison %b with %s in its whole halves, and %0d DAT_STRAY counted with %0d records of the owner",
                what,
                t.psn,
                beats_ok ? "the owner's data" : "other data",
@@ -437,21 +448,21 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
                later[2] - earlier[2],
                owner_rsp
                ));
-  // The writeback takes its writer out of the SF whether the reinstall put it back or not
-  if (kind != BIRACE_WBPEND)
-    birace_judge(owner_listed == (owner_rsp > 0), $sformatf(
-                 "%s: the owner's SnpResp was %s and the owner was %s by the ReadUnique",
-                 what,
-                 owner_rsp > 0 ? "a stray" : "taken",
-                 owner_listed ? "snooped" : "not snooped"
-                 ));
+  // An owner put back as owner gets the ReadShared's SnpSharedFwd. One put back as a sharer,
+  // because its data came home, is not snooped by a read served from the LLC, and a
+  // writeback takes its writer out of the SF whether the reinstall put it back or not.
+  if (kind != BIRACE_WBPEND) begin
+    birace_judge(owner_rsp > 0 || !owner_listed, {
+                 what, ": the owner's SnpResp was taken and the ReadShared snooped the owner"});
+    birace_judge(owner_rsp == 0 || owner_dat < 2 || owner_listed, {
+                 what, ": the owner's answer was all strays and the ReadShared did not snoop it"});
+  end
   birace_judge(victims == expect_victims, $sformatf(
                "%s: %0d victims for a reinstall, expected %0d", what, victims, expect_victims));
   if (sharer >= 0) begin
-    birace_judge(sharer_listed, {what, ": the silent sharer was not snooped by the ReadUnique"});
     birace_judge(
         sharer_rsp == 1, $sformatf(
-        "%s: %0d RSP_STRAY records of the sharer's answer after the ReadUnique", what, sharer_rsp));
+        "%s: %0d RSP_STRAY records of the sharer's answer after the ReadShared", what, sharer_rsp));
   end
   if (kind == BIRACE_WBPEND) begin
     read_count(VH_EV_WB_UNLISTED, later[0]);
@@ -460,11 +471,13 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   end
 endtask
 
-// Ticks of 32 cycles keep the rounds short. A data run of four of them still ends long after
-// the owner's answer in bi_race_sharer_run.
+// The phase moves the miss against the prescaler, so that the job's timeout fires early in the
+// window that the reference monitor allows for it
 task birace_start();
-  birace_tick = 32;
+  birace_tick  = 64;
+  birace_phase = 0;
   void'($value$plusargs("tick=%d", birace_tick));
+  void'($value$plusargs("phase=%d", birace_phase));
   pay_start(birace_tick, 15);
   env.apb_write(VH_REG_BI_TIMEOUT, 32'd4);
   birace_bad = 0;
