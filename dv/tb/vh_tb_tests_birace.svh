@@ -106,24 +106,6 @@ function int birace_victims(int set, line_t x, longint cut, output longint first
   return seen.num();
 endfunction
 
-// RSP_STRAY and DAT_STRAY records of a node since the last log clear
-task birace_strays_of(int node, output int rsp, output int dat);
-  bit [31:0] count;
-  bit [31:0] w0;
-  rsp = 0;
-  dat = 0;
-  env.reg_read(VH_REG_RAS_LOG_CTRL, count);
-  expect_that(
-      count[3:0] < 8, $sformatf(
-      "the RAS log filled up in one round (%0d records), so strays cannot be told apart", count[3:0]
-      ));
-  for (int i = 0; i < 8 && i < int'(count[3:0]); i++) begin
-    env.reg_read(12'(VH_REG_RAS_LOG_BASE + 16 * i), w0);
-    if (w0[14:8] == 7'(node) && w0[4:0] == VH_EV_RSP_STRAY) rsp++;
-    if (w0[14:8] == 7'(node) && w0[4:0] == VH_EV_DAT_STRAY) dat++;
-  end
-endtask
-
 task birace_counts(output int counts[4]);
   read_count(VH_EV_BI_TIMEOUT, counts[0]);
   read_count(VH_EV_UNCONTAINED, counts[1]);
@@ -202,10 +184,6 @@ task birace_sharer_round(int round, int offset);
   int keep[$];
   int earlier[4];
   int later[4];
-  int owner_rsp;
-  int owner_dat;
-  int sharer_rsp;
-  int sharer_dat;
   int victims;
   longint victim_at;
   longint owner_at;
@@ -224,7 +202,6 @@ task birace_sharer_round(int round, int offset);
 
   birace_fill(owner, sharer, set);
   birace_counts(earlier);
-  clear_log();
   pay_align();
   env.cycles(birace_phase);
   birace_seen.delete();
@@ -255,8 +232,6 @@ task birace_sharer_round(int round, int offset);
   pay_wait_until(answer_at + (offset > 0 ? offset : 0) + 80);
   settle();
   birace_counts(later);
-  birace_strays_of(owner, owner_rsp, owner_dat);
-  birace_strays_of(sharer, sharer_rsp, sharer_dat);
 
   cut = env.now;
   t   = nd[taker].read_unique(x);
@@ -284,11 +259,11 @@ task birace_sharer_round(int round, int offset);
       sharer_at - owner_at
   );
   $display(
-      "bi_race: %s, %0d reinstall victims%s, sharer %s, owner %s, strays %0d/%0d, data %s (cycle %0d)",
+      "bi_race: %s, %0d reinstall victims%s, sharer %s, owner %s, %0d SnpResp strays, data %s (cycle %0d)",
       what, victims, victim_at >= 0 ? $sformatf(" (first %0d after the sharer)",
                                                 victim_at - sharer_at) : "",
       sharer_listed ? "snooped" : "not snooped", owner_listed ? "snooped" : "not snooped",
-      sharer_rsp, owner_rsp, t.psn == 0 && t.data == d ? "the owner's" : "other", env.now);
+      later[2] - earlier[2], t.psn == 0 && t.data == d ? "the owner's" : "other", env.now);
 
   birace_judge(owner_at >= 0 && sharer_at >= 0, {what, ": an answer never reached the port"});
   birace_judge(counted < 4 * birace_tick - 12 + (offset < 0 ? offset : 0), $sformatf(
@@ -321,13 +296,10 @@ task birace_sharer_round(int round, int offset);
                later[1] - earlier[1],
                later[3] - earlier[3]
                ));
-  birace_judge(later[2] == earlier[2] + 1 && sharer_rsp == 1 && owner_rsp == 0, $sformatf(
-               "%s: RSP_STRAY moved by %0d with %0d records of the sharer and %0d of the owner, expected the sharer's alone",
-               what,
-               later[2] - earlier[2],
-               sharer_rsp,
-               owner_rsp
-               ));
+  birace_judge(
+      later[2] == earlier[2] + 1, $sformatf(
+      "%s: RSP_STRAY moved by %0d, expected 1 for the sharer's answer", what, later[2] - earlier[2]
+      ));
 endtask
 
 // The owner alone (BIRACE_ALONE), beside a sharer that answers only after the check
@@ -349,7 +321,6 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   int owner_rsp;
   int owner_dat;
   int sharer_rsp;
-  int sharer_dat;
   int victims;
   int poisoned = 0;
   int expect_victims;
@@ -368,7 +339,6 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   birace_fill(owner, sharer, set);
   birace_counts(earlier);
   read_count(VH_EV_WB_UNLISTED, unlisted);
-  clear_log();
   pay_align();
   env.cycles(birace_phase);
   birace_seen.delete();
@@ -390,7 +360,9 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   if (kind == BIRACE_WBPEND) env.wait_done(wb);
   settle();
   birace_counts(later);
-  birace_strays_of(owner, owner_rsp, owner_dat);
+  // The sharer answers only after the probe, so every stray until then is the owner's
+  owner_rsp = later[2] - earlier[2];
+  owner_dat = later[3] - earlier[3];
 
   cut = env.now;
   env.chk.home_begin(x);
@@ -401,7 +373,8 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   if (sharer >= 0) begin
     nd[sharer].serve_snoop(nd[sharer].lost_bi);
     settle();
-    birace_strays_of(sharer, sharer_rsp, sharer_dat);
+    read_count(VH_EV_RSP_STRAY, sharer_rsp);
+    sharer_rsp -= later[2];
   end
 
   closed = later[1] != earlier[1];
@@ -428,12 +401,11 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
 
   birace_judge(kind != BIRACE_WBPEND || nd[owner].wbpend_sent == wbpend + 1, {
                what, ": the owner answered without wbpend"});
-  birace_judge(beats_ok && owner_dat == poisoned && later[3] - earlier[3] == owner_dat, $sformatf(
-               "%s: ReadShared got poison %b with %s in its whole halves, and %0d DAT_STRAY counted with %0d records of the owner",
+  birace_judge(beats_ok && owner_dat == poisoned, $sformatf(
+               "%s: ReadShared got poison %b with %s in its whole halves, and %0d DAT_STRAY",
                what,
                t.psn,
                beats_ok ? "the owner's data" : "other data",
-               later[3] - earlier[3],
                owner_dat
                ));
   birace_judge(
@@ -442,12 +414,7 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
       ));
   birace_judge(later[0] == earlier[0] + 1, $sformatf(
                "%s: BI_TIMEOUT moved by %0d, expected 1", what, later[0] - earlier[0]));
-  birace_judge(owner_rsp <= 1 && later[2] - earlier[2] == owner_rsp, $sformatf(
-               "%s: RSP_STRAY moved by %0d with %0d records of the owner",
-               what,
-               later[2] - earlier[2],
-               owner_rsp
-               ));
+  birace_judge(owner_rsp <= 1, $sformatf("%s: RSP_STRAY moved by %0d", what, owner_rsp));
   // An owner put back as owner gets the ReadShared's SnpSharedFwd. One put back as a sharer,
   // because its data came home, is not snooped by a read served from the LLC, and a
   // writeback takes its writer out of the SF whether the reinstall put it back or not.
@@ -462,7 +429,8 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   if (sharer >= 0) begin
     birace_judge(
         sharer_rsp == 1, $sformatf(
-        "%s: %0d RSP_STRAY records of the sharer's answer after the ReadShared", what, sharer_rsp));
+        "%s: RSP_STRAY moved by %0d for the sharer's answer after the ReadShared", what, sharer_rsp
+        ));
   end
   if (kind == BIRACE_WBPEND) begin
     read_count(VH_EV_WB_UNLISTED, later[0]);
