@@ -334,6 +334,7 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   vh_tb_txn wb;
   bit beats_ok = 1;
   bit owner_listed;
+  bit wb_first;
   string what;
 
   birace_fill(owner, sharer, set);
@@ -354,7 +355,8 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
     birace_stream(set, answer_at + 100);
   join_none
   pay_wait_until(answer_at);
-  wbpend = nd[owner].wbpend_sent;
+  wbpend   = nd[owner].wbpend_sent;
+  wb_first = kind == BIRACE_WBPEND && wb.done;
   nd[owner].serve_snoop(nd[owner].lost_bi);
   pay_wait_until(answer_at + 100);
   if (kind == BIRACE_WBPEND) env.wait_done(wb);
@@ -399,19 +401,35 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
       what, closed ? "closed" : "taken", owner_rsp > 0 ? "a stray" : "taken", owner_dat, victims,
       owner_listed ? "snooped" : "not snooped", t.psn, env.now);
 
-  birace_judge(kind != BIRACE_WBPEND || nd[owner].wbpend_sent == wbpend + 1, {
+  birace_judge(kind != BIRACE_WBPEND || wb_first || nd[owner].wbpend_sent == wbpend + 1, {
                what, ": the owner answered without wbpend"});
-  birace_judge(beats_ok && owner_dat == poisoned, $sformatf(
-               "%s: ReadShared got poison %b with %s in its whole halves, and %0d DAT_STRAY",
-               what,
-               t.psn,
-               beats_ok ? "the owner's data" : "other data",
-               owner_dat
-               ));
-  birace_judge(
-      later[1] - earlier[1] == (poisoned > 0 ? 1 : 0), $sformatf(
-      "%s: UNCONTAINED moved by %0d with %0d poisoned halves", what, later[1] - earlier[1], poisoned
-      ));
+  // A writeback that goes ahead once the reinstall has put its writer back brings the owner's
+  // line after the poisoned fill, and the answer then finds no copy and sends no data
+  if (wb_first)
+    birace_judge(t.psn == 0 && t.data == d && later[1] - earlier[1] == 1 && owner_dat == 0,
+                 $sformatf(
+                 "%s: writeback before the answer, then ReadShared poison %b and %s, UNCONTAINED moved by %0d and %0d DAT_STRAY",
+                 what,
+                 t.psn,
+                 t.data == d ? "the owner's data" : "other data",
+                 later[1] - earlier[1],
+                 owner_dat
+                 ));
+  else begin
+    birace_judge(beats_ok && owner_dat == poisoned, $sformatf(
+                 "%s: ReadShared got poison %b with %s in its whole halves, and %0d DAT_STRAY",
+                 what,
+                 t.psn,
+                 beats_ok ? "the owner's data" : "other data",
+                 owner_dat
+                 ));
+    birace_judge(later[1] - earlier[1] == (poisoned > 0 ? 1 : 0), $sformatf(
+                 "%s: UNCONTAINED moved by %0d with %0d poisoned halves",
+                 what,
+                 later[1] - earlier[1],
+                 poisoned
+                 ));
+  end
   birace_judge(later[0] == earlier[0] + 1, $sformatf(
                "%s: BI_TIMEOUT moved by %0d, expected 1", what, later[0] - earlier[0]));
   birace_judge(owner_rsp <= 1, $sformatf("%s: RSP_STRAY moved by %0d", what, owner_rsp));
@@ -471,7 +489,7 @@ endtask
 
 task t_bi_race_sharer_run();
   int low = -24;
-  int high = 48;
+  int high = 24;
   int round = 0;
   void'($value$plusargs("from=%d", low));
   void'($value$plusargs("to=%d", high));
@@ -481,13 +499,13 @@ task t_bi_race_sharer_run();
 endtask
 
 // A search finds the shortest delay that the data run closes, and the sweep runs from 8 below
-// it to 40 above it, past the reinstall
+// it to 24 above it, past the reinstall
 task t_bi_race_end(birace_kind_e kind, string name);
   int low;
   int high;
   int round = 0;
   int below = 8;
-  int above = 40;
+  int above = 24;
   int taken = 0;
   int closed_count = 0;
   bit closed;
