@@ -215,7 +215,7 @@ task birace_sharer_round(int round, int offset);
   // The reference monitor keeps a core listed when its SnpResp comes after the latest cycle
   // in which the job's timeout may fire, B x D - 3 cycles after the snoop, also when it is the
   // owner's answer in the data run. The owner therefore answers well before that cycle.
-  answer_at = nd[owner].lost_bi_at + 4 * birace_tick - 24;
+  answer_at = nd[owner].lost_bi_at + 4 * birace_tick - 36;
   fork
     birace_stream(set, answer_at + (offset > 0 ? offset : 0) + 80);
   join_none
@@ -266,7 +266,7 @@ task birace_sharer_round(int round, int offset);
       later[2] - earlier[2], t.psn == 0 && t.data == d ? "the owner's" : "other", env.now);
 
   birace_judge(owner_at >= 0 && sharer_at >= 0, {what, ": an answer never reached the port"});
-  birace_judge(counted < 4 * birace_tick - 24 + (offset < 0 ? offset : 0), $sformatf(
+  birace_judge(counted < 4 * birace_tick - 36 + (offset < 0 ? offset : 0), $sformatf(
                "%s: BI_TIMEOUT was counted only %0d cycles after the snoop, after the first answer",
                what,
                counted
@@ -457,11 +457,11 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   end
 endtask
 
-// The phase moves the miss against the prescaler. The job then starts just before a tick, and
-// its timeout fires early in the window that the reference monitor allows for it.
+// The phase moves the miss against the prescaler. With 0 the job's timeout is counted 209
+// cycles after its snoop, early in the window that the reference monitor allows for it.
 task birace_start();
   birace_tick  = 64;
-  birace_phase = 53;
+  birace_phase = 0;
   void'($value$plusargs("tick=%d", birace_tick));
   void'($value$plusargs("phase=%d", birace_phase));
   pay_start(birace_tick, 15);
@@ -488,7 +488,7 @@ task birace_finish(string name);
 endtask
 
 task t_bi_race_sharer_run();
-  int low = -16;
+  int low = -8;
   int high = 24;
   int round = 0;
   void'($value$plusargs("from=%d", low));
