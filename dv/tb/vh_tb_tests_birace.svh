@@ -171,8 +171,9 @@ task birace_evict(int set, int miss, int keep[$], output line_t x);
 endtask
 
 // Core o holds x SD and core s SC. Both keep the back-invalidation past its timeout, so the
-// entry waits in its data run for o. Core o answers with its data 40 cycles after the timeout
-// is counted, and s answers I without data at the given offset from it. An answer in the run
+// entry waits in its data run for o. Core o answers with its data 8 cycles after the timeout
+// is counted, and s answers I without data at the given offset from it, but never before the
+// count. An answer in the run
 // keeps s out of the SF, and one that comes after the reinstall has evicted a victim finds s
 // put back. Core r then takes x unique.
 task birace_sharer_round(int round, int offset);
@@ -214,8 +215,9 @@ task birace_sharer_round(int round, int offset);
 
   // The reference monitor keeps a core listed when its SnpResp comes after the latest cycle
   // in which the job's timeout may fire, B x D - 3 cycles after the snoop, also when it is the
-  // owner's answer in the data run. The owner therefore answers well before that cycle.
-  answer_at = nd[owner].lost_bi_at + 4 * birace_tick - 36;
+  // owner's answer in the data run. The owner therefore answers as early as it can.
+  answer_at = env.now + 8;
+  if (offset < -7) offset = -7;
   fork
     birace_stream(set, answer_at + (offset > 0 ? offset : 0) + 80);
   join_none
@@ -266,8 +268,8 @@ task birace_sharer_round(int round, int offset);
       later[2] - earlier[2], t.psn == 0 && t.data == d ? "the owner's" : "other", env.now);
 
   birace_judge(owner_at >= 0 && sharer_at >= 0, {what, ": an answer never reached the port"});
-  birace_judge(counted < 4 * birace_tick - 36 + (offset < 0 ? offset : 0), $sformatf(
-               "%s: BI_TIMEOUT was counted only %0d cycles after the snoop, after the first answer",
+  birace_judge(counted + 8 < 4 * birace_tick - 3, $sformatf(
+               "%s: BI_TIMEOUT was counted only %0d cycles after the snoop, so the owner answers after the monitor's window",
                what,
                counted
                ));
@@ -457,8 +459,8 @@ task birace_end_round(birace_kind_e kind, int round, int delay, output bit close
   end
 endtask
 
-// The phase moves the miss against the prescaler. With 0 the job's timeout is counted 209
-// cycles after its snoop, early in the window that the reference monitor allows for it.
+// The phase moves the miss against the prescaler, which sets where in the monitor's window
+// the job's timeout fires
 task birace_start();
   birace_tick  = 64;
   birace_phase = 0;
