@@ -490,7 +490,7 @@ task birace_finish(string name);
 endtask
 
 task t_bi_race_sharer_run();
-  int low = -8;
+  int low = -7;
   int high = 24;
   int round = 0;
   void'($value$plusargs("from=%d", low));
