@@ -245,13 +245,23 @@ found by review, with its reason.
   `WB_UNLISTED` check assumes that a writeback arriving after a back-invalidation's first
   snoop waits for that job and that the per-core wbpend count never saturates. When the
   slice applies a data-run answer in the cycle in which an op of the same set is in P3, that
-  op reads the answered vector, and no directed test places an op in that cycle.
+  op reads the answered vector. The `bi_race_*` tests keep same-set reads in the pipeline in
+  every cycle of a 1-cycle sweep of the answer, but the ports cannot show that an op was in
+  P3 in exactly the answer's cycle.
 - A silent back-invalidation owner stays listed in its state beside its line filled into
   the LLC dirty and poisoned, so the LLC copy and the owner's own dirty copy, if it still has
   one, are both dirty until the owner answers a snoop, writes the line back or forwards it
-  dirty. A sharer that answers late in the data run is still put back. An answer that comes
-  in the cycle in which the entry completes can leave the reinstall with an empty vector. `vh_llt` computes the
-  reinstall's LLC dirty compare (`llt_p4_re_dirty`), which nothing uses.
+  dirty. A sharer that answers in the data run, before the owner's data, is still put back,
+  against the specification's "a core that answered, in time or in the run, is not put back"
+  (`bi_race_sharer_run` fails on it, and the reference monitor, which follows the
+  verification plan's rule that such an answer is a stray, stops it too). An owner's
+  SnpResp taken 2 or 3 cycles after the data run closes leaves the owner out of the SF, yet
+  the reinstall still back-invalidates another line of the set (`bi_race_owner_end` and
+  `bi_race_wbpend_end` fail on it). The reference monitor keeps a core listed when its
+  back-invalidation SnpResp comes after the latest cycle the job's timeout could fire, also
+  for an owner's answer taken in the data run, so those tests read the line back with a
+  ReadShared. `vh_llt` computes the reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
+  nothing uses.
 - After a failed CleanShared write the LLC holds the line dirty beside the owner that is
   still listed. A later CleanShared of that line snoops the owner and does not write the LLC
   copy to memory. The recall of a CleanShared reuses the tracker's htid while an owner that
