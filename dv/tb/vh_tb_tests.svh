@@ -309,6 +309,12 @@ class vh_tb_tests;
       "bw_llc_hit_classes": t_bw_llc_hit_classes(0);
       "bw_llc_hit_classes_scrub": t_bw_llc_hit_classes(1);
       "io_write_mix_classes": t_io_write_mix_classes();
+      "qos_order_reset": t_qos_order(name, 32'h0808_0808, 1);
+      "qos_order_aging4": t_qos_order(name, 32'h0808_0808, 4);
+      "qos_order_uneven": t_qos_order(name, 32'h0c04_0010, 2);
+      "qos_order_pool1": t_qos_order(name, 32'h0818_1010, 1);
+      "qos_order_share0": t_qos_order(name, 32'h0, 3);
+      "io_write_qos_aging": t_io_write_qos_aging();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1082,4 +1088,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_atomic_mix.svh"
   `include "vh_tb_tests_bw_classes.svh"
   `include "vh_tb_tests_late_pay.svh"
+  `include "vh_tb_tests_qos.svh"
 endclass
