@@ -221,9 +221,23 @@ these checks their load. The latter writes every share 0, or one share of 64 or 
 three of ten draws. The monitor prints the number of grants it checked in an ``ORDER``
 line.
 
+The ``qos_order_*`` tests check the order between classes at any setting, because their own
+traffic shows every class's room. All 64 trackers are held by ReadShared whose CompAck the
+test withholds, each class up to its share and the pool shared out at random, and 88 reads
+in the four classes are then retried. The test frees one tracker at a time, from a class
+whose free leaves a queued retry with room, and keeps a model of the queue, the trackers of
+each class and the aging counts. Every PCrdGrant must go to the retry that the
+specification picks and to a node owed a grant of its class, and no queued retry may be
+passed over more than ``QOS_AGING`` times while its class has room. New reads of a class
+that is owed grants go in around the frees and must get RetryAck. Then 16 grants are held
+unused, so no grant may leave and four freed trackers stay free, and new reads of every
+owed class must still be retried. The five tests run at the reset registers, with
+``QOS_AGING`` 4, with uneven shares and ``QOS_AGING`` 2, with shares adding up to 64 (a
+pool of one tracker) and with every share 0 and ``QOS_AGING`` 3.
+
 Within a class the order is fixed at the ports whatever the shares. The ``bw_llc_hit_classes``
-tests, ``io_write_mix_classes`` and the ``atomic_mix_*`` tests keep a queue per class of the
-requesters that got RetryAck, in the order the RetryAcks leave, and a PCrdGrant of the class
+tests, ``io_write_mix_classes``, ``io_write_qos_aging`` and the ``atomic_mix_*`` tests keep a
+queue per class of the requesters that got RetryAck, in the order the RetryAcks leave, and a PCrdGrant of the class
 must go to the requester at the front. The rule holds while no more than 128 retried
 requests of a class wait, and these tests keep at most 128 requests outstanding in all, so
 a deeper queue fails too. They also check that RetryAck, PCrdGrant and Declined carry htid
@@ -449,6 +463,14 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
        half of them full lines and half 1 to 32 bytes, each in a class drawn per request.
        Completed writes per cycle over 20,000 cycles, after which every line is read back
      - none (a measurement for comparing trees)
+   * - ``io_write_qos_aging``
+     - As ``io_write_mix_classes``, but half the writes go to 256 lines placed in the LLC
+       beforehand and half to lines never used before. The test runs twice on one slice, at
+       the reset registers and with ``QOS_AGING`` 16, and both rounds replay one stimulus
+       stream on lines of their own. The LLC lines and 256 of the new ones are read back.
+       It runs without the reference monitor, which keeps an I/O write that hits in the LLC
+       open until a later request to the line completes and then takes over 900 s
+     - at the reset registers at most 2 % fewer writes per cycle than with ``QOS_AGING`` 16
 
 Error, robustness and target tests
 ----------------------------------

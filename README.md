@@ -46,7 +46,7 @@ the registers through `sw/vh_regs.h`.
 | Feature | Checked by |
 |---|---|
 | Four credited mesh channels, outbound credits counted from the first cycle after reset, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node`, `reset_credit`, `reset_flit_no_credit`, `make formal` (egress credits across the reset release) |
-| Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, one retry queue across the four QoS classes in which an aged class is granted by the age of its oldest retry, so a waiting retry is passed by at most `QOS_AGING` younger ones, grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `prefetch`, `grant_reclaim_egress_held`, `bw_llc_hit_classes`, `atomic_mix_*`, `make formal` (grant order with the settings free) |
+| Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, one retry queue across the four QoS classes in which an aged class is granted by the age of its oldest retry, so a waiting retry is passed by at most `QOS_AGING` younger ones, grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `qos_order_*`, `prefetch`, `grant_reclaim_egress_held`, `bw_llc_hit_classes`, `atomic_mix_*`, `make formal` (grant order with the settings free) |
 | 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `answer_race_wrdata`, `answer_race_snoop`, `snoop_credit_hold`, `snoop_credit_hold_abort`, `p0_wait_traffic`, `p0_wait_one_set`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation, and an owner that still owes data at the timeout gets one more timer run, after which a silent owner stays listed beside its line filled poisoned into the LLC | `unit_sf`, `bi_late_owner`, `bi_late_reader_waits`, `bi_late_clean_answer`, `bi_silent_owner_fill`, `bi_clean_owner_late_sharer`, `fence_bi_owner_lost`, `fence_dirty_owner_inflight`, `answer_race_bi`, `bi_timer_lowered`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_storm_silent_sharers`, `bi_snoop_credit_wait`, `bi_wbpend_data_run`, `bi_data_run_wbpend` |
@@ -70,6 +70,7 @@ the registers through `sw/vh_regs.h`.
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval. With three reads per core in flight, each in a random QoS class and each line dropped once read, 0.495, and 0.489 with the scrubber | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`, `bw_llc_hit_classes`, `bw_llc_hit_classes_scrub`) |
 | 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, at a chain step of 20 cycles. With four outstanding at the reset registers: 2,559 with core c in class c mod 4 (both seeds), 2,546 to 2,567 with a class drawn per request (seeds 1 to 4), 2,542 to 2,549 with two classes, 2,776 and 2,780 with one core in a class of its own, 2,541 with every `QOS_SHARE` 0 or at its largest. With `QOS_AGING` 255, 6,246, and 13,280 with `QOS_SHARE` giving class 3 the pool (known issues) | at most 3,000 in any QoS classes at the reset registers | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
 | Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
+| 8 I/O agents with 16 WriteNoSnpFull or WriteNoSnpPtl each in flight, in random classes, half to LLC-resident lines and half to new lines | 0.318 writes per cycle at the reset registers and 0.317 with `QOS_AGING` 16 (+0.2%, seed 1); seeds 2 and 3 give +1.5% and -0.15% | at the reset registers at most 2% below `QOS_AGING` 16 | `make test` (`io_write_qos_aging`, without the reference monitor) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit ca31858 (375 runs report the figure), with the fence term only while a node may owe; least margin 4,092 cycles, 8 against a bound of 4,100 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 562,619, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
 | Line and branch coverage, unit and top-level tests merged | 99.5% of lines (4,835 of 4,857), 99.4% of branches (2,012 of 2,024), 88 of 88 cover points of the test plan, 4 exclusions, on commit ca31858 (`.ci/run`) | 90%, every cover point | `make coverage` |
@@ -296,7 +297,10 @@ found by review, with its reason.
   up to 63 or more every share-0 class is served through one pool tracker (as specified,
   but slow: `retry_mixed_extreme` measures 34,299 cycles for the worst such read).
 - The reference monitor checks the grant order between QoS classes only against classes
-  whose room the ports show (every share 0, or a share of 64 or more). The ports do not
+  whose room the ports show (every share 0, or a share of 64 or more). The `qos_order_*` tests
+  check the order, the aging bound and the RetryAck of a new request of an owed class at
+  the reset registers and four other settings, because every tracker there is held by the
+  test's own reads. The ports do not
   show when a back-invalidation job starts, so a job whose snoop waits long for SNP credit
   leaves the monitor unsure whether it timed out, and `bi_snoop_credit_wait` expects its
   timeout from the time of the miss.
