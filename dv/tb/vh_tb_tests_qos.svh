@@ -278,6 +278,7 @@ endtask
 // With 16 grants unused no grant may leave, so trackers stay free, and a new request of a
 // class that is owed a grant must still be retried instead of taking one of them
 task order_owed_rule();
+  longint t0;
   int held = 0;
   bit stepped = 1;
   vh_tb_txn fresh[$];
@@ -308,6 +309,11 @@ task order_owed_rule();
     nd[n].hold_grants = 0;
     while (nd[n].held_grants.size() > 0) nd[n].send_req(nd[n].held_grants.pop_front());
   end
+
+  // The next free must wait for every grant this release lets out, because the model takes a
+  // free when the CompAck is sent and the slice frees the tracker a few cycles later
+  t0 = env.now;
+  while (order_outstanding() > 0 && env.now - t0 < 2000) @(posedge env.vif.clk);
   order_settle("after the unused grants were taken");
 endtask
 
