@@ -70,7 +70,7 @@ the registers through `sw/vh_regs.h`.
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval. With three reads per core in flight, each in a random QoS class and each line dropped once read, 0.495, and 0.489 with the scrubber | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`, `bw_llc_hit_classes`, `bw_llc_hit_classes_scrub`) |
 | 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, at a chain step of 20 cycles. With four outstanding at the reset registers: 2,559 with core c in class c mod 4 (both seeds), 2,546 to 2,567 with a class drawn per request (seeds 1 to 4), 2,542 to 2,549 with two classes, 2,776 and 2,780 with one core in a class of its own, 2,541 with every `QOS_SHARE` 0 or at its largest. With `QOS_AGING` 255, 6,246, and 13,280 with `QOS_SHARE` giving class 3 the pool (known issues) | at most 3,000 with up to four outstanding per core in any QoS classes (specification) | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
 | Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`), and 308 cycles at most in any top-level test (`p0_wait_traffic`, seed 1, printed by the `a_p0_wait` checker). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
-| 8 I/O agents with 16 WriteNoSnpFull or WriteNoSnpPtl each in flight, in random classes, half to LLC-resident lines and half to new lines | 0.318 writes per cycle at the reset registers and 0.317 with `QOS_AGING` 16 (+0.2%, seed 1); seeds 2 and 3 give +1.5% and -0.15% | at the reset registers at most 2% below `QOS_AGING` 16 | `make test` (`io_write_qos_aging`, without the reference monitor) |
+| 8 I/O agents with 16 WriteNoSnpFull or WriteNoSnpPtl each in flight, in random classes, half to LLC-resident lines and half to new lines | 0.318 writes per cycle at the reset registers and 0.317 with `QOS_AGING` 16 (+0.2%, seed 1); seeds 2 and 3 give +1.5% and -0.15% | none in the requirements; the test fails when the reset registers give more than 2% less than `QOS_AGING` 16 | `make test` (`io_write_qos_aging`, without the reference monitor) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit ca31858 (375 runs report the figure), with the fence term only while a node may owe; least margin 4,092 cycles, 8 against a bound of 4,100 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 562,619, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
 | Line and branch coverage, unit and top-level tests merged | 99.5% of lines (4,835 of 4,857), 99.4% of branches (2,012 of 2,024), 88 of 88 cover points of the test plan, 4 exclusions, on commit ca31858 (`.ci/run`) | 90%, every cover point | `make coverage` |
