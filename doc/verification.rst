@@ -72,6 +72,16 @@ of a partial write's fill, issued after the timeout closed its snoop job). The s
 when the monitor itself closes the waits of a timeout, so a second timeout of one request
 is held to its own limit.
 
+No wait counts while a snoop of the tracker's job is still to be picked, so each snoop with
+the tracker's htid also moves the latest restart to the cycle it is on the SNP port. The
+ports show neither the start of a job nor its snoops still queued. A snoop queued in some
+cycle is on the port within 76 later cycles in which the slice's SNP counter is nonzero,
+and none is queued once the port has been idle with the counter nonzero the cycle before,
+3 or more cycles after its job started. So when a request can still start a job (any
+request but a writeback or Evict before its last message, and an I/O write after it), the
+monitor takes its timeout as due only once one of the two has happened after the latest
+firing.
+
 Once the latest restart lies T x D + 16 cycles back with a wait still open, the slice must
 have timed out, and the monitor closes the request as the specification says: a core that
 never answered stays listed, missing WrData is written poisoned, a read whose data is lost

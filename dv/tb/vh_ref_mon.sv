@@ -168,6 +168,7 @@ module vh_ref_mon (
     longint dbid_at;
     longint older_fire;
     longint raised_at;
+    longint due_credit;
 
     // CleanShared: the owner's data written to memory, and the recall of an owner left in U
     longint home_at;
@@ -304,7 +305,6 @@ module vh_ref_mon (
   longint qos_changed_at;
   longint order_checked;
   longint snp_idle_at;
-  longint snp_busy_at;
   longint snp_zero_cycles;
   longint snp_zero_at_idle;
   bit snp_crd_prev;
@@ -401,7 +401,9 @@ module vh_ref_mon (
   endfunction
 
   // Completion bound, in cycles: acceptance, then one step per request ahead on the line and
-  // one of its own, with five outside waits in a step. The passes term holds four passes,
+  // one of its own, with five outside waits in a step. Each wait can be held past its timeout
+  // by flits with the tracker's htid, and the snoops of a step leave through the pick over
+  // the 72 job slots, a job of 32 targets and one recall. The passes term holds four passes,
   // each with a P0 wait, P1 to P4, and one replay backoff. In the P0 wait every op ahead
   // may be of the same set and then costs the pass 5 cycles with the set interlock: two
   // passes of each other tracker (pool or successor port, and atomic port), one per
@@ -414,6 +416,8 @@ module vh_ref_mon (
   localparam longint BOUND_READ = 32 * 12 + 7 + 4;
   localparam longint BOUND_EGRESS = 63 * 2 + 2 + 2;
   localparam longint BOUND_BI_FREE = 32;
+  localparam longint BOUND_HOLD = 16;
+  localparam longint BOUND_SNOOP_SEND = 72 * 33;
 
   // Cycles between a timeout and the monitor giving up on an answer. The tracker hears an
   // answer in the cycle it is taken at the port. Every timeout in the tests lasts far longer.
@@ -530,11 +534,12 @@ module vh_ref_mon (
 
   function automatic longint step_cycles();
     longint div = at_least_one(tick_div);
-    return 5 * at_least_one(
+    return 5 * (at_least_one(
         limit
-    ) * div + 2 * (2 * at_least_one(
+    ) * div + BOUND_HOLD) + 2 * (2 * at_least_one(
         bi_limit
-    ) * div + BOUND_BI_FREE) + write_wait + BOUND_PASSES + BOUND_READ + BOUND_EGRESS;
+    ) * div + BOUND_BI_FREE) + write_wait + BOUND_SNOOP_SEND + BOUND_PASSES + BOUND_READ +
+        BOUND_EGRESS;
   endfunction
 
   // The fence term counts only for a request during which some node owed, with the largest
@@ -681,6 +686,34 @@ module vh_ref_mon (
     if (!waits(idx)) reqs[idx].t_hi = now;
   endfunction
 
+  // None of the tracker's waits count until the last snoop of its job is picked, so the
+  // count restarts at every snoop of the job. Egress picks a snoop a cycle before the port.
+  function automatic void snoop_left(int idx);
+    reqs[idx].t_hi = now;
+  endfunction
+
+  // A later pass can still start a job until the request's last message has left, and an
+  // I/O write sends its CompDBIDResp ahead of its passes
+  function automatic bit may_start_job(int idx);
+    if (reqs[idx].kind inside {K_WRITEBACK, K_EVICT}) return 0;
+    return !reqs[idx].final_sent || reqs[idx].kind == K_WRITE_NOSNP;
+  endfunction
+
+  // A snoop that was still to be picked at cycle `due_at`, the latest firing of a timeout,
+  // is on the SNP port within SNOOP_PICK_CYCLES cycles of credit. None is left once the port
+  // has been idle with credit 3 cycles after a job start.
+  localparam longint SNOOP_PICK_CYCLES = 74 + 2;
+
+  function automatic longint snp_credit_cycles();
+    return now - snp_zero_cycles;
+  endfunction
+
+  function automatic bit snoop_may_wait(int idx, longint due_at);
+    if (!may_start_job(idx) || snp_idle_at >= due_at + 3) return 0;
+    if (reqs[idx].due_credit < 0) reqs[idx].due_credit = snp_credit_cycles();
+    return snp_credit_cycles() - reqs[idx].due_credit < SNOOP_PICK_CYCLES;
+  endfunction
+
   // A CompAck or WrData wait opens only once the Comp, CompDBIDResp or DBIDResp that it
   // answers has left. Until then the tracker waits on nothing outside unless another wait
   // is open, so its count starts here. Egress takes the flit a cycle or two before the port.
@@ -800,13 +833,17 @@ module vh_ref_mon (
   endfunction
 
   function automatic void check_timers();
-    foreach (reqs[i])
-    if (!reqs[i].closed && now > reqs[i].t_hi + timeout_cycles(reqs[i].t_lo) + TIMER_SLACK) begin
+    foreach (reqs[i]) begin
+      longint due_at;
+      if (reqs[i].closed) continue;
+      due_at = reqs[i].t_hi + timeout_cycles(reqs[i].t_lo) + TIMER_SLACK;
+      if (now <= due_at) begin
+        reqs[i].due_credit = -1;
+        continue;
+      end
       if (fence_ack_end(i)) continue;
-      // A SnpResp wait opens only once the job's last snoop is picked for the SNP egress
-      // register, which the ports do not show, so we count nothing while snoops may queue
-      if (waits(i) && !(snoops_due(i) && now - snp_busy_at < 4)) time_out(i);
-      else reqs[i].t_hi = now;
+      if (!waits(i)) reqs[i].t_hi = now;
+      else if (!snoop_may_wait(i, due_at)) time_out(i);
     end
   endfunction
 
@@ -916,7 +953,6 @@ module vh_ref_mon (
   // The slice's SNP counter in the previous cycle takes a credit one cycle after its pulse
   function automatic void track_snp_port();
     int counter = int'(crd_out[0]) - int'(snp_crd_prev);
-    if (counter <= 0 || snp_out_valid) snp_busy_at = now;
     if (counter <= 0) snp_zero_cycles++;
     else if (!snp_out_valid) begin
       snp_idle_at = now;
@@ -2726,6 +2762,7 @@ module vh_ref_mon (
     req.dbid_at = 0;
     req.older_fire = -1;
     req.raised_at = 0;
+    req.due_credit = -1;
     req.home_at = 0;
     req.home_b_at = -1;
     req.home_b_closed = 0;
@@ -3602,9 +3639,9 @@ module vh_ref_mon (
                       "SnpUniqueFwd for a request other than ReadUnique or Upgrade");
           reqs[idx].fwd_opc = snp.opc;
           start_on_line(idx, snp.htid);
-          starts_wait(idx);
           reqs[idx].htid = snp.htid;
           reqs[idx].htid_valid = 1;
+          snoop_left(idx);
           first_response(idx);
         end
       end else begin
@@ -3623,7 +3660,7 @@ module vh_ref_mon (
           start_on_line(idx, snp.htid);
           reqs[idx].htid = snp.htid;
           reqs[idx].htid_valid = 1;
-          starts_wait(idx);
+          snoop_left(idx);
         end
       end
       if (snp.tgt < VH_CORE_N)
