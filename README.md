@@ -223,10 +223,9 @@ found by review, with its reason.
   while its timeout is logged. Once the timeout is due, a flit renews the hold only once, so
   a real answer that comes after a stray with the tracker's htid may find no hold. No test
   reaches either case. While a job still has snoops to send, none of the tracker's waits
-  count, its WrData and memory waits included. The reference monitor counts no tracker
-  timeout as due while the SNP port is busy or without credit, and its bound leaves out
-  the snoop-send and hold terms that the specification adds, so it is looser in the first
-  and stricter in the second.
+  count, its WrData and memory waits included. The ports show neither the start of a job
+  nor its queued snoops, so the reference monitor holds a tracker timeout that is due open
+  until 76 cycles of SNP credit or an idle SNP port show that no snoop of the job is left.
 - With `QOS_AGING` at 255 a queued retry can be passed by 255 younger retries before its
   class ages, so the atomic contention load takes up to 6,246 cycles, and 13,280 with
   `QOS_SHARE` giving class 3 the pool, against 3,000 at the reset registers
