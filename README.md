@@ -76,7 +76,7 @@ the registers through `sw/vh_regs.h`.
 | Formal proofs | 97 proofs passed on commit ca31858, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
 | Mutants | 30 of 30 killed, none waived, on commit ca31858 | 30 of 30, at most two waived | `make mutants` |
 | Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit ca31858. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and names no check (a rerun on an earlier tree's bound stopped on `a_entry_frees` first), and F7 runs without the monitor and is stopped by `a_entry_frees` | every named assertion fires, and a stalled request fails its bound | `make mutants` |
-| Seed sweep of the random tests | on commit db45c65, stopped at the end of the session after seeds 1 to 16 of each of the 19 random tests and seed 17 of ten of them: 298 runs passed, 16 failed, all of them `fence_silent_storm` (seeds 1 to 16) on the known `UNCONTAINED` count of the reference monitor; 3 runs cut short are not counted. The whole sweep (490 runs) on commit 64665cf, before this tree's changes: 485 passed, 5 failed (`mix_axi_extreme`, fixed since) | every run passes | `make sweep` |
+| Seed sweep of the random tests | the whole sweep (610 runs) on commit 72369eb: 610 passed, none failed, `fence_silent_storm` included on seeds 1 to 20 | every run passes | `make sweep` |
 | Protocol models | message model 3,952,861 states in 190 s, pipeline model 1,923,988 states in 72 s, no error, on commit f484a48 beside layouts and test builds | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, which holds this tree's RTL but for the back-invalidation rule backed out since and the later fixes of the return queue's detach and the fenced CleanShared's htid; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
