@@ -115,6 +115,7 @@ module vh_ref_mon (
     bit retried;
     bit closed;
     bit started;
+    bit handed_over;
     bit credited;
     bit had_grant;
     bit late_claim;
@@ -2642,6 +2643,22 @@ module vh_ref_mon (
     return 0;
   endfunction
 
+  // An atomic hands the line to the atomic behind it once its final pass has left P3, before
+  // its CompData, so the follower's snoops may reach cores first
+  function automatic bit atomic_hand_over(line_t line, int idx);
+    if (!lines[line].active || lines[line].active_serial == reqs[idx].serial) return 0;
+    if (reqs[idx].kind != K_ATOMIC) return 0;
+    foreach (reqs[i])
+    if (!reqs[i].closed && reqs[i].line == line && reqs[i].serial == lines[line].active_serial
+          && reqs[i].kind == K_ATOMIC && reqs[i].started && reqs[i].serial < reqs[idx].serial
+          && !reqs[i].handed_over) begin
+      reqs[i].handed_over = 1;
+      note($sformatf("%s hands the line to %s", describe(i), describe(idx)));
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void start_on_line(int idx, logic [8:0] htid);
     line_t line;
     line = reqs[idx].line;
@@ -2665,8 +2682,14 @@ module vh_ref_mon (
       move_reads(i);
     expire_ahead(line, reqs[idx].serial, describe(idx));
     settle_line(line, reqs[idx].serial);
+    // An atomic that handed the line on sends its CompData behind the follower's snoops
+    if (reqs[idx].handed_over) begin
+      pass();
+      return;
+    end
     // A snoop seen first leaves the transaction unnamed until its completion shows the HTID
-    if (lines[line].active && lines[line].active_serial != reqs[idx].serial
+    if (atomic_hand_over(line, idx)) pass();
+    else if (lines[line].active && lines[line].active_serial != reqs[idx].serial
         && !(lines[line].active_serial == 0 && lines[line].active_htid == htid)
         && !misnamed(
             line, htid, idx
@@ -2713,6 +2736,7 @@ module vh_ref_mon (
     req.retried = 0;
     req.closed = 0;
     req.started = 0;
+    req.handed_over = 0;
     req.credited = 0;
     req.had_grant = 0;
     req.late_claim = 0;
