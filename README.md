@@ -53,7 +53,7 @@ the registers through `sw/vh_regs.h`.
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
 | AXI4 master with 48 read slots and a 32-line write queue, read-after-write and write-after-write holds, memory-to-requester streaming, AXI errors to poison, and a restore pass after a B error that puts the failed line back poisoned. A held UC read closed by its timeout takes the line dirty, a CleanShared recalls the owner when its write fails, and the restore waits only for the tracker's own free | `unit_mem`, `axi_rerr`, `axi_berr_victim`, `axi_berr_held_read`, `cmp_timeout_dirty_stream`, `berr_two_restores`, `berr_clean_shared_owner`, `berr_held_read_kinds`, `berr_lines_random`, `clean_shared_recall_evicted`, `clean_shared_silent_recall`, `clean_shared_timeout_berr`, `clean_shared_fenced_berr`, `berr_bi_buffer` |
 | Line buffers with byte strobes and poison merging, stray and stale beats dropped, late beats that a timed-out tracker refuses counted as payment of the debt its close records, a bounded wait for memory returns and ALU results, and a completion generator that sends a read served dirty as UD and never resends a streamed beat | `unit_dbuf`, `unit_cmp`, `unit_mem`, `berr_buffer_write_data`, `dbuf_shared_mix`, `io_partial_write_miss_poison`, `extra_beats`, `dat_wrong_node`, `axi_late_detached` |
-| Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) with a 20-cycle chain step on one line, in which an atomic hands the line to a following atomic once its final pass has left P3, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line`, `atomic_contention_*`, `atomic_mix_*` |
+| Far atomics (add, swap, CAS, signed and unsigned min and max, 32 and 64 bits) with a 20-cycle chain step on one line, in which an atomic hands the line to a following atomic once its final pass has left P3, and 40 exclusive monitors | `unit_amo`, `unit_excl`, `atomic_modified`, `atomic_distinct`, `excl_pair`, `excl_monitor_clears`, `bi_victim_while_excl`, `atomic_poison_chunks`, `atomic_own_line`, `atomic_contention_*`, `atomic_mix_*`, `amo_mix_line`, `amo_mix_set` |
 | Snoop engine with fan-out to 32 cores, whose aborted jobs still send their last snoops | `unit_snp`, `ru_31_sharers`, `snoop_abort_credit` |
 | Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, its RSP and DAT flits are dropped and its REQ flits refused (`FENCED`), and its requests already in trackers end with the error completion | `unit_regs`, `unit_ing`, `unit_snp`, the checkers of `vh_fence` and `vh_trk`, `fence_timeouts_64`, `fence_limit_floor`, `fence_limit_lowered`, `fence_late_data_reuse`, `fence_late_data_fenced`, `snp_data_after_reuse`, `fence_silent_storm`, `fence_fwd_owner_lost`, `fence_write_owner_lost`, `fence_error_htid`, `fence_request_chained`, `fence_request_mid_pass`, `owner_debt_clean_answer`, `owner_debt_random`, `late_pay_*` |
 | Fenced snoopees and unconfirmed lines: no snoop goes to a fenced core, a fenced owner counts as having promised its data and sent none (`FENCED_OWNER`), and an Upgrade or ExclStore on a line whose SF entry may list a core that lost its copy is served as ReadUnique | `unit_snp`, `unit_sf`, `ucl_upgrade_retried`, `ucl_upgrade_chained`, `ucl_owner_upgrade`, `snp_late_random`, `make model` |
@@ -236,8 +236,10 @@ found by review, with its reason.
   rule lets that wait reach 5,100 cycles. The target holds at the reset registers in every class mix that
   `make test` runs, with 220 cycles to spare at worst. The early hand-over lets a
   successor's snoops reach cores before the CompData of the atomic ahead has left. They go
-  only to cores that kept the line or never answered, and the reference monitor checks only
-  the completion order there.
+  only to cores that kept the line or never answered. The reference monitor accepts such a
+  snoop from any atomic behind a started atomic, because the ports do not show when the pass
+  ahead left P3. `amo_mix_set` checks every atomic's old value, every read and writeback
+  against the line's order of acceptance, and saw 7 and 10 such snoops on its two seeds.
 - Near the end of a back-invalidation job or of its data run, an owner's SnpResp can fall on
   the other side of the end from its beats and be logged `RSP_STRAY` alone, while its data
   is still taken. The specification does not say whether that is allowed, and the
