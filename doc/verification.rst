@@ -966,6 +966,20 @@ Error, robustness and target tests
        back-invalidates. The snoop reaches it in the entry's data run, and it answers from
        its writeback buffer with I, wbpend, dhome and pdirty and both SnpData beats. The
        WriteBackDirty then finds the core unlisted and completes without ``WB_UNLISTED``
+   * - ``bi_race_sharer_run``, ``bi_race_owner_end``, ``bi_race_owner_end_sharer``,
+       ``bi_race_wbpend_end``
+     - A back-invalidation answer swept one cycle at a time across the entry's data run and
+       its close, while I/O agents keep reading other lines of the same SF set, so a pass of
+       that set is in the pipeline in every cycle. A sharer that answers in the run must not
+       be put back, and an owner's answer taken at the close must leave nothing to reinstall.
+       The three that fail on this are listed in ``dv/tests/known_issues.txt``
+   * - ``amo_mix_line``, ``amo_mix_set``
+     - 32 cores and 8 I/O agents on one line, or on four lines of one set, for 50,000
+       cycles: every far atomic at both sizes, reads, Upgrades, I/O writes, core stores and
+       writebacks, and Evicts. The test replays each line in its order of acceptance at the
+       REQ port and checks every atomic's old value, every read and every writeback against
+       it, the completion order, and that no later snoop reaches a core ahead of the data of
+       its own read
    * - ``atomic_own_line``
      - A core sends an atomic to a line that it holds Modified, clean unique, shared, SD
        beside a sharer, or SC beside a dirty owner. The requester is snooped like every
