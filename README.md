@@ -100,7 +100,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 |---|---|---|---|---|---|---|---|
 | `vh_egr` | 2,768 | 687 | +1,366 / +1,649 | +32.8 / +24.7 | 0 | 30 | passed, commit f29d2b6; `rst_n` to the egress credit counters +1,816 ps recovery (WC) and +27.0 ps removal (BC) |
 | `vh_regs` | 5,073 | 1,392 | +863 / +1,166 | +36.4 / +28.6 | 0 | 10 | passed, commit 28e9134, whose RTL of the unit is this tree's |
-| `vh_ing` | 7,514 | 2,372 | +546 | +7.9 | 0 | 171 | passed (worst of both corners); the RTL has changed since |
+| `vh_ing` | 8,406 | 2,579 | +369 / +1,212 | +45.3 / +27.7 | 0 | 18 | passed, commit 72369eb, whose RTL of the unit is this tree's |
 | `vh_amo` | 10,961 | 4,283 | +566 / +1,275 | +28.4 / +18.7 | 0 | 15 | passed, commit 28e9134, whose RTL of the unit is this tree's |
 | `vh_excl` | 12,208 | 4,036 | +946 / +1,111 | +27.0 / +18.0 | 0 | 141 | passed, commit 22423c7 |
 | `vh_fence` | 5,527 | 1,584 | +1,421 / +1,660 | +36.5 / +25.8 | 0 | 12 | passed, commit f484a48 |
@@ -114,30 +114,30 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_trk_pin` | 12,919 | 4,681 | +1,022 / +1,459 | +47.2 / +30.7 | 0 | 30 | passed, commit f484a48, at 30% utilization for its 2,506 pins |
 | `vh_trk_cam` | 14,038 | 4,722 | +248 / +762 | +50.9 / +31.5 | 0 | 20 | passed, commit 28e9134, whose RTL of the unit is this tree's, at 30% utilization for its pins |
 | `vh_trk_p0` |  |  |  |  |  |  | killed out of memory in detailed routing (70% of the first pass, 7.0 GB) at 30% utilization on commit 8fa38a5; the run before stopped at pin placement at 40%. Two attempts, no figure; the RTL has changed since |
-| `vh_trk_hold` | 1,644 | 448 | +416 / +1,200 | +42.1 / +29.7 | 0 | 19 | passed, commit 8fa38a5 |
+| `vh_trk_hold` | 1,644 | 448 | +419 / +1,196 | +42.4 / +30.5 | 0 | 7 | passed, commit 72369eb, whose RTL of the unit is this tree's |
 | `vh_trk_restore` | 359 | 85 | +1,532 / +1,730 | +32.0 / +26.0 | 0 | 4 | passed, commit 3c5ca73 |
 | `vh_trk_progress` | 37,095 | 8,890 | +335 / +805 | +54.3 / +33.1 | 0 | 52 | passed, commit 28e9134, whose RTL of the unit is this tree's, 13.7 GB at its peak |
 | `vh_trk_pend` | 38,946 | 9,453 | +4 / +660 | +48.1 / +32.2 | 0 | 183 | passed, commit f29d2b6, 12.6 GB at its peak; the RTL has changed since |
 | `vh_dir_stage` | 5,620 | 1,313 | +12 / +667 | +30.2 / +23.4 | 0 | 9 | passed, commit 06615b9, whose RTL of the unit is this tree's |
 | `vh_sf_pipe` | 27,698 | 7,705 | -197 / +579 | +29.2 / +24.0 | 0 | 40 | failed setup at WC, commit 06615b9 (this tree's RTL of the unit), first attempt. The failing paths run through the unit from the input `pipe_look_free_clean` to the outputs `sf_p3_replay`, `pipe_look_miss`, `sf_p3_victim_valid`, `pipe_look_own_miss` and `sf_p3_bi_full`, which the unit constraints give both an input and an output budget |
-| `vh_sf_bi` |  |  |  |  |  |  | with vh_sf_bi_slot and vh_sf_bi_send since the split; stopped twice in detailed routing to free memory before it, no figure |
-| `vh_dbuf_read` |  |  |  |  |  | 15 | failed on commit 28e9134 (this tree's RTL of the unit) in global routing, where detailed placement could not place 26 cells after repair, most of them beside the RAM macros (DPL-0036) at 40% utilization; the run before, on commit cda910c, failed in clock tree synthesis (repair stopped at its maximum buffer count). No figure |
+| `vh_sf_bi` | 27,740 | 7,948 | +11 / +669 | +36.8 / +24.6 | 0 | 38 | passed, commit 72369eb, whose RTL of the unit (with `vh_sf_bi_slot` and `vh_sf_bi_send`) is this tree's, 9.2 GB at its peak |
+| `vh_dbuf_read` |  |  |  |  |  |  | failed three times on this tree's RTL, no figure. At 40% utilization (commit 28e9134) detailed placement found no place for 26 cells beside the RAM macros in global routing (DPL-0036). At 25% (commit 72369eb) hold repair in clock tree synthesis stopped at the resizer's buffer cap after 4,220 buffers for 1,370 endpoints, the macro data pins fed straight from the unit's ports. Without the cap (commit 019020f) it placed 5,763 hold buffers and detailed placement then found no place for 77 of them |
 | `vh_dbuf_arm` |  |  |  |  |  |  | killed out of memory in detailed routing (9.9 GB, second pass) after 2 hours 19 minutes on commit 8fa38a5; the run before did not finish. Two attempts, no figure; the RTL has changed since |
 | `vh_dbuf_place` |  |  |  |  |  |  | killed out of memory in detailed routing after 2 hours (6.9 GB) on commit 8fa38a5; the run before did not finish. Two attempts, no figure; the RTL has changed since |
-| `vh_dbuf_owe` |  |  |  |  |  |  | run on commit db45c65 not finished when this table was written |
+| `vh_dbuf_owe` | 27,278 | 7,710 | +836 / +1,362 | +56.8 / +36.8 | 0 | 42 | passed, commit 72369eb, whose RTL of the unit is this tree's, 9.0 GB at its peak; the steps up to global routing are those of the run on commit 28e9134, whose RTL and settings of the unit are the same, which the end of a session stopped in detailed routing |
 | `vh_mem_wq` | 44,106 | 16,483 | +16 / +677 | +35.1 / +11.0 | 0 | 107 | passed, commit 0195017, whose RTL of the unit is this tree's, 16.4 GB at its peak |
 | `vh_mem_rtn` | 5,001 | 1,556 | +897 / +1,141 | +35.7 / +24.7 | 0 | 28 | passed, commit f29d2b6 |
 | `vh_mem_ev` | 1,660 | 1,689 | +1,504 / +1,648 | +33.5 / +18.5 | 0 | 14 | passed, commit 0164f6d |
 | `vh_mem_rows` | 2,293 | 1,920 | +386 / +1,187 | +53.4 / +16.7 | 0 | 31 | passed, commit 8fa38a5, at 25% utilization after the first run at 40% stopped in macro placement |
-| `vh_mem_serve` | 460 | 85 | +581 / +928 | +39.7 / +29.8 | 0 | 3 | passed, commit 342ccd9 |
+| `vh_mem_serve` | 468 | 82 | +594 / +934 | +35.0 / +26.9 | 0 | 6 | passed, commit 72369eb, whose RTL of the unit is this tree's |
 | `vh_mem_slots` | 5,004 | 1,920 | +494 / +888 | +49.0 / +31.6 | 0 | 53 | passed, commit b22a051 |
 | `vh_mem_axi_addr` | 71 | 17 | +1,159 / +1,209 | +22.1 / +19.7 | 0 | 87 | passed, commit b4afb9d |
 | `vh_lld_rtn` | 14,636 | 4,905 | +614 / +1,300 | +48.5 / +30.4 | 0 | 61 | passed, commit 64665cf |
 | `vh_lld_fill` | 3,075 | 901 | +719 / +1,008 | +44.2 / +30.0 | 0 | 24 | passed, commit 8fa38a5 |
-| `vh_lld_scrub` | 793 | 199 | +1,134 / +1,544 | +18.1 / +15.5 | 0 | 102 | passed, commit b4afb9d |
+| `vh_lld_scrub` | 811 | 201 | +1,225 / +1,578 | +31.2 / +24.5 | 0 | 4 | passed, commit 72369eb, whose RTL of the unit is this tree's |
 | `vh_snp_jobs` | 43,984 | 11,693 | +458 / +868 | +58.2 / +40.8 | 0 | 86 | passed, commit 06615b9, whose RTL of the unit is this tree's, 14.2 GB at its peak |
 | `vh_snp_rsp` | 2,124 | 529 | +678 / +1,003 | +37.4 / +24.7 | 0 | 7 | passed, commit 06615b9, whose RTL of the unit is this tree's |
-| `vh_snp_send` | 2,116 | 1,740 | +274 / +793 | +40.0 / +18.6 | 0 | 17 | passed, commit 342ccd9 |
+| `vh_snp_send` | 2,133 | 1,738 | +277 / +805 | +40.0 / +17.8 | 0 | 8 | passed, commit 72369eb, whose RTL of the unit is this tree's |
 | `vh_snp_report` | 2,361 | 533 | +42 / +691 | +39.6 / +22.5 | 0 | 7 | passed, commit f29d2b6 |
 
 ## Build and test
