@@ -191,24 +191,23 @@ the netlist of this tree's RTL.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- Of the 41 units and submodules of the layout table, 33 have passed `make pnr` on this
-  tree's RTL of the unit or on the commits the table names. This tree changes the RTL of
-  `vh_amo`, `vh_arb`, `vh_trk_cam`, `vh_trk_pend`, `vh_trk_progress`, `vh_dbuf_read`,
-  `vh_dbuf_arm` and `vh_sf_bi`, so the passing figure of `vh_trk_pend` is of earlier RTL,
-  as is that of `vh_ing`. `vh_amo`, `vh_trk_cam` and `vh_trk_progress` passed on this tree's RTL. `vh_sf_pipe`
-  failed its first attempt on this tree's RTL with -197 ps of setup slack at WC, on
-  combinational paths through the unit from the back-invalidation buffer's lookup result to
-  the P3 replay and victim outputs, which the unit constraints give both an input and an
-  output budget. Whether the same paths close in the slice was not checked. The rows without
-  a pass on this tree's RTL are queued one at a time, and their runs were not finished when
-  this was written. `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm` were killed out of memory
-  in detailed routing on earlier RTL beside other runs. `vh_dbuf_read` failed in clock tree
-  synthesis on earlier RTL, and on this tree's RTL in global routing, where 26 cells beside
-  its RAM macros found no place at 40% utilization, so its next run needs a lower
-  utilization, as `vh_mem_rows` did. The figures of `vh_lld_rtn` and the other line buffer and
-  LLC submodules predate the line buffer hold. The assembly of the laid-out submodules of the
-  six large units is not built. The full-size `make synth` figure is of commit 95274d9, and
-  only the units this tree changes were synthesized on their own.
+- Of the 41 units and submodules of the layout table, 34 have passed `make pnr` on this
+  tree's RTL of the unit (the table names the commit of each run; a row on an earlier
+  commit is one whose RTL has not changed since). `vh_trk_pend` passed on earlier RTL.
+  `vh_dbuf_read` failed three attempts on this tree's RTL: detailed placement found no
+  place for cells beside its RAM macros, first at 40% utilization, then at 25% for the
+  5,763 hold buffers that its macro data pins need, because they take their data straight
+  from the unit's ports against a 50 ps macro hold time. `vh_sf_pipe` failed setup by
+  197 ps at WC on its earlier RTL, and this tree picks its allocation way ahead of the
+  late buffer flag (+306 ps in `make synth UNIT=vh_sf_pipe SET_W=6`). The runs of
+  `vh_arb`, `vh_sf_pipe`, `vh_dbuf_arm`, `vh_trk_pend`, `vh_dbuf_place` and `vh_trk_p0` on
+  this tree's RTL are queued one at a time and were not finished when this was written.
+  `vh_trk_p0`, `vh_dbuf_place` and `vh_dbuf_arm` were killed out of memory in detailed
+  routing on earlier RTL beside other runs. The logic that the six large units (`vh_trk`,
+  `vh_sf`, `vh_dbuf`, `vh_mem`, `vh_snp`, `vh_lld`) keep outside their laid-out submodules,
+  and the assembly of those submodules, are not laid out. The full-size `make synth`
+  figure is of commit 95274d9, and only the units that the RTL changes of this tree touch
+  were synthesized on their own.
 - `vh_ffs` finds the lowest set bit through a ripple, which the laid-out units were signed
   off with. A log-depth form lifts the unit synthesis slack of `vh_arb` from +75.5 ps to
   +266.6 ps, but it would change eight laid-out units, so it waits for their next layout.
