@@ -301,6 +301,52 @@ select of the RAM copies, where a buffer drives the select of the eight bits, an
 NAND2x2 of a copy drives the 12 macro pins of its half (60 fF) in 210 ps. The path to the
 read registers is the state copy followed by the 144-way lookup of ``r1_fill_psn``.
 
+Line buffer write placement
+---------------------------
+
+``vh_dbuf_place`` places up to three writes a cycle on the two RAM halves: the registered
+LLC return, the head of the inbound queue, and a shared slot that holds either the head of
+the memory return queue or the ALU write. Its write port goes straight to the macro pins of
+``vh_dbuf_read``. Two inputs that arrive a quarter period into the cycle would otherwise
+start the placement chain. ``amo_dbuf_wr_valid`` decides through ``alu_first`` which write
+owns the shared slot, and with it the address of the beat state lookups. ``iq_addr`` is the
+address of the inbound head's own lookup, which says whether the head is free, dropped, or
+fixed to half 0 or half 1.
+
+We therefore run the placement eight times, once for each owner of the shared slot and each
+of the four needs of the inbound head. The lookups of the LLC return and the queue head use
+addresses from flops and feed every trial. At the end ``alu_first`` picks four of the trials
+and the inbound head's need picks one of those, so the write port sees two mux levels after
+the late lookup. The lookup itself is an AND-OR of the decoded address with the need of
+every beat, which is formed from the beat state flops ahead of time. The queue head and the
+ALU write are separate candidates for the pops and the beat state update, and they share
+one SECDED encoder behind a mux on ``alu_first``. The path from ``amo_dbuf_wr_valid`` through
+that encoder has 415 ps of slack in the run below, so a second encoder would buy nothing.
+
+``make synth UNIT=vh_dbuf_place SET_W=6`` on commit af3dbcb (one placement) and with the
+trials gives the figures below. The unit has no set count, so the run is also its full-size
+logic. The worst path with the trials starts at ``iq_addr`` and runs through the beat decode,
+the need lookup and the trial select to ``wr_en`` and ``wr_code``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth UNIT=vh_dbuf_place SET_W=6``
+     - Cells
+     - Area (um^2)
+     - Worst slack (ps)
+     - From ``amo_dbuf_wr_valid`` (ps)
+   * - One placement
+     - 20,999
+     - 2,570
+     - +118
+     - +118
+   * - Eight trials
+     - 21,965
+     - 2,654
+     - +280
+     - +415
+
 Full slice
 ----------
 

@@ -94,12 +94,14 @@ module vh_dbuf_place (
   /* verilator lint_on UNUSEDPARAM */
 
   // Write candidates, highest priority first. Memory returns and ALU writes share the last
-  // one. A queued memory return goes first, but an ALU write passed over once takes the next
-  // turn, so a steady stream of memory returns cannot hold off an atomic.
-  localparam CAND_N = 3;
+  // placement slot. A queued memory return goes first, but an ALU write passed over once takes
+  // the next turn, so a steady stream of memory returns cannot hold off an atomic.
+  localparam CAND_N = 4;
+  localparam SLOT_N = 3;
   localparam [1:0] C_LLD = 2'd0;
   localparam [1:0] C_ING = 2'd1;
   localparam [1:0] C_MEM = 2'd2;
+  localparam [1:0] C_ALU = 2'd3;
 
   // Memory fill per tracker buffer: the beats of an issued fill not yet taken in. A close (the
   // timeout's memory detach or a buffer close) marks them missing, and a memory beat whose bit
@@ -208,7 +210,7 @@ module vh_dbuf_place (
   // Candidate table. A free write prefers the half picked by its beat address, so the
   // writer halves of different buffers spread over both halves and their later fills rarely
   // compete for one.
-  reg [CAND_N-1:0] cand_valid;
+  reg [SLOT_N-1:0] cand_valid;
   reg [BA_W-1:0] cand_addr[0:CAND_N-1];
   reg [1:0] cand_kind[0:CAND_N-1];
   reg [VH_BEAT_W-1:0] cand_data[0:CAND_N-1];
@@ -234,140 +236,225 @@ module vh_dbuf_place (
     cand_pref[C_ING]   = iq_addr[1] ^ iq_addr[0];
 
     cand_valid[C_MEM]  = mq_valid || amo_dbuf_wr_valid;
+    cand_addr[C_MEM]   = mq_head_addr;
+    cand_kind[C_MEM]   = WK_FILL;
+    cand_data[C_MEM]   = mq_head[VH_BEAT_W-1:0];
+    cand_poison[C_MEM] = mq_head[VH_BEAT_W+:VH_PSN_W];
     cand_strb[C_MEM]   = {VH_BE_W{1'b0}};
-    if (!alu_first) begin
-      cand_addr[C_MEM]   = mq_head_addr;
-      cand_kind[C_MEM]   = WK_FILL;
-      cand_data[C_MEM]   = mq_head[VH_BEAT_W-1:0];
-      cand_poison[C_MEM] = mq_head[VH_BEAT_W+:VH_PSN_W];
-      cand_pref[C_MEM]   = mq_head[VH_BEAT_W+VH_PSN_W+1] ^ mq_head[VH_BEAT_W+VH_PSN_W];
-    end else begin
-      cand_addr[C_MEM]   = {1'b0, amo_dbuf_wr_trk, amo_dbuf_wr_beat};
-      cand_kind[C_MEM]   = WK_ALU;
-      cand_data[C_MEM]   = amo_dbuf_wr_data;
-      cand_poison[C_MEM] = amo_dbuf_wr_poison;
-      cand_pref[C_MEM]   = 1'b1;
-    end
+    cand_pref[C_MEM]   = mq_head_addr[1] ^ mq_head_addr[0];
+
+    cand_addr[C_ALU]   = {1'b0, amo_dbuf_wr_trk, amo_dbuf_wr_beat};
+    cand_kind[C_ALU]   = WK_ALU;
+    cand_data[C_ALU]   = amo_dbuf_wr_data;
+    cand_poison[C_ALU] = amo_dbuf_wr_poison;
+    cand_strb[C_ALU]   = {VH_BE_W{1'b0}};
+    cand_pref[C_ALU]   = 1'b1;
   end
 
   // Only a queued beat can go stale
-  wire [CAND_N-1:0] cand_live = {1'b1, iq_arm_kept, 1'b1};
+  wire [CAND_N-1:0] cand_live = {2'b11, iq_arm_kept, 1'b1};
 
-  // Placement. Writer data must avoid the half holding fill data and the other way round;
-  // a fill over a fully written beat is dropped. Lower-priority writes wait for a free half.
-  reg [CAND_N-1:0] need_fixed;
-  reg [CAND_N-1:0] need_half;
-  reg [CAND_N-1:0] need_drop;
-  reg [CAND_N-1:0] pref;
+  // Beat state needs. Writer data must avoid the half holding fill data and the other way
+  // round; a fill over a fully written beat is dropped. An ALU write needs nothing. A need is
+  // coded as {fixed, half}, with the unused code for a free write's half 1 marking a drop.
+  localparam [1:0] NEED_FREE = 2'd0;
+  localparam [1:0] NEED_DROP = 2'd1;
+
+  // The need of every beat as a writer and as a fill comes straight from the beat state, so
+  // the lookup by a late address is one AND-OR of a decoded address per code bit.
+  wire [BEAT_N-1:0] writer_fixed = bs_fill;
+  wire [BEAT_N-1:0] writer_low = bs_fill & ~bs_fill_half;
+  wire [BEAT_N-1:0] fill_fixed = bs_wr & ~bs_wr_full;
+  wire [BEAT_N-1:0] fill_low = bs_wr & (bs_wr_full | ~bs_wr_half);
+
+  reg [1:0] cand_need[0:CAND_N-1];
+  reg [BEAT_N-1:0] hit;
   integer q;
 
   always @* begin
     for (q = 0; q < CAND_N; q = q + 1) begin
-      need_fixed[q] = 1'b0;
-      need_half[q]  = 1'b0;
-      need_drop[q]  = 1'b0;
+      hit = beat_dec(cand_addr[q]);
       case (cand_kind[q])
-        WK_WRITER: begin
-          need_fixed[q] = bs_fill[cand_addr[q]];
-          need_half[q]  = !bs_fill_half[cand_addr[q]];
-        end
-        WK_FILL: begin
-          need_drop[q]  = bs_wr[cand_addr[q]] && bs_wr_full[cand_addr[q]];
-          need_fixed[q] = bs_wr[cand_addr[q]];
-          need_half[q]  = !bs_wr_half[cand_addr[q]];
-        end
-        WK_OPND: need_drop[q] = 1'b1;
-        default: ;
+        WK_WRITER: cand_need[q] = {|(hit & writer_fixed), |(hit & writer_low)};
+        WK_FILL:   cand_need[q] = {|(hit & fill_fixed), |(hit & fill_low)};
+        WK_OPND:   cand_need[q] = NEED_DROP;
+        default:   cand_need[q] = NEED_FREE;
       endcase
-      if (!cand_live[q]) begin
-        need_drop[q]  = 1'b1;
-        need_fixed[q] = 1'b0;
-      end
+      if (!cand_live[q]) cand_need[q] = NEED_DROP;
     end
   end
 
-  // A write free to take either half leaves the half that the next waiting write needs, or a
-  // steady LLC stream could starve a constrained inbound beat.
-  wire ing_fixed = cand_valid[C_ING] && need_fixed[C_ING] && !need_drop[C_ING];
-  wire mem_fixed = cand_valid[C_MEM] && need_fixed[C_MEM] && !need_drop[C_MEM];
+  // Placement is tried for every owner of the shared slot (the queue head in way 0, the ALU
+  // write in way 1) and every need of the inbound head. alu_first follows the late
+  // amo_dbuf_wr_valid, and the inbound head's need comes from a beat state lookup by an
+  // input address, so neither is allowed to start the placement chain. Both pick a trial at
+  // the end instead. The ALU way is only used with alu_first set, and the queue head way
+  // only with it clear, so each takes the valid of its own write.
+  wire [  SLOT_N-1:0] trial_place[0:7];
+  wire [  SLOT_N-1:0] trial_drop [0:7];
+  wire [  SLOT_N-1:0] trial_half [0:7];
+  wire [2*SLOT_N-1:0] trial_land [0:7];
 
-  always @* begin
-    pref = cand_pref;
-    if (shared_aged) begin
-      if (mem_fixed) pref[C_LLD] = !need_half[C_MEM];
-      else if (ing_fixed) pref[C_LLD] = !need_half[C_ING];
-      if (ing_fixed) pref[C_MEM] = !need_half[C_ING];
-    end else begin
-      if (ing_fixed) pref[C_LLD] = !need_half[C_ING];
-      else if (mem_fixed) pref[C_LLD] = !need_half[C_MEM];
-      if (mem_fixed) pref[C_ING] = !need_half[C_MEM];
-    end
-  end
+  genvar gw;
+  genvar gn;
+  generate
+    for (gw = 0; gw < 2; gw = gw + 1) begin : g_way
+      for (gn = 0; gn < 4; gn = gn + 1) begin : g_need
+        localparam [1:0] SHARED = C_MEM + gw;
+        localparam [1:0] NEED = gn;
 
-  // Placement order, highest priority first
-  reg [1:0] order[0:CAND_N-1];
+        // Slot table
+        reg [SLOT_N-1:0] valid;
+        reg [BA_W-1:0] addr[0:SLOT_N-1];
+        reg [1:0] kind[0:SLOT_N-1];
+        reg [1:0] need[0:SLOT_N-1];
+        reg [SLOT_N-1:0] fixed;
+        reg [SLOT_N-1:0] half;
+        reg [SLOT_N-1:0] drop;
+        reg [SLOT_N-1:0] pref;
+        integer s;
 
-  always @* begin
-    order[0] = C_LLD;
-    order[1] = shared_aged ? C_MEM : C_ING;
-    order[2] = shared_aged ? C_ING : C_MEM;
-  end
-
-  reg [CAND_N-1:0] place;
-  reg [CAND_N-1:0] place_drop;
-  reg [CAND_N-1:0] place_half;
-  reg [1:0] half_used;
-  reg clash;
-  integer k;
-  integer j;
-  reg [1:0] c;
-  reg [1:0] d;
-
-  always @* begin
-    place      = {CAND_N{1'b0}};
-    place_drop = {CAND_N{1'b0}};
-    place_half = {CAND_N{1'b0}};
-    half_used  = 2'b00;
-    for (k = 0; k < CAND_N; k = k + 1) begin
-      c = order[k];
-
-      // Two writes of one kind to one beat in a cycle would lose one of them
-      clash = 1'b0;
-      for (j = 0; j < k; j = j + 1) begin
-        d = order[j];
-        if (place[d] && cand_kind[d] != WK_OPND && cand_kind[c] != WK_OPND &&
-            cand_addr[d] == cand_addr[c] &&
-            !((cand_kind[d] == WK_WRITER && cand_kind[c] == WK_FILL) ||
-              (cand_kind[d] == WK_FILL && cand_kind[c] == WK_WRITER)))
-          clash = 1'b1;
-      end
-
-      if (cand_valid[c] && !clash) begin
-        if (need_drop[c]) begin
-          place[c]      = 1'b1;
-          place_drop[c] = 1'b1;
-        end else if (need_fixed[c]) begin
-          if (!half_used[need_half[c]]) begin
-            place[c]                = 1'b1;
-            place_half[c]           = need_half[c];
-            half_used[need_half[c]] = 1'b1;
+        always @* begin
+          for (s = 0; s < SLOT_N; s = s + 1) begin
+            valid[s] = cand_valid[s];
+            addr[s]  = cand_addr[s];
+            kind[s]  = cand_kind[s];
           end
-        end else if (!half_used[pref[c]]) begin
-          place[c]           = 1'b1;
-          place_half[c]      = pref[c];
-          half_used[pref[c]] = 1'b1;
-        end else if (!half_used[!pref[c]]) begin
-          place[c]            = 1'b1;
-          place_half[c]       = !pref[c];
-          half_used[!pref[c]] = 1'b1;
+          valid[C_MEM] = (SHARED == C_ALU) || mq_valid;
+          addr[C_MEM]  = cand_addr[SHARED];
+          kind[C_MEM]  = cand_kind[SHARED];
+
+          need[C_LLD]  = cand_need[C_LLD];
+          need[C_ING]  = NEED;
+          need[C_MEM]  = cand_need[SHARED];
+          for (s = 0; s < SLOT_N; s = s + 1) begin
+            fixed[s] = need[s][1];
+            half[s]  = need[s][0];
+            drop[s]  = need[s] == NEED_DROP;
+          end
         end
+
+        // A write free to take either half leaves the half that the next waiting write needs,
+        // or a steady LLC stream could starve a constrained inbound beat.
+        wire ing_fixed = valid[C_ING] && fixed[C_ING] && !drop[C_ING];
+        wire mem_fixed = valid[C_MEM] && fixed[C_MEM] && !drop[C_MEM];
+
+        always @* begin
+          pref = {cand_pref[SHARED], cand_pref[C_ING], cand_pref[C_LLD]};
+          if (shared_aged) begin
+            if (mem_fixed) pref[C_LLD] = !half[C_MEM];
+            else if (ing_fixed) pref[C_LLD] = !half[C_ING];
+            if (ing_fixed) pref[C_MEM] = !half[C_ING];
+          end else begin
+            if (ing_fixed) pref[C_LLD] = !half[C_ING];
+            else if (mem_fixed) pref[C_LLD] = !half[C_MEM];
+            if (mem_fixed) pref[C_ING] = !half[C_MEM];
+          end
+        end
+
+        // Placement order, highest priority first
+        reg [1:0] order[0:SLOT_N-1];
+
+        always @* begin
+          order[0] = C_LLD;
+          order[1] = shared_aged ? C_MEM : C_ING;
+          order[2] = shared_aged ? C_ING : C_MEM;
+        end
+
+        reg [SLOT_N-1:0] place;
+        reg [SLOT_N-1:0] place_drop;
+        reg [SLOT_N-1:0] place_half;
+        reg [1:0] half_used;
+        reg clash;
+        integer k;
+        integer j;
+        reg [1:0] c;
+        reg [1:0] d;
+
+        always @* begin
+          place      = {SLOT_N{1'b0}};
+          place_drop = {SLOT_N{1'b0}};
+          place_half = {SLOT_N{1'b0}};
+          half_used  = 2'b00;
+          for (k = 0; k < SLOT_N; k = k + 1) begin
+            c = order[k];
+
+            // Two writes of one kind to one beat in a cycle would lose one of them
+            clash = 1'b0;
+            for (j = 0; j < k; j = j + 1) begin
+              d = order[j];
+              if (place[d] && kind[d] != WK_OPND && kind[c] != WK_OPND && addr[d] == addr[c] &&
+                  !((kind[d] == WK_WRITER && kind[c] == WK_FILL) ||
+                    (kind[d] == WK_FILL && kind[c] == WK_WRITER)))
+                clash = 1'b1;
+            end
+
+            if (valid[c] && !clash) begin
+              if (drop[c]) begin
+                place[c]      = 1'b1;
+                place_drop[c] = 1'b1;
+              end else if (fixed[c]) begin
+                if (!half_used[half[c]]) begin
+                  place[c]           = 1'b1;
+                  place_half[c]      = half[c];
+                  half_used[half[c]] = 1'b1;
+                end
+              end else if (!half_used[pref[c]]) begin
+                place[c]           = 1'b1;
+                place_half[c]      = pref[c];
+                half_used[pref[c]] = 1'b1;
+              end else if (!half_used[!pref[c]]) begin
+                place[c]            = 1'b1;
+                place_half[c]       = !pref[c];
+                half_used[!pref[c]] = 1'b1;
+              end
+            end
+          end
+        end
+
+        assign trial_place[4*gw+gn] = place;
+        assign trial_drop[4*gw+gn] = place_drop;
+        assign trial_half[4*gw+gn] = place_half;
+
+        // Write port selects, half 1 above half 0
+        assign trial_land[4*gw+gn] = {
+          place & ~place_drop & place_half, place & ~place_drop & ~place_half
+        };
       end
     end
+  endgenerate
+
+  // Placed writes. alu_first settles well before the inbound head's need, so it picks the way
+  // first and the need picks the trial last. The queue head and the ALU write each take the
+  // shared slot of their own way.
+  reg [SLOT_N-1:0] way_place[0:3];
+  reg [SLOT_N-1:0] way_drop[0:3];
+  reg [SLOT_N-1:0] way_half[0:3];
+  reg [2*SLOT_N-1:0] way_land[0:3];
+  integer w;
+
+  always @* begin
+    for (w = 0; w < 4; w = w + 1) begin
+      way_place[w] = alu_first ? trial_place[4+w] : trial_place[w];
+      way_drop[w]  = alu_first ? trial_drop[4+w] : trial_drop[w];
+      way_half[w]  = alu_first ? trial_half[4+w] : trial_half[w];
+      way_land[w]  = alu_first ? trial_land[4+w] : trial_land[w];
+    end
   end
+
+  wire [SLOT_N-1:0] place = way_place[cand_need[C_ING]];
+  wire [SLOT_N-1:0] place_drop = way_drop[cand_need[C_ING]];
+  wire [SLOT_N-1:0] place_half = way_half[cand_need[C_ING]];
+
+  wire [CAND_N-1:0] cand_place = {
+    alu_first && place[C_MEM], !alu_first && place[C_MEM], place[1:0]
+  };
+  wire [CAND_N-1:0] cand_drop = {place_drop[C_MEM], place_drop};
+  wire [CAND_N-1:0] cand_half = {place_half[C_MEM], place_half};
 
   assign iq_pop            = place[C_ING];
-  assign mq_pop            = place[C_MEM] && !alu_first;
-  assign dbuf_amo_wr_ready = place[C_MEM] && alu_first;
+  assign mq_pop            = cand_place[C_MEM];
+  assign dbuf_amo_wr_ready = cand_place[C_ALU];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) alu_turn <= 1'b0;
@@ -400,7 +487,7 @@ module vh_dbuf_place (
   genvar gd;
   generate
     for (gd = 0; gd < CAND_N; gd = gd + 1) begin : g_cand_dec
-      assign cand_dec[gd] = (place[gd] && cand_live[gd] && cand_kind[gd] != WK_OPND) ? beat_dec(
+      assign cand_dec[gd] = (cand_place[gd] && cand_live[gd] && cand_kind[gd] != WK_OPND) ? beat_dec(
           cand_addr[gd]
       ) : {BEAT_N{1'b0}};
     end
@@ -431,19 +518,19 @@ module vh_dbuf_place (
               WK_WRITER: begin
                 bs_wr[e]      <= 1'b1;
                 bs_wr_psn[e]  <= 1'b0;
-                bs_wr_half[e] <= place_half[m];
+                bs_wr_half[e] <= cand_half[m];
                 bs_wr_full[e] <= &cand_strb[m];
               end
               WK_FILL: begin
                 bs_fill[e]     <= 1'b1;
                 bs_fill_psn[e] <= 1'b0;
-                if (!place_drop[m]) bs_fill_half[e] <= place_half[m];
+                if (!cand_drop[m]) bs_fill_half[e] <= cand_half[m];
               end
               default: begin
                 bs_wr[e]        <= 1'b0;
                 bs_wr_full[e]   <= 1'b0;
                 bs_fill[e]      <= 1'b1;
-                bs_fill_half[e] <= place_half[m];
+                bs_fill_half[e] <= cand_half[m];
                 bs_fill_psn[e]  <= 1'b0;
               end
             endcase
@@ -469,18 +556,25 @@ module vh_dbuf_place (
     end
   end
 
-  // Every candidate is encoded while placement runs, so the code is off the select path
-  wire [VH_BBEAT_CW-1:0] cand_code[0:CAND_N-1];
+  // Every slot is encoded while placement runs, so the code is off the select path. The queue
+  // head and the ALU write never land in the same cycle, so they share the last slot's encoder.
+  wire [1:0] shared = alu_first ? C_ALU : C_MEM;
+  wire [BA_W-1:0] slot_addr[0:SLOT_N-1];
+  wire [VH_BBEAT_CW-1:0] slot_code[0:SLOT_N-1];
 
   genvar gk;
   genvar gc;
   generate
-    for (gk = 0; gk < CAND_N; gk = gk + 1) begin : g_cand
+    for (gk = 0; gk < SLOT_N; gk = gk + 1) begin : g_slot
+      wire [1:0] cand = (gk == C_MEM) ? shared : gk;
+
+      assign slot_addr[gk] = cand_addr[cand];
+
       for (gc = 0; gc < VH_CHUNK_N; gc = gc + 1) begin : g_enc
         wire [CWORD_W-1:0] word = {
-          cand_strb[gk][gc*BYTE_N+:BYTE_N],
-          cand_poison[gk][gc],
-          cand_data[gk][gc*VH_CHUNK_W+:VH_CHUNK_W]
+          cand_strb[cand][gc*BYTE_N+:BYTE_N],
+          cand_poison[cand][gc],
+          cand_data[cand][gc*VH_CHUNK_W+:VH_CHUNK_W]
         };
         wire [VH_ECC_W-1:0] check;
         vh_secded_enc #(
@@ -490,26 +584,26 @@ module vh_dbuf_place (
             .enc_data_i (word),
             .enc_check_o(check)
         );
-        assign cand_code[gk][gc*CCODE_W+:CCODE_W] = {check, word};
+        assign slot_code[gk][gc*CCODE_W+:CCODE_W] = {check, word};
       end
     end
   endgenerate
 
-  // Write ports, one per half
+  // Write ports, one per half. Placement lands at most one write on a half, so the port is an
+  // AND-OR of the slots.
+  wire [2*SLOT_N-1:0] land = way_land[cand_need[C_ING]];
   integer h;
   integer n;
 
   always @* begin
     for (h = 0; h < 2; h = h + 1) begin
-      wr_en[h] = 1'b0;
+      wr_en[h] = |land[h*SLOT_N+:SLOT_N];
       wr_addr[h*BA_W+:BA_W] = {BA_W{1'b0}};
       wr_code[h*VH_BBEAT_CW+:VH_BBEAT_CW] = {VH_BBEAT_CW{1'b0}};
-      for (n = 0; n < CAND_N; n = n + 1) begin
-        if (place[n] && !place_drop[n] && place_half[n] == h[0]) begin
-          wr_en[h] = 1'b1;
-          wr_addr[h*BA_W+:BA_W] = cand_addr[n];
-          wr_code[h*VH_BBEAT_CW+:VH_BBEAT_CW] = cand_code[n];
-        end
+      for (n = 0; n < SLOT_N; n = n + 1) begin
+        wr_addr[h*BA_W+:BA_W] = wr_addr[h*BA_W+:BA_W] | ({BA_W{land[h*SLOT_N+n]}} & slot_addr[n]);
+        wr_code[h*VH_BBEAT_CW+:VH_BBEAT_CW] = wr_code[h*VH_BBEAT_CW+:VH_BBEAT_CW] |
+            ({VH_BBEAT_CW{land[h*SLOT_N+n]}} & slot_code[n]);
       end
     end
   end
