@@ -81,7 +81,7 @@ the registers through `sw/vh_regs.h`.
 | Protocol models | message model 4,572,593 states in 104 s, pipeline model 1,923,988 states in 28 s, QoS model 3,086,860 states in 43 s, no error, on commit b117c90, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, whose RTL of many units has changed since; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
-| Unit layouts at `SET_W=6` | 38 of 41 units and submodules passed on this tree's RTL of the unit, `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, `vh_dbuf_place` failed setup by 13 ps at WC, and the run of `vh_trk_p0` on this tree's RTL was queued; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 38 of 41 units and submodules passed on this tree's RTL of the unit, `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, `vh_dbuf_place` failed setup by 13 ps at WC and `vh_trk_p0` by 31 ps, each on its first attempt; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time | On commit 7434cc7 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside one layout on the other six cores: lint 118 s, elab 92 s and formal 306 s (97 passed) beside the test step, test 1,983 s (403 passed, 0 failed, 6 known), coverage 9 s, mutants 863 s (37 of 37 killed: 30 mutants and the checker faults F1 to F7), 2,848 s (47 minutes) in all | about half an hour, at most 120 minutes | `.ci/run` |
 
@@ -113,7 +113,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_trk_result` | 21,132 | 6,614 | +350 / +789 | +41.9 / +33.8 | 0 | 27 | passed, commit cda910c |
 | `vh_trk_pin` | 12,919 | 4,681 | +1,022 / +1,459 | +47.2 / +30.7 | 0 | 30 | passed, commit f484a48, at 30% utilization for its 2,506 pins |
 | `vh_trk_cam` | 14,038 | 4,722 | +248 / +762 | +50.9 / +31.5 | 0 | 20 | passed, commit 28e9134, whose RTL of the unit is this tree's, at 30% utilization for its pins |
-| `vh_trk_p0` |  |  |  |  |  |  | killed out of memory in detailed routing (70% of the first pass, 7.0 GB) at 30% utilization on commit 8fa38a5; the run before stopped at pin placement at 40%. Two attempts, no figure; the RTL has changed since |
+| `vh_trk_p0` | 34,738 | 12,040 | -31 / +602 | +33.1 / +27.3 | 0 | 49 | failed setup at WC, commit 678e219 (this tree's RTL of the unit), first attempt, 14.8 GB at its peak. The failing path runs through the unit from the input `ent_sla_flat` (a tracker's set) through the set compare and the issue pick to the output `issue_idx`, which the unit constraints give both an input and an output budget; `make synth UNIT=vh_trk_p0 SET_W=6` gives +443.5 ps before placement, so placement across a core sized for its 2,600 pins cost about 470 ps |
 | `vh_trk_hold` | 1,644 | 448 | +419 / +1,196 | +42.4 / +30.5 | 0 | 7 | passed, commit 72369eb, whose RTL of the unit is this tree's |
 | `vh_trk_restore` | 359 | 85 | +1,532 / +1,730 | +32.0 / +26.0 | 0 | 4 | passed, commit 3c5ca73 |
 | `vh_trk_progress` | 37,095 | 8,890 | +335 / +805 | +54.3 / +33.1 | 0 | 52 | passed, commit 28e9134, whose RTL of the unit is this tree's, 13.7 GB at its peak |
@@ -200,9 +200,10 @@ found by review, with its reason.
   time. `vh_dbuf_place` failed its first attempt on this tree's RTL by 13 ps of setup at
   WC, on a path from the ALU write's valid input through the choice of the shared write
   candidate and its placement to the write-port output, which the unit constraints give
-  both an input and an output budget. The run of `vh_trk_p0` on this tree's RTL was not
-  finished when this was written, and its earlier runs were killed out of memory in
-  detailed routing beside other runs. The logic that the six large units (`vh_trk`, `vh_sf`,
+  both an input and an output budget. `vh_trk_p0` failed its first attempt on this tree's RTL by 31
+  ps of setup at WC, on a path from a tracker's set input through the set compare and the
+  issue pick to the `issue_idx` output, which the unit constraints give both an input and an
+  output budget, in a core that its 2,600 pins make wide. The logic that the six large units (`vh_trk`, `vh_sf`,
   `vh_dbuf`, `vh_mem`, `vh_snp`, `vh_lld`) keep outside their laid-out submodules, and the
   assembly of those submodules, are not laid out. The full-size `make synth` figure is of
   commit 95274d9, and only the units that the RTL changes of this tree touch were
