@@ -81,7 +81,7 @@ the registers through `sw/vh_regs.h`.
 | Protocol models | message model 4,572,593 states in 104 s, pipeline model 1,923,988 states in 28 s, QoS model 3,086,860 states in 43 s, no error, on commit b117c90, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, whose RTL of many units has changed since; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
-| Unit layouts at `SET_W=6` | 38 of 41 units and submodules passed on this tree's RTL of the unit, `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, `vh_dbuf_place` failed setup by 13 ps at WC on earlier RTL (its run on this tree's RTL was not finished), and `vh_trk_p0` failed by 31 ps on its first attempt; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 38 of 41 units and submodules passed on this tree's RTL of the unit, `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL, and `vh_trk_p0` by 31 ps on its first attempt; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time | On commit 7434cc7 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside one layout on the other six cores: lint 118 s, elab 92 s and formal 306 s (97 passed) beside the test step, test 1,983 s (403 passed, 0 failed, 6 known), coverage 9 s, mutants 863 s (37 of 37 killed: 30 mutants and the checker faults F1 to F7), 2,848 s (47 minutes) in all | about half an hour, at most 120 minutes | `.ci/run` |
 
@@ -123,7 +123,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_sf_bi` | 27,740 | 7,948 | +11 / +669 | +36.8 / +24.6 | 0 | 38 | passed, commit 72369eb, whose RTL of the unit (with `vh_sf_bi_slot` and `vh_sf_bi_send`) is this tree's, 9.2 GB at its peak |
 | `vh_dbuf_read` |  |  |  |  |  |  | failed three times on this tree's RTL, no figure. At 40% utilization (commit 28e9134) detailed placement found no place for 26 cells beside the RAM macros in global routing (DPL-0036). At 25% (commit 72369eb) hold repair in clock tree synthesis stopped at the resizer's buffer cap after 4,220 buffers for 1,370 endpoints, the macro data pins fed straight from the unit's ports. Without the cap (commit 019020f) it placed 5,763 hold buffers and detailed placement then found no place for 77 of them |
 | `vh_dbuf_arm` | 36,234 | 11,455 | +18 / +625 | +71.8 / +32.6 | 0 | 51 | passed, commit 678e219, whose RTL of the unit is this tree's, 12.4 GB at its peak |
-| `vh_dbuf_place` | 26,061 | 6,400 | -13 / +617 | +31.3 / +24.5 | 0 | 43 | failed setup at WC, commit 678e219, first attempt; the RTL of the unit has changed since. The failing path runs through the unit from the input `amo_dbuf_wr_valid`, through the choice of the shared write candidate, its beat-state lookups and the placement, to the write-port output `wr_code`, which the unit constraints give both an input and an output budget. This tree places the write for each owner of the shared slot and each need of the inbound head ahead of both and selects at the end (+280 ps in `make synth UNIT=vh_dbuf_place SET_W=6`, +118 before), and its layout was running when this was written |
+| `vh_dbuf_place` | 26,808 | 6,618 | -30 / +612 | +29.7 / +26.2 | 0 | 22 | failed setup at WC, commit 7f1f3f3 (this tree's RTL of the unit), second attempt, on a path through the unit from the input `iq_addr` through the inbound head's beat-state lookup and the trial select to the write-port output `wr_code`, which the unit constraints give both an input and an output budget. The first attempt, on commit 678e219, before this tree placed the write for each owner of the shared slot and each need of the inbound head ahead of both, failed by 13 ps (26,061 cells) on a path from `amo_dbuf_wr_valid` to `wr_code`. `make synth UNIT=vh_dbuf_place SET_W=6` gives +280 ps on this tree's RTL and +118 on the earlier |
 | `vh_dbuf_owe` | 27,278 | 7,710 | +836 / +1,362 | +56.8 / +36.8 | 0 | 42 | passed, commit 72369eb, whose RTL of the unit is this tree's, 9.0 GB at its peak; the steps up to global routing are those of the run on commit 28e9134, whose RTL and settings of the unit are the same, which the end of a session stopped in detailed routing |
 | `vh_mem_wq` | 44,106 | 16,483 | +16 / +677 | +35.1 / +11.0 | 0 | 107 | passed, commit 0195017, whose RTL of the unit is this tree's, 16.4 GB at its peak |
 | `vh_mem_rtn` | 5,001 | 1,556 | +897 / +1,141 | +35.7 / +24.7 | 0 | 28 | passed, commit f29d2b6 |
@@ -197,10 +197,14 @@ found by review, with its reason.
   this tree's RTL: detailed placement found no place for cells beside its RAM macros, first
   at 40% utilization, then at 25% for the 5,763 hold buffers that its macro data pins need,
   because they take their data straight from the unit's ports against a 50 ps macro hold
-  time. `vh_dbuf_place` failed its first attempt by 13 ps of setup at WC, on a path from the
-  ALU write's valid input through the choice of the shared write candidate and its
-  placement to the write-port output. This tree selects between placements computed ahead
-  of that input, and the layout of that RTL was running when this was written. `vh_trk_p0` failed its first attempt on this tree's RTL by 31
+  time. `vh_dbuf_place` missed setup at WC in both its attempts, the layout
+  target of every unit passing: by 13 ps on earlier RTL, from the ALU write's valid input
+  through the choice of the shared write candidate to the write-port output, and by 30 ps
+  on this tree's RTL, which selects between placements computed ahead of that input, from
+  the inbound head's address through its beat-state lookup to the same output. Both are
+  paths from a unit input to a unit output, which the unit constraints give a quarter clock
+  each, while in the slice the write port goes straight to the RAM macro pins of
+  `vh_dbuf_read`. Whether the slice closes them was not checked. `vh_trk_p0` failed its first attempt on this tree's RTL by 31
   ps of setup at WC, on a path from a tracker's set input through the set compare and the
   issue pick to the `issue_idx` output, which the unit constraints give both an input and an
   output budget, in a core that its 2,600 pins make wide. The logic that the six large units (`vh_trk`, `vh_sf`,
