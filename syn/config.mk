@@ -52,6 +52,12 @@ export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
 endif
 export PLACE_DENSITY = 0.5
+# The issue stage's pick runs from tracker set inputs to the issue index output, and the
+# detailed route of that path came out 35 ps slower than the global route estimate that
+# timing repair had closed, so repair aims for a margin on this unit
+ifneq ($(filter $(UNIT),vh_trk_p0),)
+export SETUP_SLACK_MARGIN = 50
+endif
 # Hold is repaired to a margin, because flops that write a register file macro directly
 # otherwise end a few picoseconds short at the fast corner after routing (vh_amo, -2.8 ps)
 export HOLD_SLACK_MARGIN = 25
