@@ -175,6 +175,59 @@ commit a332dfd, which had a single ``dir_p1_sla``, each low bit drove 359 to 362
 (1,767 fF on bit 4), the flop output alone took 2,939 ps, and 2,532 of the 2,566 failing
 endpoints started there. With the copies no failing path starts at the P1 set.
 
+Tracker interlock
+-----------------
+
+The P0 choice runs from the unit inputs to ``issue_idx`` in one cycle, through the pool
+arbiter and the index OR, and the SDC leaves it 1,250 ps inside ``vh_trk_p0``. A compare
+of every entry set with the four lock sets in front of the arbiter takes about 300 ps of
+that after placement, so the stage keeps the interlock state of every tracker in
+registers instead.
+
+An entry set changes only when its entry is allocated. We therefore compare every entry
+set with the set of an op once, as the op enters P1 (``hit_p1``), and shift the result
+along with the op (``hit_p2``, ``hit_p3``). ``ent_busy`` is loaded with the OR of the hits
+that the ops will have in the next cycle, so only a register reaches the arbiter. An
+entry allocated in a cycle takes its hits from the new line, which ``vh_trk`` gives on
+``alloc_valid``, ``byp_idx`` and ``byp_sla`` for every allocation, not only for one that
+may bypass. The compare with the P1 set ends in flops after the choice, where the path
+has the rest of the period. Side passes and the bypass still compare their sets with
+``lock_p1_set`` to ``lock_p4_set`` in the cycle, because their sets arrive with the
+request.
+
+The pool arbiter and the grant outputs (``issue_valid``, ``issue_idx``, ``byp_take`` and
+the three side grants) sit in a module of their own, ``vh_trk_p0_choice``, which repeats
+the few gates of the choice from the go terms of every source. ABC maps every module on
+its own and sees neither the port delays nor the output paths as critical. With the
+outputs taken from the choice in ``vh_trk_p0``, it hung ``issue_idx`` on the last of a
+chain of five buffers behind the select of the atomic port, which also drives the op
+fields and the pair order. The index of a pass through one of the two single-entry ports
+is selected ahead of the pool index, so the pool index goes through one AND-OR to the
+output.
+
+The checker of ``vh_trk_p0`` asserts that a tracker set changes only in the cycle after
+its allocation (``a_p0_set_alloc``) and that ``ent_busy`` equals the direct compare with
+the four lock sets in every cycle (``a_p0_busy``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``SET_W=6``, WC)
+     - Worst setup slack
+     - Worst path
+   * - Unit synthesis, compare in the cycle
+     - +443.5 ps
+     - ``ent_sla_flat[1965]`` to ``issue_idx[5]``
+   * - Layout, compare in the cycle
+     - -30.7 ps
+     - ``ent_sla_flat[999]`` to ``issue_idx[0]``
+   * - Unit synthesis, registered interlock, outputs from ``vh_trk_p0``
+     - +540.1 ps
+     - ``ras_p0_req_set[2]`` to ``issue_idx[5]``
+   * - Unit synthesis, registered interlock, outputs from ``vh_trk_p0_choice``
+     - +658.2 ps
+     - ``sf_p0_req_sla[3]`` to ``issue_idx[0]``
+
 ALU read request
 ----------------
 

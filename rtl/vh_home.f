@@ -62,6 +62,7 @@ rtl/trk/vh_dir_dec.v
 rtl/trk/vh_dir_stage.v
 rtl/trk/vh_trk.v
 rtl/trk/vh_trk_cam.v
+rtl/trk/vh_trk_p0_choice.v
 rtl/trk/vh_trk_p0.v
 rtl/trk/vh_trk_timer.v
 rtl/trk/vh_trk_hold.v

@@ -2,7 +2,9 @@
 `default_nettype none
 `include "vh_widths.vh"
 
-module vh_trk_p0_chk (
+module vh_trk_p0_chk #(
+    parameter SET_W = 10
+) (
     input wire clk,
     input wire rst_n,
     input wire [`VH_TRK_N-1:0] ent_ready,
@@ -18,7 +20,17 @@ module vh_trk_p0_chk (
     input wire p3_valid,
     input wire [`VH_OPK_W-1:0] p3_kind,
     input wire [`VH_TRK_W-1:0] p3_idx,
-    input wire p3_replay
+    input wire p3_replay,
+    input wire [`VH_TRK_N*`VH_SLA_W-1:0] ent_sla_flat,
+    input wire alloc_valid,
+    input wire [`VH_TRK_W-1:0] byp_idx,
+    input wire [`VH_SLA_W-1:0] byp_sla,
+    input wire [`VH_TRK_N-1:0] ent_busy,
+    input wire [4:1] lock_valid,
+    input wire [SET_W-1:0] lock_p1_set,
+    input wire [SET_W-1:0] lock_p2_set,
+    input wire [SET_W-1:0] lock_p3_set,
+    input wire [SET_W-1:0] lock_p4_set
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -58,6 +70,42 @@ module vh_trk_p0_chk (
   // A ready tracker issues before the pool lets any other tracker pass it twice
   a_p0_turn :
   assert property (@(posedge clk) disable iff (!rst_n) !(|passed_twice));
+
+  // The registered interlock relies on a tracker set changing only in the cycle after an
+  // allocation of its entry, to the allocated line
+  reg [SET_W-1:0] set_seen[0:N-1];
+  reg [N-1:0] set_moved;
+  reg [N-1:0] busy_now;
+
+  always @* begin : b_busy
+    integer x;
+    for (x = 0; x < N; x = x + 1) begin
+      set_moved[x] = (ent_sla_flat[x*`VH_SLA_W+:SET_W] != set_seen[x]);
+      busy_now[x] = (lock_valid[1] && (lock_p1_set == ent_sla_flat[x*`VH_SLA_W+:SET_W])) ||
+          (lock_valid[2] && (lock_p2_set == ent_sla_flat[x*`VH_SLA_W+:SET_W])) ||
+          (lock_valid[3] && (lock_p3_set == ent_sla_flat[x*`VH_SLA_W+:SET_W])) ||
+          (lock_valid[4] && (lock_p4_set == ent_sla_flat[x*`VH_SLA_W+:SET_W]));
+    end
+  end
+
+  always @(posedge clk) begin : b_seen
+    integer x;
+    for (x = 0; x < N; x = x + 1)
+    set_seen[x] <= (alloc_valid && (byp_idx == x[`VH_TRK_W-1:0])) ? byp_sla[SET_W-1:0] :
+        ent_sla_flat[x*`VH_SLA_W+:SET_W];
+  end
+
+  reg out_of_reset;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1'b0;
+    else out_of_reset <= 1'b1;
+  end
+
+  a_p0_set_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) !(out_of_reset && (|set_moved)));
+
+  a_p0_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ent_busy == busy_now);
 
   // Completion bound of the interface specification: a pass waits at most 734 cycles in P0
   localparam [15:0] P0_WAIT_MAX = 16'd734;
@@ -163,6 +211,6 @@ module vh_trk_p0_chk (
 
 endmodule
 
-bind vh_trk_p0 vh_trk_p0_chk u_chk (.*);
+bind vh_trk_p0 vh_trk_p0_chk #(.SET_W(SET_W)) u_chk (.*);
 
 `default_nettype wire

@@ -374,6 +374,7 @@ module vh_trk #(
       .sent_idx(cmp_trk_sent_trk),
       .handoff_succ(handoff_succ),
       .handoff_valid(handoff_valid),
+      .alloc_valid(arb_trk_alloc_valid),
       .byp_valid(arb_trk_alloc_valid && !alloc_match && !alloc_late),
       .byp_idx(arb_trk_alloc_idx),
       .byp_sla(alloc_sla),

@@ -4,7 +4,8 @@
 // while an op to its set is in P1 to P4. Side ops replayed at P3 are kept here and retried,
 // because their requesters drop a request once it is granted. Tracker passes come from
 // registered readiness only, except for two single-entry ports that keep the atomic chain
-// step short.
+// step short. The interlock state of every tracker is registered, so that the tracker sets
+// stay off the P0 choice.
 `include "vh_widths.vh"
 
 module vh_trk_p0 #(
@@ -32,7 +33,9 @@ module vh_trk_p0 #(
     input  wire [`VH_TRK_W-1:0] handoff_succ,
     output wire                 handoff_valid,
 
-    // new request bypass
+    // new request bypass. Every allocation raises alloc_valid, with its entry and line on
+    // byp_idx and byp_sla, and only a request that may bypass raises byp_valid too.
+    input wire                  alloc_valid,
     input wire                  byp_valid,
     input wire [ `VH_TRK_W-1:0] byp_idx,
     input wire [ `VH_SLA_W-1:0] byp_sla,
@@ -120,17 +123,56 @@ module vh_trk_p0 #(
     end
   endfunction
 
+  // Tracker interlock. An entry set changes only with an allocation, so the compare of every
+  // entry set with the set of an op is made once, as the op enters P1, and its result
+  // moves along with the op. An entry allocated now takes its hits from the new line
+  // instead. Only the register ent_busy then reaches the P0 choice.
+  reg [N-1:0] hit_p1;
+  reg [N-1:0] hit_p2;
+  reg [N-1:0] hit_p3;
   reg [N-1:0] ent_busy;
-  reg [N-1:0] ent_open;
-  reg [N-1:0] amo_open;
+  reg [N-1:0] hit_p1_next;
+  reg [N-1:0] hit_p2_next;
+  reg [N-1:0] hit_p3_next;
+  reg [N-1:0] hit_p4_next;
+  reg [N-1:0] fresh;
+
+  wire [SET_W-1:0] alloc_set = byp_sla[SET_W-1:0];
+  wire [SET_W-1:0] sel_set;
+  wire sel_lock;
+  wire alloc_hit_sel = sel_set == alloc_set;
+  wire alloc_hit_p1 = lock_valid[1] && (lock_p1_set == alloc_set);
+  wire alloc_hit_p2 = lock_valid[2] && (lock_p2_set == alloc_set);
+  wire alloc_hit_p3 = lock_valid[3] && (lock_p3_set == alloc_set);
+
   integer i;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
-      ent_busy[i] = busy_set(ent_sla_flat[i*37+:SET_W]);
-      ent_open[i] = ent_ready[i] && !ent_busy[i];
-      amo_open[i] = ent_amo_ready[i] && !ent_busy[i];
+      fresh[i] = alloc_valid && (byp_idx == i[5:0]);
+      hit_p1_next[i] = sel_lock &&
+          (fresh[i] ? alloc_hit_sel : (sel_set == ent_sla_flat[i*37+:SET_W]));
+      hit_p2_next[i] = fresh[i] ? alloc_hit_p1 : hit_p1[i];
+      hit_p3_next[i] = fresh[i] ? alloc_hit_p2 : hit_p2[i];
+      hit_p4_next[i] = fresh[i] ? alloc_hit_p3 : hit_p3[i];
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_p1   <= {N{1'b0}};
+      hit_p2   <= {N{1'b0}};
+      hit_p3   <= {N{1'b0}};
+      ent_busy <= {N{1'b0}};
+    end else begin
+      hit_p1   <= hit_p1_next;
+      hit_p2   <= hit_p2_next;
+      hit_p3   <= hit_p3_next;
+      ent_busy <= hit_p1_next | hit_p2_next | hit_p3_next | hit_p4_next;
+    end
+  end
+
+  wire [N-1:0] ent_open = ent_ready & ~ent_busy;
+  wire [N-1:0] amo_open = ent_amo_ready & ~ent_busy;
 
   wire amo_go = amo_done_valid && amo_open[amo_done_idx];
   wire [36:0] amo_sla = ent_sla_flat[amo_done_idx*37+:37];
@@ -193,54 +235,58 @@ module vh_trk_p0 #(
       (dir_init_done && !side_req && !scrub_urgent && !tracker_any && !byp_go && scrub_go);
 
   // Pool arbiter. The open tracker that passed P0 longest ago goes first, so a tracker held by
-  // the interlock keeps its place and every other tracker passes it at most once. One bit per
-  // pair of trackers records which of the two passed last, and a grant bit is an AND-OR over
-  // the open trackers, which is shallower than a round-robin search. The index is an OR of
-  // the one-hot grant and the op fields are an AND-OR over it.
+  // the interlock keeps its place and every other tracker passes it at most once. A pair
+  // order is shallower than a round-robin search. The op fields are an AND-OR over the
+  // one-hot grant.
   localparam PAIR_N = N * (N - 1) / 2;
   reg [PAIR_N-1:0] pair_low_last;
-  reg [N-1:0] older_open;
-  reg [N-1:0] pool_grant_one;
+  reg [PAIR_N-1:0] pair_low_last_next;
   reg [N-1:0] passed_onehot;
-  integer a;
-  integer b;
-  integer pair;
   integer c;
   integer d;
   integer pair_next;
-  reg [PAIR_N-1:0] pair_low_last_next;
 
-  always @* begin
-    for (a = 0; a < N; a = a + 1) older_open[a] = 1'b0;
-    pair = 0;
-    for (a = 0; a < N; a = a + 1) begin
-      for (b = a + 1; b < N; b = b + 1) begin
-        if (pair_low_last[pair]) older_open[a] = older_open[a] | ent_open[b];
-        else older_open[b] = older_open[b] | ent_open[a];
-        pair = pair + 1;
-      end
-    end
-    for (a = 0; a < N; a = a + 1) pool_grant_one[a] = ent_open[a] && !older_open[a];
-  end
+  // The grant outputs come from the choice module, apart from the large fan-out of the
+  // choice below into the op fields and the pair order, which would otherwise sit in front
+  // of the output paths after mapping.
+  vh_trk_p0_choice u_choice (
+      .ent_open(ent_open),
+      .pair_low_last(pair_low_last),
+      .dir_init_done(dir_init_done),
+      .bia_go(bia_go),
+      .berr_go(berr_go),
+      .sf_go(sf_go),
+      .mem_go(mem_go),
+      .scrub_go(scrub_go),
+      .scrub_urgent(scrub_urgent),
+      .amo_go(amo_go),
+      .succ_go(succ_go),
+      .byp_go(byp_go),
+      .amo_done_idx(amo_done_idx),
+      .handoff_succ(handoff_succ),
+      .pool_gnt(pool_gnt),
+      .pool_idx(pool_idx),
+      .issue_valid(issue_valid),
+      .issue_idx(issue_idx),
+      .byp_take(byp_take),
+      .trk_sf_p0_gnt(trk_sf_p0_gnt),
+      .trk_mem_p0_gnt(trk_mem_p0_gnt),
+      .trk_ras_p0_gnt(trk_ras_p0_gnt)
+  );
 
-  assign pool_gnt = pool_grant_one;
   assign pool_any = |ent_open;
 
-  reg [5:0] pool_idx_or;
   reg [36:0] pool_sla;
   reg [6:0] pool_src_node;
   integer k;
   always @* begin
-    pool_idx_or = 6'd0;
     pool_sla = 37'd0;
     pool_src_node = 7'd0;
     for (k = 0; k < N; k = k + 1) begin
-      pool_idx_or = pool_idx_or | ({6{pool_gnt[k]}} & k[5:0]);
       pool_sla = pool_sla | ({37{pool_gnt[k]}} & ent_sla_flat[k*37+:37]);
       pool_src_node = pool_src_node | ({7{pool_gnt[k]}} & ent_src_flat[k*7+:7]);
     end
   end
-  assign pool_idx = pool_idx_or;
 
   // Every tracker op that enters P1 moves its tracker to the back of the order
   always @* begin
@@ -264,12 +310,6 @@ module vh_trk_p0 #(
     else pair_low_last <= pair_low_last_next;
   end
 
-  assign issue_valid = sel_amo || sel_succ || sel_pool;
-  assign issue_idx = sel_amo ? amo_done_idx : sel_succ ? handoff_succ : pool_idx;
-  assign byp_take = sel_byp;
-  assign trk_sf_p0_gnt = sel_sf;
-  assign trk_mem_p0_gnt = sel_mem;
-  assign trk_ras_p0_gnt = sel_scrub;
 
   reg        sel_valid;
   reg [ 2:0] sel_kind;
@@ -325,6 +365,9 @@ module vh_trk_p0 #(
     end
   end
 
+  assign sel_set  = sel_sla[SET_W-1:0];
+  assign sel_lock = sel_valid && !sel_init;
+
   // Op registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,7 +381,7 @@ module vh_trk_p0 #(
       p2_valid <= dir_p1_valid;
       p3_valid <= p2_valid;
       p4_valid <= p3_valid;
-      lock_valid <= {lock_valid[3:1], sel_valid && !sel_init};
+      lock_valid <= {lock_valid[3:1], sel_lock};
     end
   end
 

@@ -14,6 +14,9 @@ module tb_p0;
   logic [N-1:0] ent_ready;
   logic [N*37-1:0] ent_sla_flat;
   logic [N*7-1:0] ent_src_flat;
+  logic alloc_valid;
+  logic [5:0] alloc_idx;
+  logic [36:0] alloc_sla;
 
   wire issue_valid;
   wire [5:0] issue_idx;
@@ -43,9 +46,10 @@ module tb_p0;
       .sent_idx(6'd0),
       .handoff_succ(6'd0),
       .handoff_valid(handoff_valid),
+      .alloc_valid(alloc_valid),
       .byp_valid(1'b0),
-      .byp_idx(6'd0),
-      .byp_sla(37'd0),
+      .byp_idx(alloc_idx),
+      .byp_sla(alloc_sla),
       .byp_src(7'd0),
       .sf_p0_req_valid(1'b0),
       .sf_p0_req_kind(3'd0),
@@ -141,6 +145,9 @@ module tb_p0;
   initial begin
     rst_n = 1'b0;
     ent_ready = '0;
+    alloc_valid = 1'b0;
+    alloc_idx = '0;
+    alloc_sla = '0;
     for (int i = 0; i < N; i++) begin
       set_of[i] = (i % 2 == 0) ? 1 : 2 + (i % 7);
       count[i] = i % 5;
@@ -154,9 +161,17 @@ module tb_p0;
     repeat (CYCLES / 2) @(posedge clk);
     $display("FIGURE p0_longest_wait_same_set %0d cycles", longest);
 
-    // Random sets and return times
+    // Random sets and return times. A tracker set changes only through an allocation, one
+    // entry per cycle.
     phase = 1;
-    for (int i = 0; i < N; i++) set_of[i] = 1 + ($urandom % 4);
+    for (int i = 0; i < N; i++) begin
+      alloc_valid <= 1'b1;
+      alloc_idx   <= 6'(i);
+      alloc_sla   <= 37'(1 + ($urandom % 4));
+      @(posedge clk);
+      set_of[i] <= int'(alloc_sla);
+    end
+    alloc_valid <= 1'b0;
     repeat (CYCLES / 2) @(posedge clk);
     $display("FIGURE p0_longest_wait_random %0d cycles", longest);
 

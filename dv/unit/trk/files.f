@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/vh_rr_arb.v
 rtl/trk/vh_trk_cam.v
+rtl/trk/vh_trk_p0_choice.v
 rtl/trk/vh_trk_p0.v
 rtl/trk/vh_trk_timer.v
 rtl/trk/vh_trk_hold.v
