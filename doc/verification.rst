@@ -1825,9 +1825,9 @@ and then every group of its testbench compiles again. Rows that edit the same li
 after the other, so F7 takes nearly all of its objects from the build of F6 (97 s against
 532 s side by side, in ``make mutants``).
 
-Seven more faults (F1 to F7) are written by hand in ``dv/mutants/checkers.tsv`` and kept
-apart from the drawn table. F1 to F5 each target an assertion that no drawn mutant or test
-had made fail, and F6 and F7 stall every directory pass. Such a row names its assertion in the ``fires`` column, and it counts as
+Eight more faults (F1 to F8) are written by hand in ``dv/mutants/checkers.tsv`` and kept
+apart from the drawn table. F1 to F5 and F8 each target an assertion that no drawn mutant
+or test had made fail, and F6 and F7 stall every directory pass. Such a row names its assertion in the ``fires`` column, and it counts as
 killed only when its test fails on that assertion. A failure by any other check leaves the
 assertion unshown, so ``make mutants``, which runs both tables, fails on it as on a
 survivor. ``scripts/mutants.py run --table dv/mutants/checkers.tsv --only F1,F5`` runs just
@@ -1871,6 +1871,10 @@ the rows given, and ``--table`` may be given once per table.
      - As F6, with the reference monitor off
      - ``mix_short_timeouts``
      - ``a_entry_frees``
+   * - F8
+     - A tracker allocated while an op is in P2 keeps the P3 hit of its old line
+     - ``unit_p0``
+     - ``a_p0_busy``
 
 F2 kills at the port checker because the SF and its own checker both take the owed
 cores from the snoop engine's report, so neither sees a job that snoops a core still owing
