@@ -747,9 +747,12 @@ waits and the operation behind it goes back to pending and is read again later. 
 writes a buffer while its atomic runs, so a second read finds the same data.
 
 After a close of its WrData or SnpData arm the tracker goes on as if the data had arrived,
-so a writeback or an I/O write puts the line away poisoned where data was missing, and a
-writeback still removes its writer from the SF. A read or an atomic whose data was closed
-sends CompData with data 0 and every poison bit set, and the atomic writes nothing. A
+so an I/O write puts the line away poisoned where data was missing. A writeback does so only
+for a WriteBackDirty whose writer the SF still names as owner (``writeback_owner_dirty`` in
+``vh_dir_req``). Any other writer gave its line up to a snoop with wbpend, or held it clean,
+so the commit drops its buffer as if the data had come with inval set and the LLC keeps what
+it had. A writeback still removes its writer from the SF. A read or an atomic whose data was
+closed sends CompData with data 0 and every poison bit set, and the atomic writes nothing. A
 partial write whose memory fill was ended by the timeout makes its final pass as usual and
 writes the merged line, so the chunks it covers keep its bytes and the others are poisoned.
 

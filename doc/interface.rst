@@ -692,8 +692,9 @@ which two requests or a request and an internal action meet on one line or resou
    * - Writeback crossing a snoop
      - The snoop is answered first with wbpend, the writeback is accepted later. Dirty
        data reaches the requester and the home with the snoop, and the writeback
-       completes with its data marked inval and dropped. An Evict that crosses a
-       forwarding snoop gets no forwarding, so the slice supplies the data.
+       completes with its data marked inval and dropped. When that data never comes, the
+       tracker timeout writes nothing either (see `Tracker timeout`_). An Evict that
+       crosses a forwarding snoop gets no forwarding, so the slice supplies the data.
    * - Upgrade against Upgrade
      - The first accepted wins and gets Comp. Its SnpMakeInvalid removes the other copy,
        so the second is no longer listed and receives CompData as for ReadUnique.
@@ -967,10 +968,16 @@ wait gets its own limit.
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        Such a CompData carries err OK (EXOK for ExclLoad), and its poison bits carry the
        error.
-       An atomic returns one CompData beat of that form and writes nothing. A writeback
-       or I/O write writes the line with every missing chunk poisoned, and a writeback
+       An atomic returns one CompData beat of that form and writes nothing. An I/O write
+       writes the line with every missing chunk poisoned, and so does a WriteBackDirty
+       whose writer the SF lists as the owner (U or O). Any other writeback writes
+       nothing. Its writer has either answered a snoop with wbpend, so its data would
+       have come with inval set, or written back a clean copy, and in both cases memory,
+       the LLC or another core holds the line. For example, a core whose WriteBackDirty
+       crossed the SnpUniqueFwd of another core's ReadUnique is listed beside the new UD
+       owner, and the LLC is left as it was when its WrData never comes. Every writeback
        still removes its writer from the SF. A CleanShared whose owner answered with
-       dirty data promised home writes the line to memory in the same way, the beats that
+       dirty data promised home writes the line to memory like an I/O write, the beats that
        came with their data and every missing chunk poisoned, because the owner now holds
        the line clean and memory would otherwise keep an older copy without poison. Its
        Comp follows the write response and carries DERR. For example, when the owner sends

@@ -177,6 +177,12 @@ module vh_dir_req (
   wire [1:0] excl_error = ((ent_p3_opcode == VH_REQ_EXCL_LOAD) || (ent_p3_opcode == VH_REQ_EXCL_STORE)) ?
       VH_ERR_EXOK : VH_ERR_OK;
 
+  // Writeback data that the timeout closed is written poisoned only for the listed owner's
+  // dirty copy. Any other writer answered a snoop with wbpend and would have sent its data
+  // with inval, or wrote back a clean copy, so home or the new owner still holds the line.
+  wire writeback_owner_dirty = (ent_p3_opcode == VH_REQ_WB_DIRTY) && has_owner && owner_is_requester;
+  wire writeback_dropped = ent_p3_data_invalid || (ent_p3_data_missing && !writeback_owner_dirty);
+
   // Array intent, turned into commands by vh_dir_dec
   reg sf_write;
   reg [1:0] sf_new_state;
@@ -446,13 +452,13 @@ module vh_dir_req (
           if (is_core && snp_wbpend_nz[requester_core]) req_p3_writeback_pending_decrement = 1'b1;
           else req_p3_event_unlisted = 1'b1;
         end else begin
-          // Data that never came was filled poisoned by the buffer and is written like any other
+          // Owner data that never came was filled poisoned by the buffer and is written as usual
           sf_write = 1'b1;
           sf_new_sharers = lookup_sf_sharers & ~requester_bit;
           sf_new_owner = sf_p3_owner;
           // A kept node leaving does not change another owner's state
           sf_new_state = owner_is_requester ? VH_SF_S : lookup_sf_state;
-          if (op_writeback && !ent_p3_data_invalid) begin
+          if (op_writeback && !writeback_dropped) begin
             if (ent_p3_opcode == VH_REQ_WB_DIRTY) begin
               llc_write = 1'b1;
               llc_write_dirty = 1'b1;

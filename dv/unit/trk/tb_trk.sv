@@ -1083,6 +1083,61 @@ module tb_trk;
     sf_unc[s][0] = 0;
   endtask
 
+  // Writeback whose WrData never comes, from core 4 beside core 5. The LLC writes of the line
+  // are counted, and the line must end with the writer unlisted and the other core as it was.
+  bit force_wr_loss = 0;
+  bit [36:0] wb_line;
+  int wb_llc_writes = 0;
+  bit wb_llc_dirty;
+
+  always @(posedge clk)
+    if (rst_n && dir_p4_valid && dir_p4_kind == VH_OPK_REQ && dir_p4_sla == wb_line &&
+        dir_p4_lld_wr_valid) begin
+      wb_llc_writes++;
+      wb_llc_dirty = dir_p4_llt_dirty;
+    end
+
+  task automatic writeback_lost(input string name, input int line, input bit [4:0] opc,
+                                input bit [1:0] state, input bit [4:0] owner, input bit llc_hit,
+                                input bit want_write);
+    automatic bit [36:0] l = line_sla(line);
+    automatic int s = int'(l[SET_W-1:0]);
+    automatic int tmo = n_tmo_ev;
+    for (int w = 0; w < WAYS; w++) begin
+      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
+      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
+    end
+    sf_v[s][0] = 1;
+    sf_tag[s][0] = l;
+    sf_st[s][0] = state;
+    sf_own[s][0] = owner;
+    sf_sh[s][0] = (32'd1 << 4) | (32'd1 << 5);
+    sf_unc[s][0] = 0;
+    llc_v[s][0] = llc_hit;
+    llc_tag[s][0] = l;
+    llc_d[s][0] = 1;
+    wb_line = l;
+    wb_llc_writes = 0;
+    force_wr_loss = 1;
+    alloc_req(opc, 7'd4, l, 3'd6);
+    drain(20000);
+    force_wr_loss = 0;
+    wb_line = '0;
+    if (n_tmo_ev == tmo) fail($sformatf("%s: WrData wait not timed out", name));
+    if (want_write && !(wb_llc_writes == 1 && wb_llc_dirty))
+      fail($sformatf("%s: poisoned line not written into the LLC dirty", name));
+    if (!want_write && wb_llc_writes != 0)
+      fail($sformatf("%s: lost data written into the LLC", name));
+    if (!sf_v[s][0] || sf_sh[s][0] != (32'd1 << 5))
+      fail($sformatf("%s: sharers %h, expected core 5 alone", name, sf_sh[s][0]));
+    if (state == VH_SF_U && owner == 5'd5 && !(sf_st[s][0] == VH_SF_U && sf_own[s][0] == 5'd5))
+      fail($sformatf("%s: owner 5 lost (SF state %0d)", name, sf_st[s][0]));
+    $display("%s: %0d LLC writes, SF state %0d sharers %h", name, wb_llc_writes, sf_st[s][0],
+             sf_sh[s][0]);
+    sf_v[s][0]  = 0;
+    llc_v[s][0] = 0;
+  endtask
+
   // Holds of the slice's own messages: RSP credit until a cycle, DAT credit for streamed
   // reads, WrData sent only once the DBID response has left, and the later passes of one
   // tracker replayed until a cycle once it has snooped
@@ -1330,10 +1385,12 @@ module tb_trk;
           if ((dir_p4_sf_op == VH_AOP_NOP) ||
               (dir_p4_sf_op != VH_AOP_INV && (dir_p4_sf_sharers & rb) != 0))
             fail({who, ": writer still listed"});
-          if (opc == VH_REQ_WB_DIRTY && !t_inval[t] &&
+          // Lost WrData is written poisoned only for the listed owner's dirty line
+          if (opc == VH_REQ_WB_DIRTY && !t_inval[t] && (!t_wrloss[t] || owner_self) &&
               !(dir_p4_lld_wr_valid && dir_p4_llt_dirty && dir_p4_llt_op != VH_AOP_NOP))
             fail({who, ": dirty data not kept in the LLC"});
-          if ((t_inval[t] || opc == VH_REQ_EVICT) && dir_p4_lld_wr_valid)
+          if ((t_inval[t] || opc == VH_REQ_EVICT ||
+               (t_wrloss[t] && !(opc == VH_REQ_WB_DIRTY && owner_self))) && dir_p4_lld_wr_valid)
             fail({who, ": dropped data written"});
           if (opc == VH_REQ_WB_CLEAN && lh && dir_p4_lld_wr_valid)
             fail({who, ": clean hit rewritten"});
@@ -1705,7 +1762,7 @@ module tb_trk;
         dat_armed[t] = trk_dbuf_arm_kind != ARM_NONE;
         closed[t] = 0;
         if (trk_dbuf_arm_kind == 2'd1 || trk_dbuf_arm_kind == 2'd2) begin
-          if (chance(loss_pct)) begin
+          if (force_wr_loss || chance(loss_pct)) begin
             t_wrloss[t] = 1;
             t_loss[t]   = 1;
             n_loss++;
@@ -2453,6 +2510,17 @@ module tb_trk;
       sf_v[s][0]   = 0;
       sf_unc[s][0] = 0;
     end
+
+    // Writebacks that time out. Core 4 is listed beside owner 5 after answering its snoop
+    // with wbpend, so the lost line must not go into the LLC. The owner's own lost dirty
+    // line is written poisoned, and a lost clean writeback leaves memory's copy.
+    writeback_lost("WriteBackDirty beside owner 5", 9, VH_REQ_WB_DIRTY, VH_SF_U, 5'd5, 0, 0);
+    writeback_lost("WriteBackDirty beside owner 5, LLC hit", 9, VH_REQ_WB_DIRTY, VH_SF_U, 5'd5, 1,
+                   0);
+    writeback_lost("WriteBackDirty of a sharer, no owner", 9, VH_REQ_WB_DIRTY, VH_SF_S, 5'd4, 0, 0);
+    writeback_lost("WriteBackDirty of owner 4", 9, VH_REQ_WB_DIRTY, VH_SF_O, 5'd4, 0, 1);
+    writeback_lost("WriteBackClean of owner 4", 9, VH_REQ_WB_CLEAN, VH_SF_U, 5'd4, 0, 0);
+    writeback_lost("WriteBackClean beside owner 5", 9, VH_REQ_WB_CLEAN, VH_SF_U, 5'd5, 0, 0);
 
     held_completions();
 

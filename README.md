@@ -343,7 +343,6 @@ found by review, with its reason.
   has at most one timeout event, no node is fenced, and a lost snoop records no debt. The
   QoS model has five requesters, one tracker and three queue entries, with fixed settings,
   and does not check the overflow turns between classes or the round robin by node.
-- The message model fails "no unique or dirty core copy beside an LLC copy" when a
-  writeback may time out after its writer has answered a ReadUnique's snoop with wbpend:
-  the timeout writes the line into the LLC dirty and poisoned beside the new owner's UD
-  copy. The model leaves writeback timeouts out, and no RTL test places this case.
+- The message model times out a WriteBackDirty only while its writer still sends live
+  data, so a writeback that times out after its writer answered a snoop with wbpend is
+  checked by `unit_trk` and not by the model.
