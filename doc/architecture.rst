@@ -270,6 +270,15 @@ owner first and fall back on the LLC when it answers without data. A ReadUnique 
 owner forwards keeps such a dirty LLC copy instead of dropping it, because the forwarded
 copy may be clean.
 
+An owner that answered but whose SnpData the timeout closed still owes the missing beats
+with our htid, and the recall's data would come with the same one. The step 2 pass treats
+it like a silent owner (``recall_owner`` in ``vh_dir_io`` leaves it out) and puts the
+buffer, with those beats poisoned, into the LLC dirty beside it. A later CleanShared of
+such a line writes the dirty LLC copy to memory at step 1 when the owner sends nothing
+newer, as the lookup pass does for a line without owner, and drops the LLC copy when the
+owner's data goes to memory instead. Both passes only clean the LLC tag, so ``vh_dir_dec``
+leaves the buffer write out of their LLC command.
+
 The write queue hears the free straight from the tracker (``trk_mem_free_valid``), not the
 later return to the arbiter. A recalled owner that never answers keeps its tracker held in
 ``vh_trk_hold`` until its SnpResp comes, which may be never. Waiting for that return would
@@ -336,17 +345,17 @@ a round-robin pick among them. A new free that meets such a return is held for a
 The owed flag is set with the report, and the tracker cannot free before it has seen the
 report, so the free always sees the flag.
 
-This costs one flop per slot and one per tracker, and every free reaches the arbiter a
-cycle later, because the owed lookup is registered. A silent core costs the whole tracker
-rather than one generation of it, which we accept because a snoop timeout is rare and the
-other 63 trackers carry on. One job at a time per tracker is enough, because a transaction
-starts a second snoop job only for the CleanShared recall, and that follows a job whose
-owner answered. The snoop engine checker asserts that no job starts on an owed slot
-(``a_dir_job_owed``), and it keeps its own record of the cores that were sent a tracker
-snoop and have not answered it, taken from the SNP and RSP ports, and asserts that no snoop
-goes to a core that still owes its htid (``a_snoop_not_owed``). The tracker checkers assert
-that no snoop job starts for an owed tracker and that no owed tracker is given back
-(``a_snoop_not_owed``, ``a_free_not_owed``).
+This costs one flop per slot and one per tracker, and every free reaches the arbiter a cycle
+later, because the owed lookup is registered. A silent core costs the whole tracker rather
+than one generation of it, which we accept because a snoop timeout is rare and the other 63
+trackers carry on. One job at a time per tracker is enough, because a transaction starts a
+second snoop job only for the CleanShared recall, and that follows a job whose owner
+answered and sent every beat it promised. The snoop engine checker asserts that no job
+starts on an owed slot (``a_dir_job_owed``), and it keeps its own record of the cores that
+were sent a tracker snoop and have not answered it, taken from the SNP and RSP ports, and
+asserts that no snoop goes to a core that still owes its htid (``a_snoop_not_owed``). The
+tracker checkers assert that no snoop job starts for an owed tracker and that no owed
+tracker is given back (``a_snoop_not_owed``, ``a_free_not_owed``).
 
 Late data is held the same way. When a timeout closes a WrData or SnpData arm with beats
 missing, ``vh_dbuf_owe`` records the arm's sender, its generation and the missing beats,

@@ -531,8 +531,10 @@ does not hold it). "Others" are the listed cores other than the requester.
      - Comp, sent when the request passes the directory. The writer is removed as above.
    * - CleanShared
      - Owner in U or O: SnpCleanShared to it. Dirty data it sends home is written to
-       memory, and the owner stays listed (O if it answered SD, U if UC, S otherwise).
-       No owner and a dirty LLC copy: the LLC line is written to memory and marked clean.
+       memory, any LLC copy is dropped, and the owner stays listed (O if it answered SD,
+       U if UC, S otherwise). A dirty LLC copy beside an owner that sends no dirty data,
+       or with no owner at all, is written to memory and marked clean. The LLC can hold
+       such a copy beside an owner after a failed CleanShared write (see `Memory port`_).
        Comp follows the AXI write response when something was written, and at once
        otherwise. Comp carries err DERR when that write got an error response or the
        tracker timeout closed the wait for it, and also when the timeout closed the wait
@@ -543,6 +545,8 @@ does not hold it). "Others" are the listed cores other than the requester.
        gets SnpUnique before the Comp (see `Memory port`_). An owner that never answered
        is not sent it, because it still owes a SnpResp with the tracker's htid. Its line
        is written to memory with every chunk poisoned instead (see `Tracker timeout`_).
+       An owner whose SnpData the timeout closed is not sent it either, because it still
+       owes the missing beats with that htid.
    * - MakeInvalid
      - Every listed core, the requester included, gets SnpMakeInvalid, then Comp. The LLC
        copy is dropped without a memory write, even when dirty.
@@ -1720,9 +1724,9 @@ then has a single dirty owner, chosen as follows.
      - The newer write or the owning core, whose copy replaces the failed line. The line
        is not put back into the LLC. An owner that a CleanShared left in U beside its own
        failed write does not count, because the CleanShared takes the line back from it
-       first (see below). An owner that never answered the CleanShared's snoop stays
-       listed, and the CleanShared puts the failed line into the LLC dirty beside it, so
-       the LLC copy counts as the newer write
+       first (see below). An owner that never answered the CleanShared's snoop, or whose
+       SnpData the timeout closed, stays listed, and the CleanShared puts the failed line
+       into the LLC dirty beside it, so the LLC copy counts as the newer write
 
 A held read that its timeout closed before the B response gets no beats made from the
 failed write.
@@ -1811,14 +1815,24 @@ it was. Its Comp carries DERR. The restore pass then finds the LLC holding the l
 and writes nothing. This also covers an owner that is fenced, to which no snoop goes at
 all.
 
+An owner that answered with its data promised home, but whose SnpData the tracker timeout
+closed, cannot be recalled either. It still owes the missing beats with the tracker's htid,
+and the recall's SnpData would come with the same htid. The CleanShared has written the line
+to memory with the missing chunks poisoned, and when that write fails, or the timeout closes
+its wait for the B response, it puts the same line into the LLC dirty beside the owner, sends
+no snoop and completes with DERR, as above.
+
 The owner stays listed in U (or O), so a later request of another core snoops it first.
 If the owner still holds the line, its answer decides as usual, and dirty data that it sends
 home replaces the LLC copy. If it has dropped its clean copy, it answers without data and the
 request is served from the LLC with the poison. While the LLC holds the line dirty beside
 an owner, a ReadUnique whose data the owner forwards clean (without pdirty) leaves the LLC
 copy in place, because the new owner could drop that copy silently. A forward with pdirty
-hands the dirty line on, and the LLC copy is dropped as usual. When the memory
-write succeeds after all, the LLC copy is dirty but equal to memory, which costs one write.
+hands the dirty line on, and the LLC copy is dropped as usual. A later CleanShared snoops
+the owner as well. Dirty data that the owner sends home is written to memory and the LLC
+copy is dropped, and when the owner sends none, the LLC copy is written to memory and
+marked clean. When the memory write succeeds after all, the LLC copy is dirty but equal to
+memory, which costs one write.
 
 A core that keeps the line through the recall holds it as SC from then on, whatever state
 its SnpResp named. It may read its copy and drop it, silently or with Evict, but it must

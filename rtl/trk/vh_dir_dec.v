@@ -145,6 +145,7 @@ module vh_dir_dec (
   localparam [VH_PIN_OP_W-1:0] PIN_CLEAR = 2'd2;
 
   localparam [VH_STEP_W-1:0] STEP_LOOKUP = 2'd0;
+  localparam [VH_STEP_W-1:0] STEP_COMMIT = 2'd1;
   localparam [VH_STEP_W-1:0] STEP_FINAL = 2'd2;
 
   wire is_req = (op_kind == VH_OPK_REQ);
@@ -588,11 +589,13 @@ module vh_dir_dec (
     end
 
     // LLC command, with the fill from the buffer when data is written. A CleanShared at
-    // lookup only cleans the tag, and later fills come from its buffer after a failed write.
+    // lookup or commit only cleans the tag, and later fills come from its buffer after a
+    // failed write.
     if (llc_write) begin
       dec_p3_llt_op = llc_hit ? VH_AOP_UPD : VH_AOP_ALLOC;
       dec_p3_llt_dirty = llc_write_dirty;
-      if (!(is_req && (ent_p3_opcode == VH_REQ_CLEAN_SHARED) && (ent_p3_step == STEP_LOOKUP))) begin
+      if (!(is_req && (ent_p3_opcode == VH_REQ_CLEAN_SHARED) &&
+            ((ent_p3_step == STEP_LOOKUP) || (ent_p3_step == STEP_COMMIT)))) begin
         dec_p3_llc_write_valid = 1'b1;
         dec_p3_wait_write = 1'b1;
       end

@@ -91,6 +91,8 @@ module vh_dir_io (
   wire clean_owner_listed = ent_p3_owner_valid && !ent_p3_owner_dirty && has_owner &&
       (sf_p3_state == VH_SF_U) && (sf_p3_owner == ent_p3_owner);
 
+  wire recall_owner = clean_owner_listed && !ent_p3_data_missing;
+
   reg write_commit;
   reg atomic_source;
 
@@ -164,8 +166,8 @@ module vh_dir_io (
         // hold the only good copy clean and drop it silently, and the restore would yield to
         // it, so we take the line back.
         io_p3_response_error = VH_ERR_DERR;
-        io_p3_response = !clean_owner_listed;
-        if (clean_owner_listed) begin
+        io_p3_response = !recall_owner;
+        if (recall_owner) begin
           io_p3_snoop_valid = 1'b1;
           io_p3_snoop_opcode = VH_SNP_UNIQUE;
           io_p3_snoop_vector = owner_bit;
@@ -174,10 +176,11 @@ module vh_dir_io (
           io_p3_pass = 1'b1;
           io_p3_step = STEP_RECALLED;
           io_p3_snoop_target = sf_p3_owner;
-        end else if (owner_lost) begin
-          // A silent owner still owes a SnpResp with our HTID, so it cannot be recalled, and
-          // it may still hold the line unique, so it stays the owner. The poisoned line in our
-          // buffer goes into the LLC dirty, and the restore yields to that copy. A later
+        end else if (owner_lost || clean_owner_listed) begin
+          // A silent owner still owes a SnpResp with our HTID, and an owner whose data the
+          // timeout closed still owes SnpData with it, so neither can be recalled. A silent
+          // owner may still hold the line unique, so it stays the owner. The poisoned line in
+          // our buffer goes into the LLC dirty, and the restore yields to that copy. A later
           // reader snoops the owner first and falls back on the LLC.
           io_p3_llc_write = 1'b1;
           io_p3_llc_write_dirty = 1'b1;
@@ -205,13 +208,28 @@ module vh_dir_io (
         // Dirty data that came only in part is written all the same, with the beats closed
         // as missing poisoned, because the owner now holds the line clean. A silent owner's
         // line is written poisoned whole, because it may clean its copy and then drop it.
+        // Any LLC copy is older than that line and is dropped, so that neither its eviction
+        // nor a restore that yields to it brings the old line back.
         if (data_home && (ent_p3_passed_dirty || owner_lost)) begin
           io_p3_write_queue_valid = 1'b1;
           io_p3_write_queue_notify = 1'b1;
           io_p3_wait_write = 1'b1;
           io_p3_write_memory = 1'b1;
           io_p3_response_end = 1'b1;
+          io_p3_llc_invalidate = llc_hit;
           if (ent_p3_data_missing) io_p3_response_error = VH_ERR_DERR;
+        end else if (llc_dirty) begin
+          // A failed write left the line dirty in the LLC beside this owner, and the owner
+          // sent nothing newer, so the LLC copy goes to memory as with no owner
+          io_p3_write_queue_valid = 1'b1;
+          io_p3_write_queue_from_llc = 1'b1;
+          io_p3_write_queue_notify = 1'b1;
+          io_p3_wait_write = 1'b1;
+          io_p3_write_memory = 1'b1;
+          io_p3_llc_write = 1'b1;
+          io_p3_llc_write_dirty = 1'b0;
+          io_p3_response_end = 1'b1;
+          if (data_home && ent_p3_data_missing) io_p3_response_error = VH_ERR_DERR;
         end else begin
           io_p3_response = 1'b1;
           if (data_home && ent_p3_data_missing) io_p3_response_error = VH_ERR_DERR;

@@ -956,6 +956,10 @@ module tb_trk;
   // fenced once its snoop (1) or its memory write (2) has left.
   bit clean_owner_answers = 0;
   bit clean_write_err = 0;
+  // The owner answers I without data, or its SnpData never comes
+  bit clean_no_data = 0;
+  bit clean_data_lost = 0;
+  int clean_llc_writes = 0;
   int clean_fence_at = 0;
   bit [3:0] clean_snoop_opcodes[$];
 
@@ -976,6 +980,9 @@ module tb_trk;
     if (rst_n && clean_trk >= 0) begin
       if (dir_p4_wq_valid && !dir_p4_wq_src_llc && int'(dir_p4_wq_trk) == clean_trk)
         clean_buffer_writes++;
+      if (dir_p4_wq_valid && dir_p4_wq_src_llc && dir_p4_wq_notify &&
+          int'(dir_p4_wq_trk) == clean_trk)
+        clean_llc_writes++;
       if (trk_cmp_rsp_valid && cmp_trk_rsp_ready && trk_cmp_rsp_tgt == CLEAN_AGENT) begin
         clean_comps++;
         clean_comp_err  = trk_cmp_rsp_err;
@@ -989,6 +996,7 @@ module tb_trk;
     clean_trk = free_pool[0];
     clean_write_drop = drop;
     clean_buffer_writes = 0;
+    clean_llc_writes = 0;
     clean_comps = 0;
     force_snp_loss = silent;
     alloc_req(VH_REQ_CLEAN_SHARED, CLEAN_AGENT, l, 3'd6, 0, clean_trk);
@@ -1136,6 +1144,108 @@ module tb_trk;
              sf_sh[s][0]);
     sf_v[s][0]  = 0;
     llc_v[s][0] = 0;
+  endtask
+
+  // CleanShared of a line that core 4 holds in U beside a dirty LLC copy. Core 4 answers I
+  // without data, so the LLC copy goes to memory and is marked clean, or sends its dirty line,
+  // which goes to memory while the older LLC copy is dropped.
+  task automatic clean_llc_owner(input string name, input int line, input bit no_data);
+    automatic bit [36:0] l = line_sla(line);
+    automatic int s = int'(l[SET_W-1:0]);
+    automatic int writes, comps;
+    automatic bit [1:0] err;
+    automatic bit llc_valid = 0, llc_dirty = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
+      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
+    end
+    sf_v[s][0] = 1;
+    sf_tag[s][0] = l;
+    sf_st[s][0] = VH_SF_U;
+    sf_own[s][0] = 5'd4;
+    sf_sh[s][0] = 32'd1 << 4;
+    sf_unc[s][0] = 0;
+    llc_v[s][0] = 1;
+    llc_tag[s][0] = l;
+    llc_d[s][0] = 1;
+    clean_owner_answers = 1;
+    clean_no_data = no_data;
+    clean_case(l, 0, 0, writes, comps, err);
+    for (int w = 0; w < WAYS; w++)
+      if (llc_v[s][w] && llc_tag[s][w] == l) begin
+        llc_valid = 1;
+        llc_dirty = llc_d[s][w];
+      end
+    if (comps != 1 || err != VH_ERR_OK) fail($sformatf("%s: %0d Comps, err %0d", name, comps, err));
+    if (no_data && !(clean_llc_writes == 1 && writes == 0 && llc_valid && !llc_dirty))
+      fail($sformatf(
+           "%s: %0d LLC and %0d buffer writes, LLC valid %0d dirty %0d",
+           name,
+           clean_llc_writes,
+           writes,
+           llc_valid,
+           llc_dirty
+           ));
+    if (!no_data && !(clean_llc_writes == 0 && writes == 1 && !llc_valid))
+      fail($sformatf(
+           "%s: %0d LLC and %0d buffer writes, LLC valid %0d",
+           name,
+           clean_llc_writes,
+           writes,
+           llc_valid
+           ));
+    $display("%s: %0d LLC and %0d buffer writes, LLC valid %0d dirty %0d", name, clean_llc_writes,
+             writes, llc_valid, llc_dirty);
+    clean_owner_answers = 0;
+    clean_no_data = 0;
+    sf_v[s][0] = 0;
+    sf_unc[s][0] = 0;
+    for (int w = 0; w < WAYS; w++) if (llc_tag[s][w] == l) llc_v[s][w] = 0;
+  endtask
+
+  // CleanShared whose owner 4 answers UC with its data promised home and never sends it, and
+  // whose memory write then fails. Core 4 still owes SnpData with the tracker's HTID, so it is
+  // not recalled. It stays the owner, and the poisoned line goes into the LLC dirty.
+  task automatic clean_owner_data_lost(input string name, input int line);
+    automatic bit [36:0] l = line_sla(line);
+    automatic int s = int'(l[SET_W-1:0]);
+    automatic int writes, comps;
+    automatic bit [1:0] err;
+    automatic bit llc_dirty = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
+      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
+    end
+    sf_v[s][0] = 1;
+    sf_tag[s][0] = l;
+    sf_st[s][0] = VH_SF_U;
+    sf_own[s][0] = 5'd4;
+    sf_sh[s][0] = 32'd1 << 4;
+    sf_unc[s][0] = 0;
+    clean_owner_answers = 1;
+    clean_data_lost = 1;
+    clean_write_err = 1;
+    clean_snoop_opcodes.delete();
+    clean_case(l, 0, 0, writes, comps, err);
+    for (int w = 0; w < WAYS; w++)
+      if (llc_v[s][w] && llc_tag[s][w] == l && llc_d[s][w]) llc_dirty = 1;
+    if (comps != 1 || err != VH_ERR_DERR)
+      fail($sformatf("%s: %0d Comps, err %0d", name, comps, err));
+    if (writes != 1) fail($sformatf("%s: %0d memory writes, expected 1", name, writes));
+    if (clean_snoop_opcodes.size() != 1)
+      fail($sformatf("%s: snoops %p, expected the SnpCleanShared alone", name, clean_snoop_opcodes
+           ));
+    if (!(sf_v[s][0] && sf_st[s][0] == VH_SF_U && sf_own[s][0] == 5'd4))
+      fail($sformatf("%s: core 4 no longer listed as owner (SF state %0d)", name, sf_st[s][0]));
+    if (!llc_dirty) fail($sformatf("%s: poisoned line not in the LLC dirty", name));
+    $display("%s: snoops %p, SF state %0d, LLC dirty %0d", name, clean_snoop_opcodes, sf_st[s][0],
+             llc_dirty);
+    clean_owner_answers = 0;
+    clean_data_lost = 0;
+    clean_write_err = 0;
+    sf_v[s][0] = 0;
+    sf_unc[s][0] = 0;
+    for (int w = 0; w < WAYS; w++) if (llc_tag[s][w] == l) llc_v[s][w] = 0;
   endtask
 
   // Holds of the slice's own messages: RSP credit until a cycle, DAT credit for streamed
@@ -1784,11 +1894,8 @@ module tb_trk;
         automatic bit clean_forced = t == clean_trk && clean_owner_answers;
         automatic bit fwd = fwd_snp && chance(75);
         automatic bit may_come = data_may_come(t, dir_p4_snp_opc);
-        automatic
-        bit
-        dhome = clean_forced ? dir_p4_snp_opc == VH_SNP_CLEAN_SHARED : !fwd && may_come && chance(
-            30
-        );
+        automatic bit clean_dhome = (dir_p4_snp_opc == VH_SNP_CLEAN_SHARED) && !clean_no_data;
+        automatic bit dhome = clean_forced ? clean_dhome : !fwd && may_come && chance(30);
         if (t == clean_trk) begin
           clean_snoop_opcodes.push_back(dir_p4_snp_opc);
           if (clean_fence_at == 1) fence_nodes[CLEAN_AGENT] = 1'b1;
@@ -1826,11 +1933,11 @@ module tb_trk;
           automatic bit [31:0] keep = chance(10) ? dir_p4_snp_vec : 32'd0;
           if (clean_forced) keep = dhome ? dir_p4_snp_vec : 32'd0;
           add(d, K_SNP, t, keep, fwd, dhome);
-          if (dhome && chance(loss_pct)) begin
+          if (dhome && ((clean_forced && clean_data_lost) || chance(loss_pct))) begin
             snp_dat_lost[t] = 1;
             t_loss[t] = 1;
             n_loss++;
-            t_fenced[t] = chance(50);
+            t_fenced[t] = !clean_forced && chance(50);
             if (t_fenced[t]) n_fenced++;
           end else if (dhome) add(d + 4 - $urandom % 8, K_DBUF, t);
           if (fwd && t_ack_req[t]) begin
@@ -2621,6 +2728,9 @@ module tb_trk;
     clean_failed_write("fenced at snoop, B error", LINES + 3, 0, 1, 1, 2);
     clean_failed_write("fenced at write, B error", LINES + 4, 0, 1, 2, 2);
     clean_failed_write("fenced at snoop, silent owner", LINES + 5, 1, 1, 1, 1);
+    clean_llc_owner("owner without data beside a dirty LLC copy", LINES + 6, 1);
+    clean_llc_owner("owner data beside a dirty LLC copy", LINES + 7, 0);
+    clean_owner_data_lost("owner data lost, B error", LINES + 8);
 
     // Final checks, once the held trackers are back
     for (int c = 0; c < 2000 && free_pool.size() != N; c++) @(posedge clk);

@@ -267,10 +267,6 @@ found by review, with its reason.
   for an owner's answer taken in the data run, so those tests read the line back with a
   ReadShared. `vh_llt` computes the reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
   nothing uses.
-- After a failed CleanShared write the LLC holds the line dirty beside the owner that is
-  still listed. A later CleanShared of that line snoops the owner and does not write the LLC
-  copy to memory. The recall of a CleanShared reuses the tracker's htid while an owner that
-  answered with dhome may still owe SnpData of the SnpCleanShared.
 - The P0 wait of the completion bound (734 cycles per pass) counts one request per tracker,
   one pass per back-invalidation entry and no B-error restore pass. A tracker that frees
   during the wait and comes back through the successor or atomic port with a new request, a
