@@ -956,6 +956,10 @@ module tb_trk;
   // fenced once its snoop (1) or its memory write (2) has left.
   bit clean_owner_answers = 0;
   bit clean_write_err = 0;
+  // The owner answers I without data, or its SnpData never comes
+  bit clean_no_data = 0;
+  bit clean_data_lost = 0;
+  int clean_llc_writes = 0;
   int clean_fence_at = 0;
   bit [3:0] clean_snoop_opcodes[$];
 
@@ -976,6 +980,9 @@ module tb_trk;
     if (rst_n && clean_trk >= 0) begin
       if (dir_p4_wq_valid && !dir_p4_wq_src_llc && int'(dir_p4_wq_trk) == clean_trk)
         clean_buffer_writes++;
+      if (dir_p4_wq_valid && dir_p4_wq_src_llc && dir_p4_wq_notify &&
+          int'(dir_p4_wq_trk) == clean_trk)
+        clean_llc_writes++;
       if (trk_cmp_rsp_valid && cmp_trk_rsp_ready && trk_cmp_rsp_tgt == CLEAN_AGENT) begin
         clean_comps++;
         clean_comp_err  = trk_cmp_rsp_err;
@@ -989,6 +996,7 @@ module tb_trk;
     clean_trk = free_pool[0];
     clean_write_drop = drop;
     clean_buffer_writes = 0;
+    clean_llc_writes = 0;
     clean_comps = 0;
     force_snp_loss = silent;
     alloc_req(VH_REQ_CLEAN_SHARED, CLEAN_AGENT, l, 3'd6, 0, clean_trk);
@@ -1081,6 +1089,163 @@ module tb_trk;
     fence_nodes = 0;
     sf_v[s][0] = 0;
     sf_unc[s][0] = 0;
+  endtask
+
+  // Writeback whose WrData never comes, from core 4 beside core 5. The LLC writes of the line
+  // are counted, and the line must end with the writer unlisted and the other core as it was.
+  bit force_wr_loss = 0;
+  bit [36:0] wb_line;
+  int wb_llc_writes = 0;
+  bit wb_llc_dirty;
+
+  always @(posedge clk)
+    if (rst_n && dir_p4_valid && dir_p4_kind == VH_OPK_REQ && dir_p4_sla == wb_line &&
+        dir_p4_lld_wr_valid) begin
+      wb_llc_writes++;
+      wb_llc_dirty = dir_p4_llt_dirty;
+    end
+
+  task automatic writeback_lost(input string name, input int line, input bit [4:0] opc,
+                                input bit [1:0] state, input bit [4:0] owner, input bit llc_hit,
+                                input bit want_write);
+    automatic bit [36:0] l = line_sla(line);
+    automatic int s = int'(l[SET_W-1:0]);
+    automatic int tmo = n_tmo_ev;
+    for (int w = 0; w < WAYS; w++) begin
+      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
+      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
+    end
+    sf_v[s][0] = 1;
+    sf_tag[s][0] = l;
+    sf_st[s][0] = state;
+    sf_own[s][0] = owner;
+    sf_sh[s][0] = (32'd1 << 4) | (32'd1 << 5);
+    sf_unc[s][0] = 0;
+    llc_v[s][0] = llc_hit;
+    llc_tag[s][0] = l;
+    llc_d[s][0] = 1;
+    wb_line = l;
+    wb_llc_writes = 0;
+    force_wr_loss = 1;
+    alloc_req(opc, 7'd4, l, 3'd6);
+    drain(20000);
+    force_wr_loss = 0;
+    wb_line = '0;
+    if (n_tmo_ev == tmo) fail($sformatf("%s: WrData wait not timed out", name));
+    if (want_write && !(wb_llc_writes == 1 && wb_llc_dirty))
+      fail($sformatf("%s: poisoned line not written into the LLC dirty", name));
+    if (!want_write && wb_llc_writes != 0)
+      fail($sformatf("%s: lost data written into the LLC", name));
+    if (!sf_v[s][0] || sf_sh[s][0] != (32'd1 << 5))
+      fail($sformatf("%s: sharers %h, expected core 5 alone", name, sf_sh[s][0]));
+    if (state == VH_SF_U && owner == 5'd5 && !(sf_st[s][0] == VH_SF_U && sf_own[s][0] == 5'd5))
+      fail($sformatf("%s: owner 5 lost (SF state %0d)", name, sf_st[s][0]));
+    $display("%s: %0d LLC writes, SF state %0d sharers %h", name, wb_llc_writes, sf_st[s][0],
+             sf_sh[s][0]);
+    sf_v[s][0]  = 0;
+    llc_v[s][0] = 0;
+  endtask
+
+  // CleanShared of a line that core 4 holds in U beside a dirty LLC copy. Core 4 answers I
+  // without data, so the LLC copy goes to memory and is marked clean, or sends its dirty line,
+  // which goes to memory while the older LLC copy is dropped.
+  task automatic clean_llc_owner(input string name, input int line, input bit no_data);
+    automatic bit [36:0] l = line_sla(line);
+    automatic int s = int'(l[SET_W-1:0]);
+    automatic int writes, comps;
+    automatic bit [1:0] err;
+    automatic bit llc_valid = 0, llc_dirty = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
+      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
+    end
+    sf_v[s][0] = 1;
+    sf_tag[s][0] = l;
+    sf_st[s][0] = VH_SF_U;
+    sf_own[s][0] = 5'd4;
+    sf_sh[s][0] = 32'd1 << 4;
+    sf_unc[s][0] = 0;
+    llc_v[s][0] = 1;
+    llc_tag[s][0] = l;
+    llc_d[s][0] = 1;
+    clean_owner_answers = 1;
+    clean_no_data = no_data;
+    clean_case(l, 0, 0, writes, comps, err);
+    for (int w = 0; w < WAYS; w++)
+      if (llc_v[s][w] && llc_tag[s][w] == l) begin
+        llc_valid = 1;
+        llc_dirty = llc_d[s][w];
+      end
+    if (comps != 1 || err != VH_ERR_OK) fail($sformatf("%s: %0d Comps, err %0d", name, comps, err));
+    if (no_data && !(clean_llc_writes == 1 && writes == 0 && llc_valid && !llc_dirty))
+      fail($sformatf(
+           "%s: %0d LLC and %0d buffer writes, LLC valid %0d dirty %0d",
+           name,
+           clean_llc_writes,
+           writes,
+           llc_valid,
+           llc_dirty
+           ));
+    if (!no_data && !(clean_llc_writes == 0 && writes == 1 && !llc_valid))
+      fail($sformatf(
+           "%s: %0d LLC and %0d buffer writes, LLC valid %0d",
+           name,
+           clean_llc_writes,
+           writes,
+           llc_valid
+           ));
+    $display("%s: %0d LLC and %0d buffer writes, LLC valid %0d dirty %0d", name, clean_llc_writes,
+             writes, llc_valid, llc_dirty);
+    clean_owner_answers = 0;
+    clean_no_data = 0;
+    sf_v[s][0] = 0;
+    sf_unc[s][0] = 0;
+    for (int w = 0; w < WAYS; w++) if (llc_tag[s][w] == l) llc_v[s][w] = 0;
+  endtask
+
+  // CleanShared whose owner 4 answers UC with its data promised home and never sends it, and
+  // whose memory write then fails. Core 4 still owes SnpData with the tracker's HTID, so it is
+  // not recalled. It stays the owner, and the poisoned line goes into the LLC dirty.
+  task automatic clean_owner_data_lost(input string name, input int line);
+    automatic bit [36:0] l = line_sla(line);
+    automatic int s = int'(l[SET_W-1:0]);
+    automatic int writes, comps;
+    automatic bit [1:0] err;
+    automatic bit llc_dirty = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
+      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
+    end
+    sf_v[s][0] = 1;
+    sf_tag[s][0] = l;
+    sf_st[s][0] = VH_SF_U;
+    sf_own[s][0] = 5'd4;
+    sf_sh[s][0] = 32'd1 << 4;
+    sf_unc[s][0] = 0;
+    clean_owner_answers = 1;
+    clean_data_lost = 1;
+    clean_write_err = 1;
+    clean_snoop_opcodes.delete();
+    clean_case(l, 0, 0, writes, comps, err);
+    for (int w = 0; w < WAYS; w++)
+      if (llc_v[s][w] && llc_tag[s][w] == l && llc_d[s][w]) llc_dirty = 1;
+    if (comps != 1 || err != VH_ERR_DERR)
+      fail($sformatf("%s: %0d Comps, err %0d", name, comps, err));
+    if (writes != 1) fail($sformatf("%s: %0d memory writes, expected 1", name, writes));
+    if (clean_snoop_opcodes.size() != 1)
+      fail($sformatf("%s: snoops %p, expected the SnpCleanShared alone", name, clean_snoop_opcodes
+           ));
+    if (!(sf_v[s][0] && sf_st[s][0] == VH_SF_U && sf_own[s][0] == 5'd4))
+      fail($sformatf("%s: core 4 no longer listed as owner (SF state %0d)", name, sf_st[s][0]));
+    if (!llc_dirty) fail($sformatf("%s: poisoned line not in the LLC dirty", name));
+    $display("%s: snoops %p, SF state %0d, LLC dirty %0d", name, clean_snoop_opcodes, sf_st[s][0],
+             llc_dirty);
+    clean_owner_answers = 0;
+    clean_data_lost = 0;
+    clean_write_err = 0;
+    sf_v[s][0] = 0;
+    sf_unc[s][0] = 0;
+    for (int w = 0; w < WAYS; w++) if (llc_tag[s][w] == l) llc_v[s][w] = 0;
   endtask
 
   // Holds of the slice's own messages: RSP credit until a cycle, DAT credit for streamed
@@ -1330,10 +1495,12 @@ module tb_trk;
           if ((dir_p4_sf_op == VH_AOP_NOP) ||
               (dir_p4_sf_op != VH_AOP_INV && (dir_p4_sf_sharers & rb) != 0))
             fail({who, ": writer still listed"});
-          if (opc == VH_REQ_WB_DIRTY && !t_inval[t] &&
+          // Lost WrData is written poisoned only for the listed owner's dirty line
+          if (opc == VH_REQ_WB_DIRTY && !t_inval[t] && (!t_wrloss[t] || owner_self) &&
               !(dir_p4_lld_wr_valid && dir_p4_llt_dirty && dir_p4_llt_op != VH_AOP_NOP))
             fail({who, ": dirty data not kept in the LLC"});
-          if ((t_inval[t] || opc == VH_REQ_EVICT) && dir_p4_lld_wr_valid)
+          if ((t_inval[t] || opc == VH_REQ_EVICT ||
+               (t_wrloss[t] && !(opc == VH_REQ_WB_DIRTY && owner_self))) && dir_p4_lld_wr_valid)
             fail({who, ": dropped data written"});
           if (opc == VH_REQ_WB_CLEAN && lh && dir_p4_lld_wr_valid)
             fail({who, ": clean hit rewritten"});
@@ -1705,7 +1872,7 @@ module tb_trk;
         dat_armed[t] = trk_dbuf_arm_kind != ARM_NONE;
         closed[t] = 0;
         if (trk_dbuf_arm_kind == 2'd1 || trk_dbuf_arm_kind == 2'd2) begin
-          if (chance(loss_pct)) begin
+          if (force_wr_loss || chance(loss_pct)) begin
             t_wrloss[t] = 1;
             t_loss[t]   = 1;
             n_loss++;
@@ -1727,11 +1894,8 @@ module tb_trk;
         automatic bit clean_forced = t == clean_trk && clean_owner_answers;
         automatic bit fwd = fwd_snp && chance(75);
         automatic bit may_come = data_may_come(t, dir_p4_snp_opc);
-        automatic
-        bit
-        dhome = clean_forced ? dir_p4_snp_opc == VH_SNP_CLEAN_SHARED : !fwd && may_come && chance(
-            30
-        );
+        automatic bit clean_dhome = (dir_p4_snp_opc == VH_SNP_CLEAN_SHARED) && !clean_no_data;
+        automatic bit dhome = clean_forced ? clean_dhome : !fwd && may_come && chance(30);
         if (t == clean_trk) begin
           clean_snoop_opcodes.push_back(dir_p4_snp_opc);
           if (clean_fence_at == 1) fence_nodes[CLEAN_AGENT] = 1'b1;
@@ -1769,11 +1933,11 @@ module tb_trk;
           automatic bit [31:0] keep = chance(10) ? dir_p4_snp_vec : 32'd0;
           if (clean_forced) keep = dhome ? dir_p4_snp_vec : 32'd0;
           add(d, K_SNP, t, keep, fwd, dhome);
-          if (dhome && chance(loss_pct)) begin
+          if (dhome && ((clean_forced && clean_data_lost) || chance(loss_pct))) begin
             snp_dat_lost[t] = 1;
             t_loss[t] = 1;
             n_loss++;
-            t_fenced[t] = chance(50);
+            t_fenced[t] = !clean_forced && chance(50);
             if (t_fenced[t]) n_fenced++;
           end else if (dhome) add(d + 4 - $urandom % 8, K_DBUF, t);
           if (fwd && t_ack_req[t]) begin
@@ -2454,6 +2618,17 @@ module tb_trk;
       sf_unc[s][0] = 0;
     end
 
+    // Writebacks that time out. Core 4 is listed beside owner 5 after answering its snoop
+    // with wbpend, so the lost line must not go into the LLC. The owner's own lost dirty
+    // line is written poisoned, and a lost clean writeback leaves memory's copy.
+    writeback_lost("WriteBackDirty beside owner 5", 9, VH_REQ_WB_DIRTY, VH_SF_U, 5'd5, 0, 0);
+    writeback_lost("WriteBackDirty beside owner 5, LLC hit", 9, VH_REQ_WB_DIRTY, VH_SF_U, 5'd5, 1,
+                   0);
+    writeback_lost("WriteBackDirty of a sharer, no owner", 9, VH_REQ_WB_DIRTY, VH_SF_S, 5'd4, 0, 0);
+    writeback_lost("WriteBackDirty of owner 4", 9, VH_REQ_WB_DIRTY, VH_SF_O, 5'd4, 0, 1);
+    writeback_lost("WriteBackClean of owner 4", 9, VH_REQ_WB_CLEAN, VH_SF_U, 5'd4, 0, 0);
+    writeback_lost("WriteBackClean beside owner 5", 9, VH_REQ_WB_CLEAN, VH_SF_U, 5'd5, 0, 0);
+
     held_completions();
 
     // Random traffic with losses, replays and side passes
@@ -2553,6 +2728,9 @@ module tb_trk;
     clean_failed_write("fenced at snoop, B error", LINES + 3, 0, 1, 1, 2);
     clean_failed_write("fenced at write, B error", LINES + 4, 0, 1, 2, 2);
     clean_failed_write("fenced at snoop, silent owner", LINES + 5, 1, 1, 1, 1);
+    clean_llc_owner("owner without data beside a dirty LLC copy", LINES + 6, 1);
+    clean_llc_owner("owner data beside a dirty LLC copy", LINES + 7, 0);
+    clean_owner_data_lost("owner data lost, B error", LINES + 8);
 
     // Final checks, once the held trackers are back
     for (int c = 0; c < 2000 && free_pool.size() != N; c++) @(posedge clk);
