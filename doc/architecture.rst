@@ -538,14 +538,30 @@ snoop engine which entries wait for which owner and generation (``sf_snp_owed_op
 of the ``RSP_STRAY`` log and marks it when it passes it on (``snp_sf_late_owed``). The
 owner's SnpData needs nothing extra, because the buffer is still armed for it.
 
+The late SnpResp of any other core of the job reaches the buffer the same way, unmarked and
+logged as a stray. When the entry's run was open as the answer reached the port
+(``ent_run_seen``), the buffer drops the core from the vector, so it is not put back. The one
+exception is an answer with a state other than I or with wbpend set, which keeps the core
+listed as after any snoop. The snoop engine does not count such an answer, so a crossing
+writeback must still find its core listed. The buffer takes the state and wbpend bits from
+the inbound SnpResp itself and registers them beside the late report (``late_keep``).
+
 An owner that had already sent a writeback answers from its writeback buffer with wbpend
 set, and its writeback will find it unlisted. ``vh_snp_rsp`` therefore counts a data-run
 answer with wbpend just as it counts one that the job takes. We load the count from a
 registered copy of the answer, a cycle later, to keep the job table read off the 32
-counters. The buffer applies the answer in that same cycle, so the reinstall read of that
-cycle already leaves the owner out and names it S. Otherwise an op of the set in P3 could
-put back an owner whose answer has been counted, and the extra count would later excuse a
-real ``WB_UNLISTED``.
+counters. The entry must then never put that owner back, because the extra count would
+later excuse a real ``WB_UNLISTED``.
+
+So the run takes an answer only while the entry cannot finish its wait (``ent_run_open``),
+that is after the job end and before the line buffer has reported, and an answer that the
+buffer applies holds the entry's completion back by one cycle. Every answer taken in the run
+is therefore in the vector before the entry decides whether it has a reinstall, and no
+answer changes the vector of an entry that has left its wait. For example, when the owner's
+SnpResp reaches the port two cycles after the close and the buffer reports in that same
+cycle, the answer is taken, and the entry completes one cycle late with an empty vector. It
+fills the poisoned line into the LLC and frees without a reinstall. One cycle later the answer would be a stray, and the owner
+would go back into the SF.
 
 A fenced owner follows the same path. The snoop engine answers for it with its data
 promised, or the job had been aborted and ends with it unanswered. Its beats are dropped

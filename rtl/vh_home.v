@@ -1025,6 +1025,8 @@ module vh_home #(
       .snp_sf_late_core(snp_sf_late_core),
       .snp_sf_late_dhome(snp_sf_late_dhome),
       .snp_sf_late_owed(snp_sf_late_owed),
+      .ing_rsp_resp(ing_rsp_flit[VH_RSP_RESP_LSB+:3]),
+      .ing_rsp_wbpend(ing_rsp_flit[VH_RSP_WBPEND_BIT]),
       .sf_snp_owed_open(sf_snp_owed_open),
       .sf_snp_owed_gen(sf_snp_owed_gen),
       .sf_snp_owed_core(sf_snp_owed_core),

@@ -4,13 +4,13 @@
 // one SnpCleanInvalid job, collects the snoop and data completions, asks for a BIA pass when dirty
 // data came home, and retires on the fill of its line buffer. An owner that has not answered when
 // the job ends owes its data, so the entry keeps the line for one more timer run and takes the
-// owner's late SnpResp and SnpData in it. Whatever is still missing then is poisoned and the line
-// goes into the LLC dirty. After a timeout the unanswered cores go back into the filter, a silent
-// owner that sent nothing as owner and every other core as a sharer, with a pass of the entry's own
-// unless another op in its set does it first. A core that was snooped by a timed-out job owes its
-// SnpResp, and no later job of that entry and generation snoops it until the answer has come.
-// vh_sf_bi_slot picks the entry and generation of each new victim, and vh_sf_bi_send holds
-// what leaves the buffer.
+// owner's late SnpResp and SnpData in it, and the late SnpResps of the other snooped cores.
+// Whatever is still missing then is poisoned and the line goes into the LLC dirty. After a timeout
+// the cores that did not answer go back into the filter, a silent owner that sent nothing as owner
+// and every other core as a sharer, with a pass of the entry's own unless another op in its set
+// does it first. A core that was snooped by a timed-out job owes its SnpResp, and no later job of
+// that entry and generation snoops it until the answer has come. vh_sf_bi_slot picks the entry
+// and generation of each new victim, and vh_sf_bi_send holds what leaves the buffer.
 `include "vh_widths.vh"
 
 module vh_sf_bi #(
@@ -89,6 +89,10 @@ module vh_sf_bi #(
     input  wire                  snp_sf_late_dhome,
     input  wire                  snp_sf_late_owed,
 
+    // Fields of the inbound SnpResp, for the answer passed on as late a cycle later
+    input wire [2:0] ing_rsp_resp,
+    input wire       ing_rsp_wbpend,
+
     // Silent owners whose data run is open, for the snoop engine's stray check
     output wire [           `VH_BI_N-1:0] sf_snp_owed_open,
     output wire [ `VH_BI_N*`VH_GEN_W-1:0] sf_snp_owed_gen,
@@ -137,6 +141,7 @@ module vh_sf_bi #(
   /* verilator lint_off UNUSEDPARAM */
   `include "vh_params.vh"
   `include "vh_func.vh"
+  `include "vh_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   function [2:0] first_of8;
@@ -192,6 +197,10 @@ module vh_sf_bi #(
   reg  [      VH_BI_N-1:0] ent_own_clear;
   // The owner had not answered when the job ended, and its SnpResp has not come since
   reg  [      VH_BI_N-1:0] ent_own_silent;
+  // Data runs open in the cycle before, when the SnpResp now passed on as late reached the port
+  reg  [      VH_BI_N-1:0] ent_run_seen;
+  // That SnpResp would keep its core listed after any snoop
+  reg                      late_keep;
   reg  [      VH_BI_N-1:0] ent_data_wait;
   reg  [      VH_BI_N-1:0] ent_data_done;
   reg  [      VH_BI_N-1:0] ent_dirty;
@@ -224,8 +233,9 @@ module vh_sf_bi #(
   wire [      VH_BI_N-1:0] ent_ev_pend;
   wire [      VH_BI_N-1:0] ent_waiting;
   wire [      VH_BI_N-1:0] ent_late_clear;
-  wire [      VH_BI_N-1:0] ent_owner_owes;
+  wire [      VH_BI_N-1:0] ent_run_open;
   wire [      VH_BI_N-1:0] ent_late_owner;
+  wire [      VH_BI_N-1:0] ent_late_taken;
 
   // Lookup addresses, kept apart from the pipeline's own copies so the compares load nothing else
   reg  [     VH_SLA_W-1:0] look_p2_sla;
@@ -269,19 +279,25 @@ module vh_sf_bi #(
       // The timer runs twice at most: once for the snoop responses, and once more for data that
       // a snoopee promised home
       assign ent_expire[gi] = (ent_state[gi] == ST_WAIT) && trk_tick &&
-          (ent_timer[gi] >= timer_last) && (ent_snp_done[gi] ?
-          (ent_dhome[gi] && ent_data_wait[gi] && !ent_lost[gi] && !ent_data_now[gi]) :
+          (ent_timer[gi] >= timer_last) && (ent_snp_done[gi] ? (ent_dhome[gi] &&
+          ent_data_wait[gi] && !ent_data_done[gi] && !ent_lost[gi] && !ent_data_now[gi]) :
           !ent_expired[gi]);
       assign ent_has_data[gi] = ent_data_wait[gi] && ent_data_done[gi] && ent_dirty[gi];
+      // An answer taken in the run holds the completion back a cycle, so that the reinstall
+      // is decided on the vector that leaves that core out
       assign ent_complete[gi] = (ent_state[gi] == ST_WAIT) && ent_snp_done[gi] &&
-          (!ent_data_wait[gi] || ent_data_done[gi]);
+          (!ent_data_wait[gi] || ent_data_done[gi]) && !ent_late_taken[gi];
       assign ent_late_clear[gi] = snp_sf_late_valid && !snp_sf_late_dhome &&
           snp_sf_late_bi == gi && snp_sf_late_gen == ent_gen[gi] && ent_named[gi] &&
           snp_sf_late_core == ent_owner[gi] && !ent_snp_done[gi];
-      assign ent_owner_owes[gi] = (ent_state[gi] == ST_WAIT) && ent_snp_done[gi] &&
-          ent_own_silent[gi];
+      // The data run takes answers only while the entry cannot complete, so no answer it takes
+      // arrives after the reinstall has been decided
+      assign ent_run_open[gi] = (ent_state[gi] == ST_WAIT) && ent_snp_done[gi] &&
+          ent_dhome[gi] && ent_data_wait[gi] && !ent_data_done[gi];
       assign ent_late_owner[gi] = snp_sf_late_valid && snp_sf_late_owed &&
           snp_sf_late_bi == gi && snp_sf_late_gen == ent_gen[gi];
+      assign ent_late_taken[gi] = snp_sf_late_valid && snp_sf_late_bi == gi &&
+          snp_sf_late_gen == ent_gen[gi] && (snp_sf_late_owed || ent_run_seen[gi]);
       assign ent_waiting[gi] = ent_backoff[gi] != {BACKOFF_W{1'b0}};
     end
   endgenerate
@@ -341,8 +357,16 @@ module vh_sf_bi #(
     end
   endgenerate
 
-  assign sf_snp_owed_open = ent_owner_owes;
+  assign sf_snp_owed_open = ent_run_open & ent_own_silent;
   assign sf_snp_owed_gen  = ent_gen_flat;
+
+  // Runs and keep bit as the snoop engine saw them when it passed a SnpResp on as late
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ent_run_seen <= {VH_BI_N{1'b0}};
+    else ent_run_seen <= ent_run_open;
+  end
+
+  always @(posedge clk) late_keep <= ing_rsp_resp != VH_ST_I || ing_rsp_wbpend;
 
   // The entry waits for its job to be reported, so its line is still there for the record
   assign sf_owner_ev_line = vh_line_of_sla(ent_sla[snp_owner_ev_bi], strap_slice_idx);
@@ -407,20 +431,7 @@ module vh_sf_bi #(
       own_valid && own_idx == bi_look_reinstall_idx;
   assign bi_look_reinstall_gen = own_gen;
 
-  // A silent owner whose data-run answer is being written this cycle has been counted as
-  // writeback-pending, so a reinstall read now must already leave it out
-  wire [VH_CORE_N-1:0] late_owner_bit = {{(VH_CORE_N - 1) {1'b0}}, 1'b1} << snp_sf_late_core;
-  wire [VH_CORE_N-1:0] ent_re_vec[0:VH_BI_N-1];
-  wire [VH_SF_STATE_W-1:0] ent_re_state[0:VH_BI_N-1];
-
-  generate
-    for (gi = 0; gi < VH_BI_N; gi = gi + 1) begin : g_re_view
-      assign ent_re_vec[gi]   = ent_late_owner[gi] ? (ent_vec[gi] & ~late_owner_bit) : ent_vec[gi];
-      assign ent_re_state[gi] = ent_late_owner[gi] ? VH_SF_S : ent_own_state[gi];
-    end
-  endgenerate
-
-  assign bi_look_reinstall_vec = ent_re_vec[bi_look_reinstall_idx];
+  assign bi_look_reinstall_vec = ent_vec[bi_look_reinstall_idx];
 
   // Owner of a job, for the snoop engine's answer on a fenced core
   assign sf_snp_job_owner_valid = (ent_own_state[sf_snp_job_bi] == VH_SF_U) ||
@@ -438,7 +449,7 @@ module vh_sf_bi #(
   wire done_promised = snp_sf_done_dhome || done_owner_silent;
   wire done_timed_out = (ent_expired[snp_sf_done_bi] || ent_expire[snp_sf_done_bi]) &&
       |(snp_sf_done_unanswered & ~(fence_cores & done_owner_bit));
-  assign bi_look_reinstall_state = ent_re_state[bi_look_reinstall_idx];
+  assign bi_look_reinstall_state = ent_own_state[bi_look_reinstall_idx];
   assign bi_look_reinstall_owner = ent_owner[bi_look_reinstall_idx];
   assign bi_look_reinstall_tag   = ent_sla[bi_look_reinstall_idx][36:SET_W];
 
@@ -715,10 +726,16 @@ module vh_sf_bi #(
     end
     if (dbuf_sf_done_valid && dbuf_sf_done_pdirty) ent_own_state[dbuf_sf_done_bi] <= VH_SF_S;
 
-    // Late answer of a silent owner in its data run
-    if (snp_sf_late_valid && snp_sf_late_owed && snp_sf_late_gen == ent_gen[snp_sf_late_bi]) begin
-      ent_vec[snp_sf_late_bi][snp_sf_late_core] <= 1'b0;
-      ent_own_state[snp_sf_late_bi] <= VH_SF_S;
+    // Late answers in the data run. The snoop engine counts the silent owner's wbpend answer,
+    // so the owner always leaves. Any other core stays listed when its answer would keep it
+    // listed after any snoop, because its writeback must then find it.
+    if (snp_sf_late_valid && snp_sf_late_gen == ent_gen[snp_sf_late_bi]) begin
+      if (snp_sf_late_owed) begin
+        ent_vec[snp_sf_late_bi][snp_sf_late_core] <= 1'b0;
+        ent_own_state[snp_sf_late_bi] <= VH_SF_S;
+      end else if (ent_run_seen[snp_sf_late_bi] && !late_keep) begin
+        ent_vec[snp_sf_late_bi][snp_sf_late_core] <= 1'b0;
+      end
     end
   end
 

@@ -85,6 +85,8 @@ module tb_sf;
   logic [      4:0] snp_sf_late_core;
   logic             snp_sf_late_dhome;
   logic             snp_sf_late_owed;
+  logic [      2:0] ing_rsp_resp = 3'd0;
+  logic             ing_rsp_wbpend = 1'b0;
   wire  [      7:0] sf_snp_owed_open;
   wire  [     15:0] sf_snp_owed_gen;
   wire  [     39:0] sf_snp_owed_core;
@@ -173,6 +175,8 @@ module tb_sf;
       .snp_sf_late_core(snp_sf_late_core),
       .snp_sf_late_dhome(snp_sf_late_dhome),
       .snp_sf_late_owed(snp_sf_late_owed),
+      .ing_rsp_resp(ing_rsp_resp),
+      .ing_rsp_wbpend(ing_rsp_wbpend),
       .sf_snp_owed_open(sf_snp_owed_open),
       .sf_snp_owed_gen(sf_snp_owed_gen),
       .sf_snp_owed_core(sf_snp_owed_core),
@@ -273,6 +277,11 @@ module tb_sf;
   // that nothing went home
   int owner_late_at = 0;
   bit owner_late_clear = 0;
+  // Data runs of the entries two drives back, which the buffer holds for a late answer now, and
+  // whether the SnpResp fields driven one drive back keep a core listed
+  bit [VH_BI_N-1:0] run_seen;
+  bit [VH_BI_N-1:0] run_snap;
+  bit late_keep;
 
   // Lines the LLC holds dirty, as the LLC tag stage would report them
   bit llc_dirty[bit [36:0]];
@@ -832,6 +841,15 @@ module tb_sf;
     dbuf_sf_done_valid = 0;
     lld_wr_done_valid = 0;
     trk_sf_p0_gnt = 0;
+    run_seen = run_snap;
+    run_snap = '0;
+    foreach (bim[i])
+      if (bim[i].phase == PH_SNOOPING && bim[i].snp_done && bim[i].dhome && bim[i].wait_data &&
+        !bim[i].data_done)
+        run_snap[bim[i].bi] = 1'b1;
+    late_keep = ing_rsp_resp != 3'd0 || ing_rsp_wbpend;
+    ing_rsp_resp = $urandom_range(0, 3) == 0 ? 3'($urandom_range(1, 4)) : 3'd0;
+    ing_rsp_wbpend = $urandom_range(0, 3) == 0;
     snp_sf_job_ready = ($urandom_range(0, 3) != 0);
     trk_tick = (tick_period > 0) && (cyc % tick_period == 0);
 
@@ -909,6 +927,14 @@ module tb_sf;
             end
           end
         end
+        // Any other core answering in the data run leaves, unless its answer keeps it listed
+        if (!snp_sf_late_owed && run_seen[late_q[k].bi] && !late_keep)
+          foreach (bim[j])
+          if (bim[j].bi == late_q[k].bi && bim[j].gen == late_q[k].gen &&
+              bim[j].phase == PH_SNOOPING) begin
+            bim[j].keep[late_q[k].core] = 1'b0;
+            bim[j].reinstall = bim[j].reinstall && bim[j].keep != 0;
+          end
         m_owed_heard[late_q[k].bi][late_q[k].gen] = cyc;
         late_q.delete(k);
         break;

@@ -248,24 +248,17 @@ found by review, with its reason.
   is still taken. The specification does not say whether that is allowed, and the
   `late_pay_bi*` sweeps accept at most one such stray. The reference monitor's
   `WB_UNLISTED` check assumes that a writeback arriving after a back-invalidation's first
-  snoop waits for that job and that the per-core wbpend count never saturates. When the
-  slice applies a data-run answer in the cycle in which an op of the same set is in P3, that
-  op reads the answered vector. The `bi_race_*` tests keep same-set reads in the pipeline in
-  every cycle of a 1-cycle sweep of the answer, but the ports cannot show that an op was in
-  P3 in exactly the answer's cycle.
+  snoop waits for that job and that the per-core wbpend count never saturates.
 - A silent back-invalidation owner stays listed in its state beside its line filled into
   the LLC dirty and poisoned, so the LLC copy and the owner's own dirty copy, if it still has
   one, are both dirty until the owner answers a snoop, writes the line back or forwards it
-  dirty. A sharer that answers in the data run, before the owner's data, is still put back,
-  against the specification's "a core that answered, in time or in the run, is not put back"
-  (`bi_race_sharer_run` fails on it, and the reference monitor, which follows the
-  verification plan's rule that such an answer is a stray, stops it too). An owner's
-  SnpResp taken 2 or 3 cycles after the data run closes leaves the owner out of the SF, yet
-  the reinstall still back-invalidates another line of the set (`bi_race_owner_end` and
-  `bi_race_wbpend_end` fail on it). The reference monitor keeps a core listed when its
-  back-invalidation SnpResp comes after the latest cycle the job's timeout could fire, also
-  for an owner's answer taken in the data run, so those tests read the line back with a
-  ReadShared. `vh_llt` computes the reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
+  dirty. The reference monitor keeps a core listed when its back-invalidation SnpResp comes
+  after the latest cycle the job's timeout could fire, also for an owner's answer taken in
+  the data run, so the `bi_race_*_end` tests read the line back with a ReadShared.
+  `bi_race_sharer_run` fails on this window: in 11 of its 32 rounds the timeout is counted
+  253 or 264 cycles after the snoop, the owner answers after the window, and the monitor
+  keeps the owner and the sharer listed, while the slice puts back neither after their
+  answers in the data run. `vh_llt` computes the reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
   nothing uses.
 - After a failed CleanShared write the LLC holds the line dirty beside the owner that is
   still listed. A later CleanShared of that line snoops the owner and does not write the LLC
