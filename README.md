@@ -258,7 +258,7 @@ found by review, with its reason.
   `bi_race_sharer_run` fails on this window: in 11 of its 32 rounds the timeout is counted
   253 or 264 cycles after the snoop, the owner answers after the window, and the monitor
   keeps the owner and the sharer listed, while the slice puts back neither after their
-  answers in the data run. `vh_llt` computes the reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
+  answers in the data run. With `+phase=32` or `+phase=48` every round passes. `vh_llt` computes the reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
   nothing uses.
 - After a failed CleanShared write the LLC holds the line dirty beside the owner that is
   still listed. A later CleanShared of that line snoops the owner and does not write the LLC
