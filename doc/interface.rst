@@ -1631,8 +1631,10 @@ its poison bit.
        line is not put back into the SF and no request of the line is served. A late
        SnpResp and SnpData of the owing owner with the entry's htid are taken in that run.
        They pay its debt and are not strays. A core that answered, in time or in the run,
-       is not put back. The exception is a core other than the owner whose SnpResp in the
-       run has a state other than I or wbpend set, which stays listed as after any snoop.
+       is not put back. The SnpResp of a core other than the owner in the run is still a
+       stray (``RSP_STRAY``) that pays its debt, and its core leaves the SF all the same,
+       unless the answer has a state other than I or wbpend set, which keeps it listed as
+       after any snoop.
        The run ends in one of three ways.
        Data arrives: the line goes into the LLC dirty, any chunk still missing at the end
        of the run poisoned. The owner answers with dhome clear: nothing is filled, because
