@@ -328,6 +328,10 @@ module vh_ref_mon (
   int unsigned wbpend_count[int];
   int unsigned serial_next;
 
+  // Writers whose writeback of a line a crossing snoop other than SnpOnce left stale
+  typedef logic [VH_NODE_W+VH_LINE_W-1:0] wb_key_t;
+  bit wb_stale[wb_key_t];
+
   // Each writeback or Evict keeps a lower bound on the wbpend answers its core has counted
   // when the slice takes it: the answers surely taken before it arrived, less one for every
   // writeback of the core that arrived before or after it. An answer taken while the
@@ -2607,10 +2611,20 @@ module vh_ref_mon (
     close_req(idx);
   endfunction
 
-  // A writeback closed by the timeout writes its missing chunks poisoned
+  // A writeback closed by the timeout writes its missing chunks poisoned. A stale one writes
+  // nothing, because the line has moved on to a newer copy. A WriteBackClean writes nothing
+  // on an LLC hit or beside another owner, which the ports do not tell apart from a miss, so
+  // its line may read as before or poisoned.
   function automatic void close_writeback(int idx);
     logic [511:0] data;
-    logic [  7:0] psn;
+    logic [7:0] psn;
+    wb_key_t key;
+    key = {reqs[idx].src, reqs[idx].line};
+    if (wb_stale.exists(key) || reqs[idx].opc == VH_REQ_WB_CLEAN) begin
+      wb_stale.delete(key);
+      close_req(idx);
+      return;
+    end
     data = reqs[idx].wr_data;
     psn  = reqs[idx].wr_psn;
     for (int b = 0; b < 2; b++)
@@ -3033,6 +3047,7 @@ module vh_ref_mon (
         if (reqs[idx].kind == K_EVICT) begin
           // An Evict leaves a clean copy behind, so the last value is still current
           touch(reqs[idx].line);
+          wb_stale.delete({reqs[idx].src, reqs[idx].line});
           if (lines[reqs[idx].line].owner == int'(reqs[idx].src) && history.exists(
                   reqs[idx].line
               ) && history[reqs[idx].line].size() != 0)
@@ -3803,6 +3818,7 @@ module vh_ref_mon (
     // Directory update from the snoopee's final state
     if (resp == VH_ST_I) begin
       if (src < VH_CORE_N) begin
+        if (flit[VH_RSP_WBPEND_BIT] && snoops[sidx].opc != VH_SNP_ONCE) wb_stale[{src, line}] = 1;
         if (flit[VH_RSP_WBPEND_BIT] && snoops[sidx].opc != VH_SNP_CLEAN_INVALID)
           lines[line].kept[src[4:0]] = 1'b1;
         else lines[line].listed[src[4:0]] = 1'b0;
@@ -4017,6 +4033,7 @@ module vh_ref_mon (
 
     case (reqs[idx].kind)
       K_WRITEBACK: begin
+        wb_stale.delete({reqs[idx].src, line});
         // Unlisted writers with a back-invalidation race count down here
         if (wbpend_count.exists(int'(reqs[idx].src)) && wbpend_count[int'(reqs[idx].src)] > 0)
           wbpend_count[int'(reqs[idx].src)]--;
@@ -4329,6 +4346,7 @@ module vh_ref_mon (
     reclaim_keys.delete();
     grant_frozen_at.delete();
     wbpend_count.delete();
+    wb_stale.delete();
     wbpend_sure.delete();
     wb_covers.delete();
     wb_arrivals.delete();
