@@ -321,6 +321,13 @@ class vh_tb_tests;
       "qos_order_pool1": t_qos_order(name, 32'h0818_1010, 1);
       "qos_order_share0": t_qos_order(name, 32'h0, 3);
       "io_write_qos_aging": t_io_write_qos_aging();
+      "wb_timeout_unique_fwd": t_wb_timeout(WBT_UNIQUE_FWD);
+      "wb_timeout_upgrade": t_wb_timeout(WBT_UPGRADE);
+      "wb_timeout_atomic": t_wb_timeout(WBT_ATOMIC);
+      "wb_timeout_bi": t_wb_timeout(WBT_BI);
+      "wb_timeout_snp_once": t_wb_timeout(WBT_SNP_ONCE);
+      "wb_timeout_clean_sharer": t_wb_timeout_clean_sharer();
+      "clean_shared_berr_again": t_clean_shared_berr_again();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1097,4 +1104,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_amo_mix.svh"
   `include "vh_tb_tests_birace.svh"
   `include "vh_tb_tests_qos.svh"
+  `include "vh_tb_tests_wb_timeout.svh"
 endclass
