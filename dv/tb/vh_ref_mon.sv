@@ -239,6 +239,8 @@ module vh_ref_mon (
     bit promised_sure;
     int owner;
     bit owner_heard;
+    longint owner_clear_at;
+    logic [31:0] in_run;
     int data_beats;
     longint data_first_at;
     longint data_at;
@@ -1130,6 +1132,8 @@ module vh_ref_mon (
       job.promised_sure = 0;
       job.owner = -1;
       job.owner_heard = 0;
+      job.owner_clear_at = -1;
+      job.in_run = '0;
       job.data_beats = 0;
       job.data_first_at = -1;
       job.data_at = -1;
@@ -1157,29 +1161,101 @@ module vh_ref_mon (
     return (j < 0) ? -1 : bi_jobs[j].owner;
   endfunction
 
-  // How a SnpResp of a job counts: 0 before any timeout can fire, 1 when it may come after
-  // one, 2 when it surely comes after one and is a stray
+  // How a SnpResp of a job counts. Taken in time, taken in the job or in its data run, either
+  // taken or a stray, or a stray for sure.
+  localparam int BI_IN_TIME = 0;
+  localparam int BI_EITHER = 1;
+  localparam int BI_STRAY = 2;
+  localparam int BI_TAKEN = 3;
+
+  // The data run after the first firing, whether it surely or possibly comes, and the
+  // cycles between which it closes: on its own timer, when the owed data is complete, or
+  // when the owner answers with dhome clear
+  function automatic void bi_run(int j, output bit sure, output bit possible,
+                                 output longint close_lo, output longint close_hi);
+    int o = bi_jobs[j].owner;
+    longint lo = bi_fire_lo(bi_jobs[j].start_lo, j);
+    longint hi = bi_fire_hi(bi_jobs[j].start_hi, j);
+    longint data_at = bi_jobs[j].data_at;
+    longint clear_at = bi_jobs[j].owner_clear_at;
+    longint end_lo;
+    longint end_hi;
+    bit data_early = data_at >= 0 && data_at < lo;
+    bit data_late = data_at < 0 || data_at > hi;
+
+    possible = (bi_jobs[j].promised || bi_owner_silent(j)) && !data_early;
+    sure = data_late && ((o >= 0 && (bi_jobs[j].resp_at[o] < 0 || bi_jobs[j].resp_at[o] > hi))
+        || bi_jobs[j].promised_sure);
+    bi_end(j, end_lo, end_hi);
+    close_lo = bi_fire_lo(end_lo, j);
+    close_hi = bi_fire_hi(end_hi, j);
+    if (data_at >= 0 && data_at - BI_SLACK < close_lo) close_lo = data_at - BI_SLACK;
+    if (data_at >= 0 && data_at < close_hi) close_hi = data_at;
+    if (clear_at >= 0 && !bi_jobs[j].promised) begin
+      if (clear_at - BI_SLACK < close_lo) close_lo = clear_at - BI_SLACK;
+      if (clear_at < close_hi) close_hi = clear_at;
+    end
+  endfunction
+
+  // A core that has not answered when the first run fires may still answer in the data run,
+  // which then takes its SnpResp. Around either firing and the close of the run, the port
+  // shows a SnpResp up to BI_SLACK cycles before the entry counts it.
+  function automatic int bi_lateness(int j);
+    longint lo = bi_fire_lo(bi_jobs[j].start_lo, j);
+    longint hi = bi_fire_hi(bi_jobs[j].start_hi, j);
+    longint close_lo;
+    longint close_hi;
+    bit sure;
+    bit possible;
+    if (now < lo) return BI_IN_TIME;
+    bi_run(j, sure, possible, close_lo, close_hi);
+    if (sure && now < close_lo) return BI_TAKEN;
+    if (now <= hi) return BI_EITHER;
+    if (!possible || now > close_hi + BI_SLACK) return BI_STRAY;
+    return BI_EITHER;
+  endfunction
+
   function automatic int bi_answer(logic [8:0] htid, logic [6:0] src, bit dhome);
     int j = bi_live(htid);
     int late;
-    if (j < 0 || src >= VH_CORE_N || !bi_jobs[j].snooped[src[4:0]]) return 2;
+    if (j < 0 || src >= VH_CORE_N || !bi_jobs[j].snooped[src[4:0]]) return BI_STRAY;
     if (int'(src) == bi_jobs[j].owner) bi_jobs[j].owner_heard = 1;
-    if (bi_jobs[j].resp_at[src[4:0]] >= 0) return 2;
-    if (now > bi_fire_hi(bi_jobs[j].start_hi, j)) late = 2;
-    else if (now >= bi_fire_lo(bi_jobs[j].start_lo, j)) late = 1;
-    else late = 0;
-    if (late < 2) bi_jobs[j].resp_at[src[4:0]] = now;
-    if (dhome && late < 2) bi_jobs[j].promised = 1;
-    if (dhome && late == 0) bi_jobs[j].promised_sure = 1;
+    if (bi_jobs[j].resp_at[src[4:0]] >= 0) return BI_STRAY;
+    late = bi_lateness(j);
+    if (late == BI_STRAY) return late;
+    bi_jobs[j].resp_at[src[4:0]] = now;
+    if (late == BI_TAKEN) bi_jobs[j].in_run[src[4:0]] = 1'b1;
+    if (dhome) bi_jobs[j].promised = 1;
+    if (dhome && late == BI_IN_TIME) bi_jobs[j].promised_sure = 1;
+    if (!dhome && int'(src) == bi_jobs[j].owner && late != BI_IN_TIME)
+      bi_jobs[j].owner_clear_at = now;
     return late;
   endfunction
 
+  // A SnpResp that may have come after the first firing, whose SnpData may then come after
+  // the data run has filled the line with poison
+  function automatic bit bi_after_first(logic [8:0] htid);
+    int j = bi_live(htid);
+    return j >= 0 && now > bi_fire_hi(bi_jobs[j].start_hi, j);
+  endfunction
+
+  // Data that completes the buffer closes the data run. A SnpResp taken as in the run that
+  // came at most BI_SLACK cycles before may only be counted after the close, so its core may
+  // be listed again.
   function automatic void bi_data(logic [8:0] htid);
     int j = bi_live(htid);
+    line_t line;
     if (j < 0 || bi_jobs[j].data_beats >= 2) return;
     bi_jobs[j].data_beats++;
     if (bi_jobs[j].data_beats == 1) bi_jobs[j].data_first_at = now;
-    if (bi_jobs[j].data_beats == 2) bi_jobs[j].data_at = now;
+    if (bi_jobs[j].data_beats < 2) return;
+    bi_jobs[j].data_at = now;
+    line = bi_jobs[j].line;
+    for (int c = 0; c < VH_CORE_N; c++)
+    if (bi_jobs[j].in_run[c] && bi_jobs[j].resp_at[c] >= now - BI_SLACK && lines.exists(line)) begin
+      lines[line].listed[c] = 1'b1;
+      lines[line].loose[c]  = 1'b1;
+    end
   endfunction
 
   // A job logs one timeout at most. The data run logs it only when every SnpResp came in
@@ -3704,6 +3780,7 @@ module vh_ref_mon (
     int idx;
     int sidx;
     int late;
+    int bi_late;
     int clean_shared;
     bit recall;
     line_t line;
@@ -3749,30 +3826,34 @@ module vh_ref_mon (
 
     // States 5 to 7 are undefined, and the slice drops such a SnpResp unseen
     if (resp > VH_ST_SD) return;
-    if (htid[VH_HTID_BI_BIT] && resp == VH_ST_I && flit[VH_RSP_WBPEND_BIT] && src < VH_CORE_N)
-      wbpend_in_run(int'(src), htid);
     sidx = find_snoop(src, htid);
     if (sidx < 0 || snoops[sidx].answered) return;
     snoops[sidx].answered = 1;
     line = snoops[sidx].line;
     touch(line);
 
-    // A back-invalidation SnpResp after the timeout is a stray, and the core stays listed.
-    // One that may have come after it leaves the core listed or not.
+    // A back-invalidation SnpResp taken in the job or in its data run counts as one in time.
+    // After the run it is a stray and the core stays listed, and around a firing or the close
+    // of the run it leaves the core listed or not.
     late = 0;
-    if (htid[VH_HTID_BI_BIT]) late = bi_answer(htid, src, flit[VH_RSP_DHOME_BIT]);
-    // A tracker SnpResp that may have come after the timeout ended its job may be a stray,
-    // and its core then stays listed
-    else begin
+    if (htid[VH_HTID_BI_BIT]) begin
+      bi_late = bi_answer(htid, src, flit[VH_RSP_DHOME_BIT]);
+      late = (bi_late == BI_TAKEN) ? 0 : bi_late;
+      if (flit[VH_RSP_DHOME_BIT] && bi_late != BI_IN_TIME && bi_after_first(htid))
+        snoops[sidx].late_owner = 1;
+    end else begin
+      // A tracker SnpResp that may have come after the timeout ended its job may be a stray,
+      // and its core then stays listed. The job waited for this answer, even when it was the
+      // last one.
       idx = find_line_htid(line, htid);
-      // The job waited for this answer, even when it was the last one
       if (idx >= 0 && !reqs[idx].closed && can_close(idx)) begin
         late = 1;
         owner_raced(idx);
       end
     end
     if (late == 2) begin
-      // The entry still takes the data of an owner that was silent at the timeout
+      // Beats of the owner may have reached the buffer ahead of its stray SnpResp, so the
+      // line's value is left open when they are complete
       if (htid[VH_HTID_BI_BIT] && flit[VH_RSP_DHOME_BIT] && bi_owner_of(
               htid
           ) == int'(src) && snoops[sidx].data_beats < 2) begin
@@ -3800,9 +3881,10 @@ module vh_ref_mon (
         ) && history[line].size() != 0)
       lines[line].value_known = 1;
 
-    // Directory update from the snoopee's final state
+    // Directory update from the snoopee's final state. A ReadNoSnp writes no SF, so a core
+    // that answers its SnpOnce with I stays listed.
     if (resp == VH_ST_I) begin
-      if (src < VH_CORE_N) begin
+      if (src < VH_CORE_N && snoops[sidx].opc != VH_SNP_ONCE) begin
         if (flit[VH_RSP_WBPEND_BIT] && snoops[sidx].opc != VH_SNP_CLEAN_INVALID)
           lines[line].kept[src[4:0]] = 1'b1;
         else lines[line].listed[src[4:0]] = 1'b0;
@@ -3985,16 +4067,6 @@ module vh_ref_mon (
       return;
     end
     wbpend_sure[src] = wbpend_sure.exists(src) ? wbpend_sure[src] + 1 : 1;
-  endfunction
-
-  // An owner's answer that may have come after the timeout is taken all the same, in the job
-  // or in its data run, so a wbpend answer before the earliest end of the run is counted
-  function automatic void wbpend_in_run(int src, logic [8:0] htid);
-    int j = bi_job_of(htid);
-    if (j < 0 || bi_jobs[j].owner != src || bi_jobs[j].resp_at[src] >= 0) return;
-    if (now < bi_fire_lo(bi_jobs[j].start_lo, j) || bi_second_possible(j, now)) return;
-    wbpend_count[src] = wbpend_count.exists(src) ? wbpend_count[src] + 1 : 1;
-    wbpend_taken(src, bi_jobs[j].line, htid);
   endfunction
 
   // A WB_UNLISTED record needs one writeback of the core and line that may have found no
