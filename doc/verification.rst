@@ -177,8 +177,23 @@ From this the monitor checks:
   for the new job and could drop a holder from the SF, which must stay a superset of the
   caches (specification, Coherence).
 
-A SnpResp that comes after the latest firing is a stray, so its core stays listed, and one
-in the window may or may not have counted, so its core may or may not be listed.
+A core that has not answered when the first run fires can still answer in the data run
+that follows. The run takes the SnpResp of every snooped core, owner and sharers alike, so
+the answer is no stray and the core is not put back, unless it answered in a state other
+than I. A wbpend answer taken there is counted for the core's crossing writeback. The run
+closes on its own timer, in the window of the second run above, when both SnpData beats are
+in, or when the owner answers with dhome clear. A SnpResp that comes more than four cycles
+after the latest close is a stray, and its core stays listed. The same holds after the
+latest first firing when no data run can follow. A SnpResp within four cycles of a close,
+or in the window of the first firing when a data run may not follow, can go either way,
+and the monitor then accepts the core as listed or not.
+
+Either way, the whole answer goes the same way. A taken answer logs no ``RSP_STRAY``, and
+when nobody else is left to put back, the entry frees without a reinstall and evicts no
+other line of the set. A stray answer is logged and leaves its core listed beside the
+reinstall. The ports show the listing only through later snoops, so the ``bi_race_*``,
+``bi_late_*`` and ``late_pay_bi*`` tests check this per answer. They probe with a
+ReadUnique of the line and count the back-invalidations of other lines of the set.
 
 The start delay itself cannot be seen at the ports, because nothing there shows J. A slice
 that starts its timer too early is caught by a timeout that comes before the window, and one
@@ -859,8 +874,9 @@ Error, robustness and target tests
      - A dirty owner answers its back-invalidation or a CleanShared's snoop after the
        timeout and then drops its copy. A later ReadNoSnp must return the owner's data or
        every chunk poisoned, never the older copy in memory. For the back-invalidation the
-       first seed answers inside the data run and must read back the owner's data, and the
-       second answers after it and must read back every chunk poisoned
+       first seed answers inside the data run and must read back the owner's data, with no
+       other line of the set evicted and no later snoop of the owner. The second answers
+       after it, must read back every chunk poisoned and is snooped again
    * - ``bi_late_reader_waits``, ``bi_late_clean_answer``, ``bi_silent_owner_fill``,
        ``bi_clean_owner_late_sharer``, ``bi_data_run_wbpend``
      - The owner of a timed-out back-invalidation in the data run. Its late data is taken
@@ -871,6 +887,8 @@ Error, robustness and target tests
        time with dhome clear beside a late sharer is not fenced. Each job logs one
        ``BI_TIMEOUT``, no ``RSP_STRAY`` or ``DAT_STRAY`` comes from an answer taken in the
        data run, and ``UNCONTAINED`` is logged only for the poisoned fill. An owner that
+       answered in the run is not snooped by a later ReadUnique, and no other line of its
+       full set is evicted after its answer. An owner that
        has sent WriteBackDirty answers in the data run from its writeback buffer with wbpend
        set, and its writeback then completes without ``WB_UNLISTED``
    * - ``fence_bi_owner_lost``, ``fence_fwd_owner_lost``, ``fence_write_owner_lost``
@@ -960,19 +978,26 @@ Error, robustness and target tests
        run must read back the core's data, and one after the data run leaves the line
        poisoned. In ``late_pay_bi_data`` the SnpResp comes at once with dhome set and only
        the beats are late, across the end of the data run, where a beat that misses it
-       poisons its half
+       poisons its half. Only a SnpResp after the run may be a stray, and exactly then the
+       core is back in the SF and one other line of the set has been evicted
    * - ``bi_wbpend_data_run``
      - A core holds the 16 lines of an SF set in UD and writes back the line that a miss
        back-invalidates. The snoop reaches it in the entry's data run, and it answers from
        its writeback buffer with I, wbpend, dhome and pdirty and both SnpData beats. The
        WriteBackDirty then finds the core unlisted and completes without ``WB_UNLISTED``
    * - ``bi_race_sharer_run``, ``bi_race_owner_end``, ``bi_race_owner_end_sharer``,
-       ``bi_race_wbpend_end``
+       ``bi_race_wbpend_end``, ``bi_race_spread``
      - A back-invalidation answer swept one cycle at a time across the entry's data run and
        its close, while I/O agents keep reading other lines of the same SF set, so a pass of
-       that set is in the pipeline in every cycle. A sharer that answers in the run must not
-       be put back, and an owner's answer taken at the close must leave nothing to reinstall.
-       The three that fail on this are listed in ``dv/tests/known_issues.txt``
+       that set is in the pipeline in every cycle. A sharer that answers in the run is no
+       stray and is not put back, and one that answers after it is a stray and goes back.
+       An owner's answer taken at the close must leave nothing to reinstall.
+       ``bi_race_spread`` has two sharers beside the owner, answering 6 cycles before and
+       after it, and walks the three answers from the first firing to past the close. In
+       every round the ``RSP_STRAY`` count must equal the number of cores that a ReadUnique
+       finds listed, and the number of other lines evicted must be 1 when any core went back
+       and 0 otherwise. The tests that fail on this are listed in
+       ``dv/tests/known_issues.txt``
    * - ``amo_mix_line``, ``amo_mix_set``
      - 32 cores and 8 I/O agents on one line, or on four lines of one set, for 50,000
        cycles: every far atomic at both sizes, reads, Upgrades, I/O writes, core stores and
