@@ -296,6 +296,7 @@ class vh_tb_tests;
       "bi_race_owner_end": t_bi_race_end(BIRACE_ALONE, name);
       "bi_race_owner_end_sharer": t_bi_race_end(BIRACE_SHARER, name);
       "bi_race_wbpend_end": t_bi_race_end(BIRACE_WBPEND, name);
+      "bi_race_spread": t_bi_race_spread();
       "atomic_mix_class3": t_atomic_mix(name, MIX_ALL_HIGH, 4);
       "atomic_mix_half": t_atomic_mix(name, MIX_HALF, 4);
       "atomic_mix_one_low": t_atomic_mix(name, MIX_ONE_LOW, 4);
