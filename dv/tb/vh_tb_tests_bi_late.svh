@@ -23,6 +23,39 @@ task lose_owner_bi(int set, bit dirty, int tick, int limit, output snp_t lost,
   wait_bi_timeout_after(prior, 4 * limit * tick, "back-invalidation of a silent owner");
 endtask
 
+// Lines of the set other than x back-invalidated from the given cycle on. While no request
+// of the set misses in the SF, only a reinstall of x can have evicted them.
+function int bi_victims_since(int set, line_t x, longint from);
+  bit seen[line_t];
+  for (int c = 0; c < VH_CORE_N; c++)
+  foreach (nd[c].bi_seen[k])
+  if (nd[c].bi_seen_at[k] >= from && nd[c].bi_seen[k].line != x && env.arrays.set_of(
+          nd[c].bi_seen[k].line
+      ) == set)
+    seen[nd[c].bi_seen[k].line] = 1;
+  return seen.num();
+endfunction
+
+// Snoops of line x that reached the core since its snoop and back-invalidation counts were
+// taken. A request may evict another line of a full set, which is no snoop of x.
+function int snoops_since(int core, line_t x, int snoops, int evictions);
+  int others = 0;
+  for (int k = evictions; k < nd[core].bi_seen.size(); k++)
+  if (nd[core].bi_seen[k].line != x) others++;
+  return snoops_of(core) - snoops - others;
+endfunction
+
+// A ReadUnique of x from the prober snoops every core that the SF lists
+task probe_listed(int core, int prober, line_t x, output bit listed);
+  int snoops = snoops_of(core);
+  int evictions = nd[core].bi_seen.size();
+  vh_tb_txn t;
+  t = nd[prober].read_unique(x);
+  env.wait_done(t);
+  settle();
+  listed = snoops_since(core, x, snoops, evictions) > 0;
+endtask
+
 task expect_clean_records(int timeouts, int uncontained, string what);
   expect_count(VH_EV_BI_TIMEOUT, timeouts + 1, what);
   expect_count(VH_EV_UNCONTAINED, uncontained, what);
@@ -42,6 +75,7 @@ task t_bi_late_reader_waits();
   ldata_t owner;
   vh_tb_txn t;
   longint answered_at;
+  bit listed;
   start();
   read_count(VH_EV_BI_TIMEOUT, timeouts);
   read_count(VH_EV_UNCONTAINED, uncontained);
@@ -72,6 +106,10 @@ task t_bi_late_reader_waits();
   env.cycles(2 * limit * tick);
   settle();
   expect_clean_records(timeouts, uncontained, "owner data taken in the data run");
+  probe_listed(0, 5, lost.line, listed);
+  expect_that(!listed, $sformatf(
+              "ReadUnique of line %h snooped core 0, which had answered in the data run", lost.line
+              ));
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.apb_write(VH_REG_BI_TIMEOUT, 32'(VH_RST_BI_TIMEOUT));
   env.finish();
@@ -87,6 +125,8 @@ task t_bi_late_clean_answer();
   int uncontained;
   int snoops;
   int evictions;
+  int victims;
+  longint answered_at;
   snp_t lost;
   ldata_t owner;
   vh_tb_txn t;
@@ -97,6 +137,7 @@ task t_bi_late_clean_answer();
   lose_owner_bi(612, 0, tick, limit, lost, owner);
 
   env.cycles(20);
+  answered_at = env.now;
   nd[0].serve_snoop(lost);
   env.cycles(2 * limit * tick);
   settle();
@@ -112,6 +153,12 @@ task t_bi_late_clean_answer();
 
   env.cycles(fence_earliest(FENCE_FLOOR) + 2 * FENCE_TICK);
   expect_none_fenced("owner that answered without data in the data run");
+  victims = bi_victims_since(612, lost.line, answered_at);
+  expect_that(victims == 0, $sformatf(
+              "%0d other lines of the set back-invalidated after the owner of line %h answered in the data run and left nobody to reinstall",
+              victims,
+              lost.line
+              ));
   // The ReadUnique may evict another line of core 0 from the full set, so only a snoop
   // about this line counts
   snoops = snoops_of(0);

@@ -11,6 +11,8 @@ task t_bi_data_run_wbpend();
   int timeouts;
   int uncontained;
   int unlisted;
+  int victims;
+  longint answered_at;
   snp_t lost;
   ldata_t owner;
   vh_tb_txn wb;
@@ -24,12 +26,19 @@ task t_bi_data_run_wbpend();
   wb = nd[0].evict_line(lost.line, WB_DIRTY);
   env.cycles(20);
   expect_that(!wb.done, "WriteBackDirty completed while its line waited in the data run");
+  answered_at = env.now;
   nd[0].serve_snoop(lost);
   env.wait_done(wb);
   env.cycles(2 * limit * tick);
   settle();
   expect_count(VH_EV_WB_UNLISTED, unlisted, "writeback after a wbpend answer in the data run");
   expect_clean_records(timeouts, uncontained, "wbpend answer in the data run");
+  victims = bi_victims_since(614, lost.line, answered_at);
+  expect_that(victims == 0, $sformatf(
+              "%0d other lines of the set back-invalidated after a wbpend answer to line %h in the data run left nobody to reinstall",
+              victims,
+              lost.line
+              ));
 
   t = nd[5].read_shared(lost.line);
   env.wait_done(t);

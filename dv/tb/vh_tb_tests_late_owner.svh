@@ -42,14 +42,21 @@ endtask
 // its dirty data home. With an odd seed the answer comes as soon as the timeout is counted,
 // inside the data run, so the entry must take the data and the line reads back unpoisoned.
 // With an even seed it comes 2,000 cycles later, after the data run has filled the line with
-// poison, and the late data is a stray.
+// poison, and the late data is a stray. An answer in the run leaves nobody to put back, so no
+// other line of the full set is evicted and later reads do not snoop core 0. After the run
+// core 0 is back in the SF as owner and the reads snoop it.
 task t_bi_late_owner();
   int set = 560;
   int seed = 1;
+  int victims;
+  int snoops;
+  int evictions;
   line_t held[$];
   line_t x;
   ldata_t owner;
   vh_tb_txn t;
+  longint answered_at;
+  bit listed;
   int prior;
   void'($value$plusargs("seed=%d", seed));
   start();
@@ -67,9 +74,12 @@ task t_bi_late_owner();
   wait_bi_timeout_after(prior, 2000, "back-invalidation of a silent owner");
   if (seed % 2 == 0) env.cycles(2000);
 
+  answered_at = env.now;
   nd[0].serve_snoop(nd[0].lost_bi);
   settle();
   expect_that(nd[0].state(x) == VH_ST_I, "core 0 kept the back-invalidated line");
+  snoops = snoops_of(0);
+  evictions = nd[0].bi_seen.size();
   if (seed % 2 == 0)
     read_owner_or_poison(33, x, owner, 1, "owner that answered after the data run");
   else begin
@@ -81,7 +91,23 @@ task t_bi_late_owner();
                 t.psn,
                 t.data == owner ? "the owner's data" : "data other than the owner's"
                 ));
+    victims = bi_victims_since(set, x, answered_at);
+    expect_that(victims == 0, $sformatf(
+                "%0d other lines of the set back-invalidated after the owner of line %h answered in the data run",
+                victims,
+                x
+                ));
   end
+  t = nd[5].read_unique(x);
+  env.wait_done(t);
+  settle();
+  listed = snoops_since(0, x, snoops, evictions) > 0;
+  expect_that(listed == (seed % 2 == 0), $sformatf(
+              "Reads of line %h %s core 0, which answered %s the data run",
+              x,
+              listed ? "snooped" : "did not snoop",
+              seed % 2 == 0 ? "after" : "in"
+              ));
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.apb_write(VH_REG_BI_TIMEOUT, 32'(VH_RST_BI_TIMEOUT));
   env.finish();

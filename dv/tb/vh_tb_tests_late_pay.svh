@@ -289,7 +289,9 @@ endtask
 // or in the entry's data run, and either way the line must read core c's data. For PAY_BI_RUN
 // it falls in the data run or after it, when the line is filled with poison. For PAY_BI_DATA
 // the SnpResp comes at once with dhome set and only the beats are late, across the end of the
-// data run.
+// data run. A SnpResp taken in the job or the run leaves core c out of the SF, so no other line
+// of the full set is evicted and the reads of the line do not snoop it. A stray one puts core
+// c back, which evicts one other line, and a ReadUnique of another core then snoops it.
 task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit closed);
   int core = pay_node(kind, round);
   int set = 300 + round;
@@ -303,7 +305,12 @@ task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit close
   int rsp;
   int dat;
   int poisoned = 0;
+  int victims;
+  int snoops;
+  int evictions;
+  longint bi_at;
   bit beats_ok = 1;
+  bit listed;
   dat_t beat;
   fill_sf_set(core, set, 20, 1, held);
   read_count(kind == PAY_BI ? VH_EV_BI_TIMEOUT : VH_EV_UNCONTAINED, earlier[0]);
@@ -315,6 +322,7 @@ task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit close
     t = nd[16+round%16].read_shared(env.line_at(set, 60));
     while (nd[core].held_dat.size() < 2) @(posedge env.vif.clk);
     x = nd[core].bi_seen[$].line;
+    bi_at = nd[core].bi_seen_at[$];
     for (int b = 0; b < 2; b++) begin
       beat = dat_unpack(nd[core].held_dat[b]);
       d[b*256+:256] = beat.data;
@@ -326,6 +334,7 @@ task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit close
     t = nd[16+round%16].read_shared(env.line_at(set, 60));
     while (nd[core].lose_bi_next > 0) @(posedge env.vif.clk);
     x = nd[core].lost_bi.line;
+    bi_at = nd[core].lost_bi_at;
     d = nd[core].lines[x].data;
     pay_wait_until(nd[core].lost_bi_at + delay);
     nd[core].serve_snoop(nd[core].lost_bi);
@@ -333,11 +342,18 @@ task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit close
   env.wait_done(t);
   env.cycles(600);
   settle();
+  snoops = snoops_of(core);
+  evictions = nd[core].bi_seen.size();
   env.chk.home_begin(x);
   pay_readback(x, rb);
   read_count(kind == PAY_BI ? VH_EV_BI_TIMEOUT : VH_EV_UNCONTAINED, later[0]);
   read_count(VH_EV_RSP_STRAY, later[1]);
   read_count(VH_EV_DAT_STRAY, later[2]);
+  victims = bi_victims_since(set, x, bi_at);
+  t = nd[16+(round+1)%16].read_unique(x);
+  env.wait_done(t);
+  settle();
+  listed = snoops_since(core, x, snoops, evictions) > 0;
   closed = later[0] != earlier[0];
   rsp = later[1] - earlier[1];
   dat = later[2] - earlier[2];
@@ -377,7 +393,8 @@ task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit close
                 ));
   else
     expect_that(
-        later[0] - earlier[0] == 1 && poisoned > 0 && beats_ok && dat == poisoned && rsp <= 1,
+        later[0] - earlier[0] == 1 && poisoned > 0 && beats_ok && dat == poisoned &&
+        rsp <= (kind == PAY_BI_RUN ? 1 : 0),
         $sformatf(
         "%s: UNCONTAINED counted %0d, yet the line reads poison %b, with %0d SnpResp and %0d beats strays",
         what,
@@ -386,6 +403,15 @@ task pay_bi(pay_kind_e kind, int round, int delay, string what, output bit close
         rsp,
         dat
         ));
+  expect_that(listed == (rsp == 1) && victims == rsp, $sformatf(
+              "%s: %0d SnpResp strays, core %0d %s by the reads of line %h, and %0d other lines of the set back-invalidated",
+              what,
+              rsp,
+              core,
+              listed ? "snooped" : "not snooped",
+              x,
+              victims
+              ));
 endtask
 
 // Delays of the late answers of each node so far
