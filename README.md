@@ -258,14 +258,12 @@ found by review, with its reason.
   one, are both dirty until the owner answers a snoop, writes the line back or forwards it
   dirty. A sharer that answers in the data run, before the owner's data, is still put back,
   against the specification's "a core that answered, in time or in the run, is not put back"
-  (`bi_race_sharer_run` fails on it, and the reference monitor, which follows the
-  verification plan's rule that such an answer is a stray, stops it too). An owner's
-  SnpResp taken 2 or 3 cycles after the data run closes leaves the owner out of the SF, yet
-  the reinstall still back-invalidates another line of the set (`bi_race_owner_end` and
-  `bi_race_wbpend_end` fail on it). The reference monitor keeps a core listed when its
-  back-invalidation SnpResp comes after the latest cycle the job's timeout could fire, also
-  for an owner's answer taken in the data run, so those tests read the line back with a
-  ReadShared. `vh_llt` computes the reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
+  (`bi_race_sharer_run` and `bi_race_spread` fail on it, and the reference monitor stops
+  both at the next snoop of that sharer). An owner's SnpResp taken 2 or 3 cycles after the
+  data run closes leaves the owner out of the SF, yet the reinstall still back-invalidates
+  another line of the set (`bi_race_owner_end`, `bi_race_wbpend_end` and `late_pay_bi_run`
+  fail on it). The reference monitor takes every answer that comes in the data run and
+  accepts either outcome for one within 4 cycles of the run's close. `vh_llt` computes the reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
   nothing uses.
 - After a failed CleanShared write the LLC holds the line dirty beside the owner that is
   still listed. A later CleanShared of that line snoops the owner and does not write the LLC
