@@ -188,10 +188,10 @@ latest first firing when no data run can follow. A SnpResp within four cycles of
 or in the window of the first firing when a data run may not follow, can go either way,
 and the monitor then accepts the core as listed or not.
 
-Either way, the whole answer goes the same way. A taken answer logs no ``RSP_STRAY``, and
-when nobody else is left to put back, the entry frees without a reinstall and evicts no
-other line of the set. A stray answer is logged and leaves its core listed beside the
-reinstall. The ports show the listing only through later snoops, so the ``bi_race_*``,
+An answer near the close is still either taken or a stray as a whole. A taken answer logs
+no ``RSP_STRAY``, and when nobody else is left to put back, the entry frees without a
+reinstall and evicts no other line of the set. A stray answer is logged and leaves its core
+listed beside the reinstall. The ports show the listing only through later snoops, so the ``bi_race_*``,
 ``bi_late_*`` and ``late_pay_bi*`` tests check this per answer. They probe with a
 ReadUnique of the line and count the back-invalidations of other lines of the set.
 
