@@ -3800,8 +3800,10 @@ module vh_ref_mon (
         ) && history[line].size() != 0)
       lines[line].value_known = 1;
 
-    // Directory update from the snoopee's final state
-    if (resp == VH_ST_I) begin
+    // Directory update from the snoopee's final state. A ReadNoSnp changes no state, also
+    // when its owner answers SnpOnce with I, so that owner stays listed.
+    if (snoops[sidx].opc == VH_SNP_ONCE) begin
+    end else if (resp == VH_ST_I) begin
       if (src < VH_CORE_N) begin
         if (flit[VH_RSP_WBPEND_BIT] && snoops[sidx].opc != VH_SNP_CLEAN_INVALID)
           lines[line].kept[src[4:0]] = 1'b1;
