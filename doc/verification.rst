@@ -994,6 +994,34 @@ Error, robustness and target tests
        after a full I/O write of the line. The upgrader is granted UD, or gets CompData with
        the written data when the write goes first, and a stale writeback never fills the
        LLC beside its copy
+   * - ``error_completion_opcodes``
+     - Every opcode sent with a bad size or alignment, to another slice and from the wrong
+       kind of node, and every undefined opcode, one at a time. Each gets its error
+       completion with htid 0, one count in its class and one log record with the source,
+       address, opcode and txnid. Requests that fail several checks name the first class in
+       table order
+   * - ``read_no_forward``
+     - SnpSharedFwd answered without forwarding by a dirty owner alone or beside a sharer,
+       by a clean owner and by a lone sharer that dropped the line. The slice sends the
+       data, grants UC when no other core is listed, and the owner's data survives once
+       every copy has been dropped
+   * - ``wb_cross_dropped``
+     - A dirty writeback sent while SnpSharedFwd, SnpUnique or SnpUniqueFwd waits in the
+       core's queue. After the SnpSharedFwd the reader drops its copy, and the next read
+       must come from the LLC without a memory read
+   * - ``make_invalid_holders``, ``clean_shared_core``
+     - MakeInvalid from a sharer, beside an M owner, a dirty LLC copy and an SD owner:
+       every listed core is snooped, the requester too, nothing is written, and the next
+       read comes from memory. CleanShared sent by cores beside M, SD and clean owners and
+       a dirty LLC line: memory holds the data at the Comp and the owner stays listed
+   * - ``io_strays``, ``read_nosnp_owner``
+     - A CompAck from an I/O agent with a live htid and SnpData from an agent are strays,
+       and the real answers still complete. ReadNoSnp beside clean, dirty and stale owners
+       leaves the owner listed, also when it answers I
+   * - ``unconfirmed_kept``
+     - A line made unconfirmed by a sharer that answers after the timeout, then written back
+       by its owner and read from the LLC beside the stale sharer. Neither clears the mark,
+       so the reader's Upgrade is served as a ReadUnique with the dirty LLC data granted UD
    * - ``berr_newer_writeback``, ``berr_newer_upgrade``, ``berr_newer_io_write``
      - A newer write of a failed victim line before its B response (a sharer's upgrade and
        writeback, an upgrade still held UD, a full I/O write). The restore leaves the newer

@@ -321,6 +321,14 @@ class vh_tb_tests;
       "qos_order_pool1": t_qos_order(name, 32'h0818_1010, 1);
       "qos_order_share0": t_qos_order(name, 32'h0, 3);
       "io_write_qos_aging": t_io_write_qos_aging();
+      "error_completion_opcodes": t_error_completion_opcodes();
+      "read_no_forward": t_read_no_forward();
+      "wb_cross_dropped": t_wb_cross_dropped();
+      "make_invalid_holders": t_make_invalid_holders();
+      "clean_shared_core": t_clean_shared_core();
+      "io_strays": t_io_strays();
+      "read_nosnp_owner": t_read_nosnp_owner();
+      "unconfirmed_kept": t_unconfirmed_kept();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1097,4 +1105,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_amo_mix.svh"
   `include "vh_tb_tests_birace.svh"
   `include "vh_tb_tests_qos.svh"
+  `include "vh_tb_tests_audit_a.svh"
 endclass
