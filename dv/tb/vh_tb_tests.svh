@@ -329,6 +329,14 @@ class vh_tb_tests;
       "wb_timeout_snp_once": t_wb_timeout(WBT_SNP_ONCE);
       "wb_timeout_clean_sharer": t_wb_timeout_clean_sharer();
       "clean_shared_berr_again": t_clean_shared_berr_again();
+      "error_completion_opcodes": t_error_completion_opcodes();
+      "read_no_forward": t_read_no_forward();
+      "wb_cross_dropped": t_wb_cross_dropped();
+      "make_invalid_holders": t_make_invalid_holders();
+      "clean_shared_core": t_clean_shared_core();
+      "io_strays": t_io_strays();
+      "read_nosnp_owner": t_read_nosnp_owner();
+      "unconfirmed_kept": t_unconfirmed_kept();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1106,4 +1114,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_birace.svh"
   `include "vh_tb_tests_qos.svh"
   `include "vh_tb_tests_wb_timeout.svh"
+  `include "vh_tb_tests_audit_a.svh"
 endclass
