@@ -42,6 +42,14 @@ const
   -- writeback; false counts only answers taken in the job
   DATA_RUN_COUNTS_WBPEND: true;
 
+  -- A writeback whose WrData the timeout closes writes its poisoned line only while the SF
+  -- names its writer as owner; false writes it whoever the writer is
+  WRITEBACK_TIMEOUT_NEEDS_OWNER: true;
+
+  -- A WriteBackClean's WrData can time out as a WriteBackDirty's does. Off, because the
+  -- poisoned line that a clean writeback from the owner writes lies beside memory's good copy.
+  CLEAN_WRITEBACK_TIMES_OUT: false;
+
 type
   Core: scalarset(CORE_COUNT);
   CacheState: enum { C_I, C_SC, C_UC, C_UD, C_SD };
@@ -920,8 +928,20 @@ begin
   sf_owner := src;
 end;
 
+-- A copy that the slice still answers for: a unique or dirty core copy, the LLC's copy, or
+-- memory while it is current. Clean copies beside a dirty owner do not count, because their
+-- holders may drop them silently.
+function GoodCopyLeft(): boolean;
+begin
+  if exists c: Core do IsUnique(cache[c].st) | IsDirty(cache[c].st) endexists then
+    return true;
+  endif;
+  return llc_valid | MemData();
+end;
+
 procedure FinishWriteback();
 var src: Core;
+var writes: boolean;
 begin
   src := trk.src;
   sf_list[src] := false;
@@ -936,16 +956,15 @@ begin
     undefine sf_owner;
   endif;
 
-  if trk.op != OP_EVICT & !trk.unlisted & !trk.wr_inval then
-    if trk.op = OP_WBD then
-      llc_valid := true;
-      llc_dirty := true;
-      llc_data := trk.wr_data;
-    elsif !llc_valid & !HasOwner() then
-      llc_valid := true;
-      llc_dirty := false;
-      llc_data := trk.wr_data;
+  -- A clean writeback allocates only on a miss with no owner left
+  writes := trk.op = OP_WBD | (trk.op = OP_WBC & !llc_valid & !HasOwner());
+  if writes & !trk.unlisted & !trk.wr_inval then
+    if trk.wr_missing then
+      assert !GoodCopyLeft() "poison on a line whose good copy survives";
     endif;
+    llc_valid := true;
+    llc_dirty := trk.op = OP_WBD;
+    llc_data := trk.wr_data;
   endif;
 end;
 
@@ -1628,16 +1647,6 @@ ruleset c: Core do
   end;
 endruleset;
 
--- WrData on its way from a writer that has dropped its current copy, once per run under the
--- same limit. A writeback that crossed a snoop is not timed out here.
-function WriteLive(c: Core): boolean;
-begin
-  if up_dat_ch[c].valid then
-    if up_dat_ch[c].op = DAT_WR then return !up_dat_ch[c].inval; endif;
-  endif;
-  return false;
-end;
-
 -- SnpData promised home and still on its way, once per run under the same limit. The
 -- buffer is closed with every chunk poisoned, which a reader sees, so it counts as current.
 ruleset c: Core do
@@ -1656,18 +1665,31 @@ ruleset c: Core do
   end;
 endruleset;
 
+-- WrData still to come, once per run under the same limit. The writer leaves the SF and
+-- owes its beats either way. A writer that a snoop left in I sends its data marked inval,
+-- so only a writer that the SF still names as owner may hold the only current copy, and
+-- only then is the line written, with every chunk poisoned.
+function WriteOwed(c: Core): boolean;
+begin
+  if up_dat_ch[c].valid then return up_dat_ch[c].op = DAT_WR; endif;
+  -- Before its CompDBIDResp, only a writer that already holds no copy, because the model
+  -- drops the writer's copy only when the CompDBIDResp arrives
+  return rsp_ch[c].valid & cache[c].st = C_I;
+end;
+
 rule "tracker times out on WrData"
-  trk.phase = T_ACTIVE & trk.path = P_WB & trk.op = OP_WBD & trk.wr_wait & !trk.wr_got
-  & !lost_once & !berr_once & (trk.unlisted | WriteLive(trk.src))
+  trk.phase = T_ACTIVE & trk.path = P_WB & trk.wr_wait & !trk.wr_got
+  & (trk.op = OP_WBD | CLEAN_WRITEBACK_TIMES_OUT)
+  & !lost_once & !berr_once & WriteOwed(trk.src)
 ==>
 begin
   lost_once := true;
   owe_wr[trk.src] := true;
   trk.wr_got := true;
   trk.wr_missing := true;
-  trk.wr_inval := false;
-  -- Written with every chunk poisoned, which a reader sees, so it counts as current
-  trk.wr_data := true;
+  trk.wr_inval := WRITEBACK_TIMEOUT_NEEDS_OWNER & !(HasOwner() & sf_owner = trk.src);
+  -- A poisoned line is seen by its reader, so it counts as current
+  if !trk.wr_inval then trk.wr_data := true; endif;
 end;
 
 rule "tracker answers once memory is free"
