@@ -1506,9 +1506,13 @@ The message and pipeline models also cover these rules:
   home into the LLC and completes with DERR, and the restore runs after it.
 - The WrData of a WriteBackDirty, or the SnpData that a tracker's snoopee promised home,
   can come after the tracker timeout, once per run. The writeback's line goes into the LLC
-  dirty with every chunk poisoned, and the snooping request takes a line with every chunk
-  poisoned, as dirty data. The model counts such a line as current because a reader sees
-  the poison, and the beats that come later are strays.
+  dirty with every chunk poisoned when the SF still names its writer as owner, and nothing
+  is written otherwise. The snooping request takes a line with every chunk poisoned, as
+  dirty data. The model counts such a line as current because a reader sees the poison,
+  and the beats that come later are strays. Where the writeback writes its poisoned line,
+  the assertion "poison on a line whose good copy survives" checks that no core holds the
+  line unique or dirty, the LLC holds no copy and memory is stale. Clean copies beside a
+  dirty owner do not count, because their holders may drop them silently.
 - At each timeout the home records what every node still owes: the late SnpResp of a
   tracker or back-invalidation snoop, the SnpData promised home or owed by a late owner,
   and the WrData of a timed out writeback. A stray SnpResp, SnpData or WrData pays its
@@ -1543,22 +1547,23 @@ flight, could not reach it.
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 4,572,593
-     - 104 s
+     - 4,606,422
+     - 91 s
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 28 s
+     - 24 s
      - no error
    * - QoS (``model/vh_qos.m``)
      - 3,086,860
-     - 43 s
+     - 39 s
      - no error
 
 The figures come from one ``make model JOBS=2`` on the 8-core machine beside test runs,
-at a load average between 6 and 8. It took 204 s in all, the rumur and C compile steps
+at a load average of about 2. It took 173 s in all, the rumur and C compile steps
 included. The late back-invalidation snoops, the SnpData and WrData timeouts and the debts
-took the message model from 3,952,861 states to 4,572,593. The state counts of the
+took the message model from 3,952,861 states to 4,572,593, and the writeback timeouts
+with inval set or before the CompDBIDResp arrives to 4,606,422. The state counts of the
 counterexamples below come from single runs on two threads. They change from run to run,
 because the threads share the search, and a run can stop on a different first error.
 
@@ -1571,7 +1576,7 @@ found core 2 as the one other holder and sent it SnpUniqueFwd. Core 2 forwarded 
 clean copy as UC, the dirty LLC copy was dropped, and memory was stale with no dirty copy
 anywhere. ``bi_timeout_dirty_home`` replays this sequence at the top level. With the
 present owner rule below, a silent sharer is never made owner, so setting
-``REINSTALL_SHARED_BESIDE_LLC`` to false alone finds no error in the full 4,572,593 states.
+``REINSTALL_SHARED_BESIDE_LLC`` to false alone finds no error in the full 4,606,422 states.
 With ``REINSTALL_KEEPS_OWNER`` also false, the model fails "snoop filter owner matches a
 unique or dirty copy" first, after 21,298 states, as the earlier owner rule below does.
 
@@ -1653,17 +1658,25 @@ timeout or one WrData timeout. From then on the caches send one request at a tim
 model does not check a request that races a lost or late snoop, its timeout or its
 reinstall, or two requests on a line after a reinstall. With two requests in flight after
 the loss, runs passed 10 million states without an error and without finishing. The WrData
-timeout takes only a WriteBackDirty whose data is current and already on its way, or one
-from an unlisted core. A writeback that crossed a snoop and sends its data with inval set
-is not timed out, nor is the WrData of an atomic or an I/O write, which the model does not
-have. With that writeback timed out too, the model fails "no unique or dirty core copy
-beside an LLC copy" after 153,700 states. Core 1 holds the line in M and sends
-WriteBackDirty, and core 0's ReadUnique is forwarded by core 1 from its writeback buffer
-with wbpend set, so core 1 stays listed. Its writeback is then accepted, and when its
-WrData (inval set) comes after the timeout, the line is written into the LLC dirty with
-every chunk poisoned beside core 0's UD copy. The specification writes such a line as it
-writes any timed-out writeback, which breaks its rule that a valid LLC copy means that no
-core holds UC, UD or SD.
+timeout takes a WriteBackDirty whose data is on its way, inval set or not, or whose writer
+already holds no copy. The WrData of an atomic or an I/O write is not timed out, because
+the model does not have them. With ``WRITEBACK_TIMEOUT_NEEDS_OWNER`` set to false, the
+line is written whoever the writer is, and with the assertion above removed the model
+fails "no unique or dirty core copy beside an LLC copy" after 155,375 states (2 s on two
+threads). Core 1 holds the line in M and sends WriteBackDirty, and core 0's ReadUnique is
+forwarded by core 1 from its writeback buffer with wbpend set, so core 1 stays listed.
+Its writeback is then accepted, and when its WrData (inval set) comes after the timeout,
+the line is written into the LLC dirty with every chunk poisoned beside core 0's UD copy.
+With the assertion in place the same run stops on it first. With a timeout that never
+writes, the model fails "memory is current when nothing is dirty" after 12,503 states,
+when core 1 writes its line back from M and its WrData is late.
+
+The WrData of a WriteBackClean times out only with ``CLEAN_WRITEBACK_TIMES_OUT`` set to
+true, and the model then fails "poison on a line whose good copy survives" after 8,729
+states. Core 1 reads the line alone and is granted UC, then sends WriteBackClean, and its
+WrData comes after the timeout. The SF still names core 1 as owner, so the line goes into
+the LLC clean with every chunk poisoned while memory holds the same data good. When a
+clean writeback writes nothing at its timeout, the model passes with 4,837,472 states.
 
 The debts are cut down too. No node is fenced, so the fence itself, the
 cancelled debts and the dropped flits of a fenced node are left to the RTL tests. A core

@@ -78,7 +78,7 @@ the registers through `sw/vh_regs.h`.
 | Mutants | 30 of 30 killed, none waived, on commit 7f1f3f3 | 30 of 30, at most two waived | `make mutants` |
 | Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit 7f1f3f3. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and is stopped by its completion bound, and F7 runs without the monitor and is stopped by `a_entry_frees`. Neither reaches `a_p0_wait`, because a replayed pass goes back into the pool behind the passes that issued while it waited | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | the whole sweep (610 runs) on commit 72369eb: 610 passed, none failed, `fence_silent_storm` included on seeds 1 to 20 | every run passes | `make sweep` |
-| Protocol models | message model 4,572,593 states in 104 s, pipeline model 1,923,988 states in 28 s, QoS model 3,086,860 states in 43 s, no error, on commit b117c90, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Protocol models | message model 4,606,422 states in 91 s, pipeline model 1,923,988 states in 24 s, QoS model 3,086,860 states in 39 s, no error, 173 s in all, on commit 4e83391, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, whose RTL of many units has changed since; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 38 of 41 units and submodules passed on this tree's RTL of the unit, `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL, and `vh_trk_p0` by 31 ps on its first attempt; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
@@ -340,10 +340,14 @@ found by review, with its reason.
   only beside at most one request. It has no back-invalidation generations. A tracker snoop
   is answered after its timeout at most once per run, only by a core with an Upgrade or
   ExclStore outstanding, and never in a run that loses a back-invalidation snoop. Each run
-  has at most one timeout event, no node is fenced, and a lost snoop records no debt. The
-  QoS model has five requesters, one tracker and three queue entries, with fixed settings,
-  and does not check the overflow turns between classes or the round robin by node.
-- The message model fails "no unique or dirty core copy beside an LLC copy" when a
-  writeback may time out after its writer has answered a ReadUnique's snoop with wbpend:
-  the timeout writes the line into the LLC dirty and poisoned beside the new owner's UD
-  copy. The model leaves writeback timeouts out, and no RTL test places this case.
+  has at most one timeout event, no node is fenced, and a lost snoop records no debt. Only
+  the WrData of a WriteBackDirty times out, once it is on its way or its writer holds no
+  copy. The QoS model has five requesters, one tracker and three queue entries, with fixed
+  settings, and does not check the overflow turns between classes or the round robin by
+  node.
+- The message model fails "poison on a line whose good copy survives" when the WrData of
+  a WriteBackClean from the owner times out. The SF still names the writer as owner, so
+  the line goes into the LLC clean with every chunk poisoned while memory holds the same
+  data good, and every later reader of the LLC copy gets poison. The model times out only
+  the WrData of a WriteBackDirty (`CLEAN_WRITEBACK_TIMES_OUT` puts the clean case back). It
+  passes when a clean writeback writes nothing at its timeout.
