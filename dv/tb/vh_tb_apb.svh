@@ -23,6 +23,11 @@ class vh_tb_apb;
   bit [31:0] last_rdata;
   bit last_err;
 
+  // PPROT driven with every transfer, and the access cycles of the last transfer with PREADY low
+  bit [2:0] prot;
+  int last_waits;
+  int waits;
+
   function new(vh_tb_env env);
     this.env = env;
     reset();
@@ -52,7 +57,7 @@ class vh_tb_apb;
     env.vif.apb_paddr = sel ? cur.addr : '0;
     env.vif.apb_pwdata = sel ? cur.wdata : '0;
     env.vif.apb_pstrb = sel ? cur.strb : '0;
-    env.vif.apb_pprot = '0;
+    env.vif.apb_pprot = sel ? prot : '0;
   endfunction
 
   function void act();
@@ -62,6 +67,7 @@ class vh_tb_apb;
       drive(1, 0);
     end else if (state == SETUP) begin
       state = ACCESS;
+      waits = 0;
       drive(1, 1);
     end else if (state == ACCESS) begin
       drive(1, 1);
@@ -72,9 +78,11 @@ class vh_tb_apb;
   endfunction
 
   function void observe();
+    if (state == ACCESS && !env.vif.apb_pready) waits++;
     if (state == ACCESS && env.vif.apb_pready) begin
       last_rdata = env.vif.apb_prdata;
       last_err = env.vif.apb_pslverr;
+      last_waits = waits;
       done_tag = cur.tag;
       state = DONE;
     end

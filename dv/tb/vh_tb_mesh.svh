@@ -30,6 +30,10 @@ class vh_tb_mesh;
   int recv[3];
   longint last_recv_dat;
 
+  // Outbound RSP flits, kept while log_rsp is set
+  bit log_rsp;
+  rsp_t rsp_seen[$];
+
   // Core to core
   vh_tb_flit_q p2p;
 
@@ -242,6 +246,7 @@ class vh_tb_mesh;
       if (env.trace) env.trace_flit("out", CH_RSP, fbits_t'(env.vif.rsp_out_flit));
       if (held[OUT_RSP] <= 0) env.fail("RSP flit sent without a credit");
       take_outbound(OUT_RSP);
+      if (log_rsp) rsp_seen.push_back(r);
       if (r.src != env.home_id) env.fail($sformatf("RSP flit with src %0d", r.src));
       if (r.tgt >= VH_RQ_N) env.fail($sformatf("RSP flit to node %0d", r.tgt));
       else env.nodes[r.tgt].receive_rsp(r);

@@ -502,7 +502,7 @@ class vh_tb_node;
       d[127:64] = t.compare;
       for (int i = 0; i < n; i++) be[i] = 1;
       if (t.opc == VH_REQ_ATOM_CAS) for (int i = 0; i < n; i++) be[8+i] = 1;
-      send_wrdata(t, d, be, '0, 0, 1);
+      send_wrdata(t, d, be, t.wpsn, 0, 1);
     end else env.fail($sformatf("%s: unexpected RSP opcode %0d", t.describe(), r.opc));
   endfunction
 

@@ -321,6 +321,15 @@ class vh_tb_tests;
       "qos_order_pool1": t_qos_order(name, 32'h0818_1010, 1);
       "qos_order_share0": t_qos_order(name, 32'h0, 3);
       "io_write_qos_aging": t_io_write_qos_aging();
+      "audit_axi_rerr_records": t_audit_axi_rerr_records();
+      "audit_axi_berr_records": t_audit_axi_berr_records();
+      "audit_partial_poison": t_audit_partial_poison();
+      "audit_atomic_poison": t_audit_atomic_poison();
+      "audit_register_fields": t_audit_register_fields();
+      "audit_ingress_records": t_audit_ingress_records();
+      "audit_grant_records": t_audit_grant_records();
+      "audit_credit_max": t_audit_credit_max();
+      "audit_rsp_fields": t_audit_rsp_fields();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1097,4 +1106,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_amo_mix.svh"
   `include "vh_tb_tests_birace.svh"
   `include "vh_tb_tests_qos.svh"
+  `include "vh_tb_tests_audit_b.svh"
 endclass
