@@ -174,6 +174,10 @@ module tb_top;
       u_ref.uncontained_found(sure);
     endfunction
 
+    virtual function void ref_stray_axi(bit allow);
+      u_ref.stray_axi = allow;
+    endfunction
+
 `ifdef VH_GATE
     // The gate-level netlist has no arrays to reach, so a test that needs them stops here
     virtual function int width(int ram);

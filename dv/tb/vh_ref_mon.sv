@@ -315,6 +315,9 @@ module vh_ref_mon (
   int unsigned read_owner[int];
   int unsigned read_beat[int];
   logic [7:0] read_psn[line_t];
+
+  // B and R beats whose ID names nothing outstanding, sent on purpose by a test
+  bit stray_axi;
   int unsigned pending_grants[int];
   int unsigned live_grants[int];
   longint grant_left[int][$];
@@ -4201,7 +4204,8 @@ module vh_ref_mon (
       if (now - aw_since[int'(axi_bid)] > write_wait) write_wait = now - aw_since[int'(axi_bid)];
       aw_since.delete(int'(axi_bid));
     end
-    if (!found) fail($sformatf("AXI B for ID %0d with no write outstanding", axi_bid));
+    if (!found && !stray_axi)
+      fail($sformatf("AXI B for ID %0d with no write outstanding", axi_bid));
   endfunction
 
   function automatic void take_ar();
@@ -4233,7 +4237,7 @@ module vh_ref_mon (
     line_t line;
     logic [3:0] psn;
     if (!read_line.exists(int'(axi_rid))) begin
-      fail($sformatf("AXI R for ID %0d with no read", axi_rid));
+      if (!stray_axi) fail($sformatf("AXI R for ID %0d with no read", axi_rid));
       return;
     end
     line = read_line[int'(axi_rid)];

@@ -28,6 +28,7 @@ virtual class vh_tb_backdoor;
   pure virtual function void poke(int ram, int bank, int index, bd_word_t w);
   pure virtual function void ref_forget(line_t line);
   pure virtual function void ref_uncontained(bit sure);
+  pure virtual function void ref_stray_axi(bit allow);
 endclass
 
 class vh_tb_arrays;

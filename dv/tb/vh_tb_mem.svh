@@ -16,6 +16,19 @@ class vh_tb_mem;
   line_t berr_pending;
   int berr_slot;
 
+  // One B or one two-beat R burst for an ID that names nothing outstanding, sent while the slice
+  // has its ready up
+  int stray_b_id;
+  int stray_r_id;
+  bit [1:0] stray_rresp;
+  bit stray_b_on;
+  bit stray_r_on;
+  int stray_r_beat;
+  int strays_taken;
+
+  // Fail when RREADY or BREADY is high with nothing outstanding
+  bit check_ready;
+
   // Hold AWREADY and WREADY low while set
   bit aw_hold;
   bit w_hold;
@@ -103,6 +116,8 @@ class vh_tb_mem;
     rerr_code = 2'b10;
     berr_code = 2'b10;
     berr_budget = -1;
+    stray_b_id = -1;
+    stray_r_id = -1;
     reset();
   endfunction
 
@@ -157,12 +172,25 @@ class vh_tb_mem;
         r_beat   = 0;
       end
     end
-    env.vif.axi_rvalid = r_active;
-    env.vif.axi_rid = r_active ? VH_AXI_ID_W'(r_cur.id) : '0;
-    env.vif.axi_rdata = r_active ? r_cur.d[r_beat*256+:256] : '0;
-    env.vif.axi_ruser = r_active ? r_cur.p[r_beat*4+:4] : '0;
-    env.vif.axi_rresp = (r_active && r_cur.err) ? rerr_code : 2'b00;
-    env.vif.axi_rlast = r_active && (r_beat == 1);
+    if (!r_active && !stray_r_on && stray_r_id >= 0 && env.vif.axi_rready) begin
+      stray_r_on   = 1;
+      stray_r_beat = 0;
+    end
+    if (stray_r_on) begin
+      env.vif.axi_rvalid = 1;
+      env.vif.axi_rid = VH_AXI_ID_W'(stray_r_id);
+      env.vif.axi_rdata = {8{32'(32'h5700_0000 + stray_r_beat)}};
+      env.vif.axi_ruser = '0;
+      env.vif.axi_rresp = stray_rresp;
+      env.vif.axi_rlast = stray_r_beat == 1;
+    end else begin
+      env.vif.axi_rvalid = r_active;
+      env.vif.axi_rid = r_active ? VH_AXI_ID_W'(r_cur.id) : '0;
+      env.vif.axi_rdata = r_active ? r_cur.d[r_beat*256+:256] : '0;
+      env.vif.axi_ruser = r_active ? r_cur.p[r_beat*4+:4] : '0;
+      env.vif.axi_rresp = (r_active && r_cur.err) ? rerr_code : 2'b00;
+      env.vif.axi_rlast = r_active && (r_beat == 1);
+    end
 
     // Write responses in any order
     ready_idx.delete();
@@ -175,9 +203,10 @@ class vh_tb_mem;
         b_active = 1;
       end
     end
-    env.vif.axi_bvalid = b_active;
-    env.vif.axi_bid = b_active ? VH_AXI_ID_W'(b_cur.id) : '0;
-    env.vif.axi_bresp = (b_active && b_cur.err) ? berr_code : 2'b00;
+    if (!b_active && stray_b_id >= 0 && env.vif.axi_bready) stray_b_on = 1;
+    env.vif.axi_bvalid = b_active || stray_b_on;
+    env.vif.axi_bid = stray_b_on ? VH_AXI_ID_W'(stray_b_id) : b_active ? VH_AXI_ID_W'(b_cur.id) : '0;
+    env.vif.axi_bresp = (!stray_b_on && b_active && b_cur.err) ? berr_code : 2'b00;
   endfunction
 
   function void drive_idle();
@@ -297,8 +326,19 @@ class vh_tb_mem;
       bq.push_back(b);
     end
 
-    // Read data handshake
-    if (r_active && env.vif.axi_rready) begin
+    if (check_ready && env.vif.axi_rready && rd_out == 0 && !arv)
+      env.fail("RREADY high with no read outstanding");
+    if (check_ready && env.vif.axi_bready && wr_out == 0 && !awv)
+      env.fail("BREADY high with no write outstanding");
+
+    // Read data handshake, a beat for an unknown ID first
+    if (stray_r_on && env.vif.axi_rready) begin
+      strays_taken++;
+      if (stray_r_beat == 1) begin
+        stray_r_on = 0;
+        stray_r_id = -1;
+      end else stray_r_beat = 1;
+    end else if (r_active && env.vif.axi_rready) begin
       if (env.trace)
         $display(
             "[%0d] axi R id %0d beat %0d resp %0d", env.now, r_cur.id, r_beat, env.vif.axi_rresp
@@ -311,7 +351,11 @@ class vh_tb_mem;
     end
 
     // The write becomes visible at its response
-    if (b_active && env.vif.axi_bready) begin
+    if (stray_b_on && env.vif.axi_bready) begin
+      strays_taken++;
+      stray_b_on = 0;
+      stray_b_id = -1;
+    end else if (b_active && env.vif.axi_bready) begin
       if (env.trace)
         $display(
             "[%0d] axi B id %0d line %h resp %0d", env.now, b_cur.id, b_cur.line, env.vif.axi_bresp

@@ -330,6 +330,7 @@ class vh_tb_tests;
       "audit_grant_records": t_audit_grant_records();
       "audit_credit_max": t_audit_credit_max();
       "audit_rsp_fields": t_audit_rsp_fields();
+      "audit_axi_stray": t_audit_axi_stray();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask

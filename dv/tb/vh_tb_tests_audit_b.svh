@@ -205,6 +205,7 @@ endtask
 
 task t_audit_axi_rerr_records();
   start();
+  env.mem.check_ready = 1;
   for (int round = 0; round < 14; round++)
     audit_rerr_round(round, round % 7, round < 7 ? 2'b10 : 2'b11);
   env.mem.rerr_code = 2'b10;
@@ -283,6 +284,7 @@ task t_audit_axi_berr_records();
   line_t v;
   int seen;
   start();
+  env.mem.check_ready = 1;
   audit_berr_io(0, 1, 2'b11);
   audit_berr_io(1, 0, 2'b10);
   audit_berr_io(2, 1, 2'b10);
@@ -870,5 +872,112 @@ task t_audit_rsp_fields();
   for (int o = VH_RSP_COMP; o <= VH_RSP_DECLINED; o++)
     expect_that(kinds[o] > 0, $sformatf("no RSP flit of opcode %0d was seen", o));
   env.mesh.log_rsp = 0;
+  env.finish();
+endtask
+
+// B and R for IDs that name nothing outstanding
+// ---------------------------------------------------------------------------
+
+function int audit_free_id(bit busy[64], int count);
+  for (int k = 0; k < count; k++) if (!busy[k]) return k;
+  return -1;
+endfunction
+
+task audit_wait_strays(int want, string what);
+  longint limit = env.now + 2000;
+  while (env.mem.strays_taken < want && env.now < limit) @(posedge env.vif.clk);
+  expect_that(env.mem.strays_taken == want, $sformatf(
+              "%s: the slice took %0d stray beats, expected %0d", what, env.mem.strays_taken, want
+              ));
+endtask
+
+// A stray R burst beside a slow read: both beats are dropped and logged as AXI_LATE with address
+// and tracker 0, an error response also counts AXI_RERR, and the read gets its own data
+task audit_stray_r(line_t z, int n, bit [1:0] rresp, int taken);
+  vh_tb_txn t;
+  int late0;
+  int rerr0;
+  int late1;
+  int rerr1;
+  int id;
+  int first;
+  int second;
+  read_count(VH_EV_AXI_LATE, late0);
+  read_count(VH_EV_AXI_RERR, rerr0);
+  clear_log();
+  t = nd[n].read_shared(z);
+  while (env.mem.rd_out == 0) @(posedge env.vif.clk);
+  id = audit_free_id(env.mem.rd_busy, VH_AXI_RD_N);
+  env.mem.stray_rresp = rresp;
+  env.mem.stray_r_id = id;
+  audit_wait_strays(taken + 2, "R burst for an unknown ID");
+  env.wait_done(t);
+  expect_that(t.psn == 0, $sformatf("read beside a stray R burst has poison %b", t.psn));
+  env.cycles(30);
+  read_count(VH_EV_AXI_LATE, late1);
+  read_count(VH_EV_AXI_RERR, rerr1);
+  expect_that(late1 == late0 + 2, $sformatf(
+              "two stray R beats counted %0d AXI_LATE events, expected 2", late1 - late0));
+  expect_that(rerr1 == rerr0 + (rresp[1] ? 2 : 0), $sformatf(
+              "two stray R beats with RRESP %0d counted %0d AXI_RERR events", rresp, rerr1 - rerr0
+              ));
+  audit_read_log();
+  audit_records_of(VH_EV_AXI_RERR, 0, "stray R beats");
+  audit_records_of(VH_EV_AXI_LATE, 2, "stray R beats");
+  first  = audit_find(VH_EV_AXI_LATE, 0);
+  second = (first < 0) ? -1 : audit_find(VH_EV_AXI_LATE, first + 1);
+  audit_expect_record(first, VH_EV_AXI_LATE, 0, 48'h0, {6'd0, 6'(id), rresp, 1'b0, 1'b0}, 16'hffff,
+                      "AXI_LATE record of stray beat 0");
+  audit_expect_record(second, VH_EV_AXI_LATE, 0, 48'h0, {6'd0, 6'(id), rresp, 1'b1, 1'b0}, 16'hffff,
+                      "AXI_LATE record of stray beat 1");
+endtask
+
+task t_audit_axi_stray();
+  line_t x = env.line_at(760, 88);
+  line_t y = env.line_at(761, 88);
+  vh_tb_txn w;
+  vh_tb_txn v;
+  int id;
+  start();
+  env.mem.check_ready = 1;
+  env.arrays.bd.ref_stray_axi(1);
+
+  // A B for an unknown ID while an I/O write waits for its own. The write's slot stays busy, so
+  // the read-back of the line waits for the real B.
+  env.mem.wr_lat_min = 400;
+  env.mem.wr_lat_max = 400;
+  w = start_home_write(32, x, 0, VH_SIZE_LINE);
+  while (env.mem.wr_out == 0) @(posedge env.vif.clk);
+  id = audit_free_id(env.mem.wr_busy, VH_AXI_WR_N);
+  env.mem.stray_b_id = id;
+  audit_wait_strays(1, "B for an unknown ID");
+  env.cycles(50);
+  expect_that(rd_count(x) == 0 && env.mem.wr_out == 1, $sformatf(
+              "after a stray B: %0d reads of the line and %0d writes outstanding",
+              rd_count(
+                  x
+              ),
+              env.mem.wr_out
+              ));
+
+  // The slot the stray named is then used by a write of its own
+  v = start_home_write(33, y, 0, VH_SIZE_LINE);
+  env.wait_done(w);
+  env.wait_done(v);
+  settle();
+  env.mem.wr_lat_min = 8;
+  env.mem.wr_lat_max = 40;
+
+  // R bursts for unknown IDs beside slow reads
+  env.mem.rd_lat_min = 400;
+  env.mem.rd_lat_max = 400;
+  audit_stray_r(env.line_at(762, 88), 5, 2'b10, 1);
+  audit_stray_r(env.line_at(763, 88), 6, 2'b00, 3);
+  audit_stray_r(env.line_at(764, 88), 7, 2'b11, 5);
+  env.mem.rd_lat_min = 8;
+  env.mem.rd_lat_max = 40;
+  read_expect(8, x, 3'd7, -1, "read of the line written beside a stray B");
+  read_expect(9, y, 3'd7, -1, "read of the line written after a stray B");
+  env.arrays.bd.ref_stray_axi(0);
   env.finish();
 endtask
