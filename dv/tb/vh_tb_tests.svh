@@ -337,6 +337,16 @@ class vh_tb_tests;
       "io_strays": t_io_strays();
       "read_nosnp_owner": t_read_nosnp_owner();
       "unconfirmed_kept": t_unconfirmed_kept();
+      "audit_axi_rerr_records": t_audit_axi_rerr_records();
+      "audit_axi_berr_records": t_audit_axi_berr_records();
+      "audit_partial_poison": t_audit_partial_poison();
+      "audit_atomic_poison": t_audit_atomic_poison();
+      "audit_register_fields": t_audit_register_fields();
+      "audit_ingress_records": t_audit_ingress_records();
+      "audit_grant_records": t_audit_grant_records();
+      "audit_credit_max": t_audit_credit_max();
+      "audit_rsp_fields": t_audit_rsp_fields();
+      "audit_axi_stray": t_audit_axi_stray();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1115,4 +1125,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_qos.svh"
   `include "vh_tb_tests_wb_timeout.svh"
   `include "vh_tb_tests_audit_a.svh"
+  `include "vh_tb_tests_audit_b.svh"
 endclass
