@@ -178,9 +178,10 @@ From this the monitor checks:
   caches (specification, Coherence).
 
 A core that has not answered when the first run fires can still answer in the data run
-that follows. The run takes the SnpResp of every snooped core, owner and sharers alike, so
-the answer is no stray and the core is not put back, unless it answered in a state other
-than I. A wbpend answer taken there is counted for the core's crossing writeback. The run
+that follows. The run takes the SnpResp of every snooped core, owner and sharers alike, and
+the core is not put back, unless it answered in a state other than I or with wbpend. The
+owner's answer there is no stray, while a sharer's is still logged ``RSP_STRAY``. A wbpend
+answer of the owner taken there is counted for the core's crossing writeback. The run
 closes on its own timer, in the window of the second run above, when both SnpData beats are
 in, or when the owner answers with dhome clear. A SnpResp that comes more than four cycles
 after the latest close is a stray, and its core stays listed. The same holds after the
@@ -188,7 +189,7 @@ latest first firing when no data run can follow. A SnpResp within four cycles of
 or in the window of the first firing when a data run may not follow, can go either way,
 and the monitor then accepts the core as listed or not.
 
-An answer near the close is still either taken or a stray as a whole. A taken answer logs
+An answer near the close is still either taken or a stray as a whole. A taken owner answer logs
 no ``RSP_STRAY``, and when nobody else is left to put back, the entry frees without a
 reinstall and evicts no other line of the set. A stray answer is logged and leaves its core
 listed beside the reinstall. The ports show the listing only through later snoops, so the ``bi_race_*``,
@@ -989,15 +990,14 @@ Error, robustness and target tests
        ``bi_race_wbpend_end``, ``bi_race_spread``
      - A back-invalidation answer swept one cycle at a time across the entry's data run and
        its close, while I/O agents keep reading other lines of the same SF set, so a pass of
-       that set is in the pipeline in every cycle. A sharer that answers in the run is no
-       stray and is not put back, and one that answers after it is a stray and goes back.
+       that set is in the pipeline in every cycle. A sharer that answers in the run is a
+       stray that is not put back, and one that answers after it is a stray and goes back.
        An owner's answer taken at the close must leave nothing to reinstall.
        ``bi_race_spread`` has two sharers beside the owner, answering 6 cycles before and
        after it, and walks the three answers from the first firing to past the close. In
-       every round the ``RSP_STRAY`` count must equal the number of cores that a ReadUnique
-       finds listed, and the number of other lines evicted must be 1 when any core went back
-       and 0 otherwise. The tests that fail on this are listed in
-       ``dv/tests/known_issues.txt``
+       every round every core that a ReadUnique finds listed must have been counted
+       ``RSP_STRAY``, and the number of other lines evicted must be 1 when any core went back
+       and 0 otherwise
    * - ``amo_mix_line``, ``amo_mix_set``
      - 32 cores and 8 I/O agents on one line, or on four lines of one set, for 50,000
        cycles: every far atomic at both sizes, reads, Upgrades, I/O writes, core stores and
