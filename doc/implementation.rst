@@ -522,7 +522,10 @@ more than their register file macros, which are taller than a 40% core. For exam
 ``vh_trk_cam``, ``vh_trk_pin``) have more pins than the edge of a 40% core holds, and are
 laid out at 30%. Hold is repaired to a margin of 25 ps (``HOLD_SLACK_MARGIN``), because
 flops that write a register file macro directly otherwise end a few picoseconds short at BC
-after routing (-2.8 ps in ``vh_amo``).
+after routing (-2.8 ps in ``vh_amo``). For ``vh_trk_p0`` timing repair also aims for a setup
+margin of 50 ps (``SETUP_SLACK_MARGIN``), because its detailed route came out 35 ps slower
+than the global route estimate that repair had closed. The write ports of ``vh_dbuf_read``
+get their hold repair without the resizer's buffer cap (``syn/hold_repair.tcl``).
 
 Large units
 ~~~~~~~~~~~

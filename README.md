@@ -78,10 +78,10 @@ the registers through `sw/vh_regs.h`.
 | Mutants | 30 of 30 killed, none waived, on commit 7f1f3f3 | 30 of 30, at most two waived | `make mutants` |
 | Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit 7f1f3f3. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and is stopped by its completion bound, and F7 runs without the monitor and is stopped by `a_entry_frees`. Neither reaches `a_p0_wait`, because a replayed pass goes back into the pool behind the passes that issued while it waited | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | the whole sweep (610 runs) on commit 72369eb: 610 passed, none failed, `fence_silent_storm` included on seeds 1 to 20 | every run passes | `make sweep` |
-| Protocol models | message model 4,606,422 states in 91 s, pipeline model 1,923,988 states in 24 s, QoS model 3,086,860 states in 39 s, no error, 173 s in all, on commit 4e83391, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Protocol models | message model 4,837,472 states in 92 s, pipeline model 1,923,988 states in 24 s, QoS model 3,086,860 states in 38 s, no error, on commit 04ac97a, whose models are this tree's, beside test runs and layouts | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, whose RTL of many units has changed since; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
-| Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_sf_bi` +470.0, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
-| Unit layouts at `SET_W=6` | 38 of 41 units and submodules passed on this tree's RTL of the unit, `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL, and `vh_trk_p0` by 31 ps on its first attempt; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +93.7, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
+| Unit layouts at `SET_W=6` | 39 of 41 units and submodules passed on this tree's RTL of the unit. `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time | On commit 7f1f3f3 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside one layout on the other six cores: lint 107 s, elab 94 s and formal 276 s (97 passed) beside the test step, test 1,865 s (403 passed, 0 failed, 6 known), coverage 9 s, mutants 754 s (37 of 37 killed: 30 mutants and the checker faults F1 to F7), 2,621 s (44 minutes) in all | about half an hour, at most 120 minutes | `.ci/run` |
 
@@ -113,14 +113,14 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_trk_result` | 21,132 | 6,614 | +350 / +789 | +41.9 / +33.8 | 0 | 27 | passed, commit cda910c |
 | `vh_trk_pin` | 12,919 | 4,681 | +1,022 / +1,459 | +47.2 / +30.7 | 0 | 30 | passed, commit f484a48, at 30% utilization for its 2,506 pins |
 | `vh_trk_cam` | 14,038 | 4,722 | +248 / +762 | +50.9 / +31.5 | 0 | 20 | passed, commit 28e9134, whose RTL of the unit is this tree's, at 30% utilization for its pins |
-| `vh_trk_p0` | 34,738 | 12,040 | -31 / +602 | +33.1 / +27.3 | 0 | 49 | failed setup at WC, commit 678e219 (this tree's RTL of the unit), first attempt, 14.8 GB at its peak. The failing path runs through the unit from the input `ent_sla_flat` (a tracker's set) through the set compare and the issue pick to the output `issue_idx`, which the unit constraints give both an input and an output budget; `make synth UNIT=vh_trk_p0 SET_W=6` gives +443.5 ps before placement, so placement across a core sized for its 2,600 pins cost about 470 ps |
+| `vh_trk_p0` | 33,699 | 11,519 | +198 / +729 | +46.6 / +28.1 | 0 | 34 | passed, commit 78c0f33, 12.6 GB at its peak, with timing repair aiming for a 50 ps setup margin. Two runs on the earlier RTL failed setup at WC, by 31 ps and, with that margin, by 7 ps, on the path from the tracker set inputs through the set compare to `issue_idx`, which this tree takes out of the cycle by registering the interlock |
 | `vh_trk_hold` | 1,644 | 448 | +419 / +1,196 | +42.4 / +30.5 | 0 | 7 | passed, commit 72369eb, whose RTL of the unit is this tree's |
 | `vh_trk_restore` | 359 | 85 | +1,532 / +1,730 | +32.0 / +26.0 | 0 | 4 | passed, commit 3c5ca73 |
 | `vh_trk_progress` | 37,095 | 8,890 | +335 / +805 | +54.3 / +33.1 | 0 | 52 | passed, commit 28e9134, whose RTL of the unit is this tree's, 13.7 GB at its peak |
 | `vh_trk_pend` | 38,930 | 9,453 | +44 / +673 | +33.6 / +30.0 | 0 | 43 | passed, commit 678e219, whose RTL of the unit is this tree's, 13.1 GB at its peak, with 8 threads |
-| `vh_dir_stage` | 5,620 | 1,313 | +12 / +667 | +30.2 / +23.4 | 0 | 9 | passed, commit 06615b9, whose RTL of the unit is this tree's |
+| `vh_dir_stage` | 5,312 | 1,292 | +22 / +680 | +29.6 / +25.7 | 0 | 4 | passed, commit 78c0f33 |
 | `vh_sf_pipe` | 27,742 | 7,814 | +70 / +724 | +28.6 / +24.1 | 0 | 32 | passed, commit 678e219, whose RTL of the unit is this tree's; the run before, on commit 06615b9, failed setup by 197 ps at WC on paths from the input `pipe_look_free_clean`, which now only selects between two allocation ways picked ahead of it |
-| `vh_sf_bi` | 27,740 | 7,948 | +11 / +669 | +36.8 / +24.6 | 0 | 38 | passed, commit 72369eb, whose RTL of the unit (with `vh_sf_bi_slot` and `vh_sf_bi_send`) is this tree's, 9.2 GB at its peak |
+| `vh_sf_bi` | 27,674 | 7,910 | +14 / +664 | +35.0 / +25.1 | 0 | 16 | passed, commit 78c0f33 (with `vh_sf_bi_slot` and `vh_sf_bi_send`), 9.7 GB at its peak |
 | `vh_dbuf_read` |  |  |  |  |  |  | failed three times on this tree's RTL, no figure. At 40% utilization (commit 28e9134) detailed placement found no place for 26 cells beside the RAM macros in global routing (DPL-0036). At 25% (commit 72369eb) hold repair in clock tree synthesis stopped at the resizer's buffer cap after 4,220 buffers for 1,370 endpoints, the macro data pins fed straight from the unit's ports. Without the cap (commit 019020f) it placed 5,763 hold buffers and detailed placement then found no place for 77 of them |
 | `vh_dbuf_arm` | 36,234 | 11,455 | +18 / +625 | +71.8 / +32.6 | 0 | 51 | passed, commit 678e219, whose RTL of the unit is this tree's, 12.4 GB at its peak |
 | `vh_dbuf_place` | 26,808 | 6,618 | -30 / +612 | +29.7 / +26.2 | 0 | 22 | failed setup at WC, commit 7f1f3f3 (this tree's RTL of the unit), second attempt, on a path through the unit from the input `iq_addr` through the inbound head's beat-state lookup and the trial select to the write-port output `wr_code`, which the unit constraints give both an input and an output budget. The first attempt, on commit 678e219, before this tree placed the write for each owner of the shared slot and each need of the inbound head ahead of both, failed by 13 ps (26,061 cells) on a path from `amo_dbuf_wr_valid` to `wr_code`. `make synth UNIT=vh_dbuf_place SET_W=6` gives +280 ps on this tree's RTL and +118 on the earlier |
@@ -191,7 +191,7 @@ the netlist of this tree's RTL.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- Of the 41 units and submodules of the layout table, 38 have passed `make pnr` on this
+- Of the 41 units and submodules of the layout table, 39 have passed `make pnr` on this
   tree's RTL of the unit (the table names the commit of each run; a row on an earlier
   commit is one whose RTL has not changed since). `vh_dbuf_read` failed three attempts on
   this tree's RTL: detailed placement found no place for cells beside its RAM macros, first
@@ -204,14 +204,12 @@ found by review, with its reason.
   the inbound head's address through its beat-state lookup to the same output. Both are
   paths from a unit input to a unit output, which the unit constraints give a quarter clock
   each, while in the slice the write port goes straight to the RAM macro pins of
-  `vh_dbuf_read`. Whether the slice closes them was not checked. `vh_trk_p0` failed its first attempt on this tree's RTL by 31
-  ps of setup at WC, on a path from a tracker's set input through the set compare and the
-  issue pick to the `issue_idx` output, which the unit constraints give both an input and an
-  output budget, in a core that its 2,600 pins make wide. The logic that the six large units (`vh_trk`, `vh_sf`,
-  `vh_dbuf`, `vh_mem`, `vh_snp`, `vh_lld`) keep outside their laid-out submodules, and the
-  assembly of those submodules, are not laid out. The full-size `make synth` figure is of
-  commit 95274d9, and only the units that the RTL changes of this tree touch were
-  synthesized on their own.
+  `vh_dbuf_read`. In the full-size netlist of `make synth` on commit f3d8905, whose line
+  buffer RTL is this tree's, the worst path through that write port has +792 ps before
+  placement (an OpenSTA query run by hand, not a make target), but no layout of the slice
+  shows what wires add. The logic that the six large units (`vh_trk`, `vh_sf`, `vh_dbuf`,
+  `vh_mem`, `vh_snp`, `vh_lld`) keep outside their laid-out submodules, and the assembly of
+  those submodules, are not laid out.
 - `vh_ffs` finds the lowest set bit through a ripple, which the laid-out units were signed
   off with. A log-depth form lifts the unit synthesis slack of `vh_arb` from +75.5 ps to
   +266.6 ps, but it would change eight laid-out units, so it waits for their next layout.
@@ -252,14 +250,25 @@ found by review, with its reason.
 - A silent back-invalidation owner stays listed in its state beside its line filled into
   the LLC dirty and poisoned, so the LLC copy and the owner's own dirty copy, if it still has
   one, are both dirty until the owner answers a snoop, writes the line back or forwards it
-  dirty. The reference monitor keeps a core listed when its back-invalidation SnpResp comes
-  after the latest cycle the job's timeout could fire, also for an owner's answer taken in
-  the data run, so the `bi_race_*_end` tests read the line back with a ReadShared.
-  `bi_race_sharer_run` fails on this window: in 11 of its 32 rounds the timeout is counted
-  253 or 264 cycles after the snoop, the owner answers after the window, and the monitor
-  keeps the owner and the sharer listed, while the slice puts back neither after their
-  answers in the data run. With `+phase=32` or `+phase=48` every round passes. `vh_llt` computes the reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
+  dirty. A sharer's SnpResp in the data run is logged `RSP_STRAY`, as the specification
+  has every late answer but the owner's, and still takes the core out of the SF. The
+  reference monitor takes an answer in the run and accepts either outcome for one within 4
+  cycles of the run's close, a window the specification does not give. `vh_llt` computes the
+  reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
   nothing uses.
+- A rule-by-rule audit of the specification against the tests found these places where
+  the specification is silent or disagrees with itself, and the tests accept what the
+  slice does. A dirty owner that answers SnpSharedFwd without forwarding, with nobody else
+  left, is granted SC where the ReadShared row gives UC, and the specification does not
+  say where its dirty data goes. The ReadNoSnp row keeps an owner that answers SnpOnce with
+  I listed, against the closing rule of Home decisions. The resp field of a Comp with DERR,
+  the log record fields of `BUF_CE`, `BUF_UE` and the `UNCONTAINED` record of an array
+  error, whether a B with an unknown ID is logged, and the result of a compare-and-swap that
+  does not match but has a poisoned operand (Home decisions and the error table disagree)
+  are not given. Eight register, credit and reset rules have no test at the ports, among
+  them a credit pulse during reset, counter saturation and the line buffer event order.
+- The message model still puts a sharer that answers in a back-invalidation data run back
+  as a sharer, while the slice leaves it out, so the model checks the older, looser rule.
 - The P0 wait of the completion bound (734 cycles per pass) counts one request per tracker,
   one pass per back-invalidation entry and no B-error restore pass. A tracker that frees
   during the wait and comes back through the successor or atomic port with a new request, a
