@@ -79,7 +79,7 @@ the registers through `sw/vh_regs.h`.
 | Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit 7f1f3f3. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and is stopped by its completion bound, and F7 runs without the monitor and is stopped by `a_entry_frees`. Neither reaches `a_p0_wait`, because a replayed pass goes back into the pool behind the passes that issued while it waited | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | the whole sweep (610 runs) on commit 72369eb: 610 passed, none failed, `fence_silent_storm` included on seeds 1 to 20 | every run passes | `make sweep` |
 | Protocol models | message model 4,837,472 states in 92 s, pipeline model 1,923,988 states in 24 s, QoS model 3,086,860 states in 38 s, no error, on commit 04ac97a, whose models are this tree's, beside test runs and layouts | no error, five minutes on 2 cores | `make model JOBS=2` |
-| Full-size slice, worst setup slack before placement | +102.5 ps, no failing endpoint of 147,209, on commit 95274d9, whose RTL of many units has changed since; 770,681 cells (76,029 flops) and 517 macros, 638,377 um2 of which 542,334 in macros, 62 minutes beside test builds. The worst paths run from the inbound queue of the line buffers to their event queue | 0 ps or more | `make synth` |
+| Full-size slice, worst setup slack before placement | +68.6 ps, no failing endpoint of 146,970, on commit 4e2d5a6, whose RTL is this tree's; 769,228 cells (74,667 flops) and 517 macros, 637,271 um2 of which 542,334 in macros, 18 minutes and 3.4 GB beside test runs. The worst paths run in `vh_arb` from the owed-request store to the shared-pool count | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +93.7, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 39 of 41 units and submodules passed on this tree's RTL of the unit. `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
@@ -181,10 +181,9 @@ each of these tests on 20 or 50 seeds.
 
 ## Release status
 
-This is not release 1.0. Between the design and the release stand new layouts of the
-rows this tree changes and of those without a passing `make pnr` run, the assembly of the
-laid-out parts of the six large units, a full-size `make synth` and a `make gate` run on
-the netlist of this tree's RTL.
+This is not release 1.0. Between the design and the release stand passing layouts of
+`vh_dbuf_read` and `vh_dbuf_place`, the assembly of the laid-out parts of the six large
+units, and a `make gate` run on the netlist of this tree's RTL.
 
 ## Known issues
 
@@ -204,10 +203,9 @@ found by review, with its reason.
   the inbound head's address through its beat-state lookup to the same output. Both are
   paths from a unit input to a unit output, which the unit constraints give a quarter clock
   each, while in the slice the write port goes straight to the RAM macro pins of
-  `vh_dbuf_read`. In the full-size netlist of `make synth` on commit f3d8905, whose line
-  buffer RTL is this tree's, the worst path through that write port has +792 ps before
-  placement (an OpenSTA query run by hand, not a make target), but no layout of the slice
-  shows what wires add. The logic that the six large units (`vh_trk`, `vh_sf`, `vh_dbuf`,
+  `vh_dbuf_read`. In the full-size netlist of `make synth` on commit 4e2d5a6, the worst
+  path through that write port has +878 ps before placement (an OpenSTA query run by hand,
+  not a make target), but no layout of the slice shows what wires add. The logic that the six large units (`vh_trk`, `vh_sf`, `vh_dbuf`,
   `vh_mem`, `vh_snp`, `vh_lld`) keep outside their laid-out submodules, and the assembly of
   those submodules, are not laid out.
 - `vh_ffs` finds the lowest set bit through a ripple, which the laid-out units were signed
