@@ -73,17 +73,17 @@ the registers through `sw/vh_regs.h`.
 | 8 I/O agents with 16 WriteNoSnpFull or WriteNoSnpPtl each in flight, in random classes, half to LLC-resident lines and half to new lines | 0.318 writes per cycle at the reset registers and 0.317 with `QOS_AGING` 16 (+0.2%, seed 1); seeds 2 and 3 give +1.5% and -0.15% | none in the requirements; the test fails when the reset registers give more than 2% less than `QOS_AGING` 16 | `make test` (`io_write_qos_aging`, without the reference monitor) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit 7f1f3f3 (386 runs report the figure), with the fence term only while a node may owe; least margin 6,548 cycles, 8 against a bound of 6,556 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 565,075, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
-| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,856 of 4,877), 99.5% of branches (2,029 of 2,040), 88 of 88 cover points of the test plan, 4 exclusions, on commit 7f1f3f3 (`.ci/run`) | 90%, every cover point | `make coverage` |
-| Formal proofs | 97 proofs passed on commit 7f1f3f3, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
-| Mutants | 30 of 30 killed, none waived, on commit 7f1f3f3 | 30 of 30, at most two waived | `make mutants` |
-| Checker faults | F1 to F7 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit 7f1f3f3. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and is stopped by its completion bound, and F7 runs without the monitor and is stopped by `a_entry_frees`. Neither reaches `a_p0_wait`, because a replayed pass goes back into the pool behind the passes that issued while it waited | every named assertion fires, and a stalled request fails its bound | `make mutants` |
+| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,885 of 4,907), 99.4% of branches (2,034 of 2,046), 88 of 88 cover points of the test plan, 4 exclusions, on commit 4e2d5a6 (`.ci/run`) | 90%, every cover point | `make coverage` |
+| Formal proofs | 97 proofs passed on commit 4e2d5a6, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
+| Mutants | 30 of 30 killed, none waived, on commit 4e2d5a6 | 30 of 30, at most two waived | `make mutants` |
+| Checker faults | F1 to F8 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit 4e2d5a6. F8 gives a tracker allocated while an op is in P2 the stale P3 interlock hit of its old line and is stopped in `unit_p0` by `a_p0_busy`. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and is stopped by its completion bound, and F7 runs without the monitor and is stopped by `a_entry_frees`. Neither reaches `a_p0_wait`, because a replayed pass goes back into the pool behind the passes that issued while it waited | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | the whole sweep (610 runs) on commit 72369eb: 610 passed, none failed, `fence_silent_storm` included on seeds 1 to 20 | every run passes | `make sweep` |
 | Protocol models | message model 4,837,472 states in 92 s, pipeline model 1,923,988 states in 24 s, QoS model 3,086,860 states in 38 s, no error, on commit 04ac97a, whose models are this tree's, beside test runs and layouts | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +68.6 ps, no failing endpoint of 146,970, on commit 4e2d5a6, whose RTL is this tree's; 769,228 cells (74,667 flops) and 517 macros, 637,271 um2 of which 542,334 in macros, 18 minutes and 3.4 GB beside test runs. The worst paths run in `vh_arb` from the owed-request store to the shared-pool count | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +93.7, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 39 of 41 units and submodules passed on this tree's RTL of the unit. `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time | On commit 7f1f3f3 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside one layout on the other six cores: lint 107 s, elab 94 s and formal 276 s (97 passed) beside the test step, test 1,865 s (403 passed, 0 failed, 6 known), coverage 9 s, mutants 754 s (37 of 37 killed: 30 mutants and the checker faults F1 to F7), 2,621 s (44 minutes) in all | about half an hour, at most 120 minutes | `.ci/run` |
+| `.ci/run` wall time | On commit 4e2d5a6 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside a full-size `make synth` on other cores: lint 100 s, elab 88 s and formal 273 s (97 passed) beside the test step, test 2,058 s (444 passed, 0 failed, 3 known), coverage 10 s, mutants 1,018 s (38 of 38 killed: 30 mutants and the checker faults F1 to F8), 3,078 s (51 minutes) in all | about half an hour, at most 120 minutes | `.ci/run` |
 
 ## Layout
 
