@@ -568,7 +568,7 @@ does not hold it). "Others" are the listed cores other than the requester.
        or dirty data came home. A compare-and-swap that does not match, or a poisoned target
        chunk, writes nothing, and a line read from memory is then not allocated.
 
-In every row that snoops, a snoopee that answers with a state other than I, or with wbpend
+In every row that snoops except ReadNoSnp, a snoopee that answers with a state other than I, or with wbpend
 set, or that never answers before the tracker timeout, stays listed, and the line is S
 when no owner remains. An entry with nobody listed is freed.
 
@@ -1680,7 +1680,8 @@ its poison bit.
    * - Atomic on a poisoned chunk
      - The old value returns poisoned and nothing is written
      - 
-   * - Atomic whose operand or compare value is poisoned
+   * - Atomic whose operand or compare value is poisoned (a compare-and-swap that does not
+       match writes nothing)
      - The result is written with the target chunk poisoned, and the old value returns
        as read
      - 
@@ -2230,7 +2231,8 @@ Targets
      - at least 0.45 lines per cycle
    * - All 32 cores doing atomics on one line
      - each request within 3,000 cycles, from its first REQ flit (retries included) to its
-       CompData, with up to four atomics outstanding per core in any QoS classes
+       CompData, with up to four atomics outstanding per core in any QoS classes, with
+       ``QOS_SHARE`` and ``QOS_AGING`` at their reset values
    * - Two agents injecting one malformed message per 100
      - every well-formed transaction completes with correct data, every injection is
        logged in its class, and all 64 trackers are free at drain
