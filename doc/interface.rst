@@ -729,12 +729,22 @@ Each QoS class c has a guaranteed share of the 64 trackers (``QOS_SHARE`` field 
 trackers beyond the sum of the shares form a shared pool. The pool holds 64 minus the sum of
 the shares, but never fewer than one tracker. A tracker counts against its class from
 acceptance, or from its PCrdGrant, until it frees, and a class that holds more trackers than
-its share takes the difference from the pool. A request is accepted when a tracker is free,
-no requester is owed a grant in its class, and either the class is below its share or the
-pool has room while no requester is owed a grant in any class. Otherwise it gets RetryAck
-with its qos, and its requester is owed one more grant in that class. When the shares add up
-to 63 or more, a class with share 0 is served only from the one pool tracker, and a class
-below its share may wait for trackers of other classes to free.
+its share takes the difference from the pool. The grants owed in a class are its queued
+retries and its overflow counts (see below). A grant that has been sent holds a tracker and
+is no longer owed.
+
+A request is accepted when a tracker is free and its class has room for it beyond the
+grants owed. That is the case when the class holds fewer trackers than its share by more
+than the grants owed in the class, or when the pool has more free trackers than the grants
+owed in all classes together. Otherwise it gets RetryAck with its qos, and its requester is
+owed one more grant in that class. A new request therefore never takes a tracker that an
+owed grant could use, and it goes ahead of waiting retries only while there is room for
+every one of them. For example, at the reset shares (8 per class and a pool of 32), suppose
+class 1 holds 12 trackers, the classes together hold 20 trackers beyond their shares, and
+5 grants are owed. A new class 1 request is accepted, because the pool has 12 free trackers.
+With 12 grants owed it would get RetryAck. When the shares add up to 63 or more, a class
+with share 0 is served only from the one pool tracker, and a class below its share may wait
+for trackers of other classes to free.
 
 Retries are recorded in two places. A queue holds up to 128 retries of all classes, one
 entry per RetryAck, in the order they were sent. A RetryAck joins the back of the queue when
@@ -775,7 +785,7 @@ starts from node 0. For example, if requesters 3, 9 and 20 of class 1 each have 
 count of 2, and the last overflow grant of class 1 went to node 9, the next six overflow
 grants of class 1 go to 20, 3, 9, 20, 3 and 9.
 
-At most 16 grants are outstanding, and a grant and a new acceptance in one cycle need two
+At most 32 grants are outstanding, and a grant and a new acceptance in one cycle need two
 free trackers. The response register carries one RetryAck, Declined or PCrdGrant per
 cycle. A request that needs RetryAck or Declined takes it ahead of a grant, which is then
 sent in the next cycle. A grant that has waited a cycle goes first, and the request waits
