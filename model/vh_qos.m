@@ -1,14 +1,19 @@
 -- Retry queue and credit grants of one home slice across the four QoS classes
 
 const
-  REQ_COUNT: 5;
-  TRK_COUNT: 1;
+  REQ_COUNT: 4;
+  TRK_COUNT: 2;
   QUEUE_MAX: 3;
   AGING_MAX: 2;
+
+  -- Half the trackers, as 32 of 64 at full size
+  GRANT_MAX: 1;
 
   -- Rules that a counterexample run can switch off
   AGED_BY_AGE: true;
   AGING_COUNTS_EVERY_CLASS: true;
+  ACCEPT_NEEDS_ROOM_BEYOND_OWED: true;
+  GRANTS_LIMITED: true;
 
 type
   Req: scalarset(REQ_COUNT);
@@ -45,6 +50,8 @@ var
   held: array [Class] of TrkCount;
   -- Counts stop at the largest QOS_AGING of the model, which decides as 255 would
   age: array [Class] of Age;
+  -- Set by an acceptance that leaves room for fewer owed grants than before
+  owed_tracker_taken: boolean;
 
 -- Trackers and room
 
@@ -85,6 +92,12 @@ begin
   return held[c] < share[c];
 end;
 
+function PoolFree(): 0..TRK_COUNT + 4;
+begin
+  if PoolUsed() >= PoolSize() then return 0; endif;
+  return PoolSize() - PoolUsed();
+end;
+
 function HasRoom(c: Class): boolean;
 begin
   return BelowShare(c) | PoolUsed() < PoolSize();
@@ -110,9 +123,76 @@ begin
   return exists r: Req do overflow[r] endexists;
 end;
 
-function AnyOwed(): boolean;
+function OwedIn(c: Class): 0..REQ_COUNT;
+var n: 0..REQ_COUNT;
 begin
-  return queue_length > 0 | AnyOverflow();
+  n := 0;
+  for i: QueueIndex do
+    if i < queue_length then
+      if queue[i].qos = c then n := n + 1; endif;
+    endif;
+  endfor;
+  for r: Req do
+    if overflow[r] & req[r].qos = c then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function OwedTotal(): 0..REQ_COUNT;
+var n: 0..REQ_COUNT;
+begin
+  n := queue_length;
+  for r: Req do
+    if overflow[r] then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function ShareRoom(c: Class): 0..1;
+begin
+  if held[c] >= share[c] then return 0; endif;
+  return share[c] - held[c];
+end;
+
+-- How many owed grants the share room and the pool room can still take
+function OwedCovered(): 0..REQ_COUNT;
+var covered: 0..REQ_COUNT;
+var excess: 0..REQ_COUNT;
+begin
+  covered := 0;
+  excess := 0;
+  for c: Class do
+    if OwedIn(c) <= ShareRoom(c) then
+      covered := covered + OwedIn(c);
+    else
+      covered := covered + ShareRoom(c);
+      excess := excess + OwedIn(c) - ShareRoom(c);
+    endif;
+  endfor;
+  if excess <= PoolFree() then return covered + excess; endif;
+  return covered + PoolFree();
+end;
+
+function Accepts(q: Class): boolean;
+begin
+  if !TrkFree() then return false; endif;
+  if !ACCEPT_NEEDS_ROOM_BEYOND_OWED then return true; endif;
+  return held[q] + OwedIn(q) < share[q] | PoolFree() > OwedTotal();
+end;
+
+function GrantsOut(): 0..REQ_COUNT;
+var n: 0..REQ_COUNT;
+begin
+  n := 0;
+  for r: Req do
+    if req[r].state = R_GRANTED then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function GrantSlot(): boolean;
+begin
+  return TrkFree() & (GrantsOut() < GRANT_MAX | !GRANTS_LIMITED);
 end;
 
 function Aged(c: Class): boolean;
@@ -211,6 +291,7 @@ ruleset s0: Share; s1: Share; s2: Share; s3: Share; a: Aging do
       undefine queue[i];
     endfor;
     queue_length := 0;
+    owed_tracker_taken := false;
     for c: Class do
       held[c] := 0;
       age[c] := 0;
@@ -224,11 +305,14 @@ ruleset r: Req; q: Class do
   rule "request arrives"
     req[r].state = R_IDLE
   ==>
+  var covered: 0..REQ_COUNT;
   begin
     req[r].qos := q;
-    if TrkFree() & !Owed(q) & (BelowShare(q) | (PoolUsed() < PoolSize() & !AnyOwed())) then
+    if Accepts(q) then
+      covered := OwedCovered();
       held[q] := held[q] + 1;
       req[r].state := R_ACTIVE;
+      if OwedCovered() < covered then owed_tracker_taken := true; endif;
     else
       req[r].state := R_RETRIED;
       if queue_length < QUEUE_MAX & !AnyOverflow() then
@@ -264,7 +348,7 @@ endruleset;
 -- Grants
 
 rule "queued retry granted"
-  TrkFree() & QueuePick() != QUEUE_MAX
+  GrantSlot() & QueuePick() != QUEUE_MAX
 ==>
 var p: QueueIndex;
 var r: Req;
@@ -287,7 +371,7 @@ end;
 -- symmetry of the requesters.
 ruleset r: Req do
   rule "overflow retry granted"
-    TrkFree() & QueuePick() = QUEUE_MAX & overflow[r] & HasRoom(req[r].qos)
+    GrantSlot() & QueuePick() = QUEUE_MAX & overflow[r] & HasRoom(req[r].qos)
   ==>
   begin
     overflow[r] := false;
@@ -312,6 +396,24 @@ invariant "every retried request is recorded once"
 invariant "trackers are never overcommitted"
   HeldTotal() <= TRK_COUNT;
 
+invariant "no more grants are outstanding than the limit"
+  GrantsOut() <= GRANT_MAX;
+
+invariant "a new request never takes a tracker that an owed grant could use"
+  !owed_tracker_taken;
+
 -- A retry that is never granted shows as a deadlock once every requester waits, and rumur
 -- checks that by itself
+
+-- Reach checks, each an error when never hit
+cover "a retry overflows"
+  AnyOverflow();
+
+cover "a grant waits for the limit"
+  GrantsOut() = GRANT_MAX & TrkFree() & QueuePick() != QUEUE_MAX;
+
+cover "a retry is passed QOS_AGING times at the largest setting"
+  exists i: QueueIndex do
+    i < queue_length & queue[i].passed = AGING_MAX & aging = AGING_MAX
+  endexists;
 
