@@ -38,6 +38,10 @@ const
   -- sender's debt; false drops it as a stray and leaves the debt standing
   STRAY_PAYS_DEBT: true;
 
+  -- A core other than the owner that answers I without wbpend in a back-invalidation data
+  -- run is not put back; false puts it back as a sharer
+  DATA_RUN_DROPS_SHARER: true;
+
   -- A wbpend answer that a back-invalidation data run takes counts for the core's crossing
   -- writeback; false counts only answers taken in the job
   DATA_RUN_COUNTS_WBPEND: true;
@@ -1524,6 +1528,9 @@ ruleset c: Core do
       -- A stray, neither taken nor counted
       if !owe_bi_rsp[c] then error "stray back-invalidation SnpResp that pays no debt"; endif;
       if STRAY_PAYS_DEBT then owe_bi_rsp[c] := false; endif;
+      if BiRunning() & !msg.wbpend & DATA_RUN_DROPS_SHARER then
+        bi.reinstall[c] := false;
+      endif;
 
     elsif msg.bi then
       bi.waiting[c] := false;
