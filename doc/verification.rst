@@ -1535,7 +1535,8 @@ The message and pipeline models also cover these rules:
   timeout. For a late owner the entry runs its timer once more, takes the owner's SnpResp
   and SnpData in that data run and does not put the owner back. A wbpend answer taken
   there counts for the core's crossing writeback, as one taken in the job does. The late
-  answer of any other core is a stray, and that core is put back as a sharer.
+  answer of any other core is a stray. When it comes in the data run without wbpend, that
+  core is not put back, and otherwise it goes back as a sharer.
 - A tracker snoop can be answered after the tracker timeout, once per run, by a core with
   an Upgrade or ExclStore outstanding that gave up its copy without data. The core stays
   listed, its SnpResp is a stray, and the line is marked unconfirmed. The mark
@@ -1576,21 +1577,55 @@ The message and pipeline models also cover these rules:
   writeback, clean writeback or Evict from a core that the SF does not list, from the end
   of the back-invalidation until the lookup of the request.
 
-The QoS model (``model/vh_qos.m``) has five requesters, one tracker and a retry queue of
+The QoS model (``model/vh_qos.m``) has four requesters, two trackers and a retry queue of
 three entries, so that retries also overflow. Each request draws its class, and every
-setting with each ``QOS_SHARE`` field 0 or 1 and ``QOS_AGING`` 1 or 2 is a start state.
-Acceptance, room, the pool, the aging counts and the grant order follow the specification,
-and each queued retry counts the grants that go to younger retries while its class has
-room. The invariant "a retry is passed by at most QOS_AGING younger ones" checks the
-bound. The model also checks that each retry is recorded exactly once and that no more
-trackers are held than exist, and rumur's own deadlock check fails a run in which every
-requester waits for a grant that never comes. Aging counts stop at 2, which decides as 255
-does because no larger ``QOS_AGING`` is modeled. The overflow is granted to any requester
-with a count whose class has room, as in the message model, so the turns between classes
-and the round robin by node are not checked. The settings do not change during a run, and
-the limit of 16 grants and the single response per cycle are not modeled. The bound needs
-three retries queued behind a busy tracker, so the message model, with two requests in
-flight, could not reach it.
+setting with each ``QOS_SHARE`` field 0 or 1 and ``QOS_AGING`` 1 or 2 is a start state, so
+the pool holds two trackers, one, or the single tracker kept when the shares add up to two
+or more. At most one grant may be outstanding (``GRANT_MAX``), which is half the trackers as
+32 is of 64. Acceptance, room, the pool, the aging counts and the grant order follow the
+specification. A request is accepted only while its class has room beyond the grants owed,
+counted per class as its queued retries plus its overflow counts, and each queued retry
+counts the grants that go to younger retries while its class has room.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Property
+     - What it checks
+   * - "a retry is passed by at most QOS_AGING younger ones"
+     - The grant order bound for every queued retry
+   * - "every retried request is recorded once"
+     - Each retried request is either in the queue or has an overflow count, never both
+   * - "trackers are never overcommitted"
+     - Trackers held by accepted requests and by grants never exceed the trackers
+   * - "no more grants are outstanding than the limit"
+     - Grants sent and not yet used never exceed ``GRANT_MAX``
+   * - "a new request never takes a tracker that an owed grant could use"
+     - An acceptance never lowers the number of owed grants that the share room and the
+       free pool trackers can still take
+
+Rumur's own deadlock check also fails a run in which every requester waits for a grant
+that never comes. A liveness property for one retry stuck while other requesters keep
+running took the run far past five minutes, so the model has none. Three cover properties
+fail the run when a retry never overflows, a grant is never held back by the limit, or no
+retry is ever passed twice at ``QOS_AGING`` 2.
+
+We count the room that an owed grant could use from the shares and the pool, not from the
+free trackers. When the shares add up to more than the trackers, a class below its share
+can find no tracker free, and the specification lets it wait for other classes to free
+theirs. The property would fail on that case if it counted free trackers, so it leaves it
+out.
+
+Aging counts stop at 2, which decides as 255 does because no larger ``QOS_AGING`` is
+modeled. The overflow is granted to any requester with a count whose class has room, as in
+the message model, so the turns between classes and the round robin by node are not
+checked. The settings do not change during a run. Each step of the model is one event, so
+the single response per cycle and the two free trackers needed for a grant beside an
+acceptance in one cycle are not modeled. Trackers held back by debts, ``GRANT_RECLAIM``,
+credited requests and PrefetchRead decline are left out as well. The bound needs retries
+queued behind busy trackers while younger ones pass them, so the message model, with two
+requests in flight, could not reach it.
 
 .. list-table::
    :header-rows: 1
@@ -1619,6 +1654,39 @@ took the message model from 3,952,861 states to 4,572,593, and the writeback tim
 with inval set or before the CompDBIDResp arrives to 4,606,422. The state counts of the
 counterexamples below come from single runs on two threads. They change from run to run,
 because the threads share the search, and a run can stop on a different first error.
+
+Each QoS property fails on a copy of the model with its rule weakened.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Copy
+     - Fails
+     - After
+   * - ``ACCEPT_NEEDS_ROOM_BEYOND_OWED`` false (accepts whenever a tracker is free)
+     - "a new request never takes a tracker that an owed grant could use"
+     - 7,320 states
+   * - ``GRANTS_LIMITED`` false
+     - "no more grants are outstanding than the limit"
+     - 37,620 states
+   * - ``AGED_BY_AGE`` false
+     - "a retry is passed by at most QOS_AGING younger ones"
+     - 57,423 states
+   * - ``AGING_COUNTS_EVERY_CLASS`` false
+     - "a retry is passed by at most QOS_AGING younger ones"
+     - 46,767 states
+
+In the first copy every share is 0, so the pool holds both trackers. Two class 0 requests
+take them and a third is retried and queued. One tracker frees, and a new class 0 request
+takes it ahead of the queued retry. In the second copy two requests are queued behind both
+trackers, both trackers free, and the two retries are granted one after the other.
+
+A sharer that answers I without wbpend in a back-invalidation data run is left out of the
+reinstall (``DATA_RUN_DROPS_SHARER``). With the constant set to false, the core goes back
+as a sharer, and the message model finds no error in 4,837,472 states, against
+4,839,406 with the rule. No invariant depends on the rule, because a listed core that holds
+nothing only costs a snoop, and the SF stays a superset of the caches either way.
 
 Before the reinstall rule was changed, the message model failed "memory is current when
 nothing is dirty". Core 1 holds the line in M and core 2 gets it by forwarding, so core 1
@@ -1739,7 +1807,9 @@ of the back-invalidation entry, so the next eviction and the next lookup of the 
 until every late answer has come, and a late answer never meets a reused generation. A
 late owner always answers within its data run, so a run that ends with nothing, its
 poisoned fill and the owner put back beside it are not modeled. A lost owner is still put
-back without the fill.
+back without the fill. The data run is modeled only for a late owner. When a timeout
+leaves only data that a core promised home, the reinstall does not wait for it, and a
+sharer that answers late in that time is put back.
 
 The B error is cut down as the lost snoops are. One dirty LLC victim write per run
 fails, evicted while no request is in flight and only in a run that has no timeout, and

@@ -262,8 +262,6 @@ found by review, with its reason.
   of `BUF_CE`, `BUF_UE` and the `UNCONTAINED` record of an array error, and whether a B with
   an unknown ID is logged are not given. Eight register, credit and reset rules have no test at the ports, among
   them a credit pulse during reset, counter saturation and the line buffer event order.
-- The message model still puts a sharer that answers in a back-invalidation data run back
-  as a sharer, while the slice leaves it out, so the model checks the older, looser rule.
 - The P0 wait of the completion bound (734 cycles per pass) counts one request per tracker,
   one pass per back-invalidation entry and no B-error restore pass. A tracker that frees
   during the wait and comes back through the successor or atomic port with a new request, a
@@ -335,6 +333,6 @@ found by review, with its reason.
   ExclStore outstanding, and never in a run that loses a back-invalidation snoop. Each run
   has at most one timeout event, no node is fenced, and a lost snoop records no debt. Only
   the WrData of a writeback times out, once it is on its way or its writer holds no copy.
-  The QoS model has five requesters, one tracker and three queue entries, with fixed
-  settings, and does not check the overflow turns between classes or the round robin by
-  node.
+  The QoS model has four requesters, two trackers, one outstanding grant and three queue
+  entries, with fixed settings, and does not check the overflow turns between classes or
+  the round robin by node.
