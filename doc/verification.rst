@@ -1598,7 +1598,7 @@ counts the grants that go to younger retries while its class has room.
    * - "every retried request is recorded once"
      - Each retried request is either in the queue or has an overflow count, never both
    * - "trackers are never overcommitted"
-     - Trackers held by accepted requests and by grants never exceed the trackers
+     - Trackers held by accepted requests and by grants never exceed the two trackers
    * - "no more grants are outstanding than the limit"
      - Grants sent and not yet used never exceed ``GRANT_MAX``
    * - "a new request never takes a tracker that an owed grant could use"
@@ -1606,8 +1606,9 @@ counts the grants that go to younger retries while its class has room.
        free pool trackers can still take
 
 Rumur's own deadlock check also fails a run in which every requester waits for a grant
-that never comes. A liveness property for one retry stuck while other requesters keep
-running took the run far past five minutes, so the model has none. Three cover properties
+that never comes. A liveness property that each retried request can still be granted,
+which would also catch one retry stuck while other requesters keep running, took a run with
+five requesters to 414 s, so the model has none. Three cover properties
 fail the run when a retry never overflows, a grant is never held back by the limit, or no
 retry is ever passed twice at ``QOS_AGING`` 2.
 
@@ -1635,27 +1636,25 @@ requests in flight, could not reach it.
      - Time (2 threads)
      - Result
    * - message (``model/vh_msg.m``)
-     - 4,606,422
-     - 91 s
+     - 4,839,406
+     - 130 s
      - no error
    * - pipeline (``model/vh_pipe.m``)
      - 1,923,988
-     - 24 s
+     - 35 s
      - no error
    * - QoS (``model/vh_qos.m``)
-     - 3,086,860
-     - 39 s
+     - 944,375
+     - 21 s
      - no error
 
-The figures come from one ``make model JOBS=2`` on the 8-core machine beside test runs,
-at a load average of about 2. It took 173 s in all, the rumur and C compile steps
-included. The late back-invalidation snoops, the SnpData and WrData timeouts and the debts
-took the message model from 3,952,861 states to 4,572,593, and the writeback timeouts
-with inval set or before the CompDBIDResp arrives to 4,606,422. The state counts of the
+The figures come from one run of ``scripts/run_models.py`` with two threads on the 8-core
+machine, beside test runs that kept the load average near 8. The state counts of the
 counterexamples below come from single runs on two threads. They change from run to run,
 because the threads share the search, and a run can stop on a different first error.
 
-Each QoS property fails on a copy of the model with its rule weakened.
+The grant limit, the room rule and the aging bound each fail on a copy of the QoS model
+with one rule weakened.
 
 .. list-table::
    :header-rows: 1

@@ -78,7 +78,7 @@ the registers through `sw/vh_regs.h`.
 | Mutants | 30 of 30 killed, none waived, on commit 4e2d5a6 | 30 of 30, at most two waived | `make mutants` |
 | Checker faults | F1 to F8 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit 4e2d5a6. F8 gives a tracker allocated while an op is in P2 the stale P3 interlock hit of its old line and is stopped in `unit_p0` by `a_p0_busy`. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and is stopped by its completion bound, and F7 runs without the monitor and is stopped by `a_entry_frees`. Neither reaches `a_p0_wait`, because a replayed pass goes back into the pool behind the passes that issued while it waited | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | the whole sweep (610 runs) on commit 72369eb: 610 passed, none failed, `fence_silent_storm` included on seeds 1 to 20 | every run passes | `make sweep` |
-| Protocol models | message model 4,837,472 states in 92 s, pipeline model 1,923,988 states in 24 s, QoS model 3,086,860 states in 38 s, no error, on commit 04ac97a, whose models are this tree's, beside test runs and layouts | no error, five minutes on 2 cores | `make model JOBS=2` |
+| Protocol models | message model 4,839,406 states in 130 s, pipeline model 1,923,988 states in 35 s, QoS model 944,375 states in 21 s, no error, on commit 33801e6, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +68.6 ps, no failing endpoint of 146,970, on commit 4e2d5a6, whose RTL is this tree's; 769,228 cells (74,667 flops) and 517 macros, 637,271 um2 of which 542,334 in macros, 18 minutes and 3.4 GB beside test runs. The worst paths run in `vh_arb` from the owed-request store to the shared-pool count | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +93.7, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 39 of 41 units and submodules passed on this tree's RTL of the unit. `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
