@@ -1680,6 +1680,9 @@ In the first copy every share is 0, so the pool holds both trackers. Two class 0
 take them and a third is retried and queued. One tracker frees, and a new class 0 request
 takes it ahead of the queued retry. In the second copy two requests are queued behind both
 trackers, both trackers free, and the two retries are granted one after the other.
+A copy that retries a request whenever its class is owed a grant, or for the pool whenever
+any class is, passes every property (943,995 states). So the room property catches only an
+acceptance that is too eager, not one that retries more than it must.
 
 A sharer that answers I without wbpend in a back-invalidation data run is left out of the
 reinstall (``DATA_RUN_DROPS_SHARER``). With the constant set to false, the core goes back
