@@ -487,9 +487,13 @@ does not hold it). "Others" are the listed cores other than the requester.
        LLC keeps the line. Nothing listed and LLC miss: CompData UC streamed from memory,
        and the requester becomes the owner. The requester is added to the sharers. After a
        forwarding snoop the line is O when the snoopee answered SD and S otherwise. When
-       the snoopee does not forward, the slice sends CompData SC from data sent home or
-       from the LLC, else from memory, granting UC (and making the requester the owner)
-       when no other core remains listed and SC otherwise.
+       the snoopee does not forward, the slice sends the data itself. Data that comes home
+       in full is granted SC, and dirty data is also written into the LLC dirty. Without
+       data home, an LLC copy is granted SC. Otherwise the line is read from memory and
+       granted UC, with the requester made the owner, when no other core remains listed,
+       and SC otherwise. For example, when a core in M answers I with its dirty data home
+       and no other core is listed, the requester gets SC, the line is S with the
+       requester as its one sharer, and the LLC holds the data dirty.
    * - ReadUnique
      - The owner is the one other holder: SnpUniqueFwd to it, and it forwards CompData UC
        (UD if it held dirty data). Data that it also sends home is dropped. Otherwise
@@ -536,9 +540,9 @@ does not hold it). "Others" are the listed cores other than the requester.
        or with no owner at all, is written to memory and marked clean. The LLC can hold
        such a copy beside an owner after a failed CleanShared write (see `Memory port`_).
        Comp follows the AXI write response when something was written, and at once
-       otherwise. Comp carries err DERR when that write got an error response or the
-       tracker timeout closed the wait for it, and also when the timeout closed the wait
-       for some or all of the owner's dirty data or for its SnpResp (see
+       otherwise. Comp carries resp I. It carries err DERR when that write got an error
+       response or the tracker timeout closed the wait for it, and also when the timeout
+       closed the wait for some or all of the owner's dirty data or for its SnpResp (see
        `Tracker timeout`_). This holds for the write of the owner's data and for that of
        the dirty LLC line alike. When the write of the owner's data fails or its wait is
        closed by the timeout, and the owner answered and is still listed in U, the owner
@@ -1530,8 +1534,8 @@ that its htid names.
 The error completion of a malformed ReadShared, ReadUnique, ReadNoSnp, ExclLoad or
 PrefetchRead is CompData (two beats, resp I, err DERR, every poison bit set, data 0) with
 no CompAck expected. For an atomic it is one CompData beat of the same form. For every
-other request it is Comp with err DERR. Every error completion carries htid 0 and the
-request's txnid.
+other request it is Comp with resp I and err DERR. Every error completion carries htid 0
+and the request's txnid.
 
 A SnpResp is a stray when its htid names no running snoop job (a tracker or
 back-invalidation entry that is free, or a stale generation), when its source is not a
@@ -2102,7 +2106,9 @@ beat dropped at its write, ``AXI_LATE``, ``BUF_CE``. Up to eight events wait beh
 on offer, and an event that finds eight waiting is only counted. The log keeps the first eight taken
 events after a clear, and a taken event that finds it full sets overflow. RAS_FIRST
 holds the first taken event after a clear. An event taken in the cycle of a clear is kept
-as the first entry.
+as the first entry. The ``UNCONTAINED`` event that comes with an ``SF_UE_TAG`` or an
+``LLT_UE`` is counted and sets its RAS_STATUS bit, but it is never offered to the log, so
+the array error's own record stands for both.
 
 .. list-table:: Log record contents
    :header-rows: 1
@@ -2169,6 +2175,14 @@ as the first entry.
      - line address
      - 0
      - write slot [15:11], uncorrectable [10], chunk [9:8], syndrome [7:0]
+   * - ``BUF_CE``, ``BUF_UE``
+     - 0
+     - 0
+     - ALU read [12], buffer [11:5], beat [4], one bit per chunk in error [3:0]. The
+       buffer is the tracker number, or 64 + n for back-invalidation entry n. Each read
+       that finds an error raises its own event, so a beat read twice is counted twice.
+       A read by the ALU also checks the operand store, and an error in operand word 0
+       or 1 sets chunk bit 0 or 1
    * - ``BI_TIMEOUT``, and the ``UNCONTAINED`` entry of a back-invalidation
      - line address
      - 0

@@ -254,14 +254,11 @@ found by review, with its reason.
   cycles of the run's close, a window the specification does not give. `vh_llt` computes the
   reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
   nothing uses.
-- A rule-by-rule audit of the specification against the tests found these places where
-  the specification is silent or disagrees with itself, and the tests accept what the
-  slice does. A dirty owner that answers SnpSharedFwd without forwarding, with nobody else
-  left, is granted SC where the ReadShared row gives UC, and the specification does not
-  say where its dirty data goes. The resp field of a Comp with DERR, the log record fields
-  of `BUF_CE`, `BUF_UE` and the `UNCONTAINED` record of an array error, and whether a B with
-  an unknown ID is logged are not given. Eight register, credit and reset rules have no test at the ports, among
-  them a credit pulse during reset, counter saturation and the line buffer event order.
+- A rule-by-rule audit of the specification against the tests found places where the
+  specification is silent, and the tests accept what the slice does. Whether a B with an
+  unknown ID is logged is not given. Eight register, credit and reset rules have no test
+  at the ports, among them a credit pulse during reset, counter saturation and the line
+  buffer event order.
 - The message model still puts a sharer that answers in a back-invalidation data run back
   as a sharer, while the slice leaves it out, so the model checks the older, looser rule.
 - The P0 wait of the completion bound (734 cycles per pass) counts one request per tracker,
