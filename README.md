@@ -259,8 +259,6 @@ found by review, with its reason.
   unknown ID is logged is not given. Eight register, credit and reset rules have no test
   at the ports, among them a credit pulse during reset, counter saturation and the line
   buffer event order.
-- The message model still puts a sharer that answers in a back-invalidation data run back
-  as a sharer, while the slice leaves it out, so the model checks the older, looser rule.
 - The P0 wait of the completion bound (734 cycles per pass) counts one request per tracker,
   one pass per back-invalidation entry and no B-error restore pass. A tracker that frees
   during the wait and comes back through the successor or atomic port with a new request, a
