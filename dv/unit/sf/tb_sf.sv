@@ -1400,30 +1400,34 @@ module tb_sf;
     end
   endtask
 
-  // Every line of the set shared by the given cores and nobody else
-  task automatic set_holders(int set, bit [31:0] holders);
+  // Every line of the set forced to one SF state, owner and sharers
+  task automatic force_lines(int set, bit [1:0] state, bit [4:0] owner, bit [31:0] sharers);
     for (int w = 0; w < WAYS; w++) begin
       automatic op_t op = make_op(VH_OPK_REQ, {m_tag[set][w], SET_W'(set)}, 16'd0);
       op.forced = 1;
-      op.f_state = VH_SF_S;
-      op.f_owner = 5'd0;
-      op.f_sharers = holders;
-      pending.push_back(op);
-    end
-    drain_pipe();
-  endtask
-
-  // Every line of the set held in O by one core beside the given sharers
-  task automatic set_owned(int set, bit [4:0] owner, bit [31:0] sharers);
-    for (int w = 0; w < WAYS; w++) begin
-      automatic op_t op = make_op(VH_OPK_REQ, {m_tag[set][w], SET_W'(set)}, 16'd0);
-      op.forced = 1;
-      op.f_state = VH_SF_O;
+      op.f_state = state;
       op.f_owner = owner;
       op.f_sharers = sharers;
       pending.push_back(op);
     end
     drain_pipe();
+  endtask
+
+  // Forced victim whose snoops are answered from here on. With watch set, its LLC writes are
+  // counted in watch_bia.
+  task automatic take_victim(input int set, input int salt, input bit watch, output bit [36:0] line,
+                             output bit [31:0] holders, output bit [1:0] state,
+                             output bit [4:0] owner);
+    force_victim(set, salt);
+    snp_mode = MODE_ANSWER;
+    line = bim[bim.size()-1].sla;
+    if (watch) begin
+      watch_sla = line;
+      watch_bia = 0;
+    end
+    holders = bim[bim.size()-1].vec;
+    state   = bim[bim.size()-1].own_state;
+    owner   = bim[bim.size()-1].owner;
   endtask
 
   initial begin
@@ -1624,17 +1628,12 @@ module tb_sf;
     snp_mode = MODE_TIMEOUT;
     set = 5;
     fill_set(set);
-    set_holders(set, 32'h0000_0611);
+    force_lines(set, VH_SF_S, 5'd0, 32'h0000_0611);
     timeout_dhome = 0;
     timeout_keep = 32'hffff_ffff;
     aborts = 0;
     abort_delay = 2;
-    force_victim(set, 100);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    holders = bim[bim.size()-1].vec;
-    ev_state = bim[bim.size()-1].own_state;
-    ev_owner = bim[bim.size()-1].owner;
+    take_victim(set, 100, 0, line, holders, ev_state, ev_owner);
     wait_free(bim[bim.size()-1].bi, 1);
     ev_expect[VH_EV_BI_TIMEOUT]++;
     check_events("timeout without data");
@@ -1650,11 +1649,8 @@ module tb_sf;
     snp_mode = MODE_TIMEOUT;
     set = 9;
     fill_set(set);
-    set_holders(set, 32'h0000_0300);
-    force_victim(set, 120);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    holders = bim[bim.size()-1].vec;
+    force_lines(set, VH_SF_S, 5'd0, 32'h0000_0300);
+    take_victim(set, 120, 0, line, holders, ev_state, ev_owner);
     fence_cores = 32'h0000_0100;
     wait_free(bim[bim.size()-1].bi, 1);
     ev_expect[VH_EV_BI_TIMEOUT]++;
@@ -1670,13 +1666,8 @@ module tb_sf;
     snp_mode = MODE_TIMEOUT;
     set = 8;
     fill_set(set);
-    set_holders(set, 32'h0010_0040);
-    force_victim(set, 150);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    holders = bim[bim.size()-1].vec;
-    ev_state = bim[bim.size()-1].own_state;
-    ev_owner = bim[bim.size()-1].owner;
+    force_lines(set, VH_SF_S, 5'd0, 32'h0010_0040);
+    take_victim(set, 150, 0, line, holders, ev_state, ev_owner);
     llc_dirty[line] = 1;
     wait_free(bim[bim.size()-1].bi, 1);
     ev_expect[VH_EV_BI_TIMEOUT]++;
@@ -1690,14 +1681,9 @@ module tb_sf;
     snp_mode = MODE_TIMEOUT;
     set = 10;
     fill_set(set);
-    set_holders(set, 32'h8000_0001);
+    force_lines(set, VH_SF_S, 5'd0, 32'h8000_0001);
     gnt_block = 1;
-    force_victim(set, 400);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    holders = bim[bim.size()-1].vec;
-    ev_state = bim[bim.size()-1].own_state;
-    ev_owner = bim[bim.size()-1].owner;
+    take_victim(set, 400, 0, line, holders, ev_state, ev_owner);
     way = bim[bim.size()-1].bi;
     for (int n = 0; n < 400 && !(sf_p0_req_valid && sf_p0_req_kind == VH_OPK_BIR); n++) step();
     if (!sf_p0_req_valid) fail("no reinstall request");
@@ -1716,14 +1702,9 @@ module tb_sf;
     snp_mode = MODE_TIMEOUT;
     set = 1;
     fill_set(set);
-    set_holders(set, 32'h0000_0003);
+    force_lines(set, VH_SF_S, 5'd0, 32'h0000_0003);
     gnt_block = 1;
-    force_victim(set, 450);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    holders = bim[bim.size()-1].vec;
-    ev_state = bim[bim.size()-1].own_state;
-    ev_owner = bim[bim.size()-1].owner;
+    take_victim(set, 450, 0, line, holders, ev_state, ev_owner);
     way = bim[bim.size()-1].bi;
     llc_dirty[line] = 1;
     for (int n = 0; n < 400 && !(sf_p0_req_valid && sf_p0_req_kind == VH_OPK_BIR); n++) step();
@@ -1741,14 +1722,9 @@ module tb_sf;
     snp_mode = MODE_TIMEOUT;
     set = 11;
     fill_set(set);
-    set_holders(set, 32'h0000_4000);
+    force_lines(set, VH_SF_S, 5'd0, 32'h0000_4000);
     gnt_block = 1;
-    force_victim(set, 500);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    holders = bim[bim.size()-1].vec;
-    ev_state = bim[bim.size()-1].own_state;
-    ev_owner = bim[bim.size()-1].owner;
+    take_victim(set, 500, 0, line, holders, ev_state, ev_owner);
     way = bim[bim.size()-1].bi;
     for (int n = 0; n < 400 && !(sf_p0_req_valid && sf_p0_req_kind == VH_OPK_BIR); n++) step();
     tick_period = 0;
@@ -1782,12 +1758,7 @@ module tb_sf;
     fill_set(set);
     timeout_dhome = 1;
     aborts = 0;
-    force_victim(set, 200);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    holders = bim[bim.size()-1].vec;
-    ev_state = bim[bim.size()-1].own_state;
-    ev_owner = bim[bim.size()-1].owner;
+    take_victim(set, 200, 0, line, holders, ev_state, ev_owner);
     timeout_keep = holders & ~(holders - 32'd1);
     drain_all();
     ev_expect[VH_EV_BI_TIMEOUT]++;
@@ -1812,14 +1783,7 @@ module tb_sf;
     aborts = 0;
     closes = 0;
     owner_late_at = 200;
-    force_victim(set, 300);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    watch_sla = line;
-    watch_bia = 0;
-    holders = bim[bim.size()-1].vec;
-    ev_state = bim[bim.size()-1].own_state;
-    ev_owner = bim[bim.size()-1].owner;
+    take_victim(set, 300, 1, line, holders, ev_state, ev_owner);
     drain_all();
     ev_expect[VH_EV_BI_TIMEOUT]++;
     ev_expect[VH_EV_UNCONTAINED]++;
@@ -1841,19 +1805,14 @@ module tb_sf;
     tick_period = 10;
     set = 2;
     fill_set(set);
-    set_owned(set, 5'd20, 32'd1 << 3);
+    force_lines(set, VH_SF_O, 5'd20, 32'd1 << 3);
     snp_mode = MODE_TIMEOUT;
     timeout_dhome = 0;
     timeout_keep = 32'hffff_ffff;
     abort_delay = 2;
     closes = 0;
     owner_late_at = 200;
-    force_victim(set, 1000);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    watch_sla = line;
-    watch_bia = 0;
-    holders = bim[bim.size()-1].vec;
+    take_victim(set, 1000, 1, line, holders, ev_state, ev_owner);
     if (holders !== ((32'd1 << 20) | (32'd1 << 3)) || bim[bim.size()-1].own_state != VH_SF_O)
       fail("victim is not the forced O line");
     drain_all();
@@ -1868,16 +1827,11 @@ module tb_sf;
     owner_late_at = 0;
 
     // The silent owner's data comes after the job end: the line goes into the LLC unpoisoned
-    set_owned(set, 5'd20, 32'd1 << 3);
+    force_lines(set, VH_SF_O, 5'd20, 32'd1 << 3);
     snp_mode = MODE_TIMEOUT;
     timeout_late_data = 1;
     closes = 0;
-    force_victim(set, 1001);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    watch_sla = line;
-    watch_bia = 0;
-    holders = bim[bim.size()-1].vec;
+    take_victim(set, 1001, 1, line, holders, ev_state, ev_owner);
     drain_all();
     timeout_late_data = 0;
     ev_expect[VH_EV_BI_TIMEOUT]++;
@@ -1889,17 +1843,12 @@ module tb_sf;
 
     // The silent owner answers late that it sent nothing home: the wait ends without a close,
     // and only the sharer goes back
-    set_owned(set, 5'd20, 32'd1 << 3);
+    force_lines(set, VH_SF_O, 5'd20, 32'd1 << 3);
     snp_mode = MODE_TIMEOUT;
     owner_late_at = 6;
     owner_late_clear = 1;
     closes = 0;
-    force_victim(set, 1002);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    watch_sla = line;
-    watch_bia = 0;
-    holders = bim[bim.size()-1].vec;
+    take_victim(set, 1002, 1, line, holders, ev_state, ev_owner);
     wait_free(bim[bim.size()-1].bi, 1);
     drain_all();
     owner_late_at = 0;
@@ -1914,16 +1863,12 @@ module tb_sf;
     // The silent owner answers late with data in its run. The entry waits for the owner's
     // answer only while the run is open, the data goes into the LLC, and only the sharer goes
     // back.
-    set_owned(set, 5'd20, 32'd1 << 3);
+    force_lines(set, VH_SF_O, 5'd20, 32'd1 << 3);
     snp_mode = MODE_TIMEOUT;
     timeout_late_data = 1;
     owner_late_at = 4;
     closes = 0;
-    force_victim(set, 1007);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    watch_sla = line;
-    watch_bia = 0;
+    take_victim(set, 1007, 1, line, holders, ev_state, ev_owner);
     open_start = owed_open_cycles;
     drain_all();
     timeout_late_data = 0;
@@ -1942,15 +1887,11 @@ module tb_sf;
 
     // The owner answers in time without data and the sharer is silent: nothing is owed by the
     // owner, so the buffer is neither waited for nor closed
-    set_owned(set, 5'd20, 32'd1 << 3);
+    force_lines(set, VH_SF_O, 5'd20, 32'd1 << 3);
     snp_mode = MODE_TIMEOUT;
     timeout_keep = 32'd1 << 3;
     closes = 0;
-    force_victim(set, 1003);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    watch_sla = line;
-    watch_bia = 0;
+    take_victim(set, 1003, 1, line, holders, ev_state, ev_owner);
     wait_free(bim[bim.size()-1].bi, 1);
     drain_all();
     ev_expect[VH_EV_BI_TIMEOUT]++;
@@ -1962,14 +1903,12 @@ module tb_sf;
 
     // Every core answers after the timer ran out but before the abort reached the job: the
     // answers cancel the timeout, so nothing is logged, closed or put back
-    set_owned(set, 5'd20, 32'd1 << 3);
+    force_lines(set, VH_SF_O, 5'd20, 32'd1 << 3);
     snp_mode = MODE_TIMEOUT;
     timeout_keep = 32'd0;
     closes = 0;
     aborts = 0;
-    force_victim(set, 1004);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
+    take_victim(set, 1004, 0, line, holders, ev_state, ev_owner);
     drain_all();
     check_events("answers taken before the abort");
     if (aborts != 1) fail("no abort for the late job");
@@ -1978,15 +1917,11 @@ module tb_sf;
 
     // The owner is fenced while the job waits. It counts as having promised its data, the close
     // fills the line with poison and the line goes into the LLC, without the owner put back.
-    set_owned(set, 5'd20, 32'd1 << 3);
+    force_lines(set, VH_SF_O, 5'd20, 32'd1 << 3);
     tick_period = 0;
     snp_mode = MODE_HOLD;
     closes = 0;
-    force_victim(set, 1005);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    watch_sla = line;
-    watch_bia = 0;
+    take_victim(set, 1005, 1, line, holders, ev_state, ev_owner);
     for (int n = 0; n < 100 && bim[bim.size()-1].phase != PH_SNOOPING; n++) step();
     fence_cores = 32'd1 << 20;
     report_lost = 1;
@@ -2008,7 +1943,7 @@ module tb_sf;
     // A limit lowered below the ticks that a job has counted ends the job at the next tick
     begin
       automatic int lowered;
-      set_holders(set, 32'd1 << 3);
+      force_lines(set, VH_SF_S, 5'd0, 32'd1 << 3);
       cfg_bi_timeout = 4'hf;
       snp_mode = MODE_TIMEOUT;
       timeout_keep = 32'hffff_ffff;
@@ -2040,14 +1975,7 @@ module tb_sf;
     timeout_keep = 32'hffff_ffff;
     closes = 0;
     abort_delay = 25;
-    force_victim(set, 1100);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    watch_sla = line;
-    watch_bia = 0;
-    holders = bim[bim.size()-1].vec;
-    ev_state = bim[bim.size()-1].own_state;
-    ev_owner = bim[bim.size()-1].owner;
+    take_victim(set, 1100, 1, line, holders, ev_state, ev_owner);
     drain_all();
     ev_expect[VH_EV_BI_TIMEOUT]++;
     check_events("data home without a counted SnpResp");
@@ -2064,20 +1992,13 @@ module tb_sf;
     snp_mode = MODE_TIMEOUT;
     set = 12;
     fill_set(set);
-    set_owned(set, 5'd9, 32'd1 << 4);
+    force_lines(set, VH_SF_O, 5'd9, 32'd1 << 4);
     timeout_dhome = 0;
     timeout_keep = 32'hffff_ffff;
     close_dirty = 1;
     closes = 0;
     owner_late_at = 200;
-    force_victim(set, 1200);
-    snp_mode = MODE_ANSWER;
-    line = bim[bim.size()-1].sla;
-    watch_sla = line;
-    watch_bia = 0;
-    holders = bim[bim.size()-1].vec;
-    ev_state = bim[bim.size()-1].own_state;
-    ev_owner = bim[bim.size()-1].owner;
+    take_victim(set, 1200, 1, line, holders, ev_state, ev_owner);
     drain_all();
     ev_expect[VH_EV_BI_TIMEOUT]++;
     ev_expect[VH_EV_UNCONTAINED]++;
@@ -2101,7 +2022,7 @@ module tb_sf;
       timeout_keep = 32'hffff_ffff;
       abort_delay = 2;
       for (int k = 0; k < 3; k++) fill_set(13 + k);
-      for (int k = 0; k < 3; k++) set_holders(13 + k, 32'd1 << (k + 1));
+      for (int k = 0; k < 3; k++) force_lines(13 + k, VH_SF_S, 5'd0, 32'd1 << (k + 1));
       for (int k = 0; k < 3; k++)
       pending.push_back(make_op(VH_OPK_REQ, pool_sla(13 + k, 800 + k), 16'd0));
       drain_pipe();
@@ -2141,18 +2062,13 @@ module tb_sf;
       snp_mode = MODE_TIMEOUT;
       set = 9;
       fill_set(set);
-      set_holders(set, 32'h0000_0300);
+      force_lines(set, VH_SF_S, 5'd0, 32'h0000_0300);
       timeout_dhome = 0;
       timeout_keep = 32'hffff_ffff;
       abort_delay = 2;
       tick_period = 10;
       bir_pin = 16'hffff;
-      force_victim(set, 900);
-      snp_mode = MODE_ANSWER;
-      line = bim[bim.size()-1].sla;
-      holders = bim[bim.size()-1].vec;
-      ev_state = bim[bim.size()-1].own_state;
-      ev_owner = bim[bim.size()-1].owner;
+      take_victim(set, 900, 0, line, holders, ev_state, ev_owner);
       bi = bim[bim.size()-1].bi;
       bir_grants.delete();
       for (int n = 0; n < 400 && bir_grants.size() == 0; n++) step();
@@ -2198,7 +2114,7 @@ module tb_sf;
       abort_delay = 2;
       set = 14;
       fill_set(set);
-      set_holders(set, 32'd1 << 5);
+      force_lines(set, VH_SF_S, 5'd0, 32'd1 << 5);
       snp_mode = MODE_TIMEOUT;
       force_victim(set, 1300);
       snp_mode = MODE_ANSWER;
@@ -2216,7 +2132,7 @@ module tb_sf;
       repeat (20 * 10) step();
       if (dut.u_bi.u_slot.use_owed[bi*4+gen] !== owed) fail("owed core dropped without its answer");
       for (int k = 0; k < 6; k++) begin
-        set_holders(set, 32'd1 << 5);
+        force_lines(set, VH_SF_S, 5'd0, 32'd1 << 5);
         force_victim(set, 1310 + k);
         used = bim[bim.size()-1].bi;
         if (used == bi && bim[bim.size()-1].gen == gen)
@@ -2230,7 +2146,7 @@ module tb_sf;
         for (int b = 0; b < VH_BI_N; b++)
         for (int g = 0; g < 4; g++) if (m_owed[b][g] == 0) all_owed = 0;
         if (all_owed) break;
-        set_holders(set, 32'd1 << 5);
+        force_lines(set, VH_SF_S, 5'd0, 32'd1 << 5);
         snp_mode = MODE_TIMEOUT;
         force_victim(set, 1320 + k);
         snp_mode = MODE_ANSWER;
@@ -2244,7 +2160,7 @@ module tb_sf;
       if (!all_owed) fail("core 5 does not owe every generation");
 
       // A victim held by core 6 alone still finds an entry
-      set_holders(set, 32'd1 << 6);
+      force_lines(set, VH_SF_S, 5'd0, 32'd1 << 6);
       size = bim.size();
       for (int k = 0; k < 4 && bim.size() == size; k++) force_victim(set, 1370 + k);
       if (bim.size() == size) fail("victim held by core 6 found no entry");
@@ -2258,7 +2174,7 @@ module tb_sf;
       drain_all();
 
       // A victim held by core 5 replays until core 5 answers one of its jobs
-      set_holders(set, 32'd1 << 5);
+      force_lines(set, VH_SF_S, 5'd0, 32'd1 << 5);
       size = bim.size();
       used = bi_full_seen;
       for (int k = 0; k < 8; k++) force_victim(set, 1380 + k);
