@@ -713,44 +713,33 @@ module tb_dbuf;
 
   task automatic read_port(input int port, input int buf_idx, input int beat,
                            output logic [255:0] d, output logic [31:0] be, output logic [3:0] p);
-    int guard = 0;
+    if (port == 0) lld_rd_sem.get(1);
+    else mem_rd_sem.get(1);
+    @(negedge clk);
     if (port == 0) begin
-      lld_rd_sem.get(1);
-      @(negedge clk);
       lld_dbuf_rd_valid = 1'b1;
       lld_dbuf_rd_buf   = 7'(buf_idx);
       lld_dbuf_rd_beat  = 1'(beat);
-      @(posedge clk);
-      while (!dbuf_lld_rd_ready) @(posedge clk);
-      @(negedge clk);
-      lld_dbuf_rd_valid = 1'b0;
-      @(posedge clk);
-      if (dbuf_lld_rd_rvalid) fail("read data one cycle early");
-      @(posedge clk);
-      if (!dbuf_lld_rd_rvalid) fail("LLC read latency");
-      d  = dbuf_rd_data;
-      be = dbuf_rd_be;
-      p  = dbuf_rd_poison;
-      lld_rd_sem.put(1);
     end else begin
-      mem_rd_sem.get(1);
-      @(negedge clk);
       mem_dbuf_rd_valid = 1'b1;
       mem_dbuf_rd_buf   = 7'(buf_idx);
       mem_dbuf_rd_beat  = 1'(beat);
-      @(posedge clk);
-      while (!dbuf_mem_rd_ready) @(posedge clk);
-      @(negedge clk);
-      mem_dbuf_rd_valid = 1'b0;
-      @(posedge clk);
-      if (dbuf_mem_rd_rvalid) fail("read data one cycle early");
-      @(posedge clk);
-      if (!dbuf_mem_rd_rvalid) fail("memory read latency");
-      d  = dbuf_rd_data;
-      be = dbuf_rd_be;
-      p  = dbuf_rd_poison;
-      mem_rd_sem.put(1);
     end
+    @(posedge clk);
+    while (!(port == 0 ? dbuf_lld_rd_ready : dbuf_mem_rd_ready)) @(posedge clk);
+    @(negedge clk);
+    if (port == 0) lld_dbuf_rd_valid = 1'b0;
+    else mem_dbuf_rd_valid = 1'b0;
+    @(posedge clk);
+    if (port == 0 ? dbuf_lld_rd_rvalid : dbuf_mem_rd_rvalid) fail("read data one cycle early");
+    @(posedge clk);
+    if (!(port == 0 ? dbuf_lld_rd_rvalid : dbuf_mem_rd_rvalid))
+      fail(port == 0 ? "LLC read latency" : "memory read latency");
+    d  = dbuf_rd_data;
+    be = dbuf_rd_be;
+    p  = dbuf_rd_poison;
+    if (port == 0) lld_rd_sem.put(1);
+    else mem_rd_sem.put(1);
   endtask
 
   task automatic write_hdr(input int trk, input logic [6:0] tgt, input logic [7:0] txnid,
@@ -765,6 +754,53 @@ module tb_dbuf;
     trk_cmp_hdr_err   = VH_ERR_OK;
     @(negedge clk);
     trk_cmp_hdr_valid = 1'b0;
+  endtask
+
+  task automatic send_cmp_dat(input int trk, input bit poison);
+    @(negedge clk);
+    trk_cmp_dat_valid  = 1'b1;
+    trk_cmp_dat_trk    = 6'(trk);
+    trk_cmp_dat_src    = 1'b0;
+    trk_cmp_dat_poison = poison;
+    @(posedge clk);
+    while (!cmp_trk_dat_ready) @(posedge clk);
+    @(negedge clk);
+    trk_cmp_dat_valid = 1'b0;
+  endtask
+
+  // ALU result beat, with the cycles it waited for the write port
+  task automatic alu_write(input int trk, input int beat, input logic [255:0] result,
+                           input logic [3:0] psn, output int waited);
+    @(negedge clk);
+    amo_dbuf_wr_valid  = 1'b1;
+    amo_dbuf_wr_trk    = 6'(trk);
+    amo_dbuf_wr_beat   = 1'(beat);
+    amo_dbuf_wr_data   = result;
+    amo_dbuf_wr_poison = psn;
+    waited = 0;
+    @(posedge clk);
+    while (!dbuf_amo_wr_ready) begin
+      waited++;
+      @(posedge clk);
+    end
+    @(negedge clk);
+    amo_dbuf_wr_valid = 1'b0;
+  endtask
+
+  // Close a buffer in the cycle in which a beat for it comes in
+  task automatic close_with_beat(input int trk, input logic [VH_DAT_W-1:0] flit,
+                                 input string message);
+    ctl_sem.get(1);
+    @(posedge clk);
+    in_mb.put(flit);
+    @(negedge clk);
+    trk_dbuf_close_valid = 1'b1;
+    trk_dbuf_close_trk   = 6'(trk);
+    @(posedge clk);
+    if (!(ing_dat_valid && trk_dbuf_close_valid)) fail(message);
+    @(negedge clk);
+    trk_dbuf_close_valid = 1'b0;
+    ctl_sem.put(1);
   endtask
 
   task automatic pop_dat(output logic [VH_DAT_W-1:0] f, output int at);
@@ -806,15 +842,7 @@ module tb_dbuf;
     cmp_sem.get(1);
     for (int b = 0; b < 2; b++) expect_beat(model[trk][b], d[b], be, p[b]);
     write_hdr(trk, 7'd12, txnid, {1'b0, 2'd1, trk[5:0]}, VH_ST_UD);
-    @(negedge clk);
-    trk_cmp_dat_valid  = 1'b1;
-    trk_cmp_dat_trk    = trk[5:0];
-    trk_cmp_dat_src    = 1'b0;
-    trk_cmp_dat_poison = 1'b0;
-    @(posedge clk);
-    while (!cmp_trk_dat_ready) @(posedge clk);
-    @(negedge clk);
-    trk_cmp_dat_valid = 1'b0;
+    send_cmp_dat(trk, 1'b0);
     for (int b = 0; b < 2; b++) begin
       pop_dat(f, at);
       check_flit(f, 7'd12, txnid, {1'b0, 2'd1, trk[5:0]}, VH_ST_UD, VH_ERR_OK, b[0], d[b], p[b],
@@ -1182,17 +1210,9 @@ module tb_dbuf;
     model[27][0] = '{1, data0, '1, 4'd0, 0, '0, 4'd0};
     model[27][1] = '{1, data1, '1, 4'd0, 0, '0, 4'd0};
     repeat (6) @(posedge clk);
-    ctl_sem.get(1);
-    @(posedge clk);
-    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd3, 6'd27}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b0));
-    @(negedge clk);
-    trk_dbuf_close_valid = 1'b1;
-    trk_dbuf_close_trk   = 6'd27;
-    @(posedge clk);
-    if (!(ing_dat_valid && trk_dbuf_close_valid)) fail("close and last beat not in one cycle");
-    @(negedge clk);
-    trk_dbuf_close_valid = 1'b0;
-    ctl_sem.put(1);
+    close_with_beat(27, dat_flit(
+                    VH_DAT_WR_DATA, {1'b0, 2'd3, 6'd27}, 1'b1, '1, 4'd0, data1, 1'b0, 1'b0),
+                    "close and last beat not in one cycle");
     wait_done(27, prior);
     if (last_flags[27] !== 3'b000) fail("done flags, close racing the last beat");
     expect_no_done(27, 10);
@@ -1202,17 +1222,9 @@ module tb_dbuf;
     ctl_clr(28);
     ctl_arm(28, 2'd1, 2'd1);
     prior = done_cnt[28];
-    ctl_sem.get(1);
-    @(posedge clk);
-    in_mb.put(dat_flit(VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd28}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0));
-    @(negedge clk);
-    trk_dbuf_close_valid = 1'b1;
-    trk_dbuf_close_trk   = 6'd28;
-    @(posedge clk);
-    if (!(ing_dat_valid && trk_dbuf_close_valid)) fail("close and first beat not in one cycle");
-    @(negedge clk);
-    trk_dbuf_close_valid = 1'b0;
-    ctl_sem.put(1);
+    close_with_beat(28, dat_flit(
+                    VH_DAT_WR_DATA, {1'b0, 2'd1, 6'd28}, 1'b0, '1, 4'd0, data0, 1'b0, 1'b0),
+                    "close and first beat not in one cycle");
     model[28][0] = '{1, data0, '1, 4'd0, 0, '0, 4'd0};
     model_missing_wr(28, 1);
     wait_done(28, prior);
@@ -1755,15 +1767,7 @@ module tb_dbuf;
     end
     mem_mb.put('{VH_DST_EGR, 7'd21, 1'b0, rand_beat(), 4'd0});
     mem_mb.put('{VH_DST_EGR, 7'd21, 1'b1, rand_beat(), 4'd0});
-    @(negedge clk);
-    trk_cmp_dat_valid  = 1'b1;
-    trk_cmp_dat_trk    = 6'd22;
-    trk_cmp_dat_src    = 1'b0;
-    trk_cmp_dat_poison = 1'b1;
-    @(posedge clk);
-    while (!cmp_trk_dat_ready) @(posedge clk);
-    @(negedge clk);
-    trk_cmp_dat_valid = 1'b0;
+    send_cmp_dat(22, 1'b1);
     repeat (10) @(posedge clk);
     @(negedge clk);
     egr_cmp_dat_ready = 1'b1;
@@ -1913,15 +1917,7 @@ module tb_dbuf;
         lld_mb.put('{VH_DST_EGR, 7'd7, 1'b1, data[3], 4'd0});
       end
       begin
-        @(negedge clk);
-        trk_cmp_dat_valid  = 1'b1;
-        trk_cmp_dat_trk    = 6'd8;
-        trk_cmp_dat_src    = 1'b0;
-        trk_cmp_dat_poison = 1'b0;
-        @(posedge clk);
-        while (!cmp_trk_dat_ready) @(posedge clk);
-        @(negedge clk);
-        trk_cmp_dat_valid = 1'b0;
+        send_cmp_dat(8, 1'b0);
       end
     join
     begin
@@ -2143,21 +2139,8 @@ module tb_dbuf;
       result = rand_beat();
       psn = 4'(w);
       if (!u_dbuf.mq_valid) fail("ALU beside memory: no memory return queued");
-      @(negedge clk);
-      amo_dbuf_wr_valid  = 1'b1;
-      amo_dbuf_wr_trk    = 6'(trk);
-      amo_dbuf_wr_beat   = 1'(w);
-      amo_dbuf_wr_data   = result;
-      amo_dbuf_wr_poison = psn;
-      waited = 0;
-      @(posedge clk);
-      while (!dbuf_amo_wr_ready) begin
-        waited++;
-        @(posedge clk);
-      end
-      @(negedge clk);
-      amo_dbuf_wr_valid = 1'b0;
-      model[trk][w%2]   = '{0, '0, '0, 4'd0, 1, result, psn};
+      alu_write(trk, w, result, psn, waited);
+      model[trk][w%2] = '{0, '0, '0, 4'd0, 1, result, psn};
       if (waited > worst) worst = waited;
     end
     mem_fast = 1'b0;
@@ -2303,21 +2286,8 @@ module tb_dbuf;
       int trk = 60 + w / 2;
       logic [255:0] result = rand_beat();
       logic [3:0] psn = 4'(w);
-      @(negedge clk);
-      amo_dbuf_wr_valid  = 1'b1;
-      amo_dbuf_wr_trk    = 6'(trk);
-      amo_dbuf_wr_beat   = 1'(w);
-      amo_dbuf_wr_data   = result;
-      amo_dbuf_wr_poison = psn;
-      waited = 0;
-      @(posedge clk);
-      while (!dbuf_amo_wr_ready) begin
-        waited++;
-        @(posedge clk);
-      end
-      @(negedge clk);
-      amo_dbuf_wr_valid = 1'b0;
-      model[trk][w%2]   = '{0, '0, '0, 4'd0, 1, result, psn};
+      alu_write(trk, w, result, psn, waited);
+      model[trk][w%2] = '{0, '0, '0, 4'd0, 1, result, psn};
       if (waited > alu_worst) alu_worst = waited;
     end
     while (mem_mb.num() != 0 || lld_mb.num() != 0 || in_mb.num() != 0 || lld_pipe.size() != 0)
