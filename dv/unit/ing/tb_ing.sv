@@ -380,6 +380,27 @@ module tb_ing;
   logic [VH_RSP_W-1:0] one_rsp_flit;
   logic [VH_DAT_W-1:0] one_dat_flit;
 
+  // Random flit with the given source and opcode, sent once whatever the credit
+  function automatic logic [VH_RSP_W-1:0] send_rsp(input bit [6:0] src, input bit [3:0] opc);
+    logic [VH_RSP_W-1:0] f;
+    f = random_rsp();
+    f[VH_RSP_SRC_LSB+:7] = src;
+    f[VH_RSP_OPC_LSB+:4] = opc;
+    one_rsp_flit = f;
+    one_rsp = 1'b1;
+    return f;
+  endfunction
+
+  function automatic logic [VH_DAT_W-1:0] send_dat(input bit [6:0] src, input bit [2:0] opc);
+    logic [VH_DAT_W-1:0] f;
+    f = random_dat();
+    f[VH_DAT_SRC_LSB+:7] = src;
+    f[VH_DAT_OPC_LSB+:3] = opc;
+    one_dat_flit = f;
+    one_dat = 1'b1;
+    return f;
+  endfunction
+
   // Expected outputs
   logic [VH_REQ_W-1:0] exp_req_q[$];
   logic [19:0] exp_err_q[$];
@@ -394,6 +415,14 @@ module tb_ing;
   logic [VH_EV_W+VH_NODE_W+VH_EV_INFO_W-1:0] rec_q[$];
   logic [VH_PA_W-1:0] rec_addr_q[$];
 
+  // Draws whether a flit goes out without credit, and expects its event when it does
+  function automatic bit send_without_credit();
+    if ($urandom_range(99, 0) >= nocrd_pct) return 1'b0;
+    exp_cnt[VH_EV_NO_CREDIT]++;
+    nocrd_now++;
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       req_in_valid <= 1'b0;
@@ -407,8 +436,6 @@ module tb_ing;
       nocrd_debt = 0;
       nocrd_now = 0;
     end else begin
-      bit nocrd_used;
-      nocrd_used = 1'b0;
       nocrd_debt = (nocrd_debt + nocrd_now > 0) ? nocrd_debt + nocrd_now - 1 : 0;
       nocrd_now  = 0;
       if (req_in_crd) begin
@@ -485,10 +512,7 @@ module tb_ing;
             n_req_sent++;
             req_in_valid <= 1'b1;
             req_in_flit  <= f;
-          end else if ($urandom_range(99, 0) < nocrd_pct) begin
-            exp_cnt[VH_EV_NO_CREDIT]++;
-            nocrd_used = 1'b1;
-            nocrd_now++;
+          end else if (send_without_credit()) begin
             req_in_valid <= 1'b1;
             req_in_flit  <= f;
           end
@@ -499,10 +523,7 @@ module tb_ing;
             exp_cnt[VH_EV_SNP_IN]++;
             snp_in_valid <= 1'b1;
             snp_in_flit  <= {$urandom(), $urandom(), $urandom()};
-          end else if ($urandom_range(99, 0) < nocrd_pct) begin
-            exp_cnt[VH_EV_NO_CREDIT]++;
-            nocrd_used = 1'b1;
-            nocrd_now++;
+          end else if (send_without_credit()) begin
             snp_in_valid <= 1'b1;
             snp_in_flit  <= {$urandom(), $urandom(), $urandom()};
           end
@@ -518,10 +539,7 @@ module tb_ing;
             else exp_cnt[c]++;
             rsp_in_valid <= 1'b1;
             rsp_in_flit  <= f;
-          end else if ($urandom_range(99, 0) < nocrd_pct) begin
-            exp_cnt[VH_EV_NO_CREDIT]++;
-            nocrd_used = 1'b1;
-            nocrd_now++;
+          end else if (send_without_credit()) begin
             rsp_in_valid <= 1'b1;
             rsp_in_flit  <= f;
           end
@@ -537,10 +555,7 @@ module tb_ing;
             else exp_cnt[c]++;
             dat_in_valid <= 1'b1;
             dat_in_flit  <= f;
-          end else if ($urandom_range(99, 0) < nocrd_pct) begin
-            exp_cnt[VH_EV_NO_CREDIT]++;
-            nocrd_used = 1'b1;
-            nocrd_now++;
+          end else if (send_without_credit()) begin
             dat_in_valid <= 1'b1;
             dat_in_flit  <= f;
           end
@@ -700,19 +715,11 @@ module tb_ing;
         }, "SNP without credit");
     if (rec_addr_q.size() != 0) fail("record queue not emptied");
 
-    rf = random_rsp();
-    rf[VH_RSP_SRC_LSB+:7] = 7'd3;
-    rf[VH_RSP_OPC_LSB+:4] = 4'h1;
-    one_rsp_flit = rf;
-    one_rsp = 1'b1;
+    rf = send_rsp(7'd3, 4'h1);
     exp_cnt[VH_EV_NO_CREDIT]++;
     expect_record(chan_rec(VH_EV_NO_CREDIT, 2, 3, 1, rf[VH_RSP_HTID_LSB+:8]), "RSP without credit");
 
-    df = random_dat();
-    df[VH_DAT_SRC_LSB+:7] = 7'd35;
-    df[VH_DAT_OPC_LSB+:3] = 3'h2;
-    one_dat_flit = df;
-    one_dat = 1'b1;
+    df = send_dat(7'd35, 3'h2);
     exp_cnt[VH_EV_NO_CREDIT]++;
     expect_record(chan_rec(VH_EV_NO_CREDIT, 3, 35, 2, df[VH_DAT_HTID_LSB+:8]),
                   "DAT without credit");
@@ -728,11 +735,7 @@ module tb_ing;
       int src = (k == 0) ? 40 : (k == 1) ? 127 : (k == 2) ? 5 : 36;
       int opc = (k == 0) ? 2 : (k == 1) ? 1 : (k == 2) ? 3 + 6 * ($urandom() % 2) : 2;
       int cls = (k < 2) ? VH_EV_BAD_NODE : (k == 2) ? VH_EV_UNKNOWN_OPC : VH_EV_ACK_STRAY;
-      rf = random_rsp();
-      rf[VH_RSP_SRC_LSB+:7] = 7'(src);
-      rf[VH_RSP_OPC_LSB+:4] = 4'(opc);
-      one_rsp_flit = rf;
-      one_rsp = 1'b1;
+      rf = send_rsp(7'(src), 4'(opc));
       exp_cnt[cls]++;
       if (cls == VH_EV_ACK_STRAY)
         expect_record({5'(cls), 7'(src), 7'd0, rf[VH_RSP_HTID_LSB+:9]}, "CompAck from I/O");
@@ -740,11 +743,7 @@ module tb_ing;
         expect_record(chan_rec(cls, 2, src, opc, rf[VH_RSP_HTID_LSB+:8]), $sformatf(
                       "RSP case %0d", k));
     end
-    rf = random_rsp();
-    rf[VH_RSP_SRC_LSB+:7] = 7'd0;
-    rf[VH_RSP_OPC_LSB+:4] = 4'h0;
-    one_rsp_flit = rf;
-    one_rsp = 1'b1;
+    rf = send_rsp(7'd0, 4'h0);
     exp_cnt[VH_EV_UNKNOWN_OPC]++;
     expect_record(chan_rec(VH_EV_UNKNOWN_OPC, 2, 0, 0, rf[VH_RSP_HTID_LSB+:8]), "RSP opcode 0");
 
@@ -791,27 +790,15 @@ module tb_ing;
                     VH_EV_UNKNOWN_OPC, 3, df[VH_DAT_SRC_LSB+:7], opc, df[VH_DAT_HTID_LSB+:8]),
                     $sformatf("DAT opcode %0d", opc));
     end
-    df = random_dat();
-    df[VH_DAT_SRC_LSB+:7] = 7'd64;
-    df[VH_DAT_OPC_LSB+:3] = 3'h3;
-    one_dat_flit = df;
-    one_dat = 1'b1;
+    df = send_dat(7'd64, 3'h3);
     exp_cnt[VH_EV_BAD_NODE]++;
     expect_record(chan_rec(VH_EV_BAD_NODE, 3, 64, 3, df[VH_DAT_HTID_LSB+:8]), "DAT from node 64");
-    df = random_dat();
-    df[VH_DAT_SRC_LSB+:7] = 7'd33;
-    df[VH_DAT_OPC_LSB+:3] = 3'h3;
-    one_dat_flit = df;
-    one_dat = 1'b1;
+    df = send_dat(7'd33, 3'h3);
     exp_cnt[VH_EV_DAT_STRAY]++;
     expect_record(
         {5'(VH_EV_DAT_STRAY), 7'd33, 3'h3, df[VH_DAT_BEAT_BIT], 3'd0, df[VH_DAT_HTID_LSB+:9]},
         "SnpData from I/O");
-    df = random_dat();
-    df[VH_DAT_SRC_LSB+:7] = 7'd33;
-    df[VH_DAT_OPC_LSB+:3] = 3'h2;
-    one_dat_flit = df;
-    one_dat = 1'b1;
+    df = send_dat(7'd33, 3'h2);
     exp_dat_q.push_back(df);
     repeat (4) @(posedge clk);
     if (rec_q.size() != 0) fail("WrData from an I/O agent logged");
@@ -828,16 +815,8 @@ module tb_ing;
       // The request is decoded one cycle after the others arrive
       unknown_backlog_seen = 1'b0;
       @(posedge clk);
-      rf = random_rsp();
-      rf[VH_RSP_SRC_LSB+:7] = 7'd4;
-      rf[VH_RSP_OPC_LSB+:4] = 4'hf;
-      one_rsp_flit = rf;
-      one_rsp = 1'b1;
-      df = random_dat();
-      df[VH_DAT_SRC_LSB+:7] = 7'd4;
-      df[VH_DAT_OPC_LSB+:3] = 3'h7;
-      one_dat_flit = df;
-      one_dat = 1'b1;
+      rf = send_rsp(7'd4, 4'hf);
+      df = send_dat(7'd4, 3'h7);
       exp_cnt[VH_EV_UNKNOWN_OPC] += 3;
     end
     repeat (6) @(posedge clk);
