@@ -157,9 +157,9 @@ module tb_lld;
   reg [255:0] buf_data[0:71][0:1];
   reg [3:0] buf_psn[0:71][0:1];
   reg [255:0] slot_data[0:31][0:1];
-  bit buf_busy[0:71];
-  bit slot_busy[0:31];
-  bit trk_busy[0:63];
+  bit [71:0] buf_busy;
+  bit [31:0] slot_busy;
+  bit [63:0] trk_busy;
   bit model_known[0:SET_N-1][0:15];
   int fill_cyc[0:SET_N-1][0:15];
   int resets_done = 0;
@@ -351,32 +351,35 @@ module tb_lld;
     if (scrub_open) fail("scrub pass never ended");
   endtask
 
-  function automatic int pick_free_trk();
-    int t;
+  // Eight random draws for an idle index below size, or -1
+  function automatic int pick_free(input bit [71:0] busy, input int size);
+    int i;
     for (int n = 0; n < 8; n++) begin
-      t = $urandom % 64;
-      if (!trk_busy[t]) return t;
+      i = $urandom % size;
+      if (!busy[i]) return i;
     end
     return -1;
   endfunction
 
-  function automatic int pick_free_buf();
-    int b;
-    for (int n = 0; n < 8; n++) begin
-      b = $urandom % 72;
-      if (!buf_busy[b]) return b;
+  // Fill of a way from a line buffer with fresh data, poisoned at random when asked
+  task automatic buffer_fill(input int set, input int way, input int bufi, input bit poison);
+    buf_busy[bufi] = 1;
+    fill_cyc[set][way] = cyc;
+    for (int b = 0; b < 2; b++) begin
+      buf_data[bufi][b] = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+      // One statement on purpose: as an if, Verilator moved the next data draw ahead of it
+      buf_psn[bufi][b] = poison ? ((($urandom % 4) == 0) ? 4'($urandom) : 4'h0) : 4'h0;
+      model_data[set][way][b] = buf_data[bufi][b];
+      model_psn[set][way][b] = buf_psn[bufi][b];
     end
-    return -1;
-  endfunction
-
-  function automatic int pick_free_slot();
-    int s;
-    for (int n = 0; n < 8; n++) begin
-      s = $urandom % 32;
-      if (!slot_busy[s]) return s;
-    end
-    return -1;
-  endfunction
+    dir_p4_lld_wr_valid <= 1;
+    dir_p4_lld_wr_set <= set[SET_W-1:0];
+    dir_p4_lld_wr_way <= way[3:0];
+    dir_p4_lld_wr_buf <= bufi[6:0];
+    dir_p4_lld_wr_wq <= 0;
+  endtask
 
   task automatic issue_read(input int set, input int way, input int trk, input [1:0] dst,
                             input bit dirty, input bit refetch, input [3:0] bad0, input [3:0] bad1);
@@ -429,7 +432,7 @@ module tb_lld;
 
     // Read for a tracker
     if (kind <= 3) begin
-      trk = pick_free_trk();
+      trk = pick_free(trk_busy, 64);
       if (trk >= 0)
         issue_read(set, way, trk, ($urandom % 2) ? DST_EGR : DST_BUF, $urandom % 2, 0, 0, 0);
     end
@@ -437,7 +440,7 @@ module tb_lld;
     // Victim read into the write queue, then a fill of the same way
     if (kind >= 3) begin
       if (kind >= 5) begin
-        slot = pick_free_slot();
+        slot = pick_free(slot_busy, 32);
         if (slot >= 0) begin
           exp_t e;
           e.data[0] = model_data[set][way][0];
@@ -461,7 +464,7 @@ module tb_lld;
       end
       use_wq = ($urandom % 6) == 0;
       if (use_wq) begin
-        fslot = pick_free_slot();
+        fslot = pick_free(slot_busy, 32);
         if (fslot >= 0) begin
           slot_busy[fslot] = 1;
           fill_cyc[set][way] = cyc;
@@ -478,24 +481,10 @@ module tb_lld;
           dir_p4_lld_wr_wq <= 1;
         end
       end else begin
-        bufi = pick_free_buf();
+        bufi = pick_free(buf_busy, 72);
         if (bufi >= 0) begin
-          buf_busy[bufi] = 1;
-          fill_cyc[set][way] = cyc;
+          buffer_fill(set, way, bufi, 1);
           model_known[set][way] = 1;
-          for (int b = 0; b < 2; b++) begin
-            buf_data[bufi][b] = {
-              $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-            };
-            buf_psn[bufi][b] = (($urandom % 4) == 0) ? 4'($urandom) : 4'h0;
-            model_data[set][way][b] = buf_data[bufi][b];
-            model_psn[set][way][b] = buf_psn[bufi][b];
-          end
-          dir_p4_lld_wr_valid <= 1;
-          dir_p4_lld_wr_set <= set[SET_W-1:0];
-          dir_p4_lld_wr_way <= way[3:0];
-          dir_p4_lld_wr_buf <= bufi[6:0];
-          dir_p4_lld_wr_wq <= 0;
         end
       end
     end
@@ -578,21 +567,7 @@ module tb_lld;
     @(posedge clk);
     issue_read(set, way, 11, DST_BUF, 0, 0, 0, 0);
     bufi = 40 + way;
-    buf_busy[bufi] = 1;
-    fill_cyc[set][way] = cyc;
-    for (int b = 0; b < 2; b++) begin
-      buf_data[bufi][b] = {
-        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-      };
-      buf_psn[bufi][b] = 4'h0;
-      model_data[set][way][b] = buf_data[bufi][b];
-      model_psn[set][way][b] = 4'h0;
-    end
-    dir_p4_lld_wr_valid <= 1;
-    dir_p4_lld_wr_set <= set[SET_W-1:0];
-    dir_p4_lld_wr_way <= way[3:0];
-    dir_p4_lld_wr_buf <= bufi[6:0];
-    dir_p4_lld_wr_wq <= 0;
+    buffer_fill(set, way, bufi, 0);
     @(posedge clk);
     clear_p4();
     wait_idle();
@@ -601,22 +576,8 @@ module tb_lld;
   // Fill of one way from a line buffer, with fresh data and no poison
   task automatic fill_way(input int set, input int way, input int bufi);
     @(posedge clk);
-    buf_busy[bufi] = 1;
-    fill_cyc[set][way] = cyc;
+    buffer_fill(set, way, bufi, 0);
     model_known[set][way] = 1;
-    for (int b = 0; b < 2; b++) begin
-      buf_data[bufi][b] = {
-        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-      };
-      buf_psn[bufi][b] = 4'h0;
-      model_data[set][way][b] = buf_data[bufi][b];
-      model_psn[set][way][b] = 4'h0;
-    end
-    dir_p4_lld_wr_valid <= 1;
-    dir_p4_lld_wr_set <= set[SET_W-1:0];
-    dir_p4_lld_wr_way <= way[3:0];
-    dir_p4_lld_wr_buf <= bufi[6:0];
-    dir_p4_lld_wr_wq <= 0;
     @(posedge clk);
     clear_p4();
     wait_idle();
@@ -763,22 +724,8 @@ module tb_lld;
       scrub_cmd(10, 16'h0004, 16'h0000);
       @(posedge clk);
       llt_lld_scrub_valid <= 0;
-      buf_busy[50] = 1;
-      fill_cyc[10][2] = cyc;
+      buffer_fill(10, 2, 50, 0);
       model_known[10][2] = 1;
-      for (int b = 0; b < 2; b++) begin
-        buf_data[50][b] = {
-          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-        };
-        buf_psn[50][b] = 4'h0;
-        model_data[10][2][b] = buf_data[50][b];
-        model_psn[10][2][b] = 4'h0;
-      end
-      dir_p4_lld_wr_valid <= 1;
-      dir_p4_lld_wr_set <= 4'd10;
-      dir_p4_lld_wr_way <= 4'd2;
-      dir_p4_lld_wr_buf <= 7'd50;
-      dir_p4_lld_wr_wq <= 0;
       @(posedge clk);
       clear_p4();
       scrub_wait();
@@ -834,7 +781,7 @@ module tb_lld;
         while (scrub_open && cyc - t0 < 4000) begin
           @(posedge clk);
           clear_p4();
-          trk = pick_free_trk();
+          trk = pick_free(trk_busy, 64);
           if (!lld_p3_busy && trk >= 0)
             issue_read(4 * ($urandom % 3), $urandom % 16, trk, DST_BUF, 0, 0, 0, 0);
         end
