@@ -558,15 +558,7 @@ module tb_trk;
     int gap = (count_lim() - 1) * count_div();
     int unsigned restart;
     int fired;
-    count_entry = 6'(entry);
-    count_alloc = 1'b1;
-    count_live[entry] = 1'b1;
-    count_outside[entry] = 1'b1;
-    count_grant = 1'b0;
-    @(negedge clk);
-    count_alloc = 1'b0;
-    repeat (count_lim() * count_div() + 4) @(negedge clk);
-    if (!count_pending[entry]) fail("no waiting timeout to cancel");
+    count_due(entry, "no waiting timeout to cancel");
     count_event(kind, entry);
     restart = cycle;
     count_grant = 1'b1;
@@ -581,7 +573,7 @@ module tb_trk;
   endtask
 
   // Makes the entry's timeout due while it may not be sent
-  task automatic count_due(input int entry);
+  task automatic count_due(input int entry, input string missing = "hold: no waiting timeout");
     count_entry = 6'(entry);
     count_alloc = 1'b1;
     count_live[entry] = 1'b1;
@@ -590,7 +582,7 @@ module tb_trk;
     @(negedge clk);
     count_alloc = 1'b0;
     repeat (count_lim() * count_div() + 4) @(negedge clk);
-    if (!count_pending[entry]) fail("hold: no waiting timeout");
+    if (!count_pending[entry]) fail(missing);
   endtask
 
   // A SnpResp or data flit holds a due timeout in its own cycle and the 8 after it, and the
@@ -991,6 +983,22 @@ module tb_trk;
     end
   end
 
+  // The line alone in SF way 0 of its set, out of its other SF ways and out of the LLC
+  function automatic void place_line(input bit [36:0] l, input bit [1:0] state,
+                                     input bit [4:0] owner, input bit [31:0] sharers);
+    automatic int s = int'(l[SET_W-1:0]);
+    for (int w = 0; w < WAYS; w++) begin
+      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
+      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
+    end
+    sf_v[s][0]   = 1;
+    sf_tag[s][0] = l;
+    sf_st[s][0]  = state;
+    sf_own[s][0] = owner;
+    sf_sh[s][0]  = sharers;
+    sf_unc[s][0] = 0;
+  endfunction
+
   task automatic clean_case(input bit [36:0] l, input bit drop, input bit silent, output int writes,
                             output int comps, output bit [1:0] err);
     clean_trk = free_pool[0];
@@ -1041,16 +1049,7 @@ module tb_trk;
     automatic bit [1:0] err;
     automatic bit seen, dropped;
     automatic bit owner_left, llc_dirty;
-    for (int w = 0; w < WAYS; w++) begin
-      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
-      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
-    end
-    sf_v[s][0] = 1;
-    sf_tag[s][0] = l;
-    sf_st[s][0] = VH_SF_U;
-    sf_own[s][0] = 5'd4;
-    sf_sh[s][0] = 32'd1 << 4;
-    sf_unc[s][0] = 0;
+    place_line(l, VH_SF_U, 5'd4, 32'd1 << 4);
     clean_owner_answers = !silent;
     clean_write_err = write_err;
     clean_fence_at = fence_at;
@@ -1111,16 +1110,7 @@ module tb_trk;
     automatic bit [36:0] l = line_sla(line);
     automatic int s = int'(l[SET_W-1:0]);
     automatic int tmo = n_tmo_ev;
-    for (int w = 0; w < WAYS; w++) begin
-      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
-      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
-    end
-    sf_v[s][0] = 1;
-    sf_tag[s][0] = l;
-    sf_st[s][0] = state;
-    sf_own[s][0] = owner;
-    sf_sh[s][0] = (32'd1 << 4) | (32'd1 << 5);
-    sf_unc[s][0] = 0;
+    place_line(l, state, owner, (32'd1 << 4) | (32'd1 << 5));
     llc_v[s][0] = llc_hit;
     llc_tag[s][0] = l;
     llc_d[s][0] = 1;
@@ -1155,16 +1145,7 @@ module tb_trk;
     automatic int writes, comps;
     automatic bit [1:0] err;
     automatic bit llc_valid = 0, llc_dirty = 0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
-      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
-    end
-    sf_v[s][0] = 1;
-    sf_tag[s][0] = l;
-    sf_st[s][0] = VH_SF_U;
-    sf_own[s][0] = 5'd4;
-    sf_sh[s][0] = 32'd1 << 4;
-    sf_unc[s][0] = 0;
+    place_line(l, VH_SF_U, 5'd4, 32'd1 << 4);
     llc_v[s][0] = 1;
     llc_tag[s][0] = l;
     llc_d[s][0] = 1;
@@ -1212,16 +1193,7 @@ module tb_trk;
     automatic int writes, comps;
     automatic bit [1:0] err;
     automatic bit llc_dirty = 0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (sf_tag[s][w] == l) sf_v[s][w] = 0;
-      if (llc_tag[s][w] == l) llc_v[s][w] = 0;
-    end
-    sf_v[s][0] = 1;
-    sf_tag[s][0] = l;
-    sf_st[s][0] = VH_SF_U;
-    sf_own[s][0] = 5'd4;
-    sf_sh[s][0] = 32'd1 << 4;
-    sf_unc[s][0] = 0;
+    place_line(l, VH_SF_U, 5'd4, 32'd1 << 4);
     clean_owner_answers = 1;
     clean_data_lost = 1;
     clean_write_err = 1;
@@ -2409,6 +2381,22 @@ module tb_trk;
     end
   end
 
+  // Random requests on the shared lines, with side passes mixed in when asked
+  task automatic random_requests(input int count, input bit side);
+    for (int i = 0; i < count; i++) begin
+      bit [4:0] opc;
+      bit [6:0] src;
+      bit [2:0] size;
+      pick_req(opc, src, size);
+      alloc_req(opc, src, line_sla($urandom % LINES), size);
+      // Nested because a function call under && is made by Verilator even when the left
+      // side is false, which would take a draw
+      if (side) begin
+        if (chance(40)) alloc_req(0, 0, 0, 0, 1);
+      end
+    end
+  endtask
+
   task automatic drain(input int limit);
     int w = 0;
     while (w < limit) begin
@@ -2634,14 +2622,7 @@ module tb_trk;
     // Random traffic with losses, replays and side passes
     gen_on   = 1;
     loss_pct = 2;
-    for (int i = 0; i < 3000; i++) begin
-      bit [4:0] opc;
-      bit [6:0] src;
-      bit [2:0] size;
-      pick_req(opc, src, size);
-      alloc_req(opc, src, line_sla($urandom % LINES), size);
-      if (chance(40)) alloc_req(0, 0, 0, 0, 1);
-    end
+    random_requests(3000, 1);
     while (req_q.size() > 0) @(posedge clk);
     gen_on = 0;
     drain(40000);
@@ -2651,13 +2632,7 @@ module tb_trk;
 
     // Reset in the middle of traffic, then traffic again
     gen_on = 1;
-    for (int i = 0; i < 300; i++) begin
-      bit [4:0] opc;
-      bit [6:0] src;
-      bit [2:0] size;
-      pick_req(opc, src, size);
-      alloc_req(opc, src, line_sla($urandom % LINES), size);
-    end
+    random_requests(300, 0);
     repeat (150) @(posedge clk);
     gen_on = 0;
     #1 rst_n = 0;
@@ -2686,13 +2661,7 @@ module tb_trk;
     n_berr_done = 0;
     n_berr_drop = 0;
     gen_on = 1;
-    for (int i = 0; i < 500; i++) begin
-      bit [4:0] opc;
-      bit [6:0] src;
-      bit [2:0] size;
-      pick_req(opc, src, size);
-      alloc_req(opc, src, line_sla($urandom % LINES), size);
-    end
+    random_requests(500, 0);
     while (req_q.size() > 0) @(posedge clk);
     gen_on = 0;
     drain(40000);
