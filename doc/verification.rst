@@ -264,7 +264,7 @@ owed class must still be retried. The five tests run at the reset registers, wit
 pool of one tracker) and with every share 0 and ``QOS_AGING`` 3.
 
 Within a class the order is fixed at the ports whatever the shares. The ``bw_llc_hit_classes``
-tests, ``io_write_mix_classes``, ``io_write_qos_aging`` and the ``atomic_mix_*`` tests keep a
+and ``bw_llc_hit_delays`` tests, ``io_write_mix_classes``, ``io_write_qos_aging`` and the ``atomic_mix_*`` tests keep a
 queue per class of the requesters that got RetryAck, in the order the RetryAcks leave, and a PCrdGrant of the class
 must go to the requester at the front. The rule holds while no more than 128 retried
 requests wait in all, and these tests keep at most 128 requests outstanding, so a deeper
@@ -472,6 +472,13 @@ The figures are measured by ``make test`` and printed as ``FIGURE`` lines.
      - As ``bw_llc_hit``, but every core keeps three ReadShared in flight, each in a QoS
        class drawn per request, and drops every line as soon as it has read it. The registers
        stay at reset, and the second test enables the scrubber at interval 0
+     - at least 0.45 lines per cycle
+   * - ``bw_llc_hit_delays``, ``bw_llc_hit_delays_scrub``
+     - As ``bw_llc_hit_classes``, with the delays of real cores and a real mesh. A core
+       tops up its reads only on its own turn, which comes every 1 to 15 cycles. It sends
+       CompAck 0 to 4 cycles after the data and resends a retried read 0 to 20 cycles after
+       its PCrdGrant. The mesh hands each flit from the slice to its node 0 to 3 cycles late.
+       The RetryAck and PCrdGrant counts of the window are printed as well
      - at least 0.45 lines per cycle
    * - ``io_write_mix_classes``
      - The 8 I/O agents keep 16 WriteNoSnp each in flight to random lines that no cache holds,

@@ -30,6 +30,12 @@ class vh_tb_mesh;
   int recv[3];
   longint last_recv_dat;
 
+  // Outbound flits reach their node 0 to deliver_delay_max cycles after the port, in order per
+  // channel and node. The credit still returns as if the flit had been delivered at once.
+  int deliver_delay_max;
+  flit_t outq[$];
+  longint last_deliver[3][VH_RQ_N];
+
   // Outbound RSP flits, kept while log_rsp is set
   bit log_rsp;
   rsp_t rsp_seen[$];
@@ -58,7 +64,9 @@ class vh_tb_mesh;
     end
     for (int s = 0; s < 64; s++) last_due[CH_P2P][s] = 0;
     p2p.q.delete();
+    outq.delete();
     for (int c = 0; c < 3; c++) begin
+      for (int n = 0; n < VH_RQ_N; n++) last_deliver[c][n] = 0;
       held[c] = 0;
       hold_until[c] = 0;
       owed[c].delete();
@@ -104,11 +112,11 @@ class vh_tb_mesh;
 
   function bit idle();
     for (int c = 0; c < 4; c++) if (inq[c].q.size() != 0) return 0;
-    return p2p.q.size() == 0;
+    return p2p.q.size() == 0 && outq.size() == 0;
   endfunction
 
   function int pending();
-    int n = p2p.q.size();
+    int n = p2p.q.size() + outq.size();
     for (int c = 0; c < 4; c++) n += inq[c].q.size();
     return n;
   endfunction
@@ -239,7 +247,7 @@ class vh_tb_mesh;
       take_outbound(OUT_SNP);
       if (s.src != env.home_id) env.fail($sformatf("SNP flit with src %0d", s.src));
       if (s.tgt >= VH_CORE_N) env.fail($sformatf("snoop to node %0d, which is no core", s.tgt));
-      else env.nodes[s.tgt].receive_snp(s);
+      else deliver(OUT_SNP, s.tgt, fbits_t'(env.vif.snp_out_flit));
     end
     if (env.vif.rsp_out_valid) begin
       rsp_t r = rsp_unpack(env.vif.rsp_out_flit);
@@ -249,7 +257,7 @@ class vh_tb_mesh;
       if (log_rsp) rsp_seen.push_back(r);
       if (r.src != env.home_id) env.fail($sformatf("RSP flit with src %0d", r.src));
       if (r.tgt >= VH_RQ_N) env.fail($sformatf("RSP flit to node %0d", r.tgt));
-      else env.nodes[r.tgt].receive_rsp(r);
+      else deliver(OUT_RSP, r.tgt, fbits_t'(env.vif.rsp_out_flit));
     end
     if (env.vif.dat_out_valid) begin
       dat_t d = dat_unpack(env.vif.dat_out_flit);
@@ -260,7 +268,39 @@ class vh_tb_mesh;
       if (d.src != env.home_id) env.fail($sformatf("DAT flit with src %0d", d.src));
       if (d.opc != VH_DAT_COMP_DATA) env.fail($sformatf("outbound DAT opcode %0d", d.opc));
       if (d.tgt >= VH_RQ_N) env.fail($sformatf("DAT flit to node %0d", d.tgt));
-      else env.nodes[d.tgt].receive_dat(d, 0);
+      else deliver(OUT_DAT, d.tgt, env.vif.dat_out_flit);
     end
+
+    for (int i = 0; i < outq.size();) begin
+      if (outq[i].due <= env.now) begin
+        flit_t f = outq[i];
+        outq.delete(i);
+        hand_over(f.ch, f.tgt, f.bits);
+      end else i++;
+    end
+  endfunction
+
+  function void deliver(int ch, int tgt, fbits_t bits);
+    flit_t f;
+    if (deliver_delay_max == 0) begin
+      hand_over(ch, tgt, bits);
+      return;
+    end
+    f.ch   = ch;
+    f.src  = env.home_id;
+    f.tgt  = tgt;
+    f.bits = bits;
+    f.due  = env.now + env.rng.range(0, deliver_delay_max);
+    if (f.due < last_deliver[ch][tgt]) f.due = last_deliver[ch][tgt];
+    last_deliver[ch][tgt] = f.due;
+    outq.push_back(f);
+  endfunction
+
+  function void hand_over(int ch, int tgt, fbits_t bits);
+    case (ch)
+      OUT_SNP: env.nodes[tgt].receive_snp(snp_unpack(bits[VH_SNP_W-1:0]));
+      OUT_RSP: env.nodes[tgt].receive_rsp(rsp_unpack(bits[VH_RSP_W-1:0]));
+      default: env.nodes[tgt].receive_dat(dat_unpack(bits), 0);
+    endcase
   endfunction
 endclass

@@ -46,6 +46,18 @@ class vh_tb_node;
   bit hold_grants;
   vh_tb_txn held_grants[$];
 
+  // CompAck and the resend after PCrdGrant leave after a random delay when the maximum is not
+  // 0. A line with its CompAck still waiting counts as busy.
+  int ack_delay_min;
+  int ack_delay_max;
+  int resend_delay_min;
+  int resend_delay_max;
+  vh_tb_txn ack_q[$];
+  longint ack_due[$];
+  int ack_wait[line_t];
+  vh_tb_txn resend_q[$];
+  longint resend_due[$];
+
   // A back-invalidation of this line is held in lost_bi until the test serves it
   bit hold_bi_valid;
   line_t hold_bi_line;
@@ -137,6 +149,11 @@ class vh_tb_node;
     silent_snp.delete();
     silent_snp_at.delete();
     held_wrdata.delete();
+    ack_q.delete();
+    ack_due.delete();
+    ack_wait.delete();
+    resend_q.delete();
+    resend_due.delete();
   endfunction
 
   // Queries
@@ -145,7 +162,7 @@ class vh_tb_node;
   endfunction
 
   function bit busy(line_t line);
-    return line_txn.exists(line) || wbs.exists(line);
+    return line_txn.exists(line) || wbs.exists(line) || ack_wait.exists(line);
   endfunction
 
   function int outstanding();
@@ -153,7 +170,8 @@ class vh_tb_node;
   endfunction
 
   function bit idle();
-    return txns.num() == 0 && wbs.num() == 0 && snpq.size() == 0 && late_q.size() == 0;
+    return txns.num() == 0 && wbs.num() == 0 && snpq.size() == 0 && late_q.size() == 0 &&
+        ack_q.size() == 0;
   endfunction
 
   function int l2_set(line_t line);
@@ -334,8 +352,19 @@ class vh_tb_node;
   endfunction
 
   function void send_ack(vh_tb_txn t);
-    rsp_t r = '{default: 0};
     if (t.no_ack || silent) return;
+    if (ack_delay_max > 0) begin
+      ack_q.push_back(t);
+      ack_due.push_back(env.now + env.rng.range(ack_delay_min, ack_delay_max));
+      if (ack_wait.exists(t.line)) ack_wait[t.line]++;
+      else ack_wait[t.line] = 1;
+      return;
+    end
+    send_ack_now(t);
+  endfunction
+
+  function void send_ack_now(vh_tb_txn t);
+    rsp_t r = '{default: 0};
     r.opc   = VH_RSP_COMP_ACK;
     r.src   = 7'(id);
     r.tgt   = env.home_id;
@@ -403,7 +432,10 @@ class vh_tb_node;
       t.wait_grant = 0;
       t.credited = 1;
       if (hold_grants) held_grants.push_back(t);
-      else send_req(t);
+      else if (resend_delay_max > 0) begin
+        resend_q.push_back(t);
+        resend_due.push_back(env.now + env.rng.range(resend_delay_min, resend_delay_max));
+      end else send_req(t);
       return;
     end
     t = find(r.txnid, $sformatf("RSP opcode %0d", r.opc));
@@ -741,6 +773,26 @@ class vh_tb_node;
   endfunction
 
   function void step();
+    // Delayed CompAcks and resends
+    for (int i = 0; i < ack_q.size();) begin
+      if (ack_due[i] <= env.now) begin
+        vh_tb_txn t = ack_q[i];
+        ack_q.delete(i);
+        ack_due.delete(i);
+        ack_wait[t.line]--;
+        if (ack_wait[t.line] == 0) ack_wait.delete(t.line);
+        if (!silent) send_ack_now(t);
+      end else i++;
+    end
+    for (int i = 0; i < resend_q.size();) begin
+      if (resend_due[i] <= env.now) begin
+        vh_tb_txn t = resend_q[i];
+        resend_q.delete(i);
+        resend_due.delete(i);
+        send_req(t);
+      end else i++;
+    end
+
     if (snpq.size() > 0 && snp_due[0] <= env.now) begin
       snp_t s = snpq.pop_front();
       void'(snp_due.pop_front());

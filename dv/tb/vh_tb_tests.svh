@@ -313,6 +313,8 @@ class vh_tb_tests;
       "atomic_mix_one_high": t_atomic_mix(name, MIX_ONE_HIGH, 4);
       "bw_llc_hit_classes": t_bw_llc_hit_classes(0);
       "bw_llc_hit_classes_scrub": t_bw_llc_hit_classes(1);
+      "bw_llc_hit_delays": t_bw_llc_hit_delays(0);
+      "bw_llc_hit_delays_scrub": t_bw_llc_hit_delays(1);
       "io_write_mix_classes": t_io_write_mix_classes();
       "amo_mix_line": t_amo_mix(name, 1);
       "amo_mix_set": t_amo_mix(name, 4);
@@ -1119,6 +1121,7 @@ class vh_tb_tests;
   `include "vh_tb_tests_timeout_race.svh"
   `include "vh_tb_tests_atomic_mix.svh"
   `include "vh_tb_tests_bw_classes.svh"
+  `include "vh_tb_tests_bw_delays.svh"
   `include "vh_tb_tests_late_pay.svh"
   `include "vh_tb_tests_amo_mix.svh"
   `include "vh_tb_tests_birace.svh"
