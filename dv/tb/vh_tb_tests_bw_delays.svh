@@ -84,7 +84,8 @@ task t_bw_llc_hit_delays(bit scrub);
   $display("FIGURE llc_hit_delays_retry_ack%s %0d in %0d cycles", tag, retries, window);
   $display("FIGURE llc_hit_delays_pcrd_grant%s %0d in %0d cycles", tag, grants, window);
   $display("NOTE %s worst cycles/reads/retried:%s", name, class_latency(reads));
-  $display("NOTE %s credited resends retried again: %0d", name, late_retries());
+  $display("NOTE %s credited resends retried again: %0d, RetryAcks before the window: %0d", name,
+           late_retries(), retries0);
   book_report(name);
   expect_that(rate >= 0.45, $sformatf("LLC-hit throughput %0.3f lines per cycle under 0.45", rate));
   book_check();
