@@ -314,6 +314,9 @@ class vh_tb_tests;
       "bw_llc_hit_classes": t_bw_llc_hit_classes(0);
       "bw_llc_hit_classes_scrub": t_bw_llc_hit_classes(1);
       "io_write_mix_classes": t_io_write_mix_classes();
+      "retry_load_probe": t_retry_load(name, 8, 1, 0, RL_CLASS_BY_NODE);
+      "retry_after_burst": t_retry_load(name, 8, 1, 0, RL_CLASS_BY_NODE, -1, -1, 1);
+      "retry_after_burst_io": t_retry_load(name, 8, 1, 2, RL_CLASS_RANDOM, -1, -1, 1);
       "amo_mix_line": t_amo_mix(name, 1);
       "amo_mix_set": t_amo_mix(name, 4);
       "qos_order_reset": t_qos_order(name, 32'h0808_0808, 1);
@@ -1119,6 +1122,7 @@ class vh_tb_tests;
   `include "vh_tb_tests_timeout_race.svh"
   `include "vh_tb_tests_atomic_mix.svh"
   `include "vh_tb_tests_bw_classes.svh"
+  `include "vh_tb_tests_retry_load.svh"
   `include "vh_tb_tests_late_pay.svh"
   `include "vh_tb_tests_amo_mix.svh"
   `include "vh_tb_tests_birace.svh"
