@@ -317,6 +317,7 @@ class vh_tb_tests;
       "retry_load_probe": t_retry_load(name, 8, 1, 0, RL_CLASS_BY_NODE);
       "retry_after_burst": t_retry_load(name, 8, 1, 0, RL_CLASS_BY_NODE, -1, -1, 1);
       "retry_after_burst_io": t_retry_load(name, 8, 1, 2, RL_CLASS_RANDOM, -1, -1, 1);
+      "retry_light_classes": t_retry_load(name, 8, 2, 2, RL_CLASS_HEAVY_ZERO, -1, -1, 1);
       "amo_mix_line": t_amo_mix(name, 1);
       "amo_mix_set": t_amo_mix(name, 4);
       "qos_order_reset": t_qos_order(name, 32'h0808_0808, 1);

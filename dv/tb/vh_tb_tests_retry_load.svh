@@ -4,8 +4,17 @@ typedef enum {
   RL_CLASS_BY_NODE,
   RL_CLASS_RANDOM,
   RL_CLASS_ZERO,
-  RL_CLASS_THREE
+  RL_CLASS_THREE,
+  RL_CLASS_HEAVY_ZERO
 } rl_class_e;
+
+// With RL_CLASS_HEAVY_ZERO, cores below this one and the I/O agents load class 0, and the
+// other cores spread one read each over classes 1 to 3
+localparam int RL_HEAVY_CORES = 24;
+
+// RetryAcks and PCrdGrants per class seen at the RSP port
+int rl_retries[4];
+int rl_grants[4];
 
 // RetryAcks seen at the RSP port, with the cycle their request reached the REQ port
 vh_tb_txn rl_retried[$];
@@ -25,12 +34,16 @@ task rl_watch_retries();
   rl_retry_at.delete();
   rl_arrived_at.delete();
   rl_retry_total = 0;
+  rl_retries = '{default: 0};
+  rl_grants = '{default: 0};
   fork
     forever begin
       @(negedge env.vif.clk);
       if (env.vif.rst_n && env.vif.rsp_out_valid) begin
         rsp_t r = rsp_unpack(env.vif.rsp_out_flit);
         int   n = int'(r.tgt);
+        if (r.opc == VH_RSP_RETRY_ACK) rl_retries[r.qos]++;
+        if (r.opc == VH_RSP_PCRD_GRANT) rl_grants[r.qos]++;
         if (r.opc == VH_RSP_RETRY_ACK && n < VH_RQ_N && nd[n].txns.exists(int'(r.txnid))) begin
           vh_tb_txn t = nd[n].txns[int'(r.txnid)];
           rl_retry_total++;
@@ -62,7 +75,8 @@ function bit [1:0] rl_class(rl_class_e mode, int n);
     RL_CLASS_BY_NODE: return 2'(n % 4);
     RL_CLASS_RANDOM: return 2'(env.rng.range(0, 3));
     RL_CLASS_ZERO: return 2'd0;
-    default: return 2'd3;
+    RL_CLASS_THREE: return 2'd3;
+    default: return (n < RL_HEAVY_CORES || n >= VH_CORE_N) ? 2'd0 : 2'(1 + n % 3);
   endcase
 endfunction
 
@@ -70,20 +84,36 @@ endfunction
 line_t rl_write_lines[$];
 bit rl_write_busy[line_t];
 
-// Requests that may hold a tracker or be owed a grant at some point of [from, to]. A
-// request counts from its first REQ flit until linger cycles after it completed, for the
-// CompAck or memory write that frees its tracker after that.
-function void rl_others(vh_tb_txn self, longint from, longint to, int linger, output int total,
-                        output int in_class);
-  total = 0;
-  in_class = 0;
-  foreach (rl_all[i]) begin
-    vh_tb_txn t = rl_all[i];
-    if (t == self || t.t_wire < 0 || t.t_wire > to) continue;
-    if (t.done && t.t_done + linger < from) continue;
-    total++;
-    if (t.qos == self.qos) in_class++;
+// Room per cycle, as far as the ports show it. A request counts from its first REQ flit
+// until linger cycles after it completed, for the CompAck or memory write that frees its
+// tracker later. The owed grants of a class are its RetryAcks less its PCrdGrants, and the
+// rest of its open requests are taken to hold trackers. That overstates the pool in use plus
+// the grants owed, except for a RetryAck decided but not yet sent, so a pool counts as
+// having room only with a margin of RL_POOL_MARGIN.
+localparam int RL_POOL_MARGIN = 3;
+vh_tb_txn rl_open[$];
+longint rl_t0;
+int rl_open_class[4][$];
+int rl_pool_slack[$];
+
+function void rl_record_room(int linger, int shares[4], int pool);
+  int count[4] = '{default: 0};
+  int owed_total = 0;
+  int used = 0;
+  for (int i = rl_open.size() - 1; i >= 0; i--) begin
+    vh_tb_txn t = rl_open[i];
+    bit write = t.opc inside {VH_REQ_WR_NOSNP_FULL, VH_REQ_WR_NOSNP_PTL};
+    if (t.done && t.t_done + (write ? 400 : linger) < env.now) rl_open.delete(i);
+    else if (t.t_wire >= 0) count[t.qos]++;
   end
+  for (int c = 0; c < 4; c++) begin
+    int owed = rl_retries[c] - rl_grants[c];
+    int held = count[c] - owed;
+    owed_total += owed;
+    if (held > shares[c]) used += held - shares[c];
+    rl_open_class[c].push_back(count[c]);
+  end
+  rl_pool_slack.push_back(pool - used - owed_total);
 endfunction
 
 // One load. The 40 requesters first send a burst each, then the cores keep depth reads in
@@ -92,9 +122,10 @@ endfunction
 task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mode, int share = -1,
                   int aging = -1, bit check_room = 0, int window = 10000);
   int think_max = 10;
-  int linger = 64;
+  int linger = 32;
   int shares[4];
   int pool;
+  bit share_fits;
   longint next_issue[VH_RQ_N];
   longint t_settled = -1;
   longint t_end;
@@ -134,6 +165,7 @@ task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mo
   if (aging >= 0) env.apb_write(VH_REG_QOS_AGING, 32'(aging));
   for (int c = 0; c < 4; c++) shares[c] = share >= 0 ? (share >> (8 * c)) & 'h7f : 8;
   pool = 64 - shares[0] - shares[1] - shares[2] - shares[3];
+  share_fits = pool >= 0;
   if (pool < 1) pool = 1;
 
   fill_llc_pool(40);
@@ -150,6 +182,10 @@ task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mo
     next_issue[n] = 0;
   end
   rl_all.delete();
+  rl_open.delete();
+  rl_pool_slack.delete();
+  for (int c = 0; c < 4; c++) rl_open_class[c].delete();
+  rl_t0 = env.now;
   rl_watch_retries();
   env.note("warm-up done");
 
@@ -172,6 +208,7 @@ task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mo
   t_end = -1;
   while (t_end < 0 || env.now < t_end) begin
     rl_release_grants();
+    rl_record_room(linger, shares, pool);
 
     if (t_settled < 0) begin
       burst_left = 0;
@@ -194,6 +231,7 @@ task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mo
     for (int n = 0; n < VH_RQ_N; n++) begin
       bit core = n < VH_CORE_N;
       int limit = core ? depth : io_depth;
+      if (mode == RL_CLASS_HEAVY_ZERO && core && n >= RL_HEAVY_CORES) limit = 1;
       if (core) drop_settled_lines(nd[n]);
       if (env.now < next_issue[n] || nd[n].outstanding() >= limit) continue;
       nd[n].qos = rl_class(mode, n);
@@ -211,6 +249,7 @@ task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mo
         open_writes.push_back(t);
       end
       rl_all.push_back(t);
+      rl_open.push_back(t);
       if (t_settled >= 0) begin
         steady++;
         if (!core) steady_io++;
@@ -224,6 +263,7 @@ task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mo
   // Drain with the resend delay still in force
   while (!env.models_idle() || open_writes.size() > 0) begin
     rl_release_grants();
+    rl_record_room(linger, shares, pool);
     for (int i = open_writes.size() - 1; i >= 0; i--)
     if (open_writes[i].done) begin
       env.chk.home_end(open_writes[i].line, open_writes[i].expect_data, open_writes[i].expect_psn,
@@ -247,26 +287,32 @@ task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mo
     end
   end
 
-  // A RetryAck while the class had room beyond every owed grant
+  // A RetryAck while the class had room beyond every owed grant, at every cycle from the
+  // request's arrival until just after its RetryAck left
   foreach (rl_retried[i]) begin
-    int total;
-    int in_class;
+    int from = int'(rl_arrived_at[i] - rl_t0);
+    int to = int'(rl_retry_at[i] - rl_t0) + RL_POOL_MARGIN;
+    int q;
+    int most = 0;
+    int least = 64;
     t = rl_retried[i];
-    if (rl_arrived_at[i] < t_settled || checked >= 4000) continue;
+    q = int'(t.qos);
+    if (rl_arrived_at[i] < t_settled || to >= rl_pool_slack.size()) continue;
     checked++;
-    rl_others(t, rl_arrived_at[i], rl_retry_at[i],
-              t.opc inside {VH_REQ_WR_NOSNP_FULL, VH_REQ_WR_NOSNP_PTL} ? 400 : linger, total,
-              in_class);
-    if (total <= 62 && (in_class < shares[t.qos] || total < pool)) begin
+    for (int k = from; k <= to; k++) begin
+      if (rl_open_class[q][k] > most) most = rl_open_class[q][k];
+      if (rl_pool_slack[k] < least) least = rl_pool_slack[k];
+    end
+    if ((share_fits && most <= shares[q]) || least >= RL_POOL_MARGIN) begin
       violations++;
       if (first_violation == "")
         first_violation = $sformatf(
-            "%s got RetryAck at %0d, arrived at %0d, with at most %0d requests open (%0d in its class)",
+            "%s got RetryAck at %0d, arrived at %0d, with at most %0d requests of its class open and at least %0d pool trackers to spare",
             t.describe(),
             rl_retry_at[i],
             rl_arrived_at[i],
-            total,
-            in_class
+            most,
+            least
         );
     end
   end
