@@ -120,7 +120,7 @@ endfunction
 // flight and the I/O agents io_depth requests, half of them writes. Figures are taken over
 // the requests issued once every burst request has completed.
 task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mode, int share = -1,
-                  int aging = -1, bit check_room = 0, int window = 10000);
+                  int aging = -1, bit check_room = 0, real retry_limit = -1.0, int window = 10000);
   int think_max = 10;
   int linger = 32;
   int shares[4];
@@ -136,6 +136,10 @@ task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mo
   int steady_retries = 0;
   int steady_retried = 0;
   int steady_done = 0;
+  int class_requests[4] = '{default: 0};
+  int class_retries[4] = '{default: 0};
+  string per_class = "";
+  real retry_rate;
   int burst_retries = 0;
   int burst_left;
   int violations = 0;
@@ -282,6 +286,8 @@ task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mo
     if (t.t_issue < t_settled) burst_retries += t.retries;
     else if (t.t_issue < t_end) begin
       steady_retries += t.retries;
+      class_requests[t.qos]++;
+      class_retries[t.qos] += t.retries;
       if (t.retries > 0) steady_retried++;
       if (t.done && t.t_done <= t_end) steady_done++;
     end
@@ -317,11 +323,15 @@ task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mo
     end
   end
 
+  retry_rate = steady > 0 ? real'(steady_retries) / real'(steady) : 0.0;
+  for (int c = 3; c >= 0; c--)
+    per_class = {per_class, $sformatf(" class%0d %0d/%0d", c, class_requests[c], class_retries[c])};
   $display("FIGURE %s burst %0d retries; steady %0d requests (%0d I/O) in %0d cycles", name,
            burst_retries, steady, steady_io, window);
   $display("FIGURE %s %0.3f lines/cycle %0.3f requests/cycle %0.3f RetryAcks/request %0d retried",
-           name, real'(lines_done) / real'(window), real'(steady_done) / real'(window),
-           steady > 0 ? real'(steady_retries) / real'(steady) : 0.0, steady_retried);
+           name, real'(lines_done) / real'(window), real'(steady_done) / real'(window), retry_rate,
+           steady_retried);
+  $display("NOTE %s steady requests/RetryAcks:%s", name, per_class);
   $display("FIGURE %s %0d RetryAcks with room, of %0d checked after the burst", name, violations,
            checked);
   if (first_violation != "") $display("NOTE %s first: %s", name, first_violation);
@@ -330,6 +340,10 @@ task t_retry_load(string name, int burst, int depth, int io_depth, rl_class_e mo
                 "%0d RetryAcks while the class had room for every owed grant, first: %s",
                 violations,
                 first_violation
+                ));
+  if (retry_limit >= 0.0)
+    expect_that(retry_rate <= retry_limit, $sformatf(
+                "%0.3f RetryAcks per request after the burst, over %0.2f", retry_rate, retry_limit
                 ));
   env.finish();
 endtask
