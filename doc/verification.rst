@@ -263,6 +263,19 @@ owed class must still be retried. The five tests run at the reset registers, wit
 ``QOS_AGING`` 4, with uneven shares and ``QOS_AGING`` 2, with shares adding up to 64 (a
 pool of one tracker) and with every share 0 and ``QOS_AGING`` 3.
 
+Room for new requests
+---------------------
+
+The ``retry_*`` load tests check at the ports that a new request is accepted while its class
+has room beyond the grants owed. A request counts as open from its first REQ flit until 32
+cycles after it completes (400 for an I/O write), which covers the CompAck or memory write
+that frees its tracker later. The grants owed in a class are taken as its RetryAcks less its
+PCrdGrants, and the rest of its open requests as trackers it holds. Both overstate what the
+slice sees, so a RetryAck fails only if, in every cycle from its request's arrival until three
+cycles after it left, the class had at most its share of open requests (itself included, with
+shares adding up to 64 or less), or the pool had at least three trackers beyond those in use
+and the grants owed. The three cycles cover a RetryAck that is decided but not yet sent.
+
 Within a class the order is fixed at the ports whatever the shares. The ``bw_llc_hit_classes``
 tests, ``io_write_mix_classes``, ``io_write_qos_aging`` and the ``atomic_mix_*`` tests keep a
 queue per class of the requesters that got RetryAck, in the order the RetryAcks leave, and a PCrdGrant of the class
@@ -535,6 +548,17 @@ Error, robustness and target tests
        ``QOS_SHARE``: class 0 with share 0, shares adding up to 110, and class 3 holding all
        64 trackers. The checks hold whatever the share rule is, and the test prints the
        requests, retries and worst latency per class for the rule to be checked against
+   * - ``retry_after_burst_io``
+     - All 40 requesters send eight reads each at once. From then on every core keeps one
+       LLC-hit ReadShared in flight and every I/O agent two requests, half ReadNoSnp and
+       half WriteNoSnp, each in a class drawn per request. A core waits 0 to 10 cycles before
+       its next read, and a requester resends 0 to 20 cycles after its PCrdGrant. The 48
+       requests fit in the trackers, so once the grants owed after the burst are paid, new
+       requests should go in. Over the 10,000 cycles after the last burst read completes
+       there are at most 0.1 RetryAcks per request, and none while the class had room (see
+       Room for new requests). ``retry_load_probe`` runs the same load with its sizes,
+       classes, delays and ``QOS_*`` registers taken from plusargs and prints the figures
+       without a target
    * - ``qos_aging_zero``
      - ``QOS_AGING`` written 0 reads back 1 and ``GRANT_RECLAIM`` written 0 reads back
        0x100, both without PSLVERR. With class 0 at share 0, classes 1 to 3 keep four reads
