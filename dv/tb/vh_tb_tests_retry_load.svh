@@ -20,7 +20,6 @@ int rl_grants[4];
 vh_tb_txn rl_retried[$];
 longint rl_retry_at[$];
 longint rl_arrived_at[$];
-int rl_retry_total;
 
 // Every request of the run, in issue order
 vh_tb_txn rl_all[$];
@@ -33,9 +32,8 @@ task rl_watch_retries();
   rl_retried.delete();
   rl_retry_at.delete();
   rl_arrived_at.delete();
-  rl_retry_total = 0;
   rl_retries = '{default: 0};
-  rl_grants = '{default: 0};
+  rl_grants  = '{default: 0};
   fork
     forever begin
       @(negedge env.vif.clk);
@@ -46,7 +44,6 @@ task rl_watch_retries();
         if (r.opc == VH_RSP_PCRD_GRANT) rl_grants[r.qos]++;
         if (r.opc == VH_RSP_RETRY_ACK && n < VH_RQ_N && nd[n].txns.exists(int'(r.txnid))) begin
           vh_tb_txn t = nd[n].txns[int'(r.txnid)];
-          rl_retry_total++;
           if (!t.credited) begin
             rl_retried.push_back(t);
             rl_retry_at.push_back(env.now);
