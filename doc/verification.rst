@@ -1109,6 +1109,53 @@ Error, robustness and target tests
      - ``TRK_TIMEOUT`` and ``BI_TIMEOUT`` rewritten while a SnpResp is held, and under
        traffic with late snoop answers. A wait follows either the setting in force at each
        tick or the one it started with, and prompt agents never time out
+   * - ``reset_out_credit_low``
+     - Every outbound credit pulsed in each cycle of a reset, once on an idle slice and once
+       in mid-traffic. With a read and an I/O write waiting, nothing leaves until the mesh
+       returns one credit per channel, and a credit returned in cycle p carries its flit in
+       cycle p + 2 or later
+   * - ``reset_apb_first_cycle``
+     - An APB write of ``PF_THRESH``, ``QOS_AGING`` (0) and ``RAS_IRQ_EN``, a read of ``ID``
+       and a write of a hole, each started in cycle 1, 2, 3 or 4 after ``rst_n`` rises, one
+       per reset. Each completes with its usual PSLVERR and the writes take effect
+   * - ``reset_apb_cut``
+     - ``rst_n`` falls in the setup cycle or in the first or second access cycle of a write,
+       with PSEL and PENABLE held high. PREADY stays low, the register reads its reset value,
+       and the next write takes one wait state
+   * - ``ras_w1c_same_cycle``
+     - A stray CompAck sent from 16 cycles before to 10 cycles after the start of a W1C
+       write of its ``RAS_STATUS`` bit, with the interrupt enabled. Every event shows as
+       ``irq`` or as the bit still set, the bit stays set for every later send once it has
+       stayed set once, and ``irq`` follows the bit
+   * - ``credit_max_snp``
+     - The mesh returns 20 SNP credits before any snoop is due. The slice sends 15 snoops
+       and the other 5 only once credits come back
+   * - ``reset_flit_channels``
+     - A REQ, SNP or DAT flit in each of the first four cycles after ``rst_n`` rises, one
+       per reset. The first two are ignored and the others are logged ``NO_CREDIT`` alone
+   * - ``link_first_credit``
+     - A flit on each inbound channel in the cycle after its first credit pulse is taken
+       and logged in its own class, never ``NO_CREDIT``, and the first eight pulses of each
+       channel come in eight consecutive cycles
+   * - ``dbuf_stray_order``
+     - Ten stray WrData beats in a row. The log keeps the first eight in arrival order and
+       sets overflow, and all ten are counted
+   * - ``sharedfwd_no_forward``
+     - A dirty owner alone answers SnpSharedFwd with its whole line home. The requester gets
+       SC from the home, the data stays dirty in the LLC and is read from there after the
+       requester drops its copy, and a ReadUnique still snoops the requester. A lowest sharer
+       that dropped the line beside another sharer leaves the read to memory, granted SC
+   * - ``error_comp_resp``
+     - Upgrade, ExclStore, the writebacks, Evict, CleanShared, MakeInvalid, both WriteNoSnp
+       and an unknown opcode sent to another slice each get Comp with resp I, DERR and htid 0.
+       A CleanShared answers resp I with OK, and with DERR when its write fails
+   * - ``buf_record_fields``
+     - Double bit errors in every line buffer word while an I/O write waits. Every
+       ``BUF_UE`` record has address 0, node 0, a non-ALU read, the write's tracker as buffer
+       and chunk bits set, and both beats are named
+   * - ``uncontained_no_record``
+     - Both SF tag copies of a way go bad. ``SF_UE_TAG`` and ``UNCONTAINED`` are counted and
+       set their status bits, and the log and ``RAS_FIRST`` hold the ``SF_UE_TAG`` record alone
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so

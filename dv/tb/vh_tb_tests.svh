@@ -347,6 +347,18 @@ class vh_tb_tests;
       "audit_credit_max": t_audit_credit_max();
       "audit_rsp_fields": t_audit_rsp_fields();
       "audit_axi_stray": t_audit_axi_stray();
+      "reset_out_credit_low": t_reset_out_credit_low();
+      "reset_apb_first_cycle": t_reset_apb_first_cycle();
+      "reset_apb_cut": t_reset_apb_cut();
+      "ras_w1c_same_cycle": t_ras_w1c_same_cycle();
+      "credit_max_snp": t_credit_max_snp();
+      "reset_flit_channels": t_reset_flit_channels();
+      "link_first_credit": t_link_first_credit();
+      "dbuf_stray_order": t_dbuf_stray_order();
+      "sharedfwd_no_forward": t_sharedfwd_no_forward();
+      "error_comp_resp": t_error_comp_resp();
+      "buf_record_fields": t_buf_record_fields();
+      "uncontained_no_record": t_uncontained_no_record();
       default: env.fail($sformatf("no test called %s", name));
     endcase
   endtask
@@ -1126,4 +1138,6 @@ class vh_tb_tests;
   `include "vh_tb_tests_wb_timeout.svh"
   `include "vh_tb_tests_audit_a.svh"
   `include "vh_tb_tests_audit_b.svh"
+  `include "vh_tb_tests_port_rules.svh"
+  `include "vh_tb_tests_comp_records.svh"
 endclass
