@@ -172,6 +172,10 @@ task t_reset_out_credit_low();
   join_none
   start();
   port_reset_round(0, 0);
+
+  // The cache models change their geometry for the traffic, so they start empty
+  env.mesh.limit = '{VH_EGR_CRD_MAX, VH_EGR_CRD_MAX, VH_EGR_CRD_MAX};
+  start();
   port_reset_round(1, 1);
   env.finish();
 endtask
