@@ -1154,8 +1154,9 @@ Error, robustness and target tests
        ``BUF_UE`` record has address 0, node 0, a non-ALU read, the write's tracker as buffer
        and chunk bits set, and both beats are named
    * - ``uncontained_no_record``
-     - Both SF tag copies of a way go bad. ``SF_UE_TAG`` and ``UNCONTAINED`` are counted and
-       set their status bits, and the log and ``RAS_FIRST`` hold the ``SF_UE_TAG`` record alone
+     - Both SF tag copies of a way go bad, and then the LLC tag of a dirty line. Each time
+       the array error and ``UNCONTAINED`` are counted and set their status bits, and the log
+       and ``RAS_FIRST`` hold the array error's record alone
 
 A flit without credit can be sent on the REQ channel under load, because requests wait in
 the ingress buffer. The slice frees SNP, RSP and DAT entries as soon as a flit arrives, so

@@ -146,11 +146,15 @@ task t_buf_record_fields();
   env.finish();
 endtask
 
-// Both SF tag copies of a way go bad. The lookup counts SF_UE_TAG and UNCONTAINED and sets
-// both status bits, but the log keeps only the SF_UE_TAG record, which is also the first.
+// Both SF tag copies of a way go bad, and later the LLC tag of a dirty line. Each lookup
+// counts the array error and UNCONTAINED and sets both status bits, but the log keeps only
+// the array error's record, which is also the first.
 task t_uncontained_no_record();
   int set = 1145;
+  int lset;
+  int lway;
   line_t x;
+  line_t dirty;
   bd_word_t fresh[VH_WAY_N];
   int way = -1;
   bit [31:0] v;
@@ -185,5 +189,33 @@ task t_uncontained_no_record();
   expect_that(v[31] && v[4:0] == 5'(VH_EV_SF_UE_TAG), $sformatf("RAS_LOG[0] info %h", v));
   env.reg_read(VH_REG_RAS_FIRST_INFO, v);
   expect_that(v[31] && v[4:0] == 5'(VH_EV_SF_UE_TAG), $sformatf("RAS_FIRST_INFO %h", v));
+
+  // A dirty LLC line whose tag word goes bad, found by a read of another line of its set.
+  // Its data is lost, so the line is not read again.
+  lset  = (set + 1) % (1 << env.set_w);
+  dirty = env.line_at(lset, 6);
+  own_dirty(2, dirty);
+  writeback(2, dirty, WB_DIRTY);
+  settle();
+  lway = env.arrays.llt_way(dirty);
+  expect_that(lway >= 0, "backdoor: the written-back line is not in the LLC tags");
+  env.arrays.llt_flip(lset, lway, 0);
+  env.arrays.llt_flip(lset, lway, 1);
+  env.arrays.bd.ref_forget(dirty);
+  env.apb_write(VH_REG_RAS_STATUS, '1);
+  clear_log();
+  t = nd[3].read_shared(env.line_at(lset, 9));
+  env.wait_done(t);
+  settle();
+  env.arrays.bd.ref_uncontained(0);
+  expect_count(VH_EV_LLT_UE, 1, "LLC tag of a dirty line bad");
+  expect_count(VH_EV_UNCONTAINED, 2, "LLC tag of a dirty line bad");
+  expect_reg(VH_REG_RAS_STATUS, 32'(1 << VH_EV_LLT_UE) | 32'(1 << VH_EV_UNCONTAINED),
+             "RAS_STATUS after an LLC tag double error");
+  expect_reg(VH_REG_RAS_LOG_CTRL, 32'h1, "RAS_LOG_CTRL after an LLC tag double error");
+  env.reg_read(VH_REG_RAS_LOG_BASE, v);
+  expect_that(v[31] && v[4:0] == 5'(VH_EV_LLT_UE), $sformatf("RAS_LOG[0] info %h", v));
+  env.reg_read(VH_REG_RAS_FIRST_INFO, v);
+  expect_that(v[31] && v[4:0] == 5'(VH_EV_LLT_UE), $sformatf("RAS_FIRST_INFO %h", v));
   env.finish();
 endtask
