@@ -257,11 +257,47 @@ whose free leaves a queued retry with room, and keeps a model of the queue, the 
 each class and the aging counts. Every PCrdGrant must go to the retry that the
 specification picks and to a node owed a grant of its class, and no queued retry may be
 passed over more than ``QOS_AGING`` times while its class has room. New reads of a class
-that is owed grants go in around the frees and must get RetryAck. Then 16 grants are held
-unused, so no grant may leave and four freed trackers stay free, and new reads of every
-owed class must still be retried. The five tests run at the reset registers, with
+with two or more queued retries go in around the frees. At most one tracker is free then,
+and the owed grants need it, so these reads must get RetryAck. Then 32 grants are held
+unused, so no grant may leave and four freed trackers stay free. New reads of every owed
+class go in one at a time, and each must be accepted or retried as the model's counts of
+held trackers and owed grants decide. The five tests run at the reset registers, with
 ``QOS_AGING`` 4, with uneven shares and ``QOS_AGING`` 2, with shares adding up to 64 (a
 pool of one tracker) and with every share 0 and ``QOS_AGING`` 3.
+
+The ``accept_*`` tests and ``grant_limit`` use the same model with every grant slot taken.
+All 64 trackers are held, 32 reads are retried, one per core, and every core keeps its
+PCrdGrant unused. Retries sent after that wait beside free trackers, and new reads then go
+in one at a time with a known answer. The shares are at reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Case
+   * - ``accept_pool_room``
+     - Every class holds 16 trackers and 5 grants are owed. Trackers are freed until class 1
+       holds 12 and the classes hold 20 beyond their shares. Seven new class 1 reads must be
+       accepted and the eighth retried
+   * - ``accept_pool_short``
+     - As ``accept_pool_room`` with 12 grants owed, so new reads of all four classes are
+       retried. Five more free pool trackers then let exactly one read in
+   * - ``accept_own_share``
+     - Class 3 holds 40 trackers, so the pool is full. Class 0 is 3 below its share with 2
+       grants owed, so one new class 0 read is accepted and the next is retried, as are reads
+       of classes 1 and 2
+   * - ``accept_aging``
+     - ``QOS_AGING`` 2. Eight retries of mixed classes wait while the pool has 16 free
+       trackers. Each held grant that is used lets one grant out, and 8 of 12 new reads sent
+       beside them must be accepted. No retry may be passed more than twice
+   * - ``grant_limit``
+     - Two class 1 retries wait beside free trackers and no grant may leave. One resend lets
+       exactly one grant out, and the next may leave only once the oldest unused grant is
+       reclaimed, ``GRANT_RECLAIM`` + 3 cycles after it left
+
+``+grant_max=16`` scales these set-ups and ``qos_order_*`` to 16 grant slots, which runs
+the acceptance checks against an arbiter with 16 slots.
 
 Within a class the order is fixed at the ports whatever the shares. The ``bw_llc_hit_classes``
 tests, ``io_write_mix_classes``, ``io_write_qos_aging`` and the ``atomic_mix_*`` tests keep a
@@ -1588,7 +1624,7 @@ requester waits for a grant that never comes. Aging counts stop at 2, which deci
 does because no larger ``QOS_AGING`` is modeled. The overflow is granted to any requester
 with a count whose class has room, as in the message model, so the turns between classes
 and the round robin by node are not checked. The settings do not change during a run, and
-the limit of 16 grants and the single response per cycle are not modeled. The bound needs
+the limit of 32 grants and the single response per cycle are not modeled. The bound needs
 three retries queued behind a busy tracker, so the message model, with two requests in
 flight, could not reach it.
 

@@ -321,6 +321,11 @@ class vh_tb_tests;
       "qos_order_uneven": t_qos_order(name, 32'h0c04_0010, 2);
       "qos_order_pool1": t_qos_order(name, 32'h0818_1010, 1);
       "qos_order_share0": t_qos_order(name, 32'h0, 3);
+      "accept_pool_room": t_accept_pool_room();
+      "accept_pool_short": t_accept_pool_short();
+      "accept_own_share": t_accept_own_share();
+      "accept_aging": t_accept_aging();
+      "grant_limit": t_grant_limit();
       "io_write_qos_aging": t_io_write_qos_aging();
       "wb_timeout_unique_fwd": t_wb_timeout(WBT_UNIQUE_FWD);
       "wb_timeout_upgrade": t_wb_timeout(WBT_UPGRADE);
@@ -1123,6 +1128,7 @@ class vh_tb_tests;
   `include "vh_tb_tests_amo_mix.svh"
   `include "vh_tb_tests_birace.svh"
   `include "vh_tb_tests_qos.svh"
+  `include "vh_tb_tests_room.svh"
   `include "vh_tb_tests_wb_timeout.svh"
   `include "vh_tb_tests_audit_a.svh"
   `include "vh_tb_tests_audit_b.svh"

@@ -11,8 +11,12 @@ int order_node[$];
 int order_class[$];
 int order_passed[$];
 int order_grants;
+int order_grant_max = 32;
+longint order_first_grant[VH_RQ_N];
+longint order_last_grant;
 int order_retries;
 int order_credited;
+int order_reclaimed;
 int order_checked[4];
 int order_worst_pass;
 string order_name;
@@ -44,7 +48,7 @@ function int order_queued(int c);
 endfunction
 
 function int order_outstanding();
-  return order_grants - order_credited;
+  return order_grants - order_credited - order_reclaimed;
 endfunction
 
 function bit order_eligible();
@@ -53,7 +57,15 @@ function bit order_eligible();
 endfunction
 
 function bit order_can_grant();
-  return order_free() > 0 && order_outstanding() < 16 && order_eligible();
+  return order_free() > 0 && order_outstanding() < order_grant_max && order_eligible();
+endfunction
+
+// A new request of class c is accepted when the class, or else the pool, has room for it beyond
+// the grants owed. The test keeps fewer than 128 retries, so every owed grant is queued.
+function bit order_accepts(int c);
+  bit own = order_share[c] - order_held[c] > order_queued(c);
+  bit pool = order_pool - order_used() > order_node.size();
+  return order_free() > 0 && (own || pool);
 endfunction
 
 function string order_state();
@@ -108,10 +120,12 @@ function void order_grant(rsp_t r);
   );
 
   order_grants++;
+  if (order_first_grant[n] < 0) order_first_grant[n] = env.now;
+  order_last_grant = env.now;
   expect_that(order_owed[n][q] > 0, $sformatf("%s, which is owed no grant of the class", where));
   order_owed[n][q]--;
   expect_that(order_free() > 0, $sformatf("%s with every tracker held;%s", where, order_state()));
-  expect_that(order_outstanding() <= 16, $sformatf(
+  expect_that(order_outstanding() <= order_grant_max, $sformatf(
               "%s with %0d grants already unused", where, order_outstanding() - 1));
   expect_that(pick >= 0, $sformatf(
               "%s, but no class with room has a queued retry;%s", where, order_state()));
@@ -225,13 +239,14 @@ function void order_release(int c);
   end
 endfunction
 
-// A new request of a class that is owed a grant must get RetryAck, whatever trackers are free
+// Requests sent while no tracker is free, or with no more free trackers than grants owed in
+// their class, must get RetryAck
 task order_expect_retried(vh_tb_txn ts[$]);
   longint t0 = env.now;
   foreach (ts[i]) begin
     while (ts[i].retries == 0 && !ts[i].done && env.now - t0 < 1000) @(posedge env.vif.clk);
     expect_that(ts[i].retries > 0, $sformatf(
-                "%s: new class %0d request of node %0d %s while the class was owed grants",
+                "%s: new class %0d request of node %0d %s while the class had no room beyond its owed grants",
                 order_name,
                 ts[i].qos,
                 ts[i].node,
@@ -241,7 +256,8 @@ task order_expect_retried(vh_tb_txn ts[$]);
 endtask
 
 // Free one tracker and check the grant that follows. Now and then a new request of a class
-// with two or more queued retries goes in a few cycles around the free, and it must be retried.
+// with two or more queued retries goes in a few cycles around the free. At most one tracker is
+// free then, which the owed grants need, so the request must be retried.
 task order_step(output bit stepped);
   int c = order_choose(0);
   int fresh_class = -1;
@@ -275,17 +291,66 @@ task order_step(output bit stepped);
   foreach (fresh[i]) order_fresh.push_back(fresh[i]);
 endtask
 
-// With 16 grants unused no grant may leave, so trackers stay free, and a new request of a
-// class that is owed a grant must still be retried instead of taking one of them
+// One new request, sent once the one before has been answered, so that the model state it is
+// predicted from is the one the slice decides on. The caller makes sure no grant can leave.
+task order_try(int n, int c, output bit accepted);
+  bit expected = order_accepts(c);
+  string state = order_state();
+  longint t0 = env.now;
+  vh_tb_txn t = order_read(n, c);
+  while (t.retries == 0 && !t.done && env.now - t0 < 2000) @(posedge env.vif.clk);
+  accepted = t.done && t.retries == 0;
+  if (accepted) order_held[c]++;
+  expect_that(
+      t.done || t.retries > 0, $sformatf(
+      "%s: new class %0d request of node %0d got no answer in 2,000 cycles", order_name, c, n));
+  expect_that(accepted == expected, $sformatf(
+              "%s: new class %0d request of node %0d %s with %0d trackers free, pool %0d used %0d, %0d grants owed;%s",
+              order_name,
+              c,
+              n,
+              accepted ? "accepted" : "retried",
+              order_free() + (accepted ? 1 : 0),
+              order_pool,
+              order_used() - (accepted ? 1 : 0),
+              order_node.size() - (accepted ? 0 : 1),
+              state
+              ));
+  env.cycles(4);
+endtask
+
+// As order_try, where the test has set up the state for a known answer
+task order_expect(int n, int c, bit accept, string what);
+  bit accepted;
+  expect_that(order_accepts(c) == accept, $sformatf(
+              "%s: %s not reached, the model %s a class %0d request;%s",
+              order_name,
+              what,
+              accept ? "retries" : "accepts",
+              c,
+              order_state()
+              ));
+  order_try(n, c, accepted);
+endtask
+
+function int order_held_grants();
+  int held = 0;
+  for (int n = 0; n < VH_RQ_N; n++) held += nd[n].held_grants.size();
+  return held;
+endfunction
+
+// With every grant slot taken by an unused grant no grant may leave, so freed trackers stay
+// free. New requests then go in one at a time, and each must be accepted exactly when its
+// class or the pool has room for it beyond the grants owed.
 task order_owed_rule();
   longint t0;
-  int held = 0;
+  int accepted = 0;
+  int tried = 0;
   bit stepped = 1;
-  vh_tb_txn fresh[$];
   for (int n = 0; n < VH_CORE_N; n++) nd[n].hold_grants = 1;
-  while (order_outstanding() < 16 && stepped) order_step(stepped);
-  for (int n = 0; n < VH_CORE_N; n++) held += nd[n].held_grants.size();
-  expect_that(held == 16, $sformatf("%s: only %0d grants held unused", order_name, held));
+  while (order_outstanding() < order_grant_max && stepped) order_step(stepped);
+  expect_that(order_held_grants() == order_grant_max, $sformatf(
+              "%s: only %0d grants held unused", order_name, order_held_grants()));
 
   for (int k = 0; k < 4; k++) begin
     int c = order_choose(1);
@@ -295,15 +360,19 @@ task order_owed_rule();
   for (int c = 0; c < 4; c++)
     if (order_queued(c) > 0)
       for (int k = 0; k < 2; k++) begin
-        fresh.push_back(order_read(env.rng.range(0, VH_CORE_N - 1), c));
-        env.cycles(env.rng.range(1, 6));
+        bit ok;
+        order_try(env.rng.range(0, VH_CORE_N - 1), c, ok);
+        accepted += ok;
+        tried++;
       end
-  order_expect_retried(fresh);
-  foreach (fresh[i]) order_fresh.push_back(fresh[i]);
-  env.note(
-      $sformatf(
-      "%s: %0d new requests retried with %0d trackers free", order_name, fresh.size(), order_free()
-      ));
+  env.note($sformatf(
+           "%s: %0d of %0d new requests accepted beside %0d owed grants, %0d trackers free",
+           order_name,
+           accepted,
+           tried,
+           order_node.size(),
+           order_free()
+           ));
 
   for (int n = 0; n < VH_CORE_N; n++) begin
     nd[n].hold_grants = 0;
@@ -317,17 +386,13 @@ task order_owed_rule();
   order_settle("after the unused grants were taken");
 endtask
 
-// Every tracker is held by reads of known classes: each class up to its share first, then the
-// pool shared out at random. A burst of reads in all four classes is then retried, and the
-// trackers are freed one at a time, each from a class whose free leaves a retry with room.
-task t_qos_order(string name, bit [31:0] share, int aging);
-  int fill[4] = '{default: 0};
-  int order[$] = '{0, 1, 2, 3};
-  int left = 64;
-  bit stepped = 1;
-  vh_tb_txn ts[$];
+// Model and registers for a test on the test's own held reads
+task order_begin(string name, bit [31:0] share, int aging);
   order_name = name;
   order_next_line = 0;
+  order_hold.delete();
+  order_fresh.delete();
+  void'($value$plusargs("grant_max=%d", order_grant_max));
   start();
   set_timeout(16'hffff, 15);
   if (share != {4{1'b0, VH_RST_QOS_SHARE}}) env.apb_write(VH_REG_QOS_SHARE, share);
@@ -344,11 +409,67 @@ task t_qos_order(string name, bit [31:0] share, int aging);
     order_checked[c] = 0;
   end
   foreach (order_owed[n, c]) order_owed[n][c] = 0;
+  foreach (order_first_grant[n]) order_first_grant[n] = -1;
   order_grants = 0;
   order_retries = 0;
   order_credited = 0;
+  order_reclaimed = 0;
   order_worst_pass = 0;
   order_watch();
+endtask
+
+// Hold fill[c] trackers in each class, with no request retried
+task order_fill(int fill[4]);
+  vh_tb_txn ts[$];
+  for (int c = 0; c < 4; c++)
+    for (int k = 0; k < fill[c]; k++) ts.push_back(order_read(ts.size() % VH_CORE_N, c));
+  env.wait_all(ts);
+  foreach (ts[i])
+    expect_that(ts[i].retries == 0, $sformatf(
+                "%s: fill read of class %0d retried while trackers were free", order_name, ts[i].qos
+                ));
+  for (int c = 0; c < 4; c++) order_held[c] = fill[c];
+  $display("NOTE %s trackers held by class 3..0: %0d %0d %0d %0d, pool %0d, QOS_AGING %0d",
+           order_name, fill[3], fill[2], fill[1], fill[0], order_pool, order_aging);
+endtask
+
+// Free every held tracker once no grant is owed, and finish
+task order_end(int reclaims, int late);
+  while (order_hold.size() > 0) begin
+    int c = order_choose(1);
+    if (c < 0) begin
+      env.cycles(1);
+      continue;
+    end
+    order_release(c);
+  end
+  settle();
+  foreach (order_fresh[i])
+    expect_that(order_fresh[i].retries > 0, $sformatf(
+                "%s: new request of node %0d class %0d was never retried",
+                order_name,
+                order_fresh[i].node,
+                order_fresh[i].qos
+                ));
+  expect_count(VH_EV_GRANT_RECLAIM, reclaims, order_name);
+  expect_count(VH_EV_LATE_GRANT, late, order_name);
+  $display("NOTE %s grants checked class 3..0: %0d %0d %0d %0d, retries %0d, most passes %0d",
+           order_name, order_checked[3], order_checked[2], order_checked[1], order_checked[0],
+           order_retries, order_worst_pass);
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.finish();
+endtask
+
+// Every tracker is held by reads of known classes: each class up to its share first, then the
+// pool shared out at random. A burst of reads in all four classes is then retried, and the
+// trackers are freed one at a time, each from a class whose free leaves a retry with room.
+task t_qos_order(string name, bit [31:0] share, int aging);
+  int fill[4] = '{default: 0};
+  int order[$] = '{0, 1, 2, 3};
+  int left = 64;
+  bit stepped = 1;
+  vh_tb_txn ts[$];
+  order_begin(name, share, aging);
 
   // Fill
   order.shuffle();
@@ -362,18 +483,9 @@ task t_qos_order(string name, bit [31:0] share, int aging);
     fill[env.rng.range(0, 3)]++;
     left--;
   end
-  for (int c = 0; c < 4; c++)
-    for (int k = 0; k < fill[c]; k++) ts.push_back(order_read(ts.size() % VH_CORE_N, c));
-  env.wait_all(ts);
-  foreach (ts[i])
-    expect_that(ts[i].retries == 0, $sformatf(
-                "%s: fill read of class %0d retried while trackers were free", name, ts[i].qos));
-  for (int c = 0; c < 4; c++) order_held[c] = fill[c];
-  $display("NOTE %s trackers held by class 3..0: %0d %0d %0d %0d, pool %0d, QOS_AGING %0d", name,
-           fill[3], fill[2], fill[1], fill[0], order_pool, aging);
+  order_fill(fill);
 
   // Burst, all retried
-  ts.delete();
   for (int k = 0; k < 88; k++) begin
     ts.push_back(order_read(env.rng.range(0, VH_CORE_N - 1), k % 4));
     env.cycles(env.rng.range(0, 2));
@@ -391,31 +503,7 @@ task t_qos_order(string name, bit [31:0] share, int aging);
               order_node.size(),
               order_state()
               ));
-
-  // Free the rest, no grant is owed any more
-  while (order_hold.size() > 0) begin
-    int c = order_choose(1);
-    if (c < 0) begin
-      env.cycles(1);
-      continue;
-    end
-    order_release(c);
-  end
-  settle();
-  foreach (order_fresh[i])
-    expect_that(order_fresh[i].retries > 0, $sformatf(
-                "%s: new request of node %0d class %0d was never retried",
-                name,
-                order_fresh[i].node,
-                order_fresh[i].qos
-                ));
-  expect_count(VH_EV_GRANT_RECLAIM, 0, name);
-  expect_count(VH_EV_LATE_GRANT, 0, name);
-  $display("NOTE %s grants checked class 3..0: %0d %0d %0d %0d, retries %0d, most passes %0d",
-           name, order_checked[3], order_checked[2], order_checked[1], order_checked[0],
-           order_retries, order_worst_pass);
-  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
-  env.finish();
+  order_end(0, 0);
 endtask
 
 // One WriteNoSnpFull or WriteNoSnpPtl with its expected result, drawn from the stimulus stream
