@@ -4,12 +4,14 @@
 // fill[c] reads hold all 64 trackers and burst[c] reads are retried, one per core. Trackers are
 // then freed from the classes in turn, freed[c] from class c, one grant after each. Counts are
 // for 32 slots and scale with +grant_max.
-task room_setup(string name, int aging, int fill[4], int burst[4], int freed[4], int first_gap = 0);
+task room_setup(string name, int aging, int fill[4], int burst[4], int freed[4], int first_gap = 0,
+                bit [15:0] reclaim = 16'hffff);
   int left[4];
   int node = 0;
   bit busy = 1;
   vh_tb_txn ts[$];
   order_begin(name, {4{1'b0, VH_RST_QOS_SHARE}}, aging);
+  if (reclaim != VH_RST_GRANT_RECLAIM) env.apb_write(VH_REG_GRANT_RECLAIM, 32'(reclaim));
   order_fill(fill);
   for (int n = 0; n < VH_CORE_N; n++) nd[n].hold_grants = 1;
 
@@ -98,14 +100,13 @@ task room_even(string name, int aging);
   int fill [4] = '{16, 16, 16, 16};
   int burst[4] = '{8, 8, 8, 8};
   room_setup(name, aging, fill, burst, burst);
-  env.apb_write(VH_REG_GRANT_RECLAIM, 32'hffff);
 endtask
 
 // Class 3 holds 40 trackers, 32 of them for unused grants, and the other classes their shares
-task room_class3(string name, int first_gap = 0);
+task room_class3(string name, int first_gap = 0, bit [15:0] reclaim = 16'hffff);
   int fill [4] = '{8, 8, 8, 40};
   int burst[4] = '{0, 0, 0, 32};
-  room_setup(name, VH_RST_QOS_AGING, fill, burst, burst, first_gap);
+  room_setup(name, VH_RST_QOS_AGING, fill, burst, burst, first_gap, reclaim);
 endtask
 
 // Class 1 holds 12 trackers and the classes 20 beyond their shares, so 12 pool trackers are
@@ -149,7 +150,6 @@ endtask
 task t_accept_own_share();
   int owe[$] = '{0, 1, 0, 1, 1};
   room_class3("accept_own_share");
-  env.apb_write(VH_REG_GRANT_RECLAIM, 32'hffff);
   room_owe(owe);
   room_free(0, 3);
   order_expect(env.rng.range(0, VH_CORE_N - 1), 0, 1, "class 0 three below its share");
@@ -171,7 +171,7 @@ task t_grant_limit();
   int reclaim = int'(VH_RST_GRANT_RECLAIM);
 
   // The first grant leaves well ahead of the rest, so that it alone is reclaimed
-  room_class3("grant_limit", 200);
+  room_class3("grant_limit", 200, VH_RST_GRANT_RECLAIM);
   room_owe(owe);
   room_free(3, 4);
   env.cycles(300);
