@@ -249,8 +249,8 @@ task t_accept_aging();
   end
   env.note($sformatf(
            "accept_aging: %0d of %0d new requests accepted beside owed grants", accepted, tried));
-  expect_that(accepted >= 8, $sformatf(
-              "accept_aging: only %0d new requests accepted, the pool had room for 8", accepted));
+  expect_that(accepted == 8, $sformatf(
+              "accept_aging: %0d new requests accepted, the pool had room for 8", accepted));
   room_drain();
   order_end(0, 0);
 endtask
