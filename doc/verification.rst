@@ -278,7 +278,7 @@ cycles after it left, the class had at most its share of open requests (itself i
 shares adding up to 64 or less), or the pool had at least three trackers beyond those in use
 and the grants owed. The three cycles cover a RetryAck that is decided but not yet sent.
 
-The ``accept_*`` tests and ``grant_limit`` use the same model with every grant slot taken.
+The ``accept_*`` tests and ``grant_limit`` use the model of the ``qos_order_*`` tests with every grant slot taken.
 All 64 trackers are held, 32 reads are retried, one per core, and every core keeps its
 PCrdGrant unused. Retries sent after that wait beside free trackers, and new reads then go
 in one at a time with a known answer. The shares are at reset.
