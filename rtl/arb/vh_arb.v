@@ -6,8 +6,8 @@
 `include "vh_widths.vh"
 
 module vh_arb #(
-    parameter SLOT_N   = 16,
-    parameter SLOT_W   = 4,
+    parameter SLOT_N   = 32,
+    parameter SLOT_W   = 5,
     parameter QUEUE_N  = 128,
     parameter QUEUE_AW = 7
 ) (
@@ -68,6 +68,11 @@ module vh_arb #(
   localparam HOLD_SPAN = 1 << (VH_RQ_W + VH_QOS_W);
 
   localparam AGE_W = VH_QOS_AGING_W;
+
+  // A class owes at most 128 queued retries and 256 overflow grants per requester
+  localparam OWED_W = VH_RQ_W + VH_TXN_W + 1;
+  localparam OWED_ALL_W = OWED_W + VH_QOS_W;
+  localparam LIMIT_W = OWED_ALL_W + 2;
 
   // Request fields
   wire [VH_REQ_OPC_W-1:0] request_opc = ing_req_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W];
@@ -137,6 +142,21 @@ module vh_arb #(
   reg [STEP_N-1:0] room_step[0:VH_QOS_N-1];
   reg [COUNT_W-1:0] over_step[0:VH_QOS_N*STEP_N-1];
 
+  // Acceptance beside owed grants, registered like the room flags. A grant moves one count
+  // from owed to held, so only frees, new requests and counted retries move these flags.
+  localparam ACCEPT_STEP_N = 4;
+  localparam POOL_STEP_N = 3;
+
+  wire [VH_QOS_N*OWED_W-1:0] owed_class_count;
+  wire [OWED_ALL_W-1:0] owed_all_count;
+  wire owed_add_capped;
+  reg [VH_QOS_N-1:0] accept_own;
+  reg accept_pool;
+  reg [ACCEPT_STEP_N-1:0] accept_step[0:VH_QOS_N-1];
+  reg [COUNT_W-1:0] shared_size_next;
+  reg [POOL_STEP_N-1:0] limit_negative;
+  reg [COUNT_W+1:0] limit_low[0:POOL_STEP_N-1];
+
   always @* begin : b_class_steps
     integer i;
     integer k;
@@ -163,6 +183,43 @@ module vh_arb #(
     end
   end
 
+  // Own share: step k holds when share + k > held + owed + 1, and the class takes step
+  // freed + 1, or one lower after its own acceptance or counted retry
+  always @* begin : b_accept_steps
+    integer i;
+    integer k;
+    reg [OWED_W:0] need;
+    reg [OWED_W:0] have;
+    for (i = 0; i < VH_QOS_N; i = i + 1) begin
+      need = {1'b0, owed_class_count[i*OWED_W+:OWED_W]} +
+          {{(OWED_W + 1 - COUNT_W) {1'b0}}, held_count[i]} + 1'b1;
+      for (k = 0; k < ACCEPT_STEP_N; k = k + 1) begin
+        have = {{(OWED_W + 1 - SHARE_W) {1'b0}}, cfg_qos_share[i*SHARE_W+:SHARE_W]} + k[OWED_W:0];
+        accept_step[i][k] = (have > need);
+      end
+    end
+  end
+
+  // Shared pool size follows the share register a cycle late. The pool keeps at least one
+  // tracker even when the shares add up to 64 or more, so a class with share 0 still moves.
+  always @* begin
+    if (share_sum >= {2'b00, TRK_TOTAL} - 1'b1) shared_size_next = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    else shared_size_next = TRK_TOTAL - share_sum[COUNT_W-1:0];
+  end
+
+  // Pool: the next pool use must stay below size + 1 - owed - step, where step is 0 to 2 for
+  // the change of use and owed in this cycle. The limits come from registers, so only the
+  // summed pool use meets a comparator late.
+  always @* begin : b_pool_limits
+    integer k;
+    reg [LIMIT_W-1:0] limit;
+    for (k = 0; k < POOL_STEP_N; k = k + 1) begin
+      limit = {{(LIMIT_W - COUNT_W) {1'b0}}, shared_size_next} + 1'b1 - {2'b00, owed_all_count} - k[LIMIT_W-1:0];
+      limit_negative[k] = limit[LIMIT_W-1];
+      limit_low[k] = limit[COUNT_W+1:0];
+    end
+  end
+
   wire shared_room = (shared_used < {2'b00, shared_size});
 
   // Settings in use. The room flags and the pool size see a new QOS_SHARE a cycle late, so
@@ -182,18 +239,14 @@ module vh_arb #(
     end
   end
 
-  // Shared pool size follows the share register a cycle late. The pool keeps at least one
-  // tracker even when the shares add up to 64 or more, so a class with share 0 still moves.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) shared_size <= {COUNT_W{1'b0}};
-    else if (share_sum >= {2'b00, TRK_TOTAL} - 1'b1) shared_size <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-    else shared_size <= TRK_TOTAL - share_sum[COUNT_W-1:0];
+    else shared_size <= shared_size_next;
   end
 
   // Grants owed to retried requesters
   wire [VH_QOS_N-1:0] pending_valid;
   wire [VH_RQ_W-1:0] grant_requester;
-  wire pending_any = |pending_valid;
 
   // Grant slots
   reg [SLOT_N-1:0] slot_live;
@@ -286,12 +339,12 @@ module vh_arb #(
       .ffs_any(use_any)
   );
 
-  // Request decision. A new request queues behind earlier retries of its class, and takes a
-  // shared tracker only while no class waits for a grant, so a retried request is never
-  // overtaken. A request that needs a reply waits while a grant has the response register.
+  // Request decision. A new request is accepted only while its own share or the pool has
+  // room for it beyond every owed grant that could use it. A request that needs a reply
+  // waits while a grant has the response register.
   wire request_use = request_credited && use_hit;
   wire request_prefetch_decline = (request_opc == VH_REQ_PREFETCH) && (free_count < cfg_pf_thresh);
-  wire request_class_ok = !pending_valid[request_qos] && (own_room[request_qos] || (shared_room && !pending_any));
+  wire request_class_ok = accept_own[request_qos] || accept_pool;
   assign request_reply_first = ing_req_valid && dir_init_done && !request_use &&
       (request_prefetch_decline || !(request_class_ok && free_any));
   wire request_trk_ok = free_any && (!grant_fire || free_two);
@@ -323,7 +376,8 @@ module vh_arb #(
 
   vh_arb_owed #(
       .QUEUE_N (QUEUE_N),
-      .QUEUE_AW(QUEUE_AW)
+      .QUEUE_AW(QUEUE_AW),
+      .OWED_W  (OWED_W)
   ) u_owed (
       .clk(clk),
       .rst_n(rst_n),
@@ -335,7 +389,10 @@ module vh_arb #(
       .owed_take_aged(grant_aged),
       .owed_class_any(pending_valid),
       .owed_take_class(grant_class),
-      .owed_take_requester(grant_requester)
+      .owed_take_requester(grant_requester),
+      .owed_add_capped(owed_add_capped),
+      .owed_class_count(owed_class_count),
+      .owed_all_count(owed_all_count)
   );
 
   // Credited requests on their way from the REQ port
@@ -477,6 +534,9 @@ module vh_arb #(
   reg [COUNT_W+1:0] used_fixed;
   reg [1:0] used_rise;
   reg [COUNT_W+1:0] shared_used_next;
+  reg [VH_QOS_N-1:0] accept_own_next;
+  reg accept_pool_next;
+  wire retry_counted = take_retry && !owed_add_capped;
 
   always @* begin : b_held_step
     integer i;
@@ -485,18 +545,23 @@ module vh_arb #(
     reg [COUNT_W-1:0] at_fixed;
     reg [COUNT_W-1:0] at_one;
     reg [1:0] at_two;
+    reg [1:0] freed;
+    reg late;
+    reg [1:0] pool_step;
     used_fixed = {(COUNT_W + 2) {1'b0}};
     used_rise  = 2'd0;
     for (i = 0; i < VH_QOS_N; i = i + 1) begin
-      fixed = STEP_ZERO
-          - {2'b00, trk_arb_free_valid && (free_class == i[VH_QOS_W-1:0])}
-          - {2'b00, reclaim_fire && (reclaim_qos == i[VH_QOS_W-1:0])};
+      freed = {1'b0, trk_arb_free_valid && (free_class == i[VH_QOS_W-1:0])} +
+          {1'b0, reclaim_fire && (reclaim_qos == i[VH_QOS_W-1:0])};
+      fixed = STEP_ZERO - {1'b0, freed};
       new_to[i] = take_new && (request_qos == i[VH_QOS_W-1:0]);
       grant_to[i] = grant_fire && (grant_class == i[VH_QOS_W-1:0]);
       held_base[i] = fixed + {2'b00, new_to[i]};
       held_plain[i] = held_count[i] + {{(COUNT_W - 3) {1'b0}}, held_base[i]} -
           {{(COUNT_W - 3) {1'b0}}, STEP_ZERO};
       own_room_next[i] = grant_to[i] ? room_step[i][held_base[i]+3'd1] : room_step[i][held_base[i]];
+      late = new_to[i] || (retry_counted && (request_qos == i[VH_QOS_W-1:0]));
+      accept_own_next[i] = late ? accept_step[i][freed] : accept_step[i][freed+2'd1];
 
       pick = i[4:0] * STEP_N[4:0] + {2'b00, fixed};
       at_fixed = over_step[pick];
@@ -514,6 +579,12 @@ module vh_arb #(
       2'd2: shared_used_next = used_fixed + {{COUNT_W{1'b0}}, 2'd2};
       default: shared_used_next = used_fixed + {{COUNT_W{1'b0}}, 2'd3};
     endcase
+
+    // A grant takes one owed count away as it raises the use, and a counted retry adds one
+    if (grant_fire) pool_step = used_rise;
+    else if (retry_counted) pool_step = 2'd2;
+    else pool_step = used_rise + 2'd1;
+    accept_pool_next = !limit_negative[pool_step] && (used_fixed < limit_low[pool_step]);
   end
 
   always @(posedge clk or negedge rst_n) begin : b_held
@@ -522,11 +593,15 @@ module vh_arb #(
       for (i = 0; i < VH_QOS_N; i = i + 1) held_count[i] <= {COUNT_W{1'b0}};
       own_room    <= {VH_QOS_N{1'b0}};
       shared_used <= {(COUNT_W + 2) {1'b0}};
+      accept_own  <= {VH_QOS_N{1'b0}};
+      accept_pool <= 1'b0;
     end else begin
       for (i = 0; i < VH_QOS_N; i = i + 1)
       held_count[i] <= grant_to[i] ? held_plain[i] + 1'b1 : held_plain[i];
       own_room    <= own_room_next;
       shared_used <= shared_used_next;
+      accept_own  <= accept_own_next;
+      accept_pool <= accept_pool_next;
     end
   end
 

@@ -7,7 +7,8 @@
 
 module vh_arb_owed #(
     parameter QUEUE_N  = 128,
-    parameter QUEUE_AW = 7
+    parameter QUEUE_AW = 7,
+    parameter OWED_W   = `VH_RQ_W + `VH_TXN_W + 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,7 +20,10 @@ module vh_arb_owed #(
     input wire [`VH_QOS_N-1:0] owed_take_aged,
     output wire [`VH_QOS_N-1:0] owed_class_any,
     output wire [`VH_QOS_W-1:0] owed_take_class,
-    output wire [`VH_RQ_W-1:0] owed_take_requester
+    output wire [`VH_RQ_W-1:0] owed_take_requester,
+    output wire owed_add_capped,
+    output wire [`VH_QOS_N*OWED_W-1:0] owed_class_count,
+    output reg [OWED_W+`VH_QOS_W-1:0] owed_all_count
 );
 
   `include "vh_params.vh"
@@ -235,7 +239,13 @@ module vh_arb_owed #(
   wire update_live = update_row_live[update_requester];
   wire [EXTRA_W-1:0] update_extra = update_row_extra[update_requester*EXTRA_W+:EXTRA_W];
 
-  // A count past 256 needs more transaction IDs than a requester has, so it saturates
+  // A count past 256 needs more transaction IDs than a requester has, so it saturates.
+  // The capped flag is looked up from the adding key alone to keep it off the grant path.
+  wire [VH_RQ_N-1:0] add_row_live = owed_live[owed_add_class];
+  wire [ROW_W-1:0] add_row_extra = owed_extra[owed_add_class];
+  assign owed_add_capped = add_row_live[owed_add_requester] &&
+      (add_row_extra[owed_add_requester*EXTRA_W+:EXTRA_W] == {EXTRA_W{1'b1}});
+
   reg update_live_next;
   reg [EXTRA_W-1:0] update_extra_next;
 
@@ -268,6 +278,32 @@ module vh_arb_owed #(
           end
         end
       end
+    end
+  end
+
+  // Grants owed per class and in all, counting a capped retry as nothing
+  reg [OWED_W-1:0] owed_count[0:VH_QOS_N-1];
+  wire count_add = owed_add_valid && !owed_add_capped;
+
+  generate
+    for (gc = 0; gc < VH_QOS_N; gc = gc + 1) begin : g_count
+      assign owed_class_count[gc*OWED_W+:OWED_W] = owed_count[gc];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin : b_count
+    integer c;
+    if (!rst_n) begin
+      for (c = 0; c < VH_QOS_N; c = c + 1) owed_count[c] <= {OWED_W{1'b0}};
+      owed_all_count <= {(OWED_W + VH_QOS_W) {1'b0}};
+    end else begin
+      for (c = 0; c < VH_QOS_N; c = c + 1) begin
+        if (count_add && (owed_add_class == c[VH_QOS_W-1:0])) owed_count[c] <= owed_count[c] + 1'b1;
+        else if (owed_take_valid && (owed_take_class == c[VH_QOS_W-1:0]))
+          owed_count[c] <= owed_count[c] - 1'b1;
+      end
+      if (count_add) owed_all_count <= owed_all_count + 1'b1;
+      else if (owed_take_valid) owed_all_count <= owed_all_count - 1'b1;
     end
   end
 

@@ -2,7 +2,9 @@
 `default_nettype none
 `include "vh_widths.vh"
 
-module vh_arb_chk (
+module vh_arb_chk #(
+    parameter SLOT_N = 32
+) (
     input wire clk,
     input wire rst_n,
     input wire ing_req_valid,
@@ -25,13 +27,14 @@ module vh_arb_chk (
     input wire [`VH_TRK_N-1:0] free_trackers,
     input wire [`VH_TRK_W+1-1:0] free_count,
     input wire [6:0] held_count[0:3],
-    input wire [15:0] slot_live,
-    input wire [15:0] slot_sent,
-    input wire [`VH_TRK_W-1:0] slot_trk[0:15],
-    input wire [`VH_RQ_W-1:0] slot_requester[0:15],
-    input wire [`VH_QOS_W-1:0] slot_qos[0:15],
+    input wire [SLOT_N-1:0] slot_live,
+    input wire [SLOT_N-1:0] slot_sent,
+    input wire [`VH_TRK_W-1:0] slot_trk[0:SLOT_N-1],
+    input wire [`VH_RQ_W-1:0] slot_requester[0:SLOT_N-1],
+    input wire [`VH_QOS_W-1:0] slot_qos[0:SLOT_N-1],
     input wire take_use,
-    input wire [15:0] use_onehot,
+    input wire take_new,
+    input wire [SLOT_N-1:0] use_onehot,
     input wire [`VH_TRK_W+1-1:0] shared_size,
     input wire [`VH_QOS_N*`VH_QOS_SHARE_W-1:0] cfg_qos_share,
     input wire [`VH_QOS_N-1:0] own_room,
@@ -49,13 +52,13 @@ module vh_arb_chk (
     input wire [`VH_QOS_W-1:0] request_qos,
     input wire [`VH_RQ_W-1:0] request_requester,
     input wire setting_change,
-    input wire [`VH_QOS_W-1:0] trk_class[0:`VH_TRK_N-1]
+    input wire [`VH_QOS_W-1:0] trk_class[0:`VH_TRK_N-1],
+    input wire [`VH_QOS_N*15-1:0] owed_class_count,
+    input wire [16:0] owed_all_count
 );
 
   `include "vh_params.vh"
   `include "vh_flit.vh"
-
-  localparam SLOT_N = 16;
 
   // Trackers owned by the tracker unit, as seen at the ports
   reg [VH_TRK_N-1:0] trk_busy;
@@ -236,6 +239,7 @@ module vh_arb_chk (
   reg [8:0] model_passed[0:QUEUE_N-1];
   integer model_level;
   integer model_over;
+  integer model_over_count[0:VH_QOS_N-1][0:VH_RQ_N-1];
   integer pick;
   reg order_late;
   reg age_low;
@@ -258,9 +262,12 @@ module vh_arb_chk (
 
   always @(posedge clk or negedge rst_n) begin : b_model
     integer k;
+    integer r;
     if (!rst_n) begin
       model_level = 0;
       model_over  = 0;
+      for (k = 0; k < VH_QOS_N; k = k + 1)
+      for (r = 0; r < VH_RQ_N; r = r + 1) model_over_count[k][r] = 0;
     end else begin
       if (take_retry) begin
         if (model_level < QUEUE_N && model_over == 0) begin
@@ -268,8 +275,9 @@ module vh_arb_chk (
           model_requester[model_level] = request_requester;
           model_passed[model_level] = 9'd0;
           model_level = model_level + 1;
-        end else begin
+        end else if (model_over_count[request_qos][request_requester] < 256) begin
           model_over = model_over + 1;
+          model_over_count[request_qos][request_requester] += 1;
         end
       end
       if (grant_fire) begin
@@ -287,11 +295,62 @@ module vh_arb_chk (
           model_level = model_level - 1;
         end else if (model_over > 0) begin
           model_over = model_over - 1;
+          model_over_count[grant_class][grant_requester] -= 1;
         end
       end
       if (setting_change) for (k = 0; k < QUEUE_N; k = k + 1) model_passed[k] = 9'd0;
     end
   end
+
+  // Acceptance beside owed grants, from the trackers, the settings in use and the model of
+  // the owed grants. A credited resend that uses its grant is not an acceptance here.
+  integer owed_direct[0:VH_QOS_N-1];
+  integer owed_sum;
+  integer held_direct[0:VH_QOS_N-1];
+  integer pool_direct;
+  integer size_direct;
+  reg [VH_QOS_N-1:0] accept_direct;
+  reg owed_match;
+
+  always @* begin : b_accept_direct
+    integer c;
+    integer k;
+    integer r;
+    integer share_total;
+    owed_sum = 0;
+    share_total = 0;
+    pool_direct = 0;
+    for (c = 0; c < VH_QOS_N; c = c + 1) begin
+      owed_direct[c] = 0;
+      held_direct[c] = 0;
+      share_total += share_applied[c*7+:7];
+    end
+    for (k = 0; k < model_level; k = k + 1) owed_direct[model_class[k]] += 1;
+    for (c = 0; c < VH_QOS_N; c = c + 1)
+    for (r = 0; r < VH_RQ_N; r = r + 1) owed_direct[c] += model_over_count[c][r];
+    for (k = 0; k < VH_TRK_N; k = k + 1) if (!free_trackers[k]) held_direct[trk_class[k]] += 1;
+    owed_match = 1'b1;
+    for (c = 0; c < VH_QOS_N; c = c + 1) begin
+      owed_sum += owed_direct[c];
+      if (held_direct[c] > share_applied[c*7+:7])
+        pool_direct += held_direct[c] - share_applied[c*7+:7];
+      if (owed_class_count[c*15+:15] != owed_direct[c]) owed_match = 1'b0;
+    end
+    if (owed_all_count != owed_sum) owed_match = 1'b0;
+    size_direct = (share_total >= VH_TRK_N - 1) ? 1 : VH_TRK_N - share_total;
+    for (c = 0; c < VH_QOS_N; c = c + 1)
+    accept_direct[c] = (int'(share_applied[c*7+:7]) - held_direct[c] > owed_direct[c]) ||
+        (size_direct - pool_direct > owed_sum);
+  end
+
+  a_arb_owed_model :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_match);
+
+  a_arb_accept_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) take_new |-> accept_direct[request_qos]);
+
+  c_accept_beside_owed :
+  cover property (@(posedge clk) disable iff (!rst_n) take_new && owed_sum != 0);
 
   a_grant_requester :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -330,6 +389,6 @@ module vh_arb_chk (
 
 endmodule
 
-bind vh_arb vh_arb_chk u_chk (.*);
+bind vh_arb vh_arb_chk #(.SLOT_N(SLOT_N)) u_chk (.*);
 
 `default_nettype wire

@@ -6,7 +6,7 @@ module tb_arb;
   `include "vh_regmap.vh"
 
   // Figures of the specification that the model needs
-  localparam int GRANT_SLOTS = 16;
+  localparam int GRANT_SLOTS = 32;
   localparam int QUEUE_N = 128;
 
   logic clk = 1'b0;
@@ -471,12 +471,13 @@ module tb_arb;
     if (!rst_n) begin
       model_reset();
     end else begin
-      int shared_size, shared_used, sum;
-      bit own [VH_QOS_N];
+      int shared_size, shared_used, sum, owed_sum;
+      bit own[VH_QOS_N];
+      bit accept[VH_QOS_N];
       bit elig[VH_QOS_N];
       bit aged[VH_QOS_N];
       bit cand[VH_QOS_N];
-      bit any_aged, any_elig, any_pend, any_queued, shared_room, rsp_free, gfire;
+      bit any_aged, any_elig, any_queued, shared_room, rsp_free, gfire;
       bit grant_ready, reply_first;
       int gclass, pick;
       int free0;
@@ -559,15 +560,17 @@ module tb_arb;
       // Class state
       sum = 0;
       shared_used = 0;
-      any_pend = 0;
       for (int c = 0; c < VH_QOS_N; c++) begin
         sum += share_of(c);
         own[c] = held_m[c] < share_of(c);
         if (!own[c]) shared_used += held_m[c] - share_of(c);
-        if (owed_total(c) > 0) any_pend = 1;
       end
       shared_size = (sum >= VH_TRK_N - 1) ? 1 : VH_TRK_N - sum;
       shared_room = shared_used < shared_size;
+      owed_sum = 0;
+      for (int c = 0; c < VH_QOS_N; c++) owed_sum += owed_total(c);
+      for (int c = 0; c < VH_QOS_N; c++)
+      accept[c] = share_of(c) - held_m[c] > owed_total(c) || shared_size - shared_used > owed_sum;
       any_elig = 0;
       for (int c = 0; c < VH_QOS_N; c++) begin
         elig[c] = owed_total(c) > 0 && free_m > 0 && (own[c] || shared_room);
@@ -612,7 +615,7 @@ module tb_arb;
         q0 = ing_req_flit[VH_REQ_QOS_LSB+:VH_QOS_W];
         pf0 = ing_req_flit[VH_REQ_OPC_LSB+:VH_REQ_OPC_W] == VH_REQ_PREFETCH &&
             free0 < cfg_pf_thresh;
-        class0 = pend0[q0] == 0 && (own[q0] || (shared_room && !any_pend));
+        class0 = accept[q0];
         reply_first = ing_req_valid && dir_init_done &&
             !(ing_req_flit[VH_REQ_CRD_BIT] && hit0 > 0) && (pf0 || !(class0 && free0 > 0));
       end
@@ -676,7 +679,7 @@ module tb_arb;
         hit = hit0;
         uses_grant = crd && hit > 0;
         pfdec = opc == VH_REQ_PREFETCH && free0 < cfg_pf_thresh;
-        class_ok = pend0[q] == 0 && (own[q] || (shared_room && !any_pend));
+        class_ok = accept[q];
         trk_ok = (free0 > 0) && (!gfire || free0 >= 2);
         new_ok = class_ok && trk_ok;
         reply_ok = rsp_free && !gfire;
@@ -731,7 +734,7 @@ module tb_arb;
             exp_retry = 1;
             if (queue_m.size() < QUEUE_N && !over_any()) queue_m.push_back('{rq: src, qos: q});
             else begin
-              over_m[q][src]++;
+              if (over_m[q][src] < 256) over_m[q][src]++;
               over_seen = 1'b1;
             end
           end
