@@ -1018,7 +1018,7 @@ module tb_arb;
     if (n_reclaim != 0) fail($sformatf("%0d grants reclaimed, expected none", n_reclaim));
   endtask
 
-  // One requester keeps up to 16 grants of one class and resends each well within the
+  // One requester keeps many grants of one class and resends each well within the
   // reclaim time. The grants are used in the order they left, so none may be reclaimed even
   // though the lowest slots are freed and granted again all the time.
   task automatic test_held_grants();
@@ -1070,6 +1070,119 @@ module tb_arb;
            ));
     if (age_top != QUEUE_N - 1)
       fail($sformatf("the passed-over count reached %0d, not %0d", age_top, QUEUE_N - 1));
+  endtask
+
+  // Owed grants that cannot be sent: every tracker is held (8, 12, 24 and 20 in classes 0
+  // to 3, which fills the pool of 32), then n requests of class c are retried, and the last
+  // RetryAck stays in the response register, so no grant can leave while a case is set up.
+  // With over set, 128 class 3 retries fill the queue first and the n retries go to overflow.
+  localparam int CaseRequester = 39;
+
+  task automatic hold_all_classes();
+    int fill[VH_QOS_N] = '{8, 12, 24, 20};
+    life_min = 100000;
+    life_max = 100000;
+    foreach (fill[c]) for (int i = 0; i < fill[c]; i++) issue(VH_REQ_RD_SHARED, 10 + i % 20, c);
+    wait (n_accepted == VH_TRK_N);
+  endtask
+
+  task automatic owe_stuck(input int c, input int n, input bit over);
+    int seen;
+    if (over) begin
+      for (int i = 0; i < QUEUE_N; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 3);
+      wait (n_retry_seen == QUEUE_N);
+    end
+    seen = n_retry_seen;
+    for (int i = 0; i < n - 1; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, c);
+    wait (n_retry_seen == seen + n - 1);
+    cmp_ready_pct = 0;
+    repeat (2) @(posedge clk);
+    issue(VH_REQ_RD_SHARED, (n - 1) % VH_RQ_N, c);
+    wait (arb_cmp_rsp_valid);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic release_class(input int c, input int n);
+    int goal;
+    goal = free_m + n;
+    for (int t = 0; t < VH_TRK_N && n > 0; t++) begin
+      if (trk_busy[t] && trk_life[t] > 0 && trk_class_m[t] == c) begin
+        trk_life[t] = 0;
+        n--;
+      end
+    end
+    wait (free_m == goal);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // A new request of class q beside the owed grants is accepted, or waits for the response
+  // register and then gets RetryAck
+  task automatic check_case(input int q, input bit accept);
+    int accepted;
+    int seen;
+    accepted = n_accepted_class[q];
+    issue(VH_REQ_RD_SHARED, CaseRequester, q);
+    repeat (30) @(posedge clk);
+    if (accept && n_accepted_class[q] != accepted + 1)
+      fail($sformatf("class %0d request not accepted beside the owed grants", q));
+    if (!accept && n_accepted_class[q] != accepted)
+      fail($sformatf("class %0d request accepted although the owed grants need the room", q));
+    seen = n_retry_seen;
+    cmp_ready_pct = 100;
+    if (!accept) begin
+      for (int i = 0; i < 50 && n_retry_seen < seen + 2; i++) @(posedge clk);
+      if (n_retry_seen != seen + 2) fail($sformatf("class %0d request got no RetryAck", q));
+    end
+    life_min = 5;
+    life_max = 40;
+    foreach (trk_life[t]) trk_life[t] = 0;
+    drain(50000);
+  endtask
+
+  // The pool holds more free trackers than the grants owed in all classes, or as many
+  task automatic test_owed_pool(input string name, input int owed, input int q, input bit accept);
+    start_test(name, {4{7'd8}}, 16, 16'h1000, 0);
+    hold_all_classes();
+    owe_stuck(3, owed, 0);
+    release_class(3, 12);
+    check_case(q, accept);
+  endtask
+
+  // Class 0 is below its share by more than its owed grants, or by as many, with the pool full
+  task automatic test_owed_own(input string name, input int freed, input bit over,
+                               input bit accept);
+    start_test(name, {4{7'd8}}, 16, 16'h1000, 0);
+    hold_all_classes();
+    owe_stuck(0, 3, over);
+    release_class(0, freed);
+    check_case(0, accept);
+  endtask
+
+  // Forty retries while every tracker is held in class 0, then every tracker freed. With
+  // the requesters not resending, exactly 32 grants go out and 8 stay owed.
+  task automatic test_grant_slots();
+    start_test("grant_slots", 28'h0, 16, 16'h1000, 0);
+    life_min = 100000;
+    life_max = 100000;
+    for (int i = 0; i < VH_TRK_N; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 0);
+    wait (n_accepted == VH_TRK_N);
+    resend_min = 100000;
+    resend_max = 100000;
+    for (int i = 0; i < VH_RQ_N; i++) issue(VH_REQ_RD_SHARED, i, 0);
+    wait (n_retry_seen == VH_RQ_N);
+    foreach (trk_life[t]) trk_life[t] = 0;
+    wait (free_m == VH_TRK_N - GRANT_SLOTS);
+    repeat (200) @(posedge clk);
+    if (n_grant_seen != GRANT_SLOTS || dut.slot_live != {GRANT_SLOTS{1'b1}})
+      fail($sformatf("%0d grants out with no resend, expected %0d", n_grant_seen, GRANT_SLOTS));
+    resend_min = 2;
+    resend_max = 10;
+    foreach (resend_q[i]) resend_q[i].due = cycle + 2;
+    life_min = 5;
+    life_max = 40;
+    drain(20000);
+    if (n_grant_seen != VH_RQ_N)
+      fail($sformatf("%0d grants for %0d retried requests", n_grant_seen, VH_RQ_N));
   endtask
 
   task automatic check_every_class();
@@ -1167,6 +1280,14 @@ module tb_arb;
     cfg_grant_reclaim = 16'h1000;
     cfg_pf_thresh = 7'd8;
 
+    test_owed_pool("owed_pool_accept", 6, 1, 1);
+    test_owed_pool("owed_pool_retry", 12, 1, 0);
+    test_owed_pool("owed_at_share_accept", 11, 0, 1);
+    test_owed_own("owed_own_accept", 4, 0, 1);
+    test_owed_own("owed_own_retry", 3, 0, 0);
+    test_owed_own("owed_over_accept", 4, 1, 1);
+    test_owed_own("owed_over_retry", 3, 1, 0);
+    test_grant_slots();
     test_retry_forty();
     test_prefetch();
     test_reclaim();
