@@ -156,6 +156,7 @@ module vh_arb #(
   reg [COUNT_W-1:0] shared_size_next;
   reg [POOL_STEP_N-1:0] limit_negative;
   reg [COUNT_W+1:0] limit_low[0:POOL_STEP_N-1];
+  reg [POOL_STEP_N-1:0] pool_fits;
 
   always @* begin : b_class_steps
     integer i;
@@ -368,7 +369,9 @@ module vh_arb #(
   assign arb_ing_req_ready = request_ready;
 
   wire request_take = ing_req_valid && request_ready;
-  wire take_use = request_take && request_use;
+  // A credited request with a live grant is always ready once the arrays are up, and
+  // spelling that out keeps the ready logic off the reclaim path
+  wire take_use = ing_req_valid && dir_init_done && request_use;
   wire take_decline = request_take && !request_use && request_prefetch_decline;
   wire take_new = request_take && !request_use && !request_prefetch_decline && request_new_ok;
   wire take_retry = request_take && !request_use && !request_prefetch_decline && !request_new_ok;
@@ -435,22 +438,44 @@ module vh_arb #(
   end
 
   wire [SLOT_N-1:0] use_mask = take_use ? use_onehot : {SLOT_N{1'b0}};
-  wire [SLOT_N-1:0] reclaim_onehot;
-  wire [SLOT_W-1:0] reclaim_slot;
-  wire reclaim_any;
+
+  // The lowest expired slot is reclaimed, or the next one when a credited request takes the
+  // lowest in this cycle. Both are found apart from the request, which then only picks one.
+  wire [SLOT_N-1:0] first_onehot;
+  wire [SLOT_W-1:0] first_slot;
+  wire first_any;
+  wire [SLOT_N-1:0] second_onehot;
+  wire [SLOT_W-1:0] second_slot;
+  wire second_any;
 
   vh_ffs #(
       .N(SLOT_N)
-  ) u_reclaim (
-      .ffs_in(slot_expired & ~use_mask),
-      .ffs_onehot(reclaim_onehot),
-      .ffs_idx(reclaim_slot),
-      .ffs_any(reclaim_any)
+  ) u_reclaim_first (
+      .ffs_in(slot_expired),
+      .ffs_onehot(first_onehot),
+      .ffs_idx(first_slot),
+      .ffs_any(first_any)
   );
 
+  vh_ffs #(
+      .N(SLOT_N)
+  ) u_reclaim_second (
+      .ffs_in(slot_expired & ~first_onehot),
+      .ffs_onehot(second_onehot),
+      .ffs_idx(second_slot),
+      .ffs_any(second_any)
+  );
+
+  // The used slot is the lowest one in use_pool
+  wire [SLOT_N-1:0] first_below = first_onehot - 1'b1;
+  wire first_used = take_use && (|(use_pool & first_onehot)) && !(|(use_pool & first_below));
+
+  wire [SLOT_N-1:0] reclaim_onehot = first_used ? second_onehot : first_onehot;
+  wire [SLOT_W-1:0] reclaim_slot = first_used ? second_slot : first_slot;
+  wire reclaim_any = first_used ? second_any : first_any;
   wire reclaim_fire = reclaim_any && !take_late;
-  wire [VH_TRK_W-1:0] reclaim_trk = slot_trk[reclaim_slot];
-  wire [VH_QOS_W-1:0] reclaim_qos = slot_qos[reclaim_slot];
+  wire [VH_TRK_W-1:0] reclaim_trk = first_used ? slot_trk[second_slot] : slot_trk[first_slot];
+  wire [VH_QOS_W-1:0] reclaim_qos = first_used ? slot_qos[second_slot] : slot_qos[first_slot];
 
   // PCrdGrant leaving egress starts the timer of one unsent slot of that requester and class
   wire [VH_RSP_OPC_W-1:0] observed_opc = rsp_out_flit[VH_RSP_OPC_LSB+:VH_RSP_OPC_W];
@@ -584,7 +609,9 @@ module vh_arb #(
     if (grant_fire) pool_step = used_rise;
     else if (retry_counted) pool_step = 2'd2;
     else pool_step = used_rise + 2'd1;
-    accept_pool_next = !limit_negative[pool_step] && (used_fixed < limit_low[pool_step]);
+    for (i = 0; i < POOL_STEP_N; i = i + 1)
+    pool_fits[i] = !limit_negative[i] && (used_fixed < limit_low[i]);
+    accept_pool_next = pool_fits[pool_step];
   end
 
   always @(posedge clk or negedge rst_n) begin : b_held
