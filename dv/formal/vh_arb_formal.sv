@@ -198,11 +198,45 @@ module vh_arb_formal (
     size_direct = (share_sum >= VH_TRK_N - 1) ? 1 : VH_TRK_N - share_sum;
   end
 
+  // Owed grants per class from the queue and the overflow counts, and the acceptance rule
+  // computed from them
+  localparam OWED_W = VH_RQ_W + VH_TXN_W + 1;
+  localparam EXTRA_W = VH_TXN_W;
+
+  reg [OWED_W+1:0] owed_direct[0:VH_QOS_N-1];
+  reg [OWED_W+1:0] owed_sum;
+  reg owed_ok;
+  reg [VH_QOS_N-1:0] own_direct;
+  reg [VH_QOS_N-1:0] accept_direct;
+  reg pool_direct;
+  integer r;
+
+  always @* begin
+    owed_sum = 0;
+    owed_ok  = 1'b1;
+    for (c = 0; c < VH_QOS_N; c = c + 1) begin
+      owed_direct[c] = u_dut.u_owed.class_level[c];
+      for (r = 0; r < VH_RQ_N; r = r + 1)
+      if (u_dut.u_owed.owed_live[c][r])
+        owed_direct[c] = owed_direct[c] + u_dut.u_owed.owed_extra[c][r*EXTRA_W+:EXTRA_W] + 1'b1;
+      owed_sum = owed_sum + owed_direct[c];
+      if (u_dut.u_owed.owed_count[c] != owed_direct[c]) owed_ok = 1'b0;
+    end
+    if (u_dut.owed_all_count != owed_sum) owed_ok = 1'b0;
+    pool_direct = {2'b00, size_direct} > over_direct + owed_sum;
+    for (c = 0; c < VH_QOS_N; c = c + 1) begin
+      own_direct[c] = share[c*SHARE_W+:SHARE_W] > u_dut.held_count[c] + owed_direct[c];
+      accept_direct[c] = own_direct[c] || pool_direct;
+    end
+  end
+
   wire fresh = (held_sum == 0) && (u_dut.age_count[0] == 0) && (u_dut.age_count[1] == 0) &&
       (u_dut.age_count[2] == 0) && (u_dut.own_room == 0) && (u_dut.shared_used == 0) &&
-      (u_dut.shared_size == 0) && (u_dut.slot_live == 0) && (pending == 0);
+      (u_dut.shared_size == 0) && (u_dut.slot_live == 0) && (pending == 0) &&
+      (u_dut.accept_own == 0) && !u_dut.accept_pool && (u_dut.owed_all_count == 0);
   wire rooms_ok = !settled ? fresh : (u_dut.own_room == room_direct && u_dut.shared_used == over_direct &&
-      u_dut.shared_size == size_direct && share == share_past && u_dut.aging_applied == aging_past);
+      u_dut.shared_size == size_direct && share == share_past && u_dut.aging_applied == aging_past &&
+      u_dut.accept_own == own_direct && u_dut.accept_pool == pool_direct);
 
   // Every tracker is free, held for a grant, on its way to the tracker unit or busy there,
   // exactly one of these, and counts against the class it was given to
@@ -269,6 +303,8 @@ module vh_arb_formal (
       a_arb_rooms : assert (rooms_ok);
       a_arb_counts : assert (counts_ok);
       a_arb_passed : assert (passed_ok);
+      a_arb_owed : assert (owed_ok);
+      a_arb_accept : assert (!u_dut.take_new || accept_direct[u_dut.request_qos]);
     end
   end
 
