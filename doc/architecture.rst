@@ -877,13 +877,21 @@ egress 90% busy with no bubble between lines. The pipeline needs 0.45 ops per cy
 pass per hit) and about 16 trackers in use at an occupancy near 35 cycles.
 
 With 32 cores keeping three reads each in flight, more reads are outstanding than trackers,
-so nearly every read is retried once and comes back as a credited resend. Each line then
-costs two REQ decisions, and the arbiter takes close to one request in every cycle while
-about 35 trackers stay free. A request that needs RetryAck therefore takes the response
-register ahead of a grant that has not waited. If it waited for every grant, the REQ path
-would stop in about a fifth of the cycles, the credited resends queued behind the stopped
-request would keep their grant slots, and the 16 slots rather than DAT egress would set
-the rate.
+so many reads are retried and come back as credited resends. A grant holds its tracker from
+the PCrdGrant until the resend arrives, which takes about 27 cycles when cores resend 0 to
+20 cycles after the grant and the mesh adds up to 3 cycles each way. Two things keep those
+held trackers from setting the rate.
+
+* A new request is accepted beside owed grants as long as its share or the pool has more
+  free trackers than the grants owed there. If we retried every request while any grant
+  was owed, nearly every read would be retried once, RetryAck and PCrdGrant would fill the
+  response register in most cycles, and about half of the trackers would sit free.
+* Up to 32 grants can be outstanding. With 16, all slots were in use in about a third of
+  the cycles, and the slice returned 0.440 lines per cycle.
+
+A request that needs RetryAck takes the response register ahead of a grant that has not
+waited. If it waited for every grant, the REQ path would stop often, and the credited
+resends queued behind the stopped request would keep their grant slots.
 
 Atomic contention
 -----------------
@@ -965,10 +973,23 @@ the completion queue pushes back briefly. Trackers
 never need another tracker. Back-invalidations and victims use their own buffers, which
 drain through snoop responses and AXI, and those never depend on new requests.
 
-The arbiter holds at most 16 outstanding grants, each in a slot with its own reclaim
+A request is accepted when a tracker is free and its class has room beyond the grants owed
+(see doc/interface.rst). The arbiter keeps the owed count of every class and of all classes
+in ``vh_arb_owed``, next to the retry queue, and registers two flags per cycle: whether each
+class is below its share by more than its owed grants (``accept_own``) and whether the pool
+has more free trackers than all owed grants together (``accept_pool``). The request path
+then only selects the flag of its class. The next values are worked out like the room
+flags. A grant moves one count from owed to held and leaves both flags as they are, so only
+frees, the new acceptance and a counted retry move them, and the last two are applied by a
+final select. A retry that would take an overflow count past 256 is not owed, so
+``vh_arb_owed`` tells the arbiter when an add is capped.
+
+The arbiter holds at most 32 outstanding grants, each in a slot with its own reclaim
 deadline. A credited request takes the slot of its requester and class whose PCrdGrant left
-first, which a 16 x 16 send-order matrix gives from registers alone, so the order stays off
-the ready path. Taking the lowest matching slot instead would leave the highest one unused
+first, which a 32 x 32 send-order matrix gives from registers alone, so the order stays off
+the ready path. The reclaim pick of the lowest expired slot and of the next one are both
+found from registers, and a credited request that takes the lowest one in the same cycle
+only switches between them. Taking the lowest matching slot instead would leave the highest one unused
 for as long as the requester keeps a few grants, until it was reclaimed although every
 resend arrived in time. A slot becomes usable only once its PCrdGrant has been seen on the
 RSP port. A resend that took a slot whose PCrdGrant still waited in egress would leave that

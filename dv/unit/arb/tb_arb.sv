@@ -1185,6 +1185,32 @@ module tb_arb;
       fail($sformatf("%0d grants for %0d retried requests", n_grant_seen, VH_RQ_N));
   endtask
 
+  // Requester 7 is retried 257 times in class 1 behind a full queue. Its overflow count
+  // stops at 256, the last RetryAck is owed nothing, and the requester gives that request up.
+  task automatic test_owed_cap();
+    start_test("owed_cap", {4{7'd8}}, 16, 16'h1000, 0);
+    hold_all_classes();
+    for (int i = 0; i < QUEUE_N; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 3);
+    for (int i = 0; i < 257; i++) issue(VH_REQ_RD_SHARED, 7, 1);
+    wait (n_retry_seen == QUEUE_N + 257);
+    repeat (4) @(posedge clk);
+    if (dut.u_owed.owed_count[1] != 256 || dut.u_owed.owed_all_count != QUEUE_N + 256)
+      fail($sformatf(
+           "owed %0d in class 1 and %0d in all, expected 256 and %0d",
+           dut.u_owed.owed_count[1],
+           dut.u_owed.owed_all_count,
+           QUEUE_N + 256
+           ));
+    void'(retried[7][1].pop_back());
+    outstanding--;
+    life_min = 5;
+    life_max = 40;
+    foreach (trk_life[t]) trk_life[t] = 0;
+    drain(100000);
+    if (n_grant_seen != QUEUE_N + 256)
+      fail($sformatf("%0d grants, expected %0d", n_grant_seen, QUEUE_N + 256));
+  endtask
+
   task automatic check_every_class();
     for (int c = 0; c < VH_QOS_N; c++)
       if (n_accepted_class[c] == 0) fail($sformatf("class %0d never had a request accepted", c));
@@ -1288,6 +1314,7 @@ module tb_arb;
     test_owed_own("owed_over_accept", 4, 1, 1);
     test_owed_own("owed_over_retry", 3, 1, 0);
     test_grant_slots();
+    test_owed_cap();
     test_retry_forty();
     test_prefetch();
     test_reclaim();
