@@ -548,16 +548,19 @@ module vh_arb #(
 
   // The new request and the grant class come last, so the pool use is summed at the steps
   // of the freed trackers alone. A new request or a grant then raises the sum by at most one
-  // for its class, or two when both go to one class, and the raise picks a presummed value.
+  // for its class, or two when both go to one class. The raise of a grant after a new request
+  // of the same class is looked up ahead of the grant class, and the sum takes the raise
+  // through a carry select to keep the adder off the late path.
   reg [2:0] held_base[0:VH_QOS_N-1];
   reg [VH_QOS_N-1:0] grant_to;
   reg [VH_QOS_N-1:0] new_to;
   reg [COUNT_W-1:0] held_plain[0:VH_QOS_N-1];
   reg [VH_QOS_N-1:0] own_room_next;
   reg [VH_QOS_N-1:0] up_one;
-  reg [1:0] up_two[0:VH_QOS_N-1];
+  reg [VH_QOS_N-1:0] up_after_new;
   reg [COUNT_W+1:0] used_fixed;
   reg [1:0] used_rise;
+  reg [2:0] used_low;
   reg [COUNT_W+1:0] shared_used_next;
   reg [VH_QOS_N-1:0] accept_own_next;
   reg accept_pool_next;
@@ -570,11 +573,13 @@ module vh_arb #(
     reg [COUNT_W-1:0] at_fixed;
     reg [COUNT_W-1:0] at_one;
     reg [1:0] at_two;
+    reg up_second;
+    reg rise_new;
+    reg rise_grant;
     reg [1:0] freed;
     reg late;
     reg [1:0] pool_step;
     used_fixed = {(COUNT_W + 2) {1'b0}};
-    used_rise  = 2'd0;
     for (i = 0; i < VH_QOS_N; i = i + 1) begin
       freed = {1'b0, trk_arb_free_valid && (free_class == i[VH_QOS_W-1:0])} +
           {1'b0, reclaim_fire && (reclaim_qos == i[VH_QOS_W-1:0])};
@@ -594,16 +599,16 @@ module vh_arb #(
       at_two = over_step[pick+5'd2][1:0];
       used_fixed = used_fixed + {2'b00, at_fixed};
       up_one[i] = (at_one != at_fixed);
-      up_two[i] = at_two - at_fixed[1:0];
-      if (new_to[i] && grant_to[i]) used_rise = used_rise + up_two[i];
-      else if (new_to[i] || grant_to[i]) used_rise = used_rise + {1'b0, up_one[i]};
+      up_second = ((at_two - at_fixed[1:0]) != {1'b0, up_one[i]});
+      up_after_new[i] = (request_qos == i[VH_QOS_W-1:0]) ? up_second : up_one[i];
     end
-    case (used_rise)
-      2'd0: shared_used_next = used_fixed;
-      2'd1: shared_used_next = used_fixed + {{COUNT_W{1'b0}}, 2'd1};
-      2'd2: shared_used_next = used_fixed + {{COUNT_W{1'b0}}, 2'd2};
-      default: shared_used_next = used_fixed + {{COUNT_W{1'b0}}, 2'd3};
-    endcase
+
+    rise_new = take_new && up_one[request_qos];
+    rise_grant = grant_fire && (take_new ? up_after_new[grant_class] : up_one[grant_class]);
+    used_rise = {1'b0, rise_new} + {1'b0, rise_grant};
+    used_low = {1'b0, used_fixed[1:0]} + {1'b0, used_rise};
+    shared_used_next[1:0] = used_low[1:0];
+    shared_used_next[COUNT_W+1:2] = used_low[2] ? used_fixed[COUNT_W+1:2] + 1'b1 : used_fixed[COUNT_W+1:2];
 
     // A grant takes one owed count away as it raises the use, and a counted retry adds one
     if (grant_fire) pool_step = used_rise;
