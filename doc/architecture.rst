@@ -876,22 +876,24 @@ The DAT egress ceiling is 0.5 lines per cycle, so the 0.45 lines per cycle targe
 egress 90% busy with no bubble between lines. The pipeline needs 0.45 ops per cycle (one
 pass per hit) and about 16 trackers in use at an occupancy near 35 cycles.
 
-With 32 cores keeping three reads each in flight, more reads are outstanding than trackers,
-so many reads are retried and come back as credited resends. A grant holds its tracker from
-the PCrdGrant until the resend arrives, which takes about 27 cycles when cores resend 0 to
-20 cycles after the grant and the mesh adds up to 3 cycles each way. Two things keep those
-held trackers from setting the rate.
+With 32 cores keeping three reads each in flight, 96 reads are outstanding against 64
+trackers, so nearly every read is retried once and comes back as a credited resend. Each
+line then costs two REQ decisions and two response register cycles (RetryAck and
+PCrdGrant), and at the target both the REQ path and the response register are about 90%
+busy. Three things keep them from setting a lower rate.
 
-* A new request is accepted beside owed grants as long as its share or the pool has more
-  free trackers than the grants owed there. If we retried every request while any grant
-  was owed, nearly every read would be retried once, RetryAck and PCrdGrant would fill the
-  response register in most cycles, and about half of the trackers would sit free.
-* Up to 32 grants can be outstanding. With 16, all slots were in use in about a third of
-  the cycles, and the slice returned 0.440 lines per cycle.
-
-A request that needs RetryAck takes the response register ahead of a grant that has not
-waited. If it waited for every grant, the REQ path would stop often, and the credited
-resends queued behind the stopped request would keep their grant slots.
+* A grant goes first only after it has lost the response register to requests in four
+  cycles in a row. If it went first after one, the REQ path would stop in about an eighth
+  of its cycles, the resends queued behind each stop would keep their grant slots longer,
+  and all 32 slots would be in use in a tenth of the cycles. ``bw_llc_hit_delays`` gives
+  0.446 lines per cycle that way and 0.495 with the four-cycle rule.
+* Up to 32 grants can be outstanding. A grant holds its slot and a tracker from the
+  PCrdGrant until the resend arrives, which takes about 27 cycles when cores resend 0 to
+  20 cycles after the grant and the mesh adds up to 3 cycles each way.
+* A new request is accepted beside owed grants while its share or the pool has room for
+  all of them. At 96 reads the owed grants always outnumber the free trackers, so this
+  changes nothing there, but after a burst it lets new requests in at once instead of
+  keeping the retries going (``retry_after_burst_io``).
 
 Atomic contention
 -----------------

@@ -791,9 +791,9 @@ grants of class 1 go to 20, 3, 9, 20, 3 and 9.
 
 At most 32 grants are outstanding, and a grant and a new acceptance in one cycle need two
 free trackers. The response register carries one RetryAck, Declined or PCrdGrant per
-cycle. A request that needs RetryAck or Declined takes it ahead of a grant, which is then
-sent in the next cycle. A grant that has waited a cycle goes first, and the request waits
-for the next cycle instead.
+cycle. A request that needs RetryAck or Declined takes the register ahead of a grant. A grant
+that has lost the register to requests in four cycles in a row goes first, and the request
+waits for the next cycle instead.
 
 The arbiter takes up a new value of ``QOS_SHARE`` or ``QOS_AGING`` one cycle after the
 register holds it. In the first cycle in which the register holds the new value, grants

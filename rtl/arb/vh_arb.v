@@ -69,6 +69,10 @@ module vh_arb #(
 
   localparam AGE_W = VH_QOS_AGING_W;
 
+  // Cycles a grant loses the response register to requests before it goes first
+  localparam GRANT_WAIT_W = 2;
+  localparam [GRANT_WAIT_W-1:0] GRANT_WAIT_LAST = 2'd3;
+
   // A class owes at most 128 queued retries and 256 overflow grants per requester
   localparam OWED_W = VH_RQ_W + VH_TXN_W + 1;
   localparam OWED_ALL_W = OWED_W + VH_QOS_W;
@@ -280,6 +284,7 @@ module vh_arb #(
   wire [VH_QOS_W-1:0] grant_class;
   wire request_reply_first;
   reg grant_waited;
+  reg [GRANT_WAIT_W-1:0] grant_wait_count;
 
   always @* begin : b_grant_ok
     integer i;
@@ -290,8 +295,10 @@ module vh_arb #(
   end
 
   // A request that needs a reply takes the response register ahead of a grant, unless the
-  // grant already waited the cycle before. Under load the REQ path would otherwise stop at
-  // every grant, and the credited resends behind a stopped request keep their slots taken.
+  // grant has lost it in each of the last four cycles. Under load every read is retried once,
+  // so the REQ path makes two decisions per line, and stopping it for every grant that lost
+  // once would cost an eighth of its cycles. The credited resends queued behind a stopped
+  // request also keep their grant slots taken.
   wire rsp_slot_free = !arb_cmp_rsp_valid || cmp_arb_rsp_ready;
   wire grant_ready = (|grant_ok) && slot_free_any && rsp_slot_free;
   wire grant_fire = grant_ready && (grant_waited || !request_reply_first);
@@ -352,9 +359,17 @@ module vh_arb #(
   wire request_new_ok = request_class_ok && request_trk_ok;
   wire request_reply_ok = rsp_slot_free && !grant_fire;
 
+  wire grant_lost = grant_ready && !grant_fire;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) grant_waited <= 1'b0;
-    else grant_waited <= grant_ready && !grant_fire;
+    if (!rst_n) begin
+      grant_wait_count <= {GRANT_WAIT_W{1'b0}};
+      grant_waited <= 1'b0;
+    end else begin
+      if (!grant_lost) grant_wait_count <= {GRANT_WAIT_W{1'b0}};
+      else if (grant_wait_count != GRANT_WAIT_LAST) grant_wait_count <= grant_wait_count + 1'b1;
+      grant_waited <= grant_lost && (grant_wait_count == GRANT_WAIT_LAST);
+    end
   end
 
   reg request_ready;

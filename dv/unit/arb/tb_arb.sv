@@ -387,6 +387,7 @@ module tb_arb;
   int last_m[VH_QOS_N];
   int over_class_m;
   bit waited_m;
+  int lost_m;
   int trk_class_m[VH_TRK_N];
   typedef struct {
     int rq;
@@ -418,6 +419,7 @@ module tb_arb;
     queue_m.delete();
     over_class_m = 0;
     waited_m = 0;
+    lost_m = 0;
     share_use_m = {4{7'd8}};
     aging_use_m = VH_RST_QOS_AGING;
     exp_alloc = 0;
@@ -620,8 +622,10 @@ module tb_arb;
             !(ing_req_flit[VH_REQ_CRD_BIT] && hit0 > 0) && (pf0 || !(class0 && free0 > 0));
       end
       grant_ready = any_elig && gr_m.size() < GRANT_SLOTS && rsp_free;
+      // A grant goes first after losing the response register in four cycles in a row
       gfire = grant_ready && (waited_m || !reply_first);
-      waited_m = grant_ready && !gfire;
+      waited_m = grant_ready && !gfire && lost_m >= 3;
+      lost_m = (grant_ready && !gfire) ? lost_m + 1 : 0;
 
       exp_alloc = 0;
       exp_rsp = 0;
