@@ -327,7 +327,7 @@ module vh_dir_io (
         io_p3_sf_write   = 1'b1;
         io_p3_sf_sharers = ent_p3_keep_sharers;
         io_p3_sf_state   = VH_SF_S;
-        if (ent_p3_atomic_wrote || (data_ok && ent_p3_passed_dirty) || owner_lost) begin
+        if (ent_p3_atomic_wrote || (data_home && ent_p3_passed_dirty) || owner_lost) begin
           io_p3_llc_write = 1'b1;
           io_p3_llc_write_dirty = 1'b1;
         end

@@ -337,7 +337,9 @@ module vh_dir_req (
           sf_new_owner = ent_p3_owner;
           sf_new_sharers = kept;
           sf_new_state = (ent_p3_owner_valid && ent_p3_owner_dirty) ? VH_SF_O : VH_SF_S;
-          if ((data_ok && ent_p3_passed_dirty) || owner_lost) begin
+          // Dirty data is written even when the timeout closed some or all of it, the missing
+          // chunks poisoned, because the snoopee gave up its copy and memory is older
+          if ((data_home && ent_p3_passed_dirty) || owner_lost) begin
             llc_write = 1'b1;
             llc_write_dirty = 1'b1;
           end

@@ -1220,6 +1220,47 @@ module tb_trk;
     for (int w = 0; w < WAYS; w++) if (llc_tag[s][w] == l) llc_v[s][w] = 0;
   endtask
 
+  // Core 4 owns the line and answers the snoop of a request from core 2 with I, its dirty data
+  // promised home. That data never comes, so the line must go into the LLC dirty with the
+  // poison of the closed buffer, or memory's older copy would be read later without poison.
+  int promise_trk = -1;
+
+  task automatic promised_data_lost(input string name, input int line, input bit [4:0] opc,
+                                    input bit [1:0] state, input bit [31:0] sharers,
+                                    input bit llc_hit, input bit [31:0] want_sharers);
+    automatic bit [36:0] l = line_sla(line);
+    automatic int s = int'(l[SET_W-1:0]);
+    automatic int tmo = n_tmo_ev;
+    place_line(l, state, 5'd4, sharers);
+    llc_v[s][0] = llc_hit;
+    llc_tag[s][0] = l;
+    llc_d[s][0] = 0;
+    wb_line = l;
+    wb_llc_writes = 0;
+    promise_trk = free_pool[0];
+    alloc_req(opc, 7'd2, l, (opc >= VH_REQ_ATOM_ADD) ? 3'd3 : 3'd6, 0, promise_trk);
+    drain(20000);
+    promise_trk = -1;
+    wb_line = '0;
+    if (n_tmo_ev == tmo) fail($sformatf("%s: SnpData wait not timed out", name));
+    if (!(wb_llc_writes == 1 && wb_llc_dirty))
+      fail($sformatf("%s: %0d LLC writes, expected the poisoned line dirty", name, wb_llc_writes));
+    if (want_sharers == 0 ? (sf_v[s][0] && sf_sh[s][0] != 0) :
+        !(sf_v[s][0] && sf_st[s][0] == VH_SF_S && sf_sh[s][0] == want_sharers))
+      fail($sformatf(
+           "%s: SF state %0d sharers %h, expected S with %h",
+           name,
+           sf_st[s][0],
+           sf_sh[s][0],
+           want_sharers
+           ));
+    $display("%s: %0d LLC writes, SF state %0d sharers %h", name, wb_llc_writes, sf_st[s][0],
+             sf_sh[s][0]);
+    sf_v[s][0]   = 0;
+    sf_unc[s][0] = 0;
+    for (int w = 0; w < WAYS; w++) if (llc_tag[s][w] == l) llc_v[s][w] = 0;
+  endtask
+
   // Holds of the slice's own messages: RSP credit until a cycle, DAT credit for streamed
   // reads, WrData sent only once the DBID response has left, and the later passes of one
   // tracker replayed until a cycle once it has snooped
@@ -1864,10 +1905,15 @@ module tb_trk;
         bit
         fwd_snp = dir_p4_snp_opc == VH_SNP_SHARED_FWD || dir_p4_snp_opc == VH_SNP_UNIQUE_FWD;
         automatic bit clean_forced = t == clean_trk && clean_owner_answers;
-        automatic bit fwd = fwd_snp && chance(75);
+        automatic bit promise_forced = t == promise_trk;
+        automatic bit fwd = fwd_snp && !promise_forced && chance(75);
         automatic bit may_come = data_may_come(t, dir_p4_snp_opc);
         automatic bit clean_dhome = (dir_p4_snp_opc == VH_SNP_CLEAN_SHARED) && !clean_no_data;
-        automatic bit dhome = clean_forced ? clean_dhome : !fwd && may_come && chance(30);
+        automatic
+        bit
+        dhome = clean_forced ? clean_dhome : promise_forced ? may_come : !fwd && may_come && chance(
+            30
+        );
         if (t == clean_trk) begin
           clean_snoop_opcodes.push_back(dir_p4_snp_opc);
           if (clean_fence_at == 1) fence_nodes[CLEAN_AGENT] = 1'b1;
@@ -1904,12 +1950,15 @@ module tb_trk;
           automatic int d = 4 + $urandom % 30;
           automatic bit [31:0] keep = chance(10) ? dir_p4_snp_vec : 32'd0;
           if (clean_forced) keep = dhome ? dir_p4_snp_vec : 32'd0;
+          if (promise_forced) keep = 32'd0;
           add(d, K_SNP, t, keep, fwd, dhome);
-          if (dhome && ((clean_forced && clean_data_lost) || chance(loss_pct))) begin
+          if (dhome && ((clean_forced && clean_data_lost) || promise_forced || chance(
+                  loss_pct
+              ))) begin
             snp_dat_lost[t] = 1;
             t_loss[t] = 1;
             n_loss++;
-            t_fenced[t] = !clean_forced && chance(50);
+            t_fenced[t] = !clean_forced && !promise_forced && chance(50);
             if (t_fenced[t]) n_fenced++;
           end else if (dhome) add(d + 4 - $urandom % 8, K_DBUF, t);
           if (fwd && t_ack_req[t]) begin
@@ -2071,6 +2120,12 @@ module tb_trk;
                 snp_trk_done_owner <= 5'd4;
                 snp_trk_done_owner_dirty <= 1'b0;
                 snp_trk_done_pdirty <= e.flag2;
+              end
+              if (e.idx == promise_trk) begin
+                t_a_own_v[e.idx] = 0;
+                snp_trk_done_owner_valid <= 1'b0;
+                snp_trk_done_owner_dirty <= 1'b0;
+                snp_trk_done_pdirty <= 1'b1;
               end
               snp_trk_done_lost <= t_fenced[e.idx];
               // Every snooped core of a timed-out job owes its SnpResp until it comes late
@@ -2700,6 +2755,17 @@ module tb_trk;
     clean_llc_owner("owner without data beside a dirty LLC copy", LINES + 6, 1);
     clean_llc_owner("owner data beside a dirty LLC copy", LINES + 7, 0);
     clean_owner_data_lost("owner data lost, B error", LINES + 8);
+
+    // Dirty data promised home by an owner that then loses it
+    promised_data_lost("ReadShared, owner data lost", LINES + 9, VH_REQ_RD_SHARED, VH_SF_U,
+                       32'd1 << 4, 0, 32'd1 << 2);
+    promised_data_lost("ReadShared, owner data lost beside sharer 5, LLC hit", LINES + 10,
+                       VH_REQ_RD_SHARED, VH_SF_O, (32'd1 << 4) | (32'd1 << 5), 1,
+                       (32'd1 << 2) | (32'd1 << 5));
+    promised_data_lost("ExclLoad, owner data lost", LINES + 11, VH_REQ_EXCL_LOAD, VH_SF_U,
+                       32'd1 << 4, 0, 32'd1 << 2);
+    promised_data_lost("atomic, owner data lost", LINES + 9, VH_REQ_ATOM_ADD, VH_SF_U, 32'd1 << 4,
+                       1, 32'd0);
 
     // Final checks, once the held trackers are back
     for (int c = 0; c < 2000 && free_pool.size() != N; c++) @(posedge clk);
