@@ -1598,10 +1598,9 @@ taken home when the timeout ends the job (see ``BI_TIMEOUT`` below).
 Errors, ECC and poison
 ----------------------
 
-Every array is protected by SECDED. A single-bit error is corrected in use and the
-corrected value is written back. Poison travels with data through every buffer, the LLC
-and the AXI user bits, one bit per 64-bit chunk, and each chunk is coded together with
-its poison bit.
+Every array is protected by SECDED, and a single-bit error is corrected in use. Poison
+travels with data through every buffer, the LLC and the AXI user bits, one bit per 64-bit
+chunk, and each chunk is coded together with its poison bit.
 
 .. list-table::
    :header-rows: 1
@@ -1610,9 +1609,13 @@ its poison bit.
    * - Event
      - Outcome
      - Class
-   * - Correctable error in any array
+   * - Correctable error in an SF or LLC array
      - Corrected, written back, counted
      - ``*_CE``
+   * - Correctable error in a line buffer or the write-queue RAM
+     - Corrected in the data read out, counted. The stored copy keeps its error until it
+       is overwritten
+     - ``BUF_CE``, ``WQ_ECC``
    * - SF state word uncorrectable
      - The line is treated as held by all 32 cores in an unknown state. A
        back-invalidation to every core returns any dirty data to the LLC, then the way
@@ -2160,8 +2163,13 @@ the array error's own record stands for both.
      - 0
      - requester
      - qos [15:14], tracker [5:0]
-   * - ``SF_CE``, ``SF_UE_STATE``, ``SF_UE_TAG``, ``LLT_CE``, ``LLT_UE``, ``REPL_ECC``
+   * - ``SF_CE``, ``SF_UE_TAG``, ``LLT_CE``, ``LLT_UE``, ``REPL_ECC``
      - set only (PA[20:11])
+     - 0
+     - syndrome [15:8], word [6:4], way [3:0]
+   * - ``SF_UE_STATE``
+     - line address, logged when the back-invalidation of the line starts. Set only
+       (PA[20:11]) for a way that held no line
      - 0
      - syndrome [15:8], word [6:4], way [3:0]
    * - ``LLD_CE``, ``LLD_UE``
