@@ -1254,8 +1254,8 @@ module tb_trk;
            sf_sh[s][0],
            want_sharers
            ));
-    $display("%s: %0d LLC writes, SF state %0d sharers %h", name, wb_llc_writes, sf_st[s][0],
-             sf_sh[s][0]);
+    $display("%s: %0d LLC writes, SF valid %0d state %0d sharers %h", name, wb_llc_writes,
+             sf_v[s][0], sf_st[s][0], sf_sh[s][0]);
     sf_v[s][0]   = 0;
     sf_unc[s][0] = 0;
     for (int w = 0; w < WAYS; w++) if (llc_tag[s][w] == l) llc_v[s][w] = 0;
