@@ -46,7 +46,7 @@ the registers through `sw/vh_regs.h`.
 | Feature | Checked by |
 |---|---|
 | Four credited mesh channels, outbound credits counted from the first cycle after reset, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node`, `reset_credit`, `reset_flit_no_credit`, `make formal` (egress credits across the reset release) |
-| Request arbiter with per-class tracker shares and a shared pool, RetryAck and PCrdGrant in retry order, one retry queue across the four QoS classes in which an aged class is granted by the age of its oldest retry, so a waiting retry is passed by at most `QOS_AGING` younger ones, grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `qos_order_*`, `prefetch`, `grant_reclaim_egress_held`, `bw_llc_hit_classes`, `atomic_mix_*`, `make formal` (grant order with the settings free) |
+| Request arbiter with per-class tracker shares and a shared pool, a new request accepted beside owed grants while its share or the pool has room for all of them, up to 32 grants outstanding, a grant ahead of a RetryAck only after losing the response register four cycles in a row, RetryAck and PCrdGrant in retry order, one retry queue across the four QoS classes in which an aged class is granted by the age of its oldest retry, so a waiting retry is passed by at most `QOS_AGING` younger ones, grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `qos_order_*`, `prefetch`, `grant_reclaim_egress_held`, `accept_*`, `grant_limit`, `retry_after_burst_io`, `bw_llc_hit_classes`, `bw_llc_hit_delays`, `atomic_mix_*`, `make formal` (grant order and the acceptance rule with the settings free) |
 | 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `answer_race_wrdata`, `answer_race_snoop`, `snoop_credit_hold`, `snoop_credit_hold_abort`, `p0_wait_traffic`, `p0_wait_one_set`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation, and an owner that still owes data at the timeout gets one more timer run, after which a silent owner stays listed beside its line filled poisoned into the LLC | `unit_sf`, `bi_late_owner`, `bi_late_reader_waits`, `bi_late_clean_answer`, `bi_silent_owner_fill`, `bi_clean_owner_late_sharer`, `fence_bi_owner_lost`, `fence_dirty_owner_inflight`, `answer_race_bi`, `bi_timer_lowered`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_storm_silent_sharers`, `bi_snoop_credit_wait`, `bi_wbpend_data_run`, `bi_data_run_wbpend` |
@@ -67,7 +67,7 @@ the registers through `sw/vh_regs.h`.
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles with no other op in the slice, also with a correctable error in the tag and in the data. With the scrubber at its fastest interval, 13 cycles for eight reads placed without regard to the scrub walk (`lat_llc_hit_scrub`). A read that meets a scrub pass of its own set in P1 to P4 waits for the set interlock and takes 15 to 17 cycles, a figure from runs at the ports outside `make test`, which places no read so | at most 14 cycles with no other op in the slice (a scrub pass counts as one); a read that meets a scrub pass of its own set waits up to 4 cycles more for the set interlock | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`, `lat_llc_hit_ecc`) |
 | LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
 | Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used. In `dbuf_shared_mix` the slot took its turn 4 times in 3,000 cycles and never needed the hold | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
-| 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval. With three reads per core in flight, each in a random QoS class and each line dropped once read, 0.495, and 0.489 with the scrubber | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`, `bw_llc_hit_classes`, `bw_llc_hit_classes_scrub`) |
+| 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval. With three reads per core in flight, each in a random QoS class and each line dropped once read, 0.500, and 0.489 with the scrubber. The same with cores that resend 0 to 20 cycles after PCrdGrant and send CompAck 0 to 4 cycles after data, and a mesh that delivers every slice flit 0 to 3 cycles late: 0.495 (both seeds), 0.489 with the scrubber, with about 9,800 RetryAcks and as many PCrdGrants in the 20,000 cycles | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`, `bw_llc_hit_classes`, `bw_llc_hit_classes_scrub`, `bw_llc_hit_delays`, `bw_llc_hit_delays_scrub`) |
 | 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, at a chain step of 20 cycles. With four outstanding at the reset registers: 2,559 with core c in class c mod 4 (both seeds), 2,546 to 2,567 with a class drawn per request (seeds 1 to 4), 2,542 to 2,549 with two classes, 2,776 and 2,780 with one core in a class of its own, 2,541 with every `QOS_SHARE` 0 or at its largest. Outside the target, with `QOS_AGING` 255: 6,246, and 13,280 with `QOS_SHARE` giving class 3 the pool | at most 3,000 with up to four outstanding per core in any QoS classes, with `QOS_SHARE` and `QOS_AGING` at their reset values (specification) | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
 | Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`), and 308 cycles at most in any top-level run of `.ci/run` on commit 7f1f3f3 (`p0_wait_traffic`, seed 1, printed by the `a_p0_wait` checker). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
 | 8 I/O agents with 16 WriteNoSnpFull or WriteNoSnpPtl each in flight, in random classes, half to LLC-resident lines and half to new lines | 0.318 writes per cycle at the reset registers and 0.317 with `QOS_AGING` 16 (+0.2%, seed 1); seeds 2 and 3 give +1.5% and -0.15% | none in the requirements; the test fails when the reset registers give more than 2% less than `QOS_AGING` 16 | `make test` (`io_write_qos_aging`, without the reference monitor) |
@@ -254,11 +254,19 @@ found by review, with its reason.
   cycles of the run's close, a window the specification does not give. `vh_llt` computes the
   reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
   nothing uses.
-- A rule-by-rule audit of the specification against the tests found places where the
-  specification is silent, and the tests accept what the slice does. Whether a B with an
-  unknown ID is logged is not given. Eight register, credit and reset rules have no test
-  at the ports, among them a credit pulse during reset, counter saturation and the line
-  buffer event order.
+- A B whose ID names no outstanding write is dropped with no log record and no count, so
+  the rule that every unexpected input is logged is not met for it (an R beat with an
+  unknown ID is logged `AXI_LATE`). BREADY is low while no write is outstanding, so such a B
+  waits on the bus and is taken as the B of the next write given its ID. The mend is in
+  `vh_mem_wq`, whose layout takes about two hours, and was not made.
+- When `SF_UE_TAG` and `SF_UE_STATE` arise in one cycle, the state error is counted but not
+  logged, and `vh_dbuf_merge` does not count a `BUF_UE` in a half whose beat is already
+  marked poisoned. The specification gives neither case.
+- `ERR_CNT` saturation, `PERF` wrapping and four same-cycle rules of the log and counters
+  (a counter cleared in the cycle of its event, an event in the cycle of a log clear, the
+  order of line buffer events within one cycle, the limit of eight waiting events) have no
+  test at the ports, because they need 2^32 events or happen in cycles the ports do not
+  show. The line buffer operand-store error of an ALU read is not reached either.
 - The P0 wait of the completion bound (734 cycles per pass) counts one request per tracker,
   one pass per back-invalidation entry and no B-error restore pass. A tracker that frees
   during the wait and comes back through the successor or atomic port with a new request, a
@@ -304,9 +312,9 @@ found by review, with its reason.
   but slow: `retry_mixed_extreme` measures 34,299 cycles for the worst such read).
 - The reference monitor checks the grant order between QoS classes only against classes
   whose room the ports show (every share 0, or a share of 64 or more). The `qos_order_*` tests
-  check the order, the aging bound and the RetryAck of a new request of an owed class at
-  the reset registers and four other settings, because every tracker there is held by the
-  test's own reads. The ports do not show when a back-invalidation job starts, so a job whose snoop waits long for SNP credit
+  check the order, the aging bound and whether a new request is accepted beside owed grants
+  at the reset registers and four other settings, because every tracker there is held by
+  the test's own reads. The ports do not show when a back-invalidation job starts, so a job whose snoop waits long for SNP credit
   leaves the monitor unsure whether it timed out, and `bi_snoop_credit_wait` expects its
   timeout from the time of the miss.
 - M26, F2, F3, F6 and F7 each need a build of the top-level testbench in `make mutants`,
