@@ -80,7 +80,7 @@ the registers through `sw/vh_regs.h`.
 | Seed sweep of the random tests | the whole sweep (610 runs) on commit 72369eb: 610 passed, none failed, `fence_silent_storm` included on seeds 1 to 20 | every run passes | `make sweep` |
 | Protocol models | message model 4,839,406 states in 130 s, pipeline model 1,923,988 states in 35 s, QoS model 944,375 states in 21 s, no error, on commit 33801e6, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +68.6 ps, no failing endpoint of 146,970, on commit 4e2d5a6, whose RTL is this tree's; 769,228 cells (74,667 flops) and 517 macros, 637,271 um2 of which 542,334 in macros, 18 minutes and 3.4 GB beside test runs. The worst paths run in `vh_arb` from the owed-request store to the shared-pool count | 0 ps or more | `make synth` |
-| Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +75.5 ps (+266.6 ps with a log-depth `vh_ffs`, which eight laid-out units share), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +93.7, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
+| Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +97.4 ps (61,569 cells, worst path from the request flit through the grant decision to the shared-pool count), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +93.7, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 39 of 41 units and submodules passed on this tree's RTL of the unit. `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time | On commit 4e2d5a6 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside a full-size `make synth` on other cores: lint 100 s, elab 88 s and formal 273 s (97 passed) beside the test step, test 2,058 s (444 passed, 0 failed, 3 known), coverage 10 s, mutants 1,018 s (38 of 38 killed: 30 mutants and the checker faults F1 to F8), 3,078 s (51 minutes) in all | about half an hour, at most 120 minutes | `.ci/run` |
@@ -209,8 +209,9 @@ found by review, with its reason.
   `vh_mem`, `vh_snp`, `vh_lld`) keep outside their laid-out submodules, and the assembly of
   those submodules, are not laid out.
 - `vh_ffs` finds the lowest set bit through a ripple, which the laid-out units were signed
-  off with. A log-depth form lifts the unit synthesis slack of `vh_arb` from +75.5 ps to
-  +266.6 ps, but it would change eight laid-out units, so it waits for their next layout.
+  off with. A log-depth form lifted the unit synthesis slack of an earlier `vh_arb` from
+  +75.5 ps to +266.6 ps, but it would change eight laid-out units, so it waits for their
+  next layout.
 - `make gate` passed on the netlist of commit 488fc50, whose RTL predates the failed-node
   fence and many later fixes. It has not been run on this tree's netlist, because the
   layouts hold the memory it needs. The model of the
