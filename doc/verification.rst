@@ -1371,7 +1371,7 @@ built and run by ``make test``.
        competing writes and reads on the line buffer ports
    * - ``unit_arb``
      - Accept, retry, grant order, decline, reclaim and late grants, one requester
-       holding up to 16 grants of a class, each resent in time, with none reclaimed, and
+       holding up to 32 grants of a class, each resent in time, with none reclaimed, and
        the shares and ``QOS_AGING`` written 40 times under traffic
    * - ``unit_excl``
      - Exclusive monitors against reference monitors, with the P4 bypass
@@ -1430,7 +1430,7 @@ skips a requester without a count and wraps past the last node, and two classes 
 that the rows stay apart. The owed-grant wrapper sets a queue of 4 entries, and the
 overflow counts keep their 8-bit field (up to 256 owed).
 
-``vh_arb`` takes its grant slot count and owed queue depth as parameters (16 and 128 by
+``vh_arb`` takes its grant slot count and owed queue depth as parameters (32 and 128 by
 default), and its wrapper sets 4 slots and a 4-entry queue. ``dv/formal/vh_arb_sizes.vh``
 sets 8 trackers and 2 requesters, and 4-bit share fields, because the class accounting
 needs the share field one bit wider than the tracker index. The shares then still reach
@@ -1590,7 +1590,7 @@ PDR gives no verdict on the exclusive monitor wrapper.
 
 These are not proved:
 
-- the grant order at full size (64 trackers, 40 requesters, 16 grant slots, 128-entry
+- the grant order at full size (64 trackers, 40 requesters, 32 grant slots, 128-entry
   queue), and the wait of a retry while its class has no room, which the bound does not
   count (a class with share 0 when the shares add up to 63 or more, for example);
 - anything above a single unit. The pipeline and the message protocol are covered by the
