@@ -488,7 +488,8 @@ does not hold it). "Others" are the listed cores other than the requester.
        and the requester becomes the owner. The requester is added to the sharers. After a
        forwarding snoop the line is O when the snoopee answered SD and S otherwise. When
        the snoopee does not forward, the slice sends the data itself. Data that comes home
-       in full is granted SC, and dirty data is also written into the LLC dirty. Without
+       in full is granted SC, and dirty data is also written into the LLC dirty, also when
+       the tracker timeout closes it in part or whole (see `Tracker timeout`_). Without
        data home, an LLC copy is granted SC. Otherwise the line is read from memory and
        granted UC, with the requester made the owner, when no other core remains listed,
        and SC otherwise. For example, when a core in M answers I with its dirty data home
@@ -569,7 +570,7 @@ does not hold it). "Others" are the listed cores other than the requester.
        waits for the SnpResp and any dirty data, otherwise it reads the line from the LLC or
        memory at once and waits for every SnpResp before the ALU starts. The ALU runs on the line and CompData returns the old value. The
        line is written into the LLC dirty (allocated on a miss) when the operation wrote it
-       or dirty data came home. A compare-and-swap that does not match, or a poisoned target
+       or dirty data was promised home. A compare-and-swap that does not match, or a poisoned target
        chunk, writes nothing, and a line read from memory is then not allocated.
 
 In every row that snoops except ReadNoSnp, a snoopee that answers with a state other than I, or with wbpend
@@ -986,7 +987,14 @@ wait gets its own limit.
      - The data is missing. A read sends CompData with data 0 and every poison bit set.
        Such a CompData carries err OK (EXOK for ExclLoad), and its poison bits carry the
        error.
-       An atomic returns one CompData beat of that form and writes nothing. An I/O write
+       An atomic returns one CompData beat of that form, and one whose WrData is missing
+       writes nothing. A ReadShared, ExclLoad, PrefetchRead or atomic whose snoopee
+       promised dirty data home (dhome and pdirty set) puts the line into the LLC dirty,
+       the beats that came with their data and every missing chunk poisoned, because the
+       snoopee has given up its dirty copy. For example, when the owner answers the
+       SnpSharedFwd of a ReadShared with I, dhome and pdirty and only its first SnpData beat
+       comes, the requester gets CompData SC with every poison bit set, and the LLC holds
+       that beat and chunks 4 to 7 poisoned, dirty. An I/O write
        writes the line with every missing chunk poisoned, and so does a WriteBackDirty
        whose writer the SF lists as the owner (U or O). Any other writeback writes
        nothing. Its writer has either answered a snoop with wbpend, so its data would

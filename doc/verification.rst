@@ -557,6 +557,13 @@ Error, robustness and target tests
    * - ``missing_snoop_data_fwd``
      - A Modified owner answers SnpSharedFwd with data home promised and never sends it. The
        requester gets CompData with data 0 and every poison bit set at the tracker timeout
+   * - ``fwd_data_lost``, ``fwd_data_lost_half``, ``fwd_data_lost_sharer``,
+       ``fwd_data_lost_half_sharer``
+     - A dirty owner, alone or as SD beside a sharer, answers SnpSharedFwd with I, dhome and
+       pdirty and sends no SnpData beat, or only beat 0, before the tracker timeout. The
+       requester gets CompData SC with every poison bit set. After it drops its copy
+       silently, a read from another core is served SC from the LLC without a memory read,
+       with the beat that came and every missing chunk poisoned
    * - ``missing_atomic_operand``
      - Atomics whose WrData never comes, on an LLC line from an I/O agent, on a memory
        line from a core and on a line Modified in a core, return one CompData beat of zeros
@@ -1028,8 +1035,9 @@ Error, robustness and target tests
    * - ``read_no_forward``
      - SnpSharedFwd answered without forwarding by a dirty owner alone or beside a sharer,
        by a clean owner and by a lone sharer that dropped the line. The slice sends the
-       data, grants UC when no other core is listed, and the owner's data survives once
-       every copy has been dropped
+       data itself. Dirty data sent home is granted SC, and once every copy has been
+       dropped the next read is served SC from the LLC without a memory read. A line read
+       from memory with no other core listed is granted UC
    * - ``wb_cross_dropped``
      - A dirty writeback sent while SnpSharedFwd, SnpUnique or SnpUniqueFwd waits in the
        core's queue. After the SnpSharedFwd the reader drops its copy, and the next read

@@ -157,9 +157,10 @@ endtask
 // ---------------------------------------------------------------------------
 
 // A dirty owner sends its line home instead of forwarding it (alone, and beside a sharer), a
-// clean owner and a lone sharer have dropped their copies. The slice must serve every read
-// itself, grant UC when no other core is listed, and keep the dirty data once every
-// remaining copy has been dropped.
+// clean owner and a lone sharer have dropped their copies. The slice serves every read
+// itself. Data sent home is granted SC and kept dirty in the LLC, so reads after the
+// remaining copies are dropped come from the LLC. Only a line read from memory with no
+// other core listed is granted UC.
 task t_read_no_forward();
   line_t x = env.line_at(620, 82);
   line_t y = env.line_at(621, 82);
@@ -167,6 +168,7 @@ task t_read_no_forward();
   line_t w = env.line_at(623, 82);
   vh_tb_txn t;
   int snoops;
+  int reads;
   start();
   env.chk.llc_holder = 1;
 
@@ -180,14 +182,12 @@ task t_read_no_forward();
               "dirty owner was not sent SnpSharedFwd");
   expect_that(nd[0].no_fwd_next == 0, "dirty owner forwarded after all");
   expect_src(t, env.home_id, "ReadShared whose dirty owner sent its data home");
-  // The read row grants UC here, but a dirty LLC fill beside a UC copy breaks the LLC rule,
-  // so SC is taken too. Either way the dirty data must survive the drop below.
-  expect_that(
-      t.resp inside {VH_ST_UC, VH_ST_SC}, $sformatf(
-      "ReadShared whose dirty owner sent its data home and left: granted %s", st_name(t.resp)));
+  expect_grant(t, VH_ST_SC, "ReadShared whose dirty owner sent its data home and left");
   settle();
   nd[1].silent_drop(x);
-  read_expect(2, x, 3'd7, -1, "read after the clean grant of dirty data was dropped");
+  reads = rd_count(x);
+  read_expect(2, x, VH_ST_SC, env.home_id, "read after the SC copy of dirty data was dropped");
+  expect_that(rd_count(x) == reads, "read after the owner's data came home went to memory");
 
   // Dirty owner beside a sharer
   own_dirty(3, y);
@@ -201,7 +201,9 @@ task t_read_no_forward();
   settle();
   nd[4].silent_drop(y);
   nd[5].silent_drop(y);
-  read_expect(6, y, 3'd7, -1, "read after every copy of the owner's data was dropped");
+  reads = rd_count(y);
+  read_expect(6, y, VH_ST_SC, env.home_id, "read after every copy of the owner's data was dropped");
+  expect_that(rd_count(y) == reads, "read after the SD owner's data came home went to memory");
 
   // Clean owner that dropped its copy
   own_clean(7, z);

@@ -125,6 +125,57 @@ task t_missing_snoop_data_fwd();
   env.finish();
 endtask
 
+// A dirty owner answers SnpSharedFwd with its data home promised, alone or as SD beside a
+// sharer, and sends no beat or only beat 0 before the tracker timeout. The requester then
+// drops its copy silently, and the next reader must still see every missing chunk poisoned
+// and read nothing from memory.
+task fwd_data_lost(bit [1:0] sent, bit sharer);
+  line_t x = env.line_at(725, 24);
+  lpsn_t missing = sent[0] ? 8'hf0 : 8'hff;
+  vh_tb_txn t;
+  longint issued;
+  int reads;
+  start();
+  env.chk.llc_holder = 1;
+  set_timeout(64, 2);
+  own_dirty(0, x);
+  if (sharer) read_expect(2, x, VH_ST_SC, 0, "sharer beside a dirty owner");
+
+  // Data home promised, then cut short
+  nd[0].no_fwd_next   = 1;
+  nd[0].snp_data_left = 1;
+  nd[0].snp_data_mask = sent;
+  env.chk.home_begin(x);
+  issued = env.now;
+  t = nd[1].read_shared(x);
+  t.expect_poison = 1;
+  env.wait_done(t);
+  expect_that(nd[0].cut_count == 1 && nd[0].no_fwd_next == 0,
+              "owner did not answer SnpSharedFwd with its data home");
+  expect_grant(t, VH_ST_SC, "ReadShared whose owner's data never came home");
+  expect_count(VH_EV_TRK_TIMEOUT, 1, "snoop data missing");
+  settle();
+
+  // The line keeps the beat that came
+  env.chk.home_end(x, nd[0].cut_data, nd[0].cut_psn | missing, issued);
+
+  // Requester leaves, another core reads
+  nd[1].silent_drop(x);
+  reads = rd_count(x);
+  t = nd[3].read_shared(x);
+  env.wait_done(t);
+  expect_that((t.psn & missing) == missing, $sformatf(
+              "read after the requester dropped its copy: psn %b, chunks %b must be poisoned",
+              t.psn,
+              missing
+              ));
+  expect_src(t, env.home_id, "read after the requester dropped its copy");
+  expect_grant(t, VH_ST_SC, "read after the requester dropped its copy");
+  expect_that(rd_count(x) == reads, "read after the requester dropped its copy went to memory");
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.finish();
+endtask
+
 // An atomic whose operand never comes returns poisoned zero and writes nothing
 task t_missing_atomic_operand();
   line_t z = env.line_at(730, 22);
