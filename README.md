@@ -81,7 +81,7 @@ the registers through `sw/vh_regs.h`.
 | Protocol models | message model 4,839,406 states in 130 s, pipeline model 1,923,988 states in 35 s, QoS model 944,375 states in 21 s, no error, on commit 33801e6, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +68.6 ps, no failing endpoint of 146,970, on commit 4e2d5a6, whose RTL is this tree's; 769,228 cells (74,667 flops) and 517 macros, 637,271 um2 of which 542,334 in macros, 18 minutes and 3.4 GB beside test runs. The worst paths run in `vh_arb` from the owed-request store to the shared-pool count | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +97.4 ps (61,569 cells, worst path from the request flit through the grant decision to the shared-pool count), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +93.7, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
-| Unit layouts at `SET_W=6` | 39 of 41 units and submodules passed on this tree's RTL of the unit. `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 38 of 41 units and submodules passed on this tree's RTL of the unit. `vh_arb` has no finished layout of this tree's RTL, `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time | On commit 4e2d5a6 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside a full-size `make synth` on other cores: lint 100 s, elab 88 s and formal 273 s (97 passed) beside the test step, test 2,058 s (444 passed, 0 failed, 3 known), coverage 10 s, mutants 1,018 s (38 of 38 killed: 30 mutants and the checker faults F1 to F8), 3,078 s (51 minutes) in all | about half an hour, at most 120 minutes | `.ci/run` |
 
@@ -107,7 +107,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_ras` | 21,436 | 6,068 | +627 / +1,268 | +39.8 / +27.2 | 0 | 24 | passed, commit 57ebca7 |
 | `vh_llt` | 31,100 | 16,330 | +343 / +913 | +16.8 / +26.5 | 0 | 88 | passed, commit 57ebca7, 12.6 GB at its peak |
 | `vh_cmp` | 26,587 | 9,670 | +386 / +995 | +42.3 / +28.1 | 0 | 38 | passed, commit 0195017, whose RTL of the unit is this tree's, 10.7 GB at its peak |
-| `vh_arb` | 44,763 | 13,174 | +60 / +865 | +32.0 / +25.5 | 0 | 65 | passed, commit 72369eb, whose RTL of the unit is this tree's, 13.7 GB at its peak |
+| `vh_arb` | 61,569 after synthesis | | -94 after clock tree synthesis (WC) | | | 61 | not finished on this tree's RTL: the run on commit a7032e1 was stopped in global route, where timing repair stood at -152 ps WC, so it is not an attempt (known issues) |
 | `vh_trk_address` | 31,216 | 9,558 | +288 / +777 | +55.6 / +35.6 | 0 | 38 | passed, commit 06615b9, whose RTL of the unit is this tree's, 9.8 GB at its peak |
 | `vh_trk_request` | 10,442 | 3,130 | +387 / +804 | +63.6 / +40.5 | 0 | 41 | passed, commit 52379fd |
 | `vh_trk_result` | 21,132 | 6,614 | +350 / +789 | +41.9 / +33.8 | 0 | 27 | passed, commit cda910c |
@@ -118,7 +118,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_trk_restore` | 359 | 85 | +1,532 / +1,730 | +32.0 / +26.0 | 0 | 4 | passed, commit 3c5ca73 |
 | `vh_trk_progress` | 37,095 | 8,890 | +335 / +805 | +54.3 / +33.1 | 0 | 52 | passed, commit 28e9134, whose RTL of the unit is this tree's, 13.7 GB at its peak |
 | `vh_trk_pend` | 38,930 | 9,453 | +44 / +673 | +33.6 / +30.0 | 0 | 43 | passed, commit 678e219, whose RTL of the unit is this tree's, 13.1 GB at its peak, with 8 threads |
-| `vh_dir_stage` | 5,312 | 1,292 | +22 / +680 | +29.6 / +25.7 | 0 | 4 | passed, commit 78c0f33 |
+| `vh_dir_stage` | 5,469 | 1,313 | +40 / +687 | +24.5 / +22.9 | 0 | 8 | passed, commit 5544239 |
 | `vh_sf_pipe` | 27,742 | 7,814 | +70 / +724 | +28.6 / +24.1 | 0 | 32 | passed, commit 678e219, whose RTL of the unit is this tree's; the run before, on commit 06615b9, failed setup by 197 ps at WC on paths from the input `pipe_look_free_clean`, which now only selects between two allocation ways picked ahead of it |
 | `vh_sf_bi` | 27,674 | 7,910 | +14 / +664 | +35.0 / +25.1 | 0 | 16 | passed, commit 78c0f33 (with `vh_sf_bi_slot` and `vh_sf_bi_send`), 9.7 GB at its peak |
 | `vh_dbuf_read` |  |  |  |  |  |  | failed three times on this tree's RTL, no figure. At 40% utilization (commit 28e9134) detailed placement found no place for 26 cells beside the RAM macros in global routing (DPL-0036). At 25% (commit 72369eb) hold repair in clock tree synthesis stopped at the resizer's buffer cap after 4,220 buffers for 1,370 endpoints, the macro data pins fed straight from the unit's ports. Without the cap (commit 019020f) it placed 5,763 hold buffers and detailed placement then found no place for 77 of them |
@@ -182,7 +182,7 @@ each of these tests on 20 or 50 seeds.
 ## Release status
 
 This is not release 1.0. Between the design and the release stand passing layouts of
-`vh_dbuf_read` and `vh_dbuf_place`, the assembly of the laid-out parts of the six large
+`vh_arb`, `vh_dbuf_read` and `vh_dbuf_place`, the assembly of the laid-out parts of the six large
 units, and a `make gate` run on the netlist of this tree's RTL.
 
 ## Known issues
@@ -190,9 +190,16 @@ units, and a `make gate` run on the netlist of this tree's RTL.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- Of the 41 units and submodules of the layout table, 39 have passed `make pnr` on this
+- Of the 41 units and submodules of the layout table, 38 have passed `make pnr` on this
   tree's RTL of the unit (the table names the commit of each run; a row on an earlier
-  commit is one whose RTL has not changed since). `vh_dbuf_read` failed three attempts on
+  commit is one whose RTL has not changed since). `vh_arb` (now 61,569 cells, with 32
+  grant slots and the acceptance flags) has no finished layout: its run on commit a7032e1
+  was stopped in global route and is not an attempt. After clock tree synthesis it
+  reported -94 ps WC on 1,381 endpoints, on paths from the shared-pool count through the
+  grant decision into the owed store, and timing repair in global route stood at -152 ps.
+  Unit synthesis has +97.4 ps, so placement in the larger core costs about 190 ps on these
+  paths, and the RTL must take the pool compare and the grant decision off them before the
+  next run. `vh_dbuf_read` failed three attempts on
   this tree's RTL: detailed placement found no place for cells beside its RAM macros, first
   at 40% utilization, then at 25% for the 5,763 hold buffers that its macro data pins need,
   because they take their data straight from the unit's ports against a 50 ps macro hold
