@@ -67,23 +67,23 @@ the registers through `sw/vh_regs.h`.
 | Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles with no other op in the slice, also with a correctable error in the tag and in the data. With the scrubber at its fastest interval, 13 cycles for eight reads placed without regard to the scrub walk (`lat_llc_hit_scrub`). A read that meets a scrub pass of its own set in P1 to P4 waits for the set interlock and takes 15 to 17 cycles, a figure from runs at the ports outside `make test`, which places no read so | at most 14 cycles with no other op in the slice (a scrub pass counts as one); a read that meets a scrub pass of its own set waits up to 4 cycles more for the set interlock | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`, `lat_llc_hit_ecc`) |
 | LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
 | Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used. In `dbuf_shared_mix` the slot took its turn 4 times in 3,000 cycles and never needed the hold | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
-| 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.472 with the scrubber at its fastest interval. With three reads per core in flight, each in a random QoS class and each line dropped once read, 0.500, and 0.489 with the scrubber. The same with cores that resend 0 to 20 cycles after PCrdGrant and send CompAck 0 to 4 cycles after data, and a mesh that delivers every slice flit 0 to 3 cycles late: 0.495 (both seeds), 0.489 with the scrubber, with about 9,800 RetryAcks and as many PCrdGrants in the 20,000 cycles | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`, `bw_llc_hit_classes`, `bw_llc_hit_classes_scrub`, `bw_llc_hit_delays`, `bw_llc_hit_delays_scrub`) |
+| 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.471 with the scrubber at its fastest interval. With three reads per core in flight, each in a random QoS class and each line dropped once read, 0.500, and 0.490 with the scrubber. The same with cores that resend 0 to 20 cycles after PCrdGrant and send CompAck 0 to 4 cycles after data, and a mesh that delivers every slice flit 0 to 3 cycles late: 0.495 (both seeds), 0.489 with the scrubber, with about 9,800 RetryAcks and as many PCrdGrants in the 20,000 cycles | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`, `bw_llc_hit_classes`, `bw_llc_hit_classes_scrub`, `bw_llc_hit_delays`, `bw_llc_hit_delays_scrub`) |
 | 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, at a chain step of 20 cycles. With four outstanding at the reset registers: 2,559 with core c in class c mod 4 (both seeds), 2,546 to 2,567 with a class drawn per request (seeds 1 to 4), 2,542 to 2,549 with two classes, 2,776 and 2,780 with one core in a class of its own, 2,541 with every `QOS_SHARE` 0 or at its largest. Outside the target, with `QOS_AGING` 255: 6,246, and 13,280 with `QOS_SHARE` giving class 3 the pool | at most 3,000 with up to four outstanding per core in any QoS classes, with `QOS_SHARE` and `QOS_AGING` at their reset values (specification) | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
 | Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`), and 308 cycles at most in any top-level run of `.ci/run` on commit 7f1f3f3 (`p0_wait_traffic`, seed 1, printed by the `a_p0_wait` checker). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
 | 8 I/O agents with 16 WriteNoSnpFull or WriteNoSnpPtl each in flight, in random classes, half to LLC-resident lines and half to new lines | 0.318 writes per cycle at the reset registers and 0.317 with `QOS_AGING` 16 (+0.2%, seed 1); seeds 2 and 3 give +1.5% and -0.15% | none in the requirements; the test fails when the reset registers give more than 2% less than `QOS_AGING` 16 | `make test` (`io_write_qos_aging`, without the reference monitor) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit 7f1f3f3 (386 runs report the figure), with the fence term only while a node may owe; least margin 6,548 cycles, 8 against a bound of 6,556 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 565,075, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
-| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,885 of 4,907), 99.4% of branches (2,034 of 2,046), 88 of 88 cover points of the test plan, 4 exclusions, on commit 4e2d5a6 (`.ci/run`) | 90%, every cover point | `make coverage` |
-| Formal proofs | 97 proofs passed on commit 4e2d5a6, none bounded, the grant order of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
-| Mutants | 30 of 30 killed, none waived, on commit 4e2d5a6 | 30 of 30, at most two waived | `make mutants` |
-| Checker faults | F1 to F8 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit 4e2d5a6. F8 gives a tracker allocated while an op is in P2 the stale P3 interlock hit of its old line and is stopped in `unit_p0` by `a_p0_busy`. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and is stopped by its completion bound, and F7 runs without the monitor and is stopped by `a_entry_frees`. Neither reaches `a_p0_wait`, because a replayed pass goes back into the pool behind the passes that issued while it waited | every named assertion fires, and a stalled request fails its bound | `make mutants` |
+| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,948 of 4,966), 99.4% of branches (2,060 of 2,072), 88 of 88 cover points of the test plan, 4 exclusions, on commit 5544239 (`.ci/run`) | 90%, every cover point | `make coverage` |
+| Formal proofs | 99 proofs passed on commit 5544239, none bounded, the grant order and the acceptance rule of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
+| Mutants | 30 of 30 killed, none waived, on commit 5544239 | 30 of 30, at most two waived | `make mutants` |
+| Checker faults | F1 to F10 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit 5544239. F9 drops the class condition from an acceptance and F10 breaks the owed total of `vh_arb`, each stopped in `unit_arb` by `a_arb_accept_rule` and `a_arb_owed_model`. F8 gives a tracker allocated while an op is in P2 the stale P3 interlock hit of its old line and is stopped in `unit_p0` by `a_p0_busy`. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and is stopped by its completion bound, and F7 runs without the monitor and is stopped by `a_entry_frees`. Neither reaches `a_p0_wait`, because a replayed pass goes back into the pool behind the passes that issued while it waited | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | the whole sweep (610 runs) on commit 72369eb: 610 passed, none failed, `fence_silent_storm` included on seeds 1 to 20 | every run passes | `make sweep` |
 | Protocol models | message model 4,839,406 states in 130 s, pipeline model 1,923,988 states in 35 s, QoS model 944,375 states in 21 s, no error, on commit 33801e6, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
-| Full-size slice, worst setup slack before placement | +68.6 ps, no failing endpoint of 146,970, on commit 4e2d5a6, whose RTL is this tree's; 769,228 cells (74,667 flops) and 517 macros, 637,271 um2 of which 542,334 in macros, 18 minutes and 3.4 GB beside test runs. The worst paths run in `vh_arb` from the owed-request store to the shared-pool count | 0 ps or more | `make synth` |
-| Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +97.4 ps (61,569 cells, worst path from the request flit through the grant decision to the shared-pool count), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +93.7, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
+| Full-size slice, worst setup slack before placement | +68.6 ps, no failing endpoint of 146,970, on commit 4e2d5a6 and again on d60984a, whose RTL differs from this tree's in `vh_arb` and `vh_dir_stage` (not run on this tree's RTL); 769,228 cells (74,667 flops) and 517 macros, 637,271 um2 of which 542,334 in macros, 18 minutes and 3.4 GB beside test runs. The worst paths run in `vh_arb` from the owed-request store to the shared-pool count | 0 ps or more | `make synth` |
+| Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +97.4 ps (61,569 cells, worst path from the request flit through the grant decision to the shared-pool count), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +160.2, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 38 of 41 units and submodules passed on this tree's RTL of the unit. `vh_arb` has no finished layout of this tree's RTL, `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time | On commit 4e2d5a6 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside a full-size `make synth` on other cores: lint 100 s, elab 88 s and formal 273 s (97 passed) beside the test step, test 2,058 s (444 passed, 0 failed, 3 known), coverage 10 s, mutants 1,018 s (38 of 38 killed: 30 mutants and the checker faults F1 to F8), 3,078 s (51 minutes) in all | about half an hour, at most 120 minutes | `.ci/run` |
+| `.ci/run` wall time | On commit 5544239 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside a layout and helper test runs on other cores: lint 163 s, elab 158 s and formal 467 s (99 passed) beside the test step, test 3,365 s (472 passed, 0 failed, 3 known), coverage 13 s, mutants 1,289 s (40 of 40 killed: 30 mutants and the checker faults F1 to F10), 4,657 s (78 minutes) in all, over the half-hour aim | about half an hour, at most 120 minutes | `.ci/run` |
 
 ## Layout
 
@@ -262,6 +262,9 @@ found by review, with its reason.
   cycles of the run's close, a window the specification does not give. `vh_llt` computes the
   reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
   nothing uses.
+- `.ci/run` took 78 minutes on 2 CPUs on commit 5544239 while a layout and other runs used
+  the remaining cores, against an aim of half an hour (the limit of 120 minutes holds). The
+  test step alone took 3,365 s.
 - A B whose ID names no outstanding write is dropped with no log record and no count, so
   the rule that every unexpected input is logged is not met for it (an R beat with an
   unknown ID is logged `AXI_LATE`). BREADY is low while no write is outstanding, so such a B
