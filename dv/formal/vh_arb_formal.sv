@@ -231,11 +231,11 @@ module vh_arb_formal (
   end
 
   wire fresh = (held_sum == 0) && (u_dut.age_count[0] == 0) && (u_dut.age_count[1] == 0) &&
-      (u_dut.age_count[2] == 0) && (u_dut.own_room == 0) && (u_dut.shared_used == 0) &&
-      (u_dut.shared_size == 0) && (u_dut.slot_live == 0) && (pending == 0) &&
+      (u_dut.age_count[2] == 0) && (u_dut.own_room == 0) && !u_dut.shared_room &&
+      (u_dut.slot_live == 0) && (pending == 0) &&
       (u_dut.accept_own == 0) && !u_dut.accept_pool && (u_dut.owed_all_count == 0);
-  wire rooms_ok = !settled ? fresh : (u_dut.own_room == room_direct && u_dut.shared_used == over_direct &&
-      u_dut.shared_size == size_direct && share == share_past && u_dut.aging_applied == aging_past &&
+  wire rooms_ok = !settled ? fresh : (u_dut.own_room == room_direct &&
+      u_dut.shared_room == (over_direct < size_direct) && share == share_past && u_dut.aging_applied == aging_past &&
       u_dut.accept_own == own_direct && u_dut.accept_pool == pool_direct);
 
   // Every tracker is free, held for a grant, on its way to the tracker unit or busy there,

@@ -139,9 +139,8 @@ module vh_arb #(
   localparam [2:0] STEP_ZERO = 3'd2;
 
   reg [COUNT_W-1:0] held_count[0:VH_QOS_N-1];
-  reg [COUNT_W-1:0] shared_size;
   reg [VH_QOS_N-1:0] own_room;
-  reg [COUNT_W+1:0] shared_used;
+  reg shared_room;
   reg [SHARE_W+1:0] share_sum;
   reg [STEP_N-1:0] room_step[0:VH_QOS_N-1];
   reg [COUNT_W-1:0] over_step[0:VH_QOS_N*STEP_N-1];
@@ -149,7 +148,7 @@ module vh_arb #(
   // Acceptance beside owed grants, registered like the room flags. A grant moves one count
   // from owed to held, so only frees, new requests and counted retries move these flags.
   localparam ACCEPT_STEP_N = 4;
-  localparam POOL_STEP_N = 3;
+  localparam POOL_STEP_N = 4;
 
   wire [VH_QOS_N*OWED_W-1:0] owed_class_count;
   wire [OWED_ALL_W-1:0] owed_all_count;
@@ -212,20 +211,18 @@ module vh_arb #(
     else shared_size_next = TRK_TOTAL - share_sum[COUNT_W-1:0];
   end
 
-  // Pool: the next pool use must stay below size + 1 - owed - step, where step is 0 to 2 for
-  // the change of use and owed in this cycle. The limits come from registers, so only the
-  // summed pool use meets a comparator late.
+  // Pool: the pool use before this cycle's reclaim, new request and grant must stay below
+  // size + 2 - owed - step, where step is 0 to 3 for the change of use and owed in this
+  // cycle, plus one. The limits come from registers, so only the pool use meets a comparator.
   always @* begin : b_pool_limits
     integer k;
     reg [LIMIT_W-1:0] limit;
     for (k = 0; k < POOL_STEP_N; k = k + 1) begin
-      limit = {{(LIMIT_W - COUNT_W) {1'b0}}, shared_size_next} + 1'b1 - {2'b00, owed_all_count} - k[LIMIT_W-1:0];
+      limit = {{(LIMIT_W - COUNT_W) {1'b0}}, shared_size_next} + {{(LIMIT_W - 2) {1'b0}}, 2'd2} - {2'b00, owed_all_count} - k[LIMIT_W-1:0];
       limit_negative[k] = limit[LIMIT_W-1];
       limit_low[k] = limit[COUNT_W+1:0];
     end
   end
-
-  wire shared_room = (shared_used < {2'b00, shared_size});
 
   // Settings in use. The room flags and the pool size see a new QOS_SHARE a cycle late, so
   // both settings are taken up together then, and the aging counts restart from zero. A
@@ -242,11 +239,6 @@ module vh_arb #(
       share_applied <= cfg_qos_share;
       aging_applied <= cfg_qos_aging;
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) shared_size <= {COUNT_W{1'b0}};
-    else shared_size <= shared_size_next;
   end
 
   // Grants owed to retried requesters
@@ -561,76 +553,107 @@ module vh_arb #(
     end
   end
 
-  // The new request and the grant class come last, so the pool use is summed at the steps
-  // of the freed trackers alone. A new request or a grant then raises the sum by at most one
-  // for its class, or two when both go to one class. The raise of a grant after a new request
-  // of the same class is looked up ahead of the grant class, and the sum takes the raise
-  // through a carry select to keep the adder off the late path.
-  reg [2:0] held_base[0:VH_QOS_N-1];
+  // Pool use and class counts. The reclaim, the new request and the grant class all come
+  // late, so the pool use is summed at the steps of the tracker frees alone. A reclaim then
+  // lowers it by at most one, and a new request or a grant raises it by at most one for its
+  // class, or two when both go to one class. Each class looks up its raises with and without
+  // a reclaim of its own. The sum, its room against the pool size and the acceptance test
+  // are worked out for every change from -1 to +2 and picked by the late change.
+  reg [VH_QOS_N-1:0] trk_freed;
+  reg [VH_QOS_N-1:0] reclaim_first_to;
+  reg [VH_QOS_N-1:0] reclaim_second_to;
+  reg [VH_QOS_N-1:0] reclaim_to;
   reg [VH_QOS_N-1:0] grant_to;
   reg [VH_QOS_N-1:0] new_to;
-  reg [COUNT_W-1:0] held_plain[0:VH_QOS_N-1];
-  reg [VH_QOS_N-1:0] own_room_next;
+  reg [VH_QOS_N-1:0] down_one;
+  reg [VH_QOS_N-1:0] up_one_kept;
+  reg [VH_QOS_N-1:0] up_second_kept;
+  reg [VH_QOS_N-1:0] up_second_reclaimed;
   reg [VH_QOS_N-1:0] up_one;
   reg [VH_QOS_N-1:0] up_after_new;
-  reg [COUNT_W+1:0] used_fixed;
-  reg [1:0] used_rise;
-  reg [2:0] used_low;
-  reg [COUNT_W+1:0] shared_used_next;
+  reg [COUNT_W-1:0] held_next[0:VH_QOS_N-1];
+  reg [VH_QOS_N-1:0] own_room_next;
   reg [VH_QOS_N-1:0] accept_own_next;
+  reg [COUNT_W+1:0] used_base;
+  reg [COUNT_W+1:0] used_try[0:POOL_STEP_N-1];
+  reg [POOL_STEP_N-1:0] room_try;
+  reg shared_room_next;
   reg accept_pool_next;
   wire retry_counted = take_retry && !owed_add_capped;
+  wire [VH_QOS_W-1:0] reclaim_first_qos = slot_qos[first_slot];
+  wire [VH_QOS_W-1:0] reclaim_second_qos = slot_qos[second_slot];
+
+  always @* begin : b_pool_base
+    integer i;
+    integer k;
+    reg [2:0] base;
+    reg [4:0] pick;
+    reg [COUNT_W-1:0] at_below;
+    reg [COUNT_W-1:0] at_base;
+    reg [COUNT_W-1:0] at_one;
+    reg [1:0] at_two;
+    used_base = {(COUNT_W + 2) {1'b0}};
+    for (i = 0; i < VH_QOS_N; i = i + 1) begin
+      trk_freed[i] = trk_arb_free_valid && (free_class == i[VH_QOS_W-1:0]);
+      base = STEP_ZERO - {2'b00, trk_freed[i]};
+      pick = i[4:0] * STEP_N[4:0] + {2'b00, base};
+      at_below = over_step[pick-5'd1];
+      at_base = over_step[pick];
+      at_one = over_step[pick+5'd1];
+      at_two = over_step[pick+5'd2][1:0];
+      used_base = used_base + {2'b00, at_base};
+      down_one[i] = (at_base != at_below);
+      up_one_kept[i] = (at_one != at_base);
+      up_second_kept[i] = ((at_two - at_base[1:0]) != {1'b0, up_one_kept[i]});
+      up_second_reclaimed[i] = ((at_one[1:0] - at_below[1:0]) != {1'b0, down_one[i]});
+    end
+    for (k = 0; k < POOL_STEP_N; k = k + 1) begin
+      used_try[k]  = used_base + k[COUNT_W+1:0] - 1'b1;
+      room_try[k]  = (used_try[k] < {2'b00, shared_size_next});
+      pool_fits[k] = !limit_negative[k] && (used_base < limit_low[k]);
+    end
+  end
 
   always @* begin : b_held_step
     integer i;
     reg [2:0] fixed;
-    reg [4:0] pick;
-    reg [COUNT_W-1:0] at_fixed;
-    reg [COUNT_W-1:0] at_one;
-    reg [1:0] at_two;
+    reg [2:0] step;
     reg up_second;
     reg rise_new;
     reg rise_grant;
     reg [1:0] freed;
     reg late;
     reg [1:0] pool_step;
-    used_fixed = {(COUNT_W + 2) {1'b0}};
+    reg [1:0] use_step;
     for (i = 0; i < VH_QOS_N; i = i + 1) begin
-      freed = {1'b0, trk_arb_free_valid && (free_class == i[VH_QOS_W-1:0])} +
-          {1'b0, reclaim_fire && (reclaim_qos == i[VH_QOS_W-1:0])};
+      reclaim_first_to[i] = first_any && (reclaim_first_qos == i[VH_QOS_W-1:0]);
+      reclaim_second_to[i] = second_any && (reclaim_second_qos == i[VH_QOS_W-1:0]);
+      reclaim_to[i] = !take_late && (first_used ? reclaim_second_to[i] : reclaim_first_to[i]);
+      freed = {1'b0, trk_freed[i]} + {1'b0, reclaim_to[i]};
       fixed = STEP_ZERO - {1'b0, freed};
       new_to[i] = take_new && (request_qos == i[VH_QOS_W-1:0]);
       grant_to[i] = grant_fire && (grant_class == i[VH_QOS_W-1:0]);
-      held_base[i] = fixed + {2'b00, new_to[i]};
-      held_plain[i] = held_count[i] + {{(COUNT_W - 3) {1'b0}}, held_base[i]} -
-          {{(COUNT_W - 3) {1'b0}}, STEP_ZERO};
-      own_room_next[i] = grant_to[i] ? room_step[i][held_base[i]+3'd1] : room_step[i][held_base[i]];
+      step = fixed + {2'b00, new_to[i]} + {2'b00, grant_to[i]};
+      held_next[i] = held_count[i] + {{(COUNT_W - 3) {1'b0}}, step} - {{(COUNT_W - 3) {1'b0}}, STEP_ZERO};
+      own_room_next[i] = room_step[i][step];
       late = new_to[i] || (retry_counted && (request_qos == i[VH_QOS_W-1:0]));
       accept_own_next[i] = late ? accept_step[i][freed] : accept_step[i][freed+2'd1];
-
-      pick = i[4:0] * STEP_N[4:0] + {2'b00, fixed};
-      at_fixed = over_step[pick];
-      at_one = over_step[pick+5'd1];
-      at_two = over_step[pick+5'd2][1:0];
-      used_fixed = used_fixed + {2'b00, at_fixed};
-      up_one[i] = (at_one != at_fixed);
-      up_second = ((at_two - at_fixed[1:0]) != {1'b0, up_one[i]});
+      up_one[i] = reclaim_to[i] ? down_one[i] : up_one_kept[i];
+      up_second = reclaim_to[i] ? up_second_reclaimed[i] : up_second_kept[i];
       up_after_new[i] = (request_qos == i[VH_QOS_W-1:0]) ? up_second : up_one[i];
     end
 
     rise_new = take_new && up_one[request_qos];
     rise_grant = grant_fire && (take_new ? up_after_new[grant_class] : up_one[grant_class]);
-    used_rise = {1'b0, rise_new} + {1'b0, rise_grant};
-    used_low = {1'b0, used_fixed[1:0]} + {1'b0, used_rise};
-    shared_used_next[1:0] = used_low[1:0];
-    shared_used_next[COUNT_W+1:2] = used_low[2] ? used_fixed[COUNT_W+1:2] + 1'b1 : used_fixed[COUNT_W+1:2];
+
+    // Change of use plus one, from 0 for a reclaim alone to 3 for two raises
+    use_step = {1'b0, rise_new} + {1'b0, rise_grant} + 2'd1 - {1'b0, |(reclaim_to & down_one)};
+    shared_room_next = room_try[use_step];
 
     // A grant takes one owed count away as it raises the use, and a counted retry adds one
-    if (grant_fire) pool_step = used_rise;
-    else if (retry_counted) pool_step = 2'd2;
-    else pool_step = used_rise + 2'd1;
-    for (i = 0; i < POOL_STEP_N; i = i + 1)
-    pool_fits[i] = !limit_negative[i] && (used_fixed < limit_low[i]);
+    if (grant_fire) pool_step = use_step;
+    else if (retry_counted) pool_step = use_step + 2'd2;
+    else pool_step = use_step + 2'd1;
     accept_pool_next = pool_fits[pool_step];
   end
 
@@ -639,14 +662,13 @@ module vh_arb #(
     if (!rst_n) begin
       for (i = 0; i < VH_QOS_N; i = i + 1) held_count[i] <= {COUNT_W{1'b0}};
       own_room    <= {VH_QOS_N{1'b0}};
-      shared_used <= {(COUNT_W + 2) {1'b0}};
+      shared_room <= 1'b0;
       accept_own  <= {VH_QOS_N{1'b0}};
       accept_pool <= 1'b0;
     end else begin
-      for (i = 0; i < VH_QOS_N; i = i + 1)
-      held_count[i] <= grant_to[i] ? held_plain[i] + 1'b1 : held_plain[i];
+      for (i = 0; i < VH_QOS_N; i = i + 1) held_count[i] <= held_next[i];
       own_room    <= own_room_next;
-      shared_used <= shared_used_next;
+      shared_room <= shared_room_next;
       accept_own  <= accept_own_next;
       accept_pool <= accept_pool_next;
     end

@@ -99,8 +99,10 @@ module vh_arb_owed #(
     for (s = 1; s < QUEUE_N; s = s * 2) pick_seen = pick_seen | (pick_seen << s);
   end
 
+  // A class with a queued retry always has an entry in the queue, so the candidate classes
+  // tell whether a grant comes from the queue without the search across its entries
   wire [QUEUE_N-1:0] pick_onehot = pick_match & ~(pick_seen << 1);
-  wire take_queued = pick_seen[QUEUE_N-1];
+  wire take_queued = |cand_queue;
   reg [VH_QOS_W-1:0] queue_take_class;
   reg [VH_RQ_W-1:0] queue_take_requester;
 
@@ -191,7 +193,6 @@ module vh_arb_owed #(
   wire add_queue = owed_add_valid && (queue_level != QUEUE_FULL) && !over_mode;
   wire take_queue_pop = owed_take_valid && !owed_add_valid && take_queued;
   wire take_over = owed_take_valid && !owed_add_valid && !take_queued;
-  wire over_valid = (owed_add_valid && !add_queue) || take_over;
 
   // Queue update. A grant takes its entry out and the younger ones move up by one.
   wire [QUEUE_N-1:0] shift_up = take_queue_pop ? pick_seen : {QUEUE_N{1'b0}};
@@ -231,35 +232,29 @@ module vh_arb_owed #(
     end
   end
 
-  // Overflow count update
-  wire [VH_QOS_W-1:0] update_class = owed_add_valid ? owed_add_class : over_class;
-  wire [VH_RQ_W-1:0] update_requester = owed_add_valid ? owed_add_requester : over_requester;
-  wire [VH_RQ_N-1:0] update_row_live = owed_live[update_class];
-  wire [ROW_W-1:0] update_row_extra = owed_extra[update_class];
-  wire update_live = update_row_live[update_requester];
-  wire [EXTRA_W-1:0] update_extra = update_row_extra[update_requester*EXTRA_W+:EXTRA_W];
-
   // A count past 256 needs more transaction IDs than a requester has, so it saturates.
   // The capped flag is looked up from the adding key alone to keep it off the grant path.
   wire [VH_RQ_N-1:0] add_row_live = owed_live[owed_add_class];
   wire [ROW_W-1:0] add_row_extra = owed_extra[owed_add_class];
-  assign owed_add_capped = add_row_live[owed_add_requester] &&
-      (add_row_extra[owed_add_requester*EXTRA_W+:EXTRA_W] == {EXTRA_W{1'b1}});
+  wire add_live = add_row_live[owed_add_requester];
+  wire [EXTRA_W-1:0] add_extra = add_row_extra[owed_add_requester*EXTRA_W+:EXTRA_W];
+  assign owed_add_capped = add_live && (add_extra == {EXTRA_W{1'b1}});
 
-  reg update_live_next;
-  reg [EXTRA_W-1:0] update_extra_next;
+  // Overflow count update. The retry and the grant each work out their next count apart,
+  // and only the write enables see which of them came, to keep the grant decision at the end.
+  reg [EXTRA_W-1:0] add_extra_next;
 
   always @* begin
-    if (owed_add_valid) begin
-      update_live_next = 1'b1;
-      if (!update_live) update_extra_next = {EXTRA_W{1'b0}};
-      else if (update_extra == {EXTRA_W{1'b1}}) update_extra_next = update_extra;
-      else update_extra_next = update_extra + 1'b1;
-    end else begin
-      update_live_next  = (update_extra != {EXTRA_W{1'b0}});
-      update_extra_next = update_live_next ? update_extra - 1'b1 : {EXTRA_W{1'b0}};
-    end
+    if (!add_live) add_extra_next = {EXTRA_W{1'b0}};
+    else if (owed_add_capped) add_extra_next = add_extra;
+    else add_extra_next = add_extra + 1'b1;
   end
+
+  wire [ROW_W-1:0] take_row_extra = owed_extra[over_class];
+  wire [EXTRA_W-1:0] take_extra = take_row_extra[over_requester*EXTRA_W+:EXTRA_W];
+  wire take_live_next = (take_extra != {EXTRA_W{1'b0}});
+  wire [EXTRA_W-1:0] take_extra_next = take_live_next ? take_extra - 1'b1 : {EXTRA_W{1'b0}};
+  wire add_over = owed_add_valid && !add_queue;
 
   always @(posedge clk or negedge rst_n) begin : b_over
     integer c;
@@ -272,9 +267,14 @@ module vh_arb_owed #(
     end else begin
       for (c = 0; c < VH_QOS_N; c = c + 1) begin
         for (r = 0; r < VH_RQ_N; r = r + 1) begin
-          if (over_valid && (update_class == c[VH_QOS_W-1:0]) && (update_requester == r[VH_RQ_W-1:0])) begin
-            owed_live[c][r] <= update_live_next;
-            owed_extra[c][r*EXTRA_W+:EXTRA_W] <= update_extra_next;
+          if (add_over && (owed_add_class == c[VH_QOS_W-1:0]) &&
+              (owed_add_requester == r[VH_RQ_W-1:0])) begin
+            owed_live[c][r] <= 1'b1;
+            owed_extra[c][r*EXTRA_W+:EXTRA_W] <= add_extra_next;
+          end else if (take_over && (over_class == c[VH_QOS_W-1:0]) &&
+                       (over_requester == r[VH_RQ_W-1:0])) begin
+            owed_live[c][r] <= take_live_next;
+            owed_extra[c][r*EXTRA_W+:EXTRA_W] <= take_extra_next;
           end
         end
       end

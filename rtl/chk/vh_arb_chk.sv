@@ -35,10 +35,10 @@ module vh_arb_chk #(
     input wire take_use,
     input wire take_new,
     input wire [SLOT_N-1:0] use_onehot,
-    input wire [`VH_TRK_W+1-1:0] shared_size,
+    input wire [`VH_TRK_W+1-1:0] shared_size_next,
     input wire [`VH_QOS_N*`VH_QOS_SHARE_W-1:0] cfg_qos_share,
     input wire [`VH_QOS_N-1:0] own_room,
-    input wire [`VH_TRK_W+3-1:0] shared_used,
+    input wire shared_room,
     input wire [`VH_QOS_AGING_W-1:0] cfg_qos_aging,
     input wire [`VH_QOS_N*`VH_QOS_SHARE_W-1:0] share_applied,
     input wire [`VH_QOS_AGING_W-1:0] aging_applied,
@@ -77,8 +77,12 @@ module vh_arb_chk #(
   reg slot_clash;
   reg [VH_QOS_N-1:0] room_direct;
   reg [VH_TRK_W+2:0] over_direct;
+  reg [VH_TRK_W+2:0] room_size;
   always @* begin
     over_direct = '0;
+    room_size = '0;
+    for (j = 0; j < VH_QOS_N; j = j + 1) room_size = room_size + share_applied[j*7+:7];
+    room_size = (room_size >= VH_TRK_N - 1) ? 1 : VH_TRK_N - room_size;
     for (j = 0; j < VH_QOS_N; j = j + 1) begin
       room_direct[j] = held_count[j] < share_applied[j*7+:7];
       if (!room_direct[j])
@@ -170,7 +174,7 @@ module vh_arb_chk #(
 
   a_room_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      settled |-> own_room == room_direct && shared_used == over_direct);
+      settled |-> own_room == room_direct && shared_room == (over_direct < room_size));
 
   a_settings_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -227,7 +231,7 @@ module vh_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !use_not_first);
 
   a_pool_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> shared_size != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) shared_size_next != 0);
 
   // Grant order. A model of the retry queue counts, for every queued retry, the grants to
   // younger retries sent while its class could take one. No count may pass the aging setting
