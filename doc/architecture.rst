@@ -980,11 +980,22 @@ A request is accepted when a tracker is free and its class has room beyond the g
 in ``vh_arb_owed``, next to the retry queue, and registers two flags per cycle: whether each
 class is below its share by more than its owed grants (``accept_own``) and whether the pool
 has more free trackers than all owed grants together (``accept_pool``). The request path
-then only selects the flag of its class. The next values are worked out like the room
-flags. A grant moves one count from owed to held and leaves both flags as they are, so only
-frees, the new acceptance and a counted retry move them, and the last two are applied by a
-final select. A retry that would take an overflow count past 256 is not owed, so
-``vh_arb_owed`` tells the arbiter when an add is capped.
+then only selects the flag of its class. A grant moves one count from owed to held and
+leaves both flags as they are, so only frees, the new acceptance and a counted retry move
+them. A retry that would take an overflow count past 256 is not owed, so ``vh_arb_owed``
+tells the arbiter when an add is capped.
+
+The grant decision needs to know whether a class may take a tracker, which is its own room
+(held below share) or room in the shared pool. Both are registered flags as well, so a grant
+starts from flops. Their next values, and the acceptance flags, come from the class counts
+before the cycle's changes. Every class count moves by -2 to +2 in a cycle, and the pool use
+by -1 to +2. The tracker frees arrive first and are applied to the table of steps. The
+reclaim, the new request and the grant class come late, because all three hang on the
+request flit through the credited-grant lookup. We work out the pool use, its room and the
+acceptance test for each change and let the late change pick one. The owed store likewise
+works out the next overflow count of a retry and of a grant apart and leaves only the write
+enables to the decision. A grant comes from the queue whenever a class that can take one has
+a queued retry, which the per-class levels tell without a search over the entries.
 
 The arbiter holds at most 32 outstanding grants, each in a slot with its own reclaim
 deadline. A credited request takes the slot of its requester and class whose PCrdGrant left
