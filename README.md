@@ -64,14 +64,14 @@ the registers through `sw/vh_regs.h`.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles with no other op in the slice, also with a correctable error in the tag and in the data. With the scrubber at its fastest interval, 13 cycles for eight reads placed without regard to the scrub walk (`lat_llc_hit_scrub`). A read that meets a scrub pass of its own set in P1 to P4 waits for the set interlock and takes 15 to 17 cycles, a figure from runs at the ports outside `make test`, which places no read so | at most 14 cycles with no other op in the slice (a scrub pass counts as one); a read that meets a scrub pass of its own set waits up to 4 cycles more for the set interlock | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`, `lat_llc_hit_ecc`) |
-| LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
-| Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used. In `dbuf_shared_mix` the slot took its turn 4 times in 3,000 cycles and never needed the hold | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
+| Unloaded LLC-hit read, REQ flit in to first DAT flit out | 13 cycles with no other op in the slice, also with a correctable error in the tag and in the data, on commit 4bc6d3f. With the scrubber at its fastest interval, 13 cycles for eight reads placed without regard to the scrub walk (`lat_llc_hit_scrub`). A read that meets a scrub pass of its own set in P1 to P4 waits for the set interlock, and no test measures that case | at most 14 cycles with no other op in the slice (a scrub pass counts as one); a read that meets a scrub pass of its own set waits up to 4 cycles more for the set interlock | `make test` (`lat_llc_hit`, `lat_llc_hit_scrub`, `lat_llc_hit_ecc`) |
+| LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles on commit 4bc6d3f. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
+| Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used, on commit 4bc6d3f. On commit 0960fa8 the slot took its turn 4 times in the 3,000 cycles of `dbuf_shared_mix` and never needed the hold, counts that the test does not print | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.471 with the scrubber at its fastest interval. With three reads per core in flight, each in a random QoS class and each line dropped once read, 0.500, and 0.490 with the scrubber. The same with cores that resend 0 to 20 cycles after PCrdGrant and send CompAck 0 to 4 cycles after data, and a mesh that delivers every slice flit 0 to 3 cycles late: 0.495 (both seeds), 0.489 with the scrubber, with about 9,800 RetryAcks and as many PCrdGrants in the 20,000 cycles | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`, `bw_llc_hit_classes`, `bw_llc_hit_classes_scrub`, `bw_llc_hit_delays`, `bw_llc_hit_delays_scrub`) |
 | 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, at a chain step of 20 cycles. With four outstanding at the reset registers: 2,559 with core c in class c mod 4 (both seeds), 2,546 to 2,567 with a class drawn per request (seeds 1 to 4), 2,542 to 2,549 with two classes, 2,776 and 2,780 with one core in a class of its own, 2,541 with every `QOS_SHARE` 0 or at its largest. Outside the target, with `QOS_AGING` 255: 6,246, and 13,280 with `QOS_SHARE` giving class 3 the pool | at most 3,000 with up to four outstanding per core in any QoS classes, with `QOS_SHARE` and `QOS_AGING` at their reset values (specification) | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
-| Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`), and 308 cycles at most in any top-level run of `.ci/run` on commit 7f1f3f3 (`p0_wait_traffic`, seed 1, printed by the `a_p0_wait` checker). With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 199 with seed 1) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_one_set`) |
+| Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`), and 338 cycles in `p0_wait_traffic` (seed 1, printed by the `a_p0_wait` checker), on commit 4bc6d3f. On commit 7f1f3f3 the same run gave 308 cycles, the longest of any top-level run of `.ci/run`. With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 194 with seed 1, on commit 4bc6d3f) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_traffic`, `p0_wait_one_set`) |
 | 8 I/O agents with 16 WriteNoSnpFull or WriteNoSnpPtl each in flight, in random classes, half to LLC-resident lines and half to new lines | 0.318 writes per cycle at the reset registers and 0.317 with `QOS_AGING` 16 (+0.2%, seed 1); seeds 2 and 3 give +1.5% and -0.15% | none in the requirements; the test fails when the reset registers give more than 2% less than `QOS_AGING` 16 | `make test` (`io_write_qos_aging`, without the reference monitor) |
-| Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain | as stated | `make test` (`malformed_mix`) |
+| Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain, on commit 4bc6d3f | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit 7f1f3f3 (386 runs report the figure), with the fence term only while a node may owe; least margin 6,548 cycles, 8 against a bound of 6,556 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 565,075, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
 | Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,948 of 4,966), 99.4% of branches (2,060 of 2,072), 88 of 88 cover points of the test plan, 4 exclusions, on commit 5544239 (`.ci/run`) | 90%, every cover point | `make coverage` |
 | Formal proofs | 99 proofs passed on commit 5544239, none bounded, the grant order and the acceptance rule of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
@@ -83,7 +83,7 @@ the registers through `sw/vh_regs.h`.
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +97.4 ps (61,569 cells, worst path from the request flit through the grant decision to the shared-pool count), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +160.2, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 38 of 41 units and submodules passed on this tree's RTL of the unit. `vh_arb` has no finished layout of this tree's RTL, `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time | On commit 5544239 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside a layout and helper test runs on other cores: lint 163 s, elab 158 s and formal 467 s (99 passed) beside the test step, test 3,365 s (472 passed, 0 failed, 3 known), coverage 13 s, mutants 1,289 s (40 of 40 killed: 30 mutants and the checker faults F1 to F10), 4,657 s (78 minutes) in all, over the half-hour aim | about half an hour, at most 120 minutes | `.ci/run` |
+| `.ci/run` wall time | On commit 5544239 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside a layout and other test runs on other cores: lint 163 s, elab 158 s and formal 467 s (99 passed) beside the test step, test 3,365 s (472 passed, 0 failed, 3 known), coverage 13 s, mutants 1,289 s (40 of 40 killed: 30 mutants and the checker faults F1 to F10), 4,657 s (78 minutes) in all, over the half-hour aim | about half an hour, at most 120 minutes | `.ci/run` |
 
 ## Layout
 
@@ -124,7 +124,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_dbuf_read` |  |  |  |  |  |  | failed three times on this tree's RTL, no figure. At 40% utilization (commit 28e9134) detailed placement found no place for 26 cells beside the RAM macros in global routing (DPL-0036). At 25% (commit 72369eb) hold repair in clock tree synthesis stopped at the resizer's buffer cap after 4,220 buffers for 1,370 endpoints, the macro data pins fed straight from the unit's ports. Without the cap (commit 019020f) it placed 5,763 hold buffers and detailed placement then found no place for 77 of them |
 | `vh_dbuf_arm` | 36,234 | 11,455 | +18 / +625 | +71.8 / +32.6 | 0 | 51 | passed, commit 678e219, whose RTL of the unit is this tree's, 12.4 GB at its peak |
 | `vh_dbuf_place` | 26,808 | 6,618 | -30 / +612 | +29.7 / +26.2 | 0 | 22 | failed setup at WC, commit 7f1f3f3 (this tree's RTL of the unit), second attempt, on a path through the unit from the input `iq_addr` through the inbound head's beat-state lookup and the trial select to the write-port output `wr_code`, which the unit constraints give both an input and an output budget. The first attempt, on commit 678e219, before this tree placed the write for each owner of the shared slot and each need of the inbound head ahead of both, failed by 13 ps (26,061 cells) on a path from `amo_dbuf_wr_valid` to `wr_code`. `make synth UNIT=vh_dbuf_place SET_W=6` gives +280 ps on this tree's RTL and +118 on the earlier |
-| `vh_dbuf_owe` | 27,278 | 7,710 | +836 / +1,362 | +56.8 / +36.8 | 0 | 42 | passed, commit 72369eb, whose RTL of the unit is this tree's, 9.0 GB at its peak; the steps up to global routing are those of the run on commit 28e9134, whose RTL and settings of the unit are the same, which the end of a session stopped in detailed routing |
+| `vh_dbuf_owe` | 27,278 | 7,710 | +836 / +1,362 | +56.8 / +36.8 | 0 | 42 | passed, commit 72369eb, whose RTL of the unit is this tree's, 9.0 GB at its peak; the steps up to global routing are those of the run on commit 28e9134, whose RTL and settings of the unit are the same, which was stopped in detailed routing |
 | `vh_mem_wq` | 44,106 | 16,483 | +16 / +677 | +35.1 / +11.0 | 0 | 107 | passed, commit 0195017, whose RTL of the unit is this tree's, 16.4 GB at its peak |
 | `vh_mem_rtn` | 5,001 | 1,556 | +897 / +1,141 | +35.7 / +24.7 | 0 | 28 | passed, commit f29d2b6 |
 | `vh_mem_ev` | 1,660 | 1,689 | +1,504 / +1,648 | +33.5 / +18.5 | 0 | 14 | passed, commit 0164f6d |
@@ -170,14 +170,14 @@ every build and run of a 2-job `make test`. A test missing from it starts first.
 `make test` writes the same figures to `build/test/times.txt`, and the file is refreshed
 from there when the list or the long tests change.
 
-Most multi-seed rows of `dv/tests/list.txt` keep every seed in CI. Fifteen seeds of the traffic
-tests were folded into `make sweep`, because with them the 380 runs of a full `make test` hit
-6,819 of the 6,853 line, branch and cover points and without them the same 6,819. These are
-the third and fourth seeds of every `random_sets*` row (seeds 6 and 10 of `random_sets16`,
-because seed 14 alone hits the `BI_TIMEOUT` 0 branch of `vh_sf_bi`), the second seed of
-`p0_wait_traffic`, `malformed_mix_qos0`, `timeout_regs_traffic`, `mix_qos_regs`,
-`mix_axi_extreme` and `fence_silent_storm`, and the third of `snp_late_random`. The sweep runs
-each of these tests on 20 or 50 seeds.
+Most multi-seed rows of `dv/tests/list.txt` keep every seed in CI. Fifteen seeds of the
+traffic tests were folded into `make sweep`, because on commit 0195017 the 380 runs of a
+full `make test` hit 6,819 of the 6,853 line, branch and cover points (`make coverage`) and
+without them the same 6,819. These are the third and fourth seeds of every `random_sets*`
+row (seeds 6 and 10 of `random_sets16`, because seed 14 alone hits the `BI_TIMEOUT` 0 branch
+of `vh_sf_bi`), the second seed of `p0_wait_traffic`, `malformed_mix_qos0`,
+`timeout_regs_traffic`, `mix_qos_regs`, `mix_axi_extreme` and `fence_silent_storm`, and the
+third of `snp_late_random`. The sweep runs each of these tests on 20 or 50 seeds.
 
 ## Release status
 
@@ -284,22 +284,23 @@ found by review, with its reason.
   reinstall pass repeated because its set is pinned, and a restore pass can each lengthen
   the wait by 5 cycles, and no figure bounds how many of them come. The checker assertion
   `a_p0_wait` still holds every pass to 734 cycles, so a legal run with many such passes
-  could fire it. The longest P0 wait in a run of every test of `make test` is 308 cycles.
+  could fire it. The longest P0 wait in the measured results is less than half of 734
+  cycles.
 - The tracker lifetime assertion (`a_entry_frees`) needs the slice top, so it does not
   run in `unit_trk`. The reference monitor adds the fence term to every open request while
   any node may owe, with the largest limit such a clock may have taken, which is loose.
-- The tracker testbench (`unit_trk`) ties `fence_nodes` to 0. A forged SnpResp with the
-  owed HTID from the owing core cannot be told from the late answer and ends its SnpResp
-  debt, and with dhome clear its data debt too. A core that keeps answering late, but never
-  owes for a whole fence limit, is never fenced, and the back-invalidation storm it can
-  keep up on a full set has no bound.
+- The tracker testbench (`unit_trk`) fences no node but the I/O requester of its CleanShared
+  cases. A forged SnpResp with the owed HTID from the owing core cannot be told from the
+  late answer and ends its SnpResp debt, and with dhome clear its data debt too. A core that
+  keeps answering late, but never owes for a whole fence limit, is never fenced, and the
+  back-invalidation storm it can keep up on a full set has no bound.
 - The `FENCED_OWNER` record takes its line address from the tracker or back-invalidation
   entry through a combinational path out of the snoop engine and back, and when a stray
   SnpResp is logged in the same cycle only the stray gets a record.
-- The fence's debtor vector ORs a decoded node number from each of the 160 debt records
-  (two per tracker and one per back-invalidation entry and generation). With the debt
-  records it costs about 83,000 cells of the full-size slice (`make synth`, 745,514 cells
-  against 662,234 before the fence).
+- The fence's debtor vector ORs a decoded node number from each of the 160 debt records (two
+  per tracker and one per back-invalidation entry and generation). With the debt records it
+  costs about 83,000 cells of the full-size slice (`make synth`, 745,514 cells on commit
+  cda910c against 662,234 on commit cca7ca3, just before the fence).
 - A B-error restore that waits for the back-invalidation buffer holds every other restore
   pass, because the tracker can hold the requests of only one line. When the write of a
   CleanShared's owner data fails or its wait times out, the owner is recalled and loses its
@@ -335,8 +336,9 @@ found by review, with its reason.
   watchdog after 20,000,000 cycles (280 s against 144 s for the top-level build and run),
   so the row keeps `lld_clean_ue_once`.
 - The slice is far larger than its arrays need. The largest parts are the tracker entries
-  (the three field stores come to 53,752 cells at `SET_W=6`), the SF, `vh_snp` and `vh_mem`.
-- `vh_trk` has 818 lines, nearly all ports and instance connections (about 40 lines of its
+  (the three field stores come to 53,752 cells at `SET_W=6` on commit fe01b9a), the SF,
+  `vh_snp` and `vh_mem`.
+- `vh_trk` has 899 lines, nearly all ports and instance connections (about 40 lines of its
   own logic). `duplicates` finds little else than such pass-through port groups between
   `vh_home`, `vh_trk`, `vh_dir_stage` and `vh_trk_seq`, and the three bank instances of
   `vh_snp`, whose checker reaches into the banks by instance name.
