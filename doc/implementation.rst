@@ -403,11 +403,9 @@ the need lookup and the trial select to ``wr_en`` and ``wr_code``.
 Full slice
 ----------
 
-The README gives the figures of the last full-size run (``make synth`` on commit 95274d9),
-and the RTL of many units has changed since (``git log 95274d9.. -- rtl``). The worst paths
-of that run start at the read pointer of the line buffers' inbound queue
-(``u_dbuf/u_arm/u_ing_queue``) and run through the writer turn to the event queue in front
-of the RAS log (``u_dbuf/evq_mem``).
+The README gives the figures of the last full-size run (``make synth`` on commit 4e2d5a6,
+repeated on d60984a). The RTL of ``vh_arb`` and ``vh_dir_stage`` has changed since
+(``git log d60984a.. -- rtl``).
 
 The fence and its debt records cost about 83,000 cells and 3,100 flops. ``make synth`` gave
 662,234 cells (69,767 flops) on commit cca7ca3, just before the fence, and 745,514 cells
@@ -641,9 +639,9 @@ they are laid out with their parents (``vh_sf`` and ``vh_dbuf_read``).
 The fields of the 64 trackers are held in flops in three stores, each below the limit: the
 request address (``vh_trk_address``), the requester, opcode and size (``vh_trk_request``),
 both written once at allocation, and the decision marks and snoop results that later passes
-write (``vh_trk_result``). At ``SET_W=6`` the three ``make synth`` runs come to 53,752 cells
-(7,744 flops), against 50,633 for a single store, and their worst setup slack before
-placement lies between +941 and +981 ps.
+write (``vh_trk_result``). At ``SET_W=6`` the three ``make synth`` runs on commit fe01b9a
+come to 53,752 cells (7,744 flops), against 50,633 for a single store, and their worst
+setup slack before placement lies between +941 and +981 ps.
 
 The bank of the eight back-invalidation slots in ``vh_snp_jobs`` is the same module with
 ``N=8``. It has no run of its own, and it holds a quarter of the slots of a tracker bank.
