@@ -308,10 +308,9 @@ found by review, with its reason.
 - The line buffers queue up to eight events for the log behind the one on offer, so a long
   enough burst of strays, stale beats and late memory beats is counted in full but logged
   only in part, as the specification allows. While an LLC data write-back waits, every
-  demand read is held (`lat_llc_hit_wb_pending` measures 14 cycles for an LLC-hit read
-  sent 0 to 8 cycles after a read whose corrected beat is written back). For a second line
-  of the same set, and so of the same bank, `lat_llc_hit_behind_writeback` measures 18
-  cycles at most, one more than the same pair without the error.
+  demand read is held (`lat_llc_hit_wb_pending` in the measured results). For a second
+  line of the same set, and so of the same bank, `lat_llc_hit_behind_writeback` measures 18
+  cycles at most on commit 4bc6d3f, one more than the same pair without the error.
 - A memory return or ALU result that has waited 4 cycles for a line buffer write port goes
   ahead of the inbound beat of that cycle, which waits in the 8-entry inbound queue. The
   queue is asserted never to fill (`a_ing_queue_room`), but that it cannot is not shown
