@@ -2,7 +2,7 @@
 module tb_top;
   import vh_tb_pkg::*;
 
-  localparam int SET_W = 10;
+  parameter int SET_W = 10;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -325,6 +325,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", name)) name = "rs_miss";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     env = new(tif, 64'(seed), name);
+    env.set_w = SET_W;
     backdoor = new();
     env.arrays.bd = backdoor;
 

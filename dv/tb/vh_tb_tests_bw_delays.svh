@@ -21,12 +21,16 @@ endfunction
 // The load of bw_llc_hit_classes, but a core tops up its three reads only on its own turn,
 // which comes every 1 to 15 cycles. Its CompAck leaves 0 to 4 cycles after the data, a
 // retried read goes again 0 to 20 cycles after its PCrdGrant, and the mesh hands every
-// outbound flit over 0 to 3 cycles late.
+// outbound flit over 0 to 3 cycles late. Plusargs of the same names as the knobs widen the
+// three delays.
 task t_bw_llc_hit_delays(bit scrub);
   string tag = scrub ? "_scrub" : "";
   string name = {"bw_llc_hit_delays", tag};
   int window = 20000;
   int depth = 3;
+  int ack_max = 4;
+  int resend_max = 20;
+  int deliver_max = 3;
   int lines0;
   int reads0;
   int retries0;
@@ -39,6 +43,9 @@ task t_bw_llc_hit_delays(bit scrub);
   vh_tb_txn reads[$];
 
   void'($value$plusargs("outstanding=%d", depth));
+  void'($value$plusargs("ack_delay_max=%d", ack_max));
+  void'($value$plusargs("resend_delay_max=%d", resend_max));
+  void'($value$plusargs("deliver_delay_max=%d", deliver_max));
   start();
   watch_grants();
   if (scrub) env.apb_write(VH_REG_SCRUB_CTRL, 32'h0000_0001);
@@ -46,10 +53,10 @@ task t_bw_llc_hit_delays(bit scrub);
   env.note("warm-up done");
 
   // Core and mesh delays
-  env.mesh.deliver_delay_max = 3;
+  env.mesh.deliver_delay_max = deliver_max;
   for (int n = 0; n < VH_CORE_N; n++) begin
-    nd[n].ack_delay_max = 4;
-    nd[n].resend_delay_max = 20;
+    nd[n].ack_delay_max = ack_max;
+    nd[n].resend_delay_max = resend_max;
     next_turn[n] = env.now + env.rng.range(0, 15);
   end
 
