@@ -2608,9 +2608,13 @@ module vh_ref_mon (
     line_t line;
     line = reqs[idx].line;
     reqs[idx].closed = 1;
-    if (reqs[idx].kind != K_MALFORMED && now - reqs[idx].t_arrive >= timeout_earliest(
+    // A read forwarded by a snoopee closes at its CompAck, but its tracker still waits for the
+    // SnpData promised home, so that wait can time out later
+    if (reqs[idx].kind != K_MALFORMED && (now - reqs[idx].t_arrive >= timeout_earliest(
             reqs[idx].t_arrive
-        ))
+        ) || snoops_due(
+            idx
+        )))
       long_lived.push_back('{reqs[idx].addr, reqs[idx].src, reqs[idx].htid, reqs[idx].htid_valid});
     if (lines.exists(
             line

@@ -125,13 +125,31 @@ task t_missing_snoop_data_fwd();
   env.finish();
 endtask
 
-// A dirty owner answers SnpSharedFwd with its data home promised, alone or as SD beside a
-// sharer, and sends no beat or only beat 0 before the tracker timeout. The requester then
-// drops its copy silently, and the next reader must still see every missing chunk poisoned
-// and read nothing from memory.
-task fwd_data_lost(bit [1:0] sent, bit sharer);
+// TRK_TIMEOUT of the requester is the only record, and nothing is uncontained or stray
+task expect_one_timeout(int n, bit [47:0] addr, string what);
+  bit [31:0] count;
+  expect_count(VH_EV_TRK_TIMEOUT, 1, what);
+  expect_count(VH_EV_UNCONTAINED, 0, what);
+  expect_count(VH_EV_DAT_STRAY, 0, what);
+  expect_count(VH_EV_RSP_STRAY, 0, what);
+  expect_log(VH_EV_TRK_TIMEOUT, addr[31:0], 16'h0, 16'h0, what);
+  expect_log_from(VH_EV_TRK_TIMEOUT, n, 16'h0, 16'h0, what);
+  env.reg_read(VH_REG_RAS_LOG_CTRL, count);
+  expect_that(count[3:0] == 4'd1, $sformatf(
+              "%s: log holds %0d records, expected 1", what, count[3:0]));
+endtask
+
+// A dirty owner answers the snoop of a ReadShared, ExclLoad, PrefetchRead or atomic with its
+// data promised home, alone or as SD beside a sharer, and sends no beat or only beat 0 before
+// the tracker timeout. The requester then drops its copy silently, and the next reader must
+// still see every missing chunk poisoned and read nothing from memory.
+task fwd_data_lost(bit [4:0] opc, bit [1:0] sent, bit sharer);
   line_t x = env.line_at(725, 24);
   lpsn_t missing = sent[0] ? 8'hf0 : 8'hff;
+  bit atomic = is_atomic(opc);
+  // Chunk 5 lies in beat 1, so the atomic's target is missing in both cases
+  bit [47:0] addr = atomic ? addr_of(x) | 48'd40 : addr_of(x);
+  string what = {opc_name(opc), " whose owner's data never came home"};
   vh_tb_txn t;
   longint issued;
   int reads;
@@ -140,23 +158,96 @@ task fwd_data_lost(bit [1:0] sent, bit sharer);
   set_timeout(64, 2);
   own_dirty(0, x);
   if (sharer) read_expect(2, x, VH_ST_SC, 0, "sharer beside a dirty owner");
+  settle();
+  clear_log();
 
   // Data home promised, then cut short
-  nd[0].no_fwd_next   = 1;
+  if (!atomic) nd[0].no_fwd_next = 1;
   nd[0].snp_data_left = 1;
   nd[0].snp_data_mask = sent;
   env.chk.home_begin(x);
   issued = env.now;
-  t = nd[1].read_shared(x);
+  if (atomic) t = nd[1].atomic(opc, addr, 3'd3, 64'd5, 0);
+  else t = nd[1].request(opc, addr, VH_SIZE_LINE);
   t.expect_poison = 1;
   env.wait_done(t);
-  expect_that(nd[0].cut_count == 1 && nd[0].no_fwd_next == 0,
-              "owner did not answer SnpSharedFwd with its data home");
-  expect_grant(t, VH_ST_SC, "ReadShared whose owner's data never came home");
-  expect_count(VH_EV_TRK_TIMEOUT, 1, "snoop data missing");
+  expect_that(nd[0].cut_count == 1 && nd[0].no_fwd_next == 0, $sformatf(
+              "owner did not answer the %s snoop with its data home", opc_name(opc)));
+  if (atomic) begin
+    expect_that(t.got_dbid, {what, ": CompData before DBIDResp"});
+    expect_grant(t, VH_ST_I, what);
+    expect_that(t.err == VH_ERR_OK, $sformatf("%s: CompData err %0d, expected OK", what, t.err));
+  end else begin
+    bit [1:0] err = (opc == VH_REQ_EXCL_LOAD) ? VH_ERR_EXOK : VH_ERR_OK;
+    expect_grant(t, VH_ST_SC, what);
+    expect_src(t, env.home_id, what);
+    expect_that(t.err == err, $sformatf("%s: CompData err %0d, expected %0d", what, t.err, err));
+  end
   settle();
+  expect_one_timeout(1, addr, what);
 
   // The line keeps the beat that came
+  env.chk.home_end(x, nd[0].cut_data, nd[0].cut_psn | missing, issued);
+
+  // Requester leaves, another core reads
+  if (!atomic) nd[1].silent_drop(x);
+  reads = rd_count(x);
+  t = nd[3].read_shared(x);
+  env.wait_done(t);
+  expect_that((t.psn & missing) == missing, $sformatf(
+              "read after the %s: psn %b, chunks %b must be poisoned", what, t.psn, missing));
+  expect_src(t, env.home_id, {"read after the ", what});
+  expect_grant(t, VH_ST_SC, {"read after the ", what});
+  expect_that(rd_count(x) == reads, {"read after the ", what, " went to memory"});
+  set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
+  env.finish();
+endtask
+
+// A dirty owner with its writeback pending answers SnpSharedFwd from the writeback buffer. It
+// forwards the line to the requester and promises it home dirty, and only beat 0 comes. The
+// requester keeps the forwarded copy, and the LLC takes beat 0 with chunks 4 to 7 poisoned.
+task t_wbpend_fwd_data_lost();
+  line_t x = env.line_at(726, 24);
+  lpsn_t missing = 8'hf0;
+  string what = "ReadShared forwarded by a core writing the line back";
+  vh_tb_txn t;
+  vh_tb_txn wb;
+  ldata_t forwarded;
+  longint issued;
+  int answers;
+  int reads;
+  start();
+  env.chk.llc_holder = 1;
+  set_timeout(64, 2);
+  own_dirty(0, x);
+  forwarded = nd[0].lines[x].data;
+  settle();
+  clear_log();
+
+  // The snoop waits in core 0 until its WriteBackDirty has left
+  nd[0].snp_delay_min = 40;
+  nd[0].snp_delay_max = 40;
+  nd[0].snp_data_left = 1;
+  nd[0].snp_data_mask = 2'b01;
+  answers = nd[0].wbpend_sent;
+  env.chk.home_begin(x);
+  issued = env.now;
+  t = nd[1].read_shared(x);
+  cross_writeback(0, x, wb);
+  env.wait_done(t);
+  env.wait_done(wb);
+  nd[0].snp_delay_min = 0;
+  nd[0].snp_delay_max = 4;
+  expect_that(nd[0].wbpend_sent == answers + 1, "SnpSharedFwd did not cross the writeback");
+  expect_that(nd[0].cut_count == 1, "core 0 sent no SnpData with its forward");
+  expect_src(t, 0, what);
+  expect_grant(t, VH_ST_SC, what);
+  expect_that(t.psn == 0 && t.data == forwarded, $sformatf(
+              "%s: psn %b, forwarded data %s", what, t.psn, t.data == forwarded ? "kept" : "changed"
+              ));
+  settle();
+  expect_one_timeout(1, addr_of(x), what);
+
   env.chk.home_end(x, nd[0].cut_data, nd[0].cut_psn | missing, issued);
 
   // Requester leaves, another core reads
@@ -165,13 +256,10 @@ task fwd_data_lost(bit [1:0] sent, bit sharer);
   t = nd[3].read_shared(x);
   env.wait_done(t);
   expect_that((t.psn & missing) == missing, $sformatf(
-              "read after the requester dropped its copy: psn %b, chunks %b must be poisoned",
-              t.psn,
-              missing
-              ));
-  expect_src(t, env.home_id, "read after the requester dropped its copy");
-  expect_grant(t, VH_ST_SC, "read after the requester dropped its copy");
-  expect_that(rd_count(x) == reads, "read after the requester dropped its copy went to memory");
+              "read after the %s: psn %b, chunks %b must be poisoned", what, t.psn, missing));
+  expect_src(t, env.home_id, {"read after the ", what});
+  expect_grant(t, VH_ST_SC, {"read after the ", what});
+  expect_that(rd_count(x) == reads, {"read after the ", what, " went to memory"});
   set_timeout(VH_RST_TICK_DIV, VH_RST_TIMEOUT);
   env.finish();
 endtask
