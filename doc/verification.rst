@@ -1359,7 +1359,11 @@ built and run by ``make test``.
        cycle. The worst mix for the shared memory and ALU write slot runs LLC returns and
        inbound beats in every cycle with memory beats and ALU results waiting, once with the
        fills bound to one half so that the LLC hold is needed, with LLC returns 4 cycles
-       after their start as in the slice
+       after their start as in the slice. In a burst of strays and late memory beats, and in
+       a sweep that brings a read with a correctable and an uncorrectable chunk, a stray and
+       a late beat into one cycle, every event offered to the log must be the one that the
+       queue rule gives, in the order of the specification, with an event that finds eight
+       waiting only counted
    * - ``unit_cmp``
      - Completion generator alone: timeout closes of streamed memory reads, with nothing,
        beat 0 or both beats already sent, the close taken in the first cycle the tracker
@@ -1387,6 +1391,17 @@ built and run by ``make test``.
      - Register file with the RAS unit: reset values, strobes, PSLVERR, counters, status,
        interrupt, first-event record, log and overflow, scrubber requests, and the floors
        of ``QOS_AGING``, ``GRANT_RECLAIM`` and ``BI_TIMEOUT`` under full and partial writes
+   * - ``unit_ras``
+     - Register file with the RAS unit at a clear and at the counter limits. A clear of
+       ``ERR_CNT``, of ``PERF`` and of the full log is swept against one event from 6
+       cycles before to 6 cycles after its first access cycle. From that cycle on the event
+       must count after the clear (or be kept as the first and only log entry, with
+       overflow clear), earlier it may land on either side but never on the cleared side
+       after a later one was kept, and an event in every step of the sweep must count the
+       sum of the single ones. Ten sources then raise every class and 64 trackers stay busy
+       for 67,108,870 cycles, so ``PERF`` tracker busy cycles wraps once. Every counter
+       must read its exact count, and ``ERR_CNT[c]`` again after one cycle in which c mod 11
+       sources raise class c
 
 Assertions
 ----------

@@ -399,6 +399,40 @@ module tb_dbuf;
       model_level = ((total > 9) ? 9 : total) - int'(total > 0);
     end
   end
+
+  // Offered events against the queue rule, class by class: the events counted in a cycle join
+  // the queue as BUF_UE, DAT_STRAY, AXI_LATE, BUF_CE, the oldest is offered in that same cycle,
+  // and an event that finds eight waiting behind the one on offer is dropped. A stale drop is
+  // offered a cycle before it is counted, so the check is on only while none can happen.
+  bit order_check;
+  int order_checked;
+  logic [VH_EV_W-1:0] order_queue[$];
+
+  always @(posedge clk) begin
+    if (rst_n && order_check) begin
+      automatic logic [VH_EV_W-1:0] counted[$];
+      if (dbuf_ev_cnt[VH_EV_BUF_UE]) counted.push_back(VH_EV_BUF_UE);
+      if (dbuf_ev_cnt[VH_EV_DAT_STRAY]) counted.push_back(VH_EV_DAT_STRAY);
+      if (dbuf_ev_cnt[VH_EV_AXI_LATE]) counted.push_back(VH_EV_AXI_LATE);
+      if (dbuf_ev_cnt[VH_EV_BUF_CE]) counted.push_back(VH_EV_BUF_CE);
+      foreach (counted[i]) if (order_queue.size() < 9) order_queue.push_back(counted[i]);
+      if (order_queue.size() == 0) begin
+        if (dbuf_ev_valid)
+          fail($sformatf("event order: class %0d offered with none waiting", dbuf_ev_class));
+      end else begin
+        if (!dbuf_ev_valid || dbuf_ev_class != order_queue[0])
+          fail($sformatf(
+               "event order: offered %0d class %0d, expected class %0d",
+               dbuf_ev_valid,
+               dbuf_ev_class,
+               order_queue[0]
+               ));
+        void'(order_queue.pop_front());
+        order_checked++;
+      end
+    end
+  end
+
   int ce_events;
   int ue_events;
   int sent_cnt;
@@ -2217,6 +2251,84 @@ module tb_dbuf;
     $display("event burst: 60 events, %0d logged", model_offered - offered_before);
   endtask
 
+  // Flip bits of beat 0 of a buffer: one in chunk 0 and two in chunk 2
+  task automatic upset_beat(input int buf_idx);
+    int addr = buf_idx * 2;
+    if (u_dbuf.bs_fill_half[addr] == 0) begin
+      u_dbuf.u_read.g_half[0].u_ram.mem[addr][17] ^= 1'b1;
+      u_dbuf.u_read.g_half[0].u_ram.mem[addr][2*81+5] ^= 1'b1;
+      u_dbuf.u_read.g_half[0].u_ram.mem[addr][2*81+40] ^= 1'b1;
+    end else begin
+      u_dbuf.u_read.g_half[1].u_ram.mem[addr][17] ^= 1'b1;
+      u_dbuf.u_read.g_half[1].u_ram.mem[addr][2*81+5] ^= 1'b1;
+      u_dbuf.u_read.g_half[1].u_ram.mem[addr][2*81+40] ^= 1'b1;
+    end
+  endtask
+
+  // A read that finds a correctable and an uncorrectable chunk, a stray WrData beat and a late
+  // memory beat, with the read moved from 6 cycles before to 6 cycles after the stray and the
+  // late beat from 3 before to 3 after, so that all four kinds are counted in one cycle at some
+  // of the offsets
+  int mix_cycles_three;
+  int mix_cycles_four;
+  bit mix_watch;
+
+  always @(posedge clk) begin
+    int kinds;
+    if (rst_n && mix_watch) begin
+      kinds = int'(dbuf_ev_cnt[VH_EV_BUF_UE]) + int'(dbuf_ev_cnt[VH_EV_BUF_CE]) +
+          int'(dbuf_ev_cnt[VH_EV_DAT_STRAY]) + int'(dbuf_ev_cnt[VH_EV_AXI_LATE]);
+      if (kinds >= 3) mix_cycles_three++;
+      if (kinds == 4) mix_cycles_four++;
+    end
+  end
+
+  task automatic directed_event_mix();
+    logic [255:0] d;
+    logic [31:0] be;
+    logic [3:0] p;
+    logic [VH_DAT_W-1:0] stray;
+    int ce_before = ce_events;
+    int ue_before = ue_events;
+    ctl_clr(50);
+    ctl_clr(51);
+    ctl_clr(52);
+    do_fill(52);
+    upset_beat(52);
+    repeat (20) @(posedge clk);
+    mix_cycles_three = 0;
+    mix_cycles_four = 0;
+    mix_watch = 1'b1;
+    for (int offset = -6; offset <= 6; offset++) begin
+      for (int late = -3; late <= 3; late++) begin
+        stray = dat_flit(VH_DAT_WR_DATA, 9'd50, 1'b0, '1, 4'd0, rand_beat(), 1'b0, 1'b0);
+        fork
+          begin
+            repeat (6 + offset) @(negedge clk);
+            read_port(0, 52, 0, d, be, p);
+          end
+          begin
+            repeat (6) @(negedge clk);
+            in_mb.put(from_node(stray, 7'd9));
+          end
+          begin
+            repeat (6 + late) @(negedge clk);
+            mem_mb.put('{VH_DST_BUF, 7'd51, 1'b0, rand_beat(), 4'd0});
+          end
+        join
+        repeat (30) @(posedge clk);
+      end
+    end
+    mix_watch = 1'b0;
+    upset_beat(52);
+    ctl_clr(52);
+    if (ce_events != ce_before + 91 || ue_events != ue_before + 91)
+      fail("event mix: an upset read not counted");
+    $display("event mix: %0d cycles with three kinds, %0d with all four", mix_cycles_three,
+             mix_cycles_four);
+    if (mix_cycles_four == 0) fail("event mix: no cycle with all four kinds");
+  endtask
+
   // Worst mix for the shared write slot: LLC returns and inbound beats every cycle while
   // memory returns stream in and ALU results wait. The writer beats of the partial writes land
   // first, so the fills of both the LLC and memory are bound to one half. With same_half set,
@@ -2511,7 +2623,12 @@ module tb_dbuf;
         logged[VH_EV_BUF_CE] + logged[VH_EV_BUF_UE])
       fail("log offers differ from the queue model");
     directed_alu_beside_memory();
+    order_check = 1'b1;
     directed_event_burst();
+    directed_event_mix();
+    order_check = 1'b0;
+    $display("event order: %0d offers checked", order_checked);
+    if (order_queue.size() != 0 || order_checked < 50) fail("event order: too few offers checked");
     directed_shared_wait(1'b0);
     directed_shared_wait(1'b1);
     $display(

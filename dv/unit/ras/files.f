@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/common/vh_ffs.v
+rtl/regs/vh_regs.v
+rtl/ras/vh_ras.v
+rtl/chk/vh_regs_chk.sv
+rtl/chk/vh_ras_chk.sv
+dv/unit/ras/tb_ras.sv

@@ -57,8 +57,8 @@ the registers through `sw/vh_regs.h`.
 | Snoop engine with fan-out to 32 cores, whose aborted jobs still send their last snoops | `unit_snp`, `ru_31_sharers`, `snoop_abort_credit` |
 | Failed-node fence: late SnpResps and late data owed after a timeout keep their tracker or back-invalidation generation from reuse, a per-node fence clock with its own limit register fences a node that still owes, every debt of a fenced node ends, its RSP and DAT flits are dropped and its REQ flits refused (`FENCED`), and its requests already in trackers end with the error completion | `unit_regs`, `unit_ing`, `unit_snp`, the checkers of `vh_fence` and `vh_trk`, `fence_timeouts_64`, `fence_limit_floor`, `fence_limit_lowered`, `fence_late_data_reuse`, `fence_late_data_fenced`, `snp_data_after_reuse`, `fence_silent_storm`, `fence_fwd_owner_lost`, `fence_write_owner_lost`, `fence_error_htid`, `fence_request_chained`, `fence_request_mid_pass`, `owner_debt_clean_answer`, `owner_debt_random`, `late_pay_*` |
 | Fenced snoopees and unconfirmed lines: no snoop goes to a fenced core, a fenced owner counts as having promised its data and sent none (`FENCED_OWNER`), and an Upgrade or ExclStore on a line whose SF entry may list a core that lost its copy is served as ReadUnique | `unit_snp`, `unit_sf`, `ucl_upgrade_retried`, `ucl_upgrade_chained`, `ucl_owner_upgrade`, `snp_late_random`, `make model` |
-| RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
-| APB4 registers and performance counters | `unit_regs`, `registers`, `perf_counters`, `ras_controls`, `ras_same_cycle`, `reset_regs_mid` |
+| RAS: per-class counters, first error, 8-entry log, interrupt, and a scrubber for the SF, the LLC tags and the LLC data | `unit_regs`, `unit_ras`, `unit_dbuf`, `registers`, `scrub_errors`, `lld_clean_ue_once`, `write_queue_ecc`, `line_buffer_ue`, `lat_llc_hit_ecc` |
+| APB4 registers and performance counters | `unit_regs`, `unit_ras`, `registers`, `perf_counters`, `ras_controls`, `ras_same_cycle`, `reset_regs_mid` |
 
 ## Measured results
 
@@ -273,11 +273,17 @@ found by review, with its reason.
 - When `SF_UE_TAG` and `SF_UE_STATE` arise in one cycle, the state error is counted but not
   logged, and `vh_dbuf_merge` does not count a `BUF_UE` in a half whose beat is already
   marked poisoned. The specification gives neither case.
-- `ERR_CNT` saturation, `PERF` wrapping and four same-cycle rules of the log and counters
-  (a counter cleared in the cycle of its event, an event in the cycle of a log clear, the
-  order of line buffer events within one cycle, the limit of eight waiting events) have no
-  test at the ports, because they need 2^32 events or happen in cycles the ports do not
-  show. The line buffer operand-store error of an ALU read is not reached either.
+- `ERR_CNT` saturation has no test. Ten sources can raise a class at most ten times a
+  cycle, so it takes 429,496,730 cycles, about 18 minutes of the `unit_ras` testbench with
+  coverage. `PERF` wrapping, a counter cleared in the cycle of its event, an event in the
+  cycle of a log clear, the order of line buffer events within one cycle and the limit of
+  eight waiting events are tested at the ports of `vh_regs` with `vh_ras` (`unit_ras`) and
+  of `vh_dbuf` (`unit_dbuf`), not at the slice ports, where they need 2^26 cycles of 64
+  busy trackers or happen in cycles the ports do not show. The order check of `unit_dbuf`
+  runs only where no stale beat is dropped, because such a drop is offered to the log a
+  cycle before it is counted. The line buffer operand-store error of an ALU read is not
+  reached, because no input of the slice or of `vh_dbuf` can corrupt a stored operand
+  word, and no test flips one of its bits.
 - The P0 wait of the completion bound (734 cycles per pass) counts one request per tracker,
   one pass per back-invalidation entry and no B-error restore pass. A tracker that frees
   during the wait and comes back through the successor or atomic port with a new request, a
