@@ -30,10 +30,15 @@ COVFLAGS = ["--coverage-line", "--coverage-user", "dv/cov/cov.vlt"]
 # to reach the testbench watchdog. Set-up code runs once and gets -O0. The runtime
 # library uses one level everywhere, so it is compiled once and then taken from the cache.
 # A testbench whose initial block inlines all of its tasks into one coroutine gives a
-# file of over 8 MB, which gcc had not compiled after nine minutes at -O1 and compiles
-# in 40 s at -O0. Verilator keeps such a file out of the groups, so we compile it alone
-# at -O0, with the plain header because the precompiled one is built at -O1.
-LARGE = "VH_LARGE=$(shell test $$(stat -c %s $< 2>/dev/null || echo 0) -gt 6000000 && echo 1)"
+# file of over 8 MB, which gcc had not compiled after nine minutes at -O1 (nor at -Og
+# after ten) and compiles in 40 s at -O0. Verilator keeps such a file out of the groups,
+# so we compile it alone at -O0, with the plain header because the precompiled one is
+# built at -O1. Only a large file with a coroutine is treated so. The clocked block of
+# the reference model in tb_top also fills one file of 11 MB, but it runs every cycle,
+# and at -O0 it took half to two thirds of a top-level run. It compiles in about 90 s
+# at -O1.
+LARGE = ("VH_LARGE=$(shell test $$(stat -c %s $< 2>/dev/null || echo 0) -gt 6000000 && "
+         "grep -q VlCoroutine $< && echo 1)")
 OPT = [LARGE, "OPT_FAST=$(if $(VH_LARGE),-O0,-O1)", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1",
        "VK_PCH_I_FAST=-include $(VM_PREFIX)__pch.h$(if $(VH_LARGE),,.fast)"]
 
