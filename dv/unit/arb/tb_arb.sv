@@ -125,6 +125,10 @@ module tb_arb;
   bit egr_stall = 1'b0;
   int resend_min = 2;
   int resend_max = 10;
+  // In direct mode a queued request is presented at the next edge and trackers are
+  // released only from free_q, so a case can line events up in one cycle
+  bit direct = 1'b0;
+  int free_q[$];
 
   function automatic logic [VH_REQ_W-1:0] make_req(input int opc, input int src, input int txn,
                                                    input int qos, input bit credited,
@@ -167,6 +171,7 @@ module tb_arb;
   int stall_max = 0;
   longint crd_taken[VH_RQ_N][VH_QOS_N];
   int grant_order[$];
+  longint grant_out_cycle[$];
   int grant_class_log[$];
 
   // Longest wait of a request at the arbiter input
@@ -216,7 +221,7 @@ module tb_arb;
         end
       end
       if (!busy) begin
-        if (in_q.size() > 0 && $urandom_range(3, 0) != 0) begin
+        if (in_q.size() > 0 && (direct || $urandom_range(3, 0) != 0)) begin
           ing_req_valid <= 1'b1;
           ing_req_flit  <= in_q.pop_front();
         end else begin
@@ -297,6 +302,7 @@ module tb_arb;
         else retried[rq][q].push_back(f);
       end else if (opc == VH_RSP_PCRD_GRANT) begin
         n_grant_seen++;
+        grant_out_cycle.push_back(cycle);
         grant_order.push_back(rq);
         grant_class_log.push_back(q);
         if (retried[rq][q].size() > 0) begin
@@ -348,7 +354,12 @@ module tb_arb;
       trk_arb_free_valid <= 1'b0;
       freed = 1'b0;
       start = $urandom_range(VH_TRK_N - 1, 0);
-      if (!trk_hold) begin
+      if (direct) begin
+        if (free_q.size() > 0) begin
+          trk_arb_free_valid <= 1'b1;
+          trk_arb_free_idx   <= VH_TRK_W'(free_q.pop_front());
+        end
+      end else if (!trk_hold) begin
         for (int k = 0; k < VH_TRK_N && !freed; k++) begin
           int t;
           t = (start + k) % VH_TRK_N;
@@ -799,6 +810,9 @@ module tb_arb;
     foreach (txn_next[r]) txn_next[r] = 0;
     grant_order.delete();
     grant_class_log.delete();
+    grant_out_cycle.delete();
+    free_q.delete();
+    direct = 1'b0;
     outstanding = 0;
     n_issued = 0;
     n_accepted = 0;
@@ -826,6 +840,7 @@ module tb_arb;
     req_rate = 0;
     trk_hold = 0;
     egr_stall = 0;
+    direct = 0;
     while ((outstanding > 0 || in_q.size() > 0 || resend_q.size() > 0 || free_m != VH_TRK_N) && waited < limit) begin
       @(posedge clk);
       waited++;
@@ -1293,6 +1308,390 @@ module tb_arb;
     test_random("after_reset", {7'd8, 7'd8, 7'd8, 7'd8}, 4, 100, 80, 40, 200, 2000);
   endtask
 
+  // Corner cases in direct mode. A case named by +case=NAME runs alone.
+  string only_case = "";
+  bit case_found = 1'b0;
+
+  function automatic bit case_off(input string name);
+    if (only_case == name) case_found = 1'b1;
+    return only_case != "" && only_case != name;
+  endfunction
+
+  task automatic direct_setup(input string name, input logic [27:0] share, input int reclaim);
+    start_test(name, share, 16, reclaim, 0);
+    direct = 1;
+    life_min = 100000;
+    life_max = 100000;
+    resend_min = 100000;
+    resend_max = 100000;
+  endtask
+
+  // Returns the flit, so that a case can look for it at the outputs
+  task automatic direct_request(input int src, input int q, input bit credited,
+                                output logic [VH_REQ_W-1:0] flit);
+    logic [VH_PA_W-1:0] addr;
+    addr = {$urandom(), $urandom()} & 48'hffff_ffff_ffc0;
+    flit = make_req(VH_REQ_RD_SHARED, src, txn_next[src], q, credited, addr);
+    in_q.push_back(flit);
+    txn_next[src] = (txn_next[src] + 1) % 256;
+    outstanding++;
+    n_issued++;
+  endtask
+
+  // A tracker of class c held by the tracker unit and not yet on its way back
+  function automatic int owned_tracker(input int c);
+    for (int t = VH_TRK_N - 1; t >= 0; t--) begin
+      bit queued_free;
+      queued_free = trk_arb_free_valid && trk_arb_free_idx == t;
+      foreach (free_q[i]) if (free_q[i] == t) queued_free = 1;
+      if (trk_busy[t] && trk_class_m[t] == c && !queued_free) return t;
+    end
+    return -1;
+  endfunction
+
+  task automatic free_class(input int c, input int n);
+    for (int i = 0; i < n; i++) begin
+      int t;
+      t = owned_tracker(c);
+      if (t < 0) fail($sformatf("no tracker of class %0d left to free", c));
+      else free_q.push_back(t);
+    end
+    while (free_q.size() > 0) @(negedge clk);
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic fill_classes(input int fill[VH_QOS_N]);
+    int total;
+    total = n_accepted;
+    foreach (fill[c]) begin
+      for (int i = 0; i < fill[c]; i++) issue(VH_REQ_RD_SHARED, 10 + i % 20, c);
+      total += fill[c];
+    end
+    wait (n_accepted == total);
+    @(negedge clk);
+  endtask
+
+  // The last of n retries of class c stays in the response register
+  task automatic owe_held(input int c, input int n, input int first_src);
+    int seen;
+    seen = n_retry_seen;
+    for (int i = 0; i < n - 1; i++) issue(VH_REQ_RD_SHARED, first_src + i, c);
+    wait (n_retry_seen == seen + n - 1);
+    cmp_ready_pct = 0;
+    repeat (2) @(negedge clk);
+    issue(VH_REQ_RD_SHARED, first_src + n - 1, c);
+    wait (arb_cmp_rsp_valid);
+    @(negedge clk);
+  endtask
+
+  task automatic direct_finish();
+    cmp_ready_pct = 100;
+    resend_min = 2;
+    resend_max = 10;
+    foreach (resend_q[i]) resend_q[i].due = cycle + 2;
+    life_min = 5;
+    life_max = 40;
+    foreach (trk_life[t]) trk_life[t] = 0;
+    drain(20000);
+  endtask
+
+  // Load of the response register seen in this cycle
+  function automatic bit rsp_loaded(input int opc, input int tgt, input int qos);
+    return arb_cmp_rsp_valid && arb_cmp_rsp_opc == opc && arb_cmp_rsp_tgt == tgt &&
+        arb_cmp_rsp_qos == qos;
+  endfunction
+
+  function automatic bit reclaim_seen(input int rq, input int q);
+    return arb_ev_cnt[VH_EV_GRANT_RECLAIM] && arb_ev_class == VH_EV_GRANT_RECLAIM &&
+        arb_ev_node == rq && arb_ev_info[15:14] == q;
+  endfunction
+
+  function automatic bit alloc_seen(input logic [VH_REQ_W-1:0] flit);
+    return arb_trk_alloc_valid && arb_trk_alloc_flit == flit;
+  endfunction
+
+  // A tracker free, a reclaim, a new request and a grant in one cycle. With shares of 8 the
+  // trackers held per class before that cycle are given in held, and class 0 fills the pool.
+  // Requester 35 holds the grant that is reclaimed, and requester 36 is owed the one grant.
+  localparam int CornerReclaim = 150;
+
+  task automatic test_corner(input string name, input int held[VH_QOS_N], input int free_c,
+                             input int reclaim_c, input int new_c, input int grant_c);
+    int fill[VH_QOS_N];
+    int total, used, free_count;
+    longint out_cycle;
+    bit class_ok, grant_ok, exp_grant, exp_new, exp_retry;
+    logic [VH_REQ_W-1:0] flit, probe;
+    if (case_off(name)) return;
+    direct_setup(name, {4{7'd8}}, CornerReclaim);
+
+    // Every class at or above its share fills all 64 trackers
+    total = 0;
+    for (int c = 1; c < VH_QOS_N; c++) begin
+      fill[c] = held[c] - (c == reclaim_c ? 1 : 0);
+      if (fill[c] < 8) fill[c] = 8;
+      total += fill[c];
+    end
+    fill[0] = VH_TRK_N - total;
+    if (fill[0] < held[0]) fail("case cannot be set up");
+    fill_classes(fill);
+
+    // The grant to be reclaimed takes a class 0 tracker freed into the pool, or one of its
+    // own class freed below the share
+    issue(VH_REQ_RD_SHARED, 35, reclaim_c);
+    wait (n_retry_seen == 1);
+    free_class(fill[0] > held[0] ? 0 : reclaim_c, 1);
+    wait (n_grant_seen == 1);
+    out_cycle = grant_out_cycle[0];
+
+    owe_held(grant_c, 1, 36);
+    for (int c = 0; c < VH_QOS_N; c++) free_class(c, held_m[c] - held[c]);
+
+    total = 0;
+    used  = 0;
+    foreach (held[c]) begin
+      total += held[c];
+      if (held[c] > 8) used += held[c] - 8;
+    end
+    free_count = VH_TRK_N - total;
+    if (free_m != free_count)
+      fail($sformatf("%0d trackers free before the corner, not %0d", free_m, free_count));
+
+    // The reclaim falls in the cycle after the edge where cycle reaches this count
+    if (cycle > out_cycle + CornerReclaim + 2) fail("set-up ran past the reclaim");
+    while (cycle < out_cycle + CornerReclaim + 2) @(negedge clk);
+
+    grant_ok  = free_count > 0 && (held[grant_c] < 8 || used < 32);
+    class_ok  = (8 - held[new_c] > (new_c == grant_c ? 1 : 0)) || (32 - used > 1);
+    exp_grant = grant_ok && class_ok && free_count > 0;
+    exp_new   = class_ok && free_count > 0 && (!exp_grant || free_count >= 2);
+    exp_retry = !(class_ok && free_count > 0);
+
+    if (free_c >= 0) free_q.push_back(owned_tracker(free_c));
+    direct_request(37, new_c, 0, flit);
+    direct_request(38, new_c, 0, probe);
+    direct_request(39, grant_c, 0, probe);
+    cmp_ready_pct = 100;
+
+    @(negedge clk);
+    if (free_c >= 0 && !trk_arb_free_valid) fail("tracker free missing in the corner cycle");
+    @(negedge clk);
+    if (!reclaim_seen(35, reclaim_c)) fail("grant not reclaimed in the corner cycle");
+    if (rsp_loaded(VH_RSP_PCRD_GRANT, 36, grant_c) != exp_grant)
+      fail($sformatf("grant in the corner cycle %0b, expected %0b", !exp_grant, exp_grant));
+    if (alloc_seen(flit) != exp_new)
+      fail($sformatf("new request taken %0b, expected %0b", !exp_new, exp_new));
+    if (rsp_loaded(VH_RSP_RETRY_ACK, 37, new_c) != exp_retry)
+      fail($sformatf("new request retried %0b, expected %0b", !exp_retry, exp_retry));
+    if (trace) $display("[%s] grant %0b new %0b retry %0b", name, exp_grant, exp_new, exp_retry);
+
+    repeat (8) @(negedge clk);
+    direct_finish();
+  endtask
+
+  // Event classes are set to the level and class 0 brings the pool use to used. A class
+  // outside the events holds 8, or 6 for class 3 to leave two trackers free at a full pool.
+  task automatic corner_sweep(input string pattern, input int free_c, input int reclaim_c,
+                              input int new_c, input int grant_c);
+    int levels[3] = '{7, 8, 9};
+    int uses  [3] = '{30, 31, 32};
+    foreach (levels[i]) begin
+      foreach (uses[j]) begin
+        int held [VH_QOS_N];
+        int over;
+        over = 0;
+        for (int c = 1; c < VH_QOS_N; c++) begin
+          if (c == free_c || c == reclaim_c || c == new_c || c == grant_c) held[c] = levels[i];
+          else held[c] = (c == 3) ? 6 : 8;
+          if (held[c] > 8) over += held[c] - 8;
+        end
+        held[0] = 8 + uses[j] - over;
+        test_corner($sformatf("corner_%s_%0d_%0d", pattern, levels[i], uses[j]), held, free_c,
+                    reclaim_c, new_c, grant_c);
+      end
+    end
+  endtask
+
+  // Requesters 30 and 31 hold one class 1 grant each, in slots 0 and 1, and the PCrdGrants
+  // left in consecutive cycles, so slot 0 expires in cycle T and slot 1 in T + 1. A late
+  // credited request of requester 32 and the resend of use_src are presented from T in that
+  // order. The reclaims expected in T to T + 2 are given by requester, -1 for none.
+  task automatic test_reclaim_used(input string name, input bit late, input int use_src,
+                                   input int exp_rq[3]);
+    int fill[VH_QOS_N] = '{64, 0, 0, 0};
+    logic [VH_REQ_W-1:0] flit, resend;
+    longint out_cycle;
+    if (case_off(name)) return;
+    direct_setup(name, 28'h0, CornerReclaim);
+    fill_classes(fill);
+    issue(VH_REQ_RD_SHARED, 30, 1);
+    issue(VH_REQ_RD_SHARED, 31, 1);
+    wait (n_retry_seen == 2);
+    free_class(0, 2);
+    wait (n_grant_seen == 2);
+    if (grant_out_cycle[1] != grant_out_cycle[0] + 1) fail("PCrdGrants did not leave back to back");
+    out_cycle = grant_out_cycle[0];
+    if (cycle > out_cycle + CornerReclaim + 2) fail("set-up ran past the reclaim");
+    while (cycle < out_cycle + CornerReclaim + 2) @(negedge clk);
+
+    if (late) direct_request(32, 3, 1, flit);
+    if (use_src >= 0) begin
+      resend = '0;
+      foreach (resend_q[i]) begin
+        if (resend_q[i].flit[VH_REQ_SRC_LSB+:VH_NODE_W] == use_src) begin
+          resend = resend_q[i].flit;
+          resend_q.delete(i);
+          break;
+        end
+      end
+      if (resend == '0) fail($sformatf("no resend of requester %0d to present", use_src));
+      in_q.push_back(resend);
+    end
+
+    @(negedge clk);
+    for (int k = 0; k < 3; k++) begin
+      @(negedge clk);
+      if (late && k == 0 && !arb_ev_cnt[VH_EV_LATE_GRANT]) fail("late grant not logged in cycle T");
+      if (use_src >= 0 && k == (late ? 1 : 0) && !alloc_seen(resend))
+        fail($sformatf("resend of requester %0d not taken in cycle T + %0d", use_src, k));
+      if (exp_rq[k] < 0 && arb_ev_cnt[VH_EV_GRANT_RECLAIM])
+        fail($sformatf("reclaim in cycle T + %0d, expected none", k));
+      if (exp_rq[k] >= 0 && !reclaim_seen(exp_rq[k], 1))
+        fail($sformatf("requester %0d not reclaimed in cycle T + %0d", exp_rq[k], k));
+    end
+
+    repeat (8) @(negedge clk);
+    direct_finish();
+  endtask
+
+  // Waits a few cycles for a load of the response register
+  task automatic wait_load(input int opc, input int tgt, input int qos);
+    for (int i = 0; i < 6; i++) begin
+      @(negedge clk);
+      if (rsp_loaded(opc, tgt, qos)) return;
+    end
+    fail($sformatf("no response %0d to requester %0d class %0d", opc, tgt, qos));
+  endtask
+
+  // The queue is filled with class 3 retries while the pool is full, so class 3 cannot take
+  // a grant. Class 1 retries go to the overflow counts, and a class 1 tracker freed below
+  // its share lets class 1 take grants from them ahead of the queued class 3 retries.
+  task automatic test_overflow_grant();
+    int fill[VH_QOS_N] = '{8, 8, 24, 24};
+    logic [VH_REQ_W-1:0] flit;
+    if (case_off("overflow_grant")) return;
+    direct_setup("overflow_grant", {4{7'd8}}, 16'h1000);
+    fill_classes(fill);
+    for (int i = 0; i < QUEUE_N; i++) issue(VH_REQ_RD_SHARED, i % VH_RQ_N, 3);
+    wait (n_retry_seen == QUEUE_N);
+    issue(VH_REQ_RD_SHARED, 7, 1);
+    issue(VH_REQ_RD_SHARED, 7, 1);
+    issue(VH_REQ_RD_SHARED, 9, 1);
+    wait (n_retry_seen == QUEUE_N + 3);
+    repeat (3) @(negedge clk);
+
+    // Cycle T: a class 1 tracker freed beside one more retry of requester 7
+    free_q.push_back(owned_tracker(1));
+    direct_request(7, 1, 0, flit);
+    @(negedge clk);
+    @(negedge clk);
+    if (!rsp_loaded(VH_RSP_RETRY_ACK, 7, 1)) fail("retry beside the free not taken in cycle T");
+    direct_request(9, 1, 0, flit);
+    @(negedge clk);
+    if (!rsp_loaded(VH_RSP_PCRD_GRANT, 7, 1)) fail("overflow grant to requester 7 not in T + 1");
+    @(negedge clk);
+    if (!rsp_loaded(VH_RSP_RETRY_ACK, 9, 1)) fail("retry of requester 9 not in T + 2");
+
+    // Next class 1 grant goes round to requester 9
+    free_q.push_back(owned_tracker(1));
+    wait_load(VH_RSP_PCRD_GRANT, 9, 1);
+
+    // Pool room lets the queued class 3 retries go first
+    free_q.push_back(owned_tracker(2));
+    wait_load(VH_RSP_PCRD_GRANT, 0, 3);
+
+    // The queue has room again, but a retry goes to the overflow counts while any remain,
+    // so the next class 1 grant still follows the overflow turn
+    direct_request(8, 1, 0, flit);
+    wait_load(VH_RSP_RETRY_ACK, 8, 1);
+    free_q.push_back(owned_tracker(1));
+    wait_load(VH_RSP_PCRD_GRANT, 7, 1);
+
+    repeat (8) @(negedge clk);
+    direct_finish();
+  endtask
+
+  // Trackers of level_c are freed down to level beside two grants owed to owed_c, with the
+  // second RetryAck held in the response register. Cycle T frees a tracker of free_c,
+  // presents a request of req_c and opens the response register when open is set, and a
+  // request of probe_c follows in T + 1. Shares are 8 and class 0 fills the pool.
+  localparam int ReqNone = 0;
+  localparam int ReqTaken = 1;
+  localparam int ReqRetried = 2;
+
+  task automatic test_accept_edge(input string name, input int owed_c, input int level_c,
+                                  input int level, input int free_c, input int req_c,
+                                  input bit open, input int exp_req, input bit exp_grant,
+                                  input int probe_c, input bit exp_probe);
+    int fill[VH_QOS_N] = '{40, 8, 8, 8};
+    logic [VH_REQ_W-1:0] flit, probe;
+    if (case_off(name)) return;
+    direct_setup(name, {4{7'd8}}, 16'h1000);
+    fill_classes(fill);
+    owe_held(owed_c, 2, 30);
+    free_class(level_c, held_m[level_c] - level);
+
+    if (free_c >= 0) free_q.push_back(owned_tracker(free_c));
+    if (req_c >= 0) direct_request(32, req_c, 0, flit);
+    if (open) cmp_ready_pct = 100;
+    @(negedge clk);
+    direct_request(33, probe_c, 0, probe);
+    @(negedge clk);
+    if (req_c >= 0 && alloc_seen(flit) != (exp_req == ReqTaken))
+      fail($sformatf("request in cycle T taken %0b", alloc_seen(flit)));
+    if (req_c >= 0 && rsp_loaded(VH_RSP_RETRY_ACK, 32, req_c) != (exp_req == ReqRetried))
+      fail($sformatf("request in cycle T retried %0b", rsp_loaded(VH_RSP_RETRY_ACK, 32, req_c)));
+    if (rsp_loaded(VH_RSP_PCRD_GRANT, 30, owed_c) != exp_grant)
+      fail($sformatf("grant in cycle T %0b, expected %0b", !exp_grant, exp_grant));
+    @(negedge clk);
+    if (alloc_seen(probe) != exp_probe)
+      fail($sformatf("request in cycle T + 1 taken %0b, expected %0b", !exp_probe, exp_probe));
+
+    repeat (8) @(negedge clk);
+    direct_finish();
+  endtask
+
+  task automatic corner_tests();
+    // Free, reclaim, new request and grant in one class, split over two, crossed, and apart
+    corner_sweep("same", 1, 1, 1, 1);
+    corner_sweep("split", 1, 1, 2, 2);
+    corner_sweep("cross", 1, 2, 1, 2);
+    corner_sweep("apart", 0, 1, 2, 3);
+
+    test_reclaim_used("reclaim_used_first", 1, 30, '{-1, 31, -1});
+    test_reclaim_used("reclaim_used_second", 1, 31, '{-1, 30, -1});
+    test_reclaim_used("reclaim_late_only", 1, -1, '{-1, 30, 31});
+    test_reclaim_used("reclaim_used_alone", 0, 30, '{-1, 31, -1});
+
+    test_overflow_grant();
+
+    // Own share against class 1 owed grants: share - held == owed + 1 accepts, == owed retries
+    test_accept_edge("edge_own_free_retry", 1, 1, 6, 1, 1, 1, ReqRetried, 0, 1, 0);
+    test_accept_edge("edge_own_free", 1, 1, 6, 1, -1, 0, ReqNone, 0, 1, 1);
+    test_accept_edge("edge_own_new", 1, 1, 5, -1, 1, 0, ReqTaken, 0, 1, 0);
+    test_accept_edge("edge_own_new_free", 1, 1, 5, 1, 1, 0, ReqTaken, 0, 1, 1);
+    test_accept_edge("edge_own_grant", 1, 1, 5, -1, -1, 1, ReqNone, 1, 1, 1);
+    test_accept_edge("edge_own_grant_new", 1, 1, 5, -1, 1, 1, ReqTaken, 1, 1, 0);
+    test_accept_edge("edge_own_retry", 1, 1, 6, -1, 1, 1, ReqRetried, 0, 1, 0);
+    // Pool against class 3 owed grants: pool free == all owed + 1 accepts, == all owed retries
+    test_accept_edge("edge_pool_free_retry", 3, 0, 38, 0, 2, 1, ReqRetried, 0, 2, 0);
+    test_accept_edge("edge_pool_free", 3, 0, 38, 0, -1, 0, ReqNone, 0, 2, 1);
+    test_accept_edge("edge_pool_new", 3, 0, 37, -1, 2, 0, ReqTaken, 0, 2, 0);
+    test_accept_edge("edge_pool_grant", 3, 0, 37, -1, -1, 1, ReqNone, 1, 2, 1);
+    test_accept_edge("edge_pool_grant_new", 3, 0, 37, -1, 2, 1, ReqTaken, 1, 2, 0);
+    test_accept_edge("edge_pool_retry", 3, 0, 38, -1, 2, 1, ReqRetried, 0, 2, 0);
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1309,6 +1708,14 @@ module tb_arb;
     cfg_qos_aging = 8'd16;
     cfg_grant_reclaim = 16'h1000;
     cfg_pf_thresh = 7'd8;
+    void'($value$plusargs("case=%s", only_case));
+    if (only_case != "") begin
+      corner_tests();
+      if (!case_found) fail($sformatf("no case named %s", only_case));
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED: %0d errors", errors);
+      $finish;
+    end
 
     test_owed_pool("owed_pool_accept", 6, 1, 1);
     test_owed_pool("owed_pool_retry", 12, 1, 0);
@@ -1350,6 +1757,7 @@ module tb_arb;
     test_random("random_over_zero", {7'd40, 7'd0, 7'd30, 7'd20}, 3, 300, 20, 4, 40, 3000);
     check_every_class();
     test_settings();
+    corner_tests();
 
     if (errors == 0) $display("TEST PASSED");
     else begin
