@@ -1662,11 +1662,16 @@ module tb_arb;
   endtask
 
   task automatic corner_tests();
-    // Free, reclaim, new request and grant in one class, split over two, crossed, and apart
+    // Free, reclaim, new request and grant in one class, split over two, crossed, apart, and
+    // with the grant in the reclaimed class and the free in the pool class
     corner_sweep("same", 1, 1, 1, 1);
     corner_sweep("split", 1, 1, 2, 2);
     corner_sweep("cross", 1, 2, 1, 2);
     corner_sweep("apart", 0, 1, 2, 3);
+    corner_sweep("regrant", 0, 2, 1, 2);
+    // Class 2 at its share is reclaimed and granted in one cycle, so its pool use must not
+    // rise, and the pool stays one short of full
+    test_corner("corner_regrant_share", '{39, 7, 8, 6}, 3, 2, 1, 2);
 
     test_reclaim_used("reclaim_used_first", 1, 30, '{-1, 31, -1});
     test_reclaim_used("reclaim_used_second", 1, 31, '{-1, 30, -1});
