@@ -312,6 +312,62 @@ in one at a time with a known answer. The shares are at reset.
 ``+grant_max=16`` scales these set-ups and ``qos_order_*`` to 16 grant slots, which runs
 the acceptance checks against an arbiter with 16 slots.
 
+Arbiter corners
+---------------
+
+The ``arb_*`` tests put one event of the arbiter next to another in the same cycle or a few
+cycles apart. Every tracker is held by the test's own reads, and ``GRANT_RECLAIM`` is 0x100,
+so that an unused grant whose PCrdGrant is on the RSP port in cycle L is reclaimed in cycle
+L + 259 when nothing holds it back. The reclaim frees a tracker, and the PCrdGrant that it lets
+out shows its cycle at the ports. Each test prints what it saw per offset in a ``NOTE`` line,
+so two versions of the arbiter can be compared cycle by cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Case
+   * - ``arb_reclaim_same_key``
+     - Every share 0. A core holds one class 1 grant while a class 3 retry waits for a
+       tracker, and resends from 3 cycles before to 9 cycles after L + 256. The resend must be
+       accepted when it arrives by L + 256 and retried from L + 258, with one
+       ``GRANT_RECLAIM`` and one ``LATE_GRANT``. In every late round the next grant comes the
+       same number of cycles after L + 259, or one cycle later when the resend arrives within
+       3 cycles of L + 256 and its late grant may hold the reclaim back
+   * - ``arb_reclaim_other_key``
+     - As above, with a second core resending its own live class 2 grant, a third core
+       resending a class 0 grant reclaimed long before, or both, from 4 cycles before to 6
+       after the reclaim. A live resend must be accepted and must not move the next grant. A
+       late one may move it by two cycles at most, one for the hold-back and one for its
+       RetryAck taking the response register. Each round logs one ``GRANT_RECLAIM`` record
+       and every ``LATE_GRANT`` record
+   * - ``arb_accept_limits``
+     - Class 3 holds 38 trackers, 32 of them for unused grants, so the pool has 2 free
+       trackers for 2 owed class 1 grants, and class 0 is one below its share. The 32 grants
+       are reclaimed in consecutive cycles, a class 3 read is freed beside the first reclaim,
+       and the reclaims let the owed grants out. A new class 1 read arrives (seed - 11) cycles
+       from the first reclaim (``+offset=<n>`` overrides it), and a class 0 read one cycle
+       later. The class 0 read must be accepted. The class 1 read must be retried when it
+       arrives 8 or more cycles before the reclaim and accepted when it arrives after it
+   * - ``arb_prefetch_owed``
+     - Class 3 holds its share and the whole pool with a retry owed, so 24 trackers are
+       free. PrefetchRead is accepted with 24 free at ``PF_THRESH`` 24 and declined with 23
+       free, also in class 3, which would otherwise be retried. A tracker held for an unused
+       grant does not count as free, and a credited PrefetchRead with a live grant is
+       accepted at ``PF_THRESH`` 100
+   * - ``arb_grant32_short``
+     - 32 grants (28 of class 3 and 4 of class 0) leave back to back and take every grant
+       slot, while four more class 3 retries wait. Half the class 3 cores resend 2 cycles
+       before their deadline and must be accepted. The other 16 grants
+       are reclaimed, each grant after the first 32 must leave no earlier than the reclaim
+       that freed its tracker, and the 16 late resends are counted ``LATE_GRANT``
+   * - ``arb_qos_regs_owed``
+     - 96 retries of all classes wait while ``QOS_SHARE`` and ``QOS_AGING`` are written
+       eleven times, three of them with the value held. The model takes a changed value
+       from the next cycle with every aging count and the grant-order bound restarted, keeps
+       them through an unchanged write, and checks every grant as in ``qos_order_*``
+
 Within a class the order is fixed at the ports whatever the shares. The ``bw_llc_hit_classes``
 and ``bw_llc_hit_delays`` tests, ``io_write_mix_classes``, ``io_write_qos_aging`` and the ``atomic_mix_*`` tests keep a
 queue per class of the requesters that got RetryAck, in the order the RetryAcks leave, and a PCrdGrant of the class

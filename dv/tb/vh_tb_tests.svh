@@ -334,6 +334,12 @@ class vh_tb_tests;
       "accept_own_share": t_accept_own_share();
       "accept_aging": t_accept_aging();
       "grant_limit": t_grant_limit();
+      "arb_reclaim_same_key": t_arb_reclaim_same_key();
+      "arb_reclaim_other_key": t_arb_reclaim_other_key();
+      "arb_prefetch_owed": t_arb_prefetch_owed();
+      "arb_grant32_short": t_arb_grant32_short();
+      "arb_qos_regs_owed": t_arb_qos_regs_owed();
+      "arb_accept_limits": t_arb_accept_limits();
       "io_write_qos_aging": t_io_write_qos_aging();
       "wb_timeout_unique_fwd": t_wb_timeout(WBT_UNIQUE_FWD);
       "wb_timeout_upgrade": t_wb_timeout(WBT_UPGRADE);
@@ -1156,4 +1162,5 @@ class vh_tb_tests;
   `include "vh_tb_tests_audit_b.svh"
   `include "vh_tb_tests_port_rules.svh"
   `include "vh_tb_tests_comp_records.svh"
+  `include "vh_tb_tests_arb_corner.svh"
 endclass
