@@ -1,5 +1,4 @@
-// Arbiter corners: reclaims beside resends and late grants, prefetch at the threshold,
-// a full grant window with short reclaim, and QoS registers rewritten while grants are owed
+// Arbiter corners around reclaims, late grants, the acceptance limits and the QoS registers
 
 localparam int CORNER_RECLAIM = 32'h100;
 
@@ -479,10 +478,10 @@ task t_arb_prefetch_owed();
   order_end(0, 0);
 endtask
 
-// Every grant slot holds an unused class 3 grant at GRANT_RECLAIM 0x100 while four class 3
-// retries wait for a tracker. Half the cores resend two cycles before their grant's deadline, and
-// their resends must be accepted. The rest are reclaimed, each letting one waiting retry in, and
-// their resends after the reclaim count as late grants.
+// Every grant slot fills at GRANT_RECLAIM 0x100 while four more class 3 retries wait for a
+// tracker. Half the class 3 cores resend two cycles before their grant's deadline and must be
+// accepted. The rest are reclaimed, each letting one waiting retry in, and their resends after
+// the reclaim count as late grants.
 bit corner_resender_on;
 bit corner_prompt[VH_RQ_N];
 longint corner_due[$];
