@@ -80,7 +80,7 @@ module vh_arb_chk #(
   reg [VH_TRK_W+2:0] room_size;
   always @* begin
     over_direct = '0;
-    room_size = '0;
+    room_size   = '0;
     for (j = 0; j < VH_QOS_N; j = j + 1) room_size = room_size + share_applied[j*7+:7];
     room_size = (room_size >= VH_TRK_N - 1) ? 1 : VH_TRK_N - room_size;
     for (j = 0; j < VH_QOS_N; j = j + 1) begin
