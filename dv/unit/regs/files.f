@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/regs
 rtl/common/vh_ffs.v
 rtl/regs/vh_regs.v
 rtl/ras/vh_ras.v
