@@ -79,8 +79,8 @@ the registers through `sw/vh_regs.h`.
 | Checker faults | F1 to F10 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit 5544239. F9 drops the class condition from an acceptance and F10 breaks the owed total of `vh_arb`, each stopped in `unit_arb` by `a_arb_accept_rule` and `a_arb_owed_model`. F8 gives a tracker allocated while an op is in P2 the stale P3 interlock hit of its old line and is stopped in `unit_p0` by `a_p0_busy`. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and is stopped by its completion bound, and F7 runs without the monitor and is stopped by `a_entry_frees`. Neither reaches `a_p0_wait`, because a replayed pass goes back into the pool behind the passes that issued while it waited | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | the whole sweep (610 runs) on commit 72369eb: 610 passed, none failed, `fence_silent_storm` included on seeds 1 to 20 | every run passes | `make sweep` |
 | Protocol models | message model 4,839,406 states in 130 s, pipeline model 1,923,988 states in 35 s, QoS model 944,375 states in 21 s, no error, on commit 33801e6, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
-| Full-size slice, worst setup slack before placement | +68.6 ps, no failing endpoint of 146,970, on commit 4e2d5a6 and again on d60984a, whose RTL differs from this tree's in `vh_arb` and `vh_dir_stage` (not run on this tree's RTL); 769,228 cells (74,667 flops) and 517 macros, 637,271 um2 of which 542,334 in macros, 18 minutes and 3.4 GB beside test runs. The worst paths run in `vh_arb` from the owed-request store to the shared-pool count | 0 ps or more | `make synth` |
-| Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +97.4 ps (61,569 cells, worst path from the request flit through the grant decision to the shared-pool count), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +160.2, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
+| Full-size slice, worst setup slack before placement | +227.9 ps, no failing endpoint of 149,998, on commit 322262c, whose RTL is this tree's; 791,122 cells (76,080 flops) and 517 macros, 639,911 um2 of which 542,334 in macros, 47 minutes and 3.5 GB beside a layout and test runs. The worst paths run in `vh_sf` from the P5 set register to the write address of the state macros | 0 ps or more | `make synth` |
+| Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +325.2 ps (62,722 cells, worst path from the overflow flags of the owed store through the grant class to the class counts), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +160.2, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 38 of 41 units and submodules passed on this tree's RTL of the unit. `vh_arb` has no finished layout of this tree's RTL, `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time | On commit 5544239 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside a layout and other test runs on other cores: lint 163 s, elab 158 s and formal 467 s (99 passed) beside the test step, test 3,365 s (472 passed, 0 failed, 3 known), coverage 13 s, mutants 1,289 s (40 of 40 killed: 30 mutants and the checker faults F1 to F10), 4,657 s (78 minutes) in all, over the half-hour aim | about half an hour, at most 120 minutes | `.ci/run` |
