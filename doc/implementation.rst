@@ -403,9 +403,8 @@ the need lookup and the trial select to ``wr_en`` and ``wr_code``.
 Full slice
 ----------
 
-The README gives the figures of the last full-size run (``make synth`` on commit 4e2d5a6,
-repeated on d60984a). The RTL of ``vh_arb`` and ``vh_dir_stage`` has changed since
-(``git log d60984a.. -- rtl``).
+The README gives the figures of the last full-size run (``make synth`` on commit 322262c,
+whose RTL is this tree's).
 
 The fence and its debt records cost about 83,000 cells and 3,100 flops. ``make synth`` gave
 662,234 cells (69,767 flops) on commit cca7ca3, just before the fence, and 745,514 cells

@@ -46,8 +46,8 @@ the registers through `sw/vh_regs.h`.
 | Feature | Checked by |
 |---|---|
 | Four credited mesh channels, outbound credits counted from the first cycle after reset, REQ decode and a malformed-input filter on every inbound channel, logged per class | `unit_ing`, `malformed_mix`, `rsp_unknown_opcode`, `no_credit_snp_rsp_dat`, `snpresp_bad_state`, `compack_wrong_node`, `reset_credit`, `reset_flit_no_credit`, `make formal` (egress credits across the reset release) |
-| Request arbiter with per-class tracker shares and a shared pool, a new request accepted beside owed grants while its share or the pool has room for all of them, up to 32 grants outstanding, a grant ahead of a RetryAck only after losing the response register four cycles in a row, RetryAck and PCrdGrant in retry order, one retry queue across the four QoS classes in which an aged class is granted by the age of its oldest retry, so a waiting retry is passed by at most `QOS_AGING` younger ones, grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `qos_order_*`, `prefetch`, `grant_reclaim_egress_held`, `accept_*`, `grant_limit`, `retry_after_burst_io`, `bw_llc_hit_classes`, `bw_llc_hit_delays`, `atomic_mix_*`, `make formal` (grant order and the acceptance rule with the settings free) |
-| 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `answer_race_wrdata`, `answer_race_snoop`, `snoop_credit_hold`, `snoop_credit_hold_abort`, `p0_wait_traffic`, `p0_wait_one_set`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
+| Request arbiter with per-class tracker shares and a shared pool, a new request accepted beside owed grants while its share or the pool has room for all of them, up to 32 grants outstanding, a grant ahead of a RetryAck only after losing the response register four cycles in a row, RetryAck and PCrdGrant in retry order, one retry queue across the four QoS classes in which an aged class is granted by the age of its oldest retry, so a waiting retry is passed by at most `QOS_AGING` younger ones, grant reclaim, late grants and prefetch decline | `unit_arb`, `retry40`, `retry_qos0_4`, `retry_mixed_extreme`, `qos_aging_zero`, `mix_qos_regs`, `grant_order_classes`, `qos_order_*`, `prefetch`, `grant_reclaim_egress_held`, `accept_*`, `grant_limit`, `retry_after_burst_io`, `arb_*`, `bw_llc_hit_classes`, `bw_llc_hit_delays`, `atomic_mix_*`, `make formal` (grant order and the acceptance rule with the settings free) |
+| 64 trackers with an address CAM, per-line wait chains, pinned ways, an issue order by last pass that keeps a waiting tracker's turn, timeouts that close missing data poisoned and count only while the slice's own message has left, a tracker kept out of allocation until a late SnpResp or owed SnpData comes, and the directory pipeline with its set interlock and replays | `unit_trk`, `unit_p0`, `credit_wait_read`, `credit_wait_comp`, `credit_wait_dbid`, `answer_race_read`, `answer_race_clean_shared`, `answer_race_wrdata`, `answer_race_snoop`, `snoop_credit_hold`, `snoop_credit_hold_abort`, `p0_wait_traffic`, `p0_wait_one_set`, `clean_shared_llc_b_timeout`, `clean_shared_late_owner`, `missing_write_data`, `missing_snoop_data_fwd`, `missing_atomic_operand`, `fill_closed_by_timeout`, `snoop_timeout_owner`, `snp_data_timeout_clean`, `clean_shared_owner_timeout`, `clean_shared_half_data`, `mem_timeout_reuse`, `fwd_data_lost*`, `excl_data_lost*`, `prefetch_data_lost*`, `atomic_data_lost*`, `wbpend_fwd_data_lost`, `snp_late_reuse`, `snp_late_random`, `snp_dup_forged`, `snp_data_after_reuse` |
 | Every opcode of the specification, with forwarding, WriteBack-pending and pass-dirty rules | directed tests, `random_sets*` |
 | Snoop filter of 1,024 sets x 16 ways with SECDED, pseudo-LRU, and an 8-entry back-invalidation buffer with its own reinstall pass; a job never snoops a core that still owes a SnpResp with its entry and generation, and an owner that still owes data at the timeout gets one more timer run, after which a silent owner stays listed beside its line filled poisoned into the LLC | `unit_sf`, `bi_late_owner`, `bi_late_reader_waits`, `bi_late_clean_answer`, `bi_silent_owner_fill`, `bi_clean_owner_late_sharer`, `fence_bi_owner_lost`, `fence_dirty_owner_inflight`, `answer_race_bi`, `bi_timer_lowered`, `bi_timer_records`, `bi_victim_req`, `bi_lost_response`, `bi_timeout_multi`, `bi_timeout_dirty_owner`, `missing_snoop_data_bi`, `sf_tag_double_error`, `bi_late_resp_reuse`, `bi_storm_min_timeout`, `bi_storm_reset_timeout`, `bi_storm_silent_sharers`, `bi_snoop_credit_wait`, `bi_wbpend_data_run`, `bi_data_run_wbpend` |
 | LLC tags with SECDED and RRIP, LLC data in four one-port banks with SECDED per 64-bit chunk and a queue of error write-backs | `unit_llt`, `unit_lld`, `rs_llc_hit`, `lld_ue_scrub_demand` |
@@ -81,7 +81,7 @@ the registers through `sw/vh_regs.h`.
 | Protocol models | message model 4,839,406 states in 130 s, pipeline model 1,923,988 states in 35 s, QoS model 944,375 states in 21 s, no error, on commit 33801e6, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +227.9 ps, no failing endpoint of 149,998, on commit 322262c, whose RTL is this tree's; 791,122 cells (76,080 flops) and 517 macros, 639,911 um2 of which 542,334 in macros, 47 minutes and 3.5 GB beside a layout and test runs. The worst paths run in `vh_sf` from the P5 set register to the write address of the state macros | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +325.2 ps (62,722 cells, worst path from the overflow flags of the owed store through the grant class to the class counts), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +160.2, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
-| Unit layouts at `SET_W=6` | 38 of 41 units and submodules passed on this tree's RTL of the unit. `vh_arb` has no finished layout of this tree's RTL, `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
+| Unit layouts at `SET_W=6` | 39 of 41 units and submodules passed on this tree's RTL of the unit. `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
 | `.ci/run` wall time | On commit 5544239 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside a layout and other test runs on other cores: lint 163 s, elab 158 s and formal 467 s (99 passed) beside the test step, test 3,365 s (472 passed, 0 failed, 3 known), coverage 13 s, mutants 1,289 s (40 of 40 killed: 30 mutants and the checker faults F1 to F10), 4,657 s (78 minutes) in all, over the half-hour aim | about half an hour, at most 120 minutes | `.ci/run` |
 
@@ -107,7 +107,7 @@ flow's steps, synthesis included, on a machine shared with other layouts and bui
 | `vh_ras` | 21,436 | 6,068 | +627 / +1,268 | +39.8 / +27.2 | 0 | 24 | passed, commit 57ebca7 |
 | `vh_llt` | 31,100 | 16,330 | +343 / +913 | +16.8 / +26.5 | 0 | 88 | passed, commit 57ebca7, 12.6 GB at its peak |
 | `vh_cmp` | 26,587 | 9,670 | +386 / +995 | +42.3 / +28.1 | 0 | 38 | passed, commit 0195017, whose RTL of the unit is this tree's, 10.7 GB at its peak |
-| `vh_arb` | 61,569 after synthesis | | -94 after clock tree synthesis (WC) | | | 61 | not finished on this tree's RTL: the run on commit a7032e1 was stopped in global route, where timing repair stood at -152 ps WC, so it is not an attempt (known issues) |
+| `vh_arb` | 64,300 | 19,066 | +42 / +751 | +39.0 / +27.0 | 0 | 87 | passed, commit 322262c, whose RTL of the unit is this tree's, 19.6 GB at its peak in detailed routing |
 | `vh_trk_address` | 31,216 | 9,558 | +288 / +777 | +55.6 / +35.6 | 0 | 38 | passed, commit 06615b9, whose RTL of the unit is this tree's, 9.8 GB at its peak |
 | `vh_trk_request` | 10,442 | 3,130 | +387 / +804 | +63.6 / +40.5 | 0 | 41 | passed, commit 52379fd |
 | `vh_trk_result` | 21,132 | 6,614 | +350 / +789 | +41.9 / +33.8 | 0 | 27 | passed, commit cda910c |
@@ -182,7 +182,7 @@ third of `snp_late_random`. The sweep runs each of these tests on 20 or 50 seeds
 ## Release status
 
 This is not release 1.0. Between the design and the release stand passing layouts of
-`vh_arb`, `vh_dbuf_read` and `vh_dbuf_place`, the assembly of the laid-out parts of the six large
+`vh_dbuf_read` and `vh_dbuf_place`, the assembly of the laid-out parts of the six large
 units, and a `make gate` run on the netlist of this tree's RTL.
 
 ## Known issues
@@ -190,16 +190,9 @@ units, and a `make gate` run on the netlist of this tree's RTL.
 Each line names a failing test, a missed target, a feature not yet built or a weakness
 found by review, with its reason.
 
-- Of the 41 units and submodules of the layout table, 38 have passed `make pnr` on this
+- Of the 41 units and submodules of the layout table, 39 have passed `make pnr` on this
   tree's RTL of the unit (the table names the commit of each run; a row on an earlier
-  commit is one whose RTL has not changed since). `vh_arb` (now 61,569 cells, with 32
-  grant slots and the acceptance flags) has no finished layout: its run on commit a7032e1
-  was stopped in global route and is not an attempt. After clock tree synthesis it
-  reported -94 ps WC on 1,381 endpoints, on paths from the shared-pool count through the
-  grant decision into the owed store, and timing repair in global route stood at -152 ps.
-  Unit synthesis has +97.4 ps, so placement in the larger core costs about 190 ps on these
-  paths, and the RTL must take the pool compare and the grant decision off them before the
-  next run. `vh_dbuf_read` failed three attempts on
+  commit is one whose RTL has not changed since). `vh_dbuf_read` failed three attempts on
   this tree's RTL: detailed placement found no place for cells beside its RAM macros, first
   at 40% utilization, then at 25% for the 5,763 hold buffers that its macro data pins need,
   because they take their data straight from the unit's ports against a 50 ps macro hold
