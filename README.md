@@ -277,6 +277,15 @@ found by review, with its reason.
   cycle before it is counted. The line buffer operand-store error of an ALU read is not
   reached, because no input of the slice or of `vh_dbuf` can corrupt a stored operand
   word, and no test flips one of its bits.
+- The reference monitor reclaims every outstanding grant by the `GRANT_RECLAIM` setting in
+  force at the time, while the specification counts each grant from the setting in force
+  when its PCrdGrant left. The arbiter corner tests therefore send all their grants at one
+  setting, and no test changes the setting while grants are outstanding.
+- The specification does not say what an atomic returns when the snoopee's promised dirty
+  data timed out and the atomic's own chunk lies in the half that did arrive. The slice
+  returns a poisoned zero beat and writes nothing, as for a missing chunk, and no test in
+  `make test` checks that case. Whether an ExclLoad closed by that timeout still sets its
+  exclusive monitor is not tested either.
 - The P0 wait of the completion bound (734 cycles per pass) counts one request per tracker,
   one pass per back-invalidation entry and no B-error restore pass. A tracker that frees
   during the wait and comes back through the successor or atomic port with a new request, a
