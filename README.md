@@ -68,7 +68,7 @@ the registers through `sw/vh_regs.h`.
 | LLC-hit read sent 0 to 8 cycles after a read whose corrected beat waits for its write-back, which holds every demand read | 14 cycles on commit 4bc6d3f. The write-back adds one cycle at offsets 4 and 5, and without it the pairs take 13 cycles, or 14 at offsets 0 and 1 | none, a measurement | `make test` (`lat_llc_hit_wb_pending`) |
 | Line buffers, longest run of refused cycles of the shared memory and ALU write slot under the worst mix | 5 cycles, 6 with the fills bound to one half and the LLC hold used, on commit 4bc6d3f. On commit 0960fa8 the slot took its turn 4 times in the 3,000 cycles of `dbuf_shared_mix` and never needed the hold, counts that the test does not print | at most 11 (specification) | `make test` (`unit_dbuf`, `dbuf_shared_mix`) |
 | 32 cores, LLC-hit reads at uniform random addresses | 0.500 lines per cycle, 0.471 with the scrubber at its fastest interval. With three reads per core in flight, each in a random QoS class and each line dropped once read, 0.500, and 0.490 with the scrubber. The same with cores that resend 0 to 20 cycles after PCrdGrant and send CompAck 0 to 4 cycles after data, and a mesh that delivers every slice flit 0 to 3 cycles late: 0.495 (both seeds), 0.489 with the scrubber, with about 9,800 RetryAcks and as many PCrdGrants in the 20,000 cycles | at least 0.45 | `make test` (`bw_llc_hit`, `bw_llc_hit_scrub`, `bw_llc_hit_classes`, `bw_llc_hit_classes_scrub`, `bw_llc_hit_delays`, `bw_llc_hit_delays_scrub`) |
-| 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, at a chain step of 20 cycles. With four outstanding at the reset registers: 2,559 with core c in class c mod 4 (both seeds), 2,546 to 2,567 with a class drawn per request (seeds 1 to 4), 2,542 to 2,549 with two classes, 2,776 and 2,780 with one core in a class of its own, 2,541 with every `QOS_SHARE` 0 or at its largest. Outside the target, with `QOS_AGING` 255: 6,246, and 13,280 with `QOS_SHARE` giving class 3 the pool | at most 3,000 with up to four outstanding per core in any QoS classes, with `QOS_SHARE` and `QOS_AGING` at their reset values (specification) | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
+| 32 cores doing atomics on one line, worst request from its first REQ flit (retries included) to its CompData | 650 / 1,279 / 2,559 cycles with 1 / 2 / 4 outstanding per core and every core in class 0, at a chain step of 20 cycles. With four outstanding at the reset registers: 2,559 with core c in class c mod 4 (both seeds), 2,546 to 2,567 with a class drawn per request (seeds 1 to 4), 2,542 to 2,549 with two classes, 2,776 and 2,780 with one core in a class of its own, 2,541 with every `QOS_SHARE` 0 or at its largest. Outside the target, with `QOS_AGING` 255: 6,246, and 13,373 with `QOS_SHARE` giving class 3 the pool | at most 3,000 with up to four outstanding per core in any QoS classes, with `QOS_SHARE` and `QOS_AGING` at their reset values (specification) | `make test` (`atomic_contention_1`, `_2`, `_4`, `atomic_contention_classes`, `atomic_mix_*`) |
 | Pass wait in P0 with many trackers on one set | 154 cycles with 32 of the 64 trackers on one set (`unit_p0`), and 338 cycles in `p0_wait_traffic` (seed 1, printed by the `a_p0_wait` checker), on commit 4bc6d3f. On commit 7f1f3f3 the same run gave 308 cycles, the longest of any top-level run of `.ci/run`. With reads of 24 lines of one SF set, at most 204 cycles from a tracker's last answer to its next message (`p0_wait_one_set`, seed 2, 194 with seed 1, on commit 4bc6d3f) | at most 734 in P0, and 1,298 from answer to message (specification) | `make test` (`unit_p0`, `p0_wait_traffic`, `p0_wait_one_set`) |
 | 8 I/O agents with 16 WriteNoSnpFull or WriteNoSnpPtl each in flight, in random classes, half to LLC-resident lines and half to new lines | 0.318 writes per cycle at the reset registers and 0.317 with `QOS_AGING` 16 (+0.2%, seed 1); seeds 2 and 3 give +1.5% and -0.15% | none in the requirements; the test fails when the reset registers give more than 2% less than `QOS_AGING` 16 | `make test` (`io_write_qos_aging`, without the reference monitor) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain, on commit 4bc6d3f | as stated | `make test` (`malformed_mix`) |
@@ -228,7 +228,7 @@ found by review, with its reason.
   nor its queued snoops, so the reference monitor holds a tracker timeout that is due open
   until 76 cycles of SNP credit or an idle SNP port show that no snoop of the job is left.
 - Three tests hold atomic contention with `QOS_AGING` at 255 to the 3,000 cycles that the
-  target sets at the reset registers, and fail: 6,246 cycles, and 13,280 with `QOS_SHARE`
+  target sets at the reset registers, and fail: 6,246 cycles, and 13,373 with `QOS_SHARE`
   giving class 3 the pool (`atomic_mix_share0_aging255`, `atomic_mix_share127_aging255`,
   `atomic_mix_high_share_aging255`). These settings are outside the target. A queued retry
   can then be passed by 255 younger retries before its class ages. While every tracker is held, each of those grants waits for
