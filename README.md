@@ -73,17 +73,17 @@ the registers through `sw/vh_regs.h`.
 | 8 I/O agents with 16 WriteNoSnpFull or WriteNoSnpPtl each in flight, in random classes, half to LLC-resident lines and half to new lines | 0.318 writes per cycle at the reset registers and 0.317 with `QOS_AGING` 16 (+0.2%, seed 1); seeds 2 and 3 give +1.5% and -0.15% | none in the requirements; the test fails when the reset registers give more than 2% less than `QOS_AGING` 16 | `make test` (`io_write_qos_aging`, without the reference monitor) |
 | Two agents injecting one malformed message per 100 | every injection logged in its class, reclaimed grants as the reference monitor predicts, all 64 trackers free at drain, on commit 4bc6d3f | as stated | `make test` (`malformed_mix`) |
 | Completion of every accepted request | within the bound of the specification in every top-level run of `make test` in `.ci/run` of commit 7f1f3f3 (386 runs report the figure), with the fence term only while a node may owe; least margin 6,548 cycles, 8 against a bound of 6,556 (`snp_data_timeout_clean`); longest completion 31,238 cycles against 565,075, with a node owing (`bi_storm_reset_timeout`) | within the bound | `make test` (reference monitor) |
-| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,948 of 4,966), 99.4% of branches (2,060 of 2,072), 88 of 88 cover points of the test plan, 4 exclusions, on commit 5544239 (`.ci/run`) | 90%, every cover point | `make coverage` |
-| Formal proofs | 99 proofs passed on commit 5544239, none bounded, the grant order and the acceptance rule of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
-| Mutants | 30 of 30 killed, none waived, on commit 5544239 | 30 of 30, at most two waived | `make mutants` |
-| Checker faults | F1 to F10 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit 5544239. F9 drops the class condition from an acceptance and F10 breaks the owed total of `vh_arb`, each stopped in `unit_arb` by `a_arb_accept_rule` and `a_arb_owed_model`. F8 gives a tracker allocated while an op is in P2 the stale P3 interlock hit of its old line and is stopped in `unit_p0` by `a_p0_busy`. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and is stopped by its completion bound, and F7 runs without the monitor and is stopped by `a_entry_frees`. Neither reaches `a_p0_wait`, because a replayed pass goes back into the pool behind the passes that issued while it waited | every named assertion fires, and a stalled request fails its bound | `make mutants` |
+| Line and branch coverage, unit and top-level tests merged | 99.6% of lines (4,959 of 4,977), 99.4% of branches (2,050 of 2,062), 88 of 88 cover points of the test plan, 4 exclusions, on commit f524088 (`.ci/run`) | 90%, every cover point | `make coverage` |
+| Formal proofs | 99 proofs passed on commit f524088, none bounded, the grant order and the acceptance rule of `vh_arb` (with `QOS_SHARE` and `QOS_AGING` free to change), the line buffer read address and the tracker CAM among them by k-induction | all proved | `make formal` |
+| Mutants | 30 of 30 killed, none waived, on commit f524088 | 30 of 30, at most two waived | `make mutants` |
+| Checker faults | F1 to F10 (`dv/mutants/checkers.tsv`, written by hand) each stopped by the check its row names, on commit f524088. F9 drops the class condition from an acceptance and F10 breaks the owed total of `vh_arb`, each stopped in `unit_arb` by `a_arb_accept_rule` and `a_arb_owed_model`. F8 gives a tracker allocated while an op is in P2 the stale P3 interlock hit of its old line and is stopped in `unit_p0` by `a_p0_busy`. F2 runs against `bi_storm_silent_sharers`. F6 and F7 stall every directory pass for 40,000 cycles in `mix_short_timeouts`. F6 runs with the reference monitor and is stopped by its completion bound, and F7 runs without the monitor and is stopped by `a_entry_frees`. Neither reaches `a_p0_wait`, because a replayed pass goes back into the pool behind the passes that issued while it waited | every named assertion fires, and a stalled request fails its bound | `make mutants` |
 | Seed sweep of the random tests | the whole sweep (610 runs) on commit 72369eb: 610 passed, none failed, `fence_silent_storm` included on seeds 1 to 20 | every run passes | `make sweep` |
 | Protocol models | message model 4,839,406 states in 130 s, pipeline model 1,923,988 states in 35 s, QoS model 944,375 states in 21 s, no error, on commit 33801e6, whose models are this tree's, beside test runs | no error, five minutes on 2 cores | `make model JOBS=2` |
 | Full-size slice, worst setup slack before placement | +227.9 ps, no failing endpoint of 149,998, on commit 322262c, whose RTL is this tree's; 791,122 cells (76,080 flops) and 517 macros, 639,911 um2 of which 542,334 in macros, 47 minutes and 3.5 GB beside a layout and test runs. The worst paths run in `vh_sf` from the P5 set register to the write address of the state macros | 0 ps or more | `make synth` |
 | Unit synthesis of the units this tree changes, worst setup slack before placement | `vh_arb` +325.2 ps (62,722 cells, worst path from the overflow flags of the owed store through the grant class to the class counts), `vh_trk_pend` +116.6, `vh_dbuf_arm` +294.5, `vh_trk_cam` +676.0, `vh_dbuf_read` +704.3, `vh_trk_progress` +819.1, `vh_snp_rsp` +931.8, `vh_amo` +1,083.2, each at full size on this tree's RTL of the unit; `vh_dir_stage` +160.2, `vh_sf_bi` +460.0 and `vh_trk_p0` +658.2 at `SET_W=6` on this tree's RTL of the unit | 0 ps or more | `make synth UNIT=<unit>` |
 | Unit layouts at `SET_W=6` | 39 of 41 units and submodules passed on this tree's RTL of the unit. `vh_dbuf_read` failed three attempts in detailed placement beside its RAM macros, and `vh_dbuf_place` failed setup by 30 ps at WC on this tree's RTL and by 13 ps on earlier RTL; see the table below and known issues | every unit passes | `make pnr UNIT=<unit>`, table below |
 | Gate-level netlist at `SET_W=6` | on the netlist of commit 488fc50, every control output known from the third cycle of reset in Icarus, and `lat_llc_hit` passed on the flattened netlist from random flop state at 13 cycles; 1 hour 56 minutes, 10.9 GB. The RTL has changed since (see known issues) | control outputs known after reset, one top-level test passes | `make gate` |
-| `.ci/run` wall time | On commit 5544239 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), beside a layout and other test runs on other cores: lint 163 s, elab 158 s and formal 467 s (99 passed) beside the test step, test 3,365 s (472 passed, 0 failed, 3 known), coverage 13 s, mutants 1,289 s (40 of 40 killed: 30 mutants and the checker faults F1 to F10), 4,657 s (78 minutes) in all, over the half-hour aim | about half an hour, at most 120 minutes | `.ci/run` |
+| `.ci/run` wall time | On commit f524088 in a fresh clone with an empty HOME on 2 CPUs (`taskset -c 0,1`), with the other cores idle but for short runs: lint 181 s, elab 148 s and formal 331 s (99 passed) beside the test step, test 2,516 s (513 passed, 0 failed, 3 known), coverage 11 s, mutants 1,398 s (40 of 40 killed: 30 mutants and the checker faults F1 to F10), 3,918 s (65 minutes) in all, over the half-hour aim | about half an hour, at most 120 minutes | `.ci/run` |
 
 ## Layout
 
@@ -255,9 +255,8 @@ found by review, with its reason.
   cycles of the run's close, a window the specification does not give. `vh_llt` computes the
   reinstall's LLC dirty compare (`llt_p4_re_dirty`), which
   nothing uses.
-- `.ci/run` took 78 minutes on 2 CPUs on commit 5544239 while a layout and other runs used
-  the remaining cores, against an aim of half an hour (the limit of 120 minutes holds). The
-  test step alone took 3,365 s.
+- `.ci/run` took 65 minutes on 2 CPUs on commit f524088, against an aim of half an hour
+  (the limit of 120 minutes holds). The test step alone took 2,516 s and the mutants 1,398 s.
 - A B whose ID names no outstanding write is dropped with no log record and no count, so
   the rule that every unexpected input is logged is not met for it (an R beat with an
   unknown ID is logged `AXI_LATE`). BREADY is low while no write is outstanding, so such a B
